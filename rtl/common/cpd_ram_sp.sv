@@ -1,0 +1,52 @@
+// =============================================================================
+// cpd_ram_sp.sv : single-port RAM wrapper
+// =============================================================================
+
+module cpd_ram_sp #(
+  parameter int unsigned DEPTH  = 1024,
+  parameter int unsigned WIDTH  = 36,
+  localparam int unsigned ADDR_W = $clog2(DEPTH)
+) (
+  input  logic              clk,
+  input  logic              en,
+  input  logic              we,
+  input  logic [ADDR_W-1:0] addr,
+  input  logic [WIDTH-1:0]  wdata,
+  output logic [WIDTH-1:0]  rdata
+);
+
+`ifdef CPD_IHP_SRAM
+  if (DEPTH * WIDTH > 4096) begin : g_macro
+    cpd_ram_ihp #(
+      .DEPTH (DEPTH),
+      .WIDTH (WIDTH)
+    ) u_ihp (
+      .clk   (clk),
+      .en    (en),
+      .we    (we),
+      .addr  (addr),
+      .wdata (wdata),
+      .rdata (rdata)
+    );
+  end else begin : g_flops
+`else
+  begin : g_flops
+`endif
+
+    // Read data holds until the next read, as the macros do
+    logic [WIDTH-1:0] mem [DEPTH];
+    logic [WIDTH-1:0] rdata_q;
+
+    always_ff @(posedge clk) begin
+      if (en && we) begin
+        mem[addr] <= wdata;
+      end
+      if (en && !we) begin
+        rdata_q <= mem[addr];
+      end
+    end
+
+    assign rdata = rdata_q;
+  end
+
+endmodule
