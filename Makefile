@@ -1,0 +1,59 @@
+# =============================================================================
+# Makefile : lint, elaboration, tests, mutants and synthesis of Coping-Demod
+# =============================================================================
+
+TOP        := cpd_top
+FLIST      := rtl/cpd.f
+PYTHON     ?= python3
+BUILD      := build
+JOBS       ?= $(shell nproc)
+
+.PHONY: ci all lint elab test model-test unit-test mutants mutants-draw synth help
+
+all: lint elab test
+
+# Everything CI runs
+ci: lint elab test mutants
+
+help:
+	@echo "targets: lint elab test mutants mutants-draw synth"
+
+# -----------------------------------------------------------------------------
+# Lint: Verilator -Wall and slang on the shipped build
+# -----------------------------------------------------------------------------
+lint:
+	verilator --lint-only -Wall -Irtl/common rtl/lint_waivers.vlt -f $(FLIST) --top-module $(TOP)
+	slang --quiet -f $(FLIST) --top $(TOP)
+
+# -----------------------------------------------------------------------------
+# Elaboration: no latch, combinational loop, undriven or multiply driven net
+# -----------------------------------------------------------------------------
+elab:
+	@mkdir -p $(BUILD)/elab
+	yosys -q -l $(BUILD)/elab/yosys.log -s syn/elab.ys
+
+# -----------------------------------------------------------------------------
+# Tests: model self-test, unit and top-level simulations
+# -----------------------------------------------------------------------------
+test: model-test unit-test
+
+model-test:
+	$(PYTHON) dv/model/selftest.py
+
+unit-test:
+	$(PYTHON) dv/run_tests.py --jobs $(JOBS)
+
+# -----------------------------------------------------------------------------
+# Mutants: committed table of one-line faults, each run on a copy
+# -----------------------------------------------------------------------------
+mutants:
+	$(PYTHON) scripts/mutants.py run --jobs $(JOBS)
+
+mutants-draw:
+	$(PYTHON) scripts/mutants.py draw
+
+# -----------------------------------------------------------------------------
+# Synthesis of the full-size design in the OpenROAD flow
+# -----------------------------------------------------------------------------
+synth:
+	$(MAKE) -C syn synth
