@@ -1,0 +1,281 @@
+Time synchronizer datapath
+--------------------------
+
+The time synchronizer correlates every elementary sample with the sample 4096 earlier and
+sums the products over the last 32 and the last 64 samples at once. For each guard length it
+finds the strongest point of a timing metric in every window of one symbol length, normalizes
+it, and decides from consecutive windows which guard the signal carries. The peak gives the
+symbol timing and the angle of the correlation at the peak gives the fractional carrier
+offset. A separate framer cuts the useful part of every symbol out of the sample stream for
+the FFT, either at the manual timing or, in automatic mode, at the detected one.
+
+Every step below is exact integer arithmetic. Values are two's complement unless stated,
+``>>`` is an arithmetic shift (floor), and a model that follows the steps reproduces the
+reported status bit for bit.
+
+Ports
+~~~~~
+
+The ports of ``cpd_ts`` are listed in the following table.
+
+================ ========================== ===============================================
+Port             Modport                    Use
+================ ========================== ===============================================
+``clk``          input                      Clock
+``rst_n``        input                      Datapath reset, synchronous, active low
+``cfg_bus``      ``cpd_cfg_if.ts``          Configuration in, ``ts_status`` and ``ts_events`` out
+``in``           ``cpd_sample_if.snk``      Elementary samples, 16-bit I and Q
+``fftw``         ``cpd_fftw_if.framer``     Useful-part samples into the FFT
+``loop``         ``cpd_loop_if.framer``     Window slips in, symbol boundary out
+================ ========================== ===============================================
+
+Elementary strobes must be at least 4 clocks apart. The delay line and the sum sequence
+depend on it, and a bound assertion checks it.
+
+Delay line
+~~~~~~~~~~
+
+Each elementary sample x(n) = i + jq, counted from n = 0 after the reset, is rounded to 8 bits
+per part:
+
+.. math::
+
+   r(n) = \mathrm{sat}_{[-128,127]}\big((x(n) + 128) \gg 8\big)
+
+applied to I and Q separately. The delay line is a 4096 × 16 single-port RAM. On the strobe of
+sample n it reads r(n - 4096) at address n mod 4096, and on the next clock it writes r(n) to
+the same address.
+
+Correlation sums
+~~~~~~~~~~~~~~~~
+
+With a = r(n) and b = r(n - 4096), the product and energy terms of sample n are
+
+.. math::
+
+   c(n) = a\,b^{*} = (a_i b_i + a_q b_q) + j\,(a_q b_i - a_i b_q)
+
+   e(n) = a_i^2 + a_q^2 + b_i^2 + b_q^2
+
+for n >= 4096, and c(n) = e(n) = 0 before, while the delay line still holds no real sample.
+The sums over the last Ng samples are
+
+.. math::
+
+   P_{N_g}(n) = \sum_{m=n-N_g+1}^{n} c(m), \qquad E_{N_g}(n) = \sum_{m=n-N_g+1}^{n} e(m)
+
+for Ng = 64 and Ng = 32, kept as running sums with a 64-entry history of terms. The table
+below gives the widths, which hold every value exactly.
+
+=================== ======= ==========
+Quantity            Width   Signedness
+=================== ======= ==========
+r(n) parts          8       signed
+c(n) parts          17      signed
+e(n)                17      unsigned
+P parts             23      signed
+E                   23      unsigned
+=================== ======= ==========
+
+Sums exist for n >= 4096 only. The sums of sample n pass on to the metric in the order
+Ng = 64, then Ng = 32.
+
+Magnitude and angle
+~~~~~~~~~~~~~~~~~~~
+
+A vectoring CORDIC of 16 iterations gives the magnitude and angle of P. With x = Re P and
+y = Im P in 25 bits and an angle z in turns × 2^20 (modulo 2^20):
+
+1. If x < 0, then x = -x, y = -y and z = 2^19. Otherwise z = 0.
+2. For i = 0 to 15, if y >= 0 then x, y, z = x + (y >> i), y - (x >> i), z + A_i, and
+   otherwise x, y, z = x - (y >> i), y + (x >> i), z - A_i. All three use the values from
+   before the step.
+
+The arctangent table A_i = round(atan(2^-i) / 2pi · 2^20) is the following.
+
+===== ======== ===== ======== ===== ======== ===== ========
+i     A_i      i     A_i      i     A_i      i     A_i
+===== ======== ===== ======== ===== ======== ===== ========
+0     131072   4     10417    8     652      12    41
+1     77376    5     5213     9     326      13    20
+2     40884    6     2607     10    163      14    10
+3     20753    7     1304     11    81       15    5
+===== ======== ===== ======== ===== ======== ===== ========
+
+The gain-corrected magnitude and the rounded angle are
+
+.. math::
+
+   M = (x_{16} \cdot 39797) \gg 16, \qquad a = \big((z_{16} + 8) \bmod 2^{20}\big) \gg 4
+
+where 39797 is 2^16 divided by the CORDIC gain 1.6467602, and a is read as a signed 16-bit
+phase in turns × 2^16.
+
+Timing metric and window peak
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The timing metric of each guard length is the maximum-likelihood form for a high SNR:
+
+.. math::
+
+   \Lambda(n) = M(n) - (E(n) \gg 1)
+
+For Ng = 64 the sample count is cut into windows of Ns = 4160 samples, and for Ng = 32 into
+windows of Ns = 4128 samples, window k covering n = k·Ns to (k + 1)·Ns - 1. At the end of each
+window the peak is the first n of the window with n >= 4096 and the largest Λ(n). Its
+position is p = n mod Ns, and its M, E and a are kept with it.
+
+The peak of a symbol falls on its last useful sample, because the sum then covers the whole
+guard against its copy 4096 samples later.
+
+Correlation ratio
+~~~~~~~~~~~~~~~~~
+
+The normalized peak R (Q0.16) is the peak's magnitude over the mean energy of the two
+correlated segments:
+
+.. math::
+
+   R = \begin{cases}
+       0 & E = 0 \\
+       65535 & M \ge E \\
+       \min\big(\lfloor 2M \cdot 2^{16} / E \rfloor,\ 65535\big) & \text{otherwise}
+       \end{cases}
+
+A serial divider per guard computes R in 17 clocks.
+
+Guard decision
+~~~~~~~~~~~~~~
+
+The window results of both guards are handled one at a time in the order their windows end,
+Ng = 64 first when both end on the same sample. For a result of guard g with ratio R and
+position p, the following terms are formed, where "last" refers to the previous result of the
+same guard unless stated, and all "last" values are 0 or false after the reset.
+
+============= ===================================================================================
+Term          Definition
+============= ===================================================================================
+above         R >= ``cfg.guard_threshold``
+close         the distance from p to the last p, taken modulo Ns into -Ns/2 to Ns/2, is at most 4
+qualify       above, close and the last result of g was above
+allowed       ``cfg.guard_auto`` is set, or g is the guard of ``cfg.gi128``
+outranked     ``cfg.guard_auto`` is set, the last result of the other guard qualified, and its R is
+              larger than this R
+acquire       no guard found yet, qualify, allowed and not outranked
+track         a guard is found, g is that guard, and above
+============= ===================================================================================
+
+On acquire the guard is found for good (until the next reset), ``ts_events[EV_GUARD]``
+pulses once and the timing average starts. On acquire or track the reported fractional offset
+and ratio are updated. Until a guard is found the reported ratio follows every window result
+of either guard.
+
+A signal with Ng = 64 also gives Ng = 32 ratios near 1, but its peaks move by 32 samples from
+one 4128-sample window to the next, so they are never close. A signal with Ng = 32 gives
+Ng = 64 ratios near 0.5. A threshold of 0.6 (39322) therefore separates the guards on a clean
+or 35 dB signal.
+
+Timing and fractional offset
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The first useful sample measured by a window is t = (p + Ng + 1) mod Ns. The average T holds
+two fraction bits (T = 4 × samples) and is set to 4t on acquire. On each track it moves
+a quarter of the way to the new measurement:
+
+.. math::
+
+   d = 4t - T \text{, wrapped into } [-2N_s, 2N_s) \text{ by adding or subtracting } 4N_s
+
+   T \leftarrow (T + (d \gg 2)) \bmod 4N_s
+
+The reported timing is (T + 2) >> 2, or 0 when T + 2 >= 4Ns. It is the first useful sample
+of a symbol, counted modulo Ns from the first sample after the reset.
+
+The reported fractional offset is frac_cfo = -a modulo 2^16, in carriers × 2^16. A signal
+received ε carriers above its nominal frequency gives a ≈ 2^16·ε and so frac_cfo ≈ -2^16·ε,
+the shift that removes the offset. At exactly half a carrier either sign may be reported.
+
+Status
+~~~~~~
+
+The status fields are listed in the following table.
+
+================== ======= ==========================================================
+Field              Width   Content
+================== ======= ==========================================================
+``guard_found``    1       A guard has been acquired
+``gi128``          1       Acquired guard, 1 for Ng = 32
+``timing``         13      Averaged first useful sample modulo Ns, 0 until found
+``frac_cfo``       16      Fractional offset, carriers × 2^16, signed
+``corr_metric``    16      Ratio R of the last result used
+================== ======= ==========================================================
+
+A window's result reaches the status about 45 clocks after the window's last sample.
+
+Framing
+~~~~~~~
+
+The framer counts elementary samples from 0 after the reset. In manual mode (``cfg.manual``)
+the guard is Ng = 32 when ``cfg.gi128`` is set and 64 otherwise, and the useful part of symbol
+n starts at sample ``cfg.man_timing`` + n·(4096 + Ng). A symbol 0 that would start its guard
+before sample 0 is framed from sample 0 on and has no boundary. In automatic mode nothing is
+framed until a guard is found. The framer then starts on the first guard sample whose position
+modulo Ns is (timing - Ng) mod Ns for the found guard and timing, and keeps that guard. Later
+changes of the reported timing do not move the window.
+
+Each useful sample leaves on ``fftw`` one clock after its strobe, with ``index`` 0 to 4095.
+``start`` is set with index 0, together with the timing descriptor below.
+
+=========== =========================================================================
+Field       Value
+=========== =========================================================================
+``seq``     0 for the first framed symbol after the reset, then one more per symbol
+``woff``    Sum of the window slips applied so far, +1 for each late slip
+``gi128``   Guard of the framed symbol
+=========== =========================================================================
+
+``loop.boundary`` pulses for one clock, one clock after the strobe of the first guard sample of
+every framed symbol.
+
+Window slips
+~~~~~~~~~~~~
+
+A one-clock pulse on ``loop.slip_valid`` requests a slip, late when ``loop.slip_late`` is set.
+The request waits for the next boundary, and a newer request replaces a waiting one. At the
+boundary a late slip lengthens the guard by one sample and an early slip shortens it by one,
+so the useful part and every later symbol move by one sample, and ``woff`` changes by +1 or
+-1 for the symbol of that boundary. A request in the same clock as the boundary sample is kept
+for the following boundary.
+
+Verification
+~~~~~~~~~~~~
+
+The unit tests in ``dv/ts`` were run with the bound checker ``cpd_ts_chk`` on. The
+correlator tests feed a stimulus from ``dv/ts/ts_model.py``: 64-QAM on the 3,600 span
+carriers, a 4096-point IFFT, the cyclic prefix, a carrier offset and optional noise, at an RMS
+of 4096 per complex sample. The same script computes the expected status from this section,
+and the status must match it exactly. The timing must be within one sample of the truth, and
+the offset within 0.005 carrier. The table below gives the results.
+
+========================= ===================================== ============ ==============
+Test                      Case                                  Timing error Offset error
+========================= ===================================== ============ ==============
+``ts_corr_g64_clean``     Ng 64, +0.2 carrier, clean            0            -0.00003
+``ts_corr_g32_clean``     Ng 32, -0.45 carrier, clean           0            -0.00034
+``ts_corr_g64_snr35``     Ng 64, -0.37 carrier, 35 dB           0            0.00012
+``ts_corr_g32_snr35``     Ng 32, +0.31 carrier, 35 dB           0            -0.00036
+``ts_auto_g32_snr35``     Ng 32, +0.12 carrier, 35 dB, framed   0            0.00051
+``ts_corr_g64_half``      Ng 64, +0.5 carrier, clean            0            -0.00003
+``ts_corr_fixed_right``   Ng 32, -0.1 carrier, 35 dB, fixed 32  0            -0.00022
+========================= ===================================== ============ ==============
+
+``ts_corr_g32_snr35`` also resets the unit once the guard is found and checks that the status
+clears and the second run matches the model. Two further runs must find no guard, and their
+status must still match the model: noise alone (``ts_corr_noise``, ratio 0.25) and an Ng = 64
+signal with detection fixed to Ng = 32 (``ts_corr_fixed_wrong``, ratio 0.999).
+
+``ts_framing`` checks every framed sample, index, start, descriptor and boundary against an
+independent count for both guards and manual timings of 0, 20, 31, 32, 64, 200, 5000 and
+8191, with strobes 4 to 12 clocks apart and a reset in mid-symbol. ``ts_slip`` applies four
+late and two early slips at random points of the symbol for both guards. Multipath channels,
+signals with clock offset and guard loss are not tested.

@@ -1,0 +1,24 @@
+// =============================================================================
+// cpd_acq_bind.sv : binds the probe pass checker
+// =============================================================================
+
+bind cpd_acq cpd_acq_chk #(
+    .LATENCY(probe.PROBE_LATENCY)
+) u_acq_chk (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .idle         (state == ST_IDLE),
+    .listing      (state == ST_LIST),
+    .done         (release_bus.done),
+    .release_valid(release_bus.valid),
+    .release_ready(release_bus.ready),
+    .release_desc (release_bus.desc),
+    .probe_req    (probe.req),
+    .rsp_valid    (probe.rsp_valid),
+    .list_start   (cplist.start),
+    .list_valid   (cplist.valid),
+    .list_ready   (cplist.ready),
+    .list_last    (cplist.last),
+    .list_empty   (cplist.empty),
+    .cp_valid     (cp.valid)
+);

@@ -1,0 +1,108 @@
+// =============================================================================
+// cpd_acq_chk.sv : probe pass and release assertions
+// =============================================================================
+
+module cpd_acq_chk
+  import cpd_pkg::*;
+#(
+    parameter int unsigned LATENCY = 3
+) (
+    input logic      clk,
+    input logic      rst_n,
+    input logic      idle,
+    input logic      listing,
+    input logic      done,
+    input logic      release_valid,
+    input logic      release_ready,
+    input sym_desc_t release_desc,
+    input logic      probe_req,
+    input logic      rsp_valid,
+    input logic      list_start,
+    input logic      list_valid,
+    input logic      list_ready,
+    input logic      list_last,
+    input logic      list_empty,
+    input logic      cp_valid
+);
+
+  // ---------------------------------------------------------------------------
+  // Release handshake
+  // ---------------------------------------------------------------------------
+  a_release_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    release_valid && !release_ready |=> release_valid)
+  else $error("cpd_acq_chk: release valid withdrawn before ready");
+
+  a_release_stable :
+  assert property (@(posedge clk) disable iff (!rst_n) release_valid && !release_ready |=> $stable(
+      release_desc
+  ))
+  else $error("cpd_acq_chk: release descriptor changed while waiting");
+
+  a_release_once :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    release_valid && release_ready |=> !release_valid)
+  else $error("cpd_acq_chk: second release without a transform");
+
+  a_release_reset :
+  assert property (@(posedge clk) !rst_n |=> !release_valid)
+  else $error("cpd_acq_chk: release valid after reset");
+
+  // The engine holds one result for probing, so a transform may only finish
+  // once the previous result has been released.
+  a_done_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) done |-> idle)
+  else $error("cpd_acq_chk: transform done during a probe pass");
+
+  // ---------------------------------------------------------------------------
+  // Probe port and CP list
+  // ---------------------------------------------------------------------------
+  a_probe_in_pass :
+  assert property (@(posedge clk) disable iff (!rst_n) probe_req |-> listing)
+  else $error("cpd_acq_chk: probe request outside the list phase");
+
+  // Clocks since reset, so requests cut by a reset are not expected back
+  int unsigned run_clocks;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      run_clocks <= 0;
+    end else if (run_clocks < LATENCY) begin
+      run_clocks <= run_clocks + 1;
+    end
+  end
+
+  a_probe_latency :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (run_clocks == LATENCY) |-> (rsp_valid == $past(
+      probe_req, LATENCY
+  )))
+  else $error("cpd_acq_chk: probe response out of step with its request");
+
+  a_list_ready :
+  assert property (@(posedge clk) disable iff (!rst_n) list_ready |-> listing)
+  else $error("cpd_acq_chk: CP list taken outside the list phase");
+
+  a_list_start_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) list_start |-> !list_valid)
+  else $error("cpd_acq_chk: CP list offered before its start");
+
+  a_list_closed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    list_valid && list_ready && list_last |=> !list_ready)
+  else $error("cpd_acq_chk: CP list taken after its last entry");
+
+  // The pass counts on a last entry among the probed ones
+  a_list_empty_alone :
+  assert property (@(posedge clk) disable iff (!rst_n) list_valid && list_empty |-> list_last)
+  else $error("cpd_acq_chk: empty entry that does not close the list");
+
+  a_cp_not_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) cp_valid |-> !idle)
+  else $error("cpd_acq_chk: CP beat outside a probe pass");
+
+  a_cp_before_release :
+  assert property (@(posedge clk) disable iff (!rst_n) release_valid |-> !cp_valid)
+  else $error("cpd_acq_chk: CP beat after the release");
+
+endmodule

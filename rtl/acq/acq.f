@@ -1,0 +1,2 @@
+rtl/acq/cpd_acq_vote.sv
+rtl/acq/cpd_acq.sv

@@ -1,0 +1,307 @@
+// =============================================================================
+// cpd_acq.sv : probe pass, preamble decision and symbol release
+// =============================================================================
+
+module cpd_acq
+  import cpd_pkg::*;
+#(
+    parameter int unsigned CPE_WAIT = 8
+) (
+    input logic              clk,
+    input logic              rst_n,
+          cpd_cfg_if.acq     cfg_bus,
+          cpd_release_if.acq release_bus,
+          cpd_probe_if.acq   probe,
+          cpd_cplist_if.acq  cplist,
+          cpd_cp_if.acq      cp,
+          cpd_loop_if.acq    loop
+);
+
+  // ---------------------------------------------------------------------------
+  // Constants and states
+  // ---------------------------------------------------------------------------
+  localparam int unsigned COUNT_W = 6;
+  localparam int unsigned WAIT_W = $clog2(CPE_WAIT + 1);
+  localparam bin_t BIN_BASE = BIN_W'(FFT_N - SPAN_HALF);
+
+  localparam logic [1:0] ROLE_BELOW = 2'd0;
+  localparam logic [1:0] ROLE_ABOVE = 2'd2;
+
+  typedef enum logic [2:0] {
+    ST_IDLE    = 3'd0,
+    ST_LIST    = 3'd1,
+    ST_VOTE    = 3'd2,
+    ST_CPE     = 3'd3,
+    ST_RELEASE = 3'd4
+  } state_e;
+
+  state_e                    state;
+
+  // ---------------------------------------------------------------------------
+  // Pass sequencer
+  // ---------------------------------------------------------------------------
+  timing_desc_t              timing;
+  logic         [ EXP_W-1:0] exponent;
+  logic                      list_done;
+  logic                      probe_busy;
+  logic                      vote_done;
+  logic                      pass_probed;
+  logic         [WAIT_W-1:0] wait_count;
+  logic                      decide;
+  logic                      release_taken;
+
+  assign release_taken = release_bus.valid && release_bus.ready;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      state      <= ST_IDLE;
+      wait_count <= '0;
+    end else begin
+      unique case (state)
+        ST_IDLE: begin
+          if (release_bus.done) begin
+            state <= ST_LIST;
+          end
+        end
+        ST_LIST: begin
+          if (list_done && !probe_busy) begin
+            state <= ST_VOTE;
+          end
+        end
+        ST_VOTE: begin
+          // An empty list issues no probe, so no vote will land
+          if (vote_done || !pass_probed) begin
+            state      <= ST_CPE;
+            wait_count <= '0;
+          end
+        end
+        ST_CPE: begin
+          wait_count <= wait_count + 1'b1;
+          if (decide) begin
+            state <= ST_RELEASE;
+          end
+        end
+        ST_RELEASE: begin
+          if (release_taken) begin
+            state <= ST_IDLE;
+          end
+        end
+        default: begin
+          state <= ST_IDLE;
+        end
+      endcase
+    end
+  end
+
+  // The loop has CPE_WAIT clocks after the last CP beat to present its CPE
+  assign decide = (state == ST_CPE) && (wait_count == WAIT_W'(CPE_WAIT));
+
+  always_ff @(posedge clk) begin
+    if ((state == ST_IDLE) && release_bus.done) begin
+      timing   <= release_bus.done_desc;
+      exponent <= release_bus.done_exponent;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // CP list and probe issue
+  // ---------------------------------------------------------------------------
+
+  // Each list entry gives three probes on consecutive clocks: the bin below
+  // the pilot, the pilot and the bin above. The next entry is taken with the
+  // third probe, so the port carries one request every clock.
+  logic        list_start;
+  logic        list_take;
+  logic        entry_valid;
+  logic  [1:0] entry_role;
+  span_t       entry_span;
+  bin_t        entry_bin;
+  logic        entry_sign;
+  logic        entry_first;
+  logic        entry_last;
+  logic        first_pending;
+
+  assign list_start = (state == ST_IDLE) && release_bus.done;
+  assign cplist.ready = (state == ST_LIST) && !list_done
+      && (!entry_valid || (entry_role == ROLE_ABOVE));
+  assign list_take = cplist.valid && cplist.ready;
+  assign probe_busy = entry_valid;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      cplist.start  <= 1'b0;
+      list_done     <= 1'b0;
+      entry_valid   <= 1'b0;
+      entry_role    <= ROLE_BELOW;
+      first_pending <= 1'b0;
+      pass_probed   <= 1'b0;
+    end else begin
+      cplist.start <= list_start;
+
+      if (list_start) begin
+        list_done     <= 1'b0;
+        first_pending <= 1'b1;
+        pass_probed   <= 1'b0;
+      end else if (list_take && cplist.last) begin
+        list_done <= 1'b1;
+      end
+
+      if (list_take && !cplist.empty) begin
+        pass_probed   <= 1'b1;
+        entry_valid   <= 1'b1;
+        entry_role    <= ROLE_BELOW;
+        first_pending <= 1'b0;
+      end else if (entry_valid && (entry_role == ROLE_ABOVE)) begin
+        entry_valid <= 1'b0;
+      end else if (entry_valid) begin
+        entry_role <= entry_role + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (list_take) begin
+      entry_span  <= cplist.span;
+      entry_bin   <= BIN_W'(cplist.span) + BIN_BASE;
+      entry_sign  <= cplist.sign;
+      entry_first <= first_pending;
+      entry_last  <= cplist.last;
+    end
+  end
+
+  always_comb begin
+    unique case (entry_role)
+      ROLE_BELOW: probe.bin = entry_bin - 1'b1;
+      ROLE_ABOVE: probe.bin = entry_bin + 1'b1;
+      default:    probe.bin = entry_bin;
+    endcase
+  end
+
+  assign probe.req = entry_valid;
+
+  // ---------------------------------------------------------------------------
+  // Responses and vote
+  // ---------------------------------------------------------------------------
+  logic [COUNT_W-1:0] cp_count;
+  logic [COUNT_W-1:0] pass_count;
+
+  cpd_acq_vote #(
+      .LATENCY(probe.PROBE_LATENCY)
+  ) u_vote (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .clear      (list_start),
+      .threshold  (cfg_bus.cfg.preamble_threshold),
+      .seq        (timing.seq),
+      .issue_valid(entry_valid),
+      .issue_role (entry_role),
+      .issue_span (entry_span),
+      .issue_sign (entry_sign),
+      .issue_first(entry_first),
+      .issue_last (entry_last),
+      .rsp_valid  (probe.rsp_valid),
+      .rsp_i      (probe.rsp_i),
+      .rsp_q      (probe.rsp_q),
+      .cp_valid   (cp.valid),
+      .cp_first   (cp.first),
+      .cp_last    (cp.last),
+      .cp_span    (cp.span),
+      .cp_i       (cp.i),
+      .cp_q       (cp.q),
+      .cp_sign    (cp.sign),
+      .cp_seq     (cp.seq),
+      .vote_done  (vote_done),
+      .cp_count   (cp_count),
+      .pass_count (pass_count)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Symbol decision
+  // ---------------------------------------------------------------------------
+
+  // A symbol is a preamble when fewer than half of its pilots pass. With no
+  // pilot in the window there is nothing to vote on, so it stays a data symbol.
+  logic  preamble;
+  logic  lidx_known;
+  lidx_t lidx_next;
+  lidx_t lidx;
+  logic  seq_known;
+  seq_t  seq_last;
+  logic  flush;
+
+  assign preamble = (cp_count != '0) && ({pass_count, 1'b0} < {1'b0, cp_count});
+
+  always_comb begin
+    if (preamble) begin
+      lidx = '0;
+    end else if (lidx_known) begin
+      lidx = lidx_next;
+    end else if (cfg_bus.cfg.manual) begin
+      lidx = LIDX_W'(cfg_bus.cfg.man_lmod);
+    end else begin
+      lidx = '0;
+    end
+  end
+
+  assign flush = !seq_known || (timing.seq != seq_last + 1'b1);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      lidx_known <= 1'b0;
+      lidx_next  <= '0;
+      seq_known  <= 1'b0;
+      seq_last   <= '0;
+    end else if (decide) begin
+      lidx_known <= 1'b1;
+      lidx_next  <= preamble ? '0 : lidx + 1'b1;
+      seq_known  <= 1'b1;
+      seq_last   <= timing.seq;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Release
+  // ---------------------------------------------------------------------------
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      release_bus.valid <= 1'b0;
+    end else if (decide) begin
+      release_bus.valid <= 1'b1;
+    end else if (release_taken) begin
+      release_bus.valid <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (decide) begin
+      release_bus.desc.seq       <= timing.seq;
+      release_bus.desc.lidx      <= lidx;
+      release_bus.desc.preamble  <= preamble;
+      release_bus.desc.rc_enable <= cfg_bus.cfg.rc_enable;
+      release_bus.desc.gi128     <= timing.gi128;
+      release_bus.desc.cpe       <= loop.cpe_valid ? loop.cpe : '0;
+      release_bus.desc.woff      <= timing.woff;
+      release_bus.desc.exponent  <= exponent;
+      release_bus.desc.flush     <= flush;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Status and events
+  // ---------------------------------------------------------------------------
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      cfg_bus.acq_status <= '0;
+      cfg_bus.acq_events <= '0;
+    end else begin
+      cfg_bus.acq_events              <= '0;
+      cfg_bus.acq_events[EV_PREAMBLE] <= decide && preamble;
+      if (release_taken) begin
+        cfg_bus.acq_status.lmod          <= release_bus.desc.lidx[1:0];
+        cfg_bus.acq_status.lidx          <= release_bus.desc.lidx;
+        cfg_bus.acq_status.preamble_last <= release_bus.desc.preamble;
+      end
+    end
+  end
+
+endmodule

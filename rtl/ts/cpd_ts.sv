@@ -1,0 +1,165 @@
+// =============================================================================
+// cpd_ts.sv : time synchronizer, guard correlator and FFT framing
+// =============================================================================
+
+module cpd_ts
+  import cpd_pkg::*;
+(
+    input logic              clk,
+    input logic              rst_n,
+          cpd_cfg_if.ts      cfg_bus,
+          cpd_sample_if.snk  in,
+          cpd_fftw_if.framer fftw,
+          cpd_loop_if.framer loop
+);
+
+  // ---------------------------------------------------------------------------
+  // Widths
+  // ---------------------------------------------------------------------------
+  localparam int unsigned POS_W = 13;
+  localparam int unsigned CORR_W = 23;
+  localparam int unsigned ENERGY_W = 23;
+  localparam int unsigned CORDIC_W = CORR_W + 2;
+  localparam int unsigned ANGLE_W = 20;
+  localparam int unsigned MAGNITUDE_W = 24;
+
+  typedef struct packed {
+    logic                gi128;
+    logic [ENERGY_W-1:0] energy;
+    logic [POS_W-1:0]    position;
+    logic                window_end;
+  } sum_tag_t;
+
+  // ---------------------------------------------------------------------------
+  // Guard correlation sums
+  // ---------------------------------------------------------------------------
+  logic                     sum_valid;
+  logic signed [CORR_W-1:0] sum_re;
+  logic signed [CORR_W-1:0] sum_im;
+  sum_tag_t                 sum_tag;
+
+  cpd_ts_corr u_corr (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .sample_valid  (in.valid),
+      .sample_i      (in.i),
+      .sample_q      (in.q),
+      .sum_valid     (sum_valid),
+      .sum_gi128     (sum_tag.gi128),
+      .sum_re        (sum_re),
+      .sum_im        (sum_im),
+      .sum_energy    (sum_tag.energy),
+      .sum_position  (sum_tag.position),
+      .sum_window_end(sum_tag.window_end)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Magnitude and angle
+  // ---------------------------------------------------------------------------
+  logic                    cordic_valid;
+  logic     [CORDIC_W-1:0] cordic_magnitude;
+  logic     [ ANGLE_W-1:0] cordic_angle;
+  sum_tag_t                cordic_tag;
+
+  cpd_ts_cordic #(
+      .IN_W (CORR_W),
+      .TAG_W($bits(sum_tag_t))
+  ) u_cordic (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .in_valid     (sum_valid),
+      .in_x         (sum_re),
+      .in_y         (sum_im),
+      .in_tag       (sum_tag),
+      .out_valid    (cordic_valid),
+      .out_magnitude(cordic_magnitude),
+      .out_angle    (cordic_angle),
+      .out_tag      (cordic_tag)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Peak search
+  // ---------------------------------------------------------------------------
+  logic                     peak_valid;
+  logic                     peak_gi128;
+  logic   [      POS_W-1:0] peak_position;
+  logic   [MAGNITUDE_W-1:0] peak_magnitude;
+  logic   [   ENERGY_W-1:0] peak_energy;
+  phase_t                   peak_angle;
+
+  cpd_ts_peak u_peak (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .in_valid      (cordic_valid),
+      .in_magnitude  (cordic_magnitude),
+      .in_angle      (cordic_angle),
+      .in_gi128      (cordic_tag.gi128),
+      .in_energy     (cordic_tag.energy),
+      .in_position   (cordic_tag.position),
+      .in_window_end (cordic_tag.window_end),
+      .peak_valid    (peak_valid),
+      .peak_gi128    (peak_gi128),
+      .peak_position (peak_position),
+      .peak_magnitude(peak_magnitude),
+      .peak_energy   (peak_energy),
+      .peak_angle    (peak_angle)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Guard decision and report
+  // ---------------------------------------------------------------------------
+
+  // With guard_auto off, only the configured guard can be acquired
+  ts_status_t status;
+  logic       guard_event;
+
+  cpd_ts_detect u_detect (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .guard_auto    (cfg_bus.cfg.guard_auto),
+      .guard_gi128   (cfg_bus.cfg.gi128),
+      .threshold     (cfg_bus.cfg.guard_threshold),
+      .peak_valid    (peak_valid),
+      .peak_gi128    (peak_gi128),
+      .peak_position (peak_position),
+      .peak_magnitude(peak_magnitude),
+      .peak_energy   (peak_energy),
+      .peak_angle    (peak_angle),
+      .status        (status),
+      .guard_event   (guard_event)
+  );
+
+  assign cfg_bus.ts_status = status;
+
+  always_comb begin
+    cfg_bus.ts_events           = '0;
+    cfg_bus.ts_events[EV_GUARD] = guard_event;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Framing
+  // ---------------------------------------------------------------------------
+  cpd_ts_framer u_framer (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .sample_valid(in.valid),
+      .sample_i    (in.i),
+      .sample_q    (in.q),
+      .manual      (cfg_bus.cfg.manual),
+      .man_gi128   (cfg_bus.cfg.gi128),
+      .man_timing  (cfg_bus.cfg.man_timing),
+      .found       (status.guard_found),
+      .found_gi128 (status.gi128),
+      .found_timing(status.timing),
+      .slip_valid  (loop.slip_valid),
+      .slip_late   (loop.slip_late),
+      .fftw_valid  (fftw.valid),
+      .fftw_i      (fftw.i),
+      .fftw_q      (fftw.q),
+      .fftw_index  (fftw.index),
+      .fftw_start  (fftw.start),
+      .fftw_desc   (fftw.desc),
+      .boundary    (loop.boundary)
+  );
+
+endmodule

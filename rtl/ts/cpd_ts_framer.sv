@@ -1,0 +1,248 @@
+// =============================================================================
+// cpd_ts_framer.sv : FFT window framing and symbol boundary
+// =============================================================================
+
+module cpd_ts_framer
+  import cpd_pkg::*;
+#(
+    localparam int unsigned POS_W = 13
+) (
+    input  logic                        clk,
+    input  logic                        rst_n,
+    // elementary samples
+    input  logic                        sample_valid,
+    input  elem_sample_t                sample_i,
+    input  elem_sample_t                sample_q,
+    // manual timing
+    input  logic                        manual,
+    input  logic                        man_gi128,
+    input  logic         [TIMING_W-1:0] man_timing,
+    // detected timing
+    input  logic                        found,
+    input  logic                        found_gi128,
+    input  logic         [TIMING_W-1:0] found_timing,
+    // window slips
+    input  logic                        slip_valid,
+    input  logic                        slip_late,
+    // FFT write
+    output logic                        fftw_valid,
+    output elem_sample_t                fftw_i,
+    output elem_sample_t                fftw_q,
+    output bin_t                        fftw_index,
+    output logic                        fftw_start,
+    output timing_desc_t                fftw_desc,
+    output logic                        boundary
+);
+
+  // ---------------------------------------------------------------------------
+  // Symbol geometry
+  // ---------------------------------------------------------------------------
+  localparam logic [POS_W-1:0] NS_64 = POS_W'(FFT_N + NG_1_64);
+  localparam logic [POS_W-1:0] NS_128 = POS_W'(FFT_N + NG_1_128);
+  localparam logic [POS_W-1:0] GUARD_64 = POS_W'(NG_1_64);
+  localparam logic [POS_W-1:0] GUARD_128 = POS_W'(NG_1_128);
+  localparam logic [POS_W-1:0] USEFUL_LEN = POS_W'(FFT_N);
+
+  // ---------------------------------------------------------------------------
+  // Sample counters
+  // ---------------------------------------------------------------------------
+
+  // Phase of the sample count modulo each symbol length, used to start
+  // framing on a detected timing.
+  logic [POS_W-1:0] phase_64;
+  logic [POS_W-1:0] phase_128;
+  logic [TIMING_W-1:0] lead_count;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      phase_64   <= '0;
+      phase_128  <= '0;
+      lead_count <= '0;
+    end else if (sample_valid) begin
+      phase_64   <= (phase_64 == NS_64 - 1'b1) ? '0 : phase_64 + 1'b1;
+      phase_128  <= (phase_128 == NS_128 - 1'b1) ? '0 : phase_128 + 1'b1;
+      lead_count <= (lead_count == '1) ? lead_count : lead_count + 1'b1;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Start point
+  // ---------------------------------------------------------------------------
+  logic [POS_W-1:0] man_guard;
+  logic [POS_W-1:0] man_first;
+  logic             man_early;
+  logic [POS_W-1:0] found_guard;
+  logic [POS_W-1:0] found_first;
+  logic [POS_W-1:0] found_phase;
+  logic             start_manual;
+  logic             start_found;
+
+  assign man_guard = man_gi128 ? GUARD_128 : GUARD_64;
+  assign man_first = POS_W'(man_timing);
+  assign man_early = (man_first < man_guard);
+
+  // A symbol 0 whose guard would begin before sample 0 is framed from sample 0
+  // at the matching position, and its boundary is skipped.
+  assign start_manual = manual
+      && (man_early ? (lead_count == '0) : (lead_count == TIMING_W'(man_first - man_guard)));
+
+  assign found_guard = found_gi128 ? GUARD_128 : GUARD_64;
+  assign found_first = POS_W'(found_timing);
+  assign found_phase = (found_first >= found_guard) ? (found_first - found_guard)
+                                                    : (found_first + USEFUL_LEN);
+  assign start_found = !manual && found && ((found_gi128 ? phase_128 : phase_64) == found_phase);
+
+  // ---------------------------------------------------------------------------
+  // Symbol position
+  // ---------------------------------------------------------------------------
+
+  // The position runs over the symbol from the first guard sample (0) to the
+  // last useful sample (Ns - 1).
+  logic              running;
+  logic              frame_gi128;
+  logic  [POS_W-1:0] position;
+  logic              guard_hold;
+  logic              slip_pending;
+  logic              slip_pending_late;
+  woff_t             woff;
+  seq_t              seq;
+
+  logic  [POS_W-1:0] frame_guard;
+  logic  [POS_W-1:0] frame_last;
+  logic              at_boundary;
+  logic              apply_slip;
+
+  assign frame_guard = frame_gi128 ? GUARD_128 : GUARD_64;
+  assign frame_last  = frame_gi128 ? (NS_128 - 1'b1) : (NS_64 - 1'b1);
+  assign at_boundary = running && (position == '0) && !guard_hold;
+  assign apply_slip  = at_boundary && slip_pending;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      running     <= 1'b0;
+      frame_gi128 <= 1'b0;
+      position    <= '0;
+      guard_hold  <= 1'b0;
+    end else if (sample_valid) begin
+      if (!running) begin
+        if (start_manual) begin
+          running     <= 1'b1;
+          frame_gi128 <= man_gi128;
+          position    <= man_early ? (man_guard - man_first + 1'b1) : POS_W'(1);
+        end else if (start_found) begin
+          running     <= 1'b1;
+          frame_gi128 <= found_gi128;
+          position    <= POS_W'(1);
+        end
+      end else if (apply_slip && slip_pending_late) begin
+        position   <= '0;
+        guard_hold <= 1'b1;
+      end else if (apply_slip) begin
+        position <= POS_W'(2);
+      end else if (position == frame_last) begin
+        position <= '0;
+      end else begin
+        position   <= position + 1'b1;
+        guard_hold <= 1'b0;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Window slips
+  // ---------------------------------------------------------------------------
+
+  // A request waits for the next boundary. A request in the same clock as the
+  // boundary that applies the previous one is kept for the boundary after.
+  logic sample_at_boundary;
+
+  assign sample_at_boundary = sample_valid && apply_slip;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      slip_pending      <= 1'b0;
+      slip_pending_late <= 1'b0;
+      woff              <= '0;
+    end else begin
+      if (slip_valid) begin
+        slip_pending      <= 1'b1;
+        slip_pending_late <= slip_late;
+      end else if (sample_at_boundary) begin
+        slip_pending <= 1'b0;
+      end
+
+      if (sample_at_boundary) begin
+        woff <= slip_pending_late ? woff + 1'b1 : woff - 1'b1;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Output register
+  // ---------------------------------------------------------------------------
+
+  // Framing begins on the start sample itself, so its position and guard are
+  // the ones loaded at the start rather than the running registers.
+  logic             emit;
+  logic             emit_first;
+  logic             emit_boundary;
+  logic [POS_W-1:0] emit_position;
+  logic [POS_W-1:0] emit_guard;
+  logic             emit_gi128;
+  logic [POS_W-1:0] emit_index;
+
+  always_comb begin
+    emit_position = position;
+    emit_guard    = frame_guard;
+    emit_gi128    = frame_gi128;
+    emit_boundary = 1'b0;
+    if (!running && start_manual) begin
+      emit_position = man_early ? (man_guard - man_first) : '0;
+      emit_guard    = man_guard;
+      emit_gi128    = man_gi128;
+      emit_boundary = !man_early;
+    end else if (!running && start_found) begin
+      emit_position = '0;
+      emit_guard    = found_guard;
+      emit_gi128    = found_gi128;
+      emit_boundary = 1'b1;
+    end else if (running) begin
+      emit_boundary = at_boundary;
+    end
+  end
+
+  assign emit = sample_valid && (running || start_manual || start_found)
+      && (emit_position >= emit_guard);
+  assign emit_index = emit_position - emit_guard;
+  assign emit_first = emit && (emit_index == '0);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      fftw_valid <= 1'b0;
+      fftw_start <= 1'b0;
+      boundary   <= 1'b0;
+      seq        <= '0;
+    end else begin
+      fftw_valid <= emit;
+      fftw_start <= emit_first;
+      boundary   <= sample_valid && emit_boundary;
+      if (emit_first) begin
+        seq <= seq + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (emit) begin
+      fftw_i     <= sample_i;
+      fftw_q     <= sample_q;
+      fftw_index <= BIN_W'(emit_index);
+    end
+    if (emit_first) begin
+      fftw_desc.seq   <= seq;
+      fftw_desc.woff  <= woff;
+      fftw_desc.gi128 <= emit_gi128;
+    end
+  end
+
+endmodule
