@@ -1,0 +1,130 @@
+#!/usr/bin/env python3
+# =============================================================================
+# fft_model.py : bit-true model of the FFT engine datapath
+# =============================================================================
+"""Bit-true model of the 4096-point block-floating radix-4 transform.
+
+Written from the datapath section of the FFT engine. Used as a module by the
+unit-test checks, or run alone to print the SQNR of a random transform.
+"""
+import math
+
+import numpy as np
+
+N = 4096
+STAGES = 6
+TW_BITS = 17
+DATA_MAX = (1 << 17) - 1
+LEFT_MAX = 7
+EXP_OFFSET = 9
+
+
+def round_half_away(value):
+    return int(math.floor(abs(value) + 0.5)) * (1 if value >= 0 else -1)
+
+
+def twiddle(exponent):
+    """W^e = exp(-j 2 pi e / N) quantized to 18 bits, one at 2^17."""
+    angle = 2.0 * math.pi * exponent / N
+    real = round_half_away((1 << TW_BITS) * math.cos(angle))
+    imag = -round_half_away((1 << TW_BITS) * math.sin(angle))
+    clamp = (1 << TW_BITS) - 1
+    return max(-clamp, min(clamp, real)), max(-clamp, min(clamp, imag))
+
+
+def stage_shift(peak):
+    for shift in range(3):
+        if peak < (1 << (14 + shift)):
+            return shift
+    return 3
+
+
+def left_shift_of(peak):
+    left = 0
+    while left < LEFT_MAX and peak < (1 << (13 - left)):
+        left += 1
+    return left
+
+
+def round_shift(value, shift):
+    """Right shift with round half to even."""
+    if shift == 0:
+        return value
+    return (value + (1 << (shift - 1)) - 1 + ((value >> shift) & 1)) >> shift
+
+
+def digit_reverse(index):
+    out = 0
+    for _ in range(STAGES):
+        out = (out << 2) | (index & 3)
+        index >>= 2
+    return out
+
+
+def transform(sample_i, sample_q):
+    """Returns (mantissa_i, mantissa_q, exponent, shifts), in bin order."""
+    data_r = [int(v) << 2 for v in sample_i]
+    data_i = [int(v) << 2 for v in sample_q]
+    peak = max(max(abs(v) for v in data_r), max(abs(v) for v in data_i))
+    table = [twiddle(e) for e in range(N)]
+    shifts = []
+    left = left_shift_of(peak)
+    for stage in range(STAGES):
+        shift = stage_shift(peak)
+        shifts.append(shift)
+        gain = left if stage == 0 else 0
+        quarter = 4 ** (STAGES - 1 - stage)
+        out_r = [0] * N
+        out_i = [0] * N
+        peak = 0
+        for base in range(N):
+            if (base // quarter) % 4:
+                continue
+            j = base % quarter
+            br = [round_shift(data_r[base + p * quarter], shift) << gain for p in range(4)]
+            bi = [round_shift(data_i[base + p * quarter], shift) << gain for p in range(4)]
+            yr = [br[0] + br[1] + br[2] + br[3],
+                  br[0] + bi[1] - br[2] - bi[3],
+                  br[0] - br[1] + br[2] - br[3],
+                  br[0] - bi[1] - br[2] + bi[3]]
+            yi = [bi[0] + bi[1] + bi[2] + bi[3],
+                  bi[0] - br[1] - bi[2] + br[3],
+                  bi[0] - bi[1] + bi[2] - bi[3],
+                  bi[0] + br[1] - bi[2] - br[3]]
+            for q in range(4):
+                exponent = (j * q * 4 ** stage) % N
+                if exponent == 0:
+                    zr, zi = yr[q], yi[q]
+                else:
+                    wr, wi = table[exponent]
+                    zr = (yr[q] * wr - yi[q] * wi + (1 << 16)) >> 17
+                    zi = (yr[q] * wi + yi[q] * wr + (1 << 16)) >> 17
+                assert -DATA_MAX - 1 <= zr <= DATA_MAX and -DATA_MAX - 1 <= zi <= DATA_MAX
+                out_r[base + q * quarter] = zr
+                out_i[base + q * quarter] = zi
+                peak = max(peak, abs(zr), abs(zi))
+        data_r, data_i = out_r, out_i
+    mant_i = [data_r[digit_reverse(m)] for m in range(N)]
+    mant_q = [data_i[digit_reverse(m)] for m in range(N)]
+    return mant_i, mant_q, LEFT_MAX - left + sum(shifts), shifts
+
+
+def sqnr_db(sample_i, sample_q, mant_i, mant_q, exponent):
+    ref = np.fft.fft(np.asarray(sample_i, float) + 1j * np.asarray(sample_q, float))
+    got = (np.asarray(mant_i, float) + 1j * np.asarray(mant_q, float)) * 2.0 ** (exponent - EXP_OFFSET)
+    err = got - ref
+    return 10 * np.log10(np.sum(np.abs(ref) ** 2) / np.sum(np.abs(err) ** 2))
+
+
+if __name__ == "__main__":
+    rng = np.random.default_rng(1)
+    for scale in (30000, 8000, 500, 20):
+        si = np.clip(np.round(rng.normal(0, scale / 4, N)), -32768, 32767).astype(int)
+        sq = np.clip(np.round(rng.normal(0, scale / 4, N)), -32768, 32767).astype(int)
+        mi, mq, exp, shifts = transform(si, sq)
+        print("scale %5d shifts %s exponent %2d sqnr %.1f dB"
+              % (scale, shifts, exp, sqnr_db(si, sq, mi, mq, exp)))
+    tone = [int(round(30000 * math.cos(2 * math.pi * 7 * n / N))) for n in range(N)]
+    mi, mq, exp, shifts = transform(tone, [0] * N)
+    print("tone shifts %s exponent %d sqnr %.1f dB"
+          % (shifts, exp, sqnr_db(tone, [0] * N, mi, mq, exp)))

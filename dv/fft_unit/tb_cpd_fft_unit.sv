@@ -1,0 +1,671 @@
+// =============================================================================
+// tb_cpd_fft_unit.sv : FFT engine unit tests, control and handshakes
+// =============================================================================
+
+module tb_cpd_fft_unit;
+  import cpd_pkg::*;
+
+  // ---------------------------------------------------------------------------
+  // Constants
+  // ---------------------------------------------------------------------------
+  localparam int unsigned HalfPeriod = 6836;  // ps
+  localparam int unsigned Slots = 16;
+  localparam int unsigned ProbeLatency = 3;
+  localparam int unsigned GuardClocks = 512;
+  localparam int unsigned ElemSpacing = 8;
+  localparam longint Watchdog = 2_000_000;
+  localparam real Pi = 3.14159265358979323846;
+  localparam real MinSqnrDb = 60.0;
+  localparam int unsigned ExpOffset = 9;  // DFT = mantissa * 2^(exponent - 9)
+
+  // ---------------------------------------------------------------------------
+  // Clock, reset and buses
+  // ---------------------------------------------------------------------------
+  logic clk = 1'b0;
+  logic rst_n;
+
+  always #(HalfPeriod) clk = ~clk;
+
+  cpd_cfg_if cfg_bus ();
+  cpd_fftw_if fftw ();
+  cpd_probe_if probe ();
+  cpd_release_if release_bus ();
+  cpd_cell_if cells ();
+
+  cpd_fft u_dut (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .cfg_bus    (cfg_bus),
+      .fftw       (fftw),
+      .probe      (probe),
+      .release_bus(release_bus),
+      .cells      (cells)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Test state
+  // ---------------------------------------------------------------------------
+  string        test_name;
+  int unsigned  errors;
+  longint       cycle;
+  int           dump_file;
+  int unsigned  ready_pct;
+  int           probe_first;
+
+  int           sample_i        [     Slots] [FFT_N];
+  int           sample_q        [     Slots] [FFT_N];
+  timing_desc_t sent_desc       [     Slots];
+  longint       complete_cycle  [     Slots];
+
+  real          cos_table       [     FFT_N];
+  real          sin_table       [     FFT_N];
+
+  // Transform completions seen on the release port
+  timing_desc_t done_desc_q     [         $];
+  int unsigned  done_exp_q      [         $];
+  longint       done_cycle_q    [         $];
+  longint       last_done_cycle;
+  int unsigned  overrun_count;
+
+  // Drain collection
+  int           drain_i         [SPAN_CELLS];
+  int           drain_q         [SPAN_CELLS];
+  int unsigned  drain_count;
+  sym_desc_t    drain_desc;
+  logic         drain_seen_last;
+
+  // Probe bookkeeping
+  bin_t         probe_bin_q     [         $];
+  longint       probe_cycle_q   [         $];
+  int           probe_rsp_i     [         $];
+  int           probe_rsp_q     [         $];
+
+  task automatic fail(input string message);
+    errors++;
+    $display("FAIL %s (cycle %0d)", message, cycle);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Cycle count and watchdog
+  // ---------------------------------------------------------------------------
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > Watchdog) begin
+      $display("FAIL watchdog at cycle %0d", cycle);
+      $finish;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Monitors
+  // ---------------------------------------------------------------------------
+  always @(posedge clk) begin
+    if (rst_n === 1'b1) begin
+      if ($isunknown(
+              release_bus.done
+          ) || $isunknown(
+              cells.valid
+          ) || $isunknown(
+              probe.rsp_valid
+          ) || $isunknown(
+              release_bus.ready
+          ) || $isunknown(
+              cfg_bus.fft_events
+          )) begin
+        fail("control output unknown");
+      end
+      if (release_bus.done === 1'b1) begin
+        done_desc_q.push_back(release_bus.done_desc);
+        done_exp_q.push_back(int'(release_bus.done_exponent));
+        done_cycle_q.push_back(cycle);
+      end
+      if (cfg_bus.fft_events[EV_OVERRUN] === 1'b1) begin
+        overrun_count++;
+      end
+      if ((cfg_bus.fft_events & ~(IRQ_W'(1) << EV_OVERRUN)) !== '0) begin
+        fail("event other than overrun");
+      end
+    end
+  end
+
+  // Probe responses must come exactly ProbeLatency clocks after their request
+  always @(posedge clk) begin
+    if (rst_n === 1'b1) begin
+      if (probe.rsp_valid === 1'b1) begin
+        if (probe_cycle_q.size() == 0) begin
+          fail("probe response without request");
+        end else begin
+          if (cycle - probe_cycle_q[0] != ProbeLatency) begin
+            fail($sformatf("probe latency %0d", cycle - probe_cycle_q[0]));
+          end
+          void'(probe_cycle_q.pop_front());
+          probe_rsp_i.push_back(int'(probe.rsp_i));
+          probe_rsp_q.push_back(int'(probe.rsp_q));
+        end
+      end else if (probe_cycle_q.size() != 0 && cycle - probe_cycle_q[0] >= ProbeLatency) begin
+        fail("probe response missing");
+        void'(probe_cycle_q.pop_front());
+      end
+    end
+  end
+
+  // Cell sink with random ready
+  always @(posedge clk) begin
+    if (rst_n !== 1'b1) begin
+      cells.ready <= 1'b0;
+    end else begin
+      cells.ready <= ($urandom_range(99) < ready_pct);
+      if (cells.valid === 1'b1 && cells.ready === 1'b1) begin
+        if (drain_seen_last) begin
+          fail("cell after last");
+        end
+        if (int'(cells.span) != drain_count) begin
+          fail($sformatf("span %0d, expected %0d", cells.span, drain_count));
+        end
+        if (cells.first !== (drain_count == 0) || cells.last !== (drain_count == SPAN_CELLS - 1)) begin
+          fail($sformatf("first/last wrong at span %0d", cells.span));
+        end
+        if (cells.desc !== drain_desc) begin
+          fail($sformatf("cell desc %h, expected %h", cells.desc, drain_desc));
+        end
+        if (drain_count < SPAN_CELLS) begin
+          drain_i[drain_count] = int'(cells.i);
+          drain_q[drain_count] = int'(cells.q);
+        end
+        drain_count++;
+        drain_seen_last = cells.last;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Input
+  // ---------------------------------------------------------------------------
+  task automatic idle_input();
+    fftw.valid <= 1'b0;
+    fftw.start <= 1'b0;
+    fftw.index <= bin_t'($urandom);
+    fftw.i     <= elem_sample_t'($urandom);
+    fftw.q     <= elem_sample_t'($urandom);
+    fftw.desc  <= timing_desc_t'($urandom);
+  endtask
+
+  task automatic make_symbol(input int unsigned slot, input int amplitude);
+    for (int n = 0; n < FFT_N; n++) begin
+      int value_i;
+      int value_q;
+      value_i = 0;
+      value_q = 0;
+      for (int k = 0; k < 4; k++) begin
+        value_i += $signed($urandom_range(2 * amplitude)) - amplitude;
+        value_q += $signed($urandom_range(2 * amplitude)) - amplitude;
+      end
+      sample_i[slot][n] = value_i / 4;
+      sample_q[slot][n] = value_q / 4;
+    end
+    sent_desc[slot].seq   = seq_t'(slot);
+    sent_desc[slot].woff  = woff_t'($urandom);
+    sent_desc[slot].gi128 = 1'($urandom);
+  endtask
+
+  // Full-scale and degenerate inputs
+  task automatic make_pattern(input int unsigned slot, input int unsigned kind);
+    for (int n = 0; n < FFT_N; n++) begin
+      case (kind)
+        0: begin
+          sample_i[slot][n] = -32768;
+          sample_q[slot][n] = -32768;
+        end
+        1: begin
+          sample_i[slot][n] = $urandom_range(1) ? 32767 : -32768;
+          sample_q[slot][n] = $urandom_range(1) ? 32767 : -32768;
+        end
+        2: begin
+          sample_i[slot][n] = int'($floor(32767.0 * $cos(2.0 * Pi * 100 * n / FFT_N) + 0.5));
+          sample_q[slot][n] = int'($floor(32767.0 * $sin(2.0 * Pi * 100 * n / FFT_N) + 0.5));
+        end
+        3: begin
+          sample_i[slot][n] = (n == 0) ? -32768 : 0;
+          sample_q[slot][n] = (n == 0) ? 32767 : 0;
+        end
+        default: begin
+          sample_i[slot][n] = 0;
+          sample_q[slot][n] = 0;
+        end
+      endcase
+    end
+    sent_desc[slot].seq   = seq_t'(slot);
+    sent_desc[slot].woff  = woff_t'($urandom);
+    sent_desc[slot].gi128 = 1'($urandom);
+  endtask
+
+  // Sends samples first..last of a slot, spacing drawn from [space_min, space_max]
+  task automatic send_range(input int unsigned slot, input int first, input int last,
+                            input int unsigned space_min, input int unsigned space_max);
+    int unsigned spacing;
+    for (int n = first; n <= last; n++) begin
+      fftw.valid <= 1'b1;
+      fftw.start <= (n == 0);
+      fftw.index <= bin_t'(n);
+      fftw.i     <= elem_sample_t'(sample_i[slot][n]);
+      fftw.q     <= elem_sample_t'(sample_q[slot][n]);
+      fftw.desc  <= (n == 0) ? sent_desc[slot] : timing_desc_t'($urandom);
+      @(posedge clk);
+      if (n == FFT_N - 1) begin
+        complete_cycle[slot] = cycle;
+      end
+      spacing = $urandom_range(space_max, space_min);
+      if (spacing > 1 || n == last) begin
+        idle_input();
+        repeat (spacing - 1) @(posedge clk);
+      end
+    end
+  endtask
+
+  task automatic send_symbol(input int unsigned slot, input int unsigned space_min,
+                             input int unsigned space_max);
+    send_range(slot, 0, FFT_N - 1, space_min, space_max);
+    $fdisplay(dump_file, "S %0d", slot);
+    for (int n = 0; n < FFT_N; n++) begin
+      $fdisplay(dump_file, "%0d %0d", sample_i[slot][n], sample_q[slot][n]);
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Reference DFT
+  // ---------------------------------------------------------------------------
+  function automatic void dft_bin(input int unsigned slot, input int bin, output real re,
+                                  output real im);
+    re = 0.0;
+    im = 0.0;
+    for (int n = 0; n < FFT_N; n++) begin
+      int e;
+      e = (bin * n) % FFT_N;
+      re += sample_i[slot][n] * cos_table[e] + sample_q[slot][n] * sin_table[e];
+      im += sample_q[slot][n] * cos_table[e] - sample_i[slot][n] * sin_table[e];
+    end
+  endfunction
+
+  function automatic int span_to_bin(input int span);
+    return (span - int'(SPAN_HALF) + FFT_N) % FFT_N;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Result handling
+  // ---------------------------------------------------------------------------
+  task automatic wait_done(output timing_desc_t desc, output int unsigned exponent,
+                           input longint timeout);
+    longint limit;
+    limit = cycle + timeout;
+    while (done_desc_q.size() == 0 && cycle < limit) @(posedge clk);
+    if (done_desc_q.size() == 0) begin
+      fail("no transform done");
+      desc     = '0;
+      exponent = 0;
+    end else begin
+      desc            = done_desc_q.pop_front();
+      exponent        = done_exp_q.pop_front();
+      last_done_cycle = done_cycle_q.pop_front();
+    end
+  endtask
+
+  // Probes count probe_list from the first, one request per clock
+  task automatic probe_bins(input int unsigned slot, input int unsigned exponent, input int first,
+                            input int count);
+    real scale;
+    real signal_power;
+    real error_power;
+    int probe_list[$];
+    scale = 2.0 ** (real'(exponent) - real'(ExpOffset));
+    probe_rsp_i.delete();
+    probe_rsp_q.delete();
+    for (int k = 0; k < count; k++) begin
+      probe.req <= 1'b1;
+      probe.bin <= bin_t'((first + k * 7) % FFT_N);
+      probe_list.push_back((first + k * 7) % FFT_N);
+      @(posedge clk);
+      probe_bin_q.push_back(bin_t'((first + k * 7) % FFT_N));
+      probe_cycle_q.push_back(cycle);
+    end
+    probe.req <= 1'b0;
+    probe.bin <= bin_t'($urandom);
+    repeat (ProbeLatency + 2) @(posedge clk);
+    if (probe_rsp_i.size() != count) begin
+      fail($sformatf("%0d probe responses for %0d requests", probe_rsp_i.size(), count));
+      return;
+    end
+    signal_power = 0.0;
+    error_power  = 0.0;
+    for (int k = 0; k < count; k++) begin
+      real re;
+      real im;
+      dft_bin(slot, probe_list[k], re, im);
+      signal_power += re * re + im * im;
+      error_power += (probe_rsp_i[k] * scale - re) ** 2 + (probe_rsp_q[k] * scale - im) ** 2;
+    end
+    probe_bin_q.delete();
+    if (10.0 * $log10(signal_power / (error_power + 1e-30)) < MinSqnrDb) begin
+      fail($sformatf("probe SQNR %.1f dB", 10.0 * $log10(signal_power / (error_power + 1e-30))));
+    end
+  endtask
+
+  task automatic release_symbol(input timing_desc_t timing, input int unsigned exponent);
+    sym_desc_t desc;
+    desc                = sym_desc_t'({$urandom, $urandom, $urandom});
+    desc.seq            = timing.seq;
+    desc.woff           = timing.woff;
+    desc.gi128          = timing.gi128;
+    drain_desc          = desc;
+    drain_desc.exponent = EXP_W'(exponent);
+    drain_count         = 0;
+    drain_seen_last     = 1'b0;
+    release_bus.valid <= 1'b1;
+    release_bus.desc  <= desc;
+    do @(posedge clk); while (release_bus.ready !== 1'b1);
+    release_bus.valid <= 1'b0;
+    release_bus.desc  <= sym_desc_t'({$urandom, $urandom, $urandom});
+  endtask
+
+  task automatic wait_drain(input longint timeout);
+    longint limit;
+    limit = cycle + timeout;
+    while (!drain_seen_last && cycle < limit) @(posedge clk);
+    if (!drain_seen_last) begin
+      fail($sformatf("drain stopped after %0d cells", drain_count));
+    end
+  endtask
+
+  // Checks the drained span against the reference and dumps it for the bit-true check
+  task automatic check_drain(input int unsigned slot, input string figure);
+    real scale;
+    real signal_power;
+    real error_power;
+    real sqnr;
+    scale        = 2.0 ** (real'(drain_desc.exponent) - real'(ExpOffset));
+    signal_power = 0.0;
+    error_power  = 0.0;
+    for (int s = 0; s < SPAN_CELLS; s++) begin
+      real re;
+      real im;
+      dft_bin(slot, span_to_bin(s), re, im);
+      signal_power += re * re + im * im;
+      error_power += (drain_i[s] * scale - re) ** 2 + (drain_q[s] * scale - im) ** 2;
+    end
+    if (signal_power == 0.0) begin
+      if (error_power != 0.0) begin
+        fail($sformatf("slot %0d nonzero cells for a zero input", slot));
+      end
+      signal_power = 1.0;
+    end
+    sqnr = 10.0 * $log10(signal_power / (error_power + 1e-30));
+    if (figure != "") begin
+      $display("FIGURE %s %.1f", figure, sqnr);
+    end
+    if (sqnr < MinSqnrDb) begin
+      fail($sformatf("slot %0d drain SQNR %.1f dB", slot, sqnr));
+    end
+    $fdisplay(dump_file, "D %0d %0d", slot, drain_desc.exponent);
+    for (int s = 0; s < SPAN_CELLS; s++) begin
+      $fdisplay(dump_file, "%0d %0d", drain_i[s], drain_q[s]);
+    end
+  endtask
+
+  // Full pass of one finished symbol: done, probe, release, drain, check
+  task automatic take_result(input int unsigned slot, input int probe_count, input string figure);
+    timing_desc_t desc;
+    int unsigned  exponent;
+    wait_done(desc, exponent, 40000);
+    if (desc !== sent_desc[slot]) begin
+      fail($sformatf("done desc %h, expected slot %0d %h", desc, slot, sent_desc[slot]));
+    end
+    if (cfg_bus.fft_status.exponent !== EXP_W'(exponent)) begin
+      fail("status exponent differs from done exponent");
+    end
+    if (probe_count > 0) begin
+      probe_bins(slot, exponent, (probe_first < 0) ? $urandom_range(FFT_N - 1) : probe_first,
+                 probe_count);
+    end
+    release_symbol(desc, exponent);
+    wait_drain(200000);
+    check_drain(slot, figure);
+  endtask
+
+  task automatic reset_dut(input int unsigned clocks);
+    rst_n <= 1'b0;
+    release_bus.valid <= 1'b0;
+    probe.req <= 1'b0;
+    idle_input();
+    repeat (clocks) @(posedge clk);
+    rst_n <= 1'b1;
+    done_desc_q.delete();
+    done_exp_q.delete();
+    done_cycle_q.delete();
+    probe_cycle_q.delete();
+    drain_count = 0;
+    drain_seen_last = 1'b0;
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Tests
+  // ---------------------------------------------------------------------------
+
+  // Three symbols at the elementary rate, full probe and drain of each
+  task automatic test_basic();
+    for (int s = 0; s < 3; s++) make_symbol(s, 20000);
+    fork
+      begin
+        for (int s = 0; s < 3; s++) begin
+          send_symbol(s, ElemSpacing, ElemSpacing);
+          repeat (GuardClocks) @(posedge clk);
+        end
+      end
+      begin
+        for (int s = 0; s < 3; s++) begin
+          take_result(s, 64, (s == 0) ? "fftu_drain_sqnr_db" : "");
+          if (s == 0) begin
+            $display("FIGURE fft_transform_clocks %0d", last_done_cycle - complete_cycle[0]);
+          end
+        end
+      end
+    join
+  endtask
+
+  // Fast input and heavy backpressure, three levels of input amplitude
+  task automatic test_backpressure();
+    int amplitude[3] = '{32767, 3000, 90};
+    ready_pct = 20;
+    for (int s = 0; s < 3; s++) make_symbol(s, amplitude[s]);
+    fork
+      begin
+        for (int s = 0; s < 3; s++) begin
+          send_symbol(s, 6, 10);
+          repeat ($urandom_range(300, 40)) @(posedge clk);
+        end
+      end
+      begin
+        for (int s = 0; s < 3; s++) begin
+          take_result(s, 16, "");
+        end
+      end
+    join
+  endtask
+
+  // A held result and an undrained result each cost the next symbol
+  task automatic test_overrun();
+    timing_desc_t desc;
+    int unsigned  exponent;
+    for (int s = 0; s < 5; s++) make_symbol(s, 12000);
+
+    // Symbol 1 completes while symbol 0 waits for release
+    send_symbol(0, 2, 2);
+    send_symbol(1, 2, 2);
+    repeat (20) @(posedge clk);
+    if (overrun_count != 1 || cfg_bus.fft_status.overrun_sticky !== 1'b1) begin
+      fail($sformatf(
+           "held result: %0d overruns, sticky %b", overrun_count, cfg_bus.fft_status.overrun_sticky
+           ));
+    end
+    if (done_desc_q.size() != 1) begin
+      fail($sformatf("%0d transforms done, expected 1", done_desc_q.size()));
+    end
+    take_result(0, 8, "");
+
+    // Symbol 3 completes while the drain of symbol 2 is stalled
+    send_symbol(2, 2, 2);
+    wait_done(desc, exponent, 40000);
+    ready_pct = 0;
+    release_symbol(desc, exponent);
+    send_symbol(3, 2, 2);
+    repeat (20) @(posedge clk);
+    if (overrun_count != 2) begin
+      fail($sformatf("stalled drain: %0d overruns", overrun_count));
+    end
+    ready_pct = 100;
+    wait_drain(20000);
+    check_drain(2, "");
+
+    // Symbol 4 follows on the next clock and completes while the transform
+    // of symbol 0 still runs
+    send_symbol(0, 1, 1);
+    send_symbol(4, 1, 1);
+    repeat (20) @(posedge clk);
+    if (overrun_count != 3) begin
+      fail($sformatf("running transform: %0d overruns", overrun_count));
+    end
+    take_result(0, 8, "");
+    if (done_desc_q.size() != 0) begin
+      fail("dropped symbol reached the release port");
+    end
+    if (cfg_bus.fft_status.overrun_sticky !== 1'b1) begin
+      fail("sticky overrun lost");
+    end
+
+    // The rotation recovers
+    send_symbol(1, 2, 4);
+    take_result(1, 8, "");
+  endtask
+
+  // Full-scale DC, square, tone, impulse and silence
+  // Probes start on the occupied bin of the DC and tone patterns.
+  task automatic test_corner();
+    int first_bin[5] = '{0, -1, 100, -1, -1};
+    for (int s = 0; s < 5; s++) begin
+      probe_first = first_bin[s];
+      make_pattern(s, s);
+      send_symbol(s, 2, 3);
+      take_result(s, (s == 4) ? 0 : 8, "");
+    end
+  endtask
+
+  // Every bin probed back to back
+  task automatic test_probe();
+    make_symbol(0, 25000);
+    send_symbol(0, 2, 3);
+    begin
+      timing_desc_t desc;
+      int unsigned  exponent;
+      wait_done(desc, exponent, 40000);
+      probe_bins(0, exponent, 0, FFT_N);
+      release_symbol(desc, exponent);
+      wait_drain(40000);
+      check_drain(0, "");
+    end
+  endtask
+
+  // Abandoned and out-of-sequence fills are discarded without an overrun
+  task automatic test_restart();
+    for (int s = 0; s < 3; s++) make_symbol(s, 16000);
+    send_range(0, 0, 1500, 2, 3);
+    send_symbol(1, 2, 3);
+    take_result(1, 8, "");
+    send_range(2, 0, 2000, 2, 3);
+    send_range(2, 2002, 2100, 2, 3);
+    send_range(0, 2101, FFT_N - 1, 2, 3);
+    repeat (20) @(posedge clk);
+    if (done_desc_q.size() != 0) begin
+      fail("broken fill reached the transform");
+    end
+    send_symbol(2, 2, 3);
+    take_result(2, 8, "");
+    if (overrun_count != 0) begin
+      fail("overrun on an abandoned fill");
+    end
+  endtask
+
+  // Reset in mid-transform and in mid-drain, then a symbol at once
+  task automatic test_reset();
+    for (int s = 0; s < 3; s++) make_symbol(s, 20000);
+    ready_pct = 50;
+    send_symbol(0, 2, 2);
+    repeat (3000) @(posedge clk);
+    reset_dut(4);
+    @(negedge clk);
+    if (cells.valid !== 1'b0 || release_bus.ready !== 1'b0) begin
+      fail("outputs active after reset");
+    end
+    send_symbol(1, 2, 2);
+    begin
+      timing_desc_t desc;
+      int unsigned  exponent;
+      wait_done(desc, exponent, 40000);
+      release_symbol(desc, exponent);
+      repeat (1000) @(posedge clk);
+      reset_dut(1);
+    end
+    @(negedge clk);
+    if (cells.valid !== 1'b0 || cfg_bus.fft_status.overrun_sticky !== 1'b0) begin
+      fail($sformatf(
+           "state left after reset: valid %b sticky %b",
+           cells.valid,
+           cfg_bus.fft_status.overrun_sticky
+           ));
+    end
+    send_symbol(2, 2, 2);
+    take_result(2, 8, "");
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Main
+  // ---------------------------------------------------------------------------
+  initial begin
+    cycle           = 0;
+    errors          = 0;
+    overrun_count   = 0;
+    ready_pct       = 100;
+    probe_first     = -1;
+    drain_count     = 0;
+    drain_seen_last = 1'b0;
+    for (int e = 0; e < FFT_N; e++) begin
+      cos_table[e] = $cos(2.0 * Pi * e / FFT_N);
+      sin_table[e] = $sin(2.0 * Pi * e / FFT_N);
+    end
+    if (!$value$plusargs("test=%s", test_name)) test_name = "basic";
+    dump_file = $fopen("fft_dump.txt", "w");
+    cfg_bus.cfg = '0;
+    release_bus.desc = '0;
+    probe.bin = '0;
+    reset_dut(16);
+    repeat (5) @(posedge clk);
+
+    case (test_name)
+      "basic":        test_basic();
+      "backpressure": test_backpressure();
+      "overrun":      test_overrun();
+      "probe":        test_probe();
+      "corner":       test_corner();
+      "restart":      test_restart();
+      "reset":        test_reset();
+      default:        fail({"unknown test ", test_name});
+    endcase
+
+    repeat (20) @(posedge clk);
+    $fclose(dump_file);
+    if (errors == 0) begin
+      $display("TEST PASS %s", test_name);
+    end else begin
+      $display("TEST FAILED %s, %0d errors", test_name, errors);
+    end
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,40 @@
+// =============================================================================
+// cpd_fft_bind.sv : binds the FFT engine checker
+// =============================================================================
+
+bind cpd_fft cpd_fft_chk u_fft_chk (
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .fill_id        (fill_id),
+    .result_id      (result_id),
+    .spare_id       (spare_id),
+    .result_state   (result_state),
+    .fill_sel       (fill_sel),
+    .xread_sel      (xread_sel),
+    .xwrite_sel     (xwrite_sel),
+    .result_sel     (result_sel),
+    .fill_bank      (fill_bank),
+    .result_bank    (result_bank),
+    .accept_symbol  (accept_symbol),
+    .issue_valid    (issue_valid),
+    .write_valid    (write_valid),
+    .xform_done     (xform_done),
+    .drain_fill     (u_drain.fill),
+    .drain_credit   (u_drain.credit_used),
+    .probe_req      (probe.req),
+    .probe_take     (probe_take),
+    .drain_req      (drain_req),
+    .probe_rsp_valid(probe.rsp_valid),
+    .release_valid  (release_bus.valid),
+    .release_ready  (release_bus.ready),
+    .release_desc   (release_bus.desc),
+    .cells_valid    (cells.valid),
+    .cells_ready    (cells.ready),
+    .cells_i        (cells.i),
+    .cells_q        (cells.q),
+    .cells_span     (cells.span),
+    .cells_first    (cells.first),
+    .cells_last     (cells.last),
+    .cells_desc     (cells.desc),
+    .fft_events     (cfg_bus.fft_events)
+);

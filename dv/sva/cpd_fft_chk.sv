@@ -1,0 +1,198 @@
+// =============================================================================
+// cpd_fft_chk.sv : FFT engine buffer, handshake and order assertions
+// =============================================================================
+
+module cpd_fft_chk
+  import cpd_pkg::*;
+  import cpd_fft_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    // Buffer roles and accesses
+    input logic          [  BUF_W-1:0] fill_id,
+    input logic          [  BUF_W-1:0] result_id,
+    input logic          [  BUF_W-1:0] spare_id,
+    input result_state_e               result_state,
+    input logic          [BUFFERS-1:0] fill_sel,
+    input logic          [BUFFERS-1:0] xread_sel,
+    input logic          [BUFFERS-1:0] xwrite_sel,
+    input logic          [BUFFERS-1:0] result_sel,
+    input logic          [        1:0] fill_bank,
+    input logic          [        1:0] result_bank,
+
+    // Transform
+    input logic accept_symbol,
+    input logic issue_valid,
+    input logic write_valid,
+    input logic xform_done,
+
+    // Drain FIFO
+    input logic [2:0] drain_fill,
+    input logic [2:0] drain_credit,
+
+    // Ports
+    input logic                    probe_req,
+    input logic                    probe_take,
+    input logic                    drain_req,
+    input logic                    probe_rsp_valid,
+    input logic                    release_valid,
+    input logic                    release_ready,
+    input sym_desc_t               release_desc,
+    input logic                    cells_valid,
+    input logic                    cells_ready,
+    input fft_sample_t             cells_i,
+    input fft_sample_t             cells_q,
+    input span_t                   cells_span,
+    input logic                    cells_first,
+    input logic                    cells_last,
+    input sym_desc_t               cells_desc,
+    input logic        [IRQ_W-1:0] fft_events
+);
+
+  localparam int unsigned BFLY_TOTAL = STAGES * BFLY_COUNT;
+  localparam int unsigned DRAIN_DEPTH = 4;
+
+  // ---------------------------------------------------------------------------
+  // Buffer ownership
+  // ---------------------------------------------------------------------------
+  a_roles_distinct :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    fill_id != result_id && fill_id != spare_id && result_id != spare_id
+    && fill_id < BUF_W'(BUFFERS) && result_id < BUF_W'(BUFFERS) && spare_id < BUF_W'(BUFFERS))
+  else $error("cpd_fft_chk: buffer roles are not a permutation");
+
+  for (genvar u = 0; u < BUFFERS; u++) begin : g_buffer
+    a_fill_owner :
+    assert property (@(posedge clk) disable iff (!rst_n) fill_sel[u] |-> fill_id == BUF_W'(u))
+    else $error("cpd_fft_chk: input writes buffer %0d it does not own", u);
+
+    a_xform_owner :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      xread_sel[u] || xwrite_sel[u] |-> fill_id != BUF_W'(u) && result_state == RES_BUSY)
+    else $error("cpd_fft_chk: transform touches buffer %0d outside its pass", u);
+
+    a_result_owner :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      result_sel[u] |-> result_id == BUF_W'(u)
+                       && (result_state == RES_HELD || result_state == RES_DRAIN))
+    else $error("cpd_fft_chk: result read of buffer %0d while not held", u);
+
+    for (genvar b = 0; b < BANKS; b++) begin : g_bank
+      a_bank_once :
+      assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
+          {
+            fill_sel[u] && fill_bank == 2'(b),
+            xread_sel[u],
+            xwrite_sel[u],
+            result_sel[u] && result_bank == 2'(b)
+          }
+      ))
+      else $error("cpd_fft_chk: bank %0d of buffer %0d accessed twice", b, u);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Transform length
+  // ---------------------------------------------------------------------------
+  int unsigned issued;
+  int unsigned written;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || accept_symbol) begin
+      issued  <= 0;
+      written <= 0;
+    end else begin
+      issued  <= issued + int'(issue_valid);
+      written <= written + int'(write_valid);
+    end
+  end
+
+  a_done_after_stages :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    xform_done |-> issued == BFLY_TOTAL && written == BFLY_TOTAL)
+  else $error("cpd_fft_chk: done after %0d issued, %0d written butterflies", issued, written);
+
+  a_done_busy :
+  assert property (@(posedge clk) disable iff (!rst_n) xform_done |-> result_state == RES_BUSY)
+  else $error("cpd_fft_chk: done without a transform");
+
+  a_accept_free :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    accept_symbol |-> result_state == RES_IDLE || result_state == RES_DRAIN)
+  else $error("cpd_fft_chk: symbol accepted over a held result");
+
+  // ---------------------------------------------------------------------------
+  // Release and probe
+  // ---------------------------------------------------------------------------
+  a_ready_held :
+  assert property (@(posedge clk) disable iff (!rst_n) release_ready |-> result_state == RES_HELD)
+  else $error("cpd_fft_chk: release ready without a held result");
+
+  a_release_stable :
+  assert property (@(posedge clk) disable iff (!rst_n) release_valid && !release_ready |=> $stable(
+      release_desc
+  ))
+  else $error("cpd_fft_chk: release descriptor changed while waiting");
+
+  a_probe_not_draining :
+  assert property (@(posedge clk) disable iff (!rst_n) probe_req |-> result_state != RES_DRAIN)
+  else $error("cpd_fft_chk: probe request during the drain");
+
+  a_probe_answered :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    probe_take && !drain_req |-> ##3 probe_rsp_valid)
+  else $error("cpd_fft_chk: probe request without a response three clocks later");
+
+  a_probe_response :
+  assert property (@(posedge clk) disable iff (!rst_n) probe_rsp_valid |-> $past(probe_take, 3))
+  else $error("cpd_fft_chk: probe response without a request");
+
+  // ---------------------------------------------------------------------------
+  // Cell stream
+  // ---------------------------------------------------------------------------
+  span_t expected_span;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      expected_span <= '0;
+    end else if (cells_valid && cells_ready) begin
+      expected_span <= cells_last ? span_t'(0) : cells_span + 1'b1;
+    end
+  end
+
+  a_cells_held :
+  assert property (@(posedge clk) disable iff (!rst_n) cells_valid && !cells_ready |=> cells_valid)
+  else $error("cpd_fft_chk: cell valid withdrawn");
+
+  a_cells_stable :
+  assert property (@(posedge clk) disable iff (!rst_n) cells_valid && !cells_ready |=> $stable(
+      {cells_i, cells_q, cells_span, cells_first, cells_last, cells_desc}
+  ))
+  else $error("cpd_fft_chk: cell payload changed while waiting");
+
+  a_cells_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    cells_valid |-> cells_span == expected_span
+                    && cells_first == (cells_span == '0)
+                    && cells_last == (cells_span == span_t'(SPAN_CELLS - 1)))
+  else $error("cpd_fft_chk: cell span %0d, expected %0d", cells_span, expected_span);
+
+  a_cells_draining :
+  assert property (@(posedge clk) disable iff (!rst_n) cells_valid |-> result_state == RES_DRAIN)
+  else $error("cpd_fft_chk: cell outside the drain");
+
+  a_fifo_bound :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    drain_fill <= drain_credit && drain_credit <= 3'(DRAIN_DEPTH))
+  else $error("cpd_fft_chk: drain FIFO holds %0d of %0d credits", drain_fill, drain_credit);
+
+  // ---------------------------------------------------------------------------
+  // Events
+  // ---------------------------------------------------------------------------
+  a_events_overrun_only :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (fft_events & ~(IRQ_W'(1) << EV_OVERRUN)) == '0)
+  else $error("cpd_fft_chk: event other than overrun");
+
+endmodule

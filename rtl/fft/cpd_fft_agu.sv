@@ -1,0 +1,175 @@
+// =============================================================================
+// cpd_fft_agu.sv : transform sequencer and butterfly address generator
+// =============================================================================
+
+module cpd_fft_agu
+  import cpd_pkg::*;
+  import cpd_fft_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    // Transform request
+    input logic              start,
+    input logic [PEAK_W-1:0] input_peak,
+
+    // Butterfly issue, registered
+    output logic                          issue_valid,
+    output logic           [         1:0] issue_rotation,
+    output logic           [TW_EXP_W-1:0] issue_exponent1,
+    output bank_addr_vec_t                issue_addr,
+
+    // Stage state
+    output logic               stage_odd,
+    output logic [SHIFT_W-1:0] shift,
+    output logic [ LEFT_W-1:0] left_shift,
+    output logic [  EXP_W-1:0] exponent,
+    input  logic [ PEAK_W-1:0] stage_peak,
+    output logic               peak_clear,
+    output logic               done
+);
+
+  // Last write lands FLUSH_CYCLES after the last issue and the peak one later
+  localparam int unsigned FLUSH_CYCLES = 8;
+  localparam int unsigned FLUSH_W = 4;
+
+  typedef enum logic [1:0] {
+    XF_IDLE  = 2'd0,
+    XF_RUN   = 2'd1,
+    XF_FLUSH = 2'd2
+  } xform_state_e;
+
+  xform_state_e               state;
+  logic         [STAGE_W-1:0] stage;
+  logic         [ BFLY_W-1:0] bfly;
+  logic         [FLUSH_W-1:0] flush_count;
+  logic                       last_bfly;
+  logic                       last_stage;
+
+  assign last_bfly  = bfly == BFLY_W'(BFLY_COUNT - 1);
+  assign last_stage = stage == STAGE_W'(STAGES - 1);
+  assign stage_odd  = stage[0];
+
+  // ---------------------------------------------------------------------------
+  // Stage sequencer
+  // ---------------------------------------------------------------------------
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      state       <= XF_IDLE;
+      bfly        <= '0;
+      stage       <= '0;
+      shift       <= '0;
+      left_shift  <= '0;
+      exponent    <= '0;
+      flush_count <= '0;
+      peak_clear  <= 1'b0;
+      done        <= 1'b0;
+    end else begin
+      peak_clear <= 1'b0;
+      done       <= 1'b0;
+      unique case (state)
+        XF_IDLE: begin
+          if (start) begin
+            state <= XF_RUN;
+            bfly <= '0;
+            stage <= '0;
+            shift <= shift_of(input_peak);
+            left_shift <= left_of(input_peak);
+            exponent <= EXP_W'(LEFT_MAX) - EXP_W'(left_of(
+                input_peak
+            )) + EXP_W'(shift_of(
+                input_peak
+            ));
+            peak_clear <= 1'b1;
+          end
+        end
+        XF_RUN: begin
+          bfly <= bfly + 1'b1;
+          if (last_bfly) begin
+            state       <= XF_FLUSH;
+            flush_count <= FLUSH_W'(FLUSH_CYCLES);
+          end
+        end
+        XF_FLUSH: begin
+          flush_count <= flush_count - 1'b1;
+          if (flush_count == '0) begin
+            if (last_stage) begin
+              state <= XF_IDLE;
+              done  <= 1'b1;
+            end else begin
+              state      <= XF_RUN;
+              stage      <= stage + 1'b1;
+              shift      <= shift_of(stage_peak);
+              left_shift <= '0;
+              exponent   <= exponent + EXP_W'(shift_of(stage_peak));
+              peak_clear <= 1'b1;
+            end
+          end
+        end
+        default: state <= XF_IDLE;
+      endcase
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Butterfly positions
+  // ---------------------------------------------------------------------------
+  // Stage s combines the four positions that differ in base-4 digit 5-s.
+  logic           [FFT_LOG2-1:0] bfly_wide;
+  logic           [         3:0] digit_shift;
+  logic           [FFT_LOG2-1:0] low_mask;
+  logic           [FFT_LOG2-1:0] position    [BANKS];
+  logic           [         1:0] rotation;
+  logic           [TW_EXP_W-1:0] exponent1;
+  bank_addr_vec_t                bank_addr;
+
+  assign bfly_wide = FFT_LOG2'(bfly);
+
+  always_comb begin
+    unique case (stage)
+      3'd0:    digit_shift = 4'd10;
+      3'd1:    digit_shift = 4'd8;
+      3'd2:    digit_shift = 4'd6;
+      3'd3:    digit_shift = 4'd4;
+      3'd4:    digit_shift = 4'd2;
+      default: digit_shift = 4'd0;
+    endcase
+  end
+
+  assign low_mask = (FFT_LOG2'(1) << digit_shift) - 1'b1;
+
+  always_comb begin
+    for (int p = 0; p < BANKS; p++) begin
+      position[p] = ((bfly_wide & ~low_mask) << 2)
+                  | (FFT_LOG2'(p) << digit_shift)
+                  | (bfly_wide & low_mask);
+    end
+  end
+
+  // Leg p lies in bank (rotation + p) mod 4
+  assign rotation = bank_of({2'b00, bfly});
+
+  always_comb begin
+    for (int b = 0; b < BANKS; b++) begin
+      bank_addr[b] = position[2'(2'(b)-rotation)][FFT_LOG2-1:2];
+    end
+  end
+
+  // Twiddle exponent of leg 1 is j * 4^s, j the position within the group
+  assign exponent1 = TW_EXP_W'((BFLY_W'(bfly << (2 * stage))));
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      issue_valid <= 1'b0;
+    end else begin
+      issue_valid <= state == XF_RUN;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    issue_rotation  <= rotation;
+    issue_exponent1 <= exponent1;
+    issue_addr      <= bank_addr;
+  end
+
+endmodule
