@@ -1,0 +1,330 @@
+Front-end datapath
+------------------
+
+The front end takes the 12-bit tuner samples at the input rate and delivers 16-bit samples at
+the elementary rate. The blocks are placed in this order: input-rate check, DC removal, IQ
+imbalance correction, NCO mixer, Farrow resampler and AGC. DC and IQ imbalance come from the
+tuner, so they are removed before any frequency shift. The AGC sits at the output, where it
+sees exactly the samples that the time synchronizer and the FFT see, and where clipping is
+counted. Every step below is exact integer arithmetic, and a model that follows it
+reproduces every output sample and every status value bit for bit.
+
+Notation: x >> s is an arithmetic shift (floor division by 2^s), round_s(x) is
+(x + 2^(s-1)) >> s, sat_N(x) clamps x to the N-bit signed range and mod is the non-negative
+remainder. Accepted input samples are numbered j = 0, 1, ... from the end of the datapath
+reset, and output samples n = 0, 1, ... in the same way.
+
+Ports
+~~~~~
+
+The ports of ``cpd_fe`` are listed in the following table.
+
+============ ====================== =======================================================
+Port         Modport                Use
+============ ====================== =======================================================
+``clk``      input                  Clock
+``rst_n``    input                  Datapath reset, synchronous, active low
+``cfg_bus``  ``cpd_cfg_if.fe``      Configuration and ``loops_open`` in, ``fe_status`` and
+                                    ``fe_events`` out
+``in``       ``cpd_sample_if.snk``  Tuner samples, ``WIDTH`` = ``IN_W`` (12)
+``out``      ``cpd_sample_if.src``  Elementary samples, ``WIDTH`` = ``ELEM_W`` (16)
+``loop``     ``cpd_loop_if.fe``     ``nco_word``, ``step_corr`` and ``boundary`` in
+============ ====================== =======================================================
+
+Input-rate check
+~~~~~~~~~~~~~~~~
+
+A strobe is accepted when no strobe was accepted in the three clocks before it. Any other
+strobe is dropped, and ``fe_events[EV_INPUT_RATE]`` pulses in the clock after it. The first
+strobe after the datapath reset is always accepted, including one in the first clock.
+
+DC removal
+~~~~~~~~~~
+
+An accepted sample (x_I, x_Q) is placed in the 16-bit front-end word u = 8x, which leaves
+one bit of headroom for the rotation and the IQ gain. I and Q are treated alike, each with
+its own 40-bit accumulator A (16 integer and 24 fraction bits):
+
+.. math::
+
+   D_j = \begin{cases} \texttt{dc\_value} & \texttt{dc\_override} \\
+                       A_j >> 24 & \text{otherwise} \end{cases}
+   \qquad a_j = \mathrm{sat}_{16}(u_j - D_j)
+
+.. math::
+
+   A_{j+1} = \begin{cases} \texttt{dc\_value} \cdot 2^{24} & \texttt{dc\_override} \\
+                           A_j & \texttt{dc\_freeze} \\
+                           A_j + a_j \cdot 2^{16 - \texttt{dc\_shift}} & \text{otherwise} \end{cases}
+
+The loop gain is 2^-(dc_shift + 8) per sample. ``dc_value`` is ``dc_i_value`` or
+``dc_q_value`` in front-end LSBs (input LSB / 8). The accumulator is loaded with
+``dc_value`` · 2^24 during the datapath reset and in every clock with ``dc_override`` set. D
+never leaves the range of the samples it follows, so A needs no saturation.
+
+IQ imbalance correction
+~~~~~~~~~~~~~~~~~~~~~~~
+
+I passes unchanged. Q is scaled by 1 + G and loses P times I, where G and P are Q1.15
+values:
+
+.. math::
+
+   c_I = a_I \qquad
+   c_Q = \mathrm{sat}_{16}\left(\mathrm{round}_{15}\left(a_Q (2^{15} + G) - a_I P\right)\right)
+
+G and P come from 39-bit accumulators (16 integer and 23 fraction bits), or from
+``iq_gain_value`` and ``iq_phase_value`` when ``iq_override`` is set. The loops drive the
+power difference and the correlation of the corrected output to zero:
+
+.. math::
+
+   e_G = c_I^2 - c_Q^2, \qquad e_P = c_I c_Q
+
+.. math::
+
+   G_{acc} \leftarrow \mathrm{sat}_{39}\left(G_{acc} + (e_G >> \texttt{iq\_shift})\right), \qquad
+   P_{acc} \leftarrow \mathrm{sat}_{39}\left(P_{acc} + (e_P >> \texttt{iq\_shift})\right)
+
+with G = G_acc >> 23 and P = P_acc >> 23. The update of sample j is used from sample j + 1.
+Freeze, override and the reset load follow the DC rules with ``iq_gain_value`` · 2^23 and
+``iq_phase_value`` · 2^23. The loop gain is 2^-(iq_shift + 8) times the signal power in Q1.15
+units, so it scales with the input level. For a tuner that delivers
+Q = g(Q0 cos φ - I0 sin φ), the loops settle at G = 1/(g cos φ) - 1 and P = -tan φ.
+
+NCO and mixer
+~~~~~~~~~~~~~
+
+The phase accumulator θ holds 24 bits and starts at 0. Each accepted sample is rotated by
+θ_j, after which θ_(j+1) = (θ_j + W) mod 2^24. The word register W is loaded with
+``cfg.man_nco`` while ``loops_open`` is set, or ``loop.nco_word`` otherwise, during the
+datapath reset and at the clock edge that ends a ``loop.boundary`` pulse. A sample accepted in
+the clock of the pulse or later advances the phase with the new word. The phase itself never
+jumps.
+
+Sine and cosine are built from the upper 18 bits ψ = θ >> 6: quadrant q = ψ[17:16],
+table address a = ψ[15:8] and fine phase d = ψ[7:0] - 128. With the quarter-wave table T
+and the constant K = 51472 (π · 2^14, rounded):
+
+.. math::
+
+   S = T[a], \quad C = T[255 - a], \quad \delta = d K
+
+.. math::
+
+   s = S + \mathrm{round}_{31}(\delta C), \qquad c = C - \mathrm{round}_{31}(\delta S)
+
+The pair (cos, sin) of the full phase is (c, s), (-s, c), (-c, -s) or (s, -c) for q = 0 to 3,
+in units of 2^-16. The mixer multiplies by exp(-jθ), so a positive word shifts the spectrum
+down by W / 2^24 cycles per input sample:
+
+.. math::
+
+   m_I = \mathrm{sat}_{16}(\mathrm{round}_{16}(c_I \cos + c_Q \sin)), \qquad
+   m_Q = \mathrm{sat}_{16}(\mathrm{round}_{16}(c_Q \cos - c_I \sin))
+
+The table holds T[a] = min(65535, R(2^16 sin((a + 1/2) π / 512))) for a = 0 to 255, where R
+rounds to nearest. It is generated by ``scripts/gen_fe_sine.py``. The phase truncation, the
+dropped second-order term (at most 4.7 · 10^-6) and the table rounding keep the spurs more
+than 90 dB below the carrier.
+
+Farrow resampler
+~~~~~~~~~~~~~~~~
+
+The resampler sees the mixer outputs m_j as its input x[j], with x[j] = 0 for j < 0. Output n
+is the value of the band-limited input at position
+
+.. math::
+
+   p_0 = 0, \qquad p_{n+1} = p_n + S_n
+
+in input samples, with 28 fraction bits. There is no further delay: output n estimates the
+input at exactly p_n. The step register S is unsigned with ``STEP_FRAC`` = 28 fraction bits.
+It is loaded during the datapath reset and at the clock edge that ends a ``loop.boundary``
+pulse, with ``cfg.man_step`` while ``loops_open`` is set and with N + ``loop.step_corr``
+otherwise, where N is 2^29 (2.0) in the 8 MHz mode and 715827883 (8/3, rounded) in the 6 MHz
+mode. The value is limited to 2^28 (1.0) below and 2^32 - 1 above. S_n is the register value
+when output n is formed, which happens when sample b_n + 4 arrives, with b_n = floor(p_n). A
+new step therefore applies to outputs formed by samples accepted 5 clocks before the pulse or
+later. Because every output advances the position by one step, the stream has no gap or
+repeat when the step crosses a whole sample, and at most one output is formed per input
+sample.
+
+With the fraction φ_n = p_n - b_n taken to 16 bits, the offset t = floor(φ_n · 2^16) - 2^15
+represents μ' = t / 2^16 in [-1/2, 1/2). The eight taps x[b_n - 3] to x[b_n + 4] are folded
+into pairs for k = 1 to 4:
+
+.. math::
+
+   z^+_k = x[b_n + k] + x[b_n + 1 - k], \qquad z^-_k = x[b_n + k] - x[b_n + 1 - k]
+
+Branch m (m = 0 to 3) uses the sums for even m and the differences for odd m:
+
+.. math::
+
+   v_m = \mathrm{round}_{12}\left(\sum_{k=1}^{4} B_{m,k}\, z^{\pm}_k\right)
+
+with the 18-bit coefficients B of the generated table (16 fraction bits), so v_m keeps 4
+fraction bits. The powers of μ' are w_0 = 2^16, w_1 = t, w_2 = round_16(t²) and
+w_3 = round_16(w_2 t), and the interpolated sample is
+
+.. math::
+
+   y_n = \mathrm{round}_{16}\left(\sum_{m=0}^{3} v_m w_m\right)
+
+with 4 fraction bits, for I and Q alike.
+
+Branch filters
+~~~~~~~~~~~~~~
+
+The impulse response h(t) spans 8 input samples and is a cubic in each unit interval. Tap k
+weighs x[b + k] by the polynomial sum over m of B_(m,k) μ'^m and x[b + 1 - k] by the same
+polynomial in -μ', so h is even and the interpolator has no phase error. The coefficients are
+designed by ``scripts/gen_farrow.py`` for the band up to ±0.2197 cycles per input sample. This is
+the span edge of 1800 of 4096 carriers at the elementary rate, halved because the input
+rate is twice the elementary rate in the 8 MHz mode (the 6 MHz mode needs only 0.1648). The
+design minimizes the squared error of the interpolated complex exponential over a grid of
+frequencies and of μ' in [-1/2, 1/2], with five Lawson reweighting passes that lower the
+peak. The coefficients are then rounded to 16 fraction bits.
+
+The error of the quantized coefficients is given in the following table, relative to the
+signal, as the generator evaluates it on a dense grid.
+
+=========================================== ============ ============
+Figure                                      8 MHz span   6 MHz span
+=========================================== ============ ============
+Mean over frequency and μ'                  -66.8 dB     -67.4 dB
+Mean over μ' at the worst frequency         -61.8 dB     -64.2 dB
+Peak over frequency and μ'                  -58.6 dB     -62.1 dB
+=========================================== ============ ============
+
+AGC
+~~~
+
+The gain g is an unsigned Q4.12 value taken from a 32-bit accumulator (g = A_agc >> 16), or
+``agc_gain_value`` when ``agc_override`` is set. The output is
+
+.. math::
+
+   o = \mathrm{sat}_{16}(\mathrm{round}_{16}(y\, g))
+
+for I and Q, which makes o equal to the front-end word when g = 1.0. When either part
+saturates, ``fe_events[EV_CLIP]`` pulses together with ``out.valid``. The loop compares the
+output power with the square of ``agc_target`` (T) and normalizes the difference by
+2^h with h = 2 floor(log2 T) (h = 0 for T = 0):
+
+.. math::
+
+   e = \mathrm{sat}_{16}\left(\left((T^2 - o_I^2 - o_Q^2) \cdot 2^{12}\right) >> h\right)
+
+.. math::
+
+   A_{agc} \leftarrow \min\left(2^{32} - 1,\ \max\left(2^{16},\ A_{agc} + ((g\, e) >> \texttt{agc\_shift})\right)\right)
+
+The update of output n is used from output n + 1. The gain therefore never falls below 2^-12,
+and the relative gain step is about 2^-(agc_shift + 4) times the relative power error, within
+a factor of four set by h. The accumulator is loaded with ``agc_gain_value`` · 2^16 during the
+datapath reset and in every clock with ``agc_override`` set, and held while ``agc_freeze`` is
+set.
+
+``agc_settled`` is decided on blocks of 1024 outputs counted from the reset. At the end of a
+block the mean power M (the sum of o_I² + o_Q² over the block, shifted right by 10) is
+compared with T², and the flag is set when T² - (T² >> 2) <= M <= T² + (T² >> 2), which is
+about ±1 dB. It holds its value until the next block ends.
+
+Status and events
+~~~~~~~~~~~~~~~~~
+
+The status record is listed in the following table. Every field shows the value in use,
+which is the register value while the matching override is set.
+
+=============== ============ ================================================
+Field           Format       Value
+=============== ============ ================================================
+``dc_i``        signed 16    D of the I path, front-end LSBs
+``dc_q``        signed 16    D of the Q path, front-end LSBs
+``iq_gain``     Q1.15        G
+``iq_phase``    Q1.15        P, in radians
+``agc_gain``    Q4.12        g
+``agc_settled`` flag         Last block within ±1 dB of the target power
+=============== ============ ================================================
+
+Only ``EV_INPUT_RATE`` and ``EV_CLIP`` are driven, each as a single-clock pulse per
+event. Configuration changes of the freeze, override, shift and value fields take effect
+from the next sample that reaches the block. ``agc_target`` is registered, so a change
+reaches the loop after one clock.
+
+Pipeline and timing
+~~~~~~~~~~~~~~~~~~~
+
+Accepted samples are at least four clocks apart, and every loop closes within four clocks,
+so each update is in place for the next sample. The following table gives the clock in which
+each step of an accepted sample is registered, counted from the accepting clock edge.
+
+============================= ========= ================================================
+Step                          Clock     Multipliers
+============================= ========= ================================================
+Rate check                    0         none
+DC removal                    1         none
+NCO table and fine phase      1         constant K only
+NCO first-order terms         2         2 (24 x 17)
+IQ correction products        2         2 (16 x 17)
+IQ correction, NCO fold       3         none
+IQ loop products              4         3 (16 x 16)
+IQ loop update                5         none
+Mixer products                4         4 (16 x 18)
+Mixer output                  5         none
+Resampler input and position  6         none
+Pairs, w_2                    7         1 (16 x 16)
+w_3                           8         1 (18 x 16)
+Branches 0 to 3               8 to 11   8 (17 x 18), time-shared over the branches
+Branch sums v_m               9 to 12   none
+Terms v_m w_m                 10 to 13  2 (22 x 18), time-shared over the branches
+Interpolated sample y         14        none
+AGC products                  15        2 (22 x 17)
+Output                        16        none
+AGC power error               17        2 (16 x 16)
+AGC loop update               18        1 (17 x 16)
+============================= ========= ================================================
+
+An output sample leaves 16 clocks after the edge that accepts the sample b_n + 4, with
+``out.valid`` high for one clock, so output strobes are at least four clocks apart. The eight
+branch multipliers serve one branch per clock, and the next output can start its branches
+four clocks after the last one began, which is the shortest spacing of input samples.
+
+Tests
+~~~~~
+
+The unit tests in ``dv/fe`` drive the testbench ``tb_cpd_fe`` and check its output with
+``dv/fe/fe_check.py``. Every test except ``fe_freeze`` runs the bit-true model
+``dv/fe/fe_model.py``, written from this section, on the logged strobes and requires every
+output sample, the status record and the event counts to match. The tests and their figures
+are listed in the following table.
+
+========================== ====================================================================
+Test                       Stimulus and figure
+========================== ====================================================================
+``fe_bitexact_nominal``    Noise with DC and imbalance, all loops on, word 0, step 2.0
+``fe_bitexact_8m``         Same with a word, a step 100 ppm above 2.0 and irregular strobes
+``fe_bitexact_6m_closed``  6 MHz mode, words and step from the loop interface
+``fe_bitexact_random_1``   Every configuration field at random, strong input, strobe spacing
+                           of 1 to 6 clocks (also ``_2`` to ``_4`` with other seeds)
+``fe_reset_mid``           Datapath reset in mid-traffic, a strobe in the first clock after
+``fe_rate``                Strobe spacing of 1 to 6 clocks, dropped count and events
+``fe_farrow_8m``           Tones across the span with the edge tones, step 2.0001.
+                           ``fe_farrow_error_db`` is the error power against the exact tones
+                           at p_n, after the interpolated input rounding is removed
+``fe_farrow_6m``           Same for the 6 MHz mode
+``fe_slip_fast``           Step 100 ppm above 2.0, output count against the closed form,
+                           ``fe_slip_max_error_db`` against a tone at n · S
+``fe_slip_slow``           Same with the step 100 ppm below 2.0
+``fe_nco_spur``            Constant input, ``fe_nco_spur_dbc`` from a windowed 32768-point FFT
+``fe_boundary_open``       Word and step changes at pulses 0 to 3 clocks after a strobe
+``fe_boundary_closed``     Same with the loop interface
+``fe_dc_iq``               Known DC, gain 1.05 and 3 degrees, loop values against the closed
+                           form above
+``fe_agc``                 Output power against the target after settling
+``fe_agc_clip``            Gain 4.9 in override, clip events against the model
+``fe_override``            Override values in the status and in the output
+``fe_freeze``              Frozen estimates stay fixed while the stimulus changes
+========================== ====================================================================

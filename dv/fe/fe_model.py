@@ -1,0 +1,293 @@
+#!/usr/bin/env python3
+# =============================================================================
+# fe_model.py : bit-true front-end model from the datapath section
+# =============================================================================
+"""Bit-true model of the front end, written from its datapath section. It
+works on sample indices. The input strobes are given with their clock numbers
+so that the rate check can be applied, and boundary pulses with theirs so that
+word and step changes land on the right samples. Every other step is a
+function of the accepted samples alone, with the configuration held constant
+over one run."""
+import math
+import os
+import re
+
+ROOT = os.environ.get("CPD_ROOT", os.path.dirname(os.path.dirname(os.path.dirname(
+    os.path.abspath(__file__)))))
+
+STEP_FRAC = 28
+NCO_W = 24
+PI_Q = 51472
+STEP_NOM_8 = 1 << 29
+STEP_NOM_6 = 715827883
+
+
+def sat(value, bits):
+    top = (1 << (bits - 1)) - 1
+    return max(-top - 1, min(top, value))
+
+
+def rnd(value, shift):
+    return (value + (1 << (shift - 1))) >> shift
+
+
+def signed(value, bits):
+    value &= (1 << bits) - 1
+    return value - (1 << bits) if value >> (bits - 1) else value
+
+
+def sine_table():
+    return [min(65535, int(math.floor(math.sin((a + 0.5) * math.pi / 512) * 65536 + 0.5)))
+            for a in range(256)]
+
+
+def farrow_table(path=None):
+    """Branch taps B[m][k-1] read from the generated ROM."""
+    path = path or os.path.join(ROOT, "rtl", "fe", "cpd_fe_farrow_rom.sv")
+    table = {}
+    for line in open(path):
+        found = re.match(r"\s*2'd(\d):\s*\{tap_1.*\}\s*=\s*\{(.*)\};", line)
+        if found:
+            values = [int(v.replace(" ", "").replace("18'sd", "")) for v in
+                      found.group(2).split(",")]
+            table[int(found.group(1))] = values
+    return [table[m] for m in range(4)]
+
+
+class Config:
+    def __init__(self, **fields):
+        self.bw6 = 0
+        self.loops_open = 1
+        self.man_nco = 0
+        self.man_step = STEP_NOM_8
+        self.nco_word = 0
+        self.step_corr = 0
+        self.dc_freeze = 0
+        self.dc_override = 0
+        self.iq_freeze = 0
+        self.iq_override = 0
+        self.agc_freeze = 0
+        self.agc_override = 0
+        self.dc_shift = 0
+        self.iq_shift = 0
+        self.agc_shift = 0
+        self.dc_i_value = 0
+        self.dc_q_value = 0
+        self.iq_gain_value = 0
+        self.iq_phase_value = 0
+        self.agc_gain_value = 4096
+        self.agc_target = 2048
+        for key, value in fields.items():
+            setattr(self, key, value)
+
+    def word(self):
+        return signed(self.man_nco if self.loops_open else self.nco_word, NCO_W)
+
+    def step(self):
+        if self.loops_open:
+            value = self.man_step
+        else:
+            value = (STEP_NOM_6 if self.bw6 else STEP_NOM_8) + signed(self.step_corr, 32)
+        return max(1 << STEP_FRAC, min((1 << 32) - 1, value))
+
+
+def rate_check(strobes):
+    """strobes: (clock, i, q) in clock order. Returns the accepted strobes
+    and the number dropped."""
+    accepted, drops, last = [], 0, None
+    for clock, i, q in strobes:
+        if last is not None and clock - last < 4:
+            drops += 1
+            continue
+        last = clock
+        accepted.append((clock, i, q))
+    return accepted, drops
+
+
+class FrontEnd:
+    def __init__(self, cfg):
+        self.cfg = cfg
+        self.sine = sine_table()
+        self.taps = farrow_table()
+        self.dc_acc = [cfg.dc_i_value << 24, cfg.dc_q_value << 24]
+        self.gain_acc = cfg.iq_gain_value << 23
+        self.phase_acc = cfg.iq_phase_value << 23
+        self.theta = 0
+        self.agc_acc = cfg.agc_gain_value << 16
+        self.line = [(0, 0)] * 8
+        self.wait = 4
+        self.frac = 0
+        self.position = 0
+        self.positions = []
+        self.clips = 0
+        self.block_count = 0
+        self.block_sum = 0
+        self.settled = 0
+        self.outputs = []
+
+    # DC removal
+    def dc(self, sample):
+        cfg = self.cfg
+        values = (cfg.dc_i_value, cfg.dc_q_value)
+        out = []
+        for n in range(2):
+            offset = values[n] if cfg.dc_override else self.dc_acc[n] >> 24
+            diff = sat(sample[n] * 8 - offset, 16)
+            if cfg.dc_override:
+                self.dc_acc[n] = values[n] << 24
+            elif not cfg.dc_freeze:
+                self.dc_acc[n] += diff << (16 - cfg.dc_shift)
+            out.append(diff)
+        return out
+
+    def dc_status(self):
+        cfg = self.cfg
+        if cfg.dc_override:
+            return cfg.dc_i_value, cfg.dc_q_value
+        return self.dc_acc[0] >> 24, self.dc_acc[1] >> 24
+
+    # IQ imbalance
+    def iq(self, sample):
+        cfg = self.cfg
+        gain, phase = self.iq_status()
+        in_i, in_q = sample
+        out_q = sat(rnd(in_q * (32768 + gain) - in_i * phase, 15), 16)
+        out_i = in_i
+        if cfg.iq_override:
+            self.gain_acc = cfg.iq_gain_value << 23
+            self.phase_acc = cfg.iq_phase_value << 23
+        elif not cfg.iq_freeze:
+            self.gain_acc = sat(self.gain_acc + ((out_i * out_i - out_q * out_q) >> cfg.iq_shift), 39)
+            self.phase_acc = sat(self.phase_acc + ((out_i * out_q) >> cfg.iq_shift), 39)
+        return out_i, out_q
+
+    def iq_status(self):
+        cfg = self.cfg
+        if cfg.iq_override:
+            return cfg.iq_gain_value, cfg.iq_phase_value
+        return self.gain_acc >> 23, self.phase_acc >> 23
+
+    # NCO and mixer
+    def sincos(self, theta):
+        phase = theta >> 6
+        quadrant = phase >> 16
+        index = (phase >> 8) & 255
+        delta = (phase & 255) - 128
+        sine = self.sine[index]
+        cosine = self.sine[255 - index]
+        scaled = delta * PI_Q
+        sin_a = sine + rnd(scaled * cosine, 31)
+        cos_a = cosine - rnd(scaled * sine, 31)
+        return [(cos_a, sin_a), (-sin_a, cos_a), (-cos_a, -sin_a), (sin_a, -cos_a)][quadrant]
+
+    def mix(self, sample, word=None):
+        cos_t, sin_t = self.sincos(self.theta)
+        word = self.cfg.word() if word is None else word
+        self.theta = (self.theta + word) % (1 << NCO_W)
+        in_i, in_q = sample
+        return (sat(rnd(in_i * cos_t + in_q * sin_t, 16), 16),
+                sat(rnd(in_q * cos_t - in_i * sin_t, 16), 16))
+
+    # Farrow resampler
+    def farrow(self, sample, step=None):
+        self.line = self.line[1:] + [sample]
+        if self.wait:
+            self.wait -= 1
+            return None
+        step = self.cfg.step() if step is None else step
+        t = (self.frac >> 12) - 32768
+        power = [65536, t, rnd(t * t, 16)]
+        power.append(rnd(power[2] * t, 16))
+        # line[7] is x[b+4], so x[b+k] is line[3+k] and x[b+1-k] is line[4-k]
+        result = []
+        for n in range(2):
+            total = 0
+            for m in range(4):
+                acc = 0
+                for k in range(1, 5):
+                    near, far = self.line[3 + k][n], self.line[4 - k][n]
+                    pair = near + far if m % 2 == 0 else near - far
+                    acc += self.taps[m][k - 1] * pair
+                total += rnd(acc, 12) * power[m]
+            result.append(rnd(total, 16))
+        self.positions.append(self.position)
+        self.position += step
+        advance = self.frac + step
+        self.frac = advance & ((1 << STEP_FRAC) - 1)
+        self.wait = (advance >> STEP_FRAC) - 1
+        return result
+
+    # AGC
+    def agc(self, sample):
+        cfg = self.cfg
+        gain = cfg.agc_gain_value if cfg.agc_override else self.agc_acc >> 16
+        out = []
+        clipped = False
+        for n in range(2):
+            value = rnd(sample[n] * gain, 16)
+            limited = sat(value, 16)
+            clipped |= limited != value
+            out.append(limited)
+        self.clips += clipped
+        power = out[0] * out[0] + out[1] * out[1]
+        target = cfg.agc_target
+        shift = 2 * (target.bit_length() - 1) if target else 0
+        error = sat(((target * target - power) << 12) >> shift, 16)
+        if cfg.agc_override:
+            self.agc_acc = cfg.agc_gain_value << 16
+        elif not cfg.agc_freeze:
+            self.agc_acc = max(1 << 16, min((1 << 32) - 1,
+                                            self.agc_acc + ((gain * error) >> cfg.agc_shift)))
+        self.block_sum += power
+        self.block_count += 1
+        if self.block_count == 1024:
+            mean = self.block_sum >> 10
+            square = target * target
+            self.settled = int(square - (square >> 2) <= mean <= square + (square >> 2))
+            self.block_count = 0
+            self.block_sum = 0
+        return out
+
+    def agc_status(self):
+        cfg = self.cfg
+        return cfg.agc_gain_value if cfg.agc_override else self.agc_acc >> 16
+
+    def push(self, sample, word=None, step=None):
+        """One accepted 12-bit sample in, an elementary sample or None out.
+        word and step override the configured values for this sample."""
+        stage = self.dc(sample)
+        stage = self.iq(stage)
+        stage = self.mix(stage, word)
+        stage = self.farrow(stage, step)
+        if stage is None:
+            return None
+        out = self.agc(stage)
+        self.outputs.append(out)
+        return out
+
+    def status(self):
+        dc_i, dc_q = self.dc_status()
+        gain, phase = self.iq_status()
+        return {"dc_i": dc_i, "dc_q": dc_q, "iq_gain": gain, "iq_phase": phase,
+                "agc_gain": self.agc_status(), "agc_settled": self.settled}
+
+
+STEP_LATENCY = 5
+
+
+def run(cfg, strobes, boundaries=()):
+    """boundaries: (clock, Config) pairs, the configuration seen at each
+    boundary pulse. A new word applies to the phase step after every sample
+    accepted at or after the pulse clock, a new step to every output fired
+    by a sample accepted STEP_LATENCY clocks before the pulse or later."""
+    accepted, drops = rate_check(strobes)
+    model = FrontEnd(cfg)
+    for clock, i, q in accepted:
+        word, step = cfg.word(), cfg.step()
+        for pulse, seen in boundaries:
+            if pulse <= clock:
+                word = seen.word()
+            if pulse <= clock + STEP_LATENCY:
+                step = seen.step()
+        model.push((i, q), word, step)
+    return model, drops

@@ -1,0 +1,25 @@
+// =============================================================================
+// cpd_fe_bind.sv : binds the front-end checker
+// =============================================================================
+
+bind cpd_fe cpd_fe_chk u_fe_chk (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .in_valid    (in.valid),
+    .rate_valid  (rate_valid),
+    .rate_drop   (rate_drop),
+    .iq_valid    (iq_valid),
+    .trig_valid  (trig_valid),
+    .mix_valid   (mix_valid),
+    .interp_valid(interp_valid),
+    .out_valid   (out.valid),
+    .fire        (fire),
+    .fire_q      (u_farrow.fire_q),
+    .branch_run  (u_farrow.branch_run),
+    .branch      (u_farrow.branch),
+    .step        (u_timing.step),
+    .agc_override(cfg_bus.cfg.agc_override),
+    .agc_gain    (agc_gain),
+    .iq_gain     (iq_gain),
+    .events      (cfg_bus.fe_events)
+);

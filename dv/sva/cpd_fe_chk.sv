@@ -1,0 +1,117 @@
+// =============================================================================
+// cpd_fe_chk.sv : front-end strobe spacing and schedule assertions
+// =============================================================================
+
+module cpd_fe_chk
+  import cpd_pkg::*;
+  import cpd_fe_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    // Strobes along the chain
+    input logic in_valid,
+    input logic rate_valid,
+    input logic rate_drop,
+    input logic iq_valid,
+    input logic trig_valid,
+    input logic mix_valid,
+    input logic interp_valid,
+    input logic out_valid,
+
+    // Resampler schedule
+    input logic              fire,
+    input logic              fire_q,
+    input logic              branch_run,
+    input logic [       1:0] branch,
+    input logic [STEP_W-1:0] step,
+
+    // Status and events
+    input logic                     agc_override,
+    input logic        [GAIN_W-1:0] agc_gain,
+    input logic signed [  IQ_W-1:0] iq_gain,
+    input logic        [ IRQ_W-1:0] events
+);
+
+  localparam logic [IRQ_W-1:0] FE_EVENTS = (IRQ_W'(1) << EV_INPUT_RATE) | (IRQ_W'(1) << EV_CLIP);
+
+  // ---------------------------------------------------------------------------
+  // Spacing, at most one sample in any four clocks
+  // ---------------------------------------------------------------------------
+  a_rate_spacing :
+  assert property (@(posedge clk) disable iff (!rst_n) rate_valid |=> !rate_valid [* 3])
+  else $error("cpd_fe_chk: accepted samples closer than 4 clocks");
+
+  a_mix_spacing :
+  assert property (@(posedge clk) disable iff (!rst_n) mix_valid |=> !mix_valid [* 3])
+  else $error("cpd_fe_chk: mixer outputs closer than 4 clocks");
+
+  a_interp_spacing :
+  assert property (@(posedge clk) disable iff (!rst_n) interp_valid |=> !interp_valid [* 3])
+  else $error("cpd_fe_chk: interpolated samples closer than 4 clocks");
+
+  a_out_spacing :
+  assert property (@(posedge clk) disable iff (!rst_n) out_valid |=> !out_valid [* 3])
+  else $error("cpd_fe_chk: output strobes closer than 4 clocks");
+
+  // ---------------------------------------------------------------------------
+  // Rate check
+  // ---------------------------------------------------------------------------
+  a_drop_after_strobe :
+  assert property (@(posedge clk) disable iff (!rst_n) rate_drop |-> $past(in_valid))
+  else $error("cpd_fe_chk: rate event without a strobe");
+
+  a_drop_or_accept :
+  assert property (@(posedge clk) disable iff (!rst_n) in_valid |=> rate_valid != rate_drop)
+  else $error("cpd_fe_chk: strobe neither accepted nor dropped");
+
+  a_drop_close :
+  assert property (@(posedge clk) disable iff (!rst_n) rate_valid ##1 in_valid |=> rate_drop)
+  else $error("cpd_fe_chk: strobe one clock after an accepted one not dropped");
+
+  // ---------------------------------------------------------------------------
+  // Pipeline alignment
+  // ---------------------------------------------------------------------------
+  a_trig_aligned :
+  assert property (@(posedge clk) disable iff (!rst_n) trig_valid == iq_valid)
+  else $error("cpd_fe_chk: NCO sine and cosine not aligned with the corrected sample");
+
+  a_fire_on_sample :
+  assert property (@(posedge clk) disable iff (!rst_n) fire |-> mix_valid)
+  else $error("cpd_fe_chk: resampler fired without an input sample");
+
+  // The four branch clocks of one output end before the next output starts
+  a_branch_free :
+  assert property (@(posedge clk) disable iff (!rst_n) fire_q |-> !branch_run || branch == 2'd3)
+  else $error("cpd_fe_chk: branch filters still busy at the next output");
+
+  a_branch_sequence :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    fire_q |=> branch_run && branch == 2'd0 ##1 branch == 2'd1 ##1 branch == 2'd2
+               ##1 branch == 2'd3)
+  else $error("cpd_fe_chk: branch filters out of order");
+
+  a_out_after_fire :
+  assert property (@(posedge clk) disable iff (!rst_n) fire |-> ##9 interp_valid)
+  else $error("cpd_fe_chk: interpolated sample missing 9 clocks after the fire");
+
+  // ---------------------------------------------------------------------------
+  // Registers and events
+  // ---------------------------------------------------------------------------
+  a_step_floor :
+  assert property (@(posedge clk) disable iff (!rst_n) step >= STEP_MIN)
+  else $error("cpd_fe_chk: step below one input sample");
+
+  a_gain_floor :
+  assert property (@(posedge clk) disable iff (!rst_n) !agc_override |-> agc_gain != '0)
+  else $error("cpd_fe_chk: AGC gain reached zero");
+
+  a_iq_known :
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(iq_gain))
+  else $error("cpd_fe_chk: IQ gain unknown");
+
+  a_events_own :
+  assert property (@(posedge clk) disable iff (!rst_n) (events & ~FE_EVENTS) == '0)
+  else $error("cpd_fe_chk: event outside the front-end set");
+
+endmodule

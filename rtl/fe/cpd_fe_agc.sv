@@ -1,0 +1,207 @@
+// =============================================================================
+// cpd_fe_agc.sv : digital AGC on the elementary-rate output
+// =============================================================================
+
+module cpd_fe_agc
+  import cpd_pkg::*;
+  import cpd_fe_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    input logic    in_valid,
+    input interp_t in_i,
+    input interp_t in_q,
+
+    input logic                freeze,
+    input logic                override,
+    input logic [SHIFT4_W-1:0] shift,
+    input logic [  GAIN_W-1:0] gain_value,
+    input logic [  GAIN_W-1:0] target,
+
+    output logic                      out_valid,
+    output elem_sample_t              out_i,
+    output elem_sample_t              out_q,
+    output logic                      clip,
+    output logic         [GAIN_W-1:0] gain,
+    output logic                      settled
+);
+
+  localparam int unsigned PRODUCT_W = INTERP_W + GAIN_W + 1;
+  localparam int unsigned SQUARE_W = 2 * ELEM_W;
+  localparam int unsigned ERROR_W = POWER_SUM_W + 2;
+  localparam int unsigned SCALED_W = ERROR_W + AGC_ERR_FRAC;
+  localparam int unsigned STEP_PROD_W = GAIN_W + 1 + AGC_ERR_W;
+  localparam int unsigned NSH_W = 5;
+  localparam int unsigned BLOCK_SUM_W = POWER_SUM_W + 1 + BLOCK_LOG2;
+
+  typedef logic signed [PRODUCT_W-1:0] product_t;
+  typedef logic signed [SQUARE_W-1:0] square_t;
+  typedef logic signed [ERROR_W-1:0] error_t;
+  typedef logic signed [SCALED_W-1:0] scaled_t;
+  typedef logic signed [AGC_ERR_W-1:0] norm_t;
+  typedef logic signed [STEP_PROD_W-1:0] step_prod_t;
+  typedef logic [AGC_ACC_W-1:0] agc_acc_t;
+  typedef logic signed [AGC_ACC_W+1:0] agc_sum_t;
+
+  localparam scaled_t NORM_MAX = scaled_t'(2 ** (AGC_ERR_W - 1) - 1);
+  localparam scaled_t NORM_MIN = -scaled_t'(2 ** (AGC_ERR_W - 1));
+  localparam agc_sum_t ACC_FLOOR = agc_sum_t'(2 ** AGC_FRAC);
+  localparam agc_sum_t ACC_CEILING = agc_sum_t'({AGC_ACC_W{1'b1}});
+
+  agc_acc_t                       acc;
+  logic         [POWER_SUM_W-1:0] target_square;
+  logic         [      NSH_W-1:0] norm_shift;
+
+  logic                           product_valid;
+  logic         [     GAIN_W-1:0] product_gain;
+  product_t                       product_i;
+  product_t                       product_q;
+  elem_sample_t                   limited_i;
+  elem_sample_t                   limited_q;
+  logic                           limited;
+
+  logic         [     GAIN_W-1:0] out_gain;
+  square_t                        square_i;
+  square_t                        square_q;
+  logic         [  POWER_SUM_W:0] power;
+  error_t                         error;
+  scaled_t                        scaled;
+  norm_t                          norm;
+
+  logic                           error_valid;
+  logic         [     GAIN_W-1:0] error_gain;
+  norm_t                          error_norm;
+  logic         [  POWER_SUM_W:0] error_power;
+  step_prod_t                     step_prod;
+  agc_sum_t                       acc_sum;
+
+  logic         [ BLOCK_LOG2-1:0] block_count;
+  logic         [BLOCK_SUM_W-1:0] block_sum;
+  logic         [BLOCK_SUM_W-1:0] block_total;
+  logic         [BLOCK_SUM_W-1:0] block_mean;
+  logic         [BLOCK_SUM_W-1:0] target_block;
+
+  // ---------------------------------------------------------------------------
+  // Target power and normalization shift
+  // ---------------------------------------------------------------------------
+  always_ff @(posedge clk) begin
+    target_square <= target * target;
+    norm_shift    <= '0;
+    for (int bit_index = 1; bit_index < GAIN_W; bit_index++) begin
+      if (target[bit_index]) begin
+        norm_shift <= NSH_W'(2 * bit_index);
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Gain
+  // ---------------------------------------------------------------------------
+  assign gain = override ? gain_value : acc[AGC_ACC_W-1-:GAIN_W];
+
+  always_ff @(posedge clk) begin
+    if (in_valid) begin
+      product_gain <= gain;
+      product_i    <= in_i * $signed({1'b0, gain});
+      product_q    <= in_q * $signed({1'b0, gain});
+    end
+  end
+
+  assign limited_i = saturate(round_shift(wide_t'(product_i), OUT_SHIFT));
+  assign limited_q = saturate(round_shift(wide_t'(product_q), OUT_SHIFT));
+  assign limited = (wide_t'(limited_i) != round_shift(
+      wide_t'(product_i), OUT_SHIFT
+  )) || (wide_t'(limited_q) != round_shift(
+      wide_t'(product_q), OUT_SHIFT
+  ));
+
+  always_ff @(posedge clk) begin
+    if (product_valid) begin
+      out_i    <= limited_i;
+      out_q    <= limited_q;
+      out_gain <= product_gain;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Power error and loop update
+  // ---------------------------------------------------------------------------
+
+  // The update must land within four clocks of the sample for the next output
+  // to use it, so the squares and the gain product each share a clock with adders.
+  assign square_i = out_i * out_i;
+  assign square_q = out_q * out_q;
+  assign power = {1'b0, square_i[POWER_SUM_W-1:0]} + {1'b0, square_q[POWER_SUM_W-1:0]};
+  assign error = error_t'({1'b0, target_square}) - error_t'({1'b0, power});
+  assign scaled = (scaled_t'(error) <<< AGC_ERR_FRAC) >>> norm_shift;
+  assign norm      = (scaled > NORM_MAX) ? norm_t'(NORM_MAX)
+                   : (scaled < NORM_MIN) ? norm_t'(NORM_MIN) : norm_t'(scaled);
+
+  always_ff @(posedge clk) begin
+    if (out_valid) begin
+      error_gain  <= out_gain;
+      error_norm  <= norm;
+      error_power <= power;
+    end
+  end
+
+  assign step_prod = $signed({1'b0, error_gain}) * error_norm;
+  assign acc_sum   = agc_sum_t'({2'b00, acc}) + (agc_sum_t'(step_prod) >>> shift);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || override) begin
+      acc <= agc_acc_t'(gain_value) << AGC_FRAC;
+    end else if (error_valid && !freeze) begin
+      if (acc_sum < ACC_FLOOR) begin
+        acc <= agc_acc_t'(ACC_FLOOR);
+      end else if (acc_sum > ACC_CEILING) begin
+        acc <= agc_acc_t'(ACC_CEILING);
+      end else begin
+        acc <= agc_acc_t'(acc_sum);
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Settle check over blocks of 2^BLOCK_LOG2 outputs
+  // ---------------------------------------------------------------------------
+  assign target_block = BLOCK_SUM_W'(target_square);
+  assign block_total  = block_sum + BLOCK_SUM_W'(error_power);
+  assign block_mean   = block_total >> BLOCK_LOG2;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      block_count <= '0;
+      block_sum   <= '0;
+      settled     <= 1'b0;
+    end else if (error_valid) begin
+      block_count <= block_count + 1'b1;
+      if (block_count == '1) begin
+        block_sum <= '0;
+        settled   <= (block_mean >= target_block - (target_block >> 2))
+                  && (block_mean <= target_block + (target_block >> 2));
+      end else begin
+        block_sum <= block_total;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Strobes
+  // ---------------------------------------------------------------------------
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      product_valid <= 1'b0;
+      out_valid     <= 1'b0;
+      error_valid   <= 1'b0;
+      clip          <= 1'b0;
+    end else begin
+      product_valid <= in_valid;
+      out_valid     <= product_valid;
+      error_valid   <= out_valid;
+      clip          <= product_valid && limited;
+    end
+  end
+
+endmodule

@@ -1,0 +1,79 @@
+// =============================================================================
+// cpd_fe_dc.sv : DC offset removal loop
+// =============================================================================
+
+module cpd_fe_dc
+  import cpd_pkg::*;
+  import cpd_fe_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    input logic       in_valid,
+    input in_sample_t in_i,
+    input in_sample_t in_q,
+
+    input logic                      freeze,
+    input logic                      override,
+    input logic       [SHIFT4_W-1:0] shift,
+    input fe_sample_t                value_i,
+    input fe_sample_t                value_q,
+
+    output logic       out_valid,
+    output fe_sample_t out_i,
+    output fe_sample_t out_q,
+    output fe_sample_t offset_i,
+    output fe_sample_t offset_q
+);
+
+  typedef logic signed [DC_ACC_W-1:0] dc_acc_t;
+
+  in_sample_t sample[2];
+  fe_sample_t value [2];
+  fe_sample_t offset[2];
+  fe_sample_t diff  [2];
+  fe_sample_t result[2];
+  dc_acc_t    acc   [2];
+
+  assign sample[0] = in_i;
+  assign sample[1] = in_q;
+  assign value[0]  = value_i;
+  assign value[1]  = value_q;
+
+  for (genvar n = 0; n < 2; n++) begin : g_part
+
+    // Correction in use
+    assign offset[n] = override ? value[n] : acc[n][DC_ACC_W-1-:FE_W];
+    assign diff[n]   = saturate((wide_t'(sample[n]) <<< IN_SHIFT) - wide_t'(offset[n]));
+
+    // Offset estimate
+    always_ff @(posedge clk) begin
+      if (!rst_n || override) begin
+        acc[n] <= dc_acc_t'(value[n]) <<< DC_FRAC;
+      end else if (in_valid && !freeze) begin
+        acc[n] <= acc[n] + (dc_acc_t'(diff[n]) <<< (DC_LIFT - int'(shift)));
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (in_valid) begin
+        result[n] <= diff[n];
+      end
+    end
+
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      out_valid <= 1'b0;
+    end else begin
+      out_valid <= in_valid;
+    end
+  end
+
+  assign out_i    = result[0];
+  assign out_q    = result[1];
+  assign offset_i = offset[0];
+  assign offset_q = offset[1];
+
+endmodule

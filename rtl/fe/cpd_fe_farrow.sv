@@ -1,0 +1,243 @@
+// =============================================================================
+// cpd_fe_farrow.sv : cubic Farrow interpolator datapath
+// =============================================================================
+
+module cpd_fe_farrow
+  import cpd_pkg::*;
+  import cpd_fe_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    input logic                   in_valid,
+    input fe_sample_t             in_i,
+    input fe_sample_t             in_q,
+    input logic                   fire,
+    input logic signed [MU_W-1:0] mu_offset,
+
+    output logic    out_valid,
+    output interp_t out_i,
+    output interp_t out_q
+);
+
+  localparam int unsigned BRANCH_IDX_W = $clog2(BRANCHES);
+  localparam int unsigned PRODUCT_W = PAIR_W + COEF_W;
+  localparam int unsigned TERM_W = BRANCH_W + POWER_W;
+
+  typedef logic signed [PAIR_W-1:0] pair_t;
+  typedef logic signed [COEF_W-1:0] coef_t;
+  typedef logic signed [PRODUCT_W-1:0] product_t;
+  typedef logic signed [BRANCH_W-1:0] branch_t;
+  typedef logic signed [POWER_W-1:0] power_t;
+  typedef logic signed [TERM_W-1:0] term_t;
+  typedef logic signed [SUM_W-1:0] sum_t;
+  typedef logic [BRANCH_IDX_W-1:0] branch_idx_t;
+
+  localparam power_t POWER_ONE = power_t'(2 ** POWER_SHIFT);
+  localparam branch_idx_t LAST_BRANCH = branch_idx_t'(BRANCHES - 1);
+
+  // Newest sample at TAPS-1, so x[b+k] sits at HALF_TAPS-1+k
+  fe_sample_t                     line_i         [     TAPS];
+  fe_sample_t                     line_q         [     TAPS];
+
+  logic                           fire_q;
+  logic signed [        MU_W-1:0] mu_q;
+  logic signed [      2*MU_W-1:0] square_full;
+  logic signed [POWER_W+MU_W-1:0] cube_full;
+  power_t                         square;
+  power_t                         cube;
+
+  pair_t                          sum_i          [HALF_TAPS];
+  pair_t                          sum_q          [HALF_TAPS];
+  pair_t                          diff_i         [HALF_TAPS];
+  pair_t                          diff_q         [HALF_TAPS];
+
+  logic                           branch_run;
+  branch_idx_t                    branch;
+  coef_t                          coef           [HALF_TAPS];
+  pair_t                          operand_i      [HALF_TAPS];
+  pair_t                          operand_q      [HALF_TAPS];
+
+  logic                           product_valid;
+  branch_idx_t                    product_branch;
+  product_t                       product_i      [HALF_TAPS];
+  product_t                       product_q      [HALF_TAPS];
+
+  logic                           branch_valid;
+  branch_idx_t                    branch_index;
+  branch_t                        branch_i;
+  branch_t                        branch_q;
+
+  power_t                         power          [ BRANCHES];
+  power_t                         weight;
+
+  logic                           term_valid;
+  branch_idx_t                    term_branch;
+  term_t                          term_i;
+  term_t                          term_q;
+
+  sum_t                           total_i;
+  sum_t                           total_q;
+
+  // ---------------------------------------------------------------------------
+  // Delay line and interpolation point
+  // ---------------------------------------------------------------------------
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int tap = 0; tap < TAPS; tap++) begin
+        line_i[tap] <= '0;
+        line_q[tap] <= '0;
+      end
+    end else if (in_valid) begin
+      for (int tap = 0; tap < TAPS - 1; tap++) begin
+        line_i[tap] <= line_i[tap+1];
+        line_q[tap] <= line_q[tap+1];
+      end
+      line_i[TAPS-1] <= in_i;
+      line_q[TAPS-1] <= in_q;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (fire) begin
+      mu_q <= mu_offset;
+    end
+  end
+
+  // Powers of mu', one per clock after the fire
+  assign square_full = mu_q * mu_q;
+  assign cube_full   = square * mu_q;
+
+  always_ff @(posedge clk) begin
+    if (fire_q) begin
+      square <= power_t'(round_shift(wide_t'(square_full), POWER_SHIFT));
+    end
+    if (branch_run && branch == '0) begin
+      cube <= power_t'(round_shift(wide_t'(cube_full), POWER_SHIFT));
+    end
+    if (product_valid && product_branch == '0) begin
+      power[0] <= POWER_ONE;
+      power[1] <= power_t'(mu_q);
+      power[2] <= square;
+      power[3] <= cube;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Symmetric pairs
+  // ---------------------------------------------------------------------------
+  always_ff @(posedge clk) begin
+    if (fire_q) begin
+      for (int k = 0; k < HALF_TAPS; k++) begin
+        sum_i[k]  <= pair_t'(line_i[HALF_TAPS+k]) + pair_t'(line_i[HALF_TAPS-1-k]);
+        sum_q[k]  <= pair_t'(line_q[HALF_TAPS+k]) + pair_t'(line_q[HALF_TAPS-1-k]);
+        diff_i[k] <= pair_t'(line_i[HALF_TAPS+k]) - pair_t'(line_i[HALF_TAPS-1-k]);
+        diff_q[k] <= pair_t'(line_q[HALF_TAPS+k]) - pair_t'(line_q[HALF_TAPS-1-k]);
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Branch filters, one branch per clock over four clocks
+  // ---------------------------------------------------------------------------
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      branch_run <= 1'b0;
+      branch     <= '0;
+    end else if (fire_q) begin
+      branch_run <= 1'b1;
+      branch     <= '0;
+    end else if (branch_run) begin
+      branch_run <= (branch != LAST_BRANCH);
+      branch     <= branch + 1'b1;
+    end
+  end
+
+  cpd_fe_farrow_rom u_rom (
+      .branch(branch),
+      .tap_1 (coef[0]),
+      .tap_2 (coef[1]),
+      .tap_3 (coef[2]),
+      .tap_4 (coef[3])
+  );
+
+  // Even branches take sums, odd branches differences
+  for (genvar k = 0; k < HALF_TAPS; k++) begin : g_tap
+    assign operand_i[k] = branch[0] ? diff_i[k] : sum_i[k];
+    assign operand_q[k] = branch[0] ? diff_q[k] : sum_q[k];
+
+    always_ff @(posedge clk) begin
+      if (branch_run) begin
+        product_i[k] <= operand_i[k] * coef[k];
+        product_q[k] <= operand_q[k] * coef[k];
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (product_valid) begin
+      branch_index <= product_branch;
+      branch_i <= branch_t'(round_shift(
+          wide_t'(product_i[0]) + wide_t'(product_i[1]) + wide_t'(product_i[2])
+          + wide_t'(product_i[3]),
+          BRANCH_SHIFT
+      ));
+      branch_q <= branch_t'(round_shift(
+          wide_t'(product_q[0]) + wide_t'(product_q[1]) + wide_t'(product_q[2])
+          + wide_t'(product_q[3]),
+          BRANCH_SHIFT
+      ));
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Polynomial in mu'
+  // ---------------------------------------------------------------------------
+  assign weight = power[branch_index];
+
+  always_ff @(posedge clk) begin
+    if (branch_valid) begin
+      term_branch <= branch_index;
+      term_i      <= branch_i * weight;
+      term_q      <= branch_q * weight;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (term_valid) begin
+      if (term_branch == '0) begin
+        total_i <= sum_t'(term_i);
+        total_q <= sum_t'(term_q);
+      end else begin
+        total_i <= total_i + sum_t'(term_i);
+        total_q <= total_q + sum_t'(term_q);
+      end
+      if (term_branch == LAST_BRANCH) begin
+        out_i <= interp_t'(round_shift(wide_t'(total_i) + wide_t'(term_i), POWER_SHIFT));
+        out_q <= interp_t'(round_shift(wide_t'(total_q) + wide_t'(term_q), POWER_SHIFT));
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Strobes
+  // ---------------------------------------------------------------------------
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      fire_q         <= 1'b0;
+      product_valid  <= 1'b0;
+      product_branch <= '0;
+      branch_valid   <= 1'b0;
+      term_valid     <= 1'b0;
+      out_valid      <= 1'b0;
+    end else begin
+      fire_q         <= fire;
+      product_valid  <= branch_run;
+      product_branch <= branch;
+      branch_valid   <= product_valid;
+      term_valid     <= branch_valid;
+      out_valid      <= term_valid && (term_branch == LAST_BRANCH);
+    end
+  end
+
+endmodule
