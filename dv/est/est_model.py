@@ -1,0 +1,394 @@
+#!/usr/bin/env python3
+# =============================================================================
+# est_model.py : bit-true channel estimator model and dump checker
+# =============================================================================
+"""Bit-true model of the frequency-only channel estimator, written from its
+datapath section, and the checker of the unit testbench's dump.
+
+Usage: python3 est_model.py est_dump.txt [--target DB]
+"""
+import argparse
+import math
+import os
+import sys
+
+ROOT = os.environ.get("CPD_ROOT", os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", ".."))
+sys.path.insert(0, os.path.join(ROOT, "scripts"))
+import gen_est_filters  # noqa: E402
+
+SPAN = 3600
+MARGIN = 96
+KL1 = 3408
+CENTRE = 1800
+TAPS = 16
+CENTRE_TAP = 7
+SIDE = 8
+LS_SCALE = 56174
+CLS_MARGIN, CLS_NULL, CLS_EDGE, CLS_CP, CLS_SP, CLS_RESERVED, CLS_DATA = range(7)
+
+COEF, SINE = gen_est_filters.tables()
+
+
+def rnd_shift(value, shift):
+    half = 1 << (shift - 1)
+    mag = (abs(value) + half) >> shift
+    return -mag if value < 0 else mag
+
+
+def sat(value, bits):
+    top = (1 << (bits - 1)) - 1
+    return max(-top - 1, min(top, value))
+
+
+def rotate(x_i, x_q, phase):
+    """x * exp(+j 2 pi phase / 2^16), bit-true."""
+    phase &= 0xFFFF
+    quadrant = phase >> 14
+    index = (phase >> 6) & 0xFF
+    residue = phase & 0x3F
+    s = SINE[index]
+    c = SINE[256 - index]
+    turn = residue * 25736
+    s_trim = (turn * s + (1 << 27)) >> 28
+    c_trim = (turn * c + (1 << 27)) >> 28
+    fc = c - s_trim
+    fs = s + c_trim
+    if quadrant == 0:
+        cos_v, sin_v = fc, fs
+    elif quadrant == 1:
+        cos_v, sin_v = -fs, fc
+    elif quadrant == 2:
+        cos_v, sin_v = -fc, -fs
+    else:
+        cos_v, sin_v = fs, -fc
+    y_i = x_i * cos_v - x_q * sin_v
+    y_q = x_i * sin_v + x_q * cos_v
+    return sat(rnd_shift(y_i, 16), 18), sat(rnd_shift(y_q, 16), 18)
+
+
+def scale_pilot(value, negate):
+    v = rnd_shift(value * LS_SCALE, 17)
+    return -v if negate else v
+
+
+ATAN = [int(math.floor(math.atan(2.0 ** -i) / (2 * math.pi) * 65536 + 0.5)) for i in range(15)]
+SLOPE_PAIRS = 4
+STEP_RECIP = {48: 87381, 96: 43691}
+
+
+def cordic_angle(x, y):
+    """Angle of (x, y) in turns * 2^16, bit-true vectoring CORDIC."""
+    if x == 0 and y == 0:
+        return 0
+    z = 0
+    if x < 0:
+        x, y, z = -x, -y, 32768
+    for i in range(15):
+        if y >= 0:
+            x, y, z = x + (y >> i), y - (x >> i), z + ATAN[i]
+        else:
+            x, y, z = x - (y >> i), y + (x >> i), z - ATAN[i]
+    return z & 0xFFFF
+
+
+def signed16(value):
+    value &= 0xFFFF
+    return value - 65536 if value >= 32768 else value
+
+
+def extend_phase(angle, distance, step):
+    """Phase advance of a held anchor over distance carriers, angle per grid step."""
+    return (signed16(angle) * distance * STEP_RECIP[step] + (1 << 21)) >> 22
+
+
+def pair_sum(pilots):
+    """Sum of L[i] * conj(L[i+1]) over consecutive pilots."""
+    re = im = 0
+    for (a_i, a_q), (b_i, b_q) in zip(pilots[:-1], pilots[1:]):
+        re += a_i * b_i + a_q * b_q
+        im += a_q * b_i - a_i * b_q
+    return re, im
+
+
+class Config:
+    def __init__(self, fields):
+        self.window_start = fields["window_start"]
+        self.kmin = fields["kmin"]
+        self.kmax = fields["kmax"]
+        self.notches = fields["notches"]
+        self.fclass_force = fields["fclass_force"]
+        self.man_fclass = fields["man_fclass"]
+
+    def live(self, k):
+        if k < self.kmin or k > self.kmax:
+            return False
+        for start, stop in self.notches:
+            if start <= k <= stop:
+                return False
+        return True
+
+
+class Estimator:
+    def __init__(self, cfg):
+        self.cfg = cfg
+        self.history = [None] * 32
+        self.history_valid = False
+        self.next_group = [None] * 75
+        self.next_global = None
+        self.cur_group = [None] * 75
+        self.cur_global = None
+
+    def symbol(self, desc, cells, classes, signs):
+        cfg = self.cfg
+        pre = desc["preamble"]
+        gi128 = desc["gi128"]
+        step = 96 if gi128 else 48
+        dx = 24 if gi128 else 12
+        lmod = desc["lidx"] & 3
+        fclass = 0 if not cfg.fclass_force else min(3, cfg.man_fclass)
+        tau = (4 if gi128 else 8) * (4 - fclass)
+        k0 = cfg.window_start - MARGIN
+        ph0 = (k0 - dx * lmod) % step
+
+        # symbol start: noise state swap, history flush
+        self.cur_group = list(self.next_group)
+        self.cur_global = self.next_global
+        if desc["flush"]:
+            self.history_valid = False
+
+        # input derotation
+        y = []
+        for s in range(SPAN):
+            if pre:
+                y.append(cells[s])
+                continue
+            ramp = (desc["woff"] * (s - CENTRE)) % 4096
+            phase = -(desc["cpe"] + ramp * 16)
+            y.append(rotate(cells[s][0], cells[s][1], phase))
+
+        live = [(not pre) and MARGIN <= s < MARGIN + KL1 and cfg.live(k0 + s) for s in range(SPAN)]
+        grid_phase = [(ph0 + s) % step for s in range(SPAN)]
+        grid_index = [(ph0 + s) // step for s in range(SPAN)]
+        ls = [(scale_pilot(y[s][0], signs[s]), scale_pilot(y[s][1], signs[s])) for s in range(SPAN)]
+
+        def centre(value, pos, extra=0):
+            phase = ((tau * (pos - CENTRE)) % 4096) * 16 + extra
+            return rotate(value[0], value[1], phase)
+
+        # segments and their grid sequences
+        segments = []   # (first_grid, sequence)
+        seg_of = [None] * SPAN
+        s = 0
+        while s < SPAN:
+            if not live[s]:
+                s += 1
+                continue
+            a = s
+            while s + 1 < SPAN and live[s + 1]:
+                s += 1
+            b = s
+            s += 1
+            edge_left = (ls[a], a) if classes[a] == CLS_EDGE else None
+            edge_right = (ls[b], b) if classes[b] == CLS_EDGE else None
+            grids = [t for t in range(a, b + 1) if grid_phase[t] == 0]
+            if grids:
+                q_first = grid_index[grids[0]]
+                pos_first = grids[0]
+            else:
+                q_first = grid_index[b] + 1
+                pos_first = b - grid_phase[b] + step
+            pos_last = b - grid_phase[b]
+            first = (ls[grids[0]], grids[0]) if grids else None
+            last = (ls[grids[-1]], grids[-1]) if grids else None
+            anchor_left = edge_left or first or edge_right or ((0, 0), pos_first)
+            anchor_right = edge_right or last or edge_left or ((0, 0), pos_last)
+            pilots = [ls[t] for t in grids]
+            angle_left = cordic_angle(*pair_sum(pilots[:SLOPE_PAIRS + 1]))
+            pair_re, pair_im = pair_sum(pilots[-(SLOPE_PAIRS + 1):])
+            angle_right = cordic_angle(pair_re, -pair_im)
+            seq = []
+            for j in range(SIDE):
+                pos = pos_first - (SIDE - j) * step
+                extra = extend_phase(angle_left, anchor_left[1] - pos, step)
+                seq.append(centre(anchor_left[0], pos, extra))
+            seq += [centre(ls[t], t) for t in grids]
+            for j in range(SIDE):
+                pos = pos_last + (j + 1) * step
+                extra = extend_phase(angle_right, pos - anchor_right[1], step)
+                seq.append(centre(anchor_right[0], pos, extra))
+            segments.append((q_first, seq))
+            for t in range(a, b + 1):
+                seg_of[t] = len(segments) - 1
+
+        out = []
+        for s in range(SPAN):
+            group = s // 48
+            if pre:
+                nvar_state = 0
+                cls = CLS_MARGIN if (s < MARGIN or s >= MARGIN + KL1) else CLS_DATA
+            else:
+                cls = classes[s]
+                if self.cur_group[group] is not None:
+                    nvar_state = self.cur_group[group]
+                elif self.cur_global is not None:
+                    nvar_state = self.cur_global
+                else:
+                    nvar_state = 0
+            shift = max(0, nvar_state.bit_length() - 16)
+            nvar, nvar_exp = nvar_state >> shift, shift
+            if not live[s]:
+                h = (0, 0)
+            else:
+                q_first, seq = segments[seg_of[s]]
+                start = grid_index[s] - q_first + 1
+                window = seq[start:start + TAPS]
+                fine = grid_phase[s] * (96 // step)
+                if fine > 48:
+                    row = list(reversed(COEF[fclass][96 - fine]))
+                else:
+                    row = COEF[fclass][fine]
+                acc_i = sum(c * w[0] for c, w in zip(row, window))
+                acc_q = sum(c * w[1] for c, w in zip(row, window))
+                hc = (sat(rnd_shift(acc_i, 14), 18), sat(rnd_shift(acc_q, 14), 18))
+                phase = -((tau * (s - CENTRE)) % 4096) * 16
+                h = rotate(hc[0], hc[1], phase)
+            out.append((y[s][0], y[s][1], h[0], h[1], nvar, nvar_exp, cls))
+
+        # noise update for the next symbol
+        if not pre:
+            slot = 0
+            for s in range(SPAN):
+                if classes[s] != CLS_CP:
+                    continue
+                if self.history_valid and self.history[slot] is not None:
+                    d_i = y[s][0] - self.history[slot][0]
+                    d_q = y[s][1] - self.history[slot][1]
+                    energy = min((d_i * d_i + d_q * d_q) >> 1, (1 << 32) - 1)
+                    g = s // 48
+                    prev = self.next_group[g]
+                    self.next_group[g] = energy if prev is None else prev + ((energy - prev) >> 2)
+                    prev = self.next_global
+                    self.next_global = energy if prev is None else prev + ((energy - prev) >> 4)
+                self.history[slot] = y[s]
+                slot += 1
+            self.history_valid = True
+        return out
+
+
+def parse(path):
+    """Returns the configuration and a list of (symbols, outputs, cut) segments,
+    one per stretch between datapath resets; cut marks a stretch ended by a reset."""
+    cfg = None
+    segments = [([], [], False)]
+    for line in open(path):
+        f = line.split()
+        if not f:
+            continue
+        tag = f[0]
+        symbols, outputs, _ = segments[-1]
+        if tag == "CFG":
+            v = [int(x) for x in f[1:]]
+            notches = []
+            for n in range(8):
+                en, start, stop = v[5 + 3 * n:8 + 3 * n]
+                if en:
+                    notches.append((start, stop))
+            cfg = Config({"window_start": v[0], "kmin": v[1], "kmax": v[2], "fclass_force": v[3],
+                          "man_fclass": v[4], "notches": notches})
+        elif tag == "RESET":
+            segments[-1] = (symbols, outputs, True)
+            segments.append(([], [], False))
+        elif tag == "SYM":
+            v = [int(x) for x in f[1:]]
+            symbols.append({"desc": {"seq": v[0], "lidx": v[1], "preamble": v[2], "gi128": v[3],
+                                     "cpe": v[4], "woff": v[5], "flush": v[6]},
+                            "cells": [], "cls": [], "sign": [], "true": [], "noise": []})
+        elif tag == "IN":
+            sym = symbols[-1]
+            sym["cells"].append((int(f[1]), int(f[2])))
+            sym["cls"].append(int(f[3]))
+            sym["sign"].append(int(f[4]))
+            sym["true"].append(complex(float(f[5]), float(f[6])))
+            sym["noise"].append(abs(complex(float(f[7]), float(f[8]))) ** 2)
+        elif tag == "OUT":
+            outputs.append([int(x) for x in f[1:]])
+    return cfg, segments
+
+
+def main():
+    ap = argparse.ArgumentParser()
+    ap.add_argument("dump")
+    ap.add_argument("--target", type=float, default=None,
+                    help="largest interpolation error over the window, dB")
+    ap.add_argument("--noise", action="store_true",
+                    help="check the reported noise variance against the applied noise")
+    opts = ap.parse_args()
+    cfg, segments = parse(opts.dump)
+    if cfg is None or not any(seg[0] for seg in segments):
+        print("FAIL est model: empty dump")
+        return 1
+    expected = []
+    outputs = []
+    for symbols, seg_outputs, cut in segments:
+        model = Estimator(cfg)
+        seg_expected = []
+        for sym in symbols:
+            for cell in model.symbol(sym["desc"], sym["cells"], sym["cls"], sym["sign"]):
+                seg_expected.append((sym, cell))
+        if len(seg_outputs) > len(seg_expected) or (not cut and len(seg_outputs) != len(seg_expected)):
+            print("FAIL est model: %d cells expected, %d received" % (len(seg_expected), len(seg_outputs)))
+            return 1
+        expected += seg_expected[:len(seg_outputs)]
+        outputs += seg_outputs
+    symbols = [sym for seg in segments for sym in seg[0]]
+    errors = 0
+    err_all = sig_all = err_outer = sig_outer = 0.0
+    noise_log = []
+    for n, ((sym, cell), got) in enumerate(zip(expected, outputs)):
+        span = got[0]
+        want = list(cell)
+        have = got[1:8]
+        if have != want:
+            errors += 1
+            if errors <= 10:
+                print("FAIL est cell %d (span %d): got %s, model %s" % (n, span, got, want))
+        if sym["desc"]["preamble"]:
+            continue
+        if cell[6] == CLS_DATA and MARGIN <= span < MARGIN + KL1:
+            true = sym["true"][span]
+            e = abs(complex(got[3], got[4]) - true) ** 2
+            err_all += e
+            sig_all += abs(true) ** 2
+            if span < MARGIN + 300 or span >= MARGIN + KL1 - 300:
+                err_outer += e
+                sig_outer += abs(true) ** 2
+            if got[5]:
+                noise_log.append(got[5] * 2.0 ** got[6])
+    print("model compared %d cells, %d mismatches" % (len(outputs), errors))
+    status = 1 if errors else 0
+    if sig_all > 0:
+        total = 10 * math.log10(max(err_all, 1e-30) / sig_all)
+        print("FIGURE est_interp_error_db %.1f" % total)
+        if sig_outer > 0:
+            print("FIGURE est_interp_error_outer300_db %.1f"
+                  % (10 * math.log10(max(err_outer, 1e-30) / sig_outer)))
+        if opts.target is not None and total > opts.target:
+            print("FAIL est interpolation error %.1f dB above target %.1f dB" % (total, opts.target))
+            status = 1
+    if opts.noise:
+        applied = [e for sym in symbols if not sym["desc"]["preamble"] for e in sym["noise"]]
+        if not noise_log or not applied:
+            print("FAIL est no noise variance reported")
+            status = 1
+        else:
+            mean = 10 * math.log10(sum(noise_log) / len(noise_log))
+            truth = 10 * math.log10(sum(applied) / len(applied))
+            print("FIGURE est_noise_var_error_db %.2f" % (mean - truth))
+            if abs(mean - truth) > 1.5:
+                print("FAIL est noise variance off by %.2f dB" % (mean - truth))
+                status = 1
+    return status
+
+
+if __name__ == "__main__":
+    sys.exit(main())

@@ -1,0 +1,441 @@
+// =============================================================================
+// tb_cpd_est.sv : channel estimator unit testbench
+// =============================================================================
+
+module tb_cpd_est;
+  import cpd_pkg::*;
+
+  // ---------------------------------------------------------------------------
+  // Clock, reset and watchdog
+  // ---------------------------------------------------------------------------
+  localparam int unsigned WATCHDOG_CLOCKS = 3_000_000;
+  localparam real TWO_PI = 6.283185307179586;
+  localparam real AMPLITUDE = 16384.0;
+  localparam real PILOT = 7.0 / 3.0;
+
+  logic clk = 1'b0;
+  logic rst_n;
+  int unsigned cycle = 0;
+
+  always #5 clk = ~clk;
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > WATCHDOG_CLOCKS) begin
+      $display("FAIL watchdog expired at cycle %0d", cycle);
+      $finish;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Device under test
+  // ---------------------------------------------------------------------------
+  cpd_cfg_if cfg_bus ();
+  cpd_cell_if cells ();
+  cpd_class_if arrive ();
+  cpd_class_if emit ();
+  cpd_est_if out ();
+
+  cpd_est dut (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .cfg_bus(cfg_bus),
+      .cells  (cells),
+      .arrive (arrive),
+      .emit   (emit),
+      .out    (out)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Settings
+  // ---------------------------------------------------------------------------
+  string       test_name = "flat";
+  string       dump_name = "est_dump.txt";
+  string       channel = "flat";
+  int unsigned symbols = 3;
+  int          preamble_at = -1;
+  int unsigned gi128 = 0;
+  int unsigned mixed = 0;
+  int unsigned notches = 0;
+  int unsigned edges_inside = 0;
+  int unsigned valid_percent = 100;
+  int unsigned class_percent = 100;
+  int unsigned ready_percent = 100;
+  int unsigned noise_sd = 0;
+  int unsigned first_lmod = 0;
+  int          cpe = 0;
+  int          woff = 0;
+  int unsigned fclass = 0;
+  int unsigned window_start = 12345;
+  int unsigned reset_at = 0;
+  int          flush_at = -1;
+  bit          aborted = 1'b0;
+  int          dump;
+  int          seed = 7;
+  int unsigned errors = 0;
+
+  cfg_t        cfg;
+
+  // ---------------------------------------------------------------------------
+  // Symbol content
+  // ---------------------------------------------------------------------------
+  fft_sample_t cell_i                     [SPAN_CELLS];
+  fft_sample_t cell_q                     [SPAN_CELLS];
+  cell_class_e cell_cls                   [SPAN_CELLS];
+  logic        cell_sign                  [SPAN_CELLS];
+  sym_desc_t   sym_desc;
+
+  function automatic logic carrier_live(input int k);
+    if (k < int'(cfg.kmin) || k > int'(cfg.kmax)) return 1'b0;
+    for (int n = 0; n < NUM_NOTCH; n++) begin
+      if (cfg.notch[n].enable && k >= int'(cfg.notch[n].start) && k <= int'(cfg.notch[n].stop)) begin
+        return 1'b0;
+      end
+    end
+    return 1'b1;
+  endfunction
+
+  function automatic cell_class_e carrier_class(input int k, input int lmod, input bit use_gi128);
+    int step;
+    int dx;
+    step = use_gi128 ? 96 : 48;
+    dx   = use_gi128 ? 24 : 12;
+    if (!carrier_live(k)) return CLS_NULL;
+    if (!carrier_live(k - 1) || !carrier_live(k + 1)) return CLS_EDGE;
+    for (int c = 0; c < NUM_CP; c++) begin
+      if (k % int'(KL1) == int'(CP_INDEX[c])) return CLS_CP;
+    end
+    if (k % step == dx * lmod) return CLS_SP;
+    return CLS_DATA;
+  endfunction
+
+  function automatic logic pilot_sign(input int k);
+    int unsigned h;
+    h = (int'(k) * 32'd2654435761) >> 13;
+    return h[0];
+  endfunction
+
+  function automatic int signed to_cell(input real value);
+    int signed v;
+    v = $rtoi(value < 0.0 ? value - 0.5 : value + 0.5);
+    if (v > 131071) v = 131071;
+    if (v < -131072) v = -131072;
+    return v;
+  endfunction
+
+  task automatic channel_at(input int m, output real h_re, output real h_im);
+    real delay;
+    h_re = 1.0;
+    h_im = 0.0;
+    if (channel == "timing") begin
+      delay = 3.0;
+      h_re  = $cos(-TWO_PI * m * delay / 4096.0);
+      h_im  = $sin(-TWO_PI * m * delay / 4096.0);
+    end else if (channel == "twopath") begin
+      delay = gi128 ? 25.0 : 50.0;
+      h_re  = 1.0 + 0.5 * $cos(-TWO_PI * m * delay / 4096.0 + 1.0);
+      h_im  = 0.5 * $sin(-TWO_PI * m * delay / 4096.0 + 1.0);
+    end
+  endtask
+
+  task automatic build_symbol(input int number, input int lidx, input bit preamble);
+    int          k;
+    int          m;
+    real         h_re;
+    real         h_im;
+    real         x_re;
+    real         x_im;
+    real         y_re;
+    real         y_im;
+    real         turn;
+    real         n_re;
+    real         n_im;
+    cell_class_e physical;
+    sym_desc          = '0;
+    sym_desc.seq      = SEQ_W'(number);
+    sym_desc.lidx     = LIDX_W'(lidx);
+    sym_desc.preamble = preamble;
+    sym_desc.gi128    = (mixed != 0) ? number[0] : gi128[0];
+    sym_desc.cpe      = PHASE_W'(cpe);
+    sym_desc.woff     = WOFF_W'(woff);
+    sym_desc.exponent = 5'd3;
+    sym_desc.flush    = (number == flush_at);
+    $fdisplay(dump, "SYM %0d %0d %0d %0d %0d %0d %0d", number, lidx, preamble, sym_desc.gi128,
+              int'(sym_desc.cpe), woff, sym_desc.flush);
+    for (int s = 0; s < int'(SPAN_CELLS); s++) begin
+      k = int'(window_start) - int'(SPAN_MARGIN) + s;
+      m = s - int'(SPAN_HALF);
+      physical = carrier_class(k, lidx % 4, sym_desc.gi128);
+      cell_cls[s] = (s < int'(SPAN_MARGIN) || s >= int'(SPAN_MARGIN + KL1)) ? CLS_MARGIN : physical;
+      cell_sign[s] = (cell_cls[s] inside {CLS_EDGE, CLS_CP, CLS_SP}) && pilot_sign(k);
+      channel_at(m, h_re, h_im);
+      if (preamble) begin
+        x_re = ($urandom_range(1) ? 1.0 : -1.0) * 0.7071;
+        x_im = ($urandom_range(1) ? 1.0 : -1.0) * 0.7071;
+      end else if (physical == CLS_NULL) begin
+        x_re = 0.0;
+        x_im = 0.0;
+      end else if (physical == CLS_DATA) begin
+        x_re = ($urandom_range(1) ? 1.0 : -1.0) * 0.7071;
+        x_im = ($urandom_range(1) ? 1.0 : -1.0) * 0.7071;
+      end else begin
+        x_re = pilot_sign(k) ? -PILOT : PILOT;
+        x_im = 0.0;
+      end
+      y_re = AMPLITUDE * (h_re * x_re - h_im * x_im);
+      y_im = AMPLITUDE * (h_re * x_im + h_im * x_re);
+      turn = TWO_PI * (real'(cpe) / 65536.0 + real'(woff) * real'(m) / 4096.0);
+      if (!preamble) begin
+        n_re = y_re * $cos(turn) - y_im * $sin(turn);
+        n_im = y_re * $sin(turn) + y_im * $cos(turn);
+        y_re = n_re;
+        y_im = n_im;
+      end
+      n_re = 0.0;
+      n_im = 0.0;
+      if (noise_sd != 0) begin
+        n_re = real'($dist_normal(seed, 0, noise_sd));
+        n_im = real'($dist_normal(seed, 0, noise_sd));
+      end
+      y_re = y_re + n_re;
+      y_im = y_im + n_im;
+      cell_i[s] = FFT_W'(to_cell(y_re));
+      cell_q[s] = FFT_W'(to_cell(y_im));
+      $fdisplay(dump, "IN %0d %0d %0d %0d %f %f %f %f", cell_i[s], cell_q[s], int'(cell_cls[s]),
+                cell_sign[s], AMPLITUDE * h_re, AMPLITUDE * h_im, n_re, n_im);
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Configuration
+  // ---------------------------------------------------------------------------
+  task automatic configure();
+    cfg              = '0;
+    cfg.enable       = 1'b1;
+    cfg.manual       = 1'b1;
+    cfg.gi128        = gi128[0];
+    cfg.window_start = CARRIER_W'(window_start);
+    cfg.fclass_force = (fclass != 0);
+    cfg.man_fclass   = FCLASS_W'(fclass);
+    if (edges_inside != 0) begin
+      cfg.kmin = CARRIER_W'(window_start + 37);
+      cfg.kmax = CARRIER_W'(window_start + KL1 - 30);
+    end else begin
+      cfg.kmin = CARRIER_W'(window_start - 500);
+      cfg.kmax = CARRIER_W'(window_start + KL1 + 500);
+    end
+    if (notches != 0) begin
+      cfg.notch[0] = '{
+          enable: 1'b1,
+          start: CARRIER_W'(window_start + 1003),
+          stop: CARRIER_W'(window_start + 1100)
+      };
+      cfg.notch[1] = '{
+          enable: 1'b1,
+          start: CARRIER_W'(window_start + 2501),
+          stop: CARRIER_W'(window_start + 2517)
+      };
+      cfg.notch[2] = '{
+          enable: 1'b1,
+          start: CARRIER_W'(window_start - 60),
+          stop: CARRIER_W'(window_start - 41)
+      };
+    end
+    cfg_bus.cfg         = cfg;
+    cfg_bus.meas_status = '0;
+    $fwrite(dump, "CFG %0d %0d %0d %0d %0d", window_start, cfg.kmin, cfg.kmax, cfg.fclass_force,
+            cfg.man_fclass);
+    for (int n = 0; n < NUM_NOTCH; n++) begin
+      $fwrite(dump, " %0d %0d %0d", cfg.notch[n].enable, cfg.notch[n].start, cfg.notch[n].stop);
+    end
+    $fwrite(dump, "\n");
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Cell and class sources
+  // ---------------------------------------------------------------------------
+  int unsigned symbols_sent = 0;
+  event        symbol_built;
+  event        symbol_sent;
+
+  initial begin
+    cells.valid      = 1'b0;
+    arrive.req_ready = 1'b0;
+    arrive.valid     = 1'b0;
+    emit.req_ready   = 1'b0;
+    emit.valid       = 1'b0;
+  end
+
+  task automatic drive_cells();
+    int s;
+    s = 0;
+    while (s < int'(SPAN_CELLS) && !aborted) begin
+      cells.valid <= ($urandom_range(99) < valid_percent);
+      cells.i     <= cell_i[s];
+      cells.q     <= cell_q[s];
+      cells.span  <= span_t'(s);
+      cells.first <= (s == 0);
+      cells.last  <= (s == int'(SPAN_CELLS) - 1);
+      cells.desc  <= sym_desc;
+      @(posedge clk);
+      if (cells.valid && cells.ready) begin
+        s++;
+      end
+    end
+    cells.valid <= 1'b0;
+  endtask
+
+  task automatic drive_classes();
+    int s;
+    while (!arrive.req_valid && !aborted) begin
+      @(posedge clk);
+    end
+    if (aborted) begin
+      return;
+    end
+    repeat ($urandom_range(3)) @(posedge clk);
+    arrive.req_ready <= 1'b1;
+    @(posedge clk);
+    arrive.req_ready <= 1'b0;
+    if (arrive.req_lmod != 2'(sym_desc.lidx) || arrive.req_gi128 != sym_desc.gi128) begin
+      errors++;
+      $display("FAIL class request for lmod %0d gi128 %0d", arrive.req_lmod, arrive.req_gi128);
+    end
+    s = 0;
+    while (s < int'(SPAN_CELLS) && !aborted) begin
+      arrive.valid <= ($urandom_range(99) < class_percent);
+      arrive.cls   <= cell_cls[s];
+      arrive.sign  <= cell_sign[s];
+      arrive.span  <= span_t'(s);
+      arrive.last  <= (s == int'(SPAN_CELLS) - 1);
+      @(posedge clk);
+      if (arrive.valid && arrive.ready) begin
+        s++;
+      end
+    end
+    arrive.valid <= 1'b0;
+  endtask
+
+  initial begin
+    int lidx;
+    void'($value$plusargs("test=%s", test_name));
+    void'($value$plusargs("dump=%s", dump_name));
+    void'($value$plusargs("channel=%s", channel));
+    void'($value$plusargs("symbols=%d", symbols));
+    void'($value$plusargs("preamble_at=%d", preamble_at));
+    void'($value$plusargs("gi128=%d", gi128));
+    void'($value$plusargs("mixed=%d", mixed));
+    void'($value$plusargs("notches=%d", notches));
+    void'($value$plusargs("inside=%d", edges_inside));
+    void'($value$plusargs("valid=%d", valid_percent));
+    void'($value$plusargs("class=%d", class_percent));
+    void'($value$plusargs("ready=%d", ready_percent));
+    void'($value$plusargs("noise=%d", noise_sd));
+    void'($value$plusargs("lmod=%d", first_lmod));
+    void'($value$plusargs("cpe=%d", cpe));
+    void'($value$plusargs("woff=%d", woff));
+    void'($value$plusargs("fclass=%d", fclass));
+    void'($value$plusargs("reset_at=%d", reset_at));
+    void'($value$plusargs("flush_at=%d", flush_at));
+    dump = $fopen(dump_name, "w");
+    configure();
+    rst_n = 1'b0;
+    repeat (5) @(posedge clk);
+    rst_n <= 1'b1;
+    @(posedge clk);
+    lidx = int'(first_lmod);
+    for (int n = 0; n < int'(symbols); n++) begin
+      build_symbol(n, lidx, n == preamble_at);
+      if (n != preamble_at) begin
+        fork
+          drive_cells();
+          drive_classes();
+        join
+        lidx++;
+      end else begin
+        drive_cells();
+      end
+      if (aborted) begin
+        wait (rst_n === 1'b1);
+        aborted = 1'b0;
+      end
+      symbols_sent++;
+    end
+  end
+
+  // Datapath reset in mid-traffic, sources restart on the next symbol
+  initial begin
+    wait (rst_n === 1'b1);
+    if (reset_at != 0) begin
+      wait (cycle == reset_at);
+      @(posedge clk);
+      rst_n <= 1'b0;
+      aborted = 1'b1;
+      cells.valid      <= 1'b0;
+      arrive.valid     <= 1'b0;
+      arrive.req_ready <= 1'b0;
+      $fdisplay(dump, "RESET");
+      repeat (3) @(posedge clk);
+      rst_n <= 1'b1;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Output sink
+  // ---------------------------------------------------------------------------
+  int unsigned received = 0;
+  int unsigned in_symbol = 0;
+  int          last_seq = -1;
+  int          done_seq = -1;
+
+  always @(posedge clk) begin
+    out.ready <= ($urandom_range(99) < ready_percent);
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      in_symbol <= 0;
+    end else if (out.valid && out.ready) begin
+      $fdisplay(dump, "OUT %0d %0d %0d %0d %0d %0d %0d %0d", int'(out.span), int'(out.i),
+                int'(out.q), int'(out.h_i), int'(out.h_q), int'(out.nvar), int'(out.nvar_exp),
+                int'(out.cls));
+      if (int'(out.span) != int'(in_symbol) || out.first != (out.span == '0) ||
+          out.last != (out.span == span_t'(SPAN_CELLS - 1)) ||
+          (out.first ? int'(out.desc.seq) <= last_seq : int'(out.desc.seq) != last_seq)) begin
+        errors++;
+        if (errors < 10) begin
+          $display("FAIL output %0d: span %0d first %0d last %0d seq %0d", received, out.span,
+                   out.first, out.last, out.desc.seq);
+        end
+      end
+      last_seq  <= int'(out.desc.seq);
+      in_symbol <= out.last ? 0 : in_symbol + 1;
+      if (out.last) begin
+        done_seq <= int'(out.desc.seq);
+      end
+      received++;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // End of test
+  // ---------------------------------------------------------------------------
+  initial begin
+    wait (rst_n === 1'b1);
+    wait (symbols_sent == symbols && done_seq == int'(symbols) - 1);
+    repeat (50) @(posedge clk);
+    $fclose(dump);
+    if (out.valid) begin
+      errors++;
+      $display("FAIL extra output cell");
+    end
+    $display("FIGURE est_cycles_per_symbol %0d", cycle / symbols);
+    if (errors == 0) begin
+      $display("TEST PASS %s: %0d symbols", test_name, symbols);
+    end else begin
+      $display("FAIL %s: %0d errors", test_name, errors);
+    end
+    $finish;
+  end
+
+endmodule

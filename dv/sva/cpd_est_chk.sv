@@ -1,0 +1,179 @@
+// =============================================================================
+// cpd_est_chk.sv : channel estimator handshake and buffer invariants
+// =============================================================================
+
+module cpd_est_chk
+  import cpd_pkg::*;
+  import cpd_est_pkg::*;
+(
+    input logic                           clk,
+    input logic                           rst_n,
+    // cells and classes at the join
+    input logic                           fire,
+    input logic                           cell_ready,
+    input logic                           class_ready,
+    input logic                           class_request,
+    input logic                           preamble,
+    input span_t                          cell_span,
+    input logic                           cell_first,
+    input span_t                          class_span,
+    input logic                           symbol_start,
+    input logic                           busy,
+    // input pipeline, stage 2
+    input logic                           stage2_valid,
+    input cell_class_e                    stage2_cls,
+    input span_t                          stage2_span,
+    input logic                           stage2_live,
+    input logic                           stage2_seg_start,
+    input logic                           stage2_seg_end,
+    input logic        [ GRID_STEP_W-1:0] stage2_phase,
+    // look-ahead line
+    input logic                           line_push,
+    input logic        [LINE_COUNT_W-1:0] line_count,
+    input logic                           head_valid,
+    input logic                           head_pop,
+    // grid bank
+    input logic        [BANK_COUNT_W-1:0] issued,
+    input logic        [BANK_COUNT_W-1:0] written,
+    input logic        [BANK_COUNT_W-1:0] released,
+    input logic                           bank_load,
+    input logic                           bank_shift,
+    input logic        [BANK_COUNT_W-1:0] fetch,
+    // noise
+    input logic                           cp_valid,
+    input logic                           segment_push,
+    input logic        [             4:0] segment_count,
+    input logic        [             5:0] out_committed,
+    // output
+    input logic                           out_valid,
+    input logic                           out_ready,
+    input span_t                          out_span,
+    input logic                           out_first,
+    input logic                           out_last,
+    input est_sample_t                    out_h_i,
+    input est_sample_t                    out_h_q,
+    input fft_sample_t                    out_i,
+    input fft_sample_t                    out_q
+);
+
+  localparam int unsigned WINDOW_FIRST = SPAN_MARGIN;
+  localparam int unsigned WINDOW_END = SPAN_MARGIN + KL1;
+
+  logic in_window;
+
+  assign in_window = stage2_span >= span_t'(WINDOW_FIRST) && stage2_span < span_t'(WINDOW_END);
+
+  // ---------------------------------------------------------------------------
+  // Nothing taken or requested in reset
+  // ---------------------------------------------------------------------------
+  a_reset_quiet :
+  assert property (@(posedge clk) !rst_n |-> !cell_ready && !class_ready && !class_request)
+  else $error("estimator handshake active in reset");
+
+  // ---------------------------------------------------------------------------
+  // Join of cells and classes
+  // ---------------------------------------------------------------------------
+  a_join_span :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    fire && !preamble |-> class_span == cell_span)
+  else $error("class stream span %0d does not match cell span %0d", class_span, cell_span);
+
+  a_symbol_start :
+  assert property (@(posedge clk) disable iff (!rst_n) symbol_start |-> !busy && cell_first)
+  else $error("symbol started while the previous one is in flight");
+
+  // ---------------------------------------------------------------------------
+  // Own segment rules against the pilot generator's classes
+  // ---------------------------------------------------------------------------
+  a_null_live :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    stage2_valid && !preamble && in_window |-> (stage2_cls == CLS_NULL) == !stage2_live)
+  else $error("span %0d: null class and signal range disagree", stage2_span);
+
+  a_scattered_grid :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    stage2_valid && !preamble && stage2_cls == CLS_SP |-> stage2_phase == '0)
+  else $error("span %0d: scattered pilot off the grid", stage2_span);
+
+  a_grid_scattered :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    stage2_valid && !preamble && in_window && stage2_live && stage2_phase == '0 &&
+    stage2_cls != CLS_EDGE && stage2_cls != CLS_CP |-> stage2_cls == CLS_SP)
+  else $error("span %0d: grid carrier without a scattered pilot", stage2_span);
+
+  a_edge_border :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    stage2_valid && !preamble && stage2_cls == CLS_EDGE |-> stage2_seg_start || stage2_seg_end)
+  else $error("span %0d: edge pilot inside a segment", stage2_span);
+
+  a_segment_window :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    stage2_valid && (stage2_seg_start || stage2_seg_end) && stage2_cls != CLS_EDGE |->
+    stage2_span == span_t'(stage2_seg_start ? WINDOW_FIRST : WINDOW_END - 1))
+  else $error("span %0d: segment border without an edge pilot", stage2_span);
+
+  // ---------------------------------------------------------------------------
+  // Look-ahead line and grid bank
+  // ---------------------------------------------------------------------------
+  a_line_room :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    line_push |-> line_count < LINE_COUNT_W'(LINE_DEPTH))
+  else $error("look-ahead line overflow");
+
+  a_line_pop :
+  assert property (@(posedge clk) disable iff (!rst_n) head_pop |-> head_valid)
+  else $error("look-ahead line popped while empty");
+
+  a_bank_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (issued - written) <= BANK_COUNT_W'(ROT_LATENCY + 2))
+  else $error("grid bank written ahead of issue");
+
+  a_bank_room :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (issued - released) <= BANK_COUNT_W'(BANK_DEPTH))
+  else $error("grid bank overwrote an entry still in use");
+
+  a_bank_fetch :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    bank_load || bank_shift |-> (fetch - released) < BANK_COUNT_W'(BANK_DEPTH) &&
+                                (written - fetch) <= BANK_COUNT_W'(BANK_DEPTH) && written != fetch)
+  else $error("filter read a grid entry that is not held");
+
+  // Continual pilots are at least 24 carriers apart, so the noise update
+  // needs no forwarding.
+  a_cp_spacing :
+  assert property (@(posedge clk) disable iff (!rst_n) cp_valid |=> !cp_valid [* 3])
+  else $error("continual pilots closer than the noise update");
+
+  a_segment_room :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    segment_push |-> segment_count < 5'(SEG_DEPTH))
+  else $error("segment record FIFO overflow");
+
+  a_out_credit :
+  assert property (@(posedge clk) disable iff (!rst_n) out_committed <= 6'd16)
+  else $error("filter committed more cells than its output FIFO holds");
+
+  // ---------------------------------------------------------------------------
+  // Output stream
+  // ---------------------------------------------------------------------------
+  a_out_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    out_valid && !out_ready |=> out_valid && $stable(
+      {out_span, out_h_i, out_h_q, out_i, out_q}
+  ))
+  else $error("estimate withdrawn or changed while stalled");
+
+  a_out_first :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    out_valid |-> out_first == (out_span == '0) && out_last == (out_span == span_t'(SPAN_CELLS - 1)))
+  else $error("first or last flag on the wrong span");
+
+  c_backpressure :
+  cover property (@(posedge clk) disable iff (!rst_n) out_valid && !out_ready);
+  c_bank_full :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    (issued - released) == BANK_COUNT_W'(BANK_DEPTH));
+
+endmodule

@@ -1,0 +1,389 @@
+// =============================================================================
+// cpd_eq.sv : zero-forcing equalizer with channel-state weights
+// =============================================================================
+
+module cpd_eq
+  import cpd_pkg::*;
+(
+    input logic          clk,
+    input logic          rst_n,
+          cpd_est_if.snk in,
+          cpd_eqc_if.src out
+);
+
+  // ---------------------------------------------------------------------------
+  // Widths and constants
+  // ---------------------------------------------------------------------------
+  localparam int unsigned POWER_W = 2 * EST_W;  // |H|^2
+  localparam int unsigned MSB_W = $clog2(POWER_W);
+  localparam int unsigned CROSS_W = FFT_W + EST_W + 1;  // Y conj(H)
+  localparam int unsigned MANT_W = 18;  // normalized |H|^2, Q1.17
+  localparam int unsigned RECIP_W = 18;  // reciprocal, Q1.17
+  localparam int unsigned RECIP_FRAC = 17;
+  localparam int unsigned SEED_INDEX_W = 6;
+  localparam int unsigned PRODUCT_W = CROSS_W + RECIP_W;
+  localparam int unsigned SHIFT_W = 6;
+  localparam int unsigned SHIFT_BASE = RECIP_FRAC - 11;  // output at 2^11
+  localparam int unsigned LOG_W = 13;  // 1/64 octave steps
+  localparam int unsigned DB_SCALE = 3083;  // 40 log10(2) / 64 * 2^14
+  localparam int unsigned DB_FRAC = 14;
+  localparam int unsigned PIPE_STAGES = 6;
+  localparam int unsigned FIFO_DEPTH = 8;
+  localparam int unsigned FIFO_COUNT_W = $clog2(FIFO_DEPTH + 1);
+
+  typedef logic signed [CROSS_W-1:0] cross_t;
+  typedef logic signed [PRODUCT_W-1:0] product_t;
+  typedef logic signed [LOG_W-1:0] log_t;
+
+  typedef struct packed {
+    cell_class_e cls;
+    span_t       span;
+    logic        first;
+    logic        last;
+    sym_desc_t   desc;
+  } side_t;
+
+  typedef struct packed {
+    out_sample_t         i;
+    out_sample_t         q;
+    logic [WEIGHT_W-1:0] weight;
+    side_t               side;
+  } result_t;
+
+  // ---------------------------------------------------------------------------
+  // Helpers
+  // ---------------------------------------------------------------------------
+  function automatic logic [MSB_W-1:0] leading_one(input logic [POWER_W-1:0] value);
+    leading_one = '0;
+    for (int b = 0; b < POWER_W; b++) begin
+      if (value[b]) begin
+        leading_one = MSB_W'(b);
+      end
+    end
+  endfunction
+
+  function automatic logic [SEED_INDEX_W-1:0] fraction_bits(input logic [POWER_W-1:0] value,
+                                                            input logic [MSB_W-1:0] msb);
+    fraction_bits = SEED_INDEX_W'((value << (MSB_W'(POWER_W - 1) - msb)) >>
+                                  (POWER_W - 1 - SEED_INDEX_W));
+  endfunction
+
+  function automatic out_sample_t round_quarter(input fft_sample_t value);
+    logic signed [FFT_W:0] biased;
+    logic signed [FFT_W:0] magnitude;
+    logic signed [FFT_W:0] scaled;
+    magnitude = (value < 0) ? -(FFT_W + 1)'(value) : (FFT_W + 1)'(value);
+    biased    = magnitude + (FFT_W + 1)'(2);
+    scaled    = biased >>> 2;
+    if (value < 0) begin
+      scaled = -scaled;
+    end
+    if (scaled > (FFT_W + 1)'(32767)) begin
+      round_quarter = 16'sd32767;
+    end else if (scaled < -(FFT_W + 1)'(32768)) begin
+      round_quarter = -16'sd32768;
+    end else begin
+      round_quarter = OUT_W'(scaled);
+    end
+  endfunction
+
+  function automatic out_sample_t round_product(input product_t value,
+                                                input logic [SHIFT_W-1:0] shift);
+    logic [PRODUCT_W-1:0] magnitude;
+    logic [PRODUCT_W-1:0] scaled;
+    logic [PRODUCT_W-1:0] half;
+    half      = (PRODUCT_W'(1) << shift) >> 1;
+    magnitude = (value < 0) ? PRODUCT_W'(-value) : PRODUCT_W'(value);
+    scaled    = (magnitude + half) >> shift;
+    if (value < 0) begin
+      round_product = (scaled > PRODUCT_W'(32768)) ? -16'sd32768 : -OUT_W'(scaled);
+    end else begin
+      round_product = (scaled > PRODUCT_W'(32767)) ? 16'sd32767 : OUT_W'(scaled);
+    end
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Input credit
+  // ---------------------------------------------------------------------------
+  logic [ PIPE_STAGES-1:0] stage_valid;
+  logic [FIFO_COUNT_W-1:0] fifo_count;
+  logic [  FIFO_COUNT_W:0] committed;
+  logic                    take;
+
+  always_comb begin
+    committed = (FIFO_COUNT_W + 1)'(fifo_count);
+    for (int s = 0; s < PIPE_STAGES; s++) begin
+      committed = committed + (FIFO_COUNT_W + 1)'(stage_valid[s]);
+    end
+  end
+
+  assign in.ready = rst_n && (committed < (FIFO_COUNT_W + 1)'(FIFO_DEPTH));
+  assign take     = in.valid && in.ready;
+
+  // ---------------------------------------------------------------------------
+  // Stage 1: power, cross products, preamble rounding
+  // ---------------------------------------------------------------------------
+  logic        [POWER_W-1:0] s1_power;
+  cross_t                    s1_cross_i;
+  cross_t                    s1_cross_q;
+  logic        [ NVAR_W-1:0] s1_nvar;
+  logic        [        4:0] s1_nvar_exp;
+  out_sample_t               s1_raw_i;
+  out_sample_t               s1_raw_q;
+  side_t                     s1_side;
+
+  always_ff @(posedge clk) begin
+    if (take) begin
+      s1_power    <= POWER_W'(in.h_i * in.h_i) + POWER_W'(in.h_q * in.h_q);
+      s1_cross_i  <= CROSS_W'(in.i * in.h_i) + CROSS_W'(in.q * in.h_q);
+      s1_cross_q  <= CROSS_W'(in.q * in.h_i) - CROSS_W'(in.i * in.h_q);
+      s1_nvar     <= in.nvar;
+      s1_nvar_exp <= in.nvar_exp;
+      s1_raw_i    <= round_quarter(in.i);
+      s1_raw_q    <= round_quarter(in.q);
+      s1_side     <= '{cls: in.cls, span: in.span, first: in.first, last: in.last, desc: in.desc};
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Stage 2: normalization and logarithms
+  // ---------------------------------------------------------------------------
+  logic [       MSB_W-1:0] power_msb;
+  logic [     POWER_W-1:0] power_aligned;
+  logic [SEED_INDEX_W-1:0] power_fraction;
+  logic [SEED_INDEX_W-1:0] nvar_fraction;
+  logic [       MSB_W-1:0] nvar_msb;
+  logic [             6:0] power_log_fraction;
+  logic [             6:0] nvar_log_fraction;
+  log_t                    power_log;
+  log_t                    nvar_log;
+
+  assign power_msb      = leading_one(s1_power);
+  assign power_aligned  = s1_power << (MSB_W'(POWER_W - 1) - power_msb);
+  assign power_fraction = fraction_bits(s1_power, power_msb);
+  assign nvar_msb       = leading_one(POWER_W'(s1_nvar));
+  assign nvar_fraction  = fraction_bits(POWER_W'(s1_nvar), nvar_msb);
+
+  cpd_eq_log_rom u_power_log (
+      .index(power_fraction),
+      .value(power_log_fraction)
+  );
+
+  cpd_eq_log_rom u_nvar_log (
+      .index(nvar_fraction),
+      .value(nvar_log_fraction)
+  );
+
+  assign power_log = log_t'({power_msb, 6'd0}) + log_t'(power_log_fraction);
+  assign nvar_log  = log_t'({nvar_msb, 6'd0}) + log_t'(nvar_log_fraction) +
+                     log_t'({s1_nvar_exp, 6'd0});
+
+  logic        [MANT_W-1:0] s2_mant;
+  logic        [ MSB_W-1:0] s2_msb;
+  log_t                     s2_log_ratio;
+  logic                     s2_zero;
+  logic                     s2_noise_zero;
+  cross_t                   s2_cross_i;
+  cross_t                   s2_cross_q;
+  out_sample_t              s2_raw_i;
+  out_sample_t              s2_raw_q;
+  side_t                    s2_side;
+
+  always_ff @(posedge clk) begin
+    if (stage_valid[0]) begin
+      s2_mant       <= MANT_W'(power_aligned >> (POWER_W - MANT_W));
+      s2_msb        <= power_msb;
+      s2_log_ratio  <= power_log - nvar_log;
+      s2_zero       <= (s1_power == '0);
+      s2_noise_zero <= (s1_nvar == '0);
+      s2_cross_i    <= s1_cross_i;
+      s2_cross_q    <= s1_cross_q;
+      s2_raw_i      <= s1_raw_i;
+      s2_raw_q      <= s1_raw_q;
+      s2_side       <= s1_side;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Stage 3: reciprocal seed and weight
+  // ---------------------------------------------------------------------------
+  logic        [    RECIP_W-1:0] seed;
+  logic signed [LOG_W+DB_FRAC:0] weight_scaled;
+  logic signed [        LOG_W:0] weight_raw;
+  logic        [   WEIGHT_W-1:0] weight;
+
+  cpd_eq_recip_rom u_seed (
+      .index(s2_mant[MANT_W-2-:SEED_INDEX_W]),
+      .value(seed)
+  );
+
+  assign weight_scaled = (LOG_W + DB_FRAC + 1)'(s2_log_ratio) * (LOG_W + DB_FRAC + 1)'(DB_SCALE) +
+                         (LOG_W + DB_FRAC + 1)'(1 << (DB_FRAC - 1));
+  assign weight_raw = (LOG_W + 1)'(weight_scaled >>> DB_FRAC);
+
+  always_comb begin
+    if (s2_zero) begin
+      weight = '0;
+    end else if (s2_noise_zero || weight_raw > (LOG_W + 1)'(255)) begin
+      weight = 8'd255;
+    end else if (weight_raw < 0) begin
+      weight = '0;
+    end else begin
+      weight = WEIGHT_W'(weight_raw);
+    end
+  end
+
+  logic        [2*RECIP_W-1:0] s3_check;
+  logic        [  RECIP_W-1:0] s3_seed;
+  logic        [    MSB_W-1:0] s3_msb;
+  logic                        s3_zero;
+  logic        [ WEIGHT_W-1:0] s3_weight;
+  cross_t                      s3_cross_i;
+  cross_t                      s3_cross_q;
+  out_sample_t                 s3_raw_i;
+  out_sample_t                 s3_raw_q;
+  side_t                       s3_side;
+
+  always_ff @(posedge clk) begin
+    if (stage_valid[1]) begin
+      s3_check   <= s2_mant * seed;
+      s3_seed    <= seed;
+      s3_msb     <= s2_msb;
+      s3_zero    <= s2_zero;
+      s3_weight  <= weight;
+      s3_cross_i <= s2_cross_i;
+      s3_cross_q <= s2_cross_q;
+      s3_raw_i   <= s2_raw_i;
+      s3_raw_q   <= s2_raw_q;
+      s3_side    <= s2_side;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Stage 4: Newton step
+  // ---------------------------------------------------------------------------
+  logic [  2*RECIP_W:0] correction_wide;
+  logic [  RECIP_W-1:0] correction;
+  logic [2*RECIP_W-1:0] refined_wide;
+
+  assign correction_wide = (2 * RECIP_W + 1)'(1) << (2 * RECIP_FRAC + 1);
+  assign correction      = RECIP_W'((correction_wide - (2 * RECIP_W + 1)'(s3_check) +
+                                     (2 * RECIP_W + 1)'(1 << (RECIP_FRAC - 1))) >> RECIP_FRAC);
+  assign refined_wide = s3_seed * correction + (2 * RECIP_W)'(1 << (RECIP_FRAC - 1));
+
+  logic        [ RECIP_W-1:0] s4_recip;
+  logic        [   MSB_W-1:0] s4_msb;
+  logic                       s4_zero;
+  logic        [WEIGHT_W-1:0] s4_weight;
+  cross_t                     s4_cross_i;
+  cross_t                     s4_cross_q;
+  out_sample_t                s4_raw_i;
+  out_sample_t                s4_raw_q;
+  side_t                      s4_side;
+
+  always_ff @(posedge clk) begin
+    if (stage_valid[2]) begin
+      s4_recip   <= RECIP_W'(refined_wide >> RECIP_FRAC);
+      s4_msb     <= s3_msb;
+      s4_zero    <= s3_zero;
+      s4_weight  <= s3_weight;
+      s4_cross_i <= s3_cross_i;
+      s4_cross_q <= s3_cross_q;
+      s4_raw_i   <= s3_raw_i;
+      s4_raw_q   <= s3_raw_q;
+      s4_side    <= s3_side;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Stage 5: equalized products
+  // ---------------------------------------------------------------------------
+  product_t                   s5_product_i;
+  product_t                   s5_product_q;
+  logic        [ SHIFT_W-1:0] s5_shift;
+  logic                       s5_zero;
+  logic        [WEIGHT_W-1:0] s5_weight;
+  out_sample_t                s5_raw_i;
+  out_sample_t                s5_raw_q;
+  side_t                      s5_side;
+
+  always_ff @(posedge clk) begin
+    if (stage_valid[3]) begin
+      s5_product_i <= s4_cross_i * $signed({1'b0, s4_recip});
+      s5_product_q <= s4_cross_q * $signed({1'b0, s4_recip});
+      s5_shift     <= SHIFT_W'(s4_msb) + SHIFT_W'(SHIFT_BASE);
+      s5_zero      <= s4_zero;
+      s5_weight    <= s4_weight;
+      s5_raw_i     <= s4_raw_i;
+      s5_raw_q     <= s4_raw_q;
+      s5_side      <= s4_side;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Stage 6: rounding, preamble selection
+  // ---------------------------------------------------------------------------
+  result_t s6_result;
+
+  always_ff @(posedge clk) begin
+    if (stage_valid[4]) begin
+      s6_result.side <= s5_side;
+      if (s5_side.desc.preamble) begin
+        s6_result.i      <= s5_raw_i;
+        s6_result.q      <= s5_raw_q;
+        s6_result.weight <= WEIGHT_W'(s5_side.desc.exponent);
+      end else if (s5_zero) begin
+        s6_result.i      <= '0;
+        s6_result.q      <= '0;
+        s6_result.weight <= '0;
+      end else begin
+        s6_result.i      <= round_product(s5_product_i, s5_shift);
+        s6_result.q      <= round_product(s5_product_q, s5_shift);
+        s6_result.weight <= s5_weight;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Valid pipeline
+  // ---------------------------------------------------------------------------
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      stage_valid <= '0;
+    end else begin
+      stage_valid <= {stage_valid[PIPE_STAGES-2:0], take};
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Output FIFO
+  // ---------------------------------------------------------------------------
+  result_t head;
+  logic    pop;
+
+  assign pop = out.valid && out.ready;
+
+  cpd_eq_fifo #(
+      .DEPTH(FIFO_DEPTH),
+      .WIDTH($bits(result_t))
+  ) u_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .push     (stage_valid[PIPE_STAGES-1]),
+      .push_data(s6_result),
+      .pop      (pop),
+      .pop_data (head),
+      .count    (fifo_count)
+  );
+
+  assign out.valid  = (fifo_count != '0);
+  assign out.i      = head.i;
+  assign out.q      = head.q;
+  assign out.weight = head.weight;
+  assign out.cls    = head.side.cls;
+  assign out.span   = head.side.span;
+  assign out.first  = head.side.first;
+  assign out.last   = head.side.last;
+  assign out.desc   = head.side.desc;
+
+endmodule

@@ -1,0 +1,440 @@
+// =============================================================================
+// cpd_est_back.sv : polyphase frequency interpolation and output stage
+// =============================================================================
+
+module cpd_est_back
+  import cpd_pkg::*;
+  import cpd_est_pkg::*;
+(
+    input  logic                             clk,
+    input  logic                             rst_n,
+    // symbol settings
+    input  logic                             symbol_start,
+    input  logic                             preamble,
+    input  logic          [ GRID_STEP_W-1:0] step,
+    input  logic          [ GRID_STEP_W-1:0] first_phase,
+    input  logic          [FCLASS_SEL_W-1:0] fclass,
+    input  logic          [       TAU_W-1:0] tau,
+    input  sym_desc_t                        desc,
+    // look-ahead line
+    input  logic                             head_valid,
+    input  line_t                            head,
+    output logic                             pop,
+    // grid bank
+    output logic          [  BANK_PTR_W-1:0] read_ptr,
+    input  complex_t                         read_data,
+    input  logic          [BANK_COUNT_W-1:0] written,
+    output logic          [BANK_COUNT_W-1:0] released,
+    input  logic                             segment_valid,
+    input  segment_t                         segment,
+    output logic                             segment_pop,
+    // noise variance
+    output logic          [     GROUP_W-1:0] noise_group,
+    input  logic          [     NOISE_W-1:0] noise_value,
+    // estimates
+           cpd_est_if.src                    out
+);
+
+  localparam int unsigned PIPE_STAGES = 4 + ROT_LATENCY;
+  localparam int unsigned FIFO_DEPTH = 16;
+  localparam int unsigned FIFO_COUNT_W = $clog2(FIFO_DEPTH + 1);
+  localparam int unsigned FILL_W = 5;
+  localparam int unsigned PRODUCT_W = EST_W + COEF_W;
+  localparam int unsigned QUAD_W = PRODUCT_W + 2;
+  localparam int unsigned SUM_W = PRODUCT_W + 4;
+  localparam int unsigned TURN_W = SPAN_W + TAU_W + 2;
+  localparam int unsigned NVAR_MSB_W = $clog2(NOISE_W);
+  localparam int unsigned HALF_PHASES = FILTER_PHASES / 2;
+
+  typedef logic signed [PRODUCT_W-1:0] product_t;
+  typedef logic signed [QUAD_W-1:0] quad_t;
+  typedef logic signed [SUM_W-1:0] sum_t;
+
+  typedef struct packed {
+    fft_sample_t       i;
+    fft_sample_t       q;
+    cell_class_e       cls;
+    span_t             span;
+    logic              zero;
+    logic [NVAR_W-1:0] nvar;
+    logic [4:0]        nvar_exp;
+  } side_t;
+
+  typedef struct packed {
+    fft_sample_t       i;
+    fft_sample_t       q;
+    est_sample_t       h_i;
+    est_sample_t       h_q;
+    logic [NVAR_W-1:0] nvar;
+    logic [4:0]        nvar_exp;
+    cell_class_e       cls;
+    span_t             span;
+  } result_t;
+
+  function automatic est_sample_t round_filter(input sum_t value);
+    sum_t magnitude;
+    sum_t scaled;
+    magnitude = (value < 0) ? -value : value;
+    scaled    = (magnitude + sum_t'(1 << (COEF_FRAC - 1))) >>> COEF_FRAC;
+    if (value < 0) begin
+      scaled = -scaled;
+    end
+    if (scaled > sum_t'(131071)) begin
+      round_filter = 18'sd131071;
+    end else if (scaled < -sum_t'(131072)) begin
+      round_filter = -18'sd131072;
+    end else begin
+      round_filter = EST_W'(scaled);
+    end
+  endfunction
+
+  function automatic logic [NVAR_MSB_W-1:0] leading_one(input logic [NOISE_W-1:0] value);
+    leading_one = '0;
+    for (int b = 0; b < NOISE_W; b++) begin
+      if (value[b]) begin
+        leading_one = NVAR_MSB_W'(b);
+      end
+    end
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Head cell position
+  // ---------------------------------------------------------------------------
+  logic  [GRID_STEP_W-1:0] last_phase;
+  grid_t                   last_grid;
+  logic  [GROUP_POS_W-1:0] last_group_pos;
+  logic  [    GROUP_W-1:0] last_group;
+  logic  [GRID_STEP_W-1:0] head_phase;
+  grid_t                   head_grid;
+  logic  [GROUP_POS_W-1:0] head_group_pos;
+  logic  [    GROUP_W-1:0] head_group;
+
+  always_comb begin
+    if (head.span == '0) begin
+      head_phase     = first_phase;
+      head_grid      = '0;
+      head_group_pos = '0;
+      head_group     = '0;
+    end else begin
+      head_phase = (last_phase == step - 1'b1) ? '0 : last_phase + 1'b1;
+      head_grid = (last_phase == step - 1'b1) ? last_grid + 1'b1 : last_grid;
+      head_group_pos = (last_group_pos == GROUP_POS_W'(NOISE_GROUP - 1)) ? '0 :
+                       last_group_pos + 1'b1;
+      head_group     = (last_group_pos == GROUP_POS_W'(NOISE_GROUP - 1)) ? last_group + 1'b1 :
+                       last_group;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      last_phase     <= '0;
+      last_grid      <= '0;
+      last_group_pos <= '0;
+      last_group     <= '0;
+    end else if (pop) begin
+      last_phase     <= head_phase;
+      last_grid      <= head_grid;
+      last_group_pos <= head_group_pos;
+      last_group     <= head_group;
+    end
+  end
+
+  assign noise_group = head_group;
+
+  // ---------------------------------------------------------------------------
+  // Window over the segment's grid sequence
+  // ---------------------------------------------------------------------------
+  complex_t                    window       [FILTER_TAPS];
+  complex_t                    taps         [FILTER_TAPS];
+  logic     [      FILL_W-1:0] fill;
+  logic                        in_segment;
+  segment_t                    current;
+  logic     [BANK_COUNT_W-1:0] window_start;
+  logic     [BANK_COUNT_W-1:0] head_start;
+  logic     [BANK_COUNT_W-1:0] fetch;
+  logic                        fetch_ready;
+  logic                        window_full;
+  logic                        shift;
+  logic                        credit;
+  logic                        issue;
+  logic                        enter;
+  logic                        leave;
+  logic                        load;
+  logic                        bypass;
+
+  grid_t                       head_offset;
+  grid_t                       enter_offset;
+
+  assign head_offset = head_grid - current.first_grid + 1'b1;
+  assign enter_offset = head_grid - segment.first_grid + 1'b1;
+  assign head_start = BANK_COUNT_W'(head_offset);
+  assign window_full = (fill == FILL_W'(FILTER_TAPS));
+  assign fetch = current.base + window_start + BANK_COUNT_W'(fill);
+  assign fetch_ready = (written - fetch) <= BANK_COUNT_W'(BANK_DEPTH) && written != fetch;
+  assign read_ptr = fetch[BANK_PTR_W-1:0];
+
+  assign bypass = head_valid && (preamble || !head.live);
+  assign enter = head_valid && !bypass && !in_segment && segment_valid;
+  assign leave = head_valid && !preamble && !head.live && in_segment;
+  assign load = head_valid && !bypass && in_segment && !window_full && fetch_ready;
+  assign shift  = head_valid && !bypass && in_segment && window_full &&
+                  head_start != window_start && fetch_ready;
+  assign issue  = credit && (bypass ||
+                             (head_valid && in_segment && window_full &&
+                              (head_start == window_start || fetch_ready)));
+  assign pop = issue;
+
+  assign segment_pop = enter;
+
+  always_comb begin
+    for (int t = 0; t < FILTER_TAPS; t++) begin
+      if (bypass) begin
+        taps[t] = '0;
+      end else if (shift) begin
+        taps[t] = (t == FILTER_TAPS - 1) ? read_data : window[t+1];
+      end else begin
+        taps[t] = window[t];
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (load) begin
+      window[fill[3:0]] <= read_data;
+    end else if (shift && issue) begin
+      for (int t = 0; t < FILTER_TAPS; t++) begin
+        window[t] <= taps[t];
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || symbol_start) begin
+      in_segment   <= 1'b0;
+      current      <= '0;
+      window_start <= '0;
+      fill         <= '0;
+      released     <= '0;
+    end else begin
+      if (enter) begin
+        in_segment   <= 1'b1;
+        current      <= segment;
+        window_start <= BANK_COUNT_W'(enter_offset);
+        fill         <= '0;
+        released     <= segment.base + BANK_COUNT_W'(enter_offset);
+      end else if (leave && issue) begin
+        in_segment <= 1'b0;
+        released   <= current.base + window_start + BANK_COUNT_W'(FILTER_TAPS);
+      end else if (load) begin
+        fill <= fill + 1'b1;
+      end else if (shift && issue) begin
+        window_start <= window_start + 1'b1;
+        released     <= released + 1'b1;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Filter row
+  // ---------------------------------------------------------------------------
+  logic  [GRID_STEP_W-1:0] fine_phase;
+  logic                    mirror;
+  logic  [      ROW_W-1:0] row;
+  coef_t                   row_coef   [FILTER_TAPS];
+
+  assign fine_phase = (step == GRID_STEP_W'(DX_1_64 * DY)) ? {head_phase[GRID_STEP_W-2:0], 1'b0} :
+                      head_phase;
+  assign mirror = fine_phase > GRID_STEP_W'(HALF_PHASES);
+  assign row = mirror ? ROW_W'(GRID_STEP_W'(FILTER_PHASES) - fine_phase) : ROW_W'(fine_phase);
+
+  cpd_est_coef_rom u_coef (
+      .fclass(fclass),
+      .row   (row),
+      .coef  (row_coef)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Stage 1: taps and coefficients
+  // ---------------------------------------------------------------------------
+  logic     [PIPE_STAGES-1:0] stage_valid;
+  complex_t                   s1_taps     [FILTER_TAPS];
+  coef_t                      s1_coef     [FILTER_TAPS];
+  side_t                      s1_side;
+  logic     [    NOISE_W-1:0] s1_noise;
+
+  always_ff @(posedge clk) begin
+    if (issue) begin
+      for (int t = 0; t < FILTER_TAPS; t++) begin
+        s1_taps[t] <= taps[t];
+        s1_coef[t] <= mirror ? row_coef[FILTER_TAPS-1-t] : row_coef[t];
+      end
+      s1_side.i        <= head.i;
+      s1_side.q        <= head.q;
+      s1_side.cls      <= head.cls;
+      s1_side.span     <= head.span;
+      s1_side.zero     <= bypass;
+      s1_side.nvar     <= '0;
+      s1_side.nvar_exp <= '0;
+      s1_noise         <= preamble ? '0 : noise_value;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Stage 2: products and noise format
+  // ---------------------------------------------------------------------------
+  product_t                  s2_product_i[FILTER_TAPS];
+  product_t                  s2_product_q[FILTER_TAPS];
+  side_t                     s2_side;
+  logic     [NVAR_MSB_W-1:0] noise_msb;
+  logic     [NVAR_MSB_W-1:0] noise_shift;
+
+  assign noise_msb = leading_one(s1_noise);
+  assign noise_shift = (noise_msb > NVAR_MSB_W'(NVAR_W - 1)) ? noise_msb - NVAR_MSB_W'(NVAR_W - 1) :
+                       '0;
+
+  always_ff @(posedge clk) begin
+    if (stage_valid[0]) begin
+      for (int t = 0; t < FILTER_TAPS; t++) begin
+        s2_product_i[t] <= s1_taps[t].i * s1_coef[t];
+        s2_product_q[t] <= s1_taps[t].q * s1_coef[t];
+      end
+      s2_side          <= s1_side;
+      s2_side.nvar     <= NVAR_W'(s1_noise >> noise_shift);
+      s2_side.nvar_exp <= 5'(noise_shift);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Stage 3: partial sums of four taps
+  // ---------------------------------------------------------------------------
+  quad_t s3_quad_i[4];
+  quad_t s3_quad_q[4];
+  side_t s3_side;
+
+  always_ff @(posedge clk) begin
+    if (stage_valid[1]) begin
+      for (int g = 0; g < 4; g++) begin
+        s3_quad_i[g] <= quad_t'(s2_product_i[4*g]) + quad_t'(s2_product_i[4*g+1]) +
+                        quad_t'(s2_product_i[4*g+2]) + quad_t'(s2_product_i[4*g+3]);
+        s3_quad_q[g] <= quad_t'(s2_product_q[4*g]) + quad_t'(s2_product_q[4*g+1]) +
+                        quad_t'(s2_product_q[4*g+2]) + quad_t'(s2_product_q[4*g+3]);
+      end
+      s3_side <= s2_side;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Stage 4: centred estimate and rotate-back phase
+  // ---------------------------------------------------------------------------
+  sum_t                    total_i;
+  sum_t                    total_q;
+  est_sample_t             s4_h_i;
+  est_sample_t             s4_h_q;
+  phase_t                  s4_phase;
+  side_t                   s4_side;
+  logic        [BIN_W-1:0] turn;
+
+  assign total_i = sum_t'(s3_quad_i[0]) + sum_t'(s3_quad_i[1]) + sum_t'(s3_quad_i[2]) +
+                   sum_t'(s3_quad_i[3]);
+  assign total_q = sum_t'(s3_quad_q[0]) + sum_t'(s3_quad_q[1]) + sum_t'(s3_quad_q[2]) +
+                   sum_t'(s3_quad_q[3]);
+  assign turn = BIN_W'((TURN_W'(s3_side.span) - TURN_W'(SPAN_CENTRE)) * TURN_W'(tau));
+
+  always_ff @(posedge clk) begin
+    if (stage_valid[2]) begin
+      s4_h_i   <= round_filter(total_i);
+      s4_h_q   <= round_filter(total_q);
+      s4_phase <= phase_t'(-{turn, 4'd0});
+      s4_side  <= s3_side;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Stages 5 to 8: rotate back by the centre delay
+  // ---------------------------------------------------------------------------
+  est_sample_t back_i;
+  est_sample_t back_q;
+  side_t       rot_side[ROT_LATENCY];
+
+  cpd_est_rotator u_back (
+      .clk  (clk),
+      .en   (1'b1),
+      .in_i (s4_h_i),
+      .in_q (s4_h_q),
+      .phase(s4_phase),
+      .out_i(back_i),
+      .out_q(back_q)
+  );
+
+  always_ff @(posedge clk) begin
+    rot_side[0] <= s4_side;
+    for (int p = 1; p < ROT_LATENCY; p++) begin
+      rot_side[p] <= rot_side[p-1];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || symbol_start) begin
+      stage_valid <= '0;
+    end else begin
+      stage_valid <= {stage_valid[PIPE_STAGES-2:0], issue};
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Output FIFO
+  // ---------------------------------------------------------------------------
+  side_t                      last_side;
+  result_t                    result;
+  result_t                    fifo_head;
+  logic    [FIFO_COUNT_W-1:0] fifo_count;
+  logic    [  FIFO_COUNT_W:0] committed;
+
+  assign last_side = rot_side[ROT_LATENCY-1];
+  assign result = '{
+          i: last_side.i,
+          q: last_side.q,
+          h_i: last_side.zero ? '0 : back_i,
+          h_q: last_side.zero ? '0 : back_q,
+          nvar: last_side.nvar,
+          nvar_exp: last_side.nvar_exp,
+          cls: last_side.cls,
+          span: last_side.span
+      };
+
+  always_comb begin
+    committed = (FIFO_COUNT_W + 1)'(fifo_count);
+    for (int s = 0; s < PIPE_STAGES; s++) begin
+      committed = committed + (FIFO_COUNT_W + 1)'(stage_valid[s]);
+    end
+  end
+
+  assign credit = rst_n && (committed < (FIFO_COUNT_W + 1)'(FIFO_DEPTH));
+
+  cpd_est_fifo #(
+      .DEPTH(FIFO_DEPTH),
+      .WIDTH($bits(result_t))
+  ) u_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .push     (stage_valid[PIPE_STAGES-1]),
+      .push_data(result),
+      .pop      (out.valid && out.ready),
+      .pop_data (fifo_head),
+      .count    (fifo_count)
+  );
+
+  assign out.valid    = (fifo_count != '0);
+  assign out.i        = fifo_head.i;
+  assign out.q        = fifo_head.q;
+  assign out.h_i      = fifo_head.h_i;
+  assign out.h_q      = fifo_head.h_q;
+  assign out.nvar     = fifo_head.nvar;
+  assign out.nvar_exp = fifo_head.nvar_exp;
+  assign out.cls      = fifo_head.cls;
+  assign out.span     = fifo_head.span;
+  assign out.first    = (fifo_head.span == '0);
+  assign out.last     = (fifo_head.span == span_t'(SPAN_CELLS - 1));
+  assign out.desc     = desc;
+
+endmodule

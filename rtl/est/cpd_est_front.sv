@@ -1,0 +1,307 @@
+// =============================================================================
+// cpd_est_front.sv : input derotation, segments and least-squares pilots
+// =============================================================================
+
+module cpd_est_front
+  import cpd_pkg::*;
+  import cpd_est_pkg::*;
+(
+    input  logic                          clk,
+    input  logic                          rst_n,
+    // symbol settings, stable for the whole symbol
+    input  logic                          symbol_start,
+    input  logic                          preamble,
+    input  phase_t                        cpe,
+    input  woff_t                         woff,
+    input  carrier_t                      first_carrier,
+    input  logic        [GRID_STEP_W-1:0] step,
+    input  logic        [GRID_STEP_W-1:0] first_phase,
+    input  carrier_t                      kmin,
+    input  carrier_t                      kmax,
+    input  notch_cfg_t  [  NUM_NOTCH-1:0] notch,
+    // joined cell and class
+    output logic                          enable,
+    input  logic                          in_valid,
+    input  fft_sample_t                   in_i,
+    input  fft_sample_t                   in_q,
+    input  span_t                         in_span,
+    input  cell_class_e                   in_cls,
+    input  logic                          in_sign,
+    // look-ahead line
+    output logic                          line_push,
+    output line_t                         line_data,
+    input  logic                          line_space,
+    // grid events
+    output logic                          event_valid,
+    input  logic                          event_ready,
+    output logic                          seg_start,
+    output logic                          edge_start,
+    output logic                          on_grid,
+    output logic                          seg_end,
+    output logic                          edge_end,
+    output complex_t                      ls,
+    output span_t                         event_span,
+    output logic        [GRID_STEP_W-1:0] grid_phase,
+    output grid_t                         grid,
+    // continual pilots towards the noise estimate
+    output logic                          cp_valid,
+    output logic        [  CP_SLOT_W-1:0] cp_slot,
+    output logic        [    GROUP_W-1:0] cp_group,
+    output fft_sample_t                   cp_i,
+    output fft_sample_t                   cp_q,
+    output logic                          data_end
+);
+
+  localparam int unsigned RAMP_W = WOFF_W + SPAN_W + 1;
+  localparam int unsigned LS_W = FFT_W + LS_FRAC + 1;
+  localparam int unsigned SIDE_PIPE = ROT_LATENCY;
+  localparam int unsigned WINDOW_FIRST = SPAN_MARGIN;
+  localparam int unsigned WINDOW_END = SPAN_MARGIN + KL1;
+
+  typedef struct packed {
+    span_t                  span;
+    cell_class_e            cls;
+    logic                   live;
+    logic                   seg_start;
+    logic                   seg_end;
+    logic [GRID_STEP_W-1:0] grid_phase;
+    grid_t                  grid;
+    logic [GROUP_W-1:0]     group;
+  } side_t;
+
+  function automatic logic carrier_live(input carrier_t low, input carrier_t high,
+                                        input notch_cfg_t [NUM_NOTCH-1:0] notches,
+                                        input carrier_t k);
+    logic notched;
+    notched = 1'b0;
+    for (int n = 0; n < NUM_NOTCH; n++) begin
+      if (notches[n].enable && k >= notches[n].start && k <= notches[n].stop) begin
+        notched = 1'b1;
+      end
+    end
+    carrier_live = (k >= low) && (k <= high) && !notched;
+  endfunction
+
+  function automatic est_sample_t scale_pilot(input fft_sample_t value, input logic negate);
+    logic signed [LS_W-1:0] product;
+    logic signed [LS_W-1:0] magnitude;
+    logic signed [LS_W-1:0] scaled;
+    product   = LS_W'(value) * LS_W'(LS_SCALE);
+    magnitude = (product < 0) ? -product : product;
+    scaled    = (magnitude + LS_W'(1 << (LS_FRAC - 1))) >>> LS_FRAC;
+    if ((product < 0) != negate) begin
+      scaled = -scaled;
+    end
+    scale_pilot = EST_W'(scaled);
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Pipeline control
+  // ---------------------------------------------------------------------------
+  logic [5:0] stage_valid;
+  logic       hold;
+  logic       wants_event;
+
+  assign hold   = stage_valid[5] && (!line_space || (wants_event && !event_ready));
+  assign enable = !hold;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || symbol_start) begin
+      stage_valid <= '0;
+    end else if (enable) begin
+      stage_valid <= {stage_valid[4:0], in_valid};
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Stage 1: capture, grid and group counters
+  // ---------------------------------------------------------------------------
+  logic  [GRID_STEP_W-1:0] last_phase;
+  grid_t                   last_grid;
+  logic  [GROUP_POS_W-1:0] last_group_pos;
+  logic  [    GROUP_W-1:0] last_group;
+  logic  [GRID_STEP_W-1:0] count_phase;
+  grid_t                   count_grid;
+  logic  [GROUP_POS_W-1:0] count_group_pos;
+  logic  [    GROUP_W-1:0] count_group;
+
+  always_comb begin
+    if (in_span == '0) begin
+      count_phase     = first_phase;
+      count_grid      = '0;
+      count_group_pos = '0;
+      count_group     = '0;
+    end else begin
+      count_phase = (last_phase == step - 1'b1) ? '0 : last_phase + 1'b1;
+      count_grid = (last_phase == step - 1'b1) ? last_grid + 1'b1 : last_grid;
+      count_group_pos = (last_group_pos == GROUP_POS_W'(NOISE_GROUP - 1)) ? '0 :
+                        last_group_pos + 1'b1;
+      count_group     = (last_group_pos == GROUP_POS_W'(NOISE_GROUP - 1)) ? last_group + 1'b1 :
+                        last_group;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      last_phase     <= '0;
+      last_grid      <= '0;
+      last_group_pos <= '0;
+      last_group     <= '0;
+    end else if (enable && in_valid) begin
+      last_phase     <= count_phase;
+      last_grid      <= count_grid;
+      last_group_pos <= count_group_pos;
+      last_group     <= count_group;
+    end
+  end
+
+  fft_sample_t             s1_i;
+  fft_sample_t             s1_q;
+  side_t                   s1_side;
+  logic                    s1_sign;
+  logic        [BIN_W-1:0] s1_ramp;
+  carrier_t                s1_carrier;
+
+  always_ff @(posedge clk) begin
+    if (enable) begin
+      s1_i               <= in_i;
+      s1_q               <= in_q;
+      s1_sign            <= in_sign;
+      s1_side            <= '0;
+      s1_side.span       <= in_span;
+      s1_side.cls        <= in_cls;
+      s1_side.grid_phase <= count_phase;
+      s1_side.grid       <= count_grid;
+      s1_side.group      <= count_group;
+      s1_ramp            <= BIN_W'(RAMP_W'(woff) * (RAMP_W'(in_span) - RAMP_W'(SPAN_CENTRE)));
+      s1_carrier         <= first_carrier + CARRIER_W'(in_span);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Stage 2: derotation phase and segment borders
+  // ---------------------------------------------------------------------------
+  // The window offset ramp is 2 pi woff m / 4096 at bin m, sixteen phase units
+  // per sample and bin.
+  phase_t  input_phase;
+  logic    live;
+  logic    live_next;
+  logic    live_before;
+  side_t   side_pipe [SIDE_PIPE];
+  logic [SIDE_PIPE-1:0] sign_pipe;
+
+  assign input_phase = preamble ? '0 : phase_t'(-(cpe + phase_t'({s1_ramp, 4'd0})));
+  // Margin cells carry no pilot sign, so segments stay inside the window
+  assign live        = !preamble && s1_side.span >= span_t'(WINDOW_FIRST) &&
+                       s1_side.span < span_t'(WINDOW_END) &&
+                       carrier_live(
+      kmin, kmax, notch, s1_carrier
+  );
+  assign live_next = s1_side.span < span_t'(WINDOW_END - 1) && carrier_live(
+      kmin, kmax, notch, s1_carrier + 1'b1
+  );
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || symbol_start) begin
+      live_before <= 1'b0;
+    end else if (enable && stage_valid[0]) begin
+      live_before <= live;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (enable) begin
+      sign_pipe              <= {sign_pipe[SIDE_PIPE-2:0], s1_sign};
+      side_pipe[0]           <= s1_side;
+      side_pipe[0].live      <= live;
+      side_pipe[0].seg_start <= live && !live_before;
+      side_pipe[0].seg_end   <= live && !live_next;
+      if (preamble) begin
+        side_pipe[0].cls <= (s1_side.span < span_t'(WINDOW_FIRST) ||
+                             s1_side.span >= span_t'(WINDOW_END)) ? CLS_MARGIN : CLS_DATA;
+      end
+      for (int p = 1; p < SIDE_PIPE; p++) begin
+        side_pipe[p] <= side_pipe[p-1];
+      end
+    end
+  end
+
+  est_sample_t derotated_i;
+  est_sample_t derotated_q;
+
+  cpd_est_rotator u_derotate (
+      .clk  (clk),
+      .en   (enable),
+      .in_i (s1_i),
+      .in_q (s1_q),
+      .phase(input_phase),
+      .out_i(derotated_i),
+      .out_q(derotated_q)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Stage 6: least-squares estimate at pilots
+  // ---------------------------------------------------------------------------
+  fft_sample_t s6_i;
+  fft_sample_t s6_q;
+  complex_t    s6_ls;
+  side_t       s6_side;
+
+  always_ff @(posedge clk) begin
+    if (enable) begin
+      s6_i    <= derotated_i;
+      s6_q    <= derotated_q;
+      s6_ls.i <= scale_pilot(derotated_i, sign_pipe[SIDE_PIPE-1]);
+      s6_ls.q <= scale_pilot(derotated_q, sign_pipe[SIDE_PIPE-1]);
+      s6_side <= side_pipe[SIDE_PIPE-1];
+    end
+  end
+
+
+
+  // ---------------------------------------------------------------------------
+  // Outputs of the last stage
+  // ---------------------------------------------------------------------------
+  logic                 advance;
+  logic [CP_SLOT_W-1:0] count_cp;
+
+  assign advance = stage_valid[5] && enable;
+  assign wants_event = s6_side.live &&
+                       (s6_side.seg_start || s6_side.seg_end || s6_side.grid_phase == '0);
+
+  assign line_push = advance;
+  assign line_data = '{
+          i: s6_i,
+          q: s6_q,
+          cls: s6_side.cls,
+          span: s6_side.span,
+          live: s6_side.live
+      };
+
+  assign event_valid = stage_valid[5] && line_space && wants_event;
+  assign seg_start = s6_side.seg_start;
+  assign edge_start = s6_side.seg_start && s6_side.cls == CLS_EDGE;
+  assign on_grid = s6_side.grid_phase == '0;
+  assign seg_end = s6_side.seg_end;
+  assign edge_end = s6_side.seg_end && s6_side.cls == CLS_EDGE;
+  assign ls = s6_ls;
+  assign event_span = s6_side.span;
+  assign grid_phase = s6_side.grid_phase;
+  assign grid = s6_side.grid;
+
+  assign cp_valid = advance && !preamble && s6_side.cls == CLS_CP;
+  assign cp_slot = count_cp;
+  assign cp_group = s6_side.group;
+  assign cp_i = s6_i;
+  assign cp_q = s6_q;
+  assign data_end = advance && !preamble && s6_side.span == span_t'(SPAN_CELLS - 1);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || symbol_start) begin
+      count_cp <= '0;
+    end else if (cp_valid) begin
+      count_cp <= count_cp + 1'b1;
+    end
+  end
+
+endmodule

@@ -1,0 +1,474 @@
+// =============================================================================
+// cpd_est_grid.sv : centred pilot grid with virtual points at segment ends
+// =============================================================================
+
+module cpd_est_grid
+  import cpd_pkg::*;
+  import cpd_est_pkg::*;
+(
+    input  logic                        clk,
+    input  logic                        rst_n,
+    input  logic                        symbol_start,
+    input  logic     [ GRID_STEP_W-1:0] step,
+    input  logic     [       TAU_W-1:0] tau,
+    // pilot events from the input pipeline
+    input  logic                        event_valid,
+    output logic                        event_ready,
+    input  logic                        seg_start,
+    input  logic                        edge_start,
+    input  logic                        on_grid,
+    input  logic                        seg_end,
+    input  logic                        edge_end,
+    input  complex_t                    ls,
+    input  span_t                       span,
+    input  logic     [ GRID_STEP_W-1:0] grid_phase,
+    input  grid_t                       grid,
+    // bank towards the filter
+    input  logic     [  BANK_PTR_W-1:0] read_ptr,
+    output complex_t                    read_data,
+    output logic     [BANK_COUNT_W-1:0] written,
+    input  logic     [BANK_COUNT_W-1:0] released,
+    output logic                        segment_valid,
+    output segment_t                    segment,
+    input  logic                        segment_pop
+);
+
+  localparam int unsigned SIDE_W = 4;
+  localparam int unsigned COUNT_W = 3;
+  localparam int unsigned SEG_CNT_W = $clog2(SEG_DEPTH + 1);
+  localparam int unsigned TURN_W = POS_W + TAU_W + 1;
+  localparam int unsigned EXT_W = PHASE_W + DIST_W + RECIP_FRAC - 4;
+  localparam int unsigned WRITE_LAT = ROT_LATENCY + 2;
+
+  typedef logic signed [PAIR_W-1:0] pair_t;
+
+  typedef enum logic [2:0] {
+    ST_IDLE    = 3'd0,
+    ST_ANGLE_L = 3'd1,
+    ST_LEFT    = 3'd2,
+    ST_REAL    = 3'd3,
+    ST_ANGLE_R = 3'd4,
+    ST_RIGHT   = 3'd5
+  } state_e;
+
+  typedef struct packed {
+    complex_t value;
+    pos_t     pos;
+  } anchor_t;
+
+  // ---------------------------------------------------------------------------
+  // Segment state
+  // ---------------------------------------------------------------------------
+  logic                   left_edge_valid;
+  anchor_t                left_edge;
+  logic     [COUNT_W-1:0] pilots;
+  logic                   left_done;
+  complex_t               history         [  SLOPE_PILOTS];
+  pos_t                   newest_pos;
+  pair_t                  left_pair_re;
+  pair_t                  left_pair_im;
+  pair_t                  right_pair_re   [SLOPE_PILOTS-1];
+  pair_t                  right_pair_im   [SLOPE_PILOTS-1];
+
+  // State as seen after this event's start and pilot
+  logic                   edge_now_valid;
+  anchor_t                edge_now;
+  logic     [COUNT_W-1:0] pilots_before;
+  logic     [COUNT_W-1:0] pilots_now;
+  logic                   left_pending;
+  complex_t               history_now     [  SLOPE_PILOTS];
+  pos_t                   newest_now;
+  pair_t                  product_re;
+  pair_t                  product_im;
+  pair_t                  left_now_re;
+  pair_t                  left_now_im;
+  pair_t                  right_now_re    [SLOPE_PILOTS-1];
+  pair_t                  right_now_im    [SLOPE_PILOTS-1];
+  pair_t                  right_sum_re;
+  pair_t                  right_sum_im;
+
+  assign edge_now_valid = seg_start ? edge_start : left_edge_valid;
+  assign edge_now = seg_start ? '{value: ls, pos: pos_t'(span)} : left_edge;
+  assign pilots_before = seg_start ? '0 : pilots;
+  assign left_pending = seg_start || !left_done;
+  assign pilots_now = (on_grid && pilots_before != '1) ? pilots_before + 1'b1 : pilots_before;
+  assign newest_now = on_grid ? pos_t'(span) : newest_pos;
+
+  // Earlier pilot times the conjugate of the later one
+  assign product_re = pair_t'(history[0].i) * pair_t'(ls.i) + pair_t'(history[0].q) * pair_t'(ls.q);
+  assign product_im = pair_t'(history[0].q) * pair_t'(ls.i) - pair_t'(history[0].i) * pair_t'(ls.q);
+
+  always_comb begin
+    for (int p = 0; p < SLOPE_PILOTS; p++) begin
+      if (on_grid) begin
+        history_now[p] = (p == 0) ? ls : history[p-1];
+      end else begin
+        history_now[p] = history[p];
+      end
+    end
+    left_now_re = seg_start ? '0 : left_pair_re;
+    left_now_im = seg_start ? '0 : left_pair_im;
+    if (on_grid && pilots_before != '0 && pilots_before < COUNT_W'(SLOPE_PILOTS)) begin
+      left_now_re = left_now_re + product_re;
+      left_now_im = left_now_im + product_im;
+    end
+    right_sum_re = '0;
+    right_sum_im = '0;
+    for (int p = 0; p < SLOPE_PILOTS - 1; p++) begin
+      if (seg_start) begin
+        right_now_re[p] = '0;
+        right_now_im[p] = '0;
+      end else begin
+        right_now_re[p] = right_pair_re[p];
+        right_now_im[p] = right_pair_im[p];
+      end
+    end
+    if (on_grid && pilots_before != '0) begin
+      for (int p = SLOPE_PILOTS - 2; p > 0; p--) begin
+        right_now_re[p] = right_now_re[p-1];
+        right_now_im[p] = right_now_im[p-1];
+      end
+      right_now_re[0] = product_re;
+      right_now_im[0] = product_im;
+    end
+    for (int p = 0; p < SLOPE_PILOTS - 1; p++) begin
+      right_sum_re = right_sum_re + right_now_re[p];
+      right_sum_im = right_sum_im + right_now_im[p];
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Plan of this event
+  // ---------------------------------------------------------------------------
+  logic                  plan_left_now;
+  logic    [COUNT_W-1:0] plan_real_now;
+  pos_t                  first_pos;
+  pos_t                  last_pos;
+  grid_t                 first_grid;
+  anchor_t               anchor_left;
+  anchor_t               anchor_right;
+
+  assign plan_left_now = left_pending &&
+                         ((on_grid && pilots_now == COUNT_W'(SLOPE_PILOTS)) || seg_end);
+  assign plan_real_now = plan_left_now ? pilots_now : COUNT_W'(on_grid);
+  assign first_pos     = (pilots_now != '0) ?
+                         newest_now - pos_t'(pilots_now) * pos_t'(step) + pos_t'(step) :
+                         pos_t'(span) - pos_t'(grid_phase) + pos_t'(step);
+  assign first_grid = (pilots_now != '0) ? grid - grid_t'(pilots_now) + 1'b1 : grid + 1'b1;
+  assign last_pos = pos_t'(span) - pos_t'(grid_phase);
+
+  always_comb begin
+    if (edge_now_valid) begin
+      anchor_left = edge_now;
+    end else if (pilots_now != '0) begin
+      anchor_left = '{value: history_now[pilots_now-1'b1], pos: first_pos};
+    end else if (edge_end) begin
+      anchor_left = '{value: ls, pos: pos_t'(span)};
+    end else begin
+      anchor_left = '{value: '0, pos: first_pos};
+    end
+    if (edge_end) begin
+      anchor_right = '{value: ls, pos: pos_t'(span)};
+    end else if (pilots_now != '0) begin
+      anchor_right = '{value: history_now[0], pos: newest_now};
+    end else if (edge_now_valid) begin
+      anchor_right = edge_now;
+    end else begin
+      anchor_right = '{value: '0, pos: last_pos};
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Sequencer
+  // ---------------------------------------------------------------------------
+  state_e                     state;
+  logic                       accept;
+  logic                       plan_right;
+  logic    [     COUNT_W-1:0] real_total;
+  logic    [     COUNT_W-1:0] real_count;
+  logic    [      SIDE_W-1:0] side_count;
+  anchor_t                    plan_anchor_left;
+  anchor_t                    plan_anchor_right;
+  pos_t                       plan_first_pos;
+  pos_t                       plan_last_pos;
+  pair_t                      plan_left_re;
+  pair_t                      plan_left_im;
+  pair_t                      plan_right_re;
+  pair_t                      plan_right_im;
+  phase_t                     angle_left;
+  phase_t                     angle_right;
+  logic    [BANK_COUNT_W-1:0] issued;
+  logic    [   SEG_CNT_W-1:0] segment_count;
+  logic                       room;
+  logic                       issue;
+  logic                       cordic_start;
+  logic                       cordic_done;
+  phase_t                     cordic_angle;
+
+  assign event_ready = (state == ST_IDLE) && (segment_count < SEG_CNT_W'(SEG_DEPTH));
+  assign accept      = event_valid && event_ready;
+  assign room        = (issued - released) < BANK_COUNT_W'(BANK_DEPTH);
+  assign issue       = room && (state == ST_LEFT || state == ST_REAL || state == ST_RIGHT);
+
+  always_ff @(posedge clk) begin
+    if (accept) begin
+      plan_anchor_left  <= anchor_left;
+      plan_anchor_right <= anchor_right;
+      plan_first_pos    <= first_pos;
+      plan_last_pos     <= last_pos;
+      plan_left_re      <= left_now_re;
+      plan_left_im      <= left_now_im;
+      plan_right_re     <= right_sum_re;
+      plan_right_im     <= -right_sum_im;
+      history           <= history_now;
+      newest_pos        <= newest_now;
+      left_pair_re      <= left_now_re;
+      left_pair_im      <= left_now_im;
+      right_pair_re     <= right_now_re;
+      right_pair_im     <= right_now_im;
+      left_edge         <= edge_now;
+    end
+    if (cordic_done && state == ST_ANGLE_L) begin
+      angle_left <= cordic_angle;
+    end
+    if (cordic_done && state == ST_ANGLE_R) begin
+      angle_right <= cordic_angle;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || symbol_start) begin
+      state           <= ST_IDLE;
+      plan_right      <= 1'b0;
+      real_total      <= '0;
+      real_count      <= '0;
+      side_count      <= '0;
+      issued          <= '0;
+      pilots          <= '0;
+      left_done       <= 1'b0;
+      left_edge_valid <= 1'b0;
+    end else begin
+      if (accept) begin
+        pilots          <= pilots_now;
+        left_done       <= !left_pending || plan_left_now;
+        left_edge_valid <= edge_now_valid;
+        plan_right      <= seg_end;
+        real_total      <= plan_real_now;
+        real_count      <= '0;
+        side_count      <= '0;
+        if (plan_left_now) begin
+          state <= ST_ANGLE_L;
+        end else if (plan_real_now != '0) begin
+          state <= ST_REAL;
+        end else if (seg_end) begin
+          state <= ST_ANGLE_R;
+        end
+      end
+      unique case (state)
+        ST_ANGLE_L: begin
+          if (cordic_done) begin
+            state <= ST_LEFT;
+          end
+        end
+        ST_LEFT: begin
+          if (issue) begin
+            side_count <= side_count + 1'b1;
+            if (side_count == SIDE_W'(VIRTUAL_SIDE - 1)) begin
+              side_count <= '0;
+              state      <= (real_total != '0) ? ST_REAL : plan_right ? ST_ANGLE_R : ST_IDLE;
+            end
+          end
+        end
+        ST_REAL: begin
+          if (issue) begin
+            real_count <= real_count + 1'b1;
+            if (real_count == real_total - 1'b1) begin
+              state <= plan_right ? ST_ANGLE_R : ST_IDLE;
+            end
+          end
+        end
+        ST_ANGLE_R: begin
+          if (cordic_done) begin
+            state <= ST_RIGHT;
+          end
+        end
+        ST_RIGHT: begin
+          if (issue) begin
+            side_count <= side_count + 1'b1;
+            if (side_count == SIDE_W'(VIRTUAL_SIDE - 1)) begin
+              side_count <= '0;
+              state      <= ST_IDLE;
+            end
+          end
+        end
+        default: ;
+      endcase
+      if (issue) begin
+        issued <= issued + 1'b1;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Phase slope at the segment ends
+  // ---------------------------------------------------------------------------
+  logic angle_wait;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || symbol_start) begin
+      angle_wait <= 1'b0;
+    end else begin
+      angle_wait <= (accept && (plan_left_now || (plan_real_now == '0 && seg_end))) ||
+                    (issue && state == ST_REAL && real_count == real_total - 1'b1 && plan_right) ||
+                    (issue && state == ST_LEFT && side_count == SIDE_W'(VIRTUAL_SIDE - 1) &&
+                     real_total == '0 && plan_right);
+    end
+  end
+
+  assign cordic_start = angle_wait;
+
+  cpd_est_cordic u_cordic (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .start(cordic_start),
+      .x    (state == ST_ANGLE_L ? plan_left_re : plan_right_re),
+      .y    (state == ST_ANGLE_L ? plan_left_im : plan_right_im),
+      .done (cordic_done),
+      .angle(cordic_angle)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Write operations
+  // ---------------------------------------------------------------------------
+  complex_t              op_value;
+  pos_t                  op_pos;
+  phase_t                op_angle;
+  logic     [DIST_W-1:0] op_distance;
+  pos_t                  side_pos;
+
+  always_comb begin
+    op_angle    = '0;
+    op_distance = '0;
+    side_pos    = '0;
+    unique case (state)
+      ST_LEFT: begin
+        side_pos    = plan_first_pos - pos_t'(VIRTUAL_SIDE - 32'(side_count)) * pos_t'(step);
+        op_value    = plan_anchor_left.value;
+        op_pos      = side_pos;
+        op_angle    = angle_left;
+        op_distance = DIST_W'(plan_anchor_left.pos - side_pos);
+      end
+      ST_RIGHT: begin
+        side_pos    = plan_last_pos + pos_t'(32'(side_count) + 1) * pos_t'(step);
+        op_value    = plan_anchor_right.value;
+        op_pos      = side_pos;
+        op_angle    = angle_right;
+        op_distance = DIST_W'(side_pos - plan_anchor_right.pos);
+      end
+      default: begin
+        op_value = history[real_total-1'b1-real_count];
+        op_pos   = newest_pos - (pos_t'(real_total) - pos_t'(real_count) - 1'b1) * pos_t'(step);
+      end
+    endcase
+  end
+
+  complex_t              s1_value;
+  pos_t                  s1_pos;
+  phase_t                s1_angle;
+  logic     [DIST_W-1:0] s1_distance;
+
+  always_ff @(posedge clk) begin
+    if (issue) begin
+      s1_value    <= op_value;
+      s1_pos      <= op_pos;
+      s1_angle    <= op_angle;
+      s1_distance <= op_distance;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Centring rotation exp(+j 2 pi tau m / 4096) at bin m = position - 1800,
+  // plus the anchor's phase slope over its distance
+  // ---------------------------------------------------------------------------
+  logic     [    BIN_W-1:0] turn;
+  phase_t                   extension;
+  phase_t                   centre_phase;
+  complex_t                 centred;
+  logic     [WRITE_LAT-1:0] rot_valid;
+
+  assign turn = BIN_W'(TURN_W'(s1_pos - pos_t'(SPAN_CENTRE)) * TURN_W'(tau));
+  assign extension = PHASE_W'((EXT_W'($signed(
+      s1_angle
+  )) * $signed(
+      {1'b0, s1_distance}
+  ) * $signed(
+      {1'b0, (step == GRID_STEP_W'(DX_1_64 * DY)) ? 18'(RECIP_48) : 18'(RECIP_96)}
+  ) + EXT_W'(1 << (RECIP_FRAC - 1))) >>> RECIP_FRAC);
+  assign centre_phase = phase_t'({turn, 4'd0}) + extension;
+
+  complex_t s2_value;
+  phase_t   s2_phase;
+
+  always_ff @(posedge clk) begin
+    s2_value <= s1_value;
+    s2_phase <= centre_phase;
+  end
+
+  cpd_est_rotator u_centre (
+      .clk  (clk),
+      .en   (1'b1),
+      .in_i (s2_value.i),
+      .in_q (s2_value.q),
+      .phase(s2_phase),
+      .out_i(centred.i),
+      .out_q(centred.q)
+  );
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || symbol_start) begin
+      rot_valid <= '0;
+      written   <= '0;
+    end else begin
+      rot_valid <= {rot_valid[WRITE_LAT-2:0], issue};
+      if (rot_valid[WRITE_LAT-1]) begin
+        written <= written + 1'b1;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Segment records
+  // ---------------------------------------------------------------------------
+  segment_t new_segment;
+
+  assign new_segment = '{base: issued, first_grid: first_grid};
+
+  cpd_est_fifo #(
+      .DEPTH(SEG_DEPTH),
+      .WIDTH($bits(segment_t))
+  ) u_segments (
+      .clk      (clk),
+      .rst_n    (rst_n && !symbol_start),
+      .push     (accept && plan_left_now),
+      .push_data(new_segment),
+      .pop      (segment_pop),
+      .pop_data (segment),
+      .count    (segment_count)
+  );
+
+  assign segment_valid = (segment_count != '0);
+
+  // ---------------------------------------------------------------------------
+  // Bank
+  // ---------------------------------------------------------------------------
+  complex_t bank[BANK_DEPTH];
+
+  always_ff @(posedge clk) begin
+    if (rot_valid[WRITE_LAT-1]) begin
+      bank[written[BANK_PTR_W-1:0]] <= centred;
+    end
+  end
+
+  assign read_data = bank[read_ptr];
+
+endmodule

@@ -1,0 +1,81 @@
+// =============================================================================
+// cpd_est_pkg.sv : channel estimator widths and records
+// =============================================================================
+
+package cpd_est_pkg;
+  import cpd_pkg::*;
+
+  // ---------------------------------------------------------------------------
+  // Interpolation filters
+  // ---------------------------------------------------------------------------
+  localparam int unsigned FILTER_TAPS = 16;
+  localparam int unsigned FILTER_PHASES = 96;
+  localparam int unsigned ROW_W = 6;
+  localparam int unsigned COEF_W = 16;
+  localparam int unsigned COEF_FRAC = 14;
+  localparam int unsigned FCLASS_SEL_W = 2;
+  localparam int unsigned VIRTUAL_SIDE = 8;  // virtual grid points per segment end
+
+  typedef logic signed [COEF_W-1:0] coef_t;
+
+  // ---------------------------------------------------------------------------
+  // Rotators
+  // ---------------------------------------------------------------------------
+  localparam int unsigned SINE_INDEX_W = 9;
+  localparam int unsigned SINE_W = 18;
+  localparam int unsigned SINE_FRAC = 16;
+  localparam int unsigned ROT_LATENCY = 4;
+
+  // ---------------------------------------------------------------------------
+  // Grid, positions and buffers
+  // ---------------------------------------------------------------------------
+  localparam int unsigned GRID_W = 8;  // signed grid index
+  localparam int unsigned POS_W = 14;  // signed span position of a grid point
+  localparam int unsigned GRID_STEP_W = 7;  // Dx*Dy, 48 or 96
+  localparam int unsigned TAU_W = 6;  // centre delay, samples
+  localparam int unsigned BANK_DEPTH = 64;  // grid bank entries
+  localparam int unsigned BANK_PTR_W = 6;
+  localparam int unsigned BANK_COUNT_W = 10;  // entries written in one symbol
+  localparam int unsigned LINE_DEPTH = 1024;
+  localparam int unsigned LINE_COUNT_W = 11;
+  localparam int unsigned SEG_DEPTH = 16;
+  localparam int unsigned NUM_GROUPS = SPAN_CELLS / NOISE_GROUP;
+  localparam int unsigned GROUP_W = 7;
+  localparam int unsigned GROUP_POS_W = 6;
+  localparam int unsigned CP_SLOTS = 32;
+  localparam int unsigned CP_SLOT_W = 5;
+  localparam int unsigned NOISE_W = 32;  // noise variance state, cell units squared
+  localparam int unsigned LS_SCALE = 56174;  // 3/7 * 2^17
+  localparam int unsigned LS_FRAC = 17;
+  localparam int signed SPAN_CENTRE = 1800;
+  localparam int unsigned SLOPE_PILOTS = 5;  // pilots per segment end for the phase slope
+  localparam int unsigned PAIR_W = 40;  // sum of four pilot pair products
+  localparam int unsigned DIST_W = 11;  // anchor to virtual point, carriers
+  localparam int unsigned RECIP_48 = 87381;  // 2^22 / 48
+  localparam int unsigned RECIP_96 = 43691;  // 2^22 / 96
+  localparam int unsigned RECIP_FRAC = 22;
+
+  typedef logic signed [GRID_W-1:0] grid_t;
+  typedef logic signed [POS_W-1:0] pos_t;
+
+  typedef struct packed {
+    est_sample_t i;
+    est_sample_t q;
+  } complex_t;
+
+  // Look-ahead line entry
+  typedef struct packed {
+    fft_sample_t i;
+    fft_sample_t q;
+    cell_class_e cls;
+    span_t       span;
+    logic        live;
+  } line_t;
+
+  // Segment record from the grid writer to the filter
+  typedef struct packed {
+    logic [BANK_COUNT_W-1:0] base;
+    grid_t                   first_grid;
+  } segment_t;
+
+endpackage

@@ -1,0 +1,152 @@
+// =============================================================================
+// cpd_est_rotator.sv : pipelined complex rotation by a phase in turns
+// =============================================================================
+
+module cpd_est_rotator
+  import cpd_pkg::*;
+  import cpd_est_pkg::*;
+(
+    input  logic        clk,
+    input  logic        en,
+    input  est_sample_t in_i,
+    input  est_sample_t in_q,
+    input  phase_t      phase,
+    output est_sample_t out_i,
+    output est_sample_t out_q
+);
+
+  localparam int unsigned RESIDUE_W = 6;
+  localparam int unsigned INDEX_W = 8;
+  localparam int unsigned QUARTER = 256;
+  localparam int unsigned DELTA = 25736;  // 2 pi 2^12
+  localparam int unsigned DELTA_FRAC = 28;
+  localparam int unsigned TURN_W = 21;
+  localparam int unsigned TRIM_W = TURN_W + SINE_W;
+  localparam int unsigned MULT_W = EST_W + SINE_W + 1;
+
+  typedef logic signed [SINE_W-1:0] unit_t;
+  typedef logic signed [MULT_W-1:0] mult_t;
+
+  function automatic est_sample_t round_unit(input mult_t value);
+    mult_t magnitude;
+    mult_t scaled;
+    magnitude = (value < 0) ? -value : value;
+    scaled    = (magnitude + mult_t'(1 << (SINE_FRAC - 1))) >>> SINE_FRAC;
+    if (value < 0) begin
+      scaled = -scaled;
+    end
+    if (scaled > mult_t'(131071)) begin
+      round_unit = 18'sd131071;
+    end else if (scaled < -mult_t'(131072)) begin
+      round_unit = -18'sd131072;
+    end else begin
+      round_unit = EST_W'(scaled);
+    end
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Stage 1: table lookup
+  // ---------------------------------------------------------------------------
+  logic [INDEX_W-1:0] index;
+  logic [ SINE_W-1:0] sine_value;
+  logic [ SINE_W-1:0] cosine_value;
+
+  assign index = phase[PHASE_W-3-:INDEX_W];
+
+  cpd_est_sine_rom u_sine (
+      .index(SINE_INDEX_W'(index)),
+      .value(sine_value)
+  );
+
+  cpd_est_sine_rom u_cosine (
+      .index(SINE_INDEX_W'(QUARTER) - SINE_INDEX_W'(index)),
+      .value(cosine_value)
+  );
+
+  est_sample_t              s1_i;
+  est_sample_t              s1_q;
+  logic        [       1:0] s1_quadrant;
+  logic        [SINE_W-1:0] s1_sine;
+  logic        [SINE_W-1:0] s1_cosine;
+  logic        [TURN_W-1:0] s1_turn;
+
+  always_ff @(posedge clk) begin
+    if (en) begin
+      s1_i        <= in_i;
+      s1_q        <= in_q;
+      s1_quadrant <= phase[PHASE_W-1-:2];
+      s1_sine     <= sine_value;
+      s1_cosine   <= cosine_value;
+      s1_turn     <= TURN_W'(phase[RESIDUE_W-1:0]) * TURN_W'(DELTA);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Stage 2: first-order correction and quadrant
+  // ---------------------------------------------------------------------------
+  logic  [SINE_W-1:0] sine_trim;
+  logic  [SINE_W-1:0] cosine_trim;
+  unit_t              fine_cosine;
+  unit_t              fine_sine;
+
+  assign sine_trim   = SINE_W'((TRIM_W'(s1_turn) * TRIM_W'(s1_sine) +
+                                TRIM_W'(1 << (DELTA_FRAC - 1))) >> DELTA_FRAC);
+  assign cosine_trim = SINE_W'((TRIM_W'(s1_turn) * TRIM_W'(s1_cosine) +
+                                TRIM_W'(1 << (DELTA_FRAC - 1))) >> DELTA_FRAC);
+  assign fine_cosine = unit_t'(s1_cosine) - unit_t'(sine_trim);
+  assign fine_sine = unit_t'(s1_sine) + unit_t'(cosine_trim);
+
+  est_sample_t s2_i;
+  est_sample_t s2_q;
+  unit_t       s2_cosine;
+  unit_t       s2_sine;
+
+  always_ff @(posedge clk) begin
+    if (en) begin
+      s2_i <= s1_i;
+      s2_q <= s1_q;
+      unique case (s1_quadrant)
+        2'd0: begin
+          s2_cosine <= fine_cosine;
+          s2_sine   <= fine_sine;
+        end
+        2'd1: begin
+          s2_cosine <= -fine_sine;
+          s2_sine   <= fine_cosine;
+        end
+        2'd2: begin
+          s2_cosine <= -fine_cosine;
+          s2_sine   <= -fine_sine;
+        end
+        default: begin
+          s2_cosine <= fine_sine;
+          s2_sine   <= -fine_cosine;
+        end
+      endcase
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Stage 3: complex multiply
+  // ---------------------------------------------------------------------------
+  mult_t s3_i;
+  mult_t s3_q;
+
+  always_ff @(posedge clk) begin
+    if (en) begin
+      s3_i <= mult_t'(s2_i * s2_cosine) - mult_t'(s2_q * s2_sine);
+      s3_q <= mult_t'(s2_i * s2_sine) + mult_t'(s2_q * s2_cosine);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Stage 4: rounding
+  // ---------------------------------------------------------------------------
+  always_ff @(posedge clk) begin
+    if (en) begin
+      out_i <= round_unit(s3_i);
+      out_q <= round_unit(s3_q);
+    end
+  end
+
+endmodule

@@ -1,0 +1,12 @@
+rtl/est/cpd_est_pkg.sv
+rtl/est/cpd_est_sine_rom.sv
+rtl/est/cpd_est_coef_rom.sv
+rtl/est/cpd_est_fifo.sv
+rtl/est/cpd_est_rotator.sv
+rtl/est/cpd_est_cordic.sv
+rtl/est/cpd_est_line.sv
+rtl/est/cpd_est_noise.sv
+rtl/est/cpd_est_grid.sv
+rtl/est/cpd_est_front.sv
+rtl/est/cpd_est_back.sv
+rtl/est/cpd_est.sv
