@@ -3,30 +3,69 @@ FFT engine datapath
 
 The FFT engine computes the forward 4096-point DFT of each framed symbol in six radix-4
 decimation-in-frequency stages, one butterfly per clock. Data is held as 18-bit two's
-complement I and Q with one block exponent per symbol. Before each stage the whole stage
-input is scaled by a power of two chosen from its peak, so no stage can overflow and no
-result is ever saturated. Every step below is exact integer arithmetic, and a model that
-follows it reproduces the drained and probed cells bit for bit.
+complement I and Q with one block exponent per symbol. Each stage scales its input by a
+power of two chosen from the peak of the whole stage input, so no stage can overflow and no
+value is ever saturated. Every step below is exact integer arithmetic, and a model that
+follows it literally reproduces the exponent, the probe responses and the drained cells bit
+for bit.
+
+Two different roundings are used. The stage scaling rounds half to even, which departs from
+the chapter's default. The twiddle product rounds half up like "round" elsewhere in this
+chapter. Half up in the stage scaling would move most bins by a few LSB.
+
+Notation: floor(x) is the largest integer not above x, and x >> s is the arithmetic right
+shift floor(x / 2^s), so (-5) >> 2 is -2. Digit d of a position n is its base-4 digit
+dig_d(n) = floor(n / 4^d) mod 4, with digit 0 the least significant. Re and Im are the I and
+Q parts of a word.
+
+Ports
+~~~~~
+
+The ports of ``cpd_fft`` are listed in the following table.
+
+=============== ========================= ======================================================
+Port            Modport                   Use
+=============== ========================= ======================================================
+``clk``         input                     Clock
+``rst_n``       input                     Datapath reset, synchronous, active low
+``cfg_bus``     ``cpd_cfg_if.fft``        ``fft_status`` and ``fft_events`` out
+``fftw``        ``cpd_fftw_if.fft``       Framed useful-part samples with their index
+``probe``       ``cpd_probe_if.fft``      Bin reads of a held result
+``release_bus`` ``cpd_release_if.fft``    Transform-done notice out, symbol release in
+``cells``       ``cpd_cell_if.src``       Drained cells in span order
+=============== ========================= ======================================================
 
 Input word
 ~~~~~~~~~~
 
-Input sample n (n = 0 to 4095, the ``index`` of the FFT write port) is placed into the
-18-bit word by a left shift of two bits:
+Input sample n (n = 0 to 4095, the ``index`` of the write port) is placed into the 18-bit
+word by a left shift of two bits:
 
 .. math::
 
    x_0[n] = 4\,(i_n + j\,q_n)
 
-where i_n and q_n are the signed 16-bit samples. The peak P_0 of the symbol is the largest
-of abs(Re x_0[n]) and abs(Im x_0[n]) over all n. The magnitude of -2^17 counts as 2^17.
+where i_n and q_n are the signed 16-bit samples.
 
-Block-floating shift
-~~~~~~~~~~~~~~~~~~~~
+Stage sequence
+~~~~~~~~~~~~~~
 
-Stage t (t = 0 to 5) starts from the data x_t and its peak P_t, taken over the I and Q
-parts of all 4096 words written by the stage before (the input words for t = 0). The stage
-scales its legs by a right shift s_t and, in stage 0 only, a left shift L.
+Stages t = 0 to 5 run in order. Stage t reads the 4096 words x_t and writes x_{t+1} in the
+following steps.
+
+1. The peak P_t is taken as the largest of abs(Re x_t[n]) and abs(Im x_t[n]) over all 4096
+   positions. The magnitude of -2^17 counts as 2^17.
+2. The right shift s_t is chosen from P_t. In stage 0 the left shift L is also chosen.
+3. The Re and Im parts of every word are scaled separately, giving the words b[n].
+4. The butterflies combine the scaled words in groups of four into the outputs y.
+5. Every output whose twiddle exponent is not 0 is multiplied by its twiddle and rounded.
+   The others pass unchanged. The results z are written as x_{t+1}.
+
+The peak P_{t+1} of the next stage is therefore taken over the words after the twiddle
+multiply. Nothing is scaled after stage 5, and its output x_6 holds the result mantissas.
+
+Stage scaling
+~~~~~~~~~~~~~
 
 The right shift is chosen from the peak as the following table gives.
 
@@ -39,50 +78,73 @@ P_t < 2^14                          0
 P_t >= 2^16                         3
 =================================== =======
 
-The left shift L brings a small input up to the working range. It is the largest value in
-0 to 7 with P_0 · 2^L < 2^14, and it is 0 whenever s_0 is not 0. A leg a of stage t is
-shifted right with round half to even and then shifted left:
+The left shift L brings a small input up to the working range. It is chosen in stage 0 only,
+as the largest value in 1 to 7 with P_0 · 2^L < 2^14, or 0 when P_0 >= 2^13. A zero input
+gets L = 7, and L is 0 whenever s_0 is not 0. Stages 1 to 5 use no left shift.
+
+A part a of word x_t[n] is scaled to
 
 .. math::
 
-   b = \left\lfloor \frac{a + 2^{s_t - 1} - 1 + c}{2^{s_t}} \right\rfloor \cdot 2^{L_t},
-   \qquad L_0 = L,\; L_1 = \dots = L_5 = 0
+   b = R_{s_t}(a) \cdot 2^{L_t}, \qquad L_0 = L,\; L_1 = \dots = L_5 = 0
 
-where c is bit s_t of a, the lowest bit of the truncated quotient. Round half up is
-avoided because the butterflies collect a constant offset of the legs into the low bins,
-where it would lower their SQNR by several dB. For s_t = 0, b = a · 2^(L_t). The rule
-keeps abs(b) <= 2^14 for every leg.
+where R_s divides by 2^s and rounds half to even. With v = floor(a / 2^s) and the remainder
+f = a - v · 2^s (0 <= f < 2^s), R_s(a) is v + 1 when f > 2^(s-1), or when f = 2^(s-1) and v
+is odd. Otherwise R_s(a) is v. R_0(a) is a. In shift form this is
+(a + 2^(s-1) - 1 + c) >> s, with c the bit s of a in two's complement, which is the lowest
+bit of v. Round half up is not used here because the butterflies gather its constant offset
+into the low bins, where it would lower their SQNR by several dB.
+
+The following table gives R_2 for the ties and two other values.
+
+============= ===== ===== ===== ===== ===== ===== ===== =====
+a             -10   -6    -2    2     6     10    -5    5
+R_2(a)        -2    -2    0     0     2     2     -1    1
+============= ===== ===== ===== ===== ===== ===== ===== =====
+
+Every scaled part satisfies abs(b) <= 2^14.
 
 Butterfly
 ~~~~~~~~~
 
-Stage t combines the four words that differ only in base-4 digit 5 - t of their position.
-With Q = 4^(5-t), every position n whose digit 5 - t is 0 forms one butterfly of legs
-a_p = x_t[n + pQ], p = 0 to 3, and k = n mod Q is its index within the group. The scaled
-legs b_p give
+Stage t combines the four positions that differ only in digit 5 - t. With G = 4^(5-t), every
+position n with dig_{5-t}(n) = 0 heads one butterfly of the scaled words b_p = b[n + pG],
+p = 0 to 3, and k = n mod G is the index of the butterfly within its group. Output y_q is
+written to position n + qG. The outputs are
 
 .. math::
 
-   y_0 &= b_0 + b_1 + b_2 + b_3 \\
-   y_1 &= b_0 - j b_1 - b_2 + j b_3 \\
-   y_2 &= b_0 - b_1 + b_2 - b_3 \\
-   y_3 &= b_0 + j b_1 - b_2 - j b_3
+   \mathrm{Re}\,y_0 &= \mathrm{Re}\,b_0 + \mathrm{Re}\,b_1 + \mathrm{Re}\,b_2 + \mathrm{Re}\,b_3 \\
+   \mathrm{Im}\,y_0 &= \mathrm{Im}\,b_0 + \mathrm{Im}\,b_1 + \mathrm{Im}\,b_2 + \mathrm{Im}\,b_3 \\
+   \mathrm{Re}\,y_1 &= \mathrm{Re}\,b_0 + \mathrm{Im}\,b_1 - \mathrm{Re}\,b_2 - \mathrm{Im}\,b_3 \\
+   \mathrm{Im}\,y_1 &= \mathrm{Im}\,b_0 - \mathrm{Re}\,b_1 - \mathrm{Im}\,b_2 + \mathrm{Re}\,b_3 \\
+   \mathrm{Re}\,y_2 &= \mathrm{Re}\,b_0 - \mathrm{Re}\,b_1 + \mathrm{Re}\,b_2 - \mathrm{Re}\,b_3 \\
+   \mathrm{Im}\,y_2 &= \mathrm{Im}\,b_0 - \mathrm{Im}\,b_1 + \mathrm{Im}\,b_2 - \mathrm{Im}\,b_3 \\
+   \mathrm{Re}\,y_3 &= \mathrm{Re}\,b_0 - \mathrm{Im}\,b_1 - \mathrm{Re}\,b_2 + \mathrm{Im}\,b_3 \\
+   \mathrm{Im}\,y_3 &= \mathrm{Im}\,b_0 + \mathrm{Re}\,b_1 - \mathrm{Im}\,b_2 - \mathrm{Re}\,b_3
 
-exactly (j is the imaginary unit here), with abs(Re y_q) and abs(Im y_q) at most 2^16.
+which is y_1 = b_0 - j b_1 - b_2 + j b_3 and y_3 = b_0 + j b_1 - b_2 - j b_3. The sums are
+exact, and every part of y is at most 2^16 in magnitude.
 
-Output q is multiplied by the twiddle W^e with exponent e_q = (k · q · 4^t) mod 4096 and
-written to position n + qQ of x_{t+1}. When e_q = 0 the product is skipped and
-z_q = y_q. Otherwise, with W^e = w_r + j w_i,
+Twiddle multiply
+~~~~~~~~~~~~~~~~
+
+Output q of butterfly k in stage t has the twiddle exponent e = (q · k · 4^t) mod 4096.
+Because k · 4^t < 1024, e is 0 exactly when q = 0 or k = 0. Those outputs bypass the
+multiplier and z_q = y_q. Stage 5 has G = 1 and k = 0, so none of its outputs is multiplied.
+Every other exponent is multiplied, including e = 1024 (q = 2 with k · 4^t = 512), whose
+twiddle is not exactly -j. With W^e = w_r + j w_i,
 
 .. math::
 
-   \mathrm{Re}\,z_q &= \left\lfloor \left( y_r w_r - y_i w_i + 2^{16} \right) / 2^{17} \right\rfloor \\
-   \mathrm{Im}\,z_q &= \left\lfloor \left( y_r w_i + y_i w_r + 2^{16} \right) / 2^{17} \right\rfloor
+   \mathrm{Re}\,z_q &= \left\lfloor \left( \mathrm{Re}\,y_q\, w_r - \mathrm{Im}\,y_q\, w_i
+                       + 2^{16} \right) / 2^{17} \right\rfloor \\
+   \mathrm{Im}\,z_q &= \left\lfloor \left( \mathrm{Re}\,y_q\, w_i + \mathrm{Im}\,y_q\, w_r
+                       + 2^{16} \right) / 2^{17} \right\rfloor
 
-The products and their sum are exact, and the result is rounded half up, whose bias of
-2^-18 LSB is negligible. Because
-abs(y_q) <= 2^16 · sqrt(2) and abs(W^e) <= 1, every component of z_q stays within
-±92,683, below the 18-bit limit of 131,071.
+The four products and both sums are exact, and nothing is rounded or truncated before the
+final shift. The rounding is half up for negative sums too, so a sum of -3 · 2^16 gives -1
+and one of -2^16 gives 0. Every part of z is at most 92,682 in magnitude.
 
 Twiddle factors
 ~~~~~~~~~~~~~~~
@@ -94,54 +156,80 @@ Twiddles are 18-bit signed with 1.0 at 2^17:
    w_r(e) = R\left(2^{17} \cos\frac{2\pi e}{4096}\right), \qquad
    w_i(e) = -R\left(2^{17} \sin\frac{2\pi e}{4096}\right)
 
-R rounds half away from zero and limits the magnitude to 2^17 - 1. The limit only touches
-exponents within one of 0, 1024, 2048 and 3072, and exponent 0 is never multiplied. The
-engine rebuilds every W^e from a first-octant table (e = 0 to 512) by symmetry, which
-gives the same values as the formula. The table is generated by
-``scripts/gen_twiddle.py``, which checks this for all 4096 exponents.
+R rounds half away from zero and then limits the magnitude to 2^17 - 1. The limit only
+changes exponents within one of 0, 1024, 2048 and 3072. No value of 2^17 cos or 2^17 sin
+lies within 10^-4 of a rounding tie, so cosine and sine in double precision give the exact
+table. Some entries are given in the following table.
+
+========== ============ ============
+e          w_r          w_i
+========== ============ ============
+1          131,071      -201
+3          131,071      -603
+256        121,095      -50,159
+512        92,682       -92,682
+1024       0            -131,071
+1536       -92,682      -92,682
+========== ============ ============
+
+The engine rebuilds every W^e from a first-octant table (e = 0 to 512) by symmetry. The table
+is generated by ``scripts/gen_twiddle.py``, which checks that the rebuilt values equal the
+formula for all 4096 exponents.
 
 Result and exponent
 ~~~~~~~~~~~~~~~~~~~
 
-After stage 5 the word at position r holds bin m = digit reversal of r, where the six
-base-4 digits of r are taken in reverse order. The block exponent is
+After stage 5, position r holds bin m = rho(r), where rho reverses the order of the six
+base-4 digits, dig_d(rho(r)) = dig_{5-d}(r). Because rho is its own inverse, the mantissas of
+bin m are I_m = Re x_6[rho(m)] and Q_m = Im x_6[rho(m)]. The block exponent is
 
 .. math::
 
    E = 7 - L + \sum_{t=0}^{5} s_t
 
-and lies between 0 and 25. With the mantissas I_m and Q_m of bin m and the 16-bit input
-samples,
+and lies between 0 and 25. With the 16-bit input samples,
 
 .. math::
 
    \sum_{n=0}^{4095} (i_n + j\,q_n)\, e^{-j 2\pi m n / 4096} \approx (I_m + j\,Q_m) \cdot 2^{E - 9}
 
 within the rounding error of the stages, so the exponent offset E0 is 9. The exponent is
-reported with the transform-done notice, in the status record and in the exponent field of
-the descriptor that travels with the drained cells. Probe responses and drained cells
-carry I_m and Q_m unchanged.
+reported with the transform-done notice (``done_exponent``), in the FFT status record and in
+the ``exponent`` field of the descriptor that travels with the drained cells. A probe
+response carries I_m and Q_m of the requested bin, and the drained cell of span index s
+carries those of bin (s - 1800) mod 4096, both unchanged.
 
-The precision was measured by the unit tests and the bit-true model on random inputs. The
-following table gives the results.
+Precision
+~~~~~~~~~
 
-============================================== ===========
-Input                                          SQNR
-============================================== ===========
-Random, peak below 20,000 (unit test, span)    70.2 dB
-Random, standard deviation 7,500 (model)       70.5 dB
-Random, standard deviation 2,000 (model)       72.4 dB
-Random, standard deviation 125 (model)         73.8 dB
-Random, standard deviation 5 (model)           69.8 dB
-Tone of amplitude 30,000 (model)               97.5 dB
-============================================== ===========
+The precision is given as the SQNR against a double-precision DFT, with the mantissas scaled
+by 2^(E - 9). The unit testbenches measure the engine over the 3600 span cells, and the
+bit-true model measures all 4096 bins. The following table gives the results.
+
+================================================ ============ =========
+Input                                            Measured by  SQNR
+================================================ ============ =========
+Mean of four uniform values in ±20,000           Testbench    70.2 dB
+Gaussian, standard deviation 6,553               Testbench    71.2 dB
+Full-scale QPSK, parts of 32,767 or -32,768      Testbench    70.8 dB
+Impulse of 23,170 - 23,170 j                     Testbench    80.7 dB
+Complex tone of amplitude 29,490 between bins    Testbench    59.5 dB
+Gaussian, standard deviation 7,500               Model        70.5 dB
+Gaussian, standard deviation 2,000               Model        72.4 dB
+Gaussian, standard deviation 125                 Model        73.8 dB
+Gaussian, standard deviation 5                   Model        69.8 dB
+Real tone of amplitude 30,000 on bin 7           Model        97.5 dB
+================================================ ============ =========
+
+Note that the complex tone between bins stays below 60 dB. Its three symbols (bins 357.3,
+-1201.7 and 1790.25) give 59.5 dB to 59.9 dB.
 
 Timing and buffers
 ~~~~~~~~~~~~~~~~~~
 
-Each stage issues 1024 butterflies on consecutive clocks and then waits nine clocks for
-the pipeline to empty, because the next shift needs the peak of the whole stage. The
-following table gives the figures seen at the ports.
+Each stage issues 1024 butterflies on consecutive clocks and then waits nine clocks for the
+pipeline to empty, because the next shift needs the peak of the whole stage. The following
+table gives the figures seen at the ports.
 
 ============================================== ==================
 Quantity                                       Value
@@ -155,14 +243,13 @@ Samples per clock accepted                     at most one
 The engine owns three buffers. A complete symbol is transformed between its own buffer and
 the buffer of the previous result, while the third buffer takes the next symbol. The
 previous result must therefore have been drained, up to its last accepted cell, no later
-than the clock after the last sample of the new symbol. Otherwise the new symbol is
-dropped whole, no transform starts and the ``OVERRUN`` event pulses, and the dropped
-symbol's buffer takes the next symbol. The same rule drops a symbol that completes while
-the transform of the one before is still running, which needs samples closer than 1.5
-clocks on average.
+than the clock after the last sample of the new symbol. Otherwise the new symbol is dropped
+whole, no transform starts and the ``OVERRUN`` event pulses, and the dropped symbol's buffer
+takes the next symbol. The same rule drops a symbol that completes while the transform of the
+one before is still running, which needs samples closer than 1.5 clocks on average.
 
-A sample whose index does not follow the previous one, or a start on an index other than
-0, abandons the symbol being filled without an event. Filling restarts at the next start.
-Probe requests are served only while a result is held for its probe pass, between the
-transform-done pulse and the release. Requests at other times get no response, and
-requests during the drain are a protocol error.
+A sample whose index does not follow the previous one, or a start on an index other than 0,
+abandons the symbol being filled without an event. Filling restarts at the next start. Probe
+requests are served only while a result is held for its probe pass, between the
+transform-done pulse and the release. Requests at other times get no response, and requests
+during the drain are a protocol error.
