@@ -1,14 +1,13 @@
-=================
-11 Cell formatter
-=================
+Cell formatter datapath
+-----------------------
 
 The cell formatter takes the equalized cells of whole symbols, keeps the ones
 that leave the block, tags them and sends them out on the AXI4-Stream master.
 A 4,096-entry elastic buffer between the two sides absorbs output
 backpressure. Input and output each move one cell per clock.
 
-11.1 Ports
-==========
+Ports
+~~~~~
 
 The ports of ``cpd_fmt`` are listed in the following table.
 
@@ -60,8 +59,8 @@ The ports of ``cpd_fmt`` are listed in the following table.
      - 1
      - Last beat of a symbol
 
-11.2 Cell selection
-===================
+Cell selection
+~~~~~~~~~~~~~~
 
 Input cells arrive in symbol order, each symbol from its ``first`` cell
 (span 0) to its ``last`` cell (span 3599). The descriptor is read on the
@@ -75,8 +74,8 @@ otherwise.
 A data symbol with no kept cell sends nothing, not even a beat with
 ``m_axis_tlast``.
 
-11.3 Output beat
-================
+Output beat
+~~~~~~~~~~~
 
 Every kept cell leaves as one beat, in input order, with the fields given in
 the following table. The carrier index is k = ``window_start`` - 96 + span.
@@ -105,8 +104,8 @@ the following table. The carrier index is k = ``window_start`` - 96 + span.
 passed through unchanged, so the formatter adds no arithmetic to the cell
 path.
 
-11.4 Elastic buffer
-===================
+Elastic buffer
+~~~~~~~~~~~~~~
 
 Kept cells are written to two single-port banks of 2,048 x 64 bits, even
 entries in one and odd entries in the other. Writes take priority on a bank
@@ -147,8 +146,8 @@ The status fields are given in the following table.
 data symbol is written into the buffer. A data symbol with no kept cell gives
 no pulse, and preamble symbols give none.
 
-11.5 Resets
-===========
+Resets
+~~~~~~
 
 The output register (TVALID, TDATA, TUSER, TLAST) is cleared only by
 ``rst_n``. While ``dp_rst_n`` is low the rest of the formatter is cleared,
@@ -159,8 +158,8 @@ first clock after the reset ends. The rest of a symbol cut by the datapath
 reset is lost, so that symbol ends without TLAST and the next beat belongs to
 the first symbol after the reset. TLAST is low whenever TVALID is low.
 
-11.6 Verification
-=================
+Verification
+~~~~~~~~~~~~
 
 The testbench ``tb_cpd_fmt`` compares every beat with a model built from the
 rules above, with the bound ``cpd_fmt_chk`` invariants and the stream checker

@@ -1,6 +1,5 @@
-=============================
-5 Pilot reference generator
-=============================
+Pilot reference generator datapath
+----------------------------------
 
 The pilot reference generator tells the estimator, for every carrier of the
 3,600-carrier processing span, which class the cell belongs to and, for a
@@ -14,8 +13,8 @@ pilots for the acquisition probe pass.
 Span index s = 0 to 3599 is absolute carrier k = k0 + s with
 k0 = ``cfg.window_start`` - 96. The tuning window is s = 96 to 3503.
 
-5.1 Ports
-=========
+Ports
+~~~~~
 
 The ports of ``cpd_pilot`` are listed in the following table. Every unit
 port is a SystemVerilog interface modport.
@@ -51,8 +50,8 @@ port is a SystemVerilog interface modport.
      - ``cpd_cplist_if.gen``
      - Continual-pilot list
 
-5.2 Reference sequence
-======================
+Reference sequence
+~~~~~~~~~~~~~~~~~~
 
 The reference of (21.47) is built from two sequences. Sequence w comes from
 x^10 + x^3 + 1 with w_n = w_(n-7) xor w_(n-10) and starts 1, 1, 1, 1, 1, 1,
@@ -78,8 +77,8 @@ from floor(k0 / 6) on. The build takes at most 3,240 clocks. Until it
 completes, ``pilot_status.ready`` is low and no symbol request is accepted.
 A one-clock pulse on ``pilot_events[EV_PILOTS_RDY]`` marks completion.
 
-5.3 Cell classes
-================
+Cell classes
+~~~~~~~~~~~~
 
 Each span carrier of a data symbol gets exactly one class, the first rule
 that matches in the following table. Dx is 12 for a request with
@@ -120,8 +119,8 @@ margin rule comes first, so Kmin, Kmax and notch borders outside the window
 give no edge pilot. The generator knows nothing of preamble symbols, and the
 estimator ignores the class of their cells.
 
-5.4 Class streams
-=================
+Class streams
+~~~~~~~~~~~~~
 
 A symbol request is accepted on ``req_valid`` and ``req_ready`` together
 with ``req_lmod``, ``req_gi128`` and ``req_rc_enable``. The stream then
@@ -141,8 +140,8 @@ stream waits on S0 only for its first word or when grants stop for more than
 about 90 clocks. A request holds ``req`` and ``addr`` until ``gnt``. No S0
 read is made with ``req_rc_enable`` clear.
 
-5.5 Continual-pilot list
-========================
+Continual-pilot list
+~~~~~~~~~~~~~~~~~~~~
 
 A pulse on ``cplist.start`` asks for one pass of the list. The pass delivers
 every continual pilot inside the tuning window that is not ``CLS_NULL``, in
@@ -154,15 +153,15 @@ table is ready and the current pass has ended. The list is recorded during
 the table build, so its first entry is presented within three clocks of the
 start.
 
-5.6 Limits
-==========
+Limits
+~~~~~~
 
 The window must satisfy 96 <= ``window_start`` and
 ``window_start`` + 3503 < 2^20. The window, Kmin, Kmax and notch fields are
 read continuously and must change only while the datapath is in reset.
 
-5.7 Verification
-================
+Verification
+~~~~~~~~~~~~
 
 The test ``pilot_classes`` runs nine windows, including windows across a 3408
 and a 27264 boundary, a span across two 3408 boundaries, span origin 0, a
