@@ -106,7 +106,7 @@ The gain-corrected magnitude and the rounded angle are
 
 .. math::
 
-   M = (x_{16} \cdot 39797) \gg 16, \qquad a = \big((z_{16} + 8) \mathbin{\mathrm{mod}} 2^{20}\big) \gg 4
+   M = (x_{16} \cdot 39797) \gg 16, \qquad a = \big((z_{16} + 8) \;\mathrm{mod}\; 2^{20}\big) \gg 4
 
 where 39797 is 2^16 divided by the CORDIC gain 1.6467602, and a is read as a signed 16-bit
 phase in turns × 2^16.
@@ -186,7 +186,7 @@ a quarter of the way to the new measurement:
 
    d = 4t - T \text{, wrapped into } [-2N_s, 2N_s) \text{ by adding or subtracting } 4N_s
 
-   T \leftarrow (T + (d \gg 2)) \mathbin{\mathrm{mod}} 4N_s
+   T \leftarrow (T + (d \gg 2)) \;\mathrm{mod}\; 4N_s
 
 The reported timing is (T + 2) >> 2, or 0 when T + 2 >= 4Ns. It is the first useful sample
 of a symbol, counted modulo Ns from the first sample after the reset.
