@@ -1,0 +1,376 @@
+Registers
+---------
+
+The register file is an APB4 completer on ``clk``. It holds the configuration of every unit,
+shows their status, counts events, raises the interrupt and contains the S0 table. It also
+drives the datapath reset and the acquisition sequencer. The map covers all eleven units,
+including those that are not in this release, whose status registers read what the top
+level ties their status to (zero).
+
+Addresses are byte addresses. Every register is 32 bits wide and word aligned, and
+``paddr[1:0]`` is ignored. ``pprot`` is ignored, so every access is served whatever its
+protection attributes.
+
+Address map
+~~~~~~~~~~~
+
+The following table lists the regions of the 64 KB address space. An access outside every
+region, or to an unlisted word inside the register region, is refused with PSLVERR.
+
+=============== ================= ============================================================
+Region          Addresses         Contents
+=============== ================= ============================================================
+Configuration   0x0000 to 0x00FF  Identification, control, window, notches, manual values,
+                                  front-end, loop, threshold, timeout and measurement settings
+Status          0x0100 to 0x017F  Block status and the status of every unit
+Counters        0x0180 to 0x01BF  Event counters
+Interrupts      0x01C0 to 0x01CF  Interrupt status, enable and pending
+S0 table        0x1000 to 0x1D4F  852 S0 words, word w at 0x1000 + 4·w
+MER window      0x4000 to 0x7FFF  Read window into the MER memory, 4,096 words
+Echo window     0x8000 to 0x8FFF  Read window into the echo profile, 1,024 words
+Ingress window  0x9000 to 0x90FF  Read window into the ingress flags, 64 words
+=============== ================= ============================================================
+
+Access types
+~~~~~~~~~~~~
+
+A register access has no wait state, so PREADY is asserted in the first access cycle. S0
+and read-window accesses hold PREADY low until they are done. PSTRB selects the bytes that
+a write changes in RW and W1C registers and in S0 words. Reserved bits read 0 and ignore
+writes. The following table defines the access types.
+
+====== =====================================================================================
+Type   Behaviour
+====== =====================================================================================
+RW     Read and write.
+RO     Read only. A write is refused with PSLVERR and has no effect.
+W1C    Write 1 to clear. Writing 0 leaves the bit unchanged.
+WC     Any write clears the whole register, whatever PWDATA and PSTRB hold.
+W1S    Write 1 to start an action. The bit is not stored and reads 0.
+====== =====================================================================================
+
+An access is refused with PSLVERR in the following cases. A refused write changes nothing,
+and a refused read returns PRDATA 0.
+
+* The address is not mapped.
+* A write goes to an RO register or to a read window.
+* An S0 word is written while ``STATUS.S0_FREE`` is 0.
+* A read window is read while the datapath is in reset.
+* A read window does not answer in time (section `Read windows`_).
+
+Register summary
+~~~~~~~~~~~~~~~~
+
+The following table lists every register with its reset value. The scope column marks the
+registers whose fields are static (S) or dynamic (D), as defined in section
+`Configuration timing`_. ``CTRL`` is mixed, and its field table gives the scope per field.
+
+====== =================== ====== ============ ===== ===========================================
+Offset Name                Access Reset        Scope Description
+====== =================== ====== ============ ===== ===========================================
+0x000  ID                  RO     0xC2D0_0100        Device and revision
+0x004  CTRL                RW     0x0000_0000  S, D  Enable, soft reset and operating mode
+0x008  WINDOW_START        RW     0x0000_0000  S     First carrier of the tuning window
+0x00C  KMIN                RW     0x0000_0000  S     Lowest carrier of the signal
+0x010  KMAX                RW     0x0000_0000  S     Highest carrier of the signal
+0x014  NOTCH_ENABLE        RW     0x0000_0000  S     Enable of each notch
+0x020  NOTCH_START_0       RW     0x0000_0000  S     First nulled carrier of notch 0
+0x024  NOTCH_STOP_0        RW     0x0000_0000  S     Last nulled carrier of notch 0
+0x028  NOTCH_START_n       RW     0x0000_0000  S     Notch n = 1 to 7 at 0x020 + 8·n and
+       NOTCH_STOP_n                                  0x024 + 8·n, up to 0x05C
+0x060  MAN_TIMING          RW     0x0000_0000  S     Manual timing offset
+0x064  MAN_NCO             RW     0x0000_0000  D     Manual NCO word
+0x068  MAN_STEP            RW     0x2000_0000  D     Manual Farrow step
+0x06C  MAN_CTRL            RW     0x0000_0000  D     Manual l mod Dy and filter class
+0x070  FE_CTRL             RW     0x000C_CC00  D     Front-end loop control and gains
+0x074  FE_DC               RW     0x0000_0000  D     DC preset or override
+0x078  FE_IQ               RW     0x0000_0000  D     IQ-imbalance preset or override
+0x07C  FE_AGC              RW     0x1000_1000  D     AGC gain preset and output target
+0x080  LOOP_SHIFT          RW     0x0C06_0A04  D     Tracking loop gains
+0x084  ACQ_THRESH          RW     0x8000_0400  D     Preamble and guard detection thresholds
+0x088  LOCK_THRESH         RW     0x0000_0400  D     Lock threshold
+0x08C  TIMEOUT_A           RW     0x0804_0604  D     Acquisition state timeouts
+0x090  TIMEOUT_B           RW     0x0000_000C  D     Estimator fill timeout
+0x094  MER_CTRL            RW     0x0000_0C30  S     MER group size and QAM order
+0x100  STATUS              RO,    see below          Block status and sticky errors
+                           W1C
+0x110  FE_DC_STAT          RO     0x0000_0000        DC estimate
+0x114  FE_IQ_STAT          RO     0x0000_0000        IQ-imbalance estimate
+0x118  FE_AGC_STAT         RO     0x0000_0000        AGC gain
+0x120  TS_STAT             RO     0x0000_0000        Guard detection and timing
+0x124  TS_CFO              RO     0x0000_0000        Fractional carrier offset
+0x128  FFT_STAT            RO     0x0000_0000        FFT exponent and overrun
+0x12C  PILOT_STAT          RO     0x0000_0000        Pilot reference table state
+0x130  ACQ_STAT            RO     0x0000_0000        Integer offset and frame phase
+0x134  LOOP_STAT           RO     0x0000_0000        Lock flags and common phase error
+0x138  LOOP_CFO            RO     0x0000_0000        NCO word in use
+0x13C  LOOP_SCO            RO     0x0000_0000        Farrow step correction in use
+0x140  EST_STAT            RO     0x0000_0000        Estimator filter class in use
+0x144  MEAS_STAT           RO     0x0000_0000        Delay spread and ingress
+0x148  FMT_STAT            RO     0x0000_0000        Elastic buffer level
+0x180  COUNT_SYMBOL        WC     0x0000_0000        Data symbols emitted
+0x184  COUNT_PREAMBLE      WC     0x0000_0000        Preambles detected
+0x188  COUNT_OVERRUN       WC     0x0000_0000        FFT overruns
+0x18C  COUNT_FLUSH         WC     0x0000_0000        Estimator flushes
+0x190  COUNT_INPUT_RATE    WC     0x0000_0000        Input-rate errors
+0x194  COUNT_CLIP          WC     0x0000_0000        AGC clips
+0x1C0  IRQ_STATUS          W1C    0x0000_0000        Interrupt status, one bit per event
+0x1C4  IRQ_ENABLE          RW     0x0000_0000        Interrupt enable, one bit per event
+0x1C8  IRQ_PENDING         RO     0x0000_0000        IRQ_STATUS and IRQ_ENABLE
+====== =================== ====== ============ ===== ===========================================
+
+The status words of units 2 to 11 show whatever the units drive, so their reset value holds
+only while the unit is in reset or absent.
+
+Configuration fields
+~~~~~~~~~~~~~~~~~~~~
+
+The following table gives the fields of the control and configuration registers. Carrier
+indices are absolute carrier numbers k of 20 bits.
+
+============== ======= ============== ====== ===== =========================================
+Register       Bits    Field          Access Scope Description
+============== ======= ============== ====== ===== =========================================
+ID             31:16   DEVICE         RO           0xC2D0
+ID             15:8    MAJOR          RO           Major revision, 1
+ID             7:0     MINOR          RO           Minor revision, 0
+CTRL           0       ENABLE         RW     D     Datapath enable, 0 holds units 2 to 11 in
+                                                   reset
+CTRL           1       SOFT_RESET     W1S          Datapath reset for 4 clocks
+CTRL           4       MANUAL         RW     S     Manual acquisition mode
+CTRL           5       GUARD_AUTO     RW     S     Guard detected automatically
+CTRL           6       GI128          RW     S     Guard 1/128 (1) or 1/64 (0) when not
+                                                   automatic
+CTRL           7       BW6            RW     S     6 MHz channel
+CTRL           8       EST_2D         RW     S     Two-dimensional channel estimation
+CTRL           12      RC_ENABLE      RW     D     Reserved cells by (21.49), latched per
+                                                   symbol at release
+WINDOW_START   19:0    WINDOW_START   RW     S     First carrier of the tuning window
+KMIN           19:0    KMIN           RW     S     Lowest carrier of the signal
+KMAX           19:0    KMAX           RW     S     Highest carrier of the signal
+NOTCH_ENABLE   7:0     ENABLE         RW     S     Bit n enables notch n
+NOTCH_START_n  19:0    START          RW     S     First nulled carrier of notch n
+NOTCH_STOP_n   19:0    STOP           RW     S     Last nulled carrier of notch n
+MAN_TIMING     12:0    MAN_TIMING     RW     S     First useful elementary sample of
+                                                   symbol 0
+MAN_NCO        23:0    MAN_NCO        RW     D     NCO word, cycles per input sample · 2^24,
+                                                   two's complement
+MAN_STEP       31:0    MAN_STEP       RW     D     Input samples per elementary sample ·
+                                                   2^28 (2.0 at 8 MHz, 8/3 at 6 MHz)
+MAN_CTRL       1:0     MAN_LMOD       RW     D     l mod Dy of the first data symbol
+MAN_CTRL       6:4     MAN_FCLASS     RW     D     Frequency filter class
+MAN_CTRL       8       FCLASS_FORCE   RW     D     Use MAN_FCLASS instead of the measured
+                                                   class
+FE_CTRL        0       DC_FREEZE      RW     D     Hold the DC estimate
+FE_CTRL        1       DC_OVERRIDE    RW     D     Use FE_DC instead of the estimate
+FE_CTRL        2       IQ_FREEZE      RW     D     Hold the IQ-imbalance estimate
+FE_CTRL        3       IQ_OVERRIDE    RW     D     Use FE_IQ instead of the estimate
+FE_CTRL        4       AGC_FREEZE     RW     D     Hold the AGC gain
+FE_CTRL        5       AGC_OVERRIDE   RW     D     Use AGC_GAIN instead of the loop gain
+FE_CTRL        11:8    DC_SHIFT       RW     D     DC loop gain 2^-(DC_SHIFT+8), reset 12
+FE_CTRL        15:12   IQ_SHIFT       RW     D     IQ loop gain 2^-(IQ_SHIFT+8), reset 12
+FE_CTRL        19:16   AGC_SHIFT      RW     D     AGC loop gain 2^-(AGC_SHIFT+4), reset 12
+FE_DC          15:0    DC_I           RW     D     In-phase DC, two's complement
+FE_DC          31:16   DC_Q           RW     D     Quadrature DC, two's complement
+FE_IQ          15:0    IQ_GAIN        RW     D     Gain error, Q1.15
+FE_IQ          31:16   IQ_PHASE       RW     D     Phase error, Q1.15 radians
+FE_AGC         15:0    AGC_GAIN       RW     D     Preset or override gain, Q4.12, reset 1.0
+FE_AGC         31:16   AGC_TARGET     RW     D     Output RMS target in output LSBs, reset
+                                                   4096
+LOOP_SHIFT     4:0     CL_KP_SHIFT    RW     D     Carrier loop proportional shift, reset 4
+LOOP_SHIFT     12:8    CL_KI_SHIFT    RW     D     Carrier loop integral shift, reset 10
+LOOP_SHIFT     20:16   SL_KP_SHIFT    RW     D     Clock loop proportional shift, reset 6
+LOOP_SHIFT     28:24   SL_KI_SHIFT    RW     D     Clock loop integral shift, reset 12
+ACQ_THRESH     15:0    PREAMBLE       RW     D     CP power ratio for a preamble, Q8.8,
+                                                   reset 4.0
+ACQ_THRESH     31:16   GUARD          RW     D     Guard correlation ratio, Q0.16, reset 0.5
+LOCK_THRESH    15:0    LOCK           RW     D     CP phase error bound, turns · 2^16, reset
+                                                   1/64 turn
+TIMEOUT_A      7:0     AGC            RW     D     AGC state timeout in symbols, reset 4
+TIMEOUT_A      15:8    TIMING         RW     D     Timing state timeout, reset 6
+TIMEOUT_A      23:16   CFO            RW     D     Carrier offset state timeout, reset 4
+TIMEOUT_A      31:24   PULLIN         RW     D     Pull-in state timeout, reset 8
+TIMEOUT_B      7:0     FILL           RW     D     Estimator fill state timeout, reset 12
+MER_CTRL       6:0     GROUP          RW     S     Carriers per MER group, 1 to 64, reset 48
+MER_CTRL       11:8    QAM_LOG2       RW     S     Bits per cell of the measured QAM, 4 to
+                                                   12, reset 12
+============== ======= ============== ====== ===== =========================================
+
+Software must keep MER_CTRL.GROUP within 1 to 64 and MER_CTRL.QAM_LOG2 within 4 to 12,
+because the register file does not check them.
+
+Status, counter and interrupt fields
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The following table gives the fields of the remaining registers. Signed values are two's
+complement and carry no sign extension beyond their field.
+
+============== ======= ================ ====== ==============================================
+Register       Bits    Field            Access Description
+============== ======= ================ ====== ==============================================
+STATUS         3:0     INST_ID          RO     Instance-ID strap
+STATUS         6:4     SEQ_STATE        RO     Sequencer state (section `Sequencer`_)
+STATUS         7       LOOPS_OPEN       RO     Every loop held at its register value, reset 1
+STATUS         8       DP_RUNNING       RO     Datapath out of reset
+STATUS         9       S0_FREE          RO     S0 writable: RC_ENABLE is 0 and the datapath
+                                               is in reset, reset 1
+STATUS         16      INPUT_RATE_ERROR W1C    Sticky, set by an INPUT_RATE event
+STATUS         17      OVERRUN_ERROR    W1C    Sticky, set by an OVERRUN event
+FE_DC_STAT     15:0    DC_I             RO     In-phase DC estimate
+FE_DC_STAT     31:16   DC_Q             RO     Quadrature DC estimate
+FE_IQ_STAT     15:0    IQ_GAIN          RO     Gain error estimate, Q1.15
+FE_IQ_STAT     31:16   IQ_PHASE         RO     Phase error estimate, Q1.15 radians
+FE_AGC_STAT    15:0    AGC_GAIN         RO     AGC gain in use, Q4.12
+FE_AGC_STAT    16      AGC_SETTLED      RO     AGC settled
+TS_STAT        0       GUARD_FOUND      RO     Guard detected
+TS_STAT        1       GI128            RO     Detected guard is 1/128
+TS_STAT        28:16   TIMING           RO     First useful sample, modulo the symbol
+TS_CFO         15:0    FRAC_CFO         RO     Fractional offset, carriers · 2^16
+TS_CFO         31:16   CORR_METRIC      RO     Guard correlation metric
+FFT_STAT       4:0     EXPONENT         RO     Block exponent of the last transform
+FFT_STAT       8       OVERRUN          RO     Overrun seen by the FFT since its reset
+PILOT_STAT     0       READY            RO     r_k table computed for the window
+ACQ_STAT       7:0     INT_CFO          RO     Integer carrier offset
+ACQ_STAT       9:8     LMOD             RO     l mod Dy of the last released symbol
+ACQ_STAT       24:16   LIDX             RO     l of the last released symbol
+ACQ_STAT       28      PREAMBLE_LAST    RO     Last released symbol was a preamble
+LOOP_STAT      0       CARRIER_LOCK     RO     Carrier loop locked
+LOOP_STAT      1       CLOCK_LOCK       RO     Clock loop locked
+LOOP_STAT      31:16   CPE              RO     Common phase error, turns · 2^16
+LOOP_CFO       23:0    CFO              RO     NCO word in use
+LOOP_SCO       31:0    SCO              RO     Farrow step correction in use
+EST_STAT       2:0     FCLASS           RO     Filter class in use
+MEAS_STAT      11:0    DELAY_SPREAD     RO     Delay spread in elementary samples
+MEAS_STAT      16      INGRESS_ANY      RO     Some ingress flag set
+FMT_STAT       12:0    LEVEL            RO     Elastic buffer occupancy
+FMT_STAT       16      FILL_LO          RO     Elastic buffer below half
+COUNT_*        31:0    COUNT            WC     Saturating event count
+IRQ_STATUS     11:0    EVENTS           W1C    Bit e set by event e
+IRQ_ENABLE     11:0    EVENTS           RW     Bit e enables event e
+IRQ_PENDING    11:0    EVENTS           RO     IRQ_STATUS and IRQ_ENABLE
+============== ======= ================ ====== ==============================================
+
+After a hard reset STATUS reads 0x0000_0280 plus INST_ID.
+
+Events, interrupt and counters
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Every unit reports events as single-clock pulses on its own event vector. The register file
+ORs the vectors of all units, so an event raised by two units in the same clock is one
+event. The following table gives the bit of each event in IRQ_STATUS, IRQ_ENABLE and
+IRQ_PENDING, and the counter that counts it.
+
+=== ============= ================================ ================
+Bit Event         Raised when                      Counter
+=== ============= ================================ ================
+0   SYMBOL        A data symbol is emitted         COUNT_SYMBOL
+1   PREAMBLE      A preamble is detected           COUNT_PREAMBLE
+2   OVERRUN       An FFT result was not drained    COUNT_OVERRUN
+3   FLUSH         The estimator flushed            COUNT_FLUSH
+4   INPUT_RATE    Strobes closer than 4 clocks     COUNT_INPUT_RATE
+5   CLIP          The AGC clipped                  COUNT_CLIP
+6   TIMEOUT       An acquisition state timed out   none
+7   LOCK          Lock was reached                 none
+8   LOCK_LOST     Lock was lost                    none
+9   GUARD         A guard was detected             none
+10  PILOTS_READY  The pilot reference is ready     none
+11  MER           The MER window was updated       none
+=== ============= ================================ ================
+
+An event sets its IRQ_STATUS bit in the next clock. ``irq`` is a registered level. It is
+high one clock after any bit of IRQ_STATUS and IRQ_ENABLE is set in the same clock, and it
+falls one clock after the last such bit is cleared or disabled.
+
+A counter is 32 bits wide and counts the clocks in which its event is raised. It
+saturates at 0xFFFF_FFFF and is cleared by any write to it. Counters, IRQ_STATUS and the
+sticky STATUS bits are cleared by the hard reset only.
+
+S0 access
+~~~~~~~~~
+
+S0 word w is read and written at 0x1000 + 4·w. The table is a single-port RAM shared by the
+APB slave and the two class streams of the pilot generator, which read one word per request.
+The arriving class stream has priority over the emitted one, and both have priority over
+APB, except that an APB access refused in one clock goes first in the next. A refused class
+stream keeps its request until it is granted. Without a class-stream request an APB read
+takes 2 wait states, a full-word write 1 and a write with a partial PSTRB 3, because it reads
+the word and writes back the merge. Each of these RAM clocks can be delayed by one clock, so
+PREADY is low for at most 5 clocks whatever the class streams request.
+
+A write is admitted or refused in its setup cycle by ``STATUS.S0_FREE``. An admitted write
+reaches the RAM in one clock between its setup and its PREADY. A class-stream read that is
+granted in a later clock returns the new word, and one granted earlier returns the old word.
+The two never use the RAM in the same clock. Since writes need RC_ENABLE at 0, no released
+symbol depends on this order.
+
+The contents of S0 are undefined after power-up and are kept through both resets.
+
+Read windows
+~~~~~~~~~~~~
+
+A read in a window is forwarded to the measurement unit as a one-clock request with the
+window number and the word index within the window. The following table gives the mapping.
+
+=============== ====== ==========================================
+Window          Number Word index
+=============== ====== ==========================================
+MER             0      (paddr - 0x4000)/4, 0 to 4095
+Echo profile    1      (paddr - 0x8000)/4, 0 to 1023
+Ingress flags   2      (paddr - 0x9000)/4, 0 to 63
+=============== ====== ==========================================
+
+The request is made in the first access cycle. The answer is accepted in that clock or in
+any of the following 8 clocks (RDWIN_MAX_WAIT), and PREADY follows one clock after it with
+the answered word, so a read with an answer n clocks after the request has n + 1 wait
+states. Without an answer the read ends after 9 wait states with PSLVERR and PRDATA 0. A
+window read while the datapath is in reset is refused at once without a request. In this
+release the measurement unit is absent and every window read ends in PSLVERR.
+
+Datapath reset
+~~~~~~~~~~~~~~
+
+``dp_rst_n`` is driven from a register. The following table gives its timing, where clock
+c is the access cycle of the APB write (the clock with PSEL, PENABLE and PREADY high).
+
+============================== ======================================================
+Cause                          ``dp_rst_n``
+============================== ======================================================
+Hard reset                     Low from the clock after ``rst_n`` is first sampled
+                               low, and until the datapath is enabled
+CTRL.ENABLE written 0          Low from clock c + 1
+CTRL.ENABLE written 1          High from clock c + 2, unless a soft reset is running
+CTRL.SOFT_RESET written 1      Low in clocks c + 1 to c + 4, or as long as ENABLE is 0.
+                               A new soft reset written during that time restarts the
+                               count.
+============================== ======================================================
+
+Static fields are copied to the units in every clock in which the datapath reset is
+asserted and stays asserted in the next clock. The enable therefore takes one clock longer
+than the disable, so that a unit never leaves reset in the clock in which its static
+configuration changes. Dynamic fields reach the units in the clock after the access cycle.
+
+Sequencer
+~~~~~~~~~
+
+The sequencer state is shown in ``STATUS.SEQ_STATE`` with the encoding of the following
+table. ``STATUS.LOOPS_OPEN`` is 1 in manual mode and, in automatic mode, in every state
+before PULLIN. While it is 1 every loop holds its register value.
+
+===== ========= ==============================================
+Value State     Meaning
+===== ========= ==============================================
+0     IDLE      Datapath in reset
+1     AGC       AGC settling
+2     TIMING    Guard detection and timing
+3     CFO       Fractional carrier offset
+4     FRAME     Integer carrier offset and frame phase
+5     PULLIN    Loop pull-in
+6     FILL      Estimator fill
+7     LOCKED    Locked, or manual mode
+===== ========= ==============================================
+
+The sequencer leaves IDLE in the first clock in which the datapath runs. In manual mode it
+goes to LOCKED and stays there. In automatic mode it goes to AGC and, in this release,
+stays there with the loops open, because the acquisition units that advance it are not
+built yet. The state timeouts of TIMEOUT_A and TIMEOUT_B are stored and passed to the units
+but are not yet used by the sequencer.

@@ -1,0 +1,7 @@
+-f rtl/common/common.f
+-f rtl/regs/regs.f
++incdir+dv/regs
+dv/sva/cpd_apb_chk.sv
+dv/sva/cpd_regs_chk.sv
+dv/sva/cpd_regs_bind.sv
+dv/regs/tb_cpd_regs.sv
