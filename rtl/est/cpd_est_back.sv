@@ -221,7 +221,9 @@ module cpd_est_back
         current      <= segment;
         window_start <= BANK_COUNT_W'(enter_offset);
         fill         <= '0;
-        released     <= segment.base + BANK_COUNT_W'(enter_offset);
+        // Keep the base entry held even when the window starts past it, because
+        // the grid writer may not have written it yet.
+        released     <= segment.base;
       end else if (leave && issue) begin
         in_segment <= 1'b0;
         released   <= current.base + window_start + BANK_COUNT_W'(FILTER_TAPS);

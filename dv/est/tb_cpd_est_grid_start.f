@@ -1,0 +1,5 @@
+-f rtl/common/common.f
+-f rtl/est/est.f
+dv/sva/cpd_est_chk.sv
+dv/sva/cpd_est_bind.sv
+dv/est/tb_cpd_est_grid_start.sv
