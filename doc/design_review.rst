@@ -1,0 +1,124 @@
+=====================================
+Coping-Demod design review findings
+=====================================
+
+.. sectnum::
+
+Findings
+--------
+
+The architecture was reviewed before design work by reviewers who had only the
+requirements and the plan, and a second set of cases came from a later reading of the plan.
+Each finding below was worked through as a concrete case. The table gives the failing case,
+its severity, the fix now in the design or the specification, and the test or run that covers
+it. A row whose test does not exist yet says so.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 28 26
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - R1
+     - A preamble has no slot in the two-dimensional symbol buffer. At a frame end the three
+       slots hold the last data symbols, which wait for the pilots of the next frame, so the
+       preamble would overwrite one, stall the drain into an overrun, or leave out of order.
+     - High
+     - Preamble cells bypass the symbol buffer and leave ahead of the last three data symbols
+       of the frame before them. The output merge moves whole symbols.
+     - Not yet: needs two-dimensional mode. Planned as a frame-boundary test with one and with
+       three preamble symbols at ready low on 80% of cycles.
+   * - R2
+     - With only one class stream, the cells leaving in two-dimensional mode (symbol l) would
+       be classed with the pilot comb of the arriving symbol l+3, so pilots leave as data.
+     - High
+     - The pilot generator has a second class stream for the emitted symbol.
+     - Both streams exist and are checked in ``pilot_*`` tests. The two-dimensional bit-exact
+       test does not exist yet.
+   * - R3
+     - A one-sample window move makes the pilots of held symbols disagree with their cells,
+       and the CPE absorbs the mean of the ramp.
+     - High
+     - The estimator's input derotates every cell by the window-offset ramp and the CPE, and
+       the CPE is measured after that ramp. The timing reference resets at a flush.
+     - Not yet: slips come with the tracking loops. The derotator exists in unit 8.
+   * - R4
+     - With a signal wider than the window, the 192 span-margin cells are inside KMIN to KMAX
+       and would leave as data.
+     - High
+     - A MARGIN class decided first, dropped by the formatter.
+     - ``top_wide_signal``: data cells per symbol equal the model's count.
+   * - R5
+     - A soft reset with a beat presented and TREADY low would drop TVALID.
+     - High
+     - The output register is outside the datapath reset and holds its beat until taken.
+     - ``top_soft_reset`` and ``fmt_soft_reset`` with the stream assertions bound.
+   * - R6
+     - S0 is undefined after reset, and a load can overtake the generator within a symbol.
+     - High
+     - The reserved-cell enable resets to 0 and is latched per symbol. S0 writes are refused
+       while it is set.
+     - ``top_s0_unloaded``, ``top_s0_write_enabled``, ``regs_*`` PSLVERR tests. The
+       gate-level run from X does not exist yet.
+   * - R7
+     - After a dropped preamble, counting gives the wrong l mod Dy while the CPs keep lock.
+     - High
+     - Unit 6 measures the scattered-pilot phase again after every gap and at lock.
+     - Not yet: the phase measurement comes with acquisition. Planned as forced overruns that
+       drop a preamble and a data symbol.
+   * - R8
+     - Held symbols have no defined end at a lock loss or an overrun.
+     - High
+     - A flush emits the held symbols with the pilots already received, counts them and
+       restarts time interpolation. A lock loss flushes before reacquisition.
+     - Not yet: needs two-dimensional mode.
+   * - R9
+     - The acquisition budget was undercounted.
+     - Medium
+     - The budget is about 20 symbols against the target of 24.
+     - Not yet: the acquisition test comes with units 6 and 7.
+   * - R10
+     - The first weights came from a reset value because the pilot residual needs nine
+       symbols.
+     - Medium
+     - The noise variance is seeded from CP residuals between consecutive symbols.
+     - Weights of the first symbols against the model: not yet.
+   * - R11
+     - Filters reach past the span ends.
+     - Medium
+     - The span ends are segment ends with one-sided filters, and the look-ahead is as deep as
+       the longest filter.
+     - ``est_*`` tests on the outer 300 carriers in frequency-only mode. Two-dimensional mode
+       not yet.
+   * - S1
+     - Each instance mixes its own window to 0 Hz, so a window centred on k_c sees a phase
+       step of k_c·Ng/4096 turns per symbol. The carrier loop would take it for a frequency
+       error and pull the window up to a quarter carrier off.
+     - High
+     - The carrier loop integrates the CPE less the expected step. Cells are still derotated
+       by the full CPE. The model builds test windows by mixing down a wideband signal.
+     - Not yet: the carrier loop is not built. The rule is in the specification.
+   * - S2
+     - A data symbol misjudged as a preamble (or a missed preamble) shifts l while the
+       sequence has no gap, so the scattered-pilot comb is wrong until the next preamble.
+     - High
+     - l mod Dy is checked on every data symbol during the probe pass. A confirmed mismatch
+       corrects l and flushes.
+     - Not yet: the scattered-pilot phase check comes with acquisition.
+   * - S3
+     - A flush soon after a restart in two-dimensional mode finds pilots on only one grid
+       carrier in four.
+     - High
+     - With fewer than four consecutive data symbols since the restart, a flushed symbol is
+       estimated from its own pilots with the frequency-only filters.
+     - Not yet: needs two-dimensional mode.
+   * - S4
+     - Software clears the reserved-cell enable and rewrites S0 while released symbols with
+       the enable latched are still classed from the table.
+     - High
+     - S0 writes are accepted only while the enable is 0 and the datapath is in reset.
+       STATUS.S0_FREE shows it.
+     - ``regs_errors`` (S0 write while running and while enabled) and ``top_s0_write_enabled``.
