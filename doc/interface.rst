@@ -342,6 +342,7 @@ a section says otherwise, and "saturate" clamps to the target range.
 .. include:: datapath/fft.rst
 .. include:: datapath/pilot.rst
 .. include:: datapath/acq.rst
+.. include:: datapath/loop.rst
 .. include:: datapath/est.rst
 .. include:: datapath/eq.rst
 .. include:: datapath/fmt.rst

@@ -39,13 +39,14 @@ CONTROL = re.compile(r"\b(if|case|state|valid|ready|req|gnt|start|last|first|don
 
 # Unit directory, its test regex for the run, control and data shares of the 30 draws
 UNITS = {
-    "regs":  ("regs_.*", 2, 2),
-    "fe":    ("fe_.*", 2, 2),
-    "ts":    ("ts_.*", 2, 1),
+    "regs":  ("regs_.*", 2, 1),
+    "fe":    ("fe_.*", 1, 2),
+    "ts":    ("ts_.*", 1, 2),
     "fft":   ("fftu_.*|fft_.*", 2, 2),
     "pilot": ("pilot_.*", 1, 2),
     "acq":   ("acq_.*", 2, 1),
-    "est":   ("est_.*", 1, 2),
+    "loop":  ("loop_.*", 1, 1),
+    "est":   ("est_.*", 2, 1),
     "eq":    ("eq_.*", 1, 2),
     "fmt":   ("fmt_.*", 2, 1),
 }

@@ -1,0 +1,23 @@
+// =============================================================================
+// cpd_loop_bind.sv : binds the tracking loop checker
+// =============================================================================
+
+bind cpd_loop cpd_loop_chk u_loop_chk (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .cp_valid   (cp.valid),
+    .cp_first   (cp.first),
+    .cp_last    (cp.last),
+    .sum_valid  (sum_valid),
+    .atan_busy  (u_atan.running || u_atan.fold_valid),
+    .cpe_done   (cpe_done),
+    .cpe_angle  (cpe_angle),
+    .cpe_valid  (loop.cpe_valid),
+    .cpe        (loop.cpe),
+    .status_cpe (cfg_bus.loop_status.cpe),
+    .nco_word   (loop.nco_word),
+    .step_corr  (loop.step_corr),
+    .slip_valid (loop.slip_valid),
+    .slip_late  (loop.slip_late),
+    .loop_events(cfg_bus.loop_events)
+);

@@ -1,0 +1,114 @@
+// =============================================================================
+// cpd_loop_chk.sv : pilot stream and CPE assertions
+// =============================================================================
+
+module cpd_loop_chk
+  import cpd_pkg::*;
+  import cpd_loop_pkg::*;
+(
+    input logic                     clk,
+    input logic                     rst_n,
+    input logic                     cp_valid,
+    input logic                     cp_first,
+    input logic                     cp_last,
+    input logic                     sum_valid,
+    input logic                     atan_busy,
+    input logic                     cpe_done,
+    input phase_t                   cpe_angle,
+    input logic                     cpe_valid,
+    input phase_t                   cpe,
+    input phase_t                   status_cpe,
+    input logic signed [ NCO_W-1:0] nco_word,
+    input logic signed [STEP_W-1:0] step_corr,
+    input logic                     slip_valid,
+    input logic                     slip_late,
+    input logic        [ IRQ_W-1:0] loop_events
+);
+
+  // ---------------------------------------------------------------------------
+  // Pass tracking
+  // ---------------------------------------------------------------------------
+  logic               open;
+  logic               busy;
+  logic [COUNT_W-1:0] beats;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      open  <= 1'b0;
+      busy  <= 1'b0;
+      beats <= '0;
+    end else begin
+      if (cp_valid && (cp_first || open)) begin
+        open  <= !cp_last;
+        beats <= cp_first ? COUNT_W'(1) : beats + 1'b1;
+      end
+      if (cp_valid && cp_last && (cp_first || open)) begin
+        busy <= 1'b1;
+      end else if (cpe_done) begin
+        busy <= 1'b0;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Pilot stream
+  // ---------------------------------------------------------------------------
+  a_first_closed :
+  assert property (@(posedge clk) disable iff (!rst_n) cp_valid && cp_first |-> !open)
+  else $error("cpd_loop_chk: a pass started before the previous one ended");
+
+  a_beats_fit :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    cp_valid && open && !cp_first |-> beats < COUNT_W'(CP_SLOTS))
+  else $error("cpd_loop_chk: more pilots in a pass than store slots");
+
+  // The store is rewritten by a new pass, so passes must not overlap
+  a_no_beat_busy :
+  assert property (@(posedge clk) disable iff (!rst_n) cp_valid |-> !busy)
+  else $error("cpd_loop_chk: pilot beat while the previous CPE is in progress");
+
+  a_atan_free :
+  assert property (@(posedge clk) disable iff (!rst_n) sum_valid |-> !atan_busy)
+  else $error("cpd_loop_chk: arctangent started while busy");
+
+  // ---------------------------------------------------------------------------
+  // CPE output
+  // ---------------------------------------------------------------------------
+  a_cpe_latency :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    cp_valid && cp_last && (cp_first || open) |-> ##[1:CPE_LATENCY-1] cpe_done)
+  else $error("cpd_loop_chk: CPE later than CPE_LATENCY");
+
+  a_cpe_presented :
+  assert property (@(posedge clk) disable iff (!rst_n) cpe_done |=> cpe_valid && (cpe == $past(
+      cpe_angle
+  )) && (status_cpe == $past(
+      cpe_angle
+  )))
+  else $error("cpd_loop_chk: CPE not presented after the arctangent");
+
+  a_cpe_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    cpe_valid && !(cp_valid && cp_first) && !cpe_done |=> cpe_valid && $stable(
+      cpe
+  ))
+  else $error("cpd_loop_chk: CPE changed while held");
+
+  a_cpe_withdrawn :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    cp_valid && cp_first && !cpe_done |=> !cpe_valid)
+  else $error("cpd_loop_chk: CPE still valid after a pass started");
+
+  a_cpe_reset :
+  assert property (@(posedge clk) !rst_n |=> !cpe_valid && (cpe == '0) && (status_cpe == '0))
+  else $error("cpd_loop_chk: CPE not cleared by reset");
+
+  // ---------------------------------------------------------------------------
+  // Open loops
+  // ---------------------------------------------------------------------------
+  a_loops_open :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (nco_word == '0) && (step_corr == '0) && !slip_valid && !slip_late && (loop_events == '0))
+  else $error("cpd_loop_chk: loop correction while the loops are open");
+
+endmodule

@@ -1,0 +1,173 @@
+// =============================================================================
+// cpd_loop_atan.sv : normalized vectoring CORDIC, phase of the pilot sum
+// =============================================================================
+
+module cpd_loop_atan
+  import cpd_pkg::*;
+  import cpd_loop_pkg::*;
+(
+    input  logic   clk,
+    input  logic   rst_n,
+    input  logic   start,
+    input  sum_t   x,
+    input  sum_t   y,
+    output logic   done,
+    output phase_t angle
+);
+
+  // ---------------------------------------------------------------------------
+  // Constants
+  // ---------------------------------------------------------------------------
+  localparam int unsigned MAGNITUDE_W = SUM_W - 1;
+  localparam int unsigned SHIFT_W = $clog2(SUM_W);
+  localparam int unsigned ITER_W = $clog2(ATAN_STEPS);
+  localparam int unsigned INDEX_W = $clog2(ROTATIONS);
+  localparam int unsigned ROUND_SHIFT = ANGLE_W - PHASE_W;
+
+  typedef logic signed [WORK_W-1:0] work_t;
+  typedef logic [ANGLE_W-1:0] angle_t;
+
+  localparam angle_t HALF_TURN = angle_t'(1) << (ANGLE_W - 1);
+  localparam angle_t ROUND_HALF = angle_t'(1) << (ROUND_SHIFT - 1);
+
+  // round(atan(2^-i) / (2 pi) * 2^22)
+  localparam angle_t ATAN[ROTATIONS] = '{
+      22'd524288,
+      22'd309505,
+      22'd163534,
+      22'd83012,
+      22'd41667,
+      22'd20854,
+      22'd10430,
+      22'd5215,
+      22'd2608,
+      22'd1304,
+      22'd652,
+      22'd326,
+      22'd163,
+      22'd81,
+      22'd41,
+      22'd20,
+      22'd10,
+      22'd5
+  };
+
+  // ---------------------------------------------------------------------------
+  // Fold into the right half-plane
+  // ---------------------------------------------------------------------------
+  logic fold_valid;
+  sum_t fold_x;
+  sum_t fold_y;
+  logic fold_half;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      fold_valid <= 1'b0;
+    end else begin
+      fold_valid <= start;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (start) begin
+      fold_x    <= (x < 0) ? -x : x;
+      fold_y    <= (x < 0) ? -y : y;
+      fold_half <= (x < 0);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Normalize
+  // ---------------------------------------------------------------------------
+  logic [MAGNITUDE_W-1:0] magnitude;
+  logic [    SHIFT_W-1:0] shift;
+  logic [MAGNITUDE_W-1:0] abs_y;
+
+  assign abs_y = MAGNITUDE_W'((fold_y < 0) ? -fold_y : fold_y);
+  assign magnitude = MAGNITUDE_W'(fold_x) | abs_y;
+
+  // The highest set bit wins, so the loop runs from the bottom
+  always_comb begin
+    shift = '0;
+    for (int bit_index = 0; bit_index < MAGNITUDE_W; bit_index++) begin
+      if (magnitude[bit_index]) begin
+        shift = SHIFT_W'(MAGNITUDE_W - 1 - bit_index);
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Micro-rotations
+  // ---------------------------------------------------------------------------
+  work_t                work_x;
+  work_t                work_y;
+  angle_t               work_z;
+  logic                 zero;
+  logic                 running;
+  logic   [ ITER_W-1:0] step;
+  work_t                next_x  [ROTATIONS_PER_CLOCK+1];
+  work_t                next_y  [ROTATIONS_PER_CLOCK+1];
+  angle_t               next_z  [ROTATIONS_PER_CLOCK+1];
+  logic   [INDEX_W-1:0] index;
+
+  always_comb begin
+    next_x[0] = work_x;
+    next_y[0] = work_y;
+    next_z[0] = work_z;
+    for (int rotation = 0; rotation < ROTATIONS_PER_CLOCK; rotation++) begin
+      index = INDEX_W'(step * ROTATIONS_PER_CLOCK + rotation);
+      if (next_y[rotation] >= 0) begin
+        next_x[rotation+1] = next_x[rotation] + (next_y[rotation] >>> index);
+        next_y[rotation+1] = next_y[rotation] - (next_x[rotation] >>> index);
+        next_z[rotation+1] = next_z[rotation] + ATAN[index];
+      end else begin
+        next_x[rotation+1] = next_x[rotation] - (next_y[rotation] >>> index);
+        next_y[rotation+1] = next_y[rotation] + (next_x[rotation] >>> index);
+        next_z[rotation+1] = next_z[rotation] - ATAN[index];
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (fold_valid) begin
+      work_x <= work_t'(fold_x) <<< shift;
+      work_y <= work_t'(fold_y) <<< shift;
+      work_z <= fold_half ? HALF_TURN : '0;
+      zero   <= (magnitude == '0);
+    end else if (running) begin
+      work_x <= next_x[ROTATIONS_PER_CLOCK];
+      work_y <= next_y[ROTATIONS_PER_CLOCK];
+      work_z <= next_z[ROTATIONS_PER_CLOCK];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      running <= 1'b0;
+      step    <= '0;
+      done    <= 1'b0;
+    end else begin
+      done <= running && (step == ITER_W'(ATAN_STEPS - 1));
+      if (fold_valid) begin
+        running <= 1'b1;
+        step    <= '0;
+      end else if (running) begin
+        if (step == ITER_W'(ATAN_STEPS - 1)) begin
+          running <= 1'b0;
+        end
+        step <= step + 1'b1;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Output rounding
+  // ---------------------------------------------------------------------------
+  logic [PHASE_W-1:0] rounded;
+
+  assign rounded = PHASE_W'((work_z + ROUND_HALF) >> ROUND_SHIFT);
+
+  // A zero sum has no direction and reads as no phase error
+  assign angle   = zero ? '0 : phase_t'(rounded);
+
+endmodule

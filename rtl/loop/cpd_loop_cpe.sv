@@ -1,0 +1,226 @@
+// =============================================================================
+// cpd_loop_cpe.sv : continual-pilot store, outlier rejection and phasor sum
+// =============================================================================
+
+module cpd_loop_cpe
+  import cpd_pkg::*;
+  import cpd_loop_pkg::*;
+(
+    input  logic        clk,
+    input  logic        rst_n,
+    // continual-pilot beats
+    input  logic        cp_valid,
+    input  logic        cp_first,
+    input  logic        cp_last,
+    input  fft_sample_t cp_i,
+    input  fft_sample_t cp_q,
+    input  logic        cp_sign,
+    // phasor sum of the kept pilots
+    output logic        sum_valid,
+    output sum_t        sum_i,
+    output sum_t        sum_q
+);
+
+  // ---------------------------------------------------------------------------
+  // Beat capture
+  // ---------------------------------------------------------------------------
+  logic                      beat_valid;
+  logic                      beat_first;
+  logic                      beat_last;
+  value_t                    beat_i;
+  value_t                    beat_q;
+  power_t                    square_i;
+  power_t                    square_q;
+  logic signed [POWER_W-1:0] product_i;
+  logic signed [POWER_W-1:0] product_q;
+
+  assign product_i = cp_i * cp_i;
+  assign product_q = cp_q * cp_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      beat_valid <= 1'b0;
+    end else begin
+      beat_valid <= cp_valid;
+    end
+  end
+
+  // Removing the reference sign needs one more bit for -2^17
+  always_ff @(posedge clk) begin
+    if (cp_valid) begin
+      beat_first <= cp_first;
+      beat_last  <= cp_last;
+      beat_i     <= cp_sign ? -value_t'(cp_i) : value_t'(cp_i);
+      beat_q     <= cp_sign ? -value_t'(cp_q) : value_t'(cp_q);
+      square_i   <= power_t'(product_i);
+      square_q   <= power_t'(product_q);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Pilot store
+  // ---------------------------------------------------------------------------
+  value_t               slot_i     [CP_SLOTS];
+  value_t               slot_q     [CP_SLOTS];
+  power_t               slot_power [CP_SLOTS];
+  logic   [COUNT_W-1:0] count;
+  logic   [TOTAL_W-1:0] total;
+  logic                 collecting;
+  power_t               beat_power;
+  logic                 pass_beat;
+  logic                 store;
+  logic                 pass_end;
+  logic   [ SLOT_W-1:0] store_slot;
+
+  assign beat_power = square_i + square_q;
+  assign pass_beat = beat_valid && (beat_first || collecting);
+  assign store = pass_beat && (beat_first || (count != COUNT_W'(CP_SLOTS)));
+  assign pass_end = pass_beat && beat_last;
+  assign store_slot = beat_first ? '0 : SLOT_W'(count);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      collecting <= 1'b0;
+      count      <= '0;
+      total      <= '0;
+    end else begin
+      if (pass_beat) begin
+        collecting <= !beat_last;
+      end
+      if (store) begin
+        count <= beat_first ? COUNT_W'(1) : count + 1'b1;
+        total <= (beat_first ? '0 : total) + TOTAL_W'(beat_power);
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (store) begin
+      slot_i[store_slot]     <= beat_i;
+      slot_q[store_slot]     <= beat_q;
+      slot_power[store_slot] <= beat_power;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Rejection scan, LANES slots per clock
+  // ---------------------------------------------------------------------------
+  logic                scan_active;
+  logic [ GROUP_W-1:0] scan_group;
+  logic [ GROUP_W-1:0] last_group;
+  logic [ COUNT_W-1:0] count_less;
+  logic [FACTOR_W-1:0] factor;
+  logic [ BOUND_W-1:0] bound;
+
+  assign count_less = count - 1'b1;
+  assign last_group = GROUP_W'(count_less >> LANE_W);
+  assign factor = count + FACTOR_W'(REJECT_RATIO - 1);
+  assign bound = {total, RATIO_SHIFT'(0)};
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      scan_active <= 1'b0;
+      scan_group  <= '0;
+    end else if (pass_end) begin
+      scan_active <= 1'b1;
+      scan_group  <= '0;
+    end else if (scan_active) begin
+      if (scan_group == last_group) begin
+        scan_active <= 1'b0;
+      end
+      scan_group <= scan_group + 1'b1;
+    end
+  end
+
+  // Lane products
+  logic                  lane_valid;
+  logic                  lane_first;
+  logic                  lane_last;
+  logic   [   LANES-1:0] lane_live;
+  logic   [SCALED_W-1:0] lane_scaled[LANES];
+  value_t                lane_i     [LANES];
+  value_t                lane_q     [LANES];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      lane_valid <= 1'b0;
+    end else begin
+      lane_valid <= scan_active;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (scan_active) begin
+      lane_first <= (scan_group == '0);
+      lane_last  <= (scan_group == last_group);
+      for (int lane = 0; lane < LANES; lane++) begin
+        lane_live[lane]   <= COUNT_W'({scan_group, LANE_W'(lane)}) < count;
+        lane_scaled[lane] <= factor * slot_power[{scan_group, LANE_W'(lane)}];
+        lane_i[lane]      <= slot_i[{scan_group, LANE_W'(lane)}];
+        lane_q[lane]      <= slot_q[{scan_group, LANE_W'(lane)}];
+      end
+    end
+  end
+
+  // Kept pilots
+  logic   keep_valid;
+  logic   keep_first;
+  logic   keep_last;
+  value_t keep_i     [LANES];
+  value_t keep_q     [LANES];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      keep_valid <= 1'b0;
+    end else begin
+      keep_valid <= lane_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (lane_valid) begin
+      keep_first <= lane_first;
+      keep_last  <= lane_last;
+      for (int lane = 0; lane < LANES; lane++) begin
+        if (lane_live[lane] && (BOUND_W'(lane_scaled[lane]) <= bound)) begin
+          keep_i[lane] <= lane_i[lane];
+          keep_q[lane] <= lane_q[lane];
+        end else begin
+          keep_i[lane] <= '0;
+          keep_q[lane] <= '0;
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Phasor sum
+  // ---------------------------------------------------------------------------
+  logic signed [GROUP_SUM_W-1:0] group_i;
+  logic signed [GROUP_SUM_W-1:0] group_q;
+
+  always_comb begin
+    group_i = '0;
+    group_q = '0;
+    for (int lane = 0; lane < LANES; lane++) begin
+      group_i = group_i + GROUP_SUM_W'(keep_i[lane]);
+      group_q = group_q + GROUP_SUM_W'(keep_q[lane]);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      sum_valid <= 1'b0;
+    end else begin
+      sum_valid <= keep_valid && keep_last;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (keep_valid) begin
+      sum_i <= (keep_first ? sum_t'(0) : sum_i) + SUM_W'(group_i);
+      sum_q <= (keep_first ? sum_t'(0) : sum_q) + SUM_W'(group_q);
+    end
+  end
+
+endmodule

@@ -1,0 +1,4 @@
+rtl/loop/cpd_loop_pkg.sv
+rtl/loop/cpd_loop_cpe.sv
+rtl/loop/cpd_loop_atan.sv
+rtl/loop/cpd_loop.sv

@@ -1,0 +1,211 @@
+// =============================================================================
+// cpd_top.sv : Coping-Demod DVB-C2 inner receiver top level
+// =============================================================================
+
+module cpd_top
+  import cpd_pkg::*;
+(
+    input  logic                  clk,
+    input  logic                  rst_n,
+    input  logic [APB_ADDR_W-1:0] paddr,
+    input  logic                  psel,
+    input  logic                  penable,
+    input  logic                  pwrite,
+    input  logic [          31:0] pwdata,
+    input  logic [           3:0] pstrb,
+    input  logic [           2:0] pprot,
+    output logic [          31:0] prdata,
+    output logic                  pready,
+    output logic                  pslverr,
+    input  logic                  in_valid,
+    input  logic [      IN_W-1:0] in_i,
+    input  logic [      IN_W-1:0] in_q,
+    input  logic [ INST_ID_W-1:0] inst_id,
+    output logic                  irq,
+    output logic                  m_axis_tvalid,
+    input  logic                  m_axis_tready,
+    output logic [          31:0] m_axis_tdata,
+    output logic [          47:0] m_axis_tuser,
+    output logic                  m_axis_tlast
+);
+
+  // ---------------------------------------------------------------------------
+  // Unit connections
+  // ---------------------------------------------------------------------------
+  logic dp_rst_n;
+
+  cpd_cfg_if cfg_bus ();
+  cpd_s0_if s0_arrive ();
+  cpd_s0_if s0_emit ();
+  cpd_rdwin_if rdwin ();
+  cpd_sample_if #(.WIDTH(IN_W)) tuner ();
+  cpd_sample_if #(.WIDTH(ELEM_W)) elementary ();
+  cpd_loop_if loop ();
+  cpd_fftw_if fftw ();
+  cpd_probe_if probe ();
+  cpd_release_if release_bus ();
+  cpd_cplist_if cplist ();
+  cpd_cp_if cp ();
+  cpd_cell_if drained ();
+  cpd_class_if class_arrive ();
+  cpd_class_if class_emit ();
+  cpd_est_if estimated ();
+  cpd_eqc_if equalized ();
+
+  assign tuner.valid         = in_valid;
+  assign tuner.i             = in_i;
+  assign tuner.q             = in_q;
+
+  // ---------------------------------------------------------------------------
+  // Measurement not in this release
+  // ---------------------------------------------------------------------------
+  assign cfg_bus.meas_status = '0;
+  assign cfg_bus.meas_events = '0;
+
+  // Read windows have no memory behind them, so the register file answers PSLVERR.
+  assign rdwin.rsp_valid     = 1'b0;
+  assign rdwin.rsp_data      = '0;
+
+  // ---------------------------------------------------------------------------
+  // 1 Registers and sequencer
+  // ---------------------------------------------------------------------------
+  cpd_regs u_regs (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .paddr    (paddr),
+      .psel     (psel),
+      .penable  (penable),
+      .pwrite   (pwrite),
+      .pwdata   (pwdata),
+      .pstrb    (pstrb),
+      .pprot    (pprot),
+      .prdata   (prdata),
+      .pready   (pready),
+      .pslverr  (pslverr),
+      .inst_id  (inst_id),
+      .irq      (irq),
+      .dp_rst_n (dp_rst_n),
+      .cfg_bus  (cfg_bus.regs),
+      .s0_arrive(s0_arrive.regs),
+      .s0_emit  (s0_emit.regs),
+      .rdwin    (rdwin.regs)
+  );
+
+  // ---------------------------------------------------------------------------
+  // 2 Front end
+  // ---------------------------------------------------------------------------
+  cpd_fe u_fe (
+      .clk    (clk),
+      .rst_n  (dp_rst_n),
+      .cfg_bus(cfg_bus.fe),
+      .in     (tuner.snk),
+      .out    (elementary.src),
+      .loop   (loop.fe)
+  );
+
+  // ---------------------------------------------------------------------------
+  // 3 Time synchronizer
+  // ---------------------------------------------------------------------------
+  cpd_ts u_ts (
+      .clk    (clk),
+      .rst_n  (dp_rst_n),
+      .cfg_bus(cfg_bus.ts),
+      .in     (elementary.snk),
+      .fftw   (fftw.framer),
+      .loop   (loop.framer)
+  );
+
+  // ---------------------------------------------------------------------------
+  // 4 FFT engine
+  // ---------------------------------------------------------------------------
+  cpd_fft u_fft (
+      .clk        (clk),
+      .rst_n      (dp_rst_n),
+      .cfg_bus    (cfg_bus.fft),
+      .fftw       (fftw.fft),
+      .probe      (probe.fft),
+      .release_bus(release_bus.fft),
+      .cells      (drained.src)
+  );
+
+  // ---------------------------------------------------------------------------
+  // 5 Pilot reference generator
+  // ---------------------------------------------------------------------------
+  cpd_pilot u_pilot (
+      .clk      (clk),
+      .rst_n    (dp_rst_n),
+      .cfg_bus  (cfg_bus.pilot),
+      .arrive   (class_arrive.gen),
+      .emit     (class_emit.gen),
+      .s0_arrive(s0_arrive.reader),
+      .s0_emit  (s0_emit.reader),
+      .cplist   (cplist.gen)
+  );
+
+  // ---------------------------------------------------------------------------
+  // 6 Probe pass and release
+  // ---------------------------------------------------------------------------
+  cpd_acq #(
+      .CPE_WAIT(32)
+  ) u_acq (
+      .clk        (clk),
+      .rst_n      (dp_rst_n),
+      .cfg_bus    (cfg_bus.acq),
+      .release_bus(release_bus.acq),
+      .probe      (probe.acq),
+      .cplist     (cplist.acq),
+      .cp         (cp.acq),
+      .loop       (loop.acq)
+  );
+
+  // ---------------------------------------------------------------------------
+  // 7 Tracking loops
+  // ---------------------------------------------------------------------------
+  cpd_loop u_loop (
+      .clk    (clk),
+      .rst_n  (dp_rst_n),
+      .cfg_bus(cfg_bus.loop),
+      .cp     (cp.loop),
+      .loop   (loop.loop)
+  );
+
+  // ---------------------------------------------------------------------------
+  // 8 Channel estimator
+  // ---------------------------------------------------------------------------
+  cpd_est u_est (
+      .clk    (clk),
+      .rst_n  (dp_rst_n),
+      .cfg_bus(cfg_bus.est),
+      .cells  (drained.snk),
+      .arrive (class_arrive.est),
+      .emit   (class_emit.est),
+      .out    (estimated.src)
+  );
+
+  // ---------------------------------------------------------------------------
+  // 9 Equalizer
+  // ---------------------------------------------------------------------------
+  cpd_eq u_eq (
+      .clk  (clk),
+      .rst_n(dp_rst_n),
+      .in   (estimated.snk),
+      .out  (equalized.src)
+  );
+
+  // ---------------------------------------------------------------------------
+  // 11 Cell formatter
+  // ---------------------------------------------------------------------------
+  cpd_fmt u_fmt (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .dp_rst_n     (dp_rst_n),
+      .cfg_bus      (cfg_bus.fmt),
+      .cells        (equalized.snk),
+      .m_axis_tvalid(m_axis_tvalid),
+      .m_axis_tready(m_axis_tready),
+      .m_axis_tdata (m_axis_tdata),
+      .m_axis_tuser (m_axis_tuser),
+      .m_axis_tlast (m_axis_tlast)
+  );
+
+endmodule
