@@ -355,8 +355,8 @@ measurement units, which are not in this release.
 
 Carrier loop and the window's phase step
   Each instance mixes its own window to 0 Hz while the guard restarts every carrier's phase
-  each symbol, so a window centred on carrier k_c sees a common phase step of k_c·Ng/4096
-  turns per symbol. The CPE measured on the continual pilots is used in full to derotate the
+  each symbol, so a window centred on carrier k_c sees a common phase step of -k_c·Ng/4096
+  turns per symbol in its CPE. The CPE measured on the continual pilots is used in full to derotate the
   cells, but the carrier loop integrates the CPE less this expected step for every elapsed
   symbol. Otherwise a correctly tuned window would be pulled off by up to a quarter carrier.
 
