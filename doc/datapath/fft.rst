@@ -3,15 +3,16 @@ FFT engine datapath
 
 The FFT engine computes the forward 4096-point DFT of each framed symbol in six radix-4
 decimation-in-frequency stages, one butterfly per clock. Data is held as 18-bit two's
-complement I and Q with one block exponent per symbol. Each stage scales its input by a
+complement I and Q with one block exponent per symbol. Each stage divides its outputs by a
 power of two chosen from the peak of the whole stage input, so no stage can overflow and no
 value is ever saturated. Every step below is exact integer arithmetic, and a model that
 follows it literally reproduces the exponent, the probe responses and the drained cells bit
 for bit.
 
-Two different roundings are used. The stage scaling rounds half to even, which departs from
-the chapter's default. The twiddle product rounds half up like "round" elsewhere in this
-chapter. Half up in the stage scaling would move most bins by a few LSB.
+The butterfly sums and the twiddle products are kept exact, and each stage output is rounded
+once, half to even. This departs from the chapter's default "round", which is half up. Half up
+would gather a constant offset into the low bins, where it would lower their SQNR by several
+dB.
 
 Notation: floor(x) is the largest integer not above x, and x >> s is the arithmetic right
 shift floor(x / 2^s), so (-5) >> 2 is -2. Digit d of a position n is its base-4 digit
@@ -56,44 +57,43 @@ following steps.
 1. The peak P_t is taken as the largest of abs(Re x_t[n]) and abs(Im x_t[n]) over all 4096
    positions. The magnitude of -2^17 counts as 2^17.
 2. The right shift s_t is chosen from P_t. In stage 0 the left shift L is also chosen.
-3. The Re and Im parts of every word are scaled separately, giving the words b[n].
-4. The butterflies combine the scaled words in groups of four into the outputs y.
-5. Every output whose twiddle exponent is not 0 is multiplied by its twiddle and rounded.
-   The others pass unchanged. The results z are written as x_{t+1}.
+3. In stage 0 every word is multiplied by 2^L, giving the words b[n]. In stages 1 to 5,
+   b[n] = x_t[n].
+4. The butterflies combine the words in groups of four into the exact outputs y.
+5. Every output is multiplied by its twiddle when its twiddle exponent is not 0, divided by
+   2^(s_t) and rounded once. The results z are written as x_{t+1}.
 
-The peak P_{t+1} of the next stage is therefore taken over the words after the twiddle
-multiply. Nothing is scaled after stage 5, and its output x_6 holds the result mantissas.
+The peak P_{t+1} of the next stage is therefore taken over the rounded outputs. Nothing is
+scaled after stage 5, and its output x_6 holds the result mantissas.
 
 Stage scaling
 ~~~~~~~~~~~~~
 
-The right shift is chosen from the peak as the following table gives.
+The right shift is the smallest s_t in 0 to 3 with P_t <= T_t · 2^(s_t), or 3 when there is
+none. The limit T_t is 23,170 in stages 0 to 4 and 32,767 in stage 5, which gives the ranges
+in the following table.
 
-=================================== =======
-Peak P_t                            s_t
-=================================== =======
-P_t < 2^14                          0
-2^14 <= P_t < 2^15                  1
-2^15 <= P_t < 2^16                  2
-P_t >= 2^16                         3
-=================================== =======
+===== ============================ ============================
+s_t   Stages 0 to 4                Stage 5
+===== ============================ ============================
+0     P_t <= 23,170                P_t <= 32,767
+1     23,170 < P_t <= 46,340       32,767 < P_t <= 65,534
+2     46,340 < P_t <= 92,680       65,534 < P_t <= 131,068
+3     P_t > 92,680                 P_t > 131,068
+===== ============================ ============================
 
 The left shift L brings a small input up to the working range. It is chosen in stage 0 only,
-as the largest value in 1 to 7 with P_0 · 2^L < 2^14, or 0 when P_0 >= 2^13. A zero input
-gets L = 7, and L is 0 whenever s_0 is not 0. Stages 1 to 5 use no left shift.
+as the largest value in 0 to 7 with P_0 · 2^L <= 23,170. A zero input gets L = 7, and L is 0
+whenever s_0 is not 0. Stages 1 to 5 use no left shift.
 
-A part a of word x_t[n] is scaled to
+Rounding
+~~~~~~~~
 
-.. math::
-
-   b = R_{s_t}(a) \cdot 2^{L_t}, \qquad L_0 = L,\; L_1 = \dots = L_5 = 0
-
-where R_s divides by 2^s and rounds half to even. With v = floor(a / 2^s) and the remainder
-f = a - v · 2^s (0 <= f < 2^s), R_s(a) is v + 1 when f > 2^(s-1), or when f = 2^(s-1) and v
-is odd. Otherwise R_s(a) is v. R_0(a) is a. In shift form this is
-(a + 2^(s-1) - 1 + c) >> s, with c the bit s of a in two's complement, which is the lowest
-bit of v. Round half up is not used here because the butterflies gather its constant offset
-into the low bins, where it would lower their SQNR by several dB.
+R_k(a) divides the integer a by 2^k and rounds half to even. With v = floor(a / 2^k) and the
+remainder f = a - v · 2^k (0 <= f < 2^k), R_k(a) is v + 1 when f > 2^(k-1), or when
+f = 2^(k-1) and v is odd. Otherwise R_k(a) is v. R_0(a) is a. In shift form this is
+(a + 2^(k-1) - 1 + c) >> k, with c the bit k of a in two's complement, which is the lowest
+bit of v.
 
 The following table gives R_2 for the ties and two other values.
 
@@ -102,15 +102,13 @@ a             -10   -6    -2    2     6     10    -5    5
 R_2(a)        -2    -2    0     0     2     2     -1    1
 ============= ===== ===== ===== ===== ===== ===== ===== =====
 
-Every scaled part satisfies abs(b) <= 2^14.
-
 Butterfly
 ~~~~~~~~~
 
 Stage t combines the four positions that differ only in digit 5 - t. With G = 4^(5-t), every
-position n with dig_{5-t}(n) = 0 heads one butterfly of the scaled words b_p = b[n + pG],
-p = 0 to 3, and k = n mod G is the index of the butterfly within its group. Output y_q is
-written to position n + qG. The outputs are
+position n with dig_{5-t}(n) = 0 heads one butterfly of the words b_p = b[n + pG], p = 0 to
+3, and k = n mod G is the index of the butterfly within its group. Output y_q is written to
+position n + qG. The outputs are
 
 .. math::
 
@@ -124,27 +122,38 @@ written to position n + qG. The outputs are
    \mathrm{Im}\,y_3 &= \mathrm{Im}\,b_0 + \mathrm{Re}\,b_1 - \mathrm{Im}\,b_2 - \mathrm{Re}\,b_3
 
 which is y_1 = b_0 - j b_1 - b_2 + j b_3 and y_3 = b_0 + j b_1 - b_2 - j b_3. The sums are
-exact, and every part of y is at most 2^16 in magnitude.
+exact and fit 20-bit two's complement.
 
-Twiddle multiply
-~~~~~~~~~~~~~~~~
+Output rounding
+~~~~~~~~~~~~~~~
 
 Output q of butterfly k in stage t has the twiddle exponent e = (q · k · 4^t) mod 4096.
-Because k · 4^t < 1024, e is 0 exactly when q = 0 or k = 0. Those outputs bypass the
-multiplier and z_q = y_q. Stage 5 has G = 1 and k = 0, so none of its outputs is multiplied.
-Every other exponent is multiplied, including e = 1024 (q = 2 with k · 4^t = 512), whose
-twiddle is not exactly -j. With W^e = w_r + j w_i,
+Because k · 4^t < 1024, e is 0 exactly when q = 0 or k = 0. Those outputs are only scaled:
 
 .. math::
 
-   \mathrm{Re}\,z_q &= \left\lfloor \left( \mathrm{Re}\,y_q\, w_r - \mathrm{Im}\,y_q\, w_i
-                       + 2^{16} \right) / 2^{17} \right\rfloor \\
-   \mathrm{Im}\,z_q &= \left\lfloor \left( \mathrm{Re}\,y_q\, w_i + \mathrm{Im}\,y_q\, w_r
-                       + 2^{16} \right) / 2^{17} \right\rfloor
+   \mathrm{Re}\,z_q = R_{s_t}(\mathrm{Re}\,y_q), \qquad
+   \mathrm{Im}\,z_q = R_{s_t}(\mathrm{Im}\,y_q)
 
-The four products and both sums are exact, and nothing is rounded or truncated before the
-final shift. The rounding is half up for negative sums too, so a sum of -3 · 2^16 gives -1
-and one of -2^16 gives 0. Every part of z is at most 92,682 in magnitude.
+Stage 5 has G = 1 and k = 0, so none of its outputs is multiplied. Every other exponent is
+multiplied, including e = 1024 (q = 2 with k · 4^t = 512), whose twiddle is not exactly -j.
+With W^e = w_r + j w_i,
+
+.. math::
+
+   \mathrm{Re}\,z_q &= R_{17 + s_t}\left( \mathrm{Re}\,y_q\, w_r - \mathrm{Im}\,y_q\, w_i \right) \\
+   \mathrm{Im}\,z_q &= R_{17 + s_t}\left( \mathrm{Re}\,y_q\, w_i + \mathrm{Im}\,y_q\, w_r \right)
+
+The four products and both sums are exact, and nothing is rounded or truncated before R.
+Note that R_{17+s}(y · 2^17) equals R_s(y), so a scaled output is the same as one multiplied
+by an exact 1.0.
+
+The limits T_t keep every part of z within 131,069 in magnitude, so the 18-bit word never
+overflows. In stages 0 to 4 every part of b is at most 23,170 · 2^(s_t), so the sum inside R
+is at most 4 · 23,170 · 185,364 · 2^(s_t) in magnitude, where 185,364 is the largest
+abs(w_r) + abs(w_i) of the table. This is below (2^34 - 2^16) · 2^(s_t), and the outputs that
+are only scaled stay within 92,680. In stage 5 every part of y is at most
+4 · 32,767 · 2^(s_5), which rounds to at most 131,068.
 
 Twiddle factors
 ~~~~~~~~~~~~~~~
@@ -174,7 +183,8 @@ e          w_r          w_i
 
 The engine rebuilds every W^e from a first-octant table (e = 0 to 512) by symmetry. The table
 is generated by ``scripts/gen_twiddle.py``, which checks that the rebuilt values equal the
-formula for all 4096 exponents.
+formula for all 4096 exponents and that the largest abs(w_r) + abs(w_i) keeps the stage limit
+of 23,170 free of overflow.
 
 Result and exponent
 ~~~~~~~~~~~~~~~~~~~
@@ -209,32 +219,38 @@ bit-true model measures all 4096 bins. The following table gives the results.
 ================================================ ============ =========
 Input                                            Measured by  SQNR
 ================================================ ============ =========
-Mean of four uniform values in ±20,000           Testbench    70.2 dB
-Gaussian, standard deviation 6,553               Testbench    71.2 dB
-Full-scale QPSK, parts of 32,767 or -32,768      Testbench    70.8 dB
-Impulse of 23,170 - 23,170 j                     Testbench    80.7 dB
-Complex tone of amplitude 29,490 between bins    Testbench    59.5 dB
-Gaussian, standard deviation 7,500               Model        70.5 dB
-Gaussian, standard deviation 2,000               Model        72.4 dB
-Gaussian, standard deviation 125                 Model        73.8 dB
-Gaussian, standard deviation 5                   Model        69.8 dB
+Mean of four uniform values in ±20,000           Testbench    82.3 dB
+Gaussian, standard deviation 6,553               Testbench    79.5 dB
+Gaussian, standard deviation 3                   Testbench    77.9 dB
+Full-scale QPSK, parts of 32,767 or -32,768      Testbench    81.9 dB
+Full-scale DC, parts of 32,767 or -32,768        Testbench    exact
+Impulse of 23,170 - 23,170 j                     Testbench    86.3 dB
+Complex tone of amplitude 29,490 between bins    Testbench    68.9 dB
+Parts of ±23,170 turning by j each quarter       Testbench    75.3 dB
+Gaussian, standard deviation 7,500               Model        79.7 dB
+Gaussian, standard deviation 2,000               Model        81.6 dB
+Gaussian, standard deviation 125                 Model        81.4 dB
+Gaussian, standard deviation 5                   Model        81.6 dB
 Real tone of amplitude 30,000 on bin 7           Model        97.5 dB
 ================================================ ============ =========
 
-Note that the complex tone between bins stays below 60 dB. Its three symbols (bins 357.3,
--1201.7 and 1790.25) give 59.5 dB to 59.9 dB.
+The complex tone between bins is the lowest case. Its energy gathers into a few positions
+in the last stages, while the rounding adds noise at every position. Its three symbols (bins
+357.3, -1201.7 and 1790.25) give 68.9 dB to 69.1 dB. The input whose parts turn by j each
+quarter drives the stage 0 outputs to 131,069, the largest value the limits allow.
 
 Timing and buffers
 ~~~~~~~~~~~~~~~~~~
 
-Each stage issues 1024 butterflies on consecutive clocks and then waits nine clocks for the
-pipeline to empty, because the next shift needs the peak of the whole stage. The following
-table gives the figures seen at the ports.
+Each stage issues 1024 butterflies on consecutive clocks and then waits seven clocks until its
+last outputs are written, because the next stage reads the same single-port banks. The shift
+of the next stage is taken from the peak when its first butterfly reaches the rounding, which
+is later than the last peak update. The following table gives the figures seen at the ports.
 
 ============================================== ==================
 Quantity                                       Value
 ============================================== ==================
-Last input sample to transform-done pulse      6,200 clocks
+Last input sample to transform-done pulse      6,189 clocks
 Probe request to response                      3 clocks
 Drain rate                                     one cell per clock
 Samples per clock accepted                     at most one

@@ -14,9 +14,11 @@ import numpy as np
 N = 4096
 STAGES = 6
 TW_BITS = 17
-DATA_MAX = (1 << 17) - 1
 LEFT_MAX = 7
 EXP_OFFSET = 9
+STAGE_LIMIT = 23170
+LAST_LIMIT = 32767
+OUTPUT_LIMIT = 131069
 
 
 def round_half_away(value):
@@ -32,16 +34,17 @@ def twiddle(exponent):
     return max(-clamp, min(clamp, real)), max(-clamp, min(clamp, imag))
 
 
-def stage_shift(peak):
+def stage_shift(peak, last):
+    limit = LAST_LIMIT if last else STAGE_LIMIT
     for shift in range(3):
-        if peak < (1 << (14 + shift)):
+        if peak <= limit << shift:
             return shift
     return 3
 
 
 def left_shift_of(peak):
     left = 0
-    while left < LEFT_MAX and peak < (1 << (13 - left)):
+    while left < LEFT_MAX and peak << (left + 1) <= STAGE_LIMIT:
         left += 1
     return left
 
@@ -70,7 +73,7 @@ def transform(sample_i, sample_q):
     shifts = []
     left = left_shift_of(peak)
     for stage in range(STAGES):
-        shift = stage_shift(peak)
+        shift = stage_shift(peak, stage == STAGES - 1)
         shifts.append(shift)
         gain = left if stage == 0 else 0
         quarter = 4 ** (STAGES - 1 - stage)
@@ -81,8 +84,8 @@ def transform(sample_i, sample_q):
             if (base // quarter) % 4:
                 continue
             j = base % quarter
-            br = [round_shift(data_r[base + p * quarter], shift) << gain for p in range(4)]
-            bi = [round_shift(data_i[base + p * quarter], shift) << gain for p in range(4)]
+            br = [data_r[base + p * quarter] << gain for p in range(4)]
+            bi = [data_i[base + p * quarter] << gain for p in range(4)]
             yr = [br[0] + br[1] + br[2] + br[3],
                   br[0] + bi[1] - br[2] - bi[3],
                   br[0] - br[1] + br[2] - br[3],
@@ -94,12 +97,13 @@ def transform(sample_i, sample_q):
             for q in range(4):
                 exponent = (j * q * 4 ** stage) % N
                 if exponent == 0:
-                    zr, zi = yr[q], yi[q]
+                    zr = round_shift(yr[q], shift)
+                    zi = round_shift(yi[q], shift)
                 else:
                     wr, wi = table[exponent]
-                    zr = (yr[q] * wr - yi[q] * wi + (1 << 16)) >> 17
-                    zi = (yr[q] * wi + yi[q] * wr + (1 << 16)) >> 17
-                assert -DATA_MAX - 1 <= zr <= DATA_MAX and -DATA_MAX - 1 <= zi <= DATA_MAX
+                    zr = round_shift(yr[q] * wr - yi[q] * wi, TW_BITS + shift)
+                    zi = round_shift(yr[q] * wi + yi[q] * wr, TW_BITS + shift)
+                assert abs(zr) <= OUTPUT_LIMIT and abs(zi) <= OUTPUT_LIMIT
                 out_r[base + q * quarter] = zr
                 out_i[base + q * quarter] = zi
                 peak = max(peak, abs(zr), abs(zi))

@@ -228,6 +228,19 @@ module tb_cpd_fft_unit;
           sample_i[slot][n] = (n == 0) ? -32768 : 0;
           sample_q[slot][n] = (n == 0) ? 32767 : 0;
         end
+        // Parts turn by j each quarter, so every leg-1 output of stage 0 adds four equal
+        // words and the twiddle at 45 degrees gives the largest part the limits allow
+        5: begin
+          sample_i[slot][n] = (n / 1024 == 0 || n / 1024 == 3) ? 23170 : -23170;
+          sample_q[slot][n] = (n / 1024 < 2) ? 23170 : -23170;
+        end
+        // Complex tone between bins at 0.9 of full scale
+        6: begin
+          sample_i[slot][n] =
+              int'($floor(29490.0 * $cos(2.0 * Pi * 357.3 * n / FFT_N + 1.0) + 0.5));
+          sample_q[slot][n] =
+              int'($floor(29490.0 * $sin(2.0 * Pi * 357.3 * n / FFT_N + 1.0) + 0.5));
+        end
         default: begin
           sample_i[slot][n] = 0;
           sample_q[slot][n] = 0;
@@ -557,6 +570,17 @@ module tb_cpd_fft_unit;
     end
   endtask
 
+  // Largest stage output the scaling allows, then the tone that limits the SQNR
+  task automatic test_bound();
+    make_pattern(0, 5);
+    make_pattern(1, 6);
+    send_symbol(0, 2, 3);
+    take_result(0, 0, "fftu_bound_sqnr_db");
+    probe_first = 354;
+    send_symbol(1, 2, 3);
+    take_result(1, 8, "fftu_tone_sqnr_db");
+  endtask
+
   // Every bin probed back to back
   task automatic test_probe();
     make_symbol(0, 25000);
@@ -653,6 +677,7 @@ module tb_cpd_fft_unit;
       "overrun":      test_overrun();
       "probe":        test_probe();
       "corner":       test_corner();
+      "bound":        test_bound();
       "restart":      test_restart();
       "reset":        test_reset();
       default:        fail({"unknown test ", test_name});

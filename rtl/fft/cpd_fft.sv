@@ -100,18 +100,20 @@ module cpd_fft
   // ---------------------------------------------------------------------------
   // Transform
   // ---------------------------------------------------------------------------
-  logic                          xform_odd;
-  logic           [ SHIFT_W-1:0] xform_shift;
-  logic           [  LEFT_W-1:0] xform_left;
-  logic           [   EXP_W-1:0] xform_exponent;
-  logic                          xform_done;
-  logic                          peak_clear;
-  logic           [  PEAK_W-1:0] stage_peak;
   logic                          issue_valid;
+  logic                          issue_first;
+  logic           [ STAGE_W-1:0] issue_stage;
   logic           [         1:0] issue_rotation;
   logic           [TW_EXP_W-1:0] issue_exponent1;
   bank_addr_vec_t                issue_addr;
+  logic           [ SHIFT_W-1:0] first_shift;
+  logic           [  LEFT_W-1:0] left_shift;
+  logic                          shift_loaded;
+  logic           [ SHIFT_W-1:0] stage_shift;
+  logic           [   EXP_W-1:0] xform_exponent;
+  logic                          xform_done;
   logic                          write_valid;
+  logic                          write_odd;
   bank_addr_vec_t                write_addr;
   word_vec_t                     write_data;
   logic           [   BUF_W-1:0] xread_id;
@@ -126,15 +128,16 @@ module cpd_fft
       .start          (accept_symbol),
       .input_peak     (fill_peak),
       .issue_valid    (issue_valid),
+      .issue_first    (issue_first),
+      .issue_stage    (issue_stage),
       .issue_rotation (issue_rotation),
       .issue_exponent1(issue_exponent1),
       .issue_addr     (issue_addr),
-      .stage_odd      (xform_odd),
-      .shift          (xform_shift),
-      .left_shift     (xform_left),
+      .first_shift    (first_shift),
+      .left_shift     (left_shift),
+      .shift_loaded   (shift_loaded),
+      .stage_shift    (stage_shift),
       .exponent       (xform_exponent),
-      .stage_peak     (stage_peak),
-      .peak_clear     (peak_clear),
       .done           (xform_done)
   );
 
@@ -142,22 +145,25 @@ module cpd_fft
       .clk            (clk),
       .rst_n          (rst_n),
       .issue_valid    (issue_valid),
+      .issue_first    (issue_first),
+      .issue_stage    (issue_stage),
       .issue_rotation (issue_rotation),
       .issue_exponent1(issue_exponent1),
       .issue_addr     (issue_addr),
-      .shift          (xform_shift),
-      .left_shift     (xform_left),
+      .first_shift    (first_shift),
+      .left_shift     (left_shift),
       .read_data      (xread_data),
       .write_valid    (write_valid),
+      .write_odd      (write_odd),
       .write_addr     (write_addr),
       .write_data     (write_data),
-      .peak_clear     (peak_clear),
-      .peak           (stage_peak)
+      .shift_loaded   (shift_loaded),
+      .stage_shift    (stage_shift)
   );
 
   // Even stages read the symbol's own buffer and write the scratch
-  assign xread_id  = xform_odd ? spare_id : result_id;
-  assign xwrite_id = xform_odd ? result_id : spare_id;
+  assign xread_id  = issue_stage[0] ? spare_id : result_id;
+  assign xwrite_id = write_odd ? result_id : spare_id;
 
   always_ff @(posedge clk) begin
     xread_id_q <= xread_id;

@@ -15,99 +15,103 @@ module cpd_fft_agu
 
     // Butterfly issue, registered
     output logic                          issue_valid,
+    output logic                          issue_first,
+    output logic           [ STAGE_W-1:0] issue_stage,
     output logic           [         1:0] issue_rotation,
     output logic           [TW_EXP_W-1:0] issue_exponent1,
     output bank_addr_vec_t                issue_addr,
 
-    // Stage state
-    output logic               stage_odd,
-    output logic [SHIFT_W-1:0] shift,
+    // First-stage scaling and the block exponent
+    output logic [SHIFT_W-1:0] first_shift,
     output logic [ LEFT_W-1:0] left_shift,
+    input  logic               shift_loaded,
+    input  logic [SHIFT_W-1:0] stage_shift,
     output logic [  EXP_W-1:0] exponent,
-    input  logic [ PEAK_W-1:0] stage_peak,
-    output logic               peak_clear,
     output logic               done
 );
 
-  // Last write lands FLUSH_CYCLES after the last issue and the peak one later
-  localparam int unsigned FLUSH_CYCLES = 8;
-  localparam int unsigned FLUSH_W = 4;
+  // A stage reads the banks the stage before writes, so its first issue waits
+  // for the last write of that stage. The done pulse takes the same place.
+  localparam int unsigned WAIT_CYCLES = 7;
+  localparam int unsigned WAIT_W = 3;
 
   typedef enum logic [1:0] {
-    XF_IDLE  = 2'd0,
-    XF_RUN   = 2'd1,
-    XF_FLUSH = 2'd2
+    XF_IDLE = 2'd0,
+    XF_RUN  = 2'd1,
+    XF_WAIT = 2'd2
   } xform_state_e;
 
   xform_state_e               state;
   logic         [STAGE_W-1:0] stage;
   logic         [ BFLY_W-1:0] bfly;
-  logic         [FLUSH_W-1:0] flush_count;
+  logic         [ WAIT_W-1:0] wait_count;
   logic                       last_bfly;
   logic                       last_stage;
+  logic                       finishing;
 
   assign last_bfly  = bfly == BFLY_W'(BFLY_COUNT - 1);
   assign last_stage = stage == STAGE_W'(STAGES - 1);
-  assign stage_odd  = stage[0];
 
   // ---------------------------------------------------------------------------
   // Stage sequencer
   // ---------------------------------------------------------------------------
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      state       <= XF_IDLE;
-      bfly        <= '0;
-      stage       <= '0;
-      shift       <= '0;
-      left_shift  <= '0;
-      exponent    <= '0;
-      flush_count <= '0;
-      peak_clear  <= 1'b0;
-      done        <= 1'b0;
-    end else begin
-      peak_clear <= 1'b0;
+      state      <= XF_IDLE;
+      bfly       <= '0;
+      stage      <= '0;
+      wait_count <= '0;
+      finishing  <= 1'b0;
       done       <= 1'b0;
+    end else begin
+      finishing <= 1'b0;
+      done      <= finishing;
       unique case (state)
         XF_IDLE: begin
           if (start) begin
             state <= XF_RUN;
-            bfly <= '0;
+            bfly  <= '0;
             stage <= '0;
-            shift <= shift_of(input_peak);
-            left_shift <= left_of(input_peak);
-            exponent <= EXP_W'(LEFT_MAX) - EXP_W'(left_of(
-                input_peak
-            )) + EXP_W'(shift_of(
-                input_peak
-            ));
-            peak_clear <= 1'b1;
           end
         end
         XF_RUN: begin
           bfly <= bfly + 1'b1;
           if (last_bfly) begin
-            state       <= XF_FLUSH;
-            flush_count <= FLUSH_W'(FLUSH_CYCLES);
+            state      <= XF_WAIT;
+            wait_count <= WAIT_W'(WAIT_CYCLES - 1);
           end
         end
-        XF_FLUSH: begin
-          flush_count <= flush_count - 1'b1;
-          if (flush_count == '0) begin
+        XF_WAIT: begin
+          wait_count <= wait_count - 1'b1;
+          if (wait_count == '0) begin
             if (last_stage) begin
-              state <= XF_IDLE;
-              done  <= 1'b1;
+              state     <= XF_IDLE;
+              finishing <= 1'b1;
             end else begin
-              state      <= XF_RUN;
-              stage      <= stage + 1'b1;
-              shift      <= shift_of(stage_peak);
-              left_shift <= '0;
-              exponent   <= exponent + EXP_W'(shift_of(stage_peak));
-              peak_clear <= 1'b1;
+              state <= XF_RUN;
+              stage <= stage + 1'b1;
             end
           end
         end
         default: state <= XF_IDLE;
       endcase
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Scaling and exponent
+  // ---------------------------------------------------------------------------
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      first_shift <= '0;
+      left_shift  <= '0;
+      exponent    <= '0;
+    end else if (start && state == XF_IDLE) begin
+      first_shift <= shift_of(input_peak, 1'b0);
+      left_shift  <= left_of(input_peak);
+      exponent    <= EXP_W'(LEFT_MAX) - EXP_W'(left_of(input_peak));
+    end else if (shift_loaded) begin
+      exponent <= exponent + EXP_W'(stage_shift);
     end
   end
 
@@ -167,6 +171,8 @@ module cpd_fft_agu
   end
 
   always_ff @(posedge clk) begin
+    issue_first     <= bfly == '0;
+    issue_stage     <= stage;
     issue_rotation  <= rotation;
     issue_exponent1 <= exponent1;
     issue_addr      <= bank_addr;

@@ -11,56 +11,83 @@ module cpd_fft_bfly
 
     // Issued butterfly, one clock before its read data
     input logic                          issue_valid,
+    input logic                          issue_first,
+    input logic           [ STAGE_W-1:0] issue_stage,
     input logic           [         1:0] issue_rotation,
     input logic           [TW_EXP_W-1:0] issue_exponent1,
     input bank_addr_vec_t                issue_addr,
-    input logic           [ SHIFT_W-1:0] shift,
-    input logic           [  LEFT_W-1:0] left_shift,
-    input word_vec_t                     read_data,
+
+    // Scaling of the first stage, held for the transform
+    input logic [SHIFT_W-1:0] first_shift,
+    input logic [ LEFT_W-1:0] left_shift,
+
+    input word_vec_t read_data,
 
     // Results to the destination buffer
     output logic           write_valid,
+    output logic           write_odd,
     output bank_addr_vec_t write_addr,
     output word_vec_t      write_data,
 
-    // Peak magnitude of the results since the last clear
-    input  logic              peak_clear,
-    output logic [PEAK_W-1:0] peak
+    // Right shift of each stage, pulsed as it takes effect
+    output logic               shift_loaded,
+    output logic [SHIFT_W-1:0] stage_shift
 );
 
   localparam int unsigned LEGS = 4;
-  localparam int unsigned SUM_W = FFT_W;
-  localparam int unsigned PROD_W = SUM_W + TW_W;
-  localparam int unsigned ACC_W = PROD_W + 1;
-  localparam int unsigned BIT_INDEX_W = $clog2(FFT_W);
+  localparam int unsigned TW_HIGH_W = TW_W - TW_LOW_W;
+  localparam int unsigned HIGH_W = SUM_W + TW_HIGH_W;
+  localparam int unsigned LOW_W = SUM_W + TW_LOW_W + 1;
+  localparam int unsigned ACC_W = SUM_W + TW_W + 1;
+  localparam int unsigned ROUND_W = ACC_W - TW_FRAC;
+  localparam logic [STAGE_W-1:0] LAST_STAGE = STAGE_W'(STAGES - 1);
 
   typedef logic signed [FFT_W-1:0] data_t;
-  typedef logic signed [SCALED_W-1:0] scaled_t;
-  typedef logic signed [PROD_W-1:0] product_t;
+  typedef logic signed [SUM_W-1:0] sum_t;
+  typedef logic signed [TW_HIGH_W-1:0] tw_high_t;
+  typedef logic signed [TW_LOW_W:0] tw_low_t;
+  typedef logic signed [HIGH_W-1:0] high_t;
+  typedef logic signed [LOW_W-1:0] low_t;
   typedef logic signed [ACC_W-1:0] acc_t;
 
   // ---------------------------------------------------------------------------
   // Control delay line
   // ---------------------------------------------------------------------------
-  logic                 valid_t2;
-  logic                 valid_t3;
-  logic                 valid_t4;
-  logic                 valid_t5;
-  logic                 valid_t6;
-  logic           [1:0] rotation_t2;
-  logic           [1:0] rotation_t3;
-  logic           [1:0] rotation_t4;
-  logic           [1:0] rotation_t5;
-  logic           [1:0] rotation_t6;
-  logic                 unity_t2;
-  logic                 unity_t3;
-  logic                 unity_t4;
-  logic                 unity_t5;
-  bank_addr_vec_t       addr_t2;
-  bank_addr_vec_t       addr_t3;
-  bank_addr_vec_t       addr_t4;
-  bank_addr_vec_t       addr_t5;
-  bank_addr_vec_t       addr_t6;
+  logic                         valid_t2;
+  logic                         valid_t3;
+  logic                         valid_t4;
+  logic                         valid_t5;
+  logic                         valid_t6;
+  logic                         valid_t7;
+  logic                         first_t2;
+  logic                         first_t3;
+  logic                         first_t4;
+  logic                         first_t5;
+  logic                         first_t6;
+  logic                         first_t7;
+  logic                         first_t8;
+  logic           [STAGE_W-1:0] stage_t2;
+  logic           [STAGE_W-1:0] stage_t3;
+  logic           [STAGE_W-1:0] stage_t4;
+  logic           [STAGE_W-1:0] stage_t5;
+  logic                         odd_t6;
+  logic                         odd_t7;
+  logic           [        1:0] rotation_t2;
+  logic           [        1:0] rotation_t3;
+  logic           [        1:0] rotation_t4;
+  logic           [        1:0] rotation_t5;
+  logic           [        1:0] rotation_t6;
+  logic           [        1:0] rotation_t7;
+  logic                         unity_t2;
+  logic                         unity_t3;
+  logic                         unity_t4;
+  logic                         unity_t5;
+  bank_addr_vec_t               addr_t2;
+  bank_addr_vec_t               addr_t3;
+  bank_addr_vec_t               addr_t4;
+  bank_addr_vec_t               addr_t5;
+  bank_addr_vec_t               addr_t6;
+  bank_addr_vec_t               addr_t7;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -69,28 +96,53 @@ module cpd_fft_bfly
       valid_t4    <= 1'b0;
       valid_t5    <= 1'b0;
       valid_t6    <= 1'b0;
+      valid_t7    <= 1'b0;
       write_valid <= 1'b0;
+      first_t2    <= 1'b0;
+      first_t3    <= 1'b0;
+      first_t4    <= 1'b0;
+      first_t5    <= 1'b0;
+      first_t6    <= 1'b0;
+      first_t7    <= 1'b0;
+      first_t8    <= 1'b0;
     end else begin
       valid_t2    <= issue_valid;
       valid_t3    <= valid_t2;
       valid_t4    <= valid_t3;
       valid_t5    <= valid_t4;
       valid_t6    <= valid_t5;
-      write_valid <= valid_t6;
+      valid_t7    <= valid_t6;
+      write_valid <= valid_t7;
+      first_t2    <= issue_valid && issue_first;
+      first_t3    <= first_t2;
+      first_t4    <= first_t3;
+      first_t5    <= first_t4;
+      first_t6    <= first_t5;
+      first_t7    <= first_t6;
+      first_t8    <= first_t7;
     end
   end
 
   always_ff @(posedge clk) begin
+    stage_t2    <= issue_stage;
+    stage_t3    <= stage_t2;
+    stage_t4    <= stage_t3;
+    stage_t5    <= stage_t4;
+    odd_t6      <= stage_t5[0];
+    odd_t7      <= odd_t6;
+    write_odd   <= odd_t7;
     rotation_t2 <= issue_rotation;
     rotation_t3 <= rotation_t2;
     rotation_t4 <= rotation_t3;
     rotation_t5 <= rotation_t4;
     rotation_t6 <= rotation_t5;
+    rotation_t7 <= rotation_t6;
     addr_t2     <= issue_addr;
     addr_t3     <= addr_t2;
     addr_t4     <= addr_t3;
     addr_t5     <= addr_t4;
     addr_t6     <= addr_t5;
+    addr_t7     <= addr_t6;
   end
 
   // All three twiddles are one exactly when W^e1 is
@@ -122,64 +174,43 @@ module cpd_fft_bfly
   end
 
   // ---------------------------------------------------------------------------
-  // Unrotate and scale
+  // Unrotate and normalize
   // ---------------------------------------------------------------------------
-  data_t   leg_re      [LEGS];
-  data_t   leg_im      [LEGS];
-  scaled_t scaled_re_t3[LEGS];
-  scaled_t scaled_im_t3[LEGS];
+  logic  [LEFT_W-1:0] leg_shift;
+  data_t              leg_re_t3 [LEGS];
+  data_t              leg_im_t3 [LEGS];
 
-  // Right shift rounds half to even, so that the stage rounding adds no bias
-  // to the low bins. A left shift only comes with a zero right shift.
-  function automatic scaled_t scale(input data_t value, input logic [SHIFT_W-1:0] amount,
-                                    input logic [LEFT_W-1:0] left);
-    logic signed [FFT_W:0] rounded;
-    logic                  quotient_lsb;
-    quotient_lsb = value[BIT_INDEX_W'(amount)];
-    rounded      = (FFT_W + 1)'(value);
-    if (amount != '0) begin
-      rounded = rounded + ((FFT_W + 1)'(1) <<< (amount - 1'b1)) - 1'b1;
-      rounded = rounded + (FFT_W + 1)'(quotient_lsb);
-    end
-    return SCALED_W'(rounded >>> amount) <<< left;
-  endfunction
-
-  always_comb begin
-    for (int p = 0; p < LEGS; p++) begin
-      leg_re[p] = read_data[2'(rotation_t2+2'(p))][WORD_W-1-:FFT_W];
-      leg_im[p] = read_data[2'(rotation_t2+2'(p))][FFT_W-1:0];
-    end
-  end
+  assign leg_shift = (stage_t2 == '0) ? left_shift : '0;
 
   always_ff @(posedge clk) begin
     for (int p = 0; p < LEGS; p++) begin
-      scaled_re_t3[p] <= scale(leg_re[p], shift, left_shift);
-      scaled_im_t3[p] <= scale(leg_im[p], shift, left_shift);
+      leg_re_t3[p] <= data_t'(read_data[2'(rotation_t2+2'(p))][WORD_W-1-:FFT_W]) <<< leg_shift;
+      leg_im_t3[p] <= data_t'(read_data[2'(rotation_t2+2'(p))][FFT_W-1:0]) <<< leg_shift;
     end
   end
 
   // ---------------------------------------------------------------------------
   // Radix-4 butterfly
   // ---------------------------------------------------------------------------
-  data_t sum02_re;
-  data_t sum02_im;
-  data_t dif02_re;
-  data_t dif02_im;
-  data_t sum13_re;
-  data_t sum13_im;
-  data_t dif13_re;
-  data_t dif13_im;
-  data_t y_re_t4  [LEGS];
-  data_t y_im_t4  [LEGS];
+  sum_t sum02_re;
+  sum_t sum02_im;
+  sum_t dif02_re;
+  sum_t dif02_im;
+  sum_t sum13_re;
+  sum_t sum13_im;
+  sum_t dif13_re;
+  sum_t dif13_im;
+  sum_t y_re_t4  [LEGS];
+  sum_t y_im_t4  [LEGS];
 
-  assign sum02_re = SUM_W'(scaled_re_t3[0]) + SUM_W'(scaled_re_t3[2]);
-  assign sum02_im = SUM_W'(scaled_im_t3[0]) + SUM_W'(scaled_im_t3[2]);
-  assign dif02_re = SUM_W'(scaled_re_t3[0]) - SUM_W'(scaled_re_t3[2]);
-  assign dif02_im = SUM_W'(scaled_im_t3[0]) - SUM_W'(scaled_im_t3[2]);
-  assign sum13_re = SUM_W'(scaled_re_t3[1]) + SUM_W'(scaled_re_t3[3]);
-  assign sum13_im = SUM_W'(scaled_im_t3[1]) + SUM_W'(scaled_im_t3[3]);
-  assign dif13_re = SUM_W'(scaled_re_t3[1]) - SUM_W'(scaled_re_t3[3]);
-  assign dif13_im = SUM_W'(scaled_im_t3[1]) - SUM_W'(scaled_im_t3[3]);
+  assign sum02_re = SUM_W'(leg_re_t3[0]) + SUM_W'(leg_re_t3[2]);
+  assign sum02_im = SUM_W'(leg_im_t3[0]) + SUM_W'(leg_im_t3[2]);
+  assign dif02_re = SUM_W'(leg_re_t3[0]) - SUM_W'(leg_re_t3[2]);
+  assign dif02_im = SUM_W'(leg_im_t3[0]) - SUM_W'(leg_im_t3[2]);
+  assign sum13_re = SUM_W'(leg_re_t3[1]) + SUM_W'(leg_re_t3[3]);
+  assign sum13_im = SUM_W'(leg_im_t3[1]) + SUM_W'(leg_im_t3[3]);
+  assign dif13_re = SUM_W'(leg_re_t3[1]) - SUM_W'(leg_re_t3[3]);
+  assign dif13_im = SUM_W'(leg_im_t3[1]) - SUM_W'(leg_im_t3[3]);
 
   // y1 = d02 - j d13, y3 = d02 + j d13
   always_ff @(posedge clk) begin
@@ -194,14 +225,33 @@ module cpd_fft_bfly
   end
 
   // ---------------------------------------------------------------------------
-  // Twiddle multiply
+  // Twiddle partial products
   // ---------------------------------------------------------------------------
-  product_t prod_rr_t5[1:LEGS-1];
-  product_t prod_ii_t5[1:LEGS-1];
-  product_t prod_ri_t5[1:LEGS-1];
-  product_t prod_ir_t5[1:LEGS-1];
-  data_t    y_re_t5   [LEGS];
-  data_t    y_im_t5   [LEGS];
+  // Each product is split at twiddle bit TW_LOW_W and the halves are summed a
+  // clock later, so that no multiply has to finish within a single clock.
+  tw_high_t twiddle_re_high[1:LEGS-1];
+  tw_high_t twiddle_im_high[1:LEGS-1];
+  tw_low_t  twiddle_re_low [1:LEGS-1];
+  tw_low_t  twiddle_im_low [1:LEGS-1];
+  high_t    rr_high_t5     [1:LEGS-1];
+  high_t    ii_high_t5     [1:LEGS-1];
+  high_t    ri_high_t5     [1:LEGS-1];
+  high_t    ir_high_t5     [1:LEGS-1];
+  low_t     rr_low_t5      [1:LEGS-1];
+  low_t     ii_low_t5      [1:LEGS-1];
+  low_t     ri_low_t5      [1:LEGS-1];
+  low_t     ir_low_t5      [1:LEGS-1];
+  sum_t     y_re_t5        [    LEGS];
+  sum_t     y_im_t5        [    LEGS];
+
+  always_comb begin
+    for (int q = 1; q < LEGS; q++) begin
+      twiddle_re_high[q] = tw_high_t'(twiddle_re_t4[q] >>> TW_LOW_W);
+      twiddle_im_high[q] = tw_high_t'(twiddle_im_t4[q] >>> TW_LOW_W);
+      twiddle_re_low[q]  = tw_low_t'({1'b0, twiddle_re_t4[q][TW_LOW_W-1:0]});
+      twiddle_im_low[q]  = tw_low_t'({1'b0, twiddle_im_t4[q][TW_LOW_W-1:0]});
+    end
+  end
 
   always_ff @(posedge clk) begin
     for (int q = 0; q < LEGS; q++) begin
@@ -209,41 +259,94 @@ module cpd_fft_bfly
       y_im_t5[q] <= y_im_t4[q];
     end
     for (int q = 1; q < LEGS; q++) begin
-      prod_rr_t5[q] <= y_re_t4[q] * twiddle_re_t4[q];
-      prod_ii_t5[q] <= y_im_t4[q] * twiddle_im_t4[q];
-      prod_ri_t5[q] <= y_re_t4[q] * twiddle_im_t4[q];
-      prod_ir_t5[q] <= y_im_t4[q] * twiddle_re_t4[q];
+      rr_high_t5[q] <= HIGH_W'(y_re_t4[q]) * HIGH_W'(twiddle_re_high[q]);
+      ii_high_t5[q] <= HIGH_W'(y_im_t4[q]) * HIGH_W'(twiddle_im_high[q]);
+      ri_high_t5[q] <= HIGH_W'(y_re_t4[q]) * HIGH_W'(twiddle_im_high[q]);
+      ir_high_t5[q] <= HIGH_W'(y_im_t4[q]) * HIGH_W'(twiddle_re_high[q]);
+      rr_low_t5[q]  <= LOW_W'(y_re_t4[q]) * LOW_W'(twiddle_re_low[q]);
+      ii_low_t5[q]  <= LOW_W'(y_im_t4[q]) * LOW_W'(twiddle_im_low[q]);
+      ri_low_t5[q]  <= LOW_W'(y_re_t4[q]) * LOW_W'(twiddle_im_low[q]);
+      ir_low_t5[q]  <= LOW_W'(y_im_t4[q]) * LOW_W'(twiddle_re_low[q]);
     end
   end
 
   // ---------------------------------------------------------------------------
-  // Accumulate and round half up
+  // Product sums
   // ---------------------------------------------------------------------------
-  localparam acc_t ROUND_HALF = acc_t'(1) <<< (TW_FRAC - 1);
+  acc_t acc_re_t6[LEGS];
+  acc_t acc_im_t6[LEGS];
 
-  acc_t acc_re[1:LEGS-1];
-  acc_t acc_im[1:LEGS-1];
-  data_t z_re_t6[LEGS];
-  data_t z_im_t6[LEGS];
-
-  always_comb begin
-    for (int q = 1; q < LEGS; q++) begin
-      acc_re[q] = ACC_W'(prod_rr_t5[q]) - ACC_W'(prod_ii_t5[q]) + ROUND_HALF;
-      acc_im[q] = ACC_W'(prod_ri_t5[q]) + ACC_W'(prod_ir_t5[q]) + ROUND_HALF;
-    end
-  end
-
+  // A bypassed output enters the rounding as y * 2^TW_FRAC, exactly
   always_ff @(posedge clk) begin
-    z_re_t6[0] <= y_re_t5[0];
-    z_im_t6[0] <= y_im_t5[0];
+    acc_re_t6[0] <= ACC_W'(y_re_t5[0]) <<< TW_FRAC;
+    acc_im_t6[0] <= ACC_W'(y_im_t5[0]) <<< TW_FRAC;
     for (int q = 1; q < LEGS; q++) begin
       if (unity_t5) begin
-        z_re_t6[q] <= y_re_t5[q];
-        z_im_t6[q] <= y_im_t5[q];
+        acc_re_t6[q] <= ACC_W'(y_re_t5[q]) <<< TW_FRAC;
+        acc_im_t6[q] <= ACC_W'(y_im_t5[q]) <<< TW_FRAC;
       end else begin
-        z_re_t6[q] <= FFT_W'(acc_re[q] >>> TW_FRAC);
-        z_im_t6[q] <= FFT_W'(acc_im[q] >>> TW_FRAC);
+        acc_re_t6[q] <= ((ACC_W'(rr_high_t5[q]) - ACC_W'(ii_high_t5[q])) <<< TW_LOW_W)
+                      + ACC_W'(rr_low_t5[q]) - ACC_W'(ii_low_t5[q]);
+        acc_im_t6[q] <= ((ACC_W'(ri_high_t5[q]) + ACC_W'(ir_high_t5[q])) <<< TW_LOW_W)
+                      + ACC_W'(ri_low_t5[q]) + ACC_W'(ir_low_t5[q]);
       end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Stage shift
+  // ---------------------------------------------------------------------------
+  // A stage takes its shift from the peak when its first butterfly reaches the
+  // product sums. The seven idle clocks between stages in the sequencer make
+  // sure the last output of the stage before has entered the peak by then.
+  logic [PEAK_W-1:0] peak;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      stage_shift  <= '0;
+      shift_loaded <= 1'b0;
+    end else begin
+      shift_loaded <= first_t5;
+      if (first_t5) begin
+        stage_shift <= (stage_t5 == '0) ? first_shift : shift_of(peak, stage_t5 == LAST_STAGE);
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Round half to even
+  // ---------------------------------------------------------------------------
+  logic signed [ROUND_W-1:0] rounded_re[LEGS];
+  logic signed [ROUND_W-1:0] rounded_im[LEGS];
+  data_t                     z_re_t7   [LEGS];
+  data_t                     z_im_t7   [LEGS];
+
+  // Divides by 2^(TW_FRAC + shift), rounding ties to the even quotient
+  function automatic logic signed [ROUND_W-1:0] round_even(input acc_t value,
+                                                           input logic [SHIFT_W-1:0] shift);
+    logic [ACC_W-1:0] below_mask;
+    logic             half;
+    logic             rest;
+    logic             odd;
+    below_mask = (ACC_W'(1) << (TW_FRAC - 1 + 32'(shift))) - 1'b1;
+    half       = value[TW_FRAC-1+32'(shift)];
+    rest       = |(value & below_mask);
+    odd        = value[TW_FRAC+32'(shift)];
+    return ROUND_W'(value >>> (TW_FRAC + 32'(shift))) + ROUND_W'(half && (rest || odd));
+  endfunction
+
+  always_comb begin
+    for (int q = 0; q < LEGS; q++) begin
+      rounded_re[q] = round_even(acc_re_t6[q], stage_shift);
+      rounded_im[q] = round_even(acc_im_t6[q], stage_shift);
+    end
+  end
+
+  // Every rounded part fits the 18-bit word by the choice of the stage shift
+  always_ff @(posedge clk) begin
+    for (int q = 0; q < LEGS; q++) begin
+      z_re_t7[q] <= FFT_W'(rounded_re[q]);
+      z_im_t7[q] <= FFT_W'(rounded_im[q]);
     end
   end
 
@@ -252,9 +355,9 @@ module cpd_fft_bfly
   // ---------------------------------------------------------------------------
   always_ff @(posedge clk) begin
     for (int q = 0; q < LEGS; q++) begin
-      write_data[2'(rotation_t6+2'(q))] <= {z_re_t6[q], z_im_t6[q]};
+      write_data[2'(rotation_t7+2'(q))] <= {z_re_t7[q], z_im_t7[q]};
     end
-    write_addr <= addr_t6;
+    write_addr <= addr_t7;
   end
 
   // ---------------------------------------------------------------------------
@@ -262,13 +365,14 @@ module cpd_fft_bfly
   // ---------------------------------------------------------------------------
   localparam int unsigned MAGS = 2 * LEGS;
 
-  logic [PEAK_W-1:0] magnitude_t7 [  MAGS];
+  logic [PEAK_W-1:0] magnitude_t8 [  MAGS];
   logic [PEAK_W-1:0] pair_max     [MAGS/2];
   logic [PEAK_W-1:0] quad_max     [MAGS/4];
   logic [PEAK_W-1:0] all_max;
-  logic [PEAK_W-1:0] stage_max_t8;
-  logic              valid_t7;
+  logic [PEAK_W-1:0] stage_max_t9;
   logic              valid_t8;
+  logic              valid_t9;
+  logic              first_t9;
 
   function automatic logic [PEAK_W-1:0] magnitude(input data_t value);
     return value[FFT_W-1] ? PEAK_W'(-value) : PEAK_W'(value);
@@ -281,14 +385,14 @@ module cpd_fft_bfly
 
   always_ff @(posedge clk) begin
     for (int q = 0; q < LEGS; q++) begin
-      magnitude_t7[2*q]   <= magnitude(z_re_t6[q]);
-      magnitude_t7[2*q+1] <= magnitude(z_im_t6[q]);
+      magnitude_t8[2*q]   <= magnitude(z_re_t7[q]);
+      magnitude_t8[2*q+1] <= magnitude(z_im_t7[q]);
     end
   end
 
   always_comb begin
     for (int m = 0; m < MAGS / 2; m++) begin
-      pair_max[m] = larger(magnitude_t7[2*m], magnitude_t7[2*m+1]);
+      pair_max[m] = larger(magnitude_t8[2*m], magnitude_t8[2*m+1]);
     end
     for (int m = 0; m < MAGS / 4; m++) begin
       quad_max[m] = larger(pair_max[2*m], pair_max[2*m+1]);
@@ -297,21 +401,24 @@ module cpd_fft_bfly
   end
 
   always_ff @(posedge clk) begin
-    stage_max_t8 <= all_max;
+    stage_max_t9 <= all_max;
   end
 
+  // The first output of a stage restarts the peak
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      valid_t7 <= 1'b0;
       valid_t8 <= 1'b0;
+      valid_t9 <= 1'b0;
+      first_t9 <= 1'b0;
       peak     <= '0;
     end else begin
-      valid_t7 <= valid_t6;
       valid_t8 <= valid_t7;
-      if (peak_clear) begin
-        peak <= '0;
-      end else if (valid_t8 && stage_max_t8 > peak) begin
-        peak <= stage_max_t8;
+      valid_t9 <= valid_t8;
+      first_t9 <= first_t8;
+      if (first_t9) begin
+        peak <= stage_max_t9;
+      end else if (valid_t9 && stage_max_t9 > peak) begin
+        peak <= stage_max_t9;
       end
     end
   end

@@ -25,13 +25,19 @@ package cpd_fft_pkg;
   localparam int unsigned SHIFT_W = 2;
   localparam int unsigned LEFT_W = 3;
   localparam int unsigned LEFT_MAX = 7;  // first-stage normalization, bits
-  localparam int unsigned SCALED_W = 16;  // stage input after the shift, |b| <= 2^14
+  localparam int unsigned SUM_W = FFT_W + 2;  // butterfly output, four 18-bit parts
   localparam int unsigned TW_W = 18;  // twiddle, one at 2^TW_FRAC
   localparam int unsigned TW_FRAC = 17;
+  localparam int unsigned TW_LOW_W = 9;  // twiddle bits in the low partial product
   localparam int unsigned TW_EXP_W = 12;  // twiddle exponent e of W^e
   localparam int unsigned PEAK_W = FFT_W;
   localparam int unsigned INPUT_SHIFT = 2;  // 16-bit sample into the 18-bit word
-  localparam int unsigned HEADROOM = 14;  // stage input is scaled to |b| <= 2^14
+
+  // Stage input limits per unit of 2^shift. 4 * 23170 * (|w_r| + |w_i|) stays
+  // below 2^34 - 2^16 for every twiddle in the table, and the last stage has no
+  // twiddle, so no stage output overflows the 18-bit word.
+  localparam int unsigned STAGE_LIMIT = 23170;
+  localparam int unsigned LAST_LIMIT = 32767;
 
   typedef logic [BANK_AW-1:0] bank_addr_t;
   typedef logic [WORD_W-1:0] word_t;
@@ -69,25 +75,27 @@ package cpd_fft_pkg;
     return position;
   endfunction
 
-  // Block-floating shift from the peak magnitude of a stage input
-  function automatic logic [SHIFT_W-1:0] shift_of(input logic [PEAK_W-1:0] peak);
-    if (peak < PEAK_W'(1 << HEADROOM)) begin
+  // Block-floating shift, the least that keeps the peak within the limit
+  function automatic logic [SHIFT_W-1:0] shift_of(input logic [PEAK_W-1:0] peak, input logic last);
+    logic [PEAK_W+1:0] limit;
+    limit = last ? (PEAK_W + 2)'(LAST_LIMIT) : (PEAK_W + 2)'(STAGE_LIMIT);
+    if ((PEAK_W + 2)'(peak) <= limit) begin
       return 2'd0;
-    end else if (peak < PEAK_W'(1 << (HEADROOM + 1))) begin
+    end else if ((PEAK_W + 2)'(peak) <= limit << 1) begin
       return 2'd1;
-    end else if (peak < PEAK_W'(1 << (HEADROOM + 2))) begin
+    end else if ((PEAK_W + 2)'(peak) <= limit << 2) begin
       return 2'd2;
     end
     return 2'd3;
   endfunction
 
-  // First-stage left shift that brings a small input peak up to 2^13 or more
+  // First-stage left shift, the most that keeps a small input within the limit
   function automatic logic [LEFT_W-1:0] left_of(input logic [PEAK_W-1:0] peak);
     logic [LEFT_W-1:0] amount;
     amount = '0;
-    for (int bits = 0; bits < int'(LEFT_MAX); bits++) begin
-      if (peak < PEAK_W'(1 << (HEADROOM - 1 - bits))) begin
-        amount = LEFT_W'(bits + 1);
+    for (int bits = 1; bits <= int'(LEFT_MAX); bits++) begin
+      if ((PEAK_W + LEFT_MAX)'(peak) << bits <= (PEAK_W + LEFT_MAX)'(STAGE_LIMIT)) begin
+        amount = LEFT_W'(bits);
       end
     end
     return amount;
