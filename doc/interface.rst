@@ -220,6 +220,16 @@ reserved-cell enable is set. The enable is latched into each symbol's descriptor
 symbol is released to the drain, so a symbol's classes never change while it is in the
 block.
 
+Scattered-pilot phase check
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Every symbol that the preamble vote calls a data symbol is checked before release: the
+probe pass finds the strongest of the Dy candidate scattered-pilot combs. When two
+consecutive data symbols show the same mismatch against the counted l mod Dy, l is corrected
+and the second symbol is released with the flush flag. A data symbol misjudged as a preamble,
+or a missed preamble, therefore damages at most the two data symbols that follow it. The
+exact rule is in the acquisition section of `Datapath arithmetic`_.
+
 Reset scopes
 ------------
 
@@ -359,12 +369,6 @@ Carrier loop and the window's phase step
   turns per symbol in its CPE. The CPE measured on the continual pilots is used in full to derotate the
   cells, but the carrier loop integrates the CPE less this expected step for every elapsed
   symbol. Otherwise a correctly tuned window would be pulled off by up to a quarter carrier.
-
-Scattered-pilot phase on every data symbol
-  Unit 6 checks l mod Dy on every data symbol during the probe pass from the power of the
-  four candidate scattered-pilot combs before release. A mismatch confirmed on two symbols
-  corrects l and flushes the estimator, so a misjudged or missed preamble damages one symbol
-  only.
 
 Flush soon after a restart
   When the estimator flushes a held symbol and fewer than four consecutive data symbols have

@@ -5,8 +5,19 @@ When the FFT engine finishes a transform it holds the result for a probe pass be
 drain. The acquisition unit fetches the window's continual-pilot list from the pilot
 generator, reads each pilot bin and its two neighbours through the probe port, streams the
 pilot values to the tracking loop, and decides by a vote whether the symbol is a preamble.
-It then releases the symbol to the drain with its full descriptor. The pass takes three
-clocks per pilot plus a fixed overhead, about 113 clocks for a window with 30 pilots.
+On a data symbol it then reads every candidate scattered-pilot carrier of the window to
+check l mod Dy. It releases the symbol to the drain with its full descriptor.
+
+The pass lengths from ``done`` to ``release_bus.valid`` for a window with 30 continual
+pilots are given in the following table. They are small against the drain window of about
+26,600 clocks.
+
+================================ ============ =============
+Symbol                           GI 1/64      GI 1/128
+================================ ============ =============
+Preamble                         113 clocks   113 clocks
+Data symbol                      408 clocks   266 clocks
+================================ ============ =============
 
 Ports
 ~~~~~
@@ -43,9 +54,12 @@ A pass runs in the following steps.
 3. Each response is matched to its request 3 clocks later (``PROBE_LATENCY``). The pilot's
    own response leaves on ``cp`` one clock after it arrives.
 4. The vote of a pilot is counted 7 clocks after its upper neighbour's response.
-5. After the last vote the unit waits ``CPE_WAIT`` (8) clocks for the loop's CPE, forms the
-   descriptor and raises ``release_bus.valid``. The valid stays high with a constant
-   descriptor until ``release_bus.ready``.
+5. When the vote gives a data symbol, the comb pass starts in the clock of the last vote. It
+   issues one probe per clock for 284 grid carriers at GI 1/64 or 142 at GI 1/128 and ends
+   11 clocks after its last probe.
+6. The unit then waits ``CPE_WAIT`` (8) clocks for the loop's CPE, forms the descriptor and
+   raises ``release_bus.valid``. The valid stays high with a constant descriptor until
+   ``release_bus.ready``.
 
 The engine may signal ``done`` only while no pass is running, because it holds one result for
 probing. A bound assertion checks this.
@@ -77,6 +91,57 @@ Each pilot has one vote whatever its power, so a single strong tone (ingress on 
 3.0 (0x0300) lies between the 49/9 power ratio of a continual pilot to unit-power data and the
 ratio near 1 of an ordinary cell.
 
+Scattered-pilot comb check
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The comb check measures which of the Dy = 4 scattered-pilot combs of (21.48) the symbol
+carries. It runs on every symbol that the vote calls a data symbol and never on a preamble.
+
+Grid walk. With Dx = 12 at GI 1/64 and 24 at GI 1/128 (from ``done_desc.gi128``), the grid
+carriers are the window carriers k = ``window_start`` to ``window_start`` + 3407 with
+k mod Dx = 0, taken in ascending order. A window holds exactly 3408 / Dx of them. Grid carrier
+k belongs to comb j = (k mod 4·Dx) / Dx. Consecutive grid carriers are taken in groups of
+four from the first one, so a group holds each comb once. At GI 1/128 the 142 grid carriers
+leave a last group of two. The unit finds ``window_start`` mod 96 from the configuration without a divider, and from it
+the first grid carrier and its comb, so the walk itself is a counter.
+
+Probes. A grid carrier is probed only when Kmin <= k <= Kmax. Its bin is
+(s + 2296) mod 4096 with s = k - ``window_start`` + 96, and its power is the exact 36-bit sum
+P = I^2 + Q^2 of the probed mantissas. Notched carriers are probed like any other.
+
+Votes. Each group casts one vote for the comb of its probed carrier with the largest P. On
+equal power the earlier carrier wins. A group with no probed carrier casts no vote. With V_j
+votes for comb j, V_max the largest count, j_max its comb and V_2 the largest count among the
+other three combs, the comb is decided when
+
+.. math::
+
+   V_{max} \ge 8 \quad \mathrm{and} \quad V_{max} > 2 \cdot V_2
+
+and undecided otherwise. When several combs share V_max the result is undecided, because
+then V_2 = V_max.
+
+A vote per group makes the test independent of the signal level and lets one carrier move
+only one vote. A tone on one grid carrier, however strong, therefore cannot decide the comb,
+whereas it can dominate a plain sum of power per comb. On a clean channel the boosted pilot
+(power ratio 49/9 to unit-power data) wins nearly every group, so the true comb gets about
+71 votes at GI 1/64 and 36 at GI 1/128. Random data without pilots gives about a quarter of
+the votes to each comb. A continual pilot on a grid carrier has the power of a scattered
+pilot and can take its group's vote away from the true comb.
+
+Decision. Let l_c be the l that counting gives for the symbol (below) and
+d = (j_max - l_c) mod 4. A decided comb with d != 0 is a mismatch. A mismatch is confirmed
+when the previous released symbol was also a mismatch with the same d and the symbol's
+``seq`` is the previous ``seq`` + 1. A confirmed mismatch sets l = l_c + d (modulo 512) and
+flush = 1. A mismatch that is not confirmed is only remembered, because it may come from a damaged
+symbol. A preamble, an undecided or agreeing comb and a confirmed mismatch each clear the
+remembered one. An undecided data symbol is released
+as a data symbol with l = l_c.
+
+After a data symbol is taken for a preamble, or a preamble for a data symbol, the next data
+symbol is released with the wrong l mod 4 and the one after it is corrected, so two data
+symbols carry the wrong scattered-pilot positions into the estimator.
+
 Descriptor
 ~~~~~~~~~~
 
@@ -86,21 +151,21 @@ The release descriptor is formed in one clock from the values in the following t
 Field          Value
 ============== ==========================================================================
 ``seq``        ``done_desc.seq``
-``lidx``       0 for a preamble, otherwise l as defined below
+``lidx``       0 for a preamble, otherwise l as defined below and in the comb check
 ``preamble``   Result of the vote
 ``rc_enable``  ``cfg.rc_enable`` in the clock the descriptor is formed
 ``gi128``      ``done_desc.gi128``
 ``cpe``        ``loop.cpe`` when ``loop.cpe_valid`` is set in that clock, otherwise 0
 ``woff``       ``done_desc.woff``
 ``exponent``   ``done_exponent``
-``flush``      1 for the first symbol after the reset, or when ``seq`` is not the previous
-               symbol's ``seq`` + 1 (modulo 2^16)
+``flush``      1 for the first symbol after the reset, when ``seq`` is not the previous
+               symbol's ``seq`` + 1 (modulo 2^16), or when the comb check corrects l
 ============== ==========================================================================
 
 The data symbol index l counts data symbols. The first data symbol after the reset gets
-l = ``cfg.man_lmod`` in manual mode and l = 0 otherwise. Each further data symbol gets the
-previous l + 1, modulo 512, so l mod 4 keeps counting when l passes 511. The first data
-symbol after a preamble gets l = 0.
+l_c = ``cfg.man_lmod`` in manual mode and l_c = 0 otherwise. Each further data symbol gets
+l_c = the previous l + 1, modulo 512, so l mod 4 keeps counting when l passes 511. The first
+data symbol after a preamble gets l_c = 0. l = l_c unless the comb check corrects it.
 
 Status and events
 ~~~~~~~~~~~~~~~~~
@@ -118,30 +183,62 @@ Field              Width   Content
 ================== ======= ===============================================
 
 ``acq_events[EV_PREAMBLE]`` pulses for one clock when a preamble descriptor is formed. The
-other event bits are 0.
+other event bits are 0. A correction of l raises no event of its own. It shows as a jump in
+``lidx`` and as the flush of the corrected symbol, which the estimator reports with its FLUSH
+event. A separate acquisition event would count the same flush twice in COUNT_FLUSH.
 
-The integer-offset search and the scattered-pilot phase measurement are not in this release.
-Both will run on the held result between the vote and the release.
+The integer-offset search is not in this release. It will run on the held result between
+the vote and the release.
 
 Verification
 ~~~~~~~~~~~~
 
 The unit tests in ``dv/acq`` drive the unit with a testbench model of the probe port, the
 done and release handshake and the pilot list, with the bound checker ``cpd_acq_chk`` on.
-The bins are uniform random data with the list's pilots boosted by 7/3 on data symbols and
-left as data on preambles. The expected vote is computed from the rule above and must also
-agree with the symbol's true kind. The results are in the following table.
+The bins are uniform random data. On a symbol with continual pilots the window's CPs inside
+[Kmin, Kmax] are boosted by 7/3. On a symbol with scattered pilots the carriers of its comb
+inside the window and [Kmin, Kmax] are boosted by 7/3, and the next comb is boosted on every
+other span carrier, so a probe outside the signal would be seen. The testbench computes the
+expected vote and comb from the rules above, using absolute carrier numbers, and from them the
+whole descriptor of every symbol. It also checks that every bin is read exactly as often as the
+rules require. The scenario tests check, in addition, that every data symbol outside the
+damaged ones leaves with the l mod 4 it was sent with. The results are in the following table.
 
-=================== ====================================================================
-Test                Checks
-=================== ====================================================================
-``acq_release``     Descriptor of every symbol, ``lidx`` from ``man_lmod`` across two
-                    preambles, ``flush`` after reset, after a gap and across the 16-bit
-                    wrap, CPE capture, status, every pilot beat. Pass length 113 clocks.
-``acq_ingress``     A tone about 18 dB above the mean data power on the first pilot of
-                    preambles and data symbols. No decision changes.
-``acq_flow``        Random list gaps, ``ready`` held off, lists of 0 to 30 pilots, a reset
-                    in mid-pass and a pass from the first clocks after it.
-=================== ====================================================================
+=========================== ============================================================
+Test                        Checks
+=========================== ============================================================
+``acq_release``             Descriptor of every symbol, ``lidx`` from ``man_lmod`` across
+                            two preambles, ``flush`` after reset, after a gap and across
+                            the 16-bit wrap, CPE capture, status, every pilot beat.
+``acq_ingress``             A tone about 18 dB above the mean data power on the first
+                            pilot of preambles and data symbols. No decision changes.
+``acq_flow``                Random list gaps, ``ready`` held off, lists of 0 to 30
+                            pilots, a reset in mid-pass and a pass from the first clocks
+                            after it.
+``acq_sp_wrong_l_gi64``     A data symbol without CPs taken for a preamble, for offsets
+                            1, 2 and 3 at GI 1/64. The next symbol keeps the counted l,
+                            the one after it is corrected with ``flush``, later symbols
+                            are right without a flush.
+``acq_sp_wrong_l_gi128``    The same at GI 1/128.
+``acq_sp_missed_preamble``  A preamble that keeps its CPs is released as a data symbol
+                            with an undecided comb. Offsets 3, 2 and 1 are corrected on
+                            the second symbol after it, offset 0 needs no correction.
+``acq_sp_ingress``          A full-scale tone on one grid carrier of another comb, at
+                            1/8 of the normal signal level, on 16 symbols. No decision
+                            changes, while a plain power sum per comb would pick the
+                            tone's comb on every one of them.
+``acq_sp_noise``            Symbols with CPs but no scattered pilots are undecided and
+                            keep the counted l. A comb one step ahead in 60 % of the
+                            groups fails the ratio test. A mismatch pair broken by an
+                            undecided symbol or by a sequence gap is not acted on.
+``acq_sp_geometry``         Eight windows (``window_start`` mod 96 of 0, 5, 40, 48,
+                            64, 85 and two random), Kmin and Kmax inside and outside
+                            the window, a 181-carrier signal below the vote minimum and a
+                            signal outside the window.
+=========================== ============================================================
 
-Timing against a real FFT engine and pilot generator is not tested here.
+The guard is random per symbol where the table names none. Every test prints the pass
+length as ``FIGURE acq_probe_pass_clocks_gi64`` and ``_gi128`` and the decision statistics
+of its symbols (``acq_sp_votes_win_min``, ``acq_sp_votes_second_max`` and
+``acq_sp_undecided_ratio_max``). Timing against a real FFT engine and pilot generator is not
+tested here.

@@ -11,10 +11,18 @@ module tb_cpd_acq;
   localparam int unsigned WATCHDOG_CLOCKS = 400000;
   localparam int unsigned MAX_SYMBOLS = 64;
   localparam int unsigned MAX_ENTRIES = NUM_CP + 2;
-  localparam int unsigned PASS_LIMIT = 200;
+  localparam int unsigned PASS_LIMIT = 500;
   localparam int unsigned DATA_LEVEL = 20000;
   localparam int unsigned INGRESS_LEVEL = 120000;
+  localparam int unsigned TONE_LEVEL = 131071;
   localparam logic [15:0] THRESHOLD = 16'd768;
+  localparam carrier_t WINDOW_DEFAULT = 20'd3408;
+  localparam int unsigned MIN_VOTES = 8;
+  localparam int unsigned GROUP_MAX = 80;
+
+  // scattered-pilot arguments
+  localparam int SP_COUNTED = -2;
+  localparam int SP_NONE = -1;
 
   logic clk;
   logic rst_n;
@@ -52,18 +60,31 @@ module tb_cpd_acq;
   int unsigned ready_gap_percent;
 
   // current symbol's bins, list and expected vote
-  int          bin_i             [      FFT_N];
-  int          bin_q             [      FFT_N];
+  int          bin_i                [      FFT_N];
+  int          bin_q                [      FFT_N];
   int unsigned entry_count;
   logic        list_empty;
-  span_t       entry_span        [MAX_ENTRIES];
-  logic        entry_sign        [MAX_ENTRIES];
+  span_t       entry_span           [MAX_ENTRIES];
+  logic        entry_sign           [MAX_ENTRIES];
   logic        holding;
 
   int unsigned cp_beats;
   int unsigned cp_base;
   int unsigned max_pass_clocks;
+  int unsigned max_pass_clocks_guard[          2];
   int unsigned preamble_events;
+
+  int          data_level;
+  int          guard_select;
+  logic        expect_decided;
+  sym_desc_t   released;
+  int unsigned corrections;
+  int unsigned decided_symbols;
+  int unsigned undecided_symbols;
+  int unsigned votes_win_min;
+  int unsigned votes_second_max;
+  real         undecided_ratio_max;
+  int unsigned plain_sum_wrong;
 
   task automatic fail(input string text);
     $display("FAIL %s: %s", test_name, text);
@@ -75,8 +96,10 @@ module tb_cpd_acq;
   // ---------------------------------------------------------------------------
   localparam int unsigned LATENCY = probe.PROBE_LATENCY;
 
-  logic [LATENCY-1:0] probe_pipe_valid;
-  bin_t               probe_pipe_bin   [LATENCY];
+  logic        [LATENCY-1:0] probe_pipe_valid;
+  bin_t                      probe_pipe_bin   [LATENCY];
+  int unsigned               probe_hits       [  FFT_N];
+  int unsigned               expected_hits    [  FFT_N];
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -85,6 +108,9 @@ module tb_cpd_acq;
       probe_pipe_valid <= {probe_pipe_valid[LATENCY-2:0], probe.req};
       if (probe.req && !holding) begin
         fail("probe request while no result is held");
+      end
+      if (probe.req) begin
+        probe_hits[probe.bin] <= probe_hits[probe.bin] + 1;
       end
     end
     probe_pipe_bin[0] <= probe.bin;
@@ -191,40 +217,183 @@ module tb_cpd_acq;
   // Symbol stimulus
   // ---------------------------------------------------------------------------
 
-  // Continual pilots of a window that starts at absolute carrier 3408
-  task automatic make_list(input int unsigned count);
-    entry_count = count;
-    list_empty  = (count == 0);
-    for (int unsigned entry = 0; entry < count; entry++) begin
-      entry_span[entry] = SPAN_W'(CP_INDEX[entry] + SPAN_MARGIN);
-      entry_sign[entry] = 1'($urandom_range(1));
+  function automatic longint carrier_of(input int span);
+    return longint'(cfg_bus.cfg.window_start) - SPAN_MARGIN + span;
+  endfunction
+
+  function automatic logic in_signal(input int span);
+    longint carrier;
+    carrier = carrier_of(span);
+    return (span >= SPAN_MARGIN) && (span < SPAN_MARGIN + KL1)
+        && (carrier >= cfg_bus.cfg.kmin) && (carrier <= cfg_bus.cfg.kmax);
+  endfunction
+
+  function automatic logic is_cp(input longint carrier);
+    for (int index = 0; index < NUM_CP; index++) begin
+      if (carrier % KL1 == CP_INDEX[index]) begin
+        return 1'b1;
+      end
     end
+    return 1'b0;
+  endfunction
+
+  function automatic int span_bin(input int span);
+    return int'(BIN_W'(span + (FFT_N - SPAN_HALF)));
+  endfunction
+
+  // The window's continual pilots inside [Kmin, Kmax], cut to count entries
+  task automatic make_list(input int unsigned count);
+    entry_count = 0;
+    for (int span = SPAN_MARGIN; span < SPAN_MARGIN + KL1; span++) begin
+      if (entry_count < count && in_signal(span) && is_cp(carrier_of(span))) begin
+        entry_span[entry_count] = SPAN_W'(span);
+        entry_sign[entry_count] = 1'($urandom_range(1));
+        entry_count++;
+      end
+    end
+    list_empty = (entry_count == 0);
   endtask
 
   function automatic int random_level(input int unsigned level);
     return $signed($urandom_range(2 * level)) - $signed(level);
   endfunction
 
-  // Data cells everywhere, then the pilots boosted by 7/3 or left as data
-  task automatic make_bins(input logic preamble, input int ingress_entry);
-    int pilot_level;
-    pilot_level = (DATA_LEVEL * 7 * 816) / (3 * 1000);
-    for (int bin = 0; bin < FFT_N; bin++) begin
-      bin_i[bin] = random_level(DATA_LEVEL);
-      bin_q[bin] = random_level(DATA_LEVEL);
+  function automatic int grid_comb(input longint carrier, input logic gi128);
+    int dx;
+    dx = gi128 ? DX_1_128 : DX_1_64;
+    if (carrier % dx != 0) begin
+      return -1;
     end
-    if (!preamble) begin
+    return int'((carrier % (DY * dx)) / dx);
+  endfunction
+
+  // Data cells everywhere, then the pilots boosted by 7/3. The scattered
+  // pilots of comb sp_comb fill the signal, and a decoy comb one step away
+  // fills every other span carrier, so a probe outside the signal is seen.
+  int tone_span;
+  int split_comb;
+
+  task automatic make_bins(input logic cps_present, input int ingress_entry, input int sp_comb,
+                           input logic gi128, input logic sp_tone);
+    int pilot_level;
+    pilot_level = (data_level * 7 * 816) / (3 * 1000);
+    for (int bin = 0; bin < FFT_N; bin++) begin
+      bin_i[bin] = random_level(data_level);
+      bin_q[bin] = random_level(data_level);
+    end
+    // with split_comb set, two groups in five take their pilot from it
+    if (sp_comb >= 0) begin
+      automatic int position = 0;
+      for (int span = 0; span < SPAN_CELLS; span++) begin
+        automatic int   comb = grid_comb(carrier_of(span), gi128);
+        automatic int   bin = span_bin(span);
+        automatic int   own = sp_comb;
+        automatic logic signal = in_signal(span);
+        if (span >= SPAN_MARGIN && comb >= 0) begin
+          if (split_comb >= 0 && (position / DY) % 5 >= 3) begin
+            own = split_comb;
+          end
+          position++;
+        end
+        if (signal ? (comb == own) : (comb == (sp_comb + 1) % DY)) begin
+          bin_i[bin] = $urandom_range(1) ? -pilot_level : pilot_level;
+          bin_q[bin] = 0;
+        end
+      end
+    end
+    if (cps_present) begin
       for (int unsigned entry = 0; entry < entry_count; entry++) begin
-        automatic int bin = int'(BIN_W'(entry_span[entry] + BIN_W'(FFT_N - SPAN_HALF)));
+        automatic int bin = span_bin(entry_span[entry]);
         bin_i[bin] = entry_sign[entry] ? -pilot_level : pilot_level;
         bin_q[bin] = 0;
       end
     end
     if (ingress_entry >= 0) begin
-      automatic int bin = int'(BIN_W'(entry_span[ingress_entry] + BIN_W'(FFT_N - SPAN_HALF)));
+      automatic int bin = span_bin(entry_span[ingress_entry]);
       bin_i[bin] = INGRESS_LEVEL;
       bin_q[bin] = -int'(INGRESS_LEVEL / 2);
     end
+    // one full-scale tone on a grid carrier of another comb, away from the CPs
+    tone_span = -1;
+    if (sp_tone) begin
+      for (int attempt = 0; attempt < 10000 && tone_span < 0; attempt++) begin
+        automatic int span = $urandom_range(SPAN_MARGIN + KL1 - 1, SPAN_MARGIN);
+        automatic int comb = grid_comb(carrier_of(span), gi128);
+        if (in_signal(span) && comb >= 0 && comb != sp_comb && !is_cp(carrier_of(span))) begin
+          tone_span = span;
+        end
+      end
+      if (tone_span < 0) begin
+        fail("no carrier for the tone");
+      end else begin
+        bin_i[span_bin(tone_span)] = TONE_LEVEL;
+        bin_q[span_bin(tone_span)] = -TONE_LEVEL;
+      end
+    end
+  endtask
+
+  // Comb decision by the datapath rule, from absolute carrier numbers. The
+  // grid carriers of the window are taken in fours, each group votes for the
+  // comb of its strongest carrier inside [Kmin, Kmax].
+  int unsigned rule_votes[DY];
+  longint      plain_sum [DY];
+
+  task automatic rule_comb(input logic gi128, output logic decided, output int comb);
+    int     dx;
+    int     position;
+    longint best_power;
+    int     best_comb;
+    int     win;
+    int     second;
+    dx         = gi128 ? DX_1_128 : DX_1_64;
+    position   = 0;
+    best_comb  = -1;
+    best_power = 0;
+    for (int index = 0; index < DY; index++) begin
+      rule_votes[index] = 0;
+      plain_sum[index]  = 0;
+    end
+    for (int span = SPAN_MARGIN; span < SPAN_MARGIN + KL1; span++) begin
+      automatic longint carrier = carrier_of(span);
+      if (carrier % dx == 0) begin
+        if (in_signal(span)) begin
+          automatic int bin = span_bin(span);
+          automatic
+          longint
+          power = longint'(bin_i[bin]) * bin_i[bin] + longint'(bin_q[bin]) * bin_q[bin];
+          automatic int here = grid_comb(carrier, gi128);
+          plain_sum[here] += power;
+          if (best_comb < 0 || power > best_power) begin
+            best_comb  = here;
+            best_power = power;
+          end
+        end
+        position++;
+        if (position % DY == 0) begin
+          if (best_comb >= 0) begin
+            rule_votes[best_comb]++;
+          end
+          best_comb = -1;
+        end
+      end
+    end
+    if (best_comb >= 0) begin
+      rule_votes[best_comb]++;
+    end
+    comb = 0;
+    for (int index = 1; index < DY; index++) begin
+      if (rule_votes[index] > rule_votes[comb]) begin
+        comb = index;
+      end
+    end
+    second = 0;
+    for (int index = 0; index < DY; index++) begin
+      if (index != comb && rule_votes[index] > second) begin
+        second = rule_votes[index];
+      end
+    end
+    win = rule_votes[comb];
+    decided = (win >= MIN_VOTES) && (win > 2 * second);
   endtask
 
   // Vote by the datapath rule on the stimulus bins
@@ -254,31 +423,74 @@ module tb_cpd_acq;
   // ---------------------------------------------------------------------------
   // One symbol through done, probe pass and release
   // ---------------------------------------------------------------------------
-  lidx_t expected_lidx_next;
-  logic  expected_lidx_known;
-  logic  expected_seq_known;
-  seq_t  expected_seq_last;
+  lidx_t       expected_lidx_next;
+  logic        expected_lidx_known;
+  logic        expected_seq_known;
+  seq_t        expected_seq_last;
+  logic        expected_pending;
+  logic  [1:0] expected_pending_offset;
 
-  task automatic run_symbol(input seq_t seq, input logic truth_preamble, input int ingress_entry,
-                            input logic cpe_valid, input int unsigned list_size);
+  function automatic lidx_t counted_lidx();
+    if (expected_lidx_known) begin
+      return expected_lidx_next;
+    end
+    return LIDX_W'(cfg_bus.cfg.man_lmod);
+  endfunction
+
+  task automatic run_symbol(input seq_t seq, input logic cps_present, input int ingress_entry,
+                            input logic cpe_valid, input int unsigned list_size, input int sp_comb,
+                            input logic sp_tone);
     timing_desc_t             timing;
     logic         [EXP_W-1:0] exponent;
     sym_desc_t                expected;
     int unsigned              clocks;
     logic                     vote;
+    logic                     comb_decided;
+    int                       comb;
+    logic                     gap;
+    logic                     mismatch;
+    logic                     correct;
+    logic         [      1:0] offset;
+    lidx_t                    counted;
 
+    timing.seq   = seq;
+    timing.woff  = WOFF_W'($urandom_range(4095));
+    timing.gi128 = (guard_select < 0) ? 1'($urandom_range(1)) : 1'(guard_select);
+    exponent     = EXP_W'($urandom_range(31));
+
+    if (sp_comb == SP_COUNTED) begin
+      sp_comb = cps_present ? int'(counted_lidx() % DY) : SP_NONE;
+    end
     make_list(list_size);
-    make_bins(truth_preamble, ingress_entry);
+    make_bins(cps_present, ingress_entry, sp_comb, timing.gi128, sp_tone);
     vote = expected_preamble();
-    if (!list_empty && vote !== truth_preamble) begin
-      fail($sformatf(
-           "seq %0d: the rule votes %0d on a symbol that is %0d", seq, vote, truth_preamble));
+    // A vote over fewer than four pilots can go either way on a preamble, and
+    // there only the rule is checked
+    if (entry_count >= 4 && vote !== !cps_present) begin
+      fail($sformatf("seq %0d: the rule votes %0d with CPs present %0d", seq, vote, cps_present));
+    end
+    rule_comb(timing.gi128, comb_decided, comb);
+
+    // every bin the pass should read, once
+    for (int bin = 0; bin < FFT_N; bin++) begin
+      probe_hits[bin]    = 0;
+      expected_hits[bin] = 0;
+    end
+    if (!list_empty) begin
+      for (int unsigned entry = 0; entry < entry_count; entry++) begin
+        for (int step = -1; step <= 1; step++) begin
+          expected_hits[int'(BIN_W'(span_bin(entry_span[entry])+step))]++;
+        end
+      end
+    end
+    if (!vote) begin
+      for (int span = 0; span < SPAN_CELLS; span++) begin
+        if (in_signal(span) && grid_comb(carrier_of(span), timing.gi128) >= 0) begin
+          expected_hits[span_bin(span)]++;
+        end
+      end
     end
 
-    timing.seq            = seq;
-    timing.woff           = WOFF_W'($urandom_range(4095));
-    timing.gi128          = 1'($urandom_range(1));
-    exponent              = EXP_W'($urandom_range(31));
     current_seq           = seq;
     cp_base               = cp_beats;
     cfg_bus.cfg.rc_enable = 1'($urandom_range(1));
@@ -292,30 +504,81 @@ module tb_cpd_acq;
     release_bus.done_desc     = timing;
     release_bus.done_exponent = exponent;
     @(negedge clk);
-    release_bus.done          = 1'b0;
-    release_bus.done_desc     = '0;
+    release_bus.done = 1'b0;
+    release_bus.done_desc = '0;
     release_bus.done_exponent = '0;
 
     // expected descriptor
-    expected.seq              = seq;
-    expected.preamble         = vote;
-    expected.rc_enable        = cfg_bus.cfg.rc_enable;
-    expected.gi128            = timing.gi128;
-    expected.cpe              = cpe_valid ? loop.cpe : '0;
-    expected.woff             = timing.woff;
-    expected.exponent         = exponent;
-    expected.flush            = !expected_seq_known || (seq != expected_seq_last + 1'b1);
-    if (vote) begin
-      expected.lidx = '0;
-    end else if (expected_lidx_known) begin
-      expected.lidx = expected_lidx_next;
-    end else begin
-      expected.lidx = LIDX_W'(cfg_bus.cfg.man_lmod);
-    end
+    gap = !expected_seq_known || (seq != expected_seq_last + 1'b1);
+    counted = vote ? '0 : counted_lidx();
+    offset = 2'(comb) - counted[1:0];
+    mismatch = !vote && comb_decided && (offset != 2'd0);
+    correct = mismatch && expected_pending && (expected_pending_offset == offset) && !gap;
+    expected.seq = seq;
+    expected.preamble = vote;
+    expected.rc_enable = cfg_bus.cfg.rc_enable;
+    expected.gi128 = timing.gi128;
+    expected.cpe = cpe_valid ? loop.cpe : '0;
+    expected.woff = timing.woff;
+    expected.exponent = exponent;
+    expected.flush = gap || correct;
+    expected.lidx = correct ? counted + LIDX_W'(offset) : counted;
     expected_lidx_known = 1'b1;
     expected_lidx_next = vote ? '0 : expected.lidx + 1'b1;
     expected_seq_known = 1'b1;
     expected_seq_last = seq;
+    expected_pending = mismatch && !correct;
+    expected_pending_offset = offset;
+
+    // decision figures
+    if (vote) begin
+      preambles_sent++;
+    end
+    if (correct) begin
+      corrections++;
+    end
+    if (!vote) begin
+      automatic int unsigned second = 0;
+      for (int index = 0; index < DY; index++) begin
+        if (index != comb && rule_votes[index] > second) begin
+          second = rule_votes[index];
+        end
+      end
+      if (comb_decided) begin
+        decided_symbols++;
+        if (rule_votes[comb] < votes_win_min) begin
+          votes_win_min = rule_votes[comb];
+        end
+        if (second > votes_second_max) begin
+          votes_second_max = second;
+        end
+      end else begin
+        undecided_symbols++;
+        if (second > 0 && real'(rule_votes[comb]) / second > undecided_ratio_max) begin
+          undecided_ratio_max = real'(rule_votes[comb]) / second;
+        end
+      end
+      if (sp_comb >= 0) begin
+        automatic int plain = 0;
+        for (int index = 1; index < DY; index++) begin
+          if (plain_sum[index] > plain_sum[plain]) begin
+            plain = index;
+          end
+        end
+        if (plain != sp_comb) begin
+          plain_sum_wrong++;
+        end
+        if (expect_decided && !(comb_decided && comb == sp_comb)) begin
+          fail($sformatf(
+               "seq %0d: the rule gives comb %0d decided %0d for comb %0d",
+               seq,
+               comb,
+               comb_decided,
+               sp_comb
+               ));
+        end
+      end
+    end
 
     // release
     clocks = 1;
@@ -330,8 +593,24 @@ module tb_cpd_acq;
     if (list_gap_percent == 0 && clocks > max_pass_clocks) begin
       max_pass_clocks = clocks;
     end
+    if (list_gap_percent == 0 && clocks > max_pass_clocks_guard[timing.gi128]) begin
+      max_pass_clocks_guard[timing.gi128] = clocks;
+    end
     if (release_bus.desc !== expected) begin
       fail($sformatf("seq %0d: descriptor %p, expected %p", seq, release_bus.desc, expected));
+    end
+    released = release_bus.desc;
+    for (int bin = 0; bin < FFT_N; bin++) begin
+      if (probe_hits[bin] != expected_hits[bin]) begin
+        fail($sformatf(
+             "seq %0d: bin %0d read %0d times, expected %0d",
+             seq,
+             bin,
+             probe_hits[bin],
+             expected_hits[bin]
+             ));
+        break;
+      end
     end
     if (cp_beats - cp_base != (list_empty ? 0 : entry_count)) begin
       fail($sformatf("seq %0d: %0d CP beats for %0d pilots", seq, cp_beats - cp_base, entry_count));
@@ -363,6 +642,7 @@ module tb_cpd_acq;
     rst_n = 1'b0;
     expected_lidx_known = 1'b0;
     expected_seq_known = 1'b0;
+    expected_pending = 1'b0;
     repeat (4) @(negedge clk);
     rst_n = 1'b1;
     @(negedge clk);
@@ -373,17 +653,119 @@ module tb_cpd_acq;
   // ---------------------------------------------------------------------------
   int unsigned preambles_sent;
 
-  task automatic symbol(input seq_t seq, input logic preamble, input int ingress_entry = -1,
-                        input logic cpe_valid = 1'b0, input int unsigned list_size = NUM_CP);
-    run_symbol(seq, preamble, ingress_entry, cpe_valid, list_size);
-    if (preamble) begin
-      preambles_sent++;
+  // ---------------------------------------------------------------------------
+  // Symbol server
+  // ---------------------------------------------------------------------------
+
+  // Every symbol runs through this one call of run_symbol, so the simulator
+  // does not expand the task at each call site of the tests.
+  logic        request_pending;
+  seq_t        request_seq;
+  logic        request_cps;
+  int          request_ingress;
+  logic        request_cpe;
+  int unsigned request_list;
+  int          request_sp;
+  logic        request_tone;
+
+  initial begin
+    request_pending = 1'b0;
+    forever begin
+      wait (request_pending);
+      run_symbol(request_seq, request_cps, request_ingress, request_cpe, request_list, request_sp,
+                 request_tone);
+      request_pending = 1'b0;
     end
+  end
+
+  task automatic submit(input seq_t seq, input logic cps_present, input int ingress_entry,
+                        input logic cpe_valid, input int unsigned list_size, input int sp_comb,
+                        input logic sp_tone);
+    request_seq     = seq;
+    request_cps     = cps_present;
+    request_ingress = ingress_entry;
+    request_cpe     = cpe_valid;
+    request_list    = list_size;
+    request_sp      = sp_comb;
+    request_tone    = sp_tone;
+    request_pending = 1'b1;
+    wait (!request_pending);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Transmitted frame
+  // ---------------------------------------------------------------------------
+  typedef enum {
+    TX_DATA,      // CPs and scattered pilots
+    TX_PREAMBLE,  // neither
+    TX_SPOILED,   // data symbol whose CPs are lost
+    TX_MISSED,    // preamble that shows CPs
+    TX_NOISE,     // data symbol whose scattered pilots are lost
+    TX_SPLIT      // data symbol, three groups in five on the comb after its own
+  } tx_kind_e;
+
+  int unsigned tx_l;
+  seq_t        tx_seq;
+
+  task automatic window(input carrier_t start, input longint low, input longint high);
+    cfg_bus.cfg.window_start = start;
+    cfg_bus.cfg.kmin         = CARRIER_W'(low);
+    cfg_bus.cfg.kmax         = CARRIER_W'(high);
+    apply_reset();
+    tx_l   = cfg_bus.cfg.man_lmod;
+    tx_seq = '0;
+  endtask
+
+  // One symbol of the frame. With check set, a data symbol must leave with
+  // the l mod Dy it was sent with.
+  task automatic tx_symbol(input tx_kind_e kind, input logic check = 1'b1);
+    int unsigned l;
+    l = tx_l;
+    split_comb = (kind == TX_SPLIT) ? int'(l % DY) : -1;
+    if (kind == TX_SPLIT) begin
+      l = l + 1;
+    end
+    submit(tx_seq, kind inside {TX_DATA, TX_MISSED, TX_NOISE, TX_SPLIT}, -1, 1'b0, NUM_CP,
+           (kind inside {TX_DATA, TX_SPOILED, TX_SPLIT}) ? int'(l % DY) : SP_NONE, 1'b0);
+    split_comb = -1;
+    l = tx_l;
+    tx_seq++;
+    tx_l = (kind == TX_PREAMBLE || kind == TX_MISSED) ? 0 : tx_l + 1;
+    if (check && (kind inside {TX_DATA, TX_NOISE, TX_SPLIT}) && released.lidx[1:0] != 2'(l)) begin
+      fail($sformatf("seq %0d: l mod 4 is %0d, sent %0d", released.seq, released.lidx[1:0], l % DY
+           ));
+    end
+  endtask
+
+  task automatic expect_flush(input logic value);
+    if (released.flush !== value) begin
+      fail($sformatf("seq %0d: flush %0d, expected %0d", released.seq, released.flush, value));
+    end
+  endtask
+
+  task automatic symbol(input seq_t seq, input logic preamble, input int ingress_entry = -1,
+                        input logic cpe_valid = 1'b0, input int unsigned list_size = NUM_CP,
+                        input int sp_comb = SP_COUNTED, input logic sp_tone = 1'b0);
+    submit(seq, !preamble, ingress_entry, cpe_valid, list_size, sp_comb, sp_tone);
   endtask
 
   initial begin
     errors                         = 0;
     max_pass_clocks                = 0;
+    max_pass_clocks_guard          = '{0, 0};
+    data_level                     = DATA_LEVEL;
+    expect_decided                 = 1'b1;
+    released                       = '0;
+    corrections                    = 0;
+    decided_symbols                = 0;
+    undecided_symbols              = 0;
+    votes_win_min                  = GROUP_MAX;
+    votes_second_max               = 0;
+    undecided_ratio_max            = 0.0;
+    plain_sum_wrong                = 0;
+    tx_l                           = 0;
+    split_comb                     = -1;
+    tx_seq                         = '0;
     preambles_sent                 = 0;
     holding                        = 1'b0;
     list_gap_percent               = 0;
@@ -402,6 +784,9 @@ module tb_cpd_acq;
     loop.slip_late                 = 1'b0;
     cfg_bus.cfg                    = '0;
     cfg_bus.cfg.enable             = 1'b1;
+    cfg_bus.cfg.window_start       = WINDOW_DEFAULT;
+    cfg_bus.cfg.kmin               = WINDOW_DEFAULT;
+    cfg_bus.cfg.kmax               = WINDOW_DEFAULT + KL1 - 1;
     cfg_bus.cfg.manual             = 1'b1;
     cfg_bus.cfg.man_lmod           = 2'd2;
     cfg_bus.cfg.preamble_threshold = THRESHOLD;
@@ -409,6 +794,9 @@ module tb_cpd_acq;
     cfg_bus.loops_open             = 1'b1;
     if (!$value$plusargs("test=%s", test_name)) begin
       test_name = "acq_release";
+    end
+    if (!$value$plusargs("gi128=%d", guard_select)) begin
+      guard_select = -1;
     end
     apply_reset();
 
@@ -466,6 +854,7 @@ module tb_cpd_acq;
         holding = 1'b0;
         expected_lidx_known = 1'b0;
         expected_seq_known = 1'b0;
+        expected_pending = 1'b0;
         @(negedge clk);
         rst_n = 1'b1;
         if (release_bus.valid || probe.req || cplist.ready) begin
@@ -477,6 +866,157 @@ module tb_cpd_acq;
         list_gap_percent = 0;
         symbol(16'd20, 1'b0);
         symbol(16'd21, 1'b0);
+      end
+      // a data symbol with lost CPs taken for a preamble, three offsets
+      "acq_sp_wrong_l": begin
+        window(WINDOW_DEFAULT, WINDOW_DEFAULT, WINDOW_DEFAULT + KL1 - 1);
+        for (int round = 0; round < 3; round++) begin
+          automatic int offset = (round + 1) % DY;
+          tx_symbol(TX_PREAMBLE);
+          repeat (round) tx_symbol(TX_DATA);
+          tx_symbol(TX_SPOILED, 1'b0);
+          tx_symbol(TX_DATA, 1'b0);
+          if (released.lidx[1:0] != 2'd0 || released.flush) begin
+            fail($sformatf("seq %0d: corrected on the first mismatch", released.seq));
+          end
+          tx_symbol(TX_DATA);
+          expect_flush(1'b1);
+          for (int n = 0; n < 4; n++) begin
+            tx_symbol(TX_DATA);
+            expect_flush(1'b0);
+          end
+          if (offset == 0) begin
+            fail("round without an offset");
+          end
+        end
+        tx_symbol(TX_PREAMBLE);
+        tx_symbol(TX_DATA);
+        expect_flush(1'b0);
+        tx_symbol(TX_DATA);
+        if (corrections != 3) begin
+          fail($sformatf("%0d corrections for 3", corrections));
+        end
+      end
+      // a preamble that keeps its CPs counts as data, offsets 3, 2, 1 and 0
+      "acq_sp_missed_preamble": begin
+        window(WINDOW_DEFAULT, WINDOW_DEFAULT, WINDOW_DEFAULT + KL1 - 1);
+        for (int round = 0; round < 4; round++) begin
+          automatic int offset = (DY - (round + 1) % DY) % DY;
+          tx_symbol(TX_PREAMBLE);
+          repeat (round) tx_symbol(TX_DATA);
+          tx_symbol(TX_MISSED, 1'b0);
+          if (released.preamble || released.lidx[1:0] != 2'(round)) begin
+            fail($sformatf("seq %0d: missed preamble left as %p", released.seq, released));
+          end
+          tx_symbol(TX_DATA, offset == 0);
+          expect_flush(1'b0);
+          tx_symbol(TX_DATA);
+          expect_flush(offset != 0);
+          for (int n = 0; n < 3; n++) begin
+            tx_symbol(TX_DATA);
+            expect_flush(1'b0);
+          end
+        end
+        if (corrections != 3) begin
+          fail($sformatf("%0d corrections for 3", corrections));
+        end
+      end
+      // one full-scale tone on another comb at a low signal level
+      "acq_sp_ingress": begin
+        window(WINDOW_DEFAULT, WINDOW_DEFAULT, WINDOW_DEFAULT + KL1 - 1);
+        data_level = DATA_LEVEL / 8;
+        for (int n = 0; n < 16; n++) begin
+          submit(tx_seq, 1'b1, (n % 4 == 3) ? 0 : -1, 1'b0, NUM_CP, int'(tx_l % DY), 1'b1);
+          if (released.lidx[1:0] != 2'(tx_l) || released.flush != (n == 0)) begin
+            fail($sformatf("seq %0d: tone moved the comb, %p", released.seq, released));
+          end
+          tx_seq++;
+          tx_l++;
+        end
+        if (corrections != 0) begin
+          fail($sformatf("%0d corrections", corrections));
+        end
+      end
+      // no scattered pilots, a broken pair of mismatches, a gap between them
+      "acq_sp_noise": begin
+        window(WINDOW_DEFAULT, WINDOW_DEFAULT, WINDOW_DEFAULT + KL1 - 1);
+        for (int n = 0; n < 8; n++) begin
+          tx_symbol(TX_NOISE);
+        end
+        // a comb ahead by one in 60 % of the groups is below the ratio
+        expect_decided = 1'b0;
+        for (int n = 0; n < 4; n++) begin
+          tx_symbol(TX_SPLIT);
+        end
+        expect_decided = 1'b1;
+        if (undecided_symbols != 12) begin
+          fail($sformatf("%0d of 12 symbols undecided", undecided_symbols));
+        end
+        // mismatch, undecided, mismatch, mismatch
+        tx_symbol(TX_PREAMBLE);
+        tx_symbol(TX_DATA);
+        tx_symbol(TX_SPOILED, 1'b0);
+        tx_symbol(TX_DATA, 1'b0);
+        tx_symbol(TX_NOISE, 1'b0);
+        tx_symbol(TX_DATA, 1'b0);
+        expect_flush(1'b0);
+        tx_symbol(TX_DATA);
+        expect_flush(1'b1);
+        // mismatch, dropped symbol, mismatch, mismatch
+        tx_symbol(TX_PREAMBLE);
+        tx_symbol(TX_SPOILED, 1'b0);
+        tx_symbol(TX_DATA, 1'b0);
+        tx_seq++;
+        tx_l++;
+        tx_symbol(TX_DATA, 1'b0);
+        expect_flush(1'b1);
+        tx_symbol(TX_DATA);
+        expect_flush(1'b1);
+        tx_symbol(TX_DATA);
+        expect_flush(1'b0);
+        if (corrections != 2) begin
+          fail($sformatf("%0d corrections for 2", corrections));
+        end
+      end
+      // window origins, Kmin and Kmax inside the window, a narrow signal
+      "acq_sp_geometry": begin
+        longint starts[8];
+        longint lows[8];
+        longint highs[8];
+        logic decides[8];
+        starts = '{3408, 100000, 480005, 1045000, 0, 0, 777781, 96};
+        for (int index = 0; index < 8; index++) begin
+          if (starts[index] == 0) begin
+            starts[index] = $urandom_range(1045000, 96);
+          end
+          lows[index]    = starts[index];
+          highs[index]   = starts[index] + KL1 - 1;
+          decides[index] = 1'b1;
+        end
+        lows[2]    = starts[2] + 700;
+        highs[2]   = starts[2] + 2900;
+        lows[4]    = starts[4] - 500;
+        highs[4]   = starts[4] + 1500;
+        lows[5]    = starts[5] + 2000;
+        highs[5]   = starts[5] + 4000;
+        lows[6]    = starts[6] + 1000;
+        highs[6]   = starts[6] + 1180;
+        decides[6] = 1'b0;
+        lows[7]    = starts[7] + KL1 + 10;
+        highs[7]   = starts[7] + KL1 + 900;
+        decides[7] = 1'b0;
+        for (int index = 0; index < 8; index++) begin
+          cfg_bus.cfg.man_lmod = 2'(index);
+          expect_decided = decides[index];
+          window(carrier_t'(starts[index]), lows[index], highs[index]);
+          // a signal without CPs cannot show a preamble, so it gets none
+          for (int n = 0; n < 10; n++) begin
+            tx_symbol((n == 5 && decides[index]) ? TX_PREAMBLE : TX_DATA);
+          end
+        end
+        if (corrections != 0) begin
+          fail($sformatf("%0d corrections", corrections));
+        end
       end
       default: begin
         fail($sformatf("unknown test %s", test_name));
@@ -492,6 +1032,25 @@ module tb_cpd_acq;
       if (max_pass_clocks > PASS_LIMIT) begin
         fail($sformatf("probe pass took %0d clocks", max_pass_clocks));
       end
+    end
+    for (int guard = 0; guard < 2; guard++) begin
+      if (max_pass_clocks_guard[guard] > 0) begin
+        $display("FIGURE acq_probe_pass_clocks_gi%0d %0d", guard ? 128 : 64,
+                 max_pass_clocks_guard[guard]);
+      end
+    end
+    $display("FIGURE acq_sp_corrections %0d", corrections);
+    $display("FIGURE acq_sp_decided_symbols %0d", decided_symbols);
+    $display("FIGURE acq_sp_undecided_symbols %0d", undecided_symbols);
+    if (decided_symbols > 0) begin
+      $display("FIGURE acq_sp_votes_win_min %0d", votes_win_min);
+      $display("FIGURE acq_sp_votes_second_max %0d", votes_second_max);
+    end
+    if (undecided_symbols > 0) begin
+      $display("FIGURE acq_sp_undecided_ratio_max %0.2f", undecided_ratio_max);
+    end
+    if (test_name == "acq_sp_ingress") begin
+      $display("FIGURE acq_sp_plain_sum_wrong %0d", plain_sum_wrong);
     end
     if (errors == 0) begin
       $display("TEST PASS %s", test_name);

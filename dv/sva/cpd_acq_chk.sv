@@ -11,6 +11,12 @@ module cpd_acq_chk
     input logic      rst_n,
     input logic      idle,
     input logic      listing,
+    input logic      combing,
+    input logic      preamble,
+    input logic      decide,
+    input logic      correct,
+    input logic      comb_tag_valid,
+    input logic      comb_tag_probed,
     input logic      done,
     input logic      release_valid,
     input logic      release_ready,
@@ -58,8 +64,8 @@ module cpd_acq_chk
   // Probe port and CP list
   // ---------------------------------------------------------------------------
   a_probe_in_pass :
-  assert property (@(posedge clk) disable iff (!rst_n) probe_req |-> listing)
-  else $error("cpd_acq_chk: probe request outside the list phase");
+  assert property (@(posedge clk) disable iff (!rst_n) probe_req |-> listing || combing)
+  else $error("cpd_acq_chk: probe request outside the list and comb phases");
 
   // Clocks since reset, so requests cut by a reset are not expected back
   int unsigned run_clocks;
@@ -104,5 +110,22 @@ module cpd_acq_chk
   a_cp_before_release :
   assert property (@(posedge clk) disable iff (!rst_n) release_valid |-> !cp_valid)
   else $error("cpd_acq_chk: CP beat after the release");
+
+  // ---------------------------------------------------------------------------
+  // Comb check
+  // ---------------------------------------------------------------------------
+  a_comb_data_only :
+  assert property (@(posedge clk) disable iff (!rst_n) combing |-> !preamble)
+  else $error("cpd_acq_chk: comb pass on a symbol voted a preamble");
+
+  a_comb_response :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    comb_tag_valid && comb_tag_probed |-> rsp_valid)
+  else $error("cpd_acq_chk: comb probe response missing");
+
+  a_correct_flush :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    decide && correct |=> release_valid && release_desc.flush && !release_desc.preamble)
+  else $error("cpd_acq_chk: corrected symbol released without a flush");
 
 endmodule

@@ -1,2 +1,3 @@
 rtl/acq/cpd_acq_vote.sv
+rtl/acq/cpd_acq_comb.sv
 rtl/acq/cpd_acq.sv

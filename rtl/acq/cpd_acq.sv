@@ -31,8 +31,9 @@ module cpd_acq
     ST_IDLE    = 3'd0,
     ST_LIST    = 3'd1,
     ST_VOTE    = 3'd2,
-    ST_CPE     = 3'd3,
-    ST_RELEASE = 3'd4
+    ST_COMB    = 3'd3,
+    ST_CPE     = 3'd4,
+    ST_RELEASE = 3'd5
   } state_e;
 
   state_e                    state;
@@ -46,6 +47,9 @@ module cpd_acq
   logic                      probe_busy;
   logic                      vote_done;
   logic                      pass_probed;
+  logic                      preamble;
+  logic                      comb_start;
+  logic                      comb_done;
   logic         [WAIT_W-1:0] wait_count;
   logic                      decide;
   logic                      release_taken;
@@ -71,8 +75,13 @@ module cpd_acq
         ST_VOTE: begin
           // An empty list issues no probe, so no vote will land
           if (vote_done || !pass_probed) begin
-            state      <= ST_CPE;
+            state      <= preamble ? ST_CPE : ST_COMB;
             wait_count <= '0;
+          end
+        end
+        ST_COMB: begin
+          if (comb_done) begin
+            state <= ST_CPE;
           end
         end
         ST_CPE: begin
@@ -169,15 +178,15 @@ module cpd_acq
     end
   end
 
+  bin_t cp_bin;
+
   always_comb begin
     unique case (entry_role)
-      ROLE_BELOW: probe.bin = entry_bin - 1'b1;
-      ROLE_ABOVE: probe.bin = entry_bin + 1'b1;
-      default:    probe.bin = entry_bin;
+      ROLE_BELOW: cp_bin = entry_bin - 1'b1;
+      ROLE_ABOVE: cp_bin = entry_bin + 1'b1;
+      default:    cp_bin = entry_bin;
     endcase
   end
-
-  assign probe.req = entry_valid;
 
   // ---------------------------------------------------------------------------
   // Responses and vote
@@ -216,34 +225,98 @@ module cpd_acq
   );
 
   // ---------------------------------------------------------------------------
+  // Scattered-pilot comb and probe port
+  // ---------------------------------------------------------------------------
+  logic       comb_req;
+  bin_t       comb_bin;
+  logic       comb_decided;
+  logic [1:0] comb_measured;
+
+  cpd_acq_comb #(
+      .LATENCY(probe.PROBE_LATENCY)
+  ) u_comb (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .start       (comb_start),
+      .gi128       (timing.gi128),
+      .window_start(cfg_bus.cfg.window_start),
+      .kmin        (cfg_bus.cfg.kmin),
+      .kmax        (cfg_bus.cfg.kmax),
+      .probe_req   (comb_req),
+      .probe_bin   (comb_bin),
+      .rsp_valid   (probe.rsp_valid),
+      .rsp_i       (probe.rsp_i),
+      .rsp_q       (probe.rsp_q),
+      .done        (comb_done),
+      .decided     (comb_decided),
+      .comb        (comb_measured)
+  );
+
+  assign comb_start = (state == ST_VOTE) && (vote_done || !pass_probed) && !preamble;
+
+  // The two passes never overlap, so the port is shared by a plain mux
+  assign probe.req  = entry_valid || comb_req;
+  assign probe.bin  = entry_valid ? cp_bin : comb_bin;
+
+  // ---------------------------------------------------------------------------
   // Symbol decision
   // ---------------------------------------------------------------------------
 
-  // A symbol is a preamble when fewer than half of its pilots pass. With no
-  // pilot in the window there is nothing to vote on, so it stays a data symbol.
-  logic  preamble;
   logic  lidx_known;
   lidx_t lidx_next;
+  lidx_t lidx_counted;
   lidx_t lidx;
   logic  seq_known;
   seq_t  seq_last;
+  logic  seq_gap;
   logic  flush;
 
+  // A symbol is a preamble when fewer than half of its pilots pass. With no
+  // pilot in the window there is nothing to vote on, so it stays a data symbol.
   assign preamble = (cp_count != '0) && ({pass_count, 1'b0} < {1'b0, cp_count});
 
   always_comb begin
     if (preamble) begin
-      lidx = '0;
+      lidx_counted = '0;
     end else if (lidx_known) begin
-      lidx = lidx_next;
+      lidx_counted = lidx_next;
     end else if (cfg_bus.cfg.manual) begin
-      lidx = LIDX_W'(cfg_bus.cfg.man_lmod);
+      lidx_counted = LIDX_W'(cfg_bus.cfg.man_lmod);
     end else begin
-      lidx = '0;
+      lidx_counted = '0;
     end
   end
 
-  assign flush = !seq_known || (timing.seq != seq_last + 1'b1);
+  assign seq_gap = !seq_known || (timing.seq != seq_last + 1'b1);
+
+  // ---------------------------------------------------------------------------
+  // Comb check
+  // ---------------------------------------------------------------------------
+
+  // A mismatch is acted on only when the next symbol, with no gap in the
+  // sequence, repeats it with the same offset. l then moves by that offset,
+  // so the frame count stays in step with the measured comb.
+  logic       mismatch;
+  logic [1:0] comb_offset;
+  logic       pending;
+  logic [1:0] pending_offset;
+  logic       correct;
+
+  assign comb_offset = comb_measured - lidx_counted[1:0];
+  assign mismatch = !preamble && comb_decided && (comb_offset != '0);
+  assign correct = mismatch && pending && (pending_offset == comb_offset) && !seq_gap;
+  assign lidx = correct ? lidx_counted + LIDX_W'(comb_offset) : lidx_counted;
+  assign flush = seq_gap || correct;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      pending        <= 1'b0;
+      pending_offset <= '0;
+    end else if (decide) begin
+      pending        <= mismatch && !correct;
+      pending_offset <= comb_offset;
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
