@@ -80,7 +80,7 @@ power exceeds the threshold times the mean power of its two neighbours:
 
 .. math::
 
-   \mathrm{pass} \iff 512 \cdot P_b > T \cdot (P_{b-1} + P_{b+1})
+   \mathrm{pass} \Leftrightarrow 512 \cdot P_b > T \cdot (P_{b-1} + P_{b+1})
 
 where T is ``cfg.preamble_threshold`` read as unsigned Q8.8. The products are exact (45 and
 53 bits). With n pilots in the list and m of them passing, the symbol is a preamble when
