@@ -8,7 +8,7 @@ PYTHON     ?= python3
 BUILD      := build
 JOBS       ?= $(shell nproc)
 
-.PHONY: ci all lint elab test model-test unit-test mutants mutants-draw synth help
+.PHONY: ci all lint elab test docs model-test unit-test mutants mutants-draw synth help
 
 all: lint elab test
 
@@ -35,7 +35,11 @@ elab:
 # -----------------------------------------------------------------------------
 # Tests: model self-test, unit and top-level simulations
 # -----------------------------------------------------------------------------
-test: model-test unit-test
+test: docs model-test unit-test
+
+# Documents render without warnings
+docs:
+	$(PYTHON) -c "import sys, docutils.core as d; [d.publish_string(open(f).read(), source_path=f, writer_name='html', settings_overrides={'halt_level': 2, 'report_level': 2}) for f in sys.argv[1:]]" doc/interface.rst doc/design_review.rst doc/model.rst
 
 model-test:
 	$(PYTHON) dv/model/selftest.py
