@@ -464,7 +464,8 @@ module cpd_regs
   end
 
   assign shadow_load = !dp_rst_n_q && !run_next;
-  assign dp_rst_n    = dp_rst_n_q;
+  // Gated with the hard reset so the units are in reset from the first edge
+  assign dp_rst_n    = rst_n && dp_rst_n_q;
 
   // ---------------------------------------------------------------------------
   // Sequencer

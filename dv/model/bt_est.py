@@ -1,0 +1,337 @@
+# =============================================================================
+# bt_est.py : bit-true channel estimator, frequency-only mode
+# =============================================================================
+
+import importlib.util
+import math
+import os
+
+import numpy as np
+
+from . import c2
+from . import regs
+
+LS_SCALE = 56174                 # 3/7 at 2^17
+SLOPE_K = {48: 87381, 96: 43691}  # 2^22 / P
+SLOPE_PILOTS = 5
+CORDIC_ANGLES = (8192, 4836, 2555, 1297, 651, 326, 163, 81, 41, 20, 10, 5, 3, 1, 1)
+PHASES = 96
+TAPS = 16
+CENTRE = 7
+GROUPS = 75
+MAX_EXP_STEP = 2
+NVAR_MAX = (1 << 32) - 1
+
+
+# -----------------------------------------------------------------------------
+# Helpers and tables
+# -----------------------------------------------------------------------------
+def rnd(x, s):
+    """Divide by 2^s, round half away from zero."""
+    x = np.asarray(x, dtype=np.int64)
+    mag = (np.abs(x) + (1 << (s - 1))) >> s
+    return np.where(x < 0, -mag, mag)
+
+
+def sat(x, width):
+    return np.clip(x, -(1 << (width - 1)), (1 << (width - 1)) - 1)
+
+
+def sine_table():
+    return np.array([int(math.floor(math.sin(n * math.pi / 512) * (1 << 16) + 0.5))
+                     for n in range(257)], dtype=np.int64)
+
+
+def filter_table():
+    """rows[c][f][t] for class c, row f = 0..48, from the generator the section names."""
+    path = os.path.join(regs.ROOT, "scripts", "gen_est_filters.py")
+    spec = importlib.util.spec_from_file_location("gen_est_filters", path)
+    module = importlib.util.module_from_spec(spec)
+    spec.loader.exec_module(module)
+    return np.array([module.filter_rows(c) for c in range(4)], dtype=np.int64)
+
+
+_SINE = sine_table()
+_ROWS = None
+
+
+def rows():
+    global _ROWS
+    if _ROWS is None:
+        _ROWS = filter_table()
+    return _ROWS
+
+
+def rotate(x_i, x_q, p):
+    """x * exp(+j*2*pi*p/2^16) for 18-bit pairs, element-wise."""
+    x_i = np.asarray(x_i, dtype=np.int64)
+    x_q = np.asarray(x_q, dtype=np.int64)
+    p = np.asarray(p, dtype=np.int64) % (1 << 16)
+    quad = p >> 14
+    n = (p >> 6) & 0xFF
+    r = p & 0x3F
+    t = 25736 * r
+    s_n = _SINE[n]
+    s_c = _SINE[256 - n]
+    big_c = s_c - ((t * s_n + (1 << 27)) >> 28)
+    big_d = s_n + ((t * s_c + (1 << 27)) >> 28)
+    c = np.select([quad == 0, quad == 1, quad == 2], [big_c, -big_d, -big_c], big_d)
+    d = np.select([quad == 0, quad == 1, quad == 2], [big_d, big_c, -big_d], -big_c)
+    y_i = sat(rnd(x_i * c - x_q * d, 16), 18)
+    y_q = sat(rnd(x_i * d + x_q * c, 16), 18)
+    return y_i, y_q
+
+
+def angle(x, y):
+    """Vectoring CORDIC of the phase-step sum, turns * 2^16, signed."""
+    x = int(x)
+    y = int(y)
+    z = 0
+    if x < 0:
+        x, y, z = -x, -y, 32768
+    for i, step in enumerate(CORDIC_ANGLES):
+        if y >= 0:
+            x, y, z = x + (y >> i), y - (x >> i), z + step
+        else:
+            x, y, z = x - (y >> i), y + (x >> i), z - step
+    z %= 1 << 16
+    return z - (1 << 16) if z >= (1 << 15) else z
+
+
+def phase_step(pil_i, pil_q, left):
+    """Phase advance per grid interval going outwards, from up to five end pilots."""
+    n = min(len(pil_i), SLOPE_PILOTS)
+    if n < 2:
+        return 0
+    sel = slice(0, n) if left else slice(len(pil_i) - n, len(pil_i))
+    a_i = [int(v) for v in pil_i[sel]]
+    a_q = [int(v) for v in pil_q[sel]]
+    u_i = 0
+    u_q = 0
+    for j in range(n - 1):
+        # L_j * conj(L_(j+1))
+        u_i += a_i[j] * a_i[j + 1] + a_q[j] * a_q[j + 1]
+        u_q += a_q[j] * a_i[j + 1] - a_i[j] * a_q[j + 1]
+    if not left:
+        u_q = -u_q
+    if u_i == 0 and u_q == 0:
+        return 0
+    return angle(u_i, u_q)
+
+
+# -----------------------------------------------------------------------------
+# Estimator state across symbols
+# -----------------------------------------------------------------------------
+class Estimator:
+    def __init__(self, cfg):
+        self.cfg = cfg
+        self.held = None                # Y' of the CPs of the last data symbol
+        self.held_exp = 0               # E_h
+        self.state_exp = 0              # E_s
+        self.group = [None] * GROUPS
+        self.glob = None
+
+    def _align_states(self, exponent):
+        """Step 1: bring the noise states to the scale of a symbol with this exponent."""
+        shift = self.state_exp - exponent
+        self.state_exp = exponent
+        states = self.group + [self.glob]
+        if all(v is None for v in states):
+            return
+        if abs(shift) > MAX_EXP_STEP:
+            self.group = [None] * GROUPS
+            self.glob = None
+            return
+
+        def scale(v):
+            if v is None:
+                return None
+            if shift >= 0:
+                return min(NVAR_MAX, v << (2 * shift))
+            return v >> (-2 * shift)
+
+        self.group = [scale(v) for v in self.group]
+        self.glob = scale(self.glob)
+
+    def _nvar_of(self):
+        """(nvar, nvar_exp) per span cell from the current states."""
+        value = np.zeros(c2.SPAN_CELLS, dtype=np.int64)
+        for s in range(c2.SPAN_CELLS):
+            g = self.group[s // 48]
+            v = g if g is not None else self.glob
+            value[s] = 0 if v is None else max(1, v)
+        mant = np.zeros_like(value)
+        expo = np.zeros_like(value)
+        for s, v in enumerate(value.tolist()):
+            e_v = max(0, v.bit_length() - 1 - 15) if v > 0 else 0
+            mant[s] = v >> e_v
+            expo[s] = e_v
+        return mant, expo
+
+    def symbol(self, desc, y_i, y_q, cls, sign):
+        """One symbol's output fields over the span (dict of arrays)."""
+        cfg = self.cfg
+        s = np.arange(c2.SPAN_CELLS)
+        y_i = np.asarray(y_i, dtype=np.int64)
+        y_q = np.asarray(y_q, dtype=np.int64)
+        if desc["preamble"]:
+            win = (s >= c2.SPAN_MARGIN) & (s < c2.SPAN_MARGIN + c2.KL1)
+            zero = np.zeros(c2.SPAN_CELLS, dtype=np.int64)
+            return {"i": y_i, "q": y_q, "h_i": zero, "h_q": zero, "nvar": zero,
+                    "nvar_exp": zero, "cls": np.where(win, c2.CLS_DATA, c2.CLS_MARGIN)}
+        exponent = desc["exponent"]
+        self._align_states(exponent)
+        nvar, nvar_exp = self._nvar_of()
+        if desc["flush"]:
+            self.held = None
+
+        # settings
+        gi128 = desc["gi128"]
+        period = 96 if gi128 else 48
+        dx = 24 if gi128 else 12
+        fclass = min(cfg.get("man_fclass", 0), 3) if cfg.get("fclass_force", 0) else 0
+        ng = c2.guard_len(gi128)
+        tau = (ng // 8) * (4 - fclass)
+        k0 = cfg["window_start"] - c2.SPAN_MARGIN
+        g0 = (k0 - dx * (desc["lidx"] % 4)) % period
+
+        # input derotation
+        m = s - c2.SPAN_HALF
+        p_in = -(desc.get("cpe", 0) + 16 * ((desc.get("woff", 0) * m) % 4096))
+        if np.any(p_in % (1 << 16)):
+            yd_i, yd_q = rotate(y_i, y_q, p_in)
+        else:
+            yd_i, yd_q = y_i.copy(), y_q.copy()
+
+        # least-squares values at pilots
+        sgn = np.where(np.asarray(sign) == 1, -1, 1)
+        l_i = sgn * rnd(LS_SCALE * yd_i, 17)
+        l_q = sgn * rnd(LS_SCALE * yd_q, 17)
+
+        # live cells and segments, margins included
+        k = k0 + s
+        live = (k >= cfg["kmin"]) & (k <= cfg["kmax"])
+        edge_carriers = {cfg["kmin"], cfg["kmax"]}
+        for start, stop in cfg.get("notches", []):
+            live &= ~((k >= start) & (k <= stop))
+            edge_carriers.update((start - 1, stop + 1))
+        edges = np.diff(np.concatenate([[0], live.astype(int), [0]]))
+        seg_a = np.where(edges == 1)[0]
+        seg_b = np.where(edges == -1)[0] - 1
+
+        h_i = np.zeros(c2.SPAN_CELLS, dtype=np.int64)
+        h_q = np.zeros(c2.SPAN_CELLS, dtype=np.int64)
+        table = rows()[fclass]
+
+        def centre_phase(x):
+            return 16 * ((tau * (np.asarray(x, dtype=np.int64) - 1800)) % 4096)
+
+        def pos(n):
+            return n * period - g0
+
+        for a, b in zip(seg_a.tolist(), seg_b.tolist()):
+            q_f = -(-(a + g0) // period)
+            q_l = (b + g0) // period
+            edge_a = int(k[a]) in edge_carriers
+            edge_b = int(k[b]) in edge_carriers
+            has_grid = q_l >= q_f
+            if edge_a:
+                left = (l_i[a], l_q[a])
+            elif has_grid:
+                left = (l_i[pos(q_f)], l_q[pos(q_f)])
+            elif edge_b:
+                left = (l_i[b], l_q[b])
+            else:
+                left = (0, 0)
+            if edge_b:
+                right = (l_i[b], l_q[b])
+            elif has_grid:
+                right = (l_i[pos(q_l)], l_q[pos(q_l)])
+            elif edge_a:
+                right = (l_i[a], l_q[a])
+            else:
+                right = (0, 0)
+
+            # anchor positions
+            if edge_a:
+                left_pos = a
+            elif has_grid:
+                left_pos = pos(q_f)
+            else:
+                left_pos = b
+            if edge_b:
+                right_pos = b
+            elif has_grid:
+                right_pos = pos(q_l)
+            else:
+                right_pos = a
+
+            inner = np.arange(q_f, q_l + 1)
+            pil_i = l_i[pos(inner)] if has_grid else np.zeros(0, dtype=np.int64)
+            pil_q = l_q[pos(inner)] if has_grid else np.zeros(0, dtype=np.int64)
+            theta_left = phase_step(pil_i, pil_q, True)
+            theta_right = phase_step(pil_i, pil_q, False)
+
+            grid = np.arange(q_f - 8, q_l + 9)
+            x = pos(grid)
+            seq_i = np.empty(len(grid), dtype=np.int64)
+            seq_q = np.empty(len(grid), dtype=np.int64)
+            extra = np.zeros(len(grid), dtype=np.int64)
+            slope_k = SLOPE_K[period]
+            for idx, n in enumerate(grid.tolist()):
+                if n < q_f:
+                    seq_i[idx], seq_q[idx] = left
+                    dist = abs(int(x[idx]) - left_pos)
+                    extra[idx] = (theta_left * dist * slope_k + (1 << 21)) >> 22
+                elif n > q_l:
+                    seq_i[idx], seq_q[idx] = right
+                    dist = abs(int(x[idx]) - right_pos)
+                    extra[idx] = (theta_right * dist * slope_k + (1 << 21)) >> 22
+                else:
+                    seq_i[idx], seq_q[idx] = l_i[pos(n)], l_q[pos(n)]
+            seq_i, seq_q = rotate(seq_i, seq_q, centre_phase(x) + extra)
+
+            cells = np.arange(a, b + 1)
+            q = (cells + g0) // period
+            d = (cells + g0) % period
+            f = d * PHASES // period
+            first = q - 7 - (q_f - 8)
+            tap_idx = first[:, None] + np.arange(TAPS)[None, :]
+            taps_i = seq_i[tap_idx]
+            taps_q = seq_q[tap_idx]
+            flip = f > 48
+            coef = table[np.where(flip, PHASES - f, f)]
+            coef = np.where(flip[:, None], coef[:, ::-1], coef)
+            e_i = sat(rnd(np.sum(coef * taps_i, axis=1), 14), 18)
+            e_q = sat(rnd(np.sum(coef * taps_q, axis=1), 14), 18)
+            r_i, r_q = rotate(e_i, e_q, -centre_phase(cells))
+            h_i[cells] = r_i
+            h_q[cells] = r_q
+
+        # noise variance from CP residuals, held values aligned to this exponent
+        cp = np.where(np.asarray(cls) == c2.CLS_CP)[0]
+        values = (yd_i[cp], yd_q[cp])
+        step = self.held_exp - exponent
+        if self.held is not None and abs(step) <= MAX_EXP_STEP:
+            if len(self.held[0]) != len(cp):
+                raise RuntimeError("CP count changed between data symbols")
+            if step >= 0:
+                held_i = self.held[0] << step
+                held_q = self.held[1] << step
+            else:
+                held_i = rnd(self.held[0], -step)
+                held_q = rnd(self.held[1], -step)
+            for n, sp in enumerate(cp.tolist()):
+                di = int(values[0][n]) - int(held_i[n])
+                dq = int(values[1][n]) - int(held_q[n])
+                e = min(NVAR_MAX, (di * di + dq * dq) >> 1)
+                g = sp // 48
+                old = self.group[g]
+                self.group[g] = e if old is None else old + ((e - old) >> 2)
+                old = self.glob
+                self.glob = e if old is None else old + ((e - old) >> 4)
+        self.held = values
+        self.held_exp = exponent
+
+        return {"i": yd_i, "q": yd_q, "h_i": h_i, "h_q": h_q, "nvar": nvar,
+                "nvar_exp": nvar_exp, "cls": np.asarray(cls)}

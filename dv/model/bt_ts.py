@@ -1,0 +1,159 @@
+# =============================================================================
+# bt_ts.py : bit-true framer, manual timing
+# =============================================================================
+
+import numpy as np
+
+from . import c2
+
+
+def frame_manual(o_i, o_q, man_timing, gi128, max_symbols=None):
+    """Useful parts of every complete symbol: list of (seq, i[4096], q[4096])."""
+    ts = c2.FFT_N + c2.guard_len(gi128)
+    out = []
+    seq = 0
+    while True:
+        start = man_timing + seq * ts
+        if start + c2.FFT_N > len(o_i):
+            break
+        if max_symbols is not None and seq >= max_symbols:
+            break
+        out.append((seq, np.asarray(o_i[start:start + c2.FFT_N]),
+                    np.asarray(o_q[start:start + c2.FFT_N])))
+        seq += 1
+    return out
+
+
+# -----------------------------------------------------------------------------
+# Guard correlator
+# -----------------------------------------------------------------------------
+CORDIC_ANGLES = (131072, 77376, 40884, 20753, 10417, 5213, 2607, 1304,
+                 652, 326, 163, 81, 41, 20, 10, 5)
+CORDIC_GAIN = 39797
+DELAY = 4096
+
+
+def reduce8(x):
+    return np.clip((np.asarray(x, dtype=np.int64) + 128) >> 8, -128, 127)
+
+
+def cordic(x, y):
+    """Vectoring CORDIC on arrays: (M, a) with a signed turns * 2^16."""
+    x = np.asarray(x, dtype=np.int64).copy()
+    y = np.asarray(y, dtype=np.int64).copy()
+    neg = x < 0
+    x[neg] = -x[neg]
+    y[neg] = -y[neg]
+    z = np.where(neg, 1 << 19, 0).astype(np.int64)
+    for i, step in enumerate(CORDIC_ANGLES):
+        up = y >= 0
+        x_new = np.where(up, x + (y >> i), x - (y >> i))
+        y_new = np.where(up, y - (x >> i), y + (x >> i))
+        z = np.where(up, z + step, z - step)
+        x, y = x_new, y_new
+    mag = (x * CORDIC_GAIN) >> 16
+    ang = (((z + 8) % (1 << 20)) >> 4)
+    ang = np.where(ang >= (1 << 15), ang - (1 << 16), ang)
+    return mag, ang
+
+
+def correlate(o_i, o_q, ng):
+    """Metric inputs of every sample n >= 4096: dict of arrays indexed by n."""
+    r_i = reduce8(o_i)
+    r_q = reduce8(o_q)
+    n_all = len(r_i)
+    c_re = np.zeros(n_all, dtype=np.int64)
+    c_im = np.zeros(n_all, dtype=np.int64)
+    energy = np.zeros(n_all, dtype=np.int64)
+    a_i, a_q = r_i[DELAY:], r_q[DELAY:]
+    b_i, b_q = r_i[:-DELAY], r_q[:-DELAY]
+    c_re[DELAY:] = a_i * b_i + a_q * b_q
+    c_im[DELAY:] = a_q * b_i - a_i * b_q
+    energy[DELAY:] = a_i * a_i + a_q * a_q + b_i * b_i + b_q * b_q
+
+    def run_sum(v):
+        total = np.cumsum(v)
+        out = total.copy()
+        out[ng:] = total[ng:] - total[:-ng]
+        return out
+
+    p_re = run_sum(c_re)
+    p_im = run_sum(c_im)
+    e_sum = run_sum(energy)
+    mag, ang = cordic(p_re, p_im)
+    metric = mag - (e_sum >> 1)
+    return {"M": mag, "E": e_sum, "a": ang, "metric": metric}
+
+
+def ratio(mag, energy):
+    if energy == 0:
+        return 0
+    if mag >= energy:
+        return 65535
+    return min((2 * mag << 16) // energy, 65535)
+
+
+def window_results(o_i, o_q):
+    """Window peaks of both guards in decision order: (end, ng, p, R, a)."""
+    results = []
+    for ng in (64, 32):
+        ns = c2.FFT_N + ng
+        corr = correlate(o_i, o_q, ng)
+        for k in range(len(o_i) // ns):
+            lo = max(k * ns, DELAY)
+            hi = (k + 1) * ns
+            if lo >= hi:
+                continue
+            seg = corr["metric"][lo:hi]
+            n = lo + int(np.argmax(seg))
+            results.append((hi - 1, 0 if ng == 64 else 1, n % ns,
+                            ratio(int(corr["M"][n]), int(corr["E"][n])), int(corr["a"][n]), ng))
+    results.sort(key=lambda r: (r[0], r[1]))
+    return results
+
+
+def guard_status(o_i, o_q, guard_auto, gi128, threshold):
+    """Status after every window result: guard_found, gi128, timing, frac_cfo, corr_metric."""
+    last = {64: {"p": 0, "above": False, "qualify": False, "R": 0},
+            32: {"p": 0, "above": False, "qualify": False, "R": 0}}
+    found = None
+    avg = 0
+    status = {"guard_found": 0, "gi128": 0, "timing": 0, "frac_cfo": 0, "corr_metric": 0}
+    history = []
+    for end, _, p, r, a, ng in window_results(o_i, o_q):
+        ns = c2.FFT_N + ng
+        other = 32 if ng == 64 else 64
+        mine = last[ng]
+        dist = (p - mine["p"]) % ns
+        if dist >= ns // 2:
+            dist -= ns
+        above = r >= threshold
+        close = abs(dist) <= 4
+        qualify = above and close and mine["above"]
+        allowed = guard_auto or ng == (32 if gi128 else 64)
+        outranked = guard_auto and last[other]["qualify"] and last[other]["R"] > r
+        acquire = found is None and qualify and allowed and not outranked
+        track = found == ng and above
+        t = (p + ng + 1) % ns
+        if acquire:
+            found = ng
+            avg = 4 * t
+        elif track:
+            d = 4 * t - avg
+            if d >= 2 * ns:
+                d -= 4 * ns
+            elif d < -2 * ns:
+                d += 4 * ns
+            avg = (avg + (d >> 2)) % (4 * ns)
+        if acquire or track or found is None:
+            status["corr_metric"] = r
+        if acquire or track:
+            status["frac_cfo"] = (-a) % (1 << 16)
+        if found is not None:
+            ns_found = c2.FFT_N + found
+            status["guard_found"] = 1
+            status["gi128"] = int(found == 32)
+            status["timing"] = 0 if avg + 2 >= 4 * ns_found else (avg + 2) >> 2
+        mine.update(p=p, above=above, qualify=qualify, R=r)
+        history.append((end, ng, dict(status)))
+    return history

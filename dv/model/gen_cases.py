@@ -1,0 +1,287 @@
+#!/usr/bin/env python3
+# =============================================================================
+# gen_cases.py : generate the top-level test cases
+# =============================================================================
+
+import argparse
+import json
+import os
+import shutil
+import sys
+
+import numpy as np
+
+sys.path.insert(0, os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
+
+from model import bt_chain      # noqa: E402
+from model import bt_fmt        # noqa: E402
+from model import c2            # noqa: E402
+from model import regmap        # noqa: E402
+from model import regs          # noqa: E402
+from model import rx_float      # noqa: E402
+from model import stimulus      # noqa: E402
+from model import tx            # noqa: E402
+
+ROOT = regs.ROOT
+CASES_DIR = os.path.join(ROOT, "dv", "tests", "cases")
+BACKOFF = 4                      # FFT window starts this many samples into the guard
+
+# Front-end loops run, slow enough that their jitter stays below the clean MER.
+# A faster DC loop notches the window's centre carrier, which sits at 0 Hz.
+FRONT_END = {
+    "dc_freeze": 0, "dc_override": 0, "dc_shift": 12, "dc_i_value": 0, "dc_q_value": 0,
+    "iq_freeze": 0, "iq_override": 0, "iq_shift": 12, "iq_gain_value": 0, "iq_phase_value": 0,
+    "agc_freeze": 0, "agc_override": 0, "agc_shift": 12, "agc_gain_value": 1 << 12,
+    "agc_target": 2896,
+}
+PREAMBLE_THRESHOLD = 0x0300     # Q8.8, 3.0
+TX_DECIMALS = 5                 # rounding error near -108 dB of the cell power
+NCO_FRAC = 24
+STEP_FRAC = 28
+
+
+# -----------------------------------------------------------------------------
+# Case list
+# -----------------------------------------------------------------------------
+def _window(block, offset):
+    return c2.KL1 * block + offset
+
+
+def case_list():
+    ws_a = _window(4, 1000)
+    ws_b = _window(2, 2500)
+    ws_c = _window(6, 318)
+    ws_d = _window(1, 77)
+    ws_e = 128 * 150 - c2.KL1 // 2    # k_c*Ng is a multiple of 4096, no phase step
+    s0_rng = np.random.default_rng(2701)
+    notch_a = ws_c + 1512           # borders off every pilot comb, not multiples of 6
+    notch_b = 6 * c2.KL1 + 2424 - 12  # nulls continual pilot 2424
+    ws_cp96 = (ws_b // c2.KL1 + 1) * c2.KL1 + 96
+    return [
+        {"name": "clean_gi64_qam4096", "seed": 101, "kinds": "DDDDD",
+         "cfg": {"bw6": False, "gi128": False, "window_start": ws_a, "kmin": ws_a,
+                 "kmax": ws_a + c2.KL1 - 1, "notches": [], "rc_enable": False,
+                 "qam": 4096, "man_lmod": 0}},
+        {"name": "clean_gi128_qam4096", "seed": 102, "kinds": "DDDDD",
+         "cfg": {"bw6": False, "gi128": True, "window_start": ws_a, "kmin": ws_a,
+                 "kmax": ws_a + c2.KL1 - 1, "notches": [], "rc_enable": False,
+                 "qam": 4096, "man_lmod": 2}},
+        {"name": "clean_gi64_backoff0", "seed": 107, "kinds": "DDDDD", "backoff": 0,
+         "cfg": {"bw6": False, "gi128": False, "window_start": ws_e, "kmin": ws_e,
+                 "kmax": ws_e + c2.KL1 - 1, "notches": [], "rc_enable": False,
+                 "qam": 4096, "man_lmod": 0}},
+        {"name": "clean_gi128_backoff0", "seed": 108, "kinds": "DDDDD", "backoff": 0,
+         "cfg": {"bw6": False, "gi128": True, "window_start": ws_e, "kmin": ws_e,
+                 "kmax": ws_e + c2.KL1 - 1, "notches": [], "rc_enable": False,
+                 "qam": 4096, "man_lmod": 3}},
+        {"name": "wide_signal_gi64", "seed": 103, "kinds": "DDDDD",
+         "cfg": {"bw6": False, "gi128": False, "window_start": ws_b, "kmin": ws_b - 700,
+                 "kmax": ws_b + c2.KL1 + 650, "notches": [], "rc_enable": False,
+                 "qam": 4096, "man_lmod": 1}},
+        {"name": "notch_s0_gi64", "seed": 104, "kinds": "DDDDD",
+         "cfg": {"bw6": False, "gi128": False, "window_start": ws_c, "kmin": ws_c - 200,
+                 "kmax": ws_c + c2.KL1 + 200,
+                 "notches": [(notch_a, notch_a + 40), (notch_b, notch_b + 20)],
+                 "rc_enable": True, "s0": c2.s0_random(s0_rng, 0.02), "qam": 4096,
+                 "man_lmod": 3}},
+        {"name": "preamble_gi64", "seed": 105, "kinds": "DDPDD",
+         "cfg": {"bw6": False, "gi128": False, "window_start": ws_d, "kmin": ws_d,
+                 "kmax": ws_d + c2.KL1 - 1, "notches": [], "rc_enable": False,
+                 "qam": 1024, "man_lmod": 2}},
+        {"name": "s0_unloaded_gi128", "seed": 106, "kinds": "DDDDD",
+         "cfg": {"bw6": False, "gi128": True, "window_start": ws_b, "kmin": ws_b + 100,
+                 "kmax": ws_b + 3300, "notches": [], "rc_enable": False,
+                 "qam": 256, "man_lmod": 1}},
+
+        # later releases, still at known timing and offset
+        {"name": "awgn35_offsets_echo_gi64", "seed": 201, "kinds": "DDDDD", "release": 2,
+         "chan": {"snr_db": 35.0, "cfo": 50.0, "ppm": 100.0, "echoes": [[57.6, -10.0, 30.0]]},
+         "cfg": {"bw6": False, "gi128": False, "window_start": ws_a, "kmin": ws_a - 400,
+                 "kmax": ws_a + c2.KL1 + 400, "notches": [], "rc_enable": False,
+                 "qam": 4096, "man_lmod": 0}},
+        {"name": "half_carrier_gi64", "seed": 202, "kinds": "DDDDD", "release": 2,
+         "chan": {"cfo": 0.5},
+         "cfg": {"bw6": False, "gi128": False, "window_start": ws_d, "kmin": ws_d,
+                 "kmax": ws_d + c2.KL1 - 1, "notches": [], "rc_enable": False,
+                 "qam": 4096, "man_lmod": 1}},
+        {"name": "ingress_cp96_gi64", "seed": 203, "kinds": "DDDDD", "release": 2,
+         "chan": {"tones": [[ws_cp96, 10.0]]},
+         "cfg": {"bw6": False, "gi128": False, "window_start": ws_b, "kmin": ws_b,
+                 "kmax": ws_b + c2.KL1 - 1, "notches": [], "rc_enable": False,
+                 "qam": 4096, "man_lmod": 2}},
+        {"name": "long_echo_gi128", "seed": 204, "kinds": "DDDDD", "release": 3,
+         "chan": {"echoes": [[40.0, -20.0, 90.0]]},
+         "cfg": {"bw6": False, "gi128": True, "window_start": ws_c, "kmin": ws_c,
+                 "kmax": ws_c + c2.KL1 - 1, "notches": [], "rc_enable": False,
+                 "qam": 1024, "man_lmod": 3}},
+        {"name": "clean_6mhz_gi64", "seed": 301, "kinds": "DDDDD", "release": 3,
+         "cfg": {"bw6": True, "gi128": False, "window_start": ws_a, "kmin": ws_a,
+                 "kmax": ws_a + c2.KL1 - 1, "notches": [], "rc_enable": False,
+                 "qam": 4096, "man_lmod": 0}},
+    ]
+
+
+# -----------------------------------------------------------------------------
+# Register values
+# -----------------------------------------------------------------------------
+def register_fields(case, man_timing, man_nco, man_step):
+    """Configuration fields (cfg_t names) that the register script sets."""
+    cfg = case["cfg"]
+    fields = {
+        "manual": 1, "bw6": int(cfg["bw6"]), "gi128": int(cfg["gi128"]), "guard_auto": 0,
+        "est_2d": 0, "rc_enable": int(cfg["rc_enable"]),
+        "window_start": cfg["window_start"], "kmin": cfg["kmin"], "kmax": cfg["kmax"],
+        "notches": [list(n) for n in cfg["notches"]],
+        "man_timing": man_timing, "man_nco": man_nco, "man_step": man_step,
+        "man_lmod": cfg["man_lmod"], "man_fclass": 0, "fclass_force": 0,
+        "preamble_threshold": PREAMBLE_THRESHOLD,
+    }
+    fields.update(FRONT_END)
+    return fields
+
+
+def register_script(rmap, fields, s0_bits):
+    return regmap.script(rmap, fields, s0_bits)
+
+
+# -----------------------------------------------------------------------------
+# One case
+# -----------------------------------------------------------------------------
+def tx_cell_lines(st, rx):
+    lines = []
+    for rsym, tsym in zip(rx, st["symbols"]):
+        if tsym["preamble"]:
+            continue
+        sent = dict(zip(tsym["k"].tolist(), tsym["cells"].tolist()))
+        for kk in rsym["k"]:
+            cell = sent[int(kk)]
+            lines.append("%d %d %.*f %.*f" % (tsym["seq"], kk, TX_DECIMALS, cell.real,
+                                              TX_DECIMALS, cell.imag))
+    return lines
+
+
+def bit_true(st, case, fields):
+    """Bit-true beats, MER of the bit-true data cells and weight figures."""
+    cfg = dict(case["cfg"], **fields)
+    cfg["notches"] = case["cfg"]["notches"]
+    symbols, beats, clips = bt_chain.run(st["i"], st["q"], cfg, len(case["kinds"]))
+    err = 0.0
+    ref = 0.0
+    weights = []
+    for sym, tsym in zip(symbols, st["symbols"]):
+        if sym["preamble"] != tsym["preamble"]:
+            raise RuntimeError("%s: bit-true preamble vote wrong on symbol %d" % (
+                case["name"], sym["seq"]))
+        if sym["preamble"]:
+            continue
+        sent = dict(zip(tsym["k"].tolist(), tsym["cells"].tolist()))
+        data = np.where(sym["cls"] == c2.CLS_DATA)[0]
+        kk = cfg["window_start"] - c2.SPAN_MARGIN + data
+        sent_cells = np.array([sent[int(k)] for k in kk])
+        got = (sym["i"][data] + 1j * sym["q"][data]) / 2048.0
+        err += np.sum(np.abs(got - sent_cells) ** 2)
+        ref += np.sum(np.abs(sent_cells) ** 2)
+        weights.append(int(np.median(sym["weight"][data])) if len(data) else None)
+    mer = 10 * np.log10(ref / err) if err > 0 else float("inf")
+    descs = [{"lidx": sym["desc"]["lidx"], "flush": bool(sym["desc"]["flush"]),
+              "cpe": sym["desc"]["cpe"], "exponent": sym["exponent"], "comb": sym["comb"]}
+             for sym in symbols]
+    return beats, mer, weights, clips, descs
+
+
+def generate(case, rmap, out_dir):
+    cfg = case["cfg"]
+    chan = case.get("chan", {})
+    backoff = case.get("backoff", BACKOFF)
+    st = stimulus.make(cfg, case["kinds"], chan=chan, seed=case["seed"])
+    man_timing = st["lead_in"] + st["ng"] - backoff
+    step = tx.input_per_elementary(cfg["bw6"])
+    man_step = int(round(step * (1.0 + chan.get("ppm", 0.0) * 1e-6) * (1 << STEP_FRAC)))
+    man_nco = int(round(chan.get("cfo", 0.0) / (c2.FFT_N * step) * (1 << NCO_FRAC)))
+    spread = max([echo[0] for echo in chan.get("echoes", [])] + [0.0])
+    rx = rx_float.receive(st["i"], st["q"], cfg, man_timing, len(case["kinds"]),
+                          nco=man_nco, step=man_step, backoff=backoff, spread=spread)
+    truth = [sym["preamble"] for sym in st["symbols"]]
+    found = [bool(sym["preamble"]) for sym in rx]
+    if truth != found:
+        raise RuntimeError("%s: preamble detection %s, sent %s" % (case["name"], found, truth))
+    mer = rx_float.mer_db(rx, st["symbols"])
+    rx_design = rx_float.receive_design(st["i"], st["q"], cfg, man_timing, len(case["kinds"]),
+                                        nco=man_nco, step=man_step, preambles=truth)
+    design_mer = rx_float.mer_db(rx_design, st["symbols"])
+    fields = register_fields(case, man_timing, man_nco, man_step)
+    script = register_script(rmap, fields, cfg.get("s0"))
+    beats, bt_mer, weights, fe_clips, descs = bit_true(st, case, fields)
+
+    if os.path.isdir(out_dir):
+        shutil.rmtree(out_dir)
+    os.makedirs(out_dir)
+    stimulus.write_hex(os.path.join(out_dir, "stimulus.hex"), st["i"], st["q"])
+    script.save(os.path.join(out_dir, "regs.txt"))
+    with open(os.path.join(out_dir, "tx_cells.txt"), "w") as fh:
+        fh.write("\n".join(tx_cell_lines(st, rx)) + "\n")
+    bt_fmt.write(os.path.join(out_dir, "expected.txt"), beats)
+
+    kc = cfg["window_start"] + c2.KL1 // 2
+    cells = [c2.KL1 if sym["preamble"] else len(sym["k"]) for sym in rx]
+    meta = {
+        "name": case["name"],
+        "seed": case["seed"],
+        "release": case.get("release", 1),
+        "mode": "6MHz" if cfg["bw6"] else "8MHz",
+        "guard": "1/128" if cfg["gi128"] else "1/64",
+        "window_start": cfg["window_start"],
+        "kmin": cfg["kmin"],
+        "kmax": cfg["kmax"],
+        "notches": [list(n) for n in cfg["notches"]],
+        "rc_enable": bool(cfg["rc_enable"]),
+        "s0_loaded": "s0" in cfg,
+        "qam": cfg["qam"],
+        "symbols": case["kinds"],
+        "n_symbols": len(case["kinds"]),
+        "n_data_symbols": case["kinds"].count("D"),
+        "n_preamble_symbols": case["kinds"].count("P"),
+        "cells_per_symbol": cells,
+        "beats": len(beats),
+        "lmod": [sym["lmod"] for sym in rx],
+        "phase_step_turns": (kc * st["ng"] % c2.FFT_N) / c2.FFT_N,
+        "float_mer_db": round(float(mer), 2),
+        "float_design_mer_db": round(float(design_mer), 2),
+        "bit_true_mer_db": round(float(bt_mer), 2),
+        "bit_true_median_weight": weights,
+        "bit_true_descriptors": descs,
+        "man_timing": man_timing,
+        "backoff": backoff,
+        "man_nco": man_nco,
+        "man_step": man_step,
+        "man_lmod": cfg["man_lmod"],
+        "registers": {k: v for k, v in fields.items() if k != "notches"},
+        "input_samples": int(st["count"]),
+        "clipped_samples": int(st["clipped"]),
+        "front_end_clips": int(fe_clips),
+        "channel": chan,
+        "bit_true": True,
+    }
+    with open(os.path.join(out_dir, "meta.json"), "w") as fh:
+        json.dump(meta, fh, indent=1)
+        fh.write("\n")
+    return meta
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("names", nargs="*", help="case names (default all)")
+    parser.add_argument("--out", default=CASES_DIR)
+    args = parser.parse_args()
+    rmap = regs.RegisterMap()
+    for case in case_list():
+        if args.names and case["name"] not in args.names:
+            continue
+        meta = generate(case, rmap, os.path.join(args.out, case["name"]))
+        print("%-26s %6d samples  MER float %.2f dB, design float %.2f dB, bit-true %.2f dB" % (
+            meta["name"], meta["input_samples"], meta["float_mer_db"],
+            meta["float_design_mer_db"], meta["bit_true_mer_db"]))
+
+
+if __name__ == "__main__":
+    main()

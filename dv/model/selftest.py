@@ -1,0 +1,395 @@
+#!/usr/bin/env python3
+# =============================================================================
+# selftest.py : reference model self-check
+# =============================================================================
+
+import os
+import sys
+import time
+
+import numpy as np
+
+sys.path.insert(0, os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
+
+from model import bt_acq        # noqa: E402
+from model import bt_chain      # noqa: E402
+from model import bt_eq         # noqa: E402
+from model import bt_est        # noqa: E402
+from model import bt_fe         # noqa: E402
+from model import bt_fft        # noqa: E402
+from model import bt_loop       # noqa: E402
+from model import bt_pilot      # noqa: E402
+from model import bt_ts         # noqa: E402
+from model import c2            # noqa: E402
+from model import channel       # noqa: E402
+from model import tx            # noqa: E402
+from model import rx_float      # noqa: E402
+from model import stimulus      # noqa: E402
+
+MER_FLOOR_DB = 50.0
+failures = []
+
+
+def check(name, ok, detail=""):
+    print("%s %s%s" % ("PASS" if ok else "FAIL", name, (" : " + detail) if detail else ""))
+    if not ok:
+        failures.append(name)
+
+
+# -----------------------------------------------------------------------------
+# Scalar references, written straight from (21.47) to (21.49)
+# -----------------------------------------------------------------------------
+def lfsr_bits(taps, length, count):
+    """Fibonacci register loaded with ones, output w_n = xor of w_(n-t)."""
+    seq = [1] * length
+    while len(seq) < count:
+        n = len(seq)
+        bit = 0
+        for tap in taps:
+            bit ^= seq[n - tap]
+        seq.append(bit)
+    return seq[:count]
+
+
+W_REF = lfsr_bits((7, 10), 10, 1023)
+WP_REF = lfsr_bits((9, 11), 11, 2047)
+
+
+def r_scalar(k):
+    k6 = k - k % 6
+    r = None
+    start = k6 - k6 % c2.KL1
+    for kk in range(start, k6 + 1, 6):
+        wp = WP_REF[kk % 2047] ^ W_REF[(kk % c2.KL1) // 6]
+        r = wp if kk % c2.KL1 == 0 else r ^ wp
+    return r
+
+
+def class_scalar(k, lmod, cfg):
+    dx = 24 if cfg["gi128"] else 12
+    notches = cfg["notches"]
+    if k < cfg["kmin"] or k > cfg["kmax"] or any(a <= k <= b for a, b in notches):
+        return c2.CLS_NULL
+    if k in (cfg["kmin"], cfg["kmax"]) or any(k in (a - 1, b + 1) for a, b in notches):
+        return c2.CLS_EDGE
+    if (k % c2.KL1) in c2.CP_INDEX:
+        return c2.CLS_CP
+    if k % (dx * 4) == dx * lmod:
+        return c2.CLS_SP
+    if cfg["rc_enable"] and cfg["s0"][((k % 27264) - dx * lmod) % 27264]:
+        return c2.CLS_RESERVED
+    return c2.CLS_DATA
+
+
+# -----------------------------------------------------------------------------
+# Checks
+# -----------------------------------------------------------------------------
+def check_prbs():
+    w = c2.prbs_w(2100)
+    wp = c2.prbs_w_prime(4200)
+    start_w = [int(b) for b in w[:12]]
+    start_wp = [int(b) for b in wp[:13]]
+    check("prbs_w_start", start_w == [1] * 10 + [0, 0], str(start_w))
+    check("prbs_w_prime_start", start_wp == [1] * 11 + [0, 0], str(start_wp))
+    check("prbs_w_period_1023", np.array_equal(w[:1023], w[1023:2046]) and w[:1023].sum() == 512)
+    check("prbs_w_prime_period_2047",
+          np.array_equal(wp[:2047], wp[2047:4094]) and wp[:2047].sum() == 1024)
+    check("prbs_w_scalar", list(w[:1023]) == W_REF)
+    check("prbs_w_prime_scalar", list(wp[:2047]) == WP_REF)
+
+
+def check_pilot_ref():
+    rng = np.random.default_rng(7)
+    ks = np.concatenate([np.arange(0, 90), np.arange(3400, 3420), rng.integers(0, 400000, 200)])
+    model = c2.pilot_ref(ks)
+    ref = np.array([r_scalar(int(k)) for k in ks])
+    check("pilot_ref_scalar", np.array_equal(model, ref), "%d carriers" % len(ks))
+    blocks = c2.pilot_ref(np.array([0, c2.KL1, 2 * c2.KL1, 7 * c2.KL1]))
+    first = [WP_REF[(b * c2.KL1) % 2047] ^ W_REF[0] for b in (0, 1, 2, 7)]
+    check("pilot_ref_restart_kl1", list(blocks) == first)
+    vals = c2.pilot_value(np.array([0, 6]))
+    check("pilot_amplitude", np.allclose(np.abs(vals), 7.0 / 3.0))
+
+
+def check_classes():
+    rng = np.random.default_rng(11)
+    ws = 3 * c2.KL1 + 515
+    for gi128 in (False, True):
+        cfg = {"gi128": gi128, "window_start": ws, "kmin": ws - 30, "kmax": ws + 3000,
+               "notches": [(ws + 700, ws + 745), (ws + 740, ws + 761)], "rc_enable": True,
+               "s0": c2.s0_random(rng, 0.03)}
+        k = c2.span_carriers(ws)
+        for lmod in range(4):
+            model = c2.span_classes(lmod, cfg)
+            ref = np.array([class_scalar(int(kk), lmod, cfg) for kk in k])
+            ref[:c2.SPAN_MARGIN] = c2.CLS_MARGIN
+            ref[c2.SPAN_MARGIN + c2.KL1:] = c2.CLS_MARGIN
+            tag = "classes_gi%s_l%d" % ("128" if gi128 else "64", lmod)
+            counts = tuple(int(np.sum(model == c)) for c in
+                           (c2.CLS_DATA, c2.CLS_SP, c2.CLS_CP, c2.CLS_RESERVED))
+            check(tag, np.array_equal(model, ref), "DATA %d SP %d CP %d RES %d" % counts)
+    cfg = {"gi128": False, "kmin": 0, "kmax": 10 * c2.KL1, "notches": [], "rc_enable": False}
+    k = np.arange(c2.KL1, 2 * c2.KL1)
+    cls = c2.signal_classes(k, 0, cfg)
+    cps = list((k[cls == c2.CLS_CP] - c2.KL1))
+    check("cp_table_21_63", cps == list(c2.CP_INDEX))
+    for lmod in range(4):
+        cls = c2.signal_classes(k, lmod, cfg)
+        sp = k[cls == c2.CLS_SP]
+        comb = k[k % 48 == 12 * lmod]
+        free = comb[~np.isin(comb % c2.KL1, c2.CP_INDEX)]
+        check("sp_21_48_l%d" % lmod, np.array_equal(sp, free), "%d pilots" % len(sp))
+    ws = 7 * c2.KL1 - 40
+    table = bt_pilot.reference_table(ws)
+    base = (ws - c2.SPAN_MARGIN) // 6
+    ref = np.array([r_scalar(6 * (base + j)) for j in range(601)])
+    check("pilot_reference_table", np.array_equal(table, ref), "601 entries across a KL1 border")
+
+    bits = np.zeros(c2.S0_BITS, dtype=np.uint8)
+    bits[[0, 31, 32, 27263]] = 1
+    words = c2.s0_words(bits)
+    check("s0_packing", words[0] == 0x80000001 and words[1] == 1 and words[851] == 0x80000000)
+
+
+def check_tuner_filter():
+    for bw6 in (False, True):
+        h = channel.tuner_filter(bw6)
+        n_fft = c2.FFT_N * tx.OVERSAMPLE[bw6]
+        resp = np.abs(np.fft.fft(h, 8 * n_fft))
+        carriers = np.abs(np.fft.fftfreq(8 * n_fft) * n_fft)
+        ripple = 20 * np.log10(resp[carriers <= channel.PASS_EDGE])
+        stop = 20 * np.log10(np.max(resp[carriers >= c2.FFT_N - c2.SPAN_HALF - 50]))
+        tag = "6mhz" if bw6 else "8mhz"
+        print("FIGURE model_tuner_stopband_%s_db %.1f" % (tag, -stop))
+        check("tuner_filter_stopband_" + tag, stop < -60.0, "%.1f dB, %d taps" % (stop, len(h)))
+        check("tuner_filter_ripple_" + tag, np.max(np.abs(ripple)) < 0.01,
+              "%.4f dB" % np.max(np.abs(ripple)))
+
+
+def check_bt_fft():
+    rng = np.random.default_rng(21)
+    for sd in (7500.0, 125.0, 5.0):
+        i = np.clip(np.round(rng.normal(0, sd, c2.FFT_N)), -32768, 32767).astype(np.int64)
+        q = np.clip(np.round(rng.normal(0, sd, c2.FFT_N)), -32768, 32767).astype(np.int64)
+        mr, mi, exponent, _ = bt_fft.transform(i, q)
+        ref = np.fft.fft(i + 1j * q)
+        got = bt_fft.to_float(mr, mi, exponent)
+        sqnr = 10 * np.log10(np.sum(np.abs(ref) ** 2) / np.sum(np.abs(got - ref) ** 2))
+        peak = int(max(np.max(np.abs(mr)), np.max(np.abs(mi))))
+        print("FIGURE model_bt_fft_sqnr_sd%d_db %.1f" % (sd, sqnr))
+        check("bt_fft_sqnr_sd%d" % sd, sqnr > 60.0 and peak < (1 << 17) and 0 <= exponent <= 25,
+              "%.1f dB, E %d, peak %d" % (sqnr, exponent, peak))
+    mr, mi, exponent, _ = bt_fft.transform(np.zeros(c2.FFT_N, int), np.zeros(c2.FFT_N, int))
+    check("bt_fft_zero", exponent == 0 and not mr.any() and not mi.any())
+
+
+def check_bt_arith():
+    rng = np.random.default_rng(33)
+    theta = rng.integers(0, 1 << 24, 4000)
+    cos, sin = bt_fe.nco_cos_sin(theta)
+    ang = 2 * np.pi * theta / float(1 << 24)
+    err = np.max(np.abs(cos / 65536.0 - np.cos(ang)) + np.abs(sin / 65536.0 - np.sin(ang)))
+    check("bt_fe_nco", err < 1e-4, "max error %.2e" % err)
+
+    x_i = rng.integers(-90000, 90000, 4000)
+    x_q = rng.integers(-90000, 90000, 4000)
+    phase = rng.integers(0, 1 << 16, 4000)
+    y_i, y_q = bt_est.rotate(x_i, x_q, phase)
+    ref = (x_i + 1j * x_q) * np.exp(2j * np.pi * phase / 65536.0)
+    err = np.abs(y_i + 1j * y_q - ref)
+    worst = np.max(err / np.abs(ref))
+    same = bt_est.rotate(x_i, x_q, np.zeros(4000, dtype=int))
+    check("bt_est_rotator", np.all(err < 2.0 + 5e-5 * np.abs(ref)) and np.array_equal(same[0], x_i),
+          "worst relative error %.2e" % worst)
+
+    h = np.exp(rng.uniform(0, np.log(2.0 ** 17), 2000)) * np.exp(2j * np.pi * rng.random(2000))
+    h = np.round(h.real) + 1j * np.round(h.imag)
+    z = (rng.integers(-2048, 2048, 2000) + 1j * rng.integers(-2048, 2048, 2000)) / 2048.0
+    y = np.round(h * z * 0.999)
+    keep = np.abs(h) > 0
+    got = np.array([bt_eq.cell(int(a.real), int(a.imag), int(b.real), int(b.imag), 1, 0)[:2]
+                    for a, b in zip(y[keep], h[keep])])
+    exact = 2048.0 * y[keep] / h[keep]
+    err_db = 10 * np.log10(np.sum(np.abs(got[:, 0] + 1j * got[:, 1] - exact) ** 2) /
+                           np.sum(np.abs(exact) ** 2))
+    print("FIGURE model_bt_eq_error_db %.1f" % err_db)
+    check("bt_eq_quotient", err_db < -60.0, "%.1f dB" % err_db)
+    check("bt_eq_weight_limits", bt_eq.cell(5, 5, 0, 0, 3, 0)[2] == 0 and
+          bt_eq.cell(5, 5, 100, 0, 0, 0)[2] == 0 and
+          bt_eq.cell(5, 5, 100, 0, 100 * 100, 0)[2] == 0 and
+          bt_eq.cell(5, 5, 1 << 17, 0, 1, 0)[2] == 255)
+
+
+def check_bt_chain():
+    ws = 128 * 150 - c2.KL1 // 2
+    cfg = {"bw6": False, "gi128": False, "window_start": ws, "kmin": ws, "kmax": ws + c2.KL1 - 1,
+           "notches": [], "rc_enable": False, "qam": 4096, "man_lmod": 1}
+    st = stimulus.make(cfg, "DPD", seed=12)
+    regs = dict(cfg, man_timing=st["lead_in"] + st["ng"], man_nco=0, man_step=2 << 28,
+                preamble_threshold=0x300, dc_override=1, iq_override=1, agc_override=1,
+                agc_gain_value=1 << 12)
+    symbols, beats, _ = bt_chain.run(st["i"], st["q"], regs, 3)
+    err = 0.0
+    ref = 0.0
+    for sym, tsym in zip(symbols, st["symbols"]):
+        if sym["preamble"]:
+            continue
+        sent = dict(zip(tsym["k"].tolist(), tsym["cells"].tolist()))
+        data = np.where(sym["cls"] == c2.CLS_DATA)[0]
+        cells = np.array([sent[int(k)] for k in ws - c2.SPAN_MARGIN + data])
+        err += np.sum(np.abs((sym["i"][data] + 1j * sym["q"][data]) / 2048.0 - cells) ** 2)
+        ref += np.sum(np.abs(cells) ** 2)
+    mer = 10 * np.log10(ref / err)
+    print("FIGURE model_bt_clean_mer_gi64_backoff0_db %.2f" % mer)
+    check("bt_chain_clean_mer", mer > 45.0, "%.2f dB" % mer)
+    check("bt_chain_preamble", [s["preamble"] for s in symbols] == [False, True, False])
+    n_pre = sum(1 for b in beats if (b[1] >> 44) & 1)
+    check("bt_chain_preamble_cells", n_pre == c2.KL1, "%d cells" % n_pre)
+
+
+def check_bt_comb():
+    ws = 2 * c2.KL1 + 517
+    cfg = {"bw6": False, "gi128": False, "window_start": ws, "kmin": ws - 50, "kmax": ws + 3000,
+           "notches": [], "rc_enable": False, "qam": 1024, "man_lmod": 1}
+    st = stimulus.make(cfg, "DDDD", seed=15)
+    regs = dict(cfg, man_timing=st["lead_in"] + st["ng"] - 4, man_nco=0, man_step=2 << 28,
+                preamble_threshold=0x300, dc_override=1, iq_override=1, agc_override=1,
+                agc_gain_value=1 << 12)
+    symbols, _, _ = bt_chain.run(st["i"], st["q"], regs, 4, equalize=False)
+    combs = [sym["comb"] for sym in symbols]
+    check("bt_acq_comb_clean", combs == [1, 2, 3, 0], "combs %s" % combs)
+    votes = bt_acq.comb_check(*symbols[0]["mant"], regs, False)[1]
+    check("bt_acq_comb_votes", votes[1] >= 8 and votes[1] > 2 * max(votes[0], votes[2], votes[3]),
+          "votes %s" % votes)
+
+    # one symbol wrong is remembered, the second corrects l and flushes
+    regs["man_lmod"] = 2
+    symbols, _, _ = bt_chain.run(st["i"], st["q"], regs, 4, equalize=False)
+    lidx = [sym["desc"]["lidx"] for sym in symbols]
+    flush = [sym["desc"]["flush"] for sym in symbols]
+    check("bt_acq_comb_correction", lidx == [2, 6, 7, 8] and flush == [True, True, False, False],
+          "lidx %s, flush %s" % (lidx, flush))
+
+    # a tone on one grid carrier moves one vote only
+    mant_r, mant_i = (np.zeros(c2.FFT_N, dtype=np.int64) for _ in range(2))
+    rng = np.random.default_rng(16)
+    mant_r[:] = rng.integers(-1000, 1000, c2.FFT_N)
+    mant_i[:] = rng.integers(-1000, 1000, c2.FFT_N)
+    tone = (ws + 11) // 12 * 12 - ws + c2.SPAN_MARGIN + 2296
+    mant_r[tone % c2.FFT_N] = 100000
+    comb, votes = bt_acq.comb_check(mant_r, mant_i, regs, False)
+    check("bt_acq_comb_tone", comb is None, "votes %s" % votes)
+
+
+def check_bt_loop():
+    table = (524288, 309505, 163534, 83012, 41667, 20854, 10430, 5215, 2608, 1304, 652, 326,
+             163, 81, 41, 20, 10, 5)
+    check("bt_loop_angle_table", bt_loop.ANGLES == table)
+    rng = np.random.default_rng(17)
+    worst = 0.0
+    for mag, ang in zip(2.0 ** rng.uniform(0, 22.5, 5000), rng.uniform(-np.pi, np.pi, 5000)):
+        x = int(round(mag * np.cos(ang)))
+        y = int(round(mag * np.sin(ang)))
+        if x or y:
+            exact = np.arctan2(y, x) / (2 * np.pi) * 65536
+            worst = max(worst, abs((bt_loop.atan_turns(x, y) - exact + 32768) % 65536 - 32768))
+    check("bt_loop_atan", worst < 0.62, "worst %.2f LSB" % worst)
+
+    # 30 pilots at 0.1 turn, one tone 30 dB up at the opposite phase
+    phase = np.exp(2j * np.pi * 0.1)
+    signs = rng.integers(0, 2, 30)
+    cells = 20000 * phase * np.where(signs == 1, -1, 1)
+    beats = [(int(round(c.real)), int(round(c.imag)), int(b)) for c, b in zip(cells, signs)]
+    clean = bt_loop.cpe(beats)
+    beats[0] = (-int(20000 * 31.6 * phase.real), -int(20000 * 31.6 * phase.imag), 0)
+    tone = bt_loop.cpe(beats)
+    check("bt_loop_cpe", clean == round(0.1 * 65536) and abs(tone - clean) <= 1 and
+          bt_loop.cpe([]) is None and bt_loop.cpe([(0, 0, 1)]) == 0,
+          "clean %d, with tone %d" % (clean, tone))
+
+
+def check_bt_ts():
+    ws = 3 * c2.KL1 + 1000
+    for gi128 in (True, False):
+        cfg = {"bw6": False, "gi128": gi128, "window_start": ws, "kmin": ws,
+               "kmax": ws + c2.KL1 - 1, "notches": [], "rc_enable": False, "qam": 64,
+               "man_lmod": 0}
+        st = stimulus.make(cfg, "DDDD", seed=14, chan={"cfo": 0.2})
+        fe = {"man_nco": 0, "man_step": 2 << 28, "dc_override": 1, "iq_override": 1,
+              "agc_override": 1, "agc_gain_value": 1 << 12}
+        o_i, o_q, _ = bt_fe.front_end(st["i"], st["q"], fe)
+        status = bt_ts.guard_status(o_i, o_q, True, False, 39322)[-1][2]
+        truth = st["lead_in"] + st["ng"]
+        frac = status["frac_cfo"] - (1 << 16) if status["frac_cfo"] >= (1 << 15) else \
+            status["frac_cfo"]
+        tag = "bt_ts_gi%s" % ("128" if gi128 else "64")
+        check(tag, status["guard_found"] == 1 and status["gi128"] == int(gi128) and
+              abs(status["timing"] - truth) <= 1 and abs(frac / 65536.0 + 0.2) < 0.01,
+              "timing %d (useful start %d), offset %.4f carrier" % (
+                  status["timing"], truth, -frac / 65536.0))
+
+
+def check_receiver():
+    ws = 5 * c2.KL1 + 211
+    for gi128 in (False, True):
+        cfg = {"bw6": False, "gi128": gi128, "window_start": ws, "kmin": ws,
+               "kmax": ws + c2.KL1 - 1,
+               "notches": [], "rc_enable": False, "qam": 4096, "man_lmod": 1}
+        for wideband in (True, False):
+            st = stimulus.make(cfg, "DPD", seed=9, wideband=wideband)
+            if wideband and not gi128:
+                path = os.path.join(os.environ.get("TMPDIR", "/tmp"),
+                                    "cpd_selftest_%d.hex" % os.getpid())
+                stimulus.write_hex(path, st["i"], st["q"])
+                back_i, back_q = stimulus.read_hex(path)
+                os.remove(path)
+                check("stimulus_hex_round_trip", np.array_equal(back_i, st["i"]) and
+                      np.array_equal(back_q, st["q"]) and st["clipped"] == 0,
+                      "%d samples, RMS %.1f LSB" % (len(back_i), np.sqrt(np.mean(back_i ** 2.0))))
+            backoff = 8
+            rx = rx_float.receive(st["i"], st["q"], cfg, st["lead_in"] + st["ng"] - backoff, 3,
+                                  backoff=backoff)
+            mer = rx_float.mer_db(rx, st["symbols"])
+            tag = "gi%s_%s" % ("128" if gi128 else "64", "wideband" if wideband else "window")
+            print("FIGURE model_float_clean_mer_%s_db %.2f" % (tag, mer))
+            check("float_clean_mer_" + tag, mer > MER_FLOOR_DB, "%.2f dB" % mer)
+            found = [bool(s["preamble"]) for s in rx]
+            check("preamble_detect_" + tag, found == [False, True, False])
+            if wideband:
+                rx = rx_float.receive_design(st["i"], st["q"], cfg,
+                                             st["lead_in"] + st["ng"] - backoff, 3)
+                mer = rx_float.mer_db(rx, st["symbols"])
+                print("FIGURE model_float_design_clean_mer_%s_db %.2f" % (tag, mer))
+                check("float_design_clean_mer_" + tag, mer > MER_FLOOR_DB, "%.2f dB" % mer)
+    cfg = dict(cfg, bw6=True, gi128=False)
+    st = stimulus.make(cfg, "DD", seed=10)
+    step = int(round(tx.input_per_elementary(True) * (1 << 28)))
+    rx = rx_float.receive(st["i"], st["q"], cfg, st["lead_in"] + st["ng"] - 8, 2, step=step,
+                          backoff=8)
+    mer = rx_float.mer_db(rx, st["symbols"])
+    print("FIGURE model_float_clean_mer_6mhz_gi64_db %.2f" % mer)
+    check("float_clean_mer_6mhz_gi64", mer > MER_FLOOR_DB, "%.2f dB" % mer)
+
+
+def main():
+    start = time.time()
+    check_prbs()
+    check_pilot_ref()
+    check_classes()
+    check_tuner_filter()
+    check_bt_fft()
+    check_bt_arith()
+    check_bt_chain()
+    check_bt_comb()
+    check_bt_loop()
+    check_bt_ts()
+    check_receiver()
+    print("selftest %.1f s" % (time.time() - start))
+    if failures:
+        print("FAIL %d checks: %s" % (len(failures), ", ".join(failures)))
+        sys.exit(1)
+    print("TEST PASS")
+
+
+if __name__ == "__main__":
+    main()

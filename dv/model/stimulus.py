@@ -1,0 +1,76 @@
+# =============================================================================
+# stimulus.py : transmitter, channel and tuner chain for one case
+# =============================================================================
+
+import numpy as np
+
+from . import c2
+from . import channel
+from . import tx
+
+LEAD_IN = 96        # elementary samples of the previous symbol before symbol 0
+TAIL = 64           # elementary samples after the last framed symbol
+
+
+def make(cfg, kinds, chan=None, seed=1, wideband=True, lead_in=LEAD_IN, tail=TAIL):
+    """Stimulus for the framed symbols described by 'kinds' (e.g. 'DDPDD').
+
+    cfg keys: bw6, gi128, window_start, kmin, kmax, notches, rc_enable, s0,
+    qam, man_lmod. chan keys (all optional): echoes, cfo, snr_db, tones,
+    ppm, slips. A data symbol before and after the framed ones keeps the
+    signal continuous. Framed symbol i has its guard at elementary sample
+    lead_in + i*Ts of the stimulus.
+    """
+    chan = chan or {}
+    rng = np.random.default_rng(seed)
+    bw6 = cfg["bw6"]
+    over = tx.OVERSAMPLE[bw6]
+    ng = c2.guard_len(cfg["gi128"])
+    ts = c2.FFT_N + ng
+    kc = cfg["window_start"] + c2.KL1 // 2
+
+    plan = tx.plan_symbols("D" + kinds + "D", (cfg.get("man_lmod", 0) - 1) % c2.DY)
+    symbols = [tx.build_cells(cfg, entry, rng) for entry in plan]
+    x = tx.modulate(cfg, symbols, wideband=wideband)
+
+    # channel at the generation rate
+    if chan.get("echoes"):
+        x = channel.apply_echoes(x, chan["echoes"], over)
+    if chan.get("cfo"):
+        x = channel.apply_cfo(x, chan["cfo"], over)
+    if chan.get("snr_db") is not None:
+        x = channel.add_noise(x, chan["snr_db"], over, rng)
+    if chan.get("tones"):
+        x = channel.add_tones(x, chan["tones"], kc, over)
+
+    # tuner
+    x = channel.filter_centred(x, channel.tuner_filter(bw6))
+    n_elem = lead_in + len(kinds) * ts + tail
+    count = int(np.ceil(n_elem * tx.input_per_elementary(bw6)))
+    start = (ts - lead_in) * over
+    y = channel.sample(x, bw6, count, ppm=chan.get("ppm", 0.0),
+                       slips=chan.get("slips", ()), start=start)
+    scale = channel.rms_scale(y)
+    i, q, clipped = channel.quantize(y, scale)
+
+    framed = symbols[1:-1]
+    for seq, sym in enumerate(framed):
+        sym["seq"] = seq
+        sym["guard_start"] = lead_in + seq * ts
+    return {"i": i, "q": q, "symbols": framed, "scale": scale, "clipped": clipped,
+            "lead_in": lead_in, "ng": ng, "ts": ts, "count": count}
+
+
+def write_hex(path, i, q):
+    with open(path, "w") as fh:
+        for a, b in zip(i, q):
+            fh.write("%03x %03x\n" % (int(a) & 0xFFF, int(b) & 0xFFF))
+
+
+def read_hex(path):
+    raw = np.loadtxt(path, dtype=str)
+    i = np.array([int(v, 16) for v in raw[:, 0]])
+    q = np.array([int(v, 16) for v in raw[:, 1]])
+    i = np.where(i >= 2048, i - 4096, i)
+    q = np.where(q >= 2048, q - 4096, q)
+    return i, q

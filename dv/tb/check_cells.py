@@ -1,0 +1,280 @@
+#!/usr/bin/env python3
+# =============================================================================
+# check_cells.py : output cells against the model case
+# =============================================================================
+"""Checks out_cells.txt of a top-level test against its case folder.
+
+out_cells.txt holds one beat per line (tdata hex, tuser hex, tlast) and a
+line "R <kind> <beats>" at each reset. The run after the last reset must be a
+complete replay of the case, every earlier run a prefix of one.
+"""
+import argparse
+import json
+import math
+import os
+import sys
+
+KL1 = 3408
+OUT_SCALE = 2048.0
+WEIGHT_MAX_DB = 63.75
+
+
+class Beat:
+    def __init__(self, line_number, tdata, tuser, tlast):
+        self.line_number = line_number
+        self.tdata = tdata
+        self.tuser = tuser
+        self.tlast = tlast
+        self.i = self.signed16(tdata & 0xFFFF)
+        self.q = self.signed16(tdata >> 16)
+        self.weight = tuser & 0xFF
+        self.k = (tuser >> 8) & 0xFFFFF
+        self.seq = (tuser >> 28) & 0xFFFF
+        self.preamble = (tuser >> 44) & 1
+        self.spare = tuser >> 45
+
+    @staticmethod
+    def signed16(value):
+        return value - 0x10000 if value & 0x8000 else value
+
+    def text(self):
+        return "%08x %012x %d" % (self.tdata, self.tuser, self.tlast)
+
+
+def read_runs(path):
+    runs = [[]]
+    for number, line in enumerate(open(path), 1):
+        fields = line.split()
+        if not fields:
+            continue
+        if fields[0] == "R":
+            runs.append([])
+            continue
+        runs[-1].append(Beat(number, int(fields[0], 16), int(fields[1], 16), int(fields[2])))
+    return runs
+
+
+def read_expected(path):
+    beats = []
+    for number, line in enumerate(open(path), 1):
+        fields = line.split()
+        if fields and not fields[0].startswith("#"):
+            beats.append(Beat(number, int(fields[0], 16), int(fields[1], 16), int(fields[2])))
+    return beats
+
+
+def read_tx(path):
+    cells = {}
+    for line in open(path):
+        fields = line.split()
+        if len(fields) == 4:
+            cells[(int(fields[0]), int(fields[1]))] = complex(float(fields[2]), float(fields[3]))
+    return cells
+
+
+class Checker:
+    def __init__(self, meta):
+        self.meta = meta
+        self.errors = 0
+        self.window_start = meta["window_start"]
+        self.counts = meta["cells_per_symbol"]
+        self.kinds = meta.get("symbols", "")
+
+    def fail(self, text):
+        self.errors += 1
+        if self.errors <= 40:
+            print("FAIL " + text)
+
+    # Splits a run at TLAST and checks every symbol's tags and count
+    def symbols(self, run, complete, name):
+        symbols = []
+        current = []
+        for beat in run:
+            current.append(beat)
+            if beat.tlast:
+                symbols.append(current)
+                current = []
+        if current:
+            if complete:
+                self.fail("%s: %d beats after the last TLAST" % (name, len(current)))
+            symbols.append(current)
+
+        previous = None
+        for index, cells in enumerate(symbols):
+            head = cells[0]
+            cut = not cells[-1].tlast
+            where = "%s symbol %d (line %d)" % (name, head.seq, head.line_number)
+            if previous is not None and (head.seq - previous) % 65536 >= 32768:
+                self.fail("%s: symbol count %d after %d" % (where, head.seq, previous))
+            if previous is not None and head.seq == previous:
+                self.fail("%s: symbol count repeated" % where)
+            previous = head.seq
+            last_k = -1
+            for beat in cells:
+                if beat.seq != head.seq or beat.preamble != head.preamble:
+                    self.fail("%s: line %d changes symbol without TLAST" % (where, beat.line_number))
+                    break
+                if beat.spare:
+                    self.fail("%s: line %d TUSER[47:45] set" % (where, beat.line_number))
+                if not self.window_start <= beat.k < self.window_start + KL1:
+                    self.fail("%s: carrier %d outside the window" % (where, beat.k))
+                if beat.k <= last_k:
+                    self.fail("%s: carrier %d after %d" % (where, beat.k, last_k))
+                last_k = beat.k
+            if cut:
+                continue
+            if head.seq >= len(self.counts):
+                self.fail("%s: beyond the model's %d symbols" % (where, len(self.counts)))
+                continue
+            if self.kinds and (self.kinds[head.seq] == "P") != bool(head.preamble):
+                self.fail("%s: preamble flag %d, model kind %s" % (
+                    where, head.preamble, self.kinds[head.seq]))
+            if len(cells) != self.counts[head.seq]:
+                self.fail("%s: %d cells, model %d" % (where, len(cells), self.counts[head.seq]))
+        return symbols
+
+    def complete_set(self, symbols, name):
+        seen = {cells[0].seq for cells in symbols}
+        wanted = {seq for seq, count in enumerate(self.counts) if count > 0}
+        for seq in sorted(wanted - seen):
+            self.fail("%s: symbol %d of the model never left" % (name, seq))
+
+    def bit_exact(self, run, expected, complete, name):
+        if complete and len(run) != len(expected):
+            self.fail("%s: %d beats, expected.txt has %d" % (name, len(run), len(expected)))
+        if not complete and len(run) > len(expected):
+            self.fail("%s: %d beats before the reset, expected.txt has %d" % (
+                name, len(run), len(expected)))
+        mismatches = 0
+        for beat, want in zip(run, expected):
+            if (beat.tdata, beat.tuser, beat.tlast) != (want.tdata, want.tuser, want.tlast):
+                mismatches += 1
+                if mismatches <= 10:
+                    self.fail("%s: line %d is %s, expected.txt line %d is %s" % (
+                        name, beat.line_number, beat.text(), want.line_number, want.text()))
+        if mismatches:
+            self.fail("%s: %d beats differ from expected.txt" % (name, mismatches))
+        return mismatches
+
+    def mer(self, run, tx, name):
+        signal = 0.0
+        error = 0.0
+        used = 0
+        for beat in run:
+            if beat.preamble:
+                continue
+            sent = tx.get((beat.seq, beat.k))
+            if sent is None:
+                self.fail("%s: data cell symbol %d carrier %d is not sent by the model" % (
+                    name, beat.seq, beat.k))
+                continue
+            received = complex(beat.i, beat.q) / OUT_SCALE
+            signal += abs(sent) ** 2
+            error += abs(received - sent) ** 2
+            used += 1
+        missing = len(tx) - used
+        if missing > 0:
+            self.fail("%s: %d model data cells never left" % (name, missing))
+        if used == 0 or signal == 0.0:
+            return None, used
+        if error == 0.0:
+            return math.inf, used
+        return 10.0 * math.log10(signal / error), used
+
+    # The weight is the cell's post-equalization SNR in quarter-dB steps, so on
+    # a flat channel each symbol's median weight must track its measured MER.
+    def weights(self, run, tx, tolerance, skip, name):
+        by_symbol = {}
+        for beat in run:
+            sent = tx.get((beat.seq, beat.k))
+            if beat.preamble or sent is None:
+                continue
+            by_symbol.setdefault(beat.seq, []).append((beat, sent))
+        worst = None
+        for index, (seq, cells) in enumerate(sorted(by_symbol.items())):
+            if index < skip:
+                continue
+            signal = sum(abs(sent) ** 2 for _, sent in cells)
+            error = sum(abs(complex(beat.i, beat.q) / OUT_SCALE - sent) ** 2 for beat, sent in cells)
+            mer = 10.0 * math.log10(signal / error) if error > 0 else math.inf
+            weights = sorted(beat.weight for beat, _ in cells)
+            weight_db = weights[len(weights) // 2] / 4.0
+            target = min(mer, WEIGHT_MAX_DB)
+            print("%s symbol %d: MER %.2f dB, median weight %.2f dB" % (name, seq, mer, weight_db))
+            if abs(weight_db - target) > tolerance:
+                self.fail("%s symbol %d: median weight %.2f dB, MER %.2f dB" % (
+                    name, seq, weight_db, mer))
+            if worst is None or abs(weight_db - target) > worst:
+                worst = abs(weight_db - target)
+        return worst
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--case", required=True, help="case folder, absolute or from CPD_ROOT")
+    parser.add_argument("--mer-min", type=float, help="MER threshold in dB")
+    parser.add_argument("--label", help="figure label, the case name by default")
+    parser.add_argument("--runs", type=int, default=1, help="runs expected in out_cells.txt")
+    parser.add_argument("--weight-tol-db", type=float,
+                        help="largest gap between a symbol's median weight and its MER")
+    parser.add_argument("--weight-skip", type=int, default=2,
+                        help="leading data symbols without a noise measurement")
+    parser.add_argument("--log", default="out_cells.txt")
+    opts = parser.parse_args()
+
+    root = os.environ.get("CPD_ROOT", ".")
+    case_dir = opts.case if os.path.isabs(opts.case) else os.path.join(root, opts.case)
+    label = opts.label or os.path.basename(os.path.normpath(case_dir))
+    meta = json.load(open(os.path.join(case_dir, "meta.json")))
+    checker = Checker(meta)
+
+    runs = read_runs(opts.log)
+    if len(runs) != opts.runs:
+        checker.fail("%d runs in %s, expected %d" % (len(runs), opts.log, opts.runs))
+    expected_path = os.path.join(case_dir, "expected.txt")
+    expected = read_expected(expected_path) if os.path.exists(expected_path) else None
+    tx = read_tx(os.path.join(case_dir, "tx_cells.txt"))
+
+    for index, run in enumerate(runs):
+        complete = index == len(runs) - 1
+        name = "run %d" % index
+        print("%s: %d beats%s" % (name, len(run), "" if complete else " (cut by a reset)"))
+        symbols = checker.symbols(run, complete, name)
+        if expected is not None:
+            checker.bit_exact(run, expected, complete, name)
+        if complete:
+            checker.complete_set(symbols, name)
+
+    last = runs[-1]
+    if expected is None:
+        print("bit-exact comparison not run: the case has no expected.txt")
+    else:
+        print("bit-exact comparison against %d expected beats run" % len(expected))
+    value, used = checker.mer(last, tx, "run %d" % (len(runs) - 1))
+    if value is None:
+        checker.fail("no data cell to measure MER on")
+    else:
+        print("MER over %d data cells of %d-QAM" % (used, meta.get("qam", 0)))
+        print("FIGURE top_%s_mer_db %.2f" % (label, value))
+        if opts.mer_min is not None and value < opts.mer_min:
+            checker.fail("MER %.2f dB below %.1f dB" % (value, opts.mer_min))
+
+    if opts.weight_tol_db is not None:
+        # The first data symbols after a datapath reset have no noise
+        # measurement yet and leave as erasures with weight 0.
+        worst = checker.weights(last, tx, opts.weight_tol_db, opts.weight_skip,
+                                "run %d" % (len(runs) - 1))
+        if worst is None:
+            checker.fail("no data cell to check weights on")
+        else:
+            print("FIGURE top_%s_weight_gap_db %.2f" % (label, worst))
+
+    if checker.errors:
+        print("FAIL check_cells: %d errors" % checker.errors)
+        return 1
+    print("check_cells: pass")
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

@@ -1,0 +1,28 @@
+-f rtl/cpd.f
+dv/sva/cpd_apb_chk.sv
+dv/sva/cpd_regs_chk.sv
+dv/sva/cpd_regs_bind.sv
+dv/sva/cpd_fe_chk.sv
+dv/sva/cpd_fe_bind.sv
+dv/sva/cpd_ts_chk.sv
+dv/sva/cpd_ts_bind.sv
+dv/sva/cpd_fft_chk.sv
+dv/sva/cpd_fft_bind.sv
+dv/sva/cpd_pilot_chk.sv
+dv/sva/cpd_pilot_bind.sv
+dv/sva/cpd_acq_chk.sv
+dv/sva/cpd_acq_bind.sv
+dv/sva/cpd_est_chk.sv
+dv/sva/cpd_est_bind.sv
+dv/sva/cpd_eq_chk.sv
+dv/sva/cpd_eq_bind.sv
+dv/sva/cpd_fmt_chk.sv
+dv/sva/cpd_fmt_bind.sv
+dv/sva/cpd_axis_chk.sv
+dv/sva/cpd_top_bind.sv
+dv/tb/cpd_tb_env.c
+dv/tb/cpd_tb_apb_master.sv
+dv/tb/cpd_tb_sample_src.sv
+dv/tb/cpd_tb_axis_sink.sv
+dv/tb/cpd_tb_scoreboard.sv
+dv/tb/tb_cpd_top.sv

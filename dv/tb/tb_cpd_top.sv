@@ -1,0 +1,448 @@
+// =============================================================================
+// tb_cpd_top.sv : top-level testbench replaying model cases
+// =============================================================================
+
+module tb_cpd_top;
+  import cpd_pkg::*;
+
+  import "DPI-C" function string cpd_tb_getenv(input string name);
+
+  // ---------------------------------------------------------------------------
+  // Constants
+  // ---------------------------------------------------------------------------
+  localparam int unsigned HalfPeriod = 6836;  // ps, default time unit
+  localparam int unsigned ResetClocks = 20;
+  localparam int unsigned SymbolClocks = 33280;
+  localparam int unsigned SoftResetHold = 4;  // datapath reset after the write
+
+  // Register header names the testbench needs
+  localparam string CtrlOffset = "CPD_CTRL_OFFSET";
+  localparam string EnableMask = "CPD_CTRL_ENABLE_MASK";
+  localparam string SoftResetMask = "CPD_CTRL_SOFT_RESET_MASK";
+  localparam string RcEnableMask = "CPD_CTRL_RC_ENABLE_MASK";
+  localparam string S0Base = "CPD_S0_BASE";
+  localparam string IdOffset = "CPD_ID_OFFSET";
+  localparam string IdReset = "CPD_ID_RESET";
+
+  // ---------------------------------------------------------------------------
+  // Clock, reset and device
+  // ---------------------------------------------------------------------------
+  logic                  clk = 1'b0;
+  logic                  rst_n = 1'b0;
+
+  logic [APB_ADDR_W-1:0] paddr;
+  logic                  psel;
+  logic                  penable;
+  logic                  pwrite;
+  logic [          31:0] pwdata;
+  logic [           3:0] pstrb;
+  logic [           2:0] pprot;
+  logic [          31:0] prdata;
+  logic                  pready;
+  logic                  pslverr;
+  logic                  in_valid;
+  logic [      IN_W-1:0] in_i;
+  logic [      IN_W-1:0] in_q;
+  logic [ INST_ID_W-1:0] inst_id;
+  logic                  irq;
+  logic                  m_axis_tvalid;
+  logic                  m_axis_tready;
+  logic [          31:0] m_axis_tdata;
+  logic [          47:0] m_axis_tuser;
+  logic                  m_axis_tlast;
+
+  always #(HalfPeriod) clk = ~clk;
+
+  cpd_top u_dut (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .paddr        (paddr),
+      .psel         (psel),
+      .penable      (penable),
+      .pwrite       (pwrite),
+      .pwdata       (pwdata),
+      .pstrb        (pstrb),
+      .pprot        (pprot),
+      .prdata       (prdata),
+      .pready       (pready),
+      .pslverr      (pslverr),
+      .in_valid     (in_valid),
+      .in_i         (in_i),
+      .in_q         (in_q),
+      .inst_id      (inst_id),
+      .irq          (irq),
+      .m_axis_tvalid(m_axis_tvalid),
+      .m_axis_tready(m_axis_tready),
+      .m_axis_tdata (m_axis_tdata),
+      .m_axis_tuser (m_axis_tuser),
+      .m_axis_tlast (m_axis_tlast)
+  );
+
+  cpd_tb_apb_master u_apb (
+      .clk    (clk),
+      .paddr  (paddr),
+      .psel   (psel),
+      .penable(penable),
+      .pwrite (pwrite),
+      .pwdata (pwdata),
+      .pstrb  (pstrb),
+      .pprot  (pprot),
+      .prdata (prdata),
+      .pready (pready),
+      .pslverr(pslverr)
+  );
+
+  cpd_tb_sample_src u_source (
+      .clk     (clk),
+      .in_valid(in_valid),
+      .in_i    (in_i),
+      .in_q    (in_q)
+  );
+
+  cpd_tb_axis_sink u_sink (
+      .clk   (clk),
+      .rst_n (rst_n),
+      .tvalid(m_axis_tvalid),
+      .tready(m_axis_tready),
+      .tdata (m_axis_tdata),
+      .tuser (m_axis_tuser),
+      .tlast (m_axis_tlast)
+  );
+
+  cpd_tb_scoreboard u_scoreboard (
+      .clk   (clk),
+      .rst_n (rst_n),
+      .tvalid(m_axis_tvalid),
+      .tready(m_axis_tready),
+      .tdata (m_axis_tdata),
+      .tuser (m_axis_tuser),
+      .tlast (m_axis_tlast)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Test state
+  // ---------------------------------------------------------------------------
+  string       case_dir;
+  string       test_name;
+  string       label;
+  int unsigned errors = 0;
+  longint      cycle = 0;
+  longint      max_cycles;
+  longint      beat_timeout;
+  longint      quiet_cycles;
+  longint      watch_from = 0;
+  bit          watching = 0;
+  longint      enable_cycle = 0;
+  int unsigned reset_after_beats;
+  int unsigned source_delay;
+
+  always @(posedge clk) cycle <= cycle + 1;
+
+  function automatic void fail(string message);
+    $display("FAIL t=%0d cycle=%0d: %s", $time, cycle, message);
+    errors++;
+  endfunction
+
+  function automatic string resolve(string path);
+    string root;
+    if (path.len() > 0 && path[0] == "/") return path;
+    root = cpd_tb_getenv("CPD_ROOT");
+    if (root.len() == 0) root = ".";
+    return {root, "/", path};
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Case description
+  // ---------------------------------------------------------------------------
+
+  // meta.json is written one key per line, lists one value per line
+  task automatic read_meta(string path);
+    int     file;
+    string  line;
+    longint value;
+    bit     in_cells = 0;
+
+    file = $fopen(path, "r");
+    if (file == 0) begin
+      fail($sformatf("cannot open %s", path));
+      return;
+    end
+    forever begin
+      if ($fgets(line, file) == 0) break;
+      if (in_cells) begin
+        if ($sscanf(line, "%d", value) == 1) u_scoreboard.expected_cells.push_back(value);
+        else in_cells = 0;
+      end else if ($sscanf(line, " \"window_start\": %d", value) == 1) begin
+        u_scoreboard.window_start = value;
+      end else if ($sscanf(line, " \"n_symbols\": %d", value) == 1) begin
+        u_scoreboard.expected_symbols = value;
+      end else if ($sscanf(line, " \"cells_per_symbol\": %s", line) == 1) begin
+        in_cells = 1;
+      end
+    end
+    $fclose(file);
+    if (u_scoreboard.window_start < 0) fail("meta.json has no window_start");
+    if (u_scoreboard.expected_cells.size() == 0) fail("meta.json has no cells_per_symbol");
+    $display("case: window_start %0d, cells per symbol %p", u_scoreboard.window_start,
+             u_scoreboard.expected_cells);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Steps
+  // ---------------------------------------------------------------------------
+
+  // Leaves at the edge that releases the reset, so the caller's next bus
+  // operation lands in the first cycle after it
+  task automatic hard_reset(int unsigned clocks);
+    rst_n <= 1'b0;
+    repeat (clocks) @(posedge clk);
+    rst_n <= 1'b1;
+  endtask
+
+  // The identification read is the first access after a reset
+  task automatic configure();
+    u_apb.read_check(u_apb.lookup(IdOffset), u_apb.lookup(IdReset), 32'hffff_ffff);
+    u_apb.play_script({case_dir, "/regs.txt"});
+    if (enable_cycle == 0) enable_cycle = cycle;
+  endtask
+
+  task automatic start_source();
+    repeat (source_delay) @(posedge clk);
+    u_source.start();
+    watch_from = cycle;
+    watching   = 1;
+  endtask
+
+  task automatic wait_beats(int unsigned count);
+    while (u_sink.beats < count) @(posedge clk);
+  endtask
+
+  // Stream ends when the source is done and no beat came for a while
+  task automatic run_to_end();
+    longint last;
+    forever begin
+      @(posedge clk);
+      last = (u_sink.last_beat_cycle > u_source.end_cycle) ? u_sink.last_beat_cycle :
+          u_source.end_cycle;
+      if (u_source.done() && cycle - last > quiet_cycles) break;
+    end
+  endtask
+
+  // Holds TREADY low until a beat is presented, then returns its payload
+  task automatic stall_beat(output logic [31:0] tdata, output logic [47:0] tuser,
+                            output logic tlast);
+    u_sink.ready_low();
+    do @(posedge clk); while (!(m_axis_tvalid === 1'b1 && m_axis_tready === 1'b0));
+    tdata = m_axis_tdata;
+    tuser = m_axis_tuser;
+    tlast = m_axis_tlast;
+    $display("stalled beat %h %h %0d after %0d beats", tdata, tuser, tlast, u_sink.beats);
+  endtask
+
+  function automatic longint unsigned s0_address(int unsigned word);
+    return u_apb.lookup(S0Base) + 4 * word;
+  endfunction
+
+  // Every write must be refused and leave the word as it was
+  task automatic s0_refused(string when);
+    int unsigned words[4] = '{0, 1, 426, S0_WORDS - 1};
+    logic [31:0] value;
+    foreach (words[w]) begin
+      u_apb.read(s0_address(words[w]), value);
+      u_apb.write(s0_address(words[w]), ~value, 1);
+      u_apb.read_check(s0_address(words[w]), value, 32'hffff_ffff);
+    end
+    $display("S0 writes refused %s", when);
+  endtask
+
+  // No symbol dropped and no input sample refused during the whole test
+  task automatic check_error_counts();
+    longint unsigned sticky;
+
+    sticky = u_apb.lookup("CPD_STATUS_OVERRUN_ERROR_MASK");
+    sticky |= u_apb.lookup("CPD_STATUS_INPUT_RATE_ERROR_MASK");
+    u_apb.read_check(u_apb.lookup("CPD_COUNT_OVERRUN_OFFSET"), 0, 32'hffff_ffff);
+    u_apb.read_check(u_apb.lookup("CPD_COUNT_INPUT_RATE_OFFSET"), 0, 32'hffff_ffff);
+    u_apb.read_check(u_apb.lookup("CPD_STATUS_OFFSET"), 0, sticky);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Tests
+  // ---------------------------------------------------------------------------
+  task automatic test_stream();
+    configure();
+    start_source();
+    run_to_end();
+  endtask
+
+  task automatic test_s0_write_enabled();
+    longint unsigned        ctrl_address;
+    logic            [31:0] ctrl;
+    logic            [31:0] stopped;
+    logic            [31:0] value;
+    longint unsigned        last_word;
+
+    configure();
+    s0_refused("while running with RC enable set");
+    start_source();
+    run_to_end();
+
+    // Datapath stopped with the RC enable still set
+    ctrl_address = u_apb.lookup(CtrlOffset);
+    u_apb.read(ctrl_address, ctrl);
+    if ((ctrl & u_apb.lookup(RcEnableMask)) == 0) fail("case does not set the RC enable");
+    stopped = ctrl & ~32'(u_apb.lookup(EnableMask));
+    u_apb.write(ctrl_address, stopped);
+    s0_refused("while stopped with RC enable set");
+
+    // With both clear the same write is taken
+    u_apb.write(ctrl_address, stopped & ~32'(u_apb.lookup(RcEnableMask)));
+    last_word = s0_address(S0_WORDS - 1);
+    u_apb.read(last_word, value);
+    u_apb.write(last_word, ~value);
+    u_apb.read_check(last_word, ~value, 32'hffff_ffff);
+  endtask
+
+  task automatic test_soft_reset();
+    logic [31:0] ctrl;
+    logic [31:0] tdata;
+    logic [47:0] tuser;
+    logic        tlast;
+
+    configure();
+    start_source();
+    wait_beats(reset_after_beats);
+    stall_beat(tdata, tuser, tlast);
+
+    u_apb.read(u_apb.lookup(CtrlOffset), ctrl);
+    u_apb.write(u_apb.lookup(CtrlOffset), ctrl | u_apb.lookup(SoftResetMask));
+    u_source.stop();
+    watching = 0;
+
+    // The write completed at this edge. TREADY rises for the first cycle after
+    // the datapath reset, together with an APB read.
+    repeat (SoftResetHold) @(posedge clk);
+    u_sink.ready_high();
+    fork
+      u_apb.read_check(u_apb.lookup(CtrlOffset), ctrl, u_apb.lookup(EnableMask));
+    join_none
+    @(posedge clk);
+    if (!(m_axis_tvalid === 1'b1 && m_axis_tready === 1'b1)) begin
+      fail("held beat not transferred in the first cycle after the soft reset");
+    end else if (m_axis_tdata !== tdata || m_axis_tuser !== tuser || m_axis_tlast !== tlast) begin
+      fail("held beat changed across the soft reset");
+    end
+    u_sink.ready_random();
+    wait fork;
+    u_sink.mark("soft");
+    u_scoreboard.note_reset();
+
+    // A second run of the whole stimulus
+    repeat (8) @(posedge clk);
+    start_source();
+    run_to_end();
+  endtask
+
+  task automatic test_hard_reset();
+    logic [31:0] tdata;
+    logic [47:0] tuser;
+    logic        tlast;
+
+    configure();
+    start_source();
+    wait_beats(reset_after_beats);
+    stall_beat(tdata, tuser, tlast);
+
+    u_source.stop();
+    watching = 0;
+    u_sink.mark("hard");
+    u_scoreboard.note_reset();
+    hard_reset(8);
+    u_sink.ready_high();
+
+    // First cycle after the reset: TVALID low, TREADY high, APB setup phase
+    fork
+      begin
+        @(posedge clk);
+        if (m_axis_tvalid !== 1'b0) fail("TVALID not low after the hard reset");
+        u_sink.ready_random();
+      end
+    join_none
+    configure();
+    wait fork;
+    start_source();
+    run_to_end();
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Watchdog
+  // ---------------------------------------------------------------------------
+  always @(posedge clk) begin
+    longint last;
+    last = (u_sink.last_beat_cycle > watch_from) ? u_sink.last_beat_cycle : watch_from;
+    if (watching && cycle - last > beat_timeout) begin
+      fail($sformatf("watchdog: no output beat for %0d clocks", beat_timeout));
+      $fatal(1, "watchdog");
+    end
+    if (cycle > max_cycles) begin
+      fail($sformatf("watchdog: run longer than %0d clocks", max_cycles));
+      $fatal(1, "watchdog");
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Main
+  // ---------------------------------------------------------------------------
+  initial begin
+    string path;
+    int unsigned value;
+
+    if (!$value$plusargs("case=%s", path)) $fatal(1, "+case=<case folder> missing");
+    case_dir = resolve(path);
+    if (!$value$plusargs("test=%s", test_name)) test_name = "stream";
+    if (!$value$plusargs("label=%s", label)) label = test_name;
+    if (!$value$plusargs("ready_pct=%d", value)) value = 100;
+    u_sink.ready_pct = value;
+    if ($value$plusargs("ready_low_after=%d", value)) u_sink.stall_after = value;
+    if ($value$plusargs("ready_low_cycles=%d", value)) u_sink.stall_cycles = value;
+    if (!$value$plusargs("reset_after_beats=%d", reset_after_beats)) reset_after_beats = 400;
+    if (!$value$plusargs("source_delay=%d", source_delay)) source_delay = 0;
+    if (!$value$plusargs("beat_timeout=%d", beat_timeout)) beat_timeout = 4 * SymbolClocks;
+    if (!$value$plusargs("quiet_cycles=%d", quiet_cycles)) quiet_cycles = SymbolClocks + 8000;
+    if (!$value$plusargs("max_cycles=%d", max_cycles)) max_cycles = 800_000;
+    if (!$value$plusargs("inst_id=%d", value)) value = 5;
+    inst_id = INST_ID_W'(value);
+    $display("test %s on %s, ready %0d%%", test_name, case_dir, u_sink.ready_pct);
+
+    u_apb.load_header(resolve("include/cpd_regs.h"));
+    u_source.load({case_dir, "/stimulus.hex"});
+    read_meta({case_dir, "/meta.json"});
+    u_sink.open_log("out_cells.txt");
+
+    repeat (ResetClocks) @(posedge clk);
+    rst_n <= 1'b1;
+
+    case (test_name)
+      "stream":           test_stream();
+      "s0_write_enabled": test_s0_write_enabled();
+      "soft_reset":       test_soft_reset();
+      "hard_reset":       test_hard_reset();
+      default:            fail($sformatf("unknown test %s", test_name));
+    endcase
+    check_error_counts();
+
+    u_sink.close_log();
+    u_scoreboard.report();
+    if (u_sink.beats == 0) fail("no output beat");
+    else begin
+      $display("FIGURE top_%s_first_cell_symbols %0.2f", label,
+               real'(u_sink.first_beat_cycle - enable_cycle) / SymbolClocks);
+    end
+    errors += u_apb.errors + u_source.errors + u_scoreboard.errors;
+    $display("%0d beats, %0d APB accesses, %0d clocks", u_sink.beats, u_apb.accesses, cycle);
+    if (errors == 0) $display("TEST PASS");
+    else $display("FAIL: %0d errors", errors);
+    $finish;
+  end
+
+endmodule
