@@ -133,7 +133,9 @@ and saturated to the 16-bit range. The weight is the post-equalization signal-to
 ratio abs(H)^2/sigma^2 of the cell in quarter-dB steps, where sigma^2 is the noise variance
 of the cell's carrier group of 48 span carriers. It saturates at 0 and 255 (63.75 dB). The
 exact approximation is given in the equalizer's datapath section. A cell whose channel
-estimate is zero leaves as zero with weight 0.
+estimate is zero leaves as zero with weight 0, and every cell of a data symbol that has no
+noise measurement yet has weight 0 (an erasure). The estimator's datapath section states
+when this happens, first for the two data symbols after a datapath reset.
 
 Preamble symbols
 ~~~~~~~~~~~~~~~~

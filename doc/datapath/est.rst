@@ -5,11 +5,13 @@ In frequency-only mode (``cfg.est_2d`` = 0) the channel estimator works on one s
 time. Each drained cell is derotated by the symbol's common phase error and window-offset
 ramp, the scattered pilots of the symbol give least-squares estimates on a grid of Dx·Dy
 carriers (48 at GI 1/64, 96 at GI 1/128), and a 16-tap polyphase filter interpolates the
-grid to every carrier after the grid has been centred on the channel's delay range. Cells
-wait in a look-ahead line until the pilots their filter needs have arrived. The noise
+grid to every carrier after the grid has been centred on the channel's delay range. The
+pilots of the span margins take part wherever the signal continues past the tuning window.
+Cells wait in a look-ahead line until the pilots their filter needs have arrived. The noise
 variance of each group of 48 span carriers is a running average of continual-pilot
-residuals between consecutive data symbols. Every step below is exact integer arithmetic,
-and a model that follows it reproduces every output field bit for bit.
+residuals between consecutive data symbols, aligned to each symbol's block exponent. Every
+step below is exact integer arithmetic, and a model that follows it reproduces every output
+field bit for bit.
 
 Notation: rnd_s(x) divides by 2^s and rounds half away from zero, sat_N(x) clamps x to the
 N-bit signed range and mod is the non-negative remainder. A phase p is in turns times 2^16
@@ -48,10 +50,11 @@ class stream. A cell without ``first`` that arrives while no symbol is open is t
 dropped.
 
 A cell leaves once the grid entries its filter needs are written, which is at most 8·P + P
-cells after it arrives. The look-ahead line holds 1,024 cells in two single-port RAM banks
-(even and odd entries), so a read and a write proceed every clock. The gap between two
-symbols is the look-ahead in use plus about 20 clocks: about 450 clocks at GI 1/64 and 820
-clocks at GI 1/128 with the output always ready. The symbol's settings are given in the
+cells after it arrives, or 15·P cells at a predicted span end. The look-ahead line holds
+1,024 cells in two single-port RAM banks (even and odd entries), so a read and a write
+proceed every clock. The gap between two symbols is the look-ahead in use plus the writer's
+time at the span ends: about 850 clocks at GI 1/64 with span-end prediction, 450 clocks
+without it and 820 clocks at GI 1/128, with the output always ready. The symbol's settings are given in the
 following table.
 
 =============== ==========================================================================
@@ -98,16 +101,24 @@ window placed ``woff`` samples late puts on bin m. The result Y' is the cell tha
 Segments and pilots
 ~~~~~~~~~~~~~~~~~~~
 
-A span cell is live when it lies in the tuning window (96 <= s <= 3503), Kmin <= k <= Kmax,
-and k is outside every enabled notch. A segment is a maximal run of live cells from a to b.
-The span margins never belong to a segment, because the class stream carries no pilot sign
-there. A segment border is an edge pilot when the class of its cell is ``CLS_EDGE``, so the
-window's own border (s = 96 or 3503 with the signal continuing) is a border without a pilot.
+A span cell of a data symbol is live when Kmin <= k <= Kmax and k is outside every enabled
+notch. This holds anywhere in the span, so the margins belong to a segment wherever the
+signal continues past the tuning window. A segment is a maximal run of live cells from a to
+b. The estimator decides the signal range from its own compare of k against
+``cfg.kmin``, ``cfg.kmax`` and the notches, because the class of every margin cell is
+``CLS_MARGIN``.
+
+A segment border is an edge pilot when its carrier is k = Kmin, k = Kmax, k = start - 1 or
+k = stop + 1 of an enabled notch, in the window or in a margin. Inside the window these are
+exactly the live cells of class ``CLS_EDGE``. The two span ends (s = 0 and s = 3599) are
+borders without a pilot when the signal continues past them.
 
 Cell s is on the grid when (s + g0) mod P = 0. Its grid index is q(s) = (s + g0) div P,
 and grid point n lies at span position pos(n) = n·P - g0. A live cell on the grid is a
-pilot of the symbol (``CLS_SP``, or ``CLS_CP`` or ``CLS_EDGE`` where those fall on the
-grid). Off-grid continual pilots take no part in the interpolation.
+pilot of the symbol. Inside the window its class is ``CLS_SP``, or ``CLS_CP`` or
+``CLS_EDGE`` where those fall on the grid. In a margin the class stream's ``sign`` carries
+r_k of the same pilot positions (see the pilot generator's datapath section). Off-grid
+continual pilots take no part in the interpolation.
 
 The least-squares estimate at a pilot or an edge pilot is
 
@@ -120,7 +131,7 @@ Grid sequence
 ~~~~~~~~~~~~~
 
 Each segment is interpolated from its own grid sequence, so no filter reaches across a notch
-or outside the window. Let q_f be the first grid index with pos(q_f) >= a and q_l the last
+or past the span. Let q_f be the first grid index with pos(q_f) >= a and q_l the last
 with pos(q_l) <= b (q_l = q_f - 1 when the segment holds no grid point). The sequence holds
 8 + R + 8 entries for grid indices q_f - 8 to q_l + 8, where R = q_l - q_f + 1 is the number
 of grid pilots in the segment. Each entry is a complex value rotated by
@@ -161,11 +172,36 @@ z = 32768, else z = 0. Then for i = 0 to 14: when Y >= 0, (X, Y) becomes
 and A_i = round(2^16·atan(2^-i)/(2·pi)) = 8192, 4836, 2555, 1297, 651, 326, 163, 81, 41,
 20, 10, 5, 3, 1, 1. theta is z mod 2^16, read as a signed value.
 
-The writer of the sequence holds the first pilots of a segment until the fifth arrives or
-the segment ends, then computes the left step (16 clocks) and writes the left virtual points
-and the held pilots. At the segment end it computes the right step and writes the right
-virtual points. The input pipeline waits while the writer is busy, which costs about 40
-clocks per segment.
+The writer of the sequence holds the first pilots of a segment until the fifth arrives (the
+fourteenth for a predicted span end) or the segment ends, then computes the left step
+(16 clocks) or the prediction and writes the left virtual points and the held pilots. At the
+segment end it does the same for the right side. The input pipeline waits while the writer
+is busy, which costs about 40 clocks per segment and about 140 clocks per predicted side.
+
+Span-end prediction
+~~~~~~~~~~~~~~~~~~~
+
+A single continued path cannot follow a channel with a strong echo over the eight virtual
+points, and at a span end no edge pilot anchors them. So at GI 1/64 (P = 48) with class
+c = 0, a side whose border is a span end without an edge pilot, and whose segment holds
+R >= 14 grid pilots, takes its virtual points from a fixed linear predictor instead. Every
+other side uses the phase-slope continuation above.
+
+Let C_n (n = 0 to 13) be the 14 grid pilots nearest that span end, counted inwards
+(C_0 at pos(q_f) on the left side, at pos(q_l) on the right side), each taken as its
+sequence entry, that is L rotated by p_c with v = 0. The virtual point t grid intervals
+beyond C_0 (t = 1 to 8, outwards) is
+
+   V_t = sat_18(rnd_12(sum over n of B[t][n]·C_n))
+
+for I and Q separately, and it is stored as it is, without a further rotation. B[t][n] is a
+16-bit signed coefficient with 12 fraction bits. It is generated by
+``scripts/gen_est_filters.py`` into ``cpd_est_pred_rom.sv`` (address 16·(t - 1) + n). Row t
+is the least-squares predictor of exp(-j·omega·t) from exp(j·omega·n), n = 0 to 13, over 801
+points spread evenly across the band of class 0 (omega up to 0.773·pi per grid interval),
+plus the two points omega = +-0.75·pi with weight 1000 each, with a ridge of 10^-7·801.
+Those two points are where a channel without delay lies after class-0 centring, so a flat
+channel is continued almost exactly. The largest coefficient is about 6.6.
 
 Interpolation
 ~~~~~~~~~~~~~
@@ -207,28 +243,43 @@ the scattered pilots against the interpolated estimate are not used in this mode
 the full-guard band a pilot is predicted from its neighbours only to about -8 dB, and such a
 residual would measure the channel rather than the noise.
 
-The CP cells of a data symbol (class ``CLS_CP``) are numbered in span order, and the
-derotated value Y' of each is kept for the next data symbol. When the previous data
-symbol's values are held, each CP gives
+The CP cells of a data symbol (class ``CLS_CP``) are numbered in span order. The derotated
+value Y' of each is held for the next data symbol together with the symbol's block exponent
+E_h (``desc.exponent``). The noise states are one per group g = s div 48 (75 groups) and
+one global state, each either empty or holding a 32-bit value v in the squared units of the
+cells of the data symbol that last started. E_s is the exponent of that symbol (0 after the
+datapath reset). At the start of a data symbol with exponent E the following steps are
+taken.
 
-   e = min(2^32 - 1, ((Y'_I - V_I)^2 + (Y'_Q - V_Q)^2) >> 1)
+1. With d = E_s - E, every state is cleared if any state holds a value and abs(d) > 2.
+   Otherwise every value becomes min(2^32 - 1, v·4^d) for d >= 0 and v >> (-2·d) for
+   d < 0. E_s is then set to E.
+2. The states after step 1 are the ones read by every cell of this symbol.
+3. With ``desc.flush`` set, the held CP values are dropped.
+4. The symbol updates the states only if CP values are held and abs(E_h - E) <= 2.
 
-where V is the held value of the same CP, so e estimates sigma^2 in cell units squared.
-Each e updates the state of its group g = s div 48 (75 groups) and a global state, with
-v' = e for a state that has no value yet and otherwise
+Each CP of an updating symbol is compared with the held value V of the same CP, aligned to
+the current exponent: V_a = V·2^(E_h - E) when E_h >= E, else rnd_(E - E_h)(V), for I and Q
+separately. It gives
+
+   e = min(2^32 - 1, ((Y'_I - V_a,I)^2 + (Y'_Q - V_a,Q)^2) >> 1)
+
+so e estimates sigma^2 in cell units squared. Each e updates the state of its group and the
+global state, with v' = e for an empty state and otherwise
 
    v' = v + ((e - v) >> 2) for a group, v' = v + ((e - v) >> 4) for the global state,
 
-where >> on the signed difference rounds towards minus infinity. The held values are
-dropped when a symbol with ``desc.flush`` starts. Preamble symbols neither use nor update
-any of this.
+where >> on the signed difference rounds towards minus infinity. Whether it updates or not,
+every data symbol replaces the held CP values with its own and sets E_h = E after its last
+cell. Preamble symbols neither use nor change any of this.
 
-The updates of a symbol take effect when the next symbol starts, so every cell of a symbol
-sees the states left by the symbols before it. The 32-bit value of a cell is its group's
-state if that has a value, else the global state if that has a value, else 0. It leaves as
-``nvar`` = v >> e_v and ``nvar_exp`` = e_v, where e_v = max(0, b - 15) and b is the bit
-position of the leading one of v. The first two data symbols after the datapath reset
-therefore carry ``nvar`` = 0.
+A cell reads its group's state if that holds a value, else the global state if that holds a
+value. The 32-bit value of the cell is max(1, v) in that case and 0 when both are empty. It
+leaves as ``nvar`` = v >> e_v and ``nvar_exp`` = e_v, where e_v = max(0, b - 15) and b is
+the bit position of the leading one. ``nvar`` = 0 therefore means that no noise
+measurement exists, and the equalizer gives such a cell weight 0. This holds for the first
+two data symbols after the datapath reset and for the two data symbols from an exponent
+step of more than 2.
 
 Preamble symbols
 ~~~~~~~~~~~~~~~~
@@ -248,7 +299,7 @@ Field            Content
 ================ ==========================================================================
 ``i``, ``q``     Y', the derotated cell (the drained cell for a preamble)
 ``h_i``, ``h_q`` Channel estimate, same scale as the cell, 0 outside segments
-``nvar``         Noise variance mantissa, 16 bits
+``nvar``         Noise variance mantissa, 16 bits, 0 while no measurement exists
 ``nvar_exp``     Noise variance exponent, value ``nvar``·2^``nvar_exp`` cell units squared
 ``cls``          Class from the class stream, or the preamble rule above
 ``span``         Span index
@@ -262,20 +313,49 @@ Measured accuracy
 
 The unit tests compare every output field with a bit-true model of this section and
 measure the interpolation error against the channel the testbench applied, over the data
-cells of the window. The figures below are from those runs, class 0 unless stated.
+cells of the window. Unless stated otherwise the signal continues 500 carriers past both
+window edges and class 0 is used. The figures below are from those runs.
 
-============================================ ========== ====================
-Case                                         All cells  Outer 300 each side
-============================================ ========== ====================
-Flat channel, GI 1/64                        -62.6 dB   -62.7 dB
-Flat channel, GI 1/128                       -62.6 dB   -62.6 dB
-Flat channel, class 2                        -78.3 dB   -78.3 dB
-Delay of 3 samples, GI 1/64                  -65.3 dB   -65.3 dB
-Delay of 3 samples, GI 1/128                 -80.5 dB   -79.7 dB
-Echo at -6 dB, 50 samples, GI 1/64           -23.9 dB   -16.2 dB
-Echo at -6 dB, 25 samples, GI 1/128          -20.2 dB   -12.9 dB
-============================================ ========== ====================
+================================================ ========== ====================
+Case                                             All cells  Outer 300 each side
+================================================ ========== ====================
+Flat channel, GI 1/64                            -62.7 dB   -63.0 dB
+Flat channel, GI 1/128                           -62.6 dB   -62.6 dB
+Flat channel, class 2                            -78.3 dB   -78.3 dB
+Delay of 3 samples, GI 1/64                      -63.9 dB   -60.3 dB
+Delay of 3 samples, GI 1/128                     -80.6 dB   -80.3 dB
+Delay of 3 samples, borders in both margins      -65.4 dB   -65.4 dB
+Echo at -6 dB, 50 samples, GI 1/64               -62.4 dB   -59.4 dB
+Echo at -6 dB, 25 samples, GI 1/128              -27.7 dB   -20.4 dB
+Echo at -10 dB, 57.6 samples, GI 1/64            -62.3 dB   -60.3 dB
+Echo at -10 dB, 28.8 samples, GI 1/128           -33.4 dB   -25.9 dB
+Echo at -10 dB, 57.6 samples, GI 1/64, noise     -43.0 dB   -42.1 dB
+================================================ ========== ====================
 
-Away from segment ends the error stays below -60 dB in every case. The virtual points
-continue a single path, so a channel with a strong echo loses accuracy within about eight
-grid intervals of a window edge, notch or signal edge.
+In the last case Gaussian noise of 200 cell units per component (about 35 dB below the data
+cells) is added, and the figures include it. Away from segment ends the error stays below
+-60 dB in every clean case. At notch borders, at signal edges and at every segment end at
+GI 1/128 the virtual points continue a single path, so a channel with a strong echo loses
+accuracy within about eight grid intervals of those borders. The -10 dB echo at 90% of the
+guard meets its target of about -40 dB over the outer 300 carriers at GI 1/64 through the
+span margins and the span-end prediction. At GI 1/128 it reaches -25.9 dB, because the
+look-ahead line cannot hold the 14 pilots of a prediction at P = 96.
+
+The noise variance was measured with Gaussian noise on every cell over eight or nine data
+symbols (two-path channel, noise 200 cell units per component at the base exponent). The
+mean reported variance against the applied one is given in the following table, both
+scaled to a common exponent.
+
+================================================= ===========
+Case                                              Error
+================================================= ===========
+Constant exponent                                 -0.76 dB
+Exponent alternating by 1 between symbols         -0.76 dB
+Exponent step of 3 after five symbols             -0.53 dB
+Common phase changing by 9000/2^16 turn a symbol  -0.68 dB
+================================================= ===========
+
+In the exponent-step case four data symbols carry ``nvar`` = 0, the first two and the two
+from the step on.
+
+Synthesis and timing closure of the estimator have not been run.

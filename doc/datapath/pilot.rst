@@ -93,7 +93,7 @@ counted only while ``notch[n].enable`` is set.
      - Sign
    * - ``CLS_MARGIN``
      - s < 96 or s > 3503
-     - 0
+     - r_k at a margin pilot, else 0
    * - ``CLS_NULL``
      - k < Kmin, k > Kmax, or start <= k <= stop of a notch
      - 0
@@ -114,10 +114,16 @@ counted only while ``notch[n].enable`` is set.
      - 0
 
 The tuning window's own border is not an edge position, so s = 96 and
-s = 3503 carry a pilot only when another rule makes them one. Note that the
-margin rule comes first, so Kmin, Kmax and notch borders outside the window
-give no edge pilot. The generator knows nothing of preamble symbols, and the
-estimator ignores the class of their cells.
+s = 3503 carry a pilot only when another rule makes them one.
+
+The margin rule comes first, so the formatter drops every margin cell, but the
+estimator uses the pilots of the margins where the signal continues past the
+window. A margin cell is a margin pilot when it is not ``CLS_NULL`` by the
+rule above and the ``CLS_EDGE``, ``CLS_CP`` or ``CLS_SP`` rule holds for it.
+Its ``sign`` is then r_k, exactly as for the same pilot inside the window.
+Kmin, Kmax and notch borders that lie in a margin are therefore margin pilots.
+The generator knows nothing of preamble symbols, and the estimator ignores the
+class of their cells.
 
 Class streams
 ~~~~~~~~~~~~~
@@ -163,13 +169,14 @@ read continuously and must change only while the datapath is in reset.
 Verification
 ~~~~~~~~~~~~
 
-The test ``pilot_classes`` runs nine windows, including windows across a 3408
-and a 27264 boundary, a span across two 3408 boundaries, span origin 0, a
-window near the top of the carrier range, overlapping notches, notches next to
-Kmin, Kmin and Kmax inside the window and on its border, and a datapath reset
-in the middle of both streams. Each window gets eight requests on each stream
-at once, covering every lmod, both guards and the reserved-cell enable on and
-off, with random ``ready`` and random S0 grants. A NumPy model written from
+The test ``pilot_classes`` runs ten windows, including windows across a 3408
+and a 27264 boundary, Kmin, Kmax and notch borders inside both span margins,
+a span across two 3408 boundaries, span origin 0, a window near the top of
+the carrier range, overlapping notches, notches next to Kmin, Kmin and Kmax
+inside the window and on its border, and a datapath reset in the middle of
+both streams. Each window gets eight requests on each stream at once,
+covering every lmod, both guards and the reserved-cell enable on and off,
+with random ``ready`` and random S0 grants. A NumPy model written from
 (21.47) to (21.49) checks every entry, every bit of the reference table, the
 listed starts and period of both sequences, and every list pass. The test
 ``pilot_random`` does the same for six random windows with random Kmin, Kmax

@@ -53,10 +53,8 @@ def sat16(value):
 
 
 def weight(power, nvar, nvar_exp):
-    if power == 0:
+    if power == 0 or nvar == 0:
         return 0
-    if nvar == 0:
-        return 255
     ratio = log64(power) - log64(nvar) - 64 * nvar_exp
     raw = (ratio * DB_SCALE + (1 << (DB_FRAC - 1))) >> DB_FRAC
     return max(0, min(255, raw))
@@ -115,6 +113,7 @@ def main():
     err_pow = sig_pow = 0.0
     worst = 0.0
     weights_seen = set()
+    unmeasured = 0
     for n, (cin, cout) in enumerate(zip(inputs, outputs)):
         y_i, y_q, h_i, h_q, nvar, nvar_exp, preamble, exponent, span = cin
         o_i, o_q, o_w, o_span = cout
@@ -125,6 +124,8 @@ def main():
                 print("FAIL eq cell %d: got %d %d w%d span %d, model %d %d w%d span %d"
                       % (n, o_i, o_q, o_w, o_span, e_i, e_q, e_w, span))
         power = h_i * h_i + h_q * h_q
+        if not preamble and power and nvar == 0:
+            unmeasured += 1
         if not preamble and power:
             weights_seen.add(o_w)
             z = complex(y_i, y_q) * complex(h_i, -h_q) / power * 2048.0
@@ -138,6 +139,7 @@ def main():
         print("FIGURE eq_recip_error_db %.1f" % (10 * math.log10(err_pow / sig_pow)))
         print("FIGURE eq_recip_worst_cell_db %.1f" % (10 * math.log10(max(worst, 1e-30))))
     print("FIGURE eq_weight_codes_seen %d" % len(weights_seen))
+    print("FIGURE eq_unmeasured_noise_cells %d" % unmeasured)
     return 1 if errors else 0
 
 

@@ -27,6 +27,9 @@ LS_SCALE = 56174
 CLS_MARGIN, CLS_NULL, CLS_EDGE, CLS_CP, CLS_SP, CLS_RESERVED, CLS_DATA = range(7)
 
 COEF, SINE = gen_est_filters.tables()
+PREDICT = gen_est_filters.predictor_rows()
+PRED_PILOTS = gen_est_filters.PRED_PILOTS
+PRED_FRAC = gen_est_filters.PRED_FRAC
 
 
 def rnd_shift(value, shift):
@@ -101,6 +104,34 @@ def extend_phase(angle, distance, step):
     return (signed16(angle) * distance * STEP_RECIP[step] + (1 << 21)) >> 22
 
 
+NOISE_ALIGN_LIMIT = 2
+
+
+def align(value, shift):
+    """Held CP value times 2^shift, rounded half away from zero."""
+    if shift >= 0:
+        return value << shift
+    return rnd_shift(value, -shift)
+
+
+def rescale(state, shift):
+    """Noise state times 4^shift, saturated upwards and truncated downwards."""
+    if state is None:
+        return None
+    if shift >= 0:
+        return min((1 << 32) - 1, state << (2 * shift))
+    return state >> (-2 * shift)
+
+
+def predict(distance, pilots):
+    """Centred virtual point 'distance' grid steps beyond a span end, from the
+    centred pilots counted inwards from that end."""
+    row = PREDICT[distance - 1]
+    acc_i = sum(c * p[0] for c, p in zip(row, pilots))
+    acc_q = sum(c * p[1] for c, p in zip(row, pilots))
+    return sat(rnd_shift(acc_i, PRED_FRAC), 18), sat(rnd_shift(acc_q, PRED_FRAC), 18)
+
+
 def pair_sum(pilots):
     """Sum of L[i] * conj(L[i+1]) over consecutive pilots."""
     re = im = 0
@@ -127,12 +158,22 @@ class Config:
                 return False
         return True
 
+    def edge(self, k):
+        """Signal edge or notch border, by the estimator's own compare."""
+        if not self.live(k):
+            return False
+        if k in (self.kmin, self.kmax):
+            return True
+        return any(k == start - 1 or k == stop + 1 for start, stop in self.notches)
+
 
 class Estimator:
     def __init__(self, cfg):
         self.cfg = cfg
         self.history = [None] * 32
         self.history_valid = False
+        self.history_exp = 0
+        self.state_exp = 0
         self.next_group = [None] * 75
         self.next_global = None
         self.cur_group = [None] * 75
@@ -149,12 +190,26 @@ class Estimator:
         tau = (4 if gi128 else 8) * (4 - fclass)
         k0 = cfg.window_start - MARGIN
         ph0 = (k0 - dx * lmod) % step
+        predictor = step == 48 and fclass == 0
 
-        # symbol start: noise state swap, history flush
-        self.cur_group = list(self.next_group)
-        self.cur_global = self.next_global
-        if desc["flush"]:
-            self.history_valid = False
+        # data symbol start: states rescaled to this exponent, then copied
+        exponent = desc["exponent"]
+        update = False
+        cp_shift = 0
+        if not pre:
+            delta = self.state_exp - exponent
+            if self.next_global is not None and abs(delta) > NOISE_ALIGN_LIMIT:
+                self.next_group = [None] * 75
+                self.next_global = None
+            self.next_group = [rescale(v, delta) for v in self.next_group]
+            self.next_global = rescale(self.next_global, delta)
+            self.state_exp = exponent
+            self.cur_group = list(self.next_group)
+            self.cur_global = self.next_global
+            if desc["flush"]:
+                self.history_valid = False
+            cp_shift = self.history_exp - exponent
+            update = self.history_valid and abs(cp_shift) <= NOISE_ALIGN_LIMIT
 
         # input derotation
         y = []
@@ -166,7 +221,7 @@ class Estimator:
             phase = -(desc["cpe"] + ramp * 16)
             y.append(rotate(cells[s][0], cells[s][1], phase))
 
-        live = [(not pre) and MARGIN <= s < MARGIN + KL1 and cfg.live(k0 + s) for s in range(SPAN)]
+        live = [(not pre) and cfg.live(k0 + s) for s in range(SPAN)]
         grid_phase = [(ph0 + s) % step for s in range(SPAN)]
         grid_index = [(ph0 + s) // step for s in range(SPAN)]
         ls = [(scale_pilot(y[s][0], signs[s]), scale_pilot(y[s][1], signs[s])) for s in range(SPAN)]
@@ -188,8 +243,8 @@ class Estimator:
                 s += 1
             b = s
             s += 1
-            edge_left = (ls[a], a) if classes[a] == CLS_EDGE else None
-            edge_right = (ls[b], b) if classes[b] == CLS_EDGE else None
+            edge_left = (ls[a], a) if cfg.edge(k0 + a) else None
+            edge_right = (ls[b], b) if cfg.edge(k0 + b) else None
             grids = [t for t in range(a, b + 1) if grid_phase[t] == 0]
             if grids:
                 q_first = grid_index[grids[0]]
@@ -206,16 +261,24 @@ class Estimator:
             angle_left = cordic_angle(*pair_sum(pilots[:SLOPE_PAIRS + 1]))
             pair_re, pair_im = pair_sum(pilots[-(SLOPE_PAIRS + 1):])
             angle_right = cordic_angle(pair_re, -pair_im)
+            reals = [centre(ls[t], t) for t in grids]
             seq = []
-            for j in range(SIDE):
-                pos = pos_first - (SIDE - j) * step
-                extra = extend_phase(angle_left, anchor_left[1] - pos, step)
-                seq.append(centre(anchor_left[0], pos, extra))
-            seq += [centre(ls[t], t) for t in grids]
-            for j in range(SIDE):
-                pos = pos_last + (j + 1) * step
-                extra = extend_phase(angle_right, pos - anchor_right[1], step)
-                seq.append(centre(anchor_right[0], pos, extra))
+            if predictor and edge_left is None and len(grids) >= PRED_PILOTS:
+                seq += [predict(SIDE - j, reals[:PRED_PILOTS]) for j in range(SIDE)]
+            else:
+                for j in range(SIDE):
+                    pos = pos_first - (SIDE - j) * step
+                    extra = extend_phase(angle_left, anchor_left[1] - pos, step)
+                    seq.append(centre(anchor_left[0], pos, extra))
+            seq += reals
+            if predictor and edge_right is None and len(grids) >= PRED_PILOTS:
+                inward = list(reversed(reals[-PRED_PILOTS:]))
+                seq += [predict(j + 1, inward) for j in range(SIDE)]
+            else:
+                for j in range(SIDE):
+                    pos = pos_last + (j + 1) * step
+                    extra = extend_phase(angle_right, pos - anchor_right[1], step)
+                    seq.append(centre(anchor_right[0], pos, extra))
             segments.append((q_first, seq))
             for t in range(a, b + 1):
                 seg_of[t] = len(segments) - 1
@@ -229,9 +292,9 @@ class Estimator:
             else:
                 cls = classes[s]
                 if self.cur_group[group] is not None:
-                    nvar_state = self.cur_group[group]
+                    nvar_state = max(1, self.cur_group[group])
                 elif self.cur_global is not None:
-                    nvar_state = self.cur_global
+                    nvar_state = max(1, self.cur_global)
                 else:
                     nvar_state = 0
             shift = max(0, nvar_state.bit_length() - 16)
@@ -260,9 +323,9 @@ class Estimator:
             for s in range(SPAN):
                 if classes[s] != CLS_CP:
                     continue
-                if self.history_valid and self.history[slot] is not None:
-                    d_i = y[s][0] - self.history[slot][0]
-                    d_q = y[s][1] - self.history[slot][1]
+                if update and self.history[slot] is not None:
+                    d_i = y[s][0] - align(self.history[slot][0], cp_shift)
+                    d_q = y[s][1] - align(self.history[slot][1], cp_shift)
                     energy = min((d_i * d_i + d_q * d_q) >> 1, (1 << 32) - 1)
                     g = s // 48
                     prev = self.next_group[g]
@@ -272,6 +335,7 @@ class Estimator:
                 self.history[slot] = y[s]
                 slot += 1
             self.history_valid = True
+            self.history_exp = exponent
         return out
 
 
@@ -301,7 +365,8 @@ def parse(path):
         elif tag == "SYM":
             v = [int(x) for x in f[1:]]
             symbols.append({"desc": {"seq": v[0], "lidx": v[1], "preamble": v[2], "gi128": v[3],
-                                     "cpe": v[4], "woff": v[5], "flush": v[6]},
+                                     "cpe": v[4], "woff": v[5], "flush": v[6],
+                                     "exponent": v[7]},
                             "cells": [], "cls": [], "sign": [], "true": [], "noise": []})
         elif tag == "IN":
             sym = symbols[-1]
@@ -322,6 +387,10 @@ def main():
                     help="largest interpolation error over the window, dB")
     ap.add_argument("--noise", action="store_true",
                     help="check the reported noise variance against the applied noise")
+    ap.add_argument("--edge-figure", action="store_true",
+                    help="report the error over the outer 300 carriers each side")
+    ap.add_argument("--edge-target", type=float, default=None,
+                    help="largest error over the outer 300 carriers each side, dB")
     opts = ap.parse_args()
     cfg, segments = parse(opts.dump)
     if cfg is None or not any(seg[0] for seg in segments):
@@ -344,6 +413,7 @@ def main():
     errors = 0
     err_all = sig_all = err_outer = sig_outer = 0.0
     noise_log = []
+    unmeasured = {}
     for n, ((sym, cell), got) in enumerate(zip(expected, outputs)):
         span = got[0]
         want = list(cell)
@@ -362,8 +432,11 @@ def main():
             if span < MARGIN + 300 or span >= MARGIN + KL1 - 300:
                 err_outer += e
                 sig_outer += abs(true) ** 2
+            scale = 4.0 ** sym["desc"]["exponent"]
             if got[5]:
-                noise_log.append(got[5] * 2.0 ** got[6])
+                noise_log.append(got[5] * 2.0 ** got[6] * scale)
+            key = id(sym)
+            unmeasured[key] = unmeasured.get(key, True) and got[5] == 0
     print("model compared %d cells, %d mismatches" % (len(outputs), errors))
     status = 1 if errors else 0
     if sig_all > 0:
@@ -375,8 +448,16 @@ def main():
         if opts.target is not None and total > opts.target:
             print("FAIL est interpolation error %.1f dB above target %.1f dB" % (total, opts.target))
             status = 1
+        if opts.edge_figure:
+            edge = 10 * math.log10(max(err_outer, 1e-30) / max(sig_outer, 1e-30))
+            print("FIGURE est_edge_echo_error_db %.1f" % edge)
+            if opts.edge_target is not None and edge > opts.edge_target:
+                print("FAIL est edge error %.1f dB above target %.1f dB" % (edge, opts.edge_target))
+                status = 1
+    print("FIGURE est_unmeasured_symbols %d" % sum(1 for v in unmeasured.values() if v))
     if opts.noise:
-        applied = [e for sym in symbols if not sym["desc"]["preamble"] for e in sym["noise"]]
+        applied = [e * 4.0 ** sym["desc"]["exponent"] for sym in symbols
+                   if not sym["desc"]["preamble"] for e in sym["noise"]]
         if not noise_log or not applied:
             print("FAIL est no noise variance reported")
             status = 1

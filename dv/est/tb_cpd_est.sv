@@ -12,6 +12,8 @@ module tb_cpd_est;
   localparam real TWO_PI = 6.283185307179586;
   localparam real AMPLITUDE = 16384.0;
   localparam real PILOT = 7.0 / 3.0;
+  localparam real ECHO = 0.31622776601683794;
+  localparam int unsigned EXP_BASE = 13;
 
   logic clk = 1'b0;
   logic rst_n;
@@ -58,12 +60,16 @@ module tb_cpd_est;
   int unsigned mixed = 0;
   int unsigned notches = 0;
   int unsigned edges_inside = 0;
+  int unsigned margin_edges = 0;
   int unsigned valid_percent = 100;
   int unsigned class_percent = 100;
   int unsigned ready_percent = 100;
   int unsigned noise_sd = 0;
   int unsigned first_lmod = 0;
   int          cpe = 0;
+  int          cpe_step = 0;
+  int unsigned exp_toggle = 0;
+  int          exp_jump_at = -1;
   int          woff = 0;
   int unsigned fclass = 0;
   int unsigned window_start = 12345;
@@ -135,6 +141,11 @@ module tb_cpd_est;
       delay = gi128 ? 25.0 : 50.0;
       h_re  = 1.0 + 0.5 * $cos(-TWO_PI * m * delay / 4096.0 + 1.0);
       h_im  = 0.5 * $sin(-TWO_PI * m * delay / 4096.0 + 1.0);
+    end else if (channel == "echo") begin
+      // Echo at -10 dB and 90% of the guard
+      delay = 0.9 * (gi128 ? 32.0 : 64.0);
+      h_re  = 1.0 + ECHO * $cos(-TWO_PI * m * delay / 4096.0 + 1.0);
+      h_im  = ECHO * $sin(-TWO_PI * m * delay / 4096.0 + 1.0);
     end
   endtask
 
@@ -150,24 +161,33 @@ module tb_cpd_est;
     real         turn;
     real         n_re;
     real         n_im;
+    real         gain;
+    int          symbol_cpe;
     cell_class_e physical;
-    sym_desc          = '0;
-    sym_desc.seq      = SEQ_W'(number);
-    sym_desc.lidx     = LIDX_W'(lidx);
+    symbol_cpe = cpe + number * cpe_step;
+    sym_desc = '0;
+    sym_desc.seq = SEQ_W'(number);
+    sym_desc.lidx = LIDX_W'(lidx);
     sym_desc.preamble = preamble;
-    sym_desc.gi128    = (mixed != 0) ? number[0] : gi128[0];
-    sym_desc.cpe      = PHASE_W'(cpe);
-    sym_desc.woff     = WOFF_W'(woff);
-    sym_desc.exponent = 5'd3;
-    sym_desc.flush    = (number == flush_at);
-    $fdisplay(dump, "SYM %0d %0d %0d %0d %0d %0d %0d", number, lidx, preamble, sym_desc.gi128,
-              int'(sym_desc.cpe), woff, sym_desc.flush);
+    sym_desc.gi128 = (mixed != 0) ? number[0] : gi128[0];
+    sym_desc.cpe = PHASE_W'(symbol_cpe);
+    sym_desc.woff = WOFF_W'(woff);
+    sym_desc.exponent = EXP_W'(EXP_BASE + ((exp_toggle != 0) ? number % 2 : 0) +
+                               ((exp_jump_at >= 0 && number >= exp_jump_at) ? 3 : 0));
+    sym_desc.flush = (number == flush_at);
+    // Mantissas halve for every step of the block exponent
+    gain = 1.0;
+    for (int e = int'(EXP_BASE); e < int'(sym_desc.exponent); e++) begin
+      gain = gain / 2.0;
+    end
+    $fdisplay(dump, "SYM %0d %0d %0d %0d %0d %0d %0d %0d", number, lidx, preamble, sym_desc.gi128,
+              int'(sym_desc.cpe), woff, sym_desc.flush, sym_desc.exponent);
     for (int s = 0; s < int'(SPAN_CELLS); s++) begin
       k = int'(window_start) - int'(SPAN_MARGIN) + s;
       m = s - int'(SPAN_HALF);
       physical = carrier_class(k, lidx % 4, sym_desc.gi128);
       cell_cls[s] = (s < int'(SPAN_MARGIN) || s >= int'(SPAN_MARGIN + KL1)) ? CLS_MARGIN : physical;
-      cell_sign[s] = (cell_cls[s] inside {CLS_EDGE, CLS_CP, CLS_SP}) && pilot_sign(k);
+      cell_sign[s] = (physical inside {CLS_EDGE, CLS_CP, CLS_SP}) && pilot_sign(k);
       channel_at(m, h_re, h_im);
       if (preamble) begin
         x_re = ($urandom_range(1) ? 1.0 : -1.0) * 0.7071;
@@ -184,7 +204,7 @@ module tb_cpd_est;
       end
       y_re = AMPLITUDE * (h_re * x_re - h_im * x_im);
       y_im = AMPLITUDE * (h_re * x_im + h_im * x_re);
-      turn = TWO_PI * (real'(cpe) / 65536.0 + real'(woff) * real'(m) / 4096.0);
+      turn = TWO_PI * (real'(symbol_cpe) / 65536.0 + real'(woff) * real'(m) / 4096.0);
       if (!preamble) begin
         n_re = y_re * $cos(turn) - y_im * $sin(turn);
         n_im = y_re * $sin(turn) + y_im * $cos(turn);
@@ -197,12 +217,13 @@ module tb_cpd_est;
         n_re = real'($dist_normal(seed, 0, noise_sd));
         n_im = real'($dist_normal(seed, 0, noise_sd));
       end
-      y_re = y_re + n_re;
-      y_im = y_im + n_im;
+      y_re = gain * (y_re + n_re);
+      y_im = gain * (y_im + n_im);
       cell_i[s] = FFT_W'(to_cell(y_re));
       cell_q[s] = FFT_W'(to_cell(y_im));
       $fdisplay(dump, "IN %0d %0d %0d %0d %f %f %f %f", cell_i[s], cell_q[s], int'(cell_cls[s]),
-                cell_sign[s], AMPLITUDE * h_re, AMPLITUDE * h_im, n_re, n_im);
+                cell_sign[s], gain * AMPLITUDE * h_re, gain * AMPLITUDE * h_im, gain * n_re,
+                gain * n_im);
     end
   endtask
 
@@ -220,6 +241,19 @@ module tb_cpd_est;
     if (edges_inside != 0) begin
       cfg.kmin = CARRIER_W'(window_start + 37);
       cfg.kmax = CARRIER_W'(window_start + KL1 - 30);
+    end else if (margin_edges != 0) begin
+      cfg.kmin = CARRIER_W'(window_start - 89);
+      cfg.kmax = CARRIER_W'(window_start + KL1 + 61);
+      cfg.notch[3] = '{
+          enable: 1'b1,
+          start: CARRIER_W'(window_start - 60),
+          stop: CARRIER_W'(window_start - 47)
+      };
+      cfg.notch[4] = '{
+          enable: 1'b1,
+          start: CARRIER_W'(window_start + KL1 + 20),
+          stop: CARRIER_W'(window_start + KL1 + 31)
+      };
     end else begin
       cfg.kmin = CARRIER_W'(window_start - 500);
       cfg.kmax = CARRIER_W'(window_start + KL1 + 500);
@@ -327,12 +361,16 @@ module tb_cpd_est;
     void'($value$plusargs("mixed=%d", mixed));
     void'($value$plusargs("notches=%d", notches));
     void'($value$plusargs("inside=%d", edges_inside));
+    void'($value$plusargs("margin_edges=%d", margin_edges));
     void'($value$plusargs("valid=%d", valid_percent));
     void'($value$plusargs("class=%d", class_percent));
     void'($value$plusargs("ready=%d", ready_percent));
     void'($value$plusargs("noise=%d", noise_sd));
     void'($value$plusargs("lmod=%d", first_lmod));
     void'($value$plusargs("cpe=%d", cpe));
+    void'($value$plusargs("cpe_step=%d", cpe_step));
+    void'($value$plusargs("exp_toggle=%d", exp_toggle));
+    void'($value$plusargs("exp_jump_at=%d", exp_jump_at));
     void'($value$plusargs("woff=%d", woff));
     void'($value$plusargs("fclass=%d", fclass));
     void'($value$plusargs("reset_at=%d", reset_at));
@@ -374,8 +412,9 @@ module tb_cpd_est;
       cells.valid      <= 1'b0;
       arrive.valid     <= 1'b0;
       arrive.req_ready <= 1'b0;
-      $fdisplay(dump, "RESET");
+      // The sink may still log a cell taken on the edge that applies the reset
       repeat (3) @(posedge clk);
+      $fdisplay(dump, "RESET");
       rst_n <= 1'b1;
     end
   end

@@ -112,8 +112,8 @@ module tb_cpd_est_grid_start;
       cell_cls[s] = carrier_class(k, lidx % DY);
       checked[s] = (cell_cls[s] != CLS_NULL) && s >= int'(SPAN_MARGIN) &&
           s < int'(SPAN_MARGIN + KL1);
-      if (s < int'(SPAN_MARGIN) || s >= int'(SPAN_MARGIN + KL1)) cell_cls[s] = CLS_MARGIN;
       cell_sign[s] = (cell_cls[s] inside {CLS_EDGE, CLS_CP, CLS_SP}) && pilot_sign(k);
+      if (s < int'(SPAN_MARGIN) || s >= int'(SPAN_MARGIN + KL1)) cell_cls[s] = CLS_MARGIN;
       if (!carrier_live(k)) begin
         x_re = 0.0;
         x_im = 0.0;

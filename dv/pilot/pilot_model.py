@@ -97,8 +97,10 @@ def classes(cfg, s0_bits, lmod, gi128, rc):
     for mask, value in ((reserved, RESERVED_C), (sp, SP_C), (cp, CP_C), (edge, EDGE_C),
                         (null, NULL_C), (margin, MARGIN_C)):
         cls[mask] = value
-    sign = np.array([r_of(int(kk)) if c in (EDGE_C, CP_C, SP_C) else 0
-                     for kk, c in zip(k, cls)], dtype=np.uint8)
+    # A margin carrier carries r_k where it would be a pilot inside the window
+    pilot = (cls == EDGE_C) | (cls == CP_C) | (cls == SP_C)
+    pilot |= margin & ~null & (edge | cp | sp)
+    sign = np.array([r_of(int(kk)) if p else 0 for kk, p in zip(k, pilot)], dtype=np.uint8)
     return cls, sign, null
 
 
@@ -125,6 +127,7 @@ class Checker:
         self.aborts = 0
         self.rk_bits = 0
         self.class_count = np.zeros(7, dtype=np.int64)
+        self.margin_signs = 0
 
     def fail(self, text):
         self.errors += 1
@@ -190,6 +193,8 @@ class Checker:
         self.position[stream] += 1
         self.entries += 1
         self.class_count[min(got[1], 6)] += 1
+        if got[1] == MARGIN_C and got[2]:
+            self.margin_signs += 1
         if got != want:
             self.fail("window %d stream %d span %d: got %s, want %s (%s)" % (
                 self.cfg["ws"], stream, want[0], got, want, NAMES[want[1]]))
@@ -228,6 +233,7 @@ def main():
     print("FIGURE pilot_resets_mid_stream %d" % checker.aborts)
     for c in range(7):
         print("FIGURE pilot_class_%s %d" % (NAMES[c].lower(), checker.class_count[c]))
+    print("FIGURE pilot_margin_signs %d" % checker.margin_signs)
     print("FIGURE pilot_mismatches %d" % checker.errors)
     if checker.errors or checker.entries == 0:
         return 1

@@ -328,6 +328,17 @@ module tb_cpd_pilot;
       run_config(100, 100, 1'b1);
       configs++;
 
+      // Kmin, Kmax and notch borders inside the span margins
+      clear_config(4 * KL1 + 2001);
+      cfg_bus.cfg.kmin = CARRIER_W'(4 * KL1 + 2001 - 40);
+      cfg_bus.cfg.kmax = CARRIER_W'(4 * KL1 + 2001 + KL1 + 60);
+      set_notch(1, 4 * KL1 + 2001 - 90, 4 * KL1 + 2001 - 70);
+      set_notch(3, 4 * KL1 + 2001 + KL1 - 8, 4 * KL1 + 2001 + KL1 + 20);
+      gnt_percent = 70;
+      fill_s0(1);
+      run_config(80, 60, 1'b0);
+      configs++;
+
       // Window across a KL1 boundary, Kmin and Kmax inside the window
       clear_config(5 * KL1 - 1000);
       cfg_bus.cfg.kmin = CARRIER_W'(5 * KL1 - 1000 + 37);

@@ -24,6 +24,7 @@ module cpd_est_chk
     input cell_class_e                    stage2_cls,
     input span_t                          stage2_span,
     input logic                           stage2_live,
+    input logic                           stage2_edge,
     input logic                           stage2_seg_start,
     input logic                           stage2_seg_end,
     input logic        [ GRID_STEP_W-1:0] stage2_phase,
@@ -41,6 +42,10 @@ module cpd_est_chk
     input logic        [BANK_COUNT_W-1:0] fetch,
     // noise
     input logic                           cp_valid,
+    input logic                           noise_rescale,
+    input logic                           predict_centre,
+    input logic        [             3:0] grid_pilots,
+    input logic                           noise_update,
     input logic                           segment_push,
     input logic        [             4:0] segment_count,
     input logic        [             5:0] out_committed,
@@ -101,16 +106,27 @@ module cpd_est_chk
     stage2_cls != CLS_EDGE && stage2_cls != CLS_CP |-> stage2_cls == CLS_SP)
   else $error("span %0d: grid carrier without a scattered pilot", stage2_span);
 
+  a_edge_class :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    stage2_valid && !preamble && in_window && stage2_live |->
+    (stage2_cls == CLS_EDGE) == stage2_edge)
+  else $error("span %0d: edge class and own edge compare disagree", stage2_span);
+
   a_edge_border :
   assert property (@(posedge clk) disable iff (!rst_n)
-    stage2_valid && !preamble && stage2_cls == CLS_EDGE |-> stage2_seg_start || stage2_seg_end)
+    stage2_valid && stage2_edge |-> stage2_seg_start || stage2_seg_end)
   else $error("span %0d: edge pilot inside a segment", stage2_span);
 
-  a_segment_window :
+  a_segment_span_end :
   assert property (@(posedge clk) disable iff (!rst_n)
-    stage2_valid && (stage2_seg_start || stage2_seg_end) && stage2_cls != CLS_EDGE |->
-    stage2_span == span_t'(stage2_seg_start ? WINDOW_FIRST : WINDOW_END - 1))
+    stage2_valid && (stage2_seg_start || stage2_seg_end) && !stage2_edge |->
+    stage2_span == (stage2_seg_start ? '0 : span_t'(SPAN_CELLS - 1)))
   else $error("span %0d: segment border without an edge pilot", stage2_span);
+
+  a_margin_class :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    stage2_valid && !preamble && !in_window |-> stage2_cls == CLS_MARGIN)
+  else $error("span %0d: margin cell with a window class", stage2_span);
 
   // ---------------------------------------------------------------------------
   // Look-ahead line and grid bank
@@ -145,6 +161,17 @@ module cpd_est_chk
   a_cp_spacing :
   assert property (@(posedge clk) disable iff (!rst_n) cp_valid |=> !cp_valid [* 3])
   else $error("continual pilots closer than the noise update");
+
+  // The noise states are rescaled at a symbol start, which must never meet a
+  // residual update of the symbol before.
+  a_noise_rescale :
+  assert property (@(posedge clk) disable iff (!rst_n) !(noise_rescale && noise_update))
+  else $error("noise state rescale met a residual update");
+
+  a_predict_pilots :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    predict_centre |-> grid_pilots >= 4'(PRED_PILOTS))
+  else $error("span-end prediction with %0d pilots", grid_pilots);
 
   a_segment_room :
   assert property (@(posedge clk) disable iff (!rst_n)

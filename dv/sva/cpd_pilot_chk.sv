@@ -98,7 +98,8 @@ module cpd_pilot_chk
 
     a_sign_on_pilots :
     assert property (@(posedge clk) disable iff (!rst_n)
-      valid[n] && sign[n] |-> cls[n] inside {3'(CLS_EDGE), 3'(CLS_CP), 3'(CLS_SP)})
+      valid[n] && sign[n] |->
+      cls[n] inside {3'(CLS_MARGIN), 3'(CLS_EDGE), 3'(CLS_CP), 3'(CLS_SP)})
     else $error("cpd_pilot_chk: sign set on a cell that is not a pilot");
 
     // -------------------------------------------------------------------------

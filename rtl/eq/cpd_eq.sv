@@ -222,9 +222,10 @@ module cpd_eq
   assign weight_raw = (LOG_W + 1)'(weight_scaled >>> DB_FRAC);
 
   always_comb begin
-    if (s2_zero) begin
+    // A noise variance of 0 means no measurement yet, so the cell is an erasure
+    if (s2_zero || s2_noise_zero) begin
       weight = '0;
-    end else if (s2_noise_zero || weight_raw > (LOG_W + 1)'(255)) begin
+    end else if (weight_raw > (LOG_W + 1)'(255)) begin
       weight = 8'd255;
     end else if (weight_raw < 0) begin
       weight = '0;

@@ -57,11 +57,13 @@ module cpd_est_front
   localparam int unsigned SIDE_PIPE = ROT_LATENCY;
   localparam int unsigned WINDOW_FIRST = SPAN_MARGIN;
   localparam int unsigned WINDOW_END = SPAN_MARGIN + KL1;
+  localparam int unsigned SPAN_LAST = SPAN_CELLS - 1;
 
   typedef struct packed {
     span_t                  span;
     cell_class_e            cls;
     logic                   live;
+    logic                   edge_pilot;
     logic                   seg_start;
     logic                   seg_end;
     logic [GRID_STEP_W-1:0] grid_phase;
@@ -80,6 +82,19 @@ module cpd_est_front
       end
     end
     carrier_live = (k >= low) && (k <= high) && !notched;
+  endfunction
+
+  function automatic logic carrier_edge(input carrier_t low, input carrier_t high,
+                                        input notch_cfg_t [NUM_NOTCH-1:0] notches,
+                                        input carrier_t k);
+    logic beside;
+    beside = 1'b0;
+    for (int n = 0; n < NUM_NOTCH; n++) begin
+      if (notches[n].enable && (k + 1'b1 == notches[n].start || k == notches[n].stop + 1'b1)) begin
+        beside = 1'b1;
+      end
+    end
+    carrier_edge = (k == low) || (k == high) || beside;
   endfunction
 
   function automatic est_sample_t scale_pilot(input fft_sample_t value, input logic negate);
@@ -186,20 +201,19 @@ module cpd_est_front
   phase_t  input_phase;
   logic    live;
   logic    live_next;
+  logic    edge_position;
   logic    live_before;
   side_t   side_pipe [SIDE_PIPE];
   logic [SIDE_PIPE-1:0] sign_pipe;
 
   assign input_phase = preamble ? '0 : phase_t'(-(cpe + phase_t'({s1_ramp, 4'd0})));
-  // Margin cells carry no pilot sign, so segments stay inside the window
-  assign live        = !preamble && s1_side.span >= span_t'(WINDOW_FIRST) &&
-                       s1_side.span < span_t'(WINDOW_END) &&
-                       carrier_live(
-      kmin, kmax, notch, s1_carrier
-  );
-  assign live_next = s1_side.span < span_t'(WINDOW_END - 1) && carrier_live(
+  // Segments run into the span margins, where the class is always CLS_MARGIN,
+  // so signal edges and notch borders come from the carrier compare.
+  assign live = !preamble && carrier_live(kmin, kmax, notch, s1_carrier);
+  assign live_next = s1_side.span < span_t'(SPAN_LAST) && carrier_live(
       kmin, kmax, notch, s1_carrier + 1'b1
   );
+  assign edge_position = carrier_edge(kmin, kmax, notch, s1_carrier);
 
   always_ff @(posedge clk) begin
     if (!rst_n || symbol_start) begin
@@ -211,11 +225,12 @@ module cpd_est_front
 
   always_ff @(posedge clk) begin
     if (enable) begin
-      sign_pipe              <= {sign_pipe[SIDE_PIPE-2:0], s1_sign};
-      side_pipe[0]           <= s1_side;
-      side_pipe[0].live      <= live;
-      side_pipe[0].seg_start <= live && !live_before;
-      side_pipe[0].seg_end   <= live && !live_next;
+      sign_pipe               <= {sign_pipe[SIDE_PIPE-2:0], s1_sign};
+      side_pipe[0]            <= s1_side;
+      side_pipe[0].live       <= live;
+      side_pipe[0].edge_pilot <= live && edge_position;
+      side_pipe[0].seg_start  <= live && !live_before;
+      side_pipe[0].seg_end    <= live && !live_next;
       if (preamble) begin
         side_pipe[0].cls <= (s1_side.span < span_t'(WINDOW_FIRST) ||
                              s1_side.span >= span_t'(WINDOW_END)) ? CLS_MARGIN : CLS_DATA;
@@ -280,10 +295,10 @@ module cpd_est_front
 
   assign event_valid = stage_valid[5] && line_space && wants_event;
   assign seg_start = s6_side.seg_start;
-  assign edge_start = s6_side.seg_start && s6_side.cls == CLS_EDGE;
+  assign edge_start = s6_side.seg_start && s6_side.edge_pilot;
   assign on_grid = s6_side.grid_phase == '0;
   assign seg_end = s6_side.seg_end;
-  assign edge_end = s6_side.seg_end && s6_side.cls == CLS_EDGE;
+  assign edge_end = s6_side.seg_end && s6_side.edge_pilot;
   assign ls = s6_ls;
   assign event_span = s6_side.span;
   assign grid_phase = s6_side.grid_phase;

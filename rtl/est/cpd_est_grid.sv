@@ -11,6 +11,7 @@ module cpd_est_grid
     input  logic                        symbol_start,
     input  logic     [ GRID_STEP_W-1:0] step,
     input  logic     [       TAU_W-1:0] tau,
+    input  logic     [FCLASS_SEL_W-1:0] fclass,
     // pilot events from the input pipeline
     input  logic                        event_valid,
     output logic                        event_ready,
@@ -34,13 +35,18 @@ module cpd_est_grid
 );
 
   localparam int unsigned SIDE_W = 4;
-  localparam int unsigned COUNT_W = 3;
+  localparam int unsigned COUNT_W = 4;
+  localparam int unsigned HOLD = PRED_PILOTS;
+  localparam int unsigned PRED_PRODUCT_W = EST_W + COEF_W;
+  localparam int unsigned PRED_SUM_W = PRED_PRODUCT_W + PRED_PILOT_W;
   localparam int unsigned SEG_CNT_W = $clog2(SEG_DEPTH + 1);
   localparam int unsigned TURN_W = POS_W + TAU_W + 1;
   localparam int unsigned EXT_W = PHASE_W + DIST_W + RECIP_FRAC - 4;
   localparam int unsigned WRITE_LAT = ROT_LATENCY + 2;
 
   typedef logic signed [PAIR_W-1:0] pair_t;
+  typedef logic signed [PRED_PRODUCT_W-1:0] pred_product_t;
+  typedef logic signed [PRED_SUM_W-1:0] pred_sum_t;
 
   typedef enum logic [2:0] {
     ST_IDLE    = 3'd0,
@@ -48,7 +54,9 @@ module cpd_est_grid
     ST_LEFT    = 3'd2,
     ST_REAL    = 3'd3,
     ST_ANGLE_R = 3'd4,
-    ST_RIGHT   = 3'd5
+    ST_RIGHT   = 3'd5,
+    ST_CENTRE  = 3'd6,
+    ST_PREDICT = 3'd7
   } state_e;
 
   typedef struct packed {
@@ -63,7 +71,7 @@ module cpd_est_grid
   anchor_t                left_edge;
   logic     [COUNT_W-1:0] pilots;
   logic                   left_done;
-  complex_t               history         [  SLOPE_PILOTS];
+  complex_t               history         [          HOLD];
   pos_t                   newest_pos;
   pair_t                  left_pair_re;
   pair_t                  left_pair_im;
@@ -76,7 +84,7 @@ module cpd_est_grid
   logic     [COUNT_W-1:0] pilots_before;
   logic     [COUNT_W-1:0] pilots_now;
   logic                   left_pending;
-  complex_t               history_now     [  SLOPE_PILOTS];
+  complex_t               history_now     [          HOLD];
   pos_t                   newest_now;
   pair_t                  product_re;
   pair_t                  product_im;
@@ -99,7 +107,7 @@ module cpd_est_grid
   assign product_im = pair_t'(history[0].q) * pair_t'(ls.i) - pair_t'(history[0].i) * pair_t'(ls.q);
 
   always_comb begin
-    for (int p = 0; p < SLOPE_PILOTS; p++) begin
+    for (int p = 0; p < HOLD; p++) begin
       if (on_grid) begin
         history_now[p] = (p == 0) ? ls : history[p-1];
       end else begin
@@ -141,6 +149,10 @@ module cpd_est_grid
   // Plan of this event
   // ---------------------------------------------------------------------------
   logic                  plan_left_now;
+  logic                  predict_left_now;
+  logic                  predict_right_now;
+  logic                  predictor_on;
+  logic    [COUNT_W-1:0] left_target;
   logic    [COUNT_W-1:0] plan_real_now;
   pos_t                  first_pos;
   pos_t                  last_pos;
@@ -148,9 +160,18 @@ module cpd_est_grid
   anchor_t               anchor_left;
   anchor_t               anchor_right;
 
-  assign plan_left_now = left_pending &&
-                         ((on_grid && pilots_now == COUNT_W'(SLOPE_PILOTS)) || seg_end);
-  assign plan_real_now = plan_left_now ? pilots_now : COUNT_W'(on_grid);
+  // With class 0 at GI 1/64 a span end without an edge pilot waits for the
+  // pilots of its predictor. The look-ahead line cannot hold as many pilots at
+  // GI 1/128, and the narrower classes keep the phase-slope continuation.
+  assign predictor_on = (step == GRID_STEP_W'(DX_1_64 * DY)) && (fclass == '0);
+  assign left_target = (edge_now_valid || !predictor_on) ? COUNT_W'(SLOPE_PILOTS) :
+                       COUNT_W'(PRED_PILOTS);
+  assign plan_left_now = left_pending && ((on_grid && pilots_now == left_target) || seg_end);
+  assign predict_left_now = plan_left_now && predictor_on && !edge_now_valid &&
+                            pilots_now == COUNT_W'(PRED_PILOTS);
+  assign predict_right_now = seg_end && predictor_on && !edge_end &&
+                             pilots_now >= COUNT_W'(PRED_PILOTS);
+  assign plan_real_now = plan_left_now ? pilots_now : left_pending ? '0 : COUNT_W'(on_grid);
   assign first_pos     = (pilots_now != '0) ?
                          newest_now - pos_t'(pilots_now) * pos_t'(step) + pos_t'(step) :
                          pos_t'(span) - pos_t'(grid_phase) + pos_t'(step);
@@ -184,6 +205,9 @@ module cpd_est_grid
   state_e                     state;
   logic                       accept;
   logic                       plan_right;
+  logic                       plan_predict_left;
+  logic                       plan_predict_right;
+  logic                       predict_right_side;
   logic    [     COUNT_W-1:0] real_total;
   logic    [     COUNT_W-1:0] real_count;
   logic    [      SIDE_W-1:0] side_count;
@@ -201,14 +225,19 @@ module cpd_est_grid
   logic    [   SEG_CNT_W-1:0] segment_count;
   logic                       room;
   logic                       issue;
+  logic                       centre_issue;
+  logic                       centre_done;
+  logic                       predict_done;
   logic                       cordic_start;
   logic                       cordic_done;
   phase_t                     cordic_angle;
+  state_e                     right_entry;
 
   assign event_ready = (state == ST_IDLE) && (segment_count < SEG_CNT_W'(SEG_DEPTH));
   assign accept      = event_valid && event_ready;
   assign room        = (issued - released) < BANK_COUNT_W'(BANK_DEPTH);
   assign issue       = room && (state == ST_LEFT || state == ST_REAL || state == ST_RIGHT);
+  assign right_entry = plan_predict_right ? ST_CENTRE : ST_ANGLE_R;
 
   always_ff @(posedge clk) begin
     if (accept) begin
@@ -238,30 +267,36 @@ module cpd_est_grid
 
   always_ff @(posedge clk) begin
     if (!rst_n || symbol_start) begin
-      state           <= ST_IDLE;
-      plan_right      <= 1'b0;
-      real_total      <= '0;
-      real_count      <= '0;
-      side_count      <= '0;
-      issued          <= '0;
-      pilots          <= '0;
-      left_done       <= 1'b0;
-      left_edge_valid <= 1'b0;
+      state              <= ST_IDLE;
+      plan_right         <= 1'b0;
+      plan_predict_left  <= 1'b0;
+      plan_predict_right <= 1'b0;
+      predict_right_side <= 1'b0;
+      real_total         <= '0;
+      real_count         <= '0;
+      side_count         <= '0;
+      issued             <= '0;
+      pilots             <= '0;
+      left_done          <= 1'b0;
+      left_edge_valid    <= 1'b0;
     end else begin
       if (accept) begin
-        pilots          <= pilots_now;
-        left_done       <= !left_pending || plan_left_now;
-        left_edge_valid <= edge_now_valid;
-        plan_right      <= seg_end;
-        real_total      <= plan_real_now;
-        real_count      <= '0;
-        side_count      <= '0;
+        pilots             <= pilots_now;
+        left_done          <= !left_pending || plan_left_now;
+        left_edge_valid    <= edge_now_valid;
+        plan_right         <= seg_end;
+        plan_predict_left  <= predict_left_now;
+        plan_predict_right <= predict_right_now;
+        predict_right_side <= !predict_left_now;
+        real_total         <= plan_real_now;
+        real_count         <= '0;
+        side_count         <= '0;
         if (plan_left_now) begin
-          state <= ST_ANGLE_L;
+          state <= predict_left_now ? ST_CENTRE : ST_ANGLE_L;
         end else if (plan_real_now != '0) begin
           state <= ST_REAL;
         end else if (seg_end) begin
-          state <= ST_ANGLE_R;
+          state <= predict_right_now ? ST_CENTRE : ST_ANGLE_R;
         end
       end
       unique case (state)
@@ -270,12 +305,23 @@ module cpd_est_grid
             state <= ST_LEFT;
           end
         end
+        ST_CENTRE: begin
+          if (centre_done) begin
+            state <= ST_PREDICT;
+          end
+        end
+        ST_PREDICT: begin
+          if (predict_done) begin
+            state <= predict_right_side ? ST_RIGHT : ST_LEFT;
+          end
+        end
         ST_LEFT: begin
           if (issue) begin
             side_count <= side_count + 1'b1;
             if (side_count == SIDE_W'(VIRTUAL_SIDE - 1)) begin
               side_count <= '0;
-              state      <= (real_total != '0) ? ST_REAL : plan_right ? ST_ANGLE_R : ST_IDLE;
+              predict_right_side <= 1'b1;
+              state <= (real_total != '0) ? ST_REAL : plan_right ? right_entry : ST_IDLE;
             end
           end
         end
@@ -283,7 +329,8 @@ module cpd_est_grid
           if (issue) begin
             real_count <= real_count + 1'b1;
             if (real_count == real_total - 1'b1) begin
-              state <= plan_right ? ST_ANGLE_R : ST_IDLE;
+              predict_right_side <= 1'b1;
+              state              <= plan_right ? right_entry : ST_IDLE;
             end
           end
         end
@@ -318,10 +365,13 @@ module cpd_est_grid
     if (!rst_n || symbol_start) begin
       angle_wait <= 1'b0;
     end else begin
-      angle_wait <= (accept && (plan_left_now || (plan_real_now == '0 && seg_end))) ||
-                    (issue && state == ST_REAL && real_count == real_total - 1'b1 && plan_right) ||
+      angle_wait <= (accept && plan_left_now && !predict_left_now) ||
+                    (accept && plan_real_now == '0 && seg_end && !plan_left_now &&
+                     !predict_right_now) ||
+                    (issue && state == ST_REAL && real_count == real_total - 1'b1 && plan_right &&
+                     !plan_predict_right) ||
                     (issue && state == ST_LEFT && side_count == SIDE_W'(VIRTUAL_SIDE - 1) &&
-                     real_total == '0 && plan_right);
+                     real_total == '0 && plan_right && !plan_predict_right);
     end
   end
 
@@ -338,32 +388,173 @@ module cpd_est_grid
   );
 
   // ---------------------------------------------------------------------------
+  // Span-end predictor
+  // ---------------------------------------------------------------------------
+  // The held pilots pass the centring rotator once more into a small buffer.
+  // Pilot n of the predictor is the n-th pilot counted inwards from the span end.
+  logic     [PRED_PILOT_W-1:0] centre_count;
+  logic     [PRED_PILOT_W-1:0] centre_slot;
+  complex_t                    centre_value;
+  pos_t                        centre_pos;
+  logic     [   WRITE_LAT-1:0] capture_valid;
+  logic     [PRED_PILOT_W-1:0] capture_slot  [  WRITE_LAT];
+  logic     [PRED_PILOT_W-1:0] captured;
+  complex_t                    pilot_centred [PRED_PILOTS];
+
+  assign centre_issue = (state == ST_CENTRE) && centre_count != PRED_PILOT_W'(PRED_PILOTS);
+  assign centre_done  = (state == ST_CENTRE) && captured == PRED_PILOT_W'(PRED_PILOTS);
+  assign centre_slot  = centre_count;
+
+  always_comb begin
+    if (predict_right_side) begin
+      centre_value = history[centre_count];
+      centre_pos   = newest_pos - pos_t'(centre_count) * pos_t'(step);
+    end else begin
+      centre_value = history[PRED_PILOTS-1-int'(centre_count)];
+      centre_pos   = plan_first_pos + pos_t'(centre_count) * pos_t'(step);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || symbol_start) begin
+      centre_count <= '0;
+      captured     <= '0;
+    end else if (state != ST_CENTRE) begin
+      centre_count <= '0;
+      captured     <= '0;
+    end else begin
+      if (centre_issue) begin
+        centre_count <= centre_count + 1'b1;
+      end
+      if (capture_valid[WRITE_LAT-1]) begin
+        captured <= captured + 1'b1;
+      end
+    end
+  end
+
+  // One real product per clock for each of I and Q, accumulated per point
+  logic          [PRED_POINT_W-1:0] predict_point;
+  logic          [PRED_PILOT_W-1:0] predict_pilot;
+  logic                             predict_issue;
+  logic          [PRED_POINT_W-1:0] rom_point;
+  coef_t                            predict_coef;
+  logic                             product_valid;
+  logic                             product_first;
+  logic                             product_last;
+  logic          [PRED_POINT_W-1:0] product_point;
+  pred_product_t                    product_i;
+  pred_product_t                    product_q;
+  pred_sum_t                        sum_i;
+  pred_sum_t                        sum_q;
+  pred_sum_t                        total_i;
+  pred_sum_t                        total_q;
+  logic                             predict_tail;
+  complex_t                         predicted     [VIRTUAL_SIDE];
+
+  function automatic est_sample_t round_predict(input pred_sum_t value);
+    pred_sum_t magnitude;
+    magnitude = (value < 0) ? -value : value;
+    magnitude = (magnitude + pred_sum_t'(1 << (PRED_FRAC - 1))) >>> PRED_FRAC;
+    if (value < 0) begin
+      magnitude = -magnitude;
+    end
+    if (magnitude > pred_sum_t'(131071)) begin
+      round_predict = 18'sd131071;
+    end else if (magnitude < -pred_sum_t'(131072)) begin
+      round_predict = -18'sd131072;
+    end else begin
+      round_predict = EST_W'(magnitude);
+    end
+  endfunction
+
+  // Points are built in write order, far to near on the left side
+  assign predict_issue = (state == ST_PREDICT) && !predict_tail;
+  assign rom_point = predict_right_side ? predict_point :
+                     PRED_POINT_W'(VIRTUAL_SIDE - 1) - predict_point;
+  assign predict_done = (state == ST_PREDICT) && predict_tail && !product_valid;
+  assign total_i = (product_first ? '0 : sum_i) + pred_sum_t'(product_i);
+  assign total_q = (product_first ? '0 : sum_q) + pred_sum_t'(product_q);
+
+  cpd_est_pred_rom u_pred_rom (
+      .point(rom_point),
+      .pilot(predict_pilot),
+      .coef (predict_coef)
+  );
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || symbol_start || state != ST_PREDICT) begin
+      predict_point <= '0;
+      predict_pilot <= '0;
+      predict_tail  <= 1'b0;
+      product_valid <= 1'b0;
+    end else begin
+      product_valid <= predict_issue;
+      if (predict_issue) begin
+        if (predict_pilot == PRED_PILOT_W'(PRED_PILOTS - 1)) begin
+          predict_pilot <= '0;
+          predict_point <= predict_point + 1'b1;
+          predict_tail  <= (predict_point == PRED_POINT_W'(VIRTUAL_SIDE - 1));
+        end else begin
+          predict_pilot <= predict_pilot + 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (predict_issue) begin
+      product_i     <= pilot_centred[predict_pilot].i * predict_coef;
+      product_q     <= pilot_centred[predict_pilot].q * predict_coef;
+      product_first <= (predict_pilot == '0);
+      product_last  <= (predict_pilot == PRED_PILOT_W'(PRED_PILOTS - 1));
+      product_point <= predict_point;
+    end
+    if (product_valid) begin
+      sum_i <= total_i;
+      sum_q <= total_q;
+      if (product_last) begin
+        predicted[product_point] <= '{i: round_predict(total_i), q: round_predict(total_q)};
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // Write operations
   // ---------------------------------------------------------------------------
   complex_t              op_value;
   pos_t                  op_pos;
   phase_t                op_angle;
   logic     [DIST_W-1:0] op_distance;
+  logic                  op_centred;
   pos_t                  side_pos;
 
   always_comb begin
     op_angle    = '0;
     op_distance = '0;
+    op_centred  = 1'b0;
     side_pos    = '0;
     unique case (state)
       ST_LEFT: begin
-        side_pos    = plan_first_pos - pos_t'(VIRTUAL_SIDE - 32'(side_count)) * pos_t'(step);
-        op_value    = plan_anchor_left.value;
-        op_pos      = side_pos;
-        op_angle    = angle_left;
+        side_pos = plan_first_pos - pos_t'(VIRTUAL_SIDE - 32'(side_count)) * pos_t'(step);
+        op_value    = plan_predict_left ? predicted[side_count[PRED_POINT_W-1:0]] :
+                      plan_anchor_left.value;
+        op_pos = side_pos;
+        op_angle = angle_left;
         op_distance = DIST_W'(plan_anchor_left.pos - side_pos);
+        op_centred = plan_predict_left;
       end
       ST_RIGHT: begin
-        side_pos    = plan_last_pos + pos_t'(32'(side_count) + 1) * pos_t'(step);
-        op_value    = plan_anchor_right.value;
-        op_pos      = side_pos;
-        op_angle    = angle_right;
+        side_pos = plan_last_pos + pos_t'(32'(side_count) + 1) * pos_t'(step);
+        op_value    = plan_predict_right ? predicted[side_count[PRED_POINT_W-1:0]] :
+                      plan_anchor_right.value;
+        op_pos = side_pos;
+        op_angle = angle_right;
         op_distance = DIST_W'(side_pos - plan_anchor_right.pos);
+        op_centred = plan_predict_right;
+      end
+      ST_CENTRE: begin
+        op_value = centre_value;
+        op_pos   = centre_pos;
       end
       default: begin
         op_value = history[real_total-1'b1-real_count];
@@ -376,13 +567,15 @@ module cpd_est_grid
   pos_t                  s1_pos;
   phase_t                s1_angle;
   logic     [DIST_W-1:0] s1_distance;
+  logic                  s1_centred;
 
   always_ff @(posedge clk) begin
-    if (issue) begin
+    if (issue || centre_issue) begin
       s1_value    <= op_value;
       s1_pos      <= op_pos;
       s1_angle    <= op_angle;
       s1_distance <= op_distance;
+      s1_centred  <= op_centred;
     end
   end
 
@@ -390,6 +583,7 @@ module cpd_est_grid
   // Centring rotation exp(+j 2 pi tau m / 4096) at bin m = position - 1800,
   // plus the anchor's phase slope over its distance
   // ---------------------------------------------------------------------------
+  // A predicted point is already centred and passes with phase 0.
   logic     [    BIN_W-1:0] turn;
   phase_t                   extension;
   phase_t                   centre_phase;
@@ -404,7 +598,7 @@ module cpd_est_grid
   ) * $signed(
       {1'b0, (step == GRID_STEP_W'(DX_1_64 * DY)) ? 18'(RECIP_48) : 18'(RECIP_96)}
   ) + EXT_W'(1 << (RECIP_FRAC - 1))) >>> RECIP_FRAC);
-  assign centre_phase = phase_t'({turn, 4'd0}) + extension;
+  assign centre_phase = s1_centred ? '0 : phase_t'({turn, 4'd0}) + extension;
 
   complex_t s2_value;
   phase_t   s2_phase;
@@ -426,13 +620,25 @@ module cpd_est_grid
 
   always_ff @(posedge clk) begin
     if (!rst_n || symbol_start) begin
-      rot_valid <= '0;
-      written   <= '0;
+      rot_valid     <= '0;
+      capture_valid <= '0;
+      written       <= '0;
     end else begin
-      rot_valid <= {rot_valid[WRITE_LAT-2:0], issue};
+      rot_valid     <= {rot_valid[WRITE_LAT-2:0], issue};
+      capture_valid <= {capture_valid[WRITE_LAT-2:0], centre_issue};
       if (rot_valid[WRITE_LAT-1]) begin
         written <= written + 1'b1;
       end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    capture_slot[0] <= centre_slot;
+    for (int p = 1; p < WRITE_LAT; p++) begin
+      capture_slot[p] <= capture_slot[p-1];
+    end
+    if (capture_valid[WRITE_LAT-1]) begin
+      pilot_centred[capture_slot[WRITE_LAT-1]] <= centred;
     end
   end
 

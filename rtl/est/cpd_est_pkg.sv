@@ -15,6 +15,10 @@ package cpd_est_pkg;
   localparam int unsigned COEF_FRAC = 14;
   localparam int unsigned FCLASS_SEL_W = 2;
   localparam int unsigned VIRTUAL_SIDE = 8;  // virtual grid points per segment end
+  localparam int unsigned PRED_PILOTS = 14;  // pilots behind a span-end prediction
+  localparam int unsigned PRED_POINT_W = 3;
+  localparam int unsigned PRED_PILOT_W = 4;
+  localparam int unsigned PRED_FRAC = 12;
 
   typedef logic signed [COEF_W-1:0] coef_t;
 
@@ -45,6 +49,7 @@ package cpd_est_pkg;
   localparam int unsigned CP_SLOTS = 32;
   localparam int unsigned CP_SLOT_W = 5;
   localparam int unsigned NOISE_W = 32;  // noise variance state, cell units squared
+  localparam int unsigned NOISE_ALIGN_LIMIT = 2;  // largest exponent step between CP pairs
   localparam int unsigned LS_SCALE = 56174;  // 3/7 * 2^17
   localparam int unsigned LS_FRAC = 17;
   localparam int signed SPAN_CENTRE = 1800;

@@ -1,6 +1,7 @@
 rtl/est/cpd_est_pkg.sv
 rtl/est/cpd_est_sine_rom.sv
 rtl/est/cpd_est_coef_rom.sv
+rtl/est/cpd_est_pred_rom.sv
 rtl/est/cpd_est_fifo.sv
 rtl/est/cpd_est_rotator.sv
 rtl/est/cpd_est_cordic.sv

@@ -230,8 +230,11 @@ module cpd_pilot_walk
     entry.span = span;
     entry.last = span_last;
     entry.sign = 1'b0;
+    // A margin cell stays CLS_MARGIN for the formatter but carries r_k at pilot
+    // positions, where the estimator still uses it
     if (is_margin) begin
-      entry.cls = CLS_MARGIN;
+      entry.cls  = CLS_MARGIN;
+      entry.sign = !is_null && (is_edge || is_cp || is_sp) && rk[rk_index];
     end else if (is_null) begin
       entry.cls = CLS_NULL;
     end else if (is_edge) begin
