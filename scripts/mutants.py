@@ -34,6 +34,7 @@ OPERATORS = [
     ("1'b1", "1'b0"), ("1'b0", "1'b1"), (">>>", ">>"), ("<<", ">>"), (" & ", " | "),
     (" | ", " & "), ("~", ""), ("!", ""),
 ]
+NONBLOCKING = re.compile(r"^\s*[\w.\[\]:+\-' ]+?\s*<=")
 CONTROL = re.compile(r"\b(if|case|state|valid|ready|req|gnt|start|last|first|done|busy|full|empty|"
                      r"count|counter|enable|flush|drop|overrun)\b|_q\s*<=\s*1'b|==|!=")
 
@@ -93,9 +94,24 @@ def logic_lines(path):
         if not stripped or stripped.startswith(("`", "import", "module", "localparam",
                                                   "parameter", "input", "output", "typedef")):
             continue
-        if any(old in code for old, _ in OPERATORS):
+        if mutate(code) is not None:
             lines.append((number, code.rstrip("\n")))
     return lines
+
+
+def mutate(code):
+    """First operator of the list that applies, outside a nonblocking assignment."""
+    assign = NONBLOCKING.match(code)
+    for old, new in OPERATORS:
+        start = 0
+        while True:
+            at = code.find(old, start)
+            if at < 0:
+                break
+            if not (old == "<=" and assign and at == assign.end() - 2):
+                return code[:at] + new + code[at + len(old):]
+            start = at + len(old)
+    return None
 
 
 def shuf(items, seed):
@@ -134,14 +150,12 @@ def draw(_opts):
             for item in picked:
                 rel, number = item.rsplit(":", 1)
                 text = open(os.path.join(ROOT, rel)).read().split("\n")[int(number) - 1]
-                code = text.split("//", 1)[0]
-                for old, new in OPERATORS:
-                    if old in code:
-                        rows.append({"id": str(next_id), "unit": unit, "kind": kind, "file": rel,
-                                     "line": number, "old": text.strip(),
-                                     "new": code.replace(old, new, 1).strip(), "test": test})
-                        next_id += 1
-                        break
+                mutated = mutate(text.split("//", 1)[0])
+                if mutated is not None:
+                    rows.append({"id": str(next_id), "unit": unit, "kind": kind, "file": rel,
+                                 "line": number, "old": text.strip(), "new": mutated.strip(),
+                                 "test": test})
+                    next_id += 1
     write_table(rows)
     print("%d rows in %s" % (len(rows), os.path.relpath(TABLE, ROOT)))
     return 0
