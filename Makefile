@@ -8,7 +8,7 @@ PYTHON     ?= python3
 BUILD      := build
 JOBS       ?= $(shell nproc)
 
-.PHONY: ci all lint elab test docs model-test unit-test mutants mutants-draw synth help
+.PHONY: ci all lint elab test docs model-test unit-test mutants mutants-draw synth formal help
 
 all: lint elab test
 
@@ -21,9 +21,16 @@ help:
 # -----------------------------------------------------------------------------
 # Lint: Verilator -Wall and slang on the shipped build
 # -----------------------------------------------------------------------------
+SRAM_MODELS := $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_sram/verilog
+
+# The synthesis build maps RAMs to the IHP macros, whose models stay in the PDK
 lint:
 	verilator --lint-only -Wall -Irtl/common rtl/lint_waivers.vlt -f $(FLIST) --top-module $(TOP)
 	slang --quiet -f $(FLIST) --top $(TOP)
+	test -d "$(SRAM_MODELS)"
+	slang --quiet -DCPD_IHP_SRAM -f $(FLIST) rtl/common/cpd_ram_ihp.sv \
+	  -v $(SRAM_MODELS)/RM_IHPSG13_1P_core_behavioral_bm_bist.v -y $(SRAM_MODELS) --libext .v \
+	  --top $(TOP)
 
 # -----------------------------------------------------------------------------
 # Elaboration: no latch, combinational loop, undriven or multiply driven net
@@ -55,6 +62,12 @@ mutants:
 
 mutants-draw:
 	$(PYTHON) scripts/mutants.py draw
+
+# -----------------------------------------------------------------------------
+# Formal: SymbiYosys proofs of ordering, ownership and loss
+# -----------------------------------------------------------------------------
+formal:
+	$(PYTHON) formal/run_formal.py
 
 # -----------------------------------------------------------------------------
 # Synthesis of the full-size design in the OpenROAD flow

@@ -6,47 +6,69 @@ interface cpd_cfg_if;
   import cpd_pkg::*;
 
   // Register file outputs
-  cfg_t           cfg;
-  seq_state_e     seq_state;
-  logic           loops_open;      // manual mode or acquisition: loops hold register values
+  cfg_t                      cfg;
+  seq_state_e                seq_state;
+  logic                      loops_open;  // manual mode or acquisition: loops hold register values
 
   // Unit status
-  fe_status_t     fe_status;
-  ts_status_t     ts_status;
-  fft_status_t    fft_status;
-  pilot_status_t  pilot_status;
-  acq_status_t    acq_status;
-  loop_status_t   loop_status;
-  est_status_t    est_status;
-  meas_status_t   meas_status;
-  fmt_status_t    fmt_status;
+  fe_status_t                fe_status;
+  ts_status_t                ts_status;
+  fft_status_t               fft_status;
+  pilot_status_t             pilot_status;
+  acq_status_t               acq_status;
+  loop_status_t              loop_status;
+  est_status_t               est_status;
+  meas_status_t              meas_status;
+  fmt_status_t               fmt_status;
 
   // Single-cycle event pulses, bit positions EV_*
-  logic [IRQ_W-1:0] fe_events;
-  logic [IRQ_W-1:0] ts_events;
-  logic [IRQ_W-1:0] fft_events;
-  logic [IRQ_W-1:0] pilot_events;
-  logic [IRQ_W-1:0] acq_events;
-  logic [IRQ_W-1:0] loop_events;
-  logic [IRQ_W-1:0] est_events;
-  logic [IRQ_W-1:0] meas_events;
-  logic [IRQ_W-1:0] fmt_events;
+  logic          [IRQ_W-1:0] fe_events;
+  logic          [IRQ_W-1:0] ts_events;
+  logic          [IRQ_W-1:0] fft_events;
+  logic          [IRQ_W-1:0] pilot_events;
+  logic          [IRQ_W-1:0] acq_events;
+  logic          [IRQ_W-1:0] loop_events;
+  logic          [IRQ_W-1:0] est_events;
+  logic          [IRQ_W-1:0] meas_events;
+  logic          [IRQ_W-1:0] fmt_events;
 
-  modport regs  (output cfg, output seq_state, output loops_open,
-                 input  fe_status, input  ts_status, input  fft_status, input  pilot_status,
-                 input  acq_status, input  loop_status, input  est_status, input  meas_status,
-                 input  fmt_status,
-                 input  fe_events, input  ts_events, input  fft_events, input  pilot_events,
-                 input  acq_events, input  loop_events, input  est_events, input  meas_events,
-                 input  fmt_events);
-  modport fe    (input  cfg, input  seq_state, input  loops_open, output fe_status, output fe_events);
-  modport ts    (input  cfg, input  seq_state, input  loops_open, output ts_status, output ts_events);
-  modport fft   (input  cfg, output fft_status, output fft_events);
-  modport pilot (input  cfg, output pilot_status, output pilot_events);
-  modport acq   (input  cfg, input  seq_state, input  loops_open, output acq_status, output acq_events);
-  modport loop  (input  cfg, input  seq_state, input  loops_open, output loop_status, output loop_events);
-  modport est   (input  cfg, input  meas_status, output est_status, output est_events);
-  modport meas  (input  cfg, output meas_status, output meas_events);
-  modport fmt   (input  cfg, output fmt_status, output fmt_events);
+  modport regs(
+      output cfg,
+      output seq_state,
+      output loops_open,
+      input fe_status,
+      input ts_status,
+      input fft_status,
+      input pilot_status,
+      input acq_status,
+      input loop_status,
+      input est_status,
+      input meas_status,
+      input fmt_status,
+      input fe_events,
+      input ts_events,
+      input fft_events,
+      input pilot_events,
+      input acq_events,
+      input loop_events,
+      input est_events,
+      input meas_events,
+      input fmt_events
+  );
+  modport fe(input cfg, input seq_state, input loops_open, output fe_status, output fe_events);
+  modport ts(input cfg, input seq_state, input loops_open, output ts_status, output ts_events);
+  modport fft(input cfg, output fft_status, output fft_events);
+  modport pilot(input cfg, output pilot_status, output pilot_events);
+  modport acq(input cfg, input seq_state, input loops_open, output acq_status, output acq_events);
+  modport loop(
+      input cfg,
+      input seq_state,
+      input loops_open,
+      output loop_status,
+      output loop_events
+  );
+  modport est(input cfg, input meas_status, output est_status, output est_events);
+  modport meas(input cfg, output meas_status, output meas_events);
+  modport fmt(input cfg, output fmt_status, output fmt_events);
 
 endinterface

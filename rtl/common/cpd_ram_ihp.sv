@@ -3,16 +3,16 @@
 // =============================================================================
 
 module cpd_ram_ihp #(
-  parameter int unsigned DEPTH  = 1024,
-  parameter int unsigned WIDTH  = 36,
-  localparam int unsigned ADDR_W = $clog2(DEPTH)
+    parameter  int unsigned DEPTH  = 1024,
+    parameter  int unsigned WIDTH  = 36,
+    localparam int unsigned ADDR_W = $clog2(DEPTH)
 ) (
-  input  logic              clk,
-  input  logic              en,
-  input  logic              we,
-  input  logic [ADDR_W-1:0] addr,
-  input  logic [WIDTH-1:0]  wdata,
-  output logic [WIDTH-1:0]  rdata
+    input  logic              clk,
+    input  logic              en,
+    input  logic              we,
+    input  logic [ADDR_W-1:0] addr,
+    input  logic [ WIDTH-1:0] wdata,
+    output logic [ WIDTH-1:0] rdata
 );
 
   // Macro geometry
@@ -20,17 +20,17 @@ module cpd_ram_ihp #(
   localparam int unsigned MACRO_D = (MACRO_W == 64) ? ((DEPTH >= 2048) ? 2048 : 1024) :
                                     (MACRO_W == 16 && DEPTH >= 4096) ? 4096 : 1024;
   localparam int unsigned MACRO_A = $clog2(MACRO_D);
-  localparam int unsigned COLS    = (WIDTH + MACRO_W - 1) / MACRO_W;
-  localparam int unsigned ROWS    = (DEPTH + MACRO_D - 1) / MACRO_D;
-  localparam int unsigned ROW_W   = (ROWS > 1) ? $clog2(ROWS) : 1;
+  localparam int unsigned COLS = (WIDTH + MACRO_W - 1) / MACRO_W;
+  localparam int unsigned ROWS = (DEPTH + MACRO_D - 1) / MACRO_D;
+  localparam int unsigned ROW_W = (ROWS > 1) ? $clog2(ROWS) : 1;
 
   logic [COLS*MACRO_W-1:0] wdata_wide;
-  logic [COLS*MACRO_W-1:0] rdata_row [ROWS];
-  logic [ROW_W-1:0]        row;
-  logic [ROW_W-1:0]        row_q;
-  logic [MACRO_A-1:0]      macro_addr;
+  logic [COLS*MACRO_W-1:0] rdata_row  [ROWS];
+  logic [       ROW_W-1:0] row;
+  logic [       ROW_W-1:0] row_q;
+  logic [     MACRO_A-1:0] macro_addr;
 
-  assign wdata_wide = {{(COLS * MACRO_W - WIDTH){1'b0}}, wdata};
+  assign wdata_wide = {{(COLS * MACRO_W - WIDTH) {1'b0}}, wdata};
   assign macro_addr = MACRO_A'(addr);
 
   if (ROWS > 1) begin : g_row
@@ -60,103 +60,103 @@ module cpd_ram_ihp #(
 
       if (MACRO_W == 64 && MACRO_D == 2048) begin : g_2048x64
         RM_IHPSG13_1P_2048x64_c2_bm_bist u_macro (
-          .A_CLK       (clk),
-          .A_MEN       (sel),
-          .A_WEN       (sel && we),
-          .A_REN       (sel && !we),
-          .A_ADDR      (macro_addr),
-          .A_DIN       (din),
-          .A_DLY       (1'b1),
-          .A_DOUT      (dout),
-          .A_BM        ({MACRO_W{1'b1}}),
-          .A_BIST_CLK  (1'b0),
-          .A_BIST_EN   (1'b0),
-          .A_BIST_MEN  (1'b0),
-          .A_BIST_WEN  (1'b0),
-          .A_BIST_REN  (1'b0),
-          .A_BIST_ADDR ('0),
-          .A_BIST_DIN  ('0),
-          .A_BIST_BM   ('0)
+            .A_CLK      (clk),
+            .A_MEN      (sel),
+            .A_WEN      (sel && we),
+            .A_REN      (sel && !we),
+            .A_ADDR     (macro_addr),
+            .A_DIN      (din),
+            .A_DLY      (1'b1),
+            .A_DOUT     (dout),
+            .A_BM       ({MACRO_W{1'b1}}),
+            .A_BIST_CLK (1'b0),
+            .A_BIST_EN  (1'b0),
+            .A_BIST_MEN (1'b0),
+            .A_BIST_WEN (1'b0),
+            .A_BIST_REN (1'b0),
+            .A_BIST_ADDR('0),
+            .A_BIST_DIN ('0),
+            .A_BIST_BM  ('0)
         );
       end else if (MACRO_W == 64) begin : g_1024x64
         RM_IHPSG13_1P_1024x64_c2_bm_bist u_macro (
-          .A_CLK       (clk),
-          .A_MEN       (sel),
-          .A_WEN       (sel && we),
-          .A_REN       (sel && !we),
-          .A_ADDR      (macro_addr),
-          .A_DIN       (din),
-          .A_DLY       (1'b1),
-          .A_DOUT      (dout),
-          .A_BM        ({MACRO_W{1'b1}}),
-          .A_BIST_CLK  (1'b0),
-          .A_BIST_EN   (1'b0),
-          .A_BIST_MEN  (1'b0),
-          .A_BIST_WEN  (1'b0),
-          .A_BIST_REN  (1'b0),
-          .A_BIST_ADDR ('0),
-          .A_BIST_DIN  ('0),
-          .A_BIST_BM   ('0)
+            .A_CLK      (clk),
+            .A_MEN      (sel),
+            .A_WEN      (sel && we),
+            .A_REN      (sel && !we),
+            .A_ADDR     (macro_addr),
+            .A_DIN      (din),
+            .A_DLY      (1'b1),
+            .A_DOUT     (dout),
+            .A_BM       ({MACRO_W{1'b1}}),
+            .A_BIST_CLK (1'b0),
+            .A_BIST_EN  (1'b0),
+            .A_BIST_MEN (1'b0),
+            .A_BIST_WEN (1'b0),
+            .A_BIST_REN (1'b0),
+            .A_BIST_ADDR('0),
+            .A_BIST_DIN ('0),
+            .A_BIST_BM  ('0)
         );
       end else if (MACRO_W == 32) begin : g_1024x32
         RM_IHPSG13_1P_1024x32_c2_bm_bist u_macro (
-          .A_CLK       (clk),
-          .A_MEN       (sel),
-          .A_WEN       (sel && we),
-          .A_REN       (sel && !we),
-          .A_ADDR      (macro_addr),
-          .A_DIN       (din),
-          .A_DLY       (1'b1),
-          .A_DOUT      (dout),
-          .A_BM        ({MACRO_W{1'b1}}),
-          .A_BIST_CLK  (1'b0),
-          .A_BIST_EN   (1'b0),
-          .A_BIST_MEN  (1'b0),
-          .A_BIST_WEN  (1'b0),
-          .A_BIST_REN  (1'b0),
-          .A_BIST_ADDR ('0),
-          .A_BIST_DIN  ('0),
-          .A_BIST_BM   ('0)
+            .A_CLK      (clk),
+            .A_MEN      (sel),
+            .A_WEN      (sel && we),
+            .A_REN      (sel && !we),
+            .A_ADDR     (macro_addr),
+            .A_DIN      (din),
+            .A_DLY      (1'b1),
+            .A_DOUT     (dout),
+            .A_BM       ({MACRO_W{1'b1}}),
+            .A_BIST_CLK (1'b0),
+            .A_BIST_EN  (1'b0),
+            .A_BIST_MEN (1'b0),
+            .A_BIST_WEN (1'b0),
+            .A_BIST_REN (1'b0),
+            .A_BIST_ADDR('0),
+            .A_BIST_DIN ('0),
+            .A_BIST_BM  ('0)
         );
       end else if (MACRO_D == 4096) begin : g_4096x16
         RM_IHPSG13_1P_4096x16_c3_bm_bist u_macro (
-          .A_CLK       (clk),
-          .A_MEN       (sel),
-          .A_WEN       (sel && we),
-          .A_REN       (sel && !we),
-          .A_ADDR      (macro_addr),
-          .A_DIN       (din),
-          .A_DLY       (1'b1),
-          .A_DOUT      (dout),
-          .A_BM        ({MACRO_W{1'b1}}),
-          .A_BIST_CLK  (1'b0),
-          .A_BIST_EN   (1'b0),
-          .A_BIST_MEN  (1'b0),
-          .A_BIST_WEN  (1'b0),
-          .A_BIST_REN  (1'b0),
-          .A_BIST_ADDR ('0),
-          .A_BIST_DIN  ('0),
-          .A_BIST_BM   ('0)
+            .A_CLK      (clk),
+            .A_MEN      (sel),
+            .A_WEN      (sel && we),
+            .A_REN      (sel && !we),
+            .A_ADDR     (macro_addr),
+            .A_DIN      (din),
+            .A_DLY      (1'b1),
+            .A_DOUT     (dout),
+            .A_BM       ({MACRO_W{1'b1}}),
+            .A_BIST_CLK (1'b0),
+            .A_BIST_EN  (1'b0),
+            .A_BIST_MEN (1'b0),
+            .A_BIST_WEN (1'b0),
+            .A_BIST_REN (1'b0),
+            .A_BIST_ADDR('0),
+            .A_BIST_DIN ('0),
+            .A_BIST_BM  ('0)
         );
       end else begin : g_1024x16
         RM_IHPSG13_1P_1024x16_c2_bm_bist u_macro (
-          .A_CLK       (clk),
-          .A_MEN       (sel),
-          .A_WEN       (sel && we),
-          .A_REN       (sel && !we),
-          .A_ADDR      (macro_addr),
-          .A_DIN       (din),
-          .A_DLY       (1'b1),
-          .A_DOUT      (dout),
-          .A_BM        ({MACRO_W{1'b1}}),
-          .A_BIST_CLK  (1'b0),
-          .A_BIST_EN   (1'b0),
-          .A_BIST_MEN  (1'b0),
-          .A_BIST_WEN  (1'b0),
-          .A_BIST_REN  (1'b0),
-          .A_BIST_ADDR ('0),
-          .A_BIST_DIN  ('0),
-          .A_BIST_BM   ('0)
+            .A_CLK      (clk),
+            .A_MEN      (sel),
+            .A_WEN      (sel && we),
+            .A_REN      (sel && !we),
+            .A_ADDR     (macro_addr),
+            .A_DIN      (din),
+            .A_DLY      (1'b1),
+            .A_DOUT     (dout),
+            .A_BM       ({MACRO_W{1'b1}}),
+            .A_BIST_CLK (1'b0),
+            .A_BIST_EN  (1'b0),
+            .A_BIST_MEN (1'b0),
+            .A_BIST_WEN (1'b0),
+            .A_BIST_REN (1'b0),
+            .A_BIST_ADDR('0),
+            .A_BIST_DIN ('0),
+            .A_BIST_BM  ('0)
         );
       end
     end

@@ -8,13 +8,13 @@ interface cpd_s0_if;
   // One word per request, data S0_LATENCY clocks after the request is granted
   localparam int unsigned S0_LATENCY = 2;
 
-  logic          req;
-  logic          gnt;
-  logic [9:0]    addr;      // word index 0 to S0_WORDS-1
-  logic          rsp_valid;
-  logic [31:0]   rsp_data;  // bit b is S0 entry 32*addr+b
+  logic                      req;
+  logic                      gnt;
+  logic [S0_WORD_ADDR_W-1:0] addr;  // word index 0 to S0_WORDS-1
+  logic                      rsp_valid;
+  logic [     S0_WORD_W-1:0] rsp_data;  // bit b is S0 entry 32*addr+b
 
-  modport reader (output req, input  gnt, output addr, input  rsp_valid, input  rsp_data);
-  modport regs   (input  req, output gnt, input  addr, output rsp_valid, output rsp_data);
+  modport reader(output req, input gnt, output addr, input rsp_valid, input rsp_data);
+  modport regs(input req, output gnt, input addr, output rsp_valid, output rsp_data);
 
 endinterface
