@@ -21,3 +21,8 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/common/cpd_eqc_if.sv" -match "*'desc'*"
 // The estimator counts span positions itself. The class stream's span and
 // last fields are checked against that count in its bound assertions.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/common/cpd_class_if.sv"
+
+// The pilot span and sequence number on the CP stream are for the carrier and
+// clock loops, which are held open in this release.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/common/cpd_cp_if.sv" -match "*'span'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/common/cpd_cp_if.sv" -match "*'seq'*"

@@ -15,8 +15,8 @@ pilots are given in the following table. They are small against the drain window
 ================================ ============ =============
 Symbol                           GI 1/64      GI 1/128
 ================================ ============ =============
-Preamble                         113 clocks   113 clocks
-Data symbol                      408 clocks   266 clocks
+Preamble                         137 clocks   137 clocks
+Data symbol                      432 clocks   290 clocks
 ================================ ============ =============
 
 Ports
@@ -57,9 +57,11 @@ A pass runs in the following steps.
 5. When the vote gives a data symbol, the comb pass starts in the clock of the last vote. It
    issues one probe per clock for 284 grid carriers at GI 1/64 or 142 at GI 1/128 and ends
    11 clocks after its last probe.
-6. The unit then waits ``CPE_WAIT`` (8) clocks for the loop's CPE, forms the descriptor and
-   raises ``release_bus.valid``. The valid stays high with a constant descriptor until
-   ``release_bus.ready``.
+6. The unit then waits ``CPE_WAIT`` clocks for the loop's CPE, forms the descriptor and
+   raises ``release_bus.valid``. The wait starts after the last vote of a preamble or after
+   the comb result of a data symbol, both of which come after the last pilot beat, so
+   ``CPE_WAIT`` must be at least the loop's ``CPE_LATENCY``. The default and the top-level
+   value are 32. The valid stays high with a constant descriptor until ``release_bus.ready``.
 
 The engine may signal ``done`` only while no pass is running, because it holds one result for
 probing. A bound assertion checks this.
@@ -132,15 +134,18 @@ pilot and can take its group's vote away from the true comb.
 Decision. Let l_c be the l that counting gives for the symbol (below) and
 d = (j_max - l_c) mod 4. A decided comb with d != 0 is a mismatch. A mismatch is confirmed
 when the previous released symbol was also a mismatch with the same d and the symbol's
-``seq`` is the previous ``seq`` + 1. A confirmed mismatch sets l = l_c + d (modulo 512) and
-flush = 1. A mismatch that is not confirmed is only remembered, because it may come from a damaged
-symbol. A preamble, an undecided or agreeing comb and a confirmed mismatch each clear the
-remembered one. An undecided data symbol is released
-as a data symbol with l = l_c.
+``seq`` is the previous ``seq`` + 1. In automatic mode (``cfg.manual`` = 0) a confirmed
+mismatch sets l = l_c + d (modulo 512) and flush = 1. In manual mode the check runs in the
+same way, but a confirmed mismatch changes nothing and l stays equal to l_c. A mismatch that
+is not confirmed is only remembered, because it may come from a damaged symbol. A preamble,
+an undecided or agreeing comb and a confirmed mismatch each clear the remembered one. An
+undecided data symbol is released as a data symbol with l = l_c.
 
-After a data symbol is taken for a preamble, or a preamble for a data symbol, the next data
-symbol is released with the wrong l mod 4 and the one after it is corrected, so two data
-symbols carry the wrong scattered-pilot positions into the estimator.
+In automatic mode, after a data symbol is taken for a preamble or a preamble for a data
+symbol, the next data symbol is released with the wrong l mod 4 and the one after it is
+corrected, so two data symbols carry the wrong scattered-pilot positions into the estimator.
+In manual mode the wrong l mod 4 stays until the next preamble, and a wrong ``MAN_LMOD``
+stays until the first preamble.
 
 Descriptor
 ~~~~~~~~~~
@@ -160,10 +165,11 @@ Field          Value
 ``exponent``   ``done_exponent``
 ``flush``      1 for the first symbol after the reset, when ``seq`` is not the previous
                symbol's ``seq`` + 1 (modulo 2^16), or when the comb check corrects l
+               (automatic mode only)
 ============== ==========================================================================
 
 The data symbol index l counts data symbols. The first data symbol after the reset gets
-l_c = ``cfg.man_lmod`` in manual mode and l_c = 0 otherwise. Each further data symbol gets
+l_c = ``cfg.man_lmod`` in manual mode and l_c = 0 in automatic mode. Each further data symbol gets
 l_c = the previous l + 1, modulo 512, so l mod 4 keeps counting when l passes 511. The first
 data symbol after a preamble gets l_c = 0. l = l_c unless the comb check corrects it.
 
@@ -215,30 +221,40 @@ Test                        Checks
 ``acq_flow``                Random list gaps, ``ready`` held off, lists of 0 to 30
                             pilots, a reset in mid-pass and a pass from the first clocks
                             after it.
-``acq_sp_wrong_l_gi64``     A data symbol without CPs taken for a preamble, for offsets
-                            1, 2 and 3 at GI 1/64. The next symbol keeps the counted l,
-                            the one after it is corrected with ``flush``, later symbols
-                            are right without a flush.
+``acq_sp_wrong_l_gi64``     Automatic mode. A data symbol without CPs taken for a
+                            preamble, for offsets 1, 2 and 3 at GI 1/64. The next
+                            symbol keeps the counted l, the one after it is corrected
+                            with ``flush``, later symbols are right without a flush.
 ``acq_sp_wrong_l_gi128``    The same at GI 1/128.
-``acq_sp_missed_preamble``  A preamble that keeps its CPs is released as a data symbol
-                            with an undecided comb. Offsets 3, 2 and 1 are corrected on
-                            the second symbol after it, offset 0 needs no correction.
-``acq_sp_ingress``          A full-scale tone on one grid carrier of another comb, at
-                            1/8 of the normal signal level, on 16 symbols. No decision
-                            changes, while a plain power sum per comb would pick the
-                            tone's comb on every one of them.
-``acq_sp_noise``            Symbols with CPs but no scattered pilots are undecided and
-                            keep the counted l. A comb one step ahead in 60 % of the
-                            groups fails the ratio test. A mismatch pair broken by an
-                            undecided symbol or by a sequence gap is not acted on.
+``acq_sp_missed_preamble``  Automatic mode. A preamble that keeps its CPs is released as
+                            a data symbol with an undecided comb. Offsets 3, 2 and 1
+                            are corrected on the second symbol after it, offset 0 needs
+                            no correction.
+``acq_sp_ingress``          Automatic mode. A full-scale tone on one grid carrier of
+                            another comb, at 1/8 of the normal signal level, on 16
+                            symbols. No decision changes, while a plain power sum per
+                            comb would pick the tone's comb on every one of them.
+``acq_sp_noise``            Automatic mode. Symbols with CPs but no scattered pilots are
+                            undecided and keep the counted l. A comb one step ahead in
+                            60 % of the groups fails the ratio test. A mismatch pair
+                            broken by an undecided symbol or by a sequence gap is not
+                            acted on.
 ``acq_sp_geometry``         Eight windows (``window_start`` mod 96 of 0, 5, 40, 48,
                             64, 85 and two random), Kmin and Kmax inside and outside
                             the window, a 181-carrier signal below the vote minimum and a
-                            signal outside the window.
+                            signal outside the window, in manual mode with ``man_lmod``
+                            0 to 3 and 0 to 3 again.
+``acq_sp_manual``           Manual mode. ``man_lmod`` 2 above the sent l for six data
+                            symbols, then a data symbol without CPs taken for a
+                            preamble followed by five data symbols. Every confirmed
+                            mismatch (five) is held without a correction or a flush, and
+                            the preamble after them brings l back in step.
 =========================== ============================================================
 
 The guard is random per symbol where the table names none. Every test prints the pass
 length as ``FIGURE acq_probe_pass_clocks_gi64`` and ``_gi128`` and the decision statistics
 of its symbols (``acq_sp_votes_win_min``, ``acq_sp_votes_second_max`` and
-``acq_sp_undecided_ratio_max``). Timing against a real FFT engine and pilot generator is not
-tested here.
+``acq_sp_undecided_ratio_max``). ``acq_sp_corrections`` counts the corrections and
+``acq_sp_held_mismatches`` the confirmed mismatches that manual mode left alone. A bound
+assertion checks that no correction happens in manual mode. Timing against a real FFT
+engine and pilot generator is not tested here.

@@ -95,16 +95,18 @@ the exact arctangent by at most 0.61 LSB.
 Timing and output
 ~~~~~~~~~~~~~~~~~
 
-The rejection scan reads four slots per clock, and the CORDIC performs two micro-rotations
-per clock. The first clock in which ``loop.cpe_valid`` is high comes 16 + ceil(n/4) clocks
-after the clock of the last beat. ``CPE_LATENCY`` (``cpd_loop_pkg``) is 24, the value for a
-full store. The steps are listed in the following table.
+The rejection scan reads four slots per clock into registers, and the products
+(n + 3)·P_j are formed from those registers in the next clock. The CORDIC performs two
+micro-rotations per clock. The first clock in which ``loop.cpe_valid`` is high comes
+17 + ceil(n/4) clocks after the clock of the last beat. ``CPE_LATENCY`` (``cpd_loop_pkg``) is
+25, the value for a full store. The steps are listed in the following table.
 
 =============================== ===============
 Step                            Clocks
 =============================== ===============
 Beat capture, power and store   2
 Rejection scan                  ceil(n/4)
+Power scaling                   1
 Keep decision and phasor sum    2
 Fold and normalization          2
 Micro-rotations                 9
@@ -115,8 +117,9 @@ Output register                 1
 pass clears ``loop.cpe_valid`` on the next clock and leaves ``loop.cpe`` unchanged. The value
 is held rather than pulsed because the release samples it ``CPE_WAIT`` clocks after the
 probe pass ends, and that end comes later for a data symbol, whose scattered-pilot
-measurement follows the pilot vote. The release wait starts after the last vote, so a
-``CPE_WAIT`` of at least ``CPE_LATENCY`` is enough in every case.
+measurement follows the pilot vote. The release wait starts after the last vote or comb
+result, which comes after the last beat, so a ``CPE_WAIT`` of at least ``CPE_LATENCY`` is
+enough in every case. The top level sets ``CPE_WAIT`` to 32.
 
 A window without continual pilots gives a pass with no beat. ``loop.cpe_valid`` then stays
 low, so the release takes a CPE of 0. The pilot list depends only on static fields, which
@@ -186,14 +189,14 @@ Test                   Checks
                        beats after reset, and a full pass after each reset.
 ====================== ==========================================================================
 
-Every test checks the latency of each pass against 16 + ceil(n/4) and ``CPE_LATENCY``, the
+Every test checks the latency of each pass against 17 + ceil(n/4) and ``CPE_LATENCY``, the
 status against the output and the open-loop outputs on every clock. The measured figures are
 given in the following table.
 
 ================================================= ==================
 Figure                                            Value
 ================================================= ==================
-Largest latency (``loop_cpe_latency_clocks``)     24 clocks
+Largest latency (``loop_cpe_latency_clocks``)     25 clocks
 Error, clean pilots (``loop_random``)             0.026 mturns
 Error with ingress on CP 96 (``loop_ingress``)    2.0 mturns
 Error with ingress, rejection off (model only)    459 mturns

@@ -79,6 +79,7 @@ module tb_cpd_acq;
   logic        expect_decided;
   sym_desc_t   released;
   int unsigned corrections;
+  int unsigned held_mismatches;
   int unsigned decided_symbols;
   int unsigned undecided_symbols;
   int unsigned votes_win_min;
@@ -434,7 +435,7 @@ module tb_cpd_acq;
     if (expected_lidx_known) begin
       return expected_lidx_next;
     end
-    return LIDX_W'(cfg_bus.cfg.man_lmod);
+    return cfg_bus.cfg.manual ? LIDX_W'(cfg_bus.cfg.man_lmod) : '0;
   endfunction
 
   task automatic run_symbol(input seq_t seq, input logic cps_present, input int ingress_entry,
@@ -449,6 +450,7 @@ module tb_cpd_acq;
     int                       comb;
     logic                     gap;
     logic                     mismatch;
+    logic                     confirmed;
     logic                     correct;
     logic         [      1:0] offset;
     lidx_t                    counted;
@@ -513,7 +515,8 @@ module tb_cpd_acq;
     counted = vote ? '0 : counted_lidx();
     offset = 2'(comb) - counted[1:0];
     mismatch = !vote && comb_decided && (offset != 2'd0);
-    correct = mismatch && expected_pending && (expected_pending_offset == offset) && !gap;
+    confirmed = mismatch && expected_pending && (expected_pending_offset == offset) && !gap;
+    correct = confirmed && !cfg_bus.cfg.manual;
     expected.seq = seq;
     expected.preamble = vote;
     expected.rc_enable = cfg_bus.cfg.rc_enable;
@@ -527,7 +530,7 @@ module tb_cpd_acq;
     expected_lidx_next = vote ? '0 : expected.lidx + 1'b1;
     expected_seq_known = 1'b1;
     expected_seq_last = seq;
-    expected_pending = mismatch && !correct;
+    expected_pending = mismatch && !confirmed;
     expected_pending_offset = offset;
 
     // decision figures
@@ -536,6 +539,9 @@ module tb_cpd_acq;
     end
     if (correct) begin
       corrections++;
+    end
+    if (confirmed && !correct) begin
+      held_mismatches++;
     end
     if (!vote) begin
       automatic int unsigned second = 0;
@@ -712,7 +718,7 @@ module tb_cpd_acq;
     cfg_bus.cfg.kmin         = CARRIER_W'(low);
     cfg_bus.cfg.kmax         = CARRIER_W'(high);
     apply_reset();
-    tx_l   = cfg_bus.cfg.man_lmod;
+    tx_l   = cfg_bus.cfg.manual ? cfg_bus.cfg.man_lmod : 0;
     tx_seq = '0;
   endtask
 
@@ -757,6 +763,7 @@ module tb_cpd_acq;
     expect_decided                 = 1'b1;
     released                       = '0;
     corrections                    = 0;
+    held_mismatches                = 0;
     decided_symbols                = 0;
     undecided_symbols              = 0;
     votes_win_min                  = GROUP_MAX;
@@ -869,6 +876,7 @@ module tb_cpd_acq;
       end
       // a data symbol with lost CPs taken for a preamble, three offsets
       "acq_sp_wrong_l": begin
+        cfg_bus.cfg.manual = 1'b0;
         window(WINDOW_DEFAULT, WINDOW_DEFAULT, WINDOW_DEFAULT + KL1 - 1);
         for (int round = 0; round < 3; round++) begin
           automatic int offset = (round + 1) % DY;
@@ -899,6 +907,7 @@ module tb_cpd_acq;
       end
       // a preamble that keeps its CPs counts as data, offsets 3, 2, 1 and 0
       "acq_sp_missed_preamble": begin
+        cfg_bus.cfg.manual = 1'b0;
         window(WINDOW_DEFAULT, WINDOW_DEFAULT, WINDOW_DEFAULT + KL1 - 1);
         for (int round = 0; round < 4; round++) begin
           automatic int offset = (DY - (round + 1) % DY) % DY;
@@ -923,6 +932,7 @@ module tb_cpd_acq;
       end
       // one full-scale tone on another comb at a low signal level
       "acq_sp_ingress": begin
+        cfg_bus.cfg.manual = 1'b0;
         window(WINDOW_DEFAULT, WINDOW_DEFAULT, WINDOW_DEFAULT + KL1 - 1);
         data_level = DATA_LEVEL / 8;
         for (int n = 0; n < 16; n++) begin
@@ -939,6 +949,7 @@ module tb_cpd_acq;
       end
       // no scattered pilots, a broken pair of mismatches, a gap between them
       "acq_sp_noise": begin
+        cfg_bus.cfg.manual = 1'b0;
         window(WINDOW_DEFAULT, WINDOW_DEFAULT, WINDOW_DEFAULT + KL1 - 1);
         for (int n = 0; n < 8; n++) begin
           tx_symbol(TX_NOISE);
@@ -976,6 +987,39 @@ module tb_cpd_acq;
         expect_flush(1'b0);
         if (corrections != 2) begin
           fail($sformatf("%0d corrections for 2", corrections));
+        end
+      end
+      // manual mode: confirmed mismatches leave l on its count
+      "acq_sp_manual": begin
+        cfg_bus.cfg.man_lmod = 2'd2;
+        window(WINDOW_DEFAULT, WINDOW_DEFAULT, WINDOW_DEFAULT + KL1 - 1);
+        tx_l = 0;
+        for (int n = 0; n < 6; n++) begin
+          tx_symbol(TX_DATA, 1'b0);
+          if (released.lidx != LIDX_W'(2 + n) || released.flush != (n == 0)) begin
+            fail($sformatf("seq %0d: manual l not held, %p", released.seq, released));
+          end
+        end
+        tx_symbol(TX_PREAMBLE);
+        tx_symbol(TX_DATA);
+        tx_symbol(TX_SPOILED, 1'b0);
+        for (int n = 0; n < 5; n++) begin
+          tx_symbol(TX_DATA, 1'b0);
+          if (released.lidx != LIDX_W'(n) || released.flush) begin
+            fail($sformatf("seq %0d: manual l not held, %p", released.seq, released));
+          end
+        end
+        tx_symbol(TX_PREAMBLE);
+        for (int n = 0; n < 3; n++) begin
+          tx_symbol(TX_DATA);
+          expect_flush(1'b0);
+        end
+        if (corrections != 0 || held_mismatches != 5) begin
+          fail($sformatf(
+               "%0d corrections and %0d held mismatches, expected 0 and 5",
+               corrections,
+               held_mismatches
+               ));
         end
       end
       // window origins, Kmin and Kmax inside the window, a narrow signal
@@ -1040,6 +1084,7 @@ module tb_cpd_acq;
       end
     end
     $display("FIGURE acq_sp_corrections %0d", corrections);
+    $display("FIGURE acq_sp_held_mismatches %0d", held_mismatches);
     $display("FIGURE acq_sp_decided_symbols %0d", decided_symbols);
     $display("FIGURE acq_sp_undecided_symbols %0d", undecided_symbols);
     if (decided_symbols > 0) begin

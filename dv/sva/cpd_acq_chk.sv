@@ -15,6 +15,7 @@ module cpd_acq_chk
     input logic      preamble,
     input logic      decide,
     input logic      correct,
+    input logic      manual,
     input logic      comb_tag_valid,
     input logic      comb_tag_probed,
     input logic      done,
@@ -127,5 +128,9 @@ module cpd_acq_chk
   assert property (@(posedge clk) disable iff (!rst_n)
     decide && correct |=> release_valid && release_desc.flush && !release_desc.preamble)
   else $error("cpd_acq_chk: corrected symbol released without a flush");
+
+  a_manual_no_correct :
+  assert property (@(posedge clk) disable iff (!rst_n) manual |-> !correct)
+  else $error("cpd_acq_chk: l corrected in manual mode");
 
 endmodule

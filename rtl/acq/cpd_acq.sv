@@ -5,7 +5,7 @@
 module cpd_acq
   import cpd_pkg::*;
 #(
-    parameter int unsigned CPE_WAIT = 8
+    parameter int unsigned CPE_WAIT = 32
 ) (
     input logic              clk,
     input logic              rst_n,
@@ -102,7 +102,7 @@ module cpd_acq
     end
   end
 
-  // The loop has CPE_WAIT clocks after the last CP beat to present its CPE
+  // CPE_WAIT counts from the last vote or comb result and must cover CPE_LATENCY
   assign decide = (state == ST_CPE) && (wait_count == WAIT_W'(CPE_WAIT));
 
   always_ff @(posedge clk) begin
@@ -293,18 +293,20 @@ module cpd_acq
   // Comb check
   // ---------------------------------------------------------------------------
 
-  // A mismatch is acted on only when the next symbol, with no gap in the
-  // sequence, repeats it with the same offset. l then moves by that offset,
-  // so the frame count stays in step with the measured comb.
+  // A mismatch is confirmed when the next symbol, with no gap in the
+  // sequence, repeats it with the same offset. In automatic mode l then moves
+  // by that offset. Manual mode holds l to MAN_LMOD and its count.
   logic       mismatch;
   logic [1:0] comb_offset;
   logic       pending;
   logic [1:0] pending_offset;
+  logic       confirmed;
   logic       correct;
 
   assign comb_offset = comb_measured - lidx_counted[1:0];
   assign mismatch = !preamble && comb_decided && (comb_offset != '0);
-  assign correct = mismatch && pending && (pending_offset == comb_offset) && !seq_gap;
+  assign confirmed = mismatch && pending && (pending_offset == comb_offset) && !seq_gap;
+  assign correct = confirmed && !cfg_bus.cfg.manual;
   assign lidx = correct ? lidx_counted + LIDX_W'(comb_offset) : lidx_counted;
   assign flush = seq_gap || correct;
 
@@ -313,7 +315,7 @@ module cpd_acq
       pending        <= 1'b0;
       pending_offset <= '0;
     end else if (decide) begin
-      pending        <= mismatch && !correct;
+      pending        <= mismatch && !confirmed;
       pending_offset <= comb_offset;
     end
   end

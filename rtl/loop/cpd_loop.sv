@@ -71,13 +71,6 @@ module cpd_loop
   assign loop.slip_valid = 1'b0;
   assign loop.slip_late  = 1'b0;
 
-  // The loops will take the symbol boundary, sequence state and pilot span
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic loop_inputs;
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  assign loop_inputs = ^{loop.boundary, cfg_bus.seq_state, cfg_bus.loops_open, cp.span, cp.seq};
-
   // ---------------------------------------------------------------------------
   // Status and events
   // ---------------------------------------------------------------------------

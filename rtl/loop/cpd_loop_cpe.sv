@@ -114,7 +114,6 @@ module cpd_loop_cpe
 
   assign count_less = count - 1'b1;
   assign last_group = GROUP_W'(count_less >> LANE_W);
-  assign factor = count + FACTOR_W'(REJECT_RATIO - 1);
   assign bound = {total, RATIO_SHIFT'(0)};
 
   always_ff @(posedge clk) begin
@@ -132,6 +131,43 @@ module cpd_loop_cpe
     end
   end
 
+  // The count is final one clock after the last beat, and the products use
+  // the factor two clocks later, so it is registered to keep the adder out of
+  // the multiplier path.
+  always_ff @(posedge clk) begin
+    factor <= count + FACTOR_W'(REJECT_RATIO - 1);
+  end
+
+  // Lane reads
+  logic               read_valid;
+  logic               read_first;
+  logic               read_last;
+  logic   [LANES-1:0] read_live;
+  power_t             read_power [LANES];
+  value_t             read_i     [LANES];
+  value_t             read_q     [LANES];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      read_valid <= 1'b0;
+    end else begin
+      read_valid <= scan_active;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (scan_active) begin
+      read_first <= (scan_group == '0);
+      read_last  <= (scan_group == last_group);
+      for (int lane = 0; lane < LANES; lane++) begin
+        read_live[lane]  <= COUNT_W'({scan_group, LANE_W'(lane)}) < count;
+        read_power[lane] <= slot_power[{scan_group, LANE_W'(lane)}];
+        read_i[lane]     <= slot_i[{scan_group, LANE_W'(lane)}];
+        read_q[lane]     <= slot_q[{scan_group, LANE_W'(lane)}];
+      end
+    end
+  end
+
   // Lane products
   logic                  lane_valid;
   logic                  lane_first;
@@ -145,19 +181,19 @@ module cpd_loop_cpe
     if (!rst_n) begin
       lane_valid <= 1'b0;
     end else begin
-      lane_valid <= scan_active;
+      lane_valid <= read_valid;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (scan_active) begin
-      lane_first <= (scan_group == '0);
-      lane_last  <= (scan_group == last_group);
+    if (read_valid) begin
+      lane_first <= read_first;
+      lane_last  <= read_last;
+      lane_live  <= read_live;
       for (int lane = 0; lane < LANES; lane++) begin
-        lane_live[lane]   <= COUNT_W'({scan_group, LANE_W'(lane)}) < count;
-        lane_scaled[lane] <= factor * slot_power[{scan_group, LANE_W'(lane)}];
-        lane_i[lane]      <= slot_i[{scan_group, LANE_W'(lane)}];
-        lane_q[lane]      <= slot_q[{scan_group, LANE_W'(lane)}];
+        lane_scaled[lane] <= factor * read_power[lane];
+        lane_i[lane]      <= read_i[lane];
+        lane_q[lane]      <= read_q[lane];
       end
     end
   end

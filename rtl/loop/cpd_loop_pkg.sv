@@ -48,7 +48,7 @@ package cpd_loop_pkg;
   // Clocks from a last pilot beat to cpe_valid with every slot in use. The
   // release wait at the top and the bound checker read it.
   /* verilator lint_off UNUSEDPARAM */
-  localparam int unsigned CPE_LATENCY = 2 + GROUPS + 2 + 2 + ATAN_STEPS + 1;
+  localparam int unsigned CPE_LATENCY = 2 + GROUPS + 3 + 2 + ATAN_STEPS + 1;
   /* verilator lint_on UNUSEDPARAM */
 
 endpackage
