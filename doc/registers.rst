@@ -54,6 +54,7 @@ and a refused read returns PRDATA 0.
 
 * The address is not mapped.
 * A write goes to an RO register or to a read window.
+* A write would leave WINDOW_START outside its legal range (section `Configuration fields`_).
 * An S0 word is written while ``STATUS.S0_FREE`` is 0.
 * A read window is read while the datapath is in reset.
 * A read window does not answer in time (section `Read windows`_).
@@ -196,6 +197,12 @@ MER_CTRL       11:8    QAM_LOG2       RW     S     Bits per cell of the measured
                                                    12, reset 12
 ============== ======= ============== ====== ===== =========================================
 
+WINDOW_START must lie within 96 to 1,045,072 (2^20 - 3504), so that every carrier of the
+processing span, WINDOW_START - 96 to WINDOW_START + 3503, is a 20-bit index without
+wrap-around. The register file checks the value that a write would leave after the PSTRB
+merge and refuses a write outside the range. The reset value 0 is outside the range, so
+WINDOW_START must be written before the datapath is enabled.
+
 Software must keep MER_CTRL.GROUP within 1 to 64 and MER_CTRL.QAM_LOG2 within 4 to 12,
 because the register file does not check them.
 
@@ -276,6 +283,10 @@ Bit Event         Raised when                      Counter
 10  PILOTS_READY  The pilot reference is ready     none
 11  MER           The MER window was updated       none
 === ============= ================================ ================
+
+A data symbol is emitted when the AXI4-Stream beat that carries its TLAST is taken. This
+holds for a beat taken while the datapath is in reset, whereas symbols dropped from the
+elastic buffer by that reset are never emitted.
 
 An event sets its IRQ_STATUS bit in the next clock. ``irq`` is a registered level. It is
 high one clock after any bit of IRQ_STATUS and IRQ_ENABLE is set in the same clock, and it

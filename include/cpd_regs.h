@@ -88,6 +88,8 @@
 #define CPD_WINDOW_START_RESET                   0x00000000u
 #define CPD_WINDOW_START_WINDOW_START_SHIFT      0u
 #define CPD_WINDOW_START_WINDOW_START_MASK       0x000FFFFFu
+#define CPD_WINDOW_START_MIN                     96u
+#define CPD_WINDOW_START_MAX                     1045072u
 
 /* KMIN */
 #define CPD_KMIN_OFFSET                          0x00Cu

@@ -142,9 +142,9 @@ The status fields are given in the following table.
    * - ``fmt_status.fill_lo``
      - ``level`` < 2,048
 
-``fmt_events[EV_SYMBOL]`` pulses for one clock when the last kept cell of a
-data symbol is written into the buffer. A data symbol with no kept cell gives
-no pulse, and preamble symbols give none.
+``fmt_events[EV_SYMBOL]`` pulses for one clock, in the clock after a beat with
+``m_axis_tlast`` high and ``tuser[44]`` low is taken. A data symbol with no kept
+cell gives no pulse, and preamble symbols give none.
 
 Resets
 ~~~~~~
@@ -158,12 +158,20 @@ first clock after the reset ends. The rest of a symbol cut by the datapath
 reset is lost, so that symbol ends without TLAST and the next beat belongs to
 the first symbol after the reset. TLAST is low whenever TVALID is low.
 
+The event register is cleared only by ``rst_n``, like the output register. A
+held beat that ends a data symbol and is taken during the datapath reset
+therefore still raises ``EV_SYMBOL``, and the register file counts it because
+its counters run through the datapath reset. Symbols that were still in the
+buffer when the reset started raise no event.
+
 Verification
 ~~~~~~~~~~~~
 
 The testbench ``tb_cpd_fmt`` compares every beat with a model built from the
 rules above, with the bound ``cpd_fmt_chk`` invariants and the stream checker
-``cpd_axis_chk`` running. Its tests are listed in the following table.
+``cpd_axis_chk`` running. Every test also compares the number of
+``EV_SYMBOL`` pulses with the number of data-symbol TLAST beats taken. The
+tests are listed in the following table.
 
 .. list-table::
    :header-rows: 1
@@ -190,5 +198,8 @@ rules above, with the bound ``cpd_fmt_chk`` invariants and the stream checker
      - Hard reset in mid-traffic, twice
    * - ``fmt_sparse``
      - Symbols of a few kept cells that fill the tag FIFO
+   * - ``fmt_soft_reset_events``
+     - Three one-cell data symbols behind TREADY low, datapath reset, the held
+       TLAST beat taken during the reset, one event for the three symbols
 
 Timing closure and gate-level simulation have not been run.

@@ -11,6 +11,8 @@ module tb_cpd_fmt;
   localparam int unsigned WATCHDOG_CLOCKS = 2_000_000;
   localparam int unsigned WINDOW_START = 123_456;
   localparam int unsigned SYMBOL_CLOCKS = 33_280;
+  localparam int unsigned PREAMBLE_BIT = 44;
+  localparam int unsigned ONE_CELL_SPAN = 1000;
 
   logic clk = 1'b0;
   logic rst_n;
@@ -78,9 +80,15 @@ module tb_cpd_fmt;
   int    errors = 0;
   int unsigned data_symbols = 0;
   int unsigned symbol_events = 0;
+  int unsigned data_lasts = 0;
 
+  // Events are counted across the datapath reset, as the register file does
   always @(posedge clk) begin
-    if (rst_n && dp_rst_n && cfg_bus.fmt_events[EV_SYMBOL]) symbol_events++;
+    if (!rst_n) begin
+      symbol_events = 0;
+    end else if (cfg_bus.fmt_events[EV_SYMBOL]) begin
+      symbol_events++;
+    end
   end
 
   // Keep rule and TLAST on the last kept cell of each symbol
@@ -121,7 +129,8 @@ module tb_cpd_fmt;
     PROFILE_SPARSE,
     PROFILE_NONE,
     PROFILE_ALL,
-    PROFILE_LAST_KEPT
+    PROFILE_LAST_KEPT,
+    PROFILE_ONE
   } profile_e;
 
   int unsigned valid_percent = 100;
@@ -147,6 +156,7 @@ module tb_cpd_fmt;
       PROFILE_NONE: return cell_class_e'($urandom_range(5));
       PROFILE_SPARSE: return (roll < 2) ? CLS_DATA : cell_class_e'($urandom_range(5));
       PROFILE_LAST_KEPT: return (span == SPAN_MARGIN + KL1 - 1 || roll < 3) ? CLS_DATA : CLS_NULL;
+      PROFILE_ONE: return (span == ONE_CELL_SPAN) ? CLS_DATA : CLS_NULL;
       default: begin
         if (roll < 820) return CLS_DATA;
         return cell_class_e'($urandom_range(6));
@@ -264,6 +274,7 @@ module tb_cpd_fmt;
       last_handshake = cycle;
       beats++;
       if (m_axis_tlast) lasts++;
+      if (m_axis_tlast && !m_axis_tuser[PREAMBLE_BIT]) data_lasts++;
       if (expected.size() == 0) begin
         $display("FAIL beat %0d with nothing expected: user %012x", beats, m_axis_tuser);
         errors++;
@@ -282,6 +293,7 @@ module tb_cpd_fmt;
     // A reset keeps only the beat that is held in the output register
     if (!rst_n) begin
       expected.delete();
+      data_lasts = 0;
     end else if (!dp_rst_n) begin
       if (m_axis_tvalid && !m_axis_tready && expected.size() != 0) begin
         beat_t held;
@@ -349,6 +361,48 @@ module tb_cpd_fmt;
       errors++;
     end
     ready_hold <= 1'b0;
+  endtask
+
+  // Three one-cell data symbols wait behind TREADY. The first is presented and
+  // is taken during the datapath reset, the other two are lost with the buffer.
+  task automatic soft_reset_events();
+    int unsigned symbols_before;
+    int waiting;
+    preamble_every = 0;
+    ready_forced <= 1'b0;
+    ready_hold   <= 1'b1;
+    profile_plan = '{PROFILE_ONE, PROFILE_ONE, PROFILE_ONE};
+    run_symbols(3);
+    repeat (20) @(posedge clk);
+    waiting = int'(cfg_bus.fmt_status.level) + int'(dut.pf_count);
+    if (!m_axis_tvalid || !m_axis_tlast || waiting != 2 || symbol_events != 0) begin
+      $display("FAIL setup: TVALID %0d, TLAST %0d, %0d beats waiting, %0d symbol events",
+               m_axis_tvalid, m_axis_tlast, waiting, symbol_events);
+      errors++;
+    end
+    dp_rst_n <= 1'b0;
+    repeat (2) @(posedge clk);
+    ready_forced <= 1'b1;
+    repeat (2) @(posedge clk);
+    dp_rst_n   <= 1'b1;
+    ready_hold <= 1'b0;
+    repeat (4) @(posedge clk);
+    $display("FIGURE fmt_reset_symbol_events %0d", symbol_events);
+    if (symbol_events != 1 || data_lasts != 1) begin
+      $display("FAIL %0d symbol events and %0d data TLAST beats across the reset, want 1",
+               symbol_events, data_lasts);
+      errors++;
+    end
+    symbols_before = data_symbols;
+    profile_plan   = '{PROFILE_ONE, PROFILE_NORMAL, PROFILE_ONE};
+    run_symbols(6);
+    symbols_wanted = symbols_sent;
+    drain();
+    if (symbol_events != 1 + data_symbols - symbols_before) begin
+      $display("FAIL %0d symbol events, want %0d", symbol_events,
+               1 + data_symbols - symbols_before);
+      errors++;
+    end
   endtask
 
   string test_name;
@@ -431,6 +485,9 @@ module tb_cpd_fmt;
         hard_reset();
         run_symbols(3);
       end
+      "soft_reset_events": begin
+        soft_reset_events();
+      end
       "sparse": begin
         preamble_every = 0;
         sink_mode = SINK_RANDOM;
@@ -459,6 +516,10 @@ module tb_cpd_fmt;
     $display("FIGURE fmt_max_level %0d", max_level);
     $display("FIGURE fmt_input_stall_clocks %0d", stall_clocks);
     $display("FIGURE fmt_symbol_events %0d", symbol_events);
+    if (symbol_events != data_lasts) begin
+      $display("FAIL %0d symbol events for %0d data TLAST beats taken", symbol_events, data_lasts);
+      errors++;
+    end
     if (test_name == "basic" && symbol_events != data_symbols) begin
       $display("FAIL %0d symbol events for %0d data symbols", symbol_events, data_symbols);
       errors++;

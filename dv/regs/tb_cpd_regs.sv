@@ -21,8 +21,11 @@ module tb_cpd_regs;
   localparam int unsigned S0Base = 'h1000;
   localparam int unsigned S0MaxWait = 5;
   localparam int unsigned Skew = 1;  // drive delay after a clock edge
+  localparam int unsigned WindowStartMin = 96;
+  localparam int unsigned WindowStartMax = 1_045_072;
 
   localparam int unsigned OffCtrl = 'h004;
+  localparam int unsigned OffWindowStart = 'h008;
   localparam int unsigned OffStatus = 'h100;
   localparam int unsigned OffCountFirst = 'h180;
   localparam int unsigned OffIrqStatus = 'h1C0;
@@ -266,17 +269,34 @@ module tb_cpd_regs;
     endcase
   endfunction
 
+  // WINDOW_START outside 96 to 2^20 - 3504 after the strobe merge is refused
+  function automatic bit write_refused(int unsigned offset, logic [31:0] wdata, logic [3:0] strb);
+    logic [31:0] bytes;
+    int unsigned merged;
+    if (offset != OffWindowStart) begin
+      return 1'b0;
+    end
+    bytes  = strobe_mask(strb);
+    merged = ((model[offset] & ~bytes) | (wdata & bytes)) & 32'h000F_FFFF;
+    return (merged < WindowStartMin) || (merged > WindowStartMax);
+  endfunction
+
   task automatic write_reg(int unsigned offset, logic [31:0] wdata, logic [3:0] strb = 4'hF);
     logic [31:0] rdata;
     bit err;
+    bit refused;
+    refused = write_refused(offset, wdata, strb);
     apb(1'b1, offset, wdata, strb, rdata, err);
-    if (err) begin
-      fail($sformatf("write 0x%03h got PSLVERR", offset));
+    if (err != refused) begin
+      fail($sformatf(
+           "write 0x%03h of 0x%08h got PSLVERR %0d, expected %0d", offset, wdata, err, refused));
     end
     if (last_wait != 0) begin
       fail($sformatf("write 0x%03h took %0d wait states", offset, last_wait));
     end
-    model_write(offset, wdata, strb);
+    if (!refused) begin
+      model_write(offset, wdata, strb);
+    end
   endtask
 
   task automatic read_reg(int unsigned offset, output logic [31:0] rdata);

@@ -56,9 +56,9 @@ task automatic test_rw();
       continue;
     end
     write_reg(offset, '1);
-    expect_reg(offset, reg_map[i].mask, {reg_map[i].name, " all ones"});
+    expect_reg(offset, model[offset], {reg_map[i].name, " all ones"});
     write_reg(offset, '0);
-    expect_reg(offset, '0, {reg_map[i].name, " all zeros"});
+    expect_reg(offset, model[offset], {reg_map[i].name, " all zeros"});
     repeat (12) begin
       write_reg(offset, $urandom, 4'($urandom));
       expect_reg(offset, model[offset], {reg_map[i].name, " strobed"});
@@ -122,6 +122,31 @@ task automatic test_errors();
     expect_error(1'b1, unmapped[i], $urandom, "unmapped write");
   end
   check_all_regs("after unmapped writes");
+
+  // WINDOW_START range, on the value left after the strobe merge
+  write_reg(OffWindowStart, 32'hFFF0_0000 | WindowStartMin);
+  expect_reg(OffWindowStart, WindowStartMin, "WINDOW_START at its minimum, reserved bits set");
+  write_reg(OffWindowStart, WindowStartMax);
+  expect_reg(OffWindowStart, WindowStartMax, "WINDOW_START at its maximum");
+  expect_error(1'b1, OffWindowStart, WindowStartMin - 1, "WINDOW_START below its minimum");
+  expect_error(1'b1, OffWindowStart, WindowStartMax + 1, "WINDOW_START above its maximum");
+  expect_error(1'b1, OffWindowStart, 32'h000F_FFFF, "WINDOW_START all ones");
+  expect_error(1'b1, OffWindowStart, 32'h0000_0000, "WINDOW_START zero");
+  apb(1'b1, OffWindowStart, 32'h0000_0051, 4'b0001, rdata, err);
+  if (!err) begin
+    fail("WINDOW_START low byte write above the maximum accepted");
+  end
+  expect_reg(OffWindowStart, WindowStartMax, "WINDOW_START after refused writes");
+  write_reg(OffWindowStart, 32'h0000_0000, 4'b0100);
+  expect_reg(OffWindowStart, 32'h0000_F250, "WINDOW_START after a legal strobed write");
+  apb(1'b1, OffWindowStart, 32'h0000_0000, 4'b0010, rdata, err);
+  if (!err) begin
+    fail("WINDOW_START strobed write below the minimum accepted");
+  end
+  expect_reg(OffWindowStart, 32'h0000_F250, "WINDOW_START after a refused strobed write");
+  apply_static();
+  idle(2);
+  check_cfg("WINDOW_START to units");
 
   // window writes, and window reads while the datapath is in reset
   window_latency = 3;

@@ -11,6 +11,12 @@ bind cpd_fmt cpd_fmt_chk u_fmt_chk (
     .cells_first  (cells.first),
     .cells_last   (cells.last),
     .cells_span   (cells.span),
+    .cells_data   ({cells.q, cells.i}),
+    .cells_weight (cells.weight),
+    .cells_cls    (cells.cls),
+    .desc_preamble(cells.desc.preamble),
+    .desc_seq     (cells.desc.seq),
+    .window_start (cfg_bus.cfg.window_start),
     .level        (level),
     .hand_valid   (hand_valid),
     .hand_closed  (hand_closed),
@@ -28,5 +34,6 @@ bind cpd_fmt cpd_fmt_chk u_fmt_chk (
     .m_axis_tready(m_axis_tready),
     .m_axis_tdata (m_axis_tdata),
     .m_axis_tuser (m_axis_tuser),
-    .m_axis_tlast (m_axis_tlast)
+    .m_axis_tlast (m_axis_tlast),
+    .symbol_event (cfg_bus.fmt_events[cpd_pkg::EV_SYMBOL])
 );

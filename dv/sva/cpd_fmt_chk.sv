@@ -18,6 +18,12 @@ module cpd_fmt_chk
     input logic         cells_first,
     input logic         cells_last,
     input span_t        cells_span,
+    input logic  [31:0] cells_data,
+    input logic  [ 7:0] cells_weight,
+    input logic  [ 2:0] cells_cls,
+    input logic         desc_preamble,
+    input seq_t         desc_seq,
+    input logic  [19:0] window_start,
     // buffer
     input logic  [12:0] level,
     input logic         hand_valid,
@@ -37,7 +43,9 @@ module cpd_fmt_chk
     input logic         m_axis_tready,
     input logic  [31:0] m_axis_tdata,
     input logic  [47:0] m_axis_tuser,
-    input logic         m_axis_tlast
+    input logic         m_axis_tlast,
+    // events
+    input logic         symbol_event
 );
 
   logic live;
@@ -131,9 +139,101 @@ module cpd_fmt_chk
   assert property (@(posedge clk) disable iff (!rst_n) !dp_rst_n && !stalled |=> !m_axis_tvalid)
   else $error("cpd_fmt_chk: new beat loaded during the datapath reset");
 
+  a_symbol_event :
+  assert property (@(posedge clk) disable iff (!rst_n) symbol_event == $past(
+      m_axis_tvalid && m_axis_tready && m_axis_tlast && !m_axis_tuser[44]
+  ))
+  else $error("cpd_fmt_chk: symbol event not one clock after a data TLAST beat was taken");
+
   a_user_pad :
   assert property (@(posedge clk) disable iff (!rst_n) m_axis_tvalid |-> m_axis_tuser[47:45] == '0)
   else $error("cpd_fmt_chk: TUSER padding not zero");
+
+  // ---------------------------------------------------------------------------
+  // Cell order through the buffer
+  // ---------------------------------------------------------------------------
+
+  // Every kept cell is queued with the beat it must become. Its TLAST is known
+  // once the next kept cell or the end of its symbol arrives. A beat presented
+  // when the datapath reset starts is stale and is not compared.
+  typedef struct packed {
+    logic        known;
+    logic [31:0] data;
+    logic [47:0] user;
+    logic        last;
+  } expect_t;
+
+  expect_t expected      [$];
+  expect_t expected_head;
+  logic    expected_any;
+  logic    ref_preamble;
+  seq_t    ref_seq;
+  logic    ref_open;
+  logic    cell_preamble;
+  seq_t    cell_seq;
+  logic    in_fire;
+  logic    kept;
+  logic    stale;
+  logic    fresh_fire;
+
+  assign in_fire = cells_valid && cells_ready;
+  assign cell_preamble = cells_first ? desc_preamble : ref_preamble;
+  assign cell_seq = cells_first ? desc_seq : ref_seq;
+  assign kept = in_fire && (cell_preamble ? (cells_span >= span_t'(SPAN_MARGIN)
+      && cells_span < span_t'(SPAN_MARGIN + KL1)) : (cells_cls == 3'(CLS_DATA)));
+  assign fresh_fire = m_axis_tvalid && m_axis_tready && !stale && dp_rst_n;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || (m_axis_tvalid && m_axis_tready)) begin
+      stale <= 1'b0;
+    end else if (!dp_rst_n && m_axis_tvalid) begin
+      stale <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!live) begin
+      expected.delete();
+      ref_preamble <= 1'b0;
+      ref_seq      <= '0;
+      ref_open     <= 1'b0;
+    end else begin
+      if (fresh_fire && expected.size() != 0) begin
+        void'(expected.pop_front());
+      end
+      if (in_fire) begin
+        ref_preamble <= cell_preamble;
+        ref_seq      <= cell_seq;
+        if (ref_open && expected.size() != 0 && (kept || cells_last)) begin
+          expected[expected.size()-1].known = 1'b1;
+          expected[expected.size()-1].last  = !kept;
+        end
+        if (kept) begin
+          expected.push_back('{known: cells_last, data: cells_data,
+                             user: {
+                               3'b000,
+                               cell_preamble,
+                               cell_seq,
+                               window_start - CARRIER_W'(SPAN_MARGIN) + CARRIER_W'(cells_span),
+                               cells_weight
+                             },
+                             last: cells_last});
+        end
+        ref_open <= kept ? !cells_last : (ref_open && !cells_last);
+      end
+    end
+  end
+
+  always_comb begin
+    expected_any  = expected.size() != 0;
+    expected_head = expected_any ? expected[0] : '0;
+  end
+
+  a_beat_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    fresh_fire |-> expected_any && expected_head.known && m_axis_tdata == expected_head.data
+                   && m_axis_tuser == expected_head.user && m_axis_tlast == expected_head.last)
+  else $error("cpd_fmt_chk: beat lost, duplicated, reordered or changed in the buffer");
 
   c_full :
   cover property (@(posedge clk) disable iff (!live) cells_valid && !cells_ready);

@@ -5,7 +5,8 @@
 module cpd_pilot_chk
   import cpd_pkg::*;
 #(
-    parameter int unsigned WORD_DEPTH = 4
+    parameter int unsigned WORD_DEPTH  = 4,
+    parameter int unsigned CLASS_DEPTH = 4
 ) (
     input logic                    clk,
     input logic                    rst_n,
@@ -19,6 +20,10 @@ module cpd_pilot_chk
     input logic  [1:0]             sign,
     input logic  [1:0][SPAN_W-1:0] span,
     input logic  [1:0]             last,
+    // class FIFOs
+    input logic  [1:0][       2:0] class_count,
+    input logic  [1:0]             class_push,
+    input logic  [1:0]             class_pop,
     // S0 ports and prefetch
     input logic  [1:0]             s0_req,
     input logic  [1:0]             s0_gnt,
@@ -101,6 +106,29 @@ module cpd_pilot_chk
       valid[n] && sign[n] |->
       cls[n] inside {3'(CLS_MARGIN), 3'(CLS_EDGE), 3'(CLS_CP), 3'(CLS_SP)})
     else $error("cpd_pilot_chk: sign set on a cell that is not a pilot");
+
+    // -------------------------------------------------------------------------
+    // Class FIFO
+    // -------------------------------------------------------------------------
+    a_class_bound :
+    assert property (@(posedge clk) disable iff (!rst_n) 32'(class_count[n]) <= CLASS_DEPTH)
+    else $error("cpd_pilot_chk: class FIFO count above its depth");
+
+    a_class_overflow :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      class_push[n] && !class_pop[n] |-> 32'(class_count[n]) < CLASS_DEPTH)
+    else $error("cpd_pilot_chk: class FIFO written while full");
+
+    a_class_underflow :
+    assert property (@(posedge clk) disable iff (!rst_n) class_pop[n] |-> class_count[n] != '0)
+    else $error("cpd_pilot_chk: class FIFO popped while empty");
+
+    a_class_valid :
+    assert property (@(posedge clk) disable iff (!rst_n) valid[n] == (class_count[n] != '0))
+    else $error("cpd_pilot_chk: class stream valid disagrees with the FIFO count");
+
+    c_class_full :
+    cover property (@(posedge clk) disable iff (!rst_n) 32'(class_count[n]) == CLASS_DEPTH);
 
     // -------------------------------------------------------------------------
     // S0 reads

@@ -4,17 +4,21 @@
 
 module cpd_fmt
   import cpd_pkg::*;
-(
-    input  logic                 clk,
-    input  logic                 rst_n,
-    input  logic                 dp_rst_n,
-           cpd_cfg_if.fmt        cfg_bus,
-           cpd_eqc_if.snk        cells,
-    output logic                 m_axis_tvalid,
-    input  logic                 m_axis_tready,
-    output logic          [31:0] m_axis_tdata,
-    output logic          [47:0] m_axis_tuser,
-    output logic                 m_axis_tlast
+#(
+    localparam int unsigned DATA_W     = 2 * OUT_W,
+    localparam int unsigned USER_PAD_W = 3,
+    localparam int unsigned USER_W     = WEIGHT_W + CARRIER_W + SEQ_W + 1 + USER_PAD_W
+) (
+    input  logic                       clk,
+    input  logic                       rst_n,
+    input  logic                       dp_rst_n,
+           cpd_cfg_if.fmt              cfg_bus,
+           cpd_eqc_if.snk              cells,
+    output logic                       m_axis_tvalid,
+    input  logic                       m_axis_tready,
+    output logic          [DATA_W-1:0] m_axis_tdata,
+    output logic          [USER_W-1:0] m_axis_tuser,
+    output logic                       m_axis_tlast
 );
 
   // ---------------------------------------------------------------------------
@@ -32,8 +36,6 @@ module cpd_fmt
   localparam int unsigned PF_DEPTH = 4;
   localparam int unsigned PF_PTR_W = $clog2(PF_DEPTH);
   localparam int unsigned PF_CNT_W = PF_PTR_W + 1;
-  localparam int unsigned DATA_W = 32;
-  localparam int unsigned USER_W = 48;
 
   localparam span_t WINDOW_FIRST = SPAN_W'(SPAN_MARGIN);
   localparam span_t WINDOW_LAST = SPAN_W'(SPAN_MARGIN + KL1 - 1);
@@ -49,11 +51,20 @@ module cpd_fmt
   } entry_t;
 
   localparam int unsigned ENTRY_W = $bits(entry_t);
+  localparam int unsigned USER_PREAMBLE_BIT = WEIGHT_W + CARRIER_W + SEQ_W;
 
   typedef struct packed {
     logic preamble;
     seq_t seq;
   } tag_t;
+
+  typedef struct packed {
+    logic [USER_PAD_W-1:0] pad;
+    logic                  preamble;
+    seq_t                  seq;
+    carrier_t              carrier;
+    logic [WEIGHT_W-1:0]   weight;
+  } user_t;
 
   typedef struct packed {
     logic [DATA_W-1:0] data;
@@ -82,7 +93,6 @@ module cpd_fmt
   // Hand and occupancy
   logic                   hand_valid;
   logic                   hand_closed;
-  logic                   hand_preamble;
   entry_t                 hand;
   logic                   write_en;
   logic   [  LEVEL_W-1:0] level;
@@ -128,31 +138,19 @@ module cpd_fmt
 
   always_ff @(posedge clk) begin
     if (!live) begin
-      hand_valid    <= 1'b0;
-      hand_closed   <= 1'b0;
-      hand_preamble <= 1'b0;
-      hand          <= '0;
+      hand_valid  <= 1'b0;
+      hand_closed <= 1'b0;
+      hand        <= '0;
     end else if (keep) begin
-      hand_valid    <= 1'b1;
-      hand_closed   <= cells.last;
-      hand_preamble <= cell_preamble;
-      hand          <= cell_entry;
+      hand_valid  <= 1'b1;
+      hand_closed <= cells.last;
+      hand        <= cell_entry;
     end else if (write_en) begin
       hand_valid  <= 1'b0;
       hand_closed <= 1'b0;
     end else if (in_fire && cells.last && hand_valid) begin
       hand_closed <= 1'b1;
       hand.last   <= 1'b1;
-    end
-  end
-
-  // Data symbol complete in the buffer
-  always_ff @(posedge clk) begin
-    if (!live) begin
-      cfg_bus.fmt_events <= '0;
-    end else begin
-      cfg_bus.fmt_events            <= '0;
-      cfg_bus.fmt_events[EV_SYMBOL] <= write_en && hand_closed && !hand_preamble;
     end
   end
 
@@ -277,13 +275,13 @@ module cpd_fmt
   assign span_origin = cfg_bus.cfg.window_start - CARRIER_W'(SPAN_MARGIN);
 
   assign pf_in.data = {read_entry.q, read_entry.i};
-  assign pf_in.user = {
-    3'b000,
-    tag_head.preamble,
-    tag_head.seq,
-    span_origin + CARRIER_W'(read_entry.span),
-    read_entry.weight
-  };
+  assign pf_in.user = user_t'{
+          pad: '0,
+          preamble: tag_head.preamble,
+          seq: tag_head.seq,
+          carrier: span_origin + CARRIER_W'(read_entry.span),
+          weight: read_entry.weight
+      };
   assign pf_in.last = read_entry.last;
 
   assign load_valid = dp_rst_n && (pf_count != '0);
@@ -331,5 +329,24 @@ module cpd_fmt
       .m_axis_tuser (m_axis_tuser),
       .m_axis_tlast (m_axis_tlast)
   );
+
+  // ---------------------------------------------------------------------------
+  // Symbol event
+  // ---------------------------------------------------------------------------
+  logic symbol_out;
+
+  assign symbol_out = m_axis_tvalid && m_axis_tready && m_axis_tlast
+      && !m_axis_tuser[USER_PREAMBLE_BIT];
+
+  // Kept on the hard reset like the output register, so a held data symbol
+  // end that is taken during the datapath reset is still counted.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      cfg_bus.fmt_events <= '0;
+    end else begin
+      cfg_bus.fmt_events            <= '0;
+      cfg_bus.fmt_events[EV_SYMBOL] <= symbol_out;
+    end
+  end
 
 endmodule

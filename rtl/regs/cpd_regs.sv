@@ -59,6 +59,8 @@ module cpd_regs
   logic                                reg_read_only;
   logic            [       WORD_W-1:0] read_word;
   logic            [       WORD_W-1:0] write_mask;
+  carrier_t                            window_start_next;
+  logic                                window_start_illegal;
 
   // APB slave
   apb_state_e                          apb_state_q;
@@ -78,9 +80,9 @@ module cpd_regs
   logic                                unused_pprot;
 
   // configuration
-  logic            [       WORD_W-1:0] cfg_word_q         [   CFG_WORDS];
-  logic            [       WORD_W-1:0] cfg_word_d         [   CFG_WORDS];
-  logic            [       WORD_W-1:0] cfg_unit           [   CFG_WORDS];
+  logic            [       WORD_W-1:0] cfg_word_q           [   CFG_WORDS];
+  logic            [       WORD_W-1:0] cfg_word_d           [   CFG_WORDS];
+  logic            [       WORD_W-1:0] cfg_unit             [   CFG_WORDS];
 
   // Decoded words. Their reserved bits and the fields that other words carry
   // are left unused on purpose.
@@ -117,7 +119,7 @@ module cpd_regs
   logic                                irq_q;
   logic                                input_rate_error_q;
   logic                                overrun_error_q;
-  logic            [      COUNT_W-1:0] count_q            [NUM_COUNTERS];
+  logic            [      COUNT_W-1:0] count_q              [NUM_COUNTERS];
   status_reg_t                         status_word;
 
   // ---------------------------------------------------------------------------
@@ -173,8 +175,14 @@ module cpd_regs
     assign write_mask[8*b+:8] = {8{pstrb[b]}};
   end
 
-  assign write_ctrl   = ctrl_reg_t'(pwdata & write_mask);
+  assign write_ctrl = ctrl_reg_t'(pwdata & write_mask);
   assign write_status = status_reg_t'(pwdata & write_mask);
+
+  // WINDOW_START check on the merged value
+  assign window_start_next = carrier_t'((cfg_word_q[IDX_WINDOW_START] & ~write_mask)
+                                        | (pwdata & write_mask));
+  assign window_start_illegal = in_cfg && (cfg_index == IDX_WINDOW_START)
+      && ((window_start_next < WINDOW_START_MIN) || (window_start_next > WINDOW_START_MAX));
 
   // ---------------------------------------------------------------------------
   // Read data
@@ -276,7 +284,7 @@ module cpd_regs
   always_comb begin
     setup_error = 1'b0;
     if (in_reg) begin
-      setup_error = !reg_mapped || (pwrite && reg_read_only);
+      setup_error = !reg_mapped || (pwrite && (reg_read_only || window_start_illegal));
     end else if (in_s0) begin
       setup_error = pwrite && !s0_free;
     end else if (in_window) begin
@@ -364,8 +372,8 @@ module cpd_regs
   assign rdwin.req = win_req_q;
   assign rdwin.space = win_space_q;
   assign rdwin.addr   = (win_space_q == SPACE_MER) ? win_addr_q :
-                        (win_space_q == SPACE_ECHO) ? {2'b00, win_addr_q[9:0]} :
-                        {6'd0, win_addr_q[5:0]};
+                        (win_space_q == SPACE_ECHO) ? WIN_INDEX_W'(win_addr_q[ECHO_INDEX_W-1:0]) :
+                        WIN_INDEX_W'(win_addr_q[ING_INDEX_W-1:0]);
 
   // ---------------------------------------------------------------------------
   // S0 table

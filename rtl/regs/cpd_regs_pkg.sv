@@ -29,6 +29,13 @@ package cpd_regs_pkg;
   localparam logic [1:0] SPACE_ECHO = 2'd1;
   localparam logic [1:0] SPACE_ING = 2'd2;
 
+  localparam int unsigned ECHO_INDEX_W = 10;
+  localparam int unsigned ING_INDEX_W = 6;
+
+  // Legal WINDOW_START range, which keeps the whole span inside 0 to 2^20 - 1
+  localparam carrier_t WINDOW_START_MIN = CARRIER_W'(SPAN_MARGIN);
+  localparam carrier_t WINDOW_START_MAX = CARRIER_W'(2 ** CARRIER_W - KL1 - SPAN_MARGIN);
+
   // ---------------------------------------------------------------------------
   // Word indices (byte offset / 4)
   // ---------------------------------------------------------------------------
