@@ -168,6 +168,19 @@ module cpd_regs_chk
   assert property (@(posedge clk) disable iff (!rst_n) emit_rsp_valid == $past(emit_gnt, 2))
   else $error("cpd_regs_chk: emitted S0 response not two clocks after grant");
 
+  // The arriving stream waits at most one clock, for an APB access that goes
+  // first. The emitted stream also yields to the arriving one, so its bound is
+  // one clock of a run in which the arriving stream is idle.
+  a_arrive_wait :
+  assert property (@(posedge clk) disable iff (!rst_n || !dp_rst_n)
+    arrive_req && !arrive_gnt |=> arrive_gnt)
+  else $error("cpd_regs_chk: arriving S0 request waited more than one clock");
+
+  a_emit_idle_wait :
+  assert property (@(posedge clk) disable iff (!rst_n || !dp_rst_n)
+    emit_req && !emit_gnt && !arrive_req ##1 !arrive_req |-> emit_gnt)
+  else $error("cpd_regs_chk: emitted S0 request refused twice with the arriving stream idle");
+
   // An APB access to S0 refused once by a reader goes first in the next clock,
   // so PREADY is low for at most S0_MAX_WAIT clocks whatever the readers do.
   always_ff @(posedge clk) begin
