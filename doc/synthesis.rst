@@ -1,0 +1,127 @@
+=========================
+Coping-Demod synthesis
+=========================
+
+.. sectnum::
+
+Flow
+----
+
+``make synth`` synthesizes the whole of ``cpd_top`` for IHP SG13G2 in the stock OpenROAD
+flow and times the netlist at the slow and fast corners. The flow is used where it is
+installed (``FLOW_HOME``) with the PDK under ``PDK_ROOT``, and every output is written
+under ``build/syn/``. The run stops with a non-zero exit status when any step fails, and it
+ends by printing the summary described in section 4. Synthesis takes about an hour, most of
+it in the technology mapping of the estimator and the front end, and timing takes five to
+seven minutes.
+
+The sources are the files of ``rtl/cpd.f`` with the nested file lists expanded, plus
+``rtl/common/cpd_ram_ihp.sv``. The define ``CPD_IHP_SRAM`` makes ``cpd_ram_sp`` map every
+array over 4,096 bits to SRAM macros through ``cpd_ram_ihp``. The slang frontend reads the
+design, and Yosys synthesizes it hierarchically. Every unit instantiated in ``cpd_top``
+(``u_regs``, ``u_fe`` and so on) is kept as its own module, and every module below a unit is
+flattened into it. The run fails if any of ``cpd_regs``, ``cpd_fe``, ``cpd_ts``, ``cpd_fft``,
+``cpd_pilot``, ``cpd_acq``, ``cpd_est``, ``cpd_eq`` and ``cpd_fmt`` is missing from the
+netlist.
+
+The frontend turns each case-statement table (twiddles, sines, filter coefficients,
+reciprocal seeds) into a read-only memory, and the flow refuses any memory over 4,096 bits.
+The tables are therefore mapped to logic before that check, which still applies to every
+writable array. A writable array over the limit that bypasses the RAM wrapper stops the run.
+
+The files in ``syn/`` are listed in the following table.
+
+====================== ==============================================================
+File                   Contents
+====================== ==============================================================
+``Makefile``           The ``synth`` and ``clean`` targets
+``config.mk``          Flow configuration: sources, define, frontend, macros, corners
+``constraint.sdc``     Clock and port constraints
+``canonicalize.tcl``   Unit hierarchy and the mapping of tables to logic
+``timing.tcl``         Fanout repair, timing, area and macro counts per unit
+``elab.ys``            Elaboration checks of ``make elab`` (not part of synthesis)
+====================== ==============================================================
+
+Constraints
+-----------
+
+The block has one clock, ``clk``, and every port is timed against it. Each neighbour of the
+block is assumed to be registered logic on the same clock, so each side of a port gets 30%
+of the period for its own clock-to-output or setup and wire. The minimum delays are zero,
+which checks hold against a neighbour placed right beside the port. ``rst_n`` and
+``inst_id`` are timed as ordinary data inputs, because the reset tree is not buffered before
+placement. The constraints are given in the following table.
+
+========================== =================================== ============================
+Constraint                 Value                               Ports
+========================== =================================== ============================
+Clock period               13.672 ns (512/7 MHz)               ``clk``
+Maximum input delay        4.102 ns (30% of the period)        every input except ``clk``
+Minimum input delay        0 ns                                every input except ``clk``
+Maximum output delay       4.102 ns (30% of the period)        every output
+Minimum output delay       0 ns                                every output
+Input drive                ``sg13g2_buf_4``                    every input except ``clk``
+Output load                6 fF                                every output
+========================== =================================== ============================
+
+The flow's ``CORNERS`` are ``slow`` (1.08 V, 125 °C) and ``fast`` (1.32 V, -40 °C for the
+standard cells, -55 °C for the macros), and ``HOLD_SLACK_MARGIN`` is 0.2 ns for the later
+stages. There is no timing exception.
+
+Macros
+------
+
+The following table gives the SRAM macros that ``cpd_ram_ihp`` instantiates for the
+arrays of the current design. Only these macros are configured. A macro type that is not
+listed has no LEF or Liberty in the flow, so the run fails when the netlist is loaded.
+
+==================================== ========= =============================================
+Macro                                Instances Array
+==================================== ========= =============================================
+``RM_IHPSG13_1P_1024x64_c2_bm_bist`` 14        FFT buffers (12 banks of 1024 × 36),
+                                               estimator look-ahead line (2 banks)
+``RM_IHPSG13_1P_2048x64_c2_bm_bist`` 2         Formatter elastic buffer
+``RM_IHPSG13_1P_1024x32_c2_bm_bist`` 1         S0 table (852 × 32)
+``RM_IHPSG13_1P_4096x16_c3_bm_bist`` 1         Correlator delay line (4096 × 16)
+==================================== ========= =============================================
+
+The read data of these macros is late. The clock-to-output delay at the slow corner is
+about 7.3 ns for the 1024-word macros and 9.0 ns for the 2048 × 64 and 4096 × 16 macros
+(2.7 ns and 3.3 ns at the fast corner), so macro read data must be registered after no more
+than a few gates.
+
+Timing
+------
+
+``timing.tcl`` runs in OpenROAD through the flow on the synthesized database. The netlist
+has nets with over a thousand loads (counters and selects that drive table logic and wide
+multipliers), which the flow only buffers after floorplan and which would dominate the
+slack. The script therefore records the worst setup slack of the netlist as synthesized,
+counts cells and area, and then buffers the high-fanout nets with ``repair_design``
+without placement. The slack figures that follow are taken after that repair, with an
+ideal clock and without wire parasitics.
+
+These figures are an estimate in both directions. The missing wires make them optimistic.
+The mapper leaves buffer chains after many gates (about half of all cells are buffers), and
+the repair without placement leaves some nets with several hundred loads, which makes the
+affected paths pessimistic. A path whose delay is mostly buffers or one large fanout is
+therefore not an RTL fault by itself. Hold figures before clock tree synthesis are only
+indicative, and most negative values are the macros' own hold requirements at an ideal
+clock.
+
+Each endpoint is assigned to the unit of its register (or to the top for an output port),
+so a path that crosses units counts for the unit that captures it. The summary
+(``build/syn/reports/ihp-sg13g2/cpd_top/base/synth_summary.txt``) holds the following
+items:
+
+* the worst setup slack as synthesized, per corner
+* per unit, the cell count, the number of buffers among those cells, the area and the
+  macro count as synthesized, and the worst setup slack, the number of failing setup
+  endpoints and the worst hold slack at each corner
+* the macro types used
+* the worst setup path of each unit at each corner, and the 10 worst setup paths at each
+  corner, each with its start and end point
+
+The full path reports, with the worst path of each unit, are in
+``synth_paths_slow.rpt`` and ``synth_paths_fast.rpt`` in the same directory. A negative
+slack does not fail the run. It is fixed in the RTL.
