@@ -398,6 +398,19 @@ module tb_cpd_pilot;
       run_config(100, 100, 1'b1);
       configs++;
 
+      // Block start 185 * KL1 carries in the first fold modulo 2047
+      clear_config(185 * KL1 + SPAN_MARGIN);
+      fill_s0(1);
+      run_config(100, 100, 1'b1);
+      configs++;
+
+      // Same carry at block 304, span across the next block
+      clear_config(304 * KL1 + SPAN_MARGIN + 3000);
+      cfg_bus.cfg.kmax = CARRIER_W'(304 * KL1 + SPAN_MARGIN + 3000 + 2000);
+      fill_s0(2);
+      run_config(90, 70, 1'b0);
+      configs++;
+
       // Kmin and Kmax on the window border, random origin
       begin
         int unsigned start = $urandom_range(600_000, 100);

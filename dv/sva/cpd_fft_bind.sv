@@ -19,6 +19,8 @@ bind cpd_fft cpd_fft_chk u_fft_chk (
     .issue_valid    (issue_valid),
     .write_valid    (write_valid),
     .xform_done     (xform_done),
+    .peak_valid     (u_bfly.valid_t9),
+    .peak_first     (u_bfly.first_t9),
     .drain_fill     (u_drain.fill),
     .drain_credit   (u_drain.credit_used),
     .probe_req      (probe.req),

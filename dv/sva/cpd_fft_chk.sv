@@ -26,6 +26,8 @@ module cpd_fft_chk
     input logic issue_valid,
     input logic write_valid,
     input logic xform_done,
+    input logic peak_valid,
+    input logic peak_first,
 
     // Drain FIFO
     input logic [2:0] drain_fill,
@@ -78,6 +80,12 @@ module cpd_fft_chk
                        && (result_state == RES_HELD || result_state == RES_DRAIN))
     else $error("cpd_fft_chk: result read of buffer %0d while not held", u);
 
+    a_buffer_once :
+    assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
+        {fill_sel[u], xread_sel[u], xwrite_sel[u], result_sel[u]}
+    ))
+    else $error("cpd_fft_chk: buffer %0d used by two owners in one clock", u);
+
     for (genvar b = 0; b < BANKS; b++) begin : g_bank
       a_bank_once :
       assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
@@ -112,6 +120,15 @@ module cpd_fft_chk
   assert property (@(posedge clk) disable iff (!rst_n)
     xform_done |-> issued == BFLY_TOTAL && written == BFLY_TOTAL)
   else $error("cpd_fft_chk: done after %0d issued, %0d written butterflies", issued, written);
+
+  // The peak only takes outputs that were written the clock before
+  logic peak_update;
+
+  assign peak_update = peak_valid || peak_first;
+
+  a_peak_after_write :
+  assert property (@(posedge clk) disable iff (!rst_n) peak_update |-> $past(write_valid))
+  else $error("cpd_fft_chk: peak updated without a butterfly write");
 
   a_done_busy :
   assert property (@(posedge clk) disable iff (!rst_n) xform_done |-> result_state == RES_BUSY)
@@ -181,6 +198,26 @@ module cpd_fft_chk
   a_cells_draining :
   assert property (@(posedge clk) disable iff (!rst_n) cells_valid |-> result_state == RES_DRAIN)
   else $error("cpd_fft_chk: cell outside the drain");
+
+  // With ready held high a released result leaves within SPAN_CELLS + 3
+  // clocks in the drain state.
+  int unsigned drain_clocks;
+  logic        drain_ready_all;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || result_state != RES_DRAIN) begin
+      drain_clocks    <= 0;
+      drain_ready_all <= 1'b1;
+    end else begin
+      drain_clocks    <= drain_clocks + 1;
+      drain_ready_all <= drain_ready_all && cells_ready;
+    end
+  end
+
+  a_drain_bound :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    result_state == RES_DRAIN && drain_ready_all |-> drain_clocks < SPAN_CELLS + 3)
+  else $error("cpd_fft_chk: drain with ready high took more than %0d clocks", SPAN_CELLS + 3);
 
   a_fifo_bound :
   assert property (@(posedge clk) disable iff (!rst_n)
