@@ -128,11 +128,11 @@ def shuf(items, seed):
 
 def draw(_opts):
     rows = read_table()
-    have = {r["unit"] for r in rows}
+    taken = {(r["file"], r["old"]) for r in rows}
     next_id = max([int(r["id"]) for r in rows] + [0]) + 1
     for unit, (test, control_share, data_share) in UNITS.items():
         folder = os.path.join(ROOT, "rtl", unit)
-        if unit in have or not os.path.isdir(folder):
+        if not os.path.isdir(folder):
             continue
         candidates = {"control": [], "data": []}
         for name in sorted(os.listdir(folder)):
@@ -144,9 +144,16 @@ def draw(_opts):
                 candidates[kind].append("%s:%d" % (rel, number))
         if not candidates["control"] and not candidates["data"]:
             continue
+        # Rows only join the table: a unit's share is topped up after rows left
         wanted = {"control": control_share, "data": data_share}
         for kind in ("control", "data"):
-            picked = shuf(candidates[kind], unit + kind)[:wanted[kind]]
+            missing = wanted[kind] - sum(1 for r in rows if r["unit"] == unit and r["kind"] == kind)
+            picked = []
+            for item in shuf(candidates[kind], unit + kind):
+                rel, number = item.rsplit(":", 1)
+                text = open(os.path.join(ROOT, rel)).read().split("\n")[int(number) - 1]
+                if len(picked) < missing and (rel, text.strip()) not in taken:
+                    picked.append(item)
             for item in picked:
                 rel, number = item.rsplit(":", 1)
                 text = open(os.path.join(ROOT, rel)).read().split("\n")[int(number) - 1]
@@ -205,7 +212,11 @@ def run(opts):
         return 1
     active = read_list(ACTIVE)
     waived = read_list(WAIVED)
-    chosen = [r for r in rows if r["unit"] in active]
+    chosen = [r for r in rows if r["unit"] in active and r["id"] not in waived]
+    for row in rows:
+        if row["id"] in waived:
+            print("%-3s %-5s %-7s %-14s %s:%s %s" % (row["id"], row["unit"], row["kind"], "waived",
+                                                    row["file"], row["line"], waived[row["id"]]))
     print("%d of %d rows active (units: %s)" % (len(chosen), len(rows), " ".join(sorted(active))))
     if not chosen:
         print("no active mutant rows")
@@ -215,16 +226,12 @@ def run(opts):
         outcomes = list(pool.map(lambda r: run_one(r, per_job), chosen))
     bad = 0
     for row, outcome in zip(chosen, outcomes):
-        note = ""
         if outcome != "killed":
-            if row["id"] in waived and outcome == "survived":
-                note = "waived: " + waived[row["id"]]
-            else:
-                bad += 1
-        print("%-3s %-5s %-7s %-14s %s:%s %s" % (row["id"], row["unit"], row["kind"], outcome,
-                                                row["file"], row["line"], note))
+            bad += 1
+        print("%-3s %-5s %-7s %-14s %s:%s" % (row["id"], row["unit"], row["kind"], outcome,
+                                             row["file"], row["line"]))
     killed = sum(1 for o in outcomes if o == "killed")
-    print("FIGURE mutants_killed %d of %d" % (killed, len(chosen)))
+    print("FIGURE mutants_killed %d of %d run, %d waived" % (killed, len(chosen), len(waived)))
     if len(waived) > 2:
         print("more than two waivers")
         return 1
