@@ -16,5 +16,8 @@ bind cpd_eq cpd_eq_chk #(
     .out_weight(out.weight),
     .out_span  (out.span),
     .out_last  (out.last),
-    .committed (committed)
+    .committed (committed),
+    .fifo_push (u_fifo.push),
+    .fifo_pop  (u_fifo.pop),
+    .fifo_count(u_fifo.count)
 );

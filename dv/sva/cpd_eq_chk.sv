@@ -5,7 +5,8 @@
 module cpd_eq_chk
   import cpd_pkg::*;
 #(
-    parameter int unsigned FIFO_DEPTH = 8
+    parameter  int unsigned FIFO_DEPTH = 10,
+    localparam int unsigned COUNT_W    = $clog2(FIFO_DEPTH + 1)
 ) (
     input logic                       clk,
     input logic                       rst_n,
@@ -18,7 +19,10 @@ module cpd_eq_chk
     input logic        [WEIGHT_W-1:0] out_weight,
     input span_t                      out_span,
     input logic                       out_last,
-    input logic        [         4:0] committed
+    input logic        [         4:0] committed,
+    input logic                       fifo_push,
+    input logic                       fifo_pop,
+    input logic        [ COUNT_W-1:0] fifo_count
 );
 
   // Output held until taken
@@ -36,6 +40,15 @@ module cpd_eq_chk
   a_credit :
   assert property (@(posedge clk) disable iff (!rst_n) committed <= 5'(FIFO_DEPTH))
   else $error("equalizer committed more cells than its FIFO holds");
+
+  // Output FIFO bounds
+  a_fifo_room :
+  assert property (@(posedge clk) disable iff (!rst_n) fifo_push |-> fifo_count < COUNT_W'(FIFO_DEPTH))
+  else $error("equalizer output FIFO overflow");
+
+  a_fifo_pop :
+  assert property (@(posedge clk) disable iff (!rst_n) fifo_pop |-> fifo_count != '0)
+  else $error("equalizer output FIFO popped while empty");
 
   // No acceptance during reset
   a_reset_ready :

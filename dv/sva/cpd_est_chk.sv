@@ -49,6 +49,14 @@ module cpd_est_chk
     input logic                           segment_push,
     input logic        [             4:0] segment_count,
     input logic        [             5:0] out_committed,
+    // flop FIFOs
+    input logic                           line_queue_push,
+    input logic                           line_queue_pop,
+    input logic        [             1:0] line_queue_count,
+    input logic                           segment_pop,
+    input logic                           out_fifo_push,
+    input logic                           out_fifo_pop,
+    input logic        [             4:0] out_fifo_count,
     // output
     input logic                           out_valid,
     input logic                           out_ready,
@@ -63,6 +71,8 @@ module cpd_est_chk
 
   localparam int unsigned WINDOW_FIRST = SPAN_MARGIN;
   localparam int unsigned WINDOW_END = SPAN_MARGIN + KL1;
+  localparam int unsigned LINE_QUEUE_DEPTH = 2;
+  localparam int unsigned OUT_FIFO_DEPTH = 16;
 
   logic in_window;
 
@@ -178,8 +188,33 @@ module cpd_est_chk
     segment_push |-> segment_count < 5'(SEG_DEPTH))
   else $error("segment record FIFO overflow");
 
+  // ---------------------------------------------------------------------------
+  // Flop FIFOs
+  // ---------------------------------------------------------------------------
+  a_line_queue_room :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    line_queue_push |-> line_queue_count < 2'(LINE_QUEUE_DEPTH))
+  else $error("look-ahead output queue overflow");
+
+  a_line_queue_pop :
+  assert property (@(posedge clk) disable iff (!rst_n) line_queue_pop |-> line_queue_count != '0)
+  else $error("look-ahead output queue popped while empty");
+
+  a_segment_pop :
+  assert property (@(posedge clk) disable iff (!rst_n) segment_pop |-> segment_count != '0)
+  else $error("segment record FIFO popped while empty");
+
+  a_out_fifo_room :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    out_fifo_push |-> out_fifo_count < 5'(OUT_FIFO_DEPTH))
+  else $error("estimate output FIFO overflow");
+
+  a_out_fifo_pop :
+  assert property (@(posedge clk) disable iff (!rst_n) out_fifo_pop |-> out_fifo_count != '0)
+  else $error("estimate output FIFO popped while empty");
+
   a_out_credit :
-  assert property (@(posedge clk) disable iff (!rst_n) out_committed <= 6'd16)
+  assert property (@(posedge clk) disable iff (!rst_n) out_committed <= 6'(OUT_FIFO_DEPTH))
   else $error("filter committed more cells than its output FIFO holds");
 
   // ---------------------------------------------------------------------------

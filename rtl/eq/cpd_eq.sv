@@ -25,15 +25,18 @@ module cpd_eq
   localparam int unsigned SHIFT_W = 6;
   localparam int unsigned SHIFT_BASE = RECIP_FRAC - 11;  // output at 2^11
   localparam int unsigned LOG_W = 13;  // 1/64 octave steps
+  localparam int unsigned LOG_FRAC_W = 6;
+  localparam int unsigned LOG_TABLE_W = LOG_FRAC_W + 1;
   localparam int unsigned DB_SCALE = 3083;  // 40 log10(2) / 64 * 2^14
   localparam int unsigned DB_FRAC = 14;
-  localparam int unsigned PIPE_STAGES = 6;
-  localparam int unsigned FIFO_DEPTH = 8;
+  localparam int unsigned PIPE_STAGES = 8;
+  localparam int unsigned FIFO_DEPTH = 10;
   localparam int unsigned FIFO_COUNT_W = $clog2(FIFO_DEPTH + 1);
 
   typedef logic signed [CROSS_W-1:0] cross_t;
   typedef logic signed [PRODUCT_W-1:0] product_t;
   typedef logic signed [LOG_W-1:0] log_t;
+  typedef logic [PRODUCT_W-1:0] magnitude_t;
 
   typedef struct packed {
     cell_class_e cls;
@@ -87,18 +90,23 @@ module cpd_eq
     end
   endfunction
 
-  function automatic out_sample_t round_product(input product_t value,
+  function automatic magnitude_t biased_magnitude(input product_t value,
+                                                  input logic [SHIFT_W-1:0] shift);
+    magnitude_t magnitude;
+    magnitude_t half;
+    half             = (PRODUCT_W'(1) << shift) >> 1;
+    magnitude        = (value < 0) ? PRODUCT_W'(-value) : PRODUCT_W'(value);
+    biased_magnitude = magnitude + half;
+  endfunction
+
+  function automatic out_sample_t scale_product(input magnitude_t biased, input logic negative,
                                                 input logic [SHIFT_W-1:0] shift);
-    logic [PRODUCT_W-1:0] magnitude;
-    logic [PRODUCT_W-1:0] scaled;
-    logic [PRODUCT_W-1:0] half;
-    half      = (PRODUCT_W'(1) << shift) >> 1;
-    magnitude = (value < 0) ? PRODUCT_W'(-value) : PRODUCT_W'(value);
-    scaled    = (magnitude + half) >> shift;
-    if (value < 0) begin
-      round_product = (scaled > PRODUCT_W'(32768)) ? -16'sd32768 : -OUT_W'(scaled);
+    magnitude_t scaled;
+    scaled = biased >> shift;
+    if (negative) begin
+      scale_product = (scaled > PRODUCT_W'(32768)) ? -16'sd32768 : -OUT_W'(scaled);
     end else begin
-      round_product = (scaled > PRODUCT_W'(32767)) ? 16'sd32767 : OUT_W'(scaled);
+      scale_product = (scaled > PRODUCT_W'(32767)) ? 16'sd32767 : OUT_W'(scaled);
     end
   endfunction
 
@@ -121,27 +129,50 @@ module cpd_eq
   assign take     = in.valid && in.ready;
 
   // ---------------------------------------------------------------------------
-  // Stage 1: power, cross products, preamble rounding
+  // Stage 0: input register
   // ---------------------------------------------------------------------------
-  logic        [POWER_W-1:0] s1_power;
-  cross_t                    s1_cross_i;
-  cross_t                    s1_cross_q;
-  logic        [ NVAR_W-1:0] s1_nvar;
-  logic        [        4:0] s1_nvar_exp;
-  out_sample_t               s1_raw_i;
-  out_sample_t               s1_raw_q;
-  side_t                     s1_side;
+  est_sample_t                  s0_h_i;
+  est_sample_t                  s0_h_q;
+  fft_sample_t                  s0_i;
+  fft_sample_t                  s0_q;
+  logic        [    NVAR_W-1:0] s0_nvar;
+  logic        [NVAR_EXP_W-1:0] s0_nvar_exp;
+  side_t                        s0_side;
 
   always_ff @(posedge clk) begin
     if (take) begin
-      s1_power    <= POWER_W'(in.h_i * in.h_i) + POWER_W'(in.h_q * in.h_q);
-      s1_cross_i  <= CROSS_W'(in.i * in.h_i) + CROSS_W'(in.q * in.h_q);
-      s1_cross_q  <= CROSS_W'(in.q * in.h_i) - CROSS_W'(in.i * in.h_q);
-      s1_nvar     <= in.nvar;
-      s1_nvar_exp <= in.nvar_exp;
-      s1_raw_i    <= round_quarter(in.i);
-      s1_raw_q    <= round_quarter(in.q);
-      s1_side     <= '{cls: in.cls, span: in.span, first: in.first, last: in.last, desc: in.desc};
+      s0_h_i      <= in.h_i;
+      s0_h_q      <= in.h_q;
+      s0_i        <= in.i;
+      s0_q        <= in.q;
+      s0_nvar     <= in.nvar;
+      s0_nvar_exp <= in.nvar_exp;
+      s0_side     <= '{cls: in.cls, span: in.span, first: in.first, last: in.last, desc: in.desc};
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Stage 1: power, cross products, preamble rounding
+  // ---------------------------------------------------------------------------
+  logic        [   POWER_W-1:0] s1_power;
+  cross_t                       s1_cross_i;
+  cross_t                       s1_cross_q;
+  logic        [    NVAR_W-1:0] s1_nvar;
+  logic        [NVAR_EXP_W-1:0] s1_nvar_exp;
+  out_sample_t                  s1_raw_i;
+  out_sample_t                  s1_raw_q;
+  side_t                        s1_side;
+
+  always_ff @(posedge clk) begin
+    if (stage_valid[0]) begin
+      s1_power    <= POWER_W'(s0_h_i * s0_h_i) + POWER_W'(s0_h_q * s0_h_q);
+      s1_cross_i  <= CROSS_W'(s0_i * s0_h_i) + CROSS_W'(s0_q * s0_h_q);
+      s1_cross_q  <= CROSS_W'(s0_q * s0_h_i) - CROSS_W'(s0_i * s0_h_q);
+      s1_nvar     <= s0_nvar;
+      s1_nvar_exp <= s0_nvar_exp;
+      s1_raw_i    <= round_quarter(s0_i);
+      s1_raw_q    <= round_quarter(s0_q);
+      s1_side     <= s0_side;
     end
   end
 
@@ -153,8 +184,8 @@ module cpd_eq
   logic [SEED_INDEX_W-1:0] power_fraction;
   logic [SEED_INDEX_W-1:0] nvar_fraction;
   logic [       MSB_W-1:0] nvar_msb;
-  logic [             6:0] power_log_fraction;
-  logic [             6:0] nvar_log_fraction;
+  logic [ LOG_TABLE_W-1:0] power_log_fraction;
+  logic [ LOG_TABLE_W-1:0] nvar_log_fraction;
   log_t                    power_log;
   log_t                    nvar_log;
 
@@ -174,9 +205,9 @@ module cpd_eq
       .value(nvar_log_fraction)
   );
 
-  assign power_log = log_t'({power_msb, 6'd0}) + log_t'(power_log_fraction);
-  assign nvar_log  = log_t'({nvar_msb, 6'd0}) + log_t'(nvar_log_fraction) +
-                     log_t'({s1_nvar_exp, 6'd0});
+  assign power_log = log_t'({power_msb, LOG_FRAC_W'(0)}) + log_t'(power_log_fraction);
+  assign nvar_log  = log_t'({nvar_msb, LOG_FRAC_W'(0)}) + log_t'(nvar_log_fraction) +
+                     log_t'({s1_nvar_exp, LOG_FRAC_W'(0)});
 
   logic        [MANT_W-1:0] s2_mant;
   logic        [ MSB_W-1:0] s2_msb;
@@ -190,7 +221,7 @@ module cpd_eq
   side_t                    s2_side;
 
   always_ff @(posedge clk) begin
-    if (stage_valid[0]) begin
+    if (stage_valid[1]) begin
       s2_mant       <= MANT_W'(power_aligned >> (POWER_W - MANT_W));
       s2_msb        <= power_msb;
       s2_log_ratio  <= power_log - nvar_log;
@@ -246,7 +277,7 @@ module cpd_eq
   side_t                       s3_side;
 
   always_ff @(posedge clk) begin
-    if (stage_valid[1]) begin
+    if (stage_valid[2]) begin
       s3_check   <= s2_mant * seed;
       s3_seed    <= seed;
       s3_msb     <= s2_msb;
@@ -283,7 +314,7 @@ module cpd_eq
   side_t                      s4_side;
 
   always_ff @(posedge clk) begin
-    if (stage_valid[2]) begin
+    if (stage_valid[3]) begin
       s4_recip   <= RECIP_W'(refined_wide >> RECIP_FRAC);
       s4_msb     <= s3_msb;
       s4_zero    <= s3_zero;
@@ -309,7 +340,7 @@ module cpd_eq
   side_t                      s5_side;
 
   always_ff @(posedge clk) begin
-    if (stage_valid[3]) begin
+    if (stage_valid[4]) begin
       s5_product_i <= s4_cross_i * $signed({1'b0, s4_recip});
       s5_product_q <= s4_cross_q * $signed({1'b0, s4_recip});
       s5_shift     <= SHIFT_W'(s4_msb) + SHIFT_W'(SHIFT_BASE);
@@ -322,25 +353,54 @@ module cpd_eq
   end
 
   // ---------------------------------------------------------------------------
-  // Stage 6: rounding, preamble selection
+  // Stage 6: rounding bias
   // ---------------------------------------------------------------------------
-  result_t s6_result;
+  magnitude_t                 s6_biased_i;
+  magnitude_t                 s6_biased_q;
+  logic                       s6_negative_i;
+  logic                       s6_negative_q;
+  logic        [ SHIFT_W-1:0] s6_shift;
+  logic                       s6_zero;
+  logic        [WEIGHT_W-1:0] s6_weight;
+  out_sample_t                s6_raw_i;
+  out_sample_t                s6_raw_q;
+  side_t                      s6_side;
 
   always_ff @(posedge clk) begin
-    if (stage_valid[4]) begin
-      s6_result.side <= s5_side;
-      if (s5_side.desc.preamble) begin
-        s6_result.i      <= s5_raw_i;
-        s6_result.q      <= s5_raw_q;
-        s6_result.weight <= WEIGHT_W'(s5_side.desc.exponent);
-      end else if (s5_zero) begin
-        s6_result.i      <= '0;
-        s6_result.q      <= '0;
-        s6_result.weight <= '0;
+    if (stage_valid[5]) begin
+      s6_biased_i   <= biased_magnitude(s5_product_i, s5_shift);
+      s6_biased_q   <= biased_magnitude(s5_product_q, s5_shift);
+      s6_negative_i <= (s5_product_i < 0);
+      s6_negative_q <= (s5_product_q < 0);
+      s6_shift      <= s5_shift;
+      s6_zero       <= s5_zero;
+      s6_weight     <= s5_weight;
+      s6_raw_i      <= s5_raw_i;
+      s6_raw_q      <= s5_raw_q;
+      s6_side       <= s5_side;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Stage 7: shift, saturation, preamble selection
+  // ---------------------------------------------------------------------------
+  result_t s7_result;
+
+  always_ff @(posedge clk) begin
+    if (stage_valid[6]) begin
+      s7_result.side <= s6_side;
+      if (s6_side.desc.preamble) begin
+        s7_result.i      <= s6_raw_i;
+        s7_result.q      <= s6_raw_q;
+        s7_result.weight <= WEIGHT_W'(s6_side.desc.exponent);
+      end else if (s6_zero) begin
+        s7_result.i      <= '0;
+        s7_result.q      <= '0;
+        s7_result.weight <= '0;
       end else begin
-        s6_result.i      <= round_product(s5_product_i, s5_shift);
-        s6_result.q      <= round_product(s5_product_q, s5_shift);
-        s6_result.weight <= s5_weight;
+        s7_result.i      <= scale_product(s6_biased_i, s6_negative_i, s6_shift);
+        s7_result.q      <= scale_product(s6_biased_q, s6_negative_q, s6_shift);
+        s7_result.weight <= s6_weight;
       end
     end
   end
@@ -371,7 +431,7 @@ module cpd_eq
       .clk      (clk),
       .rst_n    (rst_n),
       .push     (stage_valid[PIPE_STAGES-1]),
-      .push_data(s6_result),
+      .push_data(s7_result),
       .pop      (pop),
       .pop_data (head),
       .count    (fifo_count)

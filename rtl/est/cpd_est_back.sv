@@ -35,10 +35,11 @@ module cpd_est_back
            cpd_est_if.src                    out
 );
 
-  localparam int unsigned PIPE_STAGES = 4 + ROT_LATENCY;
+  localparam int unsigned PIPE_STAGES = 5 + ROT_LATENCY;
   localparam int unsigned FIFO_DEPTH = 16;
   localparam int unsigned FIFO_COUNT_W = $clog2(FIFO_DEPTH + 1);
-  localparam int unsigned FILL_W = 5;
+  localparam int unsigned FILL_W = $clog2(FILTER_TAPS + 1);
+  localparam int unsigned TAP_INDEX_W = $clog2(FILTER_TAPS);
   localparam int unsigned PRODUCT_W = EST_W + COEF_W;
   localparam int unsigned QUAD_W = PRODUCT_W + 2;
   localparam int unsigned SUM_W = PRODUCT_W + 4;
@@ -51,24 +52,24 @@ module cpd_est_back
   typedef logic signed [SUM_W-1:0] sum_t;
 
   typedef struct packed {
-    fft_sample_t       i;
-    fft_sample_t       q;
-    cell_class_e       cls;
-    span_t             span;
-    logic              zero;
-    logic [NVAR_W-1:0] nvar;
-    logic [4:0]        nvar_exp;
+    fft_sample_t           i;
+    fft_sample_t           q;
+    cell_class_e           cls;
+    span_t                 span;
+    logic                  zero;
+    logic [NVAR_W-1:0]     nvar;
+    logic [NVAR_EXP_W-1:0] nvar_exp;
   } side_t;
 
   typedef struct packed {
-    fft_sample_t       i;
-    fft_sample_t       q;
-    est_sample_t       h_i;
-    est_sample_t       h_q;
-    logic [NVAR_W-1:0] nvar;
-    logic [4:0]        nvar_exp;
-    cell_class_e       cls;
-    span_t             span;
+    fft_sample_t           i;
+    fft_sample_t           q;
+    est_sample_t           h_i;
+    est_sample_t           h_q;
+    logic [NVAR_W-1:0]     nvar;
+    logic [NVAR_EXP_W-1:0] nvar_exp;
+    cell_class_e           cls;
+    span_t                 span;
   } result_t;
 
   function automatic est_sample_t round_filter(input sum_t value);
@@ -200,7 +201,7 @@ module cpd_est_back
 
   always_ff @(posedge clk) begin
     if (load) begin
-      window[fill[3:0]] <= read_data;
+      window[fill[TAP_INDEX_W-1:0]] <= read_data;
     end else if (shift && issue) begin
       for (int t = 0; t < FILTER_TAPS; t++) begin
         window[t] <= taps[t];
@@ -302,7 +303,7 @@ module cpd_est_back
       end
       s2_side          <= s1_side;
       s2_side.nvar     <= NVAR_W'(s1_noise >> noise_shift);
-      s2_side.nvar_exp <= 5'(noise_shift);
+      s2_side.nvar_exp <= NVAR_EXP_W'(noise_shift);
     end
   end
 
@@ -326,33 +327,43 @@ module cpd_est_back
   end
 
   // ---------------------------------------------------------------------------
-  // Stage 4: centred estimate and rotate-back phase
+  // Stage 4: filter total and rotate-back turn
   // ---------------------------------------------------------------------------
-  sum_t                    total_i;
-  sum_t                    total_q;
-  est_sample_t             s4_h_i;
-  est_sample_t             s4_h_q;
-  phase_t                  s4_phase;
-  side_t                   s4_side;
-  logic        [BIN_W-1:0] turn;
-
-  assign total_i = sum_t'(s3_quad_i[0]) + sum_t'(s3_quad_i[1]) + sum_t'(s3_quad_i[2]) +
-                   sum_t'(s3_quad_i[3]);
-  assign total_q = sum_t'(s3_quad_q[0]) + sum_t'(s3_quad_q[1]) + sum_t'(s3_quad_q[2]) +
-                   sum_t'(s3_quad_q[3]);
-  assign turn = BIN_W'((TURN_W'(s3_side.span) - TURN_W'(SPAN_CENTRE)) * TURN_W'(tau));
+  sum_t              s4_total_i;
+  sum_t              s4_total_q;
+  logic  [BIN_W-1:0] s4_turn;
+  side_t             s4_side;
 
   always_ff @(posedge clk) begin
     if (stage_valid[2]) begin
-      s4_h_i   <= round_filter(total_i);
-      s4_h_q   <= round_filter(total_q);
-      s4_phase <= phase_t'(-{turn, 4'd0});
-      s4_side  <= s3_side;
+      s4_total_i <= sum_t'(s3_quad_i[0]) + sum_t'(s3_quad_i[1]) + sum_t'(s3_quad_i[2]) +
+                    sum_t'(s3_quad_i[3]);
+      s4_total_q <= sum_t'(s3_quad_q[0]) + sum_t'(s3_quad_q[1]) + sum_t'(s3_quad_q[2]) +
+                    sum_t'(s3_quad_q[3]);
+      s4_turn <= BIN_W'((TURN_W'(s3_side.span) - TURN_W'(SPAN_CENTRE)) * TURN_W'(tau));
+      s4_side <= s3_side;
     end
   end
 
   // ---------------------------------------------------------------------------
-  // Stages 5 to 8: rotate back by the centre delay
+  // Stage 5: centred estimate and rotate-back phase
+  // ---------------------------------------------------------------------------
+  est_sample_t s5_h_i;
+  est_sample_t s5_h_q;
+  phase_t      s5_phase;
+  side_t       s5_side;
+
+  always_ff @(posedge clk) begin
+    if (stage_valid[3]) begin
+      s5_h_i   <= round_filter(s4_total_i);
+      s5_h_q   <= round_filter(s4_total_q);
+      s5_phase <= phase_t'(-{s4_turn, 4'd0});
+      s5_side  <= s4_side;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Stages 6 to 9: rotate back by the centre delay
   // ---------------------------------------------------------------------------
   est_sample_t back_i;
   est_sample_t back_q;
@@ -361,15 +372,15 @@ module cpd_est_back
   cpd_est_rotator u_back (
       .clk  (clk),
       .en   (1'b1),
-      .in_i (s4_h_i),
-      .in_q (s4_h_q),
-      .phase(s4_phase),
+      .in_i (s5_h_i),
+      .in_q (s5_h_q),
+      .phase(s5_phase),
       .out_i(back_i),
       .out_q(back_q)
   );
 
   always_ff @(posedge clk) begin
-    rot_side[0] <= s4_side;
+    rot_side[0] <= s5_side;
     for (int p = 1; p < ROT_LATENCY; p++) begin
       rot_side[p] <= rot_side[p-1];
     end

@@ -55,6 +55,8 @@ module cpd_est_front
   localparam int unsigned RAMP_W = WOFF_W + SPAN_W + 1;
   localparam int unsigned LS_W = FFT_W + LS_FRAC + 1;
   localparam int unsigned SIDE_PIPE = ROT_LATENCY;
+  localparam int unsigned PIPE_STAGES = 1 + ROT_LATENCY + 1;
+  localparam int unsigned LAST_STAGE = PIPE_STAGES - 1;
   localparam int unsigned WINDOW_FIRST = SPAN_MARGIN;
   localparam int unsigned WINDOW_END = SPAN_MARGIN + KL1;
   localparam int unsigned SPAN_LAST = SPAN_CELLS - 1;
@@ -113,18 +115,18 @@ module cpd_est_front
   // ---------------------------------------------------------------------------
   // Pipeline control
   // ---------------------------------------------------------------------------
-  logic [5:0] stage_valid;
-  logic       hold;
-  logic       wants_event;
+  logic [PIPE_STAGES-1:0] stage_valid;
+  logic                   hold;
+  logic                   wants_event;
 
-  assign hold   = stage_valid[5] && (!line_space || (wants_event && !event_ready));
+  assign hold   = stage_valid[LAST_STAGE] && (!line_space || (wants_event && !event_ready));
   assign enable = !hold;
 
   always_ff @(posedge clk) begin
     if (!rst_n || symbol_start) begin
       stage_valid <= '0;
     end else if (enable) begin
-      stage_valid <= {stage_valid[4:0], in_valid};
+      stage_valid <= {stage_valid[LAST_STAGE-1:0], in_valid};
     end
   end
 
@@ -272,15 +274,13 @@ module cpd_est_front
     end
   end
 
-
-
   // ---------------------------------------------------------------------------
   // Outputs of the last stage
   // ---------------------------------------------------------------------------
   logic                 advance;
   logic [CP_SLOT_W-1:0] count_cp;
 
-  assign advance = stage_valid[5] && enable;
+  assign advance = stage_valid[LAST_STAGE] && enable;
   assign wants_event = s6_side.live &&
                        (s6_side.seg_start || s6_side.seg_end || s6_side.grid_phase == '0);
 
@@ -293,7 +293,7 @@ module cpd_est_front
           live: s6_side.live
       };
 
-  assign event_valid = stage_valid[5] && line_space && wants_event;
+  assign event_valid = stage_valid[LAST_STAGE] && line_space && wants_event;
   assign seg_start = s6_side.seg_start;
   assign edge_start = s6_side.seg_start && s6_side.edge_pilot;
   assign on_grid = s6_side.grid_phase == '0;

@@ -37,16 +37,14 @@ module cpd_est_grid
   localparam int unsigned SIDE_W = 4;
   localparam int unsigned COUNT_W = 4;
   localparam int unsigned HOLD = PRED_PILOTS;
-  localparam int unsigned PRED_PRODUCT_W = EST_W + COEF_W;
-  localparam int unsigned PRED_SUM_W = PRED_PRODUCT_W + PRED_PILOT_W;
   localparam int unsigned SEG_CNT_W = $clog2(SEG_DEPTH + 1);
   localparam int unsigned TURN_W = POS_W + TAU_W + 1;
   localparam int unsigned EXT_W = PHASE_W + DIST_W + RECIP_FRAC - 4;
   localparam int unsigned WRITE_LAT = ROT_LATENCY + 2;
+  localparam int unsigned RECIP_W = 18;
 
   typedef logic signed [PAIR_W-1:0] pair_t;
-  typedef logic signed [PRED_PRODUCT_W-1:0] pred_product_t;
-  typedef logic signed [PRED_SUM_W-1:0] pred_sum_t;
+  typedef logic signed [EXT_W-1:0] extension_t;
 
   typedef enum logic [2:0] {
     ST_IDLE    = 3'd0,
@@ -88,6 +86,12 @@ module cpd_est_grid
   pos_t                   newest_now;
   pair_t                  product_re;
   pair_t                  product_im;
+  pair_t                  cross_iq;
+  pair_t                  cross_qi;
+  pair_t                  kept_sum_re;
+  pair_t                  kept_sum_im;
+  pair_t                  held_sum_re;
+  pair_t                  held_sum_im;
   pair_t                  left_now_re;
   pair_t                  left_now_im;
   pair_t                  right_now_re    [SLOPE_PILOTS-1];
@@ -103,8 +107,23 @@ module cpd_est_grid
   assign newest_now = on_grid ? pos_t'(span) : newest_pos;
 
   // Earlier pilot times the conjugate of the later one
+  assign cross_qi = pair_t'(history[0].q) * pair_t'(ls.i);
+  assign cross_iq = pair_t'(history[0].i) * pair_t'(ls.q);
   assign product_re = pair_t'(history[0].i) * pair_t'(ls.i) + pair_t'(history[0].q) * pair_t'(ls.q);
-  assign product_im = pair_t'(history[0].q) * pair_t'(ls.i) - pair_t'(history[0].i) * pair_t'(ls.q);
+  assign product_im = cross_qi - cross_iq;
+
+  // Sums of the held right pairs, formed beside the multipliers. The right
+  // imaginary parts are held negated so the plan needs no negation after the sum.
+  always_comb begin
+    kept_sum_re = '0;
+    kept_sum_im = '0;
+    for (int p = 0; p < SLOPE_PILOTS - 2; p++) begin
+      kept_sum_re = kept_sum_re + right_pair_re[p];
+      kept_sum_im = kept_sum_im + right_pair_im[p];
+    end
+    held_sum_re = kept_sum_re + right_pair_re[SLOPE_PILOTS-2];
+    held_sum_im = kept_sum_im + right_pair_im[SLOPE_PILOTS-2];
+  end
 
   always_comb begin
     for (int p = 0; p < HOLD; p++) begin
@@ -120,8 +139,6 @@ module cpd_est_grid
       left_now_re = left_now_re + product_re;
       left_now_im = left_now_im + product_im;
     end
-    right_sum_re = '0;
-    right_sum_im = '0;
     for (int p = 0; p < SLOPE_PILOTS - 1; p++) begin
       if (seg_start) begin
         right_now_re[p] = '0;
@@ -137,11 +154,19 @@ module cpd_est_grid
         right_now_im[p] = right_now_im[p-1];
       end
       right_now_re[0] = product_re;
-      right_now_im[0] = product_im;
+      right_now_im[0] = cross_iq - cross_qi;
     end
-    for (int p = 0; p < SLOPE_PILOTS - 1; p++) begin
-      right_sum_re = right_sum_re + right_now_re[p];
-      right_sum_im = right_sum_im + right_now_im[p];
+
+    // New product last in the sum
+    if (seg_start) begin
+      right_sum_re = '0;
+      right_sum_im = '0;
+    end else if (on_grid && pilots_before != '0) begin
+      right_sum_re = kept_sum_re + product_re;
+      right_sum_im = kept_sum_im + (cross_iq - cross_qi);
+    end else begin
+      right_sum_re = held_sum_re;
+      right_sum_im = held_sum_im;
     end
   end
 
@@ -248,7 +273,7 @@ module cpd_est_grid
       plan_left_re      <= left_now_re;
       plan_left_im      <= left_now_im;
       plan_right_re     <= right_sum_re;
-      plan_right_im     <= -right_sum_im;
+      plan_right_im     <= right_sum_im;
       history           <= history_now;
       newest_pos        <= newest_now;
       left_pair_re      <= left_now_re;
@@ -390,133 +415,33 @@ module cpd_est_grid
   // ---------------------------------------------------------------------------
   // Span-end predictor
   // ---------------------------------------------------------------------------
-  // The held pilots pass the centring rotator once more into a small buffer.
-  // Pilot n of the predictor is the n-th pilot counted inwards from the span end.
-  logic     [PRED_PILOT_W-1:0] centre_count;
-  logic     [PRED_PILOT_W-1:0] centre_slot;
-  complex_t                    centre_value;
-  pos_t                        centre_pos;
-  logic     [   WRITE_LAT-1:0] capture_valid;
-  logic     [PRED_PILOT_W-1:0] capture_slot  [  WRITE_LAT];
-  logic     [PRED_PILOT_W-1:0] captured;
-  complex_t                    pilot_centred [PRED_PILOTS];
+  complex_t centre_value;
+  pos_t     centre_pos;
+  complex_t predicted_value;
+  complex_t centred;
 
-  assign centre_issue = (state == ST_CENTRE) && centre_count != PRED_PILOT_W'(PRED_PILOTS);
-  assign centre_done  = (state == ST_CENTRE) && captured == PRED_PILOT_W'(PRED_PILOTS);
-  assign centre_slot  = centre_count;
-
-  always_comb begin
-    if (predict_right_side) begin
-      centre_value = history[centre_count];
-      centre_pos   = newest_pos - pos_t'(centre_count) * pos_t'(step);
-    end else begin
-      centre_value = history[PRED_PILOTS-1-int'(centre_count)];
-      centre_pos   = plan_first_pos + pos_t'(centre_count) * pos_t'(step);
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n || symbol_start) begin
-      centre_count <= '0;
-      captured     <= '0;
-    end else if (state != ST_CENTRE) begin
-      centre_count <= '0;
-      captured     <= '0;
-    end else begin
-      if (centre_issue) begin
-        centre_count <= centre_count + 1'b1;
-      end
-      if (capture_valid[WRITE_LAT-1]) begin
-        captured <= captured + 1'b1;
-      end
-    end
-  end
-
-  // One real product per clock for each of I and Q, accumulated per point
-  logic          [PRED_POINT_W-1:0] predict_point;
-  logic          [PRED_PILOT_W-1:0] predict_pilot;
-  logic                             predict_issue;
-  logic          [PRED_POINT_W-1:0] rom_point;
-  coef_t                            predict_coef;
-  logic                             product_valid;
-  logic                             product_first;
-  logic                             product_last;
-  logic          [PRED_POINT_W-1:0] product_point;
-  pred_product_t                    product_i;
-  pred_product_t                    product_q;
-  pred_sum_t                        sum_i;
-  pred_sum_t                        sum_q;
-  pred_sum_t                        total_i;
-  pred_sum_t                        total_q;
-  logic                             predict_tail;
-  complex_t                         predicted     [VIRTUAL_SIDE];
-
-  function automatic est_sample_t round_predict(input pred_sum_t value);
-    pred_sum_t magnitude;
-    magnitude = (value < 0) ? -value : value;
-    magnitude = (magnitude + pred_sum_t'(1 << (PRED_FRAC - 1))) >>> PRED_FRAC;
-    if (value < 0) begin
-      magnitude = -magnitude;
-    end
-    if (magnitude > pred_sum_t'(131071)) begin
-      round_predict = 18'sd131071;
-    end else if (magnitude < -pred_sum_t'(131072)) begin
-      round_predict = -18'sd131072;
-    end else begin
-      round_predict = EST_W'(magnitude);
-    end
-  endfunction
-
-  // Points are built in write order, far to near on the left side
-  assign predict_issue = (state == ST_PREDICT) && !predict_tail;
-  assign rom_point = predict_right_side ? predict_point :
-                     PRED_POINT_W'(VIRTUAL_SIDE - 1) - predict_point;
-  assign predict_done = (state == ST_PREDICT) && predict_tail && !product_valid;
-  assign total_i = (product_first ? '0 : sum_i) + pred_sum_t'(product_i);
-  assign total_q = (product_first ? '0 : sum_q) + pred_sum_t'(product_q);
-
-  cpd_est_pred_rom u_pred_rom (
-      .point(rom_point),
-      .pilot(predict_pilot),
-      .coef (predict_coef)
+  cpd_est_predict #(
+      .WRITE_LAT(WRITE_LAT)
+  ) u_predict (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .symbol_start  (symbol_start),
+      .step          (step),
+      .centre_active (state == ST_CENTRE),
+      .predict_active(state == ST_PREDICT),
+      .right_side    (predict_right_side),
+      .centre_issue  (centre_issue),
+      .centre_done   (centre_done),
+      .predict_done  (predict_done),
+      .history       (history),
+      .newest_pos    (newest_pos),
+      .first_pos     (plan_first_pos),
+      .centre_value  (centre_value),
+      .centre_pos    (centre_pos),
+      .centred       (centred),
+      .read_point    (side_count[PRED_POINT_W-1:0]),
+      .read_value    (predicted_value)
   );
-
-  always_ff @(posedge clk) begin
-    if (!rst_n || symbol_start || state != ST_PREDICT) begin
-      predict_point <= '0;
-      predict_pilot <= '0;
-      predict_tail  <= 1'b0;
-      product_valid <= 1'b0;
-    end else begin
-      product_valid <= predict_issue;
-      if (predict_issue) begin
-        if (predict_pilot == PRED_PILOT_W'(PRED_PILOTS - 1)) begin
-          predict_pilot <= '0;
-          predict_point <= predict_point + 1'b1;
-          predict_tail  <= (predict_point == PRED_POINT_W'(VIRTUAL_SIDE - 1));
-        end else begin
-          predict_pilot <= predict_pilot + 1'b1;
-        end
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (predict_issue) begin
-      product_i     <= pilot_centred[predict_pilot].i * predict_coef;
-      product_q     <= pilot_centred[predict_pilot].q * predict_coef;
-      product_first <= (predict_pilot == '0);
-      product_last  <= (predict_pilot == PRED_PILOT_W'(PRED_PILOTS - 1));
-      product_point <= predict_point;
-    end
-    if (product_valid) begin
-      sum_i <= total_i;
-      sum_q <= total_q;
-      if (product_last) begin
-        predicted[product_point] <= '{i: round_predict(total_i), q: round_predict(total_q)};
-      end
-    end
-  end
 
   // ---------------------------------------------------------------------------
   // Write operations
@@ -536,7 +461,7 @@ module cpd_est_grid
     unique case (state)
       ST_LEFT: begin
         side_pos = plan_first_pos - pos_t'(VIRTUAL_SIDE - 32'(side_count)) * pos_t'(step);
-        op_value    = plan_predict_left ? predicted[side_count[PRED_POINT_W-1:0]] :
+        op_value    = plan_predict_left ? predicted_value :
                       plan_anchor_left.value;
         op_pos = side_pos;
         op_angle = angle_left;
@@ -545,7 +470,7 @@ module cpd_est_grid
       end
       ST_RIGHT: begin
         side_pos = plan_last_pos + pos_t'(32'(side_count) + 1) * pos_t'(step);
-        op_value    = plan_predict_right ? predicted[side_count[PRED_POINT_W-1:0]] :
+        op_value    = plan_predict_right ? predicted_value :
                       plan_anchor_right.value;
         op_pos = side_pos;
         op_angle = angle_right;
@@ -563,17 +488,24 @@ module cpd_est_grid
     endcase
   end
 
-  complex_t              s1_value;
-  pos_t                  s1_pos;
-  phase_t                s1_angle;
-  logic     [DIST_W-1:0] s1_distance;
-  logic                  s1_centred;
+  logic       [RECIP_W-1:0] grid_recip;
+  complex_t                 s1_value;
+  pos_t                     s1_pos;
+  extension_t               s1_slope;
+  logic       [ DIST_W-1:0] s1_distance;
+  logic                     s1_centred;
 
+  assign grid_recip = (step == GRID_STEP_W'(DX_1_64 * DY)) ? RECIP_W'(RECIP_48) :
+                      RECIP_W'(RECIP_96);
+
+  // Scale the angle by the grid reciprocal a clock early to keep one multiplier
+  // ahead of the phase register. Both products wrap at EXT_W bits, so the
+  // order of the factors does not change the extension.
   always_ff @(posedge clk) begin
     if (issue || centre_issue) begin
       s1_value    <= op_value;
       s1_pos      <= op_pos;
-      s1_angle    <= op_angle;
+      s1_slope    <= EXT_W'($signed(op_angle)) * $signed({1'b0, grid_recip});
       s1_distance <= op_distance;
       s1_centred  <= op_centred;
     end
@@ -584,20 +516,15 @@ module cpd_est_grid
   // plus the anchor's phase slope over its distance
   // ---------------------------------------------------------------------------
   // A predicted point is already centred and passes with phase 0.
-  logic     [    BIN_W-1:0] turn;
-  phase_t                   extension;
-  phase_t                   centre_phase;
-  complex_t                 centred;
-  logic     [WRITE_LAT-1:0] rot_valid;
+  logic       [    BIN_W-1:0] turn;
+  phase_t                     extension;
+  phase_t                     centre_phase;
+  extension_t                 extension_wide;
+  logic       [WRITE_LAT-1:0] rot_valid;
 
   assign turn = BIN_W'(TURN_W'(s1_pos - pos_t'(SPAN_CENTRE)) * TURN_W'(tau));
-  assign extension = PHASE_W'((EXT_W'($signed(
-      s1_angle
-  )) * $signed(
-      {1'b0, s1_distance}
-  ) * $signed(
-      {1'b0, (step == GRID_STEP_W'(DX_1_64 * DY)) ? 18'(RECIP_48) : 18'(RECIP_96)}
-  ) + EXT_W'(1 << (RECIP_FRAC - 1))) >>> RECIP_FRAC);
+  assign extension_wide = s1_slope * $signed({1'b0, s1_distance}) + EXT_W'(1 << (RECIP_FRAC - 1));
+  assign extension = PHASE_W'(extension_wide >>> RECIP_FRAC);
   assign centre_phase = s1_centred ? '0 : phase_t'({turn, 4'd0}) + extension;
 
   complex_t s2_value;
@@ -620,25 +547,13 @@ module cpd_est_grid
 
   always_ff @(posedge clk) begin
     if (!rst_n || symbol_start) begin
-      rot_valid     <= '0;
-      capture_valid <= '0;
-      written       <= '0;
+      rot_valid <= '0;
+      written   <= '0;
     end else begin
-      rot_valid     <= {rot_valid[WRITE_LAT-2:0], issue};
-      capture_valid <= {capture_valid[WRITE_LAT-2:0], centre_issue};
+      rot_valid <= {rot_valid[WRITE_LAT-2:0], issue};
       if (rot_valid[WRITE_LAT-1]) begin
         written <= written + 1'b1;
       end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    capture_slot[0] <= centre_slot;
-    for (int p = 1; p < WRITE_LAT; p++) begin
-      capture_slot[p] <= capture_slot[p-1];
-    end
-    if (capture_valid[WRITE_LAT-1]) begin
-      pilot_centred[capture_slot[WRITE_LAT-1]] <= centred;
     end
   end
 
