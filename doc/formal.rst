@@ -178,7 +178,7 @@ FFT buffers
 -----------
 
 The input samples, probe requests, release handshake and ``cells.ready`` are unconstrained, and
-every RAM read returns an unconstrained word. The lemmas tie the transform sequencer, the seven
+every RAM read returns an unconstrained word. The lemmas tie the transform sequencer, the eight
 butterfly pipeline stages and the drain credits to the result state. The drain bound of 3,603
 clocks is reached in simulation (``fft_tone``), so it is tight.
 

@@ -242,15 +242,21 @@ quarter drives the stage 0 outputs to 131,069, the largest value the limits allo
 Timing and buffers
 ~~~~~~~~~~~~~~~~~~
 
-Each stage issues 1024 butterflies on consecutive clocks and then waits seven clocks until its
+Each stage issues 1024 butterflies on consecutive clocks and then waits eight clocks until its
 last outputs are written, because the next stage reads the same single-port banks. The shift
 of the next stage is taken from the peak when its first butterfly reaches the rounding, which
-is later than the last peak update. The following table gives the figures seen at the ports.
+is later than the last peak update.
+
+The read data of every bank is registered at the RAM output before any other logic, because
+the macro's clock-to-output takes most of the clock period. A butterfly's four words
+therefore arrive two clocks after its issue. Probe and drain reads address the banks in the
+clock of the request, so the extra register does not lengthen the probe response or the
+drain. The following table gives the figures seen at the ports.
 
 ============================================== ==================
 Quantity                                       Value
 ============================================== ==================
-Last input sample to transform-done pulse      6,189 clocks
+Last input sample to transform-done pulse      6,195 clocks
 Probe request to response                      3 clocks
 Drain rate                                     one cell per clock
 Samples per clock accepted                     at most one

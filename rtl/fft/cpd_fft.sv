@@ -118,6 +118,7 @@ module cpd_fft
   word_vec_t                     write_data;
   logic           [   BUF_W-1:0] xread_id;
   logic           [   BUF_W-1:0] xread_id_q;
+  logic           [   BUF_W-1:0] xread_id_qq;
   logic           [   BUF_W-1:0] xwrite_id;
   word_vec_t                     xread_data;
   timing_desc_t                  xform_desc;
@@ -166,7 +167,8 @@ module cpd_fft
   assign xwrite_id = write_odd ? result_id : spare_id;
 
   always_ff @(posedge clk) begin
-    xread_id_q <= xread_id;
+    xread_id_q  <= xread_id;
+    xread_id_qq <= xread_id_q;
   end
 
   // ---------------------------------------------------------------------------
@@ -187,14 +189,20 @@ module cpd_fft
   logic                      result_valid_q;
   logic                      result_drain_q;
   logic       [         1:0] result_bank_q;
+  logic       [         1:0] result_bank_qq;
   word_t                     result_word;
   sym_desc_t                 drain_desc;
   logic       [   EXP_W-1:0] result_exponent;
 
+  // A result read addresses the banks in its request clock. The registered
+  // bank output then leaves one clock for the word mux, which keeps the probe
+  // response at PROBE_LATENCY and the drain data two clocks after its request.
   assign probe_take      = probe.req && result_state == RES_HELD;
   assign result_req      = drain_req || probe_take;
   assign result_bin      = drain_req ? drain_bin : probe.bin;
   assign result_position = digit_reverse(result_bin);
+  assign result_bank     = bank_of(result_position);
+  assign result_addr     = result_position[FFT_LOG2-1:2];
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -213,11 +221,10 @@ module cpd_fft
   end
 
   always_ff @(posedge clk) begin
-    result_bank   <= bank_of(result_position);
-    result_addr   <= result_position[FFT_LOG2-1:2];
-    result_bank_q <= result_bank;
-    probe.rsp_i   <= result_word[WORD_W-1-:FFT_W];
-    probe.rsp_q   <= result_word[FFT_W-1:0];
+    result_bank_q  <= result_bank;
+    result_bank_qq <= result_bank_q;
+    probe.rsp_i    <= result_word[WORD_W-1-:FFT_W];
+    probe.rsp_q    <= result_word[FFT_W-1:0];
   end
 
   // Released descriptor carries the exponent of its own transform
@@ -254,7 +261,7 @@ module cpd_fft
     assign fill_sel[u]   = fill_we && fill_buf == BUF_W'(u);
     assign xread_sel[u]  = issue_valid && xread_id == BUF_W'(u);
     assign xwrite_sel[u] = write_valid && xwrite_id == BUF_W'(u);
-    assign result_sel[u] = result_read && result_id == BUF_W'(u);
+    assign result_sel[u] = result_req && result_id == BUF_W'(u);
 
     cpd_fft_buffer u_buffer (
         .clk             (clk),
@@ -274,8 +281,8 @@ module cpd_fft
     );
   end
 
-  assign xread_data    = buffer_data[xread_id_q];
-  assign result_word   = buffer_data[result_id][result_bank_q];
+  assign xread_data    = buffer_data[xread_id_qq];
+  assign result_word   = buffer_data[result_id][result_bank_qq];
 
   // ---------------------------------------------------------------------------
   // Symbol control

@@ -32,7 +32,7 @@ module cpd_fft_agu
 
   // A stage reads the banks the stage before writes, so its first issue waits
   // for the last write of that stage. The done pulse takes the same place.
-  localparam int unsigned WAIT_CYCLES = 7;
+  localparam int unsigned WAIT_CYCLES = 8;
   localparam int unsigned WAIT_W = 3;
 
   typedef enum logic [1:0] {

@@ -9,7 +9,7 @@ module cpd_fft_bfly
     input logic clk,
     input logic rst_n,
 
-    // Issued butterfly, one clock before its read data
+    // Issued butterfly, two clocks before its read data
     input logic                          issue_valid,
     input logic                          issue_first,
     input logic           [ STAGE_W-1:0] issue_stage,
@@ -53,41 +53,47 @@ module cpd_fft_bfly
   // ---------------------------------------------------------------------------
   // Control delay line
   // ---------------------------------------------------------------------------
-  logic                         valid_t2;
-  logic                         valid_t3;
-  logic                         valid_t4;
-  logic                         valid_t5;
-  logic                         valid_t6;
-  logic                         valid_t7;
-  logic                         first_t2;
-  logic                         first_t3;
-  logic                         first_t4;
-  logic                         first_t5;
-  logic                         first_t6;
-  logic                         first_t7;
-  logic                         first_t8;
-  logic           [STAGE_W-1:0] stage_t2;
-  logic           [STAGE_W-1:0] stage_t3;
-  logic           [STAGE_W-1:0] stage_t4;
-  logic           [STAGE_W-1:0] stage_t5;
-  logic                         odd_t6;
-  logic                         odd_t7;
-  logic           [        1:0] rotation_t2;
-  logic           [        1:0] rotation_t3;
-  logic           [        1:0] rotation_t4;
-  logic           [        1:0] rotation_t5;
-  logic           [        1:0] rotation_t6;
-  logic           [        1:0] rotation_t7;
-  logic                         unity_t2;
-  logic                         unity_t3;
-  logic                         unity_t4;
-  logic                         unity_t5;
-  bank_addr_vec_t               addr_t2;
-  bank_addr_vec_t               addr_t3;
-  bank_addr_vec_t               addr_t4;
-  bank_addr_vec_t               addr_t5;
-  bank_addr_vec_t               addr_t6;
-  bank_addr_vec_t               addr_t7;
+  logic                          valid_t2;
+  logic                          valid_t3;
+  logic                          valid_t4;
+  logic                          valid_t5;
+  logic                          valid_t6;
+  logic                          valid_t7;
+  logic                          valid_t8;
+  logic                          first_t2;
+  logic                          first_t3;
+  logic                          first_t4;
+  logic                          first_t5;
+  logic                          first_t6;
+  logic                          first_t7;
+  logic                          first_t8;
+  logic                          first_t9;
+  logic           [ STAGE_W-1:0] stage_t2;
+  logic           [ STAGE_W-1:0] stage_t3;
+  logic           [ STAGE_W-1:0] stage_t4;
+  logic           [ STAGE_W-1:0] stage_t5;
+  logic           [ STAGE_W-1:0] stage_t6;
+  logic                          odd_t7;
+  logic                          odd_t8;
+  logic           [         1:0] rotation_t2;
+  logic           [         1:0] rotation_t3;
+  logic           [         1:0] rotation_t4;
+  logic           [         1:0] rotation_t5;
+  logic           [         1:0] rotation_t6;
+  logic           [         1:0] rotation_t7;
+  logic           [         1:0] rotation_t8;
+  logic           [TW_EXP_W-1:0] exponent1_t2;
+  logic                          unity_t3;
+  logic                          unity_t4;
+  logic                          unity_t5;
+  logic                          unity_t6;
+  bank_addr_vec_t                addr_t2;
+  bank_addr_vec_t                addr_t3;
+  bank_addr_vec_t                addr_t4;
+  bank_addr_vec_t                addr_t5;
+  bank_addr_vec_t                addr_t6;
+  bank_addr_vec_t                addr_t7;
+  bank_addr_vec_t                addr_t8;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -97,6 +103,7 @@ module cpd_fft_bfly
       valid_t5    <= 1'b0;
       valid_t6    <= 1'b0;
       valid_t7    <= 1'b0;
+      valid_t8    <= 1'b0;
       write_valid <= 1'b0;
       first_t2    <= 1'b0;
       first_t3    <= 1'b0;
@@ -105,6 +112,7 @@ module cpd_fft_bfly
       first_t6    <= 1'b0;
       first_t7    <= 1'b0;
       first_t8    <= 1'b0;
+      first_t9    <= 1'b0;
     end else begin
       valid_t2    <= issue_valid;
       valid_t3    <= valid_t2;
@@ -112,7 +120,8 @@ module cpd_fft_bfly
       valid_t5    <= valid_t4;
       valid_t6    <= valid_t5;
       valid_t7    <= valid_t6;
-      write_valid <= valid_t7;
+      valid_t8    <= valid_t7;
+      write_valid <= valid_t8;
       first_t2    <= issue_valid && issue_first;
       first_t3    <= first_t2;
       first_t4    <= first_t3;
@@ -120,6 +129,7 @@ module cpd_fft_bfly
       first_t6    <= first_t5;
       first_t7    <= first_t6;
       first_t8    <= first_t7;
+      first_t9    <= first_t8;
     end
   end
 
@@ -128,48 +138,52 @@ module cpd_fft_bfly
     stage_t3    <= stage_t2;
     stage_t4    <= stage_t3;
     stage_t5    <= stage_t4;
-    odd_t6      <= stage_t5[0];
-    odd_t7      <= odd_t6;
-    write_odd   <= odd_t7;
+    stage_t6    <= stage_t5;
+    odd_t7      <= stage_t6[0];
+    odd_t8      <= odd_t7;
+    write_odd   <= odd_t8;
     rotation_t2 <= issue_rotation;
     rotation_t3 <= rotation_t2;
     rotation_t4 <= rotation_t3;
     rotation_t5 <= rotation_t4;
     rotation_t6 <= rotation_t5;
     rotation_t7 <= rotation_t6;
+    rotation_t8 <= rotation_t7;
     addr_t2     <= issue_addr;
     addr_t3     <= addr_t2;
     addr_t4     <= addr_t3;
     addr_t5     <= addr_t4;
     addr_t6     <= addr_t5;
     addr_t7     <= addr_t6;
+    addr_t8     <= addr_t7;
   end
 
   // All three twiddles are one exactly when W^e1 is
   always_ff @(posedge clk) begin
-    unity_t2 <= issue_exponent1 == '0;
-    unity_t3 <= unity_t2;
-    unity_t4 <= unity_t3;
-    unity_t5 <= unity_t4;
+    exponent1_t2 <= issue_exponent1;
+    unity_t3     <= exponent1_t2 == '0;
+    unity_t4     <= unity_t3;
+    unity_t5     <= unity_t4;
+    unity_t6     <= unity_t5;
   end
 
   // ---------------------------------------------------------------------------
   // Twiddles W^e1, W^2e1, W^3e1
   // ---------------------------------------------------------------------------
   logic        [TW_EXP_W-1:0] exponent     [1:LEGS-1];
-  logic signed [    TW_W-1:0] twiddle_re_t4[1:LEGS-1];
-  logic signed [    TW_W-1:0] twiddle_im_t4[1:LEGS-1];
+  logic signed [    TW_W-1:0] twiddle_re_t5[1:LEGS-1];
+  logic signed [    TW_W-1:0] twiddle_im_t5[1:LEGS-1];
 
-  assign exponent[1] = issue_exponent1;
-  assign exponent[2] = TW_EXP_W'({issue_exponent1, 1'b0});
-  assign exponent[3] = TW_EXP_W'({issue_exponent1, 1'b0}) + issue_exponent1;
+  assign exponent[1] = exponent1_t2;
+  assign exponent[2] = TW_EXP_W'({exponent1_t2, 1'b0});
+  assign exponent[3] = TW_EXP_W'({exponent1_t2, 1'b0}) + exponent1_t2;
 
   for (genvar q = 1; q < LEGS; q++) begin : g_twiddle
     cpd_fft_twiddle u_twiddle (
         .clk       (clk),
         .exponent  (exponent[q]),
-        .twiddle_re(twiddle_re_t4[q]),
-        .twiddle_im(twiddle_im_t4[q])
+        .twiddle_re(twiddle_re_t5[q]),
+        .twiddle_im(twiddle_im_t5[q])
     );
   end
 
@@ -177,15 +191,15 @@ module cpd_fft_bfly
   // Unrotate and normalize
   // ---------------------------------------------------------------------------
   logic  [LEFT_W-1:0] leg_shift;
-  data_t              leg_re_t3 [LEGS];
-  data_t              leg_im_t3 [LEGS];
+  data_t              leg_re_t4 [LEGS];
+  data_t              leg_im_t4 [LEGS];
 
-  assign leg_shift = (stage_t2 == '0) ? left_shift : '0;
+  assign leg_shift = (stage_t3 == '0) ? left_shift : '0;
 
   always_ff @(posedge clk) begin
     for (int p = 0; p < LEGS; p++) begin
-      leg_re_t3[p] <= data_t'(read_data[2'(rotation_t2+2'(p))][WORD_W-1-:FFT_W]) <<< leg_shift;
-      leg_im_t3[p] <= data_t'(read_data[2'(rotation_t2+2'(p))][FFT_W-1:0]) <<< leg_shift;
+      leg_re_t4[p] <= data_t'(read_data[2'(rotation_t3+2'(p))][WORD_W-1-:FFT_W]) <<< leg_shift;
+      leg_im_t4[p] <= data_t'(read_data[2'(rotation_t3+2'(p))][FFT_W-1:0]) <<< leg_shift;
     end
   end
 
@@ -200,28 +214,28 @@ module cpd_fft_bfly
   sum_t sum13_im;
   sum_t dif13_re;
   sum_t dif13_im;
-  sum_t y_re_t4  [LEGS];
-  sum_t y_im_t4  [LEGS];
+  sum_t y_re_t5  [LEGS];
+  sum_t y_im_t5  [LEGS];
 
-  assign sum02_re = SUM_W'(leg_re_t3[0]) + SUM_W'(leg_re_t3[2]);
-  assign sum02_im = SUM_W'(leg_im_t3[0]) + SUM_W'(leg_im_t3[2]);
-  assign dif02_re = SUM_W'(leg_re_t3[0]) - SUM_W'(leg_re_t3[2]);
-  assign dif02_im = SUM_W'(leg_im_t3[0]) - SUM_W'(leg_im_t3[2]);
-  assign sum13_re = SUM_W'(leg_re_t3[1]) + SUM_W'(leg_re_t3[3]);
-  assign sum13_im = SUM_W'(leg_im_t3[1]) + SUM_W'(leg_im_t3[3]);
-  assign dif13_re = SUM_W'(leg_re_t3[1]) - SUM_W'(leg_re_t3[3]);
-  assign dif13_im = SUM_W'(leg_im_t3[1]) - SUM_W'(leg_im_t3[3]);
+  assign sum02_re = SUM_W'(leg_re_t4[0]) + SUM_W'(leg_re_t4[2]);
+  assign sum02_im = SUM_W'(leg_im_t4[0]) + SUM_W'(leg_im_t4[2]);
+  assign dif02_re = SUM_W'(leg_re_t4[0]) - SUM_W'(leg_re_t4[2]);
+  assign dif02_im = SUM_W'(leg_im_t4[0]) - SUM_W'(leg_im_t4[2]);
+  assign sum13_re = SUM_W'(leg_re_t4[1]) + SUM_W'(leg_re_t4[3]);
+  assign sum13_im = SUM_W'(leg_im_t4[1]) + SUM_W'(leg_im_t4[3]);
+  assign dif13_re = SUM_W'(leg_re_t4[1]) - SUM_W'(leg_re_t4[3]);
+  assign dif13_im = SUM_W'(leg_im_t4[1]) - SUM_W'(leg_im_t4[3]);
 
   // y1 = d02 - j d13, y3 = d02 + j d13
   always_ff @(posedge clk) begin
-    y_re_t4[0] <= sum02_re + sum13_re;
-    y_im_t4[0] <= sum02_im + sum13_im;
-    y_re_t4[1] <= dif02_re + dif13_im;
-    y_im_t4[1] <= dif02_im - dif13_re;
-    y_re_t4[2] <= sum02_re - sum13_re;
-    y_im_t4[2] <= sum02_im - sum13_im;
-    y_re_t4[3] <= dif02_re - dif13_im;
-    y_im_t4[3] <= dif02_im + dif13_re;
+    y_re_t5[0] <= sum02_re + sum13_re;
+    y_im_t5[0] <= sum02_im + sum13_im;
+    y_re_t5[1] <= dif02_re + dif13_im;
+    y_im_t5[1] <= dif02_im - dif13_re;
+    y_re_t5[2] <= sum02_re - sum13_re;
+    y_im_t5[2] <= sum02_im - sum13_im;
+    y_re_t5[3] <= dif02_re - dif13_im;
+    y_im_t5[3] <= dif02_im + dif13_re;
   end
 
   // ---------------------------------------------------------------------------
@@ -233,62 +247,62 @@ module cpd_fft_bfly
   tw_high_t twiddle_im_high[1:LEGS-1];
   tw_low_t  twiddle_re_low [1:LEGS-1];
   tw_low_t  twiddle_im_low [1:LEGS-1];
-  high_t    rr_high_t5     [1:LEGS-1];
-  high_t    ii_high_t5     [1:LEGS-1];
-  high_t    ri_high_t5     [1:LEGS-1];
-  high_t    ir_high_t5     [1:LEGS-1];
-  low_t     rr_low_t5      [1:LEGS-1];
-  low_t     ii_low_t5      [1:LEGS-1];
-  low_t     ri_low_t5      [1:LEGS-1];
-  low_t     ir_low_t5      [1:LEGS-1];
-  sum_t     y_re_t5        [    LEGS];
-  sum_t     y_im_t5        [    LEGS];
+  high_t    rr_high_t6     [1:LEGS-1];
+  high_t    ii_high_t6     [1:LEGS-1];
+  high_t    ri_high_t6     [1:LEGS-1];
+  high_t    ir_high_t6     [1:LEGS-1];
+  low_t     rr_low_t6      [1:LEGS-1];
+  low_t     ii_low_t6      [1:LEGS-1];
+  low_t     ri_low_t6      [1:LEGS-1];
+  low_t     ir_low_t6      [1:LEGS-1];
+  sum_t     y_re_t6        [    LEGS];
+  sum_t     y_im_t6        [    LEGS];
 
   always_comb begin
     for (int q = 1; q < LEGS; q++) begin
-      twiddle_re_high[q] = tw_high_t'(twiddle_re_t4[q] >>> TW_LOW_W);
-      twiddle_im_high[q] = tw_high_t'(twiddle_im_t4[q] >>> TW_LOW_W);
-      twiddle_re_low[q]  = tw_low_t'({1'b0, twiddle_re_t4[q][TW_LOW_W-1:0]});
-      twiddle_im_low[q]  = tw_low_t'({1'b0, twiddle_im_t4[q][TW_LOW_W-1:0]});
+      twiddle_re_high[q] = tw_high_t'(twiddle_re_t5[q] >>> TW_LOW_W);
+      twiddle_im_high[q] = tw_high_t'(twiddle_im_t5[q] >>> TW_LOW_W);
+      twiddle_re_low[q]  = tw_low_t'({1'b0, twiddle_re_t5[q][TW_LOW_W-1:0]});
+      twiddle_im_low[q]  = tw_low_t'({1'b0, twiddle_im_t5[q][TW_LOW_W-1:0]});
     end
   end
 
   always_ff @(posedge clk) begin
     for (int q = 0; q < LEGS; q++) begin
-      y_re_t5[q] <= y_re_t4[q];
-      y_im_t5[q] <= y_im_t4[q];
+      y_re_t6[q] <= y_re_t5[q];
+      y_im_t6[q] <= y_im_t5[q];
     end
     for (int q = 1; q < LEGS; q++) begin
-      rr_high_t5[q] <= HIGH_W'(y_re_t4[q]) * HIGH_W'(twiddle_re_high[q]);
-      ii_high_t5[q] <= HIGH_W'(y_im_t4[q]) * HIGH_W'(twiddle_im_high[q]);
-      ri_high_t5[q] <= HIGH_W'(y_re_t4[q]) * HIGH_W'(twiddle_im_high[q]);
-      ir_high_t5[q] <= HIGH_W'(y_im_t4[q]) * HIGH_W'(twiddle_re_high[q]);
-      rr_low_t5[q]  <= LOW_W'(y_re_t4[q]) * LOW_W'(twiddle_re_low[q]);
-      ii_low_t5[q]  <= LOW_W'(y_im_t4[q]) * LOW_W'(twiddle_im_low[q]);
-      ri_low_t5[q]  <= LOW_W'(y_re_t4[q]) * LOW_W'(twiddle_im_low[q]);
-      ir_low_t5[q]  <= LOW_W'(y_im_t4[q]) * LOW_W'(twiddle_re_low[q]);
+      rr_high_t6[q] <= HIGH_W'(y_re_t5[q]) * HIGH_W'(twiddle_re_high[q]);
+      ii_high_t6[q] <= HIGH_W'(y_im_t5[q]) * HIGH_W'(twiddle_im_high[q]);
+      ri_high_t6[q] <= HIGH_W'(y_re_t5[q]) * HIGH_W'(twiddle_im_high[q]);
+      ir_high_t6[q] <= HIGH_W'(y_im_t5[q]) * HIGH_W'(twiddle_re_high[q]);
+      rr_low_t6[q]  <= LOW_W'(y_re_t5[q]) * LOW_W'(twiddle_re_low[q]);
+      ii_low_t6[q]  <= LOW_W'(y_im_t5[q]) * LOW_W'(twiddle_im_low[q]);
+      ri_low_t6[q]  <= LOW_W'(y_re_t5[q]) * LOW_W'(twiddle_im_low[q]);
+      ir_low_t6[q]  <= LOW_W'(y_im_t5[q]) * LOW_W'(twiddle_re_low[q]);
     end
   end
 
   // ---------------------------------------------------------------------------
   // Product sums
   // ---------------------------------------------------------------------------
-  acc_t acc_re_t6[LEGS];
-  acc_t acc_im_t6[LEGS];
+  acc_t acc_re_t7[LEGS];
+  acc_t acc_im_t7[LEGS];
 
   // A bypassed output enters the rounding as y * 2^TW_FRAC, exactly
   always_ff @(posedge clk) begin
-    acc_re_t6[0] <= ACC_W'(y_re_t5[0]) <<< TW_FRAC;
-    acc_im_t6[0] <= ACC_W'(y_im_t5[0]) <<< TW_FRAC;
+    acc_re_t7[0] <= ACC_W'(y_re_t6[0]) <<< TW_FRAC;
+    acc_im_t7[0] <= ACC_W'(y_im_t6[0]) <<< TW_FRAC;
     for (int q = 1; q < LEGS; q++) begin
-      if (unity_t5) begin
-        acc_re_t6[q] <= ACC_W'(y_re_t5[q]) <<< TW_FRAC;
-        acc_im_t6[q] <= ACC_W'(y_im_t5[q]) <<< TW_FRAC;
+      if (unity_t6) begin
+        acc_re_t7[q] <= ACC_W'(y_re_t6[q]) <<< TW_FRAC;
+        acc_im_t7[q] <= ACC_W'(y_im_t6[q]) <<< TW_FRAC;
       end else begin
-        acc_re_t6[q] <= ((ACC_W'(rr_high_t5[q]) - ACC_W'(ii_high_t5[q])) <<< TW_LOW_W)
-                      + ACC_W'(rr_low_t5[q]) - ACC_W'(ii_low_t5[q]);
-        acc_im_t6[q] <= ((ACC_W'(ri_high_t5[q]) + ACC_W'(ir_high_t5[q])) <<< TW_LOW_W)
-                      + ACC_W'(ri_low_t5[q]) + ACC_W'(ir_low_t5[q]);
+        acc_re_t7[q] <= ((ACC_W'(rr_high_t6[q]) - ACC_W'(ii_high_t6[q])) <<< TW_LOW_W)
+                      + ACC_W'(rr_low_t6[q]) - ACC_W'(ii_low_t6[q]);
+        acc_im_t7[q] <= ((ACC_W'(ri_high_t6[q]) + ACC_W'(ir_high_t6[q])) <<< TW_LOW_W)
+                      + ACC_W'(ri_low_t6[q]) + ACC_W'(ir_low_t6[q]);
       end
     end
   end
@@ -297,7 +311,7 @@ module cpd_fft_bfly
   // Stage shift
   // ---------------------------------------------------------------------------
   // A stage takes its shift from the peak when its first butterfly reaches the
-  // product sums. The seven idle clocks between stages in the sequencer make
+  // product sums. The eight idle clocks between stages in the sequencer make
   // sure the last output of the stage before has entered the peak by then.
   logic [PEAK_W-1:0] peak;
 
@@ -306,9 +320,9 @@ module cpd_fft_bfly
       stage_shift  <= '0;
       shift_loaded <= 1'b0;
     end else begin
-      shift_loaded <= first_t5;
-      if (first_t5) begin
-        stage_shift <= (stage_t5 == '0) ? first_shift : shift_of(peak, stage_t5 == LAST_STAGE);
+      shift_loaded <= first_t6;
+      if (first_t6) begin
+        stage_shift <= (stage_t6 == '0) ? first_shift : shift_of(peak, stage_t6 == LAST_STAGE);
       end
     end
   end
@@ -318,8 +332,8 @@ module cpd_fft_bfly
   // ---------------------------------------------------------------------------
   logic signed [ROUND_W-1:0] rounded_re[LEGS];
   logic signed [ROUND_W-1:0] rounded_im[LEGS];
-  data_t                     z_re_t7   [LEGS];
-  data_t                     z_im_t7   [LEGS];
+  data_t                     z_re_t8   [LEGS];
+  data_t                     z_im_t8   [LEGS];
 
   // Divides by 2^(TW_FRAC + shift), rounding ties to the even quotient
   function automatic logic signed [ROUND_W-1:0] round_even(input acc_t value,
@@ -337,16 +351,16 @@ module cpd_fft_bfly
 
   always_comb begin
     for (int q = 0; q < LEGS; q++) begin
-      rounded_re[q] = round_even(acc_re_t6[q], stage_shift);
-      rounded_im[q] = round_even(acc_im_t6[q], stage_shift);
+      rounded_re[q] = round_even(acc_re_t7[q], stage_shift);
+      rounded_im[q] = round_even(acc_im_t7[q], stage_shift);
     end
   end
 
   // Every rounded part fits the 18-bit word by the choice of the stage shift
   always_ff @(posedge clk) begin
     for (int q = 0; q < LEGS; q++) begin
-      z_re_t7[q] <= FFT_W'(rounded_re[q]);
-      z_im_t7[q] <= FFT_W'(rounded_im[q]);
+      z_re_t8[q] <= FFT_W'(rounded_re[q]);
+      z_im_t8[q] <= FFT_W'(rounded_im[q]);
     end
   end
 
@@ -355,9 +369,9 @@ module cpd_fft_bfly
   // ---------------------------------------------------------------------------
   always_ff @(posedge clk) begin
     for (int q = 0; q < LEGS; q++) begin
-      write_data[2'(rotation_t7+2'(q))] <= {z_re_t7[q], z_im_t7[q]};
+      write_data[2'(rotation_t8+2'(q))] <= {z_re_t8[q], z_im_t8[q]};
     end
-    write_addr <= addr_t7;
+    write_addr <= addr_t8;
   end
 
   // ---------------------------------------------------------------------------
@@ -365,14 +379,14 @@ module cpd_fft_bfly
   // ---------------------------------------------------------------------------
   localparam int unsigned MAGS = 2 * LEGS;
 
-  logic [PEAK_W-1:0] magnitude_t8 [  MAGS];
-  logic [PEAK_W-1:0] pair_max     [MAGS/2];
-  logic [PEAK_W-1:0] quad_max     [MAGS/4];
+  logic [PEAK_W-1:0] magnitude_t9  [  MAGS];
+  logic [PEAK_W-1:0] pair_max      [MAGS/2];
+  logic [PEAK_W-1:0] quad_max      [MAGS/4];
   logic [PEAK_W-1:0] all_max;
-  logic [PEAK_W-1:0] stage_max_t9;
-  logic              valid_t8;
+  logic [PEAK_W-1:0] stage_max_t10;
   logic              valid_t9;
-  logic              first_t9;
+  logic              valid_t10;
+  logic              first_t10;
 
   function automatic logic [PEAK_W-1:0] magnitude(input data_t value);
     return value[FFT_W-1] ? PEAK_W'(-value) : PEAK_W'(value);
@@ -385,14 +399,14 @@ module cpd_fft_bfly
 
   always_ff @(posedge clk) begin
     for (int q = 0; q < LEGS; q++) begin
-      magnitude_t8[2*q]   <= magnitude(z_re_t7[q]);
-      magnitude_t8[2*q+1] <= magnitude(z_im_t7[q]);
+      magnitude_t9[2*q]   <= magnitude(z_re_t8[q]);
+      magnitude_t9[2*q+1] <= magnitude(z_im_t8[q]);
     end
   end
 
   always_comb begin
     for (int m = 0; m < MAGS / 2; m++) begin
-      pair_max[m] = larger(magnitude_t8[2*m], magnitude_t8[2*m+1]);
+      pair_max[m] = larger(magnitude_t9[2*m], magnitude_t9[2*m+1]);
     end
     for (int m = 0; m < MAGS / 4; m++) begin
       quad_max[m] = larger(pair_max[2*m], pair_max[2*m+1]);
@@ -401,24 +415,24 @@ module cpd_fft_bfly
   end
 
   always_ff @(posedge clk) begin
-    stage_max_t9 <= all_max;
+    stage_max_t10 <= all_max;
   end
 
   // The first output of a stage restarts the peak
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      valid_t8 <= 1'b0;
-      valid_t9 <= 1'b0;
-      first_t9 <= 1'b0;
-      peak     <= '0;
+      valid_t9  <= 1'b0;
+      valid_t10 <= 1'b0;
+      first_t10 <= 1'b0;
+      peak      <= '0;
     end else begin
-      valid_t8 <= valid_t7;
-      valid_t9 <= valid_t8;
-      first_t9 <= first_t8;
-      if (first_t9) begin
-        peak <= stage_max_t9;
-      end else if (valid_t9 && stage_max_t9 > peak) begin
-        peak <= stage_max_t9;
+      valid_t9  <= valid_t8;
+      valid_t10 <= valid_t9;
+      first_t10 <= first_t9;
+      if (first_t10) begin
+        peak <= stage_max_t10;
+      end else if (valid_t10 && stage_max_t10 > peak) begin
+        peak <= stage_max_t10;
       end
     end
   end

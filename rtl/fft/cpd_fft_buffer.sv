@@ -25,6 +25,7 @@ module cpd_fft_buffer
     input logic       [1:0] result_bank,
     input bank_addr_t       result_addr,
 
+    // Read data, two clocks after the read
     output word_vec_t read_data
 );
 
@@ -35,6 +36,7 @@ module cpd_fft_buffer
     word_t      data;
     logic       fill_hit;
     logic       result_hit;
+    word_t      ram_data;
 
     assign fill_hit   = fill_write && fill_bank == 2'(b);
     assign result_hit = result_read && result_bank == 2'(b);
@@ -68,8 +70,15 @@ module cpd_fft_buffer
         .we   (write),
         .addr (addr),
         .wdata(data),
-        .rdata(read_data[b])
+        .rdata(ram_data)
     );
+
+    // The macro output is registered with no logic in between because its
+    // clock-to-output takes most of the period. The wrapper holds the word
+    // until the next read, so the register needs no enable.
+    always_ff @(posedge clk) begin
+      read_data[b] <= ram_data;
+    end
   end
 
 endmodule

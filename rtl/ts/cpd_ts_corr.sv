@@ -131,6 +131,25 @@ module cpd_ts_corr
   // Product and energy terms
   // ---------------------------------------------------------------------------
 
+  // The macro's read data is registered before the products because its
+  // clock-to-output leaves too little of the period for an 8x8 multiply.
+  logic                 delay_stage;
+  logic [2*SMALL_W-1:0] old_sample_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      delay_stage <= 1'b0;
+    end else begin
+      delay_stage <= read_stage;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (read_stage) begin
+      old_sample_q <= old_sample;
+    end
+  end
+
   // Terms stay zero until the delay line holds 4096 real samples, so the
   // history is flushed with zeros before the running sums start.
   logic signed [PROD_W-1:0] wide_new_i;
@@ -143,19 +162,19 @@ module cpd_ts_corr
 
   assign wide_new_i = PROD_W'(new_i);
   assign wide_new_q = PROD_W'(new_q);
-  assign wide_old_i = PROD_W'(small_t'(old_sample[2*SMALL_W-1:SMALL_W]));
-  assign wide_old_q = PROD_W'(small_t'(old_sample[SMALL_W-1:0]));
+  assign wide_old_i = PROD_W'(small_t'(old_sample_q[2*SMALL_W-1:SMALL_W]));
+  assign wide_old_q = PROD_W'(small_t'(old_sample_q[SMALL_W-1:0]));
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       term_stage <= 1'b0;
     end else begin
-      term_stage <= read_stage;
+      term_stage <= delay_stage;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (read_stage) begin
+    if (delay_stage) begin
       term_filled <= read_filled;
       if (read_filled) begin
         term.re <= wide_new_i * wide_old_i + wide_new_q * wide_old_q;
