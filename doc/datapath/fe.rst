@@ -266,25 +266,28 @@ Step                          Clock     Multipliers
 ============================= ========= ================================================
 Rate check                    0         none
 DC removal                    1         none
+DC loop update                2         none
 NCO table and fine phase      1         constant K only
 NCO first-order terms         2         2 (24 x 17)
 IQ correction products        2         2 (16 x 17)
 IQ correction, NCO fold       3         none
-IQ loop products              4         3 (16 x 16)
+IQ loop products              4         2 (17 x 17, 16 x 16)
 IQ loop update                5         none
 Mixer products                4         4 (16 x 18)
 Mixer output                  5         none
 Resampler input and position  6         none
 Pairs, w_2                    7         1 (16 x 16)
+Branch taps and operands      7 to 10   none
 w_3                           8         1 (18 x 16)
 Branches 0 to 3               8 to 11   8 (17 x 18), time-shared over the branches
 Branch sums v_m               9 to 12   none
+Weights w_m                   9 to 12   none
 Terms v_m w_m                 10 to 13  2 (22 x 18), time-shared over the branches
 Interpolated sample y         14        none
-AGC products                  15        2 (22 x 17)
-Output                        16        none
-AGC power error               17        2 (16 x 16)
-AGC loop update               18        1 (17 x 16)
+AGC gain and limit            15        2 (22 x 17)
+Output, AGC power error       16        2 (16 x 16)
+AGC loop step                 17        1 (17 x 16)
+AGC loop update               18        none
 ============================= ========= ================================================
 
 An output sample leaves 16 clocks after the edge that accepts the sample b_n + 4, with

@@ -26,6 +26,10 @@ module cpd_fe_chk
     input logic [       1:0] branch,
     input logic [STEP_W-1:0] step,
 
+    // AGC loop stages
+    input logic agc_level_valid,
+    input logic agc_step_valid,
+
     // Status and events
     input logic                     agc_override,
     input logic        [GAIN_W-1:0] agc_gain,
@@ -90,6 +94,12 @@ module cpd_fe_chk
     fire_q |=> branch_run && branch == 2'd0 ##1 branch == 2'd1 ##1 branch == 2'd2
                ##1 branch == 2'd3)
   else $error("cpd_fe_chk: branch filters out of order");
+
+  // The gain of a sample must include the update of the one before
+  a_agc_update_in_place :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    interp_valid |-> !agc_level_valid && !out_valid && !agc_step_valid)
+  else $error("cpd_fe_chk: AGC sample arrived before the previous loop update");
 
   a_out_after_fire :
   assert property (@(posedge clk) disable iff (!rst_n) fire |-> ##9 interp_valid)

@@ -53,26 +53,30 @@ module cpd_fe_agc
   logic         [POWER_SUM_W-1:0] target_square;
   logic         [      NSH_W-1:0] norm_shift;
 
-  logic                           product_valid;
-  logic         [     GAIN_W-1:0] product_gain;
   product_t                       product_i;
   product_t                       product_q;
+  wide_t                          rounded_i;
+  wide_t                          rounded_q;
   elem_sample_t                   limited_i;
   elem_sample_t                   limited_q;
   logic                           limited;
 
-  logic         [     GAIN_W-1:0] out_gain;
+  logic                           level_valid;
+  logic         [     GAIN_W-1:0] level_gain;
+  elem_sample_t                   level_i;
+  elem_sample_t                   level_q;
+  logic                           level_clip;
+
   square_t                        square_i;
   square_t                        square_q;
-  logic         [  POWER_SUM_W:0] power;
+  logic         [  POWER_SUM_W:0] power_sum;
+  logic         [     GAIN_W-1:0] error_gain;
   error_t                         error;
+  logic         [  POWER_SUM_W:0] power;
   scaled_t                        scaled;
   norm_t                          norm;
 
-  logic                           error_valid;
-  logic         [     GAIN_W-1:0] error_gain;
-  norm_t                          error_norm;
-  logic         [  POWER_SUM_W:0] error_power;
+  logic                           step_valid;
   step_prod_t                     step_prod;
   agc_sum_t                       acc_sum;
 
@@ -98,61 +102,64 @@ module cpd_fe_agc
   // ---------------------------------------------------------------------------
   // Gain
   // ---------------------------------------------------------------------------
-  assign gain = override ? gain_value : acc[AGC_ACC_W-1-:GAIN_W];
+  assign gain      = override ? gain_value : acc[AGC_ACC_W-1-:GAIN_W];
+  assign product_i = in_i * $signed({1'b0, gain});
+  assign product_q = in_q * $signed({1'b0, gain});
+  assign rounded_i = round_shift(wide_t'(product_i), OUT_SHIFT);
+  assign rounded_q = round_shift(wide_t'(product_q), OUT_SHIFT);
+  assign limited_i = saturate(rounded_i);
+  assign limited_q = saturate(rounded_q);
+  assign limited   = (wide_t'(limited_i) != rounded_i) || (wide_t'(limited_q) != rounded_q);
 
   always_ff @(posedge clk) begin
     if (in_valid) begin
-      product_gain <= gain;
-      product_i    <= in_i * $signed({1'b0, gain});
-      product_q    <= in_q * $signed({1'b0, gain});
+      level_gain <= gain;
+      level_i    <= limited_i;
+      level_q    <= limited_q;
+      level_clip <= limited;
     end
   end
 
-  assign limited_i = saturate(round_shift(wide_t'(product_i), OUT_SHIFT));
-  assign limited_q = saturate(round_shift(wide_t'(product_q), OUT_SHIFT));
-  assign limited = (wide_t'(limited_i) != round_shift(
-      wide_t'(product_i), OUT_SHIFT
-  )) || (wide_t'(limited_q) != round_shift(
-      wide_t'(product_q), OUT_SHIFT
-  ));
+  // ---------------------------------------------------------------------------
+  // Output and power error
+  // ---------------------------------------------------------------------------
+
+  // The gain loop closes in four clocks. The squares are taken from the limited
+  // product while it moves to the output register, which frees a clock for the
+  // step multiply.
+  assign square_i  = level_i * level_i;
+  assign square_q  = level_q * level_q;
+  assign power_sum = {1'b0, square_i[POWER_SUM_W-1:0]} + {1'b0, square_q[POWER_SUM_W-1:0]};
 
   always_ff @(posedge clk) begin
-    if (product_valid) begin
-      out_i    <= limited_i;
-      out_q    <= limited_q;
-      out_gain <= product_gain;
+    if (level_valid) begin
+      out_i      <= level_i;
+      out_q      <= level_q;
+      error_gain <= level_gain;
+      error      <= error_t'({1'b0, target_square}) - error_t'({1'b0, power_sum});
+      power      <= power_sum;
     end
   end
 
   // ---------------------------------------------------------------------------
-  // Power error and loop update
+  // Loop step and update
   // ---------------------------------------------------------------------------
-
-  // The update must land within four clocks of the sample for the next output
-  // to use it, so the squares and the gain product each share a clock with adders.
-  assign square_i = out_i * out_i;
-  assign square_q = out_q * out_q;
-  assign power = {1'b0, square_i[POWER_SUM_W-1:0]} + {1'b0, square_q[POWER_SUM_W-1:0]};
-  assign error = error_t'({1'b0, target_square}) - error_t'({1'b0, power});
   assign scaled = (scaled_t'(error) <<< AGC_ERR_FRAC) >>> norm_shift;
   assign norm      = (scaled > NORM_MAX) ? norm_t'(NORM_MAX)
                    : (scaled < NORM_MIN) ? norm_t'(NORM_MIN) : norm_t'(scaled);
 
   always_ff @(posedge clk) begin
     if (out_valid) begin
-      error_gain  <= out_gain;
-      error_norm  <= norm;
-      error_power <= power;
+      step_prod <= $signed({1'b0, error_gain}) * norm;
     end
   end
 
-  assign step_prod = $signed({1'b0, error_gain}) * error_norm;
-  assign acc_sum   = agc_sum_t'({2'b00, acc}) + (agc_sum_t'(step_prod) >>> shift);
+  assign acc_sum = agc_sum_t'({2'b00, acc}) + (agc_sum_t'(step_prod) >>> shift);
 
   always_ff @(posedge clk) begin
     if (!rst_n || override) begin
       acc <= agc_acc_t'(gain_value) << AGC_FRAC;
-    end else if (error_valid && !freeze) begin
+    end else if (step_valid && !freeze) begin
       if (acc_sum < ACC_FLOOR) begin
         acc <= agc_acc_t'(ACC_FLOOR);
       end else if (acc_sum > ACC_CEILING) begin
@@ -167,7 +174,7 @@ module cpd_fe_agc
   // Settle check over blocks of 2^BLOCK_LOG2 outputs
   // ---------------------------------------------------------------------------
   assign target_block = BLOCK_SUM_W'(target_square);
-  assign block_total  = block_sum + BLOCK_SUM_W'(error_power);
+  assign block_total  = block_sum + BLOCK_SUM_W'(power);
   assign block_mean   = block_total >> BLOCK_LOG2;
 
   always_ff @(posedge clk) begin
@@ -175,7 +182,7 @@ module cpd_fe_agc
       block_count <= '0;
       block_sum   <= '0;
       settled     <= 1'b0;
-    end else if (error_valid) begin
+    end else if (step_valid) begin
       block_count <= block_count + 1'b1;
       if (block_count == '1) begin
         block_sum <= '0;
@@ -192,15 +199,15 @@ module cpd_fe_agc
   // ---------------------------------------------------------------------------
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      product_valid <= 1'b0;
-      out_valid     <= 1'b0;
-      error_valid   <= 1'b0;
-      clip          <= 1'b0;
+      level_valid <= 1'b0;
+      out_valid   <= 1'b0;
+      step_valid  <= 1'b0;
+      clip        <= 1'b0;
     end else begin
-      product_valid <= in_valid;
-      out_valid     <= product_valid;
-      error_valid   <= out_valid;
-      clip          <= product_valid && limited;
+      level_valid <= in_valid;
+      out_valid   <= level_valid;
+      step_valid  <= out_valid;
+      clip        <= level_valid && level_clip;
     end
   end
 

@@ -26,14 +26,19 @@ module cpd_fe_dc
     output fe_sample_t offset_q
 );
 
+  localparam int unsigned LIFT_W = $clog2(DC_LIFT + 1);
+
   typedef logic signed [DC_ACC_W-1:0] dc_acc_t;
 
-  in_sample_t sample[2];
-  fe_sample_t value [2];
-  fe_sample_t offset[2];
-  fe_sample_t diff  [2];
-  fe_sample_t result[2];
-  dc_acc_t    acc   [2];
+  in_sample_t              sample       [2];
+  fe_sample_t              value        [2];
+  fe_sample_t              offset       [2];
+  fe_sample_t              diff         [2];
+  fe_sample_t              result       [2];
+  dc_acc_t                 acc          [2];
+
+  logic                    update_valid;
+  logic       [LIFT_W-1:0] update_lift;
 
   assign sample[0] = in_i;
   assign sample[1] = in_q;
@@ -46,28 +51,37 @@ module cpd_fe_dc
     assign offset[n] = override ? value[n] : acc[n][DC_ACC_W-1-:FE_W];
     assign diff[n]   = saturate((wide_t'(sample[n]) <<< IN_SHIFT) - wide_t'(offset[n]));
 
-    // Offset estimate
-    always_ff @(posedge clk) begin
-      if (!rst_n || override) begin
-        acc[n] <= dc_acc_t'(value[n]) <<< DC_FRAC;
-      end else if (in_valid && !freeze) begin
-        acc[n] <= acc[n] + (dc_acc_t'(diff[n]) <<< (DC_LIFT - int'(shift)));
-      end
-    end
-
     always_ff @(posedge clk) begin
       if (in_valid) begin
         result[n] <= diff[n];
       end
     end
 
+    // Offset estimate, updated from the registered difference one clock after
+    // the sample, which is still well before the next sample
+    always_ff @(posedge clk) begin
+      if (!rst_n || override) begin
+        acc[n] <= dc_acc_t'(value[n]) <<< DC_FRAC;
+      end else if (update_valid) begin
+        acc[n] <= acc[n] + (dc_acc_t'(result[n]) <<< update_lift);
+      end
+    end
+
+  end
+
+  always_ff @(posedge clk) begin
+    if (in_valid) begin
+      update_lift <= LIFT_W'(DC_LIFT) - LIFT_W'(shift);
+    end
   end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      out_valid <= 1'b0;
+      out_valid    <= 1'b0;
+      update_valid <= 1'b0;
     end else begin
-      out_valid <= in_valid;
+      out_valid    <= in_valid;
+      update_valid <= in_valid && !freeze && !override;
     end
   end
 

@@ -37,8 +37,8 @@ module cpd_fe_farrow
   localparam branch_idx_t LAST_BRANCH = branch_idx_t'(BRANCHES - 1);
 
   // Newest sample at TAPS-1, so x[b+k] sits at HALF_TAPS-1+k
-  fe_sample_t                     line_i         [     TAPS];
-  fe_sample_t                     line_q         [     TAPS];
+  fe_sample_t                     line_i         [        TAPS];
+  fe_sample_t                     line_q         [        TAPS];
 
   logic                           fire_q;
   logic signed [        MU_W-1:0] mu_q;
@@ -47,28 +47,36 @@ module cpd_fe_farrow
   power_t                         square;
   power_t                         cube;
 
-  pair_t                          sum_i          [HALF_TAPS];
-  pair_t                          sum_q          [HALF_TAPS];
-  pair_t                          diff_i         [HALF_TAPS];
-  pair_t                          diff_q         [HALF_TAPS];
+  pair_t                          pair_sum_i     [   HALF_TAPS];
+  pair_t                          pair_sum_q     [   HALF_TAPS];
+  pair_t                          pair_diff_i    [   HALF_TAPS];
+  pair_t                          pair_diff_q    [   HALF_TAPS];
+  pair_t                          sum_i          [   HALF_TAPS];
+  pair_t                          sum_q          [   HALF_TAPS];
+  pair_t                          diff_i         [   HALF_TAPS];
+  pair_t                          diff_q         [   HALF_TAPS];
 
   logic                           branch_run;
   branch_idx_t                    branch;
-  coef_t                          coef           [HALF_TAPS];
-  pair_t                          operand_i      [HALF_TAPS];
-  pair_t                          operand_q      [HALF_TAPS];
+  logic                           branch_load;
+  branch_idx_t                    branch_next;
+  coef_t                          table_coef     [   HALF_TAPS];
+  coef_t                          coef           [   HALF_TAPS];
+  pair_t                          operand_i      [   HALF_TAPS];
+  pair_t                          operand_q      [   HALF_TAPS];
 
   logic                           product_valid;
   branch_idx_t                    product_branch;
-  product_t                       product_i      [HALF_TAPS];
-  product_t                       product_q      [HALF_TAPS];
+  product_t                       product_i      [   HALF_TAPS];
+  product_t                       product_q      [   HALF_TAPS];
 
   logic                           branch_valid;
   branch_idx_t                    branch_index;
   branch_t                        branch_i;
   branch_t                        branch_q;
 
-  power_t                         power          [ BRANCHES];
+  power_t                         power          [1:BRANCHES-1];
+  power_t                         weight_next;
   power_t                         weight;
 
   logic                           term_valid;
@@ -116,7 +124,6 @@ module cpd_fe_farrow
       cube <= power_t'(round_shift(wide_t'(cube_full), POWER_SHIFT));
     end
     if (product_valid && product_branch == '0) begin
-      power[0] <= POWER_ONE;
       power[1] <= power_t'(mu_q);
       power[2] <= square;
       power[3] <= cube;
@@ -126,13 +133,18 @@ module cpd_fe_farrow
   // ---------------------------------------------------------------------------
   // Symmetric pairs
   // ---------------------------------------------------------------------------
-  always_ff @(posedge clk) begin
-    if (fire_q) begin
-      for (int k = 0; k < HALF_TAPS; k++) begin
-        sum_i[k]  <= pair_t'(line_i[HALF_TAPS+k]) + pair_t'(line_i[HALF_TAPS-1-k]);
-        sum_q[k]  <= pair_t'(line_q[HALF_TAPS+k]) + pair_t'(line_q[HALF_TAPS-1-k]);
-        diff_i[k] <= pair_t'(line_i[HALF_TAPS+k]) - pair_t'(line_i[HALF_TAPS-1-k]);
-        diff_q[k] <= pair_t'(line_q[HALF_TAPS+k]) - pair_t'(line_q[HALF_TAPS-1-k]);
+  for (genvar k = 0; k < HALF_TAPS; k++) begin : g_pair
+    assign pair_sum_i[k]  = pair_t'(line_i[HALF_TAPS+k]) + pair_t'(line_i[HALF_TAPS-1-k]);
+    assign pair_sum_q[k]  = pair_t'(line_q[HALF_TAPS+k]) + pair_t'(line_q[HALF_TAPS-1-k]);
+    assign pair_diff_i[k] = pair_t'(line_i[HALF_TAPS+k]) - pair_t'(line_i[HALF_TAPS-1-k]);
+    assign pair_diff_q[k] = pair_t'(line_q[HALF_TAPS+k]) - pair_t'(line_q[HALF_TAPS-1-k]);
+
+    always_ff @(posedge clk) begin
+      if (fire_q) begin
+        sum_i[k]  <= pair_sum_i[k];
+        sum_q[k]  <= pair_sum_q[k];
+        diff_i[k] <= pair_diff_i[k];
+        diff_q[k] <= pair_diff_q[k];
       end
     end
   end
@@ -153,18 +165,33 @@ module cpd_fe_farrow
     end
   end
 
+  // Taps and operand of the coming branch
+  assign branch_load = fire_q || (branch_run && branch != LAST_BRANCH);
+  assign branch_next = fire_q ? '0 : branch + 1'b1;
+
   cpd_fe_farrow_rom u_rom (
-      .branch(branch),
-      .tap_1 (coef[0]),
-      .tap_2 (coef[1]),
-      .tap_3 (coef[2]),
-      .tap_4 (coef[3])
+      .branch(branch_next),
+      .tap_1 (table_coef[0]),
+      .tap_2 (table_coef[1]),
+      .tap_3 (table_coef[2]),
+      .tap_4 (table_coef[3])
   );
 
-  // Even branches take sums, odd branches differences
+  // Even branches take sums, odd branches differences. Branch 0 is loaded in
+  // the clock that registers the pairs, so its sums come straight from the line.
   for (genvar k = 0; k < HALF_TAPS; k++) begin : g_tap
-    assign operand_i[k] = branch[0] ? diff_i[k] : sum_i[k];
-    assign operand_q[k] = branch[0] ? diff_q[k] : sum_q[k];
+    always_ff @(posedge clk) begin
+      if (branch_load) begin
+        coef[k] <= table_coef[k];
+        if (fire_q) begin
+          operand_i[k] <= pair_sum_i[k];
+          operand_q[k] <= pair_sum_q[k];
+        end else begin
+          operand_i[k] <= branch_next[0] ? diff_i[k] : sum_i[k];
+          operand_q[k] <= branch_next[0] ? diff_q[k] : sum_q[k];
+        end
+      end
+    end
 
     always_ff @(posedge clk) begin
       if (branch_run) begin
@@ -174,9 +201,20 @@ module cpd_fe_farrow
     end
   end
 
+  // Weight of the coming branch, so that the term multiply starts from flops
+  always_comb begin
+    case (product_branch)
+      2'd0:    weight_next = POWER_ONE;
+      2'd1:    weight_next = power[1];
+      2'd2:    weight_next = power[2];
+      default: weight_next = power[3];
+    endcase
+  end
+
   always_ff @(posedge clk) begin
     if (product_valid) begin
       branch_index <= product_branch;
+      weight <= weight_next;
       branch_i <= branch_t'(round_shift(
           wide_t'(product_i[0]) + wide_t'(product_i[1]) + wide_t'(product_i[2])
           + wide_t'(product_i[3]),
@@ -193,8 +231,6 @@ module cpd_fe_farrow
   // ---------------------------------------------------------------------------
   // Polynomial in mu'
   // ---------------------------------------------------------------------------
-  assign weight = power[branch_index];
-
   always_ff @(posedge clk) begin
     if (branch_valid) begin
       term_branch <= branch_index;

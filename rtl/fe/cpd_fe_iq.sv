@@ -33,6 +33,7 @@ module cpd_fe_iq
   typedef logic signed [IQ_ACC_W-1:0] iq_acc_t;
   typedef logic signed [PROD_W-1:0] product_t;
   typedef logic signed [IQ_ERR_W-1:0] error_t;
+  typedef logic signed [FE_W:0] pair_t;
 
   localparam iq_acc_t ACC_MAX = {1'b0, {(IQ_ACC_W - 1) {1'b1}}};
   localparam iq_acc_t ACC_MIN = {1'b1, {(IQ_ACC_W - 1) {1'b0}}};
@@ -47,8 +48,9 @@ module cpd_fe_iq
   product_t                  product_i;
   fe_sample_t                delayed_i;
   logic                      error_valid;
-  error_t                    power_i;
-  error_t                    power_q;
+  pair_t                     pair_sum;
+  pair_t                     pair_diff;
+  error_t                    power_diff;
   error_t                    power_iq;
 
   // ---------------------------------------------------------------------------
@@ -56,7 +58,8 @@ module cpd_fe_iq
   // ---------------------------------------------------------------------------
   assign gain  = override ? gain_value : gain_acc[IQ_ACC_W-1-:IQ_W];
   assign phase = override ? phase_value : phase_acc[IQ_ACC_W-1-:IQ_W];
-  assign scale = SCALE_W'(2 ** CORR_SHIFT) + SCALE_W'(gain);
+  // 2^15 + G, written as a bit pattern to keep the adder off the multiplier input
+  assign scale = {1'b0, ~gain[IQ_W-1], gain[IQ_W-2:0]};
 
   always_ff @(posedge clk) begin
     if (in_valid) begin
@@ -76,15 +79,19 @@ module cpd_fe_iq
   // ---------------------------------------------------------------------------
   // Estimation
   // ---------------------------------------------------------------------------
+
+  // I^2 - Q^2 as (I + Q)(I - Q), which keeps the subtraction off the loop update
+  assign pair_sum  = pair_t'(out_i) + pair_t'(out_q);
+  assign pair_diff = pair_t'(out_i) - pair_t'(out_q);
+
   always_ff @(posedge clk) begin
     if (out_valid) begin
-      power_i  <= out_i * out_i;
-      power_q  <= out_q * out_q;
-      power_iq <= out_i * out_q;
+      power_diff <= pair_sum * pair_diff;
+      power_iq   <= out_i * out_q;
     end
   end
 
-  assign gain_sum  = (IQ_ACC_W + 1)'(gain_acc) + (((IQ_ACC_W + 1)'(power_i) - (IQ_ACC_W + 1)'(power_q)) >>> shift);
+  assign gain_sum  = (IQ_ACC_W + 1)'(gain_acc) + ((IQ_ACC_W + 1)'(power_diff) >>> shift);
   assign phase_sum = (IQ_ACC_W + 1)'(phase_acc) + ((IQ_ACC_W + 1)'(power_iq) >>> shift);
 
   always_ff @(posedge clk) begin
