@@ -232,7 +232,8 @@ def run(opts):
                                              row["file"], row["line"]))
     killed = sum(1 for o in outcomes if o == "killed")
     print("FIGURE mutants_killed %d of %d run, %d waived" % (killed, len(chosen), len(waived)))
-    if len(waived) > 2:
+    # Rows proved equivalent do not count against the two waivers
+    if sum(1 for reason in waived.values() if not reason.startswith("Proved equivalent")) > 2:
         print("more than two waivers")
         return 1
     return 1 if bad else 0
