@@ -44,7 +44,8 @@ it. A row whose test does not exist yet says so.
      - High
      - The estimator's input derotates every cell by the window-offset ramp and the CPE, and
        the CPE is measured after that ramp. The timing reference resets at a flush.
-     - Not yet: slips come with the tracking loops. The derotator exists in unit 8.
+     - ``est_derotate`` and ``est_cpe_step`` cover the derotator. The slip test in two-dimensional
+       mode does not exist yet, because slips come with the tracking loops.
    * - R4
      - With a signal wider than the window, the 192 span-margin cells are inside KMIN to KMAX
        and would leave as data.
@@ -85,7 +86,10 @@ it. A row whose test does not exist yet says so.
        symbols.
      - Medium
      - The noise variance is seeded from CP residuals between consecutive symbols.
-     - Weights of the first symbols against the model: not yet.
+     - In frequency-only mode the first two data symbols after a restart leave with weight 0
+       until the variance is measured, which the specification states. ``est_exponent`` and
+       ``est_cpe_step`` check the variance across symbols, and ``top_clean_*`` check the weights of
+       later symbols against their MER. The two-dimensional case does not exist yet.
    * - R11
      - Filters reach past the span ends.
      - Medium
@@ -105,9 +109,11 @@ it. A row whose test does not exist yet says so.
      - A data symbol misjudged as a preamble (or a missed preamble) shifts l while the
        sequence has no gap, so the scattered-pilot comb is wrong until the next preamble.
      - High
-     - l mod Dy is checked on every data symbol during the probe pass. A confirmed mismatch
-       corrects l and flushes.
-     - Not yet: the scattered-pilot phase check comes with acquisition.
+     - l mod Dy is checked on every data symbol during the probe pass. A mismatch confirmed on
+       two symbols corrects l and flushes, in automatic mode.
+     - ``acq_sp_wrong_l_gi64``, ``acq_sp_wrong_l_gi128``, ``acq_sp_missed_preamble``,
+       ``acq_sp_ingress`` and ``acq_sp_noise`` in automatic mode, ``acq_sp_manual`` for the manual
+       mode, where l is held at its register value. At most two data symbols are damaged.
    * - S3
      - A flush soon after a restart in two-dimensional mode finds pilots on only one grid
        carrier in four.
