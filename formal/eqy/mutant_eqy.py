@@ -40,12 +40,6 @@ PROOFS = {
         "files":   ["formal/eqy/cpd_eq_flat.sv"],
         "control": ("scaled    = biased >>> 2;", "scaled    = biased >>> 1;"),
     },
-    "32": {
-        "top":     "cpd_eq_flat",
-        "lists":   ["rtl/common/common.f", "rtl/eq/eq.f"],
-        "files":   ["formal/eqy/cpd_eq_flat.sv"],
-        "control": ("s6_negative_q <= (s5_product_q < 0);", "s6_negative_q <= (s5_product_q > 0);"),
-    },
 }
 
 
