@@ -28,6 +28,7 @@ Module            Content
 ``bt_fft``        Bit-true FFT engine
 ``bt_pilot``      Bit-true class streams, reference table and CP list
 ``bt_acq``        Bit-true preamble vote, comb check and descriptor
+``bt_loop``       Bit-true common phase error
 ``bt_est``        Bit-true frequency-only channel estimator
 ``bt_eq``         Bit-true equalizer
 ``bt_fmt``        Bit-true cell formatter
@@ -36,6 +37,7 @@ Module            Content
 ``regmap``        Register script of a case
 ``gen_cases``     Case generator
 ``check_fft``     Drained cells of an FFT unit test against the bit-true FFT
+``check_loop``    Dumped passes of a loop unit test against the bit-true CPE
 ``compare_beats`` Output beats of a top-level run against a case
 ``selftest``      Self-check of the model
 ================= ==============================================================
@@ -135,11 +137,13 @@ estimate. Data cells are equalized by Y/H. The noise variance is the pilot resid
 times (7/3)^2 over the remaining degrees of freedom, and the weight is
 4·10·log10(abs(H)^2/sigma^2), rounded and clipped to 0 to 255.
 
-A second floating-point receiver (``receive_design``) runs the estimator of the datapath
-section with exact arithmetic: least-squares values on the Dx·Dy grid, segment grid
-sequences with virtual points that continue the end pilots' phase slope, the class-0
-filter rows, the continual-pilot noise variance and a zero-forcing division. It is the
-reference for comparing the design with a floating-point model of its own algorithm.
+A second floating-point receiver (``receive_design``) runs the algorithms of the datapath
+sections with exact arithmetic: the common phase error of the continual pilots with the
+same outlier rule, least-squares values on the Dx·Dy grid including the span margins,
+segment grid sequences with virtual points that continue the end pilots' phase slope or
+come from the span-end predictor, the class-0 filter rows, the continual-pilot noise
+variance and a zero-forcing division. It is the reference for comparing the design with a
+floating-point model of its own algorithm.
 
 The MER is 10·log10 of the sent data-cell power over the error power, taken over every
 data cell of every data symbol against the sent cells. The delay-fit receiver is not the
@@ -151,9 +155,11 @@ Bit-true receiver
 
 The bit-true stages follow the datapath sections of the interface specification step by
 step, and each stage is a function of its own so that a unit testbench can call it. The
-Farrow coefficients and the estimator's filter rows are taken from the generator scripts
-that the sections name. The sine, twiddle, reciprocal and logarithm tables are rebuilt from
-the formulas in the sections. The following table gives the state of each stage.
+Farrow coefficients, the estimator's filter rows and its span-end predictor are taken from
+the generator scripts that the sections name. The self-test rebuilds the predictor from its
+description in the estimator's section and requires the same table. The sine, twiddle,
+reciprocal, logarithm and arctangent tables are rebuilt from the formulas in the sections.
+The following table gives the state of each stage.
 
 ================ ==============================================================
 Stage            State
@@ -163,16 +169,24 @@ Front end        Complete for a constant word and step: DC, IQ and AGC loops,
 Time sync        Correlator, window peaks, guard decision, timing average and
                  status. Framing at manual timing only
 FFT              Complete, with the block exponent
-Pilot classes    Complete: class rule, reference table, CP list
-Probe pass       Preamble vote, scattered-pilot comb check, l and flush. CPE and
-                 window offset are 0
-Estimator        Frequency-only mode complete. Two-dimensional mode absent
+Pilot classes    Complete: class rule, margin pilot signs, reference table, CP list
+Probe pass       Preamble vote, scattered-pilot comb check, l and flush. Window
+                 offset is 0
+Tracking loop    Common phase error complete. Carrier and clock loops open
+Estimator        Frequency-only mode complete, with margins, span-end prediction
+                 and exponent-aligned noise variance. Two-dimensional mode absent
 Equalizer        Complete for data and preamble cells
 Formatter        Complete
 ================ ==============================================================
 
-The chain runs in manual mode with the loops open, so the tracking loops, the integer
-offset search, window slips and two-dimensional estimation are not modelled.
+The chain runs in manual mode with the carrier and clock loops open, so those loops, the
+integer offset search, window slips and two-dimensional estimation are not modelled. The
+release waits 32 clocks for the CPE as the top level is built, so every descriptor
+carries the CPE of its own symbol, preambles included.
+
+The FFT and loop stages have been compared with the dumps of their unit tests.
+``check_fft.py`` runs in the folder of an FFT unit test and ``check_loop.py`` in that of a
+loop unit test, and each exits nonzero on any difference.
 
 Cases
 -----
@@ -210,62 +224,81 @@ MANUAL                 1           Known timing and offset
 MAN_TIMING             96 + Ng - b Back-off b = 4 samples, 0 in the ``backoff0`` cases
 MAN_STEP               2.0 or 8/3  Times (1 + ppm·10^-6) with a clock offset
 MAN_NCO                offset      Carrier offset / (4096·STEP)·2^24
-DC_SHIFT, IQ_SHIFT     12          Loops run. A DC shift of 6 takes 10 dB off the clean
-                                   bit-true MER, because the DC loop notches the centre
-                                   carrier at 0 Hz
-AGC_SHIFT              12          Loop runs. A shift of 8 takes 16 dB off, because the gain
-                                   follows the OFDM envelope within a symbol
+DC_SHIFT, IQ_SHIFT     12          The reset value, written so that no case depends on it.
+                                   A DC shift of 6 takes 10 dB off the clean bit-true MER,
+                                   because the DC loop notches the centre carrier at 0 Hz
+AGC_SHIFT              12          The reset value. A shift of 8 takes 16 dB off, because
+                                   the gain follows the OFDM envelope within a symbol
 AGC_GAIN, AGC_TARGET   1.0, 2896   The stimulus level, so the gain stays near 1.0
 ACQ_THRESH.PREAMBLE    3.0         Between the CP power ratio 49/9 and 1
 ====================== =========== =======================================================
 
-With the reset values of the three shifts (4) the clean bit-true MER of
-``clean_gi64_qam4096`` is 27.9 dB, against 54.7 dB with the values above and 56.1 dB with
-all three loops overridden.
+With all three shifts at 4 the clean bit-true MER of ``clean_gi64_qam4096`` is 25.4 dB,
+against 55.1 dB with the values above and 56.5 dB with all three loops overridden.
 
 The cases are listed in the following table with the MER that the generator measured for
 the delay-fit receiver (Fit), the design's algorithm in floating point (Design) and the
 bit-true chain. All are at 8 MHz unless stated and have five framed symbols
-(``DDPDD`` for the preamble case).
+(``DDDDD`` unless stated).
 
 =========================== ======= ============================================ ===== ====== ========
 Case                        Release Content                                      Fit   Design Bit-true
 =========================== ======= ============================================ ===== ====== ========
-clean_gi64_qam4096          1       GI 1/64, 4096-QAM, window-wide signal        58.4  56.6   54.7
-clean_gi128_qam4096         1       GI 1/128, 4096-QAM                           58.3  57.1   55.3
-clean_gi64_backoff0         1       GI 1/64, back-off 0, no mixer phase step     53.5  52.5   50.5
-clean_gi128_backoff0        1       GI 1/128, back-off 0, no mixer phase step    54.8  53.7   51.7
-wide_signal_gi64            1       KMIN 700 below the window, KMAX 650 above    56.4  54.9   53.7
-notch_s0_gi64               1       S0 loaded, RC enable, two notches with       55.1  55.5   53.9
+clean_gi64_qam4096          1       GI 1/64, 4096-QAM, window-wide signal        58.4  56.6   55.1
+clean_gi128_qam4096         1       GI 1/128, 4096-QAM                           58.3  57.1   55.8
+clean_gi64_backoff0         1       GI 1/64, back-off 0, no mixer phase step     53.5  52.5   50.9
+clean_gi128_backoff0        1       GI 1/128, back-off 0, no mixer phase step    54.8  53.7   52.2
+wide_signal_gi64            1       KMIN 700 below the window, KMAX 650 above    56.4  53.9   53.2
+notch_s0_gi64               1       S0 loaded, RC enable, two notches with       55.1  54.3   53.3
                                     borders off the pilot combs, one on CP 2424
-preamble_gi64               1       Preamble between data symbols, 1024-QAM      58.4  56.5   54.5
-s0_unloaded_gi128           1       S0 never written, RC enable 0, signal        58.2  57.7   56.1
+preamble_gi64               1       Preamble between data symbols, 1024-QAM      58.4  56.5   54.8
+s0_unloaded_gi128           1       S0 never written, RC enable 0, signal        58.2  57.7   56.4
                                     inside the window, 256-QAM
-awgn35_offsets_echo_gi64    2       35 dB, +50 carriers, +100 ppm, -10 dB echo   32.9  24.8   24.8
+awgn35_offsets_echo_gi64    2       35 dB, +50 carriers, +100 ppm, -10 dB echo   32.9  32.7   32.6
                                     at 57.6 samples, manual values set to match
-half_carrier_gi64           2       +0.5 carrier, removed by the NCO word        58.5  56.6   54.8
+half_carrier_gi64           2       +0.5 carrier, removed by the NCO word        58.5  56.6   55.1
 ingress_cp96_gi64           2       Tone 10 dB above a data cell on CP 96        57.7  28.5   28.5
 long_echo_gi128             3       -20 dB echo at 40 samples, beyond the guard  18.1  17.0   17.0
-clean_6mhz_gi64             3       6 MHz, GI 1/64                               58.4  56.7   55.4
+lmod_wrong_gi64             2       MAN_LMOD 2 above the sent l mod 4 until a    58.5  56.7   -9.0
+                                    preamble, ``DDPDD``, 256-QAM
+clean_6mhz_gi64             3       6 MHz, GI 1/64                               58.4  56.6   55.7
 =========================== ======= ============================================ ===== ====== ========
 
 MER figures are in dB over the data cells of the data symbols. A case has no mixer phase
-step when k_c·Ng is a multiple of 4096. The ``meta.json`` of each
-case also gives the cells per symbol, l mod 4 per symbol, the mixer phase step between
-symbols (``phase_step_turns``), the median bit-true weight per data symbol and every
-register value that the script writes.
+step when k_c·Ng is a multiple of 4096. In manual mode the comb check corrects nothing, so
+the two data symbols of ``lmod_wrong_gi64`` before its preamble are equalized from the
+wrong scattered pilots. Their cells are listed in ``tx_cells.txt`` at the positions that
+the design emits, with the sent values (pilots included). Those symbols set the case's MER,
+while the two symbols after the preamble reach 51.3 dB and 53.6 dB.
+
+The ``meta.json`` of each case also gives the cells per symbol, l mod 4 per symbol, the
+mixer phase step between symbols (``phase_step_turns``), the bit-true MER and median weight
+per data symbol, the bit-true descriptor fields of every symbol (l, flush, CPE, block
+exponent and the decided comb) and every register value that the script writes.
+
+The first two data symbols after the datapath reset have no noise measurement yet, so every
+cell of them leaves with weight 0. On the clean cases with the signal inside the window the
+median weight of the later data symbols lies between 47 dB and 56 dB. In
+``wide_signal_gi64`` it is 36 dB to 41 dB against a bit-true MER of 53 dB. The phase ramp of
+the 4-sample back-off leaves the sum of that window's continual pilots only 1.6% coherent
+(15% in ``clean_gi64_qam4096``), so the CPE moves by up to 1.3 milliturns between symbols
+and the continual-pilot differences that feed the noise variance carry that phase error.
 
 Self-test
 ---------
 
-``python3 dv/model/selftest.py`` runs in about ten seconds and exits nonzero on any failed
-check. It checks the listed starts and the periods of both sequences, r_k against a scalar
+``python3 dv/model/selftest.py`` runs in 5 s to 15 s and exits nonzero on any failed check.
+It checks the listed starts and the periods of both sequences, r_k against a scalar
 implementation written straight from (21.47), the restart at each KL1, the reference table
 across a KL1 border, the continual pilots of table 21.63, the scattered-pilot combs of
 (21.48), every class of a window with overlapping notches and S0 against a scalar
 classifier, the S0 word packing, the tuner filter, the stimulus file format, preamble
 detection, both floating-point receivers, and the bit-true NCO, rotator, equalizer, FFT,
-time synchronizer and chain. The figures it prints are given in the following table.
+time synchronizer and chain. It also checks the FFT on full-scale DC (exact) and on the
+input that drives its stage outputs to the limit, the span-end predictor table against its
+description, the comb check on a clean signal, its correction of a wrong l in automatic
+mode and its absence in manual mode, its indifference to a tone, and the CPE arctangent,
+angle table and outlier rule. The figures it prints are given in the following table.
 
 ========================================== ===========
 Figure                                     Value
@@ -277,9 +310,9 @@ Float clean MER, GI 1/128, window only     58.8 dB
 Float clean MER, 6 MHz, GI 1/64            58.7 dB
 Design float clean MER, GI 1/64, wideband  57.5 dB
 Design float clean MER, GI 1/128, wideband 58.4 dB
-Bit-true clean MER, GI 1/64, back-off 0    50.2 dB
-Bit-true FFT SQNR, random, sigma 7500      70.2 dB
-Bit-true FFT SQNR, random, sigma 125       72.7 dB
-Bit-true FFT SQNR, random, sigma 5         68.2 dB
+Bit-true clean MER, GI 1/64, back-off 0    50.3 dB
+Bit-true FFT SQNR, random, sigma 7500      80.6 dB
+Bit-true FFT SQNR, random, sigma 125       81.7 dB
+Bit-true FFT SQNR, random, sigma 5         81.5 dB
 Bit-true equalizer error against quotient  -72.8 dB
 ========================================== ===========

@@ -4,7 +4,6 @@
 
 import numpy as np
 
-from . import bt_pilot
 from . import c2
 
 LIDX_MOD = 512
@@ -58,6 +57,7 @@ class Descriptors:
     """l and flush of released symbols, in release order."""
 
     def __init__(self, manual, man_lmod):
+        self.manual = manual
         self.next_l = man_lmod if manual else 0
         self.last_seq = None
         self.mismatch = None            # d of a remembered single mismatch
@@ -75,8 +75,10 @@ class Descriptors:
             step = None if comb is None else (comb - lidx) % c2.DY
             if step:
                 if self.mismatch == step and follows:
-                    lidx = (lidx + step) % LIDX_MOD
-                    flush = True
+                    # manual mode keeps the counted l
+                    if not self.manual:
+                        lidx = (lidx + step) % LIDX_MOD
+                        flush = True
                     self.mismatch = None
                 else:
                     self.mismatch = step
@@ -86,7 +88,3 @@ class Descriptors:
         return {"seq": seq, "lidx": lidx, "preamble": bool(preamble), "rc_enable": bool(rc_enable),
                 "gi128": bool(gi128), "cpe": cpe, "woff": woff, "exponent": exponent,
                 "flush": flush}
-
-
-def cp_spans(cfg):
-    return bt_pilot.cp_list(cfg)[0]

@@ -35,9 +35,7 @@ def run(in_i, in_q, cfg, n_symbols, equalize=True):
         mant_r, mant_i, exponent, _ = bt_fft.transform(sym_i, sym_q)
         pre, _, _ = bt_acq.preamble_vote(mant_r, mant_i, cps, cfg["preamble_threshold"])
         comb = None if pre else bt_acq.comb_check(mant_r, mant_i, cfg, cfg["gi128"])[0]
-
-        # A preamble is released before its CPE is ready, and its cells are never rotated.
-        cpe = None if pre else bt_loop.cpe(bt_loop.pass_beats(mant_r, mant_i, cps, cp_signs))
+        cpe = bt_loop.cpe(bt_loop.pass_beats(mant_r, mant_i, cps, cp_signs))
         desc = descs.release(seq, pre, cfg["rc_enable"], cfg["gi128"], exponent,
                              cpe=cpe or 0, comb=comb)
         entry = {"seq": seq, "preamble": pre, "desc": desc, "exponent": exponent,

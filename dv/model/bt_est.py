@@ -19,6 +19,10 @@ PHASES = 96
 TAPS = 16
 CENTRE = 7
 GROUPS = 75
+PRED_PILOTS = 14
+PRED_POINTS = 8
+PRED_FRAC = 12
+VIRTUAL = 8
 MAX_EXP_STEP = 2
 NVAR_MAX = (1 << 32) - 1
 
@@ -42,17 +46,45 @@ def sine_table():
                      for n in range(257)], dtype=np.int64)
 
 
-def filter_table():
-    """rows[c][f][t] for class c, row f = 0..48, from the generator the section names."""
+def _generator():
     path = os.path.join(regs.ROOT, "scripts", "gen_est_filters.py")
     spec = importlib.util.spec_from_file_location("gen_est_filters", path)
     module = importlib.util.module_from_spec(spec)
     spec.loader.exec_module(module)
+    return module
+
+
+def filter_table():
+    """rows[c][f][t] for class c, row f = 0..48, from the generator the section names."""
+    module = _generator()
     return np.array([module.filter_rows(c) for c in range(4)], dtype=np.int64)
+
+
+def predictor_table():
+    """B[t-1][n] of the span-end predictor, from the generator the section names."""
+    table = np.array(_generator().predictor_rows(), dtype=np.int64)
+    return table.reshape(PRED_POINTS, PRED_PILOTS)
+
+
+def predictor_design(band=0.75 * 33 / 32):
+    """B rebuilt from the section's description, for the self-test."""
+    omega = np.linspace(-band * np.pi, band * np.pi, 801)
+    omega = np.concatenate([omega, [0.75 * np.pi, -0.75 * np.pi]])
+    weight = np.sqrt(np.concatenate([np.ones(801), [1000.0, 1000.0]]))
+    basis = np.exp(1j * np.outer(omega, np.arange(PRED_PILOTS))) * weight[:, None]
+    lhs = np.vstack([basis.real, basis.imag])
+    gram = lhs.T @ lhs + 1e-7 * 801 * np.eye(PRED_PILOTS)
+    rows = []
+    for t in range(1, PRED_POINTS + 1):
+        target = np.exp(-1j * omega * t) * weight
+        coef = np.linalg.solve(gram, lhs.T @ np.concatenate([target.real, target.imag]))
+        rows.append(np.floor(coef * (1 << PRED_FRAC) + 0.5).astype(np.int64))
+    return np.array(rows)
 
 
 _SINE = sine_table()
 _ROWS = None
+_PRED = None
 
 
 def rows():
@@ -60,6 +92,13 @@ def rows():
     if _ROWS is None:
         _ROWS = filter_table()
     return _ROWS
+
+
+def predictor():
+    global _PRED
+    if _PRED is None:
+        _PRED = predictor_table()
+    return _PRED
 
 
 def rotate(x_i, x_q, p):
@@ -167,6 +206,18 @@ class Estimator:
             mant[s] = v >> e_v
             expo[s] = e_v
         return mant, expo
+
+    @staticmethod
+    def _predict(seq_i, seq_q, first, inward, outward):
+        """Virtual points from the 14 grid pilots nearest a span end, in place."""
+        pilots = first + inward * np.arange(PRED_PILOTS)
+        c_i = seq_i[pilots]
+        c_q = seq_q[pilots]
+        table = predictor()
+        for t in range(1, PRED_POINTS + 1):
+            slot = first + outward * t
+            seq_i[slot] = sat(rnd(int(np.dot(table[t - 1], c_i)), PRED_FRAC), 18)
+            seq_q[slot] = sat(rnd(int(np.dot(table[t - 1], c_q)), PRED_FRAC), 18)
 
     def symbol(self, desc, y_i, y_q, cls, sign):
         """One symbol's output fields over the span (dict of arrays)."""
@@ -290,6 +341,13 @@ class Estimator:
                 else:
                     seq_i[idx], seq_q[idx] = l_i[pos(n)], l_q[pos(n)]
             seq_i, seq_q = rotate(seq_i, seq_q, centre_phase(x) + extra)
+
+            # span-end prediction replaces the continued virtual points
+            predict = period == 48 and fclass == 0 and len(inner) >= PRED_PILOTS
+            if predict and a == 0 and not edge_a:
+                self._predict(seq_i, seq_q, VIRTUAL, 1, -1)
+            if predict and b == c2.SPAN_CELLS - 1 and not edge_b:
+                self._predict(seq_i, seq_q, len(grid) - 1 - VIRTUAL, -1, +1)
 
             cells = np.arange(a, b + 1)
             q = (cells + g0) // period

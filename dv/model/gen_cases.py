@@ -114,6 +114,11 @@ def case_list():
          "cfg": {"bw6": False, "gi128": True, "window_start": ws_c, "kmin": ws_c,
                  "kmax": ws_c + c2.KL1 - 1, "notches": [], "rc_enable": False,
                  "qam": 1024, "man_lmod": 3}},
+        {"name": "lmod_wrong_gi64", "seed": 205, "kinds": "DDPDD", "release": 2,
+         "lmod_error": 2,
+         "cfg": {"bw6": False, "gi128": False, "window_start": ws_a, "kmin": ws_a,
+                 "kmax": ws_a + c2.KL1 - 1, "notches": [], "rc_enable": False,
+                 "qam": 256, "man_lmod": 1}},
         {"name": "clean_6mhz_gi64", "seed": 301, "kinds": "DDDDD", "release": 3,
          "cfg": {"bw6": True, "gi128": False, "window_start": ws_a, "kmin": ws_a,
                  "kmax": ws_a + c2.KL1 - 1, "notches": [], "rc_enable": False,
@@ -133,7 +138,8 @@ def register_fields(case, man_timing, man_nco, man_step):
         "window_start": cfg["window_start"], "kmin": cfg["kmin"], "kmax": cfg["kmax"],
         "notches": [list(n) for n in cfg["notches"]],
         "man_timing": man_timing, "man_nco": man_nco, "man_step": man_step,
-        "man_lmod": cfg["man_lmod"], "man_fclass": 0, "fclass_force": 0,
+        "man_lmod": (cfg["man_lmod"] + case.get("lmod_error", 0)) % c2.DY,
+        "man_fclass": 0, "fclass_force": 0,
         "preamble_threshold": PREAMBLE_THRESHOLD,
     }
     fields.update(FRONT_END)
@@ -147,14 +153,23 @@ def register_script(rmap, fields, s0_bits):
 # -----------------------------------------------------------------------------
 # One case
 # -----------------------------------------------------------------------------
-def tx_cell_lines(st, rx):
+def emitted_carriers(symbols, window_start):
+    """Carriers of the cells the formatter emits for each bit-true data symbol."""
+    emitted = []
+    for sym in symbols:
+        data = np.where(sym["cls"] == c2.CLS_DATA)[0]
+        emitted.append(None if sym["preamble"] else window_start - c2.SPAN_MARGIN + data)
+    return emitted
+
+
+def tx_cell_lines(st, emitted):
     lines = []
-    for rsym, tsym in zip(rx, st["symbols"]):
-        if tsym["preamble"]:
+    for carriers, tsym in zip(emitted, st["symbols"]):
+        if carriers is None:
             continue
         sent = dict(zip(tsym["k"].tolist(), tsym["cells"].tolist()))
-        for kk in rsym["k"]:
-            cell = sent[int(kk)]
+        for kk in carriers.tolist():
+            cell = sent[kk]
             lines.append("%d %d %.*f %.*f" % (tsym["seq"], kk, TX_DECIMALS, cell.real,
                                               TX_DECIMALS, cell.imag))
     return lines
@@ -168,6 +183,7 @@ def bit_true(st, case, fields):
     err = 0.0
     ref = 0.0
     weights = []
+    per_symbol = []
     for sym, tsym in zip(symbols, st["symbols"]):
         if sym["preamble"] != tsym["preamble"]:
             raise RuntimeError("%s: bit-true preamble vote wrong on symbol %d" % (
@@ -179,14 +195,18 @@ def bit_true(st, case, fields):
         kk = cfg["window_start"] - c2.SPAN_MARGIN + data
         sent_cells = np.array([sent[int(k)] for k in kk])
         got = (sym["i"][data] + 1j * sym["q"][data]) / 2048.0
-        err += np.sum(np.abs(got - sent_cells) ** 2)
-        ref += np.sum(np.abs(sent_cells) ** 2)
+        symbol_err = np.sum(np.abs(got - sent_cells) ** 2)
+        symbol_ref = np.sum(np.abs(sent_cells) ** 2)
+        per_symbol.append(round(float(10 * np.log10(symbol_ref / symbol_err)), 2)
+                          if symbol_err > 0 else None)
+        err += symbol_err
+        ref += symbol_ref
         weights.append(int(np.median(sym["weight"][data])) if len(data) else None)
     mer = 10 * np.log10(ref / err) if err > 0 else float("inf")
     descs = [{"lidx": sym["desc"]["lidx"], "flush": bool(sym["desc"]["flush"]),
               "cpe": sym["desc"]["cpe"], "exponent": sym["exponent"], "comb": sym["comb"]}
              for sym in symbols]
-    return beats, mer, weights, clips, descs
+    return beats, (mer, per_symbol), weights, clips, descs, symbols
 
 
 def generate(case, rmap, out_dir):
@@ -211,7 +231,15 @@ def generate(case, rmap, out_dir):
     design_mer = rx_float.mer_db(rx_design, st["symbols"])
     fields = register_fields(case, man_timing, man_nco, man_step)
     script = register_script(rmap, fields, cfg.get("s0"))
-    beats, bt_mer, weights, fe_clips, descs = bit_true(st, case, fields)
+    beats, (bt_mer, bt_mer_symbols), weights, fe_clips, descs, symbols = bit_true(st, case,
+                                                                                 fields)
+    emitted = emitted_carriers(symbols, cfg["window_start"])
+    if not case.get("lmod_error"):
+        for carriers, rsym in zip(emitted, rx):
+            if (carriers is None) != bool(rsym["preamble"]) or (
+                    carriers is not None and not np.array_equal(carriers, rsym["k"])):
+                raise RuntimeError("%s: bit-true and float data cells differ on symbol %d" % (
+                    case["name"], rsym["seq"]))
 
     if os.path.isdir(out_dir):
         shutil.rmtree(out_dir)
@@ -219,11 +247,11 @@ def generate(case, rmap, out_dir):
     stimulus.write_hex(os.path.join(out_dir, "stimulus.hex"), st["i"], st["q"])
     script.save(os.path.join(out_dir, "regs.txt"))
     with open(os.path.join(out_dir, "tx_cells.txt"), "w") as fh:
-        fh.write("\n".join(tx_cell_lines(st, rx)) + "\n")
+        fh.write("\n".join(tx_cell_lines(st, emitted)) + "\n")
     bt_fmt.write(os.path.join(out_dir, "expected.txt"), beats)
 
     kc = cfg["window_start"] + c2.KL1 // 2
-    cells = [c2.KL1 if sym["preamble"] else len(sym["k"]) for sym in rx]
+    cells = [c2.KL1 if carriers is None else len(carriers) for carriers in emitted]
     meta = {
         "name": case["name"],
         "seed": case["seed"],
@@ -248,13 +276,15 @@ def generate(case, rmap, out_dir):
         "float_mer_db": round(float(mer), 2),
         "float_design_mer_db": round(float(design_mer), 2),
         "bit_true_mer_db": round(float(bt_mer), 2),
+        "bit_true_mer_per_symbol_db": bt_mer_symbols,
         "bit_true_median_weight": weights,
         "bit_true_descriptors": descs,
         "man_timing": man_timing,
         "backoff": backoff,
         "man_nco": man_nco,
         "man_step": man_step,
-        "man_lmod": cfg["man_lmod"],
+        "man_lmod": fields["man_lmod"],
+        "lmod_error": case.get("lmod_error", 0),
         "registers": {k: v for k, v in fields.items() if k != "notches"},
         "input_samples": int(st["count"]),
         "clipped_samples": int(st["clipped"]),

@@ -195,6 +195,7 @@ class DesignEstimator:
         self.cfg = cfg
         self.fclass = fclass
         self.rows = bt_est.rows()[fclass] / 16384.0
+        self.pred = bt_est.predictor() / 4096.0
         self.held = None
         self.group = [None] * 75
         self.glob = None
@@ -267,6 +268,15 @@ class DesignEstimator:
                 else:
                     seq[idx] = ls[x[idx]]
             seq *= centre(x)
+
+            # span-end prediction at GI 1/64, class 0
+            if period == 48 and self.fclass == 0 and len(inner) >= 14:
+                pred = self.pred
+                if a == 0 and sig[a] != c2.CLS_EDGE:
+                    seq[7::-1] = pred @ seq[8:22]
+                if b == c2.SPAN_CELLS - 1 and sig[b] != c2.CLS_EDGE:
+                    last = len(grid) - 9
+                    seq[last + 1:last + 9] = pred @ seq[last:last - 14:-1]
             cells = np.arange(a, b + 1)
             q = (cells + g0) // period
             f = ((cells + g0) % period) * 96 // period

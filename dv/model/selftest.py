@@ -182,6 +182,18 @@ def check_bt_fft():
     mr, mi, exponent, _ = bt_fft.transform(np.zeros(c2.FFT_N, int), np.zeros(c2.FFT_N, int))
     check("bt_fft_zero", exponent == 0 and not mr.any() and not mi.any())
 
+    # full-scale DC is exact, and the quarter-turn input stays inside the stage limit
+    full = np.full(c2.FFT_N, -32768, dtype=np.int64)
+    mr, mi, exponent, _ = bt_fft.transform(full, full)
+    got = bt_fft.to_float(mr, mi, exponent)
+    check("bt_fft_dc_exact", np.array_equal(got, np.fft.fft(full + 1j * full)))
+    turn = (1 + 1j) * 23170 * 1j ** (np.arange(c2.FFT_N) // 1024)
+    try:
+        bt_fft.transform(np.round(turn.real).astype(np.int64), np.round(turn.imag).astype(np.int64))
+        check("bt_fft_stage_limit", True)
+    except ArithmeticError as error:
+        check("bt_fft_stage_limit", False, str(error))
+
 
 def check_bt_arith():
     rng = np.random.default_rng(33)
@@ -213,6 +225,9 @@ def check_bt_arith():
     err_db = 10 * np.log10(np.sum(np.abs(got[:, 0] + 1j * got[:, 1] - exact) ** 2) /
                            np.sum(np.abs(exact) ** 2))
     print("FIGURE model_bt_eq_error_db %.1f" % err_db)
+    rebuilt = bt_est.predictor_design()
+    check("bt_est_predictor_table", np.array_equal(rebuilt, bt_est.predictor_table()),
+          "largest coefficient %.2f" % (np.max(np.abs(rebuilt)) / 4096.0))
     check("bt_eq_quotient", err_db < -60.0, "%.1f dB" % err_db)
     check("bt_eq_weight_limits", bt_eq.cell(5, 5, 0, 0, 3, 0)[2] == 0 and
           bt_eq.cell(5, 5, 100, 0, 0, 0)[2] == 0 and
@@ -262,12 +277,21 @@ def check_bt_comb():
     check("bt_acq_comb_votes", votes[1] >= 8 and votes[1] > 2 * max(votes[0], votes[2], votes[3]),
           "votes %s" % votes)
 
-    # one symbol wrong is remembered, the second corrects l and flushes
+    # manual mode keeps a wrong MAN_LMOD
     regs["man_lmod"] = 2
     symbols, _, _ = bt_chain.run(st["i"], st["q"], regs, 4, equalize=False)
     lidx = [sym["desc"]["lidx"] for sym in symbols]
     flush = [sym["desc"]["flush"] for sym in symbols]
-    check("bt_acq_comb_correction", lidx == [2, 6, 7, 8] and flush == [True, True, False, False],
+    check("bt_acq_comb_manual", lidx == [2, 3, 4, 5] and flush == [True, False, False, False],
+          "lidx %s, flush %s" % (lidx, flush))
+
+    # automatic mode remembers one mismatch and corrects l on the second
+    descs = bt_acq.Descriptors(False, 0)
+    out = [descs.release(seq, False, False, False, 12, comb=comb)
+           for seq, comb in enumerate([2, 3, 0, 1])]
+    lidx = [d["lidx"] for d in out]
+    flush = [d["flush"] for d in out]
+    check("bt_acq_comb_correction", lidx == [0, 3, 4, 5] and flush == [True, True, False, False],
           "lidx %s, flush %s" % (lidx, flush))
 
     # a tone on one grid carrier moves one vote only
