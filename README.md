@@ -80,7 +80,7 @@ model cell by cell and with the transmitted cells for MER.
 | Reciprocal error | -76.9 dB | at most -65 dB | `eq_random` |
 | CPE error with a 30 dB ingress tone on a CP | 2.0 mturn | | `loop_ingress` |
 | Peak elastic-buffer occupancy, ready low 80% | 2,774 of 4,096 | | `fmt_low80_random` |
-| Mutants killed | see `make mutants` | 30 rows, at most 2 waived | `make mutants` |
+| Mutants | 27 of 27 run killed, 2 proved equivalent by eqy, 1 waived | 30 rows, at most 2 waived | `make mutants` |
 
 Not measured in this release: the MER target at 35 dB with offsets, drift and echo (needs the
 tracking loops), the acquisition time in automatic mode, coverage, `make pnr` and the gate-level
