@@ -8,7 +8,7 @@ PYTHON     ?= python3
 BUILD      := build
 JOBS       ?= $(shell nproc)
 
-.PHONY: ci all lint elab test docs model-test unit-test mutants mutants-draw synth formal help
+.PHONY: ci all lint elab test docs model-test cases unit-test mutants mutants-draw synth formal help
 
 all: lint elab test
 
@@ -42,7 +42,7 @@ elab:
 # -----------------------------------------------------------------------------
 # Tests: model self-test, unit and top-level simulations
 # -----------------------------------------------------------------------------
-test: docs model-test unit-test
+test: docs model-test cases unit-test
 
 # Documents render without warnings
 docs:
@@ -51,13 +51,17 @@ docs:
 model-test:
 	$(PYTHON) dv/model/selftest.py
 
+# Top-level cases are written by the reference model on every run, never committed
+cases:
+	$(PYTHON) dv/model/gen_cases.py --jobs $(JOBS)
+
 unit-test:
 	$(PYTHON) dv/run_tests.py --jobs $(JOBS)
 
 # -----------------------------------------------------------------------------
 # Mutants: committed table of one-line faults, each run on a copy
 # -----------------------------------------------------------------------------
-mutants:
+mutants: cases
 	$(PYTHON) scripts/mutants.py run --jobs $(JOBS)
 
 mutants-draw:

@@ -11,7 +11,9 @@ The reference model is a Python package in ``dv/model`` that needs NumPy and Sci
 holds a DVB-C2 transmitter, a channel, a tuner front-end model, a floating-point receiver
 and a bit-true receiver. It is written from ``doc/interface.rst``, its datapath sections and
 the reference chapter, never from the RTL. The test cases in ``dv/tests/cases`` are written
-by ``dv/model/gen_cases.py`` with fixed seeds, so a rerun reproduces every file.
+by ``dv/model/gen_cases.py`` with fixed seeds at the start of every ``make test`` (target
+``cases``), so every run uses files that follow the current model. They are not kept in the
+repository.
 
 The modules are listed in the following table.
 

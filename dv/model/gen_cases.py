@@ -4,6 +4,7 @@
 # =============================================================================
 
 import argparse
+import concurrent.futures as cf
 import json
 import os
 import shutil
@@ -298,16 +299,23 @@ def generate(case, rmap, out_dir):
     return meta
 
 
+def _generate_one(case, out):
+    return generate(case, regs.RegisterMap(), os.path.join(out, case["name"]))
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("names", nargs="*", help="case names (default all)")
     parser.add_argument("--out", default=CASES_DIR)
+    parser.add_argument("--jobs", type=int, default=os.cpu_count() or 1)
     args = parser.parse_args()
-    rmap = regs.RegisterMap()
-    for case in case_list():
-        if args.names and case["name"] not in args.names:
-            continue
-        meta = generate(case, rmap, os.path.join(args.out, case["name"]))
+    cases = [case for case in case_list() if not args.names or case["name"] in args.names]
+    unknown = set(args.names) - {case["name"] for case in cases}
+    if unknown:
+        parser.error("unknown case: " + ", ".join(sorted(unknown)))
+    with cf.ProcessPoolExecutor(max_workers=max(1, args.jobs)) as pool:
+        metas = list(pool.map(_generate_one, cases, [args.out] * len(cases)))
+    for meta in metas:
         print("%-26s %6d samples  MER float %.2f dB, design float %.2f dB, bit-true %.2f dB" % (
             meta["name"], meta["input_samples"], meta["float_mer_db"],
             meta["float_design_mer_db"], meta["bit_true_mer_db"]))
