@@ -276,7 +276,7 @@ once but takes effect at the next enable. Dynamic fields reach the units at once
 applies them at the next symbol boundary where a mid-symbol change would matter. The register
 map marks every field. The static fields are the channel mode, the guard selection, the
 estimator mode, the manual acquisition mode, the window, KMIN, KMAX, the notches, the manual
-timing offset and the measurement group size and QAM order.
+timing offset and the measurement settings (MER_CTRL, MEAS_CTRL and ECHO_CTRL).
 
 The reserved-cell enable is dynamic and is latched per symbol at release. S0 words can be
 written only while the reserved-cell enable is 0 and the datapath is in reset; any other S0
@@ -315,6 +315,10 @@ Static field written while running              Stored, read back, applied at th
 Dynamic field written while running             Applied at the next symbol boundary.
 S0 write while enabled or running               PSLVERR, no effect.
 Release of a symbol and a change of RC enable   The value sampled in the release cycle is used.
+Window read and the update of the same word     The read goes first and returns the word before
+                                                the update.
+Window read and a measurement evaluation        The evaluation holds for one clock. The read is
+                                                answered one clock after its request.
 =============================================== =================================================
 
 Errors and events
@@ -335,6 +339,7 @@ APB access to an unmapped address          PSLVERR, no effect
 APB write to a read-only register          PSLVERR, no effect
 Read-window access not answered in time    PSLVERR, PRDATA 0
 Read-window access in datapath reset       PSLVERR at once, PRDATA 0
+Read-window access before the first update PRDATA 0
 S0 write while the RC enable is set or     PSLVERR, no effect
 the datapath runs
 Soft reset in mid-symbol                   Presented beat completes, the rest of the symbol is cut
@@ -357,6 +362,7 @@ a section says otherwise, and "saturate" clamps to the target range.
 .. include:: datapath/loop.rst
 .. include:: datapath/est.rst
 .. include:: datapath/eq.rst
+.. include:: datapath/meas.rst
 .. include:: datapath/fmt.rst
 
 Rules for later units

@@ -28,7 +28,7 @@ Interrupts      0x01C0 to 0x01CF  Interrupt status, enable and pending
 S0 table        0x1000 to 0x1D4F  852 S0 words, word w at 0x1000 + 4·w
 MER window      0x4000 to 0x7FFF  Read window into the MER memory, 4,096 words
 Echo window     0x8000 to 0x8FFF  Read window into the echo profile, 1,024 words
-Ingress window  0x9000 to 0x90FF  Read window into the ingress flags, 64 words
+Ingress window  0x9000 to 0x91FF  Read window into the ingress flags, 128 words
 =============== ================= ============================================================
 
 Access types
@@ -93,6 +93,8 @@ Offset Name                Access Reset        Scope Description
 0x08C  TIMEOUT_A           RW     0x0804_0604  D     Acquisition state timeouts
 0x090  TIMEOUT_B           RW     0x0000_000C  D     Estimator fill timeout
 0x094  MER_CTRL            RW     0x0000_0C30  S     MER group size and QAM order
+0x098  MEAS_CTRL           RW     0x0050_2824  S     Measurement averaging and thresholds
+0x09C  ECHO_CTRL           RW     0x0000_0055  S     CIR bin width
 0x100  STATUS              RO,    see below          Block status and sticky errors
                            W1C
 0x110  FE_DC_STAT          RO     0x0000_0000        DC estimate
@@ -109,6 +111,11 @@ Offset Name                Access Reset        Scope Description
 0x140  EST_STAT            RO     0x0000_0000        Estimator filter class in use
 0x144  MEAS_STAT           RO     0x0000_0000        Delay spread and ingress
 0x148  FMT_STAT            RO     0x0000_0000        Elastic buffer level
+0x14C  MER_STAT            RO     0x0000_0000        MER periods and ingress count
+0x150  ECHO_MAIN           RO     0x0000_0000        Main path of the echo profile
+0x154  ECHO_0              RO     0x0000_0000        Strongest echo
+0x158  ECHO_1              RO     0x0000_0000        Second echo
+0x15C  ECHO_2              RO     0x0000_0000        Third echo
 0x180  COUNT_SYMBOL        WC     0x0000_0000        Data symbols emitted
 0x184  COUNT_PREAMBLE      WC     0x0000_0000        Preambles detected
 0x188  COUNT_OVERRUN       WC     0x0000_0000        FFT overruns
@@ -195,6 +202,15 @@ TIMEOUT_B      7:0     FILL           RW     D     Estimator fill state timeout,
 MER_CTRL       6:0     GROUP          RW     S     Carriers per MER group, 1 to 64, reset 48
 MER_CTRL       11:8    QAM_LOG2       RW     S     Bits per cell of the measured QAM, 4 to
                                                    12, reset 12
+MEAS_CTRL      2:0     MER_AVG        RW     S     Data symbols per MER period 2^MER_AVG,
+                                                   reset 4
+MEAS_CTRL      6:4     ECHO_AVG       RW     S     CIR blocks per echo period 2^ECHO_AVG,
+                                                   reset 2
+MEAS_CTRL      15:8    ING_THRESH     RW     S     Ingress threshold in quarter dB, reset 40
+MEAS_CTRL      23:16   ECHO_THRESH    RW     S     Delay-spread threshold in quarter dB
+                                                   below the main path, reset 80
+ECHO_CTRL      15:0    BIN_WIDTH      RW     S     CIR bin width in 1/256 elementary sample,
+                                                   reset 85
 ============== ======= ============== ====== ===== =========================================
 
 WINDOW_START must lie within 96 to 1,045,072 (2^20 - 3504), so that every carrier of the
@@ -249,12 +265,32 @@ LOOP_SCO       31:0    SCO              RO     Farrow step correction in use
 EST_STAT       2:0     FCLASS           RO     Filter class in use
 MEAS_STAT      11:0    DELAY_SPREAD     RO     Delay spread in elementary samples
 MEAS_STAT      16      INGRESS_ANY      RO     Some ingress flag set
+MER_STAT       15:0    PERIODS          RO     Completed MER periods, modulo 2^16
+MER_STAT       27:16   INGRESS_COUNT    RO     Carriers flagged in the last period
+ECHO_MAIN      9:0     BIN              RO     CIR bin of the main path
+ECHO_MAIN      15:12   UPDATES          RO     Completed echo periods, modulo 16
+ECHO_MAIN      31:16   LEVEL            RO     Main path power, 0.01 dB
+ECHO_0         9:0     DELAY            RO     Delay of the strongest echo from the main path,
+                                               bins
+ECHO_0         15      VALID            RO     The strongest echo was found
+ECHO_0         31:16   LEVEL            RO     Level of the strongest echo relative to the main
+                                               path, 0.01 dB
+ECHO_1         9:0     DELAY            RO     Delay of the second echo from the main path,
+                                               bins
+ECHO_1         15      VALID            RO     The second echo was found
+ECHO_1         31:16   LEVEL            RO     Level of the second echo relative to the main
+                                               path, 0.01 dB
+ECHO_2         9:0     DELAY            RO     Delay of the third echo from the main path,
+                                               bins
+ECHO_2         15      VALID            RO     The third echo was found
+ECHO_2         31:16   LEVEL            RO     Level of the third echo relative to the main
+                                               path, 0.01 dB
 FMT_STAT       12:0    LEVEL            RO     Elastic buffer occupancy
 FMT_STAT       16      FILL_LO          RO     Elastic buffer below half
 COUNT_*        31:0    COUNT            WC     Saturating event count
-IRQ_STATUS     11:0    EVENTS           W1C    Bit e set by event e
-IRQ_ENABLE     11:0    EVENTS           RW     Bit e enables event e
-IRQ_PENDING    11:0    EVENTS           RO     IRQ_STATUS and IRQ_ENABLE
+IRQ_STATUS     12:0    EVENTS           W1C    Bit e set by event e
+IRQ_ENABLE     12:0    EVENTS           RW     Bit e enables event e
+IRQ_PENDING    12:0    EVENTS           RO     IRQ_STATUS and IRQ_ENABLE
 ============== ======= ================ ====== ==============================================
 
 After a hard reset STATUS reads 0x0000_0280 plus INST_ID.
@@ -282,6 +318,7 @@ Bit Event         Raised when                      Counter
 9   GUARD         A guard was detected             none
 10  PILOTS_READY  The pilot reference is ready     none
 11  MER           The MER window was updated       none
+12  INGRESS       A MER period flagged ingress     none
 === ============= ================================ ================
 
 A data symbol is emitted when the AXI4-Stream beat that carries its TLAST is taken. This
@@ -327,15 +364,16 @@ Window          Number Word index
 =============== ====== ==========================================
 MER             0      (paddr - 0x4000)/4, 0 to 4095
 Echo profile    1      (paddr - 0x8000)/4, 0 to 1023
-Ingress flags   2      (paddr - 0x9000)/4, 0 to 63
+Ingress flags   2      (paddr - 0x9000)/4, 0 to 127
 =============== ====== ==========================================
 
 The request is made in the first access cycle. The answer is accepted in that clock or in
 any of the following 8 clocks (RDWIN_MAX_WAIT), and PREADY follows one clock after it with
 the answered word, so a read with an answer n clocks after the request has n + 1 wait
 states. Without an answer the read ends after 9 wait states with PSLVERR and PRDATA 0. A
-window read while the datapath is in reset is refused at once without a request. In this
-release the measurement unit is absent and every window read ends in PSLVERR.
+window read while the datapath is in reset is refused at once without a request. The
+measurement unit answers one clock after the request, and its datapath section gives the
+contents of each window.
 
 Datapath reset
 ~~~~~~~~~~~~~~

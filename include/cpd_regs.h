@@ -19,7 +19,7 @@
 #define CPD_ECHO_WINDOW_BASE                     0x8000u
 #define CPD_ECHO_WINDOW_WORDS                    1024u
 #define CPD_INGRESS_WINDOW_BASE                  0x9000u
-#define CPD_INGRESS_WINDOW_WORDS                 64u
+#define CPD_INGRESS_WINDOW_WORDS                 128u
 #define CPD_NUM_NOTCH                            8u
 
 /* ----------------------------------------------------------------------------
@@ -37,6 +37,7 @@
 #define CPD_EVENT_GUARD                          9u
 #define CPD_EVENT_PILOTS_READY                   10u
 #define CPD_EVENT_MER                            11u
+#define CPD_EVENT_INGRESS                        12u
 
 /* ----------------------------------------------------------------------------
  * Sequencer states, STATUS.SEQ_STATE
@@ -247,6 +248,24 @@
 #define CPD_MER_CTRL_QAM_LOG2_SHIFT              8u
 #define CPD_MER_CTRL_QAM_LOG2_MASK               0x00000F00u
 
+/* MEAS_CTRL */
+#define CPD_MEAS_CTRL_OFFSET                     0x098u
+#define CPD_MEAS_CTRL_RESET                      0x00502824u
+#define CPD_MEAS_CTRL_MER_AVG_SHIFT              0u
+#define CPD_MEAS_CTRL_MER_AVG_MASK               0x00000007u
+#define CPD_MEAS_CTRL_ECHO_AVG_SHIFT             4u
+#define CPD_MEAS_CTRL_ECHO_AVG_MASK              0x00000070u
+#define CPD_MEAS_CTRL_ING_THRESH_SHIFT           8u
+#define CPD_MEAS_CTRL_ING_THRESH_MASK            0x0000FF00u
+#define CPD_MEAS_CTRL_ECHO_THRESH_SHIFT          16u
+#define CPD_MEAS_CTRL_ECHO_THRESH_MASK           0x00FF0000u
+
+/* ECHO_CTRL */
+#define CPD_ECHO_CTRL_OFFSET                     0x09Cu
+#define CPD_ECHO_CTRL_RESET                      0x00000055u
+#define CPD_ECHO_CTRL_BIN_WIDTH_SHIFT            0u
+#define CPD_ECHO_CTRL_BIN_WIDTH_MASK             0x0000FFFFu
+
 /* STATUS */
 #define CPD_STATUS_OFFSET                        0x100u
 #define CPD_STATUS_INST_ID_SHIFT                 0u
@@ -376,6 +395,54 @@
 #define CPD_FMT_STAT_FILL_LO_SHIFT               16u
 #define CPD_FMT_STAT_FILL_LO_MASK                0x00010000u
 
+/* MER_STAT */
+#define CPD_MER_STAT_OFFSET                      0x14Cu
+#define CPD_MER_STAT_RESET                       0x00000000u
+#define CPD_MER_STAT_PERIODS_SHIFT               0u
+#define CPD_MER_STAT_PERIODS_MASK                0x0000FFFFu
+#define CPD_MER_STAT_INGRESS_COUNT_SHIFT         16u
+#define CPD_MER_STAT_INGRESS_COUNT_MASK          0x0FFF0000u
+
+/* ECHO_MAIN */
+#define CPD_ECHO_MAIN_OFFSET                     0x150u
+#define CPD_ECHO_MAIN_RESET                      0x00000000u
+#define CPD_ECHO_MAIN_BIN_SHIFT                  0u
+#define CPD_ECHO_MAIN_BIN_MASK                   0x000003FFu
+#define CPD_ECHO_MAIN_UPDATES_SHIFT              12u
+#define CPD_ECHO_MAIN_UPDATES_MASK               0x0000F000u
+#define CPD_ECHO_MAIN_LEVEL_SHIFT                16u
+#define CPD_ECHO_MAIN_LEVEL_MASK                 0xFFFF0000u
+
+/* ECHO_0 */
+#define CPD_ECHO_0_OFFSET                        0x154u
+#define CPD_ECHO_0_RESET                         0x00000000u
+#define CPD_ECHO_0_DELAY_SHIFT                   0u
+#define CPD_ECHO_0_DELAY_MASK                    0x000003FFu
+#define CPD_ECHO_0_VALID_SHIFT                   15u
+#define CPD_ECHO_0_VALID_MASK                    0x00008000u
+#define CPD_ECHO_0_LEVEL_SHIFT                   16u
+#define CPD_ECHO_0_LEVEL_MASK                    0xFFFF0000u
+
+/* ECHO_1 */
+#define CPD_ECHO_1_OFFSET                        0x158u
+#define CPD_ECHO_1_RESET                         0x00000000u
+#define CPD_ECHO_1_DELAY_SHIFT                   0u
+#define CPD_ECHO_1_DELAY_MASK                    0x000003FFu
+#define CPD_ECHO_1_VALID_SHIFT                   15u
+#define CPD_ECHO_1_VALID_MASK                    0x00008000u
+#define CPD_ECHO_1_LEVEL_SHIFT                   16u
+#define CPD_ECHO_1_LEVEL_MASK                    0xFFFF0000u
+
+/* ECHO_2 */
+#define CPD_ECHO_2_OFFSET                        0x15Cu
+#define CPD_ECHO_2_RESET                         0x00000000u
+#define CPD_ECHO_2_DELAY_SHIFT                   0u
+#define CPD_ECHO_2_DELAY_MASK                    0x000003FFu
+#define CPD_ECHO_2_VALID_SHIFT                   15u
+#define CPD_ECHO_2_VALID_MASK                    0x00008000u
+#define CPD_ECHO_2_LEVEL_SHIFT                   16u
+#define CPD_ECHO_2_LEVEL_MASK                    0xFFFF0000u
+
 /* COUNT_SYMBOL */
 #define CPD_COUNT_SYMBOL_OFFSET                  0x180u
 #define CPD_COUNT_SYMBOL_RESET                   0x00000000u
@@ -416,18 +483,18 @@
 #define CPD_IRQ_STATUS_OFFSET                    0x1C0u
 #define CPD_IRQ_STATUS_RESET                     0x00000000u
 #define CPD_IRQ_STATUS_EVENTS_SHIFT              0u
-#define CPD_IRQ_STATUS_EVENTS_MASK               0x00000FFFu
+#define CPD_IRQ_STATUS_EVENTS_MASK               0x00001FFFu
 
 /* IRQ_ENABLE */
 #define CPD_IRQ_ENABLE_OFFSET                    0x1C4u
 #define CPD_IRQ_ENABLE_RESET                     0x00000000u
 #define CPD_IRQ_ENABLE_EVENTS_SHIFT              0u
-#define CPD_IRQ_ENABLE_EVENTS_MASK               0x00000FFFu
+#define CPD_IRQ_ENABLE_EVENTS_MASK               0x00001FFFu
 
 /* IRQ_PENDING */
 #define CPD_IRQ_PENDING_OFFSET                   0x1C8u
 #define CPD_IRQ_PENDING_RESET                    0x00000000u
 #define CPD_IRQ_PENDING_EVENTS_SHIFT             0u
-#define CPD_IRQ_PENDING_EVENTS_MASK              0x00000FFFu
+#define CPD_IRQ_PENDING_EVENTS_MASK              0x00001FFFu
 
 #endif /* CPD_REGS_H */

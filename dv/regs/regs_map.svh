@@ -20,7 +20,7 @@ typedef struct {
 } reg_entry_t;
 
 // Every register except the S0 words, in address order
-localparam int unsigned NumRegs = 60;
+localparam int unsigned NumRegs = 67;
 
 reg_entry_t reg_map [NumRegs] = '{
   '{"ID",               'h000, ACC_RO,  32'hC2D0_0100, 32'h0000_0000, 1'b0},
@@ -59,6 +59,8 @@ reg_entry_t reg_map [NumRegs] = '{
   '{"TIMEOUT_A",        'h08C, ACC_RW,  32'h0804_0604, 32'hFFFF_FFFF, 1'b0},
   '{"TIMEOUT_B",        'h090, ACC_RW,  32'h0000_000C, 32'h0000_00FF, 1'b0},
   '{"MER_CTRL",         'h094, ACC_RW,  32'h0000_0C30, 32'h0000_0F7F, 1'b1},
+  '{"MEAS_CTRL",        'h098, ACC_RW,  32'h0050_2824, 32'h00FF_FF77, 1'b1},
+  '{"ECHO_CTRL",        'h09C, ACC_RW,  32'h0000_0055, 32'h0000_FFFF, 1'b1},
   '{"STATUS",           'h100, ACC_ST,  32'h0000_0280, 32'h0003_0000, 1'b0},
   '{"FE_DC_STAT",       'h110, ACC_RO,  32'h0000_0000, 32'h0000_0000, 1'b0},
   '{"FE_IQ_STAT",       'h114, ACC_RO,  32'h0000_0000, 32'h0000_0000, 1'b0},
@@ -74,13 +76,18 @@ reg_entry_t reg_map [NumRegs] = '{
   '{"EST_STAT",         'h140, ACC_RO,  32'h0000_0000, 32'h0000_0000, 1'b0},
   '{"MEAS_STAT",        'h144, ACC_RO,  32'h0000_0000, 32'h0000_0000, 1'b0},
   '{"FMT_STAT",         'h148, ACC_RO,  32'h0000_0000, 32'h0000_0000, 1'b0},
+  '{"MER_STAT",         'h14C, ACC_RO,  32'h0000_0000, 32'h0000_0000, 1'b0},
+  '{"ECHO_MAIN",        'h150, ACC_RO,  32'h0000_0000, 32'h0000_0000, 1'b0},
+  '{"ECHO_0",           'h154, ACC_RO,  32'h0000_0000, 32'h0000_0000, 1'b0},
+  '{"ECHO_1",           'h158, ACC_RO,  32'h0000_0000, 32'h0000_0000, 1'b0},
+  '{"ECHO_2",           'h15C, ACC_RO,  32'h0000_0000, 32'h0000_0000, 1'b0},
   '{"COUNT_SYMBOL",     'h180, ACC_WC,  32'h0000_0000, 32'h0000_0000, 1'b0},
   '{"COUNT_PREAMBLE",   'h184, ACC_WC,  32'h0000_0000, 32'h0000_0000, 1'b0},
   '{"COUNT_OVERRUN",    'h188, ACC_WC,  32'h0000_0000, 32'h0000_0000, 1'b0},
   '{"COUNT_FLUSH",      'h18C, ACC_WC,  32'h0000_0000, 32'h0000_0000, 1'b0},
   '{"COUNT_INPUT_RATE", 'h190, ACC_WC,  32'h0000_0000, 32'h0000_0000, 1'b0},
   '{"COUNT_CLIP",       'h194, ACC_WC,  32'h0000_0000, 32'h0000_0000, 1'b0},
-  '{"IRQ_STATUS",       'h1C0, ACC_W1C, 32'h0000_0000, 32'h0000_0FFF, 1'b0},
-  '{"IRQ_ENABLE",       'h1C4, ACC_RW,  32'h0000_0000, 32'h0000_0FFF, 1'b0},
+  '{"IRQ_STATUS",       'h1C0, ACC_W1C, 32'h0000_0000, 32'h0000_1FFF, 1'b0},
+  '{"IRQ_ENABLE",       'h1C4, ACC_RW,  32'h0000_0000, 32'h0000_1FFF, 1'b0},
   '{"IRQ_PENDING",      'h1C8, ACC_RO,  32'h0000_0000, 32'h0000_0000, 1'b0}
 };

@@ -352,7 +352,7 @@ module tb_cpd_regs;
     acq = $urandom;
     lp = {$urandom, $urandom, $urandom};
     est = $urandom;
-    meas = $urandom;
+    meas = {$urandom, $urandom, $urandom, $urandom, $urandom};
     fmt = $urandom;
     cfg_bus.fe_status = fe;
     cfg_bus.ts_status = ts;
@@ -380,6 +380,11 @@ module tb_cpd_regs;
     status_expect['h140] = 32'(est.fclass);
     status_expect['h144] = (32'(meas.ingress_any) << 16) | 32'(meas.delay_spread);
     status_expect['h148] = (32'(fmt.fill_lo) << 16) | 32'(fmt.level);
+    status_expect['h14C] = (32'(meas.ingress_count) << 16) | 32'(meas.mer_periods);
+    status_expect['h150] = {meas.main_level, meas.echo_updates, 2'd0, meas.main_bin};
+    for (int n = 0; n < 3; n++) begin
+      status_expect['h154+4*n] = {meas.echo[n].level, meas.echo[n].valid, 5'd0, meas.echo[n].delay};
+    end
   endtask
 
   // STATUS from the datasheet fields and the testbench's view of the block
@@ -449,6 +454,11 @@ module tb_cpd_regs;
     c.timeout_fill       = model['h090][7:0];
     c.mer_group          = applied['h094][6:0];
     c.mer_qam_log2       = applied['h094][11:8];
+    c.mer_avg            = applied['h098][2:0];
+    c.echo_avg           = applied['h098][6:4];
+    c.ingress_threshold  = applied['h098][15:8];
+    c.echo_threshold     = applied['h098][23:16];
+    c.echo_bin_width     = applied['h09C][15:0];
     return c;
   endfunction
 

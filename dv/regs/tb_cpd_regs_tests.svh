@@ -105,10 +105,10 @@ endtask
 // -----------------------------------------------------------------------------
 task automatic test_errors();
   int unsigned unmapped[] = '{
-    'h018, 'h01C, 'h098, 'h0FC, 'h104, 'h108, 'h10C, 'h11C, 'h14C, 'h17C, 'h198, 'h1BC, 'h1CC,
-    'h1FC, 'h200, 'h0FFC, 'h1D50, 'h1FFC, 'h2000, 'h3FFC, 'h9100, 'hA000, 'hFFFC
+    'h018, 'h01C, 'h0A0, 'h0FC, 'h104, 'h108, 'h10C, 'h11C, 'h160, 'h17C, 'h198, 'h1BC, 'h1CC,
+    'h1FC, 'h200, 'h0FFC, 'h1D50, 'h1FFC, 'h2000, 'h3FFC, 'h9200, 'hA000, 'hFFFC
   };
-  int unsigned windows[] = '{'h4000, 'h7FFC, 'h8000, 'h8FFC, 'h9000, 'h90FC};
+  int unsigned windows[] = '{'h4000, 'h7FFC, 'h8000, 'h8FFC, 'h9000, 'h91FC};
   logic [31:0] rdata;
   logic [31:0] saved;
   bit err;
@@ -270,7 +270,7 @@ task automatic test_irq();
   // strobes select the bytes that clear
   pulse(1, '1);
   write_reg(OffIrqStatus, '1, 4'b0001);
-  expect_reg(OffIrqStatus, 32'h0000_0F00, "clear of the low byte");
+  expect_reg(OffIrqStatus, 32'((1 << IRQ_W) - 1) & 32'hFFFF_FF00, "clear of the low byte");
   write_reg(OffIrqStatus, '1, 4'b0010);
   expect_reg(OffIrqStatus, '0, "clear of the second byte");
 

@@ -202,6 +202,11 @@ package cpd_pkg;
     // measurement
     logic [6:0]                 mer_group;           // carriers per MER group, 1 to 64
     logic [3:0]                 mer_qam_log2;        // bits per cell, 4 to 12
+    logic [2:0]                 mer_avg;             // 2^mer_avg data symbols per MER period
+    logic [2:0]                 echo_avg;            // 2^echo_avg CIR blocks per echo period
+    logic [7:0]                 ingress_threshold;   // quarter dB
+    logic [7:0]                 echo_threshold;      // quarter dB below the main path
+    logic [15:0]                echo_bin_width;      // 1/256 elementary sample
   } cfg_t;
 
   // ---------------------------------------------------------------------------
@@ -253,8 +258,20 @@ package cpd_pkg;
   } est_status_t;
 
   typedef struct packed {
-    logic [11:0] delay_spread;  // elementary samples
-    logic        ingress_any;
+    logic [9:0]         delay;  // bins from the main path
+    logic               valid;
+    logic signed [15:0] level;  // 0.01 dB relative to the main path
+  } echo_peak_t;
+
+  typedef struct packed {
+    logic [11:0]         delay_spread;   // elementary samples
+    logic                ingress_any;
+    logic [11:0]         ingress_count;
+    logic [15:0]         mer_periods;
+    logic [9:0]          main_bin;
+    logic [3:0]          echo_updates;
+    logic [15:0]         main_level;     // 0.01 dB
+    echo_peak_t [2:0]    echo;           // echo[0] strongest
   } meas_status_t;
 
   typedef struct packed {
@@ -279,7 +296,7 @@ package cpd_pkg;
   // ---------------------------------------------------------------------------
   // Interrupt and event bits
   // ---------------------------------------------------------------------------
-  localparam int unsigned IRQ_W = 12;
+  localparam int unsigned IRQ_W = 13;
   localparam int unsigned EV_SYMBOL = 0;  // data symbol emitted
   localparam int unsigned EV_PREAMBLE = 1;  // preamble detected
   localparam int unsigned EV_OVERRUN = 2;  // FFT result not drained in time
@@ -292,5 +309,6 @@ package cpd_pkg;
   localparam int unsigned EV_GUARD = 9;  // guard detected
   localparam int unsigned EV_PILOTS_RDY = 10;  // pilot reference table ready
   localparam int unsigned EV_MER = 11;  // MER window updated
+  localparam int unsigned EV_INGRESS = 12;  // a MER period flagged ingress
 
 endpackage

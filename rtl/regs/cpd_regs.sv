@@ -101,6 +101,7 @@ module cpd_regs
   pair_reg_t                           acq_thresh;
   timeout_a_reg_t                      timeout_a;
   mer_ctrl_reg_t                       mer_ctrl;
+  meas_ctrl_reg_t                      meas_ctrl;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // datapath reset
@@ -164,6 +165,11 @@ module cpd_regs
         IDX_EST_STAT,
         IDX_MEAS_STAT,
         IDX_FMT_STAT,
+        IDX_MER_STAT,
+        IDX_ECHO_MAIN,
+        IDX_ECHO_FIRST,
+        IDX_ECHO_FIRST + 7'd1,
+        IDX_ECHO_LAST,
         IDX_IRQ_PENDING:
         reg_read_only = 1'b1;
         default: reg_mapped = 1'b0;
@@ -259,6 +265,29 @@ module cpd_regs
           read_word = fmt_stat_reg_t'{
               fill_lo: cfg_bus.fmt_status.fill_lo,
               level: cfg_bus.fmt_status.level,
+              default: '0
+          };
+        end
+        IDX_MER_STAT: begin
+          read_word = mer_stat_reg_t'{
+              ingress_count: cfg_bus.meas_status.ingress_count,
+              periods: cfg_bus.meas_status.mer_periods,
+              default: '0
+          };
+        end
+        IDX_ECHO_MAIN: begin
+          read_word = echo_main_reg_t'{
+              level: cfg_bus.meas_status.main_level,
+              updates: cfg_bus.meas_status.echo_updates,
+              bin: cfg_bus.meas_status.main_bin,
+              default: '0
+          };
+        end
+        IDX_ECHO_FIRST, IDX_ECHO_FIRST + 7'd1, IDX_ECHO_LAST: begin
+          read_word = echo_peak_reg_t'{
+              level: cfg_bus.meas_status.echo[reg_index-IDX_ECHO_FIRST].level,
+              valid: cfg_bus.meas_status.echo[reg_index-IDX_ECHO_FIRST].valid,
+              delay: cfg_bus.meas_status.echo[reg_index-IDX_ECHO_FIRST].delay,
               default: '0
           };
         end
@@ -500,6 +529,7 @@ module cpd_regs
   assign acq_thresh               = pair_reg_t'(cfg_unit[IDX_ACQ_THRESH]);
   assign timeout_a                = timeout_a_reg_t'(cfg_unit[IDX_TIMEOUT_A]);
   assign mer_ctrl                 = mer_ctrl_reg_t'(cfg_unit[IDX_MER_CTRL]);
+  assign meas_ctrl                = meas_ctrl_reg_t'(cfg_unit[IDX_MEAS_CTRL]);
 
   // control
   assign cfg_bus.cfg.enable       = ctrl_live.enable;
@@ -565,6 +595,11 @@ module cpd_regs
   // measurement
   assign cfg_bus.cfg.mer_group = mer_ctrl.group;
   assign cfg_bus.cfg.mer_qam_log2 = mer_ctrl.qam_log2;
+  assign cfg_bus.cfg.mer_avg = meas_ctrl.mer_avg;
+  assign cfg_bus.cfg.echo_avg = meas_ctrl.echo_avg;
+  assign cfg_bus.cfg.ingress_threshold = meas_ctrl.ingress_threshold;
+  assign cfg_bus.cfg.echo_threshold = meas_ctrl.echo_threshold;
+  assign cfg_bus.cfg.echo_bin_width = cfg_unit[IDX_ECHO_CTRL][15:0];
 
   // ---------------------------------------------------------------------------
   // Events, sticky errors and interrupt

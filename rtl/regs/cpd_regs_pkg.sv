@@ -23,14 +23,14 @@ package cpd_regs_pkg;
   localparam logic [APB_ADDR_W-1:0] ECHO_BASE = 16'h8000;
   localparam logic [APB_ADDR_W-1:0] ECHO_LIMIT = 16'h8FFF;
   localparam logic [APB_ADDR_W-1:0] ING_BASE = 16'h9000;
-  localparam logic [APB_ADDR_W-1:0] ING_LIMIT = 16'h90FF;
+  localparam logic [APB_ADDR_W-1:0] ING_LIMIT = 16'h91FF;
 
   localparam logic [1:0] SPACE_MER = 2'd0;
   localparam logic [1:0] SPACE_ECHO = 2'd1;
   localparam logic [1:0] SPACE_ING = 2'd2;
 
   localparam int unsigned ECHO_INDEX_W = 10;
-  localparam int unsigned ING_INDEX_W = 6;
+  localparam int unsigned ING_INDEX_W = 7;
 
   // Legal WINDOW_START range, which keeps the whole span inside 0 to 2^20 - 1
   localparam carrier_t WINDOW_START_MIN = CARRIER_W'(SPAN_MARGIN);
@@ -65,6 +65,8 @@ package cpd_regs_pkg;
   localparam cfg_index_t IDX_TIMEOUT_A = 6'd35;
   localparam cfg_index_t IDX_TIMEOUT_B = 6'd36;
   localparam cfg_index_t IDX_MER_CTRL = 6'd37;
+  localparam cfg_index_t IDX_MEAS_CTRL = 6'd38;
+  localparam cfg_index_t IDX_ECHO_CTRL = 6'd39;
 
   // status
   localparam reg_index_t IDX_STATUS = 7'd64;
@@ -82,6 +84,10 @@ package cpd_regs_pkg;
   localparam reg_index_t IDX_EST_STAT = 7'd80;
   localparam reg_index_t IDX_MEAS_STAT = 7'd81;
   localparam reg_index_t IDX_FMT_STAT = 7'd82;
+  localparam reg_index_t IDX_MER_STAT = 7'd83;
+  localparam reg_index_t IDX_ECHO_MAIN = 7'd84;
+  localparam reg_index_t IDX_ECHO_FIRST = 7'd85;  // ECHO_0 to ECHO_2
+  localparam reg_index_t IDX_ECHO_LAST = 7'd87;
 
   // counters, one per event index EV_SYMBOL to EV_CLIP
   localparam int unsigned NUM_COUNTERS = 6;
@@ -171,6 +177,16 @@ package cpd_regs_pkg;
     logic [6:0]  group;
   } mer_ctrl_reg_t;
 
+  typedef struct packed {
+    logic [7:0] reserved_31_24;
+    logic [7:0] echo_threshold;
+    logic [7:0] ingress_threshold;
+    logic       reserved_7;
+    logic [2:0] echo_avg;
+    logic       reserved_3;
+    logic [2:0] mer_avg;
+  } meas_ctrl_reg_t;
+
   // ---------------------------------------------------------------------------
   // Status word layouts
   // ---------------------------------------------------------------------------
@@ -226,6 +242,26 @@ package cpd_regs_pkg;
   } meas_stat_reg_t;
 
   typedef struct packed {
+    logic [3:0]  reserved_31_28;
+    logic [11:0] ingress_count;
+    logic [15:0] periods;
+  } mer_stat_reg_t;
+
+  typedef struct packed {
+    logic [15:0] level;
+    logic [3:0]  updates;
+    logic [1:0]  reserved_11_10;
+    logic [9:0]  bin;
+  } echo_main_reg_t;
+
+  typedef struct packed {
+    logic [15:0] level;
+    logic        valid;
+    logic [4:0]  reserved_14_10;
+    logic [9:0]  delay;
+  } echo_peak_reg_t;
+
+  typedef struct packed {
     logic [14:0] reserved_31_17;
     logic        fill_lo;
     logic [2:0]  reserved_15_13;
@@ -259,6 +295,8 @@ package cpd_regs_pkg;
       IDX_TIMEOUT_A:    return 32'hFFFF_FFFF;
       IDX_TIMEOUT_B:    return 32'h0000_00FF;
       IDX_MER_CTRL:     return 32'h0000_0F7F;
+      IDX_MEAS_CTRL:    return 32'h00FF_FF77;
+      IDX_ECHO_CTRL:    return 32'h0000_FFFF;
       default:          return 32'h0000_0000;
     endcase
   endfunction
@@ -274,6 +312,8 @@ package cpd_regs_pkg;
       IDX_TIMEOUT_A:   return 32'h0804_0604;
       IDX_TIMEOUT_B:   return 32'h0000_000C;
       IDX_MER_CTRL:    return 32'h0000_0C30;
+      IDX_MEAS_CTRL:   return 32'h0050_2824;
+      IDX_ECHO_CTRL:   return 32'h0000_0055;
       default:         return 32'h0000_0000;
     endcase
   endfunction
@@ -290,7 +330,9 @@ package cpd_regs_pkg;
       IDX_KMAX,
       IDX_NOTCH_ENABLE,
       IDX_MAN_TIMING,
-      IDX_MER_CTRL:
+      IDX_MER_CTRL,
+      IDX_MEAS_CTRL,
+      IDX_ECHO_CTRL:
       return 1'b1;
       default: return 1'b0;
     endcase
