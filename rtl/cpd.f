@@ -8,5 +8,6 @@
 -f rtl/loop/loop.f
 -f rtl/est/est.f
 -f rtl/eq/eq.f
+-f rtl/meas/meas.f
 -f rtl/fmt/fmt.f
 rtl/top/cpd_top.sv

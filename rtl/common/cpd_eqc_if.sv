@@ -40,5 +40,17 @@ interface cpd_eqc_if;
       input desc,
       output ready
   );
+  modport mon(
+      input valid,
+      input i,
+      input q,
+      input weight,
+      input cls,
+      input span,
+      input first,
+      input last,
+      input desc,
+      input ready
+  );
 
 endinterface

@@ -57,16 +57,6 @@ module cpd_top
   assign tuner.q             = in_q;
 
   // ---------------------------------------------------------------------------
-  // Measurement not in this release
-  // ---------------------------------------------------------------------------
-  assign cfg_bus.meas_status = '0;
-  assign cfg_bus.meas_events = '0;
-
-  // Read windows have no memory behind them, so the register file answers PSLVERR.
-  assign rdwin.rsp_valid     = 1'b0;
-  assign rdwin.rsp_data      = '0;
-
-  // ---------------------------------------------------------------------------
   // 1 Registers and sequencer
   // ---------------------------------------------------------------------------
   cpd_regs u_regs (
@@ -190,6 +180,36 @@ module cpd_top
       .rst_n(dp_rst_n),
       .in   (estimated.snk),
       .out  (equalized.src)
+  );
+
+  // ---------------------------------------------------------------------------
+  // 10 Measurement
+  // ---------------------------------------------------------------------------
+  cpd_cir_if cir ();
+
+  // The FFT engine has no CIR slot yet, so no impulse response arrives
+  assign cir.cir_valid = 1'b0;
+  assign cir.cir_i     = '0;
+  assign cir.cir_q     = '0;
+  assign cir.cir_bin   = '0;
+  assign cir.cir_last  = 1'b0;
+  assign cir.grid_valid = 1'b0;
+  assign cir.grid_i     = '0;
+  assign cir.grid_q     = '0;
+  assign cir.grid_last  = 1'b0;
+  assign cir.grid_ready = 1'b0;
+
+  logic unused_cir;
+  assign unused_cir = ^{cir.cir_ready, cir.grid_valid, cir.grid_i, cir.grid_q, cir.grid_last,
+                        cir.grid_ready};
+
+  cpd_meas u_meas (
+      .clk    (clk),
+      .rst_n  (dp_rst_n),
+      .cfg_bus(cfg_bus.meas),
+      .cells  (equalized.mon),
+      .cir    (cir.meas),
+      .rdwin  (rdwin.meas)
   );
 
   // ---------------------------------------------------------------------------

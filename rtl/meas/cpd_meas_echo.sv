@@ -1,0 +1,529 @@
+// =============================================================================
+// cpd_meas_echo.sv : echo profile, main path, echoes and delay spread
+// =============================================================================
+
+module cpd_meas_echo
+  import cpd_pkg::*;
+(
+    input  logic                     clk,
+    input  logic                     rst_n,
+    input  logic              [ 2:0] average_log2,
+    input  logic              [ 7:0] threshold,     // quarter dB
+    input  logic              [15:0] bin_width,     // 1/256 elementary sample
+    // CIR bins
+    input  logic                     cir_valid,
+    output logic                     cir_ready,
+    input  fft_sample_t              cir_i,
+    input  fft_sample_t              cir_q,
+    input  logic              [ 9:0] cir_bin,
+    input  logic                     cir_last,
+    // window reads, which hold the unit for the clock
+    input  logic                     profile_read,
+    input  logic              [ 9:0] read_addr,
+    output logic              [31:0] profile_rdata,
+    output logic                     profile_ready,
+    // results
+    output logic              [ 9:0] main_bin,
+    output logic              [15:0] main_level,
+    output echo_peak_t        [ 2:0] echo,
+    output logic              [ 3:0] updates,
+    output logic              [11:0] delay_spread,
+    output logic                     evaluating,
+    output logic                     profile_write
+);
+
+  localparam int unsigned BINS = 1024;
+  localparam int unsigned PROFILE_BIN_W = 10;
+  localparam int unsigned POWER_W = 32;
+  localparam int unsigned SQUARE_W = 2 * FFT_W;
+  localparam int unsigned SUM_W = 40;
+  localparam int unsigned LOG_W = 14;
+  localparam int unsigned ENTRY_W = 11;
+  localparam int unsigned LAST_ENTRY = BINS + 1;  // main path, bins 0 to 1023, flush
+  localparam int unsigned DB_SCALE = 19266;
+  localparam int unsigned DB_FRAC = 14;
+  localparam int unsigned THRESHOLD_SCALE = 21771;  // 0.25 dB in 1/256 octave * 2^10
+  localparam int unsigned FINISH_CLOCKS = 10;
+  localparam int unsigned PEAKS = 3;
+
+  typedef logic [PROFILE_BIN_W-1:0] bin_index_t;
+  typedef logic [POWER_W-1:0] power_t;
+  typedef logic signed [PROFILE_BIN_W-1:0] delay_t;
+  typedef logic signed [SQUARE_W:0] wide_t;
+
+  typedef enum logic [1:0] {
+    ENTRY_MAIN  = 2'd0,
+    ENTRY_BIN   = 2'd1,
+    ENTRY_FLUSH = 2'd2
+  } entry_e;
+
+  typedef struct packed {
+    entry_e     kind;
+    bin_index_t bin;
+    power_t     power;
+  } entry_tag_t;
+
+  typedef struct packed {
+    logic               valid;
+    power_t             power;
+    delay_t             delay;
+    logic signed [15:0] level;
+  } peak_t;
+
+  // ---------------------------------------------------------------------------
+  // Block control
+  // ---------------------------------------------------------------------------
+  logic       go;
+  logic       slot_q;
+  logic       take;
+  logic       in_block_q;
+  logic [6:0] block_q;
+  logic       skip_next_q;
+  logic       block_skip_q;
+  logic       block_first_q;
+  logic       block_last_q;
+  logic       block_skip;
+  logic       block_first;
+  logic       block_last;
+  logic [6:0] period_blocks;
+
+  assign go            = !profile_read;
+  assign cir_ready     = rst_n && go && !slot_q;
+  assign take          = cir_valid && cir_ready;
+  assign period_blocks = 7'd1 << average_log2;
+
+  always_comb begin
+    block_skip  = block_skip_q;
+    block_first = block_first_q;
+    block_last  = block_last_q;
+    if (!in_block_q) begin
+      block_skip  = skip_next_q;
+      block_first = (block_q == '0);
+      block_last  = (block_q == period_blocks - 7'd1);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      slot_q        <= 1'b0;
+      in_block_q    <= 1'b0;
+      block_q       <= '0;
+      skip_next_q   <= 1'b0;
+      block_skip_q  <= 1'b0;
+      block_first_q <= 1'b0;
+      block_last_q  <= 1'b0;
+    end else if (go) begin
+      slot_q <= !slot_q;
+      if (take) begin
+        in_block_q    <= !cir_last;
+        block_skip_q  <= block_skip;
+        block_first_q <= block_first;
+        block_last_q  <= block_last;
+        if (cir_last) begin
+          if (block_skip) begin
+            skip_next_q <= 1'b0;
+          end else if (block_last) begin
+            block_q     <= '0;
+            skip_next_q <= 1'b1;
+          end else begin
+            block_q <= block_q + 7'd1;
+          end
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Accumulation, reads in even slots and writes in odd slots
+  // ---------------------------------------------------------------------------
+  logic                 accept_valid_q;
+  bin_index_t           accept_bin_q;
+  fft_sample_t          accept_i_q;
+  fft_sample_t          accept_q_q;
+  logic                 accept_first_q;
+  logic                 accept_last_q;
+  logic                 accept_end_q;
+  logic                 square_valid_q;
+  bin_index_t           square_bin_q;
+  logic [SQUARE_W-1:0]  square_i_q;
+  logic [SQUARE_W-1:0]  square_q_q;
+  logic [SUM_W-1:0]     square_sum_q;
+  logic                 square_first_q;
+  logic                 square_last_q;
+  logic                 square_end_q;
+  logic                 power_valid_q;
+  bin_index_t           power_bin_q;
+  power_t               power_q;
+  logic [SUM_W-1:0]     power_sum_q;
+  logic                 power_first_q;
+  logic                 power_last_q;
+  logic                 power_end_q;
+  logic [SUM_W-1:0]     bin_sum;
+  logic                 result_valid_q;
+  bin_index_t           result_bin_q;
+  power_t               result_q;
+  logic                 result_end_q;
+  logic [SUM_W-1:0]     acc_rdata;
+  power_t               averaged;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      accept_valid_q <= 1'b0;
+      square_valid_q <= 1'b0;
+      power_valid_q  <= 1'b0;
+      result_valid_q <= 1'b0;
+    end else if (go) begin
+      accept_valid_q <= take && !block_skip;
+      square_valid_q <= accept_valid_q;
+      power_valid_q  <= square_valid_q;
+      result_valid_q <= power_valid_q && power_last_q;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (go) begin
+      accept_bin_q   <= cir_bin;
+      accept_i_q     <= cir_i;
+      accept_q_q     <= cir_q;
+      accept_first_q <= block_first;
+      accept_last_q  <= block_last;
+      accept_end_q   <= block_last && cir_last;
+
+      square_bin_q   <= accept_bin_q;
+      square_i_q     <= SQUARE_W'(wide_t'(accept_i_q) * wide_t'(accept_i_q));
+      square_q_q     <= SQUARE_W'(wide_t'(accept_q_q) * wide_t'(accept_q_q));
+      square_sum_q   <= acc_rdata;
+      square_first_q <= accept_first_q;
+      square_last_q  <= accept_last_q;
+      square_end_q   <= accept_end_q;
+
+      power_bin_q    <= square_bin_q;
+      power_q        <= POWER_W'((SQUARE_W + 1)'(square_i_q) + (SQUARE_W + 1)'(square_q_q) >> 4);
+      power_sum_q    <= square_sum_q;
+      power_first_q  <= square_first_q;
+      power_last_q   <= square_last_q;
+      power_end_q    <= square_end_q;
+
+      result_bin_q   <= power_bin_q;
+      result_q       <= averaged;
+      result_end_q   <= power_end_q;
+    end
+  end
+
+  assign bin_sum  = (power_first_q ? '0 : power_sum_q) + SUM_W'(power_q);
+  assign averaged = POWER_W'(bin_sum >> average_log2);
+
+  cpd_ram_sp #(
+      .DEPTH(BINS),
+      .WIDTH(SUM_W)
+  ) u_sum_ram (
+      .clk  (clk),
+      .en   (go && (power_valid_q || (take && !block_skip))),
+      .we   (power_valid_q),
+      .addr (power_valid_q ? power_bin_q : cir_bin),
+      .wdata(bin_sum),
+      .rdata(acc_rdata)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Main path
+  // ---------------------------------------------------------------------------
+  power_t     main_power_q;
+  bin_index_t main_bin_q;
+
+  always_ff @(posedge clk) begin
+    if (go && result_valid_q) begin
+      if (result_bin_q == '0 || result_q > main_power_q) begin
+        main_power_q <= result_q;
+        main_bin_q   <= result_bin_q;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Evaluation scan
+  // ---------------------------------------------------------------------------
+  logic               scanning_q;
+  logic [ENTRY_W-1:0] entry_q;
+  logic               scan_read;
+  logic               fresh_q;
+  power_t             hold_q;
+  logic               value_valid_q;
+  entry_tag_t         value_tag_q;
+  power_t             read_power;
+  logic [3:0]         finish_q;
+  logic               finishing_q;
+  logic               finish;
+
+  assign scan_read = go && scanning_q && (entry_q != '0) && (entry_q != ENTRY_W'(LAST_ENTRY));
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      scanning_q  <= 1'b0;
+      entry_q     <= '0;
+      finishing_q <= 1'b0;
+      finish_q    <= '0;
+    end else begin
+      if (go && result_valid_q && result_end_q) begin
+        scanning_q <= 1'b1;
+        entry_q    <= '0;
+      end else if (go && scanning_q) begin
+        entry_q <= entry_q + 1'b1;
+        if (entry_q == ENTRY_W'(LAST_ENTRY)) begin
+          scanning_q  <= 1'b0;
+          finishing_q <= 1'b1;
+          finish_q    <= 4'(FINISH_CLOCKS);
+        end
+      end else if (go && finishing_q) begin
+        finish_q <= finish_q - 4'd1;
+        if (finish_q == 4'd1) begin
+          finishing_q <= 1'b0;
+        end
+      end
+    end
+  end
+
+  assign finish = go && finishing_q && (finish_q == 4'd1);
+  assign evaluating = scanning_q || finishing_q;
+
+  // A window read can replace the profile read data before the value stage runs
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      fresh_q <= 1'b0;
+    end else begin
+      fresh_q <= scan_read;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (fresh_q) begin
+      hold_q <= profile_rdata;
+    end
+  end
+
+  assign read_power = fresh_q ? profile_rdata : hold_q;
+
+  logic       entry_valid_q;
+  entry_e     entry_kind_q;
+  bin_index_t entry_bin_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      entry_valid_q <= 1'b0;
+      value_valid_q <= 1'b0;
+    end else if (go) begin
+      entry_valid_q <= scanning_q;
+      value_valid_q <= entry_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (go) begin
+      entry_kind_q <= (entry_q == '0) ? ENTRY_MAIN :
+                      (entry_q == ENTRY_W'(LAST_ENTRY)) ? ENTRY_FLUSH : ENTRY_BIN;
+      entry_bin_q  <= PROFILE_BIN_W'(entry_q - 1'b1);
+      value_tag_q  <= '{
+          kind: entry_kind_q,
+          bin: entry_bin_q,
+          power: (entry_kind_q == ENTRY_MAIN) ? main_power_q :
+                 (entry_kind_q == ENTRY_FLUSH) ? '0 : read_power
+      };
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Levels
+  // ---------------------------------------------------------------------------
+  logic       level_valid;
+  logic       level_zero;
+  logic [LOG_W-1:0] level_log;
+  entry_tag_t level_tag;
+
+  cpd_meas_log #(
+      .WIDTH(POWER_W),
+      .TAG_W($bits(entry_tag_t))
+  ) u_log (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .en       (go),
+      .in_valid (value_valid_q),
+      .value    (value_tag_q.power),
+      .in_tag   (value_tag_q),
+      .out_valid(level_valid),
+      .out_zero (level_zero),
+      .out_log  (level_log),
+      .out_tag  (level_tag)
+  );
+
+  logic              decibel_valid_q;
+  logic              decibel_zero_q;
+  logic [LOG_W-1:0]  decibel_log_q;
+  logic [15:0]       decibel_q;
+  entry_tag_t        decibel_tag_q;
+  logic [LOG_W+15:0] product;
+
+  assign product = (LOG_W + 16)'(level_log) * (LOG_W + 16)'(DB_SCALE);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      decibel_valid_q <= 1'b0;
+    end else if (go) begin
+      decibel_valid_q <= level_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (go) begin
+      decibel_zero_q <= level_zero;
+      decibel_log_q  <= level_log;
+      decibel_q      <= 16'((product + (LOG_W + 16)'(2 ** (DB_FRAC - 1))) >> DB_FRAC);
+      decibel_tag_q  <= level_tag;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Spread and peaks
+  // ---------------------------------------------------------------------------
+  logic [LOG_W-1:0] limit_q;
+  logic [LOG_W-1:0] main_log_q;
+  logic [15:0]      main_decibel_q;
+  delay_t           delay;
+  logic             above;
+  delay_t           earliest_q;
+  delay_t           latest_q;
+  peak_t            previous_q;
+  power_t           before_q;
+  logic             candidate;
+  peak_t            top_q      [PEAKS];
+
+  always_ff @(posedge clk) begin
+    limit_q <= LOG_W'((24'(threshold) * 24'(THRESHOLD_SCALE) + 24'd512) >> 10);
+  end
+
+  assign delay = delay_t'(decibel_tag_q.bin - main_bin_q);
+  assign above = !decibel_zero_q && (decibel_log_q + limit_q >= main_log_q);
+  assign candidate = previous_q.valid && (previous_q.power > before_q)
+                   && (previous_q.power >= decibel_tag_q.power);
+
+  always_ff @(posedge clk) begin
+    if (go && decibel_valid_q) begin
+      if (decibel_tag_q.kind == ENTRY_MAIN) begin
+        main_log_q     <= decibel_log_q;
+        main_decibel_q <= decibel_zero_q ? '0 : decibel_q;
+        earliest_q     <= '0;
+        latest_q       <= '0;
+        previous_q     <= '0;
+        before_q       <= '0;
+        for (int k = 0; k < PEAKS; k++) begin
+          top_q[k] <= '0;
+        end
+      end else begin
+        if (decibel_tag_q.kind == ENTRY_BIN && above) begin
+          if (delay < earliest_q) begin
+            earliest_q <= delay;
+          end
+          if (delay > latest_q) begin
+            latest_q <= delay;
+          end
+        end
+
+        // bin b - 1 is judged once bin b is known
+        before_q   <= previous_q.power;
+        previous_q <= '{
+            valid: (decibel_tag_q.kind == ENTRY_BIN) && (decibel_tag_q.bin != main_bin_q),
+            power: decibel_tag_q.power,
+            delay: delay,
+            level: 16'(decibel_q - main_decibel_q)
+        };
+        if (candidate) begin
+          if (!top_q[0].valid || previous_q.power > top_q[0].power) begin
+            top_q[0] <= previous_q;
+            top_q[1] <= top_q[0];
+            top_q[2] <= top_q[1];
+          end else if (!top_q[1].valid || previous_q.power > top_q[1].power) begin
+            top_q[1] <= previous_q;
+            top_q[2] <= top_q[1];
+          end else if (!top_q[2].valid || previous_q.power > top_q[2].power) begin
+            top_q[2] <= previous_q;
+          end
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Results
+  // ---------------------------------------------------------------------------
+  logic [PROFILE_BIN_W:0]  spread;
+  logic [PROFILE_BIN_W+16:0] spread_scaled;
+
+  assign spread = (PROFILE_BIN_W + 1)'(signed'(latest_q)) - (PROFILE_BIN_W + 1)'(signed'(earliest_q));
+  assign spread_scaled = ((PROFILE_BIN_W + 17)'(spread) * (PROFILE_BIN_W + 17)'(bin_width) + (PROFILE_BIN_W + 17)'(128)) >> 8;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      main_bin      <= '0;
+      main_level    <= '0;
+      echo          <= '0;
+      updates       <= '0;
+      delay_spread  <= '0;
+      profile_ready <= 1'b0;
+    end else begin
+      if (go && result_valid_q && result_end_q) begin
+        profile_ready <= 1'b1;
+      end
+      if (finish) begin
+        main_bin     <= main_bin_q;
+        main_level   <= main_decibel_q;
+        updates      <= updates + 4'd1;
+        delay_spread <= (spread_scaled > (PROFILE_BIN_W + 17)'(4095)) ? 12'd4095 : 12'(spread_scaled);
+        for (int k = 0; k < PEAKS; k++) begin
+          echo[k] <= '{
+              delay: top_q[k].valid ? top_q[k].delay : '0,
+              valid: top_q[k].valid,
+              level: top_q[k].valid ? top_q[k].level : '0
+          };
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Profile RAM, window reads first
+  // ---------------------------------------------------------------------------
+  logic       profile_en;
+  logic       profile_we;
+  bin_index_t profile_addr;
+
+  assign profile_write = go && result_valid_q;
+
+  always_comb begin
+    profile_en   = 1'b0;
+    profile_we   = 1'b0;
+    profile_addr = '0;
+    if (profile_read) begin
+      profile_en   = 1'b1;
+      profile_addr = read_addr;
+    end else if (profile_write) begin
+      profile_en   = 1'b1;
+      profile_we   = 1'b1;
+      profile_addr = result_bin_q;
+    end else if (scan_read) begin
+      profile_en   = 1'b1;
+      profile_addr = PROFILE_BIN_W'(entry_q - 1'b1);
+    end
+  end
+
+  cpd_ram_sp #(
+      .DEPTH(BINS),
+      .WIDTH(POWER_W)
+  ) u_profile_ram (
+      .clk  (clk),
+      .en   (profile_en),
+      .we   (profile_we),
+      .addr (profile_addr),
+      .wdata(result_q),
+      .rdata(profile_rdata)
+  );
+
+endmodule
