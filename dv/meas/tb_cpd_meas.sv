@@ -71,7 +71,7 @@ module tb_cpd_meas;
   int unsigned tb_errors = 0;
 
   // Carriers with raised noise, window carrier indices
-  int unsigned ingress_carriers[] = '{201, 1234, 2999};
+  int unsigned ingress_carriers            [] = '{201, 1234, 2999};
 
   initial begin
     cfg_bus.cfg = '0;
@@ -166,15 +166,15 @@ module tb_cpd_meas;
     preamble = (preamble_every != 0) && (symbol % preamble_every == preamble_every - 1);
     $fdisplay(dump, "SYM %0d", preamble);
     for (int unsigned span = 0; span < SPAN_CELLS; span++) begin
-      cls     = class_of(span, symbol);
-      sigma   = 2048.0 / $sqrt(2.0 * 10.0 ** (snr_db / 10.0));
+      cls   = class_of(span, symbol);
+      sigma = 2048.0 / $sqrt(2.0 * 10.0 ** (snr_db / 10.0));
       if (is_ingress(span)) begin
         sigma = sigma * 10.0 ** (real'(ingress_db) / 20.0);
       end
-      value_i = real'(2 * ($signed($urandom_range(2 * half - 1)) - half) + 1) * spacing
-              + sigma * gaussian();
-      value_q = real'(2 * ($signed($urandom_range(2 * half - 1)) - half) + 1) * spacing
-              + sigma * gaussian();
+      value_i = real'(2 * ($signed($urandom_range(2 * half - 1)) - half) + 1) * spacing +
+          sigma * gaussian();
+      value_q = real'(2 * ($signed($urandom_range(2 * half - 1)) - half) + 1) * spacing +
+          sigma * gaussian();
       if ($urandom_range(999) < outlier_permille) begin
         value_i = ($urandom_range(1) == 0) ? 40000.0 : -40000.0;
       end
@@ -244,8 +244,8 @@ module tb_cpd_meas;
         value_i = 131071.0;
         value_q = -131072.0;
       end
-      cir.cir_i   <= FFT_W'(clamp18(value_i));
-      cir.cir_q   <= FFT_W'(clamp18(value_q));
+      cir.cir_i <= FFT_W'(clamp18(value_i));
+      cir.cir_q <= FFT_W'(clamp18(value_q));
       cir.cir_bin <= 10'(b);
       cir.cir_last <= (b == 1023);
       cir.cir_valid <= 1'b0;
@@ -281,7 +281,7 @@ module tb_cpd_meas;
   // ---------------------------------------------------------------------------
   int unsigned periods_seen = 0;
   int unsigned echo_updates_seen = 0;
-  logic [3:0]  echo_updates_q = '0;
+  logic [3:0] echo_updates_q = '0;
 
   always @(posedge clk) begin
     if (rst_n === 1'b1 && cfg_bus.meas_events[EV_MER]) begin
@@ -300,14 +300,13 @@ module tb_cpd_meas;
       echo_updates_seen++;
       echo_updates_q <= cfg_bus.meas_status.echo_updates;
       $fdisplay(dump, "ESTAT %0d %0d %0d %08h %08h %08h %0d", echo_updates_seen,
-                cfg_bus.meas_status.main_bin, cfg_bus.meas_status.main_level,
-                {cfg_bus.meas_status.echo[0].level, cfg_bus.meas_status.echo[0].valid, 5'd0,
-                 cfg_bus.meas_status.echo[0].delay},
-                {cfg_bus.meas_status.echo[1].level, cfg_bus.meas_status.echo[1].valid, 5'd0,
-                 cfg_bus.meas_status.echo[1].delay},
-                {cfg_bus.meas_status.echo[2].level, cfg_bus.meas_status.echo[2].valid, 5'd0,
-                 cfg_bus.meas_status.echo[2].delay},
-                cfg_bus.meas_status.delay_spread);
+                cfg_bus.meas_status.main_bin, cfg_bus.meas_status.main_level, {
+                cfg_bus.meas_status.echo[0].level, cfg_bus.meas_status.echo[0].valid, 5'd0,
+                cfg_bus.meas_status.echo[0].delay}, {cfg_bus.meas_status.echo[1].level,
+                                                     cfg_bus.meas_status.echo[1].valid, 5'd0,
+                                                     cfg_bus.meas_status.echo[1].delay}, {
+                cfg_bus.meas_status.echo[2].level, cfg_bus.meas_status.echo[2].valid, 5'd0,
+                cfg_bus.meas_status.echo[2].delay}, cfg_bus.meas_status.delay_spread);
     end
   end
 
@@ -429,8 +428,8 @@ module tb_cpd_meas;
   initial begin
     dump = $fopen(dump_name, "w");
     #1;
-    $fdisplay(dump, "CFG %0d %0d %0d %0d %0d %0d %0d", group, qam_log2, mer_avg,
-              ingress_threshold, echo_avg, echo_threshold, bin_width);
+    $fdisplay(dump, "CFG %0d %0d %0d %0d %0d %0d %0d", group, qam_log2, mer_avg, ingress_threshold,
+              echo_avg, echo_threshold, bin_width);
     rst_n = 1'b0;
     repeat (5) @(posedge clk);
     reset_unit();

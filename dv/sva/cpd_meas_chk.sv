@@ -5,23 +5,23 @@
 module cpd_meas_chk
   import cpd_pkg::*;
 (
-    input logic  clk,
-    input logic  rst_n,
-    input logic  window_req,
-    input logic  window_valid,
-    input logic  cell_take,
-    input logic  cell_first,
+    input logic clk,
+    input logic rst_n,
+    input logic window_req,
+    input logic window_valid,
+    input logic cell_take,
+    input logic cell_first,
     input span_t cell_span,
-    input logic  mer_evaluating,
-    input logic  accumulating,
-    input logic  echo_evaluating,
-    input logic  profile_write,
-    input logic  cir_valid,
-    input logic  cir_ready,
-    input logic  cir_last,
-    input logic  [9:0] cir_bin,
-    input logic  mer_event,
-    input logic  ingress_event
+    input logic mer_evaluating,
+    input logic accumulating,
+    input logic echo_evaluating,
+    input logic profile_write,
+    input logic cir_valid,
+    input logic cir_ready,
+    input logic cir_last,
+    input logic [9:0] cir_bin,
+    input logic mer_event,
+    input logic ingress_event
 );
 
   // Every window request answered in the next clock, and only then

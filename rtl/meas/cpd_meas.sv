@@ -5,12 +5,12 @@
 module cpd_meas
   import cpd_pkg::*;
 (
-    input logic               clk,
-    input logic               rst_n,
-          cpd_cfg_if.meas     cfg_bus,
-          cpd_eqc_if.mon      cells,
-          cpd_cir_if.meas     cir,
-          cpd_rdwin_if.meas   rdwin
+    input logic             clk,
+    input logic             rst_n,
+          cpd_cfg_if.meas   cfg_bus,
+          cpd_eqc_if.mon    cells,
+          cpd_cir_if.meas   cir,
+          cpd_rdwin_if.meas rdwin
 );
 
   localparam logic [1:0] SPACE_MER = 2'd0;
@@ -122,14 +122,14 @@ module cpd_meas
   // ---------------------------------------------------------------------------
   // Echo profile
   // ---------------------------------------------------------------------------
-  logic [ 9:0]           main_bin;
-  logic [15:0]           main_level;
-  echo_peak_t [2:0]      echo;
-  logic [ 3:0]           updates;
-  logic [11:0]           delay_spread;
+  logic       [ 9:0] main_bin;
+  logic       [15:0] main_level;
+  echo_peak_t [ 2:0] echo;
+  logic       [ 3:0] updates;
+  logic       [11:0] delay_spread;
   /* verilator lint_off UNUSEDSIGNAL */
-  logic                  echo_evaluating;
-  logic                  profile_write;
+  logic              echo_evaluating;
+  logic              profile_write;
   /* verilator lint_on UNUSEDSIGNAL */
 
   cpd_meas_echo u_echo (
@@ -173,9 +173,9 @@ module cpd_meas
   end
 
   always_comb begin
-    cfg_bus.meas_events                = '0;
-    cfg_bus.meas_events[EV_MER]        = mer_event;
-    cfg_bus.meas_events[EV_INGRESS]    = ingress_event;
+    cfg_bus.meas_events             = '0;
+    cfg_bus.meas_events[EV_MER]     = mer_event;
+    cfg_bus.meas_events[EV_INGRESS] = ingress_event;
   end
 
 endmodule

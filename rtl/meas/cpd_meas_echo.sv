@@ -5,31 +5,31 @@
 module cpd_meas_echo
   import cpd_pkg::*;
 (
-    input  logic                     clk,
-    input  logic                     rst_n,
-    input  logic              [ 2:0] average_log2,
-    input  logic              [ 7:0] threshold,     // quarter dB
-    input  logic              [15:0] bin_width,     // 1/256 elementary sample
+    input  logic               clk,
+    input  logic               rst_n,
+    input  logic        [ 2:0] average_log2,
+    input  logic        [ 7:0] threshold,      // quarter dB
+    input  logic        [15:0] bin_width,      // 1/256 elementary sample
     // CIR bins
-    input  logic                     cir_valid,
-    output logic                     cir_ready,
-    input  fft_sample_t              cir_i,
-    input  fft_sample_t              cir_q,
-    input  logic              [ 9:0] cir_bin,
-    input  logic                     cir_last,
+    input  logic               cir_valid,
+    output logic               cir_ready,
+    input  fft_sample_t        cir_i,
+    input  fft_sample_t        cir_q,
+    input  logic        [ 9:0] cir_bin,
+    input  logic               cir_last,
     // window reads, which hold the unit for the clock
-    input  logic                     profile_read,
-    input  logic              [ 9:0] read_addr,
-    output logic              [31:0] profile_rdata,
-    output logic                     profile_ready,
+    input  logic               profile_read,
+    input  logic        [ 9:0] read_addr,
+    output logic        [31:0] profile_rdata,
+    output logic               profile_ready,
     // results
-    output logic              [ 9:0] main_bin,
-    output logic              [15:0] main_level,
-    output echo_peak_t        [ 2:0] echo,
-    output logic              [ 3:0] updates,
-    output logic              [11:0] delay_spread,
-    output logic                     evaluating,
-    output logic                     profile_write
+    output logic        [ 9:0] main_bin,
+    output logic        [15:0] main_level,
+    output echo_peak_t  [ 2:0] echo,
+    output logic        [ 3:0] updates,
+    output logic        [11:0] delay_spread,
+    output logic               evaluating,
+    output logic               profile_write
 );
 
   localparam int unsigned BINS = 1024;
@@ -136,35 +136,35 @@ module cpd_meas_echo
   // ---------------------------------------------------------------------------
   // Accumulation, reads in even slots and writes in odd slots
   // ---------------------------------------------------------------------------
-  logic                 accept_valid_q;
-  bin_index_t           accept_bin_q;
-  fft_sample_t          accept_i_q;
-  fft_sample_t          accept_q_q;
-  logic                 accept_first_q;
-  logic                 accept_last_q;
-  logic                 accept_end_q;
-  logic                 square_valid_q;
-  bin_index_t           square_bin_q;
-  logic [SQUARE_W-1:0]  square_i_q;
-  logic [SQUARE_W-1:0]  square_q_q;
-  logic [SUM_W-1:0]     square_sum_q;
-  logic                 square_first_q;
-  logic                 square_last_q;
-  logic                 square_end_q;
-  logic                 power_valid_q;
-  bin_index_t           power_bin_q;
-  power_t               power_q;
-  logic [SUM_W-1:0]     power_sum_q;
-  logic                 power_first_q;
-  logic                 power_last_q;
-  logic                 power_end_q;
-  logic [SUM_W-1:0]     bin_sum;
-  logic                 result_valid_q;
-  bin_index_t           result_bin_q;
-  power_t               result_q;
-  logic                 result_end_q;
-  logic [SUM_W-1:0]     acc_rdata;
-  power_t               averaged;
+  logic                       accept_valid_q;
+  bin_index_t                 accept_bin_q;
+  fft_sample_t                accept_i_q;
+  fft_sample_t                accept_q_q;
+  logic                       accept_first_q;
+  logic                       accept_last_q;
+  logic                       accept_end_q;
+  logic                       square_valid_q;
+  bin_index_t                 square_bin_q;
+  logic        [SQUARE_W-1:0] square_i_q;
+  logic        [SQUARE_W-1:0] square_q_q;
+  logic        [   SUM_W-1:0] square_sum_q;
+  logic                       square_first_q;
+  logic                       square_last_q;
+  logic                       square_end_q;
+  logic                       power_valid_q;
+  bin_index_t                 power_bin_q;
+  power_t                     power_q;
+  logic        [   SUM_W-1:0] power_sum_q;
+  logic                       power_first_q;
+  logic                       power_last_q;
+  logic                       power_end_q;
+  logic        [   SUM_W-1:0] bin_sum;
+  logic                       result_valid_q;
+  bin_index_t                 result_bin_q;
+  power_t                     result_q;
+  logic                       result_end_q;
+  logic        [   SUM_W-1:0] acc_rdata;
+  power_t                     averaged;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -243,17 +243,17 @@ module cpd_meas_echo
   // ---------------------------------------------------------------------------
   // Evaluation scan
   // ---------------------------------------------------------------------------
-  logic               scanning_q;
-  logic [ENTRY_W-1:0] entry_q;
-  logic               scan_read;
-  logic               fresh_q;
-  power_t             hold_q;
-  logic               value_valid_q;
-  entry_tag_t         value_tag_q;
-  power_t             read_power;
-  logic [3:0]         finish_q;
-  logic               finishing_q;
-  logic               finish;
+  logic                     scanning_q;
+  logic       [ENTRY_W-1:0] entry_q;
+  logic                     scan_read;
+  logic                     fresh_q;
+  power_t                   hold_q;
+  logic                     value_valid_q;
+  entry_tag_t               value_tag_q;
+  power_t                   read_power;
+  logic       [        3:0] finish_q;
+  logic                     finishing_q;
+  logic                     finish;
 
   assign scan_read = go && scanning_q && (entry_q != '0) && (entry_q != ENTRY_W'(LAST_ENTRY));
 
@@ -321,12 +321,21 @@ module cpd_meas_echo
     if (go) begin
       entry_kind_q <= (entry_q == '0) ? ENTRY_MAIN :
                       (entry_q == ENTRY_W'(LAST_ENTRY)) ? ENTRY_FLUSH : ENTRY_BIN;
-      entry_bin_q  <= PROFILE_BIN_W'(entry_q - 1'b1);
-      value_tag_q  <= '{
+      entry_bin_q <= PROFILE_BIN_W'(entry_q - 1'b1);
+      value_tag_q <= '{
           kind: entry_kind_q,
           bin: entry_bin_q,
-          power: (entry_kind_q == ENTRY_MAIN) ? main_power_q :
-                 (entry_kind_q == ENTRY_FLUSH) ? '0 : read_power
+          power:
+          (
+          entry_kind_q == ENTRY_MAIN
+          ) ?
+          main_power_q
+          : (
+          entry_kind_q == ENTRY_FLUSH
+          ) ?
+          '0
+          :
+          read_power
       };
     end
   end
@@ -334,10 +343,10 @@ module cpd_meas_echo
   // ---------------------------------------------------------------------------
   // Levels
   // ---------------------------------------------------------------------------
-  logic       level_valid;
-  logic       level_zero;
-  logic [LOG_W-1:0] level_log;
-  entry_tag_t level_tag;
+  logic                   level_valid;
+  logic                   level_zero;
+  logic       [LOG_W-1:0] level_log;
+  entry_tag_t             level_tag;
 
   cpd_meas_log #(
       .WIDTH(POWER_W),
@@ -355,12 +364,12 @@ module cpd_meas_echo
       .out_tag  (level_tag)
   );
 
-  logic              decibel_valid_q;
-  logic              decibel_zero_q;
-  logic [LOG_W-1:0]  decibel_log_q;
-  logic [15:0]       decibel_q;
-  entry_tag_t        decibel_tag_q;
-  logic [LOG_W+15:0] product;
+  logic                    decibel_valid_q;
+  logic                    decibel_zero_q;
+  logic       [ LOG_W-1:0] decibel_log_q;
+  logic       [      15:0] decibel_q;
+  entry_tag_t              decibel_tag_q;
+  logic       [LOG_W+15:0] product;
 
   assign product = (LOG_W + 16)'(level_log) * (LOG_W + 16)'(DB_SCALE);
 
@@ -384,17 +393,17 @@ module cpd_meas_echo
   // ---------------------------------------------------------------------------
   // Spread and peaks
   // ---------------------------------------------------------------------------
-  logic [LOG_W-1:0] limit_q;
-  logic [LOG_W-1:0] main_log_q;
-  logic [15:0]      main_decibel_q;
-  delay_t           delay;
-  logic             above;
-  delay_t           earliest_q;
-  delay_t           latest_q;
-  peak_t            previous_q;
-  power_t           before_q;
-  logic             candidate;
-  peak_t            top_q      [PEAKS];
+  logic   [LOG_W-1:0] limit_q;
+  logic   [LOG_W-1:0] main_log_q;
+  logic   [     15:0] main_decibel_q;
+  delay_t             delay;
+  logic               above;
+  delay_t             earliest_q;
+  delay_t             latest_q;
+  peak_t              previous_q;
+  power_t             before_q;
+  logic               candidate;
+  peak_t              top_q          [PEAKS];
 
   always_ff @(posedge clk) begin
     limit_q <= LOG_W'((24'(threshold) * 24'(THRESHOLD_SCALE) + 24'd512) >> 10);
@@ -428,7 +437,7 @@ module cpd_meas_echo
         end
 
         // bin b - 1 is judged once bin b is known
-        before_q   <= previous_q.power;
+        before_q <= previous_q.power;
         previous_q <= '{
             valid: (decibel_tag_q.kind == ENTRY_BIN) && (decibel_tag_q.bin != main_bin_q),
             power: decibel_tag_q.power,
@@ -454,11 +463,14 @@ module cpd_meas_echo
   // ---------------------------------------------------------------------------
   // Results
   // ---------------------------------------------------------------------------
-  logic [PROFILE_BIN_W:0]  spread;
-  logic [PROFILE_BIN_W+16:0] spread_scaled;
+  typedef logic [PROFILE_BIN_W+16:0] scaled_t;
 
-  assign spread = (PROFILE_BIN_W + 1)'(signed'(latest_q)) - (PROFILE_BIN_W + 1)'(signed'(earliest_q));
-  assign spread_scaled = ((PROFILE_BIN_W + 17)'(spread) * (PROFILE_BIN_W + 17)'(bin_width) + (PROFILE_BIN_W + 17)'(128)) >> 8;
+  logic    [PROFILE_BIN_W:0] spread;
+  scaled_t                   spread_scaled;
+
+  assign spread = (PROFILE_BIN_W + 1)'(signed'(latest_q))
+                - (PROFILE_BIN_W + 1)'(signed'(earliest_q));
+  assign spread_scaled = (scaled_t'(spread) * scaled_t'(bin_width) + scaled_t'(128)) >> 8;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -473,10 +485,10 @@ module cpd_meas_echo
         profile_ready <= 1'b1;
       end
       if (finish) begin
-        main_bin     <= main_bin_q;
-        main_level   <= main_decibel_q;
-        updates      <= updates + 4'd1;
-        delay_spread <= (spread_scaled > (PROFILE_BIN_W + 17)'(4095)) ? 12'd4095 : 12'(spread_scaled);
+        main_bin <= main_bin_q;
+        main_level <= main_decibel_q;
+        updates <= updates + 4'd1;
+        delay_spread <= (spread_scaled > scaled_t'(4095)) ? 12'd4095 : 12'(spread_scaled);
         for (int k = 0; k < PEAKS; k++) begin
           echo[k] <= '{
               delay: top_q[k].valid ? top_q[k].delay : '0,

@@ -8,16 +8,16 @@ module cpd_meas_error
     parameter  int unsigned TAG_W    = 1,
     localparam int unsigned ENERGY_W = 25
 ) (
-    input  logic                clk,
-    input  logic                rst_n,
-    input  logic         [ 2:0] order,      // h, 2 to 6: 4^h-QAM
-    input  logic                in_valid,
-    input  out_sample_t         in_i,
-    input  out_sample_t         in_q,
-    input  logic         [TAG_W-1:0] in_tag,
-    output logic                out_valid,
-    output logic [ENERGY_W-1:0] out_energy,
-    output logic         [TAG_W-1:0] out_tag
+    input  logic                       clk,
+    input  logic                       rst_n,
+    input  logic        [         2:0] order,       // h, 2 to 6: 4^h-QAM
+    input  logic                       in_valid,
+    input  out_sample_t                in_i,
+    input  out_sample_t                in_q,
+    input  logic        [   TAG_W-1:0] in_tag,
+    output logic                       out_valid,
+    output logic        [ENERGY_W-1:0] out_energy,
+    output logic        [   TAG_W-1:0] out_tag
 );
 
   localparam int unsigned STAGES = 6;
@@ -38,10 +38,10 @@ module cpd_meas_error
   // ---------------------------------------------------------------------------
   // Constellation constants
   // ---------------------------------------------------------------------------
-  logic [RECIP_W-1:0] reciprocal;
-  logic [POINT_W-1:0] point;
-  level_t             level_low;
-  level_t             level_high;
+  logic   [RECIP_W-1:0] reciprocal;
+  logic   [POINT_W-1:0] point;
+  level_t               level_low;
+  level_t               level_high;
 
   always_comb begin
     unique case (order)
@@ -75,7 +75,7 @@ module cpd_meas_error
   // Side information
   // ---------------------------------------------------------------------------
   logic [STAGES-1:0] valid_q;
-  logic [ TAG_W-1:0] tag_q  [STAGES];
+  logic [TAG_W-1:0] tag_q[STAGES];
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin

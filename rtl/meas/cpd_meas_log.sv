@@ -61,12 +61,12 @@ module cpd_meas_log #(
   // ---------------------------------------------------------------------------
   // Stage 2: eight bits below the leading one
   // ---------------------------------------------------------------------------
-  logic             valid_2_q;
-  logic             zero_2_q;
-  logic [MSB_W-1:0] msb_2_q;
+  logic              valid_2_q;
+  logic              zero_2_q;
+  logic [ MSB_W-1:0] msb_2_q;
   logic [FRAC_W-1:0] fraction_2_q;
-  logic [TAG_W-1:0] tag_2_q;
-  logic [PAD_W-1:0] padded;
+  logic [ TAG_W-1:0] tag_2_q;
+  logic [ PAD_W-1:0] padded;
   logic [FRAC_W-1:0] fraction;
 
   assign padded   = {value_1_q, {FRAC_W{1'b0}}};

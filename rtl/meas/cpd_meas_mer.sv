@@ -5,35 +5,35 @@
 module cpd_meas_mer
   import cpd_pkg::*;
 (
-    input  logic                clk,
-    input  logic                rst_n,
-    input  logic         [ 6:0] group_size,
-    input  logic         [ 3:0] qam_log2,
-    input  logic         [ 2:0] average_log2,
-    input  logic         [ 7:0] ingress_threshold,
+    input  logic               clk,
+    input  logic               rst_n,
+    input  logic        [ 6:0] group_size,
+    input  logic        [ 3:0] qam_log2,
+    input  logic        [ 2:0] average_log2,
+    input  logic        [ 7:0] ingress_threshold,
     // monitored cells
-    input  logic                cell_take,
-    input  logic                cell_first,
-    input  logic                cell_preamble,
-    input  cell_class_e         cell_class,
-    input  span_t               cell_span,
-    input  out_sample_t         cell_i,
-    input  out_sample_t         cell_q,
+    input  logic               cell_take,
+    input  logic               cell_first,
+    input  logic               cell_preamble,
+    input  cell_class_e        cell_class,
+    input  span_t              cell_span,
+    input  out_sample_t        cell_i,
+    input  out_sample_t        cell_q,
     // window reads, which hold the evaluation for the clock
-    input  logic                mer_read,
-    input  logic                ingress_read,
-    input  logic         [11:0] read_addr,
-    output logic         [31:0] mer_rdata,
-    output logic         [31:0] ingress_rdata,
-    output logic         [11:0] group_count,
-    output logic                ingress_ready,
+    input  logic               mer_read,
+    input  logic               ingress_read,
+    input  logic        [11:0] read_addr,
+    output logic        [31:0] mer_rdata,
+    output logic        [31:0] ingress_rdata,
+    output logic        [11:0] group_count,
+    output logic               ingress_ready,
     // results
-    output logic         [15:0] periods,
-    output logic         [11:0] ingress_count,
-    output logic                mer_event,
-    output logic                ingress_event,
-    output logic                evaluating,
-    output logic                accumulating
+    output logic        [15:0] periods,
+    output logic        [11:0] ingress_count,
+    output logic               mer_event,
+    output logic               ingress_event,
+    output logic               evaluating,
+    output logic               accumulating
 );
 
   localparam int unsigned ACC_WORDS = SPAN_CELLS / 2;
@@ -87,8 +87,8 @@ module cpd_meas_mer
   } pair_t;
 
   typedef struct packed {
-    logic                     flags;  // carrier pass, else group pass
-    carrier_index_t           index;  // group or carrier
+    logic                     flags;       // carrier pass, else group pass
+    carrier_index_t           index;       // group or carrier
     logic [GROUP_COUNT_W-1:0] count;
     logic [31:0]              group_word;
   } ratio_tag_t;
@@ -96,9 +96,9 @@ module cpd_meas_mer
   // ---------------------------------------------------------------------------
   // Settings
   // ---------------------------------------------------------------------------
-  logic [6:0] group_carriers;
-  logic [2:0] order;
-  logic [7:0] period_symbols;
+  logic [ 6:0] group_carriers;
+  logic [ 2:0] order;
+  logic [ 7:0] period_symbols;
   logic [12:0] threshold;
 
   assign group_carriers = (group_size == '0 || group_size > MAX_GROUP) ? MAX_GROUP : group_size;
@@ -109,16 +109,16 @@ module cpd_meas_mer
   // ---------------------------------------------------------------------------
   // Period control
   // ---------------------------------------------------------------------------
-  period_e   period_q;
-  logic [7:0] symbols_q;
-  logic [1:0] skip_q;
-  logic       measured_q;
-  logic       first_symbol_q;
-  logic       last_symbol_q;
-  logic       measured;
-  logic       first_symbol;
-  logic       last_symbol;
-  logic [7:0] symbols_done;
+  period_e       period_q;
+  logic    [7:0] symbols_q;
+  logic    [1:0] skip_q;
+  logic          measured_q;
+  logic          first_symbol_q;
+  logic          last_symbol_q;
+  logic          measured;
+  logic          first_symbol;
+  logic          last_symbol;
+  logic    [7:0] symbols_done;
 
   assign symbols_done = (period_q == PERIOD_WAIT) ? 8'd0 : symbols_q;
 
@@ -199,11 +199,11 @@ module cpd_meas_mer
   // ---------------------------------------------------------------------------
   // Carrier pairs
   // ---------------------------------------------------------------------------
-  logic [ENERGY_W-1:0] even_energy_q;
-  logic                even_data_q;
-  logic                pair_new;
-  logic                pending_q;
-  pair_t               pending_pair_q;
+  logic  [ENERGY_W-1:0] even_energy_q;
+  logic                 even_data_q;
+  logic                 pair_new;
+  logic                 pending_q;
+  pair_t                pending_pair_q;
 
   assign pair_new = error_valid && out_tag.measured && out_tag.span[0];
 
@@ -228,21 +228,21 @@ module cpd_meas_mer
   // ---------------------------------------------------------------------------
   // Read-modify-write, reads in even slots and writes in odd slots
   // ---------------------------------------------------------------------------
-  logic                                     slot_q;
-  logic                                     issue;
-  logic                                     read_valid_q;
-  pair_t                                    read_pair_q;
-  logic                                     add_valid_q;
-  pair_t                                    add_pair_q;
-  logic                     [2*SUM_W-1:0]   add_sum_q;
-  logic                     [2*COUNT_W-1:0] add_count_q;
-  logic                                     write_valid_q;
-  logic                                     write_end_q;
-  logic                     [ACC_ADDR_W-1:0] write_word_q;
-  logic                     [2*SUM_W-1:0]   write_sum_q;
-  logic                     [2*COUNT_W-1:0] write_count_q;
-  logic                     [2*SUM_W-1:0]   acc_sum_rdata;
-  logic                     [2*COUNT_W-1:0] acc_count_rdata;
+  logic                   slot_q;
+  logic                   issue;
+  logic                   read_valid_q;
+  pair_t                  read_pair_q;
+  logic                   add_valid_q;
+  pair_t                  add_pair_q;
+  logic  [   2*SUM_W-1:0] add_sum_q;
+  logic  [ 2*COUNT_W-1:0] add_count_q;
+  logic                   write_valid_q;
+  logic                   write_end_q;
+  logic  [ACC_ADDR_W-1:0] write_word_q;
+  logic  [   2*SUM_W-1:0] write_sum_q;
+  logic  [ 2*COUNT_W-1:0] write_count_q;
+  logic  [   2*SUM_W-1:0] acc_sum_rdata;
+  logic  [ 2*COUNT_W-1:0] acc_count_rdata;
 
   assign issue = pending_q && !slot_q;
 
@@ -295,19 +295,19 @@ module cpd_meas_mer
   // ---------------------------------------------------------------------------
   // Evaluation control
   // ---------------------------------------------------------------------------
-  eval_e          eval_q;
-  logic           go;
-  logic           scan;
-  carrier_index_t carrier_q;
-  logic [6:0]     position_q;
-  carrier_index_t group_q;
-  carrier_index_t groups_next_q;
-  logic [3:0]     drain_q;
-  logic           carrier_last;
-  logic           group_last;
-  logic           eval_read;
-  logic           flag_group_read;
-  logic           finish;
+  eval_e                eval_q;
+  logic                 go;
+  logic                 scan;
+  carrier_index_t       carrier_q;
+  logic           [6:0] position_q;
+  carrier_index_t       group_q;
+  carrier_index_t       groups_next_q;
+  logic           [3:0] drain_q;
+  logic                 carrier_last;
+  logic                 group_last;
+  logic                 eval_read;
+  logic                 flag_group_read;
+  logic                 finish;
 
   assign go = !(mer_read || ingress_read);
   assign scan = (eval_q == EVAL_GROUPS) || (eval_q == EVAL_FLAGS);
@@ -414,32 +414,32 @@ module cpd_meas_mer
   // ---------------------------------------------------------------------------
   // Carrier stages
   // ---------------------------------------------------------------------------
-  logic                     carrier_valid_q;
-  logic                     carrier_flags_q;
-  carrier_index_t           carrier_index_q;
-  carrier_index_t           carrier_group_q;
-  logic                     carrier_start_q;
-  logic                     carrier_end_q;
-  logic                     mer_fresh_q;
-  logic [31:0]              mer_hold_q;
-  logic [31:0]              group_word;
-  logic                     operand_valid_q;
-  logic                     operand_flags_q;
-  carrier_index_t           operand_index_q;
-  carrier_index_t           operand_group_q;
-  logic                     operand_start_q;
-  logic                     operand_end_q;
-  logic [SUM_W-1:0]         operand_sum_q;
-  logic [COUNT_W-1:0]       operand_count_q;
-  logic [31:0]              operand_word_q;
-  logic [GROUP_SUM_W-1:0]   group_sum_q;
-  logic [GROUP_COUNT_W-1:0] group_count_q;
-  logic [GROUP_SUM_W-1:0]   group_sum;
-  logic [GROUP_COUNT_W-1:0] group_cells;
-  logic                     ratio_valid_q;
-  logic [GROUP_COUNT_W-1:0] ratio_count_q;
-  logic [GROUP_SUM_W-1:0]   ratio_sum_q;
-  ratio_tag_t               ratio_tag_q;
+  logic                               carrier_valid_q;
+  logic                               carrier_flags_q;
+  carrier_index_t                     carrier_index_q;
+  carrier_index_t                     carrier_group_q;
+  logic                               carrier_start_q;
+  logic                               carrier_end_q;
+  logic                               mer_fresh_q;
+  logic           [             31:0] mer_hold_q;
+  logic           [             31:0] group_word;
+  logic                               operand_valid_q;
+  logic                               operand_flags_q;
+  carrier_index_t                     operand_index_q;
+  carrier_index_t                     operand_group_q;
+  logic                               operand_start_q;
+  logic                               operand_end_q;
+  logic           [        SUM_W-1:0] operand_sum_q;
+  logic           [      COUNT_W-1:0] operand_count_q;
+  logic           [             31:0] operand_word_q;
+  logic           [  GROUP_SUM_W-1:0] group_sum_q;
+  logic           [GROUP_COUNT_W-1:0] group_count_q;
+  logic           [  GROUP_SUM_W-1:0] group_sum;
+  logic           [GROUP_COUNT_W-1:0] group_cells;
+  logic                               ratio_valid_q;
+  logic           [GROUP_COUNT_W-1:0] ratio_count_q;
+  logic           [  GROUP_SUM_W-1:0] ratio_sum_q;
+  ratio_tag_t                         ratio_tag_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -488,9 +488,8 @@ module cpd_meas_mer
       operand_index_q <= carrier_index_q;
       operand_group_q <= carrier_group_q;
       operand_start_q <= carrier_start_q;
-      operand_end_q   <= carrier_end_q;
-      operand_sum_q   <= carrier_index_q[0] ? acc_sum_rdata[SUM_W+:SUM_W]
-                                            : acc_sum_rdata[0+:SUM_W];
+      operand_end_q <= carrier_end_q;
+      operand_sum_q <= carrier_index_q[0] ? acc_sum_rdata[SUM_W+:SUM_W] : acc_sum_rdata[0+:SUM_W];
       operand_count_q <= carrier_index_q[0] ? acc_count_rdata[COUNT_W+:COUNT_W]
                                             : acc_count_rdata[0+:COUNT_W];
       if (carrier_start_q) begin
@@ -504,11 +503,11 @@ module cpd_meas_mer
 
   always_ff @(posedge clk) begin
     if (go && operand_valid_q) begin
-      group_sum_q   <= group_sum;
+      group_sum_q <= group_sum;
       group_count_q <= group_cells;
       ratio_count_q <= operand_flags_q ? GROUP_COUNT_W'(operand_count_q) : group_cells;
-      ratio_sum_q   <= operand_flags_q ? GROUP_SUM_W'(operand_sum_q) : group_sum;
-      ratio_tag_q   <= '{
+      ratio_sum_q <= operand_flags_q ? GROUP_SUM_W'(operand_sum_q) : group_sum;
+      ratio_tag_q <= '{
           flags: operand_flags_q,
           index: operand_flags_q ? operand_index_q : operand_group_q,
           count: operand_flags_q ? GROUP_COUNT_W'(operand_count_q) : group_cells,
@@ -520,9 +519,9 @@ module cpd_meas_mer
   // ---------------------------------------------------------------------------
   // MER of a group or a carrier
   // ---------------------------------------------------------------------------
-  logic              result_valid;
+  logic               result_valid;
   logic signed [15:0] result_mer;
-  ratio_tag_t        result_tag;
+  ratio_tag_t         result_tag;
 
   cpd_meas_ratio #(
       .COUNT_W(GROUP_COUNT_W),
@@ -545,16 +544,16 @@ module cpd_meas_mer
   // Group words and flags
   // ---------------------------------------------------------------------------
   logic               mer_write;
-  logic [31:0]        mer_word;
+  logic        [31:0] mer_word;
   logic signed [16:0] margin;
   logic               flag;
   logic               flag_write;
-  logic [31:0]        flag_bits_q;
-  logic [31:0]        flag_word;
-  logic [11:0]        flag_count_q;
+  logic        [31:0] flag_bits_q;
+  logic        [31:0] flag_word;
+  logic        [11:0] flag_count_q;
 
   assign mer_write = go && result_valid && !result_tag.flags;
-  assign mer_word  = (result_tag.count == '0) ? '0 : {16'(result_tag.count), result_mer};
+  assign mer_word = (result_tag.count == '0) ? '0 : {16'(result_tag.count), result_mer};
 
   assign margin = 17'(signed'(result_tag.group_word[15:0])) - 17'(result_mer);
   assign flag   = (result_tag.count != '0) && (result_tag.group_word[31:16] != '0)
@@ -580,11 +579,11 @@ module cpd_meas_mer
   // ---------------------------------------------------------------------------
   // Result RAMs, window reads first
   // ---------------------------------------------------------------------------
-  logic                   mer_en;
-  logic                   mer_we;
-  logic [11:0]            mer_addr;
-  logic                   ingress_en;
-  logic [6:0]             ingress_addr;
+  logic        mer_en;
+  logic        mer_we;
+  logic [11:0] mer_addr;
+  logic        ingress_en;
+  logic [ 6:0] ingress_addr;
 
   always_comb begin
     mer_en   = 1'b0;

@@ -7,14 +7,14 @@ module cpd_meas_ratio #(
     parameter int unsigned SUM_W   = 39,
     parameter int unsigned TAG_W   = 1
 ) (
-    input  logic                     clk,
-    input  logic                     rst_n,
-    input  logic                     en,
-    input  logic                     in_valid,
+    input  logic                      clk,
+    input  logic                      rst_n,
+    input  logic                      en,
+    input  logic                      in_valid,
     input  logic        [COUNT_W-1:0] count,
     input  logic        [  SUM_W-1:0] sum,
     input  logic        [  TAG_W-1:0] in_tag,
-    output logic                     out_valid,
+    output logic                      out_valid,
     output logic signed [       15:0] out_mer,
     output logic        [  TAG_W-1:0] out_tag
 );
@@ -93,10 +93,10 @@ module cpd_meas_ratio #(
   always_ff @(posedge clk) begin
     if (en) begin
       count_zero_4_q <= count_zero;
-      sum_zero_4_q   <= sum_zero;
+      sum_zero_4_q <= sum_zero;
       difference_4_q <= DIFF_W'(signed'({1'b0, count_log})) - DIFF_W'(signed'({1'b0, sum_log}))
                       + DIFF_W'(REFERENCE);
-      tag_4_q        <= count_tag;
+      tag_4_q <= count_tag;
     end
   end
 
