@@ -111,11 +111,11 @@ Offset Name                Access Reset        Scope Description
 0x140  EST_STAT            RO     0x0000_0000        Estimator filter class in use
 0x144  MEAS_STAT           RO     0x0000_0000        Delay spread and ingress
 0x148  FMT_STAT            RO     0x0000_0000        Elastic buffer level
-0x14C  MER_STAT            RO     0x0000_0000        MER periods and ingress count
-0x150  ECHO_MAIN           RO     0x0000_0000        Main path of the echo profile
-0x154  ECHO_0              RO     0x0000_0000        Strongest echo
-0x158  ECHO_1              RO     0x0000_0000        Second echo
-0x15C  ECHO_2              RO     0x0000_0000        Third echo
+0x150  MER_STAT            RO     0x0000_0000        MER periods and ingress count
+0x154  ECHO_MAIN           RO     0x0000_0000        Main path of the echo profile
+0x158  ECHO_0              RO     0x0000_0000        Strongest echo
+0x15C  ECHO_1              RO     0x0000_0000        Second echo
+0x160  ECHO_2              RO     0x0000_0000        Third echo
 0x180  COUNT_SYMBOL        WC     0x0000_0000        Data symbols emitted
 0x184  COUNT_PREAMBLE      WC     0x0000_0000        Preambles detected
 0x188  COUNT_OVERRUN       WC     0x0000_0000        FFT overruns

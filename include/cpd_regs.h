@@ -396,7 +396,7 @@
 #define CPD_FMT_STAT_FILL_LO_MASK                0x00010000u
 
 /* MER_STAT */
-#define CPD_MER_STAT_OFFSET                      0x14Cu
+#define CPD_MER_STAT_OFFSET                      0x150u
 #define CPD_MER_STAT_RESET                       0x00000000u
 #define CPD_MER_STAT_PERIODS_SHIFT               0u
 #define CPD_MER_STAT_PERIODS_MASK                0x0000FFFFu
@@ -404,7 +404,7 @@
 #define CPD_MER_STAT_INGRESS_COUNT_MASK          0x0FFF0000u
 
 /* ECHO_MAIN */
-#define CPD_ECHO_MAIN_OFFSET                     0x150u
+#define CPD_ECHO_MAIN_OFFSET                     0x154u
 #define CPD_ECHO_MAIN_RESET                      0x00000000u
 #define CPD_ECHO_MAIN_BIN_SHIFT                  0u
 #define CPD_ECHO_MAIN_BIN_MASK                   0x000003FFu
@@ -414,7 +414,7 @@
 #define CPD_ECHO_MAIN_LEVEL_MASK                 0xFFFF0000u
 
 /* ECHO_0 */
-#define CPD_ECHO_0_OFFSET                        0x154u
+#define CPD_ECHO_0_OFFSET                        0x158u
 #define CPD_ECHO_0_RESET                         0x00000000u
 #define CPD_ECHO_0_DELAY_SHIFT                   0u
 #define CPD_ECHO_0_DELAY_MASK                    0x000003FFu
@@ -424,7 +424,7 @@
 #define CPD_ECHO_0_LEVEL_MASK                    0xFFFF0000u
 
 /* ECHO_1 */
-#define CPD_ECHO_1_OFFSET                        0x158u
+#define CPD_ECHO_1_OFFSET                        0x15Cu
 #define CPD_ECHO_1_RESET                         0x00000000u
 #define CPD_ECHO_1_DELAY_SHIFT                   0u
 #define CPD_ECHO_1_DELAY_MASK                    0x000003FFu
@@ -434,7 +434,7 @@
 #define CPD_ECHO_1_LEVEL_MASK                    0xFFFF0000u
 
 /* ECHO_2 */
-#define CPD_ECHO_2_OFFSET                        0x15Cu
+#define CPD_ECHO_2_OFFSET                        0x160u
 #define CPD_ECHO_2_RESET                         0x00000000u
 #define CPD_ECHO_2_DELAY_SHIFT                   0u
 #define CPD_ECHO_2_DELAY_MASK                    0x000003FFu

@@ -380,10 +380,10 @@ module tb_cpd_regs;
     status_expect['h140] = 32'(est.fclass);
     status_expect['h144] = (32'(meas.ingress_any) << 16) | 32'(meas.delay_spread);
     status_expect['h148] = (32'(fmt.fill_lo) << 16) | 32'(fmt.level);
-    status_expect['h14C] = (32'(meas.ingress_count) << 16) | 32'(meas.mer_periods);
-    status_expect['h150] = {meas.main_level, meas.echo_updates, 2'd0, meas.main_bin};
+    status_expect['h150] = (32'(meas.ingress_count) << 16) | 32'(meas.mer_periods);
+    status_expect['h154] = {meas.main_level, meas.echo_updates, 2'd0, meas.main_bin};
     for (int n = 0; n < 3; n++) begin
-      status_expect['h154+4*n] = {meas.echo[n].level, meas.echo[n].valid, 5'd0, meas.echo[n].delay};
+      status_expect['h158+4*n] = {meas.echo[n].level, meas.echo[n].valid, 5'd0, meas.echo[n].delay};
     end
   endtask
 

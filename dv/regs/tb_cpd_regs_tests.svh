@@ -105,7 +105,7 @@ endtask
 // -----------------------------------------------------------------------------
 task automatic test_errors();
   int unsigned unmapped[] = '{
-    'h018, 'h01C, 'h0A0, 'h0FC, 'h104, 'h108, 'h10C, 'h11C, 'h160, 'h17C, 'h198, 'h1BC, 'h1CC,
+    'h018, 'h01C, 'h0A0, 'h0FC, 'h104, 'h108, 'h10C, 'h11C, 'h16C, 'h17C, 'h198, 'h1BC, 'h1CC,
     'h1FC, 'h200, 'h0FFC, 'h1D50, 'h1FFC, 'h2000, 'h3FFC, 'h9200, 'hA000, 'hFFFC
   };
   int unsigned windows[] = '{'h4000, 'h7FFC, 'h8000, 'h8FFC, 'h9000, 'h91FC};

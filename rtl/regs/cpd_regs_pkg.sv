@@ -84,10 +84,10 @@ package cpd_regs_pkg;
   localparam reg_index_t IDX_EST_STAT = 7'd80;
   localparam reg_index_t IDX_MEAS_STAT = 7'd81;
   localparam reg_index_t IDX_FMT_STAT = 7'd82;
-  localparam reg_index_t IDX_MER_STAT = 7'd83;
-  localparam reg_index_t IDX_ECHO_MAIN = 7'd84;
-  localparam reg_index_t IDX_ECHO_FIRST = 7'd85;  // ECHO_0 to ECHO_2
-  localparam reg_index_t IDX_ECHO_LAST = 7'd87;
+  localparam reg_index_t IDX_MER_STAT = 7'd84;
+  localparam reg_index_t IDX_ECHO_MAIN = 7'd85;
+  localparam reg_index_t IDX_ECHO_FIRST = 7'd86;  // ECHO_0 to ECHO_2
+  localparam reg_index_t IDX_ECHO_LAST = 7'd88;
 
   // counters, one per event index EV_SYMBOL to EV_CLIP
   localparam int unsigned NUM_COUNTERS = 6;
