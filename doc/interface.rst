@@ -319,6 +319,8 @@ Window read and the update of the same word     The read goes first and returns 
                                                 the update.
 Window read and a measurement evaluation        The evaluation holds for one clock. The read is
                                                 answered one clock after its request.
+Window read and a datapath reset that starts    The read is not answered and ends with PSLVERR
+in its request clock                            and PRDATA 0 after 9 wait states.
 =============================================== =================================================
 
 Errors and events

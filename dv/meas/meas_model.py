@@ -175,14 +175,20 @@ class EchoModel:
         self.skip_next = False
         self.sums = None
 
-    def add(self, bins, main):
+    def add(self, bins, main, exponent):
         if self.skip_next:
             self.skip_next = False
             return
         if self.block == 0:
             self.mains = set()
+            self.reference = exponent
         self.mains.add(main)
-        powers = [(i * i + q * q) >> 4 for i, q in bins]
+        delta = exponent - self.reference
+        powers = []
+        for i, q in bins:
+            p = (i * i + q * q) >> 4
+            p = min(2 ** 32 - 1, p << (2 * delta)) if delta >= 0 else p >> (-2 * delta)
+            powers.append(p)
         if self.block == 0:
             self.sums = powers
         else:
@@ -190,7 +196,7 @@ class EchoModel:
         if self.block == self.blocks_per_period - 1:
             profile = [s >> self.avg for s in self.sums]
             self.profiles.append(profile)
-            result = self.evaluate(profile)
+            result = self.evaluate(profile, self.reference)
             result["mains"] = self.mains
             self.results.append(result)
             self.block = 0
@@ -198,12 +204,13 @@ class EchoModel:
         else:
             self.block += 1
 
-    def evaluate(self, p):
+    def evaluate(self, p, exponent):
         m = 0
         for b in range(1024):
             if p[b] > p[m]:
                 m = b
-        main_level = decibel(lg(p[m])) if p[m] else 0
+        main_plain = decibel(lg(p[m])) if p[m] else 0
+        main_level = (main_plain + 602 * exponent) & 0xFFFF if p[m] else 0
         earliest = latest = 0
         peaks = []
         for b in range(1024):
@@ -220,7 +227,7 @@ class EchoModel:
         for k in range(3):
             if k < len(peaks):
                 power, b, d = peaks[k]
-                level = to_u16(decibel(lg(power)) - main_level)
+                level = to_u16(decibel(lg(power)) - main_plain)
                 echoes.append((level << 16) | (1 << 15) | (d & 0x3FF))
             else:
                 echoes.append(0)
@@ -242,6 +249,7 @@ def build_models(lines):
     symbol = None
     block = None
     block_main = 0
+    block_exponent = 0
     bases = []
     problems = []
 
@@ -257,7 +265,7 @@ def build_models(lines):
             if len(block) != 1024:
                 problems.append("block of %d bins" % len(block))
             else:
-                echo_model.add(block, block_main)
+                echo_model.add(block, block_main, block_exponent)
             block = None
 
     for f in lines:
@@ -284,6 +292,9 @@ def build_models(lines):
             finish_block()
             block = []
             block_main = int(f[1])
+            block_exponent = int(f[2])
+        elif tag == "BABORT":
+            block = None
         elif tag == "B":
             block.append((int(f[1]), int(f[2])))
         elif tag == "BEND":

@@ -66,6 +66,8 @@ module tb_cpd_meas;
   int unsigned gap = 20000;
   int unsigned spike = 1;
   int unsigned move = 1;
+  int unsigned abort_percent = 0;
+  int unsigned exponent_spread = 0;
   real         snr_db = 35.0;
   int          dump;
   int unsigned tb_errors = 0;
@@ -96,6 +98,8 @@ module tb_cpd_meas;
     void'($value$plusargs("gap=%d", gap));
     void'($value$plusargs("spike=%d", spike));
     void'($value$plusargs("move=%d", move));
+    void'($value$plusargs("aborts=%d", abort_percent));
+    void'($value$plusargs("exponents=%d", exponent_spread));
     void'($value$plusargs("snr=%f", snr_db));
     cfg_bus.cfg.mer_group         = 7'(group);
     cfg_bus.cfg.mer_qam_log2      = 4'(qam_log2);
@@ -223,11 +227,17 @@ module tb_cpd_meas;
   int unsigned main_bin;
 
   task automatic send_block(int unsigned index);
-    real amplitude;
-    real value_i;
-    real value_q;
-    int  offset;
-    $fdisplay(dump, "BLK %0d", main_bin);
+    real         amplitude;
+    real         value_i;
+    real         value_q;
+    real         scale;
+    int          offset;
+    int unsigned exponent;
+    int unsigned abort_at;
+    exponent = 10 + $urandom_range(exponent_spread);
+    scale    = 2.0 ** (10.0 - real'(exponent));
+    abort_at = ($urandom_range(99) < abort_percent) ? $urandom_range(1023) : 1024;
+    $fdisplay(dump, "BLK %0d %0d", main_bin, exponent);
     for (int unsigned b = 0; b < 1024; b++) begin
       offset    = (int'(b) - int'(main_bin) + 1536) % 1024 - 512;
       amplitude = 30.0;
@@ -238,17 +248,25 @@ module tb_cpd_meas;
       if (offset == 150) amplitude = 4000.0;
       if (offset == 151) amplitude = 3000.0;
       if (offset == 300) amplitude = 900.0;
-      value_i = amplitude * (1.0 + 0.05 * gaussian()) + 20.0 * gaussian();
-      value_q = 20.0 * gaussian() + 0.3 * amplitude * gaussian();
+      value_i = (amplitude * (1.0 + 0.05 * gaussian()) + 20.0 * gaussian()) * scale;
+      value_q = (20.0 * gaussian() + 0.3 * amplitude * gaussian()) * scale;
       if (spike != 0 && index % 5 == 4 && b == 700) begin
         value_i = 131071.0;
         value_q = -131072.0;
       end
-      cir.cir_i <= FFT_W'(clamp18(value_i));
-      cir.cir_q <= FFT_W'(clamp18(value_q));
-      cir.cir_bin <= 10'(b);
-      cir.cir_last <= (b == 1023);
-      cir.cir_valid <= 1'b0;
+      cir.cir_i        <= FFT_W'(clamp18(value_i));
+      cir.cir_q        <= FFT_W'(clamp18(value_q));
+      cir.cir_bin      <= 10'(b);
+      cir.cir_last     <= (b == 1023);
+      cir.cir_exponent <= EXP_W'(exponent);
+      cir.cir_valid    <= 1'b0;
+      if (b == abort_at) begin
+        cir.cir_abort <= 1'b1;
+        @(posedge clk);
+        cir.cir_abort <= 1'b0;
+        $fdisplay(dump, "BABORT");
+        return;
+      end
       do begin
         cir.cir_valid <= ($urandom_range(99) < valid_percent);
         @(posedge clk);
@@ -261,6 +279,7 @@ module tb_cpd_meas;
 
   initial begin
     cir.cir_valid = 1'b0;
+    cir.cir_abort = 1'b0;
     main_bin = $urandom_range(1023);
     wait (rst_n === 1'b1);
     @(posedge clk);
@@ -380,6 +399,7 @@ module tb_cpd_meas;
   end
 
   bit reader_enable = 1'b0;
+  bit reader_busy = 1'b0;
 
   initial begin
     rdwin.req   = 1'b0;
@@ -387,7 +407,9 @@ module tb_cpd_meas;
     rdwin.addr  = '0;
     forever begin
       @(posedge clk);
+      reader_busy = 1'b0;
       if (reader_enable && rst_n === 1'b1) begin
+        reader_busy = 1'b1;
         // The register file leaves at least 4 clocks between window requests
         if (sweep_space.size() != 0) begin
           window_read(sweep_space.pop_front(), sweep_addr.pop_front());
@@ -407,6 +429,7 @@ module tb_cpd_meas;
   // ---------------------------------------------------------------------------
   task automatic reset_unit();
     reader_enable = 1'b0;
+    wait (!reader_busy);
     rst_n <= 1'b0;
     repeat ($urandom_range(1, 6)) @(posedge clk);
     sweep_space.delete();

@@ -15,7 +15,7 @@ module cpd_meas_chk
     input logic mer_evaluating,
     input logic accumulating,
     input logic echo_evaluating,
-    input logic profile_write,
+    input logic echo_accumulating,
     input logic cir_valid,
     input logic cir_ready,
     input logic cir_last,
@@ -62,10 +62,10 @@ module cpd_meas_chk
   assert property (@(posedge clk) disable iff (!rst_n) !(mer_evaluating && accumulating))
   else $error("MER evaluation overlaps the next period");
 
-  // An echo evaluation ends before the next profile is written
+  // An echo evaluation ends before the next period's bins are accumulated
   a_echo_schedule :
-  assert property (@(posedge clk) disable iff (!rst_n) !(echo_evaluating && profile_write))
-  else $error("echo evaluation overlaps the next profile write");
+  assert property (@(posedge clk) disable iff (!rst_n) !(echo_evaluating && echo_accumulating))
+  else $error("echo evaluation overlaps the next period");
 
   // CIR bins in order within a block
   logic [9:0] next_bin_q;

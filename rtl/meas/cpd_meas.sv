@@ -129,7 +129,7 @@ module cpd_meas
   logic       [11:0] delay_spread;
   /* verilator lint_off UNUSEDSIGNAL */
   logic              echo_evaluating;
-  logic              profile_write;
+  logic              echo_accumulating;
   /* verilator lint_on UNUSEDSIGNAL */
 
   cpd_meas_echo u_echo (
@@ -144,6 +144,8 @@ module cpd_meas
       .cir_q        (cir.cir_q),
       .cir_bin      (cir.cir_bin),
       .cir_last     (cir.cir_last),
+      .cir_exponent (cir.cir_exponent),
+      .cir_abort    (cir.cir_abort),
       .profile_read (profile_read),
       .read_addr    (rdwin.addr[9:0]),
       .profile_rdata(profile_rdata),
@@ -154,7 +156,7 @@ module cpd_meas
       .updates      (updates),
       .delay_spread (delay_spread),
       .evaluating   (echo_evaluating),
-      .profile_write(profile_write)
+      .accumulating (echo_accumulating)
   );
 
   // ---------------------------------------------------------------------------

@@ -5,34 +5,40 @@
 module cpd_meas_echo
   import cpd_pkg::*;
 (
-    input  logic               clk,
-    input  logic               rst_n,
-    input  logic        [ 2:0] average_log2,
-    input  logic        [ 7:0] threshold,      // quarter dB
-    input  logic        [15:0] bin_width,      // 1/256 elementary sample
+    input  logic                    clk,
+    input  logic                    rst_n,
+    input  logic        [      2:0] average_log2,
+    input  logic        [      7:0] threshold,      // quarter dB
+    input  logic        [     15:0] bin_width,      // 1/256 elementary sample
     // CIR bins
-    input  logic               cir_valid,
-    output logic               cir_ready,
-    input  fft_sample_t        cir_i,
-    input  fft_sample_t        cir_q,
-    input  logic        [ 9:0] cir_bin,
-    input  logic               cir_last,
+    input  logic                    cir_valid,
+    output logic                    cir_ready,
+    input  fft_sample_t             cir_i,
+    input  fft_sample_t             cir_q,
+    input  logic        [      9:0] cir_bin,
+    input  logic                    cir_last,
+    input  logic        [EXP_W-1:0] cir_exponent,
+    input  logic                    cir_abort,
     // window reads, which hold the unit for the clock
-    input  logic               profile_read,
-    input  logic        [ 9:0] read_addr,
-    output logic        [31:0] profile_rdata,
-    output logic               profile_ready,
+    input  logic                    profile_read,
+    input  logic        [      9:0] read_addr,
+    output logic        [     31:0] profile_rdata,
+    output logic                    profile_ready,
     // results
-    output logic        [ 9:0] main_bin,
-    output logic        [15:0] main_level,
-    output echo_peak_t  [ 2:0] echo,
-    output logic        [ 3:0] updates,
-    output logic        [11:0] delay_spread,
-    output logic               evaluating,
-    output logic               profile_write
+    output logic        [      9:0] main_bin,
+    output logic        [     15:0] main_level,
+    output echo_peak_t  [      2:0] echo,
+    output logic        [      3:0] updates,
+    output logic        [     11:0] delay_spread,
+    output logic                    evaluating,
+    output logic                    accumulating
 );
 
   localparam int unsigned BINS = 1024;
+  localparam int unsigned SUM_ADDR_W = 11;  // two banks of 1024 sums
+  localparam int unsigned DELTA_W = 6;
+  localparam int unsigned WIDE_W = 80;
+  localparam int unsigned EXPONENT_DB = 602;  // dB(512), the level of one exponent step
   localparam int unsigned PROFILE_BIN_W = 10;
   localparam int unsigned POWER_W = 32;
   localparam int unsigned SQUARE_W = 2 * FFT_W;
@@ -73,19 +79,22 @@ module cpd_meas_echo
   // ---------------------------------------------------------------------------
   // Block control
   // ---------------------------------------------------------------------------
-  logic       go;
-  logic       slot_q;
-  logic       take;
-  logic       in_block_q;
-  logic [6:0] block_q;
-  logic       skip_next_q;
-  logic       block_skip_q;
-  logic       block_first_q;
-  logic       block_last_q;
-  logic       block_skip;
-  logic       block_first;
-  logic       block_last;
-  logic [6:0] period_blocks;
+  logic             go;
+  logic             slot_q;
+  logic             take;
+  logic             in_block_q;
+  logic [      6:0] block_q;
+  logic             skip_next_q;
+  logic             bank_q;
+  logic [EXP_W-1:0] reference_q;
+  logic             block_skip_q;
+  logic             block_first_q;
+  logic             block_last_q;
+  logic             block_skip;
+  logic             block_first;
+  logic             block_last;
+  logic [EXP_W-1:0] reference;
+  logic [      6:0] period_blocks;
 
   assign go            = !profile_read;
   assign cir_ready     = rst_n && go && !slot_q;
@@ -103,30 +112,47 @@ module cpd_meas_echo
     end
   end
 
+  // The first block of a period sets the exponent that the other blocks are aligned to
+  assign reference = (block_first && !in_block_q) ? cir_exponent : reference_q;
+
+  // An abandoned stream ends its block without counting it. Its pulse can fall in a clock
+  // held by a window read, so it is taken in every clock.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       slot_q        <= 1'b0;
       in_block_q    <= 1'b0;
       block_q       <= '0;
       skip_next_q   <= 1'b0;
+      bank_q        <= 1'b0;
+      reference_q   <= '0;
       block_skip_q  <= 1'b0;
       block_first_q <= 1'b0;
       block_last_q  <= 1'b0;
-    end else if (go) begin
-      slot_q <= !slot_q;
-      if (take) begin
+    end else begin
+      if (go) begin
+        slot_q <= !slot_q;
+      end
+      if (cir_abort) begin
+        in_block_q <= 1'b0;
+      end else if (take) begin
         in_block_q    <= !cir_last;
         block_skip_q  <= block_skip;
         block_first_q <= block_first;
         block_last_q  <= block_last;
+        if (!block_skip) begin
+          reference_q <= reference;
+        end
         if (cir_last) begin
           if (block_skip) begin
             skip_next_q <= 1'b0;
-          end else if (block_last) begin
-            block_q     <= '0;
-            skip_next_q <= 1'b1;
           end else begin
-            block_q <= block_q + 7'd1;
+            bank_q <= !bank_q;
+            if (block_last) begin
+              block_q     <= '0;
+              skip_next_q <= 1'b1;
+            end else begin
+              block_q <= block_q + 7'd1;
+            end
           end
         end
       end
@@ -136,106 +162,186 @@ module cpd_meas_echo
   // ---------------------------------------------------------------------------
   // Accumulation, reads in even slots and writes in odd slots
   // ---------------------------------------------------------------------------
+  typedef logic signed [DELTA_W-1:0] delta_t;
+
   logic                       accept_valid_q;
   bin_index_t                 accept_bin_q;
   fft_sample_t                accept_i_q;
   fft_sample_t                accept_q_q;
+  delta_t                     accept_delta_q;
   logic                       accept_first_q;
   logic                       accept_last_q;
   logic                       accept_end_q;
+  logic                       accept_bank_q;
   logic                       square_valid_q;
   bin_index_t                 square_bin_q;
   logic        [SQUARE_W-1:0] square_i_q;
   logic        [SQUARE_W-1:0] square_q_q;
   logic        [   SUM_W-1:0] square_sum_q;
+  delta_t                     square_delta_q;
   logic                       square_first_q;
   logic                       square_last_q;
   logic                       square_end_q;
-  logic                       power_valid_q;
-  bin_index_t                 power_bin_q;
-  power_t                     power_q;
-  logic        [   SUM_W-1:0] power_sum_q;
-  logic                       power_first_q;
-  logic                       power_last_q;
-  logic                       power_end_q;
+  logic                       square_bank_q;
+  logic                       raw_valid_q;
+  bin_index_t                 raw_bin_q;
+  power_t                     raw_q;
+  logic        [   SUM_W-1:0] raw_sum_q;
+  delta_t                     raw_delta_q;
+  logic                       raw_first_q;
+  logic                       raw_last_q;
+  logic                       raw_end_q;
+  logic                       raw_bank_q;
+  logic                       aligned_valid_q;
+  bin_index_t                 aligned_bin_q;
+  power_t                     aligned_q;
+  logic        [   SUM_W-1:0] aligned_sum_q;
+  logic                       aligned_first_q;
+  logic                       aligned_last_q;
+  logic                       aligned_end_q;
+  logic                       aligned_bank_q;
+  logic                       write_valid_q;
+  bin_index_t                 write_bin_q;
+  logic        [   SUM_W-1:0] write_sum_q;
+  power_t                     write_average_q;
+  logic                       write_last_q;
+  logic                       write_end_q;
+  logic                       write_bank_q;
+  logic        [   SUM_W-1:0] sum_rdata;
+  logic        [  WIDE_W-1:0] raised;
+  power_t                     aligned;
   logic        [   SUM_W-1:0] bin_sum;
-  logic                       result_valid_q;
-  bin_index_t                 result_bin_q;
-  power_t                     result_q;
-  logic                       result_end_q;
-  logic        [   SUM_W-1:0] acc_rdata;
-  power_t                     averaged;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      accept_valid_q <= 1'b0;
-      square_valid_q <= 1'b0;
-      power_valid_q  <= 1'b0;
-      result_valid_q <= 1'b0;
+      accept_valid_q  <= 1'b0;
+      square_valid_q  <= 1'b0;
+      raw_valid_q     <= 1'b0;
+      aligned_valid_q <= 1'b0;
+      write_valid_q   <= 1'b0;
     end else if (go) begin
-      accept_valid_q <= take && !block_skip;
-      square_valid_q <= accept_valid_q;
-      power_valid_q  <= square_valid_q;
-      result_valid_q <= power_valid_q && power_last_q;
+      accept_valid_q  <= take && !block_skip;
+      square_valid_q  <= accept_valid_q;
+      raw_valid_q     <= square_valid_q;
+      aligned_valid_q <= raw_valid_q;
+      write_valid_q   <= aligned_valid_q;
     end
   end
 
   always_ff @(posedge clk) begin
     if (go) begin
-      accept_bin_q   <= cir_bin;
-      accept_i_q     <= cir_i;
-      accept_q_q     <= cir_q;
-      accept_first_q <= block_first;
-      accept_last_q  <= block_last;
-      accept_end_q   <= block_last && cir_last;
+      accept_bin_q    <= cir_bin;
+      accept_i_q      <= cir_i;
+      accept_q_q      <= cir_q;
+      accept_delta_q  <= delta_t'(cir_exponent) - delta_t'(reference);
+      accept_first_q  <= block_first;
+      accept_last_q   <= block_last;
+      accept_end_q    <= block_last && cir_last;
+      accept_bank_q   <= !bank_q;
 
-      square_bin_q   <= accept_bin_q;
-      square_i_q     <= SQUARE_W'(wide_t'(accept_i_q) * wide_t'(accept_i_q));
-      square_q_q     <= SQUARE_W'(wide_t'(accept_q_q) * wide_t'(accept_q_q));
-      square_sum_q   <= acc_rdata;
-      square_first_q <= accept_first_q;
-      square_last_q  <= accept_last_q;
-      square_end_q   <= accept_end_q;
+      square_bin_q    <= accept_bin_q;
+      square_i_q      <= SQUARE_W'(wide_t'(accept_i_q) * wide_t'(accept_i_q));
+      square_q_q      <= SQUARE_W'(wide_t'(accept_q_q) * wide_t'(accept_q_q));
+      square_sum_q    <= sum_rdata;
+      square_delta_q  <= accept_delta_q;
+      square_first_q  <= accept_first_q;
+      square_last_q   <= accept_last_q;
+      square_end_q    <= accept_end_q;
+      square_bank_q   <= accept_bank_q;
 
-      power_bin_q    <= square_bin_q;
-      power_q        <= POWER_W'((SQUARE_W + 1)'(square_i_q) + (SQUARE_W + 1)'(square_q_q) >> 4);
-      power_sum_q    <= square_sum_q;
-      power_first_q  <= square_first_q;
-      power_last_q   <= square_last_q;
-      power_end_q    <= square_end_q;
+      raw_bin_q       <= square_bin_q;
+      raw_q           <= POWER_W'((SQUARE_W + 1)'(square_i_q) + (SQUARE_W + 1)'(square_q_q) >> 4);
+      raw_sum_q       <= square_sum_q;
+      raw_delta_q     <= square_delta_q;
+      raw_first_q     <= square_first_q;
+      raw_last_q      <= square_last_q;
+      raw_end_q       <= square_end_q;
+      raw_bank_q      <= square_bank_q;
 
-      result_bin_q   <= power_bin_q;
-      result_q       <= averaged;
-      result_end_q   <= power_end_q;
+      aligned_bin_q   <= raw_bin_q;
+      aligned_q       <= aligned;
+      aligned_sum_q   <= raw_sum_q;
+      aligned_first_q <= raw_first_q;
+      aligned_last_q  <= raw_last_q;
+      aligned_end_q   <= raw_end_q;
+      aligned_bank_q  <= raw_bank_q;
+
+      write_bin_q     <= aligned_bin_q;
+      write_sum_q     <= bin_sum;
+      write_average_q <= POWER_W'(bin_sum >> average_log2);
+      write_last_q    <= aligned_last_q;
+      write_end_q     <= aligned_end_q;
+      write_bank_q    <= aligned_bank_q;
     end
   end
 
-  assign bin_sum  = (power_first_q ? '0 : power_sum_q) + SUM_W'(power_q);
-  assign averaged = POWER_W'(bin_sum >> average_log2);
+  // Power at the period's exponent, 4^delta, saturated
+  assign raised = WIDE_W'(raw_q) << (2 * raw_delta_q);
+  always_comb begin
+    if (raw_delta_q < 0) begin
+      aligned = raw_q >> (-2 * raw_delta_q);
+    end else if (raised[WIDE_W-1:POWER_W] != '0) begin
+      aligned = '1;
+    end else begin
+      aligned = raised[POWER_W-1:0];
+    end
+  end
+
+  assign bin_sum = (aligned_first_q ? '0 : aligned_sum_q) + SUM_W'(aligned_q);
+
+  // ---------------------------------------------------------------------------
+  // Sum RAM, one bank read and the other written
+  // ---------------------------------------------------------------------------
+  logic                  sum_en;
+  logic                  sum_we;
+  logic [SUM_ADDR_W-1:0] sum_addr;
+  logic                  scan_read;
+  logic                  scan_bank_q;
+  logic [   ENTRY_W-1:0] entry_q;
+
+  always_comb begin
+    sum_en   = 1'b0;
+    sum_we   = 1'b0;
+    sum_addr = '0;
+    if (go && write_valid_q) begin
+      sum_en   = 1'b1;
+      sum_we   = 1'b1;
+      sum_addr = {write_bank_q, write_bin_q};
+    end else if (take && !block_skip && !block_first) begin
+      sum_en   = 1'b1;
+      sum_addr = {bank_q, cir_bin};
+    end else if (scan_read) begin
+      sum_en   = 1'b1;
+      sum_addr = {scan_bank_q, PROFILE_BIN_W'(entry_q - 1'b1)};
+    end
+  end
 
   cpd_ram_sp #(
-      .DEPTH(BINS),
+      .DEPTH(2 * BINS),
       .WIDTH(SUM_W)
   ) u_sum_ram (
       .clk  (clk),
-      .en   (go && (power_valid_q || (take && !block_skip))),
-      .we   (power_valid_q),
-      .addr (power_valid_q ? power_bin_q : cir_bin),
-      .wdata(bin_sum),
-      .rdata(acc_rdata)
+      .en   (sum_en),
+      .we   (sum_we),
+      .addr (sum_addr),
+      .wdata(write_sum_q),
+      .rdata(sum_rdata)
   );
 
+  assign accumulating = accept_valid_q || square_valid_q || raw_valid_q || aligned_valid_q
+                      || write_valid_q;
+
   // ---------------------------------------------------------------------------
-  // Main path
+  // Main path of the last block
   // ---------------------------------------------------------------------------
   power_t     main_power_q;
   bin_index_t main_bin_q;
 
   always_ff @(posedge clk) begin
-    if (go && result_valid_q) begin
-      if (result_bin_q == '0 || result_q > main_power_q) begin
-        main_power_q <= result_q;
-        main_bin_q   <= result_bin_q;
+    if (go && write_valid_q && write_last_q) begin
+      if (write_bin_q == '0 || write_average_q > main_power_q) begin
+        main_power_q <= write_average_q;
+        main_bin_q   <= write_bin_q;
       end
     end
   end
@@ -243,19 +349,17 @@ module cpd_meas_echo
   // ---------------------------------------------------------------------------
   // Evaluation scan
   // ---------------------------------------------------------------------------
-  logic                     scanning_q;
-  logic       [ENTRY_W-1:0] entry_q;
-  logic                     scan_read;
-  logic                     fresh_q;
-  power_t                   hold_q;
-  logic                     value_valid_q;
-  entry_tag_t               value_tag_q;
-  power_t                   read_power;
-  logic       [        3:0] finish_q;
-  logic                     finishing_q;
-  logic                     finish;
+  logic                   scanning_q;
+  logic                   value_valid_q;
+  entry_tag_t             value_tag_q;
+  logic       [      3:0] finish_q;
+  logic                   finishing_q;
+  logic                   finish;
+  logic       [EXP_W-1:0] main_exponent_q;
+  logic                   scan_start;
 
-  assign scan_read = go && scanning_q && (entry_q != '0) && (entry_q != ENTRY_W'(LAST_ENTRY));
+  assign scan_start = go && write_valid_q && write_end_q;
+  assign scan_read  = go && scanning_q && (entry_q != '0) && (entry_q != ENTRY_W'(LAST_ENTRY));
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -263,10 +367,12 @@ module cpd_meas_echo
       entry_q     <= '0;
       finishing_q <= 1'b0;
       finish_q    <= '0;
+      scan_bank_q <= 1'b0;
     end else begin
-      if (go && result_valid_q && result_end_q) begin
-        scanning_q <= 1'b1;
-        entry_q    <= '0;
+      if (scan_start) begin
+        scanning_q  <= 1'b1;
+        entry_q     <= '0;
+        scan_bank_q <= write_bank_q;
       end else if (go && scanning_q) begin
         entry_q <= entry_q + 1'b1;
         if (entry_q == ENTRY_W'(LAST_ENTRY)) begin
@@ -283,29 +389,23 @@ module cpd_meas_echo
     end
   end
 
-  assign finish = go && finishing_q && (finish_q == 4'd1);
+  always_ff @(posedge clk) begin
+    if (scan_start) begin
+      main_exponent_q <= reference_q;
+    end
+  end
+
+  assign finish     = go && finishing_q && (finish_q == 4'd1);
   assign evaluating = scanning_q || finishing_q;
-
-  // A window read can replace the profile read data before the value stage runs
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      fresh_q <= 1'b0;
-    end else begin
-      fresh_q <= scan_read;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (fresh_q) begin
-      hold_q <= profile_rdata;
-    end
-  end
-
-  assign read_power = fresh_q ? profile_rdata : hold_q;
 
   logic       entry_valid_q;
   entry_e     entry_kind_q;
   bin_index_t entry_bin_q;
+  power_t     scan_power;
+  logic       profile_write;
+
+  // The sum RAM is not read by anything else during the scan, so its read data holds
+  assign scan_power = POWER_W'(sum_rdata >> average_log2);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -319,26 +419,25 @@ module cpd_meas_echo
 
   always_ff @(posedge clk) begin
     if (go) begin
-      entry_kind_q <= (entry_q == '0) ? ENTRY_MAIN :
-                      (entry_q == ENTRY_W'(LAST_ENTRY)) ? ENTRY_FLUSH : ENTRY_BIN;
+      if (entry_q == '0) begin
+        entry_kind_q <= ENTRY_MAIN;
+      end else if (entry_q == ENTRY_W'(LAST_ENTRY)) begin
+        entry_kind_q <= ENTRY_FLUSH;
+      end else begin
+        entry_kind_q <= ENTRY_BIN;
+      end
       entry_bin_q <= PROFILE_BIN_W'(entry_q - 1'b1);
-      value_tag_q <= '{
-          kind: entry_kind_q,
-          bin: entry_bin_q,
-          power:
-          (
-          entry_kind_q == ENTRY_MAIN
-          ) ?
-          main_power_q
-          : (
-          entry_kind_q == ENTRY_FLUSH
-          ) ?
-          '0
-          :
-          read_power
-      };
+      value_tag_q.kind <= entry_kind_q;
+      value_tag_q.bin <= entry_bin_q;
+      unique case (entry_kind_q)
+        ENTRY_MAIN: value_tag_q.power <= main_power_q;
+        ENTRY_BIN:  value_tag_q.power <= scan_power;
+        default:    value_tag_q.power <= '0;
+      endcase
     end
   end
+
+  assign profile_write = go && entry_valid_q && (entry_kind_q == ENTRY_BIN);
 
   // ---------------------------------------------------------------------------
   // Levels
@@ -481,12 +580,11 @@ module cpd_meas_echo
       delay_spread  <= '0;
       profile_ready <= 1'b0;
     end else begin
-      if (go && result_valid_q && result_end_q) begin
-        profile_ready <= 1'b1;
-      end
       if (finish) begin
+        profile_ready <= 1'b1;
         main_bin <= main_bin_q;
-        main_level <= main_decibel_q;
+        main_level <= (main_decibel_q == '0) ? '0
+                    : main_decibel_q + 16'(main_exponent_q) * 16'(EXPONENT_DB);
         updates <= updates + 4'd1;
         delay_spread <= (spread_scaled > scaled_t'(4095)) ? 12'd4095 : 12'(spread_scaled);
         for (int k = 0; k < PEAKS; k++) begin
@@ -503,38 +601,16 @@ module cpd_meas_echo
   // ---------------------------------------------------------------------------
   // Profile RAM, window reads first
   // ---------------------------------------------------------------------------
-  logic       profile_en;
-  logic       profile_we;
-  bin_index_t profile_addr;
-
-  assign profile_write = go && result_valid_q;
-
-  always_comb begin
-    profile_en   = 1'b0;
-    profile_we   = 1'b0;
-    profile_addr = '0;
-    if (profile_read) begin
-      profile_en   = 1'b1;
-      profile_addr = read_addr;
-    end else if (profile_write) begin
-      profile_en   = 1'b1;
-      profile_we   = 1'b1;
-      profile_addr = result_bin_q;
-    end else if (scan_read) begin
-      profile_en   = 1'b1;
-      profile_addr = PROFILE_BIN_W'(entry_q - 1'b1);
-    end
-  end
 
   cpd_ram_sp #(
       .DEPTH(BINS),
       .WIDTH(POWER_W)
   ) u_profile_ram (
       .clk  (clk),
-      .en   (profile_en),
-      .we   (profile_we),
-      .addr (profile_addr),
-      .wdata(result_q),
+      .en   (profile_read || profile_write),
+      .we   (!profile_read),
+      .addr (profile_read ? read_addr : entry_bin_q),
+      .wdata(scan_power),
       .rdata(profile_rdata)
   );
 

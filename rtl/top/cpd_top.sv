@@ -193,6 +193,8 @@ module cpd_top
   assign cir.cir_q     = '0;
   assign cir.cir_bin   = '0;
   assign cir.cir_last  = 1'b0;
+  assign cir.cir_exponent = '0;
+  assign cir.cir_abort = 1'b0;
   assign cir.grid_valid = 1'b0;
   assign cir.grid_i     = '0;
   assign cir.grid_q     = '0;
