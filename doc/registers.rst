@@ -94,7 +94,7 @@ Offset Name                Access Reset        Scope Description
 0x090  TIMEOUT_B           RW     0x0000_000C  D     Estimator fill timeout
 0x094  MER_CTRL            RW     0x0000_0C30  S     MER group size and QAM order
 0x098  MEAS_CTRL           RW     0x0050_2824  S     Measurement averaging and thresholds
-0x09C  ECHO_CTRL           RW     0x0000_0055  S     CIR bin width
+0x09C  ECHO_CTRL           RW     0x0000_0015  S     CIR bin width
 0x100  STATUS              RO,    see below          Block status and sticky errors
                            W1C
 0x110  FE_DC_STAT          RO     0x0000_0000        DC estimate
@@ -210,7 +210,8 @@ MEAS_CTRL      15:8    ING_THRESH     RW     S     Ingress threshold in quarter 
 MEAS_CTRL      23:16   ECHO_THRESH    RW     S     Delay-spread threshold in quarter dB
                                                    below the main path, reset 80
 ECHO_CTRL      15:0    BIN_WIDTH      RW     S     CIR bin width in 1/256 elementary sample,
-                                                   reset 85
+                                                   1024/P for a grid of spacing P, reset 21
+                                                   (P = 48)
 ============== ======= ============== ====== ===== =========================================
 
 WINDOW_START must lie within 96 to 1,045,072 (2^20 - 3504), so that every carrier of the

@@ -262,7 +262,7 @@
 
 /* ECHO_CTRL */
 #define CPD_ECHO_CTRL_OFFSET                     0x09Cu
-#define CPD_ECHO_CTRL_RESET                      0x00000055u
+#define CPD_ECHO_CTRL_RESET                      0x00000015u
 #define CPD_ECHO_CTRL_BIN_WIDTH_SHIFT            0u
 #define CPD_ECHO_CTRL_BIN_WIDTH_MASK             0x0000FFFFu
 

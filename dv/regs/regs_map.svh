@@ -60,7 +60,7 @@ reg_entry_t reg_map [NumRegs] = '{
   '{"TIMEOUT_B",        'h090, ACC_RW,  32'h0000_000C, 32'h0000_00FF, 1'b0},
   '{"MER_CTRL",         'h094, ACC_RW,  32'h0000_0C30, 32'h0000_0F7F, 1'b1},
   '{"MEAS_CTRL",        'h098, ACC_RW,  32'h0050_2824, 32'h00FF_FF77, 1'b1},
-  '{"ECHO_CTRL",        'h09C, ACC_RW,  32'h0000_0055, 32'h0000_FFFF, 1'b1},
+  '{"ECHO_CTRL",        'h09C, ACC_RW,  32'h0000_0015, 32'h0000_FFFF, 1'b1},
   '{"STATUS",           'h100, ACC_ST,  32'h0000_0280, 32'h0003_0000, 1'b0},
   '{"FE_DC_STAT",       'h110, ACC_RO,  32'h0000_0000, 32'h0000_0000, 1'b0},
   '{"FE_IQ_STAT",       'h114, ACC_RO,  32'h0000_0000, 32'h0000_0000, 1'b0},

@@ -313,7 +313,7 @@ package cpd_regs_pkg;
       IDX_TIMEOUT_B:   return 32'h0000_000C;
       IDX_MER_CTRL:    return 32'h0000_0C30;
       IDX_MEAS_CTRL:   return 32'h0050_2824;
-      IDX_ECHO_CTRL:   return 32'h0000_0055;
+      IDX_ECHO_CTRL:   return 32'h0000_0015;
       default:         return 32'h0000_0000;
     endcase
   endfunction
