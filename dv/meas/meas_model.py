@@ -459,6 +459,7 @@ def main(path, ingress=None, echo=False, resets=None):
         if reset_count != resets or any(n != 3 for n in first_reads):
             fail("%d resets with first reads %s, expected %d" % (reset_count, first_reads, resets))
 
+    print("FIGURE meas_echo_streams_abandoned %d" % sum(1 for f in lines if f[0] == "BABORT"))
     print("FIGURE meas_mer_periods %d" % len(mer_model.periods))
     print("FIGURE meas_mer_words_against_float %d" % float_checked)
     print("FIGURE meas_mer_worst_error_db_48_cells %.4f" % float_worst[48])

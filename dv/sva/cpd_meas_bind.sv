@@ -17,6 +17,7 @@ bind cpd_meas cpd_meas_chk u_meas_chk (
     .cir_valid        (cir.cir_valid),
     .cir_ready        (cir.cir_ready),
     .cir_last         (cir.cir_last),
+    .cir_abort        (cir.cir_abort),
     .cir_bin          (cir.cir_bin),
     .mer_event        (mer_event),
     .ingress_event    (ingress_event)

@@ -19,6 +19,7 @@ module cpd_meas_chk
     input logic cir_valid,
     input logic cir_ready,
     input logic cir_last,
+    input logic cir_abort,
     input logic [9:0] cir_bin,
     input logic mer_event,
     input logic ingress_event
@@ -72,6 +73,8 @@ module cpd_meas_chk
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
+      next_bin_q <= '0;
+    end else if (cir_abort) begin
       next_bin_q <= '0;
     end else if (cir_valid && cir_ready) begin
       next_bin_q <= cir_last ? '0 : cir_bin + 1'b1;
