@@ -67,6 +67,7 @@ module tb_cpd_meas;
   int unsigned spike = 1;
   int unsigned move = 1;
   int unsigned abort_percent = 0;
+  int unsigned tone = 0;
   int unsigned exponent_spread = 0;
   real         snr_db = 35.0;
   int          dump;
@@ -99,6 +100,7 @@ module tb_cpd_meas;
     void'($value$plusargs("spike=%d", spike));
     void'($value$plusargs("move=%d", move));
     void'($value$plusargs("aborts=%d", abort_percent));
+    void'($value$plusargs("tone=%d", tone));
     void'($value$plusargs("exponents=%d", exponent_spread));
     void'($value$plusargs("snr=%f", snr_db));
     cfg_bus.cfg.mer_group         = 7'(group);
@@ -172,13 +174,21 @@ module tb_cpd_meas;
     for (int unsigned span = 0; span < SPAN_CELLS; span++) begin
       cls   = class_of(span, symbol);
       sigma = 2048.0 / $sqrt(2.0 * 10.0 ** (snr_db / 10.0));
-      if (is_ingress(span)) begin
+      if (is_ingress(span) && tone == 0) begin
         sigma = sigma * 10.0 ** (real'(ingress_db) / 20.0);
       end
       value_i = real'(2 * ($signed($urandom_range(2 * half - 1)) - half) + 1) * spacing +
           sigma * gaussian();
       value_q = real'(2 * ($signed($urandom_range(2 * half - 1)) - half) + 1) * spacing +
           sigma * gaussian();
+
+      // A tone turns its phase from symbol to symbol
+      if (is_ingress(span) && tone != 0) begin
+        value_i = value_i + sigma * $sqrt(2.0) * 10.0 ** (real'(ingress_db) / 20.0) *
+            $cos(0.7 * real'(symbol) + real'(span));
+        value_q = value_q + sigma * $sqrt(2.0) * 10.0 ** (real'(ingress_db) / 20.0) *
+            $sin(0.7 * real'(symbol) + real'(span));
+      end
       if ($urandom_range(999) < outlier_permille) begin
         value_i = ($urandom_range(1) == 0) ? 40000.0 : -40000.0;
       end
