@@ -18,6 +18,8 @@ dv/sva/cpd_eq_chk.sv
 dv/sva/cpd_eq_bind.sv
 dv/sva/cpd_fmt_chk.sv
 dv/sva/cpd_fmt_bind.sv
+dv/sva/cpd_meas_chk.sv
+dv/sva/cpd_meas_bind.sv
 dv/sva/cpd_axis_chk.sv
 dv/sva/cpd_top_bind.sv
 dv/tb/cpd_tb_env.c
