@@ -294,6 +294,261 @@ after the datapath reset ends, and the useful part of symbol n starts at element
 ``MAN_TIMING`` + n·(4096 + Ng). The first data symbol gets l = ``MAN_LMOD``. Each further data
 symbol increments l, and l restarts at 0 after a preamble.
 
+Automatic acquisition
+---------------------
+
+In automatic mode (``CTRL.MANUAL`` = 0) the sequencer walks the states of the register
+section `Sequencer`_ from AGC to LOCKED. The front end, time synchronizer, acquisition unit
+and tracking loops measure, and the sequencer decides when each result is applied and
+which symbols reach the output. Every decision is taken at a point defined in samples, so
+the sample-level model reproduces the walk, the corrections and the released symbols bit
+for bit. Clock latencies are only bounded (section `Latency bounds`_).
+
+Action points
+~~~~~~~~~~~~~
+
+Elementary samples are numbered n = 0, 1, ... from the first one after the datapath reset
+or after a restart. Input samples are numbered j in the same way. The framer reports the
+boundary of every framed symbol, which is its first guard sample, and the symbol's
+sequence number s counts framed symbols from 0 after the reset or restart. The boundary of
+symbol s is written b_s.
+
+Before framing starts, time is counted in periods of Ns elementary samples, where
+Ns = 4096 + Ng with Ng = 32 when ``CTRL.GI128`` is set and 64 otherwise. Period p holds the
+samples p·Ns to (p + 1)·Ns - 1, counted from the start of the run. A period tick is the first
+sample of a period other than period 0.
+
+An action point is an elementary sample n that is a boundary or a period tick. The
+sequencer acts one clock after the strobe of that sample on ``elementary.valid``, which is
+the clock of the framer's ``loop.boundary`` pulse. A change of the NCO word or a restart
+requested at sample n takes effect in the front end from input sample
+J = floor(p_n) + NCO_LEAD, where p_n is the Farrow position of sample n and NCO_LEAD is the
+front end's constant. A Farrow step change takes effect from elementary sample n.
+
+A result measured on the probe pass of symbol s is applied at b_(s+2). The sequencer and
+the loops sample the results at every boundary, and at b_k the results of exactly the
+symbols up to k - 2 that reached the probe pass are present (section `Latency bounds`_).
+This holds for the integer offset, the lock detectors and every state decision below.
+
+Offsets and loops
+~~~~~~~~~~~~~~~~~
+
+In automatic mode the NCO word is the sum of three terms, each converted to the word by
+the front end.
+
+* The fractional offset is the ``frac_cfo`` of the window result on which the time
+  synchronizer acquired the guard. It is part of the word from b_0 on.
+* The integer offset ``ACQ_STAT.INT_CFO`` is part of the word from the first boundary at
+  which ``ACQ_STAT.INT_VALID`` is set, which is b_(s+2) for the confirming symbol s.
+* The carrier loop's integrator and proportional terms are added at every boundary at which
+  ``LOOPS_OPEN`` is 0. They are 0 before.
+
+Both offsets are in carriers, in the sense of ``TS_CFO.FRAC_CFO`` (the shift that removes
+the offset). The Farrow step is the nominal step plus the clock loop's correction, which is
+0 while ``LOOPS_OPEN`` is 1. In manual mode the NCO word and the Farrow step are the
+register values, as in section `Manual acquisition`_.
+
+The loops sample ``cfg_bus.loops_open_next`` in the boundary clock. It gives, between two
+boundaries, the value that ``LOOPS_OPEN`` takes at the next boundary, so the loops close
+at exactly the boundary at which PULLIN is entered.
+
+States
+~~~~~~
+
+The following table gives, for each state, what is measured, what advances the state and
+when it times out. A state is entered at an action point and counts the action points of
+its own kind after the entry. At each of them the advance condition is checked first. If
+it fails, the count grows by one, and when it reaches the state's timeout the block
+restarts. A timeout of 0 never expires.
+
+======= ============================= ================================== ======================
+State   Measured                      Advance at an action point         Timeout, counted in
+======= ============================= ================================== ======================
+AGC     AGC settling                  Period tick at which the last      TIMEOUT_A.AGC periods
+                                      finished 1024-sample AGC block
+                                      was settled, to TIMING
+TIMING  Guard, timing, fractional     First boundary, to CFO             TIMEOUT_A.TIMING
+        offset                                                           periods
+CFO     Integer offset search on      Boundary with INT_VALID set, to    TIMEOUT_A.CFO
+        every symbol                  FRAME                              boundaries
+FRAME   Preamble vote, comb check,    Boundary with the frame lock set,  TIMEOUT_B.FRAME
+        l mod Dy                      to PULLIN                          boundaries
+PULLIN  Carrier and clock loops       Boundary b_k with k >= P + 2 and   TIMEOUT_A.PULLIN
+        closed                        the timing and frequency locks     boundaries
+                                      set, to FILL
+FILL    Estimator fill                Boundary b_k with k >= L + 4 and   TIMEOUT_B.FILL
+                                      all three locks set, to LOCKED     boundaries
+LOCKED  Lock detectors                None. A boundary with a lock       none
+                                      cleared restarts (LOCK_LOST)
+======= ============================= ================================== ======================
+
+P and L are the sequence numbers of the boundaries at which PULLIN and FILL were entered.
+A period tick and a boundary on the same sample in TIMING count as the boundary. Boundaries
+seen in AGC are ignored, and period ticks are ignored from CFO on. The AGC settle flag is the
+one decided by the last block of 1024 front-end outputs that ended at or before the last
+sample of the period.
+
+The time synchronizer and framer run from the start in every state. When the guard is
+already found during AGC, framing starts then, and TIMING ends at its first boundary. The
+fractional offset still applies from b_0.
+
+Integer offset
+~~~~~~~~~~~~~~
+
+The acquisition unit searches every symbol that reaches the probe pass in automatic mode
+until the integer offset is confirmed. It tests the 101 hypotheses of -50 to +50 carriers by
+continual-pilot power against the bins two carriers away, one vote per pilot and
+hypothesis, and decides one hypothesis or none per symbol. The offset is confirmed when
+two symbols with consecutive sequence numbers decide the same hypothesis. It then holds
+until the next restart and the search stops. An offset of 51 carriers or more, or a
+signal-free input, is never decided and the CFO state times out. The exact rules are in
+the acquisition datapath section.
+
+Release and drop
+~~~~~~~~~~~~~~~~
+
+Every symbol gets its probe pass. A symbol framed before the boundary of a correction
+carries the old offset, so the acquisition unit drops it whole: it is not drained, never
+reaches the estimator and is never emitted. In automatic mode symbol s is released when
+the sequencer has entered FRAME at b_F and s >= F. Every other symbol is dropped. Thus
+nothing is released in AGC, TIMING and CFO, and every symbol from F on is released in FRAME,
+PULLIN, FILL and LOCKED. The carrier and clock loops act gradually and cause no drop. In
+manual mode every symbol is released, as before.
+
+A released symbol carries the flush flag when it is the first one after the reset or a
+restart, when the symbol before it in the sequence was dropped or is missing, or when its
+l is corrected.
+
+Frame phase
+~~~~~~~~~~~
+
+The comb check of the acquisition datapath section runs on every data symbol. In
+automatic mode l mod Dy is measured again after every dropped symbol and after every gap in
+the sequence numbers. The first data symbol after such an event whose comb is decided then
+takes l mod Dy from its comb at once, without a second symbol. Before that, l is counted over
+the gap as if the missing symbols were data symbols. Because every symbol before F is
+dropped, the first decided data symbol from F on sets the frame phase. Later mismatches
+need the two-symbol confirmation as before.
+
+Lock detectors
+~~~~~~~~~~~~~~
+
+Three detectors judge each symbol that is released as a data symbol. A preamble, a dropped
+symbol and a symbol whose input is missing are skipped. Each symbol is good, bad or
+neutral for each detector, as given in the following table.
+
+========= ====================================== =========================== ==============
+Detector  Input                                  Good                        Neutral
+========= ====================================== =========================== ==============
+Timing    Correlation ratio R at the framed      R >= ACQ_THRESH.GUARD       No ratio for
+          position of the symbol, from the time                              the symbol
+          synchronizer
+Frequency Phase error e, the CPE less the        abs(e) <= LOCK_THRESH.LOCK  No CPE, or no
+          previous released data symbol's CPE                                earlier data
+          and the window's phase step per                                    symbol with a
+          elapsed symbol                                                     CPE
+Frame     Comb of the symbol against the         Comb decided and equal to   Comb undecided
+          released l mod Dy                      l mod Dy
+========= ====================================== =========================== ==============
+
+The ratio of a symbol is R as in the time synchronizer's correlation ratio, formed from M
+and E of the found guard at the last useful sample of the symbol. The time synchronizer
+reports it with the symbol's sequence number on ``cpd_lock_if``.
+
+Every symbol that is neither good nor neutral is bad. A detector locks after
+LOCK_THRESH.LOCK_COUNT consecutive good symbols and unlocks after
+LOCK_THRESH.LOSS_COUNT consecutive bad symbols. Neutral symbols do not break a run. A count
+field of 0 acts as 1. The phase error is
+
+.. math::
+
+   e = (c_s - c_p - (s - p) \cdot \epsilon) \;\mathrm{mod}\; 2^{16}, \qquad
+   \epsilon = (-16 \cdot (\texttt{WINDOW\_START} + 1704) \cdot N_g) \;\mathrm{mod}\; 2^{16}
+
+read as a signed phase in turns · 2^16, where c_s and c_p are the CPEs of the symbol and of
+the previous released data symbol with a CPE, s and p their sequence numbers modulo 2^16 and
+Ng the guard of symbol s. The detectors clear at the reset and at every restart. They drive
+``STATUS.TIMING_LOCK``, ``STATUS.FREQ_LOCK`` and ``STATUS.FRAME_LOCK``, and
+``LOOP_STAT.CLOCK_LOCK`` and ``LOOP_STAT.CARRIER_LOCK`` show the timing and frequency locks.
+After LOCKED is entered, every symbol that the frequency detector judges must have
+abs(e) <= LOCK_THRESH.LOCK. A bound assertion checks this in every top-level test that
+locks.
+
+Restart
+~~~~~~~
+
+A timeout or a loss of lock restarts the block at its action point. ``cfg_bus.restart``
+pulses one clock after the action clock, and the sequencer enters AGC with ``LOOPS_OPEN``
+set in the same clock. The time synchronizer, acquisition state, tracking loops, lock
+detectors and sequencer counts then start again as after the datapath reset. The front end
+emits no further elementary sample from the old run and starts again as after the datapath
+reset with input sample J of the action point, which becomes its sample j = 0. The model can
+therefore run a fresh receiver from input sample J.
+
+The FFT engine, pilot generator, estimator, equalizer and formatter keep running. A symbol
+that was released before the restart is drained and emitted. A symbol framed before the
+restart that reaches the probe pass afterwards is dropped, and a symbol cut in its useful
+part is abandoned by the FFT engine. The first symbol released after the restart carries
+the flush flag, so the estimator flushes. Registers, counters, IRQ_STATUS and the S0 table
+keep their state.
+
+Events and status
+~~~~~~~~~~~~~~~~~
+
+``STATUS.SEQ_STATE`` shows the new state from the clock after the action clock, and the
+sequencer's events pulse in the same clock, so IRQ_STATUS shows them one clock later. The
+following table lists what software sees at each transition.
+
+========================= ============= =========== =================================
+Transition                SEQ_STATE     LOOPS_OPEN  Event
+========================= ============= =========== =================================
+Datapath runs             AGC           1           none
+AGC to TIMING             TIMING        1           none
+Guard acquired            unchanged     unchanged   GUARD (time synchronizer)
+TIMING to CFO             CFO           1           none
+CFO to FRAME              FRAME         1           none
+FRAME to PULLIN           PULLIN        0           none
+PULLIN to FILL            FILL          0           none
+FILL to LOCKED            LOCKED        0           LOCK
+Timeout in any state      AGC           1           TIMEOUT
+Loss of lock in LOCKED    AGC           1           LOCK_LOST
+========================= ============= =========== =================================
+
+The sequencer's events have no counter. In manual mode the sequencer enters LOCKED when
+the datapath runs and raises no event.
+
+Sequencer signals
+~~~~~~~~~~~~~~~~~
+
+The sequencer drives the following signals on ``cpd_cfg_if`` besides ``seq_state`` and
+``loops_open``.
+
+==================== ======== ================================================================
+Signal               Width    Meaning
+==================== ======== ================================================================
+``restart``          1        One-clock pulse, one clock after the action clock of a restart
+``loops_open_next``  1        Value of ``loops_open`` after the next boundary
+``release_open``     1        FRAME or a later state has been entered since the last restart
+``release_from``     16       Sequence number F of the boundary at which FRAME was entered
+==================== ======== ================================================================
+
+The lock detectors report ``lock_status`` (the three lock flags and the last phase error)
+on the same interface. ``release_bus.drop`` marks a release that the FFT engine frees
+without draining.
+
+Latency bounds
+~~~~~~~~~~~~~~
+
+The rule that b_k sees exactly the results of the symbols up to k - 2 needs two bounds.
+The probe pass of symbol s ends after b_(s+1), because the transform alone takes 6,195
+clocks and b_(s+1) follows the last useful sample of s by Ng elementary samples (at most
+683 clocks). The probe pass of s, including the integer search, must end within 16,000
+clocks of the last useful sample of s, which is less than one symbol at the fastest
+elementary rate of one sample in 4 clocks. With a search the pass is at most 3,700
+clocks. The correlation ratio of a symbol must reach the lock detectors before its probe
+pass ends, and NCO_LEAD must be small enough that input J of a boundary precedes the
+first input sample that the Farrow uses for the symbol's useful part.
+
 Requests that meet
 ------------------
 
@@ -329,7 +584,7 @@ Case                                       Response
 Input strobes closer than 4 clocks         Extra sample dropped, sticky bit, counter, INPUT_RATE event
 FFT result not drained in time             Incoming symbol dropped whole, counter, sticky bit, OVERRUN event
 Acquisition state timeout                  Restart at AGC, TIMEOUT event
-Lock lost after lock                       Symbols in flight complete, restart, LOCK_LOST event
+Lock lost after lock                       Released symbols complete, restart, LOCK_LOST event
 AGC clipping                               Counter, CLIP event
 APB access to an unmapped address          PSLVERR, no effect
 APB write to a read-only register          PSLVERR, no effect

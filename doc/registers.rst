@@ -89,9 +89,9 @@ Offset Name                Access Reset        Scope Description
 0x07C  FE_AGC              RW     0x1000_1000  D     AGC gain preset and output target
 0x080  LOOP_SHIFT          RW     0x0C06_0A04  D     Tracking loop gains
 0x084  ACQ_THRESH          RW     0x8000_0400  D     Preamble and guard detection thresholds
-0x088  LOCK_THRESH         RW     0x0000_0400  D     Lock threshold
-0x08C  TIMEOUT_A           RW     0x0804_0604  D     Acquisition state timeouts
-0x090  TIMEOUT_B           RW     0x0000_000C  D     Estimator fill timeout
+0x088  LOCK_THRESH         RW     0x0043_0400  D     Lock detector threshold and counts
+0x08C  TIMEOUT_A           RW     0x0808_0604  D     Acquisition state timeouts
+0x090  TIMEOUT_B           RW     0x0000_080C  D     Frame and estimator fill timeouts
 0x094  MER_CTRL            RW     0x0000_0C30  S     MER group size and QAM order
 0x100  STATUS              RO,    see below          Block status and sticky errors
                            W1C
@@ -185,13 +185,18 @@ LOOP_SHIFT     28:24   SL_KI_SHIFT    RW     D     Clock loop integral shift, re
 ACQ_THRESH     15:0    PREAMBLE       RW     D     CP power ratio for a preamble, Q8.8,
                                                    reset 4.0
 ACQ_THRESH     31:16   GUARD          RW     D     Guard correlation ratio, Q0.16, reset 0.5
-LOCK_THRESH    15:0    LOCK           RW     D     CP phase error bound, turns · 2^16, reset
-                                                   1/64 turn
-TIMEOUT_A      7:0     AGC            RW     D     AGC state timeout in symbols, reset 4
-TIMEOUT_A      15:8    TIMING         RW     D     Timing state timeout, reset 6
-TIMEOUT_A      23:16   CFO            RW     D     Carrier offset state timeout, reset 4
-TIMEOUT_A      31:24   PULLIN         RW     D     Pull-in state timeout, reset 8
-TIMEOUT_B      7:0     FILL           RW     D     Estimator fill state timeout, reset 12
+LOCK_THRESH    15:0    LOCK           RW     D     Phase error bound of the frequency lock,
+                                                   turns · 2^16, reset 1/64 turn
+LOCK_THRESH    19:16   LOCK_COUNT     RW     D     Good symbols in a row to lock, reset 3
+LOCK_THRESH    23:20   LOSS_COUNT     RW     D     Bad symbols in a row to unlock, reset 4
+TIMEOUT_A      7:0     AGC            RW     D     AGC state timeout in periods, reset 4
+TIMEOUT_A      15:8    TIMING         RW     D     Timing state timeout in periods, reset 6
+TIMEOUT_A      23:16   CFO            RW     D     Carrier offset state timeout in boundaries,
+                                                   reset 8
+TIMEOUT_A      31:24   PULLIN         RW     D     Pull-in state timeout in boundaries, reset 8
+TIMEOUT_B      7:0     FILL           RW     D     Estimator fill state timeout in boundaries,
+                                                   reset 12
+TIMEOUT_B      15:8    FRAME          RW     D     Frame state timeout in boundaries, reset 8
 MER_CTRL       6:0     GROUP          RW     S     Carriers per MER group, 1 to 64, reset 48
 MER_CTRL       11:8    QAM_LOG2       RW     S     Bits per cell of the measured QAM, 4 to
                                                    12, reset 12
@@ -221,6 +226,9 @@ STATUS         7       LOOPS_OPEN       RO     Every loop held at its register v
 STATUS         8       DP_RUNNING       RO     Datapath out of reset
 STATUS         9       S0_FREE          RO     S0 writable: RC_ENABLE is 0 and the datapath
                                                is in reset, reset 1
+STATUS         10      TIMING_LOCK      RO     Timing lock detector locked
+STATUS         11      FREQ_LOCK        RO     Frequency lock detector locked
+STATUS         12      FRAME_LOCK       RO     Frame phase lock detector locked
 STATUS         16      INPUT_RATE_ERROR W1C    Sticky, set by an INPUT_RATE event
 STATUS         17      OVERRUN_ERROR    W1C    Sticky, set by an OVERRUN event
 FE_DC_STAT     15:0    DC_I             RO     In-phase DC estimate
@@ -237,12 +245,15 @@ TS_CFO         31:16   CORR_METRIC      RO     Guard correlation metric
 FFT_STAT       4:0     EXPONENT         RO     Block exponent of the last transform
 FFT_STAT       8       OVERRUN          RO     Overrun seen by the FFT since its reset
 PILOT_STAT     0       READY            RO     r_k table computed for the window
-ACQ_STAT       7:0     INT_CFO          RO     Integer carrier offset
+ACQ_STAT       7:0     INT_CFO          RO     Confirmed integer carrier offset, carriers,
+                                               the shift that removes the offset
 ACQ_STAT       9:8     LMOD             RO     l mod Dy of the last released symbol
+ACQ_STAT       12      INT_VALID        RO     Integer offset confirmed since the last
+                                               reset or restart
 ACQ_STAT       24:16   LIDX             RO     l of the last released symbol
 ACQ_STAT       28      PREAMBLE_LAST    RO     Last released symbol was a preamble
-LOOP_STAT      0       CARRIER_LOCK     RO     Carrier loop locked
-LOOP_STAT      1       CLOCK_LOCK       RO     Clock loop locked
+LOOP_STAT      0       CARRIER_LOCK     RO     Frequency lock detector locked
+LOOP_STAT      1       CLOCK_LOCK       RO     Timing lock detector locked
 LOOP_STAT      31:16   CPE              RO     Common phase error, turns · 2^16
 LOOP_CFO       23:0    CFO              RO     NCO word in use
 LOOP_SCO       31:0    SCO              RO     Farrow step correction in use
@@ -381,7 +392,7 @@ Value State     Meaning
 ===== ========= ==============================================
 
 The sequencer leaves IDLE in the first clock in which the datapath runs. In manual mode it
-goes to LOCKED and stays there. In automatic mode it goes to AGC and, in this release,
-stays there with the loops open, because the acquisition units that advance it are not
-built yet. The state timeouts of TIMEOUT_A and TIMEOUT_B are stored and passed to the units
-but are not yet used by the sequencer.
+goes to LOCKED and stays there. In automatic mode it goes to AGC and walks the states as
+given in section `Automatic acquisition`_, which also defines the timeouts, the lock
+detectors and the restart. The timeouts count periods of Ns elementary samples in AGC and
+TIMING and symbol boundaries in the later states, and a timeout of 0 never expires.

@@ -217,13 +217,17 @@
 
 /* LOCK_THRESH */
 #define CPD_LOCK_THRESH_OFFSET                   0x088u
-#define CPD_LOCK_THRESH_RESET                    0x00000400u
+#define CPD_LOCK_THRESH_RESET                    0x00430400u
 #define CPD_LOCK_THRESH_LOCK_SHIFT               0u
 #define CPD_LOCK_THRESH_LOCK_MASK                0x0000FFFFu
+#define CPD_LOCK_THRESH_LOCK_COUNT_SHIFT         16u
+#define CPD_LOCK_THRESH_LOCK_COUNT_MASK          0x000F0000u
+#define CPD_LOCK_THRESH_LOSS_COUNT_SHIFT         20u
+#define CPD_LOCK_THRESH_LOSS_COUNT_MASK          0x00F00000u
 
 /* TIMEOUT_A */
 #define CPD_TIMEOUT_A_OFFSET                     0x08Cu
-#define CPD_TIMEOUT_A_RESET                      0x08040604u
+#define CPD_TIMEOUT_A_RESET                      0x08080604u
 #define CPD_TIMEOUT_A_AGC_SHIFT                  0u
 #define CPD_TIMEOUT_A_AGC_MASK                   0x000000FFu
 #define CPD_TIMEOUT_A_TIMING_SHIFT               8u
@@ -235,9 +239,11 @@
 
 /* TIMEOUT_B */
 #define CPD_TIMEOUT_B_OFFSET                     0x090u
-#define CPD_TIMEOUT_B_RESET                      0x0000000Cu
+#define CPD_TIMEOUT_B_RESET                      0x0000080Cu
 #define CPD_TIMEOUT_B_FILL_SHIFT                 0u
 #define CPD_TIMEOUT_B_FILL_MASK                  0x000000FFu
+#define CPD_TIMEOUT_B_FRAME_SHIFT                8u
+#define CPD_TIMEOUT_B_FRAME_MASK                 0x0000FF00u
 
 /* MER_CTRL */
 #define CPD_MER_CTRL_OFFSET                      0x094u
@@ -259,6 +265,12 @@
 #define CPD_STATUS_DP_RUNNING_MASK               0x00000100u
 #define CPD_STATUS_S0_FREE_SHIFT                 9u
 #define CPD_STATUS_S0_FREE_MASK                  0x00000200u
+#define CPD_STATUS_TIMING_LOCK_SHIFT             10u
+#define CPD_STATUS_TIMING_LOCK_MASK              0x00000400u
+#define CPD_STATUS_FREQ_LOCK_SHIFT               11u
+#define CPD_STATUS_FREQ_LOCK_MASK                0x00000800u
+#define CPD_STATUS_FRAME_LOCK_SHIFT              12u
+#define CPD_STATUS_FRAME_LOCK_MASK               0x00001000u
 #define CPD_STATUS_INPUT_RATE_ERROR_SHIFT        16u
 #define CPD_STATUS_INPUT_RATE_ERROR_MASK         0x00010000u
 #define CPD_STATUS_OVERRUN_ERROR_SHIFT           17u
@@ -327,6 +339,8 @@
 #define CPD_ACQ_STAT_INT_CFO_MASK                0x000000FFu
 #define CPD_ACQ_STAT_LMOD_SHIFT                  8u
 #define CPD_ACQ_STAT_LMOD_MASK                   0x00000300u
+#define CPD_ACQ_STAT_INT_VALID_SHIFT             12u
+#define CPD_ACQ_STAT_INT_VALID_MASK              0x00001000u
 #define CPD_ACQ_STAT_LIDX_SHIFT                  16u
 #define CPD_ACQ_STAT_LIDX_MASK                   0x01FF0000u
 #define CPD_ACQ_STAT_PREAMBLE_LAST_SHIFT         28u

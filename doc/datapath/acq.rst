@@ -35,6 +35,7 @@ Port             Modport                    Use
 ``cplist``       ``cpd_cplist_if.acq``      Continual-pilot list of the window
 ``cp``           ``cpd_cp_if.acq``          Pilot values for the tracking loop
 ``loop``         ``cpd_loop_if.acq``        Common phase error of the symbol
+``lock``         ``cpd_lock_if.acq``        Symbol report to the lock detectors
 ================ ========================== ===============================================
 
 The release port is named ``release_bus`` because ``release`` is a SystemVerilog keyword.
@@ -57,9 +58,11 @@ A pass runs in the following steps.
 5. When the vote gives a data symbol, the comb pass starts in the clock of the last vote. It
    issues one probe per clock for 284 grid carriers at GI 1/64 or 142 at GI 1/128 and ends
    11 clocks after its last probe.
-6. The unit then waits ``CPE_WAIT`` clocks for the loop's CPE, forms the descriptor and
-   raises ``release_bus.valid``. The wait starts after the last vote of a preamble or after
-   the comb result of a data symbol, both of which come after the last pilot beat, so
+6. In automatic mode, while ``INT_VALID`` is 0, the integer offset search follows on every
+   symbol, preamble or data, as given in section `Integer offset search`_.
+7. The unit then waits ``CPE_WAIT`` clocks for the loop's CPE, forms the descriptor and
+   raises ``release_bus.valid``. The wait starts after the last vote of a preamble, after
+   the comb result of a data symbol or after the search decision, both of which come after the last pilot beat, so
    ``CPE_WAIT`` must be at least the loop's ``CPE_LATENCY``. The default and the top-level
    value are 32. The valid stays high with a constant descriptor until ``release_bus.ready``.
 
@@ -141,6 +144,14 @@ is not confirmed is only remembered, because it may come from a damaged symbol. 
 an undecided or agreeing comb and a confirmed mismatch each clear the remembered one. An
 undecided data symbol is released as a data symbol with l = l_c.
 
+In automatic mode l mod 4 is also measured again. A symbol that is dropped at release, or
+a gap in ``seq``, sets a remeasure flag, which the reset also sets. While it is set, l_c counts
+over a gap as if the missing symbols were data symbols (l_c = the previous l + ``seq`` - the
+previous ``seq``, modulo 512), and the first data symbol whose comb is decided takes
+l = l_c + d at once and clears the flag. That symbol carries the flush flag when d != 0. A
+mismatch remembered before it is cleared. In manual mode none of this applies and l_c is
+the previous l + 1 whatever the gap.
+
 In automatic mode, after a data symbol is taken for a preamble or a preamble for a data
 symbol, the next data symbol is released with the wrong l mod 4 and the one after it is
 corrected, so two data symbols carry the wrong scattered-pilot positions into the estimator.
@@ -165,7 +176,8 @@ Field          Value
 ``exponent``   ``done_exponent``
 ``flush``      1 for the first symbol after the reset, when ``seq`` is not the previous
                symbol's ``seq`` + 1 (modulo 2^16), or when the comb check corrects l
-               (automatic mode only)
+               (automatic mode only). In automatic mode also when the previous symbol
+               was dropped.
 ============== ==========================================================================
 
 The data symbol index l counts data symbols. The first data symbol after the reset gets
@@ -185,7 +197,9 @@ Field              Width   Content
 ``lmod``           2       ``lidx`` mod 4 of the last released symbol
 ``lidx``           9       ``lidx`` of the last released symbol
 ``preamble_last``  1       The last released symbol was a preamble
-``int_cfo``        8       0, no integer offset search in this release
+``int_cfo``        8       Confirmed integer offset, -m* of the confirming
+                           symbols, 0 until confirmed
+``int_valid``      1       Integer offset confirmed
 ================== ======= ===============================================
 
 ``acq_events[EV_PREAMBLE]`` pulses for one clock when a preamble descriptor is formed. The
@@ -193,8 +207,94 @@ other event bits are 0. A correction of l raises no event of its own. It shows a
 ``lidx`` and as the flush of the corrected symbol, which the estimator reports with its FLUSH
 event. A separate acquisition event would count the same flush twice in COUNT_FLUSH.
 
-The integer-offset search is not in this release. It will run on the held result between
-the vote and the release.
+``int_cfo`` and ``int_valid`` are set in the clock after the search decision of the
+confirming symbol, before its release.
+
+Drop rule
+~~~~~~~~~
+
+In manual mode every symbol is released. In automatic mode a symbol with sequence
+number s is released when ``cfg_bus.release_open`` is set and s >= ``cfg_bus.release_from``
+(the sequence number F at which FRAME was entered), compared as (s - F) mod 2^16 < 2^15.
+Once a symbol is released this way, every later symbol is released until the next reset
+or restart. Every other symbol is dropped: ``release_bus.drop`` is set with
+``release_bus.valid``, and the FFT engine frees the result without draining it. A dropped
+symbol still updates l, the remembered mismatch and the sequence number as a released one
+does, and it sets the remeasure flag. It raises no PREAMBLE event and no lock report.
+
+The decision uses the values of ``release_open`` and ``release_from`` in the clock of the
+descriptor. The sequencer changes them only at boundaries, and the pass of symbol s lies
+between b_(s+1) and b_(s+2), so the decision is defined by s alone.
+
+Restart of the unit
+~~~~~~~~~~~~~~~~~~~
+
+``cfg_bus.restart`` clears the acquisition state as the reset does: l, the remembered
+mismatch, the known sequence number, the remeasure flag (set), the integer search and its
+result, and the status. A pass in progress is not cut, because the FFT engine waits for its
+release. It runs to its end and its symbol is dropped, since ``release_open`` is 0 after a
+restart.
+
+Lock report
+~~~~~~~~~~~
+
+With every release handshake of a symbol that is not dropped, ``lock.sym_valid`` pulses with
+the symbol's ``seq``, preamble flag, guard, CPE and its ``loop.cpe_valid``, whether its comb
+was decided and whether the decided comb equals the released l mod 4.
+
+Integer offset search
+~~~~~~~~~~~~~~~~~~~~~
+
+The search tests the hypotheses m = -50 to +50, where m is the offset in carriers of the
+received signal above its nominal position. It uses the n list entries of the pass, in list
+order, with span indices c_0 to c_(n-1). For pilot i the unit reads the 105 bins
+(c_i + d + 2296) mod 4096 for d = -52 to +52 in ascending order, one probe per clock, and
+forms the exact powers P_i(d) = I^2 + Q^2. A pilot passes hypothesis m when
+
+.. math::
+
+   512 \cdot P_i(m) > T \cdot \big(P_i(m - 2) + P_i(m + 2)\big)
+
+with T = ``cfg.preamble_threshold`` as in the preamble vote. The vote count of m is
+V_m = the number of pilots that pass it (0 to 32).
+
+Decision. With V_max the largest count, m* the lowest m with V_m = V_max, and V_2 the
+largest V_m over the hypotheses with abs(m - m*) >= 2, the symbol decides m* when
+
+.. math::
+
+   V_{max} \ge 8 \quad \mathrm{and} \quad V_{max} > 2 \cdot V_2
+
+and is undecided otherwise. A pass with no pilot is undecided.
+
+Confirmation. A decided symbol confirms the offset when the previous searched symbol
+decided the same m* and the symbol's ``seq`` is the previous ``seq`` + 1. Then
+``int_cfo`` = -m* and ``int_valid`` = 1, and the search stops until the next reset or
+restart. Otherwise the symbol's result replaces the remembered one.
+
+Powers are independent of the timing and of the common phase, so the search works before
+either is corrected. Each pilot gives at most one vote to each hypothesis whatever its
+power, so an ingress tone on one bin (continual pilot 96, for example) changes at most one
+vote per hypothesis. The pilots of table 21.63 are multiples of 6 apart and never closer
+than 24 carriers, so at most three of them lie in any 105-bin read range.
+
+The true hypothesis gets a vote from nearly every pilot, whereas a wrong one gets the votes
+of pilots that meet data, about one in six at T = 3.0 for cells of random power. Random
+data or noise therefore gives counts near n/6 with a second largest close to the largest,
+which fails the ratio test, and a signal offset by 51 or more carriers looks like data to
+every hypothesis. Both are never decided, and the CFO state times out.
+
+At a residual offset of exactly half a carrier the pilot's power falls equally into two
+adjacent bins. Against the bins two away both of them pass, V_m and V_(m+1) are equal, m*
+is the lower one and V_2 leaves out its neighbour, so the search decides the lower
+hypothesis every time. The comparison against bins two away rather than the adjacent ones
+is chosen for this case.
+
+Timing. The reads of pilot i follow those of pilot i - 1 without a gap. The 101 vote counts
+are held in a ring of registers that turns by one with every pass result, so each pilot
+adds to them in hypothesis order without an addressed write. The decision scans the ring
+twice, once for V_max and m* and once for V_2. The search takes n·105 + 214 clocks from its
+start to its decision, 3,364 clocks for 30 pilots.
 
 Verification
 ~~~~~~~~~~~~

@@ -79,6 +79,8 @@ module tb_cpd_regs;
       .inst_id  (inst_id),
       .irq      (irq),
       .dp_rst_n (dp_rst_n),
+      .elem_valid(1'b0),
+      .boundary (1'b0),
       .cfg_bus  (cfg_bus),
       .s0_arrive(s0_arrive),
       .s0_emit  (s0_emit),
@@ -334,6 +336,7 @@ module tb_cpd_regs;
   // Status inputs and expected status words
   // ---------------------------------------------------------------------------
   logic [31:0] status_expect[int unsigned];
+  lock_status_t lock_drive;
 
   task automatic drive_status();
     fe_status_t    fe;
@@ -363,6 +366,8 @@ module tb_cpd_regs;
     cfg_bus.est_status = est;
     cfg_bus.meas_status = meas;
     cfg_bus.fmt_status = fmt;
+    lock_drive = lock_status_t'($urandom);
+    cfg_bus.lock_status = lock_drive;
 
     // field positions of the datasheet
     status_expect['h110] = {fe.dc_q, fe.dc_i};
@@ -373,8 +378,9 @@ module tb_cpd_regs;
     status_expect['h128] = (32'(fft.overrun_sticky) << 8) | 32'(fft.exponent);
     status_expect['h12C] = 32'(pilot.ready);
     status_expect['h130] = (32'(acq.preamble_last) << 28) | (32'(acq.lidx) << 16)
-                         | (32'(acq.lmod) << 8) | 32'(acq.int_cfo[7:0]);
-    status_expect['h134] = {lp.cpe, 14'd0, lp.clock_lock, lp.carrier_lock};
+                         | (32'(acq.int_valid) << 12) | (32'(acq.lmod) << 8)
+                         | 32'(acq.int_cfo[7:0]);
+    status_expect['h134] = {lp.cpe, 14'd0, lock_drive.timing_lock, lock_drive.freq_lock};
     status_expect['h138] = {8'd0, lp.cfo};
     status_expect['h13C] = lp.sco;
     status_expect['h140] = 32'(est.fclass);
@@ -385,7 +391,8 @@ module tb_cpd_regs;
   // STATUS from the datasheet fields and the testbench's view of the block
   function automatic logic [31:0] status_word(logic [2:0] state, bit loops_open, bit running,
                                               bit free, bit input_rate, bit overrun);
-    return (32'(overrun) << 17) | (32'(input_rate) << 16) | (32'(free) << 9)
+    return (32'(overrun) << 17) | (32'(input_rate) << 16) | (32'(lock_drive.frame_lock) << 12)
+         | (32'(lock_drive.freq_lock) << 11) | (32'(lock_drive.timing_lock) << 10) | (32'(free) << 9)
          | (32'(running) << 8) | (32'(loops_open) << 7) | (32'(state) << 4) | 32'(inst_id);
   endfunction
 
@@ -442,9 +449,12 @@ module tb_cpd_regs;
     c.preamble_threshold = model['h084][15:0];
     c.guard_threshold    = model['h084][31:16];
     c.lock_threshold     = model['h088][15:0];
+    c.lock_count         = model['h088][19:16];
+    c.loss_count         = model['h088][23:20];
     c.timeout_agc        = model['h08C][7:0];
     c.timeout_timing     = model['h08C][15:8];
     c.timeout_cfo        = model['h08C][23:16];
+    c.timeout_frame      = model['h090][15:8];
     c.timeout_pullin     = model['h08C][31:24];
     c.timeout_fill       = model['h090][7:0];
     c.mer_group          = applied['h094][6:0];

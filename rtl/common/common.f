@@ -14,4 +14,5 @@ rtl/common/cpd_cir_if.sv
 rtl/common/cpd_cfg_if.sv
 rtl/common/cpd_rdwin_if.sv
 rtl/common/cpd_cplist_if.sv
+rtl/common/cpd_lock_if.sv
 rtl/common/cpd_ram_sp.sv

@@ -10,6 +10,12 @@ interface cpd_cfg_if;
   seq_state_e                seq_state;
   logic                      loops_open;  // manual mode or acquisition: loops hold register values
 
+  // Sequencer actions, see the automatic acquisition section
+  logic                      restart;          // one clock after the action clock
+  logic                      loops_open_next;  // loops_open after the next boundary
+  logic                      release_open;     // FRAME entered since the last restart
+  seq_t                      release_from;     // first releasable sequence number
+
   // Unit status
   fe_status_t                fe_status;
   ts_status_t                ts_status;
@@ -20,6 +26,7 @@ interface cpd_cfg_if;
   est_status_t               est_status;
   meas_status_t              meas_status;
   fmt_status_t               fmt_status;
+  lock_status_t              lock_status;
 
   // Single-cycle event pulses, bit positions EV_*
   logic          [IRQ_W-1:0] fe_events;
@@ -36,6 +43,10 @@ interface cpd_cfg_if;
       output cfg,
       output seq_state,
       output loops_open,
+      output restart,
+      output loops_open_next,
+      output release_open,
+      output release_from,
       input fe_status,
       input ts_status,
       input fft_status,
@@ -45,6 +56,7 @@ interface cpd_cfg_if;
       input est_status,
       input meas_status,
       input fmt_status,
+      input lock_status,
       input fe_events,
       input ts_events,
       input fft_events,
@@ -55,20 +67,48 @@ interface cpd_cfg_if;
       input meas_events,
       input fmt_events
   );
-  modport fe(input cfg, input seq_state, input loops_open, output fe_status, output fe_events);
-  modport ts(input cfg, input seq_state, input loops_open, output ts_status, output ts_events);
+  modport fe(
+      input cfg,
+      input seq_state,
+      input loops_open,
+      input loops_open_next,
+      input restart,
+      output fe_status,
+      output fe_events
+  );
+  modport ts(
+      input cfg,
+      input seq_state,
+      input loops_open,
+      input restart,
+      output ts_status,
+      output ts_events
+  );
   modport fft(input cfg, output fft_status, output fft_events);
   modport pilot(input cfg, output pilot_status, output pilot_events);
-  modport acq(input cfg, input seq_state, input loops_open, output acq_status, output acq_events);
+  modport acq(
+      input cfg,
+      input seq_state,
+      input loops_open,
+      input restart,
+      input release_open,
+      input release_from,
+      output acq_status,
+      output acq_events
+  );
   modport loop(
       input cfg,
       input seq_state,
       input loops_open,
+      input loops_open_next,
+      input restart,
+      input acq_status,
       output loop_status,
       output loop_events
   );
   modport est(input cfg, input meas_status, output est_status, output est_events);
   modport meas(input cfg, output meas_status, output meas_events);
   modport fmt(input cfg, output fmt_status, output fmt_events);
+  modport lock(input cfg, input restart, output lock_status);
 
 endinterface

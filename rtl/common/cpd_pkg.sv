@@ -194,9 +194,12 @@ package cpd_pkg;
     logic [15:0]                preamble_threshold;  // CP power ratio, Q8.8
     logic [15:0]                guard_threshold;     // correlation ratio, Q0.16
     logic [15:0]                lock_threshold;      // CP phase error bound, turns * 2^16
-    logic [7:0]                 timeout_agc;         // per-state timeouts in symbols
-    logic [7:0]                 timeout_timing;
-    logic [7:0]                 timeout_cfo;
+    logic [3:0]                 lock_count;          // good symbols in a row to lock
+    logic [3:0]                 loss_count;          // bad symbols in a row to unlock
+    logic [7:0]                 timeout_agc;         // periods of Ns samples
+    logic [7:0]                 timeout_timing;      // periods of Ns samples
+    logic [7:0]                 timeout_cfo;         // boundaries from here on
+    logic [7:0]                 timeout_frame;
     logic [7:0]                 timeout_pullin;
     logic [7:0]                 timeout_fill;
     // measurement
@@ -234,7 +237,8 @@ package cpd_pkg;
   } pilot_status_t;
 
   typedef struct packed {
-    logic signed [7:0] int_cfo;        // integer carrier offset
+    logic signed [7:0] int_cfo;        // confirmed integer offset, carriers, removes the offset
+    logic              int_valid;
     logic [1:0]        lmod;           // l mod Dy of the last released symbol
     lidx_t             lidx;
     logic              preamble_last;  // last released symbol was a preamble
@@ -251,6 +255,13 @@ package cpd_pkg;
   typedef struct packed {
     logic [FCLASS_W-1:0] fclass;  // filter class in use
   } est_status_t;
+
+  typedef struct packed {
+    logic   timing_lock;
+    logic   freq_lock;
+    logic   frame_lock;
+    phase_t phase_error;  // last judged by the frequency detector
+  } lock_status_t;
 
   typedef struct packed {
     logic [11:0] delay_spread;  // elementary samples

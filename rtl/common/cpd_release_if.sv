@@ -14,6 +14,7 @@ interface cpd_release_if;
   logic                     valid;
   logic                     ready;
   sym_desc_t                desc;
+  logic                     drop;  // with valid: free the result without draining it
 
   modport acq(
       input done,
@@ -21,6 +22,7 @@ interface cpd_release_if;
       input done_exponent,
       output valid,
       output desc,
+      output drop,
       input ready
   );
   modport fft(
@@ -29,6 +31,7 @@ interface cpd_release_if;
       output done_exponent,
       input valid,
       input desc,
+      input drop,
       output ready
   );
 

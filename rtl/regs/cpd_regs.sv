@@ -21,6 +21,8 @@ module cpd_regs
     input  logic             [ INST_ID_W-1:0] inst_id,
     output logic                              irq,
     output logic                              dp_rst_n,
+    input  logic                              elem_valid,
+    input  logic                              boundary,
            cpd_cfg_if.regs                    cfg_bus,
            cpd_s0_if.regs                     s0_arrive,
            cpd_s0_if.regs                     s0_emit,
@@ -100,6 +102,8 @@ module cpd_regs
   loop_shift_reg_t                     loop_shift;
   pair_reg_t                           acq_thresh;
   timeout_a_reg_t                      timeout_a;
+  timeout_b_reg_t                      timeout_b;
+  lock_thresh_reg_t                    lock_thresh;
   mer_ctrl_reg_t                       mer_ctrl;
   /* verilator lint_on UNUSEDSIGNAL */
 
@@ -113,6 +117,7 @@ module cpd_regs
   logic                                s0_free;
 
   // events
+  logic            [        IRQ_W-1:0] seq_events;
   logic            [        IRQ_W-1:0] event_any;
   logic            [        IRQ_W-1:0] irq_status_q;
   logic            [        IRQ_W-1:0] irq_enable_q;
@@ -194,6 +199,9 @@ module cpd_regs
     status_word.loops_open       = cfg_bus.loops_open;
     status_word.dp_running       = dp_rst_n_q;
     status_word.s0_free          = s0_free;
+    status_word.timing_lock      = cfg_bus.lock_status.timing_lock;
+    status_word.freq_lock        = cfg_bus.lock_status.freq_lock;
+    status_word.frame_lock       = cfg_bus.lock_status.frame_lock;
     status_word.input_rate_error = input_rate_error_q;
     status_word.overrun_error    = overrun_error_q;
   end
@@ -232,6 +240,7 @@ module cpd_regs
           read_word = acq_stat_reg_t'{
               preamble_last: cfg_bus.acq_status.preamble_last,
               lidx: cfg_bus.acq_status.lidx,
+              int_valid: cfg_bus.acq_status.int_valid,
               lmod: cfg_bus.acq_status.lmod,
               int_cfo: cfg_bus.acq_status.int_cfo,
               default: '0
@@ -240,8 +249,8 @@ module cpd_regs
         IDX_LOOP_STAT: begin
           read_word = loop_stat_reg_t'{
               cpe: cfg_bus.loop_status.cpe,
-              clock_lock: cfg_bus.loop_status.clock_lock,
-              carrier_lock: cfg_bus.loop_status.carrier_lock,
+              clock_lock: cfg_bus.lock_status.timing_lock,
+              carrier_lock: cfg_bus.lock_status.freq_lock,
               default: '0
           };
         end
@@ -479,12 +488,29 @@ module cpd_regs
   // Sequencer
   // ---------------------------------------------------------------------------
   cpd_seq u_seq (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .run_next  (run_next),
-      .manual    (ctrl_unit.manual),
-      .seq_state (cfg_bus.seq_state),
-      .loops_open(cfg_bus.loops_open)
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .run_next       (run_next),
+      .manual         (ctrl_unit.manual),
+      .gi128          (ctrl_unit.gi128),
+      .elem_valid     (elem_valid),
+      .boundary       (boundary),
+      .agc_settled    (cfg_bus.fe_status.agc_settled),
+      .int_valid      (cfg_bus.acq_status.int_valid),
+      .lock_status    (cfg_bus.lock_status),
+      .timeout_agc    (timeout_a.agc),
+      .timeout_timing (timeout_a.timing),
+      .timeout_cfo    (timeout_a.cfo),
+      .timeout_frame  (timeout_b.frame),
+      .timeout_pullin (timeout_a.pullin),
+      .timeout_fill   (timeout_b.fill),
+      .seq_state      (cfg_bus.seq_state),
+      .loops_open     (cfg_bus.loops_open),
+      .loops_open_next(cfg_bus.loops_open_next),
+      .restart        (cfg_bus.restart),
+      .release_open   (cfg_bus.release_open),
+      .release_from   (cfg_bus.release_from),
+      .seq_events     (seq_events)
   );
 
   // ---------------------------------------------------------------------------
@@ -499,6 +525,8 @@ module cpd_regs
   assign loop_shift               = loop_shift_reg_t'(cfg_unit[IDX_LOOP_SHIFT]);
   assign acq_thresh               = pair_reg_t'(cfg_unit[IDX_ACQ_THRESH]);
   assign timeout_a                = timeout_a_reg_t'(cfg_unit[IDX_TIMEOUT_A]);
+  assign timeout_b                = timeout_b_reg_t'(cfg_unit[IDX_TIMEOUT_B]);
+  assign lock_thresh              = lock_thresh_reg_t'(cfg_unit[IDX_LOCK_THRESH]);
   assign mer_ctrl                 = mer_ctrl_reg_t'(cfg_unit[IDX_MER_CTRL]);
 
   // control
@@ -555,12 +583,15 @@ module cpd_regs
   // thresholds and timeouts
   assign cfg_bus.cfg.preamble_threshold = acq_thresh.low;
   assign cfg_bus.cfg.guard_threshold = acq_thresh.high;
-  assign cfg_bus.cfg.lock_threshold = cfg_unit[IDX_LOCK_THRESH][15:0];
+  assign cfg_bus.cfg.lock_threshold = lock_thresh.lock;
+  assign cfg_bus.cfg.lock_count = lock_thresh.lock_count;
+  assign cfg_bus.cfg.loss_count = lock_thresh.loss_count;
   assign cfg_bus.cfg.timeout_agc = timeout_a.agc;
   assign cfg_bus.cfg.timeout_timing = timeout_a.timing;
   assign cfg_bus.cfg.timeout_cfo = timeout_a.cfo;
+  assign cfg_bus.cfg.timeout_frame = timeout_b.frame;
   assign cfg_bus.cfg.timeout_pullin = timeout_a.pullin;
-  assign cfg_bus.cfg.timeout_fill = cfg_unit[IDX_TIMEOUT_B][7:0];
+  assign cfg_bus.cfg.timeout_fill = timeout_b.fill;
 
   // measurement
   assign cfg_bus.cfg.mer_group = mer_ctrl.group;
@@ -569,7 +600,7 @@ module cpd_regs
   // ---------------------------------------------------------------------------
   // Events, sticky errors and interrupt
   // ---------------------------------------------------------------------------
-  assign event_any = cfg_bus.fe_events | cfg_bus.ts_events | cfg_bus.fft_events
+  assign event_any = seq_events | cfg_bus.fe_events | cfg_bus.ts_events | cfg_bus.fft_events
                    | cfg_bus.pilot_events | cfg_bus.acq_events | cfg_bus.loop_events
                    | cfg_bus.est_events | cfg_bus.meas_events | cfg_bus.fmt_events;
 

@@ -158,6 +158,19 @@ package cpd_regs_pkg;
   } loop_shift_reg_t;
 
   typedef struct packed {
+    logic [7:0] reserved_31_24;
+    logic [3:0] loss_count;
+    logic [3:0] lock_count;
+    logic [15:0] lock;
+  } lock_thresh_reg_t;
+
+  typedef struct packed {
+    logic [15:0] reserved_31_16;
+    logic [7:0]  frame;
+    logic [7:0]  fill;
+  } timeout_b_reg_t;
+
+  typedef struct packed {
     logic [7:0] pullin;
     logic [7:0] cfo;
     logic [7:0] timing;
@@ -178,7 +191,10 @@ package cpd_regs_pkg;
     logic [13:0]          reserved_31_18;
     logic                 overrun_error;     // sticky, write 1 to clear
     logic                 input_rate_error;  // sticky, write 1 to clear
-    logic [5:0]           reserved_15_10;
+    logic [2:0]           reserved_15_13;
+    logic                 frame_lock;
+    logic                 freq_lock;
+    logic                 timing_lock;
     logic                 s0_free;
     logic                 dp_running;
     logic                 loops_open;
@@ -206,7 +222,9 @@ package cpd_regs_pkg;
     logic              preamble_last;
     logic [2:0]        reserved_27_25;
     logic [LIDX_W-1:0] lidx;
-    logic [5:0]        reserved_15_10;
+    logic [2:0]        reserved_15_13;
+    logic              int_valid;
+    logic [1:0]        reserved_11_10;
     logic [1:0]        lmod;
     logic [7:0]        int_cfo;
   } acq_stat_reg_t;
@@ -255,9 +273,9 @@ package cpd_regs_pkg;
       IDX_FE_AGC:       return 32'hFFFF_FFFF;
       IDX_LOOP_SHIFT:   return 32'h1F1F_1F1F;
       IDX_ACQ_THRESH:   return 32'hFFFF_FFFF;
-      IDX_LOCK_THRESH:  return 32'h0000_FFFF;
+      IDX_LOCK_THRESH:  return 32'h00FF_FFFF;
       IDX_TIMEOUT_A:    return 32'hFFFF_FFFF;
-      IDX_TIMEOUT_B:    return 32'h0000_00FF;
+      IDX_TIMEOUT_B:    return 32'h0000_FFFF;
       IDX_MER_CTRL:     return 32'h0000_0F7F;
       default:          return 32'h0000_0000;
     endcase
@@ -270,9 +288,9 @@ package cpd_regs_pkg;
       IDX_FE_AGC:      return 32'h1000_1000;
       IDX_LOOP_SHIFT:  return 32'h0C06_0A04;
       IDX_ACQ_THRESH:  return 32'h8000_0400;
-      IDX_LOCK_THRESH: return 32'h0000_0400;
-      IDX_TIMEOUT_A:   return 32'h0804_0604;
-      IDX_TIMEOUT_B:   return 32'h0000_000C;
+      IDX_LOCK_THRESH: return 32'h0043_0400;
+      IDX_TIMEOUT_A:   return 32'h0808_0604;
+      IDX_TIMEOUT_B:   return 32'h0000_080C;
       IDX_MER_CTRL:    return 32'h0000_0C30;
       default:         return 32'h0000_0000;
     endcase
