@@ -109,6 +109,7 @@ Offset Name                Access Reset        Scope Description
 0x140  EST_STAT            RO     0x0000_0000        Estimator filter class in use
 0x144  MEAS_STAT           RO     0x0000_0000        Delay spread and ingress
 0x148  FMT_STAT            RO     0x0000_0000        Elastic buffer level
+0x14C  LOCK_STAT           RO     0x0000_0000        Phase error of the frequency lock detector
 0x180  COUNT_SYMBOL        WC     0x0000_0000        Data symbols emitted
 0x184  COUNT_PREAMBLE      WC     0x0000_0000        Preambles detected
 0x188  COUNT_OVERRUN       WC     0x0000_0000        FFT overruns
@@ -262,6 +263,8 @@ MEAS_STAT      11:0    DELAY_SPREAD     RO     Delay spread in elementary sample
 MEAS_STAT      16      INGRESS_ANY      RO     Some ingress flag set
 FMT_STAT       12:0    LEVEL            RO     Elastic buffer occupancy
 FMT_STAT       16      FILL_LO          RO     Elastic buffer below half
+LOCK_STAT      15:0    PHASE_ERROR      RO     Last phase error judged by the frequency lock
+                                               detector, turns · 2^16
 COUNT_*        31:0    COUNT            WC     Saturating event count
 IRQ_STATUS     11:0    EVENTS           W1C    Bit e set by event e
 IRQ_ENABLE     11:0    EVENTS           RW     Bit e enables event e

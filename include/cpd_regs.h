@@ -390,6 +390,12 @@
 #define CPD_FMT_STAT_FILL_LO_SHIFT               16u
 #define CPD_FMT_STAT_FILL_LO_MASK                0x00010000u
 
+/* LOCK_STAT */
+#define CPD_LOCK_STAT_OFFSET                     0x14Cu
+#define CPD_LOCK_STAT_RESET                      0x00000000u
+#define CPD_LOCK_STAT_PHASE_ERROR_SHIFT          0u
+#define CPD_LOCK_STAT_PHASE_ERROR_MASK           0x0000FFFFu
+
 /* COUNT_SYMBOL */
 #define CPD_COUNT_SYMBOL_OFFSET                  0x180u
 #define CPD_COUNT_SYMBOL_RESET                   0x00000000u

@@ -6,6 +6,7 @@
 -f rtl/pilot/pilot.f
 -f rtl/acq/acq.f
 -f rtl/loop/loop.f
+-f rtl/meas/meas.f
 -f rtl/est/est.f
 -f rtl/eq/eq.f
 -f rtl/fmt/fmt.f

@@ -39,6 +39,7 @@ module tb_cpd_acq;
   cpd_cplist_if cplist ();
   cpd_cp_if cp ();
   cpd_loop_if loop ();
+  cpd_lock_if lock ();
 
   cpd_acq u_dut (
       .clk        (clk),
@@ -48,7 +49,8 @@ module tb_cpd_acq;
       .probe      (probe.acq),
       .cplist     (cplist.acq),
       .cp         (cp.acq),
-      .loop       (loop.acq)
+      .loop       (loop.acq),
+      .lock       (lock.acq)
   );
 
   // ---------------------------------------------------------------------------
@@ -78,6 +80,7 @@ module tb_cpd_acq;
   int          guard_select;
   logic        expect_decided;
   sym_desc_t   released;
+  logic        last_drop;
   int unsigned corrections;
   int unsigned held_mismatches;
   int unsigned decided_symbols;
@@ -421,9 +424,64 @@ module tb_cpd_acq;
     return (2 * pass < entry_count);
   endfunction
 
+  // Integer offset search by the datapath rule on the stimulus bins
+  localparam int SEARCH_RANGE = 50;
+  localparam int SEARCH_SIDE = SEARCH_RANGE + 2;
+
+  task automatic rule_search(output logic decided, output int hypothesis);
+    int     votes [2*SEARCH_RANGE+1];
+    longint power [-SEARCH_SIDE:SEARCH_SIDE];
+    int     best;
+    int     best_m;
+    int     second;
+    foreach (votes[h]) votes[h] = 0;
+    for (int unsigned entry = 0; entry < entry_count; entry++) begin
+      for (int d = -SEARCH_SIDE; d <= SEARCH_SIDE; d++) begin
+        automatic int b = int'(BIN_W'(span_bin(entry_span[entry]) + d));
+        power[d] = longint'(bin_i[b]) * bin_i[b] + longint'(bin_q[b]) * bin_q[b];
+      end
+      for (int m = -SEARCH_RANGE; m <= SEARCH_RANGE; m++) begin
+        if (512 * power[m] > longint'(THRESHOLD) * (power[m-2] + power[m+2])) begin
+          votes[m+SEARCH_RANGE]++;
+        end
+      end
+    end
+    best   = 0;
+    best_m = -SEARCH_RANGE;
+    for (int m = -SEARCH_RANGE; m <= SEARCH_RANGE; m++) begin
+      if (votes[m+SEARCH_RANGE] > best) begin
+        best   = votes[m+SEARCH_RANGE];
+        best_m = m;
+      end
+    end
+    second = 0;
+    for (int m = -SEARCH_RANGE; m <= SEARCH_RANGE; m++) begin
+      if ((m - best_m >= 2 || best_m - m >= 2) && votes[m+SEARCH_RANGE] > second) begin
+        second = votes[m+SEARCH_RANGE];
+      end
+    end
+    decided = !list_empty && (best >= MIN_VOTES) && (best > 2 * second);
+    hypothesis = best_m;
+    if (best_m > -SEARCH_RANGE && 2 * votes[best_m-1+SEARCH_RANGE] >= best) begin
+      hypothesis = best_m - 1;
+    end
+  endtask
+
   // ---------------------------------------------------------------------------
   // One symbol through done, probe pass and release
   // ---------------------------------------------------------------------------
+  logic        expected_int_valid;
+  logic signed [7:0] expected_int_cfo;
+  logic        search_known;
+  logic        search_decided_last;
+  int          search_hypothesis_last;
+  seq_t        search_seq_last;
+  logic        expected_remeasure;
+  logic        expected_dropped_last;
+  logic        expected_released_once;
+  int unsigned searches;
+  int unsigned max_search_clocks;
+  int unsigned lock_reports;
   lidx_t       expected_lidx_next;
   logic        expected_lidx_known;
   logic        expected_seq_known;
@@ -431,7 +489,10 @@ module tb_cpd_acq;
   logic        expected_pending;
   logic  [1:0] expected_pending_offset;
 
-  function automatic lidx_t counted_lidx();
+  function automatic lidx_t counted_lidx(input seq_t seq = expected_seq_last + 1'b1);
+    if (expected_lidx_known && !cfg_bus.cfg.manual) begin
+      return expected_lidx_next + LIDX_W'(seq - expected_seq_last - 1'b1);
+    end
     if (expected_lidx_known) begin
       return expected_lidx_next;
     end
@@ -454,6 +515,13 @@ module tb_cpd_acq;
     logic                     correct;
     logic         [      1:0] offset;
     lidx_t                    counted;
+    logic                     searched;
+    logic                     search_decided;
+    int                       search_hypothesis;
+    logic                     remeasure;
+    logic                     remeasured;
+    logic                     drop;
+    seq_t                     distance;
 
     timing.seq   = seq;
     timing.woff  = WOFF_W'($urandom_range(4095));
@@ -461,7 +529,7 @@ module tb_cpd_acq;
     exponent     = EXP_W'($urandom_range(31));
 
     if (sp_comb == SP_COUNTED) begin
-      sp_comb = cps_present ? int'(counted_lidx() % DY) : SP_NONE;
+      sp_comb = cps_present ? int'(counted_lidx(seq) % DY) : SP_NONE;
     end
     make_list(list_size);
     make_bins(cps_present, ingress_entry, sp_comb, timing.gi128, sp_tone);
@@ -472,6 +540,12 @@ module tb_cpd_acq;
       fail($sformatf("seq %0d: the rule votes %0d with CPs present %0d", seq, vote, cps_present));
     end
     rule_comb(timing.gi128, comb_decided, comb);
+    searched = !cfg_bus.cfg.manual && !expected_int_valid;
+    search_decided = 1'b0;
+    search_hypothesis = 0;
+    if (searched) begin
+      rule_search(search_decided, search_hypothesis);
+    end
 
     // every bin the pass should read, once
     for (int bin = 0; bin < FFT_N; bin++) begin
@@ -489,6 +563,13 @@ module tb_cpd_acq;
       for (int span = 0; span < SPAN_CELLS; span++) begin
         if (in_signal(span) && grid_comb(carrier_of(span), timing.gi128) >= 0) begin
           expected_hits[span_bin(span)]++;
+        end
+      end
+    end
+    if (searched && !list_empty) begin
+      for (int unsigned entry = 0; entry < entry_count; entry++) begin
+        for (int d = -SEARCH_SIDE; d <= SEARCH_SIDE; d++) begin
+          expected_hits[int'(BIN_W'(span_bin(entry_span[entry])+d))]++;
         end
       end
     end
@@ -512,11 +593,16 @@ module tb_cpd_acq;
 
     // expected descriptor
     gap = !expected_seq_known || (seq != expected_seq_last + 1'b1);
-    counted = vote ? '0 : counted_lidx();
+    counted = vote ? '0 : counted_lidx(seq);
     offset = 2'(comb) - counted[1:0];
     mismatch = !vote && comb_decided && (offset != 2'd0);
     confirmed = mismatch && expected_pending && (expected_pending_offset == offset) && !gap;
-    correct = confirmed && !cfg_bus.cfg.manual;
+    remeasure = !cfg_bus.cfg.manual && (expected_remeasure || gap);
+    remeasured = remeasure && !vote && comb_decided;
+    correct = !cfg_bus.cfg.manual && (confirmed || (remeasured && mismatch));
+    distance = seq - cfg_bus.release_from;
+    drop = !cfg_bus.cfg.manual && !expected_released_once
+         && !(cfg_bus.release_open && !distance[SEQ_W-1]);
     expected.seq = seq;
     expected.preamble = vote;
     expected.rc_enable = cfg_bus.cfg.rc_enable;
@@ -524,17 +610,32 @@ module tb_cpd_acq;
     expected.cpe = cpe_valid ? loop.cpe : '0;
     expected.woff = timing.woff;
     expected.exponent = exponent;
-    expected.flush = gap || correct;
+    expected.flush = gap || correct || (!cfg_bus.cfg.manual && expected_dropped_last);
     expected.lidx = correct ? counted + LIDX_W'(offset) : counted;
     expected_lidx_known = 1'b1;
     expected_lidx_next = vote ? '0 : expected.lidx + 1'b1;
     expected_seq_known = 1'b1;
     expected_seq_last = seq;
-    expected_pending = mismatch && !confirmed;
+    expected_pending = mismatch && !confirmed && !remeasured;
     expected_pending_offset = offset;
+    expected_remeasure = drop || (remeasure && !remeasured);
+    expected_dropped_last = drop;
+    expected_released_once = expected_released_once || (!cfg_bus.cfg.manual && !drop);
+    if (searched) begin
+      searches++;
+      if (search_decided && search_known && search_decided_last
+          && search_hypothesis_last == search_hypothesis && seq == search_seq_last + 1'b1) begin
+        expected_int_valid = 1'b1;
+        expected_int_cfo   = 8'(-search_hypothesis);
+      end
+      search_known           = 1'b1;
+      search_decided_last    = search_decided;
+      search_hypothesis_last = search_hypothesis;
+      search_seq_last        = seq;
+    end
 
     // decision figures
-    if (vote) begin
+    if (vote && !drop) begin
       preambles_sent++;
     end
     if (correct) begin
@@ -591,21 +692,28 @@ module tb_cpd_acq;
     while (!release_bus.valid) begin
       @(negedge clk);
       clocks++;
-      if (clocks > 4 * PASS_LIMIT) begin
+      if (clocks > 4 * PASS_LIMIT + (searched ? 105 * entry_count + 220 : 0)) begin
         fail($sformatf("seq %0d: no release after %0d clocks", seq, clocks));
         return;
       end
     end
-    if (list_gap_percent == 0 && clocks > max_pass_clocks) begin
+    if (searched && clocks > max_search_clocks) begin
+      max_search_clocks = clocks;
+    end
+    if (!searched && list_gap_percent == 0 && clocks > max_pass_clocks) begin
       max_pass_clocks = clocks;
     end
-    if (list_gap_percent == 0 && clocks > max_pass_clocks_guard[timing.gi128]) begin
+    if (!searched && list_gap_percent == 0 && clocks > max_pass_clocks_guard[timing.gi128]) begin
       max_pass_clocks_guard[timing.gi128] = clocks;
     end
     if (release_bus.desc !== expected) begin
       fail($sformatf("seq %0d: descriptor %p, expected %p", seq, release_bus.desc, expected));
     end
-    released = release_bus.desc;
+    if (release_bus.drop !== drop) begin
+      fail($sformatf("seq %0d: drop %0d, expected %0d", seq, release_bus.drop, drop));
+    end
+    released  = release_bus.desc;
+    last_drop = release_bus.drop;
     for (int bin = 0; bin < FFT_N; bin++) begin
       if (probe_hits[bin] != expected_hits[bin]) begin
         fail($sformatf(
@@ -631,12 +739,30 @@ module tb_cpd_acq;
     if (release_bus.valid) begin
       fail($sformatf("seq %0d: valid held after the handshake", seq));
     end
+    // lock report of a released symbol
+    if (lock.sym_valid !== !drop) begin
+      fail($sformatf("seq %0d: lock report %0d for drop %0d", seq, lock.sym_valid, drop));
+    end
+    if (!drop) begin
+      lock_reports++;
+      if (lock.sym_seq !== seq || lock.sym_preamble !== vote || lock.sym_gi128 !== timing.gi128
+          || lock.sym_cpe_valid !== cpe_valid || lock.sym_cpe !== expected.cpe
+          || lock.sym_comb_decided !== (!vote && comb_decided)
+          || lock.sym_comb_agree !== (!vote && comb_decided && 2'(comb) == expected.lidx[1:0]))
+          begin
+        fail($sformatf("seq %0d: lock report differs", seq));
+      end
+    end
     @(negedge clk);
-    if (cfg_bus.acq_status.lidx !== expected.lidx
+    if (!drop && (cfg_bus.acq_status.lidx !== expected.lidx
         || cfg_bus.acq_status.lmod !== expected.lidx[1:0]
-        || cfg_bus.acq_status.preamble_last !== expected.preamble
-        || cfg_bus.acq_status.int_cfo !== '0) begin
+        || cfg_bus.acq_status.preamble_last !== expected.preamble)) begin
       fail($sformatf("seq %0d: status %p", seq, cfg_bus.acq_status));
+    end
+    if (cfg_bus.acq_status.int_valid !== expected_int_valid
+        || cfg_bus.acq_status.int_cfo !== expected_int_cfo) begin
+      fail($sformatf("seq %0d: integer offset status %p, expected %0d %0d", seq,
+                     cfg_bus.acq_status, expected_int_valid, expected_int_cfo));
     end
     repeat ($urandom_range(20)) @(negedge clk);
   endtask
@@ -644,11 +770,21 @@ module tb_cpd_acq;
   // ---------------------------------------------------------------------------
   // Reset
   // ---------------------------------------------------------------------------
+  task automatic clear_expected();
+    expected_lidx_known    = 1'b0;
+    expected_seq_known     = 1'b0;
+    expected_pending       = 1'b0;
+    expected_int_valid     = 1'b0;
+    expected_int_cfo       = '0;
+    search_known           = 1'b0;
+    expected_remeasure     = 1'b1;
+    expected_dropped_last  = 1'b0;
+    expected_released_once = 1'b0;
+  endtask
+
   task automatic apply_reset();
     rst_n = 1'b0;
-    expected_lidx_known = 1'b0;
-    expected_seq_known = 1'b0;
-    expected_pending = 1'b0;
+    clear_expected();
     repeat (4) @(negedge clk);
     rst_n = 1'b1;
     @(negedge clk);
@@ -743,6 +879,25 @@ module tb_cpd_acq;
     end
   endtask
 
+  // Restart from the sequencer, which closes the release until FRAME again
+  task automatic restart();
+    @(negedge clk);
+    cfg_bus.restart      = 1'b1;
+    cfg_bus.release_open = 1'b0;
+    @(negedge clk);
+    cfg_bus.restart = 1'b0;
+    clear_expected();
+    if (cfg_bus.acq_status !== '0) begin
+      fail($sformatf("status %p kept through the restart", cfg_bus.acq_status));
+    end
+  endtask
+
+  task automatic expect_drop(input logic value);
+    if (last_drop !== value) begin
+      fail($sformatf("seq %0d: drop %0d, expected %0d", released.seq, last_drop, value));
+    end
+  endtask
+
   task automatic expect_flush(input logic value);
     if (released.flush !== value) begin
       fail($sformatf("seq %0d: flush %0d, expected %0d", released.seq, released.flush, value));
@@ -758,6 +913,9 @@ module tb_cpd_acq;
   initial begin
     errors                         = 0;
     max_pass_clocks                = 0;
+    max_search_clocks              = 0;
+    searches                       = 0;
+    lock_reports                   = 0;
     max_pass_clocks_guard          = '{0, 0};
     data_level                     = DATA_LEVEL;
     expect_decided                 = 1'b1;
@@ -799,6 +957,9 @@ module tb_cpd_acq;
     cfg_bus.cfg.preamble_threshold = THRESHOLD;
     cfg_bus.seq_state              = SEQ_LOCKED;
     cfg_bus.loops_open             = 1'b1;
+    cfg_bus.restart                = 1'b0;
+    cfg_bus.release_open           = 1'b1;
+    cfg_bus.release_from           = '0;
     if (!$value$plusargs("test=%s", test_name)) begin
       test_name = "acq_release";
     end
@@ -859,9 +1020,7 @@ module tb_cpd_acq;
         repeat (40) @(negedge clk);
         rst_n = 1'b0;
         holding = 1'b0;
-        expected_lidx_known = 1'b0;
-        expected_seq_known = 1'b0;
-        expected_pending = 1'b0;
+        clear_expected();
         @(negedge clk);
         rst_n = 1'b1;
         if (release_bus.valid || probe.req || cplist.ready) begin
@@ -878,6 +1037,8 @@ module tb_cpd_acq;
       "acq_sp_wrong_l": begin
         cfg_bus.cfg.manual = 1'b0;
         window(WINDOW_DEFAULT, WINDOW_DEFAULT, WINDOW_DEFAULT + KL1 - 1);
+        // the first decided comb after the reset sets l at once
+        tx_symbol(TX_DATA);
         for (int round = 0; round < 3; round++) begin
           automatic int offset = (round + 1) % DY;
           tx_symbol(TX_PREAMBLE);
@@ -909,6 +1070,7 @@ module tb_cpd_acq;
       "acq_sp_missed_preamble": begin
         cfg_bus.cfg.manual = 1'b0;
         window(WINDOW_DEFAULT, WINDOW_DEFAULT, WINDOW_DEFAULT + KL1 - 1);
+        tx_symbol(TX_DATA);
         for (int round = 0; round < 4; round++) begin
           automatic int offset = (DY - (round + 1) % DY) % DY;
           tx_symbol(TX_PREAMBLE);
@@ -973,21 +1135,78 @@ module tb_cpd_acq;
         expect_flush(1'b0);
         tx_symbol(TX_DATA);
         expect_flush(1'b1);
-        // mismatch, dropped symbol, mismatch, mismatch
+        // mismatch, then a gap: l is counted over the gap and measured again
+        // on the first data symbol after it
         tx_symbol(TX_PREAMBLE);
         tx_symbol(TX_SPOILED, 1'b0);
         tx_symbol(TX_DATA, 1'b0);
         tx_seq++;
         tx_l++;
-        tx_symbol(TX_DATA, 1'b0);
-        expect_flush(1'b1);
         tx_symbol(TX_DATA);
         expect_flush(1'b1);
+        tx_symbol(TX_DATA);
+        expect_flush(1'b0);
         tx_symbol(TX_DATA);
         expect_flush(1'b0);
         if (corrections != 2) begin
           fail($sformatf("%0d corrections for 2", corrections));
         end
+      end
+      // drops before FRAME, the first released symbol, a restart
+      "acq_drop_restart": begin
+        cfg_bus.cfg.manual   = 1'b0;
+        cfg_bus.release_open = 1'b0;
+        window(WINDOW_DEFAULT, WINDOW_DEFAULT, WINDOW_DEFAULT + KL1 - 1);
+        tx_l = 2;
+        for (int n = 0; n < 4; n++) begin
+          tx_symbol((n == 2) ? TX_PREAMBLE : TX_DATA, 1'b0);
+          expect_drop(1'b1);
+        end
+        if (!cfg_bus.acq_status.int_valid) begin
+          fail("integer offset not confirmed");
+        end
+        cfg_bus.release_from = 16'd5;
+        cfg_bus.release_open = 1'b1;
+        tx_symbol(TX_DATA, 1'b0);
+        expect_drop(1'b1);
+        tx_symbol(TX_DATA);
+        expect_drop(1'b0);
+        expect_flush(1'b1);
+        for (int n = 0; n < 3; n++) begin
+          tx_symbol(TX_DATA);
+          expect_flush(1'b0);
+        end
+        tx_symbol(TX_PREAMBLE);
+        tx_symbol(TX_DATA);
+        expect_flush(1'b0);
+        restart();
+        tx_seq = '0;
+        tx_l   = 7;
+        for (int n = 0; n < 3; n++) begin
+          tx_symbol(TX_DATA, 1'b0);
+          expect_drop(1'b1);
+        end
+        // release_from behind the sequence number, as after a long run
+        cfg_bus.release_from = 16'hFFFE;
+        cfg_bus.release_open = 1'b1;
+        tx_symbol(TX_DATA);
+        expect_drop(1'b0);
+        expect_flush(1'b1);
+        tx_symbol(TX_DATA);
+        expect_flush(1'b0);
+        // a release_from ahead by more than half the range is behind
+        restart();
+        tx_seq = 16'd10;
+        cfg_bus.release_from = 16'd10 + 16'h8000;
+        cfg_bus.release_open = 1'b1;
+        tx_symbol(TX_DATA, 1'b0);
+        expect_drop(1'b1);
+        cfg_bus.release_from = 16'd11;
+        tx_symbol(TX_DATA);
+        expect_drop(1'b0);
+        cfg_bus.release_from = 16'd1000;
+        tx_symbol(TX_DATA);
+        expect_drop(1'b0);
       end
       // manual mode: confirmed mismatches leave l on its count
       "acq_sp_manual": begin
@@ -1083,6 +1302,11 @@ module tb_cpd_acq;
                  max_pass_clocks_guard[guard]);
       end
     end
+    if (max_search_clocks > 0) begin
+      $display("FIGURE acq_search_pass_clocks %0d", max_search_clocks);
+    end
+    $display("FIGURE acq_searched_symbols %0d", searches);
+    $display("FIGURE acq_lock_reports %0d", lock_reports);
     $display("FIGURE acq_sp_corrections %0d", corrections);
     $display("FIGURE acq_sp_held_mismatches %0d", held_mismatches);
     $display("FIGURE acq_sp_decided_symbols %0d", decided_symbols);

@@ -20,7 +20,7 @@ typedef struct {
 } reg_entry_t;
 
 // Every register except the S0 words, in address order
-localparam int unsigned NumRegs = 60;
+localparam int unsigned NumRegs = 61;
 
 reg_entry_t reg_map [NumRegs] = '{
   '{"ID",               'h000, ACC_RO,  32'hC2D0_0100, 32'h0000_0000, 1'b0},
@@ -74,6 +74,7 @@ reg_entry_t reg_map [NumRegs] = '{
   '{"EST_STAT",         'h140, ACC_RO,  32'h0000_0000, 32'h0000_0000, 1'b0},
   '{"MEAS_STAT",        'h144, ACC_RO,  32'h0000_0000, 32'h0000_0000, 1'b0},
   '{"FMT_STAT",         'h148, ACC_RO,  32'h0000_0000, 32'h0000_0000, 1'b0},
+  '{"LOCK_STAT",        'h14C, ACC_RO,  32'h0000_0000, 32'h0000_0000, 1'b0},
   '{"COUNT_SYMBOL",     'h180, ACC_WC,  32'h0000_0000, 32'h0000_0000, 1'b0},
   '{"COUNT_PREAMBLE",   'h184, ACC_WC,  32'h0000_0000, 32'h0000_0000, 1'b0},
   '{"COUNT_OVERRUN",    'h188, ACC_WC,  32'h0000_0000, 32'h0000_0000, 1'b0},

@@ -386,6 +386,7 @@ module tb_cpd_regs;
     status_expect['h140] = 32'(est.fclass);
     status_expect['h144] = (32'(meas.ingress_any) << 16) | 32'(meas.delay_spread);
     status_expect['h148] = (32'(fmt.fill_lo) << 16) | 32'(fmt.level);
+    status_expect['h14C] = {16'd0, lock_drive.phase_error};
   endtask
 
   // STATUS from the datasheet fields and the testbench's view of the block

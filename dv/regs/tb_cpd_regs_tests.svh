@@ -105,7 +105,7 @@ endtask
 // -----------------------------------------------------------------------------
 task automatic test_errors();
   int unsigned unmapped[] = '{
-    'h018, 'h01C, 'h098, 'h0FC, 'h104, 'h108, 'h10C, 'h11C, 'h14C, 'h17C, 'h198, 'h1BC, 'h1CC,
+    'h018, 'h01C, 'h098, 'h0FC, 'h104, 'h108, 'h10C, 'h11C, 'h150, 'h17C, 'h198, 'h1BC, 'h1CC,
     'h1FC, 'h200, 'h0FFC, 'h1D50, 'h1FFC, 'h2000, 'h3FFC, 'h9100, 'hA000, 'hFFFC
   };
   int unsigned windows[] = '{'h4000, 'h7FFC, 'h8000, 'h8FFC, 'h9000, 'h90FC};

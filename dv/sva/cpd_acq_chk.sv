@@ -12,6 +12,14 @@ module cpd_acq_chk
     input logic      idle,
     input logic      listing,
     input logic      combing,
+    input logic      searching,
+    input logic      search_done,
+    input logic      search_decided,
+    input logic signed [6:0] search_hypothesis,
+    input logic      int_valid,
+    input logic      restart,
+    input logic      release_drop,
+    input logic      lock_valid,
     input logic      preamble,
     input logic      decide,
     input logic      correct,
@@ -65,8 +73,8 @@ module cpd_acq_chk
   // Probe port and CP list
   // ---------------------------------------------------------------------------
   a_probe_in_pass :
-  assert property (@(posedge clk) disable iff (!rst_n) probe_req |-> listing || combing)
-  else $error("cpd_acq_chk: probe request outside the list and comb phases");
+  assert property (@(posedge clk) disable iff (!rst_n) probe_req |-> listing || combing || searching)
+  else $error("cpd_acq_chk: probe request outside the list, comb and search phases");
 
   // Clocks since reset, so requests cut by a reset are not expected back
   int unsigned run_clocks;
@@ -128,6 +136,31 @@ module cpd_acq_chk
   assert property (@(posedge clk) disable iff (!rst_n)
     decide && correct |=> release_valid && release_desc.flush && !release_desc.preamble)
   else $error("cpd_acq_chk: corrected symbol released without a flush");
+
+  // ---------------------------------------------------------------------------
+  // Integer offset search and drop rule
+  // ---------------------------------------------------------------------------
+  a_search_automatic :
+  assert property (@(posedge clk) disable iff (!rst_n) searching |-> !manual && !int_valid)
+  else $error("cpd_acq_chk: search in manual mode or after confirmation");
+
+  a_search_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    search_done && search_decided |-> search_hypothesis >= -7'sd50 && search_hypothesis <= 7'sd50)
+  else $error("cpd_acq_chk: decided hypothesis outside -50 to 50");
+
+  a_int_held :
+  assert property (@(posedge clk) disable iff (!rst_n) int_valid && !restart |=> int_valid)
+  else $error("cpd_acq_chk: integer offset withdrawn without a restart");
+
+  a_manual_no_drop :
+  assert property (@(posedge clk) disable iff (!rst_n) release_valid && manual |-> !release_drop)
+  else $error("cpd_acq_chk: symbol dropped in manual mode");
+
+  a_drop_no_report :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    release_valid && release_ready && release_drop |=> !lock_valid)
+  else $error("cpd_acq_chk: lock report for a dropped symbol");
 
   a_manual_no_correct :
   assert property (@(posedge clk) disable iff (!rst_n) manual |-> !correct)

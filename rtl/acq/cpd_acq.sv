@@ -14,7 +14,8 @@ module cpd_acq
           cpd_probe_if.acq   probe,
           cpd_cplist_if.acq  cplist,
           cpd_cp_if.acq      cp,
-          cpd_loop_if.acq    loop
+          cpd_loop_if.acq    loop,
+          cpd_lock_if.acq    lock
 );
 
   // ---------------------------------------------------------------------------
@@ -33,7 +34,8 @@ module cpd_acq
     ST_VOTE    = 3'd2,
     ST_COMB    = 3'd3,
     ST_CPE     = 3'd4,
-    ST_RELEASE = 3'd5
+    ST_RELEASE = 3'd5,
+    ST_SEARCH  = 3'd6
   } state_e;
 
   state_e                    state;
@@ -50,6 +52,9 @@ module cpd_acq
   logic                      preamble;
   logic                      comb_start;
   logic                      comb_done;
+  logic                      search_on;
+  logic                      search_start;
+  logic                      search_done;
   logic         [WAIT_W-1:0] wait_count;
   logic                      decide;
   logic                      release_taken;
@@ -75,12 +80,21 @@ module cpd_acq
         ST_VOTE: begin
           // An empty list issues no probe, so no vote will land
           if (vote_done || !pass_probed) begin
-            state      <= preamble ? ST_CPE : ST_COMB;
             wait_count <= '0;
+            if (!preamble) begin
+              state <= ST_COMB;
+            end else begin
+              state <= search_on ? ST_SEARCH : ST_CPE;
+            end
           end
         end
         ST_COMB: begin
           if (comb_done) begin
+            state <= search_on ? ST_SEARCH : ST_CPE;
+          end
+        end
+        ST_SEARCH: begin
+          if (search_done) begin
             state <= ST_CPE;
           end
         end
@@ -254,9 +268,58 @@ module cpd_acq
 
   assign comb_start = (state == ST_VOTE) && (vote_done || !pass_probed) && !preamble;
 
-  // The two passes never overlap, so the port is shared by a plain mux
-  assign probe.req  = entry_valid || comb_req;
-  assign probe.bin  = entry_valid ? cp_bin : comb_bin;
+  // ---------------------------------------------------------------------------
+  // Integer offset search
+  // ---------------------------------------------------------------------------
+  logic              search_req;
+  bin_t              search_bin;
+  // The decision of each symbol is read only by the bound checker
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic              search_decided;
+  logic signed [6:0] search_hypothesis;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic              int_valid;
+  logic signed [7:0] int_cfo;
+
+  assign search_on = !cfg_bus.cfg.manual && !int_valid;
+  assign search_start = search_on
+      && (((state == ST_VOTE) && (vote_done || !pass_probed) && preamble)
+          || ((state == ST_COMB) && comb_done));
+
+  cpd_acq_int #(
+      .LATENCY(probe.PROBE_LATENCY)
+  ) u_int (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .clear     (cfg_bus.restart),
+      .list_start(list_start),
+      .entry_take(list_take && !cplist.empty),
+      .entry_span(cplist.span),
+      .start     (search_start),
+      .seq       (timing.seq),
+      .threshold (cfg_bus.cfg.preamble_threshold),
+      .probe_req (search_req),
+      .probe_bin (search_bin),
+      .rsp_i     (probe.rsp_i),
+      .rsp_q     (probe.rsp_q),
+      .done      (search_done),
+      .decided   (search_decided),
+      .hypothesis(search_hypothesis),
+      .int_valid (int_valid),
+      .int_cfo   (int_cfo)
+  );
+
+  // The passes never overlap, so the port is shared by a plain mux
+  assign probe.req = entry_valid || comb_req || search_req;
+  always_comb begin
+    if (entry_valid) begin
+      probe.bin = cp_bin;
+    end else if (comb_req) begin
+      probe.bin = comb_bin;
+    end else begin
+      probe.bin = search_bin;
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // Symbol decision
@@ -275,9 +338,12 @@ module cpd_acq
   // pilot in the window there is nothing to vote on, so it stays a data symbol.
   assign preamble = (cp_count != '0) && ({pass_count, 1'b0} < {1'b0, cp_count});
 
+  // In automatic mode missing symbols are counted as data symbols
   always_comb begin
     if (preamble) begin
       lidx_counted = '0;
+    end else if (lidx_known && !cfg_bus.cfg.manual) begin
+      lidx_counted = lidx_next + LIDX_W'(timing.seq - seq_last - 1'b1);
     end else if (lidx_known) begin
       lidx_counted = lidx_next;
     end else if (cfg_bus.cfg.manual) begin
@@ -288,6 +354,28 @@ module cpd_acq
   end
 
   assign seq_gap = !seq_known || (timing.seq != seq_last + 1'b1);
+
+  // ---------------------------------------------------------------------------
+  // Drop rule
+  // ---------------------------------------------------------------------------
+  logic  released_once;
+  seq_t  release_distance;
+  logic  drop;
+  logic  dropped_last;
+
+  assign release_distance = timing.seq - cfg_bus.release_from;
+  assign drop = !cfg_bus.cfg.manual && !released_once
+              && !(cfg_bus.release_open && !release_distance[SEQ_W-1]);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || cfg_bus.restart) begin
+      released_once <= 1'b0;
+      dropped_last  <= 1'b0;
+    end else if (decide) begin
+      released_once <= released_once || (!cfg_bus.cfg.manual && !drop);
+      dropped_last  <= drop;
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // Comb check
@@ -302,26 +390,35 @@ module cpd_acq
   logic [1:0] pending_offset;
   logic       confirmed;
   logic       correct;
+  logic       remeasure_q;
+  logic       remeasure;
+  logic       remeasured;
+
+  // After a drop or a gap the first decided comb sets l mod 4 at once
+  assign remeasure = !cfg_bus.cfg.manual && (remeasure_q || seq_gap);
+  assign remeasured = remeasure && !preamble && comb_decided;
 
   assign comb_offset = comb_measured - lidx_counted[1:0];
   assign mismatch = !preamble && comb_decided && (comb_offset != '0);
   assign confirmed = mismatch && pending && (pending_offset == comb_offset) && !seq_gap;
-  assign correct = confirmed && !cfg_bus.cfg.manual;
+  assign correct = !cfg_bus.cfg.manual && (confirmed || (remeasured && mismatch));
   assign lidx = correct ? lidx_counted + LIDX_W'(comb_offset) : lidx_counted;
-  assign flush = seq_gap || correct;
+  assign flush = seq_gap || correct || (!cfg_bus.cfg.manual && dropped_last);
 
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
+    if (!rst_n || cfg_bus.restart) begin
       pending        <= 1'b0;
       pending_offset <= '0;
+      remeasure_q    <= 1'b1;
     end else if (decide) begin
-      pending        <= mismatch && !confirmed;
+      pending        <= mismatch && !confirmed && !remeasured;
       pending_offset <= comb_offset;
+      remeasure_q    <= drop || (remeasure && !remeasured);
     end
   end
 
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
+    if (!rst_n || cfg_bus.restart) begin
       lidx_known <= 1'b0;
       lidx_next  <= '0;
       seq_known  <= 1'b0;
@@ -349,6 +446,7 @@ module cpd_acq
 
   always_ff @(posedge clk) begin
     if (decide) begin
+      release_bus.drop           <= drop;
       release_bus.desc.seq       <= timing.seq;
       release_bus.desc.lidx      <= lidx;
       release_bus.desc.preamble  <= preamble;
@@ -362,16 +460,53 @@ module cpd_acq
   end
 
   // ---------------------------------------------------------------------------
+  // Lock report
+  // ---------------------------------------------------------------------------
+  logic report_cpe_valid;
+  logic report_decided;
+  logic report_agree;
+
+  always_ff @(posedge clk) begin
+    if (decide) begin
+      report_cpe_valid <= loop.cpe_valid;
+      report_decided   <= !preamble && comb_decided;
+      report_agree     <= !preamble && comb_decided && (comb_measured == lidx[1:0]);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || cfg_bus.restart) begin
+      lock.sym_valid <= 1'b0;
+    end else begin
+      lock.sym_valid <= release_taken && !release_bus.drop;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (release_taken) begin
+      lock.sym_seq          <= release_bus.desc.seq;
+      lock.sym_preamble     <= release_bus.desc.preamble;
+      lock.sym_gi128        <= release_bus.desc.gi128;
+      lock.sym_cpe_valid    <= report_cpe_valid;
+      lock.sym_cpe          <= release_bus.desc.cpe;
+      lock.sym_comb_decided <= report_decided;
+      lock.sym_comb_agree   <= report_agree;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // Status and events
   // ---------------------------------------------------------------------------
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
+    if (!rst_n || cfg_bus.restart) begin
       cfg_bus.acq_status <= '0;
       cfg_bus.acq_events <= '0;
     end else begin
       cfg_bus.acq_events              <= '0;
-      cfg_bus.acq_events[EV_PREAMBLE] <= decide && preamble;
-      if (release_taken) begin
+      cfg_bus.acq_events[EV_PREAMBLE] <= decide && preamble && !drop;
+      cfg_bus.acq_status.int_valid    <= int_valid;
+      cfg_bus.acq_status.int_cfo      <= int_cfo;
+      if (release_taken && !release_bus.drop) begin
         cfg_bus.acq_status.lmod          <= release_bus.desc.lidx[1:0];
         cfg_bus.acq_status.lidx          <= release_bus.desc.lidx;
         cfg_bus.acq_status.preamble_last <= release_bus.desc.preamble;

@@ -169,6 +169,7 @@ module cpd_regs
         IDX_EST_STAT,
         IDX_MEAS_STAT,
         IDX_FMT_STAT,
+        IDX_LOCK_STAT,
         IDX_IRQ_PENDING:
         reg_read_only = 1'b1;
         default: reg_mapped = 1'b0;
@@ -271,6 +272,7 @@ module cpd_regs
               default: '0
           };
         end
+        IDX_LOCK_STAT: read_word = {16'd0, cfg_bus.lock_status.phase_error};
         IDX_IRQ_STATUS: read_word = {{(WORD_W - IRQ_W) {1'b0}}, irq_status_q};
         IDX_IRQ_ENABLE: read_word = {{(WORD_W - IRQ_W) {1'b0}}, irq_enable_q};
         IDX_IRQ_PENDING: read_word = {{(WORD_W - IRQ_W) {1'b0}}, irq_status_q & irq_enable_q};
@@ -497,7 +499,9 @@ module cpd_regs
       .boundary       (boundary),
       .agc_settled    (cfg_bus.fe_status.agc_settled),
       .int_valid      (cfg_bus.acq_status.int_valid),
-      .lock_status    (cfg_bus.lock_status),
+      .timing_lock    (cfg_bus.lock_status.timing_lock),
+      .freq_lock      (cfg_bus.lock_status.freq_lock),
+      .frame_lock     (cfg_bus.lock_status.frame_lock),
       .timeout_agc    (timeout_a.agc),
       .timeout_timing (timeout_a.timing),
       .timeout_cfo    (timeout_a.cfo),

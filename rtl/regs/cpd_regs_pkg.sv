@@ -82,6 +82,7 @@ package cpd_regs_pkg;
   localparam reg_index_t IDX_EST_STAT = 7'd80;
   localparam reg_index_t IDX_MEAS_STAT = 7'd81;
   localparam reg_index_t IDX_FMT_STAT = 7'd82;
+  localparam reg_index_t IDX_LOCK_STAT = 7'd83;
 
   // counters, one per event index EV_SYMBOL to EV_CLIP
   localparam int unsigned NUM_COUNTERS = 6;

@@ -14,7 +14,9 @@ module cpd_seq
     input  logic                   boundary,
     input  logic                   agc_settled,
     input  logic                   int_valid,
-    input  lock_status_t           lock_status,
+    input  logic                   timing_lock,
+    input  logic                   freq_lock,
+    input  logic                   frame_lock,
     input  logic       [      7:0] timeout_agc,
     input  logic       [      7:0] timeout_timing,
     input  logic       [      7:0] timeout_cfo,
@@ -92,7 +94,7 @@ module cpd_seq
   // ---------------------------------------------------------------------------
   // Decision at a boundary
   // ---------------------------------------------------------------------------
-  assign all_locked = lock_status.timing_lock && lock_status.freq_lock && lock_status.frame_lock;
+  assign all_locked = timing_lock && freq_lock && frame_lock;
   assign dwell_since = {1'b0, dwell_q} + 1'b1;
 
   always_comb begin
@@ -119,12 +121,12 @@ module cpd_seq
         edge_state   = SEQ_FRAME;
       end
       SEQ_FRAME: begin
-        edge_advance = lock_status.frame_lock;
+        edge_advance = frame_lock;
         edge_state   = SEQ_PULLIN;
       end
       SEQ_PULLIN: begin
         edge_advance = (dwell_since >= (DWELL_W + 1)'(PULLIN_MIN))
-                     && lock_status.timing_lock && lock_status.freq_lock;
+                     && timing_lock && freq_lock;
         edge_state = SEQ_FILL;
       end
       SEQ_FILL: begin

@@ -85,6 +85,8 @@ module cpd_top
       .inst_id  (inst_id),
       .irq      (irq),
       .dp_rst_n (dp_rst_n),
+      .elem_valid(elementary.valid),
+      .boundary (loop.boundary),
       .cfg_bus  (cfg_bus.regs),
       .s0_arrive(s0_arrive.regs),
       .s0_emit  (s0_emit.regs),
@@ -155,7 +157,8 @@ module cpd_top
       .probe      (probe.acq),
       .cplist     (cplist.acq),
       .cp         (cp.acq),
-      .loop       (loop.acq)
+      .loop       (loop.acq),
+      .lock       (lock_bus.acq)
   );
 
   // ---------------------------------------------------------------------------
@@ -190,6 +193,18 @@ module cpd_top
       .rst_n(dp_rst_n),
       .in   (estimated.snk),
       .out  (equalized.src)
+  );
+
+  // ---------------------------------------------------------------------------
+  // 10 Measurement, lock detectors
+  // ---------------------------------------------------------------------------
+  cpd_lock_if lock_bus ();
+
+  cpd_meas_lock u_lock (
+      .clk    (clk),
+      .rst_n  (dp_rst_n),
+      .cfg_bus(cfg_bus.lock),
+      .lock   (lock_bus.lock)
   );
 
   // ---------------------------------------------------------------------------
