@@ -35,6 +35,8 @@ bind cpd_regs cpd_regs_chk #(
     .cfg             (cfg_bus.cfg),
     .seq_state       (cfg_bus.seq_state),
     .loops_open      (cfg_bus.loops_open),
+    .restart         (cfg_bus.restart),
+    .release_open    (cfg_bus.release_open),
     .irq_status      (irq_status_q),
     .irq_enable      (irq_enable_q),
     .s0_wait         (apb_state_q == APB_S0),

@@ -18,6 +18,8 @@ module cpd_regs_chk
     input cfg_t                   cfg,
     input seq_state_e             seq_state,
     input logic                   loops_open,
+    input logic                   restart,
+    input logic                   release_open,
     input logic       [IRQ_W-1:0] irq_status,
     input logic       [IRQ_W-1:0] irq_enable,
     input logic                   s0_wait,
@@ -113,6 +115,32 @@ module cpd_regs_chk
   a_seq_running :
   assert property (@(posedge clk) disable iff (!rst_n) dp_rst_n |-> seq_state != SEQ_IDLE)
   else $error("cpd_regs_chk: sequencer idle while the datapath runs");
+
+  // A running walk moves one state on, or back to AGC with a restart
+  a_seq_edges :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    dp_rst_n && $past(dp_rst_n) && !manual && (seq_state != $past(seq_state))
+    |-> (seq_state == SEQ_AGC && restart) || (3'(seq_state) == 3'($past(seq_state)) + 3'd1))
+  else $error("cpd_regs_chk: sequencer skipped a state");
+
+  a_seq_restart_agc :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    restart |-> !manual && seq_state == SEQ_AGC && loops_open && !release_open)
+  else $error("cpd_regs_chk: restart without AGC, open loops and a closed release");
+
+  a_seq_restart_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n) restart |=> !restart)
+  else $error("cpd_regs_chk: restart longer than one clock");
+
+  a_seq_loops_closed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !loops_open |-> !manual && seq_state inside {SEQ_PULLIN, SEQ_FILL, SEQ_LOCKED})
+  else $error("cpd_regs_chk: loops closed before pull-in");
+
+  a_seq_release_open :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    release_open |-> seq_state inside {SEQ_FRAME, SEQ_PULLIN, SEQ_FILL, SEQ_LOCKED})
+  else $error("cpd_regs_chk: release open before FRAME");
 
   // ---------------------------------------------------------------------------
   // Interrupt
