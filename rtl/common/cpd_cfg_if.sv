@@ -109,6 +109,6 @@ interface cpd_cfg_if;
   modport est(input cfg, input meas_status, output est_status, output est_events);
   modport meas(input cfg, output meas_status, output meas_events);
   modport fmt(input cfg, output fmt_status, output fmt_events);
-  modport lock(input cfg, input restart, output lock_status);
+  modport lock(input cfg, input seq_state, input restart, output lock_status);
 
 endinterface
