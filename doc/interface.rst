@@ -340,17 +340,16 @@ the front end.
   synchronizer acquired the guard. It is part of the word from b_0 on.
 * The integer offset ``ACQ_STAT.INT_CFO`` is part of the word from the first boundary at
   which ``ACQ_STAT.INT_VALID`` is set, which is b_(s+2) for the confirming symbol s.
-* The carrier loop's integrator and proportional terms are added at every boundary at which
-  ``LOOPS_OPEN`` is 0. They are 0 before.
+* The carrier loop's terms, which the tracking loop updates on the decisions of symbols made
+  while ``LOOPS_OPEN`` is 0 (tracking loop section). They are 0 before.
 
 Both offsets are in carriers, in the sense of ``TS_CFO.FRAC_CFO`` (the shift that removes
 the offset). The Farrow step is the nominal step plus the clock loop's correction, which is
 0 while ``LOOPS_OPEN`` is 1. In manual mode the NCO word and the Farrow step are the
 register values, as in section `Manual acquisition`_.
 
-The loops sample ``cfg_bus.loops_open_next`` in the boundary clock. It gives, between two
-boundaries, the value that ``LOOPS_OPEN`` takes at the next boundary, so the loops close
-at exactly the boundary at which PULLIN is entered.
+``LOOPS_OPEN`` changes only at boundaries, and the probe pass of symbol s lies between
+b_(s+1) and b_(s+2), so whether a decision updates the loops is defined by s alone.
 
 States
 ~~~~~~
@@ -477,13 +476,15 @@ locks.
 Restart
 ~~~~~~~
 
-A timeout or a loss of lock restarts the block at its action point. ``cfg_bus.restart``
-pulses one clock after the action clock, and the sequencer enters AGC with ``LOOPS_OPEN``
-set in the same clock. The time synchronizer, acquisition state, tracking loops, lock
-detectors and sequencer counts then start again as after the datapath reset. The front end
-emits no further elementary sample from the old run and starts again as after the datapath
-reset with input sample J of the action point, which becomes its sample j = 0. The model can
-therefore run a fresh receiver from input sample J.
+A timeout or a loss of lock restarts the block at its action point, the elementary sample
+e_r. ``cfg_bus.restart`` pulses one clock after the action clock with e_r on
+``cfg_bus.restart_index``, and the sequencer enters AGC with ``LOOPS_OPEN`` set in the same
+clock. The acquisition state, the lock detectors and the sequencer's counts start again
+at this pulse. The pulse is also the front end's restart request. The front end emits no
+further elementary sample from the old run and starts again as after the datapath reset
+with input sample J_r = floor(p_(e_r)) + NCO_LEAD, which becomes its sample j = 0, and the
+time synchronizer and tracking loop restart with it (front-end section). The model can
+therefore run a fresh receiver from input sample J_r.
 
 The FFT engine, pilot generator, estimator, equalizer and formatter keep running. A symbol
 that was released before the restart is drained and emitted. A symbol framed before the
@@ -517,6 +518,21 @@ Loss of lock in LOCKED    AGC           1           LOCK_LOST
 The sequencer's events have no counter. In manual mode the sequencer enters LOCKED when
 the datapath runs and raises no event.
 
+Verification
+~~~~~~~~~~~~
+
+``seq_walk`` (``dv/regs``) runs the register file with forced unit status through
+678,000 elementary samples from ``dv/regs/seq_model.py``, which gives the expected state,
+loop and release outputs, restart and events after every sample from the rules above. The
+scenarios are the whole walk to LOCKED and its loss, a timeout in each of the six states,
+timeouts of 0, boundaries in AGC, a boundary on a period tick, and 60 random segments.
+Events are read from IRQ_STATUS with the interrupt enabled and cleared, the counters must
+stay 0, and STATUS is read from the first cycle after the hard reset, every datapath
+reset and every restart. The bound checker ``cpd_regs_chk`` checks the state edges and
+the restart. The integer search, the drop rule and the lock detectors are tested in
+``dv/acq`` (acquisition datapath section). The walk with the real units, the restart of the
+front end at input J and the lock flags at the top level are not tested yet.
+
 Sequencer signals
 ~~~~~~~~~~~~~~~~~
 
@@ -527,7 +543,8 @@ The sequencer drives the following signals on ``cpd_cfg_if`` besides ``seq_state
 Signal               Width    Meaning
 ==================== ======== ================================================================
 ``restart``          1        One-clock pulse, one clock after the action clock of a restart
-``loops_open_next``  1        Value of ``loops_open`` after the next boundary
+``restart_index``    32       Elementary index of the restart's action sample, valid with
+                              ``restart``, for the front end's restart request
 ``release_open``     1        FRAME or a later state has been entered since the last restart
 ``release_from``     16       Sequence number F of the boundary at which FRAME was entered
 ==================== ======== ================================================================
@@ -544,8 +561,8 @@ The probe pass of symbol s ends after b_(s+1), because the transform alone takes
 clocks and b_(s+1) follows the last useful sample of s by Ng elementary samples (at most
 683 clocks). The probe pass of s, including the integer search, must end within 16,000
 clocks of the last useful sample of s, which is less than one symbol at the fastest
-elementary rate of one sample in 4 clocks. With a search the pass is at most 3,700
-clocks. The correlation ratio of a symbol must reach the lock detectors before its probe
+elementary rate of one sample in 4 clocks. With a search the pass takes at most 3,794
+clocks after the transform. The correlation ratio of a symbol must reach the lock detectors before its probe
 pass ends, and NCO_LEAD must be small enough that input J of a boundary precedes the
 first input sample that the Farrow uses for the symbol's useful part.
 

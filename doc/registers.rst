@@ -253,8 +253,8 @@ ACQ_STAT       12      INT_VALID        RO     Integer offset confirmed since th
                                                reset or restart
 ACQ_STAT       24:16   LIDX             RO     l of the last released symbol
 ACQ_STAT       28      PREAMBLE_LAST    RO     Last released symbol was a preamble
-LOOP_STAT      0       CARRIER_LOCK     RO     Frequency lock detector locked
-LOOP_STAT      1       CLOCK_LOCK       RO     Timing lock detector locked
+LOOP_STAT      0       CARRIER_LOCK     RO     Carrier loop locked
+LOOP_STAT      1       CLOCK_LOCK       RO     Clock loop locked
 LOOP_STAT      31:16   CPE              RO     Common phase error, turns · 2^16
 LOOP_CFO       23:0    CFO              RO     NCO word in use
 LOOP_SCO       31:0    SCO              RO     Farrow step correction in use

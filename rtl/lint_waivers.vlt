@@ -27,10 +27,9 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/common/cpd_class_if.sv"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/common/cpd_cp_if.sv" -match "*'span'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/common/cpd_cp_if.sv" -match "*'seq'*"
 
-// The sequencer drives loops_open_next for the tracking loops, and the lock
-// detectors replace the loop unit's lock bits in LOOP_STAT.
-lint_off -rule UNUSEDSIGNAL -file "*rtl/common/cpd_cfg_if.sv" -match "*'loops_open_next'*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/common/cpd_cfg_if.sv" -match "*'loop_status'*"
+// The front end takes the restart index once its restart request is wired to
+// the sequencer.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/common/cpd_cfg_if.sv" -match "*'restart_index'*"
 
 // The correlation ratio at the framed position comes from the time
 // synchronizer, whose lock port is not connected at the top yet.

@@ -145,9 +145,10 @@ an undecided or agreeing comb and a confirmed mismatch each clear the remembered
 undecided data symbol is released as a data symbol with l = l_c.
 
 In automatic mode l mod 4 is also measured again. A symbol that is dropped at release, or
-a gap in ``seq``, sets a remeasure flag, which the reset also sets. While it is set, l_c counts
-over a gap as if the missing symbols were data symbols (l_c = the previous l + ``seq`` - the
-previous ``seq``, modulo 512), and the first data symbol whose comb is decided takes
+a gap in ``seq``, sets a remeasure flag, which the reset also sets. In automatic mode l_c
+counts missing symbols as data symbols, so l_c grows by ``seq`` - the previous ``seq`` - 1
+over the value it would have without the gap (modulo 512). While the flag is set, the first
+data symbol whose comb is decided takes
 l = l_c + d at once and clears the flag. That symbol carries the flush flag when d != 0. A
 mismatch remembered before it is cleared. In manual mode none of this applies and l_c is
 the previous l + 1 whatever the gap.
@@ -207,7 +208,7 @@ other event bits are 0. A correction of l raises no event of its own. It shows a
 ``lidx`` and as the flush of the corrected symbol, which the estimator reports with its FLUSH
 event. A separate acquisition event would count the same flush twice in COUNT_FLUSH.
 
-``int_cfo`` and ``int_valid`` are set in the clock after the search decision of the
+``int_cfo`` and ``int_valid`` reach the status two clocks after the search decision of the
 confirming symbol, before its release.
 
 Drop rule
@@ -259,13 +260,14 @@ with T = ``cfg.preamble_threshold`` as in the preamble vote. The vote count of m
 V_m = the number of pilots that pass it (0 to 32).
 
 Decision. With V_max the largest count, m* the lowest m with V_m = V_max, and V_2 the
-largest V_m over the hypotheses with abs(m - m*) >= 2, the symbol decides m* when
+largest V_m over the hypotheses with abs(m - m*) >= 2, the symbol is decided when
 
 .. math::
 
    V_{max} \ge 8 \quad \mathrm{and} \quad V_{max} > 2 \cdot V_2
 
-and is undecided otherwise. A pass with no pilot is undecided.
+and undecided otherwise. The decided hypothesis is m* - 1 when m* > -50 and
+2·V_(m*-1) >= V_max, and m* otherwise. A pass with no pilot is undecided.
 
 Confirmation. A decided symbol confirms the offset when the previous searched symbol
 decided the same m* and the symbol's ``seq`` is the previous ``seq`` + 1. Then
@@ -284,17 +286,19 @@ data or noise therefore gives counts near n/6 with a second largest close to the
 which fails the ratio test, and a signal offset by 51 or more carriers looks like data to
 every hypothesis. Both are never decided, and the CFO state times out.
 
-At a residual offset of exactly half a carrier the pilot's power falls equally into two
-adjacent bins. Against the bins two away both of them pass, V_m and V_(m+1) are equal, m*
-is the lower one and V_2 leaves out its neighbour, so the search decides the lower
-hypothesis every time. The comparison against bins two away rather than the adjacent ones
-is chosen for this case.
+At a residual offset of half a carrier the pilot's power falls equally into two adjacent
+bins. Against the bins two away both of them pass, so V_m and V_(m+1) are both large and
+either can be the larger on a given symbol. V_2 leaves out the neighbour of m*, and the
+step to m* - 1 picks the lower of the two, so the search decides the lower hypothesis every
+time. The comparison against bins two away rather than the adjacent ones is chosen for
+this case.
 
 Timing. The reads of pilot i follow those of pilot i - 1 without a gap. The 101 vote counts
 are held in a ring of registers that turns by one with every pass result, so each pilot
 adds to them in hypothesis order without an addressed write. The decision scans the ring
-twice, once for V_max and m* and once for V_2. The search takes n·105 + 214 clocks from its
-start to its decision, 3,364 clocks for 30 pilots.
+twice, once for V_max and m* and once for V_2 and V_(m*-1). The search takes n·105 + 212
+clocks from its start to its decision (3,362 clocks for 30 pilots), and one clock for an
+empty list.
 
 Verification
 ~~~~~~~~~~~~
@@ -337,13 +341,33 @@ Test                        Checks
 ``acq_sp_noise``            Automatic mode. Symbols with CPs but no scattered pilots are
                             undecided and keep the counted l. A comb one step ahead in
                             60 % of the groups fails the ratio test. A mismatch pair
-                            broken by an undecided symbol or by a sequence gap is not
-                            acted on.
+                            broken by an undecided symbol is not acted on. After a
+                            sequence gap l is counted over the gap and set from the
+                            first decided comb.
 ``acq_sp_geometry``         Eight windows (``window_start`` mod 96 of 0, 5, 40, 48,
                             64, 85 and two random), Kmin and Kmax inside and outside
                             the window, a 181-carrier signal below the vote minimum and a
                             signal outside the window, in manual mode with ``man_lmod``
                             0 to 3 and 0 to 3 again.
+``acq_int``                 The search alone on 63 symbols from ``dv/acq/int_model.py``,
+                            which computes every decision and confirmation from the
+                            rules above: offsets -50, 0, +50 and three others found and
+                            confirmed, a preamble and a sequence gap between decided
+                            symbols, offsets of +-51, 52 and -60 and twelve signal-free
+                            symbols never accepted, an ingress tone on CP 96 with the
+                            signal at 0, 7 and -18, half a carrier at 0, -50 and 49
+                            decided low, a four-pilot list and an empty one. Every read
+                            address and the decision time are checked.
+``acq_drop_restart``        Automatic mode. Symbols dropped before FRAME with the search
+                            confirming on them, release from ``release_from``, the
+                            flush of the first released symbol, l taken from the comb
+                            at once, two restarts that clear the status, and
+                            ``release_from`` compared across the 16-bit wrap.
+``lock_detect``             The lock detectors alone on 4,236 symbols from
+                            ``dv/acq/lock_model.py``: 40 settings of the thresholds and
+                            counts (0 included), ratios for other symbols, missing
+                            CPEs, preambles, sequence gaps and restarts. Flags and the
+                            phase error are compared after every symbol.
 ``acq_sp_manual``           Manual mode. ``man_lmod`` 2 above the sent l for six data
                             symbols, then a data symbol without CPs taken for a
                             preamble followed by five data symbols. Every confirmed
@@ -351,10 +375,13 @@ Test                        Checks
                             the preamble after them brings l back in step.
 =========================== ============================================================
 
-The guard is random per symbol where the table names none. Every test prints the pass
+In automatic mode every test also models the integer search, the drop rule, the
+remeasure flag and the lock report, and checks them on every symbol. The guard is random
+per symbol where the table names none. Every test prints the pass
 length as ``FIGURE acq_probe_pass_clocks_gi64`` and ``_gi128`` and the decision statistics
 of its symbols (``acq_sp_votes_win_min``, ``acq_sp_votes_second_max`` and
 ``acq_sp_undecided_ratio_max``). ``acq_sp_corrections`` counts the corrections and
-``acq_sp_held_mismatches`` the confirmed mismatches that manual mode left alone. A bound
+``acq_sp_held_mismatches`` the confirmed mismatches that manual mode left alone, and
+``acq_search_pass_clocks`` the longest pass with a search (3,794 clocks at GI 1/64). A bound
 assertion checks that no correction happens in manual mode. Timing against a real FFT
 engine and pilot generator is not tested here.

@@ -103,6 +103,7 @@ class Sequencer:
                 self.dwell = min(self.dwell + 1, 255)
         if boundary:
             self.boundaries += 1
+        self.action_index = self.sample
         self.sample += 1
         if restart:
             self.state = AGC
@@ -113,10 +114,6 @@ class Sequencer:
     def loops_open(self):
         return self.manual or self.state not in CLOSED
 
-    def loops_open_next(self, status):
-        if self.manual or self.state in (IDLE, AGC):
-            return True
-        return self.boundary_outcome(status)[0] not in CLOSED
 
 
 # -----------------------------------------------------------------------------
@@ -220,7 +217,7 @@ def main():
                     mask = sum(1 << e for e in events)
                     fh.write("S %d %d %d %d %d %d %d %d %d %d %d %d %d %d\n" % (
                         int(boundary), st["settled"], st["int"], st["tl"], st["fl"], st["frl"],
-                        seq.state, int(seq.loops_open()), int(seq.loops_open_next(st)),
+                        seq.state, int(seq.loops_open()), seq.action_index,
                         int(restart), mask, int(seq.release_open), seq.release_from,
                         int(boundary or restart or bool(events))))
     print("FIGURE seq_model_restarts %d" % counts["restarts"])

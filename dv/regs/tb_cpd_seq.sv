@@ -201,7 +201,7 @@ module tb_cpd_seq;
   // ---------------------------------------------------------------------------
   task automatic run_sample(input int is_boundary, input int settled, input int int_valid,
                             input int tl, input int fl, input int frl, input int expect_state,
-                            input int expect_open, input int expect_open_next,
+                            input int expect_open, input int expect_index,
                             input int expect_restart, input int expect_events,
                             input int expect_release_open, input int expect_release_from,
                             input int act);
@@ -233,10 +233,13 @@ module tb_cpd_seq;
       fail($sformatf("sample %0d: state %s, expected %0d", samples, cfg_bus.seq_state.name(),
                      expect_state));
     end
-    if (cfg_bus.loops_open !== 1'(expect_open) || cfg_bus.loops_open_next !== 1'(expect_open_next))
-        begin
-      fail($sformatf("sample %0d: loops_open %0d next %0d, expected %0d %0d", samples,
-                     cfg_bus.loops_open, cfg_bus.loops_open_next, expect_open, expect_open_next));
+    if (cfg_bus.loops_open !== 1'(expect_open)) begin
+      fail($sformatf("sample %0d: loops_open %0d, expected %0d", samples, cfg_bus.loops_open,
+                     expect_open));
+    end
+    if (expect_restart != 0 && cfg_bus.restart_index !== 32'(expect_index)) begin
+      fail($sformatf("sample %0d: restart index %0d, expected %0d", samples,
+                     cfg_bus.restart_index, expect_index));
     end
     if (cfg_bus.release_open !== 1'(expect_release_open)
         || (expect_release_open && cfg_bus.release_from !== 16'(expect_release_from))) begin

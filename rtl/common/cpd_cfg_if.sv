@@ -12,7 +12,7 @@ interface cpd_cfg_if;
 
   // Sequencer actions, see the automatic acquisition section
   logic                      restart;          // one clock after the action clock
-  logic                      loops_open_next;  // loops_open after the next boundary
+  logic            [   31:0] restart_index;    // elementary index of the action sample
   logic                      release_open;     // FRAME entered since the last restart
   seq_t                      release_from;     // first releasable sequence number
 
@@ -44,7 +44,7 @@ interface cpd_cfg_if;
       output seq_state,
       output loops_open,
       output restart,
-      output loops_open_next,
+      output restart_index,
       output release_open,
       output release_from,
       input fe_status,
@@ -71,8 +71,8 @@ interface cpd_cfg_if;
       input cfg,
       input seq_state,
       input loops_open,
-      input loops_open_next,
       input restart,
+      input restart_index,
       output fe_status,
       output fe_events
   );
@@ -100,7 +100,6 @@ interface cpd_cfg_if;
       input cfg,
       input seq_state,
       input loops_open,
-      input loops_open_next,
       input restart,
       input acq_status,
       output loop_status,

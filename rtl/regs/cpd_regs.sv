@@ -250,8 +250,8 @@ module cpd_regs
         IDX_LOOP_STAT: begin
           read_word = loop_stat_reg_t'{
               cpe: cfg_bus.loop_status.cpe,
-              clock_lock: cfg_bus.lock_status.timing_lock,
-              carrier_lock: cfg_bus.lock_status.freq_lock,
+              clock_lock: cfg_bus.loop_status.clock_lock,
+              carrier_lock: cfg_bus.loop_status.carrier_lock,
               default: '0
           };
         end
@@ -510,8 +510,8 @@ module cpd_regs
       .timeout_fill   (timeout_b.fill),
       .seq_state      (cfg_bus.seq_state),
       .loops_open     (cfg_bus.loops_open),
-      .loops_open_next(cfg_bus.loops_open_next),
       .restart        (cfg_bus.restart),
+      .restart_index  (cfg_bus.restart_index),
       .release_open   (cfg_bus.release_open),
       .release_from   (cfg_bus.release_from),
       .seq_events     (seq_events)

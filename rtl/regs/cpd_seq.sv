@@ -25,8 +25,8 @@ module cpd_seq
     input  logic       [      7:0] timeout_fill,
     output seq_state_e             seq_state,
     output logic                   loops_open,
-    output logic                   loops_open_next,
     output logic                   restart,
+    output logic       [     31:0] restart_index,
     output logic                   release_open,
     output seq_t                   release_from,
     output logic       [IRQ_W-1:0] seq_events
@@ -52,6 +52,7 @@ module cpd_seq
   logic                   elem_q;
   logic                   tick;
   seq_t                   boundary_count_q;
+  logic       [     31:0] elem_index_q;
   logic                   release_open_d;
   seq_t                   release_from_d;
   logic                   restart_d;
@@ -60,7 +61,7 @@ module cpd_seq
   logic                   lock_lost_d;
   logic                   all_locked;
 
-  // Boundary decision, also evaluated between boundaries for loops_open_next
+  // Decision at a boundary
   seq_state_e             edge_state;
   logic                   edge_advance;
   logic                   edge_timeout;
@@ -82,9 +83,11 @@ module cpd_seq
       elem_q           <= 1'b0;
       period_pos_q     <= '0;
       period_started_q <= 1'b0;
+      elem_index_q     <= '0;
     end else begin
       elem_q <= elem_valid;
       if (elem_q) begin
+        elem_index_q     <= elem_index_q + 1'b1;
         period_started_q <= 1'b1;
         period_pos_q     <= (period_pos_q == period_last) ? '0 : period_pos_q + 1'b1;
       end
@@ -220,6 +223,7 @@ module cpd_seq
       release_open <= 1'b0;
       release_from <= '0;
       restart      <= 1'b0;
+      restart_index <= '0;
       seq_events   <= '0;
     end else begin
       state_q                  <= state_d;
@@ -227,6 +231,9 @@ module cpd_seq
       release_open             <= release_open_d;
       release_from             <= release_from_d;
       restart                  <= restart_d;
+      if (restart_d) begin
+        restart_index <= elem_index_q;
+      end
       seq_events               <= '0;
       seq_events[EV_TIMEOUT]   <= timeout_d;
       seq_events[EV_LOCK]      <= lock_d;
@@ -258,10 +265,5 @@ module cpd_seq
       loops_open <= manual || !(state_d inside {SEQ_PULLIN, SEQ_FILL, SEQ_LOCKED});
     end
   end
-
-  // The loops sample this in the boundary clock, so it must not depend on the
-  // boundary pulse itself.
-  assign loops_open_next = manual || (state_q inside {SEQ_IDLE, SEQ_AGC})
-                         || !(edge_state inside {SEQ_PULLIN, SEQ_FILL, SEQ_LOCKED});
 
 endmodule
