@@ -328,6 +328,7 @@ module cpd_acq
   logic  lidx_known;
   lidx_t lidx_next;
   lidx_t lidx_counted;
+  lidx_t lidx_counted_q;
   lidx_t lidx;
   logic  seq_known;
   seq_t  seq_last;
@@ -354,6 +355,12 @@ module cpd_acq
   end
 
   assign seq_gap = !seq_known || (timing.seq != seq_last + 1'b1);
+
+  // Registered off the decision path. Its inputs settle at the vote, at least
+  // CPE_WAIT clocks before the decision.
+  always_ff @(posedge clk) begin
+    lidx_counted_q <= lidx_counted;
+  end
 
   // ---------------------------------------------------------------------------
   // Drop rule
@@ -398,11 +405,11 @@ module cpd_acq
   assign remeasure = !cfg_bus.cfg.manual && (remeasure_q || seq_gap);
   assign remeasured = remeasure && !preamble && comb_decided;
 
-  assign comb_offset = comb_measured - lidx_counted[1:0];
+  assign comb_offset = comb_measured - lidx_counted_q[1:0];
   assign mismatch = !preamble && comb_decided && (comb_offset != '0);
   assign confirmed = mismatch && pending && (pending_offset == comb_offset) && !seq_gap;
   assign correct = !cfg_bus.cfg.manual && (confirmed || (remeasured && mismatch));
-  assign lidx = correct ? lidx_counted + LIDX_W'(comb_offset) : lidx_counted;
+  assign lidx = correct ? lidx_counted_q + LIDX_W'(comb_offset) : lidx_counted_q;
   assign flush = seq_gap || correct || (!cfg_bus.cfg.manual && dropped_last);
 
   always_ff @(posedge clk) begin
