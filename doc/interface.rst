@@ -318,7 +318,9 @@ Ns = 4096 + Ng with Ng = 32 when ``CTRL.GI128`` is set and 64 otherwise. Period 
 samples p·Ns to (p + 1)·Ns - 1, counted from the start of the run. A period tick is the first
 sample of a period other than period 0.
 
-An action point is an elementary sample n that is a boundary or a period tick. The
+An action point is an elementary sample n that is a boundary or a period tick. Only the
+reports of framed symbols are boundaries here. The sequencer counts its own period ticks,
+which continue after framing starts, whereas the framer's period marks stop then. The
 sequencer acts one clock after the strobe of that sample on ``elementary.valid``, which is
 the clock of the framer's ``loop.boundary`` pulse. A change of the NCO word or a restart
 requested at sample n takes effect in the front end from input sample
@@ -452,7 +454,8 @@ Frame     Comb of the symbol against the         Comb decided and equal to   Com
 
 The ratio of a symbol is R as in the time synchronizer's correlation ratio, formed from M
 and E of the found guard at the last useful sample of the symbol. The time synchronizer
-reports it with the symbol's sequence number on ``cpd_lock_if``.
+reports it with the symbol's sequence number, and the top level passes it to the lock
+detectors on ``cpd_lock_if``.
 
 Every symbol that is neither good nor neutral is bad. A detector locks after
 LOCK_THRESH.LOCK_COUNT consecutive good symbols and unlocks after
@@ -468,7 +471,8 @@ read as a signed phase in turns · 2^16, where c_s and c_p are the CPEs of the s
 the previous released data symbol with a CPE, s and p their sequence numbers modulo 2^16 and
 Ng the guard of symbol s. The detectors clear at the reset and at every restart. They drive
 ``STATUS.TIMING_LOCK``, ``STATUS.FREQ_LOCK`` and ``STATUS.FRAME_LOCK``, and
-``LOOP_STAT.CLOCK_LOCK`` and ``LOOP_STAT.CARRIER_LOCK`` show the timing and frequency locks.
+``LOCK_STAT.PHASE_ERROR`` shows the last phase error judged. The lock flags of LOOP_STAT
+belong to the tracking loop and are not used by the sequencer.
 After LOCKED is entered, every symbol that the frequency detector judges must have
 abs(e) <= LOCK_THRESH.LOCK. A bound assertion checks this in every top-level test that
 locks.
@@ -518,21 +522,6 @@ Loss of lock in LOCKED    AGC           1           LOCK_LOST
 The sequencer's events have no counter. In manual mode the sequencer enters LOCKED when
 the datapath runs and raises no event.
 
-Verification
-~~~~~~~~~~~~
-
-``seq_walk`` (``dv/regs``) runs the register file with forced unit status through
-678,000 elementary samples from ``dv/regs/seq_model.py``, which gives the expected state,
-loop and release outputs, restart and events after every sample from the rules above. The
-scenarios are the whole walk to LOCKED and its loss, a timeout in each of the six states,
-timeouts of 0, boundaries in AGC, a boundary on a period tick, and 60 random segments.
-Events are read from IRQ_STATUS with the interrupt enabled and cleared, the counters must
-stay 0, and STATUS is read from the first cycle after the hard reset, every datapath
-reset and every restart. The bound checker ``cpd_regs_chk`` checks the state edges and
-the restart. The integer search, the drop rule and the lock detectors are tested in
-``dv/acq`` (acquisition datapath section). The walk with the real units, the restart of the
-front end at input J and the lock flags at the top level are not tested yet.
-
 Sequencer signals
 ~~~~~~~~~~~~~~~~~
 
@@ -562,9 +551,35 @@ clocks and b_(s+1) follows the last useful sample of s by Ng elementary samples 
 683 clocks). The probe pass of s, including the integer search, must end within 16,000
 clocks of the last useful sample of s, which is less than one symbol at the fastest
 elementary rate of one sample in 4 clocks. With a search the pass takes at most 3,794
-clocks after the transform. The correlation ratio of a symbol must reach the lock detectors before its probe
-pass ends, and NCO_LEAD must be small enough that input J of a boundary precedes the
-first input sample that the Farrow uses for the symbol's useful part.
+clocks after the transform. The correlation ratio of a symbol must reach the lock detectors
+before its probe pass ends, and NCO_LEAD must be small enough that input J of a boundary
+precedes the first input sample that the Farrow uses for the symbol's useful part.
+
+Verification
+~~~~~~~~~~~~
+
+``seq_walk`` (``dv/regs``) runs the register file with forced unit status through
+678,000 elementary samples from ``dv/regs/seq_model.py``, which gives the expected state,
+loop and release outputs, restart and events after every sample from the rules above. The
+scenarios are the whole walk to LOCKED and its loss, a timeout in each of the six states,
+timeouts of 0, boundaries in AGC, a boundary on a period tick, and 60 random segments.
+Events are read from IRQ_STATUS with the interrupt enabled and cleared, the counters must
+stay 0, and STATUS is read from the first cycle after the hard reset, every datapath
+reset and every restart. The bound checker ``cpd_regs_chk`` checks the state edges and
+the restart. The integer search, the drop rule and the lock detectors are tested in
+``dv/acq`` (acquisition datapath section). The walk with the real units, the restart of the
+front end at input J and the lock flags at the top level are not tested yet.
+
+The figures that ``seq_walk`` printed are given in the following table.
+
+=================================================== ===========
+Figure                                              Value
+=================================================== ===========
+Elementary samples (``seq_samples``)                678,179
+Restarts, all matched to the model                  19
+TIMEOUT, LOCK and LOCK_LOST events                  15, 5, 4
+STATUS reads in the first cycle after a reset       31
+=================================================== ===========
 
 Requests that meet
 ------------------
