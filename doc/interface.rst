@@ -534,6 +534,7 @@ Signal               Width    Meaning
 ``restart``          1        One-clock pulse, one clock after the action clock of a restart
 ``restart_index``    32       Elementary index of the restart's action sample, valid with
                               ``restart``, for the front end's restart request
+``run_framed``       1        A symbol has been framed since the reset or the last restart
 ``release_open``     1        FRAME or a later state has been entered since the last restart
 ``release_from``     16       Sequence number F of the boundary at which FRAME was entered
 ==================== ======== ================================================================

@@ -233,8 +233,13 @@ Restart of the unit
 ``cfg_bus.restart`` clears the acquisition state as the reset does: l, the remembered
 mismatch, the known sequence number, the remeasure flag (set), the integer search and its
 result, and the status. A pass in progress is not cut, because the FFT engine waits for its
-release. It runs to its end and its symbol is dropped, since ``release_open`` is 0 after a
-restart.
+release.
+
+A symbol framed before the restart belongs to the old run. In automatic mode every pass
+that is running at the restart, or that starts while ``cfg_bus.run_framed`` is 0, is such a
+symbol, because the new run frames its first symbol long after the old symbols have left
+the FFT engine. Its pass runs to the end without a search, the symbol is dropped, and it
+changes none of the state above, so the new run starts exactly as after the reset.
 
 Lock report
 ~~~~~~~~~~~

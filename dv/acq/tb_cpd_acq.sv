@@ -482,6 +482,7 @@ module tb_cpd_acq;
   int unsigned searches;
   int unsigned max_search_clocks;
   int unsigned lock_reports;
+  int unsigned old_run_symbols;
   lidx_t       expected_lidx_next;
   logic        expected_lidx_known;
   logic        expected_seq_known;
@@ -521,6 +522,7 @@ module tb_cpd_acq;
     logic                     remeasure;
     logic                     remeasured;
     logic                     drop;
+    logic                     stale;
     seq_t                     distance;
 
     timing.seq   = seq;
@@ -540,7 +542,8 @@ module tb_cpd_acq;
       fail($sformatf("seq %0d: the rule votes %0d with CPs present %0d", seq, vote, cps_present));
     end
     rule_comb(timing.gi128, comb_decided, comb);
-    searched = !cfg_bus.cfg.manual && !expected_int_valid;
+    stale = !cfg_bus.cfg.manual && !cfg_bus.run_framed;
+    searched = !cfg_bus.cfg.manual && !expected_int_valid && !stale;
     search_decided = 1'b0;
     search_hypothesis = 0;
     if (searched) begin
@@ -601,8 +604,8 @@ module tb_cpd_acq;
     remeasured = remeasure && !vote && comb_decided;
     correct = !cfg_bus.cfg.manual && (confirmed || (remeasured && mismatch));
     distance = seq - cfg_bus.release_from;
-    drop = !cfg_bus.cfg.manual && !expected_released_once
-         && !(cfg_bus.release_open && !distance[SEQ_W-1]);
+    drop = !cfg_bus.cfg.manual && (stale || (!expected_released_once
+         && !(cfg_bus.release_open && !distance[SEQ_W-1])));
     expected.seq = seq;
     expected.preamble = vote;
     expected.rc_enable = cfg_bus.cfg.rc_enable;
@@ -612,15 +615,20 @@ module tb_cpd_acq;
     expected.exponent = exponent;
     expected.flush = gap || correct || (!cfg_bus.cfg.manual && expected_dropped_last);
     expected.lidx = correct ? counted + LIDX_W'(offset) : counted;
-    expected_lidx_known = 1'b1;
-    expected_lidx_next = vote ? '0 : expected.lidx + 1'b1;
-    expected_seq_known = 1'b1;
-    expected_seq_last = seq;
-    expected_pending = mismatch && !confirmed && !remeasured;
-    expected_pending_offset = offset;
-    expected_remeasure = drop || (remeasure && !remeasured);
-    expected_dropped_last = drop;
-    expected_released_once = expected_released_once || (!cfg_bus.cfg.manual && !drop);
+    // a symbol of the old run leaves the state alone
+    if (stale) begin
+      old_run_symbols++;
+    end else begin
+      expected_lidx_known = 1'b1;
+      expected_lidx_next = vote ? '0 : expected.lidx + 1'b1;
+      expected_seq_known = 1'b1;
+      expected_seq_last = seq;
+      expected_pending = mismatch && !confirmed && !remeasured;
+      expected_pending_offset = offset;
+      expected_remeasure = drop || (remeasure && !remeasured);
+      expected_dropped_last = drop;
+      expected_released_once = expected_released_once || (!cfg_bus.cfg.manual && !drop);
+    end
     if (searched) begin
       searches++;
       if (search_decided && search_known && search_decided_last
@@ -914,6 +922,7 @@ module tb_cpd_acq;
     errors                         = 0;
     max_pass_clocks                = 0;
     max_search_clocks              = 0;
+    old_run_symbols                = 0;
     searches                       = 0;
     lock_reports                   = 0;
     max_pass_clocks_guard          = '{0, 0};
@@ -960,6 +969,7 @@ module tb_cpd_acq;
     cfg_bus.restart                = 1'b0;
     cfg_bus.release_open           = 1'b1;
     cfg_bus.release_from           = '0;
+    cfg_bus.run_framed             = 1'b1;
     if (!$value$plusargs("test=%s", test_name)) begin
       test_name = "acq_release";
     end
@@ -1180,6 +1190,13 @@ module tb_cpd_acq;
         tx_symbol(TX_DATA);
         expect_flush(1'b0);
         restart();
+        // two symbols of the old run reach the pass before the new run frames
+        cfg_bus.run_framed = 1'b0;
+        for (int n = 0; n < 2; n++) begin
+          tx_symbol(TX_DATA, 1'b0);
+          expect_drop(1'b1);
+        end
+        cfg_bus.run_framed = 1'b1;
         tx_seq = '0;
         tx_l   = 7;
         for (int n = 0; n < 3; n++) begin
@@ -1307,6 +1324,7 @@ module tb_cpd_acq;
     end
     $display("FIGURE acq_searched_symbols %0d", searches);
     $display("FIGURE acq_lock_reports %0d", lock_reports);
+    $display("FIGURE acq_old_run_symbols %0d", old_run_symbols);
     $display("FIGURE acq_sp_corrections %0d", corrections);
     $display("FIGURE acq_sp_held_mismatches %0d", held_mismatches);
     $display("FIGURE acq_sp_decided_symbols %0d", decided_symbols);

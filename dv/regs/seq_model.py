@@ -215,11 +215,11 @@ def main():
                     counts["locks"] += EV_LOCK in events
                     counts["lost"] += EV_LOST in events
                     mask = sum(1 << e for e in events)
-                    fh.write("S %d %d %d %d %d %d %d %d %d %d %d %d %d %d\n" % (
+                    fh.write("S %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d\n" % (
                         int(boundary), st["settled"], st["int"], st["tl"], st["fl"], st["frl"],
                         seq.state, int(seq.loops_open()), seq.action_index,
                         int(restart), mask, int(seq.release_open), seq.release_from,
-                        int(boundary or restart or bool(events))))
+                        int(boundary or restart or bool(events)), int(seq.boundaries > 0)))
     print("FIGURE seq_model_restarts %d" % counts["restarts"])
     print("FIGURE seq_model_timeouts %d" % counts["timeouts"])
     print("FIGURE seq_model_locks %d" % counts["locks"])

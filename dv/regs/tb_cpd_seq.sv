@@ -204,7 +204,7 @@ module tb_cpd_seq;
                             input int expect_open, input int expect_index,
                             input int expect_restart, input int expect_events,
                             input int expect_release_open, input int expect_release_from,
-                            input int act);
+                            input int act, input int expect_framed);
     int unsigned restarts_before;
     logic [31:0] rdata;
 
@@ -247,6 +247,10 @@ module tb_cpd_seq;
                      cfg_bus.release_open, cfg_bus.release_from, expect_release_open,
                      expect_release_from));
     end
+    if (cfg_bus.run_framed !== 1'(expect_framed)) begin
+      fail($sformatf("sample %0d: run_framed %0d, expected %0d", samples, cfg_bus.run_framed,
+                     expect_framed));
+    end
     states_seen[cfg_bus.seq_state] = 1'b1;
 
     if (act != 0) begin
@@ -284,7 +288,7 @@ module tb_cpd_seq;
     int          code;
     string       kind;
     string       name;
-    int          v[14];
+    int          v[15];
     logic [31:0] rdata;
     int unsigned restarts_expected;
 
@@ -335,11 +339,12 @@ module tb_cpd_seq;
                         v[6], name));
           start_case(v[0], v[1], v[2], v[3], v[4], v[5], v[6]);
         end else if (kind == "S") begin
-          void'($fscanf(file, "%d %d %d %d %d %d %d %d %d %d %d %d %d %d\n", v[0], v[1], v[2],
-                        v[3], v[4], v[5], v[6], v[7], v[8], v[9], v[10], v[11], v[12], v[13]));
+          void'($fscanf(file, "%d %d %d %d %d %d %d %d %d %d %d %d %d %d %d\n", v[0], v[1],
+                        v[2], v[3], v[4], v[5], v[6], v[7], v[8], v[9], v[10], v[11], v[12], v[13],
+                        v[14]));
           restarts_expected += v[9];
           run_sample(v[0], v[1], v[2], v[3], v[4], v[5], v[6], v[7], v[8], v[9], v[10], v[11],
-                     v[12], v[13]);
+                     v[12], v[13], v[14]);
           if (errors > 20) begin
             break;
           end
@@ -372,7 +377,7 @@ module tb_cpd_seq;
     while (!dp_rst_n) @(negedge clk);
     first_cycle_status(SEQ_LOCKED, "manual mode");
     repeat (50) begin
-      run_sample(1, 0, 0, 0, 0, 0, SEQ_LOCKED, 1, 1, 0, 0, 0, 0, 1);
+      run_sample(1, 0, 0, 0, 0, 0, SEQ_LOCKED, 1, 1, 0, 0, 0, 0, 1, 1);
     end
 
     $display("FIGURE seq_samples %0d", samples);

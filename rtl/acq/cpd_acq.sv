@@ -53,6 +53,7 @@ module cpd_acq
   logic                      comb_start;
   logic                      comb_done;
   logic                      search_on;
+  logic                      pass_stale;
   logic                      search_start;
   logic                      search_done;
   logic         [WAIT_W-1:0] wait_count;
@@ -123,6 +124,20 @@ module cpd_acq
     if ((state == ST_IDLE) && release_bus.done) begin
       timing   <= release_bus.done_desc;
       exponent <= release_bus.done_exponent;
+    end
+  end
+
+  // A symbol framed before a restart belongs to the old run. Its pass runs to
+  // the end, because the engine waits for the release, but it is dropped and
+  // leaves the new run's state alone. Such symbols reach the pass before the
+  // new run frames its first symbol.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      pass_stale <= 1'b0;
+    end else if (cfg_bus.restart) begin
+      pass_stale <= 1'b1;
+    end else if ((state == ST_IDLE) && release_bus.done) begin
+      pass_stale <= !cfg_bus.cfg.manual && !cfg_bus.run_framed;
     end
   end
 
@@ -281,7 +296,7 @@ module cpd_acq
   logic              int_valid;
   logic signed [7:0] int_cfo;
 
-  assign search_on = !cfg_bus.cfg.manual && !int_valid;
+  assign search_on = !cfg_bus.cfg.manual && !int_valid && !pass_stale;
   assign search_start = search_on
       && (((state == ST_VOTE) && (vote_done || !pass_probed) && preamble)
           || ((state == ST_COMB) && comb_done));
@@ -371,14 +386,15 @@ module cpd_acq
   logic  dropped_last;
 
   assign release_distance = timing.seq - cfg_bus.release_from;
-  assign drop = !cfg_bus.cfg.manual && !released_once
-              && !(cfg_bus.release_open && !release_distance[SEQ_W-1]);
+  assign drop = !cfg_bus.cfg.manual
+              && (pass_stale || (!released_once
+                                 && !(cfg_bus.release_open && !release_distance[SEQ_W-1])));
 
   always_ff @(posedge clk) begin
     if (!rst_n || cfg_bus.restart) begin
       released_once <= 1'b0;
       dropped_last  <= 1'b0;
-    end else if (decide) begin
+    end else if (decide && !pass_stale) begin
       released_once <= released_once || (!cfg_bus.cfg.manual && !drop);
       dropped_last  <= drop;
     end
@@ -417,7 +433,7 @@ module cpd_acq
       pending        <= 1'b0;
       pending_offset <= '0;
       remeasure_q    <= 1'b1;
-    end else if (decide) begin
+    end else if (decide && !pass_stale) begin
       pending        <= mismatch && !confirmed && !remeasured;
       pending_offset <= comb_offset;
       remeasure_q    <= drop || (remeasure && !remeasured);
@@ -430,7 +446,7 @@ module cpd_acq
       lidx_next  <= '0;
       seq_known  <= 1'b0;
       seq_last   <= '0;
-    end else if (decide) begin
+    end else if (decide && !pass_stale) begin
       lidx_known <= 1'b1;
       lidx_next  <= preamble ? '0 : lidx + 1'b1;
       seq_known  <= 1'b1;

@@ -13,6 +13,7 @@ interface cpd_cfg_if;
   // Sequencer actions, see the automatic acquisition section
   logic                      restart;          // one clock after the action clock
   logic            [   31:0] restart_index;    // elementary index of the action sample
+  logic                      run_framed;       // a symbol framed since the last restart
   logic                      release_open;     // FRAME entered since the last restart
   seq_t                      release_from;     // first releasable sequence number
 
@@ -45,6 +46,7 @@ interface cpd_cfg_if;
       output loops_open,
       output restart,
       output restart_index,
+      output run_framed,
       output release_open,
       output release_from,
       input fe_status,
@@ -91,6 +93,7 @@ interface cpd_cfg_if;
       input seq_state,
       input loops_open,
       input restart,
+      input run_framed,
       input release_open,
       input release_from,
       output acq_status,

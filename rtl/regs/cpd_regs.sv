@@ -512,6 +512,7 @@ module cpd_regs
       .loops_open     (cfg_bus.loops_open),
       .restart        (cfg_bus.restart),
       .restart_index  (cfg_bus.restart_index),
+      .run_framed     (cfg_bus.run_framed),
       .release_open   (cfg_bus.release_open),
       .release_from   (cfg_bus.release_from),
       .seq_events     (seq_events)

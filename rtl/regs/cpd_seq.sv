@@ -27,6 +27,7 @@ module cpd_seq
     output logic                   loops_open,
     output logic                   restart,
     output logic       [     31:0] restart_index,
+    output logic                   run_framed,
     output logic                   release_open,
     output seq_t                   release_from,
     output logic       [IRQ_W-1:0] seq_events
@@ -245,8 +246,10 @@ module cpd_seq
   always_ff @(posedge clk) begin
     if (!rst_n || !run_next || restart_d) begin
       boundary_count_q <= '0;
+      run_framed       <= 1'b0;
     end else if (boundary) begin
       boundary_count_q <= boundary_count_q + 1'b1;
+      run_framed       <= 1'b1;
     end
   end
 
