@@ -429,8 +429,8 @@ module tb_cpd_acq;
   localparam int SEARCH_SIDE = SEARCH_RANGE + 2;
 
   task automatic rule_search(output logic decided, output int hypothesis);
-    int     votes [2*SEARCH_RANGE+1];
-    longint power [-SEARCH_SIDE:SEARCH_SIDE];
+    int     votes  [        2*SEARCH_RANGE+1];
+    longint power  [-SEARCH_SIDE:SEARCH_SIDE];
     int     best;
     int     best_m;
     int     second;
@@ -470,25 +470,25 @@ module tb_cpd_acq;
   // ---------------------------------------------------------------------------
   // One symbol through done, probe pass and release
   // ---------------------------------------------------------------------------
-  logic        expected_int_valid;
+  logic              expected_int_valid;
   logic signed [7:0] expected_int_cfo;
-  logic        search_known;
-  logic        search_decided_last;
-  int          search_hypothesis_last;
-  seq_t        search_seq_last;
-  logic        expected_remeasure;
-  logic        expected_dropped_last;
-  logic        expected_released_once;
-  int unsigned searches;
-  int unsigned max_search_clocks;
-  int unsigned lock_reports;
-  int unsigned old_run_symbols;
-  lidx_t       expected_lidx_next;
-  logic        expected_lidx_known;
-  logic        expected_seq_known;
-  seq_t        expected_seq_last;
-  logic        expected_pending;
-  logic  [1:0] expected_pending_offset;
+  logic              search_known;
+  logic              search_decided_last;
+  int                search_hypothesis_last;
+  seq_t              search_seq_last;
+  logic              expected_remeasure;
+  logic              expected_dropped_last;
+  logic              expected_released_once;
+  int unsigned       searches;
+  int unsigned       max_search_clocks;
+  int unsigned       lock_reports;
+  int unsigned       old_run_symbols;
+  lidx_t             expected_lidx_next;
+  logic              expected_lidx_known;
+  logic              expected_seq_known;
+  seq_t              expected_seq_last;
+  logic              expected_pending;
+  logic        [1:0] expected_pending_offset;
 
   function automatic lidx_t counted_lidx(input seq_t seq = expected_seq_last + 1'b1);
     if (expected_lidx_known && !cfg_bus.cfg.manual) begin
@@ -769,8 +769,13 @@ module tb_cpd_acq;
     end
     if (cfg_bus.acq_status.int_valid !== expected_int_valid
         || cfg_bus.acq_status.int_cfo !== expected_int_cfo) begin
-      fail($sformatf("seq %0d: integer offset status %p, expected %0d %0d", seq,
-                     cfg_bus.acq_status, expected_int_valid, expected_int_cfo));
+      fail($sformatf(
+           "seq %0d: integer offset status %p, expected %0d %0d",
+           seq,
+           cfg_bus.acq_status,
+           expected_int_valid,
+           expected_int_cfo
+           ));
     end
     repeat ($urandom_range(20)) @(negedge clk);
   endtask
@@ -1028,7 +1033,7 @@ module tb_cpd_acq;
         @(negedge clk);
         release_bus.done = 1'b0;
         repeat (40) @(negedge clk);
-        rst_n = 1'b0;
+        rst_n   = 1'b0;
         holding = 1'b0;
         clear_expected();
         @(negedge clk);
@@ -1198,7 +1203,7 @@ module tb_cpd_acq;
         end
         cfg_bus.run_framed = 1'b1;
         tx_seq = '0;
-        tx_l   = 7;
+        tx_l = 7;
         for (int n = 0; n < 3; n++) begin
           tx_symbol(TX_DATA, 1'b0);
           expect_drop(1'b1);

@@ -66,9 +66,9 @@ module tb_cpd_acq_int;
   // ---------------------------------------------------------------------------
   // Probe port model
   // ---------------------------------------------------------------------------
-  int          bin_i      [FFT_N];
-  int          bin_q      [FFT_N];
-  bin_t        pipe_bin   [LATENCY];
+  int          bin_i      [      FFT_N];
+  int          bin_q      [      FFT_N];
+  bin_t        pipe_bin   [    LATENCY];
   span_t       spans      [MAX_ENTRIES];
   int unsigned span_count;
   int unsigned reads_seen;
@@ -240,7 +240,9 @@ module tb_cpd_acq_int;
     if (file == 0) begin
       fail("no case file");
     end else begin
-      while (!$feof(file)) begin
+      while (!$feof(
+          file
+      )) begin
         fields = $fscanf(file, "%s", kind);
         if (fields != 1) begin
           break;
@@ -254,8 +256,18 @@ module tb_cpd_acq_int;
             fail("result kept through clear");
           end
         end else if (kind == "S") begin
-          void'($fscanf(file, "%d %d %d %d %d %d %d %d\n", expect_seq, count, expect_decided,
-                        expect_hypothesis, expect_valid, expect_cfo, votes_best, votes_second));
+          void'($fscanf(
+              file,
+              "%d %d %d %d %d %d %d %d\n",
+              expect_seq,
+              count,
+              expect_decided,
+              expect_hypothesis,
+              expect_valid,
+              expect_cfo,
+              votes_best,
+              votes_second
+          ));
           valid_before = int_valid;
           // a confirmed search is not run again
           if (!valid_before) begin

@@ -50,29 +50,29 @@ module tb_cpd_lock;
     int           file;
     int           code;
     string        kind;
-    int           v[11];
+    int           v    [11];
     lock_status_t last;
 
-    errors       = 0;
-    symbols      = 0;
-    lock_changes = 0;
-    restarts     = 0;
-    last         = '0;
-    cfg_bus.cfg  = '0;
-    cfg_bus.cfg.manual = 1'b0;
-    cfg_bus.seq_state = SEQ_FRAME;
-    cfg_bus.restart = 1'b0;
-    lock.ratio_valid = 1'b0;
-    lock.ratio_seq = '0;
-    lock.ratio = '0;
-    lock.sym_valid = 1'b0;
-    lock.sym_seq = '0;
-    lock.sym_preamble = 1'b0;
-    lock.sym_gi128 = 1'b0;
-    lock.sym_cpe_valid = 1'b0;
-    lock.sym_cpe = '0;
+    errors                = 0;
+    symbols               = 0;
+    lock_changes          = 0;
+    restarts              = 0;
+    last                  = '0;
+    cfg_bus.cfg           = '0;
+    cfg_bus.cfg.manual    = 1'b0;
+    cfg_bus.seq_state     = SEQ_FRAME;
+    cfg_bus.restart       = 1'b0;
+    lock.ratio_valid      = 1'b0;
+    lock.ratio_seq        = '0;
+    lock.ratio            = '0;
+    lock.sym_valid        = 1'b0;
+    lock.sym_seq          = '0;
+    lock.sym_preamble     = 1'b0;
+    lock.sym_gi128        = 1'b0;
+    lock.sym_cpe_valid    = 1'b0;
+    lock.sym_cpe          = '0;
     lock.sym_comb_decided = 1'b0;
-    lock.sym_comb_agree = 1'b0;
+    lock.sym_comb_agree   = 1'b0;
     if (!$value$plusargs("test=%s", test_name)) begin
       test_name = "lock_detect";
     end
@@ -80,7 +80,7 @@ module tb_cpd_lock;
     repeat (4) @(negedge clk);
     rst_n = 1'b1;
 
-    code = $system("python3 \"$CPD_ROOT/dv/acq/lock_model.py\" --out lock_cases.txt");
+    code  = $system("python3 \"$CPD_ROOT/dv/acq/lock_model.py\" --out lock_cases.txt");
     if (code != 0) begin
       fail("model failed");
     end
@@ -88,7 +88,9 @@ module tb_cpd_lock;
     if (file == 0) begin
       fail("no case file");
     end else begin
-      while (!$feof(file)) begin
+      while (!$feof(
+          file
+      )) begin
         if ($fscanf(file, "%s", kind) != 1) begin
           break;
         end
@@ -111,8 +113,21 @@ module tb_cpd_lock;
           @(negedge clk);
           lock.ratio_valid = 1'b0;
         end else if (kind == "S") begin
-          void'($fscanf(file, "%d %d %d %d %d %d %d %d %d %d %d\n", v[0], v[1], v[2], v[3], v[4],
-                        v[5], v[6], v[7], v[8], v[9], v[10]));
+          void'($fscanf(
+              file,
+              "%d %d %d %d %d %d %d %d %d %d %d\n",
+              v[0],
+              v[1],
+              v[2],
+              v[3],
+              v[4],
+              v[5],
+              v[6],
+              v[7],
+              v[8],
+              v[9],
+              v[10]
+          ));
           repeat ($urandom_range(3)) @(negedge clk);
           lock.sym_valid        = 1'b1;
           lock.sym_seq          = SEQ_W'(v[0]);
@@ -130,8 +145,16 @@ module tb_cpd_lock;
               || cfg_bus.lock_status.freq_lock !== 1'(v[8])
               || cfg_bus.lock_status.frame_lock !== 1'(v[9])
               || cfg_bus.lock_status.phase_error !== PHASE_W'(v[10])) begin
-            fail($sformatf("symbol %0d seq %0d: status %p, expected %0d %0d %0d error %0d",
-                           symbols, v[0], cfg_bus.lock_status, v[7], v[8], v[9], v[10]));
+            fail($sformatf(
+                 "symbol %0d seq %0d: status %p, expected %0d %0d %0d error %0d",
+                 symbols,
+                 v[0],
+                 cfg_bus.lock_status,
+                 v[7],
+                 v[8],
+                 v[9],
+                 v[10]
+                 ));
           end
           if (cfg_bus.lock_status[PHASE_W+2:PHASE_W] != last[PHASE_W+2:PHASE_W]) begin
             lock_changes++;

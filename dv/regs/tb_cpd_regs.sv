@@ -64,27 +64,27 @@ module tb_cpd_regs;
   cpd_rdwin_if rdwin ();
 
   cpd_regs u_dut (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .paddr    (paddr),
-      .psel     (psel),
-      .penable  (penable),
-      .pwrite   (pwrite),
-      .pwdata   (pwdata),
-      .pstrb    (pstrb),
-      .pprot    (pprot),
-      .prdata   (prdata),
-      .pready   (pready),
-      .pslverr  (pslverr),
-      .inst_id  (inst_id),
-      .irq      (irq),
-      .dp_rst_n (dp_rst_n),
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .paddr     (paddr),
+      .psel      (psel),
+      .penable   (penable),
+      .pwrite    (pwrite),
+      .pwdata    (pwdata),
+      .pstrb     (pstrb),
+      .pprot     (pprot),
+      .prdata    (prdata),
+      .pready    (pready),
+      .pslverr   (pslverr),
+      .inst_id   (inst_id),
+      .irq       (irq),
+      .dp_rst_n  (dp_rst_n),
       .elem_valid(1'b0),
-      .boundary (1'b0),
-      .cfg_bus  (cfg_bus),
-      .s0_arrive(s0_arrive),
-      .s0_emit  (s0_emit),
-      .rdwin    (rdwin)
+      .boundary  (1'b0),
+      .cfg_bus   (cfg_bus),
+      .s0_arrive (s0_arrive),
+      .s0_emit   (s0_emit),
+      .rdwin     (rdwin)
   );
 
   // ---------------------------------------------------------------------------

@@ -75,10 +75,10 @@ module tb_cpd_seq;
   string       test_name;
   int unsigned errors;
   int unsigned restarts_seen;
-  int unsigned events_seen[IRQ_W];
+  int unsigned events_seen          [IRQ_W];
   int unsigned samples;
   int unsigned first_cycle_accesses;
-  bit          states_seen[8];
+  bit          states_seen          [    8];
 
   task automatic fail(input string text);
     $display("FAIL %s: %s", test_name, text);
@@ -136,8 +136,8 @@ module tb_cpd_seq;
     read_reg(OffStatus, rdata);
     first_cycle_accesses++;
     if (rdata[6:4] !== 3'(expect_state) || rdata[8] !== 1'b1) begin
-      fail($sformatf("%s: STATUS 0x%08h, expected state %0d and running", what, rdata,
-                     expect_state));
+      fail($sformatf("%s: STATUS 0x%08h, expected state %0d and running", what, rdata, expect_state
+           ));
     end
   endtask
 
@@ -201,18 +201,17 @@ module tb_cpd_seq;
   // ---------------------------------------------------------------------------
   task automatic run_sample(input int is_boundary, input int settled, input int int_valid,
                             input int tl, input int fl, input int frl, input int expect_state,
-                            input int expect_open, input int expect_index,
-                            input int expect_restart, input int expect_events,
-                            input int expect_release_open, input int expect_release_from,
-                            input int act, input int expect_framed);
+                            input int expect_open, input int expect_index, input int expect_restart,
+                            input int expect_events, input int expect_release_open,
+                            input int expect_release_from, input int act, input int expect_framed);
     int unsigned restarts_before;
     logic [31:0] rdata;
 
     cfg_bus.fe_status.agc_settled = 1'(settled);
-    cfg_bus.acq_status.int_valid  = 1'(int_valid);
+    cfg_bus.acq_status.int_valid = 1'(int_valid);
     cfg_bus.lock_status.timing_lock = 1'(tl);
-    cfg_bus.lock_status.freq_lock   = 1'(fl);
-    cfg_bus.lock_status.frame_lock  = 1'(frl);
+    cfg_bus.lock_status.freq_lock = 1'(fl);
+    cfg_bus.lock_status.frame_lock = 1'(frl);
     repeat ($urandom_range(8, 3)) @(negedge clk);
 
     restarts_before = restarts_seen;
@@ -226,30 +225,39 @@ module tb_cpd_seq;
 
     // the clock after the action clock
     if (cfg_bus.restart !== 1'(expect_restart)) begin
-      fail($sformatf("sample %0d: restart %0d, expected %0d", samples, cfg_bus.restart,
-                     expect_restart));
+      fail($sformatf(
+           "sample %0d: restart %0d, expected %0d", samples, cfg_bus.restart, expect_restart));
     end
     if (cfg_bus.seq_state !== seq_state_e'(expect_state)) begin
-      fail($sformatf("sample %0d: state %s, expected %0d", samples, cfg_bus.seq_state.name(),
-                     expect_state));
+      fail($sformatf(
+           "sample %0d: state %s, expected %0d", samples, cfg_bus.seq_state.name(), expect_state));
     end
     if (cfg_bus.loops_open !== 1'(expect_open)) begin
-      fail($sformatf("sample %0d: loops_open %0d, expected %0d", samples, cfg_bus.loops_open,
-                     expect_open));
+      fail($sformatf(
+           "sample %0d: loops_open %0d, expected %0d", samples, cfg_bus.loops_open, expect_open));
     end
     if (expect_restart != 0 && cfg_bus.restart_index !== 32'(expect_index)) begin
-      fail($sformatf("sample %0d: restart index %0d, expected %0d", samples,
-                     cfg_bus.restart_index, expect_index));
+      fail($sformatf(
+           "sample %0d: restart index %0d, expected %0d",
+           samples,
+           cfg_bus.restart_index,
+           expect_index
+           ));
     end
     if (cfg_bus.release_open !== 1'(expect_release_open)
         || (expect_release_open && cfg_bus.release_from !== 16'(expect_release_from))) begin
-      fail($sformatf("sample %0d: release %0d from %0d, expected %0d from %0d", samples,
-                     cfg_bus.release_open, cfg_bus.release_from, expect_release_open,
-                     expect_release_from));
+      fail($sformatf(
+           "sample %0d: release %0d from %0d, expected %0d from %0d",
+           samples,
+           cfg_bus.release_open,
+           cfg_bus.release_from,
+           expect_release_open,
+           expect_release_from
+           ));
     end
     if (cfg_bus.run_framed !== 1'(expect_framed)) begin
-      fail($sformatf("sample %0d: run_framed %0d, expected %0d", samples, cfg_bus.run_framed,
-                     expect_framed));
+      fail($sformatf(
+           "sample %0d: run_framed %0d, expected %0d", samples, cfg_bus.run_framed, expect_framed));
     end
     states_seen[cfg_bus.seq_state] = 1'b1;
 
@@ -261,8 +269,9 @@ module tb_cpd_seq;
       end
       read_reg(OffIrqStatus, rdata);
       if ((rdata & SeqEvents) !== 32'(expect_events)) begin
-        fail($sformatf("sample %0d: IRQ_STATUS 0x%03h, expected events 0x%03h", samples, rdata,
-                       expect_events));
+        fail($sformatf(
+             "sample %0d: IRQ_STATUS 0x%03h, expected events 0x%03h", samples, rdata, expect_events
+             ));
       end
       if ((expect_events != 0) !== irq) begin
         fail($sformatf("sample %0d: irq %0d with events 0x%03h", samples, irq, expect_events));
@@ -284,13 +293,13 @@ module tb_cpd_seq;
   // Main
   // ---------------------------------------------------------------------------
   initial begin
-    int          file;
-    int          code;
-    string       kind;
-    string       name;
-    int          v[15];
-    logic [31:0] rdata;
-    int unsigned restarts_expected;
+    int                 file;
+    int                 code;
+    string              kind;
+    string              name;
+    int                 v                 [15];
+    logic        [31:0] rdata;
+    int unsigned        restarts_expected;
 
     errors               = 0;
     restarts_seen        = 0;
@@ -330,18 +339,37 @@ module tb_cpd_seq;
     if (file == 0) begin
       fail("no case file");
     end else begin
-      while (!$feof(file)) begin
+      while (!$feof(
+          file
+      )) begin
         if ($fscanf(file, "%s", kind) != 1) begin
           break;
         end
         if (kind == "R") begin
-          void'($fscanf(file, "%d %d %d %d %d %d %d %s\n", v[0], v[1], v[2], v[3], v[4], v[5],
-                        v[6], name));
+          void'($fscanf(
+              file, "%d %d %d %d %d %d %d %s\n", v[0], v[1], v[2], v[3], v[4], v[5], v[6], name
+          ));
           start_case(v[0], v[1], v[2], v[3], v[4], v[5], v[6]);
         end else if (kind == "S") begin
-          void'($fscanf(file, "%d %d %d %d %d %d %d %d %d %d %d %d %d %d %d\n", v[0], v[1],
-                        v[2], v[3], v[4], v[5], v[6], v[7], v[8], v[9], v[10], v[11], v[12], v[13],
-                        v[14]));
+          void'($fscanf(
+              file,
+              "%d %d %d %d %d %d %d %d %d %d %d %d %d %d %d\n",
+              v[0],
+              v[1],
+              v[2],
+              v[3],
+              v[4],
+              v[5],
+              v[6],
+              v[7],
+              v[8],
+              v[9],
+              v[10],
+              v[11],
+              v[12],
+              v[13],
+              v[14]
+          ));
           restarts_expected += v[9];
           run_sample(v[0], v[1], v[2], v[3], v[4], v[5], v[6], v[7], v[8], v[9], v[10], v[11],
                      v[12], v[13], v[14]);

@@ -5,18 +5,18 @@
 module cpd_lock_chk
   import cpd_pkg::*;
 (
-    input logic         clk,
-    input logic         rst_n,
-    input logic         manual,
-    input seq_state_e   seq_state,
-    input logic         restart,
-    input logic         judge,
-    input logic         phase_judged,
-    input logic  [16:0] error_magnitude,
-    input logic  [15:0] lock_threshold,
-    input logic         sym_valid,
-    input logic         ratio_valid,
-    input lock_status_t lock_status
+    input logic                clk,
+    input logic                rst_n,
+    input logic                manual,
+    input seq_state_e          seq_state,
+    input logic                restart,
+    input logic                judge,
+    input logic                phase_judged,
+    input logic         [16:0] error_magnitude,
+    input logic         [15:0] lock_threshold,
+    input logic                sym_valid,
+    input logic                ratio_valid,
+    input lock_status_t        lock_status
 );
 
   // Once locked, every symbol that the frequency detector judges must stay

@@ -118,9 +118,13 @@ module cpd_regs_chk
 
   // A running walk moves one state on, or back to AGC with a restart
   a_seq_edges :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    dp_rst_n && $past(dp_rst_n) && !manual && (seq_state != $past(seq_state))
-    |-> (seq_state == SEQ_AGC && restart) || (3'(seq_state) == 3'($past(seq_state)) + 3'd1))
+  assert property (@(posedge clk) disable iff (!rst_n) dp_rst_n && $past(
+      dp_rst_n
+  ) && !manual && (seq_state != $past(
+      seq_state
+  )) |-> (seq_state == SEQ_AGC && restart) || (3'(seq_state) == 3'($past(
+      seq_state
+  )) + 3'd1))
   else $error("cpd_regs_chk: sequencer skipped a state");
 
   a_seq_restart_agc :

@@ -380,10 +380,10 @@ module cpd_acq
   // ---------------------------------------------------------------------------
   // Drop rule
   // ---------------------------------------------------------------------------
-  logic  released_once;
-  seq_t  release_distance;
-  logic  drop;
-  logic  dropped_last;
+  logic released_once;
+  seq_t release_distance;
+  logic drop;
+  logic dropped_last;
 
   assign release_distance = timing.seq - cfg_bus.release_from;
   assign drop = !cfg_bus.cfg.manual

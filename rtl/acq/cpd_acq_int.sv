@@ -7,24 +7,24 @@ module cpd_acq_int
 #(
     parameter int unsigned LATENCY = 3
 ) (
-    input  logic                    clk,
-    input  logic                    rst_n,
-    input  logic                    clear,
-    input  logic                    list_start,
-    input  logic                    entry_take,
-    input  span_t                   entry_span,
-    input  logic                    start,
-    input  seq_t                    seq,
-    input  logic             [15:0] threshold,
-    output logic                    probe_req,
-    output bin_t                    probe_bin,
-    input  fft_sample_t             rsp_i,
-    input  fft_sample_t             rsp_q,
-    output logic                    done,
-    output logic                    decided,
-    output logic signed      [ 6:0] hypothesis,
-    output logic                    int_valid,
-    output logic signed      [ 7:0] int_cfo
+    input  logic               clk,
+    input  logic               rst_n,
+    input  logic               clear,
+    input  logic               list_start,
+    input  logic               entry_take,
+    input  span_t              entry_span,
+    input  logic               start,
+    input  seq_t               seq,
+    input  logic        [15:0] threshold,
+    output logic               probe_req,
+    output bin_t               probe_bin,
+    input  fft_sample_t        rsp_i,
+    input  fft_sample_t        rsp_q,
+    output logic               done,
+    output logic               decided,
+    output logic signed [ 6:0] hypothesis,
+    output logic               int_valid,
+    output logic signed [ 7:0] int_cfo
 );
 
   // ---------------------------------------------------------------------------
@@ -61,51 +61,51 @@ module cpd_acq_int
   // ---------------------------------------------------------------------------
   // Declarations
   // ---------------------------------------------------------------------------
-  state_e                   state;
-  span_t                    span_store      [MAX_ENTRIES];
-  logic     [  ENTRY_W-1:0] entry_count;
-  logic     [  ENTRY_W-1:0] read_entry;
-  logic     [   READ_W-1:0] read_offset;
-  bin_t                     read_base;
-  logic                     read_last;
+  state_e                    state;
+  span_t                     span_store        [MAX_ENTRIES];
+  logic        [ENTRY_W-1:0] entry_count;
+  logic        [ENTRY_W-1:0] read_entry;
+  logic        [ READ_W-1:0] read_offset;
+  bin_t                      read_base;
+  logic                      read_last;
 
-  logic     [  LATENCY-1:0] tag_valid;
-  logic     [  LATENCY-1:0] tag_first;
-  logic                     power_valid;
-  logic                     power_first;
-  logic     [  POWER_W-1:0] square_i;
-  logic     [  POWER_W-1:0] square_q;
-  logic     [  POWER_W-1:0] power;
-  logic     [  POWER_W-1:0] window          [5];
-  logic     [          2:0] window_fill;
-  logic                     center_valid;
-  logic     [   LEFT_W-1:0] left_side;
-  logic     [    SUM_W-1:0] outer_sum;
-  logic                     sum_valid;
-  logic                     product_valid;
-  logic     [   LEFT_W-1:0] left_product;
-  logic     [  RIGHT_W-1:0] right_product;
-  logic                     vote_valid;
-  logic                     vote_pass;
-  logic     [   READ_W-1:0] drain_count;
+  logic        [LATENCY-1:0] tag_valid;
+  logic        [LATENCY-1:0] tag_first;
+  logic                      power_valid;
+  logic                      power_first;
+  logic        [POWER_W-1:0] square_i;
+  logic        [POWER_W-1:0] square_q;
+  logic        [POWER_W-1:0] power;
+  logic        [POWER_W-1:0] window            [          5];
+  logic        [        2:0] window_fill;
+  logic                      center_valid;
+  logic        [ LEFT_W-1:0] left_side;
+  logic        [  SUM_W-1:0] outer_sum;
+  logic                      sum_valid;
+  logic                      product_valid;
+  logic        [ LEFT_W-1:0] left_product;
+  logic        [RIGHT_W-1:0] right_product;
+  logic                      vote_valid;
+  logic                      vote_pass;
+  logic        [ READ_W-1:0] drain_count;
 
-  vote_t                    ring            [HYPOTHESES];
-  logic                     ring_turn;
-  logic     [    HYP_W-1:0] scan_index;
-  vote_t                    best_votes;
-  logic     [    HYP_W-1:0] best_index;
-  vote_t                    second_votes;
-  vote_t                    below_votes;
-  logic                     split_low;
-  logic     [    HYP_W-1:0] chosen_index;
-  logic     [    HYP_W-1:0] index_distance;
+  vote_t                     ring              [ HYPOTHESES];
+  logic                      ring_turn;
+  logic        [  HYP_W-1:0] scan_index;
+  vote_t                     best_votes;
+  logic        [  HYP_W-1:0] best_index;
+  vote_t                     second_votes;
+  vote_t                     below_votes;
+  logic                      split_low;
+  logic        [  HYP_W-1:0] chosen_index;
+  logic        [  HYP_W-1:0] index_distance;
 
-  logic                     memory_known;
-  logic                     memory_decided;
-  logic signed [       6:0] memory_hypothesis;
-  seq_t                     memory_seq;
-  logic                     result_decided;
-  logic signed [       6:0] result_hypothesis;
+  logic                      memory_known;
+  logic                      memory_decided;
+  logic signed [        6:0] memory_hypothesis;
+  seq_t                      memory_seq;
+  logic                      result_decided;
+  logic signed [        6:0] result_hypothesis;
 
   // ---------------------------------------------------------------------------
   // Pilot store

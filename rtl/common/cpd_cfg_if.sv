@@ -11,11 +11,11 @@ interface cpd_cfg_if;
   logic                      loops_open;  // manual mode or acquisition: loops hold register values
 
   // Sequencer actions, see the automatic acquisition section
-  logic                      restart;          // one clock after the action clock
-  logic            [   31:0] restart_index;    // elementary index of the action sample
-  logic                      run_framed;       // a symbol framed since the last restart
-  logic                      release_open;     // FRAME entered since the last restart
-  seq_t                      release_from;     // first releasable sequence number
+  logic                      restart;  // one clock after the action clock
+  logic          [     31:0] restart_index;  // elementary index of the action sample
+  logic                      run_framed;  // a symbol framed since the last restart
+  logic                      release_open;  // FRAME entered since the last restart
+  seq_t                      release_from;  // first releasable sequence number
 
   // Unit status
   fe_status_t                fe_status;

@@ -6,19 +6,19 @@ interface cpd_lock_if;
   import cpd_pkg::*;
 
   // Time synchronizer: ratio R at the framed position of a symbol
-  logic        ratio_valid;
-  seq_t        ratio_seq;
-  logic [15:0] ratio;
+  logic          ratio_valid;
+  seq_t          ratio_seq;
+  logic   [15:0] ratio;
 
   // Acquisition: one report per symbol released without drop
-  logic        sym_valid;
-  seq_t        sym_seq;
-  logic        sym_preamble;
-  logic        sym_gi128;
-  logic        sym_cpe_valid;
-  phase_t      sym_cpe;
-  logic        sym_comb_decided;
-  logic        sym_comb_agree;
+  logic          sym_valid;
+  seq_t          sym_seq;
+  logic          sym_preamble;
+  logic          sym_gi128;
+  logic          sym_cpe_valid;
+  phase_t        sym_cpe;
+  logic          sym_comb_decided;
+  logic          sym_comb_agree;
 
   modport ts(output ratio_valid, output ratio_seq, output ratio);
   modport acq(

@@ -5,9 +5,9 @@
 module cpd_meas_lock
   import cpd_pkg::*;
 (
-    input logic           clk,
-    input logic           rst_n,
-          cpd_cfg_if.lock cfg_bus,
+    input logic            clk,
+    input logic            rst_n,
+          cpd_cfg_if.lock  cfg_bus,
           cpd_lock_if.lock lock
 );
 
@@ -16,38 +16,38 @@ module cpd_meas_lock
   // ---------------------------------------------------------------------------
   // Declarations
   // ---------------------------------------------------------------------------
-  logic                  clear;
-  logic                  ratio_known;
-  seq_t                  ratio_seq;
-  logic           [15:0] ratio;
+  logic          clear;
+  logic          ratio_known;
+  seq_t          ratio_seq;
+  logic   [15:0] ratio;
 
-  logic                  stage1_valid;
-  logic                  stage2_valid;
-  logic                  stage3_valid;
-  logic                  judge;
-  logic                  data_symbol;
-  logic                  timing_good;
-  logic                  timing_bad;
-  logic                  frame_good;
-  logic                  frame_bad;
+  logic          stage1_valid;
+  logic          stage2_valid;
+  logic          stage3_valid;
+  logic          judge;
+  logic          data_symbol;
+  logic          timing_good;
+  logic          timing_bad;
+  logic          frame_good;
+  logic          frame_bad;
 
-  phase_t                centre;
-  phase_t                phase_step;
-  logic                  previous_known;
-  phase_t                previous_cpe;
-  seq_t                  previous_seq;
-  logic                  phase_judged;
-  seq_t                  seq_distance;
-  phase_t                cpe_difference;
-  phase_t                step_total;
-  phase_t                phase_error;
-  logic           [16:0] error_magnitude;
-  logic                  freq_good;
-  logic                  freq_bad;
+  phase_t        centre;
+  phase_t        phase_step;
+  logic          previous_known;
+  phase_t        previous_cpe;
+  seq_t          previous_seq;
+  logic          phase_judged;
+  seq_t          seq_distance;
+  phase_t        cpe_difference;
+  phase_t        step_total;
+  phase_t        phase_error;
+  logic   [16:0] error_magnitude;
+  logic          freq_good;
+  logic          freq_bad;
 
-  logic                  timing_lock;
-  logic                  freq_lock;
-  logic                  frame_lock;
+  logic          timing_lock;
+  logic          freq_lock;
+  logic          frame_lock;
 
   assign clear = cfg_bus.restart;
 
@@ -100,8 +100,8 @@ module cpd_meas_lock
                     && (ratio >= cfg_bus.cfg.guard_threshold);
       timing_bad   <= ratio_known && (ratio_seq == lock.sym_seq)
                     && (ratio < cfg_bus.cfg.guard_threshold);
-      frame_good   <= lock.sym_comb_decided && lock.sym_comb_agree;
-      frame_bad    <= lock.sym_comb_decided && !lock.sym_comb_agree;
+      frame_good <= lock.sym_comb_decided && lock.sym_comb_agree;
+      frame_bad <= lock.sym_comb_decided && !lock.sym_comb_agree;
       phase_judged <= lock.sym_cpe_valid && previous_known;
       seq_distance <= lock.sym_seq - previous_seq;
       cpe_difference <= lock.sym_cpe - previous_cpe;

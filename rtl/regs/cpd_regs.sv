@@ -45,87 +45,87 @@ module cpd_regs
   // ---------------------------------------------------------------------------
 
   // address decode
-  reg_index_t                          reg_index;
-  cfg_index_t                          cfg_index;
-  logic            [COUNT_INDEX_W-1:0] count_index;
-  logic                                in_cfg;
-  logic                                in_count;
-  logic            [   S0_INDEX_W-1:0] s0_word;
-  logic                                in_reg;
-  logic                                in_s0;
-  logic                                in_mer;
-  logic                                in_echo;
-  logic                                in_ing;
-  logic                                in_window;
-  logic                                reg_mapped;
-  logic                                reg_read_only;
-  logic            [       WORD_W-1:0] read_word;
-  logic            [       WORD_W-1:0] write_mask;
-  carrier_t                            window_start_next;
-  logic                                window_start_illegal;
+  reg_index_t                           reg_index;
+  cfg_index_t                           cfg_index;
+  logic             [COUNT_INDEX_W-1:0] count_index;
+  logic                                 in_cfg;
+  logic                                 in_count;
+  logic             [   S0_INDEX_W-1:0] s0_word;
+  logic                                 in_reg;
+  logic                                 in_s0;
+  logic                                 in_mer;
+  logic                                 in_echo;
+  logic                                 in_ing;
+  logic                                 in_window;
+  logic                                 reg_mapped;
+  logic                                 reg_read_only;
+  logic             [       WORD_W-1:0] read_word;
+  logic             [       WORD_W-1:0] write_mask;
+  carrier_t                             window_start_next;
+  logic                                 window_start_illegal;
 
   // APB slave
-  apb_state_e                          apb_state_q;
-  logic                                setup;
-  logic                                setup_error;
-  logic                                write_commit;
-  logic                                reg_write;
-  logic                                ready_q;
-  logic                                error_q;
-  logic            [       WORD_W-1:0] rdata_q;
-  logic                                s0_done;
-  logic            [       WORD_W-1:0] s0_rdata;
-  logic                                win_req_q;
-  logic            [              1:0] win_space_q;
-  logic            [  WIN_INDEX_W-1:0] win_addr_q;
-  logic            [ WAIT_COUNT_W-1:0] win_wait_q;
-  logic                                unused_pprot;
+  apb_state_e                           apb_state_q;
+  logic                                 setup;
+  logic                                 setup_error;
+  logic                                 write_commit;
+  logic                                 reg_write;
+  logic                                 ready_q;
+  logic                                 error_q;
+  logic             [       WORD_W-1:0] rdata_q;
+  logic                                 s0_done;
+  logic             [       WORD_W-1:0] s0_rdata;
+  logic                                 win_req_q;
+  logic             [              1:0] win_space_q;
+  logic             [  WIN_INDEX_W-1:0] win_addr_q;
+  logic             [ WAIT_COUNT_W-1:0] win_wait_q;
+  logic                                 unused_pprot;
 
   // configuration
-  logic            [       WORD_W-1:0] cfg_word_q           [   CFG_WORDS];
-  logic            [       WORD_W-1:0] cfg_word_d           [   CFG_WORDS];
-  logic            [       WORD_W-1:0] cfg_unit             [   CFG_WORDS];
+  logic             [       WORD_W-1:0] cfg_word_q           [   CFG_WORDS];
+  logic             [       WORD_W-1:0] cfg_word_d           [   CFG_WORDS];
+  logic             [       WORD_W-1:0] cfg_unit             [   CFG_WORDS];
 
   // Decoded words. Their reserved bits and the fields that other words carry
   // are left unused on purpose.
   /* verilator lint_off UNUSEDSIGNAL */
-  ctrl_reg_t                           write_ctrl;
-  status_reg_t                         write_status;
-  ctrl_reg_t                           ctrl_live;
-  ctrl_reg_t                           ctrl_next;
-  ctrl_reg_t                           ctrl_unit;
-  man_ctrl_reg_t                       man_ctrl;
-  fe_ctrl_reg_t                        fe_ctrl;
-  pair_reg_t                           fe_dc;
-  pair_reg_t                           fe_iq;
-  pair_reg_t                           fe_agc;
-  loop_shift_reg_t                     loop_shift;
-  pair_reg_t                           acq_thresh;
-  timeout_a_reg_t                      timeout_a;
-  timeout_b_reg_t                      timeout_b;
-  lock_thresh_reg_t                    lock_thresh;
-  mer_ctrl_reg_t                       mer_ctrl;
+  ctrl_reg_t                            write_ctrl;
+  status_reg_t                          write_status;
+  ctrl_reg_t                            ctrl_live;
+  ctrl_reg_t                            ctrl_next;
+  ctrl_reg_t                            ctrl_unit;
+  man_ctrl_reg_t                        man_ctrl;
+  fe_ctrl_reg_t                         fe_ctrl;
+  pair_reg_t                            fe_dc;
+  pair_reg_t                            fe_iq;
+  pair_reg_t                            fe_agc;
+  loop_shift_reg_t                      loop_shift;
+  pair_reg_t                            acq_thresh;
+  timeout_a_reg_t                       timeout_a;
+  timeout_b_reg_t                       timeout_b;
+  lock_thresh_reg_t                     lock_thresh;
+  mer_ctrl_reg_t                        mer_ctrl;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // datapath reset
-  logic                                soft_write;
-  logic            [ SOFT_COUNT_W-1:0] soft_count_q;
-  logic            [ SOFT_COUNT_W-1:0] soft_count_d;
-  logic                                run_next;
-  logic                                dp_rst_n_q;
-  logic                                shadow_load;
-  logic                                s0_free;
+  logic                                 soft_write;
+  logic             [ SOFT_COUNT_W-1:0] soft_count_q;
+  logic             [ SOFT_COUNT_W-1:0] soft_count_d;
+  logic                                 run_next;
+  logic                                 dp_rst_n_q;
+  logic                                 shadow_load;
+  logic                                 s0_free;
 
   // events
-  logic            [        IRQ_W-1:0] seq_events;
-  logic            [        IRQ_W-1:0] event_any;
-  logic            [        IRQ_W-1:0] irq_status_q;
-  logic            [        IRQ_W-1:0] irq_enable_q;
-  logic                                irq_q;
-  logic                                input_rate_error_q;
-  logic                                overrun_error_q;
-  logic            [      COUNT_W-1:0] count_q              [NUM_COUNTERS];
-  status_reg_t                         status_word;
+  logic             [        IRQ_W-1:0] seq_events;
+  logic             [        IRQ_W-1:0] event_any;
+  logic             [        IRQ_W-1:0] irq_status_q;
+  logic             [        IRQ_W-1:0] irq_enable_q;
+  logic                                 irq_q;
+  logic                                 input_rate_error_q;
+  logic                                 overrun_error_q;
+  logic             [      COUNT_W-1:0] count_q              [NUM_COUNTERS];
+  status_reg_t                          status_word;
 
   // ---------------------------------------------------------------------------
   // Address decode
@@ -490,32 +490,32 @@ module cpd_regs
   // Sequencer
   // ---------------------------------------------------------------------------
   cpd_seq u_seq (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .run_next       (run_next),
-      .manual         (ctrl_unit.manual),
-      .gi128          (ctrl_unit.gi128),
-      .elem_valid     (elem_valid),
-      .boundary       (boundary),
-      .agc_settled    (cfg_bus.fe_status.agc_settled),
-      .int_valid      (cfg_bus.acq_status.int_valid),
-      .timing_lock    (cfg_bus.lock_status.timing_lock),
-      .freq_lock      (cfg_bus.lock_status.freq_lock),
-      .frame_lock     (cfg_bus.lock_status.frame_lock),
-      .timeout_agc    (timeout_a.agc),
-      .timeout_timing (timeout_a.timing),
-      .timeout_cfo    (timeout_a.cfo),
-      .timeout_frame  (timeout_b.frame),
-      .timeout_pullin (timeout_a.pullin),
-      .timeout_fill   (timeout_b.fill),
-      .seq_state      (cfg_bus.seq_state),
-      .loops_open     (cfg_bus.loops_open),
-      .restart        (cfg_bus.restart),
-      .restart_index  (cfg_bus.restart_index),
-      .run_framed     (cfg_bus.run_framed),
-      .release_open   (cfg_bus.release_open),
-      .release_from   (cfg_bus.release_from),
-      .seq_events     (seq_events)
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .run_next      (run_next),
+      .manual        (ctrl_unit.manual),
+      .gi128         (ctrl_unit.gi128),
+      .elem_valid    (elem_valid),
+      .boundary      (boundary),
+      .agc_settled   (cfg_bus.fe_status.agc_settled),
+      .int_valid     (cfg_bus.acq_status.int_valid),
+      .timing_lock   (cfg_bus.lock_status.timing_lock),
+      .freq_lock     (cfg_bus.lock_status.freq_lock),
+      .frame_lock    (cfg_bus.lock_status.frame_lock),
+      .timeout_agc   (timeout_a.agc),
+      .timeout_timing(timeout_a.timing),
+      .timeout_cfo   (timeout_a.cfo),
+      .timeout_frame (timeout_b.frame),
+      .timeout_pullin(timeout_a.pullin),
+      .timeout_fill  (timeout_b.fill),
+      .seq_state     (cfg_bus.seq_state),
+      .loops_open    (cfg_bus.loops_open),
+      .restart       (cfg_bus.restart),
+      .restart_index (cfg_bus.restart_index),
+      .run_framed    (cfg_bus.run_framed),
+      .release_open  (cfg_bus.release_open),
+      .release_from  (cfg_bus.release_from),
+      .seq_events    (seq_events)
   );
 
   // ---------------------------------------------------------------------------

@@ -159,9 +159,9 @@ package cpd_regs_pkg;
   } loop_shift_reg_t;
 
   typedef struct packed {
-    logic [7:0] reserved_31_24;
-    logic [3:0] loss_count;
-    logic [3:0] lock_count;
+    logic [7:0]  reserved_31_24;
+    logic [3:0]  loss_count;
+    logic [3:0]  lock_count;
     logic [15:0] lock;
   } lock_thresh_reg_t;
 

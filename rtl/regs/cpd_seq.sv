@@ -98,7 +98,7 @@ module cpd_seq
   // ---------------------------------------------------------------------------
   // Decision at a boundary
   // ---------------------------------------------------------------------------
-  assign all_locked = timing_lock && freq_lock && frame_lock;
+  assign all_locked  = timing_lock && freq_lock && frame_lock;
   assign dwell_since = {1'b0, dwell_q} + 1'b1;
 
   always_comb begin
@@ -129,9 +129,8 @@ module cpd_seq
         edge_state   = SEQ_PULLIN;
       end
       SEQ_PULLIN: begin
-        edge_advance = (dwell_since >= (DWELL_W + 1)'(PULLIN_MIN))
-                     && timing_lock && freq_lock;
-        edge_state = SEQ_FILL;
+        edge_advance = (dwell_since >= (DWELL_W + 1)'(PULLIN_MIN)) && timing_lock && freq_lock;
+        edge_state   = SEQ_FILL;
       end
       SEQ_FILL: begin
         edge_advance = (dwell_since >= (DWELL_W + 1)'(FILL_MIN)) && all_locked;
@@ -219,19 +218,19 @@ module cpd_seq
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      state_q      <= SEQ_IDLE;
-      dwell_q      <= '0;
-      release_open <= 1'b0;
-      release_from <= '0;
-      restart      <= 1'b0;
+      state_q       <= SEQ_IDLE;
+      dwell_q       <= '0;
+      release_open  <= 1'b0;
+      release_from  <= '0;
+      restart       <= 1'b0;
       restart_index <= '0;
-      seq_events   <= '0;
+      seq_events    <= '0;
     end else begin
-      state_q                  <= state_d;
-      dwell_q                  <= dwell_d;
-      release_open             <= release_open_d;
-      release_from             <= release_from_d;
-      restart                  <= restart_d;
+      state_q      <= state_d;
+      dwell_q      <= dwell_d;
+      release_open <= release_open_d;
+      release_from <= release_from_d;
+      restart      <= restart_d;
       if (restart_d) begin
         restart_index <= elem_index_q;
       end

@@ -70,27 +70,27 @@ module cpd_top
   // 1 Registers and sequencer
   // ---------------------------------------------------------------------------
   cpd_regs u_regs (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .paddr    (paddr),
-      .psel     (psel),
-      .penable  (penable),
-      .pwrite   (pwrite),
-      .pwdata   (pwdata),
-      .pstrb    (pstrb),
-      .pprot    (pprot),
-      .prdata   (prdata),
-      .pready   (pready),
-      .pslverr  (pslverr),
-      .inst_id  (inst_id),
-      .irq      (irq),
-      .dp_rst_n (dp_rst_n),
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .paddr     (paddr),
+      .psel      (psel),
+      .penable   (penable),
+      .pwrite    (pwrite),
+      .pwdata    (pwdata),
+      .pstrb     (pstrb),
+      .pprot     (pprot),
+      .prdata    (prdata),
+      .pready    (pready),
+      .pslverr   (pslverr),
+      .inst_id   (inst_id),
+      .irq       (irq),
+      .dp_rst_n  (dp_rst_n),
       .elem_valid(elementary.valid),
-      .boundary (loop.boundary),
-      .cfg_bus  (cfg_bus.regs),
-      .s0_arrive(s0_arrive.regs),
-      .s0_emit  (s0_emit.regs),
-      .rdwin    (rdwin.regs)
+      .boundary  (loop.boundary),
+      .cfg_bus   (cfg_bus.regs),
+      .s0_arrive (s0_arrive.regs),
+      .s0_emit   (s0_emit.regs),
+      .rdwin     (rdwin.regs)
   );
 
   // ---------------------------------------------------------------------------
