@@ -6,8 +6,8 @@
 -f rtl/pilot/pilot.f
 -f rtl/acq/acq.f
 -f rtl/loop/loop.f
--f rtl/meas/meas.f
 -f rtl/est/est.f
 -f rtl/eq/eq.f
+-f rtl/meas/meas.f
 -f rtl/fmt/fmt.f
 rtl/top/cpd_top.sv
