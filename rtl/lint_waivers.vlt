@@ -26,3 +26,11 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/common/cpd_class_if.sv"
 // clock loops, which are held open in this release.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/common/cpd_cp_if.sv" -match "*'span'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/common/cpd_cp_if.sv" -match "*'seq'*"
+
+// The front end takes the restart index once its restart request is wired to
+// the sequencer.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/common/cpd_cfg_if.sv" -match "*'restart_index'*"
+
+// The correlation ratio at the framed position comes from the time
+// synchronizer, whose lock port is not connected at the top yet.
+lint_off -rule UNDRIVEN -file "*rtl/common/cpd_lock_if.sv" -match "*'ratio*"

@@ -20,7 +20,7 @@ typedef struct {
 } reg_entry_t;
 
 // Every register except the S0 words, in address order
-localparam int unsigned NumRegs = 67;
+localparam int unsigned NumRegs = 68;
 
 reg_entry_t reg_map [NumRegs] = '{
   '{"ID",               'h000, ACC_RO,  32'hC2D0_0100, 32'h0000_0000, 1'b0},
@@ -55,9 +55,9 @@ reg_entry_t reg_map [NumRegs] = '{
   '{"FE_AGC",           'h07C, ACC_RW,  32'h1000_1000, 32'hFFFF_FFFF, 1'b0},
   '{"LOOP_SHIFT",       'h080, ACC_RW,  32'h0C06_0A04, 32'h1F1F_1F1F, 1'b0},
   '{"ACQ_THRESH",       'h084, ACC_RW,  32'h8000_0400, 32'hFFFF_FFFF, 1'b0},
-  '{"LOCK_THRESH",      'h088, ACC_RW,  32'h0000_0400, 32'h0000_FFFF, 1'b0},
-  '{"TIMEOUT_A",        'h08C, ACC_RW,  32'h0804_0604, 32'hFFFF_FFFF, 1'b0},
-  '{"TIMEOUT_B",        'h090, ACC_RW,  32'h0000_000C, 32'h0000_00FF, 1'b0},
+  '{"LOCK_THRESH",      'h088, ACC_RW,  32'h0043_0400, 32'h00FF_FFFF, 1'b0},
+  '{"TIMEOUT_A",        'h08C, ACC_RW,  32'h0808_0604, 32'hFFFF_FFFF, 1'b0},
+  '{"TIMEOUT_B",        'h090, ACC_RW,  32'h0000_080C, 32'h0000_FFFF, 1'b0},
   '{"MER_CTRL",         'h094, ACC_RW,  32'h0000_0C30, 32'h0000_0F7F, 1'b1},
   '{"MEAS_CTRL",        'h098, ACC_RW,  32'h0050_2824, 32'h00FF_FF77, 1'b1},
   '{"ECHO_CTRL",        'h09C, ACC_RW,  32'h0000_0015, 32'h0000_FFFF, 1'b1},
@@ -76,6 +76,7 @@ reg_entry_t reg_map [NumRegs] = '{
   '{"EST_STAT",         'h140, ACC_RO,  32'h0000_0000, 32'h0000_0000, 1'b0},
   '{"MEAS_STAT",        'h144, ACC_RO,  32'h0000_0000, 32'h0000_0000, 1'b0},
   '{"FMT_STAT",         'h148, ACC_RO,  32'h0000_0000, 32'h0000_0000, 1'b0},
+  '{"LOCK_STAT",        'h14C, ACC_RO,  32'h0000_0000, 32'h0000_0000, 1'b0},
   '{"MER_STAT",         'h150, ACC_RO,  32'h0000_0000, 32'h0000_0000, 1'b0},
   '{"ECHO_MAIN",        'h154, ACC_RO,  32'h0000_0000, 32'h0000_0000, 1'b0},
   '{"ECHO_0",           'h158, ACC_RO,  32'h0000_0000, 32'h0000_0000, 1'b0},

@@ -1,3 +1,5 @@
+rtl/meas/cpd_meas_lock_hyst.sv
+rtl/meas/cpd_meas_lock.sv
 rtl/meas/cpd_meas_log_rom.sv
 rtl/meas/cpd_meas_log.sv
 rtl/meas/cpd_meas_ratio.sv

@@ -21,6 +21,8 @@ module cpd_regs
     input  logic             [ INST_ID_W-1:0] inst_id,
     output logic                              irq,
     output logic                              dp_rst_n,
+    input  logic                              elem_valid,
+    input  logic                              boundary,
            cpd_cfg_if.regs                    cfg_bus,
            cpd_s0_if.regs                     s0_arrive,
            cpd_s0_if.regs                     s0_emit,
@@ -43,85 +45,88 @@ module cpd_regs
   // ---------------------------------------------------------------------------
 
   // address decode
-  reg_index_t                          reg_index;
-  cfg_index_t                          cfg_index;
-  logic            [COUNT_INDEX_W-1:0] count_index;
-  logic                                in_cfg;
-  logic                                in_count;
-  logic            [   S0_INDEX_W-1:0] s0_word;
-  logic                                in_reg;
-  logic                                in_s0;
-  logic                                in_mer;
-  logic                                in_echo;
-  logic                                in_ing;
-  logic                                in_window;
-  logic                                reg_mapped;
-  logic                                reg_read_only;
-  logic            [       WORD_W-1:0] read_word;
-  logic            [       WORD_W-1:0] write_mask;
-  carrier_t                            window_start_next;
-  logic                                window_start_illegal;
+  reg_index_t                           reg_index;
+  cfg_index_t                           cfg_index;
+  logic             [COUNT_INDEX_W-1:0] count_index;
+  logic                                 in_cfg;
+  logic                                 in_count;
+  logic             [   S0_INDEX_W-1:0] s0_word;
+  logic                                 in_reg;
+  logic                                 in_s0;
+  logic                                 in_mer;
+  logic                                 in_echo;
+  logic                                 in_ing;
+  logic                                 in_window;
+  logic                                 reg_mapped;
+  logic                                 reg_read_only;
+  logic             [       WORD_W-1:0] read_word;
+  logic             [       WORD_W-1:0] write_mask;
+  carrier_t                             window_start_next;
+  logic                                 window_start_illegal;
 
   // APB slave
-  apb_state_e                          apb_state_q;
-  logic                                setup;
-  logic                                setup_error;
-  logic                                write_commit;
-  logic                                reg_write;
-  logic                                ready_q;
-  logic                                error_q;
-  logic            [       WORD_W-1:0] rdata_q;
-  logic                                s0_done;
-  logic            [       WORD_W-1:0] s0_rdata;
-  logic                                win_req_q;
-  logic            [              1:0] win_space_q;
-  logic            [  WIN_INDEX_W-1:0] win_addr_q;
-  logic            [ WAIT_COUNT_W-1:0] win_wait_q;
-  logic                                unused_pprot;
+  apb_state_e                           apb_state_q;
+  logic                                 setup;
+  logic                                 setup_error;
+  logic                                 write_commit;
+  logic                                 reg_write;
+  logic                                 ready_q;
+  logic                                 error_q;
+  logic             [       WORD_W-1:0] rdata_q;
+  logic                                 s0_done;
+  logic             [       WORD_W-1:0] s0_rdata;
+  logic                                 win_req_q;
+  logic             [              1:0] win_space_q;
+  logic             [  WIN_INDEX_W-1:0] win_addr_q;
+  logic             [ WAIT_COUNT_W-1:0] win_wait_q;
+  logic                                 unused_pprot;
 
   // configuration
-  logic            [       WORD_W-1:0] cfg_word_q           [   CFG_WORDS];
-  logic            [       WORD_W-1:0] cfg_word_d           [   CFG_WORDS];
-  logic            [       WORD_W-1:0] cfg_unit             [   CFG_WORDS];
+  logic             [       WORD_W-1:0] cfg_word_q           [   CFG_WORDS];
+  logic             [       WORD_W-1:0] cfg_word_d           [   CFG_WORDS];
+  logic             [       WORD_W-1:0] cfg_unit             [   CFG_WORDS];
 
   // Decoded words. Their reserved bits and the fields that other words carry
   // are left unused on purpose.
   /* verilator lint_off UNUSEDSIGNAL */
-  ctrl_reg_t                           write_ctrl;
-  status_reg_t                         write_status;
-  ctrl_reg_t                           ctrl_live;
-  ctrl_reg_t                           ctrl_next;
-  ctrl_reg_t                           ctrl_unit;
-  man_ctrl_reg_t                       man_ctrl;
-  fe_ctrl_reg_t                        fe_ctrl;
-  pair_reg_t                           fe_dc;
-  pair_reg_t                           fe_iq;
-  pair_reg_t                           fe_agc;
-  loop_shift_reg_t                     loop_shift;
-  pair_reg_t                           acq_thresh;
-  timeout_a_reg_t                      timeout_a;
-  mer_ctrl_reg_t                       mer_ctrl;
-  meas_ctrl_reg_t                      meas_ctrl;
+  ctrl_reg_t                            write_ctrl;
+  status_reg_t                          write_status;
+  ctrl_reg_t                            ctrl_live;
+  ctrl_reg_t                            ctrl_next;
+  ctrl_reg_t                            ctrl_unit;
+  man_ctrl_reg_t                        man_ctrl;
+  fe_ctrl_reg_t                         fe_ctrl;
+  pair_reg_t                            fe_dc;
+  pair_reg_t                            fe_iq;
+  pair_reg_t                            fe_agc;
+  loop_shift_reg_t                      loop_shift;
+  pair_reg_t                            acq_thresh;
+  timeout_a_reg_t                       timeout_a;
+  timeout_b_reg_t                       timeout_b;
+  lock_thresh_reg_t                     lock_thresh;
+  mer_ctrl_reg_t                        mer_ctrl;
+  meas_ctrl_reg_t                       meas_ctrl;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // datapath reset
-  logic                                soft_write;
-  logic            [ SOFT_COUNT_W-1:0] soft_count_q;
-  logic            [ SOFT_COUNT_W-1:0] soft_count_d;
-  logic                                run_next;
-  logic                                dp_rst_n_q;
-  logic                                shadow_load;
-  logic                                s0_free;
+  logic                                 soft_write;
+  logic             [ SOFT_COUNT_W-1:0] soft_count_q;
+  logic             [ SOFT_COUNT_W-1:0] soft_count_d;
+  logic                                 run_next;
+  logic                                 dp_rst_n_q;
+  logic                                 shadow_load;
+  logic                                 s0_free;
 
   // events
-  logic            [        IRQ_W-1:0] event_any;
-  logic            [        IRQ_W-1:0] irq_status_q;
-  logic            [        IRQ_W-1:0] irq_enable_q;
-  logic                                irq_q;
-  logic                                input_rate_error_q;
-  logic                                overrun_error_q;
-  logic            [      COUNT_W-1:0] count_q              [NUM_COUNTERS];
-  status_reg_t                         status_word;
+  logic             [        IRQ_W-1:0] seq_events;
+  logic             [        IRQ_W-1:0] event_any;
+  logic             [        IRQ_W-1:0] irq_status_q;
+  logic             [        IRQ_W-1:0] irq_enable_q;
+  logic                                 irq_q;
+  logic                                 input_rate_error_q;
+  logic                                 overrun_error_q;
+  logic             [      COUNT_W-1:0] count_q              [NUM_COUNTERS];
+  status_reg_t                          status_word;
 
   // ---------------------------------------------------------------------------
   // Address decode
@@ -165,6 +170,7 @@ module cpd_regs
         IDX_EST_STAT,
         IDX_MEAS_STAT,
         IDX_FMT_STAT,
+        IDX_LOCK_STAT,
         IDX_MER_STAT,
         IDX_ECHO_MAIN,
         IDX_ECHO_FIRST,
@@ -200,6 +206,9 @@ module cpd_regs
     status_word.loops_open       = cfg_bus.loops_open;
     status_word.dp_running       = dp_rst_n_q;
     status_word.s0_free          = s0_free;
+    status_word.timing_lock      = cfg_bus.lock_status.timing_lock;
+    status_word.freq_lock        = cfg_bus.lock_status.freq_lock;
+    status_word.frame_lock       = cfg_bus.lock_status.frame_lock;
     status_word.input_rate_error = input_rate_error_q;
     status_word.overrun_error    = overrun_error_q;
   end
@@ -238,6 +247,7 @@ module cpd_regs
           read_word = acq_stat_reg_t'{
               preamble_last: cfg_bus.acq_status.preamble_last,
               lidx: cfg_bus.acq_status.lidx,
+              int_valid: cfg_bus.acq_status.int_valid,
               lmod: cfg_bus.acq_status.lmod,
               int_cfo: cfg_bus.acq_status.int_cfo,
               default: '0
@@ -291,6 +301,7 @@ module cpd_regs
               default: '0
           };
         end
+        IDX_LOCK_STAT: read_word = {16'd0, cfg_bus.lock_status.phase_error};
         IDX_IRQ_STATUS: read_word = {{(WORD_W - IRQ_W) {1'b0}}, irq_status_q};
         IDX_IRQ_ENABLE: read_word = {{(WORD_W - IRQ_W) {1'b0}}, irq_enable_q};
         IDX_IRQ_PENDING: read_word = {{(WORD_W - IRQ_W) {1'b0}}, irq_status_q & irq_enable_q};
@@ -508,12 +519,32 @@ module cpd_regs
   // Sequencer
   // ---------------------------------------------------------------------------
   cpd_seq u_seq (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .run_next  (run_next),
-      .manual    (ctrl_unit.manual),
-      .seq_state (cfg_bus.seq_state),
-      .loops_open(cfg_bus.loops_open)
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .run_next      (run_next),
+      .manual        (ctrl_unit.manual),
+      .gi128         (ctrl_unit.gi128),
+      .elem_valid    (elem_valid),
+      .boundary      (boundary),
+      .agc_settled   (cfg_bus.fe_status.agc_settled),
+      .int_valid     (cfg_bus.acq_status.int_valid),
+      .timing_lock   (cfg_bus.lock_status.timing_lock),
+      .freq_lock     (cfg_bus.lock_status.freq_lock),
+      .frame_lock    (cfg_bus.lock_status.frame_lock),
+      .timeout_agc   (timeout_a.agc),
+      .timeout_timing(timeout_a.timing),
+      .timeout_cfo   (timeout_a.cfo),
+      .timeout_frame (timeout_b.frame),
+      .timeout_pullin(timeout_a.pullin),
+      .timeout_fill  (timeout_b.fill),
+      .seq_state     (cfg_bus.seq_state),
+      .loops_open    (cfg_bus.loops_open),
+      .restart       (cfg_bus.restart),
+      .restart_index (cfg_bus.restart_index),
+      .run_framed    (cfg_bus.run_framed),
+      .release_open  (cfg_bus.release_open),
+      .release_from  (cfg_bus.release_from),
+      .seq_events    (seq_events)
   );
 
   // ---------------------------------------------------------------------------
@@ -528,6 +559,8 @@ module cpd_regs
   assign loop_shift               = loop_shift_reg_t'(cfg_unit[IDX_LOOP_SHIFT]);
   assign acq_thresh               = pair_reg_t'(cfg_unit[IDX_ACQ_THRESH]);
   assign timeout_a                = timeout_a_reg_t'(cfg_unit[IDX_TIMEOUT_A]);
+  assign timeout_b                = timeout_b_reg_t'(cfg_unit[IDX_TIMEOUT_B]);
+  assign lock_thresh              = lock_thresh_reg_t'(cfg_unit[IDX_LOCK_THRESH]);
   assign mer_ctrl                 = mer_ctrl_reg_t'(cfg_unit[IDX_MER_CTRL]);
   assign meas_ctrl                = meas_ctrl_reg_t'(cfg_unit[IDX_MEAS_CTRL]);
 
@@ -585,12 +618,15 @@ module cpd_regs
   // thresholds and timeouts
   assign cfg_bus.cfg.preamble_threshold = acq_thresh.low;
   assign cfg_bus.cfg.guard_threshold = acq_thresh.high;
-  assign cfg_bus.cfg.lock_threshold = cfg_unit[IDX_LOCK_THRESH][15:0];
+  assign cfg_bus.cfg.lock_threshold = lock_thresh.lock;
+  assign cfg_bus.cfg.lock_count = lock_thresh.lock_count;
+  assign cfg_bus.cfg.loss_count = lock_thresh.loss_count;
   assign cfg_bus.cfg.timeout_agc = timeout_a.agc;
   assign cfg_bus.cfg.timeout_timing = timeout_a.timing;
   assign cfg_bus.cfg.timeout_cfo = timeout_a.cfo;
+  assign cfg_bus.cfg.timeout_frame = timeout_b.frame;
   assign cfg_bus.cfg.timeout_pullin = timeout_a.pullin;
-  assign cfg_bus.cfg.timeout_fill = cfg_unit[IDX_TIMEOUT_B][7:0];
+  assign cfg_bus.cfg.timeout_fill = timeout_b.fill;
 
   // measurement
   assign cfg_bus.cfg.mer_group = mer_ctrl.group;
@@ -604,7 +640,7 @@ module cpd_regs
   // ---------------------------------------------------------------------------
   // Events, sticky errors and interrupt
   // ---------------------------------------------------------------------------
-  assign event_any = cfg_bus.fe_events | cfg_bus.ts_events | cfg_bus.fft_events
+  assign event_any = seq_events | cfg_bus.fe_events | cfg_bus.ts_events | cfg_bus.fft_events
                    | cfg_bus.pilot_events | cfg_bus.acq_events | cfg_bus.loop_events
                    | cfg_bus.est_events | cfg_bus.meas_events | cfg_bus.fmt_events;
 

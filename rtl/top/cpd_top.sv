@@ -60,25 +60,27 @@ module cpd_top
   // 1 Registers and sequencer
   // ---------------------------------------------------------------------------
   cpd_regs u_regs (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .paddr    (paddr),
-      .psel     (psel),
-      .penable  (penable),
-      .pwrite   (pwrite),
-      .pwdata   (pwdata),
-      .pstrb    (pstrb),
-      .pprot    (pprot),
-      .prdata   (prdata),
-      .pready   (pready),
-      .pslverr  (pslverr),
-      .inst_id  (inst_id),
-      .irq      (irq),
-      .dp_rst_n (dp_rst_n),
-      .cfg_bus  (cfg_bus.regs),
-      .s0_arrive(s0_arrive.regs),
-      .s0_emit  (s0_emit.regs),
-      .rdwin    (rdwin.regs)
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .paddr     (paddr),
+      .psel      (psel),
+      .penable   (penable),
+      .pwrite    (pwrite),
+      .pwdata    (pwdata),
+      .pstrb     (pstrb),
+      .pprot     (pprot),
+      .prdata    (prdata),
+      .pready    (pready),
+      .pslverr   (pslverr),
+      .inst_id   (inst_id),
+      .irq       (irq),
+      .dp_rst_n  (dp_rst_n),
+      .elem_valid(elementary.valid),
+      .boundary  (loop.boundary),
+      .cfg_bus   (cfg_bus.regs),
+      .s0_arrive (s0_arrive.regs),
+      .s0_emit   (s0_emit.regs),
+      .rdwin     (rdwin.regs)
   );
 
   // ---------------------------------------------------------------------------
@@ -145,7 +147,8 @@ module cpd_top
       .probe      (probe.acq),
       .cplist     (cplist.acq),
       .cp         (cp.acq),
-      .loop       (loop.acq)
+      .loop       (loop.acq),
+      .lock       (lock_bus.acq)
   );
 
   // ---------------------------------------------------------------------------
@@ -212,6 +215,18 @@ module cpd_top
       .cells  (equalized.mon),
       .cir    (cir.meas),
       .rdwin  (rdwin.meas)
+  );
+
+  // ---------------------------------------------------------------------------
+  // 10 Measurement, lock detectors
+  // ---------------------------------------------------------------------------
+  cpd_lock_if lock_bus ();
+
+  cpd_meas_lock u_lock (
+      .clk    (clk),
+      .rst_n  (dp_rst_n),
+      .cfg_bus(cfg_bus.lock),
+      .lock   (lock_bus.lock)
   );
 
   // ---------------------------------------------------------------------------
