@@ -122,6 +122,16 @@ def _multi_gi128():
                       s0=c2.s0_random(s0_rng, 0.02))
 
 
+def _short_segment_gi64():
+    ws = _window(1, 2222)
+    notches = [
+        (ws + 1300, ws + 1333),     # 60 live carriers between these two
+        (ws + 1394, ws + 1420),
+        (ws + 1500, ws + 1511),
+    ]
+    return _notch_cfg(False, False, ws, ws, ws + c2.KL1 - 1, notches, 3)
+
+
 def _bw6_gi64():
     ws = _window(4, 3001)
     top = ws + c2.KL1 - 1
@@ -157,6 +167,8 @@ def case_list():
          "cfg": _edges_gi128()},
         {"name": "notch_multi_gi128", "seed": 504, "kinds": "DDDDD", "release": 3,
          "cfg": _multi_gi128()},
+        {"name": "notch_short_segment_gi64", "seed": 507, "kinds": "DDDDD", "release": 3,
+         "cfg": _short_segment_gi64()},
         {"name": "notch_6mhz_gi64", "seed": 505, "kinds": "DDPDD", "release": 3,
          "cfg": _bw6_gi64()},
         {"name": "notch_6mhz_gi128", "seed": 506, "kinds": "DDDDD", "release": 3,
