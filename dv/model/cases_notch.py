@@ -34,7 +34,8 @@ def _require(condition, text):
         raise ValueError("notch case geometry: " + text)
 
 
-def _notch_cfg(bw6, gi128, window_start, kmin, kmax, notches, man_lmod, s0=None):
+def _notch_cfg(bw6, gi128, window_start, kmin, kmax, notches, man_lmod, s0=None,
+               reversed_ok=False):
     cfg = {"bw6": bw6, "gi128": gi128, "window_start": window_start, "kmin": kmin,
            "kmax": kmax, "notches": notches, "rc_enable": s0 is not None, "qam": 4096,
            "man_lmod": man_lmod}
@@ -42,10 +43,8 @@ def _notch_cfg(bw6, gi128, window_start, kmin, kmax, notches, man_lmod, s0=None)
         cfg["s0"] = s0
     _require(len(notches) <= c2.NUM_NOTCH, "more than eight notches")
     for start, stop in notches:
-        _require(start <= stop, "notch %d..%d reversed" % (start, stop))
-        _require(window_start - c2.SPAN_MARGIN <= stop + 1 and
-                 start - 1 <= window_start + c2.KL1 + c2.SPAN_MARGIN - 1,
-                 "notch %d..%d outside the span" % (start, stop))
+        _require(start <= stop or reversed_ok, "notch %d..%d reversed" % (start, stop))
+        _require(start >= 1 and stop < (1 << 20) - 1, "notch %d..%d out of range" % (start, stop))
     return cfg
 
 
@@ -132,6 +131,31 @@ def _short_segment_gi64():
     return _notch_cfg(False, False, ws, ws, ws + c2.KL1 - 1, notches, 3)
 
 
+def _span_margins_gi128():
+    ws = _window(4, 777)
+    top = ws + c2.KL1 - 1
+    notches = [
+        (ws - 80, ws - 30),         # lower span margin
+        (top + 21, top + 71),       # upper span margin
+        (ws - 400, ws - 300),       # below the span
+        (ws + 1500, ws + 1530),
+    ]
+    return _notch_cfg(False, True, ws, ws - 500, top + 501, notches, 1)
+
+
+# START above STOP nulls nothing by the class rule, but its two edge
+# carriers still become edge pilots inside a live run of carriers.
+def _reversed_gi64():
+    ws = _window(4, 777)
+    notches = [
+        (ws + 1203, ws + 1100),
+        (ws + 2000, ws + 2041),
+        (ws + 2500, ws + 2530),
+    ]
+    return _notch_cfg(False, False, ws, ws - 200, ws + c2.KL1 + 199, notches, 2,
+                      reversed_ok=True)
+
+
 def _bw6_gi64():
     ws = _window(4, 3001)
     top = ws + c2.KL1 - 1
@@ -169,6 +193,10 @@ def case_list():
          "cfg": _multi_gi128()},
         {"name": "notch_short_segment_gi64", "seed": 507, "kinds": "DDDDD", "release": 3,
          "cfg": _short_segment_gi64()},
+        {"name": "notch_span_margins_gi128", "seed": 508, "kinds": "DDDDD", "release": 3,
+         "cfg": _span_margins_gi128()},
+        {"name": "notch_reversed_gi64", "seed": 509, "kinds": "DDDDD", "release": 3,
+         "cfg": _reversed_gi64()},
         {"name": "notch_6mhz_gi64", "seed": 505, "kinds": "DDPDD", "release": 3,
          "cfg": _bw6_gi64()},
         {"name": "notch_6mhz_gi128", "seed": 506, "kinds": "DDDDD", "release": 3,
