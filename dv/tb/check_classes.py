@@ -281,7 +281,7 @@ class Checker:
                 if seq not in seen and (self.data[seq] is None or self.data[seq]):
                     self.fail("%s: symbol %d (%s) never left" % (name, seq, kind))
 
-    def mer(self, run, tx, reach, name):
+    def mer(self, run, tx, reach):
         sums = {"outside": [0.0, 0.0, 0], "near": [0.0, 0.0, 0]}
         for beat in run:
             sent = tx.get((beat.seq, beat.k))
@@ -328,14 +328,14 @@ def main():
         checker.run(run, index == len(runs) - 1, "run %d" % index)
 
     tx = read_tx(os.path.join(case_dir, "tx_cells.txt"))
-    result = checker.mer(runs[-1], tx, reach, "run %d" % (len(runs) - 1))
+    result = checker.mer(runs[-1], tx, reach)
     print("notch neighbourhood: %d carriers beyond each notch" % reach)
     for key in ("outside", "near"):
         value, used = result[key]
         print("%s: %d data cells" % (key, used))
         if value is not None:
             print("FIGURE top_%s_mer_%s_db %.2f" % (label, key, value))
-    outside, used = result["outside"]
+    outside = result["outside"][0]
     if opts.mer_min is not None:
         if outside is None:
             checker.fail("no data cell outside the notch neighbourhood to measure MER on")
