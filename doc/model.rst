@@ -22,9 +22,9 @@ Module            Content
 ================= ==============================================================
 ``c2``            Carrier geometry, (21.47) pilot reference, cell classes, S0, QAM
 ``tx``            Symbol plan, cell mapping, OFDM modulation
-``channel``       Echoes, carrier offset, AWGN, ingress tones, tuner filter, ADC
+``channel``       Echoes, carrier offset, AWGN, ingress tones, gaps, tuner filter, ADC
 ``stimulus``      Transmitter, channel and tuner chain for one case
-``rx_float``      Floating-point receiver at known timing and offset
+``rx_float``      Floating-point receivers at known timing and with own acquisition
 ``bt_fe``         Bit-true front end
 ``bt_ts``         Bit-true time synchronizer status and manual framing
 ``bt_fft``        Bit-true FFT engine
@@ -35,6 +35,7 @@ Module            Content
 ``bt_eq``         Bit-true equalizer
 ``bt_fmt``        Bit-true cell formatter
 ``bt_chain``      Bit-true chain from input samples to output beats
+``bt_seq``        Bit-true automatic acquisition and tracking
 ``regs``          Register header parser and register script lines
 ``regmap``        Register script of a case
 ``gen_cases``     Case generator
@@ -118,7 +119,21 @@ Ingress tones   ``tones``: carrier, dB         Absolute carrier (may be fraction
 Clock offset    ``ppm``                        ADC clock frequency error
 Sample slips    ``slips``: index, +1 or -1     From that input sample on, +1 skips one input
                                                sample and -1 repeats one
+Timing jumps    ``jumps``: index, samples      From that input sample on, every sample is
+                                               taken that many elementary samples later
+Gaps            ``gaps``: index, length        The signal is off for that many input samples.
+                                               Noise and tones continue
 =============== ============================== ==============================================
+
+Slips, jumps and gaps are given in input samples and act on the sampling instants, so they
+follow the clock offset. The gate of a gap is applied at the generation rate before the
+noise, and the stimulus is scaled on the samples outside the gaps.
+
+An automatic case may start anywhere. Its lead-in (``lead_in``, fractional allowed) is the
+number of elementary samples from the first stimulus sample to the guard of the first
+sent symbol after the lead-in symbol, and may be up to one symbol. A signal several windows
+wide is cut at the generation band (``band_cut``), which lies far outside the tuner's stop
+band.
 
 Floating-point receiver
 -----------------------
@@ -151,6 +166,50 @@ The MER is 10·log10 of the sent data-cell power over the error power, taken ove
 data cell of every data symbol against the sent cells. The delay-fit receiver is not the
 design's estimator, so its MER is a bound for a good frequency-only receiver on the same
 samples.
+
+Automatic floating-point receiver
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``AutoReceiver`` acquires and tracks the stimulus of an automatic case on its own, from the
+first input sample, so that the design's MER can be compared with a receiver that sees the
+same samples. It follows the steps of the design, not its arithmetic.
+
+1. The input is resampled at the nominal step and correlated with itself 4096 samples
+   later. Windows of Ns samples for both guards give a peak, a ratio and an angle as in the
+   time synchronizer's section. Two consecutive windows of one guard above a ratio of 0.6
+   with peaks within 4 samples acquire that guard, unless the other guard qualified with a
+   larger ratio.
+2. Framing starts on the first guard sample at least 8 samples after the deciding window.
+   The FFT window starts 4 samples into the guard.
+3. The fractional offset is applied from symbol 1 and the integer offset, the shift of
+   -50 to +50 carriers that puts the most power on the continual pilots of symbol 1, from
+   symbol 2.
+4. From symbol 2 every symbol whose continual pilots carry less than 2.5 times the mean
+   power is a preamble. The frame phase is the scattered-pilot comb with the most power,
+   and a later mismatch is taken after two agreeing symbols.
+5. Two consecutive data symbols with the same step give the drift of the window and the
+   phase advance, both from the continual pilots. The phase advance less the window's phase
+   step and the NCO's own advance is the residual offset, of which half is added to the
+   NCO word. The window moves back by the whole drift at the next boundary, and the step
+   takes all of the first drift and half of each later one. A drift above 0.25 samples
+   after the first is taken as a slip and moves the window only.
+6. Lock is two consecutive measurements with a residual below 1/64 turn and a drift below
+   0.1 samples. Loss of lock is three bad measurements in a row, or three symbols in a row
+   that look like preambles or whose guard correlation at the framed position is below 0.4.
+   The receiver then starts again from the next boundary, and it also starts again when it
+   is not locked 12 symbols after framing.
+
+The channel of each data symbol is the delay fit of the previous section over delays from
+the back-off less 6 to the echo spread plus 6. Because clock tracking leaves the window at
+a fractional position, the fitted delays are offset by the fractional part of the strongest
+path's delay, which is found from the pilots. Without this offset a window 0.33 samples off
+the grid loses 11 dB on a clean signal. Interpolation of the input uses a 96-tap Kaiser
+sinc tabulated on 1024 phases, with an error near -107 dB on a band of 0.22 of the input
+rate.
+
+Each data symbol is mapped to the sent symbol whose guard is nearest to its boundary, using
+the sampling instants of the stimulus. The MER of every symbol and whether the receiver was
+locked are written to ``meta.json``.
 
 Bit-true receiver
 -----------------
@@ -285,6 +344,108 @@ median weight of the later data symbols lies between 47 dB and 56 dB. In
 the 4-sample back-off leaves the sum of that window's continual pilots only 1.6% coherent
 (15% in ``clean_gi64_qam4096``), so the CPE moves by up to 1.3 milliturns between symbols
 and the continual-pilot differences that feed the noise variance carry that phase error.
+
+Automatic cases
+~~~~~~~~~~~~~~~
+
+An automatic case (``auto_*``) sets ``CTRL.MANUAL`` to 0 and ``CTRL.GUARD_AUTO`` to 1, writes
+the nominal step, an NCO word of 0 and a guard threshold of 0.6 (39322), and leaves the loop,
+lock and timeout registers at their reset values. Its stimulus starts at an arbitrary point
+of a symbol, so the receiver must find the guard, timing, both offsets and the frame phase
+itself. The files differ from those of a manual case as follows.
+
+================ ==========================================================================
+File             Content
+================ ==========================================================================
+tx_cells.txt     Every data cell of the window for every sent data symbol, ``tx k re im``,
+                 where tx counts the sent symbols after the lead-in symbol
+expected.txt     Beats of the bit-true automatic receiver (``bt_seq``), written only when
+                 it is present
+meta.json        ``auto`` true, ``bit_true``, ``measured_by``, the sent symbols and their
+                 l mod 4, the bit-true kinds and cells by sequence number (``-`` and 0 for
+                 a symbol never released), ``tx_of_seq``, the bit-true sequencer events,
+                 the float receiver's acquisitions and its error per sent symbol
+================ ==========================================================================
+
+A case whose ``bit_true`` is false has no expected cells, and its cell check fails. A case
+with ``measured_by`` set to ``events`` is judged by the interrupt events that the testbench
+reads, and its cell check only reports the beats. The checker maps each output symbol to
+its sent symbol by ``tx_of_seq`` and otherwise by the sent symbol with the same carriers and
+the smallest error. A wrong symbol lies near 0 dB, so the choice is unambiguous. The MER
+against the float receiver is taken on both sides over the sent symbols that the design
+delivered and that the float receiver received while locked, so an unconverged reference
+never lowers the bar.
+
+The automatic cases are listed in the following table with the float receiver's MER over
+its locked data symbols. All are 8 MHz at GI 1/64 and 4096-QAM unless stated. The window of
+``narrow`` cases is the tuning window of ``preamble_gi64`` with the signal filling it, and
+``wide`` cases have 400 carriers of signal beyond each window edge.
+
+=========================== ==== ================================================= ===== =====
+Case                        Sent Content                                           Lead  Float
+=========================== ==== ================================================= ===== =====
+auto_awgn35_gi64            28   35 dB, +50 carriers, +100 ppm, -10 dB echo at      2213  33.6
+                                 57.6 samples, wide, preamble at 10
+auto_awgn35_gi128           28   As above at GI 1/128, echo at 28.8 samples         912   32.2
+auto_awgn35_6mhz_gi64       24   As above at 6 MHz, preamble at 9                   3050  33.9
+auto_first_cell             26   +50 carriers, +100 ppm, preamble at 7, wide        3002  51.2
+auto_clean_gi64             26   +3.3 carriers, +20 ppm, preamble at 12, narrow     1234  53.3
+auto_half_carrier           24   +0.5 carrier exactly, narrow                       517   58.4
+auto_slip_drop              26   +7.3 carriers, one input sample skipped at 40% of  2750  19.5
+                                 sent symbol 16, narrow
+auto_slip_repeat            26   As above, one sample repeated at 60% of symbol 16  2750  19.4
+auto_signal_gap             34   40 dB, +11 carriers, signal off for three symbols  1900  39.8
+                                 from 30% of sent symbol 12, narrow
+auto_timing_jump            32   -4 carriers, sampling 1500 samples later from the  1900  58.3
+                                 middle of sent symbol 12, narrow
+auto_overrun                28   +2 carriers, a preamble after every five data      100   58.5
+                                 symbols, narrow
+auto_clean_6mhz             22   6 MHz, -1.7 carriers, narrow                       700   57.8
+auto_noise_only             16   Noise only, measured by events                     0     none
+auto_int_m51, auto_int_p51  22   -51 and +51 carriers, measured by events           1500  none
+auto_int_m50, _p0, _p50     22   -50, 0 and +50 carriers, narrow                    1500  57.8 to 58.4
+auto_window_0 to _3         22   Four adjacent windows of one signal from carrier   1111  53.1 to 55.2
+                                 10724, +0.2 carrier
+=========================== ==== ================================================= ===== =====
+
+The lead-in (Lead) is in elementary samples and the MER (Float) in dB. The MER of the slip
+cases includes the symbol that holds the slip. ``auto_overrun`` names the sequence numbers
+14 and 16 as drop variants: when the bit-true receiver models an overrun drop
+(``drop_seqs``), the generator writes ``expected_drop_14.txt`` and ``expected_drop_16.txt``.
+
+Automatic top-level tests
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Every automatic test replays its case in ``tb_cpd_top`` and then reads IRQ_STATUS. Each
+test names the events that must be set (``+expect_events``) and those that must not be
+(``+forbid_events``). The tests are listed in the following table with what they require
+besides bit-exact cells and their events.
+
+=============================== =================================================================
+Test                            Requirement
+=============================== =================================================================
+top_auto_awgn35_gi64, _gi128,   MER no more than 0.5 dB below the float receiver's on the same
+top_auto_awgn35_6mhz_gi64       sent symbols, TREADY high on 50% of cycles
+top_auto_first_cell             A data cell with a nonzero weight within 24 symbols of the
+                                enable, MER at least 40 dB
+top_auto_int_m50, _p0, _p50     LOCK, no TIMEOUT, MER at least 45 dB
+top_auto_int_m51, _p51,         TIMEOUT, never LOCK (nor GUARD without a signal)
+top_auto_noise_only
+top_auto_half_carrier           MER at least 45 dB
+top_auto_slip_drop, _repeat     Sent symbols 15 and 17 at least 45 dB each, no LOCK_LOST
+top_auto_soft_reset_acq,        Reset 75,000 clocks after the enable, before any cell. The
+top_auto_hard_reset_acq         replay's first sample (soft) or an ignored strobe (hard) and an
+                                APB access fall in the first cycle after the reset
+top_auto_soft_reset_track,      Reset after 3,000 beats, held beat and APB access in the first
+top_auto_hard_reset_track       cycle after the reset as in the manual tests
+top_auto_signal_gap,            LOCK_LOST and a new LOCK, MER at least 35 dB (gap) or 45 dB
+top_auto_timing_jump            (jump)
+top_auto_window_0 to _3         LOCK and MER at least 45 dB in each window
+top_auto_overrun_preamble,      TREADY low for 63,000 clocks from the first beat of symbol 12
+top_auto_overrun_data           or 14. Exactly one symbol is missing, a preamble or a data
+                                symbol, and the cells match the model run without it
+top_auto_clean_6mhz_ready20     TREADY high on 20% of cycles, MER at least 45 dB
+=============================== =================================================================
 
 Self-test
 ---------

@@ -88,18 +88,29 @@ def add_tones(x, tones, kc, over):
 # -----------------------------------------------------------------------------
 # ADC sampling and quantization
 # -----------------------------------------------------------------------------
-def sample(x, bw6, count, ppm=0.0, slips=(), start=0.0):
-    """Tuner-rate samples from the generation-rate signal.
+def sample_times(bw6, count, ppm=0.0, slips=(), jumps=(), start=0.0):
+    """Generation-rate time of every tuner sample.
 
-    Sample n is taken at generation-rate time start + n*D/(1+ppm*1e-6), with
-    D = 2 (8 MHz) or 3 (6 MHz). A slip (input index, +1 or -1) moves every
-    later sample by one whole input sample: +1 skips a sample, -1 repeats.
+    Sample n lies at start + n*D/(1+ppm*1e-6), with D = 2 (8 MHz) or 3 (6 MHz).
+    A slip (input index, +1 or -1) moves every later sample by one whole input
+    sample: +1 skips a sample, -1 repeats one. A jump (input index, elementary
+    samples) moves every later sample by that many elementary samples.
     """
     dec = tx.DECIMATE[bw6]
+    over = tx.OVERSAMPLE[bw6]
     n = np.arange(count, dtype=float)
     pos = start + n * dec / (1.0 + ppm * 1e-6)
     for index, step in slips:
         pos[index:] += step * dec
+    for index, shift in jumps:
+        pos[index:] += shift * over
+    return pos
+
+
+def sample(x, bw6, count, ppm=0.0, slips=(), start=0.0, jumps=(), pos=None):
+    """Tuner-rate samples from the generation-rate signal at sample_times()."""
+    if pos is None:
+        pos = sample_times(bw6, count, ppm, slips, jumps, start)
     whole = np.round(pos)
     if np.allclose(pos, whole, atol=1e-9, rtol=0):
         return x[whole.astype(np.int64)]
@@ -124,6 +135,25 @@ def _kaiser_at(t, half, beta):
     return np.i0(beta * np.sqrt(1.0 - r * r)) / np.i0(beta)
 
 
+def gate(x, pos, gaps):
+    """Signal off over each gap (first input sample, input samples).
+
+    The gate acts at the generation rate before the noise is added, so the
+    tuner still delivers noise while the signal is away.
+    """
+    if not gaps:
+        return x
+    y = x.copy()
+    for first, length in gaps:
+        last = min(first + length, len(pos)) - 1
+        if last < first:
+            continue
+        lo = max(int(np.floor(pos[first])), 0)
+        hi = min(int(np.ceil(pos[last])) + 1, len(y))
+        y[lo:hi] = 0.0
+    return y
+
+
 def quantize(x, scale):
     """Scale, round to nearest and clip to 12 bits. Returns (i, q, clipped)."""
     i = np.round(x.real * scale)
@@ -135,7 +165,12 @@ def quantize(x, scale):
     return i, q, clipped
 
 
-def rms_scale(x):
-    """Scale that puts the RMS of I and of Q at FULL_SCALE * RMS_FRACTION."""
+def rms_scale(x, live=None):
+    """Scale that puts the RMS of I and of Q at FULL_SCALE * RMS_FRACTION.
+
+    live: mask of the samples that carry the signal, all by default.
+    """
+    if live is not None and np.any(live):
+        x = x[live]
     rms = np.sqrt(np.mean(np.abs(x) ** 2) / 2.0)
     return FULL_SCALE * RMS_FRACTION / rms

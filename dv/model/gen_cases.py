@@ -5,12 +5,18 @@
 
 import argparse
 import concurrent.futures as cf
+import importlib.util
 import json
 import os
 import shutil
 import sys
 
-import numpy as np
+# One BLAS thread per case: the cases already run one per process, and more
+# threads on a loaded machine made the small solves ten times slower.
+for _name in ("OPENBLAS_NUM_THREADS", "OMP_NUM_THREADS", "MKL_NUM_THREADS"):
+    os.environ.setdefault(_name, "1")
+
+import numpy as np  # noqa: E402
 
 sys.path.insert(0, os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
 
@@ -39,6 +45,8 @@ PREAMBLE_THRESHOLD = 0x0300     # Q8.8, 3.0
 TX_DECIMALS = 5                 # rounding error near -108 dB of the cell power
 NCO_FRAC = 24
 STEP_FRAC = 28
+GUARD_THRESHOLD = 39322         # Q0.16, 0.6
+FLOAT_TIMEOUT_SYMBOLS = 12      # float receiver restarts when not locked by then
 
 
 # -----------------------------------------------------------------------------
@@ -127,14 +135,88 @@ def case_list():
     ]
 
 
+def auto_case_list():
+    """Automatic-mode cases: the receiver acquires from an arbitrary first sample."""
+    ws_a = _window(4, 1000)
+    ws_d = _window(1, 77)
+    ws_f = _window(3, 500)
+    gi64 = {"bw6": False, "gi128": False, "window_start": ws_a, "kmin": ws_a - 400,
+            "kmax": ws_a + c2.KL1 + 400, "notches": [], "rc_enable": False, "qam": 4096,
+            "man_lmod": 1}
+    gi128 = dict(gi64, gi128=True, man_lmod=3)
+    narrow = dict(gi64, window_start=ws_d, kmin=ws_d, kmax=ws_d + c2.KL1 - 1, man_lmod=2)
+    mhz6 = dict(gi64, bw6=True, man_lmod=0)
+    hard = {"snr_db": 35.0, "cfo": 50.0, "ppm": 100.0}
+    ts64 = c2.FFT_N + 64
+
+    def slip_at(symbol, lead_in, fraction):
+        return int(round((lead_in + (symbol + fraction) * ts64) * 2))
+
+    cases = [
+        {"name": "auto_awgn35_gi64", "seed": 401, "kinds": "D" * 10 + "P" + "D" * 17,
+         "lead_in": 2213.25, "cfg": gi64, "chan": dict(hard, echoes=[[57.6, -10.0, 30.0]])},
+        {"name": "auto_awgn35_gi128", "seed": 402, "kinds": "D" * 10 + "P" + "D" * 17,
+         "lead_in": 911.5, "cfg": gi128, "chan": dict(hard, echoes=[[28.8, -10.0, 30.0]])},
+        {"name": "auto_awgn35_6mhz_gi64", "seed": 403, "kinds": "D" * 9 + "P" + "D" * 14,
+         "lead_in": 3050.0, "cfg": mhz6, "chan": dict(hard, echoes=[[57.6, -10.0, 30.0]])},
+        {"name": "auto_first_cell", "seed": 404, "kinds": "D" * 7 + "P" + "D" * 18,
+         "lead_in": 3001.7, "cfg": gi64, "chan": {"cfo": 50.0, "ppm": 100.0}},
+        {"name": "auto_clean_gi64", "seed": 405, "kinds": "D" * 12 + "P" + "D" * 13,
+         "lead_in": 1234.0, "cfg": narrow, "chan": {"cfo": 3.3, "ppm": 20.0}},
+        {"name": "auto_half_carrier", "seed": 406, "kinds": "D" * 24, "lead_in": 517.0,
+         "cfg": narrow, "chan": {"cfo": 0.5}},
+        {"name": "auto_slip_drop", "seed": 407, "kinds": "D" * 26, "lead_in": 2750.0,
+         "cfg": narrow, "chan": {"cfo": 7.3, "slips": [[slip_at(16, 2750.0, 0.4), 1]]},
+         "slip_symbol": 16},
+        {"name": "auto_slip_repeat", "seed": 408, "kinds": "D" * 26, "lead_in": 2750.0,
+         "cfg": narrow, "chan": {"cfo": 7.3, "slips": [[slip_at(16, 2750.0, 0.6), -1]]},
+         "slip_symbol": 16},
+        {"name": "auto_signal_gap", "seed": 409, "kinds": "D" * 34, "lead_in": 1900.0,
+         "cfg": narrow, "chan": {"cfo": 11.0, "snr_db": 40.0,
+                                 "gaps": [[slip_at(12, 1900.0, 0.3), 3 * 2 * ts64]]}},
+        {"name": "auto_timing_jump", "seed": 410, "kinds": "D" * 32, "lead_in": 1900.0,
+         "cfg": narrow, "chan": {"cfo": -4.0, "jumps": [[slip_at(12, 1900.0, 0.5), 1500]]}},
+        {"name": "auto_overrun", "seed": 411, "kinds": ("D" * 5 + "P") * 4 + "D" * 4,
+         "lead_in": 100.0, "cfg": narrow, "chan": {"cfo": 2.0}, "drop_variants": [14, 16]},
+        {"name": "auto_clean_6mhz", "seed": 412, "kinds": "D" * 22, "lead_in": 700.0,
+         "cfg": dict(mhz6, window_start=ws_d, kmin=ws_d, kmax=ws_d + c2.KL1 - 1),
+         "chan": {"cfo": -1.7}},
+        {"name": "auto_noise_only", "seed": 413, "kinds": "D" * 16, "lead_in": 0.0,
+         "cfg": narrow, "chan": {"snr_db": 20.0, "gaps": [[0, 16 * 2 * ts64 + 200]]},
+         "measured_by": "events"},
+    ]
+    for offset in (-51, -50, 0, 50, 51):
+        name = "auto_int_%s%d" % ("m" if offset < 0 else "p", abs(offset))
+        case = {"name": name, "seed": 420 + offset, "kinds": "D" * 22, "lead_in": 1500.0,
+                "cfg": narrow, "chan": {"cfo": float(offset)}}
+        if abs(offset) > rx_float.INT_SEARCH:
+            case["measured_by"] = "events"
+        cases.append(case)
+
+    # four adjacent windows of one signal, each mixed to 0 Hz at its own centre
+    wide = {"bw6": False, "gi128": False, "kmin": ws_f - 200, "kmax": ws_f + 4 * c2.KL1 + 200,
+            "notches": [], "rc_enable": False, "qam": 4096, "man_lmod": 0, "band_cut": True}
+    for n in range(4):
+        start = ws_f + n * c2.KL1
+        cases.append({"name": "auto_window_%d" % n, "seed": 430, "kinds": "D" * 22,
+                      "lead_in": 1111.0, "cfg": dict(wide, window_start=start),
+                      "chan": {"cfo": 0.2}})
+    for case in cases:
+        case["auto"] = True
+        case["release"] = 2
+    return cases
+
+
 # -----------------------------------------------------------------------------
 # Register values
 # -----------------------------------------------------------------------------
 def register_fields(case, man_timing, man_nco, man_step):
     """Configuration fields (cfg_t names) that the register script sets."""
     cfg = case["cfg"]
+    auto = bool(case.get("auto"))
     fields = {
-        "manual": 1, "bw6": int(cfg["bw6"]), "gi128": int(cfg["gi128"]), "guard_auto": 0,
+        "manual": int(not auto), "bw6": int(cfg["bw6"]), "gi128": int(cfg["gi128"]),
+        "guard_auto": int(auto),
         "est_2d": 0, "rc_enable": int(cfg["rc_enable"]),
         "window_start": cfg["window_start"], "kmin": cfg["kmin"], "kmax": cfg["kmax"],
         "notches": [list(n) for n in cfg["notches"]],
@@ -143,6 +225,8 @@ def register_fields(case, man_timing, man_nco, man_step):
         "man_fclass": 0, "fclass_force": 0,
         "preamble_threshold": PREAMBLE_THRESHOLD,
     }
+    if auto:
+        fields["guard_threshold"] = GUARD_THRESHOLD
     fields.update(FRONT_END)
     return fields
 
@@ -299,8 +383,194 @@ def generate(case, rmap, out_dir):
     return meta
 
 
+# -----------------------------------------------------------------------------
+# Automatic-mode case
+# -----------------------------------------------------------------------------
+def bit_true_auto_available():
+    """The automatic bit-true receiver lives in bt_seq, which bt_chain.run calls."""
+    return importlib.util.find_spec("model.bt_seq") is not None
+
+
+def bt_seq_drops():
+    """The bit-true receiver models an overrun drop when its run() names drop_seqs."""
+    from model import bt_seq
+    return "drop_seqs" in (bt_seq.run.__doc__ or "")
+
+
+def event_summary(events):
+    """Sequencer events of the bit-true run: name, input sample, run."""
+    wanted = ("GUARD", "TIMEOUT", "LOCK", "LOCK_LOST", "RESTART", "SLIP")
+    return [[entry["event"], entry["input"], entry["run"]] for entry in events
+            if entry["event"] in wanted]
+
+
+def float_auto(st, case):
+    """Floating-point automatic receiver over the whole stimulus.
+
+    Restarts after a loss of lock from the next symbol boundary, and after
+    TIMEOUT_SYMBOLS framed symbols without lock. Returns the symbols with
+    their transmitted symbol index and the acquisitions.
+    """
+    cfg = case["cfg"]
+    spread = max([echo[0] for echo in case.get("chan", {}).get("echoes", [])] + [0.0])
+    receiver = rx_float.AutoReceiver(st["i"], st["q"], cfg, spread=spread)
+    start = 0.0
+    symbols = []
+    acquisitions = []
+    while start < st["count"]:
+        guard, found = receiver.run(start, max_symbols=None)
+        if guard is None:
+            break
+        locked_at = next((n for n, sym in enumerate(found) if sym.get("lock")), None)
+        if locked_at is None and len(found) > FLOAT_TIMEOUT_SYMBOLS:
+            found = found[:FLOAT_TIMEOUT_SYMBOLS]
+        acquisitions.append({"guard_gi128": guard["gi128"], "timing": guard["timing"],
+                             "frac_cfo": round(guard["frac_cfo"], 5),
+                             "first_input": round(start, 1), "symbols": len(found),
+                             "locked": locked_at is not None})
+        for sym in found:
+            sym["tx"] = stimulus.symbol_at(st, sym["boundary_input"])
+        symbols.extend(found)
+        if not found:
+            break
+        last = found[-1]
+        if not last.get("lock_lost") and locked_at is not None:
+            break
+        start = last["boundary_input"] + last["step"] * (c2.FFT_N + last["ng"])
+    return symbols, acquisitions
+
+
+def float_symbol_errors(symbols, st):
+    """Error and reference power of each locked float data symbol, by tx index."""
+    out = {}
+    for sym in symbols:
+        if sym["preamble"] or "cells" not in sym or sym["tx"] is None:
+            continue
+        tsym = st["symbols"][sym["tx"]]
+        if tsym["preamble"] or tsym["lmod"] != sym["lmod"]:
+            continue
+        sent = dict(zip(tsym["k"].tolist(), tsym["cells"].tolist()))
+        ref = np.array([sent[int(k)] for k in sym["k"]])
+        out[sym["tx"]] = [float(np.sum(np.abs(sym["cells"] - ref) ** 2)),
+                          float(np.sum(np.abs(ref) ** 2)), bool(sym["locked"])]
+    return out
+
+
+def tx_auto_lines(st, window_start):
+    """Every data cell of the window for every sent data symbol: tx k re im."""
+    lines = []
+    cfg_k = np.arange(window_start, window_start + c2.KL1)
+    for index, tsym in enumerate(st["symbols"]):
+        if tsym["preamble"]:
+            continue
+        data = tsym["cls"] == c2.CLS_DATA
+        inside = np.isin(tsym["k"], cfg_k)
+        for kk, cell in zip(tsym["k"][data & inside].tolist(),
+                            tsym["cells"][data & inside].tolist()):
+            lines.append("%d %d %.*f %.*f" % (index, kk, TX_DECIMALS, cell.real,
+                                              TX_DECIMALS, cell.imag))
+    return lines
+
+
+def generate_auto(case, rmap, out_dir):
+    cfg = case["cfg"]
+    chan = case.get("chan", {})
+    st = stimulus.make(cfg, case["kinds"], chan=chan, seed=case["seed"],
+                       lead_in=case["lead_in"])
+    nominal = int(round(tx.input_per_elementary(cfg["bw6"]) * (1 << STEP_FRAC)))
+    fields = register_fields(case, 0, 0, nominal)
+    script = register_script(rmap, fields, cfg.get("s0"))
+
+    symbols, acquisitions = float_auto(st, case)
+    errors = float_symbol_errors(symbols, st)
+    err = sum(value[0] for value in errors.values() if value[2])
+    ref = sum(value[1] for value in errors.values() if value[2])
+    float_mer = 10 * np.log10(ref / err) if err > 0 else None
+
+    bit_true_ok = bit_true_auto_available()
+    beats = []
+    cells = []
+    kinds_by_seq = ""
+    tx_of_seq = {}
+    events = []
+    if bit_true_ok:
+        from model import bt_seq
+        bt_cfg = dict(cfg, **fields)
+        bt_cfg["notches"] = cfg["notches"]
+        bt_symbols, beats, _ = bt_seq.run(st["i"], st["q"], bt_cfg, None, events=events)
+        emitted = emitted_carriers(bt_symbols, cfg["window_start"])
+        # by sequence number, 0 cells and kind "-" for a symbol never released
+        last_seq = max([sym["seq"] for sym in bt_symbols] + [-1])
+        cells = [0] * (last_seq + 1)
+        kinds = ["-"] * (last_seq + 1)
+        for sym, carriers in zip(bt_symbols, emitted):
+            cells[sym["seq"]] = c2.KL1 if carriers is None else len(carriers)
+            kinds[sym["seq"]] = "P" if sym["preamble"] else "D"
+        kinds_by_seq = "".join(kinds)
+        for sym in bt_symbols:
+            if "input_start" in sym:
+                tx_of_seq[str(sym["seq"])] = stimulus.symbol_at(st, sym["input_start"])
+
+    if os.path.isdir(out_dir):
+        shutil.rmtree(out_dir)
+    os.makedirs(out_dir)
+    stimulus.write_hex(os.path.join(out_dir, "stimulus.hex"), st["i"], st["q"])
+    script.save(os.path.join(out_dir, "regs.txt"))
+    with open(os.path.join(out_dir, "tx_cells.txt"), "w") as fh:
+        fh.write("\n".join(tx_auto_lines(st, cfg["window_start"])) + "\n")
+    if bit_true_ok:
+        bt_fmt.write(os.path.join(out_dir, "expected.txt"), beats)
+        for seq in case.get("drop_variants", ()) if bt_seq_drops() else ():
+            bt_cfg = dict(cfg, **fields, drop_seqs=[seq])
+            bt_cfg["notches"] = cfg["notches"]
+            _, drop_beats, _ = bt_chain.run(st["i"], st["q"], bt_cfg, len(case["kinds"]))
+            bt_fmt.write(os.path.join(out_dir, "expected_drop_%d.txt" % seq), drop_beats)
+
+    kc = cfg["window_start"] + c2.KL1 // 2
+    meta = {
+        "name": case["name"],
+        "seed": case["seed"],
+        "release": case.get("release", 2),
+        "auto": True,
+        "bit_true": bit_true_ok,
+        "measured_by": case.get("measured_by", "cells"),
+        "mode": "6MHz" if cfg["bw6"] else "8MHz",
+        "guard": "1/128" if cfg["gi128"] else "1/64",
+        "window_start": cfg["window_start"],
+        "kmin": cfg["kmin"],
+        "kmax": cfg["kmax"],
+        "notches": [list(n) for n in cfg["notches"]],
+        "rc_enable": bool(cfg["rc_enable"]),
+        "qam": cfg["qam"],
+        "symbols": kinds_by_seq,
+        "tx_symbols": case["kinds"],
+        "tx_lmod": [sym["lmod"] for sym in st["symbols"]],
+        "lead_in": case["lead_in"],
+        "n_symbols": sum(1 for count in cells if count > 0),
+        "cells_per_symbol": cells,
+        "beats": len(beats),
+        "tx_of_seq": tx_of_seq,
+        "phase_step_turns": (kc * st["ng"] % c2.FFT_N) / c2.FFT_N,
+        "float_auto_mer_db": None if float_mer is None else round(float(float_mer), 2),
+        "float_auto_acquisitions": acquisitions,
+        "float_auto_symbol_error": {str(k): v for k, v in sorted(errors.items())},
+        "slip_symbol": case.get("slip_symbol"),
+        "bit_true_events": event_summary(events),
+        "registers": {k: v for k, v in fields.items() if k != "notches"},
+        "input_samples": int(st["count"]),
+        "clipped_samples": int(st["clipped"]),
+        "channel": chan,
+    }
+    with open(os.path.join(out_dir, "meta.json"), "w") as fh:
+        json.dump(meta, fh, indent=1)
+        fh.write("\n")
+    meta["float_mer_db"] = meta["float_auto_mer_db"]
+    return meta
+
+
 def _generate_one(case, out):
-    return generate(case, regs.RegisterMap(), os.path.join(out, case["name"]))
+    make = generate_auto if case.get("auto") else generate
+    return make(case, regs.RegisterMap(), os.path.join(out, case["name"]))
 
 
 def main():
@@ -309,13 +579,21 @@ def main():
     parser.add_argument("--out", default=CASES_DIR)
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 1)
     args = parser.parse_args()
-    cases = [case for case in case_list() if not args.names or case["name"] in args.names]
+    every = case_list() + auto_case_list()
+    cases = [case for case in every if not args.names or case["name"] in args.names]
     unknown = set(args.names) - {case["name"] for case in cases}
     if unknown:
         parser.error("unknown case: " + ", ".join(sorted(unknown)))
     with cf.ProcessPoolExecutor(max_workers=max(1, args.jobs)) as pool:
         metas = list(pool.map(_generate_one, cases, [args.out] * len(cases)))
     for meta in metas:
+        if meta.get("auto"):
+            mer = meta["float_auto_mer_db"]
+            print("%-26s %6d samples  MER float automatic %s, bit-true %s" % (
+                meta["name"], meta["input_samples"],
+                "none" if mer is None else "%.2f dB" % mer,
+                "run" if meta["bit_true"] else "not available"))
+            continue
         print("%-26s %6d samples  MER float %.2f dB, design float %.2f dB, bit-true %.2f dB" % (
             meta["name"], meta["input_samples"], meta["float_mer_db"],
             meta["float_design_mer_db"], meta["bit_true_mer_db"]))

@@ -91,8 +91,10 @@ def script(rmap, fields, s0_bits=None):
                                         "IQ_PHASE": fields["iq_phase_value"] & 0xFFFF}))
     write("FE_AGC", pack(rmap, "FE_AGC", {"AGC_GAIN": fields["agc_gain_value"],
                                           "AGC_TARGET": fields["agc_target"]}))
-    guard = (rmap.get("CPD_ACQ_THRESH_RESET") & rmap.get("CPD_ACQ_THRESH_GUARD_MASK")) >> \
-        rmap.get("CPD_ACQ_THRESH_GUARD_SHIFT")
+    guard = fields.get("guard_threshold")
+    if guard is None:
+        guard = (rmap.get("CPD_ACQ_THRESH_RESET") & rmap.get("CPD_ACQ_THRESH_GUARD_MASK")) >> \
+            rmap.get("CPD_ACQ_THRESH_GUARD_SHIFT")
     write("ACQ_THRESH", pack(rmap, "ACQ_THRESH", {"PREAMBLE": fields["preamble_threshold"],
                                                   "GUARD": guard}))
 

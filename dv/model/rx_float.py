@@ -341,3 +341,378 @@ def receive_design(i, q, cfg, man_timing, n_symbols, nco=0, step=2 << 28, preamb
         lidx = (lidx + 1) % 512
         out.append(sym)
     return out
+
+
+# -----------------------------------------------------------------------------
+# Automatic acquisition and tracking
+# -----------------------------------------------------------------------------
+GUARD_RATIO = 0.6        # separates Ng 64 from Ng 32 on a clean or 35 dB signal
+INT_SEARCH = 50          # integer offsets tried either side of 0, in carriers
+AUTO_BACKOFF = 4         # FFT window starts this many samples into the guard
+AUTO_MARGIN = 6          # delays fitted either side of the channel
+CARRIER_GAIN = 0.5       # share of the measured residual offset taken per symbol
+CLOCK_GAIN = 0.5         # share of the measured drift taken into the step
+DRIFT_SPAN = 4.0         # largest drift searched between two symbols, samples
+LOCK_PHASE = 1.0 / 64    # CPE error bound for carrier lock, turns
+LOCK_DRIFT = 0.1         # drift bound for lock, samples per symbol
+SLIP_DRIFT = 0.25        # a larger drift after the first is a slip, not a clock error
+TIMING_RATIO = 0.4       # guard correlation of a framed symbol below this is bad
+LOCK_SYMBOLS = 2         # consecutive measurements within the bounds for lock
+LOSS_SYMBOLS = 3         # consecutive measurements outside them, or preamble-like
+                         # symbols, for loss of lock
+
+
+def guard_windows(elem, ng):
+    """Per-window peak of the guard correlation metric for one guard length.
+
+    Returns a list of (window, position, ratio, angle in turns) for windows of
+    Ns = 4096 + ng samples counted from the first elementary sample.
+    """
+    ns = c2.FFT_N + ng
+    if len(elem) <= c2.FFT_N + ng:
+        return []
+    a = elem[c2.FFT_N:]
+    b = elem[:-c2.FFT_N]
+    prod = np.concatenate([[0.0], np.cumsum(a * np.conj(b))])
+    energy = np.concatenate([[0.0], np.cumsum(np.abs(a) ** 2 + np.abs(b) ** 2)])
+    last = np.arange(ng - 1, len(a))
+    corr = prod[last + 1] - prod[last + 1 - ng]
+    power = energy[last + 1] - energy[last + 1 - ng]
+    metric = np.abs(corr) - power / 2.0
+    sample_index = last + c2.FFT_N
+    out = []
+    for window in range(int(sample_index[-1] // ns) + 1):
+        sel = (sample_index >= window * ns) & (sample_index < (window + 1) * ns)
+        if not sel.any() or sample_index[sel][-1] != (window + 1) * ns - 1:
+            continue
+        idx = np.where(sel)[0]
+        peak = idx[np.argmax(metric[idx])]
+        ratio = 2.0 * abs(corr[peak]) / power[peak] if power[peak] > 0 else 0.0
+        out.append((window, int(sample_index[peak] % ns), float(ratio),
+                    float(np.angle(corr[peak]) / (2 * np.pi))))
+    return out
+
+
+def find_guard(elem, threshold=GUARD_RATIO, first_window=0):
+    """Guard acquisition as the time synchronizer decides it.
+
+    Two consecutive windows of one guard above the threshold with peaks
+    within 4 samples acquire that guard, unless the other guard qualified
+    with a larger ratio. Returns None or a dict with gi128, timing (first
+    useful sample modulo Ns), the fractional offset in carriers and the
+    elementary sample at which the decision is known.
+    """
+    results = []
+    for ng in (64, 32):
+        for window, pos, ratio, angle in guard_windows(elem, ng):
+            if window >= first_window:
+                ns = c2.FFT_N + ng
+                results.append(((window + 1) * ns - 1, ng, pos, ratio, angle))
+    results.sort(key=lambda r: (r[0], -r[1]))
+    last = {64: None, 32: None}
+    qualified = {64: None, 32: None}
+    for end, ng, pos, ratio, angle in results:
+        ns = c2.FFT_N + ng
+        other = 32 if ng == 64 else 64
+        above = ratio >= threshold
+        prev = last[ng]
+        close = prev is not None and abs((pos - prev[0] + ns // 2) % ns - ns // 2) <= 4
+        qualify = above and close and prev[1]
+        outranked = qualified[other] is not None and qualified[other] > ratio
+        last[ng] = (pos, above)
+        qualified[ng] = ratio if qualify else None
+        if qualify and not outranked:
+            return {"gi128": ng == 32, "ng": ng, "ns": ns, "timing": (pos + ng + 1) % ns,
+                    "frac_cfo": angle, "ratio": ratio, "known_at": end}
+    return None
+
+
+def window_drift(span, prev, cp_spans):
+    """Timing drift between two symbols from the continual-pilot phases.
+
+    A window later by tau samples turns bin m by 2*pi*m*tau/4096. Returns
+    the drift in elementary samples and the common phase change in turns
+    once that drift is taken out.
+    """
+    d = span[cp_spans] * np.conj(prev[cp_spans])
+    m = cp_spans - c2.SPAN_HALF
+    grid = np.arange(-DRIFT_SPAN, DRIFT_SPAN, 0.01)
+    score = np.abs(np.exp(-2j * np.pi * np.outer(grid, m) / c2.FFT_N) @ d)
+    tau = grid[np.argmax(score)]
+    for width in (0.01, 0.001):
+        fine = tau + np.arange(-width, width, width / 20.0)
+        score = np.abs(np.exp(-2j * np.pi * np.outer(fine, m) / c2.FFT_N) @ d)
+        tau = fine[np.argmax(score)]
+    turn = np.exp(-2j * np.pi * m * tau / c2.FFT_N) @ d
+    return float(tau), float(np.angle(turn) / (2 * np.pi))
+
+
+def integer_offset(span, cp_spans, search=INT_SEARCH):
+    """Shift in carriers that puts the most power on the continual pilots."""
+    shifts = np.arange(-search, search + 1)
+    power = np.abs(span) ** 2
+    score = np.array([power[cp_spans + d].sum() for d in shifts])
+    return int(shifts[np.argmax(score)])
+
+
+def frame_phase(span, cfg):
+    """l mod Dy whose scattered-pilot comb carries the most power."""
+    k = c2.span_carriers(cfg["window_start"])
+    s = np.arange(c2.SPAN_CELLS)
+    win = (s >= c2.SPAN_MARGIN) & (s < c2.SPAN_MARGIN + c2.KL1)
+    dx = c2.dx_of(cfg["gi128"])
+    power = np.abs(span) ** 2
+    cp = np.isin(k % c2.KL1, c2.CP_INDEX)
+    score = [power[win & ~cp & ((k % (dx * c2.DY)) == dx * lmod)].mean()
+             for lmod in range(c2.DY)]
+    return int(np.argmax(score))
+
+
+KERNEL_HALF = 48
+ACQ_BLOCK = 6            # symbols added to the acquisition search at a time
+KERNEL_PHASES = 1024
+
+
+def _kernel_table():
+    """Kaiser-windowed sinc on KERNEL_PHASES + 1 fractional phases."""
+    frac = np.arange(KERNEL_PHASES + 1) / float(KERNEL_PHASES)
+    taps = np.arange(-KERNEL_HALF + 1, KERNEL_HALF + 1)
+    t = taps[None, :] - frac[:, None]
+    r = np.clip(t / KERNEL_HALF, -1.0, 1.0)
+    return np.sinc(t) * np.i0(9.0 * np.sqrt(1.0 - r * r)) / np.i0(9.0)
+
+
+_KERNEL = _kernel_table()
+
+
+def interpolate_table(x, pos):
+    """Windowed-sinc interpolation with the kernel tabulated over the phase.
+
+    Linear interpolation between neighbouring phases keeps the kernel error
+    far below the quantization noise of the input.
+    """
+    base = np.floor(pos).astype(np.int64)
+    frac = (pos - base) * KERNEL_PHASES
+    if np.all(np.abs(pos - np.round(pos)) < 1e-9):
+        return x[np.round(pos).astype(np.int64)]
+    phase = np.minimum(np.floor(frac).astype(np.int64), KERNEL_PHASES - 1)
+    taps = np.arange(-KERNEL_HALF + 1, KERNEL_HALF + 1)[None, :]
+    out = np.empty(len(pos), dtype=complex)
+    for first in range(0, len(pos), 8192):
+        part = slice(first, first + 8192)
+        mix = (frac[part] - phase[part])[:, None]
+        kernel = (1.0 - mix) * _KERNEL[phase[part]] + mix * _KERNEL[phase[part] + 1]
+        out[part] = np.sum(kernel * x[base[part, None] + taps], axis=1)
+    return out
+
+
+def path_fraction(span, cls_signal, k, delays):
+    """Fractional part of the strongest path's delay, from the pilots.
+
+    The delay fit then runs on delays offset by this fraction, because a
+    path between two integer delays spreads over many of them.
+    """
+    pil = np.where(c2.is_pilot(cls_signal))[0]
+    ls = span[pil] / c2.pilot_value(k[pil])
+    m = pil - c2.SPAN_HALF
+    grid = np.arange(delays[0], delays[-1] + 1, 0.25)
+    score = np.abs(np.exp(2j * np.pi * np.outer(grid, m) / c2.FFT_N) @ ls)
+    tau = grid[np.argmax(score)]
+    for width in (0.25, 0.02):
+        fine = tau + np.arange(-width, width, width / 12.0)
+        score = np.abs(np.exp(2j * np.pi * np.outer(fine, m) / c2.FFT_N) @ ls)
+        tau = fine[np.argmax(score)]
+    return float(tau - np.round(tau))
+
+
+def auto_delays(gi128, backoff, spread, margin):
+    """Delays fitted by the automatic receiver, centred on the expected channel.
+
+    The window sits at a fractional position after clock tracking, so every
+    path is a sinc over the delays and the margin must hold its tails.
+    """
+    grid = c2.dx_of(gi128) * c2.DY
+    limit = int(0.9 * c2.FFT_N / grid)
+    width = min(int(np.ceil(spread)) + 2 * margin + 1, limit)
+    centre = backoff + spread / 2.0
+    return np.arange(width) + int(round(centre - (width - 1) / 2.0))
+
+
+class AutoReceiver:
+    """Floating-point receiver that acquires and tracks on its own.
+
+    Corrections measured on symbol s take effect at the boundary of s + 1.
+    The window position follows the measured drift at once (fractional
+    moves, no whole-sample slips) and the step follows it through CLOCK_GAIN.
+    """
+
+    def __init__(self, i, q, cfg, spread=0.0, backoff=AUTO_BACKOFF, margin=None):
+        self.margin = AUTO_MARGIN if margin is None else margin
+        self.x = np.asarray(i, dtype=float) + 1j * np.asarray(q, dtype=float)
+        self.cfg = cfg
+        self.bw6 = cfg["bw6"]
+        self.nominal = 8.0 / 3.0 if self.bw6 else 2.0
+        self.backoff = backoff
+        self.spread = spread
+        self.cp_spans, self.cp_signs = bt_pilot.cp_list(cfg)
+        kc = cfg["window_start"] + c2.KL1 // 2
+        self.kc = kc
+
+    def elementary(self, start, count, step):
+        pos = start + step * np.arange(count)
+        if pos[-1] + KERNEL_HALF + 2 >= len(self.x) or pos[0] < 0:
+            return None
+        return interpolate_table(self.x, pos)
+
+    def acquire(self, from_input=0.0):
+        """Guard, timing and fractional offset from the input on from_input.
+
+        The search runs over a growing stretch of input, ACQ_BLOCK symbols at
+        a time, so a signal found early costs little.
+        """
+        available = int((len(self.x) - from_input - KERNEL_HALF - 2) / self.nominal)
+        count = 0
+        while count < available:
+            count = min(count + ACQ_BLOCK * (c2.FFT_N + 64), available)
+            elem = self.elementary(from_input, count, self.nominal)
+            if elem is None:
+                return None
+            guard = find_guard(elem)
+            if guard is not None:
+                return guard
+        return None
+
+    def run(self, from_input=0.0, max_symbols=None):
+        """Symbols from one acquisition on. Returns (guard dict, symbols)."""
+        cfg = self.cfg
+        guard = self.acquire(from_input)
+        if guard is None:
+            return None, []
+        ng, ns = guard["ng"], guard["ns"]
+        cfg = dict(cfg, gi128=guard["gi128"])
+        self.cfg = cfg
+        self.cp_spans, self.cp_signs = bt_pilot.cp_list(cfg)
+        phase_step = -(self.kc * ng % c2.FFT_N) / float(c2.FFT_N)
+        delays = auto_delays(guard["gi128"], self.backoff, self.spread, self.margin)
+
+        # first guard sample after the decision
+        first = guard["known_at"] + 8
+        first += (guard["timing"] - ng - first) % ns
+        step = self.nominal
+        boundary = from_input + first * step
+        nco = 0.0                          # cycles per input sample
+        nco_phase = 0.0                    # turns at the current boundary
+        pending = {}
+        lmod = None
+        locked = False
+        inside = outside = silent = mismatch = 0
+        prev = None
+        shift_since = 0.0
+        clock_updates = 0
+        symbols = []
+        seq = 0
+        while max_symbols is None or seq < max_symbols:
+            for key, value in pending.pop(seq, {}).items():
+                if key == "nco":
+                    nco = value
+                elif key == "step":
+                    step = value
+                elif key == "shift":
+                    boundary += value * step
+                    nco_phase += nco * value * step
+                    shift_since += value
+            useful = boundary + (ng - self.backoff) * step
+            whole = self.elementary(boundary, ns, step)
+            if whole is None:
+                break
+            start_phase = nco_phase + nco * (useful - boundary)
+            elem = whole[ng - self.backoff:ng - self.backoff + c2.FFT_N]
+            elem = elem * np.exp(-2j * np.pi * (start_phase + nco * step *
+                                                np.arange(c2.FFT_N)))
+            span = symbol_span(elem, 0)
+            guard_part = whole[:ng]
+            copy = whole[c2.FFT_N:c2.FFT_N + ng]
+            energy = np.sum(np.abs(guard_part) ** 2 + np.abs(copy) ** 2)
+            ratio = 2 * abs(np.sum(copy * np.conj(guard_part))) / energy if energy > 0 else 0.0
+            sym = {"seq": seq, "boundary_input": boundary, "useful_input": useful,
+                   "nco_carriers": nco * c2.FFT_N * step, "step": step, "ng": ng,
+                   "span": span, "locked": locked}
+
+            # fractional offset on symbol 1, integer offset on symbol 2
+            if seq == 0:
+                pending.setdefault(1, {})["nco"] = guard["frac_cfo"] / (c2.FFT_N * step)
+            elif seq == 1:
+                shift = integer_offset(span, self.cp_spans)
+                sym["int_cfo"] = shift
+                pending.setdefault(2, {})["nco"] = nco + shift / (c2.FFT_N * step)
+
+            pre = seq >= 2 and is_preamble(span, cfg)
+            sym["preamble"] = bool(pre)
+            silent = silent + 1 if pre or ratio < TIMING_RATIO else 0
+            sym["timing_ratio"] = ratio
+            if locked and silent >= LOSS_SYMBOLS:
+                sym["lock_lost"] = True
+                symbols.append(sym)
+                return guard, symbols
+            if seq >= 2 and not pre:
+                # frame phase, corrected after two agreeing mismatches
+                comb = frame_phase(span, cfg)
+                if lmod is None:
+                    lmod = comb
+                elif comb != lmod:
+                    mismatch += 1
+                    if mismatch >= 2:
+                        lmod = comb
+                        mismatch = 0
+                else:
+                    mismatch = 0
+                sym["lmod"] = lmod
+                sym["cpe"] = common_phase(span, self.cp_spans, self.cp_signs) / (2 * np.pi)
+                steady = prev is not None and seq - prev["seq"] == 1 and \
+                    prev["step"] == step and shift_since == 0.0
+                if steady:
+                    elapsed = useful - prev["useful_input"]
+                    drift, turn = window_drift(span, prev["span"], self.cp_spans)
+                    advance = turn + start_phase - prev["start_phase"]
+                    residual = (advance - phase_step - nco * elapsed + 0.5) % 1.0 - 0.5
+                    sym["residual_cfo"] = residual / elapsed * c2.FFT_N * step
+                    sym["drift"] = drift
+                    gain = 1.0 if clock_updates == 0 else CLOCK_GAIN
+                    clock_updates += 1
+                    update = pending.setdefault(seq + 1, {})
+                    update["nco"] = nco + CARRIER_GAIN * residual / elapsed
+                    update["shift"] = -drift
+                    if clock_updates == 1 or abs(drift) < SLIP_DRIFT:
+                        update["step"] = step * (1.0 - gain * drift / ns)
+                    good = abs(residual) < LOCK_PHASE and abs(drift) < LOCK_DRIFT
+                    inside = inside + 1 if good else 0
+                    outside = outside + 1 if not good else 0
+                    if not locked and inside >= LOCK_SYMBOLS:
+                        locked = True
+                        sym["lock"] = True
+                    elif locked and outside >= LOSS_SYMBOLS:
+                        sym["lock_lost"] = True
+                        symbols.append(sym)
+                        return guard, symbols
+                shift_since = 0.0
+                sym["start_phase"] = start_phase
+                prev = sym
+                k = c2.span_carriers(cfg["window_start"])
+                sig = c2.signal_classes(k, lmod, cfg)
+                frac = path_fraction(span, sig, k, delays)
+                sym["path_fraction"] = frac
+                h_est, _, _, _ = estimate(span, sig, k, delays + frac)
+                data = c2.span_classes(lmod, cfg) == c2.CLS_DATA
+                with np.errstate(divide="ignore", invalid="ignore"):
+                    eq = np.where(np.abs(h_est) > 0, span / h_est, 0.0)
+                sym.update({"k": k[data], "cells": eq[data], "h": h_est})
+                lmod = (lmod + 1) % c2.DY
+            elif pre:
+                lmod = 0
+                prev = None
+            symbols.append(sym)
+
+            nco_phase += nco * step * ns
+            boundary += step * ns
+            seq += 1
+        return guard, symbols

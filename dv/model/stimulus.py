@@ -17,9 +17,10 @@ def make(cfg, kinds, chan=None, seed=1, wideband=True, lead_in=LEAD_IN, tail=TAI
 
     cfg keys: bw6, gi128, window_start, kmin, kmax, notches, rc_enable, s0,
     qam, man_lmod. chan keys (all optional): echoes, cfo, snr_db, tones,
-    ppm, slips. A data symbol before and after the framed ones keeps the
-    signal continuous. Framed symbol i has its guard at elementary sample
-    lead_in + i*Ts of the stimulus.
+    ppm, slips, jumps, gaps. A data symbol before and after the framed ones
+    keeps the signal continuous. Framed symbol i has its guard at elementary
+    sample lead_in + i*Ts of the stimulus. lead_in may be fractional and up
+    to one symbol, so the stimulus can start anywhere in the symbol before.
     """
     chan = chan or {}
     rng = np.random.default_rng(seed)
@@ -28,16 +29,27 @@ def make(cfg, kinds, chan=None, seed=1, wideband=True, lead_in=LEAD_IN, tail=TAI
     ng = c2.guard_len(cfg["gi128"])
     ts = c2.FFT_N + ng
     kc = cfg["window_start"] + c2.KL1 // 2
+    if not 0 <= lead_in <= ts:
+        raise ValueError("lead_in %s outside 0 to %d" % (lead_in, ts))
 
     plan = tx.plan_symbols("D" + kinds + "D", (cfg.get("man_lmod", 0) - 1) % c2.DY)
     symbols = [tx.build_cells(cfg, entry, rng) for entry in plan]
     x = tx.modulate(cfg, symbols, wideband=wideband)
+
+    # sampling instants
+    n_elem = lead_in + len(kinds) * ts + tail
+    count = int(np.ceil(n_elem * tx.input_per_elementary(bw6)))
+    start = (ts - lead_in) * over
+    pos = channel.sample_times(bw6, count, ppm=chan.get("ppm", 0.0),
+                               slips=chan.get("slips", ()), jumps=chan.get("jumps", ()),
+                               start=start)
 
     # channel at the generation rate
     if chan.get("echoes"):
         x = channel.apply_echoes(x, chan["echoes"], over)
     if chan.get("cfo"):
         x = channel.apply_cfo(x, chan["cfo"], over)
+    x = channel.gate(x, pos, chan.get("gaps", ()))
     if chan.get("snr_db") is not None:
         x = channel.add_noise(x, chan["snr_db"], over, rng)
     if chan.get("tones"):
@@ -45,12 +57,11 @@ def make(cfg, kinds, chan=None, seed=1, wideband=True, lead_in=LEAD_IN, tail=TAI
 
     # tuner
     x = channel.filter_centred(x, channel.tuner_filter(bw6))
-    n_elem = lead_in + len(kinds) * ts + tail
-    count = int(np.ceil(n_elem * tx.input_per_elementary(bw6)))
-    start = (ts - lead_in) * over
-    y = channel.sample(x, bw6, count, ppm=chan.get("ppm", 0.0),
-                       slips=chan.get("slips", ()), start=start)
-    scale = channel.rms_scale(y)
+    y = channel.sample(x, bw6, count, pos=pos)
+    live = np.ones(count, dtype=bool)
+    for first, length in chan.get("gaps", ()):
+        live[first:first + length] = False
+    scale = chan.get("scale") or channel.rms_scale(y, live)
     i, q, clipped = channel.quantize(y, scale)
 
     framed = symbols[1:-1]
@@ -58,7 +69,23 @@ def make(cfg, kinds, chan=None, seed=1, wideband=True, lead_in=LEAD_IN, tail=TAI
         sym["seq"] = seq
         sym["guard_start"] = lead_in + seq * ts
     return {"i": i, "q": q, "symbols": framed, "scale": scale, "clipped": clipped,
-            "lead_in": lead_in, "ng": ng, "ts": ts, "count": count}
+            "lead_in": lead_in, "ng": ng, "ts": ts, "count": count, "pos": pos,
+            "over": over}
+
+
+def symbol_at(st, input_position):
+    """Framed symbol whose guard starts nearest the given input position.
+
+    The position may be fractional. It is mapped through the sampling
+    instants, so clock offset, slips and jumps are followed. Returns the
+    index into st["symbols"], or None outside them.
+    """
+    pos = st["pos"]
+    base = int(np.clip(np.floor(input_position), 0, len(pos) - 2))
+    frac = input_position - base
+    when = pos[base] + frac * (pos[base + 1] - pos[base])
+    index = int(np.round(when / (st["over"] * st["ts"]) - 1.0))
+    return index if 0 <= index < len(st["symbols"]) else None
 
 
 def write_hex(path, i, q):

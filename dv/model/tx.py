@@ -93,7 +93,9 @@ def modulate(cfg, symbols, wideband=True):
             cells = cells * np.exp(-2j * np.pi * turns / c2.FFT_N)
         else:
             keep = (k >= cfg["window_start"]) & (k < cfg["window_start"] + c2.KL1)
-        if not np.all(keep) and wideband and (k.min() < lo):
+        # A signal several windows wide may be cut at the generation band,
+        # which lies far beyond the tuner filter's stop band.
+        if not np.all(keep) and wideband and k.min() < lo and not cfg.get("band_cut"):
             raise ValueError("signal wider than the generation band")
         spec = np.zeros(n_fft, dtype=complex)
         spec[(k[keep] - kc) % n_fft] = cells[keep]

@@ -72,6 +72,57 @@ def read_tx(path):
     return cells
 
 
+def by_symbol(run):
+    symbols = {}
+    for beat in run:
+        if not beat.preamble:
+            symbols.setdefault(beat.seq, []).append(beat)
+    return symbols
+
+
+# -----------------------------------------------------------------------------
+# Automatic mode: sent symbol of each output symbol
+# -----------------------------------------------------------------------------
+def match_sent(run, tx, tx_of_seq):
+    """Sent symbol of every output data symbol.
+
+    The model's framing gives it when the case has it. Otherwise the sent
+    symbol with the same carriers and the smallest error is taken, which is
+    unambiguous for random QAM (a wrong symbol lies near 0 dB).
+    """
+    sent_symbols = {}
+    for (index, k), cell in tx.items():
+        sent_symbols.setdefault(index, {})[k] = cell
+    mapping = {}
+    for seq, cells in sorted(by_symbol(run).items()):
+        if str(seq) in tx_of_seq and tx_of_seq[str(seq)] is not None:
+            mapping[seq] = tx_of_seq[str(seq)]
+            continue
+        carriers = {beat.k for beat in cells}
+        best = None
+        for index, sent in sent_symbols.items():
+            if set(sent) != carriers:
+                continue
+            error = sum(abs(complex(beat.i, beat.q) / OUT_SCALE - sent[beat.k]) ** 2
+                        for beat in cells)
+            if best is None or error < best[0]:
+                best = (error, index)
+        mapping[seq] = None if best is None else best[1]
+    return mapping
+
+
+def symbol_mer(cells, sent):
+    signal = sum(abs(sent[beat.k]) ** 2 for beat in cells)
+    error = sum(abs(complex(beat.i, beat.q) / OUT_SCALE - sent[beat.k]) ** 2 for beat in cells)
+    return signal, error
+
+
+def db(signal, error):
+    if error == 0.0:
+        return math.inf
+    return 10.0 * math.log10(signal / error)
+
+
 class Checker:
     def __init__(self, meta):
         self.meta = meta
@@ -79,6 +130,7 @@ class Checker:
         self.window_start = meta["window_start"]
         self.counts = meta["cells_per_symbol"]
         self.kinds = meta.get("symbols", "")
+        self.dropped = set()
 
     def fail(self, text):
         self.errors += 1
@@ -121,7 +173,7 @@ class Checker:
                 if beat.k <= last_k:
                     self.fail("%s: carrier %d after %d" % (where, beat.k, last_k))
                 last_k = beat.k
-            if cut:
+            if cut or not self.counts:
                 continue
             if head.seq >= len(self.counts):
                 self.fail("%s: beyond the model's %d symbols" % (where, len(self.counts)))
@@ -136,6 +188,7 @@ class Checker:
     def complete_set(self, symbols, name):
         seen = {cells[0].seq for cells in symbols}
         wanted = {seq for seq, count in enumerate(self.counts) if count > 0}
+        wanted -= self.dropped
         for seq in sorted(wanted - seen):
             self.fail("%s: symbol %d of the model never left" % (name, seq))
 
@@ -209,6 +262,136 @@ class Checker:
         return worst
 
 
+# An overrun drops one whole symbol. The model is run again without that
+# symbol, because the estimator state after it differs.
+def drop_variant(checker, meta, run, kind, case_dir):
+    kinds = meta.get("symbols", "")
+    counts = meta.get("cells_per_symbol", [])
+    if not kinds or not counts:
+        checker.fail("case has no model symbol list, so the dropped symbol cannot be judged")
+        return os.path.join(case_dir, "expected.txt")
+    seen = {beat.seq for beat in run}
+    if not seen:
+        checker.fail("no output beat")
+        return os.path.join(case_dir, "expected.txt")
+    wanted = {seq for seq, count in enumerate(counts) if count > 0 and seq < max(seen)}
+    missing = sorted(wanted - seen)
+    print("model symbols missing from the output: %s" % missing)
+    if len(missing) != 1:
+        checker.fail("%d symbols dropped, the test asks for exactly one" % len(missing))
+        return os.path.join(case_dir, "expected.txt")
+    seq = missing[0]
+    found = "preamble" if kinds[seq] == "P" else "data"
+    print("FIGURE top_dropped_symbol %d" % seq)
+    if found != kind:
+        checker.fail("dropped symbol %d is a %s symbol, the test asks for a %s symbol" % (
+            seq, found, kind))
+    checker.dropped = {seq}
+    path = os.path.join(case_dir, "expected_drop_%d.txt" % seq)
+    if not os.path.exists(path):
+        checker.fail("case has no model run without symbol %d (expected_drop_%d.txt)" % (
+            seq, seq))
+    return path
+
+
+def auto_main(opts, meta, checker, runs, expected, tx, label):
+    last = runs[-1]
+    measured_by = meta.get("measured_by", "cells")
+    if measured_by == "events":
+        print("case is judged by its events in the testbench, %d beats left" % len(last))
+    elif expected is None:
+        if measured_by != "mer":
+            checker.fail("case has no expected cells: the bit-true automatic receiver did not "
+                         "run (meta.json bit_true %s)" % meta.get("bit_true"))
+    else:
+        print("bit-exact comparison against %d expected beats run" % len(expected))
+
+    if measured_by != "events":
+        mapping = match_sent(last, tx, meta.get("tx_of_seq", {}))
+        sent_symbols = {}
+        for (index, k), cell in tx.items():
+            sent_symbols.setdefault(index, {})[k] = cell
+        signal = error = 0.0
+        per_symbol = {}
+        for seq, cells in sorted(by_symbol(last).items()):
+            index = mapping.get(seq)
+            if index is None:
+                checker.fail("output symbol %d matches no sent symbol" % seq)
+                continue
+            sent = sent_symbols[index]
+            missing = [beat.k for beat in cells if beat.k not in sent]
+            if missing:
+                checker.fail("output symbol %d: carrier %d is not a data cell of sent symbol %d"
+                             % (seq, missing[0], index))
+                continue
+            part = symbol_mer(cells, sent)
+            per_symbol[index] = part
+            print("output symbol %d is sent symbol %d: MER %.2f dB over %d cells" % (
+                seq, index, db(*part), len(cells)))
+            if index in opts.skip_sent:
+                continue
+            signal += part[0]
+            error += part[1]
+        if not per_symbol:
+            checker.fail("no data cell to measure MER on")
+        elif signal > 0:
+            value = db(signal, error)
+            print("FIGURE top_%s_mer_db %.2f" % (label, value))
+            if opts.mer_min is not None and value < opts.mer_min:
+                checker.fail("MER %.2f dB below %.1f dB" % (value, opts.mer_min))
+            if opts.mer_vs_float is not None:
+                compare_float(opts, meta, checker, per_symbol, value, label)
+        if opts.symbol_mer_min is not None:
+            for index in opts.around:
+                if index not in per_symbol:
+                    checker.fail("sent symbol %d never left" % index)
+                    continue
+                value = db(*per_symbol[index])
+                print("FIGURE top_%s_symbol_%d_mer_db %.2f" % (label, index, value))
+                if value < opts.symbol_mer_min:
+                    checker.fail("sent symbol %d: MER %.2f dB below %.1f dB" % (
+                        index, value, opts.symbol_mer_min))
+
+    if checker.errors:
+        print("FAIL check_cells: %d errors" % checker.errors)
+        return 1
+    print("check_cells: pass")
+    return 0
+
+
+# The floating-point automatic receiver ran on the same samples. Both MERs are
+# taken over the sent symbols that the design delivered and that the float
+# receiver received while locked, so an unconverged reference never lowers
+# the bar.
+def compare_float(opts, meta, checker, per_symbol, design_mer, label):
+    float_errors = {index: value for index, value in
+                    meta.get("float_auto_symbol_error", {}).items() if value[2]}
+    signal = error = 0.0
+    common = 0
+    for index in per_symbol:
+        if index in opts.skip_sent or str(index) not in float_errors:
+            continue
+        float_error, float_signal = float_errors[str(index)][:2]
+        signal += float_signal
+        error += float_error
+        common += 1
+    if common == 0:
+        checker.fail("the floating-point receiver was locked on none of the design's symbols")
+        return
+    float_mer = db(signal, error)
+    design_common = db(sum(per_symbol[i][0] for i in per_symbol
+                           if i not in opts.skip_sent and str(i) in float_errors),
+                       sum(per_symbol[i][1] for i in per_symbol
+                           if i not in opts.skip_sent and str(i) in float_errors))
+    print("float MER %.2f dB and design MER %.2f dB over the same %d symbols" % (
+        float_mer, design_common, common))
+    print("FIGURE top_%s_float_mer_db %.2f" % (label, float_mer))
+    print("FIGURE top_%s_mer_below_float_db %.2f" % (label, float_mer - design_common))
+    if design_common < float_mer - opts.mer_vs_float:
+        checker.fail("design MER %.2f dB more than %.2f dB below the float model's %.2f dB" % (
+            design_common, opts.mer_vs_float, float_mer))
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--case", required=True, help="case folder, absolute or from CPD_ROOT")
@@ -220,6 +403,15 @@ def main():
     parser.add_argument("--weight-skip", type=int, default=2,
                         help="leading data symbols without a noise measurement")
     parser.add_argument("--log", default="out_cells.txt")
+    parser.add_argument("--mer-vs-float", type=float,
+                        help="largest MER shortfall against the float automatic receiver, dB")
+    parser.add_argument("--skip-sent", type=int, nargs="*", default=[],
+                        help="sent symbols left out of the MER (automatic cases)")
+    parser.add_argument("--around", type=int, nargs="*", default=[],
+                        help="sent symbols whose own MER must reach --symbol-mer-min")
+    parser.add_argument("--symbol-mer-min", type=float)
+    parser.add_argument("--dropped", choices=("preamble", "data"),
+                        help="kind of the one symbol an overrun must drop")
     opts = parser.parse_args()
 
     root = os.environ.get("CPD_ROOT", ".")
@@ -232,6 +424,8 @@ def main():
     if len(runs) != opts.runs:
         checker.fail("%d runs in %s, expected %d" % (len(runs), opts.log, opts.runs))
     expected_path = os.path.join(case_dir, "expected.txt")
+    if opts.dropped:
+        expected_path = drop_variant(checker, meta, runs[-1], opts.dropped, case_dir)
     expected = read_expected(expected_path) if os.path.exists(expected_path) else None
     tx = read_tx(os.path.join(case_dir, "tx_cells.txt"))
 
@@ -245,9 +439,15 @@ def main():
         if complete:
             checker.complete_set(symbols, name)
 
+    if meta.get("auto"):
+        return auto_main(opts, meta, checker, runs, expected, tx, label)
+
     last = runs[-1]
     if expected is None:
-        print("bit-exact comparison not run: the case has no expected.txt")
+        if meta.get("measured_by") != "mer":
+            checker.fail("case has no expected.txt and is not measured by MER alone")
+        else:
+            print("bit-exact comparison not run: the case is measured by MER alone")
     else:
         print("bit-exact comparison against %d expected beats run" % len(expected))
     value, used = checker.mer(last, tx, "run %d" % (len(runs) - 1))

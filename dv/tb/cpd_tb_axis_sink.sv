@@ -25,11 +25,18 @@ module cpd_tb_axis_sink (
 
   longint      cycle = 0;
   longint      first_beat_cycle = 0;
+  longint      first_valid_cycle = 0;  // first data cell with a nonzero weight
+  int          stall_seq = -1;  // symbol whose first beat starts the stall, -1 for none
+  int          seen_preamble = -1;  // symbol count of the first preamble, -1 before
   longint      last_beat_cycle = 0;
   int unsigned beats = 0;
   int          log_file = 0;
 
   initial tready = 1'b0;
+
+  function automatic logic [15:0] tdata_seq(logic [47:0] tags);
+    return tags[43:28];
+  endfunction
 
   task automatic open_log(string path);
     log_file = $fopen(path, "w");
@@ -66,6 +73,12 @@ module cpd_tb_axis_sink (
   // TREADY moves on the falling edge, so a mode set after a rising edge holds
   // from the next rising edge on.
   always @(negedge clk) begin
+    if (stall_seq >= 0 && !stall_done && tvalid === 1'b1 &&
+        tdata_seq(tuser) == stall_seq[15:0]) begin
+      stall_done = 1;
+      stall_left = stall_cycles;
+      $display("axis sink: TREADY low for %0d clocks from symbol %0d", stall_cycles, stall_seq);
+    end
     if (stall_after != 0 && !stall_done && beats >= stall_after) begin
       stall_done = 1;
       stall_left = stall_cycles;
@@ -90,6 +103,8 @@ module cpd_tb_axis_sink (
   always @(posedge clk) begin
     if (rst_n && tvalid === 1'b1 && tready === 1'b1) begin
       if (beats == 0) first_beat_cycle = cycle;
+      if (first_valid_cycle == 0 && !tuser[44] && tuser[7:0] != 0) first_valid_cycle = cycle;
+      if (seen_preamble < 0 && tuser[44]) seen_preamble = int'(tdata_seq(tuser));
       beats++;
       last_beat_cycle = cycle;
       if (log_file != 0) $fdisplay(log_file, "%08h %012h %0d", tdata, tuser, tlast);

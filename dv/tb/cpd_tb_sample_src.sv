@@ -23,6 +23,8 @@ module cpd_tb_sample_src
   longint                 first_cycle = 0;
   longint                 end_cycle = 0;
   longint                 cycle = 0;
+  int unsigned            countdown = 0;
+  bit                     poke_pending = 0;
 
   initial begin
     in_valid = 1'b0;
@@ -75,6 +77,20 @@ module cpd_tb_sample_src
     running = 1;
   endtask
 
+  // Sample 0 is presented after exactly 'edges' more rising edges. Call it
+  // after a falling edge, so that no edge of the current cycle is counted.
+  task automatic start_after(int unsigned edges);
+    if (stimulus_i.size() == 0) fail("no stimulus loaded");
+    next_sample = 0;
+    phase = 0;
+    countdown = edges;
+  endtask
+
+  // One strobe of random data at the next edge, for a transfer that must be ignored
+  task automatic poke();
+    poke_pending = 1;
+  endtask
+
   task automatic stop();
     running = 0;
   endtask
@@ -91,6 +107,14 @@ module cpd_tb_sample_src
     in_valid <= 1'b0;
     in_i <= IN_W'($urandom);
     in_q <= IN_W'($urandom);
+    if (countdown != 0) begin
+      countdown--;
+      if (countdown == 0) running = 1;
+    end
+    if (poke_pending) begin
+      in_valid <= 1'b1;
+      poke_pending = 0;
+    end
     if (running) begin
       if (phase == 0) begin
         if (next_sample == 0) first_cycle = cycle;

@@ -134,7 +134,14 @@ module tb_cpd_top;
   bit          watching = 0;
   longint      enable_cycle = 0;
   int unsigned reset_after_beats;
+  int unsigned reset_after_clocks;
   int unsigned source_delay;
+  int unsigned symbol_clocks;
+  int unsigned first_cell_max;
+  string       expect_events;
+  string       forbid_events;
+  bit          silent_ok;
+  bit          allow_overrun;
 
   always @(posedge clk) cycle <= cycle + 1;
 
@@ -161,6 +168,7 @@ module tb_cpd_top;
     string  line;
     longint value;
     bit     in_cells = 0;
+    bit     auto_case = 0;
 
     file = $fopen(path, "r");
     if (file == 0) begin
@@ -178,11 +186,17 @@ module tb_cpd_top;
         u_scoreboard.expected_symbols = value;
       end else if ($sscanf(line, " \"cells_per_symbol\": %s", line) == 1) begin
         in_cells = 1;
+      end else if ($sscanf(line, " \"auto\": %s", line) == 1) begin
+        auto_case = line.substr(0, 3) == "true";
       end
     end
     $fclose(file);
     if (u_scoreboard.window_start < 0) fail("meta.json has no window_start");
-    if (u_scoreboard.expected_cells.size() == 0) fail("meta.json has no cells_per_symbol");
+    // An automatic case without the bit-true receiver has no counts. Its cell
+    // checker fails it, so the scoreboard only checks the tags.
+    if (u_scoreboard.expected_cells.size() == 0 && !auto_case) begin
+      fail("meta.json has no cells_per_symbol");
+    end
     $display("case: window_start %0d, cells per symbol %p", u_scoreboard.window_start,
              u_scoreboard.expected_cells);
   endtask
@@ -264,6 +278,42 @@ module tb_cpd_top;
     u_apb.read_check(u_apb.lookup("CPD_COUNT_OVERRUN_OFFSET"), 0, 32'hffff_ffff);
     u_apb.read_check(u_apb.lookup("CPD_COUNT_INPUT_RATE_OFFSET"), 0, 32'hffff_ffff);
     u_apb.read_check(u_apb.lookup("CPD_STATUS_OFFSET"), 0, sticky);
+  endtask
+
+  // Comma-separated event names from the register header, without the prefix
+  function automatic longint unsigned event_mask(string names);
+    longint unsigned mask = 0;
+    string           name = "";
+    for (int i = 0; i <= names.len(); i++) begin
+      if (i == names.len() || names[i] == ",") begin
+        if (name.len() > 0) begin
+          if (!u_apb.known({"CPD_EVENT_", name})) fail($sformatf("unknown event %s", name));
+          else mask |= 64'(1) << u_apb.lookup({"CPD_EVENT_", name});
+        end
+        name = "";
+      end else begin
+        name = {name, string'(names[i])};
+      end
+    end
+    return mask;
+  endfunction
+
+  // IRQ_STATUS holds every event since the last hard reset
+  task automatic check_events();
+    logic            [31:0] status;
+    longint unsigned        wanted;
+    longint unsigned        banned;
+
+    wanted = event_mask(expect_events);
+    banned = event_mask(forbid_events);
+    u_apb.read(u_apb.lookup("CPD_IRQ_STATUS_OFFSET"), status);
+    $display("IRQ_STATUS %h", status);
+    if ((status & wanted) != wanted) begin
+      fail($sformatf("events %s expected, IRQ_STATUS %h", expect_events, status));
+    end
+    if ((status & banned) != 0) begin
+      fail($sformatf("events %s forbidden, IRQ_STATUS %h", forbid_events, status));
+    end
   endtask
 
   // ---------------------------------------------------------------------------
@@ -374,6 +424,56 @@ module tb_cpd_top;
     run_to_end();
   endtask
 
+  // Datapath reset written during acquisition, at a clock count that falls in
+  // mid-symbol. Sample 0 of the replay and an APB read both land in the first
+  // cycle after the datapath reset ends.
+  task automatic test_soft_reset_acquisition();
+    logic [31:0] ctrl;
+
+    configure();
+    start_source();
+    repeat (reset_after_clocks) @(posedge clk);
+    if (u_sink.beats != 0) fail("cells left before the reset, so it did not hit acquisition");
+
+    u_apb.read(u_apb.lookup(CtrlOffset), ctrl);
+    u_apb.write(u_apb.lookup(CtrlOffset), ctrl | u_apb.lookup(SoftResetMask));
+    u_source.stop();
+    watching = 0;
+    u_sink.mark("soft");
+    u_scoreboard.note_reset();
+    @(negedge clk);
+    u_source.start_after(SoftResetHold);
+    repeat (SoftResetHold) @(posedge clk);
+    u_apb.read_check(u_apb.lookup(CtrlOffset), ctrl, u_apb.lookup(EnableMask));
+    enable_cycle = cycle;
+    watch_from = cycle;
+    watching = 1;
+    run_to_end();
+  endtask
+
+  // Hard reset during acquisition. In the first cycle after it the APB setup
+  // phase starts and one input strobe arrives, which the held datapath must
+  // ignore.
+  task automatic test_hard_reset_acquisition();
+    configure();
+    start_source();
+    repeat (reset_after_clocks) @(posedge clk);
+    if (u_sink.beats != 0) fail("cells left before the reset, so it did not hit acquisition");
+
+    u_source.stop();
+    watching = 0;
+    u_sink.mark("hard");
+    u_scoreboard.note_reset();
+    rst_n <= 1'b0;
+    repeat (8) @(posedge clk);
+    rst_n <= 1'b1;
+    u_source.poke();
+    enable_cycle = 0;
+    configure();
+    start_source();
+    run_to_end();
+  endtask
+
   // ---------------------------------------------------------------------------
   // Watchdog
   // ---------------------------------------------------------------------------
@@ -396,6 +496,7 @@ module tb_cpd_top;
   initial begin
     string path;
     int unsigned value;
+    real first_valid;
 
     if (!$value$plusargs("case=%s", path)) $fatal(1, "+case=<case folder> missing");
     case_dir = resolve(path);
@@ -406,6 +507,14 @@ module tb_cpd_top;
     if ($value$plusargs("ready_low_after=%d", value)) u_sink.stall_after = value;
     if ($value$plusargs("ready_low_cycles=%d", value)) u_sink.stall_cycles = value;
     if (!$value$plusargs("reset_after_beats=%d", reset_after_beats)) reset_after_beats = 400;
+    if (!$value$plusargs("reset_after_clocks=%d", reset_after_clocks)) reset_after_clocks = 70000;
+    if (!$value$plusargs("symbol_clocks=%d", symbol_clocks)) symbol_clocks = SymbolClocks;
+    if (!$value$plusargs("first_cell_max=%d", first_cell_max)) first_cell_max = 0;
+    if (!$value$plusargs("expect_events=%s", expect_events)) expect_events = "";
+    if (!$value$plusargs("forbid_events=%s", forbid_events)) forbid_events = "";
+    if ($value$plusargs("stall_seq=%d", value)) u_sink.stall_seq = value;
+    silent_ok = $test$plusargs("silent");
+    allow_overrun = $test$plusargs("allow_overrun");
     if (!$value$plusargs("source_delay=%d", source_delay)) source_delay = 0;
     if (!$value$plusargs("beat_timeout=%d", beat_timeout)) beat_timeout = 4 * SymbolClocks;
     if (!$value$plusargs("quiet_cycles=%d", quiet_cycles)) quiet_cycles = SymbolClocks + 8000;
@@ -427,16 +536,32 @@ module tb_cpd_top;
       "s0_write_enabled": test_s0_write_enabled();
       "soft_reset":       test_soft_reset();
       "hard_reset":       test_hard_reset();
+      "soft_reset_acq":   test_soft_reset_acquisition();
+      "hard_reset_acq":   test_hard_reset_acquisition();
       default:            fail($sformatf("unknown test %s", test_name));
     endcase
-    check_error_counts();
+    if (!allow_overrun) check_error_counts();
+    check_events();
 
     u_sink.close_log();
     u_scoreboard.report();
-    if (u_sink.beats == 0) fail("no output beat");
-    else begin
+    if (u_sink.beats == 0) begin
+      if (silent_ok) $display("no output beat, as the test expects");
+      else fail("no output beat");
+    end else begin
       $display("FIGURE top_%s_first_cell_symbols %0.2f", label,
-               real'(u_sink.first_beat_cycle - enable_cycle) / SymbolClocks);
+               real'(u_sink.first_beat_cycle - enable_cycle) / symbol_clocks);
+    end
+    if (first_cell_max != 0) begin
+      if (u_sink.first_valid_cycle == 0) fail("no data cell with a nonzero weight");
+      else begin
+        first_valid = real'(u_sink.first_valid_cycle - enable_cycle) / symbol_clocks;
+        $display("FIGURE top_%s_first_valid_cell_symbols %0.2f", label, first_valid);
+        if (first_valid > first_cell_max) begin
+          fail($sformatf("first valid data cell after %0.2f symbols, limit %0d", first_valid,
+                         first_cell_max));
+        end
+      end
     end
     errors += u_apb.errors + u_source.errors + u_scoreboard.errors;
     $display("%0d beats, %0d APB accesses, %0d clocks", u_sink.beats, u_apb.accesses, cycle);
