@@ -431,7 +431,8 @@ top_auto_first_cell             A data cell with a nonzero weight within 24 symb
 top_auto_int_m50, _p0, _p50     LOCK, no TIMEOUT, MER at least 45 dB
 top_auto_int_m51, _p51,         TIMEOUT, never LOCK (nor GUARD without a signal)
 top_auto_noise_only
-top_auto_half_carrier           MER at least 45 dB
+top_auto_half_carrier,          MER at least 45 dB
+top_auto_clean_gi64
 top_auto_slip_drop, _repeat     Sent symbols 15 and 17 at least 45 dB each, no LOCK_LOST
 top_auto_soft_reset_acq,        Reset 75,000 clocks after the enable, before any cell. The
 top_auto_hard_reset_acq         replay's first sample (soft) or an ignored strobe (hard) and an

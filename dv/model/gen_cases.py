@@ -392,9 +392,10 @@ def bit_true_auto_available():
 
 
 def bt_seq_drops():
-    """The bit-true receiver models an overrun drop when its run() names drop_seqs."""
+    """The bit-true receiver models an overrun drop when its run() takes drop_seqs."""
+    import inspect
     from model import bt_seq
-    return "drop_seqs" in (bt_seq.run.__doc__ or "")
+    return "drop_seqs" in inspect.signature(bt_seq.run).parameters
 
 
 def event_summary(events):
@@ -521,9 +522,7 @@ def generate_auto(case, rmap, out_dir):
     if bit_true_ok:
         bt_fmt.write(os.path.join(out_dir, "expected.txt"), beats)
         for seq in case.get("drop_variants", ()) if bt_seq_drops() else ():
-            bt_cfg = dict(cfg, **fields, drop_seqs=[seq])
-            bt_cfg["notches"] = cfg["notches"]
-            _, drop_beats, _ = bt_chain.run(st["i"], st["q"], bt_cfg, len(case["kinds"]))
+            _, drop_beats, _ = bt_seq.run(st["i"], st["q"], bt_cfg, None, drop_seqs=[seq])
             bt_fmt.write(os.path.join(out_dir, "expected_drop_%d.txt" % seq), drop_beats)
 
     kc = cfg["window_start"] + c2.KL1 // 2
