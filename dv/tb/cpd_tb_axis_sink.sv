@@ -27,14 +27,13 @@ module cpd_tb_axis_sink (
   longint      first_beat_cycle = 0;
   longint      first_valid_cycle = 0;  // first data cell with a nonzero weight
   int          stall_seq = -1;  // symbol whose first beat starts the stall, -1 for none
-  int          seen_preamble = -1;  // symbol count of the first preamble, -1 before
   longint      last_beat_cycle = 0;
   int unsigned beats = 0;
   int          log_file = 0;
 
   initial tready = 1'b0;
 
-  function automatic logic [15:0] tdata_seq(logic [47:0] tags);
+  function automatic logic [15:0] tag_seq(logic [47:0] tags);
     return tags[43:28];
   endfunction
 
@@ -74,7 +73,7 @@ module cpd_tb_axis_sink (
   // from the next rising edge on.
   always @(negedge clk) begin
     if (stall_seq >= 0 && !stall_done && tvalid === 1'b1 &&
-        tdata_seq(tuser) == stall_seq[15:0]) begin
+        tag_seq(tuser) == stall_seq[15:0]) begin
       stall_done = 1;
       stall_left = stall_cycles;
       $display("axis sink: TREADY low for %0d clocks from symbol %0d", stall_cycles, stall_seq);
@@ -104,7 +103,6 @@ module cpd_tb_axis_sink (
     if (rst_n && tvalid === 1'b1 && tready === 1'b1) begin
       if (beats == 0) first_beat_cycle = cycle;
       if (first_valid_cycle == 0 && !tuser[44] && tuser[7:0] != 0) first_valid_cycle = cycle;
-      if (seen_preamble < 0 && tuser[44]) seen_preamble = int'(tdata_seq(tuser));
       beats++;
       last_beat_cycle = cycle;
       if (log_file != 0) $fdisplay(log_file, "%08h %012h %0d", tdata, tuser, tlast);

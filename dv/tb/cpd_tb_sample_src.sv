@@ -86,7 +86,8 @@ module cpd_tb_sample_src
     countdown = edges;
   endtask
 
-  // One strobe of random data at the next edge, for a transfer that must be ignored
+  // One strobe of random data at the next edge, for a transfer that must be
+  // ignored. Call it after a falling edge.
   task automatic poke();
     poke_pending = 1;
   endtask

@@ -142,6 +142,8 @@ module tb_cpd_top;
   string       forbid_events;
   bit          silent_ok;
   bit          allow_overrun;
+  bit          relock;
+  bit          lock_lost_seen = 0;
 
   always @(posedge clk) cycle <= cycle + 1;
 
@@ -206,10 +208,14 @@ module tb_cpd_top;
   // ---------------------------------------------------------------------------
 
   // Leaves at the edge that releases the reset, so the caller's next bus
-  // operation lands in the first cycle after it
+  // operation lands in the first cycle after it. An input strobe is presented
+  // in that cycle too, and the held datapath must ignore it.
   task automatic hard_reset(int unsigned clocks);
     rst_n <= 1'b0;
-    repeat (clocks) @(posedge clk);
+    repeat (clocks - 1) @(posedge clk);
+    @(negedge clk);
+    u_source.poke();
+    @(posedge clk);
     rst_n <= 1'b1;
   endtask
 
@@ -321,6 +327,71 @@ module tb_cpd_top;
   // ---------------------------------------------------------------------------
   task automatic test_stream();
     configure();
+    if (relock) fork
+      watch_lock_lost();
+    join_none
+    start_source();
+    run_to_end();
+  endtask
+
+  // On the first LOCK_LOST the LOCK and LOCK_LOST bits are cleared, so that
+  // LOCK at the end of the test proves a second lock
+  task automatic watch_lock_lost();
+    longint unsigned lost;
+    longint unsigned both;
+
+    lost = 64'(1) << u_apb.lookup("CPD_EVENT_LOCK_LOST");
+    both = lost | (64'(1) << u_apb.lookup("CPD_EVENT_LOCK"));
+    u_apb.write(u_apb.lookup("CPD_IRQ_ENABLE_OFFSET"), lost);
+    wait (irq === 1'b1);
+    $display("LOCK_LOST at cycle %0d, LOCK and LOCK_LOST cleared", cycle);
+    u_apb.write(u_apb.lookup("CPD_IRQ_STATUS_OFFSET"), both);
+    u_apb.write(u_apb.lookup("CPD_IRQ_ENABLE_OFFSET"), 0);
+    lock_lost_seen = 1;
+  endtask
+
+  // Datapath reset written during acquisition, at a clock count that falls in
+  // mid-symbol. Sample 0 of the replay and an APB read both land in the first
+  // cycle after the datapath reset ends.
+  task automatic test_soft_reset_acquisition();
+    logic [31:0] ctrl;
+
+    configure();
+    start_source();
+    repeat (reset_after_clocks) @(posedge clk);
+    if (u_sink.beats != 0) fail("cells left before the reset, so it did not hit acquisition");
+
+    u_apb.read(u_apb.lookup(CtrlOffset), ctrl);
+    u_apb.write(u_apb.lookup(CtrlOffset), ctrl | u_apb.lookup(SoftResetMask));
+    u_source.stop();
+    watching = 0;
+    u_sink.mark("soft");
+    u_scoreboard.note_reset();
+    @(negedge clk);
+    u_source.start_after(SoftResetHold);
+    repeat (SoftResetHold) @(posedge clk);
+    u_apb.read_check(u_apb.lookup(CtrlOffset), ctrl, u_apb.lookup(EnableMask));
+    enable_cycle = cycle;
+    watch_from = cycle;
+    watching = 1;
+    run_to_end();
+  endtask
+
+  // Hard reset during acquisition, with the APB setup phase and an ignored
+  // input strobe in the first cycle after it
+  task automatic test_hard_reset_acquisition();
+    configure();
+    start_source();
+    repeat (reset_after_clocks) @(posedge clk);
+    if (u_sink.beats != 0) fail("cells left before the reset, so it did not hit acquisition");
+
+    u_source.stop();
+    watching = 0;
+    u_sink.mark("hard");
+    u_scoreboard.note_reset();
+    hard_reset(8);
+    enable_cycle = 0;
+    configure();
     start_source();
     run_to_end();
   endtask
@@ -424,56 +495,6 @@ module tb_cpd_top;
     run_to_end();
   endtask
 
-  // Datapath reset written during acquisition, at a clock count that falls in
-  // mid-symbol. Sample 0 of the replay and an APB read both land in the first
-  // cycle after the datapath reset ends.
-  task automatic test_soft_reset_acquisition();
-    logic [31:0] ctrl;
-
-    configure();
-    start_source();
-    repeat (reset_after_clocks) @(posedge clk);
-    if (u_sink.beats != 0) fail("cells left before the reset, so it did not hit acquisition");
-
-    u_apb.read(u_apb.lookup(CtrlOffset), ctrl);
-    u_apb.write(u_apb.lookup(CtrlOffset), ctrl | u_apb.lookup(SoftResetMask));
-    u_source.stop();
-    watching = 0;
-    u_sink.mark("soft");
-    u_scoreboard.note_reset();
-    @(negedge clk);
-    u_source.start_after(SoftResetHold);
-    repeat (SoftResetHold) @(posedge clk);
-    u_apb.read_check(u_apb.lookup(CtrlOffset), ctrl, u_apb.lookup(EnableMask));
-    enable_cycle = cycle;
-    watch_from = cycle;
-    watching = 1;
-    run_to_end();
-  endtask
-
-  // Hard reset during acquisition. In the first cycle after it the APB setup
-  // phase starts and one input strobe arrives, which the held datapath must
-  // ignore.
-  task automatic test_hard_reset_acquisition();
-    configure();
-    start_source();
-    repeat (reset_after_clocks) @(posedge clk);
-    if (u_sink.beats != 0) fail("cells left before the reset, so it did not hit acquisition");
-
-    u_source.stop();
-    watching = 0;
-    u_sink.mark("hard");
-    u_scoreboard.note_reset();
-    rst_n <= 1'b0;
-    repeat (8) @(posedge clk);
-    rst_n <= 1'b1;
-    u_source.poke();
-    enable_cycle = 0;
-    configure();
-    start_source();
-    run_to_end();
-  endtask
-
   // ---------------------------------------------------------------------------
   // Watchdog
   // ---------------------------------------------------------------------------
@@ -515,6 +536,7 @@ module tb_cpd_top;
     if ($value$plusargs("stall_seq=%d", value)) u_sink.stall_seq = value;
     silent_ok = $test$plusargs("silent");
     allow_overrun = $test$plusargs("allow_overrun");
+    relock = $test$plusargs("relock");
     if (!$value$plusargs("source_delay=%d", source_delay)) source_delay = 0;
     if (!$value$plusargs("beat_timeout=%d", beat_timeout)) beat_timeout = 4 * SymbolClocks;
     if (!$value$plusargs("quiet_cycles=%d", quiet_cycles)) quiet_cycles = SymbolClocks + 8000;
@@ -533,14 +555,15 @@ module tb_cpd_top;
 
     case (test_name)
       "stream":           test_stream();
+      "soft_reset_acq":   test_soft_reset_acquisition();
+      "hard_reset_acq":   test_hard_reset_acquisition();
       "s0_write_enabled": test_s0_write_enabled();
       "soft_reset":       test_soft_reset();
       "hard_reset":       test_hard_reset();
-      "soft_reset_acq":   test_soft_reset_acquisition();
-      "hard_reset_acq":   test_hard_reset_acquisition();
       default:            fail($sformatf("unknown test %s", test_name));
     endcase
     if (!allow_overrun) check_error_counts();
+    if (relock && !lock_lost_seen) fail("no LOCK_LOST, so no second lock to check");
     check_events();
 
     u_sink.close_log();
