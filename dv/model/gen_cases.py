@@ -132,7 +132,7 @@ def case_list():
          "cfg": {"bw6": True, "gi128": False, "window_start": ws_a, "kmin": ws_a,
                  "kmax": ws_a + c2.KL1 - 1, "notches": [], "rc_enable": False,
                  "qam": 4096, "man_lmod": 0}},
-    ]
+    ] + auto_case_list()
 
 
 def auto_case_list():
@@ -578,8 +578,7 @@ def main():
     parser.add_argument("--out", default=CASES_DIR)
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 1)
     args = parser.parse_args()
-    every = case_list() + auto_case_list()
-    cases = [case for case in every if not args.names or case["name"] in args.names]
+    cases = [case for case in case_list() if not args.names or case["name"] in args.names]
     unknown = set(args.names) - {case["name"] for case in cases}
     if unknown:
         parser.error("unknown case: " + ", ".join(sorted(unknown)))
