@@ -369,7 +369,7 @@ meta.json        ``auto`` true, ``bit_true``, ``measured_by``, the sent symbols 
 
 A case whose ``bit_true`` is false has no expected cells, and its cell check fails. A case
 with ``measured_by`` set to ``events`` is judged by the interrupt events that the testbench
-reads, and its cell check only reports the beats. The checker maps each output symbol to
+reads. Its cells are still compared with the bit-true beats, which are usually none. The checker maps each output symbol to
 its sent symbol by ``tx_of_seq`` and otherwise by the sent symbol with the same carriers and
 the smallest error. A wrong symbol lies near 0 dB, so the choice is unambiguous. The MER
 against the float receiver is taken on both sides over the sent symbols that the design

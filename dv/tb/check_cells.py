@@ -297,14 +297,14 @@ def drop_variant(checker, meta, run, kind, case_dir):
 def auto_main(opts, meta, checker, runs, expected, tx, label):
     last = runs[-1]
     measured_by = meta.get("measured_by", "cells")
-    if measured_by == "events":
-        print("case is judged by its events in the testbench, %d beats left" % len(last))
-    elif expected is None:
+    if expected is None:
         if measured_by != "mer":
             checker.fail("case has no expected cells: the bit-true automatic receiver did not "
                          "run (meta.json bit_true %s)" % meta.get("bit_true"))
     else:
         print("bit-exact comparison against %d expected beats run" % len(expected))
+    if measured_by == "events":
+        print("case is judged by its events in the testbench, %d beats left" % len(last))
 
     if measured_by != "events":
         mapping = match_sent(last, tx, meta.get("tx_of_seq", {}))
