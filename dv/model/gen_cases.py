@@ -488,6 +488,13 @@ def generate_auto(case, rmap, out_dir):
     ref = sum(value[1] for value in errors.values() if value[2])
     float_mer = 10 * np.log10(ref / err) if err > 0 else None
 
+    # A case that should lock but does not in floating point has a broken stimulus
+    if case.get("measured_by") != "events" and float_mer is None:
+        raise RuntimeError("%s: the float receiver never locked" % case["name"])
+    if case.get("measured_by") == "events" and float_mer is not None:
+        raise RuntimeError("%s: the float receiver locked on a case that must time out" %
+                           case["name"])
+
     bit_true_ok = bit_true_auto_available()
     beats = []
     cells = []
