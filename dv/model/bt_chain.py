@@ -1,5 +1,5 @@
 # =============================================================================
-# bt_chain.py : bit-true receiver chain at manual timing
+# bt_chain.py : bit-true receiver chain, manual and automatic
 # =============================================================================
 
 import numpy as np
@@ -16,41 +16,86 @@ from . import bt_ts
 from . import c2
 
 
-def run(in_i, in_q, cfg, n_symbols, equalize=True):
-    """Output beats of the first n_symbols framed symbols.
+# -----------------------------------------------------------------------------
+# One framed symbol through the FFT and the probe pass
+# -----------------------------------------------------------------------------
+def probe(sym_i, sym_q, cfg, cps, cp_signs, gi128):
+    mant_r, mant_i, exponent, _ = bt_fft.transform(sym_i, sym_q)
+    pre, _, _ = bt_acq.preamble_vote(mant_r, mant_i, cps, cfg["preamble_threshold"])
+    comb = None if pre else bt_acq.comb_check(mant_r, mant_i, cfg, gi128)[0]
+    beats = bt_loop.pass_beats(mant_r, mant_i, cps, cp_signs)
+    return {"mant": (mant_r, mant_i), "exponent": exponent, "preamble": pre, "comb": comb,
+            "cp_beats": beats, "cpe": bt_loop.cpe(beats)}
 
-    cfg: case configuration plus the register values (man_*, preamble_threshold,
-    front-end fields, fclass_force, man_fclass). With equalize False the chain
-    stops after the FFT and returns beats for preamble symbols only.
-    """
-    o_i, o_q, clips = bt_fe.front_end(in_i, in_q, cfg)
-    framed = bt_ts.frame_manual(o_i, o_q, cfg["man_timing"], cfg["gi128"], n_symbols)
-    if len(framed) < n_symbols:
-        raise RuntimeError("stimulus holds %d symbols, %d asked" % (len(framed), n_symbols))
-    cps, cp_signs = bt_pilot.cp_list(cfg)
-    descs = bt_acq.Descriptors(True, cfg["man_lmod"])
+
+# -----------------------------------------------------------------------------
+# Released symbols through estimator, equalizer and formatter
+# -----------------------------------------------------------------------------
+def back_end(released, cfg, equalize=True):
+    """Fill est, cls, i, q and weight of released symbol entries; return the beats."""
     estimator = bt_est.Estimator(cfg)
-    symbols = []
-    for seq, sym_i, sym_q in framed:
-        mant_r, mant_i, exponent, _ = bt_fft.transform(sym_i, sym_q)
-        pre, _, _ = bt_acq.preamble_vote(mant_r, mant_i, cps, cfg["preamble_threshold"])
-        comb = None if pre else bt_acq.comb_check(mant_r, mant_i, cfg, cfg["gi128"])[0]
-        cpe = bt_loop.cpe(bt_loop.pass_beats(mant_r, mant_i, cps, cp_signs))
-        desc = descs.release(seq, pre, cfg["rc_enable"], cfg["gi128"], exponent,
-                             cpe=cpe or 0, comb=comb)
-        entry = {"seq": seq, "preamble": pre, "desc": desc, "exponent": exponent,
-                 "mant": (mant_r, mant_i), "comb": comb}
+    for entry in released:
+        desc = entry["desc"]
+        pre = desc["preamble"]
         if pre:
             cls = sign = np.zeros(c2.SPAN_CELLS, dtype=np.int64)
         else:
-            cls, sign = bt_pilot.class_stream(cfg, desc["lidx"] % c2.DY, cfg["gi128"],
-                                              cfg["rc_enable"])
+            cls, sign = bt_pilot.class_stream(cfg, desc["lidx"] % c2.DY, desc["gi128"],
+                                              desc["rc_enable"])
         if equalize or pre:
-            span_r, span_i = bt_fft.span(mant_r, mant_i)
+            span_r, span_i = bt_fft.span(*entry["mant"])
             est = estimator.symbol(desc, span_r, span_i, cls, sign)
             entry["est"] = est
             entry["cls"] = est["cls"]
             entry["i"], entry["q"], entry["weight"] = bt_eq.symbol(est, desc)
-        symbols.append(entry)
-    ready = [sym for sym in symbols if "i" in sym]
-    return symbols, bt_fmt.beats(ready, cfg["window_start"]), clips
+    ready = [sym for sym in released if "i" in sym]
+    return bt_fmt.beats(ready, cfg["window_start"])
+
+
+# -----------------------------------------------------------------------------
+# Manual mode
+# -----------------------------------------------------------------------------
+def run_manual(in_i, in_q, cfg, n_symbols, equalize=True):
+    ng = c2.guard_len(cfg["gi128"])
+    fe = bt_fe.Stream(in_i, in_q, cfg, cfg.get("man_nco", 0), cfg["man_step"])
+    framer = bt_ts.Framer(ng, cfg["man_timing"])
+    cps, cp_signs = bt_pilot.cp_list(cfg)
+    descs = bt_acq.Descriptors(True, cfg["man_lmod"])
+    symbols = []
+    while len(symbols) < n_symbols:
+        place = framer.take()
+        end = place["useful"] + c2.FFT_N
+        if fe.produce(end) < end:
+            break
+        sym_i = fe.o_i[place["useful"]:end]
+        sym_q = fe.o_q[place["useful"]:end]
+        result = probe(sym_i, sym_q, cfg, cps, cp_signs, cfg["gi128"])
+        pre = result["preamble"]
+        desc = descs.release(place["seq"], pre, cfg["rc_enable"], cfg["gi128"],
+                             result["exponent"], cpe=result["cpe"] or 0, woff=place["woff"],
+                             comb=result["comb"])
+        symbols.append({"seq": place["seq"], "preamble": pre, "desc": desc,
+                        "exponent": result["exponent"], "mant": result["mant"],
+                        "comb": result["comb"]})
+    if len(symbols) < n_symbols:
+        raise RuntimeError("stimulus holds %d symbols, %d asked" % (len(symbols), n_symbols))
+    beats = back_end(symbols, cfg, equalize)
+    return symbols, beats, fe.clips
+
+
+# -----------------------------------------------------------------------------
+# Entry point
+# -----------------------------------------------------------------------------
+def run(in_i, in_q, cfg, n_symbols, equalize=True):
+    """Output beats of the first n_symbols framed symbols (manual mode).
+
+    cfg: case configuration plus the register values (man_*, preamble_threshold,
+    front-end fields, fclass_force, man_fclass). With equalize False the chain
+    stops after the FFT and returns beats for preamble symbols only. With
+    cfg["manual"] = 0 the automatic receiver of bt_seq runs instead, and its
+    docstring gives the returned structure.
+    """
+    if not cfg.get("manual", 1):
+        from . import bt_seq
+        return bt_seq.run(in_i, in_q, cfg, n_symbols, equalize)
+    return run_manual(in_i, in_q, cfg, n_symbols, equalize)

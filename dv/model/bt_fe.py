@@ -119,28 +119,23 @@ def nco_cos_sin(theta):
     return cos, sin
 
 
-def mixer(c_i, c_q, word):
-    """Rotate sample j by exp(-j*theta_j), theta_j = j*W mod 2^24, constant word."""
-    j = np.arange(len(c_i), dtype=np.int64)
-    theta = (j * (int(word) % (1 << 24))) % (1 << 24)
+def rotate(c_i, c_q, theta):
     cos, sin = nco_cos_sin(theta)
     m_i = _sat(_round(c_i * cos + c_q * sin, 16), 16)
     m_q = _sat(_round(c_q * cos - c_i * sin, 16), 16)
     return m_i, m_q
 
 
-def farrow(m_i, m_q, step, table=None):
-    """Outputs y (4 fraction bits) at positions n*step, constant step."""
-    if table is None:
-        table = farrow_table()
-    step = min(max(int(step), STEP_MIN), STEP_MAX)
-    count = len(m_i)
-    positions = []
-    p = 0
-    while (p >> STEP_FRAC) + 4 <= count - 1:
-        positions.append(p)
-        p += step
-    pos = np.array(positions, dtype=np.int64)
+def mixer(c_i, c_q, word):
+    """Rotate sample j by exp(-j*theta_j), theta_j = j*W mod 2^24, constant word."""
+    j = np.arange(len(c_i), dtype=np.int64)
+    theta = (j * (int(word) % (1 << 24))) % (1 << 24)
+    return rotate(c_i, c_q, theta)
+
+
+def interpolate(m_i, m_q, pos, table):
+    """Farrow outputs (4 fraction bits) at the given positions; x[j] = 0 for j < 0."""
+    pos = np.asarray(pos, dtype=np.int64)
     base = pos >> STEP_FRAC
     t = ((pos & ((1 << STEP_FRAC) - 1)) >> (STEP_FRAC - 16)) - (1 << 15)
     pad = 4
@@ -162,35 +157,70 @@ def farrow(m_i, m_q, step, table=None):
             v = _round(branch, 12)
             acc = acc + v * weights[m]
         out.append(_round(acc, 16))
-    return out[0], out[1], pos
+    return out[0], out[1]
+
+
+def limit_step(step):
+    return min(max(int(step), STEP_MIN), STEP_MAX)
+
+
+def farrow(m_i, m_q, step, table=None):
+    """Outputs y (4 fraction bits) at positions n*step, constant step."""
+    if table is None:
+        table = farrow_table()
+    step = limit_step(step)
+    count = len(m_i)
+    positions = []
+    p = 0
+    while (p >> STEP_FRAC) + 4 <= count - 1:
+        positions.append(p)
+        p += step
+    pos = np.array(positions, dtype=np.int64)
+    y_i, y_q = interpolate(m_i, m_q, pos, table)
+    return y_i, y_q, pos
+
+
+class Agc:
+    """AGC loop with its accumulator kept between calls."""
+
+    def __init__(self, cfg):
+        self.override = cfg.get("agc_override", 0)
+        self.freeze = cfg.get("agc_freeze", 0)
+        self.shift = cfg.get("agc_shift", 0)
+        self.value = cfg.get("agc_gain_value", 1 << 12)
+        self.target = cfg.get("agc_target", 0)
+        self.h = 2 * (self.target.bit_length() - 1) if self.target > 0 else 0
+        self.acc = self.value << 16
+        self.clips = 0
+
+    def run(self, y_i, y_q):
+        value = self.value
+        target = self.target
+        acc = self.acc
+        o_i = np.empty(len(y_i), dtype=np.int64)
+        o_q = np.empty(len(y_q), dtype=np.int64)
+        for n, (yi, yq) in enumerate(zip(y_i.tolist(), y_q.tolist())):
+            g = value if self.override else acc >> 16
+            ri = _round(yi * g, 16)
+            rq = _round(yq * g, 16)
+            oi = _sat_int(ri, 16)
+            oq = _sat_int(rq, 16)
+            self.clips += (oi != ri) or (oq != rq)
+            o_i[n] = oi
+            o_q[n] = oq
+            if self.override:
+                acc = value << 16
+            elif not self.freeze:
+                e = _sat_int(((target * target - oi * oi - oq * oq) << 12) >> self.h, 16)
+                acc = min((1 << 32) - 1, max(1 << 16, acc + ((g * e) >> self.shift)))
+        self.acc = acc
+        return o_i, o_q
 
 
 def agc(y_i, y_q, cfg):
-    override = cfg.get("agc_override", 0)
-    freeze = cfg.get("agc_freeze", 0)
-    shift = cfg.get("agc_shift", 0)
-    value = cfg.get("agc_gain_value", 1 << 12)
-    target = cfg.get("agc_target", 0)
-    h = 2 * (target.bit_length() - 1) if target > 0 else 0
-    acc = value << 16
-    o_i = np.empty(len(y_i), dtype=np.int64)
-    o_q = np.empty(len(y_q), dtype=np.int64)
-    clips = 0
-    for n, (yi, yq) in enumerate(zip(y_i.tolist(), y_q.tolist())):
-        g = value if override else acc >> 16
-        ri = _round(yi * g, 16)
-        rq = _round(yq * g, 16)
-        oi = _sat_int(ri, 16)
-        oq = _sat_int(rq, 16)
-        clips += (oi != ri) or (oq != rq)
-        o_i[n] = oi
-        o_q[n] = oq
-        if override:
-            acc = value << 16
-        elif not freeze:
-            e = _sat_int(((target * target - oi * oi - oq * oq) << 12) >> h, 16)
-            acc = min((1 << 32) - 1, max(1 << 16, acc + ((g * e) >> shift)))
-    return o_i, o_q, clips
+    loop = Agc(cfg)
+    o_i, o_q = loop.run(y_i, y_q)
+    return o_i, o_q, loop.clips
 
 
 # -----------------------------------------------------------------------------
@@ -211,3 +241,109 @@ def front_end(in_i, in_q, cfg):
     y_i, y_q, _ = farrow(m_i, m_q, cfg["man_step"])
     o_i, o_q, clips = agc(y_i, y_q, cfg)
     return o_i, o_q, clips
+
+
+# -----------------------------------------------------------------------------
+# Front end run on demand, word and step changing at given samples
+# -----------------------------------------------------------------------------
+class Stream:
+    """Elementary samples produced in order as the chain asks for them.
+
+    The NCO word set for input sample j advances the phase from j to j + 1,
+    and the Farrow step set for output n gives p_(n+1) = p_n + S. A change may
+    only name a sample that has not been used yet.
+    """
+
+    def __init__(self, in_i, in_q, cfg, word, step):
+        u_i = 8 * np.asarray(in_i, dtype=np.int64)
+        u_q = 8 * np.asarray(in_q, dtype=np.int64)
+        a_i = dc_removal(u_i, cfg, cfg.get("dc_i_value", 0))
+        a_q = dc_removal(u_q, cfg, cfg.get("dc_q_value", 0))
+        self.c_i, self.c_q = iq_correction(a_i, a_q, cfg)
+        self.count = len(self.c_i)
+        self.table = farrow_table()
+        self.agc = Agc(cfg)
+
+        # NCO: words[j0] applies from input sample j0 on
+        self.words = {0: int(word) % (1 << 24)}
+        self.word = self.words[0]
+        self.theta = 0
+        self.m_i = np.zeros(self.count, dtype=np.int64)
+        self.m_q = np.zeros(self.count, dtype=np.int64)
+        self.mixed = 0
+
+        # Farrow: steps[n0] applies to the advance after output n0
+        self.steps = {0: limit_step(step)}
+        self.step = self.steps[0]
+        self.next_pos = 0
+        size = self.count + 8
+        self.pos = np.zeros(size, dtype=np.int64)
+        self.o_i = np.zeros(size, dtype=np.int64)
+        self.o_q = np.zeros(size, dtype=np.int64)
+        self.produced = 0
+        self.ended = False
+
+    @property
+    def clips(self):
+        return self.agc.clips
+
+    def set_word(self, first_input, word):
+        if first_input < self.mixed:
+            raise RuntimeError("NCO word for input %d, mixer already at %d" % (
+                first_input, self.mixed))
+        self.words[int(first_input)] = int(word) % (1 << 24)
+
+    def set_step(self, first_output, step):
+        if first_output < self.produced:
+            raise RuntimeError("Farrow step for output %d, already %d produced" % (
+                first_output, self.produced))
+        self.steps[int(first_output)] = limit_step(step)
+
+    def base(self, n):
+        return int(self.pos[n]) >> STEP_FRAC
+
+    def _mix_to(self, end):
+        end = min(end, self.count)
+        j = self.mixed
+        while j < end:
+            if j in self.words:
+                self.word = self.words.pop(j)
+            later = [k for k in self.words if j < k < end]
+            stop = min(later) if later else end
+            span = np.arange(stop - j, dtype=np.int64)
+            theta = (self.theta + span * self.word) % (1 << 24)
+            self.m_i[j:stop], self.m_q[j:stop] = rotate(self.c_i[j:stop], self.c_q[j:stop],
+                                                         theta)
+            self.theta = (self.theta + (stop - j) * self.word) % (1 << 24)
+            j = stop
+        self.mixed = max(self.mixed, j)
+
+    def produce(self, end):
+        """Produce outputs up to end (exclusive) while input lasts; return the count."""
+        n = self.produced
+        positions = []
+        p = self.next_pos
+        while n < end:
+            if n in self.steps:
+                self.step = self.steps.pop(n)
+            if (p >> STEP_FRAC) + 4 > self.count - 1:
+                self.ended = True
+                break
+            positions.append(p)
+            p += self.step
+            n += 1
+        if not positions:
+            return self.produced
+        pos = np.array(positions, dtype=np.int64)
+        self._mix_to(int(pos[-1] >> STEP_FRAC) + 5)
+        low = max(0, int(pos[0] >> STEP_FRAC) - 3)
+        y_i, y_q = interpolate(self.m_i[low:self.mixed], self.m_q[low:self.mixed],
+                               pos - (low << STEP_FRAC), self.table)
+        o_i, o_q = self.agc.run(y_i, y_q)
+        a = self.produced
+        self.pos[a:n] = pos
+        self.o_i[a:n] = o_i
+        self.o_q[a:n] = o_q
+        self.produced = n
+        self.next_pos = p
+        return n

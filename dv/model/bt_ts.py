@@ -157,3 +157,129 @@ def guard_status(o_i, o_q, guard_auto, gi128, threshold):
         mine.update(p=p, above=above, qualify=qualify, R=r)
         history.append((end, ng, dict(status)))
     return history
+
+
+# -----------------------------------------------------------------------------
+# Correlator and guard decision run on demand
+# -----------------------------------------------------------------------------
+class TimeSync:
+    """Window results taken in order as elementary samples become available."""
+
+    def __init__(self, guard_auto, gi128, threshold):
+        self.guard_auto = bool(guard_auto)
+        self.gi128 = bool(gi128)
+        self.threshold = threshold
+        self.window = {64: 0, 32: 0}
+        self.last = {ng: {"p": 0, "above": False, "qualify": False, "R": 0} for ng in (64, 32)}
+        self.found = None
+        self.avg = 0
+        self.status = {"guard_found": 0, "gi128": 0, "timing": 0, "frac_cfo": 0,
+                       "corr_metric": 0}
+        self.history = []
+
+    def _next(self):
+        ends = [((self.window[ng] + 1) * (c2.FFT_N + ng) - 1, 0 if ng == 64 else 1, ng)
+                for ng in (64, 32)]
+        return min(ends)
+
+    def _peak(self, o_i, o_q, ng, k):
+        ns = c2.FFT_N + ng
+        lo = max(k * ns, DELAY)
+        hi = (k + 1) * ns
+        first = max(0, lo - ng + 1 - DELAY)
+        corr = correlate(o_i[first:hi], o_q[first:hi], ng)
+        seg = corr["metric"][lo - first:]
+        n = lo + int(np.argmax(seg))
+        m = n - first
+        return n % ns, ratio(int(corr["M"][m]), int(corr["E"][m])), int(corr["a"][m])
+
+    def advance(self, o_i, o_q, available):
+        """Take every window that ends before sample 'available'; return the new history."""
+        start = len(self.history)
+        while True:
+            end, _, ng = self._next()
+            if end >= available:
+                break
+            k = self.window[ng]
+            self.window[ng] += 1
+            if (k + 1) * (c2.FFT_N + ng) <= DELAY:
+                continue
+            p, r, a = self._peak(o_i, o_q, ng, k)
+            acquired = self._decide(ng, p, r, a)
+            self.history.append({"end": end, "ng": ng, "p": p, "R": r, "a": a,
+                                 "acquired": acquired, "status": dict(self.status)})
+        return self.history[start:]
+
+    def _decide(self, ng, p, r, a):
+        ns = c2.FFT_N + ng
+        other = 32 if ng == 64 else 64
+        mine = self.last[ng]
+        dist = (p - mine["p"]) % ns
+        if dist >= ns // 2:
+            dist -= ns
+        above = r >= self.threshold
+        close = abs(dist) <= 4
+        qualify = above and close and mine["above"]
+        allowed = self.guard_auto or ng == (32 if self.gi128 else 64)
+        outranked = self.guard_auto and self.last[other]["qualify"] and self.last[other]["R"] > r
+        acquire = self.found is None and qualify and allowed and not outranked
+        track = self.found == ng and above
+        t = (p + ng + 1) % ns
+        if acquire:
+            self.found = ng
+            self.avg = 4 * t
+        elif track:
+            d = 4 * t - self.avg
+            if d >= 2 * ns:
+                d -= 4 * ns
+            elif d < -2 * ns:
+                d += 4 * ns
+            self.avg = (self.avg + (d >> 2)) % (4 * ns)
+        if acquire or track or self.found is None:
+            self.status["corr_metric"] = r
+        if acquire or track:
+            self.status["frac_cfo"] = (-a) % (1 << 16)
+        if self.found is not None:
+            ns_found = c2.FFT_N + self.found
+            self.status["guard_found"] = 1
+            self.status["gi128"] = int(self.found == 32)
+            self.status["timing"] = 0 if self.avg + 2 >= 4 * ns_found else (self.avg + 2) >> 2
+        mine.update(p=p, above=above, qualify=qualify, R=r)
+        return acquire
+
+
+# -----------------------------------------------------------------------------
+# Framer with boundaries and window slips
+# -----------------------------------------------------------------------------
+class Framer:
+    """Symbol placement from a first useful sample, one sample per slip."""
+
+    def __init__(self, ng, first_useful):
+        self.ng = ng
+        self.next_seq = 0
+        self.next_useful = first_useful
+        self.woff = 0
+        self.pending = None              # +1 late, -1 early
+
+    def request_slip(self, late):
+        self.pending = 1 if late else -1
+
+    def next_boundary(self):
+        """First guard sample of the next symbol, None when it lies before sample 0."""
+        n = self.next_useful - self.ng
+        return n if n >= 0 else None
+
+    def take(self):
+        """Place the next symbol at its boundary: (seq, boundary, useful start, woff, slip)."""
+        boundary = self.next_boundary()
+        slip = 0
+        if boundary is not None and self.pending is not None:
+            slip = self.pending
+            self.pending = None
+        useful = self.next_useful + slip
+        self.woff += slip
+        seq = self.next_seq
+        self.next_seq = (seq + 1) & 0xFFFF
+        self.next_useful = useful + c2.FFT_N + self.ng
+        return {"seq": seq, "boundary": boundary, "useful": useful, "woff": self.woff,
+                "slip": slip}
