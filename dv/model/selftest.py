@@ -353,6 +353,104 @@ def check_bt_ts():
                   status["timing"], truth, -frac / 65536.0))
 
 
+def check_bt_stream():
+    ws = 3 * c2.KL1 + 1000
+    cfg = {"bw6": False, "gi128": False, "window_start": ws, "kmin": ws, "kmax": ws + c2.KL1 - 1,
+           "notches": [], "rc_enable": False, "qam": 64, "man_lmod": 0}
+    st = stimulus.make(cfg, "DDD", seed=18, chan={"cfo": 0.3, "snr_db": 30.0})
+    fe = {"dc_shift": 12, "iq_shift": 12, "agc_shift": 12, "agc_target": 2896}
+    rng = np.random.default_rng(19)
+
+    # constant word and step, random request sizes
+    o_i, o_q, clips = bt_fe.front_end(st["i"], st["q"], dict(fe, man_nco=-4321,
+                                                              man_step=(2 << 28) + 7000))
+    stream = bt_fe.Stream(st["i"], st["q"], fe, -4321, (2 << 28) + 7000)
+    n = 0
+    while not stream.ended:
+        n = stream.produce(n + int(rng.integers(1, 900)))
+    check("bt_fe_stream_constant", n == len(o_i) and np.array_equal(stream.o_i[:n], o_i) and
+          np.array_equal(stream.o_q[:n], o_q) and stream.clips == clips, "%d outputs" % n)
+
+    # word and step changes against a per-sample schedule
+    word_at = {0: 100, 3001: -2000, 3002: 7, 9000: 1 << 22}
+    step_at = {0: 2 << 28, 1200: (2 << 28) - 999, 1201: (2 << 28) + 12345, 4000: 1}
+    stream = bt_fe.Stream(st["i"], st["q"], fe, word_at[0], step_at[0])
+    for j, w in word_at.items():
+        if j:
+            stream.set_word(j, w)
+    for k, s in step_at.items():
+        if k:
+            stream.set_step(k, s)
+    n = 0
+    while not stream.ended:
+        n = stream.produce(n + int(rng.integers(1, 900)))
+    theta = []
+    phase = 0
+    word = 0
+    for j in range(len(stream.c_i)):
+        word = word_at.get(j, word)
+        theta.append(phase)
+        phase = (phase + word) % (1 << 24)
+    m_i, m_q = bt_fe.rotate(stream.c_i, stream.c_q, np.array(theta, dtype=np.int64))
+    pos = []
+    p = 0
+    step = 0
+    for k in range(n):
+        step = min(max(step_at.get(k, step), 1 << 28), (1 << 32) - 1)
+        pos.append(p)
+        p += step
+    y_i, y_q = bt_fe.interpolate(m_i, m_q, np.array(pos, dtype=np.int64), bt_fe.farrow_table())
+    o_i, o_q, _ = bt_fe.agc(y_i, y_q, fe)
+    check("bt_fe_stream_schedule", np.array_equal(stream.o_i[:n], o_i) and
+          np.array_equal(stream.o_q[:n], o_q) and (p >> 28) + 4 > len(m_i) - 1,
+          "%d outputs, last position %.3f" % (n, pos[-1] / 2.0 ** 28))
+    try:
+        stream.set_word(100, 0)
+        check("bt_fe_stream_late_change", False, "a word for a used sample was taken")
+    except RuntimeError:
+        check("bt_fe_stream_late_change", True)
+
+    # time synchronizer fed in pieces
+    ts = bt_ts.TimeSync(True, False, 39322)
+    n = 0
+    while n < len(o_i):
+        n = min(len(o_i), n + int(rng.integers(1, 5000)))
+        ts.advance(o_i, o_q, n)
+    ref = bt_ts.guard_status(o_i, o_q, True, False, 39322)
+    got = [(h["end"], h["ng"], h["status"]) for h in ts.history]
+    check("bt_ts_stream", got == ref, "%d window results" % len(got))
+
+
+def check_bt_framer():
+    rng = np.random.default_rng(23)
+    for ng in (64, 32):
+        ts = c2.FFT_N + ng
+        first = 137
+        framer = bt_ts.Framer(ng, first)
+        requests = {}
+        applied = 0
+        ok = True
+        for s in range(200):
+            place = framer.take()
+            if s in requests:
+                applied += requests[s]
+            expect = first + s * ts + applied
+            ok &= (place["seq"] == s and place["useful"] == expect and
+                   place["woff"] == applied and
+                   place["boundary"] == first + s * ts + (applied - requests.get(s, 0)) - ng)
+
+            # a newer request replaces a waiting one
+            if rng.random() < 0.3:
+                late = bool(rng.integers(0, 2))
+                framer.request_slip(not late)
+                framer.request_slip(late)
+                requests[s + 1] = 1 if late else -1
+        check("bt_ts_framer_slips_ng%d" % ng, ok, "%d slips, woff %d" % (len(requests), applied))
+    framer = bt_ts.Framer(64, 20)
+    check("bt_ts_framer_no_boundary", framer.take()["boundary"] is None and
+          framer.take()["boundary"] == 20 + 4160 - 64)
+
+
 def check_receiver():
     ws = 5 * c2.KL1 + 211
     for gi128 in (False, True):
@@ -407,6 +505,8 @@ def main():
     check_bt_comb()
     check_bt_loop()
     check_bt_ts()
+    check_bt_stream()
+    check_bt_framer()
     check_receiver()
     print("selftest %.1f s" % (time.time() - start))
     if failures:
