@@ -1,8 +1,12 @@
 # =============================================================================
-# bt_loop.py : bit-true common phase error of the tracking loop
+# bt_loop.py : bit-true tracking loop
 # =============================================================================
 
 import math
+
+import numpy as np
+
+from . import bt_est
 
 STORE_SLOTS = 32
 ANGLE_BITS = 22
@@ -69,3 +73,173 @@ def pass_beats(mant_r, mant_i, cp_spans, cp_signs):
         b = (int(span) + 2296) % 4096
         beats.append((int(mant_r[b]), int(mant_i[b]), int(sign)))
     return beats
+
+
+# -----------------------------------------------------------------------------
+# Pass measurement with the window-offset ramp removed
+# -----------------------------------------------------------------------------
+HALF_SPAN = 1800
+
+
+def _kept_sums(values, power, spans):
+    n = len(values)
+    total = sum(power)
+    x = y = x_low = y_low = 0
+    low = high = 0
+    for (v_i, v_q), p, span in zip(values, power, spans):
+        if (n + 3) * p <= KEEP_FACTOR * total:
+            x += v_i
+            y += v_q
+            if span < HALF_SPAN:
+                x_low += v_i
+                y_low += v_q
+                low += 1
+            else:
+                high += 1
+    return (x, y), (x_low, y_low), low, high
+
+
+def measure(mant_r, mant_i, cp_spans, cp_signs, woff):
+    """CPE and phase slope of one probe pass: dict with cpe, slope (None when invalid)."""
+    spans = [int(s) for s in cp_spans][:STORE_SLOTS]
+    if not spans:
+        return {"cpe": None, "slope": None, "beats": []}
+    bins = np.array([(s + 2296) % 4096 for s in spans], dtype=np.int64)
+    raw_i = np.asarray(mant_r, dtype=np.int64)[bins]
+    raw_q = np.asarray(mant_i, dtype=np.int64)[bins]
+    phase = (-16 * ((int(woff) * bins) % 4096)) % (1 << 16)
+    rot_i, rot_q = bt_est.rotate(raw_i, raw_q, phase)
+    signs = [int(s) for s in cp_signs][:STORE_SLOTS]
+    beats = list(zip(rot_i.tolist(), rot_q.tolist(), signs))
+    values = [((-i, -q) if sign else (i, q)) for i, q, sign in beats]
+    power = [i * i + q * q for i, q, _ in beats]
+    (x, y), (x_low, y_low), low, high = _kept_sums(values, power, spans)
+    slope = None
+    if low and high:
+        phi_low = atan_turns(x_low, y_low)
+        phi_high = atan_turns(x - x_low, y - y_low)
+        slope = (phi_high - phi_low) % (1 << PHASE_BITS)
+        if slope >= 1 << (PHASE_BITS - 1):
+            slope -= 1 << PHASE_BITS
+    return {"cpe": atan_turns(x, y), "slope": slope, "beats": beats}
+
+
+# -----------------------------------------------------------------------------
+# Carrier and clock loops
+# -----------------------------------------------------------------------------
+NCO_PER_CARRIER = {False: 2048, True: 1536}
+SAMPLE_SLOPE = 27264             # slope of one sample of delay over a full window
+SLIP_LIMIT = 20448
+CLOCK_ERROR_BOUND = 6816
+CLOCK_RATE_BOUND = 852
+FLAG_COUNT = 4
+
+
+def _signed(x, bits):
+    x %= 1 << bits
+    return x - (1 << bits) if x >= 1 << (bits - 1) else x
+
+
+def _sat(x, bits):
+    lo = -(1 << (bits - 1))
+    hi = (1 << (bits - 1)) - 1
+    return lo if x < lo else hi if x > hi else x
+
+
+def expected_step(window_start, ng):
+    return (-16 * (window_start + 1704) * ng) % (1 << 16)
+
+
+class Loops:
+    """Carrier and clock loop state of one run, updated once per data symbol."""
+
+    def __init__(self, cfg):
+        self.cfg = cfg
+        self.bw6 = bool(cfg["bw6"])
+        self.frac = 0
+        self.int_cfo = 0
+        self.integral_f = 0
+        self.word_loop = 0
+        self.integral_c = 0
+        self.step_corr = 0
+        self.reference = None            # (seq, cpe) of the last update
+        self.slope_ref = None
+        self.need_reference = True
+        self.theta = 0
+        self.tau = 0
+        self.slips = 0
+        self.carrier_lock = False
+        self.clock_lock = False
+        self.runs = {"carrier": [0, 0], "clock": [0, 0]}
+
+    def word(self):
+        k = NCO_PER_CARRIER[self.bw6]
+        w_frac = -((_signed(self.frac, 16) * k + (1 << 15)) >> 16)
+        w_int = -self.int_cfo * k
+        return (w_frac + w_int + self.word_loop) % (1 << 24)
+
+    def open(self):
+        self.need_reference = True
+
+    def _flag(self, name, inside):
+        run = self.runs[name]
+        if inside:
+            run[0] += 1
+            run[1] = 0
+        else:
+            run[1] += 1
+            run[0] = 0
+        if run[0] >= FLAG_COUNT:
+            setattr(self, name + "_lock", True)
+        if run[1] >= FLAG_COUNT:
+            setattr(self, name + "_lock", False)
+
+    def update(self, seq, cpe, slope, ng):
+        """One loop update; returns +1, -1 or 0 for the slip it requests."""
+        cfg = self.cfg
+        if self.need_reference:
+            self.need_reference = False
+            self.reference = (seq, cpe)
+            self.slope_ref = slope
+            self.theta = 0
+            self.tau = 0
+            self.slips = 0
+            return 0
+
+        # carrier loop
+        prev_seq, prev_cpe = self.reference
+        m = (seq - prev_seq) % (1 << 16)
+        d = _signed(cpe - prev_cpe - m * expected_step(cfg["window_start"], ng), 16)
+        self.theta = _sat(self.theta + d, 20)
+        f = self.theta << 12
+        self.integral_f = _sat(self.integral_f + (f >> cfg.get("cl_ki_shift", 10)), 40)
+        self.word_loop = _sat(self.integral_f + (f >> cfg.get("cl_kp_shift", 4)), 40) >> 16
+        self.reference = (seq, cpe)
+
+        # clock loop and slips
+        slip = 0
+        rho = None
+        e = None
+        if slope is not None and self.slope_ref is None:
+            self.slope_ref = slope
+        elif slope is not None:
+            rho = -_signed(slope - self.slope_ref, 16)
+            self.slope_ref = slope
+            self.tau = _sat(self.tau + rho, 24)
+            e = self.tau - SAMPLE_SLOPE * self.slips
+            if e > SLIP_LIMIT:
+                slip = 1
+            elif e < -SLIP_LIMIT:
+                slip = -1
+            self.slips += slip
+            e -= slip * SAMPLE_SLOPE
+            self.integral_c = _sat(self.integral_c + ((rho << 12) >> cfg.get("sl_ki_shift", 12)),
+                                   28)
+            self.step_corr = _sat(self.integral_c + ((e << 5) >> cfg.get("sl_kp_shift", 6)), 28)
+
+        # lock flags
+        self._flag("carrier", abs(self.theta) <= cfg.get("lock_threshold", 0x400))
+        self._flag("clock", rho is not None and abs(e) <= CLOCK_ERROR_BOUND and
+                   abs(rho) <= CLOCK_RATE_BOUND)
+        self.last = {"theta": self.theta, "e": e, "rho": rho, "slip": slip}
+        return slip

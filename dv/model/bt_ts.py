@@ -283,3 +283,19 @@ class Framer:
         self.next_useful = useful + c2.FFT_N + self.ng
         return {"seq": seq, "boundary": boundary, "useful": useful, "woff": self.woff,
                 "slip": slip}
+
+
+def ratio_at(o_i, o_q, ng, n):
+    """Correlation ratio R of guard ng at sample n, None before the sums exist."""
+    if n < DELAY:
+        return None
+    first = max(0, n - ng + 1 - DELAY)
+    corr = correlate(o_i[first:n + 1], o_q[first:n + 1], ng)
+    return ratio(int(corr["M"][-1]), int(corr["E"][-1]))
+
+
+def first_guard(after, timing, ng):
+    """First sample at or after 'after' whose position modulo Ns is (timing - Ng) mod Ns."""
+    ns = c2.FFT_N + ng
+    target = (timing - ng) % ns
+    return after + (target - after) % ns

@@ -285,14 +285,25 @@ def check_bt_comb():
     check("bt_acq_comb_manual", lidx == [2, 3, 4, 5] and flush == [True, False, False, False],
           "lidx %s, flush %s" % (lidx, flush))
 
-    # automatic mode remembers one mismatch and corrects l on the second
+    # automatic mode takes the first decided comb, then needs two mismatches in a row
     descs = bt_acq.Descriptors(False, 0)
     out = [descs.release(seq, False, False, False, 12, comb=comb)
-           for seq, comb in enumerate([2, 3, 0, 1])]
+           for seq, comb in enumerate([None, 2, 3, 1, 2, 3])]
     lidx = [d["lidx"] for d in out]
     flush = [d["flush"] for d in out]
-    check("bt_acq_comb_correction", lidx == [0, 3, 4, 5] and flush == [True, True, False, False],
-          "lidx %s, flush %s" % (lidx, flush))
+    check("bt_acq_comb_correction", lidx == [0, 2, 3, 4, 6, 7] and
+          flush == [True, True, False, False, True, False], "lidx %s, flush %s" % (lidx, flush))
+
+    # a drop or a gap sets the remeasure flag, and l counts over the gap
+    descs = bt_acq.Descriptors(False, 0)
+    plan = [(0, 0, False), (1, 1, True), (2, 3, False), (5, 2, False), (6, None, False),
+            (7, 0, False)]
+    out = [descs.release(seq, False, False, False, 12, comb=comb, drop=drop)
+           for seq, comb, drop in plan]
+    lidx = [d["lidx"] for d in out]
+    flush = [d["flush"] for d in out]
+    check("bt_acq_remeasure", lidx == [0, 1, 3, 6, 7, 8] and
+          flush == [True, False, True, True, False, False], "lidx %s, flush %s" % (lidx, flush))
 
     # a tone on one grid carrier moves one vote only
     mant_r, mant_i = (np.zeros(c2.FFT_N, dtype=np.int64) for _ in range(2))

@@ -1,0 +1,443 @@
+# =============================================================================
+# bt_seq.py : bit-true automatic acquisition and tracking
+# =============================================================================
+
+import numpy as np
+
+from . import bt_acq
+from . import bt_chain
+from . import bt_fe
+from . import bt_fft
+from . import bt_loop
+from . import bt_pilot
+from . import bt_ts
+from . import c2
+
+STATES = ("IDLE", "AGC", "TIMING", "CFO", "FRAME", "PULLIN", "FILL", "LOCKED")
+CLOSED = ("PULLIN", "FILL", "LOCKED")
+NCO_LEAD = 8
+AGC_BLOCK = 1024
+
+# Framing may start on the sample after the last sample of the acquiring window.
+FRAME_START_GAP = 1
+
+DEFAULTS = {
+    "guard_threshold": 0x8000, "lock_threshold": 0x0400, "lock_count": 3, "loss_count": 4,
+    "timeout_agc": 4, "timeout_timing": 6, "timeout_cfo": 8, "timeout_frame": 8,
+    "timeout_pullin": 8, "timeout_fill": 12,
+    "cl_kp_shift": 4, "cl_ki_shift": 10, "sl_kp_shift": 6, "sl_ki_shift": 12,
+    "agc_target": 4096,
+}
+
+
+def _later_or_same(seq, first):
+    return ((seq - first) & 0xFFFF) < 0x8000
+
+
+# -----------------------------------------------------------------------------
+# Lock detector
+# -----------------------------------------------------------------------------
+class LockDetector:
+    def __init__(self, lock_count, loss_count):
+        self.lock_count = max(1, lock_count)
+        self.loss_count = max(1, loss_count)
+        self.good = 0
+        self.bad = 0
+        self.locked = False
+
+    def judge(self, verdict):
+        """verdict True (good), False (bad) or None (neutral)."""
+        if verdict is None:
+            return
+        if verdict:
+            self.good += 1
+            self.bad = 0
+        else:
+            self.bad += 1
+            self.good = 0
+        if self.good >= self.lock_count:
+            self.locked = True
+        if self.bad >= self.loss_count:
+            self.locked = False
+
+
+# -----------------------------------------------------------------------------
+# One run of units 2, 3, 6 and 7 from a reset or restart
+# -----------------------------------------------------------------------------
+class Run:
+    def __init__(self, chain, index, start, first_seq):
+        cfg = chain.cfg
+        self.chain = chain
+        self.cfg = cfg
+        self.index = index
+        self.start = start
+        self.fe = bt_fe.Stream(chain.in_i[start:], chain.in_q[start:], cfg, 0,
+                               bt_fe.NOMINAL_STEP[bool(cfg["bw6"])])
+        self.ts = bt_ts.TimeSync(cfg["guard_auto"], cfg["gi128"], cfg["guard_threshold"])
+        self.period = c2.FFT_N + c2.guard_len(cfg["gi128"])
+        self.next_tick = self.period
+        self.first_seq = first_seq
+        self.framer = None
+        self.ng = None
+        self.frac = 0
+        self.placed = {}
+        self.last_placed = None
+
+        # sequencer
+        self.state = "AGC"
+        self.count = 0
+        self.release_from = None
+        self.pullin_at = None
+        self.fill_at = None
+
+        # acquisition, loops and lock detectors
+        self.acq = bt_acq.Descriptors(False, 0)
+        self.search = bt_acq.IntSearch()
+        self.loops = bt_loop.Loops(cfg)
+        self.post = None                 # (boundary seq, word, step correction)
+        self.in_use = (0, 0)
+        self.locks = {name: LockDetector(cfg["lock_count"], cfg["loss_count"])
+                      for name in ("timing", "freq", "frame")}
+        self.freq_ref = None
+
+    # -------------------------------------------------------------------------
+    # Helpers
+    # -------------------------------------------------------------------------
+    def input_of(self, n):
+        """Absolute input sample of the position of elementary sample n (n <= produced)."""
+        pos = self.fe.next_pos if n == self.fe.produced else int(self.fe.pos[n])
+        return self.start + (pos >> bt_fe.STEP_FRAC)
+
+    def log(self, event, n, seq=None, **extra):
+        entry = {"event": event, "run": self.index, "n": n, "input": self.input_of(n),
+                 "seq": seq, "state": self.state}
+        entry.update(extra)
+        self.chain.events.append(entry)
+
+    def enter(self, state, n, seq=None):
+        old = self.state
+        self.state = state
+        self.count = 0
+        self.log("STATE", n, seq, previous=old)
+
+    def agc_settled(self, n):
+        """Flag of the last 1024-output block that ended before sample n."""
+        blocks = n // AGC_BLOCK
+        if blocks == 0:
+            return False
+        lo = (blocks - 1) * AGC_BLOCK
+        o_i = self.fe.o_i[lo:lo + AGC_BLOCK]
+        o_q = self.fe.o_q[lo:lo + AGC_BLOCK]
+        mean = int(np.sum(o_i * o_i + o_q * o_q)) >> 10
+        target = self.cfg["agc_target"] ** 2
+        return target - (target >> 2) <= mean <= target + (target >> 2)
+
+    def locked(self, *names):
+        return all(self.locks[name].locked for name in names)
+
+    # -------------------------------------------------------------------------
+    # Main step: advance to the next window end, period tick or boundary
+    # -------------------------------------------------------------------------
+    def step(self):
+        """Returns None, ("end",) or ("restart", absolute input sample, reason)."""
+        targets = [self.ts._next()[0] + 1, self.next_tick]
+        if self.framer is not None:
+            targets.append(self.framer.next_boundary())
+        target = min(targets)
+        if self.fe.produce(target) < target:
+            return ("end",)
+        n = target
+
+        for result in self.ts.advance(self.fe.o_i, self.fe.o_q, n):
+            if result["acquired"]:
+                self.on_guard(result)
+
+        tick = n == self.next_tick
+        if tick:
+            self.next_tick += self.period
+        boundary = self.framer is not None and n == self.framer.next_boundary()
+        if not tick and not boundary:
+            return None
+
+        seq = self.framer.next_seq if boundary else None
+        reason = self.sequencer(n, tick, boundary, seq)
+        if reason is not None:
+            return ("restart", self.start + (self.fe.next_pos >> bt_fe.STEP_FRAC) + NCO_LEAD,
+                    reason, n, seq)
+        if boundary:
+            self.on_boundary(n)
+        return None
+
+    # -------------------------------------------------------------------------
+    # Guard found: framing starts
+    # -------------------------------------------------------------------------
+    def on_guard(self, result):
+        status = result["status"]
+        self.ng = 32 if status["gi128"] else 64
+        self.log("GUARD", result["end"], ratio=result["R"], timing=status["timing"],
+                 frac_cfo=status["frac_cfo"], gi128=status["gi128"])
+        first = bt_ts.first_guard(result["end"] + FRAME_START_GAP, status["timing"], self.ng)
+        self.framer = bt_ts.Framer(self.ng, first + self.ng)
+        self.framer.next_seq = self.first_seq
+
+    # -------------------------------------------------------------------------
+    # Sequencer at an action point
+    # -------------------------------------------------------------------------
+    def sequencer(self, n, tick, boundary, seq):
+        """State walk at sample n; returns the restart reason or None."""
+        cfg = self.cfg
+        state = self.state
+        if state == "AGC":
+            if not tick:
+                return None
+            if self.agc_settled(n):
+                self.enter("TIMING", n)
+                return None
+            return self.expire(n, cfg["timeout_agc"], seq)
+        if state == "TIMING":
+            if boundary:
+                self.enter("CFO", n, seq)
+                return None
+            return self.expire(n, cfg["timeout_timing"], seq)
+        if not boundary:
+            return None
+        k = (seq - self.first_seq) & 0xFFFF
+        if state == "CFO":
+            if self.search.valid:
+                self.release_from = seq
+                self.enter("FRAME", n, seq)
+                return None
+            return self.expire(n, cfg["timeout_cfo"], seq)
+        if state == "FRAME":
+            if self.locked("frame"):
+                self.pullin_at = k
+                self.enter("PULLIN", n, seq)
+                return None
+            return self.expire(n, cfg["timeout_frame"], seq)
+        if state == "PULLIN":
+            if k >= self.pullin_at + 2 and self.locked("timing", "freq"):
+                self.fill_at = k
+                self.enter("FILL", n, seq)
+                return None
+            return self.expire(n, cfg["timeout_pullin"], seq)
+        if state == "FILL":
+            if k >= self.fill_at + 4 and self.locked("timing", "freq", "frame"):
+                self.enter("LOCKED", n, seq)
+                self.log("LOCK", n, seq)
+                return None
+            return self.expire(n, cfg["timeout_fill"], seq)
+        if state == "LOCKED" and not self.locked("timing", "freq", "frame"):
+            self.log("LOCK_LOST", n, seq)
+            return "LOCK_LOST"
+        return None
+
+    def expire(self, n, timeout, seq):
+        self.count += 1
+        if timeout and self.count >= timeout:
+            self.log("TIMEOUT", n, seq)
+            return "TIMEOUT"
+        return None
+
+    # -------------------------------------------------------------------------
+    # Boundary: correction, placement and the decision of the previous symbol
+    # -------------------------------------------------------------------------
+    def on_boundary(self, n):
+        seq = self.framer.next_seq
+        if self.post is not None and self.post[0] == seq:
+            _, word, corr = self.post
+            self.post = None
+            self.fe.set_step(n, bt_fe.NOMINAL_STEP[bool(self.cfg["bw6"])] + corr)
+            self.fe.set_word((self.fe.next_pos >> bt_fe.STEP_FRAC) + NCO_LEAD, word)
+            self.in_use = (word, corr)
+        place = self.framer.take()
+        place["run"] = self.index
+        if place["slip"]:
+            self.log("SLIP", n, seq, late=place["slip"] > 0, woff=place["woff"])
+        self.placed[seq] = place
+        previous = self.last_placed
+        self.last_placed = place
+
+        # the first framed report of the run posts the fractional offset
+        if seq == self.first_seq:
+            self.frac = self.ts.status["frac_cfo"]
+            self.loops.frac = self.frac
+            self.post = ((seq + 1) & 0xFFFF, self.loops.word(), self.loops.step_corr)
+
+        if previous is not None:
+            self.decide(self.locate(previous))
+
+    def locate(self, place):
+        pos = int(self.fe.pos[place["useful"]])
+        place["input_start"] = self.start + (pos >> bt_fe.STEP_FRAC)
+        place["input_position"] = self.start + pos / float(1 << bt_fe.STEP_FRAC)
+        return place
+
+    def samples(self, place):
+        u = place["useful"]
+        return self.fe.o_i[u:u + c2.FFT_N], self.fe.o_q[u:u + c2.FFT_N]
+
+    def decide(self, place, dropped_by_restart=False):
+        """Probe pass, release decision, loop update and lock report of one symbol."""
+        cfg = self.cfg
+        chain = self.chain
+        seq = place["seq"]
+        place["decided"] = True
+        gi128 = self.ng == 32 if place.get("ng") is None else place["ng"] == 32
+        sym_i, sym_q = place["samples"] if "samples" in place else self.samples(place)
+        mant_r, mant_i, exponent, _ = bt_fft.transform(sym_i, sym_q)
+        pre, _, _ = bt_acq.preamble_vote(mant_r, mant_i, chain.cps, cfg["preamble_threshold"])
+        comb = None if pre else bt_acq.comb_check(mant_r, mant_i, cfg, gi128)[0]
+        pilots = bt_loop.measure(mant_r, mant_i, chain.cps, chain.cp_signs, place["woff"])
+
+        # integer offset search
+        m_star, confirmed = self.search.symbol(seq, mant_r, mant_i, chain.cps,
+                                               cfg["preamble_threshold"])
+        if confirmed:
+            self.loops.int_cfo = self.search.int_cfo
+            self.log("INT_CFO", self.fe.produced, seq, int_cfo=self.search.int_cfo)
+
+        # release or drop
+        released = (not dropped_by_restart and self.release_from is not None and
+                    _later_or_same(seq, self.release_from))
+        cpe = pilots["cpe"]
+        desc = self.acq.release(seq, pre, cfg["rc_enable"], gi128, exponent,
+                                cpe=cpe or 0, woff=place["woff"], comb=comb,
+                                drop=not released)
+        record = {"seq": seq, "run": place["run"], "preamble": pre, "desc": desc,
+                  "exponent": exponent, "mant": (mant_r, mant_i), "comb": comb,
+                  "int_vote": m_star, "cpe": cpe, "slope": pilots["slope"],
+                  "woff": place["woff"], "boundary": place["boundary"],
+                  "useful": place["useful"], "input_start": place["input_start"],
+                  "input_position": place["input_position"], "released": released,
+                  "state": self.state}
+        chain.probed.append(record)
+        if released:
+            chain.released.append(record)
+            if not pre:
+                self.judge(record, place, gi128)
+
+        # loops
+        if dropped_by_restart:
+            return
+        if self.state not in CLOSED:
+            self.loops.open()
+        elif not pre and cpe is not None:
+            slip = self.loops.update(seq, cpe, pilots["slope"], c2.guard_len(gi128))
+            if slip:
+                self.framer.request_slip(slip > 0)
+            record["loop"] = dict(getattr(self.loops, "last", {}))
+            self.post_for(seq)
+            return
+        if confirmed:
+            self.post_for(seq)
+
+    def post_for(self, seq):
+        if self.last_placed is None or self.last_placed["seq"] != ((seq + 1) & 0xFFFF):
+            return
+        self.post = ((seq + 2) & 0xFFFF, self.loops.word(), self.loops.step_corr)
+
+    def judge(self, record, place, gi128):
+        cfg = self.cfg
+        ng = c2.guard_len(gi128)
+        last = place["useful"] + c2.FFT_N - 1
+        r = place.get("ratio")
+        if r is None:
+            r = bt_ts.ratio_at(self.fe.o_i, self.fe.o_q, ng, last)
+        self.locks["timing"].judge(None if r is None else r >= cfg["guard_threshold"])
+        cpe = record["cpe"]
+        verdict = None
+        if cpe is not None and self.freq_ref is not None:
+            prev_seq, prev_cpe = self.freq_ref
+            eps = bt_loop.expected_step(cfg["window_start"], ng)
+            e = (cpe - prev_cpe - ((record["seq"] - prev_seq) & 0xFFFF) * eps) % (1 << 16)
+            e = e - (1 << 16) if e >= 1 << 15 else e
+            record["phase_error"] = e
+            verdict = abs(e) <= cfg["lock_threshold"]
+        if cpe is not None:
+            self.freq_ref = (record["seq"], cpe)
+        self.locks["freq"].judge(verdict)
+        comb = record["comb"]
+        self.locks["frame"].judge(None if comb is None else comb == record["desc"]["lidx"] % 4)
+        record["ratio"] = r
+        record["locks"] = {name: det.locked for name, det in self.locks.items()}
+
+
+# -----------------------------------------------------------------------------
+# Whole receiver over the input
+# -----------------------------------------------------------------------------
+class Chain:
+    def __init__(self, in_i, in_q, cfg):
+        self.cfg = dict(DEFAULTS, **cfg)
+        self.in_i = np.asarray(in_i, dtype=np.int64)
+        self.in_q = np.asarray(in_q, dtype=np.int64)
+        self.cps, self.cp_signs = bt_pilot.cp_list(self.cfg)
+        self.events = []
+        self.probed = []
+        self.released = []
+        self.clips = 0
+        self.runs = []
+
+    def go(self, n_symbols=None):
+        run = self.new_run(0, 0, "IDLE")
+        while n_symbols is None or len(self.released) < n_symbols:
+            outcome = run.step()
+            if outcome is None:
+                continue
+            if outcome[0] == "end":
+                self.clips += run.fe.clips
+                break
+            _, start, reason, n, seq = outcome
+            run.fe.produce(n + 1)
+            self.clips += run.fe.clips
+
+            # a symbol framed whole before the action point reaches its pass after it
+            waiting = None
+            first_seq = run.first_seq
+            if run.framer is not None:
+                first_seq = run.framer.next_seq
+                if seq is not None:
+                    first_seq = (seq + 1) & 0xFFFF
+                last = run.last_placed
+                if last is not None and not last.get("decided") and \
+                        last["useful"] + c2.FFT_N <= n:
+                    waiting = run.locate(dict(last, samples=run.samples(last), ng=run.ng))
+            previous = run.state
+            run = self.new_run(start, first_seq, previous)
+            run.log("RESTART", 0, reason=reason)
+            if waiting is not None:
+                run.decide(waiting, dropped_by_restart=True)
+        return self
+
+    def new_run(self, start, first_seq, previous):
+        run = Run(self, len(self.runs), start, first_seq)
+        self.runs.append(run)
+        run.log("STATE", 0, previous=previous)
+        return run
+
+
+def run(in_i, in_q, cfg, n_symbols=None, equalize=True, events=None):
+    """Automatic-mode bit-true receiver from input sample 0 (the end of the datapath reset).
+
+    Runs until the input ends or n_symbols symbols have been released. Returns
+    (symbols, beats, clips) like the manual chain. symbols holds the released
+    symbols in release order, each a dict with seq, preamble, desc (the release
+    descriptor), exponent, mant, comb, cpe, slope, woff, run (index of the run
+    that framed it), boundary and useful (elementary indices within that run),
+    input_start (absolute input sample at the start of its useful part) and
+    input_position (the same with the Farrow fraction), and after the back end
+    cls, est, i, q and weight. beats are the formatter beats of the released
+    symbols and clips the AGC clip count of every run.
+
+    When events is a list, the event log is appended to it in order. Each entry
+    is a dict with event (STATE, GUARD, INT_CFO, SLIP, TIMEOUT, LOCK, LOCK_LOST or
+    RESTART), run, n (elementary index within the run), input (absolute input
+    sample of n), seq (symbol of the boundary, or None), state (after the event)
+    and event fields: previous (STATE), ratio, timing, frac_cfo and gi128 (GUARD),
+    int_cfo (INT_CFO), late and woff (SLIP), reason (RESTART).
+    """
+    chain = Chain(in_i, in_q, cfg).go(n_symbols)
+    if events is not None:
+        events.extend(chain.events)
+    symbols = chain.released
+    beats = bt_chain.back_end(symbols, chain.cfg, equalize)
+    return symbols, beats, chain.clips
