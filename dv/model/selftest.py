@@ -19,6 +19,7 @@ from model import bt_fe         # noqa: E402
 from model import bt_fft        # noqa: E402
 from model import bt_loop       # noqa: E402
 from model import bt_pilot      # noqa: E402
+from model import bt_seq        # noqa: E402
 from model import bt_ts         # noqa: E402
 from model import c2            # noqa: E402
 from model import channel       # noqa: E402
@@ -462,6 +463,141 @@ def check_bt_framer():
           framer.take()["boundary"] == 20 + 4160 - 64)
 
 
+# -----------------------------------------------------------------------------
+# Automatic mode
+# -----------------------------------------------------------------------------
+def check_bt_int_search():
+    rng = np.random.default_rng(29)
+    ws = c2.KL1 + 77
+    cfg = {"bw6": False, "gi128": False, "window_start": ws, "kmin": ws, "kmax": ws + c2.KL1 - 1,
+           "notches": [], "rc_enable": False}
+    cps, _ = bt_pilot.cp_list(cfg)
+    threshold = 0x300
+
+    # unit-power data cells of random phase and pilots at 7/3
+    def held(offset, pilots=True):
+        cells = 3000 * np.exp(2j * np.pi * rng.random(c2.FFT_N))
+        mant_r = np.round(cells.real).astype(np.int64)
+        mant_i = np.round(cells.imag).astype(np.int64)
+        if pilots:
+            for c in cps.tolist():
+                amp = 3000 * 7.0 / 3.0
+                b = (c + offset + 2296) % c2.FFT_N
+                phase = np.exp(2j * np.pi * rng.random())
+                mant_r[b] = int(round(amp * phase.real))
+                mant_i[b] = int(round(amp * phase.imag))
+        return mant_r, mant_i
+
+    found = []
+    for m in (-50, -23, 0, 17, 50):
+        found.append(bt_acq.int_decide(bt_acq.int_votes(*held(m), cps, threshold)))
+    check("bt_acq_int_search", found == [-50, -23, 0, 17, 50], "decided %s" % found)
+    outside = [bt_acq.int_decide(bt_acq.int_votes(*held(m), cps, threshold)) for m in (-51, 51)]
+    noise = bt_acq.int_decide(bt_acq.int_votes(*held(0, pilots=False), cps, threshold))
+    check("bt_acq_int_undecided", outside == [None, None] and noise is None,
+          "offset 51 %s, data only %s" % (outside, noise))
+
+    # two decisions in a row confirm, a gap or a change does not
+    search = bt_acq.IntSearch()
+    steps = []
+    for seq, m in ((0, 12), (2, 12), (3, 11), (4, 12), (5, 12), (6, 3)):
+        offset_r, offset_i = held(m)
+        steps.append(search.symbol(seq, offset_r, offset_i, cps, threshold)[1])
+    check("bt_acq_int_confirm", steps == [False, False, False, False, True, False] and
+          search.valid and search.int_cfo == -12, "confirmed %s, int_cfo %d" % (
+              steps, search.int_cfo))
+
+
+def auto_case(chan, kinds, seed=41, lead_in=1234.0):
+    ws = c2.KL1 + 77
+    cfg = {"bw6": False, "gi128": False, "window_start": ws, "kmin": ws, "kmax": ws + c2.KL1 - 1,
+           "notches": [], "rc_enable": False, "qam": 4096, "man_lmod": 2}
+    st = stimulus.make(cfg, kinds, chan=chan, seed=seed, lead_in=lead_in)
+    regs = dict(cfg, manual=0, guard_auto=1, guard_threshold=0x8000, preamble_threshold=0x300,
+                dc_freeze=0, dc_override=0, dc_shift=12, dc_i_value=0, dc_q_value=0,
+                iq_freeze=0, iq_override=0, iq_shift=12, iq_gain_value=0, iq_phase_value=0,
+                agc_freeze=0, agc_override=0, agc_shift=12, agc_gain_value=1 << 12,
+                agc_target=2896)
+    return st, regs, bt_seq.Chain(st["i"], st["q"], regs).go()
+
+
+def truth_offset(st, record, ppm, skipped=()):
+    """Window start against the nearest transmitted useful start: (symbol, elementary samples)."""
+    per_input = 2.0 * (1.0 + ppm * 1e-6)
+    elementary = record["input_position"] / per_input
+    elementary += sum(count for at, count in skipped if record["input_position"] >= at) / per_input
+    j = int(round((elementary - st["lead_in"] - st["ng"]) / st["ts"]))
+    return j, elementary - (st["lead_in"] + st["ng"] + j * st["ts"])
+
+
+def check_bt_auto():
+    cfo = 3.3
+    ppm = 5.0
+    st, regs, chain = auto_case({"cfo": cfo, "ppm": ppm}, "D" * 12 + "P" + "D" * 13)
+    walk = [e["state"] for e in chain.events if e["event"] == "STATE"]
+    others = [(e["event"], e.get("int_cfo")) for e in chain.events
+              if e["event"] not in ("STATE", "GUARD")]
+    check("bt_auto_walk", walk == list(bt_seq.STATES[1:]) and len(chain.runs) == 1 and
+          others == [("INT_CFO", -3), ("LOCK", None)], "%s, %s" % (walk, others))
+
+    # released symbols against the transmitter
+    kinds = []
+    worst = 0.0
+    err = 0.0
+    ref = 0.0
+    for sym in chain.released:
+        j, offset = truth_offset(st, sym, ppm)
+        tsym = st["symbols"][j]
+        worst = max(worst, abs(offset))
+        kinds.append(sym["preamble"] == tsym["preamble"] and
+                     (sym["preamble"] or sym["desc"]["lidx"] % 4 == tsym["lmod"]))
+    bt_chain.back_end(chain.released, chain.cfg)
+    for sym in chain.released:
+        if sym["preamble"]:
+            continue
+        j, _ = truth_offset(st, sym, ppm)
+        tsym = st["symbols"][j]
+        sent = dict(zip(tsym["k"].tolist(), tsym["cells"].tolist()))
+        data = np.where(sym["cls"] == c2.CLS_DATA)[0]
+        cells = np.array([sent[int(k)] for k in regs["window_start"] - c2.SPAN_MARGIN + data])
+        err += np.sum(np.abs((sym["i"][data] + 1j * sym["q"][data]) / 2048.0 - cells) ** 2)
+        ref += np.sum(np.abs(cells) ** 2)
+    mer = 10 * np.log10(ref / err)
+    print("FIGURE model_bt_auto_mer_db %.2f" % mer)
+    check("bt_auto_symbols", all(kinds) and len(kinds) >= 15 and worst < 1.0 and mer > 40.0,
+          "%d released, l mod 4 and preamble flags %s, window within %.2f samples, MER %.2f dB"
+          % (len(kinds), "right" if all(kinds) else "wrong", worst, mer))
+
+    # loops settle on the applied offsets
+    word, corr = chain.runs[-1].in_use
+    word = word - (1 << 24) if word >= 1 << 23 else word
+    expect_word = cfo * bt_loop.NCO_PER_CARRIER[False]
+    expect_corr = ppm * 1e-6 * bt_fe.NOMINAL_STEP[False]
+    check("bt_auto_loops_settle", abs(word - expect_word) <= 2 and abs(corr - expect_corr) <= 54,
+          "word %d for %.1f, step correction %d for %.1f" % (word, expect_word, corr,
+                                                             expect_corr))
+
+    # two skipped input samples move the signal one sample early, and the window follows
+    at = int(2 * (1234 + 16 * 4160 + 1000))
+    st, regs, chain = auto_case({"cfo": -1.4, "slips": [[at, 1], [at + 1, 1]]}, "D" * 26,
+                                seed=42)
+    slips = {e["seq"]: (-1, 1)[e["late"]] for e in chain.events if e["event"] == "SLIP"}
+    ok = len(chain.runs) == 1 and bool(slips)
+    woff = 0
+    previous = None
+    for sym in chain.probed:
+        woff += slips.get(sym["seq"], 0)
+        ok &= sym["woff"] == woff == sym["desc"]["woff"]
+        if previous is not None and sym["seq"] == previous["seq"] + 1:
+            ok &= sym["useful"] - previous["useful"] == 4160 + slips.get(sym["seq"], 0)
+        previous = sym
+    late = [truth_offset(st, sym, 0.0, skipped=[(at, 2)])[1] for sym in chain.released]
+    after = [abs(x) for sym, x in zip(chain.released, late) if sym["seq"] > min(slips) + 1]
+    check("bt_auto_slip", ok and slips[min(slips)] == -1 and max(after) < 1.0,
+          "slips %s, final woff %d, window within %.2f samples after the first slip" % (
+              slips, woff, max(after)))
+
+
 def check_receiver():
     ws = 5 * c2.KL1 + 211
     for gi128 in (False, True):
@@ -518,6 +654,8 @@ def main():
     check_bt_ts()
     check_bt_stream()
     check_bt_framer()
+    check_bt_int_search()
+    check_bt_auto()
     check_receiver()
     print("selftest %.1f s" % (time.time() - start))
     if failures:
