@@ -171,6 +171,7 @@ class Loops:
         self.carrier_lock = False
         self.clock_lock = False
         self.runs = {"carrier": [0, 0], "clock": [0, 0]}
+        self.last = {}
 
     def word(self):
         k = NCO_PER_CARRIER[self.bw6]
@@ -204,6 +205,7 @@ class Loops:
             self.theta = 0
             self.tau = 0
             self.slips = 0
+            self.last = {"reference": True}
             return 0
 
         # carrier loop

@@ -18,15 +18,26 @@ CLOSED = ("PULLIN", "FILL", "LOCKED")
 NCO_LEAD = 8
 AGC_BLOCK = 1024
 
-# Framing may start on the sample after the last sample of the acquiring window.
+# Framing may start from the sample after the last one of the acquiring window
 FRAME_START_GAP = 1
 
+# Register reset values, used where the configuration leaves a field out
 DEFAULTS = {
-    "guard_threshold": 0x8000, "lock_threshold": 0x0400, "lock_count": 3, "loss_count": 4,
-    "timeout_agc": 4, "timeout_timing": 6, "timeout_cfo": 8, "timeout_frame": 8,
-    "timeout_pullin": 8, "timeout_fill": 12,
-    "cl_kp_shift": 4, "cl_ki_shift": 10, "sl_kp_shift": 6, "sl_ki_shift": 12,
-    "agc_target": 4096,
+    "guard_threshold": 0x8000,
+    "lock_threshold":  0x0400,
+    "lock_count":      3,
+    "loss_count":      4,
+    "timeout_agc":     4,
+    "timeout_timing":  6,
+    "timeout_cfo":     8,
+    "timeout_frame":   8,
+    "timeout_pullin":  8,
+    "timeout_fill":    12,
+    "cl_kp_shift":     4,
+    "cl_ki_shift":     10,
+    "sl_kp_shift":     6,
+    "sl_ki_shift":     12,
+    "agc_target":      4096,
 }
 
 
@@ -140,7 +151,7 @@ class Run:
     # -------------------------------------------------------------------------
     def step(self):
         """Returns None, ("end",) or ("restart", absolute input sample, reason)."""
-        targets = [self.ts._next()[0] + 1, self.next_tick]
+        targets = [self.ts.next_end()[0] + 1, self.next_tick]
         if self.framer is not None:
             targets.append(self.framer.next_boundary())
         target = min(targets)
@@ -251,6 +262,7 @@ class Run:
             self.in_use = (word, corr)
         place = self.framer.take()
         place["run"] = self.index
+        place["ng"] = self.ng
         if place["slip"]:
             self.log("SLIP", n, seq, late=place["slip"] > 0, woff=place["woff"])
         self.placed[seq] = place
@@ -282,7 +294,7 @@ class Run:
         chain = self.chain
         seq = place["seq"]
         place["decided"] = True
-        gi128 = self.ng == 32 if place.get("ng") is None else place["ng"] == 32
+        gi128 = place["ng"] == 32
         sym_i, sym_q = place["samples"] if "samples" in place else self.samples(place)
         mant_r, mant_i, exponent, _ = bt_fft.transform(sym_i, sym_q)
         pre, _, _ = bt_acq.preamble_vote(mant_r, mant_i, chain.cps, cfg["preamble_threshold"])
@@ -325,7 +337,7 @@ class Run:
             slip = self.loops.update(seq, cpe, pilots["slope"], c2.guard_len(gi128))
             if slip:
                 self.framer.request_slip(slip > 0)
-            record["loop"] = dict(getattr(self.loops, "last", {}))
+            record["loop"] = dict(self.loops.last)
             self.post_for(seq)
             return
         if confirmed:
@@ -340,9 +352,7 @@ class Run:
         cfg = self.cfg
         ng = c2.guard_len(gi128)
         last = place["useful"] + c2.FFT_N - 1
-        r = place.get("ratio")
-        if r is None:
-            r = bt_ts.ratio_at(self.fe.o_i, self.fe.o_q, ng, last)
+        r = bt_ts.ratio_at(self.fe.o_i, self.fe.o_q, ng, last)
         self.locks["timing"].judge(None if r is None else r >= cfg["guard_threshold"])
         cpe = record["cpe"]
         verdict = None
@@ -384,6 +394,10 @@ class Chain:
             if outcome is None:
                 continue
             if outcome[0] == "end":
+                last = run.last_placed
+                if last is not None and not last.get("decided") and \
+                        last["useful"] + c2.FFT_N <= run.fe.produced:
+                    run.decide(run.locate(last))
                 self.clips += run.fe.clips
                 break
             _, start, reason, n, seq = outcome
@@ -400,7 +414,7 @@ class Chain:
                 last = run.last_placed
                 if last is not None and not last.get("decided") and \
                         last["useful"] + c2.FFT_N <= n:
-                    waiting = run.locate(dict(last, samples=run.samples(last), ng=run.ng))
+                    waiting = run.locate(dict(last, samples=run.samples(last)))
             previous = run.state
             run = self.new_run(start, first_seq, previous)
             run.log("RESTART", 0, reason=reason)

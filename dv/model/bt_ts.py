@@ -177,7 +177,7 @@ class TimeSync:
                        "corr_metric": 0}
         self.history = []
 
-    def _next(self):
+    def next_end(self):
         ends = [((self.window[ng] + 1) * (c2.FFT_N + ng) - 1, 0 if ng == 64 else 1, ng)
                 for ng in (64, 32)]
         return min(ends)
@@ -197,7 +197,7 @@ class TimeSync:
         """Take every window that ends before sample 'available'; return the new history."""
         start = len(self.history)
         while True:
-            end, _, ng = self._next()
+            end, _, ng = self.next_end()
             if end >= available:
                 break
             k = self.window[ng]
