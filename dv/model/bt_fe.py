@@ -28,13 +28,18 @@ def sine_table():
         for a in range(SINE_ENTRIES)], dtype=np.int64)
 
 
+_FARROW = []
+
+
 def farrow_table():
     """B[m][k-1], taken from the generator that the datapath section names."""
-    path = os.path.join(regs.ROOT, "scripts", "gen_farrow.py")
-    spec = importlib.util.spec_from_file_location("gen_farrow", path)
-    module = importlib.util.module_from_spec(spec)
-    spec.loader.exec_module(module)
-    return np.asarray(module.quantize(module.design()), dtype=np.int64)
+    if not _FARROW:
+        path = os.path.join(regs.ROOT, "scripts", "gen_farrow.py")
+        spec = importlib.util.spec_from_file_location("gen_farrow", path)
+        module = importlib.util.module_from_spec(spec)
+        spec.loader.exec_module(module)
+        _FARROW.append(np.asarray(module.quantize(module.design()), dtype=np.int64))
+    return _FARROW[0].copy()
 
 
 _SINE = sine_table()
