@@ -86,17 +86,17 @@ def run_manual(in_i, in_q, cfg, n_symbols, equalize=True):
 # -----------------------------------------------------------------------------
 # Entry point
 # -----------------------------------------------------------------------------
-def run(in_i, in_q, cfg, n_symbols, equalize=True, events=None):
+def run(in_i, in_q, cfg, n_symbols, equalize=True, events=None, drop_seqs=()):
     """(symbols, beats, clips) of the first n_symbols framed symbols (manual mode).
 
     cfg: case configuration plus the register values (man_*, preamble_threshold,
     front-end fields, fclass_force, man_fclass). With equalize False the chain
     stops after the FFT and returns beats for preamble symbols only. With
     cfg["manual"] = 0 the automatic receiver of bt_seq.run runs instead: it
-    returns the released symbols and appends its event log to events, as its
-    docstring describes.
+    returns the released symbols, appends its event log to events and loses
+    the symbols of drop_seqs to FFT overruns, as its docstring describes.
     """
     if not cfg.get("manual", 1):
         from . import bt_seq
-        return bt_seq.run(in_i, in_q, cfg, n_symbols, equalize, events)
+        return bt_seq.run(in_i, in_q, cfg, n_symbols, equalize, events, drop_seqs)
     return run_manual(in_i, in_q, cfg, n_symbols, equalize)

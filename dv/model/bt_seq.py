@@ -278,6 +278,14 @@ class Run:
         if previous is not None:
             self.decide(self.locate(previous))
 
+    def decide(self, place, dropped_by_restart=False):
+        """Decision of one framed symbol, unless an FFT overrun lost it."""
+        if place["seq"] in self.chain.drop_seqs:
+            place["decided"] = True
+            self.chain.lost.append(place["seq"])
+            return
+        self.probe_pass(place, dropped_by_restart)
+
     def locate(self, place):
         pos = int(self.fe.pos[place["useful"]])
         place["input_start"] = self.start + (pos >> bt_fe.STEP_FRAC)
@@ -288,7 +296,7 @@ class Run:
         u = place["useful"]
         return self.fe.o_i[u:u + c2.FFT_N], self.fe.o_q[u:u + c2.FFT_N]
 
-    def decide(self, place, dropped_by_restart=False):
+    def probe_pass(self, place, dropped_by_restart):
         """Probe pass, release decision, loop update and lock report of one symbol."""
         cfg = self.cfg
         chain = self.chain
@@ -376,8 +384,10 @@ class Run:
 # Whole receiver over the input
 # -----------------------------------------------------------------------------
 class Chain:
-    def __init__(self, in_i, in_q, cfg):
+    def __init__(self, in_i, in_q, cfg, drop_seqs=()):
         self.cfg = dict(DEFAULTS, **cfg)
+        self.drop_seqs = set(drop_seqs)
+        self.lost = []
         self.in_i = np.asarray(in_i, dtype=np.int64)
         self.in_q = np.asarray(in_q, dtype=np.int64)
         self.cps, self.cp_signs = bt_pilot.cp_list(self.cfg)
@@ -429,7 +439,7 @@ class Chain:
         return run
 
 
-def run(in_i, in_q, cfg, n_symbols=None, equalize=True, events=None):
+def run(in_i, in_q, cfg, n_symbols=None, equalize=True, events=None, drop_seqs=()):
     """Automatic-mode bit-true receiver from input sample 0 (the end of the datapath reset).
 
     Runs until the input ends or n_symbols symbols have been released. Returns
@@ -442,6 +452,10 @@ def run(in_i, in_q, cfg, n_symbols=None, equalize=True, events=None):
     cls, est, i, q and weight. beats are the formatter beats of the released
     symbols and clips the AGC clip count of every run.
 
+    drop_seqs names sequence numbers that an FFT overrun loses: such a symbol is
+    framed but never reaches the probe pass, so it is neither released nor
+    dropped by the acquisition unit and leaves a gap in seq.
+
     When events is a list, the event log is appended to it in order. Each entry
     is a dict with event (STATE, GUARD, INT_CFO, SLIP, TIMEOUT, LOCK, LOCK_LOST or
     RESTART), run, n (elementary index within the run), input (absolute input
@@ -449,7 +463,7 @@ def run(in_i, in_q, cfg, n_symbols=None, equalize=True, events=None):
     and event fields: previous (STATE), ratio, timing, frac_cfo and gi128 (GUARD),
     int_cfo (INT_CFO), late and woff (SLIP), reason (RESTART).
     """
-    chain = Chain(in_i, in_q, cfg).go(n_symbols)
+    chain = Chain(in_i, in_q, cfg, drop_seqs).go(n_symbols)
     if events is not None:
         events.extend(chain.events)
     symbols = chain.released

@@ -577,6 +577,18 @@ def check_bt_auto():
           "word %d for %.1f, step correction %d for %.1f" % (word, expect_word, corr,
                                                              expect_corr))
 
+    # a symbol lost to an FFT overrun leaves a gap, and the next one flushes with its own l
+    lost = chain.released[-4]["seq"]
+    again = bt_seq.Chain(st["i"], st["q"], regs, drop_seqs=[lost]).go()
+    before = {sym["seq"]: sym["desc"] for sym in chain.released}
+    after = {sym["seq"]: sym["desc"] for sym in again.released}
+    same = all(after[seq] == before[seq] for seq in after if seq < lost)
+    follow = after.get(lost + 1, {})
+    check("bt_auto_overrun_gap", lost not in after and same and follow.get("flush") is True and
+          follow.get("lidx") == before[lost + 1]["lidx"] and again.lost == [lost],
+          "symbol %d lost, the next released with l %s and flush %s" % (
+              lost, follow.get("lidx"), follow.get("flush")))
+
     # two skipped input samples move the signal one sample early, and the window follows
     at = int(2 * (1234 + 16 * 4160 + 1000))
     st, regs, chain = auto_case({"cfo": -1.4, "slips": [[at, 1], [at + 1, 1]]}, "D" * 26,
