@@ -243,5 +243,6 @@ class Loops:
         self._flag("carrier", abs(self.theta) <= cfg.get("lock_threshold", 0x400))
         self._flag("clock", rho is not None and abs(e) <= CLOCK_ERROR_BOUND and
                    abs(rho) <= CLOCK_RATE_BOUND)
-        self.last = {"theta": self.theta, "e": e, "rho": rho, "slip": slip}
+        self.last = {"theta": self.theta, "e": e, "rho": rho, "slip": slip,
+                     "carrier_lock": self.carrier_lock, "clock_lock": self.clock_lock}
         return slip

@@ -589,6 +589,22 @@ def check_bt_auto():
           "symbol %d lost, the next released with l %s and flush %s" % (
               lost, follow.get("lidx"), follow.get("flush")))
 
+    # an offset beyond the search range times out in CFO, eight boundaries after entry,
+    # and restarts from input 2n + NCO_LEAD at the nominal step
+    st, regs, chain = auto_case({"cfo": 51.0}, "D" * 13, seed=43)
+    events = [(e["event"], e["run"], e["seq"]) for e in chain.events if e["event"] != "GUARD"]
+    timeout = [e for e in chain.events if e["event"] == "TIMEOUT"]
+    restart = [e for e in chain.events if e["event"] == "RESTART"]
+    cfo_entry = [e["n"] for e in chain.events if e["state"] == "CFO"][:1]
+    j = None
+    if timeout and cfo_entry:
+        j = 2 * timeout[0]["n"] + 8
+    check("bt_auto_cfo_timeout", events[:6] == [
+        ("STATE", 0, None), ("STATE", 0, None), ("STATE", 0, 0), ("TIMEOUT", 0, 8),
+        ("STATE", 1, None), ("RESTART", 1, None)] and timeout[0]["n"] == cfo_entry[0] + 8 * 4160
+        and restart[0]["input"] == j and chain.runs[1].start == j and not chain.released,
+        "%s, restart at input %s" % (events[:6], j))
+
     # two skipped input samples move the signal one sample early, and the window follows
     at = int(2 * (1234 + 16 * 4160 + 1000))
     st, regs, chain = auto_case({"cfo": -1.4, "slips": [[at, 1], [at + 1, 1]]}, "D" * 26,
