@@ -1,27 +1,10 @@
 # =============================================================================
-# bt_ts.py : bit-true framer, manual timing
+# bt_ts.py : bit-true time synchronizer and framer
 # =============================================================================
 
 import numpy as np
 
 from . import c2
-
-
-def frame_manual(o_i, o_q, man_timing, gi128, max_symbols=None):
-    """Useful parts of every complete symbol: list of (seq, i[4096], q[4096])."""
-    ts = c2.FFT_N + c2.guard_len(gi128)
-    out = []
-    seq = 0
-    while True:
-        start = man_timing + seq * ts
-        if start + c2.FFT_N > len(o_i):
-            break
-        if max_symbols is not None and seq >= max_symbols:
-            break
-        out.append((seq, np.asarray(o_i[start:start + c2.FFT_N]),
-                    np.asarray(o_q[start:start + c2.FFT_N])))
-        seq += 1
-    return out
 
 
 # -----------------------------------------------------------------------------
