@@ -4,10 +4,6 @@
 
 import math
 
-import numpy as np
-
-from . import bt_est
-
 STORE_SLOTS = 32
 ANGLE_BITS = 22
 ITERATIONS = 18
@@ -76,7 +72,7 @@ def pass_beats(mant_r, mant_i, cp_spans, cp_signs):
 
 
 # -----------------------------------------------------------------------------
-# Pass measurement with the window-offset ramp removed
+# Pass measurement: CPE and phase slope
 # -----------------------------------------------------------------------------
 HALF_SPAN = 1800
 
@@ -99,18 +95,14 @@ def _kept_sums(values, power, spans):
     return (x, y), (x_low, y_low), low, high
 
 
-def measure(mant_r, mant_i, cp_spans, cp_signs, woff):
-    """CPE and phase slope of one probe pass: dict with cpe, slope (None when invalid)."""
+def measure(mant_r, mant_i, cp_spans, cp_signs):
+    """CPE and phase slope of one probe pass: dict with cpe and slope, None when invalid."""
     spans = [int(s) for s in cp_spans][:STORE_SLOTS]
     if not spans:
-        return {"cpe": None, "slope": None, "beats": []}
-    bins = np.array([(s + 2296) % 4096 for s in spans], dtype=np.int64)
-    raw_i = np.asarray(mant_r, dtype=np.int64)[bins]
-    raw_q = np.asarray(mant_i, dtype=np.int64)[bins]
-    phase = (-16 * ((int(woff) * bins) % 4096)) % (1 << 16)
-    rot_i, rot_q = bt_est.rotate(raw_i, raw_q, phase)
+        return {"cpe": None, "slope": None}
     signs = [int(s) for s in cp_signs][:STORE_SLOTS]
-    beats = list(zip(rot_i.tolist(), rot_q.tolist(), signs))
+    beats = [(int(mant_r[(s + 2296) % 4096]), int(mant_i[(s + 2296) % 4096]), sign)
+             for s, sign in zip(spans, signs)]
     values = [((-i, -q) if sign else (i, q)) for i, q, sign in beats]
     power = [i * i + q * q for i, q, _ in beats]
     (x, y), (x_low, y_low), low, high = _kept_sums(values, power, spans)
@@ -118,10 +110,8 @@ def measure(mant_r, mant_i, cp_spans, cp_signs, woff):
     if low and high:
         phi_low = atan_turns(x_low, y_low)
         phi_high = atan_turns(x - x_low, y - y_low)
-        slope = (phi_high - phi_low) % (1 << PHASE_BITS)
-        if slope >= 1 << (PHASE_BITS - 1):
-            slope -= 1 << PHASE_BITS
-    return {"cpe": atan_turns(x, y), "slope": slope, "beats": beats}
+        slope = _signed(phi_high - phi_low, PHASE_BITS)
+    return {"cpe": atan_turns(x, y), "slope": slope}
 
 
 # -----------------------------------------------------------------------------
@@ -163,7 +153,7 @@ class Loops:
         self.integral_c = 0
         self.step_corr = 0
         self.reference = None            # (seq, cpe) of the last update
-        self.slope_ref = None
+        self.slope_ref = None            # (slope, woff) of the last valid slope
         self.need_reference = True
         self.theta = 0
         self.tau = 0
@@ -195,16 +185,18 @@ class Loops:
         if run[1] >= FLAG_COUNT:
             setattr(self, name + "_lock", False)
 
-    def update(self, seq, cpe, slope, ng):
+    def update(self, seq, cpe, slope, woff, ng):
         """One loop update; returns +1, -1 or 0 for the slip it requests."""
         cfg = self.cfg
         if self.need_reference:
             self.need_reference = False
             self.reference = (seq, cpe)
-            self.slope_ref = slope
             self.theta = 0
-            self.tau = 0
             self.slips = 0
+            self.slope_ref = None
+            if slope is not None:
+                self.tau = -slope
+                self.slope_ref = (slope, woff)
             self.last = {"reference": True}
             return 0
 
@@ -213,9 +205,9 @@ class Loops:
         m = (seq - prev_seq) % (1 << 16)
         d = _signed(cpe - prev_cpe - m * expected_step(cfg["window_start"], ng), 16)
         self.theta = _sat(self.theta + d, 20)
-        f = self.theta << 12
-        self.integral_f = _sat(self.integral_f + (f >> cfg.get("cl_ki_shift", 10)), 40)
-        self.word_loop = _sat(self.integral_f + (f >> cfg.get("cl_kp_shift", 4)), 40) >> 16
+        self.integral_f = _sat(self.integral_f + ((self.theta << 16) >> cfg["cl_ki_shift"]), 40)
+        self.word_loop = _sat(self.integral_f + ((self.theta << 13) >> cfg["cl_kp_shift"]),
+                              40) >> 16
         self.reference = (seq, cpe)
 
         # clock loop and slips
@@ -223,10 +215,12 @@ class Loops:
         rho = None
         e = None
         if slope is not None and self.slope_ref is None:
-            self.slope_ref = slope
+            self.tau = -slope
+            self.slope_ref = (slope, woff)
         elif slope is not None:
-            rho = -_signed(slope - self.slope_ref, 16)
-            self.slope_ref = slope
+            prev_slope, prev_woff = self.slope_ref
+            rho = _signed(prev_slope - slope + SAMPLE_SLOPE * (woff - prev_woff), 16)
+            self.slope_ref = (slope, woff)
             self.tau = _sat(self.tau + rho, 24)
             e = self.tau - SAMPLE_SLOPE * self.slips
             if e > SLIP_LIMIT:
@@ -235,14 +229,14 @@ class Loops:
                 slip = -1
             self.slips += slip
             e -= slip * SAMPLE_SLOPE
-            self.integral_c = _sat(self.integral_c + ((rho << 12) >> cfg.get("sl_ki_shift", 12)),
-                                   28)
-            self.step_corr = _sat(self.integral_c + ((e << 5) >> cfg.get("sl_kp_shift", 6)), 28)
+            self.integral_c = _sat(self.integral_c + (((rho << 12) + (e << 9)) >>
+                                                      cfg["sl_ki_shift"]), 28)
+            self.step_corr = _sat(self.integral_c + ((e << 4) >> cfg["sl_kp_shift"]), 28)
 
         # lock flags
-        self._flag("carrier", abs(self.theta) <= cfg.get("lock_threshold", 0x400))
+        self._flag("carrier", abs(self.theta) <= cfg["lock_threshold"])
         self._flag("clock", rho is not None and abs(e) <= CLOCK_ERROR_BOUND and
                    abs(rho) <= CLOCK_RATE_BOUND)
-        self.last = {"theta": self.theta, "e": e, "rho": rho, "slip": slip,
+        self.last = {"theta": self.theta, "tau": self.tau, "e": e, "rho": rho, "slip": slip,
                      "carrier_lock": self.carrier_lock, "clock_lock": self.clock_lock}
         return slip

@@ -15,7 +15,7 @@ from . import c2
 
 STATES = ("IDLE", "AGC", "TIMING", "CFO", "FRAME", "PULLIN", "FILL", "LOCKED")
 CLOSED = ("PULLIN", "FILL", "LOCKED")
-NCO_LEAD = 8
+NCO_LEAD = 16
 AGC_BLOCK = 1024
 
 # Framing may start from the sample after the last one of the acquiring window
@@ -76,7 +76,7 @@ class LockDetector:
 # One run of units 2, 3, 6 and 7 from a reset or restart
 # -----------------------------------------------------------------------------
 class Run:
-    def __init__(self, chain, index, start, first_seq):
+    def __init__(self, chain, index, start):
         cfg = chain.cfg
         self.chain = chain
         self.cfg = cfg
@@ -87,7 +87,6 @@ class Run:
         self.ts = bt_ts.TimeSync(cfg["guard_auto"], cfg["gi128"], cfg["guard_threshold"])
         self.period = c2.FFT_N + c2.guard_len(cfg["gi128"])
         self.next_tick = self.period
-        self.first_seq = first_seq
         self.framer = None
         self.ng = None
         self.frac = 0
@@ -185,11 +184,11 @@ class Run:
     def on_guard(self, result):
         status = result["status"]
         self.ng = 32 if status["gi128"] else 64
+        self.frac = status["frac_cfo"]
         self.log("GUARD", result["end"], ratio=result["R"], timing=status["timing"],
                  frac_cfo=status["frac_cfo"], gi128=status["gi128"])
         first = bt_ts.first_guard(result["end"] + FRAME_START_GAP, status["timing"], self.ng)
         self.framer = bt_ts.Framer(self.ng, first + self.ng)
-        self.framer.next_seq = self.first_seq
 
     # -------------------------------------------------------------------------
     # Sequencer at an action point
@@ -212,7 +211,7 @@ class Run:
             return self.expire(n, cfg["timeout_timing"], seq)
         if not boundary:
             return None
-        k = (seq - self.first_seq) & 0xFFFF
+        k = seq
         if state == "CFO":
             if self.search.valid:
                 self.release_from = seq
@@ -269,11 +268,12 @@ class Run:
         previous = self.last_placed
         self.last_placed = place
 
-        # the first framed report of the run posts the fractional offset
-        if seq == self.first_seq:
-            self.frac = self.ts.status["frac_cfo"]
+        # the fractional offset enters the word at the first boundary, the step stays
+        if previous is None:
             self.loops.frac = self.frac
-            self.post = ((seq + 1) & 0xFFFF, self.loops.word(), self.loops.step_corr)
+            word = self.loops.word()
+            self.fe.set_word((self.fe.next_pos >> bt_fe.STEP_FRAC) + NCO_LEAD, word)
+            self.in_use = (word, self.in_use[1])
 
         if previous is not None:
             self.decide(self.locate(previous))
@@ -307,7 +307,7 @@ class Run:
         mant_r, mant_i, exponent, _ = bt_fft.transform(sym_i, sym_q)
         pre, _, _ = bt_acq.preamble_vote(mant_r, mant_i, chain.cps, cfg["preamble_threshold"])
         comb = None if pre else bt_acq.comb_check(mant_r, mant_i, cfg, gi128)[0]
-        pilots = bt_loop.measure(mant_r, mant_i, chain.cps, chain.cp_signs, place["woff"])
+        pilots = bt_loop.measure(mant_r, mant_i, chain.cps, chain.cp_signs)
 
         # integer offset search
         m_star, confirmed = self.search.symbol(seq, mant_r, mant_i, chain.cps,
@@ -336,24 +336,19 @@ class Run:
             if not pre:
                 self.judge(record, place, gi128)
 
-        # loops
+        # loops, and the post of every decision for b_(s+2)
         if dropped_by_restart:
+            return
+        if self.last_placed is None or self.last_placed["seq"] != ((seq + 1) & 0xFFFF):
             return
         if self.state not in CLOSED:
             self.loops.open()
         elif not pre and cpe is not None:
-            slip = self.loops.update(seq, cpe, pilots["slope"], c2.guard_len(gi128))
+            slip = self.loops.update(seq, cpe, pilots["slope"], place["woff"],
+                                     c2.guard_len(gi128))
             if slip:
                 self.framer.request_slip(slip > 0)
             record["loop"] = dict(self.loops.last)
-            self.post_for(seq)
-            return
-        if confirmed:
-            self.post_for(seq)
-
-    def post_for(self, seq):
-        if self.last_placed is None or self.last_placed["seq"] != ((seq + 1) & 0xFFFF):
-            return
         self.post = ((seq + 2) & 0xFFFF, self.loops.word(), self.loops.step_corr)
 
     def judge(self, record, place, gi128):
@@ -398,7 +393,7 @@ class Chain:
         self.runs = []
 
     def go(self, n_symbols=None):
-        run = self.new_run(0, 0, "IDLE")
+        run = self.new_run(0, "IDLE")
         while n_symbols is None or len(self.released) < n_symbols:
             outcome = run.step()
             if outcome is None:
@@ -416,24 +411,20 @@ class Chain:
 
             # a symbol framed whole before the action point reaches its pass after it
             waiting = None
-            first_seq = run.first_seq
             if run.framer is not None:
-                first_seq = run.framer.next_seq
-                if seq is not None:
-                    first_seq = (seq + 1) & 0xFFFF
                 last = run.last_placed
                 if last is not None and not last.get("decided") and \
                         last["useful"] + c2.FFT_N <= n:
                     waiting = run.locate(dict(last, samples=run.samples(last)))
             previous = run.state
-            run = self.new_run(start, first_seq, previous)
+            run = self.new_run(start, previous)
             run.log("RESTART", 0, reason=reason)
             if waiting is not None:
                 run.decide(waiting, dropped_by_restart=True)
         return self
 
-    def new_run(self, start, first_seq, previous):
-        run = Run(self, len(self.runs), start, first_seq)
+    def new_run(self, start, previous):
+        run = Run(self, len(self.runs), start)
         self.runs.append(run)
         run.log("STATE", 0, previous=previous)
         return run

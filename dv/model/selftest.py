@@ -532,8 +532,8 @@ def truth_offset(st, record, ppm, skipped=()):
 
 def check_bt_auto():
     cfo = 3.3
-    ppm = 5.0
-    st, regs, chain = auto_case({"cfo": cfo, "ppm": ppm}, "D" * 12 + "P" + "D" * 13)
+    ppm = 20.0
+    st, regs, chain = auto_case({"cfo": cfo, "ppm": ppm}, "D" * 12 + "P" + "D" * 21)
     walk = [e["state"] for e in chain.events if e["event"] == "STATE"]
     others = [(e["event"], e.get("int_cfo")) for e in chain.events
               if e["event"] not in ("STATE", "GUARD")]
@@ -552,8 +552,9 @@ def check_bt_auto():
         kinds.append(sym["preamble"] == tsym["preamble"] and
                      (sym["preamble"] or sym["desc"]["lidx"] % 4 == tsym["lmod"]))
     bt_chain.back_end(chain.released, chain.cfg)
+    settled = chain.released[-1]["seq"] - 8
     for sym in chain.released:
-        if sym["preamble"]:
+        if sym["preamble"] or sym["seq"] < settled:
             continue
         j, _ = truth_offset(st, sym, ppm)
         tsym = st["symbols"][j]
@@ -563,19 +564,21 @@ def check_bt_auto():
         err += np.sum(np.abs((sym["i"][data] + 1j * sym["q"][data]) / 2048.0 - cells) ** 2)
         ref += np.sum(np.abs(cells) ** 2)
     mer = 10 * np.log10(ref / err)
-    print("FIGURE model_bt_auto_mer_db %.2f" % mer)
-    check("bt_auto_symbols", all(kinds) and len(kinds) >= 15 and worst < 1.0 and mer > 40.0,
-          "%d released, l mod 4 and preamble flags %s, window within %.2f samples, MER %.2f dB"
-          % (len(kinds), "right" if all(kinds) else "wrong", worst, mer))
+    print("FIGURE model_bt_auto_settled_mer_db %.2f" % mer)
+    check("bt_auto_symbols", all(kinds) and len(kinds) >= 25 and worst < 1.0 and mer > 45.0,
+          "%d released, l mod 4 and preamble flags %s, window within %.2f samples, MER of the"
+          " last eight %.2f dB" % (len(kinds), "right" if all(kinds) else "wrong", worst, mer))
 
-    # loops settle on the applied offsets
+    # loops settle on the applied offsets, the step within 0.5 ppm
     word, corr = chain.runs[-1].in_use
     word = word - (1 << 24) if word >= 1 << 23 else word
     expect_word = cfo * bt_loop.NCO_PER_CARRIER[False]
     expect_corr = ppm * 1e-6 * bt_fe.NOMINAL_STEP[False]
-    check("bt_auto_loops_settle", abs(word - expect_word) <= 2 and abs(corr - expect_corr) <= 54,
-          "word %d for %.1f, step correction %d for %.1f" % (word, expect_word, corr,
-                                                             expect_corr))
+    final = truth_offset(st, chain.released[-1], ppm)[1]
+    check("bt_auto_loops_settle", abs(word - expect_word) <= 2 and
+          abs(corr - expect_corr) <= 268 and abs(final) < 0.05,
+          "word %d for %.1f, step correction %d for %.1f, last window %+.3f samples" % (
+              word, expect_word, corr, expect_corr, final))
 
     # a symbol lost to an FFT overrun leaves a gap, and the next one flushes with its own l
     lost = chain.released[-4]["seq"]
@@ -598,7 +601,7 @@ def check_bt_auto():
     cfo_entry = [e["n"] for e in chain.events if e["state"] == "CFO"][:1]
     j = None
     if timeout and cfo_entry:
-        j = 2 * timeout[0]["n"] + 8
+        j = 2 * timeout[0]["n"] + bt_seq.NCO_LEAD
     check("bt_auto_cfo_timeout", events[:6] == [
         ("STATE", 0, None), ("STATE", 0, None), ("STATE", 0, 0), ("TIMEOUT", 0, 8),
         ("STATE", 1, None), ("RESTART", 1, None)] and timeout[0]["n"] == cfo_entry[0] + 8 * 4160
