@@ -508,6 +508,22 @@ def check_bt_int_search():
               steps, search.int_cfo))
 
 
+def check_bt_lock_detector():
+    detector = bt_seq.LockDetector(3, 4)
+    flags = []
+    for verdict in (True, None, True, False, True, True, True, None, False, False, False, None,
+                    True, False, False, True, False, False, False, False):
+        detector.judge(verdict)
+        flags.append(int(detector.locked))
+    expect = [0, 0, 0, 0, 0, 0, 1, 1, 1, 1, 1, 1, 1, 1, 1, 1, 1, 1, 1, 0]
+    zero = bt_seq.LockDetector(0, 0)
+    zero.judge(True)
+    locked_at_once = zero.locked
+    zero.judge(False)
+    check("bt_seq_lock_detector", flags == expect and locked_at_once and not zero.locked,
+          "flags %s" % "".join(map(str, flags)))
+
+
 def auto_case(chan, kinds, seed=41, lead_in=1234.0):
     ws = c2.KL1 + 77
     cfg = {"bw6": False, "gi128": False, "window_start": ws, "kmin": ws, "kmax": ws + c2.KL1 - 1,
@@ -686,6 +702,7 @@ def main():
     check_bt_stream()
     check_bt_framer()
     check_bt_int_search()
+    check_bt_lock_detector()
     check_bt_auto()
     check_receiver()
     print("selftest %.1f s" % (time.time() - start))
