@@ -149,7 +149,7 @@ class Run:
     # Main step: advance to the next window end, period tick or boundary
     # -------------------------------------------------------------------------
     def step(self):
-        """Returns None, ("end",) or ("restart", absolute input sample, reason)."""
+        """None, ("end",) or ("restart", input sample J, reason, action sample, seq)."""
         targets = [self.ts.next_end()[0] + 1, self.next_tick]
         if self.framer is not None:
             targets.append(self.framer.next_boundary())
@@ -274,8 +274,7 @@ class Run:
             word = self.loops.word()
             self.fe.set_word((self.fe.next_pos >> bt_fe.STEP_FRAC) + NCO_LEAD, word)
             self.in_use = (word, self.in_use[1])
-
-        if previous is not None:
+        else:
             self.decide(self.locate(previous))
 
     def decide(self, place, dropped_by_restart=False):
@@ -439,13 +438,16 @@ def run(in_i, in_q, cfg, n_symbols=None, equalize=True, events=None, drop_seqs=(
     descriptor), exponent, mant, comb, cpe, slope, woff, run (index of the run
     that framed it), boundary and useful (elementary indices within that run),
     input_start (absolute input sample at the start of its useful part) and
-    input_position (the same with the Farrow fraction), and after the back end
-    cls, est, i, q and weight. beats are the formatter beats of the released
-    symbols and clips the AGC clip count of every run.
+    input_position (the same with the Farrow fraction), state (sequencer state
+    at its decision), int_vote (integer search result), ratio, phase_error and
+    locks (lock detector inputs and flags after it), loop (loop state after its
+    update, when it made one), and after the back end cls, est, i, q and weight.
+    beats are the formatter beats of the released symbols and clips the AGC
+    clip count of every run.
 
-    drop_seqs names sequence numbers that an FFT overrun loses: such a symbol is
-    framed but never reaches the probe pass, so it is neither released nor
-    dropped by the acquisition unit and leaves a gap in seq.
+    drop_seqs names sequence numbers (in every run) that an FFT overrun loses:
+    such a symbol is framed but never reaches the probe pass, so it is neither
+    released nor dropped by the acquisition unit and leaves a gap in seq.
 
     When events is a list, the event log is appended to it in order. Each entry
     is a dict with event (STATE, GUARD, INT_CFO, SLIP, TIMEOUT, LOCK, LOCK_LOST or
