@@ -524,9 +524,9 @@ def check_bt_lock_detector():
           "flags %s" % "".join(map(str, flags)))
 
 
-def auto_case(chan, kinds, seed=41, lead_in=1234.0):
+def auto_case(chan, kinds, seed=41, lead_in=1234.0, bw6=False, gi128=False):
     ws = c2.KL1 + 77
-    cfg = {"bw6": False, "gi128": False, "window_start": ws, "kmin": ws, "kmax": ws + c2.KL1 - 1,
+    cfg = {"bw6": bw6, "gi128": gi128, "window_start": ws, "kmin": ws, "kmax": ws + c2.KL1 - 1,
            "notches": [], "rc_enable": False, "qam": 4096, "man_lmod": 2}
     st = stimulus.make(cfg, kinds, chan=chan, seed=seed, lead_in=lead_in)
     regs = dict(cfg, manual=0, guard_auto=1, guard_threshold=0x8000, preamble_threshold=0x300,
@@ -537,9 +537,9 @@ def auto_case(chan, kinds, seed=41, lead_in=1234.0):
     return st, regs, bt_seq.Chain(st["i"], st["q"], regs).go()
 
 
-def truth_offset(st, record, ppm, skipped=()):
+def truth_offset(st, record, ppm, skipped=(), bw6=False):
     """Window start against the nearest transmitted useful start: (symbol, elementary samples)."""
-    per_input = 2.0 * (1.0 + ppm * 1e-6)
+    per_input = tx.input_per_elementary(bw6) * (1.0 + ppm * 1e-6)
     elementary = record["input_position"] / per_input
     elementary += sum(count for at, count in skipped if record["input_position"] >= at) / per_input
     j = int(round((elementary - st["lead_in"] - st["ng"]) / st["ts"]))
@@ -623,6 +623,23 @@ def check_bt_auto():
         ("STATE", 1, None), ("RESTART", 1, None)] and timeout[0]["n"] == cfo_entry[0] + 8 * 4160
         and restart[0]["input"] == j and chain.runs[1].start == j and not chain.released,
         "%s, restart at input %s" % (events[:6], j))
+
+    # 6 MHz at GI 1/128, an offset below the window
+    cfo = -12.3
+    st, regs, chain = auto_case({"cfo": cfo}, "D" * 8 + "P" + "D" * 12, seed=45, bw6=True,
+                                gi128=True)
+    walk = [e["state"] for e in chain.events if e["event"] == "STATE"]
+    found = [e.get("int_cfo") for e in chain.events if e["event"] == "INT_CFO"]
+    word = chain.runs[-1].in_use[0]
+    word = word - (1 << 24) if word >= 1 << 23 else word
+    right = [sym["preamble"] == st["symbols"][j]["preamble"] and
+             (sym["preamble"] or sym["desc"]["lidx"] % 4 == st["symbols"][j]["lmod"])
+             for sym, j in ((sym, truth_offset(st, sym, 0.0, bw6=True)[0])
+                            for sym in chain.released)]
+    check("bt_auto_6mhz_gi128", walk == list(bt_seq.STATES[1:]) and found == [12] and
+          abs(word - cfo * 1536) <= 2 and all(right) and len(right) >= 10,
+          "%s, integer offset %s, word %d for %.1f, %d released" % (
+              walk[-1], found, word, cfo * 1536, len(right)))
 
     # two skipped input samples move the signal one sample early, and the window follows
     at = int(2 * (1234 + 16 * 4160 + 1000))
