@@ -84,7 +84,7 @@ class Descriptors:
             self.mismatch = None
         else:
             lidx = self.next_l
-            if not self.manual and self.remeasure and gap > 1:
+            if not self.manual and gap > 1:
                 lidx = (lidx + gap - 1) % LIDX_MOD
             step = None if comb is None else (comb - lidx) % c2.DY
             if not self.manual and self.remeasure and step is not None:
@@ -136,15 +136,19 @@ def int_votes(mant_r, mant_i, cp_spans, threshold):
 
 
 def int_decide(votes):
-    """m* or None."""
+    """Decided hypothesis or None."""
     top = int(votes.max()) if len(votes) else 0
     m_star = int(np.argmax(votes)) - INT_RANGE
     far = [int(v) for m, v in zip(range(-INT_RANGE, INT_RANGE + 1), votes.tolist())
            if abs(m - m_star) >= 2]
     second = max(far) if far else 0
-    if top >= INT_MIN_VOTES and top > 2 * second:
-        return m_star
-    return None
+    if top < INT_MIN_VOTES or top <= 2 * second:
+        return None
+
+    # the lower of two neighbours that share a pilot at half a carrier
+    if m_star > -INT_RANGE and 2 * int(votes[m_star - 1 + INT_RANGE]) >= top:
+        return m_star - 1
+    return m_star
 
 
 class IntSearch:

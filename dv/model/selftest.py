@@ -497,6 +497,19 @@ def check_bt_int_search():
     check("bt_acq_int_undecided", outside == [None, None] and noise is None,
           "offset 51 %s, data only %s" % (outside, noise))
 
+    # vote counts at half a carrier: the lower neighbour is taken when it holds half the top
+    def votes(**counts):
+        v = np.full(2 * bt_acq.INT_RANGE + 1, 4, dtype=np.int64)
+        for name, count in counts.items():
+            v[int(name[1:]) * (-1 if name[0] == "m" else 1) + bt_acq.INT_RANGE] = count
+        return v
+
+    picks = [bt_acq.int_decide(votes(p20=25, p19=13)), bt_acq.int_decide(votes(p20=25, p19=12)),
+             bt_acq.int_decide(votes(p10=20, p11=20)), bt_acq.int_decide(votes(m50=25, m49=20)),
+             bt_acq.int_decide(votes(m49=25, m50=20)), bt_acq.int_decide(votes(p5=25, p8=13))]
+    check("bt_acq_int_lower_neighbour", picks == [19, 20, 10, -50, -50, None],
+          "decided %s" % picks)
+
     # two decisions in a row confirm, a gap or a change does not
     search = bt_acq.IntSearch()
     steps = []
