@@ -277,13 +277,13 @@ class Run:
         else:
             self.decide(self.locate(previous))
 
-    def decide(self, place, dropped_by_restart=False):
+    def decide(self, place):
         """Decision of one framed symbol, unless an FFT overrun lost it."""
         if place["seq"] in self.chain.drop_seqs:
             place["decided"] = True
             self.chain.lost.append(place["seq"])
             return
-        self.probe_pass(place, dropped_by_restart)
+        self.probe_pass(place)
 
     def locate(self, place):
         pos = int(self.fe.pos[place["useful"]])
@@ -295,14 +295,14 @@ class Run:
         u = place["useful"]
         return self.fe.o_i[u:u + c2.FFT_N], self.fe.o_q[u:u + c2.FFT_N]
 
-    def probe_pass(self, place, dropped_by_restart):
+    def probe_pass(self, place):
         """Probe pass, release decision, loop update and lock report of one symbol."""
         cfg = self.cfg
         chain = self.chain
         seq = place["seq"]
         place["decided"] = True
         gi128 = place["ng"] == 32
-        sym_i, sym_q = place["samples"] if "samples" in place else self.samples(place)
+        sym_i, sym_q = self.samples(place)
         mant_r, mant_i, exponent, _ = bt_fft.transform(sym_i, sym_q)
         pre, _, _ = bt_acq.preamble_vote(mant_r, mant_i, chain.cps, cfg["preamble_threshold"])
         comb = None if pre else bt_acq.comb_check(mant_r, mant_i, cfg, gi128)[0]
@@ -316,7 +316,7 @@ class Run:
             self.log("INT_CFO", self.fe.produced, seq, int_cfo=self.search.int_cfo)
 
         # release or drop
-        released = (not dropped_by_restart and self.release_from is not None and
+        released = (self.release_from is not None and
                     _later_or_same(seq, self.release_from))
         cpe = pilots["cpe"]
         desc = self.acq.release(seq, pre, cfg["rc_enable"], gi128, exponent,
@@ -336,8 +336,6 @@ class Run:
                 self.judge(record, place, gi128)
 
         # loops, and the post of every decision for b_(s+2)
-        if dropped_by_restart:
-            return
         if self.last_placed is None or self.last_placed["seq"] != ((seq + 1) & 0xFFFF):
             return
         if self.state not in CLOSED:
@@ -404,22 +402,20 @@ class Chain:
                     run.decide(run.locate(last))
                 self.clips += run.fe.clips
                 break
-            _, start, reason, n, seq = outcome
+            _, start, reason, n, _ = outcome
             run.fe.produce(n + 1)
             self.clips += run.fe.clips
 
-            # a symbol framed whole before the action point reaches its pass after it
-            waiting = None
-            if run.framer is not None:
-                last = run.last_placed
-                if last is not None and not last.get("decided") and \
-                        last["useful"] + c2.FFT_N <= n:
-                    waiting = run.locate(dict(last, samples=run.samples(last)))
+            # a symbol framed whole before the action point is dropped and changes nothing
+            last = run.last_placed
+            if last is not None and not last.get("decided") and \
+                    last["useful"] + c2.FFT_N <= n:
+                last["decided"] = True
+                self.probed.append({"seq": last["seq"], "run": run.index, "released": False,
+                                    "old_run": True})
             previous = run.state
             run = self.new_run(start, previous)
             run.log("RESTART", 0, reason=reason)
-            if waiting is not None:
-                run.decide(waiting, dropped_by_restart=True)
         return self
 
     def new_run(self, start, previous):
