@@ -1,5 +1,5 @@
 # =============================================================================
-# bt_loop.py : bit-true common phase error of the tracking loop
+# bt_loop.py : bit-true tracking loop
 # =============================================================================
 
 import math
@@ -69,3 +69,174 @@ def pass_beats(mant_r, mant_i, cp_spans, cp_signs):
         b = (int(span) + 2296) % 4096
         beats.append((int(mant_r[b]), int(mant_i[b]), int(sign)))
     return beats
+
+
+# -----------------------------------------------------------------------------
+# Pass measurement: CPE and phase slope
+# -----------------------------------------------------------------------------
+HALF_SPAN = 1800
+
+
+def _kept_sums(values, power, spans):
+    n = len(values)
+    total = sum(power)
+    x = y = x_low = y_low = 0
+    low = high = 0
+    for (v_i, v_q), p, span in zip(values, power, spans):
+        if (n + 3) * p <= KEEP_FACTOR * total:
+            x += v_i
+            y += v_q
+            if span < HALF_SPAN:
+                x_low += v_i
+                y_low += v_q
+                low += 1
+            else:
+                high += 1
+    return (x, y), (x_low, y_low), low, high
+
+
+def measure(mant_r, mant_i, cp_spans, cp_signs):
+    """CPE and phase slope of one probe pass: dict with cpe and slope, None when invalid."""
+    spans = [int(s) for s in cp_spans][:STORE_SLOTS]
+    if not spans:
+        return {"cpe": None, "slope": None}
+    signs = [int(s) for s in cp_signs][:STORE_SLOTS]
+    beats = [(int(mant_r[(s + 2296) % 4096]), int(mant_i[(s + 2296) % 4096]), sign)
+             for s, sign in zip(spans, signs)]
+    values = [((-i, -q) if sign else (i, q)) for i, q, sign in beats]
+    power = [i * i + q * q for i, q, _ in beats]
+    (x, y), (x_low, y_low), low, high = _kept_sums(values, power, spans)
+    slope = None
+    if low and high:
+        phi_low = atan_turns(x_low, y_low)
+        phi_high = atan_turns(x - x_low, y - y_low)
+        slope = _signed(phi_high - phi_low, PHASE_BITS)
+    return {"cpe": atan_turns(x, y), "slope": slope}
+
+
+# -----------------------------------------------------------------------------
+# Carrier and clock loops
+# -----------------------------------------------------------------------------
+NCO_PER_CARRIER = {False: 2048, True: 1536}
+SAMPLE_SLOPE = 27264             # slope of one sample of delay over a full window
+SLIP_LIMIT = 20448
+CLOCK_ERROR_BOUND = 6816
+CLOCK_RATE_BOUND = 852
+FLAG_COUNT = 4
+
+
+def _signed(x, bits):
+    x %= 1 << bits
+    return x - (1 << bits) if x >= 1 << (bits - 1) else x
+
+
+def _sat(x, bits):
+    lo = -(1 << (bits - 1))
+    hi = (1 << (bits - 1)) - 1
+    return lo if x < lo else hi if x > hi else x
+
+
+def expected_step(window_start, ng):
+    return (-16 * (window_start + 1704) * ng) % (1 << 16)
+
+
+class Loops:
+    """Carrier and clock loop state of one run, updated once per data symbol."""
+
+    def __init__(self, cfg):
+        self.cfg = cfg
+        self.bw6 = bool(cfg["bw6"])
+        self.frac = 0
+        self.int_cfo = 0
+        self.integral_f = 0
+        self.word_loop = 0
+        self.integral_c = 0
+        self.step_corr = 0
+        self.reference = None            # (seq, cpe) of the last update
+        self.slope_ref = None            # (slope, woff) of the last valid slope
+        self.need_reference = True
+        self.theta = 0
+        self.tau = 0
+        self.slips = 0
+        self.carrier_lock = False
+        self.clock_lock = False
+        self.runs = {"carrier": [0, 0], "clock": [0, 0]}
+        self.last = {}
+
+    def word(self):
+        k = NCO_PER_CARRIER[self.bw6]
+        w_frac = -((_signed(self.frac, 16) * k + (1 << 15)) >> 16)
+        w_int = -self.int_cfo * k
+        return (w_frac + w_int + self.word_loop) % (1 << 24)
+
+    def open(self):
+        self.need_reference = True
+
+    def _flag(self, name, inside):
+        run = self.runs[name]
+        if inside:
+            run[0] += 1
+            run[1] = 0
+        else:
+            run[1] += 1
+            run[0] = 0
+        if run[0] >= FLAG_COUNT:
+            setattr(self, name + "_lock", True)
+        if run[1] >= FLAG_COUNT:
+            setattr(self, name + "_lock", False)
+
+    def update(self, seq, cpe, slope, woff, ng):
+        """One loop update; returns +1, -1 or 0 for the slip it requests."""
+        cfg = self.cfg
+        if self.need_reference:
+            self.need_reference = False
+            self.reference = (seq, cpe)
+            self.theta = 0
+            self.slips = 0
+            self.slope_ref = None
+            if slope is not None:
+                self.tau = -slope
+                self.slope_ref = (slope, woff)
+            self.last = {"reference": True}
+            return 0
+
+        # carrier loop
+        prev_seq, prev_cpe = self.reference
+        m = (seq - prev_seq) % (1 << 16)
+        d = _signed(cpe - prev_cpe - m * expected_step(cfg["window_start"], ng), 16)
+        self.theta = _sat(self.theta + d, 20)
+        self.integral_f = _sat(self.integral_f + ((self.theta << 16) >> cfg["cl_ki_shift"]), 40)
+        self.word_loop = _sat(self.integral_f + ((self.theta << 13) >> cfg["cl_kp_shift"]),
+                              40) >> 16
+        self.reference = (seq, cpe)
+
+        # clock loop and slips
+        slip = 0
+        rho = None
+        e = None
+        if slope is not None and self.slope_ref is None:
+            self.tau = -slope
+            self.slope_ref = (slope, woff)
+        elif slope is not None:
+            prev_slope, prev_woff = self.slope_ref
+            rho = _signed(prev_slope - slope + SAMPLE_SLOPE * (woff - prev_woff), 16)
+            self.slope_ref = (slope, woff)
+            self.tau = _sat(self.tau + rho, 24)
+            e = self.tau - SAMPLE_SLOPE * self.slips
+            if e > SLIP_LIMIT:
+                slip = 1
+            elif e < -SLIP_LIMIT:
+                slip = -1
+            self.slips += slip
+            e -= slip * SAMPLE_SLOPE
+            self.integral_c = _sat(self.integral_c + (((rho << 12) + (e << 9)) >>
+                                                      cfg["sl_ki_shift"]), 28)
+            self.step_corr = _sat(self.integral_c + ((e << 4) >> cfg["sl_kp_shift"]), 28)
+
+        # lock flags
+        self._flag("carrier", abs(self.theta) <= cfg["lock_threshold"])
+        self._flag("clock", rho is not None and abs(e) <= CLOCK_ERROR_BOUND and
+                   abs(rho) <= CLOCK_RATE_BOUND)
+        self.last = {"theta": self.theta, "tau": self.tau, "e": e, "rho": rho, "slip": slip,
+                     "carrier_lock": self.carrier_lock, "clock_lock": self.clock_lock}
+        return slip

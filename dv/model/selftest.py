@@ -19,6 +19,7 @@ from model import bt_fe         # noqa: E402
 from model import bt_fft        # noqa: E402
 from model import bt_loop       # noqa: E402
 from model import bt_pilot      # noqa: E402
+from model import bt_seq        # noqa: E402
 from model import bt_ts         # noqa: E402
 from model import c2            # noqa: E402
 from model import channel       # noqa: E402
@@ -285,14 +286,25 @@ def check_bt_comb():
     check("bt_acq_comb_manual", lidx == [2, 3, 4, 5] and flush == [True, False, False, False],
           "lidx %s, flush %s" % (lidx, flush))
 
-    # automatic mode remembers one mismatch and corrects l on the second
+    # automatic mode takes the first decided comb, then needs two mismatches in a row
     descs = bt_acq.Descriptors(False, 0)
     out = [descs.release(seq, False, False, False, 12, comb=comb)
-           for seq, comb in enumerate([2, 3, 0, 1])]
+           for seq, comb in enumerate([None, 2, 3, 1, 2, 3])]
     lidx = [d["lidx"] for d in out]
     flush = [d["flush"] for d in out]
-    check("bt_acq_comb_correction", lidx == [0, 3, 4, 5] and flush == [True, True, False, False],
-          "lidx %s, flush %s" % (lidx, flush))
+    check("bt_acq_comb_correction", lidx == [0, 2, 3, 4, 6, 7] and
+          flush == [True, True, False, False, True, False], "lidx %s, flush %s" % (lidx, flush))
+
+    # a drop or a gap sets the remeasure flag, and l counts over the gap
+    descs = bt_acq.Descriptors(False, 0)
+    plan = [(0, 0, False), (1, 1, True), (2, 3, False), (5, 2, False), (6, None, False),
+            (7, 0, False)]
+    out = [descs.release(seq, False, False, False, 12, comb=comb, drop=drop)
+           for seq, comb, drop in plan]
+    lidx = [d["lidx"] for d in out]
+    flush = [d["flush"] for d in out]
+    check("bt_acq_remeasure", lidx == [0, 1, 3, 6, 7, 8] and
+          flush == [True, False, True, True, False, False], "lidx %s, flush %s" % (lidx, flush))
 
     # a tone on one grid carrier moves one vote only
     mant_r, mant_i = (np.zeros(c2.FFT_N, dtype=np.int64) for _ in range(2))
@@ -353,6 +365,316 @@ def check_bt_ts():
                   status["timing"], truth, -frac / 65536.0))
 
 
+def check_bt_stream():
+    ws = 3 * c2.KL1 + 1000
+    cfg = {"bw6": False, "gi128": False, "window_start": ws, "kmin": ws, "kmax": ws + c2.KL1 - 1,
+           "notches": [], "rc_enable": False, "qam": 64, "man_lmod": 0}
+    st = stimulus.make(cfg, "DDD", seed=18, chan={"cfo": 0.3, "snr_db": 30.0})
+    fe = {"dc_shift": 12, "iq_shift": 12, "agc_shift": 12, "agc_target": 2896}
+    rng = np.random.default_rng(19)
+
+    # constant word and step, random request sizes
+    o_i, o_q, clips = bt_fe.front_end(st["i"], st["q"], dict(fe, man_nco=-4321,
+                                                              man_step=(2 << 28) + 7000))
+    stream = bt_fe.Stream(st["i"], st["q"], fe, -4321, (2 << 28) + 7000)
+    n = 0
+    while not stream.ended:
+        n = stream.produce(n + int(rng.integers(1, 900)))
+    check("bt_fe_stream_constant", n == len(o_i) and np.array_equal(stream.o_i[:n], o_i) and
+          np.array_equal(stream.o_q[:n], o_q) and stream.clips == clips, "%d outputs" % n)
+
+    # word and step changes against a per-sample schedule
+    word_at = {0: 100, 3001: -2000, 3002: 7, 9000: 1 << 22}
+    step_at = {0: 2 << 28, 1200: (2 << 28) - 999, 1201: (2 << 28) + 12345, 4000: 1}
+    stream = bt_fe.Stream(st["i"], st["q"], fe, word_at[0], step_at[0])
+    for j, w in word_at.items():
+        if j:
+            stream.set_word(j, w)
+    for k, s in step_at.items():
+        if k:
+            stream.set_step(k, s)
+    n = 0
+    while not stream.ended:
+        n = stream.produce(n + int(rng.integers(1, 900)))
+    theta = []
+    phase = 0
+    word = 0
+    for j in range(len(stream.c_i)):
+        word = word_at.get(j, word)
+        theta.append(phase)
+        phase = (phase + word) % (1 << 24)
+    m_i, m_q = bt_fe.rotate(stream.c_i, stream.c_q, np.array(theta, dtype=np.int64))
+    pos = []
+    p = 0
+    step = 0
+    for k in range(n):
+        step = min(max(step_at.get(k, step), 1 << 28), (1 << 32) - 1)
+        pos.append(p)
+        p += step
+    y_i, y_q = bt_fe.interpolate(m_i, m_q, np.array(pos, dtype=np.int64), bt_fe.farrow_table())
+    o_i, o_q, _ = bt_fe.agc(y_i, y_q, fe)
+    check("bt_fe_stream_schedule", np.array_equal(stream.o_i[:n], o_i) and
+          np.array_equal(stream.o_q[:n], o_q) and (p >> 28) + 4 > len(m_i) - 1,
+          "%d outputs, last position %.3f" % (n, pos[-1] / 2.0 ** 28))
+    try:
+        stream.set_word(100, 0)
+        check("bt_fe_stream_late_change", False, "a word for a used sample was taken")
+    except RuntimeError:
+        check("bt_fe_stream_late_change", True)
+
+    # time synchronizer fed in pieces
+    ts = bt_ts.TimeSync(True, False, 39322)
+    n = 0
+    while n < len(o_i):
+        n = min(len(o_i), n + int(rng.integers(1, 5000)))
+        ts.advance(o_i, o_q, n)
+    ref = bt_ts.guard_status(o_i, o_q, True, False, 39322)
+    got = [(h["end"], h["ng"], h["status"]) for h in ts.history]
+    check("bt_ts_stream", got == ref, "%d window results" % len(got))
+
+
+def check_bt_framer():
+    rng = np.random.default_rng(23)
+    for ng in (64, 32):
+        ts = c2.FFT_N + ng
+        first = 137
+        framer = bt_ts.Framer(ng, first)
+        requests = {}
+        applied = 0
+        ok = True
+        for s in range(200):
+            place = framer.take()
+            if s in requests:
+                applied += requests[s]
+            expect = first + s * ts + applied
+            ok &= (place["seq"] == s and place["useful"] == expect and
+                   place["woff"] == applied and
+                   place["boundary"] == first + s * ts + (applied - requests.get(s, 0)) - ng)
+
+            # a newer request replaces a waiting one
+            if rng.random() < 0.3:
+                late = bool(rng.integers(0, 2))
+                framer.request_slip(not late)
+                framer.request_slip(late)
+                requests[s + 1] = 1 if late else -1
+        check("bt_ts_framer_slips_ng%d" % ng, ok, "%d slips, woff %d" % (len(requests), applied))
+    framer = bt_ts.Framer(64, 20)
+    check("bt_ts_framer_no_boundary", framer.take()["boundary"] is None and
+          framer.take()["boundary"] == 20 + 4160 - 64)
+
+
+# -----------------------------------------------------------------------------
+# Automatic mode
+# -----------------------------------------------------------------------------
+def check_bt_int_search():
+    rng = np.random.default_rng(29)
+    ws = c2.KL1 + 77
+    cfg = {"bw6": False, "gi128": False, "window_start": ws, "kmin": ws, "kmax": ws + c2.KL1 - 1,
+           "notches": [], "rc_enable": False}
+    cps, _ = bt_pilot.cp_list(cfg)
+    threshold = 0x300
+
+    # unit-power data cells of random phase and pilots at 7/3
+    def held(offset, pilots=True):
+        cells = 3000 * np.exp(2j * np.pi * rng.random(c2.FFT_N))
+        mant_r = np.round(cells.real).astype(np.int64)
+        mant_i = np.round(cells.imag).astype(np.int64)
+        if pilots:
+            for c in cps.tolist():
+                amp = 3000 * 7.0 / 3.0
+                b = (c + offset + 2296) % c2.FFT_N
+                phase = np.exp(2j * np.pi * rng.random())
+                mant_r[b] = int(round(amp * phase.real))
+                mant_i[b] = int(round(amp * phase.imag))
+        return mant_r, mant_i
+
+    found = []
+    for m in (-50, -23, 0, 17, 50):
+        found.append(bt_acq.int_decide(bt_acq.int_votes(*held(m), cps, threshold)))
+    check("bt_acq_int_search", found == [-50, -23, 0, 17, 50], "decided %s" % found)
+    outside = [bt_acq.int_decide(bt_acq.int_votes(*held(m), cps, threshold)) for m in (-51, 51)]
+    noise = bt_acq.int_decide(bt_acq.int_votes(*held(0, pilots=False), cps, threshold))
+    check("bt_acq_int_undecided", outside == [None, None] and noise is None,
+          "offset 51 %s, data only %s" % (outside, noise))
+
+    # vote counts at half a carrier: the lower neighbour is taken when it holds half the top
+    def votes(**counts):
+        v = np.full(2 * bt_acq.INT_RANGE + 1, 4, dtype=np.int64)
+        for name, count in counts.items():
+            v[int(name[1:]) * (-1 if name[0] == "m" else 1) + bt_acq.INT_RANGE] = count
+        return v
+
+    picks = [bt_acq.int_decide(votes(p20=25, p19=13)), bt_acq.int_decide(votes(p20=25, p19=12)),
+             bt_acq.int_decide(votes(p10=20, p11=20)), bt_acq.int_decide(votes(m50=25, m49=20)),
+             bt_acq.int_decide(votes(m49=25, m50=20)), bt_acq.int_decide(votes(p5=25, p8=13))]
+    check("bt_acq_int_lower_neighbour", picks == [19, 20, 10, -50, -50, None],
+          "decided %s" % picks)
+
+    # two decisions in a row confirm, a gap or a change does not
+    search = bt_acq.IntSearch()
+    steps = []
+    for seq, m in ((0, 12), (2, 12), (3, 11), (4, 12), (5, 12), (6, 3)):
+        offset_r, offset_i = held(m)
+        steps.append(search.symbol(seq, offset_r, offset_i, cps, threshold)[1])
+    check("bt_acq_int_confirm", steps == [False, False, False, False, True, False] and
+          search.valid and search.int_cfo == -12, "confirmed %s, int_cfo %d" % (
+              steps, search.int_cfo))
+
+
+def check_bt_lock_detector():
+    detector = bt_seq.LockDetector(3, 4)
+    flags = []
+    for verdict in (True, None, True, False, True, True, True, None, False, False, False, None,
+                    True, False, False, True, False, False, False, False):
+        detector.judge(verdict)
+        flags.append(int(detector.locked))
+    expect = [0, 0, 0, 0, 0, 0, 1, 1, 1, 1, 1, 1, 1, 1, 1, 1, 1, 1, 1, 0]
+    zero = bt_seq.LockDetector(0, 0)
+    zero.judge(True)
+    locked_at_once = zero.locked
+    zero.judge(False)
+    check("bt_seq_lock_detector", flags == expect and locked_at_once and not zero.locked,
+          "flags %s" % "".join(map(str, flags)))
+
+
+def auto_case(chan, kinds, seed=41, lead_in=1234.0, bw6=False, gi128=False):
+    ws = c2.KL1 + 77
+    cfg = {"bw6": bw6, "gi128": gi128, "window_start": ws, "kmin": ws, "kmax": ws + c2.KL1 - 1,
+           "notches": [], "rc_enable": False, "qam": 4096, "man_lmod": 2}
+    st = stimulus.make(cfg, kinds, chan=chan, seed=seed, lead_in=lead_in)
+    regs = dict(cfg, manual=0, guard_auto=1, guard_threshold=0x8000, preamble_threshold=0x300,
+                dc_freeze=0, dc_override=0, dc_shift=12, dc_i_value=0, dc_q_value=0,
+                iq_freeze=0, iq_override=0, iq_shift=12, iq_gain_value=0, iq_phase_value=0,
+                agc_freeze=0, agc_override=0, agc_shift=12, agc_gain_value=1 << 12,
+                agc_target=2896)
+    return st, regs, bt_seq.Chain(st["i"], st["q"], regs).go()
+
+
+def truth_offset(st, record, ppm, skipped=(), bw6=False):
+    """Window start against the nearest transmitted useful start: (symbol, elementary samples)."""
+    per_input = tx.input_per_elementary(bw6) * (1.0 + ppm * 1e-6)
+    elementary = record["input_position"] / per_input
+    elementary += sum(count for at, count in skipped if record["input_position"] >= at) / per_input
+    j = int(round((elementary - st["lead_in"] - st["ng"]) / st["ts"]))
+    return j, elementary - (st["lead_in"] + st["ng"] + j * st["ts"])
+
+
+def check_bt_auto():
+    cfo = 3.3
+    ppm = 20.0
+    st, regs, chain = auto_case({"cfo": cfo, "ppm": ppm}, "D" * 12 + "P" + "D" * 21)
+    walk = [e["state"] for e in chain.events if e["event"] == "STATE"]
+    others = [(e["event"], e.get("int_cfo")) for e in chain.events
+              if e["event"] not in ("STATE", "GUARD")]
+    check("bt_auto_walk", walk == list(bt_seq.STATES[1:]) and len(chain.runs) == 1 and
+          others == [("INT_CFO", -3), ("LOCK", None)], "%s, %s" % (walk, others))
+
+    # released symbols against the transmitter
+    kinds = []
+    worst = 0.0
+    err = 0.0
+    ref = 0.0
+    for sym in chain.released:
+        j, offset = truth_offset(st, sym, ppm)
+        tsym = st["symbols"][j]
+        worst = max(worst, abs(offset))
+        kinds.append(sym["preamble"] == tsym["preamble"] and
+                     (sym["preamble"] or sym["desc"]["lidx"] % 4 == tsym["lmod"]))
+    bt_chain.back_end(chain.released, chain.cfg)
+    settled = chain.released[-1]["seq"] - 8
+    for sym in chain.released:
+        if sym["preamble"] or sym["seq"] < settled:
+            continue
+        j, _ = truth_offset(st, sym, ppm)
+        tsym = st["symbols"][j]
+        sent = dict(zip(tsym["k"].tolist(), tsym["cells"].tolist()))
+        data = np.where(sym["cls"] == c2.CLS_DATA)[0]
+        cells = np.array([sent[int(k)] for k in regs["window_start"] - c2.SPAN_MARGIN + data])
+        err += np.sum(np.abs((sym["i"][data] + 1j * sym["q"][data]) / 2048.0 - cells) ** 2)
+        ref += np.sum(np.abs(cells) ** 2)
+    mer = 10 * np.log10(ref / err)
+    print("FIGURE model_bt_auto_settled_mer_db %.2f" % mer)
+    check("bt_auto_symbols", all(kinds) and len(kinds) >= 25 and worst < 1.0 and mer > 45.0,
+          "%d released, l mod 4 and preamble flags %s, window within %.2f samples, MER of the"
+          " last eight %.2f dB" % (len(kinds), "right" if all(kinds) else "wrong", worst, mer))
+
+    # loops settle on the applied offsets, the step within 0.5 ppm
+    word, corr = chain.runs[-1].in_use
+    word = word - (1 << 24) if word >= 1 << 23 else word
+    expect_word = cfo * bt_loop.NCO_PER_CARRIER[False]
+    expect_corr = ppm * 1e-6 * bt_fe.NOMINAL_STEP[False]
+    final = truth_offset(st, chain.released[-1], ppm)[1]
+    check("bt_auto_loops_settle", abs(word - expect_word) <= 2 and
+          abs(corr - expect_corr) <= 268 and abs(final) < 0.05,
+          "word %d for %.1f, step correction %d for %.1f, last window %+.3f samples" % (
+              word, expect_word, corr, expect_corr, final))
+
+    # a symbol lost to an FFT overrun leaves a gap, and the next one flushes with its own l
+    lost = chain.released[-4]["seq"]
+    again = bt_seq.Chain(st["i"], st["q"], regs, drop_seqs=[lost]).go()
+    before = {sym["seq"]: sym["desc"] for sym in chain.released}
+    after = {sym["seq"]: sym["desc"] for sym in again.released}
+    same = all(after[seq] == before[seq] for seq in after if seq < lost)
+    follow = after.get(lost + 1, {})
+    check("bt_auto_overrun_gap", lost not in after and same and follow.get("flush") is True and
+          follow.get("lidx") == before[lost + 1]["lidx"] and again.lost == [lost],
+          "symbol %d lost, the next released with l %s and flush %s" % (
+              lost, follow.get("lidx"), follow.get("flush")))
+
+    # an offset beyond the search range times out in CFO, eight boundaries after entry,
+    # and restarts from input 2n + NCO_LEAD at the nominal step
+    st, regs, chain = auto_case({"cfo": 51.0}, "D" * 13, seed=43)
+    events = [(e["event"], e["run"], e["seq"]) for e in chain.events if e["event"] != "GUARD"]
+    timeout = [e for e in chain.events if e["event"] == "TIMEOUT"]
+    restart = [e for e in chain.events if e["event"] == "RESTART"]
+    cfo_entry = [e["n"] for e in chain.events if e["state"] == "CFO"][:1]
+    j = None
+    if timeout and cfo_entry:
+        j = 2 * timeout[0]["n"] + bt_seq.NCO_LEAD
+    check("bt_auto_cfo_timeout", events[:6] == [
+        ("STATE", 0, None), ("STATE", 0, None), ("STATE", 0, 0), ("TIMEOUT", 0, 8),
+        ("STATE", 1, None), ("RESTART", 1, None)] and timeout[0]["n"] == cfo_entry[0] + 8 * 4160
+        and restart[0]["input"] == j and chain.runs[1].start == j and not chain.released,
+        "%s, restart at input %s" % (events[:6], j))
+
+    # 6 MHz at GI 1/128, an offset below the window
+    cfo = -12.3
+    st, regs, chain = auto_case({"cfo": cfo}, "D" * 8 + "P" + "D" * 12, seed=45, bw6=True,
+                                gi128=True)
+    walk = [e["state"] for e in chain.events if e["event"] == "STATE"]
+    found = [e.get("int_cfo") for e in chain.events if e["event"] == "INT_CFO"]
+    word = chain.runs[-1].in_use[0]
+    word = word - (1 << 24) if word >= 1 << 23 else word
+    right = [sym["preamble"] == st["symbols"][j]["preamble"] and
+             (sym["preamble"] or sym["desc"]["lidx"] % 4 == st["symbols"][j]["lmod"])
+             for sym, j in ((sym, truth_offset(st, sym, 0.0, bw6=True)[0])
+                            for sym in chain.released)]
+    check("bt_auto_6mhz_gi128", walk == list(bt_seq.STATES[1:]) and found == [12] and
+          abs(word - cfo * 1536) <= 2 and all(right) and len(right) >= 10,
+          "%s, integer offset %s, word %d for %.1f, %d released" % (
+              walk[-1], found, word, cfo * 1536, len(right)))
+
+    # two skipped input samples move the signal one sample early, and the window follows
+    at = int(2 * (1234 + 16 * 4160 + 1000))
+    st, regs, chain = auto_case({"cfo": -1.4, "slips": [[at, 1], [at + 1, 1]]}, "D" * 26,
+                                seed=42)
+    slips = {e["seq"]: (-1, 1)[e["late"]] for e in chain.events if e["event"] == "SLIP"}
+    ok = len(chain.runs) == 1 and bool(slips)
+    woff = 0
+    previous = None
+    for sym in chain.probed:
+        woff += slips.get(sym["seq"], 0)
+        ok &= sym["woff"] == woff == sym["desc"]["woff"]
+        if previous is not None and sym["seq"] == previous["seq"] + 1:
+            ok &= sym["useful"] - previous["useful"] == 4160 + slips.get(sym["seq"], 0)
+        previous = sym
+    late = [truth_offset(st, sym, 0.0, skipped=[(at, 2)])[1] for sym in chain.released]
+    after = [abs(x) for sym, x in zip(chain.released, late) if sym["seq"] > min(slips) + 1]
+    check("bt_auto_slip", ok and slips[min(slips)] == -1 and max(after) < 1.0,
+          "slips %s, final woff %d, window within %.2f samples after the first slip" % (
+              slips, woff, max(after)))
+
+
 def check_receiver():
     ws = 5 * c2.KL1 + 211
     for gi128 in (False, True):
@@ -407,6 +729,11 @@ def main():
     check_bt_comb()
     check_bt_loop()
     check_bt_ts()
+    check_bt_stream()
+    check_bt_framer()
+    check_bt_int_search()
+    check_bt_lock_detector()
+    check_bt_auto()
     check_receiver()
     print("selftest %.1f s" % (time.time() - start))
     if failures:
