@@ -28,7 +28,7 @@ Port         Modport                Use
                                     ``fe_events`` out
 ``in``       ``cpd_sample_if.snk``  Tuner samples, ``WIDTH`` = ``IN_W`` (12)
 ``out``      ``cpd_sample_if.src``  Elementary samples, ``WIDTH`` = ``ELEM_W`` (16)
-``loop``     ``cpd_loop_if.fe``     ``nco_word``, ``step_corr`` and ``boundary`` in
+``loop``     ``cpd_loop_if.fe``     Corrections and restart requests in, ``restart`` out
 ============ ====================== =======================================================
 
 Input-rate check
@@ -96,11 +96,15 @@ NCO and mixer
 ~~~~~~~~~~~~~
 
 The phase accumulator θ holds 24 bits and starts at 0. Each accepted sample is rotated by
-θ_j, after which θ_(j+1) = (θ_j + W) mod 2^24. The word register W is loaded with
-``cfg.man_nco`` while ``loops_open`` is set, or ``loop.nco_word`` otherwise, during the
-datapath reset and at the clock edge that ends a ``loop.boundary`` pulse. A sample accepted in
-the clock of the pulse or later advances the phase with the new word. The phase itself never
-jumps.
+θ_j, after which θ_(j+1) = (θ_j + W_j) mod 2^24, where W_j is the word in use for sample j.
+The phase itself never jumps when the word changes.
+
+In manual mode (``cfg.manual`` set) the word register is loaded with ``cfg.man_nco`` while
+``loops_open`` is set, or ``loop.nco_word`` otherwise, during the datapath reset and at the
+clock edge that ends a ``loop.boundary`` pulse. A sample accepted in the clock of the pulse or
+later advances the phase with the new word. In automatic mode the word is 0 after the reset
+and changes only at the input sample that a correction names (section `Corrections in
+automatic mode`_).
 
 Sine and cosine are built from the upper 18 bits ψ = θ >> 6: quadrant q = ψ[17:16],
 table address a = ψ[15:8] and fine phase d = ψ[7:0] - 128. With the quarter-wave table T
@@ -139,16 +143,19 @@ is the value of the band-limited input at position
    p_0 = 0, \qquad p_{n+1} = p_n + S_n
 
 in input samples, with 28 fraction bits. There is no further delay: output n estimates the
-input at exactly p_n. The step register S is unsigned with ``STEP_FRAC`` = 28 fraction bits.
-It is loaded during the datapath reset and at the clock edge that ends a ``loop.boundary``
-pulse, with ``cfg.man_step`` while ``loops_open`` is set and with N + ``loop.step_corr``
-otherwise, where N is 2^29 (2.0) in the 8 MHz mode and 715827883 (8/3, rounded) in the 6 MHz
-mode. The value is limited to 2^28 (1.0) below and 2^32 - 1 above. S_n is the register value
-when output n is formed, which happens when sample b_n + 4 arrives, with b_n = floor(p_n). A
-new step therefore applies to outputs formed by samples accepted 5 clocks before the pulse or
-later. Because every output advances the position by one step, the stream has no gap or
+input at exactly p_n. The step S is unsigned with ``STEP_FRAC`` = 28 fraction bits. Output n
+is formed when sample b_n + 4 arrives, with b_n = floor(p_n), and S_n is the step in use at
+that moment. Because every output advances the position by one step, the stream has no gap or
 repeat when the step crosses a whole sample, and at most one output is formed per input
 sample.
+
+In manual mode the step register is loaded during the datapath reset and at the clock edge
+that ends a ``loop.boundary`` pulse, with ``cfg.man_step`` while ``loops_open`` is set and
+with N + ``loop.step_corr`` otherwise. N is 2^29 (2.0) in the 8 MHz mode and 715827883 (8/3,
+rounded) in the 6 MHz mode. A new step applies to outputs formed by samples accepted 5 clocks
+before the pulse or later. In automatic mode S is N after the reset and changes only at the
+output that a correction names. Every step is limited to 2^28 (1.0) below and 2^32 - 1
+above.
 
 With the fraction φ_n = p_n - b_n taken to 16 bits, the offset t = floor(φ_n · 2^16) - 2^15
 represents μ' = t / 2^16 in [-1/2, 1/2). The eight taps x[b_n - 3] to x[b_n + 4] are folded
@@ -232,6 +239,50 @@ block the mean power M (the sum of o_I² + o_Q² over the block, shifted right b
 compared with T², and the flag is set when T² - (T² >> 2) <= M <= T² + (T² >> 2), which is
 about ±1 dB. It holds its value until the next block ends.
 
+Corrections in automatic mode
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Outside manual mode the word and the step change only at points defined in samples. The
+tracking loop posts a correction as a one-clock pulse on ``loop.apply_valid`` with
+``loop.apply_index`` (an elementary-sample index e, 32 bits, modulo 2^32), ``loop.nco_word``
+and ``loop.step_corr``. The front end holds one posted correction, and a newer post replaces
+one that is still waiting. When output e is formed, the correction is applied as follows.
+
+* The step is S_n = N + ``step_corr``, limited as above, for every n >= e, so p_(e+1) is the
+  first position reached with the new step.
+* The word is W_j = ``nco_word`` for every input sample j >= J with J = b_e + ``NCO_LEAD``,
+  where b_e = floor(p_e) is the base of output e and ``NCO_LEAD`` is 8. Sample J is therefore
+  still rotated with the old phase, and sample J + 1 is the first whose phase contains the new
+  word.
+
+The loop names the first guard sample of a framed symbol, so the new word first reaches the
+elementary stream about four samples into that guard and the useful part sees it in full.
+Output e is formed about 20 clocks before the framer reports it, and ``NCO_LEAD`` covers the
+two input samples that the mixer can take in the 6 clocks between the acceptance of b_e + 4
+and the decision. A post must arrive at least 2 clocks before output e is formed. A post
+whose output has passed is never applied, and a bound assertion checks that none is made.
+
+The front end does not report the word and step in use. The loop status shows the values
+of the last correction whose boundary has been reported (section `Tracking loop datapath`_).
+
+Restart
+~~~~~~~
+
+The sequencer restarts the chain at a defined sample with a one-clock pulse on
+``loop.restart_req`` and an elementary index e_r on ``loop.restart_index``. When output e_r
+is formed, the restart sample J_r = b_(e_r) + ``NCO_LEAD`` is fixed. The front end then
+treats input sample J_r as sample 0 of a new run: every state of the DC, IQ, NCO, resampler
+and AGC stages, the output count and any waiting correction are reset as by the datapath
+reset, in the clock after input sample J_r - 1 is accepted. Outputs of the old run that are
+still in the pipeline at that clock are discarded. ``loop.restart`` pulses in that clock, and
+the time synchronizer and the tracking loop restart on it, so the first elementary sample
+they see after the pulse is output 0 of the new run.
+
+The input-rate check is not restarted, because it guards the port. Input sample indices j
+in this section are counted from 0 at sample J_r after a restart. A model therefore runs a
+fresh receiver on the input samples from J_r on. The restart request has no effect in
+manual mode.
+
 Status and events
 ~~~~~~~~~~~~~~~~~
 
@@ -286,6 +337,7 @@ Terms v_m w_m                 10 to 13  2 (22 x 18), time-shared over the branch
 Interpolated sample y         14        none
 AGC gain and limit            15        2 (22 x 17)
 Output, AGC power error       16        2 (16 x 16)
+Clip decision                 16        none
 AGC loop step                 17        1 (17 x 16)
 AGC loop update               18        none
 ============================= ========= ================================================

@@ -26,7 +26,7 @@ Port             Modport                    Use
 ``cfg_bus``      ``cpd_cfg_if.ts``          Configuration in, ``ts_status`` and ``ts_events`` out
 ``in``           ``cpd_sample_if.snk``      Elementary samples, 16-bit I and Q
 ``fftw``         ``cpd_fftw_if.framer``     Useful-part samples into the FFT
-``loop``         ``cpd_loop_if.framer``     Window slips in, symbol boundary out
+``loop``         ``cpd_loop_if.framer``     Slips and ``restart`` in, boundary reports out
 ================ ========================== ===============================================
 
 Elementary strobes must be at least 4 clocks apart. The delay line and the sum sequence
@@ -221,7 +221,7 @@ n starts at sample ``cfg.man_timing`` + n·(4096 + Ng). A symbol 0 that would st
 before sample 0 is framed from sample 0 on and has no boundary. In automatic mode nothing is
 framed until a guard is found. The framer then starts on the first guard sample whose position
 modulo Ns is (timing - Ng) mod Ns for the found guard and timing, and keeps that guard. Later
-changes of the reported timing do not move the window.
+changes of the reported timing do not move the window. Only slips do.
 
 Each useful sample leaves on ``fftw`` one clock after its strobe, with ``index`` 0 to 4095.
 ``start`` is set with index 0, together with the timing descriptor below.
@@ -234,8 +234,41 @@ Field       Value
 ``gi128``   Guard of the framed symbol
 =========== =========================================================================
 
+Boundary reports
+~~~~~~~~~~~~~~~~
+
 ``loop.boundary`` pulses for one clock, one clock after the strobe of the first guard sample of
-every framed symbol.
+every framed symbol. The report fields of the following table are valid with the pulse.
+Elementary-sample indices count from 0 after the reset or restart and are taken modulo 2^32.
+
+================= ============================================================================
+Field             Value
+================= ============================================================================
+``bnd_framed``    1 for a framed symbol, 0 for a period mark
+``bnd_seq``       ``seq`` of the symbol, or the period number k of a mark, modulo 2^16
+``bnd_index``     Index of the first guard sample of the symbol, or k·4160 for a mark
+``bnd_next``      Index of the next boundary, ``bnd_index`` + 4096 + Ng + the slip applied
+                  at this boundary (+1, 0 or -1), or (k + 1)·4160 for a mark
+``bnd_woff``      ``woff`` of the symbol, 0 for a mark
+``bnd_frac``      ``frac_cfo`` held by the status at the first guard sample of framed symbol 0,
+                  constant until the next reset or restart, 0 for a mark
+================= ============================================================================
+
+In automatic mode the time before framing starts is marked in periods of 4160 elementary
+samples. While nothing is framed, a mark is reported one clock after the strobe of every
+sample with an index k·4160, k = 0, 1, 2 and so on. Marks stop when framing starts, and
+manual mode has none. Because ``bnd_next`` is known at every report, the loop and the
+sequencer can name the next boundary as the point at which an action takes effect.
+
+Restart
+~~~~~~~
+
+A pulse on ``loop.restart`` from the front end resets the correlator, the guard decision, the
+status, the framer and any waiting slip, as the datapath reset does. The first elementary
+sample after the pulse is sample 0 of the new run. The sequence number is the one exception:
+it continues from its value before the restart, so symbols of the two runs keep distinct
+numbers downstream. A symbol whose useful part was being framed when the pulse came is cut
+and never gets a ``start``.
 
 Window slips
 ~~~~~~~~~~~~
