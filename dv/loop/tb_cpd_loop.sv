@@ -235,7 +235,7 @@ module tb_cpd_loop;
       @(negedge clk);
     end
     latency = cycle - last_cycle;
-    expected_latency = 17 + (beat_count + LANES - 1) / LANES;
+    expected_latency = 22 + (beat_count + LANES - 1) / LANES;
     if (latency > CPE_LATENCY || latency != expected_latency) begin
       fail($sformatf(
            "pass %0d: latency %0d, expected %0d, bound %0d",
@@ -458,6 +458,19 @@ module tb_cpd_loop;
     cfg_bus.seq_state  = SEQ_IDLE;
     cfg_bus.loops_open = 1'b1;
     loop.boundary      = 1'b0;
+    loop.bnd_framed    = 1'b0;
+    loop.bnd_seq       = '0;
+    loop.bnd_index     = '0;
+    loop.bnd_next      = '0;
+    loop.bnd_woff      = '0;
+    loop.bnd_gi128     = 1'b0;
+    loop.bnd_frac      = '0;
+    loop.int_valid     = 1'b0;
+    loop.int_cfo       = '0;
+    loop.rel_valid     = 1'b0;
+    loop.rel_seq       = '0;
+    loop.rel_preamble  = 1'b0;
+    loop.restart       = 1'b0;
     cp.valid           = 1'b0;
     cp.first           = 1'b0;
     cp.last            = 1'b0;

@@ -26,6 +26,19 @@ module cpd_fe_chk
     input logic [       1:0] branch,
     input logic [STEP_W-1:0] step,
 
+    // Posted corrections and restart requests
+    input logic                     post_new,
+    input logic                     post_late,
+    input logic                     post_pending,
+    input logic                     post_armed,
+    input elem_index_t              post_index,
+    input elem_index_t              post_age,
+    input logic        [STEP_W-1:0] post_step,
+    input logic                     restart_new,
+    input logic                     restart_late,
+    input elem_index_t              restart_age,
+    input elem_index_t              out_count,
+
     // AGC loop stages
     input logic agc_level_valid,
     input logic agc_step_valid,
@@ -119,6 +132,35 @@ module cpd_fe_chk
   a_iq_known :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(iq_gain))
   else $error("cpd_fe_chk: IQ gain unknown");
+
+  // ---------------------------------------------------------------------------
+  // Apply points
+  // ---------------------------------------------------------------------------
+  localparam elem_index_t HISTORY_REACH = elem_index_t'(16);
+
+  a_post_reachable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    post_new |-> post_late || (post_age == '0) || post_age[ELEM_IDX_W-1])
+  else $error("cpd_fe_chk: correction names an output formed too long ago");
+
+  a_post_late_step :
+  assert property (@(posedge clk) disable iff (!rst_n) post_new && post_late |-> post_step == step)
+  else $error("cpd_fe_chk: late correction changes the step");
+
+  a_post_in_time :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    fire && post_pending && (out_count == post_index) |-> post_armed)
+  else $error("cpd_fe_chk: correction arrived too close to its output");
+
+  a_restart_reachable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    restart_new |-> restart_late || (restart_age == '0) || restart_age[ELEM_IDX_W-1])
+  else $error("cpd_fe_chk: restart names an output formed too long ago");
+
+  a_history_reach :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    post_new && post_late |-> post_age <= HISTORY_REACH)
+  else $error("cpd_fe_chk: late correction beyond the base history");
 
   a_events_own :
   assert property (@(posedge clk) disable iff (!rst_n) (events & ~FE_EVENTS) == '0)

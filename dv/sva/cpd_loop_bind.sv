@@ -4,7 +4,7 @@
 
 bind cpd_loop cpd_loop_chk u_loop_chk (
     .clk        (clk),
-    .rst_n      (rst_n),
+    .rst_n      (run_rst_n),
     .cp_valid   (cp.valid),
     .cp_first   (cp.first),
     .cp_last    (cp.last),
@@ -15,9 +15,12 @@ bind cpd_loop cpd_loop_chk u_loop_chk (
     .cpe_valid  (loop.cpe_valid),
     .cpe        (loop.cpe),
     .status_cpe (cfg_bus.loop_status.cpe),
-    .nco_word   (loop.nco_word),
-    .step_corr  (loop.step_corr),
-    .slip_valid (loop.slip_valid),
-    .slip_late  (loop.slip_late),
-    .loop_events(cfg_bus.loop_events)
+    .manual        (cfg_bus.cfg.manual),
+    .apply_valid   (loop.apply_valid),
+    .nco_word      (loop.nco_word),
+    .step_corr     (loop.step_corr),
+    .slip_valid    (loop.slip_valid),
+    .post_missed   (post_missed),
+    .phase_in_bound(phase_in_bound),
+    .loop_events   (cfg_bus.loop_events)
 );

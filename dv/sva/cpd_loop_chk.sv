@@ -1,5 +1,5 @@
 // =============================================================================
-// cpd_loop_chk.sv : pilot stream and CPE assertions
+// cpd_loop_chk.sv : pilot stream, CPE and loop assertions
 // =============================================================================
 
 module cpd_loop_chk
@@ -18,10 +18,13 @@ module cpd_loop_chk
     input logic                     cpe_valid,
     input phase_t                   cpe,
     input phase_t                   status_cpe,
+    input logic                     manual,
+    input logic                     apply_valid,
     input logic signed [ NCO_W-1:0] nco_word,
     input logic signed [STEP_W-1:0] step_corr,
     input logic                     slip_valid,
-    input logic                     slip_late,
+    input logic                     post_missed,
+    input logic                     phase_in_bound,
     input logic        [ IRQ_W-1:0] loop_events
 );
 
@@ -104,11 +107,28 @@ module cpd_loop_chk
   else $error("cpd_loop_chk: CPE not cleared by reset");
 
   // ---------------------------------------------------------------------------
-  // Open loops
+  // Loops
   // ---------------------------------------------------------------------------
-  a_loops_open :
+  a_manual_quiet :
   assert property (@(posedge clk) disable iff (!rst_n)
-    (nco_word == '0) && (step_corr == '0) && !slip_valid && !slip_late && (loop_events == '0))
-  else $error("cpd_loop_chk: loop correction while the loops are open");
+    manual |-> !apply_valid && !slip_valid && (nco_word == '0) && (step_corr == '0))
+  else $error("cpd_loop_chk: correction or slip in manual mode");
+
+  a_post_found :
+  assert property (@(posedge clk) disable iff (!rst_n) !post_missed)
+  else $error("cpd_loop_chk: update without the boundary report of the next symbol");
+
+  // Tests that break lock on purpose turn the bound off with +no_phase_bound
+  bit phase_bound_on;
+
+  initial phase_bound_on = !$test$plusargs("no_phase_bound");
+
+  a_phase_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) phase_bound_on |-> phase_in_bound)
+  else $error("cpd_loop_chk: phase error above twice the lock threshold while locked");
+
+  a_no_events :
+  assert property (@(posedge clk) disable iff (!rst_n) loop_events == '0)
+  else $error("cpd_loop_chk: loop event raised");
 
 endmodule

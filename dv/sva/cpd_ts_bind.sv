@@ -4,12 +4,16 @@
 
 bind cpd_ts cpd_ts_chk u_ts_chk (
     .clk            (clk),
-    .rst_n          (rst_n),
+    .rst_n          (run_rst_n),
     .sample_valid   (in.valid),
     .fftw_valid     (fftw.valid),
     .fftw_start     (fftw.start),
     .fftw_index     (fftw.index),
     .boundary       (loop.boundary),
+    .bnd_framed     (loop.bnd_framed),
+    .bnd_index      (loop.bnd_index),
+    .bnd_next       (loop.bnd_next),
+    .bnd_gi128      (loop.bnd_gi128),
     .guard_found    (status.guard_found),
     .guard_event    (guard_event),
     .ratio_done_64  (u_detect.ratio_done[0]),

@@ -12,6 +12,10 @@ module cpd_ts_chk
     input logic  fftw_start,
     input bin_t  fftw_index,
     input logic  boundary,
+    input logic  bnd_framed,
+    input elem_index_t bnd_index,
+    input elem_index_t bnd_next,
+    input logic  bnd_gi128,
     input logic  guard_found,
     input logic  guard_event,
     input logic  ratio_done_64,
@@ -80,6 +84,21 @@ module cpd_ts_chk
   a_boundary_pulse :
   assert property (@(posedge clk) disable iff (!rst_n) boundary |=> !boundary)
   else $error("cpd_ts_chk: boundary longer than one clock");
+
+  // A framed symbol lasts Ns samples, one more or one less at a slip
+  elem_index_t report_length;
+  elem_index_t report_nominal;
+
+  assign report_length  = bnd_next - bnd_index;
+  assign report_nominal = elem_index_t'(FFT_N) + (bnd_gi128 ? elem_index_t'(NG_1_128)
+                                                            : elem_index_t'(NG_1_64));
+
+  a_report_length :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    boundary && bnd_framed |-> (report_length == report_nominal)
+                            || (report_length == report_nominal + 1'b1)
+                            || (report_length == report_nominal - 1'b1))
+  else $error("cpd_ts_chk: boundary report with a symbol length other than Ns");
 
   a_woff_at_boundary :
   assert property (@(posedge clk) disable iff (!rst_n) !$stable(woff) |-> $past(sample_valid))

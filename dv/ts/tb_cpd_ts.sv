@@ -416,6 +416,7 @@ module tb_cpd_ts;
     loop.slip_late     = 1'b0;
     loop.cpe_valid     = 1'b0;
     loop.cpe           = '0;
+    loop.restart       = 1'b0;
     cfg_bus.cfg        = '0;
     cfg_bus.cfg.enable = 1'b1;
     cfg_bus.seq_state  = SEQ_LOCKED;

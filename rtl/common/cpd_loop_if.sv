@@ -1,30 +1,103 @@
 // =============================================================================
-// cpd_loop_if.sv : loop corrections to the front end and framer
+// cpd_loop_if.sv : boundaries, corrections and restart around the loops
 // =============================================================================
 
 interface cpd_loop_if;
   import cpd_pkg::*;
 
-  // Corrections are registered and applied at the next symbol boundary
-  logic signed [ NCO_W-1:0] nco_word;
-  logic signed [STEP_W-1:0] step_corr;
-  logic                     slip_valid;
-  logic                     slip_late;  // window moves one sample later
-  logic                     cpe_valid;
-  phase_t                   cpe;
-  logic                     boundary;  // first sample of a symbol's guard
+  // Boundary reports of the framer
+  logic                      boundary;
+  logic                      bnd_framed;
+  seq_t                      bnd_seq;
+  elem_index_t               bnd_index;
+  elem_index_t               bnd_next;
+  woff_t                     bnd_woff;
+  logic                      bnd_gi128;
+  phase_t                    bnd_frac;
+
+  // Corrections, each applied at a named elementary sample
+  logic                      apply_valid;
+  elem_index_t               apply_index;
+  logic signed [ NCO_W-1:0]  nco_word;
+  logic signed [STEP_W-1:0]  step_corr;
+  logic                      slip_valid;
+  logic                      slip_late;  // window moves one sample later
+
+  // Common phase error of the last pass
+  logic                      cpe_valid;
+  phase_t                    cpe;
+
+  // Symbol decisions and integer offset
+  logic                      int_valid;
+  logic signed [INT_CFO_W-1:0] int_cfo;
+  logic                      rel_valid;
+  seq_t                      rel_seq;
+  logic                      rel_preamble;
+
+  // Restart
+  logic                      restart_req;
+  elem_index_t               restart_index;
+  logic                      restart;
 
   modport loop(
+      input boundary,
+      input bnd_framed,
+      input bnd_seq,
+      input bnd_index,
+      input bnd_next,
+      input bnd_woff,
+      input bnd_gi128,
+      input bnd_frac,
+      output apply_valid,
+      output apply_index,
       output nco_word,
       output step_corr,
       output slip_valid,
       output slip_late,
       output cpe_valid,
       output cpe,
-      input boundary
+      input int_valid,
+      input int_cfo,
+      input rel_valid,
+      input rel_seq,
+      input rel_preamble,
+      input restart
   );
-  modport fe(input nco_word, input step_corr, input boundary);
-  modport framer(input slip_valid, input slip_late, output boundary);
+  modport fe(
+      input nco_word,
+      input step_corr,
+      input boundary,
+      input apply_valid,
+      input apply_index,
+      input restart_req,
+      input restart_index,
+      output restart
+  );
+  modport framer(
+      input slip_valid,
+      input slip_late,
+      input restart,
+      output boundary,
+      output bnd_framed,
+      output bnd_seq,
+      output bnd_index,
+      output bnd_next,
+      output bnd_woff,
+      output bnd_gi128,
+      output bnd_frac
+  );
   modport acq(input cpe_valid, input cpe);
+  modport seq(
+      input boundary,
+      input bnd_framed,
+      input bnd_seq,
+      input bnd_index,
+      input bnd_next,
+      input apply_valid,
+      input apply_index,
+      input restart,
+      output restart_req,
+      output restart_index
+  );
 
 endinterface

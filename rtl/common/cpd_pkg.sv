@@ -80,6 +80,10 @@ package cpd_pkg;
   localparam int unsigned WOFF_W = 12;  // window offset, elementary samples
   localparam int unsigned TIMING_W = 13;  // timing offset, elementary samples
   localparam int unsigned NCO_W = 24;
+  localparam int unsigned ELEM_IDX_W = 32;  // elementary-sample index, wraps
+  localparam int unsigned INT_CFO_W = 8;  // integer carrier offset
+  localparam int unsigned TRACK_PHASE_W = 20;  // carrier-loop phase error, turns * 2^16
+  localparam int unsigned TRACK_TIMING_W = 26;  // clock-loop window error, slope units
   localparam int unsigned STEP_W = 32;  // Farrow step, STEP_FRAC fraction bits
   localparam int unsigned STEP_FRAC = 28;
   localparam int unsigned FCLASS_W = 3;  // frequency filter class
@@ -100,6 +104,9 @@ package cpd_pkg;
   typedef logic [LIDX_W-1:0] lidx_t;
   typedef logic signed [PHASE_W-1:0] phase_t;
   typedef logic signed [WOFF_W-1:0] woff_t;
+  typedef logic [ELEM_IDX_W-1:0] elem_index_t;
+  typedef logic signed [TRACK_PHASE_W-1:0] track_phase_t;
+  typedef logic signed [TRACK_TIMING_W-1:0] track_timing_t;
 
   // ---------------------------------------------------------------------------
   // Cell classes, in decision order

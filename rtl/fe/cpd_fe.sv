@@ -14,6 +14,9 @@ module cpd_fe
           cpd_loop_if.fe    loop
 );
 
+  logic                      chain_rst_n;
+  logic                      restart_pulse;
+
   logic                      rate_valid;
   in_sample_t                rate_i;
   in_sample_t                rate_q;
@@ -32,6 +35,18 @@ module cpd_fe
   logic signed  [  IQ_W-1:0] iq_phase;
 
   logic signed  [ NCO_W-1:0] nco_word_next;
+  logic                      word_take;
+
+  logic                      word_load;
+  logic signed  [ NCO_W-1:0] word_value;
+  logic                      restart_load;
+  input_index_t              load_index;
+  logic                      restart_active;
+  elem_index_t               restart_at;
+  logic                      agc_valid;
+  elem_index_t               leave_count;
+  elem_index_t               leave_after;
+  logic                      leave_blocked;
   // Only the bound checker reads the NCO strobe, which must match iq_valid
   /* verilator lint_off UNUSEDSIGNAL */
   logic                      trig_valid;
@@ -79,7 +94,7 @@ module cpd_fe
   // ---------------------------------------------------------------------------
   cpd_fe_dc u_dc (
       .clk      (clk),
-      .rst_n    (rst_n),
+      .rst_n    (chain_rst_n),
       .in_valid (rate_valid),
       .in_i     (rate_i),
       .in_q     (rate_q),
@@ -97,7 +112,7 @@ module cpd_fe
 
   cpd_fe_iq u_iq (
       .clk        (clk),
-      .rst_n      (rst_n),
+      .rst_n      (chain_rst_n),
       .in_valid   (dc_valid),
       .in_i       (dc_i),
       .in_q       (dc_q),
@@ -116,14 +131,24 @@ module cpd_fe
   // ---------------------------------------------------------------------------
   // Carrier NCO and mixer
   // ---------------------------------------------------------------------------
-  assign nco_word_next = cfg_bus.loops_open ? cfg_bus.cfg.man_nco : loop.nco_word;
+  always_comb begin
+    if (!cfg_bus.cfg.manual) begin
+      nco_word_next = '0;
+    end else if (cfg_bus.loops_open) begin
+      nco_word_next = cfg_bus.cfg.man_nco;
+    end else begin
+      nco_word_next = loop.nco_word;
+    end
+  end
 
   cpd_fe_nco u_nco (
       .clk       (clk),
-      .rst_n     (rst_n),
+      .rst_n     (chain_rst_n),
       .advance   (rate_valid),
-      .boundary  (loop.boundary),
+      .boundary  (cfg_bus.cfg.manual && loop.boundary),
       .word_next (nco_word_next),
+      .word_take (word_take),
+      .word_taken(word_value),
       .trig_valid(trig_valid),
       .cosine    (cosine),
       .sine      (sine)
@@ -131,7 +156,7 @@ module cpd_fe
 
   cpd_fe_mixer u_mixer (
       .clk      (clk),
-      .rst_n    (rst_n),
+      .rst_n    (chain_rst_n),
       .in_valid (iq_valid),
       .in_i     (iq_i),
       .in_q     (iq_q),
@@ -146,21 +171,84 @@ module cpd_fe
   // Resampler
   // ---------------------------------------------------------------------------
   cpd_fe_timing u_timing (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .loops_open(cfg_bus.loops_open),
-      .bw6       (cfg_bus.cfg.bw6),
-      .man_step  (cfg_bus.cfg.man_step),
-      .step_corr (loop.step_corr),
-      .boundary  (loop.boundary),
-      .in_valid  (mix_valid),
-      .fire      (fire),
-      .mu_offset (mu_offset)
+      .clk          (clk),
+      .rst_n        (chain_rst_n),
+      .manual       (cfg_bus.cfg.manual),
+      .loops_open   (cfg_bus.loops_open),
+      .bw6          (cfg_bus.cfg.bw6),
+      .man_step     (cfg_bus.cfg.man_step),
+      .step_corr    (loop.step_corr),
+      .boundary     (loop.boundary),
+      .apply_valid  (loop.apply_valid),
+      .apply_index  (loop.apply_index),
+      .apply_word   (loop.nco_word),
+      .restart_req  (loop.restart_req),
+      .restart_index(loop.restart_index),
+      .in_valid     (mix_valid),
+      .fire         (fire),
+      .mu_offset    (mu_offset),
+      .word_load    (word_load),
+      .word_value   (word_value),
+      .restart_load  (restart_load),
+      .load_index    (load_index),
+      .restart_active(restart_active),
+      .restart_at    (restart_at)
   );
+
+  // ---------------------------------------------------------------------------
+  // Word and restart at their input samples
+  // ---------------------------------------------------------------------------
+  input_index_t accept_count;
+  logic         word_pending;
+  logic         restart_pending;
+  input_index_t pending_index;
+  logic         at_pending;
+
+  assign at_pending = rate_valid && (accept_count == pending_index);
+  assign word_take  = word_pending && at_pending;
+
+  always_ff @(posedge clk) begin
+    if (!chain_rst_n) begin
+      accept_count    <= '0;
+      word_pending    <= 1'b0;
+      restart_pending <= 1'b0;
+    end else begin
+      if (rate_valid) begin
+        accept_count <= accept_count + 1'b1;
+      end
+      if (word_load) begin
+        word_pending <= 1'b1;
+      end else if (word_take) begin
+        word_pending <= 1'b0;
+      end
+      if (restart_load) begin
+        restart_pending <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (word_load || restart_load) begin
+      pending_index <= load_index;
+    end
+  end
+
+  // The whole chain behind the rate check restarts in the clock after sample
+  // J - 1 is accepted, so sample J enters it as sample 0.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      restart_pulse <= 1'b0;
+    end else begin
+      restart_pulse <= restart_pending && at_pending;
+    end
+  end
+
+  assign chain_rst_n  = rst_n && !restart_pulse;
+  assign loop.restart = restart_pulse;
 
   cpd_fe_farrow u_farrow (
       .clk      (clk),
-      .rst_n    (rst_n),
+      .rst_n    (chain_rst_n),
       .in_valid (mix_valid),
       .in_i     (mix_i),
       .in_q     (mix_q),
@@ -176,7 +264,7 @@ module cpd_fe
   // ---------------------------------------------------------------------------
   cpd_fe_agc u_agc (
       .clk       (clk),
-      .rst_n     (rst_n),
+      .rst_n     (chain_rst_n),
       .in_valid  (interp_valid),
       .in_i      (interp_i),
       .in_q      (interp_q),
@@ -185,13 +273,26 @@ module cpd_fe
       .shift     (cfg_bus.cfg.agc_shift),
       .gain_value(cfg_bus.cfg.agc_gain_value),
       .target    (cfg_bus.cfg.agc_target),
-      .out_valid (out.valid),
+      .out_valid (agc_valid),
       .out_i     (agc_i),
       .out_q     (agc_q),
       .clip      (agc_clip),
       .gain      (agc_gain),
       .settled   (agc_settled)
   );
+
+  // Once a restart is requested, no output after its action point leaves
+  assign leave_after   = leave_count - restart_at - 1'b1;
+  assign leave_blocked = restart_active && !leave_after[ELEM_IDX_W-1];
+  assign out.valid     = agc_valid && !leave_blocked;
+
+  always_ff @(posedge clk) begin
+    if (!chain_rst_n) begin
+      leave_count <= '0;
+    end else if (agc_valid) begin
+      leave_count <= leave_count + 1'b1;
+    end
+  end
 
   // A unit lint elaborates the port interface at its default width (IN_W)
   /* verilator lint_off WIDTHTRUNC */
@@ -215,7 +316,7 @@ module cpd_fe
   always_comb begin
     cfg_bus.fe_events                = '0;
     cfg_bus.fe_events[EV_INPUT_RATE] = rate_drop;
-    cfg_bus.fe_events[EV_CLIP]       = agc_clip;
+    cfg_bus.fe_events[EV_CLIP]       = agc_clip && !leave_blocked;
   end
 
 endmodule

@@ -34,6 +34,8 @@ module cpd_fe_agc
   localparam int unsigned STEP_PROD_W = GAIN_W + 1 + AGC_ERR_W;
   localparam int unsigned NSH_W = 5;
   localparam int unsigned BLOCK_SUM_W = POWER_SUM_W + 1 + BLOCK_LOG2;
+  localparam int unsigned OVER_TOP = PRODUCT_W - OUT_SHIFT;  // above any rounded value
+  localparam int unsigned OVER_W = OVER_TOP - ELEM_W + 2;  // output sign and the bits above
 
   typedef logic signed [PRODUCT_W-1:0] product_t;
   typedef logic signed [SQUARE_W-1:0] square_t;
@@ -49,6 +51,13 @@ module cpd_fe_agc
   localparam agc_sum_t ACC_FLOOR = agc_sum_t'(2 ** AGC_FRAC);
   localparam agc_sum_t ACC_CEILING = agc_sum_t'({AGC_ACC_W{1'b1}});
 
+  // A part clips when its rounded value has bits above the output sign that
+  // differ from it. The compare is left to the next stage to keep it off the
+  // multiplier path.
+  function automatic logic uniform(input logic [OVER_W-1:0] bits);
+    return (bits == '0) || (bits == '1);
+  endfunction
+
   agc_acc_t                       acc;
   logic         [POWER_SUM_W-1:0] target_square;
   logic         [      NSH_W-1:0] norm_shift;
@@ -59,13 +68,13 @@ module cpd_fe_agc
   wide_t                          rounded_q;
   elem_sample_t                   limited_i;
   elem_sample_t                   limited_q;
-  logic                           limited;
 
   logic                           level_valid;
   logic         [     GAIN_W-1:0] level_gain;
   elem_sample_t                   level_i;
   elem_sample_t                   level_q;
-  logic                           level_clip;
+  logic         [     OVER_W-1:0] level_over_i;
+  logic         [     OVER_W-1:0] level_over_q;
 
   square_t                        square_i;
   square_t                        square_q;
@@ -109,14 +118,14 @@ module cpd_fe_agc
   assign rounded_q = round_shift(wide_t'(product_q), OUT_SHIFT);
   assign limited_i = saturate(rounded_i);
   assign limited_q = saturate(rounded_q);
-  assign limited   = (wide_t'(limited_i) != rounded_i) || (wide_t'(limited_q) != rounded_q);
 
   always_ff @(posedge clk) begin
     if (in_valid) begin
       level_gain <= gain;
       level_i    <= limited_i;
       level_q    <= limited_q;
-      level_clip <= limited;
+      level_over_i <= rounded_i[OVER_TOP-:OVER_W];
+      level_over_q <= rounded_q[OVER_TOP-:OVER_W];
     end
   end
 
@@ -207,7 +216,7 @@ module cpd_fe_agc
       level_valid <= in_valid;
       out_valid   <= level_valid;
       step_valid  <= out_valid;
-      clip        <= level_valid && level_clip;
+      clip        <= level_valid && (!uniform(level_over_i) || !uniform(level_over_q));
     end
   end
 

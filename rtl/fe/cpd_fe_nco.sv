@@ -12,6 +12,8 @@ module cpd_fe_nco
     input logic                    advance,
     input logic                    boundary,
     input logic signed [NCO_W-1:0] word_next,
+    input logic                    word_take,
+    input logic signed [NCO_W-1:0] word_taken,
 
     output logic  trig_valid,
     output trig_t cosine,
@@ -52,6 +54,8 @@ module cpd_fe_nco
   always_ff @(posedge clk) begin
     if (!rst_n || boundary) begin
       word <= word_next;
+    end else if (word_take) begin
+      word <= word_taken;
     end
   end
 

@@ -65,6 +65,10 @@ package cpd_fe_pkg;
   localparam int unsigned INTERP_W = 22;
   localparam int unsigned INTERP_FRAC = BRANCH_FRAC;
   localparam int unsigned WAIT_W = STEP_W - STEP_FRAC + 1;
+  localparam int unsigned NCO_LEAD = 16;  // input samples from an output's base to its word
+  localparam int unsigned INPUT_INDEX_W = 16;  // input-sample index near an apply point
+
+  typedef logic [INPUT_INDEX_W-1:0] input_index_t;
 
   localparam logic [STEP_W-1:0] STEP_NOM_8 = 32'h2000_0000;  // 2.0
   localparam logic [STEP_W-1:0] STEP_NOM_6 = 32'd715827883;  // 8/3, rounded

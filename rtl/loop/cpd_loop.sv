@@ -1,5 +1,5 @@
 // =============================================================================
-// cpd_loop.sv : tracking loops, common phase error per symbol
+// cpd_loop.sv : tracking loops, pilot phase per symbol and corrections
 // =============================================================================
 
 module cpd_loop
@@ -13,32 +13,142 @@ module cpd_loop
           cpd_loop_if.loop loop
 );
 
+  logic run_rst_n;
+
+  assign run_rst_n = rst_n && !loop.restart;
+
   // ---------------------------------------------------------------------------
-  // Common phase error
+  // Window offset of each framed symbol
+  // ---------------------------------------------------------------------------
+  localparam int unsigned WOFF_ENTRIES = 4;
+  localparam int unsigned WOFF_SEL_W = $clog2(WOFF_ENTRIES);
+
+  woff_t woff_entry[WOFF_ENTRIES];
+
+  always_ff @(posedge clk) begin
+    if (!run_rst_n) begin
+      for (int entry = 0; entry < WOFF_ENTRIES; entry++) begin
+        woff_entry[entry] <= '0;
+      end
+    end else if (loop.boundary && loop.bnd_framed) begin
+      woff_entry[loop.bnd_seq[WOFF_SEL_W-1:0]] <= loop.bnd_woff;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Ramp removal
+  // ---------------------------------------------------------------------------
+  typedef struct packed {
+    logic valid;
+    logic first;
+    logic last;
+    logic sign;
+    logic low;
+    seq_t seq;
+  } beat_tag_t;
+
+  woff_t                beat_woff;
+  logic [FFT_LOG2-1:0]  beat_bin;
+  logic [FFT_LOG2-1:0]  ramp;
+  // Each stage of the tag line carries every field, and each end reads some
+  /* verilator lint_off UNUSEDSIGNAL */
+  beat_tag_t            ramp_tag;
+  beat_tag_t            rotated_tag;
+  /* verilator lint_on UNUSEDSIGNAL */
+  fft_sample_t          ramp_i;
+  fft_sample_t          ramp_q;
+  phase_t               ramp_phase;
+  beat_tag_t            tag_line   [ROTATE_LATENCY];
+  fft_sample_t          rotated_i;
+  fft_sample_t          rotated_q;
+
+  assign beat_woff = woff_entry[cp.seq[WOFF_SEL_W-1:0]];
+  assign beat_bin  = FFT_LOG2'(cp.span) + FFT_LOG2'(BIN_OFFSET);
+
+  always_ff @(posedge clk) begin
+    if (cp.valid) begin
+      ramp   <= FFT_LOG2'(beat_woff * $signed({1'b0, beat_bin}));
+      ramp_i <= cp.i;
+      ramp_q <= cp.q;
+    end
+  end
+
+  assign ramp_phase = phase_t'(0) - phase_t'({ramp, RAMP_SHIFT'(0)});
+
+  cpd_est_rotator u_rotator (
+      .clk  (clk),
+      .en   (1'b1),
+      .in_i (ramp_i),
+      .in_q (ramp_q),
+      .phase(ramp_phase),
+      .out_i(rotated_i),
+      .out_q(rotated_q)
+  );
+
+  always_ff @(posedge clk) begin
+    if (!run_rst_n) begin
+      for (int stage = 0; stage < ROTATE_LATENCY; stage++) begin
+        tag_line[stage] <= '0;
+      end
+    end else begin
+      tag_line[0] <= '{
+          valid: cp.valid,
+          first: cp.first,
+          last: cp.last,
+          sign: cp.sign,
+          low: (cp.span < SPAN_W'(SPAN_HALF)),
+          seq: cp.seq
+      };
+      for (int stage = 1; stage < ROTATE_LATENCY; stage++) begin
+        tag_line[stage] <= tag_line[stage-1];
+      end
+    end
+  end
+
+  assign ramp_tag    = tag_line[0];
+  assign rotated_tag = tag_line[ROTATE_LATENCY-1];
+
+  // ---------------------------------------------------------------------------
+  // Phasor sums and phases
   // ---------------------------------------------------------------------------
   logic   sum_valid;
   sum_t   sum_i;
   sum_t   sum_q;
+  sum_t   low_i;
+  sum_t   low_q;
+  sum_t   high_i;
+  sum_t   high_q;
+  logic   low_kept;
+  logic   high_kept;
   logic   cpe_done;
   phase_t cpe_angle;
+  phase_t low_angle;
+  phase_t high_angle;
 
   cpd_loop_cpe u_cpe (
       .clk      (clk),
-      .rst_n    (rst_n),
-      .cp_valid (cp.valid),
-      .cp_first (cp.first),
-      .cp_last  (cp.last),
-      .cp_i     (cp.i),
-      .cp_q     (cp.q),
-      .cp_sign  (cp.sign),
+      .rst_n    (run_rst_n),
+      .cp_valid (rotated_tag.valid),
+      .cp_first (rotated_tag.first),
+      .cp_last  (rotated_tag.last),
+      .cp_i     (rotated_i),
+      .cp_q     (rotated_q),
+      .cp_sign  (rotated_tag.sign),
+      .cp_low   (rotated_tag.low),
       .sum_valid(sum_valid),
       .sum_i    (sum_i),
-      .sum_q    (sum_q)
+      .sum_q    (sum_q),
+      .low_i    (low_i),
+      .low_q    (low_q),
+      .high_i   (high_i),
+      .high_q   (high_q),
+      .low_kept (low_kept),
+      .high_kept(high_kept)
   );
 
   cpd_loop_atan u_atan (
       .clk  (clk),
-      .rst_n(rst_n),
+      .rst_n(run_rst_n),
       .start(sum_valid),
       .x    (sum_i),
       .y    (sum_q),
@@ -46,15 +156,59 @@ module cpd_loop
       .angle(cpe_angle)
   );
 
-  // Hold the CPE until the next pass opens. The release samples it later
-  // after a data symbol than after a preamble, so a pulse would be missed.
+  // The half phases finish with the CPE, so only its done strobe is used
+  /* verilator lint_off PINCONNECTEMPTY */
+  cpd_loop_atan u_atan_low (
+      .clk  (clk),
+      .rst_n(run_rst_n),
+      .start(sum_valid),
+      .x    (low_i),
+      .y    (low_q),
+      .done (),
+      .angle(low_angle)
+  );
+
+  cpd_loop_atan u_atan_high (
+      .clk  (clk),
+      .rst_n(run_rst_n),
+      .start(sum_valid),
+      .x    (high_i),
+      .y    (high_q),
+      .done (),
+      .angle(high_angle)
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  // Hold the results until the next pass opens. The release samples the CPE
+  // later after a data symbol than after a preamble, so a pulse would be missed.
+  seq_t   pass_seq;
+  seq_t   held_seq;
+  logic   slope_ok;
+  logic   held_slope_valid;
+  phase_t held_slope;
+
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      loop.cpe_valid <= 1'b0;
-      loop.cpe       <= '0;
+    if (ramp_tag.valid && ramp_tag.first) begin
+      pass_seq <= ramp_tag.seq;
+    end
+    if (sum_valid) begin
+      slope_ok <= low_kept && high_kept;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!run_rst_n) begin
+      loop.cpe_valid   <= 1'b0;
+      loop.cpe         <= '0;
+      held_seq         <= '0;
+      held_slope_valid <= 1'b0;
+      held_slope       <= '0;
     end else if (cpe_done) begin
-      loop.cpe_valid <= 1'b1;
-      loop.cpe       <= cpe_angle;
+      loop.cpe_valid   <= 1'b1;
+      loop.cpe         <= cpe_angle;
+      held_seq         <= pass_seq;
+      held_slope_valid <= slope_ok;
+      held_slope       <= high_angle - low_angle;
     end else if (cp.valid && cp.first) begin
       loop.cpe_valid <= 1'b0;
     end
@@ -63,25 +217,82 @@ module cpd_loop
   // ---------------------------------------------------------------------------
   // Carrier and clock loops
   // ---------------------------------------------------------------------------
+  logic signed [ NCO_W-1:0] status_cfo;
+  logic signed [STEP_W-1:0] status_sco;
+  logic                     carrier_lock;
+  logic                     clock_lock;
+  // Only the bound checker reads these
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                     post_missed;
+  logic                     phase_in_bound;
+  logic                     track_valid;
+  seq_t                     track_seq;
+  track_phase_t             track_phase;
+  track_timing_t            track_timing;
+  /* verilator lint_on UNUSEDSIGNAL */
 
-  // Both loops are held open, so the front end and framer run from their
-  // manual registers and no slip is requested.
-  assign loop.nco_word   = '0;
-  assign loop.step_corr  = '0;
-  assign loop.slip_valid = 1'b0;
-  assign loop.slip_late  = 1'b0;
+  cpd_loop_track u_track (
+      .clk             (clk),
+      .rst_n           (run_rst_n),
+      .manual          (cfg_bus.cfg.manual),
+      .loops_open      (cfg_bus.loops_open),
+      .bw6             (cfg_bus.cfg.bw6),
+      .window_start    (cfg_bus.cfg.window_start),
+      .lock_threshold  (cfg_bus.cfg.lock_threshold),
+      .cl_kp_shift     (cfg_bus.cfg.cl_kp_shift),
+      .cl_ki_shift     (cfg_bus.cfg.cl_ki_shift),
+      .sl_kp_shift     (cfg_bus.cfg.sl_kp_shift),
+      .sl_ki_shift     (cfg_bus.cfg.sl_ki_shift),
+      .boundary        (loop.boundary),
+      .bnd_framed      (loop.bnd_framed),
+      .bnd_seq         (loop.bnd_seq),
+      .bnd_index       (loop.bnd_index),
+      .bnd_next        (loop.bnd_next),
+      .bnd_gi128       (loop.bnd_gi128),
+      .bnd_frac        (loop.bnd_frac),
+      .int_valid       (loop.int_valid),
+      .int_cfo         (loop.int_cfo),
+      .rel_valid       (loop.rel_valid),
+      .rel_seq         (loop.rel_seq),
+      .rel_preamble    (loop.rel_preamble),
+      .meas_valid      (loop.cpe_valid),
+      .meas_seq        (held_seq),
+      .meas_cpe        (loop.cpe),
+      .meas_slope_valid(held_slope_valid),
+      .meas_slope      (held_slope),
+      .apply_valid     (loop.apply_valid),
+      .apply_index     (loop.apply_index),
+      .nco_word        (loop.nco_word),
+      .step_corr       (loop.step_corr),
+      .slip_valid      (loop.slip_valid),
+      .slip_late       (loop.slip_late),
+      .track_valid     (track_valid),
+      .track_seq       (track_seq),
+      .track_phase     (track_phase),
+      .track_timing    (track_timing),
+      .status_cfo      (status_cfo),
+      .status_sco      (status_sco),
+      .carrier_lock    (carrier_lock),
+      .clock_lock      (clock_lock),
+      .post_missed     (post_missed),
+      .phase_in_bound  (phase_in_bound)
+  );
 
   // ---------------------------------------------------------------------------
   // Status and events
   // ---------------------------------------------------------------------------
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      cfg_bus.loop_status <= '0;
+    if (!run_rst_n) begin
+      cfg_bus.loop_status.cpe <= '0;
     end else if (cpe_done) begin
       cfg_bus.loop_status.cpe <= cpe_angle;
     end
   end
 
-  assign cfg_bus.loop_events = '0;
+  assign cfg_bus.loop_status.cfo          = status_cfo;
+  assign cfg_bus.loop_status.sco          = status_sco;
+  assign cfg_bus.loop_status.carrier_lock = carrier_lock;
+  assign cfg_bus.loop_status.clock_lock   = clock_lock;
+  assign cfg_bus.loop_events              = '0;
 
 endmodule

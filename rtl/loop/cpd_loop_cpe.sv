@@ -1,5 +1,5 @@
 // =============================================================================
-// cpd_loop_cpe.sv : continual-pilot store, outlier rejection and phasor sum
+// cpd_loop_cpe.sv : continual-pilot store, outlier rejection and phasor sums
 // =============================================================================
 
 module cpd_loop_cpe
@@ -15,10 +15,17 @@ module cpd_loop_cpe
     input  fft_sample_t cp_i,
     input  fft_sample_t cp_q,
     input  logic        cp_sign,
-    // phasor sum of the kept pilots
+    input  logic        cp_low,
+    // phasor sums of the kept pilots, whole span and each half
     output logic        sum_valid,
     output sum_t        sum_i,
-    output sum_t        sum_q
+    output sum_t        sum_q,
+    output sum_t        low_i,
+    output sum_t        low_q,
+    output sum_t        high_i,
+    output sum_t        high_q,
+    output logic        low_kept,
+    output logic        high_kept
 );
 
   // ---------------------------------------------------------------------------
@@ -27,6 +34,7 @@ module cpd_loop_cpe
   logic                      beat_valid;
   logic                      beat_first;
   logic                      beat_last;
+  logic                      beat_low;
   value_t                    beat_i;
   value_t                    beat_q;
   power_t                    square_i;
@@ -50,6 +58,7 @@ module cpd_loop_cpe
     if (cp_valid) begin
       beat_first <= cp_first;
       beat_last  <= cp_last;
+      beat_low   <= cp_low;
       beat_i     <= cp_sign ? -value_t'(cp_i) : value_t'(cp_i);
       beat_q     <= cp_sign ? -value_t'(cp_q) : value_t'(cp_q);
       square_i   <= power_t'(product_i);
@@ -63,6 +72,7 @@ module cpd_loop_cpe
   value_t               slot_i     [CP_SLOTS];
   value_t               slot_q     [CP_SLOTS];
   power_t               slot_power [CP_SLOTS];
+  logic                 slot_low   [CP_SLOTS];
   logic   [COUNT_W-1:0] count;
   logic   [TOTAL_W-1:0] total;
   logic                 collecting;
@@ -99,6 +109,7 @@ module cpd_loop_cpe
       slot_i[store_slot]     <= beat_i;
       slot_q[store_slot]     <= beat_q;
       slot_power[store_slot] <= beat_power;
+      slot_low[store_slot]   <= beat_low;
     end
   end
 
@@ -143,6 +154,7 @@ module cpd_loop_cpe
   logic               read_first;
   logic               read_last;
   logic   [LANES-1:0] read_live;
+  logic   [LANES-1:0] read_low;
   power_t             read_power [LANES];
   value_t             read_i     [LANES];
   value_t             read_q     [LANES];
@@ -162,6 +174,7 @@ module cpd_loop_cpe
       for (int lane = 0; lane < LANES; lane++) begin
         read_live[lane]  <= COUNT_W'({scan_group, LANE_W'(lane)}) < count;
         read_power[lane] <= slot_power[{scan_group, LANE_W'(lane)}];
+        read_low[lane]   <= slot_low[{scan_group, LANE_W'(lane)}];
         read_i[lane]     <= slot_i[{scan_group, LANE_W'(lane)}];
         read_q[lane]     <= slot_q[{scan_group, LANE_W'(lane)}];
       end
@@ -173,6 +186,7 @@ module cpd_loop_cpe
   logic                  lane_first;
   logic                  lane_last;
   logic   [   LANES-1:0] lane_live;
+  logic   [   LANES-1:0] lane_low;
   logic   [SCALED_W-1:0] lane_scaled[LANES];
   value_t                lane_i     [LANES];
   value_t                lane_q     [LANES];
@@ -190,6 +204,7 @@ module cpd_loop_cpe
       lane_first <= read_first;
       lane_last  <= read_last;
       lane_live  <= read_live;
+      lane_low   <= read_low;
       for (int lane = 0; lane < LANES; lane++) begin
         lane_scaled[lane] <= factor * read_power[lane];
         lane_i[lane]      <= read_i[lane];
@@ -204,6 +219,8 @@ module cpd_loop_cpe
   logic   keep_last;
   value_t keep_i     [LANES];
   value_t keep_q     [LANES];
+  logic   [LANES-1:0] keep_low;
+  logic   [LANES-1:0] keep_high;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -219,11 +236,15 @@ module cpd_loop_cpe
       keep_last  <= lane_last;
       for (int lane = 0; lane < LANES; lane++) begin
         if (lane_live[lane] && (BOUND_W'(lane_scaled[lane]) <= bound)) begin
-          keep_i[lane] <= lane_i[lane];
-          keep_q[lane] <= lane_q[lane];
+          keep_i[lane]    <= lane_i[lane];
+          keep_q[lane]    <= lane_q[lane];
+          keep_low[lane]  <= lane_low[lane];
+          keep_high[lane] <= !lane_low[lane];
         end else begin
-          keep_i[lane] <= '0;
-          keep_q[lane] <= '0;
+          keep_i[lane]    <= '0;
+          keep_q[lane]    <= '0;
+          keep_low[lane]  <= 1'b0;
+          keep_high[lane] <= 1'b0;
         end
       end
     end
@@ -234,13 +255,28 @@ module cpd_loop_cpe
   // ---------------------------------------------------------------------------
   logic signed [GROUP_SUM_W-1:0] group_i;
   logic signed [GROUP_SUM_W-1:0] group_q;
+  logic signed [GROUP_SUM_W-1:0] group_low_i;
+  logic signed [GROUP_SUM_W-1:0] group_low_q;
+  logic signed [GROUP_SUM_W-1:0] group_high_i;
+  logic signed [GROUP_SUM_W-1:0] group_high_q;
 
   always_comb begin
-    group_i = '0;
-    group_q = '0;
+    group_i      = '0;
+    group_q      = '0;
+    group_low_i  = '0;
+    group_low_q  = '0;
+    group_high_i = '0;
+    group_high_q = '0;
     for (int lane = 0; lane < LANES; lane++) begin
       group_i = group_i + GROUP_SUM_W'(keep_i[lane]);
       group_q = group_q + GROUP_SUM_W'(keep_q[lane]);
+      if (keep_low[lane]) begin
+        group_low_i = group_low_i + GROUP_SUM_W'(keep_i[lane]);
+        group_low_q = group_low_q + GROUP_SUM_W'(keep_q[lane]);
+      end else begin
+        group_high_i = group_high_i + GROUP_SUM_W'(keep_i[lane]);
+        group_high_q = group_high_q + GROUP_SUM_W'(keep_q[lane]);
+      end
     end
   end
 
@@ -256,6 +292,12 @@ module cpd_loop_cpe
     if (keep_valid) begin
       sum_i <= (keep_first ? sum_t'(0) : sum_i) + SUM_W'(group_i);
       sum_q <= (keep_first ? sum_t'(0) : sum_q) + SUM_W'(group_q);
+      low_i <= (keep_first ? sum_t'(0) : low_i) + SUM_W'(group_low_i);
+      low_q <= (keep_first ? sum_t'(0) : low_q) + SUM_W'(group_low_q);
+      high_i <= (keep_first ? sum_t'(0) : high_i) + SUM_W'(group_high_i);
+      high_q <= (keep_first ? sum_t'(0) : high_q) + SUM_W'(group_high_q);
+      low_kept <= (!keep_first && low_kept) || (keep_low != '0);
+      high_kept <= (!keep_first && high_kept) || (keep_high != '0);
     end
   end
 

@@ -45,10 +45,45 @@ package cpd_loop_pkg;
   typedef logic [POWER_W-1:0] power_t;
   typedef logic signed [SUM_W-1:0] sum_t;
 
+  // ---------------------------------------------------------------------------
+  // Pilot derotation
+  // ---------------------------------------------------------------------------
+  localparam int unsigned ROTATE_LATENCY = 5;  // ramp phase, then the rotator's four stages
+  localparam int unsigned BIN_OFFSET = FFT_N - SPAN_HALF;  // span index to FFT bin
+  localparam int unsigned RAMP_SHIFT = PHASE_W - FFT_LOG2;
+
   // Clocks from a last pilot beat to cpe_valid with every slot in use. The
   // release wait at the top and the bound checker read it.
   /* verilator lint_off UNUSEDPARAM */
-  localparam int unsigned CPE_LATENCY = 2 + GROUPS + 3 + 2 + ATAN_STEPS + 1;
+  localparam int unsigned CPE_LATENCY = ROTATE_LATENCY + 2 + GROUPS + 3 + 2 + ATAN_STEPS + 1;
   /* verilator lint_on UNUSEDPARAM */
+
+  // ---------------------------------------------------------------------------
+  // Carrier and clock loops
+  // ---------------------------------------------------------------------------
+  localparam int unsigned THETA_W = TRACK_PHASE_W;
+  localparam int unsigned CL_ACC_W = 40;  // carrier integrator, 16 fraction bits
+  localparam int unsigned CL_FRAC = 16;
+  localparam int unsigned CL_P_LIFT = 13;  // theta scaled before the shifts
+  localparam int unsigned CL_I_LIFT = 16;
+  localparam int unsigned TAU_W = 24;
+  localparam int unsigned RHO_W = PHASE_W + 1;
+  localparam int unsigned ERROR_W = TRACK_TIMING_W;
+  localparam int unsigned SL_ACC_W = 28;  // clock integrator and step correction
+  localparam int unsigned SL_RATE_LIFT = 12;  // drift rate into the integrator
+  localparam int unsigned SL_POSITION_LIFT = 9;  // window error into the integrator
+  localparam int unsigned SL_ERROR_LIFT = 4;  // window error into the step
+  localparam int unsigned SHIFT_FIELD_W = 5;
+  localparam int unsigned LOCK_COUNT = 4;  // consecutive updates to set or clear a flag
+  localparam int unsigned LOCK_COUNT_W = $clog2(LOCK_COUNT + 1);
+  localparam int unsigned CARRIER_LSB_W = 12;  // NCO LSBs per carrier
+
+  localparam int signed SLIP_UNIT = 27264;  // one sample of delay, 16 * 1704
+  localparam int signed SLIP_THRESHOLD = 20448;  // three quarters of a sample
+  localparam int signed CLOCK_ERROR_BOUND = 6816;  // a quarter sample
+  localparam int signed CLOCK_RATE_BOUND = 852;
+  localparam logic [CARRIER_LSB_W-1:0] CARRIER_LSB_8M = 12'd2048;
+  localparam logic [CARRIER_LSB_W-1:0] CARRIER_LSB_6M = 12'd1536;
+  localparam int unsigned WINDOW_CENTRE = KL1 / 2;
 
 endpackage

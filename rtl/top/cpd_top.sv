@@ -161,6 +161,17 @@ module cpd_top
   // ---------------------------------------------------------------------------
   // 7 Tracking loops
   // ---------------------------------------------------------------------------
+  assign loop.rel_valid     = release_bus.valid;
+  assign loop.rel_seq       = release_bus.desc.seq;
+  assign loop.rel_preamble  = release_bus.desc.preamble;
+  assign loop.int_cfo       = cfg_bus.acq_status.int_cfo;
+  assign loop.restart_index = loop.bnd_index;
+
+  // The integer search and the sequencer's restart are not on this branch.
+  // Their valid flags join here when the sequencer drives them.
+  assign loop.int_valid     = 1'b0;
+  assign loop.restart_req   = 1'b0;
+
   cpd_loop u_loop (
       .clk    (clk),
       .rst_n  (dp_rst_n),

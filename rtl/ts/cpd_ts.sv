@@ -30,6 +30,12 @@ module cpd_ts
     logic                window_end;
   } sum_tag_t;
 
+  // A restart of the chain resets the unit like the datapath reset, except
+  // for the framer's sequence number.
+  logic run_rst_n;
+
+  assign run_rst_n = rst_n && !loop.restart;
+
   // ---------------------------------------------------------------------------
   // Guard correlation sums
   // ---------------------------------------------------------------------------
@@ -40,7 +46,7 @@ module cpd_ts
 
   cpd_ts_corr u_corr (
       .clk           (clk),
-      .rst_n         (rst_n),
+      .rst_n         (run_rst_n),
       .sample_valid  (in.valid),
       .sample_i      (in.i),
       .sample_q      (in.q),
@@ -66,7 +72,7 @@ module cpd_ts
       .TAG_W($bits(sum_tag_t))
   ) u_cordic (
       .clk          (clk),
-      .rst_n        (rst_n),
+      .rst_n        (run_rst_n),
       .in_valid     (sum_valid),
       .in_x         (sum_re),
       .in_y         (sum_im),
@@ -89,7 +95,7 @@ module cpd_ts
 
   cpd_ts_peak u_peak (
       .clk           (clk),
-      .rst_n         (rst_n),
+      .rst_n         (run_rst_n),
       .in_valid      (cordic_valid),
       .in_magnitude  (cordic_magnitude),
       .in_angle      (cordic_angle),
@@ -115,7 +121,7 @@ module cpd_ts
 
   cpd_ts_detect u_detect (
       .clk           (clk),
-      .rst_n         (rst_n),
+      .rst_n         (run_rst_n),
       .guard_auto    (cfg_bus.cfg.guard_auto),
       .guard_gi128   (cfg_bus.cfg.gi128),
       .threshold     (cfg_bus.cfg.guard_threshold),
@@ -131,6 +137,20 @@ module cpd_ts
 
   assign cfg_bus.ts_status = status;
 
+  // Fractional offset of the window result that acquired the guard
+  phase_t acquired_frac;
+  phase_t start_frac;
+
+  always_ff @(posedge clk) begin
+    if (!run_rst_n) begin
+      acquired_frac <= '0;
+    end else if (guard_event) begin
+      acquired_frac <= status.frac_cfo;
+    end
+  end
+
+  assign start_frac = guard_event ? status.frac_cfo : acquired_frac;
+
   always_comb begin
     cfg_bus.ts_events           = '0;
     cfg_bus.ts_events[EV_GUARD] = guard_event;
@@ -142,6 +162,7 @@ module cpd_ts
   cpd_ts_framer u_framer (
       .clk         (clk),
       .rst_n       (rst_n),
+      .restart     (loop.restart),
       .sample_valid(in.valid),
       .sample_i    (in.i),
       .sample_q    (in.q),
@@ -151,6 +172,7 @@ module cpd_ts
       .found       (status.guard_found),
       .found_gi128 (status.gi128),
       .found_timing(status.timing),
+      .found_frac  (start_frac),
       .slip_valid  (loop.slip_valid),
       .slip_late   (loop.slip_late),
       .fftw_valid  (fftw.valid),
@@ -159,7 +181,14 @@ module cpd_ts
       .fftw_index  (fftw.index),
       .fftw_start  (fftw.start),
       .fftw_desc   (fftw.desc),
-      .boundary    (loop.boundary)
+      .boundary    (loop.boundary),
+      .bnd_framed  (loop.bnd_framed),
+      .bnd_seq     (loop.bnd_seq),
+      .bnd_index   (loop.bnd_index),
+      .bnd_next    (loop.bnd_next),
+      .bnd_woff    (loop.bnd_woff),
+      .bnd_gi128   (loop.bnd_gi128),
+      .bnd_frac    (loop.bnd_frac)
   );
 
 endmodule

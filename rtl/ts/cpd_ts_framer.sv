@@ -9,6 +9,7 @@ module cpd_ts_framer
 ) (
     input  logic                        clk,
     input  logic                        rst_n,
+    input  logic                        restart,
     // elementary samples
     input  logic                        sample_valid,
     input  elem_sample_t                sample_i,
@@ -21,6 +22,7 @@ module cpd_ts_framer
     input  logic                        found,
     input  logic                        found_gi128,
     input  logic         [TIMING_W-1:0] found_timing,
+    input  phase_t                      found_frac,
     // window slips
     input  logic                        slip_valid,
     input  logic                        slip_late,
@@ -31,7 +33,15 @@ module cpd_ts_framer
     output bin_t                        fftw_index,
     output logic                        fftw_start,
     output timing_desc_t                fftw_desc,
-    output logic                        boundary
+    // boundary reports
+    output logic                        boundary,
+    output logic                        bnd_framed,
+    output seq_t                        bnd_seq,
+    output elem_index_t                 bnd_index,
+    output elem_index_t                 bnd_next,
+    output woff_t                       bnd_woff,
+    output logic                        bnd_gi128,
+    output phase_t                      bnd_frac
 );
 
   // ---------------------------------------------------------------------------
@@ -42,6 +52,11 @@ module cpd_ts_framer
   localparam logic [POS_W-1:0] GUARD_64 = POS_W'(NG_1_64);
   localparam logic [POS_W-1:0] GUARD_128 = POS_W'(NG_1_128);
   localparam logic [POS_W-1:0] USEFUL_LEN = POS_W'(FFT_N);
+
+  // Everything but the sequence number restarts with the chain
+  logic run_rst_n;
+
+  assign run_rst_n = rst_n && !restart;
 
   // ---------------------------------------------------------------------------
   // Sample counters
@@ -54,7 +69,7 @@ module cpd_ts_framer
   logic [TIMING_W-1:0] lead_count;
 
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
+    if (!run_rst_n) begin
       phase_64   <= '0;
       phase_128  <= '0;
       lead_count <= '0;
@@ -118,7 +133,7 @@ module cpd_ts_framer
   assign apply_slip  = at_boundary && slip_pending;
 
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
+    if (!run_rst_n) begin
       running     <= 1'b0;
       frame_gi128 <= 1'b0;
       position    <= '0;
@@ -159,7 +174,7 @@ module cpd_ts_framer
   assign sample_at_boundary = sample_valid && apply_slip;
 
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
+    if (!run_rst_n) begin
       slip_pending      <= 1'b0;
       slip_pending_late <= 1'b0;
       woff              <= '0;
@@ -180,6 +195,8 @@ module cpd_ts_framer
   // ---------------------------------------------------------------------------
   // Output register
   // ---------------------------------------------------------------------------
+
+  logic mark;
 
   // Framing begins on the start sample itself, so its position and guard are
   // the ones loaded at the start rather than the running registers.
@@ -217,18 +234,83 @@ module cpd_ts_framer
   assign emit_first = emit && (emit_index == '0);
 
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
+    if (!run_rst_n) begin
       fftw_valid <= 1'b0;
       fftw_start <= 1'b0;
       boundary   <= 1'b0;
-      seq        <= '0;
     end else begin
       fftw_valid <= emit;
       fftw_start <= emit_first;
-      boundary   <= sample_valid && emit_boundary;
-      if (emit_first) begin
-        seq <= seq + 1'b1;
+      boundary   <= sample_valid && (emit_boundary || mark);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!run_rst_n) begin
+      seq <= '0;
+    end else if (emit_first) begin
+      seq <= seq + 1'b1;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Boundary reports
+  // ---------------------------------------------------------------------------
+
+  // Before framing starts in automatic mode, the first sample of every period
+  // after the first is marked, with the period of the configured guard.
+  elem_index_t      elem_count;
+  logic [POS_W-1:0] period_phase;
+  seq_t             period_count;
+  phase_t           start_frac;
+  logic [POS_W-1:0] period;
+  logic [POS_W-1:0] report_length;
+  logic             report_late;
+  logic             report_early;
+
+  assign period = man_gi128 ? NS_128 : NS_64;
+  assign mark = !manual && !running && !start_found && (period_phase == '0)
+             && (elem_count != '0);
+  assign report_late = apply_slip && slip_pending_late;
+  assign report_early = apply_slip && !slip_pending_late;
+  assign report_length = emit_guard + USEFUL_LEN;
+
+  always_ff @(posedge clk) begin
+    if (!run_rst_n) begin
+      elem_count   <= '0;
+      period_phase <= '0;
+      period_count <= 16'd1;
+      start_frac   <= '0;
+    end else if (sample_valid) begin
+      elem_count   <= elem_count + 1'b1;
+      period_phase <= (period_phase == period - 1'b1) ? '0 : period_phase + 1'b1;
+      if (mark) begin
+        period_count <= period_count + 1'b1;
       end
+      if (!running && start_found) begin
+        start_frac <= found_frac;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (sample_valid && emit_boundary) begin
+      bnd_framed <= 1'b1;
+      bnd_seq    <= seq;
+      bnd_index  <= elem_count;
+      bnd_next   <= elem_count + elem_index_t'(report_length)
+                  + (report_late ? 1 : 0) - (report_early ? 1 : 0);
+      bnd_woff   <= report_late ? woff + 1'b1 : report_early ? woff - 1'b1 : woff;
+      bnd_gi128  <= emit_gi128;
+      bnd_frac   <= (!running && start_found) ? found_frac : start_frac;
+    end else if (sample_valid && mark) begin
+      bnd_framed <= 1'b0;
+      bnd_seq    <= period_count;
+      bnd_index  <= elem_count;
+      bnd_next   <= elem_count + elem_index_t'(period);
+      bnd_woff   <= '0;
+      bnd_gi128  <= 1'b0;
+      bnd_frac   <= '0;
     end
   end
 

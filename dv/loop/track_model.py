@@ -1,0 +1,309 @@
+#!/usr/bin/env python3
+# =============================================================================
+# track_model.py : bit-true carrier and clock loop model, dump checker
+# =============================================================================
+"""Bit-true model of the pilot derotation, phase slope, carrier loop, clock
+loop, slips and posts, written from the tracking loop's datapath section. It
+replays the events that the testbench logged and compares every post, slip
+and loop update with the design's.
+
+Usage: python3 track_model.py track_dump.txt [--expect NAME=LO:HI ...]
+"""
+import argparse
+import math
+import sys
+
+from loop_model import CP_SLOTS, REJECT_RATIO, arctangent
+
+PHASE = 1 << 16
+SPAN_HALF = 1800
+BIN_OFFSET = 2296
+SLIP_UNIT = 27264
+SLIP_THRESHOLD = 20448
+CLOCK_ERROR_BOUND = 6816
+CLOCK_RATE_BOUND = 852
+LOCK_COUNT = 4
+SINE = [round(65536 * math.sin(i * math.pi / 512)) for i in range(257)]
+
+
+# -----------------------------------------------------------------------------
+# Arithmetic helpers
+# -----------------------------------------------------------------------------
+def wrap(value, bits):
+    value %= 1 << bits
+    return value - (1 << bits) if value >= 1 << (bits - 1) else value
+
+
+def saturate(value, bits):
+    top = (1 << (bits - 1)) - 1
+    return max(-top - 1, min(top, value))
+
+
+def round_away(value, shift):
+    magnitude = (abs(value) + (1 << (shift - 1))) >> shift
+    return -magnitude if value < 0 else magnitude
+
+
+def rotate(x_i, x_q, phase):
+    """The estimator's rotator, x times exp(+j 2 pi p / 2^16)."""
+    phase %= PHASE
+    quadrant, index, residue = phase >> 14, (phase >> 6) & 255, phase & 63
+    turn = 25736 * residue
+    cosine = SINE[256 - index] - ((turn * SINE[index] + (1 << 27)) >> 28)
+    sine = SINE[index] + ((turn * SINE[256 - index] + (1 << 27)) >> 28)
+    c, d = [(cosine, sine), (-sine, cosine), (-cosine, -sine), (sine, -cosine)][quadrant]
+    y_i = saturate(round_away(x_i * c - x_q * d, 16), 18)
+    y_q = saturate(round_away(x_i * d + x_q * c, 16), 18)
+    return y_i, y_q
+
+
+# -----------------------------------------------------------------------------
+# Measurements of one pass
+# -----------------------------------------------------------------------------
+def measure(beats, woff):
+    """CPE, slope and slope validity of a pass of (span, i, q, sign) beats."""
+    stored = []
+    for span, i, q, sign in beats[:CP_SLOTS]:
+        ramp = (woff * ((span + BIN_OFFSET) % 4096)) % 4096
+        r_i, r_q = rotate(i, q, -16 * ramp)
+        stored.append((span < SPAN_HALF, (-r_i, -r_q) if sign else (r_i, r_q),
+                       r_i * r_i + r_q * r_q))
+    count = len(stored)
+    total = sum(power for _, _, power in stored)
+    sums = {True: [0, 0], False: [0, 0]}
+    kept = {True: False, False: False}
+    for low, (v_i, v_q), power in stored:
+        if (count + REJECT_RATIO - 1) * power <= REJECT_RATIO * total:
+            sums[low][0] += v_i
+            sums[low][1] += v_q
+            kept[low] = True
+    whole = arctangent(sums[True][0] + sums[False][0], sums[True][1] + sums[False][1])
+    slope = wrap(arctangent(*sums[False]) - arctangent(*sums[True]), 16)
+    return whole, slope, kept[True] and kept[False]
+
+
+# -----------------------------------------------------------------------------
+# Loop state
+# -----------------------------------------------------------------------------
+class Track:
+    def __init__(self, cfg):
+        self.cfg = cfg
+        self.reset()
+
+    def reset(self):
+        self.framed_seen = False
+        self.last_seq = self.last_next = 0
+        self.last_gi128 = 0
+        self.frac_word = self.int_word = 0
+        self.loop_word = self.loop_step = 0
+        self.have_reference = self.clock_reference = False
+        self.theta = self.tau = 0
+        self.previous_cpe = self.previous_seq = self.previous_slope = 0
+        self.slip_offset = 0
+        self.window_error = 0
+        self.carrier_integral = self.clock_integral = 0
+        self.carrier_lock = self.clock_lock = False
+        self.counts = {"carrier": [0, 0], "clock": [0, 0]}
+        self.posts, self.slips, self.tracks = [], [], []
+        self.meas = None
+
+    def lsb(self):
+        return 1536 if self.cfg["bw6"] else 2048
+
+    def post(self, index):
+        word = wrap(self.frac_word + self.int_word + self.loop_word, 24)
+        self.posts.append((index % (1 << 32), word, self.loop_step))
+
+    def report(self, framed, seq, index, nxt, gi128, frac):
+        if not framed:
+            return
+        first = not self.framed_seen
+        self.framed_seen = True
+        self.last_seq, self.last_next, self.last_gi128 = seq, nxt, gi128
+        if first:
+            self.frac_word = -((frac * self.lsb() + (1 << 15)) >> 16)
+            self.post(index)
+
+    def integer(self, cfo):
+        self.int_word = -cfo * self.lsb()
+        if self.framed_seen:
+            self.post(self.last_next)
+
+    def decision(self, seq, preamble, loops_open):
+        found = self.framed_seen and self.last_seq == (seq + 1) % PHASE
+        closed = not loops_open
+        if not closed:
+            self.have_reference = self.clock_reference = False
+            self.theta = self.tau = self.slip_offset = self.window_error = 0
+        update = (closed and not preamble and self.meas is not None
+                  and self.meas[0] == seq)
+        slip = None
+        if update:
+            _, cpe, slope, slope_ok = self.meas
+            if not self.have_reference:
+                self.have_reference = True
+                self.clock_reference = slope_ok
+                self.theta = self.tau = self.slip_offset = self.window_error = 0
+                self.previous_cpe, self.previous_seq = cpe, seq
+                if slope_ok:
+                    self.previous_slope = slope
+            else:
+                slip = self.adjust(seq, cpe, slope, slope_ok)
+        if found:
+            self.post(self.last_next)
+        if slip is not None:
+            self.slips.append(slip)
+
+    def adjust(self, seq, cpe, slope, slope_ok):
+        cfg = self.cfg
+        centre = cfg["window_start"] + 1704
+        expected = (-(centre << (9 if self.last_gi128 else 10))) % PHASE
+        step_total = ((seq - self.previous_seq) % PHASE) * expected % PHASE
+        phase_step = wrap(cpe - self.previous_cpe - step_total, 16)
+        rate = -wrap(slope - self.previous_slope, 16)
+        self.theta = saturate(self.theta + phase_step, 20)
+
+        clock_update = slope_ok and self.clock_reference
+        if slope_ok and not self.clock_reference:
+            self.clock_reference = True
+        if clock_update:
+            self.tau = saturate(self.tau + rate, 24)
+        self.previous_cpe, self.previous_seq = cpe, seq
+        if slope_ok:
+            self.previous_slope = slope
+
+        slip = None
+        if clock_update:
+            error = self.tau - self.slip_offset
+            if error > SLIP_THRESHOLD:
+                self.slip_offset += SLIP_UNIT
+                error -= SLIP_UNIT
+                slip = 1
+            elif error < -SLIP_THRESHOLD:
+                self.slip_offset -= SLIP_UNIT
+                error += SLIP_UNIT
+                slip = 0
+            self.window_error = error
+
+        self.carrier_integral = saturate(
+            self.carrier_integral + ((self.theta << 16) >> cfg["cl_ki"]), 40)
+        self.loop_word = saturate(
+            self.carrier_integral + ((self.theta << 13) >> cfg["cl_kp"]), 40) >> 16
+        if clock_update:
+            increment = ((rate << 12) + (self.window_error << 9)) >> cfg["sl_ki"]
+            self.clock_integral = saturate(self.clock_integral + increment, 28)
+            self.loop_step = saturate(
+                self.clock_integral + ((self.window_error << 4) >> cfg["sl_kp"]), 28)
+
+        locked_before = self.carrier_lock
+        self.judge("carrier", abs(self.theta) <= cfg["lock"])
+        self.judge("clock", clock_update and abs(self.window_error) <= CLOCK_ERROR_BOUND
+                   and abs(rate) <= CLOCK_RATE_BOUND)
+        self.tracks.append((seq, self.theta, self.window_error, locked_before))
+        return slip
+
+    def judge(self, name, inside):
+        count = self.counts[name]
+        flag = name + "_lock"
+        if inside:
+            count[1] = 0
+            if count[0] == LOCK_COUNT - 1:
+                setattr(self, flag, True)
+            else:
+                count[0] += 1
+        else:
+            count[0] = 0
+            if count[1] == LOCK_COUNT - 1:
+                setattr(self, flag, False)
+            else:
+                count[1] += 1
+
+
+# -----------------------------------------------------------------------------
+# Dump replay
+# -----------------------------------------------------------------------------
+def main():
+    ap = argparse.ArgumentParser()
+    ap.add_argument("dump")
+    ap.add_argument("--expect", action="append", default=[],
+                    help="figure NAME must lie in LO:HI")
+    opts = ap.parse_args()
+
+    track = None
+    woff_entries = [0, 0, 0, 0]
+    design = {"posts": [], "slips": [], "tracks": []}
+    figures = {}
+    beats = []
+    pass_seq = 0
+    for line in open(opts.dump):
+        fields = line.split()
+        if not fields:
+            continue
+        tag, values = fields[0], fields[1:]
+        if tag == "cfg":
+            names = ["window_start", "bw6", "cl_kp", "cl_ki", "sl_kp", "sl_ki", "lock"]
+            track = Track(dict(zip(names, [int(v) for v in values])))
+        elif tag == "reset":
+            track.reset()
+            woff_entries = [0, 0, 0, 0]
+        elif tag == "report":
+            framed, seq, index, nxt, woff, gi128, frac = [int(v) for v in values]
+            if framed:
+                woff_entries[seq % 4] = woff
+            track.report(framed, seq, index, nxt, gi128, frac)
+        elif tag == "first":
+            pass_seq = int(values[0])
+            beats = []
+        elif tag == "beat":
+            beats.append(tuple(int(v) for v in values))
+        elif tag == "last":
+            track.meas = (pass_seq,) + measure(beats, woff_entries[pass_seq % 4])
+        elif tag == "int":
+            track.integer(int(values[0]))
+        elif tag == "decision":
+            track.decision(*[int(v) for v in values])
+        elif tag == "post":
+            design["posts"].append(tuple(int(v) for v in values))
+        elif tag == "slip":
+            design["slips"].append(int(values[0]))
+        elif tag == "track":
+            design["tracks"].append(tuple(int(v) for v in values))
+        elif tag == "figure":
+            figures[values[0]] = float(values[1])
+
+    failed = track is None
+    model = {"posts": track.posts, "slips": track.slips,
+             "tracks": [t[:3] for t in track.tracks]} if track else {}
+    for key in ("posts", "slips", "tracks"):
+        got, want = design[key], model.get(key, [])
+        bad = [n for n in range(max(len(got), len(want)))
+               if n >= len(got) or n >= len(want) or got[n] != want[n]]
+        print("%s: design %d, model %d, mismatches %d" % (key, len(got), len(want), len(bad)))
+        for n in bad[:5]:
+            print("FAIL %s %d: design %s, model %s" % (
+                key, n, got[n] if n < len(got) else "-", want[n] if n < len(want) else "-"))
+        failed |= bool(bad)
+
+    if track and track.tracks:
+        last = track.tracks[-1]
+        figures.setdefault("loop_final_theta", last[1])
+        figures.setdefault("loop_final_timing_error", last[2])
+        figures["loop_final_step_corr"] = track.loop_step
+        figures["loop_slips"] = len(track.slips)
+        bound = 2 * track.cfg["lock"]
+        figures["loop_bound_violations"] = sum(
+            1 for t in track.tracks if t[3] and abs(t[1]) > bound)
+    for name in sorted(figures):
+        print("FIGURE %s %g" % (name, figures[name]))
+    for rule in opts.expect:
+        name, _, span = rule.partition("=")
+        low, _, high = span.partition(":")
+        value = figures.get(name)
+        if value is None or not float(low) <= value <= float(high):
+            print("FAIL %s = %s outside %s:%s" % (name, value, low, high))
+            failed = True
+    return 1 if failed else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
