@@ -50,6 +50,9 @@ module tb_cpd_loop_track;
   real         drift;  // signal delay against the grid, samples
   int          woff;
   int          slip_wait;  // slip requested and not yet applied, -1 none
+  real         phase_of    [int];  // state of each symbol at its boundary
+  real         drift_of    [int];
+  int          woff_of     [int];
   int unsigned symbols;
   int unsigned open_until;
   int unsigned preamble_every;
@@ -171,6 +174,10 @@ module tb_cpd_loop_track;
     loop.bnd_woff   = woff_t'(woff);
     loop.bnd_gi128  = cfg_bus.cfg.gi128;
     loop.bnd_frac   = phase_t'(frac_value);
+    $fdisplay(dump, "plant %0d %0.4f %0.4f", seq, drift, pilot_phase);
+    phase_of[seq] = pilot_phase;
+    drift_of[seq] = drift;
+    woff_of[seq]  = woff;
     $fdisplay(dump, "report 1 %0d %0d %0d %0d %0d %0d", seq, index, next, woff,
               cfg_bus.cfg.gi128, frac_value);
     @(negedge clk);
@@ -185,12 +192,12 @@ module tb_cpd_loop_track;
     amplitude = 40000.0;
     $fdisplay(dump, "first %0d", seq);
     for (int entry = 0; entry < int'(list_count); entry++) begin
-      bin = (int'(list_span[entry]) + int'(BIN_OFFSET)) % FFT_N;
+      bin = (int'(list_span[entry]) + int'(FFT_N - SPAN_HALF)) % FFT_N;
       if (bin >= FFT_N / 2) begin
         bin -= FFT_N;
       end
       angle = preamble ? uniform()
-            : pilot_phase + real'(bin) * (real'(woff) - drift) / real'(FFT_N);
+            : phase_of[seq] + real'(bin) * (real'(woff_of[seq]) - drift_of[seq]) / real'(FFT_N);
       angle *= TWO_PI;
       cp.valid = 1'b1;
       cp.first = (entry == 0);
@@ -280,7 +287,7 @@ module tb_cpd_loop_track;
                         * input_per_symbol / ns_samples * real'(FFT_N)));
     $fdisplay(dump, "figure loop_carrier_lock %0d", cfg_bus.loop_status.carrier_lock);
     $fdisplay(dump, "figure loop_clock_lock %0d", cfg_bus.loop_status.clock_lock);
-    $fdisplay(dump, "figure loop_status_cfo %0d", cfg_bus.loop_status.cfo);
+    $fdisplay(dump, "figure loop_status_cfo %0d", $signed(cfg_bus.loop_status.cfo));
     $fdisplay(dump, "figure loop_status_sco %0d", $signed(cfg_bus.loop_status.sco));
   endtask
 
@@ -297,6 +304,7 @@ module tb_cpd_loop_track;
     step_in_use = 0;
     woff        = 0;
     slip_wait   = -1;
+    drift       = 0.0;
     loop.int_valid = 1'b0;
   endtask
 

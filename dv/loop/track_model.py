@@ -2,7 +2,7 @@
 # =============================================================================
 # track_model.py : bit-true carrier and clock loop model, dump checker
 # =============================================================================
-"""Bit-true model of the pilot derotation, phase slope, carrier loop, clock
+"""Bit-true model of the phase slope, carrier loop, clock
 loop, slips and posts, written from the tracking loop's datapath section. It
 replays the events that the testbench logged and compares every post, slip
 and loop update with the design's.
@@ -10,20 +10,17 @@ and loop update with the design's.
 Usage: python3 track_model.py track_dump.txt [--expect NAME=LO:HI ...]
 """
 import argparse
-import math
 import sys
 
 from loop_model import CP_SLOTS, REJECT_RATIO, arctangent
 
 PHASE = 1 << 16
 SPAN_HALF = 1800
-BIN_OFFSET = 2296
 SLIP_UNIT = 27264
 SLIP_THRESHOLD = 20448
 CLOCK_ERROR_BOUND = 6816
 CLOCK_RATE_BOUND = 852
 LOCK_COUNT = 4
-SINE = [round(65536 * math.sin(i * math.pi / 512)) for i in range(257)]
 
 
 # -----------------------------------------------------------------------------
@@ -39,35 +36,14 @@ def saturate(value, bits):
     return max(-top - 1, min(top, value))
 
 
-def round_away(value, shift):
-    magnitude = (abs(value) + (1 << (shift - 1))) >> shift
-    return -magnitude if value < 0 else magnitude
-
-
-def rotate(x_i, x_q, phase):
-    """The estimator's rotator, x times exp(+j 2 pi p / 2^16)."""
-    phase %= PHASE
-    quadrant, index, residue = phase >> 14, (phase >> 6) & 255, phase & 63
-    turn = 25736 * residue
-    cosine = SINE[256 - index] - ((turn * SINE[index] + (1 << 27)) >> 28)
-    sine = SINE[index] + ((turn * SINE[256 - index] + (1 << 27)) >> 28)
-    c, d = [(cosine, sine), (-sine, cosine), (-cosine, -sine), (sine, -cosine)][quadrant]
-    y_i = saturate(round_away(x_i * c - x_q * d, 16), 18)
-    y_q = saturate(round_away(x_i * d + x_q * c, 16), 18)
-    return y_i, y_q
-
-
 # -----------------------------------------------------------------------------
 # Measurements of one pass
 # -----------------------------------------------------------------------------
-def measure(beats, woff):
+def measure(beats):
     """CPE, slope and slope validity of a pass of (span, i, q, sign) beats."""
     stored = []
     for span, i, q, sign in beats[:CP_SLOTS]:
-        ramp = (woff * ((span + BIN_OFFSET) % 4096)) % 4096
-        r_i, r_q = rotate(i, q, -16 * ramp)
-        stored.append((span < SPAN_HALF, (-r_i, -r_q) if sign else (r_i, r_q),
-                       r_i * r_i + r_q * r_q))
+        stored.append((span < SPAN_HALF, (-i, -q) if sign else (i, q), i * i + q * q))
     count = len(stored)
     total = sum(power for _, _, power in stored)
     sums = {True: [0, 0], False: [0, 0]}
@@ -91,6 +67,10 @@ class Track:
         self.reset()
 
     def reset(self):
+        self.posts, self.slips, self.tracks = [], [], []
+        self.restart()
+
+    def restart(self):
         self.framed_seen = False
         self.last_seq = self.last_next = 0
         self.last_gi128 = 0
@@ -99,12 +79,12 @@ class Track:
         self.have_reference = self.clock_reference = False
         self.theta = self.tau = 0
         self.previous_cpe = self.previous_seq = self.previous_slope = 0
+        self.previous_woff = 0
         self.slip_offset = 0
         self.window_error = 0
         self.carrier_integral = self.clock_integral = 0
         self.carrier_lock = self.clock_lock = False
         self.counts = {"carrier": [0, 0], "clock": [0, 0]}
-        self.posts, self.slips, self.tracks = [], [], []
         self.meas = None
 
     def lsb(self):
@@ -139,38 +119,40 @@ class Track:
                   and self.meas[0] == seq)
         slip = None
         if update:
-            _, cpe, slope, slope_ok = self.meas
+            _, cpe, slope, slope_ok, woff = self.meas
             if not self.have_reference:
                 self.have_reference = True
                 self.clock_reference = slope_ok
-                self.theta = self.tau = self.slip_offset = self.window_error = 0
+                self.theta = self.slip_offset = self.window_error = 0
+                self.tau = -slope if slope_ok else 0
                 self.previous_cpe, self.previous_seq = cpe, seq
                 if slope_ok:
-                    self.previous_slope = slope
+                    self.previous_slope, self.previous_woff = slope, woff
             else:
-                slip = self.adjust(seq, cpe, slope, slope_ok)
+                slip = self.adjust(seq, cpe, slope, slope_ok, woff)
         if found:
             self.post(self.last_next)
         if slip is not None:
             self.slips.append(slip)
 
-    def adjust(self, seq, cpe, slope, slope_ok):
+    def adjust(self, seq, cpe, slope, slope_ok, woff):
         cfg = self.cfg
         centre = cfg["window_start"] + 1704
         expected = (-(centre << (9 if self.last_gi128 else 10))) % PHASE
         step_total = ((seq - self.previous_seq) % PHASE) * expected % PHASE
         phase_step = wrap(cpe - self.previous_cpe - step_total, 16)
-        rate = -wrap(slope - self.previous_slope, 16)
+        rate = wrap(self.previous_slope - slope + SLIP_UNIT * (woff - self.previous_woff), 16)
         self.theta = saturate(self.theta + phase_step, 20)
 
         clock_update = slope_ok and self.clock_reference
         if slope_ok and not self.clock_reference:
             self.clock_reference = True
+            self.tau = -slope
         if clock_update:
             self.tau = saturate(self.tau + rate, 24)
         self.previous_cpe, self.previous_seq = cpe, seq
         if slope_ok:
-            self.previous_slope = slope
+            self.previous_slope, self.previous_woff = slope, woff
 
         slip = None
         if clock_update:
@@ -200,6 +182,7 @@ class Track:
         self.judge("clock", clock_update and abs(self.window_error) <= CLOCK_ERROR_BOUND
                    and abs(rate) <= CLOCK_RATE_BOUND)
         self.tracks.append((seq, self.theta, self.window_error, locked_before))
+        self.step_peak = max(getattr(self, "step_peak", 0), abs(self.loop_step))
         return slip
 
     def judge(self, name, inside):
@@ -244,7 +227,7 @@ def main():
             names = ["window_start", "bw6", "cl_kp", "cl_ki", "sl_kp", "sl_ki", "lock"]
             track = Track(dict(zip(names, [int(v) for v in values])))
         elif tag == "reset":
-            track.reset()
+            track.restart()
             woff_entries = [0, 0, 0, 0]
         elif tag == "report":
             framed, seq, index, nxt, woff, gi128, frac = [int(v) for v in values]
@@ -257,7 +240,7 @@ def main():
         elif tag == "beat":
             beats.append(tuple(int(v) for v in values))
         elif tag == "last":
-            track.meas = (pass_seq,) + measure(beats, woff_entries[pass_seq % 4])
+            track.meas = (pass_seq,) + measure(beats) + (woff_entries[pass_seq % 4],)
         elif tag == "int":
             track.integer(int(values[0]))
         elif tag == "decision":
@@ -289,7 +272,10 @@ def main():
         figures.setdefault("loop_final_theta", last[1])
         figures.setdefault("loop_final_timing_error", last[2])
         figures["loop_final_step_corr"] = track.loop_step
-        figures["loop_slips"] = len(track.slips)
+        figures["loop_slips_late"] = sum(track.slips)
+        figures["loop_slips_early"] = len(track.slips) - sum(track.slips)
+        figures["loop_theta_peak"] = max(abs(t[1]) for t in track.tracks)
+        figures["loop_step_peak"] = getattr(track, "step_peak", 0)
         bound = 2 * track.cfg["lock"]
         figures["loop_bound_violations"] = sum(
             1 for t in track.tracks if t[3] and abs(t[1]) > bound)

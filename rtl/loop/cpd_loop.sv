@@ -20,6 +20,9 @@ module cpd_loop
   // ---------------------------------------------------------------------------
   // Window offset of each framed symbol
   // ---------------------------------------------------------------------------
+
+  // A pass reads the offset of its own symbol, so the clock loop can take a
+  // slip out of the slope difference.
   localparam int unsigned WOFF_ENTRIES = 4;
   localparam int unsigned WOFF_SEL_W = $clog2(WOFF_ENTRIES);
 
@@ -34,79 +37,6 @@ module cpd_loop
       woff_entry[loop.bnd_seq[WOFF_SEL_W-1:0]] <= loop.bnd_woff;
     end
   end
-
-  // ---------------------------------------------------------------------------
-  // Ramp removal
-  // ---------------------------------------------------------------------------
-  typedef struct packed {
-    logic valid;
-    logic first;
-    logic last;
-    logic sign;
-    logic low;
-    seq_t seq;
-  } beat_tag_t;
-
-  woff_t                beat_woff;
-  logic [FFT_LOG2-1:0]  beat_bin;
-  logic [FFT_LOG2-1:0]  ramp;
-  // Each stage of the tag line carries every field, and each end reads some
-  /* verilator lint_off UNUSEDSIGNAL */
-  beat_tag_t            ramp_tag;
-  beat_tag_t            rotated_tag;
-  /* verilator lint_on UNUSEDSIGNAL */
-  fft_sample_t          ramp_i;
-  fft_sample_t          ramp_q;
-  phase_t               ramp_phase;
-  beat_tag_t            tag_line   [ROTATE_LATENCY];
-  fft_sample_t          rotated_i;
-  fft_sample_t          rotated_q;
-
-  assign beat_woff = woff_entry[cp.seq[WOFF_SEL_W-1:0]];
-  assign beat_bin  = FFT_LOG2'(cp.span) + FFT_LOG2'(BIN_OFFSET);
-
-  always_ff @(posedge clk) begin
-    if (cp.valid) begin
-      ramp   <= FFT_LOG2'(beat_woff * $signed({1'b0, beat_bin}));
-      ramp_i <= cp.i;
-      ramp_q <= cp.q;
-    end
-  end
-
-  assign ramp_phase = phase_t'(0) - phase_t'({ramp, RAMP_SHIFT'(0)});
-
-  cpd_est_rotator u_rotator (
-      .clk  (clk),
-      .en   (1'b1),
-      .in_i (ramp_i),
-      .in_q (ramp_q),
-      .phase(ramp_phase),
-      .out_i(rotated_i),
-      .out_q(rotated_q)
-  );
-
-  always_ff @(posedge clk) begin
-    if (!run_rst_n) begin
-      for (int stage = 0; stage < ROTATE_LATENCY; stage++) begin
-        tag_line[stage] <= '0;
-      end
-    end else begin
-      tag_line[0] <= '{
-          valid: cp.valid,
-          first: cp.first,
-          last: cp.last,
-          sign: cp.sign,
-          low: (cp.span < SPAN_W'(SPAN_HALF)),
-          seq: cp.seq
-      };
-      for (int stage = 1; stage < ROTATE_LATENCY; stage++) begin
-        tag_line[stage] <= tag_line[stage-1];
-      end
-    end
-  end
-
-  assign ramp_tag    = tag_line[0];
-  assign rotated_tag = tag_line[ROTATE_LATENCY-1];
 
   // ---------------------------------------------------------------------------
   // Phasor sums and phases
@@ -128,13 +58,13 @@ module cpd_loop
   cpd_loop_cpe u_cpe (
       .clk      (clk),
       .rst_n    (run_rst_n),
-      .cp_valid (rotated_tag.valid),
-      .cp_first (rotated_tag.first),
-      .cp_last  (rotated_tag.last),
-      .cp_i     (rotated_i),
-      .cp_q     (rotated_q),
-      .cp_sign  (rotated_tag.sign),
-      .cp_low   (rotated_tag.low),
+      .cp_valid (cp.valid),
+      .cp_first (cp.first),
+      .cp_last  (cp.last),
+      .cp_i     (cp.i),
+      .cp_q     (cp.q),
+      .cp_sign  (cp.sign),
+      .cp_low   (cp.span < SPAN_W'(SPAN_HALF)),
       .sum_valid(sum_valid),
       .sum_i    (sum_i),
       .sum_q    (sum_q),
@@ -182,14 +112,17 @@ module cpd_loop
   // Hold the results until the next pass opens. The release samples the CPE
   // later after a data symbol than after a preamble, so a pulse would be missed.
   seq_t   pass_seq;
+  woff_t  pass_woff;
   seq_t   held_seq;
+  woff_t  held_woff;
   logic   slope_ok;
   logic   held_slope_valid;
   phase_t held_slope;
 
   always_ff @(posedge clk) begin
-    if (ramp_tag.valid && ramp_tag.first) begin
-      pass_seq <= ramp_tag.seq;
+    if (cp.valid && cp.first) begin
+      pass_seq  <= cp.seq;
+      pass_woff <= woff_entry[cp.seq[WOFF_SEL_W-1:0]];
     end
     if (sum_valid) begin
       slope_ok <= low_kept && high_kept;
@@ -201,12 +134,14 @@ module cpd_loop
       loop.cpe_valid   <= 1'b0;
       loop.cpe         <= '0;
       held_seq         <= '0;
+      held_woff        <= '0;
       held_slope_valid <= 1'b0;
       held_slope       <= '0;
     end else if (cpe_done) begin
       loop.cpe_valid   <= 1'b1;
       loop.cpe         <= cpe_angle;
       held_seq         <= pass_seq;
+      held_woff        <= pass_woff;
       held_slope_valid <= slope_ok;
       held_slope       <= high_angle - low_angle;
     end else if (cp.valid && cp.first) begin
@@ -260,6 +195,7 @@ module cpd_loop
       .meas_cpe        (loop.cpe),
       .meas_slope_valid(held_slope_valid),
       .meas_slope      (held_slope),
+      .meas_woff       (held_woff),
       .apply_valid     (loop.apply_valid),
       .apply_index     (loop.apply_index),
       .nco_word        (loop.nco_word),

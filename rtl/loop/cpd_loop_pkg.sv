@@ -45,17 +45,10 @@ package cpd_loop_pkg;
   typedef logic [POWER_W-1:0] power_t;
   typedef logic signed [SUM_W-1:0] sum_t;
 
-  // ---------------------------------------------------------------------------
-  // Pilot derotation
-  // ---------------------------------------------------------------------------
-  localparam int unsigned ROTATE_LATENCY = 5;  // ramp phase, then the rotator's four stages
-  localparam int unsigned BIN_OFFSET = FFT_N - SPAN_HALF;  // span index to FFT bin
-  localparam int unsigned RAMP_SHIFT = PHASE_W - FFT_LOG2;
-
   // Clocks from a last pilot beat to cpe_valid with every slot in use. The
   // release wait at the top and the bound checker read it.
   /* verilator lint_off UNUSEDPARAM */
-  localparam int unsigned CPE_LATENCY = ROTATE_LATENCY + 2 + GROUPS + 3 + 2 + ATAN_STEPS + 1;
+  localparam int unsigned CPE_LATENCY = 2 + GROUPS + 3 + 2 + ATAN_STEPS + 1;
   /* verilator lint_on UNUSEDPARAM */
 
   // ---------------------------------------------------------------------------

@@ -42,6 +42,7 @@ module cpd_loop_track
     input phase_t meas_cpe,
     input logic   meas_slope_valid,
     input phase_t meas_slope,
+    input woff_t  meas_woff,
 
     // Corrections
     output logic                     apply_valid,
@@ -236,6 +237,7 @@ module cpd_loop_track
   seq_t        run_seq;
   phase_t      run_cpe;
   phase_t      run_slope_value;
+  woff_t       run_woff;
   phase_t      run_frac_value;
   logic signed [INT_CFO_W-1:0] run_int_value;
   logic        have_reference;
@@ -256,6 +258,7 @@ module cpd_loop_track
       run_seq         <= wait_seq;
       run_cpe         <= meas_cpe;
       run_slope_value <= meas_slope;
+      run_woff        <= meas_woff;
       run_frac_value  <= wait_frac_value;
       run_int_value   <= wait_int_value;
     end
@@ -265,6 +268,8 @@ module cpd_loop_track
   phase_t                      previous_cpe;
   seq_t                        previous_seq;
   phase_t                      previous_slope;
+  woff_t                       previous_woff;
+  phase_t                      window_move;
   logic                        clock_reference;
   phase_t                      expected_step;
   phase_t                      step_total;
@@ -284,6 +289,7 @@ module cpd_loop_track
   always_ff @(posedge clk) begin
     if (stage[0]) begin
       step_total   <= phase_t'((run_seq - previous_seq) * expected_step);
+      window_move  <= (phase_t'(run_woff) - phase_t'(previous_woff)) * phase_t'(SLIP_UNIT);
       frac_product <= frac_prod_t'(run_frac_value) * frac_prod_t'($signed({1'b0, carrier_lsb}));
       int_product  <= NCO_W'(run_int_value) * NCO_W'($signed({1'b0, carrier_lsb}));
     end
@@ -298,7 +304,7 @@ module cpd_loop_track
   always_ff @(posedge clk) begin
     if (stage[1]) begin
       phase_step <= run_cpe - previous_cpe - step_total;
-      rate       <= -rho_t'(phase_t'(run_slope_value - previous_slope));
+      rate       <= rho_t'(phase_t'(previous_slope - run_slope_value + window_move));
     end
   end
 
@@ -323,6 +329,10 @@ module cpd_loop_track
   logic signed [THETA_W:0] theta_sum;
   logic signed [TAU_W:0]   tau_sum;
 
+  // The slope of the reference symbol gives the starting delay
+  tau_t slope_delay;
+
+  assign slope_delay = -tau_t'(run_slope_value);
   assign theta_sum = (THETA_W + 1)'(theta) + (THETA_W + 1)'(phase_step);
   assign tau_sum   = (TAU_W + 1)'(tau) + (TAU_W + 1)'(rate);
 
@@ -339,7 +349,7 @@ module cpd_loop_track
         have_reference  <= 1'b1;
         clock_reference <= run_slope;
         theta           <= '0;
-        tau             <= '0;
+        tau             <= run_slope ? slope_delay : '0;
       end else if (run_update) begin
         if (theta_sum > THETA_MAX) begin
           theta <= theta_t'(THETA_MAX);
@@ -359,6 +369,7 @@ module cpd_loop_track
           end
         end else if (run_slope) begin
           clock_reference <= 1'b1;
+          tau             <= slope_delay;
         end
       end
     end
@@ -370,6 +381,7 @@ module cpd_loop_track
       previous_seq <= run_seq;
       if (run_slope) begin
         previous_slope <= run_slope_value;
+        previous_woff  <= run_woff;
       end
     end
   end
