@@ -245,38 +245,46 @@ Corrections in automatic mode
 Outside manual mode the word and the step change only at points defined in samples. The
 tracking loop posts a correction as a one-clock pulse on ``loop.apply_valid`` with
 ``loop.apply_index`` (an elementary-sample index e, 32 bits, modulo 2^32), ``loop.nco_word``
-and ``loop.step_corr``. The front end holds one posted correction, and a newer post replaces
-one that is still waiting. When output e is formed, the correction is applied as follows.
+and ``loop.step_corr``. The front end holds one waiting correction, and a newer post replaces
+it. When output e is formed, the correction is applied as follows.
 
 * The step is S_n = N + ``step_corr``, limited as above, for every n >= e, so p_(e+1) is the
   first position reached with the new step.
 * The word is W_j = ``nco_word`` for every input sample j >= J with J = b_e + ``NCO_LEAD``,
-  where b_e = floor(p_e) is the base of output e and ``NCO_LEAD`` is 8. Sample J is therefore
-  still rotated with the old phase, and sample J + 1 is the first whose phase contains the new
+  where b_e = floor(p_e) is the base of output e and ``NCO_LEAD`` is 16. Sample J is still
+  rotated with the old phase, and sample J + 1 is the first whose phase contains the new
   word.
 
-The loop names the first guard sample of a framed symbol, so the new word first reaches the
-elementary stream about four samples into that guard and the useful part sees it in full.
-Output e is formed about 20 clocks before the framer reports it, and ``NCO_LEAD`` covers the
-two input samples that the mixer can take in the 6 clocks between the acceptance of b_e + 4
-and the decision. A post must arrive at least 2 clocks before output e is formed. A post
-whose output has passed is never applied, and a bound assertion checks that none is made.
+The loop names the first guard sample of a framed symbol. The new word then reaches the
+elementary stream about eight samples into the guard (six in the 6 MHz mode), and the
+useful part, which starts at least 32 samples after the boundary, sees it in full. A post
+must arrive at least 2 clocks before output e is formed.
 
-The front end does not report the word and step in use. The loop status shows the values
-of the last correction whose boundary has been reported (section `Tracking loop datapath`_).
+A post may also name an output that was formed at most 16 outputs earlier. It then changes
+only the word, from J = b_e + ``NCO_LEAD`` as above, and it must carry the step in use. The
+front end keeps the base of its last 16 outputs for this. Output e leaves the front end 10
+clocks after it is formed and the framer reports it one clock later, and input J - 1 is
+accepted no earlier than 38 clocks after output e is formed, so a post made within 23 clocks
+of the report is in time. The loop uses such a post for the fractional offset at the first
+boundary. Bound assertions check that no post names an output more than 16 outputs back,
+that a late post keeps the step, that no word or restart is handed to the input side after
+its sample J - 1 was accepted and that no waiting correction misses its output.
+
+The front end does not report the word and step in use. The loop status shows the values of
+the last correction whose boundary has been reported (section `Tracking loop datapath`_).
 
 Restart
 ~~~~~~~
 
-The sequencer restarts the chain at a defined sample with a one-clock pulse on
-``loop.restart_req`` and an elementary index e_r on ``loop.restart_index``. When output e_r
-is formed, the restart sample J_r = b_(e_r) + ``NCO_LEAD`` is fixed. The front end then
-treats input sample J_r as sample 0 of a new run: every state of the DC, IQ, NCO, resampler
-and AGC stages, the output count and any waiting correction are reset as by the datapath
-reset, in the clock after input sample J_r - 1 is accepted. Outputs of the old run that are
-still in the pipeline at that clock are discarded. ``loop.restart`` pulses in that clock, and
-the time synchronizer and the tracking loop restart on it, so the first elementary sample
-they see after the pulse is output 0 of the new run.
+The sequencer restarts the chain at an action point, an elementary sample e_r, with a
+one-clock pulse on ``loop.restart_req`` and e_r on ``loop.restart_index``. The request may
+name an output still to come or one formed at most 16 outputs earlier, as for a correction.
+The restart sample is J_r = b_(e_r) + ``NCO_LEAD``. No output after e_r leaves the front end
+once the request is taken. Every state of the DC, IQ, NCO, resampler and AGC stages, the
+output count and any waiting correction are reset as by the datapath reset in the clock after
+input sample J_r - 1 is accepted, so input sample J_r becomes sample 0 of the new run.
+``loop.restart`` pulses in that clock, and the time synchronizer and the tracking loop restart
+on it. The first elementary sample they see after the pulse is output 0 of the new run.
 
 The input-rate check is not restarted, because it guards the port. Input sample indices j
 in this section are counted from 0 at sample J_r after a restart. A model therefore runs a

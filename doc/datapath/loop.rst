@@ -3,14 +3,13 @@ Tracking loop datapath
 
 The tracking loop unit measures the common phase error (CPE) and the phase slope of every
 symbol from the continual pilots that the probe pass streams on ``cp``, and closes the carrier
-and clock loops on them. The pilots of a pass are derotated by the window-offset ramp, stored
-in flops, pilots with outlying power are left out, and the kept pilots are summed as phasors
-after their reference sign is removed. A normalized vectoring CORDIC gives the phase of the
-sum (the CPE) and of the sums over the lower and upper half of the span (the slope). Once
-per data symbol the loops update, and the unit posts the NCO word and Farrow step for the
-front end and requests window slips from the framer, each for a boundary two symbols later.
-Every step below is exact integer arithmetic, and a model that follows it reproduces every
-output bit for bit.
+and clock loops on them. The pilots of a pass are stored in flops, pilots with outlying power
+are left out, and the kept pilots are summed as phasors after their reference sign is
+removed. A normalized vectoring CORDIC gives the phase of the sum (the CPE) and of the sums
+over the lower and upper half of the span (the slope). Once per data symbol the loops
+update, and the unit posts the NCO word and Farrow step for the front end and requests
+window slips from the framer, each for the boundary two symbols later. Every step below is
+exact integer arithmetic, and a model that follows it reproduces every output bit for bit.
 
 Ports
 ~~~~~
@@ -25,8 +24,8 @@ Port         Modport                  Use
 ``cfg_bus``  ``cpd_cfg_if.loop``      Configuration and ``loops_open`` in, ``loop_status`` and
                                       ``loop_events`` out
 ``cp``       ``cpd_cp_if.loop``       Continual-pilot beats of the probe pass
-``loop``     ``cpd_loop_if.loop``     Boundary reports, symbol decisions and restart in, CPE,
-                                      corrections, slips and loop state out
+``loop``     ``cpd_loop_if.loop``     Boundary reports, symbol decisions, integer offset and
+                                      restart in, CPE, corrections and slips out
 ============ ======================== ==========================================================
 
 Loop interface
@@ -35,7 +34,7 @@ Loop interface
 ``cpd_loop_if`` joins the front end, the framer, the acquisition unit, the sequencer and the
 tracking loop. Its signals are listed in the following table. The boundary report fields are
 defined in the framer's section, and ``restart_req``, ``restart_index`` and ``restart`` in the
-front end's section.
+front end's section. The top level drives the signals marked so from other interfaces.
 
 =================== ========= ============= ==================================================
 Signal              Width     Driver        Use
@@ -46,7 +45,8 @@ Signal              Width     Driver        Use
 ``bnd_index``       32        framer        Index of the first guard sample
 ``bnd_next``        32        framer        Index of the next boundary
 ``bnd_woff``        12        framer        Window offset of the symbol
-``bnd_frac``        16        framer        Fractional offset at the start of framing
+``bnd_gi128``       1         framer        Guard of the symbol
+``bnd_frac``        16        framer        Fractional offset of the acquiring window
 ``slip_valid``      1         loop          Slip request strobe
 ``slip_late``       1         loop          Slip direction, 1 moves the window later
 ``apply_valid``     1         loop          Correction strobe
@@ -55,38 +55,15 @@ Signal              Width     Driver        Use
 ``step_corr``       32        loop          Step correction of the correction
 ``cpe_valid``       1         loop          CPE of the last pass valid
 ``cpe``             16        loop          CPE of the last pass
-``track_valid``     1         loop          Loop update strobe
-``track_seq``       16        loop          Symbol of the update
-``track_phase``     20        loop          Carrier-loop phase error θ after the update
-``track_timing``    26        loop          Clock-loop timing error e after the update
-``int_valid``       1         acquisition   Integer offset decided
-``int_seq``         16        acquisition   Symbol whose probe pass decided it
-``int_cfo``         8         acquisition   Integer offset in carriers
+``int_valid``       1         top level     Integer offset confirmed (``acq_status``)
+``int_cfo``         8         top level     Integer offset in carriers (``acq_status``)
 ``rel_valid``       1         top level     ``release_bus.valid``
 ``rel_seq``         16        top level     ``release_bus.desc.seq``
 ``rel_preamble``    1         top level     ``release_bus.desc.preamble``
-``restart_req``     1         sequencer     Restart request strobe
-``restart_index``   32        sequencer     Elementary index of the restart
+``restart_req``     1         top level     Restart request strobe (sequencer)
+``restart_index``   32        top level     Elementary index of the restart (``bnd_index``)
 ``restart``         1         front end     Restart of the chain
 =================== ========= ============= ==================================================
-
-Pilot derotation
-~~~~~~~~~~~~~~~~
-
-A window placed ``woff`` samples late puts the ramp exp(+j·2·pi·woff·m/4096) on bin m. Every
-beat is rotated by the estimator's rotator (estimator section, Rotator) by the phase
-
-.. math::
-
-   p = \left(-16 \cdot \left((w \cdot m) \;\mathrm{mod}\; 4096\right)\right) \;\mathrm{mod}\; 2^{16}, \qquad
-   m = (\texttt{cp.span} + 2296) \;\mathrm{mod}\; 4096
-
-where w is the ``woff`` of the pass's symbol. The unit keeps the ``bnd_woff`` of the last four
-framed boundary reports in four entries addressed by ``bnd_seq`` mod 4, and a pass reads the
-entry of ``cp.seq`` mod 4 of its first beat. The entries are 0 after the reset. A rotation by
-0 returns the beat unchanged, so without slips the pilots are the raw FFT values. The CPE
-and the slope are measured on the rotated values, which makes them agree with the cells that
-the estimator derotates by the same ramp.
 
 Pilot store
 ~~~~~~~~~~~
@@ -96,7 +73,8 @@ A pass opens with a beat that has ``cp.first`` set and closes with the beat that
 beat in arrival order, and beats may arrive on consecutive clocks. A beat beyond the 32nd of
 a pass is ignored, and a bound assertion checks that none arrives. A beat without ``first``
 while no pass is open is also ignored. It can only follow a reset of this unit alone, which
-cuts a pass. ``cp.span`` selects the half of the span and ``cp.seq`` the window offset.
+cuts a pass. ``cp.span`` selects the half of the span. ``cp.seq`` of the first beat names the pass's
+symbol.
 
 The next pass must not start before the clock in which ``loop.cpe_valid`` rises for the
 previous one, because its beats overwrite the store and share the arctangent. The probe pass
@@ -106,8 +84,8 @@ is only accepted after the release.
 Common phase error
 ~~~~~~~~~~~~~~~~~~
 
-For the n stored beats j = 0 to n - 1 with rotated 18-bit values (I_j, Q_j) and reference bit
-r_j, the CPE is formed in the following steps.
+For the n stored beats j = 0 to n - 1 with 18-bit values (I_j, Q_j) and reference bit r_j,
+the CPE is formed in the following steps.
 
 1. The pilot value is v_j = (I_j, Q_j) when r_j = 0 and v_j = (-I_j, -Q_j) when r_j = 1. It
    is 19 bits wide, so -2^17 negates without overflow.
@@ -129,16 +107,23 @@ Phase slope
 ~~~~~~~~~~~
 
 The kept pilots of step 4 are also summed per half of the span. (X_L, Y_L) is the sum over
-kept pilots with ``cp.span`` < 1800, and (X_H, Y_H) = (X - X_L, Y - Y_L) the sum over the
-others. The arctangent below gives their phases φ_L and φ_H, and the slope of the pass is
+kept pilots with ``cp.span`` < 1800, and (X_H, Y_H) the sum over the others, so that
+X = X_L + X_H and Y = Y_L + Y_H. The arctangent below gives their phases φ_L and φ_H, and the
+slope of the pass is
 
 .. math::
 
    u = (\varphi_H - \varphi_L) \;\mathrm{mod}\; 2^{16}
 
 read as a signed phase. The slope is valid when each half has at least one kept pilot. A
-window placed δ samples early against the signal gives u ≈ -2^16·δ·D/4096, where D is the
-distance in bins between the centroids of the two halves, about 1704 for a full window.
+window placed x samples late against the signal puts exp(+j·2·pi·x·m/4096) on bin m, so
+u ≈ 16·D·x, where D is the distance in bins between the centroids of the two halves, about
+1704 for a full window. One sample is therefore about U = 27264 slope units, and the slope is
+unambiguous for windows within about 1.2 samples of the signal.
+
+The pilots are measured as the FFT delivers them, with the window offset's ramp left on. The
+ramp keeps them coherent while the window follows the signal, and the clock loop takes the
+known window moves out of the slope difference below.
 
 Arctangent
 ~~~~~~~~~~
@@ -174,17 +159,16 @@ the exact arctangent by at most 0.61 LSB.
 Timing and output
 ~~~~~~~~~~~~~~~~~
 
-The rotation takes 5 clocks (phase product and the rotator's four stages). The rejection
-scan reads four slots per clock into registers, and the products (n + 3)·P_j are formed from
-those registers in the next clock. The three arctangents run side by side, each with two
-micro-rotations per clock. The first clock in which ``loop.cpe_valid`` is high comes
-22 + ceil(n/4) clocks after the clock of the last beat. ``CPE_LATENCY`` (``cpd_loop_pkg``) is
-30, the value for a full store. The steps are listed in the following table.
+The rejection scan reads four slots per clock into registers, and the products
+(n + 3)·P_j are formed from those registers in the next clock. The three arctangents run side
+by side, each with two micro-rotations per clock. The first clock in which ``loop.cpe_valid``
+is high comes 17 + ceil(n/4) clocks after the clock of the last beat. ``CPE_LATENCY``
+(``cpd_loop_pkg``) is 25, the value for a full store. The steps are listed in the following
+table.
 
 =============================== ===============
 Step                            Clocks
 =============================== ===============
-Ramp phase and rotation         5
 Beat capture, power and store   2
 Rejection scan                  ceil(n/4)
 Power scaling                   1
@@ -200,8 +184,10 @@ is held rather than pulsed because the release samples it ``CPE_WAIT`` clocks af
 probe pass ends, and that end comes later for a data symbol, whose scattered-pilot
 measurement follows the pilot vote. The release wait starts after the last vote or comb
 result, which comes after the last beat, so a ``CPE_WAIT`` of at least ``CPE_LATENCY`` is
-enough in every case. The top level sets ``CPE_WAIT`` to 32. The slope, its valid flag and
-the pass's sequence number are held with the CPE.
+enough in every case. The top level sets ``CPE_WAIT`` to 32. The slope, its valid flag, the
+pass's sequence number and the window offset of its symbol are held with the CPE. The unit
+keeps the ``bnd_woff`` of the last four framed reports in entries addressed by ``bnd_seq``
+mod 4, and a pass takes the entry of ``cp.seq`` mod 4. The entries are 0 after the reset.
 
 A window without continual pilots gives a pass with no beat. ``loop.cpe_valid`` then stays
 low, so the release takes a CPE of 0. The pilot list depends only on static fields, which
@@ -213,28 +199,28 @@ Symbol decisions
 
 The loops update once per symbol, at its decision. The decision of symbol s is the first
 clock of a release request of the acquisition unit (``rel_valid`` high after a clock with it
-low) with ``rel_seq`` = s. Every probed symbol gives one request, whether it is released as
-data, as a preamble or dropped. A decision is a loop update when all of the following hold,
-and is ignored otherwise:
+low) with ``rel_seq`` = s. Every probed symbol gives one request, whether it is released,
+released as a preamble or dropped. A decision is a loop update when all of the following
+hold, and is ignored otherwise:
 
 * the datapath runs in automatic mode (``cfg.manual`` = 0) and ``loops_open`` is 0,
 * ``rel_preamble`` is 0,
 * the held CPE is valid and belongs to s (the pass's ``cp.seq`` is s).
 
 The first update after the reset, a restart or a clock with ``loops_open`` set is a reference
-update. It stores the CPE c_s, the slope u_s (when valid) and s, sets θ, τ and the slip count
-to 0, and changes nothing else. The integrators keep their values through an open period.
-Preamble decisions are ignored, so the loops hold across preambles and the next data symbol
-is compared with the last one before it.
+update. It stores the CPE, the slope and the window offset of s, sets θ and the slip count to
+0 and sets τ as given below, and it changes no output. The integrators keep their values
+through an open period. Preamble decisions are ignored, so the loops hold across preambles
+and the next data symbol is compared with the last one before it. ``loops_open`` changes at
+boundaries, which are thousands of clocks away from any decision.
 
 Carrier loop
 ~~~~~~~~~~~~
 
 A correctly tuned window with centre carrier k_c = ``cfg.window_start`` + 1704 sees its CPE
 move by -k_c·Ng/4096 turns from one symbol to the next. In CPE units this expected step is
-E = (-16·k_c·Ng) mod 2^16, with Ng = 64, or 32 in the GI 1/128 mode found by the time
-synchronizer. At an update for symbol s, with p and c_p the symbol and CPE of the last
-update:
+E = (-16·k_c·Ng) mod 2^16, with Ng = 64, or 32 when ``bnd_gi128`` of the last framed report is
+set. At an update for symbol s, with p and c_p the symbol and CPE of the last update:
 
 .. math::
 
@@ -243,18 +229,19 @@ update:
    \theta \leftarrow \mathrm{sat}_{20}(\theta + d)
 
 θ is the phase error in turns·2^16 since the reference, unwrapped symbol by symbol, which
-holds while the residual offset stays below half a turn per symbol (about 0.49 carrier). With
-F = θ·2^12, the proportional-plus-integral filter gives the loop's part of the NCO word:
+holds while the residual offset stays below half a turn per symbol (about 0.49 carrier). The
+proportional-plus-integral filter gives the loop's part of the NCO word:
 
 .. math::
 
-   I_f \leftarrow \mathrm{sat}_{40}(I_f + (F \gg \texttt{cl\_ki\_shift})), \qquad
-   P_f = F \gg \texttt{cl\_kp\_shift}, \qquad
-   L = \mathrm{sat}_{40}(I_f + P_f) \gg 16
+   I_f \leftarrow \mathrm{sat}_{40}\left(I_f + ((\theta \cdot 2^{16}) \gg \texttt{cl\_ki\_shift})\right),
+   \qquad
+   L = \mathrm{sat}_{40}\left(I_f + ((\theta \cdot 2^{13}) \gg \texttt{cl\_kp\_shift})\right) \gg 16
 
 where L is a 24-bit word. I_f is 0 after the reset or restart and holds 16 fraction bits.
-With the reset shifts (4 and 10) in the 8 MHz mode the proportional gain is about 0.13 and
-the integral gain about 0.002 of the phase error per symbol.
+With the reset shifts (4 and 10) in the 8 MHz mode the proportional gain is about 0.25 and
+the integral gain about 0.03 of the phase error per symbol. A word applies about two and a
+half symbols after the symbol it was measured on, and the loop stays stable for three.
 
 NCO word and step
 ~~~~~~~~~~~~~~~~~
@@ -269,54 +256,54 @@ of every post is
    W = (W_f + W_i + L) \;\mathrm{mod}\; 2^{24}
 
 where f is the fractional offset and n_i the integer offset in use, each the shift in
-carriers that removes the offset, as ``frac_cfo`` is defined. f is ``bnd_frac`` from the first
-framed boundary report of the run, and 0 before it. n_i is ``int_cfo`` of the last
-``int_valid`` pulse, and 0 before it. L and the step correction C are 0 until the first
-update after the reference.
+carriers that removes the offset, as ``frac_cfo`` is defined. f is ``bnd_frac`` of the first
+framed report of the run, and 0 before it. n_i is ``int_cfo`` taken when ``int_valid`` rises,
+and 0 before. L and the step correction C are 0 until the first update after the reference.
 
 Posts
 ~~~~~
 
-Each of the following events posts (W, C) for one boundary.
+Each event of the following table posts (W, C) for one boundary on ``apply_valid`` and
+``apply_index``, at most 20 clocks after the event.
 
 ================================= ============================================================
 Event                             Boundary of the post
 ================================= ============================================================
-First framed report of the run    ``bnd_next`` of that report, the boundary of the next symbol
-``int_valid`` for symbol s        Boundary of s + 2
-Decision of a data symbol s with  Boundary of s + 2
-loops closed
+First framed report of the run    That boundary, b_0 (a late post, word only)
+``int_valid`` rises               ``bnd_next`` of the last framed report
+Decision of symbol s              ``bnd_next`` of the last framed report, which must be the
+                                  report of s + 1, so the post names b_(s+2)
 ================================= ============================================================
 
-The boundary of s + 2 is the ``bnd_next`` of the framed report with ``bnd_seq`` = s + 1. The
-unit keeps the last framed report. When the last one is not that of s + 1, the event posts
-nothing and the next post carries its state. A post is made 8 clocks after its event on
-``apply_valid`` with ``apply_index`` set to the boundary's index. The slip of an update is
-requested in the same clock on ``slip_valid`` and is applied by the framer at the same
+A decision that does not find the report of s + 1 posts nothing, and a bound assertion
+checks that it never happens. Every post carries the full word and step, so the value in
+force at b_k is the one formed from the results of the symbols up to k - 2. The slip of an
+update is requested together with its post and is applied by the framer at the same
 boundary.
 
 The decision of s comes about 7,000 clocks after the last useful sample of s (the transform,
-the probe pass and ``CPE_WAIT``), and the boundary of s + 2 is at least 4,128 elementary
-samples (33,024 clocks) after it, so the post arrives in time as long as every release
-request is accepted within one symbol. A bound assertion checks that every loop update finds
-the report of s + 1 and that every post arrives before its output is formed.
+the probe pass and ``CPE_WAIT``), and b_(s+2) is at least 4,128 elementary samples (33,024
+clocks at 8 MHz) after it, so the post arrives in time as long as every release request is
+raised within one symbol. The post for b_0 comes about 20 clocks after the front end formed
+that output, which the front end allows for a post that changes only the word.
 
 Clock loop and slips
 ~~~~~~~~~~~~~~~~~~~~
 
-The clock loop works on the slope. At an update for symbol s whose slope is valid, with u_q
-the slope of the last update that had one:
+The clock loop works on the slope. With u_q and w_q the slope and window offset of the last
+update that had a valid slope, an update for symbol s with a valid slope u_s and window
+offset w_s forms the drift of the signal over the elementary grid since then, and the error
+of the window after the slips already requested:
 
 .. math::
 
-   \rho = -\left((u_s - u_q) \;\mathrm{mod}\; 2^{16} \text{ read as signed}\right), \qquad
-   \tau \leftarrow \mathrm{sat}_{24}(\tau + \rho), \qquad
-   e = \tau - U \cdot n_s
+   \rho = \left(u_q - u_s + U (w_s - w_q)\right) \;\mathrm{mod}\; 2^{16} \text{ read as signed},
+   \qquad \tau \leftarrow \mathrm{sat}_{24}(\tau + \rho), \qquad e = \tau - U \cdot n_s
 
-where U = 27264 (16·1704, one sample of delay for a full window) and n_s is the net number
-of slips requested since the reference. τ is the drift of the signal against the elementary
-grid since the reference, positive when the signal moves later, and e is the error of the
-window after the requested slips. The slip rule uses T = 20448 (three quarters of U):
+where U = 27264 and n_s is the net number of slips requested since the reference. τ is the
+delay of the signal against the window of the reference symbol, positive when the signal is
+later. It is set to -u_s by the first update from the reference on whose slope is valid,
+and that update changes nothing else in the clock loop. The slip rule uses T = 20448 (three quarters of U):
 
 * e > T requests a late slip, n_s ← n_s + 1 and e ← e - U,
 * e < -T requests an early slip, n_s ← n_s - 1 and e ← e + U,
@@ -324,35 +311,34 @@ window after the requested slips. The slip rule uses T = 20448 (three quarters o
 
 A slip therefore leaves the error at about a quarter sample on the other side, which is the
 hysteresis. At most one slip is requested per update, and the framer moves the window by one
-elementary sample at the boundary of s + 2. The ramp removal makes the pilots independent of
-the window offset, so a slip does not disturb τ or the CPE. The filter then gives the step
-correction:
+elementary sample at b_(s+2). The filter then gives the step correction:
 
 .. math::
 
-   I_c \leftarrow \mathrm{sat}_{28}(I_c + ((\rho \cdot 2^{12}) \gg \texttt{sl\_ki\_shift})),
-   \qquad C = \mathrm{sat}_{28}(I_c + ((e \cdot 2^5) \gg \texttt{sl\_kp\_shift}))
+   I_c \leftarrow \mathrm{sat}_{28}\left(I_c + ((\rho \cdot 2^{12} + e \cdot 2^9) \gg \texttt{sl\_ki\_shift})\right),
+   \qquad C = \mathrm{sat}_{28}\left(I_c + ((e \cdot 2^4) \gg \texttt{sl\_kp\_shift})\right)
 
 where I_c is 0 after the reset or restart. The integrator follows the rate of the drift and
-the proportional term pulls the window error back. With the reset shifts (6 and 12) in the
-8 MHz mode about 0.2 of a rate error is removed per update, and a 100 ppm clock offset
-(53,687 step LSBs, a drift of 0.42 samples per symbol) is pulled in within about 20 symbols.
-An update without a valid slope leaves τ, n_s, I_c and C unchanged.
+pulls the window error back, and the proportional term damps it. With the reset shifts (6
+and 12) in the 8 MHz mode about a fifth of a rate error is removed per update, and a 100 ppm
+clock offset (53,687 step LSBs, a drift of 0.42 samples per symbol) is pulled in within about
+25 symbols with two slips. An update without a valid slope leaves τ, n_s, I_c and C unchanged.
+The drift must stay below about 1.2 samples per symbol, which is 290 ppm.
 
 Lock flags and phase-error bound
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 Every non-reference update is judged. The carrier loop is in bounds when abs(θ) <=
-``cfg.lock_threshold``. The clock loop is in bounds when its slope was valid, abs(e) <= 6816
-(a quarter sample) and abs(ρ) <= 852 (about 7.5 ppm at 8 MHz). Each flag is set after 4
-consecutive updates in bounds and cleared after 4 consecutive updates out of bounds. Both
-flags are 0 after the reset or restart and in manual mode, and they hold while
-``loops_open`` is set. ``track_valid`` pulses at every non-reference update with θ and e.
+``cfg.lock_threshold``. The clock loop is in bounds when its slope was valid and compared
+with an earlier one, abs(e) <= 6816 (a quarter sample) and abs(ρ) <= 852 (about 7.5 ppm at
+8 MHz). Each flag is set after 4 consecutive updates in bounds and cleared after 4
+consecutive updates out of bounds. Both flags are 0 after the reset or restart and in manual
+mode, and they hold while ``loops_open`` is set.
 
 After the carrier flag is set, the phase error stays within twice the threshold: every
 update made while ``carrier_lock`` is set has abs(θ) <= 2·``cfg.lock_threshold``. The bound
-checker asserts this in every test that locks, unless the test disables it because it breaks
-lock on purpose.
+checker asserts this in every test unless the test turns it off because it disturbs the
+loop on purpose.
 
 Status and restart
 ~~~~~~~~~~~~~~~~~~

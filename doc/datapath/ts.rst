@@ -246,29 +246,29 @@ Field             Value
 ================= ============================================================================
 ``bnd_framed``    1 for a framed symbol, 0 for a period mark
 ``bnd_seq``       ``seq`` of the symbol, or the period number k of a mark, modulo 2^16
-``bnd_index``     Index of the first guard sample of the symbol, or k·4160 for a mark
+``bnd_index``     Index of the first guard sample of the symbol, or k·Ns for a mark
 ``bnd_next``      Index of the next boundary, ``bnd_index`` + 4096 + Ng + the slip applied
-                  at this boundary (+1, 0 or -1), or (k + 1)·4160 for a mark
+                  at this boundary (+1, 0 or -1), or (k + 1)·Ns for a mark
 ``bnd_woff``      ``woff`` of the symbol, 0 for a mark
-``bnd_frac``      ``frac_cfo`` held by the status at the first guard sample of framed symbol 0,
-                  constant until the next reset or restart, 0 for a mark
+``bnd_gi128``     Guard of the symbol, 0 for a mark
+``bnd_frac``      ``frac_cfo`` of the window result that acquired the guard, 0 for a mark
 ================= ============================================================================
 
-In automatic mode the time before framing starts is marked in periods of 4160 elementary
-samples. While nothing is framed, a mark is reported one clock after the strobe of every
-sample with an index k·4160, k = 0, 1, 2 and so on. Marks stop when framing starts, and
-manual mode has none. Because ``bnd_next`` is known at every report, the loop and the
-sequencer can name the next boundary as the point at which an action takes effect.
+In automatic mode the time before framing starts is marked in periods of Ns = 4096 + Ng
+elementary samples, with Ng = 32 when ``cfg.gi128`` is set and 64 otherwise. While nothing is
+framed, a mark is reported one clock after the strobe of every sample with the index k·Ns,
+k = 1, 2, 3 and so on, which is the period tick of the sequencer. Marks stop when framing
+starts, and manual mode has none. Because ``bnd_next`` is known at every report, the loop and
+the sequencer can name the next boundary as the point at which an action takes effect.
 
 Restart
 ~~~~~~~
 
 A pulse on ``loop.restart`` from the front end resets the correlator, the guard decision, the
-status, the framer and any waiting slip, as the datapath reset does. The first elementary
-sample after the pulse is sample 0 of the new run. The sequence number is the one exception:
-it continues from its value before the restart, so symbols of the two runs keep distinct
-numbers downstream. A symbol whose useful part was being framed when the pulse came is cut
-and never gets a ``start``.
+status, the framer, the sequence number and any waiting slip, as the datapath reset does.
+The first elementary sample after the pulse is sample 0 of the new run, and the first symbol
+framed after it has the sequence number 0. A symbol whose useful part was being framed when
+the pulse came is cut and never completes.
 
 Window slips
 ~~~~~~~~~~~~

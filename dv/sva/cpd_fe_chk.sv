@@ -38,6 +38,10 @@ module cpd_fe_chk
     input logic                     restart_late,
     input elem_index_t              restart_age,
     input elem_index_t              out_count,
+    input logic                     word_load,
+    input logic                     restart_load,
+    input input_index_t             load_index,
+    input input_index_t             accept_count,
 
     // AGC loop stages
     input logic agc_level_valid,
@@ -161,6 +165,16 @@ module cpd_fe_chk
   assert property (@(posedge clk) disable iff (!rst_n)
     post_new && post_late |-> post_age <= HISTORY_REACH)
   else $error("cpd_fe_chk: late correction beyond the base history");
+
+  // The sample before J must still be ahead of the input side
+  input_index_t load_ahead;
+
+  assign load_ahead = load_index - accept_count;
+
+  a_load_ahead :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    word_load || restart_load |-> !load_ahead[INPUT_INDEX_W-1])
+  else $error("cpd_fe_chk: word or restart handed over after its input sample");
 
   a_events_own :
   assert property (@(posedge clk) disable iff (!rst_n) (events & ~FE_EVENTS) == '0)
