@@ -155,6 +155,26 @@ def main():
         schedule.append((clock, seen))
     if mode == "dciq":
         return check_dciq(status, truth)
+    if mode == "auto":
+        runs, posts, late = [], [], 0
+        for line in open("log.txt"):
+            words = line.split()
+            if words and words[0] == "post":
+                posts.append(tuple(int(w) for w in words[1:]))
+                late += int(words[4])
+            elif words and words[0] == "restart":
+                runs.append((posts, int(words[1])))
+                posts = []
+        runs.append((posts, None))
+        model, drops = fe_model.run_auto(cfg, strobes, runs)
+        compare(model, drops, status, counts, rtl)
+        figure("fe_auto_posts", sum(len(p) for p, _ in runs))
+        figure("fe_auto_late_posts", late)
+        figure("fe_auto_restarts", len(runs) - 1)
+        if FAILS:
+            return 1
+        print("CHECK PASS auto")
+        return 0
     model, drops = fe_model.run(cfg, strobes, schedule)
     compare(model, drops, status, counts, rtl)
     out = np.array([complex(i, q) for i, q in rtl]) / 8.0

@@ -291,3 +291,60 @@ def run(cfg, strobes, boundaries=()):
                 step = seen.step()
         model.push((i, q), word, step)
     return model, drops
+
+
+# -----------------------------------------------------------------------------
+# Automatic mode
+# -----------------------------------------------------------------------------
+NCO_LEAD = 16
+
+
+def run_auto(cfg, strobes, runs):
+    """runs: one list per run of posts (index, word, step_corr, late), each run
+    but the last ended by the restart index that follows it. Corrections are
+    applied by output index: the step from output e on unless the post was
+    late, the word from input sample b_e + NCO_LEAD on."""
+    accepted, drops = rate_check(strobes)
+    nominal = STEP_NOM_6 if cfg.bw6 else STEP_NOM_8
+    emitted = []
+    clips = 0
+    model = None
+    run = -1
+    restart_sample = 0
+    for j_total, (_clock, i, q) in enumerate(accepted):
+        if model is None or (restart_sample is not None and j_total == restart_sample):
+            run += 1
+            posts, restart_at = runs[run]
+            model = FrontEnd(cfg)
+            start, count, word, step = j_total, 0, 0, nominal
+            word_changes = {}
+            restart_sample = None
+            stopped = False
+        j = j_total - start
+        post = None
+        if model.wait == 0:
+            for candidate in posts:
+                if candidate[0] == count:
+                    post = candidate
+            if post is not None and not post[3]:
+                step = max(1 << STEP_FRAC, min((1 << 32) - 1, nominal + post[2]))
+        base = model.position >> STEP_FRAC
+        if j in word_changes:
+            word = word_changes.pop(j)
+        clips_before = model.clips
+        out = model.push((i, q), word, step)
+        if out is None:
+            continue
+        if post is not None:
+            word_changes[base + NCO_LEAD] = signed(post[1], NCO_W)
+        if restart_at is not None and count == restart_at:
+            restart_sample = start + base + NCO_LEAD
+        if not stopped:
+            emitted.append(out)
+            clips += model.clips - clips_before
+        if restart_at is not None and count == restart_at:
+            stopped = True
+        count += 1
+    model.outputs = emitted
+    model.clips = clips
+    return model, drops

@@ -586,6 +586,80 @@ module tb_cpd_fe;
     write_status();
   endtask
 
+  // Automatic mode: corrections posted for outputs ahead, late word-only
+  // posts, and a restart, all logged with the output index they name
+  bit auto_running;
+
+  task automatic post_correction(int index, int word, int step_corr, bit late);
+    loop_bus.apply_valid = 1'b1;
+    loop_bus.apply_index = elem_index_t'(index);
+    loop_bus.nco_word    = NCO_W'(word);
+    loop_bus.step_corr   = STEP_W'(step_corr);
+    $fdisplay(log_file, "post %0d %0d %0d %0d", index, word, step_corr, late);
+    @(negedge clk);
+    loop_bus.apply_valid = 1'b0;
+  endtask
+
+  task automatic auto_poster(bit with_restart);
+    int step_in_use;
+    int index;
+    int word;
+    int step_corr;
+    int round;
+    step_in_use = 0;
+    round       = 0;
+    while (auto_running) begin
+      idle(200 + $urandom % 1200);
+      if (!auto_running) break;
+      round++;
+      if (with_restart && round == 12) begin
+        index = int'(dut.u_timing.out_count) - 1;
+        loop_bus.restart_req   = 1'b1;
+        loop_bus.restart_index = elem_index_t'(index);
+        $fdisplay(log_file, "restart %0d", index);
+        @(negedge clk);
+        loop_bus.restart_req = 1'b0;
+        step_in_use = 0;
+        idle(400);
+      end else if ($urandom % 4 == 0) begin
+        @(posedge dut.fire);
+        @(negedge clk);
+        index = int'(dut.u_timing.out_count) - 1;
+        post_correction(index, $signed($urandom % 8_000_000) - 4_000_000, step_in_use, 1'b1);
+      end else begin
+        index     = int'(dut.u_timing.out_count) + 30 + $urandom % 300;
+        word      = $signed($urandom % 8_000_000) - 4_000_000;
+        step_corr = $signed($urandom % 400_001) - 200_000;
+        post_correction(index, word, step_corr, 1'b0);
+        while (auto_running && int'(dut.u_timing.out_count) <= index) idle(1);
+        step_in_use = step_corr;
+      end
+    end
+  endtask
+
+  task automatic test_auto(bit six, bit with_restart);
+    cfg_bus.cfg.manual         = 1'b0;
+    cfg_bus.loops_open         = 1'b0;
+    cfg_bus.cfg.bw6            = six;
+    cfg_bus.cfg.dc_shift       = 4'd1;
+    cfg_bus.cfg.agc_shift      = 4'd2;
+    cfg_bus.cfg.agc_gain_value = 16'd3000;
+    cfg_bus.cfg.agc_target     = 16'd3000;
+    write_cfg();
+    $fdisplay(log_file, "cfg manual 0");
+    apply_reset(5);
+    auto_running = 1'b1;
+    fork
+      begin
+        run_random(40000, 400.0, 60.0, -35.0, 1.04, 2.5, 1);
+        auto_running = 1'b0;
+      end
+      auto_poster(with_restart);
+    join
+    idle(64);
+    write_status();
+  endtask
+
   // ---------------------------------------------------------------------------
   // Main
   // ---------------------------------------------------------------------------
@@ -617,6 +691,10 @@ module tb_cpd_fe;
       "clip":               test_clip();
       "override":           test_override();
       "freeze":             test_freeze();
+      "auto_8m":            test_auto(1'b0, 1'b0);
+      "auto_6m":            test_auto(1'b1, 1'b0);
+      "auto_restart":       test_auto(1'b0, 1'b1);
+      "auto_restart_6m":    test_auto(1'b1, 1'b1);
       default: begin
         $display("FAIL unknown test %s", test_name);
         errors++;
