@@ -100,6 +100,7 @@ module tb_cpd_ts;
   int          woff_expected;
   int          slip_request;
   int unsigned boundaries_seen;
+  int unsigned reports_checked;
   int unsigned samples_framed;
   int unsigned symbols_framed;
   logic        check_framing;
@@ -131,6 +132,15 @@ module tb_cpd_ts;
         next_useful   = n + ng + slip_request;
         next_boundary = next_useful + FFT_N;
         slip_request  = 0;
+        if (loop.bnd_framed !== 1'b1 || loop.bnd_index !== elem_index_t'(n)
+            || loop.bnd_next !== elem_index_t'(next_boundary)
+            || loop.bnd_woff !== woff_t'(woff_expected) || loop.bnd_seq !== seq_t'(symbol_number)
+            || loop.bnd_gi128 !== (ng == NG_1_128)) begin
+          fail($sformatf("report at %0d: framed %0d seq %0d index %0d next %0d woff %0d, expected seq %0d next %0d woff %0d",
+                         n, loop.bnd_framed, loop.bnd_seq, loop.bnd_index, loop.bnd_next,
+                         loop.bnd_woff, symbol_number, next_boundary, woff_expected));
+        end
+        reports_checked++;
       end
       if (fftw.valid) begin
         automatic int index = n - next_useful;
@@ -246,6 +256,81 @@ module tb_cpd_ts;
       fail($sformatf("slips moved the window by %0d", woff_expected));
     end
     $display("slips guard %0d: %0d symbols, window offset %0d", ng, symbol_number, woff_expected);
+  endtask
+
+  // Restart in mid-symbol: the run starts again from the next sample, with
+  // the sequence number from 0
+  task automatic restart_run(input int timing, input logic gi128);
+    cfg_bus.cfg.manual     = 1'b1;
+    cfg_bus.cfg.gi128      = gi128;
+    cfg_bus.cfg.man_timing = TIMING_W'(timing);
+    check_framing          = 1'b0;
+    apply_reset();
+    framing_start(timing, gi128);
+    check_framing = 1'b1;
+    send_samples(timing + 2 * ns + $urandom_range(ns - 1));
+    check_framing = 1'b0;
+    @(negedge clk);
+    loop.restart = 1'b1;
+    @(negedge clk);
+    loop.restart = 1'b0;
+    sample_count = 0;
+    framing_start(timing, gi128);
+    symbols_framed = 0;
+    check_framing  = 1'b1;
+    send_samples(timing + 2 * ns);
+    repeat (4) @(negedge clk);
+    check_framing = 1'b0;
+    if (symbols_framed != 2) begin
+      fail($sformatf("restart: %0d symbols framed after it, expected 2", symbols_framed));
+    end
+  endtask
+
+  // Period marks before framing in automatic mode, on noise that never
+  // acquires, then again from sample 0 after a restart
+  int unsigned marks_seen;
+  int unsigned marks_expected;
+  logic        check_marks;
+
+  always @(negedge clk) begin
+    if (rst_n && check_marks && loop.boundary) begin
+      marks_seen++;
+      if (loop.bnd_framed !== 1'b0 || (last_sample % ns) != 0 || last_sample == 0
+          || loop.bnd_index !== elem_index_t'(last_sample)
+          || loop.bnd_next !== elem_index_t'(last_sample + ns)
+          || loop.bnd_seq !== seq_t'(last_sample / ns)) begin
+        fail($sformatf("mark after sample %0d: framed %0d seq %0d index %0d next %0d", last_sample,
+                       loop.bnd_framed, loop.bnd_seq, loop.bnd_index, loop.bnd_next));
+      end
+    end
+  end
+
+  task automatic marks_run(input logic gi128);
+    cfg_bus.cfg.manual     = 1'b0;
+    cfg_bus.cfg.guard_auto = 1'b0;
+    cfg_bus.cfg.gi128      = gi128;
+    cfg_bus.cfg.guard_threshold = 16'hffff;
+    ng          = gi128 ? NG_1_128 : NG_1_64;
+    ns          = FFT_N + ng;
+    check_marks = 1'b0;
+    apply_reset();
+    marks_seen  = 0;
+    check_marks = 1'b1;
+    send_samples(3 * ns + 17);
+    marks_expected = 3;
+    @(negedge clk);
+    loop.restart = 1'b1;
+    @(negedge clk);
+    loop.restart = 1'b0;
+    sample_count = 0;
+    send_samples(2 * ns + 5);
+    marks_expected += 2;
+    repeat (4) @(negedge clk);
+    check_marks = 1'b0;
+    if (marks_seen != marks_expected) begin
+      fail($sformatf("%0d marks, expected %0d", marks_seen, marks_expected));
+    end
+    $display("marks guard %0d: %0d", ng, marks_seen);
   endtask
 
   // ---------------------------------------------------------------------------
@@ -401,6 +486,8 @@ module tb_cpd_ts;
   // ---------------------------------------------------------------------------
   initial begin
     errors             = 0;
+    reports_checked    = 0;
+    check_marks        = 1'b0;
     gap_min            = 8;
     gap_max            = 8;
     sample_count       = 0;
@@ -453,11 +540,20 @@ module tb_cpd_ts;
       "ts_corr": begin
         correlator_run();
       end
+      "ts_restart": begin
+        gap_min = 4;
+        gap_max = 9;
+        restart_run(200, 1'b0);
+        restart_run(40, 1'b1);
+        marks_run(1'b0);
+        marks_run(1'b1);
+      end
       default: begin
         fail($sformatf("unknown test %s", test_name));
       end
     endcase
 
+    $display("FIGURE ts_reports_checked %0d", reports_checked);
     if (errors == 0) begin
       $display("TEST PASS %s", test_name);
     end else begin
