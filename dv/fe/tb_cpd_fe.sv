@@ -614,7 +614,7 @@ module tb_cpd_fe;
       round++;
       if (with_restart && round == 12) begin
         index = int'(dut.u_timing.out_count) - 1;
-        loop_bus.restart_req   = 1'b1;
+        loop_bus.restart_req = 1'b1;
         loop_bus.restart_index = elem_index_t'(index);
         $fdisplay(log_file, "restart %0d", index);
         @(negedge clk);

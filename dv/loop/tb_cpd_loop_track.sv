@@ -37,41 +37,41 @@ module tb_cpd_loop_track;
   // ---------------------------------------------------------------------------
   // Test state
   // ---------------------------------------------------------------------------
-  string       test_name;
+  string test_name;
   int unsigned errors;
-  int          dump;
+  int dump;
 
   // plant
-  real         carrier_offset;  // carriers, before any correction
-  real         clock_ppm;
-  real         clock_ppm_late;  // from the middle of the run
-  real         noise_rms;
-  real         pilot_phase;  // turns
-  real         drift;  // signal delay against the grid, samples
-  int          woff;
-  int          slip_wait;  // slip requested and not yet applied, -1 none
-  real         phase_of    [int];  // state of each symbol at its boundary
-  real         drift_of    [int];
-  int          woff_of     [int];
+  real carrier_offset;  // carriers, before any correction
+  real clock_ppm;
+  real clock_ppm_late;  // from the middle of the run
+  real noise_rms;
+  real pilot_phase;  // turns
+  real drift;  // signal delay against the grid, samples
+  int woff;
+  int slip_wait;  // slip requested and not yet applied, -1 none
+  real phase_of[int];  // state of each symbol at its boundary
+  real drift_of[int];
+  int woff_of[int];
   int unsigned symbols;
   int unsigned open_until;
   int unsigned preamble_every;
   int unsigned restart_at;
-  int          int_offset;
+  int int_offset;
   int unsigned int_at;
-  int          frac_value;
+  int frac_value;
 
   // corrections in force, by boundary index
-  logic [31:0] post_index  [$];
-  int          post_word   [$];
-  int          post_step   [$];
-  int          word_in_use;
-  int          step_in_use;
+  logic [31:0] post_index[$];
+  int post_word[$];
+  int post_step[$];
+  int word_in_use;
+  int step_in_use;
   logic [31:0] current_index;
 
   // window pilot list
-  span_t       list_span   [CP_SLOTS];
-  logic        list_sign   [CP_SLOTS];
+  span_t list_span[CP_SLOTS];
+  logic list_sign[CP_SLOTS];
   int unsigned list_count;
 
   function automatic real uniform();
@@ -128,8 +128,8 @@ module tb_cpd_loop_track;
   always @(posedge clk) begin
     if (rst_n) begin
       if (loop.apply_valid) begin
-        $fdisplay(dump, "post %0d %0d %0d", loop.apply_index, loop.nco_word,
-                  $signed(loop.step_corr));
+        $fdisplay(dump, "post %0d %0d %0d", loop.apply_index, loop.nco_word, $signed(
+                                                                                 loop.step_corr));
         post_index.push_back(loop.apply_index);
         post_word.push_back(int'(loop.nco_word));
         post_step.push_back(int'($signed(loop.step_corr)));
@@ -154,15 +154,14 @@ module tb_cpd_loop_track;
 
   // Boundary report for a symbol, applying the corrections and slip that
   // name it
-  task automatic report(input int unsigned seq, input logic [31:0] index,
-                        output logic [31:0] next);
+  task automatic report(input int unsigned seq, input logic [31:0] index, output logic [31:0] next);
     int length;
     current_index = index;
     take_posts();
     length = int'(ns_samples);
     if (slip_wait >= 0) begin
       length += (slip_wait == 1) ? 1 : -1;
-      woff   += (slip_wait == 1) ? 1 : -1;
+      woff += (slip_wait == 1) ? 1 : -1;
       slip_wait = -1;
     end
     next = index + 32'(length);
@@ -178,8 +177,8 @@ module tb_cpd_loop_track;
     phase_of[seq] = pilot_phase;
     drift_of[seq] = drift;
     woff_of[seq]  = woff;
-    $fdisplay(dump, "report 1 %0d %0d %0d %0d %0d %0d", seq, index, next, woff,
-              cfg_bus.cfg.gi128, frac_value);
+    $fdisplay(dump, "report 1 %0d %0d %0d %0d %0d %0d", seq, index, next, woff, cfg_bus.cfg.gi128,
+              frac_value);
     @(negedge clk);
     loop.boundary = 1'b0;
   endtask
@@ -201,14 +200,14 @@ module tb_cpd_loop_track;
       angle *= TWO_PI;
       cp.valid = 1'b1;
       cp.first = (entry == 0);
-      cp.last  = (entry == int'(list_count) - 1);
-      cp.span  = list_span[entry];
-      cp.sign  = list_sign[entry];
-      cp.seq   = seq_t'(seq);
-      cp.i     = fft_sample_t'(quantize((list_sign[entry] ? -1.0 : 1.0) * amplitude * $cos(angle)
-                                        + noise_rms * gauss()));
-      cp.q     = fft_sample_t'(quantize((list_sign[entry] ? -1.0 : 1.0) * amplitude * $sin(angle)
-                                        + noise_rms * gauss()));
+      cp.last = (entry == int'(list_count) - 1);
+      cp.span = list_span[entry];
+      cp.sign = list_sign[entry];
+      cp.seq = seq_t'(seq);
+      cp.i = fft_sample_t'(quantize((list_sign[entry] ? -1.0 : 1.0) * amplitude * $cos(angle) +
+                                    noise_rms * gauss()));
+      cp.q = fft_sample_t'(quantize((list_sign[entry] ? -1.0 : 1.0) * amplitude * $sin(angle) +
+                                    noise_rms * gauss()));
       $fdisplay(dump, "beat %0d %0d %0d %0d", cp.span, cp.i, cp.q, cp.sign);
       @(negedge clk);
     end
@@ -227,7 +226,9 @@ module tb_cpd_loop_track;
 
   // A correction naming this boundary or an earlier one is in force
   task automatic take_posts();
-    while (post_index.size() > 0 && $signed(post_index[0] - current_index) <= 0) begin
+    while (post_index.size() > 0 && $signed(
+        post_index[0] - current_index
+    ) <= 0) begin
       word_in_use = post_word.pop_front();
       step_in_use = post_step.pop_front();
       void'(post_index.pop_front());
@@ -282,9 +283,9 @@ module tb_cpd_loop_track;
       advance();
     end
     $fdisplay(dump, "figure loop_final_drift_samples %0.4f", drift - real'(woff));
-    $fdisplay(dump, "figure loop_final_residual_mcarriers %0.4f",
-              1000.0 * (carrier_offset - real'(word_in_use) / 16777216.0
-                        * input_per_symbol / ns_samples * real'(FFT_N)));
+    $fdisplay(
+        dump, "figure loop_final_residual_mcarriers %0.4f",
+        1000.0 * (carrier_offset - real'(word_in_use) / 16777216.0 * input_per_symbol / ns_samples * real'(FFT_N)));
     $fdisplay(dump, "figure loop_carrier_lock %0d", cfg_bus.loop_status.carrier_lock);
     $fdisplay(dump, "figure loop_clock_lock %0d", cfg_bus.loop_status.clock_lock);
     $fdisplay(dump, "figure loop_status_cfo %0d", $signed(cfg_bus.loop_status.cfo));
@@ -300,11 +301,11 @@ module tb_cpd_loop_track;
     post_index.delete();
     post_word.delete();
     post_step.delete();
-    word_in_use = 0;
-    step_in_use = 0;
-    woff        = 0;
-    slip_wait   = -1;
-    drift       = 0.0;
+    word_in_use    = 0;
+    step_in_use    = 0;
+    woff           = 0;
+    slip_wait      = -1;
+    drift          = 0.0;
     loop.int_valid = 1'b0;
   endtask
 
@@ -318,7 +319,7 @@ module tb_cpd_loop_track;
     if (!$value$plusargs("test=%s", test_name)) begin
       test_name = "loop_track";
     end
-    dump = $fopen("track_dump.txt", "w");
+    dump           = $fopen("track_dump.txt", "w");
 
     carrier_offset = 0.0;
     clock_ppm      = 0.0;
@@ -344,7 +345,7 @@ module tb_cpd_loop_track;
     if ($value$plusargs("frac=%d", value)) frac_value = value;
 
     // The plant's offset includes what the fractional and integer words remove
-    carrier_offset = carrier_offset - real'(frac_value) / 65536.0 - real'(int_offset);
+    carrier_offset             = carrier_offset - real'(frac_value) / 65536.0 - real'(int_offset);
 
     cfg_bus.cfg                = '0;
     cfg_bus.cfg.window_start   = carrier_t'(123456);
@@ -363,13 +364,13 @@ module tb_cpd_loop_track;
     cfg_bus.seq_state  = SEQ_PULLIN;
     cfg_bus.loops_open = 1'b1;
 
-    ns_samples       = real'(FFT_N + (cfg_bus.cfg.gi128 ? NG_1_128 : NG_1_64));
-    input_per_symbol = ns_samples * (cfg_bus.cfg.bw6 ? 8.0 / 3.0 : 2.0);
-    step_per_sample  = 268435456.0 * (cfg_bus.cfg.bw6 ? 8.0 / 3.0 : 2.0);
+    ns_samples         = real'(FFT_N + (cfg_bus.cfg.gi128 ? NG_1_128 : NG_1_64));
+    input_per_symbol   = ns_samples * (cfg_bus.cfg.bw6 ? 8.0 / 3.0 : 2.0);
+    step_per_sample    = 268435456.0 * (cfg_bus.cfg.bw6 ? 8.0 / 3.0 : 2.0);
 
-    $fdisplay(dump, "cfg %0d %0d %0d %0d %0d %0d %0d", cfg_bus.cfg.window_start,
-              cfg_bus.cfg.bw6, cfg_bus.cfg.cl_kp_shift, cfg_bus.cfg.cl_ki_shift,
-              cfg_bus.cfg.sl_kp_shift, cfg_bus.cfg.sl_ki_shift, cfg_bus.cfg.lock_threshold);
+    $fdisplay(dump, "cfg %0d %0d %0d %0d %0d %0d %0d", cfg_bus.cfg.window_start, cfg_bus.cfg.bw6,
+              cfg_bus.cfg.cl_kp_shift, cfg_bus.cfg.cl_ki_shift, cfg_bus.cfg.sl_kp_shift,
+              cfg_bus.cfg.sl_ki_shift, cfg_bus.cfg.lock_threshold);
 
     loop.boundary     = 1'b0;
     loop.bnd_framed   = 1'b0;
@@ -394,12 +395,12 @@ module tb_cpd_loop_track;
     cp.sign           = 1'b0;
     cp.seq            = '0;
 
-    pilot_phase = 0.3;
-    drift       = 0.0;
-    woff        = 0;
-    slip_wait   = -1;
-    word_in_use = 0;
-    step_in_use = 0;
+    pilot_phase       = 0.3;
+    drift             = 0.0;
+    woff              = 0;
+    slip_wait         = -1;
+    word_in_use       = 0;
+    step_in_use       = 0;
     make_list(cfg_bus.cfg.window_start);
 
     rst_n = 1'b0;

@@ -5,27 +5,27 @@
 module cpd_ts_chk
   import cpd_pkg::*;
 (
-    input logic  clk,
-    input logic  rst_n,
-    input logic  sample_valid,
-    input logic  fftw_valid,
-    input logic  fftw_start,
-    input bin_t  fftw_index,
-    input logic  boundary,
-    input logic  bnd_framed,
+    input logic clk,
+    input logic rst_n,
+    input logic sample_valid,
+    input logic fftw_valid,
+    input logic fftw_start,
+    input bin_t fftw_index,
+    input logic boundary,
+    input logic bnd_framed,
     input elem_index_t bnd_index,
     input elem_index_t bnd_next,
-    input logic  bnd_gi128,
-    input logic  guard_found,
-    input logic  guard_event,
-    input logic  ratio_done_64,
-    input logic  ratio_done_128,
-    input logic  ratio_start_64,
-    input logic  ratio_start_128,
-    input logic  ratio_busy_64,
-    input logic  ratio_busy_128,
-    input logic  delay_read,
-    input logic  delay_write,
+    input logic bnd_gi128,
+    input logic guard_found,
+    input logic guard_event,
+    input logic ratio_done_64,
+    input logic ratio_done_128,
+    input logic ratio_start_64,
+    input logic ratio_start_128,
+    input logic ratio_busy_64,
+    input logic ratio_busy_128,
+    input logic delay_read,
+    input logic delay_write,
     input woff_t woff
 );
 
@@ -89,7 +89,7 @@ module cpd_ts_chk
   elem_index_t report_length;
   elem_index_t report_nominal;
 
-  assign report_length  = bnd_next - bnd_index;
+  assign report_length = bnd_next - bnd_index;
   assign report_nominal = elem_index_t'(FFT_N) + (bnd_gi128 ? elem_index_t'(NG_1_128)
                                                             : elem_index_t'(NG_1_64));
 

@@ -136,9 +136,18 @@ module tb_cpd_ts;
             || loop.bnd_next !== elem_index_t'(next_boundary)
             || loop.bnd_woff !== woff_t'(woff_expected) || loop.bnd_seq !== seq_t'(symbol_number)
             || loop.bnd_gi128 !== (ng == NG_1_128)) begin
-          fail($sformatf("report at %0d: framed %0d seq %0d index %0d next %0d woff %0d, expected seq %0d next %0d woff %0d",
-                         n, loop.bnd_framed, loop.bnd_seq, loop.bnd_index, loop.bnd_next,
-                         loop.bnd_woff, symbol_number, next_boundary, woff_expected));
+          fail($sformatf(
+               "report at %0d: framed %0d seq %0d index %0d next %0d woff %0d, expected seq %0d next %0d woff %0d",
+               n,
+               loop.bnd_framed,
+               loop.bnd_seq,
+               loop.bnd_index,
+               loop.bnd_next,
+               loop.bnd_woff,
+               symbol_number,
+               next_boundary,
+               woff_expected
+               ));
         end
         reports_checked++;
       end
@@ -299,20 +308,26 @@ module tb_cpd_ts;
           || loop.bnd_index !== elem_index_t'(last_sample)
           || loop.bnd_next !== elem_index_t'(last_sample + ns)
           || loop.bnd_seq !== seq_t'(last_sample / ns)) begin
-        fail($sformatf("mark after sample %0d: framed %0d seq %0d index %0d next %0d", last_sample,
-                       loop.bnd_framed, loop.bnd_seq, loop.bnd_index, loop.bnd_next));
+        fail($sformatf(
+             "mark after sample %0d: framed %0d seq %0d index %0d next %0d",
+             last_sample,
+             loop.bnd_framed,
+             loop.bnd_seq,
+             loop.bnd_index,
+             loop.bnd_next
+             ));
       end
     end
   end
 
   task automatic marks_run(input logic gi128);
-    cfg_bus.cfg.manual     = 1'b0;
-    cfg_bus.cfg.guard_auto = 1'b0;
-    cfg_bus.cfg.gi128      = gi128;
+    cfg_bus.cfg.manual          = 1'b0;
+    cfg_bus.cfg.guard_auto      = 1'b0;
+    cfg_bus.cfg.gi128           = gi128;
     cfg_bus.cfg.guard_threshold = 16'hffff;
-    ng          = gi128 ? NG_1_128 : NG_1_64;
-    ns          = FFT_N + ng;
-    check_marks = 1'b0;
+    ng                          = gi128 ? NG_1_128 : NG_1_64;
+    ns                          = FFT_N + ng;
+    check_marks                 = 1'b0;
     apply_reset();
     marks_seen  = 0;
     check_marks = 1'b1;

@@ -6,38 +6,38 @@ interface cpd_loop_if;
   import cpd_pkg::*;
 
   // Boundary reports of the framer
-  logic                      boundary;
-  logic                      bnd_framed;
-  seq_t                      bnd_seq;
-  elem_index_t               bnd_index;
-  elem_index_t               bnd_next;
-  woff_t                     bnd_woff;
-  logic                      bnd_gi128;
-  phase_t                    bnd_frac;
+  logic                        boundary;
+  logic                        bnd_framed;
+  seq_t                        bnd_seq;
+  elem_index_t                 bnd_index;
+  elem_index_t                 bnd_next;
+  woff_t                       bnd_woff;
+  logic                        bnd_gi128;
+  phase_t                      bnd_frac;
 
   // Corrections, each applied at a named elementary sample
-  logic                      apply_valid;
-  elem_index_t               apply_index;
-  logic signed [ NCO_W-1:0]  nco_word;
-  logic signed [STEP_W-1:0]  step_corr;
-  logic                      slip_valid;
-  logic                      slip_late;  // window moves one sample later
+  logic                        apply_valid;
+  elem_index_t                 apply_index;
+  logic signed [    NCO_W-1:0] nco_word;
+  logic signed [   STEP_W-1:0] step_corr;
+  logic                        slip_valid;
+  logic                        slip_late;  // window moves one sample later
 
   // Common phase error of the last pass
-  logic                      cpe_valid;
-  phase_t                    cpe;
+  logic                        cpe_valid;
+  phase_t                      cpe;
 
   // Symbol decisions and integer offset
-  logic                      int_valid;
+  logic                        int_valid;
   logic signed [INT_CFO_W-1:0] int_cfo;
-  logic                      rel_valid;
-  seq_t                      rel_seq;
-  logic                      rel_preamble;
+  logic                        rel_valid;
+  seq_t                        rel_seq;
+  logic                        rel_preamble;
 
   // Restart
-  logic                      restart_req;
-  elem_index_t               restart_index;
-  logic                      restart;
+  logic                        restart_req;
+  elem_index_t                 restart_index;
+  logic                        restart;
 
   modport loop(
       input boundary,

@@ -30,12 +30,12 @@ module cpd_fe_timing
     output logic signed [MU_W-1:0] mu_offset,
 
     // Word and restart handed to the input side, by input-sample index
-    output logic                    word_load,
-    output logic signed [NCO_W-1:0] word_value,
-    output logic                    restart_load,
-    output input_index_t            load_index,
-    output logic                    restart_active,
-    output elem_index_t             restart_at
+    output logic                     word_load,
+    output logic signed  [NCO_W-1:0] word_value,
+    output logic                     restart_load,
+    output input_index_t             load_index,
+    output logic                     restart_active,
+    output elem_index_t              restart_at
 );
 
   localparam int unsigned ADVANCE_W = STEP_W + 1;
@@ -84,15 +84,15 @@ module cpd_fe_timing
   elem_index_t               out_count;
   input_index_t              mix_count;
   input_index_t              fire_load;
-  input_index_t              history    [HISTORY];
+  input_index_t              history         [HISTORY];
 
   // Requests are registered first and sorted in the next clock into those
   // whose output is still to come and those whose output was formed lately.
   logic                      post_new;
   logic                      restart_new;
   elem_index_t               post_index;
-  logic        [STEP_W-1:0]  post_step;
-  logic signed [ NCO_W-1:0]  post_word;
+  logic         [STEP_W-1:0] post_step;
+  logic signed  [ NCO_W-1:0] post_word;
   elem_index_t               post_age;
   elem_index_t               restart_age;
   logic                      post_late;

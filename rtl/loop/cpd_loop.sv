@@ -152,18 +152,18 @@ module cpd_loop
   // ---------------------------------------------------------------------------
   // Carrier and clock loops
   // ---------------------------------------------------------------------------
-  logic signed [ NCO_W-1:0] status_cfo;
-  logic signed [STEP_W-1:0] status_sco;
-  logic                     carrier_lock;
-  logic                     clock_lock;
+  logic signed   [ NCO_W-1:0] status_cfo;
+  logic signed   [STEP_W-1:0] status_sco;
+  logic                       carrier_lock;
+  logic                       clock_lock;
   // Only the bound checker reads these
   /* verilator lint_off UNUSEDSIGNAL */
-  logic                     post_missed;
-  logic                     phase_in_bound;
-  logic                     track_valid;
-  seq_t                     track_seq;
-  track_phase_t             track_phase;
-  track_timing_t            track_timing;
+  logic                       post_missed;
+  logic                       phase_in_bound;
+  logic                       track_valid;
+  seq_t                       track_seq;
+  track_phase_t               track_phase;
+  track_timing_t              track_timing;
   /* verilator lint_on UNUSEDSIGNAL */
 
   cpd_loop_track u_track (

@@ -214,11 +214,11 @@ module cpd_loop_cpe
   end
 
   // Kept pilots
-  logic   keep_valid;
-  logic   keep_first;
-  logic   keep_last;
-  value_t keep_i     [LANES];
-  value_t keep_q     [LANES];
+  logic               keep_valid;
+  logic               keep_first;
+  logic               keep_last;
+  value_t             keep_i     [LANES];
+  value_t             keep_q     [LANES];
   logic   [LANES-1:0] keep_low;
   logic   [LANES-1:0] keep_high;
 

@@ -10,11 +10,11 @@ module cpd_loop_track
     input logic rst_n,
 
     // Configuration
-    input logic                     manual,
-    input logic                     loops_open,
-    input logic                     bw6,
-    input carrier_t                 window_start,
-    input logic     [         15:0] lock_threshold,
+    input logic                         manual,
+    input logic                         loops_open,
+    input logic                         bw6,
+    input carrier_t                     window_start,
+    input logic     [             15:0] lock_threshold,
     input logic     [SHIFT_FIELD_W-1:0] cl_kp_shift,
     input logic     [SHIFT_FIELD_W-1:0] cl_ki_shift,
     input logic     [SHIFT_FIELD_W-1:0] sl_kp_shift,
@@ -53,16 +53,16 @@ module cpd_loop_track
     output logic                     slip_late,
 
     // Loop state
-    output logic                      track_valid,
-    output seq_t                      track_seq,
-    output track_phase_t              track_phase,
-    output track_timing_t             track_timing,
-    output logic signed [ NCO_W-1:0]  status_cfo,
-    output logic signed [STEP_W-1:0]  status_sco,
-    output logic                      carrier_lock,
-    output logic                      clock_lock,
-    output logic                      post_missed,
-    output logic                      phase_in_bound
+    output logic                       track_valid,
+    output seq_t                       track_seq,
+    output track_phase_t               track_phase,
+    output track_timing_t              track_timing,
+    output logic signed   [ NCO_W-1:0] status_cfo,
+    output logic signed   [STEP_W-1:0] status_sco,
+    output logic                       carrier_lock,
+    output logic                       clock_lock,
+    output logic                       post_missed,
+    output logic                       phase_in_bound
 );
 
   typedef logic signed [THETA_W-1:0] theta_t;
@@ -139,16 +139,16 @@ module cpd_loop_track
     end
   end
 
-  logic        wait_frac;
-  logic        wait_int;
-  logic        wait_decision;
-  logic        wait_target;
-  elem_index_t wait_index;
-  phase_t      wait_frac_value;
+  logic                        wait_frac;
+  logic                        wait_int;
+  logic                        wait_decision;
+  logic                        wait_target;
+  elem_index_t                 wait_index;
+  phase_t                      wait_frac_value;
   logic signed [INT_CFO_W-1:0] wait_int_value;
-  seq_t        wait_seq;
-  logic        wait_preamble;
-  logic        start;
+  seq_t                        wait_seq;
+  logic                        wait_preamble;
+  logic                        start;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -214,7 +214,7 @@ module cpd_loop_track
   logic [STAGES-1:0] stage;
   logic              busy;
 
-  assign busy  = (stage != '0);
+  assign busy = (stage != '0);
   assign start = !busy && !frac_event && !int_event && !decision_event
               && (wait_frac || wait_int || wait_decision);
 
@@ -227,64 +227,64 @@ module cpd_loop_track
   end
 
   // Stage 1: snapshot
-  logic        run_frac;
-  logic        run_int;
-  logic        run_target;
-  elem_index_t run_index;
-  logic        run_update;
-  logic        run_reference;
-  logic        run_slope;
-  seq_t        run_seq;
-  phase_t      run_cpe;
-  phase_t      run_slope_value;
-  woff_t       run_woff;
-  phase_t      run_frac_value;
+  logic                        run_frac;
+  logic                        run_int;
+  logic                        run_target;
+  elem_index_t                 run_index;
+  logic                        run_update;
+  logic                        run_reference;
+  logic                        run_slope;
+  seq_t                        run_seq;
+  phase_t                      run_cpe;
+  phase_t                      run_slope_value;
+  woff_t                       run_woff;
+  phase_t                      run_frac_value;
   logic signed [INT_CFO_W-1:0] run_int_value;
-  logic        have_reference;
-  logic        closed;
+  logic                        have_reference;
+  logic                        closed;
 
   assign closed = !manual && !loops_open;
 
   always_ff @(posedge clk) begin
     if (start) begin
-      run_frac        <= wait_frac;
-      run_int         <= wait_int;
-      run_target      <= wait_target;
-      run_index       <= wait_index;
+      run_frac <= wait_frac;
+      run_int <= wait_int;
+      run_target <= wait_target;
+      run_index <= wait_index;
       run_update      <= wait_decision && !wait_preamble && closed && meas_valid
                       && (meas_seq == wait_seq);
-      run_reference   <= !have_reference;
-      run_slope       <= meas_slope_valid;
-      run_seq         <= wait_seq;
-      run_cpe         <= meas_cpe;
+      run_reference <= !have_reference;
+      run_slope <= meas_slope_valid;
+      run_seq <= wait_seq;
+      run_cpe <= meas_cpe;
       run_slope_value <= meas_slope;
-      run_woff        <= meas_woff;
-      run_frac_value  <= wait_frac_value;
-      run_int_value   <= wait_int_value;
+      run_woff <= meas_woff;
+      run_frac_value <= wait_frac_value;
+      run_int_value <= wait_int_value;
     end
   end
 
   // Stage 2: products
-  phase_t                      previous_cpe;
-  seq_t                        previous_seq;
-  phase_t                      previous_slope;
-  woff_t                       previous_woff;
-  phase_t                      window_move;
-  logic                        clock_reference;
-  phase_t                      expected_step;
-  phase_t                      step_total;
-  logic [CARRIER_LSB_W-1:0]    carrier_lsb;
-  frac_prod_t                  frac_product;
-  logic signed [NCO_W-1:0]     int_product;
+  phase_t                          previous_cpe;
+  seq_t                            previous_seq;
+  phase_t                          previous_slope;
+  woff_t                           previous_woff;
+  phase_t                          window_move;
+  logic                            clock_reference;
+  phase_t                          expected_step;
+  phase_t                          step_total;
+  logic        [CARRIER_LSB_W-1:0] carrier_lsb;
+  frac_prod_t                      frac_product;
+  logic signed [        NCO_W-1:0] int_product;
   // Only the low bits of the centre carrier reach the expected step
   /* verilator lint_off UNUSEDSIGNAL */
-  carrier_t                    centre;
+  carrier_t                        centre;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  assign centre        = window_start + carrier_t'(WINDOW_CENTRE);
+  assign centre = window_start + carrier_t'(WINDOW_CENTRE);
   assign expected_step = last_gi128 ? phase_t'(0) - phase_t'({centre[6:0], 9'b0})
                                     : phase_t'(0) - phase_t'({centre[5:0], 10'b0});
-  assign carrier_lsb   = bw6 ? CARRIER_LSB_6M : CARRIER_LSB_8M;
+  assign carrier_lsb = bw6 ? CARRIER_LSB_6M : CARRIER_LSB_8M;
 
   always_ff @(posedge clk) begin
     if (stage[0]) begin
@@ -324,17 +324,17 @@ module cpd_loop_track
 
   // Stage 4: phase and drift state
   theta_t theta;
-  tau_t   tau;
-  logic   clock_update;
+  tau_t tau;
+  logic clock_update;
   logic signed [THETA_W:0] theta_sum;
-  logic signed [TAU_W:0]   tau_sum;
+  logic signed [TAU_W:0] tau_sum;
 
   // The slope of the reference symbol gives the starting delay
   tau_t slope_delay;
 
   assign slope_delay = -tau_t'(run_slope_value);
   assign theta_sum = (THETA_W + 1)'(theta) + (THETA_W + 1)'(phase_step);
-  assign tau_sum   = (TAU_W + 1)'(tau) + (TAU_W + 1)'(rate);
+  assign tau_sum = (TAU_W + 1)'(tau) + (TAU_W + 1)'(rate);
 
   always_ff @(posedge clk) begin
     if (!rst_n || !closed) begin
@@ -439,11 +439,11 @@ module cpd_loop_track
   clock_term_t  clock_increment;
   clock_error_t clock_proportional;
 
-  assign theta_integral_lifted     = CL_ACC_W'(theta) <<< CL_I_LIFT;
+  assign theta_integral_lifted = CL_ACC_W'(theta) <<< CL_I_LIFT;
   assign theta_proportional_lifted = CL_ACC_W'(theta) <<< CL_P_LIFT;
   assign clock_lifted              = (clock_term_t'(rate) <<< SL_RATE_LIFT)
                                    + (clock_term_t'(window_error) <<< SL_POSITION_LIFT);
-  assign error_lifted              = clock_error_t'(window_error) <<< SL_ERROR_LIFT;
+  assign error_lifted = clock_error_t'(window_error) <<< SL_ERROR_LIFT;
 
   always_ff @(posedge clk) begin
     if (stage[4]) begin
@@ -523,22 +523,22 @@ module cpd_loop_track
   end
 
   // Lock flags count consecutive updates in and out of bounds
-  logic                    carrier_in;
-  logic                    clock_in;
-  logic [LOCK_COUNT_W-1:0] carrier_in_count;
-  logic [LOCK_COUNT_W-1:0] carrier_out_count;
-  logic [LOCK_COUNT_W-1:0] clock_in_count;
-  logic [LOCK_COUNT_W-1:0] clock_out_count;
+  logic                           carrier_in;
+  logic                           clock_in;
+  logic        [LOCK_COUNT_W-1:0] carrier_in_count;
+  logic        [LOCK_COUNT_W-1:0] carrier_out_count;
+  logic        [LOCK_COUNT_W-1:0] clock_in_count;
+  logic        [LOCK_COUNT_W-1:0] clock_out_count;
   // Magnitudes carry one more bit so that the most negative value stays large
-  logic signed [THETA_W:0] theta_magnitude;
-  logic signed [ERROR_W:0] error_magnitude;
-  logic signed [  RHO_W:0] rate_magnitude;
+  logic signed [       THETA_W:0] theta_magnitude;
+  logic signed [       ERROR_W:0] error_magnitude;
+  logic signed [         RHO_W:0] rate_magnitude;
 
   assign theta_magnitude = (theta < 0) ? -(THETA_W + 1)'(theta) : (THETA_W + 1)'(theta);
   assign error_magnitude = (window_error < 0) ? -(ERROR_W + 1)'(window_error)
                                               : (ERROR_W + 1)'(window_error);
-  assign rate_magnitude  = (rate < 0) ? -(RHO_W + 1)'(rate) : (RHO_W + 1)'(rate);
-  assign carrier_in      = theta_magnitude <= (THETA_W + 1)'({1'b0, lock_threshold});
+  assign rate_magnitude = (rate < 0) ? -(RHO_W + 1)'(rate) : (RHO_W + 1)'(rate);
+  assign carrier_in = theta_magnitude <= (THETA_W + 1)'({1'b0, lock_threshold});
   assign clock_in        = clock_update && (error_magnitude <= (ERROR_W + 1)'(CLOCK_ERROR_BOUND))
                         && (rate_magnitude <= (RHO_W + 1)'(CLOCK_RATE_BOUND));
 

@@ -196,7 +196,7 @@ module cpd_ts_framer
   // Output register
   // ---------------------------------------------------------------------------
 
-  logic mark;
+  logic             mark;
 
   // Framing begins on the start sample itself, so its position and guard are
   // the ones loaded at the start rather than the running registers.
@@ -259,18 +259,17 @@ module cpd_ts_framer
 
   // Before framing starts in automatic mode, the first sample of every period
   // after the first is marked, with the period of the configured guard.
-  elem_index_t      elem_count;
-  logic [POS_W-1:0] period_phase;
-  seq_t             period_count;
-  phase_t           start_frac;
-  logic [POS_W-1:0] period;
-  logic [POS_W-1:0] report_length;
-  logic             report_late;
-  logic             report_early;
+  elem_index_t             elem_count;
+  logic        [POS_W-1:0] period_phase;
+  seq_t                    period_count;
+  phase_t                  start_frac;
+  logic        [POS_W-1:0] period;
+  logic        [POS_W-1:0] report_length;
+  logic                    report_late;
+  logic                    report_early;
 
   assign period = man_gi128 ? NS_128 : NS_64;
-  assign mark = !manual && !running && !start_found && (period_phase == '0)
-             && (elem_count != '0);
+  assign mark = !manual && !running && !start_found && (period_phase == '0) && (elem_count != '0);
   assign report_late = apply_slip && slip_pending_late;
   assign report_early = apply_slip && !slip_pending_late;
   assign report_length = emit_guard + USEFUL_LEN;
@@ -296,13 +295,13 @@ module cpd_ts_framer
   always_ff @(posedge clk) begin
     if (sample_valid && emit_boundary) begin
       bnd_framed <= 1'b1;
-      bnd_seq    <= seq;
-      bnd_index  <= elem_count;
+      bnd_seq <= seq;
+      bnd_index <= elem_count;
       bnd_next   <= elem_count + elem_index_t'(report_length)
                   + (report_late ? 1 : 0) - (report_early ? 1 : 0);
-      bnd_woff   <= report_late ? woff + 1'b1 : report_early ? woff - 1'b1 : woff;
-      bnd_gi128  <= emit_gi128;
-      bnd_frac   <= (!running && start_found) ? found_frac : start_frac;
+      bnd_woff <= report_late ? woff + 1'b1 : report_early ? woff - 1'b1 : woff;
+      bnd_gi128 <= emit_gi128;
+      bnd_frac <= (!running && start_found) ? found_frac : start_frac;
     end else if (sample_valid && mark) begin
       bnd_framed <= 1'b0;
       bnd_seq    <= period_count;
