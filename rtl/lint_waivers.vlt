@@ -22,7 +22,6 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/common/cpd_eqc_if.sv" -match "*'desc'*"
 // last fields are checked against that count in its bound assertions.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/common/cpd_class_if.sv"
 
-// The pilot span and sequence number on the CP stream are for the carrier and
-// clock loops, which are held open in this release.
-lint_off -rule UNUSEDSIGNAL -file "*rtl/common/cpd_cp_if.sv" -match "*'span'*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/common/cpd_cp_if.sv" -match "*'seq'*"
+// The per-symbol correlation ratio is read by the lock detectors, which join
+// the design at the top level together with the sequencer's walk.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/common/cpd_loop_if.sv" -match "*'ratio*"

@@ -390,4 +390,16 @@ Test                       Stimulus and figure
 ``fe_agc_clip``            Gain 4.9 in override, clip events against the model
 ``fe_override``            Override values in the status and in the output
 ``fe_freeze``              Frozen estimates stay fixed while the stimulus changes
+``fe_auto_8m``             Automatic mode. About 60 corrections posted 30 to 330 outputs
+                           ahead with random words and steps, and about 20 late word-only
+                           posts for the output just formed. Every output against the model
+``fe_auto_6m``             Same in the 6 MHz mode
+``fe_auto_restart``        Same with a restart that names the output just formed, and
+                           corrections in both runs
+``fe_auto_restart_6m``     Same in the 6 MHz mode
 ========================== ====================================================================
+
+In the ``fe_auto`` tests the model of this section applies each correction at the output it
+names and each restart at its input sample, and all four tests matched every output (19,992
+to 19,998 outputs at 8 MHz, 14,994 to 14,999 at 6 MHz). The bound assertions on posts,
+hand-over and restarts held in every test.

@@ -310,5 +310,9 @@ signal with detection fixed to Ng = 32 (``ts_corr_fixed_wrong``, ratio 0.999).
 ``ts_framing`` checks every framed sample, index, start, descriptor and boundary against an
 independent count for both guards and manual timings of 0, 20, 31, 32, 64, 200, 5000 and
 8191, with strobes 4 to 12 clocks apart and a reset in mid-symbol. ``ts_slip`` applies four
-late and two early slips at random points of the symbol for both guards. Multipath channels,
+late and two early slips at random points of the symbol for both guards. Both tests also
+check every field of every boundary report against the same count (29 and 23 reports).
+``ts_restart`` pulses the restart in mid-symbol during manual framing for both guards and
+requires framing to start again from sample 0 with the sequence number 0, then checks the
+period marks of automatic mode before and after a restart. Multipath channels,
 signals with clock offset and guard loss are not tested.

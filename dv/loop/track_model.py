@@ -85,6 +85,7 @@ class Track:
         self.carrier_integral = self.clock_integral = 0
         self.carrier_lock = self.clock_lock = False
         self.counts = {"carrier": [0, 0], "clock": [0, 0]}
+        self.first_lock = {}
         self.meas = None
 
     def lsb(self):
@@ -181,6 +182,9 @@ class Track:
         self.judge("carrier", abs(self.theta) <= cfg["lock"])
         self.judge("clock", clock_update and abs(self.window_error) <= CLOCK_ERROR_BOUND
                    and abs(rate) <= CLOCK_RATE_BOUND)
+        for name in ("carrier", "clock"):
+            if getattr(self, name + "_lock") and name not in self.first_lock:
+                self.first_lock[name] = seq
         self.tracks.append((seq, self.theta, self.window_error, locked_before))
         self.step_peak = max(getattr(self, "step_peak", 0), abs(self.loop_step))
         return slip
@@ -276,6 +280,8 @@ def main():
         figures["loop_slips_early"] = len(track.slips) - sum(track.slips)
         figures["loop_theta_peak"] = max(abs(t[1]) for t in track.tracks)
         figures["loop_step_peak"] = getattr(track, "step_peak", 0)
+        for name in ("carrier", "clock"):
+            figures["loop_%s_lock_symbol" % name] = track.first_lock.get(name, -1)
         bound = 2 * track.cfg["lock"]
         figures["loop_bound_violations"] = sum(
             1 for t in track.tracks if t[3] and abs(t[1]) > bound)

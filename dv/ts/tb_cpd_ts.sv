@@ -188,7 +188,45 @@ module tb_cpd_ts;
     end
   end
 
-  int first_start;
+  int          first_start;
+
+  // Ratio reports of framed symbols, with the last useful sample they belong to
+  int          ratio_file;
+  int unsigned last_useful   [$];
+  int unsigned last_seqs     [$];
+  int unsigned ratio_reports;
+  seq_t        current_seq;
+
+  always @(negedge clk) begin
+    if (rst_n && fftw.valid && fftw.index == BIN_W'(FFT_N - 1)) begin
+      last_useful.push_back(last_sample);
+      last_seqs.push_back(int'(current_seq));
+    end
+    if (rst_n && loop.ratio_valid) begin
+      if (last_useful.size() == 0) begin
+        fail("ratio reported without a framed symbol");
+      end else begin
+        while (last_seqs.size() > 1 && last_seqs[0] != int'(loop.ratio_seq)) begin
+          void'(last_seqs.pop_front());
+          void'(last_useful.pop_front());
+        end
+        if (last_seqs[0] != int'(loop.ratio_seq)) begin
+          fail($sformatf("ratio for symbol %0d, none framed", loop.ratio_seq));
+        end
+        $fdisplay(ratio_file, "ratio %0d %0d %0d %0d", loop.ratio_seq, loop.ratio, last_useful[0],
+                  cfg_bus.ts_status.gi128);
+        void'(last_seqs.pop_front());
+        void'(last_useful.pop_front());
+        ratio_reports++;
+      end
+    end
+  end
+
+  always @(negedge clk) begin
+    if (rst_n && fftw.valid && fftw.start) begin
+      current_seq = fftw.desc.seq;
+    end
+  end
 
   always @(negedge clk) begin
     if (rst_n && fftw.start && first_start < 0) begin
@@ -502,6 +540,8 @@ module tb_cpd_ts;
   initial begin
     errors             = 0;
     reports_checked    = 0;
+    ratio_reports      = 0;
+    ratio_file         = $fopen("ratio.txt", "w");
     check_marks        = 1'b0;
     gap_min            = 8;
     gap_max            = 8;
@@ -569,6 +609,8 @@ module tb_cpd_ts;
     endcase
 
     $display("FIGURE ts_reports_checked %0d", reports_checked);
+    $display("FIGURE ts_ratio_reports %0d", ratio_reports);
+    $fclose(ratio_file);
     if (errors == 0) begin
       $display("TEST PASS %s", test_name);
     end else begin

@@ -15,6 +15,11 @@ interface cpd_loop_if;
   logic                        bnd_gi128;
   phase_t                      bnd_frac;
 
+  // Correlation ratio at the last useful sample of each framed symbol
+  logic                        ratio_valid;
+  seq_t                        ratio_seq;
+  logic        [         15:0] ratio;
+
   // Corrections, each applied at a named elementary sample
   logic                        apply_valid;
   elem_index_t                 apply_index;
@@ -84,7 +89,10 @@ interface cpd_loop_if;
       output bnd_next,
       output bnd_woff,
       output bnd_gi128,
-      output bnd_frac
+      output bnd_frac,
+      output ratio_valid,
+      output ratio_seq,
+      output ratio
   );
   modport acq(input cpe_valid, input cpe);
   modport seq(

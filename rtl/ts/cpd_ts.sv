@@ -93,22 +93,36 @@ module cpd_ts
   logic   [   ENERGY_W-1:0] peak_energy;
   phase_t                   peak_angle;
 
+  logic                     last_pending;
+  logic                     last_gi128;
+  logic   [      POS_W-1:0] last_position;
+  seq_t                     last_seq;
+  logic                     frame_hit;
+  logic   [MAGNITUDE_W-1:0] frame_magnitude;
+  logic   [   ENERGY_W-1:0] frame_energy;
+
   cpd_ts_peak u_peak (
-      .clk           (clk),
-      .rst_n         (run_rst_n),
-      .in_valid      (cordic_valid),
-      .in_magnitude  (cordic_magnitude),
-      .in_angle      (cordic_angle),
-      .in_gi128      (cordic_tag.gi128),
-      .in_energy     (cordic_tag.energy),
-      .in_position   (cordic_tag.position),
-      .in_window_end (cordic_tag.window_end),
-      .peak_valid    (peak_valid),
-      .peak_gi128    (peak_gi128),
-      .peak_position (peak_position),
-      .peak_magnitude(peak_magnitude),
-      .peak_energy   (peak_energy),
-      .peak_angle    (peak_angle)
+      .clk            (clk),
+      .rst_n          (run_rst_n),
+      .in_valid       (cordic_valid),
+      .in_magnitude   (cordic_magnitude),
+      .in_angle       (cordic_angle),
+      .in_gi128       (cordic_tag.gi128),
+      .in_energy      (cordic_tag.energy),
+      .in_position    (cordic_tag.position),
+      .in_window_end  (cordic_tag.window_end),
+      .frame_pending  (last_pending),
+      .frame_gi128    (last_gi128),
+      .frame_position (last_position),
+      .frame_hit      (frame_hit),
+      .frame_magnitude(frame_magnitude),
+      .frame_energy   (frame_energy),
+      .peak_valid     (peak_valid),
+      .peak_gi128     (peak_gi128),
+      .peak_position  (peak_position),
+      .peak_magnitude (peak_magnitude),
+      .peak_energy    (peak_energy),
+      .peak_angle     (peak_angle)
   );
 
   // ---------------------------------------------------------------------------
@@ -160,35 +174,66 @@ module cpd_ts
   // Framing
   // ---------------------------------------------------------------------------
   cpd_ts_framer u_framer (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .restart     (loop.restart),
-      .sample_valid(in.valid),
-      .sample_i    (in.i),
-      .sample_q    (in.q),
-      .manual      (cfg_bus.cfg.manual),
-      .man_gi128   (cfg_bus.cfg.gi128),
-      .man_timing  (cfg_bus.cfg.man_timing),
-      .found       (status.guard_found),
-      .found_gi128 (status.gi128),
-      .found_timing(status.timing),
-      .found_frac  (start_frac),
-      .slip_valid  (loop.slip_valid),
-      .slip_late   (loop.slip_late),
-      .fftw_valid  (fftw.valid),
-      .fftw_i      (fftw.i),
-      .fftw_q      (fftw.q),
-      .fftw_index  (fftw.index),
-      .fftw_start  (fftw.start),
-      .fftw_desc   (fftw.desc),
-      .boundary    (loop.boundary),
-      .bnd_framed  (loop.bnd_framed),
-      .bnd_seq     (loop.bnd_seq),
-      .bnd_index   (loop.bnd_index),
-      .bnd_next    (loop.bnd_next),
-      .bnd_woff    (loop.bnd_woff),
-      .bnd_gi128   (loop.bnd_gi128),
-      .bnd_frac    (loop.bnd_frac)
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .restart      (loop.restart),
+      .sample_valid (in.valid),
+      .sample_i     (in.i),
+      .sample_q     (in.q),
+      .manual       (cfg_bus.cfg.manual),
+      .man_gi128    (cfg_bus.cfg.gi128),
+      .man_timing   (cfg_bus.cfg.man_timing),
+      .found        (status.guard_found),
+      .found_gi128  (status.gi128),
+      .found_timing (status.timing),
+      .found_frac   (start_frac),
+      .slip_valid   (loop.slip_valid),
+      .slip_late    (loop.slip_late),
+      .fftw_valid   (fftw.valid),
+      .fftw_i       (fftw.i),
+      .fftw_q       (fftw.q),
+      .fftw_index   (fftw.index),
+      .fftw_start   (fftw.start),
+      .fftw_desc    (fftw.desc),
+      .boundary     (loop.boundary),
+      .bnd_framed   (loop.bnd_framed),
+      .bnd_seq      (loop.bnd_seq),
+      .bnd_index    (loop.bnd_index),
+      .bnd_next     (loop.bnd_next),
+      .bnd_woff     (loop.bnd_woff),
+      .bnd_gi128    (loop.bnd_gi128),
+      .bnd_frac     (loop.bnd_frac),
+      .last_pending (last_pending),
+      .last_gi128   (last_gi128),
+      .last_position(last_position),
+      .last_seq     (last_seq),
+      .last_taken   (frame_hit)
   );
+
+  // ---------------------------------------------------------------------------
+  // Correlation ratio of each framed symbol
+  // ---------------------------------------------------------------------------
+  seq_t ratio_seq;
+
+  always_ff @(posedge clk) begin
+    if (frame_hit) begin
+      ratio_seq <= last_seq;
+    end
+  end
+
+  cpd_ts_ratio #(
+      .NUM_W(MAGNITUDE_W + 1),
+      .DEN_W(ENERGY_W)
+  ) u_frame_ratio (
+      .clk        (clk),
+      .rst_n      (run_rst_n),
+      .start      (frame_hit),
+      .numerator  ({frame_magnitude, 1'b0}),
+      .denominator(frame_energy),
+      .done       (loop.ratio_valid),
+      .ratio      (loop.ratio)
+  );
+
+  assign loop.ratio_seq = ratio_seq;
 
 endmodule

@@ -41,7 +41,13 @@ module cpd_ts_framer
     output elem_index_t                 bnd_next,
     output woff_t                       bnd_woff,
     output logic                        bnd_gi128,
-    output phase_t                      bnd_frac
+    output phase_t                      bnd_frac,
+    // last useful sample of the latest framed symbol
+    output logic                        last_pending,
+    output logic                        last_gi128,
+    output logic         [   POS_W-1:0] last_position,
+    output seq_t                        last_seq,
+    input  logic                        last_taken
 );
 
   // ---------------------------------------------------------------------------
@@ -310,6 +316,29 @@ module cpd_ts_framer
       bnd_woff   <= '0;
       bnd_gi128  <= 1'b0;
       bnd_frac   <= '0;
+    end
+  end
+
+  // The correlation ratio at this sample is reported for the symbol
+  logic emit_last;
+
+  assign emit_last = emit && (emit_index == POS_W'(FFT_N - 1));
+
+  always_ff @(posedge clk) begin
+    if (!run_rst_n) begin
+      last_pending <= 1'b0;
+    end else if (emit_last) begin
+      last_pending <= 1'b1;
+    end else if (last_taken) begin
+      last_pending <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (emit_last) begin
+      last_gi128    <= emit_gi128;
+      last_position <= emit_gi128 ? phase_128 : phase_64;
+      last_seq      <= seq - 1'b1;
     end
   end
 

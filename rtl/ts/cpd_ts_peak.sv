@@ -21,6 +21,13 @@ module cpd_ts_peak
     input  logic   [   ENERGY_W-1:0] in_energy,
     input  logic   [      POS_W-1:0] in_position,
     input  logic                     in_window_end,
+    // last useful sample of a framed symbol
+    input  logic                     frame_pending,
+    input  logic                     frame_gi128,
+    input  logic   [      POS_W-1:0] frame_position,
+    output logic                     frame_hit,
+    output logic   [MAGNITUDE_W-1:0] frame_magnitude,
+    output logic   [   ENERGY_W-1:0] frame_energy,
     // strongest point of each finished window
     output logic                     peak_valid,
     output logic                     peak_gi128,
@@ -99,6 +106,25 @@ module cpd_ts_peak
       metric_position <= gain_position;
       metric_window_end <= gain_window_end;
       metric_angle <= gain_angle;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Metric of a framed symbol's last useful sample
+  // ---------------------------------------------------------------------------
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      frame_hit <= 1'b0;
+    end else begin
+      frame_hit <= metric_valid && frame_pending && (metric_gi128 == frame_gi128)
+                && (metric_position == frame_position);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (metric_valid) begin
+      frame_magnitude <= metric_magnitude;
+      frame_energy    <= metric_energy;
     end
   end
 
