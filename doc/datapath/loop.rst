@@ -398,5 +398,49 @@ Error with ingress on CP 96 (``loop_ingress``)    2.0 mturns
 Error with ingress, rejection off (model only)    459 mturns
 ================================================= ==================
 
-The loop is tested here against a testbench model of the pilot stream only. Its timing
-against the probe pass at the top level is not tested in this unit.
+The carrier and clock loops are tested with the testbench ``tb_cpd_loop_track``, which
+drives the unit with boundary reports, pilot passes and decisions from a symbol plant. The
+plant carries a carrier offset and a clock offset, applies every post at the boundary it
+names and every slip at the boundary after its request, and draws the pilots of each symbol
+with the window offset and drift of that symbol, at 30 dB SNR per pilot where noise is on.
+The dump of every event is replayed by ``dv/loop/track_model.py``, written from this
+section, which must reproduce every post, slip and loop update exactly. All nine tests
+matched the model. Their stimulus and results are given in the following table, where the
+lock symbol is the first update with the flag set and the final figures are taken after the
+last symbol.
+
+=============================== ======================================== ===========================
+Test                            Stimulus                                 Result
+=============================== ======================================== ===========================
+``loop_track_freq``             8 millicarriers, loops closed from       Carrier lock at symbol 15,
+                                symbol 2, 60 symbols                     residual 0.19 mcarrier
+``loop_track_ppm``              100 ppm                                  Step 53,605 (100 ppm is
+                                                                         53,687), 2 late slips,
+                                                                         clock lock at 19, carrier
+                                                                         lock at 27, window within
+                                                                         0.003 samples
+``loop_track_ppm_6m``           6 MHz mode, -100 ppm, -5 millicarriers   Step -71,723 (-71,583),
+                                                                         3 early slips, locks at
+                                                                         24 and 43
+``loop_track_slips``            100 ppm, -100 ppm from symbol 50,        2 late and 4 early slips,
+                                100 symbols, phase bound off             both locks regained,
+                                                                         window within 0.001
+                                                                         samples
+``loop_track_preamble``         Every sixth symbol a preamble, 60 ppm,   Locks at 16 and 21, no
+                                6 millicarriers                          bound violation
+``loop_track_saturate_carrier`` 0.3 carrier with both carrier shifts 31  θ held at 524,287
+``loop_track_saturate_clock``   150 ppm with both clock shifts 0         Step correction reaches
+                                                                         2^27 - 1
+``loop_track_offsets``          Fractional -12,000, integer 5 carriers   Carrier lock at 9,
+                                from symbol 3, loops closed at 6,        residual 0.09 mcarrier
+                                GI 1/128, window 70,001
+``loop_track_restart``          Restart at symbol 30, 80 ppm, 7          Both runs match the
+                                millicarriers, fractional 3,000          model, locks regained at
+                                                                         48 and 55
+=============================== ======================================== ===========================
+
+The phase-error bound held in every test that keeps it on. In ``loop_track_slips`` the
+abrupt 200 ppm change breaks it in four updates, which is why the test turns it off. The
+loop is tested here against a plant model of the pilot stream only. Its timing against the
+probe pass and the front end at the top level is not tested in this unit, and no top-level
+test runs in automatic mode.

@@ -26,7 +26,8 @@ Port             Modport                    Use
 ``cfg_bus``      ``cpd_cfg_if.ts``          Configuration in, ``ts_status`` and ``ts_events`` out
 ``in``           ``cpd_sample_if.snk``      Elementary samples, 16-bit I and Q
 ``fftw``         ``cpd_fftw_if.framer``     Useful-part samples into the FFT
-``loop``         ``cpd_loop_if.framer``     Slips and ``restart`` in, boundary reports out
+``loop``         ``cpd_loop_if.framer``     Slips and ``restart`` in, boundary reports and
+                                            symbol ratios out
 ================ ========================== ===============================================
 
 Elementary strobes must be at least 4 clocks apart. The delay line and the sum sequence
@@ -261,6 +262,16 @@ k = 1, 2, 3 and so on, which is the period tick of the sequencer. Marks stop whe
 starts, and manual mode has none. Because ``bnd_next`` is known at every report, the loop and
 the sequencer can name the next boundary as the point at which an action takes effect.
 
+Symbol ratio
+~~~~~~~~~~~~
+
+For every framed symbol the unit reports the correlation ratio R, formed as in section
+`Correlation ratio`_ from M and E of the framed guard at the symbol's last useful sample, on
+``loop.ratio`` with the symbol's sequence number on ``loop.ratio_seq`` and a one-clock pulse
+on ``loop.ratio_valid``. The report comes 43 clocks after the strobe of that sample,
+long before the symbol's probe pass ends. A symbol whose last useful sample comes before
+sample 4096, where no sums exist, gets no report. The lock detectors read these reports.
+
 Restart
 ~~~~~~~
 
@@ -314,5 +325,9 @@ late and two early slips at random points of the symbol for both guards. Both te
 check every field of every boundary report against the same count (29 and 23 reports).
 ``ts_restart`` pulses the restart in mid-symbol during manual framing for both guards and
 requires framing to start again from sample 0 with the sequence number 0, then checks the
-period marks of automatic mode before and after a restart. Multipath channels,
+period marks of automatic mode before and after a restart. Every test checks that each
+symbol ratio belongs to a framed symbol, and ``ts_auto_g32_snr35``, ``ts_corr_g64_clean``
+and ``ts_corr_g64_snr35`` compare the ratios with ``dv/ts/ratio_check.py``, which recomputes
+them from the stimulus with the model's arithmetic (4, 6 and 6 symbols, all equal).
+Multipath channels,
 signals with clock offset and guard loss are not tested.

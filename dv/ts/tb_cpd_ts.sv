@@ -192,14 +192,17 @@ module tb_cpd_ts;
 
   // Ratio reports of framed symbols, with the last useful sample they belong to
   int          ratio_file;
-  int unsigned last_useful   [$];
-  int unsigned last_seqs     [$];
+  int unsigned last_useful     [$];
+  int unsigned last_seqs       [$];
   int unsigned ratio_reports;
+  time         last_time       [$];
+  time         ratio_delay_max;
   seq_t        current_seq;
 
   always @(negedge clk) begin
     if (rst_n && fftw.valid && fftw.index == BIN_W'(FFT_N - 1)) begin
       last_useful.push_back(last_sample);
+      last_time.push_back($time);
       last_seqs.push_back(int'(current_seq));
     end
     if (rst_n && loop.ratio_valid) begin
@@ -209,14 +212,19 @@ module tb_cpd_ts;
         while (last_seqs.size() > 1 && last_seqs[0] != int'(loop.ratio_seq)) begin
           void'(last_seqs.pop_front());
           void'(last_useful.pop_front());
+          void'(last_time.pop_front());
         end
         if (last_seqs[0] != int'(loop.ratio_seq)) begin
           fail($sformatf("ratio for symbol %0d, none framed", loop.ratio_seq));
         end
         $fdisplay(ratio_file, "ratio %0d %0d %0d %0d", loop.ratio_seq, loop.ratio, last_useful[0],
                   cfg_bus.ts_status.gi128);
+        if ($time - last_time[0] > ratio_delay_max) begin
+          ratio_delay_max = $time - last_time[0];
+        end
         void'(last_seqs.pop_front());
         void'(last_useful.pop_front());
+        void'(last_time.pop_front());
         ratio_reports++;
       end
     end
@@ -541,6 +549,7 @@ module tb_cpd_ts;
     errors             = 0;
     reports_checked    = 0;
     ratio_reports      = 0;
+    ratio_delay_max    = 0;
     ratio_file         = $fopen("ratio.txt", "w");
     check_marks        = 1'b0;
     gap_min            = 8;
@@ -610,6 +619,7 @@ module tb_cpd_ts;
 
     $display("FIGURE ts_reports_checked %0d", reports_checked);
     $display("FIGURE ts_ratio_reports %0d", ratio_reports);
+    $display("FIGURE ts_ratio_delay_clocks %0d", ratio_delay_max / 10);
     $fclose(ratio_file);
     if (errors == 0) begin
       $display("TEST PASS %s", test_name);
