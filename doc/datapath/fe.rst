@@ -280,7 +280,8 @@ The sequencer restarts the chain at an action point, an elementary sample e_r, w
 one-clock pulse on ``loop.restart_req`` and e_r on ``loop.restart_index``. The request may
 name an output still to come or one formed at most 16 outputs earlier, as for a correction.
 The restart sample is J_r = b_(e_r) + ``NCO_LEAD``. No output after e_r leaves the front end
-once the request is taken. Every state of the DC, IQ, NCO, resampler and AGC stages, the
+once the request is taken, which holds for every later output when the request comes at most
+2 clocks after the framer reports e_r. Every state of the DC, IQ, NCO, resampler and AGC stages, the
 output count and any waiting correction are reset as by the datapath reset in the clock after
 input sample J_r - 1 is accepted, so input sample J_r becomes sample 0 of the new run.
 ``loop.restart`` pulses in that clock, and the time synchronizer and the tracking loop restart

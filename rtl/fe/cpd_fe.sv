@@ -281,10 +281,19 @@ module cpd_fe
       .settled   (agc_settled)
   );
 
-  // Once a restart is requested, no output after its action point leaves
-  assign leave_after   = leave_count - restart_at - 1'b1;
-  assign leave_blocked = restart_active && !leave_after[ELEM_IDX_W-1];
-  assign out.valid     = agc_valid && !leave_blocked;
+  // Once a restart is requested, no output after its action point leaves.
+  // Outputs are at least four clocks apart, so the registered compare is
+  // current at every output.
+  assign leave_after = leave_count - restart_at - 1'b1;
+  assign out.valid   = agc_valid && !leave_blocked;
+
+  always_ff @(posedge clk) begin
+    if (!chain_rst_n) begin
+      leave_blocked <= 1'b0;
+    end else begin
+      leave_blocked <= restart_active && !leave_after[ELEM_IDX_W-1];
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (!chain_rst_n) begin

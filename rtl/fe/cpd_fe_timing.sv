@@ -232,7 +232,7 @@ module cpd_fe_timing
     end else begin
       word_load    <= apply_now || word_late;
       restart_load <= restart_now || restart_in_late;
-      if (restart_new) begin
+      if (restart_req && !manual) begin
         restart_active <= 1'b1;
       end
     end
