@@ -22,6 +22,7 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/common/cpd_eqc_if.sv" -match "*'desc'*"
 // last fields are checked against that count in its bound assertions.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/common/cpd_class_if.sv"
 
-// The per-symbol correlation ratio is read by the lock detectors, which join
-// the design at the top level together with the sequencer's walk.
+// The per-symbol correlation ratio and the period marks are read by the lock
+// detectors and the sequencer, which join them at the top level.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/common/cpd_loop_if.sv" -match "*'ratio*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/common/cpd_loop_if.sv" -match "*'period_mark'*"

@@ -40,6 +40,7 @@ front end's section. The top level drives the signals marked so from other inter
 Signal              Width     Driver        Use
 =================== ========= ============= ==================================================
 ``boundary``        1         framer        Boundary report strobe
+``period_mark``     1         framer        Period mark report strobe
 ``bnd_framed``      1         framer        Framed symbol (1) or period mark (0)
 ``bnd_seq``         16        framer        Sequence number or period number
 ``bnd_index``       32        framer        Index of the first guard sample
@@ -47,6 +48,9 @@ Signal              Width     Driver        Use
 ``bnd_woff``        12        framer        Window offset of the symbol
 ``bnd_gi128``       1         framer        Guard of the symbol
 ``bnd_frac``        16        framer        Fractional offset of the acquiring window
+``ratio_valid``     1         framer        Symbol ratio strobe
+``ratio_seq``       16        framer        Symbol of the ratio
+``ratio``           16        framer        Correlation ratio at its last useful sample
 ``slip_valid``      1         loop          Slip request strobe
 ``slip_late``       1         loop          Slip direction, 1 moves the window later
 ``apply_valid``     1         loop          Correction strobe

@@ -239,7 +239,8 @@ Boundary reports
 ~~~~~~~~~~~~~~~~
 
 ``loop.boundary`` pulses for one clock, one clock after the strobe of the first guard sample of
-every framed symbol. The report fields of the following table are valid with the pulse.
+every framed symbol, and ``loop.period_mark`` in the same way for a period mark. The report
+fields of the following table are valid with either pulse and hold until the next report.
 Elementary-sample indices count from 0 after the reset or restart and are taken modulo 2^32.
 
 ================= ============================================================================
@@ -255,12 +256,13 @@ Field             Value
 ``bnd_frac``      ``frac_cfo`` of the window result that acquired the guard, 0 for a mark
 ================= ============================================================================
 
-In automatic mode the time before framing starts is marked in periods of Ns = 4096 + Ng
-elementary samples, with Ng = 32 when ``cfg.gi128`` is set and 64 otherwise. While nothing is
-framed, a mark is reported one clock after the strobe of every sample with the index k·Ns,
-k = 1, 2, 3 and so on, which is the period tick of the sequencer. Marks stop when framing
-starts, and manual mode has none. Because ``bnd_next`` is known at every report, the loop and
-the sequencer can name the next boundary as the point at which an action takes effect.
+In automatic mode time is also marked in periods of Ns = 4096 + Ng elementary samples, with
+Ng = 32 when ``cfg.gi128`` is set and 64 otherwise. A mark is reported one clock after the
+strobe of every sample with the index k·Ns, k = 1, 2, 3 and so on, which is the period tick
+of the sequencer, unless that sample is a boundary, which is reported instead. Manual mode
+has no marks. The last report therefore always names the latest action point, and because
+``bnd_next`` is known at every report, the loop and the sequencer can also name the next
+one.
 
 Symbol ratio
 ~~~~~~~~~~~~

@@ -348,7 +348,10 @@ module tb_cpd_ts;
   logic        check_marks;
 
   always @(negedge clk) begin
-    if (rst_n && check_marks && loop.boundary) begin
+    if (rst_n && check_marks && (loop.boundary || loop.period_mark)) begin
+      if (loop.boundary) begin
+        fail("boundary reported while nothing is framed");
+      end
       marks_seen++;
       if (loop.bnd_framed !== 1'b0 || (last_sample % ns) != 0 || last_sample == 0
           || loop.bnd_index !== elem_index_t'(last_sample)

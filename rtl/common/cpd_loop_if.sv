@@ -7,6 +7,7 @@ interface cpd_loop_if;
 
   // Boundary reports of the framer
   logic                        boundary;
+  logic                        period_mark;
   logic                        bnd_framed;
   seq_t                        bnd_seq;
   elem_index_t                 bnd_index;
@@ -83,6 +84,7 @@ interface cpd_loop_if;
       input slip_late,
       input restart,
       output boundary,
+      output period_mark,
       output bnd_framed,
       output bnd_seq,
       output bnd_index,
@@ -97,6 +99,7 @@ interface cpd_loop_if;
   modport acq(input cpe_valid, input cpe);
   modport seq(
       input boundary,
+      input period_mark,
       input bnd_framed,
       input bnd_seq,
       input bnd_index,

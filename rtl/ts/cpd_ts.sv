@@ -196,6 +196,7 @@ module cpd_ts
       .fftw_start   (fftw.start),
       .fftw_desc    (fftw.desc),
       .boundary     (loop.boundary),
+      .period_mark  (loop.period_mark),
       .bnd_framed   (loop.bnd_framed),
       .bnd_seq      (loop.bnd_seq),
       .bnd_index    (loop.bnd_index),

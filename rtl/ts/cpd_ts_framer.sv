@@ -35,6 +35,7 @@ module cpd_ts_framer
     output timing_desc_t                fftw_desc,
     // boundary reports
     output logic                        boundary,
+    output logic                        period_mark,
     output logic                        bnd_framed,
     output seq_t                        bnd_seq,
     output elem_index_t                 bnd_index,
@@ -243,11 +244,13 @@ module cpd_ts_framer
     if (!run_rst_n) begin
       fftw_valid <= 1'b0;
       fftw_start <= 1'b0;
-      boundary   <= 1'b0;
+      boundary <= 1'b0;
+      period_mark <= 1'b0;
     end else begin
       fftw_valid <= emit;
       fftw_start <= emit_first;
-      boundary   <= sample_valid && (emit_boundary || mark);
+      boundary <= sample_valid && emit_boundary;
+      period_mark <= sample_valid && mark;
     end
   end
 
@@ -263,19 +266,21 @@ module cpd_ts_framer
   // Boundary reports
   // ---------------------------------------------------------------------------
 
-  // Before framing starts in automatic mode, the first sample of every period
-  // after the first is marked, with the period of the configured guard.
+  // In automatic mode the first sample of every period after the first is
+  // marked, with the period of the configured guard, unless it is a boundary.
   elem_index_t             elem_count;
   logic        [POS_W-1:0] period_phase;
   seq_t                    period_count;
   phase_t                  start_frac;
   logic        [POS_W-1:0] period;
+  logic                    tick;
   logic        [POS_W-1:0] report_length;
   logic                    report_late;
   logic                    report_early;
 
   assign period = man_gi128 ? NS_128 : NS_64;
-  assign mark = !manual && !running && !start_found && (period_phase == '0) && (elem_count != '0);
+  assign tick = (period_phase == '0) && (elem_count != '0);
+  assign mark = !manual && tick && !emit_boundary;
   assign report_late = apply_slip && slip_pending_late;
   assign report_early = apply_slip && !slip_pending_late;
   assign report_length = emit_guard + USEFUL_LEN;
@@ -289,7 +294,7 @@ module cpd_ts_framer
     end else if (sample_valid) begin
       elem_count   <= elem_count + 1'b1;
       period_phase <= (period_phase == period - 1'b1) ? '0 : period_phase + 1'b1;
-      if (mark) begin
+      if (tick) begin
         period_count <= period_count + 1'b1;
       end
       if (!running && start_found) begin
