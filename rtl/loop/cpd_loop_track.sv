@@ -522,75 +522,48 @@ module cpd_loop_track
     end
   end
 
-  // Lock flags count consecutive updates in and out of bounds
-  logic                           carrier_in;
-  logic                           clock_in;
-  logic        [LOCK_COUNT_W-1:0] carrier_in_count;
-  logic        [LOCK_COUNT_W-1:0] carrier_out_count;
-  logic        [LOCK_COUNT_W-1:0] clock_in_count;
-  logic        [LOCK_COUNT_W-1:0] clock_out_count;
+  // Lock flags
+  logic                    judge;
+  logic                    carrier_in;
+  logic                    clock_in;
   // Magnitudes carry one more bit so that the most negative value stays large
-  logic signed [       THETA_W:0] theta_magnitude;
-  logic signed [       ERROR_W:0] error_magnitude;
-  logic signed [         RHO_W:0] rate_magnitude;
+  logic signed [THETA_W:0] theta_magnitude;
+  logic signed [ERROR_W:0] error_magnitude;
+  logic signed [  RHO_W:0] rate_magnitude;
 
+  assign judge = stage[6] && run_adjust;
   assign theta_magnitude = (theta < 0) ? -(THETA_W + 1)'(theta) : (THETA_W + 1)'(theta);
   assign error_magnitude = (window_error < 0) ? -(ERROR_W + 1)'(window_error)
                                               : (ERROR_W + 1)'(window_error);
   assign rate_magnitude = (rate < 0) ? -(RHO_W + 1)'(rate) : (RHO_W + 1)'(rate);
   assign carrier_in = theta_magnitude <= (THETA_W + 1)'({1'b0, lock_threshold});
-  assign clock_in        = clock_update && (error_magnitude <= (ERROR_W + 1)'(CLOCK_ERROR_BOUND))
-                        && (rate_magnitude <= (RHO_W + 1)'(CLOCK_RATE_BOUND));
+  assign clock_in = clock_update && (error_magnitude <= (ERROR_W + 1)'(CLOCK_ERROR_BOUND))
+                 && (rate_magnitude <= (RHO_W + 1)'(CLOCK_RATE_BOUND));
+
+  cpd_loop_lock u_carrier_lock (
+      .clk   (clk),
+      .rst_n (rst_n),
+      .judge (judge),
+      .in_bounds(carrier_in),
+      .locked(carrier_lock)
+  );
+
+  cpd_loop_lock u_clock_lock (
+      .clk   (clk),
+      .rst_n (rst_n),
+      .judge (judge),
+      .in_bounds(clock_in),
+      .locked(clock_lock)
+  );
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      carrier_lock      <= 1'b0;
-      clock_lock        <= 1'b0;
-      carrier_in_count  <= '0;
-      carrier_out_count <= '0;
-      clock_in_count    <= '0;
-      clock_out_count   <= '0;
-      track_valid       <= 1'b0;
-      phase_in_bound    <= 1'b1;
-    end else begin
-      track_valid    <= stage[6] && run_adjust;
+      track_valid    <= 1'b0;
       phase_in_bound <= 1'b1;
-      if (stage[6] && run_adjust) begin
-        phase_in_bound <= !carrier_lock
-                       || (theta_magnitude <= (THETA_W + 1)'({1'b0, lock_threshold, 1'b0}));
-
-        if (carrier_in) begin
-          carrier_out_count <= '0;
-          if (carrier_in_count == LOCK_COUNT_W'(LOCK_COUNT - 1)) begin
-            carrier_lock <= 1'b1;
-          end else begin
-            carrier_in_count <= carrier_in_count + 1'b1;
-          end
-        end else begin
-          carrier_in_count <= '0;
-          if (carrier_out_count == LOCK_COUNT_W'(LOCK_COUNT - 1)) begin
-            carrier_lock <= 1'b0;
-          end else begin
-            carrier_out_count <= carrier_out_count + 1'b1;
-          end
-        end
-
-        if (clock_in) begin
-          clock_out_count <= '0;
-          if (clock_in_count == LOCK_COUNT_W'(LOCK_COUNT - 1)) begin
-            clock_lock <= 1'b1;
-          end else begin
-            clock_in_count <= clock_in_count + 1'b1;
-          end
-        end else begin
-          clock_in_count <= '0;
-          if (clock_out_count == LOCK_COUNT_W'(LOCK_COUNT - 1)) begin
-            clock_lock <= 1'b0;
-          end else begin
-            clock_out_count <= clock_out_count + 1'b1;
-          end
-        end
-      end
+    end else begin
+      track_valid <= judge;
+      phase_in_bound <= !judge || !carrier_lock
+                     || (theta_magnitude <= (THETA_W + 1)'({1'b0, lock_threshold, 1'b0}));
     end
   end
 
