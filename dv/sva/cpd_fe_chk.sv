@@ -40,7 +40,8 @@ module cpd_fe_chk
     input elem_index_t               out_count,
     input logic                      word_load,
     input logic                      restart_load,
-    input input_index_t              load_index,
+    input input_index_t              word_load_index,
+    input input_index_t              restart_load_index,
     input input_index_t              accept_count,
 
     // AGC loop stages
@@ -167,14 +168,20 @@ module cpd_fe_chk
   else $error("cpd_fe_chk: late correction beyond the base history");
 
   // The sample before J must still be ahead of the input side
-  input_index_t load_ahead;
+  input_index_t word_ahead;
+  input_index_t restart_ahead;
 
-  assign load_ahead = load_index - accept_count;
+  assign word_ahead    = word_load_index - accept_count;
+  assign restart_ahead = restart_load_index - accept_count;
 
-  a_load_ahead :
+  a_word_ahead :
+  assert property (@(posedge clk) disable iff (!rst_n) word_load |-> !word_ahead[INPUT_INDEX_W-1])
+  else $error("cpd_fe_chk: word handed over after its input sample");
+
+  a_restart_ahead :
   assert property (@(posedge clk) disable iff (!rst_n)
-    word_load || restart_load |-> !load_ahead[INPUT_INDEX_W-1])
-  else $error("cpd_fe_chk: word or restart handed over after its input sample");
+    restart_load |-> !restart_ahead[INPUT_INDEX_W-1])
+  else $error("cpd_fe_chk: restart handed over after its input sample");
 
   a_events_own :
   assert property (@(posedge clk) disable iff (!rst_n) (events & ~FE_EVENTS) == '0)

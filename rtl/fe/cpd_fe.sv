@@ -40,7 +40,8 @@ module cpd_fe
   logic                      word_load;
   logic signed  [ NCO_W-1:0] word_value;
   logic                      restart_load;
-  input_index_t              load_index;
+  input_index_t              word_load_index;
+  input_index_t              restart_load_index;
   logic                      restart_active;
   elem_index_t               restart_at;
   logic                      agc_valid;
@@ -171,28 +172,29 @@ module cpd_fe
   // Resampler
   // ---------------------------------------------------------------------------
   cpd_fe_timing u_timing (
-      .clk           (clk),
-      .rst_n         (chain_rst_n),
-      .manual        (cfg_bus.cfg.manual),
-      .loops_open    (cfg_bus.loops_open),
-      .bw6           (cfg_bus.cfg.bw6),
-      .man_step      (cfg_bus.cfg.man_step),
-      .step_corr     (loop.step_corr),
-      .boundary      (loop.boundary),
-      .apply_valid   (loop.apply_valid),
-      .apply_index   (loop.apply_index),
-      .apply_word    (loop.nco_word),
-      .restart_req   (loop.restart_req),
-      .restart_index (loop.restart_index),
-      .in_valid      (mix_valid),
-      .fire          (fire),
-      .mu_offset     (mu_offset),
-      .word_load     (word_load),
-      .word_value    (word_value),
-      .restart_load  (restart_load),
-      .load_index    (load_index),
-      .restart_active(restart_active),
-      .restart_at    (restart_at)
+      .clk               (clk),
+      .rst_n             (chain_rst_n),
+      .manual            (cfg_bus.cfg.manual),
+      .loops_open        (cfg_bus.loops_open),
+      .bw6               (cfg_bus.cfg.bw6),
+      .man_step          (cfg_bus.cfg.man_step),
+      .step_corr         (loop.step_corr),
+      .boundary          (loop.boundary),
+      .apply_valid       (loop.apply_valid),
+      .apply_index       (loop.apply_index),
+      .apply_word        (loop.nco_word),
+      .restart_req       (loop.restart_req),
+      .restart_index     (loop.restart_index),
+      .in_valid          (mix_valid),
+      .fire              (fire),
+      .mu_offset         (mu_offset),
+      .word_load         (word_load),
+      .word_value        (word_value),
+      .restart_load      (restart_load),
+      .word_load_index   (word_load_index),
+      .restart_load_index(restart_load_index),
+      .restart_active    (restart_active),
+      .restart_at        (restart_at)
   );
 
   // ---------------------------------------------------------------------------
@@ -201,11 +203,10 @@ module cpd_fe
   input_index_t accept_count;
   logic         word_pending;
   logic         restart_pending;
-  input_index_t pending_index;
-  logic         at_pending;
+  input_index_t word_index;
+  input_index_t restart_index;
 
-  assign at_pending = rate_valid && (accept_count == pending_index);
-  assign word_take  = word_pending && at_pending;
+  assign word_take = word_pending && rate_valid && (accept_count == word_index);
 
   always_ff @(posedge clk) begin
     if (!chain_rst_n) begin
@@ -228,8 +229,11 @@ module cpd_fe
   end
 
   always_ff @(posedge clk) begin
-    if (word_load || restart_load) begin
-      pending_index <= load_index;
+    if (word_load) begin
+      word_index <= word_load_index;
+    end
+    if (restart_load) begin
+      restart_index <= restart_load_index;
     end
   end
 
@@ -239,7 +243,7 @@ module cpd_fe
     if (!rst_n) begin
       restart_pulse <= 1'b0;
     end else begin
-      restart_pulse <= restart_pending && at_pending;
+      restart_pulse <= restart_pending && rate_valid && (accept_count == restart_index);
     end
   end
 

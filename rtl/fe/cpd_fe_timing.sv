@@ -33,7 +33,8 @@ module cpd_fe_timing
     output logic                     word_load,
     output logic signed  [NCO_W-1:0] word_value,
     output logic                     restart_load,
-    output input_index_t             load_index,
+    output input_index_t             word_load_index,
+    output input_index_t             restart_load_index,
     output logic                     restart_active,
     output elem_index_t              restart_at
 );
@@ -240,13 +241,14 @@ module cpd_fe_timing
 
   always_ff @(posedge clk) begin
     if (restart_in_late) begin
-      load_index <= history[restart_at[HISTORY_W-1:0]];
+      restart_load_index <= history[restart_at[HISTORY_W-1:0]];
     end else if (restart_now) begin
-      load_index <= fire_load;
-    end else if (word_late) begin
-      load_index <= history[post_index[HISTORY_W-1:0]];
+      restart_load_index <= fire_load;
+    end
+    if (word_late) begin
+      word_load_index <= history[post_index[HISTORY_W-1:0]];
     end else if (apply_now) begin
-      load_index <= fire_load;
+      word_load_index <= fire_load;
     end
     if (apply_now || word_late) begin
       word_value <= post_word;
