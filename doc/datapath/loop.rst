@@ -307,7 +307,8 @@ of the window after the slips already requested:
 where U = 27264 and n_s is the net number of slips requested since the reference. τ is the
 delay of the signal against the window of the reference symbol, positive when the signal is
 later. It is set to -u_s by the first update from the reference on whose slope is valid,
-and that update changes nothing else in the clock loop. The slip rule uses T = 20448 (three quarters of U):
+and that update changes nothing else in the clock loop. The slip rule uses T = 20448, three
+quarters of U:
 
 * e > T requests a late slip, n_s ← n_s + 1 and e ← e - U,
 * e < -T requests an early slip, n_s ← n_s - 1 and e ← e + U,
@@ -324,10 +325,11 @@ elementary sample at b_(s+2). The filter then gives the step correction:
 
 where I_c is 0 after the reset or restart. The integrator follows the rate of the drift and
 pulls the window error back, and the proportional term damps it. With the reset shifts (6
-and 12) in the 8 MHz mode about a fifth of a rate error is removed per update, and a 100 ppm
-clock offset (53,687 step LSBs, a drift of 0.42 samples per symbol) is pulled in within about
-25 symbols with two slips. An update without a valid slope leaves τ, n_s, I_c and C unchanged.
-The drift must stay below about 1.2 samples per symbol, which is 290 ppm.
+and 12) in the 8 MHz mode about a fifth of a rate error is removed per update. A 100 ppm clock offset
+(53,687 step LSBs, a drift of 0.42 samples per symbol) sets the clock flag 17 updates after
+the loops close, with two slips (``loop_track_ppm``). An update without a valid slope leaves
+τ, n_s, I_c and C unchanged, and L and C hold between updates. The drift must stay below
+about 1.2 samples per symbol, which is 290 ppm.
 
 Lock flags and phase-error bound
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
