@@ -331,6 +331,15 @@ the loops close, with two slips (``loop_track_ppm``). An update without a valid 
 τ, n_s, I_c and C unchanged, and L and C hold between updates. The drift must stay below
 about 1.2 samples per symbol, which is 290 ppm.
 
+The clock loop holds the window where the reference found it, up to the slope's range. The
+drift that builds up between the start of framing and the closing of the loops is therefore
+taken out only while it stays below about 1.2 samples, which at 100 ppm is about three
+symbols. A later close takes the reference on a wrapped slope, and the loop then locks the
+rate with the window a whole number of slope periods (2.4 samples) away from the signal. In
+``loop_track_ppm_late_close`` (-100 ppm, loops closed at symbol 8) the window settles 5.4
+samples late, which puts the next symbol's guard into the FFT. This test is listed as a
+known issue.
+
 Lock flags and phase-error bound
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -445,7 +454,8 @@ Test                            Stimulus                                 Result
                                                                          48 and 55
 =============================== ======================================== ===========================
 
-The phase-error bound held in every test that keeps it on. In ``loop_track_slips`` the
+``loop_track_ppm_late_close`` fails its window bound, as described in the section on the
+clock loop. The phase-error bound held in every test that keeps it on. In ``loop_track_slips`` the
 abrupt 200 ppm change breaks it in four updates, which is why the test turns it off. The
 loop is tested here against a plant model of the pilot stream only. Its timing against the
 probe pass and the front end at the top level is not tested in this unit, and no top-level
