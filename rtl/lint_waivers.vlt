@@ -22,15 +22,7 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/common/cpd_eqc_if.sv" -match "*'desc'*"
 // last fields are checked against that count in its bound assertions.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/common/cpd_class_if.sv"
 
-// The pilot span and sequence number on the CP stream are for the carrier and
-// clock loops, which are held open in this release.
-lint_off -rule UNUSEDSIGNAL -file "*rtl/common/cpd_cp_if.sv" -match "*'span'*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/common/cpd_cp_if.sv" -match "*'seq'*"
 
-// The front end takes the restart index once its restart request is wired to
-// the sequencer.
-lint_off -rule UNUSEDSIGNAL -file "*rtl/common/cpd_cfg_if.sv" -match "*'restart_index'*"
-
-// The correlation ratio at the framed position comes from the time
-// synchronizer, whose lock port is not connected at the top yet.
-lint_off -rule UNDRIVEN -file "*rtl/common/cpd_lock_if.sv" -match "*'ratio*"
+// The framer's period marks duplicate the sequencer's own period count, which
+// the sequencer keeps because it runs before the framer starts.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/common/cpd_loop_if.sv" -match "*'period_mark'*"

@@ -1,13 +1,15 @@
 Tracking loop datapath
 ----------------------
 
-The tracking loop unit measures the common phase error (CPE) of every symbol from the
-continual pilots that the probe pass streams on ``cp``. The pilots of a pass are stored in
-flops, pilots with outlying power are left out, the kept pilots are summed as phasors after
-their reference sign is removed, and a normalized vectoring CORDIC gives the phase of the
-sum in turns times 2^16. The CPE is presented on ``loop.cpe`` before the release samples it.
-In this release the carrier and clock loops are held open. Every step below is exact integer
-arithmetic, and a model that follows it reproduces the CPE bit for bit.
+The tracking loop unit measures the common phase error (CPE) and the phase slope of every
+symbol from the continual pilots that the probe pass streams on ``cp``, and closes the carrier
+and clock loops on them. The pilots of a pass are stored in flops, pilots with outlying power
+are left out, and the kept pilots are summed as phasors after their reference sign is
+removed. A normalized vectoring CORDIC gives the phase of the sum (the CPE) and of the sums
+over the lower and upper half of the span (the slope). Once per data symbol the loops
+update, and the unit posts the NCO word and Farrow step for the front end and requests
+window slips from the framer, each for the boundary two symbols later. Every step below is
+exact integer arithmetic, and a model that follows it reproduces every output bit for bit.
 
 Ports
 ~~~~~
@@ -19,10 +21,53 @@ Port         Modport                  Use
 ============ ======================== ==========================================================
 ``clk``      input                    Clock
 ``rst_n``    input                    Datapath reset, synchronous, active low
-``cfg_bus``  ``cpd_cfg_if.loop``      ``loop_status`` and ``loop_events`` out
+``cfg_bus``  ``cpd_cfg_if.loop``      Configuration and ``loops_open`` in, ``loop_status`` and
+                                      ``loop_events`` out
 ``cp``       ``cpd_cp_if.loop``       Continual-pilot beats of the probe pass
-``loop``     ``cpd_loop_if.loop``     CPE out, NCO word, Farrow step correction and slip out
+``loop``     ``cpd_loop_if.loop``     Boundary reports, symbol decisions, integer offset and
+                                      restart in, CPE, corrections and slips out
 ============ ======================== ==========================================================
+
+Loop interface
+~~~~~~~~~~~~~~
+
+``cpd_loop_if`` joins the front end, the framer, the acquisition unit, the sequencer and the
+tracking loop. Its signals are listed in the following table. The boundary report fields are
+defined in the framer's section, and ``restart_req``, ``restart_index`` and ``restart`` in the
+front end's section. The top level drives the signals marked so from other interfaces.
+
+=================== ========= ============= ==================================================
+Signal              Width     Driver        Use
+=================== ========= ============= ==================================================
+``boundary``        1         framer        Boundary report strobe
+``period_mark``     1         framer        Period mark report strobe
+``bnd_framed``      1         framer        Framed symbol (1) or period mark (0)
+``bnd_seq``         16        framer        Sequence number or period number
+``bnd_index``       32        framer        Index of the first guard sample
+``bnd_next``        32        framer        Index of the next boundary
+``bnd_woff``        12        framer        Window offset of the symbol
+``bnd_gi128``       1         framer        Guard of the symbol
+``bnd_frac``        16        framer        Fractional offset of the acquiring window
+``ratio_valid``     1         framer        Symbol ratio strobe
+``ratio_seq``       16        framer        Symbol of the ratio
+``ratio``           16        framer        Correlation ratio at its last useful sample
+``slip_valid``      1         loop          Slip request strobe
+``slip_late``       1         loop          Slip direction, 1 moves the window later
+``apply_valid``     1         loop          Correction strobe
+``apply_index``     32        loop          Elementary index where the correction applies
+``nco_word``        24        loop          NCO word of the correction
+``step_corr``       32        loop          Step correction of the correction
+``cpe_valid``       1         loop          CPE of the last pass valid
+``cpe``             16        loop          CPE of the last pass
+``int_valid``       1         top level     Integer offset confirmed (``acq_status``)
+``int_cfo``         8         top level     Integer offset in carriers (``acq_status``)
+``rel_valid``       1         top level     ``release_bus.valid``
+``rel_seq``         16        top level     ``release_bus.desc.seq``
+``rel_preamble``    1         top level     ``release_bus.desc.preamble``
+``restart_req``     1         top level     Restart request strobe (sequencer)
+``restart_index``   32        top level     Elementary index of the restart (``bnd_index``)
+``restart``         1         front end     Restart of the chain
+=================== ========= ============= ==================================================
 
 Pilot store
 ~~~~~~~~~~~
@@ -32,7 +77,8 @@ A pass opens with a beat that has ``cp.first`` set and closes with the beat that
 beat in arrival order, and beats may arrive on consecutive clocks. A beat beyond the 32nd of
 a pass is ignored, and a bound assertion checks that none arrives. A beat without ``first``
 while no pass is open is also ignored. It can only follow a reset of this unit alone, which
-cuts a pass. ``cp.span`` and ``cp.seq`` are not used.
+cuts a pass. ``cp.span`` selects the half of the span. ``cp.seq`` of the first beat names the pass's
+symbol.
 
 The next pass must not start before the clock in which ``loop.cpe_valid`` rises for the
 previous one, because its beats overwrite the store and share the arctangent. The probe pass
@@ -60,6 +106,28 @@ the CPE is formed in the following steps.
 With pilots of equal amplitude, an ingress tone that the rule keeps has at most twice their
 amplitude, so it moves the CPE by at most asin(2/(n - 1)) radians (11 milliturns for 30
 pilots). A stronger tone is left out and moves it only by the loss of one pilot.
+
+Phase slope
+~~~~~~~~~~~
+
+The kept pilots of step 4 are also summed per half of the span. (X_L, Y_L) is the sum over
+kept pilots with ``cp.span`` < 1800, and (X_H, Y_H) the sum over the others, so that
+X = X_L + X_H and Y = Y_L + Y_H. The arctangent below gives their phases φ_L and φ_H, and the
+slope of the pass is
+
+.. math::
+
+   u = (\varphi_H - \varphi_L) \;\mathrm{mod}\; 2^{16}
+
+read as a signed phase. The slope is valid when each half has at least one kept pilot. A
+window placed x samples late against the signal puts exp(+j·2·pi·x·m/4096) on bin m, so
+u ≈ 16·D·x, where D is the distance in bins between the centroids of the two halves, about
+1704 for a full window. One sample is therefore about U = 27264 slope units, and the slope is
+unambiguous for windows within about 1.2 samples of the signal.
+
+The pilots are measured as the FFT delivers them, with the window offset's ramp left on. The
+ramp keeps them coherent while the window follows the signal, and the clock loop takes the
+known window moves out of the slope difference below.
 
 Arctangent
 ~~~~~~~~~~
@@ -96,10 +164,11 @@ Timing and output
 ~~~~~~~~~~~~~~~~~
 
 The rejection scan reads four slots per clock into registers, and the products
-(n + 3)·P_j are formed from those registers in the next clock. The CORDIC performs two
-micro-rotations per clock. The first clock in which ``loop.cpe_valid`` is high comes
-17 + ceil(n/4) clocks after the clock of the last beat. ``CPE_LATENCY`` (``cpd_loop_pkg``) is
-25, the value for a full store. The steps are listed in the following table.
+(n + 3)·P_j are formed from those registers in the next clock. The three arctangents run side
+by side, each with two micro-rotations per clock. The first clock in which ``loop.cpe_valid``
+is high comes 17 + ceil(n/4) clocks after the clock of the last beat. ``CPE_LATENCY``
+(``cpd_loop_pkg``) is 25, the value for a full store. The steps are listed in the following
+table.
 
 =============================== ===============
 Step                            Clocks
@@ -107,7 +176,7 @@ Step                            Clocks
 Beat capture, power and store   2
 Rejection scan                  ceil(n/4)
 Power scaling                   1
-Keep decision and phasor sum    2
+Keep decision and phasor sums   2
 Fold and normalization          2
 Micro-rotations                 9
 Output register                 1
@@ -119,50 +188,192 @@ is held rather than pulsed because the release samples it ``CPE_WAIT`` clocks af
 probe pass ends, and that end comes later for a data symbol, whose scattered-pilot
 measurement follows the pilot vote. The release wait starts after the last vote or comb
 result, which comes after the last beat, so a ``CPE_WAIT`` of at least ``CPE_LATENCY`` is
-enough in every case. The top level sets ``CPE_WAIT`` to 32.
+enough in every case. The top level sets ``CPE_WAIT`` to 32. The slope, its valid flag, the
+pass's sequence number and the window offset of its symbol are held with the CPE. The unit
+keeps the ``bnd_woff`` of the last four framed reports in entries addressed by ``bnd_seq``
+mod 4, and a pass takes the entry of ``cp.seq`` mod 4. The entries are 0 after the reset.
 
 A window without continual pilots gives a pass with no beat. ``loop.cpe_valid`` then stays
 low, so the release takes a CPE of 0. The pilot list depends only on static fields, which
 change only while the datapath is in reset, and the reset clears ``loop.cpe_valid``. A pass
 whose kept pilots sum to zero also gives a CPE of 0, with ``loop.cpe_valid`` set.
 
-Open loops and status
-~~~~~~~~~~~~~~~~~~~~~
+Symbol decisions
+~~~~~~~~~~~~~~~~
 
-The carrier and clock loops are held open in this release, so the front end and framer run
-from their manual registers. The outputs and status fields are listed in the following table.
+The loops update once per symbol, at its decision. The decision of symbol s is the first
+clock of a release request of the acquisition unit (``rel_valid`` high after a clock with it
+low) with ``rel_seq`` = s. Every probed symbol gives one request, whether it is released,
+released as a preamble or dropped. A decision is a loop update when all of the following
+hold, and is ignored otherwise:
+
+* the datapath runs in automatic mode (``cfg.manual`` = 0) and ``loops_open`` is 0,
+* ``rel_preamble`` is 0,
+* the held CPE is valid and belongs to s (the pass's ``cp.seq`` is s).
+
+The first update after the reset, a restart or a clock with ``loops_open`` set is a reference
+update. It stores the CPE, the slope and the window offset of s, sets θ and the slip count to
+0 and sets τ as given below, and it changes no output. The integrators keep their values
+through an open period. Preamble decisions are ignored, so the loops hold across preambles
+and the next data symbol is compared with the last one before it. ``loops_open`` changes at
+boundaries, which are thousands of clocks away from any decision.
+
+Carrier loop
+~~~~~~~~~~~~
+
+A correctly tuned window with centre carrier k_c = ``cfg.window_start`` + 1704 sees its CPE
+move by -k_c·Ng/4096 turns from one symbol to the next. In CPE units this expected step is
+E = (-16·k_c·Ng) mod 2^16, with Ng = 64, or 32 when ``bnd_gi128`` of the last framed report is
+set. At an update for symbol s, with p and c_p the symbol and CPE of the last update:
+
+.. math::
+
+   m = (s - p) \;\mathrm{mod}\; 2^{16}, \qquad
+   d = (c_s - c_p - m E) \;\mathrm{mod}\; 2^{16} \text{ read as signed}, \qquad
+   \theta \leftarrow \mathrm{sat}_{20}(\theta + d)
+
+θ is the phase error in turns·2^16 since the reference, unwrapped symbol by symbol, which
+holds while the residual offset stays below half a turn per symbol (about 0.49 carrier). The
+proportional-plus-integral filter gives the loop's part of the NCO word:
+
+.. math::
+
+   I_f \leftarrow \mathrm{sat}_{40}\left(I_f + ((\theta \cdot 2^{16}) \gg \texttt{cl\_ki\_shift})\right),
+   \qquad
+   L = \mathrm{sat}_{40}\left(I_f + ((\theta \cdot 2^{13}) \gg \texttt{cl\_kp\_shift})\right) \gg 16
+
+where L is a 24-bit word. I_f is 0 after the reset or restart and holds 16 fraction bits.
+With the reset shifts (4 and 10) in the 8 MHz mode the proportional gain is about 0.25 and
+the integral gain about 0.03 of the phase error per symbol. A word applies about two and a
+half symbols after the symbol it was measured on, and the loop stays stable for three.
+
+NCO word and step
+~~~~~~~~~~~~~~~~~
+
+With K = 2048 NCO LSBs per carrier in the 8 MHz mode and 1536 in the 6 MHz mode, the word
+of every post is
+
+.. math::
+
+   W_f = -\left((f \cdot K + 2^{15}) \gg 16\right), \qquad
+   W_i = -n_i \cdot K, \qquad
+   W = (W_f + W_i + L) \;\mathrm{mod}\; 2^{24}
+
+where f is the fractional offset and n_i the integer offset in use, each the shift in
+carriers that removes the offset, as ``frac_cfo`` is defined. f is ``bnd_frac`` of the first
+framed report of the run, and 0 before it. n_i is ``int_cfo`` taken when ``int_valid`` rises,
+and 0 before. L and the step correction C are 0 until the first update after the reference.
+
+Posts
+~~~~~
+
+Each event of the following table posts (W, C) for one boundary on ``apply_valid`` and
+``apply_index``, at most 20 clocks after the event.
+
+================================= ============================================================
+Event                             Boundary of the post
+================================= ============================================================
+First framed report of the run    That boundary, b_0 (a late post, word only)
+``int_valid`` rises               ``bnd_next`` of the last framed report
+Decision of symbol s              ``bnd_next`` of the last framed report, which must be the
+                                  report of s + 1, so the post names b_(s+2)
+================================= ============================================================
+
+A decision that does not find the report of s + 1 posts nothing, and a bound assertion
+checks that it never happens. Every post carries the full word and step, so the value in
+force at b_k is the one formed from the results of the symbols up to k - 2. The slip of an
+update is requested together with its post and is applied by the framer at the same
+boundary.
+
+The decision of s comes about 7,000 clocks after the last useful sample of s (the transform,
+the probe pass and ``CPE_WAIT``), and b_(s+2) is at least 4,128 elementary samples (33,024
+clocks at 8 MHz) after it, so the post arrives in time as long as every release request is
+raised within one symbol. The post for b_0 comes about 20 clocks after the front end formed
+that output, which the front end allows for a post that changes only the word.
+
+Clock loop and slips
+~~~~~~~~~~~~~~~~~~~~
+
+The clock loop works on the slope. With u_q and w_q the slope and window offset of the last
+update that had a valid slope, an update for symbol s with a valid slope u_s and window
+offset w_s forms the drift of the signal over the elementary grid since then, and the error
+of the window after the slips already requested:
+
+.. math::
+
+   \rho = \left(u_q - u_s + U (w_s - w_q)\right) \;\mathrm{mod}\; 2^{16} \text{ read as signed},
+   \qquad \tau \leftarrow \mathrm{sat}_{24}(\tau + \rho), \qquad e = \tau - U \cdot n_s
+
+where U = 27264 and n_s is the net number of slips requested since the reference. τ is the
+delay of the signal against the window of the reference symbol, positive when the signal is
+later. It is set to -u_s by the first update from the reference on whose slope is valid,
+and that update changes nothing else in the clock loop. The slip rule uses T = 20448, three
+quarters of U:
+
+* e > T requests a late slip, n_s ← n_s + 1 and e ← e - U,
+* e < -T requests an early slip, n_s ← n_s - 1 and e ← e + U,
+* otherwise no slip is requested.
+
+A slip therefore leaves the error at about a quarter sample on the other side, which is the
+hysteresis. At most one slip is requested per update, and the framer moves the window by one
+elementary sample at b_(s+2). The filter then gives the step correction:
+
+.. math::
+
+   I_c \leftarrow \mathrm{sat}_{28}\left(I_c + ((\rho \cdot 2^{12} + e \cdot 2^9) \gg \texttt{sl\_ki\_shift})\right),
+   \qquad C = \mathrm{sat}_{28}\left(I_c + ((e \cdot 2^4) \gg \texttt{sl\_kp\_shift})\right)
+
+where I_c is 0 after the reset or restart. The integrator follows the rate of the drift and
+pulls the window error back, and the proportional term damps it. With the reset shifts (6
+and 12) in the 8 MHz mode about a fifth of a rate error is removed per update. A 100 ppm clock offset
+(53,687 step LSBs, a drift of 0.42 samples per symbol) sets the clock flag 17 updates after
+the loops close, with two slips (``loop_track_ppm``). An update without a valid slope leaves
+τ, n_s, I_c and C unchanged, and L and C hold between updates. The drift must stay below
+about 1.2 samples per symbol, which is 290 ppm.
+
+The clock loop holds the window where the reference found it, up to the slope's range. The
+drift that builds up between the start of framing and the closing of the loops is therefore
+taken out only while it stays below about 1.2 samples, which at 100 ppm is about three
+symbols. A later close takes the reference on a wrapped slope, and the loop then locks the
+rate with the window a whole number of slope periods (2.4 samples) away from the signal. In
+``loop_track_ppm_late_close`` (-100 ppm, loops closed at symbol 8) the window settles 5.4
+samples late, which puts the next symbol's guard into the FFT. This test is listed as a
+known issue.
+
+Lock flags and phase-error bound
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Every non-reference update is judged. The carrier loop is in bounds when abs(θ) <=
+``cfg.lock_threshold``. The clock loop is in bounds when its slope was valid and compared
+with an earlier one, abs(e) <= 6816 (a quarter sample) and abs(ρ) <= 852 (about 7.5 ppm at
+8 MHz). Each flag is set after 4 consecutive updates in bounds and cleared after 4
+consecutive updates out of bounds. Both flags are 0 after the reset or restart and in manual
+mode, and they hold while ``loops_open`` is set.
+
+After the carrier flag is set, the phase error stays within twice the threshold: every
+update made while ``carrier_lock`` is set has abs(θ) <= 2·``cfg.lock_threshold``. The bound
+checker asserts this in every test unless the test turns it off because it disturbs the
+loop on purpose.
+
+Status and restart
+~~~~~~~~~~~~~~~~~~
+
+The status fields are listed in the following table.
 
 ============================== ===========================================================
-Output                         Value
+Field                          Value
 ============================== ===========================================================
-``loop.nco_word``              0
-``loop.step_corr``             0
-``loop.slip_valid``            0
-``loop.slip_late``             0
 ``loop_status.cpe``            CPE of the last pass, 0 after reset, updated with ``loop.cpe``
-``loop_status.cfo``            0
-``loop_status.sco``            0
-``loop_status.carrier_lock``   0
-``loop_status.clock_lock``     0
+``loop_status.cfo``            W of the last post whose boundary has been reported
+``loop_status.sco``            C of the last post whose boundary has been reported
+``loop_status.carrier_lock``   Carrier lock flag
+``loop_status.clock_lock``     Clock lock flag
 ``loop_events``                0
 ============================== ===========================================================
 
-Carrier and clock loops
-~~~~~~~~~~~~~~~~~~~~~~~
-
-Each instance mixes its own window to 0 Hz while the guard restarts the phase of every
-carrier, so a correctly tuned window with centre carrier k_c = ``cfg.window_start`` + 1704
-sees its CPE move by -k_c·Ng/4096 turns from one symbol to the next. In the units of the CPE
-this expected step is e = (-16·k_c·Ng) mod 2^16, with Ng = 64 or 32 from the symbol's guard.
-The carrier loop will therefore integrate (c_n - c_p - m·e) mod 2^16, read as a signed
-phase, where c_n is the CPE of a data symbol, c_p that of the previous data symbol and m the
-number of symbols between them by sequence number. The CPE itself keeps the full measured
-value, because it derotates the cells of its own symbol. The clock loop will take the slope
-of the same pilot phase differences across carrier index. Both will act at ``loop.boundary``.
-
-The pilot values on ``cp`` are the raw FFT result. Once window slips are enabled, the
-window-offset ramp must be removed from them before the sum, as the estimator removes it
-from the cells.
+In manual mode nothing is posted and no slip is requested, so ``cfo`` and ``sco`` read 0 and
+the front end and framer run from their manual registers. A pulse on ``loop.restart`` resets
+the unit as the datapath reset does.
 
 Verification
 ~~~~~~~~~~~~
@@ -202,5 +413,50 @@ Error with ingress on CP 96 (``loop_ingress``)    2.0 mturns
 Error with ingress, rejection off (model only)    459 mturns
 ================================================= ==================
 
-The loop is tested here against a testbench model of the pilot stream only. Its timing
-against the probe pass at the top level is not tested in this unit.
+The carrier and clock loops are tested with the testbench ``tb_cpd_loop_track``, which
+drives the unit with boundary reports, pilot passes and decisions from a symbol plant. The
+plant carries a carrier offset and a clock offset, applies every post at the boundary it
+names and every slip at the boundary after its request, and draws the pilots of each symbol
+with the window offset and drift of that symbol, at 30 dB SNR per pilot where noise is on.
+The dump of every event is replayed by ``dv/loop/track_model.py``, written from this
+section, which must reproduce every post, slip and loop update exactly. All nine tests
+matched the model. Their stimulus and results are given in the following table, where the
+lock symbol is the first update with the flag set and the final figures are taken after the
+last symbol.
+
+=============================== ======================================== ===========================
+Test                            Stimulus                                 Result
+=============================== ======================================== ===========================
+``loop_track_freq``             8 millicarriers, loops closed from       Carrier lock at symbol 15,
+                                symbol 2, 60 symbols                     residual 0.19 mcarrier
+``loop_track_ppm``              100 ppm                                  Step 53,605 (100 ppm is
+                                                                         53,687), 2 late slips,
+                                                                         clock lock at 19, carrier
+                                                                         lock at 27, window within
+                                                                         0.003 samples
+``loop_track_ppm_6m``           6 MHz mode, -100 ppm, -5 millicarriers   Step -71,723 (-71,583),
+                                                                         3 early slips, locks at
+                                                                         24 and 43
+``loop_track_slips``            100 ppm, -100 ppm from symbol 50,        2 late and 4 early slips,
+                                100 symbols, phase bound off             both locks regained,
+                                                                         window within 0.001
+                                                                         samples
+``loop_track_preamble``         Every sixth symbol a preamble, 60 ppm,   Locks at 16 and 21, no
+                                6 millicarriers                          bound violation
+``loop_track_saturate_carrier`` 0.3 carrier with both carrier shifts 31  θ held at 524,287
+``loop_track_saturate_clock``   150 ppm with both clock shifts 0         Step correction reaches
+                                                                         2^27 - 1
+``loop_track_offsets``          Fractional -12,000, integer 5 carriers   Carrier lock at 9,
+                                from symbol 3, loops closed at 6,        residual 0.09 mcarrier
+                                GI 1/128, window 70,001
+``loop_track_restart``          Restart at symbol 30, 80 ppm, 7          Both runs match the
+                                millicarriers, fractional 3,000          model, locks regained at
+                                                                         48 and 55
+=============================== ======================================== ===========================
+
+``loop_track_ppm_late_close`` fails its window bound, as described in the section on the
+clock loop. The phase-error bound held in every test that keeps it on. In ``loop_track_slips`` the
+abrupt 200 ppm change breaks it in four updates, which is why the test turns it off. The
+loop is tested here against a plant model of the pilot stream only. Its timing against the
+probe pass and the front end at the top level is not tested in this unit, and no top-level
+test runs in automatic mode.

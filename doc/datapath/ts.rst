@@ -26,7 +26,8 @@ Port             Modport                    Use
 ``cfg_bus``      ``cpd_cfg_if.ts``          Configuration in, ``ts_status`` and ``ts_events`` out
 ``in``           ``cpd_sample_if.snk``      Elementary samples, 16-bit I and Q
 ``fftw``         ``cpd_fftw_if.framer``     Useful-part samples into the FFT
-``loop``         ``cpd_loop_if.framer``     Window slips in, symbol boundary out
+``loop``         ``cpd_loop_if.framer``     Slips and ``restart`` in, boundary reports and
+                                            symbol ratios out
 ================ ========================== ===============================================
 
 Elementary strobes must be at least 4 clocks apart. The delay line and the sum sequence
@@ -221,7 +222,7 @@ n starts at sample ``cfg.man_timing`` + n·(4096 + Ng). A symbol 0 that would st
 before sample 0 is framed from sample 0 on and has no boundary. In automatic mode nothing is
 framed until a guard is found. The framer then starts on the first guard sample whose position
 modulo Ns is (timing - Ng) mod Ns for the found guard and timing, and keeps that guard. Later
-changes of the reported timing do not move the window.
+changes of the reported timing do not move the window. Only slips do.
 
 Each useful sample leaves on ``fftw`` one clock after its strobe, with ``index`` 0 to 4095.
 ``start`` is set with index 0, together with the timing descriptor below.
@@ -234,8 +235,53 @@ Field       Value
 ``gi128``   Guard of the framed symbol
 =========== =========================================================================
 
+Boundary reports
+~~~~~~~~~~~~~~~~
+
 ``loop.boundary`` pulses for one clock, one clock after the strobe of the first guard sample of
-every framed symbol.
+every framed symbol, and ``loop.period_mark`` in the same way for a period mark. The report
+fields of the following table are valid with either pulse and hold until the next report.
+Elementary-sample indices count from 0 after the reset or restart and are taken modulo 2^32.
+
+================= ============================================================================
+Field             Value
+================= ============================================================================
+``bnd_framed``    1 for a framed symbol, 0 for a period mark
+``bnd_seq``       ``seq`` of the symbol, or the period number k of a mark, modulo 2^16
+``bnd_index``     Index of the first guard sample of the symbol, or k·Ns for a mark
+``bnd_next``      Index of the next boundary, ``bnd_index`` + 4096 + Ng + the slip applied
+                  at this boundary (+1, 0 or -1), or (k + 1)·Ns for a mark
+``bnd_woff``      ``woff`` of the symbol, 0 for a mark
+``bnd_gi128``     Guard of the symbol, 0 for a mark
+``bnd_frac``      ``frac_cfo`` of the window result that acquired the guard, 0 for a mark
+================= ============================================================================
+
+In automatic mode time is also marked in periods of Ns = 4096 + Ng elementary samples, with
+Ng = 32 when ``cfg.gi128`` is set and 64 otherwise. A mark is reported one clock after the
+strobe of every sample with the index k·Ns, k = 1, 2, 3 and so on, which is the period tick
+of the sequencer, unless that sample is a boundary, which is reported instead. Manual mode
+has no marks. The last report therefore always names the latest action point, and because
+``bnd_next`` is known at every report, the loop and the sequencer can also name the next
+one.
+
+Symbol ratio
+~~~~~~~~~~~~
+
+For every framed symbol the unit reports the correlation ratio R, formed as in section
+`Correlation ratio`_ from M and E of the framed guard at the symbol's last useful sample, on
+``loop.ratio`` with the symbol's sequence number on ``loop.ratio_seq`` and a one-clock pulse
+on ``loop.ratio_valid``. The report comes 43 clocks after the strobe of that sample,
+long before the symbol's probe pass ends. A symbol whose last useful sample comes before
+sample 4096, where no sums exist, gets no report. The lock detectors read these reports.
+
+Restart
+~~~~~~~
+
+A pulse on ``loop.restart`` from the front end resets the correlator, the guard decision, the
+status, the framer, the sequence number and any waiting slip, as the datapath reset does.
+The first elementary sample after the pulse is sample 0 of the new run, and the first symbol
+framed after it has the sequence number 0. A symbol whose useful part was being framed when
+the pulse came is cut and never completes.
 
 Window slips
 ~~~~~~~~~~~~
@@ -277,5 +323,13 @@ signal with detection fixed to Ng = 32 (``ts_corr_fixed_wrong``, ratio 0.999).
 ``ts_framing`` checks every framed sample, index, start, descriptor and boundary against an
 independent count for both guards and manual timings of 0, 20, 31, 32, 64, 200, 5000 and
 8191, with strobes 4 to 12 clocks apart and a reset in mid-symbol. ``ts_slip`` applies four
-late and two early slips at random points of the symbol for both guards. Multipath channels,
+late and two early slips at random points of the symbol for both guards. Both tests also
+check every field of every boundary report against the same count (29 and 23 reports).
+``ts_restart`` pulses the restart in mid-symbol during manual framing for both guards and
+requires framing to start again from sample 0 with the sequence number 0, then checks the
+period marks of automatic mode before and after a restart. Every test checks that each
+symbol ratio belongs to a framed symbol, and ``ts_auto_g32_snr35``, ``ts_corr_g64_clean``
+and ``ts_corr_g64_snr35`` compare the ratios with ``dv/ts/ratio_check.py``, which recomputes
+them from the stimulus with the model's arithmetic (4, 6 and 6 symbols, all equal).
+Multipath channels,
 signals with clock offset and guard loss are not tested.

@@ -100,6 +100,7 @@ module tb_cpd_ts;
   int          woff_expected;
   int          slip_request;
   int unsigned boundaries_seen;
+  int unsigned reports_checked;
   int unsigned samples_framed;
   int unsigned symbols_framed;
   logic        check_framing;
@@ -131,6 +132,24 @@ module tb_cpd_ts;
         next_useful   = n + ng + slip_request;
         next_boundary = next_useful + FFT_N;
         slip_request  = 0;
+        if (loop.bnd_framed !== 1'b1 || loop.bnd_index !== elem_index_t'(n)
+            || loop.bnd_next !== elem_index_t'(next_boundary)
+            || loop.bnd_woff !== woff_t'(woff_expected) || loop.bnd_seq !== seq_t'(symbol_number)
+            || loop.bnd_gi128 !== (ng == NG_1_128)) begin
+          fail($sformatf(
+               "report at %0d: framed %0d seq %0d index %0d next %0d woff %0d, expected seq %0d next %0d woff %0d",
+               n,
+               loop.bnd_framed,
+               loop.bnd_seq,
+               loop.bnd_index,
+               loop.bnd_next,
+               loop.bnd_woff,
+               symbol_number,
+               next_boundary,
+               woff_expected
+               ));
+        end
+        reports_checked++;
       end
       if (fftw.valid) begin
         automatic int index = n - next_useful;
@@ -169,7 +188,53 @@ module tb_cpd_ts;
     end
   end
 
-  int first_start;
+  int          first_start;
+
+  // Ratio reports of framed symbols, with the last useful sample they belong to
+  int          ratio_file;
+  int unsigned last_useful     [$];
+  int unsigned last_seqs       [$];
+  int unsigned ratio_reports;
+  time         last_time       [$];
+  time         ratio_delay_max;
+  seq_t        current_seq;
+
+  always @(negedge clk) begin
+    if (rst_n && fftw.valid && fftw.index == BIN_W'(FFT_N - 1)) begin
+      last_useful.push_back(last_sample);
+      last_time.push_back($time);
+      last_seqs.push_back(int'(current_seq));
+    end
+    if (rst_n && loop.ratio_valid) begin
+      if (last_useful.size() == 0) begin
+        fail("ratio reported without a framed symbol");
+      end else begin
+        while (last_seqs.size() > 1 && last_seqs[0] != int'(loop.ratio_seq)) begin
+          void'(last_seqs.pop_front());
+          void'(last_useful.pop_front());
+          void'(last_time.pop_front());
+        end
+        if (last_seqs[0] != int'(loop.ratio_seq)) begin
+          fail($sformatf("ratio for symbol %0d, none framed", loop.ratio_seq));
+        end
+        $fdisplay(ratio_file, "ratio %0d %0d %0d %0d", loop.ratio_seq, loop.ratio, last_useful[0],
+                  cfg_bus.ts_status.gi128);
+        if ($time - last_time[0] > ratio_delay_max) begin
+          ratio_delay_max = $time - last_time[0];
+        end
+        void'(last_seqs.pop_front());
+        void'(last_useful.pop_front());
+        void'(last_time.pop_front());
+        ratio_reports++;
+      end
+    end
+  end
+
+  always @(negedge clk) begin
+    if (rst_n && fftw.valid && fftw.start) begin
+      current_seq = fftw.desc.seq;
+    end
+  end
 
   always @(negedge clk) begin
     if (rst_n && fftw.start && first_start < 0) begin
@@ -246,6 +311,90 @@ module tb_cpd_ts;
       fail($sformatf("slips moved the window by %0d", woff_expected));
     end
     $display("slips guard %0d: %0d symbols, window offset %0d", ng, symbol_number, woff_expected);
+  endtask
+
+  // Restart in mid-symbol: the run starts again from the next sample, with
+  // the sequence number from 0
+  task automatic restart_run(input int timing, input logic gi128);
+    cfg_bus.cfg.manual     = 1'b1;
+    cfg_bus.cfg.gi128      = gi128;
+    cfg_bus.cfg.man_timing = TIMING_W'(timing);
+    check_framing          = 1'b0;
+    apply_reset();
+    framing_start(timing, gi128);
+    check_framing = 1'b1;
+    send_samples(timing + 2 * ns + $urandom_range(ns - 1));
+    check_framing = 1'b0;
+    @(negedge clk);
+    loop.restart = 1'b1;
+    @(negedge clk);
+    loop.restart = 1'b0;
+    sample_count = 0;
+    framing_start(timing, gi128);
+    symbols_framed = 0;
+    check_framing  = 1'b1;
+    send_samples(timing + 2 * ns);
+    repeat (4) @(negedge clk);
+    check_framing = 1'b0;
+    if (symbols_framed != 2) begin
+      fail($sformatf("restart: %0d symbols framed after it, expected 2", symbols_framed));
+    end
+  endtask
+
+  // Period marks before framing in automatic mode, on noise that never
+  // acquires, then again from sample 0 after a restart
+  int unsigned marks_seen;
+  int unsigned marks_expected;
+  logic        check_marks;
+
+  always @(negedge clk) begin
+    if (rst_n && check_marks && (loop.boundary || loop.period_mark)) begin
+      if (loop.boundary) begin
+        fail("boundary reported while nothing is framed");
+      end
+      marks_seen++;
+      if (loop.bnd_framed !== 1'b0 || (last_sample % ns) != 0 || last_sample == 0
+          || loop.bnd_index !== elem_index_t'(last_sample)
+          || loop.bnd_next !== elem_index_t'(last_sample + ns)
+          || loop.bnd_seq !== seq_t'(last_sample / ns)) begin
+        fail($sformatf(
+             "mark after sample %0d: framed %0d seq %0d index %0d next %0d",
+             last_sample,
+             loop.bnd_framed,
+             loop.bnd_seq,
+             loop.bnd_index,
+             loop.bnd_next
+             ));
+      end
+    end
+  end
+
+  task automatic marks_run(input logic gi128);
+    cfg_bus.cfg.manual          = 1'b0;
+    cfg_bus.cfg.guard_auto      = 1'b0;
+    cfg_bus.cfg.gi128           = gi128;
+    cfg_bus.cfg.guard_threshold = 16'hffff;
+    ng                          = gi128 ? NG_1_128 : NG_1_64;
+    ns                          = FFT_N + ng;
+    check_marks                 = 1'b0;
+    apply_reset();
+    marks_seen  = 0;
+    check_marks = 1'b1;
+    send_samples(3 * ns + 17);
+    marks_expected = 3;
+    @(negedge clk);
+    loop.restart = 1'b1;
+    @(negedge clk);
+    loop.restart = 1'b0;
+    sample_count = 0;
+    send_samples(2 * ns + 5);
+    marks_expected += 2;
+    repeat (4) @(negedge clk);
+    check_marks = 1'b0;
+    if (marks_seen != marks_expected) begin
+      fail($sformatf("%0d marks, expected %0d", marks_seen, marks_expected));
+    end
+    $display("marks guard %0d: %0d", ng, marks_seen);
   endtask
 
   // ---------------------------------------------------------------------------
@@ -401,6 +550,11 @@ module tb_cpd_ts;
   // ---------------------------------------------------------------------------
   initial begin
     errors             = 0;
+    reports_checked    = 0;
+    ratio_reports      = 0;
+    ratio_delay_max    = 0;
+    ratio_file         = $fopen("ratio.txt", "w");
+    check_marks        = 1'b0;
     gap_min            = 8;
     gap_max            = 8;
     sample_count       = 0;
@@ -416,6 +570,7 @@ module tb_cpd_ts;
     loop.slip_late     = 1'b0;
     loop.cpe_valid     = 1'b0;
     loop.cpe           = '0;
+    loop.restart       = 1'b0;
     cfg_bus.cfg        = '0;
     cfg_bus.cfg.enable = 1'b1;
     cfg_bus.seq_state  = SEQ_LOCKED;
@@ -452,11 +607,23 @@ module tb_cpd_ts;
       "ts_corr": begin
         correlator_run();
       end
+      "ts_restart": begin
+        gap_min = 4;
+        gap_max = 9;
+        restart_run(200, 1'b0);
+        restart_run(40, 1'b1);
+        marks_run(1'b0);
+        marks_run(1'b1);
+      end
       default: begin
         fail($sformatf("unknown test %s", test_name));
       end
     endcase
 
+    $display("FIGURE ts_reports_checked %0d", reports_checked);
+    $display("FIGURE ts_ratio_reports %0d", ratio_reports);
+    $display("FIGURE ts_ratio_delay_clocks %0d", ratio_delay_max / 10);
+    $fclose(ratio_file);
     if (errors == 0) begin
       $display("TEST PASS %s", test_name);
     end else begin

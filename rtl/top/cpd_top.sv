@@ -76,7 +76,7 @@ module cpd_top
       .irq       (irq),
       .dp_rst_n  (dp_rst_n),
       .elem_valid(elementary.valid),
-      .boundary  (loop.boundary),
+      .boundary  (loop.boundary && loop.bnd_framed),
       .cfg_bus   (cfg_bus.regs),
       .s0_arrive (s0_arrive.regs),
       .s0_emit   (s0_emit.regs),
@@ -154,6 +154,14 @@ module cpd_top
   // ---------------------------------------------------------------------------
   // 7 Tracking loops
   // ---------------------------------------------------------------------------
+  assign loop.rel_valid     = release_bus.valid;
+  assign loop.rel_seq       = release_bus.desc.seq;
+  assign loop.rel_preamble  = release_bus.desc.preamble;
+  assign loop.int_cfo       = cfg_bus.acq_status.int_cfo;
+  assign loop.int_valid     = cfg_bus.acq_status.int_valid;
+  assign loop.restart_req   = cfg_bus.restart;
+  assign loop.restart_index = cfg_bus.restart_index;
+
   cpd_loop u_loop (
       .clk    (clk),
       .rst_n  (dp_rst_n),
@@ -221,6 +229,10 @@ module cpd_top
   // 10 Measurement, lock detectors
   // ---------------------------------------------------------------------------
   cpd_lock_if lock_bus ();
+
+  assign lock_bus.ratio_valid = loop.ratio_valid;
+  assign lock_bus.ratio_seq   = loop.ratio_seq;
+  assign lock_bus.ratio       = loop.ratio;
 
   cpd_meas_lock u_lock (
       .clk    (clk),

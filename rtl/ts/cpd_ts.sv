@@ -30,6 +30,12 @@ module cpd_ts
     logic                window_end;
   } sum_tag_t;
 
+  // A restart of the chain resets the unit like the datapath reset, except
+  // for the framer's sequence number.
+  logic run_rst_n;
+
+  assign run_rst_n = rst_n && !loop.restart;
+
   // ---------------------------------------------------------------------------
   // Guard correlation sums
   // ---------------------------------------------------------------------------
@@ -40,7 +46,7 @@ module cpd_ts
 
   cpd_ts_corr u_corr (
       .clk           (clk),
-      .rst_n         (rst_n),
+      .rst_n         (run_rst_n),
       .sample_valid  (in.valid),
       .sample_i      (in.i),
       .sample_q      (in.q),
@@ -66,7 +72,7 @@ module cpd_ts
       .TAG_W($bits(sum_tag_t))
   ) u_cordic (
       .clk          (clk),
-      .rst_n        (rst_n),
+      .rst_n        (run_rst_n),
       .in_valid     (sum_valid),
       .in_x         (sum_re),
       .in_y         (sum_im),
@@ -87,22 +93,36 @@ module cpd_ts
   logic   [   ENERGY_W-1:0] peak_energy;
   phase_t                   peak_angle;
 
+  logic                     last_pending;
+  logic                     last_gi128;
+  logic   [      POS_W-1:0] last_position;
+  seq_t                     last_seq;
+  logic                     frame_hit;
+  logic   [MAGNITUDE_W-1:0] frame_magnitude;
+  logic   [   ENERGY_W-1:0] frame_energy;
+
   cpd_ts_peak u_peak (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .in_valid      (cordic_valid),
-      .in_magnitude  (cordic_magnitude),
-      .in_angle      (cordic_angle),
-      .in_gi128      (cordic_tag.gi128),
-      .in_energy     (cordic_tag.energy),
-      .in_position   (cordic_tag.position),
-      .in_window_end (cordic_tag.window_end),
-      .peak_valid    (peak_valid),
-      .peak_gi128    (peak_gi128),
-      .peak_position (peak_position),
-      .peak_magnitude(peak_magnitude),
-      .peak_energy   (peak_energy),
-      .peak_angle    (peak_angle)
+      .clk            (clk),
+      .rst_n          (run_rst_n),
+      .in_valid       (cordic_valid),
+      .in_magnitude   (cordic_magnitude),
+      .in_angle       (cordic_angle),
+      .in_gi128       (cordic_tag.gi128),
+      .in_energy      (cordic_tag.energy),
+      .in_position    (cordic_tag.position),
+      .in_window_end  (cordic_tag.window_end),
+      .frame_pending  (last_pending),
+      .frame_gi128    (last_gi128),
+      .frame_position (last_position),
+      .frame_hit      (frame_hit),
+      .frame_magnitude(frame_magnitude),
+      .frame_energy   (frame_energy),
+      .peak_valid     (peak_valid),
+      .peak_gi128     (peak_gi128),
+      .peak_position  (peak_position),
+      .peak_magnitude (peak_magnitude),
+      .peak_energy    (peak_energy),
+      .peak_angle     (peak_angle)
   );
 
   // ---------------------------------------------------------------------------
@@ -115,7 +135,7 @@ module cpd_ts
 
   cpd_ts_detect u_detect (
       .clk           (clk),
-      .rst_n         (rst_n),
+      .rst_n         (run_rst_n),
       .guard_auto    (cfg_bus.cfg.guard_auto),
       .guard_gi128   (cfg_bus.cfg.gi128),
       .threshold     (cfg_bus.cfg.guard_threshold),
@@ -131,6 +151,20 @@ module cpd_ts
 
   assign cfg_bus.ts_status = status;
 
+  // Fractional offset of the window result that acquired the guard
+  phase_t acquired_frac;
+  phase_t start_frac;
+
+  always_ff @(posedge clk) begin
+    if (!run_rst_n) begin
+      acquired_frac <= '0;
+    end else if (guard_event) begin
+      acquired_frac <= status.frac_cfo;
+    end
+  end
+
+  assign start_frac = guard_event ? status.frac_cfo : acquired_frac;
+
   always_comb begin
     cfg_bus.ts_events           = '0;
     cfg_bus.ts_events[EV_GUARD] = guard_event;
@@ -140,26 +174,67 @@ module cpd_ts
   // Framing
   // ---------------------------------------------------------------------------
   cpd_ts_framer u_framer (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .sample_valid(in.valid),
-      .sample_i    (in.i),
-      .sample_q    (in.q),
-      .manual      (cfg_bus.cfg.manual),
-      .man_gi128   (cfg_bus.cfg.gi128),
-      .man_timing  (cfg_bus.cfg.man_timing),
-      .found       (status.guard_found),
-      .found_gi128 (status.gi128),
-      .found_timing(status.timing),
-      .slip_valid  (loop.slip_valid),
-      .slip_late   (loop.slip_late),
-      .fftw_valid  (fftw.valid),
-      .fftw_i      (fftw.i),
-      .fftw_q      (fftw.q),
-      .fftw_index  (fftw.index),
-      .fftw_start  (fftw.start),
-      .fftw_desc   (fftw.desc),
-      .boundary    (loop.boundary)
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .restart      (loop.restart),
+      .sample_valid (in.valid),
+      .sample_i     (in.i),
+      .sample_q     (in.q),
+      .manual       (cfg_bus.cfg.manual),
+      .man_gi128    (cfg_bus.cfg.gi128),
+      .man_timing   (cfg_bus.cfg.man_timing),
+      .found        (status.guard_found),
+      .found_gi128  (status.gi128),
+      .found_timing (status.timing),
+      .found_frac   (start_frac),
+      .slip_valid   (loop.slip_valid),
+      .slip_late    (loop.slip_late),
+      .fftw_valid   (fftw.valid),
+      .fftw_i       (fftw.i),
+      .fftw_q       (fftw.q),
+      .fftw_index   (fftw.index),
+      .fftw_start   (fftw.start),
+      .fftw_desc    (fftw.desc),
+      .boundary     (loop.boundary),
+      .period_mark  (loop.period_mark),
+      .bnd_framed   (loop.bnd_framed),
+      .bnd_seq      (loop.bnd_seq),
+      .bnd_index    (loop.bnd_index),
+      .bnd_next     (loop.bnd_next),
+      .bnd_woff     (loop.bnd_woff),
+      .bnd_gi128    (loop.bnd_gi128),
+      .bnd_frac     (loop.bnd_frac),
+      .last_pending (last_pending),
+      .last_gi128   (last_gi128),
+      .last_position(last_position),
+      .last_seq     (last_seq),
+      .last_taken   (frame_hit)
   );
+
+  // ---------------------------------------------------------------------------
+  // Correlation ratio of each framed symbol
+  // ---------------------------------------------------------------------------
+  seq_t ratio_seq;
+
+  always_ff @(posedge clk) begin
+    if (frame_hit) begin
+      ratio_seq <= last_seq;
+    end
+  end
+
+  cpd_ts_ratio #(
+      .NUM_W(MAGNITUDE_W + 1),
+      .DEN_W(ENERGY_W)
+  ) u_frame_ratio (
+      .clk        (clk),
+      .rst_n      (run_rst_n),
+      .start      (frame_hit),
+      .numerator  ({frame_magnitude, 1'b0}),
+      .denominator(frame_energy),
+      .done       (loop.ratio_valid),
+      .ratio      (loop.ratio)
+  );
+
+  assign loop.ratio_seq = ratio_seq;
 
 endmodule
