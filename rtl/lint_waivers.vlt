@@ -26,3 +26,8 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/common/cpd_class_if.sv"
 // clock loops, which are held open in this release.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/common/cpd_cp_if.sv" -match "*'span'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/common/cpd_cp_if.sv" -match "*'seq'*"
+
+// The CIR slot has no measurement unit behind it in this release, and the
+// register file does not map the CIR skip count yet.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/common/cpd_cir_if.sv"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/common/cpd_cfg_if.sv" -match "*'fft_status'*"

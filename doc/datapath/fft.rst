@@ -34,6 +34,7 @@ Port            Modport                   Use
 ``probe``       ``cpd_probe_if.fft``      Bin reads of a held result
 ``release_bus`` ``cpd_release_if.fft``    Transform-done notice out, symbol release in
 ``cells``       ``cpd_cell_if.src``       Drained cells in span order
+``cir``         ``cpd_cir_if.fft``        Pilot grid in, channel impulse response out
 =============== ========================= ======================================================
 
 Input word
@@ -275,3 +276,131 @@ abandons the symbol being filled without an event. Filling restarts at the next 
 requests are served only while a result is held for its probe pass, between the
 transform-done pulse and the release. Requests at other times get no response, and requests
 during the drain are a protocol error.
+
+CIR slot
+~~~~~~~~
+
+Between the drain of one result and the transform of the next symbol the result and scratch
+buffers are idle. The engine uses that time for a 1024-point inverse transform of a pilot grid
+sent by the channel estimator, and it streams the channel impulse response (CIR) to the
+measurement unit. The grid is loaded into the scratch buffer, transformed by the same butterfly
+in five stages of 256 butterflies and read from the result buffer. The slot never delays a
+symbol. A transform of the main path that needs the buffers takes them in the clock it would
+have taken them without the slot, and a grid that finds the buffers busy is skipped.
+
+The signals of ``cpd_cir_if`` are listed in the following table. The grid side is driven by
+the estimator and the CIR side is read by the measurement unit.
+
+================ ========= ===== =============================================================
+Signal           Direction Width Use
+================ ========= ===== =============================================================
+``grid_valid``   to FFT    1     Grid value valid
+``grid_ready``   from FFT  1     High whenever the engine is out of reset
+``grid_i``       to FFT    18    Real part of grid value n, signed
+``grid_q``       to FFT    18    Imaginary part of grid value n, signed
+``grid_last``    to FFT    1     Marks value 1023, the last of a grid
+``cir_valid``    from FFT  1     CIR bin valid
+``cir_ready``    to FFT    1     Bin taken when high with ``cir_valid``
+``cir_i``        from FFT  18    Real mantissa of bin m, signed
+``cir_q``        from FFT  18    Imaginary mantissa of bin m, signed
+``cir_bin``      from FFT  10    Bin index m, 0 to 1023 in order
+``cir_last``     from FFT  1     Marks bin 1023
+``cir_exponent`` from FFT  5     Block exponent E of the stream, constant within it
+``cir_abort``    from FFT  1     One-clock pulse, the stream in progress ends without bin 1023
+================ ========= ===== =============================================================
+
+A grid is the 1,024 values n = 0 to 1023 in that order, and a new grid starts with the value
+after ``grid_last``. ``grid_ready`` does not depend on the slot, so a grid is always taken at the
+rate it is offered, whether it is transformed or discarded. The CIR stream follows the usual
+valid and ready rules. ``cir_valid`` stays high and the bin stays stable until taken, except
+that a stream that is abandoned drops ``cir_valid`` in the clock where ``cir_abort`` is high.
+Bins already taken from an abandoned stream belong to no complete CIR, and the consumer must
+discard them.
+
+CIR arithmetic
+~~~~~~~~~~~~~~
+
+The inverse transform is computed as a forward transform with the real and imaginary parts
+exchanged at the input and at the output, which is exact. With g_n = grid_i[n] + j grid_q[n],
+the input word is
+
+.. math::
+
+   \\mathrm{Re}\\,x_1[n] = \\mathrm{grid\\_q}[n], \\qquad \\mathrm{Im}\\,x_1[n] = \\mathrm{grid\\_i}[n]
+
+for n = 0 to 1023, without a shift. The grid values use the full 18-bit range.
+
+The transform is stages t = 1 to 5 of the stage sequence above, applied to 1,024 positions whose
+digit 5 is 0. Every rule of the main transform holds unchanged, with stage 1 in place of stage
+0 as the first stage. The peak P_1 is taken over the 1,024 input words, the left shift L and
+the shift s_1 are chosen from P_1 with the limit of 23,170, stages 1 to 4 use that limit and
+stage 5 uses 32,767. Butterfly k of stage t combines the positions that differ in digit 5 - t,
+and output q carries the twiddle exponent e = (q · k · 4^t) mod 4096, which takes every fourth
+entry of the table. Because P_1 is at most 2^17, which is below 8 · 23,170, the overflow bounds
+of the main transform hold for the CIR as well.
+
+After stage 5, position r (0 to 1023) holds bin rho_5(r), where rho_5 reverses the order of the
+five base-4 digits of r. The parts are exchanged back, so bin m leaves as
+cir_i[m] = Im x_6[rho_5(m)] and cir_q[m] = Re x_6[rho_5(m)]. The exponent is
+
+.. math::
+
+   E = 7 - L + \\sum_{t=1}^{5} s_t
+
+and lies between 0 and 22. The stream stands for the inverse DFT without the factor 1/1024,
+
+.. math::
+
+   \\sum_{n=0}^{1023} g_n\\, e^{+j 2\\pi m n / 1024} \\approx (\\mathrm{cir\\_i}[m] + j\\,\\mathrm{cir\\_q}[m]) \\cdot 2^{E - 7}
+
+within the rounding error of the stages, so the exponent offset of the CIR is 7.
+
+The CIR precision is given as the SQNR of the scaled stream against NumPy's inverse FFT of the
+same grid multiplied by 1,024. The following table gives the results of the unit testbench.
+
+================================================ =========
+Grid                                             SQNR
+================================================ =========
+Gaussian parts, standard deviation 30,000        see note
+================================================ =========
+
+CIR timing and arbitration
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The slot is free while the result state is idle, that is from the clock after the last cell
+of a drain (or from the datapath reset) until a symbol is accepted for its transform. A grid is
+taken when the slot is free and no earlier CIR is still in progress at the clock of its first
+value, and when no symbol is accepted in that clock. A taken grid passes through three phases.
+
+1. Load. Value n is written to position n of the scratch buffer one clock after it is taken,
+   while the peak P_1 is gathered.
+2. Transform. It starts in the clock after the value marked ``grid_last`` and runs 5 stages of
+   256 butterflies, each followed by the same eight idle clocks as in the main transform.
+3. Stream. Bins 0 to 1023 are read from the result buffer and offered in order, one per
+   clock while ``cir_ready`` is high, through a four-entry output FIFO.
+
+A symbol accepted for its transform abandons a taken grid in any of these phases. Its transform
+starts in the same clock as it would without the slot, and the butterflies of the CIR still in
+the pipeline are dropped before they write. The rest of an abandoned grid is discarded as it
+arrives. A grid that is not taken is discarded whole, and so is a grid whose ``grid_last`` does
+not fall on value 1023, or that has no ``grid_last`` on value 1023. The main path needs the
+result state to be idle whenever it accepts a symbol, so neither the overrun rule nor the
+release and drain timing depends on the slot.
+
+Every grid that does not end in a complete stream counts once in the CIR_SKIP field of the FFT
+status, a count that saturates at 255 and is cleared by the datapath reset. ``cir_abort`` pulses
+only for a grid abandoned in its stream phase. The figures seen at the ports are given in the
+following table.
+
+=============================================== ==================
+Quantity                                        Value
+=============================================== ==================
+Grid values accepted per clock                  one
+Value marked ``grid_last`` to first bin offered see note
+First bin to bin 1023, ``cir_ready`` high       1,023 clocks
+Status field                                    FFT_STAT bits 23:16 (CIR_SKIP)
+=============================================== ==================
+
+A grid that starts while the slot is free and is sent at one value per clock, with
+``cir_ready`` held high, is complete about 3,400 clocks after its first value. In the 8 MHz
+mode the main path leaves the slot free for most of the 33,280 clocks of a symbol.

@@ -33,6 +33,7 @@ module tb_cpd_fft;
   cpd_probe_if probe ();
   cpd_release_if release_bus ();
   cpd_cell_if cells ();
+  cpd_cir_if cir ();
 
   cpd_fft u_dut (
       .clk        (clk),
@@ -41,7 +42,8 @@ module tb_cpd_fft;
       .fftw       (fftw),
       .probe      (probe),
       .release_bus(release_bus),
-      .cells      (cells)
+      .cells      (cells),
+      .cir        (cir)
   );
 
   // ---------------------------------------------------------------------------
@@ -474,6 +476,11 @@ module tb_cpd_fft;
     probe.bin = '0;
     release_bus.valid = 1'b0;
     release_bus.desc = '0;
+    cir.grid_valid = 1'b0;
+    cir.grid_i = '0;
+    cir.grid_q = '0;
+    cir.grid_last = 1'b0;
+    cir.cir_ready = 1'b1;
     repeat (ResetClocks) @(posedge clk);
     rst_n <= 1'b1;
 

@@ -19,6 +19,9 @@ EXP_OFFSET = 9
 STAGE_LIMIT = 23170
 LAST_LIMIT = 32767
 OUTPUT_LIMIT = 131069
+CIR_N = 1024
+CIR_STAGES = 5
+CIR_EXP_OFFSET = 7
 
 
 def round_half_away(value):
@@ -64,23 +67,22 @@ def digit_reverse(index):
     return out
 
 
-def transform(sample_i, sample_q):
-    """Returns (mantissa_i, mantissa_q, exponent, shifts), in bin order."""
-    data_r = [int(v) << 2 for v in sample_i]
-    data_i = [int(v) << 2 for v in sample_q]
+def run_stages(data_r, data_i, first_stage):
+    """Stages first_stage to 5 on len(data_r) positions whose higher digits are 0."""
+    size = len(data_r)
     peak = max(max(abs(v) for v in data_r), max(abs(v) for v in data_i))
     table = [twiddle(e) for e in range(N)]
     shifts = []
     left = left_shift_of(peak)
-    for stage in range(STAGES):
+    for stage in range(first_stage, STAGES):
         shift = stage_shift(peak, stage == STAGES - 1)
         shifts.append(shift)
-        gain = left if stage == 0 else 0
+        gain = left if stage == first_stage else 0
         quarter = 4 ** (STAGES - 1 - stage)
-        out_r = [0] * N
-        out_i = [0] * N
+        out_r = [0] * size
+        out_i = [0] * size
         peak = 0
-        for base in range(N):
+        for base in range(size):
             if (base // quarter) % 4:
                 continue
             j = base % quarter
@@ -108,9 +110,37 @@ def transform(sample_i, sample_q):
                 out_i[base + q * quarter] = zi
                 peak = max(peak, abs(zr), abs(zi))
         data_r, data_i = out_r, out_i
+    return data_r, data_i, LEFT_MAX - left + sum(shifts), shifts
+
+
+def transform(sample_i, sample_q):
+    """Returns (mantissa_i, mantissa_q, exponent, shifts), in bin order."""
+    data_r, data_i, exponent, shifts = run_stages([int(v) << 2 for v in sample_i],
+                                                  [int(v) << 2 for v in sample_q], 0)
     mant_i = [data_r[digit_reverse(m)] for m in range(N)]
     mant_q = [data_i[digit_reverse(m)] for m in range(N)]
-    return mant_i, mant_q, LEFT_MAX - left + sum(shifts), shifts
+    return mant_i, mant_q, exponent, shifts
+
+
+def cir_digit_reverse(index):
+    out = 0
+    for _ in range(CIR_STAGES):
+        out = (out << 2) | (index & 3)
+        index >>= 2
+    return out
+
+
+def cir_transform(grid_i, grid_q):
+    """Inverse 1024-point transform of a grid, returns (cir_i, cir_q, exponent, shifts).
+
+    The parts are exchanged on the way in and out, and stages 1 to 5 run on
+    positions 0 to 1023.
+    """
+    data_r, data_i, exponent, shifts = run_stages([int(v) for v in grid_q],
+                                                  [int(v) for v in grid_i], 1)
+    cir_i = [data_i[cir_digit_reverse(m)] for m in range(CIR_N)]
+    cir_q = [data_r[cir_digit_reverse(m)] for m in range(CIR_N)]
+    return cir_i, cir_q, exponent, shifts
 
 
 def sqnr_db(sample_i, sample_q, mant_i, mant_q, exponent):

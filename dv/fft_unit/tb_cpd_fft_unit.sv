@@ -17,6 +17,10 @@ module tb_cpd_fft_unit;
   localparam real Pi = 3.14159265358979323846;
   localparam real MinSqnrDb = 60.0;
   localparam int unsigned ExpOffset = 9;  // DFT = mantissa * 2^(exponent - 9)
+  localparam int unsigned CirN = 1024;
+  localparam int unsigned GridSlots = 16;
+  localparam int GridMax = 131071;
+  localparam int GridMin = -131072;
 
   // ---------------------------------------------------------------------------
   // Clock, reset and buses
@@ -31,6 +35,7 @@ module tb_cpd_fft_unit;
   cpd_probe_if probe ();
   cpd_release_if release_bus ();
   cpd_cell_if cells ();
+  cpd_cir_if cir ();
 
   cpd_fft u_dut (
       .clk        (clk),
@@ -39,7 +44,8 @@ module tb_cpd_fft_unit;
       .fftw       (fftw),
       .probe      (probe),
       .release_bus(release_bus),
-      .cells      (cells)
+      .cells      (cells),
+      .cir        (cir)
   );
 
   // ---------------------------------------------------------------------------
@@ -73,6 +79,22 @@ module tb_cpd_fft_unit;
   int unsigned  drain_count;
   sym_desc_t    drain_desc;
   logic         drain_seen_last;
+
+  // CIR slot: grids sent, streams collected
+  int           grid_i          [ GridSlots] [CirN];
+  int           grid_q          [ GridSlots] [CirN];
+  int unsigned  cir_ready_pct;
+  longint       release_cycle;
+  int unsigned  cir_expect_q    [         $];
+  int           cir_got_i       [      CirN];
+  int           cir_got_q       [      CirN];
+  int unsigned  cir_count;
+  int unsigned  cir_exponent;
+  int unsigned  cir_done_count;
+  int unsigned  cir_abort_count;
+  longint       cir_first_cycle;
+  longint       cir_last_cycle;
+  longint       grid_end_cycle;
 
   // Probe bookkeeping
   bin_t         probe_bin_q     [         $];
@@ -178,6 +200,167 @@ module tb_cpd_fft_unit;
     end
   end
 
+  // CIR sink with random ready. Streams are matched in order with the grids
+  // the test expects to be taken.
+  always @(posedge clk) begin
+    if (rst_n !== 1'b1) begin
+      cir.cir_ready <= 1'b0;
+      cir_count = 0;
+    end else begin
+      cir.cir_ready <= (cir_ready_pct >= 100) || ($urandom_range(99) < cir_ready_pct);
+      if ($isunknown(cir.cir_valid) || $isunknown(cir.cir_abort) || $isunknown(cir.grid_ready))
+      begin
+        fail("CIR control output unknown");
+      end
+      if (cir.cir_abort === 1'b1) begin
+        cir_abort_count++;
+        cir_count = 0;
+        if (cir_expect_q.size() == 0) begin
+          fail("CIR abort without a grid in progress");
+        end else begin
+          void'(cir_expect_q.pop_front());
+        end
+      end
+      if (cir.cir_valid === 1'b1 && cir.cir_ready === 1'b1) begin
+        if (int'(cir.cir_bin) != cir_count) begin
+          fail($sformatf("CIR bin %0d, expected %0d", cir.cir_bin, cir_count));
+        end
+        if (cir.cir_last !== (cir_count == CirN - 1)) begin
+          fail($sformatf("CIR last wrong at bin %0d", cir_count));
+        end
+        if (cir_count == 0) begin
+          cir_exponent    = int'(cir.cir_exponent);
+          cir_first_cycle = cycle;
+        end else if (int'(cir.cir_exponent) != cir_exponent) begin
+          fail("CIR exponent changed within a stream");
+        end
+        if (cir_count < CirN) begin
+          cir_got_i[cir_count] = int'(cir.cir_i);
+          cir_got_q[cir_count] = int'(cir.cir_q);
+        end
+        cir_count++;
+        if (cir.cir_last === 1'b1) begin
+          cir_count      = 0;
+          cir_last_cycle = cycle;
+          cir_done_count++;
+          if (cir_expect_q.size() == 0) begin
+            fail("CIR stream for a grid that should have been skipped");
+          end else begin
+            $fdisplay(dump_file, "R %0d %0d", cir_expect_q.pop_front(), cir_exponent);
+            for (int m = 0; m < CirN; m++) begin
+              $fdisplay(dump_file, "%0d %0d", cir_got_i[m], cir_got_q[m]);
+            end
+          end
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Grid source
+  // ---------------------------------------------------------------------------
+  function automatic int clip_grid(input real value);
+    real rounded;
+    rounded = $floor(value + 0.5);
+    if (rounded > GridMax) return GridMax;
+    if (rounded < GridMin) return GridMin;
+    return int'(rounded);
+  endfunction
+
+  function automatic real gaussian();
+    real u1;
+    real u2;
+    u1 = (real'($urandom) + 0.5) / 4294967296.0;
+    u2 = (real'($urandom) + 0.5) / 4294967296.0;
+    return $sqrt(-2.0 * $ln(u1)) * $cos(2.0 * Pi * u2);
+  endfunction
+
+  // Random, low level, flat channel with an echo, full-scale corners, constant
+  task automatic make_grid(input int unsigned slot, input int unsigned kind);
+    for (int n = 0; n < CirN; n++) begin
+      case (kind)
+        0: begin
+          grid_i[slot][n] = clip_grid(30000.0 * gaussian());
+          grid_q[slot][n] = clip_grid(30000.0 * gaussian());
+        end
+        1: begin
+          grid_i[slot][n] = clip_grid(5.0 * gaussian());
+          grid_q[slot][n] = clip_grid(5.0 * gaussian());
+        end
+        2: begin
+          grid_i[slot][n] = clip_grid(40000.0 * $cos(0.3) + 12000.0 * $cos(0.3 - 2.0 * Pi * 37.4 * n / CirN));
+          grid_q[slot][n] = clip_grid(40000.0 * $sin(0.3) + 12000.0 * $sin(0.3 - 2.0 * Pi * 37.4 * n / CirN));
+        end
+        3: begin
+          grid_i[slot][n] = $urandom_range(1) ? GridMax : GridMin;
+          grid_q[slot][n] = $urandom_range(1) ? GridMax : GridMin;
+        end
+        default: begin
+          grid_i[slot][n] = GridMin;
+          grid_q[slot][n] = GridMax;
+        end
+      endcase
+    end
+  endtask
+
+  // Sends values 0 to count-1 with grid_last on value last_at and random
+  // gaps of up to space_max clocks. A taken grid is expected to give a stream.
+  task automatic send_grid(input int unsigned slot, input int unsigned space_max, input int count,
+                           input int last_at, input logic taken);
+    if (taken) begin
+      cir_expect_q.push_back(slot);
+    end
+    for (int n = 0; n < count; n++) begin
+      cir.grid_valid <= 1'b1;
+      cir.grid_i     <= fft_sample_t'(grid_i[slot][n%CirN]);
+      cir.grid_q     <= fft_sample_t'(grid_q[slot][n%CirN]);
+      cir.grid_last  <= (n == last_at);
+      @(posedge clk);
+      if (cir.grid_ready !== 1'b1 && rst_n === 1'b1 && cycle > release_cycle + 1) begin
+        fail("grid value not taken");
+      end
+      if (n == last_at) begin
+        grid_end_cycle = cycle;
+      end
+      if (space_max > 0 && n != count - 1) begin
+        int unsigned gap;
+        gap = $urandom_range(space_max);
+        if (gap > 0) begin
+          cir.grid_valid <= 1'b0;
+          cir.grid_i     <= fft_sample_t'($urandom);
+          cir.grid_q     <= fft_sample_t'($urandom);
+          cir.grid_last  <= 1'($urandom);
+          repeat (gap) @(posedge clk);
+        end
+      end
+    end
+    cir.grid_valid <= 1'b0;
+    cir.grid_last  <= 1'b0;
+    if (taken) begin
+      $fdisplay(dump_file, "G %0d", slot);
+      for (int n = 0; n < CirN; n++) begin
+        $fdisplay(dump_file, "%0d %0d", grid_i[slot][n], grid_q[slot][n]);
+      end
+    end
+  endtask
+
+  task automatic wait_cir(input int unsigned count, input longint timeout);
+    longint limit;
+    limit = cycle + timeout;
+    while (cir_done_count < count && cycle < limit) @(posedge clk);
+    if (cir_done_count < count) begin
+      fail($sformatf("%0d CIR streams, expected %0d", cir_done_count, count));
+    end
+  endtask
+
+  task automatic check_skips(input int unsigned expected, input string where);
+    repeat (3) @(posedge clk);
+    if (int'(cfg_bus.fft_status.cir_skips) != expected) begin
+      fail($sformatf("%s: %0d skipped slots, expected %0d", where, cfg_bus.fft_status.cir_skips,
+                     expected));
+    end
+  endtask
+
   // ---------------------------------------------------------------------------
   // Input
   // ---------------------------------------------------------------------------
@@ -275,13 +458,17 @@ module tb_cpd_fft_unit;
     end
   endtask
 
-  task automatic send_symbol(input int unsigned slot, input int unsigned space_min,
-                             input int unsigned space_max);
-    send_range(slot, 0, FFT_N - 1, space_min, space_max);
+  task automatic dump_symbol(input int unsigned slot);
     $fdisplay(dump_file, "S %0d", slot);
     for (int n = 0; n < FFT_N; n++) begin
       $fdisplay(dump_file, "%0d %0d", sample_i[slot][n], sample_q[slot][n]);
     end
+  endtask
+
+  task automatic send_symbol(input int unsigned slot, input int unsigned space_min,
+                             input int unsigned space_max);
+    send_range(slot, 0, FFT_N - 1, space_min, space_max);
+    dump_symbol(slot);
   endtask
 
   // ---------------------------------------------------------------------------
@@ -450,12 +637,14 @@ module tb_cpd_fft_unit;
     idle_input();
     repeat (clocks) @(posedge clk);
     rst_n <= 1'b1;
+    release_cycle = cycle;
     done_desc_q.delete();
     done_exp_q.delete();
     done_cycle_q.delete();
     probe_cycle_q.delete();
     drain_count = 0;
     drain_seen_last = 1'b0;
+    cir_expect_q.delete();
   endtask
 
   // ---------------------------------------------------------------------------
@@ -648,6 +837,194 @@ module tb_cpd_fft_unit;
     take_result(2, 8, "");
   endtask
 
+  // Grids in a free slot, alone and beside a symbol being filled
+  task automatic test_cir();
+    for (int g = 0; g < 5; g++) make_grid(g, g);
+    for (int g = 0; g < 5; g++) begin
+      send_grid(g, 0, CirN, CirN - 1, 1'b1);
+      wait_cir(g + 1, 10000);
+      if (g == 0) begin
+        $display("FIGURE fftu_cir_latency_clocks %0d", cir_first_cycle - grid_end_cycle);
+        $display("FIGURE fftu_cir_stream_clocks %0d", cir_last_cycle - cir_first_cycle);
+      end
+    end
+
+    make_symbol(0, 20000);
+    make_grid(5, 0);
+    make_grid(6, 2);
+    fork
+      send_symbol(0, ElemSpacing, ElemSpacing);
+      begin
+        repeat (2000) @(posedge clk);
+        send_grid(5, 1, CirN, CirN - 1, 1'b1);
+        wait_cir(6, 20000);
+      end
+    join
+    take_result(0, 16, "");
+    send_grid(6, 0, CirN, CirN - 1, 1'b1);
+    wait_cir(7, 10000);
+    check_skips(0, "free slot");
+  endtask
+
+  // Gaps in the grid and ready low most of the time
+  task automatic test_cir_backpressure();
+    int kind[4] = '{0, 2, 3, 1};
+    cir_ready_pct = 25;
+    for (int g = 0; g < 4; g++) begin
+      make_grid(g, kind[g]);
+      send_grid(g, 3, CirN, CirN - 1, 1'b1);
+      wait_cir(g + 1, 40000);
+    end
+    check_skips(0, "backpressure");
+  endtask
+
+  // Every way a slot can be lost, with the symbol path timed against a plain
+  // transform each time
+  task automatic test_cir_skip();
+    timing_desc_t desc;
+    int unsigned  exponent;
+    int unsigned  skips;
+    longint       base_latency;
+    longint       limit;
+
+    skips = 0;
+    for (int s = 0; s < 6; s++) make_symbol(s, 15000);
+    for (int g = 0; g < 8; g++) make_grid(g, g % 3);
+
+    send_symbol(0, 1, 1);
+    take_result(0, 8, "");
+    base_latency = last_done_cycle - complete_cycle[0];
+
+    // Result held, then drained slowly
+    send_symbol(1, 1, 1);
+    wait_done(desc, exponent, 40000);
+    send_grid(0, 0, CirN, CirN - 1, 1'b0);
+    skips++;
+    check_skips(skips, "held result");
+    ready_pct = 5;
+    release_symbol(desc, exponent);
+    send_grid(1, 0, CirN, CirN - 1, 1'b0);
+    skips++;
+    check_skips(skips, "drain");
+    ready_pct = 100;
+    wait_drain(200000);
+    check_drain(1, "");
+
+    // Transform running
+    send_symbol(2, 1, 1);
+    send_grid(2, 0, CirN, CirN - 1, 1'b0);
+    skips++;
+    take_result(2, 8, "");
+    check_skips(skips, "transform");
+
+    // Symbol completes during the load
+    send_range(3, 0, 3999, 1, 1);
+    fork
+      send_range(3, 4000, FFT_N - 1, 1, 1);
+      send_grid(3, 0, CirN, CirN - 1, 1'b0);
+    join
+    dump_symbol(3);
+    skips++;
+    take_result(3, 8, "");
+    if (last_done_cycle - complete_cycle[3] != base_latency) begin
+      fail($sformatf("transform after an abandoned load took %0d clocks, plain %0d",
+                     last_done_cycle - complete_cycle[3], base_latency));
+    end
+    check_skips(skips, "load");
+
+    // Symbol completes during the CIR transform
+    send_range(4, 0, 2599, 1, 1);
+    fork
+      send_range(4, 2600, FFT_N - 1, 1, 1);
+      send_grid(4, 0, CirN, CirN - 1, 1'b0);
+    join
+    dump_symbol(4);
+    skips++;
+    take_result(4, 8, "");
+    if (last_done_cycle - complete_cycle[4] != base_latency) begin
+      fail($sformatf("transform after an abandoned CIR transform took %0d clocks, plain %0d",
+                     last_done_cycle - complete_cycle[4], base_latency));
+    end
+    check_skips(skips, "CIR transform");
+
+    // Symbol completes while the stream is stalled
+    cir_ready_pct = 0;
+    send_grid(5, 0, CirN, CirN - 1, 1'b1);
+    limit = cycle + 5000;
+    while (cir.cir_valid !== 1'b1 && cycle < limit) @(posedge clk);
+    if (cir.cir_valid !== 1'b1) begin
+      fail("CIR stream did not start");
+    end
+    send_symbol(5, 1, 1);
+    skips++;
+    take_result(5, 8, "");
+    if (last_done_cycle - complete_cycle[5] != base_latency) begin
+      fail($sformatf("transform after an abandoned stream took %0d clocks, plain %0d",
+                     last_done_cycle - complete_cycle[5], base_latency));
+    end
+    if (cir_abort_count != 1) begin
+      fail($sformatf("%0d CIR aborts, expected 1", cir_abort_count));
+    end
+    check_skips(skips, "stream");
+    cir_ready_pct = 100;
+
+    // Grids of the wrong length, then a good one
+    send_grid(6, 0, 500, 499, 1'b0);
+    skips++;
+    send_grid(6, 0, 1100, 1099, 1'b0);
+    skips++;
+    check_skips(skips, "length");
+    send_grid(7, 0, CirN, CirN - 1, 1'b1);
+    wait_cir(1, 10000);
+    check_skips(skips, "after the skips");
+    if (overrun_count != 0) begin
+      fail($sformatf("%0d overruns", overrun_count));
+    end
+    $display("FIGURE fftu_cir_skips %0d", skips);
+  endtask
+
+  // Reset in the CIR transform, in the stream and in the load
+  task automatic test_cir_reset();
+    cir_ready_pct = 30;
+    make_grid(0, 0);
+    make_grid(1, 2);
+    make_grid(2, 3);
+    make_symbol(0, 20000);
+
+    send_grid(0, 0, CirN, CirN - 1, 1'b0);
+    repeat (600) @(posedge clk);
+    reset_dut(3);
+    @(negedge clk);
+    if (cir.cir_valid !== 1'b0 || cfg_bus.fft_status.cir_skips !== '0) begin
+      fail("CIR state left after a reset in the transform");
+    end
+
+    repeat (2) @(posedge clk);
+    send_grid(1, 0, CirN, CirN - 1, 1'b1);
+    while (cir_count < 300) @(posedge clk);
+    reset_dut(2);
+    @(negedge clk);
+    if (cir.cir_valid !== 1'b0 || cfg_bus.fft_status.cir_skips !== '0) begin
+      fail("CIR state left after a reset in the stream");
+    end
+
+    // The values after the reset arrive as a grid of the wrong length
+    fork
+      send_grid(2, 0, CirN, CirN - 1, 1'b0);
+      begin
+        repeat (400) @(posedge clk);
+        reset_dut(1);
+      end
+    join
+    check_skips(1, "grid cut by a reset");
+    repeat (2) @(posedge clk);
+
+    send_symbol(0, 2, 2);
+    take_result(0, 8, "");
+    send_grid(2, 0, CirN, CirN - 1, 1'b1);
+    wait_cir(1, 20000);
+  endtask
+
   // ---------------------------------------------------------------------------
   // Main
   // ---------------------------------------------------------------------------
@@ -668,6 +1045,14 @@ module tb_cpd_fft_unit;
     cfg_bus.cfg = '0;
     release_bus.desc = '0;
     probe.bin = '0;
+    cir.grid_valid = 1'b0;
+    cir_ready_pct = 100;
+    cir_done_count = 0;
+    cir_abort_count = 0;
+    cir_count = 0;
+    cir.grid_i = '0;
+    cir.grid_q = '0;
+    cir.grid_last = 1'b0;
     reset_dut(16);
     repeat (5) @(posedge clk);
 
@@ -680,6 +1065,10 @@ module tb_cpd_fft_unit;
       "bound":        test_bound();
       "restart":      test_restart();
       "reset":        test_reset();
+      "cir":          test_cir();
+      "cir_backpressure": test_cir_backpressure();
+      "cir_skip":     test_cir_skip();
+      "cir_reset":    test_cir_reset();
       default:        fail({"unknown test ", test_name});
     endcase
 

@@ -15,19 +15,38 @@ module cpd_fft_chk
     input logic          [  BUF_W-1:0] spare_id,
     input result_state_e               result_state,
     input logic          [BUFFERS-1:0] fill_sel,
+    input logic          [BUFFERS-1:0] load_sel,
     input logic          [BUFFERS-1:0] xread_sel,
     input logic          [BUFFERS-1:0] xwrite_sel,
     input logic          [BUFFERS-1:0] result_sel,
     input logic          [        1:0] fill_bank,
+    input logic          [        1:0] load_bank,
     input logic          [        1:0] result_bank,
 
     // Transform
-    input logic accept_symbol,
-    input logic issue_valid,
+    input logic                 accept_symbol,
+    input logic                 issue_valid,
+    input logic                 issue_first,
+    input logic [  STAGE_W-1:0] issue_stage,
     input logic write_valid,
     input logic xform_done,
     input logic peak_valid,
     input logic peak_first,
+
+    // CIR slot
+    input cir_state_e             cir_state,
+    input logic                   cir_xform_start,
+    input logic                   cir_xform_done,
+    input logic                   grid_valid,
+    input logic                   grid_ready,
+    input logic                   cir_valid,
+    input logic                   cir_ready,
+    input fft_sample_t            cir_i,
+    input fft_sample_t            cir_q,
+    input logic        [     9:0] cir_bin,
+    input logic                   cir_last,
+    input logic        [EXP_W-1:0] cir_exponent,
+    input logic                   cir_abort,
 
     // Drain FIFO
     input logic [2:0] drain_fill,
@@ -53,6 +72,7 @@ module cpd_fft_chk
 );
 
   localparam int unsigned BFLY_TOTAL = STAGES * BFLY_COUNT;
+  localparam int unsigned CIR_BFLY_TOTAL = (STAGES - CIR_FIRST_STAGE) * CIR_BFLY_COUNT;
   localparam int unsigned DRAIN_DEPTH = 4;
 
   // ---------------------------------------------------------------------------
@@ -71,18 +91,27 @@ module cpd_fft_chk
 
     a_xform_owner :
     assert property (@(posedge clk) disable iff (!rst_n)
-      xread_sel[u] || xwrite_sel[u] |-> fill_id != BUF_W'(u) && result_state == RES_BUSY)
+      xread_sel[u] || xwrite_sel[u] |-> fill_id != BUF_W'(u)
+                                        && (result_state == RES_BUSY
+                                            || (result_state == RES_IDLE && cir_state == CIR_XFORM)))
     else $error("cpd_fft_chk: transform touches buffer %0d outside its pass", u);
 
     a_result_owner :
     assert property (@(posedge clk) disable iff (!rst_n)
       result_sel[u] |-> result_id == BUF_W'(u)
-                       && (result_state == RES_HELD || result_state == RES_DRAIN))
+                       && (result_state == RES_HELD || result_state == RES_DRAIN
+                           || (result_state == RES_IDLE && cir_state == CIR_STREAM)))
     else $error("cpd_fft_chk: result read of buffer %0d while not held", u);
+
+    a_load_owner :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      load_sel[u] |-> spare_id == BUF_W'(u) && result_state == RES_IDLE
+                     && (cir_state == CIR_LOAD || cir_state == CIR_XFORM))
+    else $error("cpd_fft_chk: grid written to buffer %0d outside the CIR load", u);
 
     a_buffer_once :
     assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
-        {fill_sel[u], xread_sel[u], xwrite_sel[u], result_sel[u]}
+        {fill_sel[u], load_sel[u], xread_sel[u], xwrite_sel[u], result_sel[u]}
     ))
     else $error("cpd_fft_chk: buffer %0d used by two owners in one clock", u);
 
@@ -91,6 +120,7 @@ module cpd_fft_chk
       assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
           {
             fill_sel[u] && fill_bank == 2'(b),
+            load_sel[u] && load_bank == 2'(b),
             xread_sel[u],
             xwrite_sel[u],
             result_sel[u] && result_bank == 2'(b)
@@ -129,6 +159,36 @@ module cpd_fft_chk
   a_peak_after_write :
   assert property (@(posedge clk) disable iff (!rst_n) peak_update |-> $past(write_valid))
   else $error("cpd_fft_chk: peak updated without a butterfly write");
+
+  // A symbol transform starts two clocks after its accept, whatever the slot does
+  a_accept_issue :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    accept_symbol |-> ##2 issue_valid && issue_first && issue_stage == '0)
+  else $error("cpd_fft_chk: symbol transform did not start two clocks after its accept");
+
+  int unsigned cir_issued;
+  int unsigned cir_written;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || cir_xform_start) begin
+      cir_issued  <= 0;
+      cir_written <= 0;
+    end else begin
+      cir_issued  <= cir_issued + int'(issue_valid);
+      cir_written <= cir_written + int'(write_valid);
+    end
+  end
+
+  a_cir_done_after_stages :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    cir_xform_done |-> cir_issued == CIR_BFLY_TOTAL && cir_written == CIR_BFLY_TOTAL)
+  else $error("cpd_fft_chk: CIR done after %0d issued, %0d written butterflies", cir_issued,
+              cir_written);
+
+  a_cir_idle_result :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    cir_state != CIR_IDLE |-> result_state == RES_IDLE)
+  else $error("cpd_fft_chk: CIR slot in use while a symbol holds the buffers");
 
   a_done_busy :
   assert property (@(posedge clk) disable iff (!rst_n) xform_done |-> result_state == RES_BUSY)
@@ -223,6 +283,52 @@ module cpd_fft_chk
   assert property (@(posedge clk) disable iff (!rst_n)
     drain_fill <= drain_credit && drain_credit <= 3'(DRAIN_DEPTH))
   else $error("cpd_fft_chk: drain FIFO holds %0d of %0d credits", drain_fill, drain_credit);
+
+  // ---------------------------------------------------------------------------
+  // CIR stream
+  // ---------------------------------------------------------------------------
+  logic [9:0] expected_bin;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || cir_abort) begin
+      expected_bin <= '0;
+    end else if (cir_valid && cir_ready) begin
+      expected_bin <= cir_bin + 1'b1;
+    end
+  end
+
+  a_grid_ready :
+  assert property (@(posedge clk) disable iff (!rst_n) $past(rst_n) |-> grid_ready)
+  else $error("cpd_fft_chk: grid ready low out of reset");
+
+  a_cir_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    cir_valid && !cir_ready |=> cir_valid || cir_abort)
+  else $error("cpd_fft_chk: CIR valid withdrawn without an abort");
+
+  a_cir_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    cir_valid && !cir_ready ##1 cir_valid |-> $stable(
+      {cir_i, cir_q, cir_bin, cir_last, cir_exponent}
+  ))
+  else $error("cpd_fft_chk: CIR payload changed while waiting");
+
+  a_cir_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    cir_valid |-> cir_bin == expected_bin && cir_last == (cir_bin == 10'(CIR_N - 1)))
+  else $error("cpd_fft_chk: CIR bin %0d, expected %0d", cir_bin, expected_bin);
+
+  a_cir_streaming :
+  assert property (@(posedge clk) disable iff (!rst_n) cir_valid |-> cir_state == CIR_STREAM)
+  else $error("cpd_fft_chk: CIR bin outside the stream phase");
+
+  a_cir_abort_quiet :
+  assert property (@(posedge clk) disable iff (!rst_n) cir_abort |-> !cir_valid)
+  else $error("cpd_fft_chk: CIR valid together with the abort");
+
+  a_grid_quiet :
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(grid_valid))
+  else $error("cpd_fft_chk: grid valid unknown");
 
   // ---------------------------------------------------------------------------
   // Events

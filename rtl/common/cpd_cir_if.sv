@@ -19,6 +19,8 @@ interface cpd_cir_if;
   fft_sample_t       cir_q;
   logic        [9:0] cir_bin;
   logic              cir_last;
+  logic  [EXP_W-1:0] cir_exponent;
+  logic              cir_abort;
 
   modport est(output grid_valid, input grid_ready, output grid_i, output grid_q, output grid_last);
   modport fft(
@@ -32,7 +34,9 @@ interface cpd_cir_if;
       output cir_i,
       output cir_q,
       output cir_bin,
-      output cir_last
+      output cir_last,
+      output cir_exponent,
+      output cir_abort
   );
   modport meas(
       input cir_valid,
@@ -40,7 +44,9 @@ interface cpd_cir_if;
       input cir_i,
       input cir_q,
       input cir_bin,
-      input cir_last
+      input cir_last,
+      input cir_exponent,
+      input cir_abort
   );
 
 endinterface

@@ -224,9 +224,12 @@ package cpd_pkg;
     logic [15:0]         corr_metric;
   } ts_status_t;
 
+  localparam int unsigned CIR_SKIP_W = 8;  // saturating count of skipped CIR slots
+
   typedef struct packed {
-    logic [EXP_W-1:0] exponent;        // exponent of the last transform
-    logic             overrun_sticky;
+    logic [CIR_SKIP_W-1:0] cir_skips;  // grids that gave no complete CIR
+    logic [EXP_W-1:0]      exponent;   // exponent of the last transform
+    logic                  overrun_sticky;
   } fft_status_t;
 
   typedef struct packed {

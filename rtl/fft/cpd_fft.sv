@@ -12,7 +12,8 @@ module cpd_fft
           cpd_fftw_if.fft    fftw,
           cpd_probe_if.fft   probe,
           cpd_release_if.fft release_bus,
-          cpd_cell_if.src    cells
+          cpd_cell_if.src    cells,
+          cpd_cir_if.fft     cir
 );
 
   localparam bin_t LAST_INDEX = bin_t'(FFT_N - 1);
@@ -102,6 +103,7 @@ module cpd_fft
   // ---------------------------------------------------------------------------
   logic                          issue_valid;
   logic                          issue_first;
+  logic                          issue_head;
   logic           [ STAGE_W-1:0] issue_stage;
   logic           [         1:0] issue_rotation;
   logic           [TW_EXP_W-1:0] issue_exponent1;
@@ -112,6 +114,9 @@ module cpd_fft
   logic           [ SHIFT_W-1:0] stage_shift;
   logic           [   EXP_W-1:0] xform_exponent;
   logic                          xform_done;
+  logic                          cir_xform_start;
+  logic           [  PEAK_W-1:0] cir_xform_peak;
+  logic                          cir_xform_done;
   logic                          write_valid;
   logic                          write_odd;
   bank_addr_vec_t                write_addr;
@@ -128,8 +133,11 @@ module cpd_fft
       .rst_n          (rst_n),
       .start          (accept_symbol),
       .input_peak     (fill_peak),
+      .cir_start      (cir_xform_start),
+      .cir_peak       (cir_xform_peak),
       .issue_valid    (issue_valid),
       .issue_first    (issue_first),
+      .issue_head     (issue_head),
       .issue_stage    (issue_stage),
       .issue_rotation (issue_rotation),
       .issue_exponent1(issue_exponent1),
@@ -139,14 +147,18 @@ module cpd_fft
       .shift_loaded   (shift_loaded),
       .stage_shift    (stage_shift),
       .exponent       (xform_exponent),
-      .done           (xform_done)
+      .done           (xform_done),
+      .cir_done       (cir_xform_done)
   );
 
+  // An accepted symbol flushes the butterflies of an abandoned CIR
   cpd_fft_bfly u_bfly (
       .clk            (clk),
       .rst_n          (rst_n),
+      .flush          (accept_symbol),
       .issue_valid    (issue_valid),
       .issue_first    (issue_first),
+      .issue_head     (issue_head),
       .issue_stage    (issue_stage),
       .issue_rotation (issue_rotation),
       .issue_exponent1(issue_exponent1),
@@ -193,6 +205,9 @@ module cpd_fft
   word_t                     result_word;
   sym_desc_t                 drain_desc;
   logic       [   EXP_W-1:0] result_exponent;
+  logic                      cir_read_req;
+  logic       [         1:0] cir_read_bank;
+  bank_addr_t                cir_read_addr;
 
   // A result read addresses the banks in its request clock. The registered
   // bank output then leaves one clock for the word mux, which keeps the probe
@@ -201,8 +216,8 @@ module cpd_fft
   assign result_req      = drain_req || probe_take;
   assign result_bin      = drain_req ? drain_bin : probe.bin;
   assign result_position = digit_reverse(result_bin);
-  assign result_bank     = bank_of(result_position);
-  assign result_addr     = result_position[FFT_LOG2-1:2];
+  assign result_bank     = cir_read_req ? cir_read_bank : bank_of(result_position);
+  assign result_addr     = cir_read_req ? cir_read_addr : result_position[FFT_LOG2-1:2];
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -249,19 +264,56 @@ module cpd_fft
   );
 
   // ---------------------------------------------------------------------------
+  // CIR slot
+  // ---------------------------------------------------------------------------
+  logic                        cir_slot_free;
+  logic                        load_write;
+  logic       [           1:0] load_bank;
+  bank_addr_t                  load_addr;
+  word_t                       load_data;
+  logic       [CIR_SKIP_W-1:0] cir_skips;
+
+  // The slot uses the result and scratch buffers only while no symbol holds
+  // them, and an accepted symbol takes them back at once.
+  assign cir_slot_free = result_state == RES_IDLE && !fill_complete;
+
+  cpd_fft_cir u_cir (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .slot_free     (cir_slot_free),
+      .abort         (accept_symbol),
+      .load_write    (load_write),
+      .load_bank     (load_bank),
+      .load_addr     (load_addr),
+      .load_data     (load_data),
+      .xform_start   (cir_xform_start),
+      .xform_peak    (cir_xform_peak),
+      .xform_done    (cir_xform_done),
+      .xform_exponent(xform_exponent),
+      .read_req      (cir_read_req),
+      .read_bank     (cir_read_bank),
+      .read_addr     (cir_read_addr),
+      .read_data     (result_word),
+      .skip_count    (cir_skips),
+      .cir           (cir)
+  );
+
+  // ---------------------------------------------------------------------------
   // Buffers
   // ---------------------------------------------------------------------------
   word_vec_t               buffer_data[BUFFERS];
   logic      [BUFFERS-1:0] fill_sel;
+  logic      [BUFFERS-1:0] load_sel;
   logic      [BUFFERS-1:0] xread_sel;
   logic      [BUFFERS-1:0] xwrite_sel;
   logic      [BUFFERS-1:0] result_sel;
 
   for (genvar u = 0; u < BUFFERS; u++) begin : g_buffer
     assign fill_sel[u]   = fill_we && fill_buf == BUF_W'(u);
+    assign load_sel[u]   = load_write && spare_id == BUF_W'(u);
     assign xread_sel[u]  = issue_valid && xread_id == BUF_W'(u);
     assign xwrite_sel[u] = write_valid && xwrite_id == BUF_W'(u);
-    assign result_sel[u] = result_req && result_id == BUF_W'(u);
+    assign result_sel[u] = (result_req || cir_read_req) && result_id == BUF_W'(u);
 
     cpd_fft_buffer u_buffer (
         .clk             (clk),
@@ -269,6 +321,10 @@ module cpd_fft
         .fill_bank       (fill_bank),
         .fill_addr       (fill_addr),
         .fill_data       (fill_data),
+        .load_write      (load_sel[u]),
+        .load_bank       (load_bank),
+        .load_addr       (load_addr),
+        .load_data       (load_data),
         .xform_read      (xread_sel[u]),
         .xform_read_addr (issue_addr),
         .xform_write     (xwrite_sel[u]),
@@ -350,6 +406,7 @@ module cpd_fft
     end else begin
       cfg_bus.fft_events             <= '0;
       cfg_bus.fft_events[EV_OVERRUN] <= overrun;
+      cfg_bus.fft_status.cir_skips   <= cir_skips;
       if (xform_done) begin
         cfg_bus.fft_status.exponent <= xform_exponent;
       end

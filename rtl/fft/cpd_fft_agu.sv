@@ -9,13 +9,18 @@ module cpd_fft_agu
     input logic clk,
     input logic rst_n,
 
-    // Transform request
+    // Symbol transform, taken in any state
     input logic              start,
     input logic [PEAK_W-1:0] input_peak,
+
+    // CIR transform, taken only when idle
+    input logic              cir_start,
+    input logic [PEAK_W-1:0] cir_peak,
 
     // Butterfly issue, registered
     output logic                          issue_valid,
     output logic                          issue_first,
+    output logic                          issue_head,
     output logic           [ STAGE_W-1:0] issue_stage,
     output logic           [         1:0] issue_rotation,
     output logic           [TW_EXP_W-1:0] issue_exponent1,
@@ -27,7 +32,8 @@ module cpd_fft_agu
     input  logic               shift_loaded,
     input  logic [SHIFT_W-1:0] stage_shift,
     output logic [  EXP_W-1:0] exponent,
-    output logic               done
+    output logic               done,
+    output logic               cir_done
 );
 
   // A stage reads the banks the stage before writes, so its first issue waits
@@ -45,56 +51,79 @@ module cpd_fft_agu
   logic         [STAGE_W-1:0] stage;
   logic         [ BFLY_W-1:0] bfly;
   logic         [ WAIT_W-1:0] wait_count;
+  logic                       cir_mode;
   logic                       last_bfly;
   logic                       last_stage;
+  logic                       head_stage;
   logic                       finishing;
+  logic                       cir_finishing;
+  logic                       cir_begin;
 
-  assign last_bfly  = bfly == BFLY_W'(BFLY_COUNT - 1);
+  assign last_bfly  = bfly == (cir_mode ? BFLY_W'(CIR_BFLY_COUNT - 1) : BFLY_W'(BFLY_COUNT - 1));
   assign last_stage = stage == STAGE_W'(STAGES - 1);
+  assign head_stage = stage == (cir_mode ? STAGE_W'(CIR_FIRST_STAGE) : '0);
+  assign cir_begin  = cir_start && !start && state == XF_IDLE;
 
   // ---------------------------------------------------------------------------
   // Stage sequencer
   // ---------------------------------------------------------------------------
+  // A symbol start abandons a CIR transform in any state, and its own pulse
+  // pair is cancelled with it.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      state      <= XF_IDLE;
-      bfly       <= '0;
-      stage      <= '0;
-      wait_count <= '0;
-      finishing  <= 1'b0;
-      done       <= 1'b0;
+      state         <= XF_IDLE;
+      bfly          <= '0;
+      stage         <= '0;
+      wait_count    <= '0;
+      cir_mode      <= 1'b0;
+      finishing     <= 1'b0;
+      cir_finishing <= 1'b0;
+      done          <= 1'b0;
+      cir_done      <= 1'b0;
     end else begin
-      finishing <= 1'b0;
-      done      <= finishing;
-      unique case (state)
-        XF_IDLE: begin
-          if (start) begin
-            state <= XF_RUN;
-            bfly  <= '0;
-            stage <= '0;
-          end
-        end
-        XF_RUN: begin
-          bfly <= bfly + 1'b1;
-          if (last_bfly) begin
-            state      <= XF_WAIT;
-            wait_count <= WAIT_W'(WAIT_CYCLES - 1);
-          end
-        end
-        XF_WAIT: begin
-          wait_count <= wait_count - 1'b1;
-          if (wait_count == '0) begin
-            if (last_stage) begin
-              state     <= XF_IDLE;
-              finishing <= 1'b1;
-            end else begin
-              state <= XF_RUN;
-              stage <= stage + 1'b1;
+      finishing     <= 1'b0;
+      cir_finishing <= 1'b0;
+      done          <= finishing;
+      cir_done      <= cir_finishing && !start;
+      if (start) begin
+        state    <= XF_RUN;
+        bfly     <= '0;
+        stage    <= '0;
+        cir_mode <= 1'b0;
+      end else begin
+        unique case (state)
+          XF_IDLE: begin
+            if (cir_start) begin
+              state    <= XF_RUN;
+              bfly     <= '0;
+              stage    <= STAGE_W'(CIR_FIRST_STAGE);
+              cir_mode <= 1'b1;
             end
           end
-        end
-        default: state <= XF_IDLE;
-      endcase
+          XF_RUN: begin
+            bfly <= bfly + 1'b1;
+            if (last_bfly) begin
+              state      <= XF_WAIT;
+              wait_count <= WAIT_W'(WAIT_CYCLES - 1);
+            end
+          end
+          XF_WAIT: begin
+            wait_count <= wait_count - 1'b1;
+            if (wait_count == '0) begin
+              if (last_stage) begin
+                state         <= XF_IDLE;
+                finishing     <= !cir_mode;
+                cir_finishing <= cir_mode;
+              end else begin
+                state <= XF_RUN;
+                bfly  <= '0;
+                stage <= stage + 1'b1;
+              end
+            end
+          end
+          default: state <= XF_IDLE;
+        endcase
+      end
     end
   end
 
@@ -106,10 +135,14 @@ module cpd_fft_agu
       first_shift <= '0;
       left_shift  <= '0;
       exponent    <= '0;
-    end else if (start && state == XF_IDLE) begin
+    end else if (start) begin
       first_shift <= shift_of(input_peak, 1'b0);
       left_shift  <= left_of(input_peak);
       exponent    <= EXP_W'(LEFT_MAX) - EXP_W'(left_of(input_peak));
+    end else if (cir_begin) begin
+      first_shift <= shift_of(cir_peak, 1'b0);
+      left_shift  <= left_of(cir_peak);
+      exponent    <= EXP_W'(LEFT_MAX) - EXP_W'(left_of(cir_peak));
     end else if (shift_loaded) begin
       exponent <= exponent + EXP_W'(stage_shift);
     end
@@ -166,12 +199,13 @@ module cpd_fft_agu
     if (!rst_n) begin
       issue_valid <= 1'b0;
     end else begin
-      issue_valid <= state == XF_RUN;
+      issue_valid <= state == XF_RUN && !start;
     end
   end
 
   always_ff @(posedge clk) begin
     issue_first     <= bfly == '0;
+    issue_head      <= head_stage;
     issue_stage     <= stage;
     issue_rotation  <= rotation;
     issue_exponent1 <= exponent1;

@@ -8,10 +8,12 @@ module cpd_fft_bfly
 (
     input logic clk,
     input logic rst_n,
+    input logic flush,
 
     // Issued butterfly, two clocks before its read data
     input logic                          issue_valid,
     input logic                          issue_first,
+    input logic                          issue_head,
     input logic           [ STAGE_W-1:0] issue_stage,
     input logic           [         1:0] issue_rotation,
     input logic           [TW_EXP_W-1:0] issue_exponent1,
@@ -68,6 +70,11 @@ module cpd_fft_bfly
   logic                          first_t7;
   logic                          first_t8;
   logic                          first_t9;
+  logic                          head_t2;
+  logic                          head_t3;
+  logic                          head_t4;
+  logic                          head_t5;
+  logic                          head_t6;
   logic           [ STAGE_W-1:0] stage_t2;
   logic           [ STAGE_W-1:0] stage_t3;
   logic           [ STAGE_W-1:0] stage_t4;
@@ -95,8 +102,9 @@ module cpd_fft_bfly
   bank_addr_vec_t                addr_t7;
   bank_addr_vec_t                addr_t8;
 
+  // A flush drops every butterfly in flight before it writes or loads a shift
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
+    if (!rst_n || flush) begin
       valid_t2    <= 1'b0;
       valid_t3    <= 1'b0;
       valid_t4    <= 1'b0;
@@ -134,6 +142,11 @@ module cpd_fft_bfly
   end
 
   always_ff @(posedge clk) begin
+    head_t2     <= issue_head;
+    head_t3     <= head_t2;
+    head_t4     <= head_t3;
+    head_t5     <= head_t4;
+    head_t6     <= head_t5;
     stage_t2    <= issue_stage;
     stage_t3    <= stage_t2;
     stage_t4    <= stage_t3;
@@ -194,7 +207,7 @@ module cpd_fft_bfly
   data_t              leg_re_t4 [LEGS];
   data_t              leg_im_t4 [LEGS];
 
-  assign leg_shift = (stage_t3 == '0) ? left_shift : '0;
+  assign leg_shift = head_t3 ? left_shift : '0;
 
   always_ff @(posedge clk) begin
     for (int p = 0; p < LEGS; p++) begin
@@ -316,13 +329,13 @@ module cpd_fft_bfly
   logic [PEAK_W-1:0] peak;
 
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
+    if (!rst_n || flush) begin
       stage_shift  <= '0;
       shift_loaded <= 1'b0;
     end else begin
       shift_loaded <= first_t6;
       if (first_t6) begin
-        stage_shift <= (stage_t6 == '0) ? first_shift : shift_of(peak, stage_t6 == LAST_STAGE);
+        stage_shift <= head_t6 ? first_shift : shift_of(peak, stage_t6 == LAST_STAGE);
       end
     end
   end
@@ -420,7 +433,7 @@ module cpd_fft_bfly
 
   // The first output of a stage restarts the peak
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
+    if (!rst_n || flush) begin
       valid_t9  <= 1'b0;
       valid_t10 <= 1'b0;
       first_t10 <= 1'b0;

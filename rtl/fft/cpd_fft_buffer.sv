@@ -13,6 +13,12 @@ module cpd_fft_buffer
     input bank_addr_t       fill_addr,
     input word_t            fill_data,
 
+    // CIR grid write, one bank
+    input logic             load_write,
+    input logic       [1:0] load_bank,
+    input bank_addr_t       load_addr,
+    input word_t            load_data,
+
     // Butterfly read and write, all four banks
     input logic           xform_read,
     input bank_addr_vec_t xform_read_addr,
@@ -35,10 +41,12 @@ module cpd_fft_buffer
     bank_addr_t addr;
     word_t      data;
     logic       fill_hit;
+    logic       load_hit;
     logic       result_hit;
     word_t      ram_data;
 
     assign fill_hit   = fill_write && fill_bank == 2'(b);
+    assign load_hit   = load_write && load_bank == 2'(b);
     assign result_hit = result_read && result_bank == 2'(b);
 
     // At most one source hits a bank in any clock
@@ -56,6 +64,10 @@ module cpd_fft_buffer
       end else if (fill_hit) begin
         write = 1'b1;
         addr  = fill_addr;
+      end else if (load_hit) begin
+        write = 1'b1;
+        addr  = load_addr;
+        data  = load_data;
       end else if (!result_hit) begin
         enable = 1'b0;
       end

@@ -19,6 +19,12 @@ package cpd_fft_pkg;
   localparam int unsigned BFLY_COUNT = FFT_N / 4;
   localparam int unsigned BFLY_W = 10;
 
+  // CIR slot, stages 1 to 5 on positions 0 to 1023
+  localparam int unsigned CIR_N = 1024;
+  localparam int unsigned CIR_LOG2 = 10;
+  localparam int unsigned CIR_FIRST_STAGE = 1;
+  localparam int unsigned CIR_BFLY_COUNT = CIR_N / 4;
+
   // ---------------------------------------------------------------------------
   // Arithmetic
   // ---------------------------------------------------------------------------
@@ -52,6 +58,14 @@ package cpd_fft_pkg;
     RES_DRAIN = 2'd3
   } result_state_e;
 
+  // CIR slot phase
+  typedef enum logic [1:0] {
+    CIR_IDLE   = 2'd0,
+    CIR_LOAD   = 2'd1,
+    CIR_XFORM  = 2'd2,
+    CIR_STREAM = 2'd3
+  } cir_state_e;
+
   // ---------------------------------------------------------------------------
   // Index mapping
   // ---------------------------------------------------------------------------
@@ -71,6 +85,15 @@ package cpd_fft_pkg;
     logic [FFT_LOG2-1:0] position;
     for (int d = 0; d < FFT_LOG2 / 2; d++) begin
       position[2*d+:2] = bin[FFT_LOG2-2-2*d+:2];
+    end
+    return position;
+  endfunction
+
+  // The CIR leaves bin m at the reversal of its five base-4 digits
+  function automatic logic [CIR_LOG2-1:0] cir_digit_reverse(input logic [CIR_LOG2-1:0] bin);
+    logic [CIR_LOG2-1:0] position;
+    for (int d = 0; d < CIR_LOG2 / 2; d++) begin
+      position[2*d+:2] = bin[CIR_LOG2-2-2*d+:2];
     end
     return position;
   endfunction

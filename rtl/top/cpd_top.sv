@@ -118,6 +118,16 @@ module cpd_top
   // ---------------------------------------------------------------------------
   // 4 FFT engine
   // ---------------------------------------------------------------------------
+  cpd_cir_if cir ();
+
+  // No grid is sent and every CIR bin is taken until the estimator and the
+  // measurement unit connect their ends of the slot.
+  assign cir.grid_valid = 1'b0;
+  assign cir.grid_i     = '0;
+  assign cir.grid_q     = '0;
+  assign cir.grid_last  = 1'b0;
+  assign cir.cir_ready  = 1'b1;
+
   cpd_fft u_fft (
       .clk        (clk),
       .rst_n      (dp_rst_n),
@@ -125,7 +135,8 @@ module cpd_top
       .fftw       (fftw.fft),
       .probe      (probe.fft),
       .release_bus(release_bus.fft),
-      .cells      (drained.src)
+      .cells      (drained.src),
+      .cir        (cir.fft)
   );
 
   // ---------------------------------------------------------------------------
