@@ -19,6 +19,11 @@ module cpd_fft_formal
     input  logic         release_valid,
     input  sym_desc_t    release_desc,
     input  logic         cells_ready,
+    input  logic         grid_valid,
+    input  fft_sample_t  grid_i,
+    input  fft_sample_t  grid_q,
+    input  logic         grid_last,
+    input  logic         cir_ready,
     output logic         release_ready,
     output logic         cells_valid,
     output logic         cells_last
@@ -38,6 +43,7 @@ module cpd_fft_formal
   cpd_probe_if probe ();
   cpd_release_if release_bus ();
   cpd_cell_if cells ();
+  cpd_cir_if cir ();
 
   assign cfg_bus.cfg       = '0;
   assign fftw.valid        = fftw_valid;
@@ -51,6 +57,11 @@ module cpd_fft_formal
   assign release_bus.valid = release_valid;
   assign release_bus.desc  = release_desc;
   assign cells.ready       = cells_ready;
+  assign cir.grid_valid    = grid_valid;
+  assign cir.grid_i        = grid_i;
+  assign cir.grid_q        = grid_q;
+  assign cir.grid_last     = grid_last;
+  assign cir.cir_ready     = cir_ready;
 
   cpd_fft u_fft (
       .clk        (clk),
@@ -59,7 +70,8 @@ module cpd_fft_formal
       .fftw       (fftw),
       .probe      (probe),
       .release_bus(release_bus),
-      .cells      (cells)
+      .cells      (cells),
+      .cir        (cir)
   );
 
   assign release_ready = release_bus.ready;
@@ -90,12 +102,20 @@ module cpd_fft_formal
   logic [BUF_W-1:0] spare_id;
   logic             busy;
   logic             holding;
+  logic             idle;
+  logic             cir_load;
+  logic             cir_xform;
+  logic             cir_stream;
 
   assign fill_id   = u_fft.fill_id;
   assign result_id = u_fft.result_id;
   assign spare_id  = u_fft.spare_id;
   assign busy      = u_fft.result_state == RES_BUSY;
   assign holding   = u_fft.result_state == RES_HELD || u_fft.result_state == RES_DRAIN;
+  assign idle       = u_fft.result_state == RES_IDLE;
+  assign cir_load   = u_fft.u_cir.state == CIR_LOAD;
+  assign cir_xform  = u_fft.u_cir.state == CIR_XFORM;
+  assign cir_stream = u_fft.u_cir.state == CIR_STREAM;
 
   a_roles :
   assert property (@(posedge clk)
@@ -108,26 +128,34 @@ module cpd_fft_formal
 
   for (genvar u = 0; u < BUFFERS; u++) begin : g_owner
     logic fill_hit;
+    logic load_hit;
     logic xread_hit;
     logic xwrite_hit;
     logic result_hit;
 
     assign fill_hit   = u_fft.fill_sel[u];
+    assign load_hit   = u_fft.load_sel[u];
     assign xread_hit  = u_fft.xread_sel[u];
     assign xwrite_hit = u_fft.xwrite_sel[u];
     assign result_hit = u_fft.result_sel[u];
 
     a_one_source :
     assert property (@(posedge clk)
-      !(started && rst_q) || 32'(fill_hit) + 32'(xread_hit) + 32'(xwrite_hit) + 32'(result_hit) <= 1);
+      !(started && rst_q) || 32'(fill_hit) + 32'(load_hit) + 32'(xread_hit) + 32'(xwrite_hit)
+        + 32'(result_hit) <= 1);
 
     a_transform_own :
     assert property (@(posedge clk)
-      !(started && rst_q && (xread_hit || xwrite_hit)) || (busy && BUF_W'(u) != fill_id));
+      !(started && rst_q && (xread_hit || xwrite_hit))
+        || ((busy || (idle && cir_xform)) && BUF_W'(u) != fill_id));
 
     a_result_own :
     assert property (@(posedge clk)
-      !(started && rst_q && result_hit) || (holding && BUF_W'(u) == result_id));
+      !(started && rst_q && result_hit) || ((holding || (idle && cir_stream)) && BUF_W'(u) == result_id));
+
+    a_load_own :
+    assert property (@(posedge clk)
+      !(started && rst_q && load_hit) || (idle && (cir_load || cir_xform) && BUF_W'(u) == spare_id));
   end
 
   // ---------------------------------------------------------------------------
@@ -145,13 +173,63 @@ module cpd_fft_formal
       || u_fft.u_bfly.valid_t7 || u_fft.u_bfly.valid_t8;
   assign pipe_any = pipe_early || u_fft.u_bfly.write_valid;
 
+  logic agu_cir;
+  logic cir_ending;
+  logic cir_starting;
+
+  assign agu_cir      = u_fft.u_agu.cir_mode;
+  assign cir_ending   = u_fft.u_agu.cir_finishing || u_fft.u_agu.cir_done;
+  assign cir_starting = u_fft.u_cir.xform_start;
+
   l_transform_busy :
-  assert property (@(posedge clk) !(started && rst_q && (agu_active || agu_ending || pipe_any)) || busy);
+  assert property (@(posedge clk)
+    !(started && rst_q && ((agu_active && !agu_cir) || agu_ending)) || busy);
 
   l_transform_end :
   assert property (@(posedge clk)
     !(started && rst_q && agu_ending) || (!agu_active && !pipe_early
       && !(u_fft.u_agu.done && u_fft.u_bfly.write_valid)));
+
+  l_pipe_owner :
+  assert property (@(posedge clk) !(started && rst_q && pipe_any) || busy || (idle && cir_xform));
+
+  l_cir_idle_result :
+  assert property (@(posedge clk) !(started && rst_q && (cir_load || cir_xform || cir_stream)) || idle);
+
+  l_cir_agu :
+  assert property (@(posedge clk) !(started && rst_q && agu_active && agu_cir) || cir_xform);
+
+  l_cir_end :
+  assert property (@(posedge clk)
+    !(started && rst_q && cir_ending) || (cir_xform && !agu_active && !pipe_early
+      && !(u_fft.u_agu.cir_done && u_fft.u_bfly.write_valid)));
+
+  l_cir_start :
+  assert property (@(posedge clk)
+    !(started && rst_q && cir_starting) || (cir_xform && !agu_active && !pipe_any && !cir_ending));
+
+  l_cir_load :
+  assert property (@(posedge clk)
+    !(started && rst_q && cir_load) || (!agu_active && !pipe_any && !cir_ending && !cir_starting));
+
+  l_cir_xform :
+  assert property (@(posedge clk)
+    !(started && rst_q && cir_xform) || cir_starting || (agu_active && agu_cir) || cir_ending);
+
+  l_cir_stream :
+  assert property (@(posedge clk)
+    !(started && rst_q && cir_stream) || (!agu_active && !pipe_any && !cir_ending && !cir_starting));
+
+  l_grid_start :
+  assert property (@(posedge clk)
+    !(started && rst_q && !u_fft.u_cir.in_grid) || u_fft.u_cir.grid_position == '0);
+
+  l_grid_load :
+  assert property (@(posedge clk) !(started && rst_q && cir_load) || u_fft.u_cir.in_grid);
+
+  l_load_write :
+  assert property (@(posedge clk)
+    !(started && rst_q && u_fft.u_cir.load_write) || cir_load || (cir_xform && cir_starting));
 
   l_drain_active :
   assert property (@(posedge clk)

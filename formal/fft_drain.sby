@@ -6,7 +6,7 @@ depth 10
 smtbmc yices
 
 [script]
-read_slang -D CPD_FORMAL_RAM_FREE -D CPD_FFT_PROGRESS cpd_pkg.sv cpd_cfg_if.sv cpd_fftw_if.sv cpd_probe_if.sv cpd_release_if.sv cpd_cell_if.sv cpd_ram_sp.sv cpd_fft_pkg.sv cpd_fft_twiddle_rom.sv cpd_fft_twiddle.sv cpd_fft_bfly.sv cpd_fft_agu.sv cpd_fft_drain.sv cpd_fft_buffer.sv cpd_fft.sv cpd_fft_formal.sv --top cpd_fft_formal
+read_slang -D CPD_FORMAL_RAM_FREE -D CPD_FFT_PROGRESS cpd_pkg.sv cpd_cfg_if.sv cpd_fftw_if.sv cpd_probe_if.sv cpd_release_if.sv cpd_cell_if.sv cpd_cir_if.sv cpd_ram_sp.sv cpd_fft_pkg.sv cpd_fft_twiddle_rom.sv cpd_fft_twiddle.sv cpd_fft_bfly.sv cpd_fft_agu.sv cpd_fft_drain.sv cpd_fft_buffer.sv cpd_fft_cir.sv cpd_fft.sv cpd_fft_formal.sv --top cpd_fft_formal
 prep -top cpd_fft_formal
 
 [files]
@@ -16,6 +16,7 @@ prep -top cpd_fft_formal
 ../rtl/common/cpd_probe_if.sv
 ../rtl/common/cpd_release_if.sv
 ../rtl/common/cpd_cell_if.sv
+../rtl/common/cpd_cir_if.sv
 cpd_ram_sp.sv
 ../rtl/fft/cpd_fft_pkg.sv
 ../rtl/fft/cpd_fft_twiddle_rom.sv
@@ -24,5 +25,6 @@ cpd_ram_sp.sv
 ../rtl/fft/cpd_fft_agu.sv
 ../rtl/fft/cpd_fft_drain.sv
 ../rtl/fft/cpd_fft_buffer.sv
+../rtl/fft/cpd_fft_cir.sv
 ../rtl/fft/cpd_fft.sv
 cpd_fft_formal.sv
