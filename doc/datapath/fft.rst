@@ -295,7 +295,7 @@ the estimator and the CIR side is read by the measurement unit.
 Signal           Direction Width Use
 ================ ========= ===== =============================================================
 ``grid_valid``   to FFT    1     Grid value valid
-``grid_ready``   from FFT  1     High whenever the engine is out of reset
+``grid_ready``   from FFT  1     High from the second clock after the datapath reset
 ``grid_i``       to FFT    18    Real part of grid value n, signed
 ``grid_q``       to FFT    18    Imaginary part of grid value n, signed
 ``grid_last``    to FFT    1     Marks value 1023, the last of a grid
@@ -314,6 +314,7 @@ after ``grid_last``. ``grid_ready`` does not depend on the slot, so a grid is al
 rate it is offered, whether it is transformed or discarded. The CIR stream follows the usual
 valid and ready rules. ``cir_valid`` stays high and the bin stays stable until taken, except
 that a stream that is abandoned drops ``cir_valid`` in the clock where ``cir_abort`` is high.
+A stream whose bin 1023 is taken in the clock where the symbol is accepted is complete.
 Bins already taken from an abandoned stream belong to no complete CIR, and the consumer must
 discard them.
 
@@ -358,11 +359,18 @@ within the rounding error of the stages, so the exponent offset of the CIR is 7.
 The CIR precision is given as the SQNR of the scaled stream against NumPy's inverse FFT of the
 same grid multiplied by 1,024. The following table gives the results of the unit testbench.
 
-================================================ =========
+================================================ ============
 Grid                                             SQNR
-================================================ =========
-Gaussian parts, standard deviation 30,000        see note
-================================================ =========
+================================================ ============
+Gaussian parts, standard deviation 30,000        81.5 dB
+Gaussian parts, standard deviation 5             72.8 dB
+Level 40,000 with an echo of 12,000 at 37.4 bins 74.2 dB
+Parts of 131,071 or -131,072                     85.1 dB
+Constant -131,072 + 131,071 j                    105.4 dB
+================================================ ============
+
+The small grid is the lowest case, because the left shift stops at 7 and leaves its words
+near 640.
 
 CIR timing and arbitration
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -396,11 +404,11 @@ following table.
 Quantity                                        Value
 =============================================== ==================
 Grid values accepted per clock                  one
-Value marked ``grid_last`` to first bin offered see note
+Value marked ``grid_last`` to first bin offered 1,327 clocks
 First bin to bin 1023, ``cir_ready`` high       1,023 clocks
 Status field                                    FFT_STAT bits 23:16 (CIR_SKIP)
 =============================================== ==================
 
-A grid that starts while the slot is free and is sent at one value per clock, with
-``cir_ready`` held high, is complete about 3,400 clocks after its first value. In the 8 MHz
-mode the main path leaves the slot free for most of the 33,280 clocks of a symbol.
+A grid that is sent at one value per clock into a free slot, with ``cir_ready`` held high,
+is complete 3,374 clocks after its first value, so it is delivered whenever no symbol is
+accepted within that time.

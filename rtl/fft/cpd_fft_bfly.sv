@@ -433,15 +433,15 @@ module cpd_fft_bfly
 
   // The first output of a stage restarts the peak
   always_ff @(posedge clk) begin
-    if (!rst_n || flush) begin
+    if (!rst_n) begin
       valid_t9  <= 1'b0;
       valid_t10 <= 1'b0;
       first_t10 <= 1'b0;
       peak      <= '0;
     end else begin
-      valid_t9  <= valid_t8;
+      valid_t9  <= valid_t8 && !flush;
       valid_t10 <= valid_t9;
-      first_t10 <= first_t9;
+      first_t10 <= first_t9 && !flush;
       if (first_t10) begin
         peak <= stage_max_t10;
       end else if (valid_t10 && stage_max_t10 > peak) begin
