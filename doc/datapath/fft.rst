@@ -327,7 +327,7 @@ the input word is
 
 .. math::
 
-   \\mathrm{Re}\\,x_1[n] = \\mathrm{grid\\_q}[n], \\qquad \\mathrm{Im}\\,x_1[n] = \\mathrm{grid\\_i}[n]
+   \mathrm{Re}\,x_1[n] = \mathrm{grid\_q}[n], \qquad \mathrm{Im}\,x_1[n] = \mathrm{grid\_i}[n]
 
 for n = 0 to 1023, without a shift. The grid values use the full 18-bit range.
 
@@ -346,13 +346,13 @@ cir_i[m] = Im x_6[rho_5(m)] and cir_q[m] = Re x_6[rho_5(m)]. The exponent is
 
 .. math::
 
-   E = 7 - L + \\sum_{t=1}^{5} s_t
+   E = 7 - L + \sum_{t=1}^{5} s_t
 
 and lies between 0 and 22. The stream stands for the inverse DFT without the factor 1/1024,
 
 .. math::
 
-   \\sum_{n=0}^{1023} g_n\\, e^{+j 2\\pi m n / 1024} \\approx (\\mathrm{cir\\_i}[m] + j\\,\\mathrm{cir\\_q}[m]) \\cdot 2^{E - 7}
+   \sum_{n=0}^{1023} g_n\, e^{+j 2\pi m n / 1024} \approx (\mathrm{cir\_i}[m] + j\,\mathrm{cir\_q}[m]) \cdot 2^{E - 7}
 
 within the rounding error of the stages, so the exponent offset of the CIR is 7.
 
@@ -390,8 +390,9 @@ value, and when no symbol is accepted in that clock. A taken grid passes through
 A symbol accepted for its transform abandons a taken grid in any of these phases. Its transform
 starts in the same clock as it would without the slot, and the butterflies of the CIR still in
 the pipeline are dropped before they write. The rest of an abandoned grid is discarded as it
-arrives. A grid that is not taken is discarded whole, and so is a grid whose ``grid_last`` does
-not fall on value 1023, or that has no ``grid_last`` on value 1023. The main path needs the
+arrives. A grid that is not taken is discarded whole. A grid whose ``grid_last`` comes before
+value 1023 is abandoned at that value, and a grid without ``grid_last`` on value 1023 is
+abandoned there and discarded up to its ``grid_last``. The main path needs the
 result state to be idle whenever it accepts a symbol, so neither the overrun rule nor the
 release and drain timing depends on the slot.
 
