@@ -34,7 +34,20 @@ module cpd_fft_harness
     output span_t                    cells_span,
     output logic                     cells_first,
     output logic                     cells_last,
-    output sym_desc_t                cells_desc
+    output sym_desc_t                cells_desc,
+    input  logic                     grid_valid,
+    output logic                     grid_ready,
+    input  fft_sample_t              grid_i,
+    input  fft_sample_t              grid_q,
+    input  logic                     grid_last,
+    output logic                     cir_valid,
+    input  logic                     cir_ready,
+    output fft_sample_t              cir_i,
+    output fft_sample_t              cir_q,
+    output logic         [      9:0] cir_bin,
+    output logic                     cir_last,
+    output logic         [EXP_W-1:0] cir_exponent,
+    output logic                     cir_abort
 );
 
   cpd_cfg_if cfg_bus ();
@@ -42,6 +55,7 @@ module cpd_fft_harness
   cpd_probe_if probe ();
   cpd_release_if release_bus ();
   cpd_cell_if cells ();
+  cpd_cir_if cir ();
 
   assign cfg_bus.cfg       = cfg;
   assign fft_status        = cfg_bus.fft_status;
@@ -71,6 +85,19 @@ module cpd_fft_harness
   assign cells_first       = cells.first;
   assign cells_last        = cells.last;
   assign cells_desc        = cells.desc;
+  assign cir.grid_valid    = grid_valid;
+  assign grid_ready        = cir.grid_ready;
+  assign cir.grid_i        = grid_i;
+  assign cir.grid_q        = grid_q;
+  assign cir.grid_last     = grid_last;
+  assign cir_valid         = cir.cir_valid;
+  assign cir.cir_ready     = cir_ready;
+  assign cir_i             = cir.cir_i;
+  assign cir_q             = cir.cir_q;
+  assign cir_bin           = cir.cir_bin;
+  assign cir_last          = cir.cir_last;
+  assign cir_exponent      = cir.cir_exponent;
+  assign cir_abort         = cir.cir_abort;
 
   cpd_fft u_fft (
       .clk        (clk),
@@ -79,7 +106,8 @@ module cpd_fft_harness
       .fftw       (fftw.fft),
       .probe      (probe.fft),
       .release_bus(release_bus.fft),
-      .cells      (cells.src)
+      .cells      (cells.src),
+      .cir        (cir.fft)
   );
 
 endmodule
