@@ -107,11 +107,11 @@ module cpd_fft_formal
   logic             cir_xform;
   logic             cir_stream;
 
-  assign fill_id   = u_fft.fill_id;
-  assign result_id = u_fft.result_id;
-  assign spare_id  = u_fft.spare_id;
-  assign busy      = u_fft.result_state == RES_BUSY;
-  assign holding   = u_fft.result_state == RES_HELD || u_fft.result_state == RES_DRAIN;
+  assign fill_id    = u_fft.fill_id;
+  assign result_id  = u_fft.result_id;
+  assign spare_id   = u_fft.spare_id;
+  assign busy       = u_fft.result_state == RES_BUSY;
+  assign holding    = u_fft.result_state == RES_HELD || u_fft.result_state == RES_DRAIN;
   assign idle       = u_fft.result_state == RES_IDLE;
   assign cir_load   = u_fft.u_cir.state == CIR_LOAD;
   assign cir_xform  = u_fft.u_cir.state == CIR_XFORM;

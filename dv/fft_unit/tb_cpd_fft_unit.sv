@@ -81,8 +81,8 @@ module tb_cpd_fft_unit;
   logic         drain_seen_last;
 
   // CIR slot: grids sent, streams collected
-  int           grid_i          [ GridSlots] [CirN];
-  int           grid_q          [ GridSlots] [CirN];
+  int           grid_i          [ GridSlots] [ CirN];
+  int           grid_q          [ GridSlots] [ CirN];
   int unsigned  cir_ready_pct;
   longint       release_cycle;
   int unsigned  cir_expect_q    [         $];
@@ -208,8 +208,13 @@ module tb_cpd_fft_unit;
       cir_count = 0;
     end else begin
       cir.cir_ready <= (cir_ready_pct >= 100) || ($urandom_range(99) < cir_ready_pct);
-      if ($isunknown(cir.cir_valid) || $isunknown(cir.cir_abort) || $isunknown(cir.grid_ready))
-      begin
+      if ($isunknown(
+              cir.cir_valid
+          ) || $isunknown(
+              cir.cir_abort
+          ) || $isunknown(
+              cir.grid_ready
+          )) begin
         fail("CIR control output unknown");
       end
       if (cir.cir_abort === 1'b1) begin
@@ -288,8 +293,10 @@ module tb_cpd_fft_unit;
           grid_q[slot][n] = clip_grid(5.0 * gaussian());
         end
         2: begin
-          grid_i[slot][n] = clip_grid(40000.0 * $cos(0.3) + 12000.0 * $cos(0.3 - 2.0 * Pi * 37.4 * n / CirN));
-          grid_q[slot][n] = clip_grid(40000.0 * $sin(0.3) + 12000.0 * $sin(0.3 - 2.0 * Pi * 37.4 * n / CirN));
+          grid_i[slot][n] =
+              clip_grid(40000.0 * $cos(0.3) + 12000.0 * $cos(0.3 - 2.0 * Pi * 37.4 * n / CirN));
+          grid_q[slot][n] =
+              clip_grid(40000.0 * $sin(0.3) + 12000.0 * $sin(0.3 - 2.0 * Pi * 37.4 * n / CirN));
         end
         3: begin
           grid_i[slot][n] = $urandom_range(1) ? GridMax : GridMin;
@@ -356,8 +363,8 @@ module tb_cpd_fft_unit;
   task automatic check_skips(input int unsigned expected, input string where);
     repeat (3) @(posedge clk);
     if (int'(cfg_bus.fft_status.cir_skips) != expected) begin
-      fail($sformatf("%s: %0d skipped slots, expected %0d", where, cfg_bus.fft_status.cir_skips,
-                     expected));
+      fail($sformatf(
+           "%s: %0d skipped slots, expected %0d", where, cfg_bus.fft_status.cir_skips, expected));
     end
   endtask
 
@@ -927,8 +934,11 @@ module tb_cpd_fft_unit;
     skips++;
     take_result(3, 8, "");
     if (last_done_cycle - complete_cycle[3] != base_latency) begin
-      fail($sformatf("transform after an abandoned load took %0d clocks, plain %0d",
-                     last_done_cycle - complete_cycle[3], base_latency));
+      fail($sformatf(
+           "transform after an abandoned load took %0d clocks, plain %0d",
+           last_done_cycle - complete_cycle[3],
+           base_latency
+           ));
     end
     check_skips(skips, "load");
 
@@ -942,8 +952,11 @@ module tb_cpd_fft_unit;
     skips++;
     take_result(4, 8, "");
     if (last_done_cycle - complete_cycle[4] != base_latency) begin
-      fail($sformatf("transform after an abandoned CIR transform took %0d clocks, plain %0d",
-                     last_done_cycle - complete_cycle[4], base_latency));
+      fail($sformatf(
+           "transform after an abandoned CIR transform took %0d clocks, plain %0d",
+           last_done_cycle - complete_cycle[4],
+           base_latency
+           ));
     end
     check_skips(skips, "CIR transform");
 
@@ -959,8 +972,11 @@ module tb_cpd_fft_unit;
     skips++;
     take_result(5, 8, "");
     if (last_done_cycle - complete_cycle[5] != base_latency) begin
-      fail($sformatf("transform after an abandoned stream took %0d clocks, plain %0d",
-                     last_done_cycle - complete_cycle[5], base_latency));
+      fail($sformatf(
+           "transform after an abandoned stream took %0d clocks, plain %0d",
+           last_done_cycle - complete_cycle[5],
+           base_latency
+           ));
     end
     if (cir_abort_count != 1) begin
       fail($sformatf("%0d CIR aborts, expected 1", cir_abort_count));
@@ -1057,19 +1073,19 @@ module tb_cpd_fft_unit;
     repeat (5) @(posedge clk);
 
     case (test_name)
-      "basic":        test_basic();
-      "backpressure": test_backpressure();
-      "overrun":      test_overrun();
-      "probe":        test_probe();
-      "corner":       test_corner();
-      "bound":        test_bound();
-      "restart":      test_restart();
-      "reset":        test_reset();
-      "cir":          test_cir();
+      "basic":            test_basic();
+      "backpressure":     test_backpressure();
+      "overrun":          test_overrun();
+      "probe":            test_probe();
+      "corner":           test_corner();
+      "bound":            test_bound();
+      "restart":          test_restart();
+      "reset":            test_reset();
+      "cir":              test_cir();
       "cir_backpressure": test_cir_backpressure();
-      "cir_skip":     test_cir_skip();
-      "cir_reset":    test_cir_reset();
-      default:        fail({"unknown test ", test_name});
+      "cir_skip":         test_cir_skip();
+      "cir_reset":        test_cir_reset();
+      default:            fail({"unknown test ", test_name});
     endcase
 
     repeat (20) @(posedge clk);

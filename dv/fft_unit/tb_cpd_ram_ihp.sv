@@ -12,15 +12,15 @@ module tb_cpd_ram_ihp;
 
   always #5 clk = ~clk;
 
-  logic                     enable;
-  logic                     write;
-  logic [$clog2(Depth)-1:0] addr;
-  logic [        Width-1:0] wdata;
-  logic [        Width-1:0] rdata;
-  logic [        Width-1:0] expected  [Depth];
-  logic [        Width-1:0] last_read;
-  int unsigned              errors;
-  int unsigned              reads;
+  logic                            enable;
+  logic                            write;
+  logic        [$clog2(Depth)-1:0] addr;
+  logic        [        Width-1:0] wdata;
+  logic        [        Width-1:0] rdata;
+  logic        [        Width-1:0] expected  [Depth];
+  logic        [        Width-1:0] last_read;
+  int unsigned                     errors;
+  int unsigned                     reads;
 
   cpd_ram_ihp #(
       .DEPTH(Depth),
@@ -34,7 +34,7 @@ module tb_cpd_ram_ihp;
       .rdata(rdata)
   );
 
-  task automatic access(input logic do_write, input int unsigned where);
+  task automatic access (input logic do_write, input int unsigned where);
     @(negedge clk);
     enable = 1'b1;
     write  = do_write;
@@ -65,14 +65,14 @@ module tb_cpd_ram_ihp;
     write  = 1'b0;
     addr   = '0;
     wdata  = '0;
-    for (int a = 0; a < Depth; a++) access(1'b1, a);
-    for (int a = 0; a < Depth; a++) access(1'b0, a);
+    for (int a = 0; a < Depth; a++) access (1'b1, a);
+    for (int a = 0; a < Depth; a++) access (1'b0, a);
     for (int k = 0; k < Accesses; k++) begin
-      access(1'($urandom_range(1)), $urandom_range(Depth - 1));
+      access (1'($urandom_range(1)), $urandom_range(Depth - 1));
       if (k % 7 == 0) begin
         logic [Width-1:0] held;
         held = rdata;
-        access(1'b1, $urandom_range(Depth - 1));
+        access (1'b1, $urandom_range(Depth - 1));
         if (rdata !== held) begin
           errors++;
           $display("FAIL read data changed by a write");

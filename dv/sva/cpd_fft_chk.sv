@@ -24,29 +24,29 @@ module cpd_fft_chk
     input logic          [        1:0] result_bank,
 
     // Transform
-    input logic                 accept_symbol,
-    input logic                 issue_valid,
-    input logic                 issue_first,
-    input logic [  STAGE_W-1:0] issue_stage,
-    input logic write_valid,
-    input logic xform_done,
-    input logic peak_valid,
-    input logic peak_first,
+    input logic               accept_symbol,
+    input logic               issue_valid,
+    input logic               issue_first,
+    input logic [STAGE_W-1:0] issue_stage,
+    input logic               write_valid,
+    input logic               xform_done,
+    input logic               peak_valid,
+    input logic               peak_first,
 
     // CIR slot
-    input cir_state_e             cir_state,
-    input logic                   cir_xform_start,
-    input logic                   cir_xform_done,
-    input logic                   grid_valid,
-    input logic                   grid_ready,
-    input logic                   cir_valid,
-    input logic                   cir_ready,
-    input fft_sample_t            cir_i,
-    input fft_sample_t            cir_q,
-    input logic        [     9:0] cir_bin,
-    input logic                   cir_last,
+    input cir_state_e              cir_state,
+    input logic                    cir_xform_start,
+    input logic                    cir_xform_done,
+    input logic                    grid_valid,
+    input logic                    grid_ready,
+    input logic                    cir_valid,
+    input logic                    cir_ready,
+    input fft_sample_t             cir_i,
+    input fft_sample_t             cir_q,
+    input logic        [      9:0] cir_bin,
+    input logic                    cir_last,
     input logic        [EXP_W-1:0] cir_exponent,
-    input logic                   cir_abort,
+    input logic                    cir_abort,
 
     // Drain FIFO
     input logic [2:0] drain_fill,
@@ -182,8 +182,10 @@ module cpd_fft_chk
   a_cir_done_after_stages :
   assert property (@(posedge clk) disable iff (!rst_n)
     cir_xform_done |-> cir_issued == CIR_BFLY_TOTAL && cir_written == CIR_BFLY_TOTAL)
-  else $error("cpd_fft_chk: CIR done after %0d issued, %0d written butterflies", cir_issued,
-              cir_written);
+  else
+    $error(
+        "cpd_fft_chk: CIR done after %0d issued, %0d written butterflies", cir_issued, cir_written
+    );
 
   a_cir_idle_result :
   assert property (@(posedge clk) disable iff (!rst_n)

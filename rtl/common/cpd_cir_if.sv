@@ -6,21 +6,21 @@ interface cpd_cir_if;
   import cpd_pkg::*;
 
   // Estimator to FFT: 1024 grid values of one symbol
-  logic              grid_valid;
-  logic              grid_ready;
-  fft_sample_t       grid_i;
-  fft_sample_t       grid_q;
-  logic              grid_last;
+  logic                    grid_valid;
+  logic                    grid_ready;
+  fft_sample_t             grid_i;
+  fft_sample_t             grid_q;
+  logic                    grid_last;
 
   // FFT to measurement: 1024 CIR bins
-  logic              cir_valid;
-  logic              cir_ready;
-  fft_sample_t       cir_i;
-  fft_sample_t       cir_q;
-  logic        [9:0] cir_bin;
-  logic              cir_last;
-  logic  [EXP_W-1:0] cir_exponent;
-  logic              cir_abort;
+  logic                    cir_valid;
+  logic                    cir_ready;
+  fft_sample_t             cir_i;
+  fft_sample_t             cir_q;
+  logic        [      9:0] cir_bin;
+  logic                    cir_last;
+  logic        [EXP_W-1:0] cir_exponent;
+  logic                    cir_abort;
 
   modport est(output grid_valid, input grid_ready, output grid_i, output grid_q, output grid_last);
   modport fft(

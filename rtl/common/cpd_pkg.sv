@@ -227,8 +227,8 @@ package cpd_pkg;
   localparam int unsigned CIR_SKIP_W = 8;  // saturating count of skipped CIR slots
 
   typedef struct packed {
-    logic [CIR_SKIP_W-1:0] cir_skips;  // grids that gave no complete CIR
-    logic [EXP_W-1:0]      exponent;   // exponent of the last transform
+    logic [CIR_SKIP_W-1:0] cir_skips;       // grids that gave no complete CIR
+    logic [EXP_W-1:0]      exponent;        // exponent of the last transform
     logic                  overrun_sticky;
   } fft_status_t;
 

@@ -31,11 +31,11 @@ module cpd_ram_ihp #(
   localparam int unsigned ROW_W = (ROWS > 1) ? $clog2(ROWS) : 1;
   localparam int unsigned TOTAL_W = COLS * MACRO_W + (HasTail ? TAIL_W : 0);
 
-  logic [    TOTAL_W-1:0] wdata_wide;
-  logic [    TOTAL_W-1:0] rdata_row  [ROWS];
-  logic [      ROW_W-1:0] row;
-  logic [      ROW_W-1:0] row_q;
-  logic [    MACRO_A-1:0] macro_addr;
+  logic [TOTAL_W-1:0] wdata_wide;
+  logic [TOTAL_W-1:0] rdata_row  [ROWS];
+  logic [  ROW_W-1:0] row;
+  logic [  ROW_W-1:0] row_q;
+  logic [MACRO_A-1:0] macro_addr;
 
   assign wdata_wide = {{(TOTAL_W - WIDTH) {1'b0}}, wdata};
   assign macro_addr = MACRO_A'(addr);

@@ -53,29 +53,29 @@ module cpd_fft_cir
   // ---------------------------------------------------------------------------
   // Grid intake
   // ---------------------------------------------------------------------------
-  logic                  grid_beat;
-  logic                  in_grid;
-  position_t             grid_position;
-  logic                  take;
-  logic                  skip_new;
-  logic                  load_beat;
-  logic                  load_end;
-  logic                  load_error;
-  logic                  abandon;
-  logic                  pop;
-  logic     [PEAK_W-1:0] value_peak;
-  logic     [PEAK_W-1:0] magnitude_i;
-  logic     [PEAK_W-1:0] magnitude_q;
+  logic                   grid_beat;
+  logic                   in_grid;
+  position_t              grid_position;
+  logic                   take;
+  logic                   skip_new;
+  logic                   load_beat;
+  logic                   load_end;
+  logic                   load_error;
+  logic                   abandon;
+  logic                   pop;
+  logic      [PEAK_W-1:0] value_peak;
+  logic      [PEAK_W-1:0] magnitude_i;
+  logic      [PEAK_W-1:0] magnitude_q;
 
-  assign grid_beat  = cir.grid_valid && cir.grid_ready;
-  assign take       = grid_beat && !in_grid && slot_free && state == CIR_IDLE;
-  assign skip_new   = grid_beat && !in_grid && !take;
-  assign load_beat  = grid_beat && (take || state == CIR_LOAD) && !abort;
-  assign load_end   = load_beat && cir.grid_last && grid_position == LAST_POSITION;
-  assign load_error = load_beat && (cir.grid_last != (grid_position == LAST_POSITION));
+  assign grid_beat   = cir.grid_valid && cir.grid_ready;
+  assign take        = grid_beat && !in_grid && slot_free && state == CIR_IDLE;
+  assign skip_new    = grid_beat && !in_grid && !take;
+  assign load_beat   = grid_beat && (take || state == CIR_LOAD) && !abort;
+  assign load_end    = load_beat && cir.grid_last && grid_position == LAST_POSITION;
+  assign load_error  = load_beat && (cir.grid_last != (grid_position == LAST_POSITION));
 
   // A stream whose last bin leaves in the abort clock is complete
-  assign abandon = abort && state != CIR_IDLE && !(state == CIR_STREAM && pop && cir.cir_last);
+  assign abandon     = abort && state != CIR_IDLE && !(state == CIR_STREAM && pop && cir.cir_last);
 
   assign magnitude_i = magnitude(cir.grid_i);
   assign magnitude_q = magnitude(cir.grid_q);
@@ -174,13 +174,13 @@ module cpd_fft_cir
   logic      [COUNT_W-1:0] credit_used;
   logic                    pending_q;
   logic                    pending_qq;
-  logic      [EXP_W-1:0]   exponent_q;
+  logic      [  EXP_W-1:0] exponent_q;
 
-  assign read_req      = state == CIR_STREAM && read_left && credit_used < COUNT_W'(DEPTH) && !abort;
+  assign read_req = state == CIR_STREAM && read_left && credit_used < COUNT_W'(DEPTH) && !abort;
   assign read_position = cir_digit_reverse(read_bin);
-  assign read_bank     = bank_of(FFT_LOG2'(read_position));
-  assign read_addr     = bank_addr_t'(read_position >> 2);
-  assign pop           = cir.cir_valid && cir.cir_ready;
+  assign read_bank = bank_of(FFT_LOG2'(read_position));
+  assign read_addr = bank_addr_t'(read_position >> 2);
+  assign pop = cir.cir_valid && cir.cir_ready;
 
   always_ff @(posedge clk) begin
     if (!rst_n || abort) begin
