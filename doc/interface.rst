@@ -41,7 +41,7 @@ Input sample interval           4 clocks         4 clocks         4 clocks
 Elementary sample interval      8 clocks         8 clocks         10 2/3 clocks
 Guard Ng (elementary samples)   64               32               64
 Symbol                          33,280 clocks    33,024 clocks    44,373 clocks
-FFT transform (fftu_basic)      6,195 clocks     6,195 clocks     6,195 clocks
+FFT transform (fftu_basic)      6,201 clocks     6,201 clocks     6,201 clocks
 Scattered-pilot spacing Dx·Dy   48 carriers      96 carriers      48 carriers
 Output cells per symbol         at most 3,408    at most 3,408    at most 3,408
 =============================== ================ ================ ================

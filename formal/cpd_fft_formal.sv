@@ -170,7 +170,7 @@ module cpd_fft_formal
   assign agu_ending = u_fft.u_agu.finishing || u_fft.u_agu.done;
   assign pipe_early = u_fft.u_agu.issue_valid || u_fft.u_bfly.valid_t2 || u_fft.u_bfly.valid_t3
       || u_fft.u_bfly.valid_t4 || u_fft.u_bfly.valid_t5 || u_fft.u_bfly.valid_t6
-      || u_fft.u_bfly.valid_t7 || u_fft.u_bfly.valid_t8;
+      || u_fft.u_bfly.valid_t7 || u_fft.u_bfly.valid_t8 || u_fft.u_bfly.valid_t9;
   assign pipe_any = pipe_early || u_fft.u_bfly.write_valid;
 
   logic agu_cir;

@@ -243,7 +243,7 @@ quarter drives the stage 0 outputs to 131,069, the largest value the limits allo
 Timing and buffers
 ~~~~~~~~~~~~~~~~~~
 
-Each stage issues 1024 butterflies on consecutive clocks and then waits eight clocks until its
+Each stage issues 1024 butterflies on consecutive clocks and then waits nine clocks until its
 last outputs are written, because the next stage reads the same single-port banks. The shift
 of the next stage is taken from the peak when its first butterfly reaches the rounding, which
 is later than the last peak update.
@@ -257,7 +257,7 @@ drain. The following table gives the figures seen at the ports.
 ============================================== ==================
 Quantity                                       Value
 ============================================== ==================
-Last input sample to transform-done pulse      6,195 clocks
+Last input sample to transform-done pulse      6,201 clocks
 Probe request to response                      3 clocks
 Drain rate                                     one cell per clock
 Samples per clock accepted                     at most one
@@ -362,10 +362,10 @@ same grid multiplied by 1,024. The following table gives the results of the unit
 ================================================ ============
 Grid                                             SQNR
 ================================================ ============
-Gaussian parts, standard deviation 30,000        81.5 dB
-Gaussian parts, standard deviation 5             72.8 dB
+Gaussian parts, standard deviation 30,000        80.6 dB
+Gaussian parts, standard deviation 5             72.9 dB
 Level 40,000 with an echo of 12,000 at 37.4 bins 74.2 dB
-Parts of 131,071 or -131,072                     85.1 dB
+Parts of 131,071 or -131,072                     83.2 dB
 Constant -131,072 + 131,071 j                    105.4 dB
 ================================================ ============
 
@@ -383,7 +383,7 @@ value, and when no symbol is accepted in that clock. A taken grid passes through
 1. Load. Value n is written to position n of the scratch buffer one clock after it is taken,
    while the peak P_1 is gathered.
 2. Transform. It starts in the clock after the value marked ``grid_last`` and runs 5 stages of
-   256 butterflies, each followed by the same eight idle clocks as in the main transform.
+   256 butterflies, each followed by the same nine idle clocks as in the main transform.
 3. Stream. Bins 0 to 1023 are read from the result buffer and offered in order, one per
    clock while ``cir_ready`` is high, through a four-entry output FIFO.
 
@@ -405,11 +405,11 @@ following table.
 Quantity                                        Value
 =============================================== ==================
 Grid values accepted per clock                  one
-Value marked ``grid_last`` to first bin offered 1,327 clocks
+Value marked ``grid_last`` to first bin offered 1,332 clocks
 First bin to bin 1023, ``cir_ready`` high       1,023 clocks
 Status field                                    FFT_STAT bits 23:16 (CIR_SKIP)
 =============================================== ==================
 
 A grid that is sent at one value per clock into a free slot, with ``cir_ready`` held high,
-is complete 3,374 clocks after its first value, so it is delivered whenever no symbol is
+is complete 3,378 clocks after its first value, so it is delivered whenever no symbol is
 accepted within that time.

@@ -38,8 +38,8 @@ module cpd_fft_agu
 
   // A stage reads the banks the stage before writes, so its first issue waits
   // for the last write of that stage. The done pulse takes the same place.
-  localparam int unsigned WAIT_CYCLES = 8;
-  localparam int unsigned WAIT_W = 3;
+  localparam int unsigned WAIT_CYCLES = 9;
+  localparam int unsigned WAIT_W = 4;
 
   typedef enum logic [1:0] {
     XF_IDLE = 2'd0,

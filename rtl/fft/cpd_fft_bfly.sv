@@ -37,19 +37,21 @@ module cpd_fft_bfly
 );
 
   localparam int unsigned LEGS = 4;
-  localparam int unsigned TW_HIGH_W = TW_W - TW_LOW_W;
+  localparam int unsigned TW_HIGH_W = TW_W - 2 * TW_PIECE_W;
   localparam int unsigned HIGH_W = SUM_W + TW_HIGH_W;
-  localparam int unsigned LOW_W = SUM_W + TW_LOW_W + 1;
-  localparam int unsigned ACC_W = SUM_W + TW_W + 1;
+  localparam int unsigned PIECE_W = SUM_W + TW_PIECE_W + 1;
+  localparam int unsigned PROD_W = SUM_W + TW_W;
+  localparam int unsigned ACC_W = PROD_W + 1;
   localparam int unsigned ROUND_W = ACC_W - TW_FRAC;
   localparam logic [STAGE_W-1:0] LAST_STAGE = STAGE_W'(STAGES - 1);
 
   typedef logic signed [FFT_W-1:0] data_t;
   typedef logic signed [SUM_W-1:0] sum_t;
   typedef logic signed [TW_HIGH_W-1:0] tw_high_t;
-  typedef logic signed [TW_LOW_W:0] tw_low_t;
+  typedef logic signed [TW_PIECE_W:0] tw_piece_t;
   typedef logic signed [HIGH_W-1:0] high_t;
-  typedef logic signed [LOW_W-1:0] low_t;
+  typedef logic signed [PIECE_W-1:0] piece_t;
+  typedef logic signed [PROD_W-1:0] prod_t;
   typedef logic signed [ACC_W-1:0] acc_t;
 
   // ---------------------------------------------------------------------------
@@ -62,6 +64,7 @@ module cpd_fft_bfly
   logic                          valid_t6;
   logic                          valid_t7;
   logic                          valid_t8;
+  logic                          valid_t9;
   logic                          first_t2;
   logic                          first_t3;
   logic                          first_t4;
@@ -75,13 +78,15 @@ module cpd_fft_bfly
   logic                          head_t4;
   logic                          head_t5;
   logic                          head_t6;
+  logic                          head_t7;
   logic           [ STAGE_W-1:0] stage_t2;
   logic           [ STAGE_W-1:0] stage_t3;
   logic           [ STAGE_W-1:0] stage_t4;
   logic           [ STAGE_W-1:0] stage_t5;
   logic           [ STAGE_W-1:0] stage_t6;
-  logic                          odd_t7;
+  logic           [ STAGE_W-1:0] stage_t7;
   logic                          odd_t8;
+  logic                          odd_t9;
   logic           [         1:0] rotation_t2;
   logic           [         1:0] rotation_t3;
   logic           [         1:0] rotation_t4;
@@ -89,11 +94,13 @@ module cpd_fft_bfly
   logic           [         1:0] rotation_t6;
   logic           [         1:0] rotation_t7;
   logic           [         1:0] rotation_t8;
+  logic           [         1:0] rotation_t9;
   logic           [TW_EXP_W-1:0] exponent1_t2;
   logic                          unity_t3;
   logic                          unity_t4;
   logic                          unity_t5;
   logic                          unity_t6;
+  logic                          unity_t7;
   bank_addr_vec_t                addr_t2;
   bank_addr_vec_t                addr_t3;
   bank_addr_vec_t                addr_t4;
@@ -101,6 +108,7 @@ module cpd_fft_bfly
   bank_addr_vec_t                addr_t6;
   bank_addr_vec_t                addr_t7;
   bank_addr_vec_t                addr_t8;
+  bank_addr_vec_t                addr_t9;
 
   // A flush drops every butterfly in flight before it writes or loads a shift
   always_ff @(posedge clk) begin
@@ -112,6 +120,7 @@ module cpd_fft_bfly
       valid_t6    <= 1'b0;
       valid_t7    <= 1'b0;
       valid_t8    <= 1'b0;
+      valid_t9    <= 1'b0;
       write_valid <= 1'b0;
       first_t2    <= 1'b0;
       first_t3    <= 1'b0;
@@ -129,7 +138,8 @@ module cpd_fft_bfly
       valid_t6    <= valid_t5;
       valid_t7    <= valid_t6;
       valid_t8    <= valid_t7;
-      write_valid <= valid_t8;
+      valid_t9    <= valid_t8;
+      write_valid <= valid_t9;
       first_t2    <= issue_valid && issue_first;
       first_t3    <= first_t2;
       first_t4    <= first_t3;
@@ -147,14 +157,16 @@ module cpd_fft_bfly
     head_t4     <= head_t3;
     head_t5     <= head_t4;
     head_t6     <= head_t5;
+    head_t7     <= head_t6;
     stage_t2    <= issue_stage;
     stage_t3    <= stage_t2;
     stage_t4    <= stage_t3;
     stage_t5    <= stage_t4;
     stage_t6    <= stage_t5;
-    odd_t7      <= stage_t6[0];
-    odd_t8      <= odd_t7;
-    write_odd   <= odd_t8;
+    stage_t7    <= stage_t6;
+    odd_t8      <= stage_t7[0];
+    odd_t9      <= odd_t8;
+    write_odd   <= odd_t9;
     rotation_t2 <= issue_rotation;
     rotation_t3 <= rotation_t2;
     rotation_t4 <= rotation_t3;
@@ -162,6 +174,7 @@ module cpd_fft_bfly
     rotation_t6 <= rotation_t5;
     rotation_t7 <= rotation_t6;
     rotation_t8 <= rotation_t7;
+    rotation_t9 <= rotation_t8;
     addr_t2     <= issue_addr;
     addr_t3     <= addr_t2;
     addr_t4     <= addr_t3;
@@ -169,6 +182,7 @@ module cpd_fft_bfly
     addr_t6     <= addr_t5;
     addr_t7     <= addr_t6;
     addr_t8     <= addr_t7;
+    addr_t9     <= addr_t8;
   end
 
   // All three twiddles are one exactly when W^e1 is
@@ -178,6 +192,7 @@ module cpd_fft_bfly
     unity_t4     <= unity_t3;
     unity_t5     <= unity_t4;
     unity_t6     <= unity_t5;
+    unity_t7     <= unity_t6;
   end
 
   // ---------------------------------------------------------------------------
@@ -254,29 +269,38 @@ module cpd_fft_bfly
   // ---------------------------------------------------------------------------
   // Twiddle partial products
   // ---------------------------------------------------------------------------
-  // Each product is split at twiddle bit TW_LOW_W and the halves are summed a
-  // clock later, so that no multiply has to finish within a single clock.
-  tw_high_t twiddle_re_high[1:LEGS-1];
-  tw_high_t twiddle_im_high[1:LEGS-1];
-  tw_low_t  twiddle_re_low [1:LEGS-1];
-  tw_low_t  twiddle_im_low [1:LEGS-1];
-  high_t    rr_high_t6     [1:LEGS-1];
-  high_t    ii_high_t6     [1:LEGS-1];
-  high_t    ri_high_t6     [1:LEGS-1];
-  high_t    ir_high_t6     [1:LEGS-1];
-  low_t     rr_low_t6      [1:LEGS-1];
-  low_t     ii_low_t6      [1:LEGS-1];
-  low_t     ri_low_t6      [1:LEGS-1];
-  low_t     ir_low_t6      [1:LEGS-1];
-  sum_t     y_re_t6        [    LEGS];
-  sum_t     y_im_t6        [    LEGS];
+  // Each twiddle is cut into a signed top piece and two unsigned 6-bit pieces,
+  // so that every multiply in this clock is 20 by 7 bits at most. The pieces
+  // are summed in the next clock and the products combined in the one after.
+  tw_high_t  twiddle_re_high[1:LEGS-1];
+  tw_high_t  twiddle_im_high[1:LEGS-1];
+  tw_piece_t twiddle_re_mid [1:LEGS-1];
+  tw_piece_t twiddle_im_mid [1:LEGS-1];
+  tw_piece_t twiddle_re_low [1:LEGS-1];
+  tw_piece_t twiddle_im_low [1:LEGS-1];
+  high_t     rr_high_t6     [1:LEGS-1];
+  high_t     ii_high_t6     [1:LEGS-1];
+  high_t     ri_high_t6     [1:LEGS-1];
+  high_t     ir_high_t6     [1:LEGS-1];
+  piece_t    rr_mid_t6      [1:LEGS-1];
+  piece_t    ii_mid_t6      [1:LEGS-1];
+  piece_t    ri_mid_t6      [1:LEGS-1];
+  piece_t    ir_mid_t6      [1:LEGS-1];
+  piece_t    rr_low_t6      [1:LEGS-1];
+  piece_t    ii_low_t6      [1:LEGS-1];
+  piece_t    ri_low_t6      [1:LEGS-1];
+  piece_t    ir_low_t6      [1:LEGS-1];
+  sum_t      y_re_t6        [    LEGS];
+  sum_t      y_im_t6        [    LEGS];
 
   always_comb begin
     for (int q = 1; q < LEGS; q++) begin
-      twiddle_re_high[q] = tw_high_t'(twiddle_re_t5[q] >>> TW_LOW_W);
-      twiddle_im_high[q] = tw_high_t'(twiddle_im_t5[q] >>> TW_LOW_W);
-      twiddle_re_low[q]  = tw_low_t'({1'b0, twiddle_re_t5[q][TW_LOW_W-1:0]});
-      twiddle_im_low[q]  = tw_low_t'({1'b0, twiddle_im_t5[q][TW_LOW_W-1:0]});
+      twiddle_re_high[q] = tw_high_t'(twiddle_re_t5[q] >>> (2 * TW_PIECE_W));
+      twiddle_im_high[q] = tw_high_t'(twiddle_im_t5[q] >>> (2 * TW_PIECE_W));
+      twiddle_re_mid[q]  = tw_piece_t'({1'b0, twiddle_re_t5[q][2*TW_PIECE_W-1:TW_PIECE_W]});
+      twiddle_im_mid[q]  = tw_piece_t'({1'b0, twiddle_im_t5[q][2*TW_PIECE_W-1:TW_PIECE_W]});
+      twiddle_re_low[q]  = tw_piece_t'({1'b0, twiddle_re_t5[q][TW_PIECE_W-1:0]});
+      twiddle_im_low[q]  = tw_piece_t'({1'b0, twiddle_im_t5[q][TW_PIECE_W-1:0]});
     end
   end
 
@@ -290,32 +314,61 @@ module cpd_fft_bfly
       ii_high_t6[q] <= HIGH_W'(y_im_t5[q]) * HIGH_W'(twiddle_im_high[q]);
       ri_high_t6[q] <= HIGH_W'(y_re_t5[q]) * HIGH_W'(twiddle_im_high[q]);
       ir_high_t6[q] <= HIGH_W'(y_im_t5[q]) * HIGH_W'(twiddle_re_high[q]);
-      rr_low_t6[q]  <= LOW_W'(y_re_t5[q]) * LOW_W'(twiddle_re_low[q]);
-      ii_low_t6[q]  <= LOW_W'(y_im_t5[q]) * LOW_W'(twiddle_im_low[q]);
-      ri_low_t6[q]  <= LOW_W'(y_re_t5[q]) * LOW_W'(twiddle_im_low[q]);
-      ir_low_t6[q]  <= LOW_W'(y_im_t5[q]) * LOW_W'(twiddle_re_low[q]);
+      rr_mid_t6[q]  <= PIECE_W'(y_re_t5[q]) * PIECE_W'(twiddle_re_mid[q]);
+      ii_mid_t6[q]  <= PIECE_W'(y_im_t5[q]) * PIECE_W'(twiddle_im_mid[q]);
+      ri_mid_t6[q]  <= PIECE_W'(y_re_t5[q]) * PIECE_W'(twiddle_im_mid[q]);
+      ir_mid_t6[q]  <= PIECE_W'(y_im_t5[q]) * PIECE_W'(twiddle_re_mid[q]);
+      rr_low_t6[q]  <= PIECE_W'(y_re_t5[q]) * PIECE_W'(twiddle_re_low[q]);
+      ii_low_t6[q]  <= PIECE_W'(y_im_t5[q]) * PIECE_W'(twiddle_im_low[q]);
+      ri_low_t6[q]  <= PIECE_W'(y_re_t5[q]) * PIECE_W'(twiddle_im_low[q]);
+      ir_low_t6[q]  <= PIECE_W'(y_im_t5[q]) * PIECE_W'(twiddle_re_low[q]);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Whole products
+  // ---------------------------------------------------------------------------
+  prod_t rr_t7  [1:LEGS-1];
+  prod_t ii_t7  [1:LEGS-1];
+  prod_t ri_t7  [1:LEGS-1];
+  prod_t ir_t7  [1:LEGS-1];
+  sum_t  y_re_t7[    LEGS];
+  sum_t  y_im_t7[    LEGS];
+
+  function automatic prod_t whole(input high_t high, input piece_t mid, input piece_t low);
+    return (PROD_W'(high) <<< (2 * TW_PIECE_W)) + (PROD_W'(mid) <<< TW_PIECE_W) + PROD_W'(low);
+  endfunction
+
+  always_ff @(posedge clk) begin
+    for (int q = 0; q < LEGS; q++) begin
+      y_re_t7[q] <= y_re_t6[q];
+      y_im_t7[q] <= y_im_t6[q];
+    end
+    for (int q = 1; q < LEGS; q++) begin
+      rr_t7[q] <= whole(rr_high_t6[q], rr_mid_t6[q], rr_low_t6[q]);
+      ii_t7[q] <= whole(ii_high_t6[q], ii_mid_t6[q], ii_low_t6[q]);
+      ri_t7[q] <= whole(ri_high_t6[q], ri_mid_t6[q], ri_low_t6[q]);
+      ir_t7[q] <= whole(ir_high_t6[q], ir_mid_t6[q], ir_low_t6[q]);
     end
   end
 
   // ---------------------------------------------------------------------------
   // Product sums
   // ---------------------------------------------------------------------------
-  acc_t acc_re_t7[LEGS];
-  acc_t acc_im_t7[LEGS];
+  acc_t acc_re_t8[LEGS];
+  acc_t acc_im_t8[LEGS];
 
   // A bypassed output enters the rounding as y * 2^TW_FRAC, exactly
   always_ff @(posedge clk) begin
-    acc_re_t7[0] <= ACC_W'(y_re_t6[0]) <<< TW_FRAC;
-    acc_im_t7[0] <= ACC_W'(y_im_t6[0]) <<< TW_FRAC;
+    acc_re_t8[0] <= ACC_W'(y_re_t7[0]) <<< TW_FRAC;
+    acc_im_t8[0] <= ACC_W'(y_im_t7[0]) <<< TW_FRAC;
     for (int q = 1; q < LEGS; q++) begin
-      if (unity_t6) begin
-        acc_re_t7[q] <= ACC_W'(y_re_t6[q]) <<< TW_FRAC;
-        acc_im_t7[q] <= ACC_W'(y_im_t6[q]) <<< TW_FRAC;
+      if (unity_t7) begin
+        acc_re_t8[q] <= ACC_W'(y_re_t7[q]) <<< TW_FRAC;
+        acc_im_t8[q] <= ACC_W'(y_im_t7[q]) <<< TW_FRAC;
       end else begin
-        acc_re_t7[q] <= ((ACC_W'(rr_high_t6[q]) - ACC_W'(ii_high_t6[q])) <<< TW_LOW_W)
-                      + ACC_W'(rr_low_t6[q]) - ACC_W'(ii_low_t6[q]);
-        acc_im_t7[q] <= ((ACC_W'(ri_high_t6[q]) + ACC_W'(ir_high_t6[q])) <<< TW_LOW_W)
-                      + ACC_W'(ri_low_t6[q]) + ACC_W'(ir_low_t6[q]);
+        acc_re_t8[q] <= ACC_W'(rr_t7[q]) - ACC_W'(ii_t7[q]);
+        acc_im_t8[q] <= ACC_W'(ri_t7[q]) + ACC_W'(ir_t7[q]);
       end
     end
   end
@@ -324,8 +377,8 @@ module cpd_fft_bfly
   // Stage shift
   // ---------------------------------------------------------------------------
   // A stage takes its shift from the peak when its first butterfly reaches the
-  // product sums. The eight idle clocks between stages in the sequencer make
-  // sure the last output of the stage before has entered the peak by then.
+  // product sums. The idle clocks between stages in the sequencer make sure
+  // the last output of the stage before has entered the peak by then.
   logic [PEAK_W-1:0] peak;
 
   always_ff @(posedge clk) begin
@@ -333,9 +386,9 @@ module cpd_fft_bfly
       stage_shift  <= '0;
       shift_loaded <= 1'b0;
     end else begin
-      shift_loaded <= first_t6;
-      if (first_t6) begin
-        stage_shift <= head_t6 ? first_shift : shift_of(peak, stage_t6 == LAST_STAGE);
+      shift_loaded <= first_t7;
+      if (first_t7) begin
+        stage_shift <= head_t7 ? first_shift : shift_of(peak, stage_t7 == LAST_STAGE);
       end
     end
   end
@@ -345,8 +398,8 @@ module cpd_fft_bfly
   // ---------------------------------------------------------------------------
   logic signed [ROUND_W-1:0] rounded_re[LEGS];
   logic signed [ROUND_W-1:0] rounded_im[LEGS];
-  data_t                     z_re_t8   [LEGS];
-  data_t                     z_im_t8   [LEGS];
+  data_t                     z_re_t9   [LEGS];
+  data_t                     z_im_t9   [LEGS];
 
   // Divides by 2^(TW_FRAC + shift), rounding ties to the even quotient
   function automatic logic signed [ROUND_W-1:0] round_even(input acc_t value,
@@ -364,16 +417,16 @@ module cpd_fft_bfly
 
   always_comb begin
     for (int q = 0; q < LEGS; q++) begin
-      rounded_re[q] = round_even(acc_re_t7[q], stage_shift);
-      rounded_im[q] = round_even(acc_im_t7[q], stage_shift);
+      rounded_re[q] = round_even(acc_re_t8[q], stage_shift);
+      rounded_im[q] = round_even(acc_im_t8[q], stage_shift);
     end
   end
 
   // Every rounded part fits the 18-bit word by the choice of the stage shift
   always_ff @(posedge clk) begin
     for (int q = 0; q < LEGS; q++) begin
-      z_re_t8[q] <= FFT_W'(rounded_re[q]);
-      z_im_t8[q] <= FFT_W'(rounded_im[q]);
+      z_re_t9[q] <= FFT_W'(rounded_re[q]);
+      z_im_t9[q] <= FFT_W'(rounded_im[q]);
     end
   end
 
@@ -382,9 +435,9 @@ module cpd_fft_bfly
   // ---------------------------------------------------------------------------
   always_ff @(posedge clk) begin
     for (int q = 0; q < LEGS; q++) begin
-      write_data[2'(rotation_t8+2'(q))] <= {z_re_t8[q], z_im_t8[q]};
+      write_data[2'(rotation_t9+2'(q))] <= {z_re_t9[q], z_im_t9[q]};
     end
-    write_addr <= addr_t8;
+    write_addr <= addr_t9;
   end
 
   // ---------------------------------------------------------------------------
@@ -392,14 +445,15 @@ module cpd_fft_bfly
   // ---------------------------------------------------------------------------
   localparam int unsigned MAGS = 2 * LEGS;
 
-  logic [PEAK_W-1:0] magnitude_t9  [  MAGS];
+  logic [PEAK_W-1:0] magnitude_t10 [  MAGS];
   logic [PEAK_W-1:0] pair_max      [MAGS/2];
   logic [PEAK_W-1:0] quad_max      [MAGS/4];
   logic [PEAK_W-1:0] all_max;
-  logic [PEAK_W-1:0] stage_max_t10;
-  logic              valid_t9;
+  logic [PEAK_W-1:0] stage_max_t11;
   logic              valid_t10;
+  logic              valid_t11;
   logic              first_t10;
+  logic              first_t11;
 
   function automatic logic [PEAK_W-1:0] magnitude(input data_t value);
     return value[FFT_W-1] ? PEAK_W'(-value) : PEAK_W'(value);
@@ -412,14 +466,14 @@ module cpd_fft_bfly
 
   always_ff @(posedge clk) begin
     for (int q = 0; q < LEGS; q++) begin
-      magnitude_t9[2*q]   <= magnitude(z_re_t8[q]);
-      magnitude_t9[2*q+1] <= magnitude(z_im_t8[q]);
+      magnitude_t10[2*q]   <= magnitude(z_re_t9[q]);
+      magnitude_t10[2*q+1] <= magnitude(z_im_t9[q]);
     end
   end
 
   always_comb begin
     for (int m = 0; m < MAGS / 2; m++) begin
-      pair_max[m] = larger(magnitude_t9[2*m], magnitude_t9[2*m+1]);
+      pair_max[m] = larger(magnitude_t10[2*m], magnitude_t10[2*m+1]);
     end
     for (int m = 0; m < MAGS / 4; m++) begin
       quad_max[m] = larger(pair_max[2*m], pair_max[2*m+1]);
@@ -428,24 +482,26 @@ module cpd_fft_bfly
   end
 
   always_ff @(posedge clk) begin
-    stage_max_t10 <= all_max;
+    stage_max_t11 <= all_max;
   end
 
   // The first output of a stage restarts the peak
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      valid_t9  <= 1'b0;
       valid_t10 <= 1'b0;
       first_t10 <= 1'b0;
+      valid_t11 <= 1'b0;
+      first_t11 <= 1'b0;
       peak      <= '0;
     end else begin
-      valid_t9  <= valid_t8 && !flush;
-      valid_t10 <= valid_t9;
+      valid_t10 <= valid_t9 && !flush;
       first_t10 <= first_t9 && !flush;
-      if (first_t10) begin
-        peak <= stage_max_t10;
-      end else if (valid_t10 && stage_max_t10 > peak) begin
-        peak <= stage_max_t10;
+      valid_t11 <= valid_t10;
+      first_t11 <= first_t10;
+      if (first_t11) begin
+        peak <= stage_max_t11;
+      end else if (valid_t11 && stage_max_t11 > peak) begin
+        peak <= stage_max_t11;
       end
     end
   end

@@ -34,7 +34,7 @@ package cpd_fft_pkg;
   localparam int unsigned SUM_W = FFT_W + 2;  // butterfly output, four 18-bit parts
   localparam int unsigned TW_W = 18;  // twiddle, one at 2^TW_FRAC
   localparam int unsigned TW_FRAC = 17;
-  localparam int unsigned TW_LOW_W = 9;  // twiddle bits in the low partial product
+  localparam int unsigned TW_PIECE_W = 6;  // twiddle bits in each unsigned partial product
   localparam int unsigned TW_EXP_W = 12;  // twiddle exponent e of W^e
   localparam int unsigned PEAK_W = FFT_W;
   localparam int unsigned INPUT_SHIFT = 2;  // 16-bit sample into the 18-bit word
