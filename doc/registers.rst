@@ -262,6 +262,7 @@ TS_CFO         15:0    FRAC_CFO         RO     Fractional offset, carriers · 2^
 TS_CFO         31:16   CORR_METRIC      RO     Guard correlation metric
 FFT_STAT       4:0     EXPONENT         RO     Block exponent of the last transform
 FFT_STAT       8       OVERRUN          RO     Overrun seen by the FFT since its reset
+FFT_STAT       23:16   CIR_SKIP         RO     Grids that gave no complete CIR, saturating
 PILOT_STAT     0       READY            RO     r_k table computed for the window
 ACQ_STAT       7:0     INT_CFO          RO     Confirmed integer carrier offset, carriers,
                                                the shift that removes the offset

@@ -344,6 +344,8 @@
 #define CPD_FFT_STAT_EXPONENT_MASK               0x0000001Fu
 #define CPD_FFT_STAT_OVERRUN_SHIFT               8u
 #define CPD_FFT_STAT_OVERRUN_MASK                0x00000100u
+#define CPD_FFT_STAT_CIR_SKIP_SHIFT              16u
+#define CPD_FFT_STAT_CIR_SKIP_MASK               0x00FF0000u
 
 /* PILOT_STAT */
 #define CPD_PILOT_STAT_OFFSET                    0x12Cu

@@ -375,7 +375,8 @@ module tb_cpd_regs;
     status_expect['h118] = (32'(fe.agc_settled) << 16) | 32'(fe.agc_gain);
     status_expect['h120] = (32'(ts.timing) << 16) | (32'(ts.gi128) << 1) | 32'(ts.guard_found);
     status_expect['h124] = {ts.corr_metric, ts.frac_cfo};
-    status_expect['h128] = (32'(fft.overrun_sticky) << 8) | 32'(fft.exponent);
+    status_expect['h128] = (32'(fft.cir_skips) << 16) | (32'(fft.overrun_sticky) << 8) |
+                           32'(fft.exponent);
     status_expect['h12C] = 32'(pilot.ready);
     status_expect['h130] = (32'(acq.preamble_last) << 28) | (32'(acq.lidx) << 16)
                          | (32'(acq.int_valid) << 12) | (32'(acq.lmod) << 8)

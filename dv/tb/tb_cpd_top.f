@@ -12,6 +12,8 @@ dv/sva/cpd_pilot_chk.sv
 dv/sva/cpd_pilot_bind.sv
 dv/sva/cpd_acq_chk.sv
 dv/sva/cpd_acq_bind.sv
+dv/sva/cpd_loop_chk.sv
+dv/sva/cpd_loop_bind.sv
 dv/sva/cpd_est_chk.sv
 dv/sva/cpd_est_bind.sv
 dv/sva/cpd_eq_chk.sv
@@ -20,6 +22,8 @@ dv/sva/cpd_fmt_chk.sv
 dv/sva/cpd_fmt_bind.sv
 dv/sva/cpd_meas_chk.sv
 dv/sva/cpd_meas_bind.sv
+dv/sva/cpd_lock_chk.sv
+dv/sva/cpd_lock_bind.sv
 dv/sva/cpd_axis_chk.sv
 dv/sva/cpd_top_bind.sv
 dv/tb/cpd_tb_env.c

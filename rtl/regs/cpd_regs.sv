@@ -237,6 +237,7 @@ module cpd_regs
         IDX_TS_CFO: read_word = {cfg_bus.ts_status.corr_metric, cfg_bus.ts_status.frac_cfo};
         IDX_FFT_STAT: begin
           read_word = fft_stat_reg_t'{
+              cir_skips: cfg_bus.fft_status.cir_skips,
               overrun_sticky: cfg_bus.fft_status.overrun_sticky,
               exponent: cfg_bus.fft_status.exponent,
               default: '0

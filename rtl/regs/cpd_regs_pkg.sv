@@ -228,7 +228,9 @@ package cpd_regs_pkg;
   } ts_stat_reg_t;
 
   typedef struct packed {
-    logic [22:0]      reserved_31_9;
+    logic [7:0]       reserved_31_24;
+    logic [7:0]       cir_skips;
+    logic [6:0]       reserved_15_9;
     logic             overrun_sticky;
     logic [2:0]       reserved_7_5;
     logic [EXP_W-1:0] exponent;

@@ -110,6 +110,14 @@ module cpd_top
   // ---------------------------------------------------------------------------
   // 4 FFT engine
   // ---------------------------------------------------------------------------
+  cpd_cir_if cir ();
+
+  // No grid is sent until the estimator connects its end of the slot
+  assign cir.grid_valid = 1'b0;
+  assign cir.grid_i     = '0;
+  assign cir.grid_q     = '0;
+  assign cir.grid_last  = 1'b0;
+
   cpd_fft u_fft (
       .clk        (clk),
       .rst_n      (dp_rst_n),
@@ -117,7 +125,8 @@ module cpd_top
       .fftw       (fftw.fft),
       .probe      (probe.fft),
       .release_bus(release_bus.fft),
-      .cells      (drained.src)
+      .cells      (drained.src),
+      .cir        (cir.fft)
   );
 
   // ---------------------------------------------------------------------------
@@ -196,26 +205,6 @@ module cpd_top
   // ---------------------------------------------------------------------------
   // 10 Measurement
   // ---------------------------------------------------------------------------
-  cpd_cir_if cir ();
-
-  // The FFT engine has no CIR slot yet, so no impulse response arrives
-  assign cir.cir_valid = 1'b0;
-  assign cir.cir_i     = '0;
-  assign cir.cir_q     = '0;
-  assign cir.cir_bin   = '0;
-  assign cir.cir_last  = 1'b0;
-  assign cir.cir_exponent = '0;
-  assign cir.cir_abort = 1'b0;
-  assign cir.grid_valid = 1'b0;
-  assign cir.grid_i     = '0;
-  assign cir.grid_q     = '0;
-  assign cir.grid_last  = 1'b0;
-  assign cir.grid_ready = 1'b0;
-
-  logic unused_cir;
-  assign unused_cir = ^{cir.cir_ready, cir.grid_valid, cir.grid_i, cir.grid_q, cir.grid_last,
-                        cir.grid_ready};
-
   cpd_meas u_meas (
       .clk    (clk),
       .rst_n  (dp_rst_n),
