@@ -135,7 +135,8 @@ of the cell's carrier group of 48 span carriers. It saturates at 0 and 255 (63.7
 exact approximation is given in the equalizer's datapath section. A cell whose channel
 estimate is zero leaves as zero with weight 0, and every cell of a data symbol that has no
 noise measurement yet has weight 0 (an erasure). The estimator's datapath section states
-when this happens, first for the two data symbols after a datapath reset.
+when this happens, which is for the first cells of the first data symbol after a datapath
+reset.
 
 Preamble symbols
 ~~~~~~~~~~~~~~~~

@@ -70,7 +70,32 @@ def filter_rows(cls):
     delta = [0] * TAPS
     delta[CENTRE_TAP] = 1 << COEF_FRAC
     rows = design(positions, np.arange(1, ROWS) / PHASES, band)
-    return [delta] + [quantize(row) for row in rows]
+    return [delta] + [quantize(row) for row in rows] + [leave_one_out_row(cls, False),
+                                                   leave_one_out_row(cls, True)]
+
+
+def leave_one_out_row(cls, near):
+    """Taps that predict the centre grid point from the other fifteen, tap 7 zero.
+    The near row covers only the first delays of the class range, from its lower
+    band edge over the width of the class-3 band, and its mirror image."""
+    positions = np.array([t - CENTRE_TAP for t in range(TAPS) if t != CENTRE_TAP])
+    band = class_band(cls)
+    if near:
+        low = np.linspace(-band * np.pi, (2 * class_band(CLASSES - 1) - band) * np.pi, POINTS)
+        omega = np.concatenate([low, -low])
+        basis = np.exp(1j * np.outer(omega, positions))
+        gram = (basis.conj().T @ basis).real + RIDGE * POINTS * np.eye(len(positions))
+        taps = np.linalg.solve(gram, (basis.conj().T @ np.ones(len(omega))).real)
+    else:
+        taps = design(positions, [0.0], band)[0]
+    row = quantize(taps)
+    return row[:CENTRE_TAP] + [0] + row[CENTRE_TAP:]
+
+
+def leave_one_out_scale(cls, near):
+    """2^16 * (49/9) / (1 + sum of squared taps): residual energy to cell noise."""
+    gain = 1.0 + sum((c / (1 << COEF_FRAC)) ** 2 for c in leave_one_out_row(cls, near))
+    return int(math.floor((1 << 16) * 49.0 / 9.0 / gain + 0.5))
 
 
 def predictor_rows():
@@ -217,7 +242,8 @@ def report(coefs):
             omega = np.linspace(-band * np.pi, band * np.pi, 2001)
             err = np.exp(1j * np.outer(omega, np.arange(TAPS) - CENTRE_TAP)) @ c - np.exp(1j * omega * x)
             worst = max(worst, 20 * math.log10(np.max(np.abs(err))))
-        print("class %d band %.3f worst interpolation error %.1f dB" % (cls, band, worst))
+        print("class %d band %.3f worst interpolation error %.1f dB, noise scales %d %d" % (
+            cls, band, worst, leave_one_out_scale(cls, False), leave_one_out_scale(cls, True)))
 
 
 def main():

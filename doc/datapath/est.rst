@@ -9,7 +9,7 @@ grid to every carrier after the grid has been centred on the channel's delay ran
 pilots of the span margins take part wherever the signal continues past the tuning window.
 Cells wait in a look-ahead line until the pilots their filter needs have arrived. The noise
 variance of each group of 48 span carriers is a running average of continual-pilot
-residuals between consecutive data symbols, aligned to each symbol's block exponent. Every
+residuals and leave-one-out residuals of the symbol's own pilots. Every
 step below is exact integer arithmetic, and a model that follows it reproduces every output
 field bit for bit.
 
@@ -34,6 +34,7 @@ Port         Modport                  Use
 ``arrive``   ``cpd_class_if.est``     Class stream of the drained symbol
 ``emit``     ``cpd_class_if.est``     Held idle (two-dimensional mode only)
 ``out``      ``cpd_est_if.src``       Cells with their estimate and noise variance
+``cir``      ``cpd_cir_if.est``       Pilot grid of each data symbol to the CIR slot
 ============ ======================== ==========================================================
 
 Symbol control
@@ -240,48 +241,115 @@ At GI 1/128 the delay ranges are halved.
 Noise variance
 ~~~~~~~~~~~~~~
 
-The noise variance comes from the continual pilots of consecutive data symbols. Residuals of
-the scattered pilots against the interpolated estimate are not used in this mode, because at
-the full-guard band a pilot is predicted from its neighbours only to about -8 dB, and such a
-residual would measure the channel rather than the noise.
+The noise variance of a cell is measured inside each data symbol from the residuals of its
+own pilots, so it contains whatever disturbs a data cell there: noise, ingress and the error
+of the estimate. Comparisons across symbols are not used, because the common phase error
+measured per symbol wanders between symbols. Each residual e estimates sigma^2 in the
+squared units of the symbol's cells. Residuals update a running average per group of 48 span
+carriers (g = s div 48, 75 groups) and one global running average, and every cell reads both.
 
-The CP cells of a data symbol (class ``CLS_CP``) are numbered in span order. The derotated
-value Y' of each is held for the next data symbol together with the symbol's block exponent
-E_h (``desc.exponent``). The noise states are one per group g = s div 48 (75 groups) and
-one global state, each either empty or holding a 32-bit value v in the squared units of the
-cells of the data symbol that last started. E_s is the exponent of that symbol (0 after the
-datapath reset). At the start of a data symbol with exponent E the following steps are
-taken.
+Two kinds of residual are taken, in ascending span order, from the live cells of a data
+symbol.
 
-1. With d = E_s - E, every state is cleared if any state holds a value and abs(d) > 2.
-   Otherwise every value becomes min(2^32 - 1, v·4^d) for d >= 0 and v >> (-2·d) for
-   d < 0. E_s is then set to E.
-2. The states after step 1 are the ones read by every cell of this symbol.
-3. With ``desc.flush`` set, the held CP values are dropped.
-4. The symbol updates the states only if CP values are held and abs(E_h - E) <= 2.
+1. Grid residual. At a live cell on the grid (d = 0) the filter taps tap_0 to tap_15 are
+   the sequence entries for grid indices q - 7 to q + 8, so tap_7 is the pilot itself.
+   Two leave-one-out predictions of tap_7 are made from the other taps with the rows
+   lambda of the following table, each as
 
-Each CP of an updating symbol is compared with the held value V of the same CP, aligned to
-the current exponent: V_a = V·2^(E_h - E) when E_h >= E, else rnd_(E - E_h)(V), for I and Q
-separately. It gives
+      U = sat_18(rnd_14(sum over t of lambda_t·tap_t))
 
-   e = min(2^32 - 1, ((Y'_I - V_a,I)^2 + (Y'_Q - V_a,Q)^2) >> 1)
+   for I and Q separately. With D = tap_7 - U, the residual of a row is
+   e_x = min(2^32 - 1, ((D_I^2 + D_Q^2)·K + 2^15) >> 16), and the cell's residual is the
+   smaller of the two.
+2. CP residual. At a live cell of class ``CLS_CP`` off the grid (d != 0) the residual
+   compares the pilot's least-squares value L with the cell's own estimate H, as both leave
+   the estimator. With D = L - H, e = min(2^32 - 1, ((D_I^2 + D_Q^2)·356807 + 2^15) >> 16).
 
-so e estimates sigma^2 in cell units squared. Each e updates the state of its group and the
-global state, with v' = e for an empty state and otherwise
+The rows and scales are given in the following table.
 
-   v' = v + ((e - v) >> 2) for a group, v' = v + ((e - v) >> 4) for the global state,
+========= ============================================================== ======================
+Row       Taps lambda (Q2.14, tap 7 is 0)                                K by class 0, 1, 2, 3
+========= ============================================================== ======================
+Full      Row 49 of the class, least-squares prediction over the class   56399, 76029,
+          band                                                           141920, 212781
+Near      Row 50 of the class, least-squares prediction over the lower   67895, 75080,
+          band edge up to 2·0.2109375·pi above it, and its mirror image  139621, 210641
+========= ============================================================== ======================
 
-where >> on the signed difference rounds towards minus infinity. Whether it updates or not,
-every data symbol replaces the held CP values with its own and sets E_h = E after its last
-cell. Preamble symbols neither use nor change any of this.
+K is round(2^16·(49/9)/(1 + G)) with G the sum of the squared taps. A pilot least-squares
+value carries (3/7)^2 of the cell noise, and a leave-one-out residual carries it 1 + G
+times, so e is unbiased for white noise. The full row alone would report the interpolation
+error of a clean channel near the class band edge, where a channel after centring usually
+lies. The near row is accurate there and the full row everywhere else in the band, so the
+smaller of the two keeps a clean channel clean and still sees an echo that only the full row
+predicts. A leave-one-out residual cannot see an echo beyond the guard, because the grid
+aliases it. The CP residuals see it, since the CPs lie between the grid points like the data
+cells. The rows are generated by ``scripts/gen_est_filters.py`` into
+``cpd_est_coef_rom.sv`` with a ridge of 10^-7 over 801 band points, like the filter rows.
 
-A cell reads its group's state if that holds a value, else the global state if that holds a
-value. The 32-bit value of the cell is max(1, v) in that case and 0 when both are empty. It
-leaves as ``nvar`` = v >> e_v and ``nvar_exp`` = e_v, where e_v = max(0, b - 15) and b is
-the bit position of the leading one. ``nvar`` = 0 therefore means that no noise
-measurement exists, and the equalizer gives such a cell weight 0. This holds for the first
-two data symbols after the datapath reset and for the two data symbols from an exponent
-step of more than 2.
+A state is either empty or holds a 32-bit value v with its own exponent E_v, the block
+exponent of the symbol that last wrote it. Read for a symbol with exponent E, with
+d = E_v - E, a state counts as empty when abs(d) > 2 and otherwise gives the aligned value
+min(2^32 - 1, v·4^d) for d >= 0 or v >> (-2·d) for d < 0. The states are empty after the
+datapath reset. No state is rescaled when a symbol starts.
+
+Each residual e of a symbol with exponent E updates two states and stamps both with E.
+
+============== ========================================================================
+State          New value, from the aligned old value v (v' = e when the state is empty)
+============== ========================================================================
+Group s div 48 v' = v + ((e - v) >> 2)
+Global         v' = v + ((min(e, 4·v) - v) >> 4)
+============== ========================================================================
+
+Here >> on a signed difference rounds towards minus infinity. The global average limits each
+residual to four times its value, so a single ingress tone moves it by about 0.75 dB a
+symbol while it lowers its own group fully.
+
+A cell of group g reads two values, both aligned to its symbol's exponent:
+
+* A, its group state as it stood when the symbol started, before any of the symbol's
+  residuals,
+* B, the global state after the residuals of the symbol's cells s < 48·g.
+
+The cell's value is max(A, B), taking only the ones that are not empty, or 0 when both are
+empty. A measured value is raised to at least 1. It leaves as ``nvar`` = v >> e_v and
+``nvar_exp`` = e_v, where e_v = max(0, b - 15) and b is the bit position of the leading one.
+``nvar`` = 0 therefore means that no measurement exists, and the equalizer gives such a cell
+weight 0.
+
+The first data symbol after the datapath reset reads only the global state, which is built
+from its own residuals as the symbol proceeds. Its cells carry measured weights from the
+group after the first group with a residual. Without signal in the left margin that first
+group is span group 2 or 3, so at most the cells up to span 191 carry ``nvar`` = 0. A state
+that has aged past an exponent step of more than 2 is treated the same way. Preamble symbols
+neither read nor change the states, and ``desc.flush`` has no effect on them.
+
+To keep the second rule exact, the first cell of a group leaves the look-ahead line only
+when every residual of the earlier groups has been applied. This costs a few clocks at most
+group starts.
+
+Grid export
+~~~~~~~~~~~
+
+After the cells of a data symbol have passed, the estimator offers the symbol's pilot grid
+to the CIR slot of the FFT engine on ``cir`` (modport ``est``). A grid is 1,024 values
+n = 0 to 1023 in that order, the last one marked with ``grid_last``. Value n is
+
+   (T_I, -T_Q)
+
+where T is the sequence entry of grid index n as the filter sees it (L rotated by p_c) when
+grid point n is a live pilot of the symbol, and 0 otherwise. -T_Q saturates to 131071.
+Virtual points are not exported. Grid indices run from 0 to 76 at P = 48 and 0 to 38 at
+P = 96, so the values from 77 or 39 on are 0. The negated imaginary part makes the inverse
+transform of the CIR slot place a later echo at a higher bin. A path of delay x samples
+then lies at bin (P·(x - tau)/4) mod 1024, so the bin width is 4/P samples.
+
+The values are held in a 77-entry buffer written as the grid pilots pass and streamed after
+the symbol's last cell, one per clock while ``grid_ready`` is high. A symbol whose first
+grid pilot arrives while the previous grid is still being streamed is not exported. It is
+counted in ``est_status.grid_drops`` (8 bits, wrapping), and the main path never waits for
+the export. Preamble symbols are not exported.
 
 Preamble symbols
 ~~~~~~~~~~~~~~~~
@@ -343,21 +411,28 @@ guard meets its target of about -40 dB over the outer 300 carriers at GI 1/64 th
 span margins and the span-end prediction. At GI 1/128 it reaches -25.9 dB, because the
 look-ahead line cannot hold the 14 pilots of a prediction at P = 96.
 
-The noise variance was measured with Gaussian noise on every cell over eight or nine data
-symbols (two-path channel, noise 200 cell units per component at the base exponent). The
-mean reported variance against the applied one is given in the following table, both
-scaled to a common exponent.
+The noise variance was checked with a bit-true model of this section on the top-level cases
+(five symbols each). The following table gives the first data symbol's median weight and its
+cells with ``nvar`` = 0, and the largest gap between a symbol's median weight and its MER
+from the third data symbol on.
 
-================================================= ===========
-Case                                              Error
-================================================= ===========
-Constant exponent                                 -0.76 dB
-Exponent alternating by 1 between symbols         -0.76 dB
-Exponent step of 3 after five symbols             -0.53 dB
-Common phase changing by 9000/2^16 turn a symbol  -0.68 dB
-================================================= ===========
+========================== ============ ========================= ==========================
+Case                       First symbol Cells with ``nvar`` = 0   Largest gap, symbols 3 to 5
+========================== ============ ========================= ==========================
+Clean, GI 1/64             55.3 dB      45                        -1.3 dB
+Clean, GI 1/128            57.3 dB      45                        -1.1 dB
+Clean, 6 MHz               55.5 dB      45                        -0.9 dB
+Half-carrier offset        55.3 dB      45                        -1.8 dB
+Signal 700 carriers wider  41.5 dB      0                         -3.3 dB
+35 dB SNR, -10 dB echo     32.0 dB      0                         +0.4 dB
+-20 dB echo past the guard 16.0 dB      46                        -4.5 dB
+Ingress tone on CP 96      54.0 dB      46                        +26.3 dB
+========================== ============ ========================= ==========================
 
-In the exponent-step case four data symbols carry ``nvar`` = 0, the first two and the two
-from the step on.
+In the ingress case the tone falls on a grid pilot in the third data symbol. The filter
+spreads it over 16 grid intervals, about a fifth of the cells, which brings the symbol's MER
+to 21.5 dB, while the median cell and its weight stay clean. The weights of the cells near
+the tone drop, which is the behaviour intended here, but the median weight does not follow
+the symbol's MER. The other symbols are within 2 dB.
 
 Synthesis and timing closure of the estimator have not been run.
