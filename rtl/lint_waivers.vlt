@@ -26,3 +26,8 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/common/cpd_class_if.sv"
 // clock loops, which are held open in this release.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/common/cpd_cp_if.sv" -match "*'span'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/common/cpd_cp_if.sv" -match "*'seq'*"
+
+// The grid export drop count waits for its register field, and the CIR slot of
+// the FFT engine is not connected to the estimator's grid export in this build.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/common/cpd_cfg_if.sv" -match "*'est_status'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/common/cpd_cir_if.sv"

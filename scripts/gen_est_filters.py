@@ -6,8 +6,9 @@
 
 rtl/est/cpd_est_coef_rom.sv holds the frequency interpolation filters: four
 bandwidth classes, 16 taps on the scattered-pilot grid and 49 phase rows in
-steps of 1/96 of a grid interval. Row 0 passes the grid point itself, and rows
-49 to 95 are row 96 - d with the taps reversed.
+steps of 1/96 of a grid interval. Row 0 passes the grid point itself, and
+phases 49 to 95 use row 96 - d with the taps reversed. Rows 49 and 50 hold the
+full-band and near-band leave-one-out predictors of the noise estimate.
 rtl/est/cpd_est_pred_rom.sv holds the one-sided predictors of the virtual
 points at a span end: row t - 1 gives the point t grid intervals beyond the
 last of fourteen pilots, from those pilots nearest first.

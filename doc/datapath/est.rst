@@ -346,10 +346,10 @@ transform of the CIR slot place a later echo at a higher bin. A path of delay x 
 then lies at bin (P·(x - tau)/4) mod 1024, so the bin width is 4/P samples.
 
 The values are held in a 77-entry buffer written as the grid pilots pass and streamed after
-the symbol's last cell, one per clock while ``grid_ready`` is high. A symbol whose first
-grid pilot arrives while the previous grid is still being streamed is not exported. It is
-counted in ``est_status.grid_drops`` (8 bits, wrapping), and the main path never waits for
-the export. Preamble symbols are not exported.
+the symbol's last cell, one per clock while ``grid_ready`` is high. A data symbol that starts
+while the previous grid is still being streamed is not exported. It is counted in
+``est_status.grid_drops`` (8 bits, wrapping, cleared by the datapath reset), and the main
+path never waits for the export. Preamble symbols are not exported.
 
 Preamble symbols
 ~~~~~~~~~~~~~~~~

@@ -105,22 +105,29 @@ def extend_phase(angle, distance, step):
 
 
 NOISE_ALIGN_LIMIT = 2
+NOISE_MAX = (1 << 32) - 1
+LOO_FULL_ROW = 49
+LOO_NEAR_ROW = 50
+CP_NOISE_SCALE = 356807
+LOO_FULL_SCALE = [gen_est_filters.leave_one_out_scale(c, False) for c in range(4)]
+LOO_NEAR_SCALE = [gen_est_filters.leave_one_out_scale(c, True) for c in range(4)]
 
 
-def align(value, shift):
-    """Held CP value times 2^shift, rounded half away from zero."""
-    if shift >= 0:
-        return value << shift
-    return rnd_shift(value, -shift)
-
-
-def rescale(state, shift):
-    """Noise state times 4^shift, saturated upwards and truncated downwards."""
+def aligned(state, exponent):
+    """A (value, exponent) state read at another exponent, None when empty."""
     if state is None:
         return None
+    value, own = state
+    shift = own - exponent
+    if abs(shift) > NOISE_ALIGN_LIMIT:
+        return None
     if shift >= 0:
-        return min((1 << 32) - 1, state << (2 * shift))
-    return state >> (-2 * shift)
+        return min(NOISE_MAX, value << (2 * shift))
+    return value >> (-2 * shift)
+
+
+def noise_energy(d_i, d_q, scale):
+    return min(NOISE_MAX, ((d_i * d_i + d_q * d_q) * scale + (1 << 15)) >> 16)
 
 
 def predict(distance, pilots):
@@ -170,14 +177,17 @@ class Config:
 class Estimator:
     def __init__(self, cfg):
         self.cfg = cfg
-        self.history = [None] * 32
-        self.history_valid = False
-        self.history_exp = 0
-        self.state_exp = 0
-        self.next_group = [None] * 75
-        self.next_global = None
-        self.cur_group = [None] * 75
-        self.cur_global = None
+        self.group = [None] * 75
+        self.glob = None
+
+    def apply(self, residual, group, exponent):
+        old = aligned(self.group[group], exponent)
+        self.group[group] = (residual if old is None else old + ((residual - old) >> 2), exponent)
+        old = aligned(self.glob, exponent)
+        if old is None:
+            self.glob = (residual, exponent)
+        else:
+            self.glob = (old + ((min(residual, old << 2) - old) >> 4), exponent)
 
     def symbol(self, desc, cells, classes, signs):
         cfg = self.cfg
@@ -192,24 +202,7 @@ class Estimator:
         ph0 = (k0 - dx * lmod) % step
         predictor = step == 48 and fclass == 0
 
-        # data symbol start: states rescaled to this exponent, then copied
         exponent = desc["exponent"]
-        update = False
-        cp_shift = 0
-        if not pre:
-            delta = self.state_exp - exponent
-            if self.next_global is not None and abs(delta) > NOISE_ALIGN_LIMIT:
-                self.next_group = [None] * 75
-                self.next_global = None
-            self.next_group = [rescale(v, delta) for v in self.next_group]
-            self.next_global = rescale(self.next_global, delta)
-            self.state_exp = exponent
-            self.cur_group = list(self.next_group)
-            self.cur_global = self.next_global
-            if desc["flush"]:
-                self.history_valid = False
-            cp_shift = self.history_exp - exponent
-            update = self.history_valid and abs(cp_shift) <= NOISE_ALIGN_LIMIT
 
         # input derotation
         y = []
@@ -230,7 +223,8 @@ class Estimator:
             phase = ((tau * (pos - CENTRE)) % 4096) * 16 + extra
             return rotate(value[0], value[1], phase)
 
-        # segments and their grid sequences
+        # segments and their grid sequences, and the exported grid
+        export = [(0, 0)] * 1024
         segments = []   # (first_grid, sequence)
         seg_of = [None] * SPAN
         s = 0
@@ -280,25 +274,14 @@ class Estimator:
                     extra = extend_phase(angle_right, pos - anchor_right[1], step)
                     seq.append(centre(anchor_right[0], pos, extra))
             segments.append((q_first, seq))
+            for t, value in zip(grids, reals):
+                export[grid_index[t]] = (value[0], min(131071, -value[1]))
             for t in range(a, b + 1):
                 seg_of[t] = len(segments) - 1
 
-        out = []
+        estimates = []
+        residuals = []
         for s in range(SPAN):
-            group = s // 48
-            if pre:
-                nvar_state = 0
-                cls = CLS_MARGIN if (s < MARGIN or s >= MARGIN + KL1) else CLS_DATA
-            else:
-                cls = classes[s]
-                if self.cur_group[group] is not None:
-                    nvar_state = max(1, self.cur_group[group])
-                elif self.cur_global is not None:
-                    nvar_state = max(1, self.cur_global)
-                else:
-                    nvar_state = 0
-            shift = max(0, nvar_state.bit_length() - 16)
-            nvar, nvar_exp = nvar_state >> shift, shift
             if not live[s]:
                 h = (0, 0)
             else:
@@ -315,27 +298,49 @@ class Estimator:
                 hc = (sat(rnd_shift(acc_i, 14), 18), sat(rnd_shift(acc_q, 14), 18))
                 phase = -((tau * (s - CENTRE)) % 4096) * 16
                 h = rotate(hc[0], hc[1], phase)
-            out.append((y[s][0], y[s][1], h[0], h[1], nvar, nvar_exp, cls))
+                if grid_phase[s] == 0:
+                    best = None
+                    for row_index, scales in ((LOO_FULL_ROW, LOO_FULL_SCALE),
+                                              (LOO_NEAR_ROW, LOO_NEAR_SCALE)):
+                        row = COEF[fclass][row_index]
+                        u_i = sat(rnd_shift(sum(c * w[0] for c, w in zip(row, window)), 14), 18)
+                        u_q = sat(rnd_shift(sum(c * w[1] for c, w in zip(row, window)), 14), 18)
+                        centre_tap = window[CENTRE_TAP]
+                        e = noise_energy(centre_tap[0] - u_i, centre_tap[1] - u_q, scales[fclass])
+                        best = e if best is None else min(best, e)
+                    residuals.append((s, best))
+                elif classes[s] == CLS_CP:
+                    residuals.append((s, noise_energy(ls[s][0] - h[0], ls[s][1] - h[1],
+                                                      CP_NOISE_SCALE)))
+            estimates.append(h)
 
-        # noise update for the next symbol
+        # noise variance: the group at the symbol start, the global state after
+        # the residuals of the groups before
+        value = [0] * SPAN
         if not pre:
-            slot = 0
-            for s in range(SPAN):
-                if classes[s] != CLS_CP:
-                    continue
-                if update and self.history[slot] is not None:
-                    d_i = y[s][0] - align(self.history[slot][0], cp_shift)
-                    d_q = y[s][1] - align(self.history[slot][1], cp_shift)
-                    energy = min((d_i * d_i + d_q * d_q) >> 1, (1 << 32) - 1)
-                    g = s // 48
-                    prev = self.next_group[g]
-                    self.next_group[g] = energy if prev is None else prev + ((energy - prev) >> 2)
-                    prev = self.next_global
-                    self.next_global = energy if prev is None else prev + ((energy - prev) >> 4)
-                self.history[slot] = y[s]
-                slot += 1
-            self.history_valid = True
-            self.history_exp = exponent
+            start = [aligned(v, exponent) for v in self.group]
+            position = 0
+            for group in range(75):
+                while position < len(residuals) and residuals[position][0] < 48 * group:
+                    span, residual = residuals[position]
+                    self.apply(residual, span // 48, exponent)
+                    position += 1
+                candidates = [v for v in (start[group], aligned(self.glob, exponent)) if v is not None]
+                for s in range(48 * group, 48 * group + 48):
+                    value[s] = max(1, max(candidates)) if candidates else 0
+            for span, residual in residuals[position:]:
+                self.apply(residual, span // 48, exponent)
+
+        out = []
+        for s in range(SPAN):
+            if pre:
+                cls = CLS_MARGIN if (s < MARGIN or s >= MARGIN + KL1) else CLS_DATA
+            else:
+                cls = classes[s]
+            shift = max(0, value[s].bit_length() - 16)
+            h = estimates[s]
+            out.append((y[s][0], y[s][1], h[0], h[1], value[s] >> shift, shift, cls))
+        self.export = None if pre else export
         return out
 
 
@@ -344,6 +349,8 @@ def parse(path):
     one per stretch between datapath resets; cut marks a stretch ended by a reset."""
     cfg = None
     segments = [([], [], False)]
+    grids = [[]]
+    drops = None
     for line in open(path):
         f = line.split()
         if not f:
@@ -362,6 +369,7 @@ def parse(path):
         elif tag == "RESET":
             segments[-1] = (symbols, outputs, True)
             segments.append(([], [], False))
+            grids.append([])
         elif tag == "SYM":
             v = [int(x) for x in f[1:]]
             symbols.append({"desc": {"seq": v[0], "lidx": v[1], "preamble": v[2], "gi128": v[3],
@@ -377,7 +385,38 @@ def parse(path):
             sym["noise"].append(abs(complex(float(f[7]), float(f[8]))) ** 2)
         elif tag == "OUT":
             outputs.append([int(x) for x in f[1:]])
-    return cfg, segments
+        elif tag == "GRID":
+            grids[-1].append(tuple(int(x) for x in f[1:]))
+        elif tag == "DROPS":
+            drops = int(f[1])
+    return cfg, segments, grids, drops
+
+
+def check_grids(expected, beats):
+    """Grids received in one stretch against the model's grids of its data
+    symbols, in order, some of which may have been dropped. Returns the errors
+    and the numbers of grids received and skipped."""
+    received = []
+    current = []
+    for value_i, value_q, last in beats:
+        current.append((value_i, value_q))
+        if last:
+            received.append(current)
+            current = []
+    errors = 0
+    position = 0
+    for number, grid in enumerate(received):
+        while position < len(expected) and expected[position] != grid:
+            position += 1
+        if position == len(expected):
+            errors += 1
+            print("FAIL est grid %d matches no remaining data symbol" % number)
+            break
+        position += 1
+    if current and len(current) != 0:
+        errors += 1
+        print("FAIL est grid stream ends %d values into a grid" % len(current))
+    return errors, len(received), len(expected) - len(received)
 
 
 def main():
@@ -392,18 +431,29 @@ def main():
     ap.add_argument("--edge-target", type=float, default=None,
                     help="largest error over the outer 300 carriers each side, dB")
     opts = ap.parse_args()
-    cfg, segments = parse(opts.dump)
+    cfg, segments, grid_beats, drops = parse(opts.dump)
     if cfg is None or not any(seg[0] for seg in segments):
         print("FAIL est model: empty dump")
         return 1
     expected = []
     outputs = []
-    for symbols, seg_outputs, cut in segments:
+    grid_errors = 0
+    grids_received = 0
+    grids_skipped = 0
+    for (symbols, seg_outputs, cut), beats in zip(segments, grid_beats):
         model = Estimator(cfg)
         seg_expected = []
+        seg_grids = []
         for sym in symbols:
             for cell in model.symbol(sym["desc"], sym["cells"], sym["cls"], sym["sign"]):
                 seg_expected.append((sym, cell))
+            if model.export is not None:
+                seg_grids.append(model.export)
+        if not cut:
+            found, count, skipped = check_grids(seg_grids, beats)
+            grid_errors += found
+            grids_received += count
+            grids_skipped = skipped
         if len(seg_outputs) > len(seg_expected) or (not cut and len(seg_outputs) != len(seg_expected)):
             print("FAIL est model: %d cells expected, %d received" % (len(seg_expected), len(seg_outputs)))
             return 1
@@ -455,6 +505,13 @@ def main():
                 print("FAIL est edge error %.1f dB above target %.1f dB" % (edge, opts.edge_target))
                 status = 1
     print("FIGURE est_unmeasured_symbols %d" % sum(1 for v in unmeasured.values() if v))
+    print("FIGURE est_grids_exported %d" % grids_received)
+    print("FIGURE est_grids_dropped %d" % grids_skipped)
+    if grid_errors:
+        status = 1
+    if drops is None or drops != grids_skipped:
+        print("FAIL est grid drop count %s, %d grids missing" % (drops, grids_skipped))
+        status = 1
     if opts.noise:
         applied = [e * 4.0 ** sym["desc"]["exponent"] for sym in symbols
                    if not sym["desc"]["preamble"] for e in sym["noise"]]

@@ -38,6 +38,14 @@ module tb_cpd_est;
   cpd_class_if emit ();
   cpd_est_if out ();
 
+  cpd_cir_if cir ();
+
+  assign cir.cir_valid  = 1'b0;
+  assign cir.cir_i      = '0;
+  assign cir.cir_q      = '0;
+  assign cir.cir_bin    = '0;
+  assign cir.cir_last   = 1'b0;
+
   cpd_est dut (
       .clk    (clk),
       .rst_n  (rst_n),
@@ -45,7 +53,8 @@ module tb_cpd_est;
       .cells  (cells),
       .arrive (arrive),
       .emit   (emit),
-      .out    (out)
+      .out    (out),
+      .cir    (cir.est)
   );
 
   // ---------------------------------------------------------------------------
@@ -64,6 +73,7 @@ module tb_cpd_est;
   int unsigned valid_percent = 100;
   int unsigned class_percent = 100;
   int unsigned ready_percent = 100;
+  int unsigned grid_ready_percent = 100;
   int unsigned noise_sd = 0;
   int unsigned first_lmod = 0;
   int          cpe = 0;
@@ -365,6 +375,7 @@ module tb_cpd_est;
     void'($value$plusargs("valid=%d", valid_percent));
     void'($value$plusargs("class=%d", class_percent));
     void'($value$plusargs("ready=%d", ready_percent));
+    void'($value$plusargs("grid_ready=%d", grid_ready_percent));
     void'($value$plusargs("noise=%d", noise_sd));
     void'($value$plusargs("lmod=%d", first_lmod));
     void'($value$plusargs("cpe=%d", cpe));
@@ -431,6 +442,19 @@ module tb_cpd_est;
     out.ready <= ($urandom_range(99) < ready_percent);
   end
 
+  // ---------------------------------------------------------------------------
+  // Grid export sink
+  // ---------------------------------------------------------------------------
+  always @(posedge clk) begin
+    cir.grid_ready <= ($urandom_range(99) < grid_ready_percent);
+  end
+
+  always @(posedge clk) begin
+    if (rst_n && cir.grid_valid && cir.grid_ready) begin
+      $fdisplay(dump, "GRID %0d %0d %0d", int'(cir.grid_i), int'(cir.grid_q), int'(cir.grid_last));
+    end
+  end
+
   always @(posedge clk) begin
     if (!rst_n) begin
       in_symbol <= 0;
@@ -463,6 +487,9 @@ module tb_cpd_est;
     wait (rst_n === 1'b1);
     wait (symbols_sent == symbols && done_seq == int'(symbols) - 1);
     repeat (50) @(posedge clk);
+    wait (!dut.u_export.streaming);
+    repeat (5) @(posedge clk);
+    $fdisplay(dump, "DROPS %0d", int'(cfg_bus.est_status.grid_drops));
     $fclose(dump);
     if (out.valid) begin
       errors++;

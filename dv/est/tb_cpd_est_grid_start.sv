@@ -29,6 +29,15 @@ module tb_cpd_est_grid_start;
   cpd_class_if emit ();
   cpd_est_if out ();
 
+  cpd_cir_if cir ();
+
+  assign cir.grid_ready = 1'b1;
+  assign cir.cir_valid  = 1'b0;
+  assign cir.cir_i      = '0;
+  assign cir.cir_q      = '0;
+  assign cir.cir_bin    = '0;
+  assign cir.cir_last   = 1'b0;
+
   cpd_est dut (
       .clk    (clk),
       .rst_n  (rst_n),
@@ -36,7 +45,8 @@ module tb_cpd_est_grid_start;
       .cells  (cells),
       .arrive (arrive),
       .emit   (emit),
-      .out    (out)
+      .out    (out),
+      .cir    (cir.est)
   );
 
   // ---------------------------------------------------------------------------

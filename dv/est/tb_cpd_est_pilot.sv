@@ -47,6 +47,15 @@ module tb_cpd_est_pilot;
       .cplist   (cplist)
   );
 
+  cpd_cir_if cir ();
+
+  assign cir.grid_ready = 1'b1;
+  assign cir.cir_valid  = 1'b0;
+  assign cir.cir_i      = '0;
+  assign cir.cir_q      = '0;
+  assign cir.cir_bin    = '0;
+  assign cir.cir_last   = 1'b0;
+
   cpd_est dut (
       .clk    (clk),
       .rst_n  (rst_n),
@@ -54,7 +63,8 @@ module tb_cpd_est_pilot;
       .cells  (cells),
       .arrive (arrive),
       .emit   (emit),
-      .out    (out)
+      .out    (out),
+      .cir    (cir.est)
   );
 
   assign cplist.start = 1'b0;

@@ -41,11 +41,18 @@ module cpd_est_chk
     input logic                           bank_shift,
     input logic        [BANK_COUNT_W-1:0] fetch,
     // noise
-    input logic                           cp_valid,
-    input logic                           noise_rescale,
+    input logic                           noise_read,
+    input logic                           noise_busy,
+    input logic                           residual_valid,
+    input logic                           residual_pending,
+    input logic                           noise_write_back,
+    // grid export
+    input logic                           grid_valid,
+    input logic                           grid_ready,
+    input logic                           grid_last,
+    input logic        [ 2*FFT_W-1:0]     grid_data,
     input logic                           predict_centre,
     input logic        [             3:0] grid_pilots,
-    input logic                           noise_update,
     input logic                           segment_push,
     input logic        [             4:0] segment_count,
     input logic        [             5:0] out_committed,
@@ -166,17 +173,33 @@ module cpd_est_chk
                                 (written - fetch) <= BANK_COUNT_W'(BANK_DEPTH) && written != fetch)
   else $error("filter read a grid entry that is not held");
 
-  // Continual pilots are at least 24 carriers apart, so the noise update
-  // needs no forwarding.
-  a_cp_spacing :
-  assert property (@(posedge clk) disable iff (!rst_n) cp_valid |=> !cp_valid [* 3])
-  else $error("continual pilots closer than the noise update");
+  // A group read sees every residual of the groups before it and none of its own
+  a_noise_read_settled :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    noise_read |-> !residual_pending && !noise_busy && !residual_valid)
+  else $error("group read while a residual was in flight");
 
-  // The noise states are rescaled at a symbol start, which must never meet a
-  // residual update of the symbol before.
-  a_noise_rescale :
-  assert property (@(posedge clk) disable iff (!rst_n) !(noise_rescale && noise_update))
-  else $error("noise state rescale met a residual update");
+  a_noise_read_spacing :
+  assert property (@(posedge clk) disable iff (!rst_n) noise_read |=> !residual_valid [* 3])
+  else $error("residual within three clocks of a group read");
+
+  a_noise_write_back :
+  assert property (@(posedge clk) disable iff (!rst_n) noise_write_back |-> !noise_read)
+  else $error("group write-back met a group read");
+
+  a_noise_idle_at_start :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    symbol_start |-> !residual_pending && !noise_busy)
+  else $error("symbol started with noise work of the symbol before");
+
+  a_grid_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    grid_valid && !grid_ready |=> grid_valid && $stable(grid_data) && $stable(grid_last))
+  else $error("grid value withdrawn or changed before it was taken");
+
+  a_residual_counted :
+  assert property (@(posedge clk) disable iff (!rst_n) residual_valid |-> residual_pending)
+  else $error("residual without a pending pilot");
 
   a_predict_pilots :
   assert property (@(posedge clk) disable iff (!rst_n)

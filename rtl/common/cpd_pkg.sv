@@ -249,7 +249,8 @@ package cpd_pkg;
   } loop_status_t;
 
   typedef struct packed {
-    logic [FCLASS_W-1:0] fclass;  // filter class in use
+    logic [FCLASS_W-1:0] fclass;      // filter class in use
+    logic [7:0]          grid_drops;  // grids not exported, wrapping
   } est_status_t;
 
   typedef struct packed {

@@ -12,7 +12,8 @@ module cpd_est
           cpd_cell_if.snk  cells,
           cpd_class_if.est arrive,
           cpd_class_if.est emit,
-          cpd_est_if.src   out
+          cpd_est_if.src   out,
+          cpd_cir_if.est   cir
 );
 
   localparam int unsigned REDUCE_MOD = DX_1_128 * DY;
@@ -83,7 +84,12 @@ module cpd_est
                          (cfg_bus.cfg.man_fclass > FCLASS_W'(3)) ? 2'd3 : FCLASS_SEL_W'(cfg_bus.cfg.man_fclass);
   assign tau_unit = cells.desc.gi128 ? TAU_W'(NG_1_128 / 8) : TAU_W'(NG_1_64 / 8);
 
-  assign symbol_start = (state == ST_IDLE) && cells.valid && cells.first && !busy && setup_done;
+  logic              noise_busy;
+  logic              residual_pending;
+  logic [DROP_W-1:0] grid_drops;
+
+  assign symbol_start = (state == ST_IDLE) && cells.valid && cells.first && !busy && setup_done &&
+                        !noise_busy && !residual_pending;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -167,9 +173,10 @@ module cpd_est
       cfg_bus.est_status <= '0;
       cfg_bus.est_events <= '0;
     end else begin
-      cfg_bus.est_status.fclass    <= FCLASS_W'(fclass);
-      cfg_bus.est_events           <= '0;
-      cfg_bus.est_events[EV_FLUSH] <= symbol_start && cells.desc.flush;
+      cfg_bus.est_status.fclass     <= FCLASS_W'(fclass);
+      cfg_bus.est_status.grid_drops <= grid_drops;
+      cfg_bus.est_events            <= '0;
+      cfg_bus.est_events[EV_FLUSH]  <= symbol_start && cells.desc.flush;
     end
   end
 
@@ -190,12 +197,6 @@ module cpd_est
   span_t                         event_span;
   logic        [GRID_STEP_W-1:0] grid_phase;
   grid_t                         grid;
-  logic                          cp_valid;
-  logic        [  CP_SLOT_W-1:0] cp_slot;
-  logic        [    GROUP_W-1:0] cp_group;
-  fft_sample_t                   cp_i;
-  fft_sample_t                   cp_q;
-  logic                          data_end;
 
   cpd_est_front u_front (
       .clk          (clk),
@@ -230,13 +231,7 @@ module cpd_est
       .ls           (ls),
       .event_span   (event_span),
       .grid_phase   (grid_phase),
-      .grid         (grid),
-      .cp_valid     (cp_valid),
-      .cp_slot      (cp_slot),
-      .cp_group     (cp_group),
-      .cp_i         (cp_i),
-      .cp_q         (cp_q),
-      .data_end     (data_end)
+      .grid         (grid)
   );
 
   // ---------------------------------------------------------------------------
@@ -298,24 +293,47 @@ module cpd_est
   // ---------------------------------------------------------------------------
   // Noise variance
   // ---------------------------------------------------------------------------
+  logic               noise_read;
   logic [GROUP_W-1:0] noise_group;
   logic [NOISE_W-1:0] noise_value;
+  logic               residual_valid;
+  logic [NOISE_W-1:0] residual;
 
   cpd_est_noise u_noise (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .symbol_start(symbol_start),
-      .preamble    (desc.preamble),
-      .flush       (desc.flush),
-      .exponent    (desc.exponent),
-      .data_end    (data_end),
-      .cp_valid    (cp_valid),
-      .cp_slot     (cp_slot),
-      .cp_group    (cp_group),
-      .cp_i        (cp_i),
-      .cp_q        (cp_q),
-      .read_group  (noise_group),
-      .read_value  (noise_value)
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .symbol_start  (symbol_start),
+      .preamble      (desc.preamble),
+      .exponent      (desc.exponent),
+      .read          (noise_read),
+      .read_group    (noise_group),
+      .read_value    (noise_value),
+      .residual_valid(residual_valid),
+      .residual      (residual),
+      .busy          (noise_busy)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Grid export
+  // ---------------------------------------------------------------------------
+  logic                     export_write;
+  logic [EXPORT_ADDR_W-1:0] export_index;
+  fft_sample_t              export_i;
+  fft_sample_t              export_q;
+  logic                     export_done;
+
+  cpd_est_export u_export (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .symbol_start  (symbol_start),
+      .start_preamble(cells.desc.preamble),
+      .write         (export_write),
+      .write_index   (export_index),
+      .write_i       (export_i),
+      .write_q       (export_q),
+      .done          (export_done),
+      .drops         (grid_drops),
+      .cir           (cir)
   );
 
   // ---------------------------------------------------------------------------
@@ -341,9 +359,19 @@ module cpd_est
       .segment_valid(segment_valid),
       .segment      (segment),
       .segment_pop  (segment_pop),
-      .noise_group  (noise_group),
-      .noise_value  (noise_value),
-      .out          (out)
+      .noise_read      (noise_read),
+      .noise_group     (noise_group),
+      .noise_value     (noise_value),
+      .noise_busy      (noise_busy),
+      .residual_valid  (residual_valid),
+      .residual        (residual),
+      .residual_pending(residual_pending),
+      .export_write    (export_write),
+      .export_index    (export_index),
+      .export_i        (export_i),
+      .export_q        (export_q),
+      .export_done     (export_done),
+      .out             (out)
   );
 
 endmodule

@@ -29,8 +29,19 @@ module cpd_est_back
     input  segment_t                         segment,
     output logic                             segment_pop,
     // noise variance
+    output logic                             noise_read,
     output logic          [     GROUP_W-1:0] noise_group,
     input  logic          [     NOISE_W-1:0] noise_value,
+    input  logic                             noise_busy,
+    output logic                             residual_valid,
+    output logic          [     NOISE_W-1:0] residual,
+    output logic                             residual_pending,
+    // grid export
+    output logic                             export_write,
+    output logic          [  EXPORT_ADDR_W-1:0] export_index,
+    output fft_sample_t                      export_i,
+    output fft_sample_t                      export_q,
+    output logic                             export_done,
     // estimates
            cpd_est_if.src                    out
 );
@@ -46,10 +57,22 @@ module cpd_est_back
   localparam int unsigned TURN_W = SPAN_W + TAU_W + 2;
   localparam int unsigned NVAR_MSB_W = $clog2(NOISE_W);
   localparam int unsigned HALF_PHASES = FILTER_PHASES / 2;
+  localparam int unsigned LS_PRODUCT_W = FFT_W + 17;
+  localparam int unsigned SCALED_W = ENERGY_W + NOISE_SCALE_W;
+  localparam int unsigned PENDING_W = 3;
 
   typedef logic signed [PRODUCT_W-1:0] product_t;
   typedef logic signed [QUAD_W-1:0] quad_t;
   typedef logic signed [SUM_W-1:0] sum_t;
+  typedef logic signed [DIFF_W-1:0] diff_t;
+  typedef logic signed [LS_PRODUCT_W-1:0] ls_product_t;
+
+  typedef enum logic [1:0] {
+    RES_NONE = 2'd0,
+    RES_NEAR = 2'd1,
+    RES_FULL = 2'd2,
+    RES_CP   = 2'd3
+  } residual_e;
 
   typedef struct packed {
     fft_sample_t           i;
@@ -59,6 +82,9 @@ module cpd_est_back
     logic                  zero;
     logic [NVAR_W-1:0]     nvar;
     logic [NVAR_EXP_W-1:0] nvar_exp;
+    residual_e             kind;
+    diff_t                 ref_i;
+    diff_t                 ref_q;
   } side_t;
 
   typedef struct packed {
@@ -96,6 +122,16 @@ module cpd_est_back
         leading_one = NVAR_MSB_W'(b);
       end
     end
+  endfunction
+
+  // Pilot least-squares value sgn * rnd_17(56174 * y), rounded half away from zero
+  function automatic diff_t least_squares(input fft_sample_t value, input logic negate);
+    ls_product_t product;
+    ls_product_t magnitude;
+    product   = ls_product_t'(value) * ls_product_t'(LS_SCALE);
+    magnitude = (product < 0) ? -product : product;
+    magnitude = (magnitude + ls_product_t'(1 << (LS_FRAC - 1))) >>> LS_FRAC;
+    least_squares = diff_t'(((product < 0) != negate) ? -magnitude : magnitude);
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -143,6 +179,28 @@ module cpd_est_back
   assign noise_group = head_group;
 
   // ---------------------------------------------------------------------------
+  // Pilot kinds and the group start rule
+  // ---------------------------------------------------------------------------
+  // A grid pilot is issued twice: the first pass only feeds the near
+  // leave-one-out row to the noise path, the second is the cell itself. The
+  // first cell of a group waits until every residual before it is applied, so
+  // the global average it reads is defined by span alone.
+  logic                 grid_cell;
+  logic                 cp_cell;
+  logic                 group_start;
+  logic                 near_done;
+  logic                 noise_hold;
+  logic                 issue_any;
+  logic                 near_pass;
+  logic [PENDING_W-1:0] pending;
+
+  assign grid_cell = head_valid && !preamble && head.live && head_phase == '0;
+  assign cp_cell = head_valid && !preamble && head.live && head_phase != '0 && head.cls == CLS_CP;
+  assign group_start = head_valid && !preamble && head_group_pos == '0;
+  assign noise_hold = group_start && (pending != '0 || noise_busy);
+  assign residual_pending = (pending != '0);
+
+  // ---------------------------------------------------------------------------
   // Window over the segment's grid sequence
   // ---------------------------------------------------------------------------
   complex_t                    window       [FILTER_TAPS];
@@ -180,10 +238,53 @@ module cpd_est_back
   assign load = head_valid && !bypass && in_segment && !window_full && fetch_ready;
   assign shift  = head_valid && !bypass && in_segment && window_full &&
                   head_start != window_start && fetch_ready;
-  assign issue  = credit && (bypass ||
-                             (head_valid && in_segment && window_full &&
-                              (head_start == window_start || fetch_ready)));
+  assign issue_any = credit && !noise_hold &&
+                     (bypass || (head_valid && in_segment && window_full &&
+                                 (head_start == window_start || fetch_ready)));
+  assign near_pass = issue_any && grid_cell && !near_done;
+  assign issue = issue_any && !near_pass;
   assign pop = issue;
+  assign noise_read = issue_any && group_start && !near_done;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || symbol_start) begin
+      near_done <= 1'b0;
+    end else if (near_pass) begin
+      near_done <= 1'b1;
+    end else if (issue) begin
+      near_done <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      pending <= '0;
+    end else begin
+      pending <= pending + PENDING_W'(issue && (grid_cell || cp_cell)) -
+                 PENDING_W'(residual_valid);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Grid export, the centre tap of each grid pilot conjugated
+  // ---------------------------------------------------------------------------
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      export_write <= 1'b0;
+      export_done  <= 1'b0;
+    end else begin
+      export_write <= issue && grid_cell;
+      export_done  <= issue && !preamble && head.span == span_t'(SPAN_CELLS - 1);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (issue && grid_cell) begin
+      export_index <= EXPORT_ADDR_W'(head_grid);
+      export_i     <= taps[7].i;
+      export_q     <= (taps[7].q == est_sample_t'(-131072)) ? est_sample_t'(131071) : -taps[7].q;
+    end
+  end
 
   assign segment_pop = enter;
 
@@ -248,7 +349,16 @@ module cpd_est_back
   assign fine_phase = (step == GRID_STEP_W'(DX_1_64 * DY)) ? {head_phase[GRID_STEP_W-2:0], 1'b0} :
                       head_phase;
   assign mirror = fine_phase > GRID_STEP_W'(HALF_PHASES);
-  assign row = mirror ? ROW_W'(GRID_STEP_W'(FILTER_PHASES) - fine_phase) : ROW_W'(fine_phase);
+
+  always_comb begin
+    if (grid_cell) begin
+      row = near_done ? ROW_W'(LOO_FULL_ROW) : ROW_W'(LOO_NEAR_ROW);
+    end else if (mirror) begin
+      row = ROW_W'(GRID_STEP_W'(FILTER_PHASES) - fine_phase);
+    end else begin
+      row = ROW_W'(fine_phase);
+    end
+  end
 
   cpd_est_coef_rom u_coef (
       .fclass(fclass),
@@ -263,13 +373,13 @@ module cpd_est_back
   complex_t                   s1_taps     [FILTER_TAPS];
   coef_t                      s1_coef     [FILTER_TAPS];
   side_t                      s1_side;
-  logic     [    NOISE_W-1:0] s1_noise;
+  logic                       s1_sign;
 
   always_ff @(posedge clk) begin
-    if (issue) begin
+    if (issue_any) begin
       for (int t = 0; t < FILTER_TAPS; t++) begin
         s1_taps[t] <= taps[t];
-        s1_coef[t] <= mirror ? row_coef[FILTER_TAPS-1-t] : row_coef[t];
+        s1_coef[t] <= (mirror && !grid_cell) ? row_coef[FILTER_TAPS-1-t] : row_coef[t];
       end
       s1_side.i        <= head.i;
       s1_side.q        <= head.q;
@@ -278,22 +388,27 @@ module cpd_est_back
       s1_side.zero     <= bypass;
       s1_side.nvar     <= '0;
       s1_side.nvar_exp <= '0;
-      s1_noise         <= preamble ? '0 : noise_value;
+      s1_sign          <= head.sign;
+      s1_side.ref_i    <= diff_t'(taps[7].i);
+      s1_side.ref_q    <= diff_t'(taps[7].q);
+      if (near_pass) begin
+        s1_side.kind <= RES_NEAR;
+      end else if (grid_cell) begin
+        s1_side.kind <= RES_FULL;
+      end else if (cp_cell) begin
+        s1_side.kind <= RES_CP;
+      end else begin
+        s1_side.kind <= RES_NONE;
+      end
     end
   end
 
   // ---------------------------------------------------------------------------
-  // Stage 2: products and noise format
+  // Stage 2: products and the least-squares value of a continual pilot
   // ---------------------------------------------------------------------------
-  product_t                  s2_product_i[FILTER_TAPS];
-  product_t                  s2_product_q[FILTER_TAPS];
-  side_t                     s2_side;
-  logic     [NVAR_MSB_W-1:0] noise_msb;
-  logic     [NVAR_MSB_W-1:0] noise_shift;
-
-  assign noise_msb = leading_one(s1_noise);
-  assign noise_shift = (noise_msb > NVAR_MSB_W'(NVAR_W - 1)) ? noise_msb - NVAR_MSB_W'(NVAR_W - 1) :
-                       '0;
+  product_t s2_product_i[FILTER_TAPS];
+  product_t s2_product_q[FILTER_TAPS];
+  side_t    s2_side;
 
   always_ff @(posedge clk) begin
     if (stage_valid[0]) begin
@@ -301,9 +416,11 @@ module cpd_est_back
         s2_product_i[t] <= s1_taps[t].i * s1_coef[t];
         s2_product_q[t] <= s1_taps[t].q * s1_coef[t];
       end
-      s2_side          <= s1_side;
-      s2_side.nvar     <= NVAR_W'(s1_noise >> noise_shift);
-      s2_side.nvar_exp <= NVAR_EXP_W'(noise_shift);
+      s2_side <= s1_side;
+      if (s1_side.kind == RES_CP) begin
+        s2_side.ref_i <= least_squares(s1_side.i, s1_sign);
+        s2_side.ref_q <= least_squares(s1_side.q, s1_sign);
+      end
     end
   end
 
@@ -313,6 +430,13 @@ module cpd_est_back
   quad_t s3_quad_i[4];
   quad_t s3_quad_q[4];
   side_t s3_side;
+
+  logic [NVAR_MSB_W-1:0] noise_msb;
+  logic [NVAR_MSB_W-1:0] noise_shift;
+
+  assign noise_msb = leading_one(noise_value);
+  assign noise_shift = (noise_msb > NVAR_MSB_W'(NVAR_W - 1)) ? noise_msb - NVAR_MSB_W'(NVAR_W - 1) :
+                       '0;
 
   always_ff @(posedge clk) begin
     if (stage_valid[1]) begin
@@ -327,8 +451,10 @@ module cpd_est_back
   end
 
   // ---------------------------------------------------------------------------
-  // Stage 4: filter total and rotate-back turn
+  // Stage 4: filter total, rotate-back turn and noise format
   // ---------------------------------------------------------------------------
+  // The group value is ready three clocks after the group's first issue,
+  // which is when that cell passes here.
   sum_t              s4_total_i;
   sum_t              s4_total_q;
   logic  [BIN_W-1:0] s4_turn;
@@ -342,6 +468,10 @@ module cpd_est_back
                     sum_t'(s3_quad_q[3]);
       s4_turn <= BIN_W'((TURN_W'(s3_side.span) - TURN_W'(SPAN_CENTRE)) * TURN_W'(tau));
       s4_side <= s3_side;
+      if (!preamble) begin
+        s4_side.nvar     <= NVAR_W'(noise_value >> noise_shift);
+        s4_side.nvar_exp <= NVAR_EXP_W'(noise_shift);
+      end
     end
   end
 
@@ -353,14 +483,24 @@ module cpd_est_back
   phase_t      s5_phase;
   side_t       s5_side;
 
+  est_sample_t s5_u_i;
+  est_sample_t s5_u_q;
+  logic        s5_grid;
+
+  // At a grid pilot the filter ran a leave-one-out row, and the estimate is
+  // the pilot itself, as row 0 would give.
   always_ff @(posedge clk) begin
     if (stage_valid[3]) begin
-      s5_h_i   <= round_filter(s4_total_i);
-      s5_h_q   <= round_filter(s4_total_q);
+      s5_u_i   <= round_filter(s4_total_i);
+      s5_u_q   <= round_filter(s4_total_q);
       s5_phase <= phase_t'(-{s4_turn, 4'd0});
       s5_side  <= s4_side;
     end
   end
+
+  assign s5_grid = (s5_side.kind == RES_NEAR) || (s5_side.kind == RES_FULL);
+  assign s5_h_i  = s5_grid ? est_sample_t'(s5_side.ref_i) : s5_u_i;
+  assign s5_h_q  = s5_grid ? est_sample_t'(s5_side.ref_q) : s5_u_q;
 
   // ---------------------------------------------------------------------------
   // Stages 6 to 9: rotate back by the centre delay
@@ -381,6 +521,10 @@ module cpd_est_back
 
   always_ff @(posedge clk) begin
     rot_side[0] <= s5_side;
+    if (s5_grid) begin
+      rot_side[0].ref_i <= s5_side.ref_i - diff_t'(s5_u_i);
+      rot_side[0].ref_q <= s5_side.ref_q - diff_t'(s5_u_q);
+    end
     for (int p = 1; p < ROT_LATENCY; p++) begin
       rot_side[p] <= rot_side[p-1];
     end
@@ -390,7 +534,7 @@ module cpd_est_back
     if (!rst_n || symbol_start) begin
       stage_valid <= '0;
     end else begin
-      stage_valid <= {stage_valid[PIPE_STAGES-2:0], issue};
+      stage_valid <= {stage_valid[PIPE_STAGES-2:0], issue_any};
     end
   end
 
@@ -430,7 +574,7 @@ module cpd_est_back
   ) u_fifo (
       .clk      (clk),
       .rst_n    (rst_n),
-      .push     (stage_valid[PIPE_STAGES-1]),
+      .push     (stage_valid[PIPE_STAGES-1] && last_side.kind != RES_NEAR),
       .push_data(result),
       .pop      (out.valid && out.ready),
       .pop_data (fifo_head),
@@ -449,5 +593,94 @@ module cpd_est_back
   assign out.first    = (fifo_head.span == '0);
   assign out.last     = (fifo_head.span == span_t'(SPAN_CELLS - 1));
   assign out.desc     = desc;
+
+  // ---------------------------------------------------------------------------
+  // Residual path
+  // ---------------------------------------------------------------------------
+  logic                              r1_valid;
+  residual_e                         r1_kind;
+  diff_t                             r1_i;
+  diff_t                             r1_q;
+  logic                              r2_valid;
+  residual_e                         r2_kind;
+  logic      [       ENERGY_W-1:0]   r2_energy;
+  logic      [  NOISE_SCALE_W-1:0]   r2_scale;
+  logic                              r3_valid;
+  residual_e                         r3_kind;
+  logic      [       SCALED_W-1:0]   r3_scaled;
+  logic      [        NOISE_W-1:0]   r3_value;
+  logic      [        NOISE_W-1:0]   near_value;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      r1_valid <= 1'b0;
+      r2_valid <= 1'b0;
+      r3_valid <= 1'b0;
+    end else begin
+      r1_valid <= stage_valid[PIPE_STAGES-1] && last_side.kind != RES_NONE;
+      r2_valid <= r1_valid;
+      r3_valid <= r2_valid;
+    end
+  end
+
+  // Difference against the leave-one-out prediction or the cell's estimate
+  always_ff @(posedge clk) begin
+    if (stage_valid[PIPE_STAGES-1]) begin
+      r1_kind <= last_side.kind;
+      if (last_side.kind == RES_CP) begin
+        r1_i <= last_side.ref_i - diff_t'(back_i);
+        r1_q <= last_side.ref_q - diff_t'(back_q);
+      end else begin
+        r1_i <= last_side.ref_i;
+        r1_q <= last_side.ref_q;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (r1_valid) begin
+      r2_kind   <= r1_kind;
+      r2_energy <= ENERGY_W'(r1_i * r1_i) + ENERGY_W'(r1_q * r1_q);
+      unique case (r1_kind)
+        RES_NEAR: r2_scale <= LOO_NEAR_SCALE[fclass];
+        RES_FULL: r2_scale <= LOO_FULL_SCALE[fclass];
+        default:  r2_scale <= NOISE_SCALE_W'(CP_NOISE_SCALE);
+      endcase
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (r2_valid) begin
+      r3_kind   <= r2_kind;
+      r3_scaled <= SCALED_W'(r2_energy) * SCALED_W'(r2_scale);
+    end
+  end
+
+  always_comb begin
+    logic [SCALED_W-1:0] rounded;
+    rounded  = (r3_scaled + SCALED_W'(1 << (NOISE_SCALE_FRAC - 1))) >> NOISE_SCALE_FRAC;
+    r3_value = (rounded > SCALED_W'({NOISE_W{1'b1}})) ? '1 : NOISE_W'(rounded);
+  end
+
+  // The near pass always reaches here just ahead of its full pass
+  always_ff @(posedge clk) begin
+    if (r3_valid && r3_kind == RES_NEAR) begin
+      near_value <= r3_value;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      residual_valid <= 1'b0;
+    end else begin
+      residual_valid <= r3_valid && r3_kind != RES_NEAR;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (r3_valid && r3_kind != RES_NEAR) begin
+      residual <= (r3_kind == RES_FULL && near_value < r3_value) ? near_value : r3_value;
+    end
+  end
 
 endmodule

@@ -42,14 +42,7 @@ module cpd_est_front
     output complex_t                      ls,
     output span_t                         event_span,
     output logic        [GRID_STEP_W-1:0] grid_phase,
-    output grid_t                         grid,
-    // continual pilots towards the noise estimate
-    output logic                          cp_valid,
-    output logic        [  CP_SLOT_W-1:0] cp_slot,
-    output logic        [    GROUP_W-1:0] cp_group,
-    output fft_sample_t                   cp_i,
-    output fft_sample_t                   cp_q,
-    output logic                          data_end
+    output grid_t                         grid
 );
 
   localparam int unsigned RAMP_W = WOFF_W + SPAN_W + 1;
@@ -70,7 +63,6 @@ module cpd_est_front
     logic                   seg_end;
     logic [GRID_STEP_W-1:0] grid_phase;
     grid_t                  grid;
-    logic [GROUP_W-1:0]     group;
   } side_t;
 
   function automatic logic carrier_live(input carrier_t low, input carrier_t high,
@@ -131,44 +123,30 @@ module cpd_est_front
   end
 
   // ---------------------------------------------------------------------------
-  // Stage 1: capture, grid and group counters
+  // Stage 1: capture and grid counter
   // ---------------------------------------------------------------------------
   logic  [GRID_STEP_W-1:0] last_phase;
   grid_t                   last_grid;
-  logic  [GROUP_POS_W-1:0] last_group_pos;
-  logic  [    GROUP_W-1:0] last_group;
   logic  [GRID_STEP_W-1:0] count_phase;
   grid_t                   count_grid;
-  logic  [GROUP_POS_W-1:0] count_group_pos;
-  logic  [    GROUP_W-1:0] count_group;
 
   always_comb begin
     if (in_span == '0) begin
-      count_phase     = first_phase;
-      count_grid      = '0;
-      count_group_pos = '0;
-      count_group     = '0;
+      count_phase = first_phase;
+      count_grid  = '0;
     end else begin
       count_phase = (last_phase == step - 1'b1) ? '0 : last_phase + 1'b1;
-      count_grid = (last_phase == step - 1'b1) ? last_grid + 1'b1 : last_grid;
-      count_group_pos = (last_group_pos == GROUP_POS_W'(NOISE_GROUP - 1)) ? '0 :
-                        last_group_pos + 1'b1;
-      count_group     = (last_group_pos == GROUP_POS_W'(NOISE_GROUP - 1)) ? last_group + 1'b1 :
-                        last_group;
+      count_grid  = (last_phase == step - 1'b1) ? last_grid + 1'b1 : last_grid;
     end
   end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      last_phase     <= '0;
-      last_grid      <= '0;
-      last_group_pos <= '0;
-      last_group     <= '0;
+      last_phase <= '0;
+      last_grid  <= '0;
     end else if (enable && in_valid) begin
-      last_phase     <= count_phase;
-      last_grid      <= count_grid;
-      last_group_pos <= count_group_pos;
-      last_group     <= count_group;
+      last_phase <= count_phase;
+      last_grid  <= count_grid;
     end
   end
 
@@ -189,7 +167,6 @@ module cpd_est_front
       s1_side.cls        <= in_cls;
       s1_side.grid_phase <= count_phase;
       s1_side.grid       <= count_grid;
-      s1_side.group      <= count_group;
       s1_ramp            <= BIN_W'(RAMP_W'(woff) * (RAMP_W'(in_span) - RAMP_W'(SPAN_CENTRE)));
       s1_carrier         <= first_carrier + CARRIER_W'(in_span);
     end
@@ -263,6 +240,7 @@ module cpd_est_front
   fft_sample_t s6_q;
   complex_t    s6_ls;
   side_t       s6_side;
+  logic        s6_sign;
 
   always_ff @(posedge clk) begin
     if (enable) begin
@@ -271,14 +249,14 @@ module cpd_est_front
       s6_ls.i <= scale_pilot(derotated_i, sign_pipe[SIDE_PIPE-1]);
       s6_ls.q <= scale_pilot(derotated_q, sign_pipe[SIDE_PIPE-1]);
       s6_side <= side_pipe[SIDE_PIPE-1];
+      s6_sign <= sign_pipe[SIDE_PIPE-1];
     end
   end
 
   // ---------------------------------------------------------------------------
   // Outputs of the last stage
   // ---------------------------------------------------------------------------
-  logic                 advance;
-  logic [CP_SLOT_W-1:0] count_cp;
+  logic advance;
 
   assign advance = stage_valid[LAST_STAGE] && enable;
   assign wants_event = s6_side.live &&
@@ -290,7 +268,8 @@ module cpd_est_front
           q: s6_q,
           cls: s6_side.cls,
           span: s6_side.span,
-          live: s6_side.live
+          live: s6_side.live,
+          sign: s6_sign
       };
 
   assign event_valid = stage_valid[LAST_STAGE] && line_space && wants_event;
@@ -303,20 +282,5 @@ module cpd_est_front
   assign event_span = s6_side.span;
   assign grid_phase = s6_side.grid_phase;
   assign grid = s6_side.grid;
-
-  assign cp_valid = advance && !preamble && s6_side.cls == CLS_CP;
-  assign cp_slot = count_cp;
-  assign cp_group = s6_side.group;
-  assign cp_i = s6_i;
-  assign cp_q = s6_q;
-  assign data_end = advance && !preamble && s6_side.span == span_t'(SPAN_CELLS - 1);
-
-  always_ff @(posedge clk) begin
-    if (!rst_n || symbol_start) begin
-      count_cp <= '0;
-    end else if (cp_valid) begin
-      count_cp <= count_cp + 1'b1;
-    end
-  end
 
 endmodule

@@ -46,10 +46,23 @@ package cpd_est_pkg;
   localparam int unsigned NUM_GROUPS = SPAN_CELLS / NOISE_GROUP;
   localparam int unsigned GROUP_W = 7;
   localparam int unsigned GROUP_POS_W = 6;
-  localparam int unsigned CP_SLOTS = 32;
-  localparam int unsigned CP_SLOT_W = 5;
   localparam int unsigned NOISE_W = 32;  // noise variance state, cell units squared
-  localparam int unsigned NOISE_ALIGN_LIMIT = 2;  // largest exponent step between CP pairs
+  localparam int unsigned NOISE_ALIGN_LIMIT = 2;  // largest exponent step a state survives
+  localparam int unsigned LOO_FULL_ROW = 49;  // leave-one-out rows of the coefficient table
+  localparam int unsigned LOO_NEAR_ROW = 50;
+  localparam int unsigned DIFF_W = EST_W + 1;  // pilot residual
+  localparam int unsigned ENERGY_W = 2 * DIFF_W;
+  localparam int unsigned NOISE_SCALE_W = 19;
+  localparam int unsigned NOISE_SCALE_FRAC = 16;
+  localparam int unsigned CP_NOISE_SCALE = 356807;  // 2^16 * 49/9
+  localparam int unsigned GROUP_SHIFT = 2;
+  localparam int unsigned GLOBAL_SHIFT = 4;
+  localparam int unsigned GLOBAL_CLIP = 2;  // residuals above 4x the global average are clipped
+  localparam int unsigned EXPORT_VALUES = 1024;
+  localparam int unsigned EXPORT_INDEX_W = 10;
+  localparam int unsigned EXPORT_DEPTH = 77;  // grid indices 0 to 76 at P = 48
+  localparam int unsigned EXPORT_ADDR_W = 7;
+  localparam int unsigned DROP_W = 8;
   localparam int unsigned LS_SCALE = 56174;  // 3/7 * 2^17
   localparam int unsigned LS_FRAC = 17;
   localparam int signed SPAN_CENTRE = 1800;
@@ -59,6 +72,14 @@ package cpd_est_pkg;
   localparam int unsigned RECIP_48 = 87381;  // 2^22 / 48
   localparam int unsigned RECIP_96 = 43691;  // 2^22 / 96
   localparam int unsigned RECIP_FRAC = 22;
+
+  // Leave-one-out residual to cell noise, 2^16 * (49/9) / (1 + sum of squared taps)
+  localparam logic [NOISE_SCALE_W-1:0] LOO_FULL_SCALE[4] = '{
+      19'd56399, 19'd76029, 19'd141920, 19'd212781
+  };
+  localparam logic [NOISE_SCALE_W-1:0] LOO_NEAR_SCALE[4] = '{
+      19'd67895, 19'd75080, 19'd139621, 19'd210641
+  };
 
   typedef logic signed [GRID_W-1:0] grid_t;
   typedef logic signed [POS_W-1:0] pos_t;
@@ -75,6 +96,7 @@ package cpd_est_pkg;
     cell_class_e cls;
     span_t       span;
     logic        live;
+    logic        sign;
   } line_t;
 
   // Segment record from the grid writer to the filter

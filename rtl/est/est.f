@@ -7,6 +7,7 @@ rtl/est/cpd_est_rotator.sv
 rtl/est/cpd_est_cordic.sv
 rtl/est/cpd_est_line.sv
 rtl/est/cpd_est_noise.sv
+rtl/est/cpd_est_export.sv
 rtl/est/cpd_est_predict.sv
 rtl/est/cpd_est_grid.sv
 rtl/est/cpd_est_front.sv

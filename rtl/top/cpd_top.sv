@@ -172,6 +172,16 @@ module cpd_top
   // ---------------------------------------------------------------------------
   // 8 Channel estimator
   // ---------------------------------------------------------------------------
+  // The FFT side of the grid export is tied off until the CIR slot is connected
+  cpd_cir_if cir ();
+
+  assign cir.grid_ready = 1'b1;
+  assign cir.cir_valid  = 1'b0;
+  assign cir.cir_i      = '0;
+  assign cir.cir_q      = '0;
+  assign cir.cir_bin    = '0;
+  assign cir.cir_last   = 1'b0;
+
   cpd_est u_est (
       .clk    (clk),
       .rst_n  (dp_rst_n),
@@ -179,7 +189,8 @@ module cpd_top
       .cells  (drained.snk),
       .arrive (class_arrive.est),
       .emit   (class_emit.est),
-      .out    (estimated.src)
+      .out    (estimated.src),
+      .cir    (cir.est)
   );
 
   // ---------------------------------------------------------------------------
