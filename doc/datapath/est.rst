@@ -411,8 +411,25 @@ guard meets its target of about -40 dB over the outer 300 carriers at GI 1/64 th
 span margins and the span-end prediction. At GI 1/128 it reaches -25.9 dB, because the
 look-ahead line cannot hold the 14 pilots of a prediction at P = 96.
 
-The noise variance was checked with a bit-true model of this section on the top-level cases
-(five symbols each). The following table gives the first data symbol's median weight and its
+The unit tests also compare every exported grid value with the model, with ``grid_ready``
+high on 30% of the clocks in one case. With Gaussian noise on every cell (two-path channel,
+200 cell units per component at the base exponent) the mean reported variance against the
+applied one is given in the following table, both scaled to a common exponent.
+
+================================================= ===========
+Case                                              Error
+================================================= ===========
+Constant exponent, eight data symbols             +0.48 dB
+Exponent alternating by 1 between symbols         +0.48 dB
+Exponent step of 3 after five symbols             +0.42 dB
+Common phase changing by 9000/2^16 turn a symbol  +0.53 dB
+================================================= ===========
+
+No data symbol of these cases is without a measurement, because the testbench signal
+continues into the left margin.
+
+The top-level cases were run through the design and compared bit for bit with a model of
+this section (five symbols each). The following table gives the first data symbol's median weight and its
 cells with ``nvar`` = 0, and the largest gap between a symbol's median weight and its MER
 from the third data symbol on.
 

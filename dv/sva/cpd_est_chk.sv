@@ -197,6 +197,11 @@ module cpd_est_chk
     grid_valid && !grid_ready |=> grid_valid && $stable(grid_data) && $stable(grid_last))
   else $error("grid value withdrawn or changed before it was taken");
 
+  // The noise averages take two clocks per residual
+  a_residual_spacing :
+  assert property (@(posedge clk) disable iff (!rst_n) residual_valid |=> !residual_valid [* 2])
+  else $error("residuals closer than the noise update");
+
   a_residual_counted :
   assert property (@(posedge clk) disable iff (!rst_n) residual_valid |-> residual_pending)
   else $error("residual without a pending pilot");

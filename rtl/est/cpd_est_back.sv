@@ -451,10 +451,8 @@ module cpd_est_back
   end
 
   // ---------------------------------------------------------------------------
-  // Stage 4: filter total, rotate-back turn and noise format
+  // Stage 4: filter total and rotate-back turn
   // ---------------------------------------------------------------------------
-  // The group value is ready three clocks after the group's first issue,
-  // which is when that cell passes here.
   sum_t              s4_total_i;
   sum_t              s4_total_q;
   logic  [BIN_W-1:0] s4_turn;
@@ -468,10 +466,6 @@ module cpd_est_back
                     sum_t'(s3_quad_q[3]);
       s4_turn <= BIN_W'((TURN_W'(s3_side.span) - TURN_W'(SPAN_CENTRE)) * TURN_W'(tau));
       s4_side <= s3_side;
-      if (!preamble) begin
-        s4_side.nvar     <= NVAR_W'(noise_value >> noise_shift);
-        s4_side.nvar_exp <= NVAR_EXP_W'(noise_shift);
-      end
     end
   end
 
@@ -488,13 +482,19 @@ module cpd_est_back
   logic        s5_grid;
 
   // At a grid pilot the filter ran a leave-one-out row, and the estimate is
-  // the pilot itself, as row 0 would give.
+  // the pilot itself, as row 0 would give. The group's noise value is ready
+  // four clocks after the group's first issue, which is when that cell passes
+  // here.
   always_ff @(posedge clk) begin
     if (stage_valid[3]) begin
       s5_u_i   <= round_filter(s4_total_i);
       s5_u_q   <= round_filter(s4_total_q);
       s5_phase <= phase_t'(-{s4_turn, 4'd0});
       s5_side  <= s4_side;
+      if (!preamble) begin
+        s5_side.nvar     <= NVAR_W'(noise_value >> noise_shift);
+        s5_side.nvar_exp <= NVAR_EXP_W'(noise_shift);
+      end
     end
   end
 

@@ -12,7 +12,7 @@ module cpd_est_noise
     input  logic               symbol_start,
     input  logic               preamble,
     input  logic [  EXP_W-1:0] exponent,
-    // group read at the first cell of a group, value two clocks later
+    // group read at the first cell of a group, value three clocks later
     input  logic               read,
     input  logic [GROUP_W-1:0] read_group,
     output logic [NOISE_W-1:0] read_value,
@@ -58,10 +58,8 @@ module cpd_est_noise
   endfunction
 
   function automatic logic [NOISE_W-1:0] average(input logic [NOISE_W-1:0] state,
-                                                 input logic [WIDE_W-1:0] sample,
+                                                 input difference_t delta,
                                                  input int unsigned shift);
-    difference_t delta;
-    delta   = difference_t'({1'b0, sample}) - difference_t'({1'b0, state});
     average = NOISE_W'(difference_t'({1'b0, state}) + (delta >>> shift));
   endfunction
 
@@ -79,7 +77,7 @@ module cpd_est_noise
   aligned_t              update_state;
   logic                  write_back;
 
-  assign write_back = dirty && !read && !residual_valid;
+  assign write_back = dirty && !read && !residual_valid && !step;
   assign ram_enable = read || write_back;
   assign ram_write = !read;
   assign ram_address = read ? read_group : update_group;
@@ -101,8 +99,8 @@ module cpd_est_noise
   // ---------------------------------------------------------------------------
   // Global average, aligned once per data symbol
   // ---------------------------------------------------------------------------
-  logic                 setup;
-  logic                 global_valid;
+  logic                   setup;
+  logic                   global_valid;
   logic     [  EXP_W-1:0] global_exponent;
   logic     [NOISE_W-1:0] global_value;
   aligned_t               global_current;
@@ -120,6 +118,37 @@ module cpd_est_noise
     end
   end
 
+  // ---------------------------------------------------------------------------
+  // Running updates in two steps, difference then sum
+  // ---------------------------------------------------------------------------
+  // Residuals come at least six cells apart, so the second step always ends
+  // before the next residual reads the state.
+  logic                      step;
+  logic        [NOISE_W-1:0] step_residual;
+  difference_t               group_delta;
+  difference_t               global_delta;
+  logic                      group_fresh;
+  logic                      global_fresh;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      step <= 1'b0;
+    end else begin
+      step <= residual_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (residual_valid) begin
+      step_residual <= residual;
+      group_fresh   <= !update_state.valid;
+      global_fresh  <= !global_current.valid;
+      group_delta   <= difference_t'({1'b0, residual}) - difference_t'({1'b0, update_state.value});
+      global_delta  <= difference_t'({1'b0, global_sample}) -
+                       difference_t'({1'b0, global_current.value});
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       global_valid    <= 1'b0;
@@ -128,16 +157,16 @@ module cpd_est_noise
       global_current  <= '0;
     end else if (setup && !preamble) begin
       global_current <= align(global_valid, global_exponent, global_value, exponent);
-    end else if (residual_valid) begin
-      global_valid    <= 1'b1;
-      global_exponent <= exponent;
+    end else if (step) begin
+      global_valid         <= 1'b1;
+      global_exponent      <= exponent;
       global_current.valid <= 1'b1;
-      if (global_current.valid) begin
-        global_value         <= average(global_current.value, global_sample, GLOBAL_SHIFT);
-        global_current.value <= average(global_current.value, global_sample, GLOBAL_SHIFT);
+      if (global_fresh) begin
+        global_value         <= step_residual;
+        global_current.value <= step_residual;
       end else begin
-        global_value         <= residual;
-        global_current.value <= residual;
+        global_value         <= average(global_current.value, global_delta, GLOBAL_SHIFT);
+        global_current.value <= average(global_current.value, global_delta, GLOBAL_SHIFT);
       end
     end
   end
@@ -145,20 +174,27 @@ module cpd_est_noise
   // ---------------------------------------------------------------------------
   // Read pipeline
   // ---------------------------------------------------------------------------
-  logic     read_stage1;
-  logic     read_written;
-  aligned_t global_read;
-  aligned_t group_aligned;
-  aligned_t global_aligned;
+  logic                   read_stage1;
+  logic                   read_stage2;
+  logic                   read_stage3;
+  logic                   read_written;
+  logic     [ENTRY_W-1:0] read_entry;
+  aligned_t               global_read;
+  aligned_t               group_read;
+  aligned_t               group_aligned;
 
-  assign group_aligned = align(read_written, ram_read_data[ENTRY_W-1-:EXP_W],
-                               ram_read_data[NOISE_W-1:0], exponent);
+  assign group_aligned = align(read_written, read_entry[ENTRY_W-1-:EXP_W],
+                               read_entry[NOISE_W-1:0], exponent);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       read_stage1 <= 1'b0;
+      read_stage2 <= 1'b0;
+      read_stage3 <= 1'b0;
     end else begin
       read_stage1 <= read;
+      read_stage2 <= read_stage1;
+      read_stage3 <= read_stage2;
     end
   end
 
@@ -171,7 +207,13 @@ module cpd_est_noise
 
   always_ff @(posedge clk) begin
     if (read_stage1) begin
-      global_aligned <= global_read;
+      read_entry <= ram_read_data;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (read_stage2) begin
+      group_read <= group_aligned;
     end
   end
 
@@ -187,13 +229,14 @@ module cpd_est_noise
       if (read) begin
         update_group <= read_group;
       end
-      if (read_stage1) begin
+      if (read_stage2) begin
         update_state <= group_aligned;
-      end else if (residual_valid) begin
+      end else if (step) begin
         update_state.valid <= 1'b1;
-        update_state.value <= update_state.valid ?
-                              average(update_state.value, WIDE_W'(residual), GROUP_SHIFT) :
-                              residual;
+        update_state.value <= group_fresh ? step_residual :
+                              average(update_state.value, group_delta, GROUP_SHIFT);
+      end
+      if (residual_valid) begin
         dirty <= 1'b1;
       end else if (write_back) begin
         dirty                 <= 1'b0;
@@ -205,31 +248,14 @@ module cpd_est_noise
   // ---------------------------------------------------------------------------
   // Cell value, the larger of the group and global averages
   // ---------------------------------------------------------------------------
-  logic     read_stage2;
-  aligned_t group_read;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      read_stage2 <= 1'b0;
-    end else begin
-      read_stage2 <= read_stage1;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (read_stage1) begin
-      group_read <= group_aligned;
-    end
-  end
-
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       read_value <= '0;
-    end else if (read_stage2) begin
-      if (group_read.valid && (!global_aligned.valid || group_read.value >= global_aligned.value)) begin
+    end else if (read_stage3) begin
+      if (group_read.valid && (!global_read.valid || group_read.value >= global_read.value)) begin
         read_value <= (group_read.value == '0) ? NOISE_W'(1) : group_read.value;
-      end else if (global_aligned.valid) begin
-        read_value <= (global_aligned.value == '0) ? NOISE_W'(1) : global_aligned.value;
+      end else if (global_read.valid) begin
+        read_value <= (global_read.value == '0) ? NOISE_W'(1) : global_read.value;
       end else begin
         read_value <= '0;
       end
