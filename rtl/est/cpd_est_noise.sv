@@ -76,6 +76,7 @@ module cpd_est_noise
   logic [   GROUP_W-1:0] update_group;
   aligned_t              update_state;
   logic                  write_back;
+  logic                  step;
 
   assign write_back = dirty && !read && !residual_valid && !step;
   assign ram_enable = read || write_back;
@@ -123,7 +124,6 @@ module cpd_est_noise
   // ---------------------------------------------------------------------------
   // Residuals come at least six cells apart, so the second step always ends
   // before the next residual reads the state.
-  logic                      step;
   logic        [NOISE_W-1:0] step_residual;
   difference_t               group_delta;
   difference_t               global_delta;
