@@ -58,21 +58,12 @@ module cpd_est_back
   localparam int unsigned NVAR_MSB_W = $clog2(NOISE_W);
   localparam int unsigned HALF_PHASES = FILTER_PHASES / 2;
   localparam int unsigned LS_PRODUCT_W = FFT_W + 17;
-  localparam int unsigned SCALED_W = ENERGY_W + NOISE_SCALE_W;
   localparam int unsigned PENDING_W = 3;
 
   typedef logic signed [PRODUCT_W-1:0] product_t;
   typedef logic signed [QUAD_W-1:0] quad_t;
   typedef logic signed [SUM_W-1:0] sum_t;
-  typedef logic signed [DIFF_W-1:0] diff_t;
   typedef logic signed [LS_PRODUCT_W-1:0] ls_product_t;
-
-  typedef enum logic [1:0] {
-    RES_NONE = 2'd0,
-    RES_NEAR = 2'd1,
-    RES_FULL = 2'd2,
-    RES_CP   = 2'd3
-  } residual_e;
 
   typedef struct packed {
     fft_sample_t           i;
@@ -597,90 +588,18 @@ module cpd_est_back
   // ---------------------------------------------------------------------------
   // Residual path
   // ---------------------------------------------------------------------------
-  logic                              r1_valid;
-  residual_e                         r1_kind;
-  diff_t                             r1_i;
-  diff_t                             r1_q;
-  logic                              r2_valid;
-  residual_e                         r2_kind;
-  logic      [       ENERGY_W-1:0]   r2_energy;
-  logic      [  NOISE_SCALE_W-1:0]   r2_scale;
-  logic                              r3_valid;
-  residual_e                         r3_kind;
-  logic      [       SCALED_W-1:0]   r3_scaled;
-  logic      [        NOISE_W-1:0]   r3_value;
-  logic      [        NOISE_W-1:0]   near_value;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      r1_valid <= 1'b0;
-      r2_valid <= 1'b0;
-      r3_valid <= 1'b0;
-    end else begin
-      r1_valid <= stage_valid[PIPE_STAGES-1] && last_side.kind != RES_NONE;
-      r2_valid <= r1_valid;
-      r3_valid <= r2_valid;
-    end
-  end
-
-  // Difference against the leave-one-out prediction or the cell's estimate
-  always_ff @(posedge clk) begin
-    if (stage_valid[PIPE_STAGES-1]) begin
-      r1_kind <= last_side.kind;
-      if (last_side.kind == RES_CP) begin
-        r1_i <= last_side.ref_i - diff_t'(back_i);
-        r1_q <= last_side.ref_q - diff_t'(back_q);
-      end else begin
-        r1_i <= last_side.ref_i;
-        r1_q <= last_side.ref_q;
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (r1_valid) begin
-      r2_kind   <= r1_kind;
-      r2_energy <= ENERGY_W'(r1_i * r1_i) + ENERGY_W'(r1_q * r1_q);
-      unique case (r1_kind)
-        RES_NEAR: r2_scale <= LOO_NEAR_SCALE[fclass];
-        RES_FULL: r2_scale <= LOO_FULL_SCALE[fclass];
-        default:  r2_scale <= NOISE_SCALE_W'(CP_NOISE_SCALE);
-      endcase
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (r2_valid) begin
-      r3_kind   <= r2_kind;
-      r3_scaled <= SCALED_W'(r2_energy) * SCALED_W'(r2_scale);
-    end
-  end
-
-  always_comb begin
-    logic [SCALED_W-1:0] rounded;
-    rounded  = (r3_scaled + SCALED_W'(1 << (NOISE_SCALE_FRAC - 1))) >> NOISE_SCALE_FRAC;
-    r3_value = (rounded > SCALED_W'({NOISE_W{1'b1}})) ? '1 : NOISE_W'(rounded);
-  end
-
-  // The near pass always reaches here just ahead of its full pass
-  always_ff @(posedge clk) begin
-    if (r3_valid && r3_kind == RES_NEAR) begin
-      near_value <= r3_value;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      residual_valid <= 1'b0;
-    end else begin
-      residual_valid <= r3_valid && r3_kind != RES_NEAR;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (r3_valid && r3_kind != RES_NEAR) begin
-      residual <= (r3_kind == RES_FULL && near_value < r3_value) ? near_value : r3_value;
-    end
-  end
+  cpd_est_residual u_residual (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .fclass    (fclass),
+      .valid     (stage_valid[PIPE_STAGES-1]),
+      .kind      (last_side.kind),
+      .ref_i     (last_side.ref_i),
+      .ref_q     (last_side.ref_q),
+      .estimate_i(back_i),
+      .estimate_q(back_q),
+      .out_valid (residual_valid),
+      .out_value (residual)
+  );
 
 endmodule

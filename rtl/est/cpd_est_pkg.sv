@@ -82,6 +82,15 @@ package cpd_est_pkg;
   };
 
   typedef logic signed [GRID_W-1:0] grid_t;
+  typedef logic signed [DIFF_W-1:0] diff_t;
+
+  // Pilot residual taken by a filter pass
+  typedef enum logic [1:0] {
+    RES_NONE = 2'd0,
+    RES_NEAR = 2'd1,
+    RES_FULL = 2'd2,
+    RES_CP   = 2'd3
+  } residual_e;
   typedef logic signed [POS_W-1:0] pos_t;
 
   typedef struct packed {

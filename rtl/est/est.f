@@ -8,6 +8,7 @@ rtl/est/cpd_est_cordic.sv
 rtl/est/cpd_est_line.sv
 rtl/est/cpd_est_noise.sv
 rtl/est/cpd_est_export.sv
+rtl/est/cpd_est_residual.sv
 rtl/est/cpd_est_predict.sv
 rtl/est/cpd_est_grid.sv
 rtl/est/cpd_est_front.sv

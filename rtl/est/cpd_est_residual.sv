@@ -1,0 +1,133 @@
+// =============================================================================
+// cpd_est_residual.sv : pilot residual energy in cell noise units
+// =============================================================================
+
+module cpd_est_residual
+  import cpd_pkg::*;
+  import cpd_est_pkg::*;
+(
+    input  logic                    clk,
+    input  logic                    rst_n,
+    input  logic [FCLASS_SEL_W-1:0] fclass,
+    input  logic                    valid,
+    input  residual_e               kind,
+    input  diff_t                   ref_i,
+    input  diff_t                   ref_q,
+    input  est_sample_t             estimate_i,
+    input  est_sample_t             estimate_q,
+    output logic                    out_valid,
+    output logic [     NOISE_W-1:0] out_value
+);
+
+  localparam int unsigned SCALED_W = ENERGY_W + NOISE_SCALE_W;
+
+  // ---------------------------------------------------------------------------
+  // Difference
+  // ---------------------------------------------------------------------------
+  // A grid pilot arrives with its leave-one-out difference already taken. A
+  // continual pilot is compared with its own estimate here.
+  logic      r1_valid;
+  residual_e r1_kind;
+  diff_t     r1_i;
+  diff_t     r1_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      r1_valid <= 1'b0;
+    end else begin
+      r1_valid <= valid && kind != RES_NONE;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (valid) begin
+      r1_kind <= kind;
+      if (kind == RES_CP) begin
+        r1_i <= ref_i - diff_t'(estimate_i);
+        r1_q <= ref_q - diff_t'(estimate_q);
+      end else begin
+        r1_i <= ref_i;
+        r1_q <= ref_q;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Energy and scale
+  // ---------------------------------------------------------------------------
+  logic                          r2_valid;
+  residual_e                     r2_kind;
+  logic      [     ENERGY_W-1:0] r2_energy;
+  logic      [NOISE_SCALE_W-1:0] r2_scale;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      r2_valid <= 1'b0;
+    end else begin
+      r2_valid <= r1_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (r1_valid) begin
+      r2_kind   <= r1_kind;
+      r2_energy <= ENERGY_W'(r1_i * r1_i) + ENERGY_W'(r1_q * r1_q);
+      unique case (r1_kind)
+        RES_NEAR: r2_scale <= LOO_NEAR_SCALE[fclass];
+        RES_FULL: r2_scale <= LOO_FULL_SCALE[fclass];
+        default:  r2_scale <= NOISE_SCALE_W'(CP_NOISE_SCALE);
+      endcase
+    end
+  end
+
+  logic                     r3_valid;
+  residual_e                r3_kind;
+  logic      [SCALED_W-1:0] r3_scaled;
+  logic      [SCALED_W-1:0] r3_rounded;
+  logic      [ NOISE_W-1:0] r3_value;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      r3_valid <= 1'b0;
+    end else begin
+      r3_valid <= r2_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (r2_valid) begin
+      r3_kind   <= r2_kind;
+      r3_scaled <= SCALED_W'(r2_energy) * SCALED_W'(r2_scale);
+    end
+  end
+
+  assign r3_rounded = (r3_scaled + SCALED_W'(1 << (NOISE_SCALE_FRAC - 1))) >> NOISE_SCALE_FRAC;
+  assign r3_value = (r3_rounded > SCALED_W'({NOISE_W{1'b1}})) ? '1 : NOISE_W'(r3_rounded);
+
+  // ---------------------------------------------------------------------------
+  // Smaller of the two leave-one-out residuals
+  // ---------------------------------------------------------------------------
+  // The near pass of a grid pilot always arrives just ahead of its full pass.
+  logic [NOISE_W-1:0] near_value;
+
+  always_ff @(posedge clk) begin
+    if (r3_valid && r3_kind == RES_NEAR) begin
+      near_value <= r3_value;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      out_valid <= 1'b0;
+    end else begin
+      out_valid <= r3_valid && r3_kind != RES_NEAR;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (r3_valid && r3_kind != RES_NEAR) begin
+      out_value <= (r3_kind == RES_FULL && near_value < r3_value) ? near_value : r3_value;
+    end
+  end
+
+endmodule
