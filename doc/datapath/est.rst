@@ -340,12 +340,12 @@ n = 0 to 1023 in that order, the last one marked with ``grid_last``. Value n is
 
 where T is the sequence entry of grid index n as the filter sees it (L rotated by p_c) when
 grid point n is a live pilot of the symbol, and 0 otherwise. -T_Q saturates to 131071.
-Virtual points are not exported. Grid indices run from 0 to 76 at P = 48 and 0 to 38 at
-P = 96, so the values from 77 or 39 on are 0. The negated imaginary part makes the inverse
+Virtual points are not exported. Grid indices run from 0 to 75 at P = 48 and 0 to 38 at
+P = 96, so the values from 76 or 39 on are 0. The negated imaginary part makes the inverse
 transform of the CIR slot place a later echo at a higher bin. A path of delay x samples
 then lies at bin (P·(x - tau)/4) mod 1024, so the bin width is 4/P samples.
 
-The values are held in a 77-entry buffer written as the grid pilots pass and streamed after
+The values are held in a 76-entry buffer written as the grid pilots pass and streamed after
 the symbol's last cell, one per clock while ``grid_ready`` is high. A data symbol that starts
 while the previous grid is still being streamed is not exported. It is counted in
 ``est_status.grid_drops`` (8 bits, wrapping, cleared by the datapath reset), and the main

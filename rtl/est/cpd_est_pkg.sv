@@ -60,7 +60,7 @@ package cpd_est_pkg;
   localparam int unsigned GLOBAL_CLIP = 2;  // residuals above 4x the global average are clipped
   localparam int unsigned EXPORT_VALUES = 1024;
   localparam int unsigned EXPORT_INDEX_W = 10;
-  localparam int unsigned EXPORT_DEPTH = 77;  // grid indices 0 to 76 at P = 48
+  localparam int unsigned EXPORT_DEPTH = 76;  // grid indices 0 to 75 at P = 48
   localparam int unsigned EXPORT_ADDR_W = 7;
   localparam int unsigned DROP_W = 8;
   localparam int unsigned LS_SCALE = 56174;  // 3/7 * 2^17
