@@ -41,7 +41,8 @@ Symbol control
 ~~~~~~~~~~~~~~
 
 The estimator handles one symbol at a time. A first cell (``cells.first``) is accepted only
-when every cell of the previous symbol has left on ``out``, and, after the datapath reset,
+when every cell of the previous symbol has left on ``out`` and its noise residuals have been
+applied (a few clocks later), and, after the datapath reset,
 once the 20-clock remainder k0 mod 96 has been computed. The symbol's settings are taken
 from that first cell's descriptor. For a data symbol the estimator then requests the class
 stream with ``req_lmod`` = ``desc.lidx`` mod 4, ``req_gi128`` = ``desc.gi128`` and
