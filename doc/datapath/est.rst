@@ -327,8 +327,9 @@ that has aged past an exponent step of more than 2 is treated the same way. Prea
 neither read nor change the states, and ``desc.flush`` has no effect on them.
 
 To keep the second rule exact, the first cell of a group leaves the look-ahead line only
-when every residual of the earlier groups has been applied. This costs a few clocks at most
-group starts.
+when every residual of the earlier groups has been applied. With the second filter pass of
+every grid pilot this lengthens the output of a data symbol by about 200 clocks at GI 1/64
+in the unit tests.
 
 Grid export
 ~~~~~~~~~~~
