@@ -336,16 +336,13 @@ Grid export
 
 After the cells of a data symbol have passed, the estimator offers the symbol's pilot grid
 to the CIR slot of the FFT engine on ``cir`` (modport ``est``). A grid is 1,024 values
-n = 0 to 1023 in that order, the last one marked with ``grid_last``. Value n is
-
-   (T_I, -T_Q)
-
-where T is the sequence entry of grid index n as the filter sees it (L rotated by p_c) when
-grid point n is a live pilot of the symbol, and 0 otherwise. -T_Q saturates to 131071.
-Virtual points are not exported. Grid indices run from 0 to 75 at P = 48 and 0 to 38 at
-P = 96, so the values from 76 or 39 on are 0. The negated imaginary part makes the inverse
-transform of the CIR slot place a later echo at a higher bin. A path of delay x samples
-then lies at bin (P·(x - tau)/4) mod 1024, so the bin width is 4/P samples.
+n = 0 to 1023 in that order, the last one marked with ``grid_last``. Value n is the sequence
+entry T of grid index n as the filter sees it (L rotated by p_c), ``grid_i`` = T_I and
+``grid_q`` = T_Q, when grid point n is a live pilot of the symbol, and 0 otherwise. Virtual
+points are not exported. Grid indices run from 0 to 75 at P = 48 and 0 to 38 at P = 96, so
+the values from 76 or 39 on are 0. After the inverse transform of the CIR slot a path of
+delay x samples lies at bin (P·(x - tau)/4) mod 1024, so a later echo lies at a higher bin
+and the bin width is 4/P samples.
 
 The values are held in a 76-entry buffer written as the grid pilots pass and streamed after
 the symbol's last cell, one per clock while ``grid_ready`` is high. A data symbol that starts

@@ -275,7 +275,7 @@ class Estimator:
                     seq.append(centre(anchor_right[0], pos, extra))
             segments.append((q_first, seq))
             for t, value in zip(grids, reals):
-                export[grid_index[t]] = (value[0], min(131071, -value[1]))
+                export[grid_index[t]] = value
             for t in range(a, b + 1):
                 seg_of[t] = len(segments) - 1
 

@@ -257,7 +257,7 @@ module cpd_est_back
   end
 
   // ---------------------------------------------------------------------------
-  // Grid export, the centre tap of each grid pilot conjugated
+  // Grid export, the centre tap of each grid pilot
   // ---------------------------------------------------------------------------
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -273,7 +273,7 @@ module cpd_est_back
     if (issue && grid_cell) begin
       export_index <= EXPORT_ADDR_W'(head_grid);
       export_i     <= taps[7].i;
-      export_q     <= (taps[7].q == est_sample_t'(-131072)) ? est_sample_t'(131071) : -taps[7].q;
+      export_q     <= taps[7].q;
     end
   end
 
