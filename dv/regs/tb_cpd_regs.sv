@@ -384,7 +384,7 @@ module tb_cpd_regs;
     status_expect['h134] = {lp.cpe, 14'd0, lp.clock_lock, lp.carrier_lock};
     status_expect['h138] = {8'd0, lp.cfo};
     status_expect['h13C] = lp.sco;
-    status_expect['h140] = 32'(est.fclass);
+    status_expect['h140] = (32'(est.grid_drops) << 8) | 32'(est.fclass);
     status_expect['h144] = (32'(meas.ingress_any) << 16) | 32'(meas.delay_spread);
     status_expect['h148] = (32'(fmt.fill_lo) << 16) | 32'(fmt.level);
     status_expect['h14C] = {16'd0, lock_drive.phase_error};

@@ -264,7 +264,10 @@ module cpd_regs
         end
         IDX_LOOP_CFO: read_word = {{(WORD_W - NCO_W) {1'b0}}, cfg_bus.loop_status.cfo};
         IDX_LOOP_SCO: read_word = cfg_bus.loop_status.sco;
-        IDX_EST_STAT: read_word = {{(WORD_W - FCLASS_W) {1'b0}}, cfg_bus.est_status.fclass};
+        IDX_EST_STAT: begin
+          read_word = {16'd0, cfg_bus.est_status.grid_drops, {(8 - FCLASS_W) {1'b0}},
+                       cfg_bus.est_status.fclass};
+        end
         IDX_MEAS_STAT: begin
           read_word = meas_stat_reg_t'{
               ingress_any: cfg_bus.meas_status.ingress_any,
