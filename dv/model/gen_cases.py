@@ -17,6 +17,7 @@ sys.path.insert(0, os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
 from model import bt_chain      # noqa: E402
 from model import bt_fmt        # noqa: E402
 from model import c2            # noqa: E402
+from model import cases_meas    # noqa: E402
 from model import regmap        # noqa: E402
 from model import regs          # noqa: E402
 from model import rx_float      # noqa: E402
@@ -309,7 +310,8 @@ def main():
     parser.add_argument("--out", default=CASES_DIR)
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 1)
     args = parser.parse_args()
-    cases = [case for case in case_list() if not args.names or case["name"] in args.names]
+    every = case_list() + cases_meas.case_list()
+    cases = [case for case in every if not args.names or case["name"] in args.names]
     unknown = set(args.names) - {case["name"] for case in cases}
     if unknown:
         parser.error("unknown case: " + ", ".join(sorted(unknown)))

@@ -374,6 +374,8 @@ module tb_cpd_top;
     run_to_end();
   endtask
 
+  `include "dv/tb/meas_tests.svh"
+
   // ---------------------------------------------------------------------------
   // Watchdog
   // ---------------------------------------------------------------------------
@@ -427,7 +429,7 @@ module tb_cpd_top;
       "s0_write_enabled": test_s0_write_enabled();
       "soft_reset":       test_soft_reset();
       "hard_reset":       test_hard_reset();
-      default:            fail($sformatf("unknown test %s", test_name));
+      default:            meas_dispatch(test_name);
     endcase
     check_error_counts();
 

@@ -1,0 +1,166 @@
+#!/usr/bin/env python3
+# =============================================================================
+# cases_meas.py : measurement cases and their expected results
+# =============================================================================
+
+import argparse
+import json
+import os
+import sys
+
+import numpy as np
+
+sys.path.insert(0, os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
+
+from model import bt_meas       # noqa: E402
+from model import c2            # noqa: E402
+from model import regs          # noqa: E402
+from model import stimulus      # noqa: E402
+
+CASES_DIR = os.path.join(regs.ROOT, "dv", "tests", "cases")
+EXPECTED = "meas_expected_%s.json"
+MEAS_DEFAULTS = {"mer_avg": 2, "echo_avg": 1, "ing_thresh": 40, "echo_thresh": 80}
+
+
+# -----------------------------------------------------------------------------
+# Case list
+# -----------------------------------------------------------------------------
+def _window(block, offset):
+    return c2.KL1 * block + offset
+
+
+def _cfg(window_start, gi128=False, qam=4096, lmod=0, below=0, above=0):
+    return {"bw6": False, "gi128": gi128, "window_start": window_start,
+            "kmin": window_start - below, "kmax": window_start + c2.KL1 - 1 + above,
+            "notches": [], "rc_enable": False, "qam": qam, "man_lmod": lmod}
+
+
+def _data_carrier(start):
+    """First carrier from start on that is a data cell in every symbol at GI 1/64."""
+    k = start
+    while k % c2.dx_of(False) == 0 or k % c2.KL1 in c2.CP_INDEX:
+        k += 1
+    return k
+
+
+def case_list():
+    ws_a = _window(4, 1000)
+    ws_b = _window(2, 2500)
+    ws_c = _window(6, 318)
+    ws_cp96 = (ws_b // c2.KL1 + 1) * c2.KL1 + 96
+    tone_data = _data_carrier(ws_b + 1500)
+    return [
+        {"name": "meas_awgn38_group1_gi64", "seed": 401, "kinds": "D" * 12, "release": 2,
+         "chan": {"snr_db": 38.0},
+         "meas": {"group": 1, "qam_log2": 12},
+         "cfg": _cfg(ws_a, qam=4096, lmod=1)},
+        {"name": "meas_awgn25_group8_gi128", "seed": 402, "kinds": "D" * 12, "release": 2,
+         "chan": {"snr_db": 25.0},
+         "meas": {"group": 8, "qam_log2": 6},
+         "cfg": _cfg(ws_c, gi128=True, qam=64, lmod=3)},
+        {"name": "meas_awgn20_group64_gi64", "seed": 403, "kinds": "D" * 12, "release": 2,
+         "chan": {"snr_db": 20.0},
+         "meas": {"group": 64, "qam_log2": 4},
+         "cfg": _cfg(ws_b, qam=16, lmod=2, below=300, above=300)},
+        {"name": "meas_preamble_group16_gi64", "seed": 407, "kinds": "DDPDDDDDDPDDDD",
+         "release": 2, "chan": {"snr_db": 28.0},
+         "meas": {"group": 16, "qam_log2": 8},
+         "cfg": _cfg(ws_c, qam=256, lmod=3)},
+
+        # one stimulus with a tone on CP 96, one with a tone on a data carrier, one without
+        {"name": "meas_ingress_cp96_gi64", "seed": 404, "kinds": "D" * 12, "release": 2,
+         "chan": {"snr_db": 30.0, "tones": [[ws_cp96, 10.0]]},
+         "meas": {"group": 48, "qam_log2": 8, "twin": "meas_ingress_twin_gi64",
+                  "tone_carrier": ws_cp96},
+         "cfg": _cfg(ws_b, qam=256, lmod=2)},
+        {"name": "meas_ingress_data_gi64", "seed": 404, "kinds": "D" * 12, "release": 2,
+         "chan": {"snr_db": 30.0, "tones": [[tone_data, 10.0]]},
+         "meas": {"group": 48, "qam_log2": 8, "twin": "meas_ingress_twin_gi64",
+                  "tone_carrier": tone_data},
+         "cfg": _cfg(ws_b, qam=256, lmod=2)},
+        {"name": "meas_ingress_twin_gi64", "seed": 404, "kinds": "D" * 12, "release": 2,
+         "chan": {"snr_db": 30.0},
+         "meas": {"group": 48, "qam_log2": 8},
+         "cfg": _cfg(ws_b, qam=256, lmod=2)},
+
+        {"name": "meas_echo20_gi64", "seed": 405, "kinds": "D" * 12, "release": 2,
+         "chan": {"snr_db": 35.0, "echoes": [[20.0, -6.0, 45.0]]},
+         "meas": {"group": 48, "qam_log2": 10},
+         "cfg": _cfg(ws_a, qam=1024, lmod=0, below=400, above=400)},
+        {"name": "meas_echo_two_gi128", "seed": 406, "kinds": "D" * 12, "release": 2,
+         "chan": {"snr_db": 35.0, "echoes": [[9.0, -10.0, 120.0], [21.0, -14.0, -60.0]]},
+         "meas": {"group": 48, "qam_log2": 10},
+         "cfg": _cfg(ws_c, gi128=True, qam=1024, lmod=1)},
+    ]
+
+
+def find_case(name):
+    from model import gen_cases
+    for case in case_list() + gen_cases.case_list():
+        if case["name"] == name:
+            return case
+    raise KeyError("no case %s" % name)
+
+
+# -----------------------------------------------------------------------------
+# Expected measurement results
+# -----------------------------------------------------------------------------
+def bit_true_symbols(case, meta):
+    """Bit-true symbols of a generated case, from the values its meta.json records."""
+    from model import gen_cases
+    st = stimulus.make(case["cfg"], case["kinds"], chan=case.get("chan", {}),
+                       seed=case["seed"])
+    fields = gen_cases.register_fields(case, meta["man_timing"], meta["man_nco"],
+                                       meta["man_step"])
+    result = gen_cases.bit_true(st, case, fields)
+    cfg = dict(case["cfg"], **fields)
+    cfg["notches"] = case["cfg"]["notches"]
+    return st, cfg, result[-1]
+
+
+def settings_of(case):
+    """Measurement settings of a case, all fields given."""
+    fields = dict(bt_meas.SETTINGS, **MEAS_DEFAULTS)
+    fields.update({k: v for k, v in case.get("meas", {}).items() if k in bt_meas.SETTINGS})
+    return fields
+
+
+def expected(case_dir, settings):
+    """Model results of the measurement unit for one case folder, cached there."""
+    fields = dict(bt_meas.SETTINGS, **settings)
+    key = "_".join("%d" % fields[name] for name in sorted(bt_meas.SETTINGS))
+    path = os.path.join(case_dir, EXPECTED % key)
+    if os.path.exists(path):
+        return json.load(open(path))
+    meta = json.load(open(os.path.join(case_dir, "meta.json")))
+    case = find_case(meta["name"])
+    st, cfg, symbols = bit_true_symbols(case, meta)
+    result = bt_meas.measure(symbols, fields)
+    with open(path, "w") as fh:
+        json.dump(result, fh)
+        fh.write("\n")
+    return result
+
+
+def main():
+    parser = argparse.ArgumentParser(description="writes the measurement results of the cases")
+    parser.add_argument("names", nargs="*", help="case names (default all of this list)")
+    parser.add_argument("--out", default=CASES_DIR)
+    opts = parser.parse_args()
+    for case in case_list():
+        if opts.names and case["name"] not in opts.names:
+            continue
+        folder = os.path.join(opts.out, case["name"])
+        if not os.path.isdir(folder):
+            print("%s: no case folder, run gen_cases first" % case["name"])
+            return 1
+        settings = settings_of(case)
+        result = expected(folder, settings)
+        updates = result["mer_updates"]
+        print("%-26s group %2d, %d MER periods, %d echo periods" % (
+            case["name"], settings["group"], len(updates), len(result["echo_updates"])))
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

@@ -1,0 +1,514 @@
+#!/usr/bin/env python3
+# =============================================================================
+# check_meas.py : measurement windows and registers against the model
+# =============================================================================
+
+import argparse
+import json
+import math
+import os
+import sys
+
+HERE = os.path.dirname(os.path.abspath(__file__))
+sys.path.insert(0, HERE)
+sys.path.insert(0, os.path.join(os.path.dirname(HERE)))
+
+import check_cells                      # noqa: E402
+from model import bt_meas               # noqa: E402
+from model import cases_meas            # noqa: E402
+
+SPACES = ("MER", "echo", "ingress")
+SERVED_CLOCKS = 4          # setup, access and the two wait states of a window read
+REFUSED_CLOCKS = 2
+SETTING_NAMES = ("group", "qam_log2", "mer_avg", "echo_avg", "ing_thresh", "echo_thresh",
+                 "bin_width")
+STATUS_NAMES = ("MEAS_STAT", "MER_STAT", "ECHO_MAIN", "ECHO_0", "ECHO_1", "ECHO_2")
+SPAN_GROUP = 48            # carriers per noise group of the estimator
+KL1 = 3408
+CP_INDEX = (96, 216, 306, 390, 450, 486, 780, 804, 924, 1026, 1224, 1422, 1554, 1620, 1680,
+            1902, 1956, 2016, 2142, 2220, 2310, 2424, 2466, 2736, 3048, 3126, 3156, 3228,
+            3294, 3366)
+CIR_SKIP_SHIFT = 16
+CIR_SKIP_MASK = 0xFF
+OUT_SCALE = 2048.0
+
+
+def signed(value, bits):
+    value &= (1 << bits) - 1
+    return value - (1 << bits) if value >> (bits - 1) else value
+
+
+# -----------------------------------------------------------------------------
+# Log of the testbench
+# -----------------------------------------------------------------------------
+class Dump:
+    def __init__(self, tag, cycle, events):
+        self.tag = tag
+        self.cycle = cycle
+        self.events = events
+        self.words = [{}, {}, {}]
+        self.clocks = []
+        self.errors = []
+        self.status = {}
+        self.complete = False
+
+
+class MeasLog:
+    def __init__(self, path):
+        self.settings = None
+        self.dumps = []
+        self.live = []
+        self.edges = []
+        self.unparsed = []
+        current = None
+        for number, line in enumerate(open(path), 1):
+            fields = line.split()
+            if not fields:
+                continue
+            kind = fields[0]
+            try:
+                if kind == "C":
+                    self.settings = dict(zip(SETTING_NAMES, (int(v) for v in fields[1:8])))
+                elif kind == "B":
+                    current = Dump(fields[1], int(fields[2]), int(fields[3]))
+                    self.dumps.append(current)
+                elif kind == "D":
+                    space, index, data, error, clocks = fields[1:6]
+                    current.words[int(space)][int(index)] = int(data, 16)
+                    current.clocks.append(int(clocks))
+                    if int(error):
+                        current.errors.append((int(space), int(index)))
+                elif kind == "S":
+                    current.status[fields[1]] = int(fields[2], 16)
+                elif kind == "E":
+                    current.complete = True
+                elif kind == "L":
+                    start, before, after, space, index = (int(v) for v in fields[1:6])
+                    self.live.append({"start": start, "before": before, "after": after,
+                                      "space": space, "index": index,
+                                      "data": int(fields[6], 16), "error": int(fields[7]),
+                                      "clocks": int(fields[8])})
+                elif kind in ("X", "Y"):
+                    data, error, clocks = fields[-3:]
+                    self.edges.append({"served": kind == "Y", "when": " ".join(fields[1:-4]),
+                                       "space": int(fields[-4]), "data": int(data, 16),
+                                       "error": int(error), "clocks": int(clocks)})
+                else:
+                    self.unparsed.append(number)
+            except (ValueError, IndexError, AttributeError):
+                self.unparsed.append(number)
+
+    def dump(self, tag):
+        for dump in self.dumps:
+            if dump.tag == tag:
+                return dump
+        return None
+
+
+# -----------------------------------------------------------------------------
+# Checks
+# -----------------------------------------------------------------------------
+class Checker:
+    def __init__(self, label):
+        self.label = label
+        self.errors = 0
+
+    def fail(self, text):
+        self.errors += 1
+        if self.errors <= 40:
+            print("FAIL " + text)
+
+    def figure(self, name, value, fmt="%.2f"):
+        print(("FIGURE top_%s_%s " + fmt) % (self.label, name, value))
+
+    def dump_shape(self, dump, window_words):
+        if not dump.complete:
+            self.fail("dump %s incomplete" % dump.tag)
+        for space, words in enumerate(dump.words):
+            if len(words) != window_words[space]:
+                self.fail("dump %s: %d %s words, the window has %d" % (
+                    dump.tag, len(words), SPACES[space], window_words[space]))
+        if dump.errors:
+            self.fail("dump %s: %d window reads ended in PSLVERR, first %s word %d" % (
+                dump.tag, len(dump.errors), SPACES[dump.errors[0][0]], dump.errors[0][1]))
+        slow = [c for c in dump.clocks if c != SERVED_CLOCKS]
+        if slow:
+            self.fail("dump %s: %d window reads took other than %d clocks, e.g. %d" % (
+                dump.tag, len(slow), SERVED_CLOCKS, slow[0]))
+        for name in STATUS_NAMES + ("FFT_STAT",):
+            if name not in dump.status:
+                self.fail("dump %s: status %s not read" % (dump.tag, name))
+
+    def compare_words(self, dump, space, expected, what):
+        wrong = [w for w, value in enumerate(expected) if dump.words[space].get(w) != value]
+        if wrong:
+            w = wrong[0]
+            got = dump.words[space].get(w)
+            self.fail("dump %s: %d %s words differ from the model, word %d is %s, model %08x" % (
+                dump.tag, len(wrong), what, w, "missing" if got is None else "%08x" % got,
+                expected[w]))
+        return len(wrong)
+
+    def compare_status(self, dump, expected):
+        for name, value in expected.items():
+            got = dump.status.get(name)
+            if got is not None and got != value:
+                self.fail("dump %s: %s is %08x, model %08x" % (dump.tag, name, got, value))
+
+    def zero_windows(self, dump):
+        for space, words in enumerate(dump.words):
+            nonzero = [w for w, value in words.items() if value]
+            if nonzero:
+                self.fail("dump %s: %d %s words not 0 before the first update, e.g. word %d" % (
+                    dump.tag, len(nonzero), SPACES[space], nonzero[0]))
+        for name in STATUS_NAMES:
+            if dump.status.get(name, 0):
+                self.fail("dump %s: %s is %08x before the first update" % (
+                    dump.tag, name, dump.status[name]))
+
+
+# -----------------------------------------------------------------------------
+# MER against an exact floating-point average of the emitted cells
+# -----------------------------------------------------------------------------
+def qam_axis(order_log4):
+    a = math.sqrt(3.0 / (2.0 * (4 ** order_log4 - 1)))
+    return a, 1 << order_log4
+
+
+def float_error(value, order_log4):
+    a, side = qam_axis(order_log4)
+    x = value / OUT_SCALE
+    n = min(side // 2 - 1, max(-side // 2, math.floor(x / (2 * a))))
+    return x - (2 * n + 1) * a
+
+
+def float_group_mer(run, seqs, window_start, group, order_log4):
+    """{group: (cells, MER dB)} over the emitted data cells of the given symbols."""
+    sums = {}
+    for beat in run:
+        if beat.preamble or beat.seq not in seqs:
+            continue
+        g = (beat.k - window_start) // group
+        err = float_error(beat.i, order_log4) ** 2 + float_error(beat.q, order_log4) ** 2
+        cells, total = sums.get(g, (0, 0.0))
+        sums[g] = (cells + 1, total + err)
+    return {g: (cells, 10 * math.log10(cells / total) if total > 0 else math.inf)
+            for g, (cells, total) in sums.items()}
+
+
+def check_mer(chk, dump, model, run, meta, tolerance):
+    settings = model["settings"]
+    updates = model["mer_updates"]
+    if not updates:
+        chk.fail("the model completes no MER period on this case")
+        return
+    last = updates[-1]
+    periods = dump.status.get("MER_STAT", 0) & 0xFFFF
+    if periods != len(updates):
+        chk.fail("MER_STAT.PERIODS %d, model %d" % (periods, len(updates)))
+    chk.compare_words(dump, 0, last["mer"], "MER")
+    chk.compare_words(dump, 2, last["ingress"][:len(dump.words[2])], "ingress")
+    chk.compare_status(dump, {"MER_STAT": last["MER_STAT"]})
+    if "MEAS_STAT" in dump.status and (dump.status["MEAS_STAT"] >> 16) & 1 != last["INGRESS_ANY"]:
+        chk.fail("MEAS_STAT.INGRESS_ANY %d, model %d" % ((dump.status["MEAS_STAT"] >> 16) & 1,
+                                                        last["INGRESS_ANY"]))
+
+    # words read against the float average of the cells the design emitted
+    order_log4 = bt_meas.qam_order_log4(settings["qam_log2"])
+    reference = float_group_mer(run, set(last["seqs"]), meta["window_start"],
+                                settings["group"], order_log4)
+    worst = 0.0
+    compared = 0
+    for g, (cells, value) in reference.items():
+        word = dump.words[0].get(g, 0)
+        if word >> 16 != cells:
+            chk.fail("MER group %d counts %d cells, %d emitted" % (g, word >> 16, cells))
+            continue
+        gap = abs(signed(word, 16) / 100.0 - value)
+        worst = max(worst, gap)
+        compared += 1
+    print("MER words of %d groups of %d carriers against the float average of %d symbols" % (
+        compared, settings["group"], len(last["seqs"])))
+    chk.figure("mer_float_gap_db", worst, "%.3f")
+    if compared == 0:
+        chk.fail("no MER group to compare")
+    elif worst > tolerance:
+        chk.fail("MER word %.3f dB from the float average, tolerance %.2f dB" % (worst, tolerance))
+    levels = [signed(dump.words[0].get(g, 0), 16) / 100.0 for g in reference]
+    if levels:
+        chk.figure("mer_median_group_db", sorted(levels)[len(levels) // 2])
+
+
+def check_echo(chk, dump, model, meta, case, level_tol, delay_tol_bins):
+    if not model["echo_modelled"]:
+        chk.fail("echo profile not modelled: the estimator's grid export is not specified")
+        return
+    updates = model["echo_updates"]
+    skips = (dump.status.get("FFT_STAT", 0) >> CIR_SKIP_SHIFT) & CIR_SKIP_MASK
+    chk.figure("cir_skips", skips, "%d")
+    if skips:
+        chk.fail("FFT_STAT.CIR_SKIP %d: the model assumes every grid gives a CIR" % skips)
+    if not updates:
+        chk.fail("the model completes no echo period on this case")
+        return
+    last = updates[-1]
+    chk.compare_words(dump, 1, last["profile"], "echo profile")
+    chk.compare_status(dump, {name: last[name] for name in ("ECHO_MAIN", "ECHO_0", "ECHO_1",
+                                                            "ECHO_2")})
+    spread = dump.status.get("MEAS_STAT", 0) & 0xFFF
+    chk.figure("delay_spread_samples", spread, "%d")
+    if spread != last["DELAY_SPREAD"]:
+        chk.fail("MEAS_STAT.DELAY_SPREAD %d, model %d" % (spread, last["DELAY_SPREAD"]))
+
+    # strongest echo against the channel
+    echoes = case.get("chan", {}).get("echoes", [])
+    if not echoes:
+        return
+    delay, level = max(echoes, key=lambda e: e[1])[:2]
+    word = dump.status.get("ECHO_0", 0)
+    if not (word >> 15) & 1:
+        chk.fail("ECHO_0 not valid, the channel has an echo at %.1f samples" % delay)
+        return
+    bin_width = model["settings"]["bin_width"] / 256.0
+    got_delay = signed(word, 10) * bin_width
+    got_level = signed(word >> 16, 16) / 100.0
+    chk.figure("echo0_delay_samples", got_delay)
+    chk.figure("echo0_level_db", got_level)
+    if abs(got_delay - delay) > delay_tol_bins * bin_width:
+        chk.fail("strongest echo at %.2f samples, channel %.2f" % (got_delay, delay))
+    if abs(got_level - level) > level_tol:
+        chk.fail("strongest echo at %.2f dB, channel %.2f dB" % (got_level, level))
+
+
+def check_ingress(chk, dump, model, twin_model, run, twin_dir, meta, case, opts):
+    tone = case["meas"]["tone_carrier"]
+    carrier = tone - meta["window_start"]
+    settings = model["settings"]
+    last = model["mer_updates"][-1] if model["mer_updates"] else None
+    twin_last = twin_model["mer_updates"][-1] if twin_model["mer_updates"] else None
+    if last is None or twin_last is None:
+        chk.fail("the model completes no MER period on this case or its twin")
+        return
+
+    # flags: the tone's carrier and no other
+    flagged = [32 * w + j for w, word in dump.words[2].items() for j in range(32)
+               if (word >> j) & 1]
+    chk.figure("ingress_flags", len(flagged), "%d")
+    if flagged != [carrier]:
+        chk.fail("flagged window carriers %s, expected only %d (carrier %d)" % (
+            flagged[:8], carrier, tone))
+    count = (dump.status.get("MER_STAT", 0) >> 16) & 0xFFF
+    if count != 1:
+        chk.fail("MER_STAT.INGRESS_COUNT %d, expected 1" % count)
+
+    # MER of every other group as without the tone
+    tone_group = carrier // settings["group"]
+    worst = 0.0
+    for g, twin_word in enumerate(twin_last["mer"]):
+        if g == tone_group or twin_word == 0:
+            continue
+        word = dump.words[0].get(g, 0)
+        if word >> 16 != twin_word >> 16:
+            chk.fail("MER group %d holds %d cells, %d without the tone" % (
+                g, word >> 16, twin_word >> 16))
+        worst = max(worst, abs(signed(word, 16) - signed(twin_word, 16)) / 100.0)
+    chk.figure("other_group_mer_change_db", worst)
+    if worst > opts.mer_change_db:
+        chk.fail("the MER of another group moved %.2f dB, at most %.2f dB" % (
+            worst, opts.mer_change_db))
+
+    # cells and weights against the twin's model output
+    twin_beats = check_cells.read_expected(os.path.join(twin_dir, "expected.txt"))
+    mine = per_symbol_counts(run)
+    theirs = per_symbol_counts(twin_beats)
+    if mine != theirs:
+        chk.fail("cells per symbol %s, without the tone %s" % (sorted(mine.items()),
+                                                               sorted(theirs.items())))
+    # A tone on a CP enters the noise estimate of its own group only, and a tone on
+    # a data carrier enters none.
+    span_start = meta["window_start"] - 96
+    own = (tone - span_start) // SPAN_GROUP
+    on_cp = tone % KL1 in CP_INDEX
+    weights = group_weights(run, span_start, opts.weight_skip)
+    twin_weights = group_weights(twin_beats, span_start, opts.weight_skip)
+    if on_cp:
+        drop = twin_weights.get(own, 0) - weights.get(own, 0)
+        chk.figure("own_group_weight_drop_db", drop)
+        if drop < opts.own_drop_db:
+            chk.fail("median weight of the tone's group %d fell %.2f dB, at least %.2f dB" % (
+                own, drop, opts.own_drop_db))
+    moved = [(abs(weights.get(g, 0) - w), g) for g, w in twin_weights.items()
+             if g != own or not on_cp]
+    largest = max(moved) if moved else (0.0, None)
+    chk.figure("other_group_weight_change_db", largest[0])
+    if largest[0] > opts.weight_change_db:
+        chk.fail("median weight of group %d moved %.2f dB, at most %.2f dB" % (
+            largest[1], largest[0], opts.weight_change_db))
+
+
+def per_symbol_counts(beats):
+    counts = {}
+    for beat in beats:
+        if not beat.preamble:
+            counts[beat.seq] = counts.get(beat.seq, 0) + 1
+    return counts
+
+
+def group_weights(beats, span_start, skip):
+    """Median weight in dB of each noise group over the data symbols after the first skip."""
+    seqs = sorted({beat.seq for beat in beats if not beat.preamble})[skip:]
+    groups = {}
+    for beat in beats:
+        if not beat.preamble and beat.seq in seqs:
+            groups.setdefault((beat.k - span_start) // SPAN_GROUP, []).append(beat.weight)
+    return {g: sorted(w)[len(w) // 2] / 4.0 for g, w in groups.items()}
+
+
+def check_live(chk, log, model):
+    if not log.live:
+        chk.fail("no window read while streaming")
+        return
+    mer_updates = [None] + model["mer_updates"]
+    echo_updates = [None] + model["echo_updates"]
+    checked = 0
+    for read in log.live:
+        if read["error"] or read["clocks"] != SERVED_CLOCKS:
+            chk.fail("live read of %s word %d: PSLVERR %d, %d clocks" % (
+                SPACES[read["space"]], read["index"], read["error"], read["clocks"]))
+            continue
+        space = read["space"]
+        if space == 1:
+            if not model["echo_modelled"]:
+                continue
+            allowed = {0} | {u["profile"][read["index"]] for u in echo_updates[1:]}
+        else:
+            key = "mer" if space == 0 else "ingress"
+            first = min(read["before"], len(mer_updates) - 1)
+            allowed = set()
+            for number in range(first, min(read["after"] + 1, len(mer_updates) - 1) + 1):
+                update = mer_updates[number]
+                words = update[key] if update else None
+                allowed.add(words[read["index"]] if words and read["index"] < len(words) else 0)
+        if read["data"] not in allowed:
+            chk.fail("live read of %s word %d at cycle %d is %08x, after %d updates the model "
+                     "allows %s" % (SPACES[space], read["index"], read["start"], read["data"],
+                                    read["before"], " ".join("%08x" % v for v in sorted(allowed))))
+        checked += 1
+    events = max(read["after"] for read in log.live)
+    print("%d window reads while streaming checked, %d MER events seen" % (checked, events))
+    chk.figure("live_reads", len(log.live), "%d")
+    if events < 1:
+        chk.fail("no MER event during the live reads")
+    if not model["echo_modelled"]:
+        print("echo words read while streaming were not compared: the grid export is not modelled")
+
+
+def check_edges(chk, log):
+    if not log.edges:
+        chk.fail("no read at a reset edge")
+    for edge in log.edges:
+        if edge["served"]:
+            ok = edge["error"] == 0 and edge["clocks"] == SERVED_CLOCKS
+        else:
+            ok = edge["error"] == 1 and edge["data"] == 0 and edge["clocks"] == REFUSED_CLOCKS
+        print("read %s: PSLVERR %d, PRDATA %08x, %d clocks" % (edge["when"], edge["error"],
+                                                              edge["data"], edge["clocks"]))
+        if not ok:
+            chk.fail("read %s not %s" % (edge["when"], "served" if edge["served"] else "refused"))
+
+
+# -----------------------------------------------------------------------------
+# Main
+# -----------------------------------------------------------------------------
+def case_folder(root, path):
+    return path if os.path.isabs(path) else os.path.join(root, path)
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--case", required=True, help="case folder, absolute or from CPD_ROOT")
+    parser.add_argument("--label", required=True)
+    parser.add_argument("--check", action="append", default=[],
+                        choices=["mer", "echo", "ingress", "live", "reset"])
+    parser.add_argument("--mer-tol-db", type=float, default=0.05,
+                        help="MER word against the float average of the same cells")
+    parser.add_argument("--echo-level-tol-db", type=float, default=1.0)
+    parser.add_argument("--echo-delay-tol-bins", type=float, default=1.0)
+    parser.add_argument("--mer-change-db", type=float, default=0.5,
+                        help="largest MER change of a group without the tone")
+    parser.add_argument("--weight-change-db", type=float, default=1.0,
+                        help="largest median weight change of a group without the tone")
+    parser.add_argument("--own-drop-db", type=float, default=3.0,
+                        help="smallest median weight drop of the tone's group")
+    parser.add_argument("--weight-skip", type=int, default=2)
+    parser.add_argument("--log", default="out_meas.txt")
+    parser.add_argument("--cells", default="out_cells.txt")
+    opts = parser.parse_args()
+
+    root = os.environ.get("CPD_ROOT", ".")
+    case_dir = case_folder(root, opts.case)
+    chk = Checker(opts.label)
+    meta = json.load(open(os.path.join(case_dir, "meta.json")))
+    case = cases_meas.find_case(meta["name"])
+    if not os.path.exists(opts.log):
+        print("FAIL %s missing" % opts.log)
+        return 1
+    log = MeasLog(opts.log)
+    if log.unparsed:
+        chk.fail("%d lines of %s not parsed, first line %d" % (len(log.unparsed), opts.log,
+                                                              log.unparsed[0]))
+    if log.settings is None:
+        chk.fail("%s has no settings line" % opts.log)
+        return 1
+    for name, value in cases_meas.settings_of(case).items():
+        if log.settings.get(name) != value:
+            chk.fail("testbench ran %s %s, the case asks for %d" % (
+                name, log.settings.get(name), value))
+
+    model = cases_meas.expected(case_dir, log.settings)
+    runs = check_cells.read_runs(opts.cells) if os.path.exists(opts.cells) else [[]]
+    run = runs[-1]
+    window_words = (bt_meas.MER_WINDOW_WORDS, bt_meas.ECHO_WINDOW_WORDS,
+                    bt_meas.INGRESS_WINDOW_WORDS)
+    final = log.dump("final")
+    if final is None:
+        chk.fail("no final dump in %s" % opts.log)
+        return 1
+    for dump in log.dumps:
+        chk.dump_shape(dump, window_words)
+
+    checks = opts.check or ["mer"]
+    if "mer" in checks:
+        check_mer(chk, final, model, run, meta, opts.mer_tol_db)
+    if "echo" in checks:
+        check_echo(chk, final, model, meta, case, opts.echo_level_tol_db,
+                   opts.echo_delay_tol_bins)
+    if "ingress" in checks:
+        twin_dir = os.path.join(os.path.dirname(case_dir), case["meas"]["twin"])
+        twin_model = cases_meas.expected(twin_dir, log.settings)
+        check_ingress(chk, final, model, twin_model, run, twin_dir, meta, case, opts)
+    if "live" in checks:
+        check_live(chk, log, model)
+    if "reset" in checks:
+        check_edges(chk, log)
+        first = log.dump("first_run")
+        after = log.dump("after_soft_reset")
+        if first is None or after is None:
+            chk.fail("dumps first_run and after_soft_reset missing")
+        else:
+            chk.zero_windows(after)
+            for space in range(3):
+                if first.words[space] != final.words[space]:
+                    chk.fail("%s window differs between the run before and after the soft "
+                             "reset" % SPACES[space])
+            check_mer(chk, first, model, runs[0], meta, opts.mer_tol_db)
+
+    if chk.errors:
+        print("FAIL check_meas: %d errors" % chk.errors)
+        return 1
+    print("check_meas: pass")
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
