@@ -345,3 +345,51 @@ def registers(result, mer_done, echo_done):
         spread = update["DELAY_SPREAD"]
     regs_now["MEAS_STAT"] = spread | (ingress_any << 16)
     return regs_now
+
+
+# -----------------------------------------------------------------------------
+# Self-test
+# -----------------------------------------------------------------------------
+QAM_TABLE = {2: (12953, 165794), 3: (26545, 80899), 4: (53405, 40211), 5: (106968, 20076),
+             6: (214014, 10034)}
+
+
+def selftest():
+    """Checks the tables and the CIR against their definitions, returns (failures, figures)."""
+    failures = []
+    figures = {}
+    for h, constants in QAM_TABLE.items():
+        if qam_constants(h) != constants:
+            failures.append("R_h, A_h of h = %d are %s, table %s" % (h, qam_constants(h),
+                                                                    constants))
+
+    # lg against 256*log2 over every mantissa at several octaves
+    worst = 0.0
+    for top in (0, 3, 8, 9, 20, 31):
+        for x in range(1 << top, min(1 << (top + 1), (1 << top) + 4096)):
+            worst = max(worst, abs(lg(x) - 256 * math.log2(x)))
+    figures["lg_error_256th_octave"] = worst
+    if worst > 1.4:
+        failures.append("lg error %.3f/256 octave above 1.4/256" % worst)
+
+    # mer of a unit-power error is 0 dB, and a 100 times smaller error is 20 dB
+    unit = 1 << 26
+    if abs(mer(4, 4 * unit)) > 2 or abs(mer(4, 4 * unit // 100) - 2000) > 5:
+        failures.append("mer() of 0 dB and 20 dB is %d and %d" % (mer(4, 4 * unit),
+                                                                 mer(4, 4 * unit // 100)))
+
+    # CIR against NumPy, and exact on a constant grid
+    rng = np.random.default_rng(17)
+    for sigma in (30000, 2000, 40):
+        grid_i = np.clip(np.round(rng.standard_normal(CIR_N) * sigma), -(1 << 17), (1 << 17) - 1)
+        grid_q = np.clip(np.round(rng.standard_normal(CIR_N) * sigma), -(1 << 17), (1 << 17) - 1)
+        sqnr = cir_sqnr_db(grid_i.astype(np.int64), grid_q.astype(np.int64))
+        figures["cir_sqnr_db_sigma_%d" % sigma] = sqnr
+        if sqnr < 60:
+            failures.append("CIR SQNR %.1f dB at sigma %d" % (sqnr, sigma))
+    c_i, c_q, exponent = cir(np.full(CIR_N, 100000, dtype=np.int64),
+                             np.zeros(CIR_N, dtype=np.int64))
+    dc = cir_float(c_i, c_q, exponent)
+    if dc[0] != 100000 * CIR_N or np.any(dc[1:] != 0):
+        failures.append("CIR of a constant grid is not a single exact bin")
+    return failures, figures

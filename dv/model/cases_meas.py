@@ -147,6 +147,13 @@ def main():
     parser.add_argument("names", nargs="*", help="case names (default all of this list)")
     parser.add_argument("--out", default=CASES_DIR)
     opts = parser.parse_args()
+    failures, figures = bt_meas.selftest()
+    for name, value in sorted(figures.items()):
+        print("bt_meas %-28s %.3f" % (name, value))
+    for text in failures:
+        print("FAIL bt_meas: " + text)
+    if failures:
+        return 1
     for case in case_list():
         if opts.names and case["name"] not in opts.names:
             continue
