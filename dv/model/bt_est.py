@@ -25,6 +25,12 @@ PRED_FRAC = 12
 VIRTUAL = 8
 MAX_EXP_STEP = 2
 NVAR_MAX = (1 << 32) - 1
+LOO_FULL = 49                    # leave-one-out rows after the 49 filter rows
+LOO_NEAR = 50
+CP_NOISE_SCALE = 356807          # 2^16 * 49/9
+GROUP_CELLS = 48
+GRID_VALUES = 1024
+GRID_MAX = (1 << 17) - 1
 
 
 # -----------------------------------------------------------------------------
@@ -80,6 +86,12 @@ def predictor_design(band=0.75 * 33 / 32):
         coef = np.linalg.solve(gram, lhs.T @ np.concatenate([target.real, target.imag]))
         rows.append(np.floor(coef * (1 << PRED_FRAC) + 0.5).astype(np.int64))
     return np.array(rows)
+
+
+def leave_one_out_scale(row):
+    """K = round(2^16 * (49/9) / (1 + G)), G the sum of the squared taps."""
+    gain = 1.0 + sum((int(c) / 16384.0) ** 2 for c in row)
+    return int(math.floor(65536 * 49.0 / 9.0 / gain + 0.5))
 
 
 _SINE = sine_table()
@@ -164,44 +176,51 @@ def phase_step(pil_i, pil_q, left):
 class Estimator:
     def __init__(self, cfg):
         self.cfg = cfg
-        self.held = None                # Y' of the CPs of the last data symbol
-        self.held_exp = 0               # E_h
-        self.state_exp = 0              # E_s
-        self.group = [None] * GROUPS
+        self.group = [None] * GROUPS    # (v, E_v) or None
         self.glob = None
 
-    def _align_states(self, exponent):
-        """Step 1: bring the noise states to the scale of a symbol with this exponent."""
-        shift = self.state_exp - exponent
-        self.state_exp = exponent
-        states = self.group + [self.glob]
-        if all(v is None for v in states):
-            return
+    @staticmethod
+    def _aligned(state, exponent):
+        """Value of a state read for a symbol with this exponent, None when empty."""
+        if state is None:
+            return None
+        value, stamp = state
+        shift = stamp - exponent
         if abs(shift) > MAX_EXP_STEP:
-            self.group = [None] * GROUPS
-            self.glob = None
-            return
+            return None
+        if shift >= 0:
+            return min(NVAR_MAX, value << (2 * shift))
+        return value >> (-2 * shift)
 
-        def scale(v):
-            if v is None:
-                return None
-            if shift >= 0:
-                return min(NVAR_MAX, v << (2 * shift))
-            return v >> (-2 * shift)
+    def _update(self, residuals, exponent):
+        """Applies the residuals in span order. Returns the global state that each
+        group reads, the one after the residuals of every cell before the group."""
+        before = [None] * GROUPS
+        pending = sorted(residuals)
+        index = 0
+        for g in range(GROUPS):
+            while index < len(pending) and pending[index][0] < GROUP_CELLS * g:
+                self._apply(pending[index], exponent)
+                index += 1
+            before[g] = self._aligned(self.glob, exponent)
+        while index < len(pending):
+            self._apply(pending[index], exponent)
+            index += 1
+        return before
 
-        self.group = [scale(v) for v in self.group]
-        self.glob = scale(self.glob)
+    def _apply(self, residual, exponent):
+        s, e = residual
+        g = s // GROUP_CELLS
+        old = self._aligned(self.group[g], exponent)
+        self.group[g] = (e if old is None else old + ((e - old) >> 2), exponent)
+        old = self._aligned(self.glob, exponent)
+        self.glob = (e if old is None else old + ((min(e, 4 * old) - old) >> 4), exponent)
 
-    def _nvar_of(self):
-        """(nvar, nvar_exp) per span cell from the current states."""
-        value = np.zeros(c2.SPAN_CELLS, dtype=np.int64)
-        for s in range(c2.SPAN_CELLS):
-            g = self.group[s // 48]
-            v = g if g is not None else self.glob
-            value[s] = 0 if v is None else max(1, v)
-        mant = np.zeros_like(value)
-        expo = np.zeros_like(value)
-        for s, v in enumerate(value.tolist()):
+    @staticmethod
+    def _nvar_fields(value):
+        mant = np.zeros(len(value), dtype=np.int64)
+        expo = np.zeros(len(value), dtype=np.int64)
+        for s, v in enumerate(value):
             e_v = max(0, v.bit_length() - 1 - 15) if v > 0 else 0
             mant[s] = v >> e_v
             expo[s] = e_v
@@ -231,10 +250,7 @@ class Estimator:
             return {"i": y_i, "q": y_q, "h_i": zero, "h_q": zero, "nvar": zero,
                     "nvar_exp": zero, "cls": np.where(win, c2.CLS_DATA, c2.CLS_MARGIN)}
         exponent = desc["exponent"]
-        self._align_states(exponent)
-        nvar, nvar_exp = self._nvar_of()
-        if desc["flush"]:
-            self.held = None
+        group_start = [self._aligned(state, exponent) for state in self.group]
 
         # settings
         gi128 = desc["gi128"]
@@ -273,6 +289,11 @@ class Estimator:
         h_i = np.zeros(c2.SPAN_CELLS, dtype=np.int64)
         h_q = np.zeros(c2.SPAN_CELLS, dtype=np.int64)
         table = rows()[fclass]
+        loo = [table[LOO_FULL], table[LOO_NEAR]]
+        loo_scale = [leave_one_out_scale(row) for row in loo]
+        residuals = []
+        grid_i = np.zeros(GRID_VALUES, dtype=np.int64)
+        grid_q = np.zeros(GRID_VALUES, dtype=np.int64)
 
         def centre_phase(x):
             return 16 * ((tau * (np.asarray(x, dtype=np.int64) - 1800)) % 4096)
@@ -366,30 +387,44 @@ class Estimator:
             h_i[cells] = r_i
             h_q[cells] = r_q
 
-        # noise variance from CP residuals, held values aligned to this exponent
-        cp = np.where(np.asarray(cls) == c2.CLS_CP)[0]
-        values = (yd_i[cp], yd_q[cp])
-        step = self.held_exp - exponent
-        if self.held is not None and abs(step) <= MAX_EXP_STEP:
-            if len(self.held[0]) != len(cp):
-                raise RuntimeError("CP count changed between data symbols")
-            if step >= 0:
-                held_i = self.held[0] << step
-                held_q = self.held[1] << step
-            else:
-                held_i = rnd(self.held[0], -step)
-                held_q = rnd(self.held[1], -step)
-            for n, sp in enumerate(cp.tolist()):
-                di = int(values[0][n]) - int(held_i[n])
-                dq = int(values[1][n]) - int(held_q[n])
-                e = min(NVAR_MAX, (di * di + dq * dq) >> 1)
-                g = sp // 48
-                old = self.group[g]
-                self.group[g] = e if old is None else old + ((e - old) >> 2)
-                old = self.glob
-                self.glob = e if old is None else old + ((e - old) >> 4)
-        self.held = values
-        self.held_exp = exponent
+            # grid residuals, the smaller of the two leave-one-out rows
+            on_grid = np.where(d == 0)[0]
+            for row, scale in zip(loo, loo_scale):
+                u_i = sat(rnd(taps_i[on_grid] @ row, 14), 18)
+                u_q = sat(rnd(taps_q[on_grid] @ row, 14), 18)
+                diff_i = taps_i[on_grid, CENTRE] - u_i
+                diff_q = taps_q[on_grid, CENTRE] - u_q
+                energy = [min(NVAR_MAX, ((int(a) * int(a) + int(b) * int(b)) * scale + (1 << 15))
+                              >> 16) for a, b in zip(diff_i, diff_q)]
+                if row is loo[0]:
+                    grid_energy = energy
+                else:
+                    grid_energy = [min(a, b) for a, b in zip(grid_energy, energy)]
+            residuals.extend(zip(cells[on_grid].tolist(), grid_energy))
+
+            # grid values for the CIR slot, real pilots only
+            if has_grid:
+                slots = inner - (q_f - 8)
+                grid_i[inner] = seq_i[slots]
+                grid_q[inner] = np.minimum(-seq_q[slots], GRID_MAX)
+
+        # CP residuals off the grid, pilot value against the cell's own estimate
+        grid_phase = (s + g0) % period
+        for sp in np.where((np.asarray(cls) == c2.CLS_CP) & live & (grid_phase != 0))[0].tolist():
+            di = int(l_i[sp]) - int(h_i[sp])
+            dq = int(l_q[sp]) - int(h_q[sp])
+            residuals.append((sp, min(NVAR_MAX, ((di * di + dq * dq) * CP_NOISE_SCALE + (1 << 15))
+                                      >> 16)))
+
+        # each cell reads its group as the symbol started and the global state so far
+        global_read = self._update(residuals, exponent)
+        value = []
+        for sp in range(c2.SPAN_CELLS):
+            g = sp // GROUP_CELLS
+            found = [v for v in (group_start[g], global_read[g]) if v is not None]
+            value.append(max(1, max(found)) if found else 0)
+        nvar, nvar_exp = self._nvar_fields(value)
 
         return {"i": yd_i, "q": yd_q, "h_i": h_i, "h_q": h_q, "nvar": nvar,
-                "nvar_exp": nvar_exp, "cls": np.asarray(cls)}
+                "nvar_exp": nvar_exp, "cls": np.asarray(cls), "grid_i": grid_i,
+                "grid_q": grid_q}

@@ -297,14 +297,25 @@ SETTINGS = {"group": 48, "qam_log2": 12, "mer_avg": 4, "echo_avg": 2, "ing_thres
             "echo_thresh": 80, "bin_width": 85}
 
 
-def measure(symbols, settings, blocks=None):
+def cir_blocks(symbols):
+    """CIR of every exported grid, in stream order. Every grid is taken to end in a
+    complete CIR, which holds while no export is dropped and no slot is skipped."""
+    blocks = []
+    for sym in symbols:
+        if not sym["preamble"]:
+            cir_i, cir_q, _ = cir(sym["est"]["grid_i"], sym["est"]["grid_q"])
+            blocks.append((cir_i, cir_q))
+    return blocks
+
+
+def measure(symbols, settings):
     """Every window and register of the unit after each update, from bit-true symbols.
 
     symbols: the bit-true chain's symbols in stream order, each with the equalizer's
-    i, q and the estimator's cls over the span. blocks: CIR blocks (cir_i, cir_q)
-    in stream order, or None where the grid export is not modelled.
+    i, q, the estimator's cls over the span and its exported grid.
     """
     opts = dict(SETTINGS, **settings)
+    blocks = cir_blocks(symbols)
     mer_updates = []
     for number, (sums, counts, seqs) in enumerate(
             mer_periods(symbols, opts["mer_avg"], opts["qam_log2"]), 1):
@@ -319,14 +330,12 @@ def measure(symbols, settings, blocks=None):
         })
 
     echo_updates = []
-    if blocks is not None:
-        for number, profile in enumerate(echo_periods(blocks, opts["echo_avg"]), 1):
-            result = evaluate_echo(profile, opts["echo_thresh"], opts["bin_width"], number)
-            result["profile"] = profile
-            echo_updates.append(result)
+    for number, profile in enumerate(echo_periods(blocks, opts["echo_avg"]), 1):
+        result = evaluate_echo(profile, opts["echo_thresh"], opts["bin_width"], number)
+        result["profile"] = profile
+        echo_updates.append(result)
 
-    return {"settings": opts, "mer_updates": mer_updates, "echo_updates": echo_updates,
-            "echo_modelled": blocks is not None}
+    return {"settings": opts, "mer_updates": mer_updates, "echo_updates": echo_updates}
 
 
 def registers(result, mer_done, echo_done):

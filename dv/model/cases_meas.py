@@ -20,6 +20,7 @@ from model import stimulus      # noqa: E402
 CASES_DIR = os.path.join(regs.ROOT, "dv", "tests", "cases")
 EXPECTED = "meas_expected_%s.json"
 MEAS_DEFAULTS = {"mer_avg": 2, "echo_avg": 1, "ing_thresh": 40, "echo_thresh": 80}
+BIN_WIDTH = {False: 21, True: 11}  # 1024/P in 1/256 sample, P = 48 or 96
 
 
 # -----------------------------------------------------------------------------
@@ -121,6 +122,7 @@ def bit_true_symbols(case, meta):
 def settings_of(case):
     """Measurement settings of a case, all fields given."""
     fields = dict(bt_meas.SETTINGS, **MEAS_DEFAULTS)
+    fields["bin_width"] = BIN_WIDTH[case["cfg"]["gi128"]]
     fields.update({k: v for k, v in case.get("meas", {}).items() if k in bt_meas.SETTINGS})
     return fields
 

@@ -239,10 +239,7 @@ def check_mer(chk, dump, model, run, meta, tolerance):
         chk.figure("mer_median_group_db", sorted(levels)[len(levels) // 2])
 
 
-def check_echo(chk, dump, model, meta, case, level_tol, delay_tol_bins):
-    if not model["echo_modelled"]:
-        chk.fail("echo profile not modelled: the estimator's grid export is not specified")
-        return
+def check_echo(chk, dump, model, meta, case, level_tol, delay_tol):
     updates = model["echo_updates"]
     skips = (dump.status.get("FFT_STAT", 0) >> CIR_SKIP_SHIFT) & CIR_SKIP_MASK
     chk.figure("cir_skips", skips, "%d")
@@ -274,7 +271,7 @@ def check_echo(chk, dump, model, meta, case, level_tol, delay_tol_bins):
     got_level = signed(word >> 16, 16) / 100.0
     chk.figure("echo0_delay_samples", got_delay)
     chk.figure("echo0_level_db", got_level)
-    if abs(got_delay - delay) > delay_tol_bins * bin_width:
+    if abs(got_delay - delay) > delay_tol:
         chk.fail("strongest echo at %.2f samples, channel %.2f" % (got_delay, delay))
     if abs(got_level - level) > level_tol:
         chk.fail("strongest echo at %.2f dB, channel %.2f dB" % (got_level, level))
@@ -378,8 +375,6 @@ def check_live(chk, log, model):
             continue
         space = read["space"]
         if space == 1:
-            if not model["echo_modelled"]:
-                continue
             allowed = {0} | {u["profile"][read["index"]] for u in echo_updates[1:]}
         else:
             key = "mer" if space == 0 else "ingress"
@@ -399,8 +394,6 @@ def check_live(chk, log, model):
     chk.figure("live_reads", len(log.live), "%d")
     if events < 1:
         chk.fail("no MER event during the live reads")
-    if not model["echo_modelled"]:
-        print("echo words read while streaming were not compared: the grid export is not modelled")
 
 
 def check_edges(chk, log):
@@ -433,7 +426,8 @@ def main():
     parser.add_argument("--mer-tol-db", type=float, default=0.05,
                         help="MER word against the float average of the same cells")
     parser.add_argument("--echo-level-tol-db", type=float, default=1.0)
-    parser.add_argument("--echo-delay-tol-bins", type=float, default=1.0)
+    parser.add_argument("--echo-delay-tol-samples", type=float, default=0.5,
+                        help="half the resolution of a grid that spans the window")
     parser.add_argument("--mer-change-db", type=float, default=0.5,
                         help="largest MER change of a group without the tone")
     parser.add_argument("--weight-change-db", type=float, default=1.0,
@@ -482,7 +476,7 @@ def main():
         check_mer(chk, final, model, run, meta, opts.mer_tol_db)
     if "echo" in checks:
         check_echo(chk, final, model, meta, case, opts.echo_level_tol_db,
-                   opts.echo_delay_tol_bins)
+                   opts.echo_delay_tol_samples)
     if "ingress" in checks:
         twin_dir = os.path.join(os.path.dirname(case_dir), case["meas"]["twin"])
         twin_model = cases_meas.expected(twin_dir, log.settings)
