@@ -401,7 +401,8 @@ def check_edges(chk, log):
         chk.fail("no read at a reset edge")
     for edge in log.edges:
         if edge["served"]:
-            ok = edge["error"] == 0 and edge["clocks"] == SERVED_CLOCKS
+            # every served edge read comes before the first update after its reset
+            ok = edge["error"] == 0 and edge["clocks"] == SERVED_CLOCKS and edge["data"] == 0
         else:
             ok = edge["error"] == 1 and edge["data"] == 0 and edge["clocks"] == REFUSED_CLOCKS
         print("read %s: PSLVERR %d, PRDATA %08x, %d clocks" % (edge["when"], edge["error"],
