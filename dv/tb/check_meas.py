@@ -28,6 +28,7 @@ KL1 = 3408
 CP_INDEX = (96, 216, 306, 390, 450, 486, 780, 804, 924, 1026, 1224, 1422, 1554, 1620, 1680,
             1902, 1956, 2016, 2142, 2220, 2310, 2424, 2466, 2736, 3048, 3126, 3156, 3228,
             3294, 3366)
+GRID_SPACING = {"1/64": 48, "1/128": 96}
 CIR_SKIP_SHIFT = 16
 CIR_SKIP_MASK = 0xFF
 OUT_SCALE = 2048.0
@@ -266,7 +267,8 @@ def check_echo(chk, dump, model, meta, case, level_tol, delay_tol):
     if not (word >> 15) & 1:
         chk.fail("ECHO_0 not valid, the channel has an echo at %.1f samples" % delay)
         return
-    bin_width = model["settings"]["bin_width"] / 256.0
+    # The exact bin width 4/P, because BIN_WIDTH holds it only to 1/256 sample
+    bin_width = 4.0 / GRID_SPACING[meta["guard"]]
     got_delay = signed(word, 10) * bin_width
     got_level = signed(word >> 16, 16) / 100.0
     chk.figure("echo0_delay_samples", got_delay)
