@@ -217,8 +217,13 @@ task automatic test_meas_live();
   meas_configure();
   configure();
   meas_reading = 1;
+
+  // The reads at the reset edges are test_meas_reset's, so the sweep starts later
   fork
-    meas_sweep();
+    begin
+      repeat (4) @(posedge clk);
+      meas_sweep();
+    end
   join_none
   start_source();
   run_to_end();
