@@ -29,6 +29,7 @@ CP_INDEX = (96, 216, 306, 390, 450, 486, 780, 804, 924, 1026, 1224, 1422, 1554, 
             1902, 1956, 2016, 2142, 2220, 2310, 2424, 2466, 2736, 3048, 3126, 3156, 3228,
             3294, 3366)
 GRID_SPACING = {"1/64": 48, "1/128": 96}
+EVALUATION_CLOCKS = 9200   # bound from the last cell of a period to the MER event
 CIR_SKIP_SHIFT = 16
 CIR_SKIP_MASK = 0xFF
 OUT_SCALE = 2048.0
@@ -60,6 +61,7 @@ class MeasLog:
         self.dumps = []
         self.live = []
         self.edges = []
+        self.event_cycles = []
         self.unparsed = []
         current = None
         for number, line in enumerate(open(path), 1):
@@ -89,6 +91,8 @@ class MeasLog:
                                       "space": space, "index": index,
                                       "data": int(fields[6], 16), "error": int(fields[7]),
                                       "clocks": int(fields[8])})
+                elif kind == "V":
+                    self.event_cycles.append(int(fields[1]))
                 elif kind in ("X", "Y"):
                     data, error, clocks = fields[-3:]
                     self.edges.append({"served": kind == "Y", "when": " ".join(fields[1:-4]),
@@ -394,6 +398,13 @@ def check_live(chk, log, model):
     events = max(read["after"] for read in log.live)
     print("%d window reads while streaming checked, %d MER events seen" % (checked, events))
     chk.figure("live_reads", len(log.live), "%d")
+
+    # reads of the MER window in the evaluation bound before each event
+    close = sum(1 for read in log.live for cycle in log.event_cycles
+                if read["space"] == 0 and cycle - EVALUATION_CLOCKS <= read["start"] <= cycle)
+    chk.figure("live_reads_near_update", close, "%d")
+    if close == 0:
+        chk.fail("no MER window read within %d clocks before an update" % EVALUATION_CLOCKS)
     if events < 1:
         chk.fail("no MER event during the live reads")
 

@@ -26,7 +26,10 @@ int unsigned meas_live_reads = 0;
 
 // MER events counted on irq, with only the MER event enabled
 always @(posedge clk) begin
-  if (irq === 1'b1 && meas_irq_seen !== 1'b1) meas_events++;
+  if (irq === 1'b1 && meas_irq_seen !== 1'b1) begin
+    meas_events++;
+    meas_note($sformatf("V %0d %0d", cycle, meas_events));
+  end
   meas_irq_seen <= irq;
 end
 
