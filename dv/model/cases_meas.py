@@ -8,8 +8,6 @@ import json
 import os
 import sys
 
-import numpy as np
-
 sys.path.insert(0, os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
 
 from model import bt_meas       # noqa: E402
@@ -113,10 +111,7 @@ def bit_true_symbols(case, meta):
                        seed=case["seed"])
     fields = gen_cases.register_fields(case, meta["man_timing"], meta["man_nco"],
                                        meta["man_step"])
-    result = gen_cases.bit_true(st, case, fields)
-    cfg = dict(case["cfg"], **fields)
-    cfg["notches"] = case["cfg"]["notches"]
-    return st, cfg, result[-1]
+    return gen_cases.bit_true(st, case, fields)[-1]
 
 
 def settings_of(case):
@@ -136,8 +131,7 @@ def expected(case_dir, settings):
         return json.load(open(path))
     meta = json.load(open(os.path.join(case_dir, "meta.json")))
     case = find_case(meta["name"])
-    st, cfg, symbols = bit_true_symbols(case, meta)
-    result = bt_meas.measure(symbols, fields)
+    result = bt_meas.measure(bit_true_symbols(case, meta), fields)
     with open(path, "w") as fh:
         json.dump(result, fh)
         fh.write("\n")

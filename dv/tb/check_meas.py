@@ -11,10 +11,11 @@ import sys
 
 HERE = os.path.dirname(os.path.abspath(__file__))
 sys.path.insert(0, HERE)
-sys.path.insert(0, os.path.join(os.path.dirname(HERE)))
+sys.path.insert(0, os.path.dirname(HERE))
 
 import check_cells                      # noqa: E402
 from model import bt_meas               # noqa: E402
+from model import c2                    # noqa: E402
 from model import cases_meas            # noqa: E402
 
 SPACES = ("MER", "echo", "ingress")
@@ -24,10 +25,6 @@ SETTING_NAMES = ("group", "qam_log2", "mer_avg", "echo_avg", "ing_thresh", "echo
                  "bin_width")
 STATUS_NAMES = ("MEAS_STAT", "MER_STAT", "ECHO_MAIN", "ECHO_0", "ECHO_1", "ECHO_2")
 SPAN_GROUP = 48            # carriers per noise group of the estimator
-KL1 = 3408
-CP_INDEX = (96, 216, 306, 390, 450, 486, 780, 804, 924, 1026, 1224, 1422, 1554, 1620, 1680,
-            1902, 1956, 2016, 2142, 2220, 2310, 2424, 2466, 2736, 3048, 3126, 3156, 3228,
-            3294, 3366)
 GRID_SPACING = {"1/64": 48, "1/128": 96}
 EVALUATION_CLOCKS = 9200   # bound from the last cell of a period to the MER event
 CIR_SKIP_SHIFT = 16
@@ -329,9 +326,9 @@ def check_ingress(chk, dump, model, twin_model, run, twin_dir, meta, case, opts)
                                                                sorted(theirs.items())))
     # A tone on a CP enters the noise estimate of its own group only, and a tone on
     # a data carrier enters none.
-    span_start = meta["window_start"] - 96
+    span_start = meta["window_start"] - c2.SPAN_MARGIN
     own = (tone - span_start) // SPAN_GROUP
-    on_cp = tone % KL1 in CP_INDEX
+    on_cp = tone % c2.KL1 in c2.CP_INDEX
     weights = group_weights(run, span_start, opts.weight_skip)
     twin_weights = group_weights(twin_beats, span_start, opts.weight_skip)
     if on_cp:
