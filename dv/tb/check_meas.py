@@ -27,6 +27,8 @@ STATUS_NAMES = ("MEAS_STAT", "MER_STAT", "ECHO_MAIN", "ECHO_0", "ECHO_1", "ECHO_
 SPAN_GROUP = 48            # carriers per noise group of the estimator
 GRID_SPACING = {"1/64": 48, "1/128": 96}
 EVALUATION_CLOCKS = 9200   # bound from the last cell of a period to the MER event
+EVENT_MER = 11
+EVENT_INGRESS = 12
 CIR_SKIP_SHIFT = 16
 CIR_SKIP_MASK = 0xFF
 OUT_SCALE = 2048.0
@@ -483,6 +485,18 @@ def main():
         chk.dump_shape(dump, window_words)
 
     checks = opts.check or ["mer"]
+
+    # Nothing clears IRQ_STATUS in a plain run, so its MER and INGRESS bits show
+    # whether any update, and any flag, happened.
+    if not {"live", "reset"} & set(checks):
+        irq_status = final.status.get("IRQ_STATUS", 0)
+        wanted = {bit: bool(value) for bit, value in (
+            (EVENT_MER, model["mer_updates"]),
+            (EVENT_INGRESS, any(u["MER_STAT"] >> 16 for u in model["mer_updates"])))}
+        for bit, value in wanted.items():
+            if bool((irq_status >> bit) & 1) != value:
+                chk.fail("IRQ_STATUS bit %d is %d, model %d" % (bit, (irq_status >> bit) & 1,
+                                                               value))
     if "mer" in checks:
         check_mer(chk, final, model, run, meta, opts.mer_tol_db)
     if "echo" in checks:
