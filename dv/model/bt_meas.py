@@ -115,6 +115,8 @@ DB_SCALE = 19266            # 1000*log10(2)/256 at 2^14
 QUARTER_DB = 21771          # 0.25 dB in 1/256 octave at 2^10
 UNIT_POWER = 26 * 256       # 2^26 in the units of E
 MER_NONE = 32767
+EXPONENT_DB = 602           # dB(512), one exponent step of the CIR power
+MAX_GROUP = 64
 
 
 def lg(x):
@@ -208,6 +210,8 @@ def mer_periods(symbols, mer_avg, qam_log2):
 
 def evaluate_mer(sums, counts, group, ing_thresh):
     """MER words, ingress words and the flag count of one period."""
+    if group == 0 or group > MAX_GROUP:
+        group = MAX_GROUP
     window = slice(c2.SPAN_MARGIN, c2.SPAN_MARGIN + c2.KL1)
     a = [int(v) for v in sums[window]]
     c = [int(v) for v in counts[window]]
@@ -235,29 +239,37 @@ def evaluate_mer(sums, counts, group, ing_thresh):
 # Echo profile
 # -----------------------------------------------------------------------------
 def echo_periods(blocks, echo_avg):
-    """Averaged profiles P_b of every completed echo period."""
+    """(P_b, E0) of every completed echo period, the powers aligned to the first block."""
     need = 1 << echo_avg
     profiles = []
     count = 0
     skip = False
     total = None
-    for cir_i, cir_q in blocks:
+    reference = 0
+    for cir_i, cir_q, exponent in blocks:
         if skip:
             skip = False
             continue
+        if count == 0:
+            reference = exponent
         ci = np.asarray(cir_i, dtype=np.int64)
         cq = np.asarray(cir_q, dtype=np.int64)
         power = (ci * ci + cq * cq) >> 4
+        shift = exponent - reference
+        if shift >= 0:
+            power = np.minimum((1 << 32) - 1, power << (2 * shift))
+        else:
+            power = power >> (-2 * shift)
         total = power if count == 0 else total + power
         count += 1
         if count == need:
-            profiles.append([int(v) for v in (total >> echo_avg)])
+            profiles.append(([int(v) for v in (total >> echo_avg)], reference))
             count = 0
             skip = True
     return profiles
 
 
-def evaluate_echo(profile, echo_thresh, bin_width, updates):
+def evaluate_echo(profile, reference, echo_thresh, bin_width, updates):
     """ECHO_MAIN, ECHO_0 to ECHO_2 and the delay spread of one averaged profile."""
     main = int(np.argmax(profile))
     top = profile[main]
@@ -277,7 +289,8 @@ def evaluate_echo(profile, echo_thresh, bin_width, updates):
     peaks = [b for b in range(CIR_N)
              if b != main and padded[b + 1] > padded[b] and padded[b + 1] >= padded[b + 2]]
     peaks.sort(key=lambda b: (-profile[b], b))
-    result = {"ECHO_MAIN": main | ((updates % 16) << 12) | ((db(top_level) & 0xFFFF) << 16),
+    main_level = db(top_level) + EXPONENT_DB * reference
+    result = {"ECHO_MAIN": main | ((updates % 16) << 12) | ((main_level & 0xFFFF) << 16),
               "DELAY_SPREAD": delay_spread}
     for n in range(3):
         word = 0
@@ -298,13 +311,12 @@ SETTINGS = {"group": 48, "qam_log2": 12, "mer_avg": 4, "echo_avg": 2, "ing_thres
 
 
 def cir_blocks(symbols):
-    """CIR of every exported grid, in stream order. Every grid is taken to end in a
-    complete CIR, which holds while no export is dropped and no slot is skipped."""
+    """CIR and exponent of every exported grid, in stream order. Every grid is taken to
+    end in a complete CIR, which holds while no export is dropped and no slot is skipped."""
     blocks = []
     for sym in symbols:
         if not sym["preamble"]:
-            cir_i, cir_q, _ = cir(sym["est"]["grid_i"], sym["est"]["grid_q"])
-            blocks.append((cir_i, cir_q))
+            blocks.append(cir(sym["est"]["grid_i"], sym["est"]["grid_q"]))
     return blocks
 
 
@@ -330,8 +342,9 @@ def measure(symbols, settings):
         })
 
     echo_updates = []
-    for number, profile in enumerate(echo_periods(blocks, opts["echo_avg"]), 1):
-        result = evaluate_echo(profile, opts["echo_thresh"], opts["bin_width"], number)
+    for number, (profile, reference) in enumerate(echo_periods(blocks, opts["echo_avg"]), 1):
+        result = evaluate_echo(profile, reference, opts["echo_thresh"], opts["bin_width"],
+                               number)
         result["profile"] = profile
         echo_updates.append(result)
 
@@ -378,8 +391,8 @@ def selftest():
         for x in range(1 << top, min(1 << (top + 1), (1 << top) + 4096)):
             worst = max(worst, abs(lg(x) - 256 * math.log2(x)))
     figures["lg_error_256th_octave"] = worst
-    if worst > 1.4:
-        failures.append("lg error %.3f/256 octave above 1.4/256" % worst)
+    if worst > 1.2:
+        failures.append("lg error %.3f/256 octave above 1.2/256" % worst)
 
     # mer of a unit-power error is 0 dB, and a 100 times smaller error is 20 dB
     unit = 1 << 26

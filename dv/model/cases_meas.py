@@ -51,7 +51,7 @@ def case_list():
     return [
         {"name": "meas_awgn38_group1_gi64", "seed": 401, "kinds": "D" * 12, "release": 2,
          "chan": {"snr_db": 38.0},
-         "meas": {"group": 1, "qam_log2": 12},
+         "meas": {"group": 1, "qam_log2": 12, "mer_avg": 3},
          "cfg": _cfg(ws_a, qam=4096, lmod=1)},
         {"name": "meas_awgn25_group8_gi128", "seed": 402, "kinds": "D" * 12, "release": 2,
          "chan": {"snr_db": 25.0},

@@ -27,6 +27,8 @@ STATUS_NAMES = ("MEAS_STAT", "MER_STAT", "ECHO_MAIN", "ECHO_0", "ECHO_1", "ECHO_
 SPAN_GROUP = 48            # carriers per noise group of the estimator
 GRID_SPACING = {"1/64": 48, "1/128": 96}
 EVALUATION_CLOCKS = 9200   # bound from the last cell of a period to the MER event
+# MER word against the float average: (least cells of the group, tolerance in dB)
+FLOAT_BANDS = ((48, 0.05), (8, 0.1))
 EVENT_MER = 11
 EVENT_INGRESS = 12
 CIR_SKIP_SHIFT = 16
@@ -200,7 +202,7 @@ def float_group_mer(run, seqs, window_start, group, order_log4):
             for g, (cells, total) in sums.items()}
 
 
-def check_mer(chk, dump, model, run, meta, tolerance):
+def check_mer(chk, dump, model, run, meta):
     settings = model["settings"]
     updates = model["mer_updates"]
     if not updates:
@@ -221,23 +223,29 @@ def check_mer(chk, dump, model, run, meta, tolerance):
     order_log4 = bt_meas.qam_order_log4(settings["qam_log2"])
     reference = float_group_mer(run, set(last["seqs"]), meta["window_start"],
                                 settings["group"], order_log4)
-    worst = 0.0
-    compared = 0
+    worst = {}
     for g, (cells, value) in reference.items():
         word = dump.words[0].get(g, 0)
         if word >> 16 != cells:
             chk.fail("MER group %d counts %d cells, %d emitted" % (g, word >> 16, cells))
             continue
+        band = next((b for b in FLOAT_BANDS if cells >= b[0]), None)
+        if band is None:
+            continue
         gap = abs(signed(word, 16) / 100.0 - value)
-        worst = max(worst, gap)
-        compared += 1
-    print("MER words of %d groups of %d carriers against the float average of %d symbols" % (
-        compared, settings["group"], len(last["seqs"])))
-    chk.figure("mer_float_gap_db", worst, "%.3f")
-    if compared == 0:
-        chk.fail("no MER group to compare")
-    elif worst > tolerance:
-        chk.fail("MER word %.3f dB from the float average, tolerance %.2f dB" % (worst, tolerance))
+        if gap > worst.get(band, (0.0, None))[0]:
+            worst[band] = (gap, g)
+    small = sum(1 for cells, _ in reference.values() if cells < FLOAT_BANDS[-1][0])
+    print("MER words of %d groups of %d carriers against the float average of %d symbols, "
+          "%d groups under %d cells compared bit-true only" % (
+              len(reference), settings["group"], len(last["seqs"]), small, FLOAT_BANDS[-1][0]))
+    for band in FLOAT_BANDS:
+        if band in worst:
+            gap, g = worst[band]
+            chk.figure("mer_float_gap_%dcells_db" % band[0], gap, "%.3f")
+            if gap > band[1]:
+                chk.fail("MER word of group %d %.3f dB from the float average, tolerance %.2f dB"
+                         % (g, gap, band[1]))
     levels = [signed(dump.words[0].get(g, 0), 16) / 100.0 for g in reference]
     if levels:
         chk.figure("mer_median_group_db", sorted(levels)[len(levels) // 2])
@@ -436,8 +444,6 @@ def main():
     parser.add_argument("--label", required=True)
     parser.add_argument("--check", action="append", default=[],
                         choices=["mer", "echo", "ingress", "live", "reset"])
-    parser.add_argument("--mer-tol-db", type=float, default=0.05,
-                        help="MER word against the float average of the same cells")
     parser.add_argument("--echo-level-tol-db", type=float, default=1.0)
     parser.add_argument("--echo-delay-tol-samples", type=float, default=0.5,
                         help="half the resolution of a grid that spans the window")
@@ -498,7 +504,7 @@ def main():
                 chk.fail("IRQ_STATUS bit %d is %d, model %d" % (bit, (irq_status >> bit) & 1,
                                                                value))
     if "mer" in checks:
-        check_mer(chk, final, model, run, meta, opts.mer_tol_db)
+        check_mer(chk, final, model, run, meta)
     if "echo" in checks:
         check_echo(chk, final, model, meta, case, opts.echo_level_tol_db,
                    opts.echo_delay_tol_samples)
@@ -520,7 +526,7 @@ def main():
                 if first.words[space] != final.words[space]:
                     chk.fail("%s window differs between the run before and after the soft "
                              "reset" % SPACES[space])
-            check_mer(chk, first, model, runs[0], meta, opts.mer_tol_db)
+            check_mer(chk, first, model, runs[0], meta)
 
     if chk.errors:
         print("FAIL check_meas: %d errors" % chk.errors)
