@@ -132,9 +132,12 @@ def expected(case_dir, settings):
     meta = json.load(open(os.path.join(case_dir, "meta.json")))
     case = find_case(meta["name"])
     result = bt_meas.measure(bit_true_symbols(case, meta), fields)
-    with open(path, "w") as fh:
+    # Two tests on one case may both get here, so the file appears whole or not at all
+    partial = "%s.%d" % (path, os.getpid())
+    with open(partial, "w") as fh:
         json.dump(result, fh)
         fh.write("\n")
+    os.replace(partial, path)
     return result
 
 
