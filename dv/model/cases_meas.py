@@ -66,6 +66,13 @@ def case_list():
          "meas": {"group": 16, "qam_log2": 8},
          "cfg": _cfg(ws_c, qam=256, lmod=3)},
 
+        # signal edge and a notch inside the window leave groups with few or no cells
+        {"name": "meas_notch_group32_gi64", "seed": 508, "kinds": "D" * 12, "release": 2,
+         "chan": {"snr_db": 30.0},
+         "meas": {"group": 32, "qam_log2": 8},
+         "cfg": dict(_cfg(ws_a, qam=256, lmod=1), kmin=ws_a + 150,
+                     notches=[(ws_a + 1203, ws_a + 1330)])},
+
         # one stimulus with a tone on CP 96, one with a tone on a data carrier, one without
         {"name": "meas_ingress_cp96_gi64", "seed": 504, "kinds": "D" * 12, "release": 2,
          "chan": {"snr_db": 30.0, "tones": [[ws_cp96, 10.0]]},
