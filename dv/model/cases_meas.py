@@ -66,6 +66,11 @@ def case_list():
          "meas": {"group": 16, "qam_log2": 8},
          "cfg": _cfg(ws_c, qam=256, lmod=3)},
 
+        {"name": "meas_awgn30_6mhz_gi64", "seed": 509, "kinds": "D" * 12, "release": 3,
+         "chan": {"snr_db": 30.0, "echoes": [[12.0, -8.0, 200.0]]},
+         "meas": {"group": 48, "qam_log2": 8},
+         "cfg": dict(_cfg(ws_b, qam=256, lmod=0, below=200, above=200), bw6=True)},
+
         # signal edge and a notch inside the window leave groups with few or no cells
         {"name": "meas_notch_group32_gi64", "seed": 508, "kinds": "D" * 12, "release": 2,
          "chan": {"snr_db": 30.0},
