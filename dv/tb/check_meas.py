@@ -235,6 +235,9 @@ def check_mer(chk, dump, model, run, meta):
         gap = abs(signed(word, 16) / 100.0 - value)
         if gap > worst.get(band, (0.0, None))[0]:
             worst[band] = (gap, g)
+    if not reference:
+        chk.fail("no emitted data cell of the period's symbols %s" % last["seqs"])
+        return
     small = sum(1 for cells, _ in reference.values() if cells < FLOAT_BANDS[-1][0])
     print("MER words of %d groups of %d carriers against the float average of %d symbols, "
           "%d groups under %d cells compared bit-true only" % (
@@ -479,7 +482,10 @@ def main():
                 name, log.settings.get(name), value))
 
     model = cases_meas.expected(case_dir, log.settings)
-    runs = check_cells.read_runs(opts.cells) if os.path.exists(opts.cells) else [[]]
+    if not os.path.exists(opts.cells):
+        chk.fail("%s missing" % opts.cells)
+        return 1
+    runs = check_cells.read_runs(opts.cells)
     run = runs[-1]
     window_words = (bt_meas.MER_WINDOW_WORDS, bt_meas.ECHO_WINDOW_WORDS,
                     bt_meas.INGRESS_WINDOW_WORDS)
