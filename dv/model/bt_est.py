@@ -30,7 +30,6 @@ LOO_NEAR = 50
 CP_NOISE_SCALE = 356807          # 2^16 * 49/9
 GROUP_CELLS = 48
 GRID_VALUES = 1024
-GRID_MAX = (1 << 17) - 1
 
 
 # -----------------------------------------------------------------------------
@@ -406,7 +405,7 @@ class Estimator:
             if has_grid:
                 slots = inner - (q_f - 8)
                 grid_i[inner] = seq_i[slots]
-                grid_q[inner] = np.minimum(-seq_q[slots], GRID_MAX)
+                grid_q[inner] = seq_q[slots]
 
         # CP residuals off the grid, pilot value against the cell's own estimate
         grid_phase = (s + g0) % period
