@@ -388,7 +388,8 @@ The request is made in the first access cycle. The answer is accepted in that cl
 any of the following 8 clocks (RDWIN_MAX_WAIT), and PREADY follows one clock after it with
 the answered word, so a read with an answer n clocks after the request has n + 1 wait
 states. Without an answer the read ends after 9 wait states with PSLVERR and PRDATA 0. A
-window read while the datapath is in reset is refused at once without a request. The
+window read whose first access cycle falls while the datapath is in reset is refused at once
+without a request. The
 measurement unit answers one clock after the request, and its datapath section gives the
 contents of each window.
 

@@ -332,7 +332,8 @@ module cpd_regs
     end else if (in_s0) begin
       setup_error = pwrite && !s0_free;
     end else if (in_window) begin
-      setup_error = pwrite || !dp_rst_n_q;
+      // Judged by the datapath reset of the access cycle, where the request goes out
+      setup_error = pwrite || !run_next;
     end else begin
       setup_error = 1'b1;
     end
