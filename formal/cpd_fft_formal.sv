@@ -18,6 +18,7 @@ module cpd_fft_formal
     input  bin_t         probe_bin,
     input  logic         release_valid,
     input  sym_desc_t    release_desc,
+    input  logic         release_drop,
     input  logic         cells_ready,
     input  logic         grid_valid,
     input  fft_sample_t  grid_i,
@@ -56,6 +57,7 @@ module cpd_fft_formal
   assign probe.bin         = probe_bin;
   assign release_bus.valid = release_valid;
   assign release_bus.desc  = release_desc;
+  assign release_bus.drop  = release_drop;
   assign cells.ready       = cells_ready;
   assign cir.grid_valid    = grid_valid;
   assign cir.grid_i        = grid_i;
@@ -159,6 +161,29 @@ module cpd_fft_formal
   end
 
   // ---------------------------------------------------------------------------
+  // Dropped release
+  // ---------------------------------------------------------------------------
+  logic drop_take;
+  logic dropped;
+
+  assign drop_take = u_fft.drop_take;
+
+  always_ff @(posedge clk) begin
+    dropped <= started && rst_n && drop_take;
+  end
+
+  a_drop_frees :
+  assert property (@(posedge clk)
+    !(started && rst_q && drop_take && u_fft.fill_complete) || u_fft.accept_symbol);
+
+  a_drop_held :
+  assert property (@(posedge clk) !(started && rst_q && drop_take) || u_fft.result_state == RES_HELD);
+
+  a_drop_undrained :
+  assert property (@(posedge clk)
+    !(started && dropped) || (!u_fft.u_drain.active && (idle || busy)));
+
+  // ---------------------------------------------------------------------------
   // Induction lemmas
   // ---------------------------------------------------------------------------
   logic agu_active;
@@ -260,7 +285,8 @@ module cpd_fft_formal
 
   l_result_reads :
   assert property (@(posedge clk)
-    !(started && rst_q && u_fft.result_read) || (u_fft.result_drain ? u_fft.u_drain.active : holding));
+    !(started && rst_q && u_fft.result_read)
+      || (u_fft.result_drain ? u_fft.u_drain.active : (holding || dropped)));
 
 `ifdef CPD_FFT_PROGRESS
   // ---------------------------------------------------------------------------

@@ -32,7 +32,7 @@ Port            Modport                   Use
 ``cfg_bus``     ``cpd_cfg_if.fft``        ``fft_status`` and ``fft_events`` out
 ``fftw``        ``cpd_fftw_if.fft``       Framed useful-part samples with their index
 ``probe``       ``cpd_probe_if.fft``      Bin reads of a held result
-``release_bus`` ``cpd_release_if.fft``    Transform-done notice out, symbol release in
+``release_bus`` ``cpd_release_if.fft``    Transform-done notice out, release or drop in
 ``cells``       ``cpd_cell_if.src``       Drained cells in span order
 ``cir``         ``cpd_cir_if.fft``        Pilot grid in, channel impulse response out
 =============== ========================= ======================================================
@@ -265,17 +265,51 @@ Samples per clock accepted                     at most one
 
 The engine owns three buffers. A complete symbol is transformed between its own buffer and
 the buffer of the previous result, while the third buffer takes the next symbol. The
-previous result must therefore have been drained, up to its last accepted cell, no later
-than the clock after the last sample of the new symbol. Otherwise the new symbol is dropped
-whole, no transform starts and the ``OVERRUN`` event pulses, and the dropped symbol's buffer
-takes the next symbol. The same rule drops a symbol that completes while the transform of the
-one before is still running, which needs samples closer than 1.5 clocks on average.
+previous result must therefore have been drained up to its last accepted cell, or dropped
+at its release handshake, no later than the clock after the last sample of the new symbol.
+Otherwise the new symbol is lost whole, no transform starts and the ``OVERRUN`` event pulses,
+and the lost symbol's buffer takes the next symbol. The same rule loses a symbol that
+completes while the transform of the one before is still running, which needs samples closer
+than 1.5 clocks on average.
 
 A sample whose index does not follow the previous one, or a start on an index other than 0,
 abandons the symbol being filled without an event. Filling restarts at the next start. Probe
-requests are served only while a result is held for its probe pass, between the
-transform-done pulse and the release. Requests at other times get no response, and requests
-during the drain are a protocol error.
+requests are served only while a result is held for its probe pass, from the clock after the
+transform-done pulse up to and including the clock of the release handshake. Requests at
+other times get no response, and requests during the drain are a protocol error.
+
+Release and drop
+~~~~~~~~~~~~~~~~
+
+A held result leaves the engine through one handshake on ``release_bus``. ``ready`` is high
+from the clock after the transform-done pulse until the handshake, which takes place in the
+first clock in which ``valid`` and ``ready`` are both high. ``desc`` and
+``drop`` must stay constant while ``valid`` waits. The value of ``drop`` in the handshake
+clock decides the result's fate, as listed in the following table.
+
+======== ============================================================ ========================
+``drop`` Result                                                       Buffer free for a new
+                                                                      transform
+======== ============================================================ ========================
+0        Drained in span order with ``desc`` and the exponent E       In the clock of the last
+                                                                      cell's handshake
+1        Freed without a read, and no cell leaves                     In the handshake clock
+======== ============================================================ ========================
+
+A dropped result counts as drained for the overrun rule above. A symbol is therefore
+accepted when the drop handshake comes no later than the clock after its last sample, and it
+is lost when the drop comes later. A symbol accepted in the clock of a drop has its
+transform-done pulse the usual 6,201 clocks after its last sample.
+
+The exponent of a dropped symbol has already been reported with its transform-done pulse,
+and FFT_STAT.EXPONENT keeps it until the next transform ends. The descriptor given with a drop is
+ignored. A drop raises no event and changes no counter. A grid whose first value arrives
+while the result is held, up to and including the handshake clock of the drop, is skipped
+and counted in CIR_SKIP. A probe request in the handshake clock of a drop is answered with
+the dropped result, even when a new symbol takes that buffer in the same clock.
+
+A result that waits for its release, with or without ``drop``, is discarded by the datapath
+reset.
 
 CIR slot
 ~~~~~~~~
@@ -376,9 +410,9 @@ CIR timing and arbitration
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 The slot is free while the result state is idle, that is from the clock after the last cell
-of a drain (or from the datapath reset) until a symbol is accepted for its transform. A grid is
-taken when the slot is free and no earlier CIR is still in progress at the clock of its first
-value, and when no symbol is accepted in that clock. A taken grid passes through three phases.
+of a drain or after the handshake of a drop (or from the datapath reset) until a symbol is
+accepted for its transform. A grid is taken when the slot is free and no earlier CIR is still
+in progress at the clock of its first value, and when no symbol is accepted in that clock. A taken grid passes through three phases.
 
 1. Load. Value n is written to position n of the scratch buffer one clock after it is taken,
    while the peak P_1 is gathered.
@@ -392,9 +426,9 @@ starts in the same clock as it would without the slot, and the butterflies of th
 the pipeline are dropped before they write. The rest of an abandoned grid is discarded as it
 arrives. A grid that is not taken is discarded whole. A grid whose ``grid_last`` comes before
 value 1023 is abandoned at that value, and a grid without ``grid_last`` on value 1023 is
-abandoned there and discarded up to its ``grid_last``. The main path needs the
-result state to be idle whenever it accepts a symbol, so neither the overrun rule nor the
-release and drain timing depends on the slot.
+abandoned there and discarded up to its ``grid_last``. The main path accepts a symbol
+without regard to the slot, so neither the overrun rule nor the timing of a release, drop or
+drain depends on the slot.
 
 Every grid that does not end in a complete stream counts once in the CIR_SKIP field of the FFT
 status, a count that saturates at 255 and is cleared by the datapath reset. ``cir_abort`` pulses

@@ -476,6 +476,7 @@ module tb_cpd_fft;
     probe.bin = '0;
     release_bus.valid = 1'b0;
     release_bus.desc = '0;
+    release_bus.drop = 1'b0;
     cir.grid_valid = 1'b0;
     cir.grid_i = '0;
     cir.grid_q = '0;

@@ -27,6 +27,7 @@ module cpd_fft_harness
     input  logic                     release_valid,
     output logic                     release_ready,
     input  sym_desc_t                release_desc,
+    input  logic                     release_drop,
     output logic                     cells_valid,
     input  logic                     cells_ready,
     output fft_sample_t              cells_i,
@@ -77,6 +78,7 @@ module cpd_fft_harness
   assign release_bus.valid = release_valid;
   assign release_ready     = release_bus.ready;
   assign release_bus.desc  = release_desc;
+  assign release_bus.drop  = release_drop;
   assign cells_valid       = cells.valid;
   assign cells.ready       = cells_ready;
   assign cells_i           = cells.i;

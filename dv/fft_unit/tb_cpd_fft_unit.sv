@@ -102,6 +102,12 @@ module tb_cpd_fft_unit;
   int           probe_rsp_i     [         $];
   int           probe_rsp_q     [         $];
 
+  // Drops seen on the release port, and the drain each release opens
+  int unsigned  drop_count;
+  longint       drop_cycle;
+  longint       fill_end_cycle;
+  logic         drain_open;
+
   task automatic fail(input string message);
     errors++;
     $display("FAIL %s (cycle %0d)", message, cycle);
@@ -171,6 +177,20 @@ module tb_cpd_fft_unit;
     end
   end
 
+  // Last input sample and dropped releases, both taken at the clock edge
+  always @(posedge clk) begin
+    if (rst_n === 1'b1) begin
+      if (fftw.valid === 1'b1 && fftw.index == bin_t'(FFT_N - 1)) begin
+        fill_end_cycle = cycle;
+      end
+      if (release_bus.valid === 1'b1 && release_bus.ready === 1'b1
+          && release_bus.drop === 1'b1) begin
+        drop_count++;
+        drop_cycle = cycle;
+      end
+    end
+  end
+
   // Cell sink with random ready
   always @(posedge clk) begin
     if (rst_n !== 1'b1) begin
@@ -180,6 +200,9 @@ module tb_cpd_fft_unit;
       if (cells.valid === 1'b1 && cells.ready === 1'b1) begin
         if (drain_seen_last) begin
           fail("cell after last");
+        end
+        if (!drain_open) begin
+          fail("cell without a release");
         end
         if (int'(cells.span) != drain_count) begin
           fail($sformatf("span %0d, expected %0d", cells.span, drain_count));
@@ -196,6 +219,7 @@ module tb_cpd_fft_unit;
         end
         drain_count++;
         drain_seen_last = cells.last;
+        drain_open      = !cells.last;
       end
     end
   end
@@ -566,7 +590,9 @@ module tb_cpd_fft_unit;
     drain_desc.exponent = EXP_W'(exponent);
     drain_count         = 0;
     drain_seen_last     = 1'b0;
+    drain_open          = 1'b1;
     release_bus.valid <= 1'b1;
+    release_bus.drop  <= 1'b0;
     release_bus.desc  <= desc;
     do @(posedge clk); while (release_bus.ready !== 1'b1);
     release_bus.valid <= 1'b0;
@@ -640,6 +666,7 @@ module tb_cpd_fft_unit;
   task automatic reset_dut(input int unsigned clocks);
     rst_n <= 1'b0;
     release_bus.valid <= 1'b0;
+    release_bus.drop <= 1'b0;
     probe.req <= 1'b0;
     idle_input();
     repeat (clocks) @(posedge clk);
@@ -651,6 +678,7 @@ module tb_cpd_fft_unit;
     probe_cycle_q.delete();
     drain_count = 0;
     drain_seen_last = 1'b0;
+    drain_open = 1'b0;
     cir_expect_q.delete();
   endtask
 
@@ -1042,6 +1070,304 @@ module tb_cpd_fft_unit;
   endtask
 
   // ---------------------------------------------------------------------------
+  // Dropped releases
+  // ---------------------------------------------------------------------------
+
+  // The descriptor of a drop is random, because the engine must ignore it
+  task automatic start_drop();
+    release_bus.valid <= 1'b1;
+    release_bus.drop  <= 1'b1;
+    release_bus.desc  <= sym_desc_t'({$urandom, $urandom, $urandom});
+  endtask
+
+  task automatic end_drop();
+    release_bus.valid <= 1'b0;
+    release_bus.drop  <= 1'b0;
+    release_bus.desc  <= sym_desc_t'({$urandom, $urandom, $urandom});
+  endtask
+
+  task automatic drop_symbol();
+    start_drop();
+    do @(posedge clk); while (release_bus.ready !== 1'b1);
+    end_drop();
+  endtask
+
+  // Probe pass of a result that is then dropped. No cell may follow, the
+  // status keeps the dropped exponent and the engine is free at once.
+  task automatic drop_result(input int unsigned slot, input int probe_count);
+    timing_desc_t desc;
+    int unsigned  exponent;
+    int unsigned  drops;
+    wait_done(desc, exponent, 40000);
+    if (desc !== sent_desc[slot]) begin
+      fail($sformatf("done desc %h, expected slot %0d %h", desc, slot, sent_desc[slot]));
+    end
+    if (probe_count > 0) begin
+      probe_bins(slot, exponent, $urandom_range(FFT_N - 1), probe_count);
+    end
+    drops = drop_count;
+    drop_symbol();
+    @(negedge clk);
+    if (drop_count != drops + 1) begin
+      fail("drop not seen at the handshake");
+    end
+    if (release_bus.ready !== 1'b0 || cells.valid !== 1'b0) begin
+      fail("result still held after its drop");
+    end
+    if (cfg_bus.fft_status.exponent !== EXP_W'(exponent)) begin
+      fail("status exponent changed by the drop");
+    end
+  endtask
+
+  // Releases and drops in turn at the elementary rate, one drop offered
+  // before its transform ends
+  task automatic test_drop_mix();
+    bit drop_plan[8] = '{0, 1, 1, 0, 1, 0, 0, 1};
+    int unsigned released;
+    ready_pct = 60;
+    released  = 0;
+    for (int s = 0; s < 8; s++) make_symbol(s, 18000);
+    fork
+      begin
+        for (int s = 0; s < 8; s++) begin
+          send_symbol(s, ElemSpacing, ElemSpacing);
+          repeat (GuardClocks) @(posedge clk);
+        end
+      end
+      begin
+        for (int s = 0; s < 8; s++) begin
+          if (s == 4) begin
+            // Offered once the symbol is complete, before its transform ends
+            while (complete_cycle[4] == 0) @(posedge clk);
+            start_drop();
+            repeat (100) @(posedge clk);
+            if (drop_count != 2) begin
+              fail("drop taken before the result was held");
+            end
+            do @(posedge clk); while (release_bus.ready !== 1'b1);
+            end_drop();
+            begin
+              timing_desc_t desc;
+              int unsigned  exponent;
+              wait_done(desc, exponent, 40000);
+              if (desc !== sent_desc[4]) begin
+                fail("done desc of the early drop");
+              end
+            end
+          end else if (drop_plan[s]) begin
+            drop_result(s, 8);
+          end else begin
+            take_result(s, 8, "");
+            released++;
+          end
+        end
+      end
+    join
+    repeat (200) @(posedge clk);
+    if (drop_count != 4 || released != 4) begin
+      fail($sformatf("%0d drops and %0d releases, expected 4 and 4", drop_count, released));
+    end
+    if (overrun_count != 0) begin
+      fail($sformatf("%0d overruns", overrun_count));
+    end
+  endtask
+
+  // A drop in the clock after the last sample frees the buffer for that
+  // symbol. One clock later the symbol is lost.
+  task automatic test_drop_overrun();
+    timing_desc_t desc;
+    int unsigned  exponent;
+    longint       base_latency;
+    int           held_i;
+    int           held_q;
+    bin_t         held_bin;
+    for (int s = 0; s < 9; s++) make_symbol(s, 14000);
+
+    send_symbol(0, 1, 1);
+    wait_done(desc, exponent, 40000);
+    base_latency = last_done_cycle - complete_cycle[0];
+    held_bin = bin_t'($urandom);
+    probe_bins(0, exponent, int'(held_bin), 4);
+    held_i = probe_rsp_i[0];
+    held_q = probe_rsp_q[0];
+
+    // Drop and a probe of the dropped result in the completion clock
+    send_symbol(1, 1, 1);
+    start_drop();
+    probe.req <= 1'b1;
+    probe.bin <= held_bin;
+    @(posedge clk);
+    probe_cycle_q.push_back(cycle);
+    end_drop();
+    probe.req <= 1'b0;
+    probe_rsp_i.delete();
+    probe_rsp_q.delete();
+    repeat (ProbeLatency + 2) @(posedge clk);
+    if (drop_cycle != fill_end_cycle + 1) begin
+      fail($sformatf("drop %0d clocks after the last sample", drop_cycle - fill_end_cycle));
+    end
+    if (probe_rsp_i.size() != 1) begin
+      fail("no probe response in the drop clock");
+    end else if (probe_rsp_i[0] != held_i || probe_rsp_q[0] != held_q) begin
+      fail($sformatf(
+           "probe in the drop clock gave (%0d, %0d), held result (%0d, %0d)",
+           probe_rsp_i[0],
+           probe_rsp_q[0],
+           held_i,
+           held_q
+           ));
+    end
+    take_result(1, 8, "");
+    if (last_done_cycle - complete_cycle[1] != base_latency) begin
+      fail($sformatf(
+           "transform after a drop took %0d clocks, plain %0d",
+           last_done_cycle - complete_cycle[1],
+           base_latency
+           ));
+    end
+    if (overrun_count != 0) begin
+      fail("overrun with the drop in the completion clock");
+    end
+
+    // Drop one clock late
+    send_symbol(2, 1, 1);
+    wait_done(desc, exponent, 40000);
+    send_symbol(3, 1, 1);
+    @(posedge clk);
+    drop_symbol();
+    repeat (20) @(posedge clk);
+    if (drop_cycle != fill_end_cycle + 2) begin
+      fail($sformatf("late drop %0d clocks after the last sample", drop_cycle - fill_end_cycle));
+    end
+    if (overrun_count != 1) begin
+      fail($sformatf("late drop: %0d overruns, expected 1", overrun_count));
+    end
+    repeat (7000) @(posedge clk);
+    if (done_desc_q.size() != 0) begin
+      fail("symbol after a late drop was transformed");
+    end
+    send_symbol(4, 1, 1);
+    take_result(4, 8, "");
+
+    // Back to back symbols. The dropped result frees its buffer early, while
+    // the slow drain of a released one costs the next two symbols.
+    ready_pct = 20;
+    fork
+      begin
+        for (int s = 5; s < 9; s++) send_symbol(s, 2, 2);
+      end
+      begin
+        drop_result(5, 4);
+        take_result(6, 4, "");
+      end
+    join
+    if (overrun_count != 3) begin
+      fail($sformatf("slow drain: %0d overruns, expected 3", overrun_count));
+    end
+    ready_pct = 100;
+    send_symbol(2, 2, 2);
+    take_result(2, 8, "");
+    if (overrun_count != 3 || drop_count != 3) begin
+      fail($sformatf("%0d overruns and %0d drops, expected 3 and 3", overrun_count, drop_count));
+    end
+  endtask
+
+  // A grid that meets a held result is skipped even when the drop comes
+  // within it. The slot opens in the clock after the drop.
+  task automatic test_drop_cir();
+    timing_desc_t desc;
+    int unsigned  exponent;
+    for (int s = 0; s < 3; s++) make_symbol(s, 20000);
+    for (int g = 0; g < 5; g++) make_grid(g, g % 3);
+
+    send_symbol(0, 2, 2);
+    wait_done(desc, exponent, 40000);
+    send_grid(0, 0, CirN, CirN - 1, 1'b0);
+    check_skips(1, "grid over a held result");
+    fork
+      send_grid(1, 0, CirN, CirN - 1, 1'b0);
+      begin
+        repeat (300) @(posedge clk);
+        drop_symbol();
+      end
+    join
+    check_skips(2, "drop within a grid");
+    send_grid(2, 0, CirN, CirN - 1, 1'b1);
+    wait_cir(1, 10000);
+
+    // First value in the drop clock, then in the clock after it
+    send_symbol(1, 2, 2);
+    wait_done(desc, exponent, 40000);
+    fork
+      drop_symbol();
+      send_grid(3, 0, CirN, CirN - 1, 1'b0);
+    join
+    check_skips(3, "grid in the drop clock");
+    send_symbol(2, 2, 2);
+    wait_done(desc, exponent, 40000);
+    fork
+      drop_symbol();
+      begin
+        @(posedge clk);
+        send_grid(4, 0, CirN, CirN - 1, 1'b1);
+      end
+    join
+    wait_cir(2, 10000);
+    check_skips(3, "grid after the drop clock");
+
+    if (drop_count != 3 || overrun_count != 0) begin
+      fail($sformatf("%0d drops and %0d overruns, expected 3 and 0", drop_count, overrun_count));
+    end
+  endtask
+
+  // Reset with a drop waiting, in the drop clock, and right after a drop
+  // that started a transform
+  task automatic test_drop_reset();
+    timing_desc_t desc;
+    int unsigned  exponent;
+    for (int s = 0; s < 6; s++) make_symbol(s, 20000);
+
+    send_symbol(0, 1, 1);
+    start_drop();
+    repeat (2000) @(posedge clk);
+    reset_dut(2);
+    @(negedge clk);
+    if (release_bus.ready !== 1'b0 || cells.valid !== 1'b0 || release_bus.done !== 1'b0) begin
+      fail("state left after a reset with a drop waiting");
+    end
+    send_symbol(1, 2, 2);
+    take_result(1, 8, "");
+
+    send_symbol(2, 2, 2);
+    wait_done(desc, exponent, 40000);
+    start_drop();
+    rst_n <= 1'b0;
+    @(posedge clk);
+    reset_dut(1);
+    @(negedge clk);
+    if (drop_count != 0 || release_bus.ready !== 1'b0 || cells.valid !== 1'b0) begin
+      fail("state left after a reset in the drop clock");
+    end
+
+    send_symbol(3, 2, 2);
+    wait_done(desc, exponent, 40000);
+    send_symbol(4, 1, 1);
+    drop_symbol();
+    repeat (5) @(posedge clk);
+    reset_dut(1);
+    repeat (7000) @(posedge clk);
+    if (done_desc_q.size() != 0 || overrun_count != 0) begin
+      fail("transform or overrun after a reset in the dropped symbol's transform");
+    end
+
+    send_symbol(5, 2, 2);
+    take_result(5, 8, "");
+    if (drop_count != 1 || overrun_count != 0) begin
+      fail($sformatf("%0d drops and %0d overruns, expected 1 and 0", drop_count, overrun_count));
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
   // Main
   // ---------------------------------------------------------------------------
   initial begin
@@ -1060,6 +1386,9 @@ module tb_cpd_fft_unit;
     dump_file = $fopen("fft_dump.txt", "w");
     cfg_bus.cfg = '0;
     release_bus.desc = '0;
+    release_bus.drop = 1'b0;
+    drain_open = 1'b0;
+    drop_count = 0;
     probe.bin = '0;
     cir.grid_valid = 1'b0;
     cir_ready_pct = 100;
@@ -1085,6 +1414,10 @@ module tb_cpd_fft_unit;
       "cir_backpressure": test_cir_backpressure();
       "cir_skip":         test_cir_skip();
       "cir_reset":        test_cir_reset();
+      "drop_mix":         test_drop_mix();
+      "drop_overrun":     test_drop_overrun();
+      "drop_cir":         test_drop_cir();
+      "drop_reset":       test_drop_reset();
       default:            fail({"unknown test ", test_name});
     endcase
 

@@ -24,6 +24,7 @@ module cpd_fft_chk
     input logic          [        1:0] result_bank,
 
     // Transform
+    input logic               fill_complete,
     input logic               accept_symbol,
     input logic               issue_valid,
     input logic               issue_first,
@@ -60,6 +61,7 @@ module cpd_fft_chk
     input logic                    release_valid,
     input logic                    release_ready,
     input sym_desc_t               release_desc,
+    input logic                    release_drop,
     input logic                    cells_valid,
     input logic                    cells_ready,
     input fft_sample_t             cells_i,
@@ -74,6 +76,10 @@ module cpd_fft_chk
   localparam int unsigned BFLY_TOTAL = STAGES * BFLY_COUNT;
   localparam int unsigned CIR_BFLY_TOTAL = (STAGES - CIR_FIRST_STAGE) * CIR_BFLY_COUNT;
   localparam int unsigned DRAIN_DEPTH = 4;
+
+  logic drop_take;
+
+  assign drop_take = release_valid && release_ready && release_drop;
 
   // ---------------------------------------------------------------------------
   // Buffer ownership
@@ -198,7 +204,7 @@ module cpd_fft_chk
 
   a_accept_free :
   assert property (@(posedge clk) disable iff (!rst_n)
-    accept_symbol |-> result_state == RES_IDLE || result_state == RES_DRAIN)
+    accept_symbol |-> result_state == RES_IDLE || result_state == RES_DRAIN || drop_take)
   else $error("cpd_fft_chk: symbol accepted over a held result");
 
   // ---------------------------------------------------------------------------
@@ -210,9 +216,21 @@ module cpd_fft_chk
 
   a_release_stable :
   assert property (@(posedge clk) disable iff (!rst_n) release_valid && !release_ready |=> $stable(
-      release_desc
+      {release_desc, release_drop}
   ))
-  else $error("cpd_fft_chk: release descriptor changed while waiting");
+  else $error("cpd_fft_chk: release descriptor or drop changed while waiting");
+
+  // ---------------------------------------------------------------------------
+  // Dropped release
+  // ---------------------------------------------------------------------------
+  a_drop_not_drained :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    drop_take |=> result_state == RES_IDLE || result_state == RES_BUSY)
+  else $error("cpd_fft_chk: dropped result went on to the drain");
+
+  a_drop_frees :
+  assert property (@(posedge clk) disable iff (!rst_n) drop_take && fill_complete |-> accept_symbol)
+  else $error("cpd_fft_chk: symbol refused in the clock of a drop");
 
   a_probe_not_draining :
   assert property (@(posedge clk) disable iff (!rst_n) probe_req |-> result_state != RES_DRAIN)

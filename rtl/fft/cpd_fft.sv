@@ -187,6 +187,8 @@ module cpd_fft
   // Result reads, probe and drain
   // ---------------------------------------------------------------------------
   logic                      probe_take;
+  logic                      release_take;
+  logic                      drop_take;
   logic                      drain_start;
   logic                      drain_req;
   bin_t                      drain_bin;
@@ -202,6 +204,8 @@ module cpd_fft
   logic                      result_drain_q;
   logic       [         1:0] result_bank_q;
   logic       [         1:0] result_bank_qq;
+  logic       [   BUF_W-1:0] result_id_q;
+  logic       [   BUF_W-1:0] result_id_qq;
   word_t                     result_word;
   sym_desc_t                 drain_desc;
   logic       [   EXP_W-1:0] result_exponent;
@@ -235,9 +239,13 @@ module cpd_fft
     end
   end
 
+  // The buffer id travels with the read, because a dropped release can hand
+  // the result buffer to the next transform while a probe read is in flight.
   always_ff @(posedge clk) begin
     result_bank_q  <= result_bank;
     result_bank_qq <= result_bank_q;
+    result_id_q    <= result_id;
+    result_id_qq   <= result_id_q;
     probe.rsp_i    <= result_word[WORD_W-1-:FFT_W];
     probe.rsp_q    <= result_word[FFT_W-1:0];
   end
@@ -248,7 +256,10 @@ module cpd_fft
     drain_desc.exponent = result_exponent;
   end
 
-  assign drain_start = release_bus.valid && release_bus.ready;
+  // A dropped result is freed at its handshake and never drained
+  assign release_take = release_bus.valid && release_bus.ready;
+  assign drop_take    = release_take && release_bus.drop;
+  assign drain_start  = release_take && !release_bus.drop;
 
   cpd_fft_drain u_drain (
       .clk       (clk),
@@ -337,15 +348,17 @@ module cpd_fft
     );
   end
 
-  assign xread_data    = buffer_data[xread_id_qq];
-  assign result_word   = buffer_data[result_id][result_bank_qq];
+  assign xread_data = buffer_data[xread_id_qq];
+  assign result_word = buffer_data[result_id_qq][result_bank_qq];
 
   // ---------------------------------------------------------------------------
   // Symbol control
   // ---------------------------------------------------------------------------
-  assign result_free   = result_state == RES_IDLE || (result_state == RES_DRAIN && drain_done);
+  assign result_free   = result_state == RES_IDLE
+                      || (result_state == RES_DRAIN && drain_done)
+                      || drop_take;
   assign accept_symbol = fill_complete && result_free;
-  assign overrun       = fill_complete && !result_free;
+  assign overrun = fill_complete && !result_free;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -369,6 +382,8 @@ module cpd_fft
           RES_HELD: begin
             if (drain_start) begin
               result_state <= RES_DRAIN;
+            end else if (drop_take) begin
+              result_state <= RES_IDLE;
             end
           end
           RES_DRAIN: begin
