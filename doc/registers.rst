@@ -253,8 +253,10 @@ ACQ_STAT       12      INT_VALID        RO     Integer offset confirmed since th
                                                reset or restart
 ACQ_STAT       24:16   LIDX             RO     l of the last released symbol
 ACQ_STAT       28      PREAMBLE_LAST    RO     Last released symbol was a preamble
-LOOP_STAT      0       CARRIER_LOCK     RO     Carrier loop locked
-LOOP_STAT      1       CLOCK_LOCK       RO     Clock loop locked
+LOOP_STAT      0       CARRIER_LOCK     RO     Carrier loop converged, the tracking loop's
+                                               own flag
+LOOP_STAT      1       CLOCK_LOCK       RO     Clock loop converged, the tracking loop's own
+                                               flag
 LOOP_STAT      31:16   CPE              RO     Common phase error, turns · 2^16
 LOOP_CFO       23:0    CFO              RO     NCO word in use
 LOOP_SCO       31:0    SCO              RO     Farrow step correction in use
@@ -272,6 +274,33 @@ IRQ_PENDING    11:0    EVENTS           RO     IRQ_STATUS and IRQ_ENABLE
 ============== ======= ================ ====== ==============================================
 
 After a hard reset STATUS reads 0x0000_0280 plus INST_ID.
+
+Lock indications
+~~~~~~~~~~~~~~~~
+
+Two sets of lock flags are shown, and only the STATUS set decides acquisition. The
+three STATUS flags are the lock detectors of section `Automatic acquisition`_. The
+sequencer advances, raises LOCK and raises LOCK_LOST on them alone, so software that needs
+to know whether the block is locked reads ``STATUS.SEQ_STATE`` (LOCKED) together with these
+flags. The two LOOP_STAT flags are the tracking loop's own convergence flags, defined in its
+datapath section. They tell whether the carrier and clock loops have settled, are held while
+``STATUS.LOOPS_OPEN`` is 1, and read 0 in manual mode. No state change and no event depends
+on them. The following table compares the five flags.
+
+======================= ================ ============================================ =========
+Flag                    Source           Judges                                       Used by
+======================= ================ ============================================ =========
+STATUS.TIMING_LOCK      Lock detectors   Guard correlation ratio at the framed        Sequencer
+                                         position, preambles included
+STATUS.FREQ_LOCK        Lock detectors   Phase error between released data symbols    Sequencer
+STATUS.FRAME_LOCK       Lock detectors   Scattered-pilot comb against l mod Dy, and   Sequencer
+                                         the length of a run of preambles
+LOOP_STAT.CARRIER_LOCK  Tracking loop    Carrier loop phase error at each update      Software
+LOOP_STAT.CLOCK_LOCK    Tracking loop    Clock loop slope and rate at each update     Software
+======================= ================ ============================================ =========
+
+The two sets can disagree for a few symbols, because they judge different quantities with
+their own counts. A loss of lock is signalled only by LOCK_LOST.
 
 Events, interrupt and counters
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
