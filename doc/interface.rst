@@ -434,8 +434,8 @@ need the two-symbol confirmation as before.
 Lock detectors
 ~~~~~~~~~~~~~~
 
-Three detectors judge each symbol that is released as a data symbol. A preamble, a dropped
-symbol and a symbol whose input is missing are skipped. Each symbol is good, bad or
+Three detectors judge each symbol that is released without a drop, preamble or data. A
+dropped symbol and a symbol whose input is missing are skipped. Each symbol is good, bad or
 neutral for each detector, as given in the following table.
 
 ========= ====================================== =========================== ==============
@@ -443,19 +443,32 @@ Detector  Input                                  Good                        Neu
 ========= ====================================== =========================== ==============
 Timing    Correlation ratio R at the framed      R >= ACQ_THRESH.GUARD       No ratio for
           position of the symbol, from the time                              the symbol
-          synchronizer
-Frequency Phase error e, the CPE less the        abs(e) <= LOCK_THRESH.LOCK  No CPE, or no
-          previous released data symbol's CPE                                earlier data
-          and the window's phase step per                                    symbol with a
-          elapsed symbol                                                     CPE
-Frame     Comb of the symbol against the         Comb decided and equal to   Comb undecided
-          released l mod Dy                      l mod Dy
+          synchronizer, preambles included
+Frequency Phase error e of a data symbol, the    abs(e) <= LOCK_THRESH.LOCK  A preamble, no
+          CPE less the previous released data                                CPE, or no
+          symbol's CPE and the window's phase                                earlier data
+          step per elapsed symbol                                            symbol with a
+                                                                             CPE
+Frame     Comb of a data symbol against the      Comb decided and equal to   Comb undecided,
+          released l mod Dy, or the preamble     l mod Dy                    or a preamble
+          run of a preamble                                                  with a run of
+                                                                             at most 16
 ========= ====================================== =========================== ==============
 
 The ratio of a symbol is R as in the time synchronizer's correlation ratio, formed from M
 and E of the found guard at the last useful sample of the symbol. The time synchronizer
-reports it with the symbol's sequence number, and the top level passes it to the lock
-detectors on ``cpd_lock_if``.
+reports it for every framed symbol with the symbol's sequence number, and the top level
+passes it to the lock detectors on ``cpd_lock_if``.
+
+The preamble run of a preamble is the number of released preambles since the last released
+data symbol, or since the reset or restart, this one included. A preamble is bad for the
+frame detector when its run exceeds 16. The limit is twice the deepest L1 part 2 time
+interleaving of 8 symbols, so the preamble of a C2 frame stays below it even when a data
+symbol next to it is voted a preamble. A window that has lost the signal, or that frames
+at the old position after a timing jump, sees no continual pilots and votes every symbol a
+preamble. The timing detector then sees the ratio fall below the threshold and unlocks after
+LOSS_COUNT symbols, and the frame detector unlocks after 16 + LOSS_COUNT preambles even if
+the ratio stays high.
 
 Every symbol that is neither good nor neutral is bad. A detector locks after
 LOCK_THRESH.LOCK_COUNT consecutive good symbols and unlocks after
@@ -469,10 +482,11 @@ field of 0 acts as 1. The phase error is
 
 read as a signed phase in turns · 2^16, where c_s and c_p are the CPEs of the symbol and of
 the previous released data symbol with a CPE, s and p their sequence numbers modulo 2^16 and
-Ng the guard of symbol s. The detectors clear at the reset and at every restart. They drive
-``STATUS.TIMING_LOCK``, ``STATUS.FREQ_LOCK`` and ``STATUS.FRAME_LOCK``, and
-``LOCK_STAT.PHASE_ERROR`` shows the last phase error judged. The lock flags of LOOP_STAT
-belong to the tracking loop and are not used by the sequencer.
+Ng the guard of symbol s. The detectors, their good and bad runs, the preamble run and the
+reference CPE clear at the reset and at every restart. They drive ``STATUS.TIMING_LOCK``,
+``STATUS.FREQ_LOCK`` and ``STATUS.FRAME_LOCK``, and ``LOCK_STAT.PHASE_ERROR`` shows the last
+phase error judged. The lock flags of LOOP_STAT come from the tracking loop and are not used
+by the sequencer (register section `Lock indications`_).
 After LOCKED is entered, every symbol that the frequency detector judges must have
 abs(e) <= LOCK_THRESH.LOCK. A bound assertion checks this in every top-level test that
 locks.

@@ -368,11 +368,14 @@ Test                        Checks
                             flush of the first released symbol, l taken from the comb
                             at once, two restarts that clear the status, and
                             ``release_from`` compared across the 16-bit wrap.
-``lock_detect``             The lock detectors alone on 4,236 symbols from
+``lock_detect``             The lock detectors alone on 4,408 symbols from
                             ``dv/acq/lock_model.py``: 40 settings of the thresholds and
                             counts (0 included), ratios for other symbols, missing
-                            CPEs, preambles, sequence gaps and restarts. Flags and the
-                            phase error are compared after every symbol.
+                            CPEs, single preambles, preamble runs of 1 to 40 judged by
+                            their ratio and their length (285 preambles beyond the run
+                            limit, 11 frame unlocks inside a run), sequence gaps and
+                            restarts. Flags and the phase error are compared after
+                            every symbol.
 ``acq_sp_manual``           Manual mode. ``man_lmod`` 2 above the sent l for six data
                             symbols, then a data symbol without CPs taken for a
                             preamble followed by five data symbols. Every confirmed

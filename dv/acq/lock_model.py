@@ -5,6 +5,8 @@
 import argparse
 import random
 
+PREAMBLE_RUN_MAX = 16
+
 
 def signed16(value):
     value %= 65536
@@ -35,35 +37,43 @@ class Lock:
     def clear(self):
         self.ratio = None
         self.previous = None
+        self.preamble_run = 0
         self.phase_error = 0
         self.timing, self.freq, self.frame = Detector(), Detector(), Detector()
 
     def step(self, sym):
         cfg = self.cfg
-        if sym["preamble"]:
-            return
         t = "neutral"
         if self.ratio is not None and self.ratio[0] == sym["seq"]:
             t = "good" if self.ratio[1] >= cfg["guard"] else "bad"
         f = "neutral"
-        if sym["decided"]:
-            f = "good" if sym["agree"] else "bad"
         q = "neutral"
-        if sym["cpe_valid"]:
-            if self.previous is not None:
-                ng = 32 if sym["gi128"] else 64
-                step = (-16 * (cfg["window_start"] + 1704) * ng) % 65536
-                distance = (sym["seq"] - self.previous[1]) % 65536
-                error = signed16(sym["cpe"] - self.previous[0] - distance * step)
-                self.phase_error = error
-                q = "good" if abs(error) <= cfg["lock"] else "bad"
-            self.previous = (sym["cpe"], sym["seq"])
+        if sym["preamble"]:
+            self.preamble_run = min(self.preamble_run + 1, 31)
+            if self.preamble_run > PREAMBLE_RUN_MAX:
+                f = "bad"
+        else:
+            self.preamble_run = 0
+            if sym["decided"]:
+                f = "good" if sym["agree"] else "bad"
+            if sym["cpe_valid"]:
+                if self.previous is not None:
+                    ng = 32 if sym["gi128"] else 64
+                    step = (-16 * (cfg["window_start"] + 1704) * ng) % 65536
+                    distance = (sym["seq"] - self.previous[1]) % 65536
+                    error = signed16(sym["cpe"] - self.previous[0] - distance * step)
+                    self.phase_error = error
+                    q = "good" if abs(error) <= cfg["lock"] else "bad"
+                self.previous = (sym["cpe"], sym["seq"])
         for det, verdict in ((self.timing, t), (self.freq, q), (self.frame, f)):
             det.judge(verdict, cfg["lock_count"], cfg["loss_count"])
+        return f == "bad" and sym["preamble"]
 
 
 def build(rng, cases):
     lines = []
+    run_bad = 0
+    run_losses = 0
     for case in range(cases):
         cfg = dict(window_start=rng.randint(96, 1045072), guard=rng.randint(20000, 50000),
                    lock=rng.choice([64, 400, 1024, 4000]), lock_count=rng.randint(0, 6),
@@ -78,9 +88,13 @@ def build(rng, cases):
         step = (-16 * (cfg["window_start"] + 1704) * ng) % 65536
         # quality drifts in runs so that the flags both lock and unlock
         quality = 0.9
+        burst = 0
         for n in range(rng.randint(60, 160)):
             if rng.random() < 0.08:
                 quality = rng.choice([0.05, 0.5, 0.95, 1.0])
+            # preamble runs around the limit, as a lost signal or a jump gives
+            if burst == 0 and rng.random() < 0.04:
+                burst = rng.choice([rng.randint(1, 8), rng.randint(14, 19), rng.randint(20, 40)])
             if rng.random() < 0.02:
                 lines.append("X")
                 model.clear()
@@ -95,15 +109,20 @@ def build(rng, cases):
             if rng.random() < 0.95:
                 lines.append("T %d %d" % (ratio_seq, ratio))
                 model.ratio = (ratio_seq, ratio)
-            sym = dict(seq=seq, preamble=rng.random() < 0.05, gi128=gi128,
+            preamble = burst > 0 or rng.random() < 0.05
+            burst = max(burst - 1, 0)
+            sym = dict(seq=seq, preamble=preamble, gi128=gi128,
                        cpe_valid=rng.random() < 0.93, cpe=cpe,
                        decided=rng.random() < 0.9, agree=good)
-            model.step(sym)
+            frame_before = model.frame.locked
+            run_bad += model.step(sym)
+            if sym["preamble"] and frame_before and not model.frame.locked:
+                run_losses += 1
             lines.append("S %d %d %d %d %d %d %d %d %d %d %d" % (
                 sym["seq"], int(sym["preamble"]), sym["gi128"], int(sym["cpe_valid"]),
                 sym["cpe"], int(sym["decided"]), int(sym["agree"]), int(model.timing.locked),
                 int(model.freq.locked), int(model.frame.locked), model.phase_error % 65536))
-    return lines
+    return lines, run_bad, run_losses
 
 
 def main():
@@ -112,13 +131,15 @@ def main():
     ap.add_argument("--seed", type=int, default=10)
     ap.add_argument("--cases", type=int, default=40)
     opts = ap.parse_args()
-    lines = build(random.Random(opts.seed), opts.cases)
+    lines, run_bad, run_losses = build(random.Random(opts.seed), opts.cases)
     with open(opts.out, "w") as fh:
         fh.write("\n".join(lines) + "\n")
     flags = [l.split()[8:11] for l in lines if l.startswith("S")]
     changes = sum(1 for a, b in zip(flags, flags[1:]) if a != b)
     print("FIGURE lock_model_symbols %d" % len(flags))
     print("FIGURE lock_model_flag_changes %d" % changes)
+    print("FIGURE lock_model_long_run_preambles %d" % run_bad)
+    print("FIGURE lock_model_frame_losses_in_runs %d" % run_losses)
     return 0
 
 

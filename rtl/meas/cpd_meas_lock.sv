@@ -12,6 +12,12 @@ module cpd_meas_lock
 );
 
   localparam phase_t CENTRE_OFFSET = PHASE_W'(KL1 / 2);
+  localparam int unsigned RUN_W = 5;
+
+  typedef logic [RUN_W-1:0] run_t;
+
+  // Longest run of preamble votes taken as a real preamble
+  localparam run_t PREAMBLE_RUN_MAX = RUN_W'(16);
 
   // ---------------------------------------------------------------------------
   // Declarations
@@ -26,6 +32,10 @@ module cpd_meas_lock
   logic          stage3_valid;
   logic          judge;
   logic          data_symbol;
+  logic          ratio_match;
+  run_t          preamble_run;
+  run_t          preamble_run_next;
+  logic          run_too_long;
   logic          timing_good;
   logic          timing_bad;
   logic          frame_good;
@@ -67,9 +77,10 @@ module cpd_meas_lock
   end
 
   // ---------------------------------------------------------------------------
-  // Judgement of a released data symbol
+  // Judgement of a released symbol
   // ---------------------------------------------------------------------------
   assign data_symbol = lock.sym_valid && !lock.sym_preamble;
+  assign ratio_match = ratio_known && (ratio_seq == lock.sym_seq);
 
   // The window's phase step per symbol, -16 * k_c * Ng modulo 2^16
   assign centre = PHASE_W'(cfg_bus.cfg.window_start) + CENTRE_OFFSET;
@@ -87,22 +98,36 @@ module cpd_meas_lock
       stage2_valid <= 1'b0;
       stage3_valid <= 1'b0;
     end else begin
-      stage1_valid <= data_symbol;
+      stage1_valid <= lock.sym_valid;
       stage2_valid <= stage1_valid;
       stage3_valid <= stage2_valid;
     end
   end
 
-  // timing and frame
+  // Preamble run since the last data symbol
+  assign preamble_run_next = (preamble_run == '1) ? preamble_run : preamble_run + 1'b1;
+  assign run_too_long = preamble_run_next > PREAMBLE_RUN_MAX;
+
   always_ff @(posedge clk) begin
-    if (data_symbol) begin
-      timing_good  <= ratio_known && (ratio_seq == lock.sym_seq)
-                    && (ratio >= cfg_bus.cfg.guard_threshold);
-      timing_bad   <= ratio_known && (ratio_seq == lock.sym_seq)
-                    && (ratio < cfg_bus.cfg.guard_threshold);
-      frame_good <= lock.sym_comb_decided && lock.sym_comb_agree;
-      frame_bad <= lock.sym_comb_decided && !lock.sym_comb_agree;
-      phase_judged <= lock.sym_cpe_valid && previous_known;
+    if (!rst_n || clear) begin
+      preamble_run <= '0;
+    end else if (data_symbol) begin
+      preamble_run <= '0;
+    end else if (lock.sym_valid) begin
+      preamble_run <= preamble_run_next;
+    end
+  end
+
+  // Timing judges preambles too, and a preamble run longer than any C2
+  // preamble is a frame error. Otherwise a lost signal votes preamble on
+  // every symbol and no detector would ever see it.
+  always_ff @(posedge clk) begin
+    if (lock.sym_valid) begin
+      timing_good <= ratio_match && (ratio >= cfg_bus.cfg.guard_threshold);
+      timing_bad <= ratio_match && (ratio < cfg_bus.cfg.guard_threshold);
+      frame_good <= !lock.sym_preamble && lock.sym_comb_decided && lock.sym_comb_agree;
+      frame_bad <= lock.sym_preamble ? run_too_long : lock.sym_comb_decided && !lock.sym_comb_agree;
+      phase_judged <= !lock.sym_preamble && lock.sym_cpe_valid && previous_known;
       seq_distance <= lock.sym_seq - previous_seq;
       cpe_difference <= lock.sym_cpe - previous_cpe;
     end
