@@ -291,12 +291,20 @@ data or noise therefore gives counts near n/6 with a second largest close to the
 which fails the ratio test, and a signal offset by 51 or more carriers looks like data to
 every hypothesis. Both are never decided, and the CFO state times out.
 
-At a residual offset of half a carrier the pilot's power falls equally into two adjacent
-bins. Against the bins two away both of them pass, so V_m and V_(m+1) are both large and
-either can be the larger on a given symbol. V_2 leaves out the neighbour of m*, and the
-step to m* - 1 picks the lower of the two, so the search decides the lower hypothesis every
-time. The comparison against bins two away rather than the adjacent ones is chosen for
-this case.
+Every symbol that the search sees was framed at b_0 or later, so the fractional offset is
+already removed from it and the signal sits on whole carriers, up to the error of the
+fractional estimate. The search relies on this. At a residual offset of half a carrier the
+transform spreads each pilot over many bins, with about 0.4 of its power in each of the
+two nearest ones, and every data carrier leaks into the bins around it in the same way.
+Then no hypothesis passes the ratio test on any symbol, and every symbol is undecided. A
+true offset of an integer and a half carriers is therefore found only because the
+fractional estimate of plus or minus half a carrier moves the signal onto whole carriers
+first.
+
+When the power of a pilot is found in two adjacent bins, V_m and V_(m+1) can both be large.
+V_2 leaves out the neighbour of m*, and the step to m* - 1 picks the lower of the two, so
+such a symbol decides the lower hypothesis every time. The comparison against the bins two
+away rather than the adjacent ones is chosen for this case.
 
 Timing. The reads of pilot i follow those of pilot i - 1 without a gap. The 101 vote counts
 are held in a ring of registers that turns by one with every pass result, so each pilot
@@ -360,8 +368,9 @@ Test                        Checks
                             confirmed, a preamble and a sequence gap between decided
                             symbols, offsets of +-51, 52 and -60 and twelve signal-free
                             symbols never accepted, an ingress tone on CP 96 with the
-                            signal at 0, 7 and -18, half a carrier at 0, -50 and 49
-                            decided low, a four-pilot list and an empty one. Every read
+                            signal at 0, 7 and -18, each pilot's power split equally
+                            over two adjacent bins at 0, -50 and 49 and decided low, a
+                            four-pilot list and an empty one. Every read
                             address and the decision time are checked.
 ``acq_drop_restart``        Automatic mode. Symbols dropped before FRAME with the search
                             confirming on them, release from ``release_from``, the

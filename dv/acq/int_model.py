@@ -146,7 +146,8 @@ def build(seed):
         for seq in range(3):
             symbol(seq, windows[0][0], cp_list(3408, 3408, 3408 + KL1 - 1), "pilots", offset,
                    tone=True)
-    # half a carrier, the lower hypothesis every time
+    # pilot power split over two bins beside clean data, the lower hypothesis every time.
+    # A real half-carrier offset also spreads the data and leaves every symbol undecided.
     for offset in (0, -50, 49):
         clear()
         for seq in range(6):
