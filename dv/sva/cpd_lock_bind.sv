@@ -13,6 +13,8 @@ bind cpd_meas_lock cpd_lock_chk u_lock_chk (
     .error_magnitude(error_magnitude),
     .lock_threshold (cfg_bus.cfg.lock_threshold),
     .sym_valid      (lock.sym_valid),
+    .sym_preamble   (lock.sym_preamble),
+    .loss_count     (cfg_bus.cfg.loss_count),
     .ratio_valid    (lock.ratio_valid),
     .lock_status    (cfg_bus.lock_status)
 );

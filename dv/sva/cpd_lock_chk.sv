@@ -15,6 +15,8 @@ module cpd_lock_chk
     input logic         [16:0] error_magnitude,
     input logic         [15:0] lock_threshold,
     input logic                sym_valid,
+    input logic                sym_preamble,
+    input logic         [ 3:0] loss_count,
     input logic                ratio_valid,
     input lock_status_t        lock_status
 );
@@ -26,6 +28,29 @@ module cpd_lock_chk
     !manual && seq_state == SEQ_LOCKED && judge && phase_judged
     |-> error_magnitude <= 17'(lock_threshold))
   else $error("cpd_lock_chk: phase error %0d above the bound in LOCKED", error_magnitude);
+
+  // Preamble reports in a row, counted here apart from the design
+  localparam int unsigned RUN_LIMIT = 16;
+  localparam int unsigned STATUS_DELAY = 5;
+
+  int unsigned preambles_in_row;
+  int unsigned loss_need;
+
+  assign loss_need = (loss_count == '0) ? 1 : int'(loss_count);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || restart) begin
+      preambles_in_row <= 0;
+    end else if (sym_valid) begin
+      preambles_in_row <= sym_preamble ? preambles_in_row + 1 : 0;
+    end
+  end
+
+  a_preamble_run_unlocks :
+  assert property (@(posedge clk) disable iff (!rst_n || restart)
+    sym_valid && sym_preamble && (preambles_in_row + 1 >= RUN_LIMIT + loss_need)
+    |-> ##STATUS_DELAY !lock_status.frame_lock)
+  else $error("cpd_lock_chk: frame lock kept after %0d preambles in a row", preambles_in_row + 1);
 
   a_restart_clears :
   assert property (@(posedge clk) disable iff (!rst_n)
