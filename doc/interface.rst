@@ -462,13 +462,14 @@ passes it to the lock detectors on ``cpd_lock_if``.
 
 The preamble run of a preamble is the number of released preambles since the last released
 data symbol, or since the reset or restart, this one included. A preamble is bad for the
-frame detector when its run exceeds 16. The limit is twice the deepest L1 part 2 time
-interleaving of 8 symbols, so the preamble of a C2 frame stays below it even when a data
-symbol next to it is voted a preamble. A window that has lost the signal, or that frames
-at the old position after a timing jump, sees no continual pilots and votes every symbol a
-preamble. The timing detector then sees the ratio fall below the threshold and unlocks after
-LOSS_COUNT symbols, and the frame detector unlocks after 16 + LOSS_COUNT preambles even if
-the ratio stays high.
+frame detector when its run exceeds 16. A C2 frame has at most 8 preamble symbols, because
+L1 part 2 fills at most seven FEC blocks of one symbol each or is time-interleaved over 4 or
+8 symbols. The limit of 16 is twice that, so a real preamble stays below it even when the
+data symbols next to it are voted preambles as well. A window that has lost the signal, or
+that frames at the old position after a timing jump, sees no continual pilots and votes
+every symbol a preamble. The timing detector then sees the ratio fall below the threshold
+and unlocks after LOSS_COUNT symbols, and the frame detector unlocks after 16 + LOSS_COUNT
+preambles even if the ratio stays high.
 
 Every symbol that is neither good nor neutral is bad. A detector locks after
 LOCK_THRESH.LOCK_COUNT consecutive good symbols and unlocks after
