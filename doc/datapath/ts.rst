@@ -219,13 +219,51 @@ Framing
 The framer counts elementary samples from 0 after the reset. In manual mode (``cfg.manual``)
 the guard is Ng = 32 when ``cfg.gi128`` is set and 64 otherwise, and the useful part of symbol
 n starts at sample ``cfg.man_timing`` + n·(4096 + Ng). A symbol 0 that would start its guard
-before sample 0 is framed from sample 0 on and has no boundary. In automatic mode nothing is
-framed until a guard is found. The framer then starts on the first guard sample whose position
-modulo Ns is (timing - Ng) mod Ns for the found guard and timing, and keeps that guard. Later
-changes of the reported timing do not move the window. Only slips do.
+before sample 0 is framed from sample 0 on and has no boundary.
 
-Each useful sample leaves on ``fftw`` one clock after its strobe, with ``index`` 0 to 4095.
-``start`` is set with index 0, together with the timing descriptor below.
+In automatic mode nothing is framed until a guard is found. The window is then placed from
+the window result that acquired the guard, which came from window k of guard Ng with the
+first useful sample t (section `Timing and fractional offset`_). The window is advanced by a
+back-off of B = Ng/16 samples into the guard (4 at Ng = 64 and 2 at Ng = 32), so that a
+window running up to B samples late takes in no sample of the next symbol. The first
+boundary b_0 is the first sample n for which both of the following hold:
+
+* n mod Ns = (t - Ng - B) mod Ns,
+* n >= (k + 1)·Ns + Ng/2, which is at least Ng/2 samples after the last sample of the
+  acquiring window.
+
+Framing keeps the acquired guard from b_0 on. Later changes of the reported timing do not
+move the window, and only slips do. The window result reaches the framer 46 clocks after the
+strobe of the last sample of its window, which is 11 samples at the shortest strobe spacing
+of 4 clocks, so the rule holds for every spacing. A bound assertion checks that the result
+arrives before the strobe of sample (k + 1)·Ns + Ng/2.
+
+Window contents
+~~~~~~~~~~~~~~~
+
+Let b_s be the boundary of symbol s and u_s = b_s + Ng + B + v_s, where v_s is +1 for a late
+slip at b_s, -1 for an early slip and 0 otherwise (section `Window slips`_). In manual mode
+B = 0. The window of symbol s holds the 4096 samples from u_s - B to u_s + 4095 - B. They are
+written rotated by B samples, so that the write with ``index`` j carries the sample
+
+.. math::
+
+   x_s[j] = \begin{cases}
+            x(u_s + j)        & 0 \le j < 4096 - B \\
+            x(u_s + j - 4096) & 4096 - B \le j < 4096
+            \end{cases}
+
+Because the guard repeats the end of the useful part, the transform sees the symbol as if
+the window started at u_s. The back-off therefore adds no phase ramp across the carriers,
+and the pilots, the CPE and the phase slope are the same as for a window at u_s. The window
+offset ``woff`` counts slips only.
+
+Each sample from u_s on leaves on ``fftw`` one clock after its strobe, with ``index`` 0 to
+4095 - B. The B samples before u_s are held and are written with ``index`` 4096 - B to 4095
+on the B clocks that follow the write of ``index`` 4095 - B. The last sample of the window is
+the one just before the next boundary, so the last held sample may be written in the clock
+of that boundary's report. ``start`` is set with index 0, together with the timing
+descriptor below.
 
 =========== =========================================================================
 Field       Value
@@ -238,8 +276,8 @@ Field       Value
 Boundary reports
 ~~~~~~~~~~~~~~~~
 
-``loop.boundary`` pulses for one clock, one clock after the strobe of the first guard sample of
-every framed symbol, and ``loop.period_mark`` in the same way for a period mark. The report
+``loop.boundary`` pulses for one clock, one clock after the strobe of the boundary b_s of
+every framed symbol, which is the first sample of its framed guard, and ``loop.period_mark`` in the same way for a period mark. The report
 fields of the following table are valid with either pulse and hold until the next report.
 Elementary-sample indices count from 0 after the reset or restart and are taken modulo 2^32.
 
@@ -248,7 +286,7 @@ Field             Value
 ================= ============================================================================
 ``bnd_framed``    1 for a framed symbol, 0 for a period mark
 ``bnd_seq``       ``seq`` of the symbol, or the period number k of a mark, modulo 2^16
-``bnd_index``     Index of the first guard sample of the symbol, or k·Ns for a mark
+``bnd_index``     Index of the boundary b_s, or k·Ns for a mark
 ``bnd_next``      Index of the next boundary, ``bnd_index`` + 4096 + Ng + the slip applied
                   at this boundary (+1, 0 or -1), or (k + 1)·Ns for a mark
 ``bnd_woff``      ``woff`` of the symbol, 0 for a mark
@@ -268,10 +306,12 @@ Symbol ratio
 ~~~~~~~~~~~~
 
 For every framed symbol the unit reports the correlation ratio R, formed as in section
-`Correlation ratio`_ from M and E of the framed guard at the symbol's last useful sample, on
+`Correlation ratio`_ from M and E of the framed guard at the symbol's last useful sample
+u_s + 4095, on
 ``loop.ratio`` with the symbol's sequence number on ``loop.ratio_seq`` and a one-clock pulse
 on ``loop.ratio_valid``. The report comes 43 clocks after the strobe of that sample,
-long before the symbol's probe pass ends. A symbol whose last useful sample comes before
+long before the symbol's probe pass ends. In automatic mode this sample comes B samples
+after the last sample of the window, where the correlation peaks. A symbol whose last useful sample comes before
 sample 4096, where no sums exist, gets no report. The lock detectors read these reports.
 
 Restart

@@ -24,5 +24,9 @@ bind cpd_ts cpd_ts_chk u_ts_chk (
     .ratio_busy_128 (u_detect.g_ratio[1].u_ratio.busy),
     .delay_read     (u_corr.sample_valid),
     .delay_write    (u_corr.read_stage),
-    .woff           (u_framer.woff)
+    .woff           (u_framer.woff),
+    .tail           (u_framer.tail),
+    .event_gi128    (status.gi128),
+    .phase_64       (u_framer.phase_64),
+    .phase_128      (u_framer.phase_128)
 );

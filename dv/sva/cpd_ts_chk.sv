@@ -26,7 +26,11 @@ module cpd_ts_chk
     input logic ratio_busy_128,
     input logic delay_read,
     input logic delay_write,
-    input woff_t woff
+    input woff_t woff,
+    input logic tail,
+    input logic event_gi128,
+    input logic [12:0] phase_64,
+    input logic [12:0] phase_128
 );
 
   // ---------------------------------------------------------------------------
@@ -77,8 +81,9 @@ module cpd_ts_chk
   assert property (@(posedge clk) disable iff (!rst_n) fftw_valid && !last_seen |-> fftw_start)
   else $error("cpd_ts_chk: symbol framed from a nonzero index");
 
+  // Held back-off samples may still be written when the next boundary comes
   a_boundary_guard :
-  assert property (@(posedge clk) disable iff (!rst_n) !(boundary && fftw_valid))
+  assert property (@(posedge clk) disable iff (!rst_n) !(boundary && fftw_valid && !$past(tail)))
   else $error("cpd_ts_chk: boundary on a useful sample");
 
   a_boundary_pulse :
@@ -114,6 +119,12 @@ module cpd_ts_chk
   a_event_once :
   assert property (@(posedge clk) disable iff (!rst_n) guard_event |-> guard_found)
   else $error("cpd_ts_chk: guard event without a found guard");
+
+  // The event must reach the framer before the earliest start sample
+  a_event_in_time :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    guard_event |-> (event_gi128 ? (phase_128 < 13'(NG_1_128 / 2)) : (phase_64 < 13'(NG_1_64 / 2))))
+  else $error("cpd_ts_chk: guard event after the earliest framing start");
 
   a_ratio_apart :
   assert property (@(posedge clk) disable iff (!rst_n) !(ratio_done_64 && ratio_done_128))

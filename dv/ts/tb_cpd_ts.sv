@@ -199,9 +199,20 @@ module tb_cpd_ts;
   time         ratio_delay_max;
   seq_t        current_seq;
 
+  // In automatic mode the last sample in time is written a back-off before
+  // the end, and the ratio belongs to the sample a back-off later.
+  int          backoff;
+
+  always_comb begin
+    backoff = 0;
+    if (!cfg_bus.cfg.manual) begin
+      backoff = cfg_bus.ts_status.gi128 ? NG_1_128 / 16 : NG_1_64 / 16;
+    end
+  end
+
   always @(negedge clk) begin
-    if (rst_n && fftw.valid && fftw.index == BIN_W'(FFT_N - 1)) begin
-      last_useful.push_back(last_sample);
+    if (rst_n && fftw.valid && fftw.index == BIN_W'(FFT_N - 1 - backoff)) begin
+      last_useful.push_back(last_sample + backoff);
       last_time.push_back($time);
       last_seqs.push_back(int'(current_seq));
     end
@@ -239,6 +250,55 @@ module tb_cpd_ts;
   always @(negedge clk) begin
     if (rst_n && fftw.start && first_start < 0) begin
       first_start = last_sample;
+    end
+  end
+
+  // Automatic framing log for the framing check
+  int  frame_file;
+  time strobe_time     [MAX_SAMPLES];
+  int  event_latency;
+  int  event_samples;
+
+  time spacing_min;
+  time previous_strobe;
+
+  always @(posedge clk) begin
+    if (rst_n && in.valid) begin
+      strobe_time[last_sample] = $time;
+      if (last_sample > 0 && $time - previous_strobe < spacing_min) begin
+        spacing_min = $time - previous_strobe;
+      end
+      previous_strobe = $time;
+    end
+  end
+
+  always @(negedge clk) begin
+    if (rst_n && frame_file != 0) begin
+      if (loop.boundary) begin
+        $fdisplay(frame_file, "b %0d %0d %0d %0d %0d %0d %0d %0d", last_sample, loop.bnd_framed,
+                  loop.bnd_seq, loop.bnd_index, loop.bnd_next, loop.bnd_woff, loop.bnd_gi128,
+                  loop.bnd_frac);
+      end
+      if (fftw.valid) begin
+        $fdisplay(frame_file, "w %0d %0d %0d %0d %0d", fftw.start, fftw.index, fftw.i, fftw.q,
+                  fftw.desc.seq);
+      end
+      if (loop.ratio_valid) begin
+        $fdisplay(frame_file, "r %0d %0d %0d", loop.ratio_seq, loop.ratio, loop.ratio_offset);
+      end
+    end
+  end
+
+  // Samples and clocks from the end of the acquiring window to the event
+  always @(negedge clk) begin
+    if (rst_n && u_dut.guard_event) begin
+      automatic int length = FFT_N + (cfg_bus.ts_status.gi128 ? NG_1_128 : NG_1_64);
+      automatic int window_last = ((last_sample + 1) / length) * length - 1;
+      if ((last_sample + 1) % length == 0) begin
+        window_last = last_sample;
+      end
+      event_samples = last_sample - window_last;
+      event_latency = int'(($time - strobe_time[window_last]) / 10);
     end
   end
 
@@ -471,6 +531,11 @@ module tb_cpd_ts;
     use_stimulus                = 1'b1;
     gap_min                     = 4;
     gap_max                     = 12;
+    void'($value$plusargs("gap_min=%d", gap_min));
+    void'($value$plusargs("gap_max=%d", gap_max));
+    event_latency = -1;
+    spacing_min   = 1000;
+    event_samples = -1;
     apply_reset();
     if ($test$plusargs("reset_first")) begin
       // a reset once the guard is found must clear the status, and the run
@@ -486,8 +551,15 @@ module tb_cpd_ts;
         fail($sformatf("status %p after reset", cfg_bus.ts_status));
       end
     end
+    if (automatic_mode) begin
+      frame_file = $fopen("framed.txt", "w");
+    end
     send_samples(count);
     repeat (100) @(negedge clk);
+    if (frame_file != 0) begin
+      $fclose(frame_file);
+      frame_file = 0;
+    end
     status = cfg_bus.ts_status;
 
     if (status.guard_found !== 1'(expected_found) || status.gi128 !== 1'(expected_gi128)
@@ -542,6 +614,9 @@ module tb_cpd_ts;
         fail($sformatf("framing started at sample %0d, timing %0d", first_start, status.timing));
       end
       $display("FIGURE ts_auto_first_framed_sample_%s %0d", case_name, first_start);
+      $display("FIGURE ts_event_latency_clocks_%s %0d", case_name, event_latency);
+      $display("FIGURE ts_strobe_spacing_min_clocks_%s %0d", case_name, spacing_min / 10);
+      $display("FIGURE ts_event_samples_after_window_%s %0d", case_name, event_samples);
     end
   endtask
 
@@ -554,6 +629,7 @@ module tb_cpd_ts;
     ratio_reports      = 0;
     ratio_delay_max    = 0;
     ratio_file         = $fopen("ratio.txt", "w");
+    frame_file         = 0;
     check_marks        = 1'b0;
     gap_min            = 8;
     gap_max            = 8;

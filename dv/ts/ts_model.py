@@ -29,7 +29,8 @@ TOLERANCE = 4
 # -----------------------------------------------------------------------------
 # Stimulus
 # -----------------------------------------------------------------------------
-def ofdm_stream(rng, guard, symbols, skip, cfo, snr_db, rms, noise_only=False):
+def ofdm_stream(rng, guard, symbols, skip, cfo, snr_db, rms, noise_only=False, drop=None,
+                repeat=None):
     """Random 64-QAM carriers over the span, 4096-point IFFT, cyclic prefix."""
     levels = np.arange(-7, 8, 2)
     out = []
@@ -50,6 +51,11 @@ def ofdm_stream(rng, guard, symbols, skip, cfo, snr_db, rms, noise_only=False):
         noise = rng.normal(size=signal.size) + 1j * rng.normal(size=signal.size)
         signal = signal + noise * np.sqrt(noise_power / 2)
     signal = signal[skip:]
+    # a sample lost or doubled by the channel moves the rest of the stream
+    if drop is not None:
+        signal = np.delete(signal, drop)
+    if repeat is not None:
+        signal = np.insert(signal, repeat, signal[repeat])
     i = np.clip(np.round(signal.real), -32768, 32767).astype(np.int64)
     q = np.clip(np.round(signal.imag), -32768, 32767).astype(np.int64)
     # first useful sample of the first whole symbol in the stream, modulo Ns
@@ -134,14 +140,14 @@ def window_peaks(i, q):
 # -----------------------------------------------------------------------------
 # Guard decision and timing average
 # -----------------------------------------------------------------------------
-def detect(events, threshold, guard_auto=True, guard_gi128=0):
+def detect(events, threshold, guard_auto=True, guard_gi128=0, acquired=None):
     last_above = [False, False]
     last_position = [0, 0]
     last_qualify = [False, False]
     last_ratio = [0, 0]
     found, found_gi128 = False, 0
     frac_cfo, metric_out, average = 0, 0, 0
-    for _, g, position, magnitude, energy, angle in events:
+    for end, g, position, magnitude, energy, angle in events:
         ns = FFT_N + (32 if g else 64)
         guard = 32 if g else 64
         r = ratio(magnitude, energy)
@@ -161,6 +167,8 @@ def detect(events, threshold, guard_auto=True, guard_gi128=0):
         if acquire:
             found, found_gi128 = True, g
             average = 4 * first
+            if acquired is not None:
+                acquired.append((end, g, first, (-angle) & 0xFFFF))
         elif track:
             span = 4 * ns
             error = 4 * first - average
@@ -203,13 +211,16 @@ def main():
     ap.add_argument("--cfo-bound", type=float, default=0.01, help="carriers")
     ap.add_argument("--seed", type=int, default=1)
     ap.add_argument("--noise-only", action="store_true")
+    ap.add_argument("--drop", type=int, default=None, help="sample left out")
+    ap.add_argument("--repeat", type=int, default=None, help="sample doubled")
     ap.add_argument("--fixed-gi128", type=int, choices=(0, 1), default=None,
                     help="guard detection off, this guard only")
     opts = ap.parse_args()
 
     rng = np.random.default_rng(opts.seed)
     i, q, true_timing = ofdm_stream(rng, opts.guard, opts.symbols, opts.skip, opts.cfo,
-                                    opts.snr, opts.rms, opts.noise_only)
+                                    opts.snr, opts.rms, opts.noise_only, opts.drop,
+                                    opts.repeat)
     threshold = int(opts.threshold * 65536)
     guard_auto = opts.fixed_gi128 is None
     found, gi128, timing, frac_cfo, metric = detect(window_peaks(i, q), threshold, guard_auto,

@@ -20,6 +20,7 @@ interface cpd_loop_if;
   logic                        ratio_valid;
   seq_t                        ratio_seq;
   logic        [         15:0] ratio;
+  logic signed [TS_PEAK_W-1:0] ratio_offset;  // correlation peak against the last useful sample
 
   // Corrections, each applied at a named elementary sample
   logic                        apply_valid;
@@ -94,7 +95,8 @@ interface cpd_loop_if;
       output bnd_frac,
       output ratio_valid,
       output ratio_seq,
-      output ratio
+      output ratio,
+      output ratio_offset
   );
   modport acq(input cpe_valid, input cpe);
   modport seq(

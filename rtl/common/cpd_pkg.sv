@@ -79,6 +79,8 @@ package cpd_pkg;
   localparam int unsigned PHASE_W = 16;  // phase in turns, 2^16 = one turn
   localparam int unsigned WOFF_W = 12;  // window offset, elementary samples
   localparam int unsigned TIMING_W = 13;  // timing offset, elementary samples
+  localparam int unsigned TS_PEAK_W = 3;  // correlation peak offset, elementary samples
+  localparam int unsigned TS_PEAK_SEARCH = 2;  // peak search either side of the framed sample
   localparam int unsigned NCO_W = 24;
   localparam int unsigned ELEM_IDX_W = 32;  // elementary-sample index, wraps
   localparam int unsigned INT_CFO_W = 8;  // integer carrier offset

@@ -98,6 +98,7 @@ module cpd_ts
   logic   [      POS_W-1:0] last_position;
   seq_t                     last_seq;
   logic                     frame_hit;
+  logic   [  TS_PEAK_W-1:0] frame_offset;
   logic   [MAGNITUDE_W-1:0] frame_magnitude;
   logic   [   ENERGY_W-1:0] frame_energy;
 
@@ -115,6 +116,7 @@ module cpd_ts
       .frame_gi128    (last_gi128),
       .frame_position (last_position),
       .frame_hit      (frame_hit),
+      .frame_offset   (frame_offset),
       .frame_magnitude(frame_magnitude),
       .frame_energy   (frame_energy),
       .peak_valid     (peak_valid),
@@ -130,8 +132,9 @@ module cpd_ts
   // ---------------------------------------------------------------------------
 
   // With guard_auto off, only the configured guard can be acquired
-  ts_status_t status;
-  logic       guard_event;
+  ts_status_t             status;
+  logic                   guard_event;
+  logic       [POS_W-1:0] event_first;
 
   cpd_ts_detect u_detect (
       .clk           (clk),
@@ -146,7 +149,8 @@ module cpd_ts
       .peak_energy   (peak_energy),
       .peak_angle    (peak_angle),
       .status        (status),
-      .guard_event   (guard_event)
+      .guard_event   (guard_event),
+      .event_first   (event_first)
   );
 
   assign cfg_bus.ts_status = status;
@@ -183,9 +187,9 @@ module cpd_ts
       .manual       (cfg_bus.cfg.manual),
       .man_gi128    (cfg_bus.cfg.gi128),
       .man_timing   (cfg_bus.cfg.man_timing),
-      .found        (status.guard_found),
+      .found_event  (guard_event),
       .found_gi128  (status.gi128),
-      .found_timing (status.timing),
+      .found_first  (event_first),
       .found_frac   (start_frac),
       .slip_valid   (loop.slip_valid),
       .slip_late    (loop.slip_late),
@@ -214,11 +218,13 @@ module cpd_ts
   // ---------------------------------------------------------------------------
   // Correlation ratio of each framed symbol
   // ---------------------------------------------------------------------------
-  seq_t ratio_seq;
+  seq_t                        ratio_seq;
+  logic signed [TS_PEAK_W-1:0] ratio_offset;
 
   always_ff @(posedge clk) begin
     if (frame_hit) begin
-      ratio_seq <= last_seq;
+      ratio_seq    <= last_seq;
+      ratio_offset <= frame_offset;
     end
   end
 
@@ -235,6 +241,7 @@ module cpd_ts
       .ratio      (loop.ratio)
   );
 
-  assign loop.ratio_seq = ratio_seq;
+  assign loop.ratio_seq    = ratio_seq;
+  assign loop.ratio_offset = ratio_offset;
 
 endmodule

@@ -23,7 +23,8 @@ module cpd_ts_detect
     input  phase_t                       peak_angle,
     // report
     output ts_status_t                   status,
-    output logic                         guard_event
+    output logic                         guard_event,
+    output logic       [      POS_W-1:0] event_first
 );
 
   // ---------------------------------------------------------------------------
@@ -265,6 +266,14 @@ module cpd_ts_detect
         found       <= 1'b1;
         found_gi128 <= d_guard;
       end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      event_first <= '0;
+    end else if (acquire) begin
+      event_first <= d_first;
     end
   end
 

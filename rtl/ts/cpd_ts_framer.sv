@@ -18,10 +18,10 @@ module cpd_ts_framer
     input  logic                        manual,
     input  logic                        man_gi128,
     input  logic         [TIMING_W-1:0] man_timing,
-    // detected timing
-    input  logic                        found,
+    // acquired guard and timing
+    input  logic                        found_event,
     input  logic                        found_gi128,
-    input  logic         [TIMING_W-1:0] found_timing,
+    input  logic         [   POS_W-1:0] found_first,
     input  phase_t                      found_frac,
     // window slips
     input  logic                        slip_valid,
@@ -59,6 +59,12 @@ module cpd_ts_framer
   localparam logic [POS_W-1:0] GUARD_64 = POS_W'(NG_1_64);
   localparam logic [POS_W-1:0] GUARD_128 = POS_W'(NG_1_128);
   localparam logic [POS_W-1:0] USEFUL_LEN = POS_W'(FFT_N);
+  localparam logic [POS_W-1:0] BACKOFF_64 = POS_W'(NG_1_64 / 16);
+  localparam logic [POS_W-1:0] BACKOFF_128 = POS_W'(NG_1_128 / 16);
+  localparam logic [POS_W-1:0] EARLIEST_64 = POS_W'(NG_1_64 / 2);
+  localparam logic [POS_W-1:0] EARLIEST_128 = POS_W'(NG_1_128 / 2);
+  localparam int unsigned HOLD_N = NG_1_64 / 16;
+  localparam int unsigned HOLD_W = $clog2(HOLD_N);
 
   // Everything but the sequence number restarts with the chain
   logic run_rst_n;
@@ -94,8 +100,6 @@ module cpd_ts_framer
   logic [POS_W-1:0] man_first;
   logic             man_early;
   logic [POS_W-1:0] found_guard;
-  logic [POS_W-1:0] found_first;
-  logic [POS_W-1:0] found_phase;
   logic             start_manual;
   logic             start_found;
 
@@ -108,11 +112,29 @@ module cpd_ts_framer
   assign start_manual = manual
       && (man_early ? (lead_count == '0) : (lead_count == TIMING_W'(man_first - man_guard)));
 
-  assign found_guard = found_gi128 ? GUARD_128 : GUARD_64;
-  assign found_first = POS_W'(found_timing);
-  assign found_phase = (found_first >= found_guard) ? (found_first - found_guard)
-                                                    : (found_first + USEFUL_LEN);
-  assign start_found = !manual && found && ((found_gi128 ? phase_128 : phase_64) == found_phase);
+  // Automatic start
+  logic             armed;
+  logic             armed_gi128;
+  logic [POS_W-1:0] armed_phase;
+  logic [POS_W-1:0] armed_target;
+  logic             armed_eligible;
+  logic [POS_W-1:0] armed_earliest;
+  logic [POS_W-1:0] found_backoff;
+  logic [POS_W-1:0] found_lead;
+  logic [POS_W-1:0] found_target;
+  logic             at_earliest;
+
+  assign found_guard = armed_gi128 ? GUARD_128 : GUARD_64;
+  assign found_backoff = found_gi128 ? BACKOFF_128 : BACKOFF_64;
+  assign found_lead = (found_gi128 ? GUARD_128 : GUARD_64) + found_backoff;
+  assign found_target = (found_first >= found_lead) ? (found_first - found_lead)
+                                                    : (found_first + USEFUL_LEN - found_backoff);
+
+  assign armed_phase = armed_gi128 ? phase_128 : phase_64;
+  assign armed_earliest = armed_gi128 ? EARLIEST_128 : EARLIEST_64;
+  assign at_earliest = (armed_phase == armed_earliest);
+  assign start_found = !manual && armed && (armed_eligible || at_earliest)
+      && (armed_phase == armed_target);
 
   // ---------------------------------------------------------------------------
   // Symbol position
@@ -122,6 +144,7 @@ module cpd_ts_framer
   // last useful sample (Ns - 1).
   logic              running;
   logic              frame_gi128;
+  logic  [POS_W-1:0] frame_backoff;
   logic  [POS_W-1:0] position;
   logic              guard_hold;
   logic              slip_pending;
@@ -139,22 +162,43 @@ module cpd_ts_framer
   assign at_boundary = running && (position == '0) && !guard_hold;
   assign apply_slip  = at_boundary && slip_pending;
 
+  // The acquiring window has ended when the event comes, so the first sample
+  // at the earliest phase after it lies in the next window.
   always_ff @(posedge clk) begin
     if (!run_rst_n) begin
-      running     <= 1'b0;
-      frame_gi128 <= 1'b0;
-      position    <= '0;
-      guard_hold  <= 1'b0;
+      armed          <= 1'b0;
+      armed_gi128    <= 1'b0;
+      armed_target   <= '0;
+      armed_eligible <= 1'b0;
+    end else if (found_event && !running) begin
+      armed          <= 1'b1;
+      armed_gi128    <= found_gi128;
+      armed_target   <= found_target;
+      armed_eligible <= 1'b0;
+    end else if (sample_valid && armed && at_earliest) begin
+      armed_eligible <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!run_rst_n) begin
+      running       <= 1'b0;
+      frame_gi128   <= 1'b0;
+      frame_backoff <= '0;
+      position      <= '0;
+      guard_hold    <= 1'b0;
     end else if (sample_valid) begin
       if (!running) begin
         if (start_manual) begin
-          running     <= 1'b1;
-          frame_gi128 <= man_gi128;
-          position    <= man_early ? (man_guard - man_first + 1'b1) : POS_W'(1);
+          running       <= 1'b1;
+          frame_gi128   <= man_gi128;
+          frame_backoff <= '0;
+          position      <= man_early ? (man_guard - man_first + 1'b1) : POS_W'(1);
         end else if (start_found) begin
-          running     <= 1'b1;
-          frame_gi128 <= found_gi128;
-          position    <= POS_W'(1);
+          running       <= 1'b1;
+          frame_gi128   <= armed_gi128;
+          frame_backoff <= armed_gi128 ? BACKOFF_128 : BACKOFF_64;
+          position      <= POS_W'(1);
         end
       end else if (apply_slip && slip_pending_late) begin
         position   <= '0;
@@ -213,7 +257,10 @@ module cpd_ts_framer
   logic [POS_W-1:0] emit_position;
   logic [POS_W-1:0] emit_guard;
   logic             emit_gi128;
+  logic [POS_W-1:0] emit_offset;
   logic [POS_W-1:0] emit_index;
+  logic             emit_useful;
+  logic             capture;
 
   always_comb begin
     emit_position = position;
@@ -228,17 +275,51 @@ module cpd_ts_framer
     end else if (!running && start_found) begin
       emit_position = '0;
       emit_guard    = found_guard;
-      emit_gi128    = found_gi128;
+      emit_gi128    = armed_gi128;
       emit_boundary = 1'b1;
     end else if (running) begin
       emit_boundary = at_boundary;
     end
   end
 
-  assign emit = sample_valid && (running || start_manual || start_found)
+  // With a back-off the first useful samples in time are held and written
+  // last, which rotates the window back onto the detected timing.
+  assign emit_useful = sample_valid && (running || start_manual || start_found)
       && (emit_position >= emit_guard);
-  assign emit_index = emit_position - emit_guard;
-  assign emit_first = emit && (emit_index == '0);
+  assign emit_offset = emit_position - emit_guard;
+  assign emit_index = emit_offset - frame_backoff;
+  assign emit = emit_useful && (emit_offset >= frame_backoff);
+  assign capture = emit_useful && running && (emit_offset < frame_backoff);
+  assign emit_first = emit && (emit_offset == frame_backoff);
+
+  // Held samples
+  elem_sample_t             hold_i     [HOLD_N];
+  elem_sample_t             hold_q     [HOLD_N];
+  logic         [POS_W-1:0] tail_count;
+  bin_t                     tail_index;
+  logic                     tail;
+
+  assign tail = (tail_count != '0);
+
+  always_ff @(posedge clk) begin
+    if (capture) begin
+      hold_i[emit_index[HOLD_W-1:0]] <= sample_i;
+      hold_q[emit_index[HOLD_W-1:0]] <= sample_q;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!run_rst_n) begin
+      tail_count <= '0;
+      tail_index <= '0;
+    end else if (emit && (emit_offset == USEFUL_LEN - 1'b1)) begin
+      tail_count <= frame_backoff;
+      tail_index <= '0 - BIN_W'(frame_backoff);
+    end else if (tail) begin
+      tail_count <= tail_count - 1'b1;
+      tail_index <= tail_index + 1'b1;
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (!run_rst_n) begin
@@ -247,7 +328,7 @@ module cpd_ts_framer
       boundary <= 1'b0;
       period_mark <= 1'b0;
     end else begin
-      fftw_valid <= emit;
+      fftw_valid <= emit || tail;
       fftw_start <= emit_first;
       boundary <= sample_valid && emit_boundary;
       period_mark <= sample_valid && mark;
@@ -324,10 +405,18 @@ module cpd_ts_framer
     end
   end
 
-  // The correlation ratio at this sample is reported for the symbol
-  logic emit_last;
+  // The peak search is centred on the last useful sample of the detected
+  // timing, which comes a back-off after the last sample in the window. It
+  // is armed a few samples early so that its first metric is never missed.
+  logic             emit_last;
+  logic [POS_W-1:0] last_phase;
+  logic [POS_W-1:0] last_ahead;
+  logic [POS_W-1:0] last_length;
 
-  assign emit_last = emit && (emit_index == POS_W'(FFT_N - 1));
+  assign emit_last   = emit && (emit_offset == USEFUL_LEN - 1'b1 - POS_W'(TS_PEAK_SEARCH));
+  assign last_phase  = emit_gi128 ? phase_128 : phase_64;
+  assign last_length = emit_gi128 ? NS_128 : NS_64;
+  assign last_ahead  = last_phase + frame_backoff + POS_W'(TS_PEAK_SEARCH);
 
   always_ff @(posedge clk) begin
     if (!run_rst_n) begin
@@ -342,7 +431,7 @@ module cpd_ts_framer
   always_ff @(posedge clk) begin
     if (emit_last) begin
       last_gi128    <= emit_gi128;
-      last_position <= emit_gi128 ? phase_128 : phase_64;
+      last_position <= (last_ahead >= last_length) ? (last_ahead - last_length) : last_ahead;
       last_seq      <= seq - 1'b1;
     end
   end
@@ -352,6 +441,10 @@ module cpd_ts_framer
       fftw_i     <= sample_i;
       fftw_q     <= sample_q;
       fftw_index <= BIN_W'(emit_index);
+    end else if (tail) begin
+      fftw_i     <= hold_i[tail_index[HOLD_W-1:0]];
+      fftw_q     <= hold_q[tail_index[HOLD_W-1:0]];
+      fftw_index <= tail_index;
     end
     if (emit_first) begin
       fftw_desc.seq   <= seq;

@@ -11,30 +11,31 @@ module cpd_ts_peak
     localparam int unsigned ANGLE_W     = 20,
     localparam int unsigned MAGNITUDE_W = 24
 ) (
-    input  logic                     clk,
-    input  logic                     rst_n,
+    input  logic                          clk,
+    input  logic                          rst_n,
     // CORDIC output with its tag
-    input  logic                     in_valid,
-    input  logic   [   CORDIC_W-1:0] in_magnitude,
-    input  logic   [    ANGLE_W-1:0] in_angle,
-    input  logic                     in_gi128,
-    input  logic   [   ENERGY_W-1:0] in_energy,
-    input  logic   [      POS_W-1:0] in_position,
-    input  logic                     in_window_end,
+    input  logic                          in_valid,
+    input  logic        [   CORDIC_W-1:0] in_magnitude,
+    input  logic        [    ANGLE_W-1:0] in_angle,
+    input  logic                          in_gi128,
+    input  logic        [   ENERGY_W-1:0] in_energy,
+    input  logic        [      POS_W-1:0] in_position,
+    input  logic                          in_window_end,
     // last useful sample of a framed symbol
-    input  logic                     frame_pending,
-    input  logic                     frame_gi128,
-    input  logic   [      POS_W-1:0] frame_position,
-    output logic                     frame_hit,
-    output logic   [MAGNITUDE_W-1:0] frame_magnitude,
-    output logic   [   ENERGY_W-1:0] frame_energy,
+    input  logic                          frame_pending,
+    input  logic                          frame_gi128,
+    input  logic        [      POS_W-1:0] frame_position,
+    output logic                          frame_hit,
+    output logic signed [  TS_PEAK_W-1:0] frame_offset,
+    output logic        [MAGNITUDE_W-1:0] frame_magnitude,
+    output logic        [   ENERGY_W-1:0] frame_energy,
     // strongest point of each finished window
-    output logic                     peak_valid,
-    output logic                     peak_gi128,
-    output logic   [      POS_W-1:0] peak_position,
-    output logic   [MAGNITUDE_W-1:0] peak_magnitude,
-    output logic   [   ENERGY_W-1:0] peak_energy,
-    output phase_t                   peak_angle
+    output logic                          peak_valid,
+    output logic                          peak_gi128,
+    output logic        [      POS_W-1:0] peak_position,
+    output logic        [MAGNITUDE_W-1:0] peak_magnitude,
+    output logic        [   ENERGY_W-1:0] peak_energy,
+    output phase_t                        peak_angle
 );
 
   // ---------------------------------------------------------------------------
@@ -110,19 +111,70 @@ module cpd_ts_peak
   end
 
   // ---------------------------------------------------------------------------
-  // Metric of a framed symbol's last useful sample
+  // Metric around a framed symbol's last useful sample
   // ---------------------------------------------------------------------------
+
+  // The search covers SEARCH samples either side of the last useful sample.
+  // M and E are kept from its centre, and the first largest metric gives the
+  // offset.
+  localparam int unsigned SEARCH = TS_PEAK_SEARCH;
+  localparam logic [POS_W-1:0] NS_64 = POS_W'(FFT_N + NG_1_64);
+  localparam logic [POS_W-1:0] NS_128 = POS_W'(FFT_N + NG_1_128);
+
+  typedef logic signed [TS_PEAK_W-1:0] offset_t;
+
+  logic        [   POS_W-1:0] frame_length;
+  logic        [   POS_W-1:0] search_first;
+  logic                       search_take;
+  logic                       search_open;
+  logic                       search_active;
+  offset_t                    search_step;
+  offset_t                    best_offset;
+  logic signed [METRIC_W-1:0] best_metric;
+  logic                       search_better;
+
+  assign frame_length = frame_gi128 ? NS_128 : NS_64;
+  assign search_first = (frame_position >= POS_W'(SEARCH)) ? (frame_position - POS_W'(SEARCH))
+                                                            : (frame_position + frame_length
+                                                               - POS_W'(SEARCH));
+  assign search_take = metric_valid && frame_pending && (metric_gi128 == frame_gi128);
+  assign search_open = search_take && !search_active && (metric_position == search_first);
+  assign search_better = search_active && (metric > best_metric);
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      frame_hit <= 1'b0;
+      search_active <= 1'b0;
+      search_step   <= '0;
+      frame_hit     <= 1'b0;
     end else begin
-      frame_hit <= metric_valid && frame_pending && (metric_gi128 == frame_gi128)
-                && (metric_position == frame_position);
+      frame_hit <= 1'b0;
+      if (search_open) begin
+        search_active <= 1'b1;
+        search_step   <= offset_t'(1 - int'(SEARCH));
+      end else if (search_take && search_active) begin
+        search_step <= search_step + 1'b1;
+        if (search_step == offset_t'(SEARCH)) begin
+          search_active <= 1'b0;
+          frame_hit     <= 1'b1;
+        end
+      end
     end
   end
 
   always_ff @(posedge clk) begin
-    if (metric_valid) begin
+    if (search_open) begin
+      best_metric <= metric;
+      best_offset <= offset_t'(-int'(SEARCH));
+    end else if (search_take && search_better) begin
+      best_metric <= metric;
+      best_offset <= search_step;
+    end
+  end
+
+  assign frame_offset = best_offset;
+
+  always_ff @(posedge clk) begin
+    if (search_take && search_active && (search_step == '0)) begin
       frame_magnitude <= metric_magnitude;
       frame_energy    <= metric_energy;
     end
