@@ -37,7 +37,7 @@ def magnitude_energy(i, q, guard):
 
 
 def read_log():
-    reports, writes, ratios = [], [], []
+    reports, writes, ratios, slips = [], [], [], []
     for line in open("framed.txt"):
         kind, *fields = line.split()
         values = [int(w) for w in fields]
@@ -47,7 +47,9 @@ def read_log():
             writes.append(values)
         elif kind == "r":
             ratios.append(values)
-    return reports, writes, ratios
+        elif kind == "s":
+            slips.append(values)
+    return reports, writes, ratios, slips
 
 
 def main():
@@ -68,18 +70,32 @@ def main():
     earliest = end + 1 + guard // 2
     target = (first - guard - backoff) % length
     start = earliest + (target - earliest) % length
-    boundaries = list(range(start, count, length))
     print("model: window ends at %d, first useful %d, guard %d, first boundary %d"
           % (end, first, guard, start))
 
+    # Boundaries, each applying the last slip requested before it
+    reports, writes, ratios, slips = read_log()
+    boundaries, moves = [], []
+    bound, waiting, used = start, None, 0
+    while bound < count:
+        while used < len(slips) and slips[used][1] < bound:
+            waiting = 1 if slips[used][0] else -1
+            used += 1
+        move = waiting or 0
+        waiting = None
+        boundaries.append(bound)
+        moves.append(move)
+        bound += length + move
+
     # Boundary reports
-    reports, writes, ratios = read_log()
     if len(reports) != len(boundaries):
         errors.append("%d boundary reports, model %d" % (len(reports), len(boundaries)))
     if frac >= 1 << 15:
         frac -= 1 << 16
-    for seq, (report, bound) in enumerate(zip(reports, boundaries)):
-        expected = [bound, 1, seq, bound, bound + length, 0, gi128, frac]
+    offset = 0
+    for seq, (report, bound, move) in enumerate(zip(reports, boundaries, moves)):
+        offset += move
+        expected = [bound, 1, seq, bound, bound + length + move, offset, gi128, frac]
         if report != expected:
             errors.append("report %d: %s, model %s" % (seq, report, expected))
 
@@ -90,12 +106,12 @@ def main():
             symbols.append([])
         if symbols:
             symbols[-1].append((index, value_i, value_q))
-    complete = [b for b in boundaries if b + guard + FFT_N - 1 < count]
+    complete = [(b, v) for b, v in zip(boundaries, moves) if b + v + guard + FFT_N - 1 < count]
     if len(symbols) < len(complete):
         errors.append("%d symbols written, model %d" % (len(symbols), len(complete)))
     checked = 0
-    for seq, bound in enumerate(complete[:len(symbols)]):
-        useful = bound + guard + backoff
+    for seq, (bound, move) in enumerate(complete[:len(symbols)]):
+        useful = bound + guard + backoff + move
         got = symbols[seq]
         if len(got) != FFT_N:
             errors.append("symbol %d: %d writes" % (seq, len(got)))
@@ -113,8 +129,8 @@ def main():
     magnitude, energy = magnitude_energy(i, q, guard)
     metric = magnitude - (energy >> 1)
     expected_ratios = []
-    for seq, bound in enumerate(boundaries):
-        last = bound + guard + backoff + FFT_N - 1
+    for seq, (bound, move) in enumerate(zip(boundaries, moves)):
+        last = bound + guard + backoff + move + FFT_N - 1
         if last + SEARCH < count:
             around = metric[last - SEARCH:last + SEARCH + 1]
             expected_ratios.append([seq, ts_model.ratio(int(magnitude[last]), int(energy[last])),
@@ -126,6 +142,7 @@ def main():
     print("FIGURE ts_auto_start_after_window %d" % (start - end - 1))
     print("FIGURE ts_auto_symbols_checked %d" % checked)
     print("FIGURE ts_auto_ratios_checked %d" % len(ratios))
+    print("FIGURE ts_auto_slips %d" % sum(1 for v in moves if v))
     print("peak offsets " + " ".join(str(r[2]) for r in ratios))
     for text in errors[:8]:
         print("FAIL " + text)

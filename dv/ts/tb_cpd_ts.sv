@@ -457,6 +457,24 @@ module tb_cpd_ts;
     $display("marks guard %0d: %0d", ng, marks_seen);
   endtask
 
+  // Slips in mid-symbol once automatic framing runs, logged with the number
+  // of the last sample before the request
+  int slip_count;
+
+  task automatic auto_slips(input int total);
+    for (int number = 0; number < total; number++) begin
+      automatic logic late = (number % 3) != 2;
+      @(negedge clk iff loop.boundary);
+      repeat ($urandom_range(3000, 300)) @(negedge clk iff in.valid);
+      @(negedge clk);
+      loop.slip_valid = 1'b1;
+      loop.slip_late  = late;
+      $fdisplay(frame_file, "s %0d %0d", late, last_sample);
+      @(negedge clk);
+      loop.slip_valid = 1'b0;
+    end
+  endtask
+
   // ---------------------------------------------------------------------------
   // Correlator run on a model stimulus
   // ---------------------------------------------------------------------------
@@ -553,6 +571,11 @@ module tb_cpd_ts;
     end
     if (automatic_mode) begin
       frame_file = $fopen("framed.txt", "w");
+    end
+    if ($value$plusargs("auto_slips=%d", slip_count)) begin
+      fork
+        auto_slips(slip_count);
+      join_none
     end
     send_samples(count);
     repeat (100) @(negedge clk);
