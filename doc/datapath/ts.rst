@@ -26,8 +26,8 @@ Port             Modport                    Use
 ``cfg_bus``      ``cpd_cfg_if.ts``          Configuration in, ``ts_status`` and ``ts_events`` out
 ``in``           ``cpd_sample_if.snk``      Elementary samples, 16-bit I and Q
 ``fftw``         ``cpd_fftw_if.framer``     Useful-part samples into the FFT
-``loop``         ``cpd_loop_if.framer``     Slips and ``restart`` in, boundary reports and
-                                            symbol ratios out
+``loop``         ``cpd_loop_if.framer``     Slips and ``restart`` in, boundary reports,
+                                            symbol ratios and peak offsets out
 ================ ========================== ===============================================
 
 Elementary strobes must be at least 4 clocks apart. The delay line and the sum sequence
@@ -302,17 +302,37 @@ has no marks. The last report therefore always names the latest action point, an
 ``bnd_next`` is known at every report, the loop and the sequencer can also name the next
 one.
 
-Symbol ratio
-~~~~~~~~~~~~
+Symbol ratio and peak offset
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-For every framed symbol the unit reports the correlation ratio R, formed as in section
-`Correlation ratio`_ from M and E of the framed guard at the symbol's last useful sample
-u_s + 4095, on
-``loop.ratio`` with the symbol's sequence number on ``loop.ratio_seq`` and a one-clock pulse
-on ``loop.ratio_valid``. The report comes 43 clocks after the strobe of that sample,
-long before the symbol's probe pass ends. In automatic mode this sample comes B samples
-after the last sample of the window, where the correlation peaks. A symbol whose last useful sample comes before
-sample 4096, where no sums exist, gets no report. The lock detectors read these reports.
+For every framed symbol the unit reports the correlation ratio R and the offset of the
+correlation peak against the symbol's last useful sample L_s = u_s + 4095. In automatic mode
+L_s comes B samples after the last sample of the window, where the correlation of a signal
+at the detected timing peaks. The report fields are listed in the following table.
+
+===================== ====================================================================
+Signal                Value
+===================== ====================================================================
+``loop.ratio``        R, formed as in section `Correlation ratio`_ from M and E of the
+                      framed guard at sample L_s
+``loop.ratio_offset`` Peak offset d, signed, -2 to +2
+``loop.ratio_seq``    Sequence number of the symbol
+``loop.ratio_valid``  One-clock pulse, 43 clocks after the strobe of sample L_s + 2
+===================== ====================================================================
+
+The peak offset is d = m - L_s, where m is the first sample n of L_s - 2 to L_s + 2 with the
+largest Λ(n) of the framed guard. A signal that stays at the framed timing gives d = 0 in
+every symbol. A sample lost by the channel moves the peak of every later symbol by -1 at
+once, and a doubled sample by +1, whereas a clock offset moves it by one sample only after
+many symbols. The symbol in which the jump occurs has a weak peak, and its offset carries
+no timing. A late slip moves L_s one sample later and so lowers d by one, and an early slip
+raises it, so the loop compares d + ``woff`` from symbol to symbol. A peak outside the search
+usually gives the end of the search nearer to it. The window never follows the peak and
+moves only by slips.
+
+The report comes long before the symbol's probe pass ends. A symbol with L_s - 2 < 4096,
+where the search would start before the sums exist, gets no report, and neither does a
+symbol cut by a reset or restart before sample L_s + 2. The lock detectors read R.
 
 Restart
 ~~~~~~~
@@ -362,7 +382,7 @@ signal with detection fixed to Ng = 32 (``ts_corr_fixed_wrong``, ratio 0.999).
 
 ``ts_framing`` checks every framed sample, index, start, descriptor and boundary against an
 independent count for both guards and manual timings of 0, 20, 31, 32, 64, 200, 5000 and
-8191, with strobes 4 to 12 clocks apart and a reset in mid-symbol. ``ts_slip`` applies four
+8191, with strobes 5 to 13 clocks apart and a reset in mid-symbol. ``ts_slip`` applies four
 late and two early slips at random points of the symbol for both guards. Both tests also
 check every field of every boundary report against the same count (29 and 23 reports).
 ``ts_restart`` pulses the restart in mid-symbol during manual framing for both guards and
@@ -370,6 +390,34 @@ requires framing to start again from sample 0 with the sequence number 0, then c
 period marks of automatic mode before and after a restart. Every test checks that each
 symbol ratio belongs to a framed symbol, and ``ts_auto_g32_snr35``, ``ts_corr_g64_clean``
 and ``ts_corr_g64_snr35`` compare the ratios with ``dv/ts/ratio_check.py``, which recomputes
-them from the stimulus with the model's arithmetic (4, 6 and 6 symbols, all equal).
-Multipath channels,
-signals with clock offset and guard loss are not tested.
+them from the stimulus with the model's arithmetic (3, 6 and 6 symbols, all equal).
+
+The automatic-mode tests (``ts_auto_*``) log every boundary report, write, ratio report and
+slip request, and ``dv/ts/framing_check.py`` checks them against the stimulus. It finds the
+acquiring window with the model of ``dv/ts/ts_model.py``, places b_0 by the rule of section
+`Framing`_, walks the boundaries with the logged slips, and requires every report field, the
+value and index of every write of every complete symbol, and every ratio and peak offset to
+match exactly. ``ts_model.py`` can also drop or double one sample of the stimulus. The cases
+and results are given in the following table, where the start is b_0 less the first sample
+after the acquiring window, and the spacing is the shortest strobe spacing in clocks.
+
+========================== ======================================= ======= ===== ===================
+Test                       Case                                    Spacing Start Peak offsets
+========================== ======================================= ======= ===== ===================
+``ts_auto_g32_snr35``      Ng 32, 35 dB                            5       1626  0 0 0
+``ts_auto_g64_snr35_gap4`` Ng 64, 35 dB                            4       2156  0 0 0 0
+``ts_auto_g32_early_gap4`` Ng 32, b_0 phase one below Ng/2         4       4143  0 0 0 0
+``ts_auto_g32_edge_gap4``  Ng 32, b_0 phase equal to Ng/2          4       16    0 0 0 0 0
+``ts_auto_g32_edge_slow``  Same, strobes 14 to 21 clocks apart     14      16    0 0 0 0 0
+``ts_auto_g64_edge_gap4``  Ng 64, b_0 phase equal to Ng/2          4       32    0 0 0 0 0
+``ts_auto_g64_late_peak``  Ng 64, peak on the second-last sample   4       4155  0 0 0 0
+``ts_auto_g64_drop``       Ng 64, 35 dB, sample 26,000 dropped     4       2156  0 0 2 -1 -1
+``ts_auto_g32_repeat``     Ng 32, sample 25,000 doubled            4       3626  0 0 2 1 1
+``ts_auto_g64_slips``      Ng 64, 35 dB, four late, one early slip 4       3456  0 -1 -2 -1 -2 -2 -2
+``ts_auto_g32_slips``      Ng 32, four late, one early slip        4       1126  0 -1 -2 -1 -2 -2 -2
+========================== ======================================= ======= ===== ===================
+
+All eleven tests matched. The window result reached the framer 45 clocks (Ng = 64) and 46
+clocks (Ng = 32) after the strobe of the last sample of its window, at most 11 samples at a
+spacing of 4 clocks, and the bound assertion on it held. Multipath channels, signals with
+clock offset and guard loss are not tested in this unit.
