@@ -290,7 +290,7 @@ module cpd_ts_framer
   assign emit_index = emit_offset - frame_backoff;
   assign emit = emit_useful && (emit_offset >= frame_backoff);
   assign capture = emit_useful && running && (emit_offset < frame_backoff);
-  assign emit_first = emit && (emit_offset == frame_backoff);
+  assign emit_first = emit && (emit_index == '0);
 
   // Held samples
   elem_sample_t             hold_i     [HOLD_N];
