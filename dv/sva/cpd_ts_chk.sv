@@ -29,8 +29,8 @@ module cpd_ts_chk
     input woff_t woff,
     input logic tail,
     input logic event_gi128,
-    input logic [12:0] phase_64,
-    input logic [12:0] phase_128
+    input logic [TIMING_W-1:0] phase_64,
+    input logic [TIMING_W-1:0] phase_128
 );
 
   // ---------------------------------------------------------------------------
@@ -123,7 +123,8 @@ module cpd_ts_chk
   // The event must reach the framer before the earliest start sample
   a_event_in_time :
   assert property (@(posedge clk) disable iff (!rst_n)
-    guard_event |-> (event_gi128 ? (phase_128 < 13'(NG_1_128 / 2)) : (phase_64 < 13'(NG_1_64 / 2))))
+    guard_event |-> (event_gi128 ? (phase_128 < TIMING_W'(NG_1_128 / 2))
+                                 : (phase_64 < TIMING_W'(NG_1_64 / 2))))
   else $error("cpd_ts_chk: guard event after the earliest framing start");
 
   a_ratio_apart :

@@ -406,8 +406,9 @@ module cpd_ts_framer
   end
 
   // The peak search is centred on the last useful sample of the detected
-  // timing, which comes a back-off after the last sample in the window. It
-  // is armed a few samples early so that its first metric is never missed.
+  // timing, which comes a back-off after the last sample in the window. It is
+  // armed on the strobe of its first sample at the latest, and the metric of
+  // that sample leaves the correlator many clocks later.
   logic             emit_last;
   logic [POS_W-1:0] last_phase;
   logic [POS_W-1:0] last_ahead;
