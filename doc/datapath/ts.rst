@@ -235,7 +235,7 @@ boundary b_0 is the first sample n for which both of the following hold:
 Framing keeps the acquired guard from b_0 on. Later changes of the reported timing do not
 move the window, and only slips do. The window result reaches the framer 46 clocks after the
 strobe of the last sample of its window, which is 11 samples at the shortest strobe spacing
-of 4 clocks, so the rule holds for every spacing. A bound assertion checks that the result
+of 4 clocks. Ng/2 is at least 16 samples, so the rule holds for every spacing. A bound assertion checks that the result
 arrives before the strobe of sample (k + 1)·Ns + Ng/2.
 
 Window contents
