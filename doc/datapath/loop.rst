@@ -6,7 +6,9 @@ symbol from the continual pilots that the probe pass streams on ``cp``, and clos
 and clock loops on them. The pilots of a pass are stored in flops, pilots with outlying power
 are left out, and the kept pilots are summed as phasors after their reference sign is
 removed. A normalized vectoring CORDIC gives the phase of the sum (the CPE) and of the sums
-over the lower and upper half of the span (the slope). Once per data symbol the loops
+over the lower and upper half of the span (the slope). The phase differences of adjacent
+pilots give a coarse timing with a range of eight samples, which brings the window near the
+signal before the clock loop takes its reference. Once per data symbol the loops
 update, and the unit posts the NCO word and Farrow step for the front end and requests
 window slips from the framer, each for the boundary two symbols later. Every step below is
 exact integer arithmetic, and a model that follows it reproduces every output bit for bit.
@@ -123,7 +125,9 @@ read as a signed phase. The slope is valid when each half has at least one kept 
 window placed x samples late against the signal puts exp(+j·2·pi·x·m/4096) on bin m, so
 u ≈ 16·D·x, where D is the distance in bins between the centroids of the two halves, about
 1704 for a full window. One sample is therefore about U = 27264 slope units, and the slope is
-unambiguous for windows within about 1.2 samples of the signal.
+unambiguous for windows within about 1.2 samples of the signal. Beyond about one sample the
+half sums also lose coherence, so the slope is used only once the coarse timing below has
+placed the window within a sample.
 
 The pilots are measured as the FFT delivers them, with the window offset's ramp left on. The
 ramp keeps them coherent while the window follows the signal, and the clock loop takes the
@@ -160,6 +164,47 @@ i     A_i      i     A_i      i     A_i      i     A_i      i     A_i
 Over 100,000 random vectors with magnitudes from 1 to 2^22.5, the model's result differs from
 the exact arctangent by at most 0.61 LSB.
 
+Coarse timing
+~~~~~~~~~~~~~
+
+Adjacent pilots are at most a few hundred carriers apart, so their phase difference stays
+below half a turn for windows up to eight samples from the signal. The coarse timing is a
+least-squares fit of these differences against the pilot spacing.
+
+The phase φ_j of every stored pilot value v_j = (x, y) of step 1 above is taken by a short
+arctangent. Its angle z is held in turns × 2^14 and taken mod 2^14.
+
+1. If x < 0, negate both parts and start with z = 2^13. Otherwise start with z = 0.
+2. If x and y are both 0, φ_j = 0 and the remaining steps are skipped.
+3. Let b be the position of the highest set bit of x OR abs(y) (0 to 17). Shift x and y
+   left by 17 - b.
+4. For i = 0 to 9, apply the micro-rotation of step 4 of the arctangent with the angle B_i
+   of the table below in place of A_i. Both x and y stay within 21 signed bits.
+5. φ_j = ((z + 8) >> 4) mod 2^10, in turns × 2^10.
+
+The angle table B_i = round(2^14·atan(2^-i)/(2·pi)) is given in the following table.
+
+===== ===== ===== ===== ===== ===== ===== ===== ===== =====
+B_0   B_1   B_2   B_3   B_4   B_5   B_6   B_7   B_8   B_9
+===== ===== ===== ===== ===== ===== ===== ===== ===== =====
+2048  1209  639   324   163   81    41    20    10    5
+===== ===== ===== ===== ===== ===== ===== ===== ===== =====
+
+For j = 1 to n - 1 the spacing Δ_j is the ``cp.span`` of beat j less that of beat j - 1.
+Pair j is used when 1 <= Δ_j <= 224 and pilots j and j - 1 are both kept by step 3 of the
+CPE. With ψ_j = (φ_j - φ_(j-1)) mod 2^10 read as signed, the coarse sums over the used
+pairs are
+
+.. math::
+
+   A = \sum_j \psi_j \, \Delta_j, \qquad B = \sum_j \Delta_j^2
+
+exact in 24 signed and 21 unsigned bits. A window x samples late gives ψ_j ≈ x·Δ_j/4, so
+x ≈ 4A/B. A pass without a used pair gives A = B = 0. Pairs wider than 224 carriers are left
+out because their difference would wrap at about nine samples. In a floating-point study
+over every third window start, windows from -8 to +8 samples and 30 dB SNR per pilot, 4A/B
+was within 0.17 samples of the window's position.
+
 Timing and output
 ~~~~~~~~~~~~~~~~~
 
@@ -189,7 +234,10 @@ probe pass ends, and that end comes later for a data symbol, whose scattered-pil
 measurement follows the pilot vote. The release wait starts after the last vote or comb
 result, which comes after the last beat, so a ``CPE_WAIT`` of at least ``CPE_LATENCY`` is
 enough in every case. The top level sets ``CPE_WAIT`` to 32. The slope, its valid flag, the
-pass's sequence number and the window offset of its symbol are held with the CPE. The unit
+coarse sums, the pass's sequence number and the window offset of its symbol are held with
+the CPE. The pilot phases run in a pipeline of 7 clocks beside the store, and a second scan
+of four slots per clock forms the coarse sums behind the keep decisions. The sums are final
+before ``loop.cpe_valid`` rises, which a bound assertion checks. The unit
 keeps the ``bnd_woff`` of the last four framed reports in entries addressed by ``bnd_seq``
 mod 4, and a pass takes the entry of ``cp.seq`` mod 4. The entries are 0 after the reset.
 
@@ -211,12 +259,36 @@ hold, and is ignored otherwise:
 * ``rel_preamble`` is 0,
 * the held CPE is valid and belongs to s (the pass's ``cp.seq`` is s).
 
-The first update after the reset, a restart or a clock with ``loops_open`` set is a reference
-update. It stores the CPE, the slope and the window offset of s, sets θ and the slip count to
-0 and sets τ as given below, and it changes no output. The integrators keep their values
+After the reset, a restart or a clock with ``loops_open`` set, the updates are walk updates
+until one is taken as the reference update (section `Walk to the signal`_). The reference
+update stores the CPE, the slope and the window offset of s, sets θ to 0, sets the slip count
+as given in that section and τ as given below, and it changes no output. The integrators keep their values
 through an open period. Preamble decisions are ignored, so the loops hold across preambles
 and the next data symbol is compared with the last one before it. ``loops_open`` changes at
 boundaries, which are thousands of clocks away from any decision.
+
+Walk to the signal
+~~~~~~~~~~~~~~~~~~
+
+Before the reference, each update checks the coarse timing of its pass. Let P be the slip
+requested by the walk update of symbol s - 1 (+1 late, -1 early), or 0 when there was no
+walk update of s - 1 or it requested none. That slip is not yet in the window of s. The
+update of s is the reference update when abs(4A) <= B and either P = 0 or the slope of s is
+valid. Otherwise it is a walk update, which compares 2·(4A + P·B), twice the window's
+position after the pending slip, with B:
+
+* 2·(4A + P·B) > B requests an early slip,
+* 2·(4A + P·B) < -B requests a late slip,
+* otherwise no slip is requested.
+
+A walk update changes nothing else, and its slip is requested with its post like a slip of
+the clock loop. The reference update sets the slip count n_s to P, so that a walk slip still
+on its way to the window is counted. The walk record is cleared with the reference.
+
+A window within one sample of the signal is therefore taken as the reference at once, as
+before, and a window further away is moved by one sample per symbol until it is within
+one sample. At 100 ppm the signal drifts by 0.42 samples per symbol, so the walk closes on it
+at 0.58 samples per symbol.
 
 Carrier loop
 ~~~~~~~~~~~~
@@ -304,7 +376,8 @@ of the window after the slips already requested:
    \rho = \left(u_q - u_s + U (w_s - w_q)\right) \;\mathrm{mod}\; 2^{16} \text{ read as signed},
    \qquad \tau \leftarrow \mathrm{sat}_{24}(\tau + \rho), \qquad e = \tau - U \cdot n_s
 
-where U = 27264 and n_s is the net number of slips requested since the reference. τ is the
+where U = 27264 and n_s is the slip count, which starts at the reference and follows every
+slip requested after it. τ is the
 delay of the signal against the window of the reference symbol, positive when the signal is
 later. It is set to -u_s by the first update from the reference on whose slope is valid,
 and that update changes nothing else in the clock loop. The slip rule uses T = 20448, three
@@ -331,14 +404,9 @@ the loops close, with two slips (``loop_track_ppm``). An update without a valid 
 τ, n_s, I_c and C unchanged, and L and C hold between updates. The drift must stay below
 about 1.2 samples per symbol, which is 290 ppm.
 
-The clock loop holds the window where the reference found it, up to the slope's range. The
-drift that builds up between the start of framing and the closing of the loops is therefore
-taken out only while it stays below about 1.2 samples, which at 100 ppm is about three
-symbols. A later close takes the reference on a wrapped slope, and the loop then locks the
-rate with the window a whole number of slope periods (2.4 samples) away from the signal. In
-``loop_track_ppm_late_close`` (-100 ppm, loops closed at symbol 8) the window settles 5.4
-samples late, which puts the next symbol's guard into the FFT. This test is listed as a
-known issue.
+The reference is taken only with the window within one sample of the signal, so a drift of
+up to eight samples that builds up before the loops close is walked off first. The clock
+loop then starts from the window's true position.
 
 Lock flags and phase-error bound
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -419,8 +487,9 @@ plant carries a carrier offset and a clock offset, applies every post at the bou
 names and every slip at the boundary after its request, and draws the pilots of each symbol
 with the window offset and drift of that symbol, at 30 dB SNR per pilot where noise is on.
 The dump of every event is replayed by ``dv/loop/track_model.py``, written from this
-section, which must reproduce every post, slip and loop update exactly. All nine tests
-matched the model. Their stimulus and results are given in the following table, where the
+section, which must reproduce every post, slip, loop update and pair of coarse sums exactly.
+All twelve tests matched the model, and in every test the coarse timing 4A/B of the data
+passes was within 0.07 samples of the plant's window position. Their stimulus and results are given in the following table, where the
 lock symbol is the first update with the flag set and the final figures are taken after the
 last symbol.
 
@@ -452,10 +521,21 @@ Test                            Stimulus                                 Result
 ``loop_track_restart``          Restart at symbol 30, 80 ppm, 7          Both runs match the
                                 millicarriers, fractional 3,000          model, locks regained at
                                                                          48 and 55
+``loop_track_ppm_late_close``   -100 ppm, loops closed at symbol 7 with  5 walk slips, reference at
+                                the window 2.9 samples late, phase       12, clock lock at 22,
+                                bound off                                carrier lock at 36, window
+                                                                         within 0.001 samples
+``loop_track_walk_early``       -100 ppm, loops closed at symbol 18      12 walk slips, reference at
+                                with the window 7.5 samples late, 100    31, locks at 53 and 71,
+                                symbols, phase bound off                 window within 0.002
+                                                                         samples
+``loop_track_walk_late_6m``     6 MHz mode, GI 1/128, 100 ppm, 5         12 walk slips, reference at
+                                millicarriers, loops closed at symbol    31, locks at 45 and 84,
+                                18 with the window 7.4 samples early,    window within 0.001
+                                100 symbols, phase bound off             samples
 =============================== ======================================== ===========================
 
-``loop_track_ppm_late_close`` fails its window bound, as described in the section on the
-clock loop. The phase-error bound held in every test that keeps it on. In ``loop_track_slips`` the
+The phase-error bound held in every test that keeps it on. In ``loop_track_slips`` the
 abrupt 200 ppm change breaks it in four updates, which is why the test turns it off. The
 loop is tested here against a plant model of the pilot stream only. Its timing against the
 probe pass and the front end at the top level is not tested in this unit, and no top-level

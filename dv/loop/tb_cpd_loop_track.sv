@@ -138,6 +138,9 @@ module tb_cpd_loop_track;
         $fdisplay(dump, "slip %0d", loop.slip_late);
         slip_wait = int'(loop.slip_late);
       end
+      if (u_dut.cpe_done) begin
+        $fdisplay(dump, "coarse %0d %0d", u_dut.coarse_a, u_dut.coarse_b);
+      end
       if (u_dut.track_valid) begin
         $fdisplay(dump, "track %0d %0d %0d", u_dut.track_seq, u_dut.track_phase,
                   u_dut.track_timing);

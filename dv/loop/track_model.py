@@ -21,6 +21,11 @@ SLIP_THRESHOLD = 20448
 CLOCK_ERROR_BOUND = 6816
 CLOCK_RATE_BOUND = 852
 LOCK_COUNT = 4
+PILOT_ANGLE_W = 14
+PILOT_PHASE_W = 10
+PILOT_NORM_MSB = 17
+PILOT_ATAN = [2048, 1209, 639, 324, 163, 81, 41, 20, 10, 5]
+PAIR_SPACING = 224
 
 
 # -----------------------------------------------------------------------------
@@ -36,26 +41,57 @@ def saturate(value, bits):
     return max(-top - 1, min(top, value))
 
 
+def pilot_phase(x, y):
+    """Short vectoring CORDIC of one pilot, turns * 2^10."""
+    angle = 0
+    if x < 0:
+        x, y, angle = -x, -y, 1 << (PILOT_ANGLE_W - 1)
+    magnitude = x | abs(y)
+    if magnitude == 0:
+        return 0
+    shift = PILOT_NORM_MSB - (magnitude.bit_length() - 1)
+    x <<= shift
+    y <<= shift
+    for i, step in enumerate(PILOT_ATAN):
+        if y >= 0:
+            x, y, angle = x + (y >> i), y - (x >> i), angle + step
+        else:
+            x, y, angle = x - (y >> i), y + (x >> i), angle - step
+        assert -(1 << 20) <= x < 1 << 20 and -(1 << 20) <= y < 1 << 20
+    lift = PILOT_ANGLE_W - PILOT_PHASE_W
+    return ((angle + (1 << (lift - 1))) >> lift) % (1 << PILOT_PHASE_W)
+
+
 # -----------------------------------------------------------------------------
 # Measurements of one pass
 # -----------------------------------------------------------------------------
 def measure(beats):
-    """CPE, slope and slope validity of a pass of (span, i, q, sign) beats."""
+    """CPE, slope, slope validity and coarse sums of (span, i, q, sign) beats."""
     stored = []
     for span, i, q, sign in beats[:CP_SLOTS]:
-        stored.append((span < SPAN_HALF, (-i, -q) if sign else (i, q), i * i + q * q))
+        stored.append((span < SPAN_HALF, (-i, -q) if sign else (i, q), i * i + q * q, span))
     count = len(stored)
-    total = sum(power for _, _, power in stored)
+    total = sum(entry[2] for entry in stored)
     sums = {True: [0, 0], False: [0, 0]}
     kept = {True: False, False: False}
-    for low, (v_i, v_q), power in stored:
-        if (count + REJECT_RATIO - 1) * power <= REJECT_RATIO * total:
+    keep = []
+    for low, (v_i, v_q), power, _ in stored:
+        keep.append((count + REJECT_RATIO - 1) * power <= REJECT_RATIO * total)
+        if keep[-1]:
             sums[low][0] += v_i
             sums[low][1] += v_q
             kept[low] = True
     whole = arctangent(sums[True][0] + sums[False][0], sums[True][1] + sums[False][1])
     slope = wrap(arctangent(*sums[False]) - arctangent(*sums[True]), 16)
-    return whole, slope, kept[True] and kept[False]
+
+    coarse_a = coarse_b = 0
+    phases = [pilot_phase(*entry[1]) for entry in stored]
+    for j in range(1, count):
+        spacing = stored[j][3] - stored[j - 1][3]
+        if 1 <= spacing <= PAIR_SPACING and keep[j] and keep[j - 1]:
+            coarse_a += wrap(phases[j] - phases[j - 1], PILOT_PHASE_W) * spacing
+            coarse_b += spacing * spacing
+    return whole, slope, kept[True] and kept[False], coarse_a, coarse_b
 
 
 # -----------------------------------------------------------------------------
@@ -82,6 +118,7 @@ class Track:
         self.previous_woff = 0
         self.slip_offset = 0
         self.window_error = 0
+        self.walk_seq, self.walk_dir = None, 0
         self.carrier_integral = self.clock_integral = 0
         self.carrier_lock = self.clock_lock = False
         self.counts = {"carrier": [0, 0], "clock": [0, 0]}
@@ -116,15 +153,26 @@ class Track:
         if not closed:
             self.have_reference = self.clock_reference = False
             self.theta = self.tau = self.slip_offset = self.window_error = 0
+            self.walk_seq, self.walk_dir = None, 0
         update = (closed and not preamble and self.meas is not None
                   and self.meas[0] == seq)
         slip = None
         if update:
-            _, cpe, slope, slope_ok, woff = self.meas
-            if not self.have_reference:
+            _, cpe, slope, slope_ok, coarse_a, coarse_b, woff = self.meas
+            pending = self.walk_dir if self.walk_seq == (seq - 1) % PHASE else 0
+            inside = abs(4 * coarse_a) <= coarse_b and (pending == 0 or slope_ok)
+            if not self.have_reference and not inside:
+                window_late = 2 * (4 * coarse_a + pending * coarse_b)
+                self.walk_seq, self.walk_dir = seq, 0
+                if window_late > coarse_b:
+                    self.walk_dir, slip = -1, 0
+                elif window_late < -coarse_b:
+                    self.walk_dir, slip = 1, 1
+            elif not self.have_reference:
                 self.have_reference = True
                 self.clock_reference = slope_ok
-                self.theta = self.slip_offset = self.window_error = 0
+                self.theta = self.window_error = 0
+                self.slip_offset = SLIP_UNIT * pending
                 self.tau = -slope if slope_ok else 0
                 self.previous_cpe, self.previous_seq = cpe, seq
                 if slope_ok:
@@ -218,7 +266,9 @@ def main():
 
     track = None
     woff_entries = [0, 0, 0, 0]
-    design = {"posts": [], "slips": [], "tracks": []}
+    design = {"posts": [], "slips": [], "tracks": [], "coarse": []}
+    coarse = []
+    plant_delay, coarse_error = {}, []
     figures = {}
     beats = []
     pass_seq = 0
@@ -233,6 +283,7 @@ def main():
         elif tag == "reset":
             track.restart()
             woff_entries = [0, 0, 0, 0]
+            plant_delay = {}
         elif tag == "report":
             framed, seq, index, nxt, woff, gi128, frac = [int(v) for v in values]
             if framed:
@@ -245,14 +296,24 @@ def main():
             beats.append(tuple(int(v) for v in values))
         elif tag == "last":
             track.meas = (pass_seq,) + measure(beats) + (woff_entries[pass_seq % 4],)
+            coarse.append(track.meas[4:6])
+            if track.meas[5] and pass_seq in plant_delay:
+                late = woff_entries[pass_seq % 4] - plant_delay[pass_seq]
+                coarse_error.append((pass_seq, 4.0 * track.meas[4] / track.meas[5] - late))
         elif tag == "int":
             track.integer(int(values[0]))
         elif tag == "decision":
             track.decision(*[int(v) for v in values])
+            if int(values[1]):
+                coarse_error = [e for e in coarse_error if e[0] != int(values[0])]
         elif tag == "post":
             design["posts"].append(tuple(int(v) for v in values))
         elif tag == "slip":
             design["slips"].append(int(values[0]))
+        elif tag == "plant":
+            plant_delay[int(values[0])] = float(values[1])
+        elif tag == "coarse":
+            design["coarse"].append(tuple(int(v) for v in values))
         elif tag == "track":
             design["tracks"].append(tuple(int(v) for v in values))
         elif tag == "figure":
@@ -260,8 +321,8 @@ def main():
 
     failed = track is None
     model = {"posts": track.posts, "slips": track.slips,
-             "tracks": [t[:3] for t in track.tracks]} if track else {}
-    for key in ("posts", "slips", "tracks"):
+             "tracks": [t[:3] for t in track.tracks], "coarse": coarse} if track else {}
+    for key in ("posts", "slips", "tracks", "coarse"):
         got, want = design[key], model.get(key, [])
         bad = [n for n in range(max(len(got), len(want)))
                if n >= len(got) or n >= len(want) or got[n] != want[n]]
@@ -271,6 +332,8 @@ def main():
                 key, n, got[n] if n < len(got) else "-", want[n] if n < len(want) else "-"))
         failed |= bool(bad)
 
+    if coarse_error:
+        figures["loop_coarse_error_peak"] = max(abs(e[1]) for e in coarse_error)
     if track and track.tracks:
         last = track.tracks[-1]
         figures.setdefault("loop_final_theta", last[1])

@@ -13,6 +13,7 @@ module cpd_loop_chk
     input logic                     cp_last,
     input logic                     sum_valid,
     input logic                     atan_busy,
+    input logic                     coarse_busy,
     input logic                     cpe_done,
     input phase_t                   cpe_angle,
     input logic                     cpe_valid,
@@ -73,6 +74,11 @@ module cpd_loop_chk
   a_atan_free :
   assert property (@(posedge clk) disable iff (!rst_n) sum_valid |-> !atan_busy)
   else $error("cpd_loop_chk: arctangent started while busy");
+
+  // The held coarse sums are taken with the CPE
+  a_coarse_ready :
+  assert property (@(posedge clk) disable iff (!rst_n) cpe_done |-> !coarse_busy)
+  else $error("cpd_loop_chk: coarse sums not final when the CPE is done");
 
   // ---------------------------------------------------------------------------
   // CPE output

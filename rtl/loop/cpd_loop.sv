@@ -41,16 +41,18 @@ module cpd_loop
   // ---------------------------------------------------------------------------
   // Phasor sums and phases
   // ---------------------------------------------------------------------------
-  logic   sum_valid;
-  sum_t   sum_i;
-  sum_t   sum_q;
-  sum_t   low_i;
-  sum_t   low_q;
-  sum_t   high_i;
-  sum_t   high_q;
-  logic   low_kept;
-  logic   high_kept;
-  logic   cpe_done;
+  logic sum_valid;
+  sum_t sum_i;
+  sum_t sum_q;
+  sum_t low_i;
+  sum_t low_q;
+  sum_t high_i;
+  sum_t high_q;
+  logic low_kept;
+  logic high_kept;
+  coarse_a_t coarse_a;
+  coarse_b_t coarse_b;
+  logic cpe_done;
   phase_t cpe_angle;
   phase_t low_angle;
   phase_t high_angle;
@@ -65,6 +67,7 @@ module cpd_loop
       .cp_q     (cp.q),
       .cp_sign  (cp.sign),
       .cp_low   (cp.span < SPAN_W'(SPAN_HALF)),
+      .cp_span  (cp.span),
       .sum_valid(sum_valid),
       .sum_i    (sum_i),
       .sum_q    (sum_q),
@@ -73,7 +76,9 @@ module cpd_loop
       .high_i   (high_i),
       .high_q   (high_q),
       .low_kept (low_kept),
-      .high_kept(high_kept)
+      .high_kept(high_kept),
+      .coarse_a (coarse_a),
+      .coarse_b (coarse_b)
   );
 
   cpd_loop_atan u_atan (
@@ -111,13 +116,15 @@ module cpd_loop
 
   // Hold the results until the next pass opens. The release samples the CPE
   // later after a data symbol than after a preamble, so a pulse would be missed.
-  seq_t   pass_seq;
-  woff_t  pass_woff;
-  seq_t   held_seq;
-  woff_t  held_woff;
-  logic   slope_ok;
-  logic   held_slope_valid;
+  seq_t pass_seq;
+  woff_t pass_woff;
+  seq_t held_seq;
+  woff_t held_woff;
+  logic slope_ok;
+  logic held_slope_valid;
   phase_t held_slope;
+  coarse_a_t held_coarse_a;
+  coarse_b_t held_coarse_b;
 
   always_ff @(posedge clk) begin
     if (cp.valid && cp.first) begin
@@ -137,6 +144,8 @@ module cpd_loop
       held_woff        <= '0;
       held_slope_valid <= 1'b0;
       held_slope       <= '0;
+      held_coarse_a    <= '0;
+      held_coarse_b    <= '0;
     end else if (cpe_done) begin
       loop.cpe_valid   <= 1'b1;
       loop.cpe         <= cpe_angle;
@@ -144,6 +153,8 @@ module cpd_loop
       held_woff        <= pass_woff;
       held_slope_valid <= slope_ok;
       held_slope       <= high_angle - low_angle;
+      held_coarse_a    <= coarse_a;
+      held_coarse_b    <= coarse_b;
     end else if (cp.valid && cp.first) begin
       loop.cpe_valid <= 1'b0;
     end
@@ -196,6 +207,8 @@ module cpd_loop
       .meas_slope_valid(held_slope_valid),
       .meas_slope      (held_slope),
       .meas_woff       (held_woff),
+      .meas_coarse_a   (held_coarse_a),
+      .meas_coarse_b   (held_coarse_b),
       .apply_valid     (loop.apply_valid),
       .apply_index     (loop.apply_index),
       .nco_word        (loop.nco_word),

@@ -16,6 +16,7 @@ module cpd_loop_cpe
     input  fft_sample_t cp_q,
     input  logic        cp_sign,
     input  logic        cp_low,
+    input  span_t       cp_span,
     // phasor sums of the kept pilots, whole span and each half
     output logic        sum_valid,
     output sum_t        sum_i,
@@ -25,25 +26,33 @@ module cpd_loop_cpe
     output sum_t        high_i,
     output sum_t        high_q,
     output logic        low_kept,
-    output logic        high_kept
+    output logic        high_kept,
+    // coarse timing sums of adjacent kept pilots
+    output coarse_a_t   coarse_a,
+    output coarse_b_t   coarse_b
 );
 
   // ---------------------------------------------------------------------------
   // Beat capture
   // ---------------------------------------------------------------------------
-  logic                      beat_valid;
-  logic                      beat_first;
-  logic                      beat_last;
-  logic                      beat_low;
-  value_t                    beat_i;
-  value_t                    beat_q;
-  power_t                    square_i;
-  power_t                    square_q;
-  logic signed [POWER_W-1:0] product_i;
-  logic signed [POWER_W-1:0] product_q;
+  logic                        beat_valid;
+  logic                        beat_first;
+  logic                        beat_last;
+  logic                        beat_low;
+  value_t                      beat_i;
+  value_t                      beat_q;
+  power_t                      square_i;
+  power_t                      square_q;
+  logic signed [  POWER_W-1:0] product_i;
+  logic signed [  POWER_W-1:0] product_q;
+  span_t                       previous_span;
+  span_t                       spacing;
+  logic        [SPACING_W-1:0] beat_spacing;
+  logic                        beat_near;
 
   assign product_i = cp_i * cp_i;
   assign product_q = cp_q * cp_q;
+  assign spacing   = cp_span - previous_span;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -56,31 +65,36 @@ module cpd_loop_cpe
   // Removing the reference sign needs one more bit for -2^17
   always_ff @(posedge clk) begin
     if (cp_valid) begin
-      beat_first <= cp_first;
-      beat_last  <= cp_last;
-      beat_low   <= cp_low;
-      beat_i     <= cp_sign ? -value_t'(cp_i) : value_t'(cp_i);
-      beat_q     <= cp_sign ? -value_t'(cp_q) : value_t'(cp_q);
-      square_i   <= power_t'(product_i);
-      square_q   <= power_t'(product_q);
+      beat_first    <= cp_first;
+      beat_last     <= cp_last;
+      beat_low      <= cp_low;
+      beat_i        <= cp_sign ? -value_t'(cp_i) : value_t'(cp_i);
+      beat_q        <= cp_sign ? -value_t'(cp_q) : value_t'(cp_q);
+      square_i      <= power_t'(product_i);
+      square_q      <= power_t'(product_q);
+      previous_span <= cp_span;
+      beat_spacing  <= SPACING_W'(spacing);
+      beat_near     <= !cp_first && (spacing != '0) && (spacing <= span_t'(PAIR_SPACING));
     end
   end
 
   // ---------------------------------------------------------------------------
   // Pilot store
   // ---------------------------------------------------------------------------
-  value_t               slot_i     [CP_SLOTS];
-  value_t               slot_q     [CP_SLOTS];
-  power_t               slot_power [CP_SLOTS];
-  logic                 slot_low   [CP_SLOTS];
-  logic   [COUNT_W-1:0] count;
-  logic   [TOTAL_W-1:0] total;
-  logic                 collecting;
-  power_t               beat_power;
-  logic                 pass_beat;
-  logic                 store;
-  logic                 pass_end;
-  logic   [ SLOT_W-1:0] store_slot;
+  value_t                 slot_i      [CP_SLOTS];
+  value_t                 slot_q      [CP_SLOTS];
+  power_t                 slot_power  [CP_SLOTS];
+  logic                   slot_low    [CP_SLOTS];
+  logic   [SPACING_W-1:0] slot_spacing[CP_SLOTS];
+  logic                   slot_near   [CP_SLOTS];
+  logic   [  COUNT_W-1:0] count;
+  logic   [  TOTAL_W-1:0] total;
+  logic                   collecting;
+  power_t                 beat_power;
+  logic                   pass_beat;
+  logic                   store;
+  logic                   pass_end;
+  logic   [   SLOT_W-1:0] store_slot;
 
   assign beat_power = square_i + square_q;
   assign pass_beat = beat_valid && (beat_first || collecting);
@@ -106,10 +120,12 @@ module cpd_loop_cpe
 
   always_ff @(posedge clk) begin
     if (store) begin
-      slot_i[store_slot]     <= beat_i;
-      slot_q[store_slot]     <= beat_q;
-      slot_power[store_slot] <= beat_power;
-      slot_low[store_slot]   <= beat_low;
+      slot_i[store_slot]       <= beat_i;
+      slot_q[store_slot]       <= beat_q;
+      slot_power[store_slot]   <= beat_power;
+      slot_low[store_slot]     <= beat_low;
+      slot_spacing[store_slot] <= beat_spacing;
+      slot_near[store_slot]    <= beat_near;
     end
   end
 
@@ -150,14 +166,15 @@ module cpd_loop_cpe
   end
 
   // Lane reads
-  logic               read_valid;
-  logic               read_first;
-  logic               read_last;
-  logic   [LANES-1:0] read_live;
-  logic   [LANES-1:0] read_low;
-  power_t             read_power [LANES];
-  value_t             read_i     [LANES];
-  value_t             read_q     [LANES];
+  logic                 read_valid;
+  logic                 read_first;
+  logic                 read_last;
+  logic   [GROUP_W-1:0] read_group;
+  logic   [  LANES-1:0] read_live;
+  logic   [  LANES-1:0] read_low;
+  power_t               read_power [LANES];
+  value_t               read_i     [LANES];
+  value_t               read_q     [LANES];
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -171,6 +188,7 @@ module cpd_loop_cpe
     if (scan_active) begin
       read_first <= (scan_group == '0);
       read_last  <= (scan_group == last_group);
+      read_group <= scan_group;
       for (int lane = 0; lane < LANES; lane++) begin
         read_live[lane]  <= COUNT_W'({scan_group, LANE_W'(lane)}) < count;
         read_power[lane] <= slot_power[{scan_group, LANE_W'(lane)}];
@@ -185,6 +203,7 @@ module cpd_loop_cpe
   logic                  lane_valid;
   logic                  lane_first;
   logic                  lane_last;
+  logic   [ GROUP_W-1:0] lane_group;
   logic   [   LANES-1:0] lane_live;
   logic   [   LANES-1:0] lane_low;
   logic   [SCALED_W-1:0] lane_scaled[LANES];
@@ -203,6 +222,7 @@ module cpd_loop_cpe
     if (read_valid) begin
       lane_first <= read_first;
       lane_last  <= read_last;
+      lane_group <= read_group;
       lane_live  <= read_live;
       lane_low   <= read_low;
       for (int lane = 0; lane < LANES; lane++) begin
@@ -214,13 +234,21 @@ module cpd_loop_cpe
   end
 
   // Kept pilots
-  logic               keep_valid;
-  logic               keep_first;
-  logic               keep_last;
-  value_t             keep_i     [LANES];
-  value_t             keep_q     [LANES];
-  logic   [LANES-1:0] keep_low;
-  logic   [LANES-1:0] keep_high;
+  logic                  keep_valid;
+  logic                  keep_first;
+  logic                  keep_last;
+  value_t                keep_i     [LANES];
+  value_t                keep_q     [LANES];
+  logic   [   LANES-1:0] keep_low;
+  logic   [   LANES-1:0] keep_high;
+  logic   [CP_SLOTS-1:0] keep_mask;
+  logic   [   LANES-1:0] lane_keep;
+
+  always_comb begin
+    for (int lane = 0; lane < LANES; lane++) begin
+      lane_keep[lane] = lane_live[lane] && (BOUND_W'(lane_scaled[lane]) <= bound);
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -235,7 +263,8 @@ module cpd_loop_cpe
       keep_first <= lane_first;
       keep_last  <= lane_last;
       for (int lane = 0; lane < LANES; lane++) begin
-        if (lane_live[lane] && (BOUND_W'(lane_scaled[lane]) <= bound)) begin
+        keep_mask[{lane_group, LANE_W'(lane)}] <= lane_keep[lane];
+        if (lane_keep[lane]) begin
           keep_i[lane]    <= lane_i[lane];
           keep_q[lane]    <= lane_q[lane];
           keep_low[lane]  <= lane_low[lane];
@@ -298,6 +327,150 @@ module cpd_loop_cpe
       high_q <= (keep_first ? sum_t'(0) : high_q) + SUM_W'(group_high_q);
       low_kept <= (!keep_first && low_kept) || (keep_low != '0);
       high_kept <= (!keep_first && high_kept) || (keep_high != '0);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Pilot phases and adjacent differences
+  // ---------------------------------------------------------------------------
+  logic                             phase_valid;
+  pilot_phase_t                     phase;
+  pilot_phase_t                     previous_phase;
+  logic         [PILOT_LATENCY-1:0] tag_store;
+  logic         [PILOT_LATENCY-1:0] tag_end;
+  logic         [       SLOT_W-1:0] tag_slot       [PILOT_LATENCY];
+  pilot_phase_t                     slot_turn      [     CP_SLOTS];
+
+  cpd_loop_pilot_phase u_pilot_phase (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (store),
+      .in_i     (beat_i),
+      .in_q     (beat_q),
+      .out_valid(phase_valid),
+      .phase    (phase)
+  );
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      tag_store <= '0;
+      tag_end   <= '0;
+    end else begin
+      tag_store <= {tag_store[PILOT_LATENCY-2:0], store};
+      tag_end   <= {tag_end[PILOT_LATENCY-2:0], pass_end};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    tag_slot[0] <= store_slot;
+    for (int depth = 1; depth < PILOT_LATENCY; depth++) begin
+      tag_slot[depth] <= tag_slot[depth-1];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (phase_valid && tag_store[PILOT_LATENCY-1]) begin
+      previous_phase                       <= phase;
+      slot_turn[tag_slot[PILOT_LATENCY-1]] <= phase - previous_phase;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Coarse scan, after the last phase and behind the keep decisions
+  // ---------------------------------------------------------------------------
+  localparam int unsigned PAIR_PRODUCT_W = PILOT_PHASE_W + SPACING_W;
+  localparam int unsigned SQUARE_W = 2 * SPACING_W;
+
+  logic                            coarse_active;
+  logic        [      GROUP_W-1:0] coarse_group;
+  logic                            pair_valid;
+  logic                            pair_first;
+  logic        [        LANES-1:0] pair_ok;
+  logic signed [PILOT_PHASE_W-1:0] pair_turn     [LANES];
+  logic        [    SPACING_W-1:0] pair_spacing  [LANES];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      coarse_active <= 1'b0;
+      coarse_group  <= '0;
+    end else if (tag_end[PILOT_LATENCY-1]) begin
+      coarse_active <= 1'b1;
+      coarse_group  <= '0;
+    end else if (coarse_active) begin
+      if (coarse_group == last_group) begin
+        coarse_active <= 1'b0;
+      end
+      coarse_group <= coarse_group + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      pair_valid <= 1'b0;
+    end else begin
+      pair_valid <= coarse_active;
+    end
+  end
+
+  // Pair j joins slots j - 1 and j, both kept
+  always_ff @(posedge clk) begin
+    if (coarse_active) begin
+      pair_first <= (coarse_group == '0);
+      for (int lane = 0; lane < LANES; lane++) begin
+        pair_ok[lane] <= slot_near[{coarse_group, LANE_W'(lane)}]
+                      && keep_mask[{coarse_group, LANE_W'(lane)}]
+                      && keep_mask[SLOT_W'({coarse_group, LANE_W'(lane)} - 1'b1)]
+                      && (COUNT_W'({coarse_group, LANE_W'(lane)}) < count);
+        pair_turn[lane] <= slot_turn[{coarse_group, LANE_W'(lane)}];
+        pair_spacing[lane] <= slot_spacing[{coarse_group, LANE_W'(lane)}];
+      end
+    end
+  end
+
+  logic                           term_valid;
+  logic                           term_first;
+  logic signed [PAIR_PRODUCT_W:0] term_a     [LANES];
+  logic        [    SQUARE_W-1:0] term_b     [LANES];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      term_valid <= 1'b0;
+    end else begin
+      term_valid <= pair_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (pair_valid) begin
+      term_first <= pair_first;
+      for (int lane = 0; lane < LANES; lane++) begin
+        if (pair_ok[lane]) begin
+          term_a[lane] <= pair_turn[lane] * $signed({1'b0, pair_spacing[lane]});
+          term_b[lane] <= pair_spacing[lane] * pair_spacing[lane];
+        end else begin
+          term_a[lane] <= '0;
+          term_b[lane] <= '0;
+        end
+      end
+    end
+  end
+
+  coarse_a_t group_a;
+  coarse_b_t group_b;
+
+  always_comb begin
+    group_a = '0;
+    group_b = '0;
+    for (int lane = 0; lane < LANES; lane++) begin
+      group_a = group_a + COARSE_A_W'(term_a[lane]);
+      group_b = group_b + COARSE_B_W'(term_b[lane]);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (term_valid) begin
+      coarse_a <= (term_first ? coarse_a_t'(0) : coarse_a) + group_a;
+      coarse_b <= (term_first ? coarse_b_t'(0) : coarse_b) + group_b;
     end
   end
 

@@ -52,6 +52,24 @@ package cpd_loop_pkg;
   /* verilator lint_on UNUSEDPARAM */
 
   // ---------------------------------------------------------------------------
+  // Coarse timing from adjacent pilots
+  // ---------------------------------------------------------------------------
+  localparam int unsigned PILOT_ANGLE_W = 14;  // turns * 2^14
+  localparam int unsigned PILOT_PHASE_W = 10;  // turns * 2^10
+  localparam int unsigned PILOT_ROTATIONS = 10;
+  localparam int unsigned PILOT_NORM_MSB = 17;
+  localparam int unsigned PILOT_WORK_W = 21;
+  localparam int unsigned PILOT_LATENCY = 7;  // beat register to phase
+  localparam int unsigned SPACING_W = 8;
+  localparam int unsigned PAIR_SPACING = 224;  // widest pair, in carriers
+  localparam int unsigned COARSE_A_W = 24;
+  localparam int unsigned COARSE_B_W = 21;
+
+  typedef logic [PILOT_PHASE_W-1:0] pilot_phase_t;
+  typedef logic signed [COARSE_A_W-1:0] coarse_a_t;
+  typedef logic [COARSE_B_W-1:0] coarse_b_t;
+
+  // ---------------------------------------------------------------------------
   // Carrier and clock loops
   // ---------------------------------------------------------------------------
   localparam int unsigned THETA_W = TRACK_PHASE_W;

@@ -37,12 +37,14 @@ module cpd_loop_track
     input logic                        rel_preamble,
 
     // Measurements of the last pass
-    input logic   meas_valid,
-    input seq_t   meas_seq,
-    input phase_t meas_cpe,
-    input logic   meas_slope_valid,
-    input phase_t meas_slope,
-    input woff_t  meas_woff,
+    input logic      meas_valid,
+    input seq_t      meas_seq,
+    input phase_t    meas_cpe,
+    input logic      meas_slope_valid,
+    input phase_t    meas_slope,
+    input woff_t     meas_woff,
+    input coarse_a_t meas_coarse_a,
+    input coarse_b_t meas_coarse_b,
 
     // Corrections
     output logic                     apply_valid,
@@ -240,6 +242,8 @@ module cpd_loop_track
   woff_t                       run_woff;
   phase_t                      run_frac_value;
   logic signed [INT_CFO_W-1:0] run_int_value;
+  coarse_a_t                   run_coarse_a;
+  coarse_b_t                   run_coarse_b;
   logic                        have_reference;
   logic                        closed;
 
@@ -261,6 +265,74 @@ module cpd_loop_track
       run_woff <= meas_woff;
       run_frac_value <= wait_frac_value;
       run_int_value <= wait_int_value;
+      run_coarse_a <= meas_coarse_a;
+      run_coarse_b <= meas_coarse_b;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Walk towards the signal before the reference
+  // ---------------------------------------------------------------------------
+  localparam int unsigned WALK_W = COARSE_A_W + 4;
+
+  typedef logic signed [WALK_W-1:0] walk_t;
+
+  logic  walk_seen;
+  seq_t  walk_seq;
+  logic  walk_early;
+  logic  walk_late;
+  logic  pending_early;
+  logic  pending_late;
+  walk_t coarse_lead;
+  walk_t coarse_span;
+  walk_t walk_value;
+  logic  run_inside;
+  logic  run_walk_early;
+  logic  run_walk_late;
+
+  // A walk slip asked for by the update of s - 1 is not yet in the window of s
+  always_ff @(posedge clk) begin
+    if (stage[0]) begin
+      pending_early <= walk_seen && (walk_seq == run_seq - 1'b1) && walk_early;
+      pending_late  <= walk_seen && (walk_seq == run_seq - 1'b1) && walk_late;
+      coarse_lead   <= walk_t'(run_coarse_a) <<< 2;
+      coarse_span   <= walk_t'({1'b0, run_coarse_b});
+    end
+  end
+
+  always_comb begin
+    walk_value = coarse_lead;
+    if (pending_early) begin
+      walk_value = coarse_lead - coarse_span;
+    end else if (pending_late) begin
+      walk_value = coarse_lead + coarse_span;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (stage[1]) begin
+      run_inside     <= (coarse_lead <= coarse_span) && (-coarse_lead <= coarse_span)
+                     && ((!pending_early && !pending_late) || run_slope);
+      run_walk_early <= (walk_value <<< 1) > coarse_span;
+      run_walk_late <= (walk_value <<< 1) < -coarse_span;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || !closed) begin
+      walk_seen  <= 1'b0;
+      walk_early <= 1'b0;
+      walk_late  <= 1'b0;
+    end else if (stage[3] && run_update && run_reference && !run_inside) begin
+      walk_seen  <= 1'b1;
+      walk_early <= run_walk_early;
+      walk_late  <= run_walk_late;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (stage[3] && run_update && run_reference && !run_inside) begin
+      walk_seq <= run_seq;
     end
   end
 
@@ -345,12 +417,12 @@ module cpd_loop_track
       clock_update    <= 1'b0;
     end else if (stage[2]) begin
       clock_update <= 1'b0;
-      if (run_update && run_reference) begin
+      if (run_update && run_reference && run_inside) begin
         have_reference  <= 1'b1;
         clock_reference <= run_slope;
         theta           <= '0;
         tau             <= run_slope ? slope_delay : '0;
-      end else if (run_update) begin
+      end else if (run_update && !run_reference) begin
         if (theta_sum > THETA_MAX) begin
           theta <= theta_t'(THETA_MAX);
         end else if (theta_sum < THETA_MIN) begin
@@ -376,7 +448,7 @@ module cpd_loop_track
   end
 
   always_ff @(posedge clk) begin
-    if (stage[2] && run_update) begin
+    if (stage[2] && run_update && (!run_reference || run_inside)) begin
       previous_cpe <= run_cpe;
       previous_seq <= run_seq;
       if (run_slope) begin
@@ -403,9 +475,15 @@ module cpd_loop_track
       slip_request_late <= 1'b0;
     end else if (stage[3]) begin
       slip_request <= 1'b0;
-      if (run_update && run_reference) begin
-        slip_offset  <= '0;
+      if (run_update && run_reference && run_inside) begin
+        slip_offset  <= pending_early ? -error_t'(SLIP_UNIT)
+                      : pending_late ? error_t'(SLIP_UNIT) : '0;
         window_error <= '0;
+      end else if (run_update && run_reference) begin
+        if (run_walk_early || run_walk_late) begin
+          slip_request      <= 1'b1;
+          slip_request_late <= run_walk_late;
+        end
       end else if (clock_update) begin
         if (error_raw > error_t'(SLIP_THRESHOLD)) begin
           slip_offset       <= slip_offset + error_t'(SLIP_UNIT);

@@ -1,6 +1,7 @@
 rtl/loop/cpd_loop_pkg.sv
 rtl/loop/cpd_loop_cpe.sv
 rtl/loop/cpd_loop_atan.sv
+rtl/loop/cpd_loop_pilot_phase.sv
 rtl/loop/cpd_loop_lock.sv
 rtl/loop/cpd_loop_track.sv
 rtl/loop/cpd_loop.sv
