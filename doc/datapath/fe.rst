@@ -329,9 +329,9 @@ DC removal                    1         none
 DC loop update                2         none
 NCO table and fine phase      1         constant K only
 NCO first-order terms         2         2 (24 x 17)
-IQ correction products        2         2 (16 x 17)
+IQ correction products        2         2 (17 x 17, 16 x 16), shared below
 IQ correction, NCO fold       3         none
-IQ loop products              4         2 (17 x 17, 16 x 16)
+IQ loop products              4         the 2 of the correction products
 IQ loop update                5         none
 Mixer products                4         4 (16 x 18)
 Mixer output                  5         none
@@ -344,12 +344,16 @@ Branch sums v_m               9 to 12   none
 Weights w_m                   9 to 12   none
 Terms v_m w_m                 10 to 13  2 (22 x 18), time-shared over the branches
 Interpolated sample y         14        none
-AGC gain and limit            15        2 (22 x 17)
-Output, AGC power error       16        2 (16 x 16)
+AGC gain and limit            15        2 (22 x 17), shared below
+Output, AGC power error       16        the 2 of the gain
 Clip decision                 16        none
-AGC loop step                 17        1 (17 x 16)
+AGC loop step                 17        1 of the gain
 AGC loop update               18        none
 ============================= ========= ================================================
+
+Because samples are at least four clocks apart, the IQ stage serves its correction and loop
+products from the same two multipliers, and the AGC serves its gain, power and step products
+from two multipliers. Bound assertions check that no two of these steps fall in one clock.
 
 An output sample leaves 16 clocks after the edge that accepts the sample b_n + 4, with
 ``out.valid`` high for one clock, so output strobes are at least four clocks apart. The eight

@@ -46,6 +46,8 @@ module cpd_fe_chk
 
     // AGC loop stages
     input logic agc_level_valid,
+    input logic [2:0] agc_share_uses,
+    input logic [1:0] iq_share_uses,
     input logic agc_step_valid,
 
     // Status and events
@@ -75,6 +77,15 @@ module cpd_fe_chk
   a_out_spacing :
   assert property (@(posedge clk) disable iff (!rst_n) out_valid |=> !out_valid [* 3])
   else $error("cpd_fe_chk: output strobes closer than 4 clocks");
+
+  // The IQ and AGC multipliers serve one step per clock
+  a_iq_share :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(iq_share_uses))
+  else $error("cpd_fe_chk: IQ correction and estimation products in one clock");
+
+  a_agc_share :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(agc_share_uses))
+  else $error("cpd_fe_chk: AGC gain, square and step products in one clock");
 
   // ---------------------------------------------------------------------------
   // Rate check

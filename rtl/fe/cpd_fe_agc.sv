@@ -45,6 +45,8 @@ module cpd_fe_agc
   typedef logic signed [STEP_PROD_W-1:0] step_prod_t;
   typedef logic [AGC_ACC_W-1:0] agc_acc_t;
   typedef logic signed [AGC_ACC_W+1:0] agc_sum_t;
+  typedef logic signed [INTERP_W-1:0] left_t;
+  typedef logic signed [GAIN_W:0] right_t;
 
   localparam scaled_t NORM_MAX = scaled_t'(2 ** (AGC_ERR_W - 1) - 1);
   localparam scaled_t NORM_MIN = -scaled_t'(2 ** (AGC_ERR_W - 1));
@@ -89,6 +91,16 @@ module cpd_fe_agc
   step_prod_t                     step_prod;
   agc_sum_t                       acc_sum;
 
+  // Gain, square and step products take turns on two multipliers. Samples are
+  // at least four clocks apart, so in_valid, level_valid and out_valid never
+  // meet.
+  left_t                          left_i;
+  right_t                         right_i;
+  left_t                          left_q;
+  right_t                         right_q;
+  product_t                       shared_i;
+  product_t                       shared_q;
+
   logic         [ BLOCK_LOG2-1:0] block_count;
   logic         [BLOCK_SUM_W-1:0] block_sum;
   logic         [BLOCK_SUM_W-1:0] block_total;
@@ -111,9 +123,30 @@ module cpd_fe_agc
   // ---------------------------------------------------------------------------
   // Gain
   // ---------------------------------------------------------------------------
-  assign gain      = override ? gain_value : acc[AGC_ACC_W-1-:GAIN_W];
-  assign product_i = in_i * $signed({1'b0, gain});
-  assign product_q = in_q * $signed({1'b0, gain});
+  assign gain = override ? gain_value : acc[AGC_ACC_W-1-:GAIN_W];
+  always_comb begin
+    if (in_valid) begin
+      left_i  = in_i;
+      right_i = $signed({1'b0, gain});
+      left_q  = in_q;
+      right_q = $signed({1'b0, gain});
+    end else if (level_valid) begin
+      left_i  = left_t'(level_i);
+      right_i = right_t'(level_i);
+      left_q  = left_t'(level_q);
+      right_q = right_t'(level_q);
+    end else begin
+      left_i  = left_t'($signed({1'b0, error_gain}));
+      right_i = right_t'(norm);
+      left_q  = '0;
+      right_q = '0;
+    end
+  end
+
+  assign shared_i  = left_i * right_i;
+  assign shared_q  = left_q * right_q;
+  assign product_i = shared_i;
+  assign product_q = shared_q;
   assign rounded_i = round_shift(wide_t'(product_i), OUT_SHIFT);
   assign rounded_q = round_shift(wide_t'(product_q), OUT_SHIFT);
   assign limited_i = saturate(rounded_i);
@@ -136,8 +169,8 @@ module cpd_fe_agc
   // The gain loop closes in four clocks. The squares are taken from the limited
   // product while it moves to the output register, which frees a clock for the
   // step multiply.
-  assign square_i  = level_i * level_i;
-  assign square_q  = level_q * level_q;
+  assign square_i  = square_t'(shared_i);
+  assign square_q  = square_t'(shared_q);
   assign power_sum = {1'b0, square_i[POWER_SUM_W-1:0]} + {1'b0, square_q[POWER_SUM_W-1:0]};
 
   always_ff @(posedge clk) begin
@@ -159,7 +192,7 @@ module cpd_fe_agc
 
   always_ff @(posedge clk) begin
     if (out_valid) begin
-      step_prod <= $signed({1'b0, error_gain}) * norm;
+      step_prod <= step_prod_t'(shared_i);
     end
   end
 

@@ -53,18 +53,34 @@ module cpd_fe_iq
   error_t                    power_diff;
   error_t                    power_iq;
 
+  // Correction and estimation take turns on two multipliers. Samples are at
+  // least four clocks apart, so in_valid and out_valid never meet.
+  pair_t                     left_a;
+  pair_t                     right_a;
+  fe_sample_t                left_b;
+  fe_sample_t                right_b;
+  product_t                  shared_a;
+  error_t                    shared_b;
+
   // ---------------------------------------------------------------------------
   // Correction
   // ---------------------------------------------------------------------------
-  assign gain  = override ? gain_value : gain_acc[IQ_ACC_W-1-:IQ_W];
+  assign gain = override ? gain_value : gain_acc[IQ_ACC_W-1-:IQ_W];
   assign phase = override ? phase_value : phase_acc[IQ_ACC_W-1-:IQ_W];
   // 2^15 + G, written as a bit pattern to keep the adder off the multiplier input
   assign scale = {1'b0, ~gain[IQ_W-1], gain[IQ_W-2:0]};
 
+  assign left_a = in_valid ? pair_t'(in_q) : pair_sum;
+  assign right_a = in_valid ? pair_t'(scale) : pair_diff;
+  assign left_b = in_valid ? in_i : out_i;
+  assign right_b = in_valid ? phase : out_q;
+  assign shared_a = left_a * right_a;
+  assign shared_b = left_b * right_b;
+
   always_ff @(posedge clk) begin
     if (in_valid) begin
-      product_q <= in_q * scale;
-      product_i <= in_i * phase;
+      product_q <= shared_a;
+      product_i <= product_t'(shared_b);
       delayed_i <= in_i;
     end
   end
@@ -86,8 +102,8 @@ module cpd_fe_iq
 
   always_ff @(posedge clk) begin
     if (out_valid) begin
-      power_diff <= pair_sum * pair_diff;
-      power_iq   <= out_i * out_q;
+      power_diff <= error_t'(shared_a);
+      power_iq   <= shared_b;
     end
   end
 
