@@ -327,13 +327,16 @@ Step                          Clock     Multipliers
 Rate check                    0         none
 DC removal                    1         none
 DC loop update                2         none
-NCO table and fine phase      1         constant K only
-NCO first-order terms         2         2 (24 x 17)
+NCO S, δ and q                -3        constant K only
+NCO C and δ·S                 -2        1 (24 x 17)
+NCO δ·C                       -1        the 1 of δ·S
+NCO fold                      2         none
 IQ correction products        2         2 (17 x 17, 16 x 16), shared below
-IQ correction, NCO fold       3         none
+IQ correction                 3         none
+Mixer products of c_I         3         2 (16 x 18), shared below
 IQ loop products              4         the 2 of the correction products
+Mixer products of c_Q         4         the 2 of c_I
 IQ loop update                5         none
-Mixer products                4         4 (16 x 18)
 Mixer output                  5         none
 Resampler input and position  6         none
 Pairs, w_2                    7         1 (16 x 16)
@@ -351,9 +354,13 @@ AGC loop step                 17        1 of the gain
 AGC loop update               18        none
 ============================= ========= ================================================
 
-Because samples are at least four clocks apart, the IQ stage serves its correction and loop
-products from the same two multipliers, and the AGC serves its gain, power and step products
-from two multipliers. Bound assertions check that no two of these steps fall in one clock.
+The NCO terms of a sample are prepared in the three clocks after the previous sample's
+phase step, from one table and one multiplier. Their rows give the latest clocks, reached
+when samples are exactly four clocks apart. After a reset they hold the terms of phase 0. Because samples are at least four
+clocks apart, the IQ stage serves its correction and loop products from the same two
+multipliers, the mixer forms the products of c_I a clock before those of c_Q on two
+multipliers, and the AGC serves its gain, power and step products from two multipliers.
+Bound assertions check that no two of these steps fall in one clock.
 
 An output sample leaves 16 clocks after the edge that accepts the sample b_n + 4, with
 ``out.valid`` high for one clock, so output strobes are at least four clocks apart. The eight

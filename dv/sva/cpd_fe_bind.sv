@@ -37,6 +37,7 @@ bind cpd_fe cpd_fe_chk u_fe_chk (
     .agc_level_valid   (u_agc.level_valid),
     .agc_share_uses    ({u_agc.in_valid, u_agc.level_valid, u_agc.out_valid}),
     .iq_share_uses     ({u_iq.in_valid, u_iq.out_valid}),
+    .mix_share_uses    ({u_mixer.early_valid, u_mixer.in_valid}),
     .agc_step_valid    (u_agc.step_valid),
     .agc_override      (cfg_bus.cfg.agc_override),
     .agc_gain          (agc_gain),

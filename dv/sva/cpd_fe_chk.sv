@@ -48,6 +48,7 @@ module cpd_fe_chk
     input logic agc_level_valid,
     input logic [2:0] agc_share_uses,
     input logic [1:0] iq_share_uses,
+    input logic [1:0] mix_share_uses,
     input logic agc_step_valid,
 
     // Status and events
@@ -82,6 +83,10 @@ module cpd_fe_chk
   a_iq_share :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(iq_share_uses))
   else $error("cpd_fe_chk: IQ correction and estimation products in one clock");
+
+  a_mix_share :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(mix_share_uses))
+  else $error("cpd_fe_chk: in-phase and quadrature mixer products in one clock");
 
   a_agc_share :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(agc_share_uses))

@@ -29,7 +29,12 @@ module cpd_fe
   fe_sample_t                dc_offset_q;
 
   logic                      iq_valid;
+  logic                      iq_early_valid;
+  fe_sample_t                iq_early_i;
+  // The mixer takes the in-phase part from the early port
+  /* verilator lint_off UNUSEDSIGNAL */
   fe_sample_t                iq_i;
+  /* verilator lint_on UNUSEDSIGNAL */
   fe_sample_t                iq_q;
   logic signed  [  IQ_W-1:0] iq_gain;
   logic signed  [  IQ_W-1:0] iq_phase;
@@ -122,6 +127,8 @@ module cpd_fe
       .shift      (cfg_bus.cfg.iq_shift),
       .gain_value (cfg_bus.cfg.iq_gain_value),
       .phase_value(cfg_bus.cfg.iq_phase_value),
+      .early_valid(iq_early_valid),
+      .early_i    (iq_early_i),
       .out_valid  (iq_valid),
       .out_i      (iq_i),
       .out_q      (iq_q),
@@ -156,16 +163,17 @@ module cpd_fe
   );
 
   cpd_fe_mixer u_mixer (
-      .clk      (clk),
-      .rst_n    (chain_rst_n),
-      .in_valid (iq_valid),
-      .in_i     (iq_i),
-      .in_q     (iq_q),
-      .cosine   (cosine),
-      .sine     (sine),
-      .out_valid(mix_valid),
-      .out_i    (mix_i),
-      .out_q    (mix_q)
+      .clk        (clk),
+      .rst_n      (chain_rst_n),
+      .early_valid(iq_early_valid),
+      .early_i    (iq_early_i),
+      .in_valid   (iq_valid),
+      .in_q       (iq_q),
+      .cosine     (cosine),
+      .sine       (sine),
+      .out_valid  (mix_valid),
+      .out_i      (mix_i),
+      .out_q      (mix_q)
   );
 
   // ---------------------------------------------------------------------------

@@ -19,6 +19,8 @@ module cpd_fe_iq
     input logic signed [    IQ_W-1:0] gain_value,
     input logic signed [    IQ_W-1:0] phase_value,
 
+    output logic                   early_valid,
+    output fe_sample_t             early_i,
     output logic                   out_valid,
     output fe_sample_t             out_i,
     output fe_sample_t             out_q,
@@ -67,6 +69,8 @@ module cpd_fe_iq
   // ---------------------------------------------------------------------------
   assign gain = override ? gain_value : gain_acc[IQ_ACC_W-1-:IQ_W];
   assign phase = override ? phase_value : phase_acc[IQ_ACC_W-1-:IQ_W];
+  assign early_valid = product_valid;
+  assign early_i = delayed_i;
   // 2^15 + G, written as a bit pattern to keep the adder off the multiplier input
   assign scale = {1'b0, ~gain[IQ_W-1], gain[IQ_W-2:0]};
 

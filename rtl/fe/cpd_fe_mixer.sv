@@ -9,8 +9,9 @@ module cpd_fe_mixer
     input logic clk,
     input logic rst_n,
 
+    input logic       early_valid,
+    input fe_sample_t early_i,
     input logic       in_valid,
-    input fe_sample_t in_i,
     input fe_sample_t in_q,
     input trig_t      cosine,
     input trig_t      sine,
@@ -24,19 +25,34 @@ module cpd_fe_mixer
 
   typedef logic signed [PRODUCT_W-1:0] product_t;
 
-  logic     product_valid;
-  product_t i_cos;
-  product_t q_sin;
-  product_t q_cos;
-  product_t i_sin;
+  logic       product_valid;
+  product_t   i_cos;
+  product_t   q_sin;
+  product_t   q_cos;
+  product_t   i_sin;
 
-  // Products
+  // The in-phase part arrives a clock before the quadrature part, so two
+  // multipliers serve both. Samples are at least four clocks apart.
+  fe_sample_t sample;
+  trig_t      first_trig;
+  trig_t      second_trig;
+  product_t   first_product;
+  product_t   second_product;
+
+  assign sample         = early_valid ? early_i : in_q;
+  assign first_trig     = early_valid ? cosine : sine;
+  assign second_trig    = early_valid ? sine : cosine;
+  assign first_product  = sample * first_trig;
+  assign second_product = sample * second_trig;
+
   always_ff @(posedge clk) begin
+    if (early_valid) begin
+      i_cos <= first_product;
+      i_sin <= second_product;
+    end
     if (in_valid) begin
-      i_cos <= in_i * cosine;
-      q_sin <= in_q * sine;
-      q_cos <= in_q * cosine;
-      i_sin <= in_i * sine;
+      q_sin <= first_product;
+      q_cos <= second_product;
     end
   end
 

@@ -5,6 +5,7 @@
 module cpd_fe_nco
   import cpd_pkg::*;
   import cpd_fe_pkg::*;
+  import cpd_fe_sine_pkg::*;
 (
     input logic clk,
     input logic rst_n,
@@ -24,26 +25,36 @@ module cpd_fe_nco
 
   typedef logic signed [PRODUCT_W-1:0] product_t;
 
+  // Table entries and first-order terms of phase 0, in place after a reset
+  localparam logic [SINE_W-1:0] SINE_AT_ZERO = sine_entry('0);
+  localparam logic [SINE_W-1:0] COSINE_AT_ZERO = sine_entry('1);
+  localparam logic signed [DELTA_W-1:0] DELTA_AT_ZERO = DELTA_W'(-(2 ** (FINE_W - 1)) * int'(PI_Q));
+  localparam product_t SLOPE_SINE_AT_ZERO = product_t'(DELTA_AT_ZERO) * product_t'($signed(
+      {1'b0, COSINE_AT_ZERO}
+  ));
+  localparam product_t SLOPE_COSINE_AT_ZERO = product_t'(DELTA_AT_ZERO) * product_t'($signed(
+      {1'b0, SINE_AT_ZERO}
+  ));
+
   logic signed [       NCO_W-1:0] word;
   logic        [       NCO_W-1:0] theta;
   logic        [PHASE_USED_W-1:0] phase;
-  logic        [      SINE_W-1:0] table_sine;
-  logic        [      SINE_W-1:0] table_cosine;
+  logic        [ SINE_ADDR_W-1:0] address;
+  logic        [      SINE_W-1:0] table_value;
   logic signed [      FINE_W-1:0] fine;
   logic signed [     DELTA_W-1:0] delta;
 
   logic                           look_valid;
-  logic        [      QUAD_W-1:0] look_quadrant;
-  logic        [      SINE_W-1:0] look_sine;
-  logic        [      SINE_W-1:0] look_cosine;
-  logic signed [     DELTA_W-1:0] look_delta;
-
   logic                           taylor_valid;
-  logic        [      QUAD_W-1:0] taylor_quadrant;
-  logic        [      SINE_W-1:0] taylor_sine;
-  logic        [      SINE_W-1:0] taylor_cosine;
-  product_t                       slope_sine;
-  product_t                       slope_cosine;
+
+  logic        [      QUAD_W-1:0] next_quadrant;
+  logic        [      SINE_W-1:0] next_sine;
+  logic        [      SINE_W-1:0] next_cosine;
+  logic signed [     DELTA_W-1:0] next_delta;
+  product_t                       next_slope_sine;
+  product_t                       next_slope_cosine;
+  product_t                       slope_product;
+
 
   trig_t                          fine_sine;
   trig_t                          fine_cosine;
@@ -68,53 +79,62 @@ module cpd_fe_nco
   end
 
   // ---------------------------------------------------------------------------
-  // Quarter-wave lookup
+  // Table and first-order terms of the next sample
   // ---------------------------------------------------------------------------
+
+  // The phase of the next sample is fixed from the clock after an advance, and
+  // samples are at least four clocks apart. One table and one multiplier
+  // therefore prepare its terms in the three clocks after the advance: sine
+  // entry, cosine entry with the cosine term, then the sine term.
   assign phase = theta[NCO_W-1-:PHASE_USED_W];
-  assign fine  = {~phase[FINE_W-1], phase[FINE_W-2:0]};
+  assign fine = {~phase[FINE_W-1], phase[FINE_W-2:0]};
   assign delta = fine * $signed({1'b0, PI_Q});
-
-  cpd_fe_sine_rom u_rom_sine (
-      .index(phase[SINE_ADDR_W+FINE_W-1:FINE_W]),
-      .value(table_sine)
-  );
-
-  cpd_fe_sine_rom u_rom_cosine (
-      .index(~phase[SINE_ADDR_W+FINE_W-1:FINE_W]),
-      .value(table_cosine)
-  );
+  assign address = taylor_valid ? ~phase[SINE_ADDR_W+FINE_W-1:FINE_W]
+                                : phase[SINE_ADDR_W+FINE_W-1:FINE_W];
+  assign table_value = sine_entry(address);
+  assign slope_product = next_delta * $signed({1'b0, taylor_valid ? next_sine : next_cosine});
 
   always_ff @(posedge clk) begin
-    if (advance) begin
-      look_quadrant <= phase[PHASE_USED_W-1-:QUAD_W];
-      look_sine     <= table_sine;
-      look_cosine   <= table_cosine;
-      look_delta    <= delta;
+    if (!rst_n) begin
+      next_quadrant     <= '0;
+      next_sine         <= SINE_AT_ZERO;
+      next_cosine       <= COSINE_AT_ZERO;
+      next_delta        <= DELTA_AT_ZERO;
+      next_slope_sine   <= SLOPE_SINE_AT_ZERO;
+      next_slope_cosine <= SLOPE_COSINE_AT_ZERO;
+    end else begin
+      if (look_valid) begin
+        next_quadrant <= phase[PHASE_USED_W-1-:QUAD_W];
+        next_sine     <= table_value;
+        next_delta    <= delta;
+      end
+      if (taylor_valid) begin
+        next_cosine       <= table_value;
+        next_slope_cosine <= slope_product;
+      end
+      if (trig_valid) begin
+        next_slope_sine <= slope_product;
+      end
     end
   end
 
   // ---------------------------------------------------------------------------
   // First-order correction
   // ---------------------------------------------------------------------------
-  always_ff @(posedge clk) begin
-    if (look_valid) begin
-      taylor_quadrant <= look_quadrant;
-      taylor_sine     <= look_sine;
-      taylor_cosine   <= look_cosine;
-      slope_sine      <= look_delta * $signed({1'b0, look_cosine});
-      slope_cosine    <= look_delta * $signed({1'b0, look_sine});
-    end
-  end
-
-  assign fine_sine = trig_t'(taylor_sine) + trig_t'(round_shift(wide_t'(slope_sine), TAYLOR_SHIFT));
-  assign fine_cosine = trig_t'(taylor_cosine) - trig_t'(round_shift(
-      wide_t'(slope_cosine), TAYLOR_SHIFT
+  assign fine_sine = trig_t'(next_sine) + trig_t'(round_shift(
+      wide_t'(next_slope_sine), TAYLOR_SHIFT
+  ));
+  assign fine_cosine = trig_t'(next_cosine) - trig_t'(round_shift(
+      wide_t'(next_slope_cosine), TAYLOR_SHIFT
   ));
 
+  // The fold is registered a clock ahead of the sample at the mixer, so that
+  // the mixer can start on the in-phase part early. It holds until the next
+  // sample's fold, at least four clocks later.
   // Quadrant fold
   always_ff @(posedge clk) begin
-    if (taylor_valid) begin
-      case (taylor_quadrant)
+    if (look_valid) begin
+      case (next_quadrant)
         2'd0: begin
           cosine <= fine_cosine;
           sine   <= fine_sine;

@@ -1,5 +1,5 @@
 rtl/fe/cpd_fe_pkg.sv
-rtl/fe/cpd_fe_sine_rom.sv
+rtl/fe/cpd_fe_sine_pkg.sv
 rtl/fe/cpd_fe_farrow_rom.sv
 rtl/fe/cpd_fe_rate.sv
 rtl/fe/cpd_fe_dc.sv
