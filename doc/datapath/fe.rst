@@ -339,9 +339,9 @@ Mixer products of c_Q         4         the 2 of c_I
 IQ loop update                5         none
 Mixer output                  5         none
 Resampler input and position  6         none
-Pairs, w_2                    7         1 (16 x 16)
+w_2                           7         1 (18 x 16), shared with w_3
 Branch taps and operands      7 to 10   none
-w_3                           8         1 (18 x 16)
+w_3                           8         the 1 of w_2
 Branches 0 to 3               8 to 11   8 (17 x 18), time-shared over the branches
 Branch sums v_m               9 to 12   none
 Weights w_m                   9 to 12   none
@@ -360,7 +360,9 @@ when samples are exactly four clocks apart. After a reset they hold the terms of
 clocks apart, the IQ stage serves its correction and loop products from the same two
 multipliers, the mixer forms the products of c_I a clock before those of c_Q on two
 multipliers, and the AGC serves its gain, power and step products from two multipliers.
-Bound assertions check that no two of these steps fall in one clock.
+Bound assertions check that no two of these steps fall in one clock. The delay line of the
+resampler holds still while the four branch operands are loaded, so the pair sums and
+differences are formed from the line as each operand is loaded.
 
 An output sample leaves 16 clocks after the edge that accepts the sample b_n + 4, with
 ``out.valid`` high for one clock, so output strobes are at least four clocks apart. The eight

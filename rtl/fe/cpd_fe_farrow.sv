@@ -42,8 +42,8 @@ module cpd_fe_farrow
 
   logic                           fire_q;
   logic signed [        MU_W-1:0] mu_q;
-  logic signed [      2*MU_W-1:0] square_full;
-  logic signed [POWER_W+MU_W-1:0] cube_full;
+  power_t                         power_operand;
+  logic signed [POWER_W+MU_W-1:0] power_full;
   power_t                         square;
   power_t                         cube;
 
@@ -51,10 +51,6 @@ module cpd_fe_farrow
   pair_t                          pair_sum_q     [   HALF_TAPS];
   pair_t                          pair_diff_i    [   HALF_TAPS];
   pair_t                          pair_diff_q    [   HALF_TAPS];
-  pair_t                          sum_i          [   HALF_TAPS];
-  pair_t                          sum_q          [   HALF_TAPS];
-  pair_t                          diff_i         [   HALF_TAPS];
-  pair_t                          diff_q         [   HALF_TAPS];
 
   logic                           branch_run;
   branch_idx_t                    branch;
@@ -112,16 +108,16 @@ module cpd_fe_farrow
     end
   end
 
-  // Powers of mu', one per clock after the fire
-  assign square_full = mu_q * mu_q;
-  assign cube_full   = square * mu_q;
+  // Powers of mu', one per clock after the fire, on one multiplier
+  assign power_operand = fire_q ? power_t'(mu_q) : square;
+  assign power_full    = power_operand * mu_q;
 
   always_ff @(posedge clk) begin
     if (fire_q) begin
-      square <= power_t'(round_shift(wide_t'(square_full), POWER_SHIFT));
+      square <= power_t'(round_shift(wide_t'(power_full), POWER_SHIFT));
     end
     if (branch_run && branch == '0) begin
-      cube <= power_t'(round_shift(wide_t'(cube_full), POWER_SHIFT));
+      cube <= power_t'(round_shift(wide_t'(power_full), POWER_SHIFT));
     end
     if (product_valid && product_branch == '0) begin
       power[1] <= power_t'(mu_q);
@@ -133,20 +129,16 @@ module cpd_fe_farrow
   // ---------------------------------------------------------------------------
   // Symmetric pairs
   // ---------------------------------------------------------------------------
+
+  // The line holds still from the clock after the fire until the clock in
+  // which the next sample arrives, at least four clocks after the fire. All
+  // four branch operands are loaded in that window, so the pairs are formed
+  // from the line itself.
   for (genvar k = 0; k < HALF_TAPS; k++) begin : g_pair
     assign pair_sum_i[k]  = pair_t'(line_i[HALF_TAPS+k]) + pair_t'(line_i[HALF_TAPS-1-k]);
     assign pair_sum_q[k]  = pair_t'(line_q[HALF_TAPS+k]) + pair_t'(line_q[HALF_TAPS-1-k]);
     assign pair_diff_i[k] = pair_t'(line_i[HALF_TAPS+k]) - pair_t'(line_i[HALF_TAPS-1-k]);
     assign pair_diff_q[k] = pair_t'(line_q[HALF_TAPS+k]) - pair_t'(line_q[HALF_TAPS-1-k]);
-
-    always_ff @(posedge clk) begin
-      if (fire_q) begin
-        sum_i[k]  <= pair_sum_i[k];
-        sum_q[k]  <= pair_sum_q[k];
-        diff_i[k] <= pair_diff_i[k];
-        diff_q[k] <= pair_diff_q[k];
-      end
-    end
   end
 
   // ---------------------------------------------------------------------------
@@ -177,19 +169,13 @@ module cpd_fe_farrow
       .tap_4 (table_coef[3])
   );
 
-  // Even branches take sums, odd branches differences. Branch 0 is loaded in
-  // the clock that registers the pairs, so its sums come straight from the line.
+  // Even branches take sums, odd branches differences
   for (genvar k = 0; k < HALF_TAPS; k++) begin : g_tap
     always_ff @(posedge clk) begin
       if (branch_load) begin
-        coef[k] <= table_coef[k];
-        if (fire_q) begin
-          operand_i[k] <= pair_sum_i[k];
-          operand_q[k] <= pair_sum_q[k];
-        end else begin
-          operand_i[k] <= branch_next[0] ? diff_i[k] : sum_i[k];
-          operand_q[k] <= branch_next[0] ? diff_q[k] : sum_q[k];
-        end
+        coef[k]      <= table_coef[k];
+        operand_i[k] <= branch_next[0] ? pair_diff_i[k] : pair_sum_i[k];
+        operand_q[k] <= branch_next[0] ? pair_diff_q[k] : pair_sum_q[k];
       end
     end
 
