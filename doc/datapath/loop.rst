@@ -283,7 +283,8 @@ position after the pending slip, with B:
 
 A walk update changes nothing else, and its slip is requested with its post like a slip of
 the clock loop. The reference update sets the slip count n_s to P, so that a walk slip still
-on its way to the window is counted. The walk record is cleared with the reference.
+on its way to the window is counted. The record of the last walk update is cleared, like the reference, after the reset, a
+restart or a clock with ``loops_open`` set.
 
 A window within one sample of the signal is therefore taken as the reference at once, as
 before, and a window further away is moved by one sample per symbol until it is within
