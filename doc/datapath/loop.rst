@@ -489,7 +489,7 @@ names and every slip at the boundary after its request, and draws the pilots of 
 with the window offset and drift of that symbol, at 30 dB SNR per pilot where noise is on.
 The dump of every event is replayed by ``dv/loop/track_model.py``, written from this
 section, which must reproduce every post, slip, loop update and pair of coarse sums exactly.
-All twelve tests matched the model, and in every test the coarse timing 4A/B of the data
+All thirteen tests matched the model, and in every test the coarse timing 4A/B of the data
 passes was within 0.07 samples of the plant's window position. Their stimulus and results are given in the following table, where the
 lock symbol is the first update with the flag set and the final figures are taken after the
 last symbol.
@@ -534,6 +534,10 @@ Test                            Stimulus                                 Result
                                 millicarriers, loops closed at symbol    31, locks at 45 and 84,
                                 18 with the window 7.4 samples early,    window within 0.001
                                 100 symbols, phase bound off             samples
+``loop_track_walk_preamble``    -100 ppm, -4 millicarriers, every fifth  12 walk slips, reference at
+                                symbol a preamble, loops closed at       31, locks at 56 and 63,
+                                symbol 14 with the window 5.8 samples    window within 0.003
+                                late, 100 symbols, phase bound off       samples
 =============================== ======================================== ===========================
 
 The phase-error bound held in every test that keeps it on. In ``loop_track_slips`` the
