@@ -489,7 +489,8 @@ names and every slip at the boundary after its request, and draws the pilots of 
 with the window offset and drift of that symbol, at 30 dB SNR per pilot where noise is on.
 The dump of every event is replayed by ``dv/loop/track_model.py``, written from this
 section, which must reproduce every post, slip, loop update and pair of coarse sums exactly.
-All thirteen tests matched the model, and in every test the coarse timing 4A/B of the data
+All thirteen tests matched the model. In every test except ``loop_track_saturate_clock``,
+whose window runs thousands of samples away on purpose, the coarse timing 4A/B of the data
 passes was within 0.07 samples of the plant's window position. Their stimulus and results are given in the following table, where the
 lock symbol is the first update with the flag set and the final figures are taken after the
 last symbol.
