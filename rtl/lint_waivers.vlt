@@ -26,3 +26,7 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/common/cpd_class_if.sv"
 // The framer's period marks duplicate the sequencer's own period count, which
 // the sequencer keeps because it runs before the framer starts.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/common/cpd_loop_if.sv" -match "*'period_mark'*"
+
+// The framer reports each symbol's correlation-peak offset for telling a timing
+// jump from a clock drift. The clock loop does not read it yet.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/common/cpd_loop_if.sv" -match "*'ratio_offset'*"
