@@ -337,17 +337,23 @@ def main(path, ingress=None, echo=False, resets=None):
             return 0
         return echo_model.profiles[echo_base + index - 1][addr]
 
+    # Highest MER period seen by the window reads and status of each run
+    seen_periods = [0]
+
     for f in lines:
         tag = f[0]
         if tag == "RESET":
             mer_base, echo_base = bases[reset_count]
             reset_count += 1
             first_reads.append(0)
+            seen_periods.append(0)
         elif tag == "W":
             # W space addr data count updating
             space, addr, data, count, updating = (int(f[1]), int(f[2]), int(f[3], 16),
                                                    int(f[4]), int(f[5]))
             window_reads += 1
+            if space != 1:
+                seen_periods[-1] = max(seen_periods[-1], count)
             if first_reads and first_reads[-1] < 3:
                 first_reads[-1] += 1
                 if data != 0:
@@ -370,6 +376,7 @@ def main(path, ingress=None, echo=False, resets=None):
             # MSTAT periods ingress_count ingress_any ingress_event
             periods, count, anyflag, event = (int(x) for x in f[1:5])
             status_checked += 1
+            seen_periods[-1] = max(seen_periods[-1], periods)
             if periods == 0 or len(mer_model.periods) < mer_base + periods:
                 fail("MER status for period %d that the model has not seen" % periods)
                 continue
@@ -401,6 +408,17 @@ def main(path, ingress=None, echo=False, resets=None):
                                                        r["spread"]))
         elif tag == "FAILTB":
             fail(" ".join(f[1:]))
+
+    # Every period the model completed must have reached the windows or the status
+    run_starts = [0] + [base[0] for base in bases]
+    for run, seen in enumerate(seen_periods):
+        end = run_starts[run + 1] if run + 1 < len(run_starts) else len(mer_model.periods)
+        expected = end - run_starts[run]
+        # A reset during the last evaluation of a run discards that period
+        cut = run + 1 < len(seen_periods)
+        if seen != expected and not (cut and seen == expected - 1):
+            fail("run %d: the design reported %d MER periods, the model completed %d" % (
+                run, seen, expected))
 
     # MER words against the floating-point average, by the number of cells in the group
     for period in mer_model.periods:
