@@ -99,7 +99,7 @@ def measure(mant_r, mant_i, cp_spans, cp_signs):
     """CPE and phase slope of one probe pass: dict with cpe and slope, None when invalid."""
     spans = [int(s) for s in cp_spans][:STORE_SLOTS]
     if not spans:
-        return {"cpe": None, "slope": None}
+        return {"cpe": None, "slope": None, "coarse": (0, 0)}
     signs = [int(s) for s in cp_signs][:STORE_SLOTS]
     beats = [(int(mant_r[(s + 2296) % 4096]), int(mant_i[(s + 2296) % 4096]), sign)
              for s, sign in zip(spans, signs)]
@@ -111,7 +111,55 @@ def measure(mant_r, mant_i, cp_spans, cp_signs):
         phi_low = atan_turns(x_low, y_low)
         phi_high = atan_turns(x - x_low, y - y_low)
         slope = _signed(phi_high - phi_low, PHASE_BITS)
-    return {"cpe": atan_turns(x, y), "slope": slope}
+    coarse_a, coarse_b = coarse_sums(values, power, spans)
+    return {"cpe": atan_turns(x, y), "slope": slope, "coarse": (coarse_a, coarse_b)}
+
+
+# -----------------------------------------------------------------------------
+# Coarse timing from adjacent pilot pairs
+# -----------------------------------------------------------------------------
+SHORT_BITS = 14
+SHORT_ITERATIONS = 10
+SHORT_ANGLES = tuple(int(math.floor((1 << SHORT_BITS) * math.atan(2.0 ** -i) / (2 * math.pi)
+                                    + 0.5)) for i in range(SHORT_ITERATIONS))
+PAIR_LIMIT = 224
+
+
+def short_atan(x, y):
+    """Pilot phase in turns * 2^10, 0 to 1023."""
+    x = int(x)
+    y = int(y)
+    z = 0
+    if x < 0:
+        x, y, z = -x, -y, 1 << (SHORT_BITS - 1)
+    if x == 0 and y == 0:
+        return 0
+    top = (x | abs(y)).bit_length() - 1
+    x <<= 17 - top
+    y <<= 17 - top
+    for i in range(SHORT_ITERATIONS):
+        if y >= 0:
+            x, y, z = x + (y >> i), y - (x >> i), z + SHORT_ANGLES[i]
+        else:
+            x, y, z = x - (y >> i), y + (x >> i), z - SHORT_ANGLES[i]
+    z %= 1 << SHORT_BITS
+    return ((z + 8) >> 4) % (1 << 10)
+
+
+def coarse_sums(values, power, spans):
+    """(A, B) of the used adjacent pairs; the window sits about 4A/B samples late."""
+    n = len(values)
+    total = sum(power)
+    kept = [(n + 3) * p <= KEEP_FACTOR * total for p in power]
+    phases = [short_atan(v_i, v_q) for v_i, v_q in values]
+    a = 0
+    b = 0
+    for j in range(1, n):
+        delta = spans[j] - spans[j - 1]
+        if 1 <= delta <= PAIR_LIMIT and kept[j] and kept[j - 1]:
+            a += _signed(phases[j] - phases[j - 1], 10) * delta
+            b += delta * delta
+    return a, b
 
 
 # -----------------------------------------------------------------------------
@@ -155,6 +203,8 @@ class Loops:
         self.reference = None            # (seq, cpe) of the last update
         self.slope_ref = None            # (slope, woff) of the last valid slope
         self.need_reference = True
+        self.walk_seq = None
+        self.walk_slip = 0
         self.theta = 0
         self.tau = 0
         self.slips = 0
@@ -185,19 +235,38 @@ class Loops:
         if run[1] >= FLAG_COUNT:
             setattr(self, name + "_lock", False)
 
-    def update(self, seq, cpe, slope, woff, ng):
+    def walk(self, seq, slope, coarse):
+        """Walk update before the reference: the slip it requests, or None for the reference."""
+        a, b = coarse
+        pending = self.walk_slip if self.walk_seq == (seq - 1) % (1 << 16) else 0
+        if abs(4 * a) <= b and (pending == 0 or slope is not None):
+            return None
+        twice = 2 * (4 * a + pending * b)
+        slip = -1 if twice > b else 1 if twice < -b else 0
+        self.walk_seq = seq
+        self.walk_slip = slip
+        self.last = {"walk": True, "coarse": (a, b), "pending": pending, "slip": slip}
+        return slip
+
+    def update(self, seq, cpe, slope, woff, ng, coarse=(0, 0)):
         """One loop update; returns +1, -1 or 0 for the slip it requests."""
         cfg = self.cfg
         if self.need_reference:
+            slip = self.walk(seq, slope, coarse)
+            if slip is not None:
+                return slip
+            pending = self.walk_slip if self.walk_seq == (seq - 1) % (1 << 16) else 0
+            self.walk_seq = None
+            self.walk_slip = 0
             self.need_reference = False
             self.reference = (seq, cpe)
             self.theta = 0
-            self.slips = 0
+            self.slips = pending
             self.slope_ref = None
             if slope is not None:
                 self.tau = -slope
                 self.slope_ref = (slope, woff)
-            self.last = {"reference": True}
+            self.last = {"reference": True, "coarse": coarse, "pending": pending}
             return 0
 
         # carrier loop

@@ -342,7 +342,7 @@ class Run:
             self.loops.open()
         elif not pre and cpe is not None:
             slip = self.loops.update(seq, cpe, pilots["slope"], place["woff"],
-                                     c2.guard_len(gi128))
+                                     c2.guard_len(gi128), pilots["coarse"])
             if slip:
                 self.framer.request_slip(slip > 0)
             record["loop"] = dict(self.loops.last)

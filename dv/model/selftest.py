@@ -675,6 +675,37 @@ def check_bt_auto():
               slips, woff, max(after)))
 
 
+def check_bt_walk():
+    """-100 ppm walks the window about three samples late by the time the loops close."""
+    ppm = -100.0
+    st, regs, _ = auto_case({"cfo": -1.3, "ppm": ppm}, "D" * 24, seed=46)
+    regs.update(timeout_pullin=0, timeout_fill=0)
+    chain = bt_seq.Chain(st["i"], st["q"], regs).go()
+    walk = []
+    reference = None
+    for sym in chain.probed:
+        step = sym.get("loop") or {}
+        if "walk" not in step and "reference" not in step:
+            continue
+        a, b = step["coarse"]
+        position = truth_offset(st, sym, ppm)[1]
+        if "reference" in step:
+            reference = (sym["seq"], position, step["pending"], 4.0 * a / b)
+            break
+        walk.append((sym["seq"], position, step["slip"], 4.0 * a / b))
+    error = max([abs(w[3] - w[1]) for w in walk] + [0.0])
+    steady = [w[2] for w in walk[:-1]]
+    print("FIGURE model_bt_coarse_timing_error_samples %.2f" % error)
+    check("bt_auto_walk_to_signal", len(walk) >= 4 and all(x == -1 for x in steady) and
+          walk[-1][1] < 1.5 and reference is not None and abs(reference[1]) < 1.0 and
+          abs(reference[3]) <= 1.0 and reference[2] == walk[-1][2] and
+          [w[0] for w in walk] == list(range(walk[0][0], walk[0][0] + len(walk))),
+          "walk from %+.2f samples in %d updates, reference at symbol %s with the window at"
+          " %+.2f, coarse error up to %.2f samples" % (
+              walk[0][1] if walk else 0.0, len(walk), reference and reference[0],
+              reference[1] if reference else 0.0, error))
+
+
 def check_receiver():
     ws = 5 * c2.KL1 + 211
     for gi128 in (False, True):
@@ -734,6 +765,7 @@ def main():
     check_bt_int_search()
     check_bt_lock_detector()
     check_bt_auto()
+    check_bt_walk()
     check_receiver()
     print("selftest %.1f s" % (time.time() - start))
     if failures:
