@@ -18,8 +18,8 @@ CLOSED = ("PULLIN", "FILL", "LOCKED")
 NCO_LEAD = 16
 AGC_BLOCK = 1024
 
-# Framing may start from the sample after the last one of the acquiring window
-FRAME_START_GAP = 1
+# Preamble run above which a preamble is bad for the frame detector
+PREAMBLE_RUN_LIMIT = 16
 
 # Register reset values, used where the configuration leaves a field out
 DEFAULTS = {
@@ -109,6 +109,7 @@ class Run:
         self.locks = {name: LockDetector(cfg["lock_count"], cfg["loss_count"])
                       for name in ("timing", "freq", "frame")}
         self.freq_ref = None
+        self.preamble_run = 0
 
     # -------------------------------------------------------------------------
     # Helpers
@@ -187,8 +188,10 @@ class Run:
         self.frac = status["frac_cfo"]
         self.log("GUARD", result["end"], ratio=result["R"], timing=status["timing"],
                  frac_cfo=status["frac_cfo"], gi128=status["gi128"])
-        first = bt_ts.first_guard(result["end"] + FRAME_START_GAP, status["timing"], self.ng)
-        self.framer = bt_ts.Framer(self.ng, first + self.ng)
+        backoff = self.ng // 16
+        earliest = result["end"] + 1 + self.ng // 2
+        first = bt_ts.first_guard(earliest, status["timing"] - backoff, self.ng)
+        self.framer = bt_ts.Framer(self.ng, first + self.ng + backoff, backoff)
 
     # -------------------------------------------------------------------------
     # Sequencer at an action point
@@ -292,8 +295,7 @@ class Run:
         return place
 
     def samples(self, place):
-        u = place["useful"]
-        return self.fe.o_i[u:u + c2.FFT_N], self.fe.o_q[u:u + c2.FFT_N]
+        return bt_ts.window(self.fe.o_i, self.fe.o_q, place)
 
     def probe_pass(self, place):
         """Probe pass, release decision, loop update and lock report of one symbol."""
@@ -332,8 +334,7 @@ class Run:
         chain.probed.append(record)
         if released:
             chain.released.append(record)
-            if not pre:
-                self.judge(record, place, gi128)
+            self.judge(record, place, gi128)
 
         # loops, and the post of every decision for b_(s+2)
         if self.last_placed is None or self.last_placed["seq"] != ((seq + 1) & 0xFFFF):
@@ -351,9 +352,24 @@ class Run:
     def judge(self, record, place, gi128):
         cfg = self.cfg
         ng = c2.guard_len(gi128)
+
+        # the ratio is taken at the last useful sample, past the window by the back-off
         last = place["useful"] + c2.FFT_N - 1
-        r = bt_ts.ratio_at(self.fe.o_i, self.fe.o_q, ng, last)
+        r = None
+        if self.fe.produce(last + 1) > last:
+            r = bt_ts.ratio_at(self.fe.o_i, self.fe.o_q, ng, last)
         self.locks["timing"].judge(None if r is None else r >= cfg["guard_threshold"])
+        record["ratio"] = r
+
+        if record["preamble"]:
+            self.preamble_run += 1
+            self.locks["freq"].judge(None)
+            self.locks["frame"].judge(False if self.preamble_run > PREAMBLE_RUN_LIMIT else None)
+            record["preamble_run"] = self.preamble_run
+            record["locks"] = {name: det.locked for name, det in self.locks.items()}
+            return
+        self.preamble_run = 0
+
         cpe = record["cpe"]
         verdict = None
         if cpe is not None and self.freq_ref is not None:
@@ -368,7 +384,6 @@ class Run:
         self.locks["freq"].judge(verdict)
         comb = record["comb"]
         self.locks["frame"].judge(None if comb is None else comb == record["desc"]["lidx"] % 4)
-        record["ratio"] = r
         record["locks"] = {name: det.locked for name, det in self.locks.items()}
 
 
@@ -398,7 +413,7 @@ class Chain:
             if outcome[0] == "end":
                 last = run.last_placed
                 if last is not None and not last.get("decided") and \
-                        last["useful"] + c2.FFT_N <= run.fe.produced:
+                        bt_ts.window_end(last) <= run.fe.produced:
                     run.decide(run.locate(last))
                 self.clips += run.fe.clips
                 break
@@ -409,7 +424,7 @@ class Chain:
             # a symbol framed whole before the action point is dropped and changes nothing
             last = run.last_placed
             if last is not None and not last.get("decided") and \
-                    last["useful"] + c2.FFT_N <= n:
+                    bt_ts.window_end(last) <= n:
                 last["decided"] = True
                 self.probed.append({"seq": last["seq"], "run": run.index, "released": False,
                                     "old_run": True})

@@ -235,10 +235,15 @@ class TimeSync:
 # Framer with boundaries and window slips
 # -----------------------------------------------------------------------------
 class Framer:
-    """Symbol placement from a first useful sample, one sample per slip."""
+    """Symbol placement from a first useful sample, one sample per slip.
 
-    def __init__(self, ng, first_useful):
+    In automatic mode the window starts backoff samples before the useful
+    start u and the boundary lies Ng + backoff samples before u.
+    """
+
+    def __init__(self, ng, first_useful, backoff=0):
         self.ng = ng
+        self.backoff = backoff
         self.next_seq = 0
         self.next_useful = first_useful
         self.woff = 0
@@ -248,8 +253,8 @@ class Framer:
         self.pending = 1 if late else -1
 
     def next_boundary(self):
-        """First guard sample of the next symbol, None when it lies before sample 0."""
-        n = self.next_useful - self.ng
+        """Boundary of the next symbol, None when it lies before sample 0."""
+        n = self.next_useful - self.ng - self.backoff
         return n if n >= 0 else None
 
     def take(self):
@@ -265,7 +270,20 @@ class Framer:
         self.next_seq = (seq + 1) & 0xFFFF
         self.next_useful = useful + c2.FFT_N + self.ng
         return {"seq": seq, "boundary": boundary, "useful": useful, "woff": self.woff,
-                "slip": slip}
+                "slip": slip, "backoff": self.backoff}
+
+
+def window_end(place):
+    """Elementary index after the last sample of a placed symbol's window."""
+    return place["useful"] + c2.FFT_N - place.get("backoff", 0)
+
+
+def window(o_i, o_q, place):
+    """FFT input of a placed symbol, rotated so that it starts at the useful start."""
+    u = place["useful"]
+    b = place.get("backoff", 0)
+    order = np.concatenate([np.arange(u, u + c2.FFT_N - b), np.arange(u - b, u)])
+    return o_i[order], o_q[order]
 
 
 def ratio_at(o_i, o_q, ng, n):

@@ -706,6 +706,54 @@ def check_bt_walk():
               reference[1] if reference else 0.0, error))
 
 
+def check_bt_framing_start():
+    """First boundary, rotated window and ratio point of automatic framing."""
+    ok = True
+    detail = []
+    for gi128 in (False, True):
+        st, regs, chain = auto_case({"cfo": 2.6}, "D" * 8, seed=48, gi128=gi128)
+        run = chain.runs[0]
+        ng = c2.guard_len(gi128)
+        ns = c2.FFT_N + ng
+        backoff = ng // 16
+        guard = next(e for e in chain.events if e["event"] == "GUARD")
+        earliest = guard["n"] + 1 + ng // 2
+        first = run.placed[0]
+        b0 = first["boundary"]
+        ok &= (b0 % ns == (guard["timing"] - ng - backoff) % ns and
+               earliest <= b0 < earliest + ns and first["useful"] == b0 + ng + backoff)
+
+        # window x_s[j] from u_s on, the last B from the guard
+        record = chain.released[0]
+        place = run.placed[record["seq"]]
+        u = place["useful"]
+        w_i, w_q = bt_ts.window(run.fe.o_i, run.fe.o_q, place)
+        j = np.arange(c2.FFT_N)
+        src = np.where(j < c2.FFT_N - backoff, u + j, u + j - c2.FFT_N)
+        ok &= np.array_equal(w_i, run.fe.o_i[src]) and np.array_equal(w_q, run.fe.o_q[src])
+        ok &= bt_ts.window_end(place) == run.placed[record["seq"] + 1]["boundary"]
+
+        # timing detector ratio at the last useful sample, past the window
+        ok &= record["ratio"] == bt_ts.ratio_at(run.fe.o_i, run.fe.o_q, ng, u + c2.FFT_N - 1)
+        detail.append("Ng %d b_0 %d after window end %d" % (ng, b0, guard["n"]))
+    check("bt_auto_framing_start", ok, ", ".join(detail))
+
+
+def check_bt_preamble_run():
+    """A long preamble run after lock clears the frame detector and ends in LOCK_LOST."""
+    st, regs, chain = auto_case({"cfo": 0.7}, "D" * 14 + "P" * 22, seed=47)
+    events = [(e["event"], e["seq"]) for e in chain.events
+              if e["event"] in ("LOCK", "LOCK_LOST", "TIMEOUT")]
+    cleared = next((r for r in chain.released if r["preamble"] and
+                    not r["locks"]["frame"]), None)
+    limit = bt_seq.PREAMBLE_RUN_LIMIT + bt_seq.DEFAULTS["loss_count"]
+    check("bt_auto_preamble_run", len(events) == 2 and events[0][0] == "LOCK" and
+          cleared is not None and cleared["preamble_run"] == limit and
+          cleared["locks"]["timing"] and events[1] == ("LOCK_LOST", cleared["seq"] + 2),
+          "%s, frame lock cleared by preamble %s of the run" % (
+              events, cleared and cleared["preamble_run"]))
+
+
 def check_receiver():
     ws = 5 * c2.KL1 + 211
     for gi128 in (False, True):
@@ -766,6 +814,8 @@ def main():
     check_bt_lock_detector()
     check_bt_auto()
     check_bt_walk()
+    check_bt_framing_start()
+    check_bt_preamble_run()
     check_receiver()
     print("selftest %.1f s" % (time.time() - start))
     if failures:
