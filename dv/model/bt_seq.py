@@ -355,11 +355,13 @@ class Run:
 
         # the ratio is taken at the last useful sample, past the window by the back-off
         last = place["useful"] + c2.FFT_N - 1
-        r = None
-        if self.fe.produce(last + 1) > last:
-            r = bt_ts.ratio_at(self.fe.o_i, self.fe.o_q, ng, last)
+        report = None
+        if self.fe.produce(last + 3) > last + 2:
+            report = bt_ts.symbol_report(self.fe.o_i, self.fe.o_q, ng, last)
+        r = None if report is None else report[0]
         self.locks["timing"].judge(None if r is None else r >= cfg["guard_threshold"])
         record["ratio"] = r
+        record["peak_offset"] = None if report is None else report[1]
 
         if record["preamble"]:
             self.preamble_run += 1
@@ -450,9 +452,12 @@ def run(in_i, in_q, cfg, n_symbols=None, equalize=True, events=None, drop_seqs=(
     that framed it), boundary and useful (elementary indices within that run),
     input_start (absolute input sample at the start of its useful part) and
     input_position (the same with the Farrow fraction), state (sequencer state
-    at its decision), int_vote (integer search result), ratio, phase_error and
-    locks (lock detector inputs and flags after it), loop (loop state after its
-    update, when it made one), and after the back end cls, est, i, q and weight.
+    at its decision), int_vote (integer search result), ratio, peak_offset,
+    phase_error, preamble_run and locks (lock detector inputs and flags after
+    it), loop (loop state after its update, when it made one, with walk or
+    reference set for the updates before the clock reference), and after the
+    back end cls, est, i, q and weight. useful is the useful start u_s, and the
+    window runs from u_s - B with the back-off B = Ng/16, rotated by B.
     beats are the formatter beats of the released symbols and clips the AGC
     clip count of every run.
 

@@ -295,6 +295,21 @@ def ratio_at(o_i, o_q, ng, n):
     return ratio(int(corr["M"][-1]), int(corr["E"][-1]))
 
 
+def symbol_report(o_i, o_q, ng, last):
+    """(R, peak offset d) of the framed guard around the last useful sample, or None.
+
+    d is the first position of the largest metric among last - 2 to last + 2,
+    less last. No report exists when the search would start before sample 4096.
+    """
+    if last - 2 < DELAY:
+        return None
+    first = last - 2 - ng + 1 - DELAY
+    corr = correlate(o_i[first:last + 3], o_q[first:last + 3], ng)
+    metric = corr["metric"][-5:]
+    r = ratio(int(corr["M"][-3]), int(corr["E"][-3]))
+    return r, int(np.argmax(metric)) - 2
+
+
 def first_guard(after, timing, ng):
     """First sample at or after 'after' whose position modulo Ns is (timing - Ng) mod Ns."""
     ns = c2.FFT_N + ng
