@@ -242,9 +242,12 @@ def main():
 
     elif mode == "boundary":
         steps = np.angle(out[9:] * np.conj(out[8:-1]))
+        # Input samples per output follow the step, which the test draws at random
         words = [cfg.word()] + [seen.word() for _, seen in schedule]
-        low = min(-2 * 2 * np.pi * w / (1 << 24) for w in words)
-        high = max(-2 * 2 * np.pi * w / (1 << 24) for w in words)
+        rates = [cfg.step() / (1 << 28)] + [seen.step() / (1 << 28) for _, seen in schedule]
+        advance = [-r * 2 * np.pi * w / (1 << 24) for w in words for r in rates]
+        low = min(advance)
+        high = max(advance)
         worst = max(np.max(steps - high), np.max(low - steps), 0.0)
         figure("fe_nco_boundaries", len(schedule))
         figure("fe_nco_phase_excursion_rad", "%.2e" % worst)
