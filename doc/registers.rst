@@ -90,7 +90,7 @@ Offset Name                Access Reset        Scope Description
 0x080  LOOP_SHIFT          RW     0x0C06_0A04  D     Tracking loop gains
 0x084  ACQ_THRESH          RW     0x8000_0400  D     Preamble and guard detection thresholds
 0x088  LOCK_THRESH         RW     0x0043_0400  D     Lock detector threshold and counts
-0x08C  TIMEOUT_A           RW     0x0808_0604  D     Acquisition state timeouts
+0x08C  TIMEOUT_A           RW     0x2008_0604  D     Acquisition state timeouts
 0x090  TIMEOUT_B           RW     0x0000_080C  D     Frame and estimator fill timeouts
 0x094  MER_CTRL            RW     0x0000_0C30  S     MER group size and QAM order
 0x098  MEAS_CTRL           RW     0x0050_2824  S     Measurement averaging and thresholds
@@ -201,7 +201,7 @@ TIMEOUT_A      7:0     AGC            RW     D     AGC state timeout in periods,
 TIMEOUT_A      15:8    TIMING         RW     D     Timing state timeout in periods, reset 6
 TIMEOUT_A      23:16   CFO            RW     D     Carrier offset state timeout in boundaries,
                                                    reset 8
-TIMEOUT_A      31:24   PULLIN         RW     D     Pull-in state timeout in boundaries, reset 8
+TIMEOUT_A      31:24   PULLIN         RW     D     Pull-in state timeout in boundaries, reset 32
 TIMEOUT_B      7:0     FILL           RW     D     Estimator fill state timeout in boundaries,
                                                    reset 12
 TIMEOUT_B      15:8    FRAME          RW     D     Frame state timeout in boundaries, reset 8

@@ -228,7 +228,7 @@
 
 /* TIMEOUT_A */
 #define CPD_TIMEOUT_A_OFFSET                     0x08Cu
-#define CPD_TIMEOUT_A_RESET                      0x08080604u
+#define CPD_TIMEOUT_A_RESET                      0x20080604u
 #define CPD_TIMEOUT_A_AGC_SHIFT                  0u
 #define CPD_TIMEOUT_A_AGC_MASK                   0x000000FFu
 #define CPD_TIMEOUT_A_TIMING_SHIFT               8u

@@ -31,7 +31,7 @@ DEFAULTS = {
     "timeout_timing":  6,
     "timeout_cfo":     8,
     "timeout_frame":   8,
-    "timeout_pullin":  8,
+    "timeout_pullin":  32,
     "timeout_fill":    12,
     "cl_kp_shift":     4,
     "cl_ki_shift":     10,

@@ -330,7 +330,7 @@ package cpd_regs_pkg;
       IDX_LOOP_SHIFT:  return 32'h0C06_0A04;
       IDX_ACQ_THRESH:  return 32'h8000_0400;
       IDX_LOCK_THRESH: return 32'h0043_0400;
-      IDX_TIMEOUT_A:   return 32'h0808_0604;
+      IDX_TIMEOUT_A:   return 32'h2008_0604;
       IDX_TIMEOUT_B:   return 32'h0000_080C;
       IDX_MER_CTRL:    return 32'h0000_0C30;
       IDX_MEAS_CTRL:   return 32'h0050_2824;
