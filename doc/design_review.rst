@@ -44,8 +44,9 @@ it. A row whose test does not exist yet says so.
      - High
      - The estimator's input derotates every cell by the window-offset ramp and the CPE, and
        the CPE is measured after that ramp. The timing reference resets at a flush.
-     - ``est_derotate`` and ``est_cpe_step`` cover the derotator. The slip test in two-dimensional
-       mode does not exist yet, because slips come with the tracking loops.
+     - ``est_derotate`` and ``est_cpe_step`` cover the derotator. ``top_auto_slip_drop`` and
+       ``top_auto_slip_repeat`` slip the window in automatic frequency-only mode, bit-exact with
+       the model. The two-dimensional case does not exist yet.
    * - R4
      - With a signal wider than the window, the 192 span-margin cells are inside KMIN to KMAX
        and would leave as data.
@@ -68,19 +69,23 @@ it. A row whose test does not exist yet says so.
      - After a dropped preamble, counting gives the wrong l mod Dy while the CPs keep lock.
      - High
      - Unit 6 measures the scattered-pilot phase again after every gap and at lock.
-     - Not yet: the phase measurement comes with acquisition. Planned as forced overruns that
-       drop a preamble and a data symbol.
+     - ``acq_drop_restart`` checks the measurement after a drop or gap in unit 6.
+       ``top_auto_overrun_preamble`` and ``top_auto_overrun_data`` force the overruns at the top
+       level and are listed as known issues.
    * - R8
      - Held symbols have no defined end at a lock loss or an overrun.
      - High
      - A flush emits the held symbols with the pilots already received, counts them and
        restarts time interpolation. A lock loss flushes before reacquisition.
-     - Not yet: needs two-dimensional mode.
+     - Not yet: needs two-dimensional mode. The lock-loss restart runs in
+       ``top_auto_signal_gap`` and ``top_auto_timing_jump``, listed as known issues.
    * - R9
      - The acquisition budget was undercounted.
      - Medium
      - The budget is about 20 symbols against the target of 24.
-     - Not yet: the acquisition test comes with units 6 and 7.
+     - ``top_auto_first_cell`` (100 ppm, 50 carriers, reset in mid-symbol, a preamble during the
+       fill) is listed as a known issue because the clock loop does not pull in. The clean
+       automatic cases give their first cell after 7.3 to 7.9 symbols.
    * - R10
      - The first weights came from a reset value because the pilot residual needs nine
        symbols.
@@ -104,7 +109,8 @@ it. A row whose test does not exist yet says so.
      - High
      - The carrier loop integrates the CPE less the expected step. Cells are still derotated
        by the full CPE. The model builds test windows by mixing down a wideband signal.
-     - Not yet: the carrier loop is not built. The rule is in the specification.
+     - ``top_auto_window_0`` to ``top_auto_window_3`` lock four adjacent windows of one
+       wideband signal. Windows 1 and 2 are listed as known issues (row S5).
    * - S2
      - A data symbol misjudged as a preamble (or a missed preamble) shifts l while the
        sequence has no gap, so the scattered-pilot comb is wrong until the next preamble.
@@ -128,3 +134,39 @@ it. A row whose test does not exist yet says so.
      - S0 writes are accepted only while the enable is 0 and the datapath is in reset.
        STATUS.S0_FREE shows it.
      - ``regs_errors`` (S0 write while running and while enabled) and ``top_s0_write_enabled``.
+   * - S5
+     - A one-sample window slip moves the CPE by the ramp at the continual pilots' centroid
+       (5,225 units at WINDOW_START 17540). The carrier loop and the frequency lock detector
+       take it as phase error, the NCO word jumps and lock is lost.
+     - High
+     - The slip's phase step must be taken out of the loop's and the detector's phase error.
+     - Open. ``top_auto_window_1`` and ``top_auto_window_2`` are listed as known issues.
+   * - S6
+     - The clock loop integrates each symbol's drift at gain 1, so a one-sample timing jump
+       of the signal becomes a false rate of about 38 ppm.
+     - Medium
+     - The framer reports each symbol's correlation-peak offset so a jump can be told from a
+       drift. The loop does not use it yet.
+     - Open. ``top_auto_slip_drop`` and ``top_auto_slip_repeat`` pass bit-exact but their
+       MER over all symbols is 29.6 dB.
+   * - S7
+     - A signal lost, or a timing jump, makes every symbol vote preamble, and lock detectors
+       that skip preambles never report the loss.
+     - High
+     - The timing detector judges preambles by their correlation ratio, and a run of more than
+       16 released preambles is a frame error.
+     - ``lock_detect`` in unit 10. The top-level cases are listed as known issues.
+   * - S8
+     - The guard decision acquires GI 1/128 on a GI 1/64 signal at 100 ppm, because the
+       Ng 32 peaks of consecutive windows stay within the closeness rule.
+     - High
+     - Open.
+     - ``top_auto_awgn35_*`` and ``top_auto_first_cell``, listed as known issues.
+   * - S9
+     - The clock loop's slope is unambiguous within about 1.2 samples, and the window drifts
+       about 3 samples at 100 ppm before the loops close.
+     - High
+     - A coarse timing from adjacent pilots walks the window to the signal before the clock
+       loop takes its reference. The pull-in timeout rises to 32 boundaries.
+     - ``loop_track_ppm_late_close``, ``loop_track_walk_*``. The top-level 100 ppm cases are
+       listed as known issues.
