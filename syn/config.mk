@@ -43,7 +43,8 @@ export SYNTH_CANONICALIZE_TCL  = $(CPD_ROOT)/syn/canonicalize.tcl
 # SRAM macros
 # -----------------------------------------------------------------------------
 SRAM_DIR    = $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_sram
-SRAM_MACROS = RM_IHPSG13_1P_1024x32_c2_bm_bist \
+SRAM_MACROS = RM_IHPSG13_1P_1024x16_c2_bm_bist \
+              RM_IHPSG13_1P_1024x32_c2_bm_bist \
               RM_IHPSG13_1P_1024x64_c2_bm_bist \
               RM_IHPSG13_1P_1024x8_c2_bm_bist \
               RM_IHPSG13_1P_2048x64_c2_bm_bist \
