@@ -6,12 +6,13 @@
 
 The bit-true part follows the measurement section of the interface document.
 Every MER word is also compared with a floating-point average of the exact
-decision error over the same cells.
+decision error over the same cells, and the pilot error of every group with the
+exact distance to the boosted pilot.
 
-Usage: python3 meas_model.py meas_dump.txt [--ingress c,c,...] [--echo] [--resets n]
+Usage: python3 meas_model.py meas_dump.txt [--ingress c,c,...|none] [--echo] [--resets n]
 
---ingress lists the window carriers that carry the raised noise, which must be
-exactly the flagged ones. --echo checks the reported main path, echoes and
+--ingress lists the window carriers that carry the raised noise or the tone,
+which must be exactly the flagged ones (none for no flag at all). --echo checks the reported main path, echoes and
 spread against the synthetic impulse response of the testbench. --resets gives
 the number of resets, each followed by a read of every window.
 """
@@ -28,6 +29,8 @@ MER_TOLERANCE_DB = {48: 0.05, 8: 0.1}  # by the least number of cells in the gro
 
 RECIPROCAL = {2: 12953, 3: 26545, 4: 53405, 5: 106968, 6: 214014}
 POINT = {2: 165794, 3: 80899, 4: 40211, 5: 20076, 6: 10034}
+PILOT_POINT = 1223339
+PILOT_AMPLITUDE = 2048.0 * 7.0 / 3.0
 LOG_TABLE = [int(math.floor(256 * math.log2(1 + (f + 0.5) / 256) + 0.5)) for f in range(256)]
 
 
@@ -77,6 +80,13 @@ def energy(i, q, h):
     return axis_error(i, h) ** 2 + axis_error(q, h) ** 2
 
 
+def pilot_energy(i, q):
+    sign = 1 if i >= 0 else -1
+    e_i = clamp((256 * i - sign * PILOT_POINT + 32) >> 6, -4095, 4095)
+    e_q = clamp((256 * q + 32) >> 6, -4095, 4095)
+    return e_i * e_i + e_q * e_q
+
+
 def exact_error(x, h):
     # distance in output LSBs to the nearest point of the exact constellation
     a = 2048.0 * math.sqrt(3.0 / (2.0 * (4 ** h - 1)))
@@ -104,8 +114,8 @@ class MerModel:
         self.skip = 0
         self.current = None
 
-    def symbol(self, preamble, cells):
-        """cells: list of (span, i, q) data cells of the symbol."""
+    def symbol(self, preamble, cells, pilots):
+        """cells and pilots: lists of (span, i, q) data and pilot cells of the symbol."""
         if self.state == "skip":
             self.skip -= 1
             if self.skip == 0:
@@ -115,7 +125,10 @@ class MerModel:
             return
         if self.state == "wait":
             self.current = {"sum": [0] * SPAN, "count": [0] * SPAN, "float": [0.0] * SPAN,
-                            "big": [False] * SPAN}
+                            "big": [False] * SPAN, "carrier_sum": [0] * SPAN,
+                            "carrier_count": [0] * SPAN, "pilot_sum": [0] * SPAN,
+                            "pilot_count": [0] * SPAN, "pilot_float": [0.0] * SPAN,
+                            "pilot_big": [False] * SPAN}
             self.done = 0
         for s, i, q in cells:
             self.current["sum"][s] += energy(i, q, self.order)
@@ -124,6 +137,18 @@ class MerModel:
             self.current["float"][s] += ei * ei + eq * eq
             if abs(ei) > 1023 or abs(eq) > 1023:
                 self.current["big"][s] = True
+            self.current["carrier_sum"][s] += energy(i, q, self.order)
+            self.current["carrier_count"][s] += 1
+        for s, i, q in pilots:
+            e = pilot_energy(i, q)
+            self.current["carrier_sum"][s] += e
+            self.current["carrier_count"][s] += 1
+            self.current["pilot_sum"][s] += e
+            self.current["pilot_count"][s] += 1
+            ei = i - math.copysign(PILOT_AMPLITUDE, i if i != 0 else 1)
+            self.current["pilot_float"][s] += ei * ei + q * q
+            if abs(ei) > 1023 or abs(q) > 1023:
+                self.current["pilot_big"][s] = True
         self.done += 1
         if self.done == self.symbols_per_period:
             self.periods.append(self.evaluate(self.current))
@@ -139,6 +164,8 @@ class MerModel:
         groups = [carriers[g:g + self.group] for g in range(0, KL1, self.group)]
         flags = [0] * FLAG_WORDS
         flagged = 0
+        pilot_floats = []
+        margins = {}
         for members in groups:
             spans = [c + MARGIN for c in members]
             k = sum(acc["count"][s] for s in spans)
@@ -151,10 +178,21 @@ class MerModel:
                           10 * math.log10(2048.0 ** 2 * k / exact))
             group_mer = signed(word & 0xFFFF, 16)
             for c, s in zip(members, spans):
-                if acc["count"][s] and k and group_mer - mer(acc["count"][s], acc["sum"][s]) > self.threshold:
-                    flags[c >> 5] |= 1 << (c & 31)
-                    flagged += 1
-        return {"words": words, "floats": floats, "flags": flags, "flagged": flagged}
+                cells = acc["carrier_count"][s]
+                if cells and k:
+                    margins[c] = group_mer - mer(cells, acc["carrier_sum"][s])
+                    if margins[c] > self.threshold:
+                        flags[c >> 5] |= 1 << (c & 31)
+                        flagged += 1
+            pilots = sum(acc["pilot_count"][s] for s in spans)
+            pilot_total = sum(acc["pilot_sum"][s] for s in spans)
+            pilot_exact = sum(acc["pilot_float"][s] for s in spans)
+            pilot_big = any(acc["pilot_big"][s] for s in spans)
+            if pilots and pilot_exact and not pilot_big:
+                pilot_floats.append((pilots, signed(to_u16(mer(pilots, pilot_total)), 16) / 100.0,
+                                     10 * math.log10(2048.0 ** 2 * pilots / pilot_exact)))
+        return {"words": words, "floats": floats, "flags": flags, "flagged": flagged,
+                "pilot_floats": pilot_floats, "margins": margins}
 
 
 # -----------------------------------------------------------------------------
@@ -256,7 +294,7 @@ def build_models(lines):
     def finish_symbol():
         nonlocal symbol
         if symbol is not None:
-            mer_model.symbol(symbol[0], symbol[1])
+            mer_model.symbol(symbol[0], symbol[1], symbol[2])
             symbol = None
 
     def finish_block():
@@ -283,9 +321,11 @@ def build_models(lines):
             bases.append((len(mer_model.periods), len(echo_model.profiles)))
         elif tag == "SYM":
             finish_symbol()
-            symbol = (int(f[1]), [])
+            symbol = (int(f[1]), [], [])
         elif tag == "C":
             symbol[1].append((int(f[1]), int(f[2]), int(f[3])))
+        elif tag == "P":
+            symbol[2].append((int(f[1]), int(f[2]), int(f[3])))
         elif tag == "END":
             finish_symbol()
         elif tag == "BLK":
@@ -417,6 +457,21 @@ def main(path, ingress=None, echo=False, resets=None):
             fail("MER words of groups with %d or more cells differ from the floating-point "
                  "average by up to %.4f dB" % (bucket, float_worst[bucket]))
 
+    # Pilot error of every group against the exact distance to the boosted pilot
+    pilot_worst = {48: 0.0, 8: 0.0}
+    pilot_checked = 0
+    for period in mer_model.periods:
+        for cells, got, exact in period["pilot_floats"]:
+            if cells < 8:
+                continue
+            bucket = 48 if cells >= 48 else 8
+            pilot_worst[bucket] = max(pilot_worst[bucket], abs(got - exact))
+            pilot_checked += 1
+    for bucket, tolerance in MER_TOLERANCE_DB.items():
+        if pilot_worst[bucket] > tolerance:
+            fail("pilot error of groups with %d or more pilots differs from the floating-point "
+                 "average by up to %.4f dB" % (bucket, pilot_worst[bucket]))
+
     if ingress is not None:
         want = 0
         for c in ingress:
@@ -430,6 +485,15 @@ def main(path, ingress=None, echo=False, resets=None):
                     n + 1, [c for c in range(KL1) if got >> c & 1], ingress))
         if not mer_model.periods:
             fail("no MER period completed")
+        # distance of the carrier levels from the threshold, in dB
+        flagged_least = min((m for p in mer_model.periods for c, m in p["margins"].items()
+                             if c in ingress), default=None)
+        others_most = max((m for p in mer_model.periods for c, m in p["margins"].items()
+                           if c not in ingress), default=None)
+        if flagged_least is not None:
+            print("FIGURE meas_ingress_least_margin_flagged_db %.2f" % (flagged_least / 100.0))
+        if others_most is not None:
+            print("FIGURE meas_ingress_most_margin_others_db %.2f" % (others_most / 100.0))
 
     if echo:
         checked = 0
@@ -464,6 +528,9 @@ def main(path, ingress=None, echo=False, resets=None):
     print("FIGURE meas_mer_words_against_float %d" % float_checked)
     print("FIGURE meas_mer_worst_error_db_48_cells %.4f" % float_worst[48])
     print("FIGURE meas_mer_worst_error_db_8_to_47_cells %.4f" % float_worst[8])
+    print("FIGURE meas_pilot_groups_against_float %d" % pilot_checked)
+    print("FIGURE meas_pilot_worst_error_db_48_pilots %.4f" % pilot_worst[48])
+    print("FIGURE meas_pilot_worst_error_db_8_to_47_pilots %.4f" % pilot_worst[8])
     print("FIGURE meas_window_reads %d" % window_reads)
     print("FIGURE meas_window_reads_during_update %d" % updating_reads)
     print("FIGURE meas_mer_status_checks %d" % status_checked)
@@ -486,5 +553,10 @@ if __name__ == "__main__":
     parser.add_argument("--echo", action="store_true")
     parser.add_argument("--resets", type=int)
     opts = parser.parse_args()
-    carriers = [int(c) for c in opts.ingress.split(",")] if opts.ingress else None
+    if opts.ingress is None:
+        carriers = None
+    elif opts.ingress == "none":
+        carriers = []
+    else:
+        carriers = [int(c) for c in opts.ingress.split(",")]
     sys.exit(main(opts.dump, carriers, opts.echo, opts.resets))

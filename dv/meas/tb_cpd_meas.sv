@@ -68,6 +68,7 @@ module tb_cpd_meas;
   int unsigned move = 1;
   int unsigned abort_percent = 0;
   int unsigned tone = 0;
+  int          ingress_at = -1;
   int unsigned exponent_spread = 0;
   real         snr_db = 35.0;
   int          dump;
@@ -101,8 +102,10 @@ module tb_cpd_meas;
     void'($value$plusargs("move=%d", move));
     void'($value$plusargs("aborts=%d", abort_percent));
     void'($value$plusargs("tone=%d", tone));
+    void'($value$plusargs("ingress_at=%d", ingress_at));
     void'($value$plusargs("exponents=%d", exponent_spread));
     void'($value$plusargs("snr=%f", snr_db));
+    if (ingress_at >= 0) ingress_carriers = '{ingress_at};
     cfg_bus.cfg.mer_group         = 7'(group);
     cfg_bus.cfg.mer_qam_log2      = 4'(qam_log2);
     cfg_bus.cfg.mer_avg           = 3'(mer_avg);
@@ -135,12 +138,19 @@ module tb_cpd_meas;
     return $rtoi(value < 0.0 ? value - 0.5 : value + 0.5);
   endfunction
 
+  // A notch with edge pilots, continual pilots on window carrier 96 and every 97th
+  // span carrier, and scattered pilots every 12th carrier moving by 3 a symbol
   function automatic cell_class_e class_of(int unsigned span, int unsigned symbol);
     if (span < SPAN_MARGIN || span >= SPAN_MARGIN + KL1) return CLS_MARGIN;
     if (span >= 1500 && span < 1620) return CLS_NULL;
-    if (span % 97 == 5) return CLS_CP;
+    if (span == 1499 || span == 1620) return CLS_EDGE;
+    if (span % 97 == 5 || span == SPAN_MARGIN + 96) return CLS_CP;
     if (span % 12 == 3 * (symbol % 4)) return CLS_SP;
     return CLS_DATA;
+  endfunction
+
+  function automatic bit is_pilot(cell_class_e cls);
+    return cls inside {CLS_CP, CLS_SP, CLS_EDGE};
   endfunction
 
   function automatic bit is_ingress(int unsigned span);
@@ -182,6 +192,13 @@ module tb_cpd_meas;
       value_q = real'(2 * ($signed($urandom_range(2 * half - 1)) - half) + 1) * spacing +
           sigma * gaussian();
 
+      // Pilots are real, 7/3 of unit amplitude, with a random sign
+      if (is_pilot(cls)) begin
+        value_i = (($urandom_range(1) == 0) ? 1.0 : -1.0) * 2048.0 * 7.0 / 3.0 +
+            sigma * gaussian();
+        value_q = sigma * gaussian();
+      end
+
       // A tone turns its phase from symbol to symbol
       if (is_ingress(span) && tone != 0) begin
         value_i = value_i + sigma * $sqrt(2.0) * 10.0 ** (real'(ingress_db) / 20.0) *
@@ -208,6 +225,9 @@ module tb_cpd_meas;
       end while (!(cells.valid && cells.ready));
       if (!preamble && cls == CLS_DATA) begin
         $fdisplay(dump, "C %0d %0d %0d", span, clamp16(value_i), clamp16(value_q));
+      end
+      if (!preamble && is_pilot(cls)) begin
+        $fdisplay(dump, "P %0d %0d %0d", span, clamp16(value_i), clamp16(value_q));
       end
     end
     cells.valid <= 1'b0;

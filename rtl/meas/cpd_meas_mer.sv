@@ -40,6 +40,7 @@ module cpd_meas_mer
   localparam int unsigned ACC_ADDR_W = $clog2(ACC_WORDS);
   localparam int unsigned SUM_W = 32;
   localparam int unsigned COUNT_W = 8;
+  localparam int unsigned LANES = 4;
   localparam int unsigned ENERGY_W = 25;
   localparam int unsigned GROUP_SUM_W = 39;
   localparam int unsigned GROUP_COUNT_W = 14;
@@ -53,6 +54,11 @@ module cpd_meas_mer
   localparam logic [6:0] MAX_GROUP = 7'd64;
 
   typedef logic [INDEX_W-1:0] carrier_index_t;
+
+  // Lanes of an accumulator word: data sums of the even and odd carrier, then the
+  // sums over data and pilot cells of the even and odd carrier
+  typedef logic [LANES-1:0][SUM_W-1:0] lane_sums_t;
+  typedef logic [LANES-1:0][COUNT_W-1:0] lane_counts_t;
 
   typedef enum logic [1:0] {
     PERIOD_WAIT = 2'd0,
@@ -71,6 +77,7 @@ module cpd_meas_mer
   typedef struct packed {
     span_t span;
     logic  data;
+    logic  pilot;
     logic  measured;
     logic  first;
     logic  period_end;
@@ -80,8 +87,10 @@ module cpd_meas_mer
     logic [ACC_ADDR_W-1:0] word;
     logic [ENERGY_W-1:0]   energy_even;
     logic                  data_even;
+    logic                  pilot_even;
     logic [ENERGY_W-1:0]   energy_odd;
     logic                  data_odd;
+    logic                  pilot_odd;
     logic                  first;
     logic                  period_end;
   } pair_t;
@@ -174,6 +183,7 @@ module cpd_meas_mer
   assign in_tag = '{
           span: cell_span,
           data: measured && (cell_class == CLS_DATA),
+          pilot: measured && (cell_class inside {CLS_CP, CLS_SP, CLS_EDGE}),
           measured: measured,
           first: first_symbol,
           period_end: measured && last_symbol && (cell_span == span_t'(SPAN_CELLS - 1))
@@ -186,6 +196,7 @@ module cpd_meas_mer
       .rst_n     (rst_n),
       .order     (order),
       .in_valid  (cell_take),
+      .in_pilot  (in_tag.pilot),
       .in_i      (cell_i),
       .in_q      (cell_q),
       .in_tag    (in_tag),
@@ -194,13 +205,14 @@ module cpd_meas_mer
       .out_tag   (out_tag)
   );
 
-  assign energy = out_tag.data ? error_energy : '0;
+  assign energy = (out_tag.data || out_tag.pilot) ? error_energy : '0;
 
   // ---------------------------------------------------------------------------
   // Carrier pairs
   // ---------------------------------------------------------------------------
   logic  [ENERGY_W-1:0] even_energy_q;
   logic                 even_data_q;
+  logic                 even_pilot_q;
   logic                 pair_new;
   logic                 pending_q;
   pair_t                pending_pair_q;
@@ -211,14 +223,17 @@ module cpd_meas_mer
     if (error_valid && out_tag.measured && !out_tag.span[0]) begin
       even_energy_q <= energy;
       even_data_q   <= out_tag.data;
+      even_pilot_q  <= out_tag.pilot;
     end
     if (pair_new) begin
       pending_pair_q <= '{
           word: ACC_ADDR_W'(out_tag.span >> 1),
           energy_even: even_energy_q,
           data_even: even_data_q,
+          pilot_even: even_pilot_q,
           energy_odd: energy,
           data_odd: out_tag.data,
+          pilot_odd: out_tag.pilot,
           first: out_tag.first,
           period_end: out_tag.period_end
       };
@@ -228,21 +243,23 @@ module cpd_meas_mer
   // ---------------------------------------------------------------------------
   // Read-modify-write, reads in even slots and writes in odd slots
   // ---------------------------------------------------------------------------
-  logic                   slot_q;
-  logic                   issue;
-  logic                   read_valid_q;
-  pair_t                  read_pair_q;
-  logic                   add_valid_q;
-  pair_t                  add_pair_q;
-  logic  [   2*SUM_W-1:0] add_sum_q;
-  logic  [ 2*COUNT_W-1:0] add_count_q;
-  logic                   write_valid_q;
-  logic                   write_end_q;
-  logic  [ACC_ADDR_W-1:0] write_word_q;
-  logic  [   2*SUM_W-1:0] write_sum_q;
-  logic  [ 2*COUNT_W-1:0] write_count_q;
-  logic  [   2*SUM_W-1:0] acc_sum_rdata;
-  logic  [ 2*COUNT_W-1:0] acc_count_rdata;
+  logic                                        slot_q;
+  logic                                        issue;
+  logic                                        read_valid_q;
+  pair_t                                       read_pair_q;
+  logic                                        add_valid_q;
+  pair_t                                       add_pair_q;
+  lane_sums_t                                  add_sum_q;
+  lane_counts_t                                add_count_q;
+  logic         [     LANES-1:0][ENERGY_W-1:0] lane_energy;
+  logic         [     LANES-1:0]               lane_cell;
+  logic                                        write_valid_q;
+  logic                                        write_end_q;
+  logic         [ACC_ADDR_W-1:0]               write_word_q;
+  lane_sums_t                                  write_sum_q;
+  lane_counts_t                                write_count_q;
+  lane_sums_t                                  acc_sum_rdata;
+  lane_counts_t                                acc_count_rdata;
 
   assign issue = pending_q && !slot_q;
 
@@ -262,6 +279,20 @@ module cpd_meas_mer
     end
   end
 
+  // energy is already zero for a cell that is neither data nor pilot
+  assign lane_energy = {
+    add_pair_q.energy_odd,
+    add_pair_q.energy_even,
+    add_pair_q.data_odd ? add_pair_q.energy_odd : ENERGY_W'(0),
+    add_pair_q.data_even ? add_pair_q.energy_even : ENERGY_W'(0)
+  };
+  assign lane_cell = {
+    add_pair_q.data_odd || add_pair_q.pilot_odd,
+    add_pair_q.data_even || add_pair_q.pilot_even,
+    add_pair_q.data_odd,
+    add_pair_q.data_even
+  };
+
   always_ff @(posedge clk) begin
     if (issue) begin
       read_pair_q <= pending_pair_q;
@@ -274,18 +305,14 @@ module cpd_meas_mer
     if (add_valid_q) begin
       write_word_q <= add_pair_q.word;
       write_end_q  <= add_pair_q.period_end;
-      if (add_pair_q.first) begin
-        write_sum_q   <= {SUM_W'(add_pair_q.energy_odd), SUM_W'(add_pair_q.energy_even)};
-        write_count_q <= {COUNT_W'(add_pair_q.data_odd), COUNT_W'(add_pair_q.data_even)};
-      end else begin
-        write_sum_q <= {
-          add_sum_q[SUM_W+:SUM_W] + SUM_W'(add_pair_q.energy_odd),
-          add_sum_q[0+:SUM_W] + SUM_W'(add_pair_q.energy_even)
-        };
-        write_count_q <= {
-          add_count_q[COUNT_W+:COUNT_W] + COUNT_W'(add_pair_q.data_odd),
-          add_count_q[0+:COUNT_W] + COUNT_W'(add_pair_q.data_even)
-        };
+      for (int lane = 0; lane < LANES; lane++) begin
+        if (add_pair_q.first) begin
+          write_sum_q[lane]   <= SUM_W'(lane_energy[lane]);
+          write_count_q[lane] <= COUNT_W'(lane_cell[lane]);
+        end else begin
+          write_sum_q[lane]   <= add_sum_q[lane] + SUM_W'(lane_energy[lane]);
+          write_count_q[lane] <= add_count_q[lane] + COUNT_W'(lane_cell[lane]);
+        end
       end
     end
   end
@@ -389,7 +416,7 @@ module cpd_meas_mer
 
   cpd_ram_sp #(
       .DEPTH(2048),
-      .WIDTH(2 * SUM_W)
+      .WIDTH(LANES * SUM_W)
   ) u_sum_ram (
       .clk  (clk),
       .en   (acc_en),
@@ -401,7 +428,7 @@ module cpd_meas_mer
 
   cpd_ram_sp #(
       .DEPTH(2048),
-      .WIDTH(2 * COUNT_W)
+      .WIDTH(LANES * COUNT_W)
   ) u_count_ram (
       .clk  (clk),
       .en   (acc_en),
@@ -481,17 +508,21 @@ module cpd_meas_mer
 
   assign group_word = mer_fresh_q ? mer_rdata : mer_hold_q;
 
-  // The accumulators are read at even carriers and their read data holds for the odd one
+  // The accumulators are read at even carriers and their read data holds for the odd one.
+  // The group pass takes the data lanes and the flag pass the lanes with the pilots.
+  logic [1:0] operand_lane;
+
+  assign operand_lane = {carrier_flags_q, carrier_index_q[0]};
+
   always_ff @(posedge clk) begin
     if (go) begin
       operand_flags_q <= carrier_flags_q;
       operand_index_q <= carrier_index_q;
       operand_group_q <= carrier_group_q;
       operand_start_q <= carrier_start_q;
-      operand_end_q <= carrier_end_q;
-      operand_sum_q <= carrier_index_q[0] ? acc_sum_rdata[SUM_W+:SUM_W] : acc_sum_rdata[0+:SUM_W];
-      operand_count_q <= carrier_index_q[0] ? acc_count_rdata[COUNT_W+:COUNT_W]
-                                            : acc_count_rdata[0+:COUNT_W];
+      operand_end_q   <= carrier_end_q;
+      operand_sum_q   <= acc_sum_rdata[operand_lane];
+      operand_count_q <= acc_count_rdata[operand_lane];
       if (carrier_start_q) begin
         operand_word_q <= group_word;
       end
@@ -641,15 +672,13 @@ module cpd_meas_mer
       mer_event     <= 1'b0;
       ingress_event <= 1'b0;
     end else begin
-      mer_event     <= 1'b0;
-      ingress_event <= 1'b0;
+      mer_event     <= finish;
+      ingress_event <= finish && (flag_count_q != '0);
       if (finish) begin
         group_count   <= groups_next_q;
         ingress_ready <= 1'b1;
         periods       <= periods + 16'd1;
         ingress_count <= flag_count_q;
-        mer_event     <= 1'b1;
-        ingress_event <= (flag_count_q != '0);
       end
     end
   end
