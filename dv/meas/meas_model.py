@@ -355,6 +355,8 @@ def main(path, ingress=None, echo=False, resets=None):
     float_checked = 0
     status_checked = 0
     echo_checked = 0
+    segment_status = 0
+    segment_echo = 0
 
     def fail(msg):
         if len(errors) < 20:
@@ -381,6 +383,7 @@ def main(path, ingress=None, echo=False, resets=None):
         tag = f[0]
         if tag == "RESET":
             mer_base, echo_base = bases[reset_count]
+            segment_status = segment_echo = 0
             reset_count += 1
             first_reads.append(0)
         elif tag == "W":
@@ -410,6 +413,7 @@ def main(path, ingress=None, echo=False, resets=None):
             # MSTAT periods ingress_count ingress_any ingress_event
             periods, count, anyflag, event = (int(x) for x in f[1:5])
             status_checked += 1
+            segment_status += 1
             if periods == 0 or len(mer_model.periods) < mer_base + periods:
                 fail("MER status for period %d that the model has not seen" % periods)
                 continue
@@ -425,6 +429,7 @@ def main(path, ingress=None, echo=False, resets=None):
             echoes = [int(x, 16) for x in f[4:7]]
             spread = int(f[7])
             echo_checked += 1
+            segment_echo += 1
             index = echo_base + updates - 1
             if updates == 0 or len(echo_model.results) <= index:
                 fail("echo status for update %d that the model has not seen" % updates)
@@ -441,6 +446,15 @@ def main(path, ingress=None, echo=False, resets=None):
                                                        r["spread"]))
         elif tag == "FAILTB":
             fail(" ".join(f[1:]))
+
+    # The stimulus ends long after the last evaluation bound, so every period that the
+    # model completes after the last reset must have raised its update in the design.
+    if segment_status != len(mer_model.periods) - mer_base:
+        fail("%d MER updates after the last reset, the model completes %d periods" % (
+            segment_status, len(mer_model.periods) - mer_base))
+    if segment_echo != len(echo_model.results) - echo_base:
+        fail("%d echo updates after the last reset, the model completes %d periods" % (
+            segment_echo, len(echo_model.results) - echo_base))
 
     # MER words against the floating-point average, by the number of cells in the group
     for period in mer_model.periods:
