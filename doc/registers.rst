@@ -277,6 +277,7 @@ LOOP_STAT      31:16   CPE              RO     Common phase error, turns · 2^16
 LOOP_CFO       23:0    CFO              RO     NCO word in use
 LOOP_SCO       31:0    SCO              RO     Farrow step correction in use
 EST_STAT       2:0     FCLASS           RO     Filter class in use
+EST_STAT       15:8    GRID_DROP        RO     Grids not taken by the CIR slot, wrapping
 MEAS_STAT      11:0    DELAY_SPREAD     RO     Delay spread in elementary samples
 MEAS_STAT      16      INGRESS_ANY      RO     Some ingress flag set
 MER_STAT       15:0    PERIODS          RO     Completed MER periods, modulo 2^16

@@ -495,6 +495,8 @@ module tb_cpd_top;
     run_to_end();
   endtask
 
+  `include "dv/tb/meas_tests.svh"
+
   // ---------------------------------------------------------------------------
   // Watchdog
   // ---------------------------------------------------------------------------
@@ -560,7 +562,7 @@ module tb_cpd_top;
       "s0_write_enabled": test_s0_write_enabled();
       "soft_reset":       test_soft_reset();
       "hard_reset":       test_hard_reset();
-      default:            fail($sformatf("unknown test %s", test_name));
+      default:            meas_dispatch(test_name);
     endcase
     if (!allow_overrun) check_error_counts();
     if (relock && !lock_lost_seen) fail("no LOCK_LOST, so no second lock to check");

@@ -51,6 +51,7 @@ module cpd_top
   cpd_class_if class_emit ();
   cpd_est_if estimated ();
   cpd_eqc_if equalized ();
+  cpd_cir_if cir ();
 
   assign tuner.valid         = in_valid;
   assign tuner.i             = in_i;
@@ -110,14 +111,6 @@ module cpd_top
   // ---------------------------------------------------------------------------
   // 4 FFT engine
   // ---------------------------------------------------------------------------
-  cpd_cir_if cir ();
-
-  // No grid is sent until the estimator connects its end of the slot
-  assign cir.grid_valid = 1'b0;
-  assign cir.grid_i     = '0;
-  assign cir.grid_q     = '0;
-  assign cir.grid_last  = 1'b0;
-
   cpd_fft u_fft (
       .clk        (clk),
       .rst_n      (dp_rst_n),
@@ -189,7 +182,8 @@ module cpd_top
       .cells  (drained.snk),
       .arrive (class_arrive.est),
       .emit   (class_emit.est),
-      .out    (estimated.src)
+      .out    (estimated.src),
+      .cir    (cir.est)
   );
 
   // ---------------------------------------------------------------------------
