@@ -675,6 +675,85 @@ def check_bt_auto():
               slips, woff, max(after)))
 
 
+def check_bt_walk():
+    """-100 ppm walks the window about three samples late by the time the loops close."""
+    ppm = -100.0
+    st, regs, _ = auto_case({"cfo": -1.3, "ppm": ppm}, "D" * 24, seed=46)
+    regs.update(timeout_pullin=0, timeout_fill=0)
+    chain = bt_seq.Chain(st["i"], st["q"], regs).go()
+    walk = []
+    reference = None
+    for sym in chain.probed:
+        step = sym.get("loop") or {}
+        if "walk" not in step and "reference" not in step:
+            continue
+        a, b = step["coarse"]
+        position = truth_offset(st, sym, ppm)[1]
+        if "reference" in step:
+            reference = (sym["seq"], position, step["pending"], 4.0 * a / b)
+            break
+        walk.append((sym["seq"], position, step["slip"], 4.0 * a / b))
+    error = max([abs(w[3] - w[1]) for w in walk] + [0.0])
+    steady = [w[2] for w in walk[:-1]]
+    print("FIGURE model_bt_coarse_timing_error_samples %.2f" % error)
+    check("bt_auto_walk_to_signal", len(walk) >= 4 and all(x == -1 for x in steady) and
+          walk[-1][1] < 1.5 and reference is not None and abs(reference[1]) < 1.0 and
+          abs(reference[3]) <= 1.0 and reference[2] == walk[-1][2] and
+          [w[0] for w in walk] == list(range(walk[0][0], walk[0][0] + len(walk))),
+          "walk from %+.2f samples in %d updates, reference at symbol %s with the window at"
+          " %+.2f, coarse error up to %.2f samples" % (
+              walk[0][1] if walk else 0.0, len(walk), reference and reference[0],
+              reference[1] if reference else 0.0, error))
+
+
+def check_bt_framing_start():
+    """First boundary, rotated window and ratio point of automatic framing."""
+    ok = True
+    detail = []
+    for gi128 in (False, True):
+        st, regs, chain = auto_case({"cfo": 2.6}, "D" * 8, seed=48, gi128=gi128)
+        run = chain.runs[0]
+        ng = c2.guard_len(gi128)
+        ns = c2.FFT_N + ng
+        backoff = ng // 16
+        guard = next(e for e in chain.events if e["event"] == "GUARD")
+        earliest = guard["n"] + 1 + ng // 2
+        first = run.placed[0]
+        b0 = first["boundary"]
+        ok &= (b0 % ns == (guard["timing"] - ng - backoff) % ns and
+               earliest <= b0 < earliest + ns and first["useful"] == b0 + ng + backoff)
+
+        # window x_s[j] from u_s on, the last B from the guard
+        record = chain.released[0]
+        place = run.placed[record["seq"]]
+        u = place["useful"]
+        w_i, w_q = bt_ts.window(run.fe.o_i, run.fe.o_q, place)
+        j = np.arange(c2.FFT_N)
+        src = np.where(j < c2.FFT_N - backoff, u + j, u + j - c2.FFT_N)
+        ok &= np.array_equal(w_i, run.fe.o_i[src]) and np.array_equal(w_q, run.fe.o_q[src])
+        ok &= bt_ts.window_end(place) == run.placed[record["seq"] + 1]["boundary"]
+
+        # timing detector ratio at the last useful sample, past the window
+        ok &= record["ratio"] == bt_ts.ratio_at(run.fe.o_i, run.fe.o_q, ng, u + c2.FFT_N - 1)
+        detail.append("Ng %d b_0 %d after window end %d" % (ng, b0, guard["n"]))
+    check("bt_auto_framing_start", ok, ", ".join(detail))
+
+
+def check_bt_preamble_run():
+    """A long preamble run after lock clears the frame detector and ends in LOCK_LOST."""
+    st, regs, chain = auto_case({"cfo": 0.7}, "D" * 14 + "P" * 22, seed=47)
+    events = [(e["event"], e["seq"]) for e in chain.events
+              if e["event"] in ("LOCK", "LOCK_LOST", "TIMEOUT")]
+    cleared = next((r for r in chain.released if r["preamble"] and
+                    not r["locks"]["frame"]), None)
+    limit = bt_seq.PREAMBLE_RUN_LIMIT + bt_seq.DEFAULTS["loss_count"]
+    check("bt_auto_preamble_run", len(events) == 2 and events[0][0] == "LOCK" and
+          cleared is not None and cleared["preamble_run"] == limit and
+          cleared["locks"]["timing"] and events[1] == ("LOCK_LOST", cleared["seq"] + 2),
+          "%s, frame lock cleared by preamble %s of the run" % (
+              events, cleared and cleared["preamble_run"]))
+
+
 def check_receiver():
     ws = 5 * c2.KL1 + 211
     for gi128 in (False, True):
@@ -734,6 +813,9 @@ def main():
     check_bt_int_search()
     check_bt_lock_detector()
     check_bt_auto()
+    check_bt_walk()
+    check_bt_framing_start()
+    check_bt_preamble_run()
     check_receiver()
     print("selftest %.1f s" % (time.time() - start))
     if failures:
