@@ -8,15 +8,15 @@ PYTHON     ?= python3
 BUILD      := build
 JOBS       ?= $(shell nproc)
 
-.PHONY: ci all lint elab test docs model-test cases unit-test mutants mutants-draw synth formal help
+.PHONY: ci all lint elab test docs model-test cases unit-test coverage mutants mutants-draw synth formal help
 
 all: lint elab test
 
-# Everything CI runs
-ci: lint elab test mutants
+# Everything CI runs. The tests are built with coverage, which coverage then reads
+ci: lint elab test coverage mutants formal
 
 help:
-	@echo "targets: lint elab test mutants mutants-draw synth"
+	@echo "targets: lint elab test coverage mutants mutants-draw formal synth"
 
 # -----------------------------------------------------------------------------
 # Lint: Verilator -Wall and slang on the shipped build
@@ -56,7 +56,13 @@ cases:
 	$(PYTHON) dv/model/gen_cases.py --jobs $(JOBS)
 
 unit-test:
-	$(PYTHON) dv/run_tests.py --jobs $(JOBS)
+	$(PYTHON) dv/run_tests.py --jobs $(JOBS) --coverage
+
+# -----------------------------------------------------------------------------
+# Coverage: lines and branches of rtl/ and the test-plan cover points
+# -----------------------------------------------------------------------------
+coverage:
+	$(PYTHON) dv/coverage.py
 
 # -----------------------------------------------------------------------------
 # Mutants: committed table of one-line faults, each run on a copy

@@ -8,6 +8,9 @@ A list line is: name top filelist [plusargs...] [-- post-command]
 A test passes when the simulation exits 0, prints "TEST PASS", prints no
 "%Error" or "FAIL", and its post-command (run in the test folder) exits 0.
 Tests named in dv/known_issues.list are run and reported but do not fail.
+With --coverage the simulations are built with line and user coverage, each test
+leaves its coverage.dat in its folder and the run is listed in build/coverage/run.tsv
+for dv/coverage.py.
 """
 import argparse
 import concurrent.futures as cf
@@ -22,10 +25,12 @@ import zlib
 
 ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
 BUILD = os.path.join(ROOT, "build", "sim")
+COVERAGE_RUN = os.path.join(ROOT, "build", "coverage", "run.tsv")
 VERILATOR_FLAGS = [
     "--binary", "--timing", "--assert", "-O2", "-Wno-fatal", "-Wno-lint", "-Wno-style",
     "--x-assign", "unique", "--x-initial", "unique", "-Irtl/common",
 ]
+COVERAGE_FLAGS = ["--coverage-line", "--coverage-user"]
 
 
 def read_lists(pattern):
@@ -56,12 +61,16 @@ def known_issues():
     return known
 
 
-def build(top, flist, jobs):
+def build(top, flist, jobs, coverage):
     key = top + "__" + re.sub(r"[^A-Za-z0-9]", "_", flist)
+    flags = VERILATOR_FLAGS
+    if coverage:
+        key += "__cov"
+        flags = VERILATOR_FLAGS + COVERAGE_FLAGS
     mdir = os.path.join(BUILD, key)
     exe = os.path.join(mdir, "V" + top)
-    cmd = ["verilator"] + VERILATOR_FLAGS + ["--build-jobs", str(jobs), "--top-module", top,
-                                             "-f", flist, "-Mdir", mdir, "-o", "V" + top]
+    cmd = ["verilator"] + flags + ["--build-jobs", str(jobs), "--top-module", top,
+                                   "-f", flist, "-Mdir", mdir, "-o", "V" + top]
     os.makedirs(mdir, exist_ok=True)
     log = os.path.join(mdir, "build.log")
     with open(log, "w") as fh:
@@ -73,6 +82,9 @@ def run(test, exe, timeout):
     work = os.path.join(ROOT, "build", "tests", test["name"])
     os.makedirs(work, exist_ok=True)
     log = os.path.join(work, "sim.log")
+    # Data left by an earlier run would count lines this run never reached
+    if os.path.exists(os.path.join(work, "coverage.dat")):
+        os.remove(os.path.join(work, "coverage.dat"))
     seed = str(zlib.crc32(test["name"].encode()) % 100000 + 1)
     cmd = [exe, "+verilator+seed+" + seed, "+verilator+rand+reset+2"] + test["args"]
     start = time.time()
@@ -99,12 +111,22 @@ def figures(log):
     return [l.strip() for l in open(log, errors="replace") if l.startswith("FIGURE")]
 
 
+def write_coverage_run(results, known):
+    os.makedirs(os.path.dirname(COVERAGE_RUN), exist_ok=True)
+    with open(COVERAGE_RUN, "w") as fh:
+        for t, ok, why, log, secs in results:
+            status = "PASS" if ok else ("KNOWN" if t["name"] in known else "FAIL")
+            data = os.path.join(os.path.dirname(log), "coverage.dat")
+            fh.write("%s\t%s\t%s\n" % (t["name"], status, os.path.relpath(data, ROOT)))
+
+
 def main():
     ap = argparse.ArgumentParser()
     ap.add_argument("names", nargs="*")
     ap.add_argument("--lists", default="dv/*/tests.list")
     ap.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
     ap.add_argument("--timeout", type=int, default=900)
+    ap.add_argument("--coverage", action="store_true")
     opts = ap.parse_args()
 
     tests = read_lists(opts.lists)
@@ -120,7 +142,7 @@ def main():
         builds.setdefault((t["top"], t["flist"]), None)
     build_jobs = max(1, opts.jobs // max(1, min(len(builds), opts.jobs)))
     with cf.ThreadPoolExecutor(max_workers=opts.jobs) as pool:
-        futures = {k: pool.submit(build, k[0], k[1], build_jobs) for k in builds}
+        futures = {k: pool.submit(build, k[0], k[1], build_jobs, opts.coverage) for k in builds}
         for k, f in futures.items():
             builds[k] = f.result()
 
@@ -139,6 +161,9 @@ def main():
                                 blog, 0.0))
             else:
                 results.append((t,) + f.result())
+
+    if opts.coverage:
+        write_coverage_run(results, known)
 
     failed = 0
     for t, ok, why, log, secs in results:

@@ -4,8 +4,10 @@
 # =============================================================================
 
 import argparse
+import os
 import pathlib
 import re
+import signal
 import subprocess
 import sys
 import time
@@ -43,20 +45,28 @@ def proof_depth(sections):
 def run_proof(path, timeout):
     work = BUILD / path.stem
     start = time.monotonic()
+    # The solvers run in their own process group so that a time-out ends them too
     try:
-        result = subprocess.run(
+        process = subprocess.Popen(
             ["sby", "-f", str(path), "-d", str(work)],
             cwd=FORMAL,
-            capture_output=True,
+            stdout=subprocess.PIPE,
+            stderr=subprocess.STDOUT,
             text=True,
-            timeout=timeout,
+            start_new_session=True,
         )
-        output = result.stdout + result.stderr
+    except OSError as error:
+        return "ERROR", time.monotonic() - start, str(error)
+    try:
+        output, _ = process.communicate(timeout=timeout)
     except subprocess.TimeoutExpired:
+        os.killpg(process.pid, signal.SIGKILL)
+        process.communicate()
         return "TIMEOUT", time.monotonic() - start, ""
     elapsed = time.monotonic() - start
     status_file = work / "status"
-    status = status_file.read_text().split()[0] if status_file.exists() else "ERROR"
+    words = status_file.read_text().split() if status_file.exists() else []
+    status = words[0] if words else "ERROR"
     (BUILD / f"{path.stem}.log").write_text(output)
     failed = [line.split("failed assertion", 1)[1].strip()
               for line in output.splitlines() if "failed assertion" in line]
@@ -88,6 +98,7 @@ def main():
     failed_count = len(proofs) - passed
     print(f"{passed} passed, {failed_count} failed")
     print(f"total {time.monotonic() - total_start:.0f} s")
+    print("formal " + ("PASS" if failed_count == 0 else "FAIL"))
     return 0 if failed_count == 0 else 1
 
 

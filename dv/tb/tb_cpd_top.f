@@ -26,6 +26,8 @@ dv/sva/cpd_lock_chk.sv
 dv/sva/cpd_lock_bind.sv
 dv/sva/cpd_axis_chk.sv
 dv/sva/cpd_top_bind.sv
+dv/sva/cpd_plan_chk.sv
+dv/sva/cpd_plan_bind.sv
 dv/tb/cpd_tb_env.c
 dv/tb/cpd_tb_apb_master.sv
 dv/tb/cpd_tb_sample_src.sv
