@@ -46,7 +46,8 @@ test: docs model-test cases unit-test
 
 # Documents render without warnings
 docs:
-	$(PYTHON) -c "import sys, docutils.core as d; [d.publish_string(open(f).read(), source_path=f, writer_name='html', settings_overrides={'halt_level': 2, 'report_level': 2}) for f in sys.argv[1:]]" doc/interface.rst doc/design_review.rst doc/model.rst
+	$(PYTHON) -c "import sys, docutils.core as d; [d.publish_string(open(f).read(), source_path=f, writer_name='html', settings_overrides={'halt_level': 2, 'report_level': 2}) for f in sys.argv[1:]]" doc/interface.rst doc/design_review.rst doc/model.rst \
+	  doc/formal.rst doc/coverage.rst
 
 model-test:
 	$(PYTHON) dv/model/selftest.py

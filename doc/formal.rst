@@ -10,8 +10,11 @@ Proof setup
 The proofs cover the properties that simulation reaches least easily: the order and
 completeness of the cell stream through the formatter buffer, the hold of the AXI4-Stream
 output register, the S0 arbitration bounds and the ownership of the three FFT buffers. They run
-in SymbiYosys with ``make formal``, which prints one ``PROOF`` line per proof with its result,
-depth and run time and exits non-zero when a proof fails, is undecided or does not run.
+in SymbiYosys with ``make formal``, which is part of ``make ci``. It prints one ``PROOF`` line
+per proof with its result, depth and run time, then the number passed and failed, the total
+time and a closing line ``formal PASS`` or ``formal FAIL``. Only the SymbiYosys status PASS
+counts as a pass. FAIL, UNKNOWN (an undecided induction), ERROR, a missing status file and a
+time-out (900 s per proof, solvers included) fail the run and make it exit non-zero.
 
 Each proof instantiates the unit under a harness ``formal/cpd_<unit>_formal.sv`` with flat
 ports, so the Yosys ``read_slang`` frontend reads it without interface ports on the top. Every
@@ -32,8 +35,8 @@ Results
 -------
 
 The table lists every proof run by ``make formal``. Each proof runs as one process. The whole
-target took 93 s on an otherwise lightly loaded machine, and fmt_order took up to four minutes
-when other jobs shared the cores.
+target took 115 s on a machine whose eight cores were shared with other simulation and
+synthesis jobs, and fmt_order took up to four minutes under heavier load.
 
 .. list-table::
    :header-rows: 1
@@ -59,14 +62,14 @@ when other jobs shared the cores.
      - smtbmc yices
      - k-induction, k = 4
      - Pass
-     - 42 s
+     - 58 s
    * - fmt_tags
      - As fmt_order with the real RAM, adding the sequence number and preamble flag of
        TUSER.
      - smtbmc bitwuzla
      - Bounded, 14 clocks
      - Pass
-     - 41 s
+     - 43 s
    * - regs_s0
      - Grants only with a request, one grant per clock, response two clocks after the
        grant. Arriving stream granted by its second clock. Emitted stream granted by its
@@ -74,29 +77,29 @@ when other jobs shared the cores.
      - abc pdr
      - Unbounded
      - Pass
-     - 1 s
+     - 3 s
    * - pilot_s0
      - A class stream holds its S0 ``req`` and ``addr`` until ``gnt`` and keeps at most four
        words requested or buffered.
      - smtbmc yices
      - k-induction, k = 6
      - Pass
-     - 1 s
+     - 3 s
    * - fft_owner
      - Buffer roles are a permutation. The input writes only the fill buffer, the transform
        touches the result and scratch buffers only while busy, result reads hit only the
        held or draining result, and no buffer has two users in one clock.
      - smtbmc yices
-     - k-induction, k = 10
+     - k-induction, k = 12
      - Pass
-     - 2 s
+     - 3 s
    * - fft_drain
      - With ``cells.ready`` held high a released result spends at most 3,603 clocks in the
        drain state.
      - smtbmc yices
-     - k-induction, k = 10
+     - k-induction, k = 12
      - Pass
-     - 3 s
+     - 2 s
 
 Every property above also exists as a concurrent assertion in the unit's bound checker and
 runs in the unit and top-level simulations. The table gives the checker assertions.
