@@ -137,9 +137,12 @@ def main():
             return 1
     known = known_issues()
 
-    builds = {}
+    # The testbench with the most tests is the largest build, so it starts first
+    uses = {}
     for t in tests:
-        builds.setdefault((t["top"], t["flist"]), None)
+        key = (t["top"], t["flist"])
+        uses[key] = uses.get(key, 0) + 1
+    builds = dict.fromkeys(sorted(uses, key=lambda k: -uses[k]))
     build_jobs = max(1, opts.jobs // max(1, min(len(builds), opts.jobs)))
     with cf.ThreadPoolExecutor(max_workers=opts.jobs) as pool:
         futures = {k: pool.submit(build, k[0], k[1], build_jobs, opts.coverage) for k in builds}
