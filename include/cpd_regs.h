@@ -394,6 +394,8 @@
 #define CPD_EST_STAT_RESET                       0x00000000u
 #define CPD_EST_STAT_FCLASS_SHIFT                0u
 #define CPD_EST_STAT_FCLASS_MASK                 0x00000007u
+#define CPD_EST_STAT_GRID_DROP_SHIFT             8u
+#define CPD_EST_STAT_GRID_DROP_MASK              0x0000FF00u
 
 /* MEAS_STAT */
 #define CPD_MEAS_STAT_OFFSET                     0x144u

@@ -26,8 +26,8 @@ Port             Modport                    Use
 ``cfg_bus``      ``cpd_cfg_if.ts``          Configuration in, ``ts_status`` and ``ts_events`` out
 ``in``           ``cpd_sample_if.snk``      Elementary samples, 16-bit I and Q
 ``fftw``         ``cpd_fftw_if.framer``     Useful-part samples into the FFT
-``loop``         ``cpd_loop_if.framer``     Slips and ``restart`` in, boundary reports and
-                                            symbol ratios out
+``loop``         ``cpd_loop_if.framer``     Slips and ``restart`` in, boundary reports,
+                                            symbol ratios and peak offsets out
 ================ ========================== ===============================================
 
 Elementary strobes must be at least 4 clocks apart. The delay line and the sum sequence
@@ -219,13 +219,51 @@ Framing
 The framer counts elementary samples from 0 after the reset. In manual mode (``cfg.manual``)
 the guard is Ng = 32 when ``cfg.gi128`` is set and 64 otherwise, and the useful part of symbol
 n starts at sample ``cfg.man_timing`` + n·(4096 + Ng). A symbol 0 that would start its guard
-before sample 0 is framed from sample 0 on and has no boundary. In automatic mode nothing is
-framed until a guard is found. The framer then starts on the first guard sample whose position
-modulo Ns is (timing - Ng) mod Ns for the found guard and timing, and keeps that guard. Later
-changes of the reported timing do not move the window. Only slips do.
+before sample 0 is framed from sample 0 on and has no boundary.
 
-Each useful sample leaves on ``fftw`` one clock after its strobe, with ``index`` 0 to 4095.
-``start`` is set with index 0, together with the timing descriptor below.
+In automatic mode nothing is framed until a guard is found. The window is then placed from
+the window result that acquired the guard, which came from window k of guard Ng with the
+first useful sample t (section `Timing and fractional offset`_). The window is advanced by a
+back-off of B = Ng/16 samples into the guard (4 at Ng = 64 and 2 at Ng = 32), so that a
+window running up to B samples late takes in no sample of the next symbol. The first
+boundary b_0 is the first sample n for which both of the following hold:
+
+* n mod Ns = (t - Ng - B) mod Ns,
+* n >= (k + 1)·Ns + Ng/2, which is at least Ng/2 samples after the last sample of the
+  acquiring window.
+
+Framing keeps the acquired guard from b_0 on. Later changes of the reported timing do not
+move the window, and only slips do. The window result reaches the framer 46 clocks after the
+strobe of the last sample of its window, which is 11 samples at the shortest strobe spacing
+of 4 clocks. Ng/2 is at least 16 samples, so the rule holds for every spacing. A bound assertion checks that the result
+arrives before the strobe of sample (k + 1)·Ns + Ng/2.
+
+Window contents
+~~~~~~~~~~~~~~~
+
+Let b_s be the boundary of symbol s and u_s = b_s + Ng + B + v_s, where v_s is +1 for a late
+slip at b_s, -1 for an early slip and 0 otherwise (section `Window slips`_). In manual mode
+B = 0. The window of symbol s holds the 4096 samples from u_s - B to u_s + 4095 - B. They are
+written rotated by B samples, so that the write with ``index`` j carries the sample
+
+.. math::
+
+   x_s[j] = \begin{cases}
+            x(u_s + j)        & 0 \le j < 4096 - B \\
+            x(u_s + j - 4096) & 4096 - B \le j < 4096
+            \end{cases}
+
+Because the guard repeats the end of the useful part, the transform sees the symbol as if
+the window started at u_s. The back-off therefore adds no phase ramp across the carriers,
+and the pilots, the CPE and the phase slope are the same as for a window at u_s. The window
+offset ``woff`` counts slips only.
+
+Each sample from u_s on leaves on ``fftw`` one clock after its strobe, with ``index`` 0 to
+4095 - B. The B samples before u_s are held and are written with ``index`` 4096 - B to 4095
+on the B clocks that follow the write of ``index`` 4095 - B. The last sample of the window is
+the one just before the next boundary, so the last held sample may be written in the clock
+of that boundary's report. ``start`` is set with index 0, together with the timing
+descriptor below.
 
 =========== =========================================================================
 Field       Value
@@ -238,8 +276,8 @@ Field       Value
 Boundary reports
 ~~~~~~~~~~~~~~~~
 
-``loop.boundary`` pulses for one clock, one clock after the strobe of the first guard sample of
-every framed symbol, and ``loop.period_mark`` in the same way for a period mark. The report
+``loop.boundary`` pulses for one clock, one clock after the strobe of the boundary b_s of
+every framed symbol, which is the first sample of its framed guard, and ``loop.period_mark`` in the same way for a period mark. The report
 fields of the following table are valid with either pulse and hold until the next report.
 Elementary-sample indices count from 0 after the reset or restart and are taken modulo 2^32.
 
@@ -248,7 +286,7 @@ Field             Value
 ================= ============================================================================
 ``bnd_framed``    1 for a framed symbol, 0 for a period mark
 ``bnd_seq``       ``seq`` of the symbol, or the period number k of a mark, modulo 2^16
-``bnd_index``     Index of the first guard sample of the symbol, or k·Ns for a mark
+``bnd_index``     Index of the boundary b_s, or k·Ns for a mark
 ``bnd_next``      Index of the next boundary, ``bnd_index`` + 4096 + Ng + the slip applied
                   at this boundary (+1, 0 or -1), or (k + 1)·Ns for a mark
 ``bnd_woff``      ``woff`` of the symbol, 0 for a mark
@@ -264,15 +302,37 @@ has no marks. The last report therefore always names the latest action point, an
 ``bnd_next`` is known at every report, the loop and the sequencer can also name the next
 one.
 
-Symbol ratio
-~~~~~~~~~~~~
+Symbol ratio and peak offset
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-For every framed symbol the unit reports the correlation ratio R, formed as in section
-`Correlation ratio`_ from M and E of the framed guard at the symbol's last useful sample, on
-``loop.ratio`` with the symbol's sequence number on ``loop.ratio_seq`` and a one-clock pulse
-on ``loop.ratio_valid``. The report comes 43 clocks after the strobe of that sample,
-long before the symbol's probe pass ends. A symbol whose last useful sample comes before
-sample 4096, where no sums exist, gets no report. The lock detectors read these reports.
+For every framed symbol the unit reports the correlation ratio R and the offset of the
+correlation peak against the symbol's last useful sample L_s = u_s + 4095. In automatic mode
+L_s comes B samples after the last sample of the window, where the correlation of a signal
+at the detected timing peaks. The report fields are listed in the following table.
+
+===================== ====================================================================
+Signal                Value
+===================== ====================================================================
+``loop.ratio``        R, formed as in section `Correlation ratio`_ from M and E of the
+                      framed guard at sample L_s
+``loop.ratio_offset`` Peak offset d, signed, -2 to +2
+``loop.ratio_seq``    Sequence number of the symbol
+``loop.ratio_valid``  One-clock pulse, 43 clocks after the strobe of sample L_s + 2
+===================== ====================================================================
+
+The peak offset is d = m - L_s, where m is the first sample n of L_s - 2 to L_s + 2 with the
+largest Λ(n) of the framed guard. A signal that stays at the framed timing gives d = 0 in
+every symbol. A sample lost by the channel moves the peak of every later symbol by -1 at
+once, and a doubled sample by +1, whereas a clock offset moves it by one sample only after
+many symbols. The symbol in which the jump occurs has a weak peak, and its offset carries
+no timing. A late slip moves L_s one sample later and so lowers d by one, and an early slip
+raises it, so the loop compares d + ``woff`` from symbol to symbol. A peak outside the search
+usually gives the end of the search nearer to it. The window never follows the peak and
+moves only by slips.
+
+The report comes long before the symbol's probe pass ends. A symbol with L_s - 2 < 4096,
+where the search would start before the sums exist, gets no report, and neither does a
+symbol cut by a reset or restart before sample L_s + 2. The lock detectors read R.
 
 Restart
 ~~~~~~~
@@ -322,7 +382,7 @@ signal with detection fixed to Ng = 32 (``ts_corr_fixed_wrong``, ratio 0.999).
 
 ``ts_framing`` checks every framed sample, index, start, descriptor and boundary against an
 independent count for both guards and manual timings of 0, 20, 31, 32, 64, 200, 5000 and
-8191, with strobes 4 to 12 clocks apart and a reset in mid-symbol. ``ts_slip`` applies four
+8191, with strobes 5 to 13 clocks apart and a reset in mid-symbol. ``ts_slip`` applies four
 late and two early slips at random points of the symbol for both guards. Both tests also
 check every field of every boundary report against the same count (29 and 23 reports).
 ``ts_restart`` pulses the restart in mid-symbol during manual framing for both guards and
@@ -330,6 +390,34 @@ requires framing to start again from sample 0 with the sequence number 0, then c
 period marks of automatic mode before and after a restart. Every test checks that each
 symbol ratio belongs to a framed symbol, and ``ts_auto_g32_snr35``, ``ts_corr_g64_clean``
 and ``ts_corr_g64_snr35`` compare the ratios with ``dv/ts/ratio_check.py``, which recomputes
-them from the stimulus with the model's arithmetic (4, 6 and 6 symbols, all equal).
-Multipath channels,
-signals with clock offset and guard loss are not tested.
+them from the stimulus with the model's arithmetic (3, 6 and 6 symbols, all equal).
+
+The automatic-mode tests (``ts_auto_*``) log every boundary report, write, ratio report and
+slip request, and ``dv/ts/framing_check.py`` checks them against the stimulus. It finds the
+acquiring window with the model of ``dv/ts/ts_model.py``, places b_0 by the rule of section
+`Framing`_, walks the boundaries with the logged slips, and requires every report field, the
+value and index of every write of every complete symbol, and every ratio and peak offset to
+match exactly. ``ts_model.py`` can also drop or double one sample of the stimulus. The cases
+and results are given in the following table, where the start is b_0 less the first sample
+after the acquiring window, and the spacing is the shortest strobe spacing in clocks.
+
+========================== ======================================= ======= ===== ===================
+Test                       Case                                    Spacing Start Peak offsets
+========================== ======================================= ======= ===== ===================
+``ts_auto_g32_snr35``      Ng 32, 35 dB                            5       1626  0 0 0
+``ts_auto_g64_snr35_gap4`` Ng 64, 35 dB                            4       2156  0 0 0 0
+``ts_auto_g32_early_gap4`` Ng 32, b_0 phase one below Ng/2         4       4143  0 0 0 0
+``ts_auto_g32_edge_gap4``  Ng 32, b_0 phase equal to Ng/2          4       16    0 0 0 0 0
+``ts_auto_g32_edge_slow``  Same, strobes 14 to 21 clocks apart     14      16    0 0 0 0 0
+``ts_auto_g64_edge_gap4``  Ng 64, b_0 phase equal to Ng/2          4       32    0 0 0 0 0
+``ts_auto_g64_late_peak``  Ng 64, peak on the second-last sample   4       4155  0 0 0 0
+``ts_auto_g64_drop``       Ng 64, 35 dB, sample 26,000 dropped     4       2156  0 0 2 -1 -1
+``ts_auto_g32_repeat``     Ng 32, sample 25,000 doubled            4       3626  0 0 2 1 1
+``ts_auto_g64_slips``      Ng 64, 35 dB, four late, one early slip 4       3456  0 -1 -2 -1 -2 -2 -2
+``ts_auto_g32_slips``      Ng 32, four late, one early slip        4       1126  0 -1 -2 -1 -2 -2 -2
+========================== ======================================= ======= ===== ===================
+
+All eleven tests matched. The window result reached the framer 45 clocks (Ng = 64) and 46
+clocks (Ng = 32) after the strobe of the last sample of its window, at most 11 samples at a
+spacing of 4 clocks, and the bound assertion on it held. Multipath channels, signals with
+clock offset and guard loss are not tested in this unit.
