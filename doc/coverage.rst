@@ -24,14 +24,16 @@ follows:
 * Line coverage is the share of source lines, taken from the block ranges of the line points,
   that were executed at least once.
 * Branch coverage is the share of decision arms that were taken at least once. An arm is an
-  ``if``, ``else if``, ``else`` or ``case`` item point, or either side of an ``if`` without
-  ``else``.
+  ``if``, ``else if``, ``else`` or ``case`` item, either side of an ``if`` without ``else``, or
+  either side of a conditional operator.
 
 ``make coverage`` fails when total line or branch coverage is below 90 %, when a cover point of
 the test plan (section 2) is not hit and not excluded, when an excluded cover point does not
-exist, or when a test that passed left no coverage data. A test that fails on an assertion
-aborts without writing its data. It is reported as ``NO DATA`` and simply adds nothing. Tests
-listed as known issues still contribute their coverage.
+exist, or when a test that passed left no coverage data. Tests listed as known issues still
+contribute their coverage. A failed assertion would stop the simulation before it writes its
+data, so coverage runs raise the error limit to 10,000. The simulation then runs to its end and
+the test still fails on the printed error. A test that ends without data all the same (a crash,
+a time-out or more errors than the limit) is reported as ``NO DATA`` and adds nothing.
 
 Exclusions
 ~~~~~~~~~~
@@ -90,7 +92,11 @@ Cover point                 Hit when
 ``c_notch_cell_dropped``    A cell of class NULL inside an enabled notch reaches the formatter
 =========================== ===========================================================================
 
-Results
--------
+Report
+------
 
-Results are given in the report of the run that measured them and are not repeated here.
+``make coverage`` prints the number of tests with data, one ``NO DATA`` line per test without,
+a table of lines and branches hit and counted per unit and in total, every exclusion with its
+reason and one ``COVER`` line per plan point with its hit count or its exclusion. It ends with
+the figures ``coverage_line_pct``, ``coverage_branch_pct`` and ``coverage_plan_points_hit``, one
+``FAIL`` line per unmet rule and the closing line ``coverage PASS`` or ``coverage FAIL``.

@@ -78,7 +78,7 @@ def build(top, flist, jobs, coverage):
     return rc == 0, exe, log
 
 
-def run(test, exe, timeout):
+def run(test, exe, timeout, coverage):
     work = os.path.join(ROOT, "build", "tests", test["name"])
     os.makedirs(work, exist_ok=True)
     log = os.path.join(work, "sim.log")
@@ -87,6 +87,10 @@ def run(test, exe, timeout):
         os.remove(os.path.join(work, "coverage.dat"))
     seed = str(zlib.crc32(test["name"].encode()) % 100000 + 1)
     cmd = [exe, "+verilator+seed+" + seed, "+verilator+rand+reset+2"] + test["args"]
+    # A failed assertion stops the simulation at once, which would lose its coverage. The test
+    # still fails on the %Error line it printed.
+    if coverage:
+        cmd.insert(1, "+verilator+error+limit+10000")
     start = time.time()
     env = dict(os.environ, CPD_ROOT=ROOT)
     try:
@@ -157,7 +161,7 @@ def main():
             if not ok:
                 futures.append((t, None, blog))
             else:
-                futures.append((t, pool.submit(run, t, exe, opts.timeout), None))
+                futures.append((t, pool.submit(run, t, exe, opts.timeout, opts.coverage), None))
         for t, f, blog in futures:
             if f is None:
                 results.append((t, False, "build failed, see " + os.path.relpath(blog, ROOT),
