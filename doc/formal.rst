@@ -35,7 +35,7 @@ Results
 -------
 
 The table lists every proof run by ``make formal``. Each proof runs as one process. The whole
-target took 115 s on a machine whose eight cores were shared with other simulation and
+target took 115 to 137 s on a machine whose eight cores were shared with other simulation and
 synthesis jobs, and fmt_order took up to four minutes under heavier load.
 
 .. list-table::
