@@ -8,15 +8,15 @@ PYTHON     ?= python3
 BUILD      := build
 JOBS       ?= $(shell nproc)
 
-.PHONY: ci all lint elab test docs model-test cases unit-test mutants mutants-draw synth formal help
+.PHONY: ci all lint elab test docs model-test cases unit-test coverage mutants mutants-draw synth formal help
 
 all: lint elab test
 
-# Everything CI runs
-ci: lint elab test mutants
+# Everything CI runs. The tests are built with coverage, which coverage then reads
+ci: lint elab test coverage mutants formal
 
 help:
-	@echo "targets: lint elab test mutants mutants-draw synth"
+	@echo "targets: lint elab test coverage mutants mutants-draw formal synth"
 
 # -----------------------------------------------------------------------------
 # Lint: Verilator -Wall and slang on the shipped build
@@ -46,7 +46,8 @@ test: docs model-test cases unit-test
 
 # Documents render without warnings
 docs:
-	$(PYTHON) -c "import sys, docutils.core as d; [d.publish_string(open(f).read(), source_path=f, writer_name='html', settings_overrides={'halt_level': 2, 'report_level': 2}) for f in sys.argv[1:]]" doc/interface.rst doc/design_review.rst doc/model.rst
+	$(PYTHON) -c "import sys, docutils.core as d; [d.publish_string(open(f).read(), source_path=f, writer_name='html', settings_overrides={'halt_level': 2, 'report_level': 2}) for f in sys.argv[1:]]" doc/interface.rst doc/design_review.rst doc/model.rst \
+	  doc/formal.rst doc/coverage.rst
 
 model-test:
 	$(PYTHON) dv/model/selftest.py
@@ -56,7 +57,13 @@ cases:
 	$(PYTHON) dv/model/gen_cases.py --jobs $(JOBS)
 
 unit-test:
-	$(PYTHON) dv/run_tests.py --jobs $(JOBS)
+	$(PYTHON) dv/run_tests.py --jobs $(JOBS) --coverage
+
+# -----------------------------------------------------------------------------
+# Coverage: lines and branches of rtl/ and the test-plan cover points
+# -----------------------------------------------------------------------------
+coverage:
+	$(PYTHON) dv/coverage.py
 
 # -----------------------------------------------------------------------------
 # Mutants: committed table of one-line faults, each run on a copy
