@@ -380,8 +380,19 @@ of the window after the slips already requested:
 where U = 27264 and n_s is the slip count, which starts at the reference and follows every
 slip requested after it. τ is the
 delay of the signal against the window of the reference symbol, positive when the signal is
-later. It is set to -u_s by the first update from the reference on whose slope is valid,
-and that update changes nothing else in the clock loop. The slip rule uses T = 20448, three
+later. It is set to -u'_s by the first update from the reference on whose slope is valid,
+and that update changes nothing else in the clock loop. Here u'_s is the slope moved by a
+whole turn towards the coarse timing of the same pass, with A and B the coarse sums:
+
+* u'_s = u_s - 2^16 when u_s·B - 4·A·U > 2^15·B,
+* u'_s = u_s + 2^16 when u_s·B - 4·A·U < -2^15·B,
+* u'_s = u_s otherwise, and always when B = 0.
+
+The products are exact in 44 signed bits. A window taken as the reference near the edge of
+the slope's range can read a slope of the other sign, and the starting delay would then be
+wrong by 2.4 samples and the loop would slip away from the signal. The coarse timing has no
+such wrap within eight samples, so it decides the turn. ρ is taken modulo 2^16 and needs no
+such guard. The slip rule uses T = 20448, three
 quarters of U:
 
 * e > T requests a late slip, n_s ← n_s + 1 and e ← e - U,
@@ -489,7 +500,7 @@ names and every slip at the boundary after its request, and draws the pilots of 
 with the window offset and drift of that symbol, at 30 dB SNR per pilot where noise is on.
 The dump of every event is replayed by ``dv/loop/track_model.py``, written from this
 section, which must reproduce every post, slip, loop update and pair of coarse sums exactly.
-All thirteen tests matched the model. In every test except ``loop_track_saturate_clock``,
+All fourteen tests matched the model. In every test except ``loop_track_saturate_clock``,
 whose window runs thousands of samples away on purpose, the coarse timing 4A/B of the data
 passes was within 0.07 samples of the plant's window position. Their stimulus and results are given in the following table, where the
 lock symbol is the first update with the flag set and the final figures are taken after the
@@ -539,9 +550,17 @@ Test                            Stimulus                                 Result
                                 symbol a preamble, loops closed at       31, locks at 56 and 63,
                                 symbol 14 with the window 5.8 samples    window within 0.003
                                 late, 100 symbols, phase bound off       samples
+``loop_track_turn_guard``       -100 ppm, window 3,485, 12 dB per pilot, Slope -1.19 samples against
+                                loops closed at symbol 10, 60 symbols,   coarse +0.83 at the
+                                seed 1, phase bound off                  reference, turned once, 9
+                                                                         early slips and no late
+                                                                         one, window within 0.04
+                                                                         samples
 =============================== ======================================== ===========================
 
-The phase-error bound held in every test that keeps it on. In ``loop_track_slips`` the
+Without the turn guard the design slips three times the wrong way in
+``loop_track_turn_guard`` and ends with the window 2.7 samples early. The phase-error bound
+held in every test that keeps it on. In ``loop_track_slips`` the
 abrupt 200 ppm change breaks it in four updates, which is why the test turns it off. The
 loop is tested here against a plant model of the pilot stream only. Its timing against the
 probe pass and the front end at the top level is not tested in this unit, and no top-level

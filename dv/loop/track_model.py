@@ -36,6 +36,21 @@ def wrap(value, bits):
     return value - (1 << bits) if value >= 1 << (bits - 1) else value
 
 
+SLOPE_TURNS = [0]
+
+
+def slope_delay(slope, coarse_a, coarse_b):
+    """Starting delay -u, the slope moved by a whole turn towards the coarse timing."""
+    gap = slope * coarse_b - 4 * coarse_a * SLIP_UNIT
+    if gap > (coarse_b << 15):
+        slope -= 1 << 16
+        SLOPE_TURNS[0] += 1
+    elif gap < -(coarse_b << 15):
+        slope += 1 << 16
+        SLOPE_TURNS[0] += 1
+    return -slope
+
+
 def saturate(value, bits):
     top = (1 << (bits - 1)) - 1
     return max(-top - 1, min(top, value))
@@ -173,18 +188,18 @@ class Track:
                 self.clock_reference = slope_ok
                 self.theta = self.window_error = 0
                 self.slip_offset = SLIP_UNIT * pending
-                self.tau = -slope if slope_ok else 0
+                self.tau = slope_delay(slope, coarse_a, coarse_b) if slope_ok else 0
                 self.previous_cpe, self.previous_seq = cpe, seq
                 if slope_ok:
                     self.previous_slope, self.previous_woff = slope, woff
             else:
-                slip = self.adjust(seq, cpe, slope, slope_ok, woff)
+                slip = self.adjust(seq, cpe, slope, slope_ok, woff, coarse_a, coarse_b)
         if found:
             self.post(self.last_next)
         if slip is not None:
             self.slips.append(slip)
 
-    def adjust(self, seq, cpe, slope, slope_ok, woff):
+    def adjust(self, seq, cpe, slope, slope_ok, woff, coarse_a, coarse_b):
         cfg = self.cfg
         centre = cfg["window_start"] + 1704
         expected = (-(centre << (9 if self.last_gi128 else 10))) % PHASE
@@ -196,7 +211,7 @@ class Track:
         clock_update = slope_ok and self.clock_reference
         if slope_ok and not self.clock_reference:
             self.clock_reference = True
-            self.tau = -slope
+            self.tau = slope_delay(slope, coarse_a, coarse_b)
         if clock_update:
             self.tau = saturate(self.tau + rate, 24)
         self.previous_cpe, self.previous_seq = cpe, seq
@@ -343,6 +358,7 @@ def main():
         figures["loop_slips_early"] = len(track.slips) - sum(track.slips)
         figures["loop_theta_peak"] = max(abs(t[1]) for t in track.tracks)
         figures["loop_step_peak"] = getattr(track, "step_peak", 0)
+        figures["loop_slope_turns"] = SLOPE_TURNS[0]
         for name in ("carrier", "clock"):
             figures["loop_%s_lock_symbol" % name] = track.first_lock.get(name, -1)
         bound = 2 * track.cfg["lock"]

@@ -367,6 +367,37 @@ module cpd_loop_track
     end
   end
 
+  // Turn guard on the starting slope
+  localparam int unsigned GUARD_W = COARSE_A_W + 20;
+
+  typedef logic signed [GUARD_W-1:0] guard_t;
+
+  guard_t slope_product;
+  guard_t coarse_product;
+  guard_t guard_gap;
+  guard_t guard_limit;
+  logic   slope_turn_down;
+  logic   slope_turn_up;
+
+  always_ff @(posedge clk) begin
+    if (stage[0]) begin
+      slope_product  <= guard_t'(run_slope_value) * guard_t'({1'b0, run_coarse_b});
+      coarse_product <= guard_t'(run_coarse_a) * guard_t'(4 * SLIP_UNIT);
+    end
+  end
+
+  assign guard_gap   = slope_product - coarse_product;
+  assign guard_limit = guard_t'({1'b0, run_coarse_b}) <<< 15;
+
+  // A slope read a whole turn away from the coarse timing is moved back,
+  // because a window near the edge of the slope's range wraps to the other sign.
+  always_ff @(posedge clk) begin
+    if (stage[1]) begin
+      slope_turn_down <= guard_gap > guard_limit;
+      slope_turn_up   <= guard_gap < -guard_limit;
+    end
+  end
+
   // Stage 3: phase differences, offsets
   phase_t                  phase_step;
   rho_t                    rate;
@@ -404,9 +435,16 @@ module cpd_loop_track
   // The slope of the reference symbol gives the starting delay
   tau_t slope_delay;
 
-  assign slope_delay = -tau_t'(run_slope_value);
+  always_comb begin
+    slope_delay = -tau_t'(run_slope_value);
+    if (slope_turn_down) begin
+      slope_delay = slope_delay + tau_t'(2 ** PHASE_W);
+    end else if (slope_turn_up) begin
+      slope_delay = slope_delay - tau_t'(2 ** PHASE_W);
+    end
+  end
   assign theta_sum = (THETA_W + 1)'(theta) + (THETA_W + 1)'(phase_step);
-  assign tau_sum = (TAU_W + 1)'(tau) + (TAU_W + 1)'(rate);
+  assign tau_sum   = (TAU_W + 1)'(tau) + (TAU_W + 1)'(rate);
 
   always_ff @(posedge clk) begin
     if (!rst_n || !closed) begin
