@@ -162,7 +162,10 @@ qualify       above, close and the last result of g was above
 allowed       ``cfg.guard_auto`` is set, or g is the guard of ``cfg.gi128``
 outranked     ``cfg.guard_auto`` is set, the last result of the other guard qualified, and its R is
               larger than this R
-acquire       no guard found yet, qualify, allowed and not outranked
+paired        the last result of either guard before this one was of Ng = 64
+shadowed      ``cfg.guard_auto`` is set, g is Ng = 32, and either this result is not paired or
+              4·R64 >= 3·R, where R64 is the ratio of the last result of Ng = 64
+acquire       no guard found yet, qualify, allowed, not outranked and not shadowed
 track         a guard is found, g is that guard, and above
 ============= ===================================================================================
 
@@ -171,10 +174,21 @@ pulses once and the timing average starts. On acquire or track the reported frac
 and ratio are updated. Until a guard is found the reported ratio follows every window result
 of either guard.
 
-A signal with Ng = 64 also gives Ng = 32 ratios near 1, but its peaks move by 32 samples from
-one 4128-sample window to the next, so they are never close. A signal with Ng = 32 gives
-Ng = 64 ratios near 0.5. A threshold of 0.6 (39322) therefore separates the guards on a clean
-or 35 dB signal.
+A signal with Ng = 32 gives Ng = 64 ratios near 0.5, well below 3/4 of R. A signal with
+Ng = 64 also gives Ng = 32 ratios near 1. Its Ng = 32 metric is flat over the 33 positions
+where the shorter sum lies inside the guard, and this plateau moves by 32 samples from one
+4128-sample window to the next. The peak may therefore fall at the late end of the plateau in
+one window and at the early end in the next, which makes two Ng = 32 results close and lets
+them qualify before the Ng = 64 results do. Such a signal gives an Ng = 64 ratio about equal
+to the Ng = 32 ratio, so the Ng = 32 result is shadowed. The limit of 3/4 lies midway between
+the ratio of R64 to R near 1 for Ng = 64 and near 0.5 for Ng = 32, and it does not depend on
+the noise, which lowers both ratios alike.
+
+An Ng = 32 result is paired when an Ng = 64 window ended after the previous Ng = 32 window
+(or on the same sample), so R64 then comes from nearly the same samples. Window k of
+Ng = 32 ends 32·(k + 1) samples before window k of Ng = 64, so every window is paired except
+window 0 and one window in 130 (k = 130, 260 and so on), which cannot acquire. The threshold
+of 0.6 (39322) separates either guard from noise on a clean or 35 dB signal.
 
 Timing and fractional offset
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -373,12 +387,21 @@ Test                      Case                                  Timing error Off
 ``ts_auto_g32_snr35``     Ng 32, +0.12 carrier, 35 dB, framed   0            0.00051
 ``ts_corr_g64_half``      Ng 64, +0.5 carrier, clean            0            -0.00003
 ``ts_corr_fixed_right``   Ng 32, -0.1 carrier, 35 dB, fixed 32  0            -0.00022
+``ts_corr_g64_shadow``    Ng 64, +0.2 carrier, clean            0            0.00002
 ========================= ===================================== ============ ==============
 
 ``ts_corr_g32_snr35`` also resets the unit once the guard is found and checks that the status
 clears and the second run matches the model. Two further runs must find no guard, and their
 status must still match the model: noise alone (``ts_corr_noise``, ratio 0.25) and an Ng = 64
 signal with detection fixed to Ng = 32 (``ts_corr_fixed_wrong``, ratio 0.999).
+
+In ``ts_corr_g64_shadow`` and ``ts_auto_g64_shadow`` the Ng = 32 peaks of windows 1 and 2
+both lie at 2957 with R = 65532 and 65530, so the Ng = 32 result of window 2 qualifies at
+sample 12383, before the Ng = 64 result of window 2 at sample 12479. The Ng = 64 result of
+window 1 has R64 = 65507, so the Ng = 32 result is shadowed and Ng = 64 is acquired at sample
+12479. Without the shadowed term both tests fail. Seed 82 was the first of seeds 40 to 130
+with this failure. Over 480 Ng = 32 stimuli of the model (seeds 40 to 119, six lead-ins,
+clean, 5 symbols) the shadowed term changed no decision.
 
 ``ts_framing`` checks every framed sample, index, start, descriptor and boundary against an
 independent count for both guards and manual timings of 0, 20, 31, 32, 64, 200, 5000 and
@@ -415,9 +438,10 @@ Test                       Case                                    Spacing Start
 ``ts_auto_g32_repeat``     Ng 32, sample 25,000 doubled            4       3626  0 0 2 1 1
 ``ts_auto_g64_slips``      Ng 64, 35 dB, four late, one early slip 4       3456  0 -1 -2 -1 -2 -2 -2
 ``ts_auto_g32_slips``      Ng 32, four late, one early slip        4       1126  0 -1 -2 -1 -2 -2 -2
+``ts_auto_g64_shadow``     Ng 64, clean, Ng = 32 close first       4       2922  0 0 0
 ========================== ======================================= ======= ===== ===================
 
-All eleven tests matched. The window result reached the framer 45 clocks (Ng = 64) and 46
+All twelve tests matched. The window result reached the framer 45 clocks (Ng = 64) and 46
 clocks (Ng = 32) after the strobe of the last sample of its window, at most 11 samples at a
 spacing of 4 clocks, and the bound assertion on it held. Multipath channels, signals with
 clock offset and guard loss are not tested in this unit.

@@ -145,6 +145,7 @@ def detect(events, threshold, guard_auto=True, guard_gi128=0, acquired=None):
     last_position = [0, 0]
     last_qualify = [False, False]
     last_ratio = [0, 0]
+    paired = False
     found, found_gi128 = False, 0
     frac_cfo, metric_out, average = 0, 0, 0
     for end, g, position, magnitude, energy, angle in events:
@@ -161,8 +162,9 @@ def detect(events, threshold, guard_auto=True, guard_gi128=0, acquired=None):
         qualify = above and consistent
         allowed = guard_auto or g == guard_gi128
         outranked = guard_auto and last_qualify[1 - g] and last_ratio[1 - g] > r
+        shadowed = guard_auto and g == 1 and (not paired or 4 * last_ratio[0] >= 3 * r)
         first = (position + guard + 1) % ns
-        acquire = (not found) and qualify and allowed and not outranked
+        acquire = (not found) and qualify and allowed and not outranked and not shadowed
         track = found and g == found_gi128 and above
         if acquire:
             found, found_gi128 = True, g
@@ -186,6 +188,7 @@ def detect(events, threshold, guard_auto=True, guard_gi128=0, acquired=None):
         last_qualify[g] = qualify
         last_position[g] = position
         last_ratio[g] = r
+        paired = g == 0
     timing = 0
     if found:
         span = 4 * (FFT_N + (32 if found_gi128 else 64))

@@ -227,13 +227,25 @@ module cpd_ts_detect
   logic qualify;
   logic allowed;
   logic outranked;
+  logic shadowed;
+  logic paired;
   logic acquire;
   logic track;
+
+  // An Ng = 64 signal also gives Ng = 32 peaks near 1 that can stay close by
+  // chance, so an Ng = 32 result needs an Ng = 64 result of about the same
+  // samples that is clearly weaker. One Ng = 32 window in 130 has none and waits.
+  logic [RATIO_W+1:0] shadow_weight;
+  logic [RATIO_W+1:0] shadow_limit;
+
+  assign shadow_weight = {last_ratio[0], 2'b00};
+  assign shadow_limit  = {1'b0, d_ratio, 1'b0} + {2'b00, d_ratio};
 
   assign qualify   = d_above && d_close && last_above[d_guard];
   assign allowed   = guard_auto || (d_guard == guard_gi128);
   assign outranked = guard_auto && last_qualify[!d_guard] && (last_ratio[!d_guard] > d_ratio);
-  assign acquire   = d_valid && !found && qualify && allowed && !outranked;
+  assign shadowed  = guard_auto && d_guard && (!paired || (shadow_weight >= shadow_limit));
+  assign acquire   = d_valid && !found && qualify && allowed && !outranked && !shadowed;
   assign track     = d_valid && found && (d_guard == found_gi128) && d_above;
 
   always_ff @(posedge clk) begin
@@ -242,9 +254,11 @@ module cpd_ts_detect
       last_above[1]   <= 1'b0;
       last_qualify[0] <= 1'b0;
       last_qualify[1] <= 1'b0;
+      paired          <= 1'b0;
     end else if (d_valid) begin
       last_above[d_guard]   <= d_above;
       last_qualify[d_guard] <= qualify;
+      paired                <= !d_guard;
     end
   end
 
