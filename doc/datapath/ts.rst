@@ -270,7 +270,23 @@ written rotated by B samples, so that the write with ``index`` j carries the sam
 Because the guard repeats the end of the useful part, the transform sees the symbol as if
 the window started at u_s. The back-off therefore adds no phase ramp across the carriers,
 and the pilots, the CPE and the phase slope are the same as for a window at u_s. The window
-offset ``woff`` counts slips only.
+offset ``woff`` counts slips only, and the timing reference of the clock loop is the
+detected timing u_s.
+
+The channel estimate must not see the window at u_s, because a window that runs k samples
+late would then put the first path at delay -k, below the class-0 delay band of the
+estimator (-1 to 65 samples at Ng = 64). Units that place the channel in delay therefore take
+the window of an automatic symbol as starting at u_s - B, as a plain window with a back-off
+of B would, and the estimator adds B to ``woff`` in its input derotation. The channel at the
+detected timing then lies at delay B, and the window may run up to B + 1 samples late before
+the first path leaves the band. Echoes later than 65 - B samples fall outside it, as in manual
+mode with the same back-off.
+
+The back-off is rotated rather than left as a plain early window because a ramp of B samples
+spoils the pilot sums of the tracking loop. Over the 30 continual pilots of a window at
+carrier 3485, the mean of the unit phasors with the ramp of a window B samples early has a
+magnitude of 0.10 for B = 2 and 0.22 for B = 4, against 1 without a ramp, and the slope
+of the tracking loop is unambiguous only within about 1.2 samples.
 
 Each sample from u_s on leaves on ``fftw`` one clock after its strobe, with ``index`` 0 to
 4095 - B. The B samples before u_s are held and are written with ``index`` 4096 - B to 4095
