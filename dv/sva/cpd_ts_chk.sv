@@ -105,8 +105,11 @@ module cpd_ts_chk
                             || (report_length == report_nominal - 1'b1))
   else $error("cpd_ts_chk: boundary report with a symbol length other than Ns");
 
+  // A restart clears the offset without a strobe, and the disable covers only
+  // the clock of the restart itself.
   a_woff_at_boundary :
-  assert property (@(posedge clk) disable iff (!rst_n) !$stable(woff) |-> $past(sample_valid))
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !$stable(woff) |-> $past(sample_valid) || $past(!rst_n))
   else $error("cpd_ts_chk: window offset moved between samples");
 
   // ---------------------------------------------------------------------------
