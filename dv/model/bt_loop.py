@@ -184,6 +184,17 @@ def _sat(x, bits):
     return lo if x < lo else hi if x > hi else x
 
 
+def slope_delay(slope, coarse):
+    """Starting delay: -slope, unwrapped by a whole turn towards the coarse timing."""
+    a, b = coarse
+    gap = slope * b - 4 * a * SAMPLE_SLOPE
+    if gap > (b << 15):
+        slope -= 1 << 16
+    elif gap < -(b << 15):
+        slope += 1 << 16
+    return -slope
+
+
 def expected_step(window_start, ng):
     return (-16 * (window_start + 1704) * ng) % (1 << 16)
 
@@ -264,7 +275,7 @@ class Loops:
             self.slips = pending
             self.slope_ref = None
             if slope is not None:
-                self.tau = -slope
+                self.tau = slope_delay(slope, coarse)
                 self.slope_ref = (slope, woff)
             self.last = {"reference": True, "coarse": coarse, "pending": pending}
             return 0
@@ -284,7 +295,7 @@ class Loops:
         rho = None
         e = None
         if slope is not None and self.slope_ref is None:
-            self.tau = -slope
+            self.tau = slope_delay(slope, coarse)
             self.slope_ref = (slope, woff)
         elif slope is not None:
             prev_slope, prev_woff = self.slope_ref

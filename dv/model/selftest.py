@@ -344,6 +344,24 @@ def check_bt_loop():
           "clean %d, with tone %d" % (clean, tone))
 
 
+def check_bt_slope_turn():
+    """Starting delay of the clock loop: the slope is turned towards the coarse timing."""
+    b = 294588
+    unit = bt_loop.SAMPLE_SLOPE
+    near_edge = bt_loop.slope_delay(-32444, (int(0.83 * b / 4), b))
+    other_edge = bt_loop.slope_delay(32444, (int(-0.83 * b / 4), b))
+    inside = bt_loop.slope_delay(10000, (int(0.4 * b / 4), b))
+    no_pairs = bt_loop.slope_delay(-32444, (0, 0))
+
+    # the reference update takes the turned slope as its starting delay
+    loops = bt_loop.Loops(dict(bt_seq.DEFAULTS, bw6=False, window_start=14632))
+    loops.update(20, 0, -32444, 0, 64, (int(0.83 * b / 4), b))
+    check("bt_loop_slope_turn", (near_edge, other_edge, inside, no_pairs) ==
+          (-(65536 - 32444), 65536 - 32444, -10000, 32444) and loops.tau == near_edge,
+          "starting delay %.2f samples for a slope of %.2f against coarse +0.83" % (
+              near_edge / unit, -32444 / unit))
+
+
 def check_bt_ts():
     ws = 3 * c2.KL1 + 1000
     for gi128 in (True, False):
@@ -807,6 +825,7 @@ def main():
     check_bt_chain()
     check_bt_comb()
     check_bt_loop()
+    check_bt_slope_turn()
     check_bt_ts()
     check_bt_stream()
     check_bt_framer()
