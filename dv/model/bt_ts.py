@@ -103,6 +103,7 @@ def guard_status(o_i, o_q, guard_auto, gi128, threshold):
     avg = 0
     status = {"guard_found": 0, "gi128": 0, "timing": 0, "frac_cfo": 0, "corr_metric": 0}
     history = []
+    paired = False
     for end, _, p, r, a, ng in window_results(o_i, o_q):
         ns = c2.FFT_N + ng
         other = 32 if ng == 64 else 64
@@ -115,7 +116,8 @@ def guard_status(o_i, o_q, guard_auto, gi128, threshold):
         qualify = above and close and mine["above"]
         allowed = guard_auto or ng == (32 if gi128 else 64)
         outranked = guard_auto and last[other]["qualify"] and last[other]["R"] > r
-        acquire = found is None and qualify and allowed and not outranked
+        shadowed = guard_auto and ng == 32 and (not paired or 4 * last[64]["R"] >= 3 * r)
+        acquire = found is None and qualify and allowed and not outranked and not shadowed
         track = found == ng and above
         t = (p + ng + 1) % ns
         if acquire:
@@ -138,6 +140,7 @@ def guard_status(o_i, o_q, guard_auto, gi128, threshold):
             status["gi128"] = int(found == 32)
             status["timing"] = 0 if avg + 2 >= 4 * ns_found else (avg + 2) >> 2
         mine.update(p=p, above=above, qualify=qualify, R=r)
+        paired = ng == 64
         history.append((end, ng, dict(status)))
     return history
 
@@ -155,6 +158,7 @@ class TimeSync:
         self.window = {64: 0, 32: 0}
         self.last = {ng: {"p": 0, "above": False, "qualify": False, "R": 0} for ng in (64, 32)}
         self.found = None
+        self.paired = False
         self.avg = 0
         self.status = {"guard_found": 0, "gi128": 0, "timing": 0, "frac_cfo": 0,
                        "corr_metric": 0}
@@ -205,7 +209,9 @@ class TimeSync:
         qualify = above and close and mine["above"]
         allowed = self.guard_auto or ng == (32 if self.gi128 else 64)
         outranked = self.guard_auto and self.last[other]["qualify"] and self.last[other]["R"] > r
-        acquire = self.found is None and qualify and allowed and not outranked
+        shadowed = self.guard_auto and ng == 32 and \
+            (not self.paired or 4 * self.last[64]["R"] >= 3 * r)
+        acquire = self.found is None and qualify and allowed and not outranked and not shadowed
         track = self.found == ng and above
         t = (p + ng + 1) % ns
         if acquire:
@@ -228,6 +234,7 @@ class TimeSync:
             self.status["gi128"] = int(self.found == 32)
             self.status["timing"] = 0 if self.avg + 2 >= 4 * ns_found else (self.avg + 2) >> 2
         mine.update(p=p, above=above, qualify=qualify, R=r)
+        self.paired = ng == 64
         return acquire
 
 

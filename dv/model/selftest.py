@@ -383,6 +383,27 @@ def check_bt_ts():
                   status["timing"], truth, -frac / 65536.0))
 
 
+def check_bt_guard_shadow():
+    """Guard decision on hand-made window results: Ng 32 against the last Ng 64 ratio."""
+    def decide(results):
+        ts = bt_ts.TimeSync(True, False, 39322)
+        for ng, p, r in results:
+            if ts._decide(ng, p, r, 0):
+                return ng
+        return None
+
+    # Ng 64 signal whose Ng 32 peaks stay close: 32 is shadowed, 64 acquires
+    high = decide([(32, 100, 60000), (64, 500, 61000), (32, 100, 60000), (64, 501, 61000)])
+
+    # Ng 32 signal: Ng 64 ratios near 0.5 leave 32 free
+    low = decide([(32, 100, 62000), (64, 500, 33000), (32, 101, 62000)])
+
+    # an Ng 32 result right after another Ng 32 result is unpaired and cannot acquire
+    unpaired = decide([(64, 500, 20000), (32, 100, 62000), (32, 100, 62000)])
+    check("bt_ts_guard_shadow", (high, low, unpaired) == (64, 32, None),
+          "acquired %s, %s, %s" % (high, low, unpaired))
+
+
 def check_bt_stream():
     ws = 3 * c2.KL1 + 1000
     cfg = {"bw6": False, "gi128": False, "window_start": ws, "kmin": ws, "kmax": ws + c2.KL1 - 1,
@@ -827,6 +848,7 @@ def main():
     check_bt_loop()
     check_bt_slope_turn()
     check_bt_ts()
+    check_bt_guard_shadow()
     check_bt_stream()
     check_bt_framer()
     check_bt_int_search()
