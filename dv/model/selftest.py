@@ -344,6 +344,24 @@ def check_bt_loop():
           "clean %d, with tone %d" % (clean, tone))
 
 
+def check_bt_slope_turn():
+    """Starting delay of the clock loop: the slope is turned towards the coarse timing."""
+    b = 294588
+    unit = bt_loop.SAMPLE_SLOPE
+    near_edge = bt_loop.slope_delay(-32444, (int(0.83 * b / 4), b))
+    other_edge = bt_loop.slope_delay(32444, (int(-0.83 * b / 4), b))
+    inside = bt_loop.slope_delay(10000, (int(0.4 * b / 4), b))
+    no_pairs = bt_loop.slope_delay(-32444, (0, 0))
+
+    # the reference update takes the turned slope as its starting delay
+    loops = bt_loop.Loops(dict(bt_seq.DEFAULTS, bw6=False, window_start=14632))
+    loops.update(20, 0, -32444, 0, 64, (int(0.83 * b / 4), b))
+    check("bt_loop_slope_turn", (near_edge, other_edge, inside, no_pairs) ==
+          (-(65536 - 32444), 65536 - 32444, -10000, 32444) and loops.tau == near_edge,
+          "starting delay %.2f samples for a slope of %.2f against coarse +0.83" % (
+              near_edge / unit, -32444 / unit))
+
+
 def check_bt_ts():
     ws = 3 * c2.KL1 + 1000
     for gi128 in (True, False):
@@ -363,6 +381,27 @@ def check_bt_ts():
               abs(status["timing"] - truth) <= 1 and abs(frac / 65536.0 + 0.2) < 0.01,
               "timing %d (useful start %d), offset %.4f carrier" % (
                   status["timing"], truth, -frac / 65536.0))
+
+
+def check_bt_guard_shadow():
+    """Guard decision on hand-made window results: Ng 32 against the last Ng 64 ratio."""
+    def decide(results):
+        ts = bt_ts.TimeSync(True, False, 39322)
+        for ng, p, r in results:
+            if ts._decide(ng, p, r, 0):
+                return ng
+        return None
+
+    # Ng 64 signal whose Ng 32 peaks stay close: 32 is shadowed, 64 acquires
+    high = decide([(32, 100, 60000), (64, 500, 61000), (32, 100, 60000), (64, 501, 61000)])
+
+    # Ng 32 signal: Ng 64 ratios near 0.5 leave 32 free
+    low = decide([(32, 100, 62000), (64, 500, 33000), (32, 101, 62000)])
+
+    # an Ng 32 result right after another Ng 32 result is unpaired and cannot acquire
+    unpaired = decide([(64, 500, 20000), (32, 100, 62000), (32, 100, 62000)])
+    check("bt_ts_guard_shadow", (high, low, unpaired) == (64, 32, None),
+          "acquired %s, %s, %s" % (high, low, unpaired))
 
 
 def check_bt_stream():
@@ -807,7 +846,9 @@ def main():
     check_bt_chain()
     check_bt_comb()
     check_bt_loop()
+    check_bt_slope_turn()
     check_bt_ts()
+    check_bt_guard_shadow()
     check_bt_stream()
     check_bt_framer()
     check_bt_int_search()
