@@ -273,14 +273,12 @@ and the pilots, the CPE and the phase slope are the same as for a window at u_s.
 offset ``woff`` counts slips only, and the timing reference of the clock loop is the
 detected timing u_s.
 
-The channel estimate must not see the window at u_s, because a window that runs k samples
-late would then put the first path at delay -k, below the class-0 delay band of the
-estimator (-1 to 65 samples at Ng = 64). Units that place the channel in delay therefore take
-the window of an automatic symbol as starting at u_s - B, as a plain window with a back-off
-of B would, and the estimator adds B to ``woff`` in its input derotation. The channel at the
-detected timing then lies at delay B, and the window may run up to B + 1 samples late before
-the first path leaves the band. Echoes later than 65 - B samples fall outside it, as in manual
-mode with the same back-off.
+Note that the estimator derotates its input by ``woff`` alone, so it sees the window of an
+automatic symbol at u_s. A window that runs k samples late then puts the first path at delay
+-k, below the class-0 delay band of the estimator (-1 to 65 samples at Ng = 64), and the MER
+of such symbols falls (38 dB at k = 2 on a clean signal). Adding B to ``woff`` in the
+estimator's input derotation would place the channel at delay B, as a plain window with a
+back-off of B does in manual mode. That change is not made in this revision.
 
 The back-off is rotated rather than left as a plain early window because a ramp of B samples
 spoils the pilot sums of the tracking loop. Over the 30 continual pilots of a window at
