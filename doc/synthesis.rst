@@ -71,17 +71,19 @@ stages. There is no timing exception.
 Macros
 ------
 
-The following table gives the SRAM macros that ``cpd_ram_ihp`` instantiates for the
-arrays of the current design. Only these macros are configured. A macro type that is not
+The following table gives the SRAM macros that ``cpd_ram_ihp`` instantiated in the run of
+section 5. Only the macros listed in ``config.mk`` are configured. A macro type that is not
 listed has no LEF or Liberty in the flow, so the run fails when the netlist is loaded.
 
 ==================================== ========= =============================================
-Macro                                Instances Array
+Macro                                Instances Arrays
 ==================================== ========= =============================================
-``RM_IHPSG13_1P_1024x64_c2_bm_bist`` 14        FFT buffers (12 banks of 1024 × 36),
-                                               estimator look-ahead line (2 banks)
-``RM_IHPSG13_1P_2048x64_c2_bm_bist`` 2         Formatter elastic buffer
-``RM_IHPSG13_1P_1024x32_c2_bm_bist`` 1         S0 table (852 × 32)
+``RM_IHPSG13_1P_1024x32_c2_bm_bist`` 18        FFT buffers (low 32 bits of 12 banks of
+                                               1024 × 36), S0 table, MER sums
+``RM_IHPSG13_1P_1024x8_c2_bm_bist``  12        FFT buffers (high 4 bits of each bank)
+``RM_IHPSG13_1P_2048x64_c2_bm_bist`` 4         Formatter elastic buffer, MER sums
+``RM_IHPSG13_1P_1024x64_c2_bm_bist`` 2         Estimator look-ahead line
+``RM_IHPSG13_1P_1024x16_c2_bm_bist`` 2         MER counts
 ``RM_IHPSG13_1P_4096x16_c3_bm_bist`` 1         Correlator delay line (4096 × 16)
 ==================================== ========= =============================================
 
@@ -125,3 +127,38 @@ items:
 The full path reports, with the worst path of each unit, are in
 ``synth_paths_slow.rpt`` and ``synth_paths_fast.rpt`` in the same directory. A negative
 slack does not fail the run. It is fixed in the RTL.
+
+Results
+-------
+
+``make synth`` was run on the revision that first joined the automatic receiver, the
+measurement unit and the CIR slot, before the pilot ingress flags widened the MER RAMs. It
+took 3,917 s. The following table gives its summary, with the slack after fanout repair.
+
+====== ========= ========= ========== ====== ============ ========= ============
+Unit   Cells     Buffers   Area, mm2  Macros Slow setup,  Failing   Fast setup,
+                                             ns           endpoints ns
+====== ========= ========= ========== ====== ============ ========= ============
+regs   10,225    1,657     0.31       1      5.05         0         8.23
+fe     125,518   64,312    1.41       0      -3.13        140       6.55
+ts     76,778    40,680    1.35       1      4.24         0         8.00
+fft    120,832   62,158    3.65       24     2.60         0         6.64
+pilot  15,857    2,230     0.25       0      5.24         0         7.75
+acq    43,356    12,324    0.54       0      4.54         0         8.09
+loop   120,617   63,597    1.48       0      -1.81        45        7.11
+est    471,212   243,448   5.51       2      -51.79       4,973     -13.78
+eq     82,548    42,869    0.99       0      0.58         0         8.08
+meas   94,263    48,701    3.09       9      2.50         0         7.78
+fmt    3,293     366       1.04       2      2.16         0         7.83
+lock   1,522     117       0.02       0      6.80         0         8.41
+total  1,166,022 582,459   19.64      39
+====== ========= ========= ========== ====== ============ ========= ============
+
+The worst slow-corner paths of the failing units are the following. In the estimator the
+path runs from the window start into the noise table, which at 75 × 37 bits is below the
+macro threshold and sits in flops, so its write decode and read mux are logic. In the front
+end it runs from the AGC's normalization shift into its error term, and in the tracking
+loops through one step of the arctangent. The equalizer passes with 0.58 ns, below the
+1.37 ns that leaves room for wires. Timing and area are not closed: the estimator, front
+end, loops and equalizer miss the 1.37 ns margin, and the estimator (5.51 mm2) and the front
+end (1.41 mm2) miss their area aims of about 2 and 0.8 mm2.

@@ -120,7 +120,7 @@ tests are listed with their reasons in `dv/known_issues.list`.
 | Notches close together (`top_notch_multi_gi128`, `top_notch_short_segment`) | A segment with fewer than two grid pilots gets no delay slope, about 20 dB on its cells |
 | Reversed notch (`top_notch_reversed`) | START above STOP is neither defined nor refused |
 | Two-dimensional estimation | Not built: `CTRL.EST_2D` is ignored, the emitted class stream is unused, and the preamble bypass and the flush are missing |
-| Timing and area | Not closed. See `doc/synthesis.rst` |
+| Timing and area | Not closed. `make synth` gave slow-corner slack of -51.8 ns (estimator, through its noise table in flops), -3.1 ns (front end, AGC), -1.8 ns (loops, arctangent) and +0.58 ns (equalizer) against the 1.37 ns aim, and 19.6 mm2 with 39 macros. See `doc/synthesis.rst` |
 | Front-end area | Shared multipliers cut the front end by about 24% in a generic Yosys count, short of the 0.8 mm2 aim. The Farrow resampler can be needed every 4 clocks and cannot be shared further |
 | Manual mode and l | A wrong `MAN_LMOD` is held, not corrected, until the next preamble (`top_lmod_wrong_manual`) |
 | Not run | `make pnr` and the gate-level run from X |
