@@ -83,7 +83,7 @@ model cell by cell, and with the transmitted cells for MER.
 | 35 dB case with offsets set in the manual registers | 32.65 dB (model 32.66 dB) | | `top_awgn35_offsets_echo` |
 | First data cell after reset release, automatic, clean | 7.3 to 7.9 symbols | within 24 symbols | `top_auto_*` |
 | First data cell, automatic, 100 ppm, 50 carriers, preamble in the fill | no lock | within 24 symbols | `top_auto_first_cell` |
-| Offsets of plus or minus 51 carriers, noise alone | TIMEOUT, no LOCK | no false lock | `top_auto_int_m51`, `_p51`, `top_auto_noise_only` |
+| Offsets of plus or minus 51 carriers, noise alone | TIMEOUT, no LOCK (the two 51-carrier tests then fail on a loop-checker assertion after the restart) | no false lock | `top_auto_int_m51`, `_p51`, `top_auto_noise_only` |
 | Ready low on 80% of cycles | no loss, bit-exact | no lost sample | `top_ready20`, `top_auto_clean_6mhz_ready20` |
 | Weight against MER, median per symbol | within 0.4 to 6.6 dB | 10 dB (test tolerance) | `top_weights_*`, `top_clean_*` |
 | Echo profile, strongest echo | 20.00 samples, -6.18 dB, as the model | | `top_meas_echo20` |
@@ -97,7 +97,7 @@ model cell by cell, and with the transmitted cells for MER.
 | Frequency interpolation error, flat channel | -62.7 dB | at most -52 dB | `est_flat_gi64` |
 | Line and branch coverage of `rtl/` | 97.1% / 97.0% | at least 90% | `make coverage` |
 | Test-plan cover points | 27 of 28 hit, 1 excluded with its reason | every point | `make coverage` |
-| Mutants | 29 of 29 run killed, 2 proved equivalent by eqy, 1 waived | 30 rows, at most 2 waived | `make mutants` |
+| Mutants | 32 rows (30 drawn across units 1 to 9 and 11, 2 of unit 10), 29 run and killed, 2 proved equivalent by eqy, 1 waived | 30 rows, at most 2 waived | `make mutants` |
 | Formal proofs | 7 of 7 | | `make formal` |
 
 Not measured in this revision: `make pnr` and the gate-level run from X. `make synth` runs
