@@ -160,8 +160,10 @@ it. A row whose test does not exist yet says so.
      - The guard decision acquires GI 1/128 on a GI 1/64 signal at 100 ppm, because the
        Ng 32 peaks of consecutive windows stay within the closeness rule.
      - High
-     - Open.
-     - ``top_auto_awgn35_*`` and ``top_auto_first_cell``, listed as known issues.
+     - An Ng = 32 result is shadowed, and not acquired, when the Ng = 64 result of nearly the
+       same samples reaches three quarters of its ratio (time synchronizer, guard decision).
+     - ``ts_corr_g64_shadow`` and ``ts_auto_g64_shadow`` fail without the rule. The 100 ppm
+       top-level cases are listed as known issues for the causes of rows S5 and S6.
    * - S9
      - The clock loop's slope is unambiguous within about 1.2 samples, and the window drifts
        about 3 samples at 100 ppm before the loops close.
