@@ -492,7 +492,8 @@ phase error judged. The lock flags of LOOP_STAT come from the tracking loop and 
 by the sequencer (register section `Lock indications`_).
 After LOCKED is entered, every symbol that the frequency detector judges must have
 abs(e) <= LOCK_THRESH.LOCK. A bound assertion checks this in every top-level test that
-locks.
+locks, except the tests that break the lock on purpose (a gap or a jump of the signal),
+which turn it off with ``+no_phase_bound``.
 
 Restart
 ~~~~~~~
@@ -558,7 +559,8 @@ Signal               Width    Meaning
 
 The lock detectors report ``lock_status`` (the three lock flags and the last phase error)
 on the same interface. ``release_bus.drop`` marks a release that the FFT engine frees
-without draining.
+without draining, and ``release_bus.stale`` a dropped release of a symbol framed before the
+last restart.
 
 Latency bounds
 ~~~~~~~~~~~~~~

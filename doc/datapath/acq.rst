@@ -238,8 +238,10 @@ release.
 A symbol framed before the restart belongs to the old run. In automatic mode every pass
 that is running at the restart, or that starts while ``cfg_bus.run_framed`` is 0, is such a
 symbol, because the new run frames its first symbol long after the old symbols have left
-the FFT engine. Its pass runs to the end without a search, the symbol is dropped, and it
-changes none of the state above, so the new run starts exactly as after the reset.
+the FFT engine. Its pass runs to the end without a search, the symbol is dropped with
+``release_bus.stale`` set, and it changes none of the state above, so the new run starts
+exactly as after the reset. The top level keeps a stale release away from the tracking loop,
+which was restarted with the sequencer and takes no decision for a symbol of the old run.
 
 Lock report
 ~~~~~~~~~~~
@@ -375,8 +377,9 @@ Test                        Checks
 ``acq_drop_restart``        Automatic mode. Symbols dropped before FRAME with the search
                             confirming on them, release from ``release_from``, the
                             flush of the first released symbol, l taken from the comb
-                            at once, two restarts that clear the status, and
-                            ``release_from`` compared across the 16-bit wrap.
+                            at once, two restarts that clear the status, the stale
+                            flag of the old run's symbols, and ``release_from``
+                            compared across the 16-bit wrap.
 ``lock_detect``             The lock detectors alone on 4,408 symbols from
                             ``dv/acq/lock_model.py``: 40 settings of the thresholds and
                             counts (0 included), ratios for other symbols, missing

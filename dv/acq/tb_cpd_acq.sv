@@ -720,6 +720,9 @@ module tb_cpd_acq;
     if (release_bus.drop !== drop) begin
       fail($sformatf("seq %0d: drop %0d, expected %0d", seq, release_bus.drop, drop));
     end
+    if (release_bus.stale !== stale) begin
+      fail($sformatf("seq %0d: stale %0d, expected %0d", seq, release_bus.stale, stale));
+    end
     released  = release_bus.desc;
     last_drop = release_bus.drop;
     for (int bin = 0; bin < FFT_N; bin++) begin

@@ -17,6 +17,7 @@ bind cpd_acq cpd_acq_chk #(
     .int_valid        (int_valid),
     .restart          (cfg_bus.restart),
     .release_drop     (release_bus.drop),
+    .release_stale    (release_bus.stale),
     .lock_valid       (lock.sym_valid),
     .preamble         (preamble),
     .decide           (decide),

@@ -19,6 +19,7 @@ module cpd_acq_chk
     input logic              int_valid,
     input logic              restart,
     input logic              release_drop,
+    input logic              release_stale,
     input logic              lock_valid,
     input logic              preamble,
     input logic              decide,
@@ -156,6 +157,10 @@ module cpd_acq_chk
   a_manual_no_drop :
   assert property (@(posedge clk) disable iff (!rst_n) release_valid && manual |-> !release_drop)
   else $error("cpd_acq_chk: symbol dropped in manual mode");
+
+  a_stale_dropped :
+  assert property (@(posedge clk) disable iff (!rst_n) release_valid && release_stale |-> release_drop)
+  else $error("cpd_acq_chk: symbol of the old run released");
 
   a_drop_no_report :
   assert property (@(posedge clk) disable iff (!rst_n)

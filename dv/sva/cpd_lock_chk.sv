@@ -22,10 +22,15 @@ module cpd_lock_chk
 );
 
   // Once locked, every symbol that the frequency detector judges must stay
-  // within the bound
+  // within the bound. Tests that break lock on purpose turn it off with
+  // +no_phase_bound, as for the loop checker.
+  bit phase_bound_on;
+
+  initial phase_bound_on = !$test$plusargs("no_phase_bound");
+
   a_locked_phase_error :
   assert property (@(posedge clk) disable iff (!rst_n)
-    !manual && seq_state == SEQ_LOCKED && judge && phase_judged
+    phase_bound_on && !manual && seq_state == SEQ_LOCKED && judge && phase_judged
     |-> error_magnitude <= 17'(lock_threshold))
   else $error("cpd_lock_chk: phase error %0d above the bound in LOCKED", error_magnitude);
 

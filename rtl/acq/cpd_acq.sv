@@ -470,6 +470,7 @@ module cpd_acq
   always_ff @(posedge clk) begin
     if (decide) begin
       release_bus.drop           <= drop;
+      release_bus.stale          <= pass_stale;
       release_bus.desc.seq       <= timing.seq;
       release_bus.desc.lidx      <= lidx;
       release_bus.desc.preamble  <= preamble;

@@ -15,6 +15,7 @@ interface cpd_release_if;
   logic                     ready;
   sym_desc_t                desc;
   logic                     drop;  // with valid: free the result without draining it
+  logic                     stale;  // with valid: framed before the last restart, always dropped
 
   modport acq(
       input done,
@@ -23,6 +24,7 @@ interface cpd_release_if;
       output valid,
       output desc,
       output drop,
+      output stale,
       input ready
   );
   modport fft(

@@ -156,7 +156,8 @@ module cpd_top
   // ---------------------------------------------------------------------------
   // 7 Tracking loops
   // ---------------------------------------------------------------------------
-  assign loop.rel_valid     = release_bus.valid;
+  // A symbol of the old run is no decision of the restarted loops
+  assign loop.rel_valid     = release_bus.valid && !release_bus.stale;
   assign loop.rel_seq       = release_bus.desc.seq;
   assign loop.rel_preamble  = release_bus.desc.preamble;
   assign loop.int_cfo       = cfg_bus.acq_status.int_cfo;
