@@ -117,7 +117,8 @@ m_axis_tlast        1        Asserted on the last cell of a symbol
 =================== ======== ============================================================
 
 The sequence number counts every symbol framed for the FFT from 0 after the datapath reset
-ends. A symbol dropped by an overrun therefore shows as a gap in the symbol count.
+ends, and from 0 again after a restart in automatic mode (section `Automatic
+acquisition`_). A symbol dropped by an overrun therefore shows as a gap in the symbol count.
 
 Data symbols
 ~~~~~~~~~~~~
@@ -212,7 +213,10 @@ DATA         every other carrier
 ============ ==================================================================================
 
 The border of the tuning window carries no pilot of its own when the signal continues past
-it. A notch is given by its first and last nulled carrier. Notches may overlap.
+it. A notch is given by its first and last nulled carrier. Notches may overlap. A notch is
+enabled when its NOTCH_ENABLE bit is set and its first carrier is not above its last, so a
+reversed notch nulls nothing and makes no edge pilot (register section `Configuration
+fields`_).
 
 S0 table
 ~~~~~~~~
@@ -515,6 +519,19 @@ part is abandoned by the FFT engine. The first symbol released after the restart
 the flush flag, so the estimator flushes. Registers, counters, IRQ_STATUS and the S0 table
 keep their state.
 
+The symbols that the estimator holds in two-dimensional mode are flushed at the restart and
+do not wait for the next run. The last symbol released before the restart is symbol k - 2
+of a restart at b_k, because the pass of k - 1 ends after the restart and drops it as a
+symbol of the old run. In AGC, TIMING and CFO nothing is released. The acquisition unit
+shows on ``cpd_cfg_if`` the sequence number of the last symbol released without a drop
+(``released_seq``) and whether there has been one since the datapath reset
+(``released_any``). The estimator samples both with the ``restart`` pulse. When
+``released_any`` is set, it flushes its held symbols as soon as the symbol ``released_seq``
+has arrived, or at once when it has already arrived. Otherwise it holds nothing and does
+nothing. The flushed symbols carry exactly the values that a flush by the first symbol of
+the next run would give them, because no symbol arrives in between, so only the time at
+which they leave is changed.
+
 Events and status
 ~~~~~~~~~~~~~~~~~
 
@@ -555,6 +572,18 @@ Signal               Width    Meaning
 ``run_framed``       1        A symbol has been framed since the reset or the last restart
 ``release_open``     1        FRAME or a later state has been entered since the last restart
 ``release_from``     16       Sequence number F of the boundary at which FRAME was entered
+==================== ======== ================================================================
+
+The acquisition unit drives two more signals on ``cpd_cfg_if`` for the estimator's flush at a
+restart. Neither is cleared by a restart.
+
+==================== ======== ================================================================
+Signal               Width    Meaning
+==================== ======== ================================================================
+``released_seq``     16       ``seq`` of the last symbol released without a drop, 0 after the
+                              datapath reset
+``released_any``     1        A symbol has been released without a drop since the datapath
+                              reset
 ==================== ======== ================================================================
 
 The lock detectors report ``lock_status`` (the three lock flags and the last phase error)

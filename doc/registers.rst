@@ -97,6 +97,7 @@ Offset Name                Access Reset        Scope Description
 0x09C  ECHO_CTRL           RW     0x0000_0015  S     CIR bin width
 0x100  STATUS              RO,    see below          Block status and sticky errors
                            W1C
+0x104  NOTCH_STAT          RO     0x0000_0000        Notches in use
 0x110  FE_DC_STAT          RO     0x0000_0000        DC estimate
 0x114  FE_IQ_STAT          RO     0x0000_0000        IQ-imbalance estimate
 0x118  FE_AGC_STAT         RO     0x0000_0000        AGC gain
@@ -226,6 +227,14 @@ wrap-around. The register file checks the value that a write would leave after t
 merge and refuses a write outside the range. The reset value 0 is outside the range, so
 WINDOW_START must be written before the datapath is enabled.
 
+A notch whose START_n is above its STOP_n is disabled, whatever its NOTCH_ENABLE bit. The
+register file applies this rule in one place: the enable of notch n that reaches the units is
+NOTCH_ENABLE bit n and START_n <= STOP_n, so that no unit sees a reversed notch. The write is
+accepted and reads back as written. ``NOTCH_STAT.ACTIVE`` shows the enables that the units
+use. It follows the registers one clock behind while the datapath is in reset, and holds
+while the datapath runs, like the static copy. A notch of a single carrier has
+START_n = STOP_n.
+
 Software must keep MER_CTRL.GROUP within 1 to 64 and MER_CTRL.QAM_LOG2 within 4 to 12,
 because the register file does not check them.
 
@@ -249,6 +258,8 @@ STATUS         11      FREQ_LOCK        RO     Frequency lock detector locked
 STATUS         12      FRAME_LOCK       RO     Frame phase lock detector locked
 STATUS         16      INPUT_RATE_ERROR W1C    Sticky, set by an INPUT_RATE event
 STATUS         17      OVERRUN_ERROR    W1C    Sticky, set by an OVERRUN event
+NOTCH_STAT     7:0     ACTIVE           RO     Bit n: notch n is enabled and START_n <=
+                                               STOP_n in the configuration of the units
 FE_DC_STAT     15:0    DC_I             RO     In-phase DC estimate
 FE_DC_STAT     31:16   DC_Q             RO     Quadrature DC estimate
 FE_IQ_STAT     15:0    IQ_GAIN          RO     Gain error estimate, Q1.15
@@ -280,6 +291,10 @@ LOOP_CFO       23:0    CFO              RO     NCO word in use
 LOOP_SCO       31:0    SCO              RO     Farrow step correction in use
 EST_STAT       2:0     FCLASS           RO     Filter class in use
 EST_STAT       15:8    GRID_DROP        RO     Grids not taken by the CIR slot, wrapping
+EST_STAT       23:16   FLUSHED          RO     Data symbols emitted by a flush, wrapping,
+                                               cleared by the datapath reset
+EST_STAT       24      TWO_D            RO     The last data symbol emitted used time
+                                               interpolation
 MEAS_STAT      11:0    DELAY_SPREAD     RO     Delay spread in elementary samples
 MEAS_STAT      16      INGRESS_ANY      RO     Some ingress flag set
 MER_STAT       15:0    PERIODS          RO     Completed MER periods, modulo 2^16
