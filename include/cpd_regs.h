@@ -295,6 +295,12 @@
 #define CPD_STATUS_OVERRUN_ERROR_SHIFT           17u
 #define CPD_STATUS_OVERRUN_ERROR_MASK            0x00020000u
 
+/* NOTCH_STAT */
+#define CPD_NOTCH_STAT_OFFSET                    0x104u
+#define CPD_NOTCH_STAT_RESET                     0x00000000u
+#define CPD_NOTCH_STAT_ACTIVE_SHIFT              0u
+#define CPD_NOTCH_STAT_ACTIVE_MASK               0x000000FFu
+
 /* FE_DC_STAT */
 #define CPD_FE_DC_STAT_OFFSET                    0x110u
 #define CPD_FE_DC_STAT_RESET                     0x00000000u
@@ -396,6 +402,10 @@
 #define CPD_EST_STAT_FCLASS_MASK                 0x00000007u
 #define CPD_EST_STAT_GRID_DROP_SHIFT             8u
 #define CPD_EST_STAT_GRID_DROP_MASK              0x0000FF00u
+#define CPD_EST_STAT_FLUSHED_SHIFT               16u
+#define CPD_EST_STAT_FLUSHED_MASK                0x00FF0000u
+#define CPD_EST_STAT_TWO_D_SHIFT                 24u
+#define CPD_EST_STAT_TWO_D_MASK                  0x01000000u
 
 /* MEAS_STAT */
 #define CPD_MEAS_STAT_OFFSET                     0x144u

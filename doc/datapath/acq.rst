@@ -211,6 +211,10 @@ event. A separate acquisition event would count the same flush twice in COUNT_FL
 ``int_cfo`` and ``int_valid`` reach the status two clocks after the search decision of the
 confirming symbol, before its release.
 
+In the clock after each release handshake without a drop, ``cfg_bus.released_seq`` takes the
+symbol's ``seq`` and ``cfg_bus.released_any`` is set. Both are cleared only by the reset, so
+that the estimator can find the last symbol released before a restart.
+
 Drop rule
 ~~~~~~~~~
 
@@ -335,6 +339,8 @@ Test                        Checks
 ``acq_release``             Descriptor of every symbol, ``lidx`` from ``man_lmod`` across
                             two preambles, ``flush`` after reset, after a gap and across
                             the 16-bit wrap, CPE capture, status, every pilot beat.
+                            Every test checks ``released_seq`` and ``released_any``
+                            after each symbol.
 ``acq_ingress``             A tone about 18 dB above the mean data power on the first
                             pilot of preambles and data symbols. No decision changes.
 ``acq_flow``                Random list gaps, ``ready`` held off, lists of 0 to 30

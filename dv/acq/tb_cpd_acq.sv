@@ -765,6 +765,16 @@ module tb_cpd_acq;
       end
     end
     @(negedge clk);
+    if (!drop) begin
+      expected_released_seq = seq;
+      expected_released_any = 1'b1;
+    end
+    if (cfg_bus.released_seq !== expected_released_seq
+        || cfg_bus.released_any !== expected_released_any) begin
+      fail($sformatf("seq %0d: last released %0d %0d, expected %0d %0d", seq,
+                     cfg_bus.released_any, cfg_bus.released_seq, expected_released_any,
+                     expected_released_seq));
+    end
     if (!drop && (cfg_bus.acq_status.lidx !== expected.lidx
         || cfg_bus.acq_status.lmod !== expected.lidx[1:0]
         || cfg_bus.acq_status.preamble_last !== expected.preamble)) begin
@@ -798,9 +808,15 @@ module tb_cpd_acq;
     expected_released_once = 1'b0;
   endtask
 
+  // Kept through restarts, cleared by the reset
+  seq_t expected_released_seq = '0;
+  logic expected_released_any = 1'b0;
+
   task automatic apply_reset();
     rst_n = 1'b0;
     clear_expected();
+    expected_released_seq = '0;
+    expected_released_any = 1'b0;
     repeat (4) @(negedge clk);
     rst_n = 1'b1;
     @(negedge clk);
@@ -1039,6 +1055,8 @@ module tb_cpd_acq;
         rst_n   = 1'b0;
         holding = 1'b0;
         clear_expected();
+        expected_released_seq = '0;
+        expected_released_any = 1'b0;
         @(negedge clk);
         rst_n = 1'b1;
         if (release_bus.valid || probe.req || cplist.ready) begin

@@ -20,7 +20,7 @@ typedef struct {
 } reg_entry_t;
 
 // Every register except the S0 words, in address order
-localparam int unsigned NumRegs = 68;
+localparam int unsigned NumRegs = 69;
 
 reg_entry_t reg_map [NumRegs] = '{
   '{"ID",               'h000, ACC_RO,  32'hC2D0_0100, 32'h0000_0000, 1'b0},
@@ -62,6 +62,7 @@ reg_entry_t reg_map [NumRegs] = '{
   '{"MEAS_CTRL",        'h098, ACC_RW,  32'h0050_2824, 32'h00FF_FF77, 1'b1},
   '{"ECHO_CTRL",        'h09C, ACC_RW,  32'h0000_0015, 32'h0000_FFFF, 1'b1},
   '{"STATUS",           'h100, ACC_ST,  32'h0000_0280, 32'h0003_0000, 1'b0},
+  '{"NOTCH_STAT",       'h104, ACC_RO,  32'h0000_0000, 32'h0000_0000, 1'b0},
   '{"FE_DC_STAT",       'h110, ACC_RO,  32'h0000_0000, 32'h0000_0000, 1'b0},
   '{"FE_IQ_STAT",       'h114, ACC_RO,  32'h0000_0000, 32'h0000_0000, 1'b0},
   '{"FE_AGC_STAT",      'h118, ACC_RO,  32'h0000_0000, 32'h0000_0000, 1'b0},

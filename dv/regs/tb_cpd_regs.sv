@@ -27,6 +27,7 @@ module tb_cpd_regs;
   localparam int unsigned OffCtrl = 'h004;
   localparam int unsigned OffWindowStart = 'h008;
   localparam int unsigned OffStatus = 'h100;
+  localparam int unsigned OffNotchStat = 'h104;
   localparam int unsigned OffCountFirst = 'h180;
   localparam int unsigned OffIrqStatus = 'h1C0;
   localparam int unsigned OffIrqEnable = 'h1C4;
@@ -354,7 +355,7 @@ module tb_cpd_regs;
     pilot = $urandom;
     acq = $urandom;
     lp = {$urandom, $urandom, $urandom};
-    est = $urandom;
+    est = est_status_t'($urandom);
     meas = {$urandom, $urandom, $urandom, $urandom, $urandom};
     fmt = $urandom;
     cfg_bus.fe_status = fe;
@@ -384,7 +385,8 @@ module tb_cpd_regs;
     status_expect['h134] = {lp.cpe, 14'd0, lp.clock_lock, lp.carrier_lock};
     status_expect['h138] = {8'd0, lp.cfo};
     status_expect['h13C] = lp.sco;
-    status_expect['h140] = (32'(est.grid_drops) << 8) | 32'(est.fclass);
+    status_expect['h140] = (32'(est.two_d) << 24) | (32'(est.flushed) << 16)
+                         | (32'(est.grid_drops) << 8) | 32'(est.fclass);
     status_expect['h144] = (32'(meas.ingress_any) << 16) | 32'(meas.delay_spread);
     status_expect['h148] = (32'(fmt.fill_lo) << 16) | 32'(fmt.level);
     status_expect['h14C] = {16'd0, lock_drive.phase_error};
@@ -406,6 +408,16 @@ module tb_cpd_regs;
   // ---------------------------------------------------------------------------
   // Configuration seen by the units
   // ---------------------------------------------------------------------------
+
+  // A reversed notch is disabled
+  function automatic logic [NUM_NOTCH-1:0] notch_active();
+    logic [NUM_NOTCH-1:0] active;
+    for (int n = 0; n < NUM_NOTCH; n++) begin
+      active[n] = applied['h014][n] && (applied['h020+8*n][19:0] <= applied['h024+8*n][19:0]);
+    end
+    return active;
+  endfunction
+
   function automatic cfg_t expected_cfg();
     cfg_t c;
     logic [31:0] ctrl;
@@ -424,7 +436,7 @@ module tb_cpd_regs;
     c.kmin         = applied['h00C][19:0];
     c.kmax         = applied['h010][19:0];
     for (int n = 0; n < NUM_NOTCH; n++) begin
-      c.notch[n].enable = applied['h014][n];
+      c.notch[n].enable = notch_active()[n];
       c.notch[n].start  = applied['h020+8*n][19:0];
       c.notch[n].stop   = applied['h024+8*n][19:0];
     end

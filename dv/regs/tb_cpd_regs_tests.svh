@@ -105,7 +105,7 @@ endtask
 // -----------------------------------------------------------------------------
 task automatic test_errors();
   int unsigned unmapped[] = '{
-    'h018, 'h01C, 'h0A0, 'h0FC, 'h104, 'h108, 'h10C, 'h11C, 'h16C, 'h17C, 'h198, 'h1BC, 'h1CC,
+    'h018, 'h01C, 'h0A0, 'h0FC, 'h108, 'h10C, 'h11C, 'h16C, 'h17C, 'h198, 'h1BC, 'h1CC,
     'h1FC, 'h200, 'h0FFC, 'h1D50, 'h1FFC, 'h2000, 'h3FFC, 'h9200, 'hA000, 'hFFFC
   };
   int unsigned windows[] = '{'h4000, 'h7FFC, 'h8000, 'h8FFC, 'h9000, 'h91FC};
@@ -720,6 +720,10 @@ task automatic write_static_random(logic [31:0] ctrl_bits);
   write_reg(OffCtrl, ctrl_bits);
 endtask
 
+task automatic check_notch_stat(string what);
+  expect_reg(OffNotchStat, 32'(notch_active()), {what, " NOTCH_STAT"});
+endtask
+
 task automatic test_static();
   // configuration A, enabled in the same write as the mode bits
   write_static_random(32'h0000_0000);
@@ -728,6 +732,7 @@ task automatic test_static();
   idle(3);
   #1;
   check_cfg("configuration A");
+  check_notch_stat("configuration A");
 
   // configuration B while running: read back at once, units keep A
   write_static_random(CtrlEnable | 32'h0000_01A0);
@@ -737,6 +742,7 @@ task automatic test_static();
     #1;
     check_cfg("configuration B held back");
   end
+  check_notch_stat("configuration B held back");
 
   // dynamic fields reach the units in the clock after the access
   for (int i = 0; i < NumRegs; i++) begin
@@ -758,6 +764,7 @@ task automatic test_static();
   idle(SoftClocks + 2);
   #1;
   check_cfg("configuration B after soft reset");
+  check_notch_stat("configuration B after soft reset");
   if (cfg_bus.seq_state !== SEQ_AGC || cfg_bus.loops_open !== 1'b1) begin
     fail("automatic mode not in AGC with open loops");
   end
@@ -775,7 +782,44 @@ task automatic test_static();
   idle(3);
   #1;
   check_cfg("configuration C running");
+  check_notch_stat("configuration C running");
   if (cfg_bus.seq_state !== SEQ_LOCKED) begin
     fail("manual mode not locked");
+  end
+
+  // every notch enabled: single carrier, reversed by one, wide, reversed, equal ends at 0
+  write_reg(OffCtrl, 32'h0000_0000);
+  idle(2);
+  write_reg('h014, 32'h0000_00FF);
+  for (int n = 0; n < NUM_NOTCH; n++) begin
+    logic [19:0] start;
+    logic [19:0] stop;
+    start = 20'($urandom);
+    unique case (n % 4)
+      0: stop = start;
+      1: stop = start - 20'd1;
+      2: stop = (start == '1) ? start : start + 20'($urandom_range(1, 400));
+      default: stop = 20'($urandom_range(0, 1000));
+    endcase
+    if (n == 7) begin
+      start = '0;
+      stop  = '0;
+    end
+    write_reg('h020 + 8 * n, 32'(start));
+    write_reg('h024 + 8 * n, 32'(stop));
+  end
+  apply_static();
+  idle(2);
+  #1;
+  check_cfg("notch ends in reset");
+  check_notch_stat("notch ends in reset");
+  write_reg(OffCtrl, CtrlEnable | CtrlManual);
+  apply_static();
+  idle(3);
+  #1;
+  check_cfg("notch ends running");
+  check_notch_stat("notch ends running");
+  if (notch_active() == '1 || notch_active() == '0) begin
+    fail("directed notches did not give a mix of active and reversed ones");
   end
 endtask

@@ -248,4 +248,14 @@ module cpd_regs_chk
   c_soft_release :
   cover property (@(posedge clk) disable iff (!rst_n) enable && $rose(dp_rst_n));
 
+  // ---------------------------------------------------------------------------
+  // Notches
+  // ---------------------------------------------------------------------------
+  for (genvar n = 0; n < NUM_NOTCH; n++) begin : g_notch
+    a_notch_ordered :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      cfg.notch[n].enable |-> cfg.notch[n].start <= cfg.notch[n].stop)
+    else $error("cpd_regs_chk: reversed notch %0d enabled towards the units", n);
+  end
+
 endmodule

@@ -483,6 +483,17 @@ module cpd_acq
     end
   end
 
+  // Last symbol sent to the drain, kept through restarts for the estimator
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      cfg_bus.released_seq <= '0;
+      cfg_bus.released_any <= 1'b0;
+    end else if (release_taken && !release_bus.drop) begin
+      cfg_bus.released_seq <= release_bus.desc.seq;
+      cfg_bus.released_any <= 1'b1;
+    end
+  end
+
   // ---------------------------------------------------------------------------
   // Lock report
   // ---------------------------------------------------------------------------

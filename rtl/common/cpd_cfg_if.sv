@@ -17,6 +17,13 @@ interface cpd_cfg_if;
   logic                      release_open;  // FRAME entered since the last restart
   seq_t                      release_from;  // first releasable sequence number
 
+  // Last symbol released without a drop, for the estimator's flush at a restart.
+  // Only the two-dimensional timeline reads them.
+  /* verilator lint_off UNUSEDSIGNAL */
+  seq_t                      released_seq;
+  logic                      released_any;
+  /* verilator lint_on UNUSEDSIGNAL */
+
   // Unit status
   fe_status_t                fe_status;
   ts_status_t                ts_status;
@@ -96,6 +103,8 @@ interface cpd_cfg_if;
       input run_framed,
       input release_open,
       input release_from,
+      output released_seq,
+      output released_any,
       output acq_status,
       output acq_events
   );
@@ -108,7 +117,15 @@ interface cpd_cfg_if;
       output loop_status,
       output loop_events
   );
-  modport est(input cfg, input meas_status, output est_status, output est_events);
+  modport est(
+      input cfg,
+      input restart,
+      input released_seq,
+      input released_any,
+      input meas_status,
+      output est_status,
+      output est_events
+  );
   modport meas(input cfg, output meas_status, output meas_events);
   modport fmt(input cfg, output fmt_status, output fmt_events);
   modport lock(input cfg, input seq_state, input restart, output lock_status);

@@ -85,6 +85,7 @@ module cpd_regs
   logic             [       WORD_W-1:0] cfg_word_q           [   CFG_WORDS];
   logic             [       WORD_W-1:0] cfg_word_d           [   CFG_WORDS];
   logic             [       WORD_W-1:0] cfg_unit             [   CFG_WORDS];
+  logic             [    NUM_NOTCH-1:0] notch_active_q;
 
   // Decoded words. Their reserved bits and the fields that other words carry
   // are left unused on purpose.
@@ -156,6 +157,7 @@ module cpd_regs
     end else begin
       unique case (reg_index)
         IDX_STATUS, IDX_IRQ_STATUS, IDX_IRQ_ENABLE: reg_read_only = 1'b0;
+        IDX_NOTCH_STAT,
         IDX_FE_DC_STAT,
         IDX_FE_IQ_STAT,
         IDX_FE_AGC_STAT,
@@ -222,6 +224,7 @@ module cpd_regs
     end else begin
       unique case (reg_index)
         IDX_STATUS: read_word = status_word;
+        IDX_NOTCH_STAT: read_word = {{(WORD_W - NUM_NOTCH) {1'b0}}, notch_active_q};
         IDX_FE_DC_STAT: read_word = {cfg_bus.fe_status.dc_q, cfg_bus.fe_status.dc_i};
         IDX_FE_IQ_STAT: read_word = {cfg_bus.fe_status.iq_phase, cfg_bus.fe_status.iq_gain};
         IDX_FE_AGC_STAT:
@@ -265,7 +268,8 @@ module cpd_regs
         IDX_LOOP_CFO: read_word = {{(WORD_W - NCO_W) {1'b0}}, cfg_bus.loop_status.cfo};
         IDX_LOOP_SCO: read_word = cfg_bus.loop_status.sco;
         IDX_EST_STAT: begin
-          read_word = {16'd0, cfg_bus.est_status.grid_drops, {(8 - FCLASS_W) {1'b0}},
+          read_word = {7'd0, cfg_bus.est_status.two_d, cfg_bus.est_status.flushed,
+                       cfg_bus.est_status.grid_drops, {(8 - FCLASS_W) {1'b0}},
                        cfg_bus.est_status.fclass};
         end
         IDX_MEAS_STAT: begin
@@ -583,8 +587,24 @@ module cpd_regs
   assign cfg_bus.cfg.kmin         = carrier_t'(cfg_unit[IDX_KMIN]);
   assign cfg_bus.cfg.kmax         = carrier_t'(cfg_unit[IDX_KMAX]);
 
+  // A reversed notch is disabled here, once for every unit. The enable is
+  // loaded with the static copy, so the compare stays off the units' paths.
   for (genvar n = 0; n < NUM_NOTCH; n++) begin : g_notch
-    assign cfg_bus.cfg.notch[n].enable = cfg_unit[IDX_NOTCH_ENABLE][n];
+    carrier_t start_next;
+    carrier_t stop_next;
+
+    assign start_next = carrier_t'(cfg_word_d[IDX_NOTCH_FIRST+2*n]);
+    assign stop_next  = carrier_t'(cfg_word_d[IDX_NOTCH_FIRST+2*n+1]);
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        notch_active_q[n] <= 1'b0;
+      end else if (shadow_load) begin
+        notch_active_q[n] <= cfg_word_d[IDX_NOTCH_ENABLE][n] && (start_next <= stop_next);
+      end
+    end
+
+    assign cfg_bus.cfg.notch[n].enable = notch_active_q[n];
     assign cfg_bus.cfg.notch[n].start  = carrier_t'(cfg_unit[IDX_NOTCH_FIRST+2*n]);
     assign cfg_bus.cfg.notch[n].stop   = carrier_t'(cfg_unit[IDX_NOTCH_FIRST+2*n+1]);
   end

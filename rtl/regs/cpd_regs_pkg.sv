@@ -70,6 +70,7 @@ package cpd_regs_pkg;
 
   // status
   localparam reg_index_t IDX_STATUS = 7'd64;
+  localparam reg_index_t IDX_NOTCH_STAT = 7'd65;
   localparam reg_index_t IDX_FE_DC_STAT = 7'd68;
   localparam reg_index_t IDX_FE_IQ_STAT = 7'd69;
   localparam reg_index_t IDX_FE_AGC_STAT = 7'd70;
