@@ -158,6 +158,13 @@ module cpd_acq_chk
   assert property (@(posedge clk) disable iff (!rst_n) release_valid && manual |-> !release_drop)
   else $error("cpd_acq_chk: symbol dropped in manual mode");
 
+  // The restart flush of the estimator relies on every release before the
+  // restart having completed its handshake
+  a_restart_no_release :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    restart |-> !(release_valid && !release_drop))
+  else $error("cpd_acq_chk: restart while a symbol waits for its release");
+
   a_stale_dropped :
   assert property (@(posedge clk) disable iff (!rst_n) release_valid && release_stale |-> release_drop)
   else $error("cpd_acq_chk: symbol of the old run released");
