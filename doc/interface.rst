@@ -616,8 +616,10 @@ Events are read from IRQ_STATUS with the interrupt enabled and cleared, the coun
 stay 0, and STATUS is read from the first cycle after the hard reset, every datapath
 reset and every restart. The bound checker ``cpd_regs_chk`` checks the state edges and
 the restart. The integer search, the drop rule and the lock detectors are tested in
-``dv/acq`` (acquisition datapath section). The walk with the real units, the restart of the
-front end at input J and the lock flags at the top level are not tested yet.
+``dv/acq`` (acquisition datapath section). The walk with the real units is run by the
+automatic top-level cases, whose cells are compared beat by beat with the model. Among them
+``top_auto_signal_gap`` and ``top_auto_timing_jump`` restart after LOCK_LOST, and
+``top_auto_int_m51`` and ``top_auto_int_p51`` after a CFO timeout.
 
 The figures that ``seq_walk`` printed are given in the following table.
 
