@@ -175,10 +175,10 @@ Field          Value
 ``cpe``        ``loop.cpe`` when ``loop.cpe_valid`` is set in that clock, otherwise 0
 ``woff``       ``done_desc.woff``
 ``exponent``   ``done_exponent``
-``flush``      1 for the first symbol after the reset, when ``seq`` is not the previous
-               symbol's ``seq`` + 1 (modulo 2^16), or when the comb check corrects l
-               (automatic mode only). In automatic mode also when the previous symbol
-               was dropped.
+``flush``      1 for the first symbol after the reset or a restart, when ``seq`` is not
+               the previous symbol's ``seq`` + 1 (modulo 2^16), or when the comb check
+               corrects l (automatic mode only). In automatic mode also when the
+               previous symbol was dropped.
 ============== ==========================================================================
 
 The data symbol index l counts data symbols. The first data symbol after the reset gets
