@@ -377,6 +377,192 @@ Field            Content
 ``desc``         Descriptor of the symbol's first cell
 ================ ==========================================================================
 
+Two-dimensional mode
+~~~~~~~~~~~~~~~~~~~~
+
+With ``cfg.est_2d`` = 1 the estimator interpolates the scattered pilots in time before it
+interpolates them in frequency. The symbol timeline ``cpd_est_hold`` is placed at the
+estimator's input. It holds the last three data symbols, keeps a history of the least-squares
+pilots on every grid carrier, and passes the estimator core one symbol at a time. Symbol n
+is emitted while data symbol n + 3 arrives, so each emitted cell on a grid carrier comes with
+a pilot value interpolated between the pilots of two symbols that bracket it. The core then
+runs the segment, grid, filter and noise rules of the previous sections on the grid of Dx
+carriers instead of Dx·Dy. With ``cfg.est_2d`` = 0 the timeline passes every symbol through
+in arrival order with its arriving classes, and the estimator behaves exactly as described
+in the previous sections.
+
+``cfg.est_2d`` is a static field, so the mode holds from the end of the datapath reset to
+the next datapath reset, and every symbol drained in between uses it.
+
+Timeline interface
+^^^^^^^^^^^^^^^^^^
+
+The timeline hands the core its cells on ``cpd_est2d_if`` (modports ``hold`` and ``core``),
+which is defined in ``rtl/common/cpd_est2d_if.sv``. The timeline requests both class
+streams itself, so the core no longer requests one. The fields are listed in the following
+table. Every field except ``ready`` is driven by the timeline, and an entry moves when
+``valid`` and ``ready`` are both high.
+
+================ ========================================================================
+Field            Content
+================ ========================================================================
+``i``, ``q``     The drained cell Y as it arrived, 18 bits each, not derotated
+``span``         Span index s, ascending from 0 to 3599 within a symbol
+``first``        s = 0, ``desc`` valid
+``last``         s = 3599
+``desc``         Descriptor of the emitted symbol, as it was released
+``cls``          Class of the emitted symbol's cell (``CLS_DATA`` for a preamble)
+``sign``         ``sign`` of the emitted symbol's class entry (0 for a preamble)
+``two_d``        1 when the symbol is estimated on the grid of Dx carriers with the pilot
+                 values below, 0 when it is estimated in frequency only. Constant within a
+                 symbol, 0 for a preamble
+``pilot_valid``  1 on every live grid carrier of a symbol with ``two_d`` = 1, else 0
+``pilot_i``,     The time-interpolated least-squares pilot value V of the cell, 18 bits
+``pilot_q``      each, valid with ``pilot_valid``
+================ ========================================================================
+
+A cell is live by the rule of section `Segments and pilots`_. A grid carrier is an absolute
+carrier k with k mod Dx = 0. The core derotates every cell by its own symbol's ``desc.cpe``
+and ``desc.woff`` as before. On a cell with ``pilot_valid`` set it uses V in place of the
+least-squares value L of its own cell, and V is in the same frame as L, so it needs no
+further rotation before the grid sequence. Edge pilots, continual-pilot residuals and cells
+off the grid are taken from the cell itself as before. The core uses P = Dx and
+g0 = k0 mod Dx for a symbol with ``two_d`` = 1, and P = Dx·Dy with g0 of the previous
+sections otherwise.
+
+The timeline requests the arriving class stream (``arrive``) for every data symbol that
+arrives, with the arriving descriptor, and the emitted class stream (``emit``) for every
+data symbol it emits from the symbol buffer, with that symbol's own ``lidx`` mod 4,
+``gi128`` and ``rc_enable`` as latched at its release. In frequency-only mode the emitted
+stream is not used.
+
+Pilot history
+^^^^^^^^^^^^^
+
+A grid carrier k belongs to comb b(k) = (k div Dx) mod 4. Data symbol l carries a scattered
+pilot on every grid carrier with b(k) = l mod 4, which is the rule k mod (4·Dx) = Dx·(l mod 4)
+of the pilot generator. Whenever a data symbol arrives in two-dimensional mode, the
+least-squares value
+
+   L = sgn·rnd_17(56174·Y')
+
+of each of its live cells on its own comb enters the history, where Y' is the cell
+derotated by the symbol's own p_in (section `Input derotation`_) and sgn = -1 when the
+arriving class entry's ``sign`` is 1, +1 otherwise. This is exactly the L that the core
+forms for a grid pilot in frequency-only mode. Every pilot in the history has therefore lost
+its own symbol's common phase error and window-offset ramp, and pilots of different symbols
+share one frame. The history keeps the last two values of each grid carrier, 300 carriers at
+GI 1/64 and 150 at GI 1/128.
+
+Timeline and interpolation
+^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+A timeline is a run of data symbols that the timeline unit treats as consecutive. Its data
+symbols are numbered by their position t = 0, 1, 2, ... in the order they arrive, and
+preamble symbols are not counted, so the data symbols on both sides of a preamble are
+neighbours. Within a timeline, ``lidx`` mod 4 grows by one from each data symbol to the
+next, and every data symbol has the same ``gi128``.
+
+For an emitted data symbol at position n and a live grid carrier k, let
+j = (b(k) - ``lidx`` mod 4) mod 4. The carrier's pilots around symbol n are then in the
+symbols at positions n + j (the later pilot A) and n + j - 4 (the earlier pilot E). A pilot
+is received when its position is 0 or more and its symbol has arrived before or together
+with the emitted symbol's release from the buffer. The pilot value is
+
+==================================== ==================================================
+Pilots received                      V, for I and Q separately
+==================================== ==================================================
+A and E                              rnd_2(j·E + (4 - j)·A)
+A only                               A
+E only                               E
+==================================== ==================================================
+
+For j = 0 the value is the symbol's own pilot. rnd_2 divides by 4 and rounds half away from
+zero, and V always fits in 18 bits.
+
+Order of symbols
+^^^^^^^^^^^^^^^^
+
+The symbol buffer holds up to three data symbols. The timeline takes the arriving symbols
+one at a time, in the order below, and each arriving symbol is handled completely before
+the next one is taken.
+
+1. If the arriving symbol breaks the timeline (next section), the held symbols are flushed
+   first.
+2. A preamble bypasses the buffer and is emitted as it arrives, with ``two_d`` = 0. It
+   leaves ahead of the data symbols still held, which are the last three data symbols of
+   the frame before it.
+3. A data symbol that finds three symbols held releases the oldest one, which is emitted
+   with ``two_d`` = 1 while the arriving symbol is written in its place, cell by cell. The
+   arriving symbol's pilots take part in the emitted symbol's values.
+4. A data symbol that finds fewer than three held is only stored.
+
+The output moves whole symbols and never interleaves two of them. Data symbols always leave
+in arrival order. A data symbol arriving at position t is therefore emitted while the data
+symbol at t + 3 arrives, at the latest at the next flush.
+
+Timeline breaks and flush
+^^^^^^^^^^^^^^^^^^^^^^^^^
+
+An arriving symbol breaks the timeline when any of the following holds.
+
+* Its ``desc.flush`` is set. The acquisition unit sets it for the first symbol after the
+  reset or a restart, after a gap in ``seq`` (which includes a symbol lost to an FFT
+  overrun), after a dropped symbol and when it corrects l.
+* It is a data symbol, the timeline holds at least one data symbol, and its ``lidx`` mod 4
+  differs from the previous data symbol's ``lidx`` + 1 mod 4. A frame whose length is not
+  a multiple of 4 data symbols therefore breaks the timeline at the next frame.
+* It is a data symbol, the timeline holds at least one data symbol, and its ``gi128``
+  differs from the previous data symbol's.
+
+A flush emits every held symbol, oldest first, with the pilots received so far and without
+waiting for later symbols. When the timeline holds four data symbols or more, each flushed
+symbol is emitted with ``two_d`` = 1 and the values of the previous section. Where the later
+pilot of a carrier has not arrived, the earlier one is then always received and is used
+alone. When the timeline holds fewer than four data symbols, some combs have no pilot yet,
+so each flushed symbol is emitted with ``two_d`` = 0 and the core estimates it from its own
+pilots with the frequency-only filters. After a flush the timeline is empty, and the
+arriving data symbol starts a new one at position 0.
+
+The held symbols are also flushed when no cell has arrived at the estimator for 2^17 clocks
+(1.79 ms, more than three symbol periods in both channel modes) while symbols are held. This
+lets the last symbols of a burst leave and, after a loss of lock, lets the held symbols leave
+before reacquisition. A symbol released before a restart reaches the estimator within one
+symbol period, and with the timeouts at their reset values the first symbol after the
+restart is released more than three periods later, so this flush sees exactly the symbols
+released before the restart. The symbol released after it still carries ``desc.flush``, and
+then breaks an empty timeline.
+
+The datapath reset, including ``CTRL.ENABLE`` = 0, discards the held symbols together with
+every other symbol in flight, and they are neither emitted nor counted.
+
+Status
+^^^^^^
+
+The timeline reports through the estimator's status and events as listed in the following
+table. The counts are cleared by the datapath reset.
+
+========================== ================================================================
+Field                      Content
+========================== ================================================================
+``est_events[EV_FLUSH]``   One clock for each arriving symbol that breaks the timeline and
+                           for each idle flush that emits a symbol. In frequency-only mode
+                           one clock for each arriving symbol with ``desc.flush`` set
+``est_status.flushed``     Data symbols emitted by a flush, 8 bits, wrapping
+``est_status.two_d``       ``two_d`` of the last data symbol emitted to the core
+========================== ================================================================
+
+Symbol buffer and throughput
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+The buffer holds 3 slots of 1,800 words, each word two cells of 36 bits, in single-port RAMs
+behind ``cpd_ram_sp`` (a 64-bit and an 8-bit part). An arriving data symbol writes word w of
+its slot in the clock after the emitted symbol's word w has been read, so the timeline takes
+one arriving and emits one held cell per clock. The history holds 300 words of two pilots.
+A flush emits one cell per clock and holds the arriving symbol until it ends. A preamble and
+every symbol in frequency-only mode pass the timeline without a clock of delay, once the
+previous symbol has left it.
+
 Measured accuracy
 ~~~~~~~~~~~~~~~~~
 

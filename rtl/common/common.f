@@ -9,6 +9,7 @@ rtl/common/cpd_s0_if.sv
 rtl/common/cpd_cp_if.sv
 rtl/common/cpd_loop_if.sv
 rtl/common/cpd_est_if.sv
+rtl/common/cpd_est2d_if.sv
 rtl/common/cpd_eqc_if.sv
 rtl/common/cpd_cir_if.sv
 rtl/common/cpd_cfg_if.sv
