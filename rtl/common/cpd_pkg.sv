@@ -272,6 +272,8 @@ package cpd_pkg;
   typedef struct packed {
     logic [FCLASS_W-1:0] fclass;      // filter class in use
     logic [7:0]          grid_drops;  // grids not exported, wrapping
+    logic [7:0]          flushed;     // data symbols emitted by a flush, wrapping
+    logic                two_d;       // last emitted data symbol interpolated in time
   } est_status_t;
 
   typedef struct packed {

@@ -21,9 +21,8 @@ module cpd_est
   localparam int unsigned BIT_COUNT_W = 5;
 
   typedef enum logic [1:0] {
-    ST_IDLE    = 2'd0,
-    ST_REQUEST = 2'd1,
-    ST_RUN     = 2'd2
+    ST_IDLE = 2'd0,
+    ST_RUN  = 2'd2
   } state_e;
 
   // ---------------------------------------------------------------------------
@@ -57,6 +56,31 @@ module cpd_est
   end
 
   // ---------------------------------------------------------------------------
+  // Symbol timeline
+  // ---------------------------------------------------------------------------
+  cpd_est2d_if held ();
+  logic        hold_flush;
+  logic [ 7:0] hold_flushed;
+  logic        hold_two_d;
+
+  cpd_est_hold u_hold (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .est_2d      (cfg_bus.cfg.est_2d),
+      .window_start(cfg_bus.cfg.window_start),
+      .kmin        (cfg_bus.cfg.kmin),
+      .kmax        (cfg_bus.cfg.kmax),
+      .notch       (cfg_bus.cfg.notch),
+      .cells       (cells),
+      .arrive      (arrive),
+      .emit        (emit),
+      .out         (held),
+      .flush_event (hold_flush),
+      .flushed     (hold_flushed),
+      .two_d_last  (hold_two_d)
+  );
+
+  // ---------------------------------------------------------------------------
   // Symbol settings from the first cell
   // ---------------------------------------------------------------------------
   state_e                       state;
@@ -74,21 +98,21 @@ module cpd_est
   logic      [FCLASS_SEL_W-1:0] new_fclass;
   logic      [       TAU_W-1:0] tau_unit;
 
-  assign new_step = cells.desc.gi128 ? GRID_STEP_W'(DX_1_128 * DY) : GRID_STEP_W'(DX_1_64 * DY);
-  assign carrier_phase = (!cells.desc.gi128 && reduce_rem >= REDUCE_W'(DX_1_64 * DY)) ?
+  assign new_step = held.desc.gi128 ? GRID_STEP_W'(DX_1_128 * DY) : GRID_STEP_W'(DX_1_64 * DY);
+  assign carrier_phase = (!held.desc.gi128 && reduce_rem >= REDUCE_W'(DX_1_64 * DY)) ?
                          GRID_STEP_W'(reduce_rem - REDUCE_W'(DX_1_64 * DY)) :
                          GRID_STEP_W'(reduce_rem);
-  assign pilot_offset  = GRID_STEP_W'(cells.desc.lidx[1:0]) *
-                         (cells.desc.gi128 ? GRID_STEP_W'(DX_1_128) : GRID_STEP_W'(DX_1_64));
+  assign pilot_offset  = GRID_STEP_W'(held.desc.lidx[1:0]) *
+                         (held.desc.gi128 ? GRID_STEP_W'(DX_1_128) : GRID_STEP_W'(DX_1_64));
   assign new_fclass    = !cfg_bus.cfg.fclass_force ? '0 :
                          (cfg_bus.cfg.man_fclass > FCLASS_W'(3)) ? 2'd3 : FCLASS_SEL_W'(cfg_bus.cfg.man_fclass);
-  assign tau_unit = cells.desc.gi128 ? TAU_W'(NG_1_128 / 8) : TAU_W'(NG_1_64 / 8);
+  assign tau_unit = held.desc.gi128 ? TAU_W'(NG_1_128 / 8) : TAU_W'(NG_1_64 / 8);
 
   logic              noise_busy;
   logic              residual_pending;
   logic [DROP_W-1:0] grid_drops;
 
-  assign symbol_start = (state == ST_IDLE) && cells.valid && cells.first && !busy && setup_done &&
+  assign symbol_start = (state == ST_IDLE) && held.valid && held.first && !busy && setup_done &&
                         !noise_busy && !residual_pending;
 
   always_ff @(posedge clk) begin
@@ -99,7 +123,7 @@ module cpd_est
       fclass      <= '0;
       tau         <= '0;
     end else if (symbol_start) begin
-      desc <= cells.desc;
+      desc <= held.desc;
       step <= new_step;
       first_phase <= (carrier_phase >= pilot_offset) ? carrier_phase - pilot_offset :
                      carrier_phase + new_step - pilot_offset;
@@ -125,16 +149,11 @@ module cpd_est
       unique case (state)
         ST_IDLE: begin
           if (symbol_start) begin
-            state <= cells.desc.preamble ? ST_RUN : ST_REQUEST;
-          end
-        end
-        ST_REQUEST: begin
-          if (arrive.req_ready) begin
             state <= ST_RUN;
           end
         end
         default: begin
-          if (fire && cells.last) begin
+          if (fire && held.last) begin
             state <= ST_IDLE;
           end
         end
@@ -147,23 +166,9 @@ module cpd_est
     end
   end
 
-  assign arrive.req_valid = rst_n && (state == ST_REQUEST);
-  assign arrive.req_lmod = desc.lidx[1:0];
-  assign arrive.req_gi128 = desc.gi128;
-  assign arrive.req_rc_enable = desc.rc_enable;
-
   // Cells that arrive outside a symbol are dropped until the next first cell
-  assign fire = rst_n && (state == ST_RUN) && cells.valid && front_enable &&
-      (desc.preamble || arrive.valid);
-  assign cells.ready = fire || (rst_n && state == ST_IDLE && cells.valid && !cells.first);
-  assign arrive.ready = fire && !desc.preamble;
-
-  // Emitted-symbol class stream belongs to the two-dimensional mode
-  assign emit.req_valid = 1'b0;
-  assign emit.req_lmod = '0;
-  assign emit.req_gi128 = 1'b0;
-  assign emit.req_rc_enable = 1'b0;
-  assign emit.ready = 1'b0;
+  assign fire = rst_n && (state == ST_RUN) && held.valid && front_enable;
+  assign held.ready = fire || (rst_n && state == ST_IDLE && held.valid && !held.first);
 
   // ---------------------------------------------------------------------------
   // Status and events
@@ -175,8 +180,10 @@ module cpd_est
     end else begin
       cfg_bus.est_status.fclass     <= FCLASS_W'(fclass);
       cfg_bus.est_status.grid_drops <= grid_drops;
+      cfg_bus.est_status.flushed    <= hold_flushed;
+      cfg_bus.est_status.two_d      <= hold_two_d;
       cfg_bus.est_events            <= '0;
-      cfg_bus.est_events[EV_FLUSH]  <= symbol_start && cells.desc.flush;
+      cfg_bus.est_events[EV_FLUSH]  <= hold_flush;
     end
   end
 
@@ -213,11 +220,11 @@ module cpd_est
       .notch        (cfg_bus.cfg.notch),
       .enable       (front_enable),
       .in_valid     (fire),
-      .in_i         (cells.i),
-      .in_q         (cells.q),
-      .in_span      (cells.span),
-      .in_cls       (desc.preamble ? CLS_DATA : arrive.cls),
-      .in_sign      (!desc.preamble && arrive.sign),
+      .in_i         (held.i),
+      .in_q         (held.q),
+      .in_span      (held.span),
+      .in_cls       (held.cls),
+      .in_sign      (held.sign),
       .line_push    (line_push),
       .line_data    (line_data),
       .line_space   (line_space),
@@ -326,7 +333,7 @@ module cpd_est
       .clk           (clk),
       .rst_n         (rst_n),
       .symbol_start  (symbol_start),
-      .start_preamble(cells.desc.preamble),
+      .start_preamble(held.desc.preamble),
       .write         (export_write),
       .write_index   (export_index),
       .write_i       (export_i),

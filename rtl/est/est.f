@@ -1,4 +1,5 @@
 rtl/est/cpd_est_pkg.sv
+rtl/est/cpd_est_hold_pkg.sv
 rtl/est/cpd_est_sine_rom.sv
 rtl/est/cpd_est_coef_rom.sv
 rtl/est/cpd_est_pred_rom.sv
@@ -13,4 +14,7 @@ rtl/est/cpd_est_predict.sv
 rtl/est/cpd_est_grid.sv
 rtl/est/cpd_est_front.sv
 rtl/est/cpd_est_back.sv
+rtl/est/cpd_est_hold_comb.sv
+rtl/est/cpd_est_hold_pipe.sv
+rtl/est/cpd_est_hold.sv
 rtl/est/cpd_est.sv

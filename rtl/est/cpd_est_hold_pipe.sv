@@ -1,0 +1,402 @@
+// =============================================================================
+// cpd_est_hold_pipe.sv : symbol buffer, pilot history and time interpolation
+// =============================================================================
+
+module cpd_est_hold_pipe
+  import cpd_pkg::*;
+  import cpd_est_pkg::*;
+  import cpd_est_hold_pkg::*;
+(
+    input  logic                          clk,
+    input  logic                          rst_n,
+    // run settings, stable while the pipeline holds cells
+    input  logic                          run_arrive,
+    input  logic                          run_emit,
+    input  logic                          run_two_d,
+    input  logic        [            1:0] run_arrive_lmod,
+    input  logic        [            1:0] run_emit_lmod,
+    input  logic        [HOLD_POS_W-1:0]  run_emit_pos,
+    input  logic        [            1:0] run_ahead,
+    input  logic        [HOLD_ADDR_W-1:0] run_write_base,
+    input  logic        [HOLD_ADDR_W-1:0] run_read_base,
+    input  logic                          run_gi128,
+    input  logic        [ HOLD_DX_W-1:0]  run_first_phase,
+    input  logic        [            1:0] run_first_comb,
+    input  phase_t                        run_cpe,
+    input  woff_t                         run_woff,
+    input  carrier_t                      first_carrier,
+    input  carrier_t                      kmin,
+    input  carrier_t                      kmax,
+    input  notch_cfg_t  [  NUM_NOTCH-1:0] notch,
+    // cells into the pipeline, arriving or read back by a flush
+    output logic                          enable,
+    input  logic                          in_valid,
+    input  span_t                         in_span,
+    input  fft_sample_t                   in_i,
+    input  fft_sample_t                   in_q,
+    input  logic                          in_sign,
+    output logic                          busy,
+    // emitted cells
+    output logic                          push,
+    output hold_cell_t                    push_data,
+    input  logic                          space
+);
+
+  localparam int unsigned STAGES = 9;
+  localparam int unsigned RAMP_W = WOFF_W + SPAN_W + 1;
+  localparam int unsigned LS_W = FFT_W + LS_FRAC + 1;
+  localparam int unsigned SUM_W = EST_W + 3;
+  localparam int unsigned CELL_PAIR_W = 4 * FFT_W;
+  localparam int unsigned LOW_W = CELL_PAIR_W - HOLD_WIDE_W;
+  localparam int unsigned HIST_W = 2 * 2 * EST_W;
+  localparam int unsigned HIST_LOW_W = HIST_W - HOLD_WIDE_W;
+  localparam int unsigned HIST_ADDR_W = $clog2(HOLD_CARRIERS);
+
+  typedef struct packed {
+    span_t                  span;
+    fft_sample_t            i;
+    fft_sample_t            q;
+    logic                   sign;
+    logic                   on_grid;
+    logic [1:0]             comb;
+    logic [HIST_ADDR_W-1:0] carrier;
+    logic                   live;
+    logic                   pilot;
+  } stage_t;
+
+  function automatic logic carrier_live(input carrier_t low, input carrier_t high,
+                                        input notch_cfg_t [NUM_NOTCH-1:0] notches,
+                                        input carrier_t k);
+    logic notched;
+    notched = 1'b0;
+    for (int n = 0; n < NUM_NOTCH; n++) begin
+      if (notches[n].enable && k >= notches[n].start && k <= notches[n].stop) begin
+        notched = 1'b1;
+      end
+    end
+    carrier_live = (k >= low) && (k <= high) && !notched;
+  endfunction
+
+  function automatic est_sample_t scale_pilot(input fft_sample_t value, input logic negate);
+    logic signed [LS_W-1:0] product;
+    logic signed [LS_W-1:0] magnitude;
+    logic signed [LS_W-1:0] scaled;
+    product   = LS_W'(value) * LS_W'(LS_SCALE);
+    magnitude = (product < 0) ? -product : product;
+    scaled    = (magnitude + LS_W'(1 << (LS_FRAC - 1))) >>> LS_FRAC;
+    if ((product < 0) != negate) begin
+      scaled = -scaled;
+    end
+    scale_pilot = EST_W'(scaled);
+  endfunction
+
+  // Weighted sum of the two pilots, j and 4 - j being 0 to 4
+  function automatic logic signed [SUM_W-1:0] weigh(input est_sample_t value,
+                                                     input logic [2:0] weight);
+    logic signed [SUM_W-1:0] wide;
+    wide  = SUM_W'(value);
+    weigh = (weight[2] ? wide <<< 2 : '0) + (weight[1] ? wide <<< 1 : '0) +
+            (weight[0] ? wide : '0);
+  endfunction
+
+  function automatic est_sample_t round_quarter(input logic signed [SUM_W-1:0] value);
+    logic signed [SUM_W-1:0] magnitude;
+    logic signed [SUM_W-1:0] scaled;
+    magnitude = (value < 0) ? -value : value;
+    scaled    = (magnitude + SUM_W'(2)) >>> 2;
+    round_quarter = EST_W'((value < 0) ? -scaled : scaled);
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Pipeline control
+  // ---------------------------------------------------------------------------
+  logic [STAGES-1:0] valid;
+
+  assign enable = space;
+  assign busy   = |valid;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      valid <= '0;
+    end else if (enable) begin
+      valid <= {valid[STAGES-2:0], in_valid};
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Input: grid carrier counters
+  // ---------------------------------------------------------------------------
+  logic [  HOLD_DX_W-1:0] dx_last;
+  logic [  HOLD_DX_W-1:0] last_phase;
+  logic [            1:0] last_comb;
+  logic [HIST_ADDR_W-1:0] last_count;
+  logic [  HOLD_DX_W-1:0] count_phase;
+  logic [            1:0] count_comb;
+  logic [HIST_ADDR_W-1:0] count_before;
+  logic                   wraps;
+
+  assign dx_last = run_gi128 ? HOLD_DX_W'(DX_1_128 - 1) : HOLD_DX_W'(DX_1_64 - 1);
+  assign wraps   = last_phase == dx_last;
+
+  always_comb begin
+    if (in_span == '0) begin
+      count_phase  = run_first_phase;
+      count_comb   = run_first_comb;
+      count_before = '0;
+    end else begin
+      count_phase  = wraps ? '0 : last_phase + 1'b1;
+      count_comb   = wraps ? last_comb + 1'b1 : last_comb;
+      count_before = last_count;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      last_phase <= '0;
+      last_comb  <= '0;
+      last_count <= '0;
+    end else if (enable && in_valid) begin
+      last_phase <= count_phase;
+      last_comb  <= count_comb;
+      last_count <= count_before + HIST_ADDR_W'(count_phase == '0);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Stage 0: capture, carrier and window-offset ramp
+  // ---------------------------------------------------------------------------
+  stage_t                   pipe [STAGES];
+  carrier_t                 s0_carrier;
+  logic     [    BIN_W-1:0] s0_ramp;
+
+  always_ff @(posedge clk) begin
+    if (enable) begin
+      pipe[0].span    <= in_span;
+      pipe[0].i       <= in_i;
+      pipe[0].q       <= in_q;
+      pipe[0].sign    <= in_sign;
+      pipe[0].on_grid <= count_phase == '0;
+      pipe[0].comb    <= count_comb;
+      pipe[0].carrier <= count_before;
+      pipe[0].live    <= 1'b0;
+      pipe[0].pilot   <= 1'b0;
+      s0_carrier      <= first_carrier + CARRIER_W'(in_span);
+      s0_ramp         <= BIN_W'(RAMP_W'(run_woff) * (RAMP_W'(in_span) - RAMP_W'(SPAN_CENTRE)));
+      for (int p = 1; p < STAGES; p++) begin
+        pipe[p] <= pipe[p-1];
+      end
+      // Stage 1: live carriers and arriving pilots
+      pipe[1].live  <= carrier_live(kmin, kmax, notch, s0_carrier);
+      pipe[1].pilot <= run_arrive && pipe[0].on_grid && (pipe[0].comb == run_arrive_lmod) &&
+                       carrier_live(kmin, kmax, notch, s0_carrier);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Stages 1 to 5: derotation by the arriving symbol's CPE and ramp
+  // ---------------------------------------------------------------------------
+  phase_t      s1_phase;
+  est_sample_t derotated_i;
+  est_sample_t derotated_q;
+
+  always_ff @(posedge clk) begin
+    if (enable) begin
+      s1_phase <= phase_t'(-(run_cpe + phase_t'({s0_ramp, 4'd0})));
+    end
+  end
+
+  cpd_est_rotator u_derotate (
+      .clk  (clk),
+      .en   (enable),
+      .in_i (pipe[1].i),
+      .in_q (pipe[1].q),
+      .phase(s1_phase),
+      .out_i(derotated_i),
+      .out_q(derotated_q)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Pilot history, read at stage 4, written at stage 6
+  // ---------------------------------------------------------------------------
+  complex_t                   s6_ls;
+  complex_t                   s6_latest;
+  complex_t                   s6_previous;
+  logic                       hist_read;
+  logic                       hist_write;
+  logic     [HIST_ADDR_W-1:0] hist_addr;
+  logic     [     HIST_W-1:0] hist_wdata;
+  logic     [     HIST_W-1:0] hist_rdata;
+
+  assign hist_read  = enable && valid[4] && pipe[4].on_grid;
+  assign hist_write = enable && valid[6] && pipe[6].pilot;
+  assign hist_addr  = hist_write ? pipe[6].carrier : pipe[4].carrier;
+  assign hist_wdata = {s6_ls, s6_latest};
+
+  cpd_ram_sp #(
+      .DEPTH(HOLD_CARRIERS),
+      .WIDTH(HOLD_WIDE_W)
+  ) u_history_wide (
+      .clk  (clk),
+      .en   (hist_read || hist_write),
+      .we   (hist_write),
+      .addr (hist_addr),
+      .wdata(hist_wdata[HIST_W-1-:HOLD_WIDE_W]),
+      .rdata(hist_rdata[HIST_W-1-:HOLD_WIDE_W])
+  );
+
+  cpd_ram_sp #(
+      .DEPTH(HOLD_CARRIERS),
+      .WIDTH(HIST_LOW_W)
+  ) u_history_low (
+      .clk  (clk),
+      .en   (hist_read || hist_write),
+      .we   (hist_write),
+      .addr (hist_addr),
+      .wdata(hist_wdata[HIST_LOW_W-1:0]),
+      .rdata(hist_rdata[HIST_LOW_W-1:0])
+  );
+
+  always_ff @(posedge clk) begin
+    if (enable) begin
+      s6_ls.i     <= scale_pilot(derotated_i, pipe[5].sign);
+      s6_ls.q     <= scale_pilot(derotated_q, pipe[5].sign);
+      s6_latest   <= hist_rdata[HIST_W-1-:2*EST_W];
+      s6_previous <= hist_rdata[2*EST_W-1:0];
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Symbol buffer, word read at the even cell and written at the odd cell
+  // ---------------------------------------------------------------------------
+  logic                   buffer_read;
+  logic                   buffer_write;
+  logic [HOLD_ADDR_W-1:0] buffer_addr;
+  logic [     CELL_PAIR_W-1:0] buffer_wdata;
+  logic [     CELL_PAIR_W-1:0] buffer_rdata;
+  logic [     CELL_PAIR_W-1:0] old_pair;
+  fft_sample_t            even_i;
+  fft_sample_t            even_q;
+
+  assign buffer_read = enable && valid[6] && run_emit && !pipe[6].span[0];
+  assign buffer_write = enable && valid[6] && run_arrive && pipe[6].span[0];
+  assign buffer_addr = (buffer_write ? run_write_base : run_read_base) +
+                       HOLD_ADDR_W'(pipe[6].span[SPAN_W-1:1]);
+  assign buffer_wdata = {pipe[6].i, pipe[6].q, even_i, even_q};
+
+  always_ff @(posedge clk) begin
+    if (enable && !pipe[6].span[0]) begin
+      even_i <= pipe[6].i;
+      even_q <= pipe[6].q;
+    end
+  end
+
+  cpd_ram_sp #(
+      .DEPTH(HOLD_WORDS),
+      .WIDTH(HOLD_WIDE_W)
+  ) u_buffer_wide (
+      .clk  (clk),
+      .en   (buffer_read || buffer_write),
+      .we   (buffer_write),
+      .addr (buffer_addr),
+      .wdata(buffer_wdata[CELL_PAIR_W-1-:HOLD_WIDE_W]),
+      .rdata(buffer_rdata[CELL_PAIR_W-1-:HOLD_WIDE_W])
+  );
+
+  cpd_ram_sp #(
+      .DEPTH(HOLD_WORDS),
+      .WIDTH(LOW_W)
+  ) u_buffer_low (
+      .clk  (clk),
+      .en   (buffer_read || buffer_write),
+      .we   (buffer_write),
+      .addr (buffer_addr),
+      .wdata(buffer_wdata[LOW_W-1:0]),
+      .rdata(buffer_rdata[LOW_W-1:0])
+  );
+
+  always_ff @(posedge clk) begin
+    if (enable && valid[7] && !pipe[7].span[0]) begin
+      old_pair <= buffer_rdata;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Stage 7: choice of the later and earlier pilots
+  // ---------------------------------------------------------------------------
+  // The later pilot comes from the arriving cell on its own comb and from the
+  // history otherwise. Without a later pilot the newest one in the history is
+  // the earlier pilot.
+  logic        [        1:0] offset;
+  logic                      later_valid;
+  logic                      earlier_valid;
+  est_sample_t               later_i;
+  est_sample_t               later_q;
+  est_sample_t               earlier_i;
+  est_sample_t               earlier_q;
+  logic signed [  SUM_W-1:0] s7_sum_i;
+  logic signed [  SUM_W-1:0] s7_sum_q;
+  est_sample_t               s7_alone_i;
+  est_sample_t               s7_alone_q;
+  logic                      s7_both;
+  logic                      s7_pilot_valid;
+
+  assign offset        = pipe[6].comb - run_emit_lmod;
+  assign later_valid   = offset <= run_ahead;
+  assign earlier_valid = (run_emit_pos + HOLD_POS_W'(offset)) >= HOLD_POS_W'(DY);
+
+  always_comb begin
+    if (pipe[6].pilot) begin
+      later_i   = s6_ls.i;
+      later_q   = s6_ls.q;
+      earlier_i = s6_latest.i;
+      earlier_q = s6_latest.q;
+    end else if (later_valid) begin
+      later_i   = s6_latest.i;
+      later_q   = s6_latest.q;
+      earlier_i = s6_previous.i;
+      earlier_q = s6_previous.q;
+    end else begin
+      later_i   = s6_latest.i;
+      later_q   = s6_latest.q;
+      earlier_i = s6_latest.i;
+      earlier_q = s6_latest.q;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (enable) begin
+      s7_sum_i       <= weigh(earlier_i, 3'(offset)) + weigh(later_i, 3'(DY) - 3'(offset));
+      s7_sum_q       <= weigh(earlier_q, 3'(offset)) + weigh(later_q, 3'(DY) - 3'(offset));
+      s7_alone_i     <= later_i;
+      s7_alone_q     <= later_q;
+      s7_both        <= later_valid && earlier_valid;
+      s7_pilot_valid <= run_two_d && pipe[6].on_grid && pipe[6].live;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Stage 8: rounding and the emitted cell
+  // ---------------------------------------------------------------------------
+  est_sample_t s8_pilot_i;
+  est_sample_t s8_pilot_q;
+  logic        s8_pilot_valid;
+
+  always_ff @(posedge clk) begin
+    if (enable) begin
+      s8_pilot_i     <= s7_both ? round_quarter(s7_sum_i) : s7_alone_i;
+      s8_pilot_q     <= s7_both ? round_quarter(s7_sum_q) : s7_alone_q;
+      s8_pilot_valid <= s7_pilot_valid;
+    end
+  end
+
+  assign push = enable && valid[STAGES-1] && run_emit;
+  assign push_data = '{
+          i: pipe[8].span[0] ? old_pair[CELL_PAIR_W-1-:FFT_W] : old_pair[2*FFT_W-1-:FFT_W],
+          q: pipe[8].span[0] ? old_pair[CELL_PAIR_W-FFT_W-1-:FFT_W] : old_pair[FFT_W-1:0],
+          span: pipe[8].span,
+          pilot_valid: s8_pilot_valid,
+          pilot_i: s8_pilot_i,
+          pilot_q: s8_pilot_q
+      };
+
+endmodule
