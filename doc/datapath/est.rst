@@ -467,7 +467,12 @@ For an emitted data symbol at position n and a live grid carrier k, let
 j = (b(k) - ``lidx`` mod 4) mod 4. The carrier's pilots around symbol n are then in the
 symbols at positions n + j (the later pilot A) and n + j - 4 (the earlier pilot E). A pilot
 is received when its position is 0 or more and its symbol has arrived before or together
-with the emitted symbol's release from the buffer. The pilot value is
+with the emitted symbol's release from the buffer.
+
+Each symbol's cells are scaled by its own FFT block exponent, so a pilot L of a symbol with
+``desc.exponent`` = E_p is first brought to the emitted symbol's exponent E_n. With
+d = E_p - E_n, the aligned pilot is sat_18(L·2^d) for d >= 0 and rnd_(-d)(L) for d < 0, for
+I and Q separately. A and E below are aligned pilots. The pilot value is
 
 ==================================== ==================================================
 Pilots received                      V, for I and Q separately
@@ -525,13 +530,15 @@ pilots with the frequency-only filters. After a flush the timeline is empty, and
 arriving data symbol starts a new one at position 0.
 
 The held symbols are also flushed when no cell has arrived at the estimator for 2^17 clocks
-(1.79 ms, more than three symbol periods in both channel modes) while symbols are held. This
-lets the last symbols of a burst leave and, after a loss of lock, lets the held symbols leave
-before reacquisition. A symbol released before a restart reaches the estimator within one
-symbol period, and with the timeouts at their reset values the first symbol after the
-restart is released more than three periods later, so this flush sees exactly the symbols
-released before the restart. The symbol released after it still carries ``desc.flush``, and
-then breaks an empty timeline.
+(1.79 ms or 32,768 input sample periods, more than three symbol periods in both channel
+modes) while symbols are held. This lets the last symbols of a burst leave and, after a loss
+of lock, lets the held symbols leave before reacquisition. The estimator's input idles that
+long only when symbols are missing, after a restart or when the input stops, and the next
+symbol after missing symbols carries ``desc.flush``. That symbol would flush the same held
+symbols with the same pilots, and it finds the timeline empty instead. The idle flush
+therefore changes when the held symbols leave, but not their content, their order or the
+count of flush events, unless the input pauses for that long without a lost symbol. A model
+can place it at the next symbol with ``desc.flush`` and at the end of the input.
 
 The datapath reset, including ``CTRL.ENABLE`` = 0, discards the held symbols together with
 every other symbol in flight, and they are neither emitted nor counted.
@@ -545,9 +552,9 @@ table. The counts are cleared by the datapath reset.
 ========================== ================================================================
 Field                      Content
 ========================== ================================================================
-``est_events[EV_FLUSH]``   One clock for each arriving symbol that breaks the timeline and
-                           for each idle flush that emits a symbol. In frequency-only mode
-                           one clock for each arriving symbol with ``desc.flush`` set
+``est_events[EV_FLUSH]``   One clock for each flush that emits at least one held symbol,
+                           whether a break or the idle time starts it. In frequency-only
+                           mode one clock for each arriving symbol with ``desc.flush`` set
 ``est_status.flushed``     Data symbols emitted by a flush, 8 bits, wrapping
 ``est_status.two_d``       ``two_d`` of the last data symbol emitted to the core
 ========================== ================================================================
@@ -558,7 +565,8 @@ Symbol buffer and throughput
 The buffer holds 3 slots of 1,800 words, each word two cells of 36 bits, in single-port RAMs
 behind ``cpd_ram_sp`` (a 64-bit and an 8-bit part). An arriving data symbol writes word w of
 its slot in the clock after the emitted symbol's word w has been read, so the timeline takes
-one arriving and emits one held cell per clock. The history holds 300 words of two pilots.
+one arriving and emits one held cell per clock. The history holds 300 words of two pilots with their exponents (a 64-bit and an 18-bit
+part).
 A flush emits one cell per clock and holds the arriving symbol until it ends. A preamble and
 every symbol in frequency-only mode pass the timeline without a clock of delay, once the
 previous symbol has left it.

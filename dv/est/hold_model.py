@@ -90,6 +90,14 @@ class Timeline:
             sgn = -1 if sign_of(s, sym.lmod, sym.gi128) else 1
             sym.pilots[k] = (sgn * rnd(LS_SCALE * d_i, 17), sgn * rnd(LS_SCALE * d_q, 17))
 
+    def aligned(self, pos, k, sym):
+        """Pilot of timeline position pos at carrier k in units of sym's exponent."""
+        source = self.timeline[pos]
+        shift = source.exponent - sym.exponent
+        if shift >= 0:
+            return tuple(sat18(v * (1 << shift)) for v in source.pilots[k])
+        return tuple(rnd(v, -shift) for v in source.pilots[k])
+
     def emit(self, sym, two_d, last_pos):
         for s, (y_i, y_q) in enumerate(sym.cells):
             k = self.k0 + s
@@ -98,8 +106,8 @@ class Timeline:
                 j = ((k // sym.dx) % 4 - sym.lmod) % 4
                 later = sym.pos + j
                 earlier = later - 4
-                a = self.timeline[later].pilots[k] if later <= last_pos else None
-                e = self.timeline[earlier].pilots[k] if earlier >= 0 else None
+                a = self.aligned(later, k, sym) if later <= last_pos else None
+                e = self.aligned(earlier, k, sym) if earlier >= 0 else None
                 if a is not None and e is not None:
                     pilot = tuple(rnd(j * e[c] + (4 - j) * a[c], 2) for c in range(2))
                 else:
@@ -133,7 +141,7 @@ class Timeline:
         breaks = sym.flush or (not sym.preamble and previous is not None and (
             sym.lmod != (previous.lmod + 1) % 4 or sym.gi128 != previous.gi128))
         if breaks:
-            self.flush_events += 1
+            self.flush_events += 1 if self.held else 0
             self.flush()
         if sym.preamble:
             self.emit(sym, False, 0)

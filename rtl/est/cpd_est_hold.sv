@@ -29,7 +29,6 @@ module cpd_est_hold
   localparam int unsigned REDUCE_W = 8;
   localparam int unsigned BIT_COUNT_W = 5;
   localparam int unsigned FIFO_COUNT_W = $clog2(HOLD_FIFO_DEPTH + 1);
-  localparam int unsigned PIPE_STAGES = 9;
 
   typedef enum logic [3:0] {
     ST_IDLE        = 4'd0,
@@ -135,6 +134,8 @@ module cpd_est_hold
   logic [             1:0]   run_emit_lmod;
   logic [  HOLD_POS_W-1:0]   run_emit_pos;
   logic [             1:0]   run_ahead;
+  logic [        EXP_W-1:0]   run_arrive_exp;
+  logic [        EXP_W-1:0]   run_emit_exp;
   logic [ HOLD_ADDR_W-1:0]   run_write_base;
   logic [ HOLD_ADDR_W-1:0]   run_read_base;
   logic                      run_gi128;
@@ -181,6 +182,8 @@ module cpd_est_hold
       run_emit_lmod   <= '0;
       run_emit_pos    <= '0;
       run_ahead       <= '0;
+      run_arrive_exp  <= '0;
+      run_emit_exp    <= '0;
       run_write_base  <= '0;
       run_read_base   <= '0;
       run_gi128       <= 1'b0;
@@ -198,6 +201,8 @@ module cpd_est_hold
       run_emit_lmod   <= slots[head].desc.lidx[1:0];
       run_emit_pos    <= slots[head].pos;
       run_ahead       <= 2'd3;
+      run_arrive_exp  <= in_desc.exponent;
+      run_emit_exp    <= slots[head].desc.exponent;
       run_write_base  <= slot_base(write_slot);
       run_read_base   <= slot_base(head);
       run_gi128       <= in_desc.gi128;
@@ -214,6 +219,7 @@ module cpd_est_hold
       run_emit_lmod   <= slots[head].desc.lidx[1:0];
       run_emit_pos    <= slots[head].pos;
       run_ahead       <= 2'(held - 1'b1);
+      run_emit_exp    <= slots[head].desc.exponent;
       run_read_base   <= slot_base(head);
       run_gi128       <= slots[head].desc.gi128;
       run_first_phase <= first_phase_held;
@@ -261,7 +267,7 @@ module cpd_est_hold
           end else if (first_seen && setup_done) begin
             in_desc <= cells.desc;
             if (breaks) begin
-              flush_event    <= 1'b1;
+              flush_event    <= held != '0;
               resume_arrival <= 1'b1;
               state          <= (held != '0) ? ST_FLUSH_WAIT : ST_START;
               if (held == '0) begin
@@ -388,7 +394,7 @@ module cpd_est_hold
   logic       space;
   logic       pass_fire;
 
-  assign space = fifo_count <= FIFO_COUNT_W'(HOLD_FIFO_DEPTH - PIPE_STAGES);
+  assign space = fifo_count <= FIFO_COUNT_W'(HOLD_FIFO_DEPTH - HOLD_STAGES);
   assign flush_fire = (state == ST_FLUSH_RUN) && pipe_enable;
   assign pass_fire = (state == ST_PASS) && cells.valid && out.ready &&
                      (in_desc.preamble || arrive.valid);
@@ -411,6 +417,8 @@ module cpd_est_hold
       .run_emit_lmod  (run_emit_lmod),
       .run_emit_pos   (run_emit_pos),
       .run_ahead      (run_ahead),
+      .run_arrive_exp (run_arrive_exp),
+      .run_emit_exp   (run_emit_exp),
       .run_write_base (run_write_base),
       .run_read_base  (run_read_base),
       .run_gi128      (run_gi128),

@@ -17,6 +17,8 @@ module cpd_est_hold_pipe
     input  logic        [            1:0] run_emit_lmod,
     input  logic        [HOLD_POS_W-1:0]  run_emit_pos,
     input  logic        [            1:0] run_ahead,
+    input  logic        [      EXP_W-1:0] run_arrive_exp,
+    input  logic        [      EXP_W-1:0] run_emit_exp,
     input  logic        [HOLD_ADDR_W-1:0] run_write_base,
     input  logic        [HOLD_ADDR_W-1:0] run_read_base,
     input  logic                          run_gi128,
@@ -42,13 +44,15 @@ module cpd_est_hold_pipe
     input  logic                          space
 );
 
-  localparam int unsigned STAGES = 9;
+  localparam int unsigned STAGES = HOLD_STAGES;
+  localparam int unsigned SHIFT_W = EXP_W + 1;
+  localparam int unsigned ALIGN_W = 2 * EST_W + 2;
   localparam int unsigned RAMP_W = WOFF_W + SPAN_W + 1;
   localparam int unsigned LS_W = FFT_W + LS_FRAC + 1;
   localparam int unsigned SUM_W = EST_W + 3;
   localparam int unsigned CELL_PAIR_W = 4 * FFT_W;
   localparam int unsigned LOW_W = CELL_PAIR_W - HOLD_WIDE_W;
-  localparam int unsigned HIST_W = 2 * 2 * EST_W;
+  localparam int unsigned HIST_W = 2 * (2 * EST_W + EXP_W);
   localparam int unsigned HIST_LOW_W = HIST_W - HOLD_WIDE_W;
   localparam int unsigned HIST_ADDR_W = $clog2(HOLD_CARRIERS);
 
@@ -97,6 +101,44 @@ module cpd_est_hold_pipe
     wide  = SUM_W'(value);
     weigh = (weight[2] ? wide <<< 2 : '0) + (weight[1] ? wide <<< 1 : '0) +
             (weight[0] ? wide : '0);
+  endfunction
+
+  // Pilot scaled by 2^shift to the emitted symbol's block exponent
+  function automatic est_sample_t align(input est_sample_t value,
+                                        input logic signed [SHIFT_W-1:0] shift);
+    logic signed [ALIGN_W-1:0] wide;
+    logic signed [ALIGN_W-1:0] half;
+    logic signed [ALIGN_W-1:0] bias;
+    logic        [SHIFT_W-1:0] right;
+    wide = ALIGN_W'(value);
+    if (shift >= 0) begin
+      wide = wide <<< shift;
+      if (wide > $signed(ALIGN_W'(131071))) begin
+        wide = $signed(ALIGN_W'(131071));
+      end else if (wide < -$signed(ALIGN_W'(131072))) begin
+        wide = -$signed(ALIGN_W'(131072));
+      end
+    end else begin
+      right = SHIFT_W'(-shift);
+      half  = $signed(ALIGN_W'(1)) <<< (right - 1'b1);
+      bias  = (value < 0) ? half - $signed(ALIGN_W'(1)) : half;
+      wide  = (wide + bias) >>> right;
+    end
+    align = EST_W'(wide);
+  endfunction
+
+  // Exponent difference, limited to the range that changes the result
+  function automatic logic signed [SHIFT_W-1:0] exponent_shift(input logic [EXP_W-1:0] pilot,
+                                                               input logic [EXP_W-1:0] target);
+    logic signed [SHIFT_W-1:0] difference;
+    difference = $signed({1'b0, pilot}) - $signed({1'b0, target});
+    if (difference > $signed(SHIFT_W'(EST_W))) begin
+      exponent_shift = $signed(SHIFT_W'(EST_W));
+    end else if (difference < -$signed(SHIFT_W'(EST_W + 1))) begin
+      exponent_shift = -$signed(SHIFT_W'(EST_W + 1));
+    end else begin
+      exponent_shift = difference;
+    end
   endfunction
 
   function automatic est_sample_t round_quarter(input logic signed [SUM_W-1:0] value);
@@ -221,6 +263,8 @@ module cpd_est_hold_pipe
   complex_t                   s6_ls;
   complex_t                   s6_latest;
   complex_t                   s6_previous;
+  logic     [      EXP_W-1:0] s6_latest_exp;
+  logic     [      EXP_W-1:0] s6_previous_exp;
   logic                       hist_read;
   logic                       hist_write;
   logic     [HIST_ADDR_W-1:0] hist_addr;
@@ -230,7 +274,7 @@ module cpd_est_hold_pipe
   assign hist_read  = enable && valid[4] && pipe[4].on_grid;
   assign hist_write = enable && valid[6] && pipe[6].pilot;
   assign hist_addr  = hist_write ? pipe[6].carrier : pipe[4].carrier;
-  assign hist_wdata = {s6_ls, s6_latest};
+  assign hist_wdata = {s6_ls, run_arrive_exp, s6_latest, s6_latest_exp};
 
   cpd_ram_sp #(
       .DEPTH(HOLD_CARRIERS),
@@ -260,8 +304,7 @@ module cpd_est_hold_pipe
     if (enable) begin
       s6_ls.i     <= scale_pilot(derotated_i, pipe[5].sign);
       s6_ls.q     <= scale_pilot(derotated_q, pipe[5].sign);
-      s6_latest   <= hist_rdata[HIST_W-1-:2*EST_W];
-      s6_previous <= hist_rdata[2*EST_W-1:0];
+      {s6_latest, s6_latest_exp, s6_previous, s6_previous_exp} <= hist_rdata;
     end
   end
 
@@ -329,14 +372,15 @@ module cpd_est_hold_pipe
   logic        [        1:0] offset;
   logic                      later_valid;
   logic                      earlier_valid;
-  est_sample_t               later_i;
-  est_sample_t               later_q;
-  est_sample_t               earlier_i;
-  est_sample_t               earlier_q;
-  logic signed [  SUM_W-1:0] s7_sum_i;
-  logic signed [  SUM_W-1:0] s7_sum_q;
-  est_sample_t               s7_alone_i;
-  est_sample_t               s7_alone_q;
+  complex_t                  later;
+  complex_t                  earlier;
+  logic        [  EXP_W-1:0] later_exp;
+  logic        [  EXP_W-1:0] earlier_exp;
+  complex_t                  s7_later;
+  complex_t                  s7_earlier;
+  logic signed [SHIFT_W-1:0] s7_later_shift;
+  logic signed [SHIFT_W-1:0] s7_earlier_shift;
+  logic        [        1:0] s7_offset;
   logic                      s7_both;
   logic                      s7_pilot_valid;
 
@@ -346,57 +390,102 @@ module cpd_est_hold_pipe
 
   always_comb begin
     if (pipe[6].pilot) begin
-      later_i   = s6_ls.i;
-      later_q   = s6_ls.q;
-      earlier_i = s6_latest.i;
-      earlier_q = s6_latest.q;
+      later       = s6_ls;
+      later_exp   = run_arrive_exp;
+      earlier     = s6_latest;
+      earlier_exp = s6_latest_exp;
     end else if (later_valid) begin
-      later_i   = s6_latest.i;
-      later_q   = s6_latest.q;
-      earlier_i = s6_previous.i;
-      earlier_q = s6_previous.q;
+      later       = s6_latest;
+      later_exp   = s6_latest_exp;
+      earlier     = s6_previous;
+      earlier_exp = s6_previous_exp;
     end else begin
-      later_i   = s6_latest.i;
-      later_q   = s6_latest.q;
-      earlier_i = s6_latest.i;
-      earlier_q = s6_latest.q;
+      later       = s6_latest;
+      later_exp   = s6_latest_exp;
+      earlier     = s6_latest;
+      earlier_exp = s6_latest_exp;
     end
   end
 
   always_ff @(posedge clk) begin
     if (enable) begin
-      s7_sum_i       <= weigh(earlier_i, 3'(offset)) + weigh(later_i, 3'(DY) - 3'(offset));
-      s7_sum_q       <= weigh(earlier_q, 3'(offset)) + weigh(later_q, 3'(DY) - 3'(offset));
-      s7_alone_i     <= later_i;
-      s7_alone_q     <= later_q;
-      s7_both        <= later_valid && earlier_valid;
-      s7_pilot_valid <= run_two_d && pipe[6].on_grid && pipe[6].live;
+      s7_later         <= later;
+      s7_earlier       <= earlier;
+      s7_later_shift   <= exponent_shift(later_exp, run_emit_exp);
+      s7_earlier_shift <= exponent_shift(earlier_exp, run_emit_exp);
+      s7_offset        <= offset;
+      s7_both          <= later_valid && earlier_valid;
+      s7_pilot_valid   <= run_two_d && pipe[6].on_grid && pipe[6].live;
     end
   end
 
   // ---------------------------------------------------------------------------
-  // Stage 8: rounding and the emitted cell
+  // Stage 8: exponent alignment
   // ---------------------------------------------------------------------------
-  est_sample_t s8_pilot_i;
-  est_sample_t s8_pilot_q;
+  complex_t    s8_later;
+  complex_t    s8_earlier;
+  logic [1:0]  s8_offset;
+  logic        s8_both;
   logic        s8_pilot_valid;
+  fft_sample_t s8_i;
+  fft_sample_t s8_q;
 
   always_ff @(posedge clk) begin
     if (enable) begin
-      s8_pilot_i     <= s7_both ? round_quarter(s7_sum_i) : s7_alone_i;
-      s8_pilot_q     <= s7_both ? round_quarter(s7_sum_q) : s7_alone_q;
+      s8_later.i     <= align(s7_later.i, s7_later_shift);
+      s8_later.q     <= align(s7_later.q, s7_later_shift);
+      s8_earlier.i   <= align(s7_earlier.i, s7_earlier_shift);
+      s8_earlier.q   <= align(s7_earlier.q, s7_earlier_shift);
+      s8_offset      <= s7_offset;
+      s8_both        <= s7_both;
       s8_pilot_valid <= s7_pilot_valid;
     end
   end
 
+  // Emitted cell from the word read at the even cell
+  assign s8_i = pipe[8].span[0] ? old_pair[CELL_PAIR_W-1-:FFT_W] : old_pair[2*FFT_W-1-:FFT_W];
+  assign s8_q = pipe[8].span[0] ? old_pair[CELL_PAIR_W-FFT_W-1-:FFT_W] : old_pair[FFT_W-1:0];
+
+  // ---------------------------------------------------------------------------
+  // Stage 9: weighted sum
+  // ---------------------------------------------------------------------------
+  logic signed [SUM_W-1:0] s9_sum_i;
+  logic signed [SUM_W-1:0] s9_sum_q;
+  complex_t                s9_alone;
+  logic                    s9_both;
+  logic                    s9_pilot_valid;
+  fft_sample_t             s9_i;
+  fft_sample_t             s9_q;
+
+  always_ff @(posedge clk) begin
+    if (enable) begin
+      s9_sum_i <= weigh(s8_earlier.i, 3'(s8_offset)) + weigh(s8_later.i, 3'(DY) - 3'(s8_offset));
+      s9_sum_q <= weigh(s8_earlier.q, 3'(s8_offset)) + weigh(s8_later.q, 3'(DY) - 3'(s8_offset));
+      s9_alone <= s8_later;
+      s9_both <= s8_both;
+      s9_pilot_valid <= s8_pilot_valid;
+      s9_i <= s8_i;
+      s9_q <= s8_q;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Stage 10: rounding
+  // ---------------------------------------------------------------------------
+  hold_cell_t s10_cell;
+
+  always_ff @(posedge clk) begin
+    if (enable) begin
+      s10_cell.i           <= s9_i;
+      s10_cell.q           <= s9_q;
+      s10_cell.span        <= pipe[9].span;
+      s10_cell.pilot_valid <= s9_pilot_valid;
+      s10_cell.pilot_i     <= s9_both ? round_quarter(s9_sum_i) : s9_alone.i;
+      s10_cell.pilot_q     <= s9_both ? round_quarter(s9_sum_q) : s9_alone.q;
+    end
+  end
+
   assign push = enable && valid[STAGES-1] && run_emit;
-  assign push_data = '{
-          i: pipe[8].span[0] ? old_pair[CELL_PAIR_W-1-:FFT_W] : old_pair[2*FFT_W-1-:FFT_W],
-          q: pipe[8].span[0] ? old_pair[CELL_PAIR_W-FFT_W-1-:FFT_W] : old_pair[FFT_W-1:0],
-          span: pipe[8].span,
-          pilot_valid: s8_pilot_valid,
-          pilot_i: s8_pilot_i,
-          pilot_q: s8_pilot_q
-      };
+  assign push_data = s10_cell;
 
 endmodule

@@ -16,6 +16,7 @@ package cpd_est_hold_pkg;
   localparam int unsigned HOLD_COUNT_W = 2;  // held symbols, 0 to 3
   localparam int unsigned HOLD_SLOT_W = 2;
   localparam int unsigned HOLD_FIFO_DEPTH = 16;
+  localparam int unsigned HOLD_STAGES = 11;  // timeline pipeline
   localparam int unsigned HOLD_IDLE_W = 17;  // idle clocks before a flush, 2^17
   localparam int unsigned HOLD_FLUSHED_W = 8;
 
