@@ -1,0 +1,40 @@
+// =============================================================================
+// cpd_est_hold_bind.sv : binds the symbol timeline checker
+// =============================================================================
+
+bind cpd_est_hold cpd_est_hold_chk u_est_hold_chk (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .cell_valid    (cells.valid),
+    .cell_ready    (cells.ready),
+    .cell_first    (cells.first),
+    .cell_span     (cells.span),
+    .cell_desc     (cells.desc),
+    .arrive_ready  (arrive.ready),
+    .arrive_span   (arrive.span),
+    .arrive_request(arrive.req_valid),
+    .emit_request  (emit.req_valid),
+    .arriving      (state == ST_ARRIVE || (state == ST_PASS && !in_desc.preamble)),
+    .head          (head),
+    .held          (held),
+    .start_arrival (start_arrival),
+    .write_slot    (write_slot),
+    .buffer_read   (u_pipe.buffer_read),
+    .buffer_write  (u_pipe.buffer_write),
+    .run_emit      (run_emit),
+    .buffer_addr   (u_pipe.buffer_addr),
+    .fifo_push     (push),
+    .fifo_pop      (pop),
+    .fifo_count    (fifo_count),
+    .fifo_span     (head_cell.span),
+    .emit_span     (emit.span),
+    .out_valid     (out.valid),
+    .out_ready     (out.ready),
+    .out_first     (out.first),
+    .out_last      (out.last),
+    .out_span      (out.span),
+    .out_desc      (out.desc),
+    .out_i         (out.i),
+    .out_q         (out.q),
+    .out_two_d     (out.two_d)
+);
