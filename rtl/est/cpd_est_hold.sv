@@ -395,11 +395,11 @@ module cpd_est_hold
   logic       pass_fire;
 
   assign space = fifo_count <= FIFO_COUNT_W'(HOLD_FIFO_DEPTH - HOLD_STAGES);
-  assign flush_fire = (state == ST_FLUSH_RUN) && pipe_enable;
-  assign pass_fire = (state == ST_PASS) && cells.valid && out.ready &&
+  assign flush_fire = rst_n && (state == ST_FLUSH_RUN) && pipe_enable;
+  assign pass_fire = rst_n && (state == ST_PASS) && cells.valid && out.ready &&
                      (in_desc.preamble || arrive.valid);
   assign fire = pass_fire ||
-                ((state == ST_ARRIVE) && cells.valid && arrive.valid && pipe_enable);
+                (rst_n && (state == ST_ARRIVE) && cells.valid && arrive.valid && pipe_enable);
   assign pipe_in_valid = flush_fire || (state == ST_ARRIVE && fire);
   assign pipe_in_span = (state == ST_FLUSH_RUN) ? flush_span : cells.span;
 
@@ -463,7 +463,7 @@ module cpd_est_hold
 
   logic emit_valid;
 
-  assign emit_valid = fifo_count != '0 && !emit_pending && emit.valid;
+  assign emit_valid = rst_n && fifo_count != '0 && !emit_pending && emit.valid;
   assign pop = (state != ST_PASS) && emit_valid && out.ready;
   assign emit.ready = pop;
 
@@ -482,7 +482,7 @@ module cpd_est_hold
   // ---------------------------------------------------------------------------
   always_comb begin
     if (state == ST_PASS) begin
-      out.valid       = cells.valid && (in_desc.preamble || arrive.valid);
+      out.valid       = rst_n && cells.valid && (in_desc.preamble || arrive.valid);
       out.i           = cells.i;
       out.q           = cells.q;
       out.span        = cells.span;

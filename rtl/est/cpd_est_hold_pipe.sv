@@ -141,12 +141,11 @@ module cpd_est_hold_pipe
     end
   endfunction
 
+  // Half away from zero as floor((x + 2 - [x < 0]) / 4), one adder
   function automatic est_sample_t round_quarter(input logic signed [SUM_W-1:0] value);
-    logic signed [SUM_W-1:0] magnitude;
-    logic signed [SUM_W-1:0] scaled;
-    magnitude = (value < 0) ? -value : value;
-    scaled    = (magnitude + SUM_W'(2)) >>> 2;
-    round_quarter = EST_W'((value < 0) ? -scaled : scaled);
+    logic signed [SUM_W-1:0] bias;
+    bias = (value < 0) ? $signed(SUM_W'(1)) : $signed(SUM_W'(2));
+    round_quarter = EST_W'((value + bias) >>> 2);
   endfunction
 
   // ---------------------------------------------------------------------------
