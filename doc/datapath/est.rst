@@ -571,6 +571,36 @@ A flush emits one cell per clock and holds the arriving symbol until it ends. A 
 every symbol in frequency-only mode pass the timeline without a clock of delay, once the
 previous symbol has left it.
 
+Timeline verification
+^^^^^^^^^^^^^^^^^^^^^
+
+The unit testbench ``tb_cpd_est_hold`` drives the timeline alone with random cells, random
+``desc.cpe``, ``desc.woff`` (-20 to +20) and block exponents (10 to 14), a notch and random
+stalls on the cells, both class streams and the output. A Python model written from this
+section computes every emitted cell from the accepted inputs, and every field is compared,
+the pilot value wherever ``pilot_valid`` is set. The idle limit is shortened to 2^10 clocks
+in the testbench. The cases are listed in the following table.
+
+================== ==========================================================================
+Test               Sequence
+================== ==========================================================================
+est_hold_steady    GI 1/64, 12 data symbols, a preamble, 8 data symbols and a preamble,
+                   ending in an idle flush
+est_hold_gi128     The same at GI 1/128 with valid 60%, classes 70% and ready 50%
+est_hold_flush     Breaks by ``desc.flush`` with a full and a short timeline, an l mod 4
+                   jump, a frame that breaks at the next preamble, a guard change and a
+                   preamble with ``desc.flush``
+est_hold_pass      Frequency-only mode, every symbol passed through in order
+================== ==========================================================================
+
+The checker ``cpd_est_hold_chk`` is bound in these tests and in every top-level test. It
+asserts that nothing is active in reset, that the joined class entries match their cells,
+that an arriving symbol is written only into a free slot or the slot being emitted, that a
+buffer word of the emitted slot is read before it is written, that the output handshake
+holds its cell while stalled, that symbols leave whole with consecutive spans, and that data
+symbols leave once each and in arrival order. Timing closure of the timeline has not been
+run.
+
 Measured accuracy
 ~~~~~~~~~~~~~~~~~
 
