@@ -12,7 +12,7 @@ from . import c2
 from . import regs
 
 LS_SCALE = 56174                 # 3/7 at 2^17
-SLOPE_K = {48: 87381, 96: 43691}  # 2^22 / P
+SLOPE_K = {12: 349525, 24: 174763, 48: 87381, 96: 43691}  # 2^22 / P
 SLOPE_PILOTS = 5
 CORDIC_ANGLES = (8192, 4836, 2555, 1297, 651, 326, 163, 81, 41, 20, 10, 5, 3, 1, 1)
 PHASES = 96
@@ -237,8 +237,13 @@ class Estimator:
             seq_i[slot] = sat(rnd(int(np.dot(table[t - 1], c_i)), PRED_FRAC), 18)
             seq_q[slot] = sat(rnd(int(np.dot(table[t - 1], c_q)), PRED_FRAC), 18)
 
-    def symbol(self, desc, y_i, y_q, cls, sign):
-        """One symbol's output fields over the span (dict of arrays)."""
+    def symbol(self, desc, y_i, y_q, cls, sign, grid=None):
+        """One symbol's output fields over the span (dict of arrays).
+
+        grid, for the two-dimensional mode: period, g0 and the pilot values
+        l_i, l_q (span arrays) that replace the symbol's own least-squares
+        values at the positions listed in grid["at"].
+        """
         cfg = self.cfg
         s = np.arange(c2.SPAN_CELLS)
         y_i = np.asarray(y_i, dtype=np.int64)
@@ -260,6 +265,9 @@ class Estimator:
         tau = (ng // 8) * (4 - fclass)
         k0 = cfg["window_start"] - c2.SPAN_MARGIN
         g0 = (k0 - dx * (desc["lidx"] % 4)) % period
+        if grid is not None:
+            period = grid["period"]
+            g0 = grid["g0"]
 
         # input derotation
         m = s - c2.SPAN_HALF
@@ -273,6 +281,9 @@ class Estimator:
         sgn = np.where(np.asarray(sign) == 1, -1, 1)
         l_i = sgn * rnd(LS_SCALE * yd_i, 17)
         l_q = sgn * rnd(LS_SCALE * yd_q, 17)
+        if grid is not None:
+            l_i[grid["at"]] = grid["l_i"][grid["at"]]
+            l_q[grid["at"]] = grid["l_q"][grid["at"]]
 
         # live cells and segments, margins included
         k = k0 + s
