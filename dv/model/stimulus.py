@@ -16,8 +16,8 @@ def make(cfg, kinds, chan=None, seed=1, wideband=True, lead_in=LEAD_IN, tail=TAI
     """Stimulus for the framed symbols described by 'kinds' (e.g. 'DDPDD').
 
     cfg keys: bw6, gi128, window_start, kmin, kmax, notches, rc_enable, s0,
-    qam, man_lmod. chan keys (all optional): echoes, cfo, snr_db, tones,
-    ppm, slips, jumps, gaps. A data symbol before and after the framed ones
+    qam, man_lmod. chan keys (all optional): echoes, echo_from, cfo, snr_db,
+    tones, ppm, slips, jumps, gaps. A data symbol before and after the framed ones
     keeps the signal continuous. Framed symbol i has its guard at elementary
     sample lead_in + i*Ts of the stimulus. lead_in may be fractional and up
     to one symbol, so the stimulus can start anywhere in the symbol before.
@@ -46,7 +46,13 @@ def make(cfg, kinds, chan=None, seed=1, wideband=True, lead_in=LEAD_IN, tail=TAI
 
     # channel at the generation rate
     if chan.get("echoes"):
-        x = channel.apply_echoes(x, chan["echoes"], over)
+        echoed = channel.apply_echoes(x, chan["echoes"], over)
+        if chan.get("echo_from") is None:
+            x = echoed
+        else:
+            # echoes switch on at the guard start of framed symbol echo_from
+            switch = int(round(ts * (1 + chan["echo_from"]) * over))
+            x = np.concatenate([x[:switch], echoed[switch:]])
     if chan.get("cfo"):
         x = channel.apply_cfo(x, chan["cfo"], over)
     x = channel.gate(x, pos, chan.get("gaps", ()))
