@@ -7,6 +7,7 @@ import numpy as np
 from . import bt_acq
 from . import bt_eq
 from . import bt_est
+from . import bt_est2d
 from . import bt_fe
 from . import bt_fft
 from . import bt_fmt
@@ -33,6 +34,8 @@ def probe(sym_i, sym_q, cfg, cps, cp_signs, gi128):
 # -----------------------------------------------------------------------------
 def back_end(released, cfg, equalize=True):
     """Fill est, cls, i, q and weight of released symbol entries; return the beats."""
+    if cfg.get("est_2d") and equalize:
+        return bt_est2d.back_end(released, cfg)
     estimator = bt_est.Estimator(cfg)
     for entry in released:
         desc = entry["desc"]
