@@ -93,6 +93,16 @@ def leave_one_out_scale(row):
     return int(math.floor(65536 * 49.0 / 9.0 / gain + 0.5))
 
 
+TIME_WEIGHT = (1.0, 5.0 / 8.0, 0.5, 5.0 / 8.0)   # noise of a pilot interpolated over j
+
+
+def leave_one_out_scale_2d(row, j):
+    """K at P = Dx for a grid pilot j symbols from its own comb."""
+    gain = TIME_WEIGHT[j] + sum((int(c) / 16384.0) ** 2 * TIME_WEIGHT[(j + t - CENTRE) % 4]
+                                for t, c in enumerate(row))
+    return int(math.floor(65536 * 49.0 / 9.0 / gain + 0.5))
+
+
 _SINE = sine_table()
 _ROWS = None
 _PRED = None
@@ -237,12 +247,14 @@ class Estimator:
             seq_i[slot] = sat(rnd(int(np.dot(table[t - 1], c_i)), PRED_FRAC), 18)
             seq_q[slot] = sat(rnd(int(np.dot(table[t - 1], c_q)), PRED_FRAC), 18)
 
-    def symbol(self, desc, y_i, y_q, cls, sign, grid=None):
+    def symbol(self, desc, y_i, y_q, cls, sign, pilot_grid=None, fclass=None):
         """One symbol's output fields over the span (dict of arrays).
 
-        grid, for the two-dimensional mode: period, g0 and the pilot values
+        pilot_grid, for the two-dimensional mode: period, g0 and the pilot values
         l_i, l_q (span arrays) that replace the symbol's own least-squares
-        values at the positions listed in grid["at"].
+        values at the positions listed in grid["at"], and g0_own, the grid
+        phase of the symbol's own pilots. fclass, when given, replaces the
+        class of the configuration.
         """
         cfg = self.cfg
         s = np.arange(c2.SPAN_CELLS)
@@ -260,14 +272,15 @@ class Estimator:
         gi128 = desc["gi128"]
         period = 96 if gi128 else 48
         dx = 24 if gi128 else 12
-        fclass = min(cfg.get("man_fclass", 0), 3) if cfg.get("fclass_force", 0) else 0
+        if fclass is None:
+            fclass = min(cfg.get("man_fclass", 0), 3) if cfg.get("fclass_force", 0) else 0
         ng = c2.guard_len(gi128)
         tau = (ng // 8) * (4 - fclass)
         k0 = cfg["window_start"] - c2.SPAN_MARGIN
         g0 = (k0 - dx * (desc["lidx"] % 4)) % period
-        if grid is not None:
-            period = grid["period"]
-            g0 = grid["g0"]
+        if pilot_grid is not None:
+            period = pilot_grid["period"]
+            g0 = pilot_grid["g0"]
 
         # input derotation
         m = s - c2.SPAN_HALF
@@ -281,9 +294,9 @@ class Estimator:
         sgn = np.where(np.asarray(sign) == 1, -1, 1)
         l_i = sgn * rnd(LS_SCALE * yd_i, 17)
         l_q = sgn * rnd(LS_SCALE * yd_q, 17)
-        if grid is not None:
-            l_i[grid["at"]] = grid["l_i"][grid["at"]]
-            l_q[grid["at"]] = grid["l_q"][grid["at"]]
+        if pilot_grid is not None:
+            l_i[pilot_grid["at"]] = pilot_grid["l_i"][pilot_grid["at"]]
+            l_q[pilot_grid["at"]] = pilot_grid["l_q"][pilot_grid["at"]]
 
         # live cells and segments, margins included
         k = k0 + s
@@ -300,7 +313,6 @@ class Estimator:
         h_q = np.zeros(c2.SPAN_CELLS, dtype=np.int64)
         table = rows()[fclass]
         loo = [table[LOO_FULL], table[LOO_NEAR]]
-        loo_scale = [leave_one_out_scale(row) for row in loo]
         residuals = []
         grid_i = np.zeros(GRID_VALUES, dtype=np.int64)
         grid_q = np.zeros(GRID_VALUES, dtype=np.int64)
@@ -399,13 +411,20 @@ class Estimator:
 
             # grid residuals, the smaller of the two leave-one-out rows
             on_grid = np.where(d == 0)[0]
+            if pilot_grid is not None:
+                comb = ((cells[on_grid] + pilot_grid["g0_own"]) % (4 * dx)) // dx
+                loo_scale = [np.array([leave_one_out_scale_2d(row, j) for j in range(4)])[comb]
+                             for row in loo]
+            else:
+                loo_scale = [np.full(len(on_grid), leave_one_out_scale(row)) for row in loo]
             for row, scale in zip(loo, loo_scale):
                 u_i = sat(rnd(taps_i[on_grid] @ row, 14), 18)
                 u_q = sat(rnd(taps_q[on_grid] @ row, 14), 18)
                 diff_i = taps_i[on_grid, CENTRE] - u_i
                 diff_q = taps_q[on_grid, CENTRE] - u_q
-                energy = [min(NVAR_MAX, ((int(a) * int(a) + int(b) * int(b)) * scale + (1 << 15))
-                              >> 16) for a, b in zip(diff_i, diff_q)]
+                energy = [min(NVAR_MAX, ((int(a) * int(a) + int(b) * int(b)) * int(k)
+                                         + (1 << 15)) >> 16)
+                          for a, b, k in zip(diff_i, diff_q, scale)]
                 if row is loo[0]:
                     grid_energy = energy
                 else:
@@ -413,7 +432,14 @@ class Estimator:
             residuals.extend(zip(cells[on_grid].tolist(), grid_energy))
 
             # grid values for the CIR slot, real pilots only
-            if has_grid:
+            if has_grid and pilot_grid is not None:
+                # the emitted symbol's own pilots, on its Dx*Dy comb
+                own = (pos(inner) + pilot_grid["g0_own"]) % (4 * dx) == 0
+                slots = inner[own] - (q_f - 8)
+                index = (pos(inner[own]) + pilot_grid["g0_own"]) // (4 * dx)
+                grid_i[index] = seq_i[slots]
+                grid_q[index] = seq_q[slots]
+            elif has_grid:
                 slots = inner - (q_f - 8)
                 grid_i[inner] = seq_i[slots]
                 grid_q[inner] = seq_q[slots]
