@@ -8,11 +8,17 @@ from . import bt_eq
 from . import bt_est
 from . import bt_fft
 from . import bt_fmt
+from . import bt_meas
 from . import bt_pilot
 from . import c2
+from . import tx
 
 HOLD = 3                         # data symbols held for the later pilots
-HISTORY = 2 * c2.DY              # pilot history kept per run, in data symbols
+ALIGN_EXPONENTS = False          # the specification does not align block exponents yet
+
+# The idle flush comes after 2^17 clocks without a cell, 32,768 input samples at
+# 128/7 MS/s. A symbol ends about one symbol period of input after its start.
+IDLE_INPUT_SAMPLES = 32768
 
 
 # -----------------------------------------------------------------------------
@@ -45,32 +51,73 @@ def interpolate(j, earlier, later):
 
 
 # -----------------------------------------------------------------------------
+# Filter class from the measured delay spread
+# -----------------------------------------------------------------------------
+CLASS_LIMITS = {12: (None, 108, 68, 28), 24: (None, 54, 34, 14),
+                48: (None, 33, 17, 1), 96: (None, 16, 8, 0)}
+ECHO_DEFAULTS = {"echo_avg": 2, "echo_thresh": 80, "bin_width": 21}
+SPREAD_LAG = 2                   # a period ending at symbol m applies from m + 2
+
+
+def class_of(spread, period):
+    """Largest class whose limit is at least the spread, 0 above every limit."""
+    for c in (3, 2, 1):
+        if CLASS_LIMITS[period][c] >= spread:
+            return c
+    return 0
+
+
+class EchoClock:
+    """Delay spread of the echo periods that the exported grids complete."""
+
+    def __init__(self, cfg):
+        self.opts = {key: cfg.get(key, value) for key, value in ECHO_DEFAULTS.items()}
+        self.blocks = []
+        self.periods = []            # (seq of the last block, spread)
+        self.pending = 0
+
+    def grid(self, seq, grid_i, grid_q):
+        self.blocks.append(bt_meas.cir(grid_i, grid_q))
+        profiles = bt_meas.echo_periods(self.blocks, self.opts["echo_avg"])
+        if len(profiles) > len(self.periods):
+            profile, reference = profiles[-1]
+            result = bt_meas.evaluate_echo(profile, reference, self.opts["echo_thresh"],
+                                           self.opts["bin_width"], len(profiles))
+            self.periods.append((seq, result["DELAY_SPREAD"]))
+
+    def spread(self, seq):
+        """Spread that applies to a data symbol, None before the first evaluation."""
+        value = None
+        for last, spread in self.periods:
+            if (seq - last) & 0xFFFF < 0x8000 and (seq - last) & 0xFFFF >= SPREAD_LAG:
+                value = spread
+        return value
+
+
+# -----------------------------------------------------------------------------
 # Timeline
 # -----------------------------------------------------------------------------
 class Timeline:
     """Symbol buffer, pilot history and output order in two-dimensional mode.
 
     arrive() takes released symbols in release order and returns the symbols
-    that leave on that arrival, in output order. A data symbol leaves when
-    the third data symbol after it arrives, or at a flush. A preamble leaves
-    at once, ahead of the held data symbols.
+    that leave on that arrival, in output order. end() is the idle flush
+    after the last symbol.
     """
 
-    def __init__(self, cfg, equalize=True):
+    def __init__(self, cfg):
         self.cfg = cfg
-        self.equalize = equalize
         self.estimator = bt_est.Estimator(cfg)
+        self.echo = EchoClock(cfg)
         self.live = live_cells(cfg)
         self.k0 = cfg["window_start"] - c2.SPAN_MARGIN
-        self.run = []                # data symbols since the last break, oldest first
-        self.base = 0                # run index of self.run[0]
-        self.held = []               # run indices waiting for later pilots
-        self.last_l = None
-        self.broken = True           # the first data symbol starts a run
-        self.flushes = 0
+        self.timeline = []           # data symbols of the timeline by position
+        self.held = []               # positions waiting for later pilots, oldest first
+        self.previous = None         # previous data symbol of the timeline
+        self.flush_events = 0
         self.flushed_symbols = 0
-        self.fallback_symbols = 0
         self.emitted = 0
+        self.last_input = None
 
     # Arriving symbol: classes, derotation and its own pilots
     def _prepare(self, entry):
@@ -103,58 +150,72 @@ class Timeline:
             "l_q": sgn * bt_est.rnd(bt_est.LS_SCALE * yd_q, 17),
         }
 
-    def _symbol(self, index):
-        return self.run[index - self.base]
-
-    def _has(self, index, last):
-        return self.base <= index <= last
-
-    def _pilot(self, index, cells, exponent):
-        entry = self._symbol(index)
+    def _pilot(self, position, cells, exponent):
+        entry = self.timeline[position]
         pilots = entry["pilots"]
+        if not ALIGN_EXPONENTS:
+            return pilots["l_i"][cells], pilots["l_q"][cells]
         own = entry["desc"]["exponent"]
         return (aligned(pilots["l_i"][cells], own, exponent),
                 aligned(pilots["l_q"][cells], own, exponent))
 
-    # Grid values of held symbol n on every live Dx carrier
-    def _grid(self, n, last):
-        entry = self._symbol(n)
+    # Pilot values V of the emitted symbol at position n on every live Dx carrier
+    def _grid(self, n):
+        entry = self.timeline[n]
         desc = entry["desc"]
         dx = c2.dx_of(desc["gi128"])
-        s = np.arange(c2.SPAN_CELLS)
-        k = self.k0 + s
-        cls = entry["class_stream"][0]
-        carrier_lmod = (k % (dx * c2.DY)) // dx
-        on_dx = self.live & (k % dx == 0)
-        own_pilot = (cls == c2.CLS_CP) | (cls == c2.CLS_EDGE) | entry["pilots"]["at"]
+        lmod = desc["lidx"] % c2.DY
+        k = self.k0 + np.arange(c2.SPAN_CELLS)
+        comb = (k // dx) % c2.DY
+        at = self.live & (k % dx == 0)
         l_i = entry["pilots"]["l_i"].copy()
         l_q = entry["pilots"]["l_q"].copy()
-        at = on_dx & ~own_pilot
-        lmod = desc["lidx"] % c2.DY
+        last = len(self.timeline) - 1
         for j in range(1, c2.DY):
-            cells = at & (carrier_lmod == (lmod + j) % c2.DY)
+            cells = at & (comb == (lmod + j) % c2.DY)
             if not np.any(cells):
                 continue
-            earlier = n + j - c2.DY
             later = n + j
-            have_earlier = self._has(earlier, last)
-            have_later = self._has(later, last)
+            earlier = n + j - c2.DY
+            have_later = later <= last
+            have_earlier = earlier >= 0
             if have_earlier and have_later:
-                a_i, a_q = self._pilot(earlier, cells, desc["exponent"])
-                b_i, b_q = self._pilot(later, cells, desc["exponent"])
-                l_i[cells] = interpolate(j, a_i, b_i)
-                l_q[cells] = interpolate(j, a_q, b_q)
-            else:
+                e_i, e_q = self._pilot(earlier, cells, desc["exponent"])
+                a_i, a_q = self._pilot(later, cells, desc["exponent"])
+                l_i[cells] = interpolate(j, e_i, a_i)
+                l_q[cells] = interpolate(j, e_q, a_q)
+            elif have_later or have_earlier:
                 l_i[cells], l_q[cells] = self._pilot(later if have_later else earlier, cells,
                                                      desc["exponent"])
-        g0 = self.k0 % dx
-        return {"period": dx, "g0": g0, "at": at, "l_i": l_i, "l_q": l_q}
+            else:
+                raise RuntimeError("symbol %d emitted in two dimensions without pilots on "
+                                   "comb %d" % (entry["seq"], (lmod + j) % c2.DY))
+        g0_own = (self.k0 - dx * lmod) % (dx * c2.DY)
+        return {"period": dx, "g0": self.k0 % dx, "g0_own": g0_own, "at": at,
+                "l_i": l_i, "l_q": l_q}
 
-    def _finish(self, entry, grid, mode):
+    def _class(self, entry, period):
+        cfg = self.cfg
+        if cfg.get("fclass_force", 0):
+            return min(cfg.get("man_fclass", 0), 3)
+        spread = self.echo.spread(entry["seq"])
+        return 0 if spread is None else class_of(spread, period)
+
+    def _finish(self, entry, two_d):
         desc = entry["desc"]
         cls, sign = entry["class_stream"]
         y_i, y_q = entry["span"]
-        est = self.estimator.symbol(desc, y_i, y_q, cls, sign, grid=grid)
+        if desc["preamble"]:
+            est = self.estimator.symbol(desc, y_i, y_q, cls, sign)
+            mode = "preamble"
+        else:
+            dx = c2.dx_of(desc["gi128"])
+            grid = self._grid(entry["position"]) if two_d else None
+            fclass = self._class(entry, dx if two_d else dx * c2.DY)
+            est = self.estimator.symbol(desc, y_i, y_q, cls, sign, pilot_grid=grid, fclass=fclass)
+            self.echo.grid(entry["seq"], est["grid_i"], est["grid_q"])
+            mode = "two-dimensional" if two_d else "frequency-only"
+            entry["fclass"] = fclass
         entry["est"] = est
         entry["cls"] = est["cls"]
         entry["i"], entry["q"], entry["weight"] = bt_eq.symbol(est, desc)
@@ -163,58 +224,61 @@ class Timeline:
         self.emitted += 1
         return entry
 
-    def _emit(self, n, last, fallback):
-        entry = self._symbol(n)
-        if fallback:
-            self.fallback_symbols += 1
-            return self._finish(entry, None, "frequency-only")
-        return self._finish(entry, self._grid(n, last), "two-dimensional")
-
-    def _flush(self):
-        """Held symbols leave with the pilots already received."""
+    def _flush(self, idle):
+        """Every held symbol leaves with the pilots received so far."""
         out = []
-        if not self.held:
-            return out
-        last = self.base + len(self.run) - 1
-        fallback = len(self.run) + self.base < c2.DY
-        self.flushes += 1
-        self.flushed_symbols += len(self.held)
-        for n in self.held:
-            entry = self._emit(n, last, fallback)
+        two_d = len(self.timeline) >= c2.DY
+        for position in self.held:
+            entry = self._finish(self.timeline[position], two_d)
             entry["flushed"] = True
             out.append(entry)
-        out[0]["flush_event"] = True
+        self.flushed_symbols += len(self.held)
+        if out or not idle:
+            self.flush_events += 1
+        if out:
+            out[0]["flush_event"] = True
         self.held = []
+        self.timeline = []
+        self.previous = None
         return out
+
+    def _idle_gap(self, entry):
+        """True when no cell reaches the estimator for 2^17 clocks before this symbol."""
+        start = entry.get("input_start")
+        if start is None or self.last_input is None:
+            return False
+        return start - self.last_input > IDLE_INPUT_SAMPLES
 
     def arrive(self, entry):
         self._prepare(entry)
         desc = entry["desc"]
-        if desc["preamble"]:
-            if desc.get("flush"):
-                self.broken = True
-            return [self._finish(entry, None, "preamble")]
-
         out = []
-        lidx = desc["lidx"]
-        jump = self.last_l is not None and (lidx - self.last_l) % c2.DY != 1
-        if desc.get("flush") or self.broken or jump:
-            out.extend(self._flush())
-            self.run = []
-            self.base = 0
-            self.broken = False
-        self.last_l = lidx
+        if self.held and self._idle_gap(entry):
+            out.extend(self._flush(True))
+        if entry.get("input_start") is not None:
+            self.last_input = entry["input_start"] + (
+                (c2.FFT_N + c2.guard_len(desc["gi128"])) * tx.input_per_elementary(self.cfg["bw6"]))
+        previous = self.previous
+        brk = bool(desc.get("flush"))
+        if not desc["preamble"] and previous is not None:
+            brk = brk or (desc["lidx"] - previous["desc"]["lidx"]) % c2.DY != 1
+            brk = brk or bool(desc["gi128"]) != bool(previous["desc"]["gi128"])
+        if brk:
+            out.extend(self._flush(False))
+        if desc["preamble"]:
+            out.append(self._finish(entry, False))
+            return out
 
-        index = self.base + len(self.run)
-        self.run.append(entry)
-        self.held.append(index)
-        if index >= HOLD:
-            n = self.held.pop(0)
-            out.append(self._emit(n, index, False))
-        while len(self.run) > HISTORY:
-            self.run.pop(0)
-            self.base += 1
+        entry["position"] = len(self.timeline)
+        self.timeline.append(entry)
+        if len(self.held) == HOLD:
+            out.append(self._finish(self.timeline[self.held.pop(0)], True))
+        self.held.append(entry["position"])
+        self.previous = entry
         return out
+
+    def end(self):
+        return self._flush(True) if self.held else []
 
 
 # -----------------------------------------------------------------------------
@@ -223,13 +287,14 @@ class Timeline:
 def back_end(released, cfg, equalize=True):
     """Fill est, cls, i, q and weight of the symbols that leave; return the beats.
 
-    Symbols still held when the stimulus ends never leave. They get
-    held = True and no data cell, so a case counts 0 cells for them.
+    The symbols still held after the last one leave by the idle flush.
+    A symbol that never leaves gets held = True and no data cell.
     """
-    timeline = Timeline(cfg, equalize)
+    timeline = Timeline(cfg)
     order = []
     for entry in released:
         order.extend(timeline.arrive(entry))
+    order.extend(timeline.end())
     for entry in released:
         entry.pop("class_stream", None)
         entry.pop("span", None)

@@ -23,6 +23,7 @@ sys.path.insert(0, os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
 from model import bt_chain      # noqa: E402
 from model import bt_fmt        # noqa: E402
 from model import c2            # noqa: E402
+from model import cases_est2d   # noqa: E402
 from model import cases_notch   # noqa: E402
 from model import cases_meas    # noqa: E402
 from model import regmap        # noqa: E402
@@ -219,7 +220,7 @@ def register_fields(case, man_timing, man_nco, man_step):
     fields = {
         "manual": int(not auto), "bw6": int(cfg["bw6"]), "gi128": int(cfg["gi128"]),
         "guard_auto": int(auto),
-        "est_2d": 0, "rc_enable": int(cfg["rc_enable"]),
+        "est_2d": int(cfg.get("est_2d", False)), "rc_enable": int(cfg["rc_enable"]),
         "window_start": cfg["window_start"], "kmin": cfg["kmin"], "kmax": cfg["kmax"],
         "notches": [list(n) for n in cfg["notches"]],
         "man_timing": man_timing, "man_nco": man_nco, "man_step": man_step,
@@ -322,7 +323,9 @@ def generate(case, rmap, out_dir):
                                                                                  fields)
     emitted = emitted_carriers(symbols, cfg["window_start"])
     if not case.get("lmod_error"):
-        for carriers, rsym in zip(emitted, rx):
+        for carriers, rsym, sym in zip(emitted, rx, symbols):
+            if sym.get("held"):
+                continue
             if (carriers is None) != bool(rsym["preamble"]) or (
                     carriers is not None and not np.array_equal(carriers, rsym["k"])):
                 raise RuntimeError("%s: bit-true and float data cells differ on symbol %d" % (
@@ -379,6 +382,7 @@ def generate(case, rmap, out_dir):
         "channel": chan,
         "bit_true": True,
     }
+    meta.update(cases_est2d.meta_fields(symbols))
     with open(os.path.join(out_dir, "meta.json"), "w") as fh:
         json.dump(meta, fh, indent=1)
         fh.write("\n")
@@ -569,6 +573,8 @@ def generate_auto(case, rmap, out_dir):
         "clipped_samples": int(st["clipped"]),
         "channel": chan,
     }
+    if bit_true_ok:
+        meta.update(cases_est2d.meta_fields(bt_symbols))
     with open(os.path.join(out_dir, "meta.json"), "w") as fh:
         json.dump(meta, fh, indent=1)
         fh.write("\n")
@@ -587,7 +593,8 @@ def main():
     parser.add_argument("--out", default=CASES_DIR)
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 1)
     args = parser.parse_args()
-    every = case_list() + cases_notch.case_list() + cases_meas.case_list()
+    every = (case_list() + cases_notch.case_list() + cases_meas.case_list()
+             + cases_est2d.case_list())
     cases = [case for case in every if not args.names or case["name"] in args.names]
     unknown = set(args.names) - {case["name"] for case in cases}
     if unknown:

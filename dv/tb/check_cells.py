@@ -151,16 +151,24 @@ class Checker:
                 self.fail("%s: %d beats after the last TLAST" % (name, len(current)))
             symbols.append(current)
 
+        # In two-dimensional estimation a preamble overtakes the held data
+        # symbols, so the count rises within each kind and the merge follows
+        # the model's order.
+        two_d = self.meta.get("est2d_order") is not None
         previous = None
+        previous_of = {}
         for index, cells in enumerate(symbols):
             head = cells[0]
             cut = not cells[-1].tlast
             where = "%s symbol %d (line %d)" % (name, head.seq, head.line_number)
+            if two_d:
+                previous = previous_of.get(head.preamble)
             if previous is not None and (head.seq - previous) % 65536 >= 32768:
                 self.fail("%s: symbol count %d after %d" % (where, head.seq, previous))
             if previous is not None and head.seq == previous:
                 self.fail("%s: symbol count repeated" % where)
             previous = head.seq
+            previous_of[head.preamble] = head.seq
             last_k = -1
             for beat in cells:
                 if beat.seq != head.seq or beat.preamble != head.preamble:
@@ -183,7 +191,28 @@ class Checker:
                     where, head.preamble, self.kinds[head.seq]))
             if len(cells) != self.counts[head.seq]:
                 self.fail("%s: %d cells, model %d" % (where, len(cells), self.counts[head.seq]))
+        if two_d:
+            self.order_2d(symbols, complete, name)
         return symbols
+
+    def order_2d(self, symbols, complete, name):
+        seen = [[cells[0].seq, cells[0].preamble] for cells in symbols]
+        order = [list(entry) for entry in self.meta["est2d_order"]]
+        order = [entry for entry in order if entry[0] not in self.dropped]
+        held = self.meta.get("est2d_held", [])
+        print("%s: two-dimensional order, %d symbols left, model %d, %d held at the end" % (
+            name, len(seen), len(order), len(held)))
+        wanted = order if complete else order[:len(seen)]
+        if seen != wanted:
+            for position, (got, want) in enumerate(zip(seen + [None] * len(wanted),
+                                                       wanted + [None] * len(seen))):
+                if got != want:
+                    self.fail("%s: output symbol %d is %s, model order has %s" % (
+                        name, position, got, want))
+                    break
+        for seq, preamble in seen:
+            if not preamble and seq in held:
+                self.fail("%s: symbol %d left, the model holds it to the end" % (name, seq))
 
     def complete_set(self, symbols, name):
         seen = {cells[0].seq for cells in symbols}

@@ -210,6 +210,8 @@ class Checker:
         self.lmods = symbol_lmods(self.kinds, config.man_lmod)
         self.data = [None if lmod is None else set(config.data_carriers(lmod))
                      for lmod in self.lmods]
+        # data symbols that two-dimensional estimation still holds at the end
+        self.held = set(meta.get("est2d_held", []))
         self.errors = 0
 
     def fail(self, text):
@@ -238,6 +240,8 @@ class Checker:
         expected = self.meta["cells_per_symbol"]
         for seq, carriers in enumerate(self.data):
             count = KL1 if carriers is None else len(carriers)
+            if seq in self.held:
+                count = 0
             if seq >= len(expected) or expected[seq] != count:
                 self.fail("symbol %d: class rule gives %d cells, model %s" % (
                     seq, count, expected[seq] if seq < len(expected) else "none"))
@@ -255,6 +259,8 @@ class Checker:
             if head.seq >= len(self.kinds):
                 self.fail("%s: beyond the case's %d symbols" % (where, len(self.kinds)))
                 continue
+            if head.seq in self.held:
+                self.fail("%s: left, the model holds it to the end" % where)
             carriers = self.data[head.seq]
             if carriers is None:
                 wanted = set(self.config.window())
@@ -278,8 +284,26 @@ class Checker:
         if complete:
             seen = {cells[0].seq for cells, closed in split_symbols(run) if closed}
             for seq, kind in enumerate(self.kinds):
-                if seq not in seen and (self.data[seq] is None or self.data[seq]):
+                if seq not in seen and seq not in self.held and (
+                    self.data[seq] is None or self.data[seq]):
                     self.fail("%s: symbol %d (%s) never left" % (name, seq, kind))
+
+    def outer_mer(self, run, tx, width):
+        """MER over the data cells within width carriers of either window edge."""
+        low = self.config.window_start + width
+        high = self.config.window_start + KL1 - width
+        signal = error = 0.0
+        used = 0
+        for beat in run:
+            sent = tx.get((beat.seq, beat.k))
+            if beat.preamble or sent is None or low <= beat.k < high:
+                continue
+            signal += abs(sent) ** 2
+            error += abs(complex(beat.i, beat.q) / OUT_SCALE - sent) ** 2
+            used += 1
+        if used == 0:
+            return None, 0
+        return (math.inf if error == 0.0 else 10.0 * math.log10(signal / error)), used
 
     def mer(self, run, tx, reach):
         sums = {"outside": [0.0, 0.0, 0], "near": [0.0, 0.0, 0]}
@@ -310,6 +334,8 @@ def main():
                         help="MER threshold in dB over the cells outside the notch neighbourhood")
     parser.add_argument("--near", type=int,
                         help="neighbourhood of a notch in carriers (default 8 grid intervals)")
+    parser.add_argument("--outer", type=int,
+                        help="also give the MER over this many carriers at each window edge")
     parser.add_argument("--log", default="out_cells.txt")
     opts = parser.parse_args()
 
@@ -335,6 +361,13 @@ def main():
         print("%s: %d data cells" % (key, used))
         if value is not None:
             print("FIGURE top_%s_mer_%s_db %.2f" % (label, key, value))
+    if opts.outer:
+        value, used = checker.outer_mer(runs[-1], tx, opts.outer)
+        print("outer %d carriers each side: %d data cells" % (opts.outer, used))
+        if value is None:
+            checker.fail("no data cell in the outer %d carriers" % opts.outer)
+        else:
+            print("FIGURE top_%s_mer_outer%d_db %.2f" % (label, opts.outer, value))
     outside = result["outside"][0]
     if opts.mer_min is not None:
         if outside is None:

@@ -1,0 +1,118 @@
+# =============================================================================
+# cases_est2d.py : top-level cases of two-dimensional estimation
+# =============================================================================
+
+from . import c2
+
+TS64 = c2.FFT_N + 64
+
+
+# -----------------------------------------------------------------------------
+# Geometry
+# -----------------------------------------------------------------------------
+def _window(block, offset):
+    return c2.KL1 * block + offset
+
+
+def _cfg(window_start, gi128=False, bw6=False, man_lmod=0, margin=0, notches=(), qam=4096):
+    return {"bw6": bw6, "gi128": gi128, "window_start": window_start,
+            "kmin": window_start - margin, "kmax": window_start + c2.KL1 - 1 + margin,
+            "notches": list(notches), "rc_enable": False, "qam": qam, "man_lmod": man_lmod,
+            "est_2d": True}
+
+
+def _between_pilots(window_start, dx):
+    """A notch whose borders fall between two Dx carriers, off the multiples of 6."""
+    start = (window_start + 1500) // dx * dx + 5
+    stop = start + 3 * dx + 2
+    for k in (start - 1, stop + 1):
+        if k % dx == 0 or k % c2.PILOT_STEP == 0 or k % c2.KL1 in c2.CP_INDEX:
+            raise ValueError("two-dimensional notch case: border %d on a pilot comb" % k)
+    return [(start, stop)]
+
+
+def _slip_at(symbol, lead_in, fraction):
+    return int(round((lead_in + (symbol + fraction) * TS64) * 2))
+
+
+# -----------------------------------------------------------------------------
+# Cases
+# -----------------------------------------------------------------------------
+def case_list():
+    ws_a = _window(4, 1000)
+    ws_b = _window(2, 2500)
+    ws_d = _window(1, 77)
+    gi64 = _cfg(ws_a)
+    gi128 = _cfg(ws_a, gi128=True, man_lmod=2)
+    echo64 = [[57.6, -10.0, 30.0]]
+    echo128 = [[28.8, -10.0, 30.0]]
+    cases = [
+        {"name": "est2d_clean_gi64", "seed": 601, "kinds": "D" * 10, "cfg": gi64},
+        {"name": "est2d_clean_gi128", "seed": 602, "kinds": "D" * 10, "cfg": gi128},
+        {"name": "est2d_clean_6mhz", "seed": 603, "kinds": "D" * 10,
+         "cfg": _cfg(ws_a, bw6=True, man_lmod=1)},
+        {"name": "est2d_frame_one_preamble", "seed": 604, "kinds": "D" * 8 + "P" + "D" * 8,
+         "cfg": _cfg(ws_d, qam=1024)},
+        {"name": "est2d_frame_three_preambles", "seed": 605,
+         "kinds": "D" * 6 + "PPP" + "D" * 8, "cfg": _cfg(ws_d, man_lmod=2, qam=1024)},
+        {"name": "est2d_long_echo_gi128", "seed": 606, "kinds": "D" * 10,
+         "chan": {"echoes": [[40.0, -10.0, 60.0]]}, "cfg": _cfg(ws_b, gi128=True, man_lmod=3)},
+        {"name": "est2d_notch_gi64", "seed": 607, "kinds": "D" * 10,
+         "cfg": _cfg(ws_b, margin=200, notches=_between_pilots(ws_b, 12), man_lmod=1)},
+        {"name": "est2d_notch_gi128", "seed": 608, "kinds": "D" * 10,
+         "cfg": _cfg(ws_b, gi128=True, margin=200, notches=_between_pilots(ws_b, 24))},
+        {"name": "est2d_echo_midrun_gi64", "seed": 609, "kinds": "D" * 14,
+         "chan": {"echoes": echo64, "echo_from": 6}, "cfg": _cfg(ws_a, man_lmod=3)},
+        {"name": "est2d_outer_echo_gi128", "seed": 610, "kinds": "D" * 10,
+         "chan": {"echoes": echo128}, "cfg": _cfg(ws_a, gi128=True, man_lmod=1)},
+        {"name": "fo_outer_echo_gi128", "seed": 610, "kinds": "D" * 10,
+         "chan": {"echoes": echo128}, "cfg": dict(_cfg(ws_a, gi128=True, man_lmod=1),
+                                                  est_2d=False)},
+        {"name": "est2d_short_frame_gi64", "seed": 612,
+         "kinds": "D" * 6 + "P" + "DD" + "P" + "D" * 6, "cfg": _cfg(ws_d, man_lmod=2, qam=1024)},
+        {"name": "est2d_awgn35_echo_gi64", "seed": 611, "kinds": "D" * 10,
+         "chan": {"snr_db": 35.0, "echoes": echo64}, "cfg": _cfg(ws_a, margin=400)},
+    ]
+    for case in cases:
+        case["release"] = 4
+    return cases + auto_case_list()
+
+
+def auto_case_list():
+    """Automatic cases: flushes on an overrun, a lock loss and a slip."""
+    ws_d = _window(1, 77)
+    narrow = dict(_cfg(ws_d, man_lmod=2))
+    cases = [
+        {"name": "est2d_auto_slip", "seed": 621, "kinds": "D" * 26, "lead_in": 2750.0,
+         "cfg": narrow, "chan": {"cfo": 7.3, "slips": [[_slip_at(16, 2750.0, 0.4), 1]]},
+         "slip_symbol": 16},
+        {"name": "est2d_auto_overrun", "seed": 622, "kinds": "D" * 24, "lead_in": 100.0,
+         "cfg": narrow, "chan": {"cfo": 2.0}, "drop_variants": [14, 15, 16, 17]},
+        {"name": "est2d_auto_lock_loss", "seed": 623, "kinds": "D" * 34, "lead_in": 1900.0,
+         "cfg": narrow, "chan": {"cfo": 11.0, "snr_db": 40.0,
+                                 "gaps": [[_slip_at(12, 1900.0, 0.3), 3 * 2 * TS64]]}},
+    ]
+    for case in cases:
+        case["auto"] = True
+        case["release"] = 4
+    return cases
+
+
+# -----------------------------------------------------------------------------
+# Case description
+# -----------------------------------------------------------------------------
+def meta_fields(symbols):
+    """Output order, held symbols and flushes of a two-dimensional model run."""
+    if not any("emit_index" in sym for sym in symbols):
+        return {}
+    left = sorted((sym for sym in symbols if "emit_index" in sym),
+                  key=lambda sym: sym["emit_index"])
+    return {
+        "est_2d": True,
+        "est2d_order": [[int(sym["seq"]), int(bool(sym["desc"]["preamble"]))] for sym in left],
+        "est2d_held": [int(sym["seq"]) for sym in symbols if sym.get("held")],
+        "est2d_flushes": sum(1 for sym in symbols if sym.get("flush_event")),
+        "est2d_flushed": [int(sym["seq"]) for sym in symbols if sym.get("flushed")],
+        "est2d_fallback": [int(sym["seq"]) for sym in symbols
+                           if sym.get("est_mode") == "frequency-only"],
+    }
