@@ -14,7 +14,6 @@ from . import c2
 from . import tx
 
 HOLD = 3                         # data symbols held for the later pilots
-ALIGN_EXPONENTS = False          # the specification does not align block exponents yet
 
 # The idle flush comes after 2^17 clocks without a cell, 32,768 input samples at
 # 128/7 MS/s. A symbol ends about one symbol period of input after its start.
@@ -38,7 +37,7 @@ def aligned(value, exponent, target):
     value = np.asarray(value, dtype=np.int64)
     shift = exponent - target
     if shift > 0:
-        return value << shift
+        return bt_est.sat(value << shift, 18)
     if shift < 0:
         return bt_est.rnd(value, -shift)
     return value
@@ -153,8 +152,6 @@ class Timeline:
     def _pilot(self, position, cells, exponent):
         entry = self.timeline[position]
         pilots = entry["pilots"]
-        if not ALIGN_EXPONENTS:
-            return pilots["l_i"][cells], pilots["l_q"][cells]
         own = entry["desc"]["exponent"]
         return (aligned(pilots["l_i"][cells], own, exponent),
                 aligned(pilots["l_q"][cells], own, exponent))
@@ -224,7 +221,7 @@ class Timeline:
         self.emitted += 1
         return entry
 
-    def _flush(self, idle):
+    def _flush(self):
         """Every held symbol leaves with the pilots received so far."""
         out = []
         two_d = len(self.timeline) >= c2.DY
@@ -233,9 +230,8 @@ class Timeline:
             entry["flushed"] = True
             out.append(entry)
         self.flushed_symbols += len(self.held)
-        if out or not idle:
-            self.flush_events += 1
         if out:
+            self.flush_events += 1
             out[0]["flush_event"] = True
         self.held = []
         self.timeline = []
@@ -254,7 +250,7 @@ class Timeline:
         desc = entry["desc"]
         out = []
         if self.held and self._idle_gap(entry):
-            out.extend(self._flush(True))
+            out.extend(self._flush())
         if entry.get("input_start") is not None:
             self.last_input = entry["input_start"] + (
                 (c2.FFT_N + c2.guard_len(desc["gi128"])) * tx.input_per_elementary(self.cfg["bw6"]))
@@ -264,7 +260,7 @@ class Timeline:
             brk = brk or (desc["lidx"] - previous["desc"]["lidx"]) % c2.DY != 1
             brk = brk or bool(desc["gi128"]) != bool(previous["desc"]["gi128"])
         if brk:
-            out.extend(self._flush(False))
+            out.extend(self._flush())
         if desc["preamble"]:
             out.append(self._finish(entry, False))
             return out
@@ -278,7 +274,7 @@ class Timeline:
         return out
 
     def end(self):
-        return self._flush(True) if self.held else []
+        return self._flush() if self.held else []
 
 
 # -----------------------------------------------------------------------------
