@@ -69,7 +69,7 @@ def case_list():
          "chan": {"echoes": echo128}, "cfg": dict(_cfg(ws_a, gi128=True, man_lmod=1),
                                                   est_2d=False)},
         {"name": "est2d_short_frame_gi64", "seed": 612,
-         "kinds": "D" * 6 + "P" + "DD" + "P" + "D" * 6, "cfg": _cfg(ws_d, man_lmod=2, qam=1024)},
+         "kinds": "D" * 5 + "P" + "DD" + "P" + "D" * 6, "cfg": _cfg(ws_d, man_lmod=2, qam=1024)},
         {"name": "est2d_awgn35_echo_gi64", "seed": 611, "kinds": "D" * 10,
          "chan": {"snr_db": 35.0, "echoes": echo64}, "cfg": _cfg(ws_a, margin=400)},
     ]
