@@ -52,7 +52,7 @@ def macro_address(rmap, name, index):
 class Config:
     """The values that the register script leaves in the block at enable."""
 
-    def __init__(self, path, rmap):
+    def __init__(self, path, rmap, automatic=False):
         written = {}
         for line in open(path):
             fields = line.split()
@@ -63,8 +63,10 @@ class Config:
             return written.get(rmap.get("CPD_%s_OFFSET" % name), rmap.get("CPD_%s_RESET" % name))
 
         ctrl = reg("CTRL")
-        if not field(rmap, ctrl, "CTRL", "ENABLE") or not field(rmap, ctrl, "CTRL", "MANUAL"):
-            raise ValueError("register script does not end in manual mode, enabled")
+        manual = field(rmap, ctrl, "CTRL", "MANUAL")
+        if not field(rmap, ctrl, "CTRL", "ENABLE") or manual == automatic:
+            raise ValueError("register script does not end enabled in %s mode" % (
+                "automatic" if automatic else "manual"))
         self.gi128 = field(rmap, ctrl, "CTRL", "GI128")
         self.bw6 = field(rmap, ctrl, "CTRL", "BW6")
         self.rc_enable = field(rmap, ctrl, "CTRL", "RC_ENABLE")
@@ -147,6 +149,19 @@ def symbol_lmods(kinds, man_lmod):
     return lmods
 
 
+# In automatic mode l mod 4 of an output symbol is that of the sent symbol
+# it was framed on, which the transmitter gives independently of the design.
+def sent_lmods(meta):
+    lmods = []
+    for seq, kind in enumerate(meta["symbols"]):
+        sent = meta.get("tx_of_seq", {}).get(str(seq))
+        if kind != "D" or sent is None:
+            lmods.append(None)
+        else:
+            lmods.append(meta["tx_lmod"][sent])
+    return lmods
+
+
 # -----------------------------------------------------------------------------
 # Output log
 # -----------------------------------------------------------------------------
@@ -207,7 +222,10 @@ class Checker:
         self.config = config
         self.meta = meta
         self.kinds = meta["symbols"]
-        self.lmods = symbol_lmods(self.kinds, config.man_lmod)
+        if meta.get("auto"):
+            self.lmods = sent_lmods(meta)
+        else:
+            self.lmods = symbol_lmods(self.kinds, config.man_lmod)
         self.data = [None if lmod is None else set(config.data_carriers(lmod))
                      for lmod in self.lmods]
         # data symbols that two-dimensional estimation still holds at the end
@@ -240,7 +258,7 @@ class Checker:
         expected = self.meta["cells_per_symbol"]
         for seq, carriers in enumerate(self.data):
             count = KL1 if carriers is None else len(carriers)
-            if seq in self.held:
+            if seq in self.held or self.kinds[seq] == "-":
                 count = 0
             if seq >= len(expected) or expected[seq] != count:
                 self.fail("symbol %d: class rule gives %d cells, model %s" % (
@@ -284,7 +302,7 @@ class Checker:
         if complete:
             seen = {cells[0].seq for cells, closed in split_symbols(run) if closed}
             for seq, kind in enumerate(self.kinds):
-                if seq not in seen and seq not in self.held and (
+                if seq not in seen and seq not in self.held and kind != "-" and (
                     self.data[seq] is None or self.data[seq]):
                     self.fail("%s: symbol %d (%s) never left" % (name, seq, kind))
 
@@ -343,7 +361,8 @@ def main():
     case_dir = opts.case if os.path.isabs(opts.case) else os.path.join(root, opts.case)
     label = opts.label or os.path.basename(os.path.normpath(case_dir))
     meta = json.load(open(os.path.join(case_dir, "meta.json")))
-    config = Config(os.path.join(case_dir, "regs.txt"), regs.RegisterMap())
+    config = Config(os.path.join(case_dir, "regs.txt"), regs.RegisterMap(),
+                    automatic=bool(meta.get("auto")))
     checker = Checker(config, meta)
     reach = opts.near if opts.near is not None else NEAR_INTERVALS * config.dx * DY
 
