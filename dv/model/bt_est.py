@@ -276,6 +276,8 @@ class Estimator:
             fclass = min(cfg.get("man_fclass", 0), 3) if cfg.get("fclass_force", 0) else 0
         ng = c2.guard_len(gi128)
         tau = (ng // 8) * (4 - fclass)
+        if pilot_grid is not None:
+            tau *= 4
         k0 = cfg["window_start"] - c2.SPAN_MARGIN
         g0 = (k0 - dx * (desc["lidx"] % 4)) % period
         if pilot_grid is not None:

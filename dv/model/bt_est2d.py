@@ -52,7 +52,7 @@ def interpolate(j, earlier, later):
 # -----------------------------------------------------------------------------
 # Filter class from the measured delay spread
 # -----------------------------------------------------------------------------
-CLASS_LIMITS = {12: (None, 108, 68, 28), 24: (None, 54, 34, 14),
+CLASS_LIMITS = {12: (None, 180, 116, 52), 24: (None, 90, 58, 26),
                 48: (None, 33, 17, 1), 96: (None, 16, 8, 0)}
 ECHO_DEFAULTS = {"echo_avg": 2, "echo_thresh": 80, "bin_width": 21}
 SPREAD_LAG = 2                   # a period ending at symbol m applies from m + 2
