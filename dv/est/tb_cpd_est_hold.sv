@@ -33,13 +33,13 @@ module tb_cpd_est_hold;
   cpd_class_if emit ();
   cpd_est2d_if out ();
 
-  logic                      est_2d;
-  carrier_t                  kmin;
-  carrier_t                  kmax;
-  notch_cfg_t [NUM_NOTCH-1:0] notch;
-  logic                      flush_event;
-  logic [HOLD_FLUSHED_W-1:0] flushed;
-  logic                      two_d_last;
+  logic                            est_2d;
+  carrier_t                        kmin;
+  carrier_t                        kmax;
+  notch_cfg_t [     NUM_NOTCH-1:0] notch;
+  logic                            flush_event;
+  logic       [HOLD_FLUSHED_W-1:0] flushed;
+  logic                            two_d_last;
 
   cpd_est_hold #(
       .IDLE_W(IDLE_W)
@@ -70,22 +70,22 @@ module tb_cpd_est_hold;
   int unsigned ready_percent = 100;
   int          dump;
 
-  sym_desc_t   plan[MAX_SYMBOLS];
+  sym_desc_t   plan                        [MAX_SYMBOLS];
   int unsigned plan_count = 0;
 
   function automatic void add(input int unsigned lidx, input logic preamble, input logic gi128,
                               input logic flush);
     sym_desc_t d;
-    d           = '0;
-    d.seq       = seq_t'(plan_count + 100);
-    d.lidx      = lidx_t'(lidx);
-    d.preamble  = preamble;
-    d.rc_enable = 1'($urandom_range(0, 1));
-    d.gi128     = gi128;
-    d.cpe       = phase_t'($urandom);
-    d.woff      = woff_t'($signed($urandom_range(0, 40)) - 20);
-    d.exponent  = 5'($urandom_range(10, 14));
-    d.flush     = flush;
+    d                = '0;
+    d.seq            = seq_t'(plan_count + 100);
+    d.lidx           = lidx_t'(lidx);
+    d.preamble       = preamble;
+    d.rc_enable      = 1'($urandom_range(0, 1));
+    d.gi128          = gi128;
+    d.cpe            = phase_t'($urandom);
+    d.woff           = woff_t'($signed($urandom_range(0, 40)) - 20);
+    d.exponent       = 5'($urandom_range(10, 14));
+    d.flush          = flush;
     plan[plan_count] = d;
     plan_count++;
   endfunction
@@ -204,7 +204,9 @@ module tb_cpd_est_hold;
     sent = 0;
     for (int n = 0; n < plan_count; n++) begin
       for (int s = 0; s < SPAN_CELLS; s++) begin
-        while ($urandom_range(1, 100) > valid_percent) begin
+        while ($urandom_range(
+            1, 100
+        ) > valid_percent) begin
           cells.valid <= 1'b0;
           @(posedge clk);
         end

@@ -17,8 +17,7 @@ module tb_cpd_est_hold_class
     return cell_class_e'((3 * s + lmod) % 8);
   endfunction
 
-  function automatic logic sign_of(input int unsigned s, input logic [1:0] lmod,
-                                   input logic gi128);
+  function automatic logic sign_of(input int unsigned s, input logic [1:0] lmod, input logic gi128);
     return 1'(((5 * s + 3 * lmod + gi128) >> 1) & 1);
   endfunction
 
@@ -36,7 +35,9 @@ module tb_cpd_est_hold_class
       gi   = stream.req_gi128;
       stream.req_ready <= 1'b0;
       for (int s = 0; s < SPAN_CELLS; s++) begin
-        while ($urandom_range(1, 100) > valid_percent) begin
+        while ($urandom_range(
+            1, 100
+        ) > valid_percent) begin
           stream.valid <= 1'b0;
           @(posedge clk);
         end

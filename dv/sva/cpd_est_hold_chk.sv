@@ -6,45 +6,45 @@ module cpd_est_hold_chk
   import cpd_pkg::*;
   import cpd_est_hold_pkg::*;
 (
-    input logic                         clk,
-    input logic                         rst_n,
+    input logic                           clk,
+    input logic                           rst_n,
     // arriving cells and classes
-    input logic                         cell_valid,
-    input logic                         cell_ready,
-    input logic                         cell_first,
-    input span_t                        cell_span,
-    input sym_desc_t                    cell_desc,
-    input logic                         arrive_ready,
-    input span_t                        arrive_span,
-    input logic                         arrive_request,
-    input logic                         emit_request,
-    input logic                         arriving,
+    input logic                           cell_valid,
+    input logic                           cell_ready,
+    input logic                           cell_first,
+    input span_t                          cell_span,
+    input sym_desc_t                      cell_desc,
+    input logic                           arrive_ready,
+    input span_t                          arrive_span,
+    input logic                           arrive_request,
+    input logic                           emit_request,
+    input logic                           arriving,
     // slots
-    input logic      [ HOLD_SLOT_W-1:0] head,
-    input logic      [HOLD_COUNT_W-1:0] held,
-    input logic                         start_arrival,
-    input logic      [ HOLD_SLOT_W-1:0] write_slot,
+    input logic        [ HOLD_SLOT_W-1:0] head,
+    input logic        [HOLD_COUNT_W-1:0] held,
+    input logic                           start_arrival,
+    input logic        [ HOLD_SLOT_W-1:0] write_slot,
     // symbol buffer
-    input logic                         buffer_read,
-    input logic                         buffer_write,
-    input logic                         run_emit,
-    input logic      [ HOLD_ADDR_W-1:0] buffer_addr,
+    input logic                           buffer_read,
+    input logic                           buffer_write,
+    input logic                           run_emit,
+    input logic        [ HOLD_ADDR_W-1:0] buffer_addr,
     // emitted cells
-    input logic                         fifo_push,
-    input logic                         fifo_pop,
-    input logic      [             4:0] fifo_count,
-    input span_t                        fifo_span,
-    input span_t                        emit_span,
+    input logic                           fifo_push,
+    input logic                           fifo_pop,
+    input logic        [             4:0] fifo_count,
+    input span_t                          fifo_span,
+    input span_t                          emit_span,
     // output
-    input logic                         out_valid,
-    input logic                         out_ready,
-    input logic                         out_first,
-    input logic                         out_last,
-    input span_t                        out_span,
-    input sym_desc_t                    out_desc,
-    input fft_sample_t                  out_i,
-    input fft_sample_t                  out_q,
-    input logic                         out_two_d
+    input logic                           out_valid,
+    input logic                           out_ready,
+    input logic                           out_first,
+    input logic                           out_last,
+    input span_t                          out_span,
+    input sym_desc_t                      out_desc,
+    input fft_sample_t                    out_i,
+    input fft_sample_t                    out_q,
+    input logic                           out_two_d
 );
 
   localparam int unsigned ORDER_DEPTH = 8;
@@ -125,14 +125,21 @@ module cpd_est_hold_chk
   // ---------------------------------------------------------------------------
   a_out_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
-    out_valid && !out_ready |=> out_valid && $stable(out_span) && $stable(out_i) &&
-                                $stable(out_q) && $stable(out_desc.seq))
+    out_valid && !out_ready |=> out_valid && $stable(
+      out_span
+  ) && $stable(
+      out_i
+  ) && $stable(
+      out_q
+  ) && $stable(
+      out_desc.seq
+  ))
   else $error("output cell changed while stalled");
 
-  logic open;
+  logic  open;
   span_t last_span;
-  seq_t open_seq;
-  logic open_two_d;
+  seq_t  open_seq;
+  logic  open_two_d;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -167,12 +174,12 @@ module cpd_est_hold_chk
   // ---------------------------------------------------------------------------
   // Data symbols leave once each, in arrival order
   // ---------------------------------------------------------------------------
-  seq_t                 order[ORDER_DEPTH];
+  seq_t                   order       [ORDER_DEPTH];
   logic [ORDER_PTR_W-1:0] order_write;
   logic [ORDER_PTR_W-1:0] order_read;
-  logic [ORDER_PTR_W:0]   order_count;
-  logic                 data_in;
-  logic                 data_out;
+  logic [  ORDER_PTR_W:0] order_count;
+  logic                   data_in;
+  logic                   data_out;
 
   assign data_in  = cell_valid && cell_ready && cell_first && !cell_desc.preamble;
   assign data_out = out_valid && out_ready && out_first && !out_desc.preamble;
@@ -204,8 +211,7 @@ module cpd_est_hold_chk
   else $error("data symbol %0d emitted that never arrived", out_desc.seq);
 
   a_in_order :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    data_out |-> out_desc.seq == expected_seq)
+  assert property (@(posedge clk) disable iff (!rst_n) data_out |-> out_desc.seq == expected_seq)
   else $error("data symbol %0d emitted, %0d expected", out_desc.seq, expected_seq);
 
   a_no_loss :

@@ -9,20 +9,20 @@ module cpd_est_hold
 #(
     parameter int unsigned IDLE_W = HOLD_IDLE_W
 ) (
-    input  logic                      clk,
-    input  logic                      rst_n,
-    input  logic                      est_2d,
-    input  carrier_t                  window_start,
-    input  carrier_t                  kmin,
-    input  carrier_t                  kmax,
-    input  notch_cfg_t [NUM_NOTCH-1:0] notch,
-           cpd_cell_if.snk            cells,
-           cpd_class_if.est           arrive,
-           cpd_class_if.est           emit,
-           cpd_est2d_if.hold          out,
-    output logic                      flush_event,
-    output logic [HOLD_FLUSHED_W-1:0] flushed,
-    output logic                      two_d_last
+    input  logic                                  clk,
+    input  logic                                  rst_n,
+    input  logic                                  est_2d,
+    input  carrier_t                              window_start,
+    input  carrier_t                              kmin,
+    input  carrier_t                              kmax,
+    input  notch_cfg_t       [     NUM_NOTCH-1:0] notch,
+           cpd_cell_if.snk                        cells,
+           cpd_class_if.est                       arrive,
+           cpd_class_if.est                       emit,
+           cpd_est2d_if.hold                      out,
+    output logic                                  flush_event,
+    output logic             [HOLD_FLUSHED_W-1:0] flushed,
+    output logic                                  two_d_last
 );
 
   localparam int unsigned REDUCE_MOD = DX_1_128 * DY;
@@ -31,14 +31,14 @@ module cpd_est_hold
   localparam int unsigned FIFO_COUNT_W = $clog2(HOLD_FIFO_DEPTH + 1);
 
   typedef enum logic [3:0] {
-    ST_IDLE        = 4'd0,
-    ST_PASS_REQ    = 4'd1,
-    ST_PASS        = 4'd2,
-    ST_START       = 4'd3,
-    ST_ARRIVE_REQ  = 4'd4,
-    ST_ARRIVE      = 4'd5,
-    ST_FLUSH_WAIT  = 4'd6,
-    ST_FLUSH_RUN   = 4'd7
+    ST_IDLE       = 4'd0,
+    ST_PASS_REQ   = 4'd1,
+    ST_PASS       = 4'd2,
+    ST_START      = 4'd3,
+    ST_ARRIVE_REQ = 4'd4,
+    ST_ARRIVE     = 4'd5,
+    ST_FLUSH_WAIT = 4'd6,
+    ST_FLUSH_RUN  = 4'd7
   } state_e;
 
   typedef struct packed {
@@ -89,71 +89,72 @@ module cpd_est_hold
   // ---------------------------------------------------------------------------
   // Timeline state
   // ---------------------------------------------------------------------------
-  state_e                          state;
-  slot_t                           slots      [HOLD_SLOTS];
-  logic      [  HOLD_SLOT_W-1:0]   head;
-  logic      [ HOLD_COUNT_W-1:0]   held;
-  logic      [   HOLD_POS_W-1:0]   timeline;  // data symbols in the timeline, saturating at Dy
-  logic      [              1:0]   previous_lmod;
-  logic                            previous_gi128;
-  logic                            resume_arrival;
-  logic      [       IDLE_W-1:0]   idle_count;
-  sym_desc_t                       in_desc;
+  state_e state;
+  slot_t slots[HOLD_SLOTS];
+  logic [HOLD_SLOT_W-1:0] head;
+  logic [HOLD_COUNT_W-1:0] held;
+  logic [HOLD_POS_W-1:0] timeline;  // data symbols in the timeline, saturating at Dy
+  logic [1:0] previous_lmod;
+  logic previous_gi128;
+  logic resume_arrival;
+  logic [IDLE_W-1:0] idle_count;
+  sym_desc_t in_desc;
 
-  logic                            first_seen;
-  logic                            breaks;
-  logic                            idle_flush;
-  logic                            out_idle;
-  logic                            pipe_busy;
-  logic      [FIFO_COUNT_W-1:0]    fifo_count;
-  logic                            out_busy;
-  logic                            emit_pending;
-  logic      [  HOLD_SLOT_W-1:0]   write_slot;
-  logic                            fire;
-  logic                            flush_fire;
-  span_t                           flush_span;
+  logic first_seen;
+  logic breaks;
+  logic idle_flush;
+  logic out_idle;
+  logic pipe_busy;
+  logic [FIFO_COUNT_W-1:0] fifo_count;
+  logic out_busy;
+  logic emit_pending;
+  logic [HOLD_SLOT_W-1:0] write_slot;
+  logic fire;
+  logic flush_fire;
+  span_t flush_span;
 
   assign first_seen = (state == ST_IDLE) && cells.valid && cells.first;
   assign breaks = cells.desc.flush || (!cells.desc.preamble && timeline != '0 &&
                   (cells.desc.lidx[1:0] != previous_lmod + 1'b1 ||
                    cells.desc.gi128 != previous_gi128));
-  assign idle_flush = est_2d && (state == ST_IDLE) && !cells.valid && held != '0 &&
-                      (&idle_count);
+  assign idle_flush = est_2d && (state == ST_IDLE) && !cells.valid && held != '0 && (&idle_count);
   assign out_idle = !out_busy && !pipe_busy && fifo_count == '0;
-  assign write_slot = (held == HOLD_COUNT_W'(HOLD_SLOTS)) ? head :
-                      (held == 2'd2) ? slot_next(slot_next(head)) :
-                      (held == 2'd1) ? slot_next(head) : head;
+  assign write_slot = (held == HOLD_COUNT_W'(HOLD_SLOTS)) ? head : (held == 2'd2) ? slot_next(
+      slot_next(head)
+  ) : (held == 2'd1) ? slot_next(
+      head
+  ) : head;
 
   // ---------------------------------------------------------------------------
   // Run settings of the pipeline
   // ---------------------------------------------------------------------------
-  logic                      run_arrive;
-  logic                      run_emit;
-  logic                      run_two_d;
-  logic [             1:0]   run_arrive_lmod;
-  logic [             1:0]   run_emit_lmod;
-  logic [  HOLD_POS_W-1:0]   run_emit_pos;
-  logic [             1:0]   run_ahead;
-  logic [        EXP_W-1:0]   run_arrive_exp;
-  logic [        EXP_W-1:0]   run_emit_exp;
-  logic [ HOLD_ADDR_W-1:0]   run_write_base;
-  logic [ HOLD_ADDR_W-1:0]   run_read_base;
-  logic                      run_gi128;
-  logic [   HOLD_DX_W-1:0]   run_first_phase;
-  logic [             1:0]   run_first_comb;
-  phase_t                    run_cpe;
-  woff_t                     run_woff;
-  sym_desc_t                 out_desc;
-  logic                      out_two_d;
-  logic                      start_arrival;
-  logic                      start_flush;
-  logic                      start_pass;
+  logic                        run_arrive;
+  logic                        run_emit;
+  logic                        run_two_d;
+  logic      [            1:0] run_arrive_lmod;
+  logic      [            1:0] run_emit_lmod;
+  logic      [ HOLD_POS_W-1:0] run_emit_pos;
+  logic      [            1:0] run_ahead;
+  logic      [      EXP_W-1:0] run_arrive_exp;
+  logic      [      EXP_W-1:0] run_emit_exp;
+  logic      [HOLD_ADDR_W-1:0] run_write_base;
+  logic      [HOLD_ADDR_W-1:0] run_read_base;
+  logic                        run_gi128;
+  logic      [  HOLD_DX_W-1:0] run_first_phase;
+  logic      [            1:0] run_first_comb;
+  phase_t                      run_cpe;
+  woff_t                       run_woff;
+  sym_desc_t                   out_desc;
+  logic                        out_two_d;
+  logic                        start_arrival;
+  logic                        start_flush;
+  logic                        start_pass;
 
   // Grid phase and comb of span 0, for the arriving and the oldest held symbol
-  logic [HOLD_DX_W-1:0] arrive_phase;
-  logic [          1:0] arrive_comb;
-  logic [HOLD_DX_W-1:0] first_phase_held;
-  logic [          1:0] first_comb_held;
+  logic      [  HOLD_DX_W-1:0] arrive_phase;
+  logic      [            1:0] arrive_comb;
+  logic      [  HOLD_DX_W-1:0] first_phase_held;
+  logic      [            1:0] first_comb_held;
 
   cpd_est_hold_comb u_comb_arrive (
       .rem  (reduce_rem),
@@ -296,12 +297,12 @@ module cpd_est_hold
           if (start_pass) begin
             state <= ST_PASS;
           end else if (start_arrival) begin
-            state                 <= ST_ARRIVE_REQ;
+            state                  <= ST_ARRIVE_REQ;
             slots[write_slot].desc <= in_desc;
             slots[write_slot].pos  <= timeline;
-            timeline              <= (timeline == HOLD_POS_W'(DY)) ? timeline : timeline + 1'b1;
-            previous_lmod         <= in_desc.lidx[1:0];
-            previous_gi128        <= in_desc.gi128;
+            timeline               <= (timeline == HOLD_POS_W'(DY)) ? timeline : timeline + 1'b1;
+            previous_lmod          <= in_desc.lidx[1:0];
+            previous_gi128         <= in_desc.gi128;
             if (held == HOLD_COUNT_W'(HOLD_SLOTS)) begin
               two_d_last <= 1'b1;
             end

@@ -6,10 +6,10 @@ module cpd_est_hold_comb
   import cpd_pkg::*;
   import cpd_est_hold_pkg::*;
 (
-    input  logic [          7:0] rem,  // k0 mod 96
+    input  logic [          7:0] rem,    // k0 mod 96
     input  logic                 gi128,
     output logic [HOLD_DX_W-1:0] phase,  // k0 mod Dx
-    output logic [          1:0] comb  // (k0 div Dx) mod 4
+    output logic [          1:0] comb    // (k0 div Dx) mod 4
 );
 
   localparam int unsigned REM_W = 8;

@@ -15,14 +15,14 @@ module cpd_est_hold_pipe
     input  logic                          run_two_d,
     input  logic        [            1:0] run_arrive_lmod,
     input  logic        [            1:0] run_emit_lmod,
-    input  logic        [HOLD_POS_W-1:0]  run_emit_pos,
+    input  logic        [ HOLD_POS_W-1:0] run_emit_pos,
     input  logic        [            1:0] run_ahead,
     input  logic        [      EXP_W-1:0] run_arrive_exp,
     input  logic        [      EXP_W-1:0] run_emit_exp,
     input  logic        [HOLD_ADDR_W-1:0] run_write_base,
     input  logic        [HOLD_ADDR_W-1:0] run_read_base,
     input  logic                          run_gi128,
-    input  logic        [ HOLD_DX_W-1:0]  run_first_phase,
+    input  logic        [  HOLD_DX_W-1:0] run_first_phase,
     input  logic        [            1:0] run_first_comb,
     input  phase_t                        run_cpe,
     input  woff_t                         run_woff,
@@ -96,11 +96,10 @@ module cpd_est_hold_pipe
 
   // Weighted sum of the two pilots, j and 4 - j being 0 to 4
   function automatic logic signed [SUM_W-1:0] weigh(input est_sample_t value,
-                                                     input logic [2:0] weight);
+                                                    input logic [2:0] weight);
     logic signed [SUM_W-1:0] wide;
-    wide  = SUM_W'(value);
-    weigh = (weight[2] ? wide <<< 2 : '0) + (weight[1] ? wide <<< 1 : '0) +
-            (weight[0] ? wide : '0);
+    wide = SUM_W'(value);
+    weigh = (weight[2] ? wide <<< 2 : '0) + (weight[1] ? wide <<< 1 : '0) + (weight[0] ? wide : '0);
   endfunction
 
   // Pilot scaled by 2^shift to the emitted symbol's block exponent
@@ -206,9 +205,9 @@ module cpd_est_hold_pipe
   // ---------------------------------------------------------------------------
   // Stage 0: capture, carrier and window-offset ramp
   // ---------------------------------------------------------------------------
-  stage_t                   pipe [STAGES];
-  carrier_t                 s0_carrier;
-  logic     [    BIN_W-1:0] s0_ramp;
+  stage_t               pipe       [STAGES];
+  carrier_t             s0_carrier;
+  logic     [BIN_W-1:0] s0_ramp;
 
   always_ff @(posedge clk) begin
     if (enable) begin
@@ -227,9 +226,11 @@ module cpd_est_hold_pipe
         pipe[p] <= pipe[p-1];
       end
       // Stage 1: live carriers and arriving pilots
-      pipe[1].live  <= carrier_live(kmin, kmax, notch, s0_carrier);
+      pipe[1].live <= carrier_live(kmin, kmax, notch, s0_carrier);
       pipe[1].pilot <= run_arrive && pipe[0].on_grid && (pipe[0].comb == run_arrive_lmod) &&
-                       carrier_live(kmin, kmax, notch, s0_carrier);
+                       carrier_live(
+          kmin, kmax, notch, s0_carrier
+      );
     end
   end
 
@@ -301,8 +302,8 @@ module cpd_est_hold_pipe
 
   always_ff @(posedge clk) begin
     if (enable) begin
-      s6_ls.i     <= scale_pilot(derotated_i, pipe[5].sign);
-      s6_ls.q     <= scale_pilot(derotated_q, pipe[5].sign);
+      s6_ls.i <= scale_pilot(derotated_i, pipe[5].sign);
+      s6_ls.q <= scale_pilot(derotated_q, pipe[5].sign);
       {s6_latest, s6_latest_exp, s6_previous, s6_previous_exp} <= hist_rdata;
     end
   end
@@ -310,14 +311,14 @@ module cpd_est_hold_pipe
   // ---------------------------------------------------------------------------
   // Symbol buffer, word read at the even cell and written at the odd cell
   // ---------------------------------------------------------------------------
-  logic                   buffer_read;
-  logic                   buffer_write;
-  logic [HOLD_ADDR_W-1:0] buffer_addr;
-  logic [     CELL_PAIR_W-1:0] buffer_wdata;
-  logic [     CELL_PAIR_W-1:0] buffer_rdata;
-  logic [     CELL_PAIR_W-1:0] old_pair;
-  fft_sample_t            even_i;
-  fft_sample_t            even_q;
+  logic                          buffer_read;
+  logic                          buffer_write;
+  logic        [HOLD_ADDR_W-1:0] buffer_addr;
+  logic        [CELL_PAIR_W-1:0] buffer_wdata;
+  logic        [CELL_PAIR_W-1:0] buffer_rdata;
+  logic        [CELL_PAIR_W-1:0] old_pair;
+  fft_sample_t                   even_i;
+  fft_sample_t                   even_q;
 
   assign buffer_read = enable && valid[6] && run_emit && !pipe[6].span[0];
   assign buffer_write = enable && valid[6] && run_arrive && pipe[6].span[0];
@@ -421,13 +422,13 @@ module cpd_est_hold_pipe
   // ---------------------------------------------------------------------------
   // Stage 8: exponent alignment
   // ---------------------------------------------------------------------------
-  complex_t    s8_later;
-  complex_t    s8_earlier;
-  logic [1:0]  s8_offset;
-  logic        s8_both;
-  logic        s8_pilot_valid;
-  fft_sample_t s8_i;
-  fft_sample_t s8_q;
+  complex_t          s8_later;
+  complex_t          s8_earlier;
+  logic        [1:0] s8_offset;
+  logic              s8_both;
+  logic              s8_pilot_valid;
+  fft_sample_t       s8_i;
+  fft_sample_t       s8_q;
 
   always_ff @(posedge clk) begin
     if (enable) begin
