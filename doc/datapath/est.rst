@@ -575,8 +575,8 @@ Timeline verification
 ^^^^^^^^^^^^^^^^^^^^^
 
 The unit testbench ``tb_cpd_est_hold`` drives the timeline alone with random cells, random
-``desc.cpe``, ``desc.woff`` (-20 to +20) and block exponents (10 to 14), a notch and random
-stalls on the cells, both class streams and the output. A Python model written from this
+``desc.cpe``, ``desc.woff`` (-20 to +20) and block exponents (10 to 14 unless stated), a
+notch and random stalls on the cells, both class streams and the output. A Python model written from this
 section computes every emitted cell from the accepted inputs, and every field is compared,
 the pilot value wherever ``pilot_valid`` is set. The idle limit is shortened to 2^10 clocks
 in the testbench. The cases are listed in the following table.
@@ -589,7 +589,9 @@ est_hold_steady    GI 1/64, 12 data symbols, a preamble, 8 data symbols and a pr
 est_hold_gi128     The same at GI 1/128 with valid 60%, classes 70% and ready 50%
 est_hold_flush     Breaks by ``desc.flush`` with a full and a short timeline, an l mod 4
                    jump, a frame that breaks at the next preamble, a guard change and a
-                   preamble with ``desc.flush``
+                   preamble with ``desc.flush``, exponents 0 to 31
+est_hold_idle      Idle flushes ahead of a symbol with ``desc.flush``, in a pause without a
+                   lost symbol and at the end, exponents 2 to 28
 est_hold_pass      Frequency-only mode, every symbol passed through in order
 ================== ==========================================================================
 

@@ -153,7 +153,8 @@ class Timeline:
             self.emit(self.held.pop(0), True, sym.pos)
         self.held.append(sym)
 
-    def finish(self):
+    def idle(self):
+        """An input pause longer than the idle limit flushes the held symbols."""
         if self.held:
             self.flush_events += 1
             self.flush()
@@ -161,6 +162,7 @@ class Timeline:
 
 def main():
     cfg = None
+    events = []
     symbols = []
     seen = []
     status = None
@@ -171,6 +173,9 @@ def main():
             cfg = values
         elif tag == "D":
             symbols.append(Symbol(values))
+            events.append(symbols[-1])
+        elif tag == "G":
+            events.append(None)
         elif tag == "I":
             symbols[-1].cells.append((values[1], values[2]))
         elif tag == "O":
@@ -183,9 +188,12 @@ def main():
     model = Timeline(cfg)
     for sym in symbols:
         assert len(sym.cells) == SPAN, "symbol %d has %d cells" % (sym.seq, len(sym.cells))
-    for sym in symbols:
-        model.arrive(sym)
-    model.finish()
+    for event in events:
+        if event is None:
+            model.idle()
+        else:
+            model.arrive(event)
+    model.idle()
 
     names = ("seq", "span", "i", "q", "cls", "sign", "two_d", "pilot_valid", "pilot_i",
              "pilot_q", "first", "last")

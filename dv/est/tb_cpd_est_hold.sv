@@ -70,7 +70,11 @@ module tb_cpd_est_hold;
   int unsigned ready_percent = 100;
   int          dump;
 
+  int unsigned exp_low = 10;
+  int unsigned exp_high = 14;
+
   sym_desc_t   plan                        [MAX_SYMBOLS];
+  logic        pause_before                [MAX_SYMBOLS];
   int unsigned plan_count = 0;
 
   function automatic void add(input int unsigned lidx, input logic preamble, input logic gi128,
@@ -84,7 +88,7 @@ module tb_cpd_est_hold;
     d.gi128          = gi128;
     d.cpe            = phase_t'($urandom);
     d.woff           = woff_t'($signed($urandom_range(0, 40)) - 20);
-    d.exponent       = 5'($urandom_range(10, 14));
+    d.exponent       = 5'($urandom_range(exp_low, exp_high));
     d.flush          = flush;
     plan[plan_count] = d;
     plan_count++;
@@ -92,6 +96,9 @@ module tb_cpd_est_hold;
 
   task automatic build_plan();
     int unsigned l;
+    for (int n = 0; n < MAX_SYMBOLS; n++) begin
+      pause_before[n] = 1'b0;
+    end
     case (scenario)
       "steady", "gi128", "pass": begin
         // Two frames, the first 12 data symbols long, so l mod 4 runs on
@@ -118,6 +125,16 @@ module tb_cpd_est_hold;
         for (l = 3; l < 9; l++) add(l, 1'b0, 1'b1, 1'b0);
         add(0, 1'b1, 1'b1, 1'b1);  // flush on a preamble
         for (l = 0; l < 3; l++) add(l, 1'b0, 1'b1, 1'b0);
+      end
+      "idle": begin
+        // Idle flushes ahead of a restart and in a pause without a lost symbol
+        for (l = 0; l < 7; l++) add(l, 1'b0, 1'b0, l == 0);
+        pause_before[plan_count] = 1'b1;
+        for (l = 3; l < 9; l++) add(l, 1'b0, 1'b0, l == 3);
+        pause_before[plan_count] = 1'b1;
+        for (l = 9; l < 11; l++) add(l, 1'b0, 1'b0, 1'b0);
+        pause_before[plan_count] = 1'b1;
+        for (l = 11; l < 16; l++) add(l, 1'b0, 1'b0, 1'b0);
       end
     endcase
   endtask
@@ -182,6 +199,8 @@ module tb_cpd_est_hold;
     void'($value$plusargs("valid=%d", valid_percent));
     void'($value$plusargs("class=%d", class_percent));
     void'($value$plusargs("ready=%d", ready_percent));
+    void'($value$plusargs("exp_low=%d", exp_low));
+    void'($value$plusargs("exp_high=%d", exp_high));
     dump = $fopen(dump_name, "w");
 
     est_2d = scenario != "pass";
@@ -203,6 +222,11 @@ module tb_cpd_est_hold;
 
     sent = 0;
     for (int n = 0; n < plan_count; n++) begin
+      if (pause_before[n]) begin
+        cells.valid <= 1'b0;
+        repeat (3 * (1 << IDLE_W)) @(posedge clk);
+        $fdisplay(dump, "G");
+      end
       for (int s = 0; s < SPAN_CELLS; s++) begin
         while ($urandom_range(
             1, 100
