@@ -530,8 +530,8 @@ pilots with the frequency-only filters. After a flush the timeline is empty, and
 arriving data symbol starts a new one at position 0.
 
 The held symbols are also flushed when no cell has arrived at the estimator for 2^17 clocks
-(1.79 ms or 32,768 input sample periods, more than three symbol periods in both channel
-modes) while symbols are held. This lets the last symbols of a burst leave and, after a loss
+(1.79 ms or 32,768 input sample periods, 3.9 symbol periods in the 8 MHz mode and 2.9 in
+the 6 MHz mode) while symbols are held. This lets the last symbols of a burst leave and, after a loss
 of lock, lets the held symbols leave before reacquisition. The estimator's input idles that
 long only when symbols are missing, after a restart or when the input stops, and the next
 symbol after missing symbols carries ``desc.flush``. That symbol would flush the same held
