@@ -2,7 +2,9 @@ Channel estimator datapath
 --------------------------
 
 In frequency-only mode (``cfg.est_2d`` = 0) the channel estimator works on one symbol at a
-time. Each drained cell is derotated by the symbol's common phase error and window-offset
+time. In two-dimensional mode the scattered pilots of neighbouring symbols are first
+interpolated in time, and the same frequency interpolation then runs on a grid of Dx
+carriers (section `Two-dimensional grid`_). Each drained cell is derotated by the symbol's common phase error and window-offset
 ramp, the scattered pilots of the symbol give least-squares estimates on a grid of Dx·Dy
 carriers (48 at GI 1/64, 96 at GI 1/128), and a 16-tap polyphase filter interpolates the
 grid to every carrier after the grid has been centred on the channel's delay range. The
@@ -28,11 +30,13 @@ Port         Modport                  Use
 ============ ======================== ==========================================================
 ``clk``      input                    Clock
 ``rst_n``    input                    Datapath reset, synchronous, active low
-``cfg_bus``  ``cpd_cfg_if.est``       Window, Kmin, Kmax, notches and filter class in,
-                                      ``est_status`` and ``est_events`` out
+``cfg_bus``  ``cpd_cfg_if.est``       Window, Kmin, Kmax, notches, mode, filter class and
+                                      ``meas_status.delay_spread`` in, ``est_status`` and
+                                      ``est_events`` out
 ``cells``    ``cpd_cell_if.snk``      Drained cells in span order, descriptor on every cell
 ``arrive``   ``cpd_class_if.est``     Class stream of the drained symbol
-``emit``     ``cpd_class_if.est``     Held idle (two-dimensional mode only)
+``emit``     ``cpd_class_if.est``     Class stream of the emitted symbol (two-dimensional
+                                      mode), held idle in frequency-only mode
 ``out``      ``cpd_est_if.src``       Cells with their estimate and noise variance
 ``cir``      ``cpd_cir_if.est``       Pilot grid of each data symbol to the CIR slot
 ============ ======================== ==========================================================
@@ -62,9 +66,10 @@ following table.
 =============== ==========================================================================
 Setting         Value
 =============== ==========================================================================
-P               48 when ``desc.gi128`` = 0, 96 otherwise
 Dx              12 when ``desc.gi128`` = 0, 24 otherwise
-c (class)       0 when ``cfg.fclass_force`` = 0, else min(``cfg.man_fclass``, 3)
+P               Dx for a symbol estimated in two dimensions, else Dx·4 (48 or 96)
+c (class)       min(``cfg.man_fclass``, 3) when ``cfg.fclass_force`` = 1, else the
+                measured class of section `Filter class`_
 tau             (Ng/8)·(4 - c) samples with Ng = 64 or 32, so 32, 24, 16, 8 or 16, 12, 8, 4
 g0 (grid phase) (k0 - Dx·(l mod 4)) mod P with l = ``desc.lidx``
 =============== ==========================================================================
@@ -349,6 +354,116 @@ the symbol's last cell, one per clock while ``grid_ready`` is high. A data symbo
 while the previous grid is still being streamed is not exported. It is counted in
 ``est_status.grid_drops`` (8 bits, wrapping, cleared by the datapath reset), and the main
 path never waits for the export. Preamble symbols are not exported.
+
+Two-dimensional grid
+~~~~~~~~~~~~~~~~~~~~
+
+In two-dimensional mode (``cfg.est_2d`` = 1) the core estimates the emitted data symbol,
+three data symbols older than the arriving one, from the cells and pilot values that the
+timeline gives it in span order (section Two-dimensional mode). The cells are joined with
+the ``emit`` class stream, requested with ``req_lmod`` = ``desc.lidx`` mod 4,
+``req_gi128`` = ``desc.gi128`` and ``req_rc_enable`` = ``desc.rc_enable`` of the emitted
+symbol's descriptor as it was latched at release, and the cell's ``cls`` and ``sign`` come
+from that stream. In frequency-only mode the cells are joined with ``arrive`` as above.
+``cfg.est_2d`` is a static field, so the mode changes only while the datapath is in reset.
+
+A symbol that the timeline marks as estimated in two dimensions uses P = Dx. Every other
+symbol uses P = Dx·4 and the frequency-only rules unchanged, with the cells and classes of
+the emitted symbol. The segments, edge pilots, notches, anchors, phase steps, filter rows,
+noise states and output fields follow the sections above with P = Dx, and the items of the
+following table differ.
+
+===================== ===================================================================
+Item                  At P = Dx
+===================== ===================================================================
+Grid pilot value L    The time-interpolated value that the timeline gives with a live cell
+                      on the Dx grid, used in place of sgn·rnd_17(56174·Y'). An edge pilot
+                      off the Dx grid keeps its own least-squares value
+Grid index            q(s) = (s + g0) div P, up to 300 at P = 12 and 150 at P = 24
+K of virtual points   2^22/P rounded, 349525 at P = 12 and 174763 at P = 24
+Fine phase            f = d·96/P, that is 8·d at P = 12 and 4·d at P = 24
+Look-ahead            At most 8·P + P cells, 108 at P = 12 and 216 at P = 24
+Span-end prediction   Not used. It is defined for P = 48 only, so every side takes the
+                      phase-slope continuation
+Leave-one-out scale   K of the table below, by class, row and j
+Grid export           The emitted symbol's own scattered pilots, as given below
+===================== ===================================================================
+
+Off-grid continual pilots take the CP residual with the scale 356807, as in frequency-only
+mode. Their value is a single least-squares value of the emitted symbol, and they are
+compared with an estimate from time-interpolated pilots, so they also see the error of the
+time interpolation, for example when the channel changes between symbols.
+
+A grid point at P = Dx lies on a pilot of the timeline's symbol n + j with
+j = ((s + g0') mod (Dx·4)) div Dx, where g0' = (k0 - Dx·(l mod 4)) mod (Dx·4) is the grid
+phase of the emitted symbol on its own pilots. Its value mixes two least-squares values with
+the weights j/4 and (4 - j)/4, so its noise is w_j = ((4 - j)^2 + j^2)/16 = 1, 5/8, 1/2 or
+5/8 times that of a single pilot. Tap t of the filter window has the weight w of
+j_t = (j + t - 7) mod 4, and a leave-one-out residual takes
+
+   K = round(2^16·(49/9)/(w_j + sum over t of lambda_t^2·w_(j_t)))
+
+so that e stays unbiased for white noise. Virtual points are weighted like the pilot slot
+they occupy. The scales are given in the following table, generated by
+``scripts/gen_est_filters.py`` and held in ``cpd_est_pkg.sv``.
+
+===== ==== ========= ========= ========= =========
+Class Row  j = 0     j = 1     j = 2     j = 3
+===== ==== ========= ========= ========= =========
+0     Full 82023     82038     82042     82036
+0     Near 98657     98855     98807     98707
+1     Full 110203    110851    110974    110326
+1     Near 108879    109422    109552    108977
+2     Full 181869    205040    238635    207853
+2     Near 179814    203558    233260    202626
+3     Full 250222    319284    380001    316051
+3     Near 248423    314784    376462    312803
+===== ==== ========= ========= ========= =========
+
+In two-dimensional mode the grid export carries the emitted symbol's own scattered pilots,
+so the CIR slot and the measurement unit see the same grid and bin width as in
+frequency-only mode. Value n is the sequence entry at span position n·Dx·4 - g0' when that
+cell is live, and 0 otherwise. At these positions j = 0, so the value is the symbol's own
+least-squares value rotated by p_c. Grid indices run from 0 to 75 at GI 1/64 and 0 to 38 at
+GI 1/128, as before.
+
+Filter class
+~~~~~~~~~~~~
+
+In two-dimensional mode with ``cfg.fclass_force`` = 0 the class c of a data symbol is chosen
+from the delay spread S that the measurement unit reports on ``meas_status.delay_spread``
+(elementary samples, see the echo profile in the measurement datapath section). The class
+is the largest c whose limit in the following table is at least S, and 0 when S exceeds
+every limit. A limit is the upper end of the class's delay range, tau plus the band's
+half-width of (2048/P)·band samples, less a quarter guard (Ng/4) for the main path's place
+in the window and for echoes ahead of it, rounded down. In frequency-only mode the class
+stays 0 unless forced, as before.
+
+===== ====================== ================ ================ ================ ================
+Class Delay range, P = 12    Limit, P = 12    Limit, P = 24    Limit, P = 48    Limit, P = 96
+===== ====================== ================ ================ ================ ================
+3     -28 to 44 samples      28               14               1                0
+2     -52 to 84 samples      68               34               17               8
+1     -76 to 124 samples     108              54               33               16
+0     -100 to 164 samples    none             none             none             none
+===== ====================== ================ ================ ================ ================
+
+The columns P = 48 and P = 96 apply to the symbols that the timeline estimates from their
+own pilots. S is the value reported when the symbol's first cell is accepted, and it counts
+as 0 with c = 0 until the first echo evaluation after the datapath reset, that is until
+``meas_status.echo_updates`` first changes. The class therefore changes only at a symbol
+boundary. A forced class (``cfg.fclass_force`` = 1) applies in both modes, as before.
+
+The measurement unit updates S at the end of each echo evaluation. Let the last CIR block of
+an echo period be the grid of the emitted data symbol m. The export, inverse transform and
+bin stream of that grid take at least 9,000 clocks after the symbol's last cell, and with
+the evaluation and a wait for the FFT engine at most 19,000 clocks, while symbols reach the
+estimator about 33,000 clocks apart at the sample rate. So the spread of that period
+applies from the first data symbol with sequence number m + 2 or later, which a model
+reproduces in sample terms. This holds while the estimator takes each symbol as it arrives.
+When the output has been held long enough for the estimator to start symbol m + 1 more than
+9,000 clocks late, or symbol m + 2 less than 19,000 clocks after m, the spread applies one
+data symbol earlier or later.
 
 Preamble symbols
 ~~~~~~~~~~~~~~~~
