@@ -99,6 +99,17 @@ def leave_one_out_scale(cls, near):
     return int(math.floor((1 << 16) * 49.0 / 9.0 / gain + 0.5))
 
 
+def leave_one_out_scale_2d(cls, near, comb):
+    """The same scale on time-interpolated pilots. A pilot at comb offset j mixes two
+    least-squares values with weights j/4 and (4 - j)/4, so its noise is w_j times a
+    single pilot's, and tap t sits at comb offset (j + t - 7) mod 4."""
+    weight = [((4 - j) ** 2 + j ** 2) / 16.0 for j in range(4)]
+    row = leave_one_out_row(cls, near)
+    gain = weight[comb] + sum((c / (1 << COEF_FRAC)) ** 2 * weight[(comb + t - CENTRE_TAP) % 4]
+                              for t, c in enumerate(row))
+    return int(math.floor((1 << 16) * 49.0 / 9.0 / gain + 0.5))
+
+
 def predictor_rows():
     """Row t - 1 predicts the centred channel t grid intervals beyond pilot 0 from
     the pilots counted away from the span end, over the band of class 0. The two
@@ -245,6 +256,10 @@ def report(coefs):
             worst = max(worst, 20 * math.log10(np.max(np.abs(err))))
         print("class %d band %.3f worst interpolation error %.1f dB, noise scales %d %d" % (
             cls, band, worst, leave_one_out_scale(cls, False), leave_one_out_scale(cls, True)))
+        for near in (False, True):
+            print("class %d %s row, two-dimensional noise scales by j %s" % (
+                cls, "near" if near else "full",
+                " ".join("%d" % leave_one_out_scale_2d(cls, near, j) for j in range(4))))
 
 
 def main():

@@ -70,7 +70,8 @@ Dx              12 when ``desc.gi128`` = 0, 24 otherwise
 P               Dx for a symbol estimated in two dimensions, else Dx·4 (48 or 96)
 c (class)       min(``cfg.man_fclass``, 3) when ``cfg.fclass_force`` = 1, else the
                 measured class of section `Filter class`_
-tau             (Ng/8)·(4 - c) samples with Ng = 64 or 32, so 32, 24, 16, 8 or 16, 12, 8, 4
+tau             (Ng/8)·(4 - c) samples with Ng = 64 or 32, so 32, 24, 16, 8 or 16, 12, 8, 4,
+                and four times that at P = Dx
 g0 (grid phase) (k0 - Dx·(l mod 4)) mod P with l = ``desc.lidx``
 =============== ==========================================================================
 
@@ -360,12 +361,10 @@ Two-dimensional grid
 
 In two-dimensional mode (``cfg.est_2d`` = 1) the core estimates the emitted data symbol,
 three data symbols older than the arriving one, from the cells and pilot values that the
-timeline gives it in span order (section Two-dimensional mode). The cells are joined with
-the ``emit`` class stream, requested with ``req_lmod`` = ``desc.lidx`` mod 4,
-``req_gi128`` = ``desc.gi128`` and ``req_rc_enable`` = ``desc.rc_enable`` of the emitted
-symbol's descriptor as it was latched at release, and the cell's ``cls`` and ``sign`` come
-from that stream. In frequency-only mode the cells are joined with ``arrive`` as above.
-``cfg.est_2d`` is a static field, so the mode changes only while the datapath is in reset.
+timeline gives it in span order (section `Two-dimensional mode`_). The timeline requests the
+``emit`` class stream with the emitted symbol's descriptor as it was latched at release, and
+each cell's ``cls`` and ``sign`` come from that stream. In frequency-only mode they come
+from ``arrive`` as above.
 
 A symbol that the timeline marks as estimated in two dimensions uses P = Dx. Every other
 symbol uses P = Dx·4 and the frequency-only rules unchanged, with the cells and classes of
@@ -380,6 +379,9 @@ Grid pilot value L    The time-interpolated value that the timeline gives with a
                       on the Dx grid, used in place of sgn·rnd_17(56174·Y'). An edge pilot
                       off the Dx grid keeps its own least-squares value
 Grid index            q(s) = (s + g0) div P, up to 300 at P = 12 and 150 at P = 24
+Centre delay tau      4·(Ng/8)·(4 - c), so a flat channel lies at the same place in the
+                      class band as on the Dx·4 grid, and the delay range of every class
+                      starts just below zero
 K of virtual points   2^22/P rounded, 349525 at P = 12 and 174763 at P = 24
 Fine phase            f = d·96/P, that is 8·d at P = 12 and 4·d at P = 24
 Look-ahead            At most 8·P + P cells, 108 at P = 12 and 216 at P = 24
@@ -439,14 +441,14 @@ half-width of (2048/P)·band samples, less a quarter guard (Ng/4) for the main p
 in the window and for echoes ahead of it, rounded down. In frequency-only mode the class
 stays 0 unless forced, as before.
 
-===== ====================== ================ ================ ================ ================
-Class Delay range, P = 12    Limit, P = 12    Limit, P = 24    Limit, P = 48    Limit, P = 96
-===== ====================== ================ ================ ================ ================
-3     -28 to 44 samples      28               14               1                0
-2     -52 to 84 samples      68               34               17               8
-1     -76 to 124 samples     108              54               33               16
-0     -100 to 164 samples    none             none             none             none
-===== ====================== ================ ================ ================ ================
+===== ===================== ============== ============== ============== ==============
+Class Delay range, P = 12   Limit, P = 12  Limit, P = 24  Limit, P = 48  Limit, P = 96
+===== ===================== ============== ============== ============== ==============
+3     -4 to 68 samples      52             26             1              0
+2     -4 to 132 samples     116            58             17             8
+1     -4 to 196 samples     180            90             33             16
+0     -4 to 260 samples     none           none           none           none
+===== ===================== ============== ============== ============== ==============
 
 The columns P = 48 and P = 96 apply to the symbols that the timeline estimates from their
 own pilots. S is the value reported when the symbol's first cell is accepted, and it counts

@@ -76,7 +76,7 @@ def scale_pilot(value, negate):
 
 ATAN = [int(math.floor(math.atan(2.0 ** -i) / (2 * math.pi) * 65536 + 0.5)) for i in range(15)]
 SLOPE_PAIRS = 4
-STEP_RECIP = {48: 87381, 96: 43691}
+STEP_RECIP = {12: 349525, 24: 174763, 48: 87381, 96: 43691}
 
 
 def cordic_angle(x, y):
@@ -111,6 +111,26 @@ LOO_NEAR_ROW = 50
 CP_NOISE_SCALE = 356807
 LOO_FULL_SCALE = [gen_est_filters.leave_one_out_scale(c, False) for c in range(4)]
 LOO_NEAR_SCALE = [gen_est_filters.leave_one_out_scale(c, True) for c in range(4)]
+LOO_FULL_SCALE_2D = [[gen_est_filters.leave_one_out_scale_2d(c, False, j) for j in range(4)]
+                     for c in range(4)]
+LOO_NEAR_SCALE_2D = [[gen_est_filters.leave_one_out_scale_2d(c, True, j) for j in range(4)]
+                     for c in range(4)]
+
+
+def class_limit(fclass, step, gi128):
+    """Largest delay spread a class takes: the upper end of its delay range less a
+    quarter guard, rounded down."""
+    ng = 32 if gi128 else 64
+    tau = (ng // 8) * (4 - fclass) * (4 if step in (12, 24) else 1)
+    band = 0.75 * ((4 - fclass) / 4.0 + 1.0 / 32.0)
+    return int(math.floor(tau + band * 2048.0 / step - ng / 4.0))
+
+
+def measured_class(spread, step, gi128):
+    for fclass in (3, 2, 1):
+        if spread <= class_limit(fclass, step, gi128):
+            return fclass
+    return 0
 
 
 def aligned(state, exponent):
@@ -156,6 +176,7 @@ class Config:
         self.notches = fields["notches"]
         self.fclass_force = fields["fclass_force"]
         self.man_fclass = fields["man_fclass"]
+        self.est_2d = fields.get("est_2d", 0)
 
     def live(self, k):
         if k < self.kmin or k > self.kmax:
@@ -189,17 +210,25 @@ class Estimator:
         else:
             self.glob = (old + ((min(residual, old << 2) - old) >> 4), exponent)
 
-    def symbol(self, desc, cells, classes, signs):
+    def symbol(self, desc, cells, classes, signs, two_d=0, pilots=None, spread=None):
         cfg = self.cfg
         pre = desc["preamble"]
         gi128 = desc["gi128"]
-        step = 96 if gi128 else 48
         dx = 24 if gi128 else 12
+        comb = 4 * dx
+        step = dx if two_d else comb
         lmod = desc["lidx"] & 3
-        fclass = 0 if not cfg.fclass_force else min(3, cfg.man_fclass)
-        tau = (4 if gi128 else 8) * (4 - fclass)
+        if cfg.fclass_force:
+            fclass = min(3, cfg.man_fclass)
+        elif cfg.est_2d and spread is not None:
+            fclass = measured_class(spread, step, gi128)
+        else:
+            fclass = 0
+        self.fclass = fclass
+        tau = (4 if gi128 else 8) * (4 - fclass) * (4 if two_d else 1)
         k0 = cfg.window_start - MARGIN
-        ph0 = (k0 - dx * lmod) % step
+        comb0 = (k0 - dx * lmod) % comb
+        ph0 = k0 % dx if two_d else comb0
         predictor = step == 48 and fclass == 0
 
         exponent = desc["exponent"]
@@ -218,6 +247,11 @@ class Estimator:
         grid_phase = [(ph0 + s) % step for s in range(SPAN)]
         grid_index = [(ph0 + s) // step for s in range(SPAN)]
         ls = [(scale_pilot(y[s][0], signs[s]), scale_pilot(y[s][1], signs[s])) for s in range(SPAN)]
+        if two_d:
+            for s in range(SPAN):
+                if pilots[s] is not None:
+                    ls[s] = pilots[s]
+        comb_phase = [(comb0 + s) % comb for s in range(SPAN)]
 
         def centre(value, pos, extra=0):
             phase = ((tau * (pos - CENTRE)) % 4096) * 16 + extra
@@ -275,7 +309,8 @@ class Estimator:
                     seq.append(centre(anchor_right[0], pos, extra))
             segments.append((q_first, seq))
             for t, value in zip(grids, reals):
-                export[grid_index[t]] = value
+                if comb_phase[t] == 0:
+                    export[(comb0 + t) // comb] = value
             for t in range(a, b + 1):
                 seg_of[t] = len(segments) - 1
 
@@ -300,8 +335,14 @@ class Estimator:
                 h = rotate(hc[0], hc[1], phase)
                 if grid_phase[s] == 0:
                     best = None
-                    for row_index, scales in ((LOO_FULL_ROW, LOO_FULL_SCALE),
-                                              (LOO_NEAR_ROW, LOO_NEAR_SCALE)):
+                    j = comb_phase[s] // dx
+                    if two_d:
+                        rows_scales = ((LOO_FULL_ROW, [v[j] for v in LOO_FULL_SCALE_2D]),
+                                       (LOO_NEAR_ROW, [v[j] for v in LOO_NEAR_SCALE_2D]))
+                    else:
+                        rows_scales = ((LOO_FULL_ROW, LOO_FULL_SCALE),
+                                       (LOO_NEAR_ROW, LOO_NEAR_SCALE))
+                    for row_index, scales in rows_scales:
                         row = COEF[fclass][row_index]
                         u_i = sat(rnd_shift(sum(c * w[0] for c, w in zip(row, window)), 14), 18)
                         u_q = sat(rnd_shift(sum(c * w[1] for c, w in zip(row, window)), 14), 18)
@@ -365,7 +406,8 @@ def parse(path):
                 if en:
                     notches.append((start, stop))
             cfg = Config({"window_start": v[0], "kmin": v[1], "kmax": v[2], "fclass_force": v[3],
-                          "man_fclass": v[4], "notches": notches})
+                          "man_fclass": v[4], "notches": notches,
+                          "est_2d": v[29] if len(v) > 29 else 0})
         elif tag == "RESET":
             segments[-1] = (symbols, outputs, True)
             segments.append(([], [], False))
@@ -375,7 +417,10 @@ def parse(path):
             symbols.append({"desc": {"seq": v[0], "lidx": v[1], "preamble": v[2], "gi128": v[3],
                                      "cpe": v[4], "woff": v[5], "flush": v[6],
                                      "exponent": v[7]},
-                            "cells": [], "cls": [], "sign": [], "true": [], "noise": []})
+                            "two_d": v[8] if len(v) > 8 else 0,
+                            "spread": (v[10] if v[9] else None) if len(v) > 10 else None,
+                            "cells": [], "cls": [], "sign": [], "true": [], "noise": [],
+                            "pilots": []})
         elif tag == "IN":
             sym = symbols[-1]
             sym["cells"].append((int(f[1]), int(f[2])))
@@ -383,6 +428,10 @@ def parse(path):
             sym["sign"].append(int(f[4]))
             sym["true"].append(complex(float(f[5]), float(f[6])))
             sym["noise"].append(abs(complex(float(f[7]), float(f[8]))) ** 2)
+            if len(f) > 11 and int(f[9]):
+                sym["pilots"].append((int(f[10]), int(f[11])))
+            else:
+                sym["pilots"].append(None)
         elif tag == "OUT":
             outputs.append([int(x) for x in f[1:]])
         elif tag == "GRID":
@@ -426,6 +475,8 @@ def main():
                     help="largest interpolation error over the window, dB")
     ap.add_argument("--noise", action="store_true",
                     help="check the reported noise variance against the applied noise")
+    ap.add_argument("--disturbance", action="store_true",
+                    help="check the reported noise variance against noise plus estimate error")
     ap.add_argument("--edge-figure", action="store_true",
                     help="report the error over the outer 300 carriers each side")
     ap.add_argument("--edge-target", type=float, default=None,
@@ -445,7 +496,8 @@ def main():
         seg_expected = []
         seg_grids = []
         for sym in symbols:
-            for cell in model.symbol(sym["desc"], sym["cells"], sym["cls"], sym["sign"]):
+            for cell in model.symbol(sym["desc"], sym["cells"], sym["cls"], sym["sign"],
+                                     sym["two_d"], sym["pilots"], sym["spread"]):
                 seg_expected.append((sym, cell))
             if model.export is not None:
                 seg_grids.append(model.export)
@@ -463,6 +515,7 @@ def main():
     errors = 0
     err_all = sig_all = err_outer = sig_outer = 0.0
     noise_log = []
+    disturbance = []
     unmeasured = {}
     for n, ((sym, cell), got) in enumerate(zip(expected, outputs)):
         span = got[0]
@@ -485,6 +538,7 @@ def main():
             scale = 4.0 ** sym["desc"]["exponent"]
             if got[5]:
                 noise_log.append(got[5] * 2.0 ** got[6] * scale)
+                disturbance.append((e + sym["noise"][span]) * scale)
             key = id(sym)
             unmeasured[key] = unmeasured.get(key, True) and got[5] == 0
     print("model compared %d cells, %d mismatches" % (len(outputs), errors))
@@ -524,6 +578,16 @@ def main():
             print("FIGURE est_noise_var_error_db %.2f" % (mean - truth))
             if abs(mean - truth) > 1.5:
                 print("FAIL est noise variance off by %.2f dB" % (mean - truth))
+                status = 1
+    if opts.disturbance:
+        if not noise_log:
+            print("FAIL est no noise variance reported")
+            status = 1
+        else:
+            gap = 10 * math.log10(sum(noise_log) / sum(disturbance))
+            print("FIGURE est_noise_var_vs_disturbance_db %.2f" % gap)
+            if abs(gap) > 1.5:
+                print("FAIL est noise variance off the cell disturbance by %.2f dB" % gap)
                 status = 1
     return status
 

@@ -46,6 +46,23 @@ module tb_cpd_est;
   assign cir.cir_bin    = '0;
   assign cir.cir_last   = 1'b0;
 
+`ifdef EST_CORE
+  // The core alone, fed with emitted cells and pilot values as the timeline gives them
+  cpd_est2d_if held ();
+  logic        flush_event;
+
+  assign flush_event = held.valid && held.ready && held.first && held.desc.flush;
+
+  cpd_est_core dut (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .cfg_bus    (cfg_bus),
+      .held       (held),
+      .flush_event(flush_event),
+      .out        (out),
+      .cir        (cir.est)
+  );
+`else
   cpd_est dut (
       .clk    (clk),
       .rst_n  (rst_n),
@@ -56,6 +73,7 @@ module tb_cpd_est;
       .out    (out),
       .cir    (cir.est)
   );
+`endif
 
   // ---------------------------------------------------------------------------
   // Settings
@@ -85,6 +103,14 @@ module tb_cpd_est;
   int unsigned window_start = 12345;
   int unsigned reset_at = 0;
   int          flush_at = -1;
+  int unsigned two_d = 0;
+  int          two_d_skip = -1;
+  int          spread = -1;
+  int          spread_from = 0;
+  int          spread_late = -1;
+  int          spread_late_from = 0;
+  bit          sym_two_d;
+  bit          spread_valid = 1'b0;
   bit          aborted = 1'b0;
   int          dump;
   int          seed = 7;
@@ -99,6 +125,9 @@ module tb_cpd_est;
   fft_sample_t cell_q                     [SPAN_CELLS];
   cell_class_e cell_cls                   [SPAN_CELLS];
   logic        cell_sign                  [SPAN_CELLS];
+  logic        cell_pilot                 [SPAN_CELLS];
+  est_sample_t pilot_i                    [SPAN_CELLS];
+  est_sample_t pilot_q                    [SPAN_CELLS];
   sym_desc_t   sym_desc;
 
   function automatic logic carrier_live(input int k);
@@ -172,7 +201,10 @@ module tb_cpd_est;
     real         n_re;
     real         n_im;
     real         gain;
+    real         spread_weight;
     int          symbol_cpe;
+    int          dx;
+    int          comb;
     cell_class_e physical;
     symbol_cpe = cpe + number * cpe_step;
     sym_desc = '0;
@@ -190,8 +222,24 @@ module tb_cpd_est;
     for (int e = int'(EXP_BASE); e < int'(sym_desc.exponent); e++) begin
       gain = gain / 2.0;
     end
-    $fdisplay(dump, "SYM %0d %0d %0d %0d %0d %0d %0d %0d", number, lidx, preamble, sym_desc.gi128,
-              int'(sym_desc.cpe), woff, sym_desc.flush, sym_desc.exponent);
+    sym_two_d = (two_d != 0) && !preamble && number != two_d_skip;
+    dx = sym_desc.gi128 ? 24 : 12;
+    if (spread >= 0 && number == spread_from) begin
+      cfg_bus.meas_status.delay_spread <= 12'(spread);
+      cfg_bus.meas_status.echo_updates <= cfg_bus.meas_status.echo_updates + 1'b1;
+      spread_valid = 1'b1;
+    end
+    if (spread_late >= 0 && number == spread_late_from) begin
+      cfg_bus.meas_status.delay_spread <= 12'(spread_late);
+      cfg_bus.meas_status.echo_updates <= cfg_bus.meas_status.echo_updates + 1'b1;
+      spread_valid = 1'b1;
+    end
+    // Let the core see a new spread before the symbol's first cell
+    repeat (2) @(posedge clk);
+    $fdisplay(dump, "SYM %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d", number, lidx, preamble,
+              sym_desc.gi128, int'(sym_desc.cpe), woff, sym_desc.flush, sym_desc.exponent,
+              sym_two_d, spread_valid,
+              (number >= spread_late_from && spread_late >= 0) ? spread_late : spread);
     for (int s = 0; s < int'(SPAN_CELLS); s++) begin
       k = int'(window_start) - int'(SPAN_MARGIN) + s;
       m = s - int'(SPAN_HALF);
@@ -231,9 +279,26 @@ module tb_cpd_est;
       y_im = gain * (y_im + n_im);
       cell_i[s] = FFT_W'(to_cell(y_re));
       cell_q[s] = FFT_W'(to_cell(y_im));
-      $fdisplay(dump, "IN %0d %0d %0d %0d %f %f %f %f", cell_i[s], cell_q[s], int'(cell_cls[s]),
-                cell_sign[s], gain * AMPLITUDE * h_re, gain * AMPLITUDE * h_im, gain * n_re,
-                gain * n_im);
+      // A time-interpolated pilot carries the noise of its two pilots by their weights
+      comb = ((k / dx) - lidx) % 4;
+      if (comb < 0) comb += 4;
+      spread_weight = $sqrt(real'((4 - comb) * (4 - comb) + comb * comb) / 16.0) * 3.0 / 7.0;
+      cell_pilot[s] = sym_two_d && carrier_live(k) && (k % dx == 0);
+      pilot_i[s] = '0;
+      pilot_q[s] = '0;
+      if (cell_pilot[s]) begin
+        n_re = 0.0;
+        n_im = 0.0;
+        if (noise_sd != 0) begin
+          n_re = real'($dist_normal(seed, 0, noise_sd)) * spread_weight;
+          n_im = real'($dist_normal(seed, 0, noise_sd)) * spread_weight;
+        end
+        pilot_i[s] = EST_W'(to_cell(gain * (AMPLITUDE * h_re + n_re)));
+        pilot_q[s] = EST_W'(to_cell(gain * (AMPLITUDE * h_im + n_im)));
+      end
+      $fdisplay(dump, "IN %0d %0d %0d %0d %f %f %f %f %0d %0d %0d", cell_i[s], cell_q[s],
+                int'(cell_cls[s]), cell_sign[s], gain * AMPLITUDE * h_re, gain * AMPLITUDE * h_im,
+                gain * n_re, gain * n_im, cell_pilot[s], int'(pilot_i[s]), int'(pilot_q[s]));
     end
   endtask
 
@@ -248,6 +313,7 @@ module tb_cpd_est;
     cfg.window_start = CARRIER_W'(window_start);
     cfg.fclass_force = (fclass != 0);
     cfg.man_fclass   = FCLASS_W'(fclass);
+    cfg.est_2d       = (two_d != 0);
     if (edges_inside != 0) begin
       cfg.kmin = CARRIER_W'(window_start + 37);
       cfg.kmax = CARRIER_W'(window_start + KL1 - 30);
@@ -292,7 +358,7 @@ module tb_cpd_est;
     for (int n = 0; n < NUM_NOTCH; n++) begin
       $fwrite(dump, " %0d %0d %0d", cfg.notch[n].enable, cfg.notch[n].start, cfg.notch[n].stop);
     end
-    $fwrite(dump, "\n");
+    $fwrite(dump, " %0d\n", cfg.est_2d);
   endtask
 
   // ---------------------------------------------------------------------------
@@ -303,12 +369,42 @@ module tb_cpd_est;
   event        symbol_sent;
 
   initial begin
+`ifdef EST_CORE
+    held.valid       = 1'b0;
+`endif
     cells.valid      = 1'b0;
     arrive.req_ready = 1'b0;
     arrive.valid     = 1'b0;
     emit.req_ready   = 1'b0;
     emit.valid       = 1'b0;
   end
+
+`ifdef EST_CORE
+  task automatic drive_held();
+    int s;
+    s = 0;
+    while (s < int'(SPAN_CELLS) && !aborted) begin
+      held.valid       <= ($urandom_range(99) < valid_percent);
+      held.i           <= cell_i[s];
+      held.q           <= cell_q[s];
+      held.span        <= span_t'(s);
+      held.first       <= (s == 0);
+      held.last        <= (s == int'(SPAN_CELLS) - 1);
+      held.desc        <= sym_desc;
+      held.cls         <= sym_desc.preamble ? CLS_DATA : cell_cls[s];
+      held.sign        <= !sym_desc.preamble && cell_sign[s];
+      held.two_d       <= sym_two_d;
+      held.pilot_valid <= cell_pilot[s];
+      held.pilot_i     <= pilot_i[s];
+      held.pilot_q     <= pilot_q[s];
+      @(posedge clk);
+      if (held.valid && held.ready) begin
+        s++;
+      end
+    end
+    held.valid <= 1'b0;
+  endtask
+`endif
 
   task automatic drive_cells();
     int s;
@@ -386,6 +482,12 @@ module tb_cpd_est;
     void'($value$plusargs("fclass=%d", fclass));
     void'($value$plusargs("reset_at=%d", reset_at));
     void'($value$plusargs("flush_at=%d", flush_at));
+    void'($value$plusargs("two_d=%d", two_d));
+    void'($value$plusargs("two_d_skip=%d", two_d_skip));
+    void'($value$plusargs("spread=%d", spread));
+    void'($value$plusargs("spread_from=%d", spread_from));
+    void'($value$plusargs("spread_late=%d", spread_late));
+    void'($value$plusargs("spread_late_from=%d", spread_late_from));
     dump = $fopen(dump_name, "w");
     configure();
     rst_n = 1'b0;
@@ -395,6 +497,12 @@ module tb_cpd_est;
     lidx = int'(first_lmod);
     for (int n = 0; n < int'(symbols); n++) begin
       build_symbol(n, lidx, n == preamble_at);
+`ifdef EST_CORE
+      drive_held();
+      if (n != preamble_at) begin
+        lidx++;
+      end
+`else
       if (n != preamble_at) begin
         fork
           drive_cells();
@@ -404,6 +512,7 @@ module tb_cpd_est;
       end else begin
         drive_cells();
       end
+`endif
       if (aborted) begin
         wait (rst_n === 1'b1);
         aborted = 1'b0;
@@ -487,7 +596,11 @@ module tb_cpd_est;
     wait (rst_n === 1'b1);
     wait (symbols_sent == symbols && done_seq == int'(symbols) - 1);
     repeat (50) @(posedge clk);
+`ifdef EST_CORE
     wait (!dut.u_export.streaming);
+`else
+    wait (!dut.u_core.u_export.streaming);
+`endif
     repeat (5) @(posedge clk);
     $fdisplay(dump, "DROPS %0d", int'(cfg_bus.est_status.grid_drops));
     $fclose(dump);

@@ -2,17 +2,18 @@
 // cpd_est_bind.sv : binds the channel estimator checker
 // =============================================================================
 
-bind cpd_est cpd_est_chk u_est_chk (
+bind cpd_est_core cpd_est_chk u_est_chk (
     .clk             (clk),
     .rst_n           (rst_n),
     .fire            (fire),
-    .cell_ready      (cells.ready),
-    .class_ready     (arrive.ready),
-    .class_request   (arrive.req_valid),
+    .cell_ready      (held.ready),
+    .class_ready     (1'b0),
+    .class_request   (1'b0),
+    .two_d           (two_d),
     .preamble        (desc.preamble),
-    .cell_span       (cells.span),
-    .cell_first      (cells.first),
-    .class_span      (arrive.span),
+    .cell_span       (held.span),
+    .cell_first      (held.first),
+    .class_span      (held.span),
     .symbol_start    (symbol_start),
     .busy            (busy),
     .stage2_valid    (u_front.stage_valid[1]),

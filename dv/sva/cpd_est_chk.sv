@@ -13,6 +13,7 @@ module cpd_est_chk
     input logic                           cell_ready,
     input logic                           class_ready,
     input logic                           class_request,
+    input logic                           two_d,
     input logic                           preamble,
     input span_t                          cell_span,
     input logic                           cell_first,
@@ -119,7 +120,7 @@ module cpd_est_chk
 
   a_grid_scattered :
   assert property (@(posedge clk) disable iff (!rst_n)
-    stage2_valid && !preamble && in_window && stage2_live && stage2_phase == '0 &&
+    stage2_valid && !preamble && !two_d && in_window && stage2_live && stage2_phase == '0 &&
     stage2_cls != CLS_EDGE && stage2_cls != CLS_CP |-> stage2_cls == CLS_SP)
   else $error("span %0d: grid carrier without a scattered pilot", stage2_span);
 

@@ -1,5 +1,5 @@
 // =============================================================================
-// cpd_est.sv : channel estimator, frequency-only mode
+// cpd_est.sv : channel estimator, symbol timeline and core
 // =============================================================================
 
 module cpd_est
@@ -16,149 +16,75 @@ module cpd_est
           cpd_cir_if.est   cir
 );
 
-  localparam int unsigned REDUCE_MOD = DX_1_128 * DY;
-  localparam int unsigned REDUCE_W = 8;
-  localparam int unsigned BIT_COUNT_W = 5;
-
   typedef enum logic [1:0] {
-    ST_IDLE    = 2'd0,
-    ST_REQUEST = 2'd1,
-    ST_RUN     = 2'd2
-  } state_e;
+    PASS_IDLE    = 2'd0,
+    PASS_REQUEST = 2'd1,
+    PASS_RUN     = 2'd2
+  } pass_state_e;
+
+  cpd_est2d_if held ();
 
   // ---------------------------------------------------------------------------
-  // First span carrier modulo 96, once after reset
+  // Symbol timeline, frequency-only pass
   // ---------------------------------------------------------------------------
-  // The window start is static while the datapath runs, so a bit-serial
-  // remainder spends 20 clocks once instead of a divider.
-  carrier_t                   first_carrier;
-  logic     [BIT_COUNT_W-1:0] reduce_bit;
-  logic     [   REDUCE_W-1:0] reduce_rem;
-  logic     [   REDUCE_W-1:0] reduce_next;
-  logic                       setup_done;
+  pass_state_e pass_state;
+  logic        pass_preamble;
+  logic        take;
+  logic        flush_event;
 
-  assign first_carrier = cfg_bus.cfg.window_start - CARRIER_W'(SPAN_MARGIN);
-  assign reduce_next   = {reduce_rem[REDUCE_W-2:0], first_carrier[reduce_bit]};
+  assign take = held.valid && held.ready;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      reduce_bit <= BIT_COUNT_W'(CARRIER_W - 1);
-      reduce_rem <= '0;
-      setup_done <= 1'b0;
-    end else if (!setup_done) begin
-      reduce_rem <= (reduce_next >= REDUCE_W'(REDUCE_MOD)) ? reduce_next - REDUCE_W'(REDUCE_MOD) :
-                    reduce_next;
-      if (reduce_bit == '0) begin
-        setup_done <= 1'b1;
-      end else begin
-        reduce_bit <= reduce_bit - 1'b1;
-      end
-    end
-  end
-
-  // ---------------------------------------------------------------------------
-  // Symbol settings from the first cell
-  // ---------------------------------------------------------------------------
-  state_e                       state;
-  logic                         busy;
-  logic                         symbol_start;
-  sym_desc_t                    desc;
-  logic      [ GRID_STEP_W-1:0] step;
-  logic      [ GRID_STEP_W-1:0] first_phase;
-  logic      [FCLASS_SEL_W-1:0] fclass;
-  logic      [       TAU_W-1:0] tau;
-
-  logic      [ GRID_STEP_W-1:0] new_step;
-  logic      [ GRID_STEP_W-1:0] carrier_phase;
-  logic      [ GRID_STEP_W-1:0] pilot_offset;
-  logic      [FCLASS_SEL_W-1:0] new_fclass;
-  logic      [       TAU_W-1:0] tau_unit;
-
-  assign new_step = cells.desc.gi128 ? GRID_STEP_W'(DX_1_128 * DY) : GRID_STEP_W'(DX_1_64 * DY);
-  assign carrier_phase = (!cells.desc.gi128 && reduce_rem >= REDUCE_W'(DX_1_64 * DY)) ?
-                         GRID_STEP_W'(reduce_rem - REDUCE_W'(DX_1_64 * DY)) :
-                         GRID_STEP_W'(reduce_rem);
-  assign pilot_offset  = GRID_STEP_W'(cells.desc.lidx[1:0]) *
-                         (cells.desc.gi128 ? GRID_STEP_W'(DX_1_128) : GRID_STEP_W'(DX_1_64));
-  assign new_fclass    = !cfg_bus.cfg.fclass_force ? '0 :
-                         (cfg_bus.cfg.man_fclass > FCLASS_W'(3)) ? 2'd3 : FCLASS_SEL_W'(cfg_bus.cfg.man_fclass);
-  assign tau_unit = cells.desc.gi128 ? TAU_W'(NG_1_128 / 8) : TAU_W'(NG_1_64 / 8);
-
-  logic              noise_busy;
-  logic              residual_pending;
-  logic [DROP_W-1:0] grid_drops;
-
-  assign symbol_start = (state == ST_IDLE) && cells.valid && cells.first && !busy && setup_done &&
-                        !noise_busy && !residual_pending;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      desc        <= '0;
-      step        <= GRID_STEP_W'(DX_1_64 * DY);
-      first_phase <= '0;
-      fclass      <= '0;
-      tau         <= '0;
-    end else if (symbol_start) begin
-      desc <= cells.desc;
-      step <= new_step;
-      first_phase <= (carrier_phase >= pilot_offset) ? carrier_phase - pilot_offset :
-                     carrier_phase + new_step - pilot_offset;
-      fclass <= new_fclass;
-      tau <= tau_unit * (TAU_W'(4) - TAU_W'(new_fclass));
-    end
-  end
-
-  // ---------------------------------------------------------------------------
-  // Symbol control and class request
-  // ---------------------------------------------------------------------------
-  logic front_enable;
-  logic fire;
-  logic symbol_done;
-
-  assign symbol_done = out.valid && out.ready && out.last;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      state <= ST_IDLE;
-      busy  <= 1'b0;
+      pass_state    <= PASS_IDLE;
+      pass_preamble <= 1'b0;
     end else begin
-      unique case (state)
-        ST_IDLE: begin
-          if (symbol_start) begin
-            state <= cells.desc.preamble ? ST_RUN : ST_REQUEST;
+      unique case (pass_state)
+        PASS_IDLE: begin
+          if (cells.valid && cells.first) begin
+            pass_state    <= cells.desc.preamble ? PASS_RUN : PASS_REQUEST;
+            pass_preamble <= cells.desc.preamble;
           end
         end
-        ST_REQUEST: begin
+        PASS_REQUEST: begin
           if (arrive.req_ready) begin
-            state <= ST_RUN;
+            pass_state <= PASS_RUN;
           end
         end
         default: begin
-          if (fire && cells.last) begin
-            state <= ST_IDLE;
+          if (take && held.last) begin
+            pass_state <= PASS_IDLE;
           end
         end
       endcase
-      if (symbol_start) begin
-        busy <= 1'b1;
-      end else if (symbol_done) begin
-        busy <= 1'b0;
-      end
     end
   end
 
-  assign arrive.req_valid = rst_n && (state == ST_REQUEST);
-  assign arrive.req_lmod = desc.lidx[1:0];
-  assign arrive.req_gi128 = desc.gi128;
-  assign arrive.req_rc_enable = desc.rc_enable;
+  assign arrive.req_valid = rst_n && (pass_state == PASS_REQUEST);
+  assign arrive.req_lmod = cells.desc.lidx[1:0];
+  assign arrive.req_gi128 = cells.desc.gi128;
+  assign arrive.req_rc_enable = cells.desc.rc_enable;
+  assign arrive.ready = take && (pass_state == PASS_RUN) && !pass_preamble;
 
-  // Cells that arrive outside a symbol are dropped until the next first cell
-  assign fire = rst_n && (state == ST_RUN) && cells.valid && front_enable &&
-      (desc.preamble || arrive.valid);
-  assign cells.ready = fire || (rst_n && state == ST_IDLE && cells.valid && !cells.first);
-  assign arrive.ready = fire && !desc.preamble;
+  // Cells outside a symbol pass on and are dropped by the core
+  assign held.valid = (pass_state == PASS_IDLE) ? cells.valid && !cells.first :
+                      (pass_state == PASS_RUN) && cells.valid && (pass_preamble || arrive.valid);
+  assign held.i = cells.i;
+  assign held.q = cells.q;
+  assign held.span = cells.span;
+  assign held.first = cells.first;
+  assign held.last = cells.last;
+  assign held.desc = cells.desc;
+  assign held.cls = pass_preamble ? CLS_DATA : arrive.cls;
+  assign held.sign = !pass_preamble && arrive.sign;
+  assign held.two_d = 1'b0;
+  assign held.pilot_valid = 1'b0;
+  assign held.pilot_i = '0;
+  assign held.pilot_q = '0;
+  assign cells.ready = held.ready && (pass_state != PASS_REQUEST);
 
-  // Emitted-symbol class stream belongs to the two-dimensional mode
+  assign flush_event = take && held.first && (pass_state == PASS_RUN) && held.desc.flush;
+
   assign emit.req_valid = 1'b0;
   assign emit.req_lmod = '0;
   assign emit.req_gi128 = 1'b0;
@@ -166,212 +92,16 @@ module cpd_est
   assign emit.ready = 1'b0;
 
   // ---------------------------------------------------------------------------
-  // Status and events
+  // Estimator core
   // ---------------------------------------------------------------------------
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      cfg_bus.est_status <= '0;
-      cfg_bus.est_events <= '0;
-    end else begin
-      cfg_bus.est_status.fclass     <= FCLASS_W'(fclass);
-      cfg_bus.est_status.grid_drops <= grid_drops;
-      cfg_bus.est_events            <= '0;
-      cfg_bus.est_events[EV_FLUSH]  <= symbol_start && cells.desc.flush;
-    end
-  end
-
-  // ---------------------------------------------------------------------------
-  // Input pipeline
-  // ---------------------------------------------------------------------------
-  logic                          line_push;
-  line_t                         line_data;
-  logic                          line_space;
-  logic                          event_valid;
-  logic                          event_ready;
-  logic                          seg_start;
-  logic                          edge_start;
-  logic                          on_grid;
-  logic                          seg_end;
-  logic                          edge_end;
-  complex_t                      ls;
-  span_t                         event_span;
-  logic        [GRID_STEP_W-1:0] grid_phase;
-  grid_t                         grid;
-
-  cpd_est_front u_front (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .symbol_start (symbol_start),
-      .preamble     (desc.preamble),
-      .cpe          (desc.cpe),
-      .woff         (desc.woff),
-      .first_carrier(first_carrier),
-      .step         (step),
-      .first_phase  (first_phase),
-      .kmin         (cfg_bus.cfg.kmin),
-      .kmax         (cfg_bus.cfg.kmax),
-      .notch        (cfg_bus.cfg.notch),
-      .enable       (front_enable),
-      .in_valid     (fire),
-      .in_i         (cells.i),
-      .in_q         (cells.q),
-      .in_span      (cells.span),
-      .in_cls       (desc.preamble ? CLS_DATA : arrive.cls),
-      .in_sign      (!desc.preamble && arrive.sign),
-      .line_push    (line_push),
-      .line_data    (line_data),
-      .line_space   (line_space),
-      .event_valid  (event_valid),
-      .event_ready  (event_ready),
-      .seg_start    (seg_start),
-      .edge_start   (edge_start),
-      .on_grid      (on_grid),
-      .seg_end      (seg_end),
-      .edge_end     (edge_end),
-      .ls           (ls),
-      .event_span   (event_span),
-      .grid_phase   (grid_phase),
-      .grid         (grid)
-  );
-
-  // ---------------------------------------------------------------------------
-  // Pilot grid
-  // ---------------------------------------------------------------------------
-  logic     [  BANK_PTR_W-1:0] bank_ptr;
-  complex_t                    bank_data;
-  logic     [BANK_COUNT_W-1:0] written;
-  logic     [BANK_COUNT_W-1:0] released;
-  logic                        segment_valid;
-  segment_t                    segment;
-  logic                        segment_pop;
-
-  cpd_est_grid u_grid (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .symbol_start (symbol_start),
-      .step         (step),
-      .tau          (tau),
-      .fclass       (fclass),
-      .event_valid  (event_valid),
-      .event_ready  (event_ready),
-      .seg_start    (seg_start),
-      .edge_start   (edge_start),
-      .on_grid      (on_grid),
-      .seg_end      (seg_end),
-      .edge_end     (edge_end),
-      .ls           (ls),
-      .span         (event_span),
-      .grid_phase   (grid_phase),
-      .grid         (grid),
-      .read_ptr     (bank_ptr),
-      .read_data    (bank_data),
-      .written      (written),
-      .released     (released),
-      .segment_valid(segment_valid),
-      .segment      (segment),
-      .segment_pop  (segment_pop)
-  );
-
-  // ---------------------------------------------------------------------------
-  // Look-ahead line
-  // ---------------------------------------------------------------------------
-  logic  head_valid;
-  line_t head;
-  logic  head_pop;
-
-  cpd_est_line u_line (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .push      (line_push),
-      .push_data (line_data),
-      .space     (line_space),
-      .head_valid(head_valid),
-      .head      (head),
-      .pop       (head_pop)
-  );
-
-  // ---------------------------------------------------------------------------
-  // Noise variance
-  // ---------------------------------------------------------------------------
-  logic               noise_read;
-  logic [GROUP_W-1:0] noise_group;
-  logic [NOISE_W-1:0] noise_value;
-  logic               residual_valid;
-  logic [NOISE_W-1:0] residual;
-
-  cpd_est_noise u_noise (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .symbol_start  (symbol_start),
-      .preamble      (desc.preamble),
-      .exponent      (desc.exponent),
-      .read          (noise_read),
-      .read_group    (noise_group),
-      .read_value    (noise_value),
-      .residual_valid(residual_valid),
-      .residual      (residual),
-      .busy          (noise_busy)
-  );
-
-  // ---------------------------------------------------------------------------
-  // Grid export
-  // ---------------------------------------------------------------------------
-  logic                     export_write;
-  logic [EXPORT_ADDR_W-1:0] export_index;
-  fft_sample_t              export_i;
-  fft_sample_t              export_q;
-  logic                     export_done;
-
-  cpd_est_export u_export (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .symbol_start  (symbol_start),
-      .start_preamble(cells.desc.preamble),
-      .write         (export_write),
-      .write_index   (export_index),
-      .write_i       (export_i),
-      .write_q       (export_q),
-      .done          (export_done),
-      .drops         (grid_drops),
-      .cir           (cir)
-  );
-
-  // ---------------------------------------------------------------------------
-  // Interpolation and output
-  // ---------------------------------------------------------------------------
-  cpd_est_back u_back (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .symbol_start (symbol_start),
-      .preamble     (desc.preamble),
-      .step         (step),
-      .first_phase  (first_phase),
-      .fclass       (fclass),
-      .tau          (tau),
-      .desc         (desc),
-      .head_valid   (head_valid),
-      .head         (head),
-      .pop          (head_pop),
-      .read_ptr     (bank_ptr),
-      .read_data    (bank_data),
-      .written      (written),
-      .released     (released),
-      .segment_valid(segment_valid),
-      .segment      (segment),
-      .segment_pop  (segment_pop),
-      .noise_read      (noise_read),
-      .noise_group     (noise_group),
-      .noise_value     (noise_value),
-      .noise_busy      (noise_busy),
-      .residual_valid  (residual_valid),
-      .residual        (residual),
-      .residual_pending(residual_pending),
-      .export_write    (export_write),
-      .export_index    (export_index),
-      .export_i        (export_i),
-      .export_q        (export_q),
-      .export_done     (export_done),
-      .out             (out)
+  cpd_est_core u_core (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .cfg_bus    (cfg_bus),
+      .held       (held),
+      .flush_event(flush_event),
+      .out        (out),
+      .cir        (cir)
   );
 
 endmodule

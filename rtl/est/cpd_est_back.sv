@@ -13,6 +13,10 @@ module cpd_est_back
     input  logic                             preamble,
     input  logic          [ GRID_STEP_W-1:0] step,
     input  logic          [ GRID_STEP_W-1:0] first_phase,
+    input  logic                             two_d,
+    input  logic          [ GRID_STEP_W-1:0] comb_step,
+    input  logic          [ GRID_STEP_W-1:0] comb_phase,
+    input  logic          [ GRID_STEP_W-1:0] dx,
     input  logic          [FCLASS_SEL_W-1:0] fclass,
     input  logic          [       TAU_W-1:0] tau,
     input  sym_desc_t                        desc,
@@ -74,6 +78,7 @@ module cpd_est_back
     logic [NVAR_W-1:0]     nvar;
     logic [NVAR_EXP_W-1:0] nvar_exp;
     residual_e             kind;
+    logic [1:0]            comb;
     diff_t                 ref_i;
     diff_t                 ref_q;
   } side_t;
@@ -136,6 +141,45 @@ module cpd_est_back
   grid_t                   head_grid;
   logic  [GROUP_POS_W-1:0] head_group_pos;
   logic  [    GROUP_W-1:0] head_group;
+  logic  [GRID_STEP_W-1:0] last_comb_phase;
+  grid_t                   last_comb_grid;
+  logic  [GRID_STEP_W-1:0] head_comb_phase;
+  grid_t                   head_comb_grid;
+  logic  [            1:0] head_comb;
+
+  always_comb begin
+    if (head.span == '0) begin
+      head_comb_phase = comb_phase;
+      head_comb_grid  = '0;
+    end else begin
+      head_comb_phase = (last_comb_phase == comb_step - 1'b1) ? '0 : last_comb_phase + 1'b1;
+      head_comb_grid = (last_comb_phase == comb_step - 1'b1) ? last_comb_grid + 1'b1 :
+                       last_comb_grid;
+    end
+  end
+
+  // Comb offset j of a grid point on the Dx grid
+  always_comb begin
+    if (head_comb_phase >= 3 * dx) begin
+      head_comb = 2'd3;
+    end else if (head_comb_phase >= 2 * dx) begin
+      head_comb = 2'd2;
+    end else if (head_comb_phase >= dx) begin
+      head_comb = 2'd1;
+    end else begin
+      head_comb = 2'd0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      last_comb_phase <= '0;
+      last_comb_grid  <= '0;
+    end else if (pop) begin
+      last_comb_phase <= head_comb_phase;
+      last_comb_grid  <= head_comb_grid;
+    end
+  end
 
   always_comb begin
     if (head.span == '0) begin
@@ -257,21 +301,25 @@ module cpd_est_back
   end
 
   // ---------------------------------------------------------------------------
-  // Grid export, the centre tap of each grid pilot
+  // Grid export, the centre tap of each grid pilot of the symbol's own comb
   // ---------------------------------------------------------------------------
+  logic export_cell;
+
+  assign export_cell = grid_cell && head_comb_phase == '0;
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       export_write <= 1'b0;
       export_done  <= 1'b0;
     end else begin
-      export_write <= issue && grid_cell;
+      export_write <= issue && export_cell;
       export_done  <= issue && !preamble && head.span == span_t'(SPAN_CELLS - 1);
     end
   end
 
   always_ff @(posedge clk) begin
-    if (issue && grid_cell) begin
-      export_index <= EXPORT_ADDR_W'(head_grid);
+    if (issue && export_cell) begin
+      export_index <= EXPORT_ADDR_W'(head_comb_grid);
       export_i     <= taps[7].i;
       export_q     <= taps[7].q;
     end
@@ -337,8 +385,14 @@ module cpd_est_back
   logic  [      ROW_W-1:0] row;
   coef_t                   row_coef   [FILTER_TAPS];
 
-  assign fine_phase = (step == GRID_STEP_W'(DX_1_64 * DY)) ? {head_phase[GRID_STEP_W-2:0], 1'b0} :
-                      head_phase;
+  always_comb begin
+    unique case (step)
+      GRID_STEP_W'(DX_1_64):      fine_phase = head_phase << 3;
+      GRID_STEP_W'(DX_1_128):     fine_phase = head_phase << 2;
+      GRID_STEP_W'(DX_1_64 * DY): fine_phase = head_phase << 1;
+      default:                    fine_phase = head_phase;
+    endcase
+  end
   assign mirror = fine_phase > GRID_STEP_W'(HALF_PHASES);
 
   always_comb begin
@@ -391,6 +445,7 @@ module cpd_est_back
       end else begin
         s1_side.kind <= RES_NONE;
       end
+      s1_side.comb <= head_comb;
     end
   end
 
@@ -592,6 +647,8 @@ module cpd_est_back
       .clk       (clk),
       .rst_n     (rst_n),
       .fclass    (fclass),
+      .two_d     (two_d),
+      .comb      (last_side.comb),
       .valid     (stage_valid[PIPE_STAGES-1]),
       .kind      (last_side.kind),
       .ref_i     (last_side.ref_i),

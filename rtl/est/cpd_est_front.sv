@@ -27,6 +27,9 @@ module cpd_est_front
     input  span_t                         in_span,
     input  cell_class_e                   in_cls,
     input  logic                          in_sign,
+    input  logic                          in_pilot,
+    input  est_sample_t                   in_pilot_i,
+    input  est_sample_t                   in_pilot_q,
     // look-ahead line
     output logic                          line_push,
     output line_t                         line_data,
@@ -154,6 +157,8 @@ module cpd_est_front
   fft_sample_t             s1_q;
   side_t                   s1_side;
   logic                    s1_sign;
+  logic                    s1_pilot;
+  complex_t                s1_pilot_value;
   logic        [BIN_W-1:0] s1_ramp;
   carrier_t                s1_carrier;
 
@@ -162,6 +167,8 @@ module cpd_est_front
       s1_i               <= in_i;
       s1_q               <= in_q;
       s1_sign            <= in_sign;
+      s1_pilot           <= in_pilot;
+      s1_pilot_value     <= '{i: in_pilot_i, q: in_pilot_q};
       s1_side            <= '0;
       s1_side.span       <= in_span;
       s1_side.cls        <= in_cls;
@@ -184,6 +191,8 @@ module cpd_est_front
   logic    live_before;
   side_t   side_pipe [SIDE_PIPE];
   logic [SIDE_PIPE-1:0] sign_pipe;
+  logic [SIDE_PIPE-1:0] pilot_pipe;
+  complex_t pilot_value_pipe[SIDE_PIPE];
 
   assign input_phase = preamble ? '0 : phase_t'(-(cpe + phase_t'({s1_ramp, 4'd0})));
   // Segments run into the span margins, where the class is always CLS_MARGIN,
@@ -205,6 +214,8 @@ module cpd_est_front
   always_ff @(posedge clk) begin
     if (enable) begin
       sign_pipe               <= {sign_pipe[SIDE_PIPE-2:0], s1_sign};
+      pilot_pipe              <= {pilot_pipe[SIDE_PIPE-2:0], s1_pilot};
+      pilot_value_pipe[0]     <= s1_pilot_value;
       side_pipe[0]            <= s1_side;
       side_pipe[0].live       <= live;
       side_pipe[0].edge_pilot <= live && edge_position;
@@ -215,7 +226,8 @@ module cpd_est_front
                              s1_side.span >= span_t'(WINDOW_END)) ? CLS_MARGIN : CLS_DATA;
       end
       for (int p = 1; p < SIDE_PIPE; p++) begin
-        side_pipe[p] <= side_pipe[p-1];
+        side_pipe[p]        <= side_pipe[p-1];
+        pilot_value_pipe[p] <= pilot_value_pipe[p-1];
       end
     end
   end
@@ -236,6 +248,7 @@ module cpd_est_front
   // ---------------------------------------------------------------------------
   // Stage 6: least-squares estimate at pilots
   // ---------------------------------------------------------------------------
+  // A time-interpolated pilot from the timeline replaces the cell's own value.
   fft_sample_t s6_i;
   fft_sample_t s6_q;
   complex_t    s6_ls;
@@ -246,8 +259,12 @@ module cpd_est_front
     if (enable) begin
       s6_i    <= derotated_i;
       s6_q    <= derotated_q;
-      s6_ls.i <= scale_pilot(derotated_i, sign_pipe[SIDE_PIPE-1]);
-      s6_ls.q <= scale_pilot(derotated_q, sign_pipe[SIDE_PIPE-1]);
+      if (pilot_pipe[SIDE_PIPE-1]) begin
+        s6_ls <= pilot_value_pipe[SIDE_PIPE-1];
+      end else begin
+        s6_ls.i <= scale_pilot(derotated_i, sign_pipe[SIDE_PIPE-1]);
+        s6_ls.q <= scale_pilot(derotated_q, sign_pipe[SIDE_PIPE-1]);
+      end
       s6_side <= side_pipe[SIDE_PIPE-1];
       s6_sign <= sign_pipe[SIDE_PIPE-1];
     end

@@ -41,7 +41,7 @@ module cpd_est_grid
   localparam int unsigned TURN_W = POS_W + TAU_W + 1;
   localparam int unsigned EXT_W = PHASE_W + DIST_W + RECIP_FRAC - 4;
   localparam int unsigned WRITE_LAT = ROT_LATENCY + 2;
-  localparam int unsigned RECIP_W = 18;
+  localparam int unsigned RECIP_W = 19;
 
   typedef logic signed [PAIR_W-1:0] pair_t;
   typedef logic signed [EXT_W-1:0] extension_t;
@@ -495,8 +495,8 @@ module cpd_est_grid
   logic       [ DIST_W-1:0] s1_distance;
   logic                     s1_centred;
 
-  assign grid_recip = (step == GRID_STEP_W'(DX_1_64 * DY)) ? RECIP_W'(RECIP_48) :
-                      RECIP_W'(RECIP_96);
+  assign grid_recip = (step == GRID_STEP_W'(DX_1_64)) ? RECIP_W'(RECIP_12) : (step == GRID_STEP_W'(DX_1_128)) ?
+                      RECIP_W'(RECIP_24) : (step == GRID_STEP_W'(DX_1_64 * DY)) ? RECIP_W'(RECIP_48) : RECIP_W'(RECIP_96);
 
   // Scale the angle by the grid reciprocal a clock early to keep one multiplier
   // ahead of the phase register. Both products wrap at EXT_W bits, so the

@@ -33,10 +33,10 @@ package cpd_est_pkg;
   // ---------------------------------------------------------------------------
   // Grid, positions and buffers
   // ---------------------------------------------------------------------------
-  localparam int unsigned GRID_W = 8;  // signed grid index
+  localparam int unsigned GRID_W = 10;  // signed grid index, up to 300 at P = 12
   localparam int unsigned POS_W = 14;  // signed span position of a grid point
-  localparam int unsigned GRID_STEP_W = 7;  // Dx*Dy, 48 or 96
-  localparam int unsigned TAU_W = 6;  // centre delay, samples
+  localparam int unsigned GRID_STEP_W = 7;  // P, 12 to 96
+  localparam int unsigned TAU_W = 8;  // centre delay, samples, up to 128
   localparam int unsigned BANK_DEPTH = 64;  // grid bank entries
   localparam int unsigned BANK_PTR_W = 6;
   localparam int unsigned BANK_COUNT_W = 10;  // entries written in one symbol
@@ -69,6 +69,8 @@ package cpd_est_pkg;
   localparam int unsigned SLOPE_PILOTS = 5;  // pilots per segment end for the phase slope
   localparam int unsigned PAIR_W = 40;  // sum of four pilot pair products
   localparam int unsigned DIST_W = 11;  // anchor to virtual point, carriers
+  localparam int unsigned RECIP_12 = 349525;  // 2^22 / 12
+  localparam int unsigned RECIP_24 = 174763;  // 2^22 / 24
   localparam int unsigned RECIP_48 = 87381;  // 2^22 / 48
   localparam int unsigned RECIP_96 = 43691;  // 2^22 / 96
   localparam int unsigned RECIP_FRAC = 22;
@@ -79,6 +81,29 @@ package cpd_est_pkg;
   };
   localparam logic [NOISE_SCALE_W-1:0] LOO_NEAR_SCALE[4] = '{
       19'd67895, 19'd75080, 19'd139621, 19'd210641
+  };
+
+  // The same on time-interpolated pilots, by class and by the centre's comb offset j
+  localparam logic [NOISE_SCALE_W-1:0] LOO_FULL_SCALE_2D[4][4] = '{
+      '{19'd82023, 19'd82038, 19'd82042, 19'd82036},
+      '{19'd110203, 19'd110851, 19'd110974, 19'd110326},
+      '{19'd181869, 19'd205040, 19'd238635, 19'd207853},
+      '{19'd250222, 19'd319284, 19'd380001, 19'd316051}
+  };
+  localparam logic [NOISE_SCALE_W-1:0] LOO_NEAR_SCALE_2D[4][4] = '{
+      '{19'd98657, 19'd98855, 19'd98807, 19'd98707},
+      '{19'd108879, 19'd109422, 19'd109552, 19'd108977},
+      '{19'd179814, 19'd203558, 19'd233260, 19'd202626},
+      '{19'd248423, 19'd314784, 19'd376462, 19'd312803}
+  };
+
+  // Largest delay spread each class takes, by P = 12, 24, 48, 96 and class 1 to 3
+  localparam int unsigned SPREAD_W = 12;
+  localparam logic [SPREAD_W-1:0] CLASS_LIMIT[4][3] = '{
+      '{12'd180, 12'd116, 12'd52},
+      '{12'd90, 12'd58, 12'd26},
+      '{12'd33, 12'd17, 12'd1},
+      '{12'd16, 12'd8, 12'd0}
   };
 
   typedef logic signed [GRID_W-1:0] grid_t;

@@ -9,6 +9,8 @@ module cpd_est_residual
     input  logic                    clk,
     input  logic                    rst_n,
     input  logic [FCLASS_SEL_W-1:0] fclass,
+    input  logic                    two_d,
+    input  logic [             1:0] comb,
     input  logic                    valid,
     input  residual_e               kind,
     input  diff_t                   ref_i,
@@ -28,6 +30,7 @@ module cpd_est_residual
   // continual pilot is compared with its own estimate here.
   logic      r1_valid;
   residual_e r1_kind;
+  logic [1:0] r1_comb;
   diff_t     r1_i;
   diff_t     r1_q;
 
@@ -42,6 +45,7 @@ module cpd_est_residual
   always_ff @(posedge clk) begin
     if (valid) begin
       r1_kind <= kind;
+      r1_comb <= comb;
       if (kind == RES_CP) begin
         r1_i <= ref_i - diff_t'(estimate_i);
         r1_q <= ref_q - diff_t'(estimate_q);
@@ -73,8 +77,8 @@ module cpd_est_residual
       r2_kind   <= r1_kind;
       r2_energy <= ENERGY_W'(r1_i * r1_i) + ENERGY_W'(r1_q * r1_q);
       unique case (r1_kind)
-        RES_NEAR: r2_scale <= LOO_NEAR_SCALE[fclass];
-        RES_FULL: r2_scale <= LOO_FULL_SCALE[fclass];
+        RES_NEAR: r2_scale <= two_d ? LOO_NEAR_SCALE_2D[fclass][r1_comb] : LOO_NEAR_SCALE[fclass];
+        RES_FULL: r2_scale <= two_d ? LOO_FULL_SCALE_2D[fclass][r1_comb] : LOO_FULL_SCALE[fclass];
         default:  r2_scale <= NOISE_SCALE_W'(CP_NOISE_SCALE);
       endcase
     end

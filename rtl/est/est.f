@@ -13,4 +13,5 @@ rtl/est/cpd_est_predict.sv
 rtl/est/cpd_est_grid.sv
 rtl/est/cpd_est_front.sv
 rtl/est/cpd_est_back.sv
+rtl/est/cpd_est_core.sv
 rtl/est/cpd_est.sv

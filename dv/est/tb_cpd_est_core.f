@@ -1,0 +1,6 @@
++define+EST_CORE
+-f rtl/common/common.f
+-f rtl/est/est.f
+dv/sva/cpd_est_chk.sv
+dv/sva/cpd_est_bind.sv
+dv/est/tb_cpd_est.sv

@@ -1,0 +1,439 @@
+// =============================================================================
+// cpd_est_core.sv : channel estimator core behind the symbol timeline
+// =============================================================================
+
+module cpd_est_core
+  import cpd_pkg::*;
+  import cpd_est_pkg::*;
+(
+    input logic             clk,
+    input logic             rst_n,
+          cpd_cfg_if.est    cfg_bus,
+          cpd_est2d_if.core held,
+    input logic             flush_event,
+          cpd_est_if.src    out,
+          cpd_cir_if.est    cir
+);
+
+  localparam int unsigned REDUCE_MOD = DX_1_128 * DY;
+  localparam int unsigned REDUCE_W = 8;
+  localparam int unsigned BIT_COUNT_W = 5;
+
+  typedef enum logic {
+    ST_IDLE = 1'b0,
+    ST_RUN  = 1'b1
+  } state_e;
+
+  // ---------------------------------------------------------------------------
+  // First span carrier modulo 96, once after reset
+  // ---------------------------------------------------------------------------
+  // The window start is static while the datapath runs, so a bit-serial
+  // remainder spends 20 clocks once instead of a divider.
+  carrier_t                   first_carrier;
+  logic     [BIT_COUNT_W-1:0] reduce_bit;
+  logic     [   REDUCE_W-1:0] reduce_rem;
+  logic     [   REDUCE_W-1:0] reduce_next;
+  logic                       setup_done;
+
+  assign first_carrier = cfg_bus.cfg.window_start - CARRIER_W'(SPAN_MARGIN);
+  assign reduce_next   = {reduce_rem[REDUCE_W-2:0], first_carrier[reduce_bit]};
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      reduce_bit <= BIT_COUNT_W'(CARRIER_W - 1);
+      reduce_rem <= '0;
+      setup_done <= 1'b0;
+    end else if (!setup_done) begin
+      reduce_rem <= (reduce_next >= REDUCE_W'(REDUCE_MOD)) ? reduce_next - REDUCE_W'(REDUCE_MOD) :
+                    reduce_next;
+      if (reduce_bit == '0) begin
+        setup_done <= 1'b1;
+      end else begin
+        reduce_bit <= reduce_bit - 1'b1;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // First span carrier modulo 48, 24 and 12
+  // ---------------------------------------------------------------------------
+  logic [REDUCE_W-1:0] rem_48;
+  logic [REDUCE_W-1:0] rem_24;
+  logic [GRID_STEP_W-1:0] rem_12;
+
+  assign rem_48 = (reduce_rem >= REDUCE_W'(48)) ? reduce_rem - REDUCE_W'(48) : reduce_rem;
+  assign rem_24 = (rem_48 >= REDUCE_W'(24)) ? rem_48 - REDUCE_W'(24) : rem_48;
+  assign rem_12 = GRID_STEP_W'((rem_24 >= REDUCE_W'(12)) ? rem_24 - REDUCE_W'(12) : rem_24);
+
+  // ---------------------------------------------------------------------------
+  // Measured delay spread
+  // ---------------------------------------------------------------------------
+  // The class follows the spread only once an echo evaluation has ended after
+  // the reset, because the reported spread reads 0 before it.
+  logic [3:0] echo_updates_seen;
+  logic       spread_valid;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      echo_updates_seen <= '0;
+      spread_valid      <= 1'b0;
+    end else if (cfg_bus.meas_status.echo_updates != echo_updates_seen) begin
+      echo_updates_seen <= cfg_bus.meas_status.echo_updates;
+      spread_valid      <= 1'b1;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Symbol settings from the first cell
+  // ---------------------------------------------------------------------------
+  state_e                       state;
+  logic                         busy;
+  logic                         symbol_start;
+  sym_desc_t                    desc;
+  logic                         two_d;
+  logic      [ GRID_STEP_W-1:0] step;
+  logic      [ GRID_STEP_W-1:0] first_phase;
+  logic      [ GRID_STEP_W-1:0] comb_step;
+  logic      [ GRID_STEP_W-1:0] comb_phase;
+  logic      [ GRID_STEP_W-1:0] dx;
+  logic      [FCLASS_SEL_W-1:0] fclass;
+  logic      [       TAU_W-1:0] tau;
+
+  logic      [ GRID_STEP_W-1:0] new_comb_step;
+  logic      [ GRID_STEP_W-1:0] new_dx;
+  logic      [ GRID_STEP_W-1:0] new_step;
+  logic      [ GRID_STEP_W-1:0] carrier_phase;
+  logic      [ GRID_STEP_W-1:0] pilot_offset;
+  logic      [ GRID_STEP_W-1:0] new_comb_phase;
+  logic      [ GRID_STEP_W-1:0] new_first_phase;
+  logic      [             1:0] step_index;
+  logic      [FCLASS_SEL_W-1:0] measured_fclass;
+  logic      [FCLASS_SEL_W-1:0] new_fclass;
+  logic      [       TAU_W-1:0] tau_unit;
+
+  assign new_dx = held.desc.gi128 ? GRID_STEP_W'(DX_1_128) : GRID_STEP_W'(DX_1_64);
+  assign new_comb_step = held.desc.gi128 ? GRID_STEP_W'(DX_1_128 * DY) :
+                         GRID_STEP_W'(DX_1_64 * DY);
+  assign new_step = held.two_d ? new_dx : new_comb_step;
+  assign carrier_phase = held.desc.gi128 ? GRID_STEP_W'(reduce_rem) : GRID_STEP_W'(rem_48);
+  assign pilot_offset = GRID_STEP_W'(held.desc.lidx[1:0]) * new_dx;
+  assign new_comb_phase = (carrier_phase >= pilot_offset) ? carrier_phase - pilot_offset :
+                          carrier_phase + new_comb_step - pilot_offset;
+  assign new_first_phase = !held.two_d ? new_comb_phase :
+                           held.desc.gi128 ? GRID_STEP_W'(rem_24) : rem_12;
+
+  // Limits by P = 12, 24, 48, 96. On the Dx grid the centre delay is four times
+  // longer, so every class range starts just below zero as on the Dx*Dy grid.
+  assign step_index = {!held.two_d, held.desc.gi128};
+
+  always_comb begin
+    if (cfg_bus.meas_status.delay_spread <= CLASS_LIMIT[step_index][2]) begin
+      measured_fclass = 2'd3;
+    end else if (cfg_bus.meas_status.delay_spread <= CLASS_LIMIT[step_index][1]) begin
+      measured_fclass = 2'd2;
+    end else if (cfg_bus.meas_status.delay_spread <= CLASS_LIMIT[step_index][0]) begin
+      measured_fclass = 2'd1;
+    end else begin
+      measured_fclass = 2'd0;
+    end
+  end
+
+  always_comb begin
+    if (cfg_bus.cfg.fclass_force) begin
+      new_fclass = (cfg_bus.cfg.man_fclass > FCLASS_W'(3)) ? 2'd3 :
+                   FCLASS_SEL_W'(cfg_bus.cfg.man_fclass);
+    end else if (cfg_bus.cfg.est_2d && spread_valid) begin
+      new_fclass = measured_fclass;
+    end else begin
+      new_fclass = '0;
+    end
+  end
+
+  assign tau_unit = held.desc.gi128 ? TAU_W'(NG_1_128 / 8) : TAU_W'(NG_1_64 / 8);
+
+  logic              noise_busy;
+  logic              residual_pending;
+  logic [DROP_W-1:0] grid_drops;
+
+  assign symbol_start = (state == ST_IDLE) && held.valid && held.first && !busy && setup_done &&
+                        !noise_busy && !residual_pending;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      desc        <= '0;
+      two_d       <= 1'b0;
+      step        <= GRID_STEP_W'(DX_1_64 * DY);
+      first_phase <= '0;
+      comb_step   <= GRID_STEP_W'(DX_1_64 * DY);
+      comb_phase  <= '0;
+      dx          <= GRID_STEP_W'(DX_1_64);
+      fclass      <= '0;
+      tau         <= '0;
+    end else if (symbol_start) begin
+      desc        <= held.desc;
+      two_d       <= held.two_d;
+      step        <= new_step;
+      first_phase <= new_first_phase;
+      comb_step   <= new_comb_step;
+      comb_phase  <= new_comb_phase;
+      dx          <= new_dx;
+      fclass      <= new_fclass;
+      tau         <= (tau_unit * (TAU_W'(4) - TAU_W'(new_fclass))) << (held.two_d ? 2 : 0);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Symbol control
+  // ---------------------------------------------------------------------------
+  logic front_enable;
+  logic fire;
+  logic symbol_done;
+
+  assign symbol_done = out.valid && out.ready && out.last;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      state <= ST_IDLE;
+      busy  <= 1'b0;
+    end else begin
+      unique case (state)
+        ST_IDLE: begin
+          if (symbol_start) begin
+            state <= ST_RUN;
+          end
+        end
+        default: begin
+          if (fire && held.last) begin
+            state <= ST_IDLE;
+          end
+        end
+      endcase
+      if (symbol_start) begin
+        busy <= 1'b1;
+      end else if (symbol_done) begin
+        busy <= 1'b0;
+      end
+    end
+  end
+
+  // Cells that arrive outside a symbol are dropped until the next first cell
+  assign fire = rst_n && (state == ST_RUN) && held.valid && front_enable;
+  assign held.ready = fire || (rst_n && state == ST_IDLE && held.valid && !held.first);
+
+  // ---------------------------------------------------------------------------
+  // Status and events
+  // ---------------------------------------------------------------------------
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      cfg_bus.est_status <= '0;
+      cfg_bus.est_events <= '0;
+    end else begin
+      cfg_bus.est_status.fclass     <= FCLASS_W'(fclass);
+      cfg_bus.est_status.grid_drops <= grid_drops;
+      cfg_bus.est_events            <= '0;
+      cfg_bus.est_events[EV_FLUSH]  <= flush_event;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Input pipeline
+  // ---------------------------------------------------------------------------
+  logic                          line_push;
+  line_t                         line_data;
+  logic                          line_space;
+  logic                          event_valid;
+  logic                          event_ready;
+  logic                          seg_start;
+  logic                          edge_start;
+  logic                          on_grid;
+  logic                          seg_end;
+  logic                          edge_end;
+  complex_t                      ls;
+  span_t                         event_span;
+  logic        [GRID_STEP_W-1:0] grid_phase;
+  grid_t                         grid;
+
+  cpd_est_front u_front (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .symbol_start (symbol_start),
+      .preamble     (desc.preamble),
+      .cpe          (desc.cpe),
+      .woff         (desc.woff),
+      .first_carrier(first_carrier),
+      .step         (step),
+      .first_phase  (first_phase),
+      .kmin         (cfg_bus.cfg.kmin),
+      .kmax         (cfg_bus.cfg.kmax),
+      .notch        (cfg_bus.cfg.notch),
+      .enable       (front_enable),
+      .in_valid     (fire),
+      .in_i         (held.i),
+      .in_q         (held.q),
+      .in_span      (held.span),
+      .in_cls       (held.cls),
+      .in_sign      (held.sign),
+      .in_pilot     (held.pilot_valid),
+      .in_pilot_i   (held.pilot_i),
+      .in_pilot_q   (held.pilot_q),
+      .line_push    (line_push),
+      .line_data    (line_data),
+      .line_space   (line_space),
+      .event_valid  (event_valid),
+      .event_ready  (event_ready),
+      .seg_start    (seg_start),
+      .edge_start   (edge_start),
+      .on_grid      (on_grid),
+      .seg_end      (seg_end),
+      .edge_end     (edge_end),
+      .ls           (ls),
+      .event_span   (event_span),
+      .grid_phase   (grid_phase),
+      .grid         (grid)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Pilot grid
+  // ---------------------------------------------------------------------------
+  logic     [  BANK_PTR_W-1:0] bank_ptr;
+  complex_t                    bank_data;
+  logic     [BANK_COUNT_W-1:0] written;
+  logic     [BANK_COUNT_W-1:0] released;
+  logic                        segment_valid;
+  segment_t                    segment;
+  logic                        segment_pop;
+
+  cpd_est_grid u_grid (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .symbol_start (symbol_start),
+      .step         (step),
+      .tau          (tau),
+      .fclass       (fclass),
+      .event_valid  (event_valid),
+      .event_ready  (event_ready),
+      .seg_start    (seg_start),
+      .edge_start   (edge_start),
+      .on_grid      (on_grid),
+      .seg_end      (seg_end),
+      .edge_end     (edge_end),
+      .ls           (ls),
+      .span         (event_span),
+      .grid_phase   (grid_phase),
+      .grid         (grid),
+      .read_ptr     (bank_ptr),
+      .read_data    (bank_data),
+      .written      (written),
+      .released     (released),
+      .segment_valid(segment_valid),
+      .segment      (segment),
+      .segment_pop  (segment_pop)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Look-ahead line
+  // ---------------------------------------------------------------------------
+  logic  head_valid;
+  line_t head;
+  logic  head_pop;
+
+  cpd_est_line u_line (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push      (line_push),
+      .push_data (line_data),
+      .space     (line_space),
+      .head_valid(head_valid),
+      .head      (head),
+      .pop       (head_pop)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Noise variance
+  // ---------------------------------------------------------------------------
+  logic               noise_read;
+  logic [GROUP_W-1:0] noise_group;
+  logic [NOISE_W-1:0] noise_value;
+  logic               residual_valid;
+  logic [NOISE_W-1:0] residual;
+
+  cpd_est_noise u_noise (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .symbol_start  (symbol_start),
+      .preamble      (desc.preamble),
+      .exponent      (desc.exponent),
+      .read          (noise_read),
+      .read_group    (noise_group),
+      .read_value    (noise_value),
+      .residual_valid(residual_valid),
+      .residual      (residual),
+      .busy          (noise_busy)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Grid export
+  // ---------------------------------------------------------------------------
+  logic                     export_write;
+  logic [EXPORT_ADDR_W-1:0] export_index;
+  fft_sample_t              export_i;
+  fft_sample_t              export_q;
+  logic                     export_done;
+
+  cpd_est_export u_export (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .symbol_start  (symbol_start),
+      .start_preamble(held.desc.preamble),
+      .write         (export_write),
+      .write_index   (export_index),
+      .write_i       (export_i),
+      .write_q       (export_q),
+      .done          (export_done),
+      .drops         (grid_drops),
+      .cir           (cir)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Interpolation and output
+  // ---------------------------------------------------------------------------
+  cpd_est_back u_back (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .symbol_start (symbol_start),
+      .preamble     (desc.preamble),
+      .step         (step),
+      .first_phase  (first_phase),
+      .two_d        (two_d),
+      .comb_step    (comb_step),
+      .comb_phase   (comb_phase),
+      .dx           (dx),
+      .fclass       (fclass),
+      .tau          (tau),
+      .desc         (desc),
+      .head_valid   (head_valid),
+      .head         (head),
+      .pop          (head_pop),
+      .read_ptr     (bank_ptr),
+      .read_data    (bank_data),
+      .written      (written),
+      .released     (released),
+      .segment_valid(segment_valid),
+      .segment      (segment),
+      .segment_pop  (segment_pop),
+      .noise_read      (noise_read),
+      .noise_group     (noise_group),
+      .noise_value     (noise_value),
+      .noise_busy      (noise_busy),
+      .residual_valid  (residual_valid),
+      .residual        (residual),
+      .residual_pending(residual_pending),
+      .export_write    (export_write),
+      .export_index    (export_index),
+      .export_i        (export_i),
+      .export_q        (export_q),
+      .export_done     (export_done),
+      .out             (out)
+  );
+
+endmodule
