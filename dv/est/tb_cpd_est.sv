@@ -59,6 +59,8 @@ module tb_cpd_est;
       .cfg_bus    (cfg_bus),
       .held       (held),
       .flush_event(flush_event),
+      .flushed    (8'd0),
+      .two_d_last (1'b0),
       .out        (out),
       .cir        (cir.est)
   );

@@ -16,80 +16,30 @@ module cpd_est
           cpd_cir_if.est   cir
 );
 
-  typedef enum logic [1:0] {
-    PASS_IDLE    = 2'd0,
-    PASS_REQUEST = 2'd1,
-    PASS_RUN     = 2'd2
-  } pass_state_e;
-
+  // ---------------------------------------------------------------------------
+  // Symbol timeline
+  // ---------------------------------------------------------------------------
   cpd_est2d_if held ();
+  logic        hold_flush;
+  logic [ 7:0] hold_flushed;
+  logic        hold_two_d;
 
-  // ---------------------------------------------------------------------------
-  // Symbol timeline, frequency-only pass
-  // ---------------------------------------------------------------------------
-  pass_state_e pass_state;
-  logic        pass_preamble;
-  logic        take;
-  logic        flush_event;
-
-  assign take = held.valid && held.ready;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      pass_state    <= PASS_IDLE;
-      pass_preamble <= 1'b0;
-    end else begin
-      unique case (pass_state)
-        PASS_IDLE: begin
-          if (cells.valid && cells.first) begin
-            pass_state    <= cells.desc.preamble ? PASS_RUN : PASS_REQUEST;
-            pass_preamble <= cells.desc.preamble;
-          end
-        end
-        PASS_REQUEST: begin
-          if (arrive.req_ready) begin
-            pass_state <= PASS_RUN;
-          end
-        end
-        default: begin
-          if (take && held.last) begin
-            pass_state <= PASS_IDLE;
-          end
-        end
-      endcase
-    end
-  end
-
-  assign arrive.req_valid = rst_n && (pass_state == PASS_REQUEST);
-  assign arrive.req_lmod = cells.desc.lidx[1:0];
-  assign arrive.req_gi128 = cells.desc.gi128;
-  assign arrive.req_rc_enable = cells.desc.rc_enable;
-  assign arrive.ready = take && (pass_state == PASS_RUN) && !pass_preamble;
-
-  // Cells outside a symbol pass on and are dropped by the core
-  assign held.valid = (pass_state == PASS_IDLE) ? cells.valid && !cells.first :
-                      (pass_state == PASS_RUN) && cells.valid && (pass_preamble || arrive.valid);
-  assign held.i = cells.i;
-  assign held.q = cells.q;
-  assign held.span = cells.span;
-  assign held.first = cells.first;
-  assign held.last = cells.last;
-  assign held.desc = cells.desc;
-  assign held.cls = pass_preamble ? CLS_DATA : arrive.cls;
-  assign held.sign = !pass_preamble && arrive.sign;
-  assign held.two_d = 1'b0;
-  assign held.pilot_valid = 1'b0;
-  assign held.pilot_i = '0;
-  assign held.pilot_q = '0;
-  assign cells.ready = held.ready && (pass_state != PASS_REQUEST);
-
-  assign flush_event = take && held.first && (pass_state == PASS_RUN) && held.desc.flush;
-
-  assign emit.req_valid = 1'b0;
-  assign emit.req_lmod = '0;
-  assign emit.req_gi128 = 1'b0;
-  assign emit.req_rc_enable = 1'b0;
-  assign emit.ready = 1'b0;
+  cpd_est_hold u_hold (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .est_2d      (cfg_bus.cfg.est_2d),
+      .window_start(cfg_bus.cfg.window_start),
+      .kmin        (cfg_bus.cfg.kmin),
+      .kmax        (cfg_bus.cfg.kmax),
+      .notch       (cfg_bus.cfg.notch),
+      .cells       (cells),
+      .arrive      (arrive),
+      .emit        (emit),
+      .out         (held),
+      .flush_event (hold_flush),
+      .flushed     (hold_flushed),
+      .two_d_last  (hold_two_d)
+  );
 
   // ---------------------------------------------------------------------------
   // Estimator core
@@ -99,7 +49,9 @@ module cpd_est
       .rst_n      (rst_n),
       .cfg_bus    (cfg_bus),
       .held       (held),
-      .flush_event(flush_event),
+      .flush_event(hold_flush),
+      .flushed    (hold_flushed),
+      .two_d_last (hold_two_d),
       .out        (out),
       .cir        (cir)
   );

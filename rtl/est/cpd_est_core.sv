@@ -11,6 +11,8 @@ module cpd_est_core
           cpd_cfg_if.est    cfg_bus,
           cpd_est2d_if.core held,
     input logic             flush_event,
+    input logic       [7:0] flushed,
+    input logic             two_d_last,
           cpd_est_if.src    out,
           cpd_cir_if.est    cir
 );
@@ -230,6 +232,8 @@ module cpd_est_core
     end else begin
       cfg_bus.est_status.fclass     <= FCLASS_W'(fclass);
       cfg_bus.est_status.grid_drops <= grid_drops;
+      cfg_bus.est_status.flushed    <= flushed;
+      cfg_bus.est_status.two_d      <= two_d_last;
       cfg_bus.est_events            <= '0;
       cfg_bus.est_events[EV_FLUSH]  <= flush_event;
     end
