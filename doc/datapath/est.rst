@@ -458,14 +458,15 @@ boundary. A forced class (``cfg.fclass_force`` = 1) applies in both modes, as be
 
 The measurement unit updates S at the end of each echo evaluation. Let the last CIR block of
 an echo period be the grid of the emitted data symbol m. The export, inverse transform and
-bin stream of that grid take at least 9,000 clocks after the symbol's last cell, and with
-the evaluation and a wait for the FFT engine at most 19,000 clocks, while symbols reach the
-estimator about 33,000 clocks apart at the sample rate. So the spread of that period
-applies from the first data symbol with sequence number m + 2 or later, which a model
-reproduces in sample terms. This holds while the estimator takes each symbol as it arrives.
-When the output has been held long enough for the estimator to start symbol m + 1 more than
-9,000 clocks late, or symbol m + 2 less than 19,000 clocks after m, the spread applies one
-data symbol earlier or later.
+bin stream of that grid end at least 9,000 clocks after the symbol's last cell, and with the
+evaluation and a wait for the FFT engine the evaluation ends within 19,000 clocks. At the
+sample rate the next symbol reaches the core at least 27,000 clocks after the last cell of
+symbol m, because a symbol period is 33,024 clocks or more and a symbol takes at most 6,000
+clocks in the core. So the spread of that period applies from the first data symbol with
+sequence number m + 1 or later, which a model reproduces in sample terms. This holds while
+the core takes each symbol as it arrives. When the output has been held so long that the
+core starts a symbol less than 19,000 clocks after the last cell of the symbol before, the
+spread can apply one data symbol later.
 
 Preamble symbols
 ~~~~~~~~~~~~~~~~
