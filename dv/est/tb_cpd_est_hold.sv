@@ -34,6 +34,9 @@ module tb_cpd_est_hold;
   cpd_est2d_if out ();
 
   logic                            est_2d;
+  logic                            restart;
+  seq_t                            released_seq;
+  logic                            released_any;
   carrier_t                        kmin;
   carrier_t                        kmax;
   notch_cfg_t [     NUM_NOTCH-1:0] notch;
@@ -51,6 +54,9 @@ module tb_cpd_est_hold;
       .kmin        (kmin),
       .kmax        (kmax),
       .notch       (notch),
+      .restart     (restart),
+      .released_seq(released_seq),
+      .released_any(released_any),
       .cells       (cells),
       .arrive      (arrive),
       .emit        (emit),
@@ -75,6 +81,7 @@ module tb_cpd_est_hold;
 
   sym_desc_t   plan                        [MAX_SYMBOLS];
   logic        pause_before                [MAX_SYMBOLS];
+  logic        restart_during              [MAX_SYMBOLS];
   int unsigned plan_count = 0;
 
   function automatic void add(input int unsigned lidx, input logic preamble, input logic gi128,
@@ -97,7 +104,8 @@ module tb_cpd_est_hold;
   task automatic build_plan();
     int unsigned l;
     for (int n = 0; n < MAX_SYMBOLS; n++) begin
-      pause_before[n] = 1'b0;
+      pause_before[n]   = 1'b0;
+      restart_during[n] = 1'b0;
     end
     case (scenario)
       "steady", "gi128", "pass": begin
@@ -125,6 +133,14 @@ module tb_cpd_est_hold;
         for (l = 3; l < 9; l++) add(l, 1'b0, 1'b1, 1'b0);
         add(0, 1'b1, 1'b1, 1'b1);  // flush on a preamble
         for (l = 0; l < 3; l++) add(l, 1'b0, 1'b1, 1'b0);
+      end
+      "restart": begin
+        // A restart during the last symbol of the old run, then the next run
+        for (l = 0; l < 7; l++) add(l, 1'b0, 1'b0, l == 0);
+        restart_during[plan_count-1] = 1'b1;
+        for (l = 0; l < 6; l++) add(l, 1'b0, 1'b0, l == 0);
+        restart_during[plan_count-1] = 1'b1;
+        for (l = 6; l < 9; l++) add(l, 1'b0, 1'b0, l == 6);
       end
       "idle": begin
         // Idle flushes ahead of a restart and in a pause without a lost symbol
@@ -194,6 +210,7 @@ module tb_cpd_est_hold;
   initial begin
     int unsigned sent;
     int unsigned quiet;
+    int unsigned events_before;
     void'($value$plusargs("dump=%s", dump_name));
     void'($value$plusargs("scenario=%s", scenario));
     void'($value$plusargs("valid=%d", valid_percent));
@@ -204,6 +221,9 @@ module tb_cpd_est_hold;
     dump = $fopen(dump_name, "w");
 
     est_2d = scenario != "pass";
+    restart = 1'b0;
+    released_seq = '0;
+    released_any = 1'b0;
     kmin = CARRIER_W'(WINDOW_START - 40);
     kmax = CARRIER_W'(WINDOW_START + 3300);
     notch = '0;
@@ -241,9 +261,30 @@ module tb_cpd_est_hold;
         cells.first <= s == 0;
         cells.last  <= s == SPAN_CELLS - 1;
         cells.desc  <= plan[n];
+        if (restart_during[n] && s == 1000) begin
+          fork
+            begin
+              restart      <= 1'b1;
+              released_seq <= plan[n].seq;
+              released_any <= 1'b1;
+              @(posedge clk);
+              restart <= 1'b0;
+            end
+          join_none
+        end
         do @(posedge clk); while (!cells.ready);
       end
       sent++;
+      if (restart_during[n]) begin
+        // The restart flush starts without waiting for the idle limit
+        events_before = flush_events;
+        cells.valid <= 1'b0;
+        repeat (200) @(posedge clk);
+        if (flush_events != events_before + 1) begin
+          $display("FAIL no flush within 200 clocks of the restart's last symbol");
+        end
+        $fdisplay(dump, "G");
+      end
     end
     cells.valid <= 1'b0;
 

@@ -16,6 +16,9 @@ module cpd_est_hold
     input  carrier_t                              kmin,
     input  carrier_t                              kmax,
     input  notch_cfg_t       [     NUM_NOTCH-1:0] notch,
+    input  logic                                  restart,
+    input  seq_t                                  released_seq,
+    input  logic                                  released_any,
            cpd_cell_if.snk                        cells,
            cpd_class_if.est                       arrive,
            cpd_class_if.est                       emit,
@@ -103,6 +106,11 @@ module cpd_est_hold
   logic first_seen;
   logic breaks;
   logic idle_flush;
+  logic restart_flush;
+  logic restart_pending;
+  seq_t restart_seq;
+  seq_t arrived_seq;
+  logic arrived_any;
   logic out_idle;
   logic pipe_busy;
   logic [FIFO_COUNT_W-1:0] fifo_count;
@@ -118,6 +126,8 @@ module cpd_est_hold
                   (cells.desc.lidx[1:0] != previous_lmod + 1'b1 ||
                    cells.desc.gi128 != previous_gi128));
   assign idle_flush = est_2d && (state == ST_IDLE) && !cells.valid && held != '0 && (&idle_count);
+  assign restart_flush = restart_pending && (state == ST_IDLE) && arrived_any &&
+                         arrived_seq == restart_seq;
   assign out_idle = !out_busy && !pipe_busy && fifo_count == '0;
   assign write_slot = (held == HOLD_COUNT_W'(HOLD_SLOTS)) ? head : (held == 2'd2) ? slot_next(
       slot_next(head)
@@ -258,7 +268,11 @@ module cpd_est_hold
       flush_event <= 1'b0;
       unique case (state)
         ST_IDLE: begin
-          if (first_seen && !est_2d) begin
+          if (restart_flush && held != '0) begin
+            flush_event    <= 1'b1;
+            resume_arrival <= 1'b0;
+            state          <= ST_FLUSH_WAIT;
+          end else if (first_seen && !est_2d) begin
             in_desc     <= cells.desc;
             flush_event <= cells.desc.flush;
             state       <= cells.desc.preamble ? ST_PASS : ST_PASS_REQ;
@@ -347,6 +361,29 @@ module cpd_est_hold
           end
         end
       endcase
+    end
+  end
+
+  // Restart: the held symbols leave once the last symbol released before it
+  // has arrived, because no later symbol of the old run will come.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      restart_pending <= 1'b0;
+      restart_seq     <= '0;
+      arrived_seq     <= '0;
+      arrived_any     <= 1'b0;
+    end else begin
+      if (fire && cells.last) begin
+        arrived_seq <= in_desc.seq;
+        arrived_any <= 1'b1;
+      end
+      if (restart) begin
+        restart_pending <= released_any;
+        restart_seq     <= released_seq;
+      end else if (restart_flush || (first_seen && cells.desc.flush &&
+                                     cells.desc.seq != restart_seq)) begin
+        restart_pending <= 1'b0;
+      end
     end
   end
 
