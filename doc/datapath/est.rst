@@ -647,6 +647,16 @@ so each flushed symbol is emitted with ``two_d`` = 0 and the core estimates it f
 pilots with the frequency-only filters. After a flush the timeline is empty, and the
 arriving data symbol starts a new one at position 0.
 
+A restart (``cfg_bus.restart``) flushes the held symbols as soon as the last symbol released
+before it has arrived completely. The sequencer gives that symbol's ``seq`` on
+``cfg_bus.released_seq`` with ``released_any`` set, both sampled with the restart pulse, and
+the flush is applied at once when the symbol has already arrived. Without ``released_any``
+the restart changes nothing. Every symbol of the new run carries a later position in the
+order of arrival, and its first symbol carries ``desc.flush``, which would flush the same
+held symbols with the same pilots. The restart flush therefore changes only when the held
+symbols leave, so they leave before reacquisition instead of after it. That first symbol
+then finds the timeline empty.
+
 The held symbols are also flushed when no cell has arrived at the estimator for 2^17 clocks
 (1.79 ms or 32,768 input sample periods, 3.9 symbol periods in the 8 MHz mode and 2.9 in
 the 6 MHz mode) while symbols are held. This lets the last symbols of a burst leave and, after a loss
@@ -671,8 +681,9 @@ table. The counts are cleared by the datapath reset.
 Field                      Content
 ========================== ================================================================
 ``est_events[EV_FLUSH]``   One clock for each flush that emits at least one held symbol,
-                           whether a break or the idle time starts it. In frequency-only
-                           mode one clock for each arriving symbol with ``desc.flush`` set
+                           whether a break, a restart or the idle time starts it. In
+                           frequency-only mode, one clock for each arriving symbol with
+                           ``desc.flush`` set
 ``est_status.flushed``     Data symbols emitted by a flush, 8 bits, wrapping
 ``est_status.two_d``       ``two_d`` of the last data symbol emitted to the core
 ========================== ================================================================
@@ -710,6 +721,8 @@ est_hold_flush     Breaks by ``desc.flush`` with a full and a short timeline, an
                    preamble with ``desc.flush``, exponents 0 to 31
 est_hold_idle      Idle flushes ahead of a symbol with ``desc.flush``, in a pause without a
                    lost symbol and at the end, exponents 2 to 28
+est_hold_restart   Two restarts during the last symbol released before them, each flush
+                   checked to start within 200 clocks of that symbol's end
 est_hold_pass      Frequency-only mode, every symbol passed through in order
 ================== ==========================================================================
 
