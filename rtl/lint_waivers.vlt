@@ -30,12 +30,3 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/common/cpd_loop_if.sv" -match "*'period_
 // The framer reports each symbol's correlation-peak offset for telling a timing
 // jump from a clock drift. The clock loop does not read it yet.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/common/cpd_loop_if.sv" -match "*'ratio_offset'*"
-
-// The estimator core takes the time-interpolated pilots of the timeline once
-// its grid on Dx carriers is in place.
-lint_off -rule UNUSEDSIGNAL -file "*rtl/common/cpd_est2d_if.sv" -match "*'two_d'*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/common/cpd_est2d_if.sv" -match "*'pilot_*'*"
-
-// The register file maps the timeline's flush count and mode after this status
-// record gained them.
-lint_off -rule UNUSEDSIGNAL -file "*rtl/common/cpd_cfg_if.sv" -match "*'est_status'*"
