@@ -129,11 +129,14 @@ module cpd_est_hold
   assign restart_flush = restart_pending && (state == ST_IDLE) && arrived_any &&
                          arrived_seq == restart_seq;
   assign out_idle = !out_busy && !pipe_busy && fifo_count == '0;
-  assign write_slot = (held == HOLD_COUNT_W'(HOLD_SLOTS)) ? head : (held == 2'd2) ? slot_next(
-      slot_next(head)
-  ) : (held == 2'd1) ? slot_next(
-      head
-  ) : head;
+  // Free slot after the held ones, or the oldest when all three are held
+  always_comb begin
+    unique case (held)
+      2'd1:    write_slot = slot_next(head);
+      2'd2:    write_slot = slot_next(slot_next(head));
+      default: write_slot = head;
+    endcase
+  end
 
   // ---------------------------------------------------------------------------
   // Run settings of the pipeline
