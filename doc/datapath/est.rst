@@ -700,7 +700,7 @@ A flush emits one cell per clock and holds the arriving symbol until it ends. A 
 every symbol in frequency-only mode pass the timeline without a clock of delay, once the
 previous symbol has left it.
 
-An emitted cell reaches the core 11 clocks after the arriving cell at the same span index
+An emitted cell reaches the core 12 clocks after the arriving cell at the same span index
 when the core is ready, and a 16-entry FIFO absorbs the core's stalls. A flush of three
 symbols holds the arriving symbol for 10,800 cells plus the core's gaps between symbols,
 about 13,500 clocks, which is less than half of a symbol period (33,280 clocks in the 8 MHz
