@@ -2,7 +2,9 @@ Channel estimator datapath
 --------------------------
 
 In frequency-only mode (``cfg.est_2d`` = 0) the channel estimator works on one symbol at a
-time. Each drained cell is derotated by the symbol's common phase error and window-offset
+time. In two-dimensional mode the scattered pilots of neighbouring symbols are first
+interpolated in time, and the same frequency interpolation then runs on a grid of Dx
+carriers (section `Two-dimensional grid`_). Each drained cell is derotated by the symbol's common phase error and window-offset
 ramp, the scattered pilots of the symbol give least-squares estimates on a grid of Dx·Dy
 carriers (48 at GI 1/64, 96 at GI 1/128), and a 16-tap polyphase filter interpolates the
 grid to every carrier after the grid has been centred on the channel's delay range. The
@@ -28,11 +30,13 @@ Port         Modport                  Use
 ============ ======================== ==========================================================
 ``clk``      input                    Clock
 ``rst_n``    input                    Datapath reset, synchronous, active low
-``cfg_bus``  ``cpd_cfg_if.est``       Window, Kmin, Kmax, notches and filter class in,
-                                      ``est_status`` and ``est_events`` out
+``cfg_bus``  ``cpd_cfg_if.est``       Window, Kmin, Kmax, notches, mode, filter class and
+                                      ``meas_status.delay_spread`` in, ``est_status`` and
+                                      ``est_events`` out
 ``cells``    ``cpd_cell_if.snk``      Drained cells in span order, descriptor on every cell
 ``arrive``   ``cpd_class_if.est``     Class stream of the drained symbol
-``emit``     ``cpd_class_if.est``     Held idle (two-dimensional mode only)
+``emit``     ``cpd_class_if.est``     Class stream of the emitted symbol (two-dimensional
+                                      mode), held idle in frequency-only mode
 ``out``      ``cpd_est_if.src``       Cells with their estimate and noise variance
 ``cir``      ``cpd_cir_if.est``       Pilot grid of each data symbol to the CIR slot
 ============ ======================== ==========================================================
@@ -62,10 +66,12 @@ following table.
 =============== ==========================================================================
 Setting         Value
 =============== ==========================================================================
-P               48 when ``desc.gi128`` = 0, 96 otherwise
 Dx              12 when ``desc.gi128`` = 0, 24 otherwise
-c (class)       0 when ``cfg.fclass_force`` = 0, else min(``cfg.man_fclass``, 3)
-tau             (Ng/8)·(4 - c) samples with Ng = 64 or 32, so 32, 24, 16, 8 or 16, 12, 8, 4
+P               Dx for a symbol estimated in two dimensions, else Dx·4 (48 or 96)
+c (class)       min(``cfg.man_fclass``, 3) when ``cfg.fclass_force`` = 1, else the
+                measured class of section `Filter class`_
+tau             (Ng/8)·(4 - c) samples with Ng = 64 or 32, so 32, 24, 16, 8 or 16, 12, 8, 4,
+                and four times that at P = Dx
 g0 (grid phase) (k0 - Dx·(l mod 4)) mod P with l = ``desc.lidx``
 =============== ==========================================================================
 
@@ -350,6 +356,118 @@ while the previous grid is still being streamed is not exported. It is counted i
 ``est_status.grid_drops`` (8 bits, wrapping, cleared by the datapath reset), and the main
 path never waits for the export. Preamble symbols are not exported.
 
+Two-dimensional grid
+~~~~~~~~~~~~~~~~~~~~
+
+In two-dimensional mode (``cfg.est_2d`` = 1) the core estimates the emitted data symbol,
+three data symbols older than the arriving one, from the cells and pilot values that the
+timeline gives it in span order (section `Two-dimensional mode`_). The timeline requests the
+``emit`` class stream with the emitted symbol's descriptor as it was latched at release, and
+each cell's ``cls`` and ``sign`` come from that stream. In frequency-only mode they come
+from ``arrive`` as above.
+
+A symbol that the timeline marks as estimated in two dimensions uses P = Dx. Every other
+symbol uses P = Dx·4 and the frequency-only rules unchanged, with the cells and classes of
+the emitted symbol. The segments, edge pilots, notches, anchors, phase steps, filter rows,
+noise states and output fields follow the sections above with P = Dx, and the items of the
+following table differ.
+
+===================== ===================================================================
+Item                  At P = Dx
+===================== ===================================================================
+Grid pilot value L    The time-interpolated value that the timeline gives with a live cell
+                      on the Dx grid, used in place of sgn·rnd_17(56174·Y'). An edge pilot
+                      off the Dx grid keeps its own least-squares value
+Grid index            q(s) = (s + g0) div P, up to 300 at P = 12 and 150 at P = 24
+Centre delay tau      4·(Ng/8)·(4 - c), so a flat channel lies at the same place in the
+                      class band as on the Dx·4 grid, and the delay range of every class
+                      starts just below zero
+K of virtual points   2^22/P rounded, 349525 at P = 12 and 174763 at P = 24
+Fine phase            f = d·96/P, that is 8·d at P = 12 and 4·d at P = 24
+Look-ahead            At most 8·P + P cells, 108 at P = 12 and 216 at P = 24
+Span-end prediction   Not used. It is defined for P = 48 only, so every side takes the
+                      phase-slope continuation
+Leave-one-out scale   K of the table below, by class, row and j
+Grid export           The emitted symbol's own scattered pilots, as given below
+===================== ===================================================================
+
+Off-grid continual pilots take the CP residual with the scale 356807, as in frequency-only
+mode. Their value is a single least-squares value of the emitted symbol, and they are
+compared with an estimate from time-interpolated pilots, so they also see the error of the
+time interpolation, for example when the channel changes between symbols.
+
+A grid point at P = Dx lies on a pilot of the timeline's symbol n + j with
+j = ((s + g0') mod (Dx·4)) div Dx, where g0' = (k0 - Dx·(l mod 4)) mod (Dx·4) is the grid
+phase of the emitted symbol on its own pilots. Its value mixes two least-squares values with
+the weights j/4 and (4 - j)/4, so its noise is w_j = ((4 - j)^2 + j^2)/16 = 1, 5/8, 1/2 or
+5/8 times that of a single pilot. Tap t of the filter window has the weight w of
+j_t = (j + t - 7) mod 4, and a leave-one-out residual takes
+
+   K = round(2^16·(49/9)/(w_j + sum over t of lambda_t^2·w_(j_t)))
+
+so that e stays unbiased for white noise. Virtual points are weighted like the pilot slot
+they occupy. The scales are given in the following table, generated by
+``scripts/gen_est_filters.py`` and held in ``cpd_est_pkg.sv``.
+
+===== ==== ========= ========= ========= =========
+Class Row  j = 0     j = 1     j = 2     j = 3
+===== ==== ========= ========= ========= =========
+0     Full 82023     82038     82042     82036
+0     Near 98657     98855     98807     98707
+1     Full 110203    110851    110974    110326
+1     Near 108879    109422    109552    108977
+2     Full 181869    205040    238635    207853
+2     Near 179814    203558    233260    202626
+3     Full 250222    319284    380001    316051
+3     Near 248423    314784    376462    312803
+===== ==== ========= ========= ========= =========
+
+In two-dimensional mode the grid export carries the emitted symbol's own scattered pilots,
+so the CIR slot and the measurement unit see the same grid and bin width as in
+frequency-only mode. Value n is the sequence entry at span position n·Dx·4 - g0' when that
+cell is live, and 0 otherwise. At these positions j = 0, so the value is the symbol's own
+least-squares value rotated by p_c. Grid indices run from 0 to 75 at GI 1/64 and 0 to 38 at
+GI 1/128, as before.
+
+Filter class
+~~~~~~~~~~~~
+
+In two-dimensional mode with ``cfg.fclass_force`` = 0 the class c of a data symbol is chosen
+from the delay spread S that the measurement unit reports on ``meas_status.delay_spread``
+(elementary samples, see the echo profile in the measurement datapath section). The class
+is the largest c whose limit in the following table is at least S, and 0 when S exceeds
+every limit. A limit is the upper end of the class's delay range, tau plus the band's
+half-width of (2048/P)·band samples, less a quarter guard (Ng/4) for the main path's place
+in the window and for echoes ahead of it, rounded down. In frequency-only mode the class
+stays 0 unless forced, as before.
+
+===== ===================== ============== ============== ============== ==============
+Class Delay range, P = 12   Limit, P = 12  Limit, P = 24  Limit, P = 48  Limit, P = 96
+===== ===================== ============== ============== ============== ==============
+3     -4 to 68 samples      52             26             1              0
+2     -4 to 132 samples     116            58             17             8
+1     -4 to 196 samples     180            90             33             16
+0     -4 to 260 samples     none           none           none           none
+===== ===================== ============== ============== ============== ==============
+
+The columns P = 48 and P = 96 apply to the symbols that the timeline estimates from their
+own pilots. S is the value reported when the symbol's first cell is accepted, and it counts
+as 0 with c = 0 until the first echo evaluation after the datapath reset, that is until
+``meas_status.echo_updates`` first changes. The class therefore changes only at a symbol
+boundary. A forced class (``cfg.fclass_force`` = 1) applies in both modes, as before.
+
+The measurement unit updates S at the end of each echo evaluation. Let the last CIR block of
+an echo period be the grid of the emitted data symbol m. The export, inverse transform and
+bin stream of that grid end at least 9,000 clocks after the symbol's last cell, and with the
+evaluation and a wait for the FFT engine the evaluation ends within 19,000 clocks. At the
+sample rate the next symbol reaches the core at least 27,000 clocks after the last cell of
+symbol m, because a symbol period is 33,024 clocks or more and a symbol takes at most 6,000
+clocks in the core. So the spread of that period applies from the first data symbol with
+sequence number m + 1 or later, which a model reproduces in sample terms. This holds while
+the core takes each symbol as it arrives. When the output has been held so long that the
+core starts a symbol less than 19,000 clocks after the last cell of the symbol before, the
+spread can apply one data symbol later.
+
 Preamble symbols
 ~~~~~~~~~~~~~~~~
 
@@ -376,6 +494,251 @@ Field            Content
 ``last``         Span index 3599
 ``desc``         Descriptor of the symbol's first cell
 ================ ==========================================================================
+
+Two-dimensional mode
+~~~~~~~~~~~~~~~~~~~~
+
+With ``cfg.est_2d`` = 1 the estimator interpolates the scattered pilots in time before it
+interpolates them in frequency. The symbol timeline ``cpd_est_hold`` is placed at the
+estimator's input. It holds the last three data symbols, keeps a history of the least-squares
+pilots on every grid carrier, and passes the estimator core one symbol at a time. Symbol n
+is emitted while data symbol n + 3 arrives, so each emitted cell on a grid carrier comes with
+a pilot value interpolated between the pilots of two symbols that bracket it. The core then
+runs the segment, grid, filter and noise rules of the previous sections on the grid of Dx
+carriers instead of Dx·Dy. With ``cfg.est_2d`` = 0 the timeline passes every symbol through
+in arrival order with its arriving classes, and the estimator behaves exactly as described
+in the previous sections.
+
+``cfg.est_2d`` is a static field, so the mode holds from the end of the datapath reset to
+the next datapath reset, and every symbol drained in between uses it.
+
+Timeline interface
+^^^^^^^^^^^^^^^^^^
+
+The timeline hands the core its cells on ``cpd_est2d_if`` (modports ``hold`` and ``core``),
+which is defined in ``rtl/common/cpd_est2d_if.sv``. The timeline requests both class
+streams itself, so the core no longer requests one. The fields are listed in the following
+table. Every field except ``ready`` is driven by the timeline, and an entry moves when
+``valid`` and ``ready`` are both high.
+
+================ ========================================================================
+Field            Content
+================ ========================================================================
+``i``, ``q``     The drained cell Y as it arrived, 18 bits each, not derotated
+``span``         Span index s, ascending from 0 to 3599 within a symbol
+``first``        s = 0, ``desc`` valid
+``last``         s = 3599
+``desc``         Descriptor of the emitted symbol, as it was released
+``cls``          Class of the emitted symbol's cell (``CLS_DATA`` for a preamble)
+``sign``         ``sign`` of the emitted symbol's class entry (0 for a preamble)
+``two_d``        1 when the symbol is estimated on the grid of Dx carriers with the pilot
+                 values below, 0 when it is estimated in frequency only. Constant within a
+                 symbol, 0 for a preamble
+``pilot_valid``  1 on every live grid carrier of a symbol with ``two_d`` = 1, else 0
+``pilot_i``,     The time-interpolated least-squares pilot value V of the cell, 18 bits
+``pilot_q``      each, valid with ``pilot_valid``
+================ ========================================================================
+
+A cell is live by the rule of section `Segments and pilots`_. A grid carrier is an absolute
+carrier k with k mod Dx = 0. The core derotates every cell by its own symbol's ``desc.cpe``
+and ``desc.woff`` as before. On a cell with ``pilot_valid`` set it uses V in place of the
+least-squares value L of its own cell, and V is in the same frame as L, so it needs no
+further rotation before the grid sequence. Edge pilots, continual-pilot residuals and cells
+off the grid are taken from the cell itself as before. The core uses P = Dx and
+g0 = k0 mod Dx for a symbol with ``two_d`` = 1, and P = Dx·Dy with g0 of the previous
+sections otherwise.
+
+The timeline requests the arriving class stream (``arrive``) for every data symbol that
+arrives, with the arriving descriptor, and the emitted class stream (``emit``) for every
+data symbol it emits from the symbol buffer, with that symbol's own ``lidx`` mod 4,
+``gi128`` and ``rc_enable`` as latched at its release. In frequency-only mode the emitted
+stream is not used.
+
+Pilot history
+^^^^^^^^^^^^^
+
+A grid carrier k belongs to comb b(k) = (k div Dx) mod 4. Data symbol l carries a scattered
+pilot on every grid carrier with b(k) = l mod 4, which is the rule k mod (4·Dx) = Dx·(l mod 4)
+of the pilot generator. Whenever a data symbol arrives in two-dimensional mode, the
+least-squares value
+
+   L = sgn·rnd_17(56174·Y')
+
+of each of its live cells on its own comb enters the history, where Y' is the cell
+derotated by the symbol's own p_in (section `Input derotation`_) and sgn = -1 when the
+arriving class entry's ``sign`` is 1, +1 otherwise. This is exactly the L that the core
+forms for a grid pilot in frequency-only mode. Every pilot in the history has therefore lost
+its own symbol's common phase error and window-offset ramp, and pilots of different symbols
+share one frame. The history keeps the last two values of each grid carrier, 300 carriers at
+GI 1/64 and 150 at GI 1/128.
+
+Timeline and interpolation
+^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+A timeline is a run of data symbols that the timeline unit treats as consecutive. Its data
+symbols are numbered by their position t = 0, 1, 2, ... in the order they arrive, and
+preamble symbols are not counted, so the data symbols on both sides of a preamble are
+neighbours. Within a timeline, ``lidx`` mod 4 grows by one from each data symbol to the
+next, and every data symbol has the same ``gi128``.
+
+For an emitted data symbol at position n and a live grid carrier k, let
+j = (b(k) - ``lidx`` mod 4) mod 4. The carrier's pilots around symbol n are then in the
+symbols at positions n + j (the later pilot A) and n + j - 4 (the earlier pilot E). A pilot
+is received when its position is 0 or more and its symbol has arrived before or together
+with the emitted symbol's release from the buffer.
+
+Each symbol's cells are scaled by its own FFT block exponent, so a pilot L of a symbol with
+``desc.exponent`` = E_p is first brought to the emitted symbol's exponent E_n. With
+d = E_p - E_n, the aligned pilot is sat_18(L·2^d) for d >= 0 and rnd_(-d)(L) for d < 0, for
+I and Q separately. A and E below are aligned pilots. The pilot value is
+
+==================================== ==================================================
+Pilots received                      V, for I and Q separately
+==================================== ==================================================
+A and E                              rnd_2(j·E + (4 - j)·A)
+A only                               A
+E only                               E
+==================================== ==================================================
+
+For j = 0 the value is the symbol's own pilot. rnd_2 divides by 4 and rounds half away from
+zero, and V always fits in 18 bits.
+
+Order of symbols
+^^^^^^^^^^^^^^^^
+
+The symbol buffer holds up to three data symbols. The timeline takes the arriving symbols
+one at a time, in the order below, and each arriving symbol is handled completely before
+the next one is taken.
+
+1. If the arriving symbol breaks the timeline (next section), the held symbols are flushed
+   first.
+2. A preamble bypasses the buffer and is emitted as it arrives, with ``two_d`` = 0. It
+   leaves ahead of the data symbols still held, which are the last three data symbols of
+   the frame before it.
+3. A data symbol that finds three symbols held releases the oldest one, which is emitted
+   with ``two_d`` = 1 while the arriving symbol is written in its place, cell by cell. The
+   arriving symbol's pilots take part in the emitted symbol's values.
+4. A data symbol that finds fewer than three held is only stored.
+
+The output moves whole symbols and never interleaves two of them. Data symbols always leave
+in arrival order. A data symbol arriving at position t is therefore emitted while the data
+symbol at t + 3 arrives, at the latest at the next flush.
+
+Timeline breaks and flush
+^^^^^^^^^^^^^^^^^^^^^^^^^
+
+An arriving symbol breaks the timeline when any of the following holds.
+
+* Its ``desc.flush`` is set. The acquisition unit sets it for the first symbol after the
+  reset or a restart, after a gap in ``seq`` (which includes a symbol lost to an FFT
+  overrun), after a dropped symbol and when it corrects l.
+* It is a data symbol, the timeline holds at least one data symbol, and its ``lidx`` mod 4
+  differs from the previous data symbol's ``lidx`` + 1 mod 4. A frame whose length is not
+  a multiple of 4 data symbols therefore breaks the timeline at the next frame.
+* It is a data symbol, the timeline holds at least one data symbol, and its ``gi128``
+  differs from the previous data symbol's.
+
+A flush emits every held symbol, oldest first, with the pilots received so far and without
+waiting for later symbols. When the timeline holds four data symbols or more, each flushed
+symbol is emitted with ``two_d`` = 1 and the values of the previous section. Where the later
+pilot of a carrier has not arrived, the earlier one is then always received and is used
+alone. When the timeline holds fewer than four data symbols, some combs have no pilot yet,
+so each flushed symbol is emitted with ``two_d`` = 0 and the core estimates it from its own
+pilots with the frequency-only filters. After a flush the timeline is empty, and the
+arriving data symbol starts a new one at position 0.
+
+A restart (``cfg_bus.restart``) flushes the held symbols as soon as the last symbol released
+before it has arrived completely. The sequencer gives that symbol's ``seq`` on
+``cfg_bus.released_seq`` with ``released_any`` set, both sampled with the restart pulse, and
+the flush is applied at once when the symbol has already arrived. Without ``released_any``
+the restart changes nothing. Every symbol of the new run carries a later position in the
+order of arrival, and its first symbol carries ``desc.flush``, which would flush the same
+held symbols with the same pilots. The restart flush therefore changes only when the held
+symbols leave, so they leave before reacquisition instead of after it. That first symbol
+then finds the timeline empty.
+
+The held symbols are also flushed when no cell has arrived at the estimator for 2^17 clocks
+(1.79 ms or 32,768 input sample periods, 3.9 symbol periods in the 8 MHz mode and 2.9 in
+the 6 MHz mode) while symbols are held. This lets the last symbols of a burst leave and, after a loss
+of lock, lets the held symbols leave before reacquisition. The estimator's input idles that
+long only when symbols are missing, after a restart or when the input stops, and the next
+symbol after missing symbols carries ``desc.flush``. That symbol would flush the same held
+symbols with the same pilots, and it finds the timeline empty instead. The idle flush
+therefore changes when the held symbols leave, but not their content, their order or the
+count of flush events, unless the input pauses for that long without a lost symbol. A model
+can place it at the next symbol with ``desc.flush`` and at the end of the input.
+
+The datapath reset, including ``CTRL.ENABLE`` = 0, discards the held symbols together with
+every other symbol in flight, and they are neither emitted nor counted.
+
+Status
+^^^^^^
+
+The timeline reports through the estimator's status and events as listed in the following
+table. The counts are cleared by the datapath reset.
+
+========================== ================================================================
+Field                      Content
+========================== ================================================================
+``est_events[EV_FLUSH]``   One clock for each flush that emits at least one held symbol,
+                           whether a break, a restart or the idle time starts it. In
+                           frequency-only mode, one clock for each arriving symbol with
+                           ``desc.flush`` set
+``est_status.flushed``     Data symbols emitted by a flush, 8 bits, wrapping
+``est_status.two_d``       ``two_d`` of the last data symbol emitted to the core
+========================== ================================================================
+
+Symbol buffer and throughput
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+The buffer holds 3 slots of 1,800 words, each word two cells of 36 bits, in single-port RAMs
+behind ``cpd_ram_sp`` (a 64-bit and an 8-bit part). An arriving data symbol writes word w of
+its slot in the clock after the emitted symbol's word w has been read, so the timeline takes
+one arriving and emits one held cell per clock. The history holds 300 words of two pilots with their exponents (a 64-bit and an 18-bit
+part).
+A flush emits one cell per clock and holds the arriving symbol until it ends. A preamble and
+every symbol in frequency-only mode pass the timeline without a clock of delay, once the
+previous symbol has left it.
+
+An emitted cell reaches the core 12 clocks after the arriving cell at the same span index
+when the core is ready, and a 16-entry FIFO absorbs the core's stalls. A flush of three
+symbols holds the arriving symbol for 10,800 cells plus the core's gaps between symbols,
+about 13,500 clocks, which is less than half of a symbol period (33,280 clocks in the 8 MHz
+mode and 44,373 in the 6 MHz mode), so the FFT engine's three buffers cover it.
+
+Timeline verification
+^^^^^^^^^^^^^^^^^^^^^
+
+The unit testbench ``tb_cpd_est_hold`` drives the timeline alone with random cells, random
+``desc.cpe``, ``desc.woff`` (-20 to +20) and block exponents (10 to 14 unless stated), a
+notch and random stalls on the cells, both class streams and the output. A Python model written from this
+section computes every emitted cell from the accepted inputs, and every field is compared,
+the pilot value wherever ``pilot_valid`` is set. The idle limit is shortened to 2^10 clocks
+in the testbench. The cases are listed in the following table.
+
+================== ==========================================================================
+Test               Sequence
+================== ==========================================================================
+est_hold_steady    GI 1/64, 12 data symbols, a preamble, 8 data symbols and a preamble,
+                   ending in an idle flush
+est_hold_gi128     The same at GI 1/128 with valid 60%, classes 70% and ready 50%
+est_hold_flush     Breaks by ``desc.flush`` with a full and a short timeline, an l mod 4
+                   jump, a frame that breaks at the next preamble, a guard change and a
+                   preamble with ``desc.flush``, exponents 0 to 31
+est_hold_idle      Idle flushes ahead of a symbol with ``desc.flush``, in a pause without a
+                   lost symbol and at the end, exponents 2 to 28
+est_hold_restart   Two restarts during the last symbol released before them, each flush
+                   checked to start within 200 clocks of that symbol's end
+est_hold_pass      Frequency-only mode, every symbol passed through in order
+================== ==========================================================================
+
+The checker ``cpd_est_hold_chk`` is bound in these tests and in every top-level test. It
+asserts that nothing is active in reset, that the joined class entries match their cells,
+that an arriving symbol is written only into a free slot or the slot being emitted, that a
+buffer word of the emitted slot is read before it is written, that the output handshake
+holds its cell while stalled, that symbols leave whole with consecutive spans, and that data
+symbols leave once each and in arrival order. Timing closure of the timeline has not been
+run.
 
 Measured accuracy
 ~~~~~~~~~~~~~~~~~

@@ -52,7 +52,7 @@ def macro_address(rmap, name, index):
 class Config:
     """The values that the register script leaves in the block at enable."""
 
-    def __init__(self, path, rmap):
+    def __init__(self, path, rmap, automatic=False):
         written = {}
         for line in open(path):
             fields = line.split()
@@ -63,8 +63,10 @@ class Config:
             return written.get(rmap.get("CPD_%s_OFFSET" % name), rmap.get("CPD_%s_RESET" % name))
 
         ctrl = reg("CTRL")
-        if not field(rmap, ctrl, "CTRL", "ENABLE") or not field(rmap, ctrl, "CTRL", "MANUAL"):
-            raise ValueError("register script does not end in manual mode, enabled")
+        manual = field(rmap, ctrl, "CTRL", "MANUAL")
+        if not field(rmap, ctrl, "CTRL", "ENABLE") or manual == automatic:
+            raise ValueError("register script does not end enabled in %s mode" % (
+                "automatic" if automatic else "manual"))
         self.gi128 = field(rmap, ctrl, "CTRL", "GI128")
         self.bw6 = field(rmap, ctrl, "CTRL", "BW6")
         self.rc_enable = field(rmap, ctrl, "CTRL", "RC_ENABLE")
@@ -147,6 +149,19 @@ def symbol_lmods(kinds, man_lmod):
     return lmods
 
 
+# In automatic mode l mod 4 of an output symbol is that of the sent symbol
+# it was framed on, which the transmitter gives independently of the design.
+def sent_lmods(meta):
+    lmods = []
+    for seq, kind in enumerate(meta["symbols"]):
+        sent = meta.get("tx_of_seq", {}).get(str(seq))
+        if kind != "D" or sent is None:
+            lmods.append(None)
+        else:
+            lmods.append(meta["tx_lmod"][sent])
+    return lmods
+
+
 # -----------------------------------------------------------------------------
 # Output log
 # -----------------------------------------------------------------------------
@@ -207,9 +222,14 @@ class Checker:
         self.config = config
         self.meta = meta
         self.kinds = meta["symbols"]
-        self.lmods = symbol_lmods(self.kinds, config.man_lmod)
+        if meta.get("auto"):
+            self.lmods = sent_lmods(meta)
+        else:
+            self.lmods = symbol_lmods(self.kinds, config.man_lmod)
         self.data = [None if lmod is None else set(config.data_carriers(lmod))
                      for lmod in self.lmods]
+        # data symbols that two-dimensional estimation still holds at the end
+        self.held = set(meta.get("est2d_held", []))
         self.errors = 0
 
     def fail(self, text):
@@ -238,6 +258,8 @@ class Checker:
         expected = self.meta["cells_per_symbol"]
         for seq, carriers in enumerate(self.data):
             count = KL1 if carriers is None else len(carriers)
+            if seq in self.held or self.kinds[seq] == "-":
+                count = 0
             if seq >= len(expected) or expected[seq] != count:
                 self.fail("symbol %d: class rule gives %d cells, model %s" % (
                     seq, count, expected[seq] if seq < len(expected) else "none"))
@@ -255,6 +277,8 @@ class Checker:
             if head.seq >= len(self.kinds):
                 self.fail("%s: beyond the case's %d symbols" % (where, len(self.kinds)))
                 continue
+            if head.seq in self.held:
+                self.fail("%s: left, the model holds it to the end" % where)
             carriers = self.data[head.seq]
             if carriers is None:
                 wanted = set(self.config.window())
@@ -278,8 +302,26 @@ class Checker:
         if complete:
             seen = {cells[0].seq for cells, closed in split_symbols(run) if closed}
             for seq, kind in enumerate(self.kinds):
-                if seq not in seen and (self.data[seq] is None or self.data[seq]):
+                if seq not in seen and seq not in self.held and kind != "-" and (
+                    self.data[seq] is None or self.data[seq]):
                     self.fail("%s: symbol %d (%s) never left" % (name, seq, kind))
+
+    def outer_mer(self, run, tx, width):
+        """MER over the data cells within width carriers of either window edge."""
+        low = self.config.window_start + width
+        high = self.config.window_start + KL1 - width
+        signal = error = 0.0
+        used = 0
+        for beat in run:
+            sent = tx.get((beat.seq, beat.k))
+            if beat.preamble or sent is None or low <= beat.k < high:
+                continue
+            signal += abs(sent) ** 2
+            error += abs(complex(beat.i, beat.q) / OUT_SCALE - sent) ** 2
+            used += 1
+        if used == 0:
+            return None, 0
+        return (math.inf if error == 0.0 else 10.0 * math.log10(signal / error)), used
 
     def mer(self, run, tx, reach):
         sums = {"outside": [0.0, 0.0, 0], "near": [0.0, 0.0, 0]}
@@ -310,6 +352,8 @@ def main():
                         help="MER threshold in dB over the cells outside the notch neighbourhood")
     parser.add_argument("--near", type=int,
                         help="neighbourhood of a notch in carriers (default 8 grid intervals)")
+    parser.add_argument("--outer", type=int,
+                        help="also give the MER over this many carriers at each window edge")
     parser.add_argument("--log", default="out_cells.txt")
     opts = parser.parse_args()
 
@@ -317,7 +361,8 @@ def main():
     case_dir = opts.case if os.path.isabs(opts.case) else os.path.join(root, opts.case)
     label = opts.label or os.path.basename(os.path.normpath(case_dir))
     meta = json.load(open(os.path.join(case_dir, "meta.json")))
-    config = Config(os.path.join(case_dir, "regs.txt"), regs.RegisterMap())
+    config = Config(os.path.join(case_dir, "regs.txt"), regs.RegisterMap(),
+                    automatic=bool(meta.get("auto")))
     checker = Checker(config, meta)
     reach = opts.near if opts.near is not None else NEAR_INTERVALS * config.dx * DY
 
@@ -335,6 +380,13 @@ def main():
         print("%s: %d data cells" % (key, used))
         if value is not None:
             print("FIGURE top_%s_mer_%s_db %.2f" % (label, key, value))
+    if opts.outer:
+        value, used = checker.outer_mer(runs[-1], tx, opts.outer)
+        print("outer %d carriers each side: %d data cells" % (opts.outer, used))
+        if value is None:
+            checker.fail("no data cell in the outer %d carriers" % opts.outer)
+        else:
+            print("FIGURE top_%s_mer_outer%d_db %.2f" % (label, opts.outer, value))
     outside = result["outside"][0]
     if opts.mer_min is not None:
         if outside is None:
