@@ -2,6 +2,8 @@
 # cases_est2d.py : top-level cases of two-dimensional estimation
 # =============================================================================
 
+import numpy as np
+
 from . import c2
 
 TS64 = c2.FFT_N + 64
@@ -57,8 +59,9 @@ def case_list():
          "kinds": "D" * 6 + "PPP" + "D" * 8, "cfg": _cfg(ws_d, man_lmod=2, qam=1024)},
         {"name": "est2d_long_echo_gi128", "seed": 606, "kinds": "D" * 10,
          "chan": {"echoes": [[40.0, -10.0, 60.0]]}, "cfg": _cfg(ws_b, gi128=True, man_lmod=3)},
-        {"name": "est2d_notch_gi64", "seed": 607, "kinds": "D" * 10,
-         "cfg": _cfg(ws_b, margin=200, notches=_between_pilots(ws_b, 12), man_lmod=1)},
+        {"name": "est2d_notch_s0_gi64", "seed": 607, "kinds": "D" * 10,
+         "cfg": dict(_cfg(ws_b, margin=200, notches=_between_pilots(ws_b, 12), man_lmod=1),
+                     rc_enable=True, s0=c2.s0_random(np.random.default_rng(6070), 0.02))},
         {"name": "est2d_notch_gi128", "seed": 608, "kinds": "D" * 10,
          "cfg": _cfg(ws_b, gi128=True, margin=200, notches=_between_pilots(ws_b, 24))},
         {"name": "est2d_echo_midrun_gi64", "seed": 609, "kinds": "D" * 14,

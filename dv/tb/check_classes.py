@@ -230,6 +230,7 @@ class Checker:
                      for lmod in self.lmods]
         # data symbols that two-dimensional estimation still holds at the end
         self.held = set(meta.get("est2d_held", []))
+        self.dropped = False
         self.errors = 0
 
     def fail(self, text):
@@ -301,10 +302,15 @@ class Checker:
                     self.fail("%s: %d data carriers never left" % (where, missing))
         if complete:
             seen = {cells[0].seq for cells, closed in split_symbols(run) if closed}
-            for seq, kind in enumerate(self.kinds):
-                if seq not in seen and seq not in self.held and kind != "-" and (
-                    self.data[seq] is None or self.data[seq]):
-                    self.fail("%s: symbol %d (%s) never left" % (name, seq, kind))
+            missing = [(seq, kind) for seq, kind in enumerate(self.kinds)
+                       if seq not in seen and seq not in self.held and kind != "-" and (
+                           self.data[seq] is None or self.data[seq])]
+            # an overrun test loses one data symbol, which check_cells identifies
+            if self.dropped and len(missing) == 1 and missing[0][1] == "D":
+                print("%s: symbol %d lost to the overrun" % (name, missing[0][0]))
+                missing = []
+            for seq, kind in missing:
+                self.fail("%s: symbol %d (%s) never left" % (name, seq, kind))
 
     def outer_mer(self, run, tx, width):
         """MER over the data cells within width carriers of either window edge."""
@@ -352,6 +358,8 @@ def main():
                         help="MER threshold in dB over the cells outside the notch neighbourhood")
     parser.add_argument("--near", type=int,
                         help="neighbourhood of a notch in carriers (default 8 grid intervals)")
+    parser.add_argument("--dropped", action="store_true",
+                        help="one data symbol may be missing, lost to a forced overrun")
     parser.add_argument("--outer", type=int,
                         help="also give the MER over this many carriers at each window edge")
     parser.add_argument("--log", default="out_cells.txt")
@@ -364,6 +372,7 @@ def main():
     config = Config(os.path.join(case_dir, "regs.txt"), regs.RegisterMap(),
                     automatic=bool(meta.get("auto")))
     checker = Checker(config, meta)
+    checker.dropped = opts.dropped
     reach = opts.near if opts.near is not None else NEAR_INTERVALS * config.dx * DY
 
     checker.geometry()
