@@ -17,4 +17,5 @@ rtl/est/cpd_est_back.sv
 rtl/est/cpd_est_hold_comb.sv
 rtl/est/cpd_est_hold_pipe.sv
 rtl/est/cpd_est_hold.sv
+rtl/est/cpd_est_core.sv
 rtl/est/cpd_est.sv
