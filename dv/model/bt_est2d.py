@@ -55,7 +55,7 @@ def interpolate(j, earlier, later):
 CLASS_LIMITS = {12: (None, 180, 116, 52), 24: (None, 90, 58, 26),
                 48: (None, 33, 17, 1), 96: (None, 16, 8, 0)}
 ECHO_DEFAULTS = {"echo_avg": 2, "echo_thresh": 80, "bin_width": 21}
-SPREAD_LAG = 2                   # a period ending at symbol m applies from m + 2
+SPREAD_LAG = 1                   # a period ending at symbol m applies from m + 1
 
 
 def class_of(spread, period):
