@@ -33,13 +33,16 @@ module tb_cpd_est_hold;
   cpd_class_if emit ();
   cpd_est2d_if out ();
 
-  logic                      est_2d;
-  carrier_t                  kmin;
-  carrier_t                  kmax;
-  notch_cfg_t [NUM_NOTCH-1:0] notch;
-  logic                      flush_event;
-  logic [HOLD_FLUSHED_W-1:0] flushed;
-  logic                      two_d_last;
+  logic                            est_2d;
+  logic                            restart;
+  seq_t                            released_seq;
+  logic                            released_any;
+  carrier_t                        kmin;
+  carrier_t                        kmax;
+  notch_cfg_t [     NUM_NOTCH-1:0] notch;
+  logic                            flush_event;
+  logic       [HOLD_FLUSHED_W-1:0] flushed;
+  logic                            two_d_last;
 
   cpd_est_hold #(
       .IDLE_W(IDLE_W)
@@ -51,6 +54,9 @@ module tb_cpd_est_hold;
       .kmin        (kmin),
       .kmax        (kmax),
       .notch       (notch),
+      .restart     (restart),
+      .released_seq(released_seq),
+      .released_any(released_any),
       .cells       (cells),
       .arrive      (arrive),
       .emit        (emit),
@@ -70,28 +76,37 @@ module tb_cpd_est_hold;
   int unsigned ready_percent = 100;
   int          dump;
 
-  sym_desc_t   plan[MAX_SYMBOLS];
+  int unsigned exp_low = 10;
+  int unsigned exp_high = 14;
+
+  sym_desc_t   plan                        [MAX_SYMBOLS];
+  logic        pause_before                [MAX_SYMBOLS];
+  logic        restart_during              [MAX_SYMBOLS];
   int unsigned plan_count = 0;
 
   function automatic void add(input int unsigned lidx, input logic preamble, input logic gi128,
                               input logic flush);
     sym_desc_t d;
-    d           = '0;
-    d.seq       = seq_t'(plan_count + 100);
-    d.lidx      = lidx_t'(lidx);
-    d.preamble  = preamble;
-    d.rc_enable = 1'($urandom_range(0, 1));
-    d.gi128     = gi128;
-    d.cpe       = phase_t'($urandom);
-    d.woff      = woff_t'($signed($urandom_range(0, 40)) - 20);
-    d.exponent  = 5'($urandom_range(10, 14));
-    d.flush     = flush;
+    d                = '0;
+    d.seq            = seq_t'(plan_count + 100);
+    d.lidx           = lidx_t'(lidx);
+    d.preamble       = preamble;
+    d.rc_enable      = 1'($urandom_range(0, 1));
+    d.gi128          = gi128;
+    d.cpe            = phase_t'($urandom);
+    d.woff           = woff_t'($signed($urandom_range(0, 40)) - 20);
+    d.exponent       = 5'($urandom_range(exp_low, exp_high));
+    d.flush          = flush;
     plan[plan_count] = d;
     plan_count++;
   endfunction
 
   task automatic build_plan();
     int unsigned l;
+    for (int n = 0; n < MAX_SYMBOLS; n++) begin
+      pause_before[n]   = 1'b0;
+      restart_during[n] = 1'b0;
+    end
     case (scenario)
       "steady", "gi128", "pass": begin
         // Two frames, the first 12 data symbols long, so l mod 4 runs on
@@ -118,6 +133,24 @@ module tb_cpd_est_hold;
         for (l = 3; l < 9; l++) add(l, 1'b0, 1'b1, 1'b0);
         add(0, 1'b1, 1'b1, 1'b1);  // flush on a preamble
         for (l = 0; l < 3; l++) add(l, 1'b0, 1'b1, 1'b0);
+      end
+      "restart": begin
+        // A restart during the last symbol of the old run, then the next run
+        for (l = 0; l < 7; l++) add(l, 1'b0, 1'b0, l == 0);
+        restart_during[plan_count-1] = 1'b1;
+        for (l = 0; l < 6; l++) add(l, 1'b0, 1'b0, l == 0);
+        restart_during[plan_count-1] = 1'b1;
+        for (l = 6; l < 9; l++) add(l, 1'b0, 1'b0, l == 6);
+      end
+      "idle": begin
+        // Idle flushes ahead of a restart and in a pause without a lost symbol
+        for (l = 0; l < 7; l++) add(l, 1'b0, 1'b0, l == 0);
+        pause_before[plan_count] = 1'b1;
+        for (l = 3; l < 9; l++) add(l, 1'b0, 1'b0, l == 3);
+        pause_before[plan_count] = 1'b1;
+        for (l = 9; l < 11; l++) add(l, 1'b0, 1'b0, 1'b0);
+        pause_before[plan_count] = 1'b1;
+        for (l = 11; l < 16; l++) add(l, 1'b0, 1'b0, 1'b0);
       end
     endcase
   endtask
@@ -177,14 +210,20 @@ module tb_cpd_est_hold;
   initial begin
     int unsigned sent;
     int unsigned quiet;
+    int unsigned events_before;
     void'($value$plusargs("dump=%s", dump_name));
     void'($value$plusargs("scenario=%s", scenario));
     void'($value$plusargs("valid=%d", valid_percent));
     void'($value$plusargs("class=%d", class_percent));
     void'($value$plusargs("ready=%d", ready_percent));
+    void'($value$plusargs("exp_low=%d", exp_low));
+    void'($value$plusargs("exp_high=%d", exp_high));
     dump = $fopen(dump_name, "w");
 
     est_2d = scenario != "pass";
+    restart = 1'b0;
+    released_seq = '0;
+    released_any = 1'b0;
     kmin = CARRIER_W'(WINDOW_START - 40);
     kmax = CARRIER_W'(WINDOW_START + 3300);
     notch = '0;
@@ -203,8 +242,15 @@ module tb_cpd_est_hold;
 
     sent = 0;
     for (int n = 0; n < plan_count; n++) begin
+      if (pause_before[n]) begin
+        cells.valid <= 1'b0;
+        repeat (3 * (1 << IDLE_W)) @(posedge clk);
+        $fdisplay(dump, "G");
+      end
       for (int s = 0; s < SPAN_CELLS; s++) begin
-        while ($urandom_range(1, 100) > valid_percent) begin
+        while ($urandom_range(
+            1, 100
+        ) > valid_percent) begin
           cells.valid <= 1'b0;
           @(posedge clk);
         end
@@ -215,9 +261,30 @@ module tb_cpd_est_hold;
         cells.first <= s == 0;
         cells.last  <= s == SPAN_CELLS - 1;
         cells.desc  <= plan[n];
+        if (restart_during[n] && s == 1000) begin
+          fork
+            begin
+              restart      <= 1'b1;
+              released_seq <= plan[n].seq;
+              released_any <= 1'b1;
+              @(posedge clk);
+              restart <= 1'b0;
+            end
+          join_none
+        end
         do @(posedge clk); while (!cells.ready);
       end
       sent++;
+      if (restart_during[n]) begin
+        // The restart flush starts without waiting for the idle limit
+        events_before = flush_events;
+        cells.valid <= 1'b0;
+        repeat (200) @(posedge clk);
+        if (flush_events != events_before + 1) begin
+          $display("FAIL no flush within 200 clocks of the restart's last symbol");
+        end
+        $fdisplay(dump, "G");
+      end
     end
     cells.valid <= 1'b0;
 

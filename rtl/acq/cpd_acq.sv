@@ -470,6 +470,7 @@ module cpd_acq
   always_ff @(posedge clk) begin
     if (decide) begin
       release_bus.drop           <= drop;
+      release_bus.stale          <= pass_stale;
       release_bus.desc.seq       <= timing.seq;
       release_bus.desc.lidx      <= lidx;
       release_bus.desc.preamble  <= preamble;
@@ -479,6 +480,17 @@ module cpd_acq
       release_bus.desc.woff      <= timing.woff;
       release_bus.desc.exponent  <= exponent;
       release_bus.desc.flush     <= flush;
+    end
+  end
+
+  // Last symbol sent to the drain, kept through restarts for the estimator
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      cfg_bus.released_seq <= '0;
+      cfg_bus.released_any <= 1'b0;
+    end else if (release_taken && !release_bus.drop) begin
+      cfg_bus.released_seq <= release_bus.desc.seq;
+      cfg_bus.released_any <= 1'b1;
     end
   end
 
