@@ -363,14 +363,23 @@ expected.txt     Beats of the bit-true automatic receiver (``bt_seq``), written 
                  it is present
 meta.json        ``auto`` true, ``bit_true``, ``measured_by``, the sent symbols and their
                  l mod 4, the bit-true kinds and cells by sequence number (``-`` and 0 for
-                 a symbol never released), ``tx_of_seq``, the bit-true sequencer events,
+                 a symbol never released), ``tx_of_seq``, the released symbols in release
+                 order (``release_seq``, ``release_run``, ``release_cells``,
+                 ``release_kinds`` and ``release_tx``), the bit-true sequencer events,
                  the float receiver's acquisitions and its error per sent symbol
 ================ ==========================================================================
 
 A case whose ``bit_true`` is false has no expected cells, and its cell check fails. A case
 with ``measured_by`` set to ``events`` is judged by the interrupt events that the testbench
-reads. Its cells are still compared with the bit-true beats, which are usually none. The checker maps each output symbol to
-its sent symbol by ``tx_of_seq`` and otherwise by the sent symbol with the same carriers and
+reads. Its cells are still compared with the bit-true beats, which are usually none.
+
+A restart starts the sequence numbers again at 0, so the lists by sequence number hold only
+the last run that released each number. The scoreboard and the cell checker therefore match
+every output symbol, in order, to the next release of the model with the same sequence
+number, and a step back in the symbol count is accepted only where the model's run changes.
+An overrun drop shows as a release that is skipped. The scoreboard reads COUNT_OVERRUN at the
+end and expects that many symbols fewer. The checker maps each output symbol to
+its sent symbol by ``release_tx`` and otherwise by the sent symbol with the same carriers and
 the smallest error. A wrong symbol lies near 0 dB, so the choice is unambiguous. The MER
 against the float receiver is taken on both sides over the sent symbols that the design
 delivered and that the float receiver received while locked, so an unconverged reference
@@ -394,9 +403,9 @@ auto_half_carrier           24   +0.5 carrier exactly, narrow                   
 auto_slip_drop              26   +7.3 carriers, one input sample skipped at 40% of  2750  19.5
                                  sent symbol 16, narrow
 auto_slip_repeat            26   As above, one sample repeated at 60% of symbol 16  2750  19.4
-auto_signal_gap             34   40 dB, +11 carriers, signal off for three symbols  1900  39.8
+auto_signal_gap             38   40 dB, +11 carriers, signal off for three symbols  1900  39.9
                                  from 30% of sent symbol 12, narrow
-auto_timing_jump            32   -4 carriers, sampling 1500 samples later from the  1900  58.3
+auto_timing_jump            40   -4 carriers, sampling 1500 samples later from the  1900  58.4
                                  middle of sent symbol 12, narrow
 auto_overrun                28   +2 carriers, a preamble after every five data      100   58.5
                                  symbols, narrow

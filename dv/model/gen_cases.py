@@ -173,10 +173,10 @@ def auto_case_list():
         {"name": "auto_slip_repeat", "seed": 408, "kinds": "D" * 26, "lead_in": 2750.0,
          "cfg": narrow, "chan": {"cfo": 7.3, "slips": [[slip_at(16, 2750.0, 0.6), -1]]},
          "slip_symbol": 16},
-        {"name": "auto_signal_gap", "seed": 409, "kinds": "D" * 34, "lead_in": 1900.0,
+        {"name": "auto_signal_gap", "seed": 409, "kinds": "D" * 38, "lead_in": 1900.0,
          "cfg": narrow, "chan": {"cfo": 11.0, "snr_db": 40.0,
                                  "gaps": [[slip_at(12, 1900.0, 0.3), 3 * 2 * ts64]]}},
-        {"name": "auto_timing_jump", "seed": 410, "kinds": "D" * 32, "lead_in": 1900.0,
+        {"name": "auto_timing_jump", "seed": 410, "kinds": "D" * 40, "lead_in": 1900.0,
          "cfg": narrow, "chan": {"cfo": -4.0, "jumps": [[slip_at(12, 1900.0, 0.5), 1500]]}},
         {"name": "auto_overrun", "seed": 411, "kinds": ("D" * 5 + "P") * 4 + "D" * 4,
          "lead_in": 100.0, "cfg": narrow, "chan": {"cfo": 2.0}, "drop_variants": [14, 16]},
@@ -502,6 +502,7 @@ def generate_auto(case, rmap, out_dir):
     cells = []
     kinds_by_seq = ""
     tx_of_seq = {}
+    released = {"seq": [], "run": [], "cells": [], "kinds": "", "tx": []}
     events = []
     if bit_true_ok:
         from model import bt_seq
@@ -520,6 +521,16 @@ def generate_auto(case, rmap, out_dir):
         for sym in bt_symbols:
             if "input_start" in sym:
                 tx_of_seq[str(sym["seq"])] = stimulus.symbol_at(st, sym["input_start"])
+
+        # A restart starts the sequence numbers again, so the symbols are also listed
+        # in release order with their run
+        for sym, carriers in zip(bt_symbols, emitted):
+            released["seq"].append(int(sym["seq"]))
+            released["run"].append(int(sym["run"]))
+            released["cells"].append(c2.KL1 if carriers is None else len(carriers))
+            released["kinds"] += "P" if sym["preamble"] else "D"
+            released["tx"].append(stimulus.symbol_at(st, sym["input_start"])
+                                  if "input_start" in sym else None)
 
     if os.path.isdir(out_dir):
         shutil.rmtree(out_dir)
@@ -554,10 +565,15 @@ def generate_auto(case, rmap, out_dir):
         "tx_symbols": case["kinds"],
         "tx_lmod": [sym["lmod"] for sym in st["symbols"]],
         "lead_in": case["lead_in"],
-        "n_symbols": sum(1 for count in cells if count > 0),
+        "n_symbols": sum(1 for count in released["cells"] if count > 0),
         "cells_per_symbol": cells,
         "beats": len(beats),
         "tx_of_seq": tx_of_seq,
+        "release_seq": released["seq"],
+        "release_run": released["run"],
+        "release_cells": released["cells"],
+        "release_kinds": released["kinds"],
+        "release_tx": released["tx"],
         "phase_step_turns": (kc * st["ng"] % c2.FFT_N) / c2.FFT_N,
         "float_auto_mer_db": None if float_mer is None else round(float(float_mer), 2),
         "float_auto_acquisitions": acquisitions,

@@ -72,6 +72,20 @@ def read_tx(path):
     return cells
 
 
+def split(run):
+    """Beats of a run cut into symbols at TLAST; a cut symbol ends the list."""
+    symbols = []
+    current = []
+    for beat in run:
+        current.append(beat)
+        if beat.tlast:
+            symbols.append(current)
+            current = []
+    if current:
+        symbols.append(current)
+    return symbols
+
+
 def by_symbol(run):
     symbols = {}
     for beat in run:
@@ -83,7 +97,27 @@ def by_symbol(run):
 # -----------------------------------------------------------------------------
 # Automatic mode: sent symbol of each output symbol
 # -----------------------------------------------------------------------------
-def match_sent(run, tx, tx_of_seq):
+def output_symbols(checker, run, name):
+    """Output data symbols of a run as (label, beats, sent symbol from the model or None)."""
+    if checker.release_seq is None:
+        tx_of_seq = checker.meta.get("tx_of_seq", {})
+        return [("%d" % seq, cells, tx_of_seq.get(str(seq)))
+                for seq, cells in sorted(by_symbol(run).items())]
+    out = []
+    for cells, index in zip(split(run), checker.matches[name]):
+        if cells[0].preamble:
+            continue
+        if index is None:
+            out.append(("%d" % cells[0].seq, cells, None))
+            continue
+        label = "%d" % cells[0].seq
+        if checker.release_run[index] > 0:
+            label += " of run %d" % checker.release_run[index]
+        out.append((label, cells, checker.release_tx[index]))
+    return out
+
+
+def match_sent(outputs, tx):
     """Sent symbol of every output data symbol.
 
     The model's framing gives it when the case has it. Otherwise the sent
@@ -94,9 +128,9 @@ def match_sent(run, tx, tx_of_seq):
     for (index, k), cell in tx.items():
         sent_symbols.setdefault(index, {})[k] = cell
     mapping = {}
-    for seq, cells in sorted(by_symbol(run).items()):
-        if str(seq) in tx_of_seq and tx_of_seq[str(seq)] is not None:
-            mapping[seq] = tx_of_seq[str(seq)]
+    for seq, cells, hint in outputs:
+        if hint is not None:
+            mapping[seq] = hint
             continue
         carriers = {beat.k for beat in cells}
         best = None
@@ -132,6 +166,31 @@ class Checker:
         self.kinds = meta.get("symbols", "")
         self.dropped = set()
 
+        # Automatic cases list the model's symbols in release order, because a
+        # restart starts the symbol count again
+        self.release_seq = meta.get("release_seq")
+        self.release_run = meta.get("release_run", [])
+        self.release_cells = meta.get("release_cells", [])
+        self.release_kinds = meta.get("release_kinds", "")
+        self.release_tx = meta.get("release_tx", [])
+        self.matches = {}
+
+    def align(self, symbols):
+        """Model release of every output symbol, in order; None where none matches."""
+        matches = []
+        following = 0
+        for cells in symbols:
+            seq = cells[0].seq
+            found = None
+            for index in range(following, len(self.release_seq)):
+                if self.release_seq[index] == seq and self.release_cells[index] > 0:
+                    found = index
+                    break
+            matches.append(found)
+            if found is not None:
+                following = found + 1
+        return matches
+
     def fail(self, text):
         self.errors += 1
         if self.errors <= 40:
@@ -139,27 +198,29 @@ class Checker:
 
     # Splits a run at TLAST and checks every symbol's tags and count
     def symbols(self, run, complete, name):
-        symbols = []
-        current = []
-        for beat in run:
-            current.append(beat)
-            if beat.tlast:
-                symbols.append(current)
-                current = []
-        if current:
-            if complete:
-                self.fail("%s: %d beats after the last TLAST" % (name, len(current)))
-            symbols.append(current)
+        symbols = split(run)
+        if symbols and not symbols[-1][-1].tlast and complete:
+            self.fail("%s: %d beats after the last TLAST" % (name, len(symbols[-1])))
 
+        released = self.release_seq is not None
+        matches = self.align(symbols) if released else [None] * len(symbols)
+        self.matches[name] = matches
         previous = None
         for index, cells in enumerate(symbols):
             head = cells[0]
             cut = not cells[-1].tlast
             where = "%s symbol %d (line %d)" % (name, head.seq, head.line_number)
-            if previous is not None and (head.seq - previous) % 65536 >= 32768:
-                self.fail("%s: symbol count %d after %d" % (where, head.seq, previous))
-            if previous is not None and head.seq == previous:
-                self.fail("%s: symbol count repeated" % where)
+            match = matches[index]
+            restart = (released and index > 0 and match is not None and
+                       matches[index - 1] is not None and
+                       self.release_run[match] != self.release_run[matches[index - 1]])
+            if released and match is None:
+                self.fail("%s: matches no model symbol in release order" % where)
+            if previous is not None and not restart:
+                if (head.seq - previous) % 65536 >= 32768:
+                    self.fail("%s: symbol count %d after %d" % (where, head.seq, previous))
+                if head.seq == previous:
+                    self.fail("%s: symbol count repeated" % where)
             previous = head.seq
             last_k = -1
             for beat in cells:
@@ -173,7 +234,19 @@ class Checker:
                 if beat.k <= last_k:
                     self.fail("%s: carrier %d after %d" % (where, beat.k, last_k))
                 last_k = beat.k
-            if cut or not self.counts:
+            if cut:
+                continue
+            if released:
+                if match is None:
+                    continue
+                if (self.release_kinds[match] == "P") != bool(head.preamble):
+                    self.fail("%s: preamble flag %d, model kind %s" % (
+                        where, head.preamble, self.release_kinds[match]))
+                if len(cells) != self.release_cells[match]:
+                    self.fail("%s: %d cells, model %d" % (where, len(cells),
+                                                          self.release_cells[match]))
+                continue
+            if not self.counts:
                 continue
             if head.seq >= len(self.counts):
                 self.fail("%s: beyond the model's %d symbols" % (where, len(self.counts)))
@@ -186,6 +259,13 @@ class Checker:
         return symbols
 
     def complete_set(self, symbols, name):
+        if self.release_seq is not None:
+            seen = {index for index in self.matches[name] if index is not None}
+            wanted = {index for index, count in enumerate(self.release_cells) if count > 0}
+            for index in sorted(wanted - self.dropped - seen):
+                self.fail("%s: symbol %d of model run %d never left" % (
+                    name, self.release_seq[index], self.release_run[index]))
+            return
         seen = {cells[0].seq for cells in symbols}
         wanted = {seq for seq, count in enumerate(self.counts) if count > 0}
         wanted -= self.dropped
@@ -270,23 +350,32 @@ def drop_variant(checker, meta, run, kind, case_dir):
     if not kinds or not counts:
         checker.fail("case has no model symbol list, so the dropped symbol cannot be judged")
         return os.path.join(case_dir, "expected.txt")
-    seen = {beat.seq for beat in run}
-    if not seen:
+    if not run:
         checker.fail("no output beat")
         return os.path.join(case_dir, "expected.txt")
-    wanted = {seq for seq, count in enumerate(counts) if count > 0 and seq < max(seen)}
-    missing = sorted(wanted - seen)
-    print("model symbols missing from the output: %s" % missing)
+    if checker.release_seq is not None:
+        matched = [index for index in checker.align(split(run)) if index is not None]
+        last = max(matched) if matched else -1
+        missing = [index for index, count in enumerate(checker.release_cells)
+                   if count > 0 and index < last and index not in matched]
+        seqs = [checker.release_seq[index] for index in missing]
+        kinds = checker.release_kinds
+    else:
+        seen = {beat.seq for beat in run}
+        missing = sorted(seq for seq, count in enumerate(counts)
+                         if count > 0 and seq < max(seen) and seq not in seen)
+        seqs = missing
+    print("model symbols missing from the output: %s" % seqs)
     if len(missing) != 1:
         checker.fail("%d symbols dropped, the test asks for exactly one" % len(missing))
         return os.path.join(case_dir, "expected.txt")
-    seq = missing[0]
-    found = "preamble" if kinds[seq] == "P" else "data"
+    seq = seqs[0]
+    found = "preamble" if kinds[missing[0]] == "P" else "data"
     print("FIGURE top_dropped_symbol %d" % seq)
     if found != kind:
         checker.fail("dropped symbol %d is a %s symbol, the test asks for a %s symbol" % (
             seq, found, kind))
-    checker.dropped = {seq}
+    checker.dropped = {missing[0]}
     path = os.path.join(case_dir, "expected_drop_%d.txt" % seq)
     if not os.path.exists(path):
         checker.fail("case has no model run without symbol %d (expected_drop_%d.txt)" % (
@@ -307,29 +396,33 @@ def auto_main(opts, meta, checker, runs, expected, tx, label):
         print("case is judged by its events in the testbench, %d beats left" % len(last))
 
     if measured_by != "events":
-        mapping = match_sent(last, tx, meta.get("tx_of_seq", {}))
+        outputs = output_symbols(checker, last, "run %d" % (len(runs) - 1))
+        mapping = match_sent(outputs, tx)
         sent_symbols = {}
         for (index, k), cell in tx.items():
             sent_symbols.setdefault(index, {})[k] = cell
         signal = error = 0.0
         per_symbol = {}
-        for seq, cells in sorted(by_symbol(last).items()):
+        for seq, cells, _ in outputs:
             index = mapping.get(seq)
-            if index is None:
-                checker.fail("output symbol %d matches no sent symbol" % seq)
+            if index is None or index not in sent_symbols:
+                checker.fail("output symbol %s matches no sent symbol" % seq)
+                continue
+            if index in opts.skip_sent:
+                print("output symbol %s is sent symbol %d, left out" % (seq, index))
                 continue
             sent = sent_symbols[index]
             missing = [beat.k for beat in cells if beat.k not in sent]
             if missing:
-                checker.fail("output symbol %d: carrier %d is not a data cell of sent symbol %d"
+                checker.fail("output symbol %s: carrier %d is not a data cell of sent symbol %d"
                              % (seq, missing[0], index))
                 continue
             part = symbol_mer(cells, sent)
+            if index in per_symbol:
+                part = (per_symbol[index][0] + part[0], per_symbol[index][1] + part[1])
             per_symbol[index] = part
-            print("output symbol %d is sent symbol %d: MER %.2f dB over %d cells" % (
+            print("output symbol %s is sent symbol %d: MER %.2f dB over %d cells" % (
                 seq, index, db(*part), len(cells)))
-            if index in opts.skip_sent:
-                continue
             signal += part[0]
             error += part[1]
         if not per_symbol:

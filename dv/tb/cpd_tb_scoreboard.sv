@@ -27,6 +27,16 @@ module cpd_tb_scoreboard
   longint window_start = -1;  // unknown until the test sets it
   int unsigned expected_cells[$];  // model count per symbol, by symbol count
   int unsigned expected_symbols = 0;  // model symbols in one run of the stimulus
+  int unsigned dropped_symbols = 0;  // symbols the test drops on purpose
+
+  // Automatic cases list the model's symbols in release order, because a restart
+  // starts the symbol count again. Output symbols are matched to it in order.
+  int unsigned release_seq[$];
+  int unsigned release_run[$];
+  int unsigned release_cells[$];
+  int          release_next = 0;
+  int          release_match = -1;
+  int          release_previous = -1;
 
   // Symbol in progress
   bit in_symbol = 0;
@@ -52,16 +62,33 @@ module cpd_tb_scoreboard
 
   // A reset may cut the symbol in flight and restart the symbol count
   task automatic note_reset();
-    reset_seen  = 1;
-    run_symbols = 0;
+    reset_seen       = 1;
+    run_symbols      = 0;
+    release_next     = 0;
+    release_previous = -1;
   endtask
+
+  // First model release from release_next on with this symbol count
+  function automatic int find_release(seq_t seq);
+    for (int i = release_next; i < release_seq.size(); i++) begin
+      if (release_seq[i] == seq && release_cells[i] != 0) return i;
+    end
+    return -1;
+  endfunction
+
+  // A step back in the count is a restart when the model's run changes there too
+  function automatic bit restarted();
+    return release_match >= 0 && release_previous >= 0 &&
+        release_run[release_match] != release_run[release_previous];
+  endfunction
 
   task automatic report();
     $display("scoreboard: %0d data symbols, %0d data cells, %0d preamble symbols, %0d cut",
              data_symbols, data_cells, preamble_symbols, cut_symbols);
     if (in_symbol && !reset_seen) fail("stream ended inside a symbol");
-    if (run_symbols < expected_symbols) begin
-      fail($sformatf("%0d symbols after the last reset, model %0d", run_symbols, expected_symbols));
+    if (run_symbols + dropped_symbols < expected_symbols) begin
+      fail($sformatf("%0d symbols and %0d dropped after the last reset, model %0d", run_symbols,
+                     dropped_symbols, expected_symbols));
     end
   endtask
 
@@ -104,8 +131,18 @@ module cpd_tb_scoreboard
         end
       end
       if (!in_symbol) begin
+        if (release_seq.size() != 0) begin
+          release_match = find_release(seq);
+          if (release_match < 0) begin
+            fail($sformatf("symbol %0d matches no model symbol after release %0d", seq,
+                           release_next));
+          end else begin
+            release_next = release_match + 1;
+          end
+        end
         seq_step = seq - symbol_seq;
-        if (have_previous && !reset_seen && (seq_step == 0 || seq_step[SEQ_W-1])) begin
+        if (have_previous && !reset_seen && (seq_step == 0 || seq_step[SEQ_W-1]) && !restarted()
+            ) begin
           fail($sformatf("symbol count %0d after %0d", seq, symbol_seq));
         end
         reset_seen = 0;
@@ -137,7 +174,13 @@ module cpd_tb_scoreboard
       if (tlast) begin
         in_symbol = 0;
         run_symbols++;
-        if (seq < expected_cells.size()) begin
+        if (release_seq.size() != 0) begin
+          if (release_match >= 0 && symbol_cells != release_cells[release_match]) begin
+            fail($sformatf("symbol %0d (model release %0d) has %0d cells, model %0d", seq,
+                           release_match, symbol_cells, release_cells[release_match]));
+          end
+          release_previous = release_match;
+        end else if (seq < expected_cells.size()) begin
           if (symbol_cells != expected_cells[seq]) begin
             fail($sformatf(
                  "symbol %0d has %0d cells, model %0d", seq, symbol_cells, expected_cells[seq]));

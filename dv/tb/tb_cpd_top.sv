@@ -169,7 +169,8 @@ module tb_cpd_top;
     int     file;
     string  line;
     longint value;
-    bit     in_cells = 0;
+    string  list_name = "";
+    string  rest;
     bit     auto_case = 0;
 
     file = $fopen(path, "r");
@@ -179,21 +180,39 @@ module tb_cpd_top;
     end
     forever begin
       if ($fgets(line, file) == 0) break;
-      if (in_cells) begin
-        if ($sscanf(line, "%d", value) == 1) u_scoreboard.expected_cells.push_back(value);
-        else in_cells = 0;
+      if (list_name.len() > 0) begin
+        if ($sscanf(line, "%d", value) == 1) begin
+          case (list_name)
+            "cells_per_symbol": u_scoreboard.expected_cells.push_back(value);
+            "release_seq":      u_scoreboard.release_seq.push_back(value);
+            "release_run":      u_scoreboard.release_run.push_back(value);
+            default:            u_scoreboard.release_cells.push_back(value);
+          endcase
+        end else begin
+          list_name = "";
+        end
       end else if ($sscanf(line, " \"window_start\": %d", value) == 1) begin
         u_scoreboard.window_start = value;
       end else if ($sscanf(line, " \"n_symbols\": %d", value) == 1) begin
         u_scoreboard.expected_symbols = value;
-      end else if ($sscanf(line, " \"cells_per_symbol\": %s", line) == 1) begin
-        in_cells = 1;
+      end else if ($sscanf(line, " \"cells_per_symbol\": %s", rest) == 1) begin
+        if (rest == "[") list_name = "cells_per_symbol";
+      end else if ($sscanf(line, " \"release_seq\": %s", rest) == 1) begin
+        if (rest == "[") list_name = "release_seq";
+      end else if ($sscanf(line, " \"release_run\": %s", rest) == 1) begin
+        if (rest == "[") list_name = "release_run";
+      end else if ($sscanf(line, " \"release_cells\": %s", rest) == 1) begin
+        if (rest == "[") list_name = "release_cells";
       end else if ($sscanf(line, " \"auto\": %s", line) == 1) begin
         auto_case = line.substr(0, 3) == "true";
       end
     end
     $fclose(file);
     if (u_scoreboard.window_start < 0) fail("meta.json has no window_start");
+    if (u_scoreboard.release_run.size() != u_scoreboard.release_seq.size() ||
+        u_scoreboard.release_cells.size() != u_scoreboard.release_seq.size()) begin
+      fail("meta.json release lists differ in length");
+    end
     // An automatic case without the bit-true receiver has no counts. Its cell
     // checker fails it, so the scoreboard only checks the tags.
     if (u_scoreboard.expected_cells.size() == 0 && !auto_case) begin
@@ -284,6 +303,14 @@ module tb_cpd_top;
     u_apb.read_check(u_apb.lookup("CPD_COUNT_OVERRUN_OFFSET"), 0, 32'hffff_ffff);
     u_apb.read_check(u_apb.lookup("CPD_COUNT_INPUT_RATE_OFFSET"), 0, 32'hffff_ffff);
     u_apb.read_check(u_apb.lookup("CPD_STATUS_OFFSET"), 0, sticky);
+  endtask
+
+  // Every overrun drops one whole symbol
+  task automatic count_overruns();
+    logic [31:0] count;
+    u_apb.read(u_apb.lookup("CPD_COUNT_OVERRUN_OFFSET"), count);
+    $display("overrun count %0d", count);
+    u_scoreboard.dropped_symbols = count;
   endtask
 
   // Comma-separated event names from the register header, without the prefix
@@ -565,6 +592,7 @@ module tb_cpd_top;
       default:            meas_dispatch(test_name);
     endcase
     if (!allow_overrun) check_error_counts();
+    else count_overruns();
     if (relock && !lock_lost_seen) fail("no LOCK_LOST, so no second lock to check");
     check_events();
 
