@@ -225,23 +225,27 @@ The following table gives the state of each stage.
 ================ ==============================================================
 Stage            State
 ================ ==============================================================
-Front end        Complete for a constant word and step: DC, IQ and AGC loops,
-                 NCO, Farrow. Boundary loads are not modelled
-Time sync        Correlator, window peaks, guard decision, timing average and
-                 status. Framing at manual timing only
+Front end        DC, IQ and AGC loops, NCO, Farrow, and in automatic mode the
+                 word and step loads at boundaries and the restart at input J_r
+Time sync        Correlator, window peaks, guard decision, timing average,
+                 status, manual framing, and in automatic mode the framing start,
+                 the back-off and slips
 FFT              Complete, with the block exponent
 Pilot classes    Complete: class rule, margin pilot signs, reference table, CP list
-Probe pass       Preamble vote, scattered-pilot comb check, l and flush. Window
-                 offset is 0
-Tracking loop    Common phase error complete. Carrier and clock loops open
+Probe pass       Preamble vote, scattered-pilot comb check, l and flush, integer
+                 offset search, drop rule and remeasure flag
+Tracking loop    CPE after the window offset's ramp, raw and framed slopes,
+                 coarse timing, walk, carrier and clock loops, posts and slips
+Sequencer        State walk, timeouts, lock detectors, restart
 Estimator        Frequency-only mode complete, with margins, span-end prediction
                  and exponent-aligned noise variance. Two-dimensional mode absent
 Equalizer        Complete for data and preamble cells
 Formatter        Complete
 ================ ==============================================================
 
-The chain runs in manual mode with the carrier and clock loops open, so those loops, the
-integer offset search, window slips and two-dimensional estimation are not modelled. The
+The manual chain (``bt_chain``) runs with the loops open and the window offset 0. The
+automatic chain (``bt_seq``) runs the acquisition, the loops and the sequencer from the
+first input sample and starts a fresh run at every restart, as the front end does. The
 release waits 32 clocks for the CPE as the top level is built, so every descriptor
 carries the CPE of its own symbol, preambles included.
 

@@ -4,6 +4,8 @@
 
 import math
 
+from . import bt_est
+
 STORE_SLOTS = 32
 ANGLE_BITS = 22
 ITERATIONS = 18
@@ -77,42 +79,77 @@ def pass_beats(mant_r, mant_i, cp_spans, cp_signs):
 HALF_SPAN = 1800
 
 
-def _kept_sums(values, power, spans):
-    n = len(values)
-    total = sum(power)
-    x = y = x_low = y_low = 0
+def ramp_phase(offset, span):
+    """Rotator phase that removes the ramp of a window offset on the bin of a span index."""
+    return (-16 * ((offset * (span - HALF_SPAN)) % 4096)) % (1 << 16)
+
+
+def derotate(beats, spans, offset):
+    """Beats rotated by the ramp phase of a window offset, as the estimator's rotator."""
+    if offset == 0:
+        return list(beats)
+    out = []
+    for (i, q, sign), span in zip(beats, spans):
+        y_i, y_q = bt_est.rotate(i, q, ramp_phase(offset, span))
+        out.append((int(y_i), int(y_q), sign))
+    return out
+
+
+def _values(beats):
+    return [((-i, -q) if sign else (i, q)) for i, q, sign in beats]
+
+
+def _half_slope(values, kept, spans):
+    """Slope of the kept values between the two halves of the span, None when invalid."""
+    x_low = y_low = x_high = y_high = 0
     low = high = 0
-    for (v_i, v_q), p, span in zip(values, power, spans):
-        if (n + 3) * p <= KEEP_FACTOR * total:
-            x += v_i
-            y += v_q
-            if span < HALF_SPAN:
-                x_low += v_i
-                y_low += v_q
-                low += 1
-            else:
-                high += 1
-    return (x, y), (x_low, y_low), low, high
+    for (v_i, v_q), keep, span in zip(values, kept, spans):
+        if not keep:
+            continue
+        if span < HALF_SPAN:
+            x_low += v_i
+            y_low += v_q
+            low += 1
+        else:
+            x_high += v_i
+            y_high += v_q
+            high += 1
+    if not (low and high):
+        return None
+    return _signed(atan_turns(x_high, y_high) - atan_turns(x_low, y_low), PHASE_BITS)
 
 
-def measure(mant_r, mant_i, cp_spans, cp_signs):
-    """CPE and phase slope of one probe pass: dict with cpe and slope, None when invalid."""
+def measure(mant_r, mant_i, cp_spans, cp_signs, woff=0, frame_woff=0):
+    """CPE, raw and framed slopes and coarse sums of one probe pass.
+
+    The CPE is taken on the pilots after the ramp of the symbol's window offset
+    woff, the framed slope after the ramp of woff - frame_woff, and the raw slope,
+    the powers and the coarse sums on the pilots as the FFT holds them. A slope is
+    None when a half of the span has no kept pilot, and the CPE when the pass has
+    no pilot.
+    """
     spans = [int(s) for s in cp_spans][:STORE_SLOTS]
     if not spans:
-        return {"cpe": None, "slope": None, "coarse": (0, 0)}
+        return {"cpe": None, "slope": None, "slope_framed": None, "coarse": (0, 0)}
     signs = [int(s) for s in cp_signs][:STORE_SLOTS]
     beats = [(int(mant_r[(s + 2296) % 4096]), int(mant_i[(s + 2296) % 4096]), sign)
              for s, sign in zip(spans, signs)]
-    values = [((-i, -q) if sign else (i, q)) for i, q, sign in beats]
+    raw = _values(beats)
     power = [i * i + q * q for i, q, _ in beats]
-    (x, y), (x_low, y_low), low, high = _kept_sums(values, power, spans)
-    slope = None
-    if low and high:
-        phi_low = atan_turns(x_low, y_low)
-        phi_high = atan_turns(x - x_low, y - y_low)
-        slope = _signed(phi_high - phi_low, PHASE_BITS)
-    coarse_a, coarse_b = coarse_sums(values, power, spans)
-    return {"cpe": atan_turns(x, y), "slope": slope, "coarse": (coarse_a, coarse_b)}
+    n = len(beats)
+    total = sum(power)
+    kept = [(n + 3) * p <= KEEP_FACTOR * total for p in power]
+
+    # common phase error after the window offset's ramp
+    centred = _values(derotate(beats, spans, woff))
+    x = sum(v_i for (v_i, _), keep in zip(centred, kept) if keep)
+    y = sum(v_q for (_, v_q), keep in zip(centred, kept) if keep)
+
+    # raw slope, and the slope in the frame of the last slope update
+    slope = _half_slope(raw, kept, spans)
+    framed = _half_slope(_values(derotate(beats, spans, woff - frame_woff)), kept, spans)
+    return {"cpe": atan_turns(x, y), "slope": slope, "slope_framed": framed,
+            "coarse": coarse_sums(raw, power, spans)}
 
 
 # -----------------------------------------------------------------------------
@@ -213,6 +250,7 @@ class Loops:
         self.step_corr = 0
         self.reference = None            # (seq, cpe) of the last update
         self.slope_ref = None            # (slope, woff) of the last valid slope
+        self.frame_woff = 0              # woff of the last non-walk update with a slope
         self.need_reference = True
         self.walk_seq = None
         self.walk_slip = 0
@@ -259,8 +297,12 @@ class Loops:
         self.last = {"walk": True, "coarse": (a, b), "pending": pending, "slip": slip}
         return slip
 
-    def update(self, seq, cpe, slope, woff, ng, coarse=(0, 0)):
-        """One loop update; returns +1, -1 or 0 for the slip it requests."""
+    def update(self, seq, cpe, slope, woff, ng, coarse=(0, 0), slope_framed=None):
+        """One loop update; returns +1, -1 or 0 for the slip it requests.
+
+        slope is the raw slope of the pass and slope_framed its slope taken in the
+        frame of frame_woff as held when the pass opened.
+        """
         cfg = self.cfg
         if self.need_reference:
             slip = self.walk(seq, slope, coarse)
@@ -277,6 +319,7 @@ class Loops:
             if slope is not None:
                 self.tau = slope_delay(slope, coarse)
                 self.slope_ref = (slope, woff)
+                self.frame_woff = woff
             self.last = {"reference": True, "coarse": coarse, "pending": pending}
             return 0
 
@@ -293,15 +336,19 @@ class Loops:
         # clock loop and slips
         slip = 0
         rho = None
+        gamma = None
         e = None
         if slope is not None and self.slope_ref is None:
             self.tau = slope_delay(slope, coarse)
             self.slope_ref = (slope, woff)
+            self.frame_woff = woff
         elif slope is not None:
             prev_slope, prev_woff = self.slope_ref
-            rho = _signed(prev_slope - slope + SAMPLE_SLOPE * (woff - prev_woff), 16)
+            rho = _signed(prev_slope - slope_framed, 16)
+            gamma = _signed(slope - slope_framed - SAMPLE_SLOPE * (woff - prev_woff), 16)
             self.slope_ref = (slope, woff)
-            self.tau = _sat(self.tau + rho, 24)
+            self.frame_woff = woff
+            self.tau = _sat(self.tau + rho - gamma, 24)
             e = self.tau - SAMPLE_SLOPE * self.slips
             if e > SLIP_LIMIT:
                 slip = 1
@@ -317,6 +364,7 @@ class Loops:
         self._flag("carrier", abs(self.theta) <= cfg["lock_threshold"])
         self._flag("clock", rho is not None and abs(e) <= CLOCK_ERROR_BOUND and
                    abs(rho) <= CLOCK_RATE_BOUND)
-        self.last = {"theta": self.theta, "tau": self.tau, "e": e, "rho": rho, "slip": slip,
+        self.last = {"theta": self.theta, "tau": self.tau, "e": e, "rho": rho, "gamma": gamma,
+                     "slip": slip,
                      "carrier_lock": self.carrier_lock, "clock_lock": self.clock_lock}
         return slip

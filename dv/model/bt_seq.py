@@ -308,7 +308,8 @@ class Run:
         mant_r, mant_i, exponent, _ = bt_fft.transform(sym_i, sym_q)
         pre, _, _ = bt_acq.preamble_vote(mant_r, mant_i, chain.cps, cfg["preamble_threshold"])
         comb = None if pre else bt_acq.comb_check(mant_r, mant_i, cfg, gi128)[0]
-        pilots = bt_loop.measure(mant_r, mant_i, chain.cps, chain.cp_signs)
+        pilots = bt_loop.measure(mant_r, mant_i, chain.cps, chain.cp_signs, place["woff"],
+                                 self.loops.frame_woff)
 
         # integer offset search
         m_star, confirmed = self.search.symbol(seq, mant_r, mant_i, chain.cps,
@@ -327,6 +328,7 @@ class Run:
         record = {"seq": seq, "run": place["run"], "preamble": pre, "desc": desc,
                   "exponent": exponent, "mant": (mant_r, mant_i), "comb": comb,
                   "int_vote": m_star, "cpe": cpe, "slope": pilots["slope"],
+                  "slope_framed": pilots["slope_framed"],
                   "woff": place["woff"], "boundary": place["boundary"],
                   "useful": place["useful"], "input_start": place["input_start"],
                   "input_position": place["input_position"], "released": released,
@@ -343,7 +345,8 @@ class Run:
             self.loops.open()
         elif not pre and cpe is not None:
             slip = self.loops.update(seq, cpe, pilots["slope"], place["woff"],
-                                     c2.guard_len(gi128), pilots["coarse"])
+                                     c2.guard_len(gi128), pilots["coarse"],
+                                     pilots["slope_framed"])
             if slip:
                 self.framer.request_slip(slip > 0)
             record["loop"] = dict(self.loops.last)
