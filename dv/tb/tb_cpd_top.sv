@@ -143,6 +143,7 @@ module tb_cpd_top;
   bit          silent_ok;
   bit          allow_overrun;
   bit          relock;
+  int          expect_count_flush;
   bit          lock_lost_seen = 0;
 
   always @(posedge clk) cycle <= cycle + 1;
@@ -311,6 +312,16 @@ module tb_cpd_top;
     u_apb.read(u_apb.lookup("CPD_COUNT_OVERRUN_OFFSET"), count);
     $display("overrun count %0d", count);
     u_scoreboard.dropped_symbols = count;
+  endtask
+
+  // COUNT_FLUSH against the model's flush count
+  task automatic check_count_flush();
+    logic [31:0] count;
+    u_apb.read(u_apb.lookup("CPD_COUNT_FLUSH_OFFSET"), count);
+    $display("FIGURE top_%s_count_flush %0d", label, count);
+    if (count != expect_count_flush) begin
+      fail($sformatf("COUNT_FLUSH %0d, model %0d", count, expect_count_flush));
+    end
   endtask
 
   // Comma-separated event names from the register header, without the prefix
@@ -566,6 +577,7 @@ module tb_cpd_top;
     silent_ok = $test$plusargs("silent");
     allow_overrun = $test$plusargs("allow_overrun");
     relock = $test$plusargs("relock");
+    if (!$value$plusargs("expect_count_flush=%d", expect_count_flush)) expect_count_flush = -1;
     if (!$value$plusargs("source_delay=%d", source_delay)) source_delay = 0;
     if (!$value$plusargs("beat_timeout=%d", beat_timeout)) beat_timeout = 4 * SymbolClocks;
     if (!$value$plusargs("quiet_cycles=%d", quiet_cycles)) quiet_cycles = SymbolClocks + 8000;
@@ -594,6 +606,7 @@ module tb_cpd_top;
     if (!allow_overrun) check_error_counts();
     else count_overruns();
     if (relock && !lock_lost_seen) fail("no LOCK_LOST, so no second lock to check");
+    if (expect_count_flush >= 0) check_count_flush();
     check_events();
 
     u_sink.close_log();
