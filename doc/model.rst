@@ -401,7 +401,7 @@ auto_awgn35_gi64            28   35 dB, +50 carriers, +100 ppm, -10 dB echo at  
                                  57.6 samples, wide, preamble at 10
 auto_awgn35_gi128           28   As above at GI 1/128, echo at 28.8 samples         912   32.2
 auto_awgn35_6mhz_gi64       24   As above at 6 MHz, preamble at 9                   3050  33.9
-auto_first_cell             26   +50 carriers, +100 ppm, preamble at 7, wide        3002  51.2
+auto_first_cell             26   +50 carriers, +100 ppm, preamble in FILL, wide     3002  51.4
 auto_clean_gi64             26   +3.3 carriers, +20 ppm, preamble at 12, narrow     1234  53.3
 auto_half_carrier           24   +0.5 carrier exactly, narrow                       517   58.4
 auto_slip_drop              26   +7.3 carriers, one input sample skipped at 40% of  2750  19.5
@@ -426,6 +426,11 @@ cases includes the symbol that holds the slip. ``auto_overrun`` names the sequen
 14 and 16 as drop variants: when the bit-true receiver models an overrun drop
 (``drop_seqs``), the generator writes ``expected_drop_14.txt`` and ``expected_drop_16.txt``.
 
+The preamble of ``auto_first_cell`` is placed by the generator. It runs the bit-true
+receiver on an all-data signal, takes the sent symbol framed first in FILL, and moves the
+preamble by up to three symbols until the receiver frames it in FILL. The state found is
+written to ``meta.json`` (``preamble_state_seen``), and the test fails when it is not FILL.
+
 Automatic top-level tests
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -440,7 +445,7 @@ Test                            Requirement
 top_auto_awgn35_gi64, _gi128,   MER no more than 0.5 dB below the float receiver's on the same
 top_auto_awgn35_6mhz_gi64       sent symbols, TREADY high on 50% of cycles
 top_auto_first_cell             A data cell with a nonzero weight within 24 symbols of the
-                                enable, MER at least 40 dB
+                                enable, MER at least 40 dB, the preamble framed in FILL
 top_auto_int_m50, _p0, _p50     LOCK, no TIMEOUT, MER at least 45 dB
 top_auto_int_m51, _p51,         TIMEOUT, never LOCK (nor GUARD without a signal)
 top_auto_noise_only

@@ -162,7 +162,8 @@ def auto_case_list():
         {"name": "auto_awgn35_6mhz_gi64", "seed": 403, "kinds": "D" * 9 + "P" + "D" * 14,
          "lead_in": 3050.0, "cfg": mhz6, "chan": dict(hard, echoes=[[57.6, -10.0, 30.0]])},
         {"name": "auto_first_cell", "seed": 404, "kinds": "D" * 7 + "P" + "D" * 18,
-         "lead_in": 3001.7, "cfg": gi64, "chan": {"cfo": 50.0, "ppm": 100.0}},
+         "lead_in": 3001.7, "cfg": gi64, "chan": {"cfo": 50.0, "ppm": 100.0},
+         "preamble_state": "FILL"},
         {"name": "auto_clean_gi64", "seed": 405, "kinds": "D" * 12 + "P" + "D" * 13,
          "lead_in": 1234.0, "cfg": narrow, "chan": {"cfo": 3.3, "ppm": 20.0}},
         {"name": "auto_half_carrier", "seed": 406, "kinds": "D" * 24, "lead_in": 517.0,
@@ -475,12 +476,73 @@ def tx_auto_lines(st, window_start):
     return lines
 
 
+def state_at(events, seq):
+    """Sequencer state of the first run when symbol seq is framed."""
+    state = None
+    for entry in events:
+        if entry["run"] != 0:
+            break
+        if entry["event"] == "STATE" and (entry["seq"] is None or entry["seq"] <= seq):
+            state = entry["state"]
+    return state
+
+
+def bit_true_run(case, kinds, fields):
+    """Stimulus, bit-true symbols and events of a case with the given symbol kinds."""
+    from model import bt_seq
+    cfg = case["cfg"]
+    st = stimulus.make(cfg, kinds, chan=case.get("chan", {}), seed=case["seed"],
+                       lead_in=case["lead_in"])
+    bt_cfg = dict(cfg, **fields)
+    bt_cfg["notches"] = cfg["notches"]
+    events = []
+    symbols, _, _ = bt_seq.run(st["i"], st["q"], bt_cfg, None, equalize=False, events=events)
+    return st, symbols, events
+
+
+def preamble_state(case, kinds, fields):
+    """State in which the bit-true receiver frames the case's first preamble, or None."""
+    _, symbols, events = bit_true_run(case, kinds, fields)
+    seqs = [sym["seq"] for sym in symbols if sym["preamble"] and sym["run"] == 0]
+    return state_at(events, seqs[0]) if seqs else None
+
+
+# The preamble of a case with preamble_state is placed where the bit-true receiver frames
+# it in that state. The search starts at the sent symbol framed first in the state on an
+# all-data signal, because a preamble holds the loops and may move the state by a symbol.
+def place_preamble(case, fields):
+    wanted = case["preamble_state"]
+    count = len(case["kinds"])
+    st, symbols, events = bit_true_run(case, "D" * count, fields)
+    entered = [entry["seq"] for entry in events
+               if entry["event"] == "STATE" and entry["state"] == wanted and entry["run"] == 0]
+    start = None
+    if entered:
+        framed = [sym for sym in symbols if sym["run"] == 0 and sym["seq"] >= entered[0]]
+        if framed:
+            start = stimulus.symbol_at(st, framed[0]["input_start"])
+    if start is None:
+        return case["kinds"], None
+    for position in (start, start + 1, start - 1, start + 2, start + 3):
+        if not 0 < position < count - 1:
+            continue
+        kinds = "D" * position + "P" + "D" * (count - 1 - position)
+        state = preamble_state(case, kinds, fields)
+        if state == wanted:
+            return kinds, state
+    return case["kinds"], preamble_state(case, case["kinds"], fields)
+
+
 def generate_auto(case, rmap, out_dir):
     cfg = case["cfg"]
     chan = case.get("chan", {})
+    nominal = int(round(tx.input_per_elementary(cfg["bw6"]) * (1 << STEP_FRAC)))
+    placed_state = None
+    if case.get("preamble_state") and bit_true_auto_available():
+        kinds, placed_state = place_preamble(case, register_fields(case, 0, 0, nominal))
+        case = dict(case, kinds=kinds)
     st = stimulus.make(cfg, case["kinds"], chan=chan, seed=case["seed"],
                        lead_in=case["lead_in"])
-    nominal = int(round(tx.input_per_elementary(cfg["bw6"]) * (1 << STEP_FRAC)))
     fields = register_fields(case, 0, 0, nominal)
     script = register_script(rmap, fields, cfg.get("s0"))
 
@@ -579,6 +641,8 @@ def generate_auto(case, rmap, out_dir):
         "float_auto_acquisitions": acquisitions,
         "float_auto_symbol_error": {str(k): v for k, v in sorted(errors.items())},
         "slip_symbol": case.get("slip_symbol"),
+        "preamble_state": case.get("preamble_state"),
+        "preamble_state_seen": placed_state,
         "bit_true_events": event_summary(events),
         "registers": {k: v for k, v in fields.items() if k != "notches"},
         "input_samples": int(st["count"]),

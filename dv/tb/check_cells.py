@@ -445,6 +445,13 @@ def auto_main(opts, meta, checker, runs, expected, tx, label):
                     checker.fail("sent symbol %d: MER %.2f dB below %.1f dB" % (
                         index, value, opts.symbol_mer_min))
 
+    if opts.preamble_state is not None:
+        seen = meta.get("preamble_state_seen")
+        print("model frames the preamble in state %s" % seen)
+        if seen != opts.preamble_state:
+            checker.fail("the case's preamble is framed in state %s, the test asks for %s" % (
+                seen, opts.preamble_state))
+
     if checker.errors:
         print("FAIL check_cells: %d errors" % checker.errors)
         return 1
@@ -503,6 +510,8 @@ def main():
     parser.add_argument("--around", type=int, nargs="*", default=[],
                         help="sent symbols whose own MER must reach --symbol-mer-min")
     parser.add_argument("--symbol-mer-min", type=float)
+    parser.add_argument("--preamble-state",
+                        help="sequencer state in which the model frames the case's preamble")
     parser.add_argument("--dropped", choices=("preamble", "data"),
                         help="kind of the one symbol an overrun must drop")
     opts = parser.parse_args()
