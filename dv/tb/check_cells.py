@@ -271,7 +271,10 @@ class Checker:
     def order_2d(self, symbols, complete, name):
         seen = [[cells[0].seq, cells[0].preamble] for cells in symbols]
         order = [list(entry) for entry in self.meta["est2d_order"]]
-        order = [entry for entry in order if entry[0] not in self.dropped]
+        dropped = self.dropped
+        if self.release_seq is not None:
+            dropped = {self.release_seq[index] for index in self.dropped}
+        order = [entry for entry in order if entry[0] not in dropped]
         held = self.meta.get("est2d_held", [])
         print("%s: two-dimensional order, %d symbols left, model %d, %d held at the end" % (
             name, len(seen), len(order), len(held)))

@@ -381,6 +381,10 @@ def main():
     for index, run in enumerate(runs):
         checker.run(run, index == len(runs) - 1, "run %d" % index)
 
+    if meta.get("auto"):
+        # tx_cells.txt of an automatic case is indexed by sent symbol, not by
+        # symbol count, so the MER is left to check_cells
+        return finish(checker)
     tx = read_tx(os.path.join(case_dir, "tx_cells.txt"))
     result = checker.mer(runs[-1], tx, reach)
     print("notch neighbourhood: %d carriers beyond each notch" % reach)
@@ -404,6 +408,10 @@ def main():
             checker.fail("MER outside the notch neighbourhood %.2f dB below %.1f dB" % (
                 outside, opts.mer_min))
 
+    return finish(checker)
+
+
+def finish(checker):
     if checker.errors:
         print("FAIL check_classes: %d errors" % checker.errors)
         return 1
