@@ -86,12 +86,12 @@ def auto_case_list():
     ws_d = _window(1, 77)
     narrow = dict(_cfg(ws_d, man_lmod=2))
     cases = [
-        {"name": "est2d_auto_slip", "seed": 621, "kinds": "D" * 26, "lead_in": 2750.0,
+        {"name": "est2d_auto_slip", "seed": 407, "kinds": "D" * 26, "lead_in": 2750.0,
          "cfg": narrow, "chan": {"cfo": 7.3, "slips": [[_slip_at(16, 2750.0, 0.4), 1]]},
          "slip_symbol": 16},
         {"name": "est2d_auto_overrun", "seed": 622, "kinds": "D" * 24, "lead_in": 100.0,
          "cfg": narrow, "chan": {"cfo": 2.0}, "drop_variants": [14, 15, 16, 17]},
-        {"name": "est2d_auto_lock_loss", "seed": 623, "kinds": "D" * 34, "lead_in": 1900.0,
+        {"name": "est2d_auto_lock_loss", "seed": 409, "kinds": "D" * 38, "lead_in": 1900.0,
          "cfg": narrow, "chan": {"cfo": 11.0, "snr_db": 40.0,
                                  "gaps": [[_slip_at(12, 1900.0, 0.3), 3 * 2 * TS64]]}},
     ]
