@@ -44,16 +44,17 @@ Port         Modport                  Use
 Symbol control
 ~~~~~~~~~~~~~~
 
-The estimator handles one symbol at a time. A first cell (``cells.first``) is accepted only
-when every cell of the previous symbol has left on ``out`` and its noise residuals have been
-applied (a few clocks later), and, after the datapath reset,
-once the 20-clock remainder k0 mod 96 has been computed. The symbol's settings are taken
-from that first cell's descriptor. For a data symbol the estimator then requests the class
-stream with ``req_lmod`` = ``desc.lidx`` mod 4, ``req_gi128`` = ``desc.gi128`` and
+The estimator core handles one symbol at a time. It takes its cells from the symbol timeline
+(section `Two-dimensional mode`_), which passes the drained cells through in frequency-only
+mode. For each arriving data symbol the timeline requests the class stream with
+``req_lmod`` = ``desc.lidx`` mod 4, ``req_gi128`` = ``desc.gi128`` and
 ``req_rc_enable`` = ``desc.rc_enable``, and joins the two streams: a cell and its class
 entry are taken together, and their span indices must match. A preamble symbol requests no
-class stream. A cell without ``first`` that arrives while no symbol is open is taken and
-dropped.
+class stream. The core accepts a first cell only when every cell of the previous symbol has
+left on ``out`` and its noise residuals have been applied (a few clocks later), and, after
+the datapath reset, once the 20-clock remainder k0 mod 96 has been computed. The symbol's
+settings are taken from that first cell's descriptor. A cell without ``first`` that arrives
+while no symbol is open is taken and dropped.
 
 A cell leaves once the grid entries its filter needs are written, which is at most 8·P + P
 cells after it arrives, or 15·P cells at a predicted span end. The look-ahead line holds
@@ -75,8 +76,8 @@ tau             (Ng/8)·(4 - c) samples with Ng = 64 or 32, so 32, 24, 16, 8 or 
 g0 (grid phase) (k0 - Dx·(l mod 4)) mod P with l = ``desc.lidx``
 =============== ==========================================================================
 
-``est_status.fclass`` holds c of the last symbol started. ``est_events[EV_FLUSH]`` pulses
-when a symbol with ``desc.flush`` set starts.
+``est_status.fclass`` holds c of the last symbol started. ``est_events[EV_FLUSH]`` is given
+with the timeline's status.
 
 Rotator
 ~~~~~~~
@@ -428,6 +429,29 @@ frequency-only mode. Value n is the sequence entry at span position n·Dx·4 - g
 cell is live, and 0 otherwise. At these positions j = 0, so the value is the symbol's own
 least-squares value rotated by p_c. Grid indices run from 0 to 75 at GI 1/64 and 0 to 38 at
 GI 1/128, as before.
+
+The core's unit tests feed ``cpd_est_core`` directly with cells, classes and pilot values
+as the timeline gives them, each pilot value being the applied channel plus noise scaled by
+the square root of w_j, and compare every output field with a bit-true model of this
+section. The following table gives the figures printed by those runs. The last column
+compares the mean reported variance with the mean of noise plus estimate error over the data
+cells, which is what a weight has to follow.
+
+=============================================== ============= ================ ==============
+Case                                            All cells     Outer 300 each   Variance
+=============================================== ============= ================ ==============
+Flat channel, GI 1/64                           -62.4 dB      -62.4 dB
+Flat channel, GI 1/128                          -62.6 dB      -62.6 dB
+Two paths, class 2, three notches, GI 1/64      -43.1 dB      -54.5 dB
+Echo at -10 dB, 28.8 samples, GI 1/128          -47.7 dB      -40.3 dB
+Two paths, noise, GI 1/64                       -45.6 dB      -45.7 dB         +0.86 dB
+Echo at -10 dB, 28.8 samples, noise, GI 1/128   -44.6 dB      -44.2 dB         +4.44 dB
+=============================================== ============= ================ ==============
+
+With the echo at 90% of the guard the leave-one-out rows mispredict the grid pilots within
+about eight grid intervals of the span ends, whose virtual points continue a single path, so
+the variance reads high there. The frequency-only estimator reads 7.9 dB high on the same
+channel.
 
 Filter class
 ~~~~~~~~~~~~
