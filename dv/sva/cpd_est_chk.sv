@@ -14,6 +14,10 @@ module cpd_est_chk
     input logic                           class_ready,
     input logic                           class_request,
     input logic                           two_d,
+    input logic                           held_two_d,
+    input logic                           held_pilot,
+    input logic        [ GRID_STEP_W-1:0] step,
+    input logic        [ GRID_STEP_W-1:0] dx,
     input logic                           preamble,
     input span_t                          cell_span,
     input logic                           cell_first,
@@ -100,6 +104,23 @@ module cpd_est_chk
   assert property (@(posedge clk) disable iff (!rst_n)
     fire && !preamble |-> class_span == cell_span)
   else $error("class stream span %0d does not match cell span %0d", class_span, cell_span);
+
+  // ---------------------------------------------------------------------------
+  // Timeline cells and the grid step
+  // ---------------------------------------------------------------------------
+  a_two_d_constant :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    fire && !cell_first |-> held_two_d == two_d)
+  else $error("span %0d: two_d changes inside a symbol", cell_span);
+
+  a_pilot_two_d :
+  assert property (@(posedge clk) disable iff (!rst_n) fire && held_pilot |-> two_d)
+  else $error("span %0d: pilot value in a frequency-only symbol", cell_span);
+
+  a_grid_step :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    fire |-> (two_d ? step == dx : step == dx * DY) && (dx == DX_1_64 || dx == DX_1_128))
+  else $error("grid step %0d does not match Dx %0d", step, dx);
 
   a_symbol_start :
   assert property (@(posedge clk) disable iff (!rst_n) symbol_start |-> !busy && cell_first)
