@@ -225,23 +225,27 @@ The following table gives the state of each stage.
 ================ ==============================================================
 Stage            State
 ================ ==============================================================
-Front end        Complete for a constant word and step: DC, IQ and AGC loops,
-                 NCO, Farrow. Boundary loads are not modelled
-Time sync        Correlator, window peaks, guard decision, timing average and
-                 status. Framing at manual timing only
+Front end        DC, IQ and AGC loops, NCO, Farrow, and in automatic mode the
+                 word and step loads at boundaries and the restart at input J_r
+Time sync        Correlator, window peaks, guard decision, timing average,
+                 status, manual framing, and in automatic mode the framing start,
+                 the back-off and slips
 FFT              Complete, with the block exponent
 Pilot classes    Complete: class rule, margin pilot signs, reference table, CP list
-Probe pass       Preamble vote, scattered-pilot comb check, l and flush. Window
-                 offset is 0
-Tracking loop    Common phase error complete. Carrier and clock loops open
+Probe pass       Preamble vote, scattered-pilot comb check, l and flush, integer
+                 offset search, drop rule and remeasure flag
+Tracking loop    CPE after the window offset's ramp, raw and framed slopes,
+                 coarse timing, walk, carrier and clock loops, posts and slips
+Sequencer        State walk, timeouts, lock detectors, restart
 Estimator        Frequency-only mode complete, with margins, span-end prediction
                  and exponent-aligned noise variance. Two-dimensional mode absent
 Equalizer        Complete for data and preamble cells
 Formatter        Complete
 ================ ==============================================================
 
-The chain runs in manual mode with the carrier and clock loops open, so those loops, the
-integer offset search, window slips and two-dimensional estimation are not modelled. The
+The manual chain (``bt_chain``) runs with the loops open and the window offset 0. The
+automatic chain (``bt_seq``) runs the acquisition, the loops and the sequencer from the
+first input sample and starts a fresh run at every restart, as the front end does. The
 release waits 32 clocks for the CPE as the top level is built, so every descriptor
 carries the CPE of its own symbol, preambles included.
 
@@ -363,14 +367,23 @@ expected.txt     Beats of the bit-true automatic receiver (``bt_seq``), written 
                  it is present
 meta.json        ``auto`` true, ``bit_true``, ``measured_by``, the sent symbols and their
                  l mod 4, the bit-true kinds and cells by sequence number (``-`` and 0 for
-                 a symbol never released), ``tx_of_seq``, the bit-true sequencer events,
+                 a symbol never released), ``tx_of_seq``, the released symbols in release
+                 order (``release_seq``, ``release_run``, ``release_cells``,
+                 ``release_kinds`` and ``release_tx``), the bit-true sequencer events,
                  the float receiver's acquisitions and its error per sent symbol
 ================ ==========================================================================
 
 A case whose ``bit_true`` is false has no expected cells, and its cell check fails. A case
 with ``measured_by`` set to ``events`` is judged by the interrupt events that the testbench
-reads. Its cells are still compared with the bit-true beats, which are usually none. The checker maps each output symbol to
-its sent symbol by ``tx_of_seq`` and otherwise by the sent symbol with the same carriers and
+reads. Its cells are still compared with the bit-true beats, which are usually none.
+
+A restart starts the sequence numbers again at 0, so the lists by sequence number hold only
+the last run that released each number. The scoreboard and the cell checker therefore match
+every output symbol, in order, to the next release of the model with the same sequence
+number, and a step back in the symbol count is accepted only where the model's run changes.
+An overrun drop shows as a release that is skipped. The scoreboard reads COUNT_OVERRUN at the
+end and expects that many symbols fewer. The checker maps each output symbol to
+its sent symbol by ``release_tx`` and otherwise by the sent symbol with the same carriers and
 the smallest error. A wrong symbol lies near 0 dB, so the choice is unambiguous. The MER
 against the float receiver is taken on both sides over the sent symbols that the design
 delivered and that the float receiver received while locked, so an unconverged reference
@@ -388,15 +401,15 @@ auto_awgn35_gi64            28   35 dB, +50 carriers, +100 ppm, -10 dB echo at  
                                  57.6 samples, wide, preamble at 10
 auto_awgn35_gi128           28   As above at GI 1/128, echo at 28.8 samples         912   32.2
 auto_awgn35_6mhz_gi64       24   As above at 6 MHz, preamble at 9                   3050  33.9
-auto_first_cell             26   +50 carriers, +100 ppm, preamble at 7, wide        3002  51.2
+auto_first_cell             26   +50 carriers, +100 ppm, preamble in FILL, wide     3002  51.4
 auto_clean_gi64             26   +3.3 carriers, +20 ppm, preamble at 12, narrow     1234  53.3
 auto_half_carrier           24   +0.5 carrier exactly, narrow                       517   58.4
 auto_slip_drop              26   +7.3 carriers, one input sample skipped at 40% of  2750  19.5
                                  sent symbol 16, narrow
 auto_slip_repeat            26   As above, one sample repeated at 60% of symbol 16  2750  19.4
-auto_signal_gap             34   40 dB, +11 carriers, signal off for three symbols  1900  39.8
+auto_signal_gap             38   40 dB, +11 carriers, signal off for three symbols  1900  39.9
                                  from 30% of sent symbol 12, narrow
-auto_timing_jump            32   -4 carriers, sampling 1500 samples later from the  1900  58.3
+auto_timing_jump            40   -4 carriers, sampling 1500 samples later from the  1900  58.4
                                  middle of sent symbol 12, narrow
 auto_overrun                28   +2 carriers, a preamble after every five data      100   58.5
                                  symbols, narrow
@@ -413,6 +426,11 @@ cases includes the symbol that holds the slip. ``auto_overrun`` names the sequen
 14 and 16 as drop variants: when the bit-true receiver models an overrun drop
 (``drop_seqs``), the generator writes ``expected_drop_14.txt`` and ``expected_drop_16.txt``.
 
+The preamble of ``auto_first_cell`` is placed by the generator. It runs the bit-true
+receiver on an all-data signal, takes the sent symbol framed first in FILL, and moves the
+preamble by up to three symbols until the receiver frames it in FILL. The state found is
+written to ``meta.json`` (``preamble_state_seen``), and the test fails when it is not FILL.
+
 Automatic top-level tests
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -427,7 +445,7 @@ Test                            Requirement
 top_auto_awgn35_gi64, _gi128,   MER no more than 0.5 dB below the float receiver's on the same
 top_auto_awgn35_6mhz_gi64       sent symbols, TREADY high on 50% of cycles
 top_auto_first_cell             A data cell with a nonzero weight within 24 symbols of the
-                                enable, MER at least 40 dB
+                                enable, MER at least 40 dB, the preamble framed in FILL
 top_auto_int_m50, _p0, _p50     LOCK, no TIMEOUT, MER at least 45 dB
 top_auto_int_m51, _p51,         TIMEOUT, never LOCK (nor GUARD without a signal)
 top_auto_noise_only
