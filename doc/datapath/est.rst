@@ -145,12 +145,12 @@ delay range on zero. For the R pilots v = 0 and the value is L. The 8 entries on
 outside the segment are virtual points. A virtual point at x takes the value of the side's
 anchor A at x_A and continues the channel's phase slope from it, with
 
-   v = (theta·d·K + 2^21) >> 22
+   v = (S·d + 2^21) >> 22
 
-where d is the distance abs(x - x_A) in carriers, K = 87381 (P = 48) or 43691 (P = 96) is
-2^22/P, theta is the side's phase step per grid interval (signed, turns·2^16), and >> rounds
-towards minus infinity. A flat channel or a pure delay is therefore continued exactly. The
-anchors are chosen in the order given in the following table.
+where d is the distance abs(x - x_A) in carriers, S is the side's phase slope per carrier in
+units of 2^-22 of a phase step, and >> rounds towards minus infinity. A flat channel or a
+pure delay is therefore continued exactly. The anchors are chosen in the order given in the
+following table.
 
 ============ ========================================================================
 Anchor       First available of
@@ -159,26 +159,43 @@ Left         L of the edge pilot at a, L at pos(q_f), L of the edge pilot at b, 
 Right        L of the edge pilot at b, L at pos(q_l), L of the edge pilot at a, zero
 ============ ========================================================================
 
-The phase step of a side is the angle of a sum of pilot pair products, taken over the first
-min(R, 5) pilots L_1, L_2, ... for the left side and over the last min(R, 5) pilots for the
-right side. For the left side the sum is u = sum of L_i·conj(L_(i+1)) over consecutive
-pairs, so theta is the phase advance going left. For the right side the sum is the
-conjugate of the same expression over the last pilots, so theta is the phase advance going
-right. Each product and sum is exact (40-bit I and Q). With fewer than two pilots u = 0,
-and theta = 0 whenever u = 0.
+When the segment holds R >= 2 grid pilots, the slope is S = theta·K. Here theta is the
+side's phase step per grid interval (signed, turns·2^16) and K = round(2^22/P), which is
+87381 at P = 48 and 43691 at P = 96. theta is the angle of a sum of pilot pair products,
+taken over the first min(R, 5) pilots L_1, L_2, ... for the left side and over the last
+min(R, 5) pilots for the right side. For the left side the sum is u = sum of
+L_i·conj(L_(i+1)) over consecutive pairs, so theta is the phase advance going left. For the
+right side the sum is the conjugate of the same expression over the last pilots, so theta is
+the phase advance going right. Each product and sum is exact (40-bit I and Q), and theta = 0
+whenever u = 0.
+
+A segment with R < 2 is too short for pairs on the grid, but its edge pilots and grid
+pilots are all pilots at known positions. Its two anchors from the table below are then its
+first and last pilot, at a distance D = x_right - x_left carriers. With
+u = L_left·conj(L_right), the left side takes phi = angle(u) and the right side
+phi = angle(conj(u)), each from the CORDIC below (phi = 0 when u = 0), and
+
+   S = sgn(phi)·floor(abs(phi)·2^22 / D)
+
+so phi, the phase advance over D carriers going outwards, is spread over the carriers of
+that distance. When D = 0 (a single pilot) or the segment holds no pilot, S = 0. Note that
+the angle over D carriers is ambiguous for a raw channel delay above 2048/D samples, which
+is the same limit that the grid pairs have at D = P.
 
 The angle of u = (X, Y) comes from a vectoring CORDIC. If X < 0, (X, Y) is negated and
 z = 32768, else z = 0. Then for i = 0 to 14: when Y >= 0, (X, Y) becomes
 (X + (Y >> i), Y - (X >> i)) and z increases by A_i, otherwise (X, Y) becomes
 (X - (Y >> i), Y + (X >> i)) and z decreases by A_i, where >> rounds towards minus infinity
 and A_i = round(2^16·atan(2^-i)/(2·pi)) = 8192, 4836, 2555, 1297, 651, 326, 163, 81, 41,
-20, 10, 5, 3, 1, 1. theta is z mod 2^16, read as a signed value.
+20, 10, 5, 3, 1, 1. The angle is z mod 2^16, read as a signed value.
 
 The writer of the sequence holds the first pilots of a segment until the fifth arrives (the
 fourteenth for a predicted span end) or the segment ends, then computes the left step
 (16 clocks) or the prediction and writes the left virtual points and the held pilots. At the
-segment end it does the same for the right side. The input pipeline waits while the writer
-is busy, which costs about 40 clocks per segment and about 140 clocks per predicted side.
+segment end it does the same for the right side. A segment with R < 2 adds a serial
+division of 38 clocks to each side. The input pipeline waits while the writer is busy, which
+costs about 40 clocks per segment, about 120 clocks per segment with R < 2 and about
+140 clocks per predicted side.
 
 Span-end prediction
 ~~~~~~~~~~~~~~~~~~~
