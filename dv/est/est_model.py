@@ -139,6 +139,18 @@ def predict(distance, pilots):
     return sat(rnd_shift(acc_i, PRED_FRAC), 18), sat(rnd_shift(acc_q, PRED_FRAC), 18)
 
 
+def short_slope(early, late, distance):
+    """Slope per carrier in 2^-22 units from two pilots of a short segment, phase
+    advance from late towards early."""
+    if distance <= 0:
+        return 0
+    re = early[0] * late[0] + early[1] * late[1]
+    im = early[1] * late[0] - early[0] * late[1]
+    angle = signed16(cordic_angle(re, im))
+    magnitude = (abs(angle) << 22) // distance
+    return -magnitude if angle < 0 else magnitude
+
+
 def pair_sum(pilots):
     """Sum of L[i] * conj(L[i+1]) over consecutive pilots."""
     re = im = 0
@@ -256,13 +268,22 @@ class Estimator:
             pair_re, pair_im = pair_sum(pilots[-(SLOPE_PAIRS + 1):])
             angle_right = cordic_angle(pair_re, -pair_im)
             reals = [centre(ls[t], t) for t in grids]
+            short = len(grids) < 2
+            if short:
+                span_d = anchor_right[1] - anchor_left[1]
+                slope_left = short_slope(anchor_left[0], anchor_right[0], span_d)
+                slope_right = short_slope((anchor_left[0][0], -anchor_left[0][1]),
+                                          (anchor_right[0][0], -anchor_right[0][1]), span_d)
             seq = []
             if predictor and edge_left is None and len(grids) >= PRED_PILOTS:
                 seq += [predict(SIDE - j, reals[:PRED_PILOTS]) for j in range(SIDE)]
             else:
                 for j in range(SIDE):
                     pos = pos_first - (SIDE - j) * step
-                    extra = extend_phase(angle_left, anchor_left[1] - pos, step)
+                    if short:
+                        extra = (slope_left * (anchor_left[1] - pos) + (1 << 21)) >> 22
+                    else:
+                        extra = extend_phase(angle_left, anchor_left[1] - pos, step)
                     seq.append(centre(anchor_left[0], pos, extra))
             seq += reals
             if predictor and edge_right is None and len(grids) >= PRED_PILOTS:
@@ -271,7 +292,10 @@ class Estimator:
             else:
                 for j in range(SIDE):
                     pos = pos_last + (j + 1) * step
-                    extra = extend_phase(angle_right, pos - anchor_right[1], step)
+                    if short:
+                        extra = (slope_right * (pos - anchor_right[1]) + (1 << 21)) >> 22
+                    else:
+                        extra = extend_phase(angle_right, pos - anchor_right[1], step)
                     seq.append(centre(anchor_right[0], pos, extra))
             segments.append((q_first, seq))
             for t, value in zip(grids, reals):

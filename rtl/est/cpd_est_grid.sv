@@ -76,6 +76,9 @@ module cpd_est_grid
   pair_t                  right_pair_re   [SLOPE_PILOTS-1];
   pair_t                  right_pair_im   [SLOPE_PILOTS-1];
 
+  anchor_t                plan_anchor_left;
+  anchor_t                plan_anchor_right;
+
   // State as seen after this event's start and pilot
   logic                   edge_now_valid;
   anchor_t                edge_now;
@@ -106,10 +109,18 @@ module cpd_est_grid
   assign pilots_now = (on_grid && pilots_before != '1) ? pilots_before + 1'b1 : pilots_before;
   assign newest_now = on_grid ? pos_t'(span) : newest_pos;
 
-  // Earlier pilot times the conjugate of the later one
-  assign cross_qi = pair_t'(history[0].q) * pair_t'(ls.i);
-  assign cross_iq = pair_t'(history[0].i) * pair_t'(ls.q);
-  assign product_re = pair_t'(history[0].i) * pair_t'(ls.i) + pair_t'(history[0].q) * pair_t'(ls.q);
+  // Earlier pilot times the conjugate of the later one. A short segment uses
+  // the multipliers once more, for its two anchors, while no event is taken.
+  logic     short_setup;
+  complex_t pair_early;
+  complex_t pair_late;
+
+  assign pair_early = short_setup ? plan_anchor_left.value : history[0];
+  assign pair_late = short_setup ? plan_anchor_right.value : ls;
+  assign cross_qi = pair_t'(pair_early.q) * pair_t'(pair_late.i);
+  assign cross_iq = pair_t'(pair_early.i) * pair_t'(pair_late.q);
+  assign product_re = pair_t'(pair_early.i) * pair_t'(pair_late.i) +
+                      pair_t'(pair_early.q) * pair_t'(pair_late.q);
   assign product_im = cross_qi - cross_iq;
 
   // Sums of the held right pairs, formed beside the multipliers. The right
@@ -174,6 +185,7 @@ module cpd_est_grid
   // Plan of this event
   // ---------------------------------------------------------------------------
   logic                  plan_left_now;
+  logic                  plan_short_now;
   logic                  predict_left_now;
   logic                  predict_right_now;
   logic                  predictor_on;
@@ -196,6 +208,7 @@ module cpd_est_grid
                             pilots_now == COUNT_W'(PRED_PILOTS);
   assign predict_right_now = seg_end && predictor_on && !edge_end &&
                              pilots_now >= COUNT_W'(PRED_PILOTS);
+  assign plan_short_now = plan_left_now && seg_end && pilots_now < COUNT_W'(2);
   assign plan_real_now = plan_left_now ? pilots_now : left_pending ? '0 : COUNT_W'(on_grid);
   assign first_pos     = (pilots_now != '0) ?
                          newest_now - pos_t'(pilots_now) * pos_t'(step) + pos_t'(step) :
@@ -236,8 +249,6 @@ module cpd_est_grid
   logic    [     COUNT_W-1:0] real_total;
   logic    [     COUNT_W-1:0] real_count;
   logic    [      SIDE_W-1:0] side_count;
-  anchor_t                    plan_anchor_left;
-  anchor_t                    plan_anchor_right;
   pos_t                       plan_first_pos;
   pos_t                       plan_last_pos;
   pair_t                      plan_left_re;
@@ -246,6 +257,15 @@ module cpd_est_grid
   pair_t                      plan_right_im;
   phase_t                     angle_left;
   phase_t                     angle_right;
+  logic                       plan_short;
+  logic                       short_start;
+  pos_t                       short_distance;
+  extension_t                 slope_left;
+  extension_t                 slope_right;
+  logic                       divide_start;
+  logic                       divide_done;
+  extension_t                 divide_slope;
+  logic                       angle_ready;
   logic    [BANK_COUNT_W-1:0] issued;
   logic    [   SEG_CNT_W-1:0] segment_count;
   logic                       room;
@@ -263,6 +283,7 @@ module cpd_est_grid
   assign room        = (issued - released) < BANK_COUNT_W'(BANK_DEPTH);
   assign issue       = room && (state == ST_LEFT || state == ST_REAL || state == ST_RIGHT);
   assign right_entry = plan_predict_right ? ST_CENTRE : ST_ANGLE_R;
+  assign angle_ready = plan_short ? divide_done : cordic_done;
 
   always_ff @(posedge clk) begin
     if (accept) begin
@@ -282,11 +303,24 @@ module cpd_est_grid
       right_pair_im     <= right_now_im;
       left_edge         <= edge_now;
     end
+    if (short_setup) begin
+      plan_left_re   <= product_re;
+      plan_left_im   <= product_im;
+      plan_right_re  <= product_re;
+      plan_right_im  <= cross_iq - cross_qi;
+      short_distance <= plan_anchor_right.pos - plan_anchor_left.pos;
+    end
     if (cordic_done && state == ST_ANGLE_L) begin
       angle_left <= cordic_angle;
     end
     if (cordic_done && state == ST_ANGLE_R) begin
       angle_right <= cordic_angle;
+    end
+    if (divide_done && state == ST_ANGLE_L) begin
+      slope_left <= divide_slope;
+    end
+    if (divide_done && state == ST_ANGLE_R) begin
+      slope_right <= divide_slope;
     end
   end
 
@@ -297,6 +331,9 @@ module cpd_est_grid
       plan_predict_left  <= 1'b0;
       plan_predict_right <= 1'b0;
       predict_right_side <= 1'b0;
+      plan_short         <= 1'b0;
+      short_setup        <= 1'b0;
+      short_start        <= 1'b0;
       real_total         <= '0;
       real_count         <= '0;
       side_count         <= '0;
@@ -305,6 +342,11 @@ module cpd_est_grid
       left_done          <= 1'b0;
       left_edge_valid    <= 1'b0;
     end else begin
+      short_setup <= accept && plan_short_now;
+      short_start <= short_setup;
+      if (accept && plan_left_now) begin
+        plan_short <= plan_short_now;
+      end
       if (accept) begin
         pilots             <= pilots_now;
         left_done          <= !left_pending || plan_left_now;
@@ -326,7 +368,7 @@ module cpd_est_grid
       end
       unique case (state)
         ST_ANGLE_L: begin
-          if (cordic_done) begin
+          if (angle_ready) begin
             state <= ST_LEFT;
           end
         end
@@ -360,7 +402,7 @@ module cpd_est_grid
           end
         end
         ST_ANGLE_R: begin
-          if (cordic_done) begin
+          if (angle_ready) begin
             state <= ST_RIGHT;
           end
         end
@@ -390,7 +432,7 @@ module cpd_est_grid
     if (!rst_n || symbol_start) begin
       angle_wait <= 1'b0;
     end else begin
-      angle_wait <= (accept && plan_left_now && !predict_left_now) ||
+      angle_wait <= (accept && plan_left_now && !predict_left_now && !plan_short_now) ||
                     (accept && plan_real_now == '0 && seg_end && !plan_left_now &&
                      !predict_right_now) ||
                     (issue && state == ST_REAL && real_count == real_total - 1'b1 && plan_right &&
@@ -400,7 +442,7 @@ module cpd_est_grid
     end
   end
 
-  assign cordic_start = angle_wait;
+  assign cordic_start = angle_wait || short_start;
 
   cpd_est_cordic u_cordic (
       .clk  (clk),
@@ -410,6 +452,21 @@ module cpd_est_grid
       .y    (state == ST_ANGLE_L ? plan_left_im : plan_right_im),
       .done (cordic_done),
       .angle(cordic_angle)
+  );
+
+  // Slope of a segment with fewer than two grid pilots
+  assign divide_start = cordic_done && plan_short && (state == ST_ANGLE_L || state == ST_ANGLE_R);
+
+  cpd_est_slope_div #(
+      .SLOPE_W(EXT_W)
+  ) u_slope_div (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .start   (divide_start),
+      .angle   (cordic_angle),
+      .distance(short_distance),
+      .done    (divide_done),
+      .slope   (divide_slope)
   );
 
   // ---------------------------------------------------------------------------
@@ -451,12 +508,14 @@ module cpd_est_grid
   phase_t                op_angle;
   logic     [DIST_W-1:0] op_distance;
   logic                  op_centred;
+  extension_t            op_slope;
   pos_t                  side_pos;
 
   always_comb begin
     op_angle    = '0;
     op_distance = '0;
     op_centred  = 1'b0;
+    op_slope    = '0;
     side_pos    = '0;
     unique case (state)
       ST_LEFT: begin
@@ -465,6 +524,7 @@ module cpd_est_grid
                       plan_anchor_left.value;
         op_pos = side_pos;
         op_angle = angle_left;
+        op_slope = slope_left;
         op_distance = DIST_W'(plan_anchor_left.pos - side_pos);
         op_centred = plan_predict_left;
       end
@@ -474,6 +534,7 @@ module cpd_est_grid
                       plan_anchor_right.value;
         op_pos = side_pos;
         op_angle = angle_right;
+        op_slope = slope_right;
         op_distance = DIST_W'(side_pos - plan_anchor_right.pos);
         op_centred = plan_predict_right;
       end
@@ -505,7 +566,7 @@ module cpd_est_grid
     if (issue || centre_issue) begin
       s1_value    <= op_value;
       s1_pos      <= op_pos;
-      s1_slope    <= EXT_W'($signed(op_angle)) * $signed({1'b0, grid_recip});
+      s1_slope    <= plan_short ? op_slope : EXT_W'($signed(op_angle)) * $signed({1'b0, grid_recip});
       s1_distance <= op_distance;
       s1_centred  <= op_centred;
     end

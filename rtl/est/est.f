@@ -5,6 +5,7 @@ rtl/est/cpd_est_pred_rom.sv
 rtl/est/cpd_est_fifo.sv
 rtl/est/cpd_est_rotator.sv
 rtl/est/cpd_est_cordic.sv
+rtl/est/cpd_est_slope_div.sv
 rtl/est/cpd_est_line.sv
 rtl/est/cpd_est_noise.sv
 rtl/est/cpd_est_export.sv
