@@ -66,6 +66,12 @@ module cpd_est_noise
   // ---------------------------------------------------------------------------
   // Group table
   // ---------------------------------------------------------------------------
+  // The read request is registered before it reaches the table, so the
+  // table's decode starts from flops. A read never meets pending work (every
+  // residual is written back first), so the write-back waits only for the
+  // table access itself.
+  logic                  read_request;
+  logic [   GROUP_W-1:0] request_group;
   logic                  ram_enable;
   logic                  ram_write;
   logic [   GROUP_W-1:0] ram_address;
@@ -78,10 +84,10 @@ module cpd_est_noise
   logic                  write_back;
   logic                  step;
 
-  assign write_back = dirty && !read && !residual_valid && !step;
-  assign ram_enable = read || write_back;
-  assign ram_write = !read;
-  assign ram_address = read ? read_group : update_group;
+  assign write_back = dirty && !read_request && !residual_valid && !step;
+  assign ram_enable = read_request || write_back;
+  assign ram_write = !read_request;
+  assign ram_address = read_request ? request_group : update_group;
   assign ram_write_data = {exponent, update_state.value};
   assign busy = dirty;
 
@@ -174,40 +180,35 @@ module cpd_est_noise
   // ---------------------------------------------------------------------------
   // Read pipeline
   // ---------------------------------------------------------------------------
-  logic                   read_stage1;
   logic                   read_stage2;
   logic                   read_stage3;
   logic                   read_written;
-  logic     [ENTRY_W-1:0] read_entry;
   aligned_t               global_read;
   aligned_t               group_read;
   aligned_t               group_aligned;
 
-  assign group_aligned = align(read_written, read_entry[ENTRY_W-1-:EXP_W],
-                               read_entry[NOISE_W-1:0], exponent);
+  assign group_aligned = align(read_written, ram_read_data[ENTRY_W-1-:EXP_W],
+                               ram_read_data[NOISE_W-1:0], exponent);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      read_stage1 <= 1'b0;
-      read_stage2 <= 1'b0;
-      read_stage3 <= 1'b0;
+      read_request <= 1'b0;
+      read_stage2  <= 1'b0;
+      read_stage3  <= 1'b0;
     end else begin
-      read_stage1 <= read;
-      read_stage2 <= read_stage1;
-      read_stage3 <= read_stage2;
+      read_request <= read;
+      read_stage2  <= read_request;
+      read_stage3  <= read_stage2;
     end
   end
 
   always_ff @(posedge clk) begin
     if (read) begin
-      read_written <= written[read_group];
-      global_read  <= global_current;
+      request_group <= read_group;
+      global_read   <= global_current;
     end
-  end
-
-  always_ff @(posedge clk) begin
-    if (read_stage1) begin
-      read_entry <= ram_read_data;
+    if (read_request) begin
+      read_written <= written[request_group];
     end
   end
 
