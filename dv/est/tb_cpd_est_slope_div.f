@@ -1,0 +1,3 @@
+-f rtl/common/common.f
+-f rtl/est/est.f
+dv/est/tb_cpd_est_slope_div.sv
