@@ -170,6 +170,48 @@ def phase_step(pil_i, pil_q, left):
 
 
 # -----------------------------------------------------------------------------
+# Steps shared by both modes
+# -----------------------------------------------------------------------------
+def preamble_fields(y_i, y_q):
+    s = np.arange(c2.SPAN_CELLS)
+    win = (s >= c2.SPAN_MARGIN) & (s < c2.SPAN_MARGIN + c2.KL1)
+    zero = np.zeros(c2.SPAN_CELLS, dtype=np.int64)
+    return {"i": y_i, "q": y_q, "h_i": zero, "h_q": zero, "nvar": zero,
+            "nvar_exp": zero, "cls": np.where(win, c2.CLS_DATA, c2.CLS_MARGIN)}
+
+
+def filter_class(cfg):
+    return min(cfg.get("man_fclass", 0), 3) if cfg.get("fclass_force", 0) else 0
+
+
+def derotate(desc, y_i, y_q):
+    """Cells rotated by -(cpe + 16·((woff·m) mod 4096))."""
+    m = np.arange(c2.SPAN_CELLS) - c2.SPAN_HALF
+    p_in = -(desc.get("cpe", 0) + 16 * ((desc.get("woff", 0) * m) % 4096))
+    y_i = np.asarray(y_i, dtype=np.int64)
+    y_q = np.asarray(y_q, dtype=np.int64)
+    if np.any(p_in % (1 << 16)):
+        return rotate(y_i, y_q, p_in)
+    return y_i.copy(), y_q.copy()
+
+
+def least_squares(yd_i, yd_q, sign):
+    """L = sgn·rnd_17(56174·Y') over the span."""
+    sgn = np.where(np.asarray(sign) == 1, -1, 1)
+    return sgn * rnd(LS_SCALE * yd_i, 17), sgn * rnd(LS_SCALE * yd_q, 17)
+
+
+def live_cells(cfg, k):
+    """Live mask over the carriers k and the set of edge-pilot carriers."""
+    live = (k >= cfg["kmin"]) & (k <= cfg["kmax"])
+    edge_carriers = {cfg["kmin"], cfg["kmax"]}
+    for start, stop in cfg.get("notches", []):
+        live &= ~((k >= start) & (k <= stop))
+        edge_carriers.update((start - 1, stop + 1))
+    return live, edge_carriers
+
+
+# -----------------------------------------------------------------------------
 # Estimator state across symbols
 # -----------------------------------------------------------------------------
 class Estimator:
@@ -238,49 +280,39 @@ class Estimator:
             seq_q[slot] = sat(rnd(int(np.dot(table[t - 1], c_q)), PRED_FRAC), 18)
 
     def symbol(self, desc, y_i, y_q, cls, sign):
-        """One symbol's output fields over the span (dict of arrays)."""
+        """One symbol's output fields over the span (dict of arrays), frequency-only mode."""
         cfg = self.cfg
-        s = np.arange(c2.SPAN_CELLS)
         y_i = np.asarray(y_i, dtype=np.int64)
         y_q = np.asarray(y_q, dtype=np.int64)
         if desc["preamble"]:
-            win = (s >= c2.SPAN_MARGIN) & (s < c2.SPAN_MARGIN + c2.KL1)
-            zero = np.zeros(c2.SPAN_CELLS, dtype=np.int64)
-            return {"i": y_i, "q": y_q, "h_i": zero, "h_q": zero, "nvar": zero,
-                    "nvar_exp": zero, "cls": np.where(win, c2.CLS_DATA, c2.CLS_MARGIN)}
-        exponent = desc["exponent"]
-        group_start = [self._aligned(state, exponent) for state in self.group]
-
-        # settings
+            return preamble_fields(y_i, y_q)
         gi128 = desc["gi128"]
         period = 96 if gi128 else 48
         dx = 24 if gi128 else 12
-        fclass = min(cfg.get("man_fclass", 0), 3) if cfg.get("fclass_force", 0) else 0
-        ng = c2.guard_len(gi128)
-        tau = (ng // 8) * (4 - fclass)
         k0 = cfg["window_start"] - c2.SPAN_MARGIN
         g0 = (k0 - dx * (desc["lidx"] % 4)) % period
+        yd_i, yd_q = derotate(desc, y_i, y_q)
+        l_i, l_q = least_squares(yd_i, yd_q, sign)
+        return self.interpolate(desc, yd_i, yd_q, l_i, l_q, cls, period, g0)
 
-        # input derotation
-        m = s - c2.SPAN_HALF
-        p_in = -(desc.get("cpe", 0) + 16 * ((desc.get("woff", 0) * m) % 4096))
-        if np.any(p_in % (1 << 16)):
-            yd_i, yd_q = rotate(y_i, y_q, p_in)
-        else:
-            yd_i, yd_q = y_i.copy(), y_q.copy()
+    def interpolate(self, desc, yd_i, yd_q, l_i, l_q, cls, period, g0):
+        """Estimate, noise and grid of one derotated data symbol.
 
-        # least-squares values at pilots
-        sgn = np.where(np.asarray(sign) == 1, -1, 1)
-        l_i = sgn * rnd(LS_SCALE * yd_i, 17)
-        l_q = sgn * rnd(LS_SCALE * yd_q, 17)
-
-        # live cells and segments, margins included
+        yd_i, yd_q: the derotated cells, l_i, l_q: the pilot values over the span, read at
+        the grid points (s + g0) mod period = 0, at the edge pilots and at the continual
+        pilots off the grid. period is Dx·Dy in frequency-only mode. A caller in
+        two-dimensional mode passes period = Dx and its time-interpolated values at the
+        grid points.
+        """
+        cfg = self.cfg
+        s = np.arange(c2.SPAN_CELLS)
+        exponent = desc["exponent"]
+        group_start = [self._aligned(state, exponent) for state in self.group]
+        fclass = filter_class(cfg)
+        tau = (c2.guard_len(desc["gi128"]) // 8) * (4 - fclass)
+        k0 = cfg["window_start"] - c2.SPAN_MARGIN
         k = k0 + s
-        live = (k >= cfg["kmin"]) & (k <= cfg["kmax"])
-        edge_carriers = {cfg["kmin"], cfg["kmax"]}
-        for start, stop in cfg.get("notches", []):
-            live &= ~((k >= start) & (k <= stop))
-            edge_carriers.update((start - 1, stop + 1))
+        live, edge_carriers = live_cells(cfg, k)
         edges = np.diff(np.concatenate([[0], live.astype(int), [0]]))
         seg_a = np.where(edges == 1)[0]
         seg_b = np.where(edges == -1)[0] - 1

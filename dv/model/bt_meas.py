@@ -117,6 +117,8 @@ UNIT_POWER = 26 * 256       # 2^26 in the units of E
 MER_NONE = 32767
 EXPONENT_DB = 602           # dB(512), one exponent step of the CIR power
 MAX_GROUP = 64
+PILOT_POINT = 1223339       # 7/3 at 2^19
+PILOT_CLASSES = (c2.CLS_CP, c2.CLS_SP, c2.CLS_EDGE)
 
 
 def lg(x):
@@ -165,6 +167,16 @@ def cell_energy(z_i, z_q, h):
     return e_i * e_i + e_q * e_q
 
 
+def pilot_energy(z_i, z_q):
+    """E of pilot cells against the boosted real pilot, its sign taken from I."""
+    z_i = np.asarray(z_i, dtype=np.int64)
+    z_q = np.asarray(z_q, dtype=np.int64)
+    sign = np.where(z_i >= 0, 1, -1)
+    e_i = np.clip((256 * z_i - sign * PILOT_POINT + 32) >> 6, -4095, 4095)
+    e_q = np.clip((256 * z_q + 32) >> 6, -4095, 4095)
+    return e_i * e_i + e_q * e_q
+
+
 def mer(count, total):
     """mer(K, S) in 0.01 dB."""
     if total == 0:
@@ -176,13 +188,13 @@ def mer(count, total):
 # MER periods and ingress flags
 # -----------------------------------------------------------------------------
 def mer_periods(symbols, mer_avg, qam_log2):
-    """(A, C, seqs) over the span for every completed period, in stream order."""
+    """(A, C, B, D, seqs) over the span for every completed period, in stream order."""
     h = qam_order_log4(qam_log2)
     need = 1 << mer_avg
     periods = []
     count = 0
     skip = 0
-    sums = counts = None
+    sums = None
     seqs = []
     for sym in symbols:
         if skip:
@@ -190,31 +202,40 @@ def mer_periods(symbols, mer_avg, qam_log2):
             continue
         if sym["preamble"]:
             continue
-        measured = np.asarray(sym["cls"]) == c2.CLS_DATA
-        energy = np.where(measured, cell_energy(sym["i"], sym["q"], h), 0)
+        cls = np.asarray(sym["cls"])
+        data = cls == c2.CLS_DATA
+        pilot = np.isin(cls, PILOT_CLASSES)
+        data_energy = np.where(data, cell_energy(sym["i"], sym["q"], h), 0)
+        pilot_part = np.where(pilot, pilot_energy(sym["i"], sym["q"]), 0)
+        update = (data_energy.astype(np.int64), data.astype(np.int64),
+                  (data_energy + pilot_part).astype(np.int64),
+                  (data | pilot).astype(np.int64))
         if count == 0:
-            sums = energy.astype(np.int64)
-            counts = measured.astype(np.int64)
+            sums = update
             seqs = []
         else:
-            sums = sums + energy
-            counts = counts + measured
+            sums = tuple(a + b for a, b in zip(sums, update))
         seqs.append(int(sym["seq"]))
         count += 1
         if count == need:
-            periods.append((sums.copy(), counts.copy(), list(seqs)))
+            periods.append(tuple(a.copy() for a in sums) + (list(seqs),))
             count = 0
             skip = 3
     return periods
 
 
-def evaluate_mer(sums, counts, group, ing_thresh):
-    """MER words, ingress words and the flag count of one period."""
+def evaluate_mer(sums, counts, carrier_sums, carrier_counts, group, ing_thresh):
+    """MER words, ingress words and the flag count of one period.
+
+    sums, counts: A and C (data cells), carrier_sums, carrier_counts: B and D
+    (data and pilot cells), each over the span."""
     if group == 0 or group > MAX_GROUP:
         group = MAX_GROUP
     window = slice(c2.SPAN_MARGIN, c2.SPAN_MARGIN + c2.KL1)
     a = [int(v) for v in sums[window]]
     c = [int(v) for v in counts[window]]
+    b = [int(v) for v in carrier_sums[window]]
+    d = [int(v) for v in carrier_counts[window]]
     groups = -(-c2.KL1 // group)
     words = [0] * MER_WINDOW_WORDS
     flags = [0] * INGRESS_WINDOW_WORDS
@@ -229,7 +250,7 @@ def evaluate_mer(sums, counts, group, ing_thresh):
         level = mer(cells, total)
         words[g] = (cells << 16) | (level & 0xFFFF)
         for carrier in range(lo, hi):
-            if c[carrier] >= 1 and level - mer(c[carrier], a[carrier]) > 25 * ing_thresh:
+            if d[carrier] >= 1 and level - mer(d[carrier], b[carrier]) > 25 * ing_thresh:
                 flags[carrier // 32] |= 1 << (carrier % 32)
                 flagged += 1
     return words, flags, flagged
@@ -329,16 +350,18 @@ def measure(symbols, settings):
     opts = dict(SETTINGS, **settings)
     blocks = cir_blocks(symbols)
     mer_updates = []
-    for number, (sums, counts, seqs) in enumerate(
+    window = slice(c2.SPAN_MARGIN, c2.SPAN_MARGIN + c2.KL1)
+    for number, (sums, counts, carrier_sums, carrier_counts, seqs) in enumerate(
             mer_periods(symbols, opts["mer_avg"], opts["qam_log2"]), 1):
-        words, flags, flagged = evaluate_mer(sums, counts, opts["group"], opts["ing_thresh"])
+        words, flags, flagged = evaluate_mer(sums, counts, carrier_sums, carrier_counts,
+                                             opts["group"], opts["ing_thresh"])
         mer_updates.append({
             "seqs": seqs, "mer": words, "ingress": flags,
             "MER_STAT": (number % (1 << 16)) | ((flagged & 0xFFF) << 16),
             "INGRESS_ANY": int(flagged > 0),
-            "carrier_mer": [mer(int(c), int(a)) if c else None
-                            for a, c in zip(sums[c2.SPAN_MARGIN:c2.SPAN_MARGIN + c2.KL1],
-                                            counts[c2.SPAN_MARGIN:c2.SPAN_MARGIN + c2.KL1])],
+            "carrier_mer": [mer(int(count), int(total)) if count else None
+                            for total, count in zip(carrier_sums[window],
+                                                    carrier_counts[window])],
         })
 
     echo_updates = []

@@ -34,6 +34,7 @@ EVENT_INGRESS = 12
 CIR_SKIP_SHIFT = 16
 CIR_SKIP_MASK = 0xFF
 OUT_SCALE = 2048.0
+CLAMP_LSB = 4095 / 4.0     # axis error limit of the cell error, output LSBs
 
 
 def signed(value, bits):
@@ -189,17 +190,22 @@ def float_error(value, order_log4):
 
 
 def float_group_mer(run, seqs, window_start, group, order_log4):
-    """{group: (cells, MER dB)} over the emitted data cells of the given symbols."""
+    """{group: (cells, MER dB, clamped)} over the emitted data cells of the given symbols.
+
+    clamped is set when an axis error of the group reaches the clamp of the cell error,
+    where the word no longer follows the exact average."""
     sums = {}
     for beat in run:
         if beat.preamble or beat.seq not in seqs:
             continue
         g = (beat.k - window_start) // group
-        err = float_error(beat.i, order_log4) ** 2 + float_error(beat.q, order_log4) ** 2
-        cells, total = sums.get(g, (0, 0.0))
-        sums[g] = (cells + 1, total + err)
-    return {g: (cells, 10 * math.log10(cells / total) if total > 0 else math.inf)
-            for g, (cells, total) in sums.items()}
+        e_i = float_error(beat.i, order_log4) * OUT_SCALE
+        e_q = float_error(beat.q, order_log4) * OUT_SCALE
+        cells, total, clamped = sums.get(g, (0, 0.0, False))
+        sums[g] = (cells + 1, total + (e_i * e_i + e_q * e_q) / OUT_SCALE ** 2,
+                   clamped or max(abs(e_i), abs(e_q)) >= CLAMP_LSB)
+    return {g: (cells, 10 * math.log10(cells / total) if total > 0 else math.inf, clamped)
+            for g, (cells, total, clamped) in sums.items()}
 
 
 def check_mer(chk, dump, model, run, meta):
@@ -224,7 +230,8 @@ def check_mer(chk, dump, model, run, meta):
     reference = float_group_mer(run, set(last["seqs"]), meta["window_start"],
                                 settings["group"], order_log4)
     worst = {}
-    for g, (cells, value) in reference.items():
+    clamped_groups = []
+    for g, (cells, value, clamped) in reference.items():
         word = dump.words[0].get(g, 0)
         if word >> 16 != cells:
             chk.fail("MER group %d counts %d cells, %d emitted" % (g, word >> 16, cells))
@@ -232,16 +239,22 @@ def check_mer(chk, dump, model, run, meta):
         band = next((b for b in FLOAT_BANDS if cells >= b[0]), None)
         if band is None:
             continue
+        if clamped:
+            clamped_groups.append(g)
+            continue
         gap = abs(signed(word, 16) / 100.0 - value)
         if gap > worst.get(band, (0.0, None))[0]:
             worst[band] = (gap, g)
     if not reference:
         chk.fail("no emitted data cell of the period's symbols %s" % last["seqs"])
         return
-    small = sum(1 for cells, _ in reference.values() if cells < FLOAT_BANDS[-1][0])
+    small = sum(1 for cells, _, _ in reference.values() if cells < FLOAT_BANDS[-1][0])
     print("MER words of %d groups of %d carriers against the float average of %d symbols, "
           "%d groups under %d cells compared bit-true only" % (
               len(reference), settings["group"], len(last["seqs"]), small, FLOAT_BANDS[-1][0]))
+    if clamped_groups:
+        print("groups %s hold an error at the clamp of %.2f LSB and are compared bit-true "
+              "only" % (clamped_groups, CLAMP_LSB))
     for band in FLOAT_BANDS:
         if band in worst:
             gap, g = worst[band]
