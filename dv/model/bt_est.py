@@ -12,7 +12,6 @@ from . import c2
 from . import regs
 
 LS_SCALE = 56174                 # 3/7 at 2^17
-SLOPE_K = {48: 87381, 96: 43691}  # 2^22 / P
 SLOPE_PILOTS = 5
 CORDIC_ANGLES = (8192, 4836, 2555, 1297, 651, 326, 163, 81, 41, 20, 10, 5, 3, 1, 1)
 PHASES = 96
@@ -93,6 +92,23 @@ def leave_one_out_scale(row):
     return int(math.floor(65536 * 49.0 / 9.0 / gain + 0.5))
 
 
+def time_weight(j):
+    """Noise of a pilot interpolated over j symbols against a single pilot."""
+    return ((c2.DY - j) ** 2 + j ** 2) / float(c2.DY * c2.DY)
+
+
+def leave_one_out_scale_2d(row, j):
+    """K at P = Dx for a grid pilot j symbols away from its own comb."""
+    gain = time_weight(j) + sum((int(c) / 16384.0) ** 2 * time_weight((j + t - CENTRE) % c2.DY)
+                                for t, c in enumerate(row))
+    return int(math.floor(65536 * 49.0 / 9.0 / gain + 0.5))
+
+
+def slope_scale(period):
+    """K = round(2^22/P) of the virtual points."""
+    return ((1 << 23) // period + 1) >> 1
+
+
 _SINE = sine_table()
 _ROWS = None
 _PRED = None
@@ -169,6 +185,21 @@ def phase_step(pil_i, pil_q, left):
     return angle(u_i, u_q)
 
 
+def end_slopes(left, right, distance):
+    """Phase slopes (left, right) per carrier, 2^-22 units, of a segment with fewer than
+    two grid pilots, from its first and last pilot 'distance' carriers apart."""
+    if distance <= 0:
+        return 0, 0
+    u_i = int(left[0]) * int(right[0]) + int(left[1]) * int(right[1])
+    u_q = int(left[1]) * int(right[0]) - int(left[0]) * int(right[1])
+    slopes = []
+    for y in (u_q, -u_q):
+        phi = angle(u_i, y) if (u_i or y) else 0
+        mag = (abs(phi) << 22) // distance
+        slopes.append(-mag if phi < 0 else mag)
+    return slopes[0], slopes[1]
+
+
 # -----------------------------------------------------------------------------
 # Steps shared by both modes
 # -----------------------------------------------------------------------------
@@ -205,7 +236,7 @@ def live_cells(cfg, k):
     """Live mask over the carriers k and the set of edge-pilot carriers."""
     live = (k >= cfg["kmin"]) & (k <= cfg["kmax"])
     edge_carriers = {cfg["kmin"], cfg["kmax"]}
-    for start, stop in cfg.get("notches", []):
+    for start, stop in c2.enabled_notches(cfg):
         live &= ~((k >= start) & (k <= stop))
         edge_carriers.update((start - 1, stop + 1))
     return live, edge_carriers
@@ -279,36 +310,49 @@ class Estimator:
             seq_i[slot] = sat(rnd(int(np.dot(table[t - 1], c_i)), PRED_FRAC), 18)
             seq_q[slot] = sat(rnd(int(np.dot(table[t - 1], c_q)), PRED_FRAC), 18)
 
-    def symbol(self, desc, y_i, y_q, cls, sign):
-        """One symbol's output fields over the span (dict of arrays), frequency-only mode."""
-        cfg = self.cfg
+    def symbol(self, desc, y_i, y_q, cls, sign, grid=None, fclass=None):
+        """One symbol's output fields over the span (dict of arrays).
+
+        grid, for the two-dimensional mode: period (Dx), g0, the pilot values l_i, l_q
+        (span arrays) that replace the symbol's own least-squares values at the positions
+        listed in grid["at"], and g0_own, the grid phase of the symbol's own pilots.
+        fclass, when given, replaces the class of the configuration.
+        """
         y_i = np.asarray(y_i, dtype=np.int64)
         y_q = np.asarray(y_q, dtype=np.int64)
         if desc["preamble"]:
             return preamble_fields(y_i, y_q)
-        gi128 = desc["gi128"]
-        period = 96 if gi128 else 48
-        dx = 24 if gi128 else 12
-        k0 = cfg["window_start"] - c2.SPAN_MARGIN
-        g0 = (k0 - dx * (desc["lidx"] % 4)) % period
+        dx = c2.dx_of(desc["gi128"])
+        period = dx * c2.DY
+        k0 = self.cfg["window_start"] - c2.SPAN_MARGIN
+        g0 = (k0 - dx * (desc["lidx"] % c2.DY)) % period
         yd_i, yd_q = derotate(desc, y_i, y_q)
         l_i, l_q = least_squares(yd_i, yd_q, sign)
-        return self.interpolate(desc, yd_i, yd_q, l_i, l_q, cls, period, g0)
+        own = None
+        if grid is not None:
+            period = grid["period"]
+            g0 = grid["g0"]
+            own = grid["g0_own"]
+            l_i[grid["at"]] = grid["l_i"][grid["at"]]
+            l_q[grid["at"]] = grid["l_q"][grid["at"]]
+        if fclass is None:
+            fclass = filter_class(self.cfg)
+        return self.interpolate(desc, yd_i, yd_q, l_i, l_q, cls, period, g0, fclass, own)
 
-    def interpolate(self, desc, yd_i, yd_q, l_i, l_q, cls, period, g0):
+    def interpolate(self, desc, yd_i, yd_q, l_i, l_q, cls, period, g0, fclass, own=None):
         """Estimate, noise and grid of one derotated data symbol.
 
         yd_i, yd_q: the derotated cells, l_i, l_q: the pilot values over the span, read at
         the grid points (s + g0) mod period = 0, at the edge pilots and at the continual
-        pilots off the grid. period is Dx·Dy in frequency-only mode. A caller in
-        two-dimensional mode passes period = Dx and its time-interpolated values at the
-        grid points.
+        pilots off the grid. period is Dx·Dy in frequency-only mode. In two-dimensional
+        mode period is Dx, the grid points carry the time-interpolated values and own is
+        the grid phase of the symbol's own pilots on Dx·Dy.
         """
         cfg = self.cfg
         s = np.arange(c2.SPAN_CELLS)
         exponent = desc["exponent"]
         group_start = [self._aligned(state, exponent) for state in self.group]
-        fclass = filter_class(cfg)
+        dx = c2.dx_of(desc["gi128"])
         tau = (c2.guard_len(desc["gi128"]) // 8) * (4 - fclass)
         k0 = cfg["window_start"] - c2.SPAN_MARGIN
         k = k0 + s
@@ -321,7 +365,10 @@ class Estimator:
         h_q = np.zeros(c2.SPAN_CELLS, dtype=np.int64)
         table = rows()[fclass]
         loo = [table[LOO_FULL], table[LOO_NEAR]]
-        loo_scale = [leave_one_out_scale(row) for row in loo]
+        if own is None:
+            loo_scale = [[leave_one_out_scale(row)] * c2.DY for row in loo]
+        else:
+            loo_scale = [[leave_one_out_scale_2d(row, j) for j in range(c2.DY)] for row in loo]
         residuals = []
         grid_i = np.zeros(GRID_VALUES, dtype=np.int64)
         grid_q = np.zeros(GRID_VALUES, dtype=np.int64)
@@ -372,24 +419,26 @@ class Estimator:
             inner = np.arange(q_f, q_l + 1)
             pil_i = l_i[pos(inner)] if has_grid else np.zeros(0, dtype=np.int64)
             pil_q = l_q[pos(inner)] if has_grid else np.zeros(0, dtype=np.int64)
-            theta_left = phase_step(pil_i, pil_q, True)
-            theta_right = phase_step(pil_i, pil_q, False)
+            if len(inner) >= 2:
+                slope_left = phase_step(pil_i, pil_q, True) * slope_scale(period)
+                slope_right = phase_step(pil_i, pil_q, False) * slope_scale(period)
+            else:
+                slope_left, slope_right = end_slopes(left, right, right_pos - left_pos)
 
             grid = np.arange(q_f - 8, q_l + 9)
             x = pos(grid)
             seq_i = np.empty(len(grid), dtype=np.int64)
             seq_q = np.empty(len(grid), dtype=np.int64)
             extra = np.zeros(len(grid), dtype=np.int64)
-            slope_k = SLOPE_K[period]
             for idx, n in enumerate(grid.tolist()):
                 if n < q_f:
                     seq_i[idx], seq_q[idx] = left
                     dist = abs(int(x[idx]) - left_pos)
-                    extra[idx] = (theta_left * dist * slope_k + (1 << 21)) >> 22
+                    extra[idx] = (slope_left * dist + (1 << 21)) >> 22
                 elif n > q_l:
                     seq_i[idx], seq_q[idx] = right
                     dist = abs(int(x[idx]) - right_pos)
-                    extra[idx] = (theta_right * dist * slope_k + (1 << 21)) >> 22
+                    extra[idx] = (slope_right * dist + (1 << 21)) >> 22
                 else:
                     seq_i[idx], seq_q[idx] = l_i[pos(n)], l_q[pos(n)]
             seq_i, seq_q = rotate(seq_i, seq_q, centre_phase(x) + extra)
@@ -420,24 +469,34 @@ class Estimator:
 
             # grid residuals, the smaller of the two leave-one-out rows
             on_grid = np.where(d == 0)[0]
-            for row, scale in zip(loo, loo_scale):
+            if own is None:
+                comb = np.zeros(len(on_grid), dtype=np.int64)
+            else:
+                comb = ((cells[on_grid] + own) % (c2.DY * dx)) // dx
+            for row, scales in zip(loo, loo_scale):
                 u_i = sat(rnd(taps_i[on_grid] @ row, 14), 18)
                 u_q = sat(rnd(taps_q[on_grid] @ row, 14), 18)
                 diff_i = taps_i[on_grid, CENTRE] - u_i
                 diff_q = taps_q[on_grid, CENTRE] - u_q
-                energy = [min(NVAR_MAX, ((int(a) * int(a) + int(b) * int(b)) * scale + (1 << 15))
-                              >> 16) for a, b in zip(diff_i, diff_q)]
+                energy = [min(NVAR_MAX, ((int(a) * int(a) + int(b) * int(b)) * scales[j]
+                                         + (1 << 15)) >> 16)
+                          for a, b, j in zip(diff_i, diff_q, comb.tolist())]
                 if row is loo[0]:
                     grid_energy = energy
                 else:
                     grid_energy = [min(a, b) for a, b in zip(grid_energy, energy)]
             residuals.extend(zip(cells[on_grid].tolist(), grid_energy))
 
-            # grid values for the CIR slot, real pilots only
-            if has_grid:
+            # grid values for the CIR slot, the symbol's own pilots on Dx·Dy only
+            if has_grid and own is None:
                 slots = inner - (q_f - 8)
                 grid_i[inner] = seq_i[slots]
                 grid_q[inner] = seq_q[slots]
+            elif has_grid:
+                mine = inner[(pos(inner) + own) % (c2.DY * dx) == 0]
+                index = (pos(mine) + own) // (c2.DY * dx)
+                grid_i[index] = seq_i[mine - (q_f - 8)]
+                grid_q[index] = seq_q[mine - (q_f - 8)]
 
         # CP residuals off the grid, pilot value against the cell's own estimate
         grid_phase = (s + g0) % period

@@ -123,6 +123,11 @@ def s0_words(bits):
 # -----------------------------------------------------------------------------
 # Cell classes
 # -----------------------------------------------------------------------------
+def enabled_notches(cfg):
+    """Notches that take effect: one with START above STOP counts as disabled."""
+    return [(start, stop) for start, stop in cfg.get("notches", []) if start <= stop]
+
+
 def signal_classes(k, lmod, cfg, preamble=False):
     """Transmitter classes of absolute carriers k for a data symbol with l mod 4 = lmod.
 
@@ -134,7 +139,7 @@ def signal_classes(k, lmod, cfg, preamble=False):
     kmin, kmax = cfg["kmin"], cfg["kmax"]
     null = (k < kmin) | (k > kmax)
     edge = (k == kmin) | (k == kmax)
-    for start, stop in cfg.get("notches", []):
+    for start, stop in enabled_notches(cfg):
         null |= (k >= start) & (k <= stop)
         edge |= (k == start - 1) | (k == stop + 1)
     if preamble:

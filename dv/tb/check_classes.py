@@ -81,8 +81,11 @@ class Config:
                 continue
             start = written.get(macro_address(rmap, "CPD_NOTCH_START_OFFSET", n), 0)
             stop = written.get(macro_address(rmap, "CPD_NOTCH_STOP_OFFSET", n), 0)
-            self.notches.append((field(rmap, start, "NOTCH_START", "START"),
-                                 field(rmap, stop, "NOTCH_STOP", "STOP")))
+            start = field(rmap, start, "NOTCH_START", "START")
+            stop = field(rmap, stop, "NOTCH_STOP", "STOP")
+            # START above STOP counts as a disabled notch
+            if start <= stop:
+                self.notches.append((start, stop))
 
         # S0 words that were never written stay undefined, so a reserved
         # carrier that reads one is reported instead of guessed.
