@@ -310,12 +310,12 @@ class Estimator:
             seq_i[slot] = sat(rnd(int(np.dot(table[t - 1], c_i)), PRED_FRAC), 18)
             seq_q[slot] = sat(rnd(int(np.dot(table[t - 1], c_q)), PRED_FRAC), 18)
 
-    def symbol(self, desc, y_i, y_q, cls, sign, grid=None, fclass=None):
+    def symbol(self, desc, y_i, y_q, cls, sign, pilot_grid=None, fclass=None):
         """One symbol's output fields over the span (dict of arrays).
 
-        grid, for the two-dimensional mode: period (Dx), g0, the pilot values l_i, l_q
+        pilot_grid, for the two-dimensional mode: period (Dx), g0, the pilot values l_i, l_q
         (span arrays) that replace the symbol's own least-squares values at the positions
-        listed in grid["at"], and g0_own, the grid phase of the symbol's own pilots.
+        listed in pilot_grid["at"], and g0_own, the grid phase of the symbol's own pilots.
         fclass, when given, replaces the class of the configuration.
         """
         y_i = np.asarray(y_i, dtype=np.int64)
@@ -329,12 +329,13 @@ class Estimator:
         yd_i, yd_q = derotate(desc, y_i, y_q)
         l_i, l_q = least_squares(yd_i, yd_q, sign)
         own = None
-        if grid is not None:
-            period = grid["period"]
-            g0 = grid["g0"]
-            own = grid["g0_own"]
-            l_i[grid["at"]] = grid["l_i"][grid["at"]]
-            l_q[grid["at"]] = grid["l_q"][grid["at"]]
+        if pilot_grid is not None:
+            at = pilot_grid["at"]
+            period = pilot_grid["period"]
+            g0 = pilot_grid["g0"]
+            own = pilot_grid["g0_own"]
+            l_i[at] = pilot_grid["l_i"][at]
+            l_q[at] = pilot_grid["l_q"][at]
         if fclass is None:
             fclass = filter_class(self.cfg)
         return self.interpolate(desc, yd_i, yd_q, l_i, l_q, cls, period, g0, fclass, own)
