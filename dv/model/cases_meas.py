@@ -98,6 +98,11 @@ def case_list():
          "chan": {"snr_db": 35.0, "echoes": [[20.0, -6.0, 45.0]]},
          "meas": {"group": 48, "qam_log2": 10},
          "cfg": _cfg(ws_a, qam=1024, lmod=0, below=400, above=400)},
+        # echo from the sixth symbol on, the filter class stays 0 in frequency-only mode
+        {"name": "meas_echo_midrun_gi64", "seed": 510, "kinds": "D" * 12, "release": 3,
+         "chan": {"snr_db": 35.0, "echoes": [[40.0, -6.0, 30.0]], "echo_from": 5},
+         "meas": {"group": 48, "qam_log2": 10},
+         "cfg": _cfg(ws_a, qam=1024, lmod=2, below=400, above=400)},
         {"name": "meas_echo_two_gi128", "seed": 506, "kinds": "D" * 12, "release": 2,
          "chan": {"snr_db": 35.0, "echoes": [[9.0, -10.0, 120.0], [21.0, -14.0, -60.0]]},
          "meas": {"group": 48, "qam_log2": 10},

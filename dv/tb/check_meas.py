@@ -14,6 +14,7 @@ sys.path.insert(0, HERE)
 sys.path.insert(0, os.path.dirname(HERE))
 
 import check_cells                      # noqa: E402
+from model import bt_est                # noqa: E402
 from model import bt_meas               # noqa: E402
 from model import c2                    # noqa: E402
 from model import cases_meas            # noqa: E402
@@ -34,6 +35,7 @@ EVENT_INGRESS = 12
 CIR_SKIP_SHIFT = 16
 CIR_SKIP_MASK = 0xFF
 OUT_SCALE = 2048.0
+FCLASS_MASK = 0x7
 CLAMP_LSB = 4095 / 4.0     # axis error limit of the cell error, output LSBs
 
 
@@ -372,6 +374,22 @@ def check_ingress(chk, dump, model, twin_model, run, twin_dir, meta, case, opts)
             largest[1], largest[0], opts.weight_change_db))
 
 
+def check_fclass(chk, dump, meta):
+    """EST_STAT.FCLASS of the last symbol against the class the model used."""
+    registers = meta["registers"]
+    if registers.get("est_2d"):
+        chk.fail("the filter class of a two-dimensional case is not modelled by this check")
+        return
+    if "EST_STAT" not in dump.status:
+        chk.fail("dump %s: status EST_STAT not read" % dump.tag)
+        return
+    got = dump.status["EST_STAT"] & FCLASS_MASK
+    want = bt_est.filter_class(registers)
+    chk.figure("est_fclass", got, "%d")
+    if got != want:
+        chk.fail("EST_STAT.FCLASS %d, model %d" % (got, want))
+
+
 def per_symbol_counts(beats):
     counts = {}
     for beat in beats:
@@ -459,7 +477,7 @@ def main():
     parser.add_argument("--case", required=True, help="case folder, absolute or from CPD_ROOT")
     parser.add_argument("--label", required=True)
     parser.add_argument("--check", action="append", default=[],
-                        choices=["mer", "echo", "ingress", "live", "reset"])
+                        choices=["mer", "echo", "ingress", "live", "reset", "fclass"])
     parser.add_argument("--echo-level-tol-db", type=float, default=1.0)
     parser.add_argument("--echo-delay-tol-samples", type=float, default=0.5,
                         help="half the resolution of a grid that spans the window")
@@ -531,6 +549,8 @@ def main():
         twin_dir = os.path.join(os.path.dirname(case_dir), case["meas"]["twin"])
         twin_model = cases_meas.expected(twin_dir, log.settings)
         check_ingress(chk, final, model, twin_model, run, twin_dir, meta, case, opts)
+    if "fclass" in checks:
+        check_fclass(chk, final, meta)
     if "live" in checks:
         check_live(chk, log, model)
     if "reset" in checks:
