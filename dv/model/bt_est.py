@@ -355,6 +355,8 @@ class Estimator:
         group_start = [self._aligned(state, exponent) for state in self.group]
         dx = c2.dx_of(desc["gi128"])
         tau = (c2.guard_len(desc["gi128"]) // 8) * (4 - fclass)
+        if own is not None:
+            tau *= 4
         k0 = cfg["window_start"] - c2.SPAN_MARGIN
         k = k0 + s
         live, edge_carriers = live_cells(cfg, k)
