@@ -143,8 +143,8 @@ def _span_margins_gi128():
     return _notch_cfg(False, True, ws, ws - 500, top + 501, notches, 1)
 
 
-# START above STOP nulls nothing by the class rule, but its two edge
-# carriers still become edge pilots inside a live run of carriers.
+# START above STOP counts as a disabled notch, so its neighbours stay data
+# cells and no segment ends there.
 def _reversed_gi64():
     ws = _window(4, 777)
     notches = [
