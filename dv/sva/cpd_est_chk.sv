@@ -81,6 +81,7 @@ module cpd_est_chk
   localparam int unsigned WINDOW_END = SPAN_MARGIN + KL1;
   localparam int unsigned LINE_QUEUE_DEPTH = 2;
   localparam int unsigned OUT_FIFO_DEPTH = 16;
+  localparam int unsigned OUTLIER_STAGES = 5;  // pilot outlier stages ahead of the bank
 
   logic in_window;
 
@@ -160,7 +161,7 @@ module cpd_est_chk
 
   a_bank_order :
   assert property (@(posedge clk) disable iff (!rst_n)
-    (issued - written) <= BANK_COUNT_W'(ROT_LATENCY + 2))
+    (issued - written) <= BANK_COUNT_W'(ROT_LATENCY + 2 + OUTLIER_STAGES))
   else $error("grid bank written ahead of issue");
 
   a_bank_room :

@@ -582,6 +582,10 @@ module cpd_est_grid
   phase_t                     centre_phase;
   extension_t                 extension_wide;
   logic       [WRITE_LAT-1:0] rot_valid;
+  logic       [WRITE_LAT-1:0] rot_pilot;
+  logic       [WRITE_LAT-1:0] rot_first;
+  logic                       entry_valid;
+  complex_t                   entry_value;
 
   assign turn = BIN_W'(TURN_W'(s1_pos - pos_t'(SPAN_CENTRE)) * TURN_W'(tau));
   assign extension_wide = s1_slope * $signed({1'b0, s1_distance}) + EXT_W'(1 << (RECIP_FRAC - 1));
@@ -612,11 +616,32 @@ module cpd_est_grid
       written   <= '0;
     end else begin
       rot_valid <= {rot_valid[WRITE_LAT-2:0], issue};
-      if (rot_valid[WRITE_LAT-1]) begin
+      if (entry_valid) begin
         written <= written + 1'b1;
       end
     end
   end
+
+  // ---------------------------------------------------------------------------
+  // Pilot outliers, on the entries as formed
+  // ---------------------------------------------------------------------------
+  always_ff @(posedge clk) begin
+    rot_pilot <= {rot_pilot[WRITE_LAT-2:0], state == ST_REAL};
+    rot_first <= {rot_first[WRITE_LAT-2:0], state == ST_LEFT && side_count == '0};
+  end
+
+  cpd_est_outlier u_outlier (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .symbol_start    (symbol_start),
+      .fclass          (fclass),
+      .in_valid        (rot_valid[WRITE_LAT-1]),
+      .in_value        (centred),
+      .in_pilot        (rot_pilot[WRITE_LAT-1]),
+      .in_segment_first(rot_first[WRITE_LAT-1]),
+      .out_valid       (entry_valid),
+      .out_value       (entry_value)
+  );
 
   // ---------------------------------------------------------------------------
   // Segment records
@@ -646,8 +671,8 @@ module cpd_est_grid
   complex_t bank[BANK_DEPTH];
 
   always_ff @(posedge clk) begin
-    if (rot_valid[WRITE_LAT-1]) begin
-      bank[written[BANK_PTR_W-1:0]] <= centred;
+    if (entry_valid) begin
+      bank[written[BANK_PTR_W-1:0]] <= entry_value;
     end
   end
 

@@ -7,6 +7,8 @@ rtl/est/cpd_est_fifo.sv
 rtl/est/cpd_est_rotator.sv
 rtl/est/cpd_est_cordic.sv
 rtl/est/cpd_est_slope_div.sv
+rtl/est/cpd_est_outlier_rom.sv
+rtl/est/cpd_est_outlier.sv
 rtl/est/cpd_est_line.sv
 rtl/est/cpd_est_noise.sv
 rtl/est/cpd_est_export.sv

@@ -1,0 +1,223 @@
+// =============================================================================
+// cpd_est_outlier.sv : pilot outlier replacement in the grid sequence
+// =============================================================================
+
+module cpd_est_outlier
+  import cpd_pkg::*;
+  import cpd_est_pkg::*;
+(
+    input  logic                    clk,
+    input  logic                    rst_n,
+    input  logic                    symbol_start,
+    input  logic [FCLASS_SEL_W-1:0] fclass,
+    // sequence entries in order, as formed
+    input  logic                    in_valid,
+    input  complex_t                in_value,
+    input  logic                    in_pilot,
+    input  logic                    in_segment_first,
+    // entries towards the bank
+    output logic                    out_valid,
+    output complex_t                out_value
+);
+
+  localparam int unsigned TAPS = 8;
+  localparam int unsigned TAP_W = 3;
+  localparam int unsigned OUT_COEF_W = 18;
+  localparam int unsigned OUT_FRAC = 14;
+  localparam int unsigned TERM_W = EST_W + OUT_COEF_W + 1;
+  localparam int unsigned HALF_W = TERM_W + 2;
+  localparam int unsigned SUM_W = TERM_W + 3;
+  localparam int unsigned OUT_DIFF_W = EST_W + 1;
+  localparam int unsigned ERROR_W = 2 * OUT_DIFF_W + 1;
+  localparam int unsigned POWER_W = 2 * EST_W + 1;
+  localparam int unsigned LIMIT_W = ERROR_W + 6;
+  localparam int unsigned PILOT_COUNT_W = 2;
+
+  typedef logic signed [OUT_COEF_W-1:0] out_coef_t;
+  typedef logic signed [TERM_W-1:0] term_t;
+  typedef logic signed [HALF_W-1:0] half_t;
+  typedef logic signed [SUM_W-1:0] sum_t;
+  typedef logic signed [OUT_DIFF_W-1:0] out_diff_t;
+
+  typedef struct packed {
+    complex_t value;
+    logic     pilot;
+    logic     eligible;
+  } entry_t;
+
+  // Saturate a rounded sum to the estimate width
+  function automatic est_sample_t round_sat(input sum_t value);
+    sum_t magnitude;
+    sum_t rounded;
+    magnitude = (value < 0) ? -value : value;
+    magnitude = (magnitude + SUM_W'(1 << (OUT_FRAC - 1))) >>> OUT_FRAC;
+    rounded   = (value < 0) ? -magnitude : magnitude;
+    if (rounded > sum_t'(2 ** (EST_W - 1) - 1)) begin
+      round_sat = est_sample_t'(2 ** (EST_W - 1) - 1);
+    end else if (rounded < -sum_t'(2 ** (EST_W - 1))) begin
+      round_sat = est_sample_t'(-(2 ** (EST_W - 1)));
+    end else begin
+      round_sat = est_sample_t'(rounded);
+    end
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Entries before the current one, raw
+  // ---------------------------------------------------------------------------
+  complex_t                     recent       [TAPS];
+  logic     [PILOT_COUNT_W-1:0] pilots_seen;
+  logic                         eligible;
+
+  assign eligible = in_pilot && !in_segment_first && pilots_seen == PILOT_COUNT_W'(2);
+
+  always_ff @(posedge clk) begin
+    if (in_valid) begin
+      recent[0] <= in_value;
+      for (int t = 1; t < TAPS; t++) begin
+        recent[t] <= recent[t-1];
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || symbol_start) begin
+      pilots_seen <= '0;
+    end else if (in_valid) begin
+      if (in_segment_first) begin
+        pilots_seen <= '0;
+      end else if (in_pilot && pilots_seen != PILOT_COUNT_W'(2)) begin
+        pilots_seen <= pilots_seen + 1'b1;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Stage 1, one complex product per tap
+  // ---------------------------------------------------------------------------
+  out_coef_t coef_re[TAPS];
+  out_coef_t coef_im[TAPS];
+  term_t     term_re[TAPS];
+  term_t     term_im[TAPS];
+  entry_t    s1_entry;
+  logic      s1_valid;
+
+  for (genvar t = 0; t < TAPS; t++) begin : g_tap
+    cpd_est_outlier_rom u_rom (
+        .fclass (fclass),
+        .tap    (TAP_W'(t)),
+        .coef_re(coef_re[t]),
+        .coef_im(coef_im[t])
+    );
+  end
+
+  always_ff @(posedge clk) begin
+    if (in_valid) begin
+      s1_entry <= '{value: in_value, pilot: in_pilot, eligible: eligible};
+      for (int t = 0; t < TAPS; t++) begin
+        term_re[t] <= term_t'(coef_re[t]) * term_t'(recent[t].i) -
+                      term_t'(coef_im[t]) * term_t'(recent[t].q);
+        term_im[t] <= term_t'(coef_re[t]) * term_t'(recent[t].q) +
+                      term_t'(coef_im[t]) * term_t'(recent[t].i);
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Stage 2, half sums
+  // ---------------------------------------------------------------------------
+  half_t  half_re[2];
+  half_t  half_im[2];
+  entry_t s2_entry;
+  logic   s2_valid;
+
+  always_ff @(posedge clk) begin
+    if (s1_valid) begin
+      s2_entry <= s1_entry;
+      for (int h = 0; h < 2; h++) begin
+        half_re[h] <= half_t'(term_re[4*h]) + half_t'(term_re[4*h+1]) +
+                      half_t'(term_re[4*h+2]) + half_t'(term_re[4*h+3]);
+        half_im[h] <= half_t'(term_im[4*h]) + half_t'(term_im[4*h+1]) +
+                      half_t'(term_im[4*h+2]) + half_t'(term_im[4*h+3]);
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Stage 3, prediction
+  // ---------------------------------------------------------------------------
+  complex_t predicted;
+  entry_t   s3_entry;
+  logic     s3_valid;
+
+  always_ff @(posedge clk) begin
+    if (s2_valid) begin
+      s3_entry    <= s2_entry;
+      predicted.i <= round_sat(sum_t'(half_re[0]) + sum_t'(half_re[1]));
+      predicted.q <= round_sat(sum_t'(half_im[0]) + sum_t'(half_im[1]));
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Stage 4, error energy and predicted power
+  // ---------------------------------------------------------------------------
+  out_diff_t                diff_i;
+  out_diff_t                diff_q;
+  logic      [ERROR_W-1:0]  error;
+  logic      [POWER_W-1:0]  power;
+  complex_t                 s4_predicted;
+  entry_t                   s4_entry;
+  logic                     s4_valid;
+
+  assign diff_i = out_diff_t'(s3_entry.value.i) - out_diff_t'(predicted.i);
+  assign diff_q = out_diff_t'(s3_entry.value.q) - out_diff_t'(predicted.q);
+
+  always_ff @(posedge clk) begin
+    if (s3_valid) begin
+      s4_entry     <= s3_entry;
+      s4_predicted <= predicted;
+      error        <= ERROR_W'(diff_i * diff_i) + ERROR_W'(diff_q * diff_q);
+      power        <= POWER_W'(predicted.i * predicted.i) + POWER_W'(predicted.q * predicted.q);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Decision against the two pilots before
+  // ---------------------------------------------------------------------------
+  logic [ERROR_W-1:0] previous_error[2];
+  logic [ERROR_W-1:0] reference;
+  logic               outlier;
+
+  assign reference = (previous_error[0] > previous_error[1]) ? previous_error[0] : previous_error[1];
+  assign outlier = s4_entry.eligible && LIMIT_W'(error) > (LIMIT_W'(reference) << 6) &&
+                   LIMIT_W'(error) > LIMIT_W'(power >> 2);
+
+  always_ff @(posedge clk) begin
+    if (s4_valid && s4_entry.pilot) begin
+      previous_error[0] <= error;
+      previous_error[1] <= previous_error[0];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || symbol_start) begin
+      s1_valid  <= 1'b0;
+      s2_valid  <= 1'b0;
+      s3_valid  <= 1'b0;
+      s4_valid  <= 1'b0;
+      out_valid <= 1'b0;
+    end else begin
+      s1_valid  <= in_valid;
+      s2_valid  <= s1_valid;
+      s3_valid  <= s2_valid;
+      s4_valid  <= s3_valid;
+      out_valid <= s4_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (s4_valid) begin
+      out_value <= outlier ? s4_predicted : s4_entry.value;
+    end
+  end
+
+endmodule
