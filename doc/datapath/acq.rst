@@ -211,6 +211,10 @@ event. A separate acquisition event would count the same flush twice in COUNT_FL
 ``int_cfo`` and ``int_valid`` reach the status two clocks after the search decision of the
 confirming symbol, before its release.
 
+In the clock after each release handshake without a drop, ``cfg_bus.released_seq`` takes the
+symbol's ``seq`` and ``cfg_bus.released_any`` is set. Both are cleared only by the reset, so
+that the estimator can find the last symbol released before a restart.
+
 Drop rule
 ~~~~~~~~~
 
@@ -238,8 +242,10 @@ release.
 A symbol framed before the restart belongs to the old run. In automatic mode every pass
 that is running at the restart, or that starts while ``cfg_bus.run_framed`` is 0, is such a
 symbol, because the new run frames its first symbol long after the old symbols have left
-the FFT engine. Its pass runs to the end without a search, the symbol is dropped, and it
-changes none of the state above, so the new run starts exactly as after the reset.
+the FFT engine. Its pass runs to the end without a search, the symbol is dropped with
+``release_bus.stale`` set, and it changes none of the state above, so the new run starts
+exactly as after the reset. The top level keeps a stale release away from the tracking loop,
+which was restarted with the sequencer and takes no decision for a symbol of the old run.
 
 Lock report
 ~~~~~~~~~~~
@@ -333,6 +339,8 @@ Test                        Checks
 ``acq_release``             Descriptor of every symbol, ``lidx`` from ``man_lmod`` across
                             two preambles, ``flush`` after reset, after a gap and across
                             the 16-bit wrap, CPE capture, status, every pilot beat.
+                            Every test checks ``released_seq`` and ``released_any``
+                            after each symbol.
 ``acq_ingress``             A tone about 18 dB above the mean data power on the first
                             pilot of preambles and data symbols. No decision changes.
 ``acq_flow``                Random list gaps, ``ready`` held off, lists of 0 to 30
@@ -375,8 +383,9 @@ Test                        Checks
 ``acq_drop_restart``        Automatic mode. Symbols dropped before FRAME with the search
                             confirming on them, release from ``release_from``, the
                             flush of the first released symbol, l taken from the comb
-                            at once, two restarts that clear the status, and
-                            ``release_from`` compared across the 16-bit wrap.
+                            at once, two restarts that clear the status, the stale
+                            flag of the old run's symbols, and ``release_from``
+                            compared across the 16-bit wrap.
 ``lock_detect``             The lock detectors alone on 4,408 symbols from
                             ``dv/acq/lock_model.py``: 40 settings of the thresholds and
                             counts (0 included), ratios for other symbols, missing
