@@ -111,8 +111,9 @@ def case_list():
 
 
 def find_case(name):
+    from model import cases_notch
     from model import gen_cases
-    for case in case_list() + gen_cases.case_list():
+    for case in case_list() + gen_cases.case_list() + cases_notch.case_list():
         if case["name"] == name:
             return case
     raise KeyError("no case %s" % name)

@@ -36,6 +36,7 @@ CIR_SKIP_SHIFT = 16
 CIR_SKIP_MASK = 0xFF
 OUT_SCALE = 2048.0
 FCLASS_MASK = 0x7
+ACTIVE_MASK = 0xFF
 CLAMP_LSB = 4095 / 4.0     # axis error limit of the cell error, output LSBs
 
 
@@ -390,6 +391,23 @@ def check_fclass(chk, dump, meta):
         chk.fail("EST_STAT.FCLASS %d, model %d" % (got, want))
 
 
+def check_notches(chk, dump, meta):
+    """NOTCH_STAT.ACTIVE against the notches the case writes, a reversed one disabled."""
+    if "NOTCH_STAT" not in dump.status:
+        chk.fail("dump %s: status NOTCH_STAT not read" % dump.tag)
+        return
+    want = 0
+    for n, (start, stop) in enumerate(meta["notches"]):
+        if start <= stop:
+            want |= 1 << n
+    got = dump.status["NOTCH_STAT"] & ACTIVE_MASK
+    print("NOTCH_STAT.ACTIVE %02x for %d notches written, %d reversed" % (
+        got, len(meta["notches"]), sum(1 for a, b in meta["notches"] if a > b)))
+    chk.figure("notch_active", got, "0x%02x")
+    if got != want:
+        chk.fail("NOTCH_STAT.ACTIVE %02x, expected %02x" % (got, want))
+
+
 def per_symbol_counts(beats):
     counts = {}
     for beat in beats:
@@ -477,7 +495,8 @@ def main():
     parser.add_argument("--case", required=True, help="case folder, absolute or from CPD_ROOT")
     parser.add_argument("--label", required=True)
     parser.add_argument("--check", action="append", default=[],
-                        choices=["mer", "echo", "ingress", "live", "reset", "fclass"])
+                        choices=["mer", "echo", "ingress", "live", "reset", "fclass",
+                                 "notch"])
     parser.add_argument("--echo-level-tol-db", type=float, default=1.0)
     parser.add_argument("--echo-delay-tol-samples", type=float, default=0.5,
                         help="half the resolution of a grid that spans the window")
@@ -551,6 +570,8 @@ def main():
         check_ingress(chk, final, model, twin_model, run, twin_dir, meta, case, opts)
     if "fclass" in checks:
         check_fclass(chk, final, meta)
+    if "notch" in checks:
+        check_notches(chk, final, meta)
     if "live" in checks:
         check_live(chk, log, model)
     if "reset" in checks:

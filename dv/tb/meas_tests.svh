@@ -14,9 +14,9 @@ localparam string MeasBaseNames[MeasSpaces] = '{
 localparam string MeasSizeNames[MeasSpaces] = '{
     "CPD_MER_WINDOW_WORDS", "CPD_ECHO_WINDOW_WORDS", "CPD_INGRESS_WINDOW_WORDS"
 };
-localparam string MeasStatusNames[9] = '{
+localparam string MeasStatusNames[10] = '{
     "MEAS_STAT", "MER_STAT", "ECHO_MAIN", "ECHO_0", "ECHO_1", "ECHO_2", "FFT_STAT", "IRQ_STATUS",
-    "EST_STAT"
+    "EST_STAT", "NOTCH_STAT"
 };
 
 int          meas_log = 0;
