@@ -29,6 +29,11 @@ LOO_NEAR = 50
 CP_NOISE_SCALE = 356807          # 2^16 * 49/9
 GROUP_CELLS = 48
 GRID_VALUES = 1024
+OUTLIER_TAPS = 8
+OUTLIER_FIRST = VIRTUAL + 2       # sequence index of the third pilot
+OUTLIER_RATIO = 6                 # 64 = 2^6 times the two pilots before
+OUTLIER_FLOOR = 2                 # a quarter of the predicted power
+OUTLIER_WIDTH = 0.421875          # of pi, below the band's upper edge
 
 
 # -----------------------------------------------------------------------------
@@ -86,6 +91,43 @@ def predictor_design(band=0.75 * 33 / 32):
     return np.array(rows)
 
 
+def outlier_design(fclass):
+    """(a_t, b_t), t = 1..8, of the pilot outlier predictor of a class, 14 fraction bits."""
+    band = 0.75 * ((4 - fclass) / 4.0 + 1 / 32.0) * np.pi
+    omega = np.linspace(max(-band, band - OUTLIER_WIDTH * np.pi), band, 801)
+    basis = np.exp(-1j * np.outer(omega, np.arange(1, OUTLIER_TAPS + 1)))
+    gram = basis.conj().T @ basis + 1e-7 * 801 * np.eye(OUTLIER_TAPS)
+    coef = np.linalg.solve(gram, basis.conj().T @ np.ones(len(omega)))
+    return (np.floor(coef.real * (1 << 14) + 0.5).astype(np.int64),
+            np.floor(coef.imag * (1 << 14) + 0.5).astype(np.int64))
+
+
+def replace_outliers(seq_i, seq_q, pilots, fclass):
+    """Pilot entries VIRTUAL .. VIRTUAL + pilots - 1 that stand out, replaced in place."""
+    if pilots <= 2:
+        return
+    a, b = outlier_row(fclass)
+    raw_i = [int(v) for v in seq_i]
+    raw_q = [int(v) for v in seq_q]
+    energy = {}
+    for j in range(VIRTUAL, VIRTUAL + pilots):
+        past_i = raw_i[j - OUTLIER_TAPS:j][::-1]
+        past_q = raw_q[j - OUTLIER_TAPS:j][::-1]
+        u_i = int(sat(rnd(sum(int(a[t]) * past_i[t] - int(b[t]) * past_q[t]
+                              for t in range(OUTLIER_TAPS)), 14), 18))
+        u_q = int(sat(rnd(sum(int(a[t]) * past_q[t] + int(b[t]) * past_i[t]
+                              for t in range(OUTLIER_TAPS)), 14), 18))
+        d_i = raw_i[j] - u_i
+        d_q = raw_q[j] - u_q
+        energy[j] = d_i * d_i + d_q * d_q
+        if j < OUTLIER_FIRST:
+            continue
+        if (energy[j] > (max(energy[j - 1], energy[j - 2]) << OUTLIER_RATIO)
+                and energy[j] > ((u_i * u_i + u_q * u_q) >> OUTLIER_FLOOR)):
+            seq_i[j] = u_i
+            seq_q[j] = u_q
+
+
 def leave_one_out_scale(row):
     """K = round(2^16 * (49/9) / (1 + G)), G the sum of the squared taps."""
     gain = 1.0 + sum((int(c) / 16384.0) ** 2 for c in row)
@@ -112,6 +154,7 @@ def slope_scale(period):
 _SINE = sine_table()
 _ROWS = None
 _PRED = None
+_OUTLIER = {}
 
 
 def rows():
@@ -126,6 +169,12 @@ def predictor():
     if _PRED is None:
         _PRED = predictor_table()
     return _PRED
+
+
+def outlier_row(fclass):
+    if fclass not in _OUTLIER:
+        _OUTLIER[fclass] = outlier_design(fclass)
+    return _OUTLIER[fclass]
 
 
 def rotate(x_i, x_q, p):
@@ -452,6 +501,7 @@ class Estimator:
                 self._predict(seq_i, seq_q, VIRTUAL, 1, -1)
             if predict and b == c2.SPAN_CELLS - 1 and not edge_b:
                 self._predict(seq_i, seq_q, len(grid) - 1 - VIRTUAL, -1, +1)
+            replace_outliers(seq_i, seq_q, len(inner), fclass)
 
             cells = np.arange(a, b + 1)
             q = (cells + g0) // period
