@@ -839,13 +839,16 @@ Half-carrier offset        55.3 dB      45                        -1.8 dB
 Signal 700 carriers wider  41.5 dB      0                         -3.3 dB
 35 dB SNR, -10 dB echo     32.0 dB      0                         +0.4 dB
 -20 dB echo past the guard 16.0 dB      46                        -4.5 dB
-Ingress tone on CP 96      54.0 dB      46                        +26.3 dB
+Ingress tone on CP 96      54.0 dB      46                        -1.7 dB
 ========================== ============ ========================= ==========================
 
-In the ingress case the tone falls on a grid pilot in the third data symbol. The filter
-spreads it over 16 grid intervals, about a fifth of the cells, which brings the symbol's MER
-to 21.5 dB, while the median cell and its weight stay clean. The weights of the cells near
-the tone drop, which is the behaviour intended here, but the median weight does not follow
-the symbol's MER. The other symbols are within 2 dB.
+In the ingress case the tone falls on a grid pilot in the third data symbol, and the pilot
+outlier rule replaces that pilot by its prediction. The symbol's MER is 56.0 dB, where the
+filter alone would spread the tone over 16 grid intervals and bring it to 21.5 dB. With
+noise 30 dB below the cells the replacement itself carries about 20 dB more noise than a
+pilot, because the prediction uses only the entries before it. The cells within a few grid
+intervals of the tone then lose up to 1.7 dB of group MER in those symbols, and the
+leave-one-out residuals of the neighbouring pilots raise the noise of the groups next to
+the tone.
 
 Synthesis and timing closure of the estimator have not been run.
