@@ -152,12 +152,12 @@ delay range on zero. For the R pilots v = 0 and the value is L. The 8 entries on
 outside the segment are virtual points. A virtual point at x takes the value of the side's
 anchor A at x_A and continues the channel's phase slope from it, with
 
-   v = (theta·d·K + 2^21) >> 22
+   v = (S·d + 2^21) >> 22
 
-where d is the distance abs(x - x_A) in carriers, K = 87381 (P = 48) or 43691 (P = 96) is
-2^22/P, theta is the side's phase step per grid interval (signed, turns·2^16), and >> rounds
-towards minus infinity. A flat channel or a pure delay is therefore continued exactly. The
-anchors are chosen in the order given in the following table.
+where d is the distance abs(x - x_A) in carriers, S is the side's phase slope per carrier in
+units of 2^-22 of a phase step, and >> rounds towards minus infinity. A flat channel or a
+pure delay is therefore continued exactly. The anchors are chosen in the order given in the
+following table.
 
 ============ ========================================================================
 Anchor       First available of
@@ -166,26 +166,43 @@ Left         L of the edge pilot at a, L at pos(q_f), L of the edge pilot at b, 
 Right        L of the edge pilot at b, L at pos(q_l), L of the edge pilot at a, zero
 ============ ========================================================================
 
-The phase step of a side is the angle of a sum of pilot pair products, taken over the first
-min(R, 5) pilots L_1, L_2, ... for the left side and over the last min(R, 5) pilots for the
-right side. For the left side the sum is u = sum of L_i·conj(L_(i+1)) over consecutive
-pairs, so theta is the phase advance going left. For the right side the sum is the
-conjugate of the same expression over the last pilots, so theta is the phase advance going
-right. Each product and sum is exact (40-bit I and Q). With fewer than two pilots u = 0,
-and theta = 0 whenever u = 0.
+When the segment holds R >= 2 grid pilots, the slope is S = theta·K. Here theta is the
+side's phase step per grid interval (signed, turns·2^16) and K = round(2^22/P), which is
+87381 at P = 48 and 43691 at P = 96. theta is the angle of a sum of pilot pair products,
+taken over the first min(R, 5) pilots L_1, L_2, ... for the left side and over the last
+min(R, 5) pilots for the right side. For the left side the sum is u = sum of
+L_i·conj(L_(i+1)) over consecutive pairs, so theta is the phase advance going left. For the
+right side the sum is the conjugate of the same expression over the last pilots, so theta is
+the phase advance going right. Each product and sum is exact (40-bit I and Q), and theta = 0
+whenever u = 0.
+
+A segment with R < 2 is too short for pairs on the grid, but its edge pilots and grid
+pilots are all pilots at known positions. Its two anchors from the table below are then its
+first and last pilot, at a distance D = x_right - x_left carriers. With
+u = L_left·conj(L_right), the left side takes phi = angle(u) and the right side
+phi = angle(conj(u)), each from the CORDIC below (phi = 0 when u = 0), and
+
+   S = sgn(phi)·floor(abs(phi)·2^22 / D)
+
+so phi, the phase advance over D carriers going outwards, is spread over the carriers of
+that distance. When D = 0 (a single pilot) or the segment holds no pilot, S = 0. Note that
+the angle over D carriers is ambiguous for a raw channel delay above 2048/D samples, which
+is the same limit that the grid pairs have at D = P.
 
 The angle of u = (X, Y) comes from a vectoring CORDIC. If X < 0, (X, Y) is negated and
 z = 32768, else z = 0. Then for i = 0 to 14: when Y >= 0, (X, Y) becomes
 (X + (Y >> i), Y - (X >> i)) and z increases by A_i, otherwise (X, Y) becomes
 (X - (Y >> i), Y + (X >> i)) and z decreases by A_i, where >> rounds towards minus infinity
 and A_i = round(2^16·atan(2^-i)/(2·pi)) = 8192, 4836, 2555, 1297, 651, 326, 163, 81, 41,
-20, 10, 5, 3, 1, 1. theta is z mod 2^16, read as a signed value.
+20, 10, 5, 3, 1, 1. The angle is z mod 2^16, read as a signed value.
 
 The writer of the sequence holds the first pilots of a segment until the fifth arrives (the
 fourteenth for a predicted span end) or the segment ends, then computes the left step
 (16 clocks) or the prediction and writes the left virtual points and the held pilots. At the
-segment end it does the same for the right side. The input pipeline waits while the writer
-is busy, which costs about 40 clocks per segment and about 140 clocks per predicted side.
+segment end it does the same for the right side. A segment with R < 2 adds a serial
+division of 38 clocks to each side. The input pipeline waits while the writer is busy, which
+costs about 40 clocks per segment, about 120 clocks per segment with R < 2 and about
+140 clocks per predicted side.
 
 Span-end prediction
 ~~~~~~~~~~~~~~~~~~~
@@ -212,6 +229,44 @@ interval), plus the two points omega = +-0.75·pi whose squared errors carry the
 each, with a ridge of 10^-7·801.
 Those two points are where a channel without delay lies after class-0 centring, so a flat
 channel is continued almost exactly. The largest coefficient is about 6.6.
+
+Pilot outliers
+~~~~~~~~~~~~~~
+
+A narrowband disturbance on a grid pilot, for example an ingress tone on a continual pilot
+in the symbols where it lies on the grid, would be spread by the filter over 16 grid
+intervals. Such a pilot is therefore replaced by a prediction from the entries before it
+when its prediction error stands out from those of the two pilots before it and from the
+predicted value itself.
+
+Let T_j be the entries of a segment's grid sequence as formed above (virtual, predicted and
+pilot entries, j = 0 for the first left virtual point), so that the R pilots are
+j = 8 to 7 + R. For every pilot the prediction from the eight entries before it is
+
+   U_I = sat_18(rnd_14(sum over t of (a_t·T_I(j - t) - b_t·T_Q(j - t))))
+   U_Q = sat_18(rnd_14(sum over t of (a_t·T_Q(j - t) + b_t·T_I(j - t))))
+
+for t = 1 to 8, with the complex coefficients a_t + i·b_t of the symbol's class c, and its
+error energy is E_j = D_I^2 + D_Q^2 with D = T_j - U. Only the entries as formed are used,
+never a replaced value. A pilot with j >= 10 is an outlier when both
+
+   E_j > 64·max(E_(j-1), E_(j-2))   and   E_j > (U_I^2 + U_Q^2) >> 2
+
+hold, and its entry is then U. Everything that reads the sequence afterwards (the filter,
+the leave-one-out residuals and the grid export) sees U. The first two pilots of a segment
+and every virtual or predicted entry are never replaced, and a segment with R <= 2 is left
+as it is.
+
+Row c of the coefficients is the complex least-squares predictor of exp(i·omega·0) from
+exp(-i·omega·t), t = 1 to 8, over 801 points spread evenly from
+max(-B_c, B_c - 0.421875·pi) to B_c, where B_c is the band of class c in the table of the
+section `Interpolation`_, with a ridge of 10^-7·801. This is the upper part of the band,
+where the channel lies after centring when its delay is within about half the centre delay
+tau. The coefficients are rounded to 14 fraction bits (18-bit signed, the largest about 7.2)
+and generated by ``scripts/gen_est_outlier.py`` into ``cpd_est_outlier_rom.sv``. A pure
+echo channel gives nearly the same E at consecutive pilots, and noise alone stays far below
+the second bound, so neither is replaced in the test cases. The writer applies the rule
+five clocks after the centring rotation, without waiting for later pilots.
 
 Interpolation
 ~~~~~~~~~~~~~
@@ -829,13 +884,16 @@ Half-carrier offset        55.3 dB      45                        -1.8 dB
 Signal 700 carriers wider  41.5 dB      0                         -3.3 dB
 35 dB SNR, -10 dB echo     32.0 dB      0                         +0.4 dB
 -20 dB echo past the guard 16.0 dB      46                        -4.5 dB
-Ingress tone on CP 96      54.0 dB      46                        +26.3 dB
+Ingress tone on CP 96      54.0 dB      46                        -1.7 dB
 ========================== ============ ========================= ==========================
 
-In the ingress case the tone falls on a grid pilot in the third data symbol. The filter
-spreads it over 16 grid intervals, about a fifth of the cells, which brings the symbol's MER
-to 21.5 dB, while the median cell and its weight stay clean. The weights of the cells near
-the tone drop, which is the behaviour intended here, but the median weight does not follow
-the symbol's MER. The other symbols are within 2 dB.
+In the ingress case the tone falls on a grid pilot in the third data symbol, and the pilot
+outlier rule replaces that pilot by its prediction. The symbol's MER is 56.0 dB, where the
+filter alone would spread the tone over 16 grid intervals and bring it to 21.5 dB. With
+noise 30 dB below the cells the replacement itself carries about 20 dB more noise than a
+pilot, because the prediction uses only the entries before it. The cells within a few grid
+intervals of the tone then lose up to 1.7 dB of group MER in those symbols, and the
+leave-one-out residuals of the neighbouring pilots raise the noise of the groups next to
+the tone.
 
 Synthesis and timing closure of the estimator have not been run.

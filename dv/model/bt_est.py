@@ -12,7 +12,6 @@ from . import c2
 from . import regs
 
 LS_SCALE = 56174                 # 3/7 at 2^17
-SLOPE_K = {12: 349525, 24: 174763, 48: 87381, 96: 43691}  # 2^22 / P
 SLOPE_PILOTS = 5
 CORDIC_ANGLES = (8192, 4836, 2555, 1297, 651, 326, 163, 81, 41, 20, 10, 5, 3, 1, 1)
 PHASES = 96
@@ -30,6 +29,11 @@ LOO_NEAR = 50
 CP_NOISE_SCALE = 356807          # 2^16 * 49/9
 GROUP_CELLS = 48
 GRID_VALUES = 1024
+OUTLIER_TAPS = 8
+OUTLIER_FIRST = VIRTUAL + 2       # sequence index of the third pilot
+OUTLIER_RATIO = 6                 # 64 = 2^6 times the two pilots before
+OUTLIER_FLOOR = 2                 # a quarter of the predicted power
+OUTLIER_WIDTH = 0.421875          # of pi, below the band's upper edge
 
 
 # -----------------------------------------------------------------------------
@@ -87,25 +91,70 @@ def predictor_design(band=0.75 * 33 / 32):
     return np.array(rows)
 
 
+def outlier_design(fclass):
+    """(a_t, b_t), t = 1..8, of the pilot outlier predictor of a class, 14 fraction bits."""
+    band = 0.75 * ((4 - fclass) / 4.0 + 1 / 32.0) * np.pi
+    omega = np.linspace(max(-band, band - OUTLIER_WIDTH * np.pi), band, 801)
+    basis = np.exp(-1j * np.outer(omega, np.arange(1, OUTLIER_TAPS + 1)))
+    gram = basis.conj().T @ basis + 1e-7 * 801 * np.eye(OUTLIER_TAPS)
+    coef = np.linalg.solve(gram, basis.conj().T @ np.ones(len(omega)))
+    return (np.floor(coef.real * (1 << 14) + 0.5).astype(np.int64),
+            np.floor(coef.imag * (1 << 14) + 0.5).astype(np.int64))
+
+
+def replace_outliers(seq_i, seq_q, pilots, fclass):
+    """Pilot entries VIRTUAL .. VIRTUAL + pilots - 1 that stand out, replaced in place."""
+    if pilots <= 2:
+        return
+    a, b = outlier_row(fclass)
+    raw_i = [int(v) for v in seq_i]
+    raw_q = [int(v) for v in seq_q]
+    energy = {}
+    for j in range(VIRTUAL, VIRTUAL + pilots):
+        past_i = raw_i[j - OUTLIER_TAPS:j][::-1]
+        past_q = raw_q[j - OUTLIER_TAPS:j][::-1]
+        u_i = int(sat(rnd(sum(int(a[t]) * past_i[t] - int(b[t]) * past_q[t]
+                              for t in range(OUTLIER_TAPS)), 14), 18))
+        u_q = int(sat(rnd(sum(int(a[t]) * past_q[t] + int(b[t]) * past_i[t]
+                              for t in range(OUTLIER_TAPS)), 14), 18))
+        d_i = raw_i[j] - u_i
+        d_q = raw_q[j] - u_q
+        energy[j] = d_i * d_i + d_q * d_q
+        if j < OUTLIER_FIRST:
+            continue
+        if (energy[j] > (max(energy[j - 1], energy[j - 2]) << OUTLIER_RATIO)
+                and energy[j] > ((u_i * u_i + u_q * u_q) >> OUTLIER_FLOOR)):
+            seq_i[j] = u_i
+            seq_q[j] = u_q
+
+
 def leave_one_out_scale(row):
     """K = round(2^16 * (49/9) / (1 + G)), G the sum of the squared taps."""
     gain = 1.0 + sum((int(c) / 16384.0) ** 2 for c in row)
     return int(math.floor(65536 * 49.0 / 9.0 / gain + 0.5))
 
 
-TIME_WEIGHT = (1.0, 5.0 / 8.0, 0.5, 5.0 / 8.0)   # noise of a pilot interpolated over j
+def time_weight(j):
+    """Noise of a pilot interpolated over j symbols against a single pilot."""
+    return ((c2.DY - j) ** 2 + j ** 2) / float(c2.DY * c2.DY)
 
 
 def leave_one_out_scale_2d(row, j):
-    """K at P = Dx for a grid pilot j symbols from its own comb."""
-    gain = TIME_WEIGHT[j] + sum((int(c) / 16384.0) ** 2 * TIME_WEIGHT[(j + t - CENTRE) % 4]
+    """K at P = Dx for a grid pilot j symbols away from its own comb."""
+    gain = time_weight(j) + sum((int(c) / 16384.0) ** 2 * time_weight((j + t - CENTRE) % c2.DY)
                                 for t, c in enumerate(row))
     return int(math.floor(65536 * 49.0 / 9.0 / gain + 0.5))
+
+
+def slope_scale(period):
+    """K = round(2^22/P) of the virtual points."""
+    return ((1 << 23) // period + 1) >> 1
 
 
 _SINE = sine_table()
 _ROWS = None
 _PRED = None
+_OUTLIER = {}
 
 
 def rows():
@@ -120,6 +169,12 @@ def predictor():
     if _PRED is None:
         _PRED = predictor_table()
     return _PRED
+
+
+def outlier_row(fclass):
+    if fclass not in _OUTLIER:
+        _OUTLIER[fclass] = outlier_design(fclass)
+    return _OUTLIER[fclass]
 
 
 def rotate(x_i, x_q, p):
@@ -177,6 +232,63 @@ def phase_step(pil_i, pil_q, left):
     if u_i == 0 and u_q == 0:
         return 0
     return angle(u_i, u_q)
+
+
+def end_slopes(left, right, distance):
+    """Phase slopes (left, right) per carrier, 2^-22 units, of a segment with fewer than
+    two grid pilots, from its first and last pilot 'distance' carriers apart."""
+    if distance <= 0:
+        return 0, 0
+    u_i = int(left[0]) * int(right[0]) + int(left[1]) * int(right[1])
+    u_q = int(left[1]) * int(right[0]) - int(left[0]) * int(right[1])
+    slopes = []
+    for y in (u_q, -u_q):
+        phi = angle(u_i, y) if (u_i or y) else 0
+        mag = (abs(phi) << 22) // distance
+        slopes.append(-mag if phi < 0 else mag)
+    return slopes[0], slopes[1]
+
+
+# -----------------------------------------------------------------------------
+# Steps shared by both modes
+# -----------------------------------------------------------------------------
+def preamble_fields(y_i, y_q):
+    s = np.arange(c2.SPAN_CELLS)
+    win = (s >= c2.SPAN_MARGIN) & (s < c2.SPAN_MARGIN + c2.KL1)
+    zero = np.zeros(c2.SPAN_CELLS, dtype=np.int64)
+    return {"i": y_i, "q": y_q, "h_i": zero, "h_q": zero, "nvar": zero,
+            "nvar_exp": zero, "cls": np.where(win, c2.CLS_DATA, c2.CLS_MARGIN)}
+
+
+def filter_class(cfg):
+    return min(cfg.get("man_fclass", 0), 3) if cfg.get("fclass_force", 0) else 0
+
+
+def derotate(desc, y_i, y_q):
+    """Cells rotated by -(cpe + 16·((woff·m) mod 4096))."""
+    m = np.arange(c2.SPAN_CELLS) - c2.SPAN_HALF
+    p_in = -(desc.get("cpe", 0) + 16 * ((desc.get("woff", 0) * m) % 4096))
+    y_i = np.asarray(y_i, dtype=np.int64)
+    y_q = np.asarray(y_q, dtype=np.int64)
+    if np.any(p_in % (1 << 16)):
+        return rotate(y_i, y_q, p_in)
+    return y_i.copy(), y_q.copy()
+
+
+def least_squares(yd_i, yd_q, sign):
+    """L = sgn·rnd_17(56174·Y') over the span."""
+    sgn = np.where(np.asarray(sign) == 1, -1, 1)
+    return sgn * rnd(LS_SCALE * yd_i, 17), sgn * rnd(LS_SCALE * yd_q, 17)
+
+
+def live_cells(cfg, k):
+    """Live mask over the carriers k and the set of edge-pilot carriers."""
+    live = (k >= cfg["kmin"]) & (k <= cfg["kmax"])
+    edge_carriers = {cfg["kmin"], cfg["kmax"]}
+    for start, stop in c2.enabled_notches(cfg):
+        live &= ~((k >= start) & (k <= stop))
+        edge_carriers.update((start - 1, stop + 1))
+    return live, edge_carriers
 
 
 # -----------------------------------------------------------------------------
@@ -250,63 +362,53 @@ class Estimator:
     def symbol(self, desc, y_i, y_q, cls, sign, pilot_grid=None, fclass=None):
         """One symbol's output fields over the span (dict of arrays).
 
-        pilot_grid, for the two-dimensional mode: period, g0 and the pilot values
-        l_i, l_q (span arrays) that replace the symbol's own least-squares
-        values at the positions listed in grid["at"], and g0_own, the grid
-        phase of the symbol's own pilots. fclass, when given, replaces the
-        class of the configuration.
+        pilot_grid, for the two-dimensional mode: period (Dx), g0, the pilot values l_i, l_q
+        (span arrays) that replace the symbol's own least-squares values at the positions
+        listed in pilot_grid["at"], and g0_own, the grid phase of the symbol's own pilots.
+        fclass, when given, replaces the class of the configuration.
         """
-        cfg = self.cfg
-        s = np.arange(c2.SPAN_CELLS)
         y_i = np.asarray(y_i, dtype=np.int64)
         y_q = np.asarray(y_q, dtype=np.int64)
         if desc["preamble"]:
-            win = (s >= c2.SPAN_MARGIN) & (s < c2.SPAN_MARGIN + c2.KL1)
-            zero = np.zeros(c2.SPAN_CELLS, dtype=np.int64)
-            return {"i": y_i, "q": y_q, "h_i": zero, "h_q": zero, "nvar": zero,
-                    "nvar_exp": zero, "cls": np.where(win, c2.CLS_DATA, c2.CLS_MARGIN)}
-        exponent = desc["exponent"]
-        group_start = [self._aligned(state, exponent) for state in self.group]
-
-        # settings
-        gi128 = desc["gi128"]
-        period = 96 if gi128 else 48
-        dx = 24 if gi128 else 12
-        if fclass is None:
-            fclass = min(cfg.get("man_fclass", 0), 3) if cfg.get("fclass_force", 0) else 0
-        ng = c2.guard_len(gi128)
-        tau = (ng // 8) * (4 - fclass)
+            return preamble_fields(y_i, y_q)
+        dx = c2.dx_of(desc["gi128"])
+        period = dx * c2.DY
+        k0 = self.cfg["window_start"] - c2.SPAN_MARGIN
+        g0 = (k0 - dx * (desc["lidx"] % c2.DY)) % period
+        yd_i, yd_q = derotate(desc, y_i, y_q)
+        l_i, l_q = least_squares(yd_i, yd_q, sign)
+        own = None
         if pilot_grid is not None:
-            tau *= 4
-        k0 = cfg["window_start"] - c2.SPAN_MARGIN
-        g0 = (k0 - dx * (desc["lidx"] % 4)) % period
-        if pilot_grid is not None:
+            at = pilot_grid["at"]
             period = pilot_grid["period"]
             g0 = pilot_grid["g0"]
+            own = pilot_grid["g0_own"]
+            l_i[at] = pilot_grid["l_i"][at]
+            l_q[at] = pilot_grid["l_q"][at]
+        if fclass is None:
+            fclass = filter_class(self.cfg)
+        return self.interpolate(desc, yd_i, yd_q, l_i, l_q, cls, period, g0, fclass, own)
 
-        # input derotation
-        m = s - c2.SPAN_HALF
-        p_in = -(desc.get("cpe", 0) + 16 * ((desc.get("woff", 0) * m) % 4096))
-        if np.any(p_in % (1 << 16)):
-            yd_i, yd_q = rotate(y_i, y_q, p_in)
-        else:
-            yd_i, yd_q = y_i.copy(), y_q.copy()
+    def interpolate(self, desc, yd_i, yd_q, l_i, l_q, cls, period, g0, fclass, own=None):
+        """Estimate, noise and grid of one derotated data symbol.
 
-        # least-squares values at pilots
-        sgn = np.where(np.asarray(sign) == 1, -1, 1)
-        l_i = sgn * rnd(LS_SCALE * yd_i, 17)
-        l_q = sgn * rnd(LS_SCALE * yd_q, 17)
-        if pilot_grid is not None:
-            l_i[pilot_grid["at"]] = pilot_grid["l_i"][pilot_grid["at"]]
-            l_q[pilot_grid["at"]] = pilot_grid["l_q"][pilot_grid["at"]]
-
-        # live cells and segments, margins included
+        yd_i, yd_q: the derotated cells, l_i, l_q: the pilot values over the span, read at
+        the grid points (s + g0) mod period = 0, at the edge pilots and at the continual
+        pilots off the grid. period is Dx·Dy in frequency-only mode. In two-dimensional
+        mode period is Dx, the grid points carry the time-interpolated values and own is
+        the grid phase of the symbol's own pilots on Dx·Dy.
+        """
+        cfg = self.cfg
+        s = np.arange(c2.SPAN_CELLS)
+        exponent = desc["exponent"]
+        group_start = [self._aligned(state, exponent) for state in self.group]
+        dx = c2.dx_of(desc["gi128"])
+        tau = (c2.guard_len(desc["gi128"]) // 8) * (4 - fclass)
+        if own is not None:
+            tau *= 4
+        k0 = cfg["window_start"] - c2.SPAN_MARGIN
         k = k0 + s
-        live = (k >= cfg["kmin"]) & (k <= cfg["kmax"])
-        edge_carriers = {cfg["kmin"], cfg["kmax"]}
-        for start, stop in cfg.get("notches", []):
-            live &= ~((k >= start) & (k <= stop))
-            edge_carriers.update((start - 1, stop + 1))
+        live, edge_carriers = live_cells(cfg, k)
         edges = np.diff(np.concatenate([[0], live.astype(int), [0]]))
         seg_a = np.where(edges == 1)[0]
         seg_b = np.where(edges == -1)[0] - 1
@@ -315,6 +417,10 @@ class Estimator:
         h_q = np.zeros(c2.SPAN_CELLS, dtype=np.int64)
         table = rows()[fclass]
         loo = [table[LOO_FULL], table[LOO_NEAR]]
+        if own is None:
+            loo_scale = [[leave_one_out_scale(row)] * c2.DY for row in loo]
+        else:
+            loo_scale = [[leave_one_out_scale_2d(row, j) for j in range(c2.DY)] for row in loo]
         residuals = []
         grid_i = np.zeros(GRID_VALUES, dtype=np.int64)
         grid_q = np.zeros(GRID_VALUES, dtype=np.int64)
@@ -365,24 +471,26 @@ class Estimator:
             inner = np.arange(q_f, q_l + 1)
             pil_i = l_i[pos(inner)] if has_grid else np.zeros(0, dtype=np.int64)
             pil_q = l_q[pos(inner)] if has_grid else np.zeros(0, dtype=np.int64)
-            theta_left = phase_step(pil_i, pil_q, True)
-            theta_right = phase_step(pil_i, pil_q, False)
+            if len(inner) >= 2:
+                slope_left = phase_step(pil_i, pil_q, True) * slope_scale(period)
+                slope_right = phase_step(pil_i, pil_q, False) * slope_scale(period)
+            else:
+                slope_left, slope_right = end_slopes(left, right, right_pos - left_pos)
 
             grid = np.arange(q_f - 8, q_l + 9)
             x = pos(grid)
             seq_i = np.empty(len(grid), dtype=np.int64)
             seq_q = np.empty(len(grid), dtype=np.int64)
             extra = np.zeros(len(grid), dtype=np.int64)
-            slope_k = SLOPE_K[period]
             for idx, n in enumerate(grid.tolist()):
                 if n < q_f:
                     seq_i[idx], seq_q[idx] = left
                     dist = abs(int(x[idx]) - left_pos)
-                    extra[idx] = (theta_left * dist * slope_k + (1 << 21)) >> 22
+                    extra[idx] = (slope_left * dist + (1 << 21)) >> 22
                 elif n > q_l:
                     seq_i[idx], seq_q[idx] = right
                     dist = abs(int(x[idx]) - right_pos)
-                    extra[idx] = (theta_right * dist * slope_k + (1 << 21)) >> 22
+                    extra[idx] = (slope_right * dist + (1 << 21)) >> 22
                 else:
                     seq_i[idx], seq_q[idx] = l_i[pos(n)], l_q[pos(n)]
             seq_i, seq_q = rotate(seq_i, seq_q, centre_phase(x) + extra)
@@ -393,6 +501,7 @@ class Estimator:
                 self._predict(seq_i, seq_q, VIRTUAL, 1, -1)
             if predict and b == c2.SPAN_CELLS - 1 and not edge_b:
                 self._predict(seq_i, seq_q, len(grid) - 1 - VIRTUAL, -1, +1)
+            replace_outliers(seq_i, seq_q, len(inner), fclass)
 
             cells = np.arange(a, b + 1)
             q = (cells + g0) // period
@@ -413,38 +522,34 @@ class Estimator:
 
             # grid residuals, the smaller of the two leave-one-out rows
             on_grid = np.where(d == 0)[0]
-            if pilot_grid is not None:
-                comb = ((cells[on_grid] + pilot_grid["g0_own"]) % (4 * dx)) // dx
-                loo_scale = [np.array([leave_one_out_scale_2d(row, j) for j in range(4)])[comb]
-                             for row in loo]
+            if own is None:
+                comb = np.zeros(len(on_grid), dtype=np.int64)
             else:
-                loo_scale = [np.full(len(on_grid), leave_one_out_scale(row)) for row in loo]
-            for row, scale in zip(loo, loo_scale):
+                comb = ((cells[on_grid] + own) % (c2.DY * dx)) // dx
+            for row, scales in zip(loo, loo_scale):
                 u_i = sat(rnd(taps_i[on_grid] @ row, 14), 18)
                 u_q = sat(rnd(taps_q[on_grid] @ row, 14), 18)
                 diff_i = taps_i[on_grid, CENTRE] - u_i
                 diff_q = taps_q[on_grid, CENTRE] - u_q
-                energy = [min(NVAR_MAX, ((int(a) * int(a) + int(b) * int(b)) * int(k)
+                energy = [min(NVAR_MAX, ((int(a) * int(a) + int(b) * int(b)) * scales[j]
                                          + (1 << 15)) >> 16)
-                          for a, b, k in zip(diff_i, diff_q, scale)]
+                          for a, b, j in zip(diff_i, diff_q, comb.tolist())]
                 if row is loo[0]:
                     grid_energy = energy
                 else:
                     grid_energy = [min(a, b) for a, b in zip(grid_energy, energy)]
             residuals.extend(zip(cells[on_grid].tolist(), grid_energy))
 
-            # grid values for the CIR slot, real pilots only
-            if has_grid and pilot_grid is not None:
-                # the emitted symbol's own pilots, on its Dx*Dy comb
-                own = (pos(inner) + pilot_grid["g0_own"]) % (4 * dx) == 0
-                slots = inner[own] - (q_f - 8)
-                index = (pos(inner[own]) + pilot_grid["g0_own"]) // (4 * dx)
-                grid_i[index] = seq_i[slots]
-                grid_q[index] = seq_q[slots]
-            elif has_grid:
+            # grid values for the CIR slot, the symbol's own pilots on Dx·Dy only
+            if has_grid and own is None:
                 slots = inner - (q_f - 8)
                 grid_i[inner] = seq_i[slots]
                 grid_q[inner] = seq_q[slots]
+            elif has_grid:
+                mine = inner[(pos(inner) + own) % (c2.DY * dx) == 0]
+                index = (pos(mine) + own) // (c2.DY * dx)
+                grid_i[index] = seq_i[mine - (q_f - 8)]
+                grid_q[index] = seq_q[mine - (q_f - 8)]
 
         # CP residuals off the grid, pilot value against the cell's own estimate
         grid_phase = (s + g0) % period

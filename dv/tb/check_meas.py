@@ -14,6 +14,7 @@ sys.path.insert(0, HERE)
 sys.path.insert(0, os.path.dirname(HERE))
 
 import check_cells                      # noqa: E402
+from model import bt_est                # noqa: E402
 from model import bt_meas               # noqa: E402
 from model import c2                    # noqa: E402
 from model import cases_meas            # noqa: E402
@@ -34,6 +35,9 @@ EVENT_INGRESS = 12
 CIR_SKIP_SHIFT = 16
 CIR_SKIP_MASK = 0xFF
 OUT_SCALE = 2048.0
+FCLASS_MASK = 0x7
+ACTIVE_MASK = 0xFF
+CLAMP_LSB = 4095 / 4.0     # axis error limit of the cell error, output LSBs
 
 
 def signed(value, bits):
@@ -189,17 +193,22 @@ def float_error(value, order_log4):
 
 
 def float_group_mer(run, seqs, window_start, group, order_log4):
-    """{group: (cells, MER dB)} over the emitted data cells of the given symbols."""
+    """{group: (cells, MER dB, clamped)} over the emitted data cells of the given symbols.
+
+    clamped is set when an axis error of the group reaches the clamp of the cell error,
+    where the word no longer follows the exact average."""
     sums = {}
     for beat in run:
         if beat.preamble or beat.seq not in seqs:
             continue
         g = (beat.k - window_start) // group
-        err = float_error(beat.i, order_log4) ** 2 + float_error(beat.q, order_log4) ** 2
-        cells, total = sums.get(g, (0, 0.0))
-        sums[g] = (cells + 1, total + err)
-    return {g: (cells, 10 * math.log10(cells / total) if total > 0 else math.inf)
-            for g, (cells, total) in sums.items()}
+        e_i = float_error(beat.i, order_log4) * OUT_SCALE
+        e_q = float_error(beat.q, order_log4) * OUT_SCALE
+        cells, total, clamped = sums.get(g, (0, 0.0, False))
+        sums[g] = (cells + 1, total + (e_i * e_i + e_q * e_q) / OUT_SCALE ** 2,
+                   clamped or max(abs(e_i), abs(e_q)) >= CLAMP_LSB)
+    return {g: (cells, 10 * math.log10(cells / total) if total > 0 else math.inf, clamped)
+            for g, (cells, total, clamped) in sums.items()}
 
 
 def check_mer(chk, dump, model, run, meta):
@@ -224,7 +233,8 @@ def check_mer(chk, dump, model, run, meta):
     reference = float_group_mer(run, set(last["seqs"]), meta["window_start"],
                                 settings["group"], order_log4)
     worst = {}
-    for g, (cells, value) in reference.items():
+    clamped_groups = []
+    for g, (cells, value, clamped) in reference.items():
         word = dump.words[0].get(g, 0)
         if word >> 16 != cells:
             chk.fail("MER group %d counts %d cells, %d emitted" % (g, word >> 16, cells))
@@ -232,16 +242,22 @@ def check_mer(chk, dump, model, run, meta):
         band = next((b for b in FLOAT_BANDS if cells >= b[0]), None)
         if band is None:
             continue
+        if clamped:
+            clamped_groups.append(g)
+            continue
         gap = abs(signed(word, 16) / 100.0 - value)
         if gap > worst.get(band, (0.0, None))[0]:
             worst[band] = (gap, g)
     if not reference:
         chk.fail("no emitted data cell of the period's symbols %s" % last["seqs"])
         return
-    small = sum(1 for cells, _ in reference.values() if cells < FLOAT_BANDS[-1][0])
+    small = sum(1 for cells, _, _ in reference.values() if cells < FLOAT_BANDS[-1][0])
     print("MER words of %d groups of %d carriers against the float average of %d symbols, "
           "%d groups under %d cells compared bit-true only" % (
               len(reference), settings["group"], len(last["seqs"]), small, FLOAT_BANDS[-1][0]))
+    if clamped_groups:
+        print("groups %s hold an error at the clamp of %.2f LSB and are compared bit-true "
+              "only" % (clamped_groups, CLAMP_LSB))
     for band in FLOAT_BANDS:
         if band in worst:
             gap, g = worst[band]
@@ -359,6 +375,39 @@ def check_ingress(chk, dump, model, twin_model, run, twin_dir, meta, case, opts)
             largest[1], largest[0], opts.weight_change_db))
 
 
+def check_fclass(chk, dump, meta):
+    """EST_STAT.FCLASS of the last symbol against the class the model used."""
+    registers = meta["registers"]
+    if registers.get("est_2d"):
+        chk.fail("the filter class of a two-dimensional case is not modelled by this check")
+        return
+    if "EST_STAT" not in dump.status:
+        chk.fail("dump %s: status EST_STAT not read" % dump.tag)
+        return
+    got = dump.status["EST_STAT"] & FCLASS_MASK
+    want = bt_est.filter_class(registers)
+    chk.figure("est_fclass", got, "%d")
+    if got != want:
+        chk.fail("EST_STAT.FCLASS %d, model %d" % (got, want))
+
+
+def check_notches(chk, dump, meta):
+    """NOTCH_STAT.ACTIVE against the notches the case writes, a reversed one disabled."""
+    if "NOTCH_STAT" not in dump.status:
+        chk.fail("dump %s: status NOTCH_STAT not read" % dump.tag)
+        return
+    want = 0
+    for n, (start, stop) in enumerate(meta["notches"]):
+        if start <= stop:
+            want |= 1 << n
+    got = dump.status["NOTCH_STAT"] & ACTIVE_MASK
+    print("NOTCH_STAT.ACTIVE %02x for %d notches written, %d reversed" % (
+        got, len(meta["notches"]), sum(1 for a, b in meta["notches"] if a > b)))
+    chk.figure("notch_active", got, "0x%02x")
+    if got != want:
+        chk.fail("NOTCH_STAT.ACTIVE %02x, expected %02x" % (got, want))
+
+
 def per_symbol_counts(beats):
     counts = {}
     for beat in beats:
@@ -446,7 +495,8 @@ def main():
     parser.add_argument("--case", required=True, help="case folder, absolute or from CPD_ROOT")
     parser.add_argument("--label", required=True)
     parser.add_argument("--check", action="append", default=[],
-                        choices=["mer", "echo", "ingress", "live", "reset"])
+                        choices=["mer", "echo", "ingress", "live", "reset", "fclass",
+                                 "notch"])
     parser.add_argument("--echo-level-tol-db", type=float, default=1.0)
     parser.add_argument("--echo-delay-tol-samples", type=float, default=0.5,
                         help="half the resolution of a grid that spans the window")
@@ -518,6 +568,10 @@ def main():
         twin_dir = os.path.join(os.path.dirname(case_dir), case["meas"]["twin"])
         twin_model = cases_meas.expected(twin_dir, log.settings)
         check_ingress(chk, final, model, twin_model, run, twin_dir, meta, case, opts)
+    if "fclass" in checks:
+        check_fclass(chk, final, meta)
+    if "notch" in checks:
+        check_notches(chk, final, meta)
     if "live" in checks:
         check_live(chk, log, model)
     if "reset" in checks:
