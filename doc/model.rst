@@ -234,8 +234,8 @@ FFT              Complete, with the block exponent
 Pilot classes    Complete: class rule, margin pilot signs, reference table, CP list
 Probe pass       Preamble vote, scattered-pilot comb check, l and flush, integer
                  offset search, drop rule and remeasure flag
-Tracking loop    CPE after the window offset's ramp, raw and framed slopes,
-                 coarse timing, walk, carrier and clock loops, posts and slips
+Tracking loop    Raw and framed CPE and slopes in the frame of the last slope
+                 update, coarse timing, walk, carrier and clock loops, posts, slips
 Sequencer        State walk, timeouts, lock detectors, restart
 Estimator        Frequency-only mode complete, with margins, span-end prediction
                  and exponent-aligned noise variance. Two-dimensional mode absent
@@ -479,8 +479,9 @@ detection, both floating-point receivers, and the bit-true NCO, rotator, equaliz
 time synchronizer and chain. It also checks the FFT on full-scale DC (exact) and on the
 input that drives its stage outputs to the limit, the span-end predictor table against its
 description, the comb check on a clean signal, its correction of a wrong l in automatic
-mode and its absence in manual mode, its indifference to a tone, and the CPE arctangent,
-angle table and outlier rule. The figures it prints are given in the following table.
+mode and its absence in manual mode, its indifference to a tone, the CPE arctangent,
+angle table and outlier rule, and the framed CPE and slope of a window one sample late.
+The figures it prints are given in the following table.
 
 ========================================== ===========
 Figure                                     Value

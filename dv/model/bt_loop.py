@@ -119,18 +119,19 @@ def _half_slope(values, kept, spans):
     return _signed(atan_turns(x_high, y_high) - atan_turns(x_low, y_low), PHASE_BITS)
 
 
-def measure(mant_r, mant_i, cp_spans, cp_signs, woff=0, frame_woff=0):
+def measure(mant_r, mant_i, cp_spans, cp_signs, woff=0, frame_woff=0, frame_phase=0):
     """CPE, raw and framed slopes and coarse sums of one probe pass.
 
-    The CPE is taken on the pilots after the ramp of the symbol's window offset
-    woff, the framed slope after the ramp of woff - frame_woff, and the raw slope,
-    the powers and the coarse sums on the pilots as the FFT holds them. A slope is
-    None when a half of the span has no kept pilot, and the CPE when the pass has
-    no pilot.
+    The framed pilots are rotated by the ramp of woff - frame_woff, the window
+    moves since the frame update. The CPE is the framed phase less the frame
+    phase, and the raw CPE, raw slope, powers and coarse sums are taken on the
+    pilots as the FFT holds them. A slope is None when a half of the span has
+    no kept pilot, and the CPE when the pass has no pilot.
     """
     spans = [int(s) for s in cp_spans][:STORE_SLOTS]
     if not spans:
-        return {"cpe": None, "slope": None, "slope_framed": None, "coarse": (0, 0)}
+        return {"cpe": None, "cpe_raw": None, "slope": None, "slope_framed": None,
+                "coarse": (0, 0)}
     signs = [int(s) for s in cp_signs][:STORE_SLOTS]
     beats = [(int(mant_r[(s + 2296) % 4096]), int(mant_i[(s + 2296) % 4096]), sign)
              for s, sign in zip(spans, signs)]
@@ -140,15 +141,15 @@ def measure(mant_r, mant_i, cp_spans, cp_signs, woff=0, frame_woff=0):
     total = sum(power)
     kept = [(n + 3) * p <= KEEP_FACTOR * total for p in power]
 
-    # common phase error after the window offset's ramp
-    centred = _values(derotate(beats, spans, woff))
-    x = sum(v_i for (v_i, _), keep in zip(centred, kept) if keep)
-    y = sum(v_q for (_, v_q), keep in zip(centred, kept) if keep)
-
-    # raw slope, and the slope in the frame of the last slope update
-    slope = _half_slope(raw, kept, spans)
-    framed = _half_slope(_values(derotate(beats, spans, woff - frame_woff)), kept, spans)
-    return {"cpe": atan_turns(x, y), "slope": slope, "slope_framed": framed,
+    # raw and framed phase sums
+    framed = _values(derotate(beats, spans, woff - frame_woff))
+    cpe_raw = atan_turns(sum(v[0] for v, keep in zip(raw, kept) if keep),
+                         sum(v[1] for v, keep in zip(raw, kept) if keep))
+    cpe_framed = atan_turns(sum(v[0] for v, keep in zip(framed, kept) if keep),
+                            sum(v[1] for v, keep in zip(framed, kept) if keep))
+    return {"cpe": _signed(cpe_framed - frame_phase, PHASE_BITS), "cpe_raw": cpe_raw,
+            "slope": _half_slope(raw, kept, spans),
+            "slope_framed": _half_slope(framed, kept, spans),
             "coarse": coarse_sums(raw, power, spans)}
 
 
@@ -249,8 +250,10 @@ class Loops:
         self.integral_c = 0
         self.step_corr = 0
         self.reference = None            # (seq, cpe) of the last update
-        self.slope_ref = None            # (slope, woff) of the last valid slope
-        self.frame_woff = 0              # woff of the last non-walk update with a slope
+        self.clock_started = False       # tau taken since the reference
+        self.frame_woff = 0              # w_q, u_q and K of the last update with a slope
+        self.frame_slope = None
+        self.frame_phase = 0
         self.need_reference = True
         self.walk_seq = None
         self.walk_slip = 0
@@ -270,6 +273,15 @@ class Loops:
 
     def open(self):
         self.need_reference = True
+        self.walk_seq = None
+        self.walk_slip = 0
+
+    def _frame(self, cpe, cpe_raw, slope, woff):
+        """Every update with a valid slope makes its symbol the frame of the next passes."""
+        if slope is not None:
+            self.frame_phase = _signed(cpe_raw - cpe, PHASE_BITS)
+            self.frame_woff = woff
+            self.frame_slope = slope
 
     def _flag(self, name, inside):
         run = self.runs[name]
@@ -297,12 +309,18 @@ class Loops:
         self.last = {"walk": True, "coarse": (a, b), "pending": pending, "slip": slip}
         return slip
 
-    def update(self, seq, cpe, slope, woff, ng, coarse=(0, 0), slope_framed=None):
+    def update(self, seq, cpe, slope, woff, ng, coarse=(0, 0), slope_framed=None,
+               cpe_raw=None):
         """One loop update; returns +1, -1 or 0 for the slip it requests.
 
-        slope is the raw slope of the pass and slope_framed its slope taken in the
-        frame of frame_woff as held when the pass opened.
+        cpe and slope_framed are taken in the frame held when the pass opened,
+        cpe_raw and slope on the pilots as received.
         """
+        slip = self._update(seq, cpe, slope, woff, ng, coarse, slope_framed)
+        self._frame(cpe, cpe if cpe_raw is None else cpe_raw, slope, woff)
+        return slip
+
+    def _update(self, seq, cpe, slope, woff, ng, coarse, slope_framed):
         cfg = self.cfg
         if self.need_reference:
             slip = self.walk(seq, slope, coarse)
@@ -315,11 +333,8 @@ class Loops:
             self.reference = (seq, cpe)
             self.theta = 0
             self.slips = pending
-            self.slope_ref = None
-            if slope is not None:
-                self.tau = slope_delay(slope, coarse)
-                self.slope_ref = (slope, woff)
-                self.frame_woff = woff
+            self.clock_started = slope is not None
+            self.tau = 0 if slope is None else slope_delay(slope, coarse)
             self.last = {"reference": True, "coarse": coarse, "pending": pending}
             return 0
 
@@ -338,16 +353,12 @@ class Loops:
         rho = None
         gamma = None
         e = None
-        if slope is not None and self.slope_ref is None:
+        if slope is not None and not self.clock_started:
             self.tau = slope_delay(slope, coarse)
-            self.slope_ref = (slope, woff)
-            self.frame_woff = woff
+            self.clock_started = True
         elif slope is not None:
-            prev_slope, prev_woff = self.slope_ref
-            rho = _signed(prev_slope - slope_framed, 16)
-            gamma = _signed(slope - slope_framed - SAMPLE_SLOPE * (woff - prev_woff), 16)
-            self.slope_ref = (slope, woff)
-            self.frame_woff = woff
+            rho = _signed(self.frame_slope - slope_framed, 16)
+            gamma = _signed(slope - slope_framed - SAMPLE_SLOPE * (woff - self.frame_woff), 16)
             self.tau = _sat(self.tau + rho - gamma, 24)
             e = self.tau - SAMPLE_SLOPE * self.slips
             if e > SLIP_LIMIT:

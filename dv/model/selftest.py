@@ -362,6 +362,34 @@ def check_bt_slope_turn():
               near_edge / unit, -32444 / unit))
 
 
+def check_bt_frame():
+    """Pilots of a window one sample late, measured in the frame of the window before."""
+    ws = 3 * c2.KL1 + 1000
+    cfg = {"bw6": False, "gi128": False, "window_start": ws, "kmin": ws,
+           "kmax": ws + c2.KL1 - 1, "notches": [], "rc_enable": False}
+    spans, signs = bt_pilot.cp_list(cfg)
+
+    def pilots(late):
+        mant = np.zeros(c2.FFT_N, dtype=complex)
+        for span, sign in zip(spans, signs):
+            ramp = late * (int(span) - bt_loop.HALF_SPAN) / c2.FFT_N
+            mant[(int(span) + 2296) % c2.FFT_N] = (-1 if sign else 1) * 30000 * np.exp(
+                2j * np.pi * (0.1 + ramp))
+        return np.round(mant.real).astype(int), np.round(mant.imag).astype(int)
+
+    unit = bt_loop.SAMPLE_SLOPE
+    on_time = bt_loop.measure(*pilots(0), spans, signs)
+    late = bt_loop.measure(*pilots(1), spans, signs, woff=1, frame_woff=0, frame_phase=0)
+    turned = bt_loop.measure(*pilots(1), spans, signs, woff=1, frame_woff=0, frame_phase=100)
+    near = abs(late["slope_framed"] - on_time["slope"]) <= 2 and \
+        abs(late["cpe"] - on_time["cpe"]) <= 2
+    check("bt_loop_frame", near and abs(late["slope"] - unit) < unit // 8 and
+          turned["cpe"] == late["cpe"] - 100 and turned["cpe_raw"] == late["cpe_raw"],
+          "framed slope %d and CPE %d against %d and %d on time, raw slope %.3f samples" % (
+              late["slope_framed"], late["cpe"], on_time["slope"], on_time["cpe"],
+              late["slope"] / unit))
+
+
 def check_bt_ts():
     ws = 3 * c2.KL1 + 1000
     for gi128 in (True, False):
@@ -847,6 +875,7 @@ def main():
     check_bt_comb()
     check_bt_loop()
     check_bt_slope_turn()
+    check_bt_frame()
     check_bt_ts()
     check_bt_guard_shadow()
     check_bt_stream()
