@@ -380,7 +380,9 @@ reads. Its cells are still compared with the bit-true beats, which are usually n
 A restart starts the sequence numbers again at 0, so the lists by sequence number hold only
 the last run that released each number. The scoreboard and the cell checker therefore match
 every output symbol, in order, to the next release of the model with the same sequence
-number, and a step back in the symbol count is accepted only where the model's run changes.
+number and kind, and a step back in the symbol count is accepted only where the model's run
+changes. In two-dimensional estimation a preamble may leave ahead of held data symbols, so
+the count must then rise within each kind only.
 An overrun drop shows as a release that is skipped. The scoreboard reads COUNT_OVERRUN at the
 end and expects that many symbols fewer. The checker maps each output symbol to
 its sent symbol by ``release_tx`` and otherwise by the sent symbol with the same carriers and

@@ -174,21 +174,31 @@ class Checker:
         self.release_kinds = meta.get("release_kinds", "")
         self.release_tx = meta.get("release_tx", [])
         self.matches = {}
+        self.two_d = bool(meta.get("registers", {}).get("est_2d", 0))
 
     def align(self, symbols):
-        """Model release of every output symbol, in order; None where none matches."""
+        """Model release of every output symbol, in order of each kind; None where none matches.
+
+        A match in a later run moves the other kind past the earlier runs too.
+        """
         matches = []
-        following = 0
+        following = {False: 0, True: 0}
         for cells in symbols:
             seq = cells[0].seq
+            kind = bool(cells[0].preamble)
             found = None
-            for index in range(following, len(self.release_seq)):
-                if self.release_seq[index] == seq and self.release_cells[index] > 0:
+            for index in range(following[kind], len(self.release_seq)):
+                if (self.release_seq[index] == seq and self.release_cells[index] > 0 and
+                        (self.release_kinds[index] == "P") == kind):
                     found = index
                     break
             matches.append(found)
             if found is not None:
-                following = found + 1
+                following[kind] = found + 1
+                other = following[not kind]
+                while other < found and self.release_run[other] < self.release_run[found]:
+                    other += 1
+                following[not kind] = other
         return matches
 
     def fail(self, text):
@@ -205,23 +215,27 @@ class Checker:
         released = self.release_seq is not None
         matches = self.align(symbols) if released else [None] * len(symbols)
         self.matches[name] = matches
-        previous = None
+        # In two-dimensional estimation a preamble may leave ahead of held data
+        # symbols, so the symbol count rises within each kind only
+        previous = {}
         for index, cells in enumerate(symbols):
             head = cells[0]
             cut = not cells[-1].tlast
             where = "%s symbol %d (line %d)" % (name, head.seq, head.line_number)
             match = matches[index]
-            restart = (released and index > 0 and match is not None and
-                       matches[index - 1] is not None and
-                       self.release_run[match] != self.release_run[matches[index - 1]])
+            kind = bool(head.preamble) if self.two_d else None
+            last = previous.get(kind)
+            restart = (released and last is not None and match is not None and
+                       last[1] is not None and
+                       self.release_run[match] != self.release_run[last[1]])
             if released and match is None:
                 self.fail("%s: matches no model symbol in release order" % where)
-            if previous is not None and not restart:
-                if (head.seq - previous) % 65536 >= 32768:
-                    self.fail("%s: symbol count %d after %d" % (where, head.seq, previous))
-                if head.seq == previous:
+            if last is not None and not restart:
+                if (head.seq - last[0]) % 65536 >= 32768:
+                    self.fail("%s: symbol count %d after %d" % (where, head.seq, last[0]))
+                if head.seq == last[0]:
                     self.fail("%s: symbol count repeated" % where)
-            previous = head.seq
+            previous[kind] = (head.seq, match)
             last_k = -1
             for beat in cells:
                 if beat.seq != head.seq or beat.preamble != head.preamble:

@@ -34,9 +34,17 @@ module cpd_tb_scoreboard
   int unsigned release_seq[$];
   int unsigned release_run[$];
   int unsigned release_cells[$];
-  int          release_next = 0;
+  string       release_kinds = "";  // D or P per release
+  int          release_next[2] = '{0, 0};  // by preamble flag
   int          release_match = -1;
   int          release_previous = -1;
+
+  // In two-dimensional estimation a preamble may leave ahead of held data symbols,
+  // so the symbol count rises within each kind only
+  bit          two_d = 0;
+  bit          have_kind[2] = '{0, 0};
+  seq_t        kind_seq[2];
+  int          kind_release[2] = '{-1, -1};
 
   // Symbol in progress
   bit in_symbol = 0;
@@ -64,22 +72,42 @@ module cpd_tb_scoreboard
   task automatic note_reset();
     reset_seen       = 1;
     run_symbols      = 0;
-    release_next     = 0;
+    release_next     = '{0, 0};
     release_previous = -1;
+    have_kind        = '{0, 0};
+    kind_release     = '{-1, -1};
   endtask
 
-  // First model release from release_next on with this symbol count
-  function automatic int find_release(seq_t seq);
-    for (int i = release_next; i < release_seq.size(); i++) begin
-      if (release_seq[i] == seq && release_cells[i] != 0) return i;
+  function automatic bit release_is_preamble(int index);
+    return index < release_kinds.len() && release_kinds[index] == "P";
+  endfunction
+
+  // First model release of this kind and symbol count from the kind's last match on
+  function automatic int find_release(seq_t seq, bit preamble);
+    for (int i = release_next[preamble]; i < release_seq.size(); i++) begin
+      if (release_seq[i] == seq && release_cells[i] != 0 && release_is_preamble(i) == preamble)
+        return i;
     end
     return -1;
   endfunction
 
+  // A match in a later run moves the other kind past the earlier runs too
+  task automatic advance_release(int index, bit preamble);
+    release_next[preamble] = index + 1;
+    while (release_next[!preamble] < index &&
+           release_run[release_next[!preamble]] < release_run[index]) begin
+      release_next[!preamble]++;
+    end
+  endtask
+
   // A step back in the count is a restart when the model's run changes there too
+  function automatic bit run_changed(int previous);
+    return release_match >= 0 && previous >= 0 &&
+        release_run[release_match] != release_run[previous];
+  endfunction
+
   function automatic bit restarted();
-    return release_match >= 0 && release_previous >= 0 &&
-        release_run[release_match] != release_run[release_previous];
+    return run_changed(release_previous);
   endfunction
 
   task automatic report();
@@ -132,18 +160,30 @@ module cpd_tb_scoreboard
       end
       if (!in_symbol) begin
         if (release_seq.size() != 0) begin
-          release_match = find_release(seq);
+          release_match = find_release(seq, preamble);
           if (release_match < 0) begin
             fail($sformatf("symbol %0d matches no model symbol after release %0d", seq,
-                           release_next));
+                           release_next[preamble]));
           end else begin
-            release_next = release_match + 1;
+            advance_release(release_match, preamble);
           end
         end
-        seq_step = seq - symbol_seq;
-        if (have_previous && !reset_seen && (seq_step == 0 || seq_step[SEQ_W-1]) && !restarted()
-            ) begin
-          fail($sformatf("symbol count %0d after %0d", seq, symbol_seq));
+        if (two_d) begin
+          seq_step = seq - kind_seq[preamble];
+          if (have_kind[preamble] && !reset_seen && (seq_step == 0 || seq_step[SEQ_W-1]) &&
+              !run_changed(kind_release[preamble])) begin
+            fail($sformatf("symbol count %0d after %0d of the same kind", seq, kind_seq[preamble]
+                 ));
+          end
+          have_kind[preamble] = 1;
+          kind_seq[preamble] = seq;
+          kind_release[preamble] = release_match;
+        end else begin
+          seq_step = seq - symbol_seq;
+          if (have_previous && !reset_seen && (seq_step == 0 || seq_step[SEQ_W-1]) &&
+              !restarted()) begin
+            fail($sformatf("symbol count %0d after %0d", seq, symbol_seq));
+          end
         end
         reset_seen = 0;
         in_symbol = 1;

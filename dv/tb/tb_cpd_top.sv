@@ -204,6 +204,10 @@ module tb_cpd_top;
         if (rest == "[") list_name = "release_run";
       end else if ($sscanf(line, " \"release_cells\": %s", rest) == 1) begin
         if (rest == "[") list_name = "release_cells";
+      end else if ($sscanf(line, " \"release_kinds\": %s", rest) == 1) begin
+        u_scoreboard.release_kinds = rest.substr(1, rest.len() - 3);
+      end else if ($sscanf(line, " \"est_2d\": %d", value) == 1) begin
+        u_scoreboard.two_d = value != 0;
       end else if ($sscanf(line, " \"auto\": %s", line) == 1) begin
         auto_case = line.substr(0, 3) == "true";
       end
@@ -211,7 +215,8 @@ module tb_cpd_top;
     $fclose(file);
     if (u_scoreboard.window_start < 0) fail("meta.json has no window_start");
     if (u_scoreboard.release_run.size() != u_scoreboard.release_seq.size() ||
-        u_scoreboard.release_cells.size() != u_scoreboard.release_seq.size()) begin
+        u_scoreboard.release_cells.size() != u_scoreboard.release_seq.size() ||
+        u_scoreboard.release_kinds.len() != u_scoreboard.release_seq.size()) begin
       fail("meta.json release lists differ in length");
     end
     // An automatic case without the bit-true receiver has no counts. Its cell
