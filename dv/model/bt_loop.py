@@ -208,6 +208,7 @@ SAMPLE_SLOPE = 27264             # slope of one sample of delay over a full wind
 SLIP_LIMIT = 20448
 CLOCK_ERROR_BOUND = 6816
 CLOCK_RATE_BOUND = 852
+FAST_GAIN = {(False, False): 1212, (False, True): 1221, (True, False): 1616, (True, True): 1628}
 FLAG_COUNT = 4
 
 
@@ -254,6 +255,9 @@ class Loops:
         self.frame_woff = 0              # w_q, u_q and K of the last update with a slope
         self.frame_slope = None
         self.frame_phase = 0
+        self.frame_seq = None
+        self.fast_pending = False        # the fast update has not come since tau was set
+        self.fast_seq = None             # symbol of the fast update
         self.need_reference = True
         self.walk_seq = None
         self.walk_slip = 0
@@ -275,13 +279,16 @@ class Loops:
         self.need_reference = True
         self.walk_seq = None
         self.walk_slip = 0
+        self.fast_pending = False
+        self.fast_seq = None
 
-    def _frame(self, cpe, cpe_raw, slope, woff):
+    def _frame(self, seq, cpe, cpe_raw, slope, woff):
         """Every update with a valid slope makes its symbol the frame of the next passes."""
         if slope is not None:
             self.frame_phase = _signed(cpe_raw - cpe, PHASE_BITS)
             self.frame_woff = woff
             self.frame_slope = slope
+            self.frame_seq = seq
 
     def _flag(self, name, inside):
         run = self.runs[name]
@@ -317,7 +324,7 @@ class Loops:
         cpe_raw and slope on the pilots as received.
         """
         slip = self._update(seq, cpe, slope, woff, ng, coarse, slope_framed)
-        self._frame(cpe, cpe if cpe_raw is None else cpe_raw, slope, woff)
+        self._frame(seq, cpe, cpe if cpe_raw is None else cpe_raw, slope, woff)
         return slip
 
     def _update(self, seq, cpe, slope, woff, ng, coarse, slope_framed):
@@ -334,6 +341,8 @@ class Loops:
             self.theta = 0
             self.slips = pending
             self.clock_started = slope is not None
+            self.fast_pending = slope is not None
+            self.fast_seq = None
             self.tau = 0 if slope is None else slope_delay(slope, coarse)
             self.last = {"reference": True, "coarse": coarse, "pending": pending}
             return 0
@@ -353,9 +362,16 @@ class Loops:
         rho = None
         gamma = None
         e = None
+        hold = self.fast_seq is not None and 1 <= (seq - self.fast_seq) % (1 << 16) <= 2
+        fast = (slope is not None and self.clock_started and self.fast_pending and
+                self.frame_seq is not None and (seq - self.frame_seq) % (1 << 16) == 1)
+        if fast:
+            self.fast_pending = False
+            self.fast_seq = seq
         if slope is not None and not self.clock_started:
             self.tau = slope_delay(slope, coarse)
             self.clock_started = True
+            self.fast_pending = True
         elif slope is not None:
             rho = _signed(self.frame_slope - slope_framed, 16)
             gamma = _signed(slope - slope_framed - SAMPLE_SLOPE * (woff - self.frame_woff), 16)
@@ -367,8 +383,13 @@ class Loops:
                 slip = -1
             self.slips += slip
             e -= slip * SAMPLE_SLOPE
-            self.integral_c = _sat(self.integral_c + (((rho << 12) + (e << 9)) >>
-                                                      cfg["sl_ki_shift"]), 28)
+            if hold:
+                increment = 0
+            elif fast:
+                increment = (rho * FAST_GAIN[(self.bw6, ng == 32)]) >> 8
+            else:
+                increment = ((rho << 12) + (e << 9)) >> cfg["sl_ki_shift"]
+            self.integral_c = _sat(self.integral_c + increment, 28)
             self.step_corr = _sat(self.integral_c + ((e << 4) >> cfg["sl_kp_shift"]), 28)
 
         # lock flags
@@ -376,6 +397,6 @@ class Loops:
         self._flag("clock", rho is not None and abs(e) <= CLOCK_ERROR_BOUND and
                    abs(rho) <= CLOCK_RATE_BOUND)
         self.last = {"theta": self.theta, "tau": self.tau, "e": e, "rho": rho, "gamma": gamma,
-                     "slip": slip,
+                     "slip": slip, "fast": fast, "hold": hold,
                      "carrier_lock": self.carrier_lock, "clock_lock": self.clock_lock}
         return slip
