@@ -403,7 +403,7 @@ auto_awgn35_gi64            28   35 dB, +50 carriers, +100 ppm, -10 dB echo at  
                                  57.6 samples, wide, preamble at 10
 auto_awgn35_gi128           28   As above at GI 1/128, echo at 28.8 samples         912   32.2
 auto_awgn35_6mhz_gi64       24   As above at 6 MHz, preamble at 9                   3050  33.9
-auto_first_cell             26   +50 carriers, +100 ppm, preamble in FILL, wide     3002  51.4
+auto_first_cell             26   +50 carriers, +100 ppm, preamble in FILL, wide     3002  51.2
 auto_clean_gi64             26   +3.3 carriers, +20 ppm, preamble at 12, narrow     1234  53.3
 auto_half_carrier           24   +0.5 carrier exactly, narrow                       517   58.4
 auto_slip_drop              26   +7.3 carriers, one input sample skipped at 40% of  2750  19.5
