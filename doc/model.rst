@@ -234,8 +234,8 @@ FFT              Complete, with the block exponent
 Pilot classes    Complete: class rule, margin pilot signs, reference table, CP list
 Probe pass       Preamble vote, scattered-pilot comb check, l and flush, integer
                  offset search, drop rule and remeasure flag
-Tracking loop    CPE after the window offset's ramp, raw and framed slopes,
-                 coarse timing, walk, carrier and clock loops, posts and slips
+Tracking loop    Raw and framed CPE and slopes in the frame of the last slope
+                 update, coarse timing, walk, carrier and clock loops, posts, slips
 Sequencer        State walk, timeouts, lock detectors, restart
 Estimator        Frequency-only mode complete, with margins, span-end prediction
                  and exponent-aligned noise variance. Two-dimensional mode absent
@@ -380,7 +380,9 @@ reads. Its cells are still compared with the bit-true beats, which are usually n
 A restart starts the sequence numbers again at 0, so the lists by sequence number hold only
 the last run that released each number. The scoreboard and the cell checker therefore match
 every output symbol, in order, to the next release of the model with the same sequence
-number, and a step back in the symbol count is accepted only where the model's run changes.
+number and kind, and a step back in the symbol count is accepted only where the model's run
+changes. In two-dimensional estimation a preamble may leave ahead of held data symbols, so
+the count must then rise within each kind only.
 An overrun drop shows as a release that is skipped. The scoreboard reads COUNT_OVERRUN at the
 end and expects that many symbols fewer. The checker maps each output symbol to
 its sent symbol by ``release_tx`` and otherwise by the sent symbol with the same carriers and
@@ -401,7 +403,7 @@ auto_awgn35_gi64            28   35 dB, +50 carriers, +100 ppm, -10 dB echo at  
                                  57.6 samples, wide, preamble at 10
 auto_awgn35_gi128           28   As above at GI 1/128, echo at 28.8 samples         912   32.2
 auto_awgn35_6mhz_gi64       24   As above at 6 MHz, preamble at 9                   3050  33.9
-auto_first_cell             26   +50 carriers, +100 ppm, preamble in FILL, wide     3002  51.4
+auto_first_cell             26   +50 carriers, +100 ppm, preamble in FILL, wide     3002  51.2
 auto_clean_gi64             26   +3.3 carriers, +20 ppm, preamble at 12, narrow     1234  53.3
 auto_half_carrier           24   +0.5 carrier exactly, narrow                       517   58.4
 auto_slip_drop              26   +7.3 carriers, one input sample skipped at 40% of  2750  19.5
@@ -479,8 +481,9 @@ detection, both floating-point receivers, and the bit-true NCO, rotator, equaliz
 time synchronizer and chain. It also checks the FFT on full-scale DC (exact) and on the
 input that drives its stage outputs to the limit, the span-end predictor table against its
 description, the comb check on a clean signal, its correction of a wrong l in automatic
-mode and its absence in manual mode, its indifference to a tone, and the CPE arctangent,
-angle table and outlier rule. The figures it prints are given in the following table.
+mode and its absence in manual mode, its indifference to a tone, the CPE arctangent,
+angle table and outlier rule, and the framed CPE and slope of a window one sample late.
+The figures it prints are given in the following table.
 
 ========================================== ===========
 Figure                                     Value

@@ -119,18 +119,19 @@ def _half_slope(values, kept, spans):
     return _signed(atan_turns(x_high, y_high) - atan_turns(x_low, y_low), PHASE_BITS)
 
 
-def measure(mant_r, mant_i, cp_spans, cp_signs, woff=0, frame_woff=0):
+def measure(mant_r, mant_i, cp_spans, cp_signs, woff=0, frame_woff=0, frame_phase=0):
     """CPE, raw and framed slopes and coarse sums of one probe pass.
 
-    The CPE is taken on the pilots after the ramp of the symbol's window offset
-    woff, the framed slope after the ramp of woff - frame_woff, and the raw slope,
-    the powers and the coarse sums on the pilots as the FFT holds them. A slope is
-    None when a half of the span has no kept pilot, and the CPE when the pass has
-    no pilot.
+    The framed pilots are rotated by the ramp of woff - frame_woff, the window
+    moves since the frame update. The CPE is the framed phase less the frame
+    phase, and the raw CPE, raw slope, powers and coarse sums are taken on the
+    pilots as the FFT holds them. A slope is None when a half of the span has
+    no kept pilot, and the CPE when the pass has no pilot.
     """
     spans = [int(s) for s in cp_spans][:STORE_SLOTS]
     if not spans:
-        return {"cpe": None, "slope": None, "slope_framed": None, "coarse": (0, 0)}
+        return {"cpe": None, "cpe_raw": None, "slope": None, "slope_framed": None,
+                "coarse": (0, 0)}
     signs = [int(s) for s in cp_signs][:STORE_SLOTS]
     beats = [(int(mant_r[(s + 2296) % 4096]), int(mant_i[(s + 2296) % 4096]), sign)
              for s, sign in zip(spans, signs)]
@@ -140,15 +141,15 @@ def measure(mant_r, mant_i, cp_spans, cp_signs, woff=0, frame_woff=0):
     total = sum(power)
     kept = [(n + 3) * p <= KEEP_FACTOR * total for p in power]
 
-    # common phase error after the window offset's ramp
-    centred = _values(derotate(beats, spans, woff))
-    x = sum(v_i for (v_i, _), keep in zip(centred, kept) if keep)
-    y = sum(v_q for (_, v_q), keep in zip(centred, kept) if keep)
-
-    # raw slope, and the slope in the frame of the last slope update
-    slope = _half_slope(raw, kept, spans)
-    framed = _half_slope(_values(derotate(beats, spans, woff - frame_woff)), kept, spans)
-    return {"cpe": atan_turns(x, y), "slope": slope, "slope_framed": framed,
+    # raw and framed phase sums
+    framed = _values(derotate(beats, spans, woff - frame_woff))
+    cpe_raw = atan_turns(sum(v[0] for v, keep in zip(raw, kept) if keep),
+                         sum(v[1] for v, keep in zip(raw, kept) if keep))
+    cpe_framed = atan_turns(sum(v[0] for v, keep in zip(framed, kept) if keep),
+                            sum(v[1] for v, keep in zip(framed, kept) if keep))
+    return {"cpe": _signed(cpe_framed - frame_phase, PHASE_BITS), "cpe_raw": cpe_raw,
+            "slope": _half_slope(raw, kept, spans),
+            "slope_framed": _half_slope(framed, kept, spans),
             "coarse": coarse_sums(raw, power, spans)}
 
 
@@ -207,6 +208,7 @@ SAMPLE_SLOPE = 27264             # slope of one sample of delay over a full wind
 SLIP_LIMIT = 20448
 CLOCK_ERROR_BOUND = 6816
 CLOCK_RATE_BOUND = 852
+FAST_GAIN = {(False, False): 1212, (False, True): 1221, (True, False): 1616, (True, True): 1628}
 FLAG_COUNT = 4
 
 
@@ -249,8 +251,13 @@ class Loops:
         self.integral_c = 0
         self.step_corr = 0
         self.reference = None            # (seq, cpe) of the last update
-        self.slope_ref = None            # (slope, woff) of the last valid slope
-        self.frame_woff = 0              # woff of the last non-walk update with a slope
+        self.clock_started = False       # tau taken since the reference
+        self.frame_woff = 0              # w_q, u_q and K of the last update with a slope
+        self.frame_slope = None
+        self.frame_phase = 0
+        self.frame_seq = None
+        self.fast_pending = False        # the fast update has not come since tau was set
+        self.fast_seq = None             # symbol of the fast update
         self.need_reference = True
         self.walk_seq = None
         self.walk_slip = 0
@@ -270,6 +277,18 @@ class Loops:
 
     def open(self):
         self.need_reference = True
+        self.walk_seq = None
+        self.walk_slip = 0
+        self.fast_pending = False
+        self.fast_seq = None
+
+    def _frame(self, seq, cpe, cpe_raw, slope, woff):
+        """Every update with a valid slope makes its symbol the frame of the next passes."""
+        if slope is not None:
+            self.frame_phase = _signed(cpe_raw - cpe, PHASE_BITS)
+            self.frame_woff = woff
+            self.frame_slope = slope
+            self.frame_seq = seq
 
     def _flag(self, name, inside):
         run = self.runs[name]
@@ -297,12 +316,18 @@ class Loops:
         self.last = {"walk": True, "coarse": (a, b), "pending": pending, "slip": slip}
         return slip
 
-    def update(self, seq, cpe, slope, woff, ng, coarse=(0, 0), slope_framed=None):
+    def update(self, seq, cpe, slope, woff, ng, coarse=(0, 0), slope_framed=None,
+               cpe_raw=None):
         """One loop update; returns +1, -1 or 0 for the slip it requests.
 
-        slope is the raw slope of the pass and slope_framed its slope taken in the
-        frame of frame_woff as held when the pass opened.
+        cpe and slope_framed are taken in the frame held when the pass opened,
+        cpe_raw and slope on the pilots as received.
         """
+        slip = self._update(seq, cpe, slope, woff, ng, coarse, slope_framed)
+        self._frame(seq, cpe, cpe if cpe_raw is None else cpe_raw, slope, woff)
+        return slip
+
+    def _update(self, seq, cpe, slope, woff, ng, coarse, slope_framed):
         cfg = self.cfg
         if self.need_reference:
             slip = self.walk(seq, slope, coarse)
@@ -315,11 +340,10 @@ class Loops:
             self.reference = (seq, cpe)
             self.theta = 0
             self.slips = pending
-            self.slope_ref = None
-            if slope is not None:
-                self.tau = slope_delay(slope, coarse)
-                self.slope_ref = (slope, woff)
-                self.frame_woff = woff
+            self.clock_started = slope is not None
+            self.fast_pending = slope is not None
+            self.fast_seq = None
+            self.tau = 0 if slope is None else slope_delay(slope, coarse)
             self.last = {"reference": True, "coarse": coarse, "pending": pending}
             return 0
 
@@ -338,16 +362,19 @@ class Loops:
         rho = None
         gamma = None
         e = None
-        if slope is not None and self.slope_ref is None:
+        hold = self.fast_seq is not None and 1 <= (seq - self.fast_seq) % (1 << 16) <= 2
+        fast = (slope is not None and self.clock_started and self.fast_pending and
+                self.frame_seq is not None and (seq - self.frame_seq) % (1 << 16) == 1)
+        if fast:
+            self.fast_pending = False
+            self.fast_seq = seq
+        if slope is not None and not self.clock_started:
             self.tau = slope_delay(slope, coarse)
-            self.slope_ref = (slope, woff)
-            self.frame_woff = woff
+            self.clock_started = True
+            self.fast_pending = True
         elif slope is not None:
-            prev_slope, prev_woff = self.slope_ref
-            rho = _signed(prev_slope - slope_framed, 16)
-            gamma = _signed(slope - slope_framed - SAMPLE_SLOPE * (woff - prev_woff), 16)
-            self.slope_ref = (slope, woff)
-            self.frame_woff = woff
+            rho = _signed(self.frame_slope - slope_framed, 16)
+            gamma = _signed(slope - slope_framed - SAMPLE_SLOPE * (woff - self.frame_woff), 16)
             self.tau = _sat(self.tau + rho - gamma, 24)
             e = self.tau - SAMPLE_SLOPE * self.slips
             if e > SLIP_LIMIT:
@@ -356,8 +383,13 @@ class Loops:
                 slip = -1
             self.slips += slip
             e -= slip * SAMPLE_SLOPE
-            self.integral_c = _sat(self.integral_c + (((rho << 12) + (e << 9)) >>
-                                                      cfg["sl_ki_shift"]), 28)
+            if hold:
+                increment = 0
+            elif fast:
+                increment = (rho * FAST_GAIN[(self.bw6, ng == 32)]) >> 8
+            else:
+                increment = ((rho << 12) + (e << 9)) >> cfg["sl_ki_shift"]
+            self.integral_c = _sat(self.integral_c + increment, 28)
             self.step_corr = _sat(self.integral_c + ((e << 4) >> cfg["sl_kp_shift"]), 28)
 
         # lock flags
@@ -365,6 +397,6 @@ class Loops:
         self._flag("clock", rho is not None and abs(e) <= CLOCK_ERROR_BOUND and
                    abs(rho) <= CLOCK_RATE_BOUND)
         self.last = {"theta": self.theta, "tau": self.tau, "e": e, "rho": rho, "gamma": gamma,
-                     "slip": slip,
+                     "slip": slip, "fast": fast, "hold": hold,
                      "carrier_lock": self.carrier_lock, "clock_lock": self.clock_lock}
         return slip
