@@ -5,8 +5,10 @@ The tracking loop unit measures the common phase error (CPE) and the phase slope
 symbol from the continual pilots that the probe pass streams on ``cp``, and closes the carrier
 and clock loops on them. The pilots of a pass are stored in flops, pilots with outlying power
 are left out, and the kept pilots are summed as phasors after their reference sign is
-removed. A normalized vectoring CORDIC gives the phase of the sum (the CPE) and of the sums
-over the lower and upper half of the span (the slope). The phase differences of adjacent
+removed. The CPE sum is taken after the phase ramp of the symbol's window offset, as the
+estimator removes it, so a window slip moves no CPE. A normalized vectoring CORDIC gives the
+phase of the sum (the CPE) and of the sums over the lower and upper half of the span (the
+slope). The phase differences of adjacent
 pilots give a coarse timing with a range of eight samples, which brings the window near the
 signal before the clock loop takes its reference. Once per data symbol the loops
 update, and the unit posts the NCO word and Farrow step for the front end and requests
@@ -82,19 +84,46 @@ while no pass is open is also ignored. It can only follow a reset of this unit a
 cuts a pass. ``cp.span`` selects the half of the span. ``cp.seq`` of the first beat names the pass's
 symbol.
 
+The window offset w_s of the pass is the ``bnd_woff`` of the framed report of its symbol
+(see `Timing and output`_). The frame offset w_f is the window offset w_q of the last
+update other than a walk update that had a valid slope (section `Clock loop and slips`_),
+as held when the pass
+opens, and 0 when there was none since the reset or restart. The decision of every earlier
+symbol has left the update pipeline by then, because the pass follows the release of the
+symbol before it.
+
 The next pass must not start before the clock in which ``loop.cpe_valid`` rises for the
 previous one, because its beats overwrite the store and share the arctangent. The probe pass
 meets this whenever its release wait is at least ``CPE_LATENCY``, since the next transform
 is only accepted after the release.
 
+Pilot derotation
+~~~~~~~~~~~~~~~~
+
+Every beat j with 18-bit values (I_j, Q_j) and span index s_j lies on bin m_j = s_j - 1800.
+It is rotated twice, by the rotator of the channel estimator (Channel estimator datapath,
+section Rotator), which saturates to 18 bits:
+
+* (I^c_j, Q^c_j) is (I_j, Q_j) rotated by p = (-16·((w_s·m_j) mod 4096)) mod 2^16,
+* (I^f_j, Q^f_j) is (I_j, Q_j) rotated by p = (-16·(((w_s - w_f)·m_j) mod 4096)) mod 2^16.
+
+The first removes the ramp exp(+j·2·pi·w_s·m/4096) of the window offset, exactly as the
+estimator's input derotation does, so the CPE refers to the common timing reference of the
+descriptor. The second refers the pilots to the window of the frame symbol q, so that the
+slope of s can be compared with the slope of q without a guess of what a slip does to it.
+A rotation by p = 0 returns its input unchanged, so in manual mode, where ``woff`` is
+always 0, both are the received values. The raw values, the powers and the coarse timing
+are not rotated.
+
 Common phase error
 ~~~~~~~~~~~~~~~~~~
 
-For the n stored beats j = 0 to n - 1 with 18-bit values (I_j, Q_j) and reference bit r_j,
-the CPE is formed in the following steps.
+For the n stored beats j = 0 to n - 1 with reference bit r_j, the CPE is formed in the
+following steps.
 
-1. The pilot value is v_j = (I_j, Q_j) when r_j = 0 and v_j = (-I_j, -Q_j) when r_j = 1. It
-   is 19 bits wide, so -2^17 negates without overflow.
+1. The pilot value is v_j = (I^c_j, Q^c_j) when r_j = 0 and v_j = (-I^c_j, -Q^c_j) when
+   r_j = 1. It is 19 bits wide, so -2^17 negates without overflow. The values v^f_j of
+   (I^f_j, Q^f_j) and v^r_j of (I_j, Q_j) are formed in the same way.
 2. The power is P_j = I_j^2 + Q_j^2, exact in 36 bits. The total is S = sum of P_j over all n
    beats, exact in 41 bits.
 3. Pilot j is kept when (n + 3)·P_j <= 4·S. This is the rule P_j <= 4·(S - P_j)/(n - 1): a
@@ -112,16 +141,18 @@ pilots). A stronger tone is left out and moves it only by the loss of one pilot.
 Phase slope
 ~~~~~~~~~~~
 
-The kept pilots of step 4 are also summed per half of the span. (X_L, Y_L) is the sum over
-kept pilots with ``cp.span`` < 1800, and (X_H, Y_H) the sum over the others, so that
-X = X_L + X_H and Y = Y_L + Y_H. The arctangent below gives their phases φ_L and φ_H, and the
-slope of the pass is
+The kept pilots of step 4 are also summed per half of the span, twice. (X_L, Y_L) is the
+sum of v^r_j over kept pilots with ``cp.span`` < 1800, and (X_H, Y_H) the sum of v^r_j over
+the other kept pilots. The arctangent below gives their phases φ_L and φ_H. The sums of v^f_j
+over the same pilots give the phases φ^f_L and φ^f_H in the same way. The raw slope and the
+framed slope of the pass are
 
 .. math::
 
-   u = (\varphi_H - \varphi_L) \;\mathrm{mod}\; 2^{16}
+   u = (\varphi_H - \varphi_L) \;\mathrm{mod}\; 2^{16}, \qquad
+   u^f = (\varphi^f_H - \varphi^f_L) \;\mathrm{mod}\; 2^{16}
 
-read as a signed phase. The slope is valid when each half has at least one kept pilot. A
+each read as a signed phase. Both are valid when each half has at least one kept pilot. A
 window placed x samples late against the signal puts exp(+j·2·pi·x·m/4096) on bin m, so
 u ≈ 16·D·x, where D is the distance in bins between the centroids of the two halves, about
 1704 for a full window. One sample is therefore about U = 27264 slope units, and the slope is
@@ -129,9 +160,12 @@ unambiguous for windows within about 1.2 samples of the signal. Beyond about one
 half sums also lose coherence, so the slope is used only once the coarse timing below has
 placed the window within a sample.
 
-The pilots are measured as the FFT delivers them, with the window offset's ramp left on. The
-ramp keeps them coherent while the window follows the signal, and the clock loop takes the
-known window moves out of the slope difference below.
+The raw slope is measured with the window offset's ramp left on, which keeps the pilots
+coherent while the window follows the signal. It gives the starting delay of the clock loop
+and is kept for the comparison with the next symbol. The framed slope of s carries the ramp
+of w_s - w_q, at most a few samples, and is compared with the raw slope of q. A slip moves
+the window and the ramp of the derotation by the same sample, so it changes neither the
+framed slope nor the CPE.
 
 Arctangent
 ~~~~~~~~~~
@@ -209,15 +243,17 @@ Timing and output
 ~~~~~~~~~~~~~~~~~
 
 The rejection scan reads four slots per clock into registers, and the products
-(n + 3)·P_j are formed from those registers in the next clock. The three arctangents run side
-by side, each with two micro-rotations per clock. The first clock in which ``loop.cpe_valid``
-is high comes 17 + ceil(n/4) clocks after the clock of the last beat. ``CPE_LATENCY``
-(``cpd_loop_pkg``) is 25, the value for a full store. The steps are listed in the following
+(n + 3)·P_j are formed from those registers in the next clock. The five arctangents (the CPE,
+and the raw and framed halves) run side by side, each with two micro-rotations per clock. The first clock in which ``loop.cpe_valid``
+is high comes 22 + ceil(n/4) clocks after the clock of the last beat. ``CPE_LATENCY``
+(``cpd_loop_pkg``) is 30, the value for a full store. The steps are listed in the following
 table.
 
 =============================== ===============
 Step                            Clocks
 =============================== ===============
+Ramp phases                     1
+Derotation                      4
 Beat capture, power and store   2
 Rejection scan                  ceil(n/4)
 Power scaling                   1
@@ -367,21 +403,21 @@ that output, which the front end allows for a post that changes only the word.
 Clock loop and slips
 ~~~~~~~~~~~~~~~~~~~~
 
-The clock loop works on the slope. With u_q and w_q the slope and window offset of the last
-update that had a valid slope, an update for symbol s with a valid slope u_s and window
-offset w_s forms the drift of the signal over the elementary grid since then, and the error
-of the window after the slips already requested:
+The clock loop works on the slope. With u_q and w_q the raw slope and window offset of the
+last update q that had a valid slope, an update for symbol s with a valid framed slope u^f_s
+(taken with w_f = w_q) forms the drift of the signal over the elementary grid since then, and
+the error of the window after the slips already requested:
 
 .. math::
 
-   \rho = \left(u_q - u_s + U (w_s - w_q)\right) \;\mathrm{mod}\; 2^{16} \text{ read as signed},
+   \rho = \left(u_q - u^f_s\right) \;\mathrm{mod}\; 2^{16} \text{ read as signed},
    \qquad \tau \leftarrow \mathrm{sat}_{24}(\tau + \rho), \qquad e = \tau - U \cdot n_s
 
 where U = 27264 and n_s is the slip count, which starts at the reference and follows every
 slip requested after it. τ is the
 delay of the signal against the window of the reference symbol, positive when the signal is
 later. It is set to -u'_s by the first update from the reference on whose slope is valid,
-and that update changes nothing else in the clock loop. Here u'_s is the slope moved by a
+and that update changes nothing else in the clock loop. Here u'_s is the raw slope moved by a
 whole turn towards the coarse timing of the same pass, with A and B the coarse sums:
 
 * u'_s = u_s - 2^16 when u_s·B - 4·A·U > 2^15·B,
@@ -480,14 +516,14 @@ Test                   Checks
                        beats after reset, and a full pass after each reset.
 ====================== ==========================================================================
 
-Every test checks the latency of each pass against 17 + ceil(n/4) and ``CPE_LATENCY``, the
+Every test checks the latency of each pass against 22 + ceil(n/4) and ``CPE_LATENCY``, the
 status against the output and the open-loop outputs on every clock. The measured figures are
 given in the following table.
 
 ================================================= ==================
 Figure                                            Value
 ================================================= ==================
-Largest latency (``loop_cpe_latency_clocks``)     25 clocks
+Largest latency (``loop_cpe_latency_clocks``)     30 clocks
 Error, clean pilots (``loop_random``)             0.026 mturns
 Error with ingress on CP 96 (``loop_ingress``)    2.0 mturns
 Error with ingress, rejection off (model only)    459 mturns
