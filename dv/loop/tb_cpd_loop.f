@@ -1,4 +1,7 @@
 -f rtl/common/common.f
+rtl/est/cpd_est_pkg.sv
+rtl/est/cpd_est_sine_rom.sv
+rtl/est/cpd_est_rotator.sv
 -f rtl/loop/loop.f
 dv/sva/cpd_loop_chk.sv
 dv/sva/cpd_loop_bind.sv

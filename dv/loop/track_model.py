@@ -10,6 +10,7 @@ and loop update with the design's.
 Usage: python3 track_model.py track_dump.txt [--expect NAME=LO:HI ...]
 """
 import argparse
+import math
 import sys
 
 from loop_model import CP_SLOTS, REJECT_RATIO, arctangent
@@ -26,6 +27,7 @@ PILOT_PHASE_W = 10
 PILOT_NORM_MSB = 17
 PILOT_ATAN = [2048, 1209, 639, 324, 163, 81, 41, 20, 10, 5]
 PAIR_SPACING = 224
+SINE = [round(65536 * math.sin(i * math.pi / 512)) for i in range(257)]
 
 
 # -----------------------------------------------------------------------------
@@ -77,36 +79,63 @@ def pilot_phase(x, y):
     return ((angle + (1 << (lift - 1))) >> lift) % (1 << PILOT_PHASE_W)
 
 
+def round_away(value, shift):
+    magnitude = (abs(value) + (1 << (shift - 1))) >> shift
+    return -magnitude if value < 0 else magnitude
+
+
+def rotate(x_i, x_q, phase):
+    """Rotation by turns * 2^16 with the estimator's table and first-order trim."""
+    phase %= PHASE
+    quadrant, index, residue = phase >> 14, (phase >> 6) & 255, phase & 63
+    trim = 25736 * residue
+    cosine = SINE[256 - index] - ((trim * SINE[index] + (1 << 27)) >> 28)
+    sine = SINE[index] + ((trim * SINE[256 - index] + (1 << 27)) >> 28)
+    c, d = [(cosine, sine), (-sine, cosine), (-cosine, -sine), (sine, -cosine)][quadrant]
+    return (saturate(round_away(x_i * c - x_q * d, 16), 18),
+            saturate(round_away(x_i * d + x_q * c, 16), 18))
+
+
+def ramp_phase(woff, span):
+    return -16 * ((woff * (span - SPAN_HALF)) % 4096)
+
+
 # -----------------------------------------------------------------------------
 # Measurements of one pass
 # -----------------------------------------------------------------------------
-def measure(beats):
-    """CPE, slope, slope validity and coarse sums of (span, i, q, sign) beats."""
+def measure(beats, woff=0, frame_woff=0):
+    """CPE, raw and framed slope, slope validity and coarse sums of (span, i, q, sign) beats."""
     stored = []
     for span, i, q, sign in beats[:CP_SLOTS]:
-        stored.append((span < SPAN_HALF, (-i, -q) if sign else (i, q), i * i + q * q, span))
+        values = [(i, q), rotate(i, q, ramp_phase(woff, span)),
+                  rotate(i, q, ramp_phase(woff - frame_woff, span))]
+        if sign:
+            values = [(-v_i, -v_q) for v_i, v_q in values]
+        stored.append((span < SPAN_HALF, values, i * i + q * q, span))
     count = len(stored)
     total = sum(entry[2] for entry in stored)
-    sums = {True: [0, 0], False: [0, 0]}
+    sums = {(kind, low): [0, 0] for kind in range(3) for low in (True, False)}
     kept = {True: False, False: False}
     keep = []
-    for low, (v_i, v_q), power, _ in stored:
+    for low, values, power, _ in stored:
         keep.append((count + REJECT_RATIO - 1) * power <= REJECT_RATIO * total)
         if keep[-1]:
-            sums[low][0] += v_i
-            sums[low][1] += v_q
+            for kind, (v_i, v_q) in enumerate(values):
+                sums[kind, low][0] += v_i
+                sums[kind, low][1] += v_q
             kept[low] = True
-    whole = arctangent(sums[True][0] + sums[False][0], sums[True][1] + sums[False][1])
-    slope = wrap(arctangent(*sums[False]) - arctangent(*sums[True]), 16)
+    whole = arctangent(sums[1, True][0] + sums[1, False][0], sums[1, True][1] + sums[1, False][1])
+    slope = wrap(arctangent(*sums[0, False]) - arctangent(*sums[0, True]), 16)
+    frame_slope = wrap(arctangent(*sums[2, False]) - arctangent(*sums[2, True]), 16)
 
     coarse_a = coarse_b = 0
-    phases = [pilot_phase(*entry[1]) for entry in stored]
+    phases = [pilot_phase(*entry[1][0]) for entry in stored]
     for j in range(1, count):
         spacing = stored[j][3] - stored[j - 1][3]
         if 1 <= spacing <= PAIR_SPACING and keep[j] and keep[j - 1]:
             coarse_a += wrap(phases[j] - phases[j - 1], PILOT_PHASE_W) * spacing
             coarse_b += spacing * spacing
-    return whole, slope, kept[True] and kept[False], coarse_a, coarse_b
+    return whole, slope, kept[True] and kept[False], coarse_a, coarse_b, frame_slope
 
 
 # -----------------------------------------------------------------------------
@@ -173,7 +202,7 @@ class Track:
                   and self.meas[0] == seq)
         slip = None
         if update:
-            _, cpe, slope, slope_ok, coarse_a, coarse_b, woff = self.meas
+            _, cpe, slope, slope_ok, coarse_a, coarse_b, frame_slope, woff = self.meas
             pending = self.walk_dir if self.walk_seq == (seq - 1) % PHASE else 0
             inside = abs(4 * coarse_a) <= coarse_b and (pending == 0 or slope_ok)
             if not self.have_reference and not inside:
@@ -193,19 +222,21 @@ class Track:
                 if slope_ok:
                     self.previous_slope, self.previous_woff = slope, woff
             else:
-                slip = self.adjust(seq, cpe, slope, slope_ok, woff, coarse_a, coarse_b)
+                slip = self.adjust(seq, cpe, slope, frame_slope, slope_ok, woff, coarse_a,
+                                   coarse_b)
         if found:
             self.post(self.last_next)
         if slip is not None:
             self.slips.append(slip)
 
-    def adjust(self, seq, cpe, slope, slope_ok, woff, coarse_a, coarse_b):
+    def adjust(self, seq, cpe, slope, frame_slope, slope_ok, woff, coarse_a, coarse_b):
         cfg = self.cfg
         centre = cfg["window_start"] + 1704
         expected = (-(centre << (9 if self.last_gi128 else 10))) % PHASE
         step_total = ((seq - self.previous_seq) % PHASE) * expected % PHASE
         phase_step = wrap(cpe - self.previous_cpe - step_total, 16)
-        rate = wrap(self.previous_slope - slope + SLIP_UNIT * (woff - self.previous_woff), 16)
+        rate = wrap(self.previous_slope - frame_slope, 16)
+        slip_gain = wrap(slope - frame_slope - SLIP_UNIT * (woff - self.previous_woff), 16)
         self.theta = saturate(self.theta + phase_step, 20)
 
         clock_update = slope_ok and self.clock_reference
@@ -213,7 +244,7 @@ class Track:
             self.clock_reference = True
             self.tau = slope_delay(slope, coarse_a, coarse_b)
         if clock_update:
-            self.tau = saturate(self.tau + rate, 24)
+            self.tau = saturate(self.tau + rate - slip_gain, 24)
         self.previous_cpe, self.previous_seq = cpe, seq
         if slope_ok:
             self.previous_slope, self.previous_woff = slope, woff
@@ -286,7 +317,7 @@ def main():
     plant_delay, coarse_error = {}, []
     figures = {}
     beats = []
-    pass_seq = 0
+    pass_seq = pass_woff = pass_frame = 0
     for line in open(opts.dump):
         fields = line.split()
         if not fields:
@@ -306,11 +337,12 @@ def main():
             track.report(framed, seq, index, nxt, gi128, frac)
         elif tag == "first":
             pass_seq = int(values[0])
+            pass_woff, pass_frame = woff_entries[pass_seq % 4], track.previous_woff
             beats = []
         elif tag == "beat":
             beats.append(tuple(int(v) for v in values))
         elif tag == "last":
-            track.meas = (pass_seq,) + measure(beats) + (woff_entries[pass_seq % 4],)
+            track.meas = (pass_seq,) + measure(beats, pass_woff, pass_frame) + (pass_woff,)
             coarse.append(track.meas[4:6])
             if track.meas[5] and pass_seq in plant_delay:
                 late = woff_entries[pass_seq % 4] - plant_delay[pass_seq]

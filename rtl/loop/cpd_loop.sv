@@ -21,8 +21,6 @@ module cpd_loop
   // Window offset of each framed symbol
   // ---------------------------------------------------------------------------
 
-  // A pass reads the offset of its own symbol, so the clock loop can take a
-  // slip out of the slope difference.
   localparam int unsigned WOFF_ENTRIES = 4;
   localparam int unsigned WOFF_SEL_W = $clog2(WOFF_ENTRIES);
 
@@ -39,6 +37,65 @@ module cpd_loop
   end
 
   // ---------------------------------------------------------------------------
+  // Ramp removal
+  // ---------------------------------------------------------------------------
+  woff_t pass_woff;
+  woff_t pass_frame_woff;
+  woff_t beat_woff;
+  woff_t beat_frame_woff;
+  woff_t track_frame_woff;
+
+  assign beat_woff       = cp.first ? woff_entry[cp.seq[WOFF_SEL_W-1:0]] : pass_woff;
+  assign beat_frame_woff = cp.first ? track_frame_woff : pass_frame_woff;
+
+  always_ff @(posedge clk) begin
+    if (cp.valid && cp.first) begin
+      pass_woff       <= beat_woff;
+      pass_frame_woff <= beat_frame_woff;
+    end
+  end
+
+  logic        rot_valid;
+  logic        rot_first;
+  logic        rot_last;
+  logic        rot_sign;
+  logic        rot_low;
+  span_t       rot_span;
+  fft_sample_t rot_i;
+  fft_sample_t rot_q;
+  fft_sample_t rot_cpe_i;
+  fft_sample_t rot_cpe_q;
+  fft_sample_t rot_frame_i;
+  fft_sample_t rot_frame_q;
+
+  cpd_loop_derotate u_derotate (
+      .clk       (clk),
+      .rst_n     (run_rst_n),
+      .in_valid  (cp.valid),
+      .in_first  (cp.first),
+      .in_last   (cp.last),
+      .in_sign   (cp.sign),
+      .in_low    (cp.span < SPAN_W'(SPAN_HALF)),
+      .in_span   (cp.span),
+      .in_i      (cp.i),
+      .in_q      (cp.q),
+      .woff      (beat_woff),
+      .frame_woff(beat_frame_woff),
+      .out_valid (rot_valid),
+      .out_first (rot_first),
+      .out_last  (rot_last),
+      .out_sign  (rot_sign),
+      .out_low   (rot_low),
+      .out_span  (rot_span),
+      .out_i     (rot_i),
+      .out_q     (rot_q),
+      .cpe_i     (rot_cpe_i),
+      .cpe_q     (rot_cpe_q),
+      .frame_i   (rot_frame_i),
+      .frame_q   (rot_frame_q)
+  );
+
+  // ---------------------------------------------------------------------------
   // Phasor sums and phases
   // ---------------------------------------------------------------------------
   logic sum_valid;
@@ -48,6 +105,10 @@ module cpd_loop
   sum_t low_q;
   sum_t high_i;
   sum_t high_q;
+  sum_t frame_low_i;
+  sum_t frame_low_q;
+  sum_t frame_high_i;
+  sum_t frame_high_q;
   logic low_kept;
   logic high_kept;
   coarse_a_t coarse_a;
@@ -56,29 +117,39 @@ module cpd_loop
   phase_t cpe_angle;
   phase_t low_angle;
   phase_t high_angle;
+  phase_t frame_low_angle;
+  phase_t frame_high_angle;
 
   cpd_loop_cpe u_cpe (
       .clk      (clk),
       .rst_n    (run_rst_n),
-      .cp_valid (cp.valid),
-      .cp_first (cp.first),
-      .cp_last  (cp.last),
-      .cp_i     (cp.i),
-      .cp_q     (cp.q),
-      .cp_sign  (cp.sign),
-      .cp_low   (cp.span < SPAN_W'(SPAN_HALF)),
-      .cp_span  (cp.span),
-      .sum_valid(sum_valid),
-      .sum_i    (sum_i),
-      .sum_q    (sum_q),
-      .low_i    (low_i),
-      .low_q    (low_q),
-      .high_i   (high_i),
-      .high_q   (high_q),
-      .low_kept (low_kept),
-      .high_kept(high_kept),
-      .coarse_a (coarse_a),
-      .coarse_b (coarse_b)
+      .cp_valid    (rot_valid),
+      .cp_first    (rot_first),
+      .cp_last     (rot_last),
+      .cp_i        (rot_i),
+      .cp_q        (rot_q),
+      .cpe_i       (rot_cpe_i),
+      .cpe_q       (rot_cpe_q),
+      .frame_i     (rot_frame_i),
+      .frame_q     (rot_frame_q),
+      .cp_sign     (rot_sign),
+      .cp_low      (rot_low),
+      .cp_span     (rot_span),
+      .sum_valid   (sum_valid),
+      .sum_i       (sum_i),
+      .sum_q       (sum_q),
+      .low_i       (low_i),
+      .low_q       (low_q),
+      .high_i      (high_i),
+      .high_q      (high_q),
+      .frame_low_i (frame_low_i),
+      .frame_low_q (frame_low_q),
+      .frame_high_i(frame_high_i),
+      .frame_high_q(frame_high_q),
+      .low_kept    (low_kept),
+      .high_kept   (high_kept),
+      .coarse_a    (coarse_a),
+      .coarse_b    (coarse_b)
   );
 
   cpd_loop_atan u_atan (
@@ -112,24 +183,43 @@ module cpd_loop
       .done (),
       .angle(high_angle)
   );
+
+  cpd_loop_atan u_atan_frame_low (
+      .clk  (clk),
+      .rst_n(run_rst_n),
+      .start(sum_valid),
+      .x    (frame_low_i),
+      .y    (frame_low_q),
+      .done (),
+      .angle(frame_low_angle)
+  );
+
+  cpd_loop_atan u_atan_frame_high (
+      .clk  (clk),
+      .rst_n(run_rst_n),
+      .start(sum_valid),
+      .x    (frame_high_i),
+      .y    (frame_high_q),
+      .done (),
+      .angle(frame_high_angle)
+  );
   /* verilator lint_on PINCONNECTEMPTY */
 
   // Hold the results until the next pass opens. The release samples the CPE
   // later after a data symbol than after a preamble, so a pulse would be missed.
   seq_t pass_seq;
-  woff_t pass_woff;
   seq_t held_seq;
   woff_t held_woff;
   logic slope_ok;
   logic held_slope_valid;
   phase_t held_slope;
+  phase_t held_frame_slope;
   coarse_a_t held_coarse_a;
   coarse_b_t held_coarse_b;
 
   always_ff @(posedge clk) begin
     if (cp.valid && cp.first) begin
-      pass_seq  <= cp.seq;
-      pass_woff <= woff_entry[cp.seq[WOFF_SEL_W-1:0]];
+      pass_seq <= cp.seq;
     end
     if (sum_valid) begin
       slope_ok <= low_kept && high_kept;
@@ -144,6 +234,7 @@ module cpd_loop
       held_woff        <= '0;
       held_slope_valid <= 1'b0;
       held_slope       <= '0;
+      held_frame_slope <= '0;
       held_coarse_a    <= '0;
       held_coarse_b    <= '0;
     end else if (cpe_done) begin
@@ -153,6 +244,7 @@ module cpd_loop
       held_woff        <= pass_woff;
       held_slope_valid <= slope_ok;
       held_slope       <= high_angle - low_angle;
+      held_frame_slope <= frame_high_angle - frame_low_angle;
       held_coarse_a    <= coarse_a;
       held_coarse_b    <= coarse_b;
     end else if (cp.valid && cp.first) begin
@@ -206,6 +298,7 @@ module cpd_loop
       .meas_cpe        (loop.cpe),
       .meas_slope_valid(held_slope_valid),
       .meas_slope      (held_slope),
+      .meas_frame_slope(held_frame_slope),
       .meas_woff       (held_woff),
       .meas_coarse_a   (held_coarse_a),
       .meas_coarse_b   (held_coarse_b),
@@ -215,6 +308,7 @@ module cpd_loop
       .step_corr       (loop.step_corr),
       .slip_valid      (loop.slip_valid),
       .slip_late       (loop.slip_late),
+      .frame_woff      (track_frame_woff),
       .track_valid     (track_valid),
       .track_seq       (track_seq),
       .track_phase     (track_phase),

@@ -41,6 +41,8 @@ package cpd_loop_pkg;
   localparam int unsigned ATAN_STEPS = ROTATIONS / ROTATIONS_PER_CLOCK;
   localparam int unsigned WORK_W = SUM_W + 2;
 
+  localparam int unsigned DEROTATE_LATENCY = 5;  // ramp phase and rotator
+
   typedef logic signed [VALUE_W-1:0] value_t;
   typedef logic [POWER_W-1:0] power_t;
   typedef logic signed [SUM_W-1:0] sum_t;
@@ -48,7 +50,7 @@ package cpd_loop_pkg;
   // Clocks from a last pilot beat to cpe_valid with every slot in use. The
   // release wait at the top and the bound checker read it.
   /* verilator lint_off UNUSEDPARAM */
-  localparam int unsigned CPE_LATENCY = 2 + GROUPS + 3 + 2 + ATAN_STEPS + 1;
+  localparam int unsigned CPE_LATENCY = DEROTATE_LATENCY + 2 + GROUPS + 3 + 2 + ATAN_STEPS + 1;
   /* verilator lint_on UNUSEDPARAM */
 
   // ---------------------------------------------------------------------------

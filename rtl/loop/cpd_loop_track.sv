@@ -42,6 +42,7 @@ module cpd_loop_track
     input phase_t    meas_cpe,
     input logic      meas_slope_valid,
     input phase_t    meas_slope,
+    input phase_t    meas_frame_slope,
     input woff_t     meas_woff,
     input coarse_a_t meas_coarse_a,
     input coarse_b_t meas_coarse_b,
@@ -53,6 +54,9 @@ module cpd_loop_track
     output logic signed [STEP_W-1:0] step_corr,
     output logic                     slip_valid,
     output logic                     slip_late,
+
+    // Window offset of the last slope update, the frame of the next pass
+    output woff_t frame_woff,
 
     // Loop state
     output logic                       track_valid,
@@ -239,6 +243,7 @@ module cpd_loop_track
   seq_t                        run_seq;
   phase_t                      run_cpe;
   phase_t                      run_slope_value;
+  phase_t                      run_frame_slope;
   woff_t                       run_woff;
   phase_t                      run_frac_value;
   logic signed [INT_CFO_W-1:0] run_int_value;
@@ -262,6 +267,7 @@ module cpd_loop_track
       run_seq <= wait_seq;
       run_cpe <= meas_cpe;
       run_slope_value <= meas_slope;
+      run_frame_slope <= meas_frame_slope;
       run_woff <= meas_woff;
       run_frac_value <= wait_frac_value;
       run_int_value <= wait_int_value;
@@ -401,13 +407,15 @@ module cpd_loop_track
   // Stage 3: phase differences, offsets
   phase_t                  phase_step;
   rho_t                    rate;
+  rho_t                    slip_gain;
   logic signed [NCO_W-1:0] frac_word;
   logic signed [NCO_W-1:0] int_word;
 
   always_ff @(posedge clk) begin
     if (stage[1]) begin
       phase_step <= run_cpe - previous_cpe - step_total;
-      rate       <= rho_t'(phase_t'(previous_slope - run_slope_value + window_move));
+      rate       <= rho_t'(phase_t'(previous_slope - run_frame_slope));
+      slip_gain  <= rho_t'(phase_t'(run_slope_value - run_frame_slope - window_move));
     end
   end
 
@@ -430,7 +438,7 @@ module cpd_loop_track
   tau_t tau;
   logic clock_update;
   logic signed [THETA_W:0] theta_sum;
-  logic signed [TAU_W:0] tau_sum;
+  logic signed [TAU_W+1:0] tau_sum;
 
   // The slope of the reference symbol gives the starting delay
   tau_t slope_delay;
@@ -444,7 +452,7 @@ module cpd_loop_track
     end
   end
   assign theta_sum = (THETA_W + 1)'(theta) + (THETA_W + 1)'(phase_step);
-  assign tau_sum   = (TAU_W + 1)'(tau) + (TAU_W + 1)'(rate);
+  assign tau_sum   = (TAU_W + 2)'(tau) + (TAU_W + 2)'(rate) - (TAU_W + 2)'(slip_gain);
 
   always_ff @(posedge clk) begin
     if (!rst_n || !closed) begin
@@ -491,10 +499,19 @@ module cpd_loop_track
       previous_seq <= run_seq;
       if (run_slope) begin
         previous_slope <= run_slope_value;
-        previous_woff  <= run_woff;
       end
     end
   end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      previous_woff <= '0;
+    end else if (stage[2] && run_update && (!run_reference || run_inside) && run_slope) begin
+      previous_woff <= run_woff;
+    end
+  end
+
+  assign frame_woff = previous_woff;
 
   // Stage 5: window error and slip
   error_t slip_offset;

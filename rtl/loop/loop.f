@@ -1,4 +1,5 @@
 rtl/loop/cpd_loop_pkg.sv
+rtl/loop/cpd_loop_derotate.sv
 rtl/loop/cpd_loop_cpe.sv
 rtl/loop/cpd_loop_atan.sv
 rtl/loop/cpd_loop_pilot_phase.sv
