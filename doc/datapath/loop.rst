@@ -167,6 +167,12 @@ of w_s - w_q, at most a few samples, and is compared with the raw slope of q. A 
 the window and the ramp of the derotation by the same sample, so it changes neither the
 framed slope nor the CPE.
 
+Note that the CPE after the ramp still moves with the drift of the signal against the
+elementary grid, by the drift's ramp at the pilots' centroid (about 0.05 turn per sample for a
+centroid 223 bins above the centre). Until the clock loop has taken the drift out, the carrier
+loop takes this movement as a frequency error. The raw CPE did not carry it on average, since
+every slip took it back in one step.
+
 Arctangent
 ~~~~~~~~~~
 
@@ -410,11 +416,17 @@ the error of the window after the slips already requested:
 
 .. math::
 
-   \rho = \left(u_q - u^f_s\right) \;\mathrm{mod}\; 2^{16} \text{ read as signed},
-   \qquad \tau \leftarrow \mathrm{sat}_{24}(\tau + \rho), \qquad e = \tau - U \cdot n_s
+   \rho = \left(u_q - u^f_s\right) \;\mathrm{mod}\; 2^{16}, \qquad
+   \gamma = \left(u_s - u^f_s - U (w_s - w_q)\right) \;\mathrm{mod}\; 2^{16}
 
-where U = 27264 and n_s is the slip count, which starts at the reference and follows every
-slip requested after it. τ is the
+   \tau \leftarrow \mathrm{sat}_{24}(\tau + \rho - \gamma), \qquad e = \tau - U \cdot n_s
+
+where ρ and γ are read as signed, U = 27264 and n_s is the slip count, which starts at the
+reference and follows every slip requested after it. ρ is the drift alone, and a slip
+between q and s leaves it unchanged. γ is 0 when w_s = w_q. Otherwise it is the amount by
+which the slip's move of the raw slope, u_s - u^f_s, differs from U·(w_s - w_q). τ therefore
+follows the raw slope of the window while the window is counted in units of U, and the window
+error e has no bias from a pilot set whose centroid distance D is not exactly 1704. τ is the
 delay of the signal against the window of the reference symbol, positive when the signal is
 later. It is set to -u'_s by the first update from the reference on whose slope is valid,
 and that update changes nothing else in the clock loop. Here u'_s is the raw slope moved by a
