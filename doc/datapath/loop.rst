@@ -5,10 +5,10 @@ The tracking loop unit measures the common phase error (CPE) and the phase slope
 symbol from the continual pilots that the probe pass streams on ``cp``, and closes the carrier
 and clock loops on them. The pilots of a pass are stored in flops, pilots with outlying power
 are left out, and the kept pilots are summed as phasors after their reference sign is
-removed. The CPE sum is taken after the phase ramp of the symbol's window offset, as the
-estimator removes it, so a window slip moves no CPE. A normalized vectoring CORDIC gives the
-phase of the sum (the CPE) and of the sums over the lower and upper half of the span (the
-slope). The phase differences of adjacent
+removed. A normalized vectoring CORDIC gives the phase of the sum (the CPE) and of the sums
+over the lower and upper half of the span (the slope). The pilots are also summed after the
+phase ramp of the window moves since the last update, so that every CPE and slope refers to
+one running frame and a window slip moves neither. The phase differences of adjacent
 pilots give a coarse timing with a range of eight samples, which brings the window near the
 signal before the clock loop takes its reference. Once per data symbol the loops
 update, and the unit posts the NCO word and Farrow step for the front end and requests
@@ -85,12 +85,11 @@ cuts a pass. ``cp.span`` selects the half of the span. ``cp.seq`` of the first b
 symbol.
 
 The window offset w_s of the pass is the ``bnd_woff`` of the framed report of its symbol
-(see `Timing and output`_). The frame offset w_f is the window offset w_q of the last
-update other than a walk update that had a valid slope (section `Clock loop and slips`_),
-as held when the pass
-opens, and 0 when there was none since the reset or restart. The decision of every earlier
-symbol has left the update pipeline by then, because the pass follows the release of the
-symbol before it.
+(see `Timing and output`_). The frame of the pass is the last update q with a valid slope,
+a walk update included. Its window offset w_q and frame phase K (section `Common phase
+error`_) are taken when the pass opens, and both are 0 when there was no such update since
+the reset or restart. The decision of every earlier symbol has left the update pipeline by
+then, because the pass follows the release of the symbol before it.
 
 The next pass must not start before the clock in which ``loop.cpe_valid`` rises for the
 previous one, because its beats overwrite the store and share the arctangent. The probe pass
@@ -101,19 +100,23 @@ Pilot derotation
 ~~~~~~~~~~~~~~~~
 
 Every beat j with 18-bit values (I_j, Q_j) and span index s_j lies on bin m_j = s_j - 1800.
-It is rotated twice, by the rotator of the channel estimator (Channel estimator datapath,
-section Rotator), which saturates to 18 bits:
+The framed value (I^f_j, Q^f_j) is (I_j, Q_j) rotated by
 
-* (I^c_j, Q^c_j) is (I_j, Q_j) rotated by p = (-16·((w_s·m_j) mod 4096)) mod 2^16,
-* (I^f_j, Q^f_j) is (I_j, Q_j) rotated by p = (-16·(((w_s - w_f)·m_j) mod 4096)) mod 2^16.
+   p = (-16·(((w_s - w_q)·m_j) mod 4096)) mod 2^16
 
-The first removes the ramp exp(+j·2·pi·w_s·m/4096) of the window offset, exactly as the
-estimator's input derotation does, so the CPE refers to the common timing reference of the
-descriptor. The second refers the pilots to the window of the frame symbol q, so that the
-slope of s can be compared with the slope of q without a guess of what a slip does to it.
-A rotation by p = 0 returns its input unchanged, so in manual mode, where ``woff`` is
-always 0, both are the received values. The raw values, the powers and the coarse timing
-are not rotated.
+with the rotator of the channel estimator (Channel estimator datapath, section Rotator),
+which saturates to 18 bits. It removes the ramp exp(+j·2·pi·(w_s - w_q)·m/4096) of the
+slips applied since q and so refers the pilots to the window of q. A rotation by p = 0
+returns its input unchanged, so the framed values equal the received ones whenever no slip
+came between q and s, and always in manual mode, where ``woff`` is 0. The raw values, the
+powers and the coarse timing are not rotated.
+
+The frame follows the window rather than the common timing reference of the descriptor on
+purpose. The continual pilots span almost the whole window, so a ramp of one sample turns
+them through 0.88 turn and their sum loses its coherence. Derotating by the whole ``woff``
+does exactly that once the window has slipped to follow a drifting signal. In a clean
+automatic case at 20 ppm, a CPE taken after the whole ramp of ``woff`` = 1 moved by 0.43 turn
+between two symbols whose raw CPEs differed by the expected step.
 
 Common phase error
 ~~~~~~~~~~~~~~~~~~
@@ -121,9 +124,9 @@ Common phase error
 For the n stored beats j = 0 to n - 1 with reference bit r_j, the CPE is formed in the
 following steps.
 
-1. The pilot value is v_j = (I^c_j, Q^c_j) when r_j = 0 and v_j = (-I^c_j, -Q^c_j) when
-   r_j = 1. It is 19 bits wide, so -2^17 negates without overflow. The values v^f_j of
-   (I^f_j, Q^f_j) and v^r_j of (I_j, Q_j) are formed in the same way.
+1. The pilot value is v_j = (I_j, Q_j) when r_j = 0 and v_j = (-I_j, -Q_j) when r_j = 1. It
+   is 19 bits wide, so -2^17 negates without overflow. The framed value v^f_j is formed from
+   (I^f_j, Q^f_j) in the same way.
 2. The power is P_j = I_j^2 + Q_j^2, exact in 36 bits. The total is S = sum of P_j over all n
    beats, exact in 41 bits.
 3. Pilot j is kept when (n + 3)·P_j <= 4·S. This is the rule P_j <= 4·(S - P_j)/(n - 1): a
@@ -131,8 +134,20 @@ following steps.
    The products are exact (42 and 43 bits). A single pilot is always kept, and at least one
    pilot of any pass is kept.
 4. X and Y are the sums of the I and Q parts of v_j over the kept pilots, exact in 24 bits.
-   Every kept pilot has weight 1 and every other weight 0.
-5. The arctangent below gives the phase of (X, Y), which is the CPE.
+   Every kept pilot has weight 1 and every other weight 0. X^f and Y^f are the sums of v^f_j
+   over the same pilots.
+5. The arctangent below gives the raw CPE c^r_s, the phase of (X, Y), and the framed CPE
+   c^f_s, the phase of (X^f, Y^f).
+6. The CPE is c_s = (c^f_s - K) mod 2^16, read as a signed phase. It is the value on
+   ``loop.cpe``, in the release descriptor and in ``loop_status.cpe``.
+
+The frame phase K is 0 after the reset or restart. Every update of a symbol s with a valid
+slope, a walk update included, sets K to (c^r_s - c_s) mod 2^16 and makes s the frame of the
+next passes. The CPE of every symbol is therefore the raw CPE of its own window less the
+exact phase that each slip since the reset added to the sum of the pilots, measured on the
+pilots of the symbol that first saw the slip. Two successive CPEs differ by
+c^f_s - c^r_q, the change of the pilots of one window, and a slip changes neither. In
+manual mode K stays 0 and the CPE is the raw CPE.
 
 With pilots of equal amplitude, an ingress tone that the rule keeps has at most twice their
 amplitude, so it moves the CPE by at most asin(2/(n - 1)) radians (11 milliturns for 30
@@ -142,7 +157,7 @@ Phase slope
 ~~~~~~~~~~~
 
 The kept pilots of step 4 are also summed per half of the span, twice. (X_L, Y_L) is the
-sum of v^r_j over kept pilots with ``cp.span`` < 1800, and (X_H, Y_H) the sum of v^r_j over
+sum of v_j over kept pilots with ``cp.span`` < 1800, and (X_H, Y_H) the sum of v_j over
 the other kept pilots. The arctangent below gives their phases φ_L and φ_H. The sums of v^f_j
 over the same pilots give the phases φ^f_L and φ^f_H in the same way. The raw slope and the
 framed slope of the pass are
@@ -167,11 +182,11 @@ of w_s - w_q, at most a few samples, and is compared with the raw slope of q. A 
 the window and the ramp of the derotation by the same sample, so it changes neither the
 framed slope nor the CPE.
 
-Note that the CPE after the ramp still moves with the drift of the signal against the
-elementary grid, by the drift's ramp at the pilots' centroid (about 0.05 turn per sample for a
-centroid 223 bins above the centre). Until the clock loop has taken the drift out, the carrier
-loop takes this movement as a frequency error. The raw CPE did not carry it on average, since
-every slip took it back in one step.
+Note that the CPE still moves with the drift of the signal against the elementary grid, by
+the drift's ramp at the pilots' centroid (about 0.05 turn per sample for a centroid 223 bins
+above the centre). Until the clock loop has taken the drift out, the carrier loop takes this
+movement as a frequency error. The raw CPE did not carry it on average, because every slip
+took it back in one step.
 
 Arctangent
 ~~~~~~~~~~
@@ -249,8 +264,8 @@ Timing and output
 ~~~~~~~~~~~~~~~~~
 
 The rejection scan reads four slots per clock into registers, and the products
-(n + 3)·P_j are formed from those registers in the next clock. The five arctangents (the CPE,
-and the raw and framed halves) run side by side, each with two micro-rotations per clock. The first clock in which ``loop.cpe_valid``
+(n + 3)·P_j are formed from those registers in the next clock. The six arctangents (the raw
+and framed sums and halves) run side by side, each with two micro-rotations per clock. The first clock in which ``loop.cpe_valid``
 is high comes 22 + ceil(n/4) clocks after the clock of the last beat. ``CPE_LATENCY``
 (``cpd_loop_pkg``) is 30, the value for a full store. The steps are listed in the following
 table.
@@ -275,8 +290,8 @@ is held rather than pulsed because the release samples it ``CPE_WAIT`` clocks af
 probe pass ends, and that end comes later for a data symbol, whose scattered-pilot
 measurement follows the pilot vote. The release wait starts after the last vote or comb
 result, which comes after the last beat, so a ``CPE_WAIT`` of at least ``CPE_LATENCY`` is
-enough in every case. The top level sets ``CPE_WAIT`` to 32. The slope, its valid flag, the
-coarse sums, the pass's sequence number and the window offset of its symbol are held with
+enough in every case. The top level sets ``CPE_WAIT`` to 32. The raw CPE, the raw and
+framed slopes, their valid flag, the coarse sums, the pass's sequence number and the window offset of its symbol are held with
 the CPE. The pilot phases run in a pipeline of 7 clocks beside the store, and a second scan
 of four slots per clock forms the coarse sums behind the keep decisions. The sums are final
 before ``loop.cpe_valid`` rises, which a bound assertion checks. The unit
@@ -394,8 +409,11 @@ Decision of symbol s              ``bnd_next`` of the last framed report, which 
                                   report of s + 1, so the post names b_(s+2)
 ================================= ============================================================
 
-A decision that does not find the report of s + 1 posts nothing, and a bound assertion
-checks that it never happens. Every post carries the full word and step, so the value in
+A decision that does not find the report of s + 1 posts nothing. Before the first framed
+report of a run this is the normal case, because the only decisions then are those of
+symbols framed before the restart, which reach their probe pass afterwards and are dropped
+(Interface, section Restart). A bound assertion checks that every decision after the first
+framed report of the run finds the report of s + 1. Every post carries the full word and step, so the value in
 force at b_k is the one formed from the results of the symbols up to k - 2. The slip of an
 update is requested together with its post and is applied by the framer at the same
 boundary.
@@ -411,7 +429,7 @@ Clock loop and slips
 
 The clock loop works on the slope. With u_q and w_q the raw slope and window offset of the
 last update q that had a valid slope, an update for symbol s with a valid framed slope u^f_s
-(taken with w_f = w_q) forms the drift of the signal over the elementary grid since then, and
+forms the drift of the signal over the elementary grid since then, and
 the error of the window after the slips already requested:
 
 .. math::

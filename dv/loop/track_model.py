@@ -103,18 +103,18 @@ def ramp_phase(woff, span):
 # -----------------------------------------------------------------------------
 # Measurements of one pass
 # -----------------------------------------------------------------------------
-def measure(beats, woff=0, frame_woff=0):
-    """CPE, raw and framed slope, slope validity and coarse sums of (span, i, q, sign) beats."""
+def measure(beats, woff=0, frame_woff=0, frame_phase=0):
+    """CPE, raw slope, slope validity, coarse sums, framed slope and raw CPE of
+    (span, i, q, sign) beats."""
     stored = []
     for span, i, q, sign in beats[:CP_SLOTS]:
-        values = [(i, q), rotate(i, q, ramp_phase(woff, span)),
-                  rotate(i, q, ramp_phase(woff - frame_woff, span))]
+        values = [(i, q), rotate(i, q, ramp_phase(woff - frame_woff, span))]
         if sign:
             values = [(-v_i, -v_q) for v_i, v_q in values]
         stored.append((span < SPAN_HALF, values, i * i + q * q, span))
     count = len(stored)
     total = sum(entry[2] for entry in stored)
-    sums = {(kind, low): [0, 0] for kind in range(3) for low in (True, False)}
+    sums = {(kind, low): [0, 0] for kind in range(2) for low in (True, False)}
     kept = {True: False, False: False}
     keep = []
     for low, values, power, _ in stored:
@@ -124,9 +124,11 @@ def measure(beats, woff=0, frame_woff=0):
                 sums[kind, low][0] += v_i
                 sums[kind, low][1] += v_q
             kept[low] = True
-    whole = arctangent(sums[1, True][0] + sums[1, False][0], sums[1, True][1] + sums[1, False][1])
+    raw = arctangent(sums[0, True][0] + sums[0, False][0], sums[0, True][1] + sums[0, False][1])
+    framed = arctangent(sums[1, True][0] + sums[1, False][0], sums[1, True][1] + sums[1, False][1])
+    whole = wrap(framed - frame_phase, 16)
     slope = wrap(arctangent(*sums[0, False]) - arctangent(*sums[0, True]), 16)
-    frame_slope = wrap(arctangent(*sums[2, False]) - arctangent(*sums[2, True]), 16)
+    frame_slope = wrap(arctangent(*sums[1, False]) - arctangent(*sums[1, True]), 16)
 
     coarse_a = coarse_b = 0
     phases = [pilot_phase(*entry[1][0]) for entry in stored]
@@ -135,7 +137,7 @@ def measure(beats, woff=0, frame_woff=0):
         if 1 <= spacing <= PAIR_SPACING and keep[j] and keep[j - 1]:
             coarse_a += wrap(phases[j] - phases[j - 1], PILOT_PHASE_W) * spacing
             coarse_b += spacing * spacing
-    return whole, slope, kept[True] and kept[False], coarse_a, coarse_b, frame_slope
+    return whole, slope, kept[True] and kept[False], coarse_a, coarse_b, frame_slope, raw
 
 
 # -----------------------------------------------------------------------------
@@ -159,7 +161,7 @@ class Track:
         self.have_reference = self.clock_reference = False
         self.theta = self.tau = 0
         self.previous_cpe = self.previous_seq = self.previous_slope = 0
-        self.previous_woff = 0
+        self.previous_woff = self.frame_phase = 0
         self.slip_offset = 0
         self.window_error = 0
         self.walk_seq, self.walk_dir = None, 0
@@ -202,7 +204,7 @@ class Track:
                   and self.meas[0] == seq)
         slip = None
         if update:
-            _, cpe, slope, slope_ok, coarse_a, coarse_b, frame_slope, woff = self.meas
+            _, cpe, slope, slope_ok, coarse_a, coarse_b, frame_slope, raw, woff = self.meas
             pending = self.walk_dir if self.walk_seq == (seq - 1) % PHASE else 0
             inside = abs(4 * coarse_a) <= coarse_b and (pending == 0 or slope_ok)
             if not self.have_reference and not inside:
@@ -212,6 +214,8 @@ class Track:
                     self.walk_dir, slip = -1, 0
                 elif window_late < -coarse_b:
                     self.walk_dir, slip = 1, 1
+                if slope_ok:
+                    self.previous_slope, self.previous_woff = slope, woff
             elif not self.have_reference:
                 self.have_reference = True
                 self.clock_reference = slope_ok
@@ -224,6 +228,8 @@ class Track:
             else:
                 slip = self.adjust(seq, cpe, slope, frame_slope, slope_ok, woff, coarse_a,
                                    coarse_b)
+        if update and self.meas[3]:
+            self.frame_phase = wrap(self.meas[7] - self.meas[1], 16)
         if found:
             self.post(self.last_next)
         if slip is not None:
@@ -317,7 +323,7 @@ def main():
     plant_delay, coarse_error = {}, []
     figures = {}
     beats = []
-    pass_seq = pass_woff = pass_frame = 0
+    pass_seq = pass_woff = pass_frame = pass_phase = 0
     for line in open(opts.dump):
         fields = line.split()
         if not fields:
@@ -338,11 +344,13 @@ def main():
         elif tag == "first":
             pass_seq = int(values[0])
             pass_woff, pass_frame = woff_entries[pass_seq % 4], track.previous_woff
+            pass_phase = track.frame_phase
             beats = []
         elif tag == "beat":
             beats.append(tuple(int(v) for v in values))
         elif tag == "last":
-            track.meas = (pass_seq,) + measure(beats, pass_woff, pass_frame) + (pass_woff,)
+            track.meas = (pass_seq,) + measure(beats, pass_woff, pass_frame, pass_phase) + (
+                pass_woff,)
             coarse.append(track.meas[4:6])
             if track.meas[5] and pass_seq in plant_delay:
                 late = woff_entries[pass_seq % 4] - plant_delay[pass_seq]

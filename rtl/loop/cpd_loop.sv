@@ -44,14 +44,19 @@ module cpd_loop
   woff_t beat_woff;
   woff_t beat_frame_woff;
   woff_t track_frame_woff;
+  phase_t frame_phase;
+  woff_t beat_step_woff;
+  phase_t pass_frame_phase;
 
   assign beat_woff       = cp.first ? woff_entry[cp.seq[WOFF_SEL_W-1:0]] : pass_woff;
   assign beat_frame_woff = cp.first ? track_frame_woff : pass_frame_woff;
+  assign beat_step_woff  = beat_woff - beat_frame_woff;
 
   always_ff @(posedge clk) begin
     if (cp.valid && cp.first) begin
       pass_woff       <= beat_woff;
       pass_frame_woff <= beat_frame_woff;
+      pass_frame_phase <= frame_phase;
     end
   end
 
@@ -63,8 +68,6 @@ module cpd_loop
   span_t       rot_span;
   fft_sample_t rot_i;
   fft_sample_t rot_q;
-  fft_sample_t rot_cpe_i;
-  fft_sample_t rot_cpe_q;
   fft_sample_t rot_frame_i;
   fft_sample_t rot_frame_q;
 
@@ -79,8 +82,7 @@ module cpd_loop
       .in_span   (cp.span),
       .in_i      (cp.i),
       .in_q      (cp.q),
-      .woff      (beat_woff),
-      .frame_woff(beat_frame_woff),
+      .step_woff (beat_step_woff),
       .out_valid (rot_valid),
       .out_first (rot_first),
       .out_last  (rot_last),
@@ -89,8 +91,6 @@ module cpd_loop
       .out_span  (rot_span),
       .out_i     (rot_i),
       .out_q     (rot_q),
-      .cpe_i     (rot_cpe_i),
-      .cpe_q     (rot_cpe_q),
       .frame_i   (rot_frame_i),
       .frame_q   (rot_frame_q)
   );
@@ -105,6 +105,8 @@ module cpd_loop
   sum_t low_q;
   sum_t high_i;
   sum_t high_q;
+  sum_t frame_i;
+  sum_t frame_q;
   sum_t frame_low_i;
   sum_t frame_low_q;
   sum_t frame_high_i;
@@ -117,6 +119,7 @@ module cpd_loop
   phase_t cpe_angle;
   phase_t low_angle;
   phase_t high_angle;
+  phase_t frame_angle;
   phase_t frame_low_angle;
   phase_t frame_high_angle;
 
@@ -128,8 +131,6 @@ module cpd_loop
       .cp_last     (rot_last),
       .cp_i        (rot_i),
       .cp_q        (rot_q),
-      .cpe_i       (rot_cpe_i),
-      .cpe_q       (rot_cpe_q),
       .frame_i     (rot_frame_i),
       .frame_q     (rot_frame_q),
       .cp_sign     (rot_sign),
@@ -142,6 +143,8 @@ module cpd_loop
       .low_q       (low_q),
       .high_i      (high_i),
       .high_q      (high_q),
+      .frame_sum_i (frame_i),
+      .frame_sum_q (frame_q),
       .frame_low_i (frame_low_i),
       .frame_low_q (frame_low_q),
       .frame_high_i(frame_high_i),
@@ -184,6 +187,16 @@ module cpd_loop
       .angle(high_angle)
   );
 
+  cpd_loop_atan u_atan_frame (
+      .clk  (clk),
+      .rst_n(run_rst_n),
+      .start(sum_valid),
+      .x    (frame_i),
+      .y    (frame_q),
+      .done (),
+      .angle(frame_angle)
+  );
+
   cpd_loop_atan u_atan_frame_low (
       .clk  (clk),
       .rst_n(run_rst_n),
@@ -214,6 +227,10 @@ module cpd_loop
   logic held_slope_valid;
   phase_t held_slope;
   phase_t held_frame_slope;
+  phase_t held_raw_cpe;
+  phase_t cpe_value;
+
+  assign cpe_value = frame_angle - pass_frame_phase;
   coarse_a_t held_coarse_a;
   coarse_b_t held_coarse_b;
 
@@ -235,11 +252,13 @@ module cpd_loop
       held_slope_valid <= 1'b0;
       held_slope       <= '0;
       held_frame_slope <= '0;
+      held_raw_cpe     <= '0;
       held_coarse_a    <= '0;
       held_coarse_b    <= '0;
     end else if (cpe_done) begin
       loop.cpe_valid   <= 1'b1;
-      loop.cpe         <= cpe_angle;
+      loop.cpe         <= cpe_value;
+      held_raw_cpe     <= cpe_angle;
       held_seq         <= pass_seq;
       held_woff        <= pass_woff;
       held_slope_valid <= slope_ok;
@@ -296,6 +315,7 @@ module cpd_loop
       .meas_valid      (loop.cpe_valid),
       .meas_seq        (held_seq),
       .meas_cpe        (loop.cpe),
+      .meas_raw_cpe    (held_raw_cpe),
       .meas_slope_valid(held_slope_valid),
       .meas_slope      (held_slope),
       .meas_frame_slope(held_frame_slope),
@@ -309,6 +329,7 @@ module cpd_loop
       .slip_valid      (loop.slip_valid),
       .slip_late       (loop.slip_late),
       .frame_woff      (track_frame_woff),
+      .frame_phase     (frame_phase),
       .track_valid     (track_valid),
       .track_seq       (track_seq),
       .track_phase     (track_phase),
@@ -328,7 +349,7 @@ module cpd_loop
     if (!run_rst_n) begin
       cfg_bus.loop_status.cpe <= '0;
     end else if (cpe_done) begin
-      cfg_bus.loop_status.cpe <= cpe_angle;
+      cfg_bus.loop_status.cpe <= cpe_value;
     end
   end
 

@@ -14,15 +14,12 @@ module cpd_loop_cpe
     input  logic        cp_last,
     input  fft_sample_t cp_i,
     input  fft_sample_t cp_q,
-    input  fft_sample_t cpe_i,
-    input  fft_sample_t cpe_q,
     input  fft_sample_t frame_i,
     input  fft_sample_t frame_q,
     input  logic        cp_sign,
     input  logic        cp_low,
     input  span_t       cp_span,
-    // phasor sums of the kept pilots, whole span derotated, each half raw
-    // and framed
+    // phasor sums of the kept pilots, raw and framed, whole span and halves
     output logic        sum_valid,
     output sum_t        sum_i,
     output sum_t        sum_q,
@@ -30,6 +27,8 @@ module cpd_loop_cpe
     output sum_t        low_q,
     output sum_t        high_i,
     output sum_t        high_q,
+    output sum_t        frame_sum_i,
+    output sum_t        frame_sum_q,
     output sum_t        frame_low_i,
     output sum_t        frame_low_q,
     output sum_t        frame_high_i,
@@ -50,8 +49,6 @@ module cpd_loop_cpe
   logic                        beat_low;
   value_t                      beat_i;
   value_t                      beat_q;
-  value_t                      beat_cpe_i;
-  value_t                      beat_cpe_q;
   value_t                      beat_frame_i;
   value_t                      beat_frame_q;
   power_t                      square_i;
@@ -83,8 +80,6 @@ module cpd_loop_cpe
       beat_low      <= cp_low;
       beat_i        <= cp_sign ? -value_t'(cp_i) : value_t'(cp_i);
       beat_q        <= cp_sign ? -value_t'(cp_q) : value_t'(cp_q);
-      beat_cpe_i    <= cp_sign ? -value_t'(cpe_i) : value_t'(cpe_i);
-      beat_cpe_q    <= cp_sign ? -value_t'(cpe_q) : value_t'(cpe_q);
       beat_frame_i  <= cp_sign ? -value_t'(frame_i) : value_t'(frame_i);
       beat_frame_q  <= cp_sign ? -value_t'(frame_q) : value_t'(frame_q);
       square_i      <= power_t'(product_i);
@@ -100,8 +95,6 @@ module cpd_loop_cpe
   // ---------------------------------------------------------------------------
   value_t                 slot_i      [CP_SLOTS];
   value_t                 slot_q      [CP_SLOTS];
-  value_t                 slot_cpe_i  [CP_SLOTS];
-  value_t                 slot_cpe_q  [CP_SLOTS];
   value_t                 slot_frame_i[CP_SLOTS];
   value_t                 slot_frame_q[CP_SLOTS];
   power_t                 slot_power  [CP_SLOTS];
@@ -143,8 +136,6 @@ module cpd_loop_cpe
     if (store) begin
       slot_i[store_slot]       <= beat_i;
       slot_q[store_slot]       <= beat_q;
-      slot_cpe_i[store_slot]   <= beat_cpe_i;
-      slot_cpe_q[store_slot]   <= beat_cpe_q;
       slot_frame_i[store_slot] <= beat_frame_i;
       slot_frame_q[store_slot] <= beat_frame_q;
       slot_power[store_slot]   <= beat_power;
@@ -200,8 +191,6 @@ module cpd_loop_cpe
   power_t               read_power [LANES];
   value_t               read_i     [LANES];
   value_t               read_q     [LANES];
-  value_t               read_cpe_i [LANES];
-  value_t               read_cpe_q [LANES];
   value_t               read_frame_i[LANES];
   value_t               read_frame_q[LANES];
 
@@ -224,8 +213,6 @@ module cpd_loop_cpe
         read_low[lane]   <= slot_low[{scan_group, LANE_W'(lane)}];
         read_i[lane]     <= slot_i[{scan_group, LANE_W'(lane)}];
         read_q[lane]     <= slot_q[{scan_group, LANE_W'(lane)}];
-        read_cpe_i[lane] <= slot_cpe_i[{scan_group, LANE_W'(lane)}];
-        read_cpe_q[lane] <= slot_cpe_q[{scan_group, LANE_W'(lane)}];
         read_frame_i[lane] <= slot_frame_i[{scan_group, LANE_W'(lane)}];
         read_frame_q[lane] <= slot_frame_q[{scan_group, LANE_W'(lane)}];
       end
@@ -242,8 +229,6 @@ module cpd_loop_cpe
   logic   [SCALED_W-1:0] lane_scaled[LANES];
   value_t                lane_i     [LANES];
   value_t                lane_q     [LANES];
-  value_t                lane_cpe_i [LANES];
-  value_t                lane_cpe_q [LANES];
   value_t                lane_frame_i[LANES];
   value_t                lane_frame_q[LANES];
 
@@ -266,8 +251,6 @@ module cpd_loop_cpe
         lane_scaled[lane] <= factor * read_power[lane];
         lane_i[lane]      <= read_i[lane];
         lane_q[lane]      <= read_q[lane];
-        lane_cpe_i[lane]  <= read_cpe_i[lane];
-        lane_cpe_q[lane]  <= read_cpe_q[lane];
         lane_frame_i[lane] <= read_frame_i[lane];
         lane_frame_q[lane] <= read_frame_q[lane];
       end
@@ -280,8 +263,6 @@ module cpd_loop_cpe
   logic                  keep_last;
   value_t                keep_i     [LANES];
   value_t                keep_q     [LANES];
-  value_t                keep_cpe_i [LANES];
-  value_t                keep_cpe_q [LANES];
   value_t                keep_frame_i[LANES];
   value_t                keep_frame_q[LANES];
   logic   [   LANES-1:0] keep_low;
@@ -312,8 +293,6 @@ module cpd_loop_cpe
         if (lane_keep[lane]) begin
           keep_i[lane]    <= lane_i[lane];
           keep_q[lane]    <= lane_q[lane];
-          keep_cpe_i[lane] <= lane_cpe_i[lane];
-          keep_cpe_q[lane] <= lane_cpe_q[lane];
           keep_frame_i[lane] <= lane_frame_i[lane];
           keep_frame_q[lane] <= lane_frame_q[lane];
           keep_low[lane]  <= lane_low[lane];
@@ -321,8 +300,6 @@ module cpd_loop_cpe
         end else begin
           keep_i[lane]    <= '0;
           keep_q[lane]    <= '0;
-          keep_cpe_i[lane] <= '0;
-          keep_cpe_q[lane] <= '0;
           keep_frame_i[lane] <= '0;
           keep_frame_q[lane] <= '0;
           keep_low[lane]  <= 1'b0;
@@ -358,8 +335,8 @@ module cpd_loop_cpe
     group_frame_high_i = '0;
     group_frame_high_q = '0;
     for (int lane = 0; lane < LANES; lane++) begin
-      group_i = group_i + GROUP_SUM_W'(keep_cpe_i[lane]);
-      group_q = group_q + GROUP_SUM_W'(keep_cpe_q[lane]);
+      group_i = group_i + GROUP_SUM_W'(keep_i[lane]);
+      group_q = group_q + GROUP_SUM_W'(keep_q[lane]);
       if (keep_low[lane]) begin
         group_low_i = group_low_i + GROUP_SUM_W'(keep_i[lane]);
         group_low_q = group_low_q + GROUP_SUM_W'(keep_q[lane]);
@@ -390,6 +367,10 @@ module cpd_loop_cpe
       low_q <= (keep_first ? sum_t'(0) : low_q) + SUM_W'(group_low_q);
       high_i <= (keep_first ? sum_t'(0) : high_i) + SUM_W'(group_high_i);
       high_q <= (keep_first ? sum_t'(0) : high_q) + SUM_W'(group_high_q);
+      frame_sum_i <= (keep_first ? sum_t'(0) : frame_sum_i) + SUM_W'(group_frame_low_i)
+                   + SUM_W'(group_frame_high_i);
+      frame_sum_q <= (keep_first ? sum_t'(0) : frame_sum_q) + SUM_W'(group_frame_low_q)
+                   + SUM_W'(group_frame_high_q);
       frame_low_i <= (keep_first ? sum_t'(0) : frame_low_i) + SUM_W'(group_frame_low_i);
       frame_low_q <= (keep_first ? sum_t'(0) : frame_low_q) + SUM_W'(group_frame_low_q);
       frame_high_i <= (keep_first ? sum_t'(0) : frame_high_i) + SUM_W'(group_frame_high_i);

@@ -17,8 +17,7 @@ module cpd_loop_derotate
     input  span_t       in_span,
     input  fft_sample_t in_i,
     input  fft_sample_t in_q,
-    input  woff_t       woff,
-    input  woff_t       frame_woff,
+    input  woff_t       step_woff,
     // the same beats, DEROTATE_LATENCY clocks later
     output logic        out_valid,
     output logic        out_first,
@@ -28,8 +27,6 @@ module cpd_loop_derotate
     output span_t       out_span,
     output fft_sample_t out_i,
     output fft_sample_t out_q,
-    output fft_sample_t cpe_i,
-    output fft_sample_t cpe_q,
     output fft_sample_t frame_i,
     output fft_sample_t frame_q
 );
@@ -44,40 +41,24 @@ module cpd_loop_derotate
   // Ramp phases
   // ---------------------------------------------------------------------------
   bin_t                      bin;
-  logic signed [ WOFF_W-1:0] step_woff;
-  logic        [ RAMP_W-1:0] cpe_ramp;
-  logic        [ RAMP_W-1:0] frame_ramp;
+  logic [RAMP_W-1:0] frame_ramp;
 
   assign bin        = bin_t'({1'b0, in_span}) - bin_t'(SPAN_HALF);
-  assign step_woff  = woff - frame_woff;
-  assign cpe_ramp   = RAMP_W'(woff * bin);
   assign frame_ramp = RAMP_W'(step_woff * bin);
 
-  phase_t      cpe_phase;
   phase_t      frame_phase;
   fft_sample_t ramp_i;
   fft_sample_t ramp_q;
 
   always_ff @(posedge clk) begin
-    cpe_phase   <= phase_t'(0) - phase_t'({cpe_ramp, 4'b0});
     frame_phase <= phase_t'(0) - phase_t'({frame_ramp, 4'b0});
     ramp_i      <= in_i;
     ramp_q      <= in_q;
   end
 
   // ---------------------------------------------------------------------------
-  // Rotations
+  // Rotation
   // ---------------------------------------------------------------------------
-  cpd_est_rotator u_cpe_rotator (
-      .clk  (clk),
-      .en   (1'b1),
-      .in_i (ramp_i),
-      .in_q (ramp_q),
-      .phase(cpe_phase),
-      .out_i(cpe_i),
-      .out_q(cpe_q)
-  );
-
   cpd_est_rotator u_frame_rotator (
       .clk  (clk),
       .en   (1'b1),

@@ -40,6 +40,7 @@ module cpd_loop_track
     input logic      meas_valid,
     input seq_t      meas_seq,
     input phase_t    meas_cpe,
+    input phase_t    meas_raw_cpe,
     input logic      meas_slope_valid,
     input phase_t    meas_slope,
     input phase_t    meas_frame_slope,
@@ -56,7 +57,8 @@ module cpd_loop_track
     output logic                     slip_late,
 
     // Window offset of the last slope update, the frame of the next pass
-    output woff_t frame_woff,
+    output woff_t  frame_woff,
+    output phase_t frame_phase,
 
     // Loop state
     output logic                       track_valid,
@@ -164,7 +166,10 @@ module cpd_loop_track
       wait_target   <= 1'b0;
       post_missed   <= 1'b0;
     end else begin
-      post_missed <= (int_event && !int_found) || (decision_event && !decision_found);
+      // A decision before the first framed report of the run is the drop of
+      // a symbol framed before the restart, which posts nothing by rule.
+      post_missed <= (int_event && !int_found)
+                  || (decision_event && framed_seen && !decision_found);
 
       if (frac_event) begin
         wait_frac <= 1'b1;
@@ -242,6 +247,7 @@ module cpd_loop_track
   logic                        run_slope;
   seq_t                        run_seq;
   phase_t                      run_cpe;
+  phase_t                      run_raw_cpe;
   phase_t                      run_slope_value;
   phase_t                      run_frame_slope;
   woff_t                       run_woff;
@@ -266,6 +272,7 @@ module cpd_loop_track
       run_slope <= meas_slope_valid;
       run_seq <= wait_seq;
       run_cpe <= meas_cpe;
+      run_raw_cpe <= meas_raw_cpe;
       run_slope_value <= meas_slope;
       run_frame_slope <= meas_frame_slope;
       run_woff <= meas_woff;
@@ -497,21 +504,31 @@ module cpd_loop_track
     if (stage[2] && run_update && (!run_reference || run_inside)) begin
       previous_cpe <= run_cpe;
       previous_seq <= run_seq;
-      if (run_slope) begin
-        previous_slope <= run_slope_value;
-      end
+    end
+  end
+
+  // Every update with a valid slope, a walk update too, becomes the frame of
+  // the next pass.
+  phase_t previous_frame;
+
+  always_ff @(posedge clk) begin
+    if (stage[2] && run_update && run_slope) begin
+      previous_slope <= run_slope_value;
     end
   end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      previous_woff <= '0;
-    end else if (stage[2] && run_update && (!run_reference || run_inside) && run_slope) begin
-      previous_woff <= run_woff;
+      previous_woff  <= '0;
+      previous_frame <= '0;
+    end else if (stage[2] && run_update && run_slope) begin
+      previous_woff  <= run_woff;
+      previous_frame <= run_raw_cpe - run_cpe;
     end
   end
 
-  assign frame_woff = previous_woff;
+  assign frame_woff  = previous_woff;
+  assign frame_phase = previous_frame;
 
   // Stage 5: window error and slip
   error_t slip_offset;
