@@ -309,7 +309,9 @@ Symbol decisions
 The loops update once per symbol, at its decision. The decision of symbol s is the first
 clock of a release request of the acquisition unit (``rel_valid`` high after a clock with it
 low) with ``rel_seq`` = s. Every probed symbol gives one request, whether it is released,
-released as a preamble or dropped. A decision is a loop update when all of the following
+released as a preamble or dropped. A symbol framed before a restart whose pass ends after
+it is dropped as stale (Acquisition datapath, section Restart of the unit), and the top
+level hides its request from ``rel_valid``, so it makes no decision. A decision is a loop update when all of the following
 hold, and is ignored otherwise:
 
 * the datapath runs in automatic mode (``cfg.manual`` = 0) and ``loops_open`` is 0,
@@ -409,11 +411,8 @@ Decision of symbol s              ``bnd_next`` of the last framed report, which 
                                   report of s + 1, so the post names b_(s+2)
 ================================= ============================================================
 
-A decision that does not find the report of s + 1 posts nothing. Before the first framed
-report of a run this is the normal case, because the only decisions then are those of
-symbols framed before the restart, which reach their probe pass afterwards and are dropped
-(Interface, section Restart). A bound assertion checks that every decision after the first
-framed report of the run finds the report of s + 1. Every post carries the full word and step, so the value in
+A decision that does not find the report of s + 1 posts nothing, and a bound assertion
+checks that it never happens. Every post carries the full word and step, so the value in
 force at b_k is the one formed from the results of the symbols up to k - 2. The slip of an
 update is requested together with its post and is applied by the framer at the same
 boundary.

@@ -166,10 +166,7 @@ module cpd_loop_track
       wait_target   <= 1'b0;
       post_missed   <= 1'b0;
     end else begin
-      // A decision before the first framed report of the run is the drop of
-      // a symbol framed before the restart, which posts nothing by rule.
-      post_missed <= (int_event && !int_found)
-                  || (decision_event && framed_seen && !decision_found);
+      post_missed <= (int_event && !int_found) || (decision_event && !decision_found);
 
       if (frac_event) begin
         wait_frac <= 1'b1;
