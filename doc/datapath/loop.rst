@@ -475,10 +475,26 @@ elementary sample at b_(s+2). The filter then gives the step correction:
 
 where I_c is 0 after the reset or restart. The integrator follows the rate of the drift and
 pulls the window error back, and the proportional term damps it. With the reset shifts (6
-and 12) in the 8 MHz mode about a fifth of a rate error is removed per update. A 100 ppm clock offset
-(53,687 step LSBs, a drift of 0.42 samples per symbol) sets the clock flag 17 updates after
-the loops close, with two slips (``loop_track_ppm``). An update without a valid slope leaves
-τ, n_s, I_c and C unchanged, and L and C hold between updates. The drift must stay below
+and 12) in the 8 MHz mode about a fifth of a rate error is removed per update.
+
+Two updates differ from this rule, so that the loop takes the whole rate at once:
+
+* The fast update is the first update with a valid slope after the one that set τ, taken
+  only when its symbol is the one after q (s - q = 1 modulo 2^16). Until such an update
+  comes, every later update waits for it. Its integrator increment is (ρ·G) >> 8 in place of
+  the term above, which is the full step correction for the drift ρ. G is 1212 (8 MHz,
+  Ng = 64), 1221 (8 MHz, Ng = 32), 1616 (6 MHz, Ng = 64) or 1628 (6 MHz, Ng = 32), with Ng
+  from ``bnd_gi128`` of the last framed report. G is round(2^8·S/(U·Ns·10^-6)), where S is
+  the step correction of 1 ppm (536.87 LSBs at 8 MHz and 715.83 at 6 MHz).
+* The two updates whose symbols follow the fast update by 1 or 2 (modulo 2^16) add nothing
+  to I_c, because their drift still comes from the step before the fast post, which applies
+  at b_(s+2). C is formed as usual.
+
+The reference, a restart and a clock with ``loops_open`` set cancel a fast update that has
+not come yet and the two updates without increment. A 100 ppm clock offset (53,687 step LSBs,
+a drift of 0.42 samples per symbol) gives 54,223 at the fast update and sets the clock flag
+17 updates after the loops close, with one slip (``loop_track_ppm``). An update without a
+valid slope leaves τ, n_s, I_c and C unchanged, and L and C hold between updates. The drift must stay below
 about 1.2 samples per symbol, which is 290 ppm.
 
 The reference is taken only with the window within one sample of the signal, so a drift of
@@ -576,20 +592,20 @@ Test                            Stimulus                                 Result
 =============================== ======================================== ===========================
 ``loop_track_freq``             8 millicarriers, loops closed from       Carrier lock at symbol 15,
                                 symbol 2, 60 symbols                     residual 0.19 mcarrier
-``loop_track_ppm``              100 ppm                                  Step 53,655 (100 ppm is
-                                                                         53,687), 2 late slips,
-                                                                         clock lock at 20, carrier
-                                                                         lock at 41, window within
-                                                                         0.004 samples
-``loop_track_ppm_6m``           6 MHz mode, -100 ppm, -5 millicarriers   Step -71,715 (-71,583),
-                                                                         3 early slips, clock lock
-                                                                         at 16, carrier lock at 54
-``loop_track_slips``            100 ppm, -100 ppm from symbol 50,        2 late and 6 early slips,
+``loop_track_ppm``              100 ppm                                  Step 53,764 (100 ppm is
+                                                                         53,687), 1 late slip,
+                                                                         clock lock at 19, carrier
+                                                                         lock at 30, window within
+                                                                         0.003 samples
+``loop_track_ppm_6m``           6 MHz mode, -100 ppm, -5 millicarriers   Step -71,438 (-71,583),
+                                                                         1 early slip, clock lock
+                                                                         at 22, carrier lock at 45
+``loop_track_slips``            100 ppm, -100 ppm from symbol 50,        1 late and 6 early slips,
                                 100 symbols, phase bound off             both locks regained,
                                                                          window within 0.002
                                                                          samples
-``loop_track_preamble``         Every sixth symbol a preamble, 60 ppm,   Clock lock at 21, carrier
-                                                                         lock at 23, no
+``loop_track_preamble``         Every sixth symbol a preamble, 60 ppm,   Clock lock at 10, carrier
+                                                                         lock at 5, no
                                 6 millicarriers                          bound violation
 ``loop_track_saturate_carrier`` 0.3 carrier with both carrier shifts 31  θ held at 524,287
 ``loop_track_saturate_clock``   150 ppm with both clock shifts 0         Step correction reaches
@@ -599,35 +615,35 @@ Test                            Stimulus                                 Result
                                 GI 1/128, window 70,001
 ``loop_track_restart``          Restart at symbol 30, 80 ppm, 7          Both runs match the
                                 millicarriers, fractional 3,000          model, clock lock regained
-                                                                         at 49, carrier lock at 61
+                                                                         at 51, carrier lock at 62
 ``loop_track_ppm_late_close``   -100 ppm, loops closed at symbol 7 with  5 walk slips, reference at
-                                the window 2.9 samples late, phase       12, clock lock at 24,
-                                bound off                                carrier lock at 50, window
+                                the window 2.9 samples late, phase       12, clock lock at 21,
+                                bound off                                carrier lock at 49, window
                                                                          within 0.001 samples
 ``loop_track_walk_early``       -100 ppm, loops closed at symbol 18      12 walk slips, reference at
-                                with the window 7.5 samples late, 100    31, locks at 52 and 70,
+                                with the window 7.5 samples late, 100    31, locks at 38 and 66,
                                 symbols, phase bound off                 window within 0.002
                                                                          samples
 ``loop_track_walk_late_6m``     6 MHz mode, GI 1/128, 100 ppm, 5         12 walk slips, reference at
-                                millicarriers, loops closed at symbol    31, locks at 60 and 78,
+                                millicarriers, loops closed at symbol    31, locks at 38 and 75,
                                 18 with the window 7.4 samples early,    window within 0.001
                                 100 symbols, phase bound off             samples
 ``loop_track_walk_preamble``    -100 ppm, -4 millicarriers, every fifth  12 walk slips, reference at
-                                symbol a preamble, loops closed at       31, locks at 54 and 73,
+                                symbol a preamble, loops closed at       31, locks at 39 and 67,
                                 symbol 14 with the window 5.8 samples    window within 0.006
                                 late, 100 symbols, phase bound off       samples
 ``loop_track_turn_guard``       -100 ppm, window 3,485, 12 dB per pilot, Slope -1.19 samples against
                                 loops closed at symbol 10, 60 symbols,   coarse +0.83 at the
-                                seed 1, phase bound off                  reference, turned once, 9
+                                seed 1, phase bound off                  reference, turned once, 8
                                                                          early slips and no late
-                                                                         one, window within 0.04
+                                                                         one, window within 0.05
                                                                          samples
 =============================== ======================================== ===========================
 
-The clock lock comes as early as before the change of frame, and the carrier lock
-comes up to 20 updates later at 100 ppm. The CPE now carries the drift's ramp at the
-pilots' centroid until the clock loop has removed the drift (section `Phase slope`_), where
-the raw CPE used to lose it at every slip. The slips themselves no longer enter either loop.
+The fast update brings the clock lock up to 22 updates earlier after a long walk. The carrier
+lock still comes late at 100 ppm, because the CPE carries the drift's ramp at the pilots'
+centroid until the clock loop has removed the drift (section `Phase slope`_), where the raw
+CPE used to lose it at every slip. The slips themselves no longer enter either loop.
 
 Without the turn guard the design slips three times the wrong way in
 ``loop_track_turn_guard`` and ends with the window 2.7 samples early. The phase-error bound

@@ -27,6 +27,7 @@ PILOT_PHASE_W = 10
 PILOT_NORM_MSB = 17
 PILOT_ATAN = [2048, 1209, 639, 324, 163, 81, 41, 20, 10, 5]
 PAIR_SPACING = 224
+FAST_CLOCK = {(0, 0): 1212, (0, 1): 1221, (1, 0): 1616, (1, 1): 1628}
 SINE = [round(65536 * math.sin(i * math.pi / 512)) for i in range(257)]
 
 
@@ -162,6 +163,9 @@ class Track:
         self.theta = self.tau = 0
         self.previous_cpe = self.previous_seq = self.previous_slope = 0
         self.previous_woff = self.frame_phase = 0
+        self.slope_seq = 0
+        self.clock_fast = False
+        self.fast_clock_seq = None
         self.slip_offset = 0
         self.window_error = 0
         self.walk_seq, self.walk_dir = None, 0
@@ -200,6 +204,8 @@ class Track:
             self.have_reference = self.clock_reference = False
             self.theta = self.tau = self.slip_offset = self.window_error = 0
             self.walk_seq, self.walk_dir = None, 0
+            self.clock_fast = False
+            self.fast_clock_seq = None
         update = (closed and not preamble and self.meas is not None
                   and self.meas[0] == seq)
         slip = None
@@ -216,6 +222,7 @@ class Track:
                     self.walk_dir, slip = 1, 1
                 if slope_ok:
                     self.previous_slope, self.previous_woff = slope, woff
+                    self.slope_seq = seq
             elif not self.have_reference:
                 self.have_reference = True
                 self.clock_reference = slope_ok
@@ -223,8 +230,10 @@ class Track:
                 self.slip_offset = SLIP_UNIT * pending
                 self.tau = slope_delay(slope, coarse_a, coarse_b) if slope_ok else 0
                 self.previous_cpe, self.previous_seq = cpe, seq
+                self.clock_fast, self.fast_clock_seq = slope_ok, None
                 if slope_ok:
                     self.previous_slope, self.previous_woff = slope, woff
+                    self.slope_seq = seq
             else:
                 slip = self.adjust(seq, cpe, slope, frame_slope, slope_ok, woff, coarse_a,
                                    coarse_b)
@@ -246,14 +255,22 @@ class Track:
         self.theta = saturate(self.theta + phase_step, 20)
 
         clock_update = slope_ok and self.clock_reference
+        hold = (self.fast_clock_seq is not None
+                and 1 <= (seq - self.fast_clock_seq) % PHASE <= 2)
+        fast_clock = (clock_update and self.clock_fast
+                      and (seq - self.slope_seq) % PHASE == 1)
+        if fast_clock:
+            self.clock_fast, self.fast_clock_seq = False, seq
         if slope_ok and not self.clock_reference:
             self.clock_reference = True
+            self.clock_fast = True
             self.tau = slope_delay(slope, coarse_a, coarse_b)
         if clock_update:
             self.tau = saturate(self.tau + rate - slip_gain, 24)
         self.previous_cpe, self.previous_seq = cpe, seq
         if slope_ok:
             self.previous_slope, self.previous_woff = slope, woff
+            self.slope_seq = seq
 
         slip = None
         if clock_update:
@@ -273,7 +290,12 @@ class Track:
         self.loop_word = saturate(
             self.carrier_integral + ((self.theta << 13) >> cfg["cl_kp"]), 40) >> 16
         if clock_update:
-            increment = ((rate << 12) + (self.window_error << 9)) >> cfg["sl_ki"]
+            if hold:
+                increment = 0
+            elif fast_clock:
+                increment = (rate * FAST_CLOCK[(cfg["bw6"], self.last_gi128)]) >> 8
+            else:
+                increment = ((rate << 12) + (self.window_error << 9)) >> cfg["sl_ki"]
             self.clock_integral = saturate(self.clock_integral + increment, 28)
             self.loop_step = saturate(
                 self.clock_integral + ((self.window_error << 4) >> cfg["sl_kp"]), 28)

@@ -368,6 +368,30 @@ module cpd_loop_track
                                     : phase_t'(0) - phase_t'({centre[5:0], 10'b0});
   assign carrier_lsb = bw6 ? CARRIER_LSB_6M : CARRIER_LSB_8M;
 
+  // Full-rate gain of the first clock update, step LSBs per slope unit * 2^8
+  localparam int unsigned FAST_GAIN_W = 12;
+  localparam int unsigned FAST_CLOCK_FRAC = 8;
+  localparam int unsigned FAST_HOLD = 2;  // updates before the fast step is in force
+
+  seq_t                   slope_seq;
+  logic                   single_slope_step;
+  logic [FAST_GAIN_W-1:0] fast_clock_gain;
+
+  always_comb begin
+    unique case ({bw6, last_gi128})
+      2'b00:   fast_clock_gain = FAST_GAIN_W'(1212);
+      2'b01:   fast_clock_gain = FAST_GAIN_W'(1221);
+      2'b10:   fast_clock_gain = FAST_GAIN_W'(1616);
+      default: fast_clock_gain = FAST_GAIN_W'(1628);
+    endcase
+  end
+
+  always_ff @(posedge clk) begin
+    if (stage[0]) begin
+      single_slope_step <= (run_seq - slope_seq) == seq_t'(1);
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (stage[0]) begin
       step_total   <= phase_t'((run_seq - previous_seq) * expected_step);
@@ -511,6 +535,54 @@ module cpd_loop_track
   always_ff @(posedge clk) begin
     if (stage[2] && run_update && run_slope) begin
       previous_slope <= run_slope_value;
+      slope_seq      <= run_seq;
+    end
+  end
+
+  // The first rate measured after the clock reference goes into the
+  // integrator whole. The next two updates still measure the old rate, because
+  // the new step applies two boundaries later, so their rate is not integrated.
+  logic clock_fast;
+  logic fast_clock_update;
+  logic clock_hold;
+  logic hold_valid;
+  seq_t fast_clock_seq;
+  seq_t fast_distance;
+
+  assign fast_distance = run_seq - fast_clock_seq;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || !closed) begin
+      clock_fast        <= 1'b0;
+      fast_clock_update <= 1'b0;
+      clock_hold        <= 1'b0;
+      hold_valid        <= 1'b0;
+    end else if (stage[2]) begin
+      fast_clock_update <= 1'b0;
+      clock_hold        <= hold_valid && (fast_distance != '0)
+                        && (fast_distance <= seq_t'(FAST_HOLD));
+      if (run_update && run_reference && run_inside) begin
+        clock_fast <= run_slope;
+        hold_valid <= 1'b0;
+      end else if (run_update && !run_reference && run_slope) begin
+        if (!clock_reference) begin
+          clock_fast <= 1'b1;
+        end else if (clock_fast && single_slope_step) begin
+          clock_fast        <= 1'b0;
+          fast_clock_update <= 1'b1;
+          fast_clock_seq    <= run_seq;
+          hold_valid        <= 1'b1;
+        end
+      end
+    end
+  end
+
+  logic signed [RHO_W+FAST_GAIN_W:0] fast_clock_term;
+
+  always_ff @(posedge clk) begin
+    if (stage[2]) begin
+      fast_clock_term <= (RHO_W + FAST_GAIN_W + 1)'(rate)
+                       * (RHO_W + FAST_GAIN_W + 1)'($signed({1'b0, fast_clock_gain}));
     end
   end
 
@@ -596,7 +668,10 @@ module cpd_loop_track
     if (stage[4]) begin
       carrier_increment    <= theta_integral_lifted >>> cl_ki_shift;
       carrier_proportional <= theta_proportional_lifted >>> cl_kp_shift;
-      clock_increment      <= clock_lifted >>> sl_ki_shift;
+      clock_increment      <= clock_hold ? clock_term_t'(0)
+                            : fast_clock_update
+                            ? clock_term_t'(fast_clock_term >>> FAST_CLOCK_FRAC)
+                            : clock_lifted >>> sl_ki_shift;
       clock_proportional   <= error_lifted >>> sl_kp_shift;
     end
   end
