@@ -4,6 +4,8 @@
 
 import math
 
+from . import bt_est
+
 STORE_SLOTS = 32
 ANGLE_BITS = 22
 ITERATIONS = 18
@@ -77,42 +79,78 @@ def pass_beats(mant_r, mant_i, cp_spans, cp_signs):
 HALF_SPAN = 1800
 
 
-def _kept_sums(values, power, spans):
-    n = len(values)
-    total = sum(power)
-    x = y = x_low = y_low = 0
+def ramp_phase(offset, span):
+    """Rotator phase that removes the ramp of a window offset on the bin of a span index."""
+    return (-16 * ((offset * (span - HALF_SPAN)) % 4096)) % (1 << 16)
+
+
+def derotate(beats, spans, offset):
+    """Beats rotated by the ramp phase of a window offset, as the estimator's rotator."""
+    if offset == 0:
+        return list(beats)
+    out = []
+    for (i, q, sign), span in zip(beats, spans):
+        y_i, y_q = bt_est.rotate(i, q, ramp_phase(offset, span))
+        out.append((int(y_i), int(y_q), sign))
+    return out
+
+
+def _values(beats):
+    return [((-i, -q) if sign else (i, q)) for i, q, sign in beats]
+
+
+def _half_slope(values, kept, spans):
+    """Slope of the kept values between the two halves of the span, None when invalid."""
+    x_low = y_low = x_high = y_high = 0
     low = high = 0
-    for (v_i, v_q), p, span in zip(values, power, spans):
-        if (n + 3) * p <= KEEP_FACTOR * total:
-            x += v_i
-            y += v_q
-            if span < HALF_SPAN:
-                x_low += v_i
-                y_low += v_q
-                low += 1
-            else:
-                high += 1
-    return (x, y), (x_low, y_low), low, high
+    for (v_i, v_q), keep, span in zip(values, kept, spans):
+        if not keep:
+            continue
+        if span < HALF_SPAN:
+            x_low += v_i
+            y_low += v_q
+            low += 1
+        else:
+            x_high += v_i
+            y_high += v_q
+            high += 1
+    if not (low and high):
+        return None
+    return _signed(atan_turns(x_high, y_high) - atan_turns(x_low, y_low), PHASE_BITS)
 
 
-def measure(mant_r, mant_i, cp_spans, cp_signs):
-    """CPE and phase slope of one probe pass: dict with cpe and slope, None when invalid."""
+def measure(mant_r, mant_i, cp_spans, cp_signs, woff=0, frame_woff=0, frame_phase=0):
+    """CPE, raw and framed slopes and coarse sums of one probe pass.
+
+    The framed pilots are rotated by the ramp of woff - frame_woff, the window
+    moves since the frame update. The CPE is the framed phase less the frame
+    phase, and the raw CPE, raw slope, powers and coarse sums are taken on the
+    pilots as the FFT holds them. A slope is None when a half of the span has
+    no kept pilot, and the CPE when the pass has no pilot.
+    """
     spans = [int(s) for s in cp_spans][:STORE_SLOTS]
     if not spans:
-        return {"cpe": None, "slope": None, "coarse": (0, 0)}
+        return {"cpe": None, "cpe_raw": None, "slope": None, "slope_framed": None,
+                "coarse": (0, 0)}
     signs = [int(s) for s in cp_signs][:STORE_SLOTS]
     beats = [(int(mant_r[(s + 2296) % 4096]), int(mant_i[(s + 2296) % 4096]), sign)
              for s, sign in zip(spans, signs)]
-    values = [((-i, -q) if sign else (i, q)) for i, q, sign in beats]
+    raw = _values(beats)
     power = [i * i + q * q for i, q, _ in beats]
-    (x, y), (x_low, y_low), low, high = _kept_sums(values, power, spans)
-    slope = None
-    if low and high:
-        phi_low = atan_turns(x_low, y_low)
-        phi_high = atan_turns(x - x_low, y - y_low)
-        slope = _signed(phi_high - phi_low, PHASE_BITS)
-    coarse_a, coarse_b = coarse_sums(values, power, spans)
-    return {"cpe": atan_turns(x, y), "slope": slope, "coarse": (coarse_a, coarse_b)}
+    n = len(beats)
+    total = sum(power)
+    kept = [(n + 3) * p <= KEEP_FACTOR * total for p in power]
+
+    # raw and framed phase sums
+    framed = _values(derotate(beats, spans, woff - frame_woff))
+    cpe_raw = atan_turns(sum(v[0] for v, keep in zip(raw, kept) if keep),
+                         sum(v[1] for v, keep in zip(raw, kept) if keep))
+    cpe_framed = atan_turns(sum(v[0] for v, keep in zip(framed, kept) if keep),
+                            sum(v[1] for v, keep in zip(framed, kept) if keep))
+    return {"cpe": _signed(cpe_framed - frame_phase, PHASE_BITS), "cpe_raw": cpe_raw,
+            "slope": _half_slope(raw, kept, spans),
+            "slope_framed": _half_slope(framed, kept, spans),
+            "coarse": coarse_sums(raw, power, spans)}
 
 
 # -----------------------------------------------------------------------------
@@ -170,6 +208,7 @@ SAMPLE_SLOPE = 27264             # slope of one sample of delay over a full wind
 SLIP_LIMIT = 20448
 CLOCK_ERROR_BOUND = 6816
 CLOCK_RATE_BOUND = 852
+FAST_GAIN = {(False, False): 1212, (False, True): 1221, (True, False): 1616, (True, True): 1628}
 FLAG_COUNT = 4
 
 
@@ -212,7 +251,13 @@ class Loops:
         self.integral_c = 0
         self.step_corr = 0
         self.reference = None            # (seq, cpe) of the last update
-        self.slope_ref = None            # (slope, woff) of the last valid slope
+        self.clock_started = False       # tau taken since the reference
+        self.frame_woff = 0              # w_q, u_q and K of the last update with a slope
+        self.frame_slope = None
+        self.frame_phase = 0
+        self.frame_seq = None
+        self.fast_pending = False        # the fast update has not come since tau was set
+        self.fast_seq = None             # symbol of the fast update
         self.need_reference = True
         self.walk_seq = None
         self.walk_slip = 0
@@ -232,6 +277,18 @@ class Loops:
 
     def open(self):
         self.need_reference = True
+        self.walk_seq = None
+        self.walk_slip = 0
+        self.fast_pending = False
+        self.fast_seq = None
+
+    def _frame(self, seq, cpe, cpe_raw, slope, woff):
+        """Every update with a valid slope makes its symbol the frame of the next passes."""
+        if slope is not None:
+            self.frame_phase = _signed(cpe_raw - cpe, PHASE_BITS)
+            self.frame_woff = woff
+            self.frame_slope = slope
+            self.frame_seq = seq
 
     def _flag(self, name, inside):
         run = self.runs[name]
@@ -259,8 +316,18 @@ class Loops:
         self.last = {"walk": True, "coarse": (a, b), "pending": pending, "slip": slip}
         return slip
 
-    def update(self, seq, cpe, slope, woff, ng, coarse=(0, 0)):
-        """One loop update; returns +1, -1 or 0 for the slip it requests."""
+    def update(self, seq, cpe, slope, woff, ng, coarse=(0, 0), slope_framed=None,
+               cpe_raw=None):
+        """One loop update; returns +1, -1 or 0 for the slip it requests.
+
+        cpe and slope_framed are taken in the frame held when the pass opened,
+        cpe_raw and slope on the pilots as received.
+        """
+        slip = self._update(seq, cpe, slope, woff, ng, coarse, slope_framed)
+        self._frame(seq, cpe, cpe if cpe_raw is None else cpe_raw, slope, woff)
+        return slip
+
+    def _update(self, seq, cpe, slope, woff, ng, coarse, slope_framed):
         cfg = self.cfg
         if self.need_reference:
             slip = self.walk(seq, slope, coarse)
@@ -273,10 +340,10 @@ class Loops:
             self.reference = (seq, cpe)
             self.theta = 0
             self.slips = pending
-            self.slope_ref = None
-            if slope is not None:
-                self.tau = slope_delay(slope, coarse)
-                self.slope_ref = (slope, woff)
+            self.clock_started = slope is not None
+            self.fast_pending = slope is not None
+            self.fast_seq = None
+            self.tau = 0 if slope is None else slope_delay(slope, coarse)
             self.last = {"reference": True, "coarse": coarse, "pending": pending}
             return 0
 
@@ -293,15 +360,22 @@ class Loops:
         # clock loop and slips
         slip = 0
         rho = None
+        gamma = None
         e = None
-        if slope is not None and self.slope_ref is None:
+        hold = self.fast_seq is not None and 1 <= (seq - self.fast_seq) % (1 << 16) <= 2
+        fast = (slope is not None and self.clock_started and self.fast_pending and
+                self.frame_seq is not None and (seq - self.frame_seq) % (1 << 16) == 1)
+        if fast:
+            self.fast_pending = False
+            self.fast_seq = seq
+        if slope is not None and not self.clock_started:
             self.tau = slope_delay(slope, coarse)
-            self.slope_ref = (slope, woff)
+            self.clock_started = True
+            self.fast_pending = True
         elif slope is not None:
-            prev_slope, prev_woff = self.slope_ref
-            rho = _signed(prev_slope - slope + SAMPLE_SLOPE * (woff - prev_woff), 16)
-            self.slope_ref = (slope, woff)
-            self.tau = _sat(self.tau + rho, 24)
+            rho = _signed(self.frame_slope - slope_framed, 16)
+            gamma = _signed(slope - slope_framed - SAMPLE_SLOPE * (woff - self.frame_woff), 16)
+            self.tau = _sat(self.tau + rho - gamma, 24)
             e = self.tau - SAMPLE_SLOPE * self.slips
             if e > SLIP_LIMIT:
                 slip = 1
@@ -309,14 +383,20 @@ class Loops:
                 slip = -1
             self.slips += slip
             e -= slip * SAMPLE_SLOPE
-            self.integral_c = _sat(self.integral_c + (((rho << 12) + (e << 9)) >>
-                                                      cfg["sl_ki_shift"]), 28)
+            if hold:
+                increment = 0
+            elif fast:
+                increment = (rho * FAST_GAIN[(self.bw6, ng == 32)]) >> 8
+            else:
+                increment = ((rho << 12) + (e << 9)) >> cfg["sl_ki_shift"]
+            self.integral_c = _sat(self.integral_c + increment, 28)
             self.step_corr = _sat(self.integral_c + ((e << 4) >> cfg["sl_kp_shift"]), 28)
 
         # lock flags
         self._flag("carrier", abs(self.theta) <= cfg["lock_threshold"])
         self._flag("clock", rho is not None and abs(e) <= CLOCK_ERROR_BOUND and
                    abs(rho) <= CLOCK_RATE_BOUND)
-        self.last = {"theta": self.theta, "tau": self.tau, "e": e, "rho": rho, "slip": slip,
+        self.last = {"theta": self.theta, "tau": self.tau, "e": e, "rho": rho, "gamma": gamma,
+                     "slip": slip, "fast": fast, "hold": hold,
                      "carrier_lock": self.carrier_lock, "clock_lock": self.clock_lock}
         return slip
