@@ -32,10 +32,10 @@ module cpd_loop_derotate
 );
 
   localparam int unsigned RAMP_W = 12;  // turns * 4096 at bin m
-  localparam int unsigned BIN_W = SPAN_W + 1;
+  localparam int unsigned SIGNED_BIN_W = SPAN_W + 1;
   localparam int unsigned ROTATE_LATENCY = DEROTATE_LATENCY - 1;
 
-  typedef logic signed [BIN_W-1:0] bin_t;
+  typedef logic signed [SIGNED_BIN_W-1:0] bin_t;
 
   // ---------------------------------------------------------------------------
   // Ramp phases

@@ -506,9 +506,9 @@ module cpd_loop_track
         end
         if (run_slope && clock_reference) begin
           clock_update <= 1'b1;
-          if (tau_sum > TAU_MAX) begin
+          if (tau_sum > (TAU_W + 2)'(TAU_MAX)) begin
             tau <= tau_t'(TAU_MAX);
-          end else if (tau_sum < TAU_MIN) begin
+          end else if (tau_sum < (TAU_W + 2)'(TAU_MIN)) begin
             tau <= tau_t'(TAU_MIN);
           end else begin
             tau <= tau_t'(tau_sum);
@@ -670,7 +670,7 @@ module cpd_loop_track
       carrier_proportional <= theta_proportional_lifted >>> cl_kp_shift;
       clock_increment      <= clock_hold ? clock_term_t'(0)
                             : fast_clock_update
-                            ? clock_term_t'(fast_clock_term >>> FAST_CLOCK_FRAC)
+                            ? clock_term_t'(fast_clock_term) >>> FAST_CLOCK_FRAC
                             : clock_lifted >>> sl_ki_shift;
       clock_proportional   <= error_lifted >>> sl_kp_shift;
     end
