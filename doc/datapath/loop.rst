@@ -6,7 +6,9 @@ symbol from the continual pilots that the probe pass streams on ``cp``, and clos
 and clock loops on them. The pilots of a pass are stored in flops, pilots with outlying power
 are left out, and the kept pilots are summed as phasors after their reference sign is
 removed. A normalized vectoring CORDIC gives the phase of the sum (the CPE) and of the sums
-over the lower and upper half of the span (the slope). The phase differences of adjacent
+over the lower and upper half of the span (the slope). The pilots are also summed after the
+phase ramp of the window moves since the last update, so that every CPE and slope refers to
+one running frame and a window slip moves neither. The phase differences of adjacent
 pilots give a coarse timing with a range of eight samples, which brings the window near the
 signal before the clock loop takes its reference. Once per data symbol the loops
 update, and the unit posts the NCO word and Farrow step for the front end and requests
@@ -82,19 +84,49 @@ while no pass is open is also ignored. It can only follow a reset of this unit a
 cuts a pass. ``cp.span`` selects the half of the span. ``cp.seq`` of the first beat names the pass's
 symbol.
 
+The window offset w_s of the pass is the ``bnd_woff`` of the framed report of its symbol
+(see `Timing and output`_). The frame of the pass is the last update q with a valid slope,
+a walk update included. Its window offset w_q and frame phase K (section `Common phase
+error`_) are taken when the pass opens, and both are 0 when there was no such update since
+the reset or restart. The decision of every earlier symbol has left the update pipeline by
+then, because the pass follows the release of the symbol before it.
+
 The next pass must not start before the clock in which ``loop.cpe_valid`` rises for the
 previous one, because its beats overwrite the store and share the arctangent. The probe pass
 meets this whenever its release wait is at least ``CPE_LATENCY``, since the next transform
 is only accepted after the release.
 
+Pilot derotation
+~~~~~~~~~~~~~~~~
+
+Every beat j with 18-bit values (I_j, Q_j) and span index s_j lies on bin m_j = s_j - 1800.
+The framed value (I^f_j, Q^f_j) is (I_j, Q_j) rotated by
+
+   p = (-16·(((w_s - w_q)·m_j) mod 4096)) mod 2^16
+
+with the rotator of the channel estimator (Channel estimator datapath, section Rotator),
+which saturates to 18 bits. It removes the ramp exp(+j·2·pi·(w_s - w_q)·m/4096) of the
+slips applied since q and so refers the pilots to the window of q. A rotation by p = 0
+returns its input unchanged, so the framed values equal the received ones whenever no slip
+came between q and s, and always in manual mode, where ``woff`` is 0. The raw values, the
+powers and the coarse timing are not rotated.
+
+The frame follows the window rather than the common timing reference of the descriptor on
+purpose. The continual pilots span almost the whole window, so a ramp of one sample turns
+them through 0.88 turn and their sum loses its coherence. Derotating by the whole ``woff``
+does exactly that once the window has slipped to follow a drifting signal. In a clean
+automatic case at 20 ppm, a CPE taken after the whole ramp of ``woff`` = 1 moved by 0.43 turn
+between two symbols whose raw CPEs differed by the expected step.
+
 Common phase error
 ~~~~~~~~~~~~~~~~~~
 
-For the n stored beats j = 0 to n - 1 with 18-bit values (I_j, Q_j) and reference bit r_j,
-the CPE is formed in the following steps.
+For the n stored beats j = 0 to n - 1 with reference bit r_j, the CPE is formed in the
+following steps.
 
 1. The pilot value is v_j = (I_j, Q_j) when r_j = 0 and v_j = (-I_j, -Q_j) when r_j = 1. It
-   is 19 bits wide, so -2^17 negates without overflow.
+   is 19 bits wide, so -2^17 negates without overflow. The framed value v^f_j is formed from
+   (I^f_j, Q^f_j) in the same way.
 2. The power is P_j = I_j^2 + Q_j^2, exact in 36 bits. The total is S = sum of P_j over all n
    beats, exact in 41 bits.
 3. Pilot j is kept when (n + 3)·P_j <= 4·S. This is the rule P_j <= 4·(S - P_j)/(n - 1): a
@@ -102,8 +134,20 @@ the CPE is formed in the following steps.
    The products are exact (42 and 43 bits). A single pilot is always kept, and at least one
    pilot of any pass is kept.
 4. X and Y are the sums of the I and Q parts of v_j over the kept pilots, exact in 24 bits.
-   Every kept pilot has weight 1 and every other weight 0.
-5. The arctangent below gives the phase of (X, Y), which is the CPE.
+   Every kept pilot has weight 1 and every other weight 0. X^f and Y^f are the sums of v^f_j
+   over the same pilots.
+5. The arctangent below gives the raw CPE c^r_s, the phase of (X, Y), and the framed CPE
+   c^f_s, the phase of (X^f, Y^f).
+6. The CPE is c_s = (c^f_s - K) mod 2^16, read as a signed phase. It is the value on
+   ``loop.cpe``, in the release descriptor and in ``loop_status.cpe``.
+
+The frame phase K is 0 after the reset or restart. Every update of a symbol s with a valid
+slope, a walk update included, sets K to (c^r_s - c_s) mod 2^16 and makes s the frame of the
+next passes. The CPE of every symbol is therefore the raw CPE of its own window less the
+exact phase that each slip since the reset added to the sum of the pilots, measured on the
+pilots of the symbol that first saw the slip. Two successive CPEs differ by
+c^f_s - c^r_q, the change of the pilots of one window, and a slip changes neither. In
+manual mode K stays 0 and the CPE is the raw CPE.
 
 With pilots of equal amplitude, an ingress tone that the rule keeps has at most twice their
 amplitude, so it moves the CPE by at most asin(2/(n - 1)) radians (11 milliturns for 30
@@ -112,16 +156,18 @@ pilots). A stronger tone is left out and moves it only by the loss of one pilot.
 Phase slope
 ~~~~~~~~~~~
 
-The kept pilots of step 4 are also summed per half of the span. (X_L, Y_L) is the sum over
-kept pilots with ``cp.span`` < 1800, and (X_H, Y_H) the sum over the others, so that
-X = X_L + X_H and Y = Y_L + Y_H. The arctangent below gives their phases φ_L and φ_H, and the
-slope of the pass is
+The kept pilots of step 4 are also summed per half of the span, twice. (X_L, Y_L) is the
+sum of v_j over kept pilots with ``cp.span`` < 1800, and (X_H, Y_H) the sum of v_j over
+the other kept pilots. The arctangent below gives their phases φ_L and φ_H. The sums of v^f_j
+over the same pilots give the phases φ^f_L and φ^f_H in the same way. The raw slope and the
+framed slope of the pass are
 
 .. math::
 
-   u = (\varphi_H - \varphi_L) \;\mathrm{mod}\; 2^{16}
+   u = (\varphi_H - \varphi_L) \;\mathrm{mod}\; 2^{16}, \qquad
+   u^f = (\varphi^f_H - \varphi^f_L) \;\mathrm{mod}\; 2^{16}
 
-read as a signed phase. The slope is valid when each half has at least one kept pilot. A
+each read as a signed phase. Both are valid when each half has at least one kept pilot. A
 window placed x samples late against the signal puts exp(+j·2·pi·x·m/4096) on bin m, so
 u ≈ 16·D·x, where D is the distance in bins between the centroids of the two halves, about
 1704 for a full window. One sample is therefore about U = 27264 slope units, and the slope is
@@ -129,9 +175,18 @@ unambiguous for windows within about 1.2 samples of the signal. Beyond about one
 half sums also lose coherence, so the slope is used only once the coarse timing below has
 placed the window within a sample.
 
-The pilots are measured as the FFT delivers them, with the window offset's ramp left on. The
-ramp keeps them coherent while the window follows the signal, and the clock loop takes the
-known window moves out of the slope difference below.
+The raw slope is measured with the window offset's ramp left on, which keeps the pilots
+coherent while the window follows the signal. It gives the starting delay of the clock loop
+and is kept for the comparison with the next symbol. The framed slope of s carries the ramp
+of w_s - w_q, at most a few samples, and is compared with the raw slope of q. A slip moves
+the window and the ramp of the derotation by the same sample, so it changes neither the
+framed slope nor the CPE.
+
+Note that the CPE still moves with the drift of the signal against the elementary grid, by
+the drift's ramp at the pilots' centroid (about 0.05 turn per sample for a centroid 223 bins
+above the centre). Until the clock loop has taken the drift out, the carrier loop takes this
+movement as a frequency error. The raw CPE did not carry it on average, because every slip
+took it back in one step.
 
 Arctangent
 ~~~~~~~~~~
@@ -209,15 +264,17 @@ Timing and output
 ~~~~~~~~~~~~~~~~~
 
 The rejection scan reads four slots per clock into registers, and the products
-(n + 3)·P_j are formed from those registers in the next clock. The three arctangents run side
-by side, each with two micro-rotations per clock. The first clock in which ``loop.cpe_valid``
-is high comes 17 + ceil(n/4) clocks after the clock of the last beat. ``CPE_LATENCY``
-(``cpd_loop_pkg``) is 25, the value for a full store. The steps are listed in the following
+(n + 3)·P_j are formed from those registers in the next clock. The six arctangents (the raw
+and framed sums and halves) run side by side, each with two micro-rotations per clock. The first clock in which ``loop.cpe_valid``
+is high comes 22 + ceil(n/4) clocks after the clock of the last beat. ``CPE_LATENCY``
+(``cpd_loop_pkg``) is 30, the value for a full store. The steps are listed in the following
 table.
 
 =============================== ===============
 Step                            Clocks
 =============================== ===============
+Ramp phases                     1
+Derotation                      4
 Beat capture, power and store   2
 Rejection scan                  ceil(n/4)
 Power scaling                   1
@@ -233,8 +290,8 @@ is held rather than pulsed because the release samples it ``CPE_WAIT`` clocks af
 probe pass ends, and that end comes later for a data symbol, whose scattered-pilot
 measurement follows the pilot vote. The release wait starts after the last vote or comb
 result, which comes after the last beat, so a ``CPE_WAIT`` of at least ``CPE_LATENCY`` is
-enough in every case. The top level sets ``CPE_WAIT`` to 32. The slope, its valid flag, the
-coarse sums, the pass's sequence number and the window offset of its symbol are held with
+enough in every case. The top level sets ``CPE_WAIT`` to 32. The raw CPE, the raw and
+framed slopes, their valid flag, the coarse sums, the pass's sequence number and the window offset of its symbol are held with
 the CPE. The pilot phases run in a pipeline of 7 clocks beside the store, and a second scan
 of four slots per clock forms the coarse sums behind the keep decisions. The sums are final
 before ``loop.cpe_valid`` rises, which a bound assertion checks. The unit
@@ -252,7 +309,9 @@ Symbol decisions
 The loops update once per symbol, at its decision. The decision of symbol s is the first
 clock of a release request of the acquisition unit (``rel_valid`` high after a clock with it
 low) with ``rel_seq`` = s. Every probed symbol gives one request, whether it is released,
-released as a preamble or dropped. A decision is a loop update when all of the following
+released as a preamble or dropped. A symbol framed before a restart whose pass ends after
+it is dropped as stale (Acquisition datapath, section Restart of the unit), and the top
+level hides its request from ``rel_valid``, so it makes no decision. A decision is a loop update when all of the following
 hold, and is ignored otherwise:
 
 * the datapath runs in automatic mode (``cfg.manual`` = 0) and ``loops_open`` is 0,
@@ -367,21 +426,27 @@ that output, which the front end allows for a post that changes only the word.
 Clock loop and slips
 ~~~~~~~~~~~~~~~~~~~~
 
-The clock loop works on the slope. With u_q and w_q the slope and window offset of the last
-update that had a valid slope, an update for symbol s with a valid slope u_s and window
-offset w_s forms the drift of the signal over the elementary grid since then, and the error
-of the window after the slips already requested:
+The clock loop works on the slope. With u_q and w_q the raw slope and window offset of the
+last update q that had a valid slope, an update for symbol s with a valid framed slope u^f_s
+forms the drift of the signal over the elementary grid since then, and
+the error of the window after the slips already requested:
 
 .. math::
 
-   \rho = \left(u_q - u_s + U (w_s - w_q)\right) \;\mathrm{mod}\; 2^{16} \text{ read as signed},
-   \qquad \tau \leftarrow \mathrm{sat}_{24}(\tau + \rho), \qquad e = \tau - U \cdot n_s
+   \rho = \left(u_q - u^f_s\right) \;\mathrm{mod}\; 2^{16}, \qquad
+   \gamma = \left(u_s - u^f_s - U (w_s - w_q)\right) \;\mathrm{mod}\; 2^{16}
 
-where U = 27264 and n_s is the slip count, which starts at the reference and follows every
-slip requested after it. τ is the
+   \tau \leftarrow \mathrm{sat}_{24}(\tau + \rho - \gamma), \qquad e = \tau - U \cdot n_s
+
+where ρ and γ are read as signed, U = 27264 and n_s is the slip count, which starts at the
+reference and follows every slip requested after it. ρ is the drift alone, and a slip
+between q and s leaves it unchanged. γ is 0 when w_s = w_q. Otherwise it is the amount by
+which the slip's move of the raw slope, u_s - u^f_s, differs from U·(w_s - w_q). τ therefore
+follows the raw slope of the window while the window is counted in units of U, and the window
+error e has no bias from a pilot set whose centroid distance D is not exactly 1704. τ is the
 delay of the signal against the window of the reference symbol, positive when the signal is
 later. It is set to -u'_s by the first update from the reference on whose slope is valid,
-and that update changes nothing else in the clock loop. Here u'_s is the slope moved by a
+and that update changes nothing else in the clock loop. Here u'_s is the raw slope moved by a
 whole turn towards the coarse timing of the same pass, with A and B the coarse sums:
 
 * u'_s = u_s - 2^16 when u_s·B - 4·A·U > 2^15·B,
@@ -410,10 +475,26 @@ elementary sample at b_(s+2). The filter then gives the step correction:
 
 where I_c is 0 after the reset or restart. The integrator follows the rate of the drift and
 pulls the window error back, and the proportional term damps it. With the reset shifts (6
-and 12) in the 8 MHz mode about a fifth of a rate error is removed per update. A 100 ppm clock offset
-(53,687 step LSBs, a drift of 0.42 samples per symbol) sets the clock flag 17 updates after
-the loops close, with two slips (``loop_track_ppm``). An update without a valid slope leaves
-τ, n_s, I_c and C unchanged, and L and C hold between updates. The drift must stay below
+and 12) in the 8 MHz mode about a fifth of a rate error is removed per update.
+
+Two updates differ from this rule, so that the loop takes the whole rate at once:
+
+* The fast update is the first update with a valid slope after the one that set τ, taken
+  only when its symbol is the one after q (s - q = 1 modulo 2^16). Until such an update
+  comes, every later update waits for it. Its integrator increment is (ρ·G) >> 8 in place of
+  the term above, which is the full step correction for the drift ρ. G is 1212 (8 MHz,
+  Ng = 64), 1221 (8 MHz, Ng = 32), 1616 (6 MHz, Ng = 64) or 1628 (6 MHz, Ng = 32), with Ng
+  from ``bnd_gi128`` of the last framed report. G is round(2^8·S/(U·Ns·10^-6)), where S is
+  the step correction of 1 ppm (536.87 LSBs at 8 MHz and 715.83 at 6 MHz).
+* The two updates whose symbols follow the fast update by 1 or 2 (modulo 2^16) add nothing
+  to I_c, because their drift still comes from the step before the fast post, which applies
+  at b_(s+2). C is formed as usual.
+
+The reference, a restart and a clock with ``loops_open`` set cancel a fast update that has
+not come yet and the two updates without increment. A 100 ppm clock offset (53,687 step LSBs,
+a drift of 0.42 samples per symbol) gives 54,223 at the fast update and sets the clock flag
+17 updates after the loops close, with one slip (``loop_track_ppm``). An update without a
+valid slope leaves τ, n_s, I_c and C unchanged, and L and C hold between updates. The drift must stay below
 about 1.2 samples per symbol, which is 290 ppm.
 
 The reference is taken only with the window within one sample of the signal, so a drift of
@@ -480,14 +561,14 @@ Test                   Checks
                        beats after reset, and a full pass after each reset.
 ====================== ==========================================================================
 
-Every test checks the latency of each pass against 17 + ceil(n/4) and ``CPE_LATENCY``, the
+Every test checks the latency of each pass against 22 + ceil(n/4) and ``CPE_LATENCY``, the
 status against the output and the open-loop outputs on every clock. The measured figures are
 given in the following table.
 
 ================================================= ==================
 Figure                                            Value
 ================================================= ==================
-Largest latency (``loop_cpe_latency_clocks``)     25 clocks
+Largest latency (``loop_cpe_latency_clocks``)     30 clocks
 Error, clean pilots (``loop_random``)             0.026 mturns
 Error with ingress on CP 96 (``loop_ingress``)    2.0 mturns
 Error with ingress, rejection off (model only)    459 mturns
@@ -511,19 +592,20 @@ Test                            Stimulus                                 Result
 =============================== ======================================== ===========================
 ``loop_track_freq``             8 millicarriers, loops closed from       Carrier lock at symbol 15,
                                 symbol 2, 60 symbols                     residual 0.19 mcarrier
-``loop_track_ppm``              100 ppm                                  Step 53,605 (100 ppm is
-                                                                         53,687), 2 late slips,
+``loop_track_ppm``              100 ppm                                  Step 53,764 (100 ppm is
+                                                                         53,687), 1 late slip,
                                                                          clock lock at 19, carrier
-                                                                         lock at 27, window within
+                                                                         lock at 30, window within
                                                                          0.003 samples
-``loop_track_ppm_6m``           6 MHz mode, -100 ppm, -5 millicarriers   Step -71,723 (-71,583),
-                                                                         3 early slips, locks at
-                                                                         24 and 43
-``loop_track_slips``            100 ppm, -100 ppm from symbol 50,        2 late and 4 early slips,
+``loop_track_ppm_6m``           6 MHz mode, -100 ppm, -5 millicarriers   Step -71,438 (-71,583),
+                                                                         1 early slip, clock lock
+                                                                         at 22, carrier lock at 45
+``loop_track_slips``            100 ppm, -100 ppm from symbol 50,        1 late and 6 early slips,
                                 100 symbols, phase bound off             both locks regained,
-                                                                         window within 0.001
+                                                                         window within 0.002
                                                                          samples
-``loop_track_preamble``         Every sixth symbol a preamble, 60 ppm,   Locks at 16 and 21, no
+``loop_track_preamble``         Every sixth symbol a preamble, 60 ppm,   Clock lock at 10, carrier
+                                                                         lock at 5, no
                                 6 millicarriers                          bound violation
 ``loop_track_saturate_carrier`` 0.3 carrier with both carrier shifts 31  θ held at 524,287
 ``loop_track_saturate_clock``   150 ppm with both clock shifts 0         Step correction reaches
@@ -532,31 +614,36 @@ Test                            Stimulus                                 Result
                                 from symbol 3, loops closed at 6,        residual 0.09 mcarrier
                                 GI 1/128, window 70,001
 ``loop_track_restart``          Restart at symbol 30, 80 ppm, 7          Both runs match the
-                                millicarriers, fractional 3,000          model, locks regained at
-                                                                         48 and 55
+                                millicarriers, fractional 3,000          model, clock lock regained
+                                                                         at 51, carrier lock at 62
 ``loop_track_ppm_late_close``   -100 ppm, loops closed at symbol 7 with  5 walk slips, reference at
-                                the window 2.9 samples late, phase       12, clock lock at 22,
-                                bound off                                carrier lock at 36, window
+                                the window 2.9 samples late, phase       12, clock lock at 21,
+                                bound off                                carrier lock at 49, window
                                                                          within 0.001 samples
 ``loop_track_walk_early``       -100 ppm, loops closed at symbol 18      12 walk slips, reference at
-                                with the window 7.5 samples late, 100    31, locks at 53 and 71,
+                                with the window 7.5 samples late, 100    31, locks at 38 and 66,
                                 symbols, phase bound off                 window within 0.002
                                                                          samples
 ``loop_track_walk_late_6m``     6 MHz mode, GI 1/128, 100 ppm, 5         12 walk slips, reference at
-                                millicarriers, loops closed at symbol    31, locks at 45 and 84,
+                                millicarriers, loops closed at symbol    31, locks at 38 and 75,
                                 18 with the window 7.4 samples early,    window within 0.001
                                 100 symbols, phase bound off             samples
 ``loop_track_walk_preamble``    -100 ppm, -4 millicarriers, every fifth  12 walk slips, reference at
-                                symbol a preamble, loops closed at       31, locks at 56 and 63,
-                                symbol 14 with the window 5.8 samples    window within 0.003
+                                symbol a preamble, loops closed at       31, locks at 39 and 67,
+                                symbol 14 with the window 5.8 samples    window within 0.006
                                 late, 100 symbols, phase bound off       samples
 ``loop_track_turn_guard``       -100 ppm, window 3,485, 12 dB per pilot, Slope -1.19 samples against
                                 loops closed at symbol 10, 60 symbols,   coarse +0.83 at the
-                                seed 1, phase bound off                  reference, turned once, 9
+                                seed 1, phase bound off                  reference, turned once, 8
                                                                          early slips and no late
-                                                                         one, window within 0.04
+                                                                         one, window within 0.05
                                                                          samples
 =============================== ======================================== ===========================
+
+The fast update brings the clock lock up to 22 updates earlier after a long walk. The carrier
+lock still comes late at 100 ppm, because the CPE carries the drift's ramp at the pilots'
+centroid until the clock loop has removed the drift (section `Phase slope`_), where the raw
+CPE used to lose it at every slip. The slips themselves no longer enter either loop.
 
 Without the turn guard the design slips three times the wrong way in
 ``loop_track_turn_guard`` and ends with the window 2.7 samples early. The phase-error bound

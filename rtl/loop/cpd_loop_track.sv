@@ -40,8 +40,10 @@ module cpd_loop_track
     input logic      meas_valid,
     input seq_t      meas_seq,
     input phase_t    meas_cpe,
+    input phase_t    meas_raw_cpe,
     input logic      meas_slope_valid,
     input phase_t    meas_slope,
+    input phase_t    meas_frame_slope,
     input woff_t     meas_woff,
     input coarse_a_t meas_coarse_a,
     input coarse_b_t meas_coarse_b,
@@ -53,6 +55,10 @@ module cpd_loop_track
     output logic signed [STEP_W-1:0] step_corr,
     output logic                     slip_valid,
     output logic                     slip_late,
+
+    // Window offset of the last slope update, the frame of the next pass
+    output woff_t  frame_woff,
+    output phase_t frame_phase,
 
     // Loop state
     output logic                       track_valid,
@@ -238,7 +244,9 @@ module cpd_loop_track
   logic                        run_slope;
   seq_t                        run_seq;
   phase_t                      run_cpe;
+  phase_t                      run_raw_cpe;
   phase_t                      run_slope_value;
+  phase_t                      run_frame_slope;
   woff_t                       run_woff;
   phase_t                      run_frac_value;
   logic signed [INT_CFO_W-1:0] run_int_value;
@@ -261,7 +269,9 @@ module cpd_loop_track
       run_slope <= meas_slope_valid;
       run_seq <= wait_seq;
       run_cpe <= meas_cpe;
+      run_raw_cpe <= meas_raw_cpe;
       run_slope_value <= meas_slope;
+      run_frame_slope <= meas_frame_slope;
       run_woff <= meas_woff;
       run_frac_value <= wait_frac_value;
       run_int_value <= wait_int_value;
@@ -358,6 +368,30 @@ module cpd_loop_track
                                     : phase_t'(0) - phase_t'({centre[5:0], 10'b0});
   assign carrier_lsb = bw6 ? CARRIER_LSB_6M : CARRIER_LSB_8M;
 
+  // Full-rate gain of the first clock update, step LSBs per slope unit * 2^8
+  localparam int unsigned FAST_GAIN_W = 12;
+  localparam int unsigned FAST_CLOCK_FRAC = 8;
+  localparam int unsigned FAST_HOLD = 2;  // updates before the fast step is in force
+
+  seq_t                   slope_seq;
+  logic                   single_slope_step;
+  logic [FAST_GAIN_W-1:0] fast_clock_gain;
+
+  always_comb begin
+    unique case ({bw6, last_gi128})
+      2'b00:   fast_clock_gain = FAST_GAIN_W'(1212);
+      2'b01:   fast_clock_gain = FAST_GAIN_W'(1221);
+      2'b10:   fast_clock_gain = FAST_GAIN_W'(1616);
+      default: fast_clock_gain = FAST_GAIN_W'(1628);
+    endcase
+  end
+
+  always_ff @(posedge clk) begin
+    if (stage[0]) begin
+      single_slope_step <= (run_seq - slope_seq) == seq_t'(1);
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (stage[0]) begin
       step_total   <= phase_t'((run_seq - previous_seq) * expected_step);
@@ -401,13 +435,15 @@ module cpd_loop_track
   // Stage 3: phase differences, offsets
   phase_t                  phase_step;
   rho_t                    rate;
+  rho_t                    slip_gain;
   logic signed [NCO_W-1:0] frac_word;
   logic signed [NCO_W-1:0] int_word;
 
   always_ff @(posedge clk) begin
     if (stage[1]) begin
       phase_step <= run_cpe - previous_cpe - step_total;
-      rate       <= rho_t'(phase_t'(previous_slope - run_slope_value + window_move));
+      rate       <= rho_t'(phase_t'(previous_slope - run_frame_slope));
+      slip_gain  <= rho_t'(phase_t'(run_slope_value - run_frame_slope - window_move));
     end
   end
 
@@ -430,7 +466,7 @@ module cpd_loop_track
   tau_t tau;
   logic clock_update;
   logic signed [THETA_W:0] theta_sum;
-  logic signed [TAU_W:0] tau_sum;
+  logic signed [TAU_W+1:0] tau_sum;
 
   // The slope of the reference symbol gives the starting delay
   tau_t slope_delay;
@@ -444,7 +480,7 @@ module cpd_loop_track
     end
   end
   assign theta_sum = (THETA_W + 1)'(theta) + (THETA_W + 1)'(phase_step);
-  assign tau_sum   = (TAU_W + 1)'(tau) + (TAU_W + 1)'(rate);
+  assign tau_sum   = (TAU_W + 2)'(tau) + (TAU_W + 2)'(rate) - (TAU_W + 2)'(slip_gain);
 
   always_ff @(posedge clk) begin
     if (!rst_n || !closed) begin
@@ -470,9 +506,9 @@ module cpd_loop_track
         end
         if (run_slope && clock_reference) begin
           clock_update <= 1'b1;
-          if (tau_sum > TAU_MAX) begin
+          if (tau_sum > (TAU_W + 2)'(TAU_MAX)) begin
             tau <= tau_t'(TAU_MAX);
-          end else if (tau_sum < TAU_MIN) begin
+          end else if (tau_sum < (TAU_W + 2)'(TAU_MIN)) begin
             tau <= tau_t'(TAU_MIN);
           end else begin
             tau <= tau_t'(tau_sum);
@@ -489,12 +525,79 @@ module cpd_loop_track
     if (stage[2] && run_update && (!run_reference || run_inside)) begin
       previous_cpe <= run_cpe;
       previous_seq <= run_seq;
-      if (run_slope) begin
-        previous_slope <= run_slope_value;
-        previous_woff  <= run_woff;
+    end
+  end
+
+  // Every update with a valid slope, a walk update too, becomes the frame of
+  // the next pass.
+  phase_t previous_frame;
+
+  always_ff @(posedge clk) begin
+    if (stage[2] && run_update && run_slope) begin
+      previous_slope <= run_slope_value;
+      slope_seq      <= run_seq;
+    end
+  end
+
+  // The first rate measured after the clock reference goes into the
+  // integrator whole. The next two updates still measure the old rate, because
+  // the new step applies two boundaries later, so their rate is not integrated.
+  logic clock_fast;
+  logic fast_clock_update;
+  logic clock_hold;
+  logic hold_valid;
+  seq_t fast_clock_seq;
+  seq_t fast_distance;
+
+  assign fast_distance = run_seq - fast_clock_seq;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || !closed) begin
+      clock_fast        <= 1'b0;
+      fast_clock_update <= 1'b0;
+      clock_hold        <= 1'b0;
+      hold_valid        <= 1'b0;
+    end else if (stage[2]) begin
+      fast_clock_update <= 1'b0;
+      clock_hold        <= hold_valid && (fast_distance != '0)
+                        && (fast_distance <= seq_t'(FAST_HOLD));
+      if (run_update && run_reference && run_inside) begin
+        clock_fast <= run_slope;
+        hold_valid <= 1'b0;
+      end else if (run_update && !run_reference && run_slope) begin
+        if (!clock_reference) begin
+          clock_fast <= 1'b1;
+        end else if (clock_fast && single_slope_step) begin
+          clock_fast        <= 1'b0;
+          fast_clock_update <= 1'b1;
+          fast_clock_seq    <= run_seq;
+          hold_valid        <= 1'b1;
+        end
       end
     end
   end
+
+  logic signed [RHO_W+FAST_GAIN_W:0] fast_clock_term;
+
+  always_ff @(posedge clk) begin
+    if (stage[2]) begin
+      fast_clock_term <= (RHO_W + FAST_GAIN_W + 1)'(rate)
+                       * (RHO_W + FAST_GAIN_W + 1)'($signed({1'b0, fast_clock_gain}));
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      previous_woff  <= '0;
+      previous_frame <= '0;
+    end else if (stage[2] && run_update && run_slope) begin
+      previous_woff  <= run_woff;
+      previous_frame <= run_raw_cpe - run_cpe;
+    end
+  end
+
+  assign frame_woff  = previous_woff;
+  assign frame_phase = previous_frame;
 
   // Stage 5: window error and slip
   error_t slip_offset;
@@ -565,7 +668,10 @@ module cpd_loop_track
     if (stage[4]) begin
       carrier_increment    <= theta_integral_lifted >>> cl_ki_shift;
       carrier_proportional <= theta_proportional_lifted >>> cl_kp_shift;
-      clock_increment      <= clock_lifted >>> sl_ki_shift;
+      clock_increment      <= clock_hold ? clock_term_t'(0)
+                            : fast_clock_update
+                            ? clock_term_t'(fast_clock_term) >>> FAST_CLOCK_FRAC
+                            : clock_lifted >>> sl_ki_shift;
       clock_proportional   <= error_lifted >>> sl_kp_shift;
     end
   end
