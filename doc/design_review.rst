@@ -29,15 +29,17 @@ it. A row whose test does not exist yet says so.
      - High
      - Preamble cells bypass the symbol buffer and leave ahead of the last three data symbols
        of the frame before them. The output merge moves whole symbols.
-     - Not yet: needs two-dimensional mode. Planned as a frame-boundary test with one and with
-       three preamble symbols at ready low on 80% of cycles.
+     - ``top_est2d_frame_one_preamble`` and ``top_est2d_frame_three_preambles`` check symbol
+       order, counts and the flush count against the model with no overrun.
+       ``cpd_est_hold_chk`` asserts the whole-symbol merge and the slot ownership.
    * - R2
      - With only one class stream, the cells leaving in two-dimensional mode (symbol l) would
        be classed with the pilot comb of the arriving symbol l+3, so pilots leave as data.
      - High
      - The pilot generator has a second class stream for the emitted symbol.
-     - Both streams exist and are checked in ``pilot_*`` tests. The two-dimensional bit-exact
-       test does not exist yet.
+     - Both streams are checked in ``pilot_*`` tests. ``top_est2d_*`` are bit-exact with the
+       model, and ``check_classes.py`` checks that no output cell of a two-dimensional test
+       sits on a pilot or reserved position of its own symbol.
    * - R3
      - A one-sample window move makes the pilots of held symbols disagree with their cells,
        and the CPE absorbs the mean of the ramp.
@@ -46,7 +48,10 @@ it. A row whose test does not exist yet says so.
        the CPE is measured after that ramp. The timing reference resets at a flush.
      - ``est_derotate`` and ``est_cpe_step`` cover the derotator. ``top_auto_slip_drop`` and
        ``top_auto_slip_repeat`` slip the window in automatic frequency-only mode, bit-exact with
-       the model. The two-dimensional case does not exist yet.
+       the model. The carrier loop refers the CPE to the window of the last slope update, so
+       a slip moves no CPE. ``top_est2d_auto_slip`` is bit-exact with the model in
+       two-dimensional mode, but the symbols around its input sample slip miss the MER bound
+       and it is listed as a known issue.
    * - R4
      - With a signal wider than the window, the 192 span-margin cells are inside KMIN to KMAX
        and would leave as data.
@@ -70,15 +75,18 @@ it. A row whose test does not exist yet says so.
      - High
      - Unit 6 measures the scattered-pilot phase again after every gap and at lock.
      - ``acq_drop_restart`` checks the measurement after a drop or gap in unit 6.
-       ``top_auto_overrun_preamble`` and ``top_auto_overrun_data`` force the overruns at the top
-       level and are listed as known issues.
+       ``top_auto_overrun_preamble``, ``top_auto_overrun_data`` and
+       ``top_est2d_auto_overrun`` force the overruns at the top level, bit-exact with the
+       model.
    * - R8
      - Held symbols have no defined end at a lock loss or an overrun.
      - High
      - A flush emits the held symbols with the pilots already received, counts them and
        restarts time interpolation. A lock loss flushes before reacquisition.
-     - Not yet: needs two-dimensional mode. The lock-loss restart runs in
-       ``top_auto_signal_gap`` and ``top_auto_timing_jump``, listed as known issues.
+     - ``top_est2d_auto_overrun`` (flush count and model agreement), ``top_est2d_short_frame``
+       (a break soon after a restart, frequency-only fallback) and ``top_est2d_auto_lock_loss``
+       (flush at the restart, bit-exact with the model; listed as a known issue for the symbol
+       released with the wrong l during the gap and its MER).
    * - R9
      - The acquisition budget was undercounted.
      - Medium
@@ -94,14 +102,16 @@ it. A row whose test does not exist yet says so.
      - In frequency-only mode the first two data symbols after a restart leave with weight 0
        until the variance is measured, which the specification states. ``est_exponent`` and
        ``est_cpe_step`` check the variance across symbols, and ``top_clean_*`` check the weights of
-       later symbols against their MER. The two-dimensional case does not exist yet.
+       later symbols against their MER. In two-dimensional mode ``top_est2d_clean_*`` and
+       ``top_est2d_awgn35_echo`` check the weights of every symbol against its MER.
    * - R11
      - Filters reach past the span ends.
      - Medium
      - The span ends are segment ends with one-sided filters, and the look-ahead is as deep as
        the longest filter.
-     - ``est_*`` tests on the outer 300 carriers in frequency-only mode. Two-dimensional mode
-       not yet.
+     - ``est_*`` tests on the outer 300 carriers in frequency-only mode.
+       ``top_est2d_outer_echo_gi128`` and ``top_fo_outer_echo_gi128`` measure the outer 300
+       carriers at GI 1/128 with a -10 dB echo in both modes (38.1 and 22.7 dB).
    * - S1
      - Each instance mixes its own window to 0 Hz, so a window centred on k_c sees a phase
        step of k_c·Ng/4096 turns per symbol. The carrier loop would take it for a frequency
@@ -126,7 +136,8 @@ it. A row whose test does not exist yet says so.
      - High
      - With fewer than four consecutive data symbols since the restart, a flushed symbol is
        estimated from its own pilots with the frequency-only filters.
-     - Not yet: needs two-dimensional mode.
+     - ``top_est2d_short_frame`` flushes a timeline of two symbols with the frequency-only
+       filters, bit-exact with the model.
    * - S4
      - Software clears the reserved-cell enable and rewrites S0 while released symbols with
        the enable latched are still classed from the table.
@@ -139,8 +150,11 @@ it. A row whose test does not exist yet says so.
        (5,225 units at WINDOW_START 17540). The carrier loop and the frequency lock detector
        take it as phase error, the NCO word jumps and lock is lost.
      - High
-     - The slip's phase step must be taken out of the loop's and the detector's phase error.
-     - Open. ``top_auto_window_1`` and ``top_auto_window_2`` are listed as known issues.
+     - The pilots of each pass are rotated by the slips made since the last update with a
+       valid slope, and the CPE is that phase less the frame phase held at the update, so a
+       slip moves neither the CPE nor the detector's phase error.
+     - ``loop_*`` unit tests against an independent model. ``top_auto_window_2`` no longer
+       loses lock. Windows 1 and 2 reach 43.4 and 43.9 dB and are listed as known issues.
    * - S6
      - The clock loop integrates each symbol's drift at gain 1, so a one-sample timing jump
        of the signal becomes a false rate of about 38 ppm.

@@ -131,34 +131,38 @@ slack does not fail the run. It is fixed in the RTL.
 Results
 -------
 
-``make synth`` was run on the revision that first joined the automatic receiver, the
-measurement unit and the CIR slot, before the pilot ingress flags widened the MER RAMs. It
-took 3,917 s. The following table gives its summary, with the slack after fanout repair.
+``make synth`` was last run on the revision with the automatic receiver, the measurement
+unit with pilot ingress flags and the CIR slot, before two-dimensional estimation. It took
+4,043 s. The following table gives its summary, with the slack after fanout repair.
 
 ====== ========= ========= ========== ====== ============ ========= ============
 Unit   Cells     Buffers   Area, mm2  Macros Slow setup,  Failing   Fast setup,
                                              ns           endpoints ns
 ====== ========= ========= ========== ====== ============ ========= ============
 regs   10,225    1,657     0.31       1      5.05         0         8.23
-fe     125,518   64,312    1.41       0      -3.13        140       6.55
-ts     76,778    40,680    1.35       1      4.24         0         8.00
-fft    120,832   62,158    3.65       24     2.60         0         6.64
-pilot  15,857    2,230     0.25       0      5.24         0         7.75
-acq    43,356    12,324    0.54       0      4.54         0         8.09
-loop   120,617   63,597    1.48       0      -1.81        45        7.11
-est    471,212   243,448   5.51       2      -51.79       4,973     -13.78
-eq     82,548    42,869    0.99       0      0.58         0         8.08
-meas   94,263    48,701    3.09       9      2.50         0         7.78
-fmt    3,293     366       1.04       2      2.16         0         7.83
-lock   1,522     117       0.02       0      6.80         0         8.41
-total  1,166,022 582,459   19.64      39
+fe     125,873   64,498    1.42       0      -2.94        186       6.59
+ts     76,990    40,701    1.35       1      4.24         0         8.14
+fft    119,268   61,385    3.65       24     2.19         0         6.57
+pilot  15,857    2,230     0.25       0      5.08         0         7.69
+acq    43,356    12,324    0.54       0      4.54         0         8.07
+loop   127,984   67,306    1.57       0      -1.75        39        7.13
+est    474,226   244,451   5.57       2      -51.74       4,642     -14.17
+eq     82,548    42,869    0.99       0      0.58         0         8.06
+meas   98,422    49,047    3.79       10     2.81         0         7.72
+fmt    3,293     366       1.04       2      2.16         0         7.81
+lock   1,522     117       0.02       0      6.76         0         8.39
+total  1,179,565 586,951   20.50      40
 ====== ========= ========= ========== ====== ============ ========= ============
 
 The worst slow-corner paths of the failing units are the following. In the estimator the
-path runs from the window start into the noise table, which at 75 × 37 bits is below the
-macro threshold and sits in flops, so its write decode and read mux are logic. In the front
-end it runs from the AGC's normalization shift into its error term, and in the tracking
-loops through one step of the arctangent. The equalizer passes with 0.58 ns, below the
-1.37 ns that leaves room for wires. Timing and area are not closed: the estimator, front
-end, loops and equalizer miss the 1.37 ns margin, and the estimator (5.51 mm2) and the front
-end (1.41 mm2) miss their area aims of about 2 and 0.8 mm2.
+path runs from the filter window's start index through the shift decision into the 16-tap
+window registers. Its logic is about 25 gates, but one select net drives 561 loads and is
+left unbuffered by the repair without placement, which costs about 47 ns on that net alone.
+In the front end the path runs from the AGC's normalization shift into its level register,
+and in the tracking loops through one step of the arctangent. The equalizer passes with
+0.58 ns, below the 1.37 ns that leaves room for wires. Timing and area are not closed: the
+estimator, front end, loops and equalizer miss the 1.37 ns margin, and the estimator
+(5.57 mm2) and the front end (1.42 mm2) miss their area aims of about 2 and 0.8 mm2. The
+two-dimensional estimator (symbol buffer, pilot history, time interpolation), the pilot
+outlier unit and the loops' derotation were added after this run and have not been
+synthesized.

@@ -12,8 +12,10 @@ profile and ingress for the analyzer that carries it.
  in_valid/in_i/in_q                                                              m_axis_*
    |                                                                                ^
  [2 front end] -> [3 time sync] -> [4 FFT] -> [8 estimator] -> [9 equalizer] -> [11 formatter]
-  DC, IQ, AGC,     correlator,      radix-4    LS pilots,       reciprocal,      elastic buffer,
-  NCO, Farrow      framing, slips   3 buffers  noise per group  weights          output register
+  DC, IQ, AGC,     correlator,      radix-4    symbol buffer,   reciprocal,      elastic buffer,
+  NCO, Farrow      framing, slips   3 buffers  time and freq.   weights          output register
+                                               interpolation,
+                                               noise per group
       ^  ^                           | ^  ^        |                 |
       |  |                           v |  |        +-- grid --> [4 CIR slot] --> [10 measurement]
       |  +---- Farrow step ---- [7 loops] [6 acquisition] <- [5 pilot gen]        MER, echo, ingress,
@@ -35,10 +37,10 @@ The following table lists the units and what this release contains.
 | 4 FFT engine | Radix-4 DIF, one butterfly per clock, block floating point, three buffers, probe, drain, drop, overrun rule, 1024-point CIR slot | |
 | 5 Pilot generator | r_k table, cell classes, two class streams, S0 reads, CP list | |
 | 6 Acquisition | Probe pass, preamble vote, integer offset search over plus or minus 50 carriers, l mod Dy after gaps, release with descriptor, drop of symbols framed before a correction | |
-| 7 Tracking loops | CPE per symbol, second-order carrier loop, clock loop with coarse timing walk and slips | Slip phase step and timing jumps (see known issues) |
-| 8 Channel estimator | Frequency-only mode with segment ends, in-symbol noise estimate per group of 48 carriers, grid export to the CIR slot | Two-dimensional mode |
+| 7 Tracking loops | CPE per symbol on pilots referred to the window of the last slope update (a slip moves no CPE), second-order carrier loop, clock loop with coarse timing walk, fast first rate update and slips | Telling a timing jump from a drift (see known issues) |
+| 8 Channel estimator | Frequency-only and two-dimensional modes: symbol buffer of three data symbols, pilot history, linear time interpolation over Dy = 4, polyphase frequency interpolation on the Dx or Dx·Dy grid, preamble bypass, whole-symbol merge, flush with counter; segment ends, short segments, pilot outlier replacement, noise per group of 48 carriers, filter class from the measured delay spread (two-dimensional mode), grid export to the CIR slot | Measured filter class in frequency-only mode |
 | 9 Equalizer | Reciprocal, zero-forcing cell, weight | |
-| 10 Measurement | MER per carrier group (1 to 64 carriers), ingress flags on data carriers, echo profile, strongest echoes and delay spread from the CIR, timing, frequency and frame lock detectors | Ingress flags on pilot carriers |
+| 10 Measurement | MER per carrier group (1 to 64 carriers), ingress flags on data and pilot carriers, echo profile, strongest echoes and delay spread from the CIR, timing, frequency and frame lock detectors | |
 | 11 Cell formatter | Cell selection, tags, elastic buffer, AXI4-Stream output register | |
 
 The specification is `doc/interface.rst` (ports, cell stream, resets, registers, automatic
@@ -75,19 +77,27 @@ model cell by cell, and with the transmitted cells for MER.
 |---|---|---|---|
 | Clean MER, manual, GI 1/64 / 1/128 | 55.1 / 55.8 dB | at least 45 dB | `top_clean_gi64`, `top_clean_gi128` |
 | Clean MER, manual, 6 MHz | 55.7 dB | at least 45 dB | `top_clean_6mhz` |
-| Clean MER, automatic, offsets -50 / 0 / +50 carriers | 45.7 / 54.0 / 51.1 dB | at least 45 dB | `top_auto_int_m50`, `top_auto_int_p0`, `top_auto_int_p50` |
+| Clean MER, two-dimensional, GI 1/64 / 1/128 / 6 MHz | 53.5 / 52.8 / 53.8 dB | at least 45 dB | `top_est2d_clean_*` |
+| Frame boundaries, two-dimensional, one and three preambles | order, counts and flush count as the model, no overrun | | `top_est2d_frame_*` |
+| Outer 300 carriers, GI 1/128, -10 dB echo at 90% of the guard | 38.1 dB two-dimensional, 22.7 dB frequency-only | | `top_est2d_outer_echo_gi128`, `top_fo_outer_echo_gi128` |
+| Clean MER, automatic, offsets -50 / 0 / +50 carriers | 47.9 / 54.0 / 51.1 dB | at least 45 dB | `top_auto_int_m50`, `top_auto_int_p0`, `top_auto_int_p50` |
 | Clean MER, automatic, half a carrier | 51.2 dB | at least 45 dB | `top_auto_half_carrier` |
 | Clean MER, automatic, 6 MHz with ready low 80% | 46.7 dB | at least 45 dB | `top_auto_clean_6mhz_ready20` |
-| Clean MER, automatic, four adjacent windows | 49.3 / 43.4 / lock lost / 52.4 dB | at least 45 dB | `top_auto_window_0` to `_3` |
-| 35 dB AWGN, 50 carriers, 100 ppm, -10 dB echo, automatic | no lock | within 0.5 dB of the float model | `top_auto_awgn35_*` |
+| Clean MER, automatic, four adjacent windows | 49.3 / 43.4 / 43.9 / 52.4 dB | at least 45 dB | `top_auto_window_0` to `_3` |
+| Clean MER, automatic, 20 ppm and 3.3 carriers | 31.8 dB | at least 45 dB | `top_auto_clean_gi64` |
+| 35 dB AWGN, 50 carriers, 100 ppm, -10 dB echo, automatic, GI 1/64 / 1/128 / 6 MHz | no lock (14.7 / 13.4 / 16.2 dB against the float model's 33.6 / 32.2 / 33.9 dB) | within 0.5 dB of the float model | `top_auto_awgn35_*` |
 | 35 dB case with offsets set in the manual registers | 32.65 dB (model 32.66 dB) | | `top_awgn35_offsets_echo` |
-| First data cell after reset release, automatic, clean | 7.3 to 7.9 symbols | within 24 symbols | `top_auto_*` |
-| First data cell, automatic, 100 ppm, 50 carriers, preamble in the fill | no lock | within 24 symbols | `top_auto_first_cell` |
-| Offsets of plus or minus 51 carriers, noise alone | TIMEOUT, no LOCK (the two 51-carrier tests then fail on a loop-checker assertion after the restart) | no false lock | `top_auto_int_m51`, `_p51`, `top_auto_noise_only` |
+| 35 dB case with a -10 dB echo, two-dimensional, manual | 33.90 dB (float model 34.03 dB) | | `top_est2d_awgn35_echo` |
+| First data cell after reset release, automatic, clean | 7.2 to 7.9 symbols frequency-only, 10.2 to 10.9 two-dimensional | within 24 symbols | `top_auto_*`, `top_est2d_auto_*` |
+| First data cell, automatic, 100 ppm, 50 carriers, preamble in the fill | first cell after 7.95 symbols, no lock | within 24 symbols | `top_auto_first_cell` |
+| Offsets of plus or minus 51 carriers, noise alone | TIMEOUT, no LOCK | no false lock | `top_auto_int_m51`, `_p51`, `top_auto_noise_only` |
+| Overrun dropping a preamble, a data symbol | later cells bit-exact | | `top_auto_overrun_*`, `top_est2d_auto_overrun` |
 | Ready low on 80% of cycles | no loss, bit-exact | no lost sample | `top_ready20`, `top_auto_clean_6mhz_ready20` |
-| Weight against MER, median per symbol | within 0.4 to 6.6 dB | 10 dB (test tolerance) | `top_weights_*`, `top_clean_*` |
+| Weight against MER, median per symbol | within 0.4 to 6.6 dB | 10 dB (test tolerance) | `top_weights_*`, `top_clean_*`, `top_est2d_*` |
+| Notches, several and close together | 52.3 to 55.7 dB, data cells per symbol as the model | | `top_notch_*` |
+| Ingress tone on CP 96 | 55.3 dB, only its carrier flagged | | `top_ingress_cp96`, `top_meas_ingress_cp96` |
 | Echo profile, strongest echo | 20.00 samples, -6.18 dB, as the model | | `top_meas_echo20` |
-| MER words against a floating-point average | 0.061 dB worst (1 carrier, 8 cells) | 0.1 dB (specification) | `top_meas_mer_group1` |
+| MER words against a floating-point average | 0.061 / 0.028 / 0.021 dB at 1 / 8 / 64 carriers a group | 0.1 dB (specification) | `top_meas_mer_group*` |
 | FFT SQNR against NumPy, worst case (tone between bins) | 68.9 dB | at least 60 dB | `fft_tone` |
 | CIR SQNR against NumPy's inverse FFT | 73.0 dB | at least 60 dB | `fftu_cir` |
 | FFT transform, last sample to done | 6,201 clocks | 6,144 plus pipeline | `fftu_basic` |
@@ -95,10 +105,10 @@ model cell by cell, and with the transmitted cells for MER.
 | NCO spurs | -99.2 dBc | at most -80 dBc | `fe_nco_spur` |
 | Reciprocal error | -76.9 dB | at most -65 dB | `eq_random` |
 | Frequency interpolation error, flat channel | -62.7 dB | at most -52 dB | `est_flat_gi64` |
-| Line and branch coverage of `rtl/` | 97.1% / 97.0% | at least 90% | `make coverage` |
-| Test-plan cover points | 27 of 28 hit, 1 excluded with its reason | every point | `make coverage` |
-| Mutants | 32 rows (30 drawn across units 1 to 9 and 11, 2 of unit 10), 29 run and killed, 2 proved equivalent by eqy, 1 waived | 30 rows, at most 2 waived | `make mutants` |
-| Formal proofs | 7 of 7 | | `make formal` |
+| Line and branch coverage of `rtl/` | COVLINE / COVBRANCH | at least 90% | `make coverage` |
+| Test-plan cover points | COVPLAN | every point | `make coverage` |
+| Mutants | MUTANTS | 30 rows, at most 2 waived | `make mutants` |
+| Formal proofs | FORMAL | | `make formal` |
 
 Not measured in this revision: `make pnr` and the gate-level run from X. `make synth` runs
 outside CI, and `doc/synthesis.rst` gives what it showed and on which revision.
@@ -110,17 +120,20 @@ tests are listed with their reasons in `dv/known_issues.list`.
 
 | Item | Reason |
 |---|---|
-| 35 dB target with 100 ppm, automatic (`top_auto_awgn35_*`) | Missed, no lock. The clock loop's walk and pull-in take more symbols than the case holds, and every window slip moves the CPE by the ramp at the continual pilots' centroid, which the carrier loop and the frequency detector take as phase error. Removing the centroid's step is not exact (5,225 or 3,746 units against a predicted 3,571, by where the signal sits in the window) |
-| First valid cell within 24 symbols at 100 ppm (`top_auto_first_cell`) | Missed for the same reason. Clean automatic cases give their first cell after 7.3 to 7.9 symbols |
-| Timing jumps | The clock loop integrates a one-sample jump of the signal as a rate of about 38 ppm (`top_auto_slip_drop` and `top_auto_slip_repeat` pass bit-exact at 29.6 dB over all symbols). The framer's peak offset that would tell a jump from a drift is not read yet |
-| Rotated back-off | The estimator derotates by `woff` alone, so a window that drifts late puts the first path below its delay band |
-| Lock loss and restarts (`top_auto_signal_gap`, `top_auto_timing_jump`, `top_auto_int_m51`, `top_auto_int_p51`) | Design and model disagree on the symbols released while the signal is gone, and the loop checker fires after a timeout restart |
-| Overruns in automatic mode (`top_auto_overrun_*`) | Symbol count one short of the model's, not yet analysed |
-| Ingress on CP 96 (`top_ingress_cp96`, `top_meas_ingress_cp96`) | The frequency-only filter spreads a tone on a grid pilot, so a neighbouring pilot carrier is flagged too and one symbol's weight stays above its MER |
-| Notches close together (`top_notch_multi_gi128`, `top_notch_short_segment`) | A segment with fewer than two grid pilots gets no delay slope, about 20 dB on its cells |
-| Reversed notch (`top_notch_reversed`) | START above STOP is neither defined nor refused |
-| Two-dimensional estimation | Not built: `CTRL.EST_2D` is ignored, the emitted class stream is unused, and the preamble bypass and the flush are missing |
-| Timing and area | Not closed. `make synth` gave slow-corner slack of -51.8 ns (estimator, through its noise table in flops), -3.1 ns (front end, AGC), -1.8 ns (loops, arctangent) and +0.58 ns (equalizer) against the 1.37 ns aim, and 19.6 mm2 with 39 macros. See `doc/synthesis.rst` |
+| 35 dB target with 100 ppm, automatic (`top_auto_awgn35_*`) | Missed, no lock, bit-exact with the model. At 100 ppm the window drifts several samples before the loops close, the coarse walk takes it back at about 0.6 sample a symbol, and the window then slips once a symbol while the clock loop pulls in, so the lock detectors never agree within the case. A rate before the timing reference (an earlier clock loop, or a rate from the coarse timing) is not built |
+| First valid cell within 24 symbols at 100 ppm (`top_auto_first_cell`) | Missed for the same reason: the first cell comes after 7.95 symbols, but the block does not lock |
+| Clean automatic MER at 20 ppm (`top_auto_clean_gi64` and the four automatic reset tests) | 31.8 dB. The six symbols released in FRAME, before the clock and carrier corrections apply, reach 27.0 dB because of the uncorrected 20 ppm offset. Holding symbols back until the corrections apply is not built |
+| Windows 1 and 2 of four adjacent windows (`top_auto_window_1`, `_2`) | 43.4 and 43.9 dB, bit-exact with the model, cause not analysed |
+| Timing jumps | The clock loop integrates a one-sample jump of the signal as a rate (`top_auto_slip_drop` and `top_auto_slip_repeat` pass bit-exact at 29.6 dB over all symbols). The framer's peak offset that would tell a jump from a drift is not read yet. In two-dimensional mode the symbols around an input sample slip reach 11.2 and 9.6 dB (`top_est2d_auto_slip`) |
+| Lock loss with the signal gone (`top_auto_signal_gap`, `top_auto_timing_jump`, `top_est2d_auto_lock_loss`) | Bit-exact with the model, LOCK_LOST and the second LOCK come, but the data symbol released while still locked after three preamble votes carries l = 0, so its cells are not data cells of the sent symbol. In two-dimensional mode the symbols after the relock also reach only 30.2 dB, not analysed |
+| Ingress on CP 96, other groups (`top_meas_ingress_cp96`) | Only CP 96 is flagged, but the pilot that replaces the tone is predicted from earlier pilots only, so another group's MER moves 1.72 dB (0.5 dB allowed) and a median weight 9.0 dB (1 dB allowed) |
+| MER word at high MER (`top_meas_notch_reversed`) | One word is 0.094 dB from the floating-point average against 0.05 dB at 54.8 dB, because the 4096-QAM decision points are rounded to 1/256 |
+| Two-dimensional notches at GI 1/128 (`top_est2d_notch_gi128`) | 43.2 dB against 45 dB, bit-exact with the model, lowest on the symbols at the ends of the timeline |
+| Weights after a channel change (`top_est2d_echo_midrun`) | The MER recovers at a symbol boundary after the class changes, but the noise states fall by a quarter a symbol, so the median weight trails the MER by up to 31 dB for four symbols |
+| Noise estimate with a strong echo (`est_core_noise_gi128`, `est_core_noise_echo`) | 4.4 to 4.8 dB above noise plus estimate error near the span ends |
+| Filter class in frequency-only mode | Chosen only by register (class 0 unless forced). The measured class is used in two-dimensional mode |
+| Disabling the datapath in two-dimensional mode | The held symbols are discarded with every other symbol in flight, not flushed, because the datapath reset ends them at once |
+| Timing and area | Not closed. `make synth` on the revision before two-dimensional mode gave slow-corner slack of -51.7 ns (estimator, a 561-load select net in the filter window that the fanout repair leaves), -2.9 ns (front end, AGC), -1.7 ns (loops, arctangent) and +0.58 ns (equalizer) against the 1.37 ns aim, and 20.5 mm2 with 40 macros. See `doc/synthesis.rst` |
 | Front-end area | Shared multipliers cut the front end by about 24% in a generic Yosys count, short of the 0.8 mm2 aim. The Farrow resampler can be needed every 4 clocks and cannot be shared further |
 | Manual mode and l | A wrong `MAN_LMOD` is held, not corrected, until the next preamble (`top_lmod_wrong_manual`) |
-| Not run | `make pnr` and the gate-level run from X |
+| Not run | `make pnr`, the gate-level run from X, and `make synth` of this revision |
