@@ -198,7 +198,7 @@ class Timeline:
         spread = self.echo.spread(entry["seq"])
         return 0 if spread is None else class_of(spread, period)
 
-    def _finish(self, entry, two_d):
+    def _finish(self, entry, two_d, measured=True):
         desc = entry["desc"]
         cls, sign = entry["class_stream"]
         y_i, y_q = entry["span"]
@@ -210,7 +210,8 @@ class Timeline:
             grid = self._grid(entry["position"]) if two_d else None
             fclass = self._class(entry, dx if two_d else dx * c2.DY)
             est = self.estimator.symbol(desc, y_i, y_q, cls, sign, pilot_grid=grid, fclass=fclass)
-            self.echo.grid(entry["seq"], est["grid_i"], est["grid_q"])
+            if measured:
+                self.echo.grid(entry["seq"], est["grid_i"], est["grid_q"])
             mode = "two-dimensional" if two_d else "frequency-only"
             entry["fclass"] = fclass
         entry["est"] = est
@@ -222,11 +223,16 @@ class Timeline:
         return entry
 
     def _flush(self):
-        """Every held symbol leaves with the pilots received so far."""
+        """Every held symbol leaves with the pilots received so far.
+
+        No flushed grid enters the echo profile. In a break flush the arriving
+        symbol waits in the FFT result buffer, so the CIR slot skips the grids, and
+        a symbol that follows another within its grid export is not exported.
+        """
         out = []
         two_d = len(self.timeline) >= c2.DY
         for position in self.held:
-            entry = self._finish(self.timeline[position], two_d)
+            entry = self._finish(self.timeline[position], two_d, measured=False)
             entry["flushed"] = True
             out.append(entry)
         self.flushed_symbols += len(self.held)
