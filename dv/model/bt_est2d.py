@@ -117,6 +117,7 @@ class Timeline:
         self.flushed_symbols = 0
         self.emitted = 0
         self.last_input = None
+        self.kept_spread = None      # spread of the last data symbol emitted on arrival
 
     # Arriving symbol: classes, derotation and its own pilots
     def _prepare(self, entry):
@@ -191,14 +192,18 @@ class Timeline:
         return {"period": dx, "g0": self.k0 % dx, "g0_own": g0_own, "at": at,
                 "l_i": l_i, "l_q": l_q}
 
-    def _class(self, entry, period):
+    def _class(self, entry, period, flushed):
         cfg = self.cfg
         if cfg.get("fclass_force", 0):
             return min(cfg.get("man_fclass", 0), 3)
-        spread = self.echo.spread(entry["seq"])
+        if flushed:
+            spread = self.kept_spread
+        else:
+            spread = self.echo.spread(entry["seq"])
+            self.kept_spread = spread
         return 0 if spread is None else class_of(spread, period)
 
-    def _finish(self, entry, two_d, measured=True):
+    def _finish(self, entry, two_d, flushed=False):
         desc = entry["desc"]
         cls, sign = entry["class_stream"]
         y_i, y_q = entry["span"]
@@ -208,9 +213,9 @@ class Timeline:
         else:
             dx = c2.dx_of(desc["gi128"])
             grid = self._grid(entry["position"]) if two_d else None
-            fclass = self._class(entry, dx if two_d else dx * c2.DY)
+            fclass = self._class(entry, dx if two_d else dx * c2.DY, flushed)
             est = self.estimator.symbol(desc, y_i, y_q, cls, sign, pilot_grid=grid, fclass=fclass)
-            if measured:
+            if not flushed:
                 self.echo.grid(entry["seq"], est["grid_i"], est["grid_q"])
             mode = "two-dimensional" if two_d else "frequency-only"
             entry["fclass"] = fclass
@@ -225,14 +230,13 @@ class Timeline:
     def _flush(self):
         """Every held symbol leaves with the pilots received so far.
 
-        No flushed grid enters the echo profile. In a break flush the arriving
-        symbol waits in the FFT result buffer, so the CIR slot skips the grids, and
-        a symbol that follows another within its grid export is not exported.
+        A flushed symbol exports no grid and keeps the spread of the last data
+        symbol emitted on arrival.
         """
         out = []
         two_d = len(self.timeline) >= c2.DY
         for position in self.held:
-            entry = self._finish(self.timeline[position], two_d, measured=False)
+            entry = self._finish(self.timeline[position], two_d, flushed=True)
             entry["flushed"] = True
             out.append(entry)
         self.flushed_symbols += len(self.held)
