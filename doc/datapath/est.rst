@@ -410,7 +410,11 @@ The values are held in a 76-entry buffer written as the grid pilots pass and str
 the symbol's last cell, one per clock while ``grid_ready`` is high. A data symbol that starts
 while the previous grid is still being streamed is not exported. It is counted in
 ``est_status.grid_drops`` (8 bits, wrapping, cleared by the datapath reset), and the main
-path never waits for the export. Preamble symbols are not exported.
+path never waits for the export. Preamble symbols are not exported, and neither are the data
+symbols that the timeline emits by a flush in two-dimensional mode (section
+`Timeline breaks and flush`_). Flushed symbols leave back to back, so a drop among them would
+depend on clocks. They are not counted in ``grid_drops``, and the echo periods of the
+measurement unit are made of the grids of the other data symbols only.
 
 Two-dimensional grid
 ~~~~~~~~~~~~~~~~~~~~
@@ -530,22 +534,33 @@ Class Delay range, P = 12   Limit, P = 12  Limit, P = 24  Limit, P = 48  Limit, 
 ===== ===================== ============== ============== ============== ==============
 
 The columns P = 48 and P = 96 apply to the symbols that the timeline estimates from their
-own pilots. S is the value reported when the symbol's first cell is accepted, and it counts
-as 0 with c = 0 until the first echo evaluation after the datapath reset, that is until
-``meas_status.echo_updates`` first changes. The class therefore changes only at a symbol
-boundary. A forced class (``cfg.fclass_force`` = 1) applies in both modes, as before.
+own pilots. A data symbol emitted on the arrival of a later one (item 3 of section
+`Order of symbols`_) takes the S reported when its first cell is accepted. A data symbol
+emitted by a flush takes the S of the last data symbol emitted on arrival before it, and
+looks it up in the column of its own grid. S counts as 0 with c = 0 until the first echo
+evaluation after the datapath reset, that is until ``meas_status.echo_updates`` first
+changes, and a flushed symbol also takes c = 0 when no symbol emitted on arrival since the
+datapath reset had a spread. The class therefore changes only at a symbol boundary. A
+forced class (``cfg.fclass_force`` = 1) applies in both modes, as before.
 
 The measurement unit updates S at the end of each echo evaluation. Let the last CIR block of
 an echo period be the grid of the emitted data symbol m. The export, inverse transform and
 bin stream of that grid end at least 9,000 clocks after the symbol's last cell, and with the
-evaluation and a wait for the FFT engine the evaluation ends within 19,000 clocks. At the
-sample rate the next symbol reaches the core at least 27,000 clocks after the last cell of
-symbol m, because a symbol period is 33,024 clocks or more and a symbol takes at most 6,000
-clocks in the core. So the spread of that period applies from the first data symbol with
-sequence number m + 1 or later, which a model reproduces in sample terms. This holds while
-the core takes each symbol as it arrives. When the output has been held so long that the
-core starts a symbol less than 19,000 clocks after the last cell of the symbol before, the
-spread can apply one data symbol later.
+evaluation and a wait for the FFT engine the evaluation ends within 19,000 clocks. A data
+symbol emitted on arrival reaches the core at least 27,000 clocks after the last cell of the
+data symbol emitted before it, because a symbol period is 33,024 clocks or more, a symbol
+takes at most 6,000 clocks in the core, and the earlier symbol left on an earlier arrival or
+by a flush before it. So the spread of that period applies from the first data symbol
+emitted on arrival with sequence number m + 1 or later, and the flushed symbols that follow
+take it from there. A model reproduces this in symbol terms.
+
+The symbols of a flush leave back to back, and a restart flush can follow a symbol emitted on
+arrival within a few hundred clocks. An evaluation can therefore end during a flush at a
+clock that depends on the stalls of the output, which is why a flushed symbol does not read
+S itself. The rule above holds while the core takes each symbol emitted on arrival as it
+arrives. When the output has been held so long that the core starts such a symbol less than
+19,000 clocks after the last cell of the symbol before, the spread can apply one data symbol
+later.
 
 Preamble symbols
 ~~~~~~~~~~~~~~~~
@@ -613,6 +628,7 @@ Field            Content
 ``two_d``        1 when the symbol is estimated on the grid of Dx carriers with the pilot
                  values below, 0 when it is estimated in frequency only. Constant within a
                  symbol, 0 for a preamble
+``flushed``      1 when the symbol leaves by a flush, constant over the symbol
 ``pilot_valid``  1 on every live grid carrier of a symbol with ``two_d`` = 1, else 0
 ``pilot_i``,     The time-interpolated least-squares pilot value V of the cell, 18 bits
 ``pilot_q``      each, valid with ``pilot_valid``
@@ -737,9 +753,9 @@ symbols leave, so they leave before reacquisition instead of after it. That firs
 then finds the timeline empty.
 
 The held symbols are also flushed when no cell has arrived at the estimator for 2^17 clocks
-(1.79 ms or 32,768 input sample periods, 3.9 symbol periods in the 8 MHz mode and 2.9 in
-the 6 MHz mode) while symbols are held. This lets the last symbols of a burst leave and, after a loss
-of lock, lets the held symbols leave before reacquisition. The estimator's input idles that
+(1.79 ms or 32,768 input sample periods) while symbols are held. This is 3.94 symbol periods
+in the 8 MHz mode and 2.95 in the 6 MHz mode. The flush lets the last symbols of a burst
+leave and, after a loss of lock, lets the held symbols leave before reacquisition. The estimator's input idles that
 long only when symbols are missing, after a restart or when the input stops, and the next
 symbol after missing symbols carries ``desc.flush``. That symbol would flush the same held
 symbols with the same pilots, and it finds the timeline empty instead. The idle flush

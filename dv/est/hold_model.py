@@ -98,7 +98,7 @@ class Timeline:
             return tuple(sat18(v * (1 << shift)) for v in source.pilots[k])
         return tuple(rnd(v, -shift) for v in source.pilots[k])
 
-    def emit(self, sym, two_d, last_pos):
+    def emit(self, sym, two_d, last_pos, flushed=False):
         for s, (y_i, y_q) in enumerate(sym.cells):
             k = self.k0 + s
             pilot = None
@@ -119,7 +119,8 @@ class Timeline:
                 cls, sign = class_of(s, sym.lmod), sign_of(s, sym.lmod, sym.gi128)
             self.out.append((sym.seq, s, y_i, y_q, cls, sign, int(two_d),
                              int(pilot is not None), pilot[0] if pilot else 0,
-                             pilot[1] if pilot else 0, int(s == 0), int(s == SPAN - 1)))
+                             pilot[1] if pilot else 0, int(s == 0), int(s == SPAN - 1),
+                             int(flushed)))
         if not sym.preamble:
             self.two_d_last = int(two_d)
 
@@ -127,7 +128,7 @@ class Timeline:
         two_d = len(self.timeline) >= DY
         last_pos = len(self.timeline) - 1
         for sym in self.held:
-            self.emit(sym, two_d, last_pos)
+            self.emit(sym, two_d, last_pos, True)
             self.flushed += 1
         self.held = []
         self.timeline = []
@@ -196,7 +197,7 @@ def main():
     model.idle()
 
     names = ("seq", "span", "i", "q", "cls", "sign", "two_d", "pilot_valid", "pilot_i",
-             "pilot_q", "first", "last")
+             "pilot_q", "first", "last", "flushed")
     errors = 0
     for index, (want, got) in enumerate(zip(model.out, seen)):
         if want != got:

@@ -396,6 +396,7 @@ module tb_cpd_est;
       held.cls         <= sym_desc.preamble ? CLS_DATA : cell_cls[s];
       held.sign        <= !sym_desc.preamble && cell_sign[s];
       held.two_d       <= sym_two_d;
+      held.flushed     <= 1'b0;
       held.pilot_valid <= cell_pilot[s];
       held.pilot_i     <= pilot_i[s];
       held.pilot_q     <= pilot_q[s];

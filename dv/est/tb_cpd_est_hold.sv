@@ -184,10 +184,10 @@ module tb_cpd_est_hold;
 
   always @(posedge clk) begin
     if (rst_n && out.valid && out.ready) begin
-      $fdisplay(dump, "O %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d", int'(out.desc.seq),
-                int'(out.span), int'(out.i), int'(out.q), int'(out.cls), int'(out.sign),
-                int'(out.two_d), int'(out.pilot_valid), int'(out.pilot_i), int'(out.pilot_q),
-                int'(out.first), int'(out.last));
+      $fdisplay(dump, "O %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d",
+                int'(out.desc.seq), int'(out.span), int'(out.i), int'(out.q), int'(out.cls),
+                int'(out.sign), int'(out.two_d), int'(out.pilot_valid), int'(out.pilot_i),
+                int'(out.pilot_q), int'(out.first), int'(out.last), int'(out.flushed));
       out_cells++;
     end
     if (rst_n && flush_event) begin

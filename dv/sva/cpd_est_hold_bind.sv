@@ -36,5 +36,6 @@ bind cpd_est_hold cpd_est_hold_chk u_est_hold_chk (
     .out_desc      (out.desc),
     .out_i         (out.i),
     .out_q         (out.q),
-    .out_two_d     (out.two_d)
+    .out_two_d     (out.two_d),
+    .out_flushed   (out.flushed)
 );

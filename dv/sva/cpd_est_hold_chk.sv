@@ -44,7 +44,8 @@ module cpd_est_hold_chk
     input sym_desc_t                      out_desc,
     input fft_sample_t                    out_i,
     input fft_sample_t                    out_q,
-    input logic                           out_two_d
+    input logic                           out_two_d,
+    input logic                           out_flushed
 );
 
   localparam int unsigned ORDER_DEPTH = 8;
@@ -140,18 +141,21 @@ module cpd_est_hold_chk
   span_t last_span;
   seq_t  open_seq;
   logic  open_two_d;
+  logic  open_flushed;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      open       <= 1'b0;
-      last_span  <= '0;
-      open_seq   <= '0;
-      open_two_d <= 1'b0;
+      open         <= 1'b0;
+      last_span    <= '0;
+      open_seq     <= '0;
+      open_two_d   <= 1'b0;
+      open_flushed <= 1'b0;
     end else if (out_valid && out_ready) begin
-      open       <= !out_last;
-      last_span  <= out_span;
-      open_seq   <= out_desc.seq;
-      open_two_d <= out_two_d;
+      open         <= !out_last;
+      last_span    <= out_span;
+      open_seq     <= out_desc.seq;
+      open_two_d   <= out_two_d;
+      open_flushed <= out_flushed;
     end
   end
 
@@ -163,7 +167,8 @@ module cpd_est_hold_chk
   a_merge_next :
   assert property (@(posedge clk) disable iff (!rst_n)
     out_valid && out_ready && !out_first |->
-      open && out_span == last_span + 1'b1 && out_desc.seq == open_seq && out_two_d == open_two_d)
+      open && out_span == last_span + 1'b1 && out_desc.seq == open_seq && out_two_d == open_two_d &&
+      out_flushed == open_flushed)
   else $error("cell %0d of symbol %0d breaks symbol %0d", out_span, out_desc.seq, open_seq);
 
   a_merge_last :

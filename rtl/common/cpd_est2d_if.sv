@@ -16,6 +16,7 @@ interface cpd_est2d_if;
   cell_class_e cls;  // emitted symbol's class, CLS_DATA for a preamble
   logic        sign;
   logic        two_d;  // grid of Dx carriers with pilot values, constant per symbol
+  logic        flushed;  // emitted by a flush, constant per symbol
   logic        pilot_valid;  // live grid carrier of a two_d symbol
   est_sample_t pilot_i;  // time-interpolated least-squares pilot
   est_sample_t pilot_q;
@@ -31,6 +32,7 @@ interface cpd_est2d_if;
       output cls,
       output sign,
       output two_d,
+      output flushed,
       output pilot_valid,
       output pilot_i,
       output pilot_q,
@@ -47,6 +49,7 @@ interface cpd_est2d_if;
       input cls,
       input sign,
       input two_d,
+      input flushed,
       input pilot_valid,
       input pilot_i,
       input pilot_q,

@@ -128,12 +128,23 @@ module cpd_est_core
   // longer, so every class range starts just below zero as on the Dx*Dy grid.
   assign step_index = {!held.two_d, held.desc.gi128};
 
+  // Flushed symbols leave back to back, so an echo evaluation can end in the
+  // middle of a flush. They take the spread of the last symbol emitted on
+  // arrival, so their class does not depend on clocks.
+  logic [SPREAD_W-1:0] kept_spread;
+  logic                kept_valid;
+  logic [SPREAD_W-1:0] spread;
+  logic                spread_known;
+
+  assign spread       = held.flushed ? kept_spread : cfg_bus.meas_status.delay_spread;
+  assign spread_known = held.flushed ? kept_valid : spread_valid;
+
   always_comb begin
-    if (cfg_bus.meas_status.delay_spread <= CLASS_LIMIT[step_index][2]) begin
+    if (spread <= CLASS_LIMIT[step_index][2]) begin
       measured_fclass = 2'd3;
-    end else if (cfg_bus.meas_status.delay_spread <= CLASS_LIMIT[step_index][1]) begin
+    end else if (spread <= CLASS_LIMIT[step_index][1]) begin
       measured_fclass = 2'd2;
-    end else if (cfg_bus.meas_status.delay_spread <= CLASS_LIMIT[step_index][0]) begin
+    end else if (spread <= CLASS_LIMIT[step_index][0]) begin
       measured_fclass = 2'd1;
     end else begin
       measured_fclass = 2'd0;
@@ -144,7 +155,7 @@ module cpd_est_core
     if (cfg_bus.cfg.fclass_force) begin
       new_fclass = (cfg_bus.cfg.man_fclass > FCLASS_W'(3)) ? 2'd3 :
                    FCLASS_SEL_W'(cfg_bus.cfg.man_fclass);
-    end else if (cfg_bus.cfg.est_2d && spread_valid) begin
+    end else if (cfg_bus.cfg.est_2d && spread_known) begin
       new_fclass = measured_fclass;
     end else begin
       new_fclass = '0;
@@ -181,6 +192,16 @@ module cpd_est_core
       dx          <= new_dx;
       fclass      <= new_fclass;
       tau         <= (tau_unit * (TAU_W'(4) - TAU_W'(new_fclass))) << (held.two_d ? 2 : 0);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      kept_spread <= '0;
+      kept_valid  <= 1'b0;
+    end else if (symbol_start && !held.desc.preamble && !held.flushed) begin
+      kept_spread <= cfg_bus.meas_status.delay_spread;
+      kept_valid  <= spread_valid;
     end
   end
 
@@ -384,11 +405,12 @@ module cpd_est_core
   fft_sample_t              export_q;
   logic                     export_done;
 
+  // Grids of flushed symbols are skipped, not dropped by timing
   cpd_est_export u_export (
       .clk           (clk),
       .rst_n         (rst_n),
       .symbol_start  (symbol_start),
-      .start_preamble(held.desc.preamble),
+      .start_skip    (held.desc.preamble || held.flushed),
       .write         (export_write),
       .write_index   (export_index),
       .write_i       (export_i),

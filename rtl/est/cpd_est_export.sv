@@ -9,7 +9,7 @@ module cpd_est_export
     input  logic                     clk,
     input  logic                     rst_n,
     input  logic                     symbol_start,
-    input  logic                     start_preamble,
+    input  logic                     start_skip,
     input  logic                     write,
     input  logic [EXPORT_ADDR_W-1:0] write_index,
     input  fft_sample_t              write_i,
@@ -34,8 +34,8 @@ module cpd_est_export
       recording <= 1'b0;
       drops     <= '0;
     end else if (symbol_start) begin
-      recording <= !start_preamble && !streaming;
-      if (!start_preamble && streaming) begin
+      recording <= !start_skip && !streaming;
+      if (!start_skip && streaming) begin
         drops <= drops + 1'b1;
       end
     end else if (done) begin
@@ -46,7 +46,7 @@ module cpd_est_export
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       present <= '0;
-    end else if (symbol_start && !start_preamble && !streaming) begin
+    end else if (symbol_start && !start_skip && !streaming) begin
       present <= '0;
     end else if (recording && write && write_index < EXPORT_ADDR_W'(EXPORT_DEPTH)) begin
       present[write_index] <= 1'b1;

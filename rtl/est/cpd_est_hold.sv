@@ -159,6 +159,7 @@ module cpd_est_hold
   woff_t                       run_woff;
   sym_desc_t                   out_desc;
   logic                        out_two_d;
+  logic                        out_flushed;
   logic                        start_arrival;
   logic                        start_flush;
   logic                        start_pass;
@@ -207,6 +208,7 @@ module cpd_est_hold
       run_woff        <= '0;
       out_desc        <= '0;
       out_two_d       <= 1'b0;
+      out_flushed     <= 1'b0;
     end else if (start_arrival) begin
       run_arrive      <= 1'b1;
       run_emit        <= held == HOLD_COUNT_W'(HOLD_SLOTS);
@@ -226,6 +228,7 @@ module cpd_est_hold
       run_woff        <= in_desc.woff;
       out_desc        <= slots[head].desc;
       out_two_d       <= 1'b1;
+      out_flushed     <= 1'b0;
     end else if (start_flush) begin
       run_arrive      <= 1'b0;
       run_emit        <= 1'b1;
@@ -240,6 +243,7 @@ module cpd_est_hold
       run_first_comb  <= first_comb_held;
       out_desc        <= slots[head].desc;
       out_two_d       <= timeline == HOLD_POS_W'(DY);
+      out_flushed     <= 1'b1;
     end
   end
 
@@ -533,6 +537,7 @@ module cpd_est_hold
       out.cls         = in_desc.preamble ? CLS_DATA : arrive.cls;
       out.sign        = !in_desc.preamble && arrive.sign;
       out.two_d       = 1'b0;
+      out.flushed     = 1'b0;
       out.pilot_valid = 1'b0;
       out.pilot_i     = '0;
       out.pilot_q     = '0;
@@ -547,6 +552,7 @@ module cpd_est_hold
       out.cls         = emit.cls;
       out.sign        = emit.sign;
       out.two_d       = out_two_d;
+      out.flushed     = out_flushed;
       out.pilot_valid = head_cell.pilot_valid;
       out.pilot_i     = head_cell.pilot_i;
       out.pilot_q     = head_cell.pilot_q;
