@@ -106,7 +106,7 @@ model cell by cell, and with the transmitted cells for MER.
 | Reciprocal error | -76.9 dB | at most -65 dB | `eq_random` |
 | Frequency interpolation error, flat channel | -62.7 dB | at most -52 dB | `est_flat_gi64` |
 | Line and branch coverage of `rtl/` | 97.8% / 97.7% | at least 90% | `make coverage` |
-| Test-plan cover points | 28 of 28 hit, none excluded | every point | `make coverage` |
+| Test-plan cover points | 27 of 28 hit, 1 excluded with its reason | every point | `make coverage` |
 | Mutants | 32 rows (30 drawn across units 1 to 9 and 11, 2 of unit 10), 29 run and killed, 2 proved equivalent by eqy, 1 waived | 30 rows, at most 2 waived | `make mutants` |
 | Formal proofs | 7 of 7 | | `make formal` |
 
