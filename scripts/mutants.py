@@ -174,10 +174,15 @@ def run_one(row, jobs):
     if os.path.exists(work):
         shutil.rmtree(work)
     os.makedirs(work)
+    # Cases are shared read-only through a link, so that each copy stays small
+    cases = os.path.join(ROOT, "dv", "tests", "cases")
     for part in ("rtl", "dv", "scripts", "include"):
         if os.path.isdir(os.path.join(ROOT, part)):
             shutil.copytree(os.path.join(ROOT, part), os.path.join(work, part),
-                            ignore=shutil.ignore_patterns("__pycache__"))
+                            ignore=lambda folder, names: [n for n in names if n == "__pycache__"
+                                                          or os.path.join(folder, n) == cases])
+    if os.path.isdir(cases):
+        os.symlink(cases, os.path.join(work, "dv", "tests", "cases"))
     path = os.path.join(work, row["file"])
     lines = open(path).read().split("\n")
     index = int(row["line"]) - 1
@@ -194,6 +199,7 @@ def run_one(row, jobs):
                           cwd=work, capture_output=True, text=True)
     log = proc.stdout
     open(os.path.join(work, "run.log"), "w").write(log + proc.stderr)
+    shutil.rmtree(os.path.join(work, "build"), ignore_errors=True)
     if "build failed" in log:
         return "does not build"
     results = [l.split()[0] for l in log.split("\n") if l[:5] in ("PASS ", "FAIL ", "KNOWN")]
