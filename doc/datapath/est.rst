@@ -101,11 +101,20 @@ Input derotation
 
 Every cell Y of a data symbol is rotated by
 
-   p_in = -(``desc.cpe`` + 16·((``desc.woff``·m) mod 4096))
+   p_in = -(``desc.cpe`` + 16·((w·m) mod 4096))
 
-which removes the common phase error and the phase ramp exp(+j·2·pi·woff·m/4096) that a
-window placed ``woff`` samples late puts on bin m. The result Y' is the cell that leaves on
+which removes the common phase error and the phase ramp exp(+j·2·pi·w·m/4096) that a
+window placed w samples late puts on bin m. The result Y' is the cell that leaves on
 ``out.i`` and ``out.q``. Cells of a preamble symbol are not rotated.
+
+The offset w is ``desc.woff`` in manual mode. In automatic mode it is ``desc.woff`` + B,
+where B = Ng/16 is the back-off that the framer rotates out of the window (4 at Ng = 64 and
+2 at Ng = 32, from the symbol's own ``desc.gi128``). The channel of an automatic symbol then
+sits at delay B, as behind a plain window with a back-off of B in manual mode, and a window
+that runs up to B samples late still keeps the first path inside the class-0 delay band.
+Every symbol of a run gets the same B, so the pilots that the two-dimensional mode mixes
+share one timing reference. The same w is used for the pilots of the arriving symbol in the
+two-dimensional mode.
 
 Segments and pilots
 ~~~~~~~~~~~~~~~~~~~
@@ -636,8 +645,8 @@ Field            Content
 
 A cell is live by the rule of section `Segments and pilots`_. A grid carrier is an absolute
 carrier k with k mod Dx = 0. The core derotates every cell by its own symbol's ``desc.cpe``
-and ``desc.woff`` as before. On a cell with ``pilot_valid`` set it uses V in place of the
-least-squares value L of its own cell, and V is in the same frame as L, so it needs no
+and its offset w (section `Input derotation`_) as before. On a cell with ``pilot_valid``
+set it uses V in place of the least-squares value L of its own cell, and V is in the same frame as L, so it needs no
 further rotation before the grid sequence. Edge pilots, continual-pilot residuals and cells
 off the grid are taken from the cell itself as before. The core uses P = Dx and
 g0 = k0 mod Dx for a symbol with ``two_d`` = 1, and P = Dx·Dy with g0 of the previous

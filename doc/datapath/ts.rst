@@ -273,12 +273,10 @@ and the pilots, the CPE and the phase slope are the same as for a window at u_s.
 offset ``woff`` counts slips only, and the timing reference of the clock loop is the
 detected timing u_s.
 
-Note that the estimator derotates its input by ``woff`` alone, so it sees the window of an
-automatic symbol at u_s. A window that runs k samples late then puts the first path at delay
--k, below the class-0 delay band of the estimator (-1 to 65 samples at Ng = 64), and the MER
-of such symbols falls (38 dB at k = 2 on a clean signal). Adding B to ``woff`` in the
-estimator's input derotation would place the channel at delay B, as a plain window with a
-back-off of B does in manual mode. That change is not made in this revision.
+The estimator adds B back in its input derotation (channel estimator, input derotation), so
+the channel of an automatic symbol sits at delay B, as behind a plain window with a back-off
+of B in manual mode. A window that runs k samples late, with k <= B, keeps the first path
+at delay B - k, inside the class-0 delay band of the estimator (-1 to 65 samples at Ng = 64).
 
 The back-off is rotated rather than left as a plain early window because a ramp of B samples
 spoils the pilot sums of the tracking loop. Over the 30 continual pilots of a window at

@@ -50,6 +50,7 @@ module tb_cpd_est_hold;
       .clk         (clk),
       .rst_n       (rst_n),
       .est_2d      (est_2d),
+      .manual      (1'b1),
       .window_start(CARRIER_W'(WINDOW_START)),
       .kmin        (kmin),
       .kmax        (kmax),

@@ -28,6 +28,7 @@ module cpd_est
       .clk         (clk),
       .rst_n       (rst_n),
       .est_2d      (cfg_bus.cfg.est_2d),
+      .manual      (cfg_bus.cfg.manual),
       .window_start(cfg_bus.cfg.window_start),
       .kmin        (cfg_bus.cfg.kmin),
       .kmax        (cfg_bus.cfg.kmax),

@@ -92,6 +92,7 @@ module cpd_est_core
   logic                         busy;
   logic                         symbol_start;
   sym_desc_t                    desc;
+  woff_t                        front_woff;
   logic                         two_d;
   logic      [ GRID_STEP_W-1:0] step;
   logic      [ GRID_STEP_W-1:0] first_phase;
@@ -174,6 +175,7 @@ module cpd_est_core
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       desc        <= '0;
+      front_woff  <= '0;
       two_d       <= 1'b0;
       step        <= GRID_STEP_W'(DX_1_64 * DY);
       first_phase <= '0;
@@ -184,6 +186,7 @@ module cpd_est_core
       tau         <= '0;
     end else if (symbol_start) begin
       desc        <= held.desc;
+      front_woff  <= derotation_woff(held.desc.woff, held.desc.gi128, cfg_bus.cfg.manual);
       two_d       <= held.two_d;
       step        <= new_step;
       first_phase <= new_first_phase;
@@ -284,7 +287,7 @@ module cpd_est_core
       .symbol_start (symbol_start),
       .preamble     (desc.preamble),
       .cpe          (desc.cpe),
-      .woff         (desc.woff),
+      .woff         (front_woff),
       .first_carrier(first_carrier),
       .step         (step),
       .first_phase  (first_phase),

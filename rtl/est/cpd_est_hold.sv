@@ -12,6 +12,7 @@ module cpd_est_hold
     input  logic                                  clk,
     input  logic                                  rst_n,
     input  logic                                  est_2d,
+    input  logic                                  manual,
     input  carrier_t                              window_start,
     input  carrier_t                              kmin,
     input  carrier_t                              kmax,
@@ -225,7 +226,7 @@ module cpd_est_hold
       run_first_phase <= arrive_phase;
       run_first_comb  <= arrive_comb;
       run_cpe         <= in_desc.cpe;
-      run_woff        <= in_desc.woff;
+      run_woff        <= derotation_woff(in_desc.woff, in_desc.gi128, manual);
       out_desc        <= slots[head].desc;
       out_two_d       <= 1'b1;
       out_flushed     <= 1'b0;

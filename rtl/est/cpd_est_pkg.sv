@@ -139,4 +139,17 @@ package cpd_est_pkg;
     grid_t                   first_grid;
   } segment_t;
 
+  // ---------------------------------------------------------------------------
+  // Input derotation offset
+  // ---------------------------------------------------------------------------
+  // The framer rotates the back-off of an automatic window out of the FFT
+  // input, so the estimator adds it back to place the first path at delay B.
+  function automatic woff_t derotation_woff(input woff_t woff, input logic gi128,
+                                            input logic manual);
+    if (manual) begin
+      return woff;
+    end
+    return woff + (gi128 ? woff_t'(NG_1_128 / 16) : woff_t'(NG_1_64 / 16));
+  endfunction
+
 endpackage
