@@ -413,34 +413,73 @@ the acquisition datapath section.
 Release and drop
 ~~~~~~~~~~~~~~~~
 
-Every symbol gets its probe pass. A symbol framed before the boundary of a correction
-carries the old offset, so the acquisition unit drops it whole: it is not drained, never
-reaches the estimator and is never emitted. In automatic mode symbol s is released when
-the sequencer has entered FRAME at b_F and s >= F. Every other symbol is dropped. Thus
-nothing is released in AGC, TIMING and CFO, and every symbol from F on is released in FRAME,
-PULLIN, FILL and LOCKED. The carrier and clock loops act gradually and cause no drop. In
-manual mode every symbol is released, as before.
+Every symbol gets its probe pass. The acquisition unit then releases it to the drain or
+drops it whole. A dropped symbol is not drained, never reaches the estimator and is never
+emitted. In manual mode every symbol is drained. In automatic mode two points of the
+sequence decide the outcome:
 
-A released symbol carries the flush flag when it is the first one after the reset or a
+* the judging point F, where b_F is the boundary at which FRAME is entered, and
+* the release point R = L + ``TIMEOUT_B.HOLD``, where b_L is the boundary at which FILL
+  is entered.
+
+L is the first boundary from P + 2 on at which the timing and frequency locks are set. The
+first loop correction, made on the decision of symbol P, applies from b_(P+2), so every
+symbol from L on is framed after the loops have closed. The symbols before it carry the
+uncorrected clock offset and are held back from the output, although they are judged.
+
+The following table gives the outcome for symbol s of a run, read from the first row that
+applies. Sequence numbers are compared as in the drop rule of the acquisition datapath
+section. A symbol that is judged goes to the lock detectors, and a symbol that is counted
+updates l, the remembered comb mismatch and the last sequence number.
+
+===================================== ======= ======================== =======
+Symbol s                              Judged  Counted                  Drained
+===================================== ======= ======================== =======
+Framed before the last restart        no      no                       no
+FRAME not entered, or s < F           no      yes, sets the remeasure  no
+                                              flag
+FILL not entered, or s < R            yes     yes                      no
+Ratio of s below ``ACQ_THRESH.GUARD`` yes     yes, sets the remeasure  no
+                                              flag
+Any other                             yes     yes                      yes
+===================================== ======= ======================== =======
+
+Thus nothing is drained in AGC, TIMING, CFO, FRAME and PULLIN. A symbol held back between
+F and R is counted exactly like a drained symbol, so the frame detector sees the same l as
+if it had been drained.
+
+The ratio of s is the correlation ratio that the time synchronizer reports for the symbol
+(section `Lock detectors`_), so a symbol is dropped for its ratio exactly when the timing
+detector judges it bad. A symbol without a ratio is drained. The rule holds in FILL and
+LOCKED whatever the lock flags. It is there because a window that has lost the signal, or
+that frames at the old position after a timing jump, gives ratios near 0 at once, whereas
+the detectors need ``LOCK_THRESH.LOSS_COUNT`` bad symbols to unlock. Such a symbol is often
+voted a data symbol with l counted from a run of preamble votes on noise, and its cells
+are not the data cells of any sent symbol.
+
+A drained symbol carries the flush flag when it is the first one after the reset or a
 restart, when the symbol before it in the sequence was dropped or is missing, or when its
-l is corrected.
+l is corrected. The first symbol drained at R therefore always carries it.
 
 Frame phase
 ~~~~~~~~~~~
 
 The comb check of the acquisition datapath section runs on every data symbol. In
-automatic mode l mod Dy is measured again after every dropped symbol and after every gap in
-the sequence numbers. The first data symbol after such an event whose comb is decided then
+automatic mode l mod Dy is measured again after every symbol whose row in the table of
+the release and drop section sets the remeasure flag, and after every gap in the sequence
+numbers. The first data symbol after such an event whose comb is decided then
 takes l mod Dy from its comb at once, without a second symbol. Before that, l is counted over
 the gap as if the missing symbols were data symbols. Because every symbol before F is
-dropped, the first decided data symbol from F on sets the frame phase. Later mismatches
+dropped, the first decided data symbol from F on sets the frame phase. A symbol held back
+between F and R is not such an event, whereas a symbol dropped for its ratio is. Later mismatches
 need the two-symbol confirmation as before.
 
 Lock detectors
 ~~~~~~~~~~~~~~
 
-Three detectors judge each symbol that is released without a drop, preamble or data. A
-dropped symbol and a symbol whose input is missing are skipped. Each symbol is good, bad or
+Three detectors judge each symbol that the table of the release and drop section marks as
+judged, preamble or data, whether it is drained or not. Every other symbol and a symbol
+whose input is missing are skipped. Each symbol is good, bad or
 neutral for each detector, as given in the following table.
 
 ========= ====================================== =========================== ==============
@@ -450,12 +489,12 @@ Timing    Correlation ratio R at the framed      R >= ACQ_THRESH.GUARD       No 
           position of the symbol, from the time                              the symbol
           synchronizer, preambles included
 Frequency Phase error e of a data symbol, the    abs(e) <= LOCK_THRESH.LOCK  A preamble, no
-          CPE less the previous released data                                CPE, or no
+          CPE less the previous judged data                                  CPE, or no
           symbol's CPE and the window's phase                                earlier data
           step per elapsed symbol                                            symbol with a
                                                                              CPE
 Frame     Comb of a data symbol against the      Comb decided and equal to   Comb undecided,
-          released l mod Dy, or the preamble     l mod Dy                    or a preamble
+          symbol's l mod Dy, or the preamble     l mod Dy                    or a preamble
           run of a preamble                                                  with a run of
                                                                              at most 16
 ========= ====================================== =========================== ==============
@@ -465,7 +504,7 @@ and E of the found guard at the last useful sample of the symbol. The time synch
 reports it for every framed symbol with the symbol's sequence number, and the top level
 passes it to the lock detectors on ``cpd_lock_if``.
 
-The preamble run of a preamble is the number of released preambles since the last released
+The preamble run of a preamble is the number of judged preambles since the last judged
 data symbol, or since the reset or restart, this one included. A preamble is bad for the
 frame detector when its run exceeds 16. The DVB-C2 reference chapter (frame structure) says
 only that a preamble has one or more symbols, so 16 is a design value chosen well above the
@@ -488,7 +527,7 @@ field of 0 acts as 1. The phase error is
    \epsilon = (-16 \cdot (\texttt{WINDOW\_START} + 1704) \cdot N_g) \;\mathrm{mod}\; 2^{16}
 
 read as a signed phase in turns · 2^16, where c_s and c_p are the CPEs of the symbol and of
-the previous released data symbol with a CPE, s and p their sequence numbers modulo 2^16 and
+the previous judged data symbol with a CPE, s and p their sequence numbers modulo 2^16 and
 Ng the guard of symbol s. The detectors, their good and bad runs, the preamble run and the
 reference CPE clear at the reset and at every restart. They drive ``STATUS.TIMING_LOCK``,
 ``STATUS.FREQ_LOCK`` and ``STATUS.FRAME_LOCK``, and ``LOCK_STAT.PHASE_ERROR`` shows the last
@@ -522,7 +561,7 @@ keep their state.
 The symbols that the estimator holds in two-dimensional mode are flushed at the restart and
 do not wait for the next run. The last symbol released before the restart is symbol k - 2
 of a restart at b_k, because the pass of k - 1 ends after the restart and drops it as a
-symbol of the old run. In AGC, TIMING and CFO nothing is released. The acquisition unit
+symbol of the old run. Before FILL nothing is drained. The acquisition unit
 shows on ``cpd_cfg_if`` the sequence number of the last symbol released without a drop
 (``released_seq``) and whether there has been one since the datapath reset
 (``released_any``). The estimator samples both with the ``restart`` pulse. When
@@ -572,6 +611,8 @@ Signal               Width    Meaning
 ``run_framed``       1        A symbol has been framed since the reset or the last restart
 ``release_open``     1        FRAME or a later state has been entered since the last restart
 ``release_from``     16       Sequence number F of the boundary at which FRAME was entered
+``drain_open``       1        FILL or LOCKED has been entered since the last restart
+``drain_from``       16       Release point R = L + ``TIMEOUT_B.HOLD``, modulo 2^16
 ==================== ======== ================================================================
 
 The acquisition unit drives two more signals on ``cpd_cfg_if`` for the estimator's flush at a
@@ -603,6 +644,14 @@ elementary rate of one sample in 4 clocks. With a search the pass takes at most 
 clocks after the transform. The correlation ratio of a symbol must reach the lock detectors
 before its probe pass ends, and NCO_LEAD must be small enough that input J of a boundary
 precedes the first input sample that the Farrow uses for the symbol's useful part.
+
+The drain decision of symbol s uses the same ratio, so it must also be present at the
+decision, which is formed at the end of the probe pass. The time synchronizer reports the
+ratio 43 clocks after the strobe of elementary sample L_s + 2, where L_s is the last useful
+sample of s. At the nominal rate of one elementary sample in 8 clocks that is about 60 clocks
+after the strobe of L_s, whereas the decision comes at least 6,195 + 137 + ``CPE_WAIT``
+(6,364) clocks after it. A ratio that has not arrived by the decision, which happens only
+when the input stops within the last useful samples, counts as missing.
 
 Verification
 ~~~~~~~~~~~~

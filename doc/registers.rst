@@ -91,7 +91,7 @@ Offset Name                Access Reset        Scope Description
 0x084  ACQ_THRESH          RW     0x8000_0400  D     Preamble and guard detection thresholds
 0x088  LOCK_THRESH         RW     0x0043_0400  D     Lock detector threshold and counts
 0x08C  TIMEOUT_A           RW     0x2008_0604  D     Acquisition state timeouts
-0x090  TIMEOUT_B           RW     0x0000_080C  D     Frame and estimator fill timeouts
+0x090  TIMEOUT_B           RW     0x0000_080C  D     Frame and fill timeouts, release hold
 0x094  MER_CTRL            RW     0x0000_0C30  S     MER group size and QAM order
 0x098  MEAS_CTRL           RW     0x0050_2824  S     Measurement averaging and thresholds
 0x09C  ECHO_CTRL           RW     0x0000_0015  S     CIR bin width
@@ -206,6 +206,8 @@ TIMEOUT_A      31:24   PULLIN         RW     D     Pull-in state timeout in boun
 TIMEOUT_B      7:0     FILL           RW     D     Estimator fill state timeout in boundaries,
                                                    reset 12
 TIMEOUT_B      15:8    FRAME          RW     D     Frame state timeout in boundaries, reset 8
+TIMEOUT_B      19:16   HOLD           RW     D     Symbols held back from the output after
+                                                   FILL is entered, reset 0
 MER_CTRL       6:0     GROUP          RW     S     Carriers per MER group, 1 to 64, reset 48
 MER_CTRL       11:8    QAM_LOG2       RW     S     Bits per cell of the measured QAM, 4 to
                                                    12, reset 12

@@ -245,6 +245,8 @@
 #define CPD_TIMEOUT_B_FILL_MASK                  0x000000FFu
 #define CPD_TIMEOUT_B_FRAME_SHIFT                8u
 #define CPD_TIMEOUT_B_FRAME_MASK                 0x0000FF00u
+#define CPD_TIMEOUT_B_HOLD_SHIFT                 16u
+#define CPD_TIMEOUT_B_HOLD_MASK                  0x000F0000u
 
 /* MER_CTRL */
 #define CPD_MER_CTRL_OFFSET                      0x094u

@@ -35,7 +35,8 @@ Port             Modport                    Use
 ``cplist``       ``cpd_cplist_if.acq``      Continual-pilot list of the window
 ``cp``           ``cpd_cp_if.acq``          Pilot values for the tracking loop
 ``loop``         ``cpd_loop_if.acq``        Common phase error of the symbol
-``lock``         ``cpd_lock_if.acq``        Symbol report to the lock detectors
+``lock``         ``cpd_lock_if.acq``        Symbol ratio in, symbol report to the lock
+                                            detectors
 ================ ========================== ===============================================
 
 The release port is named ``release_bus`` because ``release`` is a SystemVerilog keyword.
@@ -218,18 +219,31 @@ that the estimator can find the last symbol released before a restart.
 Drop rule
 ~~~~~~~~~
 
-In manual mode every symbol is released. In automatic mode a symbol with sequence
-number s is released when ``cfg_bus.release_open`` is set and s >= ``cfg_bus.release_from``
-(the sequence number F at which FRAME was entered), compared as (s - F) mod 2^16 < 2^15.
-Once a symbol is released this way, every later symbol is released until the next reset
-or restart. Every other symbol is dropped: ``release_bus.drop`` is set with
-``release_bus.valid``, and the FFT engine frees the result without draining it. A dropped
-symbol still updates l, the remembered mismatch and the sequence number as a released one
-does, and it sets the remeasure flag. It raises no PREAMBLE event and no lock report.
+In manual mode every symbol is drained. In automatic mode the decision of symbol s is
+taken in the clock of the descriptor from the following values, where a comparison
+"s >= X" means (s - X) mod 2^16 < 2^15:
 
-The decision uses the values of ``release_open`` and ``release_from`` in the clock of the
-descriptor. The sequencer changes them only at boundaries, and the pass of symbol s lies
-between b_(s+1) and b_(s+2), so the decision is defined by s alone.
+* judged, when ``cfg_bus.release_open`` is set and s >= ``cfg_bus.release_from`` (F),
+* held, when it is judged and not both ``cfg_bus.drain_open`` is set and
+  s >= ``cfg_bus.drain_from`` (R),
+* ratio low, when the last ratio reported on ``lock`` carries ``seq`` s and is below
+  ``cfg.guard_threshold``.
+
+Once a symbol has been judged, every later symbol is judged until the next reset or restart,
+and once a symbol has passed R, every later symbol passes it, so the half-range
+comparison does not matter in a long run. A symbol is drained when it is judged, not held
+and its ratio is not low. Every other symbol is dropped: ``release_bus.drop`` is set with
+``release_bus.valid``, and the FFT engine frees the result without draining it.
+
+Every symbol that is not stale updates l, the remembered mismatch and the sequence number as
+a drained one does. A symbol that is not judged, or that is dropped for its ratio, also sets
+the remeasure flag. A held symbol leaves it as it is. A dropped symbol raises no PREAMBLE
+event, does not change the status, and sets the flush flag of the next symbol.
+
+The sequencer changes ``release_open``, ``release_from``, ``drain_open`` and ``drain_from``
+only at boundaries, and the pass of symbol s lies between b_(s+1) and b_(s+2), so the
+decision is defined by s alone. The ratio of s arrives long before the decision (section
+`Latency bounds`_ of the automatic acquisition).
 
 Restart of the unit
 ~~~~~~~~~~~~~~~~~~~
@@ -250,9 +264,14 @@ which was restarted with the sequencer and takes no decision for a symbol of the
 Lock report
 ~~~~~~~~~~~
 
-With every release handshake of a symbol that is not dropped, ``lock.sym_valid`` pulses with
-the symbol's ``seq``, preamble flag, guard, CPE and its ``loop.cpe_valid``, whether its comb
-was decided and whether the decided comb equals the released l mod 4.
+With every release handshake of a judged symbol, drained or dropped, ``lock.sym_valid`` pulses
+with the symbol's ``seq``, preamble flag, guard, CPE and its ``loop.cpe_valid``, whether its
+comb was decided and whether the decided comb equals the released l mod 4. In manual mode
+every symbol is judged.
+
+The unit keeps its own copy of the last ratio report on ``lock`` (``ratio_valid``,
+``ratio_seq`` and whether ``ratio`` is below the threshold) for the drop rule. The copy is
+cleared by the reset and by ``cfg_bus.restart``.
 
 Integer offset search
 ~~~~~~~~~~~~~~~~~~~~~
