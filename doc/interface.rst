@@ -660,7 +660,10 @@ Verification
 678,000 elementary samples from ``dv/regs/seq_model.py``, which gives the expected state,
 loop and release outputs, restart and events after every sample from the rules above. The
 scenarios are the whole walk to LOCKED and its loss, a timeout in each of the six states,
-timeouts of 0, boundaries in AGC, a boundary on a period tick, and 60 random segments.
+timeouts of 0, boundaries in AGC, a boundary on a period tick, and 60 random segments. Each
+scenario writes a random ``TIMEOUT_B.HOLD``, and the testbench follows ``drain_open`` and
+``drain_from`` from the expected states (R is F plus the boundaries from the FRAME entry to
+the FILL entry plus the hold).
 Events are read from IRQ_STATUS with the interrupt enabled and cleared, the counters must
 stay 0, and STATUS is read from the first cycle after the hard reset, every datapath
 reset and every restart. The bound checker ``cpd_regs_chk`` checks the state edges and
@@ -677,6 +680,7 @@ Figure                                              Value
 =================================================== ===========
 Elementary samples (``seq_samples``)                678,179
 Restarts, all matched to the model                  19
+Samples with ``drain_open`` set, all matched        145,297
 TIMEOUT, LOCK and LOCK_LOST events                  15, 5, 4
 STATUS reads in the first cycle after a reset       31
 =================================================== ===========

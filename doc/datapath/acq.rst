@@ -405,6 +405,16 @@ Test                        Checks
                             at once, two restarts that clear the status, the stale
                             flag of the old run's symbols, and ``release_from``
                             compared across the 16-bit wrap.
+``acq_hold_ratio``          Automatic mode. Symbols judged and held back between F and
+                            R, a spoiled symbol among them that needs the two-symbol
+                            confirmation because a held symbol sets no remeasure
+                            flag, the flush of the first symbol drained at R, ratios
+                            one below and at the threshold, a ratio report for another
+                            symbol, three preambles and a data symbol with ratio 0
+                            followed by l taken from the comb at once, R far behind
+                            after a long run, a restart that clears the ratio copy,
+                            and manual mode with ratio 0. Every judged symbol must
+                            give a lock report (7 held, 6 dropped for the ratio).
 ``lock_detect``             The lock detectors alone on 4,408 symbols from
                             ``dv/acq/lock_model.py``: 40 settings of the thresholds and
                             counts (0 included), ratios for other symbols, missing
@@ -421,7 +431,8 @@ Test                        Checks
 =========================== ============================================================
 
 In automatic mode every test also models the integer search, the drop rule, the
-remeasure flag and the lock report, and checks them on every symbol. The guard is random
+remeasure flag and the lock report, and checks them on every symbol. The tests other than
+``acq_drop_restart`` and ``acq_hold_ratio`` run with R = 0 open and send no ratio. The guard is random
 per symbol where the table names none. Every test prints the pass
 length as ``FIGURE acq_probe_pass_clocks_gi64`` and ``_gi128`` and the decision statistics
 of its symbols (``acq_sp_votes_win_min``, ``acq_sp_votes_second_max`` and

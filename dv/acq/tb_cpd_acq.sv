@@ -16,6 +16,8 @@ module tb_cpd_acq;
   localparam int unsigned INGRESS_LEVEL = 120000;
   localparam int unsigned TONE_LEVEL = 131071;
   localparam logic [15:0] THRESHOLD = 16'd768;
+  localparam logic [15:0] GUARD_THRESHOLD = 16'h8000;
+  localparam int NO_RATIO = -1;
   localparam carrier_t WINDOW_DEFAULT = 20'd3408;
   localparam int unsigned MIN_VOTES = 8;
   localparam int unsigned GROUP_MAX = 80;
@@ -478,7 +480,17 @@ module tb_cpd_acq;
   seq_t              search_seq_last;
   logic              expected_remeasure;
   logic              expected_dropped_last;
-  logic              expected_released_once;
+  logic              expected_judged_once;
+  logic              expected_drained_once;
+  logic              ratio_known;
+  seq_t              ratio_seq;
+  logic              ratio_low;
+  int unsigned       held_symbols;
+  int unsigned       low_ratio_drops;
+
+  // Ratio report sent with the next symbol, and the sequence number it carries
+  int                next_ratio = NO_RATIO;
+  int                next_ratio_seq = -1;
   int unsigned       searches;
   int unsigned       max_search_clocks;
   int unsigned       lock_reports;
@@ -524,6 +536,10 @@ module tb_cpd_acq;
     logic                     drop;
     logic                     stale;
     seq_t                     distance;
+    seq_t                     drain_distance;
+    logic                     judged;
+    logic                     held;
+    logic                     low;
 
     timing.seq   = seq;
     timing.woff  = WOFF_W'($urandom_range(4095));
@@ -577,6 +593,21 @@ module tb_cpd_acq;
       end
     end
 
+    // ratio report of the time synchronizer, ahead of the done pulse
+    if (next_ratio != NO_RATIO) begin
+      @(negedge clk);
+      lock.ratio_valid = 1'b1;
+      lock.ratio_seq   = (next_ratio_seq < 0) ? seq : SEQ_W'(next_ratio_seq);
+      lock.ratio       = 16'(next_ratio);
+      ratio_known      = 1'b1;
+      ratio_seq        = lock.ratio_seq;
+      ratio_low        = lock.ratio < cfg_bus.cfg.guard_threshold;
+      @(negedge clk);
+      lock.ratio_valid = 1'b0;
+      next_ratio       = NO_RATIO;
+      next_ratio_seq   = -1;
+    end
+
     current_seq           = seq;
     cp_base               = cp_beats;
     cfg_bus.cfg.rc_enable = 1'($urandom_range(1));
@@ -604,8 +635,13 @@ module tb_cpd_acq;
     remeasured = remeasure && !vote && comb_decided;
     correct = !cfg_bus.cfg.manual && (confirmed || (remeasured && mismatch));
     distance = seq - cfg_bus.release_from;
-    drop = !cfg_bus.cfg.manual && (stale || (!expected_released_once
-         && !(cfg_bus.release_open && !distance[SEQ_W-1])));
+    drain_distance = seq - cfg_bus.drain_from;
+    judged = cfg_bus.cfg.manual || (!stale && (expected_judged_once
+           || (cfg_bus.release_open && !distance[SEQ_W-1])));
+    held = !cfg_bus.cfg.manual && !(expected_drained_once
+         || (cfg_bus.drain_open && !drain_distance[SEQ_W-1]));
+    low = !cfg_bus.cfg.manual && ratio_known && ratio_seq == seq && ratio_low;
+    drop = !judged || held || low;
     expected.seq = seq;
     expected.preamble = vote;
     expected.rc_enable = cfg_bus.cfg.rc_enable;
@@ -625,9 +661,16 @@ module tb_cpd_acq;
       expected_seq_last = seq;
       expected_pending = mismatch && !confirmed && !remeasured;
       expected_pending_offset = offset;
-      expected_remeasure = drop || (remeasure && !remeasured);
+      expected_remeasure = !judged || (!held && low) || (remeasure && !remeasured);
       expected_dropped_last = drop;
-      expected_released_once = expected_released_once || (!cfg_bus.cfg.manual && !drop);
+      expected_judged_once = expected_judged_once || (!cfg_bus.cfg.manual && judged);
+      expected_drained_once = expected_drained_once || (!cfg_bus.cfg.manual && judged && !held);
+    end
+    if (judged && !stale && held) begin
+      held_symbols++;
+    end
+    if (judged && !stale && !held && low) begin
+      low_ratio_drops++;
     end
     if (searched) begin
       searches++;
@@ -750,11 +793,11 @@ module tb_cpd_acq;
     if (release_bus.valid) begin
       fail($sformatf("seq %0d: valid held after the handshake", seq));
     end
-    // lock report of a released symbol
-    if (lock.sym_valid !== !drop) begin
-      fail($sformatf("seq %0d: lock report %0d for drop %0d", seq, lock.sym_valid, drop));
+    // lock report of a judged symbol, drained or not
+    if (lock.sym_valid !== judged) begin
+      fail($sformatf("seq %0d: lock report %0d for judged %0d", seq, lock.sym_valid, judged));
     end
-    if (!drop) begin
+    if (judged) begin
       lock_reports++;
       if (lock.sym_seq !== seq || lock.sym_preamble !== vote || lock.sym_gi128 !== timing.gi128
           || lock.sym_cpe_valid !== cpe_valid || lock.sym_cpe !== expected.cpe
@@ -805,7 +848,11 @@ module tb_cpd_acq;
     search_known           = 1'b0;
     expected_remeasure     = 1'b1;
     expected_dropped_last  = 1'b0;
-    expected_released_once = 1'b0;
+    expected_judged_once   = 1'b0;
+    expected_drained_once  = 1'b0;
+    ratio_known            = 1'b0;
+    ratio_seq              = '0;
+    ratio_low              = 1'b0;
   endtask
 
   // Kept through restarts, cleared by the reset
@@ -916,6 +963,7 @@ module tb_cpd_acq;
     @(negedge clk);
     cfg_bus.restart      = 1'b1;
     cfg_bus.release_open = 1'b0;
+    cfg_bus.drain_open   = 1'b0;
     @(negedge clk);
     cfg_bus.restart = 1'b0;
     clear_expected();
@@ -993,7 +1041,15 @@ module tb_cpd_acq;
     cfg_bus.restart                = 1'b0;
     cfg_bus.release_open           = 1'b1;
     cfg_bus.release_from           = '0;
+    cfg_bus.drain_open             = 1'b1;
+    cfg_bus.drain_from             = '0;
     cfg_bus.run_framed             = 1'b1;
+    cfg_bus.cfg.guard_threshold    = GUARD_THRESHOLD;
+    lock.ratio_valid               = 1'b0;
+    lock.ratio_seq                 = '0;
+    lock.ratio                     = '0;
+    held_symbols                   = 0;
+    low_ratio_drops                = 0;
     if (!$value$plusargs("test=%s", test_name)) begin
       test_name = "acq_release";
     end
@@ -1192,6 +1248,7 @@ module tb_cpd_acq;
       "acq_drop_restart": begin
         cfg_bus.cfg.manual   = 1'b0;
         cfg_bus.release_open = 1'b0;
+        cfg_bus.drain_open   = 1'b0;
         window(WINDOW_DEFAULT, WINDOW_DEFAULT, WINDOW_DEFAULT + KL1 - 1);
         tx_l = 2;
         for (int n = 0; n < 4; n++) begin
@@ -1203,6 +1260,8 @@ module tb_cpd_acq;
         end
         cfg_bus.release_from = 16'd5;
         cfg_bus.release_open = 1'b1;
+        cfg_bus.drain_from   = 16'd5;
+        cfg_bus.drain_open   = 1'b1;
         tx_symbol(TX_DATA, 1'b0);
         expect_drop(1'b1);
         tx_symbol(TX_DATA);
@@ -1232,6 +1291,8 @@ module tb_cpd_acq;
         // release_from behind the sequence number, as after a long run
         cfg_bus.release_from = 16'hFFFE;
         cfg_bus.release_open = 1'b1;
+        cfg_bus.drain_from   = 16'hFFFE;
+        cfg_bus.drain_open   = 1'b1;
         tx_symbol(TX_DATA);
         expect_drop(1'b0);
         expect_flush(1'b1);
@@ -1242,14 +1303,143 @@ module tb_cpd_acq;
         tx_seq = 16'd10;
         cfg_bus.release_from = 16'd10 + 16'h8000;
         cfg_bus.release_open = 1'b1;
+        cfg_bus.drain_from   = 16'd10;
+        cfg_bus.drain_open   = 1'b1;
         tx_symbol(TX_DATA, 1'b0);
         expect_drop(1'b1);
         cfg_bus.release_from = 16'd11;
         tx_symbol(TX_DATA);
         expect_drop(1'b0);
         cfg_bus.release_from = 16'd1000;
+        cfg_bus.drain_from   = 16'd1000;
         tx_symbol(TX_DATA);
         expect_drop(1'b0);
+      end
+      // judged symbols held back before R, then drops for a low ratio
+      "acq_hold_ratio": begin
+        cfg_bus.cfg.manual   = 1'b0;
+        cfg_bus.release_open = 1'b0;
+        cfg_bus.drain_open   = 1'b0;
+        window(WINDOW_DEFAULT, WINDOW_DEFAULT, WINDOW_DEFAULT + KL1 - 1);
+        tx_l = 1;
+        for (int n = 0; n < 3; n++) begin
+          tx_symbol(TX_DATA, 1'b0);
+          expect_drop(1'b1);
+        end
+        if (lock_reports != 0) begin
+          fail("lock report before F");
+        end
+
+        // judged from F = 3, the first decided comb sets l
+        cfg_bus.release_from = 16'd3;
+        cfg_bus.release_open = 1'b1;
+        tx_symbol(TX_DATA);
+        expect_drop(1'b1);
+        tx_symbol(TX_DATA);
+        expect_drop(1'b1);
+
+        // a held symbol does not set the remeasure flag, so a spoiled data
+        // symbol needs the two-symbol confirmation while held
+        tx_symbol(TX_SPOILED, 1'b0);
+        tx_symbol(TX_DATA, 1'b0);
+        if (released.lidx[1:0] == 2'(tx_l - 1)) begin
+          fail($sformatf("seq %0d: held symbol measured l again", released.seq));
+        end
+        tx_symbol(TX_DATA);
+        expect_drop(1'b1);
+        expect_flush(1'b1);
+        if (lock_reports != 5) begin
+          fail($sformatf("%0d lock reports for 5 held symbols", lock_reports));
+        end
+
+        // FILL entered at L = 8 with a hold of 2, the ratio of a held symbol
+        // is low
+        cfg_bus.drain_from = 16'd10;
+        cfg_bus.drain_open = 1'b1;
+        tx_symbol(TX_DATA);
+        expect_drop(1'b1);
+        next_ratio = int'(GUARD_THRESHOLD) - 1;
+        tx_symbol(TX_DATA);
+        expect_drop(1'b1);
+        tx_symbol(TX_DATA);
+        expect_drop(1'b0);
+        expect_flush(1'b1);
+        tx_symbol(TX_PREAMBLE);
+        expect_drop(1'b0);
+        expect_flush(1'b0);
+
+        // low ratios from R on, at the threshold, for another symbol, and none
+        next_ratio = int'(GUARD_THRESHOLD) - 1;
+        tx_symbol(TX_DATA);
+        expect_drop(1'b1);
+        next_ratio = int'(GUARD_THRESHOLD);
+        tx_symbol(TX_DATA);
+        expect_drop(1'b0);
+        expect_flush(1'b1);
+        next_ratio = 0;
+        next_ratio_seq = int'(tx_seq) + 1;
+        tx_symbol(TX_DATA);
+        expect_drop(1'b0);
+        expect_flush(1'b0);
+        tx_symbol(TX_DATA);
+        expect_drop(1'b1);
+        next_ratio = 65535;
+        tx_symbol(TX_DATA);
+        expect_drop(1'b0);
+
+        // lost signal: preambles voted on noise with ratio 0, then a data
+        // symbol with the wrong counted l whose ratio is still 0
+        for (int n = 0; n < 3; n++) begin
+          next_ratio = 0;
+          tx_symbol(TX_PREAMBLE);
+          expect_drop(1'b1);
+        end
+        next_ratio = 0;
+        tx_symbol(TX_DATA, 1'b0);
+        expect_drop(1'b1);
+        // the signal is back: the first decided comb sets l at once
+        tx_l = 3;
+        next_ratio = 60000;
+        tx_symbol(TX_DATA);
+        expect_drop(1'b0);
+        expect_flush(1'b1);
+        tx_symbol(TX_DATA);
+        expect_flush(1'b0);
+
+        // R far behind after a long run: every later symbol drains
+        cfg_bus.drain_from = tx_seq + 16'h8000;
+        tx_symbol(TX_DATA);
+        expect_drop(1'b0);
+
+        // a restart clears the ratio copy and closes F and R again
+        next_ratio = 0;
+        next_ratio_seq = 2;
+        tx_symbol(TX_DATA);
+        restart();
+        tx_seq = '0;
+        tx_l = 0;
+        tx_symbol(TX_DATA, 1'b0);
+        expect_drop(1'b1);
+        cfg_bus.release_from = 16'd1;
+        cfg_bus.release_open = 1'b1;
+        cfg_bus.drain_from   = 16'd1;
+        cfg_bus.drain_open   = 1'b1;
+        tx_symbol(TX_DATA);
+        tx_symbol(TX_DATA);
+        expect_drop(1'b0);
+
+        // manual mode ignores F, R and the ratio
+        cfg_bus.cfg.manual = 1'b1;
+        cfg_bus.release_open = 1'b0;
+        cfg_bus.drain_open = 1'b0;
+        window(WINDOW_DEFAULT, WINDOW_DEFAULT, WINDOW_DEFAULT + KL1 - 1);
+        next_ratio = 0;
+        tx_symbol(TX_DATA);
+        expect_drop(1'b0);
+        if (held_symbols != 7 || low_ratio_drops != 6) begin
+          fail($sformatf("%0d held symbols and %0d low-ratio drops, expected 7 and 6",
+                         held_symbols, low_ratio_drops));
+        end
       end
       // manual mode: confirmed mismatches leave l on its count
       "acq_sp_manual": begin
@@ -1351,6 +1541,8 @@ module tb_cpd_acq;
     $display("FIGURE acq_searched_symbols %0d", searches);
     $display("FIGURE acq_lock_reports %0d", lock_reports);
     $display("FIGURE acq_old_run_symbols %0d", old_run_symbols);
+    $display("FIGURE acq_held_symbols %0d", held_symbols);
+    $display("FIGURE acq_low_ratio_drops %0d", low_ratio_drops);
     $display("FIGURE acq_sp_corrections %0d", corrections);
     $display("FIGURE acq_sp_held_mismatches %0d", held_mismatches);
     $display("FIGURE acq_sp_decided_symbols %0d", decided_symbols);

@@ -57,7 +57,7 @@ reg_entry_t reg_map [NumRegs] = '{
   '{"ACQ_THRESH",       'h084, ACC_RW,  32'h8000_0400, 32'hFFFF_FFFF, 1'b0},
   '{"LOCK_THRESH",      'h088, ACC_RW,  32'h0043_0400, 32'h00FF_FFFF, 1'b0},
   '{"TIMEOUT_A",        'h08C, ACC_RW,  32'h2008_0604, 32'hFFFF_FFFF, 1'b0},
-  '{"TIMEOUT_B",        'h090, ACC_RW,  32'h0000_080C, 32'h0000_FFFF, 1'b0},
+  '{"TIMEOUT_B",        'h090, ACC_RW,  32'h0000_080C, 32'h000F_FFFF, 1'b0},
   '{"MER_CTRL",         'h094, ACC_RW,  32'h0000_0C30, 32'h0000_0F7F, 1'b1},
   '{"MEAS_CTRL",        'h098, ACC_RW,  32'h0050_2824, 32'h00FF_FF77, 1'b1},
   '{"ECHO_CTRL",        'h09C, ACC_RW,  32'h0000_0015, 32'h0000_FFFF, 1'b1},

@@ -476,6 +476,7 @@ module tb_cpd_regs;
     c.timeout_frame      = model['h090][15:8];
     c.timeout_pullin     = model['h08C][31:24];
     c.timeout_fill       = model['h090][7:0];
+    c.release_hold       = model['h090][19:16];
     c.mer_group          = applied['h094][6:0];
     c.mer_qam_log2       = applied['h094][11:8];
     c.mer_avg            = applied['h098][2:0];

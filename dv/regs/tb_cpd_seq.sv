@@ -172,6 +172,15 @@ module tb_cpd_seq;
     rdwin.rsp_data       = '0;
   end
 
+  // Release point, followed from the expected states: R is F plus the
+  // boundaries from FRAME to FILL plus the hold
+  int unsigned hold;
+  int unsigned frame_boundaries;
+  int          previous_state;
+  logic        expect_drain_open;
+  seq_t        expect_drain_from;
+  int unsigned drain_checks;
+
   // Restart pulses are counted where they happen
   always_ff @(posedge clk) begin
     if (rst_n && cfg_bus.restart) begin
@@ -186,7 +195,8 @@ module tb_cpd_seq;
                             input int t_frame, input int t_pullin, input int t_fill);
     logic [31:0] rdata;
     write_reg(OffTimeoutA, {8'(t_pullin), 8'(t_cfo), 8'(t_timing), 8'(t_agc)});
-    write_reg(OffTimeoutB, {16'd0, 8'(t_frame), 8'(t_fill)});
+    hold = $urandom_range(15);
+    write_reg(OffTimeoutB, {12'd0, 4'(hold), 8'(t_frame), 8'(t_fill)});
     write_reg(OffCtrl, 32'h0000_0000);
     write_reg(OffCtrl, 32'h0000_0001 | (32'(gi128) << 6));
     // first cycle after the datapath reset ends
@@ -255,6 +265,32 @@ module tb_cpd_seq;
            expect_release_from
            ));
     end
+    if (expect_state == SEQ_FRAME && previous_state != SEQ_FRAME) begin
+      frame_boundaries = 0;
+    end else if (is_boundary != 0 && previous_state inside {SEQ_FRAME, SEQ_PULLIN}) begin
+      frame_boundaries++;
+    end
+    if (!(expect_state inside {SEQ_FILL, SEQ_LOCKED}) || expect_restart != 0) begin
+      expect_drain_open = 1'b0;
+    end else if (expect_state == SEQ_FILL && previous_state == SEQ_PULLIN) begin
+      expect_drain_open = 1'b1;
+      expect_drain_from = 16'(expect_release_from) + 16'(frame_boundaries) + 16'(hold);
+    end
+    previous_state = expect_state;
+    if (cfg_bus.drain_open !== expect_drain_open
+        || (expect_drain_open && cfg_bus.drain_from !== expect_drain_from)) begin
+      fail($sformatf(
+           "sample %0d: drain %0d from %0d, expected %0d from %0d",
+           samples,
+           cfg_bus.drain_open,
+           cfg_bus.drain_from,
+           expect_drain_open,
+           expect_drain_from
+           ));
+    end
+    if (expect_drain_open) begin
+      drain_checks++;
+    end
     if (cfg_bus.run_framed !== 1'(expect_framed)) begin
       fail($sformatf(
            "sample %0d: run_framed %0d, expected %0d", samples, cfg_bus.run_framed, expect_framed));
@@ -306,6 +342,12 @@ module tb_cpd_seq;
     restarts_expected    = 0;
     samples              = 0;
     first_cycle_accesses = 0;
+    hold                 = 0;
+    frame_boundaries     = 0;
+    previous_state       = SEQ_IDLE;
+    expect_drain_open    = 1'b0;
+    expect_drain_from    = '0;
+    drain_checks         = 0;
     foreach (events_seen[e]) events_seen[e] = 0;
     foreach (states_seen[s]) states_seen[s] = 1'b0;
     psel       = 1'b0;
@@ -404,12 +446,14 @@ module tb_cpd_seq;
     write_reg(OffCtrl, 32'h0000_0011);
     while (!dp_rst_n) @(negedge clk);
     first_cycle_status(SEQ_LOCKED, "manual mode");
+    expect_drain_open = 1'b0;
     repeat (50) begin
       run_sample(1, 0, 0, 0, 0, 0, SEQ_LOCKED, 1, 1, 0, 0, 0, 0, 1, 1);
     end
 
     $display("FIGURE seq_samples %0d", samples);
     $display("FIGURE seq_restarts %0d", restarts_seen);
+    $display("FIGURE seq_drain_open_samples %0d", drain_checks);
     $display("FIGURE seq_timeout_events %0d", events_seen[EV_TIMEOUT]);
     $display("FIGURE seq_lock_events %0d", events_seen[EV_LOCK]);
     $display("FIGURE seq_lock_lost_events %0d", events_seen[EV_LOCK_LOST]);

@@ -169,10 +169,15 @@ module cpd_acq_chk
   assert property (@(posedge clk) disable iff (!rst_n) release_valid && release_stale |-> release_drop)
   else $error("cpd_acq_chk: symbol of the old run released");
 
-  a_drop_no_report :
+  a_stale_no_report :
   assert property (@(posedge clk) disable iff (!rst_n)
-    release_valid && release_ready && release_drop |=> !lock_valid)
-  else $error("cpd_acq_chk: lock report for a dropped symbol");
+    release_valid && release_ready && release_stale |=> !lock_valid)
+  else $error("cpd_acq_chk: lock report for a symbol of the old run");
+
+  a_drain_reported :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    release_valid && release_ready && !release_drop |=> lock_valid)
+  else $error("cpd_acq_chk: drained symbol without a lock report");
 
   a_manual_no_correct :
   assert property (@(posedge clk) disable iff (!rst_n) manual |-> !correct)

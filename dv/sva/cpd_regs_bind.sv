@@ -37,6 +37,7 @@ bind cpd_regs cpd_regs_chk #(
     .loops_open      (cfg_bus.loops_open),
     .restart         (cfg_bus.restart),
     .release_open    (cfg_bus.release_open),
+    .drain_open      (cfg_bus.drain_open),
     .irq_status      (irq_status_q),
     .irq_enable      (irq_enable_q),
     .s0_wait         (apb_state_q == APB_S0),

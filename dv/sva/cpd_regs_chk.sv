@@ -20,6 +20,7 @@ module cpd_regs_chk
     input logic                   loops_open,
     input logic                   restart,
     input logic                   release_open,
+    input logic                   drain_open,
     input logic       [IRQ_W-1:0] irq_status,
     input logic       [IRQ_W-1:0] irq_enable,
     input logic                   s0_wait,
@@ -145,6 +146,11 @@ module cpd_regs_chk
   assert property (@(posedge clk) disable iff (!rst_n)
     release_open |-> seq_state inside {SEQ_FRAME, SEQ_PULLIN, SEQ_FILL, SEQ_LOCKED})
   else $error("cpd_regs_chk: release open before FRAME");
+
+  a_seq_drain_open :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    drain_open |-> release_open && seq_state inside {SEQ_FILL, SEQ_LOCKED})
+  else $error("cpd_regs_chk: drain open before FILL");
 
   // ---------------------------------------------------------------------------
   // Interrupt

@@ -378,25 +378,61 @@ module cpd_acq
   end
 
   // ---------------------------------------------------------------------------
-  // Drop rule
+  // Symbol ratio
   // ---------------------------------------------------------------------------
-  logic released_once;
-  seq_t release_distance;
-  logic drop;
-  logic dropped_last;
-
-  assign release_distance = timing.seq - cfg_bus.release_from;
-  assign drop = !cfg_bus.cfg.manual
-              && (pass_stale || (!released_once
-                                 && !(cfg_bus.release_open && !release_distance[SEQ_W-1])));
+  logic ratio_known;
+  seq_t ratio_seq;
+  logic ratio_low;
 
   always_ff @(posedge clk) begin
     if (!rst_n || cfg_bus.restart) begin
-      released_once <= 1'b0;
-      dropped_last  <= 1'b0;
+      ratio_known <= 1'b0;
+      ratio_seq   <= '0;
+      ratio_low   <= 1'b0;
+    end else if (lock.ratio_valid) begin
+      ratio_known <= 1'b1;
+      ratio_seq   <= lock.ratio_seq;
+      ratio_low   <= lock.ratio < cfg_bus.cfg.guard_threshold;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Drop rule
+  // ---------------------------------------------------------------------------
+  logic judged_once;
+  logic drained_once;
+  seq_t release_distance;
+  seq_t drain_distance;
+  logic judged;
+  logic held;
+  logic low;
+  logic drop;
+  logic drop_remeasure;
+  logic dropped_last;
+
+  assign release_distance = timing.seq - cfg_bus.release_from;
+  assign drain_distance = timing.seq - cfg_bus.drain_from;
+
+  // Symbols from F are judged, symbols from R are drained unless their own
+  // ratio is low. Manual mode drains and judges every symbol.
+  assign judged = cfg_bus.cfg.manual
+                || (!pass_stale && (judged_once
+                                    || (cfg_bus.release_open && !release_distance[SEQ_W-1])));
+  assign held = !cfg_bus.cfg.manual
+              && !(drained_once || (cfg_bus.drain_open && !drain_distance[SEQ_W-1]));
+  assign low = !cfg_bus.cfg.manual && ratio_known && (ratio_seq == timing.seq) && ratio_low;
+  assign drop = !judged || held || low;
+  assign drop_remeasure = !judged || (!held && low);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || cfg_bus.restart) begin
+      judged_once  <= 1'b0;
+      drained_once <= 1'b0;
+      dropped_last <= 1'b0;
     end else if (decide && !pass_stale) begin
-      released_once <= released_once || (!cfg_bus.cfg.manual && !drop);
-      dropped_last  <= drop;
+      judged_once  <= judged_once || (!cfg_bus.cfg.manual && judged);
+      drained_once <= drained_once || (!cfg_bus.cfg.manual && judged && !held);
+      dropped_last <= drop;
     end
   end
 
@@ -436,7 +472,7 @@ module cpd_acq
     end else if (decide && !pass_stale) begin
       pending        <= mismatch && !confirmed && !remeasured;
       pending_offset <= comb_offset;
-      remeasure_q    <= drop || (remeasure && !remeasured);
+      remeasure_q    <= drop_remeasure || (remeasure && !remeasured);
     end
   end
 
@@ -497,12 +533,14 @@ module cpd_acq
   // ---------------------------------------------------------------------------
   // Lock report
   // ---------------------------------------------------------------------------
+  logic report_judged;
   logic report_cpe_valid;
   logic report_decided;
   logic report_agree;
 
   always_ff @(posedge clk) begin
     if (decide) begin
+      report_judged    <= judged;
       report_cpe_valid <= loop.cpe_valid;
       report_decided   <= !preamble && comb_decided;
       report_agree     <= !preamble && comb_decided && (comb_measured == lidx[1:0]);
@@ -513,7 +551,7 @@ module cpd_acq
     if (!rst_n || cfg_bus.restart) begin
       lock.sym_valid <= 1'b0;
     end else begin
-      lock.sym_valid <= release_taken && !release_bus.drop;
+      lock.sym_valid <= release_taken && report_judged;
     end
   end
 

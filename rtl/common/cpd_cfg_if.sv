@@ -15,7 +15,9 @@ interface cpd_cfg_if;
   logic          [     31:0] restart_index;  // elementary index of the action sample
   logic                      run_framed;  // a symbol framed since the last restart
   logic                      release_open;  // FRAME entered since the last restart
-  seq_t                      release_from;  // first releasable sequence number
+  seq_t                      release_from;  // first judged sequence number
+  logic                      drain_open;  // FILL entered since the last restart
+  seq_t                      drain_from;  // first drained sequence number
 
   // Last symbol released without a drop, for the estimator's flush at a restart.
   // Only the two-dimensional timeline reads them.
@@ -56,6 +58,8 @@ interface cpd_cfg_if;
       output run_framed,
       output release_open,
       output release_from,
+      output drain_open,
+      output drain_from,
       input fe_status,
       input ts_status,
       input fft_status,
@@ -103,6 +107,8 @@ interface cpd_cfg_if;
       input run_framed,
       input release_open,
       input release_from,
+      input drain_open,
+      input drain_from,
       output released_seq,
       output released_any,
       output acq_status,

@@ -10,7 +10,7 @@ interface cpd_lock_if;
   seq_t          ratio_seq;
   logic   [15:0] ratio;
 
-  // Acquisition: one report per symbol released without drop
+  // Acquisition: one report per judged symbol
   logic          sym_valid;
   seq_t          sym_seq;
   logic          sym_preamble;
@@ -22,6 +22,9 @@ interface cpd_lock_if;
 
   modport ts(output ratio_valid, output ratio_seq, output ratio);
   modport acq(
+      input ratio_valid,
+      input ratio_seq,
+      input ratio,
       output sym_valid,
       output sym_seq,
       output sym_preamble,

@@ -211,6 +211,7 @@ package cpd_pkg;
     logic [7:0]                 timeout_frame;
     logic [7:0]                 timeout_pullin;
     logic [7:0]                 timeout_fill;
+    logic [3:0]                 release_hold;        // symbols held back after FILL entry
     // measurement
     logic [6:0]                 mer_group;           // carriers per MER group, 1 to 64
     logic [3:0]                 mer_qam_log2;        // bits per cell, 4 to 12

@@ -546,6 +546,7 @@ module cpd_regs
       .timeout_frame (timeout_b.frame),
       .timeout_pullin(timeout_a.pullin),
       .timeout_fill  (timeout_b.fill),
+      .release_hold  (timeout_b.hold),
       .seq_state     (cfg_bus.seq_state),
       .loops_open    (cfg_bus.loops_open),
       .restart       (cfg_bus.restart),
@@ -553,6 +554,8 @@ module cpd_regs
       .run_framed    (cfg_bus.run_framed),
       .release_open  (cfg_bus.release_open),
       .release_from  (cfg_bus.release_from),
+      .drain_open    (cfg_bus.drain_open),
+      .drain_from    (cfg_bus.drain_from),
       .seq_events    (seq_events)
   );
 
@@ -652,6 +655,7 @@ module cpd_regs
   assign cfg_bus.cfg.timeout_frame = timeout_b.frame;
   assign cfg_bus.cfg.timeout_pullin = timeout_a.pullin;
   assign cfg_bus.cfg.timeout_fill = timeout_b.fill;
+  assign cfg_bus.cfg.release_hold = timeout_b.hold;
 
   // measurement
   assign cfg_bus.cfg.mer_group = mer_ctrl.group;

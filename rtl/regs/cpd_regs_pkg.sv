@@ -173,7 +173,8 @@ package cpd_regs_pkg;
   } lock_thresh_reg_t;
 
   typedef struct packed {
-    logic [15:0] reserved_31_16;
+    logic [11:0] reserved_31_20;
+    logic [3:0]  hold;
     logic [7:0]  frame;
     logic [7:0]  fill;
   } timeout_b_reg_t;
@@ -315,7 +316,7 @@ package cpd_regs_pkg;
       IDX_ACQ_THRESH:   return 32'hFFFF_FFFF;
       IDX_LOCK_THRESH:  return 32'h00FF_FFFF;
       IDX_TIMEOUT_A:    return 32'hFFFF_FFFF;
-      IDX_TIMEOUT_B:    return 32'h0000_FFFF;
+      IDX_TIMEOUT_B:    return 32'h000F_FFFF;
       IDX_MER_CTRL:     return 32'h0000_0F7F;
       IDX_MEAS_CTRL:    return 32'h00FF_FF77;
       IDX_ECHO_CTRL:    return 32'h0000_FFFF;

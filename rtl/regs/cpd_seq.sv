@@ -23,6 +23,7 @@ module cpd_seq
     input  logic       [      7:0] timeout_frame,
     input  logic       [      7:0] timeout_pullin,
     input  logic       [      7:0] timeout_fill,
+    input  logic       [      3:0] release_hold,
     output seq_state_e             seq_state,
     output logic                   loops_open,
     output logic                   restart,
@@ -30,6 +31,8 @@ module cpd_seq
     output logic                   run_framed,
     output logic                   release_open,
     output seq_t                   release_from,
+    output logic                   drain_open,
+    output seq_t                   drain_from,
     output logic       [IRQ_W-1:0] seq_events
 );
 
@@ -56,6 +59,8 @@ module cpd_seq
   logic       [     31:0] elem_index_q;
   logic                   release_open_d;
   seq_t                   release_from_d;
+  logic                   drain_open_d;
+  seq_t                   drain_from_d;
   logic                   restart_d;
   logic                   timeout_d;
   logic                   lock_d;
@@ -161,6 +166,8 @@ module cpd_seq
     dwell_d        = dwell_q;
     release_open_d = release_open;
     release_from_d = release_from;
+    drain_open_d   = drain_open;
+    drain_from_d   = drain_from;
     restart_d      = 1'b0;
     timeout_d      = 1'b0;
     lock_d         = 1'b0;
@@ -171,6 +178,8 @@ module cpd_seq
       dwell_d        = '0;
       release_open_d = 1'b0;
       release_from_d = '0;
+      drain_open_d   = 1'b0;
+      drain_from_d   = '0;
     end else if (state_q == SEQ_IDLE) begin
       state_d = manual ? SEQ_LOCKED : SEQ_AGC;
     end else if (!manual) begin
@@ -199,6 +208,10 @@ module cpd_seq
           release_open_d = 1'b1;
           release_from_d = boundary_count_q;
         end
+        if (edge_advance && (edge_state == SEQ_FILL)) begin
+          drain_open_d = 1'b1;
+          drain_from_d = boundary_count_q + SEQ_W'(release_hold);
+        end
       end else if (tick && (state_q == SEQ_TIMING)) begin
         if ((timeout_timing != '0) && (dwell_since == (DWELL_W + 1)'(timeout_timing))) begin
           timeout_d = 1'b1;
@@ -212,6 +225,7 @@ module cpd_seq
         state_d        = SEQ_AGC;
         dwell_d        = '0;
         release_open_d = 1'b0;
+        drain_open_d   = 1'b0;
       end
     end
   end
@@ -222,6 +236,8 @@ module cpd_seq
       dwell_q       <= '0;
       release_open  <= 1'b0;
       release_from  <= '0;
+      drain_open    <= 1'b0;
+      drain_from    <= '0;
       restart       <= 1'b0;
       restart_index <= '0;
       seq_events    <= '0;
@@ -230,6 +246,8 @@ module cpd_seq
       dwell_q      <= dwell_d;
       release_open <= release_open_d;
       release_from <= release_from_d;
+      drain_open   <= drain_open_d;
+      drain_from   <= drain_from_d;
       restart      <= restart_d;
       if (restart_d) begin
         restart_index <= elem_index_q;
