@@ -56,8 +56,10 @@ def comb_check(mant_r, mant_i, cfg, gi128):
 class Descriptors:
     """l and flush of released symbols, in release order.
 
-    In automatic mode a dropped symbol, a gap in seq and the reset set the
-    remeasure flag, and the next decided comb then sets l mod 4 at once.
+    In automatic mode a gap in seq, the reset and a dropped symbol set the
+    remeasure flag, and the next decided comb then sets l mod 4 at once. A
+    symbol held back between the judging and the release point is dropped
+    with remeasure False, so it leaves the flag as it is.
     """
 
     def __init__(self, manual, man_lmod):
@@ -69,7 +71,7 @@ class Descriptors:
         self.remeasure = not manual
 
     def release(self, seq, preamble, rc_enable, gi128, exponent, cpe=0, woff=0, comb=None,
-                drop=False):
+                drop=False, remeasure=None):
         follows = self.last_seq is not None and seq == ((self.last_seq + 1) & 0xFFFF)
         gap = 1 if self.last_seq is None else (seq - self.last_seq) & 0xFFFF
         flush = not follows
@@ -104,7 +106,9 @@ class Descriptors:
             else:
                 self.mismatch = None
             self.next_l = (lidx + 1) % LIDX_MOD
-        if drop and not self.manual:
+        if remeasure is None:
+            remeasure = drop
+        if remeasure and not self.manual:
             self.remeasure = True
         self.last_dropped = bool(drop) and not self.manual
         return {"seq": seq, "lidx": lidx, "preamble": bool(preamble), "rc_enable": bool(rc_enable),

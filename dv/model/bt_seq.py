@@ -33,6 +33,7 @@ DEFAULTS = {
     "timeout_frame":   8,
     "timeout_pullin":  32,
     "timeout_fill":    12,
+    "release_hold":    0,
     "cl_kp_shift":     4,
     "cl_ki_shift":     10,
     "sl_kp_shift":     6,
@@ -97,6 +98,7 @@ class Run:
         self.state = "AGC"
         self.count = 0
         self.release_from = None
+        self.drain_from = None
         self.pullin_at = None
         self.fill_at = None
 
@@ -230,6 +232,7 @@ class Run:
         if state == "PULLIN":
             if k >= self.pullin_at + 2 and self.locked("timing", "freq"):
                 self.fill_at = k
+                self.drain_from = (k + cfg["release_hold"]) & 0xFFFF
                 self.enter("FILL", n, seq)
                 return None
             return self.expire(n, cfg["timeout_pullin"], seq)
@@ -318,13 +321,28 @@ class Run:
             self.loops.int_cfo = self.search.int_cfo
             self.log("INT_CFO", self.fe.produced, seq, int_cfo=self.search.int_cfo)
 
-        # release or drop
-        released = (self.release_from is not None and
-                    _later_or_same(seq, self.release_from))
+        # judged from F, drained from R unless the symbol's own ratio is low
+        judged = (self.release_from is not None and
+                  _later_or_same(seq, self.release_from))
+        held = judged and not (self.drain_from is not None and
+                               _later_or_same(seq, self.drain_from))
+        report = self.ratio_report(place, gi128) if judged else None
+        ratio = None if report is None else report[0]
+        ratio_low = judged and not held and ratio is not None and \
+            ratio < cfg["guard_threshold"]
+        released = judged and not held and not ratio_low
+        if not judged:
+            outcome = "unjudged"
+        elif held:
+            outcome = "held"
+        elif ratio_low:
+            outcome = "ratio"
+        else:
+            outcome = "drained"
         cpe = pilots["cpe"]
         desc = self.acq.release(seq, pre, cfg["rc_enable"], gi128, exponent,
                                 cpe=cpe or 0, woff=place["woff"], comb=comb,
-                                drop=not released)
+                                drop=not released, remeasure=not judged or ratio_low)
         record = {"seq": seq, "run": place["run"], "preamble": pre, "desc": desc,
                   "exponent": exponent, "mant": (mant_r, mant_i), "comb": comb,
                   "int_vote": m_star, "cpe": cpe, "slope": pilots["slope"],
@@ -332,11 +350,13 @@ class Run:
                   "woff": place["woff"], "boundary": place["boundary"],
                   "useful": place["useful"], "input_start": place["input_start"],
                   "input_position": place["input_position"], "released": released,
-                  "state": self.state}
+                  "judged": judged, "outcome": outcome, "state": self.state}
         chain.probed.append(record)
+        if judged:
+            chain.judged.append(record)
+            self.judge(record, report, gi128)
         if released:
             chain.released.append(record)
-            self.judge(record, place, gi128)
 
         # loops, and the post of every decision for b_(s+2)
         if self.last_placed is None or self.last_placed["seq"] != ((seq + 1) & 0xFFFF):
@@ -352,15 +372,19 @@ class Run:
             record["loop"] = dict(self.loops.last)
         self.post = ((seq + 2) & 0xFFFF, self.loops.word(), self.loops.step_corr)
 
-    def judge(self, record, place, gi128):
+    def ratio_report(self, place, gi128):
+        """(ratio, peak offset) of a framed symbol, or None when its input stops first.
+
+        The ratio is taken at the last useful sample, past the window by the back-off.
+        """
+        last = place["useful"] + c2.FFT_N - 1
+        if self.fe.produce(last + 3) > last + 2:
+            return bt_ts.symbol_report(self.fe.o_i, self.fe.o_q, c2.guard_len(gi128), last)
+        return None
+
+    def judge(self, record, report, gi128):
         cfg = self.cfg
         ng = c2.guard_len(gi128)
-
-        # the ratio is taken at the last useful sample, past the window by the back-off
-        last = place["useful"] + c2.FFT_N - 1
-        report = None
-        if self.fe.produce(last + 3) > last + 2:
-            report = bt_ts.symbol_report(self.fe.o_i, self.fe.o_q, ng, last)
         r = None if report is None else report[0]
         self.locks["timing"].judge(None if r is None else r >= cfg["guard_threshold"])
         record["ratio"] = r
@@ -405,6 +429,7 @@ class Chain:
         self.cps, self.cp_signs = bt_pilot.cp_list(self.cfg)
         self.events = []
         self.probed = []
+        self.judged = []
         self.released = []
         self.clips = 0
         self.runs = []
@@ -432,7 +457,7 @@ class Chain:
                     bt_ts.window_end(last) <= n:
                 last["decided"] = True
                 self.probed.append({"seq": last["seq"], "run": run.index, "released": False,
-                                    "old_run": True})
+                                    "judged": False, "outcome": "stale", "old_run": True})
             previous = run.state
             run = self.new_run(start, previous)
             run.log("RESTART", 0, reason=reason)
@@ -445,18 +470,19 @@ class Chain:
         return run
 
 
-def run(in_i, in_q, cfg, n_symbols=None, equalize=True, events=None, drop_seqs=()):
+def run(in_i, in_q, cfg, n_symbols=None, equalize=True, events=None, drop_seqs=(),
+        probed=None):
     """Automatic-mode bit-true receiver from input sample 0 (the end of the datapath reset).
 
     Runs until the input ends or n_symbols symbols have been released. Returns
-    (symbols, beats, clips) like the manual chain. symbols holds the released
+    (symbols, beats, clips) like the manual chain. symbols holds the drained
     symbols in release order, each a dict with seq, preamble, desc (the release
     descriptor), exponent, mant, comb, cpe, slope, woff, run (index of the run
     that framed it), boundary and useful (elementary indices within that run),
     input_start (absolute input sample at the start of its useful part) and
     input_position (the same with the Farrow fraction), state (sequencer state
-    at its decision), int_vote (integer search result), ratio, peak_offset,
-    phase_error, preamble_run and locks (lock detector inputs and flags after
+    at its decision), judged, outcome (unjudged, held, ratio or drained),
+    int_vote (integer search result), ratio, peak_offset, phase_error, preamble_run and locks (lock detector inputs and flags after
     it), loop (loop state after its update, when it made one, with walk or
     reference set for the updates before the clock reference), and after the
     back end cls, est, i, q and weight. useful is the useful start u_s, and the
@@ -474,10 +500,16 @@ def run(in_i, in_q, cfg, n_symbols=None, equalize=True, events=None, drop_seqs=(
     sample of n), seq (symbol of the boundary, or None), state (after the event)
     and event fields: previous (STATE), ratio, timing, frac_cfo and gi128 (GUARD),
     int_cfo (INT_CFO), late and woff (SLIP), reason (RESTART).
+
+    When probed is a list, every symbol that reached the probe pass is appended
+    to it in pass order, drained or dropped. A symbol of an earlier run that a
+    restart dropped has outcome stale and only seq and run.
     """
     chain = Chain(in_i, in_q, cfg, drop_seqs).go(n_symbols)
     if events is not None:
         events.extend(chain.events)
+    if probed is not None:
+        probed.extend(chain.probed)
     symbols = chain.released
     beats = bt_chain.back_end(symbols, chain.cfg, equalize)
     return symbols, beats, chain.clips

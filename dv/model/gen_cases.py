@@ -167,6 +167,9 @@ def auto_case_list():
          "preamble_state": "FILL"},
         {"name": "auto_clean_gi64", "seed": 405, "kinds": "D" * 12 + "P" + "D" * 13,
          "lead_in": 1234.0, "cfg": narrow, "chan": {"cfo": 3.3, "ppm": 20.0}},
+        {"name": "auto_release_hold", "seed": 405, "kinds": "D" * 12 + "P" + "D" * 13,
+         "lead_in": 1234.0, "cfg": narrow, "chan": {"cfo": 3.3, "ppm": 20.0},
+         "registers": {"release_hold": 2}},
         {"name": "auto_half_carrier", "seed": 406, "kinds": "D" * 24, "lead_in": 517.0,
          "cfg": narrow, "chan": {"cfo": 0.5}},
         {"name": "auto_slip_drop", "seed": 407, "kinds": "D" * 26, "lead_in": 2750.0,
@@ -232,6 +235,7 @@ def register_fields(case, man_timing, man_nco, man_step):
     if auto:
         fields["guard_threshold"] = GUARD_THRESHOLD
     fields.update(FRONT_END)
+    fields.update(case.get("registers", {}))
     return fields
 
 
@@ -449,7 +453,7 @@ def float_auto(st, case):
 
 
 def float_symbol_errors(symbols, st):
-    """Error and reference power of each locked float data symbol, by tx index."""
+    """Error, reference power and release of each float data symbol, by tx index."""
     out = {}
     for sym in symbols:
         if sym["preamble"] or "cells" not in sym or sym["tx"] is None:
@@ -460,7 +464,7 @@ def float_symbol_errors(symbols, st):
         sent = dict(zip(tsym["k"].tolist(), tsym["cells"].tolist()))
         ref = np.array([sent[int(k)] for k in sym["k"]])
         out[sym["tx"]] = [float(np.sum(np.abs(sym["cells"] - ref) ** 2)),
-                          float(np.sum(np.abs(ref) ** 2)), bool(sym["locked"])]
+                          float(np.sum(np.abs(ref) ** 2)), bool(sym["released"])]
     return out
 
 
@@ -478,6 +482,22 @@ def tx_auto_lines(st, window_start):
             lines.append("%d %d %.*f %.*f" % (index, kk, TX_DECIMALS, cell.real,
                                               TX_DECIMALS, cell.imag))
     return lines
+
+
+def release_points(events, probed):
+    """Per run: F, L, the first drained symbol and the symbols dropped before it."""
+    points = []
+    for run in sorted({entry["run"] for entry in events}):
+        entered = {entry["state"]: entry["seq"] for entry in events
+                   if entry["run"] == run and entry["event"] == "STATE" and
+                   entry["state"] in ("FRAME", "FILL")}
+        mine = [sym for sym in probed if sym["run"] == run]
+        first = next((n for n, sym in enumerate(mine) if sym["outcome"] == "drained"), None)
+        points.append({"run": run, "frame": entered.get("FRAME"), "fill": entered.get("FILL"),
+                       "first_drained": None if first is None else mine[first]["seq"],
+                       "dropped_before": len(mine) if first is None else first,
+                       "dropped": sum(1 for sym in mine if sym["outcome"] != "drained")})
+    return points
 
 
 def state_at(events, seq):
@@ -569,12 +589,15 @@ def generate_auto(case, rmap, out_dir):
     kinds_by_seq = ""
     tx_of_seq = {}
     released = {"seq": [], "run": [], "cells": [], "kinds": "", "tx": []}
+    probe = {"seq": [], "run": [], "kinds": "", "outcome": [], "release": [], "tx": []}
     events = []
     if bit_true_ok:
         from model import bt_seq
         bt_cfg = dict(cfg, **fields)
         bt_cfg["notches"] = cfg["notches"]
-        bt_symbols, beats, _ = bt_seq.run(st["i"], st["q"], bt_cfg, None, events=events)
+        probed = []
+        bt_symbols, beats, _ = bt_seq.run(st["i"], st["q"], bt_cfg, None, events=events,
+                                          probed=probed)
         emitted = emitted_carriers(bt_symbols, cfg["window_start"])
         # by sequence number, 0 cells and kind "-" for a symbol never released
         last_seq = max([sym["seq"] for sym in bt_symbols] + [-1])
@@ -597,6 +620,19 @@ def generate_auto(case, rmap, out_dir):
             released["kinds"] += "P" if sym["preamble"] else "D"
             released["tx"].append(stimulus.symbol_at(st, sym["input_start"])
                                   if "input_start" in sym else None)
+
+        # Every symbol of the probe pass, so that the checker can tell a dropped symbol
+        # that reaches the output from a missing one
+        drained = 0
+        for sym in probed:
+            probe["seq"].append(int(sym["seq"]))
+            probe["run"].append(int(sym["run"]))
+            probe["kinds"] += "-" if "preamble" not in sym else "PD"[not sym["preamble"]]
+            probe["outcome"].append(sym["outcome"])
+            probe["release"].append(drained if sym["outcome"] == "drained" else -1)
+            drained += sym["outcome"] == "drained"
+            probe["tx"].append(stimulus.symbol_at(st, sym["input_start"])
+                               if "input_start" in sym else None)
 
     if os.path.isdir(out_dir):
         shutil.rmtree(out_dir)
@@ -640,6 +676,13 @@ def generate_auto(case, rmap, out_dir):
         "release_cells": released["cells"],
         "release_kinds": released["kinds"],
         "release_tx": released["tx"],
+        "probe_seq": probe["seq"],
+        "probe_run": probe["run"],
+        "probe_kinds": probe["kinds"],
+        "probe_outcome": probe["outcome"],
+        "probe_release": probe["release"],
+        "probe_tx": probe["tx"],
+        "release_points": release_points(events, probed),
         "phase_step_turns": (kc * st["ng"] % c2.FFT_N) / c2.FFT_N,
         "float_auto_mer_db": None if float_mer is None else round(float(float_mer), 2),
         "float_auto_acquisitions": acquisitions,

@@ -98,6 +98,11 @@ def script(rmap, fields, s0_bits=None):
     write("ACQ_THRESH", pack(rmap, "ACQ_THRESH", {"PREAMBLE": fields["preamble_threshold"],
                                                   "GUARD": guard}))
 
+    if "release_hold" in fields:
+        out.comment("release hold, timeouts at reset")
+        reset = rmap.get("CPD_TIMEOUT_B_RESET") & ~rmap.get("CPD_TIMEOUT_B_HOLD_MASK")
+        write("TIMEOUT_B", reset | field(rmap, "TIMEOUT_B", "HOLD", fields["release_hold"]))
+
     if s0_bits is not None:
         out.comment("S0 table, written while the reserved-cell enable is clear")
         for w, word in enumerate(c2.s0_words(s0_bits)):

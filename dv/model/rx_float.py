@@ -357,6 +357,7 @@ LOCK_PHASE = 1.0 / 64    # CPE error bound for carrier lock, turns
 LOCK_DRIFT = 0.1         # drift bound for lock, samples per symbol
 SLIP_DRIFT = 0.25        # a larger drift after the first is a slip, not a clock error
 TIMING_RATIO = 0.4       # guard correlation of a framed symbol below this is bad
+RELEASE_RATIO = GUARD_RATIO  # a locked symbol below this is kept from the output
 LOCK_SYMBOLS = 2         # consecutive measurements within the bounds for lock
 LOSS_SYMBOLS = 3         # consecutive measurements outside them, or preamble-like
                          # symbols, for loss of lock
@@ -650,6 +651,10 @@ class AutoReceiver:
             sym["preamble"] = bool(pre)
             silent = silent + 1 if pre or ratio < TIMING_RATIO else 0
             sym["timing_ratio"] = ratio
+
+            # Release as the design does: from lock on, except a symbol whose own guard
+            # correlation is below the guard threshold, which is a window on a lost signal
+            sym["released"] = bool(locked and ratio >= RELEASE_RATIO)
             if locked and silent >= LOSS_SYMBOLS:
                 sym["lock_lost"] = True
                 symbols.append(sym)

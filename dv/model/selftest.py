@@ -636,12 +636,12 @@ def check_bt_auto():
     check("bt_auto_walk", walk == list(bt_seq.STATES[1:]) and len(chain.runs) == 1 and
           others == [("INT_CFO", -3), ("LOCK", None)], "%s, %s" % (walk, others))
 
-    # released symbols against the transmitter
+    # judged symbols against the transmitter
     kinds = []
     worst = 0.0
     err = 0.0
     ref = 0.0
-    for sym in chain.released:
+    for sym in chain.judged:
         j, offset = truth_offset(st, sym, ppm)
         tsym = st["symbols"][j]
         worst = max(worst, abs(offset))
@@ -662,8 +662,30 @@ def check_bt_auto():
     mer = 10 * np.log10(ref / err)
     print("FIGURE model_bt_auto_settled_mer_db %.2f" % mer)
     check("bt_auto_symbols", all(kinds) and len(kinds) >= 25 and worst < 1.0 and mer > 45.0,
-          "%d released, l mod 4 and preamble flags %s, window within %.2f samples, MER of the"
+          "%d judged, l mod 4 and preamble flags %s, window within %.2f samples, MER of the"
           " last eight %.2f dB" % (len(kinds), "right" if all(kinds) else "wrong", worst, mer))
+
+    # dropped before F, held up to R = L + HOLD, drained from R, and the hold changes
+    # nothing but the drain and the flush of the first drained symbol
+    entered = {e["state"]: e["seq"] for e in chain.events if e["event"] == "STATE"}
+    frame, fill = entered.get("FRAME"), entered.get("FILL")
+    held = bt_seq.Chain(st["i"], st["q"], dict(regs, release_hold=2)).go()
+    ok = frame is not None and fill is not None
+    for hold, result in ((0, chain), (2, held)):
+        for sym in result.probed if ok else []:
+            seq = sym["seq"]
+            want = "unjudged" if seq < frame else "held" if seq < fill + hold else "drained"
+            ok &= sym["outcome"] == want
+        ok &= bool(result.released) and result.released[0]["seq"] == fill + hold and \
+            result.released[0]["desc"]["flush"]
+    ok &= [(e["event"], e["seq"]) for e in chain.events] == \
+        [(e["event"], e["seq"]) for e in held.events]
+    ok &= all(a["desc"]["lidx"] == b["desc"]["lidx"] and a.get("locks") == b.get("locks")
+              for a, b in zip(chain.probed, held.probed))
+    check("bt_auto_release_point", ok,
+          "FRAME at %s, FILL at %s, first drained %s and %s with HOLD 0 and 2" % (
+              frame, fill, chain.released[0]["seq"] if chain.released else None,
+              held.released[0]["seq"] if held.released else None))
 
     # loops settle on the applied offsets, the step within 0.5 ppm
     word, corr = chain.runs[-1].in_use
@@ -715,10 +737,10 @@ def check_bt_auto():
     right = [sym["preamble"] == st["symbols"][j]["preamble"] and
              (sym["preamble"] or sym["desc"]["lidx"] % 4 == st["symbols"][j]["lmod"])
              for sym, j in ((sym, truth_offset(st, sym, 0.0, bw6=True)[0])
-                            for sym in chain.released)]
+                            for sym in chain.judged)]
     check("bt_auto_6mhz_gi128", walk == list(bt_seq.STATES[1:]) and found == [12] and
           abs(word - cfo * 1536) <= 2 and all(right) and len(right) >= 10,
-          "%s, integer offset %s, word %d for %.1f, %d released" % (
+          "%s, integer offset %s, word %d for %.1f, %d judged" % (
               walk[-1], found, word, cfo * 1536, len(right)))
 
     # two skipped input samples move the signal one sample early, and the window follows
@@ -791,7 +813,7 @@ def check_bt_framing_start():
                earliest <= b0 < earliest + ns and first["useful"] == b0 + ng + backoff)
 
         # window x_s[j] from u_s on, the last B from the guard
-        record = chain.released[0]
+        record = chain.judged[0]
         place = run.placed[record["seq"]]
         u = place["useful"]
         w_i, w_q = bt_ts.window(run.fe.o_i, run.fe.o_q, place)
@@ -811,7 +833,7 @@ def check_bt_preamble_run():
     st, regs, chain = auto_case({"cfo": 0.7}, "D" * 14 + "P" * 22, seed=47)
     events = [(e["event"], e["seq"]) for e in chain.events
               if e["event"] in ("LOCK", "LOCK_LOST", "TIMEOUT")]
-    cleared = next((r for r in chain.released if r["preamble"] and
+    cleared = next((r for r in chain.judged if r["preamble"] and
                     not r["locks"]["frame"]), None)
     limit = bt_seq.PREAMBLE_RUN_LIMIT + bt_seq.DEFAULTS["loss_count"]
     check("bt_auto_preamble_run", len(events) == 2 and events[0][0] == "LOCK" and

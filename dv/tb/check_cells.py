@@ -176,6 +176,11 @@ class Checker:
         self.matches = {}
         self.two_d = bool(meta.get("registers", {}).get("est_2d", 0))
 
+        # Every symbol of the model's probe passes, drained or dropped, in pass order
+        self.probe = list(zip(meta.get("probe_seq", []), meta.get("probe_run", []),
+                              meta.get("probe_kinds", ""), meta.get("probe_outcome", []),
+                              meta.get("probe_release", [])))
+
     def align(self, symbols):
         """Model release of every output symbol, in order of each kind; None where none matches.
 
@@ -277,6 +282,45 @@ class Checker:
         if two_d:
             self.order_2d(symbols, complete, name)
         return symbols
+
+    # Output symbols of each kind must be the model's drained symbols of that kind in
+    # pass order. An output symbol that is not the next of them but equals a symbol the
+    # model dropped on the way is a dropped symbol that reached the output.
+    def no_dropped(self, symbols, name):
+        if not self.probe:
+            if self.release_seq is not None:
+                self.fail("%s: case has no probe list, so dropped symbols cannot be checked" %
+                          name)
+            return 0
+        cursor = {False: 0, True: 0}
+        found = 0
+        for cells in symbols:
+            seq = cells[0].seq
+            kind = bool(cells[0].preamble)
+            letter = "P" if kind else "D"
+            position = cursor[kind]
+            wanted = None
+            while position < len(self.probe):
+                p_seq, _, p_kind, outcome, release = self.probe[position]
+                if (p_kind == letter and outcome == "drained" and
+                        self.release_cells[release] > 0 and release not in self.dropped):
+                    wanted = position
+                    break
+                position += 1
+            if wanted is not None and self.probe[wanted][0] == seq:
+                cursor[kind] = wanted + 1
+                continue
+            stop = len(self.probe) if wanted is None else wanted
+            for position in range(cursor[kind], stop):
+                p_seq, p_run, p_kind, outcome, _ = self.probe[position]
+                if p_kind in (letter, "-") and p_seq == seq and outcome != "drained":
+                    self.fail("%s symbol %d (line %d): symbol %d of model run %d reached the "
+                              "output, the model drops it (%s)" % (
+                                  name, seq, cells[0].line_number, p_seq, p_run, outcome))
+                    found += 1
+                    cursor[kind] = position + 1
+                    break
+        return found
 
     def order_2d(self, symbols, complete, name):
         seen = [[cells[0].seq, cells[0].preamble] for cells in symbols]
@@ -487,6 +531,9 @@ def auto_main(opts, meta, checker, runs, expected, tx, label):
                     checker.fail("sent symbol %d: MER %.2f dB below %.1f dB" % (
                         index, value, opts.symbol_mer_min))
 
+    if opts.release_point:
+        release_point(meta, checker, split(last), label)
+
     if opts.preamble_state is not None:
         seen = meta.get("preamble_state_seen")
         print("model frames the preamble in state %s" % seen)
@@ -501,10 +548,42 @@ def auto_main(opts, meta, checker, runs, expected, tx, label):
     return 0
 
 
+# The first symbol that leaves is the model's first drained symbol, and every
+# symbol framed before it in that run was dropped. The design shows the dropped
+# count as the first symbol count, because the count starts at 0 with the run.
+def release_point(meta, checker, symbols, label):
+    points = [point for point in meta.get("release_points", [])
+              if point["first_drained"] is not None]
+    if not points:
+        checker.fail("the model drains no symbol, so the release point cannot be checked")
+        return
+    point = points[0]
+    hold = meta.get("registers", {}).get("release_hold", 0)
+    print("model run %d: FRAME at %s, FILL at %s, hold %d, first drained symbol %d after %d "
+          "dropped" % (point["run"], point["frame"], point["fill"], hold,
+                       point["first_drained"], point["dropped_before"]))
+    print("FIGURE top_%s_model_first_released_seq %d" % (label, point["first_drained"]))
+    if not symbols:
+        checker.fail("no output symbol")
+        return
+    head = symbols[0][0]
+    kind = next((letter for seq, run, letter, outcome in zip(
+        meta["probe_seq"], meta["probe_run"], meta["probe_kinds"], meta["probe_outcome"])
+        if run == point["run"] and seq == point["first_drained"] and outcome == "drained"), "?")
+    print("FIGURE top_%s_first_released_seq %d" % (label, head.seq))
+    print("FIGURE top_%s_dropped_before_release %d" % (label, head.seq))
+    if head.seq != point["first_drained"] or "PD"[not head.preamble] != kind:
+        checker.fail("first output symbol is %s %d, the model drains %s %d first" % (
+            "preamble" if head.preamble else "data symbol", head.seq,
+            "preamble" if kind == "P" else "data symbol", point["first_drained"]))
+    if head.seq != point["dropped_before"]:
+        checker.fail("%d symbols dropped before the first output symbol, the model drops %d" % (
+            head.seq, point["dropped_before"]))
+
+
 # The floating-point automatic receiver ran on the same samples. Both MERs are
 # taken over the sent symbols that the design delivered and that the float
-# receiver received while locked, so an unconverged reference never lowers
-# the bar.
+# receiver released, so an unconverged reference never lowers the bar.
 def compare_float(opts, meta, checker, per_symbol, design_mer, label):
     float_errors = {index: value for index, value in
                     meta.get("float_auto_symbol_error", {}).items() if value[2]}
@@ -518,7 +597,7 @@ def compare_float(opts, meta, checker, per_symbol, design_mer, label):
         error += float_error
         common += 1
     if common == 0:
-        checker.fail("the floating-point receiver was locked on none of the design's symbols")
+        checker.fail("the floating-point receiver released none of the design's symbols")
         return
     float_mer = db(signal, error)
     design_common = db(sum(per_symbol[i][0] for i in per_symbol
@@ -554,6 +633,8 @@ def main():
     parser.add_argument("--symbol-mer-min", type=float)
     parser.add_argument("--preamble-state",
                         help="sequencer state in which the model frames the case's preamble")
+    parser.add_argument("--release-point", action="store_true",
+                        help="the first output symbol and the dropped count as the model's")
     parser.add_argument("--dropped", choices=("preamble", "data"),
                         help="kind of the one symbol an overrun must drop")
     opts = parser.parse_args()
@@ -578,6 +659,8 @@ def main():
         name = "run %d" % index
         print("%s: %d beats%s" % (name, len(run), "" if complete else " (cut by a reset)"))
         symbols = checker.symbols(run, complete, name)
+        if meta.get("auto") and checker.release_seq is not None:
+            checker.no_dropped(symbols, name)
         if expected is not None:
             checker.bit_exact(run, expected, complete, name)
         if complete:
