@@ -198,6 +198,10 @@ same samples. It follows the steps of the design, not its arithmetic.
    that look like preambles or whose guard correlation at the framed position is below 0.4.
    The receiver then starts again from the next boundary, and it also starts again when it
    is not locked 12 symbols after framing.
+7. A symbol is released when it is framed while locked and its guard correlation at the
+   framed position reaches 0.6, the guard threshold of the automatic cases. This follows
+   the design, which drains nothing before the loops have closed and drops a symbol whose
+   own ratio is below the threshold.
 
 The channel of each data symbol is the delay fit of the previous section over delays from
 the back-off less 6 to the echo spread plus 6. Because clock tracking leaves the window at
@@ -208,8 +212,9 @@ sinc tabulated on 1024 phases, with an error near -107 dB on a band of 0.22 of t
 rate.
 
 Each data symbol is mapped to the sent symbol whose guard is nearest to its boundary, using
-the sampling instants of the stimulus. The MER of every symbol and whether the receiver was
-locked are written to ``meta.json``.
+the sampling instants of the stimulus. The MER of every symbol and whether the receiver
+released it are written to ``meta.json``, and the float MER of a case is taken over the
+released symbols.
 
 Bit-true receiver
 -----------------
@@ -233,7 +238,8 @@ Time sync        Correlator, window peaks, guard decision, timing average,
 FFT              Complete, with the block exponent
 Pilot classes    Complete: class rule, margin pilot signs, reference table, CP list
 Probe pass       Preamble vote, scattered-pilot comb check, l and flush, integer
-                 offset search, drop rule and remeasure flag
+                 offset search, drop rule with the judging point, the release
+                 point and the ratio drop, remeasure flag
 Tracking loop    Raw and framed CPE and slopes in the frame of the last slope
                  update, coarse timing, walk, carrier and clock loops, posts, slips
 Sequencer        State walk, timeouts, lock detectors, restart
@@ -248,6 +254,12 @@ automatic chain (``bt_seq``) runs the acquisition, the loops and the sequencer f
 first input sample and starts a fresh run at every restart, as the front end does. The
 release waits 32 clocks for the CPE as the top level is built, so every descriptor
 carries the CPE of its own symbol, preambles included.
+
+Each probed symbol of the automatic chain gets one outcome of the release and drop table
+in the automatic acquisition section: ``unjudged`` before F, ``held`` from F to R - 1,
+``ratio`` from R on when its correlation ratio is below the guard threshold, ``drained``
+otherwise, and ``stale`` for a symbol of the old run that a restart cut off. Only drained
+symbols reach the back end. ``release_hold`` in the configuration is ``TIMEOUT_B.HOLD``.
 
 The FFT and loop stages have been compared with the dumps of their unit tests.
 ``check_fft.py`` runs in the folder of an FFT unit test and ``check_loop.py`` in that of a
@@ -369,8 +381,12 @@ meta.json        ``auto`` true, ``bit_true``, ``measured_by``, the sent symbols 
                  l mod 4, the bit-true kinds and cells by sequence number (``-`` and 0 for
                  a symbol never released), ``tx_of_seq``, the released symbols in release
                  order (``release_seq``, ``release_run``, ``release_cells``,
-                 ``release_kinds`` and ``release_tx``), the bit-true sequencer events,
-                 the float receiver's acquisitions and its error per sent symbol
+                 ``release_kinds`` and ``release_tx``), every probed symbol in pass
+                 order with its outcome (``probe_seq``, ``probe_run``, ``probe_kinds``,
+                 ``probe_outcome``, ``probe_release``, ``probe_tx``), F, L and the first
+                 drained symbol of each run (``release_points``), the bit-true
+                 sequencer events, the float receiver's acquisitions and its error
+                 per sent symbol
 ================ ==========================================================================
 
 A case whose ``bit_true`` is false has no expected cells, and its cell check fails. A case
@@ -383,13 +399,17 @@ every output symbol, in order, to the next release of the model with the same se
 number and kind, and a step back in the symbol count is accepted only where the model's run
 changes. In two-dimensional estimation a preamble may leave ahead of held data symbols, so
 the count must then rise within each kind only.
+The output symbols of each kind must also be the drained symbols of that kind in pass
+order. An output symbol that is not the next drained one but equals a symbol that the model
+dropped since the previous match fails as a dropped symbol that reached the output, with
+its run and outcome. A case without the probe lists fails this check.
 An overrun drop shows as a release that is skipped. The scoreboard reads COUNT_OVERRUN at the
 end and expects that many symbols fewer. The checker maps each output symbol to
 its sent symbol by ``release_tx`` and otherwise by the sent symbol with the same carriers and
 the smallest error. A wrong symbol lies near 0 dB, so the choice is unambiguous. The MER
 against the float receiver is taken on both sides over the sent symbols that the design
-delivered and that the float receiver received while locked, so an unconverged reference
-never lowers the bar.
+delivered and that the float receiver released, so an unconverged reference never lowers
+the bar.
 
 The automatic cases are listed in the following table with the float receiver's MER over
 its locked data symbols. All are 8 MHz at GI 1/64 and 4096-QAM unless stated. The window of
@@ -409,8 +429,11 @@ auto_half_carrier           24   +0.5 carrier exactly, narrow                   
 auto_slip_drop              26   +7.3 carriers, one input sample skipped at 40% of  2750  19.5
                                  sent symbol 16, narrow
 auto_slip_repeat            26   As above, one sample repeated at 60% of symbol 16  2750  19.4
+auto_release_hold           26   As ``auto_clean_gi64`` with ``TIMEOUT_B.HOLD`` 2   1234  53.3
 auto_signal_gap             38   40 dB, +11 carriers, signal off for three symbols  1900  39.9
                                  from 30% of sent symbol 12, narrow
+auto_short_gap              30   40 dB, +11 carriers, signal off for two symbols    1900  39.8
+                                 from the guard of sent symbol 18, narrow
 auto_timing_jump            40   -4 carriers, sampling 1500 samples later from the  1900  58.4
                                  middle of sent symbol 12, narrow
 auto_overrun                28   +2 carriers, a preamble after every five data      100   58.5
@@ -429,8 +452,9 @@ cases includes the symbol that holds the slip. ``auto_overrun`` names the sequen
 (``drop_seqs``), the generator writes ``expected_drop_14.txt`` and ``expected_drop_16.txt``.
 
 The preamble of ``auto_first_cell`` is placed by the generator. It runs the bit-true
-receiver on an all-data signal, takes the sent symbol framed first in FILL, and moves the
-preamble by up to three symbols until the receiver frames it in FILL. The state found is
+receiver on an all-data signal, takes the first drained symbol framed in FILL, and moves the
+preamble by up to three symbols until the first drained preamble is framed in FILL. A
+preamble held back before the release point does not count, because it never leaves. The state found is
 written to ``meta.json`` (``preamble_state_seen``), and the test fails when it is not FILL.
 
 Automatic top-level tests
@@ -466,6 +490,12 @@ top_auto_overrun_preamble,      TREADY low for 63,000 clocks from the first beat
 top_auto_overrun_data           or 14. Exactly one symbol is missing, a preamble or a data
                                 symbol, and the cells match the model run without it
 top_auto_clean_6mhz_ready20     TREADY high on 20% of cycles, MER at least 45 dB
+top_auto_release_hold           The first output symbol is the model's first drained symbol
+                                (R = L + 2), and the symbol count shows as many symbols
+                                dropped before it as the model drops
+top_auto_short_gap              LOCK, no LOCK_LOST. The two symbols of the gap are dropped for
+                                their ratio, and the next data symbol takes l from its comb at
+                                once, as the bit-exact cells show
 =============================== =================================================================
 
 Self-test
@@ -483,6 +513,8 @@ input that drives its stage outputs to the limit, the span-end predictor table a
 description, the comb check on a clean signal, its correction of a wrong l in automatic
 mode and its absence in manual mode, its indifference to a tone, the CPE arctangent,
 angle table and outlier rule, and the framed CPE and slope of a window one sample late.
+On an automatic run at 20 ppm it checks the outcome of every symbol with ``TIMEOUT_B.HOLD``
+0 and 2, and that the hold changes neither the events nor any l or lock flag.
 The figures it prints are given in the following table.
 
 ========================================== ===========
