@@ -423,9 +423,10 @@ sequence decide the outcome:
   is entered.
 
 L is the first boundary from P + 2 on at which the timing and frequency locks are set. The
-first loop correction, made on the decision of symbol P, applies from b_(P+2), so every
-symbol from L on is framed after the loops have closed. The symbols before it carry the
-uncorrected clock offset and are held back from the output, although they are judged.
+first loop update is made on symbol P - 1, whose probe pass follows b_P, and applies from
+b_(P+1), so every symbol from L on is framed after at least one correction. The symbols
+before it carry the uncorrected clock offset and are held back from the output, although
+they are judged.
 
 The following table gives the outcome for symbol s of a run, read from the first row that
 applies. Sequence numbers are compared as in the drop rule of the acquisition datapath
