@@ -555,13 +555,13 @@ therefore run a fresh receiver from input sample J_r.
 The FFT engine, pilot generator, estimator, equalizer and formatter keep running. A symbol
 that was released before the restart is drained and emitted. A symbol framed before the
 restart that reaches the probe pass afterwards is dropped, and a symbol cut in its useful
-part is abandoned by the FFT engine. The first symbol released after the restart carries
+part is abandoned by the FFT engine. The first symbol drained after the restart carries
 the flush flag, so the estimator flushes. Registers, counters, IRQ_STATUS and the S0 table
 keep their state.
 
 The symbols that the estimator holds in two-dimensional mode are flushed at the restart and
-do not wait for the next run. The last symbol released before the restart is symbol k - 2
-of a restart at b_k, because the pass of k - 1 ends after the restart and drops it as a
+do not wait for the next run. The last symbol that can be drained before a restart at b_k is
+symbol k - 2, because the pass of k - 1 ends after the restart and drops it as a
 symbol of the old run. Before FILL nothing is drained. The acquisition unit
 shows on ``cpd_cfg_if`` the sequence number of the last symbol released without a drop
 (``released_seq``) and whether there has been one since the datapath reset
