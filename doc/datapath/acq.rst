@@ -236,8 +236,8 @@ and its ratio is not low. Every other symbol is dropped: ``release_bus.drop`` is
 ``release_bus.valid``, and the FFT engine frees the result without draining it.
 
 Every symbol that is not stale updates l, the remembered mismatch and the sequence number as
-a drained one does. A symbol that is not judged, or that is dropped for its ratio, also sets
-the remeasure flag. A held symbol leaves it as it is. A dropped symbol raises no PREAMBLE
+a drained one does. A symbol that is not judged, or that is judged, not held and has a low
+ratio, also sets the remeasure flag. A held symbol leaves it as it is. A dropped symbol raises no PREAMBLE
 event, does not change the status, and sets the flush flag of the next symbol.
 
 The sequencer changes ``release_open``, ``release_from``, ``drain_open`` and ``drain_from``
