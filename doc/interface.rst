@@ -425,7 +425,7 @@ sequence decide the outcome:
 L is the first boundary from P + 2 on at which the timing and frequency locks are set. The
 first loop update is made on symbol P - 1, whose probe pass follows b_P, and applies from
 b_(P+1), so every symbol from L on is framed after at least one correction. The symbols
-from F to L are framed while the loops are still open or pulling in, so they are judged but
+from F to L - 1 are framed while the loops are still open or pulling in, so they are judged but
 held back from the output.
 
 The following table gives the outcome for symbol s of a run, read from the first row that
