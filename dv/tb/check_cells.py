@@ -177,6 +177,7 @@ class Checker:
         self.two_d = bool(meta.get("registers", {}).get("est_2d", 0))
 
         # Every symbol of the model's probe passes, drained or dropped, in pass order
+        self.has_probe = "probe_seq" in meta
         self.probe = list(zip(meta.get("probe_seq", []), meta.get("probe_run", []),
                               meta.get("probe_kinds", ""), meta.get("probe_outcome", []),
                               meta.get("probe_release", [])))
@@ -287,7 +288,7 @@ class Checker:
     # pass order. An output symbol that is not the next of them but equals a symbol the
     # model dropped on the way is a dropped symbol that reached the output.
     def no_dropped(self, symbols, name):
-        if not self.probe:
+        if not self.has_probe:
             if self.release_seq is not None:
                 self.fail("%s: case has no probe list, so dropped symbols cannot be checked" %
                           name)
