@@ -482,10 +482,11 @@ def run(in_i, in_q, cfg, n_symbols=None, equalize=True, events=None, drop_seqs=(
     input_start (absolute input sample at the start of its useful part) and
     input_position (the same with the Farrow fraction), state (sequencer state
     at its decision), judged, outcome (unjudged, held, ratio or drained),
-    int_vote (integer search result), ratio, peak_offset, phase_error, preamble_run and locks (lock detector inputs and flags after
-    it), loop (loop state after its update, when it made one, with walk or
-    reference set for the updates before the clock reference), and after the
-    back end cls, est, i, q and weight. useful is the useful start u_s, and the
+    int_vote (integer search result), ratio, peak_offset, phase_error,
+    preamble_run and locks (lock detector inputs and flags after it), loop
+    (loop state after its update, when it made one, with walk or reference set
+    for the updates before the clock reference), and after the back end cls,
+    est, i, q and weight. useful is the useful start u_s, and the
     window runs from u_s - B with the back-off B = Ng/16, rotated by B.
     beats are the formatter beats of the released symbols and clips the AGC
     clip count of every run.

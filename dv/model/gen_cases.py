@@ -528,15 +528,17 @@ def bit_true_run(case, kinds, fields):
 
 
 def preamble_state(case, kinds, fields):
-    """State in which the bit-true receiver frames the case's first preamble, or None."""
+    """State in which the bit-true receiver frames the case's first drained preamble, or None."""
     _, symbols, events = bit_true_run(case, kinds, fields)
     seqs = [sym["seq"] for sym in symbols if sym["preamble"] and sym["run"] == 0]
     return state_at(events, seqs[0]) if seqs else None
 
 
 # The preamble of a case with preamble_state is placed where the bit-true receiver frames
-# it in that state. The search starts at the sent symbol framed first in the state on an
-# all-data signal, because a preamble holds the loops and may move the state by a symbol.
+# it in that state and drains it. The search starts at the first drained symbol framed in
+# the state on an all-data signal, because a preamble holds the loops and may move the
+# state by a symbol. A preamble held back before the release point never leaves, so it
+# does not count.
 def place_preamble(case, fields):
     wanted = case["preamble_state"]
     count = len(case["kinds"])
