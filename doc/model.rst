@@ -492,7 +492,7 @@ top_auto_overrun_data           or 14. Exactly one symbol is missing, a preamble
 top_auto_clean_6mhz_ready20     TREADY high on 20% of cycles, MER at least 45 dB
 top_auto_release_hold           The first output symbol is the model's first drained symbol
                                 (R = L + 2), and the symbol count shows as many symbols
-                                dropped before it as the model drops
+                                dropped before and after it as the model drops
 top_auto_short_gap              LOCK, no LOCK_LOST. The two symbols of the gap are dropped for
                                 their ratio, and the next data symbol takes l from its comb at
                                 once, as the bit-exact cells show

@@ -96,7 +96,7 @@ def run(in_i, in_q, cfg, n_symbols, equalize=True, events=None, drop_seqs=()):
     front-end fields, fclass_force, man_fclass). With equalize False the chain
     stops after the FFT and returns beats for preamble symbols only. With
     cfg["manual"] = 0 the automatic receiver of bt_seq.run runs instead: it
-    returns the released symbols, appends its event log to events and loses
+    returns the drained symbols, appends its event log to events and loses
     the symbols of drop_seqs to FFT overruns, as its docstring describes.
     """
     if not cfg.get("manual", 1):

@@ -533,7 +533,7 @@ def auto_main(opts, meta, checker, runs, expected, tx, label):
                         index, value, opts.symbol_mer_min))
 
     if opts.release_point:
-        release_point(meta, checker, split(last), label)
+        release_point(meta, checker, split(last), "run %d" % (len(runs) - 1), label)
 
     if opts.preamble_state is not None:
         seen = meta.get("preamble_state_seen")
@@ -551,8 +551,9 @@ def auto_main(opts, meta, checker, runs, expected, tx, label):
 
 # The first symbol that leaves is the model's first drained symbol, and every
 # symbol framed before it in that run was dropped. The design shows the dropped
-# count as the first symbol count, because the count starts at 0 with the run.
-def release_point(meta, checker, symbols, label):
+# count as the first symbol count, because the count starts at 0 with the run,
+# and a later drop as a gap in the count.
+def release_point(meta, checker, symbols, name, label):
     points = [point for point in meta.get("release_points", [])
               if point["first_drained"] is not None]
     if not points:
@@ -580,6 +581,19 @@ def release_point(meta, checker, symbols, label):
     if head.seq != point["dropped_before"]:
         checker.fail("%d symbols dropped before the first output symbol, the model drops %d" % (
             head.seq, point["dropped_before"]))
+
+    # gaps in the count of that run against the model's drops after its first drain
+    seqs = sorted({cells[0].seq for cells, index in zip(symbols, checker.matches[name])
+                   if index is not None and checker.release_run[index] == point["run"]})
+    gaps = sum(after - before - 1 for before, after in zip(seqs, seqs[1:]))
+    dropped = sum(1 for seq, run, outcome, release in zip(
+        meta["probe_seq"], meta["probe_run"], meta["probe_outcome"], meta["probe_release"])
+        if run == point["run"] and seqs and seqs[0] < seq < seqs[-1] and
+        (outcome != "drained" or checker.release_cells[release] == 0))
+    print("FIGURE top_%s_dropped_after_release %d" % (label, gaps))
+    if gaps != dropped:
+        checker.fail("%d symbols missing after the first output symbol, the model drops %d" % (
+            gaps, dropped))
 
 
 # The floating-point automatic receiver ran on the same samples. Both MERs are
