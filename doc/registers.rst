@@ -119,7 +119,7 @@ Offset Name                Access Reset        Scope Description
 0x15C  ECHO_1              RO     0x0000_0000        Second echo
 0x160  ECHO_2              RO     0x0000_0000        Third echo
 0x180  COUNT_SYMBOL        WC     0x0000_0000        Data symbols emitted
-0x184  COUNT_PREAMBLE      WC     0x0000_0000        Preambles detected
+0x184  COUNT_PREAMBLE      WC     0x0000_0000        Preambles drained
 0x188  COUNT_OVERRUN       WC     0x0000_0000        FFT overruns
 0x18C  COUNT_FLUSH         WC     0x0000_0000        Estimator flushes
 0x190  COUNT_INPUT_RATE    WC     0x0000_0000        Input-rate errors
@@ -279,11 +279,11 @@ FFT_STAT       23:16   CIR_SKIP         RO     Grids that gave no complete CIR, 
 PILOT_STAT     0       READY            RO     r_k table computed for the window
 ACQ_STAT       7:0     INT_CFO          RO     Confirmed integer carrier offset, carriers,
                                                the shift that removes the offset
-ACQ_STAT       9:8     LMOD             RO     l mod Dy of the last released symbol
+ACQ_STAT       9:8     LMOD             RO     l mod Dy of the last drained symbol
 ACQ_STAT       12      INT_VALID        RO     Integer offset confirmed since the last
                                                reset or restart
-ACQ_STAT       24:16   LIDX             RO     l of the last released symbol
-ACQ_STAT       28      PREAMBLE_LAST    RO     Last released symbol was a preamble
+ACQ_STAT       24:16   LIDX             RO     l of the last drained symbol
+ACQ_STAT       28      PREAMBLE_LAST    RO     Last drained symbol was a preamble
 LOOP_STAT      0       CARRIER_LOCK     RO     Carrier loop converged, the tracking loop's
                                                own flag
 LOOP_STAT      1       CLOCK_LOCK       RO     Clock loop converged, the tracking loop's own
@@ -370,7 +370,7 @@ IRQ_PENDING, and the counter that counts it.
 Bit Event         Raised when                      Counter
 === ============= ================================ ================
 0   SYMBOL        A data symbol is emitted         COUNT_SYMBOL
-1   PREAMBLE      A preamble is detected           COUNT_PREAMBLE
+1   PREAMBLE      A preamble is drained            COUNT_PREAMBLE
 2   OVERRUN       An FFT result was not drained    COUNT_OVERRUN
 3   FLUSH         The estimator flushed            COUNT_FLUSH
 4   INPUT_RATE    Strobes closer than 4 clocks     COUNT_INPUT_RATE
