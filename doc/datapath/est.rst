@@ -323,7 +323,8 @@ symbol.
 
    for I and Q separately. With D = tap_7 - U, the residual of a row is
    e_x = min(2^32 - 1, ((D_I^2 + D_Q^2)·K + 2^15) >> 16), and the cell's residual is the
-   smaller of the two.
+   smaller of the two. A grid pilot with s < 7·P or s > 3599 - 8·P gives no residual,
+   because its window then reaches past a span end.
 2. CP residual. At a live cell of class ``CLS_CP`` off the grid (d != 0) the residual
    compares the pilot's least-squares value L with the cell's own estimate H, as both leave
    the estimator. With D = L - H, e = min(2^32 - 1, ((D_I^2 + D_Q^2)·356807 + 2^15) >> 16).
@@ -338,6 +339,12 @@ Full      Row 49 of the class, least-squares prediction over the class   56399, 
 Near      Row 50 of the class, least-squares prediction over the lower   67895, 75080,
           band edge up to 2·0.2109375·pi above it, and its mirror image  139621, 210641
 ========= ============================================================== ======================
+
+The taps of a window past a span end are virtual points that continue a single path, so
+with a strong echo the leave-one-out rows would report the error of that continuation, and
+the global average would carry it far into the span. The rule depends on the span position
+alone. A pilot near an edge pilot within 8·P of a span end is therefore left out as well,
+and the residuals next to a notch or an edge pilot further inside the span are kept.
 
 K is round(2^16·(49/9)/(1 + G)) with G the sum of the squared taps. A pilot least-squares
 value carries (3/7)^2 of the cell noise, and a leave-one-out residual carries it 1 + G
@@ -374,6 +381,21 @@ A cell of group g reads two values, both aligned to its symbol's exponent:
 * A, its group state as it stood when the symbol started, before any of the symbol's
   residuals,
 * B, the global state after the residuals of the symbol's cells s < 48·g.
+
+A group state holds the level of earlier symbols, and when the error of a whole symbol
+falls, for example at the end of a channel change, it would hold the old level for several
+symbols. A is therefore scaled down by the fall of the global state within the symbol. Let
+G be the global state aligned at the symbol start, before any of the symbol's residuals, and
+n(x) the bit length of x, with n(0) = 0. When A, B and G are all not empty, the fall of
+group g is
+
+   f = max(0, n(G) - max(n(B), 1) - 1)
+
+and the group reads A >> f in place of A. When f > 0 the group state is also replaced by
+A >> f, stamped with E, before the group's own residuals are applied, whether or not the
+group has residuals in the symbol. A rise of the error gives f = 0 and is followed by B. The
+margin of one octave keeps the wander of the global state from scaling a group, and a group
+with a narrowband disturbance keeps its excess over the global state.
 
 The cell's value is max(A, B), taking only the ones that are not empty, or 0 when both are
 empty. A measured value is raised to at least 1. It leaves as ``nvar`` = v >> e_v and
