@@ -323,8 +323,9 @@ symbol.
 
    for I and Q separately. With D = tap_7 - U, the residual of a row is
    e_x = min(2^32 - 1, ((D_I^2 + D_Q^2)·K + 2^15) >> 16), and the cell's residual is the
-   smaller of the two. A grid pilot with s < 7·P or s > 3599 - 8·P gives no residual,
-   because its window then reaches past a span end.
+   smaller of the two. A grid pilot gives no residual when its window reaches past a span
+   end inside its own segment, that is when s < 7·P and every span cell from 0 to s is
+   live, or when s > 3599 - 8·P and every span cell from s to 3599 is live.
 2. CP residual. At a live cell of class ``CLS_CP`` off the grid (d != 0) the residual
    compares the pilot's least-squares value L with the cell's own estimate H, as both leave
    the estimator. With D = L - H, e = min(2^32 - 1, ((D_I^2 + D_Q^2)·356807 + 2^15) >> 16).
@@ -340,11 +341,13 @@ Near      Row 50 of the class, least-squares prediction over the lower   67895, 
           band edge up to 2·0.2109375·pi above it, and its mirror image  139621, 210641
 ========= ============================================================== ======================
 
-The taps of a window past a span end are virtual points that continue a single path, so
-with a strong echo the leave-one-out rows would report the error of that continuation, and
-the global average would carry it far into the span. The rule depends on the span position
-alone. A pilot near an edge pilot within 8·P of a span end is therefore left out as well,
-and the residuals next to a notch or an edge pilot further inside the span are kept.
+Where the signal continues past a span end, the taps of a window past it are virtual
+points that continue a single path. With a strong echo the leave-one-out rows would then
+report the error of that continuation rather than of the cells, and the global average
+would carry it far into the span. At a border inside the span, such as an edge pilot or a
+notch, the residuals are kept, because they are the only measurement of the error of the
+cells next to that border. An edge pilot on span cell 0 or 3599 makes no difference to the
+rule.
 
 K is round(2^16·(49/9)/(1 + G)) with G the sum of the squared taps. A pilot least-squares
 value carries (3/7)^2 of the cell noise, and a leave-one-out residual carries it 1 + G
