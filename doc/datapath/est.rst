@@ -528,14 +528,14 @@ Flat channel, GI 1/64                           -62.4 dB      -62.4 dB
 Flat channel, GI 1/128                          -62.6 dB      -62.6 dB
 Two paths, class 2, three notches, GI 1/64      -43.1 dB      -54.5 dB
 Echo at -10 dB, 28.8 samples, GI 1/128          -47.7 dB      -40.3 dB
-Two paths, noise, GI 1/64                       -45.6 dB      -45.7 dB         +0.86 dB
-Echo at -10 dB, 28.8 samples, noise, GI 1/128   -44.6 dB      -44.2 dB         +4.44 dB
+Two paths, noise, GI 1/64                       -45.6 dB      -45.7 dB         -1.50 dB
+Echo at -10 dB, 28.8 samples, noise, GI 1/128   -44.6 dB      -44.2 dB         -0.86 dB
 =============================================== ============= ================ ==============
 
-With the echo at 90% of the guard the leave-one-out rows mispredict the grid pilots within
-about eight grid intervals of the span ends, whose virtual points continue a single path, so
-the variance reads high there. The frequency-only estimator reads 7.9 dB high on the same
-channel.
+The same echo with class 1 reads +0.85 dB. The two-path case reads about 2 dB low in the
+middle of the span in two-dimensional mode, and its mean lies at the 1.5 dB limit of the
+test. Before the span-end rule the residuals past the span ends hid this, and the echo case
+read 4.4 dB high.
 
 Filter class
 ~~~~~~~~~~~~
@@ -901,14 +901,15 @@ applied one is given in the following table, both scaled to a common exponent.
 ================================================= ===========
 Case                                              Error
 ================================================= ===========
-Constant exponent, eight data symbols             +0.48 dB
-Exponent alternating by 1 between symbols         +0.48 dB
-Exponent step of 3 after five symbols             +0.42 dB
-Common phase changing by 9000/2^16 turn a symbol  +0.53 dB
+Constant exponent, eight data symbols             +1.09 dB
+Exponent alternating by 1 between symbols         +1.09 dB
+Exponent step of 3 after five symbols             +1.14 dB
+Common phase changing by 9000/2^16 turn a symbol  +1.13 dB
 ================================================= ===========
 
 No data symbol of these cases is without a measurement, because the testbench signal
-continues into the left margin.
+continues into the left margin. The span-end residuals that the span-end prediction
+continued smoothly read low, so leaving them out raised these figures from about +0.5 dB.
 
 The top-level cases were run through the design and compared bit for bit with a model of
 this section (five symbols each). The following table gives the first data symbol's median weight and its

@@ -338,6 +338,11 @@ class Estimator:
             for t in range(a, b + 1):
                 seg_of[t] = len(segments) - 1
 
+        # a leave-one-out window past a span end inside its own segment gives no residual
+        dead = [s for s in range(SPAN) if not live[s]]
+        first_dead = dead[0] if dead else SPAN
+        last_dead = dead[-1] if dead else -1
+
         estimates = []
         residuals = []
         for s in range(SPAN):
@@ -357,7 +362,9 @@ class Estimator:
                 hc = (sat(rnd_shift(acc_i, 14), 18), sat(rnd_shift(acc_q, 14), 18))
                 phase = -((tau * (s - CENTRE)) % 4096) * 16
                 h = rotate(hc[0], hc[1], phase)
-                if grid_phase[s] == 0:
+                past_end = ((s < 7 * step and s < first_dead)
+                            or (s > SPAN - 1 - 8 * step and s > last_dead))
+                if grid_phase[s] == 0 and not past_end:
                     best = None
                     j = comb_phase[s] // dx
                     if two_d:
@@ -374,7 +381,7 @@ class Estimator:
                         e = noise_energy(centre_tap[0] - u_i, centre_tap[1] - u_q, scales[fclass])
                         best = e if best is None else min(best, e)
                     residuals.append((s, best))
-                elif classes[s] == CLS_CP:
+                elif grid_phase[s] != 0 and classes[s] == CLS_CP:
                     residuals.append((s, noise_energy(ls[s][0] - h[0], ls[s][1] - h[1],
                                                       CP_NOISE_SCALE)))
             estimates.append(h)
@@ -384,13 +391,21 @@ class Estimator:
         value = [0] * SPAN
         if not pre:
             start = [aligned(v, exponent) for v in self.group]
+            global_start = aligned(self.glob, exponent)
             position = 0
             for group in range(75):
                 while position < len(residuals) and residuals[position][0] < 48 * group:
                     span, residual = residuals[position]
                     self.apply(residual, span // 48, exponent)
                     position += 1
-                candidates = [v for v in (start[group], aligned(self.glob, exponent)) if v is not None]
+                own = start[group]
+                current = aligned(self.glob, exponent)
+                if own is not None and current is not None and global_start is not None:
+                    fall = max(0, global_start.bit_length() - max(current.bit_length(), 1) - 1)
+                    if fall:
+                        own >>= fall
+                        self.group[group] = (own, exponent)
+                candidates = [v for v in (own, current) if v is not None]
                 for s in range(48 * group, 48 * group + 48):
                     value[s] = max(1, max(candidates)) if candidates else 0
             for span, residual in residuals[position:]:

@@ -327,6 +327,10 @@ module cpd_est_core
   logic                        segment_valid;
   segment_t                    segment;
   logic                        segment_pop;
+  logic                        head_live;
+  span_t                       head_stop;
+  logic                        tail_live;
+  span_t                       tail_start;
 
   cpd_est_grid u_grid (
       .clk          (clk),
@@ -352,7 +356,11 @@ module cpd_est_core
       .released     (released),
       .segment_valid(segment_valid),
       .segment      (segment),
-      .segment_pop  (segment_pop)
+      .segment_pop  (segment_pop),
+      .head_live    (head_live),
+      .head_stop    (head_stop),
+      .tail_live    (tail_live),
+      .tail_start   (tail_start)
   );
 
   // ---------------------------------------------------------------------------
@@ -380,6 +388,7 @@ module cpd_est_core
   logic [GROUP_W-1:0] noise_group;
   logic [NOISE_W-1:0] noise_value;
   logic               residual_valid;
+  logic               residual_skip;
   logic [NOISE_W-1:0] residual;
 
   cpd_est_noise u_noise (
@@ -392,6 +401,7 @@ module cpd_est_core
       .read_group    (noise_group),
       .read_value    (noise_value),
       .residual_valid(residual_valid),
+      .residual_skip (residual_skip),
       .residual      (residual),
       .busy          (noise_busy)
   );
@@ -447,11 +457,16 @@ module cpd_est_core
       .segment_valid(segment_valid),
       .segment      (segment),
       .segment_pop  (segment_pop),
+      .head_live    (head_live),
+      .head_stop    (head_stop),
+      .tail_live    (tail_live),
+      .tail_start   (tail_start),
       .noise_read      (noise_read),
       .noise_group     (noise_group),
       .noise_value     (noise_value),
       .noise_busy      (noise_busy),
       .residual_valid  (residual_valid),
+      .residual_skip   (residual_skip),
       .residual        (residual),
       .residual_pending(residual_pending),
       .export_write    (export_write),

@@ -31,7 +31,12 @@ module cpd_est_grid
     input  logic     [BANK_COUNT_W-1:0] released,
     output logic                        segment_valid,
     output segment_t                    segment,
-    input  logic                        segment_pop
+    input  logic                        segment_pop,
+    // segments that reach the span ends, for the noise residuals
+    output logic                        head_live,
+    output span_t                       head_stop,
+    output logic                        tail_live,
+    output span_t                       tail_start
 );
 
   localparam int unsigned SIDE_W = 4;
@@ -664,6 +669,44 @@ module cpd_est_grid
   );
 
   assign segment_valid = (segment_count != '0);
+
+  // ---------------------------------------------------------------------------
+  // Segments at the span ends
+  // ---------------------------------------------------------------------------
+  // A pilot is issued to the filter only after the writer has taken its event
+  // and, near a span end, the virtual points past it, so these flags are
+  // settled for every pilot they concern.
+  localparam int unsigned LAST_SPAN = SPAN_CELLS - 1;
+
+  logic  head_running;
+  span_t segment_first;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || symbol_start) begin
+      head_live     <= 1'b0;
+      head_running  <= 1'b0;
+      head_stop     <= '0;
+      tail_live     <= 1'b0;
+      tail_start    <= '0;
+      segment_first <= '0;
+    end else if (accept) begin
+      if (seg_start) begin
+        segment_first <= span;
+      end
+      if (seg_start && span == '0) begin
+        head_live    <= 1'b1;
+        head_running <= !seg_end;
+        head_stop    <= seg_end ? span : span_t'(LAST_SPAN);
+      end else if (seg_end && head_running) begin
+        head_running <= 1'b0;
+        head_stop    <= span;
+      end
+      if (seg_end && span == span_t'(LAST_SPAN)) begin
+        tail_live  <= 1'b1;
+        tail_start <= seg_start ? span : segment_first;
+      end
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // Bank

@@ -18,6 +18,7 @@ module cpd_est_noise
     output logic [NOISE_W-1:0] read_value,
     // residuals in span order
     input  logic               residual_valid,
+    input  logic               residual_skip,
     input  logic [NOISE_W-1:0] residual,
     output logic               busy
 );
@@ -26,6 +27,8 @@ module cpd_est_noise
   localparam int unsigned ENTRY_W = EXP_W + NOISE_W;
   localparam int unsigned WIDE_W = NOISE_W + 2 * NOISE_ALIGN_LIMIT;
   localparam int unsigned DIFFERENCE_W = WIDE_W + 1;
+  localparam int unsigned LENGTH_W = $clog2(NOISE_W + 1);
+  localparam int unsigned FALL_W = $clog2(NOISE_W);
 
   typedef logic signed [DELTA_W-1:0] delta_t;
   typedef logic signed [DIFFERENCE_W-1:0] difference_t;
@@ -57,6 +60,16 @@ module cpd_est_noise
     end
   endfunction
 
+  // Bit length, 0 for a zero value
+  function automatic logic [LENGTH_W-1:0] bit_length(input logic [NOISE_W-1:0] value);
+    bit_length = '0;
+    for (int b = 0; b < NOISE_W; b++) begin
+      if (value[b]) begin
+        bit_length = LENGTH_W'(b + 1);
+      end
+    end
+  endfunction
+
   function automatic logic [NOISE_W-1:0] average(input logic [NOISE_W-1:0] state,
                                                  input difference_t delta,
                                                  input int unsigned shift);
@@ -83,8 +96,10 @@ module cpd_est_noise
   aligned_t              update_state;
   logic                  write_back;
   logic                  step;
+  logic                  apply;
 
-  assign write_back = dirty && !read_request && !residual_valid && !step;
+  assign apply = residual_valid && !residual_skip;
+  assign write_back = dirty && !read_request && !apply && !step;
   assign ram_enable = read_request || write_back;
   assign ram_write = !read_request;
   assign ram_address = read_request ? request_group : update_group;
@@ -126,6 +141,29 @@ module cpd_est_noise
   end
 
   // ---------------------------------------------------------------------------
+  // Global average at the symbol start, for the fall of the group states
+  // ---------------------------------------------------------------------------
+  // The first residual of a symbol comes long after the alignment, so the
+  // length is taken one clock later from the aligned register.
+  logic                measure;
+  logic                start_valid;
+  logic [LENGTH_W-1:0] start_length;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      measure      <= 1'b0;
+      start_valid  <= 1'b0;
+      start_length <= '0;
+    end else begin
+      measure <= setup && !preamble;
+      if (measure) begin
+        start_valid  <= global_current.valid;
+        start_length <= bit_length(global_current.value);
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // Running updates in two steps, difference then sum
   // ---------------------------------------------------------------------------
   // Residuals come at least six cells apart, so the second step always ends
@@ -140,12 +178,12 @@ module cpd_est_noise
     if (!rst_n) begin
       step <= 1'b0;
     end else begin
-      step <= residual_valid;
+      step <= apply;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (residual_valid) begin
+    if (apply) begin
       step_residual <= residual;
       group_fresh   <= !update_state.valid;
       global_fresh  <= !global_current.valid;
@@ -186,6 +224,11 @@ module cpd_est_noise
   aligned_t               global_read;
   aligned_t               group_read;
   aligned_t               group_aligned;
+  logic     [LENGTH_W-1:0] read_length;
+  logic     [LENGTH_W-1:0] fall_margin;
+  logic     [  FALL_W-1:0] fall;
+  logic     [ NOISE_W-1:0] group_scaled;
+  logic                   group_lowered;
 
   assign group_aligned = align(read_written, ram_read_data[ENTRY_W-1-:EXP_W],
                                ram_read_data[NOISE_W-1:0], exponent);
@@ -218,6 +261,27 @@ module cpd_est_noise
     end
   end
 
+  // ---------------------------------------------------------------------------
+  // Fall of the global average since the symbol start
+  // ---------------------------------------------------------------------------
+  assign read_length = (global_read.value == '0) ? LENGTH_W'(1) : bit_length(global_read.value);
+  assign fall_margin = read_length + LENGTH_W'(1);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      fall <= '0;
+    end else if (read_request) begin
+      if (start_valid && global_read.valid && start_length > fall_margin) begin
+        fall <= FALL_W'(start_length - fall_margin);
+      end else begin
+        fall <= '0;
+      end
+    end
+  end
+
+  assign group_scaled  = group_read.value >> fall;
+  assign group_lowered = group_read.valid && fall != '0;
+
   // The first read of a group also opens its running update, so each group
   // costs one read and one write per symbol.
   always_ff @(posedge clk) begin
@@ -232,12 +296,15 @@ module cpd_est_noise
       end
       if (read_stage2) begin
         update_state <= group_aligned;
+      end else if (read_stage3) begin
+        update_state.value <= group_scaled;
       end else if (step) begin
         update_state.valid <= 1'b1;
         update_state.value <= group_fresh ? step_residual :
                               average(update_state.value, group_delta, GROUP_SHIFT);
       end
-      if (residual_valid) begin
+      // A lowered group is written back even without residuals of its own
+      if (apply || (read_stage3 && group_lowered)) begin
         dirty <= 1'b1;
       end else if (write_back) begin
         dirty                 <= 1'b0;
@@ -253,8 +320,8 @@ module cpd_est_noise
     if (!rst_n) begin
       read_value <= '0;
     end else if (read_stage3) begin
-      if (group_read.valid && (!global_read.valid || group_read.value >= global_read.value)) begin
-        read_value <= (group_read.value == '0) ? NOISE_W'(1) : group_read.value;
+      if (group_read.valid && (!global_read.valid || group_scaled >= global_read.value)) begin
+        read_value <= (group_scaled == '0) ? NOISE_W'(1) : group_scaled;
       end else if (global_read.valid) begin
         read_value <= (global_read.value == '0) ? NOISE_W'(1) : global_read.value;
       end else begin

@@ -10,18 +10,61 @@ module cpd_est_residual
     input  logic                    rst_n,
     input  logic [FCLASS_SEL_W-1:0] fclass,
     input  logic                    two_d,
+    input  logic [ GRID_STEP_W-1:0] step,
     input  logic [             1:0] comb,
     input  logic                    valid,
     input  residual_e               kind,
+    input  span_t                   span,
+    input  logic                    head_live,
+    input  span_t                   head_stop,
+    input  logic                    tail_live,
+    input  span_t                   tail_start,
     input  diff_t                   ref_i,
     input  diff_t                   ref_q,
     input  est_sample_t             estimate_i,
     input  est_sample_t             estimate_q,
     output logic                    out_valid,
+    output logic                    out_skip,
     output logic [     NOISE_W-1:0] out_value
 );
 
   localparam int unsigned SCALED_W = ENERGY_W + NOISE_SCALE_W;
+  localparam int unsigned LAST_SPAN = SPAN_CELLS - 1;
+
+  // ---------------------------------------------------------------------------
+  // Windows past a span end
+  // ---------------------------------------------------------------------------
+  // A grid pilot whose leave-one-out window reaches past the span inside its
+  // own segment is counted but not applied, so the pending count in the back
+  // end still balances.
+  span_t low_limit;
+  span_t high_limit;
+  logic  past_end;
+
+  always_comb begin
+    unique case (step)
+      GRID_STEP_W'(DX_1_64): begin
+        low_limit  = span_t'(7 * DX_1_64);
+        high_limit = span_t'(LAST_SPAN - 8 * DX_1_64);
+      end
+      GRID_STEP_W'(DX_1_128): begin
+        low_limit  = span_t'(7 * DX_1_128);
+        high_limit = span_t'(LAST_SPAN - 8 * DX_1_128);
+      end
+      GRID_STEP_W'(DX_1_64 * DY): begin
+        low_limit  = span_t'(7 * DX_1_64 * DY);
+        high_limit = span_t'(LAST_SPAN - 8 * DX_1_64 * DY);
+      end
+      default: begin
+        low_limit  = span_t'(7 * DX_1_128 * DY);
+        high_limit = span_t'(LAST_SPAN - 8 * DX_1_128 * DY);
+      end
+    endcase
+  end
+
+  assign past_end = (kind == RES_NEAR || kind == RES_FULL) &&
+                    ((head_live && span < low_limit && span <= head_stop) ||
+                     (tail_live && span > high_limit && span >= tail_start));
 
   // ---------------------------------------------------------------------------
   // Difference
@@ -29,6 +72,7 @@ module cpd_est_residual
   // A grid pilot arrives with its leave-one-out difference already taken. A
   // continual pilot is compared with its own estimate here.
   logic      r1_valid;
+  logic      r1_skip;
   residual_e r1_kind;
   logic [1:0] r1_comb;
   diff_t     r1_i;
@@ -45,6 +89,7 @@ module cpd_est_residual
   always_ff @(posedge clk) begin
     if (valid) begin
       r1_kind <= kind;
+      r1_skip <= past_end;
       r1_comb <= comb;
       if (kind == RES_CP) begin
         r1_i <= ref_i - diff_t'(estimate_i);
@@ -60,6 +105,7 @@ module cpd_est_residual
   // Energy and scale
   // ---------------------------------------------------------------------------
   logic                          r2_valid;
+  logic                          r2_skip;
   residual_e                     r2_kind;
   logic      [     ENERGY_W-1:0] r2_energy;
   logic      [NOISE_SCALE_W-1:0] r2_scale;
@@ -75,6 +121,7 @@ module cpd_est_residual
   always_ff @(posedge clk) begin
     if (r1_valid) begin
       r2_kind   <= r1_kind;
+      r2_skip   <= r1_skip;
       r2_energy <= ENERGY_W'(r1_i * r1_i) + ENERGY_W'(r1_q * r1_q);
       unique case (r1_kind)
         RES_NEAR: r2_scale <= two_d ? LOO_NEAR_SCALE_2D[fclass][r1_comb] : LOO_NEAR_SCALE[fclass];
@@ -85,6 +132,7 @@ module cpd_est_residual
   end
 
   logic                     r3_valid;
+  logic                     r3_skip;
   residual_e                r3_kind;
   logic      [SCALED_W-1:0] r3_scaled;
   logic      [SCALED_W-1:0] r3_rounded;
@@ -101,6 +149,7 @@ module cpd_est_residual
   always_ff @(posedge clk) begin
     if (r2_valid) begin
       r3_kind   <= r2_kind;
+      r3_skip   <= r2_skip;
       r3_scaled <= SCALED_W'(r2_energy) * SCALED_W'(r2_scale);
     end
   end
@@ -130,6 +179,7 @@ module cpd_est_residual
 
   always_ff @(posedge clk) begin
     if (r3_valid && r3_kind != RES_NEAR) begin
+      out_skip  <= r3_skip;
       out_value <= (r3_kind == RES_FULL && near_value < r3_value) ? near_value : r3_value;
     end
   end
