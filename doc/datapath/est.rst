@@ -387,20 +387,18 @@ A cell of group g reads two values, both aligned to its symbol's exponent:
 
 A group state holds the level of earlier symbols, and when the error of a whole symbol
 falls, for example at the end of a channel change, it would hold the old level for several
-symbols. A is therefore scaled down by the fall of the global state since the group state
-was last written. With n(x) the bit length of x (n(0) = 0), every write of a group state
-also stores L_v, the bit length n of the global state after the same residual, or n(B) for a
-write by this rule. L_v is aligned with its state, L = min(32, L_v + 2·d) for d >= 0 and
-L = max(0, L_v + 2·d) for d < 0, and L = 0 when L_v = 0. When A and B are not empty, the
-fall of group g is
+symbols. A is therefore scaled down by the fall of the global state within the symbol. Let
+G be the global state aligned at the symbol start, before any of the symbol's residuals, and
+n(x) the bit length of x, with n(0) = 0. When A, B and G are all not empty, the fall of
+group g is
 
-   f = max(0, L - max(n(B), 1) - 1)
+   f = max(0, n(G) - max(n(B), 1) - 1)
 
 and the group reads A >> f in place of A. When f > 0 the group state is also replaced by
-A >> f, stamped with E and with L_v = n(B), before the group's own residuals are applied,
-whether or not the group has residuals in the symbol. A rise of the error gives f = 0 and is
-followed by B. The margin of one octave keeps the wander of the global state from scaling a
-group, and a group with a narrowband disturbance keeps its excess over the global state.
+A >> f, stamped with E, before the group's own residuals are applied, whether or not the
+group has residuals in the symbol. A rise of the error gives f = 0 and is followed by B. The
+margin of one octave keeps the wander of the global state from scaling a group, and a group
+with a narrowband disturbance keeps its excess over the global state.
 
 The cell's value is max(A, B), taking only the ones that are not empty, or 0 when both are
 empty. A measured value is raised to at least 1. It leaves as ``nvar`` = v >> e_v and
