@@ -907,6 +907,13 @@ Exponent step of 3 after five symbols             +1.14 dB
 Common phase changing by 9000/2^16 turn a symbol  +1.13 dB
 ================================================= ===========
 
+When the noise falls by 18 dB after five symbols, the mean reported variance of the
+symbols from the fall on lies 13.5, 11.8, 10.5, 9.2 and 7.8 dB above the applied noise. The
+groups read before the global average has fallen within the symbol of the fall are scaled
+little, and with one grid residual per group and symbol their states then fall slowly. The
+same fall in two-dimensional mode, with four grid residuals per group, reads 8.9, 4.7, 1.7,
+0.7 and -0.1 dB.
+
 No data symbol of these cases is without a measurement, because the testbench signal
 continues into the left margin. The span-end residuals that the span-end prediction
 continued smoothly read low, so leaving them out raised these figures from about +0.5 dB.

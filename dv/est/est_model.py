@@ -516,6 +516,10 @@ def main():
                     help="check the reported noise variance against the applied noise")
     ap.add_argument("--disturbance", action="store_true",
                     help="check the reported noise variance against noise plus estimate error")
+    ap.add_argument("--symbol-noise", type=float, default=None,
+                    help="largest gap of a data symbol's mean reported variance to its applied noise, dB")
+    ap.add_argument("--symbol-from", type=int, default=0,
+                    help="first data symbol held to --symbol-noise")
     ap.add_argument("--edge-figure", action="store_true",
                     help="report the error over the outer 300 carriers each side")
     ap.add_argument("--edge-target", type=float, default=None,
@@ -555,6 +559,7 @@ def main():
     err_all = sig_all = err_outer = sig_outer = 0.0
     noise_log = []
     disturbance = []
+    per_symbol = {}
     unmeasured = {}
     for n, ((sym, cell), got) in enumerate(zip(expected, outputs)):
         span = got[0]
@@ -577,6 +582,9 @@ def main():
             scale = 4.0 ** sym["desc"]["exponent"]
             if got[5]:
                 noise_log.append(got[5] * 2.0 ** got[6] * scale)
+                per_symbol.setdefault(id(sym), [sym, [], []])
+                per_symbol[id(sym)][1].append(got[5] * 2.0 ** got[6] * scale)
+                per_symbol[id(sym)][2].append(sym["noise"][span] * scale)
                 disturbance.append((e + sym["noise"][span]) * scale)
             key = id(sym)
             unmeasured[key] = unmeasured.get(key, True) and got[5] == 0
@@ -617,6 +625,22 @@ def main():
             print("FIGURE est_noise_var_error_db %.2f" % (mean - truth))
             if abs(mean - truth) > 1.5:
                 print("FAIL est noise variance off by %.2f dB" % (mean - truth))
+                status = 1
+    if opts.symbol_noise is not None:
+        worst = None
+        data = [entry for entry in per_symbol.values()]
+        for index, (sym, reported, applied) in enumerate(data):
+            gap = 10 * math.log10(sum(reported) / max(sum(applied), 1e-30))
+            print("symbol %d: reported variance %+.2f dB against the applied noise" % (index, gap))
+            if index >= opts.symbol_from and (worst is None or abs(gap) > abs(worst)):
+                worst = gap
+        if worst is None:
+            print("FAIL est no data symbol to check the noise per symbol on")
+            status = 1
+        else:
+            print("FIGURE est_noise_symbol_worst_db %.2f" % worst)
+            if abs(worst) > opts.symbol_noise:
+                print("FAIL est noise variance of a symbol off by %.2f dB" % worst)
                 status = 1
     if opts.disturbance:
         if not noise_log:

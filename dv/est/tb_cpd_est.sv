@@ -95,6 +95,8 @@ module tb_cpd_est;
   int unsigned ready_percent = 100;
   int unsigned grid_ready_percent = 100;
   int unsigned noise_sd = 0;
+  int unsigned noise_after = 0;
+  int          noise_step_at = -1;
   int unsigned first_lmod = 0;
   int          cpe = 0;
   int          cpe_step = 0;
@@ -205,10 +207,12 @@ module tb_cpd_est;
     real         gain;
     real         spread_weight;
     int          symbol_cpe;
+    int unsigned symbol_noise;
     int          dx;
     int          comb;
     cell_class_e physical;
     symbol_cpe = cpe + number * cpe_step;
+    symbol_noise = (noise_step_at >= 0 && number >= noise_step_at) ? noise_after : noise_sd;
     sym_desc = '0;
     sym_desc.seq = SEQ_W'(number);
     sym_desc.lidx = LIDX_W'(lidx);
@@ -273,9 +277,9 @@ module tb_cpd_est;
       end
       n_re = 0.0;
       n_im = 0.0;
-      if (noise_sd != 0) begin
-        n_re = real'($dist_normal(seed, 0, noise_sd));
-        n_im = real'($dist_normal(seed, 0, noise_sd));
+      if (symbol_noise != 0) begin
+        n_re = real'($dist_normal(seed, 0, symbol_noise));
+        n_im = real'($dist_normal(seed, 0, symbol_noise));
       end
       y_re = gain * (y_re + n_re);
       y_im = gain * (y_im + n_im);
@@ -291,9 +295,9 @@ module tb_cpd_est;
       if (cell_pilot[s]) begin
         n_re = 0.0;
         n_im = 0.0;
-        if (noise_sd != 0) begin
-          n_re = real'($dist_normal(seed, 0, noise_sd)) * spread_weight;
-          n_im = real'($dist_normal(seed, 0, noise_sd)) * spread_weight;
+        if (symbol_noise != 0) begin
+          n_re = real'($dist_normal(seed, 0, symbol_noise)) * spread_weight;
+          n_im = real'($dist_normal(seed, 0, symbol_noise)) * spread_weight;
         end
         pilot_i[s] = EST_W'(to_cell(gain * (AMPLITUDE * h_re + n_re)));
         pilot_q[s] = EST_W'(to_cell(gain * (AMPLITUDE * h_im + n_im)));
@@ -476,6 +480,8 @@ module tb_cpd_est;
     void'($value$plusargs("ready=%d", ready_percent));
     void'($value$plusargs("grid_ready=%d", grid_ready_percent));
     void'($value$plusargs("noise=%d", noise_sd));
+    void'($value$plusargs("noise_after=%d", noise_after));
+    void'($value$plusargs("noise_step_at=%d", noise_step_at));
     void'($value$plusargs("lmod=%d", first_lmod));
     void'($value$plusargs("cpe=%d", cpe));
     void'($value$plusargs("cpe_step=%d", cpe_step));
