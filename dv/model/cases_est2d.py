@@ -75,6 +75,9 @@ def case_list():
          "kinds": "D" * 5 + "P" + "DD" + "P" + "D" * 6, "cfg": _cfg(ws_d, man_lmod=2, qam=1024)},
         {"name": "est2d_awgn35_echo_gi64", "seed": 611, "kinds": "D" * 10,
          "chan": {"snr_db": 35.0, "echoes": echo64}, "cfg": _cfg(ws_a, margin=400)},
+        {"name": "est2d_echo_step_gi64", "seed": 613, "kinds": "D" * 16,
+         "chan": {"snr_db": 35.0, "echoes": [[80.0, -6.0, 60.0]], "echo_from": 8},
+         "cfg": _cfg(ws_a, margin=400)},
     ]
     for case in cases:
         case["release"] = 4
@@ -118,4 +121,6 @@ def meta_fields(symbols):
         "est2d_flushed": [int(sym["seq"]) for sym in symbols if sym.get("flushed")],
         "est2d_fallback": [int(sym["seq"]) for sym in symbols
                            if sym.get("est_mode") == "frequency-only"],
+        "est2d_fclass": [[int(sym["seq"]), int(sym["fclass"])] for sym in left
+                         if "fclass" in sym],
     }
