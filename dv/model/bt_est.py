@@ -28,6 +28,8 @@ LOO_FULL = 49                    # leave-one-out rows after the 49 filter rows
 LOO_NEAR = 50
 CP_NOISE_SCALE = 356807          # 2^16 * 49/9
 GROUP_CELLS = 48
+RESIDUAL_FIRST = 7               # grid periods from each span end without a grid residual
+RESIDUAL_LAST = 8
 GRID_VALUES = 1024
 OUTLIER_TAPS = 8
 OUTLIER_FIRST = VIRTUAL + 2       # sequence index of the third pilot
@@ -314,9 +316,12 @@ class Estimator:
         return value >> (-2 * shift)
 
     def _update(self, residuals, exponent):
-        """Applies the residuals in span order. Returns the global state that each
-        group reads, the one after the residuals of every cell before the group."""
+        """Applies the residuals in span order. Returns, for each group, the global state
+        after the residuals of every cell before the group and the group state as the
+        group's cells read it."""
+        start = self._aligned(self.glob, exponent)
         before = [None] * GROUPS
+        group_read = [None] * GROUPS
         pending = sorted(residuals)
         index = 0
         for g in range(GROUPS):
@@ -324,10 +329,18 @@ class Estimator:
                 self._apply(pending[index], exponent)
                 index += 1
             before[g] = self._aligned(self.glob, exponent)
+            group_read[g] = self._aligned(self.group[g], exponent)
+
+            # scale the group down by the fall of the global state
+            if group_read[g] is not None and before[g] is not None and start is not None:
+                fall = max(0, start.bit_length() - max(before[g].bit_length(), 1) - 1)
+                if fall > 0:
+                    group_read[g] >>= fall
+                    self.group[g] = (group_read[g], exponent)
         while index < len(pending):
             self._apply(pending[index], exponent)
             index += 1
-        return before
+        return before, group_read
 
     def _apply(self, residual, exponent):
         s, e = residual
@@ -401,7 +414,6 @@ class Estimator:
         cfg = self.cfg
         s = np.arange(c2.SPAN_CELLS)
         exponent = desc["exponent"]
-        group_start = [self._aligned(state, exponent) for state in self.group]
         dx = c2.dx_of(desc["gi128"])
         tau = (c2.guard_len(desc["gi128"]) // 8) * (4 - fclass)
         if own is not None:
@@ -538,7 +550,12 @@ class Estimator:
                     grid_energy = energy
                 else:
                     grid_energy = [min(a, b) for a, b in zip(grid_energy, energy)]
-            residuals.extend(zip(cells[on_grid].tolist(), grid_energy))
+            # a window past a span end gives no residual
+            low = RESIDUAL_FIRST * period
+            high = c2.SPAN_CELLS - 1 - RESIDUAL_LAST * period
+            kept = [(sp, e) for sp, e in zip(cells[on_grid].tolist(), grid_energy)
+                    if low <= sp <= high]
+            residuals.extend(kept)
 
             # grid values for the CIR slot, the symbol's own pilots on Dx·Dy only
             if has_grid and own is None:
@@ -560,11 +577,11 @@ class Estimator:
                                       >> 16)))
 
         # each cell reads its group as the symbol started and the global state so far
-        global_read = self._update(residuals, exponent)
+        global_read, group_read = self._update(residuals, exponent)
         value = []
         for sp in range(c2.SPAN_CELLS):
             g = sp // GROUP_CELLS
-            found = [v for v in (group_start[g], global_read[g]) if v is not None]
+            found = [v for v in (group_read[g], global_read[g]) if v is not None]
             value.append(max(1, max(found)) if found else 0)
         nvar, nvar_exp = self._nvar_fields(value)
 
