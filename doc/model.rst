@@ -31,7 +31,8 @@ Module            Content
 ``bt_pilot``      Bit-true class streams, reference table and CP list
 ``bt_acq``        Bit-true preamble vote, comb check and descriptor
 ``bt_loop``       Bit-true common phase error
-``bt_est``        Bit-true frequency-only channel estimator
+``bt_est``        Bit-true channel estimator core and noise variance
+``bt_est2d``      Bit-true symbol timeline, time interpolation and filter class
 ``bt_eq``         Bit-true equalizer
 ``bt_fmt``        Bit-true cell formatter
 ``bt_chain``      Bit-true chain from input samples to output beats
@@ -237,8 +238,10 @@ Probe pass       Preamble vote, scattered-pilot comb check, l and flush, integer
 Tracking loop    Raw and framed CPE and slopes in the frame of the last slope
                  update, coarse timing, walk, carrier and clock loops, posts, slips
 Sequencer        State walk, timeouts, lock detectors, restart
-Estimator        Frequency-only mode complete, with margins, span-end prediction
-                 and exponent-aligned noise variance. Two-dimensional mode absent
+Estimator        Complete in both modes: margins, span-end prediction, pilot
+                 outliers, noise variance with the span-end residual rule and
+                 the fall scaling of the group states, symbol timeline, time
+                 interpolation and the filter class from the measured spread
 Equalizer        Complete for data and preamble cells
 Formatter        Complete
 ================ ==============================================================
@@ -341,13 +344,44 @@ mixer phase step between symbols (``phase_step_turns``), the bit-true MER and me
 per data symbol, the bit-true descriptor fields of every symbol (l, flush, CPE, block
 exponent and the decided comb) and every register value that the script writes.
 
-The first two data symbols after the datapath reset have no noise measurement yet, so every
-cell of them leaves with weight 0. On the clean cases with the signal inside the window the
-median weight of the later data symbols lies between 47 dB and 56 dB. In
-``wide_signal_gi64`` it is 36 dB to 41 dB against a bit-true MER of 53 dB. The phase ramp of
-the 4-sample back-off leaves the sum of that window's continual pilots only 1.6% coherent
-(15% in ``clean_gi64_qam4096``), so the CPE moves by up to 1.3 milliturns between symbols
-and the continual-pilot differences that feed the noise variance carry that phase error.
+Only the first cells of the first data symbol after the datapath reset have no noise
+measurement and leave with weight 0. On the clean cases of the table above the median weight
+of a data symbol lies between 46.8 dB and 58.3 dB and within 3.5 dB of the symbol's
+bit-true MER, ``wide_signal_gi64`` included.
+
+Two-dimensional cases
+~~~~~~~~~~~~~~~~~~~~~
+
+The cases with ``est_2d`` set are listed in the following table with the bit-true MER. All
+are manual, 4096-QAM and have ten framed data symbols unless stated. Their ``meta.json``
+also gives the output order, the flushed symbols and the filter class of each data symbol
+(``est2d_fclass``).
+
+=============================== =================================================== ========
+Case                            Content                                             Bit-true
+=============================== =================================================== ========
+est2d_clean_gi64, _gi128, _6mhz Clean                                               53.5,
+                                                                                    52.8,
+                                                                                    53.8
+est2d_frame_one_preamble        ``DDDDDDDDPDDDDDDDD``, 1024-QAM                     50.8
+est2d_frame_three_preambles     ``DDDDDDPPPDDDDDDDD``, 1024-QAM                     44.4
+est2d_short_frame_gi64          ``DDDDDPDDPDDDDDD``, three flushes, 1024-QAM        51.7
+est2d_long_echo_gi128           -10 dB echo at 40 samples                           26.6
+est2d_notch_s0_gi64             S0 loaded, a notch with borders between pilots      47.2
+est2d_notch_gi128               A notch with borders between pilots                 43.2
+est2d_outer_echo_gi128          -10 dB echo at 28.8 samples (90% of the guard)      42.3
+fo_outer_echo_gi128             The same case in frequency-only mode                30.0
+est2d_awgn35_echo_gi64          35 dB, -10 dB echo at 57.6 samples                  33.9
+est2d_echo_midrun_gi64          -10 dB echo at 57.6 samples from symbol 6 of 14     21.5
+est2d_echo_step_gi64            35 dB, -6 dB echo at 80 samples from symbol 8 of 16 19.0
+=============================== =================================================== ========
+
+The last two cases change the channel within the run. The echo of ``est2d_echo_step_gi64``
+lies past the guard, and the CIR delays wrap at 512 bins (42.7 samples at GI 1/64), so the
+echo reads as an early path 5.3 samples ahead of the main one and class 3 is kept. The MER
+of the symbols after the change therefore stays near 23 dB against 33 dB before it, and the
+weights must fall with it. The time interpolation mixes pilots from both sides of the change
+on symbols 5 to 10, which reach 11.7 dB to 25.2 dB.
 
 Automatic cases
 ~~~~~~~~~~~~~~~
