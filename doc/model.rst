@@ -366,6 +366,7 @@ est2d_clean_gi64, _gi128, _6mhz Clean                                           
 est2d_frame_one_preamble        ``DDDDDDDDPDDDDDDDD``, 1024-QAM                     50.8
 est2d_frame_three_preambles     ``DDDDDDPPPDDDDDDDD``, 1024-QAM                     44.4
 est2d_short_frame_gi64          ``DDDDDPDDPDDDDDD``, three flushes, 1024-QAM        51.7
+est2d_short_frame_awgn30_gi64   The same at 30 dB                                   29.3
 est2d_long_echo_gi128           -10 dB echo at 40 samples                           26.6
 est2d_notch_s0_gi64             S0 loaded, a notch with borders between pilots      47.2
 est2d_notch_gi128               A notch with borders between pilots                 43.2
