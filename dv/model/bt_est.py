@@ -28,7 +28,7 @@ LOO_FULL = 49                    # leave-one-out rows after the 49 filter rows
 LOO_NEAR = 50
 CP_NOISE_SCALE = 356807          # 2^16 * 49/9
 GROUP_CELLS = 48
-RESIDUAL_FIRST = 7               # grid periods from each span end without a grid residual
+RESIDUAL_FIRST = 7               # grid periods at a span end without a grid residual
 RESIDUAL_LAST = 8
 GRID_VALUES = 1024
 OUTLIER_TAPS = 8
@@ -550,9 +550,9 @@ class Estimator:
                     grid_energy = energy
                 else:
                     grid_energy = [min(a, b) for a, b in zip(grid_energy, energy)]
-            # a window past a span end gives no residual
-            low = RESIDUAL_FIRST * period
-            high = c2.SPAN_CELLS - 1 - RESIDUAL_LAST * period
+            # a window past a span end of the segment gives no residual
+            low = RESIDUAL_FIRST * period if a == 0 else 0
+            high = c2.SPAN_CELLS - 1 - (RESIDUAL_LAST * period if b == c2.SPAN_CELLS - 1 else 0)
             kept = [(sp, e) for sp, e in zip(cells[on_grid].tolist(), grid_energy)
                     if low <= sp <= high]
             residuals.extend(kept)
