@@ -345,9 +345,9 @@ per data symbol, the bit-true descriptor fields of every symbol (l, flush, CPE, 
 exponent and the decided comb) and every register value that the script writes.
 
 Only the first cells of the first data symbol after the datapath reset have no noise
-measurement and leave with weight 0. On the clean cases of the table above the median weight
-of a data symbol lies between 46.8 dB and 58.3 dB and within 3.5 dB of the symbol's
-bit-true MER, ``wide_signal_gi64`` included.
+measurement and leave with weight 0. On the clean cases of the table above other than
+``lmod_wrong_gi64``, the median weight of a data symbol lies between 46.8 dB and 57.3 dB and
+within 3.9 dB of the symbol's bit-true MER, ``wide_signal_gi64`` included.
 
 Two-dimensional cases
 ~~~~~~~~~~~~~~~~~~~~~
