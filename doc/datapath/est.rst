@@ -409,7 +409,10 @@ weight 0.
 The first data symbol after the datapath reset reads only the global state, which is built
 from its own residuals as the symbol proceeds. Its cells carry measured weights from the
 group after the first group with a residual. Without signal in the left margin that first
-group is span group 2 or 3, so at most the cells up to span 191 carry ``nvar`` = 0. A state
+group is span group 2 or 3, so at most the cells up to span 191 carry ``nvar`` = 0. With
+signal in the left margin the grid residuals of the first symbol start at span 7·P, so the
+cells below it can carry ``nvar`` = 0 (the window cells up to span 335 at P = 48 in the
+top-level case below). A state
 that has aged past an exponent step of more than 2 is treated the same way. Preamble symbols
 neither read nor change the states, and ``desc.flush`` has no effect on them.
 
@@ -930,7 +933,7 @@ Clean, GI 1/64             55.3 dB      45                        -1.3 dB
 Clean, GI 1/128            57.3 dB      45                        -1.1 dB
 Clean, 6 MHz               55.5 dB      45                        -0.9 dB
 Half-carrier offset        55.3 dB      45                        -1.8 dB
-Signal 700 carriers wider  41.5 dB      0                         -3.3 dB
+Signal 700 carriers wider  52.3 dB      234                       +0.6 dB
 35 dB SNR, -10 dB echo     32.0 dB      0                         +0.4 dB
 -20 dB echo past the guard 16.0 dB      46                        -4.5 dB
 Ingress tone on CP 96      54.0 dB      46                        -1.7 dB
