@@ -332,7 +332,9 @@ symbol.
 
    for I and Q separately. With D = tap_7 - U, the residual of a row is
    e_x = min(2^32 - 1, ((D_I^2 + D_Q^2)·K + 2^15) >> 16), and the cell's residual is the
-   smaller of the two.
+   smaller of the two. A grid pilot gives no residual when its window reaches past a span
+   end inside its own segment, that is when s < 7·P and every span cell from 0 to s is
+   live, or when s > 3599 - 8·P and every span cell from s to 3599 is live.
 2. CP residual. At a live cell of class ``CLS_CP`` off the grid (d != 0) the residual
    compares the pilot's least-squares value L with the cell's own estimate H, as both leave
    the estimator. With D = L - H, e = min(2^32 - 1, ((D_I^2 + D_Q^2)·356807 + 2^15) >> 16).
@@ -347,6 +349,14 @@ Full      Row 49 of the class, least-squares prediction over the class   56399, 
 Near      Row 50 of the class, least-squares prediction over the lower   67895, 75080,
           band edge up to 2·0.2109375·pi above it, and its mirror image  139621, 210641
 ========= ============================================================== ======================
+
+Where the signal continues past a span end, the taps of a window past it are virtual
+points that continue a single path. With a strong echo the leave-one-out rows would then
+report the error of that continuation rather than of the cells, and the global average
+would carry it far into the span. At a border inside the span, such as an edge pilot or a
+notch, the residuals are kept, because they are the only measurement of the error of the
+cells next to that border. An edge pilot on span cell 0 or 3599 makes no difference to the
+rule.
 
 K is round(2^16·(49/9)/(1 + G)) with G the sum of the squared taps. A pilot least-squares
 value carries (3/7)^2 of the cell noise, and a leave-one-out residual carries it 1 + G
@@ -384,6 +394,21 @@ A cell of group g reads two values, both aligned to its symbol's exponent:
   residuals,
 * B, the global state after the residuals of the symbol's cells s < 48·g.
 
+A group state holds the level of earlier symbols, and when the error of a whole symbol
+falls, for example at the end of a channel change, it would hold the old level for several
+symbols. A is therefore scaled down by the fall of the global state within the symbol. Let
+G be the global state aligned at the symbol start, before any of the symbol's residuals, and
+n(x) the bit length of x, with n(0) = 0. When A, B and G are all not empty, the fall of
+group g is
+
+   f = max(0, n(G) - max(n(B), 1) - 1)
+
+and the group reads A >> f in place of A. When f > 0 the group state is also replaced by
+A >> f, stamped with E, before the group's own residuals are applied, whether or not the
+group has residuals in the symbol. A rise of the error gives f = 0 and is followed by B. The
+margin of one octave keeps the wander of the global state from scaling a group, and a group
+with a narrowband disturbance keeps its excess over the global state.
+
 The cell's value is max(A, B), taking only the ones that are not empty, or 0 when both are
 empty. A measured value is raised to at least 1. It leaves as ``nvar`` = v >> e_v and
 ``nvar_exp`` = e_v, where e_v = max(0, b - 15) and b is the bit position of the leading one.
@@ -393,7 +418,10 @@ weight 0.
 The first data symbol after the datapath reset reads only the global state, which is built
 from its own residuals as the symbol proceeds. Its cells carry measured weights from the
 group after the first group with a residual. Without signal in the left margin that first
-group is span group 2 or 3, so at most the cells up to span 191 carry ``nvar`` = 0. A state
+group is span group 2 or 3, so at most the cells up to span 191 carry ``nvar`` = 0. With
+signal in the left margin the grid residuals of the first symbol start at span 7·P, so the
+cells below it can carry ``nvar`` = 0 (the window cells up to span 335 at P = 48 in the
+top-level case below). A state
 that has aged past an exponent step of more than 2 is treated the same way. Preamble symbols
 neither read nor change the states, and ``desc.flush`` has no effect on them.
 
@@ -512,14 +540,14 @@ Flat channel, GI 1/64                           -62.4 dB      -62.4 dB
 Flat channel, GI 1/128                          -62.6 dB      -62.6 dB
 Two paths, class 2, three notches, GI 1/64      -43.1 dB      -54.5 dB
 Echo at -10 dB, 28.8 samples, GI 1/128          -47.7 dB      -40.3 dB
-Two paths, noise, GI 1/64                       -45.6 dB      -45.7 dB         +0.86 dB
-Echo at -10 dB, 28.8 samples, noise, GI 1/128   -44.6 dB      -44.2 dB         +4.44 dB
+Two paths, noise, GI 1/64                       -45.6 dB      -45.7 dB         -1.50 dB
+Echo at -10 dB, 28.8 samples, noise, GI 1/128   -44.6 dB      -44.2 dB         -0.86 dB
 =============================================== ============= ================ ==============
 
-With the echo at 90% of the guard the leave-one-out rows mispredict the grid pilots within
-about eight grid intervals of the span ends, whose virtual points continue a single path, so
-the variance reads high there. The frequency-only estimator reads 7.9 dB high on the same
-channel.
+The same echo with class 1 reads +0.85 dB. The two-path case reads about 2 dB low in the
+middle of the span in two-dimensional mode, and its mean lies at the 1.5 dB limit of the
+test. Before the span-end rule the residuals past the span ends hid this, and the echo case
+read 4.4 dB high.
 
 Filter class
 ~~~~~~~~~~~~
@@ -885,14 +913,22 @@ applied one is given in the following table, both scaled to a common exponent.
 ================================================= ===========
 Case                                              Error
 ================================================= ===========
-Constant exponent, eight data symbols             +0.48 dB
-Exponent alternating by 1 between symbols         +0.48 dB
-Exponent step of 3 after five symbols             +0.42 dB
-Common phase changing by 9000/2^16 turn a symbol  +0.53 dB
+Constant exponent, eight data symbols             +1.09 dB
+Exponent alternating by 1 between symbols         +1.09 dB
+Exponent step of 3 after five symbols             +1.14 dB
+Common phase changing by 9000/2^16 turn a symbol  +1.13 dB
 ================================================= ===========
 
+When the noise falls by 18 dB after five symbols, the mean reported variance of the
+symbols from the fall on lies 13.5, 11.8, 10.5, 9.2 and 7.8 dB above the applied noise. The
+groups read before the global average has fallen within the symbol of the fall are scaled
+little, and with one grid residual per group and symbol their states then fall slowly. The
+same fall in two-dimensional mode, with four grid residuals per group, reads 8.9, 4.7, 1.7,
+0.7 and -0.1 dB.
+
 No data symbol of these cases is without a measurement, because the testbench signal
-continues into the left margin.
+continues into the left margin. The span-end residuals that the span-end prediction
+continued smoothly read low, so leaving them out raised these figures from about +0.5 dB.
 
 The top-level cases were run through the design and compared bit for bit with a model of
 this section (five symbols each). The following table gives the first data symbol's median weight and its
@@ -906,7 +942,7 @@ Clean, GI 1/64             55.3 dB      45                        -1.3 dB
 Clean, GI 1/128            57.3 dB      45                        -1.1 dB
 Clean, 6 MHz               55.5 dB      45                        -0.9 dB
 Half-carrier offset        55.3 dB      45                        -1.8 dB
-Signal 700 carriers wider  41.5 dB      0                         -3.3 dB
+Signal 700 carriers wider  52.3 dB      234                       +0.6 dB
 35 dB SNR, -10 dB echo     32.0 dB      0                         +0.4 dB
 -20 dB echo past the guard 16.0 dB      46                        -4.5 dB
 Ingress tone on CP 96      54.0 dB      46                        -1.7 dB
