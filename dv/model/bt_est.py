@@ -264,10 +264,17 @@ def filter_class(cfg):
     return min(cfg.get("man_fclass", 0), 3) if cfg.get("fclass_force", 0) else 0
 
 
-def derotate(desc, y_i, y_q):
-    """Cells rotated by -(cpe + 16·((woff·m) mod 4096))."""
+def derotation_offset(cfg, desc):
+    """w = woff, plus the framer's back-off Ng/16 in automatic mode."""
+    back_off = 0 if cfg.get("manual", 1) else c2.guard_len(desc["gi128"]) // 16
+    return desc.get("woff", 0) + back_off
+
+
+def derotate(desc, y_i, y_q, offset=None):
+    """Cells rotated by -(cpe + 16·((w·m) mod 4096)), w = woff unless offset is given."""
     m = np.arange(c2.SPAN_CELLS) - c2.SPAN_HALF
-    p_in = -(desc.get("cpe", 0) + 16 * ((desc.get("woff", 0) * m) % 4096))
+    w = desc.get("woff", 0) if offset is None else offset
+    p_in = -(desc.get("cpe", 0) + 16 * ((w * m) % 4096))
     y_i = np.asarray(y_i, dtype=np.int64)
     y_q = np.asarray(y_q, dtype=np.int64)
     if np.any(p_in % (1 << 16)):
@@ -375,7 +382,7 @@ class Estimator:
         period = dx * c2.DY
         k0 = self.cfg["window_start"] - c2.SPAN_MARGIN
         g0 = (k0 - dx * (desc["lidx"] % c2.DY)) % period
-        yd_i, yd_q = derotate(desc, y_i, y_q)
+        yd_i, yd_q = derotate(desc, y_i, y_q, derotation_offset(self.cfg, desc))
         l_i, l_q = least_squares(yd_i, yd_q, sign)
         own = None
         if pilot_grid is not None:

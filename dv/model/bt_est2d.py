@@ -135,7 +135,8 @@ class Timeline:
 
         s = np.arange(c2.SPAN_CELLS)
         m = s - c2.SPAN_HALF
-        p_in = -(desc.get("cpe", 0) + 16 * ((desc.get("woff", 0) * m) % 4096))
+        w = bt_est.derotation_offset(self.cfg, desc)
+        p_in = -(desc.get("cpe", 0) + 16 * ((w * m) % 4096))
         if np.any(p_in % (1 << 16)):
             yd_i, yd_q = bt_est.rotate(y_i, y_q, p_in)
         else:
