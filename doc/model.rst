@@ -498,6 +498,14 @@ top_auto_short_gap              LOCK, no LOCK_LOST. The two symbols of the gap a
                                 once, as the bit-exact cells show
 =============================== =================================================================
 
+Every automatic test whose case adds noise (``snr_db`` in the channel of ``meta.json``) also
+checks the weights by the rule of the manual tests. From the third output data symbol of the
+last run on, the median weight of each symbol must lie within 10 dB of its MER, with the MER
+capped at 63.75 dB. Symbols left out of the MER are left out here as well.
+``top_auto_clean_gi64`` and ``top_auto_overrun_data`` read COUNT_PREAMBLE at the end of the
+test and compare it with the number of preambles in the model's release list
+(``release_kinds``), which holds drained symbols only.
+
 Self-test
 ---------
 

@@ -17,6 +17,7 @@ import sys
 KL1 = 3408
 OUT_SCALE = 2048.0
 WEIGHT_MAX_DB = 63.75
+WEIGHT_TOL_DB = 10.0
 
 
 class Beat:
@@ -414,19 +415,22 @@ class Checker:
         for index, (seq, cells) in enumerate(sorted(by_symbol.items())):
             if index < skip:
                 continue
-            signal = sum(abs(sent) ** 2 for _, sent in cells)
-            error = sum(abs(complex(beat.i, beat.q) / OUT_SCALE - sent) ** 2 for beat, sent in cells)
-            mer = 10.0 * math.log10(signal / error) if error > 0 else math.inf
-            weights = sorted(beat.weight for beat, _ in cells)
-            weight_db = weights[len(weights) // 2] / 4.0
-            target = min(mer, WEIGHT_MAX_DB)
-            print("%s symbol %d: MER %.2f dB, median weight %.2f dB" % (name, seq, mer, weight_db))
-            if abs(weight_db - target) > tolerance:
-                self.fail("%s symbol %d: median weight %.2f dB, MER %.2f dB" % (
-                    name, seq, weight_db, mer))
-            if worst is None or abs(weight_db - target) > worst:
-                worst = abs(weight_db - target)
+            gap = self.weight_gap(cells, tolerance, "%s symbol %d" % (name, seq))
+            worst = gap if worst is None else max(worst, gap)
         return worst
+
+    def weight_gap(self, cells, tolerance, name):
+        """Gap between the median weight of (beat, sent) pairs and their MER."""
+        signal = sum(abs(sent) ** 2 for _, sent in cells)
+        error = sum(abs(complex(beat.i, beat.q) / OUT_SCALE - sent) ** 2 for beat, sent in cells)
+        mer = 10.0 * math.log10(signal / error) if error > 0 else math.inf
+        weights = sorted(beat.weight for beat, _ in cells)
+        weight_db = weights[len(weights) // 2] / 4.0
+        target = min(mer, WEIGHT_MAX_DB)
+        print("%s: MER %.2f dB, median weight %.2f dB" % (name, mer, weight_db))
+        if abs(weight_db - target) > tolerance:
+            self.fail("%s: median weight %.2f dB, MER %.2f dB" % (name, weight_db, mer))
+        return abs(weight_db - target)
 
 
 # An overrun drops one whole symbol. The model is run again without that
@@ -521,6 +525,8 @@ def auto_main(opts, meta, checker, runs, expected, tx, label):
                 checker.fail("MER %.2f dB below %.1f dB" % (value, opts.mer_min))
             if opts.mer_vs_float is not None:
                 compare_float(opts, meta, checker, per_symbol, value, label)
+        if opts.weight_tol_db is not None or meta.get("channel", {}).get("snr_db") is not None:
+            auto_weights(opts, checker, outputs, mapping, sent_symbols, label)
         if opts.symbol_mer_min is not None:
             for index in opts.around:
                 if index not in per_symbol:
@@ -547,6 +553,30 @@ def auto_main(opts, meta, checker, runs, expected, tx, label):
         return 1
     print("check_cells: pass")
     return 0
+
+
+# A case with noise has its weights checked by the manual rule. The first
+# output data symbols of the last run are left out, because they can leave
+# before a noise measurement exists.
+def auto_weights(opts, checker, outputs, mapping, sent_symbols, label):
+    tolerance = WEIGHT_TOL_DB if opts.weight_tol_db is None else opts.weight_tol_db
+    worst = None
+    checked = 0
+    for seq, cells, _ in outputs:
+        index = mapping.get(seq)
+        if index is None or index not in sent_symbols or index in opts.skip_sent:
+            continue
+        checked += 1
+        if checked <= opts.weight_skip:
+            continue
+        sent = sent_symbols[index]
+        pairs = [(beat, sent[beat.k]) for beat in cells if beat.k in sent]
+        gap = checker.weight_gap(pairs, tolerance, "output symbol %s" % seq)
+        worst = gap if worst is None else max(worst, gap)
+    if worst is None:
+        checker.fail("no data symbol to check weights on")
+    else:
+        print("FIGURE top_%s_weight_gap_db %.2f" % (label, worst))
 
 
 # The first symbol that leaves is the model's first drained symbol, and every

@@ -144,6 +144,7 @@ module tb_cpd_top;
   bit          allow_overrun;
   bit          relock;
   int          expect_count_flush;
+  bit          count_preamble;
   bit          lock_lost_seen = 0;
 
   always @(posedge clk) cycle <= cycle + 1;
@@ -326,6 +327,25 @@ module tb_cpd_top;
     $display("FIGURE top_%s_count_flush %0d", label, count);
     if (count != expect_count_flush) begin
       fail($sformatf("COUNT_FLUSH %0d, model %0d", count, expect_count_flush));
+    end
+  endtask
+
+  // COUNT_PREAMBLE against the model's drained preambles
+  task automatic check_count_preamble();
+    logic [31:0] count;
+    int          drained = 0;
+
+    if (u_scoreboard.release_kinds.len() == 0) begin
+      fail("case has no model release list, so COUNT_PREAMBLE cannot be judged");
+      return;
+    end
+    for (int index = 0; index < u_scoreboard.release_kinds.len(); index++) begin
+      if (u_scoreboard.release_kinds[index] == "P") drained++;
+    end
+    u_apb.read(u_apb.lookup("CPD_COUNT_PREAMBLE_OFFSET"), count);
+    $display("FIGURE top_%s_count_preamble %0d", label, count);
+    if (count != 32'(drained)) begin
+      fail($sformatf("COUNT_PREAMBLE %0d, model drains %0d preambles", count, drained));
     end
   endtask
 
@@ -583,6 +603,7 @@ module tb_cpd_top;
     allow_overrun = $test$plusargs("allow_overrun");
     relock = $test$plusargs("relock");
     if (!$value$plusargs("expect_count_flush=%d", expect_count_flush)) expect_count_flush = -1;
+    count_preamble = $test$plusargs("check_count_preamble");
     if (!$value$plusargs("source_delay=%d", source_delay)) source_delay = 0;
     if (!$value$plusargs("beat_timeout=%d", beat_timeout)) beat_timeout = 4 * SymbolClocks;
     if (!$value$plusargs("quiet_cycles=%d", quiet_cycles)) quiet_cycles = SymbolClocks + 8000;
@@ -612,6 +633,7 @@ module tb_cpd_top;
     else count_overruns();
     if (relock && !lock_lost_seen) fail("no LOCK_LOST, so no second lock to check");
     if (expect_count_flush >= 0) check_count_flush();
+    if (count_preamble) check_count_preamble();
     check_events();
 
     u_sink.close_log();
