@@ -502,9 +502,11 @@ Every automatic test whose case adds noise (``snr_db`` in the channel of ``meta.
 checks the weights by the rule of the manual tests. From the third output data symbol of the
 last run on, the median weight of each symbol must lie within 10 dB of its MER, with the MER
 capped at 63.75 dB. Symbols left out of the MER are left out here as well.
-``top_auto_clean_gi64`` and ``top_auto_overrun_data`` read COUNT_PREAMBLE at the end of the
-test and compare it with the number of preambles in the model's release list
-(``release_kinds``), which holds drained symbols only.
+``top_auto_clean_gi64``, ``top_auto_release_hold`` and ``top_auto_overrun_data`` read
+COUNT_PREAMBLE at the end of the test and compare it with the number of preambles in the
+model's release list (``release_kinds``), which holds drained symbols only. In
+``top_auto_release_hold`` the one preamble is held back before the release point, so the
+count must stay 0.
 
 Self-test
 ---------
