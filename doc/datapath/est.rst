@@ -409,7 +409,10 @@ weight 0.
 The first data symbol after the datapath reset reads only the global state, which is built
 from its own residuals as the symbol proceeds. Its cells carry measured weights from the
 group after the first group with a residual. Without signal in the left margin that first
-group is span group 2 or 3, so at most the cells up to span 191 carry ``nvar`` = 0. A state
+group is span group 2 or 3, so at most the cells up to span 191 carry ``nvar`` = 0. With
+signal in the left margin the grid residuals of the first symbol start at span 7·P, so the
+cells below it can carry ``nvar`` = 0 (the window cells up to span 335 at P = 48 in the
+top-level case below). A state
 that has aged past an exponent step of more than 2 is treated the same way. Preamble symbols
 neither read nor change the states, and ``desc.flush`` has no effect on them.
 
@@ -907,6 +910,13 @@ Exponent step of 3 after five symbols             +1.14 dB
 Common phase changing by 9000/2^16 turn a symbol  +1.13 dB
 ================================================= ===========
 
+When the noise falls by 18 dB after five symbols, the mean reported variance of the
+symbols from the fall on lies 13.5, 11.8, 10.5, 9.2 and 7.8 dB above the applied noise. The
+groups read before the global average has fallen within the symbol of the fall are scaled
+little, and with one grid residual per group and symbol their states then fall slowly. The
+same fall in two-dimensional mode, with four grid residuals per group, reads 8.9, 4.7, 1.7,
+0.7 and -0.1 dB.
+
 No data symbol of these cases is without a measurement, because the testbench signal
 continues into the left margin. The span-end residuals that the span-end prediction
 continued smoothly read low, so leaving them out raised these figures from about +0.5 dB.
@@ -923,7 +933,7 @@ Clean, GI 1/64             55.3 dB      45                        -1.3 dB
 Clean, GI 1/128            57.3 dB      45                        -1.1 dB
 Clean, 6 MHz               55.5 dB      45                        -0.9 dB
 Half-carrier offset        55.3 dB      45                        -1.8 dB
-Signal 700 carriers wider  41.5 dB      0                         -3.3 dB
+Signal 700 carriers wider  52.3 dB      234                       +0.6 dB
 35 dB SNR, -10 dB echo     32.0 dB      0                         +0.4 dB
 -20 dB echo past the guard 16.0 dB      46                        -4.5 dB
 Ingress tone on CP 96      54.0 dB      46                        -1.7 dB
