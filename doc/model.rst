@@ -375,6 +375,7 @@ fo_outer_echo_gi128             The same case in frequency-only mode            
 est2d_awgn35_echo_gi64          35 dB, -10 dB echo at 57.6 samples                  33.9
 est2d_echo_midrun_gi64          -10 dB echo at 57.6 samples from symbol 6 of 14     21.5
 est2d_echo_step_gi64            35 dB, -6 dB echo at 80 samples from symbol 8 of 16 19.0
+fo_echo_step_gi64               The same case in frequency-only mode                4.7
 =============================== =================================================== ========
 
 The last two cases change the channel within the run. The echo of ``est2d_echo_step_gi64``
@@ -382,7 +383,8 @@ lies past the guard, and the CIR delays wrap at 512 bins (42.7 samples at GI 1/6
 echo reads as an early path 5.3 samples ahead of the main one and class 3 is kept. The MER
 of the symbols after the change therefore stays near 23 dB against 33 dB before it, and the
 weights must fall with it. The time interpolation mixes pilots from both sides of the change
-on symbols 5 to 10, which reach 11.7 dB to 25.2 dB.
+on symbols 5 to 10, which reach 11.7 dB to 25.2 dB. In frequency-only mode the same echo
+lies outside the class-0 band, so the MER falls from 34 dB to about 1.5 dB from symbol 8 on.
 
 Automatic cases
 ~~~~~~~~~~~~~~~
