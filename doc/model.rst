@@ -378,7 +378,7 @@ est2d_echo_step_gi64            35 dB, -6 dB echo at 80 samples from symbol 8 of
 fo_echo_step_gi64               The same case in frequency-only mode                4.7
 =============================== =================================================== ========
 
-The last two cases change the channel within the run. The echo of ``est2d_echo_step_gi64``
+The last three cases change the channel within the run. The echo of ``est2d_echo_step_gi64``
 lies past the guard, and the CIR delays wrap at 512 bins (42.7 samples at GI 1/64), so the
 echo reads as an early path 5.3 samples ahead of the main one and class 3 is kept. The MER
 of the symbols after the change therefore stays near 23 dB against 33 dB before it, and the
