@@ -57,6 +57,7 @@ Signal              Width     Driver        Use
 ``ratio``           16        framer        Correlation ratio at its last useful sample
 ``slip_valid``      1         loop          Slip request strobe
 ``slip_late``       1         loop          Slip direction, 1 moves the window later
+``slip_count``      4         loop          Samples of the slip, 1 to 8
 ``apply_valid``     1         loop          Correction strobe
 ``apply_index``     32        loop          Elementary index where the correction applies
 ``nco_word``        24        loop          NCO word of the correction
@@ -330,25 +331,28 @@ Walk to the signal
 ~~~~~~~~~~~~~~~~~~
 
 Before the reference, each update checks the coarse timing of its pass. Let P be the slip
-requested by the walk update of symbol s - 1 (+1 late, -1 early), or 0 when there was no
-walk update of s - 1 or it requested none. That slip is not yet in the window of s. The
-update of s is the reference update when abs(4A) <= B and either P = 0 or the slope of s is
-valid. Otherwise it is a walk update, which compares 2·(4A + P·B), twice the window's
-position after the pending slip, with B:
+requested by the walk update of symbol s - 1 in samples (positive for a late slip, negative
+for an early one), or 0 when there was no walk update of s - 1 or it requested none. That
+slip is not yet in the window of s. The update of s is the reference update when abs(4A) <= B
+and either P = 0 or the slope of s is valid. Otherwise it is a walk update. It forms
+X = 2·(4A + P·B), twice the window's position after the pending slip in units of B, and
+requests a slip of c samples, where c is the number of k from 1 to 8 with X < -(2k - 1)·B
+less the number of k from 1 to 8 with X > (2k - 1)·B. A positive c requests a late slip of c
+samples, a negative c an early slip of -c samples, and c = 0 requests none. The window
+therefore moves by its position rounded to whole samples, at most eight, in one step.
 
-* 2·(4A + P·B) > B requests an early slip,
-* 2·(4A + P·B) < -B requests a late slip,
-* otherwise no slip is requested.
+The eight comparisons need only shifted copies of B, so no divider is used. A walk update
+changes nothing else, and its slip is requested with its post like a slip of the clock
+loop. The reference update sets the slip count n_s to P, so that a walk slip still on its
+way to the window is counted. The record of the last walk update is cleared, like the
+reference, after the reset, a restart or a clock with ``loops_open`` set.
 
-A walk update changes nothing else, and its slip is requested with its post like a slip of
-the clock loop. The reference update sets the slip count n_s to P, so that a walk slip still
-on its way to the window is counted. The record of the last walk update is cleared, like the reference, after the reset, a
-restart or a clock with ``loops_open`` set.
-
-A window within one sample of the signal is therefore taken as the reference at once, as
-before, and a window further away is moved by one sample per symbol until it is within
-one sample. At 100 ppm the signal drifts by 0.42 samples per symbol, so the walk closes on it
-at 0.58 samples per symbol.
+A window within one sample of the signal is therefore taken as the reference at once. A
+window further away is moved to the signal by the first walk update, and the next data
+symbol framed after that slip is normally taken as the reference. At 100 ppm a window
+that drifted four samples before the loops closed is taken as the reference two symbols
+after the loops close (three when a preamble lies between), where a walk of one sample per
+symbol needed about seven.
 
 Carrier loop
 ~~~~~~~~~~~~
@@ -466,7 +470,7 @@ quarters of U:
 
 A slip therefore leaves the error at about a quarter sample on the other side, which is the
 hysteresis. At most one slip is requested per update, and the framer moves the window by one
-elementary sample at b_(s+2). The filter then gives the step correction:
+elementary sample at b_(s+2). Only a walk update requests a slip of more than one sample. The filter then gives the step correction:
 
 .. math::
 

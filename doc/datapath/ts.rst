@@ -297,7 +297,7 @@ descriptor below.
 Field       Value
 =========== =========================================================================
 ``seq``     0 for the first framed symbol after the reset, then one more per symbol
-``woff``    Sum of the window slips applied so far, +1 for each late slip
+``woff``    Sum of the window slips applied so far, +c for a late slip of c samples
 ``gi128``   Guard of the framed symbol
 =========== =========================================================================
 
@@ -316,7 +316,7 @@ Field             Value
 ``bnd_seq``       ``seq`` of the symbol, or the period number k of a mark, modulo 2^16
 ``bnd_index``     Index of the boundary b_s, or k·Ns for a mark
 ``bnd_next``      Index of the next boundary, ``bnd_index`` + 4096 + Ng + the slip applied
-                  at this boundary (+1, 0 or -1), or (k + 1)·Ns for a mark
+                  at this boundary (+c, 0 or -c), or (k + 1)·Ns for a mark
 ``bnd_woff``      ``woff`` of the symbol, 0 for a mark
 ``bnd_gi128``     Guard of the symbol, 0 for a mark
 ``bnd_frac``      ``frac_cfo`` of the window result that acquired the guard, 0 for a mark
@@ -374,12 +374,17 @@ the pulse came is cut and never completes.
 Window slips
 ~~~~~~~~~~~~
 
-A one-clock pulse on ``loop.slip_valid`` requests a slip, late when ``loop.slip_late`` is set.
-The request waits for the next boundary, and a newer request replaces a waiting one. At the
-boundary a late slip lengthens the guard by one sample and an early slip shortens it by one,
-so the useful part and every later symbol move by one sample, and ``woff`` changes by +1 or
--1 for the symbol of that boundary. A request in the same clock as the boundary sample is kept
-for the following boundary.
+A one-clock pulse on ``loop.slip_valid`` requests a slip of c = ``loop.slip_count`` samples
+(1 to 8), late when ``loop.slip_late`` is set. The request waits for the next boundary, and a
+newer request replaces a waiting one. At the boundary a late slip lengthens the guard by c
+samples and an early slip shortens it by c, so the useful part and every later symbol move
+by c samples, and ``woff`` changes by +c or -c for the symbol of that boundary. A request in
+the same clock as the boundary sample is kept for the following boundary. A count of 0 is
+taken as 1. The tracking loop requests more than one sample only while it walks to the
+signal before its reference.
+
+After an early slip of c the first window sample is b_s + Ng - c, at least 24 samples after
+the boundary, so the window never starts before the boundary that reports it.
 
 Verification
 ~~~~~~~~~~~~
