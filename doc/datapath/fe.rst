@@ -250,6 +250,10 @@ it. When output e is formed, the correction is applied as follows.
 
 * The step is S_n = N + ``step_corr``, limited as above, for every n >= e, so p_(e+1) is the
   first position reached with the new step.
+* The position steps once by ``loop.step_jump`` (signed, input samples with 28 fraction
+  bits): p_(e+1) = p_e + S', where S' is S_e + ``step_jump`` limited as every step. The
+  outputs after it advance by S_e again. A post that names an output already formed must
+  carry a ``step_jump`` of 0.
 * The word is W_j = ``nco_word`` for every input sample j >= J with J = b_e + ``NCO_LEAD``,
   where b_e = floor(p_e) is the base of output e and ``NCO_LEAD`` is 16. Sample J is still
   rotated with the old phase, and sample J + 1 is the first whose phase contains the new

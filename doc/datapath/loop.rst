@@ -62,6 +62,7 @@ Signal              Width     Driver        Use
 ``apply_index``     32        loop          Elementary index where the correction applies
 ``nco_word``        24        loop          NCO word of the correction
 ``step_corr``       32        loop          Step correction of the correction
+``step_jump``       32        loop          Position step of the correction
 ``cpe_valid``       1         loop          CPE of the last pass valid
 ``cpe``             16        loop          CPE of the last pass
 ``int_valid``       1         top level     Integer offset confirmed (``acq_status``)
@@ -383,6 +384,33 @@ With the reset shifts (4 and 10) in the 8 MHz mode the proportional gain is abou
 the integral gain about 0.03 of the phase error per symbol. A word applies about two and a
 half symbols after the symbol it was measured on, and the loop stays stable for three.
 
+The filter above runs only once the carrier loop has started, and not on every update even
+then. Every update sets p and c_p, whether it changes θ or not.
+
+* Before the start an update leaves θ, I_f and L unchanged. The CPE moves with the
+  position of the window against the signal, so d carries the clock error until the clock
+  loop has taken it out, and the carrier loop would take it as a frequency offset.
+* The start is the first update from the settling update of the clock loop on (section
+  `Position steps`_) that has m = 1, takes back no position step and is no jump update. It
+  takes the whole frequency at once:
+
+  .. math::
+
+     \theta \leftarrow 0, \qquad
+     I_f \leftarrow \mathrm{sat}_{40}\left(I_f + ((d \cdot F) \gg 4)\right), \qquad
+     L = \mathrm{sat}_{40}(I_f) \gg 16
+
+  F is 32264 (8 MHz, Ng = 64), 32514 (8 MHz, Ng = 32), 24198 (6 MHz, Ng = 64) or 24385
+  (6 MHz, Ng = 32), which is round(16·4096·K/Ns), the I_f change that removes a phase step
+  of one CPE unit per symbol.
+* The two updates whose symbols follow the start by 1 or 2 (modulo 2^16) leave θ, I_f and
+  L unchanged, because their CPE steps were made with the word from before the start.
+* A jump update and an update that takes back a position step also leave θ, I_f and L
+  unchanged, because a position step moves the CPE by its ramp at the pilots' centroid.
+
+The reference, a restart and a clock with ``loops_open`` set undo the start, so the carrier
+loop starts again after the next settling update.
+
 NCO word and step
 ~~~~~~~~~~~~~~~~~
 
@@ -415,7 +443,8 @@ Decision of symbol s              ``bnd_next`` of the last framed report, which 
                                   report of s + 1, so the post names b_(s+2)
 ================================= ============================================================
 
-A decision that does not find the report of s + 1 posts nothing, and a bound assertion
+Each post also carries ``step_jump``, which is 0 unless the update of the decision made a
+position step (section `Position steps`_). A decision that does not find the report of s + 1 posts nothing, and a bound assertion
 checks that it never happens. Every post carries the full word and step, so the value in
 force at b_k is the one formed from the results of the symbols up to k - 2. The slip of an
 update is requested together with its post and is applied by the framer at the same
@@ -443,7 +472,11 @@ the error of the window after the slips already requested:
    \tau \leftarrow \mathrm{sat}_{24}(\tau + \rho - \gamma), \qquad e = \tau - U \cdot n_s
 
 where ρ and γ are read as signed, U = 27264 and n_s is the slip count, which starts at the
-reference and follows every slip requested after it. ρ is the drift alone, and a slip
+reference and follows every slip requested after it. Two changes to this form come from the
+position steps of section `Position steps`_. The first update whose symbol is at or after
+the symbol that first sees a position step p adds p to ρ before τ is formed ("takes back the
+step"), and the window error is e = τ - U·n_s - Π, with Π the sum of the position steps
+requested since the reference. ρ is the drift alone, and a slip
 between q and s leaves it unchanged. γ is 0 when w_s = w_q. Otherwise it is the amount by
 which the slip's move of the raw slope, u_s - u^f_s, differs from U·(w_s - w_q). τ therefore
 follows the raw slope of the window while the window is counted in units of U, and the window
@@ -505,13 +538,58 @@ The reference is taken only with the window within one sample of the signal, so 
 up to eight samples that builds up before the loops close is walked off first. The clock
 loop then starts from the window's true position.
 
+Position steps
+~~~~~~~~~~~~~~
+
+A position step moves the signal against the elementary grid at one boundary by a fraction
+of a sample, through the Farrow resampler, and leaves the rate alone. Whole samples are
+still moved by slips, which the estimator sees in ``woff``. Two kinds of update make a step.
+
+* The settling update is the first update with a valid slope whose symbol follows the fast
+  update by 3 or more (modulo 2^16, below 2^15). Its window is the first whose drift comes
+  from the fast step, and the window error built up over the two updates without increment
+  is removed at once.
+* A jump update is any other update with a valid slope, other than the fast update and the
+  two after it, made while the clock flag is set (as judged up to the update before), with
+  abs(ρ) > J = 3408 (an eighth of a
+  sample of slope change in one symbol). A locked clock loop sees abs(ρ) <= 852, so such a
+  change is a step of the signal's timing, such as an input sample lost or doubled, and not
+  a rate.
+
+A step update forms e as above and then replaces the slip rule and the filter of section
+`Clock loop and slips`_ with the following steps.
+
+1. e > U/2 (13632) requests a late slip, n_s ← n_s + 1 and e ← e - U. e < -13632 requests
+   an early slip, n_s ← n_s - 1 and e ← e + U. Otherwise no slip is requested.
+2. The step is p = e. Π ← Π + p, p is recorded for symbol s + 2, and e ← 0.
+3. The integrator increment is (ρ·2^12) >> ``sl_ki_shift`` for a settling update and 0 for a
+   jump update. C = sat_28(I_c + ((e·2^4) >> ``sl_kp_shift``)) as usual, with e = 0.
+4. The post of the update carries ``step_jump`` = (p·H + 2^7) >> 8 input samples with 28
+   fraction bits, where H is 5040917 at 8 MHz and 6721382 at 6 MHz, round(2^8·N/U) with N
+   the nominal step of the front end. Every other post carries 0.
+
+At most two steps are recorded at a time. The update whose symbol is first at or after a
+recorded symbol takes the step back into ρ and clears the record. The reference sets Π to 0
+and clears the records, and a restart or a clock with ``loops_open`` set cancels a settling
+update that has not come yet.
+
+The front end applies the step at the boundary that the post names, so the window of s + 1
+still carries the whole error and the window of s + 2 is the first without it. For a timing
+jump inside the window or guard of symbol t the symbols t and t + 1 carry the jump, and the
+symbols from t + 2 on are back at the timing the window had before. When the jump update
+comes only at t + 1 (its part in t gave abs(ρ) <= J), t + 2 is affected as well. A jump of
+half an elementary sample (one input sample lost at 8 MHz) gives ρ of about 13632, and one
+whose ρ splits over two windows gives more than J in at least one of them down to the
+6 MHz input sample of 3/8 of an elementary sample.
+
 Lock flags and phase-error bound
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 Every non-reference update is judged. The carrier loop is in bounds when abs(θ) <=
 ``cfg.lock_threshold``. The clock loop is in bounds when its slope was valid and compared
 with an earlier one, abs(e) <= 6816 (a quarter sample) and abs(ρ) <= 852 (about 7.5 ppm at
-8 MHz). Each flag is set after 4 consecutive updates in bounds and cleared after 4
+8 MHz), with ρ after any step it takes back and e after any slip or position step of the
+update. Each flag is set after 4 consecutive updates in bounds and cleared after 4
 consecutive updates out of bounds. Both flags are 0 after the reset or restart and in manual
 mode, and they hold while ``loops_open`` is set.
 
