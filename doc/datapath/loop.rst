@@ -384,32 +384,35 @@ With the reset shifts (4 and 10) in the 8 MHz mode the proportional gain is abou
 the integral gain about 0.03 of the phase error per symbol. A word applies about two and a
 half symbols after the symbol it was measured on, and the loop stays stable for three.
 
-The filter above runs only once the carrier loop has started, and not on every update even
-then. Every update sets p and c_p, whether it changes θ or not.
+The filter above does not run on every update. Every update sets p and c_p, whether it
+changes θ or not. A start update takes the whole frequency at once:
 
-* Before the start an update leaves θ, I_f and L unchanged. The CPE moves with the
-  position of the window against the signal, so d carries the clock error until the clock
-  loop has taken it out, and the carrier loop would take it as a frequency offset.
-* The start is the first update from the settling update of the clock loop on (section
-  `Position steps`_) that has m = 1, takes back no position step and is no jump update. It
-  takes the whole frequency at once:
+.. math::
 
-  .. math::
+   \theta \leftarrow 0, \qquad
+   I_f \leftarrow \mathrm{sat}_{40}\left(I_f + ((d \cdot F) \gg 4)\right), \qquad
+   L = \mathrm{sat}_{40}(I_f) \gg 16
 
-     \theta \leftarrow 0, \qquad
-     I_f \leftarrow \mathrm{sat}_{40}\left(I_f + ((d \cdot F) \gg 4)\right), \qquad
-     L = \mathrm{sat}_{40}(I_f) \gg 16
+F is 32264 (8 MHz, Ng = 64), 32514 (8 MHz, Ng = 32), 24198 (6 MHz, Ng = 64) or 24385
+(6 MHz, Ng = 32), which is round(16·4096·K/Ns), the I_f change that removes a phase step of
+one CPE unit per symbol. There are two start updates after each reference.
 
-  F is 32264 (8 MHz, Ng = 64), 32514 (8 MHz, Ng = 32), 24198 (6 MHz, Ng = 64) or 24385
-  (6 MHz, Ng = 32), which is round(16·4096·K/Ns), the I_f change that removes a phase step
-  of one CPE unit per symbol.
-* The two updates whose symbols follow the start by 1 or 2 (modulo 2^16) leave θ, I_f and
-  L unchanged, because their CPE steps were made with the word from before the start.
-* A jump update and an update that takes back a position step also leave θ, I_f and L
-  unchanged, because a position step moves the CPE by its ramp at the pilots' centroid.
+* The early start is the fast update of the clock loop (section `Clock loop and slips`_)
+  when it has m = 1 and abs(ρ) <= 4096. A larger drift moves the CPE with the window's
+  position against the signal, so d would carry the clock error.
+* The settled start is the first update from the settling update of the clock loop on
+  (section `Position steps`_) that has m = 1 and is not held by the rules below.
 
-The reference, a restart and a clock with ``loops_open`` set undo the start, so the carrier
-loop starts again after the next settling update.
+An update leaves θ, I_f and L unchanged in the following cases:
+
+* before the first start update since the reference,
+* when its symbol follows the last start update by 1 or 2 (modulo 2^16), because its CPE
+  step was made with the word from before the start,
+* when it is a jump update or takes back a position step, because a position step moves
+  the CPE by its ramp at the pilots' centroid.
+
+Every other update runs the filter above. The reference clears the record of the start
+updates, so both come again after a restart or an open period.
 
 NCO word and step
 ~~~~~~~~~~~~~~~~~
