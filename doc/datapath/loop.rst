@@ -385,7 +385,8 @@ the integral gain about 0.03 of the phase error per symbol. A word applies about
 half symbols after the symbol it was measured on, and the loop stays stable for three.
 
 The filter above does not run on every update. Every update sets p and c_p, whether it
-changes θ or not. A start update takes the whole frequency at once:
+changes θ or not. The carrier loop starts once after each reference, at a start update that
+takes the whole frequency at once:
 
 .. math::
 
@@ -395,24 +396,25 @@ changes θ or not. A start update takes the whole frequency at once:
 
 F is 32264 (8 MHz, Ng = 64), 32514 (8 MHz, Ng = 32), 24198 (6 MHz, Ng = 64) or 24385
 (6 MHz, Ng = 32), which is round(16·4096·K/Ns), the I_f change that removes a phase step of
-one CPE unit per symbol. There are two start updates after each reference.
+one CPE unit per symbol. The start update is the first of the following.
 
-* The early start is the fast update of the clock loop (section `Clock loop and slips`_)
-  when it has m = 1 and abs(ρ) <= 4096. A larger drift moves the CPE with the window's
-  position against the signal, so d would carry the clock error.
-* The settled start is the first update from the settling update of the clock loop on
-  (section `Position steps`_) that has m = 1 and is not held by the rules below.
+* The fast update of the clock loop (section `Clock loop and slips`_), when it has m = 1
+  and abs(ρ) <= 4096.
+* Otherwise the first update from the settling update of the clock loop on (section
+  `Position steps`_) that has m = 1, is no jump update and takes back no position step.
 
-An update leaves θ, I_f and L unchanged in the following cases:
+A larger drift moves the CPE with the window's position against the signal, so d would
+carry the clock error until the clock loop has taken it out. An update leaves θ, I_f and L
+unchanged in the following cases:
 
-* before the first start update since the reference,
-* when its symbol follows the last start update by 1 or 2 (modulo 2^16), because its CPE
-  step was made with the word from before the start,
+* before the start update,
+* when its symbol follows the start update by 1 or 2 (modulo 2^16), because its CPE step
+  was made with the word from before the start,
 * when it is a jump update or takes back a position step, because a position step moves
   the CPE by its ramp at the pilots' centroid.
 
-Every other update runs the filter above. The reference clears the record of the start
-updates, so both come again after a restart or an open period.
+Every other update runs the filter above. The reference clears the start, so the loop
+starts again after a restart or an open period.
 
 NCO word and step
 ~~~~~~~~~~~~~~~~~
@@ -588,8 +590,8 @@ whose ρ splits over two windows gives more than J in at least one of them down 
 Lock flags and phase-error bound
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Every non-reference update is judged. The carrier loop is in bounds when abs(θ) <=
-``cfg.lock_threshold``. The clock loop is in bounds when its slope was valid and compared
+Every non-reference update is judged. The carrier loop is in bounds when it has started
+and abs(θ) <= ``cfg.lock_threshold``. The clock loop is in bounds when its slope was valid and compared
 with an earlier one, abs(e) <= 6816 (a quarter sample) and abs(ρ) <= 852 (about 7.5 ppm at
 8 MHz), with ρ after any step it takes back and e after any slip or position step of the
 update. Each flag is set after 4 consecutive updates in bounds and cleared after 4
