@@ -570,7 +570,7 @@ A step update forms e as above and then replaces the slip rule and the filter of
 3. The integrator increment is (ρ·2^12) >> ``sl_ki_shift`` for a settling update and 0 for a
    jump update. C = sat_28(I_c + ((e·2^4) >> ``sl_kp_shift``)) as usual, with e = 0.
 4. The post of the update carries ``step_jump`` = (p·H + 2^7) >> 8 input samples with 28
-   fraction bits, where H is 5040917 at 8 MHz and 6721382 at 6 MHz, round(2^8·N/U) with N
+   fraction bits, where H is 5041041 at 8 MHz and 6721389 at 6 MHz, round(2^8·N/U) with N
    the nominal step of the front end. Every other post carries 0.
 
 At most two steps are recorded at a time. The update whose symbol is first at or after a
@@ -581,8 +581,12 @@ update that has not come yet.
 The front end applies the step at the boundary that the post names, so the window of s + 1
 still carries the whole error and the window of s + 2 is the first without it. For a timing
 jump inside the window or guard of symbol t the symbols t and t + 1 carry the jump, and the
-symbols from t + 2 on are back at the timing the window had before. When the jump update
-comes only at t + 1 (its part in t gave abs(ρ) <= J), t + 2 is affected as well. A jump of
+part seen by the jump update of t is taken out from t + 2 on. When the jump splits over two
+windows, so that t and t + 1 both make jump updates, t + 2 still carries the part seen by
+t + 1 and the window is back at its timing from t + 3 on. When the jump update comes only
+at t + 1 (its part in t gave abs(ρ) <= J), t + 2 is affected as well. The jump test uses ρ
+after any step it takes back, and a record is taken back only by an update with a valid
+slope. A jump of
 half an elementary sample (one input sample lost at 8 MHz) gives ρ of about 13632, and one
 whose ρ splits over two windows gives more than J in at least one of them down to the
 6 MHz input sample of 3/8 of an elementary sample.
