@@ -300,7 +300,7 @@ NCO_LEAD = 16
 
 
 def run_auto(cfg, strobes, runs):
-    """runs: one list per run of posts (index, word, step_corr, late), each run
+    """runs: one list per run of posts (index, word, step_corr, late, jump), each run
     but the last ended by the restart index that follows it. Corrections are
     applied by output index: the step from output e on unless the post was
     late, the word from input sample b_e + NCO_LEAD on."""
@@ -322,17 +322,20 @@ def run_auto(cfg, strobes, runs):
             stopped = False
         j = j_total - start
         post = None
+        advance = None
         if model.wait == 0:
             for candidate in posts:
                 if candidate[0] == count:
                     post = candidate
             if post is not None and not post[3]:
                 step = max(1 << STEP_FRAC, min((1 << 32) - 1, nominal + post[2]))
+                jump = post[4] if len(post) > 4 else 0
+                advance = max(1 << STEP_FRAC, min((1 << 32) - 1, step + jump))
         base = model.position >> STEP_FRAC
         if j in word_changes:
             word = word_changes.pop(j)
         clips_before = model.clips
-        out = model.push((i, q), word, step)
+        out = model.push((i, q), word, step if advance is None else advance)
         if out is None:
             continue
         if post is not None:

@@ -106,6 +106,7 @@ module tb_cpd_fe;
     cfg_bus.cfg.agc_target     = 16'd2048;
     loop_bus.nco_word          = '0;
     loop_bus.step_corr         = '0;
+    loop_bus.step_jump         = '0;
     loop_bus.slip_valid        = 1'b0;
     loop_bus.slip_late         = 1'b0;
     loop_bus.cpe_valid         = 1'b0;
@@ -590,12 +591,13 @@ module tb_cpd_fe;
   // posts, and a restart, all logged with the output index they name
   bit auto_running;
 
-  task automatic post_correction(int index, int word, int step_corr, bit late);
+  task automatic post_correction(int index, int word, int step_corr, bit late, int jump = 0);
     loop_bus.apply_valid = 1'b1;
     loop_bus.apply_index = elem_index_t'(index);
     loop_bus.nco_word    = NCO_W'(word);
     loop_bus.step_corr   = STEP_W'(step_corr);
-    $fdisplay(log_file, "post %0d %0d %0d %0d", index, word, step_corr, late);
+    loop_bus.step_jump   = STEP_W'(jump);
+    $fdisplay(log_file, "post %0d %0d %0d %0d %0d", index, word, step_corr, late, jump);
     @(negedge clk);
     loop_bus.apply_valid = 1'b0;
   endtask
@@ -630,7 +632,8 @@ module tb_cpd_fe;
         index     = int'(dut.u_timing.out_count) + 30 + $urandom % 300;
         word      = $signed($urandom % 8_000_000) - 4_000_000;
         step_corr = $signed($urandom % 400_001) - 200_000;
-        post_correction(index, word, step_corr, 1'b0);
+        post_correction(index, word, step_corr, 1'b0,
+                        ($urandom % 3 == 0) ? 0 : $signed($urandom % 32'h3000_0000) - 32'sh1000_0000);
         while (auto_running && int'(dut.u_timing.out_count) <= index) idle(1);
         step_in_use = step_corr;
       end

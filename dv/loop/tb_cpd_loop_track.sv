@@ -43,13 +43,14 @@ module tb_cpd_loop_track;
 
   // plant
   real carrier_offset;  // carriers, before any correction
+  real carrier_late;  // added from the middle of the run
   real clock_ppm;
   real clock_ppm_late;  // from the middle of the run
   real noise_rms;
   real pilot_phase;  // turns
   real drift;  // signal delay against the grid, samples
   int woff;
-  int slip_wait;  // slip requested and not yet applied, -1 none
+  int slip_wait;  // samples of the slip not yet applied, positive late, 0 none
   real phase_of[int];  // state of each symbol at its boundary
   real drift_of[int];
   int woff_of[int];
@@ -60,11 +61,14 @@ module tb_cpd_loop_track;
   int int_offset;
   int unsigned int_at;
   int frac_value;
+  int unsigned jump_at;
+  real jump_samples;  // timing step of the signal at the boundary of jump_at
 
   // corrections in force, by boundary index
   logic [31:0] post_index[$];
   int post_word[$];
   int post_step[$];
+  int post_jump[$];
   int word_in_use;
   int step_in_use;
   logic [31:0] current_index;
@@ -128,15 +132,16 @@ module tb_cpd_loop_track;
   always @(posedge clk) begin
     if (rst_n) begin
       if (loop.apply_valid) begin
-        $fdisplay(dump, "post %0d %0d %0d", loop.apply_index, loop.nco_word, $signed(
-                                                                                 loop.step_corr));
+        $fdisplay(dump, "post %0d %0d %0d %0d", loop.apply_index, loop.nco_word,
+                  $signed(loop.step_corr), $signed(loop.step_jump));
         post_index.push_back(loop.apply_index);
         post_word.push_back(int'(loop.nco_word));
         post_step.push_back(int'($signed(loop.step_corr)));
+        post_jump.push_back(int'($signed(loop.step_jump)));
       end
       if (loop.slip_valid) begin
-        $fdisplay(dump, "slip %0d", loop.slip_late);
-        slip_wait = int'(loop.slip_late);
+        $fdisplay(dump, "slip %0d %0d", loop.slip_late, loop.slip_count);
+        slip_wait = loop.slip_late ? int'(loop.slip_count) : -int'(loop.slip_count);
       end
       if (u_dut.cpe_done) begin
         $fdisplay(dump, "coarse %0d %0d", u_dut.coarse_a, u_dut.coarse_b);
@@ -162,11 +167,9 @@ module tb_cpd_loop_track;
     current_index = index;
     take_posts();
     length = int'(ns_samples);
-    if (slip_wait >= 0) begin
-      length += (slip_wait == 1) ? 1 : -1;
-      woff += (slip_wait == 1) ? 1 : -1;
-      slip_wait = -1;
-    end
+    length += slip_wait;
+    woff += slip_wait;
+    slip_wait = 0;
     next = index + 32'(length);
     loop.boundary   = 1'b1;
     loop.bnd_framed = 1'b1;
@@ -234,6 +237,7 @@ module tb_cpd_loop_track;
     ) <= 0) begin
       word_in_use = post_word.pop_front();
       step_in_use = post_step.pop_front();
+      drift -= real'(post_jump.pop_front()) / step_per_sample;
       void'(post_index.pop_front());
     end
   endtask
@@ -261,16 +265,21 @@ module tb_cpd_loop_track;
     for (int unsigned s = 0; s < symbols; s++) begin
       if (s == symbols / 2) begin
         clock_ppm = clock_ppm_late;
+        carrier_offset += carrier_late;
       end
       if (restart_at != 0 && s == restart_at) begin
         restart_unit();
         index = 32'd7000;
       end
       cfg_bus.loops_open = (s < open_until);
+      if (jump_at != 0 && s == jump_at) begin
+        drift += jump_samples;
+      end
       report(s, index, next);
       index = next;
       repeat (200) @(negedge clk);
-      if (s >= 1) begin
+      // A symbol framed before a restart makes no decision, as in the chain
+      if (s >= 1 && !(restart_at != 0 && s == restart_at)) begin
         preamble = (preamble_every != 0) && ((s - 1) % preamble_every == 0);
         send_pass(s - 1, preamble);
         repeat (40) @(negedge clk);
@@ -304,10 +313,11 @@ module tb_cpd_loop_track;
     post_index.delete();
     post_word.delete();
     post_step.delete();
+    post_jump.delete();
     word_in_use    = 0;
     step_in_use    = 0;
     woff           = 0;
-    slip_wait      = -1;
+    slip_wait      = 0;
     drift          = 0.0;
     loop.int_valid = 1'b0;
   endtask
@@ -334,6 +344,12 @@ module tb_cpd_loop_track;
     int_offset     = 0;
     int_at         = 0;
     frac_value     = 0;
+    jump_at        = 0;
+    jump_samples   = 0.0;
+    carrier_late   = 0.0;
+    if ($value$plusargs("cfo_late_mcarriers=%d", value)) carrier_late = real'(value) / 1000.0;
+    if ($value$plusargs("jump_at=%d", value)) jump_at = value;
+    if ($value$plusargs("jump_msamples=%d", value)) jump_samples = real'(value) / 1000.0;
     if ($value$plusargs("cfo_mcarriers=%d", value)) carrier_offset = real'(value) / 1000.0;
     if ($value$plusargs("ppm=%d", value)) clock_ppm = real'(value);
     clock_ppm_late = clock_ppm;
@@ -401,7 +417,7 @@ module tb_cpd_loop_track;
     pilot_phase       = 0.3;
     drift             = 0.0;
     woff              = 0;
-    slip_wait         = -1;
+    slip_wait         = 0;
     word_in_use       = 0;
     step_in_use       = 0;
     make_list(cfg_bus.cfg.window_start);

@@ -28,6 +28,12 @@ PILOT_NORM_MSB = 17
 PILOT_ATAN = [2048, 1209, 639, 324, 163, 81, 41, 20, 10, 5]
 PAIR_SPACING = 224
 FAST_CLOCK = {(0, 0): 1212, (0, 1): 1221, (1, 0): 1616, (1, 1): 1628}
+START_GAIN = {(0, 0): 32264, (0, 1): 32514, (1, 0): 24198, (1, 1): 24385}
+POSITION_GAIN = {0: 5041041, 1: 6721389}
+WALK_MAX = 8
+HALF_SAMPLE = SLIP_UNIT // 2
+JUMP_LIMIT = 3408
+EARLY_START_LIMIT = 4096
 SINE = [round(65536 * math.sin(i * math.pi / 512)) for i in range(257)]
 
 
@@ -169,18 +175,26 @@ class Track:
         self.slip_offset = 0
         self.window_error = 0
         self.walk_seq, self.walk_dir = None, 0
+        self.clear_steps()
         self.carrier_integral = self.clock_integral = 0
         self.carrier_lock = self.clock_lock = False
         self.counts = {"carrier": [0, 0], "clock": [0, 0]}
         self.first_lock = {}
         self.meas = None
 
+    def clear_steps(self):
+        self.records = []
+        self.settle_pending = self.settle_seen = False
+        self.started = False
+        self.start_seq = None
+        self.jump_value = 0
+
     def lsb(self):
         return 1536 if self.cfg["bw6"] else 2048
 
     def post(self, index):
         word = wrap(self.frac_word + self.int_word + self.loop_word, 24)
-        self.posts.append((index % (1 << 32), word, self.loop_step))
+        self.posts.append((index % (1 << 32), word, self.loop_step, self.jump_value))
 
     def report(self, framed, seq, index, nxt, gi128, frac):
         if not framed:
@@ -206,6 +220,8 @@ class Track:
             self.walk_seq, self.walk_dir = None, 0
             self.clock_fast = False
             self.fast_clock_seq = None
+            self.clear_steps()
+        self.jump_value = 0
         update = (closed and not preamble and self.meas is not None
                   and self.meas[0] == seq)
         slip = None
@@ -215,11 +231,13 @@ class Track:
             inside = abs(4 * coarse_a) <= coarse_b and (pending == 0 or slope_ok)
             if not self.have_reference and not inside:
                 window_late = 2 * (4 * coarse_a + pending * coarse_b)
-                self.walk_seq, self.walk_dir = seq, 0
-                if window_late > coarse_b:
-                    self.walk_dir, slip = -1, 0
-                elif window_late < -coarse_b:
-                    self.walk_dir, slip = 1, 1
+                count = 0
+                for k in range(WALK_MAX):
+                    count += window_late < -(2 * k + 1) * coarse_b
+                    count -= window_late > (2 * k + 1) * coarse_b
+                self.walk_seq, self.walk_dir = seq, count
+                if count:
+                    slip = count
                 if slope_ok:
                     self.previous_slope, self.previous_woff = slope, woff
                     self.slope_seq = seq
@@ -231,6 +249,7 @@ class Track:
                 self.tau = slope_delay(slope, coarse_a, coarse_b) if slope_ok else 0
                 self.previous_cpe, self.previous_seq = cpe, seq
                 self.clock_fast, self.fast_clock_seq = slope_ok, None
+                self.clear_steps()
                 if slope_ok:
                     self.previous_slope, self.previous_woff = slope, woff
                     self.slope_seq = seq
@@ -250,17 +269,29 @@ class Track:
         expected = (-(centre << (9 if self.last_gi128 else 10))) % PHASE
         step_total = ((seq - self.previous_seq) % PHASE) * expected % PHASE
         phase_step = wrap(cpe - self.previous_cpe - step_total, 16)
+        single = (seq - self.previous_seq) % PHASE == 1
         rate = wrap(self.previous_slope - frame_slope, 16)
         slip_gain = wrap(slope - frame_slope - SLIP_UNIT * (woff - self.previous_woff), 16)
-        self.theta = saturate(self.theta + phase_step, 20)
 
         clock_update = slope_ok and self.clock_reference
-        hold = (self.fast_clock_seq is not None
-                and 1 <= (seq - self.fast_clock_seq) % PHASE <= 2)
+        due = [r for r in self.records if (seq - r[0]) % PHASE < PHASE // 2]
+        taken = clock_update and bool(due)
+        if taken:
+            rate += sum(r[1] for r in due)
+            self.records = [r for r in self.records if r not in due]
+        distance = None if self.fast_clock_seq is None else (seq - self.fast_clock_seq) % PHASE
+        hold = distance is not None and 1 <= distance <= 2
         fast_clock = (clock_update and self.clock_fast
                       and (seq - self.slope_seq) % PHASE == 1)
+        settle = (clock_update and self.settle_pending and distance is not None
+                  and 3 <= distance < PHASE // 2)
+        jump = (clock_update and not fast_clock and not hold and not settle and self.clock_lock
+                and abs(rate) > JUMP_LIMIT)
         if fast_clock:
             self.clock_fast, self.fast_clock_seq = False, seq
+            self.settle_pending = True
+        if settle:
+            self.settle_pending = False
         if slope_ok and not self.clock_reference:
             self.clock_reference = True
             self.clock_fast = True
@@ -273,7 +304,19 @@ class Track:
             self.slope_seq = seq
 
         slip = None
-        if clock_update:
+        if clock_update and (settle or jump):
+            error = self.tau - self.slip_offset
+            if error > HALF_SAMPLE:
+                error -= SLIP_UNIT
+                slip = 1
+            elif error < -HALF_SAMPLE:
+                error += SLIP_UNIT
+                slip = -1
+            self.slip_offset = self.tau
+            self.window_error = 0
+            self.records.append(((seq + 2) % PHASE, error))
+            self.jump_value = (error * POSITION_GAIN[cfg["bw6"]] + (1 << 7)) >> 8
+        elif clock_update:
             error = self.tau - self.slip_offset
             if error > SLIP_THRESHOLD:
                 self.slip_offset += SLIP_UNIT
@@ -282,15 +325,33 @@ class Track:
             elif error < -SLIP_THRESHOLD:
                 self.slip_offset -= SLIP_UNIT
                 error += SLIP_UNIT
-                slip = 0
+                slip = -1
             self.window_error = error
 
-        self.carrier_integral = saturate(
-            self.carrier_integral + ((self.theta << 16) >> cfg["cl_ki"]), 40)
-        self.loop_word = saturate(
-            self.carrier_integral + ((self.theta << 13) >> cfg["cl_kp"]), 40) >> 16
+        # carrier loop: two start updates, holds around starts and position steps
+        held = jump or taken
+        start_hold = (self.started and 1 <= (seq - self.start_seq) % PHASE <= 2)
+        early = fast_clock and single and not self.started and abs(rate) <= EARLY_START_LIMIT
+        if settle:
+            self.settle_seen = True
+        settled = self.settle_seen and not self.started and single and not held
+        if early or settled:
+            self.started = True
+            self.start_seq = seq
+            self.theta = 0
+            self.carrier_integral = saturate(
+                self.carrier_integral
+                + ((phase_step * START_GAIN[(cfg["bw6"], self.last_gi128)]) >> 4), 40)
+            self.loop_word = saturate(self.carrier_integral, 40) >> 16
+        elif self.started and not held and not start_hold:
+            self.theta = saturate(self.theta + phase_step, 20)
+            self.carrier_integral = saturate(
+                self.carrier_integral + ((self.theta << 16) >> cfg["cl_ki"]), 40)
+            self.loop_word = saturate(
+                self.carrier_integral + ((self.theta << 13) >> cfg["cl_kp"]), 40) >> 16
+
         if clock_update:
-            if hold:
+            if hold or jump:
                 increment = 0
             elif fast_clock:
                 increment = (rate * FAST_CLOCK[(cfg["bw6"], self.last_gi128)]) >> 8
@@ -301,7 +362,7 @@ class Track:
                 self.clock_integral + ((self.window_error << 4) >> cfg["sl_kp"]), 28)
 
         locked_before = self.carrier_lock
-        self.judge("carrier", abs(self.theta) <= cfg["lock"])
+        self.judge("carrier", self.started and abs(self.theta) <= cfg["lock"])
         self.judge("clock", clock_update and abs(self.window_error) <= CLOCK_ERROR_BOUND
                    and abs(rate) <= CLOCK_RATE_BOUND)
         for name in ("carrier", "clock"):
@@ -309,6 +370,10 @@ class Track:
                 self.first_lock[name] = seq
         self.tracks.append((seq, self.theta, self.window_error, locked_before))
         self.step_peak = max(getattr(self, "step_peak", 0), abs(self.loop_step))
+        if settle or jump:
+            self.steps_made = getattr(self, "steps_made", 0) + 1
+            if jump:
+                self.jumps_made = getattr(self, "jumps_made", 0) + 1
         return slip
 
     def judge(self, name, inside):
@@ -386,7 +451,8 @@ def main():
         elif tag == "post":
             design["posts"].append(tuple(int(v) for v in values))
         elif tag == "slip":
-            design["slips"].append(int(values[0]))
+            late, count = int(values[0]), int(values[1])
+            design["slips"].append(count if late else -count)
         elif tag == "plant":
             plant_delay[int(values[0])] = float(values[1])
         elif tag == "coarse":
@@ -416,8 +482,10 @@ def main():
         figures.setdefault("loop_final_theta", last[1])
         figures.setdefault("loop_final_timing_error", last[2])
         figures["loop_final_step_corr"] = track.loop_step
-        figures["loop_slips_late"] = sum(track.slips)
-        figures["loop_slips_early"] = len(track.slips) - sum(track.slips)
+        figures["loop_slips_late"] = sum(n for n in track.slips if n > 0)
+        figures["loop_slips_early"] = -sum(n for n in track.slips if n < 0)
+        figures["loop_position_steps"] = getattr(track, "steps_made", 0)
+        figures["loop_jump_updates"] = getattr(track, "jumps_made", 0)
         figures["loop_theta_peak"] = max(abs(t[1]) for t in track.tracks)
         figures["loop_step_peak"] = getattr(track, "step_peak", 0)
         figures["loop_slope_turns"] = SLOPE_TURNS[0]

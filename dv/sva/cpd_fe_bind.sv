@@ -25,6 +25,7 @@ bind cpd_fe cpd_fe_chk u_fe_chk (
     .post_index        (u_timing.post_index),
     .post_age          (u_timing.post_age),
     .post_step         (u_timing.post_step),
+    .post_advance      (u_timing.post_advance),
     .restart_new       (u_timing.restart_new),
     .restart_late      (u_timing.restart_late),
     .restart_age       (u_timing.restart_age),

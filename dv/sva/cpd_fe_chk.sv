@@ -34,6 +34,7 @@ module cpd_fe_chk
     input elem_index_t               post_index,
     input elem_index_t               post_age,
     input logic         [STEP_W-1:0] post_step,
+    input logic         [STEP_W-1:0] post_advance,
     input logic                      restart_new,
     input logic                      restart_late,
     input elem_index_t               restart_age,
@@ -167,6 +168,11 @@ module cpd_fe_chk
   a_post_late_step :
   assert property (@(posedge clk) disable iff (!rst_n) post_new && post_late |-> post_step == step)
   else $error("cpd_fe_chk: late correction changes the step");
+
+  a_post_late_jump :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    post_new && post_late |-> post_advance == post_step)
+  else $error("cpd_fe_chk: late correction carries a position step");
 
   a_post_in_time :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -90,7 +90,7 @@ module cpd_ts_chk
   assert property (@(posedge clk) disable iff (!rst_n) boundary |=> !boundary)
   else $error("cpd_ts_chk: boundary longer than one clock");
 
-  // A framed symbol lasts Ns samples, one more or one less at a slip
+  // A framed symbol lasts Ns samples, up to eight more or fewer at a slip
   elem_index_t report_length;
   elem_index_t report_nominal;
 
@@ -100,9 +100,8 @@ module cpd_ts_chk
 
   a_report_length :
   assert property (@(posedge clk) disable iff (!rst_n)
-    boundary && bnd_framed |-> (report_length == report_nominal)
-                            || (report_length == report_nominal + 1'b1)
-                            || (report_length == report_nominal - 1'b1))
+    boundary && bnd_framed |-> (report_length <= report_nominal + elem_index_t'(8))
+                            && (report_length >= report_nominal - elem_index_t'(8)))
   else $error("cpd_ts_chk: boundary report with a symbol length other than Ns");
 
   // A restart clears the offset without a strobe, and the disable covers only

@@ -79,7 +79,7 @@ def main():
     bound, waiting, used = start, None, 0
     while bound < count:
         while used < len(slips) and slips[used][1] < bound:
-            waiting = 1 if slips[used][0] else -1
+            waiting = slips[used][2] if slips[used][0] else -slips[used][2]
             used += 1
         move = waiting or 0
         waiting = None

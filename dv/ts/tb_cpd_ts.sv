@@ -356,18 +356,20 @@ module tb_cpd_ts;
     send_samples(100 + ns);
     for (int step = 0; step < 6; step++) begin
       automatic logic late = (step % 3) != 2;
+      automatic int samples = (step * 3) % 8 + 1;
       send_samples($urandom_range(ns - 200, 100));
       @(negedge clk);
       loop.slip_valid = 1'b1;
       loop.slip_late  = late;
-      slip_request    = late ? 1 : -1;
+      loop.slip_count = SLIP_CNT_W'(samples);
+      slip_request    = late ? samples : -samples;
       @(negedge clk);
       loop.slip_valid = 1'b0;
       send_samples(ns);
     end
     send_samples(ns);
     check_framing = 1'b0;
-    if (woff_expected != 2) begin
+    if (woff_expected != -3) begin
       fail($sformatf("slips moved the window by %0d", woff_expected));
     end
     $display("slips guard %0d: %0d symbols, window offset %0d", ng, symbol_number, woff_expected);
@@ -464,12 +466,14 @@ module tb_cpd_ts;
   task automatic auto_slips(input int total);
     for (int number = 0; number < total; number++) begin
       automatic logic late = (number % 3) != 2;
+      automatic int samples = (number % 4 == 3) ? 3 : 1;
       @(negedge clk iff loop.boundary);
       repeat ($urandom_range(3000, 300)) @(negedge clk iff in.valid);
       @(negedge clk);
       loop.slip_valid = 1'b1;
       loop.slip_late  = late;
-      $fdisplay(frame_file, "s %0d %0d", late, last_sample);
+      loop.slip_count = SLIP_CNT_W'(samples);
+      $fdisplay(frame_file, "s %0d %0d %0d", late, last_sample, samples);
       @(negedge clk);
       loop.slip_valid = 1'b0;
     end
@@ -667,6 +671,7 @@ module tb_cpd_ts;
     loop.step_corr     = '0;
     loop.slip_valid    = 1'b0;
     loop.slip_late     = 1'b0;
+    loop.slip_count    = SLIP_CNT_W'(1);
     loop.cpe_valid     = 1'b0;
     loop.cpe           = '0;
     loop.restart       = 1'b0;

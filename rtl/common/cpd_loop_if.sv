@@ -27,8 +27,10 @@ interface cpd_loop_if;
   elem_index_t                 apply_index;
   logic signed [    NCO_W-1:0] nco_word;
   logic signed [   STEP_W-1:0] step_corr;
+  logic signed [   STEP_W-1:0] step_jump;  // one-time position step, input samples
   logic                        slip_valid;
-  logic                        slip_late;  // window moves one sample later
+  logic                        slip_late;  // window moves later
+  logic        [SLIP_CNT_W-1:0] slip_count;
 
   // Common phase error of the last pass
   logic                        cpe_valid;
@@ -59,8 +61,10 @@ interface cpd_loop_if;
       output apply_index,
       output nco_word,
       output step_corr,
+      output step_jump,
       output slip_valid,
       output slip_late,
+      output slip_count,
       output cpe_valid,
       output cpe,
       input int_valid,
@@ -73,6 +77,7 @@ interface cpd_loop_if;
   modport fe(
       input nco_word,
       input step_corr,
+      input step_jump,
       input boundary,
       input apply_valid,
       input apply_index,
@@ -83,6 +88,7 @@ interface cpd_loop_if;
   modport framer(
       input slip_valid,
       input slip_late,
+      input slip_count,
       input restart,
       output boundary,
       output period_mark,

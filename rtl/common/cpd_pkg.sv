@@ -86,6 +86,7 @@ package cpd_pkg;
   localparam int unsigned INT_CFO_W = 8;  // integer carrier offset
   localparam int unsigned TRACK_PHASE_W = 20;  // carrier-loop phase error, turns * 2^16
   localparam int unsigned TRACK_TIMING_W = 26;  // clock-loop window error, slope units
+  localparam int unsigned SLIP_CNT_W = 4;  // samples of one window slip, 1 to 8
   localparam int unsigned STEP_W = 32;  // Farrow step, STEP_FRAC fraction bits
   localparam int unsigned STEP_FRAC = 28;
   localparam int unsigned FCLASS_W = 3;  // frequency filter class

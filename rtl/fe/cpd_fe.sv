@@ -187,6 +187,7 @@ module cpd_fe
       .bw6               (cfg_bus.cfg.bw6),
       .man_step          (cfg_bus.cfg.man_step),
       .step_corr         (loop.step_corr),
+      .step_jump         (loop.step_jump),
       .boundary          (loop.boundary),
       .apply_valid       (loop.apply_valid),
       .apply_index       (loop.apply_index),

@@ -15,6 +15,7 @@ module cpd_fe_timing
     input logic                     bw6,
     input logic        [STEP_W-1:0] man_step,
     input logic signed [STEP_W-1:0] step_corr,
+    input logic signed [STEP_W-1:0] step_jump,
     input logic                     boundary,
 
     // Posted corrections and restart requests
@@ -46,6 +47,8 @@ module cpd_fe_timing
 
   logic signed [   STEP_W+1:0] closed_step;
   logic        [   STEP_W-1:0] step_limited;
+  logic signed [   STEP_W+1:0] jump_step;
+  logic        [   STEP_W-1:0] jump_limited;
   logic        [   STEP_W-1:0] step_next;
   logic        [   STEP_W-1:0] step;
   logic        [   STEP_W-1:0] step_used;
@@ -66,6 +69,19 @@ module cpd_fe_timing
       step_limited = '1;
     end else begin
       step_limited = closed_step[STEP_W-1:0];
+    end
+  end
+
+  // The output a post names advances once by its step plus the position step
+  assign jump_step = (STEP_W + 2)'({2'b00, step_limited}) + (STEP_W + 2)'(step_jump);
+
+  always_comb begin
+    if (jump_step < $signed((STEP_W + 2)'({2'b00, STEP_MIN}))) begin
+      jump_limited = STEP_MIN;
+    end else if (jump_step[STEP_W+1:STEP_W] != 2'b00) begin
+      jump_limited = '1;
+    end else begin
+      jump_limited = jump_step[STEP_W-1:0];
     end
   end
 
@@ -93,6 +109,7 @@ module cpd_fe_timing
   logic                      restart_new;
   elem_index_t               post_index;
   logic         [STEP_W-1:0] post_step;
+  logic         [STEP_W-1:0] post_advance;
   logic signed  [ NCO_W-1:0] post_word;
   elem_index_t               post_age;
   elem_index_t               restart_age;
@@ -128,6 +145,7 @@ module cpd_fe_timing
     if (apply_valid) begin
       post_index <= apply_index;
       post_step  <= step_limited;
+      post_advance <= jump_limited;
       post_word  <= apply_word;
     end
     if (restart_req) begin
@@ -184,7 +202,7 @@ module cpd_fe_timing
     end
   end
 
-  assign step_used = post_armed ? post_step : step;
+  assign step_used = post_armed ? post_advance : step;
 
   // ---------------------------------------------------------------------------
   // Output position

@@ -95,6 +95,12 @@ package cpd_loop_pkg;
   localparam int signed SLIP_THRESHOLD = 20448;  // three quarters of a sample
   localparam int signed CLOCK_ERROR_BOUND = 6816;  // a quarter sample
   localparam int signed CLOCK_RATE_BOUND = 852;
+  localparam int signed JUMP_LIMIT = 3408;  // an eighth of a sample of slope in one symbol
+  localparam int signed EARLY_START_LIMIT = 4096;  // drift up to which the carrier starts early
+  localparam int unsigned WALK_MAX = 8;  // samples of one walk slip
+  localparam int unsigned POSITION_GAIN_W = 23;
+  localparam logic [POSITION_GAIN_W-1:0] POSITION_GAIN_8M = 23'd5041041;  // 2^8 * N / U
+  localparam logic [POSITION_GAIN_W-1:0] POSITION_GAIN_6M = 23'd6721389;
   localparam logic [CARRIER_LSB_W-1:0] CARRIER_LSB_8M = 12'd2048;
   localparam logic [CARRIER_LSB_W-1:0] CARRIER_LSB_6M = 12'd1536;
   localparam int unsigned WINDOW_CENTRE = KL1 / 2;

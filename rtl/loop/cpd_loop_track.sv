@@ -53,8 +53,10 @@ module cpd_loop_track
     output elem_index_t              apply_index,
     output logic signed [ NCO_W-1:0] nco_word,
     output logic signed [STEP_W-1:0] step_corr,
+    output logic signed [STEP_W-1:0] step_jump,
     output logic                     slip_valid,
     output logic                     slip_late,
+    output logic [   SLIP_CNT_W-1:0] slip_count,
 
     // Window offset of the last slope update, the frame of the next pass
     output woff_t  frame_woff,
@@ -286,57 +288,66 @@ module cpd_loop_track
   localparam int unsigned WALK_W = COARSE_A_W + 4;
 
   typedef logic signed [WALK_W-1:0] walk_t;
+  typedef logic signed [SLIP_CNT_W:0] walk_count_t;
 
-  logic  walk_seen;
-  seq_t  walk_seq;
-  logic  walk_early;
-  logic  walk_late;
-  logic  pending_early;
-  logic  pending_late;
-  walk_t coarse_lead;
-  walk_t coarse_span;
-  walk_t walk_value;
-  logic  run_inside;
-  logic  run_walk_early;
-  logic  run_walk_late;
+  logic                       walk_seen;
+  seq_t                       walk_seq;
+  walk_count_t                walk_count;
+  walk_count_t                pending_count;
+  walk_t                      coarse_lead;
+  walk_t                      coarse_span;
+  walk_t                      walk_value;
+  walk_t                      walk_twice;
+  logic                       run_inside;
+  logic        [WALK_MAX-1:0] walk_beyond_late;
+  logic        [WALK_MAX-1:0] walk_beyond_early;
+  walk_count_t                walk_next;
 
   // A walk slip asked for by the update of s - 1 is not yet in the window of s
   always_ff @(posedge clk) begin
     if (stage[0]) begin
-      pending_early <= walk_seen && (walk_seq == run_seq - 1'b1) && walk_early;
-      pending_late  <= walk_seen && (walk_seq == run_seq - 1'b1) && walk_late;
+      pending_count <= (walk_seen && (walk_seq == run_seq - 1'b1)) ? walk_count : '0;
       coarse_lead   <= walk_t'(run_coarse_a) <<< 2;
       coarse_span   <= walk_t'({1'b0, run_coarse_b});
     end
   end
 
-  always_comb begin
-    walk_value = coarse_lead;
-    if (pending_early) begin
-      walk_value = coarse_lead - coarse_span;
-    end else if (pending_late) begin
-      walk_value = coarse_lead + coarse_span;
+  always_ff @(posedge clk) begin
+    if (stage[1]) begin
+      run_inside <= (coarse_lead <= coarse_span) && (-coarse_lead <= coarse_span)
+                 && ((pending_count == '0) || run_slope);
+      walk_value <= coarse_lead + walk_t'(pending_count) * coarse_span;
     end
   end
 
+  // The window moves by its position rounded to whole samples, so the count
+  // is the number of odd multiples of B that twice the position passes.
+  assign walk_twice = walk_value <<< 1;
+
   always_ff @(posedge clk) begin
-    if (stage[1]) begin
-      run_inside     <= (coarse_lead <= coarse_span) && (-coarse_lead <= coarse_span)
-                     && ((!pending_early && !pending_late) || run_slope);
-      run_walk_early <= (walk_value <<< 1) > coarse_span;
-      run_walk_late <= (walk_value <<< 1) < -coarse_span;
+    if (stage[2]) begin
+      for (int k = 0; k < WALK_MAX; k++) begin
+        walk_beyond_late[k]  <= walk_twice < -(walk_t'(2 * k + 1) * coarse_span);
+        walk_beyond_early[k] <= walk_twice > walk_t'(2 * k + 1) * coarse_span;
+      end
+    end
+  end
+
+  always_comb begin
+    walk_next = '0;
+    for (int k = 0; k < WALK_MAX; k++) begin
+      walk_next = walk_next + walk_count_t'(walk_beyond_late[k])
+                - walk_count_t'(walk_beyond_early[k]);
     end
   end
 
   always_ff @(posedge clk) begin
     if (!rst_n || !closed) begin
       walk_seen  <= 1'b0;
-      walk_early <= 1'b0;
-      walk_late  <= 1'b0;
+      walk_count <= '0;
     end else if (stage[3] && run_update && run_reference && !run_inside) begin
       walk_seen  <= 1'b1;
-      walk_early <= run_walk_early;
-      walk_late  <= run_walk_late;
+      walk_count <= walk_next;
     end
   end
 
@@ -432,6 +443,46 @@ module cpd_loop_track
     end
   end
 
+  // ---------------------------------------------------------------------------
+  // Position steps on their way to the window
+  // ---------------------------------------------------------------------------
+  localparam int unsigned STEP_SLOTS = 2;
+
+  typedef logic signed [ERROR_W-1:0] position_t;
+
+  logic      [STEP_SLOTS-1:0] record_valid;
+  seq_t                       record_seq     [STEP_SLOTS];
+  position_t                  record_step    [STEP_SLOTS];
+  logic      [STEP_SLOTS-1:0] record_due;
+  seq_t                       record_age     [STEP_SLOTS];
+  position_t                  step_back;
+  logic                       step_taken;
+  logic                       record_write;
+
+  // A step recorded for symbol t is seen first by the window of t or a later one
+  always_comb begin
+    for (int i = 0; i < STEP_SLOTS; i++) begin
+      record_age[i] = run_seq - record_seq[i];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (stage[0]) begin
+      for (int i = 0; i < STEP_SLOTS; i++) begin
+        record_due[i] <= record_valid[i] && !record_age[i][SEQ_W-1];
+      end
+    end
+  end
+
+  always_comb begin
+    step_back = '0;
+    for (int i = 0; i < STEP_SLOTS; i++) begin
+      if (record_due[i]) begin
+        step_back = step_back + record_step[i];
+      end
+    end
+  end
+
   // Stage 3: phase differences, offsets
   phase_t                  phase_step;
   rho_t                    rate;
@@ -442,7 +493,7 @@ module cpd_loop_track
   always_ff @(posedge clk) begin
     if (stage[1]) begin
       phase_step <= run_cpe - previous_cpe - step_total;
-      rate       <= rho_t'(phase_t'(previous_slope - run_frame_slope));
+      rate       <= rho_t'(phase_t'(previous_slope - run_frame_slope)) + rho_t'(step_back);
       slip_gain  <= rho_t'(phase_t'(run_slope_value - run_frame_slope - window_move));
     end
   end
@@ -486,7 +537,6 @@ module cpd_loop_track
     if (!rst_n || !closed) begin
       have_reference  <= 1'b0;
       clock_reference <= 1'b0;
-      theta           <= '0;
       tau             <= '0;
       clock_update    <= 1'b0;
     end else if (stage[2]) begin
@@ -494,16 +544,8 @@ module cpd_loop_track
       if (run_update && run_reference && run_inside) begin
         have_reference  <= 1'b1;
         clock_reference <= run_slope;
-        theta           <= '0;
         tau             <= run_slope ? slope_delay : '0;
       end else if (run_update && !run_reference) begin
-        if (theta_sum > THETA_MAX) begin
-          theta <= theta_t'(THETA_MAX);
-        end else if (theta_sum < THETA_MIN) begin
-          theta <= theta_t'(THETA_MIN);
-        end else begin
-          theta <= theta_t'(theta_sum);
-        end
         if (run_slope && clock_reference) begin
           clock_update <= 1'b1;
           if (tau_sum > (TAU_W + 2)'(TAU_MAX)) begin
@@ -548,8 +590,45 @@ module cpd_loop_track
   logic hold_valid;
   seq_t fast_clock_seq;
   seq_t fast_distance;
+  logic clock_step;
+  logic fast_now;
+  logic hold_now;
+  logic settle_now;
+  logic settle_pending;
+  logic settle_update;
+  logic jump_update;
+  logic rate_jump;
 
   assign fast_distance = run_seq - fast_clock_seq;
+  assign clock_step    = run_update && !run_reference && run_slope && clock_reference;
+  assign fast_now      = clock_step && clock_fast && single_slope_step;
+  assign hold_now      = hold_valid && (fast_distance != '0)
+                      && (fast_distance <= seq_t'(FAST_HOLD));
+  assign settle_now    = clock_step && settle_pending && hold_valid
+                      && (fast_distance > seq_t'(FAST_HOLD)) && !fast_distance[SEQ_W-1];
+  assign rate_jump     = (rate > rho_t'(JUMP_LIMIT)) || (rate < -rho_t'(JUMP_LIMIT));
+
+  // The settling update takes out the window error left by the fast update,
+  // and a jump update a timing step seen while the clock flag is set. Both move
+  // the signal by a position step instead of integrating the error as a rate.
+  always_ff @(posedge clk) begin
+    if (!rst_n || !closed) begin
+      settle_pending <= 1'b0;
+      settle_update  <= 1'b0;
+      jump_update    <= 1'b0;
+    end else if (stage[2]) begin
+      settle_update <= settle_now;
+      jump_update   <= clock_step && !fast_now && !hold_now && !settle_now && clock_lock
+                    && rate_jump;
+      if (run_update && run_reference && run_inside) begin
+        settle_pending <= 1'b0;
+      end else if (fast_now) begin
+        settle_pending <= 1'b1;
+      end else if (settle_now) begin
+        settle_pending <= 1'b0;
+      end
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n || !closed) begin
@@ -600,32 +679,63 @@ module cpd_loop_track
   assign frame_phase = previous_frame;
 
   // Stage 5: window error and slip
-  error_t slip_offset;
-  error_t window_error;
-  error_t error_raw;
-  logic   slip_request;
-  logic   slip_request_late;
+
+  // The slip offset is U times the slip count plus the position steps, so a
+  // step update leaves it equal to tau.
+  localparam int signed HALF_SAMPLE = SLIP_UNIT / 2;
+
+  error_t                  slip_offset;
+  error_t                  window_error;
+  error_t                  error_raw;
+  logic                    slip_request;
+  logic                    slip_request_late;
+  logic   [SLIP_CNT_W-1:0] slip_request_count;
+  logic                    step_request;
+  position_t               step_value;
 
   assign error_raw = error_t'(tau) - slip_offset;
 
   always_ff @(posedge clk) begin
     if (!rst_n || !closed) begin
-      slip_offset       <= '0;
-      window_error      <= '0;
-      slip_request      <= 1'b0;
-      slip_request_late <= 1'b0;
+      slip_offset        <= '0;
+      window_error       <= '0;
+      slip_request       <= 1'b0;
+      slip_request_late  <= 1'b0;
+      slip_request_count <= SLIP_CNT_W'(1);
+      step_request       <= 1'b0;
+      step_value         <= '0;
     end else if (stage[3]) begin
       slip_request <= 1'b0;
+      step_request <= 1'b0;
       if (run_update && run_reference && run_inside) begin
-        slip_offset  <= pending_early ? -error_t'(SLIP_UNIT)
-                      : pending_late ? error_t'(SLIP_UNIT) : '0;
+        slip_offset  <= error_t'(pending_count) * error_t'(SLIP_UNIT);
         window_error <= '0;
       end else if (run_update && run_reference) begin
-        if (run_walk_early || run_walk_late) begin
-          slip_request      <= 1'b1;
-          slip_request_late <= run_walk_late;
+        if (walk_next != '0) begin
+          slip_request       <= 1'b1;
+          slip_request_late  <= !walk_next[SLIP_CNT_W];
+          slip_request_count <= walk_next[SLIP_CNT_W] ? SLIP_CNT_W'(-walk_next)
+                                                      : SLIP_CNT_W'(walk_next);
+        end
+      end else if (clock_update && (settle_update || jump_update)) begin
+        slip_offset  <= error_t'(tau);
+        window_error <= '0;
+        step_request <= 1'b1;
+        if (error_raw > error_t'(HALF_SAMPLE)) begin
+          step_value         <= error_raw - error_t'(SLIP_UNIT);
+          slip_request       <= 1'b1;
+          slip_request_late  <= 1'b1;
+          slip_request_count <= SLIP_CNT_W'(1);
+        end else if (error_raw < -error_t'(HALF_SAMPLE)) begin
+          step_value         <= error_raw + error_t'(SLIP_UNIT);
+          slip_request       <= 1'b1;
+          slip_request_late  <= 1'b0;
+          slip_request_count <= SLIP_CNT_W'(1);
+        end else begin
+          step_value <= error_raw;
         end
       end else if (clock_update) begin
+        slip_request_count <= SLIP_CNT_W'(1);
         if (error_raw > error_t'(SLIP_THRESHOLD)) begin
           slip_offset       <= slip_offset + error_t'(SLIP_UNIT);
           window_error      <= error_raw - error_t'(SLIP_UNIT);
@@ -640,6 +750,143 @@ module cpd_loop_track
           window_error <= error_raw;
         end
       end
+    end
+  end
+
+  assign step_taken   = clock_update && (record_due != '0);
+  assign record_write = stage[4] && step_request;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || !closed) begin
+      record_valid <= '0;
+    end else if (stage[3] && run_update && run_reference && run_inside) begin
+      record_valid <= '0;
+    end else if (stage[3] && step_taken) begin
+      record_valid <= record_valid & ~record_due;
+    end else if (record_write) begin
+      record_valid[record_valid[0]] <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (record_write) begin
+      record_seq[record_valid[0]]  <= run_seq + seq_t'(2);
+      record_step[record_valid[0]] <= step_value;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Carrier loop start and holds
+  // ---------------------------------------------------------------------------
+  localparam int unsigned START_GAIN_W = 15;
+
+  typedef logic signed [PHASE_W+START_GAIN_W:0] start_product_t;
+
+  logic                    run_adjust;
+  logic                    carrier_single;
+  logic                    carrier_started;
+  logic                    settle_seen;
+  seq_t                    start_seq;
+  seq_t                    start_distance;
+  logic                    carrier_held;
+  logic                    start_hold;
+  logic                    early_start;
+  logic                    settled_start;
+  logic                    carrier_start;
+  logic                    carrier_run;
+  logic                    carrier_zero;
+  theta_t                  theta_next;
+  logic [START_GAIN_W-1:0] start_gain;
+  start_product_t          start_product;
+
+  always_comb begin
+    unique case ({bw6, last_gi128})
+      2'b00:   start_gain = START_GAIN_W'(32264);
+      2'b01:   start_gain = START_GAIN_W'(32514);
+      2'b10:   start_gain = START_GAIN_W'(24198);
+      default: start_gain = START_GAIN_W'(24385);
+    endcase
+  end
+
+  always_ff @(posedge clk) begin
+    if (stage[0]) begin
+      carrier_single <= (run_seq - previous_seq) == seq_t'(1);
+    end
+  end
+
+  assign run_adjust     = run_update && !run_reference;
+  assign start_distance = run_seq - start_seq;
+  assign carrier_held   = jump_update || step_taken;
+  assign start_hold     = carrier_started && (start_distance != '0)
+                       && (start_distance <= seq_t'(FAST_HOLD));
+  assign early_start    = fast_clock_update && carrier_single && !carrier_started
+                       && (rate <= rho_t'(EARLY_START_LIMIT))
+                       && (rate >= -rho_t'(EARLY_START_LIMIT));
+  assign settled_start  = (settle_seen || settle_update) && !carrier_started && carrier_single
+                       && !carrier_held;
+
+  // Decided in stage 4, with the clock flags of stage 3 in place
+  always_ff @(posedge clk) begin
+    if (!rst_n || !closed) begin
+      carrier_started <= 1'b0;
+      settle_seen     <= 1'b0;
+      carrier_start   <= 1'b0;
+      carrier_run     <= 1'b0;
+      carrier_zero    <= 1'b0;
+    end else if (stage[3]) begin
+      carrier_start <= 1'b0;
+      carrier_run   <= 1'b0;
+      carrier_zero  <= run_update && run_reference && run_inside;
+      if (run_update && run_reference && run_inside) begin
+        carrier_started <= 1'b0;
+        settle_seen     <= 1'b0;
+      end else if (run_adjust) begin
+        if (settle_update) begin
+          settle_seen <= 1'b1;
+        end
+        if (early_start || settled_start) begin
+          carrier_start   <= 1'b1;
+          carrier_started <= 1'b1;
+        end else begin
+          carrier_run <= carrier_started && !carrier_held && !start_hold;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (stage[3] && run_adjust && (early_start || settled_start)) begin
+      start_seq <= run_seq;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (stage[3]) begin
+      start_product <= start_product_t'(phase_step)
+                     * start_product_t'($signed({1'b0, start_gain}));
+    end
+  end
+
+  always_comb begin
+    theta_next = theta;
+    if (carrier_start || carrier_zero) begin
+      theta_next = '0;
+    end else if (carrier_run) begin
+      if (theta_sum > THETA_MAX) begin
+        theta_next = theta_t'(THETA_MAX);
+      end else if (theta_sum < THETA_MIN) begin
+        theta_next = theta_t'(THETA_MIN);
+      end else begin
+        theta_next = theta_t'(theta_sum);
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || !closed) begin
+      theta <= '0;
+    end else if (stage[4]) begin
+      theta <= theta_next;
     end
   end
 
@@ -658,17 +905,19 @@ module cpd_loop_track
   clock_term_t  clock_increment;
   clock_error_t clock_proportional;
 
-  assign theta_integral_lifted = CL_ACC_W'(theta) <<< CL_I_LIFT;
-  assign theta_proportional_lifted = CL_ACC_W'(theta) <<< CL_P_LIFT;
+  assign theta_integral_lifted = CL_ACC_W'(theta_next) <<< CL_I_LIFT;
+  assign theta_proportional_lifted = CL_ACC_W'(theta_next) <<< CL_P_LIFT;
   assign clock_lifted              = (clock_term_t'(rate) <<< SL_RATE_LIFT)
                                    + (clock_term_t'(window_error) <<< SL_POSITION_LIFT);
   assign error_lifted = clock_error_t'(window_error) <<< SL_ERROR_LIFT;
 
   always_ff @(posedge clk) begin
     if (stage[4]) begin
-      carrier_increment    <= theta_integral_lifted >>> cl_ki_shift;
+      carrier_increment    <= carrier_start ? cl_acc_t'(start_product) >>> 4
+                            : carrier_run ? theta_integral_lifted >>> cl_ki_shift
+                            : cl_acc_t'(0);
       carrier_proportional <= theta_proportional_lifted >>> cl_kp_shift;
-      clock_increment      <= clock_hold ? clock_term_t'(0)
+      clock_increment      <= (clock_hold || jump_update) ? clock_term_t'(0)
                             : fast_clock_update
                             ? clock_term_t'(fast_clock_term) >>> FAST_CLOCK_FRAC
                             : clock_lifted >>> sl_ki_shift;
@@ -681,9 +930,7 @@ module cpd_loop_track
   sl_acc_t clock_integral;
   cl_sum_t carrier_sum;
   sl_sum_t clock_sum;
-  logic    run_adjust;
 
-  assign run_adjust  = run_update && !run_reference;
   assign carrier_sum = cl_sum_t'(carrier_integral) + cl_sum_t'(carrier_increment);
   assign clock_sum   = sl_sum_t'(clock_integral) + sl_sum_t'(clock_increment);
 
@@ -725,12 +972,14 @@ module cpd_loop_track
       loop_word <= '0;
       loop_step <= '0;
     end else if (stage[6] && run_adjust) begin
-      if (carrier_output > CL_MAX) begin
-        loop_word <= NCO_W'(CL_MAX >>> CL_FRAC);
-      end else if (carrier_output < CL_MIN) begin
-        loop_word <= NCO_W'(CL_MIN >>> CL_FRAC);
-      end else begin
-        loop_word <= NCO_W'(carrier_output >>> CL_FRAC);
+      if (carrier_start || carrier_run) begin
+        if (carrier_output > CL_MAX) begin
+          loop_word <= NCO_W'(CL_MAX >>> CL_FRAC);
+        end else if (carrier_output < CL_MIN) begin
+          loop_word <= NCO_W'(CL_MIN >>> CL_FRAC);
+        end else begin
+          loop_word <= NCO_W'(carrier_output >>> CL_FRAC);
+        end
       end
       if (clock_update) begin
         if (clock_output > SL_MAX) begin
@@ -758,7 +1007,8 @@ module cpd_loop_track
   assign error_magnitude = (window_error < 0) ? -(ERROR_W + 1)'(window_error)
                                               : (ERROR_W + 1)'(window_error);
   assign rate_magnitude = (rate < 0) ? -(RHO_W + 1)'(rate) : (RHO_W + 1)'(rate);
-  assign carrier_in = theta_magnitude <= (THETA_W + 1)'({1'b0, lock_threshold});
+  assign carrier_in = carrier_started
+                   && (theta_magnitude <= (THETA_W + 1)'({1'b0, lock_threshold}));
   assign clock_in = clock_update && (error_magnitude <= (ERROR_W + 1)'(CLOCK_ERROR_BOUND))
                  && (rate_magnitude <= (RHO_W + 1)'(CLOCK_RATE_BOUND));
 
@@ -800,8 +1050,25 @@ module cpd_loop_track
   // ---------------------------------------------------------------------------
   // Post
   // ---------------------------------------------------------------------------
-  logic        posted;
-  elem_index_t posted_index;
+  localparam int unsigned JUMP_PRODUCT_W = ERROR_W + POSITION_GAIN_W + 1;
+
+  typedef logic signed [JUMP_PRODUCT_W-1:0] jump_product_t;
+
+  logic                        posted;
+  elem_index_t                 posted_index;
+  jump_product_t               jump_product;
+  logic signed   [STEP_W-1:0] jump_value;
+
+  // Slope units to input samples with STEP_FRAC fraction bits, rounded
+  always_ff @(posedge clk) begin
+    if (stage[4]) begin
+      jump_product <= jump_product_t'(step_value)
+                    * jump_product_t'($signed({1'b0, bw6 ? POSITION_GAIN_6M : POSITION_GAIN_8M}));
+    end
+    if (stage[5]) begin
+      jump_value <= STEP_W'((jump_product + jump_product_t'(2 ** 7)) >>> 8);
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -818,18 +1085,22 @@ module cpd_loop_track
       apply_index <= '0;
       nco_word    <= '0;
       step_corr   <= '0;
+      step_jump   <= '0;
     end else if (stage[7] && run_target) begin
       apply_index <= run_index;
       nco_word    <= frac_word + int_word + loop_word;
       step_corr   <= STEP_W'(loop_step);
+      step_jump   <= step_request ? jump_value : STEP_W'(0);
     end
   end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      slip_late <= 1'b0;
+      slip_late  <= 1'b0;
+      slip_count <= SLIP_CNT_W'(1);
     end else if (stage[7] && slip_request) begin
-      slip_late <= slip_request_late;
+      slip_late  <= slip_request_late;
+      slip_count <= slip_request_count;
     end
   end
 

@@ -193,6 +193,7 @@ module cpd_ts
       .found_frac   (start_frac),
       .slip_valid   (loop.slip_valid),
       .slip_late    (loop.slip_late),
+      .slip_count   (loop.slip_count),
       .fftw_valid   (fftw.valid),
       .fftw_i       (fftw.i),
       .fftw_q       (fftw.q),

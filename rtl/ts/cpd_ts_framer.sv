@@ -26,6 +26,7 @@ module cpd_ts_framer
     // window slips
     input  logic                        slip_valid,
     input  logic                        slip_late,
+    input  logic         [SLIP_CNT_W-1:0] slip_count,
     // FFT write
     output logic                        fftw_valid,
     output elem_sample_t                fftw_i,
@@ -146,9 +147,10 @@ module cpd_ts_framer
   logic              frame_gi128;
   logic  [POS_W-1:0] frame_backoff;
   logic  [POS_W-1:0] position;
-  logic              guard_hold;
+  logic [SLIP_CNT_W-1:0] guard_hold;
   logic              slip_pending;
   logic              slip_pending_late;
+  logic [SLIP_CNT_W-1:0] slip_pending_count;
   woff_t             woff;
   seq_t              seq;
 
@@ -159,7 +161,7 @@ module cpd_ts_framer
 
   assign frame_guard = frame_gi128 ? GUARD_128 : GUARD_64;
   assign frame_last  = frame_gi128 ? (NS_128 - 1'b1) : (NS_64 - 1'b1);
-  assign at_boundary = running && (position == '0) && !guard_hold;
+  assign at_boundary = running && (position == '0) && (guard_hold == '0);
   assign apply_slip  = at_boundary && slip_pending;
 
   // The acquiring window has ended when the event comes, so the first sample
@@ -186,7 +188,7 @@ module cpd_ts_framer
       frame_gi128   <= 1'b0;
       frame_backoff <= '0;
       position      <= '0;
-      guard_hold    <= 1'b0;
+      guard_hold    <= '0;
     end else if (sample_valid) begin
       if (!running) begin
         if (start_manual) begin
@@ -202,14 +204,16 @@ module cpd_ts_framer
         end
       end else if (apply_slip && slip_pending_late) begin
         position   <= '0;
-        guard_hold <= 1'b1;
+        guard_hold <= slip_pending_count;
       end else if (apply_slip) begin
-        position <= POS_W'(2);
+        position <= POS_W'(slip_pending_count) + 1'b1;
+      end else if (guard_hold > SLIP_CNT_W'(1)) begin
+        guard_hold <= guard_hold - 1'b1;
       end else if (position == frame_last) begin
         position <= '0;
       end else begin
         position   <= position + 1'b1;
-        guard_hold <= 1'b0;
+        guard_hold <= '0;
       end
     end
   end
@@ -226,19 +230,22 @@ module cpd_ts_framer
 
   always_ff @(posedge clk) begin
     if (!run_rst_n) begin
-      slip_pending      <= 1'b0;
-      slip_pending_late <= 1'b0;
-      woff              <= '0;
+      slip_pending       <= 1'b0;
+      slip_pending_late  <= 1'b0;
+      slip_pending_count <= SLIP_CNT_W'(1);
+      woff               <= '0;
     end else begin
       if (slip_valid) begin
-        slip_pending      <= 1'b1;
-        slip_pending_late <= slip_late;
+        slip_pending       <= 1'b1;
+        slip_pending_late  <= slip_late;
+        slip_pending_count <= (slip_count == '0) ? SLIP_CNT_W'(1) : slip_count;
       end else if (sample_at_boundary) begin
         slip_pending <= 1'b0;
       end
 
       if (sample_at_boundary) begin
-        woff <= slip_pending_late ? woff + 1'b1 : woff - 1'b1;
+        woff <= slip_pending_late ? woff + woff_t'(slip_pending_count)
+                                  : woff - woff_t'(slip_pending_count);
       end
     end
   end
@@ -390,8 +397,10 @@ module cpd_ts_framer
       bnd_seq <= seq;
       bnd_index <= elem_count;
       bnd_next   <= elem_count + elem_index_t'(report_length)
-                  + (report_late ? 1 : 0) - (report_early ? 1 : 0);
-      bnd_woff <= report_late ? woff + 1'b1 : report_early ? woff - 1'b1 : woff;
+                  + (report_late ? elem_index_t'(slip_pending_count) : '0)
+                  - (report_early ? elem_index_t'(slip_pending_count) : '0);
+      bnd_woff   <= report_late ? woff + woff_t'(slip_pending_count)
+                  : report_early ? woff - woff_t'(slip_pending_count) : woff;
       bnd_gi128 <= emit_gi128;
       bnd_frac <= (!running && start_found) ? found_frac : start_frac;
     end else if (sample_valid && mark) begin
