@@ -210,6 +210,7 @@ CLOCK_ERROR_BOUND = 6816
 CLOCK_RATE_BOUND = 852
 FAST_GAIN = {(False, False): 1212, (False, True): 1221, (True, False): 1616, (True, True): 1628}
 FLAG_COUNT = 4
+WALK_LIMIT = 8                   # largest walk slip in samples
 
 
 def _signed(x, bits):
@@ -304,13 +305,19 @@ class Loops:
             setattr(self, name + "_lock", False)
 
     def walk(self, seq, slope, coarse):
-        """Walk update before the reference: the slip it requests, or None for the reference."""
+        """Walk update before the reference: the signed slip it requests, or None for the reference.
+
+        The slip is the window position after the pending slip rounded to whole
+        samples and limited to WALK_LIMIT, positive for a late slip.
+        """
         a, b = coarse
         pending = self.walk_slip if self.walk_seq == (seq - 1) % (1 << 16) else 0
         if abs(4 * a) <= b and (pending == 0 or slope is not None):
             return None
         twice = 2 * (4 * a + pending * b)
-        slip = -1 if twice > b else 1 if twice < -b else 0
+        slip = 0
+        for k in range(1, WALK_LIMIT + 1):
+            slip += (twice < -(2 * k - 1) * b) - (twice > (2 * k - 1) * b)
         self.walk_seq = seq
         self.walk_slip = slip
         self.last = {"walk": True, "coarse": (a, b), "pending": pending, "slip": slip}

@@ -348,7 +348,7 @@ class Run:
                                      c2.guard_len(gi128), pilots["coarse"],
                                      pilots["slope_framed"], pilots["cpe_raw"])
             if slip:
-                self.framer.request_slip(slip > 0)
+                self.framer.request_slip(slip > 0, abs(slip))
             record["loop"] = dict(self.loops.last)
         self.post = ((seq + 2) & 0xFFFF, self.loops.word(), self.loops.step_corr)
 

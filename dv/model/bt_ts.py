@@ -242,7 +242,7 @@ class TimeSync:
 # Framer with boundaries and window slips
 # -----------------------------------------------------------------------------
 class Framer:
-    """Symbol placement from a first useful sample, one sample per slip.
+    """Symbol placement from a first useful sample, moved by every slip.
 
     In automatic mode the window starts backoff samples before the useful
     start u and the boundary lies Ng + backoff samples before u.
@@ -254,10 +254,11 @@ class Framer:
         self.next_seq = 0
         self.next_useful = first_useful
         self.woff = 0
-        self.pending = None              # +1 late, -1 early
+        self.pending = None              # signed slip, positive late
 
-    def request_slip(self, late):
-        self.pending = 1 if late else -1
+    def request_slip(self, late, count=1):
+        """A newer request replaces a waiting one, and a count of 0 is taken as 1."""
+        self.pending = max(1, int(count)) * (1 if late else -1)
 
     def next_boundary(self):
         """Boundary of the next symbol, None when it lies before sample 0."""

@@ -518,12 +518,13 @@ def check_bt_framer():
                    place["woff"] == applied and
                    place["boundary"] == first + s * ts + (applied - requests.get(s, 0)) - ng)
 
-            # a newer request replaces a waiting one
+            # a newer request replaces a waiting one, and a count of 0 acts as 1
             if rng.random() < 0.3:
                 late = bool(rng.integers(0, 2))
-                framer.request_slip(not late)
-                framer.request_slip(late)
-                requests[s + 1] = 1 if late else -1
+                count = int(rng.integers(0, 9))
+                framer.request_slip(not late, 8)
+                framer.request_slip(late, count)
+                requests[s + 1] = max(1, count) * (1 if late else -1)
         check("bt_ts_framer_slips_ng%d" % ng, ok, "%d slips, woff %d" % (len(requests), applied))
     framer = bt_ts.Framer(64, 20)
     check("bt_ts_framer_no_boundary", framer.take()["boundary"] is None and
@@ -759,18 +760,22 @@ def check_bt_walk():
         if "reference" in step:
             reference = (sym["seq"], position, step["pending"], 4.0 * a / b)
             break
-        walk.append((sym["seq"], position, step["slip"], 4.0 * a / b))
+        walk.append((sym["seq"], position, step["slip"], 4.0 * a / b, step["pending"]))
     error = max([abs(w[3] - w[1]) for w in walk] + [0.0])
-    steady = [w[2] for w in walk[:-1]]
     print("FIGURE model_bt_coarse_timing_error_samples %.2f" % error)
-    check("bt_auto_walk_to_signal", len(walk) >= 4 and all(x == -1 for x in steady) and
-          walk[-1][1] < 1.5 and reference is not None and abs(reference[1]) < 1.0 and
-          abs(reference[3]) <= 1.0 and reference[2] == walk[-1][2] and
+
+    # the first walk update moves the window by its rounded position, the next one waits
+    first = walk[0] if walk else None
+    rounded = first is not None and first[2] == -int(round(first[3])) and abs(first[2]) >= 2
+    waiting = all(w[2] == 0 and w[4] == first[2] for w in walk[1:])
+    check("bt_auto_walk_to_signal", rounded and waiting and len(walk) <= 2 and
+          reference is not None and abs(reference[1]) < 1.0 and abs(reference[3]) <= 1.0 and
+          reference[0] - first[0] <= 3 and
           [w[0] for w in walk] == list(range(walk[0][0], walk[0][0] + len(walk))),
-          "walk from %+.2f samples in %d updates, reference at symbol %s with the window at"
-          " %+.2f, coarse error up to %.2f samples" % (
-              walk[0][1] if walk else 0.0, len(walk), reference and reference[0],
-              reference[1] if reference else 0.0, error))
+          "walk from %+.2f samples by %s in %d updates, reference at symbol %s with the window"
+          " at %+.2f, coarse error up to %.2f samples" % (
+              first[1] if first else 0.0, first and first[2], len(walk),
+              reference and reference[0], reference[1] if reference else 0.0, error))
 
 
 def check_bt_framing_start():
