@@ -226,7 +226,8 @@ The following table gives the state of each stage.
 Stage            State
 ================ ==============================================================
 Front end        DC, IQ and AGC loops, NCO, Farrow, and in automatic mode the
-                 word and step loads at boundaries and the restart at input J_r
+                 word, step and position-step loads at boundaries and the
+                 restart at input J_r
 Time sync        Correlator, window peaks, guard decision, timing average,
                  status, manual framing, and in automatic mode the framing start,
                  the back-off and slips
@@ -235,7 +236,9 @@ Pilot classes    Complete: class rule, margin pilot signs, reference table, CP l
 Probe pass       Preamble vote, scattered-pilot comb check, l and flush, integer
                  offset search, drop rule and remeasure flag
 Tracking loop    Raw and framed CPE and slopes in the frame of the last slope
-                 update, coarse timing, walk, carrier and clock loops, posts, slips
+                 update, coarse timing, walk slips of up to eight samples, the
+                 carrier loop start, the clock loop with its settling and jump
+                 position steps, posts, slips
 Sequencer        State walk, timeouts, lock detectors, restart
 Estimator        Frequency-only mode complete, with margins, span-end prediction
                  and exponent-aligned noise variance. Two-dimensional mode absent
@@ -409,6 +412,8 @@ auto_half_carrier           24   +0.5 carrier exactly, narrow                   
 auto_slip_drop              26   +7.3 carriers, one input sample skipped at 40% of  2750  19.5
                                  sent symbol 16, narrow
 auto_slip_repeat            26   As above, one sample repeated at 60% of symbol 16  2750  19.4
+auto_jump_small             30   +5.6 carriers, sampling one sample earlier from    2750  10.6
+                                 the middle of sent symbol 20, narrow
 auto_signal_gap             38   40 dB, +11 carriers, signal off for three symbols  1900  39.9
                                  from 30% of sent symbol 12, narrow
 auto_timing_jump            40   -4 carriers, sampling 1500 samples later from the  1900  58.4
@@ -454,6 +459,8 @@ top_auto_noise_only
 top_auto_half_carrier,          MER at least 45 dB
 top_auto_clean_gi64
 top_auto_slip_drop, _repeat     Sent symbols 15 and 17 at least 45 dB each, no LOCK_LOST
+top_auto_jump_small             Sent symbols 19 and 22 at least 45 dB each, no LOCK_LOST. The
+                                jump lies in symbol 20, and the window follows it from 22
 top_auto_soft_reset_acq,        Reset 75,000 clocks after the enable, before any cell. The
 top_auto_hard_reset_acq         replay's first sample (soft) or an ignored strobe (hard) and an
                                 APB access fall in the first cycle after the reset

@@ -255,8 +255,9 @@ class Stream:
     """Elementary samples produced in order as the chain asks for them.
 
     The NCO word set for input sample j advances the phase from j to j + 1,
-    and the Farrow step set for output n gives p_(n+1) = p_n + S. A change may
-    only name a sample that has not been used yet.
+    and the Farrow step set for output n gives p_(n+1) = p_n + S, or p_n plus
+    the limited sum of S and a position step once. A change may only name a
+    sample that has not been used yet.
     """
 
     def __init__(self, in_i, in_q, cfg, word, step):
@@ -280,6 +281,7 @@ class Stream:
         # Farrow: steps[n0] applies to the advance after output n0
         self.steps = {0: limit_step(step)}
         self.step = self.steps[0]
+        self.jumps = {}
         self.next_pos = 0
         size = self.count + 8
         self.pos = np.zeros(size, dtype=np.int64)
@@ -298,11 +300,14 @@ class Stream:
                 first_input, self.mixed))
         self.words[int(first_input)] = int(word) % (1 << 24)
 
-    def set_step(self, first_output, step):
+    def set_step(self, first_output, step, jump=0):
+        """Step from first_output on, and a one-time position step at that output."""
         if first_output < self.produced:
             raise RuntimeError("Farrow step for output %d, already %d produced" % (
                 first_output, self.produced))
         self.steps[int(first_output)] = limit_step(step)
+        if jump:
+            self.jumps[int(first_output)] = int(jump)
 
     def base(self, n):
         return int(self.pos[n]) >> STEP_FRAC
@@ -335,7 +340,7 @@ class Stream:
                 self.ended = True
                 break
             positions.append(p)
-            p += self.step
+            p += limit_step(self.step + self.jumps.pop(n)) if n in self.jumps else self.step
             n += 1
         if not positions:
             return self.produced

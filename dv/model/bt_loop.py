@@ -211,6 +211,14 @@ CLOCK_RATE_BOUND = 852
 FAST_GAIN = {(False, False): 1212, (False, True): 1221, (True, False): 1616, (True, True): 1628}
 FLAG_COUNT = 4
 WALK_LIMIT = 8                   # largest walk slip in samples
+JUMP_LIMIT = 3408                # slope change of an eighth of a sample in one symbol
+STEP_SLIP_LIMIT = 13632          # half a sample: a position step slips beyond it
+STEP_RECORDS = 2
+FREQUENCY_GAIN = {(False, False): 32264, (False, True): 32514, (True, False): 24198,
+                  (True, True): 24385}
+# The position-step gains are the specified constants. They are not round(2^8 N / U)
+# (5041041 and 6721389), and the model follows the constants.
+JUMP_GAIN = {False: 5040917, True: 6721382}
 
 
 def _signed(x, bits):
@@ -262,6 +270,13 @@ class Loops:
         self.need_reference = True
         self.walk_seq = None
         self.walk_slip = 0
+        self.settle_pending = False      # the settling update has not come since the fast one
+        self.settled = False             # a settling update came since the reference
+        self.carrier_started = False
+        self.carrier_seq = None          # symbol of the carrier loop start
+        self.steps = []                  # recorded position steps: (symbol, step)
+        self.step_sum = 0                # Pi, the position steps since the reference
+        self.step_jump = 0               # position step of the last update's post
         self.theta = 0
         self.tau = 0
         self.slips = 0
@@ -282,6 +297,11 @@ class Loops:
         self.walk_slip = 0
         self.fast_pending = False
         self.fast_seq = None
+        self.settle_pending = False
+        self.settled = False
+        self.carrier_started = False
+        self.carrier_seq = None
+        self.step_jump = 0
 
     def _frame(self, seq, cpe, cpe_raw, slope, woff):
         """Every update with a valid slope makes its symbol the frame of the next passes."""
@@ -325,11 +345,12 @@ class Loops:
 
     def update(self, seq, cpe, slope, woff, ng, coarse=(0, 0), slope_framed=None,
                cpe_raw=None):
-        """One loop update; returns +1, -1 or 0 for the slip it requests.
+        """One loop update; returns the signed slip it requests, positive for a late one.
 
         cpe and slope_framed are taken in the frame held when the pass opened,
         cpe_raw and slope on the pilots as received.
         """
+        self.step_jump = 0
         slip = self._update(seq, cpe, slope, woff, ng, coarse, slope_framed)
         self._frame(seq, cpe, cpe if cpe_raw is None else cpe_raw, slope, woff)
         return slip
@@ -350,40 +371,86 @@ class Loops:
             self.clock_started = slope is not None
             self.fast_pending = slope is not None
             self.fast_seq = None
+            self.settle_pending = False
+            self.settled = False
+            self.carrier_started = False
+            self.carrier_seq = None
+            self.steps = []
+            self.step_sum = 0
             self.tau = 0 if slope is None else slope_delay(slope, coarse)
             self.last = {"reference": True, "coarse": coarse, "pending": pending}
             return 0
+        clock = self._clock(seq, slope, woff, ng, coarse, slope_framed)
+        self._carrier(seq, cpe, ng, clock)
 
-        # carrier loop
-        prev_seq, prev_cpe = self.reference
-        m = (seq - prev_seq) % (1 << 16)
-        d = _signed(cpe - prev_cpe - m * expected_step(cfg["window_start"], ng), 16)
-        self.theta = _sat(self.theta + d, 20)
-        self.integral_f = _sat(self.integral_f + ((self.theta << 16) >> cfg["cl_ki_shift"]), 40)
-        self.word_loop = _sat(self.integral_f + ((self.theta << 13) >> cfg["cl_kp_shift"]),
-                              40) >> 16
-        self.reference = (seq, cpe)
+        # lock flags
+        rho, e = clock["rho"], clock["e"]
+        self._flag("carrier", abs(self.theta) <= cfg["lock_threshold"])
+        self._flag("clock", rho is not None and abs(e) <= CLOCK_ERROR_BOUND and
+                   abs(rho) <= CLOCK_RATE_BOUND)
+        self.last = dict(clock, theta=self.theta, tau=self.tau, carrier_lock=self.carrier_lock,
+                         clock_lock=self.clock_lock)
+        return clock["slip"]
 
-        # clock loop and slips
-        slip = 0
-        rho = None
-        gamma = None
-        e = None
+    # -------------------------------------------------------------------------
+    # Clock loop, slips and position steps
+    # -------------------------------------------------------------------------
+    def _clock(self, seq, slope, woff, ng, coarse, slope_framed):
+        cfg = self.cfg
+        out = {"slip": 0, "rho": None, "gamma": None, "e": None, "fast": False, "hold": False,
+               "settling": False, "jump": False, "taken": False, "step": 0}
         hold = self.fast_seq is not None and 1 <= (seq - self.fast_seq) % (1 << 16) <= 2
         fast = (slope is not None and self.clock_started and self.fast_pending and
                 self.frame_seq is not None and (seq - self.frame_seq) % (1 << 16) == 1)
+        out["hold"] = hold
+        out["fast"] = fast
         if fast:
             self.fast_pending = False
             self.fast_seq = seq
-        if slope is not None and not self.clock_started:
+            self.settle_pending = True
+        if slope is None:
+            return out
+        if not self.clock_started:
             self.tau = slope_delay(slope, coarse)
             self.clock_started = True
             self.fast_pending = True
-        elif slope is not None:
-            rho = _signed(self.frame_slope - slope_framed, 16)
-            gamma = _signed(slope - slope_framed - SAMPLE_SLOPE * (woff - self.frame_woff), 16)
-            self.tau = _sat(self.tau + rho - gamma, 24)
-            e = self.tau - SAMPLE_SLOPE * self.slips
+            return out
+
+        # drift since the frame, with the recorded steps that this window sees taken back
+        rho = _signed(self.frame_slope - slope_framed, 16)
+        for record in list(self.steps):
+            if (seq - record[0]) % (1 << 16) < (1 << 15):
+                rho += record[1]
+                self.steps.remove(record)
+                out["taken"] = True
+        gamma = _signed(slope - slope_framed - SAMPLE_SLOPE * (woff - self.frame_woff), 16)
+        self.tau = _sat(self.tau + rho - gamma, 24)
+        e = self.tau - SAMPLE_SLOPE * self.slips - self.step_sum
+
+        after_fast = None if self.fast_seq is None else (seq - self.fast_seq) % (1 << 16)
+        settling = (self.settle_pending and not fast and after_fast is not None and
+                    3 <= after_fast < (1 << 15))
+        jump = (not settling and not fast and not hold and self.clock_lock and
+                abs(rho) > JUMP_LIMIT)
+        slip = 0
+        if settling or jump:
+            if e > STEP_SLIP_LIMIT:
+                slip = 1
+            elif e < -STEP_SLIP_LIMIT:
+                slip = -1
+            self.slips += slip
+            e -= slip * SAMPLE_SLOPE
+            step = e
+            self.step_sum += step
+            self.steps.append(((seq + 2) % (1 << 16), step))
+            e = 0
+            increment = ((rho << 12) >> cfg["sl_ki_shift"]) if settling else 0
+            self.step_jump = (step * JUMP_GAIN[self.bw6] + (1 << 7)) >> 8
+            out["step"] = step
+            if settling:
+                self.settle_pending = False
+                self.settled = True
+        else:
             if e > SLIP_LIMIT:
                 slip = 1
             elif e < -SLIP_LIMIT:
@@ -396,14 +463,38 @@ class Loops:
                 increment = (rho * FAST_GAIN[(self.bw6, ng == 32)]) >> 8
             else:
                 increment = ((rho << 12) + (e << 9)) >> cfg["sl_ki_shift"]
-            self.integral_c = _sat(self.integral_c + increment, 28)
-            self.step_corr = _sat(self.integral_c + ((e << 4) >> cfg["sl_kp_shift"]), 28)
+        if len(self.steps) > STEP_RECORDS:
+            raise RuntimeError("more than %d position steps recorded" % STEP_RECORDS)
+        self.integral_c = _sat(self.integral_c + increment, 28)
+        self.step_corr = _sat(self.integral_c + ((e << 4) >> cfg["sl_kp_shift"]), 28)
+        out.update(slip=slip, rho=rho, gamma=gamma, e=e, settling=settling, jump=jump,
+                   step_jump=self.step_jump)
+        return out
 
-        # lock flags
-        self._flag("carrier", abs(self.theta) <= cfg["lock_threshold"])
-        self._flag("clock", rho is not None and abs(e) <= CLOCK_ERROR_BOUND and
-                   abs(rho) <= CLOCK_RATE_BOUND)
-        self.last = {"theta": self.theta, "tau": self.tau, "e": e, "rho": rho, "gamma": gamma,
-                     "slip": slip, "fast": fast, "hold": hold,
-                     "carrier_lock": self.carrier_lock, "clock_lock": self.clock_lock}
-        return slip
+    # -------------------------------------------------------------------------
+    # Carrier loop
+    # -------------------------------------------------------------------------
+    def _carrier(self, seq, cpe, ng, clock):
+        cfg = self.cfg
+        prev_seq, prev_cpe = self.reference
+        m = (seq - prev_seq) % (1 << 16)
+        d = _signed(cpe - prev_cpe - m * expected_step(cfg["window_start"], ng), 16)
+        self.reference = (seq, cpe)
+        clock["d"] = d
+        if not self.carrier_started:
+            if self.settled and m == 1 and not clock["taken"] and not clock["jump"]:
+                self.carrier_started = True
+                self.carrier_seq = seq
+                self.theta = 0
+                gain = FREQUENCY_GAIN[(self.bw6, ng == 32)]
+                self.integral_f = _sat(self.integral_f + ((d * gain) >> 4), 40)
+                self.word_loop = _sat(self.integral_f, 40) >> 16
+                clock["carrier"] = "start"
+            return
+        if 1 <= (seq - self.carrier_seq) % (1 << 16) <= 2 or clock["taken"] or clock["jump"]:
+            clock["carrier"] = "hold"
+            return
+        self.theta = _sat(self.theta + d, 20)
+        self.integral_f = _sat(self.integral_f + ((self.theta << 16) >> cfg["cl_ki_shift"]), 40)
+        self.word_loop = _sat(self.integral_f + ((self.theta << 13) >> cfg["cl_kp_shift"]),
+                              40) >> 16

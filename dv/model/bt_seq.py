@@ -104,7 +104,7 @@ class Run:
         self.acq = bt_acq.Descriptors(False, 0)
         self.search = bt_acq.IntSearch()
         self.loops = bt_loop.Loops(cfg)
-        self.post = None                 # (boundary seq, word, step correction)
+        self.post = None                 # (boundary seq, word, step correction, position step)
         self.in_use = (0, 0)
         self.locks = {name: LockDetector(cfg["lock_count"], cfg["loss_count"])
                       for name in ("timing", "freq", "frame")}
@@ -257,9 +257,9 @@ class Run:
     def on_boundary(self, n):
         seq = self.framer.next_seq
         if self.post is not None and self.post[0] == seq:
-            _, word, corr = self.post
+            _, word, corr, jump = self.post
             self.post = None
-            self.fe.set_step(n, bt_fe.NOMINAL_STEP[bool(self.cfg["bw6"])] + corr)
+            self.fe.set_step(n, bt_fe.NOMINAL_STEP[bool(self.cfg["bw6"])] + corr, jump)
             self.fe.set_word((self.fe.next_pos >> bt_fe.STEP_FRAC) + NCO_LEAD, word)
             self.in_use = (word, corr)
         place = self.framer.take()
@@ -341,6 +341,7 @@ class Run:
         # loops, and the post of every decision for b_(s+2)
         if self.last_placed is None or self.last_placed["seq"] != ((seq + 1) & 0xFFFF):
             return
+        jump = 0
         if self.state not in CLOSED:
             self.loops.open()
         elif not pre and cpe is not None:
@@ -349,8 +350,9 @@ class Run:
                                      pilots["slope_framed"], pilots["cpe_raw"])
             if slip:
                 self.framer.request_slip(slip > 0, abs(slip))
+            jump = self.loops.step_jump
             record["loop"] = dict(self.loops.last)
-        self.post = ((seq + 2) & 0xFFFF, self.loops.word(), self.loops.step_corr)
+        self.post = ((seq + 2) & 0xFFFF, self.loops.word(), self.loops.step_corr, jump)
 
     def judge(self, record, place, gi128):
         cfg = self.cfg

@@ -450,16 +450,18 @@ def check_bt_stream():
     check("bt_fe_stream_constant", n == len(o_i) and np.array_equal(stream.o_i[:n], o_i) and
           np.array_equal(stream.o_q[:n], o_q) and stream.clips == clips, "%d outputs" % n)
 
-    # word and step changes against a per-sample schedule
+    # word, step and position step changes against a per-sample schedule
     word_at = {0: 100, 3001: -2000, 3002: 7, 9000: 1 << 22}
-    step_at = {0: 2 << 28, 1200: (2 << 28) - 999, 1201: (2 << 28) + 12345, 4000: 1}
+    step_at = {0: 2 << 28, 1200: (2 << 28) - 999, 1201: (2 << 28) + 12345,
+               2500: (2 << 28) + 12345, 4000: 1}
+    jump_at = {1201: 1 << 27, 2500: -(3 << 28), 4000: 5 << 28}
     stream = bt_fe.Stream(st["i"], st["q"], fe, word_at[0], step_at[0])
     for j, w in word_at.items():
         if j:
             stream.set_word(j, w)
     for k, s in step_at.items():
         if k:
-            stream.set_step(k, s)
+            stream.set_step(k, s, jump_at.get(k, 0))
     n = 0
     while not stream.ended:
         n = stream.produce(n + int(rng.integers(1, 900)))
@@ -477,7 +479,7 @@ def check_bt_stream():
     for k in range(n):
         step = min(max(step_at.get(k, step), 1 << 28), (1 << 32) - 1)
         pos.append(p)
-        p += step
+        p += min(max(step + jump_at.get(k, 0), 1 << 28), (1 << 32) - 1)
     y_i, y_q = bt_fe.interpolate(m_i, m_q, np.array(pos, dtype=np.int64), bt_fe.farrow_table())
     o_i, o_q, _ = bt_fe.agc(y_i, y_q, fe)
     check("bt_fe_stream_schedule", np.array_equal(stream.o_i[:n], o_i) and
@@ -741,6 +743,24 @@ def check_bt_auto():
     check("bt_auto_slip", ok and slips[min(slips)] == -1 and max(after) < 1.0,
           "slips %s, final woff %d, window within %.2f samples after the first slip" % (
               slips, woff, max(after)))
+
+    # one skipped input sample while locked is a jump, taken out by a position step
+    at = int(2 * (1234 + 16.4 * 4160))
+    st, regs, chain = auto_case({"cfo": 2.2, "slips": [[at, 1]]}, "D" * 26, seed=44)
+    jumps = [sym["seq"] for sym in chain.probed if (sym.get("loop") or {}).get("jump")]
+    hit = next((sym["seq"] for sym in chain.probed if sym["input_start"] >= at), None)
+    late = {sym["seq"]: truth_offset(st, sym, 0.0, skipped=[(at, 1)])[1]
+            for sym in chain.released if hit is not None and sym["seq"] >= hit + 1}
+    worst = max([abs(x) for seq, x in late.items() if seq >= hit + 2] + [0.0])
+    lost = [e for e in chain.events if e["event"] in ("LOCK_LOST", "RESTART")]
+
+    # a skip inside the window of t splits its slope change over t and t + 1, so the
+    # part seen by t + 1 is still in the window of t + 2
+    check("bt_auto_jump_step", bool(jumps) and jumps[0] in (hit - 1, hit) and not lost and
+          len(late) > 6 and worst < 0.05,
+          "jump updates %s for the skip in the window of symbol %s, window %+.3f samples at"
+          " t + 2 and within %.3f samples after" % (
+              jumps, hit and hit - 1, late.get(hit + 1, 9.0), worst))
 
 
 def check_bt_walk():
