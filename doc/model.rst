@@ -429,7 +429,7 @@ auto_window_0 to _3         22   Four adjacent windows of one signal from carrie
 =========================== ==== ================================================= ===== =====
 
 The lead-in (Lead) is in elementary samples and the MER (Float) in dB. The MER of the slip
-cases includes the symbol that holds the slip. ``auto_overrun`` names the sequence numbers
+and jump cases includes the symbols that hold them. ``auto_overrun`` names the sequence numbers
 14 and 16 as drop variants: when the bit-true receiver models an overrun drop
 (``drop_seqs``), the generator writes ``expected_drop_14.txt`` and ``expected_drop_16.txt``.
 
