@@ -212,6 +212,7 @@ FAST_GAIN = {(False, False): 1212, (False, True): 1221, (True, False): 1616, (Tr
 FLAG_COUNT = 4
 WALK_LIMIT = 8                   # largest walk slip in samples
 JUMP_LIMIT = 3408                # slope change of an eighth of a sample in one symbol
+EARLY_START_LIMIT = 4096         # largest drift at the fast update for the early carrier start
 STEP_SLIP_LIMIT = 13632          # half a sample: a position step slips beyond it
 STEP_RECORDS = 2
 FREQUENCY_GAIN = {(False, False): 32264, (False, True): 32514, (True, False): 24198,
@@ -272,8 +273,9 @@ class Loops:
         self.walk_slip = 0
         self.settle_pending = False      # the settling update has not come since the fast one
         self.settled = False             # a settling update came since the reference
-        self.carrier_started = False
-        self.carrier_seq = None          # symbol of the carrier loop start
+        self.carrier_started = False     # a start update came since the reference
+        self.carrier_seq = None          # symbol of the last start update
+        self.settled_start = False       # the settled start came since the reference
         self.steps = []                  # recorded position steps: (symbol, step)
         self.step_sum = 0                # Pi, the position steps since the reference
         self.step_jump = 0               # position step of the last update's post
@@ -301,6 +303,7 @@ class Loops:
         self.settled = False
         self.carrier_started = False
         self.carrier_seq = None
+        self.settled_start = False
         self.step_jump = 0
 
     def _frame(self, seq, cpe, cpe_raw, slope, woff):
@@ -375,6 +378,7 @@ class Loops:
             self.settled = False
             self.carrier_started = False
             self.carrier_seq = None
+            self.settled_start = False
             self.steps = []
             self.step_sum = 0
             self.tau = 0 if slope is None else slope_delay(slope, coarse)
@@ -481,17 +485,24 @@ class Loops:
         d = _signed(cpe - prev_cpe - m * expected_step(cfg["window_start"], ng), 16)
         self.reference = (seq, cpe)
         clock["d"] = d
-        if not self.carrier_started:
-            if self.settled and m == 1 and not clock["taken"] and not clock["jump"]:
-                self.carrier_started = True
-                self.carrier_seq = seq
-                self.theta = 0
-                gain = FREQUENCY_GAIN[(self.bw6, ng == 32)]
-                self.integral_f = _sat(self.integral_f + ((d * gain) >> 4), 40)
-                self.word_loop = _sat(self.integral_f, 40) >> 16
-                clock["carrier"] = "start"
+
+        # start updates: the fast update at a small drift, then the first free one once settled
+        after_start = self.carrier_started and 1 <= (seq - self.carrier_seq) % (1 << 16) <= 2
+        stepped = clock["taken"] or clock["jump"]
+        early = clock["fast"] and m == 1 and abs(clock["rho"]) <= EARLY_START_LIMIT
+        settled = (self.settled and not self.settled_start and m == 1 and not after_start and
+                   not stepped)
+        if early or settled:
+            self.carrier_started = True
+            self.carrier_seq = seq
+            self.settled_start = self.settled_start or settled
+            self.theta = 0
+            gain = FREQUENCY_GAIN[(self.bw6, ng == 32)]
+            self.integral_f = _sat(self.integral_f + ((d * gain) >> 4), 40)
+            self.word_loop = _sat(self.integral_f, 40) >> 16
+            clock["carrier"] = "early start" if early else "settled start"
             return
-        if 1 <= (seq - self.carrier_seq) % (1 << 16) <= 2 or clock["taken"] or clock["jump"]:
+        if not self.carrier_started or after_start or stepped:
             clock["carrier"] = "hold"
             return
         self.theta = _sat(self.theta + d, 20)
