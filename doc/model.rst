@@ -189,10 +189,11 @@ same samples. It follows the steps of the design, not its arithmetic.
    and a later mismatch is taken after two agreeing symbols.
 5. Two consecutive data symbols with the same step give the drift of the window and the
    phase advance, both from the continual pilots. The phase advance less the window's phase
-   step and the NCO's own advance is the residual offset, of which half is added to the
-   NCO word. The window moves back by the whole drift at the next boundary, and the step
-   takes all of the first drift and half of each later one. A drift above 0.25 samples
-   after the first is taken as a slip and moves the window only.
+   step and the NCO's own advance is the residual offset. The NCO word takes all of the
+   first residual and half of each later one. The window moves back by the whole drift at
+   the next boundary, and the step takes all of the first drift and half of each later
+   one. A drift above 0.25 samples after the first is taken as a jump and moves the window
+   only. This follows the design's fast update, carrier start and jump updates.
 6. Lock is two consecutive measurements with a residual below 1/64 turn and a drift below
    0.1 samples. Loss of lock is three bad measurements in a row, or three symbols in a row
    that look like preambles or whose guard correlation at the framed position is below 0.4.
@@ -402,13 +403,13 @@ its locked data symbols. All are 8 MHz at GI 1/64 and 4096-QAM unless stated. Th
 =========================== ==== ================================================= ===== =====
 Case                        Sent Content                                           Lead  Float
 =========================== ==== ================================================= ===== =====
-auto_awgn35_gi64            28   35 dB, +50 carriers, +100 ppm, -10 dB echo at      2213  33.6
+auto_awgn35_gi64            28   35 dB, +50 carriers, +100 ppm, -10 dB echo at      2213  33.7
                                  57.6 samples, wide, preamble at 10
 auto_awgn35_gi128           28   As above at GI 1/128, echo at 28.8 samples         912   32.2
 auto_awgn35_6mhz_gi64       24   As above at 6 MHz, preamble at 9                   3050  33.9
-auto_first_cell             26   +50 carriers, +100 ppm, preamble in FILL, wide     3002  51.2
-auto_clean_gi64             26   +3.3 carriers, +20 ppm, preamble at 12, narrow     1234  53.3
-auto_half_carrier           24   +0.5 carrier exactly, narrow                       517   58.4
+auto_first_cell             26   +50 carriers, +100 ppm, preamble in FILL, wide     3002  55.2
+auto_clean_gi64             26   +3.3 carriers, +20 ppm, preamble at 12, narrow     1234  57.3
+auto_half_carrier           24   +0.5 carrier exactly, narrow                       517   58.5
 auto_slip_drop              26   +7.3 carriers, one input sample skipped at 40% of  2750  19.5
                                  sent symbol 16, narrow
 auto_slip_repeat            26   As above, one sample repeated at 60% of symbol 16  2750  19.4
@@ -418,13 +419,13 @@ auto_signal_gap             38   40 dB, +11 carriers, signal off for three symbo
                                  from 30% of sent symbol 12, narrow
 auto_timing_jump            40   -4 carriers, sampling 1500 samples later from the  1900  58.4
                                  middle of sent symbol 12, narrow
-auto_overrun                28   +2 carriers, a preamble after every five data      100   58.5
+auto_overrun                28   +2 carriers, a preamble after every five data      100   58.6
                                  symbols, narrow
 auto_clean_6mhz             22   6 MHz, -1.7 carriers, narrow                       700   57.8
 auto_noise_only             16   Noise only, measured by events                     0     none
 auto_int_m51, auto_int_p51  22   -51 and +51 carriers, measured by events           1500  none
-auto_int_m50, _p0, _p50     22   -50, 0 and +50 carriers, narrow                    1500  57.8 to 58.4
-auto_window_0 to _3         22   Four adjacent windows of one signal from carrier   1111  53.1 to 55.2
+auto_int_m50, _p0, _p50     22   -50, 0 and +50 carriers, narrow                    1500  58.0 to 58.5
+auto_window_0 to _3         22   Four adjacent windows of one signal from carrier   1111  53.2 to 55.2
                                  10724, +0.2 carrier
 =========================== ==== ================================================= ===== =====
 

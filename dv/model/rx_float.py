@@ -544,6 +544,10 @@ class AutoReceiver:
     Corrections measured on symbol s take effect at the boundary of s + 1.
     The window position follows the measured drift at once (fractional
     moves, no whole-sample slips) and the step follows it through CLOCK_GAIN.
+    The first measurement takes the whole drift into the step and the whole
+    residual offset into the word, as the design's fast update and carrier
+    start do, and a later drift above SLIP_DRIFT moves the window only, as a
+    jump update does.
     """
 
     def __init__(self, i, q, cfg, spread=0.0, backoff=AUTO_BACKOFF, margin=None):
@@ -678,9 +682,10 @@ class AutoReceiver:
                     sym["residual_cfo"] = residual / elapsed * c2.FFT_N * step
                     sym["drift"] = drift
                     gain = 1.0 if clock_updates == 0 else CLOCK_GAIN
+                    carrier_gain = 1.0 if clock_updates == 0 else CARRIER_GAIN
                     clock_updates += 1
                     update = pending.setdefault(seq + 1, {})
-                    update["nco"] = nco + CARRIER_GAIN * residual / elapsed
+                    update["nco"] = nco + carrier_gain * residual / elapsed
                     update["shift"] = -drift
                     if clock_updates == 1 or abs(drift) < SLIP_DRIFT:
                         update["step"] = step * (1.0 - gain * drift / ns)
