@@ -273,9 +273,8 @@ class Loops:
         self.walk_slip = 0
         self.settle_pending = False      # the settling update has not come since the fast one
         self.settled = False             # a settling update came since the reference
-        self.carrier_started = False     # a start update came since the reference
-        self.carrier_seq = None          # symbol of the last start update
-        self.settled_start = False       # the settled start came since the reference
+        self.carrier_started = False     # the start update came since the reference
+        self.carrier_seq = None          # symbol of the start update
         self.steps = []                  # recorded position steps: (symbol, step)
         self.step_sum = 0                # Pi, the position steps since the reference
         self.step_jump = 0               # position step of the last update's post
@@ -303,7 +302,6 @@ class Loops:
         self.settled = False
         self.carrier_started = False
         self.carrier_seq = None
-        self.settled_start = False
         self.step_jump = 0
 
     def _frame(self, seq, cpe, cpe_raw, slope, woff):
@@ -378,7 +376,6 @@ class Loops:
             self.settled = False
             self.carrier_started = False
             self.carrier_seq = None
-            self.settled_start = False
             self.steps = []
             self.step_sum = 0
             self.tau = 0 if slope is None else slope_delay(slope, coarse)
@@ -389,7 +386,7 @@ class Loops:
 
         # lock flags
         rho, e = clock["rho"], clock["e"]
-        self._flag("carrier", abs(self.theta) <= cfg["lock_threshold"])
+        self._flag("carrier", self.carrier_started and abs(self.theta) <= cfg["lock_threshold"])
         self._flag("clock", rho is not None and abs(e) <= CLOCK_ERROR_BOUND and
                    abs(rho) <= CLOCK_RATE_BOUND)
         self.last = dict(clock, theta=self.theta, tau=self.tau, carrier_lock=self.carrier_lock,
@@ -486,16 +483,15 @@ class Loops:
         self.reference = (seq, cpe)
         clock["d"] = d
 
-        # start updates: the fast update at a small drift, then the first free one once settled
+        # one start per reference: the fast update at a small drift, or the first free one
+        # once the clock loop has settled
         after_start = self.carrier_started and 1 <= (seq - self.carrier_seq) % (1 << 16) <= 2
         stepped = clock["taken"] or clock["jump"]
         early = clock["fast"] and m == 1 and abs(clock["rho"]) <= EARLY_START_LIMIT
-        settled = (self.settled and not self.settled_start and m == 1 and not after_start and
-                   not stepped)
-        if early or settled:
+        settled = self.settled and m == 1 and not stepped
+        if not self.carrier_started and (early or settled):
             self.carrier_started = True
             self.carrier_seq = seq
-            self.settled_start = self.settled_start or settled
             self.theta = 0
             gain = FREQUENCY_GAIN[(self.bw6, ng == 32)]
             self.integral_f = _sat(self.integral_f + ((d * gain) >> 4), 40)
