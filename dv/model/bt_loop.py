@@ -217,9 +217,7 @@ STEP_SLIP_LIMIT = 13632          # half a sample: a position step slips beyond i
 STEP_RECORDS = 2
 FREQUENCY_GAIN = {(False, False): 32264, (False, True): 32514, (True, False): 24198,
                   (True, True): 24385}
-# The position-step gains are the specified constants. They are not round(2^8 N / U)
-# (5041041 and 6721389), and the model follows the constants.
-JUMP_GAIN = {False: 5040917, True: 6721382}
+JUMP_GAIN = {False: 5041041, True: 6721389}    # round(2^8 N / U)
 
 
 def _signed(x, bits):
