@@ -180,7 +180,7 @@ same samples. It follows the steps of the design, not its arithmetic.
    with peaks within 4 samples acquire that guard, unless the other guard qualified with a
    larger ratio.
 2. Framing starts on the first guard sample at least 8 samples after the deciding window.
-   The FFT window starts 4 samples into the guard.
+   The FFT window starts Ng/16 samples into the guard, as the design's back-off.
 3. The fractional offset is applied from symbol 1 and the integer offset, the shift of
    -50 to +50 carriers that puts the most power on the continual pilots of symbol 1, from
    symbol 2.
@@ -405,7 +405,7 @@ Case                        Sent Content                                        
 =========================== ==== ================================================= ===== =====
 auto_awgn35_gi64            28   35 dB, +50 carriers, +100 ppm, -10 dB echo at      2213  33.7
                                  57.6 samples, wide, preamble at 10
-auto_awgn35_gi128           28   As above at GI 1/128, echo at 28.8 samples         912   32.2
+auto_awgn35_gi128           28   As above at GI 1/128, echo at 28.8 samples         912   33.2
 auto_awgn35_6mhz_gi64       24   As above at 6 MHz, preamble at 9                   3050  33.9
 auto_first_cell             26   +50 carriers, +100 ppm, preamble in FILL, wide     3002  55.2
 auto_clean_gi64             26   +3.3 carriers, +20 ppm, preamble at 12, narrow     1234  57.3

@@ -348,7 +348,6 @@ def receive_design(i, q, cfg, man_timing, n_symbols, nco=0, step=2 << 28, preamb
 # -----------------------------------------------------------------------------
 GUARD_RATIO = 0.6        # separates Ng 64 from Ng 32 on a clean or 35 dB signal
 INT_SEARCH = 50          # integer offsets tried either side of 0, in carriers
-AUTO_BACKOFF = 4         # FFT window starts this many samples into the guard
 AUTO_MARGIN = 6          # delays fitted either side of the channel
 CARRIER_GAIN = 0.5       # share of the measured residual offset taken per symbol
 CLOCK_GAIN = 0.5         # share of the measured drift taken into the step
@@ -550,7 +549,7 @@ class AutoReceiver:
     jump update does.
     """
 
-    def __init__(self, i, q, cfg, spread=0.0, backoff=AUTO_BACKOFF, margin=None):
+    def __init__(self, i, q, cfg, spread=0.0, backoff=None, margin=None):
         self.margin = AUTO_MARGIN if margin is None else margin
         self.x = np.asarray(i, dtype=float) + 1j * np.asarray(q, dtype=float)
         self.cfg = cfg
@@ -593,11 +592,12 @@ class AutoReceiver:
         if guard is None:
             return None, []
         ng, ns = guard["ng"], guard["ns"]
+        backoff = ng // 16 if self.backoff is None else self.backoff
         cfg = dict(cfg, gi128=guard["gi128"])
         self.cfg = cfg
         self.cp_spans, self.cp_signs = bt_pilot.cp_list(cfg)
         phase_step = -(self.kc * ng % c2.FFT_N) / float(c2.FFT_N)
-        delays = auto_delays(guard["gi128"], self.backoff, self.spread, self.margin)
+        delays = auto_delays(guard["gi128"], backoff, self.spread, self.margin)
 
         # first guard sample after the decision
         first = guard["known_at"] + 8
@@ -625,12 +625,12 @@ class AutoReceiver:
                     boundary += value * step
                     nco_phase += nco * value * step
                     shift_since += value
-            useful = boundary + (ng - self.backoff) * step
+            useful = boundary + (ng - backoff) * step
             whole = self.elementary(boundary, ns, step)
             if whole is None:
                 break
             start_phase = nco_phase + nco * (useful - boundary)
-            elem = whole[ng - self.backoff:ng - self.backoff + c2.FFT_N]
+            elem = whole[ng - backoff:ng - backoff + c2.FFT_N]
             elem = elem * np.exp(-2j * np.pi * (start_phase + nco * step *
                                                 np.arange(c2.FFT_N)))
             span = symbol_span(elem, 0)
