@@ -238,8 +238,8 @@ Probe pass       Preamble vote, scattered-pilot comb check, l and flush, integer
                  offset search, drop rule and remeasure flag
 Tracking loop    Raw and framed CPE and slopes in the frame of the last slope
                  update, coarse timing, walk slips of up to eight samples, the
-                 carrier loop start, the clock loop with its settling and jump
-                 position steps, posts, slips
+                 carrier loop start, the clock loop with the position steps of
+                 jump updates, posts, slips
 Sequencer        State walk, timeouts, lock detectors, restart
 Estimator        Frequency-only mode complete, with margins, span-end prediction
                  and exponent-aligned noise variance. Two-dimensional mode absent

@@ -392,7 +392,7 @@ class Loops:
         return clock["slip"]
 
     # -------------------------------------------------------------------------
-    # Clock loop, slips and position steps
+    # Clock loop, slips and the position steps of jump updates
     # -------------------------------------------------------------------------
     def _clock(self, seq, slope, woff, ng, coarse, slope_framed):
         cfg = self.cfg
@@ -431,8 +431,11 @@ class Loops:
                     3 <= after_fast < (1 << 15))
         jump = (not settling and not fast and not hold and self.clock_lock and
                 abs(rho) > JUMP_LIMIT)
+        if settling:
+            self.settle_pending = False
+            self.settled = True
         slip = 0
-        if settling or jump:
+        if jump:
             if e > STEP_SLIP_LIMIT:
                 slip = 1
             elif e < -STEP_SLIP_LIMIT:
@@ -443,12 +446,9 @@ class Loops:
             self.step_sum += step
             self.steps.append(((seq + 2) % (1 << 16), step))
             e = 0
-            increment = ((rho << 12) >> cfg["sl_ki_shift"]) if settling else 0
+            increment = 0
             self.step_jump = (step * JUMP_GAIN[self.bw6] + (1 << 7)) >> 8
             out["step"] = step
-            if settling:
-                self.settle_pending = False
-                self.settled = True
         else:
             if e > SLIP_LIMIT:
                 slip = 1
