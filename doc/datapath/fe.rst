@@ -409,7 +409,8 @@ Test                       Stimulus and figure
 ``fe_override``            Override values in the status and in the output
 ``fe_freeze``              Frozen estimates stay fixed while the stimulus changes
 ``fe_auto_8m``             Automatic mode. About 60 corrections posted 30 to 330 outputs
-                           ahead with random words and steps, and about 20 late word-only
+                           ahead with random words, steps and, in two of three, position
+                           steps from -1 to +2 input samples, and about 20 late word-only
                            posts for the output just formed. Every output against the model
 ``fe_auto_6m``             Same in the 6 MHz mode
 ``fe_auto_restart``        Same with a restart that names the output just formed, and

@@ -667,38 +667,44 @@ Error with ingress, rejection off (model only)    459 mturns
 
 The carrier and clock loops are tested with the testbench ``tb_cpd_loop_track``, which
 drives the unit with boundary reports, pilot passes and decisions from a symbol plant. The
-plant carries a carrier offset and a clock offset, applies every post at the boundary it
-names and every slip at the boundary after its request, and draws the pilots of each symbol
-with the window offset and drift of that symbol, at 30 dB SNR per pilot where noise is on.
-The dump of every event is replayed by ``dv/loop/track_model.py``, written from this
-section, which must reproduce every post, slip, loop update and pair of coarse sums exactly.
-All fourteen tests matched the model. In every test except ``loop_track_saturate_clock``,
-whose window runs thousands of samples away on purpose, the coarse timing 4A/B of the data
-passes was within 0.07 samples of the plant's window position. Their stimulus and results are given in the following table, where the
-lock symbol is the first update with the flag set and the final figures are taken after the
-last symbol.
+plant carries a carrier offset and a clock offset, applies every post (word, step and
+position step) at the boundary it names and every slip at the boundary after its request,
+and draws the pilots of each symbol with the window offset and drift of that symbol, at
+30 dB SNR per pilot where noise is on. It can also step the signal's timing at a boundary,
+change the clock or carrier offset halfway through, and restart the unit, after which the
+symbol framed before the restart makes no decision, as in the chain. The dump of every
+event is replayed by ``dv/loop/track_model.py``, written from this section, which must
+reproduce every post, slip, loop update and pair of coarse sums exactly. All sixteen tests
+matched the model. The coarse timing 4A/B of the data passes was within 0.07 samples of the
+plant's window position in every test except two: ``loop_track_saturate_clock``, whose
+window runs thousands of samples away on purpose, and ``loop_track_turn_guard`` at 12 dB
+per pilot (0.74 samples). The stimulus and results are given in the
+following table, where the lock symbol is the first update with the flag set, the slips are
+counted in samples and the final figures are taken after the last symbol.
 
 =============================== ======================================== ===========================
 Test                            Stimulus                                 Result
 =============================== ======================================== ===========================
-``loop_track_freq``             8 millicarriers, loops closed from       Carrier lock at symbol 15,
+``loop_track_freq``             8 millicarriers, loops closed from       Carrier lock at symbol 5,
                                 symbol 2, 60 symbols                     residual 0.19 mcarrier
-``loop_track_ppm``              100 ppm                                  Step 53,764 (100 ppm is
-                                                                         53,687), 1 late slip,
-                                                                         clock lock at 19, carrier
-                                                                         lock at 30, window within
+``loop_track_ppm``              100 ppm                                  Step 53,607 (100 ppm is
+                                                                         53,687), 2 late slips,
+                                                                         clock lock at 11, carrier
+                                                                         lock at 8, window within
                                                                          0.003 samples
-``loop_track_ppm_6m``           6 MHz mode, -100 ppm, -5 millicarriers   Step -71,438 (-71,583),
-                                                                         1 early slip, clock lock
-                                                                         at 22, carrier lock at 45
-``loop_track_slips``            100 ppm, -100 ppm from symbol 50,        1 late and 6 early slips,
-                                100 symbols, phase bound off             both locks regained,
-                                                                         window within 0.002
-                                                                         samples
+``loop_track_ppm_6m``           6 MHz mode, -100 ppm, -5 millicarriers   Step -71,727 (-71,583),
+                                                                         2 early slips, clock lock
+                                                                         at 11, carrier lock at 8
+``loop_track_slips``            100 ppm, -100 ppm from symbol 50,        2 late and 9 early slips,
+                                100 symbols, phase bound off             2 jump updates at the
+                                                                         change, both locks
+                                                                         regained, window within
+                                                                         0.001 samples
 ``loop_track_preamble``         Every sixth symbol a preamble, 60 ppm,   Clock lock at 10, carrier
-                                                                         lock at 5, no
-                                6 millicarriers                          bound violation
-``loop_track_saturate_carrier`` 0.3 carrier with both carrier shifts 31  θ held at 524,287
+                                6 millicarriers                          lock at 9, no bound
+                                                                         violation
+``loop_track_saturate_carrier`` 0.3 carrier, 0.3 more from symbol 30,    θ held at 524,287
+                                both carrier shifts 31
 ``loop_track_saturate_clock``   150 ppm with both clock shifts 0         Step correction reaches
                                                                          2^27 - 1
 ``loop_track_offsets``          Fractional -12,000, integer 5 carriers   Carrier lock at 9,
@@ -706,40 +712,38 @@ Test                            Stimulus                                 Result
                                 GI 1/128, window 70,001
 ``loop_track_restart``          Restart at symbol 30, 80 ppm, 7          Both runs match the
                                 millicarriers, fractional 3,000          model, clock lock regained
-                                                                         at 51, carrier lock at 62
-``loop_track_ppm_late_close``   -100 ppm, loops closed at symbol 7 with  5 walk slips, reference at
-                                the window 2.9 samples late, phase       12, clock lock at 21,
-                                bound off                                carrier lock at 49, window
-                                                                         within 0.001 samples
-``loop_track_walk_early``       -100 ppm, loops closed at symbol 18      12 walk slips, reference at
-                                with the window 7.5 samples late, 100    31, locks at 38 and 66,
+                                                                         at 38, carrier lock at 37
+``loop_track_ppm_late_close``   -100 ppm, loops closed at symbol 7 with  5 walk slips, locks at 16,
+                                the window 2.9 samples late, phase       window within 0.001
+                                bound off                                samples
+``loop_track_walk_early``       -100 ppm, loops closed at symbol 18      10 early slips, clock lock
+                                with the window 7.5 samples late, 100    at 30, carrier lock at 28,
                                 symbols, phase bound off                 window within 0.002
                                                                          samples
-``loop_track_walk_late_6m``     6 MHz mode, GI 1/128, 100 ppm, 5         12 walk slips, reference at
-                                millicarriers, loops closed at symbol    31, locks at 38 and 75,
-                                18 with the window 7.4 samples early,    window within 0.001
-                                100 symbols, phase bound off             samples
-``loop_track_walk_preamble``    -100 ppm, -4 millicarriers, every fifth  12 walk slips, reference at
-                                symbol a preamble, loops closed at       31, locks at 39 and 67,
-                                symbol 14 with the window 5.8 samples    window within 0.006
+``loop_track_walk_late_6m``     6 MHz mode, GI 1/128, 100 ppm, 5         10 late slips, locks at
+                                millicarriers, loops closed at symbol    28, window within 0.001
+                                18 with the window 7.4 samples early,    samples
+                                100 symbols, phase bound off
+``loop_track_walk_preamble``    -100 ppm, -4 millicarriers, every fifth  8 early slips, clock lock
+                                symbol a preamble, loops closed at       at 24, carrier lock at 26,
+                                symbol 14 with the window 5.8 samples    window within 0.005
                                 late, 100 symbols, phase bound off       samples
-``loop_track_turn_guard``       -100 ppm, window 3,485, 12 dB per pilot, Slope -1.19 samples against
-                                loops closed at symbol 10, 60 symbols,   coarse +0.83 at the
-                                seed 1, phase bound off                  reference, turned once, 8
-                                                                         early slips and no late
-                                                                         one, window within 0.05
-                                                                         samples
+``loop_track_turn_guard``       -100 ppm, window 3,485, 12 dB per pilot, Slope turned once at the
+                                loops closed at symbol 16, 60 symbols,   reference, 8 early slips
+                                seed 1, phase bound off                  and no late one, window
+                                                                         within 0.03 samples
+``loop_track_jump``             60 ppm, 3 millicarriers, signal half a   1 jump update, both locks
+                                sample later from symbol 40, 80          kept, window within 0.003
+                                symbols, phase bound off                 samples
+``loop_track_jump_6m``          6 MHz mode, -40 ppm, signal 0.375        1 jump update, clock lock
+                                sample earlier from symbol 35, 70        kept, window within 0.001
+                                symbols, phase bound off                 samples
 =============================== ======================================== ===========================
 
-The fast update brings the clock lock up to 22 updates earlier after a long walk. The carrier
-lock still comes late at 100 ppm, because the CPE carries the drift's ramp at the pilots'
-centroid until the clock loop has removed the drift (section `Phase slope`_), where the raw
-CPE used to lose it at every slip. The slips themselves no longer enter either loop.
-
-Without the turn guard the design slips three times the wrong way in
-``loop_track_turn_guard`` and ends with the window 2.7 samples early. The phase-error bound
-held in every test that keeps it on. In ``loop_track_slips`` the
-abrupt 200 ppm change breaks it in four updates, which is why the test turns it off. The
-loop is tested here against a plant model of the pilot stream only. Its timing against the
-probe pass and the front end at the top level is not tested in this unit, and no top-level
-test runs in automatic mode.
+The multi-sample walk brings the clock lock up to 8 updates earlier after a long walk than
+the walk of one sample per symbol. Only the carrier start can set the carrier flag, so the
+carrier flag now comes after the clock loop has settled at 100 ppm. In ``loop_track_slips``
+the abrupt change of 200 ppm is taken by two jump updates before the clock flag clears, and
+the loop then pulls in as usual. The phase-error bound held in every test that keeps it on.
+The loop is tested here against a plant model of the pilot stream only. Its timing against
+the probe pass and the front end is tested by the top-level automatic tests.

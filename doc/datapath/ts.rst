@@ -425,7 +425,7 @@ clean, 5 symbols) the shadowed term changed no decision.
 ``ts_framing`` checks every framed sample, index, start, descriptor and boundary against an
 independent count for both guards and manual timings of 0, 20, 31, 32, 64, 200, 5000 and
 8191, with strobes 5 to 13 clocks apart and a reset in mid-symbol. ``ts_slip`` applies four
-late and two early slips at random points of the symbol for both guards. Both tests also
+late and two early slips of 1 to 8 samples at random points of the symbol for both guards. Both tests also
 check every field of every boundary report against the same count (29 and 23 reports).
 ``ts_restart`` pulses the restart in mid-symbol during manual framing for both guards and
 requires framing to start again from sample 0 with the sequence number 0, then checks the
@@ -460,7 +460,8 @@ Test                       Case                                    Spacing Start
 ``ts_auto_g64_shadow``     Ng 64, clean, Ng = 32 close first       4       2922  0 0 0
 ========================== ======================================= ======= ===== ===================
 
-All twelve tests matched. The window result reached the framer 45 clocks (Ng = 64) and 46
+In the two slip tests the fourth slip moves the window by three samples, so the log also
+exercises a slip of several samples. All twelve tests matched. The window result reached the framer 45 clocks (Ng = 64) and 46
 clocks (Ng = 32) after the strobe of the last sample of its window, at most 11 samples at a
 spacing of 4 clocks, and the bound assertion on it held. Multipath channels, signals with
 clock offset and guard loss are not tested in this unit.
