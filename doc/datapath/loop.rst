@@ -548,27 +548,28 @@ Position steps
 
 A position step moves the signal against the elementary grid at one boundary by a fraction
 of a sample, through the Farrow resampler, and leaves the rate alone. Whole samples are
-still moved by slips, which the estimator sees in ``woff``. Two kinds of update make a step.
+still moved by slips, which the estimator sees in ``woff``. Only a jump update makes a step.
+A jump update is an update with a valid slope, other than the fast update and the two after
+it and other than the settling update, made while the clock flag is set (as judged up to the
+update before), with abs(ρ) > J = 3408 (an eighth of a sample of slope change in one
+symbol). A locked clock loop sees abs(ρ) <= 852, so such a change is a step of the signal's
+timing, such as an input sample lost or doubled, and not a rate.
 
-* The settling update is the first update with a valid slope whose symbol follows the fast
-  update by 3 or more (modulo 2^16, below 2^15). Its window is the first whose drift comes
-  from the fast step, and the window error built up over the two updates without increment
-  is removed at once.
-* A jump update is any other update with a valid slope, other than the fast update and the
-  two after it, made while the clock flag is set (as judged up to the update before), with
-  abs(ρ) > J = 3408 (an eighth of a
-  sample of slope change in one symbol). A locked clock loop sees abs(ρ) <= 852, so such a
-  change is a step of the signal's timing, such as an input sample lost or doubled, and not
-  a rate.
+The settling update is the first update with a valid slope whose symbol follows the fast
+update by 3 or more (modulo 2^16, below 2^15). Its window is the first whose drift comes
+from the fast step. It follows the rule of section `Clock loop and slips`_ and only marks
+the point from which the carrier loop may start (section `Carrier loop`_). The window error
+left by the fast update is walked off by the filter, because a step there moves the
+channel seen by the two-dimensional estimator, which does not see fractional steps.
 
-A step update forms e as above and then replaces the slip rule and the filter of section
+A jump update forms e as above and then replaces the slip rule and the filter of section
 `Clock loop and slips`_ with the following steps.
 
 1. e > U/2 (13632) requests a late slip, n_s ← n_s + 1 and e ← e - U. e < -13632 requests
    an early slip, n_s ← n_s - 1 and e ← e + U. Otherwise no slip is requested.
 2. The step is p = e. Π ← Π + p, p is recorded for symbol s + 2, and e ← 0.
-3. The integrator increment is (ρ·2^12) >> ``sl_ki_shift`` for a settling update and 0 for a
-   jump update. C = sat_28(I_c + ((e·2^4) >> ``sl_kp_shift``)) as usual, with e = 0.
+3. The integrator increment is 0. C = sat_28(I_c + ((e·2^4) >> ``sl_kp_shift``)) as
+   usual, with e = 0.
 4. The post of the update carries ``step_jump`` = (p·H + 2^7) >> 8 input samples with 28
    fraction bits, where H is 5041041 at 8 MHz and 6721389 at 6 MHz, round(2^8·N/U) with N
    the nominal step of the front end. Every other post carries 0.
@@ -577,6 +578,9 @@ At most two steps are recorded at a time. The update whose symbol is first at or
 recorded symbol takes the step back into ρ and clears the record. The reference sets Π to 0
 and clears the records, and a restart or a clock with ``loops_open`` set cancels a settling
 update that has not come yet.
+
+In the two-dimensional mode the symbols between a jump and its step still mix pilots of two
+timings in the time interpolation, because neither the jump nor the step reaches ``woff``.
 
 The front end applies the step at the boundary that the post names, so the window of s + 1
 still carries the whole error and the window of s + 2 is the first without it. For a timing
