@@ -691,15 +691,15 @@ Test                            Stimulus                                 Result
 =============================== ======================================== ===========================
 ``loop_track_freq``             8 millicarriers, loops closed from       Carrier lock at symbol 5,
                                 symbol 2, 60 symbols                     residual 0.19 mcarrier
-``loop_track_ppm``              100 ppm                                  Step 53,607 (100 ppm is
-                                                                         53,687), 2 late slips,
-                                                                         clock lock at 11, carrier
+``loop_track_ppm``              100 ppm                                  Step 53,606 (100 ppm is
+                                                                         53,687), 1 late slip,
+                                                                         clock lock at 19, carrier
                                                                          lock at 8, window within
                                                                          0.003 samples
-``loop_track_ppm_6m``           6 MHz mode, -100 ppm, -5 millicarriers   Step -71,727 (-71,583),
-                                                                         2 early slips, clock lock
-                                                                         at 11, carrier lock at 8
-``loop_track_slips``            100 ppm, -100 ppm from symbol 50,        2 late and 9 early slips,
+``loop_track_ppm_6m``           6 MHz mode, -100 ppm, -5 millicarriers   Step -71,725 (-71,583),
+                                                                         1 early slip, clock lock
+                                                                         at 23, carrier lock at 8
+``loop_track_slips``            100 ppm, -100 ppm from symbol 50,        1 late and 9 early slips,
                                 100 symbols, phase bound off             2 jump updates at the
                                                                          change, both locks
                                                                          regained, window within
@@ -740,13 +740,14 @@ Test                            Stimulus                                 Result
                                 sample later from symbol 40, 80          kept, window within 0.003
                                 symbols, phase bound off                 samples
 ``loop_track_jump_6m``          6 MHz mode, -40 ppm, signal 0.375        1 jump update, clock lock
-                                sample earlier from symbol 35, 70        kept, window within 0.001
-                                symbols, phase bound off                 samples
+                                sample earlier from symbol 35, 70        at 23 and kept, window
+                                symbols, phase bound off                 within 0.001 samples
 =============================== ======================================== ===========================
 
 The multi-sample walk brings the clock lock up to 8 updates earlier after a long walk than
-the walk of one sample per symbol. Only the carrier start can set the carrier flag, so the
-carrier flag now comes after the clock loop has settled at 100 ppm. In ``loop_track_slips``
+the walk of one sample per symbol. The carrier start takes the frequency at once, so the
+carrier flag comes at the fourth update after it (symbol 8 at 100 ppm, where it used to
+come at 30). In ``loop_track_slips``
 the abrupt change of 200 ppm is taken by two jump updates before the clock flag clears, and
 the loop then pulls in as usual. The phase-error bound held in every test that keeps it on.
 The loop is tested here against a plant model of the pilot stream only. Its timing against

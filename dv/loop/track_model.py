@@ -304,7 +304,7 @@ class Track:
             self.slope_seq = seq
 
         slip = None
-        if clock_update and (settle or jump):
+        if clock_update and jump:
             error = self.tau - self.slip_offset
             if error > HALF_SAMPLE:
                 error -= SLIP_UNIT
@@ -370,10 +370,9 @@ class Track:
                 self.first_lock[name] = seq
         self.tracks.append((seq, self.theta, self.window_error, locked_before))
         self.step_peak = max(getattr(self, "step_peak", 0), abs(self.loop_step))
-        if settle or jump:
+        if jump:
             self.steps_made = getattr(self, "steps_made", 0) + 1
-            if jump:
-                self.jumps_made = getattr(self, "jumps_made", 0) + 1
+            self.jumps_made = getattr(self, "jumps_made", 0) + 1
         return slip
 
     def judge(self, name, inside):

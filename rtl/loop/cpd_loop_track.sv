@@ -608,9 +608,9 @@ module cpd_loop_track
                       && (fast_distance > seq_t'(FAST_HOLD)) && !fast_distance[SEQ_W-1];
   assign rate_jump     = (rate > rho_t'(JUMP_LIMIT)) || (rate < -rho_t'(JUMP_LIMIT));
 
-  // The settling update takes out the window error left by the fast update,
-  // and a jump update a timing step seen while the clock flag is set. Both move
-  // the signal by a position step instead of integrating the error as a rate.
+  // A jump update takes out a timing step seen while the clock flag is set by
+  // a position step instead of integrating it as a rate. The settling update
+  // only marks where the carrier loop may start.
   always_ff @(posedge clk) begin
     if (!rst_n || !closed) begin
       settle_pending <= 1'b0;
@@ -717,7 +717,7 @@ module cpd_loop_track
           slip_request_count <= walk_next[SLIP_CNT_W] ? SLIP_CNT_W'(-walk_next)
                                                       : SLIP_CNT_W'(walk_next);
         end
-      end else if (clock_update && (settle_update || jump_update)) begin
+      end else if (clock_update && jump_update) begin
         slip_offset  <= error_t'(tau);
         window_error <= '0;
         step_request <= 1'b1;
