@@ -181,7 +181,7 @@ same samples. It follows the steps of the design, not its arithmetic.
    with peaks within 4 samples acquire that guard, unless the other guard qualified with a
    larger ratio.
 2. Framing starts on the first guard sample at least 8 samples after the deciding window.
-   The FFT window starts 4 samples into the guard.
+   The FFT window starts Ng/16 samples into the guard, as the design's back-off.
 3. The fractional offset is applied from symbol 1 and the integer offset, the shift of
    -50 to +50 carriers that puts the most power on the continual pilots of symbol 1, from
    symbol 2.
@@ -190,10 +190,11 @@ same samples. It follows the steps of the design, not its arithmetic.
    and a later mismatch is taken after two agreeing symbols.
 5. Two consecutive data symbols with the same step give the drift of the window and the
    phase advance, both from the continual pilots. The phase advance less the window's phase
-   step and the NCO's own advance is the residual offset, of which half is added to the
-   NCO word. The window moves back by the whole drift at the next boundary, and the step
-   takes all of the first drift and half of each later one. A drift above 0.25 samples
-   after the first is taken as a slip and moves the window only.
+   step and the NCO's own advance is the residual offset. The NCO word takes all of the
+   first residual and half of each later one. The window moves back by the whole drift at
+   the next boundary, and the step takes all of the first drift and half of each later
+   one. A drift above 0.25 samples after the first is taken as a jump and moves the window
+   only. This follows the design's fast update, carrier start and jump updates.
 6. Lock is two consecutive measurements with a residual below 1/64 turn and a drift below
    0.1 samples. Loss of lock is three bad measurements in a row, or three symbols in a row
    that look like preambles or whose guard correlation at the framed position is below 0.4.
@@ -232,7 +233,8 @@ The following table gives the state of each stage.
 Stage            State
 ================ ==============================================================
 Front end        DC, IQ and AGC loops, NCO, Farrow, and in automatic mode the
-                 word and step loads at boundaries and the restart at input J_r
+                 word, step and position-step loads at boundaries and the
+                 restart at input J_r
 Time sync        Correlator, window peaks, guard decision, timing average,
                  status, manual framing, and in automatic mode the framing start,
                  the back-off and slips
@@ -242,7 +244,9 @@ Probe pass       Preamble vote, scattered-pilot comb check, l and flush, integer
                  offset search, drop rule with the judging point, the release
                  point and the ratio drop, remeasure flag
 Tracking loop    Raw and framed CPE and slopes in the frame of the last slope
-                 update, coarse timing, walk, carrier and clock loops, posts, slips
+                 update, coarse timing, walk slips of up to eight samples, the
+                 carrier loop start, the clock loop with the position steps of
+                 jump updates, posts, slips
 Sequencer        State walk, timeouts, lock detectors, restart
 Estimator        Complete in both modes: margins, span-end prediction, pilot
                  outliers, noise variance with the span-end residual rule and
@@ -456,35 +460,37 @@ its locked data symbols. All are 8 MHz at GI 1/64 and 4096-QAM unless stated. Th
 =========================== ==== ================================================= ===== =====
 Case                        Sent Content                                           Lead  Float
 =========================== ==== ================================================= ===== =====
-auto_awgn35_gi64            28   35 dB, +50 carriers, +100 ppm, -10 dB echo at      2213  33.6
+auto_awgn35_gi64            28   35 dB, +50 carriers, +100 ppm, -10 dB echo at      2213  33.7
                                  57.6 samples, wide, preamble at 10
-auto_awgn35_gi128           28   As above at GI 1/128, echo at 28.8 samples         912   32.2
+auto_awgn35_gi128           28   As above at GI 1/128, echo at 28.8 samples         912   33.2
 auto_awgn35_6mhz_gi64       24   As above at 6 MHz, preamble at 9                   3050  33.9
-auto_first_cell             26   +50 carriers, +100 ppm, preamble in FILL, wide     3002  51.2
-auto_clean_gi64             26   +3.3 carriers, +20 ppm, preamble at 12, narrow     1234  53.3
-auto_half_carrier           24   +0.5 carrier exactly, narrow                       517   58.4
+auto_first_cell             26   +50 carriers, +100 ppm, preamble in FILL, wide     3002  55.2
+auto_clean_gi64             26   +3.3 carriers, +20 ppm, preamble at 12, narrow     1234  57.3
+auto_half_carrier           24   +0.5 carrier exactly, narrow                       517   58.5
 auto_slip_drop              26   +7.3 carriers, one input sample skipped at 40% of  2750  19.5
                                  sent symbol 16, narrow
 auto_slip_repeat            26   As above, one sample repeated at 60% of symbol 16  2750  19.4
 auto_release_hold           26   As ``auto_clean_gi64`` with ``TIMEOUT_B.HOLD`` 2   1234  53.3
+auto_jump_small             30   +5.6 carriers, sampling one sample earlier from    2750  10.6
+                                 the middle of sent symbol 20, narrow
 auto_signal_gap             38   40 dB, +11 carriers, signal off for three symbols  1900  39.9
                                  from 30% of sent symbol 12, narrow
 auto_short_gap              30   40 dB, +11 carriers, signal off for two symbols    1900  39.8
                                  from the guard of sent symbol 18, narrow
 auto_timing_jump            40   -4 carriers, sampling 1500 samples later from the  1900  58.4
                                  middle of sent symbol 12, narrow
-auto_overrun                28   +2 carriers, a preamble after every five data      100   58.5
+auto_overrun                28   +2 carriers, a preamble after every five data      100   58.6
                                  symbols, narrow
 auto_clean_6mhz             22   6 MHz, -1.7 carriers, narrow                       700   57.8
 auto_noise_only             16   Noise only, measured by events                     0     none
 auto_int_m51, auto_int_p51  22   -51 and +51 carriers, measured by events           1500  none
-auto_int_m50, _p0, _p50     22   -50, 0 and +50 carriers, narrow                    1500  57.8 to 58.4
-auto_window_0 to _3         22   Four adjacent windows of one signal from carrier   1111  53.1 to 55.2
+auto_int_m50, _p0, _p50     22   -50, 0 and +50 carriers, narrow                    1500  58.0 to 58.5
+auto_window_0 to _3         22   Four adjacent windows of one signal from carrier   1111  53.2 to 55.2
                                  10724, +0.2 carrier
 =========================== ==== ================================================= ===== =====
 
 The lead-in (Lead) is in elementary samples and the MER (Float) in dB. The MER of the slip
-cases includes the symbol that holds the slip. ``auto_overrun`` names the sequence numbers
+and jump cases includes the symbols that hold them. ``auto_overrun`` names the sequence numbers
 14 and 16 as drop variants: when the bit-true receiver models an overrun drop
 (``drop_seqs``), the generator writes ``expected_drop_14.txt`` and ``expected_drop_16.txt``.
 
@@ -515,6 +521,8 @@ top_auto_noise_only
 top_auto_half_carrier,          MER at least 45 dB
 top_auto_clean_gi64
 top_auto_slip_drop, _repeat     Sent symbols 15 and 17 at least 45 dB each, no LOCK_LOST
+top_auto_jump_small             Sent symbols 19 and 22 at least 45 dB each, no LOCK_LOST. The
+                                jump lies in symbol 20, and the window follows it from 22
 top_auto_soft_reset_acq,        Reset 75,000 clocks after the enable, before any cell. The
 top_auto_hard_reset_acq         replay's first sample (soft) or an ignored strobe (hard) and an
                                 APB access fall in the first cycle after the reset

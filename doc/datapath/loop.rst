@@ -57,10 +57,12 @@ Signal              Width     Driver        Use
 ``ratio``           16        framer        Correlation ratio at its last useful sample
 ``slip_valid``      1         loop          Slip request strobe
 ``slip_late``       1         loop          Slip direction, 1 moves the window later
+``slip_count``      4         loop          Samples of the slip, 1 to 8
 ``apply_valid``     1         loop          Correction strobe
 ``apply_index``     32        loop          Elementary index where the correction applies
 ``nco_word``        24        loop          NCO word of the correction
 ``step_corr``       32        loop          Step correction of the correction
+``step_jump``       32        loop          Position step of the correction
 ``cpe_valid``       1         loop          CPE of the last pass valid
 ``cpe``             16        loop          CPE of the last pass
 ``int_valid``       1         top level     Integer offset confirmed (``acq_status``)
@@ -330,25 +332,28 @@ Walk to the signal
 ~~~~~~~~~~~~~~~~~~
 
 Before the reference, each update checks the coarse timing of its pass. Let P be the slip
-requested by the walk update of symbol s - 1 (+1 late, -1 early), or 0 when there was no
-walk update of s - 1 or it requested none. That slip is not yet in the window of s. The
-update of s is the reference update when abs(4A) <= B and either P = 0 or the slope of s is
-valid. Otherwise it is a walk update, which compares 2·(4A + P·B), twice the window's
-position after the pending slip, with B:
+requested by the walk update of symbol s - 1 in samples (positive for a late slip, negative
+for an early one), or 0 when there was no walk update of s - 1 or it requested none. That
+slip is not yet in the window of s. The update of s is the reference update when abs(4A) <= B
+and either P = 0 or the slope of s is valid. Otherwise it is a walk update. It forms
+X = 2·(4A + P·B), twice the window's position after the pending slip in units of B, and
+requests a slip of c samples, where c is the number of k from 1 to 8 with X < -(2k - 1)·B
+less the number of k from 1 to 8 with X > (2k - 1)·B. A positive c requests a late slip of c
+samples, a negative c an early slip of -c samples, and c = 0 requests none. The window
+therefore moves by its position rounded to whole samples, at most eight, in one step.
 
-* 2·(4A + P·B) > B requests an early slip,
-* 2·(4A + P·B) < -B requests a late slip,
-* otherwise no slip is requested.
+The eight comparisons need only shifted copies of B, so no divider is used. A walk update
+changes nothing else, and its slip is requested with its post like a slip of the clock
+loop. The reference update sets the slip count n_s to P, so that a walk slip still on its
+way to the window is counted. The record of the last walk update is cleared, like the
+reference, after the reset, a restart or a clock with ``loops_open`` set.
 
-A walk update changes nothing else, and its slip is requested with its post like a slip of
-the clock loop. The reference update sets the slip count n_s to P, so that a walk slip still
-on its way to the window is counted. The record of the last walk update is cleared, like the reference, after the reset, a
-restart or a clock with ``loops_open`` set.
-
-A window within one sample of the signal is therefore taken as the reference at once, as
-before, and a window further away is moved by one sample per symbol until it is within
-one sample. At 100 ppm the signal drifts by 0.42 samples per symbol, so the walk closes on it
-at 0.58 samples per symbol.
+A window within one sample of the signal is therefore taken as the reference at once. A
+window further away is moved to the signal by the first walk update, and the next data
+symbol framed after that slip is normally taken as the reference. At 100 ppm a window
+that drifted four samples before the loops closed is taken as the reference two symbols
+after the loops close (three when a preamble lies between), where a walk of one sample per
+symbol needed about seven.
 
 Carrier loop
 ~~~~~~~~~~~~
@@ -378,6 +383,38 @@ where L is a 24-bit word. I_f is 0 after the reset or restart and holds 16 fract
 With the reset shifts (4 and 10) in the 8 MHz mode the proportional gain is about 0.25 and
 the integral gain about 0.03 of the phase error per symbol. A word applies about two and a
 half symbols after the symbol it was measured on, and the loop stays stable for three.
+
+The filter above does not run on every update. Every update sets p and c_p, whether it
+changes θ or not. The carrier loop starts once after each reference, at a start update that
+takes the whole frequency at once:
+
+.. math::
+
+   \theta \leftarrow 0, \qquad
+   I_f \leftarrow \mathrm{sat}_{40}\left(I_f + ((d \cdot F) \gg 4)\right), \qquad
+   L = \mathrm{sat}_{40}(I_f) \gg 16
+
+F is 32264 (8 MHz, Ng = 64), 32514 (8 MHz, Ng = 32), 24198 (6 MHz, Ng = 64) or 24385
+(6 MHz, Ng = 32), which is round(16·4096·K/Ns), the I_f change that removes a phase step of
+one CPE unit per symbol. The start update is the first of the following.
+
+* The fast update of the clock loop (section `Clock loop and slips`_), when it has m = 1
+  and abs(ρ) <= 4096.
+* Otherwise the first update from the settling update of the clock loop on (section
+  `Position steps`_) that has m = 1, is no jump update and takes back no position step.
+
+A larger drift moves the CPE with the window's position against the signal, so d would
+carry the clock error until the clock loop has taken it out. An update leaves θ, I_f and L
+unchanged in the following cases:
+
+* before the start update,
+* when its symbol follows the start update by 1 or 2 (modulo 2^16), because its CPE step
+  was made with the word from before the start,
+* when it is a jump update or takes back a position step, because a position step moves
+  the CPE by its ramp at the pilots' centroid.
+
+Every other update runs the filter above. The reference clears the start, so the loop
+starts again after a restart or an open period.
 
 NCO word and step
 ~~~~~~~~~~~~~~~~~
@@ -411,7 +448,8 @@ Decision of symbol s              ``bnd_next`` of the last framed report, which 
                                   report of s + 1, so the post names b_(s+2)
 ================================= ============================================================
 
-A decision that does not find the report of s + 1 posts nothing, and a bound assertion
+Each post also carries ``step_jump``, which is 0 unless the update of the decision made a
+position step (section `Position steps`_). A decision that does not find the report of s + 1 posts nothing, and a bound assertion
 checks that it never happens. Every post carries the full word and step, so the value in
 force at b_k is the one formed from the results of the symbols up to k - 2. The slip of an
 update is requested together with its post and is applied by the framer at the same
@@ -439,7 +477,11 @@ the error of the window after the slips already requested:
    \tau \leftarrow \mathrm{sat}_{24}(\tau + \rho - \gamma), \qquad e = \tau - U \cdot n_s
 
 where ρ and γ are read as signed, U = 27264 and n_s is the slip count, which starts at the
-reference and follows every slip requested after it. ρ is the drift alone, and a slip
+reference and follows every slip requested after it. Two changes to this form come from the
+position steps of section `Position steps`_. The first update whose symbol is at or after
+the symbol that first sees a position step p adds p to ρ before τ is formed ("takes back the
+step"), and the window error is e = τ - U·n_s - Π, with Π the sum of the position steps
+requested since the reference. ρ is the drift alone, and a slip
 between q and s leaves it unchanged. γ is 0 when w_s = w_q. Otherwise it is the amount by
 which the slip's move of the raw slope, u_s - u^f_s, differs from U·(w_s - w_q). τ therefore
 follows the raw slope of the window while the window is counted in units of U, and the window
@@ -466,7 +508,7 @@ quarters of U:
 
 A slip therefore leaves the error at about a quarter sample on the other side, which is the
 hysteresis. At most one slip is requested per update, and the framer moves the window by one
-elementary sample at b_(s+2). The filter then gives the step correction:
+elementary sample at b_(s+2). Only a walk update requests a slip of more than one sample. The filter then gives the step correction:
 
 .. math::
 
@@ -501,13 +543,66 @@ The reference is taken only with the window within one sample of the signal, so 
 up to eight samples that builds up before the loops close is walked off first. The clock
 loop then starts from the window's true position.
 
+Position steps
+~~~~~~~~~~~~~~
+
+A position step moves the signal against the elementary grid at one boundary by a fraction
+of a sample, through the Farrow resampler, and leaves the rate alone. Whole samples are
+still moved by slips, which the estimator sees in ``woff``. Only a jump update makes a step.
+A jump update is an update with a valid slope, other than the fast update and the two after
+it and other than the settling update, made while the clock flag is set (as judged up to the
+update before), with abs(ρ) > J = 3408 (an eighth of a sample of slope change in one
+symbol). A locked clock loop sees abs(ρ) <= 852, so such a change is a step of the signal's
+timing, such as an input sample lost or doubled, and not a rate.
+
+The settling update is the first update with a valid slope whose symbol follows the fast
+update by 3 or more (modulo 2^16, below 2^15). Its window is the first whose drift comes
+from the fast step. It follows the rule of section `Clock loop and slips`_ and only marks
+the point from which the carrier loop may start (section `Carrier loop`_). The window error
+left by the fast update is walked off by the filter, because a step there moves the
+channel seen by the two-dimensional estimator, which does not see fractional steps.
+
+A jump update forms e as above and then replaces the slip rule and the filter of section
+`Clock loop and slips`_ with the following steps.
+
+1. e > U/2 (13632) requests a late slip, n_s ← n_s + 1 and e ← e - U. e < -13632 requests
+   an early slip, n_s ← n_s - 1 and e ← e + U. Otherwise no slip is requested.
+2. The step is p = e. Π ← Π + p, p is recorded for symbol s + 2, and e ← 0.
+3. The integrator increment is 0. C = sat_28(I_c + ((e·2^4) >> ``sl_kp_shift``)) as
+   usual, with e = 0.
+4. The post of the update carries ``step_jump`` = (p·H + 2^7) >> 8 input samples with 28
+   fraction bits, where H is 5041041 at 8 MHz and 6721389 at 6 MHz, round(2^8·N/U) with N
+   the nominal step of the front end. Every other post carries 0.
+
+At most two steps are recorded at a time. The update whose symbol is first at or after a
+recorded symbol takes the step back into ρ and clears the record. The reference sets Π to 0
+and clears the records, and a restart or a clock with ``loops_open`` set cancels a settling
+update that has not come yet.
+
+In the two-dimensional mode the symbols between a jump and its step still mix pilots of two
+timings in the time interpolation, because neither the jump nor the step reaches ``woff``.
+
+The front end applies the step at the boundary that the post names, so the window of s + 1
+still carries the whole error and the window of s + 2 is the first without it. For a timing
+jump inside the window or guard of symbol t the symbols t and t + 1 carry the jump, and the
+part seen by the jump update of t is taken out from t + 2 on. When the jump splits over two
+windows, so that t and t + 1 both make jump updates, t + 2 still carries the part seen by
+t + 1 and the window is back at its timing from t + 3 on. When the jump update comes only
+at t + 1 (its part in t gave abs(ρ) <= J), t + 2 is affected as well. The jump test uses ρ
+after any step it takes back, and a record is taken back only by an update with a valid
+slope. A jump of
+half an elementary sample (one input sample lost at 8 MHz) gives ρ of about 13632, and one
+whose ρ splits over two windows gives more than J in at least one of them down to the
+6 MHz input sample of 3/8 of an elementary sample.
+
 Lock flags and phase-error bound
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Every non-reference update is judged. The carrier loop is in bounds when abs(θ) <=
-``cfg.lock_threshold``. The clock loop is in bounds when its slope was valid and compared
+Every non-reference update is judged. The carrier loop is in bounds when it has started
+and abs(θ) <= ``cfg.lock_threshold``. The clock loop is in bounds when its slope was valid and compared
 with an earlier one, abs(e) <= 6816 (a quarter sample) and abs(ρ) <= 852 (about 7.5 ppm at
-8 MHz). Each flag is set after 4 consecutive updates in bounds and cleared after 4
+8 MHz), with ρ after any step it takes back and e after any slip or position step of the
+update. Each flag is set after 4 consecutive updates in bounds and cleared after 4
 consecutive updates out of bounds. Both flags are 0 after the reset or restart and in manual
 mode, and they hold while ``loops_open`` is set.
 
@@ -576,38 +671,44 @@ Error with ingress, rejection off (model only)    459 mturns
 
 The carrier and clock loops are tested with the testbench ``tb_cpd_loop_track``, which
 drives the unit with boundary reports, pilot passes and decisions from a symbol plant. The
-plant carries a carrier offset and a clock offset, applies every post at the boundary it
-names and every slip at the boundary after its request, and draws the pilots of each symbol
-with the window offset and drift of that symbol, at 30 dB SNR per pilot where noise is on.
-The dump of every event is replayed by ``dv/loop/track_model.py``, written from this
-section, which must reproduce every post, slip, loop update and pair of coarse sums exactly.
-All fourteen tests matched the model. In every test except ``loop_track_saturate_clock``,
-whose window runs thousands of samples away on purpose, the coarse timing 4A/B of the data
-passes was within 0.07 samples of the plant's window position. Their stimulus and results are given in the following table, where the
-lock symbol is the first update with the flag set and the final figures are taken after the
-last symbol.
+plant carries a carrier offset and a clock offset, applies every post (word, step and
+position step) at the boundary it names and every slip at the boundary after its request,
+and draws the pilots of each symbol with the window offset and drift of that symbol, at
+30 dB SNR per pilot where noise is on. It can also step the signal's timing at a boundary,
+change the clock or carrier offset halfway through, and restart the unit, after which the
+symbol framed before the restart makes no decision, as in the chain. The dump of every
+event is replayed by ``dv/loop/track_model.py``, written from this section, which must
+reproduce every post, slip, loop update and pair of coarse sums exactly. All sixteen tests
+matched the model. The coarse timing 4A/B of the data passes was within 0.07 samples of the
+plant's window position in every test except two: ``loop_track_saturate_clock``, whose
+window runs thousands of samples away on purpose, and ``loop_track_turn_guard`` at 12 dB
+per pilot (0.74 samples). The stimulus and results are given in the
+following table, where the lock symbol is the first update with the flag set, the slips are
+counted in samples and the final figures are taken after the last symbol.
 
 =============================== ======================================== ===========================
 Test                            Stimulus                                 Result
 =============================== ======================================== ===========================
-``loop_track_freq``             8 millicarriers, loops closed from       Carrier lock at symbol 15,
+``loop_track_freq``             8 millicarriers, loops closed from       Carrier lock at symbol 5,
                                 symbol 2, 60 symbols                     residual 0.19 mcarrier
-``loop_track_ppm``              100 ppm                                  Step 53,764 (100 ppm is
+``loop_track_ppm``              100 ppm                                  Step 53,606 (100 ppm is
                                                                          53,687), 1 late slip,
                                                                          clock lock at 19, carrier
-                                                                         lock at 30, window within
+                                                                         lock at 8, window within
                                                                          0.003 samples
-``loop_track_ppm_6m``           6 MHz mode, -100 ppm, -5 millicarriers   Step -71,438 (-71,583),
+``loop_track_ppm_6m``           6 MHz mode, -100 ppm, -5 millicarriers   Step -71,725 (-71,583),
                                                                          1 early slip, clock lock
-                                                                         at 22, carrier lock at 45
-``loop_track_slips``            100 ppm, -100 ppm from symbol 50,        1 late and 6 early slips,
-                                100 symbols, phase bound off             both locks regained,
-                                                                         window within 0.002
-                                                                         samples
+                                                                         at 23, carrier lock at 8
+``loop_track_slips``            100 ppm, -100 ppm from symbol 50,        1 late and 9 early slips,
+                                100 symbols, phase bound off             2 jump updates at the
+                                                                         change, both locks
+                                                                         regained, window within
+                                                                         0.001 samples
 ``loop_track_preamble``         Every sixth symbol a preamble, 60 ppm,   Clock lock at 10, carrier
-                                                                         lock at 5, no
-                                6 millicarriers                          bound violation
-``loop_track_saturate_carrier`` 0.3 carrier with both carrier shifts 31  θ held at 524,287
+                                6 millicarriers                          lock at 9, no bound
+                                                                         violation
+``loop_track_saturate_carrier`` 0.3 carrier, 0.3 more from symbol 30,    θ held at 524,287
+                                both carrier shifts 31
 ``loop_track_saturate_clock``   150 ppm with both clock shifts 0         Step correction reaches
                                                                          2^27 - 1
 ``loop_track_offsets``          Fractional -12,000, integer 5 carriers   Carrier lock at 9,
@@ -615,40 +716,39 @@ Test                            Stimulus                                 Result
                                 GI 1/128, window 70,001
 ``loop_track_restart``          Restart at symbol 30, 80 ppm, 7          Both runs match the
                                 millicarriers, fractional 3,000          model, clock lock regained
-                                                                         at 51, carrier lock at 62
-``loop_track_ppm_late_close``   -100 ppm, loops closed at symbol 7 with  5 walk slips, reference at
-                                the window 2.9 samples late, phase       12, clock lock at 21,
-                                bound off                                carrier lock at 49, window
-                                                                         within 0.001 samples
-``loop_track_walk_early``       -100 ppm, loops closed at symbol 18      12 walk slips, reference at
-                                with the window 7.5 samples late, 100    31, locks at 38 and 66,
+                                                                         at 38, carrier lock at 37
+``loop_track_ppm_late_close``   -100 ppm, loops closed at symbol 7 with  5 walk slips, locks at 16,
+                                the window 2.9 samples late, phase       window within 0.001
+                                bound off                                samples
+``loop_track_walk_early``       -100 ppm, loops closed at symbol 18      10 early slips, clock lock
+                                with the window 7.5 samples late, 100    at 30, carrier lock at 28,
                                 symbols, phase bound off                 window within 0.002
                                                                          samples
-``loop_track_walk_late_6m``     6 MHz mode, GI 1/128, 100 ppm, 5         12 walk slips, reference at
-                                millicarriers, loops closed at symbol    31, locks at 38 and 75,
-                                18 with the window 7.4 samples early,    window within 0.001
-                                100 symbols, phase bound off             samples
-``loop_track_walk_preamble``    -100 ppm, -4 millicarriers, every fifth  12 walk slips, reference at
-                                symbol a preamble, loops closed at       31, locks at 39 and 67,
-                                symbol 14 with the window 5.8 samples    window within 0.006
+``loop_track_walk_late_6m``     6 MHz mode, GI 1/128, 100 ppm, 5         10 late slips, locks at
+                                millicarriers, loops closed at symbol    28, window within 0.001
+                                18 with the window 7.4 samples early,    samples
+                                100 symbols, phase bound off
+``loop_track_walk_preamble``    -100 ppm, -4 millicarriers, every fifth  8 early slips, clock lock
+                                symbol a preamble, loops closed at       at 24, carrier lock at 26,
+                                symbol 14 with the window 5.8 samples    window within 0.005
                                 late, 100 symbols, phase bound off       samples
-``loop_track_turn_guard``       -100 ppm, window 3,485, 12 dB per pilot, Slope -1.19 samples against
-                                loops closed at symbol 10, 60 symbols,   coarse +0.83 at the
-                                seed 1, phase bound off                  reference, turned once, 8
-                                                                         early slips and no late
-                                                                         one, window within 0.05
-                                                                         samples
+``loop_track_turn_guard``       -100 ppm, window 3,485, 12 dB per pilot, Slope turned once at the
+                                loops closed at symbol 16, 60 symbols,   reference, 8 early slips
+                                seed 1, phase bound off                  and no late one, window
+                                                                         within 0.03 samples
+``loop_track_jump``             60 ppm, 3 millicarriers, signal half a   1 jump update, both locks
+                                sample later from symbol 40, 80          kept, window within 0.003
+                                symbols, phase bound off                 samples
+``loop_track_jump_6m``          6 MHz mode, -40 ppm, signal 0.375        1 jump update, clock lock
+                                sample earlier from symbol 35, 70        at 23 and kept, window
+                                symbols, phase bound off                 within 0.001 samples
 =============================== ======================================== ===========================
 
-The fast update brings the clock lock up to 22 updates earlier after a long walk. The carrier
-lock still comes late at 100 ppm, because the CPE carries the drift's ramp at the pilots'
-centroid until the clock loop has removed the drift (section `Phase slope`_), where the raw
-CPE used to lose it at every slip. The slips themselves no longer enter either loop.
-
-Without the turn guard the design slips three times the wrong way in
-``loop_track_turn_guard`` and ends with the window 2.7 samples early. The phase-error bound
-held in every test that keeps it on. In ``loop_track_slips`` the
-abrupt 200 ppm change breaks it in four updates, which is why the test turns it off. The
-loop is tested here against a plant model of the pilot stream only. Its timing against the
-probe pass and the front end at the top level is not tested in this unit, and no top-level
-test runs in automatic mode.
+The multi-sample walk brings the clock lock up to 8 updates earlier after a long walk than
+the walk of one sample per symbol. The carrier start takes the frequency at once, so the
+carrier flag comes at the fourth update after it (symbol 8 at 100 ppm, where it used to
+come at 30). In ``loop_track_slips``
+the abrupt change of 200 ppm is taken by two jump updates before the clock flag clears, and
+the loop then pulls in as usual. The phase-error bound held in every test that keeps it on.
+The loop is tested here against a plant model of the pilot stream only. Its timing against
+the probe pass and the front end is tested by the top-level automatic tests.

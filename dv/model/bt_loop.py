@@ -210,6 +210,14 @@ CLOCK_ERROR_BOUND = 6816
 CLOCK_RATE_BOUND = 852
 FAST_GAIN = {(False, False): 1212, (False, True): 1221, (True, False): 1616, (True, True): 1628}
 FLAG_COUNT = 4
+WALK_LIMIT = 8                   # largest walk slip in samples
+JUMP_LIMIT = 3408                # slope change of an eighth of a sample in one symbol
+EARLY_START_LIMIT = 4096         # largest drift at the fast update for the early carrier start
+STEP_SLIP_LIMIT = 13632          # half a sample: a position step slips beyond it
+STEP_RECORDS = 2
+FREQUENCY_GAIN = {(False, False): 32264, (False, True): 32514, (True, False): 24198,
+                  (True, True): 24385}
+JUMP_GAIN = {False: 5041041, True: 6721389}    # round(2^8 N / U)
 
 
 def _signed(x, bits):
@@ -261,6 +269,13 @@ class Loops:
         self.need_reference = True
         self.walk_seq = None
         self.walk_slip = 0
+        self.settle_pending = False      # the settling update has not come since the fast one
+        self.settled = False             # a settling update came since the reference
+        self.carrier_started = False     # the start update came since the reference
+        self.carrier_seq = None          # symbol of the start update
+        self.steps = []                  # recorded position steps: (symbol, step)
+        self.step_sum = 0                # Pi, the position steps since the reference
+        self.step_jump = 0               # position step of the last update's post
         self.theta = 0
         self.tau = 0
         self.slips = 0
@@ -281,6 +296,11 @@ class Loops:
         self.walk_slip = 0
         self.fast_pending = False
         self.fast_seq = None
+        self.settle_pending = False
+        self.settled = False
+        self.carrier_started = False
+        self.carrier_seq = None
+        self.step_jump = 0
 
     def _frame(self, seq, cpe, cpe_raw, slope, woff):
         """Every update with a valid slope makes its symbol the frame of the next passes."""
@@ -304,13 +324,19 @@ class Loops:
             setattr(self, name + "_lock", False)
 
     def walk(self, seq, slope, coarse):
-        """Walk update before the reference: the slip it requests, or None for the reference."""
+        """Walk update before the reference: the signed slip it requests, or None for the reference.
+
+        The slip is the window position after the pending slip rounded to whole
+        samples and limited to WALK_LIMIT, positive for a late slip.
+        """
         a, b = coarse
         pending = self.walk_slip if self.walk_seq == (seq - 1) % (1 << 16) else 0
         if abs(4 * a) <= b and (pending == 0 or slope is not None):
             return None
         twice = 2 * (4 * a + pending * b)
-        slip = -1 if twice > b else 1 if twice < -b else 0
+        slip = 0
+        for k in range(1, WALK_LIMIT + 1):
+            slip += (twice < -(2 * k - 1) * b) - (twice > (2 * k - 1) * b)
         self.walk_seq = seq
         self.walk_slip = slip
         self.last = {"walk": True, "coarse": (a, b), "pending": pending, "slip": slip}
@@ -318,11 +344,12 @@ class Loops:
 
     def update(self, seq, cpe, slope, woff, ng, coarse=(0, 0), slope_framed=None,
                cpe_raw=None):
-        """One loop update; returns +1, -1 or 0 for the slip it requests.
+        """One loop update; returns the signed slip it requests, positive for a late one.
 
         cpe and slope_framed are taken in the frame held when the pass opened,
         cpe_raw and slope on the pilots as received.
         """
+        self.step_jump = 0
         slip = self._update(seq, cpe, slope, woff, ng, coarse, slope_framed)
         self._frame(seq, cpe, cpe if cpe_raw is None else cpe_raw, slope, woff)
         return slip
@@ -343,40 +370,86 @@ class Loops:
             self.clock_started = slope is not None
             self.fast_pending = slope is not None
             self.fast_seq = None
+            self.settle_pending = False
+            self.settled = False
+            self.carrier_started = False
+            self.carrier_seq = None
+            self.steps = []
+            self.step_sum = 0
             self.tau = 0 if slope is None else slope_delay(slope, coarse)
             self.last = {"reference": True, "coarse": coarse, "pending": pending}
             return 0
+        clock = self._clock(seq, slope, woff, ng, coarse, slope_framed)
+        self._carrier(seq, cpe, ng, clock)
 
-        # carrier loop
-        prev_seq, prev_cpe = self.reference
-        m = (seq - prev_seq) % (1 << 16)
-        d = _signed(cpe - prev_cpe - m * expected_step(cfg["window_start"], ng), 16)
-        self.theta = _sat(self.theta + d, 20)
-        self.integral_f = _sat(self.integral_f + ((self.theta << 16) >> cfg["cl_ki_shift"]), 40)
-        self.word_loop = _sat(self.integral_f + ((self.theta << 13) >> cfg["cl_kp_shift"]),
-                              40) >> 16
-        self.reference = (seq, cpe)
+        # lock flags
+        rho, e = clock["rho"], clock["e"]
+        self._flag("carrier", self.carrier_started and abs(self.theta) <= cfg["lock_threshold"])
+        self._flag("clock", rho is not None and abs(e) <= CLOCK_ERROR_BOUND and
+                   abs(rho) <= CLOCK_RATE_BOUND)
+        self.last = dict(clock, theta=self.theta, tau=self.tau, carrier_lock=self.carrier_lock,
+                         clock_lock=self.clock_lock)
+        return clock["slip"]
 
-        # clock loop and slips
-        slip = 0
-        rho = None
-        gamma = None
-        e = None
+    # -------------------------------------------------------------------------
+    # Clock loop, slips and the position steps of jump updates
+    # -------------------------------------------------------------------------
+    def _clock(self, seq, slope, woff, ng, coarse, slope_framed):
+        cfg = self.cfg
+        out = {"slip": 0, "rho": None, "gamma": None, "e": None, "fast": False, "hold": False,
+               "settling": False, "jump": False, "taken": False, "step": 0}
         hold = self.fast_seq is not None and 1 <= (seq - self.fast_seq) % (1 << 16) <= 2
         fast = (slope is not None and self.clock_started and self.fast_pending and
                 self.frame_seq is not None and (seq - self.frame_seq) % (1 << 16) == 1)
+        out["hold"] = hold
+        out["fast"] = fast
         if fast:
             self.fast_pending = False
             self.fast_seq = seq
-        if slope is not None and not self.clock_started:
+            self.settle_pending = True
+        if slope is None:
+            return out
+        if not self.clock_started:
             self.tau = slope_delay(slope, coarse)
             self.clock_started = True
             self.fast_pending = True
-        elif slope is not None:
-            rho = _signed(self.frame_slope - slope_framed, 16)
-            gamma = _signed(slope - slope_framed - SAMPLE_SLOPE * (woff - self.frame_woff), 16)
-            self.tau = _sat(self.tau + rho - gamma, 24)
-            e = self.tau - SAMPLE_SLOPE * self.slips
+            return out
+
+        # drift since the frame, with the recorded steps that this window sees taken back
+        rho = _signed(self.frame_slope - slope_framed, 16)
+        for record in list(self.steps):
+            if (seq - record[0]) % (1 << 16) < (1 << 15):
+                rho += record[1]
+                self.steps.remove(record)
+                out["taken"] = True
+        gamma = _signed(slope - slope_framed - SAMPLE_SLOPE * (woff - self.frame_woff), 16)
+        self.tau = _sat(self.tau + rho - gamma, 24)
+        e = self.tau - SAMPLE_SLOPE * self.slips - self.step_sum
+
+        after_fast = None if self.fast_seq is None else (seq - self.fast_seq) % (1 << 16)
+        settling = (self.settle_pending and not fast and after_fast is not None and
+                    3 <= after_fast < (1 << 15))
+        jump = (not settling and not fast and not hold and self.clock_lock and
+                abs(rho) > JUMP_LIMIT)
+        if settling:
+            self.settle_pending = False
+            self.settled = True
+        slip = 0
+        if jump:
+            if e > STEP_SLIP_LIMIT:
+                slip = 1
+            elif e < -STEP_SLIP_LIMIT:
+                slip = -1
+            self.slips += slip
+            e -= slip * SAMPLE_SLOPE
+            step = e
+            self.step_sum += step
+            self.steps.append(((seq + 2) % (1 << 16), step))
+            e = 0
+            increment = 0
+            self.step_jump = (step * JUMP_GAIN[self.bw6] + (1 << 7)) >> 8
+            out["step"] = step
+        else:
             if e > SLIP_LIMIT:
                 slip = 1
             elif e < -SLIP_LIMIT:
@@ -389,14 +462,44 @@ class Loops:
                 increment = (rho * FAST_GAIN[(self.bw6, ng == 32)]) >> 8
             else:
                 increment = ((rho << 12) + (e << 9)) >> cfg["sl_ki_shift"]
-            self.integral_c = _sat(self.integral_c + increment, 28)
-            self.step_corr = _sat(self.integral_c + ((e << 4) >> cfg["sl_kp_shift"]), 28)
+        if len(self.steps) > STEP_RECORDS:
+            raise RuntimeError("more than %d position steps recorded" % STEP_RECORDS)
+        self.integral_c = _sat(self.integral_c + increment, 28)
+        self.step_corr = _sat(self.integral_c + ((e << 4) >> cfg["sl_kp_shift"]), 28)
+        out.update(slip=slip, rho=rho, gamma=gamma, e=e, settling=settling, jump=jump,
+                   step_jump=self.step_jump)
+        return out
 
-        # lock flags
-        self._flag("carrier", abs(self.theta) <= cfg["lock_threshold"])
-        self._flag("clock", rho is not None and abs(e) <= CLOCK_ERROR_BOUND and
-                   abs(rho) <= CLOCK_RATE_BOUND)
-        self.last = {"theta": self.theta, "tau": self.tau, "e": e, "rho": rho, "gamma": gamma,
-                     "slip": slip, "fast": fast, "hold": hold,
-                     "carrier_lock": self.carrier_lock, "clock_lock": self.clock_lock}
-        return slip
+    # -------------------------------------------------------------------------
+    # Carrier loop
+    # -------------------------------------------------------------------------
+    def _carrier(self, seq, cpe, ng, clock):
+        cfg = self.cfg
+        prev_seq, prev_cpe = self.reference
+        m = (seq - prev_seq) % (1 << 16)
+        d = _signed(cpe - prev_cpe - m * expected_step(cfg["window_start"], ng), 16)
+        self.reference = (seq, cpe)
+        clock["d"] = d
+
+        # one start per reference: the fast update at a small drift, or the first free one
+        # once the clock loop has settled
+        after_start = self.carrier_started and 1 <= (seq - self.carrier_seq) % (1 << 16) <= 2
+        stepped = clock["taken"] or clock["jump"]
+        early = clock["fast"] and m == 1 and abs(clock["rho"]) <= EARLY_START_LIMIT
+        settled = self.settled and m == 1 and not stepped
+        if not self.carrier_started and (early or settled):
+            self.carrier_started = True
+            self.carrier_seq = seq
+            self.theta = 0
+            gain = FREQUENCY_GAIN[(self.bw6, ng == 32)]
+            self.integral_f = _sat(self.integral_f + ((d * gain) >> 4), 40)
+            self.word_loop = _sat(self.integral_f, 40) >> 16
+            clock["carrier"] = "early start" if early else "settled start"
+            return
+        if not self.carrier_started or after_start or stepped:
+            clock["carrier"] = "hold"
+            return
+        self.theta = _sat(self.theta + d, 20)
+        self.integral_f = _sat(self.integral_f + ((self.theta << 16) >> cfg["cl_ki_shift"]), 40)
+        self.word_loop = _sat(self.integral_f + ((self.theta << 13) >> cfg["cl_kp_shift"]),
+                              40) >> 16
