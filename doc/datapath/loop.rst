@@ -186,9 +186,10 @@ framed slope nor the CPE.
 
 Note that the CPE still moves with the drift of the signal against the elementary grid, by
 the drift's ramp at the pilots' centroid (about 0.05 turn per sample for a centroid 223 bins
-above the centre). Until the clock loop has taken the drift out, the carrier loop takes this
-movement as a frequency error. The raw CPE did not carry it on average, because every slip
-took it back in one step.
+above the centre). The carrier loop would take this movement as a frequency error, so it
+starts only once the drift is small (section `Carrier loop`_). In the top-level cases at
+100 ppm the CPE step before the clock loop settles was several times larger than this ramp
+(up to 0.11 turn per symbol). Its cause has not been analysed.
 
 Arctangent
 ~~~~~~~~~~
@@ -342,7 +343,8 @@ less the number of k from 1 to 8 with X > (2k - 1)·B. A positive c requests a l
 samples, a negative c an early slip of -c samples, and c = 0 requests none. The window
 therefore moves by its position rounded to whole samples, at most eight, in one step.
 
-The eight comparisons need only shifted copies of B, so no divider is used. A walk update
+The comparisons need only fixed odd multiples of B, formed by shifts and adds, so no
+divider is used. A walk update
 changes nothing else, and its slip is requested with its post like a slip of the clock
 loop. The reference update sets the slip count n_s to P, so that a walk slip still on its
 way to the window is counted. The record of the last walk update is cleared, like the
