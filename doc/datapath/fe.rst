@@ -350,7 +350,7 @@ Interpolated sample y         14        none
 AGC gain and limit            15        2 (22 x 17), shared below
 Output, AGC power error       16        the 2 of the gain
 Clip decision                 16        none
-AGC loop step                 17        1 of the gain
+AGC loop step                 17        1 (16 x 17)
 AGC loop update               18        none
 ============================= ========= ================================================
 
@@ -359,7 +359,7 @@ phase step, from one table and one multiplier. Their rows give the latest clocks
 when samples are exactly four clocks apart. After a reset they hold the terms of phase 0. Because samples are at least four
 clocks apart, the IQ stage serves its correction and loop products from the same two
 multipliers, the mixer forms the products of c_I a clock before those of c_Q on two
-multipliers, and the AGC serves its gain, power and step products from two multipliers.
+multipliers, and the AGC serves its gain and power products from two multipliers.
 Bound assertions check that no two of these steps fall in one clock. The delay line of the
 resampler holds still while the four branch operands are loaded, so the pair sums and
 differences are formed from the line as each operand is loaded.

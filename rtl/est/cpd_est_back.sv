@@ -239,7 +239,7 @@ module cpd_est_back
   // Window over the segment's grid sequence
   // ---------------------------------------------------------------------------
   complex_t                    window       [FILTER_TAPS];
-  complex_t                    taps         [FILTER_TAPS];
+  complex_t                    export_tap;
   logic     [      FILL_W-1:0] fill;
   logic                        in_segment;
   segment_t                    current;
@@ -263,7 +263,6 @@ module cpd_est_back
   assign enter_offset = head_grid - segment.first_grid + 1'b1;
   assign head_start = BANK_COUNT_W'(head_offset);
   assign window_full = (fill == FILL_W'(FILTER_TAPS));
-  assign fetch = current.base + window_start + BANK_COUNT_W'(fill);
   assign fetch_ready = (written - fetch) <= BANK_COUNT_W'(BANK_DEPTH) && written != fetch;
   assign read_ptr = fetch[BANK_PTR_W-1:0];
 
@@ -320,31 +319,49 @@ module cpd_est_back
   always_ff @(posedge clk) begin
     if (issue && export_cell) begin
       export_index <= EXPORT_ADDR_W'(head_comb_grid);
-      export_i     <= taps[7].i;
-      export_q     <= taps[7].q;
+      export_i     <= export_tap.i;
+      export_q     <= export_tap.q;
     end
   end
 
   assign segment_pop = enter;
 
-  always_comb begin
-    for (int t = 0; t < FILTER_TAPS; t++) begin
-      if (bypass) begin
-        taps[t] = '0;
-      end else if (shift) begin
-        taps[t] = (t == FILTER_TAPS - 1) ? read_data : window[t+1];
-      end else begin
-        taps[t] = window[t];
-      end
-    end
-  end
+  // An exported cell is never bypassed, so only the shift is applied here
+  assign export_tap = shift ? window[8] : window[7];
+
+  // The stored taps take a shift one clock after it is decided, from one flag
+  // register per tap, so the late shift decision never steers the 576 window
+  // registers itself. The window seen by the filter is the stored taps with
+  // any pending shift applied.
+  complex_t window_stored[FILTER_TAPS];
+  complex_t window_tail;
+  logic     window_behind[FILTER_TAPS];
 
   always_ff @(posedge clk) begin
-    if (load) begin
-      window[fill[TAP_INDEX_W-1:0]] <= read_data;
-    end else if (shift && issue) begin
-      for (int t = 0; t < FILTER_TAPS; t++) begin
-        window[t] <= taps[t];
+    window_tail <= read_data;
+  end
+
+  for (genvar t = 0; t < FILTER_TAPS; t++) begin : g_window
+    (* keep *)
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        window_behind[t] <= 1'b0;
+      end else begin
+        window_behind[t] <= shift && issue;
+      end
+    end
+
+    if (t == FILTER_TAPS - 1) begin : g_last
+      assign window[t] = window_behind[t] ? window_tail : window_stored[t];
+    end else begin : g_inner
+      assign window[t] = window_behind[t] ? window_stored[t+1] : window_stored[t];
+    end
+
+    always_ff @(posedge clk) begin
+      if (load && fill[TAP_INDEX_W-1:0] == TAP_INDEX_W'(t)) begin
+        window_stored[t] <= read_data;
+      end else begin
+        window_stored[t] <= window[t];
       end
     end
   end
@@ -374,6 +391,18 @@ module cpd_est_back
         window_start <= window_start + 1'b1;
         released     <= released + 1'b1;
       end
+    end
+  end
+
+  // Fetch pointer, base + window_start + fill, kept as a register so the bank
+  // read mux is steered from a flop
+  always_ff @(posedge clk) begin
+    if (!rst_n || symbol_start) begin
+      fetch <= '0;
+    end else if (enter) begin
+      fetch <= segment.base + BANK_COUNT_W'(enter_offset);
+    end else if (load || (shift && issue)) begin
+      fetch <= fetch + 1'b1;
     end
   end
 
@@ -412,60 +441,96 @@ module cpd_est_back
   );
 
   // ---------------------------------------------------------------------------
-  // Stage 1: taps and coefficients
+  // Stage 1: window, coefficients and tap selects
   // ---------------------------------------------------------------------------
+  // Stage 1 loads on every clock and is read only behind stage_valid[0]. The
+  // shift, bypass and mirror selects are registered here, one copy per tap,
+  // and applied in stage 2.
   logic     [PIPE_STAGES-1:0] stage_valid;
-  complex_t                   s1_taps     [FILTER_TAPS];
+  complex_t                   s1_window   [FILTER_TAPS];
+  complex_t                   s1_tail;
   coef_t                      s1_coef     [FILTER_TAPS];
+  logic                       s1_shift    [FILTER_TAPS];
+  logic                       s1_zero     [FILTER_TAPS];
+  logic                       s1_mirror   [FILTER_TAPS];
   side_t                      s1_side;
   logic                       s1_sign;
 
-  always_ff @(posedge clk) begin
-    if (issue_any) begin
-      for (int t = 0; t < FILTER_TAPS; t++) begin
-        s1_taps[t] <= taps[t];
-        s1_coef[t] <= (mirror && !grid_cell) ? row_coef[FILTER_TAPS-1-t] : row_coef[t];
-      end
-      s1_side.i        <= head.i;
-      s1_side.q        <= head.q;
-      s1_side.cls      <= head.cls;
-      s1_side.span     <= head.span;
-      s1_side.zero     <= bypass;
-      s1_side.nvar     <= '0;
-      s1_side.nvar_exp <= '0;
-      s1_sign          <= head.sign;
-      s1_side.ref_i    <= diff_t'(taps[7].i);
-      s1_side.ref_q    <= diff_t'(taps[7].q);
-      if (near_pass) begin
-        s1_side.kind <= RES_NEAR;
-      end else if (grid_cell) begin
-        s1_side.kind <= RES_FULL;
-      end else if (cp_cell) begin
-        s1_side.kind <= RES_CP;
-      end else begin
-        s1_side.kind <= RES_NONE;
-      end
-      s1_side.comb <= head_comb;
+  for (genvar t = 0; t < FILTER_TAPS; t++) begin : g_select
+    (* keep *)
+    always_ff @(posedge clk) begin
+      s1_shift[t]  <= shift;
+      s1_zero[t]   <= bypass;
+      s1_mirror[t] <= mirror && !grid_cell;
     end
+  end
+
+  always_ff @(posedge clk) begin
+    s1_tail <= read_data;
+    for (int t = 0; t < FILTER_TAPS; t++) begin
+      s1_window[t] <= window[t];
+      s1_coef[t]   <= row_coef[t];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    s1_side.i        <= head.i;
+    s1_side.q        <= head.q;
+    s1_side.cls      <= head.cls;
+    s1_side.span     <= head.span;
+    s1_side.zero     <= bypass;
+    s1_side.nvar     <= '0;
+    s1_side.nvar_exp <= '0;
+    s1_side.ref_i    <= '0;
+    s1_side.ref_q    <= '0;
+    s1_sign          <= head.sign;
+    if (near_pass) begin
+      s1_side.kind <= RES_NEAR;
+    end else if (grid_cell) begin
+      s1_side.kind <= RES_FULL;
+    end else if (cp_cell) begin
+      s1_side.kind <= RES_CP;
+    end else begin
+      s1_side.kind <= RES_NONE;
+    end
+    s1_side.comb <= head_comb;
   end
 
   // ---------------------------------------------------------------------------
   // Stage 2: products and the least-squares value of a continual pilot
   // ---------------------------------------------------------------------------
+  complex_t s1_taps     [FILTER_TAPS];
+  coef_t    s1_row      [FILTER_TAPS];
   product_t s2_product_i[FILTER_TAPS];
   product_t s2_product_q[FILTER_TAPS];
   side_t    s2_side;
 
+  always_comb begin
+    for (int t = 0; t < FILTER_TAPS; t++) begin
+      if (s1_zero[t]) begin
+        s1_taps[t] = '0;
+      end else if (s1_shift[t]) begin
+        s1_taps[t] = (t == FILTER_TAPS - 1) ? s1_tail : s1_window[t+1];
+      end else begin
+        s1_taps[t] = s1_window[t];
+      end
+      s1_row[t] = s1_mirror[t] ? s1_coef[FILTER_TAPS-1-t] : s1_coef[t];
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (stage_valid[0]) begin
       for (int t = 0; t < FILTER_TAPS; t++) begin
-        s2_product_i[t] <= s1_taps[t].i * s1_coef[t];
-        s2_product_q[t] <= s1_taps[t].q * s1_coef[t];
+        s2_product_i[t] <= s1_taps[t].i * s1_row[t];
+        s2_product_q[t] <= s1_taps[t].q * s1_row[t];
       end
       s2_side <= s1_side;
       if (s1_side.kind == RES_CP) begin
         s2_side.ref_i <= least_squares(s1_side.i, s1_sign);
         s2_side.ref_q <= least_squares(s1_side.q, s1_sign);
+      end else begin
+        s2_side.ref_i <= diff_t'(s1_taps[7].i);
+        s2_side.ref_q <= diff_t'(s1_taps[7].q);
       end
     end
   end

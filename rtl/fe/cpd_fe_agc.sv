@@ -88,12 +88,13 @@ module cpd_fe_agc
   norm_t                          norm;
 
   logic                           step_valid;
+  step_prod_t                     step_full;
   step_prod_t                     step_prod;
   agc_sum_t                       acc_sum;
 
-  // Gain, square and step products take turns on two multipliers. Samples are
-  // at least four clocks apart, so in_valid, level_valid and out_valid never
-  // meet.
+  // Gain and square products take turns on two multipliers. Samples are at
+  // least four clocks apart, so in_valid and level_valid never meet, and the
+  // select is the registered level_valid rather than the in_valid port.
   left_t                          left_i;
   right_t                         right_i;
   left_t                          left_q;
@@ -125,21 +126,16 @@ module cpd_fe_agc
   // ---------------------------------------------------------------------------
   assign gain = override ? gain_value : acc[AGC_ACC_W-1-:GAIN_W];
   always_comb begin
-    if (in_valid) begin
-      left_i  = in_i;
-      right_i = $signed({1'b0, gain});
-      left_q  = in_q;
-      right_q = $signed({1'b0, gain});
-    end else if (level_valid) begin
+    if (level_valid) begin
       left_i  = left_t'(level_i);
       right_i = right_t'(level_i);
       left_q  = left_t'(level_q);
       right_q = right_t'(level_q);
     end else begin
-      left_i  = left_t'($signed({1'b0, error_gain}));
-      right_i = right_t'(norm);
-      left_q  = '0;
-      right_q = '0;
+      left_i  = in_i;
+      right_i = $signed({1'b0, gain});
+      left_q  = in_q;
+      right_q = $signed({1'b0, gain});
     end
   end
 
@@ -190,9 +186,13 @@ module cpd_fe_agc
   assign norm      = (scaled > NORM_MAX) ? norm_t'(NORM_MAX)
                    : (scaled < NORM_MIN) ? norm_t'(NORM_MIN) : norm_t'(scaled);
 
+  // The step product has its own multiplier to keep the normalization shift and
+  // clamp off the shared multipliers' paths into the level and error registers.
+  assign step_full = left_t'($signed({1'b0, error_gain})) * right_t'(norm);
+
   always_ff @(posedge clk) begin
     if (out_valid) begin
-      step_prod <= step_prod_t'(shared_i);
+      step_prod <= step_full;
     end
   end
 
