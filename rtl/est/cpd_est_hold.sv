@@ -436,10 +436,9 @@ module cpd_est_hold
   span_t      pipe_in_span;
   logic       push;
   hold_cell_t push_data;
-  logic       space;
+  logic       space_next;
   logic       pass_fire;
 
-  assign space = fifo_count <= FIFO_COUNT_W'(HOLD_FIFO_DEPTH - HOLD_STAGES);
   assign flush_fire = rst_n && (state == ST_FLUSH_RUN) && pipe_enable;
   assign pass_fire = rst_n && (state == ST_PASS) && cells.valid && out.ready &&
                      (in_desc.preamble || arrive.valid);
@@ -484,7 +483,7 @@ module cpd_est_hold
       .busy           (pipe_busy),
       .push           (push),
       .push_data      (push_data),
-      .space          (space)
+      .space_next     (space_next)
   );
 
   // ---------------------------------------------------------------------------
@@ -511,6 +510,10 @@ module cpd_est_hold
   assign emit_valid = rst_n && fifo_count != '0 && !emit_pending && emit.valid;
   assign pop = (state != ST_PASS) && emit_valid && out.ready;
   assign emit.ready = pop;
+
+  // The pipeline registers its own copies of the space flag from the next count
+  assign space_next = (fifo_count + FIFO_COUNT_W'(push) - FIFO_COUNT_W'(pop)) <=
+                      FIFO_COUNT_W'(HOLD_FIFO_DEPTH - HOLD_STAGES);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin

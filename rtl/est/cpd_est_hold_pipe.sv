@@ -41,7 +41,7 @@ module cpd_est_hold_pipe
     // emitted cells
     output logic                          push,
     output hold_cell_t                    push_data,
-    input  logic                          space
+    input  logic                          space_next
 );
 
   localparam int unsigned STAGES = HOLD_STAGES;
@@ -151,14 +151,33 @@ module cpd_est_hold_pipe
   // Pipeline control
   // ---------------------------------------------------------------------------
   logic [STAGES-1:0] valid;
+  logic              stage_enable[STAGES];
+  logic              side_enable [STAGES];
 
-  assign enable = space;
+  // The space flag is registered from the FIFO's next count, in one copy for
+  // the stage record and one for the other registers of each stage. A single
+  // flag would steer about 1,500 registers. The copies are equal at every
+  // clock and interchangeable.
+  for (genvar p = 0; p < STAGES; p++) begin : g_enable
+    (* keep *)
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        stage_enable[p] <= 1'b1;
+        side_enable[p]  <= 1'b1;
+      end else begin
+        stage_enable[p] <= space_next;
+        side_enable[p]  <= space_next;
+      end
+    end
+  end
+
+  assign enable = side_enable[0];
   assign busy   = |valid;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       valid <= '0;
-    end else if (enable) begin
+    end else if (side_enable[0]) begin
       valid <= {valid[STAGES-2:0], in_valid};
     end
   end
@@ -195,7 +214,7 @@ module cpd_est_hold_pipe
       last_phase <= '0;
       last_comb  <= '0;
       last_count <= '0;
-    end else if (enable && in_valid) begin
+    end else if (side_enable[0] && in_valid) begin
       last_phase <= count_phase;
       last_comb  <= count_comb;
       last_count <= count_before + HIST_ADDR_W'(count_phase == '0);
@@ -210,7 +229,7 @@ module cpd_est_hold_pipe
   logic     [BIN_W-1:0] s0_ramp;
 
   always_ff @(posedge clk) begin
-    if (enable) begin
+    if (stage_enable[0]) begin
       pipe[0].span    <= in_span;
       pipe[0].i       <= in_i;
       pipe[0].q       <= in_q;
@@ -220,17 +239,33 @@ module cpd_est_hold_pipe
       pipe[0].carrier <= count_before;
       pipe[0].live    <= 1'b0;
       pipe[0].pilot   <= 1'b0;
-      s0_carrier      <= first_carrier + CARRIER_W'(in_span);
-      s0_ramp         <= BIN_W'(RAMP_W'(run_woff) * (RAMP_W'(in_span) - RAMP_W'(SPAN_CENTRE)));
-      for (int p = 1; p < STAGES; p++) begin
-        pipe[p] <= pipe[p-1];
-      end
-      // Stage 1: live carriers and arriving pilots
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (side_enable[0]) begin
+      s0_carrier <= first_carrier + CARRIER_W'(in_span);
+      s0_ramp    <= BIN_W'(RAMP_W'(run_woff) * (RAMP_W'(in_span) - RAMP_W'(SPAN_CENTRE)));
+    end
+  end
+
+  // Stage 1: live carriers and arriving pilots
+  always_ff @(posedge clk) begin
+    if (stage_enable[1]) begin
+      pipe[1]      <= pipe[0];
       pipe[1].live <= carrier_live(kmin, kmax, notch, s0_carrier);
       pipe[1].pilot <= run_arrive && pipe[0].on_grid && (pipe[0].comb == run_arrive_lmod) &&
                        carrier_live(
           kmin, kmax, notch, s0_carrier
       );
+    end
+  end
+
+  for (genvar p = 2; p < STAGES; p++) begin : g_stage
+    always_ff @(posedge clk) begin
+      if (stage_enable[p]) begin
+        pipe[p] <= pipe[p-1];
+      end
     end
   end
 
@@ -242,14 +277,14 @@ module cpd_est_hold_pipe
   est_sample_t derotated_q;
 
   always_ff @(posedge clk) begin
-    if (enable) begin
+    if (side_enable[1]) begin
       s1_phase <= phase_t'(-(run_cpe + phase_t'({s0_ramp, 4'd0})));
     end
   end
 
   cpd_est_rotator u_derotate (
       .clk  (clk),
-      .en   (enable),
+      .en   (side_enable[2]),
       .in_i (pipe[1].i),
       .in_q (pipe[1].q),
       .phase(s1_phase),
@@ -271,8 +306,8 @@ module cpd_est_hold_pipe
   logic     [     HIST_W-1:0] hist_wdata;
   logic     [     HIST_W-1:0] hist_rdata;
 
-  assign hist_read  = enable && valid[4] && pipe[4].on_grid;
-  assign hist_write = enable && valid[6] && pipe[6].pilot;
+  assign hist_read  = side_enable[4] && valid[4] && pipe[4].on_grid;
+  assign hist_write = side_enable[5] && valid[6] && pipe[6].pilot;
   assign hist_addr  = hist_write ? pipe[6].carrier : pipe[4].carrier;
   assign hist_wdata = {s6_ls, run_arrive_exp, s6_latest, s6_latest_exp};
 
@@ -301,7 +336,7 @@ module cpd_est_hold_pipe
   );
 
   always_ff @(posedge clk) begin
-    if (enable) begin
+    if (side_enable[6]) begin
       s6_ls.i <= scale_pilot(derotated_i, pipe[5].sign);
       s6_ls.q <= scale_pilot(derotated_q, pipe[5].sign);
       {s6_latest, s6_latest_exp, s6_previous, s6_previous_exp} <= hist_rdata;
@@ -320,14 +355,14 @@ module cpd_est_hold_pipe
   fft_sample_t                   even_i;
   fft_sample_t                   even_q;
 
-  assign buffer_read = enable && valid[6] && run_emit && !pipe[6].span[0];
-  assign buffer_write = enable && valid[6] && run_arrive && pipe[6].span[0];
+  assign buffer_read = side_enable[5] && valid[6] && run_emit && !pipe[6].span[0];
+  assign buffer_write = side_enable[5] && valid[6] && run_arrive && pipe[6].span[0];
   assign buffer_addr = (buffer_write ? run_write_base : run_read_base) +
                        HOLD_ADDR_W'(pipe[6].span[SPAN_W-1:1]);
   assign buffer_wdata = {pipe[6].i, pipe[6].q, even_i, even_q};
 
   always_ff @(posedge clk) begin
-    if (enable && !pipe[6].span[0]) begin
+    if (side_enable[3] && !pipe[6].span[0]) begin
       even_i <= pipe[6].i;
       even_q <= pipe[6].q;
     end
@@ -358,7 +393,7 @@ module cpd_est_hold_pipe
   );
 
   always_ff @(posedge clk) begin
-    if (enable && valid[7] && !pipe[7].span[0]) begin
+    if (side_enable[4] && valid[7] && !pipe[7].span[0]) begin
       old_pair <= buffer_rdata;
     end
   end
@@ -408,7 +443,7 @@ module cpd_est_hold_pipe
   end
 
   always_ff @(posedge clk) begin
-    if (enable) begin
+    if (side_enable[7]) begin
       s7_later         <= later;
       s7_earlier       <= earlier;
       s7_later_shift   <= exponent_shift(later_exp, run_emit_exp);
@@ -431,7 +466,7 @@ module cpd_est_hold_pipe
   fft_sample_t       s8_q;
 
   always_ff @(posedge clk) begin
-    if (enable) begin
+    if (side_enable[8]) begin
       s8_later.i     <= align(s7_later.i, s7_later_shift);
       s8_later.q     <= align(s7_later.q, s7_later_shift);
       s8_earlier.i   <= align(s7_earlier.i, s7_earlier_shift);
@@ -458,7 +493,7 @@ module cpd_est_hold_pipe
   fft_sample_t             s9_q;
 
   always_ff @(posedge clk) begin
-    if (enable) begin
+    if (side_enable[9]) begin
       s9_sum_i <= weigh(s8_earlier.i, 3'(s8_offset)) + weigh(s8_later.i, 3'(DY) - 3'(s8_offset));
       s9_sum_q <= weigh(s8_earlier.q, 3'(s8_offset)) + weigh(s8_later.q, 3'(DY) - 3'(s8_offset));
       s9_alone <= s8_later;
@@ -475,7 +510,7 @@ module cpd_est_hold_pipe
   hold_cell_t s10_cell;
 
   always_ff @(posedge clk) begin
-    if (enable) begin
+    if (side_enable[10]) begin
       s10_cell.i           <= s9_i;
       s10_cell.q           <= s9_q;
       s10_cell.span        <= pipe[9].span;
@@ -485,7 +520,7 @@ module cpd_est_hold_pipe
     end
   end
 
-  assign push = enable && valid[STAGES-1] && run_emit;
+  assign push = side_enable[10] && valid[STAGES-1] && run_emit;
   assign push_data = s10_cell;
 
 endmodule

@@ -21,7 +21,7 @@ module cpd_loop_atan
   localparam int unsigned MAGNITUDE_W = SUM_W - 1;
   localparam int unsigned SHIFT_W = $clog2(SUM_W);
   localparam int unsigned ITER_W = $clog2(ATAN_STEPS);
-  localparam int unsigned INDEX_W = $clog2(ROTATIONS);
+  localparam int unsigned SHIFTERS = 2 * ROTATIONS_PER_CLOCK;
   localparam int unsigned ROUND_SHIFT = ANGLE_W - PHASE_W;
 
   typedef logic signed [WORK_W-1:0] work_t;
@@ -60,7 +60,7 @@ module cpd_loop_atan
   sum_t fold_y;
   logic fold_half;
 
-  always_ff @(posedge clk) begin
+  (* keep *) always_ff @(posedge clk) begin  // apart from other instances' copies
     if (!rst_n) begin
       fold_valid <= 1'b0;
     end else begin
@@ -108,22 +108,49 @@ module cpd_loop_atan
   work_t                next_x  [ROTATIONS_PER_CLOCK+1];
   work_t                next_y  [ROTATIONS_PER_CLOCK+1];
   angle_t               next_z  [ROTATIONS_PER_CLOCK+1];
-  logic   [INDEX_W-1:0] index;
+  work_t                shifted_x;
+  work_t                shifted_y;
+  angle_t               turn;
+
+  // Step number one-hot, one copy per shifter
+  logic   [ATAN_STEPS-1:0] select[SHIFTERS];
+
+  // value >>> (step * ROTATIONS_PER_CLOCK + rotation), as an AND-OR of the
+  // fixed shifts rather than a barrel shifter
+  function automatic work_t step_shift(input work_t value, input int unsigned rotation,
+                                       input logic [ATAN_STEPS-1:0] onehot);
+    work_t part;
+    step_shift = '0;
+    for (int s = 0; s < ATAN_STEPS; s++) begin
+      part       = value >>> (s * ROTATIONS_PER_CLOCK + rotation);
+      step_shift = step_shift | (part & {WORK_W{onehot[s]}});
+    end
+  endfunction
+
+  function automatic angle_t step_angle(input int unsigned rotation,
+                                        input logic [ATAN_STEPS-1:0] onehot);
+    step_angle = '0;
+    for (int s = 0; s < ATAN_STEPS; s++) begin
+      step_angle = step_angle | (ATAN[s*ROTATIONS_PER_CLOCK+rotation] & {ANGLE_W{onehot[s]}});
+    end
+  endfunction
 
   always_comb begin
     next_x[0] = work_x;
     next_y[0] = work_y;
     next_z[0] = work_z;
     for (int rotation = 0; rotation < ROTATIONS_PER_CLOCK; rotation++) begin
-      index = INDEX_W'(step * ROTATIONS_PER_CLOCK + rotation);
+      shifted_y = step_shift(next_y[rotation], rotation, select[2*rotation]);
+      shifted_x = step_shift(next_x[rotation], rotation, select[2*rotation+1]);
+      turn      = step_angle(rotation, select[2*rotation]);
       if (next_y[rotation] >= 0) begin
-        next_x[rotation+1] = next_x[rotation] + (next_y[rotation] >>> index);
-        next_y[rotation+1] = next_y[rotation] - (next_x[rotation] >>> index);
-        next_z[rotation+1] = next_z[rotation] + ATAN[index];
+        next_x[rotation+1] = next_x[rotation] + shifted_y;
+        next_y[rotation+1] = next_y[rotation] - shifted_x;
+        next_z[rotation+1] = next_z[rotation] + turn;
       end else begin
-        next_x[rotation+1] = next_x[rotation] - (next_y[rotation] >>> index);
-        next_y[rotation+1] = next_y[rotation] + (next_x[rotation] >>> index);
-        next_z[rotation+1] = next_z[rotation] - ATAN[index];
+        next_x[rotation+1] = next_x[rotation] - shifted_y;
+        next_y[rotation+1] = next_y[rotation] + shifted_x;
+        next_z[rotation+1] = next_z[rotation] - turn;
       end
     end
   end
@@ -141,7 +168,7 @@ module cpd_loop_atan
     end
   end
 
-  always_ff @(posedge clk) begin
+  (* keep *) always_ff @(posedge clk) begin  // apart from other instances' copies
     if (!rst_n) begin
       running <= 1'b0;
       step    <= '0;
@@ -156,6 +183,17 @@ module cpd_loop_atan
           running <= 1'b0;
         end
         step <= step + 1'b1;
+      end
+    end
+  end
+
+  for (genvar copy = 0; copy < SHIFTERS; copy++) begin : g_select
+    (* keep *)
+    always_ff @(posedge clk) begin
+      if (!rst_n || fold_valid) begin
+        select[copy] <= ATAN_STEPS'(1);
+      end else if (running) begin
+        select[copy] <= select[copy] << 1;
       end
     end
   end
