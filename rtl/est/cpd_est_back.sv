@@ -342,14 +342,18 @@ module cpd_est_back
   end
 
   for (genvar t = 0; t < FILTER_TAPS; t++) begin : g_window
+    logic behind;
+
     (* keep *)
     always_ff @(posedge clk) begin
       if (!rst_n) begin
-        window_behind[t] <= 1'b0;
+        behind <= 1'b0;
       end else begin
-        window_behind[t] <= shift && issue;
+        behind <= shift && issue;
       end
     end
+
+    assign window_behind[t] = behind;
 
     if (t == FILTER_TAPS - 1) begin : g_last
       assign window[t] = window_behind[t] ? window_tail : window_stored[t];
@@ -457,12 +461,20 @@ module cpd_est_back
   logic                       s1_sign;
 
   for (genvar t = 0; t < FILTER_TAPS; t++) begin : g_select
+    logic shift_copy;
+    logic zero_copy;
+    logic mirror_copy;
+
     (* keep *)
     always_ff @(posedge clk) begin
-      s1_shift[t]  <= shift;
-      s1_zero[t]   <= bypass;
-      s1_mirror[t] <= mirror && !grid_cell;
+      shift_copy  <= shift;
+      zero_copy   <= bypass;
+      mirror_copy <= mirror && !grid_cell;
     end
+
+    assign s1_shift[t]  = shift_copy;
+    assign s1_zero[t]   = zero_copy;
+    assign s1_mirror[t] = mirror_copy;
   end
 
   always_ff @(posedge clk) begin

@@ -159,16 +159,22 @@ module cpd_est_hold_pipe
   // flag would steer about 1,500 registers. The copies are equal at every
   // clock and interchangeable.
   for (genvar p = 0; p < STAGES; p++) begin : g_enable
+    logic stage_copy;
+    logic side_copy;
+
     (* keep *)
     always_ff @(posedge clk) begin
       if (!rst_n) begin
-        stage_enable[p] <= 1'b1;
-        side_enable[p]  <= 1'b1;
+        stage_copy <= 1'b1;
+        side_copy  <= 1'b1;
       end else begin
-        stage_enable[p] <= space_next;
-        side_enable[p]  <= space_next;
+        stage_copy <= space_next;
+        side_copy  <= space_next;
       end
     end
+
+    assign stage_enable[p] = stage_copy;
+    assign side_enable[p]  = side_copy;
   end
 
   assign enable = side_enable[0];

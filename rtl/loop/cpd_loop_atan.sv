@@ -188,14 +188,18 @@ module cpd_loop_atan
   end
 
   for (genvar copy = 0; copy < SHIFTERS; copy++) begin : g_select
+    logic [ATAN_STEPS-1:0] onehot;
+
     (* keep *)
     always_ff @(posedge clk) begin
       if (!rst_n || fold_valid) begin
-        select[copy] <= ATAN_STEPS'(1);
+        onehot <= ATAN_STEPS'(1);
       end else if (running) begin
-        select[copy] <= select[copy] << 1;
+        onehot <= onehot << 1;
       end
     end
+
+    assign select[copy] = onehot;
   end
 
   // ---------------------------------------------------------------------------
