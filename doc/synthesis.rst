@@ -166,3 +166,64 @@ estimator, front end, loops and equalizer miss the 1.37 ns margin, and the estim
 two-dimensional estimator (symbol buffer, pilot history, time interpolation), the pilot
 outlier unit and the loops' derotation were added after this run and have not been
 synthesized.
+
+Standalone timing
+-----------------
+
+Modules changed since the run of section 5 are timed on their own with
+``scripts/unit_timing.sh``. The script runs the flow's synthesis with the module as the top
+(interface ports become flat ports named after their members), with the platform, corners,
+SRAM macros and table mapping of ``make synth`` and the port constraints of section 2. It
+then applies the fanout repair of section 4 without placement, on one thread, and writes
+its summary and path reports under ``build/timing/``. A module is timed with the following
+command, where the optional second argument is another source tree, for example an
+exported copy of the previous revision.
+
+.. code-block:: text
+
+   scripts/unit_timing.sh cpd_est_back [SOURCE_ROOT]
+
+These figures are standalone. They contain no wire load, no placement and none of the
+neighbouring logic, and a module synthesized alone is mapped with fewer buffers than inside
+its unit. A port is given 30% of the period outside the module, which is pessimistic where
+the neighbour drives it straight from a register, so the worst path that starts at a
+register is given as well. A whole unit is timed the same way where the module alone does
+not show its paths (``cpd_loop`` for the arctangent, whose six instances are flattened into
+it).
+
+The following table gives the worst setup slack in ns at the slow corner after the fanout
+repair. "Before" is the revision preceding these changes and "after" is the revision that
+contains this section. The register columns give the worst path that starts at a register.
+
+================== ============= ============= ============= ============= ==========================
+Module             Before, all   Before, regs  After, all    After, regs   Worst path after
+================== ============= ============= ============= ============= ==========================
+``cpd_fe_agc``     -1.07         2.36          -0.01         3.69          ``in_i`` port to ``error``
+``cpd_loop_atan``  3.51          3.51          3.77          3.77          step copy to ``work_y``
+``cpd_est_hold``   0.34          0.34          1.14          1.14          rotator table
+================== ============= ============= ============= ============= ==========================
+
+``cpd_est_back`` alone had -40.71 ns before the change, and -15.95 ns from registers. Its
+figure after the change is not given, because its standalone run had not finished for this
+revision. Inside ``cpd_loop`` before the change, the worst paths into the six arctangents
+had -1.78 to -5.38 ns, against 3.51 ns for the arctangent alone.
+
+In ``cpd_est_back`` the shift decision of the filter window is registered in one copy per
+tap and applied to the stored taps a clock later, so the window registers are steered from
+flops. Stage 1 loads on every clock, and the shift, bypass and mirror selects are applied in
+stage 2 in front of the products. The fetch pointer is a register. Every port is unchanged
+at every clock after reset.
+
+In ``cpd_fe_agc`` the step product has its own 16 x 17 multiplier and the shared
+multipliers select on ``level_valid``, which removes the normalization shift and clamp from
+the paths into the level and error registers. The remaining port path assumes 4.1 ns
+outside the module, while ``in_i`` comes straight from the Farrow output register.
+
+The barrel shifters of the arctangent are replaced by one-hot copies of the step number,
+one per shifter, and its control registers carry ``keep``. In the symbol timeline
+(``cpd_est_hold``) the space flag of the output FIFO is registered from the next count in
+two copies per pipeline stage, in place of one compare that enabled roughly 1,500
+registers. The standalone mapping had already buffered that net, so the rotator sets the
+slack in both revisions. Every replicated register is declared inside its own generate
+block and its process carries ``keep``, because synthesis merges copies that are bits of
+one array.
