@@ -205,8 +205,10 @@ Module             Before, all   Before, regs  After, all    After, regs   Worst
 
 ``cpd_est_back`` alone had -40.71 ns before the change, and -15.95 ns from registers. Its
 figure after the change is not given, because its standalone run had not finished for this
-revision. Inside ``cpd_loop`` before the change, the worst paths into the six arctangents
-had -1.78 to -5.38 ns, against 3.51 ns for the arctangent alone.
+revision. Inside ``cpd_loop`` the worst paths into the six arctangents had -1.78 to
+-5.38 ns before the change and have -0.12 to -1.31 ns after it, against 3.51 and 3.77 ns for
+the arctangent alone. What remains runs through both micro-rotations of a clock (adder,
+shift, adder), so the arctangent still misses inside its unit.
 
 In ``cpd_est_back`` the shift decision of the filter window is registered in one copy per
 tap and applied to the stored taps a clock later, so the window registers are steered from
