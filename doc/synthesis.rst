@@ -198,14 +198,16 @@ contains this section. The register columns give the worst path that starts at a
 ================== ============= ============= ============= ============= ==========================
 Module             Before, all   Before, regs  After, all    After, regs   Worst path after
 ================== ============= ============= ============= ============= ==========================
+``cpd_est_back``   -40.71        -15.95        -14.10        -10.16        ``last_phase`` to ``s1_coef``
 ``cpd_fe_agc``     -1.07         2.36          -0.01         3.69          ``in_i`` port to ``error``
 ``cpd_loop_atan``  3.51          3.51          3.77          3.77          step copy to ``work_y``
 ``cpd_est_hold``   0.34          0.34          1.14          1.14          rotator table
 ================== ============= ============= ============= ============= ==========================
 
-``cpd_est_back`` alone had -40.71 ns before the change, and -15.95 ns from registers. Its
-figure after the change is not given, because its standalone run had not finished for this
-revision. Inside ``cpd_loop`` the worst paths into the six arctangents had -1.78 to
+In ``cpd_est_back`` the failing endpoints fall from 1,313 to 338. The worst path now runs
+from the head cell position through the filter row into the coefficient table, which is
+mapped to logic in front of ``s1_coef``, so the estimator still misses. Inside ``cpd_loop``
+the worst paths into the six arctangents had -1.78 to
 -5.38 ns before the change and have -0.12 to -1.31 ns after it, against 3.51 and 3.77 ns for
 the arctangent alone. What remains runs through both micro-rotations of a clock (adder,
 shift, adder), so the arctangent still misses inside its unit.
