@@ -204,7 +204,9 @@ Module             Before, all   Before, regs  After, all    After, regs   Worst
 ``cpd_est_hold``   0.34          0.34          1.14          1.14          rotator table
 ================== ============= ============= ============= ============= ==========================
 
-In ``cpd_est_back`` the failing endpoints fall from 1,313 to 338. The worst path now runs
+In ``cpd_est_back`` the failing endpoints fall from 1,313 to 338. The window registers have
+4.47 ns and the per-tap shift registers 1.68 ns, while stage 2 has -0.05 ns and the fetch
+pointer -0.20 ns. The worst path now runs
 from the head cell position through the filter row into the coefficient table, which is
 mapped to logic in front of ``s1_coef``, so the estimator still misses. Inside ``cpd_loop``
 the worst paths into the six arctangents had -1.78 to
