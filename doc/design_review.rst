@@ -50,8 +50,9 @@ it. A row whose test does not exist yet says so.
        ``top_auto_slip_repeat`` slip the window in automatic frequency-only mode, bit-exact with
        the model. The carrier loop refers the CPE to the window of the last slope update, so
        a slip moves no CPE. ``top_est2d_auto_slip`` is bit-exact with the model in
-       two-dimensional mode, but the symbols around its input sample slip miss the MER bound
-       and it is listed as a known issue.
+       two-dimensional mode, but the fractional position step that takes its input slip out
+       does not reach the window offset, so the symbols around it miss the MER bound and it
+       is listed as a known issue.
    * - R4
      - With a signal wider than the window, the 192 span-margin cells are inside KMIN to KMAX
        and would leave as data.
@@ -85,15 +86,17 @@ it. A row whose test does not exist yet says so.
        restarts time interpolation. A lock loss flushes before reacquisition.
      - ``top_est2d_auto_overrun`` (flush count and model agreement), ``top_est2d_short_frame``
        (a break soon after a restart, frequency-only fallback) and ``top_est2d_auto_lock_loss``
-       (flush at the restart, bit-exact with the model; listed as a known issue for the symbol
-       released with the wrong l during the gap and its MER).
+       (flush at the restart, bit-exact with the model; the symbols framed in the gap are
+       dropped for their correlation ratio, and the test is listed as a known issue for the
+       MER after the relock).
    * - R9
      - The acquisition budget was undercounted.
      - Medium
      - The budget is about 20 symbols against the target of 24.
      - ``top_auto_first_cell`` (100 ppm, 50 carriers, reset in mid-symbol, a preamble during the
-       fill) is listed as a known issue because the clock loop does not pull in. The clean
-       automatic cases give their first cell after 7.3 to 7.9 symbols.
+       fill) gives its first valid cell after 23.95 symbols. Symbols are released from the
+       FILL entry, so the clean automatic cases give their first cell after 13.2 to 13.9
+       symbols.
    * - R10
      - The first weights came from a reset value because the pilot residual needs nine
        symbols.
@@ -120,7 +123,8 @@ it. A row whose test does not exist yet says so.
      - The carrier loop integrates the CPE less the expected step. Cells are still derotated
        by the full CPE. The model builds test windows by mixing down a wideband signal.
      - ``top_auto_window_0`` to ``top_auto_window_3`` lock four adjacent windows of one
-       wideband signal. Windows 1 and 2 are listed as known issues (row S5).
+       wideband signal, at 51.3, 51.6, 52.9 and 52.1 dB. Windows 1 and 2 acquire one sample
+       late and need the estimator's back-off in the input derotation.
    * - S2
      - A data symbol misjudged as a preamble (or a missed preamble) shifts l while the
        sequence has no gap, so the scattered-pilot comb is wrong until the next preamble.
@@ -154,22 +158,28 @@ it. A row whose test does not exist yet says so.
        valid slope, and the CPE is that phase less the frame phase held at the update, so a
        slip moves neither the CPE nor the detector's phase error.
      - ``loop_*`` unit tests against an independent model. ``top_auto_window_2`` no longer
-       loses lock. Windows 1 and 2 reach 43.4 and 43.9 dB and are listed as known issues.
+       loses lock.
    * - S6
      - The clock loop integrates each symbol's drift at gain 1, so a one-sample timing jump
        of the signal becomes a false rate of about 38 ppm.
      - Medium
-     - The framer reports each symbol's correlation-peak offset so a jump can be told from a
-       drift. The loop does not use it yet.
-     - Open. ``top_auto_slip_drop`` and ``top_auto_slip_repeat`` pass bit-exact but their
-       MER over all symbols is 29.6 dB.
+     - While the clock loop is locked, an update whose timing error exceeds 3408 units is a
+       jump. It is taken out with whole-sample slips and a one-time Farrow position step, and
+       the rate integrator is left alone.
+     - ``loop_track_jump`` and ``loop_track_jump_6m``. ``top_auto_slip_drop`` and
+       ``top_auto_slip_repeat`` reach 52.9 and 52.7 dB (29.6 dB before), and
+       ``top_auto_jump_small`` 53.3 dB without a lock loss.
    * - S7
      - A signal lost, or a timing jump, makes every symbol vote preamble, and lock detectors
        that skip preambles never report the loss.
      - High
      - The timing detector judges preambles by their correlation ratio, and a run of more than
        16 released preambles is a frame error.
-     - ``lock_detect`` in unit 10. The top-level cases are listed as known issues.
+     - ``lock_detect`` in unit 10. A symbol whose correlation ratio is below the guard
+       threshold is dropped and never reaches the output. ``top_auto_timing_jump`` passes
+       (LOCK_LOST, relock, 55.0 dB) and ``top_auto_short_gap`` drops the two symbols of its
+       gap as the model. ``top_auto_signal_gap`` and ``top_est2d_auto_lock_loss`` are listed
+       as known issues for their MER after the relock.
    * - S8
      - The guard decision acquires GI 1/128 on a GI 1/64 signal at 100 ppm, because the
        Ng 32 peaks of consecutive windows stay within the closeness rule.
@@ -177,12 +187,14 @@ it. A row whose test does not exist yet says so.
      - An Ng = 32 result is shadowed, and not acquired, when the Ng = 64 result of nearly the
        same samples reaches three quarters of its ratio (time synchronizer, guard decision).
      - ``ts_corr_g64_shadow`` and ``ts_auto_g64_shadow`` fail without the rule. The 100 ppm
-       top-level cases are listed as known issues for the causes of rows S5 and S6.
+       top-level cases acquire GI 1/64 and lock.
    * - S9
      - The clock loop's slope is unambiguous within about 1.2 samples, and the window drifts
        about 3 samples at 100 ppm before the loops close.
      - High
      - A coarse timing from adjacent pilots walks the window to the signal before the clock
-       loop takes its reference. The pull-in timeout rises to 32 boundaries.
-     - ``loop_track_ppm_late_close``, ``loop_track_walk_*``. The top-level 100 ppm cases are
-       listed as known issues.
+       loop takes its reference, by up to eight samples at one boundary. The pull-in timeout
+       rises to 32 boundaries.
+     - ``loop_track_ppm_late_close``, ``loop_track_walk_*``. The top-level 100 ppm cases lock
+       and meet the first-cell target, and are listed as known issues for their MER
+       against the floating-point model.

@@ -131,41 +131,41 @@ slack does not fail the run. It is fixed in the RTL.
 Results
 -------
 
-``make synth`` was last run on the revision with the automatic receiver, the measurement
-unit with pilot ingress flags and the CIR slot, before two-dimensional estimation. It took
-4,043 s. The following table gives its summary, with the slack after fanout repair.
+``make synth`` was last run on the revision with two-dimensional estimation, the pilot
+outlier unit and the loops' derotation, before the timing edits of section 6 and before the
+jump path, the release point and the noise-state rules. It took 7,767 s. The following
+table gives its summary, with the slack after fanout repair.
 
 ====== ========= ========= ========== ====== ============ ========= ============
 Unit   Cells     Buffers   Area, mm2  Macros Slow setup,  Failing   Fast setup,
                                              ns           endpoints ns
 ====== ========= ========= ========== ====== ============ ========= ============
-regs   10,225    1,657     0.31       1      5.05         0         8.23
-fe     125,873   64,498    1.42       0      -2.94        186       6.59
-ts     76,990    40,701    1.35       1      4.24         0         8.14
-fft    119,268   61,385    3.65       24     2.19         0         6.57
-pilot  15,857    2,230     0.25       0      5.08         0         7.69
-acq    43,356    12,324    0.54       0      4.54         0         8.07
-loop   127,984   67,306    1.57       0      -1.75        39        7.13
-est    474,226   244,451   5.57       2      -51.74       4,642     -14.17
-eq     82,548    42,869    0.99       0      0.58         0         8.06
-meas   98,422    49,047    3.79       10     2.81         0         7.72
-fmt    3,293     366       1.04       2      2.16         0         7.81
-lock   1,522     117       0.02       0      6.76         0         8.39
-total  1,179,565 586,951   20.50      40
+regs   11,853    2,044     0.32       1      5.30         0         8.17
+fe     125,807   64,456    1.41       0      -2.24        96        6.92
+ts     76,214    40,323    1.33       1      4.24         0         7.97
+fft    120,185   61,844    3.61       24     -1.26        35        6.13
+pilot  15,869    2,197     0.25       0      2.09         0         7.42
+acq    43,972    12,535    0.55       0      5.02         0         8.02
+loop   204,079   106,627   2.20       0      -9.85        942       3.78
+est    711,531   362,539   10.29      9      -197.74      5,010     -69.81
+eq     82,433    42,834    0.99       0      -0.32        1         7.71
+meas   100,165   53,962    3.71       10     0.87         0         7.60
+fmt    3,293     366       1.04       2      2.16         0         7.69
+lock   1,400     105       0.02       0      6.50         0         8.29
+total  1,496,803 749,832   25.72      47
 ====== ========= ========= ========== ====== ============ ========= ============
 
 The worst slow-corner paths of the failing units are the following. In the estimator the
-path runs from the filter window's start index through the shift decision into the 16-tap
-window registers. Its logic is about 25 gates, but one select net drives 561 loads and is
-left unbuffered by the repair without placement, which costs about 47 ns on that net alone.
-In the front end the path runs from the AGC's normalization shift into its level register,
-and in the tracking loops through one step of the arctangent. The equalizer passes with
-0.58 ns, below the 1.37 ns that leaves room for wires. Timing and area are not closed: the
-estimator, front end, loops and equalizer miss the 1.37 ns margin, and the estimator
-(5.57 mm2) and the front end (1.42 mm2) miss their area aims of about 2 and 0.8 mm2. The
-two-dimensional estimator (symbol buffer, pilot history, time interpolation), the pilot
-outlier unit and the loops' derotation were added after this run and have not been
-synthesized.
+path runs from the filter window's start index through the shift decision into the window
+registers, the select net that section 6 replaces by one register per tap. The estimator's
+fast-corner slack of -69.8 ns is the same path. In the tracking loops it runs into the
+CPE's frame registers (``u_cpe.read_frame_i``), in the front end from the AGC's
+normalization shift into its error register, and into the FFT's CIR skip counter from a
+flag of the estimator. The equalizer misses by 0.32 ns, in its cross products. Timing and
+area are not closed. Every unit below the 1.37 ns margin misses it, and the estimator
+(10.29 mm2, of which the three-symbol buffer and pilot history are most of the growth
+since the run before) and the front end (1.41 mm2) miss their area aims of about 2 and
+0.8 mm2. The revision with the changes of section 6 has not been synthesized as a whole.
 
 Standalone timing
 -----------------

@@ -31,14 +31,14 @@ The following table lists the units and what this release contains.
 
 | Unit | In this release | Not yet |
 |---|---|---|
-| 1 Registers and sequencer | Full register map, S0 table, datapath reset, manual mode, automatic walk from AGC to LOCKED with state timeouts, sample-defined restarts, interrupt | |
+| 1 Registers and sequencer | Full register map, S0 table, datapath reset, manual mode, automatic walk from AGC to LOCKED with state timeouts, sample-defined restarts, release point at the FILL entry plus `TIMEOUT_B.HOLD`, interrupt | |
 | 2 Front end | Input-rate check, DC, IQ and AGC loops, 24-bit NCO, cubic Farrow, corrections and restart at sample-defined points, shared multipliers | |
 | 3 Time synchronizer | Guard correlator (Ng 32 and 64), guard detection, timing, fractional CFO, sample-defined framing start with a back-off into the guard, slips, per-symbol ratio and peak offset | |
 | 4 FFT engine | Radix-4 DIF, one butterfly per clock, block floating point, three buffers, probe, drain, drop, overrun rule, 1024-point CIR slot | |
 | 5 Pilot generator | r_k table, cell classes, two class streams, S0 reads, CP list | |
-| 6 Acquisition | Probe pass, preamble vote, integer offset search over plus or minus 50 carriers, l mod Dy after gaps, release with descriptor, drop of symbols framed before a correction | |
-| 7 Tracking loops | CPE per symbol on pilots referred to the window of the last slope update (a slip moves no CPE), second-order carrier loop, clock loop with coarse timing walk, fast first rate update and slips | Telling a timing jump from a drift (see known issues) |
-| 8 Channel estimator | Frequency-only and two-dimensional modes: symbol buffer of three data symbols, pilot history, linear time interpolation over Dy = 4, polyphase frequency interpolation on the Dx or Dx·Dy grid, preamble bypass, whole-symbol merge, flush with counter; segment ends, short segments, pilot outlier replacement, noise per group of 48 carriers, filter class from the measured delay spread (two-dimensional mode), grid export to the CIR slot | Measured filter class in frequency-only mode |
+| 6 Acquisition | Probe pass, preamble vote, integer offset search over plus or minus 50 carriers, l mod Dy after gaps, release with descriptor, drop of symbols framed before the release point or with a correlation ratio below the guard threshold | |
+| 7 Tracking loops | CPE per symbol on pilots referred to the window of the last slope update (a slip moves no CPE), second-order carrier loop with one start per timing reference, clock loop with a coarse walk of up to eight samples, fast first rate update, slips, and a jump path that takes a timing step out with whole-sample slips and a Farrow position step | A position step is not carried to the estimator (see known issues) |
+| 8 Channel estimator | Frequency-only and two-dimensional modes: symbol buffer of three data symbols, pilot history, linear time interpolation over Dy = 4, polyphase frequency interpolation on the Dx or Dx·Dy grid, preamble bypass, whole-symbol merge, flush with counter; input derotation with the framer's back-off in automatic mode; segment ends, short segments, pilot outlier replacement, noise per group of 48 carriers with span-end residuals left out and group states scaled down when the average falls, filter class from the measured delay spread (two-dimensional mode), grid export to the CIR slot | Measured filter class in frequency-only mode |
 | 9 Equalizer | Reciprocal, zero-forcing cell, weight | |
 | 10 Measurement | MER per carrier group (1 to 64 carriers), ingress flags on data and pilot carriers, echo profile, strongest echoes and delay spread from the CIR, timing, frequency and frame lock detectors | |
 | 11 Cell formatter | Cell selection, tags, elastic buffer, AXI4-Stream output register | |
@@ -80,20 +80,23 @@ model cell by cell, and with the transmitted cells for MER.
 | Clean MER, two-dimensional, GI 1/64 / 1/128 / 6 MHz | 53.5 / 52.8 / 53.8 dB | at least 45 dB | `top_est2d_clean_*` |
 | Frame boundaries, two-dimensional, one and three preambles | order, counts and flush count as the model, no overrun | | `top_est2d_frame_*` |
 | Outer 300 carriers, GI 1/128, -10 dB echo at 90% of the guard | 38.1 dB two-dimensional, 22.7 dB frequency-only | | `top_est2d_outer_echo_gi128`, `top_fo_outer_echo_gi128` |
-| Clean MER, automatic, offsets -50 / 0 / +50 carriers | 47.9 / 54.0 / 51.1 dB | at least 45 dB | `top_auto_int_m50`, `top_auto_int_p0`, `top_auto_int_p50` |
-| Clean MER, automatic, half a carrier | 51.2 dB | at least 45 dB | `top_auto_half_carrier` |
-| Clean MER, automatic, 6 MHz with ready low 80% | 46.7 dB | at least 45 dB | `top_auto_clean_6mhz_ready20` |
-| Clean MER, automatic, four adjacent windows | 49.3 / 43.4 / 43.9 / 52.4 dB | at least 45 dB | `top_auto_window_0` to `_3` |
-| Clean MER, automatic, 20 ppm and 3.3 carriers | 31.8 dB | at least 45 dB | `top_auto_clean_gi64` |
-| 35 dB AWGN, 50 carriers, 100 ppm, -10 dB echo, automatic, GI 1/64 / 1/128 / 6 MHz | no lock (14.7 / 13.4 / 16.2 dB against the float model's 33.6 / 32.2 / 33.9 dB) | within 0.5 dB of the float model | `top_auto_awgn35_*` |
+| Clean MER, automatic, offsets -50 / 0 / +50 carriers | 54.3 / 54.3 / 54.0 dB | at least 45 dB | `top_auto_int_m50`, `top_auto_int_p0`, `top_auto_int_p50` |
+| Clean MER, automatic, half a carrier | 54.2 dB | at least 45 dB | `top_auto_half_carrier` |
+| Clean MER, automatic, 6 MHz with ready low 80% | 51.4 dB | at least 45 dB | `top_auto_clean_6mhz_ready20` |
+| Clean MER, automatic, four adjacent windows | 51.3 / 51.6 / 52.9 / 52.1 dB | at least 45 dB | `top_auto_window_0` to `_3` |
+| Clean MER, automatic, 20 ppm and 3.3 carriers, also after a soft or hard reset in acquisition and in tracking | 46.4 dB | at least 45 dB | `top_auto_clean_gi64`, `top_auto_*_reset_*` |
+| 35 dB AWGN, 50 carriers, 100 ppm, -10 dB echo, automatic, GI 1/64 / 1/128 / 6 MHz | LOCK, 29.4 / 17.9 / 30.1 dB against the float model's 33.6 / 33.6 / 33.9 dB | within 0.5 dB of the float model | `top_auto_awgn35_*` |
 | 35 dB case with offsets set in the manual registers | 32.65 dB (model 32.66 dB) | | `top_awgn35_offsets_echo` |
 | 35 dB case with a -10 dB echo, two-dimensional, manual | 33.90 dB (float model 34.03 dB) | | `top_est2d_awgn35_echo` |
-| First data cell after reset release, automatic, clean | 7.2 to 7.9 symbols frequency-only, 10.2 to 10.9 two-dimensional | within 24 symbols | `top_auto_*`, `top_est2d_auto_*` |
-| First data cell, automatic, 100 ppm, 50 carriers, preamble in the fill | first cell after 7.95 symbols, no lock | within 24 symbols | `top_auto_first_cell` |
+| First data cell after reset release, automatic, clean | 13.2 to 13.9 symbols frequency-only, 16.2 to 16.9 two-dimensional | within 24 symbols | `top_auto_*`, `top_est2d_auto_*` |
+| First valid data cell, automatic, 100 ppm, 50 carriers, preamble in the fill | 23.95 symbols (first cell 22.92), LOCK, 48.3 dB | within 24 symbols | `top_auto_first_cell` |
 | Offsets of plus or minus 51 carriers, noise alone | TIMEOUT, no LOCK | no false lock | `top_auto_int_m51`, `_p51`, `top_auto_noise_only` |
+| Input sample skipped or repeated in a scattered-pilot symbol, automatic | 52.9 / 52.7 dB, the symbols either side 54.3 and 54.8 / 53.3 and 54.8 dB | within the clean bound | `top_auto_slip_drop`, `top_auto_slip_repeat` |
+| Signal one sample later while locked, timing jump of 1500 samples | 53.3 dB without LOCK_LOST / LOCK_LOST, relock and 55.0 dB | | `top_auto_jump_small`, `top_auto_timing_jump` |
+| Release point with `TIMEOUT_B.HOLD` 2, two symbols lost to the ratio | first released symbol and drops as the model | | `top_auto_release_hold`, `top_auto_short_gap` |
 | Overrun dropping a preamble, a data symbol | later cells bit-exact | | `top_auto_overrun_*`, `top_est2d_auto_overrun` |
 | Ready low on 80% of cycles | no loss, bit-exact | no lost sample | `top_ready20`, `top_auto_clean_6mhz_ready20` |
-| Weight against MER, median per symbol | within 0.4 to 6.6 dB | 10 dB (test tolerance) | `top_weights_*`, `top_clean_*`, `top_est2d_*` |
+| Weight against MER, median per symbol | within 0.5 to 9.7 dB in the passing tests | 10 dB (test tolerance) | `top_weights_*`, `top_clean_*`, `top_est2d_*`, automatic tests with noise |
 | Notches, several and close together | 52.3 to 55.7 dB, data cells per symbol as the model | | `top_notch_*` |
 | Ingress tone on CP 96 | 55.3 dB, only its carrier flagged | | `top_ingress_cp96`, `top_meas_ingress_cp96` |
 | Echo profile, strongest echo | 20.00 samples, -6.18 dB, as the model | | `top_meas_echo20` |
@@ -120,20 +123,18 @@ tests are listed with their reasons in `dv/known_issues.list`.
 
 | Item | Reason |
 |---|---|
-| 35 dB target with 100 ppm, automatic (`top_auto_awgn35_*`) | Missed, no lock, bit-exact with the model. At 100 ppm the window drifts several samples before the loops close, the coarse walk takes it back at about 0.6 sample a symbol, and the window then slips once a symbol while the clock loop pulls in, so the lock detectors never agree within the case. A rate before the timing reference (an earlier clock loop, or a rate from the coarse timing) is not built |
-| First valid cell within 24 symbols at 100 ppm (`top_auto_first_cell`) | Missed for the same reason: the first cell comes after 7.95 symbols, but the block does not lock |
-| Clean automatic MER at 20 ppm (`top_auto_clean_gi64` and the four automatic reset tests) | 31.8 dB. The six symbols released in FRAME, before the clock and carrier corrections apply, reach 27.0 dB because of the uncorrected 20 ppm offset. Holding symbols back until the corrections apply is not built |
-| Windows 1 and 2 of four adjacent windows (`top_auto_window_1`, `_2`) | 43.4 and 43.9 dB, bit-exact with the model, cause not analysed |
-| Timing jumps | The clock loop integrates a one-sample jump of the signal as a rate (`top_auto_slip_drop` and `top_auto_slip_repeat` pass bit-exact at 29.6 dB over all symbols). The framer's peak offset that would tell a jump from a drift is not read yet. In two-dimensional mode the symbols around an input sample slip reach 11.2 and 9.6 dB (`top_est2d_auto_slip`) |
-| Lock loss with the signal gone (`top_auto_signal_gap`, `top_auto_timing_jump`, `top_est2d_auto_lock_loss`) | Bit-exact with the model, LOCK_LOST and the second LOCK come, but the data symbol released while still locked after three preamble votes carries l = 0, so its cells are not data cells of the sent symbol. In two-dimensional mode the symbols after the relock also reach only 30.2 dB, not analysed |
+| 35 dB target with 100 ppm, automatic (`top_auto_awgn35_*`) | Missed. The block locks and gives its first cell within 24 symbols, bit-exact with the model, but reaches 29.4 / 17.9 / 30.1 dB (GI 1/64, GI 1/128, 6 MHz) against the float model's 33.6 / 33.6 / 33.9 dB. With the loops settled at 100 ppm a noise-free case reaches only 33 to 34 dB, against 43 dB at 0 ppm, and the cause is not found. At GI 1/128 the symbols also follow l mod 4, which points at the frequency-only estimator with the echo near the top of the class-0 band |
+| Static sub-sample offset after a restart (`top_auto_signal_gap`, `top_est2d_auto_lock_loss`) | 34.0 and 25.0 dB against 35 dB, bit-exact with the model. The clock loop takes the half-sample offset of the restarted sample grid out through the rate, so the window drifts by 6 to 10 ppm after the relock. Taking the timing at the reference as zero is not built |
+| Position steps in two-dimensional mode (`top_est2d_auto_slip`) | The jump path takes an input slip out with whole-sample slips and a fractional Farrow position step, but the step does not reach the window offset, so the time interpolation mixes pilots of two timings (sent symbols 15 and 17 at 10.2 and 5.4 dB). Carrying the step in the descriptor, or flushing at it, is not built |
+| Filter class from late echoes | The CIR of the Dx·Dy grid wraps at 42.7 samples (GI 1/64), so an echo past the guard reads as an early path and class 3 is kept; the two-dimensional MER after a -6 dB echo at 80 or 100 samples stays at 23 or 13.5 dB (seen in the model) |
 | Ingress on CP 96, other groups (`top_meas_ingress_cp96`) | Only CP 96 is flagged, but the pilot that replaces the tone is predicted from earlier pilots only, so another group's MER moves 1.72 dB (0.5 dB allowed) and a median weight 9.0 dB (1 dB allowed) |
 | MER word at high MER (`top_meas_notch_reversed`) | One word is 0.094 dB from the floating-point average against 0.05 dB at 54.8 dB, because the 4096-QAM decision points are rounded to 1/256 |
-| Two-dimensional notches at GI 1/128 (`top_est2d_notch_gi128`) | 43.2 dB against 45 dB, bit-exact with the model, lowest on the symbols at the ends of the timeline |
-| Weights after a channel change (`top_est2d_echo_midrun`) | The MER recovers at a symbol boundary after the class changes, but the noise states fall by a quarter a symbol, so the median weight trails the MER by up to 31 dB for four symbols |
-| Noise estimate with a strong echo (`est_core_noise_gi128`, `est_core_noise_echo`) | 4.4 to 4.8 dB above noise plus estimate error near the span ends |
+| Two-dimensional notches at GI 1/128 (`top_est2d_notch_gi128`) | 43.2 dB against 45 dB, bit-exact with the model. At this window position the 4-sample ramp of the manual window makes the continual pilots nearly cancel, so each symbol's CPE is off by up to 0.94 degree, and the time interpolation mixes pilots derotated by their neighbours' CPE. A CPE taken after removing the ramp gives 52.8 dB in the model and is not built |
+| Weights after a channel change (`top_est2d_echo_midrun`, `top_fo_echo_step`, `est_noise_fall`) | Group states now follow a fall of the average, but on the symbol where an echo appears the two-dimensional residuals report the mixed channel 12 dB above its effect on the cells (13.3 dB gap), frequency-only cells read their group state as it stood at the symbol start (20.9 dB gap on a sudden echo), and frequency-only weights trail an 18 dB fall of the noise by up to 11.8 dB (10 dB allowed) |
+| Noise estimate in two-dimensional mode (`est_core_noise`) | Passes at -1.50 dB against noise plus estimate error, at its limit of 1.5 dB: the smaller of the two leave-one-out residuals is taken, which reads low |
 | Filter class in frequency-only mode | Chosen only by register (class 0 unless forced). The measured class is used in two-dimensional mode |
 | Disabling the datapath in two-dimensional mode | The held symbols are discarded with every other symbol in flight, not flushed, because the datapath reset ends them at once |
-| Timing and area | Not closed. `make synth` on the revision before two-dimensional mode gave slow-corner slack of -51.7 ns (estimator, a 561-load select net in the filter window that the fanout repair leaves), -2.9 ns (front end, AGC), -1.7 ns (loops, arctangent) and +0.58 ns (equalizer) against the 1.37 ns aim, and 20.5 mm2 with 40 macros. See `doc/synthesis.rst` |
+| Timing and area | Not closed. `make synth` on the revision with two-dimensional estimation, before this revision's timing edits, gave slow-corner slack of -197.7 ns (estimator, the filter window's shift select), -9.8 ns (loops, CPE frame registers), -2.2 ns (front end, AGC), -1.3 ns (FFT CIR skip counter) and -0.3 ns (equalizer), and 25.7 mm2 with 47 macros (estimator 10.3 mm2). The shift select is now registered per tap, which gives -14.1 ns for the filter window module alone in a standalone run; the estimator's next path runs through the coefficient table. See `doc/synthesis.rst` |
 | Front-end area | Shared multipliers cut the front end by about 24% in a generic Yosys count, short of the 0.8 mm2 aim. The Farrow resampler can be needed every 4 clocks and cannot be shared further |
 | Manual mode and l | A wrong `MAN_LMOD` is held, not corrected, until the next preamble (`top_lmod_wrong_manual`) |
-| Not run | `make pnr`, the gate-level run from X, and `make synth` of this revision |
+| Not run | `make pnr` (no target exists yet), the gate-level run from X, and `make synth` of this revision |
