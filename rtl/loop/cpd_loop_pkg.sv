@@ -105,4 +105,14 @@ package cpd_loop_pkg;
   localparam logic [CARRIER_LSB_W-1:0] CARRIER_LSB_6M = 12'd1536;
   localparam int unsigned WINDOW_CENTRE = KL1 / 2;
 
+  // ---------------------------------------------------------------------------
+  // Tracking pass
+  // ---------------------------------------------------------------------------
+  localparam int unsigned TRACK_STAGES = 8;
+
+  // Full-rate gain of the first clock update, step LSBs per slope unit * 2^8
+  localparam int unsigned FAST_GAIN_W = 12;
+  localparam int unsigned FAST_CLOCK_FRAC = 8;
+  localparam int unsigned FAST_HOLD = 2;  // updates before the fast step is in force
+
 endpackage

@@ -77,9 +77,7 @@ module cpd_loop_track
 
   typedef logic signed [THETA_W-1:0] theta_t;
   typedef logic signed [CL_ACC_W-1:0] cl_acc_t;
-  typedef logic signed [TAU_W-1:0] tau_t;
   typedef logic signed [RHO_W-1:0] rho_t;
-  typedef logic signed [ERROR_W-1:0] error_t;
   typedef logic signed [SL_ACC_W-1:0] sl_acc_t;
   typedef logic signed [CL_ACC_W+1:0] cl_sum_t;
   typedef logic signed [SL_ACC_W+ERROR_W:0] sl_sum_t;
@@ -91,8 +89,6 @@ module cpd_loop_track
   localparam sl_sum_t SL_MIN = -SL_MAX - 1;
   localparam logic signed [THETA_W:0] THETA_MAX = (THETA_W + 1)'(2 ** (THETA_W - 1) - 1);
   localparam logic signed [THETA_W:0] THETA_MIN = -THETA_MAX - 1'sb1;
-  localparam logic signed [TAU_W:0] TAU_MAX = (TAU_W + 1)'(2 ** (TAU_W - 1) - 1);
-  localparam logic signed [TAU_W:0] TAU_MIN = -TAU_MAX - 1'sb1;
 
   // ---------------------------------------------------------------------------
   // Last framed report
@@ -219,10 +215,8 @@ module cpd_loop_track
   // ---------------------------------------------------------------------------
   // Step sequence
   // ---------------------------------------------------------------------------
-  localparam int unsigned STAGES = 8;
-
-  logic [STAGES-1:0] stage;
-  logic              busy;
+  logic [TRACK_STAGES-1:0] stage;
+  logic                    busy;
 
   assign busy = (stage != '0);
   assign start = !busy && !frac_event && !int_event && !decision_event
@@ -232,7 +226,7 @@ module cpd_loop_track
     if (!rst_n) begin
       stage <= '0;
     end else begin
-      stage <= {stage[STAGES-2:0], start};
+      stage <= {stage[TRACK_STAGES-2:0], start};
     end
   end
 
@@ -283,87 +277,68 @@ module cpd_loop_track
   end
 
   // ---------------------------------------------------------------------------
-  // Walk towards the signal before the reference
+  // Clock loop
   // ---------------------------------------------------------------------------
-  localparam int unsigned WALK_W = COARSE_A_W + 4;
+  logic                              run_inside;
+  logic signed [          RHO_W-1:0] rate;
+  logic signed [        ERROR_W-1:0] window_error;
+  logic                              clock_update;
+  logic                              fast_clock_update;
+  logic                              clock_hold;
+  logic                              jump_update;
+  logic                              settle_update;
+  logic signed [RHO_W+FAST_GAIN_W:0] fast_clock_term;
+  logic                              step_taken;
+  logic                              slip_request;
+  logic                              slip_request_late;
+  logic        [     SLIP_CNT_W-1:0] slip_request_count;
+  logic                              step_request;
+  logic signed [         STEP_W-1:0] jump_value;
 
-  typedef logic signed [WALK_W-1:0] walk_t;
-  typedef logic signed [SLIP_CNT_W:0] walk_count_t;
+  cpd_loop_clock u_clock (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .closed            (closed),
+      .bw6               (bw6),
+      .last_gi128        (last_gi128),
+      .clock_lock        (clock_lock),
+      .stage             (stage),
+      .run_update        (run_update),
+      .run_reference     (run_reference),
+      .run_slope         (run_slope),
+      .run_seq           (run_seq),
+      .run_cpe           (run_cpe),
+      .run_raw_cpe       (run_raw_cpe),
+      .run_slope_value   (run_slope_value),
+      .run_frame_slope   (run_frame_slope),
+      .run_woff          (run_woff),
+      .run_coarse_a      (run_coarse_a),
+      .run_coarse_b      (run_coarse_b),
+      .have_reference    (have_reference),
+      .run_inside        (run_inside),
+      .rate              (rate),
+      .window_error      (window_error),
+      .clock_update      (clock_update),
+      .fast_clock_update (fast_clock_update),
+      .clock_hold        (clock_hold),
+      .jump_update       (jump_update),
+      .settle_update     (settle_update),
+      .fast_clock_term   (fast_clock_term),
+      .step_taken        (step_taken),
+      .slip_request      (slip_request),
+      .slip_request_late (slip_request_late),
+      .slip_request_count(slip_request_count),
+      .step_request      (step_request),
+      .jump_value        (jump_value),
+      .frame_woff        (frame_woff),
+      .frame_phase       (frame_phase)
+  );
 
-  logic                       walk_seen;
-  seq_t                       walk_seq;
-  walk_count_t                walk_count;
-  walk_count_t                pending_count;
-  walk_t                      coarse_lead;
-  walk_t                      coarse_span;
-  walk_t                      walk_value;
-  walk_t                      walk_twice;
-  logic                       run_inside;
-  logic        [WALK_MAX-1:0] walk_beyond_late;
-  logic        [WALK_MAX-1:0] walk_beyond_early;
-  walk_count_t                walk_next;
-
-  // A walk slip asked for by the update of s - 1 is not yet in the window of s
-  always_ff @(posedge clk) begin
-    if (stage[0]) begin
-      pending_count <= (walk_seen && (walk_seq == run_seq - 1'b1)) ? walk_count : '0;
-      coarse_lead   <= walk_t'(run_coarse_a) <<< 2;
-      coarse_span   <= walk_t'({1'b0, run_coarse_b});
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (stage[1]) begin
-      run_inside <= (coarse_lead <= coarse_span) && (-coarse_lead <= coarse_span)
-                 && ((pending_count == '0) || run_slope);
-      walk_value <= coarse_lead + walk_t'(pending_count) * coarse_span;
-    end
-  end
-
-  // The window moves by its position rounded to whole samples, so the count
-  // is the number of odd multiples of B that twice the position passes.
-  assign walk_twice = walk_value <<< 1;
-
-  always_ff @(posedge clk) begin
-    if (stage[2]) begin
-      for (int k = 0; k < WALK_MAX; k++) begin
-        walk_beyond_late[k]  <= walk_twice < -(walk_t'(2 * k + 1) * coarse_span);
-        walk_beyond_early[k] <= walk_twice > walk_t'(2 * k + 1) * coarse_span;
-      end
-    end
-  end
-
-  always_comb begin
-    walk_next = '0;
-    for (int k = 0; k < WALK_MAX; k++) begin
-      walk_next = walk_next + walk_count_t'(walk_beyond_late[k])
-                - walk_count_t'(walk_beyond_early[k]);
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n || !closed) begin
-      walk_seen  <= 1'b0;
-      walk_count <= '0;
-    end else if (stage[3] && run_update && run_reference && !run_inside) begin
-      walk_seen  <= 1'b1;
-      walk_count <= walk_next;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (stage[3] && run_update && run_reference && !run_inside) begin
-      walk_seq <= run_seq;
-    end
-  end
-
-  // Stage 2: products
+  // ---------------------------------------------------------------------------
+  // Carrier products
+  // ---------------------------------------------------------------------------
   phase_t                          previous_cpe;
   seq_t                            previous_seq;
-  phase_t                          previous_slope;
-  woff_t                           previous_woff;
-  phase_t                          window_move;
-  logic                            clock_reference;
   phase_t                          expected_step;
   phase_t                          step_total;
   logic        [CARRIER_LSB_W-1:0] carrier_lsb;
@@ -379,122 +354,22 @@ module cpd_loop_track
                                     : phase_t'(0) - phase_t'({centre[5:0], 10'b0});
   assign carrier_lsb = bw6 ? CARRIER_LSB_6M : CARRIER_LSB_8M;
 
-  // Full-rate gain of the first clock update, step LSBs per slope unit * 2^8
-  localparam int unsigned FAST_GAIN_W = 12;
-  localparam int unsigned FAST_CLOCK_FRAC = 8;
-  localparam int unsigned FAST_HOLD = 2;  // updates before the fast step is in force
-
-  seq_t                   slope_seq;
-  logic                   single_slope_step;
-  logic [FAST_GAIN_W-1:0] fast_clock_gain;
-
-  always_comb begin
-    unique case ({bw6, last_gi128})
-      2'b00:   fast_clock_gain = FAST_GAIN_W'(1212);
-      2'b01:   fast_clock_gain = FAST_GAIN_W'(1221);
-      2'b10:   fast_clock_gain = FAST_GAIN_W'(1616);
-      default: fast_clock_gain = FAST_GAIN_W'(1628);
-    endcase
-  end
-
-  always_ff @(posedge clk) begin
-    if (stage[0]) begin
-      single_slope_step <= (run_seq - slope_seq) == seq_t'(1);
-    end
-  end
-
   always_ff @(posedge clk) begin
     if (stage[0]) begin
       step_total   <= phase_t'((run_seq - previous_seq) * expected_step);
-      window_move  <= (phase_t'(run_woff) - phase_t'(previous_woff)) * phase_t'(SLIP_UNIT);
       frac_product <= frac_prod_t'(run_frac_value) * frac_prod_t'($signed({1'b0, carrier_lsb}));
       int_product  <= NCO_W'(run_int_value) * NCO_W'($signed({1'b0, carrier_lsb}));
     end
   end
 
-  // Turn guard on the starting slope
-  localparam int unsigned GUARD_W = COARSE_A_W + 20;
-
-  typedef logic signed [GUARD_W-1:0] guard_t;
-
-  guard_t slope_product;
-  guard_t coarse_product;
-  guard_t guard_gap;
-  guard_t guard_limit;
-  logic   slope_turn_down;
-  logic   slope_turn_up;
-
-  always_ff @(posedge clk) begin
-    if (stage[0]) begin
-      slope_product  <= guard_t'(run_slope_value) * guard_t'({1'b0, run_coarse_b});
-      coarse_product <= guard_t'(run_coarse_a) * guard_t'(4 * SLIP_UNIT);
-    end
-  end
-
-  assign guard_gap   = slope_product - coarse_product;
-  assign guard_limit = guard_t'({1'b0, run_coarse_b}) <<< 15;
-
-  // A slope read a whole turn away from the coarse timing is moved back,
-  // because a window near the edge of the slope's range wraps to the other sign.
-  always_ff @(posedge clk) begin
-    if (stage[1]) begin
-      slope_turn_down <= guard_gap > guard_limit;
-      slope_turn_up   <= guard_gap < -guard_limit;
-    end
-  end
-
-  // ---------------------------------------------------------------------------
-  // Position steps on their way to the window
-  // ---------------------------------------------------------------------------
-  localparam int unsigned STEP_SLOTS = 2;
-
-  typedef logic signed [ERROR_W-1:0] position_t;
-
-  logic      [STEP_SLOTS-1:0] record_valid;
-  seq_t                       record_seq     [STEP_SLOTS];
-  position_t                  record_step    [STEP_SLOTS];
-  logic      [STEP_SLOTS-1:0] record_due;
-  seq_t                       record_age     [STEP_SLOTS];
-  position_t                  step_back;
-  logic                       step_taken;
-  logic                       record_write;
-
-  // A step recorded for symbol t is seen first by the window of t or a later one
-  always_comb begin
-    for (int i = 0; i < STEP_SLOTS; i++) begin
-      record_age[i] = run_seq - record_seq[i];
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (stage[0]) begin
-      for (int i = 0; i < STEP_SLOTS; i++) begin
-        record_due[i] <= record_valid[i] && !record_age[i][SEQ_W-1];
-      end
-    end
-  end
-
-  always_comb begin
-    step_back = '0;
-    for (int i = 0; i < STEP_SLOTS; i++) begin
-      if (record_due[i]) begin
-        step_back = step_back + record_step[i];
-      end
-    end
-  end
-
   // Stage 3: phase differences, offsets
   phase_t                  phase_step;
-  rho_t                    rate;
-  rho_t                    slip_gain;
   logic signed [NCO_W-1:0] frac_word;
   logic signed [NCO_W-1:0] int_word;
 
   always_ff @(posedge clk) begin
     if (stage[1]) begin
       phase_step <= run_cpe - previous_cpe - step_total;
-      rate       <= rho_t'(phase_t'(previous_slope - run_frame_slope)) + rho_t'(step_back);
-      slip_gain  <= rho_t'(phase_t'(run_slope_value - run_frame_slope - window_move));
     end
   end
 
@@ -512,266 +387,16 @@ module cpd_loop_track
     end
   end
 
-  // Stage 4: phase and drift state
-  theta_t theta;
-  tau_t tau;
-  logic clock_update;
+  // Stage 4: phase state
+  theta_t                  theta;
   logic signed [THETA_W:0] theta_sum;
-  logic signed [TAU_W+1:0] tau_sum;
 
-  // The slope of the reference symbol gives the starting delay
-  tau_t slope_delay;
-
-  always_comb begin
-    slope_delay = -tau_t'(run_slope_value);
-    if (slope_turn_down) begin
-      slope_delay = slope_delay + tau_t'(2 ** PHASE_W);
-    end else if (slope_turn_up) begin
-      slope_delay = slope_delay - tau_t'(2 ** PHASE_W);
-    end
-  end
   assign theta_sum = (THETA_W + 1)'(theta) + (THETA_W + 1)'(phase_step);
-  assign tau_sum   = (TAU_W + 2)'(tau) + (TAU_W + 2)'(rate) - (TAU_W + 2)'(slip_gain);
-
-  always_ff @(posedge clk) begin
-    if (!rst_n || !closed) begin
-      have_reference  <= 1'b0;
-      clock_reference <= 1'b0;
-      tau             <= '0;
-      clock_update    <= 1'b0;
-    end else if (stage[2]) begin
-      clock_update <= 1'b0;
-      if (run_update && run_reference && run_inside) begin
-        have_reference  <= 1'b1;
-        clock_reference <= run_slope;
-        tau             <= run_slope ? slope_delay : '0;
-      end else if (run_update && !run_reference) begin
-        if (run_slope && clock_reference) begin
-          clock_update <= 1'b1;
-          if (tau_sum > (TAU_W + 2)'(TAU_MAX)) begin
-            tau <= tau_t'(TAU_MAX);
-          end else if (tau_sum < (TAU_W + 2)'(TAU_MIN)) begin
-            tau <= tau_t'(TAU_MIN);
-          end else begin
-            tau <= tau_t'(tau_sum);
-          end
-        end else if (run_slope) begin
-          clock_reference <= 1'b1;
-          tau             <= slope_delay;
-        end
-      end
-    end
-  end
 
   always_ff @(posedge clk) begin
     if (stage[2] && run_update && (!run_reference || run_inside)) begin
       previous_cpe <= run_cpe;
       previous_seq <= run_seq;
-    end
-  end
-
-  // Every update with a valid slope, a walk update too, becomes the frame of
-  // the next pass.
-  phase_t previous_frame;
-
-  always_ff @(posedge clk) begin
-    if (stage[2] && run_update && run_slope) begin
-      previous_slope <= run_slope_value;
-      slope_seq      <= run_seq;
-    end
-  end
-
-  // The first rate measured after the clock reference goes into the
-  // integrator whole. The next two updates still measure the old rate, because
-  // the new step applies two boundaries later, so their rate is not integrated.
-  logic clock_fast;
-  logic fast_clock_update;
-  logic clock_hold;
-  logic hold_valid;
-  seq_t fast_clock_seq;
-  seq_t fast_distance;
-  logic clock_step;
-  logic fast_now;
-  logic hold_now;
-  logic settle_now;
-  logic settle_pending;
-  logic settle_update;
-  logic jump_update;
-  logic rate_jump;
-
-  assign fast_distance = run_seq - fast_clock_seq;
-  assign clock_step    = run_update && !run_reference && run_slope && clock_reference;
-  assign fast_now      = clock_step && clock_fast && single_slope_step;
-  assign hold_now      = hold_valid && (fast_distance != '0)
-                      && (fast_distance <= seq_t'(FAST_HOLD));
-  assign settle_now    = clock_step && settle_pending && hold_valid
-                      && (fast_distance > seq_t'(FAST_HOLD)) && !fast_distance[SEQ_W-1];
-  assign rate_jump     = (rate > rho_t'(JUMP_LIMIT)) || (rate < -rho_t'(JUMP_LIMIT));
-
-  // A jump update takes out a timing step seen while the clock flag is set by
-  // a position step instead of integrating it as a rate. The settling update
-  // only marks where the carrier loop may start.
-  always_ff @(posedge clk) begin
-    if (!rst_n || !closed) begin
-      settle_pending <= 1'b0;
-      settle_update  <= 1'b0;
-      jump_update    <= 1'b0;
-    end else if (stage[2]) begin
-      settle_update <= settle_now;
-      jump_update   <= clock_step && !fast_now && !hold_now && !settle_now && clock_lock
-                    && rate_jump;
-      if (run_update && run_reference && run_inside) begin
-        settle_pending <= 1'b0;
-      end else if (fast_now) begin
-        settle_pending <= 1'b1;
-      end else if (settle_now) begin
-        settle_pending <= 1'b0;
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n || !closed) begin
-      clock_fast        <= 1'b0;
-      fast_clock_update <= 1'b0;
-      clock_hold        <= 1'b0;
-      hold_valid        <= 1'b0;
-    end else if (stage[2]) begin
-      fast_clock_update <= 1'b0;
-      clock_hold        <= hold_valid && (fast_distance != '0)
-                        && (fast_distance <= seq_t'(FAST_HOLD));
-      if (run_update && run_reference && run_inside) begin
-        clock_fast <= run_slope;
-        hold_valid <= 1'b0;
-      end else if (run_update && !run_reference && run_slope) begin
-        if (!clock_reference) begin
-          clock_fast <= 1'b1;
-        end else if (clock_fast && single_slope_step) begin
-          clock_fast        <= 1'b0;
-          fast_clock_update <= 1'b1;
-          fast_clock_seq    <= run_seq;
-          hold_valid        <= 1'b1;
-        end
-      end
-    end
-  end
-
-  logic signed [RHO_W+FAST_GAIN_W:0] fast_clock_term;
-
-  always_ff @(posedge clk) begin
-    if (stage[2]) begin
-      fast_clock_term <= (RHO_W + FAST_GAIN_W + 1)'(rate)
-                       * (RHO_W + FAST_GAIN_W + 1)'($signed({1'b0, fast_clock_gain}));
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      previous_woff  <= '0;
-      previous_frame <= '0;
-    end else if (stage[2] && run_update && run_slope) begin
-      previous_woff  <= run_woff;
-      previous_frame <= run_raw_cpe - run_cpe;
-    end
-  end
-
-  assign frame_woff  = previous_woff;
-  assign frame_phase = previous_frame;
-
-  // Stage 5: window error and slip
-
-  // The slip offset is U times the slip count plus the position steps, so a
-  // step update leaves it equal to tau.
-  localparam int signed HALF_SAMPLE = SLIP_UNIT / 2;
-
-  error_t                  slip_offset;
-  error_t                  window_error;
-  error_t                  error_raw;
-  logic                    slip_request;
-  logic                    slip_request_late;
-  logic   [SLIP_CNT_W-1:0] slip_request_count;
-  logic                    step_request;
-  position_t               step_value;
-
-  assign error_raw = error_t'(tau) - slip_offset;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n || !closed) begin
-      slip_offset        <= '0;
-      window_error       <= '0;
-      slip_request       <= 1'b0;
-      slip_request_late  <= 1'b0;
-      slip_request_count <= SLIP_CNT_W'(1);
-      step_request       <= 1'b0;
-      step_value         <= '0;
-    end else if (stage[3]) begin
-      slip_request <= 1'b0;
-      step_request <= 1'b0;
-      if (run_update && run_reference && run_inside) begin
-        slip_offset  <= error_t'(pending_count) * error_t'(SLIP_UNIT);
-        window_error <= '0;
-      end else if (run_update && run_reference) begin
-        if (walk_next != '0) begin
-          slip_request       <= 1'b1;
-          slip_request_late  <= !walk_next[SLIP_CNT_W];
-          slip_request_count <= walk_next[SLIP_CNT_W] ? SLIP_CNT_W'(-walk_next)
-                                                      : SLIP_CNT_W'(walk_next);
-        end
-      end else if (clock_update && jump_update) begin
-        slip_offset  <= error_t'(tau);
-        window_error <= '0;
-        step_request <= 1'b1;
-        if (error_raw > error_t'(HALF_SAMPLE)) begin
-          step_value         <= error_raw - error_t'(SLIP_UNIT);
-          slip_request       <= 1'b1;
-          slip_request_late  <= 1'b1;
-          slip_request_count <= SLIP_CNT_W'(1);
-        end else if (error_raw < -error_t'(HALF_SAMPLE)) begin
-          step_value         <= error_raw + error_t'(SLIP_UNIT);
-          slip_request       <= 1'b1;
-          slip_request_late  <= 1'b0;
-          slip_request_count <= SLIP_CNT_W'(1);
-        end else begin
-          step_value <= error_raw;
-        end
-      end else if (clock_update) begin
-        slip_request_count <= SLIP_CNT_W'(1);
-        if (error_raw > error_t'(SLIP_THRESHOLD)) begin
-          slip_offset       <= slip_offset + error_t'(SLIP_UNIT);
-          window_error      <= error_raw - error_t'(SLIP_UNIT);
-          slip_request      <= 1'b1;
-          slip_request_late <= 1'b1;
-        end else if (error_raw < -error_t'(SLIP_THRESHOLD)) begin
-          slip_offset       <= slip_offset - error_t'(SLIP_UNIT);
-          window_error      <= error_raw + error_t'(SLIP_UNIT);
-          slip_request      <= 1'b1;
-          slip_request_late <= 1'b0;
-        end else begin
-          window_error <= error_raw;
-        end
-      end
-    end
-  end
-
-  assign step_taken   = clock_update && (record_due != '0);
-  assign record_write = stage[4] && step_request;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n || !closed) begin
-      record_valid <= '0;
-    end else if (stage[3] && run_update && run_reference && run_inside) begin
-      record_valid <= '0;
-    end else if (stage[3] && step_taken) begin
-      record_valid <= record_valid & ~record_due;
-    end else if (record_write) begin
-      record_valid[record_valid[0]] <= 1'b1;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (record_write) begin
-      record_seq[record_valid[0]]  <= run_seq + seq_t'(2);
-      record_step[record_valid[0]] <= step_value;
     end
   end
 
@@ -1050,25 +675,8 @@ module cpd_loop_track
   // ---------------------------------------------------------------------------
   // Post
   // ---------------------------------------------------------------------------
-  localparam int unsigned JUMP_PRODUCT_W = ERROR_W + POSITION_GAIN_W + 1;
-
-  typedef logic signed [JUMP_PRODUCT_W-1:0] jump_product_t;
-
-  logic                        posted;
-  elem_index_t                 posted_index;
-  jump_product_t               jump_product;
-  logic signed   [STEP_W-1:0] jump_value;
-
-  // Slope units to input samples with STEP_FRAC fraction bits, rounded
-  always_ff @(posedge clk) begin
-    if (stage[4]) begin
-      jump_product <= jump_product_t'(step_value)
-                    * jump_product_t'($signed({1'b0, bw6 ? POSITION_GAIN_6M : POSITION_GAIN_8M}));
-    end
-    if (stage[5]) begin
-      jump_value <= STEP_W'((jump_product + jump_product_t'(2 ** 7)) >>> 8);
-    end
-  end
+  logic        posted;
+  elem_index_t posted_index;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin

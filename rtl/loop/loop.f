@@ -4,5 +4,6 @@ rtl/loop/cpd_loop_cpe.sv
 rtl/loop/cpd_loop_atan.sv
 rtl/loop/cpd_loop_pilot_phase.sv
 rtl/loop/cpd_loop_lock.sv
+rtl/loop/cpd_loop_clock.sv
 rtl/loop/cpd_loop_track.sv
 rtl/loop/cpd_loop.sv
