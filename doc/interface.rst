@@ -137,7 +137,9 @@ exact approximation is given in the equalizer's datapath section. A cell whose c
 estimate is zero leaves as zero with weight 0, and every cell of a data symbol that has no
 noise measurement yet has weight 0 (an erasure). The estimator's datapath section states
 when this happens, which is for the first cells of the first data symbol after a datapath
-reset.
+reset. A valid data cell is a data cell that leaves with a nonzero weight. Every valid data
+cell is held to the clean-signal MER target of at least 45 dB from the first emitted data
+symbol on.
 
 Preamble symbols
 ~~~~~~~~~~~~~~~~
@@ -281,7 +283,8 @@ once but takes effect at the next enable. Dynamic fields reach the units at once
 applies them at the next symbol boundary where a mid-symbol change would matter. The register
 map marks every field. The static fields are the channel mode, the guard selection, the
 estimator mode, the manual acquisition mode, the window, KMIN, KMAX, the notches, the manual
-timing offset and the measurement settings (MER_CTRL, MEAS_CTRL and ECHO_CTRL).
+timing offset and the measurement settings (MER_CTRL, MEAS_CTRL and ECHO_CTRL). A CTRL
+write that sets ENABLE together with new static fields applies the new fields.
 
 The reserved-cell enable is dynamic and is latched per symbol at release. S0 words can be
 written only while the reserved-cell enable is 0 and the datapath is in reset; any other S0
@@ -758,21 +761,3 @@ a section says otherwise, and "saturate" clamps to the target range.
 .. include:: datapath/eq.rst
 .. include:: datapath/meas.rst
 .. include:: datapath/fmt.rst
-
-Rules for later units
----------------------
-
-The following rules bind the acquisition, tracking, two-dimensional estimation and
-measurement units, which are not in this release.
-
-Carrier loop and the window's phase step
-  Each instance mixes its own window to 0 Hz while the guard restarts every carrier's phase
-  each symbol, so a window centred on carrier k_c sees a common phase step of -k_c·Ng/4096
-  turns per symbol in its CPE. The CPE measured on the continual pilots is used in full to derotate the
-  cells, but the carrier loop integrates the CPE less this expected step for every elapsed
-  symbol. Otherwise a correctly tuned window would be pulled off by up to a quarter carrier.
-
-Flush soon after a restart
-  When the estimator flushes a held symbol and fewer than four consecutive data symbols have
-  arrived since the last restart, that symbol is estimated from its own pilots with the
-  frequency-only filters on the Dx·Dy grid, never from an incomplete time history.

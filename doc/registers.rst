@@ -3,9 +3,7 @@ Registers
 
 The register file is an APB4 completer on ``clk``. It holds the configuration of every unit,
 shows their status, counts events, raises the interrupt and contains the S0 table. It also
-drives the datapath reset and the acquisition sequencer. The map covers all eleven units,
-including those that are not in this release, whose status registers read what the top
-level ties their status to (zero).
+drives the datapath reset and the acquisition sequencer. The map covers all eleven units.
 
 Addresses are byte addresses. Every register is 32 bits wide and word aligned, and
 ``paddr[1:0]`` is ignored. ``pprot`` is ignored, so every access is served whatever its
@@ -55,7 +53,8 @@ and a refused read returns PRDATA 0.
 * The address is not mapped.
 * A write goes to an RO register or to a read window.
 * A write would leave WINDOW_START outside its legal range (section `Configuration fields`_).
-* An S0 word is written while ``STATUS.S0_FREE`` is 0.
+* An S0 word is written while CTRL.RC_ENABLE is 1 or the datapath is out of reset
+  (section `S0 access`_).
 * A read window is read while the datapath is in reset.
 * A read window does not answer in time (section `Read windows`_).
 
@@ -129,8 +128,11 @@ Offset Name                Access Reset        Scope Description
 0x1C8  IRQ_PENDING         RO     0x0000_0000        IRQ_STATUS and IRQ_ENABLE
 ====== =================== ====== ============ ===== ===========================================
 
-The status words of units 2 to 11 show whatever the units drive, so their reset value holds
-only while the unit is in reset or absent.
+The status words of units 2 to 11 show whatever the units drive. While the datapath is in
+reset they read their reset value, except the following. FE_DC_STAT and FE_IQ_STAT show the
+presets FE_DC and FE_IQ, FE_AGC_STAT shows the preset gain FE_AGC.AGC_GAIN with AGC_SETTLED
+0 (0x0000_1000 after a hard reset), and FMT_STAT reads 0x0001_0000 (empty buffer, FILL_LO
+set).
 
 Configuration fields
 ~~~~~~~~~~~~~~~~~~~~
@@ -408,7 +410,11 @@ takes 2 wait states, a full-word write 1 and a write with a partial PSTRB 3, bec
 the word and writes back the merge. Each of these RAM clocks can be delayed by one clock, so
 PREADY is low for at most 5 clocks whatever the class streams request.
 
-A write is admitted or refused in its setup cycle by ``STATUS.S0_FREE``. An admitted write
+A write is admitted in its setup cycle when CTRL.RC_ENABLE is 0 and ``dp_rst_n`` is low in
+that clock, as the table of section `Datapath reset`_ gives it. ``STATUS.S0_FREE`` and
+``STATUS.DP_RUNNING`` follow the datapath reset one clock behind, so in the first clock of a
+change the admission already follows the new state while STATUS still shows the old one. An
+admitted write
 reaches the RAM in one clock between its setup and its PREADY. A class-stream read that is
 granted in a later clock returns the new word, and one granted earlier returns the old word.
 The two never use the RAM in the same clock. Since writes need RC_ENABLE at 0, no released
@@ -460,7 +466,8 @@ CTRL.SOFT_RESET written 1      Low in clocks c + 1 to c + 4, or as long as ENABL
 Static fields are copied to the units in every clock in which the datapath reset is
 asserted and stays asserted in the next clock. The enable therefore takes one clock longer
 than the disable, so that a unit never leaves reset in the clock in which its static
-configuration changes. Dynamic fields reach the units in the clock after the access cycle.
+configuration changes. A CTRL write that sets ENABLE together with new static fields
+applies the new fields. Dynamic fields reach the units in the clock after the access cycle.
 
 Sequencer
 ~~~~~~~~~

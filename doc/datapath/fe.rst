@@ -299,8 +299,9 @@ manual mode.
 Status and events
 ~~~~~~~~~~~~~~~~~
 
-The status record is listed in the following table. Every field shows the value in use,
-which is the register value while the matching override is set.
+The status record is listed in the following table. Every field shows the value in use.
+For D, G and P this is the value that the next accepted sample will use, and for each value
+it is the register value while the matching override is set.
 
 =============== ============ ================================================
 Field           Format       Value

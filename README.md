@@ -71,7 +71,9 @@ listed in `dv/known_issues.list` run and are reported but do not fail the run.
 The figures below were printed by `make test` on the committed design, unless the last
 column names another target. Manual-mode cases run at known timing and offset, automatic
 cases acquire on their own. Every top-level case is compared with the bit-true reference
-model cell by cell, and with the transmitted cells for MER.
+model cell by cell, and with the transmitted cells for MER. A valid data cell is one that leaves with
+a nonzero weight, and the clean-signal MER target holds for every valid data cell from the
+first emitted data symbol.
 
 | Figure | Value | Target | Test |
 |---|---|---|---|
