@@ -47,11 +47,16 @@ module cpd_est_rotator
   // ---------------------------------------------------------------------------
   // Stage 1: table lookup
   // ---------------------------------------------------------------------------
-  logic [INDEX_W-1:0] index;
-  logic [ SINE_W-1:0] sine_value;
-  logic [ SINE_W-1:0] cosine_value;
+  logic [  INDEX_W-1:0] index;
+  logic [RESIDUE_W-1:0] residue;
+  logic [   SINE_W-1:0] sine_value;
+  logic [   SINE_W-1:0] cosine_value;
 
-  assign index = phase[PHASE_W-3-:INDEX_W];
+  assign index   = phase[PHASE_W-3-:INDEX_W];
+
+  // The residue passes through an unsigned net before it is widened. read_slang
+  // types a select of the signed phase_t as signed and would sign-extend it.
+  assign residue = phase[RESIDUE_W-1:0];
 
   cpd_est_sine_rom u_sine (
       .index(SINE_INDEX_W'(index)),
@@ -77,7 +82,7 @@ module cpd_est_rotator
       s1_quadrant <= phase[PHASE_W-1-:2];
       s1_sine     <= sine_value;
       s1_cosine   <= cosine_value;
-      s1_turn     <= TURN_W'(phase[RESIDUE_W-1:0]) * TURN_W'(DELTA);
+      s1_turn     <= TURN_W'(residue) * TURN_W'(DELTA);
     end
   end
 
