@@ -5,6 +5,8 @@
 """Runs every test of dv/*/tests.list (or those named) under Verilator.
 
 A list line is: name top filelist [plusargs...] [-- post-command]
+A filelist with a Yosys script of the same name (X.f and X.ys) is a gate-level
+test: the script is run first and the netlist it synthesized is compiled too.
 A test passes when the simulation exits 0, prints "TEST PASS", prints no
 "%Error" or "FAIL", and its post-command (run in the test folder) exits 0.
 Tests named in dv/known_issues.list are run and reported but do not fail.
@@ -73,7 +75,15 @@ def build(top, flist, jobs, coverage):
                                    "-f", flist, "-Mdir", mdir, "-o", "V" + top]
     os.makedirs(mdir, exist_ok=True)
     log = os.path.join(mdir, "build.log")
+    script = os.path.splitext(flist)[0] + ".ys"
     with open(log, "w") as fh:
+        if os.path.exists(os.path.join(ROOT, script)):
+            netlist = os.path.join(mdir, "netlist.v")
+            rc = subprocess.call(["yosys", "-q", "-s", script, "-p", "write_verilog -noattr " + netlist],
+                                 cwd=ROOT, stdout=fh, stderr=subprocess.STDOUT)
+            if rc != 0:
+                return False, exe, log
+            cmd.append(netlist)
         rc = subprocess.call(cmd, cwd=ROOT, stdout=fh, stderr=subprocess.STDOUT)
     return rc == 0, exe, log
 
