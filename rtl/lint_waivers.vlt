@@ -3,30 +3,24 @@
 // =============================================================================
 `verilator_config
 
-// The shared package carries the constants of every unit, some used only by
-// units of later releases.
-lint_off -rule UNUSEDPARAM -file "*rtl/common/cpd_pkg.sv"
+// CTRL.ENABLE acts through the datapath reset, and the sequencer takes the
+// state timeouts and release hold from TIMEOUT_A and TIMEOUT_B directly, so no
+// unit reads these fields of cfg.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/common/cpd_cfg_if.sv" -match "*'cfg'[760,100:49]"
 
-// The read windows have no measurement memory behind them in this release.
-lint_off -rule UNUSEDSIGNAL -file "*rtl/common/cpd_rdwin_if.sv"
+// The equalizer passes the descriptor on whole. The formatter reads only its
+// sequence number and preamble flag.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/common/cpd_eqc_if.sv" -match "*'desc'[45:37,35:0]"
 
-// Configuration fields of the acquisition, tracking and measurement units are
-// mapped in the register file before those units exist.
-lint_off -rule UNUSEDSIGNAL -file "*rtl/common/cpd_cfg_if.sv" -match "*'cfg'*"
-
-// The formatter reads the sequence number and preamble flag of the descriptor.
-// The rest travels with the cells for the units that need it upstream.
-lint_off -rule UNUSEDSIGNAL -file "*rtl/common/cpd_eqc_if.sv" -match "*'desc'*"
-
-// The estimator counts span positions itself. The class stream's span and
-// last fields are checked against that count in its bound assertions.
-lint_off -rule UNUSEDSIGNAL -file "*rtl/common/cpd_class_if.sv"
-
+// The estimator counts span positions itself, so neither class stream's span
+// nor last is read. The pilot checker asserts both against the span order.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/common/cpd_class_if.sv" -match "*'span'"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/common/cpd_class_if.sv" -match "*'last'"
 
 // The framer's period marks duplicate the sequencer's own period count, which
 // the sequencer keeps because it runs before the framer starts.
-lint_off -rule UNUSEDSIGNAL -file "*rtl/common/cpd_loop_if.sv" -match "*'period_mark'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/common/cpd_loop_if.sv" -match "*'period_mark'"
 
 // The framer reports each symbol's correlation-peak offset for telling a timing
-// jump from a clock drift. The clock loop does not read it yet.
-lint_off -rule UNUSEDSIGNAL -file "*rtl/common/cpd_loop_if.sv" -match "*'ratio_offset'*"
+// jump from a clock drift. The clock loop does not read it.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/common/cpd_loop_if.sv" -match "*'ratio_offset'"
