@@ -20,9 +20,9 @@ The sources are the files of ``rtl/cpd.f`` with the nested file lists expanded, 
 array over 4,096 bits to SRAM macros through ``cpd_ram_ihp``. The slang frontend reads the
 design, and Yosys synthesizes it hierarchically. Every unit instantiated in ``cpd_top``
 (``u_regs``, ``u_fe`` and so on) is kept as its own module, and every module below a unit is
-flattened into it. The run fails if any of ``cpd_regs``, ``cpd_fe``, ``cpd_ts``, ``cpd_fft``,
-``cpd_pilot``, ``cpd_acq``, ``cpd_est``, ``cpd_eq`` and ``cpd_fmt`` is missing from the
-netlist.
+flattened into it. The run fails if any of the twelve units (``u_regs``, ``u_fe``, ``u_ts``,
+``u_fft``, ``u_pilot``, ``u_acq``, ``u_loop``, ``u_est``, ``u_eq``, ``u_meas``, ``u_fmt`` and
+``u_lock``) has no cells in the netlist.
 
 The frontend turns each case-statement table (twiddles, sines, filter coefficients,
 reciprocal seeds) into a read-only memory, and the flow refuses any memory over 4,096 bits.

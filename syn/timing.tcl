@@ -5,8 +5,8 @@
 source $::env(SCRIPTS_DIR)/load.tcl
 load_design 1_synth.odb 1_synth.sdc
 
-set required    {regs fe ts fft pilot acq est eq fmt}
-set unit_order  {regs fe ts fft pilot acq loop est eq meas fmt}
+set unit_order  {regs fe ts fft pilot acq loop est eq meas fmt lock}
+set required    $unit_order
 set scenes      $::env(CORNERS)
 set reports     $::env(REPORTS_DIR)
 set path_limit  10
