@@ -8,7 +8,7 @@ PYTHON     ?= python3
 BUILD      := build
 JOBS       ?= $(shell nproc)
 
-.PHONY: ci all lint elab test docs model-test cases unit-test coverage mutants mutants-draw synth formal help
+.PHONY: ci all lint elab test docs model-test cases unit-test coverage mutants mutants-draw synth gate formal help
 
 all: lint elab test
 
@@ -16,7 +16,7 @@ all: lint elab test
 ci: lint elab test coverage mutants formal
 
 help:
-	@echo "targets: lint elab test coverage mutants mutants-draw formal synth"
+	@echo "targets: lint elab test coverage mutants mutants-draw formal synth gate"
 
 # -----------------------------------------------------------------------------
 # Lint: Verilator -Wall and slang on the shipped build
@@ -85,3 +85,24 @@ formal:
 # -----------------------------------------------------------------------------
 synth:
 	$(MAKE) -C syn synth
+
+# -----------------------------------------------------------------------------
+# Gate-level sign-off: read_slang netlist of cpd_top against the RTL
+# -----------------------------------------------------------------------------
+GATE_CASE    := clean_gi64_qam4096
+GATE_RTL     := $(BUILD)/tests/gate_rtl_clean_gi64
+GATE_TOP     := $(BUILD)/tests/gate_top_clean_gi64
+GATE_NETLIST := $(BUILD)/sim/tb_cpd_top__dv_gate_tb_gate_top_f/netlist.v
+
+# Both runs are two-state in Verilator. The Icarus replay starts the netlist
+# from X and drives it with the port trace of the RTL run.
+gate:
+	@mkdir -p $(BUILD)/gate
+	$(PYTHON) dv/model/gen_cases.py --jobs $(JOBS) $(GATE_CASE)
+	$(PYTHON) dv/run_tests.py --jobs $(JOBS) --lists dv/gate/signoff.list
+	cmp $(GATE_RTL)/out_cells.txt $(GATE_TOP)/out_cells.txt
+	@echo "beats equal: $$(wc -l < $(GATE_RTL)/out_cells.txt)"
+	iverilog -g2012 -o $(BUILD)/gate/replay.vvp -s tb_gate_replay dv/gate/tb_gate_replay.sv \
+	  $(GATE_NETLIST)
+	vvp -n $(BUILD)/gate/replay.vvp +trace=$(GATE_RTL)/trace.txt | tee $(BUILD)/gate/replay.log
+	grep -q "TEST PASS" $(BUILD)/gate/replay.log

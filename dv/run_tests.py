@@ -77,10 +77,13 @@ def build(top, flist, jobs, coverage):
     log = os.path.join(mdir, "build.log")
     script = os.path.splitext(flist)[0] + ".ys"
     with open(log, "w") as fh:
+        # The netlist is written without parallel_case, because a state register recoded
+        # one-hot trips that assertion at its random start value before reset
         if os.path.exists(os.path.join(ROOT, script)):
             netlist = os.path.join(mdir, "netlist.v")
-            rc = subprocess.call(["yosys", "-q", "-s", script, "-p", "write_verilog -noattr " + netlist],
-                                 cwd=ROOT, stdout=fh, stderr=subprocess.STDOUT)
+            write = "write_verilog -noattr -noparallelcase " + netlist
+            rc = subprocess.call(["yosys", "-q", "-s", script, "-p", write], cwd=ROOT, stdout=fh,
+                                 stderr=subprocess.STDOUT)
             if rc != 0:
                 return False, exe, log
             cmd.append(netlist)

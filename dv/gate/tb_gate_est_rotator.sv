@@ -18,14 +18,14 @@ module tb_gate_est_rotator;
   // ---------------------------------------------------------------------------
   // RTL and netlist side by side
   // ---------------------------------------------------------------------------
-  logic        en;
-  est_sample_t in_i;
-  est_sample_t in_q;
-  phase_t      phase;
-  est_sample_t rtl_i;
-  est_sample_t rtl_q;
-  logic [EST_W-1:0] gate_i;
-  logic [EST_W-1:0] gate_q;
+  logic                    en;
+  est_sample_t             in_i;
+  est_sample_t             in_q;
+  phase_t                  phase;
+  est_sample_t             rtl_i;
+  est_sample_t             rtl_q;
+  logic        [EST_W-1:0] gate_i;
+  logic        [EST_W-1:0] gate_q;
 
   cpd_est_rotator u_rtl (
       .clk  (clk),
