@@ -233,3 +233,50 @@ registers. The standalone mapping had already buffered that net, so the rotator 
 slack in both revisions. Every replicated register is declared inside its own generate
 block and its process carries ``keep``, because synthesis merges copies that are bits of
 one array.
+
+Gate-level simulation
+---------------------
+
+``make gate`` shows that the netlist Yosys builds from the RTL behaves as the RTL does. The
+slang frontend reads ``rtl/cpd.f`` without ``CPD_IHP_SRAM``, and the coarse part of
+``synth`` flattens and optimizes ``cpd_top`` into a word-level netlist
+(``dv/gate/tb_gate_top.ys``). Arithmetic stays in operator form and every RAM stays an array
+behind the behavioural ``cpd_ram_sp`` model, so the netlist compiles in both simulators in
+a few minutes. The mapping to gates is not simulated.
+
+The manual GI 1/64 clean case of ``top_clean_gi64`` is run three times, as the following
+table gives. Both Verilator runs start from random state and must pass the cell checks of
+``top_clean_gi64``.
+
+========= ====================== ============================================================
+Run       Simulator              Checks
+========= ====================== ============================================================
+RTL       Verilator, two-state   Cell checks, and a trace of every port at every clock
+Netlist   Verilator, two-state   Cell checks, and every output beat against the RTL run
+Replay    Icarus, from X         Outputs against the trace, which also drives the inputs
+========= ====================== ============================================================
+
+In the replay ``pready``, ``pslverr``, ``irq`` and ``m_axis_tvalid`` must be known and equal
+to the RTL at every clock from the reset release on. ``m_axis_tdata``, ``m_axis_tuser`` and
+``m_axis_tlast`` are compared at every clock with ``m_axis_tvalid`` high, and ``prdata`` at
+every APB read. Any difference fails the run.
+
+The slang frontend types a bit-select or part-select of a value whose type is a signed
+typedef (``phase_t``, for example) as signed, where IEEE 1800-2017 11.8.1 makes it
+unsigned. Verilator follows the standard, so such a select that is widened gives other bits
+in the netlist. In the RTL such a select is assigned to an unsigned net of its own width
+before it is widened. The unit test ``gate_est_rotator`` compares a netlist of
+``cpd_est_rotator`` with its RTL at every clock on random stimulus.
+
+The following table gives the figures of ``make gate JOBS=2`` on this revision, beside those
+of a netlist of the revision before the rotator's residue was taken through an unsigned net.
+The run took 808 s.
+
+==================================================== ================= ================
+Figure                                               Before            This revision
+==================================================== ================= ================
+Output beats that differ from the RTL run            8,844 of 16,545   0 of 16,545
+Cell checks of ``top_clean_gi64`` on the netlist     11 errors         pass, 55.08 dB
+Clocks replayed after the reset release              219,364           219,364
+Differences in the replay from X                     10,159            0
+==================================================== ================= ================

@@ -4,7 +4,9 @@
 
 read_slang -f rtl/cpd.f --top cpd_top
 
-# Word-level netlist, flat, with RAM models kept as arrays. Mapping to gates
-# would give a netlist too large to compile in the simulator.
+# The netlist stays word-level, flat, with the RAM models kept as arrays,
+# because a gate-level netlist of the whole block is too large to compile in
+# the simulators. Bit-wise muxes are expanded, since write_verilog would leave
+# them as cell instances.
 synth -flatten -noalumacc -run :fine -top cpd_top
 bwmuxmap
