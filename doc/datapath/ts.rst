@@ -123,8 +123,11 @@ The timing metric of each guard length is the maximum-likelihood form for a high
 
 For Ng = 64 the sample count is cut into windows of Ns = 4160 samples, and for Ng = 32 into
 windows of Ns = 4128 samples, window k covering n = k·Ns to (k + 1)·Ns - 1. At the end of each
-window the peak is the first n of the window with n >= 4096 and the largest Λ(n). Its
+window from k = 1 on, the peak is the first n of the window with the largest Λ(n). Its
 position is p = n mod Ns, and its M, E and a are kept with it.
+
+Window 0 of either guard gives no result. Its sums start at n = 4096 and hold fewer than Ng
+terms up to its last sample, and a sum of a few terms has a ratio near 1 at any timing.
 
 The peak of a symbol falls on its last useful sample, because the sum then covers the whole
 guard against its copy 4096 samples later.
@@ -186,9 +189,10 @@ the noise, which lowers both ratios alike.
 
 An Ng = 32 result is paired when an Ng = 64 window ended after the previous Ng = 32 window
 (or on the same sample), so R64 then comes from nearly the same samples. Window k of
-Ng = 32 ends 32·(k + 1) samples before window k of Ng = 64, so every window is paired except
-window 0 and one window in 130 (k = 130, 260 and so on), which cannot acquire. The threshold
-of 0.6 (39322) separates either guard from noise on a clean or 35 dB signal.
+Ng = 32 ends 32·(k + 1) samples before window k of Ng = 64, so every Ng = 32 result is paired
+except that of window 1, which follows no Ng = 64 result, and one window in 130 (k = 130, 260
+and so on). These cannot acquire. The threshold of 0.6 (39322) separates either guard from
+noise on a clean or 35 dB signal.
 
 Timing and fractional offset
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
