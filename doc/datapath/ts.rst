@@ -409,12 +409,18 @@ Test                      Case                                  Timing error Off
 ``ts_corr_g64_half``      Ng 64, +0.5 carrier, clean            0            -0.00003
 ``ts_corr_fixed_right``   Ng 32, -0.1 carrier, 35 dB, fixed 32  0            -0.00022
 ``ts_corr_g64_shadow``    Ng 64, +0.2 carrier, clean            0            0.00002
+``ts_corr_g32_partial``   Ng 32, +0.82 carrier, clean, T = 0.5  0            -0.00103
 ========================= ===================================== ============ ==============
 
 ``ts_corr_g32_snr35`` also resets the unit once the guard is found and checks that the status
 clears and the second run matches the model. Two further runs must find no guard, and their
 status must still match the model: noise alone (``ts_corr_noise``, ratio 0.25) and an Ng = 64
 signal with detection fixed to Ng = 32 (``ts_corr_fixed_wrong``, ratio 0.999).
+
+In ``ts_corr_g32_partial`` the Ng = 64 result of window 1 lies at 4098 with R = 34173, and
+the threshold is 0.5. When window 0 gave results, its Ng = 64 peak at 4096 with R = 65535
+shadowed the Ng = 32 result of window 1 and let the Ng = 64 result of window 1 qualify, so
+GI 1/64 was acquired.
 
 In ``ts_corr_g64_shadow`` and ``ts_auto_g64_shadow`` the Ng = 32 peaks of windows 1 and 2
 both lie at 2957 with R = 65532 and 65530, so the Ng = 32 result of window 2 qualifies at

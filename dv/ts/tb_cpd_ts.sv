@@ -503,6 +503,7 @@ module tb_cpd_ts;
     logic       expect_none;
     logic       fixed_guard;
     int         fixed_gi128;
+    int         threshold;
 
     if (!$value$plusargs("model=%s", options)) begin
       fail("no model options");
@@ -550,7 +551,10 @@ module tb_cpd_ts;
     cfg_bus.cfg.gi128           = fixed_guard && (fixed_gi128 == 1);
     cfg_bus.cfg.man_timing      = '0;
     cfg_bus.cfg.guard_threshold = 16'(int'(0.6 * 65536));
-    use_stimulus                = 1'b1;
+    if ($value$plusargs("threshold=%d", threshold)) begin
+      cfg_bus.cfg.guard_threshold = 16'(threshold);
+    end
+    use_stimulus = 1'b1;
     gap_min                     = 4;
     gap_max                     = 12;
     void'($value$plusargs("gap_min=%d", gap_min));

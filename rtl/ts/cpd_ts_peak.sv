@@ -227,11 +227,25 @@ module cpd_ts_peak
   // ---------------------------------------------------------------------------
   // Window result
   // ---------------------------------------------------------------------------
+
+  // Window 0 is dropped. Its sums hold fewer than Ng terms and read a ratio
+  // near 1 at any timing, which would pass for a guard.
+  logic started[2];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      started[0] <= 1'b0;
+      started[1] <= 1'b0;
+    end else if (metric_valid && metric_window_end) begin
+      started[guard] <= 1'b1;
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       peak_valid <= 1'b0;
     end else begin
-      peak_valid <= metric_valid && metric_window_end;
+      peak_valid <= metric_valid && metric_window_end && started[guard];
     end
   end
 
