@@ -233,9 +233,11 @@ Scattered-pilot phase check
 Every symbol that the preamble vote calls a data symbol is checked before release: the
 probe pass finds the strongest of the Dy candidate scattered-pilot combs. When two
 consecutive data symbols show the same mismatch against the counted l mod Dy, l is corrected
-and the second symbol is released with the flush flag. A data symbol misjudged as a preamble,
-or a missed preamble, therefore damages at most the two data symbols that follow it. The
-exact rule is in the acquisition section of `Datapath arithmetic`_.
+and the second symbol is released with the flush flag. In automatic mode every preamble
+also starts a new measurement, so the first data symbol after it whose comb is decided takes
+l mod Dy from its own comb. A data symbol misjudged as a preamble therefore costs no other
+symbol, and a missed preamble damages at most the one data symbol that follows it. The exact
+rule is in the acquisition section of `Datapath arithmetic`_.
 
 Reset scopes
 ------------
@@ -467,11 +469,11 @@ Frame phase
 
 The comb check of the acquisition datapath section runs on every data symbol. In
 automatic mode l mod Dy is measured again after every symbol whose row in the table of
-the release and drop section sets the remeasure flag, and after every gap in the sequence
-numbers. The first data symbol after such an event whose comb is decided then
-takes l mod Dy from its comb at once, without a second symbol. Before that, l is counted over
+the release and drop section sets the remeasure flag, after every preamble and after every
+gap in the sequence numbers. The first data symbol after such an event whose comb is
+decided then takes l mod Dy from its comb at once, without a second symbol. Before that, l is counted over
 the gap as if the missing symbols were data symbols. Because every symbol before F is
-dropped, the first decided data symbol from F on sets the frame phase. A symbol held back
+dropped, the first decided data symbol from F on sets the frame phase. A data symbol held back
 between F and R is not such an event, whereas a symbol dropped for its ratio is. Later mismatches
 need the two-symbol confirmation as before.
 

@@ -88,7 +88,7 @@ Offset Name                Access Reset        Scope Description
 0x078  FE_IQ               RW     0x0000_0000  D     IQ-imbalance preset or override
 0x07C  FE_AGC              RW     0x1000_1000  D     AGC gain preset and output target
 0x080  LOOP_SHIFT          RW     0x0C06_0A04  D     Tracking loop gains
-0x084  ACQ_THRESH          RW     0x999A_0400  D     Preamble and guard detection thresholds
+0x084  ACQ_THRESH          RW     0x999A_0300  D     Preamble and guard detection thresholds
 0x088  LOCK_THRESH         RW     0x0043_0400  D     Lock detector threshold and counts
 0x08C  TIMEOUT_A           RW     0x2008_0604  D     Acquisition state timeouts
 0x090  TIMEOUT_B           RW     0x0000_080C  D     Frame and fill timeouts, release hold
@@ -192,7 +192,7 @@ LOOP_SHIFT     12:8    CL_KI_SHIFT    RW     D     Carrier loop integral shift, 
 LOOP_SHIFT     20:16   SL_KP_SHIFT    RW     D     Clock loop proportional shift, reset 6
 LOOP_SHIFT     28:24   SL_KI_SHIFT    RW     D     Clock loop integral shift, reset 12
 ACQ_THRESH     15:0    PREAMBLE       RW     D     CP power ratio for a preamble, Q8.8,
-                                                   reset 4.0
+                                                   reset 3.0
 ACQ_THRESH     31:16   GUARD          RW     D     Guard correlation ratio, Q0.16, reset 0.6
 LOCK_THRESH    15:0    LOCK           RW     D     Phase error bound of the frequency lock,
                                                    turns · 2^16, reset 1/64 turn

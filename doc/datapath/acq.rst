@@ -145,20 +145,23 @@ is not confirmed is only remembered, because it may come from a damaged symbol. 
 an undecided or agreeing comb and a confirmed mismatch each clear the remembered one. An
 undecided data symbol is released as a data symbol with l = l_c.
 
-In automatic mode l mod 4 is also measured again. A symbol that is dropped at release, or
-a gap in ``seq``, sets a remeasure flag, which the reset also sets. In automatic mode l_c
-counts missing symbols as data symbols, so l_c grows by ``seq`` - the previous ``seq`` - 1
-over the value it would have without the gap (modulo 512). While the flag is set, the first
-data symbol whose comb is decided takes
-l = l_c + d at once and clears the flag. That symbol carries the flush flag when d != 0. A
+In automatic mode l mod 4 is also measured again. A preamble, a symbol that is dropped at
+release and a gap in ``seq`` each set a remeasure flag, which the reset also sets. A preamble
+sets it because the count restarts at l_c = 0 after it, which is wrong when the vote was. In
+automatic mode l_c counts missing symbols as data symbols, so l_c grows by ``seq`` - the
+previous ``seq`` - 1 over the value it would have without the gap (modulo 512). While the
+flag is set, the first data symbol whose comb is decided takes l = l_c + d at once and
+clears the flag. That symbol carries the flush flag when d != 0. A
 mismatch remembered before it is cleared. In manual mode none of this applies and l_c is
 the previous l + 1 whatever the gap.
 
-In automatic mode, after a data symbol is taken for a preamble or a preamble for a data
-symbol, the next data symbol is released with the wrong l mod 4 and the one after it is
-corrected, so two data symbols carry the wrong scattered-pilot positions into the estimator.
-In manual mode the wrong l mod 4 stays until the next preamble, and a wrong ``MAN_LMOD``
-stays until the first preamble.
+In automatic mode a data symbol taken for a preamble costs only its own cells, because the
+next data symbol with a decided comb takes l mod 4 from it at once, with the flush flag when
+the count was wrong. A preamble taken for a data symbol is normally released with an
+undecided comb. The data symbol after it keeps the counted l mod 4 and the next one is
+corrected, so one data symbol carries the wrong scattered-pilot positions into the
+estimator. In manual mode the wrong l mod 4 stays until
+the next preamble, and a wrong ``MAN_LMOD`` stays until the first preamble.
 
 Descriptor
 ~~~~~~~~~~
@@ -237,8 +240,8 @@ and its ratio is not low. Every other symbol is dropped: ``release_bus.drop`` is
 
 Every symbol that is not stale updates l, the remembered mismatch and the sequence number as
 a drained one does. A symbol that is not judged, or that is judged, not held and has a low
-ratio, also sets the remeasure flag. A held symbol leaves it as it is. A dropped symbol raises no PREAMBLE
-event, does not change the status, and sets the flush flag of the next symbol.
+ratio, also sets the remeasure flag. A held data symbol leaves it as it is. A dropped symbol
+raises no PREAMBLE event, does not change the status, and sets the flush flag of the next symbol.
 
 The sequencer changes ``release_open``, ``release_from``, ``drain_open`` and ``drain_from``
 only at boundaries, and the pass of symbol s lies between b_(s+1) and b_(s+2), so the
