@@ -210,7 +210,7 @@
 
 /* ACQ_THRESH */
 #define CPD_ACQ_THRESH_OFFSET                    0x084u
-#define CPD_ACQ_THRESH_RESET                     0x999A0400u
+#define CPD_ACQ_THRESH_RESET                     0x999A0300u
 #define CPD_ACQ_THRESH_PREAMBLE_SHIFT            0u
 #define CPD_ACQ_THRESH_PREAMBLE_MASK             0x0000FFFFu
 #define CPD_ACQ_THRESH_GUARD_SHIFT               16u

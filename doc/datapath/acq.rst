@@ -370,13 +370,14 @@ Test                        Checks
                             after it.
 ``acq_sp_wrong_l_gi64``     Automatic mode. A data symbol without CPs taken for a
                             preamble, for offsets 1, 2 and 3 at GI 1/64. The next
-                            symbol keeps the counted l, the one after it is corrected
-                            with ``flush``, later symbols are right without a flush.
+                            symbol is corrected with ``flush``, later symbols are
+                            right without a flush.
 ``acq_sp_wrong_l_gi128``    The same at GI 1/128.
 ``acq_sp_missed_preamble``  Automatic mode. A preamble that keeps its CPs is released as
-                            a data symbol with an undecided comb. Offsets 3, 2 and 1
+                            a data symbol with an undecided comb. Offsets 2 and 1
                             are corrected on the second symbol after it, offset 0 needs
-                            no correction.
+                            no correction. Offset 3 follows a preamble directly and is
+                            corrected on the first symbol after it.
 ``acq_sp_ingress``          Automatic mode. A full-scale tone on one grid carrier of
                             another comb, at 1/8 of the normal signal level, on 16
                             symbols. No decision changes, while a plain power sum per
@@ -384,9 +385,9 @@ Test                        Checks
 ``acq_sp_noise``            Automatic mode. Symbols with CPs but no scattered pilots are
                             undecided and keep the counted l. A comb one step ahead in
                             60 % of the groups fails the ratio test. A mismatch pair
-                            broken by an undecided symbol is not acted on. After a
-                            sequence gap l is counted over the gap and set from the
-                            first decided comb.
+                            after a missed preamble, broken by an undecided symbol, is
+                            not acted on. After a sequence gap l is counted over the
+                            gap and set from the first decided comb.
 ``acq_sp_geometry``         Eight windows (``window_start`` mod 96 of 0, 5, 40, 48,
                             64, 85 and two random), Kmin and Kmax inside and outside
                             the window, a 181-carrier signal below the vote minimum and a
@@ -409,15 +410,16 @@ Test                        Checks
                             flag of the old run's symbols, and ``release_from``
                             compared across the 16-bit wrap.
 ``acq_hold_ratio``          Automatic mode. Symbols judged and held back between F and
-                            R, a spoiled symbol among them that needs the two-symbol
-                            confirmation because a held symbol sets no remeasure
-                            flag, the flush of the first symbol drained at R, ratios
-                            one below and at the threshold, a ratio report for another
-                            symbol, three preambles and a data symbol with ratio 0
-                            followed by l taken from the comb at once, R far behind
-                            after a long run, a restart that clears the ratio copy,
-                            and manual mode with ratio 0. Every judged symbol must
-                            give a lock report (7 held, 6 dropped for the ratio).
+                            R, a spoiled symbol among them whose preamble vote sets
+                            the remeasure flag, a missed preamble whose mismatch needs
+                            the two-symbol confirmation because a held data symbol
+                            sets no flag, the flush of the first symbol drained at R,
+                            ratios one below and at the threshold, a ratio report for
+                            another symbol, three preambles and a data symbol with
+                            ratio 0 followed by l taken from the comb at once, R far
+                            behind after a long run, a restart that clears the ratio
+                            copy, and manual mode with ratio 0. Every judged symbol must
+                            give a lock report (9 held, 6 dropped for the ratio).
 ``lock_detect``             The lock detectors alone on 4,408 symbols from
                             ``dv/acq/lock_model.py``: 40 settings of the thresholds and
                             counts (0 included), ratios for other symbols, missing
@@ -426,6 +428,11 @@ Test                        Checks
                             limit, 11 frame unlocks inside a run), sequence gaps and
                             restarts. Flags and the phase error are compared after
                             every symbol.
+``acq_vote_qam4096``        Manual mode, ``ACQ_THRESH.PREAMBLE`` at its reset value.
+                            Both neighbours of 17 of the 30 pilots of a data symbol
+                            are 4096-QAM corner points (+-47, +-47) of power 1.62.
+                            The rule votes a preamble at 4.0, and the symbol must
+                            leave as a data symbol.
 ``acq_sp_manual``           Manual mode. ``man_lmod`` 2 above the sent l for six data
                             symbols, then a data symbol without CPs taken for a
                             preamble followed by five data symbols. Every confirmed

@@ -278,6 +278,9 @@ module tb_cpd_acq;
   // fills every other span carrier, so a probe outside the signal is seen.
   int tone_span;
   int split_comb;
+  int corner_pilots;
+  logic corner_vote_at_4;
+  logic [31:0] reset_word;
 
   task automatic make_bins(input logic cps_present, input int ingress_entry, input int sp_comb,
                            input logic gi128, input logic sp_tone);
@@ -312,6 +315,16 @@ module tb_cpd_acq;
         automatic int bin = span_bin(entry_span[entry]);
         bin_i[bin] = entry_sign[entry] ? -pilot_level : pilot_level;
         bin_q[bin] = 0;
+      end
+    end
+    // 4096-QAM corner points (+-47, +-47) of power 1.62 beside the first
+    // corner_pilots pilots
+    for (int unsigned entry = 0; entry < entry_count && entry < corner_pilots; entry++) begin
+      automatic int bin = span_bin(entry_span[entry]);
+      for (int side = -1; side <= 1; side += 2) begin
+        automatic int neighbour = int'(BIN_W'(bin + side));
+        bin_i[neighbour] = ($urandom_range(1) ? -1 : 1) * (data_level * 7344) / 10000;
+        bin_q[neighbour] = ($urandom_range(1) ? -1 : 1) * (data_level * 7344) / 10000;
       end
     end
     if (ingress_entry >= 0) begin
@@ -403,7 +416,7 @@ module tb_cpd_acq;
   endtask
 
   // Vote by the datapath rule on the stimulus bins
-  function automatic logic expected_preamble();
+  function automatic logic expected_preamble(input logic [15:0] threshold);
     int unsigned pass;
     pass = 0;
     if (list_empty) begin
@@ -419,7 +432,7 @@ module tb_cpd_acq;
       neighbour_power = longint'(bin_i[below]) * bin_i[below]
           + longint'(bin_q[below]) * bin_q[below] + longint'(bin_i[above]) * bin_i[above]
           + longint'(bin_q[above]) * bin_q[above];
-      if (centre_power * 512 > longint'(THRESHOLD) * neighbour_power) begin
+      if (centre_power * 512 > longint'(threshold) * neighbour_power) begin
         pass++;
       end
     end
@@ -551,7 +564,8 @@ module tb_cpd_acq;
     end
     make_list(list_size);
     make_bins(cps_present, ingress_entry, sp_comb, timing.gi128, sp_tone);
-    vote = expected_preamble();
+    vote = expected_preamble(cfg_bus.cfg.preamble_threshold);
+    corner_vote_at_4 = expected_preamble(16'h0400);
     // A vote over fewer than four pilots can go either way on a preamble, and
     // there only the rule is checked
     if (entry_count >= 4 && vote !== !cps_present) begin
@@ -661,7 +675,7 @@ module tb_cpd_acq;
       expected_seq_last = seq;
       expected_pending = mismatch && !confirmed && !remeasured;
       expected_pending_offset = offset;
-      expected_remeasure = !judged || (!held && low) || (remeasure && !remeasured);
+      expected_remeasure = !judged || (!held && low) || vote || (remeasure && !remeasured);
       expected_dropped_last = drop;
       expected_judged_once = expected_judged_once || (!cfg_bus.cfg.manual && judged);
       expected_drained_once = expected_drained_once || (!cfg_bus.cfg.manual && judged && !held);
@@ -1011,6 +1025,7 @@ module tb_cpd_acq;
     plain_sum_wrong                = 0;
     tx_l                           = 0;
     split_comb                     = -1;
+    corner_pilots                  = 0;
     tx_seq                         = '0;
     preambles_sent                 = 0;
     holding                        = 1'b0;
@@ -1136,10 +1151,6 @@ module tb_cpd_acq;
           tx_symbol(TX_PREAMBLE);
           repeat (round) tx_symbol(TX_DATA);
           tx_symbol(TX_SPOILED, 1'b0);
-          tx_symbol(TX_DATA, 1'b0);
-          if (released.lidx[1:0] != 2'd0 || released.flush) begin
-            fail($sformatf("seq %0d: corrected on the first mismatch", released.seq));
-          end
           tx_symbol(TX_DATA);
           expect_flush(1'b1);
           for (int n = 0; n < 4; n++) begin
@@ -1171,10 +1182,18 @@ module tb_cpd_acq;
           if (released.preamble || released.lidx[1:0] != 2'(round)) begin
             fail($sformatf("seq %0d: missed preamble left as %p", released.seq, released));
           end
-          tx_symbol(TX_DATA, offset == 0);
-          expect_flush(1'b0);
-          tx_symbol(TX_DATA);
-          expect_flush(offset != 0);
+          if (round == 0) begin
+            // still measuring after the preamble just before
+            tx_symbol(TX_DATA);
+            expect_flush(offset != 0);
+            tx_symbol(TX_DATA);
+            expect_flush(1'b0);
+          end else begin
+            tx_symbol(TX_DATA, offset == 0);
+            expect_flush(1'b0);
+            tx_symbol(TX_DATA);
+            expect_flush(offset != 0);
+          end
           for (int n = 0; n < 3; n++) begin
             tx_symbol(TX_DATA);
             expect_flush(1'b0);
@@ -1220,7 +1239,8 @@ module tb_cpd_acq;
         // mismatch, undecided, mismatch, mismatch
         tx_symbol(TX_PREAMBLE);
         tx_symbol(TX_DATA);
-        tx_symbol(TX_SPOILED, 1'b0);
+        tx_symbol(TX_DATA);
+        tx_symbol(TX_MISSED, 1'b0);
         tx_symbol(TX_DATA, 1'b0);
         tx_symbol(TX_NOISE, 1'b0);
         tx_symbol(TX_DATA, 1'b0);
@@ -1230,8 +1250,10 @@ module tb_cpd_acq;
         // mismatch, then a gap: l is counted over the gap and measured again
         // on the first data symbol after it
         tx_symbol(TX_PREAMBLE);
-        tx_symbol(TX_SPOILED, 1'b0);
+        tx_symbol(TX_DATA);
+        tx_symbol(TX_MISSED, 1'b0);
         tx_symbol(TX_DATA, 1'b0);
+        expect_flush(1'b0);
         tx_seq++;
         tx_l++;
         tx_symbol(TX_DATA);
@@ -1338,9 +1360,16 @@ module tb_cpd_acq;
         tx_symbol(TX_DATA);
         expect_drop(1'b1);
 
-        // a held symbol does not set the remeasure flag, so a spoiled data
-        // symbol needs the two-symbol confirmation while held
+        // a preamble vote sets the remeasure flag even while held, so the
+        // data symbol after a spoiled one takes its comb at once
         tx_symbol(TX_SPOILED, 1'b0);
+        tx_symbol(TX_DATA);
+        expect_drop(1'b1);
+        expect_flush(1'b1);
+
+        // a held data symbol leaves the flag alone, so after a missed
+        // preamble the mismatch needs the two-symbol confirmation
+        tx_symbol(TX_MISSED, 1'b0);
         tx_symbol(TX_DATA, 1'b0);
         if (released.lidx[1:0] == 2'(tx_l - 1)) begin
           fail($sformatf("seq %0d: held symbol measured l again", released.seq));
@@ -1348,13 +1377,13 @@ module tb_cpd_acq;
         tx_symbol(TX_DATA);
         expect_drop(1'b1);
         expect_flush(1'b1);
-        if (lock_reports != 5) begin
-          fail($sformatf("%0d lock reports for 5 held symbols", lock_reports));
+        if (lock_reports != 7) begin
+          fail($sformatf("%0d lock reports for 7 held symbols", lock_reports));
         end
 
-        // FILL entered at L = 8 with a hold of 2, the ratio of a held symbol
+        // FILL entered at L = 10 with a hold of 2, the ratio of a held symbol
         // is low
-        cfg_bus.drain_from = 16'd10;
+        cfg_bus.drain_from = 16'd12;
         cfg_bus.drain_open = 1'b1;
         tx_symbol(TX_DATA);
         expect_drop(1'b1);
@@ -1436,12 +1465,29 @@ module tb_cpd_acq;
         next_ratio = 0;
         tx_symbol(TX_DATA);
         expect_drop(1'b0);
-        if (held_symbols != 7 || low_ratio_drops != 6) begin
-          fail($sformatf("%0d held symbols and %0d low-ratio drops, expected 7 and 6",
+        if (held_symbols != 9 || low_ratio_drops != 6) begin
+          fail($sformatf("%0d held symbols and %0d low-ratio drops, expected 9 and 6",
                          held_symbols, low_ratio_drops));
         end
       end
       // manual mode: confirmed mismatches leave l on its count
+      // clean 4096-QAM corner points beside 17 of the 30 pilots, reset threshold
+      "acq_vote_qam4096": begin
+        reset_word = cpd_regs_pkg::cfg_reset(cpd_regs_pkg::IDX_ACQ_THRESH);
+        cfg_bus.cfg.preamble_threshold = reset_word[15:0];
+        symbol(16'd0, 1'b1);
+        symbol(16'd1, 1'b0);
+        corner_pilots = 17;
+        symbol(16'd2, 1'b0);
+        if (!corner_vote_at_4) begin
+          fail("corner points give no preamble vote at 4.0");
+        end
+        if (released.preamble) begin
+          fail($sformatf("threshold 0x%04h: data symbol voted a preamble", reset_word[15:0]));
+        end
+        corner_pilots = 0;
+        symbol(16'd3, 1'b0);
+      end
       "acq_sp_manual": begin
         cfg_bus.cfg.man_lmod = 2'd2;
         window(WINDOW_DEFAULT, WINDOW_DEFAULT, WINDOW_DEFAULT + KL1 - 1);

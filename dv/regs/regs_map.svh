@@ -54,7 +54,7 @@ reg_entry_t reg_map [NumRegs] = '{
   '{"FE_IQ",            'h078, ACC_RW,  32'h0000_0000, 32'hFFFF_FFFF, 1'b0},
   '{"FE_AGC",           'h07C, ACC_RW,  32'h1000_1000, 32'hFFFF_FFFF, 1'b0},
   '{"LOOP_SHIFT",       'h080, ACC_RW,  32'h0C06_0A04, 32'h1F1F_1F1F, 1'b0},
-  '{"ACQ_THRESH",       'h084, ACC_RW,  32'h999A_0400, 32'hFFFF_FFFF, 1'b0},
+  '{"ACQ_THRESH",       'h084, ACC_RW,  32'h999A_0300, 32'hFFFF_FFFF, 1'b0},
   '{"LOCK_THRESH",      'h088, ACC_RW,  32'h0043_0400, 32'h00FF_FFFF, 1'b0},
   '{"TIMEOUT_A",        'h08C, ACC_RW,  32'h2008_0604, 32'hFFFF_FFFF, 1'b0},
   '{"TIMEOUT_B",        'h090, ACC_RW,  32'h0000_080C, 32'h000F_FFFF, 1'b0},

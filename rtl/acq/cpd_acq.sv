@@ -453,7 +453,8 @@ module cpd_acq
   logic       remeasure;
   logic       remeasured;
 
-  // After a drop or a gap the first decided comb sets l mod 4 at once
+  // After a preamble, a drop or a gap the first decided comb sets l mod 4 at
+  // once. A preamble counts because a data symbol voted a preamble restarts l.
   assign remeasure = !cfg_bus.cfg.manual && (remeasure_q || seq_gap);
   assign remeasured = remeasure && !preamble && comb_decided;
 
@@ -472,7 +473,7 @@ module cpd_acq
     end else if (decide && !pass_stale) begin
       pending        <= mismatch && !confirmed && !remeasured;
       pending_offset <= comb_offset;
-      remeasure_q    <= drop_remeasure || (remeasure && !remeasured);
+      remeasure_q    <= drop_remeasure || preamble || (remeasure && !remeasured);
     end
   end
 

@@ -330,7 +330,7 @@ package cpd_regs_pkg;
       IDX_FE_CTRL:     return 32'h000C_CC00;
       IDX_FE_AGC:      return 32'h1000_1000;
       IDX_LOOP_SHIFT:  return 32'h0C06_0A04;
-      IDX_ACQ_THRESH:  return 32'h999A_0400;
+      IDX_ACQ_THRESH:  return 32'h999A_0300;
       IDX_LOCK_THRESH: return 32'h0043_0400;
       IDX_TIMEOUT_A:   return 32'h2008_0604;
       IDX_TIMEOUT_B:   return 32'h0000_080C;
