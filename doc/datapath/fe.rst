@@ -54,13 +54,33 @@ its own 40-bit accumulator A (16 integer and 24 fraction bits):
 .. math::
 
    A_{j+1} = \begin{cases} \texttt{dc\_value} \cdot 2^{24} & \texttt{dc\_override} \\
-                           A_j & \texttt{dc\_freeze} \\
+                           A_j & \texttt{dc\_freeze} \text{ or } k_0 \text{ held} \\
                            A_j + a_j \cdot 2^{16 - \texttt{dc\_shift}} & \text{otherwise} \end{cases}
 
 The loop gain is 2^-(dc_shift + 8) per sample. ``dc_value`` is ``dc_i_value`` or
 ``dc_q_value`` in front-end LSBs (input LSB / 8). The accumulator is loaded with
 ``dc_value`` · 2^24 during the datapath reset and in every clock with ``dc_override`` set. D
 never leaves the range of the samples it follows, so A needs no saturation.
+
+The window's centre carrier k_0 = ``window_start`` + 1704, which the tuner places at 0 Hz,
+is held when it is a multiple of 48 or of 64, which is one window in 32. The loop then keeps
+A as with ``dc_freeze``. The guard turns carrier k by k·Ng/4096 turns from one symbol to
+the next. A continual pilot on k_0 therefore returns to the same phase in every symbol when
+k_0 is a multiple of 64 (Ng = 64) or 128 (Ng = 32), and a scattered pilot, present in every
+fourth symbol, when k_0 is a multiple of 48 (Dx = 12) or 96 (Dx = 24). Its mean is then a
+constant that no loop in the time domain can tell from tuner DC, and the loop would remove
+the pilot, which the channel estimator interpolates from. In a held window D stays at
+``dc_value``, so a tuner DC offset there must be set through ``FE_DC``.
+
+In every other window a pilot on k_0 that lies on the Dx grid turns by at least 1/16 turn
+over its period of one or four symbols, and its mean over 16 symbols is 0. The loop follows
+such a pilot by about 2^-(dc_shift + 8)·S / (2 sin(π/16)) of its amplitude, where S is the
+number of input samples per symbol. At the reset shift of 12 this is 2.0% in the 8 MHz mode
+and 2.7% in the 6 MHz mode. Data cells on k_0 have a mean of 0.
+
+The rule names the carrier at 0 Hz of a signal at its nominal frequency. A signal received
+m whole carriers above it puts carrier k_0 - m at 0 Hz, and a pilot with a returning phase
+there is not protected unless the fractional offset turns it by 1/16 turn a symbol or more.
 
 IQ imbalance correction
 ~~~~~~~~~~~~~~~~~~~~~~~
