@@ -409,7 +409,8 @@ Test                       Stimulus and figure
 ``fe_bitexact_8m``         Same with a word, a step 100 ppm above 2.0 and irregular strobes
 ``fe_bitexact_6m_closed``  6 MHz mode, words and step from the loop interface
 ``fe_bitexact_random_1``   Every configuration field at random, strong input, strobe spacing
-                           of 1 to 6 clocks (also ``_2`` to ``_4`` with other seeds)
+                           of 1 to 6 clocks (also ``_2`` to ``_4`` with other seeds). The
+                           centre carrier is a multiple of 64, of 48 or any carrier
 ``fe_reset_mid``           Datapath reset in mid-traffic, a strobe in the first clock after
 ``fe_rate``                Strobe spacing of 1 to 6 clocks, dropped count and events
 ``fe_farrow_8m``           Tones across the span with the edge tones, step 2.0001.
@@ -424,6 +425,10 @@ Test                       Stimulus and figure
 ``fe_boundary_closed``     Same with the loop interface
 ``fe_dc_iq``               Known DC, gain 1.05 and 3 degrees, loop values against the closed
                            form above
+``fe_dc_hold_cp``          DC (60, -35) on the input, ``dc_shift`` 1, centre carrier 6912
+                           (CP 96 of the third block, a multiple of 64). D must stay at the
+                           preset (40, -24)
+``fe_dc_hold_sp``          Same with centre carrier 6960, a multiple of 48
 ``fe_agc``                 Output power against the target after settling
 ``fe_agc_clip``            Gain 4.9 in override, clip events against the model
 ``fe_override``            Override values in the status and in the output

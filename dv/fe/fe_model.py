@@ -77,8 +77,13 @@ class Config:
         self.iq_phase_value = 0
         self.agc_gain_value = 4096
         self.agc_target = 2048
+        self.window_start = 0
         for key, value in fields.items():
             setattr(self, key, value)
+
+    def centre_held(self):
+        centre = self.window_start + 1704
+        return centre % 64 == 0 or centre % 48 == 0
 
     def word(self):
         return signed(self.man_nco if self.loops_open else self.nco_word, NCO_W)
@@ -135,7 +140,7 @@ class FrontEnd:
             diff = sat(sample[n] * 8 - offset, 16)
             if cfg.dc_override:
                 self.dc_acc[n] = values[n] << 24
-            elif not cfg.dc_freeze:
+            elif not (cfg.dc_freeze or cfg.centre_held()):
                 self.dc_acc[n] += diff << (16 - cfg.dc_shift)
             out.append(diff)
         return out

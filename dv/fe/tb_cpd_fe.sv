@@ -143,6 +143,7 @@ module tb_cpd_fe;
     $fdisplay(log_file, "cfg iq_phase_value %0d", longint'(cfg_bus.cfg.iq_phase_value));
     $fdisplay(log_file, "cfg agc_gain_value %0d", longint'(cfg_bus.cfg.agc_gain_value));
     $fdisplay(log_file, "cfg agc_target %0d", longint'(cfg_bus.cfg.agc_target));
+    $fdisplay(log_file, "cfg window_start %0d", longint'(cfg_bus.cfg.window_start));
   endtask
 
   task automatic write_status();
@@ -292,6 +293,12 @@ module tb_cpd_fe;
     cfg_bus.cfg.iq_phase_value = 16'($urandom);
     cfg_bus.cfg.agc_gain_value = 16'($urandom);
     cfg_bus.cfg.agc_target     = 16'($urandom);
+    // centre carrier on a multiple of 64, of 48 or anywhere
+    case ($urandom % 3)
+      0: cfg_bus.cfg.window_start = CARRIER_W'(64 * (30 + $urandom % 16000) - 1704);
+      1: cfg_bus.cfg.window_start = CARRIER_W'(48 * (40 + $urandom % 21000) - 1704);
+      default: cfg_bus.cfg.window_start = CARRIER_W'(96 + $urandom % 1_044_977);
+    endcase
     write_cfg();
     apply_reset(5);
     run_random(12000, 300.0 + 900.0 * uniform(), 400.0 * (uniform() - 0.5),
@@ -554,6 +561,31 @@ module tb_cpd_fe;
     end
   endtask
 
+  // DC on the input with the centre carrier on a multiple of 48 or 64, where the
+  // DC loop must keep its preset while the fast loop would move it at once
+  task automatic test_dc_hold();
+    int unsigned centre;
+    if (!$value$plusargs("centre=%d", centre)) begin
+      centre = 6912;
+    end
+    cfg_bus.cfg.window_start = CARRIER_W'(centre - 1704);
+    cfg_bus.cfg.dc_shift     = 4'd1;
+    cfg_bus.cfg.iq_shift     = 4'd0;
+    cfg_bus.cfg.agc_shift    = 4'd2;
+    cfg_bus.cfg.dc_i_value   = 16'sd40;
+    cfg_bus.cfg.dc_q_value   = -16'sd24;
+    write_cfg();
+    apply_reset(5);
+    run_random(12000, 400.0, 60.0, -35.0, 1.0, 0.0, 1);
+    idle(64);
+    write_status();
+    if (cfg_bus.fe_status.dc_i !== 16'sd40 || cfg_bus.fe_status.dc_q !== -16'sd24) begin
+      $display("FAIL centre %0d: DC estimate %0d %0d left the preset", centre,
+               cfg_bus.fe_status.dc_i, cfg_bus.fe_status.dc_q);
+      errors++;
+    end
+  endtask
+
   // Loops converge, freeze, then the stimulus moves and the estimates must hold
   task automatic test_freeze();
     fe_status_t held;
@@ -690,6 +722,7 @@ module tb_cpd_fe;
       "boundary_open":      test_boundary(1'b0);
       "boundary_closed":    test_boundary(1'b1);
       "dc_iq":              test_dc_iq();
+      "dc_hold":            test_dc_hold();
       "agc":                test_agc();
       "clip":               test_clip();
       "override":           test_override();

@@ -99,21 +99,22 @@ module cpd_fe
   // DC and IQ correction
   // ---------------------------------------------------------------------------
   cpd_fe_dc u_dc (
-      .clk      (clk),
-      .rst_n    (chain_rst_n),
-      .in_valid (rate_valid),
-      .in_i     (rate_i),
-      .in_q     (rate_q),
-      .freeze   (cfg_bus.cfg.dc_freeze),
-      .override (cfg_bus.cfg.dc_override),
-      .shift    (cfg_bus.cfg.dc_shift),
-      .value_i  (cfg_bus.cfg.dc_i_value),
-      .value_q  (cfg_bus.cfg.dc_q_value),
-      .out_valid(dc_valid),
-      .out_i    (dc_i),
-      .out_q    (dc_q),
-      .offset_i (dc_offset_i),
-      .offset_q (dc_offset_q)
+      .clk         (clk),
+      .rst_n       (chain_rst_n),
+      .in_valid    (rate_valid),
+      .in_i        (rate_i),
+      .in_q        (rate_q),
+      .freeze      (cfg_bus.cfg.dc_freeze),
+      .override    (cfg_bus.cfg.dc_override),
+      .window_start(cfg_bus.cfg.window_start),
+      .shift       (cfg_bus.cfg.dc_shift),
+      .value_i     (cfg_bus.cfg.dc_i_value),
+      .value_q     (cfg_bus.cfg.dc_q_value),
+      .out_valid   (dc_valid),
+      .out_i       (dc_i),
+      .out_q       (dc_q),
+      .offset_i    (dc_offset_i),
+      .offset_q    (dc_offset_q)
   );
 
   cpd_fe_iq u_iq (

@@ -15,6 +15,7 @@ module cpd_fe_dc
 
     input logic                      freeze,
     input logic                      override,
+    input carrier_t                  window_start,
     input logic       [SHIFT4_W-1:0] shift,
     input fe_sample_t                value_i,
     input fe_sample_t                value_q,
@@ -27,6 +28,8 @@ module cpd_fe_dc
 );
 
   localparam int unsigned LIFT_W = $clog2(DC_LIFT + 1);
+  localparam int unsigned SIXTEENTHS_W = CARRIER_W - 4;
+  localparam carrier_t CENTRE_OFFSET = CARRIER_W'(SPAN_HALF - SPAN_MARGIN);
 
   typedef logic signed [DC_ACC_W-1:0] dc_acc_t;
 
@@ -40,6 +43,46 @@ module cpd_fe_dc
   logic                    update_valid;
   logic       [LIFT_W-1:0] update_lift;
 
+  // ---------------------------------------------------------------------------
+  // Centre carrier check
+  // ---------------------------------------------------------------------------
+
+  // A pilot on the carrier at 0 Hz whose phase returns every symbol (CP on a
+  // multiple of 64) or every fourth symbol (SP on a multiple of 48) looks like
+  // tuner DC, so the loop holds for such a window instead of removing it.
+  function automatic logic [1:0] modulo3(input logic [SIXTEENTHS_W-1:0] number);
+    logic [1:0] residue;
+    logic [2:0] step;
+    residue = 2'd0;
+    for (int bit_index = SIXTEENTHS_W - 1; bit_index >= 0; bit_index--) begin
+      step = {residue, number[bit_index]};
+      unique case (step)
+        3'b000:  residue = 2'd0;
+        3'b001:  residue = 2'd1;
+        3'b010:  residue = 2'd2;
+        3'b011:  residue = 2'd0;
+        3'b100:  residue = 2'd1;
+        3'b101:  residue = 2'd2;
+        default: residue = 2'd0;
+      endcase
+    end
+    return residue;
+  endfunction
+
+  carrier_t centre;
+  logic     centre_held;
+
+  assign centre = window_start + CENTRE_OFFSET;
+
+  // The window is static while the datapath runs
+  always_ff @(posedge clk) begin
+    centre_held <= (centre[5:0] == '0) ||
+        ((centre[3:0] == '0) && (modulo3(centre[CARRIER_W-1:4]) == 2'd0));
+  end
+
+  // ---------------------------------------------------------------------------
+  // Correction and loop
+  // ---------------------------------------------------------------------------
   assign sample[0] = in_i;
   assign sample[1] = in_q;
   assign value[0]  = value_i;
@@ -81,7 +124,7 @@ module cpd_fe_dc
       update_valid <= 1'b0;
     end else begin
       out_valid    <= in_valid;
-      update_valid <= in_valid && !freeze && !override;
+      update_valid <= in_valid && !freeze && !override && !centre_held;
     end
   end
 
