@@ -53,8 +53,8 @@ its own 40-bit accumulator A (16 integer and 24 fraction bits):
 
 .. math::
 
-   A_{j+1} = \begin{cases} \texttt{dc\_value} \cdot 2^{24} & \texttt{dc\_override} \\
-                           A_j & \texttt{dc\_freeze} \text{ or } k_0 \text{ held} \\
+   A_{j+1} = \begin{cases} \texttt{dc\_value} \cdot 2^{24} & \texttt{dc\_override} \text{ or } h_j \\
+                           A_j & \texttt{dc\_freeze} \\
                            A_j + a_j \cdot 2^{16 - \texttt{dc\_shift}} & \text{otherwise} \end{cases}
 
 The loop gain is 2^-(dc_shift + 8) per sample. ``dc_value`` is ``dc_i_value`` or
@@ -62,25 +62,52 @@ The loop gain is 2^-(dc_shift + 8) per sample. ``dc_value`` is ``dc_i_value`` or
 ``dc_value`` · 2^24 during the datapath reset and in every clock with ``dc_override`` set. D
 never leaves the range of the samples it follows, so A needs no saturation.
 
-The window's centre carrier k_0 = ``window_start`` + 1704, which the tuner places at 0 Hz,
-is held when it is a multiple of 48 or of 64, which is one window in 32. The loop then keeps
-A as with ``dc_freeze``. The guard turns carrier k by k·Ng/4096 turns from one symbol to
-the next. A continual pilot on k_0 therefore returns to the same phase in every symbol when
-k_0 is a multiple of 64 (Ng = 64) or 128 (Ng = 32), and a scattered pilot, present in every
-fourth symbol, when k_0 is a multiple of 48 (Dx = 12) or 96 (Dx = 24). Its mean is then a
-constant that no loop in the time domain can tell from tuner DC, and the loop would remove
-the pilot, which the channel estimator interpolates from. In a held window D stays at
-``dc_value``, so a tuner DC offset there must be set through ``FE_DC``.
+Pilot at 0 Hz
+^^^^^^^^^^^^^
 
-In every other window a pilot on k_0 that lies on the Dx grid turns by at least 1/16 turn
-over its period of one or four symbols, and its mean over 16 symbols is 0. The loop follows
-such a pilot by about 2^-(dc_shift + 8)·S / (2 sin(π/16)) of its amplitude, where S is the
-number of input samples per symbol. At the reset shift of 12 this is 2.0% in the 8 MHz mode
-and 2.7% in the 6 MHz mode. Data cells on k_0 have a mean of 0.
+The loop must not learn a pilot that sits at tuner 0 Hz. The guard advances every carrier
+by the same phase from one symbol to the next, seen from the tuner's 0 Hz. When that step
+is close to a whole turn, a continual pilot near 0 Hz has a constant mean, and so has a
+scattered pilot, present in every fourth symbol, when four steps are close to a whole turn.
+No loop in the time domain can tell such a mean from tuner DC, and the channel estimator
+would interpolate from the damaged pilot. Sample j is therefore held (h_j) when the carrier
+nearest 0 Hz lies on the scattered-pilot grid and either step is within 1/16 turn of a whole
+number, for Ng = 64 or Ng = 32. A held sample loads A with the preset, which also removes
+any part of a pilot learned before the NCO word named the carrier.
 
-The rule names the carrier at 0 Hz of a signal at its nominal frequency. A signal received
-m whole carriers above it puts carrier k_0 - m at 0 Hz, and a pilot with a returning phase
-there is not protected unless the fractional offset turns it by 1/16 turn a symbol or more.
+The terms of sample j follow from the word W_j with which it advances the NCO phase and from
+the window's centre carrier k_0 = ``window_start`` + 1704. The following table gives them in
+the order they are formed. Shifts are arithmetic, and mod gives the non-negative remainder.
+
+=========== =================================================================================
+Term        Definition
+=========== =================================================================================
+o           W_j in the 8 MHz mode, (W_j · 87381) >> 16 in the 6 MHz mode (NCO offset in
+            carriers · 2^11)
+e           (o - 2048 · k_0) mod 2^18
+P_64, P_32  (130 · e) mod 2^18 and (129 · e) mod 2^18 (phase step per symbol in turns · 2^18)
+near(P)     P < 16384 or P > 245760
+near4(P)    (P mod 65536) < 4096 or (P mod 65536) > 61440
+k_z         (k_0 - ((o + 1024) >> 11)) mod 2^20, the carrier nearest 0 Hz
+h_j         k_z mod 12 = 0, and near or near4 holds for P_64 or for P_32
+=========== =================================================================================
+
+At zero offset (W_j = 0) the rule holds a window whose centre carrier is a multiple of 48,
+or lies 132 or 252 above a multiple of 384, which is 2.6% of all windows. A continual pilot
+whose phase returns in every symbol lies on a multiple of 64 (Ng = 64) or 128 (Ng = 32), so
+on the grid it lies on a multiple of 192 or 384, which the multiples of 48 include. A pilot
+on the grid that is not held turns by at least 1/16 turn
+over its period of one or four symbols. The loop follows it by about
+2^-(dc_shift + 8)·S / (2 sin(π/16)) of its amplitude, where S is the number of input samples
+per symbol, which is 2.0% in the 8 MHz mode and 2.7% in the 6 MHz mode at the reset shift of
+12. A continual pilot off the grid may be learned, but it carries no channel estimate, and
+the loop shortens it without turning its phase.
+
+While samples are held, D stays at ``dc_value`` and the block removes no tuner DC. A tuner
+DC offset then falls on the pilot at 0 Hz and on the carriers next to it, and software that
+knows the offset must write it to ``FE_DC`` (input LSB × 8). The hold follows the word in
+use, so it can start or end when a correction changes the word. The rule assumes that the
+word removes the offset of the received signal.
 
 IQ imbalance correction
 ~~~~~~~~~~~~~~~~~~~~~~~
