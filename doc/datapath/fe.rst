@@ -377,7 +377,10 @@ Step                          Clock     Multipliers
 ============================= ========= ================================================
 Rate check                    0         none
 DC removal                    1         none
-DC loop update                2         none
+DC hold word                  1         none
+DC hold offset o              2         constant 87381 only
+DC hold e, P and k_z          3         constants 130 and 129 only
+DC loop update and hold       4         none
 NCO S, δ and q                -3        constant K only
 NCO C and δ·S                 -2        1 (24 x 17)
 NCO δ·C                       -1        the 1 of δ·S
@@ -456,6 +459,11 @@ Test                       Stimulus and figure
                            (CP 96 of the third block, a multiple of 64). D must stay at the
                            preset (40, -24)
 ``fe_dc_hold_sp``          Same with centre carrier 6960, a multiple of 48
+``fe_dc_hold_offset``      Centre carrier 6962 and a word of 4116, 2.01 carriers, which puts
+                           carrier 6960 near 0 Hz. D must stay at the preset
+``fe_dc_hold_offset_6m``   Same in the 6 MHz mode with a word of 3072
+``fe_dc_run_offset``       Centre carrier 6960 and a word of 4096, which puts carrier 6958 at
+                           0 Hz. The loop must run
 ``fe_agc``                 Output power against the target after settling
 ``fe_agc_clip``            Gain 4.9 in override, clip events against the model
 ``fe_override``            Override values in the status and in the output

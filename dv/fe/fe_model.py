@@ -81,9 +81,18 @@ class Config:
         for key, value in fields.items():
             setattr(self, key, value)
 
-    def centre_held(self):
+    def centre_hold(self, word):
+        """Hold of the DC loop for a sample that advances the NCO by word."""
+        offset = (word * 87381) >> 16 if self.bw6 else word
         centre = self.window_start + 1704
-        return centre % 64 == 0 or centre % 48 == 0
+        distance = (offset - 2048 * centre) % (1 << 18)
+        nearest = (centre - ((offset + 1024) >> 11)) % (1 << 20)
+        returning = False
+        for step in (130, 129):
+            turn = (step * distance) % (1 << 18)
+            fine = turn % (1 << 16)
+            returning |= turn < 16384 or turn > 245760 or fine < 4096 or fine > 61440
+        return returning and nearest % 12 == 0
 
     def word(self):
         return signed(self.man_nco if self.loops_open else self.nco_word, NCO_W)
@@ -131,16 +140,17 @@ class FrontEnd:
         self.outputs = []
 
     # DC removal
-    def dc(self, sample):
+    def dc(self, sample, word):
         cfg = self.cfg
+        hold = cfg.centre_hold(word)
         values = (cfg.dc_i_value, cfg.dc_q_value)
         out = []
         for n in range(2):
             offset = values[n] if cfg.dc_override else self.dc_acc[n] >> 24
             diff = sat(sample[n] * 8 - offset, 16)
-            if cfg.dc_override:
+            if cfg.dc_override or hold:
                 self.dc_acc[n] = values[n] << 24
-            elif not (cfg.dc_freeze or cfg.centre_held()):
+            elif not cfg.dc_freeze:
                 self.dc_acc[n] += diff << (16 - cfg.dc_shift)
             out.append(diff)
         return out
@@ -260,7 +270,8 @@ class FrontEnd:
     def push(self, sample, word=None, step=None):
         """One accepted 12-bit sample in, an elementary sample or None out.
         word and step override the configured values for this sample."""
-        stage = self.dc(sample)
+        word = self.cfg.word() if word is None else word
+        stage = self.dc(sample, word)
         stage = self.iq(stage)
         stage = self.mix(stage, word)
         stage = self.farrow(stage, step)

@@ -561,14 +561,27 @@ module tb_cpd_fe;
     end
   endtask
 
-  // DC on the input with the centre carrier on a multiple of 48 or 64, where the
-  // DC loop must keep its preset while the fast loop would move it at once
+  // DC on the input and a pilot at tuner 0 Hz that returns, where the DC loop
+  // must keep its preset while the fast loop would move it at once. With
+  // +expect_run the carrier at 0 Hz does not return and the loop must run.
   task automatic test_dc_hold();
     int unsigned centre;
+    int          word;
+    int          six;
+    logic        expect_run;
     if (!$value$plusargs("centre=%d", centre)) begin
       centre = 6912;
     end
+    if (!$value$plusargs("word=%d", word)) begin
+      word = 0;
+    end
+    if (!$value$plusargs("bw6=%d", six)) begin
+      six = 0;
+    end
+    expect_run               = $test$plusargs("expect_run");
     cfg_bus.cfg.window_start = CARRIER_W'(centre - 1704);
+    cfg_bus.cfg.man_nco      = NCO_W'(word);
+    cfg_bus.cfg.bw6          = 1'(six);
     cfg_bus.cfg.dc_shift     = 4'd1;
     cfg_bus.cfg.iq_shift     = 4'd0;
     cfg_bus.cfg.agc_shift    = 4'd2;
@@ -579,8 +592,13 @@ module tb_cpd_fe;
     run_random(12000, 400.0, 60.0, -35.0, 1.0, 0.0, 1);
     idle(64);
     write_status();
-    if (cfg_bus.fe_status.dc_i !== 16'sd40 || cfg_bus.fe_status.dc_q !== -16'sd24) begin
-      $display("FAIL centre %0d: DC estimate %0d %0d left the preset", centre,
+    if (expect_run && cfg_bus.fe_status.dc_i === 16'sd40) begin
+      $display("FAIL centre %0d, word %0d: DC loop held", centre, word);
+      errors++;
+    end
+    if (!expect_run && (cfg_bus.fe_status.dc_i !== 16'sd40
+                        || cfg_bus.fe_status.dc_q !== -16'sd24)) begin
+      $display("FAIL centre %0d, word %0d: DC estimate %0d %0d left the preset", centre, word,
                cfg_bus.fe_status.dc_i, cfg_bus.fe_status.dc_q);
       errors++;
     end

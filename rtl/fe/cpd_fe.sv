@@ -40,6 +40,7 @@ module cpd_fe
   logic signed  [  IQ_W-1:0] iq_phase;
 
   logic signed  [ NCO_W-1:0] nco_word_next;
+  logic signed  [ NCO_W-1:0] nco_word_in_use;
   logic                      word_take;
 
   logic                      word_load;
@@ -106,10 +107,12 @@ module cpd_fe
       .in_q        (rate_q),
       .freeze      (cfg_bus.cfg.dc_freeze),
       .override    (cfg_bus.cfg.dc_override),
-      .window_start(cfg_bus.cfg.window_start),
       .shift       (cfg_bus.cfg.dc_shift),
       .value_i     (cfg_bus.cfg.dc_i_value),
       .value_q     (cfg_bus.cfg.dc_q_value),
+      .bw6         (cfg_bus.cfg.bw6),
+      .window_start(cfg_bus.cfg.window_start),
+      .word        (nco_word_in_use),
       .out_valid   (dc_valid),
       .out_i       (dc_i),
       .out_q       (dc_q),
@@ -151,16 +154,17 @@ module cpd_fe
   end
 
   cpd_fe_nco u_nco (
-      .clk       (clk),
-      .rst_n     (chain_rst_n),
-      .advance   (rate_valid),
-      .boundary  (cfg_bus.cfg.manual && loop.boundary),
-      .word_next (nco_word_next),
-      .word_take (word_take),
-      .word_taken(word_value),
-      .trig_valid(trig_valid),
-      .cosine    (cosine),
-      .sine      (sine)
+      .clk        (clk),
+      .rst_n      (chain_rst_n),
+      .advance    (rate_valid),
+      .boundary   (cfg_bus.cfg.manual && loop.boundary),
+      .word_next  (nco_word_next),
+      .word_take  (word_take),
+      .word_taken (word_value),
+      .word_in_use(nco_word_in_use),
+      .trig_valid (trig_valid),
+      .cosine     (cosine),
+      .sine       (sine)
   );
 
   cpd_fe_mixer u_mixer (

@@ -15,10 +15,14 @@ module cpd_fe_dc
 
     input logic                      freeze,
     input logic                      override,
-    input carrier_t                  window_start,
     input logic       [SHIFT4_W-1:0] shift,
     input fe_sample_t                value_i,
     input fe_sample_t                value_q,
+
+    // pilot hold
+    input logic                    bw6,
+    input carrier_t                window_start,
+    input logic signed [NCO_W-1:0] word,
 
     output logic       out_valid,
     output fe_sample_t out_i,
@@ -28,8 +32,6 @@ module cpd_fe_dc
 );
 
   localparam int unsigned LIFT_W = $clog2(DC_LIFT + 1);
-  localparam int unsigned SIXTEENTHS_W = CARRIER_W - 4;
-  localparam carrier_t CENTRE_OFFSET = CARRIER_W'(SPAN_HALF - SPAN_MARGIN);
 
   typedef logic signed [DC_ACC_W-1:0] dc_acc_t;
 
@@ -41,53 +43,34 @@ module cpd_fe_dc
   dc_acc_t                 acc          [2];
 
   logic                    update_valid;
+  logic                    update_wait;
+  logic                    update_last;
   logic       [LIFT_W-1:0] update_lift;
+  logic                    hold_valid;
+  logic                    hold;
 
-  // ---------------------------------------------------------------------------
-  // Centre carrier check
-  // ---------------------------------------------------------------------------
-
-  // A pilot on the carrier at 0 Hz whose phase returns every symbol (CP on a
-  // multiple of 64) or every fourth symbol (SP on a multiple of 48) looks like
-  // tuner DC, so the loop holds for such a window instead of removing it.
-  function automatic logic [1:0] modulo3(input logic [SIXTEENTHS_W-1:0] number);
-    logic [1:0] residue;
-    logic [2:0] step;
-    residue = 2'd0;
-    for (int bit_index = SIXTEENTHS_W - 1; bit_index >= 0; bit_index--) begin
-      step = {residue, number[bit_index]};
-      unique case (step)
-        3'b000:  residue = 2'd0;
-        3'b001:  residue = 2'd1;
-        3'b010:  residue = 2'd2;
-        3'b011:  residue = 2'd0;
-        3'b100:  residue = 2'd1;
-        3'b101:  residue = 2'd2;
-        default: residue = 2'd0;
-      endcase
-    end
-    return residue;
-  endfunction
-
-  carrier_t centre;
-  logic     centre_held;
-
-  assign centre = window_start + CENTRE_OFFSET;
-
-  // The window is static while the datapath runs
-  always_ff @(posedge clk) begin
-    centre_held <= (centre[5:0] == '0) ||
-        ((centre[3:0] == '0) && (modulo3(centre[CARRIER_W-1:4]) == 2'd0));
-  end
-
-  // ---------------------------------------------------------------------------
-  // Correction and loop
-  // ---------------------------------------------------------------------------
   assign sample[0] = in_i;
   assign sample[1] = in_q;
   assign value[0]  = value_i;
   assign value[1]  = value_q;
 
+  // ---------------------------------------------------------------------------
+  // Pilot at tuner 0 Hz
+  // ---------------------------------------------------------------------------
+  cpd_fe_dc_hold u_hold (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .sample_valid(in_valid),
+      .word        (word),
+      .bw6         (bw6),
+      .window_start(window_start),
+      .hold_valid  (hold_valid),
+      .hold        (hold)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Correction and loop
+  // ---------------------------------------------------------------------------
   for (genvar n = 0; n < 2; n++) begin : g_part
 
     // Correction in use
@@ -100,12 +83,13 @@ module cpd_fe_dc
       end
     end
 
-    // Offset estimate, updated from the registered difference one clock after
-    // the sample, which is still well before the next sample
+    // The update lands three clocks after the sample, together with its hold
+    // decision. Samples are at least four clocks apart, so the next sample
+    // still sees it.
     always_ff @(posedge clk) begin
-      if (!rst_n || override) begin
+      if (!rst_n || override || (hold_valid && hold)) begin
         acc[n] <= dc_acc_t'(value[n]) <<< DC_FRAC;
-      end else if (update_valid) begin
+      end else if (update_last) begin
         acc[n] <= acc[n] + (dc_acc_t'(result[n]) <<< update_lift);
       end
     end
@@ -122,9 +106,13 @@ module cpd_fe_dc
     if (!rst_n) begin
       out_valid    <= 1'b0;
       update_valid <= 1'b0;
+      update_wait  <= 1'b0;
+      update_last  <= 1'b0;
     end else begin
       out_valid    <= in_valid;
-      update_valid <= in_valid && !freeze && !override && !centre_held;
+      update_valid <= in_valid && !freeze && !override;
+      update_wait  <= update_valid;
+      update_last  <= update_wait;
     end
   end
 

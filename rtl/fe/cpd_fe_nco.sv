@@ -16,6 +16,8 @@ module cpd_fe_nco
     input logic                    word_take,
     input logic signed [NCO_W-1:0] word_taken,
 
+    output logic signed [NCO_W-1:0] word_in_use,
+
     output logic  trig_valid,
     output trig_t cosine,
     output trig_t sine
@@ -69,6 +71,8 @@ module cpd_fe_nco
       word <= word_taken;
     end
   end
+
+  assign word_in_use = word;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin

@@ -1,0 +1,163 @@
+// =============================================================================
+// cpd_fe_dc_hold.sv : DC loop hold for a pilot at tuner 0 Hz
+// =============================================================================
+
+module cpd_fe_dc_hold
+  import cpd_pkg::*;
+  import cpd_fe_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    input logic                    sample_valid,
+    input logic signed [NCO_W-1:0] word,
+    input logic                    bw6,
+    input carrier_t                window_start,
+
+    output logic hold_valid,
+    output logic hold
+);
+
+  // ---------------------------------------------------------------------------
+  // Constants
+  // ---------------------------------------------------------------------------
+  localparam int unsigned OFFSET_W = NCO_W + 1;
+  localparam int unsigned SCALE_W = 17;
+  localparam int unsigned PRODUCT_W = NCO_W + SCALE_W + 1;
+  localparam int unsigned SCALE_SHIFT = 16;
+  localparam int unsigned CARRIER_FRAC = 11;
+  localparam int unsigned TURN_W = 18;
+  localparam int unsigned TURN_FINE_W = 16;
+  localparam int unsigned TURN_STEP_W = 8;
+  localparam int unsigned THIRDS_W = CARRIER_W - 2;
+
+  // 4/3 carriers per word step in the 6 MHz mode, 1 in the 8 MHz mode
+  localparam logic signed [SCALE_W:0] SCALE_6M = 18'sd87381;
+  localparam carrier_t CENTRE_OFFSET = CARRIER_W'(SPAN_HALF - SPAN_MARGIN);
+
+  // Ns / 32 for Ng = 64 and Ng = 32
+  localparam logic [TURN_STEP_W-1:0] STEP_64 = 8'd130;
+  localparam logic [TURN_STEP_W-1:0] STEP_32 = 8'd129;
+
+  // 1/16 turn either side of a whole turn, for one step and for four
+  localparam logic [TURN_W-1:0] NEAR_LOW = 18'd16384;
+  localparam logic [TURN_W-1:0] NEAR_HIGH = 18'd245760;
+  localparam logic [TURN_FINE_W-1:0] NEAR4_LOW = 16'd4096;
+  localparam logic [TURN_FINE_W-1:0] NEAR4_HIGH = 16'd61440;
+
+  typedef logic signed [OFFSET_W-1:0] offset_t;
+  typedef logic signed [PRODUCT_W-1:0] product_t;
+
+  function automatic logic [1:0] modulo3(input logic [THIRDS_W-1:0] number);
+    logic [1:0] residue;
+    logic [2:0] step;
+    residue = 2'd0;
+    for (int bit_index = THIRDS_W - 1; bit_index >= 0; bit_index--) begin
+      step = {residue, number[bit_index]};
+      unique case (step)
+        3'b000:  residue = 2'd0;
+        3'b001:  residue = 2'd1;
+        3'b010:  residue = 2'd2;
+        3'b011:  residue = 2'd0;
+        3'b100:  residue = 2'd1;
+        3'b101:  residue = 2'd2;
+        default: residue = 2'd0;
+      endcase
+    end
+    return residue;
+  endfunction
+
+  function automatic logic near(input logic [TURN_W-1:0] turn);
+    return (turn < NEAR_LOW) || (turn > NEAR_HIGH);
+  endfunction
+
+  function automatic logic near4(input logic [TURN_FINE_W-1:0] fine);
+    return (fine < NEAR4_LOW) || (fine > NEAR4_HIGH);
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Centre carrier, static while the datapath runs
+  // ---------------------------------------------------------------------------
+  carrier_t centre;
+
+  always_ff @(posedge clk) begin
+    centre <= window_start + CENTRE_OFFSET;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Word of the sample and offset in carriers * 2^11
+  // ---------------------------------------------------------------------------
+  logic                    word_valid;
+  logic signed [NCO_W-1:0] word_taken;
+  logic                    offset_valid;
+  offset_t                 offset;
+  product_t                scaled;
+
+  assign scaled = product_t'(word_taken) * product_t'(SCALE_6M);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      word_valid   <= 1'b0;
+      offset_valid <= 1'b0;
+    end else begin
+      word_valid   <= sample_valid;
+      offset_valid <= word_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (sample_valid) begin
+      word_taken <= word;
+    end
+    if (word_valid) begin
+      offset <= bw6 ? offset_t'(scaled >>> SCALE_SHIFT) : offset_t'(word_taken);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Phase step per symbol and carrier nearest 0 Hz
+  // ---------------------------------------------------------------------------
+  logic     [TURN_W-1:0] distance;
+  logic     [TURN_W-1:0] turn_64;
+  logic     [TURN_W-1:0] turn_32;
+  carrier_t              rounded;
+
+  assign distance = TURN_W'(offset) - {centre[TURN_W-CARRIER_FRAC-1:0], CARRIER_FRAC'(0)};
+  assign turn_64  = TURN_W'(distance * STEP_64);
+  assign turn_32  = TURN_W'(distance * STEP_32);
+  assign rounded  = CARRIER_W'((offset + offset_t'(1 << (CARRIER_FRAC - 1))) >>> CARRIER_FRAC);
+
+  logic     step_valid;
+  logic     returning;
+  carrier_t nearest;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      step_valid <= 1'b0;
+    end else begin
+      step_valid <= offset_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (offset_valid) begin
+      returning <= near(
+          turn_64
+      ) || near4(
+          turn_64[TURN_FINE_W-1:0]
+      ) || near(
+          turn_32
+      ) || near4(
+          turn_32[TURN_FINE_W-1:0]
+      );
+      nearest <= centre - rounded;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Hold on the scattered-pilot grid
+  // ---------------------------------------------------------------------------
+  assign hold_valid = step_valid;
+  assign hold = returning && (nearest[1:0] == '0) && (modulo3(nearest[CARRIER_W-1:2]) == 2'd0);
+
+endmodule
