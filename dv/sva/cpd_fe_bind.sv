@@ -40,6 +40,8 @@ bind cpd_fe cpd_fe_chk u_fe_chk (
     .iq_share_uses     ({u_iq.in_valid, u_iq.out_valid}),
     .mix_share_uses    ({u_mixer.early_valid, u_mixer.in_valid}),
     .agc_step_valid    (u_agc.step_valid),
+    .dc_update_last    (u_dc.update_last),
+    .dc_hold_valid     (u_dc.hold_valid),
     .agc_override      (cfg_bus.cfg.agc_override),
     .agc_gain          (agc_gain),
     .iq_gain           (iq_gain),

@@ -51,6 +51,8 @@ module cpd_fe_chk
     input logic [1:0] iq_share_uses,
     input logic [1:0] mix_share_uses,
     input logic agc_step_valid,
+    input logic dc_update_last,
+    input logic dc_hold_valid,
 
     // Status and events
     input logic                     agc_override,
@@ -92,6 +94,16 @@ module cpd_fe_chk
   a_agc_share :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(agc_share_uses))
   else $error("cpd_fe_chk: AGC gain, square and step products in one clock");
+
+  // Every DC update lands with the hold decision of its own sample, in the
+  // clock before the next sample can be accepted
+  a_dc_hold_aligned :
+  assert property (@(posedge clk) disable iff (!rst_n) dc_update_last |-> dc_hold_valid)
+  else $error("cpd_fe_chk: DC update without its hold decision");
+
+  a_dc_hold_spacing :
+  assert property (@(posedge clk) disable iff (!rst_n) rate_valid |-> ##3 dc_hold_valid)
+  else $error("cpd_fe_chk: DC hold decision not three clocks after the sample");
 
   // ---------------------------------------------------------------------------
   // Rate check
