@@ -103,9 +103,10 @@ per symbol, which is 2.0% in the 8 MHz mode and 2.7% in the 6 MHz mode at the re
 12. A continual pilot off the grid may be learned, but it carries no channel estimate, and
 the loop shortens it without turning its phase.
 
-While samples are held, D stays at ``dc_value`` and the block removes no tuner DC. A tuner
-DC offset then falls on the pilot at 0 Hz and on the carriers next to it, and software that
-knows the offset must write it to ``FE_DC`` (input LSB × 8). The hold follows the word in
+While samples are held, D stays at ``dc_value`` and the block removes no tuner DC.
+``FE_DC_STAT`` then reads the ``FE_DC`` value. A tuner DC offset falls on the pilot at 0 Hz
+and on the carriers next to it, and lowers the MER of every data symbol as a damaged pilot
+does. Software that knows the offset must write it to ``FE_DC`` (input LSB × 8). The hold follows the word in
 use, so it can start or end when a correction changes the word. The rule assumes that the
 word removes the offset of the received signal.
 

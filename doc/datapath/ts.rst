@@ -127,7 +127,8 @@ window from k = 1 on, the peak is the first n of the window with the largest Λ(
 position is p = n mod Ns, and its M, E and a are kept with it.
 
 Window 0 of either guard gives no result. Its sums start at n = 4096 and hold fewer than Ng
-terms up to its last sample, and a sum of a few terms has a ratio near 1 at any timing.
+terms on every sample but its last, and a sum of a few terms has a ratio near 1 at any
+timing.
 
 The peak of a symbol falls on its last useful sample, because the sum then covers the whole
 guard against its copy 4096 samples later.
