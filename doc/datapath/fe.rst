@@ -378,9 +378,9 @@ Step                          Clock     Multipliers
 ============================= ========= ================================================
 Rate check                    0         none
 DC removal                    1         none
-DC hold word                  1         none
-DC hold offset o              2         constant 87381 only
-DC hold e, P and k_z          3         constants 130 and 129 only
+DC hold offset o              1         constant 87381 only
+DC hold e, P and k_z          2         constants 130 and 129 only
+DC hold decision              3         none
 DC loop update and hold       4         none
 NCO S, δ and q                -3        constant K only
 NCO C and δ·S                 -2        1 (24 x 17)

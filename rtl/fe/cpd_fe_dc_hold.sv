@@ -85,32 +85,28 @@ module cpd_fe_dc_hold
   end
 
   // ---------------------------------------------------------------------------
-  // Word of the sample and offset in carriers * 2^11
+  // Offset in carriers * 2^11
   // ---------------------------------------------------------------------------
-  logic                    word_valid;
-  logic signed [NCO_W-1:0] word_taken;
-  logic                    offset_valid;
-  offset_t                 offset;
-  product_t                scaled;
 
-  assign scaled = product_t'(word_taken) * product_t'(SCALE_6M);
+  // The NCO word register holds the word of a sample throughout the clock that
+  // accepts it, because the phase steps by it at the end of that clock.
+  logic     offset_valid;
+  offset_t  offset;
+  product_t scaled;
+
+  assign scaled = product_t'(word) * product_t'(SCALE_6M);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      word_valid   <= 1'b0;
       offset_valid <= 1'b0;
     end else begin
-      word_valid   <= sample_valid;
-      offset_valid <= word_valid;
+      offset_valid <= sample_valid;
     end
   end
 
   always_ff @(posedge clk) begin
     if (sample_valid) begin
-      word_taken <= word;
-    end
-    if (word_valid) begin
-      offset <= bw6 ? offset_t'(scaled >>> SCALE_SHIFT) : offset_t'(word_taken);
+      offset <= bw6 ? offset_t'(scaled >>> SCALE_SHIFT) : offset_t'(word);
     end
   end
 
@@ -157,7 +153,18 @@ module cpd_fe_dc_hold
   // ---------------------------------------------------------------------------
   // Hold on the scattered-pilot grid
   // ---------------------------------------------------------------------------
-  assign hold_valid = step_valid;
-  assign hold = returning && (nearest[1:0] == '0) && (modulo3(nearest[CARRIER_W-1:2]) == 2'd0);
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      hold_valid <= 1'b0;
+    end else begin
+      hold_valid <= step_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (step_valid) begin
+      hold <= returning && (nearest[1:0] == '0) && (modulo3(nearest[CARRIER_W-1:2]) == 2'd0);
+    end
+  end
 
 endmodule
