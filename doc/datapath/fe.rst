@@ -53,7 +53,7 @@ its own 40-bit accumulator A (16 integer and 24 fraction bits):
 
 .. math::
 
-   A_{j+1} = \begin{cases} \texttt{dc\_value} \cdot 2^{24} & \texttt{dc\_override} \\
+   A_{j+1} = \begin{cases} \texttt{dc\_value} \cdot 2^{24} & \texttt{dc\_override} \text{ or } h_j \\
                            A_j & \texttt{dc\_freeze} \\
                            A_j + a_j \cdot 2^{16 - \texttt{dc\_shift}} & \text{otherwise} \end{cases}
 
@@ -61,6 +61,54 @@ The loop gain is 2^-(dc_shift + 8) per sample. ``dc_value`` is ``dc_i_value`` or
 ``dc_q_value`` in front-end LSBs (input LSB / 8). The accumulator is loaded with
 ``dc_value`` · 2^24 during the datapath reset and in every clock with ``dc_override`` set. D
 never leaves the range of the samples it follows, so A needs no saturation.
+
+Pilot at 0 Hz
+^^^^^^^^^^^^^
+
+The loop must not learn a pilot that sits at tuner 0 Hz. The guard advances every carrier
+by the same phase from one symbol to the next, seen from the tuner's 0 Hz. When that step
+is close to a whole turn, a continual pilot near 0 Hz has a constant mean, and so has a
+scattered pilot, present in every fourth symbol, when four steps are close to a whole turn.
+No loop in the time domain can tell such a mean from tuner DC, and the channel estimator
+would interpolate from the damaged pilot. Sample j is therefore held (h_j) when the carrier
+nearest 0 Hz lies on the scattered-pilot grid and either step is within 1/16 turn of a whole
+number, for Ng = 64 or Ng = 32. A held sample loads A with the preset, which also removes
+any part of a pilot learned before the NCO word named the carrier.
+
+The terms of sample j follow from the word W_j with which it advances the NCO phase and from
+the window's centre carrier k_0 = ``window_start`` + 1704. The following table gives them in
+the order they are formed. Shifts are arithmetic, and mod gives the non-negative remainder.
+
+=========== =================================================================================
+Term        Definition
+=========== =================================================================================
+o           W_j in the 8 MHz mode, (W_j · 87381) >> 16 in the 6 MHz mode (NCO offset in
+            carriers · 2^11)
+e           (o - 2048 · k_0) mod 2^18
+P_64, P_32  (130 · e) mod 2^18 and (129 · e) mod 2^18 (phase step per symbol in turns · 2^18)
+near(P)     P < 16384 or P > 245760
+near4(P)    (P mod 65536) < 4096 or (P mod 65536) > 61440
+k_z         (k_0 - ((o + 1024) >> 11)) mod 2^20, the carrier nearest 0 Hz
+h_j         k_z mod 12 = 0, and near or near4 holds for P_64 or for P_32
+=========== =================================================================================
+
+At zero offset (W_j = 0) the rule holds a window whose centre carrier is a multiple of 48,
+or lies 132 or 252 above a multiple of 384, which is 2.6% of all windows. A continual pilot
+whose phase returns in every symbol lies on a multiple of 64 (Ng = 64) or 128 (Ng = 32), so
+on the grid it lies on a multiple of 192 or 384, which the multiples of 48 include. A pilot
+on the grid that is not held turns by at least 1/16 turn
+over its period of one or four symbols. The loop follows it by about
+2^-(dc_shift + 8)·S / (2 sin(π/16)) of its amplitude, where S is the number of input samples
+per symbol, which is 2.0% in the 8 MHz mode and 2.7% in the 6 MHz mode at the reset shift of
+12. A continual pilot off the grid may be learned, but it carries no channel estimate, and
+the loop shortens it without turning its phase.
+
+While samples are held, D stays at ``dc_value`` and the block removes no tuner DC.
+``FE_DC_STAT`` then reads the ``FE_DC`` value. A tuner DC offset falls on the pilot at 0 Hz
+and on the carriers next to it, and lowers the MER of every data symbol as a damaged pilot
+does. Software that knows the offset must write it to ``FE_DC`` (input LSB × 8). The hold follows the word in
+use, so it can start or end when a correction changes the word. The rule assumes that the
+word removes the offset of the received signal.
 
 IQ imbalance correction
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -331,7 +379,10 @@ Step                          Clock     Multipliers
 ============================= ========= ================================================
 Rate check                    0         none
 DC removal                    1         none
-DC loop update                2         none
+DC hold offset o              1         constant 87381 only
+DC hold e, P and k_z          2         constants 130 and 129 only
+DC hold decision              3         none
+DC loop update and hold       4         none
 NCO S, δ and q                -3        constant K only
 NCO C and δ·S                 -2        1 (24 x 17)
 NCO δ·C                       -1        the 1 of δ·S
@@ -390,7 +441,8 @@ Test                       Stimulus and figure
 ``fe_bitexact_8m``         Same with a word, a step 100 ppm above 2.0 and irregular strobes
 ``fe_bitexact_6m_closed``  6 MHz mode, words and step from the loop interface
 ``fe_bitexact_random_1``   Every configuration field at random, strong input, strobe spacing
-                           of 1 to 6 clocks (also ``_2`` to ``_4`` with other seeds)
+                           of 1 to 6 clocks (also ``_2`` to ``_4`` with other seeds). The
+                           centre carrier is a multiple of 64, of 48 or any carrier
 ``fe_reset_mid``           Datapath reset in mid-traffic, a strobe in the first clock after
 ``fe_rate``                Strobe spacing of 1 to 6 clocks, dropped count and events
 ``fe_farrow_8m``           Tones across the span with the edge tones, step 2.0001.
@@ -405,6 +457,15 @@ Test                       Stimulus and figure
 ``fe_boundary_closed``     Same with the loop interface
 ``fe_dc_iq``               Known DC, gain 1.05 and 3 degrees, loop values against the closed
                            form above
+``fe_dc_hold_cp``          DC (60, -35) on the input, ``dc_shift`` 1, centre carrier 6912
+                           (CP 96 of the third block, a multiple of 64). D must stay at the
+                           preset (40, -24)
+``fe_dc_hold_sp``          Same with centre carrier 6960, a multiple of 48
+``fe_dc_hold_offset``      Centre carrier 6962 and a word of 4116, 2.01 carriers, which puts
+                           carrier 6960 near 0 Hz. D must stay at the preset
+``fe_dc_hold_offset_6m``   Same in the 6 MHz mode with a word of 3072
+``fe_dc_run_offset``       Centre carrier 6960 and a word of 4096, which puts carrier 6958 at
+                           0 Hz. The loop must run
 ``fe_agc``                 Output power against the target after settling
 ``fe_agc_clip``            Gain 4.9 in override, clip events against the model
 ``fe_override``            Override values in the status and in the output

@@ -123,8 +123,12 @@ The timing metric of each guard length is the maximum-likelihood form for a high
 
 For Ng = 64 the sample count is cut into windows of Ns = 4160 samples, and for Ng = 32 into
 windows of Ns = 4128 samples, window k covering n = k·Ns to (k + 1)·Ns - 1. At the end of each
-window the peak is the first n of the window with n >= 4096 and the largest Λ(n). Its
+window from k = 1 on, the peak is the first n of the window with the largest Λ(n). Its
 position is p = n mod Ns, and its M, E and a are kept with it.
+
+Window 0 of either guard gives no result. Its sums start at n = 4096 and hold fewer than Ng
+terms on every sample but its last, and a sum of a few terms has a ratio near 1 at any
+timing.
 
 The peak of a symbol falls on its last useful sample, because the sum then covers the whole
 guard against its copy 4096 samples later.
@@ -186,9 +190,10 @@ the noise, which lowers both ratios alike.
 
 An Ng = 32 result is paired when an Ng = 64 window ended after the previous Ng = 32 window
 (or on the same sample), so R64 then comes from nearly the same samples. Window k of
-Ng = 32 ends 32·(k + 1) samples before window k of Ng = 64, so every window is paired except
-window 0 and one window in 130 (k = 130, 260 and so on), which cannot acquire. The threshold
-of 0.6 (39322) separates either guard from noise on a clean or 35 dB signal.
+Ng = 32 ends 32·(k + 1) samples before window k of Ng = 64, so every Ng = 32 result is paired
+except that of window 1, which follows no Ng = 64 result, and one window in 130 (k = 130, 260
+and so on). These cannot acquire. The threshold of 0.6 (39322) separates either guard from
+noise on a clean or 35 dB signal.
 
 Timing and fractional offset
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -405,12 +410,18 @@ Test                      Case                                  Timing error Off
 ``ts_corr_g64_half``      Ng 64, +0.5 carrier, clean            0            -0.00003
 ``ts_corr_fixed_right``   Ng 32, -0.1 carrier, 35 dB, fixed 32  0            -0.00022
 ``ts_corr_g64_shadow``    Ng 64, +0.2 carrier, clean            0            0.00002
+``ts_corr_g32_partial``   Ng 32, +0.82 carrier, clean, T = 0.5  0            -0.00103
 ========================= ===================================== ============ ==============
 
 ``ts_corr_g32_snr35`` also resets the unit once the guard is found and checks that the status
 clears and the second run matches the model. Two further runs must find no guard, and their
 status must still match the model: noise alone (``ts_corr_noise``, ratio 0.25) and an Ng = 64
 signal with detection fixed to Ng = 32 (``ts_corr_fixed_wrong``, ratio 0.999).
+
+In ``ts_corr_g32_partial`` the Ng = 64 result of window 1 lies at 4098 with R = 34173, and
+the threshold is 0.5. When window 0 gave results, its Ng = 64 peak at 4096 with R = 65535
+shadowed the Ng = 32 result of window 1 and let the Ng = 64 result of window 1 qualify, so
+GI 1/64 was acquired.
 
 In ``ts_corr_g64_shadow`` and ``ts_auto_g64_shadow`` the Ng = 32 peaks of windows 1 and 2
 both lie at 2957 with R = 65532 and 65530, so the Ng = 32 result of window 2 qualifies at

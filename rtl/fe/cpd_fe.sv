@@ -40,6 +40,7 @@ module cpd_fe
   logic signed  [  IQ_W-1:0] iq_phase;
 
   logic signed  [ NCO_W-1:0] nco_word_next;
+  logic signed  [ NCO_W-1:0] nco_word_in_use;
   logic                      word_take;
 
   logic                      word_load;
@@ -99,21 +100,24 @@ module cpd_fe
   // DC and IQ correction
   // ---------------------------------------------------------------------------
   cpd_fe_dc u_dc (
-      .clk      (clk),
-      .rst_n    (chain_rst_n),
-      .in_valid (rate_valid),
-      .in_i     (rate_i),
-      .in_q     (rate_q),
-      .freeze   (cfg_bus.cfg.dc_freeze),
-      .override (cfg_bus.cfg.dc_override),
-      .shift    (cfg_bus.cfg.dc_shift),
-      .value_i  (cfg_bus.cfg.dc_i_value),
-      .value_q  (cfg_bus.cfg.dc_q_value),
-      .out_valid(dc_valid),
-      .out_i    (dc_i),
-      .out_q    (dc_q),
-      .offset_i (dc_offset_i),
-      .offset_q (dc_offset_q)
+      .clk         (clk),
+      .rst_n       (chain_rst_n),
+      .in_valid    (rate_valid),
+      .in_i        (rate_i),
+      .in_q        (rate_q),
+      .freeze      (cfg_bus.cfg.dc_freeze),
+      .override    (cfg_bus.cfg.dc_override),
+      .shift       (cfg_bus.cfg.dc_shift),
+      .value_i     (cfg_bus.cfg.dc_i_value),
+      .value_q     (cfg_bus.cfg.dc_q_value),
+      .bw6         (cfg_bus.cfg.bw6),
+      .window_start(cfg_bus.cfg.window_start),
+      .word        (nco_word_in_use),
+      .out_valid   (dc_valid),
+      .out_i       (dc_i),
+      .out_q       (dc_q),
+      .offset_i    (dc_offset_i),
+      .offset_q    (dc_offset_q)
   );
 
   cpd_fe_iq u_iq (
@@ -150,16 +154,17 @@ module cpd_fe
   end
 
   cpd_fe_nco u_nco (
-      .clk       (clk),
-      .rst_n     (chain_rst_n),
-      .advance   (rate_valid),
-      .boundary  (cfg_bus.cfg.manual && loop.boundary),
-      .word_next (nco_word_next),
-      .word_take (word_take),
-      .word_taken(word_value),
-      .trig_valid(trig_valid),
-      .cosine    (cosine),
-      .sine      (sine)
+      .clk        (clk),
+      .rst_n      (chain_rst_n),
+      .advance    (rate_valid),
+      .boundary   (cfg_bus.cfg.manual && loop.boundary),
+      .word_next  (nco_word_next),
+      .word_take  (word_take),
+      .word_taken (word_value),
+      .word_in_use(nco_word_in_use),
+      .trig_valid (trig_valid),
+      .cosine     (cosine),
+      .sine       (sine)
   );
 
   cpd_fe_mixer u_mixer (

@@ -19,6 +19,11 @@ module cpd_fe_dc
     input fe_sample_t                value_i,
     input fe_sample_t                value_q,
 
+    // pilot hold
+    input logic                    bw6,
+    input carrier_t                window_start,
+    input logic signed [NCO_W-1:0] word,
+
     output logic       out_valid,
     output fe_sample_t out_i,
     output fe_sample_t out_q,
@@ -38,13 +43,34 @@ module cpd_fe_dc
   dc_acc_t                 acc          [2];
 
   logic                    update_valid;
+  logic                    update_wait;
+  logic                    update_last;
   logic       [LIFT_W-1:0] update_lift;
+  logic                    hold_valid;
+  logic                    hold;
 
   assign sample[0] = in_i;
   assign sample[1] = in_q;
   assign value[0]  = value_i;
   assign value[1]  = value_q;
 
+  // ---------------------------------------------------------------------------
+  // Pilot at tuner 0 Hz
+  // ---------------------------------------------------------------------------
+  cpd_fe_dc_hold u_hold (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .sample_valid(in_valid),
+      .word        (word),
+      .bw6         (bw6),
+      .window_start(window_start),
+      .hold_valid  (hold_valid),
+      .hold        (hold)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Correction and loop
+  // ---------------------------------------------------------------------------
   for (genvar n = 0; n < 2; n++) begin : g_part
 
     // Correction in use
@@ -57,12 +83,13 @@ module cpd_fe_dc
       end
     end
 
-    // Offset estimate, updated from the registered difference one clock after
-    // the sample, which is still well before the next sample
+    // The update lands three clocks after the sample, together with its hold
+    // decision. Samples are at least four clocks apart, so the next sample
+    // still sees it.
     always_ff @(posedge clk) begin
-      if (!rst_n || override) begin
+      if (!rst_n || override || (hold_valid && hold)) begin
         acc[n] <= dc_acc_t'(value[n]) <<< DC_FRAC;
-      end else if (update_valid) begin
+      end else if (update_last) begin
         acc[n] <= acc[n] + (dc_acc_t'(result[n]) <<< update_lift);
       end
     end
@@ -79,9 +106,13 @@ module cpd_fe_dc
     if (!rst_n) begin
       out_valid    <= 1'b0;
       update_valid <= 1'b0;
+      update_wait  <= 1'b0;
+      update_last  <= 1'b0;
     end else begin
       out_valid    <= in_valid;
       update_valid <= in_valid && !freeze && !override;
+      update_wait  <= update_valid;
+      update_last  <= update_wait;
     end
   end
 
