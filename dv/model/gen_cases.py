@@ -25,6 +25,7 @@ from model import bt_fmt        # noqa: E402
 from model import c2            # noqa: E402
 from model import cases_est2d   # noqa: E402
 from model import cases_notch   # noqa: E402
+from model import cases_reset   # noqa: E402
 from model import cases_meas    # noqa: E402
 from model import regmap        # noqa: E402
 from model import regs          # noqa: E402
@@ -225,6 +226,8 @@ def auto_case_list():
 # -----------------------------------------------------------------------------
 def register_fields(case, man_timing, man_nco, man_step):
     """Configuration fields (cfg_t names) that the register script sets."""
+    if case.get("at_reset"):
+        return cases_reset.fields(case, man_timing, man_nco, man_step)
     cfg = case["cfg"]
     auto = bool(case.get("auto"))
     fields = {
@@ -245,8 +248,16 @@ def register_fields(case, man_timing, man_nco, man_step):
     return fields
 
 
-def register_script(rmap, fields, s0_bits):
+def register_script(rmap, fields, s0_bits, case=None):
+    if case is not None and case.get("at_reset"):
+        return cases_reset.script(rmap, fields)
     return regmap.script(rmap, fields, s0_bits)
+
+
+def save_scripts(out_dir, rmap, script, case):
+    script.save(os.path.join(out_dir, "regs.txt"))
+    if case.get("at_reset"):
+        cases_reset.final_script(rmap, case).save(os.path.join(out_dir, "final_regs.txt"))
 
 
 # -----------------------------------------------------------------------------
@@ -284,7 +295,7 @@ def bit_true(st, case, fields):
     weights = []
     per_symbol = []
     for sym, tsym in zip(symbols, st["symbols"]):
-        if sym["preamble"] != tsym["preamble"]:
+        if sym["preamble"] != tsym["preamble"] and not case.get("vote_free"):
             raise RuntimeError("%s: bit-true preamble vote wrong on symbol %d" % (
                 case["name"], sym["seq"]))
         if sym["preamble"]:
@@ -312,8 +323,9 @@ def generate(case, rmap, out_dir):
     cfg = case["cfg"]
     chan = case.get("chan", {})
     backoff = case.get("backoff", BACKOFF)
-    st = stimulus.make(cfg, case["kinds"], chan=chan, seed=case["seed"])
-    man_timing = st["lead_in"] + st["ng"] - backoff
+    st = stimulus.make(cfg, case["kinds"], chan=chan, seed=case["seed"],
+                       lead_in=case.get("lead_in", stimulus.LEAD_IN), edits=case.get("edits", ()))
+    man_timing = int(round(st["lead_in"])) + st["ng"] - backoff
     step = tx.input_per_elementary(cfg["bw6"])
     man_step = int(round(step * (1.0 + chan.get("ppm", 0.0) * 1e-6) * (1 << STEP_FRAC)))
     man_nco = int(round(chan.get("cfo", 0.0) / (c2.FFT_N * step) * (1 << NCO_FRAC)))
@@ -322,18 +334,18 @@ def generate(case, rmap, out_dir):
                           nco=man_nco, step=man_step, backoff=backoff, spread=spread)
     truth = [sym["preamble"] for sym in st["symbols"]]
     found = [bool(sym["preamble"]) for sym in rx]
-    if truth != found:
+    if truth != found and not case.get("vote_free"):
         raise RuntimeError("%s: preamble detection %s, sent %s" % (case["name"], found, truth))
     mer = rx_float.mer_db(rx, st["symbols"])
     rx_design = rx_float.receive_design(st["i"], st["q"], cfg, man_timing, len(case["kinds"]),
                                         nco=man_nco, step=man_step, preambles=truth)
     design_mer = rx_float.mer_db(rx_design, st["symbols"])
     fields = register_fields(case, man_timing, man_nco, man_step)
-    script = register_script(rmap, fields, cfg.get("s0"))
+    script = register_script(rmap, fields, cfg.get("s0"), case)
     beats, (bt_mer, bt_mer_symbols), weights, fe_clips, descs, symbols = bit_true(st, case,
                                                                                  fields)
     emitted = emitted_carriers(symbols, cfg["window_start"])
-    if not case.get("lmod_error"):
+    if not case.get("lmod_error") and not case.get("vote_free"):
         for carriers, rsym, sym in zip(emitted, rx, symbols):
             if sym.get("held"):
                 continue
@@ -346,7 +358,7 @@ def generate(case, rmap, out_dir):
         shutil.rmtree(out_dir)
     os.makedirs(out_dir)
     stimulus.write_hex(os.path.join(out_dir, "stimulus.hex"), st["i"], st["q"])
-    script.save(os.path.join(out_dir, "regs.txt"))
+    save_scripts(out_dir, rmap, script, case)
     with open(os.path.join(out_dir, "tx_cells.txt"), "w") as fh:
         fh.write("\n".join(tx_cell_lines(st, emitted)) + "\n")
     bt_fmt.write(os.path.join(out_dir, "expected.txt"), beats)
@@ -574,9 +586,9 @@ def generate_auto(case, rmap, out_dir):
         kinds, placed_state = place_preamble(case, register_fields(case, 0, 0, nominal))
         case = dict(case, kinds=kinds)
     st = stimulus.make(cfg, case["kinds"], chan=chan, seed=case["seed"],
-                       lead_in=case["lead_in"])
+                       lead_in=case["lead_in"], edits=case.get("edits", ()))
     fields = register_fields(case, 0, 0, nominal)
-    script = register_script(rmap, fields, cfg.get("s0"))
+    script = register_script(rmap, fields, cfg.get("s0"), case)
 
     symbols, acquisitions = float_auto(st, case)
     errors = float_symbol_errors(symbols, st)
@@ -646,7 +658,7 @@ def generate_auto(case, rmap, out_dir):
         shutil.rmtree(out_dir)
     os.makedirs(out_dir)
     stimulus.write_hex(os.path.join(out_dir, "stimulus.hex"), st["i"], st["q"])
-    script.save(os.path.join(out_dir, "regs.txt"))
+    save_scripts(out_dir, rmap, script, case)
     with open(os.path.join(out_dir, "tx_cells.txt"), "w") as fh:
         fh.write("\n".join(tx_auto_lines(st, cfg["window_start"])) + "\n")
     if bit_true_ok:
@@ -725,13 +737,25 @@ def main():
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 1)
     args = parser.parse_args()
     every = (case_list() + cases_notch.case_list() + cases_meas.case_list()
-             + cases_est2d.case_list())
+             + cases_est2d.case_list() + cases_reset.case_list())
     cases = [case for case in every if not args.names or case["name"] in args.names]
     unknown = set(args.names) - {case["name"] for case in cases}
     if unknown:
         parser.error("unknown case: " + ", ".join(sorted(unknown)))
+
+    # A sweep is a folder of cases that one test plays in turn
+    jobs = []
+    for case in cases:
+        if case.get("sweep"):
+            folder = os.path.join(args.out, case["name"])
+            os.makedirs(folder, exist_ok=True)
+            with open(os.path.join(folder, "runs.txt"), "w") as fh:
+                fh.write("".join(sub["name"] + "\n" for sub in case["sweep"]))
+            jobs.extend((sub, folder) for sub in case["sweep"])
+        else:
+            jobs.append((case, args.out))
     with cf.ProcessPoolExecutor(max_workers=max(1, args.jobs)) as pool:
-        metas = list(pool.map(_generate_one, cases, [args.out] * len(cases)))
+        metas = list(pool.map(_generate_one, [job[0] for job in jobs], [job[1] for job in jobs]))
     for meta in metas:
         if meta.get("auto"):
             mer = meta["float_auto_mer_db"]

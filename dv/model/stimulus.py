@@ -12,12 +12,15 @@ LEAD_IN = 96        # elementary samples of the previous symbol before symbol 0
 TAIL = 64           # elementary samples after the last framed symbol
 
 
-def make(cfg, kinds, chan=None, seed=1, wideband=True, lead_in=LEAD_IN, tail=TAIL):
+def make(cfg, kinds, chan=None, seed=1, wideband=True, lead_in=LEAD_IN, tail=TAIL, edits=()):
     """Stimulus for the framed symbols described by 'kinds' (e.g. 'DDPDD').
 
     cfg keys: bw6, gi128, window_start, kmin, kmax, notches, rc_enable, s0,
     qam, man_lmod. chan keys (all optional): echoes, echo_from, cfo, snr_db,
-    tones, ppm, slips, jumps, gaps. A data symbol before and after the framed ones
+    tones, ppm, slips, jumps, gaps, level (RMS of I against full scale),
+    dc (input LSBs, I and Q). edits lists
+    (framed symbol, {carrier: cell}) pairs that replace sent cells before the
+    modulation. A data symbol before and after the framed ones
     keeps the signal continuous. Framed symbol i has its guard at elementary
     sample lead_in + i*Ts of the stimulus. lead_in may be fractional and up
     to one symbol, so the stimulus can start anywhere in the symbol before.
@@ -34,6 +37,11 @@ def make(cfg, kinds, chan=None, seed=1, wideband=True, lead_in=LEAD_IN, tail=TAI
 
     plan = tx.plan_symbols("D" + kinds + "D", (cfg.get("man_lmod", 0) - 1) % c2.DY)
     symbols = [tx.build_cells(cfg, entry, rng) for entry in plan]
+    for index, cells in edits:
+        sym = symbols[index + 1]
+        where = {int(kk): n for n, kk in enumerate(sym["k"].tolist())}
+        for kk, cell in cells.items():
+            sym["cells"][where[int(kk)]] = cell
     x = tx.modulate(cfg, symbols, wideband=wideband)
 
     # sampling instants
@@ -68,7 +76,14 @@ def make(cfg, kinds, chan=None, seed=1, wideband=True, lead_in=LEAD_IN, tail=TAI
     for first, length in chan.get("gaps", ()):
         live[first:first + length] = False
     scale = chan.get("scale") or channel.rms_scale(y, live)
+    if chan.get("level"):
+        scale *= chan["level"] / channel.RMS_FRACTION
     i, q, clipped = channel.quantize(y, scale)
+
+    # tuner DC after the converter
+    if chan.get("dc"):
+        i = np.clip(i + int(chan["dc"][0]), -channel.FULL_SCALE, channel.FULL_SCALE - 1)
+        q = np.clip(q + int(chan["dc"][1]), -channel.FULL_SCALE, channel.FULL_SCALE - 1)
 
     framed = symbols[1:-1]
     for seq, sym in enumerate(framed):

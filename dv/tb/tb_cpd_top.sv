@@ -558,6 +558,90 @@ module tb_cpd_top;
     run_to_end();
   endtask
 
+  // Register reads that the case asks for once its stream has ended
+  task automatic check_final_registers();
+    string path;
+    int    file;
+
+    path = {case_dir, "/final_regs.txt"};
+    file = $fopen(path, "r");
+    if (file == 0) return;
+    $fclose(file);
+    u_apb.play_script(path);
+  endtask
+
+  task automatic check_first_valid(string name);
+    real first_valid;
+
+    if (first_cell_max == 0) return;
+    if (u_sink.first_valid_cycle == 0) begin
+      fail($sformatf("%s: no data cell with a nonzero weight", name));
+      return;
+    end
+    first_valid = real'(u_sink.first_valid_cycle - enable_cycle) / symbol_clocks;
+    $display("FIGURE top_%s_%s_first_valid_cell_symbols %0.2f", label, name, first_valid);
+    if (first_valid > first_cell_max) begin
+      fail($sformatf(
+           "%s: first valid data cell after %0.2f symbols, limit %0d",
+           name,
+           first_valid,
+           first_cell_max
+           ));
+    end
+  endtask
+
+  // Scoreboard lists of one case of a sweep
+  task automatic load_case(string dir);
+    u_scoreboard.expected_cells.delete();
+    u_scoreboard.release_seq.delete();
+    u_scoreboard.release_run.delete();
+    u_scoreboard.release_cells.delete();
+    u_scoreboard.release_kinds = "";
+    u_scoreboard.expected_symbols = 0;
+    u_scoreboard.window_start = -1;
+    u_source.load({dir, "/stimulus.hex"});
+    read_meta({dir, "/meta.json"});
+  endtask
+
+  // Several cases in turn, each acquired from a hard reset. runs.txt in the case
+  // folder names one case folder a line.
+  task automatic test_sweep();
+    string sweep_dir;
+    string names[$];
+    string name;
+    int    file;
+
+    sweep_dir = case_dir;
+    file = $fopen({sweep_dir, "/runs.txt"}, "r");
+    if (file == 0) begin
+      fail($sformatf("cannot open %s/runs.txt", sweep_dir));
+      return;
+    end
+    while ($fscanf(file, "%s", name) == 1) names.push_back(name);
+    $fclose(file);
+
+    foreach (names[index]) begin
+      if (index > 0) begin
+        u_sink.mark("hard");
+        u_scoreboard.note_reset();
+        hard_reset(8);
+      end
+      case_dir = {sweep_dir, "/", names[index]};
+      load_case(case_dir);
+      enable_cycle = 0;
+      u_sink.first_valid_cycle = 0;
+      configure();
+      start_source();
+      run_to_end();
+      watching = 0;
+      $display("sweep run %0d (%s) ended at cycle %0d", index, names[index], cycle);
+      check_first_valid(names[index]);
+      check_error_counts();
+      check_events();
+      check_final_registers();
+    end
+  endtask
+
   `include "dv/tb/meas_tests.svh"
 
   // ---------------------------------------------------------------------------
@@ -613,8 +697,10 @@ module tb_cpd_top;
     $display("test %s on %s, ready %0d%%", test_name, case_dir, u_sink.ready_pct);
 
     u_apb.load_header(resolve("include/cpd_regs.h"));
-    u_source.load({case_dir, "/stimulus.hex"});
-    read_meta({case_dir, "/meta.json"});
+    if (test_name != "sweep") begin
+      u_source.load({case_dir, "/stimulus.hex"});
+      read_meta({case_dir, "/meta.json"});
+    end
     u_sink.open_log("out_cells.txt");
 
     repeat (ResetClocks) @(posedge clk);
@@ -627,6 +713,7 @@ module tb_cpd_top;
       "s0_write_enabled": test_s0_write_enabled();
       "soft_reset":       test_soft_reset();
       "hard_reset":       test_hard_reset();
+      "sweep":            test_sweep();
       default:            meas_dispatch(test_name);
     endcase
     if (!allow_overrun) check_error_counts();
@@ -635,6 +722,7 @@ module tb_cpd_top;
     if (expect_count_flush >= 0) check_count_flush();
     if (count_preamble) check_count_preamble();
     check_events();
+    if (test_name != "sweep") check_final_registers();
 
     u_sink.close_log();
     u_scoreboard.report();
@@ -645,14 +733,15 @@ module tb_cpd_top;
       $display("FIGURE top_%s_first_cell_symbols %0.2f", label,
                real'(u_sink.first_beat_cycle - enable_cycle) / symbol_clocks);
     end
-    if (first_cell_max != 0) begin
+    if (first_cell_max != 0 && test_name != "sweep") begin
       if (u_sink.first_valid_cycle == 0) fail("no data cell with a nonzero weight");
       else begin
         first_valid = real'(u_sink.first_valid_cycle - enable_cycle) / symbol_clocks;
         $display("FIGURE top_%s_first_valid_cell_symbols %0.2f", label, first_valid);
         if (first_valid > first_cell_max) begin
-          fail($sformatf("first valid data cell after %0.2f symbols, limit %0d", first_valid,
-                         first_cell_max));
+          fail($sformatf(
+               "first valid data cell after %0.2f symbols, limit %0d", first_valid, first_cell_max
+               ));
         end
       end
     end

@@ -1,0 +1,163 @@
+#!/usr/bin/env python3
+# =============================================================================
+# check_symbols.py : MER of every data symbol and sweeps of cases
+# =============================================================================
+"""Checks out_cells.txt symbol by symbol against the sent cells.
+
+Every sent data symbol that the case requires must leave as a data symbol
+with its own MER at or above --mer-min. A sweep case folder holds one case per
+hard reset (runs.txt), and each run is checked against its own case in full.
+"""
+import argparse
+import json
+import os
+import sys
+
+sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
+
+import check_cells  # noqa: E402
+
+
+# -----------------------------------------------------------------------------
+# Symbols of one run
+# -----------------------------------------------------------------------------
+def sent_data_symbols(tx):
+    sent = {}
+    for (index, k), cell in tx.items():
+        sent.setdefault(index, {})[k] = cell
+    return sent
+
+
+def manual_symbols(run, tx):
+    """MER of each output data symbol of a manual case, by symbol count."""
+    sent = sent_data_symbols(tx)
+    found = {}
+    for seq, cells in sorted(check_cells.by_symbol(run).items()):
+        if seq in sent:
+            found[seq] = check_cells.symbol_mer(cells, sent[seq])
+    return found, sorted(sent)
+
+
+def auto_symbols(checker, run, name, tx, meta, spoiled):
+    """MER of each output data symbol of an automatic case, by sent symbol."""
+    checker.symbols(run, True, name)
+    outputs = check_cells.output_symbols(checker, run, name)
+    mapping = check_cells.match_sent(outputs, tx)
+    sent = sent_data_symbols(tx)
+    found = {}
+    for seq, cells, _ in outputs:
+        index = mapping.get(seq)
+        if index is None or index not in sent or index in spoiled:
+            continue
+        part = check_cells.symbol_mer(cells, sent[index])
+        if index in found:
+            part = (found[index][0] + part[0], found[index][1] + part[1])
+        found[index] = part
+
+    # Required: every sent data symbol from the first one out to the last one the model
+    # releases, the spoiled ones aside
+    released = [index for index in meta.get("release_tx", []) if index is not None]
+    kinds = meta.get("tx_symbols", "")
+    if not found or not released:
+        return found, []
+    first = min(found)
+    last = max(released)
+    wanted = [index for index in range(first, last + 1)
+              if index < len(kinds) and kinds[index] == "D" and index not in spoiled]
+    return found, wanted
+
+
+def judge(checker, found, wanted, mer_min, label):
+    worst = None
+    for index in wanted:
+        if index not in found:
+            checker.fail("sent data symbol %d never left as a data symbol" % index)
+            continue
+        value = check_cells.db(*found[index])
+        print("sent symbol %d: MER %.2f dB" % (index, value))
+        worst = value if worst is None else min(worst, value)
+        if value < mer_min:
+            checker.fail("sent symbol %d: MER %.2f dB below %.1f dB" % (index, value, mer_min))
+    if worst is None:
+        checker.fail("no data symbol to judge")
+    else:
+        print("FIGURE top_%s_symbol_mer_min_db %.2f" % (label, worst))
+    return worst
+
+
+# -----------------------------------------------------------------------------
+# Sweep of cases
+# -----------------------------------------------------------------------------
+def check_sweep(opts, folder, label):
+    names = open(os.path.join(folder, "runs.txt")).read().split()
+    runs = check_cells.read_runs(opts.log)
+    errors = 0
+    if len(runs) != len(names):
+        print("FAIL %d runs in %s, the sweep has %d cases" % (len(runs), opts.log, len(names)))
+        errors += 1
+    worst = None
+    for name, run in zip(names, runs):
+        case_dir = os.path.join(folder, name)
+        meta = json.load(open(os.path.join(case_dir, "meta.json")))
+        checker = check_cells.Checker(meta)
+        tx = check_cells.read_tx(os.path.join(case_dir, "tx_cells.txt"))
+        where = "%s %s" % (label, name)
+        print("%s: %d beats" % (where, len(run)))
+        symbols = checker.symbols(run, True, name)
+        checker.no_dropped(symbols, name)
+        expected_path = os.path.join(case_dir, "expected.txt")
+        if os.path.exists(expected_path):
+            checker.bit_exact(run, check_cells.read_expected(expected_path), True, name)
+        else:
+            checker.fail("%s: case has no expected cells" % name)
+        checker.complete_set(symbols, name)
+        found, wanted = auto_symbols(checker, run, name, tx, meta, set())
+        value = judge(checker, found, wanted, opts.mer_min, "%s_%s" % (label, name))
+        if value is not None:
+            worst = value if worst is None else min(worst, value)
+        if checker.errors:
+            print("FAIL %s: %d errors" % (where, checker.errors))
+        errors += checker.errors
+    if worst is not None:
+        print("FIGURE top_%s_sweep_symbol_mer_min_db %.2f" % (label, worst))
+    return errors
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--case", required=True, help="case folder, absolute or from CPD_ROOT")
+    parser.add_argument("--label", help="figure label, the case name by default")
+    parser.add_argument("--mer-min", type=float, default=45.0,
+                        help="MER every required data symbol must reach, dB")
+    parser.add_argument("--spoiled", type=int, nargs="*", default=[],
+                        help="sent symbols that may be lost or leave as preambles")
+    parser.add_argument("--log", default="out_cells.txt")
+    opts = parser.parse_args()
+
+    root = os.environ.get("CPD_ROOT", ".")
+    case_dir = opts.case if os.path.isabs(opts.case) else os.path.join(root, opts.case)
+    label = opts.label or os.path.basename(os.path.normpath(case_dir))
+    if os.path.exists(os.path.join(case_dir, "runs.txt")):
+        errors = check_sweep(opts, case_dir, label)
+    else:
+        meta = json.load(open(os.path.join(case_dir, "meta.json")))
+        checker = check_cells.Checker(meta)
+        tx = check_cells.read_tx(os.path.join(case_dir, "tx_cells.txt"))
+        run = check_cells.read_runs(opts.log)[-1]
+        if meta.get("auto"):
+            found, wanted = auto_symbols(checker, run, "run", tx, meta, set(opts.spoiled))
+        else:
+            found, wanted = manual_symbols(run, tx)
+            kinds = meta.get("symbols", "")
+            wanted = [seq for seq, kind in enumerate(kinds) if kind == "D"]
+        judge(checker, found, wanted, opts.mer_min, label)
+        errors = checker.errors
+    if errors:
+        print("FAIL check_symbols: %d errors" % errors)
+        return 1
+    print("check_symbols: pass")
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
