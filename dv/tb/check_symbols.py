@@ -49,6 +49,14 @@ def auto_symbols(checker, run, name, tx, meta, spoiled):
         index = mapping.get(seq)
         if index is None or index not in sent or index in spoiled:
             continue
+        wrong = [beat.k for beat in cells if beat.k not in sent[index]]
+        if wrong:
+            checker.fail("output symbol %s: %d carriers are not data cells of sent symbol %d"
+                         % (seq, len(wrong), index))
+            found[index] = None
+            continue
+        if found.get(index, ()) is None:
+            continue
         part = check_cells.symbol_mer(cells, sent[index])
         if index in found:
             part = (found[index][0] + part[0], found[index][1] + part[1])
@@ -72,6 +80,8 @@ def judge(checker, found, wanted, mer_min, label):
     for index in wanted:
         if index not in found:
             checker.fail("sent data symbol %d never left as a data symbol" % index)
+            continue
+        if found[index] is None:
             continue
         value = check_cells.db(*found[index])
         print("sent symbol %d: MER %.2f dB" % (index, value))

@@ -729,7 +729,7 @@ module tb_cpd_top;
     if (u_sink.beats == 0) begin
       if (silent_ok) $display("no output beat, as the test expects");
       else fail("no output beat");
-    end else begin
+    end else if (test_name != "sweep") begin
       $display("FIGURE top_%s_first_cell_symbols %0.2f", label,
                real'(u_sink.first_beat_cycle - enable_cycle) / symbol_clocks);
     end
