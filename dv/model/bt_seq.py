@@ -23,7 +23,7 @@ PREAMBLE_RUN_LIMIT = 16
 
 # Register reset values, used where the configuration leaves a field out
 DEFAULTS = {
-    "guard_threshold": 0x8000,
+    "guard_threshold": 39322,
     "lock_threshold":  0x0400,
     "lock_count":      3,
     "loss_count":      4,

@@ -82,11 +82,10 @@ def window_results(o_i, o_q):
     for ng in (64, 32):
         ns = c2.FFT_N + ng
         corr = correlate(o_i, o_q, ng)
-        for k in range(len(o_i) // ns):
-            lo = max(k * ns, DELAY)
+        # window 0 gives no result
+        for k in range(1, len(o_i) // ns):
+            lo = k * ns
             hi = (k + 1) * ns
-            if lo >= hi:
-                continue
             seg = corr["metric"][lo:hi]
             n = lo + int(np.argmax(seg))
             results.append((hi - 1, 0 if ng == 64 else 1, n % ns,
@@ -171,9 +170,9 @@ class TimeSync:
 
     def _peak(self, o_i, o_q, ng, k):
         ns = c2.FFT_N + ng
-        lo = max(k * ns, DELAY)
+        lo = k * ns
         hi = (k + 1) * ns
-        first = max(0, lo - ng + 1 - DELAY)
+        first = lo - ng + 1 - DELAY
         corr = correlate(o_i[first:hi], o_q[first:hi], ng)
         seg = corr["metric"][lo - first:]
         n = lo + int(np.argmax(seg))
@@ -189,7 +188,9 @@ class TimeSync:
                 break
             k = self.window[ng]
             self.window[ng] += 1
-            if (k + 1) * (c2.FFT_N + ng) <= DELAY:
+
+            # Window 0 gives no result, because its sums hold fewer than Ng terms
+            if k == 0:
                 continue
             p, r, a = self._peak(o_i, o_q, ng, k)
             acquired = self._decide(ng, p, r, a)

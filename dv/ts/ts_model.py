@@ -125,12 +125,10 @@ def window_peaks(i, q):
         metric = magnitude - (energy >> 1)
         angle = (((z + 8) & ((1 << ANGLE_W) - 1)) >> 4)
         angle = np.where(angle >= 1 << 15, angle - (1 << 16), angle)
-        for start in range(0, count - ns + 1, ns):
+        # window 0 gives no result
+        for start in range(ns, count - ns + 1, ns):
             stop = start + ns
-            lo = max(start, FFT_N)
-            if lo >= stop:
-                continue
-            best = lo + int(np.argmax(metric[lo:stop]))
+            best = start + int(np.argmax(metric[start:stop]))
             events.append((stop - 1, gi128, best % ns, int(magnitude[best]),
                            int(energy[best]), int(angle[best])))
     events.sort(key=lambda e: (e[0], e[1]))
