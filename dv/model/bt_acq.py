@@ -56,10 +56,10 @@ def comb_check(mant_r, mant_i, cfg, gi128):
 class Descriptors:
     """l and flush of released symbols, in release order.
 
-    In automatic mode a gap in seq, the reset and a dropped symbol set the
-    remeasure flag, and the next decided comb then sets l mod 4 at once. A
-    symbol held back between the judging and the release point is dropped
-    with remeasure False, so it leaves the flag as it is.
+    In automatic mode a preamble, a gap in seq, the reset and a dropped symbol
+    set the remeasure flag, and the next decided comb then sets l mod 4 at
+    once. A data symbol held back between the judging and the release point is
+    dropped with remeasure False, so it leaves the flag as it is.
     """
 
     def __init__(self, manual, man_lmod):
@@ -84,6 +84,10 @@ class Descriptors:
             lidx = 0
             self.next_l = 0
             self.mismatch = None
+
+            # The count restarts after a preamble, which is wrong when the vote was
+            if not self.manual:
+                self.remeasure = True
         else:
             lidx = self.next_l
             if not self.manual and gap > 1:
