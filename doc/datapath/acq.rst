@@ -145,20 +145,23 @@ is not confirmed is only remembered, because it may come from a damaged symbol. 
 an undecided or agreeing comb and a confirmed mismatch each clear the remembered one. An
 undecided data symbol is released as a data symbol with l = l_c.
 
-In automatic mode l mod 4 is also measured again. A symbol that is dropped at release, or
-a gap in ``seq``, sets a remeasure flag, which the reset also sets. In automatic mode l_c
-counts missing symbols as data symbols, so l_c grows by ``seq`` - the previous ``seq`` - 1
-over the value it would have without the gap (modulo 512). While the flag is set, the first
-data symbol whose comb is decided takes
-l = l_c + d at once and clears the flag. That symbol carries the flush flag when d != 0. A
+In automatic mode l mod 4 is also measured again. A preamble, a symbol that is dropped at
+release and a gap in ``seq`` each set a remeasure flag, which the reset also sets. A preamble
+sets it because the count restarts at l_c = 0 after it, which is wrong when the vote was. In
+automatic mode l_c counts missing symbols as data symbols, so l_c grows by ``seq`` - the
+previous ``seq`` - 1 over the value it would have without the gap (modulo 512). While the
+flag is set, the first data symbol whose comb is decided takes l = l_c + d at once and
+clears the flag. That symbol carries the flush flag when d != 0. A
 mismatch remembered before it is cleared. In manual mode none of this applies and l_c is
 the previous l + 1 whatever the gap.
 
-In automatic mode, after a data symbol is taken for a preamble or a preamble for a data
-symbol, the next data symbol is released with the wrong l mod 4 and the one after it is
-corrected, so two data symbols carry the wrong scattered-pilot positions into the estimator.
-In manual mode the wrong l mod 4 stays until the next preamble, and a wrong ``MAN_LMOD``
-stays until the first preamble.
+In automatic mode a data symbol taken for a preamble costs only its own cells, because the
+next data symbol with a decided comb takes l mod 4 from it at once, with the flush flag when
+the count was wrong. A preamble taken for a data symbol is normally released with an
+undecided comb. The data symbol after it keeps the counted l mod 4 and the next one is
+corrected, so one data symbol carries the wrong scattered-pilot positions into the
+estimator. In manual mode the wrong l mod 4 stays until
+the next preamble, and a wrong ``MAN_LMOD`` stays until the first preamble.
 
 Descriptor
 ~~~~~~~~~~
@@ -237,8 +240,8 @@ and its ratio is not low. Every other symbol is dropped: ``release_bus.drop`` is
 
 Every symbol that is not stale updates l, the remembered mismatch and the sequence number as
 a drained one does. A symbol that is not judged, or that is judged, not held and has a low
-ratio, also sets the remeasure flag. A held symbol leaves it as it is. A dropped symbol raises no PREAMBLE
-event, does not change the status, and sets the flush flag of the next symbol.
+ratio, also sets the remeasure flag. A held data symbol leaves it as it is. A dropped symbol
+raises no PREAMBLE event, does not change the status, and sets the flush flag of the next symbol.
 
 The sequencer changes ``release_open``, ``release_from``, ``drain_open`` and ``drain_from``
 only at boundaries, and the pass of symbol s lies between b_(s+1) and b_(s+2), so the
@@ -367,13 +370,14 @@ Test                        Checks
                             after it.
 ``acq_sp_wrong_l_gi64``     Automatic mode. A data symbol without CPs taken for a
                             preamble, for offsets 1, 2 and 3 at GI 1/64. The next
-                            symbol keeps the counted l, the one after it is corrected
-                            with ``flush``, later symbols are right without a flush.
+                            symbol is corrected with ``flush``, later symbols are
+                            right without a flush.
 ``acq_sp_wrong_l_gi128``    The same at GI 1/128.
 ``acq_sp_missed_preamble``  Automatic mode. A preamble that keeps its CPs is released as
-                            a data symbol with an undecided comb. Offsets 3, 2 and 1
+                            a data symbol with an undecided comb. Offsets 2 and 1
                             are corrected on the second symbol after it, offset 0 needs
-                            no correction.
+                            no correction. Offset 3 follows a preamble directly and is
+                            corrected on the first symbol after it.
 ``acq_sp_ingress``          Automatic mode. A full-scale tone on one grid carrier of
                             another comb, at 1/8 of the normal signal level, on 16
                             symbols. No decision changes, while a plain power sum per
@@ -381,9 +385,9 @@ Test                        Checks
 ``acq_sp_noise``            Automatic mode. Symbols with CPs but no scattered pilots are
                             undecided and keep the counted l. A comb one step ahead in
                             60 % of the groups fails the ratio test. A mismatch pair
-                            broken by an undecided symbol is not acted on. After a
-                            sequence gap l is counted over the gap and set from the
-                            first decided comb.
+                            after a missed preamble, broken by an undecided symbol, is
+                            not acted on. After a sequence gap l is counted over the
+                            gap and set from the first decided comb.
 ``acq_sp_geometry``         Eight windows (``window_start`` mod 96 of 0, 5, 40, 48,
                             64, 85 and two random), Kmin and Kmax inside and outside
                             the window, a 181-carrier signal below the vote minimum and a
@@ -406,15 +410,16 @@ Test                        Checks
                             flag of the old run's symbols, and ``release_from``
                             compared across the 16-bit wrap.
 ``acq_hold_ratio``          Automatic mode. Symbols judged and held back between F and
-                            R, a spoiled symbol among them that needs the two-symbol
-                            confirmation because a held symbol sets no remeasure
-                            flag, the flush of the first symbol drained at R, ratios
-                            one below and at the threshold, a ratio report for another
-                            symbol, three preambles and a data symbol with ratio 0
-                            followed by l taken from the comb at once, R far behind
-                            after a long run, a restart that clears the ratio copy,
-                            and manual mode with ratio 0. Every judged symbol must
-                            give a lock report (7 held, 6 dropped for the ratio).
+                            R, a spoiled symbol among them whose preamble vote sets
+                            the remeasure flag, a missed preamble whose mismatch needs
+                            the two-symbol confirmation because a held data symbol
+                            sets no flag, the flush of the first symbol drained at R,
+                            ratios one below and at the threshold, a ratio report for
+                            another symbol, three preambles and a data symbol with
+                            ratio 0 followed by l taken from the comb at once, R far
+                            behind after a long run, a restart that clears the ratio
+                            copy, and manual mode with ratio 0. Every judged symbol must
+                            give a lock report (9 held, 6 dropped for the ratio).
 ``lock_detect``             The lock detectors alone on 4,408 symbols from
                             ``dv/acq/lock_model.py``: 40 settings of the thresholds and
                             counts (0 included), ratios for other symbols, missing
@@ -423,6 +428,11 @@ Test                        Checks
                             limit, 11 frame unlocks inside a run), sequence gaps and
                             restarts. Flags and the phase error are compared after
                             every symbol.
+``acq_vote_qam4096``        Manual mode, ``ACQ_THRESH.PREAMBLE`` at its reset value.
+                            Both neighbours of 17 of the 30 pilots of a data symbol
+                            are 4096-QAM corner points (+-47, +-47) of power 1.62.
+                            The rule votes a preamble at 4.0, and the symbol must
+                            leave as a data symbol.
 ``acq_sp_manual``           Manual mode. ``man_lmod`` 2 above the sent l for six data
                             symbols, then a data symbol without CPs taken for a
                             preamble followed by five data symbols. Every confirmed

@@ -125,7 +125,7 @@ def window_peaks(i, q):
         metric = magnitude - (energy >> 1)
         angle = (((z + 8) & ((1 << ANGLE_W) - 1)) >> 4)
         angle = np.where(angle >= 1 << 15, angle - (1 << 16), angle)
-        # window 0 gives no result
+        # window 0 holds only partial sums and gives no result
         for start in range(ns, count - ns + 1, ns):
             stop = start + ns
             best = start + int(np.argmax(metric[start:stop]))
