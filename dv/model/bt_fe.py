@@ -8,6 +8,7 @@ import os
 
 import numpy as np
 
+from . import c2
 from . import regs
 
 SINE_ENTRIES = 256
@@ -67,10 +68,16 @@ def _sat_int(x, width):
 # -----------------------------------------------------------------------------
 # Stages
 # -----------------------------------------------------------------------------
+def dc_held(window_start):
+    """The DC loop holds when the centre carrier can carry a pilot of returning phase."""
+    centre = window_start + c2.KL1 // 2
+    return centre % 48 == 0 or centre % 64 == 0
+
+
 def dc_removal(u, cfg, value):
     """One part (I or Q) of the DC loop; u is the 16-bit front-end word."""
     override = cfg.get("dc_override", 0)
-    freeze = cfg.get("dc_freeze", 0)
+    freeze = cfg.get("dc_freeze", 0) or dc_held(cfg.get("window_start", 0))
     shift = cfg.get("dc_shift", 0)
     acc = value << 24
     out = np.empty(len(u), dtype=np.int64)

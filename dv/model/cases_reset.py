@@ -4,6 +4,7 @@
 
 import numpy as np
 
+from . import bt_fe
 from . import c2
 from . import regmap
 from . import regs
@@ -117,9 +118,28 @@ def script(rmap, fields):
     return out
 
 
-def final_script(rmap, case):
-    """Reads after the stream: the detected guard of an automatic case."""
+def final_dc(st, fields):
+    """DC estimate of the front end once the whole stimulus has passed, I and Q."""
+    shift = fields["dc_shift"]
+    held = fields["dc_freeze"] or bt_fe.dc_held(fields["window_start"])
+    estimate = []
+    for part, value in ((st["i"], fields["dc_i_value"]), (st["q"], fields["dc_q_value"])):
+        if fields["dc_override"] or held:
+            estimate.append(value)
+            continue
+        out = bt_fe.dc_removal(8 * np.asarray(part, dtype=np.int64), fields, value)
+        estimate.append(((value << 24) + (int(out.sum()) << (16 - shift))) >> 24)
+    return estimate
+
+
+def final_script(rmap, case, st=None, fields=None):
+    """Reads after the stream: the detected guard, and the DC estimate when the input has one."""
     out = regs.Script()
+    if case.get("chan", {}).get("dc") and st is not None:
+        dc_i, dc_q = final_dc(st, fields)
+        out.comment("DC estimate after the stream, input DC %s LSBs" % case["chan"]["dc"])
+        out.read(rmap.get("CPD_FE_DC_STAT_OFFSET"),
+                 regmap.pack(rmap, "FE_DC_STAT", {"DC_I": dc_i & 0xFFFF, "DC_Q": dc_q & 0xFFFF}))
     if case.get("auto"):
         found = rmap.get("CPD_TS_STAT_GUARD_FOUND_MASK")
         gi128 = rmap.get("CPD_TS_STAT_GI128_MASK")
@@ -216,8 +236,8 @@ def case_list():
              chan={"level": RESET_LEVEL}),
         dict(manual, name="reset_dc_sp_gi64", seed=712, kinds="D" * 32, cfg=_cfg(ws_sp),
              chan={"level": RESET_LEVEL}),
-        dict(manual, name="reset_dc_input_gi64", seed=713, kinds="D" * 32, cfg=_cfg(ws_a),
-             chan={"level": RESET_LEVEL, "dc": [3, -2]}),
+        dict(manual, name="reset_dc_input_gi64", seed=713, kinds="D" * 96, cfg=_cfg(ws_a),
+             chan={"level": RESET_LEVEL, "dc": [2, -1]}),
         dict(manual, name="reset_vote_neighbours_gi64", seed=714, kinds=vote_kinds,
              cfg=cfg_vote, chan={"level": RESET_LEVEL}, vote_free=True,
              edits=strong_neighbours(cfg_vote, vote_kinds, 2, 17, 714)),

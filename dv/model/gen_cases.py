@@ -254,10 +254,11 @@ def register_script(rmap, fields, s0_bits, case=None):
     return regmap.script(rmap, fields, s0_bits)
 
 
-def save_scripts(out_dir, rmap, script, case):
+def save_scripts(out_dir, rmap, script, case, st, fields):
     script.save(os.path.join(out_dir, "regs.txt"))
     if case.get("at_reset"):
-        cases_reset.final_script(rmap, case).save(os.path.join(out_dir, "final_regs.txt"))
+        cases_reset.final_script(rmap, case, st, fields).save(
+            os.path.join(out_dir, "final_regs.txt"))
 
 
 # -----------------------------------------------------------------------------
@@ -358,7 +359,7 @@ def generate(case, rmap, out_dir):
         shutil.rmtree(out_dir)
     os.makedirs(out_dir)
     stimulus.write_hex(os.path.join(out_dir, "stimulus.hex"), st["i"], st["q"])
-    save_scripts(out_dir, rmap, script, case)
+    save_scripts(out_dir, rmap, script, case, st, fields)
     with open(os.path.join(out_dir, "tx_cells.txt"), "w") as fh:
         fh.write("\n".join(tx_cell_lines(st, emitted)) + "\n")
     bt_fmt.write(os.path.join(out_dir, "expected.txt"), beats)
@@ -658,7 +659,7 @@ def generate_auto(case, rmap, out_dir):
         shutil.rmtree(out_dir)
     os.makedirs(out_dir)
     stimulus.write_hex(os.path.join(out_dir, "stimulus.hex"), st["i"], st["q"])
-    save_scripts(out_dir, rmap, script, case)
+    save_scripts(out_dir, rmap, script, case, st, fields)
     with open(os.path.join(out_dir, "tx_cells.txt"), "w") as fh:
         fh.write("\n".join(tx_auto_lines(st, cfg["window_start"])) + "\n")
     if bit_true_ok:
