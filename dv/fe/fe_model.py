@@ -62,7 +62,6 @@ class Config:
         self.man_step = STEP_NOM_8
         self.nco_word = 0
         self.step_corr = 0
-        self.window_start = 0
         self.dc_freeze = 0
         self.dc_override = 0
         self.iq_freeze = 0
@@ -90,12 +89,6 @@ class Config:
         else:
             value = (STEP_NOM_6 if self.bw6 else STEP_NOM_8) + signed(self.step_corr, 32)
         return max(1 << STEP_FRAC, min((1 << 32) - 1, value))
-
-
-def dc_held(window_start):
-    """The DC loop holds when the centre carrier can carry a pilot of returning phase."""
-    centre = window_start + 1704
-    return centre % 48 == 0 or centre % 64 == 0
 
 
 def rate_check(strobes):
@@ -142,7 +135,7 @@ class FrontEnd:
             diff = sat(sample[n] * 8 - offset, 16)
             if cfg.dc_override:
                 self.dc_acc[n] = values[n] << 24
-            elif not cfg.dc_freeze and not dc_held(cfg.window_start):
+            elif not cfg.dc_freeze:
                 self.dc_acc[n] += diff << (16 - cfg.dc_shift)
             out.append(diff)
         return out

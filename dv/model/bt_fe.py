@@ -68,51 +68,94 @@ def _sat_int(x, width):
 # -----------------------------------------------------------------------------
 # Stages
 # -----------------------------------------------------------------------------
-def dc_held(window_start):
-    """The DC loop holds when the centre carrier can carry a pilot of returning phase."""
-    centre = window_start + c2.KL1 // 2
-    return centre % 48 == 0 or centre % 64 == 0
+def dc_hold(word, bw6, window_start):
+    """h of the samples advanced with NCO word 'word': a pilot of returning phase at 0 Hz."""
+    word = _signed_word(word)
+    offset = (word * 87381) >> 16 if bw6 else word
+    e = (offset - 2048 * (window_start + c2.KL1 // 2)) % (1 << 18)
+    zero = (window_start + c2.KL1 // 2 - ((offset + 1024) >> 11)) % (1 << 20)
+    if zero % 12:
+        return False
+    for step in ((130 * e) % (1 << 18), (129 * e) % (1 << 18)):
+        if step < 16384 or step > 245760:
+            return True
+        if step % 65536 < 4096 or step % 65536 > 61440:
+            return True
+    return False
 
 
-def dc_removal(u, cfg, value):
-    """One part (I or Q) of the DC loop; u is the 16-bit front-end word."""
-    override = cfg.get("dc_override", 0)
-    freeze = cfg.get("dc_freeze", 0) or dc_held(cfg.get("window_start", 0))
-    shift = cfg.get("dc_shift", 0)
-    acc = value << 24
-    out = np.empty(len(u), dtype=np.int64)
-    for j, x in enumerate(u.tolist()):
-        d = value if override else acc >> 24
-        a = _sat_int(x - d, 16)
-        out[j] = a
-        if override:
-            acc = value << 24
-        elif not freeze:
-            acc = acc + (a << (16 - shift)) if shift <= 16 else acc + (a >> (shift - 16))
-    return out
+def _signed_word(word):
+    word = int(word) % (1 << 24)
+    return word - (1 << 24) if word >= 1 << 23 else word
+
+
+class DcLoop:
+    """One part (I or Q) of the DC loop, run over consecutive samples."""
+
+    def __init__(self, cfg, value):
+        self.override = cfg.get("dc_override", 0)
+        self.freeze = cfg.get("dc_freeze", 0)
+        self.shift = cfg.get("dc_shift", 0)
+        self.value = value
+        self.acc = value << 24
+
+    def run(self, u, held=False):
+        """Outputs a of the 16-bit front-end words u; held is h of every sample of u."""
+        out = np.empty(len(u), dtype=np.int64)
+        shift = self.shift
+        acc = self.acc
+        for j, x in enumerate(u.tolist()):
+            d = self.value if self.override else acc >> 24
+            a = _sat_int(x - d, 16)
+            out[j] = a
+            if self.override or held:
+                acc = self.value << 24
+            elif not self.freeze:
+                acc = acc + (a << (16 - shift)) if shift <= 16 else acc + (a >> (shift - 16))
+        self.acc = acc
+        return out
+
+    def estimate(self):
+        return self.value if self.override else self.acc >> 24
+
+
+def dc_removal(u, cfg, value, held=False):
+    """One part (I or Q) of the DC loop over a whole stream with one hold state."""
+    return DcLoop(cfg, value).run(u, held)
+
+
+class IqLoop:
+    """IQ imbalance correction, run over consecutive samples."""
+
+    def __init__(self, cfg):
+        self.override = cfg.get("iq_override", 0)
+        self.freeze = cfg.get("iq_freeze", 0)
+        self.shift = cfg.get("iq_shift", 0)
+        self.g_value = cfg.get("iq_gain_value", 0)
+        self.p_value = cfg.get("iq_phase_value", 0)
+        self.g_acc = self.g_value << 23
+        self.p_acc = self.p_value << 23
+
+    def run(self, a_i, a_q):
+        out = np.empty(len(a_q), dtype=np.int64)
+        g_acc, p_acc, shift = self.g_acc, self.p_acc, self.shift
+        for j, (xi, xq) in enumerate(zip(a_i.tolist(), a_q.tolist())):
+            g = self.g_value if self.override else g_acc >> 23
+            p = self.p_value if self.override else p_acc >> 23
+            cq = _sat_int(_round(xq * ((1 << 15) + g) - xi * p, 15), 16)
+            out[j] = cq
+            if self.override:
+                g_acc = self.g_value << 23
+                p_acc = self.p_value << 23
+            elif not self.freeze:
+                g_acc = _sat_int(g_acc + ((xi * xi - cq * cq) >> shift), 39)
+                p_acc = _sat_int(p_acc + ((xi * cq) >> shift), 39)
+        self.g_acc, self.p_acc = g_acc, p_acc
+        return a_i.copy(), out
 
 
 def iq_correction(a_i, a_q, cfg):
-    override = cfg.get("iq_override", 0)
-    freeze = cfg.get("iq_freeze", 0)
-    shift = cfg.get("iq_shift", 0)
-    g_value = cfg.get("iq_gain_value", 0)
-    p_value = cfg.get("iq_phase_value", 0)
-    g_acc = g_value << 23
-    p_acc = p_value << 23
-    out = np.empty(len(a_q), dtype=np.int64)
-    for j, (xi, xq) in enumerate(zip(a_i.tolist(), a_q.tolist())):
-        g = g_value if override else g_acc >> 23
-        p = p_value if override else p_acc >> 23
-        cq = _sat_int(_round(xq * ((1 << 15) + g) - xi * p, 15), 16)
-        out[j] = cq
-        if override:
-            g_acc = g_value << 23
-            p_acc = p_value << 23
-        elif not freeze:
-            g_acc = _sat_int(g_acc + ((xi * xi - cq * cq) >> shift), 39)
-            p_acc = _sat_int(p_acc + ((xi * cq) >> shift), 39)
-    return a_i.copy(), out
+    return IqLoop(cfg).run(a_i, a_q)
 
 
 def nco_cos_sin(theta):
@@ -246,8 +289,9 @@ def front_end(in_i, in_q, cfg):
     """
     u_i = 8 * np.asarray(in_i, dtype=np.int64)
     u_q = 8 * np.asarray(in_q, dtype=np.int64)
-    a_i = dc_removal(u_i, cfg, cfg.get("dc_i_value", 0))
-    a_q = dc_removal(u_q, cfg, cfg.get("dc_q_value", 0))
+    held = dc_hold(cfg.get("man_nco", 0), cfg.get("bw6", 0), cfg.get("window_start", 0))
+    a_i = dc_removal(u_i, cfg, cfg.get("dc_i_value", 0), held)
+    a_q = dc_removal(u_q, cfg, cfg.get("dc_q_value", 0), held)
     c_i, c_q = iq_correction(a_i, a_q, cfg)
     m_i, m_q = mixer(c_i, c_q, cfg.get("man_nco", 0))
     y_i, y_q, _ = farrow(m_i, m_q, cfg["man_step"])
@@ -268,12 +312,15 @@ class Stream:
     """
 
     def __init__(self, in_i, in_q, cfg, word, step):
-        u_i = 8 * np.asarray(in_i, dtype=np.int64)
-        u_q = 8 * np.asarray(in_q, dtype=np.int64)
-        a_i = dc_removal(u_i, cfg, cfg.get("dc_i_value", 0))
-        a_q = dc_removal(u_q, cfg, cfg.get("dc_q_value", 0))
-        self.c_i, self.c_q = iq_correction(a_i, a_q, cfg)
-        self.count = len(self.c_i)
+        self.u_i = 8 * np.asarray(in_i, dtype=np.int64)
+        self.u_q = 8 * np.asarray(in_q, dtype=np.int64)
+        self.count = len(self.u_i)
+
+        # DC and IQ stages follow the word in use, because it decides the DC hold
+        self.bw6 = cfg.get("bw6", 0)
+        self.window_start = cfg.get("window_start", 0)
+        self.dc = (DcLoop(cfg, cfg.get("dc_i_value", 0)), DcLoop(cfg, cfg.get("dc_q_value", 0)))
+        self.iq = IqLoop(cfg)
         self.table = farrow_table()
         self.agc = Agc(cfg)
 
@@ -327,10 +374,13 @@ class Stream:
                 self.word = self.words.pop(j)
             later = [k for k in self.words if j < k < end]
             stop = min(later) if later else end
+            held = dc_hold(self.word, self.bw6, self.window_start)
+            a_i = self.dc[0].run(self.u_i[j:stop], held)
+            a_q = self.dc[1].run(self.u_q[j:stop], held)
+            c_i, c_q = self.iq.run(a_i, a_q)
             span = np.arange(stop - j, dtype=np.int64)
             theta = (self.theta + span * self.word) % (1 << 24)
-            self.m_i[j:stop], self.m_q[j:stop] = rotate(self.c_i[j:stop], self.c_q[j:stop],
-                                                         theta)
+            self.m_i[j:stop], self.m_q[j:stop] = rotate(c_i, c_q, theta)
             self.theta = (self.theta + (stop - j) * self.word) % (1 << 24)
             j = stop
         self.mixed = max(self.mixed, j)

@@ -120,15 +120,12 @@ def script(rmap, fields):
 
 def final_dc(st, fields):
     """DC estimate of the front end once the whole stimulus has passed, I and Q."""
-    shift = fields["dc_shift"]
-    held = fields["dc_freeze"] or bt_fe.dc_held(fields["window_start"])
+    held = bt_fe.dc_hold(fields["man_nco"], fields["bw6"], fields["window_start"])
     estimate = []
     for part, value in ((st["i"], fields["dc_i_value"]), (st["q"], fields["dc_q_value"])):
-        if fields["dc_override"] or held:
-            estimate.append(value)
-            continue
-        out = bt_fe.dc_removal(8 * np.asarray(part, dtype=np.int64), fields, value)
-        estimate.append(((value << 24) + (int(out.sum()) << (16 - shift))) >> 24)
+        loop = bt_fe.DcLoop(fields, value)
+        loop.run(8 * np.asarray(part, dtype=np.int64), held)
+        estimate.append(loop.estimate())
     return estimate
 
 
@@ -202,16 +199,19 @@ def _cfg(window_start, gi128=False, margin=0, est_2d=False):
 RESET_LEVEL = 4096 / 8 / np.sqrt(2.0) / 2048
 
 
-def guard_sweep():
-    """GI 1/128 acquisitions from reset at the window of 535171, one per offset and delay.
+# Offset in carriers, lead-in in elementary samples and seed of each run. The first
+# lead-ins of the whole-sample sweep put the end of symbol 0 on the first summed samples,
+# where a sum of few terms reads near 1.
+GUARD_RUNS = [(0.82, 4127.0, 705), (-0.37, 0.0, 706), (1.46, 4126.0, 710), (-1.71, 4127.0, 707),
+              (0.27, 1733.0, 701), (-2.38, 2950.0, 702), (0.5, 612.0, 703), (3.19, 3702.0, 704),
+              (-0.93, 96.0, 708), (2.64, 2201.0, 709)]
+GUARD_PHASE_RUNS = [(1.46, 4126.4, 710), (0.27, 1733.2, 701), (-2.38, 2950.5, 702),
+                    (0.5, 611.8, 703), (3.19, 3702.1, 704), (-0.61, 0.7, 706)]
 
-    The first lead-ins put the end of symbol 0 on the first samples with a correlation
-    sum, where a sum of few terms reads near 1.
-    """
+
+def guard_sweep(runs):
+    """GI 1/128 acquisitions from reset at the window of 535171, one per offset and delay."""
     cfg = _cfg(535171, gi128=True, margin=400)
-    runs = [(0.82, 4127.0, 705), (-0.37, 0.0, 706), (1.46, 4126.4, 710), (-0.37, 0.0, 700),
-            (0.27, 1733.2, 701), (-2.38, 2950.5, 702), (0.5, 611.8, 703), (3.19, 3702.1, 704),
-            (-0.93, 96.0, 708), (1.46, 4126.4, 709)]
     cases = []
     for index, (cfo, lead_in, seed) in enumerate(runs):
         cases.append({"name": "run_%d" % index, "seed": seed, "kinds": "D" * 26,
@@ -249,6 +249,7 @@ def case_list():
          "cfg": _cfg(ws_a, margin=400, est_2d=True), "auto": True, "release": 2,
          "at_reset": True, "chan": {"level": RESET_LEVEL}, "spoiled": spoil,
          "edits": spoiled_pilots(_cfg(ws_a, margin=400), frame, spoil, 716)},
-        {"name": "reset_guard_sweep", "sweep": guard_sweep()},
+        {"name": "reset_guard_sweep", "sweep": guard_sweep(GUARD_RUNS)},
+        {"name": "reset_guard_phase", "sweep": guard_sweep(GUARD_PHASE_RUNS)},
     ]
     return cases
