@@ -432,6 +432,16 @@ def check_bt_guard_shadow():
           "acquired %s, %s, %s" % (high, low, unpaired))
 
 
+def check_bt_dc_hold():
+    """Centre carriers held at zero offset, against the list of the front-end section."""
+    listed = {0, 48, 96, 132, 144, 192, 240, 252, 288, 336}
+    for bw6 in (False, True):
+        held = {(ws + c2.KL1 // 2) % 384 for ws in range(0, 384 * 8)
+                if bt_fe.dc_hold(0, bw6, ws)}
+        check("bt_fe_dc_hold_%s" % ("6mhz" if bw6 else "8mhz"), held == listed,
+              "held centres modulo 384: %s" % sorted(held))
+
+
 def check_bt_stream():
     ws = 3 * c2.KL1 + 1000
     cfg = {"bw6": False, "gi128": False, "window_start": ws, "kmin": ws, "kmax": ws + c2.KL1 - 1,
@@ -466,13 +476,19 @@ def check_bt_stream():
     while not stream.ended:
         n = stream.produce(n + int(rng.integers(1, 900)))
     theta = []
+    held = []
     phase = 0
     word = 0
-    for j in range(len(stream.c_i)):
+    for j in range(stream.count):
         word = word_at.get(j, word)
         theta.append(phase)
+        held.append(bt_fe.dc_hold(word, 0, 0))
         phase = (phase + word) % (1 << 24)
-    m_i, m_q = bt_fe.rotate(stream.c_i, stream.c_q, np.array(theta, dtype=np.int64))
+    loops = (bt_fe.DcLoop(fe, 0), bt_fe.DcLoop(fe, 0))
+    a_i = np.concatenate([loops[0].run(stream.u_i[j:j + 1], h) for j, h in enumerate(held)])
+    a_q = np.concatenate([loops[1].run(stream.u_q[j:j + 1], h) for j, h in enumerate(held)])
+    c_i, c_q = bt_fe.iq_correction(a_i, a_q, fe)
+    m_i, m_q = bt_fe.rotate(c_i, c_q, np.array(theta, dtype=np.int64))
     pos = []
     p = 0
     step = 0
@@ -925,6 +941,7 @@ def main():
     check_bt_frame()
     check_bt_ts()
     check_bt_guard_shadow()
+    check_bt_dc_hold()
     check_bt_stream()
     check_bt_framer()
     check_bt_int_search()
