@@ -80,8 +80,8 @@ def fields(case, man_timing, man_nco=0, man_step=None):
     cfg = case["cfg"]
     auto = bool(case.get("auto"))
     out = reset_fields(regs.RegisterMap())
-    if not auto and (man_nco != out["man_nco"] or man_step not in (None, out["man_step"])):
-        raise ValueError("%s: manual NCO or step away from its reset value" % case["name"])
+    if not auto and man_step not in (None, out["man_step"]):
+        raise ValueError("%s: manual step away from its reset value" % case["name"])
     out.update({
         "manual": int(not auto), "guard_auto": int(auto), "gi128": int(cfg["gi128"] and not auto),
         "bw6": int(cfg["bw6"]), "est_2d": int(cfg.get("est_2d", False)),
@@ -90,6 +90,7 @@ def fields(case, man_timing, man_nco=0, man_step=None):
     })
     if not auto:
         out["man_timing"] = man_timing
+        out["man_nco"] = man_nco
         out["man_lmod"] = cfg["man_lmod"]
     return out
 
@@ -112,6 +113,9 @@ def script(rmap, fields):
         write("MAN_TIMING", "MAN_TIMING", "man_timing")
     if fields["manual"] and fields["man_lmod"] != reset["man_lmod"]:
         write("MAN_CTRL", "MAN_LMOD", "man_lmod")
+    if fields["manual"] and fields["man_nco"] != reset["man_nco"]:
+        out.write(rmap.get("CPD_MAN_NCO_OFFSET"),
+                  regmap.pack(rmap, "MAN_NCO", {"MAN_NCO": fields["man_nco"] & 0xFFFFFF}))
 
     out.comment("enable last")
     out.write(rmap.get("CPD_CTRL_OFFSET"), regmap.ctrl_word(rmap, fields, 1, fields["rc_enable"]))
@@ -225,6 +229,8 @@ def case_list():
     ws_cp = 2 * c2.KL1 + 96 - c2.KL1 // 2
     # centre carrier a multiple of 192, a scattered pilot every fourth symbol
     ws_sp = 37 * 192 - c2.KL1 // 2
+    # a signal 3 carriers high puts continual pilot 96 of block 2 at tuner 0 Hz
+    ws_offset = ws_cp + 3
     ws_a = 4 * c2.KL1 + 1000
     cfg_vote = _cfg(ws_a)
     vote_kinds = "P" + "D" * 7
@@ -236,6 +242,8 @@ def case_list():
              chan={"level": RESET_LEVEL}),
         dict(manual, name="reset_dc_sp_gi64", seed=712, kinds="D" * 32, cfg=_cfg(ws_sp),
              chan={"level": RESET_LEVEL}),
+        dict(manual, name="reset_dc_cp96_offset_gi64", seed=717, kinds="D" * 32,
+             cfg=_cfg(ws_offset), chan={"level": RESET_LEVEL, "cfo": 3.0}),
         dict(manual, name="reset_dc_input_gi64", seed=713, kinds="D" * 96, cfg=_cfg(ws_a),
              chan={"level": RESET_LEVEL, "dc": [2, -1]}),
         dict(manual, name="reset_vote_neighbours_gi64", seed=714, kinds=vote_kinds,
