@@ -232,17 +232,18 @@ The following table gives the state of each stage.
 ================ ==============================================================
 Stage            State
 ================ ==============================================================
-Front end        DC, IQ and AGC loops, NCO, Farrow, and in automatic mode the
-                 word, step and position-step loads at boundaries and the
-                 restart at input J_r
-Time sync        Correlator, window peaks, guard decision, timing average,
-                 status, manual framing, and in automatic mode the framing start,
-                 the back-off and slips
+Front end        DC, IQ and AGC loops with the DC hold of the word in use, NCO,
+                 Farrow, and in automatic mode the word, step and position-step
+                 loads at boundaries and the restart at input J_r
+Time sync        Correlator, window peaks from window 1 on, guard decision,
+                 timing average, status, manual framing, and in automatic mode
+                 the framing start, the back-off and slips
 FFT              Complete, with the block exponent
 Pilot classes    Complete: class rule, margin pilot signs, reference table, CP list
 Probe pass       Preamble vote, scattered-pilot comb check, l and flush, integer
                  offset search, drop rule with the judging point, the release
-                 point and the ratio drop, remeasure flag
+                 point and the ratio drop, remeasure flag, which every preamble
+                 also sets
 Tracking loop    Raw and framed CPE and slopes in the frame of the last slope
                  update, coarse timing, walk slips of up to eight samples, the
                  carrier loop start, the clock loop with the position steps of
@@ -552,6 +553,51 @@ COUNT_PREAMBLE at the end of the test and compare it with the number of preamble
 model's release list (``release_kinds``), which holds drained symbols only. In
 ``top_auto_release_hold`` the one preamble is held back before the release point, so the
 count must stay 0.
+
+Cases at the register reset values
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The cases of ``cases_reset.py`` (``reset_*``) leave every register at its reset value except
+CTRL, WINDOW_START, KMIN and KMAX, and in manual mode MAN_TIMING (62, a lead-in of 2) and,
+where the case names an offset, MAN_NCO. A wrong reset value in the design therefore shows
+in the test. The model takes the other fields from the reset values of
+``include/cpd_regs.h``. The stimulus sits at the reset AGC target, 3 dB above the other
+cases (RMS of I at 0.177 of full scale). A ``final_regs.txt`` in the case folder is played
+after the stream. A sweep folder holds one automatic case a subfolder and ``runs.txt``, which
+names them in the order that ``+test=sweep`` acquires them, each from a hard reset.
+
+The tests are listed in the following table with what they require besides bit-exact cells.
+``check_symbols.py`` judges the MER of every required data symbol.
+
+=============================== =================================================================
+Test                            Case and requirement
+=============================== =================================================================
+top_reset_guard_sweep           Ten clean GI 1/128 acquisitions at WINDOW_START 535171, offsets
+                                of -2.38 to 3.19 carriers, whole-sample delays, four of them
+                                ending symbol 0 on the first summed samples. Each run must read
+                                GUARD_FOUND and GI128 in TS_STAT, raise GUARD and LOCK without
+                                TIMEOUT or LOCK_LOST, give its first valid cell within 24
+                                symbols and reach 45 dB
+top_reset_guard_phase           The same with six sub-sample delays
+top_reset_dc_cp96               Manual, 32 data symbols, centre carrier 6912 (continual pilot
+                                96, a multiple of 64 and of 48). Every data symbol at 45 dB
+top_reset_dc_sp                 The same at centre carrier 7104, a scattered pilot every fourth
+                                symbol
+top_reset_dc_cp96_offset        The signal 3 carriers high and MAN_NCO removing it, so that
+                                carrier 6912 sits at tuner 0 Hz (centre 6915)
+top_reset_dc_input              96 data symbols with an input DC of (+2, -1) LSBs in a window
+                                that is not held. Every symbol at 45 dB, and FE_DC_STAT at the
+                                end equal to the model's estimate
+top_reset_vote_neighbours       Manual, P and seven data symbols. Both data cells beside 17 of
+                                the 30 continual pilots of the second data symbol are the
+                                4096-QAM points (+-47, +-47). Every data symbol leaves as one,
+                                at 45 dB
+top_reset_spoiled_cps, _2d      Automatic, two data symbols, a preamble and 40 data symbols,
+                                frequency-only and two-dimensional. The continual pilots of
+                                data symbol 22 (sent symbol 25) carry 4096-QAM cells. That
+                                symbol may be lost or leave as a preamble, and every other
+                                data symbol from the first one out leaves at 45 dB
+=============================== =================================================================
 
 Self-test
 ---------
