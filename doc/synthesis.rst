@@ -131,47 +131,48 @@ slack does not fail the run. It is fixed in the RTL.
 Results
 -------
 
-``make synth`` was last run on the revision with two-dimensional estimation, the pilot
-outlier unit and the loops' derotation, before the timing edits of section 6 and before the
-jump path, the release point and the noise-state rules. It took 7,767 s. The following
-table gives its summary, with the slack after fanout repair.
+``make synth`` was last run on the revision that contains the timing edits of section 6,
+the jump path, the release point and the noise-state rules, and the split of the tracking
+unit, but none of the later changes (the loops' zero, the timeline closing, the CP limit of
+the noise states, the two-sided outlier replacement, the DC hold and the guard rule). It
+took 3,101 s. The following table gives its summary, with the slack after fanout repair.
 
 ====== ========= ========= ========== ====== ============ ========= ============
 Unit   Cells     Buffers   Area, mm2  Macros Slow setup,  Failing   Fast setup,
                                              ns           endpoints ns
 ====== ========= ========= ========== ====== ============ ========= ============
-regs   11,853    2,044     0.32       1      5.30         0         8.17
-fe     125,807   64,456    1.41       0      -2.24        96        6.92
-ts     76,214    40,323    1.33       1      4.24         0         7.97
-fft    120,185   61,844    3.61       24     -1.26        35        6.13
-pilot  15,869    2,197     0.25       0      2.09         0         7.42
-acq    43,972    12,535    0.55       0      5.02         0         8.02
-loop   204,079   106,627   2.20       0      -9.85        942       3.78
-est    711,531   362,539   10.29      9      -197.74      5,010     -69.81
+regs   11,917    2,045     0.33       1      5.34         0         8.12
+fe     130,888   67,037    1.50       0      -0.60        24        7.61
+ts     75,828    40,050    1.35       1      4.24         0         8.28
+fft    119,681   61,589    3.64       24     -0.95        11        5.24
+pilot  15,903    2,218     0.25       0      2.04         0         6.45
+acq    44,242    12,601    0.55       0      5.18         0         8.13
+loop   226,547   118,130   2.39       0      -9.88        1,220     3.76
+est    708,486   361,701   10.27      9      -11.16       2,322     0.94
 eq     82,433    42,834    0.99       0      -0.32        1         7.71
-meas   100,165   53,962    3.71       10     0.87         0         7.60
-fmt    3,293     366       1.04       2      2.16         0         7.69
-lock   1,400     105       0.02       0      6.50         0         8.29
-total  1,496,803 749,832   25.72      47
+meas   100,165   53,962    3.71       10     0.87         0         7.77
+fmt    3,293     366       1.04       2      2.16         0         7.84
+lock   1,400     105       0.02       0      6.92         0         8.46
+total  1,520,785 762,638   26.03      47
 ====== ========= ========= ========== ====== ============ ========= ============
 
-The worst slow-corner paths of the failing units are the following. In the estimator the
-path runs from the filter window's start index through the shift decision into the window
-registers, the select net that section 6 replaces by one register per tap. The estimator's
-fast-corner slack of -69.8 ns is the same path. In the tracking loops it runs into the
-CPE's frame registers (``u_cpe.read_frame_i``), in the front end from the AGC's
-normalization shift into its error register, and into the FFT's CIR skip counter from a
-flag of the estimator. The equalizer misses by 0.32 ns, in its cross products. Timing and
+The worst setup slack as synthesized, before fanout repair, is -206.1 ns at the slow corner
+and -75.0 ns at the fast one. The registered shift select of section 6 took the estimator
+from -197.7 ns to -11.2 ns after repair. Its worst paths now start at one register of the
+estimator with a large fanout and end in the grid's state and head registers and the window
+start of the back end, the same endpoints that the reset reaches at the fast corner, so most
+of that delay is buffering of one net. In the tracking loops the path still runs into the
+CPE's frame registers (``u_cpe.read_frame_i``). The front end misses by 0.60 ns from the
+FE_CTRL register into the AGC's error term, the FFT by 0.95 ns into the CIR skip counter
+from a flag of the estimator, and the equalizer by 0.32 ns in its cross products. Timing and
 area are not closed. Every unit below the 1.37 ns margin misses it, and the estimator
-(10.29 mm2, of which the three-symbol buffer and pilot history are most of the growth
-since the run before) and the front end (1.41 mm2) miss their area aims of about 2 and
-0.8 mm2. The revision with the changes of section 6 has not been synthesized as a whole.
+(10.27 mm2) and the front end (1.50 mm2) miss their area aims of about 2 and 0.8 mm2.
 
 Standalone timing
 -----------------
 
-Modules changed since the run of section 5 are timed on their own with
-``scripts/unit_timing.sh``. The script runs the flow's synthesis with the module as the top
+A module can be timed on its own with ``scripts/unit_timing.sh``, which is quicker than a
+full run. The script runs the flow's synthesis with the module as the top
 (interface ports become flat ports named after their members), with the platform, corners,
 SRAM macros and table mapping of ``make synth`` and the port constraints of section 2. It
 then applies the fanout repair of section 4 without placement, on one thread, and writes
@@ -192,8 +193,8 @@ not show its paths (``cpd_loop`` for the arctangent, whose six instances are fla
 it).
 
 The following table gives the worst setup slack in ns at the slow corner after the fanout
-repair. "Before" is the revision preceding these changes and "after" is the revision that
-contains this section. The register columns give the worst path that starts at a register.
+repair. "Before" is the revision preceding the timing edits that the table names and "after" is
+the revision with them, which the run of section 5 contains. The register columns give the worst path that starts at a register.
 
 ================== ============= ============= ============= ============= ==========================
 Module             Before, all   Before, regs  After, all    After, regs   Worst path after
