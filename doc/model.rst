@@ -473,8 +473,9 @@ auto_slip_repeat            26   As above, one sample repeated at 60% of symbol 
 auto_release_hold           26   As ``auto_clean_gi64`` with ``TIMEOUT_B.HOLD`` 2   1234  53.3
 auto_jump_small             30   +5.6 carriers, sampling one sample earlier from    2750  10.6
                                  the middle of sent symbol 20, narrow
-auto_signal_gap             38   40 dB, +11 carriers, signal off for three symbols  1900  39.9
-                                 from 30% of sent symbol 12, narrow
+auto_signal_gap             38   +11 carriers, signal off for three symbols from    1900  57.8
+                                 30% of sent symbol 12 with noise 40 dB down in
+                                 the gap, narrow
 auto_short_gap              30   40 dB, +11 carriers, signal off for two symbols    1900  39.8
                                  from the guard of sent symbol 18, narrow
 auto_timing_jump            40   -4 carriers, sampling 1500 samples later from the  1900  58.4
@@ -487,9 +488,31 @@ auto_int_m51, auto_int_p51  22   -51 and +51 carriers, measured by events       
 auto_int_m50, _p0, _p50     22   -50, 0 and +50 carriers, narrow                    1500  58.0 to 58.5
 auto_window_0 to _3         22   Four adjacent windows of one signal from carrier   1111  53.2 to 55.2
                                  10724, +0.2 carrier
+auto_frac_quarter,          34   +2.7 carriers, a quarter and a half elementary     1234  59.4, 59.2
+auto_frac_half                   sample off the grid, preamble at 8 and 21,
+                                 narrow, registers at reset
+auto_ppm_p20, _m20          34   +3.3 carriers, +20 and -20 ppm, otherwise as       1234  60.3, 59.7
+                                 above
+auto_relock_noise           47   +3.3 carriers, noise at the signal's power for     1234  61.0
+                                 five symbols from 30% of sent symbol 15, as above
+auto_slip_guard_cp          30   +4.94 carriers, one input sample skipped 89        2750  59.4
+                                 samples into sent symbol 22, window 187752
+                                 (centre on continual pilot 2016), registers at
+                                 reset
+auto_slip_useful            34   +0.95 carriers, one input sample skipped 2,165     2750  22.8
+                                 samples into sent symbol 22, window 800291,
+                                 registers at reset
+auto_input_stop             24   +2 carriers, input cut after the last sample that  1500  60.0
+                                 the window of sent symbol 20 needs, narrow,
+                                 registers at reset
 =========================== ==== ================================================= ===== =====
 
-The lead-in (Lead) is in elementary samples and the MER (Float) in dB. The MER of the slip
+The lead-in (Lead) is in elementary samples and the MER (Float) in dB. A case with its
+registers at reset writes only the window, the signal's carriers and the mode, and its
+input lies 3.01 dB above the usual RMS of 1/8 full scale, so that the AGC target at reset
+(4096) is met at unit gain. The cut of ``auto_input_stop`` is the shortest input with which
+the bit-true receiver still decides sent symbol 20, and it is written to ``meta.json``
+(``input_cut``). The MER of the slip
 and jump cases includes the symbols that hold them. ``auto_overrun`` names the sequence numbers
 14 and 16 as drop variants: when the bit-true receiver models an overrun drop
 (``drop_seqs``), the generator writes ``expected_drop_14.txt`` and ``expected_drop_16.txt``.
@@ -514,13 +537,15 @@ Test                            Requirement
 top_auto_awgn35_gi64, _gi128,   MER no more than 0.5 dB below the float receiver's on the same
 top_auto_awgn35_6mhz_gi64       sent symbols, TREADY high on 50% of cycles
 top_auto_first_cell             A data cell with a nonzero weight within 24 symbols of the
-                                enable, MER at least 40 dB, the preamble framed in FILL
+                                enable, every symbol at least 45 dB, the preamble framed in
+                                FILL
 top_auto_int_m50, _p0, _p50     LOCK, no TIMEOUT, MER at least 45 dB
 top_auto_int_m51, _p51,         TIMEOUT, never LOCK (nor GUARD without a signal)
 top_auto_noise_only
 top_auto_half_carrier,          MER at least 45 dB
 top_auto_clean_gi64
-top_auto_slip_drop, _repeat     Sent symbols 15 and 17 at least 45 dB each, no LOCK_LOST
+top_auto_slip_drop, _repeat     Sent symbols 15 and 17 and every symbol after 16 at least
+                                45 dB, no LOCK_LOST
 top_auto_jump_small             Sent symbols 19 and 22 at least 45 dB each, no LOCK_LOST. The
                                 jump lies in symbol 20, and the window follows it from 22
 top_auto_soft_reset_acq,        Reset 75,000 clocks after the enable, before any cell. The
@@ -528,8 +553,8 @@ top_auto_hard_reset_acq         replay's first sample (soft) or an ignored strob
                                 APB access fall in the first cycle after the reset
 top_auto_soft_reset_track,      Reset after 3,000 beats, held beat and APB access in the first
 top_auto_hard_reset_track       cycle after the reset as in the manual tests
-top_auto_signal_gap,            LOCK_LOST and a new LOCK, MER at least 35 dB (gap) or 45 dB
-top_auto_timing_jump            (jump)
+top_auto_signal_gap             LOCK_LOST and a new LOCK, every symbol at least 45 dB
+top_auto_timing_jump            LOCK_LOST and a new LOCK, MER at least 45 dB
 top_auto_window_0 to _3         LOCK and MER at least 45 dB in each window
 top_auto_overrun_preamble,      TREADY low for 63,000 clocks from the first beat of symbol 12
 top_auto_overrun_data           or 14. Exactly one symbol is missing, a preamble or a data
@@ -541,7 +566,19 @@ top_auto_release_hold           The first output symbol is the model's first dra
 top_auto_short_gap              LOCK, no LOCK_LOST. The two symbols of the gap are dropped for
                                 their ratio, and the next data symbol takes l from its comb at
                                 once, as the bit-exact cells show
+top_auto_frac_quarter, _half,   LOCK, no LOCK_LOST, a data cell with a nonzero weight within 24
+top_auto_ppm_p20, _m20          symbols, every symbol at least 45 dB
+top_auto_relock_noise           LOCK_LOST and a new LOCK, a data cell within 24 symbols, every
+                                symbol at least 45 dB
+top_auto_slip_guard_cp,         No LOCK_LOST with the phase bound of the lock checker on,
+top_auto_slip_useful            every symbol after sent symbol 22 at least 45 dB
+top_auto_input_stop             No assertion after the input stops, every symbol at least
+                                45 dB
 =============================== =================================================================
+
+"Every symbol" means each output data symbol with a nonzero weight, measured on its own
+from the first that leaves (``--every-symbol-mer-min``). The soft and hard reset tests hold
+their last run to it, and the slip tests the symbols after the slipped one.
 
 Every automatic test whose case adds noise (``snr_db`` in the channel of ``meta.json``) also
 checks the weights by the rule of the manual tests. From the third output data symbol of the

@@ -101,7 +101,7 @@ def auto_case_list():
         {"name": "est2d_auto_overrun", "seed": 622, "kinds": "D" * 24, "lead_in": 100.0,
          "cfg": narrow, "chan": {"cfo": 2.0}, "drop_variants": [14, 15, 16, 17]},
         {"name": "est2d_auto_lock_loss", "seed": 409, "kinds": "D" * 38, "lead_in": 1900.0,
-         "cfg": narrow, "chan": {"cfo": 11.0, "snr_db": 40.0,
+         "cfg": narrow, "chan": {"cfo": 11.0, "gap_noise_db": -40.0,
                                  "gaps": [[_slip_at(12, 1900.0, 0.3), 3 * 2 * TS64]]}},
     ]
     for case in cases:

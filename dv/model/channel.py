@@ -154,6 +154,21 @@ def gate(x, pos, gaps):
     return y
 
 
+def gap_noise(x, pos, gaps, level_db, over, rng):
+    """AWGN over each gap only, at level_db against a unit-power data cell in one FFT bin."""
+    y = x.copy()
+    var = c2.FFT_N * over * 10.0 ** (level_db / 10.0)
+    for first, length in gaps:
+        last = min(first + length, len(pos)) - 1
+        if last < first:
+            continue
+        lo = max(int(np.floor(pos[first])), 0)
+        hi = min(int(np.ceil(pos[last])) + 1, len(y))
+        noise = rng.standard_normal(hi - lo) + 1j * rng.standard_normal(hi - lo)
+        y[lo:hi] += noise * np.sqrt(var / 2.0)
+    return y
+
+
 def quantize(x, scale):
     """Scale, round to nearest and clip to 12 bits. Returns (i, q, clipped)."""
     i = np.round(x.real * scale)

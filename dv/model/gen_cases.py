@@ -50,6 +50,7 @@ NCO_FRAC = 24
 STEP_FRAC = 28
 GUARD_THRESHOLD = 39322         # Q0.16, 0.6
 FLOAT_TIMEOUT_SYMBOLS = 12      # float receiver restarts when not locked by then
+RESET_LEVEL_DB = 3.0116         # 20 log10(4096 / 2896), input level for FE_AGC at reset
 
 
 # -----------------------------------------------------------------------------
@@ -179,7 +180,7 @@ def auto_case_list():
          "cfg": narrow, "chan": {"cfo": 7.3, "slips": [[slip_at(16, 2750.0, 0.6), -1]]},
          "slip_symbol": 16},
         {"name": "auto_signal_gap", "seed": 409, "kinds": "D" * 38, "lead_in": 1900.0,
-         "cfg": narrow, "chan": {"cfo": 11.0, "snr_db": 40.0,
+         "cfg": narrow, "chan": {"cfo": 11.0, "gap_noise_db": -40.0,
                                  "gaps": [[slip_at(12, 1900.0, 0.3), 3 * 2 * ts64]]}},
         {"name": "auto_short_gap", "seed": 414, "kinds": "D" * 30, "lead_in": 1900.0,
          "cfg": narrow, "chan": {"cfo": 11.0, "snr_db": 40.0,
@@ -198,6 +199,48 @@ def auto_case_list():
          "cfg": narrow, "chan": {"snr_db": 20.0, "gaps": [[0, 16 * 2 * ts64 + 200]]},
          "measured_by": "events"},
     ]
+
+    # Off the elementary grid, registers at reset but for the window. The input is 3 dB
+    # above the usual level, so the AGC target at reset (4096) is met at unit gain and the
+    # AGC settles within its timeout.
+    frame12 = "D" * 8 + ("P" + "D" * 12) * 2
+    gap5 = 5 * 2 * ts64
+    level = {"level_db": RESET_LEVEL_DB}
+    cases += [
+        {"name": "auto_frac_quarter", "seed": 440, "kinds": frame12, "lead_in": 1234.25,
+         "cfg": narrow, "chan": dict(level, cfo=2.7)},
+        {"name": "auto_frac_half", "seed": 441, "kinds": frame12, "lead_in": 1234.5,
+         "cfg": narrow, "chan": dict(level, cfo=2.7)},
+        {"name": "auto_ppm_p20", "seed": 442, "kinds": frame12, "lead_in": 1234.0,
+         "cfg": narrow, "chan": dict(level, cfo=3.3, ppm=20.0)},
+        {"name": "auto_ppm_m20", "seed": 443, "kinds": frame12, "lead_in": 1234.0,
+         "cfg": narrow, "chan": dict(level, cfo=3.3, ppm=-20.0)},
+        {"name": "auto_relock_noise", "seed": 444, "kinds": frame12 + "P" + "D" * 12,
+         "lead_in": 1234.0, "cfg": narrow,
+         "chan": dict(level, cfo=3.3, gaps=[[slip_at(15, 1234.0, 0.3), gap5]],
+                      gap_noise_db=0.0)},
+    ]
+
+    # input slips after lock, and an input that stops
+    ws_cp = 187752                    # centre carrier 189456, continual pilot 2016
+    ws_g = 800291
+    cp_window = dict(narrow, window_start=ws_cp, kmin=ws_cp, kmax=ws_cp + c2.KL1 - 1)
+    far_window = dict(narrow, window_start=ws_g, kmin=ws_g, kmax=ws_g + c2.KL1 - 1)
+    cases += [
+        {"name": "auto_slip_guard_cp", "seed": 445, "kinds": "D" * 30, "lead_in": 2750.0,
+         "cfg": cp_window,
+         "chan": dict(level, cfo=4.94, slips=[[slip_at(22, 2750.0, 0.0) + 89, 1]]),
+         "slip_symbol": 22},
+        {"name": "auto_slip_useful", "seed": 446, "kinds": "D" * 34, "lead_in": 2750.0,
+         "cfg": far_window,
+         "chan": dict(level, cfo=0.95, slips=[[slip_at(22, 2750.0, 0.0) + 2165, 1]]),
+         "slip_symbol": 22},
+        {"name": "auto_input_stop", "seed": 447, "kinds": "D" * 24, "lead_in": 1500.0,
+         "cfg": narrow, "chan": dict(level, cfo=2.0), "cut_after_tx": 20},
+    ]
+    for case in cases[-8:]:
+        case["reset_registers"] = True
+
     for offset in (-51, -50, 0, 50, 51):
         name = "auto_int_%s%d" % ("m" if offset < 0 else "p", abs(offset))
         case = {"name": name, "seed": 420 + offset, "kinds": "D" * 22, "lead_in": 1500.0,
@@ -241,8 +284,28 @@ def register_fields(case, man_timing, man_nco, man_step):
     if auto:
         fields["guard_threshold"] = GUARD_THRESHOLD
     fields.update(FRONT_END)
+    if case.get("reset_registers"):
+        fields.update(reset_fields())
     fields.update(case.get("registers", {}))
     return fields
+
+
+def reset_fields():
+    """Front-end and threshold fields at their reset values, read from the register header."""
+    rmap = regs.RegisterMap()
+
+    def reset(reg, name):
+        return ((rmap.get("CPD_%s_RESET" % reg) & rmap.get("CPD_%s_%s_MASK" % (reg, name)))
+                >> rmap.get("CPD_%s_%s_SHIFT" % (reg, name)))
+
+    return {
+        "dc_shift": reset("FE_CTRL", "DC_SHIFT"), "iq_shift": reset("FE_CTRL", "IQ_SHIFT"),
+        "agc_shift": reset("FE_CTRL", "AGC_SHIFT"),
+        "agc_gain_value": reset("FE_AGC", "AGC_GAIN"),
+        "agc_target": reset("FE_AGC", "AGC_TARGET"),
+        "preamble_threshold": reset("ACQ_THRESH", "PREAMBLE"),
+        "guard_threshold": reset("ACQ_THRESH", "GUARD"),
+    }
 
 
 def register_script(rmap, fields, s0_bits):
@@ -565,6 +628,37 @@ def place_preamble(case, fields):
     return case["kinds"], preamble_state(case, case["kinds"], fields)
 
 
+# The input of a case with cut_after_tx stops right after the last input sample that the
+# window of that sent symbol needs in the first run. The next boundary is the elementary
+# sample after the window, so its report never comes. The front end reads a few input
+# samples ahead of the interpolated position, so the shortest input that still decides
+# the symbol is searched with the bit-true receiver.
+def cut_after_window(case, st, fields):
+    from model import bt_seq
+    bt_cfg = dict(case["cfg"], **fields)
+    bt_cfg["notches"] = case["cfg"]["notches"]
+    wanted = case["cut_after_tx"]
+
+    def decided(i, q):
+        probed = []
+        bt_seq.run(i, q, bt_cfg, None, equalize=False, probed=probed)
+        return next((sym for sym in probed if sym["run"] == 0 and "input_position" in sym and
+                     stimulus.symbol_at(st, sym["input_start"]) == wanted), None)
+
+    place = decided(st["i"], st["q"])
+    if place is None or place["outcome"] != "drained" or place["preamble"]:
+        raise RuntimeError("%s: sent symbol %d is not a drained data symbol of the first run"
+                           % (case["name"], wanted))
+    last = place["useful"] + c2.FFT_N - st["ng"] // 16 - 1
+    step = tx.input_per_elementary(case["cfg"]["bw6"])
+    position = place["input_position"] + (last - place["useful"]) * step
+    for count in range(int(np.floor(position)) + 1, int(np.floor(position)) + 8):
+        if decided(st["i"][:count], st["q"][:count]) is not None:
+            return dict(st, i=st["i"][:count], q=st["q"][:count], count=count,
+                        pos=st["pos"][:count], cut=count)
+    raise RuntimeError("%s: no cut decides sent symbol %d" % (case["name"], wanted))
+
+
 def generate_auto(case, rmap, out_dir):
     cfg = case["cfg"]
     chan = case.get("chan", {})
@@ -577,6 +671,8 @@ def generate_auto(case, rmap, out_dir):
                        lead_in=case["lead_in"])
     fields = register_fields(case, 0, 0, nominal)
     script = register_script(rmap, fields, cfg.get("s0"))
+    if case.get("cut_after_tx") is not None:
+        st = cut_after_window(case, st, fields)
 
     symbols, acquisitions = float_auto(st, case)
     errors = float_symbol_errors(symbols, st)
@@ -701,6 +797,7 @@ def generate_auto(case, rmap, out_dir):
         "bit_true_events": event_summary(events),
         "registers": {k: v for k, v in fields.items() if k != "notches"},
         "input_samples": int(st["count"]),
+        "input_cut": st.get("cut"),
         "clipped_samples": int(st["clipped"]),
         "channel": chan,
     }

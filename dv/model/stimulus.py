@@ -17,8 +17,9 @@ def make(cfg, kinds, chan=None, seed=1, wideband=True, lead_in=LEAD_IN, tail=TAI
 
     cfg keys: bw6, gi128, window_start, kmin, kmax, notches, rc_enable, s0,
     qam, man_lmod. chan keys (all optional): echoes, echo_from, cfo, snr_db,
-    tones, ppm, slips, jumps, gaps. A data symbol before and after the framed ones
-    keeps the signal continuous. Framed symbol i has its guard at elementary
+    tones, ppm, slips, jumps, gaps, gap_noise_db, level_db (input level against
+    the usual RMS of 1/8 full scale). A data symbol before and after the framed
+    ones keeps the signal continuous. Framed symbol i has its guard at elementary
     sample lead_in + i*Ts of the stimulus. lead_in may be fractional and up
     to one symbol, so the stimulus can start anywhere in the symbol before.
     """
@@ -58,6 +59,8 @@ def make(cfg, kinds, chan=None, seed=1, wideband=True, lead_in=LEAD_IN, tail=TAI
     x = channel.gate(x, pos, chan.get("gaps", ()))
     if chan.get("snr_db") is not None:
         x = channel.add_noise(x, chan["snr_db"], over, rng)
+    if chan.get("gap_noise_db") is not None:
+        x = channel.gap_noise(x, pos, chan.get("gaps", ()), chan["gap_noise_db"], over, rng)
     if chan.get("tones"):
         x = channel.add_tones(x, chan["tones"], kc, over)
 
@@ -67,7 +70,8 @@ def make(cfg, kinds, chan=None, seed=1, wideband=True, lead_in=LEAD_IN, tail=TAI
     live = np.ones(count, dtype=bool)
     for first, length in chan.get("gaps", ()):
         live[first:first + length] = False
-    scale = chan.get("scale") or channel.rms_scale(y, live)
+    scale = chan.get("scale") or channel.rms_scale(y, live) * 10.0 ** (
+        chan.get("level_db", 0.0) / 20.0)
     i, q, clipped = channel.quantize(y, scale)
 
     framed = symbols[1:-1]

@@ -527,6 +527,8 @@ def auto_main(opts, meta, checker, runs, expected, tx, label):
                 compare_float(opts, meta, checker, per_symbol, value, label)
         if opts.weight_tol_db is not None or meta.get("channel", {}).get("snr_db") is not None:
             auto_weights(opts, checker, outputs, mapping, sent_symbols, label)
+        if opts.every_symbol_mer_min is not None:
+            every_symbol(opts, checker, outputs, mapping, sent_symbols, label)
         if opts.symbol_mer_min is not None:
             for index in opts.around:
                 if index not in per_symbol:
@@ -553,6 +555,39 @@ def auto_main(opts, meta, checker, runs, expected, tx, label):
         return 1
     print("check_cells: pass")
     return 0
+
+
+# Every output data symbol that carries a nonzero weight is a valid symbol, so it is
+# held to the bound on its own from the first one that leaves.
+def every_symbol(opts, checker, outputs, mapping, sent_symbols, label):
+    bound = opts.every_symbol_mer_min
+    worst = None
+    held = 0
+    for seq, cells, _ in outputs:
+        index = mapping.get(seq)
+        if index is None or index not in sent_symbols or index in opts.skip_sent:
+            continue
+        if opts.after_sent is not None and index <= opts.after_sent:
+            continue
+        if not any(beat.weight for beat in cells):
+            print("output symbol %s carries weight 0 only, not held" % seq)
+            continue
+        sent = sent_symbols[index]
+        if any(beat.k not in sent for beat in cells):
+            continue
+        value = db(*symbol_mer(cells, sent))
+        held += 1
+        if worst is None or value < worst[0]:
+            worst = (value, seq, index)
+        if value < bound:
+            checker.fail("output symbol %s (sent symbol %d): MER %.2f dB below %.1f dB" % (
+                seq, index, value, bound))
+    if worst is None:
+        checker.fail("no output data symbol with a nonzero weight to hold to %.1f dB" % bound)
+        return
+    print("%d output data symbols held to %.1f dB, the worst sent symbol %d at %.2f dB" % (
+        held, bound, worst[2], worst[0]))
+    print("FIGURE top_%s_worst_symbol_mer_db %.2f" % (label, worst[0]))
 
 
 # A case with noise has its weights checked by the manual rule. The first
@@ -676,6 +711,10 @@ def main():
     parser.add_argument("--around", type=int, nargs="*", default=[],
                         help="sent symbols whose own MER must reach --symbol-mer-min")
     parser.add_argument("--symbol-mer-min", type=float)
+    parser.add_argument("--every-symbol-mer-min", type=float,
+                        help="MER bound of every output data symbol with a nonzero weight")
+    parser.add_argument("--after-sent", type=int,
+                        help="hold only the sent symbols after this one to the bound above")
     parser.add_argument("--preamble-state",
                         help="sequencer state in which the model frames the case's preamble")
     parser.add_argument("--release-point", action="store_true",
