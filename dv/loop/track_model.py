@@ -32,7 +32,7 @@ START_GAIN = {(0, 0): 32264, (0, 1): 32514, (1, 0): 24198, (1, 1): 24385}
 POSITION_GAIN = {0: 5041041, 1: 6721389}
 WALK_MAX = 8
 HALF_SAMPLE = SLIP_UNIT // 2
-JUMP_LIMIT = 3408
+JUMP_LIMIT = 852
 EARLY_START_LIMIT = 4096
 SINE = [round(65536 * math.sin(i * math.pi / 512)) for i in range(257)]
 
@@ -173,6 +173,7 @@ class Track:
         self.clock_fast = False
         self.fast_clock_seq = None
         self.slip_offset = 0
+        self.zero = 0
         self.window_error = 0
         self.walk_seq, self.walk_dir = None, 0
         self.clear_steps()
@@ -188,6 +189,7 @@ class Track:
         self.started = False
         self.start_seq = None
         self.jump_value = 0
+        self.jump_second = False
 
     def lsb(self):
         return 1536 if self.cfg["bw6"] else 2048
@@ -216,7 +218,7 @@ class Track:
         closed = not loops_open
         if not closed:
             self.have_reference = self.clock_reference = False
-            self.theta = self.tau = self.slip_offset = self.window_error = 0
+            self.theta = self.tau = self.slip_offset = self.window_error = self.zero = 0
             self.walk_seq, self.walk_dir = None, 0
             self.clock_fast = False
             self.fast_clock_seq = None
@@ -246,7 +248,11 @@ class Track:
                 self.clock_reference = slope_ok
                 self.theta = self.window_error = 0
                 self.slip_offset = SLIP_UNIT * pending
+                self.zero = 0
                 self.tau = slope_delay(slope, coarse_a, coarse_b) if slope_ok else 0
+                if slope_ok:
+                    self.zero = self.tau - self.slip_offset
+                    self.slip_offset = self.tau
                 self.previous_cpe, self.previous_seq = cpe, seq
                 self.clock_fast, self.fast_clock_seq = slope_ok, None
                 self.clear_steps()
@@ -285,8 +291,11 @@ class Track:
                       and (seq - self.slope_seq) % PHASE == 1)
         settle = (clock_update and self.settle_pending and distance is not None
                   and 3 <= distance < PHASE // 2)
-        jump = (clock_update and not fast_clock and not hold and not settle and self.clock_lock
-                and abs(rate) > JUMP_LIMIT)
+        second = clock_update and self.jump_second
+        jump = second or (clock_update and not fast_clock and not hold and not settle
+                          and self.clock_lock and abs(rate) > JUMP_LIMIT)
+        if clock_update:
+            self.jump_second = jump and not second
         if fast_clock:
             self.clock_fast, self.fast_clock_seq = False, seq
             self.settle_pending = True
@@ -296,6 +305,8 @@ class Track:
             self.clock_reference = True
             self.clock_fast = True
             self.tau = slope_delay(slope, coarse_a, coarse_b)
+            self.zero = self.tau - self.slip_offset
+            self.slip_offset = self.tau
         if clock_update:
             self.tau = saturate(self.tau + rate - slip_gain, 24)
         self.previous_cpe, self.previous_seq = cpe, seq
@@ -304,7 +315,19 @@ class Track:
             self.slope_seq = seq
 
         slip = None
-        if clock_update and jump:
+        if clock_update and settle:
+            # whole samples of the pull-in slip, the rest is held as the zero
+            position = self.tau - (self.slip_offset - self.zero)
+            count = 0
+            for k in (1, 2):
+                count += 2 * position > (2 * k - 1) * SLIP_UNIT
+                count -= 2 * position < -(2 * k - 1) * SLIP_UNIT
+            self.zero = position - count * SLIP_UNIT
+            self.slip_offset = self.tau
+            self.window_error = 0
+            if count:
+                slip = count
+        elif clock_update and jump:
             error = self.tau - self.slip_offset
             if error > HALF_SAMPLE:
                 error -= SLIP_UNIT
@@ -358,8 +381,8 @@ class Track:
             else:
                 increment = ((rate << 12) + (self.window_error << 9)) >> cfg["sl_ki"]
             self.clock_integral = saturate(self.clock_integral + increment, 28)
-            self.loop_step = saturate(
-                self.clock_integral + ((self.window_error << 4) >> cfg["sl_kp"]), 28)
+            damping = 0 if hold or fast_clock else (self.window_error << 4) >> cfg["sl_kp"]
+            self.loop_step = saturate(self.clock_integral + damping, 28)
 
         locked_before = self.carrier_lock
         self.judge("carrier", self.started and abs(self.theta) <= cfg["lock"])

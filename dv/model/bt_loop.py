@@ -211,7 +211,7 @@ CLOCK_RATE_BOUND = 852
 FAST_GAIN = {(False, False): 1212, (False, True): 1221, (True, False): 1616, (True, True): 1628}
 FLAG_COUNT = 4
 WALK_LIMIT = 8                   # largest walk slip in samples
-JUMP_LIMIT = 3408                # slope change of an eighth of a sample in one symbol
+JUMP_LIMIT = 852                 # the rate bound of the clock flag
 EARLY_START_LIMIT = 4096         # largest drift at the fast update for the early carrier start
 STEP_SLIP_LIMIT = 13632          # half a sample: a position step slips beyond it
 STEP_RECORDS = 2
@@ -278,6 +278,8 @@ class Loops:
         self.step_jump = 0               # position step of the last update's post
         self.theta = 0
         self.tau = 0
+        self.zero = 0                    # Z, the timing the loop holds
+        self.jump_second = False         # the next update with a slope ends a jump
         self.slips = 0
         self.carrier_lock = False
         self.clock_lock = False
@@ -376,7 +378,9 @@ class Loops:
             self.carrier_seq = None
             self.steps = []
             self.step_sum = 0
+            self.jump_second = False
             self.tau = 0 if slope is None else slope_delay(slope, coarse)
+            self.zero = self.tau - SAMPLE_SLOPE * self.slips if slope is not None else 0
             self.last = {"reference": True, "coarse": coarse, "pending": pending}
             return 0
         clock = self._clock(seq, slope, woff, ng, coarse, slope_framed)
@@ -411,6 +415,7 @@ class Loops:
             return out
         if not self.clock_started:
             self.tau = slope_delay(slope, coarse)
+            self.zero = self.tau - SAMPLE_SLOPE * self.slips
             self.clock_started = True
             self.fast_pending = True
             return out
@@ -424,18 +429,31 @@ class Loops:
                 out["taken"] = True
         gamma = _signed(slope - slope_framed - SAMPLE_SLOPE * (woff - self.frame_woff), 16)
         self.tau = _sat(self.tau + rho - gamma, 24)
-        e = self.tau - SAMPLE_SLOPE * self.slips - self.step_sum
+        e = self.tau - SAMPLE_SLOPE * self.slips - self.step_sum - self.zero
 
         after_fast = None if self.fast_seq is None else (seq - self.fast_seq) % (1 << 16)
         settling = (self.settle_pending and not fast and after_fast is not None and
                     3 <= after_fast < (1 << 15))
-        jump = (not settling and not fast and not hold and self.clock_lock and
-                abs(rho) > JUMP_LIMIT)
+        second = self.jump_second
+        jump = second or (not settling and not fast and not hold and self.clock_lock and
+                          abs(rho) > JUMP_LIMIT)
+        self.jump_second = jump and not second
         if settling:
             self.settle_pending = False
             self.settled = True
         slip = 0
-        if jump:
+        proportional = not (fast or hold)
+        if settling:
+            # the position against the window is kept, but for whole samples
+            position = self.tau - SAMPLE_SLOPE * self.slips - self.step_sum
+            for k in (1, 2):
+                slip += (2 * position > (2 * k - 1) * SAMPLE_SLOPE)
+                slip -= (2 * position < -(2 * k - 1) * SAMPLE_SLOPE)
+            self.slips += slip
+            self.zero = position - slip * SAMPLE_SLOPE
+            e = 0
+            increment = ((rho << 12) + (e << 9)) >> cfg["sl_ki_shift"]
+        elif jump:
             if e > STEP_SLIP_LIMIT:
                 slip = 1
             elif e < -STEP_SLIP_LIMIT:
@@ -465,9 +483,10 @@ class Loops:
         if len(self.steps) > STEP_RECORDS:
             raise RuntimeError("more than %d position steps recorded" % STEP_RECORDS)
         self.integral_c = _sat(self.integral_c + increment, 28)
-        self.step_corr = _sat(self.integral_c + ((e << 4) >> cfg["sl_kp_shift"]), 28)
+        damping = (e << 4) >> cfg["sl_kp_shift"] if proportional else 0
+        self.step_corr = _sat(self.integral_c + damping, 28)
         out.update(slip=slip, rho=rho, gamma=gamma, e=e, settling=settling, jump=jump,
-                   step_jump=self.step_jump)
+                   second=jump and second, zero=self.zero, step_jump=self.step_jump)
         return out
 
     # -------------------------------------------------------------------------
