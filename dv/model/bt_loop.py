@@ -211,6 +211,7 @@ CLOCK_RATE_BOUND = 852
 FAST_GAIN = {(False, False): 1212, (False, True): 1221, (True, False): 1616, (True, True): 1628}
 FLAG_COUNT = 4
 WALK_LIMIT = 8                   # largest walk slip in samples
+WHOLE_LIMIT = 4                  # largest slip of the fast and settling updates
 JUMP_LIMIT = 852                 # the rate bound of the clock flag
 EARLY_START_LIMIT = 4096         # largest drift at the fast update for the early carrier start
 STEP_SLIP_LIMIT = 13632          # half a sample: a position step slips beyond it
@@ -242,6 +243,15 @@ def slope_delay(slope, coarse):
     return -slope
 
 
+def _whole_samples(position):
+    """Position in slope units rounded to whole samples, at most WHOLE_LIMIT either way."""
+    count = 0
+    for k in range(1, WHOLE_LIMIT + 1):
+        count += 2 * position > (2 * k - 1) * SAMPLE_SLOPE
+        count -= 2 * position < -(2 * k - 1) * SAMPLE_SLOPE
+    return count
+
+
 def expected_step(window_start, ng):
     return (-16 * (window_start + 1704) * ng) % (1 << 16)
 
@@ -266,6 +276,7 @@ class Loops:
         self.frame_seq = None
         self.fast_pending = False        # the fast update has not come since tau was set
         self.fast_seq = None             # symbol of the fast update
+        self.hold_seq = None             # fast or settling update, two holds follow it
         self.need_reference = True
         self.walk_seq = None
         self.walk_slip = 0
@@ -298,6 +309,7 @@ class Loops:
         self.walk_slip = 0
         self.fast_pending = False
         self.fast_seq = None
+        self.hold_seq = None
         self.settle_pending = False
         self.settled = False
         self.carrier_started = False
@@ -372,6 +384,7 @@ class Loops:
             self.clock_started = slope is not None
             self.fast_pending = slope is not None
             self.fast_seq = None
+            self.hold_seq = None
             self.settle_pending = False
             self.settled = False
             self.carrier_started = False
@@ -380,7 +393,7 @@ class Loops:
             self.step_sum = 0
             self.jump_second = False
             self.tau = 0 if slope is None else slope_delay(slope, coarse)
-            self.zero = self.tau - SAMPLE_SLOPE * self.slips if slope is not None else 0
+            self.zero = 0
             self.last = {"reference": True, "coarse": coarse, "pending": pending}
             return 0
         clock = self._clock(seq, slope, woff, ng, coarse, slope_framed)
@@ -402,7 +415,7 @@ class Loops:
         cfg = self.cfg
         out = {"slip": 0, "rho": None, "gamma": None, "e": None, "fast": False, "hold": False,
                "settling": False, "jump": False, "taken": False, "step": 0}
-        hold = self.fast_seq is not None and 1 <= (seq - self.fast_seq) % (1 << 16) <= 2
+        hold = self.hold_seq is not None and 1 <= (seq - self.hold_seq) % (1 << 16) <= 2
         fast = (slope is not None and self.clock_started and self.fast_pending and
                 self.frame_seq is not None and (seq - self.frame_seq) % (1 << 16) == 1)
         out["hold"] = hold
@@ -410,12 +423,12 @@ class Loops:
         if fast:
             self.fast_pending = False
             self.fast_seq = seq
+            self.hold_seq = seq
             self.settle_pending = True
         if slope is None:
             return out
         if not self.clock_started:
             self.tau = slope_delay(slope, coarse)
-            self.zero = self.tau - SAMPLE_SLOPE * self.slips
             self.clock_started = True
             self.fast_pending = True
             return out
@@ -434,25 +447,24 @@ class Loops:
         after_fast = None if self.fast_seq is None else (seq - self.fast_seq) % (1 << 16)
         settling = (self.settle_pending and not fast and after_fast is not None and
                     3 <= after_fast < (1 << 15))
+        pullin = not self.settled or hold
         second = self.jump_second
         jump = second or (not settling and not fast and not hold and self.clock_lock and
                           abs(rho) > JUMP_LIMIT)
         self.jump_second = jump and not second
+        gain = FAST_GAIN[(self.bw6, ng == 32)]
+        slip = 0
         if settling:
+            # the window is left where the signal is, but for whole samples
             self.settle_pending = False
             self.settled = True
-        slip = 0
-        proportional = not (fast or hold)
-        if settling:
-            # the position against the window is kept, but for whole samples
-            position = self.tau - SAMPLE_SLOPE * self.slips - self.step_sum
-            for k in (1, 2):
-                slip += (2 * position > (2 * k - 1) * SAMPLE_SLOPE)
-                slip -= (2 * position < -(2 * k - 1) * SAMPLE_SLOPE)
+            self.hold_seq = seq
+            target = self.tau - SAMPLE_SLOPE * self.slips - self.step_sum + 2 * rho
+            slip = _whole_samples(target)
             self.slips += slip
-            self.zero = position - slip * SAMPLE_SLOPE
+            self.zero = target - slip * SAMPLE_SLOPE
             e = 0
-            increment = ((rho << 12) + (e << 9)) >> cfg["sl_ki_shift"]
+            increment = (rho * gain) >> 8
         elif jump:
             if e > STEP_SLIP_LIMIT:
                 slip = 1
@@ -467,6 +479,13 @@ class Loops:
             increment = 0
             self.step_jump = (step * JUMP_GAIN[self.bw6] + (1 << 7)) >> 8
             out["step"] = step
+        elif fast:
+            slip = _whole_samples(e + 2 * rho)
+            self.slips += slip
+            e -= slip * SAMPLE_SLOPE
+            increment = (rho * gain) >> 8
+        elif hold:
+            increment = 0
         else:
             if e > SLIP_LIMIT:
                 slip = 1
@@ -474,19 +493,18 @@ class Loops:
                 slip = -1
             self.slips += slip
             e -= slip * SAMPLE_SLOPE
-            if hold:
-                increment = 0
-            elif fast:
-                increment = (rho * FAST_GAIN[(self.bw6, ng == 32)]) >> 8
+            if pullin:
+                increment = (rho << 12) >> cfg["sl_ki_shift"]
             else:
                 increment = ((rho << 12) + (e << 9)) >> cfg["sl_ki_shift"]
         if len(self.steps) > STEP_RECORDS:
             raise RuntimeError("more than %d position steps recorded" % STEP_RECORDS)
         self.integral_c = _sat(self.integral_c + increment, 28)
-        damping = (e << 4) >> cfg["sl_kp_shift"] if proportional else 0
+        damping = 0 if pullin or settling else (e << 4) >> cfg["sl_kp_shift"]
         self.step_corr = _sat(self.integral_c + damping, 28)
         out.update(slip=slip, rho=rho, gamma=gamma, e=e, settling=settling, jump=jump,
-                   second=jump and second, zero=self.zero, step_jump=self.step_jump)
+                   second=jump and second, pullin=pullin, zero=self.zero,
+                   step_jump=self.step_jump)
         return out
 
     # -------------------------------------------------------------------------
