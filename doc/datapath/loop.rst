@@ -451,8 +451,12 @@ Decision of symbol s              ``bnd_next`` of the last framed report, which 
 ================================= ============================================================
 
 Each post also carries ``step_jump``, which is 0 unless the update of the decision made a
-position step (section `Position steps`_). A decision that does not find the report of s + 1 posts nothing, and a bound assertion
-checks that it never happens. Every post carries the full word and step, so the value in
+position step (section `Position steps`_). A decision that does not find the report of s + 1
+posts nothing. With a running input this cannot happen, because b_(s+1) follows the last
+useful sample of s by at most Ng samples. It happens when the input stops after the window of
+s and before b_(s+1), and the last framed report is then the one of s. A bound assertion
+checks that every decision finds the report of s + 1 or has the report of s as the last
+one. Every post carries the full word and step, so the value in
 force at b_k is the one formed from the results of the symbols up to k - 2. The slip of an
 update is requested together with its post and is applied by the framer at the same
 boundary.
@@ -476,13 +480,14 @@ the error of the window after the slips already requested:
    \rho = \left(u_q - u^f_s\right) \;\mathrm{mod}\; 2^{16}, \qquad
    \gamma = \left(u_s - u^f_s - U (w_s - w_q)\right) \;\mathrm{mod}\; 2^{16}
 
-   \tau \leftarrow \mathrm{sat}_{24}(\tau + \rho - \gamma), \qquad e = \tau - U \cdot n_s
+   \tau \leftarrow \mathrm{sat}_{24}(\tau + \rho - \gamma), \qquad e = \tau - U \cdot n_s - Z
 
-where ρ and γ are read as signed, U = 27264 and n_s is the slip count, which starts at the
-reference and follows every slip requested after it. Two changes to this form come from the
+where ρ and γ are read as signed, U = 27264, n_s is the slip count, which starts at the
+reference and follows every slip requested after it, and Z is the zero of the loop (below).
+Two changes to this form come from the
 position steps of section `Position steps`_. The first update whose symbol is at or after
 the symbol that first sees a position step p adds p to ρ before τ is formed ("takes back the
-step"), and the window error is e = τ - U·n_s - Π, with Π the sum of the position steps
+step"), and the window error is e = τ - U·n_s - Π - Z, with Π the sum of the position steps
 requested since the reference. ρ is the drift alone, and a slip
 between q and s leaves it unchanged. γ is 0 when w_s = w_q. Otherwise it is the amount by
 which the slip's move of the raw slope, u_s - u^f_s, differs from U·(w_s - w_q). τ therefore
@@ -501,8 +506,23 @@ The products are exact in 44 signed bits. A window taken as the reference near t
 the slope's range can read a slope of the other sign, and the starting delay would then be
 wrong by 2.4 samples and the loop would slip away from the signal. The coarse timing has no
 such wrap within eight samples, so it decides the turn. ρ is taken modulo 2^16 and needs no
-such guard. The slip rule uses T = 20448, three
-quarters of U:
+such guard.
+
+The loop holds the timing that it finds instead of moving the signal onto the elementary
+grid. A static delay of a fraction of a sample needs no correction, because the estimator
+removes it with the channel, whereas the loop could take it out only through the rate and
+would move the window by several ppm for many symbols. Z is 0 after the reset, a restart
+and a reference update without a valid slope, and it is set twice after each reference:
+
+* The update that sets τ sets Z = τ - U·n_s, so that its e is 0.
+* The settling update (section `Position steps`_) forms the position
+  a = τ - U·n_s - Π of the signal against the window, with τ after its own update, and
+  requests a slip of c samples, where c is the number of k = 1, 2 with a > (2k - 1)·U/2
+  less the number of k = 1, 2 with a < -(2k - 1)·U/2. It sets n_s ← n_s + c and
+  Z = a - c·U, so that its e is 0. The drift that built up before the fast step applied
+  thus stays in the window as a static delay of at most half a sample.
+
+The slip rule of every other update uses T = 20448, three quarters of U:
 
 * e > T requests a late slip, n_s ← n_s + 1 and e ← e - U,
 * e < -T requests an early slip, n_s ← n_s - 1 and e ← e + U,
@@ -510,7 +530,8 @@ quarters of U:
 
 A slip therefore leaves the error at about a quarter sample on the other side, which is the
 hysteresis. At most one slip is requested per update, and the framer moves the window by one
-elementary sample at b_(s+2). Only a walk update requests a slip of more than one sample. The filter then gives the step correction:
+elementary sample at b_(s+2). Only a walk update and the settling update request a slip of
+more than one sample. The filter then gives the step correction:
 
 .. math::
 
@@ -532,7 +553,12 @@ Two updates differ from this rule, so that the loop takes the whole rate at once
   the step correction of 1 ppm (536.87 LSBs at 8 MHz and 715.83 at 6 MHz).
 * The two updates whose symbols follow the fast update by 1 or 2 (modulo 2^16) add nothing
   to I_c, because their drift still comes from the step before the fast post, which applies
-  at b_(s+2). C is formed as usual.
+  at b_(s+2).
+
+The fast update and these two updates give C = sat_28(I_c) without the proportional term.
+Their error is the drift from before the fast step, which the settling update takes into Z,
+and a proportional term would add a rate of several ppm that the loop then has to pull out.
+Their slips follow the rule with T.
 
 The reference, a restart and a clock with ``loops_open`` set cancel a fast update that has
 not come yet and the two updates without increment. A 100 ppm clock offset (53,687 step LSBs,
@@ -553,16 +579,20 @@ of a sample, through the Farrow resampler, and leaves the rate alone. Whole samp
 still moved by slips, which the estimator sees in ``woff``. Only a jump update makes a step.
 A jump update is an update with a valid slope, other than the fast update and the two after
 it and other than the settling update, made while the clock flag is set (as judged up to the
-update before), with abs(ρ) > J = 3408 (an eighth of a sample of slope change in one
-symbol). A locked clock loop sees abs(ρ) <= 852, so such a change is a step of the signal's
-timing, such as an input sample lost or doubled, and not a rate.
+update before), with abs(ρ) > J = 852, the rate bound of the clock flag. A locked clock loop
+sees abs(ρ) <= 852, so such a change is a step of the signal's timing, such as an input
+sample lost or doubled, and not a rate. The next update with a valid slope after such a
+jump update is a jump update as well, whatever its ρ, because a jump inside a window is
+split over that window and the next. It is the second part of the jump, and the update
+after it follows the rule above again.
 
 The settling update is the first update with a valid slope whose symbol follows the fast
 update by 3 or more (modulo 2^16, below 2^15). Its window is the first whose drift comes
-from the fast step. It follows the rule of section `Clock loop and slips`_ and only marks
-the point from which the carrier loop may start (section `Carrier loop`_). The window error
-left by the fast update is walked off by the filter, because a step there moves the
-channel seen by the two-dimensional estimator, which does not see fractional steps.
+from the fast step. It sets Z as given in section `Clock loop and slips`_ and marks the
+point from which the carrier loop may start (section `Carrier loop`_). The error left by the
+pull-in is kept as a static delay and not taken out with a step, because a step there
+moves the channel seen by the two-dimensional estimator, which does not see fractional
+steps.
 
 A jump update forms e as above and then replaces the slip rule and the filter of section
 `Clock loop and slips`_ with the following steps.
@@ -586,16 +616,14 @@ timings in the time interpolation, because neither the jump nor the step reaches
 
 The front end applies the step at the boundary that the post names, so the window of s + 1
 still carries the whole error and the window of s + 2 is the first without it. For a timing
-jump inside the window or guard of symbol t the symbols t and t + 1 carry the jump, and the
-part seen by the jump update of t is taken out from t + 2 on. When the jump splits over two
-windows, so that t and t + 1 both make jump updates, t + 2 still carries the part seen by
-t + 1 and the window is back at its timing from t + 3 on. When the jump update comes only
-at t + 1 (its part in t gave abs(ρ) <= J), t + 2 is affected as well. The jump test uses ρ
-after any step it takes back, and a record is taken back only by an update with a valid
-slope. A jump of
-half an elementary sample (one input sample lost at 8 MHz) gives ρ of about 13632, and one
-whose ρ splits over two windows gives more than J in at least one of them down to the
-6 MHz input sample of 3/8 of an elementary sample.
+jump inside the window or guard of symbol t the symbols t and t + 1 carry the jump. The jump
+update of t takes out the part that t sees from t + 2 on, and its second part at t + 1 takes
+out the rest from t + 3 on. Symbol t + 2 therefore carries only the rest as a static delay,
+and no part of the jump reaches the rate. When the part in t gives abs(ρ) <= J, the jump
+update comes at t + 1 and that part goes through the filter as a drift, which moves C by
+about 2 ppm at most. The jump test uses ρ after any step it takes back, and a record is
+taken back only by an update with a valid slope. A jump of half an elementary sample (one
+input sample lost at 8 MHz) gives ρ of about 13632.
 
 Lock flags and phase-error bound
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
