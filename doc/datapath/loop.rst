@@ -512,15 +512,14 @@ The loop holds the timing that it finds instead of moving the signal onto the el
 grid. A static delay of a fraction of a sample needs no correction, because the estimator
 removes it with the channel, whereas the loop could take it out only through the rate and
 would move the window by several ppm for many symbols. Z is 0 after the reset, a restart
-and a reference update without a valid slope, and it is set twice after each reference:
-
-* The update that sets τ sets Z = τ - U·n_s, so that its e is 0.
-* The settling update (section `Position steps`_) forms the position
-  a = τ - U·n_s - Π of the signal against the window, with τ after its own update, and
-  requests a slip of c samples, where c is the number of k = 1, 2 with a > (2k - 1)·U/2
-  less the number of k = 1, 2 with a < -(2k - 1)·U/2. It sets n_s ← n_s + c and
-  Z = a - c·U, so that its e is 0. The drift that built up before the fast step applied
-  thus stays in the window as a static delay of at most half a sample.
+and the reference update, and only the settling update (section `Position steps`_) sets
+it. That update forms the position a = τ - U·n_s - Π of the signal against the window, with
+τ after its own update, and requests a slip of c(a) samples, where c(x) is the number of
+k = 1 to 4 with x > (2k - 1)·U/2 less the number of k = 1 to 4 with x < -(2k - 1)·U/2
+(x rounded to whole samples, at most four). A positive c requests a late slip. It sets
+n_s ← n_s + c(a) and Z = a - c(a)·U, so that its e is 0. The static delay found at the
+reference and the drift that built up before the fast step applied thus stay in the window
+as a delay of at most half a sample.
 
 The slip rule of every other update uses T = 20448, three quarters of U:
 
@@ -530,8 +529,8 @@ The slip rule of every other update uses T = 20448, three quarters of U:
 
 A slip therefore leaves the error at about a quarter sample on the other side, which is the
 hysteresis. At most one slip is requested per update, and the framer moves the window by one
-elementary sample at b_(s+2). Only a walk update and the settling update request a slip of
-more than one sample. The filter then gives the step correction:
+elementary sample at b_(s+2). Only a walk update, the fast update and the settling update
+request a slip of more than one sample. The filter then gives the step correction:
 
 .. math::
 
@@ -555,15 +554,23 @@ Two updates differ from this rule, so that the loop takes the whole rate at once
   to I_c, because their drift still comes from the step before the fast post, which applies
   at b_(s+2).
 
-The fast update and these two updates give C = sat_28(I_c) without the proportional term.
-Their error is the drift from before the fast step, which the settling update takes into Z,
-and a proportional term would add a rate of several ppm that the loop then has to pull out.
-Their slips follow the rule with T.
+The updates of the pull-in, from the one after the update that sets τ up to the update
+before the settling update, leave e out of the filter. Such an update adds (ρ·2^12) >>
+``sl_ki_shift`` to I_c unless it is the fast update or one of the two after it, and it
+gives C = sat_28(I_c) without the proportional term. Their error is the static delay and the
+drift from before the fast step, which the settling update takes into Z, and the e terms
+would take it out through the rate, which moves the window by several ppm. Z is 0 during
+the pull-in, so their slips keep the window within the range of the slope. The fast update
+requests a slip of c(e + 2ρ) samples in place of the rule with T, with n_s ← n_s + c and
+e ← e - c·U, because the window that its slip reaches at b_(s+2) carries the drift of two
+more symbols. The two updates after it request no slip, since the windows from that
+boundary on already carry the fast slip. The other updates of the pull-in follow the rule
+with T.
 
 The reference, a restart and a clock with ``loops_open`` set cancel a fast update that has
 not come yet and the two updates without increment. A 100 ppm clock offset (53,687 step LSBs,
-a drift of 0.42 samples per symbol) gives 54,223 at the fast update and sets the clock flag
-17 updates after the loops close, with one slip (``loop_track_ppm``). An update without a
+a drift of 0.42 samples per symbol) gives 55,273 at the fast update and sets the clock flag
+6 updates after the loops close, with one late slip of two samples (``loop_track_ppm``). An update without a
 valid slope leaves τ, n_s, I_c and C unchanged, and L and C hold between updates. The drift must stay below
 about 1.2 samples per symbol, which is 290 ppm.
 
