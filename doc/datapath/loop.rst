@@ -513,13 +513,14 @@ grid. A static delay of a fraction of a sample needs no correction, because the 
 removes it with the channel, whereas the loop could take it out only through the rate and
 would move the window by several ppm for many symbols. Z is 0 after the reset, a restart
 and the reference update, and only the settling update (section `Position steps`_) sets
-it. That update forms the position a = τ - U·n_s - Π of the signal against the window, with
-τ after its own update, and requests a slip of c(a) samples, where c(x) is the number of
-k = 1 to 4 with x > (2k - 1)·U/2 less the number of k = 1 to 4 with x < -(2k - 1)·U/2
-(x rounded to whole samples, at most four). A positive c requests a late slip. It sets
-n_s ← n_s + c(a) and Z = a - c(a)·U, so that its e is 0. The static delay found at the
-reference and the drift that built up before the fast step applied thus stay in the window
-as a delay of at most half a sample.
+it. That update forms x = a + 2ρ from the position a = τ - U·n_s - Π of the signal against
+the window, with τ after its own update. x is the position that the window reaches at
+b_(s+2), where the rate correction of the update applies. It requests a slip of c(x)
+samples, where c(x) is the number of k = 1 to 4 with x > (2k - 1)·U/2 less the number of
+k = 1 to 4 with x < -(2k - 1)·U/2 (x rounded to whole samples, at most four). A positive c
+requests a late slip. It sets n_s ← n_s + c(x) and Z = x - c(x)·U, and its own e is taken as
+0. The static delay found at the reference and the drift that built up before the rate was
+found thus stay in the window as a delay of at most half a sample.
 
 The slip rule of every other update uses T = 20448, three quarters of U:
 
@@ -553,24 +554,29 @@ Two updates differ from this rule, so that the loop takes the whole rate at once
 * The two updates whose symbols follow the fast update by 1 or 2 (modulo 2^16) add nothing
   to I_c, because their drift still comes from the step before the fast post, which applies
   at b_(s+2).
+* The settling update is a second fast update. Its increment is (ρ·G) >> 8, which removes
+  the error of the first rate estimate, and the two updates whose symbols follow it by 1 or
+  2 add nothing to I_c in the same way.
 
-The updates of the pull-in, from the one after the update that sets τ up to the update
-before the settling update, leave e out of the filter. Such an update adds (ρ·2^12) >>
-``sl_ki_shift`` to I_c unless it is the fast update or one of the two after it, and it
-gives C = sat_28(I_c) without the proportional term. Their error is the static delay and the
-drift from before the fast step, which the settling update takes into Z, and the e terms
-would take it out through the rate, which moves the window by several ppm. Z is 0 during
-the pull-in, so their slips keep the window within the range of the slope. The fast update
-requests a slip of c(e + 2ρ) samples in place of the rule with T, with n_s ← n_s + c and
-e ← e - c·U, because the window that its slip reaches at b_(s+2) carries the drift of two
-more symbols. The two updates after it request no slip, since the windows from that
-boundary on already carry the fast slip. The other updates of the pull-in follow the rule
-with T.
+The updates of the pull-in leave e out of the filter. They are the updates from the one
+after the update that sets τ up to the second update after the settling update, the
+settling update itself excepted. Such an update adds (ρ·2^12) >> ``sl_ki_shift`` to I_c
+unless it is the fast update or one of the four updates without increment, and it gives
+C = sat_28(I_c) without the proportional term. Their error is the static delay and the
+drift from before the rate was found, which the settling update takes into Z, and the e
+terms would take it out through the rate, which moves the window by several ppm. Z is 0
+before the settling update, so the slips keep the window within the range of the slope.
+The fast update requests a slip of c(e + 2ρ) samples in place of the rule with T, with
+n_s ← n_s + c and e ← e - c·U, because the window that its slip reaches at b_(s+2) carries
+the drift of two more symbols. The updates without increment request no slip, since the
+windows from that boundary on already carry the slip of the fast or settling update. The
+other updates of the pull-in follow the rule with T.
 
 The reference, a restart and a clock with ``loops_open`` set cancel a fast update that has
 not come yet and the two updates without increment. A 100 ppm clock offset (53,687 step LSBs,
-a drift of 0.42 samples per symbol) gives 55,273 at the fast update and sets the clock flag
-6 updates after the loops close, with one late slip of two samples (``loop_track_ppm``). An update without a
+a drift of 0.42 samples per symbol) gives 55,273 at the fast update and 53,568 at the
+settling update, and it sets the clock flag 6 updates after the loops close, with one late
+slip of two samples (``loop_track_ppm``). An update without a
 valid slope leaves τ, n_s, I_c and C unchanged, and L and C hold between updates. The drift must stay below
 about 1.2 samples per symbol, which is 290 ppm.
 
