@@ -590,8 +590,8 @@ Position steps
 A position step moves the signal against the elementary grid at one boundary by a fraction
 of a sample, through the Farrow resampler, and leaves the rate alone. Whole samples are
 still moved by slips, which the estimator sees in ``woff``. Only a jump update makes a step.
-A jump update is an update with a valid slope, other than the fast update and the two after
-it and other than the settling update, made while the clock flag is set (as judged up to the
+A jump update is an update with a valid slope, other than the fast update, the settling
+update and the two after each of them, made while the clock flag is set (as judged up to the
 update before), with abs(ρ) > J = 852, the rate bound of the clock flag. A locked clock loop
 sees abs(ρ) <= 852, so such a change is a step of the signal's timing, such as an input
 sample lost or doubled, and not a rate. The next update with a valid slope after such a
