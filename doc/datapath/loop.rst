@@ -717,39 +717,45 @@ drives the unit with boundary reports, pilot passes and decisions from a symbol 
 plant carries a carrier offset and a clock offset, applies every post (word, step and
 position step) at the boundary it names and every slip at the boundary after its request,
 and draws the pilots of each symbol with the window offset and drift of that symbol, at
-30 dB SNR per pilot where noise is on. It can also step the signal's timing at a boundary,
-change the clock or carrier offset halfway through, and restart the unit, after which the
-symbol framed before the restart makes no decision, as in the chain. The dump of every
-event is replayed by ``dv/loop/track_model.py``, written from this section, which must
-reproduce every post, slip, loop update and pair of coarse sums exactly. All sixteen tests
-matched the model. The coarse timing 4A/B of the data passes was within 0.07 samples of the
-plant's window position in every test except two: ``loop_track_saturate_clock``, whose
-window runs thousands of samples away on purpose, and ``loop_track_turn_guard`` at 12 dB
-per pilot (0.74 samples). The stimulus and results are given in the
-following table, where the lock symbol is the first update with the flag set, the slips are
-counted in samples and the final figures are taken after the last symbol.
+30 dB SNR per pilot where noise is on (46 dB in the tests of the held delay, which stand
+for a clean signal). It can also start the signal at a fraction of a sample, step the
+signal's timing at a boundary or split the step over two windows, change the clock or
+carrier offset halfway through, restart the unit, after which the symbol framed before the
+restart makes no decision, as in the chain, and stop the input after the window of a
+symbol, whose decision then finds no next report. The dump of every event is replayed by
+``dv/loop/track_model.py``, written from this section, which must reproduce every post,
+slip, loop update and pair of coarse sums exactly. All twenty-three tests matched the model.
+The coarse timing 4A/B of the data passes was within 0.07 samples of the plant's window
+position in every test except two: ``loop_track_saturate_clock``, whose window runs
+thousands of samples away on purpose, and ``loop_track_turn_guard`` at 12 dB per pilot
+(0.74 samples).
+
+The stimulus and results are given in the following table. The lock symbol is the first
+update with the flag set, the slips are counted in samples, and the final figures are taken
+after the last symbol. The held delay is the plant's delay of the signal against the window
+at the end. The rate error is the largest difference between the clock offset and the
+step correction in force, in ppm, over the symbols at which the clock flag is set, and it
+must stay below 1 ppm.
 
 =============================== ======================================== ===========================
 Test                            Stimulus                                 Result
 =============================== ======================================== ===========================
 ``loop_track_freq``             8 millicarriers, loops closed from       Carrier lock at symbol 5,
                                 symbol 2, 60 symbols                     residual 0.19 mcarrier
-``loop_track_ppm``              100 ppm                                  Step 53,606 (100 ppm is
-                                                                         53,687), 1 late slip,
-                                                                         clock lock at 19, carrier
-                                                                         lock at 8, window within
-                                                                         0.003 samples
-``loop_track_ppm_6m``           6 MHz mode, -100 ppm, -5 millicarriers   Step -71,725 (-71,583),
-                                                                         1 early slip, clock lock
-                                                                         at 23, carrier lock at 8
-``loop_track_slips``            100 ppm, -100 ppm from symbol 50,        1 late and 9 early slips,
-                                100 symbols, phase bound off             2 jump updates at the
+``loop_track_ppm``              100 ppm                                  Step 53,504 (100 ppm is
+                                                                         53,687), 1 late slip of 2
+                                                                         samples, both locks at 8,
+                                                                         held delay -0.37 samples
+``loop_track_ppm_6m``           6 MHz mode, -100 ppm, -5 millicarriers   Step -71,848 (-71,583),
+                                                                         1 early slip of 2 samples,
+                                                                         both locks at 8
+``loop_track_slips``            100 ppm, -100 ppm from symbol 50,        4 late and 8 early slips,
+                                100 symbols, phase bound off             4 jump updates at the
                                                                          change, both locks
-                                                                         regained, window within
-                                                                         0.001 samples
-``loop_track_preamble``         Every sixth symbol a preamble, 60 ppm,   Clock lock at 10, carrier
-                                6 millicarriers                          lock at 9, no bound
-                                                                         violation
+                                                                         regained, held delay
+                                                                         -0.32 samples
+``loop_track_preamble``         Every sixth symbol a preamble, 60 ppm,   Both locks at 9, no bound
+                                6 millicarriers                          violation
 ``loop_track_saturate_carrier`` 0.3 carrier, 0.3 more from symbol 30,    θ held at 524,287
                                 both carrier shifts 31
 ``loop_track_saturate_clock``   150 ppm with both clock shifts 0         Step correction reaches
@@ -758,40 +764,58 @@ Test                            Stimulus                                 Result
                                 from symbol 3, loops closed at 6,        residual 0.09 mcarrier
                                 GI 1/128, window 70,001
 ``loop_track_restart``          Restart at symbol 30, 80 ppm, 7          Both runs match the
-                                millicarriers, fractional 3,000          model, clock lock regained
-                                                                         at 38, carrier lock at 37
+                                millicarriers, fractional 3,000          model, both locks
+                                                                         regained at 37
 ``loop_track_ppm_late_close``   -100 ppm, loops closed at symbol 7 with  5 walk slips, locks at 16,
-                                the window 2.9 samples late, phase       window within 0.001
-                                bound off                                samples
-``loop_track_walk_early``       -100 ppm, loops closed at symbol 18      10 early slips, clock lock
-                                with the window 7.5 samples late, 100    at 30, carrier lock at 28,
-                                symbols, phase bound off                 window within 0.002
-                                                                         samples
+                                the window 2.9 samples late, phase       held delay -0.04 samples
+                                bound off
+``loop_track_walk_early``       -100 ppm, loops closed at symbol 18      10 early slips, both locks
+                                with the window 7.5 samples late, 100    at 28, held delay 0.02
+                                symbols, phase bound off                 samples
 ``loop_track_walk_late_6m``     6 MHz mode, GI 1/128, 100 ppm, 5         10 late slips, locks at
-                                millicarriers, loops closed at symbol    28, window within 0.001
+                                millicarriers, loops closed at symbol    28, held delay -0.07
                                 18 with the window 7.4 samples early,    samples
                                 100 symbols, phase bound off
 ``loop_track_walk_preamble``    -100 ppm, -4 millicarriers, every fifth  8 early slips, clock lock
                                 symbol a preamble, loops closed at       at 24, carrier lock at 26,
-                                symbol 14 with the window 5.8 samples    window within 0.005
-                                late, 100 symbols, phase bound off       samples
+                                symbol 14 with the window 5.8 samples    held delay 0.04 samples
+                                late, 100 symbols, phase bound off
 ``loop_track_turn_guard``       -100 ppm, window 3,485, 12 dB per pilot, Slope turned once at the
                                 loops closed at symbol 16, 60 symbols,   reference, 8 early slips
-                                seed 1, phase bound off                  and no late one, window
-                                                                         within 0.03 samples
-``loop_track_jump``             60 ppm, 3 millicarriers, signal half a   1 jump update, both locks
-                                sample later from symbol 40, 80          kept, window within 0.003
-                                symbols, phase bound off                 samples
-``loop_track_jump_6m``          6 MHz mode, -40 ppm, signal 0.375        1 jump update, clock lock
-                                sample earlier from symbol 35, 70        at 23 and kept, window
-                                symbols, phase bound off                 within 0.001 samples
+                                seed 1, phase bound off                  and no late one, clock
+                                                                         lock at 49, 5 jump updates
+                                                                         on noise, no carrier lock
+``loop_track_jump``             60 ppm, 3 millicarriers, signal half a   2 jump updates (both
+                                sample later from symbol 40, 80          parts), both locks kept,
+                                symbols, phase bound off                 held delay 0.003 samples
+``loop_track_jump_6m``          6 MHz mode, -40 ppm, signal 0.375        2 jump updates, clock lock
+                                sample earlier from symbol 35, 70        at 8 and kept
+                                symbols, phase bound off
+``loop_track_fraction``         Signal 0.25 sample late from the start,  Rate error 0.16 ppm, held
+                                4 millicarriers, 46 dB per pilot         delay 0.25 samples
+``loop_track_fraction_ppm``     20 ppm, signal 0.4 sample late, -3       Rate error 0.49 ppm, 1
+                                millicarriers, 46 dB per pilot           late slip
+``loop_track_fraction_100ppm``  100 ppm, signal 0.3 sample early, 5      Rate error 0.20 ppm, 1
+                                millicarriers, 46 dB per pilot           late slip
+``loop_track_restart_fraction`` -20 ppm, signal 0.45 sample late at      Rate error 0.29 ppm, both
+                                the start and after a restart at symbol  locks regained at 37
+                                30, 46 dB per pilot
+``loop_track_jump_split``       60 ppm, half a sample later at symbol    2 jump updates, rate error
+                                40, three quarters in its window and     0.66 ppm, both locks kept
+                                the rest in the next, 46 dB per pilot
+``loop_track_jump_split_late``  -30 ppm, the same jump with a fifth in   2 jump updates, rate error
+                                the window of symbol 40, 46 dB per pilot 0.77 ppm, both locks kept
+``loop_track_stop``             20 ppm, the input stops after the        No post for the last
+                                window of symbol 29                      decision, no assertion
 =============================== ======================================== ===========================
 
 The multi-sample walk brings the clock lock up to 8 updates earlier after a long walk than
 the walk of one sample per symbol. The carrier start takes the frequency at once, so the
-carrier flag comes at the fourth update after it (symbol 8 at 100 ppm, where it used to
-come at 30). In ``loop_track_slips``
-the abrupt change of 200 ppm is taken by two jump updates before the clock flag clears, and
-the loop then pulls in as usual. The phase-error bound held in every test that keeps it on.
-The loop is tested here against a plant model of the pilot stream only. Its timing against
-the probe pass and the front end is tested by the top-level automatic tests.
+carrier flag comes at the fourth update after it. In ``loop_track_slips`` the abrupt change
+of 200 ppm is taken by two pairs of jump updates before the clock flag clears, and the loop
+then pulls in as usual. The rate error of the split jumps comes from the position steps,
+which scale the slope to samples with U while this pilot set has about 27,690 slope units
+per sample, so the jump is taken out 2% too far and the loop pulls the rest back. The
+phase-error bound held in every test that keeps it on. The loop is tested here against a
+plant model of the pilot stream only. Its timing against the probe pass and the front end
+is tested by the top-level automatic tests.

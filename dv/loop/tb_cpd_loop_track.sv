@@ -63,6 +63,11 @@ module tb_cpd_loop_track;
   int frac_value;
   int unsigned jump_at;
   real jump_samples;  // timing step of the signal at the boundary of jump_at
+  real jump_first;  // part of the step in the window of jump_at, the rest in the next
+  real start_delay;  // signal delay against the grid at the start, samples
+  int unsigned check_from;  // first symbol of the rate error figure, taken under clock lock
+  int unsigned stop_at;  // the input stops before the boundary of this symbol
+  real rate_error_peak;  // ppm
 
   // corrections in force, by boundary index
   logic [31:0] post_index[$];
@@ -261,6 +266,7 @@ module tb_cpd_loop_track;
     logic [31:0] index;
     logic [31:0] next;
     bit          preamble;
+    real         rate_error;
     index = 32'd5000;
     for (int unsigned s = 0; s < symbols; s++) begin
       if (s == symbols / 2) begin
@@ -273,8 +279,22 @@ module tb_cpd_loop_track;
       end
       cfg_bus.loops_open = (s < open_until);
       if (jump_at != 0 && s == jump_at) begin
-        drift += jump_samples;
+        drift += jump_first * jump_samples;
       end
+      if (jump_at != 0 && s == jump_at + 1) begin
+        drift += (1.0 - jump_first) * jump_samples;
+      end
+
+      // With the input stopped the last decision finds no next report
+      if (stop_at != 0 && s == stop_at) begin
+        repeat (200) @(negedge clk);
+        send_pass(s - 1, 1'b0);
+        repeat (40) @(negedge clk);
+        decide(s - 1, 1'b0);
+        repeat (SYMBOL_CLOCKS) @(negedge clk);
+        break;
+      end
+
       report(s, index, next);
       index = next;
       repeat (200) @(negedge clk);
@@ -293,6 +313,17 @@ module tb_cpd_loop_track;
       end
       repeat (SYMBOL_CLOCKS - 300) @(negedge clk);
       advance();
+      rate_error = clock_ppm - real'(step_in_use) * 1.0e6 / step_per_sample;
+      if (rate_error < 0.0) begin
+        rate_error = -rate_error;
+      end
+      if (check_from != 0 && s >= check_from && cfg_bus.loop_status.clock_lock
+          && rate_error > rate_error_peak) begin
+        rate_error_peak = rate_error;
+      end
+    end
+    if (check_from != 0) begin
+      $fdisplay(dump, "figure loop_rate_error_peak_ppm %0.4f", rate_error_peak);
     end
     $fdisplay(dump, "figure loop_final_drift_samples %0.4f", drift - real'(woff));
     $fdisplay(
@@ -318,7 +349,7 @@ module tb_cpd_loop_track;
     step_in_use    = 0;
     woff           = 0;
     slip_wait      = 0;
-    drift          = 0.0;
+    drift          = start_delay;
     loop.int_valid = 1'b0;
   endtask
 
@@ -346,10 +377,19 @@ module tb_cpd_loop_track;
     frac_value     = 0;
     jump_at        = 0;
     jump_samples   = 0.0;
+    jump_first     = 1.0;
+    start_delay    = 0.0;
+    check_from     = 0;
+    stop_at        = 0;
+    rate_error_peak = 0.0;
     carrier_late   = 0.0;
     if ($value$plusargs("cfo_late_mcarriers=%d", value)) carrier_late = real'(value) / 1000.0;
     if ($value$plusargs("jump_at=%d", value)) jump_at = value;
     if ($value$plusargs("jump_msamples=%d", value)) jump_samples = real'(value) / 1000.0;
+    if ($value$plusargs("jump_split=%d", value)) jump_first = real'(value) / 1000.0;
+    if ($value$plusargs("delay_msamples=%d", value)) start_delay = real'(value) / 1000.0;
+    if ($value$plusargs("check_from=%d", value)) check_from = value;
+    if ($value$plusargs("stop_at=%d", value)) stop_at = value;
     if ($value$plusargs("cfo_mcarriers=%d", value)) carrier_offset = real'(value) / 1000.0;
     if ($value$plusargs("ppm=%d", value)) clock_ppm = real'(value);
     clock_ppm_late = clock_ppm;
@@ -415,7 +455,7 @@ module tb_cpd_loop_track;
     cp.seq            = '0;
 
     pilot_phase       = 0.3;
-    drift             = 0.0;
+    drift             = start_delay;
     woff              = 0;
     slip_wait         = 0;
     word_in_use       = 0;

@@ -32,7 +32,8 @@ START_GAIN = {(0, 0): 32264, (0, 1): 32514, (1, 0): 24198, (1, 1): 24385}
 POSITION_GAIN = {0: 5041041, 1: 6721389}
 WALK_MAX = 8
 HALF_SAMPLE = SLIP_UNIT // 2
-JUMP_LIMIT = 3408
+JUMP_LIMIT = 852
+ROUND_MAX = 4
 EARLY_START_LIMIT = 4096
 SINE = [round(65536 * math.sin(i * math.pi / 512)) for i in range(257)]
 
@@ -172,7 +173,8 @@ class Track:
         self.slope_seq = 0
         self.clock_fast = False
         self.fast_clock_seq = None
-        self.slip_offset = 0
+        self.slip_offset = self.zero = 0
+        self.pull_in = False
         self.window_error = 0
         self.walk_seq, self.walk_dir = None, 0
         self.clear_steps()
@@ -184,6 +186,7 @@ class Track:
 
     def clear_steps(self):
         self.records = []
+        self.jump_second = False
         self.settle_pending = self.settle_seen = False
         self.started = False
         self.start_seq = None
@@ -216,7 +219,8 @@ class Track:
         closed = not loops_open
         if not closed:
             self.have_reference = self.clock_reference = False
-            self.theta = self.tau = self.slip_offset = self.window_error = 0
+            self.theta = self.tau = self.slip_offset = self.window_error = self.zero = 0
+            self.pull_in = False
             self.walk_seq, self.walk_dir = None, 0
             self.clock_fast = False
             self.fast_clock_seq = None
@@ -247,6 +251,8 @@ class Track:
                 self.theta = self.window_error = 0
                 self.slip_offset = SLIP_UNIT * pending
                 self.tau = slope_delay(slope, coarse_a, coarse_b) if slope_ok else 0
+                self.zero = 0
+                self.pull_in = slope_ok
                 self.previous_cpe, self.previous_seq = cpe, seq
                 self.clock_fast, self.fast_clock_seq = slope_ok, None
                 self.clear_steps()
@@ -285,17 +291,23 @@ class Track:
                       and (seq - self.slope_seq) % PHASE == 1)
         settle = (clock_update and self.settle_pending and distance is not None
                   and 3 <= distance < PHASE // 2)
-        jump = (clock_update and not fast_clock and not hold and not settle and self.clock_lock
-                and abs(rate) > JUMP_LIMIT)
+        jump = (clock_update and not fast_clock and not hold and not settle
+                and (self.jump_second or (self.clock_lock and abs(rate) > JUMP_LIMIT)))
+        if clock_update:
+            self.jump_second = jump and not self.jump_second
         if fast_clock:
             self.clock_fast, self.fast_clock_seq = False, seq
             self.settle_pending = True
+        pull_in = clock_update and (self.pull_in or hold) and not settle
         if settle:
             self.settle_pending = False
+            self.pull_in = False
+            self.fast_clock_seq = seq
         if slope_ok and not self.clock_reference:
             self.clock_reference = True
             self.clock_fast = True
             self.tau = slope_delay(slope, coarse_a, coarse_b)
+            self.pull_in = True
         if clock_update:
             self.tau = saturate(self.tau + rate - slip_gain, 24)
         self.previous_cpe, self.previous_seq = cpe, seq
@@ -304,20 +316,35 @@ class Track:
             self.slope_seq = seq
 
         slip = None
-        if clock_update and jump:
-            error = self.tau - self.slip_offset
+        if clock_update and (settle or fast_clock):
+            position = self.tau - self.slip_offset
+            target = position - self.zero + 2 * rate
+            count = sum((target > (2 * k + 1) * HALF_SAMPLE) - (target < -(2 * k + 1) * HALF_SAMPLE)
+                        for k in range(ROUND_MAX))
+            self.slip_offset += count * SLIP_UNIT
+            if settle:
+                self.zero = target - count * SLIP_UNIT
+                self.window_error = 0
+            else:
+                self.window_error = position - self.zero - count * SLIP_UNIT
+            if count:
+                slip = count
+        elif clock_update and jump:
+            error = self.tau - self.slip_offset - self.zero
             if error > HALF_SAMPLE:
                 error -= SLIP_UNIT
                 slip = 1
             elif error < -HALF_SAMPLE:
                 error += SLIP_UNIT
                 slip = -1
-            self.slip_offset = self.tau
+            self.slip_offset = self.tau - self.zero
             self.window_error = 0
             self.records.append(((seq + 2) % PHASE, error))
             self.jump_value = (error * POSITION_GAIN[cfg["bw6"]] + (1 << 7)) >> 8
+        elif clock_update and hold:
+            self.window_error = self.tau - self.slip_offset - self.zero
         elif clock_update:
-            error = self.tau - self.slip_offset
+            error = self.tau - self.slip_offset - self.zero
             if error > SLIP_THRESHOLD:
                 self.slip_offset += SLIP_UNIT
                 error -= SLIP_UNIT
@@ -353,13 +380,15 @@ class Track:
         if clock_update:
             if hold or jump:
                 increment = 0
-            elif fast_clock:
+            elif fast_clock or settle:
                 increment = (rate * FAST_CLOCK[(cfg["bw6"], self.last_gi128)]) >> 8
+            elif pull_in:
+                increment = (rate << 12) >> cfg["sl_ki"]
             else:
                 increment = ((rate << 12) + (self.window_error << 9)) >> cfg["sl_ki"]
             self.clock_integral = saturate(self.clock_integral + increment, 28)
-            self.loop_step = saturate(
-                self.clock_integral + ((self.window_error << 4) >> cfg["sl_kp"]), 28)
+            proportional = 0 if pull_in else (self.window_error << 4) >> cfg["sl_kp"]
+            self.loop_step = saturate(self.clock_integral + proportional, 28)
 
         locked_before = self.carrier_lock
         self.judge("carrier", self.started and abs(self.theta) <= cfg["lock"])

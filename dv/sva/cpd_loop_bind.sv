@@ -23,6 +23,7 @@ bind cpd_loop cpd_loop_chk u_loop_chk (
     .step_corr(loop.step_corr),
     .slip_valid(loop.slip_valid),
     .post_missed(post_missed),
+    .post_stopped(post_stopped),
     .phase_in_bound(phase_in_bound),
     .loop_events(cfg_bus.loop_events)
 );

@@ -25,6 +25,7 @@ module cpd_loop_chk
     input logic signed [STEP_W-1:0] step_corr,
     input logic                     slip_valid,
     input logic                     post_missed,
+    input logic                     post_stopped,
     input logic                     phase_in_bound,
     input logic        [ IRQ_W-1:0] loop_events
 );
@@ -120,8 +121,10 @@ module cpd_loop_chk
     manual |-> !apply_valid && !slip_valid && (nco_word == '0) && (step_corr == '0))
   else $error("cpd_loop_chk: correction or slip in manual mode");
 
+  // A decision may miss the next report only when the input stopped after
+  // its own window, which leaves its own report as the last one
   a_post_found :
-  assert property (@(posedge clk) disable iff (!rst_n) !post_missed)
+  assert property (@(posedge clk) disable iff (!rst_n) post_missed |-> post_stopped)
   else $error("cpd_loop_chk: update without the boundary report of the next symbol");
 
   // Tests that break lock on purpose turn the bound off with +no_phase_bound

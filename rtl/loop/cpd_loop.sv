@@ -281,6 +281,7 @@ module cpd_loop
   // Only the bound checker reads these
   /* verilator lint_off UNUSEDSIGNAL */
   logic                       post_missed;
+  logic                       post_stopped;
   logic                       phase_in_bound;
   logic                       track_valid;
   seq_t                       track_seq;
@@ -341,6 +342,7 @@ module cpd_loop
       .carrier_lock    (carrier_lock),
       .clock_lock      (clock_lock),
       .post_missed     (post_missed),
+      .post_stopped    (post_stopped),
       .phase_in_bound  (phase_in_bound)
   );
 

@@ -42,6 +42,7 @@ module cpd_loop_clock
     output logic                              clock_hold,
     output logic                              jump_update,
     output logic                              settle_update,
+    output logic                              pull_in_update,
     output logic signed [RHO_W+FAST_GAIN_W:0] fast_clock_term,
     output logic                              step_taken,
 
@@ -323,6 +324,8 @@ module cpd_loop_clock
   logic settle_now;
   logic settle_pending;
   logic rate_jump;
+  logic jump_now;
+  logic jump_second;
 
   assign fast_distance = run_seq - fast_clock_seq;
   assign clock_step    = run_update && !run_reference && run_slope && clock_reference;
@@ -332,25 +335,53 @@ module cpd_loop_clock
   assign settle_now    = clock_step && settle_pending && hold_valid
                       && (fast_distance > seq_t'(FAST_HOLD)) && !fast_distance[SEQ_W-1];
   assign rate_jump     = (rate > rho_t'(JUMP_LIMIT)) || (rate < -rho_t'(JUMP_LIMIT));
+  assign jump_now      = clock_step && !fast_now && !hold_now && !settle_now
+                      && (jump_second || (clock_lock && rate_jump));
 
   // A jump update takes out a timing step seen while the clock flag is set by
-  // a position step instead of integrating it as a rate. The settling update
-  // only marks where the carrier loop may start.
+  // a position step instead of integrating it as a rate. A jump inside a
+  // window also moves the next one, so the update after a jump update takes
+  // the rest whatever its rate.
   always_ff @(posedge clk) begin
     if (!rst_n || !closed) begin
       settle_pending <= 1'b0;
       settle_update  <= 1'b0;
       jump_update    <= 1'b0;
+      jump_second    <= 1'b0;
     end else if (stage[2]) begin
       settle_update <= settle_now;
-      jump_update   <= clock_step && !fast_now && !hold_now && !settle_now && clock_lock
-                    && rate_jump;
+      jump_update   <= jump_now;
+      if (run_update && run_reference && run_inside) begin
+        jump_second <= 1'b0;
+      end else if (clock_step) begin
+        jump_second <= jump_now && !jump_second;
+      end
       if (run_update && run_reference && run_inside) begin
         settle_pending <= 1'b0;
       end else if (fast_now) begin
         settle_pending <= 1'b1;
       end else if (settle_now) begin
         settle_pending <= 1'b0;
+      end
+    end
+  end
+
+  // The pull-in runs from the update that sets tau to the settling update and
+  // covers the two updates after it, whose windows still carry the old rate.
+  logic pull_in;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || !closed) begin
+      pull_in        <= 1'b0;
+      pull_in_update <= 1'b0;
+    end else if (stage[2]) begin
+      pull_in_update <= clock_step && (pull_in || hold_now) && !settle_now;
+      if (run_update && run_reference && run_inside) begin
+        pull_in <= run_slope;
+      end else if (run_update && !run_reference && run_slope && !clock_reference) begin
+        pull_in <= 1'b1;
+      end else if (settle_now) begin
+        pull_in <= 1'b0;
       end
     end
   end
@@ -376,6 +407,8 @@ module cpd_loop_clock
           fast_clock_update <= 1'b1;
           fast_clock_seq    <= run_seq;
           hold_valid        <= 1'b1;
+        end else if (settle_now) begin
+          fast_clock_seq <= run_seq;
         end
       end
     end
@@ -403,19 +436,49 @@ module cpd_loop_clock
 
   // Stage 5: window error and slip
 
-  // The slip offset is U times the slip count plus the position steps, so a
-  // step update leaves it equal to tau.
+  // The slip offset is U times the slip count plus the position steps. The
+  // zero holds the static delay that the loop keeps, so a step or settling
+  // update leaves the error at 0.
   localparam int signed HALF_SAMPLE = SLIP_UNIT / 2;
+  localparam int unsigned ROUND_MAX = 4;
 
-  error_t    slip_offset;
-  error_t    error_raw;
-  position_t step_value;
+  // Slips that round a position to whole samples, at most ROUND_MAX
+  function automatic walk_count_t round_slips(input error_t value);
+    walk_count_t count;
+    count = '0;
+    for (int k = 0; k < ROUND_MAX; k++) begin
+      if (value > error_t'((2 * k + 1) * HALF_SAMPLE)) begin
+        count = count + 1'b1;
+      end
+      if (value < -error_t'((2 * k + 1) * HALF_SAMPLE)) begin
+        count = count - 1'b1;
+      end
+    end
+    return count;
+  endfunction
 
-  assign error_raw = error_t'(tau) - slip_offset;
+  error_t      slip_offset;
+  error_t      loop_zero;
+  error_t      position_raw;
+  error_t      error_raw;
+  error_t      round_target;
+  walk_count_t round_count;
+  error_t      round_offset;
+  position_t   step_value;
+
+  assign position_raw = error_t'(tau) - slip_offset;
+  assign error_raw    = position_raw - loop_zero;
+
+  // A fast or settling slip applies two boundaries later, when the window
+  // carries the drift of two more symbols.
+  assign round_target = error_raw + (error_t'(rate) <<< 1);
+  assign round_count  = round_slips(round_target);
+  assign round_offset = error_t'(round_count) * error_t'(SLIP_UNIT);
 
   always_ff @(posedge clk) begin
     if (!rst_n || !closed) begin
       slip_offset        <= '0;
+      loop_zero          <= '0;
       window_error       <= '0;
       slip_request       <= 1'b0;
       slip_request_late  <= 1'b0;
@@ -427,6 +490,7 @@ module cpd_loop_clock
       step_request <= 1'b0;
       if (run_update && run_reference && run_inside) begin
         slip_offset  <= error_t'(pending_count) * error_t'(SLIP_UNIT);
+        loop_zero    <= '0;
         window_error <= '0;
       end else if (run_update && run_reference) begin
         if (walk_next != '0) begin
@@ -435,8 +499,20 @@ module cpd_loop_clock
           slip_request_count <= walk_next[SLIP_CNT_W] ? SLIP_CNT_W'(-walk_next)
                                                       : SLIP_CNT_W'(walk_next);
         end
+      end else if (clock_update && (settle_update || fast_clock_update)) begin
+        slip_request       <= round_count != '0;
+        slip_request_late  <= !round_count[SLIP_CNT_W];
+        slip_request_count <= round_count[SLIP_CNT_W] ? SLIP_CNT_W'(-round_count)
+                                                      : SLIP_CNT_W'(round_count);
+        slip_offset        <= slip_offset + round_offset;
+        if (settle_update) begin
+          loop_zero    <= round_target - round_offset;
+          window_error <= '0;
+        end else begin
+          window_error <= error_raw - round_offset;
+        end
       end else if (clock_update && jump_update) begin
-        slip_offset  <= error_t'(tau);
+        slip_offset  <= error_t'(tau) - loop_zero;
         window_error <= '0;
         step_request <= 1'b1;
         if (error_raw > error_t'(HALF_SAMPLE)) begin
@@ -452,6 +528,8 @@ module cpd_loop_clock
         end else begin
           step_value <= error_raw;
         end
+      end else if (clock_update && clock_hold) begin
+        window_error <= error_raw;
       end else if (clock_update) begin
         slip_request_count <= SLIP_CNT_W'(1);
         if (error_raw > error_t'(SLIP_THRESHOLD)) begin

@@ -95,7 +95,7 @@ package cpd_loop_pkg;
   localparam int signed SLIP_THRESHOLD = 20448;  // three quarters of a sample
   localparam int signed CLOCK_ERROR_BOUND = 6816;  // a quarter sample
   localparam int signed CLOCK_RATE_BOUND = 852;
-  localparam int signed JUMP_LIMIT = 3408;  // an eighth of a sample of slope in one symbol
+  localparam int signed JUMP_LIMIT = CLOCK_RATE_BOUND;  // a locked loop never sees more
   localparam int signed EARLY_START_LIMIT = 4096;  // drift up to which the carrier starts early
   localparam int unsigned WALK_MAX = 8;  // samples of one walk slip
   localparam int unsigned POSITION_GAIN_W = 23;

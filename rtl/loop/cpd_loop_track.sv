@@ -72,6 +72,7 @@ module cpd_loop_track
     output logic                       carrier_lock,
     output logic                       clock_lock,
     output logic                       post_missed,
+    output logic                       post_stopped,
     output logic                       phase_in_bound
 );
 
@@ -163,8 +164,10 @@ module cpd_loop_track
       wait_decision <= 1'b0;
       wait_target   <= 1'b0;
       post_missed   <= 1'b0;
+      post_stopped  <= 1'b0;
     end else begin
-      post_missed <= (int_event && !int_found) || (decision_event && !decision_found);
+      post_missed  <= (int_event && !int_found) || (decision_event && !decision_found);
+      post_stopped <= decision_event && framed_seen && (last_seq == rel_seq);
 
       if (frac_event) begin
         wait_frac <= 1'b1;
@@ -287,6 +290,7 @@ module cpd_loop_track
   logic                              clock_hold;
   logic                              jump_update;
   logic                              settle_update;
+  logic                              pull_in_update;
   logic signed [RHO_W+FAST_GAIN_W:0] fast_clock_term;
   logic                              step_taken;
   logic                              slip_request;
@@ -323,6 +327,7 @@ module cpd_loop_track
       .clock_hold        (clock_hold),
       .jump_update       (jump_update),
       .settle_update     (settle_update),
+      .pull_in_update    (pull_in_update),
       .fast_clock_term   (fast_clock_term),
       .step_taken        (step_taken),
       .slip_request      (slip_request),
@@ -524,6 +529,7 @@ module cpd_loop_track
   cl_acc_t      theta_integral_lifted;
   cl_acc_t      theta_proportional_lifted;
   clock_term_t  clock_lifted;
+  clock_term_t  rate_lifted;
   clock_error_t error_lifted;
   cl_acc_t      carrier_increment;
   cl_acc_t      carrier_proportional;
@@ -532,7 +538,8 @@ module cpd_loop_track
 
   assign theta_integral_lifted = CL_ACC_W'(theta_next) <<< CL_I_LIFT;
   assign theta_proportional_lifted = CL_ACC_W'(theta_next) <<< CL_P_LIFT;
-  assign clock_lifted              = (clock_term_t'(rate) <<< SL_RATE_LIFT)
+  assign rate_lifted               = clock_term_t'(rate) <<< SL_RATE_LIFT;
+  assign clock_lifted              = rate_lifted
                                    + (clock_term_t'(window_error) <<< SL_POSITION_LIFT);
   assign error_lifted = clock_error_t'(window_error) <<< SL_ERROR_LIFT;
 
@@ -543,10 +550,11 @@ module cpd_loop_track
                             : cl_acc_t'(0);
       carrier_proportional <= theta_proportional_lifted >>> cl_kp_shift;
       clock_increment      <= (clock_hold || jump_update) ? clock_term_t'(0)
-                            : fast_clock_update
+                            : (fast_clock_update || settle_update)
                             ? clock_term_t'(fast_clock_term) >>> FAST_CLOCK_FRAC
+                            : pull_in_update ? rate_lifted >>> sl_ki_shift
                             : clock_lifted >>> sl_ki_shift;
-      clock_proportional   <= error_lifted >>> sl_kp_shift;
+      clock_proportional   <= pull_in_update ? clock_error_t'(0) : error_lifted >>> sl_kp_shift;
     end
   end
 
