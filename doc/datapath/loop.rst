@@ -140,16 +140,32 @@ following steps.
    over the same pilots.
 5. The arctangent below gives the raw CPE c^r_s, the phase of (X, Y), and the framed CPE
    c^f_s, the phase of (X^f, Y^f).
-6. The CPE is c_s = (c^f_s - K) mod 2^16, read as a signed phase. It is the value on
-   ``loop.cpe``, in the release descriptor and in ``loop_status.cpe``.
+6. The ramp of the symbol's own timing is taken out at the pilots' centroid. With M the sum
+   of m_j over all n beats of the pass (exact in 17 signed bits) and
+   V(n) = round(2^26/(1704·n)), the centroid gain is h = (M·V(n) + 2^9) >> 10. A slope u
+   (section `Phase slope`_, read as signed) gives R(u) = (u·h + 2^15) >> 16. R is 0 when the
+   slope of the pass is not valid and in manual mode.
+7. The CPE is c_s = (c^f_s - R(u^f_s) - K) mod 2^16, read as a signed phase. It is the value
+   on ``loop.cpe``, in the release descriptor and in ``loop_status.cpe``. The corrected raw
+   CPE is c^c_s = (c^r_s - R(u_s)) mod 2^16.
+
+The sum of the pilots has the phase of their centroid, so a change of the symbol's timing
+by x samples against the window moves it by about 16·x·m̄, where m̄ = M/n is the centroid
+in bins (0.05 turn per sample for a centroid 223 bins off the centre). The carrier loop and
+the frequency detector of the sequencer would take this as a phase error after every
+timing jump and position step. The slope of the same pass measures the timing, and R(u) is
+its ramp at the centroid, taken with the nominal centroid distance of 1704 bins between the
+halves and with equal weights, so c_s is the phase at the centre bin to within a few
+percent of the ramp. h is formed from all beats, kept or not, which moves the centroid by at
+most 1/n of the span of a pilot that the rejection leaves out.
 
 The frame phase K is 0 after the reset or restart. Every update of a symbol s with a valid
-slope, a walk update included, sets K to (c^r_s - c_s) mod 2^16 and makes s the frame of the
+slope, a walk update included, sets K to (c^c_s - c_s) mod 2^16 and makes s the frame of the
 next passes. The CPE of every symbol is therefore the raw CPE of its own window less the
 exact phase that each slip since the reset added to the sum of the pilots, measured on the
 pilots of the symbol that first saw the slip. Two successive CPEs differ by
-c^f_s - c^r_q, the change of the pilots of one window, and a slip changes neither. In
-manual mode K stays 0 and the CPE is the raw CPE.
+c^f_s - R(u^f_s) - c^c_q, the change of the pilots of one window, and a slip changes
+neither. In manual mode K and R stay 0 and the CPE is the raw CPE.
 
 With pilots of equal amplitude, an ingress tone that the rule keeps has at most twice their
 amplitude, so it moves the CPE by at most asin(2/(n - 1)) radians (11 milliturns for 30
@@ -184,12 +200,10 @@ of w_s - w_q, at most a few samples, and is compared with the raw slope of q. A 
 the window and the ramp of the derotation by the same sample, so it changes neither the
 framed slope nor the CPE.
 
-Note that the CPE still moves with the drift of the signal against the elementary grid, by
-the drift's ramp at the pilots' centroid (about 0.05 turn per sample for a centroid 223 bins
-above the centre). The carrier loop would take this movement as a frequency error, so it
-starts only once the drift is small (section `Carrier loop`_). In the top-level cases at
-100 ppm the CPE step before the clock loop settles was several times larger than this ramp
-(up to 0.11 turn per symbol). Its cause has not been analysed.
+The CPE follows the drift of the signal against the elementary grid only through the error
+of R, a few percent of the drift's ramp at the centroid. The carrier loop still starts only
+once the drift is small (section `Carrier loop`_), because a window more than a sample from
+the signal gives neither a coherent sum nor a valid slope.
 
 Arctangent
 ~~~~~~~~~~
@@ -269,8 +283,8 @@ Timing and output
 The rejection scan reads four slots per clock into registers, and the products
 (n + 3)·P_j are formed from those registers in the next clock. The six arctangents (the raw
 and framed sums and halves) run side by side, each with two micro-rotations per clock. The first clock in which ``loop.cpe_valid``
-is high comes 22 + ceil(n/4) clocks after the clock of the last beat. ``CPE_LATENCY``
-(``cpd_loop_pkg``) is 30, the value for a full store. The steps are listed in the following
+is high comes 24 + ceil(n/4) clocks after the clock of the last beat. ``CPE_LATENCY``
+(``cpd_loop_pkg``) is 32, the value for a full store. The steps are listed in the following
 table.
 
 =============================== ===============
@@ -284,6 +298,8 @@ Power scaling                   1
 Keep decision and phasor sums   2
 Fold and normalization          2
 Micro-rotations                 9
+Slope differences               1
+Ramp products                   1
 Output register                 1
 =============================== ===============
 
@@ -293,7 +309,7 @@ is held rather than pulsed because the release samples it ``CPE_WAIT`` clocks af
 probe pass ends, and that end comes later for a data symbol, whose scattered-pilot
 measurement follows the pilot vote. The release wait starts after the last vote or comb
 result, which comes after the last beat, so a ``CPE_WAIT`` of at least ``CPE_LATENCY`` is
-enough in every case. The top level sets ``CPE_WAIT`` to 32. The raw CPE, the raw and
+enough in every case. The top level sets ``CPE_WAIT`` to 32. The corrected raw CPE, the raw and
 framed slopes, their valid flag, the coarse sums, the pass's sequence number and the window offset of its symbol are held with
 the CPE. The pilot phases run in a pipeline of 7 clocks beside the store, and a second scan
 of four slots per clock forms the coarse sums behind the keep decisions. The sums are final
@@ -610,8 +626,11 @@ steps.
 A jump update forms e as above and then replaces the slip rule and the filter of section
 `Clock loop and slips`_ with the following steps.
 
-1. e > U/2 (13632) requests a late slip, n_s ← n_s + 1 and e ← e - U. e < -13632 requests
-   an early slip, n_s ← n_s - 1 and e ← e + U. Otherwise no slip is requested.
+1. No slip is requested. The passes of the next symbols are framed to the window of this
+   update, and a slip here would leave them more than a sample away from the signal when
+   the held delay and the jump have the same sign, so that their pilots lose coherence. A
+   step below -U/2 is limited by the least Farrow step at 8 MHz (section Corrections in
+   automatic mode of the front end), and the loop takes what is left as a drift.
 2. The step is p = e. Π ← Π + p, p is recorded for symbol s + 2, and e ← 0.
 3. The integrator increment is 0. C = sat_28(I_c + ((e·2^4) >> ``sl_kp_shift``)) as
    usual, with e = 0.
@@ -699,7 +718,7 @@ Test                   Checks
                        beats after reset, and a full pass after each reset.
 ====================== ==========================================================================
 
-Every test checks the latency of each pass against 22 + ceil(n/4) and ``CPE_LATENCY``, the
+Every test checks the latency of each pass against 24 + ceil(n/4) and ``CPE_LATENCY``, the
 status against the output and the open-loop outputs on every clock. The measured figures are
 given in the following table.
 
