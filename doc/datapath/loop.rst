@@ -140,16 +140,32 @@ following steps.
    over the same pilots.
 5. The arctangent below gives the raw CPE c^r_s, the phase of (X, Y), and the framed CPE
    c^f_s, the phase of (X^f, Y^f).
-6. The CPE is c_s = (c^f_s - K) mod 2^16, read as a signed phase. It is the value on
-   ``loop.cpe``, in the release descriptor and in ``loop_status.cpe``.
+6. The ramp of the symbol's own timing is taken out at the pilots' centroid. With M the sum
+   of m_j over all n beats of the pass (exact in 17 signed bits) and
+   V(n) = round(2^26/(1704·n)), the centroid gain is h = (M·V(n) + 2^9) >> 10. A slope u
+   (section `Phase slope`_, read as signed) gives R(u) = (u·h + 2^15) >> 16. R is 0 when the
+   slope of the pass is not valid and in manual mode.
+7. The CPE is c_s = (c^f_s - R(u^f_s) - K) mod 2^16, read as a signed phase. It is the value
+   on ``loop.cpe``, in the release descriptor and in ``loop_status.cpe``. The corrected raw
+   CPE is c^c_s = (c^r_s - R(u_s)) mod 2^16.
+
+The sum of the pilots has the phase of their centroid, so a change of the symbol's timing
+by x samples against the window moves it by about 16·x·m̄, where m̄ = M/n is the centroid
+in bins (0.05 turn per sample for a centroid 223 bins off the centre). The carrier loop and
+the frequency detector of the sequencer would take this as a phase error after every
+timing jump and position step. The slope of the same pass measures the timing, and R(u) is
+its ramp at the centroid, taken with the nominal centroid distance of 1704 bins between the
+halves and with equal weights, so c_s is the phase at the centre bin to within a few
+percent of the ramp. h is formed from all beats, kept or not, which moves the centroid by at
+most 1/n of the span of a pilot that the rejection leaves out.
 
 The frame phase K is 0 after the reset or restart. Every update of a symbol s with a valid
-slope, a walk update included, sets K to (c^r_s - c_s) mod 2^16 and makes s the frame of the
+slope, a walk update included, sets K to (c^c_s - c_s) mod 2^16 and makes s the frame of the
 next passes. The CPE of every symbol is therefore the raw CPE of its own window less the
 exact phase that each slip since the reset added to the sum of the pilots, measured on the
 pilots of the symbol that first saw the slip. Two successive CPEs differ by
-c^f_s - c^r_q, the change of the pilots of one window, and a slip changes neither. In
-manual mode K stays 0 and the CPE is the raw CPE.
+c^f_s - R(u^f_s) - c^c_q, the change of the pilots of one window, and a slip changes
+neither. In manual mode K and R stay 0 and the CPE is the raw CPE.
 
 With pilots of equal amplitude, an ingress tone that the rule keeps has at most twice their
 amplitude, so it moves the CPE by at most asin(2/(n - 1)) radians (11 milliturns for 30
@@ -184,12 +200,10 @@ of w_s - w_q, at most a few samples, and is compared with the raw slope of q. A 
 the window and the ramp of the derotation by the same sample, so it changes neither the
 framed slope nor the CPE.
 
-Note that the CPE still moves with the drift of the signal against the elementary grid, by
-the drift's ramp at the pilots' centroid (about 0.05 turn per sample for a centroid 223 bins
-above the centre). The carrier loop would take this movement as a frequency error, so it
-starts only once the drift is small (section `Carrier loop`_). In the top-level cases at
-100 ppm the CPE step before the clock loop settles was several times larger than this ramp
-(up to 0.11 turn per symbol). Its cause has not been analysed.
+The CPE follows the drift of the signal against the elementary grid only through the error
+of R, a few percent of the drift's ramp at the centroid. The carrier loop still starts only
+once the drift is small (section `Carrier loop`_), because a window more than a sample from
+the signal gives neither a coherent sum nor a valid slope.
 
 Arctangent
 ~~~~~~~~~~
@@ -269,8 +283,8 @@ Timing and output
 The rejection scan reads four slots per clock into registers, and the products
 (n + 3)·P_j are formed from those registers in the next clock. The six arctangents (the raw
 and framed sums and halves) run side by side, each with two micro-rotations per clock. The first clock in which ``loop.cpe_valid``
-is high comes 22 + ceil(n/4) clocks after the clock of the last beat. ``CPE_LATENCY``
-(``cpd_loop_pkg``) is 30, the value for a full store. The steps are listed in the following
+is high comes 24 + ceil(n/4) clocks after the clock of the last beat. ``CPE_LATENCY``
+(``cpd_loop_pkg``) is 32, the value for a full store. The steps are listed in the following
 table.
 
 =============================== ===============
@@ -284,6 +298,8 @@ Power scaling                   1
 Keep decision and phasor sums   2
 Fold and normalization          2
 Micro-rotations                 9
+Slope differences               1
+Ramp products                   1
 Output register                 1
 =============================== ===============
 
@@ -293,7 +309,7 @@ is held rather than pulsed because the release samples it ``CPE_WAIT`` clocks af
 probe pass ends, and that end comes later for a data symbol, whose scattered-pilot
 measurement follows the pilot vote. The release wait starts after the last vote or comb
 result, which comes after the last beat, so a ``CPE_WAIT`` of at least ``CPE_LATENCY`` is
-enough in every case. The top level sets ``CPE_WAIT`` to 32. The raw CPE, the raw and
+enough in every case. The top level sets ``CPE_WAIT`` to 32. The corrected raw CPE, the raw and
 framed slopes, their valid flag, the coarse sums, the pass's sequence number and the window offset of its symbol are held with
 the CPE. The pilot phases run in a pipeline of 7 clocks beside the store, and a second scan
 of four slots per clock forms the coarse sums behind the keep decisions. The sums are final
@@ -451,8 +467,12 @@ Decision of symbol s              ``bnd_next`` of the last framed report, which 
 ================================= ============================================================
 
 Each post also carries ``step_jump``, which is 0 unless the update of the decision made a
-position step (section `Position steps`_). A decision that does not find the report of s + 1 posts nothing, and a bound assertion
-checks that it never happens. Every post carries the full word and step, so the value in
+position step (section `Position steps`_). A decision that does not find the report of s + 1
+posts nothing. With a running input this cannot happen, because b_(s+1) follows the last
+useful sample of s by at most Ng samples. It happens when the input stops after the window of
+s and before b_(s+1), and the last framed report is then the one of s. A bound assertion
+checks that every decision finds the report of s + 1 or has the report of s as the last
+one. Every post carries the full word and step, so the value in
 force at b_k is the one formed from the results of the symbols up to k - 2. The slip of an
 update is requested together with its post and is applied by the framer at the same
 boundary.
@@ -476,13 +496,14 @@ the error of the window after the slips already requested:
    \rho = \left(u_q - u^f_s\right) \;\mathrm{mod}\; 2^{16}, \qquad
    \gamma = \left(u_s - u^f_s - U (w_s - w_q)\right) \;\mathrm{mod}\; 2^{16}
 
-   \tau \leftarrow \mathrm{sat}_{24}(\tau + \rho - \gamma), \qquad e = \tau - U \cdot n_s
+   \tau \leftarrow \mathrm{sat}_{24}(\tau + \rho - \gamma), \qquad e = \tau - U \cdot n_s - Z
 
-where ρ and γ are read as signed, U = 27264 and n_s is the slip count, which starts at the
-reference and follows every slip requested after it. Two changes to this form come from the
+where ρ and γ are read as signed, U = 27264, n_s is the slip count, which starts at the
+reference and follows every slip requested after it, and Z is the zero of the loop (below).
+Two changes to this form come from the
 position steps of section `Position steps`_. The first update whose symbol is at or after
 the symbol that first sees a position step p adds p to ρ before τ is formed ("takes back the
-step"), and the window error is e = τ - U·n_s - Π, with Π the sum of the position steps
+step"), and the window error is e = τ - U·n_s - Π - Z, with Π the sum of the position steps
 requested since the reference. ρ is the drift alone, and a slip
 between q and s leaves it unchanged. γ is 0 when w_s = w_q. Otherwise it is the amount by
 which the slip's move of the raw slope, u_s - u^f_s, differs from U·(w_s - w_q). τ therefore
@@ -501,8 +522,23 @@ The products are exact in 44 signed bits. A window taken as the reference near t
 the slope's range can read a slope of the other sign, and the starting delay would then be
 wrong by 2.4 samples and the loop would slip away from the signal. The coarse timing has no
 such wrap within eight samples, so it decides the turn. ρ is taken modulo 2^16 and needs no
-such guard. The slip rule uses T = 20448, three
-quarters of U:
+such guard.
+
+The loop holds the timing that it finds instead of moving the signal onto the elementary
+grid. A static delay of a fraction of a sample needs no correction, because the estimator
+removes it with the channel, whereas the loop could take it out only through the rate and
+would move the window by several ppm for many symbols. Z is 0 after the reset, a restart
+and the reference update, and only the settling update (section `Position steps`_) sets
+it. That update forms x = a + 2ρ from the position a = τ - U·n_s - Π of the signal against
+the window, with τ after its own update. x is the position that the window reaches at
+b_(s+2), where the rate correction of the update applies. It requests a slip of c(x)
+samples, where c(x) is the number of k = 1 to 4 with x > (2k - 1)·U/2 less the number of
+k = 1 to 4 with x < -(2k - 1)·U/2 (x rounded to whole samples, at most four). A positive c
+requests a late slip. It sets n_s ← n_s + c(x) and Z = x - c(x)·U, and its own e is taken as
+0. The static delay found at the reference and the drift that built up before the rate was
+found thus stay in the window as a delay of at most half a sample.
+
+The slip rule of every other update uses T = 20448, three quarters of U:
 
 * e > T requests a late slip, n_s ← n_s + 1 and e ← e - U,
 * e < -T requests an early slip, n_s ← n_s - 1 and e ← e + U,
@@ -510,7 +546,8 @@ quarters of U:
 
 A slip therefore leaves the error at about a quarter sample on the other side, which is the
 hysteresis. At most one slip is requested per update, and the framer moves the window by one
-elementary sample at b_(s+2). Only a walk update requests a slip of more than one sample. The filter then gives the step correction:
+elementary sample at b_(s+2). Only a walk update, the fast update and the settling update
+request a slip of more than one sample. The filter then gives the step correction:
 
 .. math::
 
@@ -532,12 +569,30 @@ Two updates differ from this rule, so that the loop takes the whole rate at once
   the step correction of 1 ppm (536.87 LSBs at 8 MHz and 715.83 at 6 MHz).
 * The two updates whose symbols follow the fast update by 1 or 2 (modulo 2^16) add nothing
   to I_c, because their drift still comes from the step before the fast post, which applies
-  at b_(s+2). C is formed as usual.
+  at b_(s+2).
+* The settling update is a second fast update. Its increment is (ρ·G) >> 8, which removes
+  the error of the first rate estimate, and the two updates whose symbols follow it by 1 or
+  2 add nothing to I_c in the same way.
+
+The updates of the pull-in leave e out of the filter. They are the updates from the one
+after the update that sets τ up to the second update after the settling update, the
+settling update itself excepted. Such an update adds (ρ·2^12) >> ``sl_ki_shift`` to I_c
+unless it is the fast update or one of the four updates without increment, and it gives
+C = sat_28(I_c) without the proportional term. Their error is the static delay and the
+drift from before the rate was found, which the settling update takes into Z, and the e
+terms would take it out through the rate, which moves the window by several ppm. Z is 0
+before the settling update, so the slips keep the window within the range of the slope.
+The fast update requests a slip of c(e + 2ρ) samples in place of the rule with T, with
+n_s ← n_s + c and e ← e - c·U, because the window that its slip reaches at b_(s+2) carries
+the drift of two more symbols. The updates without increment request no slip, since the
+windows from that boundary on already carry the slip of the fast or settling update. The
+other updates of the pull-in follow the rule with T.
 
 The reference, a restart and a clock with ``loops_open`` set cancel a fast update that has
 not come yet and the two updates without increment. A 100 ppm clock offset (53,687 step LSBs,
-a drift of 0.42 samples per symbol) gives 54,223 at the fast update and sets the clock flag
-17 updates after the loops close, with one slip (``loop_track_ppm``). An update without a
+a drift of 0.42 samples per symbol) gives 55,273 at the fast update and 53,568 at the
+settling update, and it sets the clock flag 6 updates after the loops close, with one late
+slip of two samples (``loop_track_ppm``). An update without a
 valid slope leaves τ, n_s, I_c and C unchanged, and L and C hold between updates. The drift must stay below
 about 1.2 samples per symbol, which is 290 ppm.
 
@@ -551,24 +606,31 @@ Position steps
 A position step moves the signal against the elementary grid at one boundary by a fraction
 of a sample, through the Farrow resampler, and leaves the rate alone. Whole samples are
 still moved by slips, which the estimator sees in ``woff``. Only a jump update makes a step.
-A jump update is an update with a valid slope, other than the fast update and the two after
-it and other than the settling update, made while the clock flag is set (as judged up to the
-update before), with abs(ρ) > J = 3408 (an eighth of a sample of slope change in one
-symbol). A locked clock loop sees abs(ρ) <= 852, so such a change is a step of the signal's
-timing, such as an input sample lost or doubled, and not a rate.
+A jump update is an update with a valid slope, other than the fast update, the settling
+update and the two after each of them, made while the clock flag is set (as judged up to the
+update before), with abs(ρ) > J = 852, the rate bound of the clock flag. A locked clock loop
+sees abs(ρ) <= 852, so such a change is a step of the signal's timing, such as an input
+sample lost or doubled, and not a rate. The next update with a valid slope after such a
+jump update is a jump update as well, whatever its ρ, because a jump inside a window is
+split over that window and the next. It is the second part of the jump, and the update
+after it follows the rule above again.
 
 The settling update is the first update with a valid slope whose symbol follows the fast
 update by 3 or more (modulo 2^16, below 2^15). Its window is the first whose drift comes
-from the fast step. It follows the rule of section `Clock loop and slips`_ and only marks
-the point from which the carrier loop may start (section `Carrier loop`_). The window error
-left by the fast update is walked off by the filter, because a step there moves the
-channel seen by the two-dimensional estimator, which does not see fractional steps.
+from the fast step. It sets Z as given in section `Clock loop and slips`_ and marks the
+point from which the carrier loop may start (section `Carrier loop`_). The error left by the
+pull-in is kept as a static delay and not taken out with a step, because a step there
+moves the channel seen by the two-dimensional estimator, which does not see fractional
+steps.
 
 A jump update forms e as above and then replaces the slip rule and the filter of section
 `Clock loop and slips`_ with the following steps.
 
-1. e > U/2 (13632) requests a late slip, n_s ← n_s + 1 and e ← e - U. e < -13632 requests
-   an early slip, n_s ← n_s - 1 and e ← e + U. Otherwise no slip is requested.
+1. No slip is requested. The passes of the next symbols are framed to the window of this
+   update, and a slip here would leave them more than a sample away from the signal when
+   the held delay and the jump have the same sign, so that their pilots lose coherence. A
+   step below -U/2 is limited by the least Farrow step at 8 MHz (section Corrections in
+   automatic mode of the front end), and the loop takes what is left as a drift.
 2. The step is p = e. Π ← Π + p, p is recorded for symbol s + 2, and e ← 0.
 3. The integrator increment is 0. C = sat_28(I_c + ((e·2^4) >> ``sl_kp_shift``)) as
    usual, with e = 0.
@@ -586,16 +648,14 @@ timings in the time interpolation, because neither the jump nor the step reaches
 
 The front end applies the step at the boundary that the post names, so the window of s + 1
 still carries the whole error and the window of s + 2 is the first without it. For a timing
-jump inside the window or guard of symbol t the symbols t and t + 1 carry the jump, and the
-part seen by the jump update of t is taken out from t + 2 on. When the jump splits over two
-windows, so that t and t + 1 both make jump updates, t + 2 still carries the part seen by
-t + 1 and the window is back at its timing from t + 3 on. When the jump update comes only
-at t + 1 (its part in t gave abs(ρ) <= J), t + 2 is affected as well. The jump test uses ρ
-after any step it takes back, and a record is taken back only by an update with a valid
-slope. A jump of
-half an elementary sample (one input sample lost at 8 MHz) gives ρ of about 13632, and one
-whose ρ splits over two windows gives more than J in at least one of them down to the
-6 MHz input sample of 3/8 of an elementary sample.
+jump inside the window or guard of symbol t the symbols t and t + 1 carry the jump. The jump
+update of t takes out the part that t sees from t + 2 on, and its second part at t + 1 takes
+out the rest from t + 3 on. Symbol t + 2 therefore carries only the rest as a static delay,
+and no part of the jump reaches the rate. When the part in t gives abs(ρ) <= J, the jump
+update comes at t + 1 and that part goes through the filter as a drift, which moves C by
+about 2 ppm at most. The jump test uses ρ after any step it takes back, and a record is
+taken back only by an update with a valid slope. A jump of half an elementary sample (one
+input sample lost at 8 MHz) gives ρ of about 13632.
 
 Lock flags and phase-error bound
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -658,7 +718,7 @@ Test                   Checks
                        beats after reset, and a full pass after each reset.
 ====================== ==========================================================================
 
-Every test checks the latency of each pass against 22 + ceil(n/4) and ``CPE_LATENCY``, the
+Every test checks the latency of each pass against 24 + ceil(n/4) and ``CPE_LATENCY``, the
 status against the output and the open-loop outputs on every clock. The measured figures are
 given in the following table.
 
@@ -676,39 +736,45 @@ drives the unit with boundary reports, pilot passes and decisions from a symbol 
 plant carries a carrier offset and a clock offset, applies every post (word, step and
 position step) at the boundary it names and every slip at the boundary after its request,
 and draws the pilots of each symbol with the window offset and drift of that symbol, at
-30 dB SNR per pilot where noise is on. It can also step the signal's timing at a boundary,
-change the clock or carrier offset halfway through, and restart the unit, after which the
-symbol framed before the restart makes no decision, as in the chain. The dump of every
-event is replayed by ``dv/loop/track_model.py``, written from this section, which must
-reproduce every post, slip, loop update and pair of coarse sums exactly. All sixteen tests
-matched the model. The coarse timing 4A/B of the data passes was within 0.07 samples of the
-plant's window position in every test except two: ``loop_track_saturate_clock``, whose
-window runs thousands of samples away on purpose, and ``loop_track_turn_guard`` at 12 dB
-per pilot (0.74 samples). The stimulus and results are given in the
-following table, where the lock symbol is the first update with the flag set, the slips are
-counted in samples and the final figures are taken after the last symbol.
+30 dB SNR per pilot where noise is on (46 dB in the tests of the held delay, which stand
+for a clean signal). It can also start the signal at a fraction of a sample, step the
+signal's timing at a boundary or split the step over two windows, change the clock or
+carrier offset halfway through, restart the unit, after which the symbol framed before the
+restart makes no decision, as in the chain, and stop the input after the window of a
+symbol, whose decision then finds no next report. The dump of every event is replayed by
+``dv/loop/track_model.py``, written from this section, which must reproduce every post,
+slip, loop update and pair of coarse sums exactly. All twenty-three tests matched the model.
+The coarse timing 4A/B of the data passes was within 0.07 samples of the plant's window
+position in every test except two: ``loop_track_saturate_clock``, whose window runs
+thousands of samples away on purpose, and ``loop_track_turn_guard`` at 12 dB per pilot
+(0.74 samples).
+
+The stimulus and results are given in the following table. The lock symbol is the first
+update with the flag set, the slips are counted in samples, and the final figures are taken
+after the last symbol. The held delay is the plant's delay of the signal against the window
+at the end. The rate error is the largest difference between the clock offset and the
+step correction in force, in ppm, over the symbols at which the clock flag is set, and it
+must stay below 1 ppm.
 
 =============================== ======================================== ===========================
 Test                            Stimulus                                 Result
 =============================== ======================================== ===========================
 ``loop_track_freq``             8 millicarriers, loops closed from       Carrier lock at symbol 5,
                                 symbol 2, 60 symbols                     residual 0.19 mcarrier
-``loop_track_ppm``              100 ppm                                  Step 53,606 (100 ppm is
-                                                                         53,687), 1 late slip,
-                                                                         clock lock at 19, carrier
-                                                                         lock at 8, window within
-                                                                         0.003 samples
-``loop_track_ppm_6m``           6 MHz mode, -100 ppm, -5 millicarriers   Step -71,725 (-71,583),
-                                                                         1 early slip, clock lock
-                                                                         at 23, carrier lock at 8
-``loop_track_slips``            100 ppm, -100 ppm from symbol 50,        1 late and 9 early slips,
-                                100 symbols, phase bound off             2 jump updates at the
+``loop_track_ppm``              100 ppm                                  Step 53,504 (100 ppm is
+                                                                         53,687), 1 late slip of 2
+                                                                         samples, both locks at 8,
+                                                                         held delay -0.37 samples
+``loop_track_ppm_6m``           6 MHz mode, -100 ppm, -5 millicarriers   Step -71,848 (-71,583),
+                                                                         1 early slip of 2 samples,
+                                                                         both locks at 8
+``loop_track_slips``            100 ppm, -100 ppm from symbol 50,        4 late and 8 early slips,
+                                100 symbols, phase bound off             4 jump updates at the
                                                                          change, both locks
-                                                                         regained, window within
-                                                                         0.001 samples
-``loop_track_preamble``         Every sixth symbol a preamble, 60 ppm,   Clock lock at 10, carrier
-                                6 millicarriers                          lock at 9, no bound
-                                                                         violation
+                                                                         regained, held delay
+                                                                         -0.32 samples
+``loop_track_preamble``         Every sixth symbol a preamble, 60 ppm,   Both locks at 9, no bound
+                                6 millicarriers                          violation
 ``loop_track_saturate_carrier`` 0.3 carrier, 0.3 more from symbol 30,    θ held at 524,287
                                 both carrier shifts 31
 ``loop_track_saturate_clock``   150 ppm with both clock shifts 0         Step correction reaches
@@ -717,40 +783,58 @@ Test                            Stimulus                                 Result
                                 from symbol 3, loops closed at 6,        residual 0.09 mcarrier
                                 GI 1/128, window 70,001
 ``loop_track_restart``          Restart at symbol 30, 80 ppm, 7          Both runs match the
-                                millicarriers, fractional 3,000          model, clock lock regained
-                                                                         at 38, carrier lock at 37
+                                millicarriers, fractional 3,000          model, both locks
+                                                                         regained at 37
 ``loop_track_ppm_late_close``   -100 ppm, loops closed at symbol 7 with  5 walk slips, locks at 16,
-                                the window 2.9 samples late, phase       window within 0.001
-                                bound off                                samples
-``loop_track_walk_early``       -100 ppm, loops closed at symbol 18      10 early slips, clock lock
-                                with the window 7.5 samples late, 100    at 30, carrier lock at 28,
-                                symbols, phase bound off                 window within 0.002
-                                                                         samples
+                                the window 2.9 samples late, phase       held delay -0.04 samples
+                                bound off
+``loop_track_walk_early``       -100 ppm, loops closed at symbol 18      10 early slips, both locks
+                                with the window 7.5 samples late, 100    at 28, held delay 0.02
+                                symbols, phase bound off                 samples
 ``loop_track_walk_late_6m``     6 MHz mode, GI 1/128, 100 ppm, 5         10 late slips, locks at
-                                millicarriers, loops closed at symbol    28, window within 0.001
+                                millicarriers, loops closed at symbol    28, held delay -0.07
                                 18 with the window 7.4 samples early,    samples
                                 100 symbols, phase bound off
 ``loop_track_walk_preamble``    -100 ppm, -4 millicarriers, every fifth  8 early slips, clock lock
                                 symbol a preamble, loops closed at       at 24, carrier lock at 26,
-                                symbol 14 with the window 5.8 samples    window within 0.005
-                                late, 100 symbols, phase bound off       samples
+                                symbol 14 with the window 5.8 samples    held delay 0.04 samples
+                                late, 100 symbols, phase bound off
 ``loop_track_turn_guard``       -100 ppm, window 3,485, 12 dB per pilot, Slope turned once at the
                                 loops closed at symbol 16, 60 symbols,   reference, 8 early slips
-                                seed 1, phase bound off                  and no late one, window
-                                                                         within 0.03 samples
-``loop_track_jump``             60 ppm, 3 millicarriers, signal half a   1 jump update, both locks
-                                sample later from symbol 40, 80          kept, window within 0.003
-                                symbols, phase bound off                 samples
-``loop_track_jump_6m``          6 MHz mode, -40 ppm, signal 0.375        1 jump update, clock lock
-                                sample earlier from symbol 35, 70        at 23 and kept, window
-                                symbols, phase bound off                 within 0.001 samples
+                                seed 1, phase bound off                  and no late one, clock
+                                                                         lock at 49, 5 jump updates
+                                                                         on noise, no carrier lock
+``loop_track_jump``             60 ppm, 3 millicarriers, signal half a   2 jump updates (both
+                                sample later from symbol 40, 80          parts), both locks kept,
+                                symbols, phase bound off                 held delay 0.003 samples
+``loop_track_jump_6m``          6 MHz mode, -40 ppm, signal 0.375        2 jump updates, clock lock
+                                sample earlier from symbol 35, 70        at 8 and kept
+                                symbols, phase bound off
+``loop_track_fraction``         Signal 0.25 sample late from the start,  Rate error 0.16 ppm, held
+                                4 millicarriers, 46 dB per pilot         delay 0.25 samples
+``loop_track_fraction_ppm``     20 ppm, signal 0.4 sample late, -3       Rate error 0.49 ppm, 1
+                                millicarriers, 46 dB per pilot           late slip
+``loop_track_fraction_100ppm``  100 ppm, signal 0.3 sample early, 5      Rate error 0.20 ppm, 1
+                                millicarriers, 46 dB per pilot           late slip
+``loop_track_restart_fraction`` -20 ppm, signal 0.45 sample late at      Rate error 0.29 ppm, both
+                                the start and after a restart at symbol  locks regained at 37
+                                30, 46 dB per pilot
+``loop_track_jump_split``       60 ppm, half a sample later at symbol    2 jump updates, rate error
+                                40, three quarters in its window and     0.66 ppm, both locks kept
+                                the rest in the next, 46 dB per pilot
+``loop_track_jump_split_late``  -30 ppm, the same jump with a fifth in   2 jump updates, rate error
+                                the window of symbol 40, 46 dB per pilot 0.77 ppm, both locks kept
+``loop_track_stop``             20 ppm, the input stops after the        No post for the last
+                                window of symbol 29                      decision, no assertion
 =============================== ======================================== ===========================
 
 The multi-sample walk brings the clock lock up to 8 updates earlier after a long walk than
 the walk of one sample per symbol. The carrier start takes the frequency at once, so the
-carrier flag comes at the fourth update after it (symbol 8 at 100 ppm, where it used to
-come at 30). In ``loop_track_slips``
-the abrupt change of 200 ppm is taken by two jump updates before the clock flag clears, and
-the loop then pulls in as usual. The phase-error bound held in every test that keeps it on.
-The loop is tested here against a plant model of the pilot stream only. Its timing against
-the probe pass and the front end is tested by the top-level automatic tests.
+carrier flag comes at the fourth update after it. In ``loop_track_slips`` the abrupt change
+of 200 ppm is taken by two pairs of jump updates before the clock flag clears, and the loop
+then pulls in as usual. The rate error of the split jumps comes from the position steps,
+which scale the slope to samples with U while this pilot set has about 27,690 slope units
+per sample, so the jump is taken out 2% too far and the loop pulls the rest back. The
+phase-error bound held in every test that keeps it on. The loop is tested here against a
+plant model of the pilot stream only. Its timing against the probe pass and the front end
+is tested by the top-level automatic tests.
