@@ -147,10 +147,29 @@ def measure(mant_r, mant_i, cp_spans, cp_signs, woff=0, frame_woff=0, frame_phas
                          sum(v[1] for v, keep in zip(raw, kept) if keep))
     cpe_framed = atan_turns(sum(v[0] for v, keep in zip(framed, kept) if keep),
                             sum(v[1] for v, keep in zip(framed, kept) if keep))
-    return {"cpe": _signed(cpe_framed - frame_phase, PHASE_BITS), "cpe_raw": cpe_raw,
-            "slope": _half_slope(raw, kept, spans),
-            "slope_framed": _half_slope(framed, kept, spans),
+    slope = _half_slope(raw, kept, spans)
+    slope_framed = _half_slope(framed, kept, spans)
+
+    # ramp of the pass's own timing at the pilots' centroid
+    gain = centroid_gain(spans)
+    ramp_framed = 0 if slope_framed is None else own_ramp(slope_framed, gain)
+    ramp_raw = 0 if slope is None else own_ramp(slope, gain)
+    return {"cpe": _signed(cpe_framed - ramp_framed - frame_phase, PHASE_BITS),
+            "cpe_raw": (cpe_raw - ramp_raw) % (1 << PHASE_BITS),
+            "slope": slope, "slope_framed": slope_framed,
             "coarse": coarse_sums(raw, power, spans)}
+
+
+def centroid_gain(spans):
+    """h, the centroid of every beat of the pass over the nominal half distance of 1704 bins."""
+    n = len(spans)
+    centroid = sum(span - HALF_SPAN for span in spans)
+    reciprocal = ((1 << 26) + 852 * n) // (1704 * n)
+    return (centroid * reciprocal + (1 << 9)) >> 10
+
+
+def own_ramp(slope, gain):
+    return (_signed(slope, 16) * gain + (1 << 15)) >> 16
 
 
 # -----------------------------------------------------------------------------
@@ -214,7 +233,6 @@ WALK_LIMIT = 8                   # largest walk slip in samples
 WHOLE_LIMIT = 4                  # largest slip of the fast and settling updates
 JUMP_LIMIT = 852                 # the rate bound of the clock flag
 EARLY_START_LIMIT = 4096         # largest drift at the fast update for the early carrier start
-STEP_SLIP_LIMIT = 13632          # half a sample: a position step slips beyond it
 STEP_RECORDS = 2
 FREQUENCY_GAIN = {(False, False): 32264, (False, True): 32514, (True, False): 24198,
                   (True, True): 24385}
@@ -466,12 +484,7 @@ class Loops:
             e = 0
             increment = (rho * gain) >> 8
         elif jump:
-            if e > STEP_SLIP_LIMIT:
-                slip = 1
-            elif e < -STEP_SLIP_LIMIT:
-                slip = -1
-            self.slips += slip
-            e -= slip * SAMPLE_SLOPE
+            # the whole error is stepped, because the next passes are framed to this window
             step = e
             self.step_sum += step
             self.steps.append(((seq + 2) % (1 << 16), step))
