@@ -464,7 +464,8 @@ class Loops:
 
         after_fast = None if self.fast_seq is None else (seq - self.fast_seq) % (1 << 16)
         settling = (self.settle_pending and not fast and after_fast is not None and
-                    3 <= after_fast < (1 << 15))
+                    3 <= after_fast < (1 << 15) and
+                    (seq - self.frame_seq) % (1 << 16) == 1)
         pullin = not self.settled or hold
         second = self.jump_second
         jump = second or (not settling and not fast and not hold and self.clock_lock and
