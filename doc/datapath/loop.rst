@@ -155,9 +155,11 @@ in bins (0.05 turn per sample for a centroid 223 bins off the centre). The carri
 the frequency detector of the sequencer would take this as a phase error after every
 timing jump and position step. The slope of the same pass measures the timing, and R(u) is
 its ramp at the centroid, taken with the nominal centroid distance of 1704 bins between the
-halves and with equal weights, so c_s is the phase at the centre bin to within a few
-percent of the ramp. h is formed from all beats, kept or not, which moves the centroid by at
-most 1/n of the span of a pilot that the rejection leaves out.
+halves and with equal weights. The phase of the sum follows the centroid only to first order
+in the ramp, so a step of half a sample still moves c_s by about a fifth of its ramp (480 of
+2,216 units in ``loop_track_jump_cpe``, whose centroid is 277 bins off). h is formed from all
+beats, kept or not, which moves the centroid by at most 1/n of the span of a pilot that the
+rejection leaves out.
 
 The frame phase K is 0 after the reset or restart. Every update of a symbol s with a valid
 slope, a walk update included, sets K to (c^c_s - c_s) mod 2^16 and makes s the frame of the
@@ -201,7 +203,7 @@ the window and the ramp of the derotation by the same sample, so it changes neit
 framed slope nor the CPE.
 
 The CPE follows the drift of the signal against the elementary grid only through the error
-of R, a few percent of the drift's ramp at the centroid. The carrier loop still starts only
+of R, which is small for the drift of one symbol. The carrier loop still starts only
 once the drift is small (section `Carrier loop`_), because a window more than a sample from
 the signal gives neither a coherent sum nor a valid slope.
 
@@ -743,7 +745,7 @@ carrier offset halfway through, restart the unit, after which the symbol framed 
 restart makes no decision, as in the chain, and stop the input after the window of a
 symbol, whose decision then finds no next report. The dump of every event is replayed by
 ``dv/loop/track_model.py``, written from this section, which must reproduce every post,
-slip, loop update and pair of coarse sums exactly. All twenty-three tests matched the model.
+slip, loop update and pair of coarse sums exactly. All twenty-five tests matched the model.
 The coarse timing 4A/B of the data passes was within 0.07 samples of the plant's window
 position in every test except two: ``loop_track_saturate_clock``, whose window runs
 thousands of samples away on purpose, and ``loop_track_turn_guard`` at 12 dB per pilot
@@ -754,7 +756,9 @@ update with the flag set, the slips are counted in samples, and the final figure
 after the last symbol. The held delay is the plant's delay of the signal against the window
 at the end. The rate error is the largest difference between the clock offset and the
 step correction in force, in ppm, over the symbols at which the clock flag is set, and it
-must stay below 1 ppm.
+must stay below 1 ppm. The CPE step is d of the carrier loop (section `Carrier loop`_) at
+every update made with the carrier flag set, the quantity that the sequencer's frequency
+detector holds to ``LOCK_THRESH.LOCK`` (1,024 at reset).
 
 =============================== ======================================== ===========================
 Test                            Stimulus                                 Result
@@ -826,6 +830,11 @@ Test                            Stimulus                                 Result
                                 the window of symbol 40, 46 dB per pilot 0.77 ppm, both locks kept
 ``loop_track_stop``             20 ppm, the input stops after the        No post for the last
                                 window of symbol 29                      decision, no assertion
+``loop_track_jump_cpe``         Window 187,077 (centroid 277 bins off),  Largest CPE step after the
+                                20 ppm, half a sample later at symbol    carrier lock 480 (bound
+                                40, 46 dB per pilot                      1,024)
+``loop_track_jump_cpe_early``   The same window, -20 ppm, half a sample  Largest CPE step 434
+                                earlier at symbol 40
 =============================== ======================================== ===========================
 
 The multi-sample walk brings the clock lock up to 8 updates earlier after a long walk than

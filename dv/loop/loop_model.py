@@ -13,6 +13,10 @@ import sys
 
 CP_SLOTS = 32
 REJECT_RATIO = 4
+SPAN_HALF = 1800
+HALF_DISTANCE = 1704
+CENTROID_SHIFT = 10
+RAMP_SHIFT = 16
 ANGLE_W = 22
 PHASE_W = 16
 ROTATIONS = 18
@@ -25,20 +29,52 @@ SUM_LIMIT = 1 << 23
 # -----------------------------------------------------------------------------
 # Model
 # -----------------------------------------------------------------------------
-def kept_sum(beats, reject=True):
-    """Phasor sum of the kept pilots, as (X, Y)."""
+def kept_sums(beats, reject=True):
+    """Phasor sums of the kept pilots of (i, q, sign, span) beats: whole, lower and upper
+    half of the span, and whether both halves kept a pilot."""
     stored = beats[:CP_SLOTS]
     count = len(stored)
-    values = [(-i, -q) if sign else (i, q) for i, q, sign in stored]
-    powers = [i * i + q * q for i, q, _ in stored]
+    powers = [i * i + q * q for i, q, _, _ in stored]
     total = sum(powers)
-    sum_i = sum_q = 0
-    for (value_i, value_q), power in zip(values, powers):
+    sums = {"all": [0, 0], True: [0, 0], False: [0, 0]}
+    kept = {True: False, False: False}
+    for (i, q, sign, span), power in zip(stored, powers):
         if not reject or (count + REJECT_RATIO - 1) * power <= REJECT_RATIO * total:
-            sum_i += value_i
-            sum_q += value_q
-    assert -SUM_LIMIT <= sum_i < SUM_LIMIT and -SUM_LIMIT <= sum_q < SUM_LIMIT
-    return sum_i, sum_q
+            value = (-i, -q) if sign else (i, q)
+            low = span < SPAN_HALF
+            for key in ("all", low):
+                sums[key][0] += value[0]
+                sums[key][1] += value[1]
+            kept[low] = True
+    assert all(-SUM_LIMIT <= v < SUM_LIMIT for pair in sums.values() for v in pair)
+    return sums, kept[True] and kept[False]
+
+
+def wrap16(value):
+    value %= 1 << PHASE_W
+    return value - (1 << PHASE_W) if value >= 1 << (PHASE_W - 1) else value
+
+
+def centroid_gain(spans):
+    """2^16 times the centroid of the beats' bins over the nominal half distance."""
+    spans = spans[:CP_SLOTS]
+    if not spans:
+        return 0
+    count = len(spans)
+    reciprocal = ((1 << 26) + HALF_DISTANCE * count // 2) // (HALF_DISTANCE * count)
+    bins = sum(span - SPAN_HALF for span in spans)
+    gain = (bins * reciprocal + (1 << (CENTROID_SHIFT - 1))) >> CENTROID_SHIFT
+    return wrap(gain, 18)
+
+
+def wrap(value, bits):
+    value %= 1 << bits
+    return value - (1 << bits) if value >= 1 << (bits - 1) else value
+
+
+def ramp(slope, gain):
+    """Phase of the slope's ramp at the centroid."""
+    return wrap16((slope * gain + (1 << (RAMP_SHIFT - 1))) >> RAMP_SHIFT)
 
 
 def arctangent(x, y):
@@ -63,8 +99,14 @@ def arctangent(x, y):
     return phase - (1 << PHASE_W) if phase >= 1 << (PHASE_W - 1) else phase
 
 
-def cpe(beats, reject=True):
-    return arctangent(*kept_sum(beats, reject))
+def cpe(beats, reject=True, manual=False):
+    """CPE of a pass in manual mode or in automatic mode with no slip since the reset."""
+    sums, slope_ok = kept_sums(beats, reject)
+    whole = arctangent(*sums["all"])
+    if manual or not slope_ok:
+        return whole
+    slope = wrap16(arctangent(*sums[False]) - arctangent(*sums[True]))
+    return wrap16(whole - ramp(slope, centroid_gain([beat[3] for beat in beats])))
 
 
 # -----------------------------------------------------------------------------
@@ -94,7 +136,7 @@ def main():
         kind, true_phase = fields[1], float(fields[2])
         result, count = int(fields[4]), int(fields[5])
         numbers = [int(v) for v in fields[6:]]
-        beats = [tuple(numbers[3 * n:3 * n + 3]) for n in range(count)]
+        beats = [tuple(numbers[4 * n:4 * n + 4]) for n in range(count)]
         expected = cpe(beats)
         passes += 1
         if result != expected:

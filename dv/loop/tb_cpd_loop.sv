@@ -235,7 +235,7 @@ module tb_cpd_loop;
       @(negedge clk);
     end
     latency = cycle - last_cycle;
-    expected_latency = 22 + (beat_count + LANES - 1) / LANES;
+    expected_latency = 24 + (beat_count + LANES - 1) / LANES;
     if (latency > CPE_LATENCY || latency != expected_latency) begin
       fail($sformatf(
            "pass %0d: latency %0d, expected %0d, bound %0d",
@@ -254,7 +254,8 @@ module tb_cpd_loop;
     end
     $fwrite(dump, "pass %s %0.12f %0d %0d %0d", kind, phase, latency, loop.cpe, beat_count);
     for (int entry = 0; entry < int'(beat_count); entry++) begin
-      $fwrite(dump, " %0d %0d %0d", beat_i[entry], beat_q[entry], beat_sign[entry]);
+      $fwrite(dump, " %0d %0d %0d %0d", beat_i[entry], beat_q[entry], beat_sign[entry],
+              beat_span[entry]);
     end
     $fwrite(dump, "\n");
     passes++;

@@ -13,7 +13,7 @@ import argparse
 import math
 import sys
 
-from loop_model import CP_SLOTS, REJECT_RATIO, arctangent
+from loop_model import CP_SLOTS, REJECT_RATIO, arctangent, centroid_gain, ramp
 
 PHASE = 1 << 16
 SPAN_HALF = 1800
@@ -134,9 +134,13 @@ def measure(beats, woff=0, frame_woff=0, frame_phase=0):
             kept[low] = True
     raw = arctangent(sums[0, True][0] + sums[0, False][0], sums[0, True][1] + sums[0, False][1])
     framed = arctangent(sums[1, True][0] + sums[1, False][0], sums[1, True][1] + sums[1, False][1])
-    whole = wrap(framed - frame_phase, 16)
     slope = wrap(arctangent(*sums[0, False]) - arctangent(*sums[0, True]), 16)
     frame_slope = wrap(arctangent(*sums[1, False]) - arctangent(*sums[1, True]), 16)
+    if kept[True] and kept[False]:
+        gain = centroid_gain([entry[3] for entry in stored])
+        framed = wrap(framed - ramp(frame_slope, gain), 16)
+        raw = wrap(raw - ramp(slope, gain), 16)
+    whole = wrap(framed - frame_phase, 16)
 
     coarse_a = coarse_b = 0
     phases = [pilot_phase(*entry[1][0]) for entry in stored]
@@ -331,12 +335,6 @@ class Track:
                 slip = count
         elif clock_update and jump:
             error = self.tau - self.slip_offset - self.zero
-            if error > HALF_SAMPLE:
-                error -= SLIP_UNIT
-                slip = 1
-            elif error < -HALF_SAMPLE:
-                error += SLIP_UNIT
-                slip = -1
             self.slip_offset = self.tau - self.zero
             self.window_error = 0
             self.records.append(((seq + 2) % PHASE, error))
@@ -391,6 +389,8 @@ class Track:
             self.loop_step = saturate(self.clock_integral + proportional, 28)
 
         locked_before = self.carrier_lock
+        if locked_before:
+            self.cpe_step_peak = max(getattr(self, "cpe_step_peak", 0), abs(phase_step))
         self.judge("carrier", self.started and abs(self.theta) <= cfg["lock"])
         self.judge("clock", clock_update and abs(self.window_error) <= CLOCK_ERROR_BOUND
                    and abs(rate) <= CLOCK_RATE_BOUND)
@@ -516,6 +516,7 @@ def main():
         figures["loop_jump_updates"] = getattr(track, "jumps_made", 0)
         figures["loop_theta_peak"] = max(abs(t[1]) for t in track.tracks)
         figures["loop_step_peak"] = getattr(track, "step_peak", 0)
+        figures["loop_cpe_step_peak"] = getattr(track, "cpe_step_peak", 0)
         figures["loop_slope_turns"] = SLOPE_TURNS[0]
         for name in ("carrier", "clock"):
             figures["loop_%s_lock_symbol" % name] = track.first_lock.get(name, -1)

@@ -12,7 +12,7 @@ bind cpd_loop cpd_loop_chk u_loop_chk (
     .atan_busy(u_atan.running || u_atan.fold_valid),
     .coarse_busy   ((u_cpe.tag_end != '0) || u_cpe.coarse_active || u_cpe.pair_valid
                     || u_cpe.term_valid),
-    .cpe_done(cpe_done),
+    .cpe_done(cpe_commit),
     .cpe_angle(cpe_value),
     .cpe_valid(loop.cpe_valid),
     .cpe(loop.cpe),

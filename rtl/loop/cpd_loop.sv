@@ -113,6 +113,7 @@ module cpd_loop
   sum_t frame_high_q;
   logic low_kept;
   logic high_kept;
+  centroid_t centroid_gain;
   coarse_a_t coarse_a;
   coarse_b_t coarse_b;
   logic cpe_done;
@@ -151,6 +152,7 @@ module cpd_loop
       .frame_high_q(frame_high_q),
       .low_kept    (low_kept),
       .high_kept   (high_kept),
+      .centroid_gain(centroid_gain),
       .coarse_a    (coarse_a),
       .coarse_b    (coarse_b)
   );
@@ -228,9 +230,6 @@ module cpd_loop
   phase_t held_slope;
   phase_t held_frame_slope;
   phase_t held_raw_cpe;
-  phase_t cpe_value;
-
-  assign cpe_value = frame_angle - pass_frame_phase;
   coarse_a_t held_coarse_a;
   coarse_b_t held_coarse_b;
 
@@ -243,6 +242,52 @@ module cpd_loop
     end
   end
 
+  // Ramp of the pass's own slope at the centroid
+  localparam int unsigned RAMP_PRODUCT_W = PHASE_W + CENTROID_W;
+
+  typedef logic signed [RAMP_PRODUCT_W-1:0] ramp_product_t;
+
+  logic          ramp_valid;
+  logic          cpe_commit;
+  logic          ramp_apply;
+  phase_t        frame_cpe;
+  phase_t        raw_cpe;
+  ramp_product_t frame_ramp_product;
+  ramp_product_t raw_ramp_product;
+  phase_t        frame_ramp;
+  phase_t        raw_ramp;
+  phase_t        cpe_value;
+
+  always_ff @(posedge clk) begin
+    if (!run_rst_n) begin
+      ramp_valid <= 1'b0;
+      cpe_commit <= 1'b0;
+    end else begin
+      ramp_valid <= cpe_done;
+      cpe_commit <= ramp_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (cpe_done) begin
+      frame_cpe  <= frame_angle - pass_frame_phase;
+      raw_cpe    <= cpe_angle;
+      ramp_apply <= slope_ok && !cfg_bus.cfg.manual;
+    end
+    if (ramp_valid) begin
+      frame_ramp_product <= ramp_apply ? ramp_product_t'($signed(held_frame_slope)) * centroid_gain
+                                       : ramp_product_t'(0);
+      raw_ramp_product   <= ramp_apply ? ramp_product_t'($signed(held_slope)) * centroid_gain
+                                       : ramp_product_t'(0);
+    end
+  end
+
+  assign frame_ramp = phase_t'((frame_ramp_product + (2 ** (RAMP_SHIFT - 1))) >>> RAMP_SHIFT);
+  assign raw_ramp   = phase_t'((raw_ramp_product + (2 ** (RAMP_SHIFT - 1))) >>> RAMP_SHIFT);
+  assign cpe_value  = frame_cpe - frame_ramp;
+
+  // The other results are taken when the arctangent ends, while cpe_valid is
+  // still low, and the CPE follows two clocks later.
   always_ff @(posedge clk) begin
     if (!run_rst_n) begin
       loop.cpe_valid   <= 1'b0;
@@ -255,19 +300,23 @@ module cpd_loop
       held_raw_cpe     <= '0;
       held_coarse_a    <= '0;
       held_coarse_b    <= '0;
-    end else if (cpe_done) begin
-      loop.cpe_valid   <= 1'b1;
-      loop.cpe         <= cpe_value;
-      held_raw_cpe     <= cpe_angle;
-      held_seq         <= pass_seq;
-      held_woff        <= pass_woff;
-      held_slope_valid <= slope_ok;
-      held_slope       <= high_angle - low_angle;
-      held_frame_slope <= frame_high_angle - frame_low_angle;
-      held_coarse_a    <= coarse_a;
-      held_coarse_b    <= coarse_b;
-    end else if (cp.valid && cp.first) begin
-      loop.cpe_valid <= 1'b0;
+    end else begin
+      if (cpe_done) begin
+        held_seq         <= pass_seq;
+        held_woff        <= pass_woff;
+        held_slope_valid <= slope_ok;
+        held_slope       <= high_angle - low_angle;
+        held_frame_slope <= frame_high_angle - frame_low_angle;
+        held_coarse_a    <= coarse_a;
+        held_coarse_b    <= coarse_b;
+      end
+      if (cpe_commit) begin
+        loop.cpe_valid <= 1'b1;
+        loop.cpe       <= cpe_value;
+        held_raw_cpe   <= raw_cpe - raw_ramp;
+      end else if (cp.valid && cp.first) begin
+        loop.cpe_valid <= 1'b0;
+      end
     end
   end
 
@@ -352,7 +401,7 @@ module cpd_loop
   always_ff @(posedge clk) begin
     if (!run_rst_n) begin
       cfg_bus.loop_status.cpe <= '0;
-    end else if (cpe_done) begin
+    end else if (cpe_commit) begin
       cfg_bus.loop_status.cpe <= cpe_value;
     end
   end

@@ -515,19 +515,9 @@ module cpd_loop_clock
         slip_offset  <= error_t'(tau) - loop_zero;
         window_error <= '0;
         step_request <= 1'b1;
-        if (error_raw > error_t'(HALF_SAMPLE)) begin
-          step_value         <= error_raw - error_t'(SLIP_UNIT);
-          slip_request       <= 1'b1;
-          slip_request_late  <= 1'b1;
-          slip_request_count <= SLIP_CNT_W'(1);
-        end else if (error_raw < -error_t'(HALF_SAMPLE)) begin
-          step_value         <= error_raw + error_t'(SLIP_UNIT);
-          slip_request       <= 1'b1;
-          slip_request_late  <= 1'b0;
-          slip_request_count <= SLIP_CNT_W'(1);
-        end else begin
-          step_value <= error_raw;
-        end
+        // A slip here would leave the next passes, framed to this window,
+        // more than a sample from the signal, so the whole error is stepped.
+        step_value   <= error_raw;
       end else if (clock_update && clock_hold) begin
         window_error <= error_raw;
       end else if (clock_update) begin

@@ -35,6 +35,8 @@ module cpd_loop_cpe
     output sum_t        frame_high_q,
     output logic        low_kept,
     output logic        high_kept,
+    // 2^16 times the centroid of the pass's bins over the half distance
+    output centroid_t   centroid_gain,
     // coarse timing sums of adjacent kept pilots
     output coarse_a_t   coarse_a,
     output coarse_b_t   coarse_b
@@ -59,6 +61,7 @@ module cpd_loop_cpe
   span_t                       spacing;
   logic        [SPACING_W-1:0] beat_spacing;
   logic                        beat_near;
+  logic signed [    BIN_W-1:0] beat_bin;
 
   assign product_i = cp_i * cp_i;
   assign product_q = cp_q * cp_q;
@@ -87,6 +90,7 @@ module cpd_loop_cpe
       previous_span <= cp_span;
       beat_spacing  <= SPACING_W'(spacing);
       beat_near     <= !cp_first && (spacing != '0) && (spacing <= span_t'(PAIR_SPACING));
+      beat_bin      <= BIN_W'(cp_span) - BIN_W'(SPAN_HALF);
     end
   end
 
@@ -129,6 +133,40 @@ module cpd_loop_cpe
         count <= beat_first ? COUNT_W'(1) : count + 1'b1;
         total <= (beat_first ? '0 : total) + TOTAL_W'(beat_power);
       end
+    end
+  end
+
+  // Centroid gain, formed once the count is final
+  logic                          gain_due;
+  bin_sum_t                      bin_sum;
+  logic     [RECIPROCAL_W-1:0]   reciprocal;
+  logic signed [BIN_SUM_W+RECIPROCAL_W:0] gain_product;
+
+  always_comb begin
+    reciprocal = '0;
+    for (int beats = 1; beats <= CP_SLOTS; beats++) begin
+      if (count == COUNT_W'(beats)) begin
+        reciprocal = centroid_reciprocal(beats);
+      end
+    end
+  end
+
+  assign gain_product = bin_sum * $signed({1'b0, reciprocal});
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      gain_due <= 1'b0;
+    end else begin
+      gain_due <= pass_end;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (store) begin
+      bin_sum <= (beat_first ? bin_sum_t'(0) : bin_sum) + BIN_SUM_W'(beat_bin);
+    end
+    if (gain_due) begin
+      centroid_gain <= CENTROID_W'((gain_product + (2 ** (CENTROID_SHIFT - 1))) >>> CENTROID_SHIFT);
     end
   end
 

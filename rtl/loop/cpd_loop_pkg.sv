@@ -50,8 +50,28 @@ package cpd_loop_pkg;
   // Clocks from a last pilot beat to cpe_valid with every slot in use. The
   // release wait at the top and the bound checker read it.
   /* verilator lint_off UNUSEDPARAM */
-  localparam int unsigned CPE_LATENCY = DEROTATE_LATENCY + 2 + GROUPS + 3 + 2 + ATAN_STEPS + 1;
+  localparam int unsigned CPE_LATENCY = DEROTATE_LATENCY + 2 + GROUPS + 3 + 2 + ATAN_STEPS + 3;
   /* verilator lint_on UNUSEDPARAM */
+
+  // ---------------------------------------------------------------------------
+  // Ramp of the symbol's own timing at the pilots' centroid
+  // ---------------------------------------------------------------------------
+  localparam int unsigned BIN_SUM_W = BIN_W + SLOT_W;
+  localparam int unsigned RECIPROCAL_W = 16;
+  localparam int unsigned CENTROID_W = 18;  // 2^16 * centroid / 1704
+  localparam int unsigned CENTROID_SHIFT = 10;
+  localparam int unsigned RAMP_SHIFT = 16;
+  localparam int unsigned HALF_DISTANCE = 1704;  // nominal bins between the half centroids
+
+  typedef logic signed [BIN_SUM_W-1:0] bin_sum_t;
+  typedef logic signed [CENTROID_W-1:0] centroid_t;
+
+  // round(2^26 / (1704 * n)) for n beats
+  function automatic logic [RECIPROCAL_W-1:0] centroid_reciprocal(input int unsigned beats);
+    int unsigned denominator;
+    denominator = HALF_DISTANCE * beats;
+    return RECIPROCAL_W'(((2 ** 26) + denominator / 2) / denominator);
+  endfunction
 
   // ---------------------------------------------------------------------------
   // Coarse timing from adjacent pilots
