@@ -618,8 +618,10 @@ split over that window and the next. It is the second part of the jump, and the 
 after it follows the rule above again.
 
 The settling update is the first update with a valid slope whose symbol follows the fast
-update by 3 or more (modulo 2^16, below 2^15). Its window is the first whose drift comes
-from the fast step. It sets Z as given in section `Clock loop and slips`_ and marks the
+update by 3 or more (modulo 2^16, below 2^15) and the last update q with a valid slope by 1.
+Its window is the first whose drift comes from the fast step. The second condition keeps a
+preamble between q and s out of its ρ, which would then hold the drift of two symbols and
+take twice the rate. It sets Z as given in section `Clock loop and slips`_ and marks the
 point from which the carrier loop may start (section `Carrier loop`_). The error left by the
 pull-in is kept as a static delay and not taken out with a step, because a step there
 moves the channel seen by the two-dimensional estimator, which does not see fractional
