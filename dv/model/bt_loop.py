@@ -294,7 +294,7 @@ class Loops:
         self.frame_seq = None
         self.fast_pending = False        # the fast update has not come since tau was set
         self.fast_seq = None             # symbol of the fast update
-        self.hold_seq = None             # fast or settling update, two holds follow it
+        self.hold_seq = None             # fast or settling update, holds follow it
         self.need_reference = True
         self.walk_seq = None
         self.walk_slip = 0
@@ -433,7 +433,8 @@ class Loops:
         cfg = self.cfg
         out = {"slip": 0, "rho": None, "gamma": None, "e": None, "fast": False, "hold": False,
                "settling": False, "jump": False, "taken": False, "step": 0}
-        hold = self.hold_seq is not None and 1 <= (seq - self.hold_seq) % (1 << 16) <= 2
+        hold = (self.hold_seq is not None and self.frame_seq is not None and
+                (self.frame_seq - self.hold_seq) % (1 << 16) < 2)
         fast = (slope is not None and self.clock_started and self.fast_pending and
                 self.frame_seq is not None and (seq - self.frame_seq) % (1 << 16) == 1)
         out["hold"] = hold
