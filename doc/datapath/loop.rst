@@ -569,29 +569,30 @@ Two updates differ from this rule, so that the loop takes the whole rate at once
   Ng = 64), 1221 (8 MHz, Ng = 32), 1616 (6 MHz, Ng = 64) or 1628 (6 MHz, Ng = 32), with Ng
   from ``bnd_gi128`` of the last framed report. G is round(2^8·S/(U·Ns·10^-6)), where S is
   the step correction of 1 ppm (536.87 LSBs at 8 MHz and 715.83 at 6 MHz).
-* The two updates whose symbols follow the fast update by 1 or 2 (modulo 2^16) add nothing
-  to I_c, because their drift still comes from the step before the fast post, which applies
-  at b_(s+2).
+* The hold updates of the fast update add nothing to I_c. They are the updates whose q is
+  the fast update's symbol f or the symbol after it ((q - f) mod 2^16 < 2), because their ρ
+  still holds the drift of a window before b_(f+2), where the fast post applies. With
+  consecutive data symbols they are the two updates after the fast update.
 * The settling update is a second fast update. Its increment is (ρ·G) >> 8, which removes
-  the error of the first rate estimate, and the two updates whose symbols follow it by 1 or
-  2 add nothing to I_c in the same way.
+  the error of the first rate estimate, and its own hold updates, defined in the same way
+  with its symbol in place of f, add nothing to I_c.
 
 The updates of the pull-in leave e out of the filter. They are the updates from the one
-after the update that sets τ up to the second update after the settling update, the
+after the update that sets τ up to the last hold update of the settling update, the
 settling update itself excepted. Such an update adds (ρ·2^12) >> ``sl_ki_shift`` to I_c
-unless it is the fast update or one of the four updates without increment, and it gives
+unless it is the fast update or a hold update, and it gives
 C = sat_28(I_c) without the proportional term. Their error is the static delay and the
 drift from before the rate was found, which the settling update takes into Z, and the e
 terms would take it out through the rate, which moves the window by several ppm. Z is 0
 before the settling update, so the slips keep the window within the range of the slope.
 The fast update requests a slip of c(e + 2ρ) samples in place of the rule with T, with
 n_s ← n_s + c and e ← e - c·U, because the window that its slip reaches at b_(s+2) carries
-the drift of two more symbols. The updates without increment request no slip, since the
-windows from that boundary on already carry the slip of the fast or settling update. The
+the drift of two more symbols. The hold updates request no slip, since the windows from
+that boundary on already carry the slip of the fast or settling update. The
 other updates of the pull-in follow the rule with T.
 
 The reference, a restart and a clock with ``loops_open`` set cancel a fast update that has
-not come yet and the two updates without increment. A 100 ppm clock offset (53,687 step LSBs,
+not come yet and the hold updates. A 100 ppm clock offset (53,687 step LSBs,
 a drift of 0.42 samples per symbol) gives 55,273 at the fast update and 53,568 at the
 settling update, and it sets the clock flag 6 updates after the loops close, with one late
 slip of two samples (``loop_track_ppm``). An update without a
@@ -609,7 +610,7 @@ A position step moves the signal against the elementary grid at one boundary by 
 of a sample, through the Farrow resampler, and leaves the rate alone. Whole samples are
 still moved by slips, which the estimator sees in ``woff``. Only a jump update makes a step.
 A jump update is an update with a valid slope, other than the fast update, the settling
-update and the two after each of them, made while the clock flag is set (as judged up to the
+update and their hold updates, made while the clock flag is set (as judged up to the
 update before), with abs(ρ) > J = 852, the rate bound of the clock flag. A locked clock loop
 sees abs(ρ) <= 852, so such a change is a step of the signal's timing, such as an input
 sample lost or doubled, and not a rate. The next update with a valid slope after such a
