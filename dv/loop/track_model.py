@@ -290,11 +290,11 @@ class Track:
             rate += sum(r[1] for r in due)
             self.records = [r for r in self.records if r not in due]
         distance = None if self.fast_clock_seq is None else (seq - self.fast_clock_seq) % PHASE
-        hold = distance is not None and 1 <= distance <= 2
+        hold = distance is not None and (self.slope_seq - self.fast_clock_seq) % PHASE < 2
         fast_clock = (clock_update and self.clock_fast
                       and (seq - self.slope_seq) % PHASE == 1)
         settle = (clock_update and self.settle_pending and distance is not None
-                  and 3 <= distance < PHASE // 2)
+                  and 3 <= distance < PHASE // 2 and (seq - self.slope_seq) % PHASE == 1)
         jump = (clock_update and not fast_clock and not hold and not settle
                 and (self.jump_second or (self.clock_lock and abs(rate) > JUMP_LIMIT)))
         if clock_update:

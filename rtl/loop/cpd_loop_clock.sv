@@ -312,12 +312,14 @@ module cpd_loop_clock
   end
 
   // The first rate measured after the clock reference goes into the
-  // integrator whole. The next two updates still measure the old rate, because
-  // the new step applies two boundaries later, so their rate is not integrated.
+  // integrator whole. An update whose previous slope is from the fast symbol or
+  // the one after still measures the old rate, because the new step applies two
+  // boundaries later, so its rate is not integrated.
   logic clock_fast;
   logic hold_valid;
   seq_t fast_clock_seq;
   seq_t fast_distance;
+  seq_t frame_distance;
   logic clock_step;
   logic fast_now;
   logic hold_now;
@@ -330,9 +332,9 @@ module cpd_loop_clock
   assign fast_distance = run_seq - fast_clock_seq;
   assign clock_step    = run_update && !run_reference && run_slope && clock_reference;
   assign fast_now      = clock_step && clock_fast && single_slope_step;
-  assign hold_now      = hold_valid && (fast_distance != '0)
-                      && (fast_distance <= seq_t'(FAST_HOLD));
-  assign settle_now    = clock_step && settle_pending && hold_valid
+  assign frame_distance = slope_seq - fast_clock_seq;
+  assign hold_now      = hold_valid && (frame_distance < seq_t'(FAST_HOLD));
+  assign settle_now    = clock_step && settle_pending && hold_valid && single_slope_step
                       && (fast_distance > seq_t'(FAST_HOLD)) && !fast_distance[SEQ_W-1];
   assign rate_jump     = (rate > rho_t'(JUMP_LIMIT)) || (rate < -rho_t'(JUMP_LIMIT));
   assign jump_now      = clock_step && !fast_now && !hold_now && !settle_now
@@ -394,8 +396,7 @@ module cpd_loop_clock
       hold_valid        <= 1'b0;
     end else if (stage[2]) begin
       fast_clock_update <= 1'b0;
-      clock_hold        <= hold_valid && (fast_distance != '0)
-                        && (fast_distance <= seq_t'(FAST_HOLD));
+      clock_hold        <= hold_now;
       if (run_update && run_reference && run_inside) begin
         clock_fast <= run_slope;
         hold_valid <= 1'b0;
