@@ -730,10 +730,10 @@ given in the following table.
 ================================================= ==================
 Figure                                            Value
 ================================================= ==================
-Largest latency (``loop_cpe_latency_clocks``)     30 clocks
+Largest latency (``loop_cpe_latency_clocks``)     32 clocks
 Error, clean pilots (``loop_random``)             0.026 mturns
 Error with ingress on CP 96 (``loop_ingress``)    2.0 mturns
-Error with ingress, rejection off (model only)    459 mturns
+Error with ingress, rejection off (model only)    466 mturns
 ================================================= ==================
 
 The carrier and clock loops are tested with the testbench ``tb_cpd_loop_track``, which
@@ -748,7 +748,7 @@ carrier offset halfway through, restart the unit, after which the symbol framed 
 restart makes no decision, as in the chain, and stop the input after the window of a
 symbol, whose decision then finds no next report. The dump of every event is replayed by
 ``dv/loop/track_model.py``, written from this section, which must reproduce every post,
-slip, loop update and pair of coarse sums exactly. All twenty-five tests matched the model.
+slip, loop update and pair of coarse sums exactly. All twenty-six tests matched the model.
 The coarse timing 4A/B of the data passes was within 0.07 samples of the plant's window
 position in every test except two: ``loop_track_saturate_clock``, whose window runs
 thousands of samples away on purpose, and ``loop_track_turn_guard`` at 12 dB per pilot
@@ -775,7 +775,7 @@ Test                            Stimulus                                 Result
 ``loop_track_ppm_6m``           6 MHz mode, -100 ppm, -5 millicarriers   Step -71,848 (-71,583),
                                                                          1 early slip of 2 samples,
                                                                          both locks at 8
-``loop_track_slips``            100 ppm, -100 ppm from symbol 50,        4 late and 8 early slips,
+``loop_track_slips``            100 ppm, -100 ppm from symbol 50,        4 late and 6 early slips,
                                 100 symbols, phase bound off             4 jump updates at the
                                                                          change, both locks
                                                                          regained, held delay
@@ -819,7 +819,7 @@ Test                            Stimulus                                 Result
                                 symbols, phase bound off
 ``loop_track_fraction``         Signal 0.25 sample late from the start,  Rate error 0.16 ppm, held
                                 4 millicarriers, 46 dB per pilot         delay 0.25 samples
-``loop_track_fraction_ppm``     20 ppm, signal 0.4 sample late, -3       Rate error 0.49 ppm, 1
+``loop_track_fraction_ppm``     20 ppm, signal 0.4 sample late, -3       Rate error 0.50 ppm, 1
                                 millicarriers, 46 dB per pilot           late slip
 ``loop_track_fraction_100ppm``  100 ppm, signal 0.3 sample early, 5      Rate error 0.20 ppm, 1
                                 millicarriers, 46 dB per pilot           late slip
@@ -838,6 +838,10 @@ Test                            Stimulus                                 Result
                                 40, 46 dB per pilot                      1,024)
 ``loop_track_jump_cpe_early``   The same window, -20 ppm, half a sample  Largest CPE step 434
                                 earlier at symbol 40
+``loop_track_preamble_settle``  20 ppm, signal 0.3 sample late, loops    Rate error 0.21 ppm, clock
+                                closed at symbol 4, every sixth symbol   lock at 11
+                                a preamble (one between the first hold
+                                and the settling update)
 =============================== ======================================== ===========================
 
 The multi-sample walk brings the clock lock up to 8 updates earlier after a long walk than
