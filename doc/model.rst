@@ -124,6 +124,9 @@ Timing jumps    ``jumps``: index, samples      From that input sample on, every 
                                                taken that many elementary samples later
 Gaps            ``gaps``: index, length        The signal is off for that many input samples.
                                                Noise and tones continue
+Noise in gaps   ``gap_noise_db``               AWGN in the gaps only, in dB against a
+                                               unit-power data cell in one bin
+Input level     ``level_db``                   Stimulus RMS in dB above 1/8 full scale
 =============== ============================== ==============================================
 
 Slips, jumps and gaps are given in input samples and act on the sampling instants, so they
@@ -535,7 +538,8 @@ besides bit-exact cells and their events.
 Test                            Requirement
 =============================== =================================================================
 top_auto_awgn35_gi64, _gi128,   MER no more than 0.5 dB below the float receiver's on the same
-top_auto_awgn35_6mhz_gi64       sent symbols, TREADY high on 50% of cycles
+top_auto_awgn35_6mhz_gi64       sent symbols, a data cell with a nonzero weight within 24 symbols
+                                of the enable, TREADY high on 50% of cycles
 top_auto_first_cell             A data cell with a nonzero weight within 24 symbols of the
                                 enable, every symbol at least 45 dB, the preamble framed in
                                 FILL
