@@ -746,12 +746,16 @@ def check_bt_auto():
           "%s, integer offset %s, word %d for %.1f, %d judged" % (
               walk[-1], found, word, cfo * 1536, len(right)))
 
-    # two skipped input samples move the signal one sample early, and the window follows
+    # Two skipped input samples move the signal one sample early while locked. The jump
+    # updates take it out with position steps, in two pairs because the Farrow filter
+    # limits an early step, and slips keep woff as before.
     at = int(2 * (1234 + 16 * 4160 + 1000))
     st, regs, chain = auto_case({"cfo": -1.4, "slips": [[at, 1], [at + 1, 1]]}, "D" * 26,
                                 seed=42)
     slips = {e["seq"]: (-1, 1)[e["late"]] for e in chain.events if e["event"] == "SLIP"}
-    ok = len(chain.runs) == 1 and bool(slips)
+    moved = [sym["seq"] for sym in chain.probed
+             if (sym.get("loop") or {}).get("jump") or sym["seq"] in slips]
+    ok = len(chain.runs) == 1 and bool(moved)
     woff = 0
     previous = None
     for sym in chain.probed:
@@ -761,10 +765,11 @@ def check_bt_auto():
             ok &= sym["useful"] - previous["useful"] == 4160 + slips.get(sym["seq"], 0)
         previous = sym
     late = [truth_offset(st, sym, 0.0, skipped=[(at, 2)])[1] for sym in chain.released]
-    after = [abs(x) for sym, x in zip(chain.released, late) if sym["seq"] > min(slips) + 1]
-    check("bt_auto_slip", ok and slips[min(slips)] == -1 and max(after) < 1.0,
-          "slips %s, final woff %d, window within %.2f samples after the first slip" % (
-              slips, woff, max(after)))
+    after = [abs(x) for sym, x in zip(chain.released, late) if moved and
+             sym["seq"] >= moved[0] + 4]
+    check("bt_auto_slip", ok and len(after) > 4 and max(after) < 0.1,
+          "jump updates or slips at %s, final woff %d, window within %.3f samples from"
+          " four symbols after the first" % (moved, woff, max(after) if after else 9.0))
 
     # one skipped input sample while locked is a jump, taken out by a position step
     at = int(2 * (1234 + 16.4 * 4160))
