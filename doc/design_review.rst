@@ -87,8 +87,8 @@ it. A row whose test does not exist yet says so.
      - ``top_est2d_auto_overrun`` (flush count and model agreement), ``top_est2d_short_frame``
        (a break soon after a restart, frequency-only fallback) and ``top_est2d_auto_lock_loss``
        (flush at the restart, bit-exact with the model; the symbols framed in the gap are
-       dropped for their correlation ratio, and the test is listed as a known issue for the
-       MER after the relock).
+       dropped for their correlation ratio, and every symbol after the relock reaches 50.1
+       dB).
    * - R9
      - The acquisition budget was undercounted.
      - Medium
@@ -163,12 +163,15 @@ it. A row whose test does not exist yet says so.
      - The clock loop integrates each symbol's drift at gain 1, so a one-sample timing jump
        of the signal becomes a false rate of about 38 ppm.
      - Medium
-     - While the clock loop is locked, an update whose timing error exceeds 3408 units is a
-       jump. It is taken out with whole-sample slips and a one-time Farrow position step, and
-       the rate integrator is left alone.
-     - ``loop_track_jump`` and ``loop_track_jump_6m``. ``top_auto_slip_drop`` and
-       ``top_auto_slip_repeat`` reach 52.9 and 52.7 dB (29.6 dB before), and
-       ``top_auto_jump_small`` 53.3 dB without a lock loss.
+     - While the clock loop is locked, an update whose drift exceeds 852 units is a jump,
+       and so is the next update with a valid slope. Each takes out what its window sees
+       with a Farrow position step and no slip, and the rate integrator is left alone. The
+       CPE is taken with the ramp of its own slope removed, so a step moves no phase.
+     - ``loop_track_jump``, ``loop_track_jump_6m`` and ``loop_track_jump_split``.
+       ``top_auto_slip_drop`` and ``top_auto_slip_repeat`` reach 52.9 and 52.7 dB (29.6 dB
+       before), ``top_auto_jump_small`` 49.6 dB without a lock loss, and
+       ``top_auto_slip_guard_cp`` and ``top_auto_slip_useful`` keep the phase bound and every
+       symbol after the slip at 55.2 and 55.1 dB or more.
    * - S7
      - A signal lost, or a timing jump, makes every symbol vote preamble, and lock detectors
        that skip preambles never report the loss.
@@ -178,8 +181,9 @@ it. A row whose test does not exist yet says so.
      - ``lock_detect`` in unit 10. A symbol whose correlation ratio is below the guard
        threshold is dropped and never reaches the output. ``top_auto_timing_jump`` passes
        (LOCK_LOST, relock, 55.0 dB) and ``top_auto_short_gap`` drops the two symbols of its
-       gap as the model. ``top_auto_signal_gap`` and ``top_est2d_auto_lock_loss`` are listed
-       as known issues for their MER after the relock.
+       gap as the model. ``top_auto_signal_gap``, ``top_est2d_auto_lock_loss`` and
+       ``top_auto_relock_noise`` hold every symbol after the relock to 45 dB (52.7, 50.1 and
+       51.6 dB).
    * - S8
      - The guard decision acquires GI 1/128 on a GI 1/64 signal at 100 ppm, because the
        Ng 32 peaks of consecutive windows stay within the closeness rule.
