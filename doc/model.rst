@@ -247,9 +247,10 @@ Probe pass       Preamble vote, scattered-pilot comb check, l and flush, integer
                  offset search, drop rule with the judging point, the release
                  point and the ratio drop, remeasure flag
 Tracking loop    Raw and framed CPE and slopes in the frame of the last slope
-                 update, coarse timing, walk slips of up to eight samples, the
-                 carrier loop start, the clock loop with the position steps of
-                 jump updates, posts, slips
+                 update, with the ramp of their own slope removed, coarse timing,
+                 walk slips of up to eight samples, the carrier loop start, the
+                 clock loop with its held zero, the pull-in, the two fast updates
+                 and the position steps of jump updates, posts, slips
 Sequencer        State walk, timeouts, lock detectors, restart
 Estimator        Complete in both modes: margins, span-end prediction, pilot
                  outliers, noise variance with the span-end residual rule and
