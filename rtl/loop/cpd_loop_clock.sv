@@ -460,19 +460,26 @@ module cpd_loop_clock
 
   error_t      slip_offset;
   error_t      loop_zero;
-  error_t      position_raw;
+  error_t      offset_sum;
+  error_t      offset_ahead;
   error_t      error_raw;
   error_t      round_target;
   walk_count_t round_count;
   error_t      round_offset;
   position_t   step_value;
 
-  assign position_raw = error_t'(tau) - slip_offset;
-  assign error_raw    = position_raw - loop_zero;
-
-  // A fast or settling slip applies two boundaries later, when the window
+  // The offsets are summed while tau is formed, so stage 5 subtracts once. A
+  // fast or settling slip applies two boundaries later, when the window
   // carries the drift of two more symbols.
-  assign round_target = error_raw + (error_t'(rate) <<< 1);
+  always_ff @(posedge clk) begin
+    if (stage[2]) begin
+      offset_sum   <= slip_offset + loop_zero;
+      offset_ahead <= slip_offset + loop_zero - (error_t'(rate) <<< 1);
+    end
+  end
+
+  assign error_raw    = error_t'(tau) - offset_sum;
+  assign round_target = error_t'(tau) - offset_ahead;
   assign round_count  = round_slips(round_target);
   assign round_offset = error_t'(round_count) * error_t'(SLIP_UNIT);
 
