@@ -147,10 +147,29 @@ def measure(mant_r, mant_i, cp_spans, cp_signs, woff=0, frame_woff=0, frame_phas
                          sum(v[1] for v, keep in zip(raw, kept) if keep))
     cpe_framed = atan_turns(sum(v[0] for v, keep in zip(framed, kept) if keep),
                             sum(v[1] for v, keep in zip(framed, kept) if keep))
-    return {"cpe": _signed(cpe_framed - frame_phase, PHASE_BITS), "cpe_raw": cpe_raw,
-            "slope": _half_slope(raw, kept, spans),
-            "slope_framed": _half_slope(framed, kept, spans),
+    slope = _half_slope(raw, kept, spans)
+    slope_framed = _half_slope(framed, kept, spans)
+
+    # ramp of the pass's own timing at the pilots' centroid
+    gain = centroid_gain(spans)
+    ramp_framed = 0 if slope_framed is None else own_ramp(slope_framed, gain)
+    ramp_raw = 0 if slope is None else own_ramp(slope, gain)
+    return {"cpe": _signed(cpe_framed - ramp_framed - frame_phase, PHASE_BITS),
+            "cpe_raw": (cpe_raw - ramp_raw) % (1 << PHASE_BITS),
+            "slope": slope, "slope_framed": slope_framed,
             "coarse": coarse_sums(raw, power, spans)}
+
+
+def centroid_gain(spans):
+    """h, the centroid of every beat of the pass over the nominal half distance of 1704 bins."""
+    n = len(spans)
+    centroid = sum(span - HALF_SPAN for span in spans)
+    reciprocal = ((1 << 26) + 852 * n) // (1704 * n)
+    return (centroid * reciprocal + (1 << 9)) >> 10
+
+
+def own_ramp(slope, gain):
+    return (_signed(slope, 16) * gain + (1 << 15)) >> 16
 
 
 # -----------------------------------------------------------------------------
@@ -211,9 +230,9 @@ CLOCK_RATE_BOUND = 852
 FAST_GAIN = {(False, False): 1212, (False, True): 1221, (True, False): 1616, (True, True): 1628}
 FLAG_COUNT = 4
 WALK_LIMIT = 8                   # largest walk slip in samples
-JUMP_LIMIT = 3408                # slope change of an eighth of a sample in one symbol
+WHOLE_LIMIT = 4                  # largest slip of the fast and settling updates
+JUMP_LIMIT = 852                 # the rate bound of the clock flag
 EARLY_START_LIMIT = 4096         # largest drift at the fast update for the early carrier start
-STEP_SLIP_LIMIT = 13632          # half a sample: a position step slips beyond it
 STEP_RECORDS = 2
 FREQUENCY_GAIN = {(False, False): 32264, (False, True): 32514, (True, False): 24198,
                   (True, True): 24385}
@@ -242,6 +261,15 @@ def slope_delay(slope, coarse):
     return -slope
 
 
+def _whole_samples(position):
+    """Position in slope units rounded to whole samples, at most WHOLE_LIMIT either way."""
+    count = 0
+    for k in range(1, WHOLE_LIMIT + 1):
+        count += 2 * position > (2 * k - 1) * SAMPLE_SLOPE
+        count -= 2 * position < -(2 * k - 1) * SAMPLE_SLOPE
+    return count
+
+
 def expected_step(window_start, ng):
     return (-16 * (window_start + 1704) * ng) % (1 << 16)
 
@@ -266,6 +294,7 @@ class Loops:
         self.frame_seq = None
         self.fast_pending = False        # the fast update has not come since tau was set
         self.fast_seq = None             # symbol of the fast update
+        self.hold_seq = None             # fast or settling update, holds follow it
         self.need_reference = True
         self.walk_seq = None
         self.walk_slip = 0
@@ -278,6 +307,8 @@ class Loops:
         self.step_jump = 0               # position step of the last update's post
         self.theta = 0
         self.tau = 0
+        self.zero = 0                    # Z, the timing the loop holds
+        self.jump_second = False         # the next update with a slope ends a jump
         self.slips = 0
         self.carrier_lock = False
         self.clock_lock = False
@@ -296,6 +327,7 @@ class Loops:
         self.walk_slip = 0
         self.fast_pending = False
         self.fast_seq = None
+        self.hold_seq = None
         self.settle_pending = False
         self.settled = False
         self.carrier_started = False
@@ -370,13 +402,16 @@ class Loops:
             self.clock_started = slope is not None
             self.fast_pending = slope is not None
             self.fast_seq = None
+            self.hold_seq = None
             self.settle_pending = False
             self.settled = False
             self.carrier_started = False
             self.carrier_seq = None
             self.steps = []
             self.step_sum = 0
+            self.jump_second = False
             self.tau = 0 if slope is None else slope_delay(slope, coarse)
+            self.zero = 0
             self.last = {"reference": True, "coarse": coarse, "pending": pending}
             return 0
         clock = self._clock(seq, slope, woff, ng, coarse, slope_framed)
@@ -398,7 +433,8 @@ class Loops:
         cfg = self.cfg
         out = {"slip": 0, "rho": None, "gamma": None, "e": None, "fast": False, "hold": False,
                "settling": False, "jump": False, "taken": False, "step": 0}
-        hold = self.fast_seq is not None and 1 <= (seq - self.fast_seq) % (1 << 16) <= 2
+        hold = (self.hold_seq is not None and self.frame_seq is not None and
+                (self.frame_seq - self.hold_seq) % (1 << 16) < 2)
         fast = (slope is not None and self.clock_started and self.fast_pending and
                 self.frame_seq is not None and (seq - self.frame_seq) % (1 << 16) == 1)
         out["hold"] = hold
@@ -406,6 +442,7 @@ class Loops:
         if fast:
             self.fast_pending = False
             self.fast_seq = seq
+            self.hold_seq = seq
             self.settle_pending = True
         if slope is None:
             return out
@@ -424,24 +461,32 @@ class Loops:
                 out["taken"] = True
         gamma = _signed(slope - slope_framed - SAMPLE_SLOPE * (woff - self.frame_woff), 16)
         self.tau = _sat(self.tau + rho - gamma, 24)
-        e = self.tau - SAMPLE_SLOPE * self.slips - self.step_sum
+        e = self.tau - SAMPLE_SLOPE * self.slips - self.step_sum - self.zero
 
         after_fast = None if self.fast_seq is None else (seq - self.fast_seq) % (1 << 16)
         settling = (self.settle_pending and not fast and after_fast is not None and
-                    3 <= after_fast < (1 << 15))
-        jump = (not settling and not fast and not hold and self.clock_lock and
-                abs(rho) > JUMP_LIMIT)
+                    3 <= after_fast < (1 << 15) and
+                    (seq - self.frame_seq) % (1 << 16) == 1)
+        pullin = not self.settled or hold
+        second = self.jump_second
+        jump = second or (not settling and not fast and not hold and self.clock_lock and
+                          abs(rho) > JUMP_LIMIT)
+        self.jump_second = jump and not second
+        gain = FAST_GAIN[(self.bw6, ng == 32)]
+        slip = 0
         if settling:
+            # the window is left where the signal is, but for whole samples
             self.settle_pending = False
             self.settled = True
-        slip = 0
-        if jump:
-            if e > STEP_SLIP_LIMIT:
-                slip = 1
-            elif e < -STEP_SLIP_LIMIT:
-                slip = -1
+            self.hold_seq = seq
+            target = self.tau - SAMPLE_SLOPE * self.slips - self.step_sum + 2 * rho
+            slip = _whole_samples(target)
             self.slips += slip
-            e -= slip * SAMPLE_SLOPE
+            self.zero = target - slip * SAMPLE_SLOPE
+            e = 0
+            increment = (rho * gain) >> 8
+        elif jump:
+            # the whole error is stepped, because the next passes are framed to this window
             step = e
             self.step_sum += step
             self.steps.append(((seq + 2) % (1 << 16), step))
@@ -449,6 +494,13 @@ class Loops:
             increment = 0
             self.step_jump = (step * JUMP_GAIN[self.bw6] + (1 << 7)) >> 8
             out["step"] = step
+        elif fast:
+            slip = _whole_samples(e + 2 * rho)
+            self.slips += slip
+            e -= slip * SAMPLE_SLOPE
+            increment = (rho * gain) >> 8
+        elif hold:
+            increment = 0
         else:
             if e > SLIP_LIMIT:
                 slip = 1
@@ -456,17 +508,17 @@ class Loops:
                 slip = -1
             self.slips += slip
             e -= slip * SAMPLE_SLOPE
-            if hold:
-                increment = 0
-            elif fast:
-                increment = (rho * FAST_GAIN[(self.bw6, ng == 32)]) >> 8
+            if pullin:
+                increment = (rho << 12) >> cfg["sl_ki_shift"]
             else:
                 increment = ((rho << 12) + (e << 9)) >> cfg["sl_ki_shift"]
         if len(self.steps) > STEP_RECORDS:
             raise RuntimeError("more than %d position steps recorded" % STEP_RECORDS)
         self.integral_c = _sat(self.integral_c + increment, 28)
-        self.step_corr = _sat(self.integral_c + ((e << 4) >> cfg["sl_kp_shift"]), 28)
+        damping = 0 if pullin or settling else (e << 4) >> cfg["sl_kp_shift"]
+        self.step_corr = _sat(self.integral_c + damping, 28)
         out.update(slip=slip, rho=rho, gamma=gamma, e=e, settling=settling, jump=jump,
+                   second=jump and second, pullin=pullin, zero=self.zero,
                    step_jump=self.step_jump)
         return out
 
