@@ -208,7 +208,7 @@ NULL         k < KMIN, k > KMAX, or START <= k <= STOP of an enabled notch
 EDGE         k = KMIN, k = KMAX, k = START - 1 or k = STOP + 1 of an enabled notch
 CP           k mod KL1 is in table 21.63
 SP           k mod (Dx·Dy) = Dx·(l mod Dy) by (21.48), Dx = 12 at GI 1/64 and 24 at GI 1/128, Dy = 4
-RESERVED     reserved-cell enable latched for the symbol and S0 bit ((k mod 27264) - Dx·(l mod 4)) mod 27264 set, by (21.49)
+RESERVED     reserved-cell enable latched for the symbol and S0 bit (k mod 27264) - Dx·(l mod 4) set, by (21.49)
 DATA         every other carrier
 ============ ==================================================================================
 
@@ -225,7 +225,8 @@ S0 is a bitmap of 27,264 entries (8·KL1) held in 852 words of 32 bits. Bit b of
 is entry 32·w + b. The table is undefined after reset and is used only while the
 reserved-cell enable is set. The enable is latched into each symbol's descriptor when the
 symbol is released to the drain, so a symbol's classes never change while it is in the
-block.
+block. A carrier with k mod 27264 below Dx·(l mod 4) has a negative entry, which lies in no
+S0, and is therefore not reserved. The entry does not wrap to the top of the table.
 
 Scattered-pilot phase check
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~

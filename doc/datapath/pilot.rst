@@ -107,7 +107,7 @@ counted only while ``notch[n].enable`` is set.
      - k mod (4 * Dx) = Dx * lmod, by (21.48)
      - r_k
    * - ``CLS_RESERVED``
-     - ``req_rc_enable`` = 1 and S0 entry ((k mod 27264) - Dx * lmod) mod 27264 is 1, by (21.49)
+     - ``req_rc_enable`` = 1, k mod 27264 >= Dx * lmod and S0 entry (k mod 27264) - Dx * lmod is 1, by (21.49)
      - 0
    * - ``CLS_DATA``
      - any other carrier
@@ -144,7 +144,9 @@ from word 851 to word 0. It reads exactly the words that hold the span's 3,600
 entries (113 or 114) and keeps up to four words requested or buffered, so a
 stream waits on S0 only for its first word or when grants stop for more than
 about 90 clocks. A request holds ``req`` and ``addr`` until ``gnt``. No S0
-read is made with ``req_rc_enable`` clear.
+read is made with ``req_rc_enable`` clear. The entries read for carriers with
+k mod 27264 below Dx * lmod are discarded, because (21.49) gives such a
+carrier a negative entry, which lies in no S0.
 
 Continual-pilot list
 ~~~~~~~~~~~~~~~~~~~~
