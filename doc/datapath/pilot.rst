@@ -182,5 +182,8 @@ with random ``ready`` and random S0 grants. A NumPy model written from
 (21.47) to (21.49) checks every entry, every bit of the reference table, the
 listed starts and period of both sequences, and every list pass. The test
 ``pilot_random`` does the same for six random windows with random Kmin, Kmax
-and notches. The assertions of ``cpd_pilot_chk`` run in both tests. Timing
-closure has not been run.
+and notches. The test ``pilot_s0_wrap`` runs three windows without notches in
+which a multiple of 27264 falls at window carrier 1000, at the window start and
+56 carriers below it, with the top three S0 words set, so every entry that a
+wrap of (21.49) would read is 1. The assertions of ``cpd_pilot_chk`` run in
+all three tests. Timing closure has not been run.

@@ -90,7 +90,9 @@ def classes(cfg, s0_bits, lmod, gi128, rc):
     cp = np.isin(k % KL1, CP_INDEX)
     sp = (k % (dx * DY)) == dx * lmod
     if rc:
-        reserved = s0_bits[((k % S0_BITS) - dx * lmod) % S0_BITS] == 1
+        # A negative entry of (21.49) lies in no S0
+        entry = (k % S0_BITS) - dx * lmod
+        reserved = (entry >= 0) & (s0_bits[entry % S0_BITS] == 1)
     else:
         reserved = np.zeros(SPAN, dtype=bool)
     cls = np.full(SPAN, DATA_C)

@@ -283,6 +283,7 @@ module tb_cpd_pilot;
   // ---------------------------------------------------------------------------
   string dump_name;
   int unsigned random_windows;
+  int unsigned wrap_origin[3] = '{S0_BITS * 3 - 96 - 1000, S0_BITS * 5, S0_BITS * 7 + 56};
 
   // Random window with Kmin, Kmax and notches near or inside it
   task automatic random_config();
@@ -315,7 +316,19 @@ module tb_cpd_pilot;
     dump = $fopen(dump_name, "w");
     repeat (3) @(posedge clk);
 
-    if ($value$plusargs("random=%d", random_windows)) begin
+    if ($test$plusargs("s0_wrap")) begin
+      // Windows across an 8*KL1 boundary with the top of S0 set, no notches
+      foreach (wrap_origin[w]) begin
+        clear_config(wrap_origin[w]);
+        gnt_percent = 50 + 25 * w;
+        fill_s0(w);
+        for (int t = S0_WORDS - 3; t < S0_WORDS; t++) begin
+          s0_mem[t] = '1;
+        end
+        run_config(100 - 20 * w, 60 + 20 * w, 1'(w));
+        configs++;
+      end
+    end else if ($value$plusargs("random=%d", random_windows)) begin
       for (int c = 0; c < random_windows; c++) begin
         random_config();
         run_config($urandom_range(100, 20), $urandom_range(100, 20), 1'($urandom_range(1)));

@@ -50,6 +50,7 @@ module cpd_pilot_walk
   localparam logic [SP_POS_W-1:0] SP_PERIOD = SP_POS_W'(DX_1_128 * DY);
   localparam logic [SP_POS_W-1:0] SP_HALF = SP_POS_W'(DX_1_64 * DY);
   localparam logic [S0_ADDR_W-1:0] S0_WORD_LAST = S0_ADDR_W'(S0_WORDS - 1);
+  localparam logic [S0_POS_W-1:0] S0_LAST = S0_POS_W'(S0_BITS - 1);
 
   typedef struct packed {
     cell_class_e cls;
@@ -73,7 +74,8 @@ module cpd_pilot_walk
   assign cls_bus.req_ready = table_ready && !busy;
   assign accept = cls_bus.req_valid && cls_bus.req_ready;
 
-  // S0 entry of the first span carrier, ((k mod 27264) - Dx*lmod) mod 27264
+  // S0 bit read for the first span carrier. The walk wraps to the top of S0
+  // only to keep the word stream continuous, and those bits are masked below.
   assign req_shift    = cls_bus.req_gi128 ? SP_POS_W'(cls_bus.req_lmod) * SP_POS_W'(DX_1_128) :
       SP_POS_W'(cls_bus.req_lmod) * SP_POS_W'(DX_1_64);
   assign s0_first_raw = {1'b0, origin_mod_s0} - (S0_POS_W + 1)'(req_shift);
@@ -86,6 +88,7 @@ module cpd_pilot_walk
   span_t                     span;
   carrier_t                  carrier;
   logic     [ KL1_POS_W-1:0] kl1_position;
+  logic     [  S0_POS_W-1:0] s0_position;
   logic     [  SP_POS_W-1:0] mod_96;
   logic     [STEP_POS_W-1:0] phase_6;
   logic     [  RK_IDX_W-1:0] rk_index;
@@ -109,6 +112,7 @@ module cpd_pilot_walk
       span         <= '0;
       carrier      <= '0;
       kl1_position <= '0;
+      s0_position  <= '0;
       mod_96       <= '0;
       phase_6      <= '0;
       rk_index     <= '0;
@@ -121,6 +125,7 @@ module cpd_pilot_walk
       span         <= '0;
       carrier      <= span_origin;
       kl1_position <= origin_mod_kl1;
+      s0_position  <= origin_mod_s0;
       mod_96       <= origin_mod_96;
       phase_6      <= origin_mod_6;
       rk_index     <= '0;
@@ -130,6 +135,7 @@ module cpd_pilot_walk
       span         <= span + 1'b1;
       carrier      <= carrier + 1'b1;
       kl1_position <= (kl1_position == KL1_LAST) ? '0 : kl1_position + 1'b1;
+      s0_position  <= (s0_position == S0_LAST) ? '0 : s0_position + 1'b1;
       mod_96       <= (mod_96 == SP_PERIOD - 1'b1) ? '0 : mod_96 + 1'b1;
       bit_ptr      <= bit_ptr + 1'b1;
       if (phase_6 == STEP_POS_W'(PILOT_STEP - 1)) begin
@@ -205,6 +211,7 @@ module cpd_pilot_walk
   logic                        is_cp;
   logic                        is_sp;
   logic                        is_reserved;
+  logic                        s0_below;
   logic         [SP_POS_W-1:0] sp_position;
   logic         [SP_POS_W-1:0] sp_target;
   class_entry_t                entry;
@@ -224,7 +231,10 @@ module cpd_pilot_walk
   assign sp_position = (gi128 || mod_96 < SP_HALF) ? mod_96 : mod_96 - SP_HALF;
   assign sp_target   = gi128 ? SP_POS_W'(lmod) * SP_POS_W'(DX_1_128) : SP_POS_W'(lmod) * SP_POS_W'(DX_1_64);
   assign is_sp = (sp_position == sp_target);
-  assign is_reserved = rc_enable && word_fifo[word_rd][bit_ptr];
+
+  // (21.49) has no S0 entry below 0, so k mod 27264 < Dx*lmod is never reserved
+  assign s0_below = (s0_position < S0_POS_W'(sp_target));
+  assign is_reserved = rc_enable && !s0_below && word_fifo[word_rd][bit_ptr];
 
   always_comb begin
     entry.span = span;
