@@ -113,6 +113,8 @@ module tb_cpd_est;
   int          spread_from = 0;
   int          spread_late = -1;
   int          spread_late_from = 0;
+  int          tone_at = -1;
+  int          tone_db = 10;
   bit          sym_two_d;
   bit          spread_valid = 1'b0;
   bit          aborted = 1'b0;
@@ -281,6 +283,14 @@ module tb_cpd_est;
         n_re = real'($dist_normal(seed, 0, symbol_noise));
         n_im = real'($dist_normal(seed, 0, symbol_noise));
       end
+
+      // Ingress tone on one window carrier, its phase turning from symbol to symbol
+      if (!preamble && s == tone_at + int'(SPAN_MARGIN)) begin
+        turn = TWO_PI * 0.37 * real'(number);
+        y_re += AMPLITUDE * (10.0 ** (real'(tone_db) / 20.0)) * $cos(turn);
+        y_im += AMPLITUDE * (10.0 ** (real'(tone_db) / 20.0)) * $sin(turn);
+      end
+
       y_re = gain * (y_re + n_re);
       y_im = gain * (y_im + n_im);
       cell_i[s] = FFT_W'(to_cell(y_re));
@@ -493,6 +503,8 @@ module tb_cpd_est;
     void'($value$plusargs("flush_at=%d", flush_at));
     void'($value$plusargs("two_d=%d", two_d));
     void'($value$plusargs("two_d_skip=%d", two_d_skip));
+    void'($value$plusargs("tone_at=%d", tone_at));
+    void'($value$plusargs("tone_db=%d", tone_db));
     void'($value$plusargs("spread=%d", spread));
     void'($value$plusargs("spread_from=%d", spread_from));
     void'($value$plusargs("spread_late=%d", spread_late));

@@ -3,4 +3,6 @@
 -f rtl/est/est.f
 dv/sva/cpd_est_chk.sv
 dv/sva/cpd_est_bind.sv
+dv/sva/cpd_est_outlier_chk.sv
+dv/sva/cpd_est_outlier_bind.sv
 dv/est/tb_cpd_est.sv

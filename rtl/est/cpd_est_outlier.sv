@@ -6,32 +6,37 @@ module cpd_est_outlier
   import cpd_pkg::*;
   import cpd_est_pkg::*;
 (
-    input  logic                    clk,
-    input  logic                    rst_n,
-    input  logic                    symbol_start,
-    input  logic [FCLASS_SEL_W-1:0] fclass,
+    input  logic                        clk,
+    input  logic                        rst_n,
+    input  logic                        symbol_start,
+    input  logic     [FCLASS_SEL_W-1:0] fclass,
     // sequence entries in order, as formed
-    input  logic                    in_valid,
-    input  complex_t                in_value,
-    input  logic                    in_pilot,
-    input  logic                    in_segment_first,
+    input  logic                        in_valid,
+    input  complex_t                    in_value,
+    input  logic                        in_pilot,
+    input  logic                        in_segment_first,
     // entries towards the bank
-    output logic                    out_valid,
-    output complex_t                out_value
+    output logic                        out_valid,
+    output complex_t                    out_value
 );
 
   localparam int unsigned TAPS = 8;
   localparam int unsigned TAP_W = 3;
+  localparam int unsigned FILL_TAPS = TAPS + 2;
+  localparam int unsigned FILL_TAP_W = 4;
+  localparam int unsigned HISTORY = TAPS + 2;
   localparam int unsigned OUT_COEF_W = 18;
   localparam int unsigned OUT_FRAC = 14;
   localparam int unsigned TERM_W = EST_W + OUT_COEF_W + 1;
   localparam int unsigned HALF_W = TERM_W + 2;
-  localparam int unsigned SUM_W = TERM_W + 3;
+  localparam int unsigned SUM_W = TERM_W + 4;
   localparam int unsigned OUT_DIFF_W = EST_W + 1;
   localparam int unsigned ERROR_W = 2 * OUT_DIFF_W + 1;
   localparam int unsigned POWER_W = 2 * EST_W + 1;
   localparam int unsigned LIMIT_W = ERROR_W + 6;
   localparam int unsigned PILOT_COUNT_W = 2;
+  localparam int unsigned QUEUE_DEPTH = 4;
+  localparam int unsigned QUEUE_PTR_W = $clog2(QUEUE_DEPTH);
 
   typedef logic signed [OUT_COEF_W-1:0] out_coef_t;
   typedef logic signed [TERM_W-1:0] term_t;
@@ -64,7 +69,7 @@ module cpd_est_outlier
   // ---------------------------------------------------------------------------
   // Entries before the current one, raw
   // ---------------------------------------------------------------------------
-  complex_t                     recent       [TAPS];
+  complex_t                     recent      [HISTORY];
   logic     [PILOT_COUNT_W-1:0] pilots_seen;
   logic                         eligible;
 
@@ -73,7 +78,7 @@ module cpd_est_outlier
   always_ff @(posedge clk) begin
     if (in_valid) begin
       recent[0] <= in_value;
-      for (int t = 1; t < TAPS; t++) begin
+      for (int t = 1; t < HISTORY; t++) begin
         recent[t] <= recent[t-1];
       end
     end
@@ -94,10 +99,15 @@ module cpd_est_outlier
   // ---------------------------------------------------------------------------
   // Stage 1, one complex product per tap
   // ---------------------------------------------------------------------------
-  out_coef_t coef_re[TAPS];
-  out_coef_t coef_im[TAPS];
-  term_t     term_re[TAPS];
-  term_t     term_im[TAPS];
+  out_coef_t coef_re     [     TAPS];
+  out_coef_t coef_im     [     TAPS];
+  term_t     term_re     [     TAPS];
+  term_t     term_im     [     TAPS];
+  out_coef_t fill_coef_re[FILL_TAPS];
+  out_coef_t fill_coef_im[FILL_TAPS];
+  complex_t  fill_input  [FILL_TAPS];
+  term_t     fill_term_re[FILL_TAPS];
+  term_t     fill_term_im[FILL_TAPS];
   entry_t    s1_entry;
   logic      s1_valid;
 
@@ -110,6 +120,23 @@ module cpd_est_outlier
     );
   end
 
+  // Replacement of the entry two places back, from eight entries before it and
+  // the two after it
+  for (genvar t = 0; t < FILL_TAPS; t++) begin : g_fill_tap
+    cpd_est_outlier_fill_rom u_rom (
+        .fclass (fclass),
+        .tap    (FILL_TAP_W'(t)),
+        .coef_re(fill_coef_re[t]),
+        .coef_im(fill_coef_im[t])
+    );
+  end
+
+  for (genvar t = 0; t < TAPS; t++) begin : g_fill_before
+    assign fill_input[t] = recent[t+2];
+  end
+  assign fill_input[TAPS]   = recent[0];
+  assign fill_input[TAPS+1] = in_value;
+
   always_ff @(posedge clk) begin
     if (in_valid) begin
       s1_entry <= '{value: in_value, pilot: in_pilot, eligible: eligible};
@@ -119,14 +146,22 @@ module cpd_est_outlier
         term_im[t] <= term_t'(coef_re[t]) * term_t'(recent[t].q) +
                       term_t'(coef_im[t]) * term_t'(recent[t].i);
       end
+      for (int t = 0; t < FILL_TAPS; t++) begin
+        fill_term_re[t] <= term_t'(fill_coef_re[t]) * term_t'(fill_input[t].i) -
+                           term_t'(fill_coef_im[t]) * term_t'(fill_input[t].q);
+        fill_term_im[t] <= term_t'(fill_coef_re[t]) * term_t'(fill_input[t].q) +
+                           term_t'(fill_coef_im[t]) * term_t'(fill_input[t].i);
+      end
     end
   end
 
   // ---------------------------------------------------------------------------
   // Stage 2, half sums
   // ---------------------------------------------------------------------------
-  half_t  half_re[2];
-  half_t  half_im[2];
+  half_t  half_re     [2];
+  half_t  half_im     [2];
+  half_t  fill_part_re[3];
+  half_t  fill_part_im[3];
   entry_t s2_entry;
   logic   s2_valid;
 
@@ -138,7 +173,13 @@ module cpd_est_outlier
                       half_t'(term_re[4*h+2]) + half_t'(term_re[4*h+3]);
         half_im[h] <= half_t'(term_im[4*h]) + half_t'(term_im[4*h+1]) +
                       half_t'(term_im[4*h+2]) + half_t'(term_im[4*h+3]);
+        fill_part_re[h] <= half_t'(fill_term_re[4*h]) + half_t'(fill_term_re[4*h+1]) +
+                           half_t'(fill_term_re[4*h+2]) + half_t'(fill_term_re[4*h+3]);
+        fill_part_im[h] <= half_t'(fill_term_im[4*h]) + half_t'(fill_term_im[4*h+1]) +
+                           half_t'(fill_term_im[4*h+2]) + half_t'(fill_term_im[4*h+3]);
       end
+      fill_part_re[2] <= half_t'(fill_term_re[TAPS]) + half_t'(fill_term_re[TAPS+1]);
+      fill_part_im[2] <= half_t'(fill_term_im[TAPS]) + half_t'(fill_term_im[TAPS+1]);
     end
   end
 
@@ -146,37 +187,44 @@ module cpd_est_outlier
   // Stage 3, prediction
   // ---------------------------------------------------------------------------
   complex_t predicted;
+  complex_t fill;
   entry_t   s3_entry;
   logic     s3_valid;
 
   always_ff @(posedge clk) begin
     if (s2_valid) begin
-      s3_entry    <= s2_entry;
+      s3_entry <= s2_entry;
       predicted.i <= round_sat(sum_t'(half_re[0]) + sum_t'(half_re[1]));
       predicted.q <= round_sat(sum_t'(half_im[0]) + sum_t'(half_im[1]));
+      fill.i <= round_sat(
+          sum_t'(fill_part_re[0]) + sum_t'(fill_part_re[1]) + sum_t'(fill_part_re[2])
+      );
+      fill.q <= round_sat(
+          sum_t'(fill_part_im[0]) + sum_t'(fill_part_im[1]) + sum_t'(fill_part_im[2])
+      );
     end
   end
 
   // ---------------------------------------------------------------------------
   // Stage 4, error energy and predicted power
   // ---------------------------------------------------------------------------
-  out_diff_t                diff_i;
-  out_diff_t                diff_q;
-  logic      [ERROR_W-1:0]  error;
-  logic      [POWER_W-1:0]  power;
-  complex_t                 s4_predicted;
-  entry_t                   s4_entry;
-  logic                     s4_valid;
+  out_diff_t               diff_i;
+  out_diff_t               diff_q;
+  logic      [ERROR_W-1:0] error;
+  logic      [POWER_W-1:0] power;
+  complex_t                s4_fill;
+  entry_t                  s4_entry;
+  logic                    s4_valid;
 
   assign diff_i = out_diff_t'(s3_entry.value.i) - out_diff_t'(predicted.i);
   assign diff_q = out_diff_t'(s3_entry.value.q) - out_diff_t'(predicted.q);
 
   always_ff @(posedge clk) begin
     if (s3_valid) begin
-      s4_entry     <= s3_entry;
-      s4_predicted <= predicted;
-      error        <= ERROR_W'(diff_i * diff_i) + ERROR_W'(diff_q * diff_q);
-      power        <= POWER_W'(predicted.i * predicted.i) + POWER_W'(predicted.q * predicted.q);
+      s4_entry <= s3_entry;
+      s4_fill  <= fill;
+      error    <= ERROR_W'(diff_i * diff_i) + ERROR_W'(diff_q * diff_q);
+      power    <= POWER_W'(predicted.i * predicted.i) + POWER_W'(predicted.q * predicted.q);
     end
   end
 
@@ -200,23 +248,63 @@ module cpd_est_outlier
 
   always_ff @(posedge clk) begin
     if (!rst_n || symbol_start) begin
-      s1_valid  <= 1'b0;
-      s2_valid  <= 1'b0;
-      s3_valid  <= 1'b0;
-      s4_valid  <= 1'b0;
-      out_valid <= 1'b0;
+      s1_valid <= 1'b0;
+      s2_valid <= 1'b0;
+      s3_valid <= 1'b0;
+      s4_valid <= 1'b0;
     end else begin
-      s1_valid  <= in_valid;
-      s2_valid  <= s1_valid;
-      s3_valid  <= s2_valid;
-      s4_valid  <= s3_valid;
-      out_valid <= s4_valid;
+      s1_valid <= in_valid;
+      s2_valid <= s1_valid;
+      s3_valid <= s2_valid;
+      s4_valid <= s3_valid;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Output queue
+  // ---------------------------------------------------------------------------
+  // Slot n mod 4 holds entry n. An outlier holds the head until the entry two
+  // places after it reaches stage 4 with its replacement. Later entries queue
+  // behind it and drain in the writer's gaps, so at most three slots are used.
+  complex_t                   queue_value   [QUEUE_DEPTH];
+  logic     [QUEUE_DEPTH-1:0] queue_pending;
+  logic     [  QUEUE_PTR_W:0] queue_wr;
+  logic     [  QUEUE_PTR_W:0] queue_rd;
+  logic     [QUEUE_PTR_W-1:0] write_slot;
+  logic     [QUEUE_PTR_W-1:0] fill_slot;
+  logic     [QUEUE_PTR_W-1:0] read_slot;
+
+  assign write_slot = queue_wr[QUEUE_PTR_W-1:0];
+  assign fill_slot  = write_slot - QUEUE_PTR_W'(2);
+  assign read_slot  = queue_rd[QUEUE_PTR_W-1:0];
+  assign out_valid  = (queue_wr != queue_rd) && !queue_pending[read_slot];
+  assign out_value  = queue_value[read_slot];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || symbol_start) begin
+      queue_pending <= '0;
+      queue_wr      <= '0;
+      queue_rd      <= '0;
+    end else begin
+      if (s4_valid) begin
+        queue_pending[write_slot] <= outlier;
+        queue_wr                  <= queue_wr + 1'b1;
+        if (queue_pending[fill_slot]) begin
+          queue_pending[fill_slot] <= 1'b0;
+        end
+      end
+      if (out_valid) begin
+        queue_rd <= queue_rd + 1'b1;
+      end
     end
   end
 
   always_ff @(posedge clk) begin
     if (s4_valid) begin
-      out_value <= outlier ? s4_predicted : s4_entry.value;
+      queue_value[write_slot] <= s4_entry.value;
+      if (queue_pending[fill_slot]) begin
+        queue_value[fill_slot] <= s4_fill;
+      end
     end
   end
 

@@ -8,6 +8,7 @@ rtl/est/cpd_est_rotator.sv
 rtl/est/cpd_est_cordic.sv
 rtl/est/cpd_est_slope_div.sv
 rtl/est/cpd_est_outlier_rom.sv
+rtl/est/cpd_est_outlier_fill_rom.sv
 rtl/est/cpd_est_outlier.sv
 rtl/est/cpd_est_line.sv
 rtl/est/cpd_est_noise.sv

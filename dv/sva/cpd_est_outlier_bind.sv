@@ -1,0 +1,16 @@
+// =============================================================================
+// cpd_est_outlier_bind.sv : binds the outlier queue checker
+// =============================================================================
+
+bind cpd_est_outlier cpd_est_outlier_chk u_outlier_chk (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .symbol_start(symbol_start),
+    .push        (s4_valid),
+    .write_slot  (write_slot),
+    .read_slot   (read_slot),
+    .pending     (queue_pending),
+    .queue_wr    (queue_wr),
+    .queue_rd    (queue_rd),
+    .out_valid   (out_valid)
+);

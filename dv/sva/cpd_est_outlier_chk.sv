@@ -1,0 +1,55 @@
+// =============================================================================
+// cpd_est_outlier_chk.sv : outlier output queue invariants
+// =============================================================================
+
+module cpd_est_outlier_chk #(
+    parameter int unsigned QUEUE_DEPTH = 4,
+    parameter int unsigned QUEUE_PTR_W = 2
+) (
+    input logic                   clk,
+    input logic                   rst_n,
+    input logic                   symbol_start,
+    input logic                   push,
+    input logic [QUEUE_PTR_W-1:0] write_slot,
+    input logic [QUEUE_PTR_W-1:0] read_slot,
+    input logic [QUEUE_DEPTH-1:0] pending,
+    input logic [  QUEUE_PTR_W:0] queue_wr,
+    input logic [  QUEUE_PTR_W:0] queue_rd,
+    input logic                   out_valid
+);
+
+  logic [QUEUE_PTR_W:0] used;
+
+  assign used = queue_wr - queue_rd;
+
+  // ---------------------------------------------------------------------------
+  // Occupancy
+  // ---------------------------------------------------------------------------
+  a_room :
+  assert property (@(posedge clk) disable iff (!rst_n || symbol_start)
+      push && !out_valid |-> used < (QUEUE_PTR_W + 1)'(QUEUE_DEPTH))
+  else $error("cpd_est_outlier_chk: entry pushed into a full queue");
+
+  a_used :
+  assert property (@(posedge clk) disable iff (!rst_n || symbol_start)
+      used <= (QUEUE_PTR_W + 1)'(QUEUE_DEPTH - 1))
+  else $error("cpd_est_outlier_chk: %0d entries queued", used);
+
+  a_slot_free :
+  assert property (@(posedge clk) disable iff (!rst_n || symbol_start)
+      push |-> !pending[write_slot])
+  else $error("cpd_est_outlier_chk: slot %0d overwritten while its outlier waits", write_slot);
+
+  // ---------------------------------------------------------------------------
+  // Replacement
+  // ---------------------------------------------------------------------------
+  a_valid_only_resolved :
+  assert property (@(posedge clk) disable iff (!rst_n) out_valid |-> !pending[read_slot])
+  else $error("cpd_est_outlier_chk: replaced entry left before its fill");
+
+  // Every segment ends in virtual points, so no entry waits past its symbol
+  a_empty_at_start :
+  assert property (@(posedge clk) disable iff (!rst_n) symbol_start |-> queue_wr == queue_rd)
+  else $error("cpd_est_outlier_chk: %0d entries left at the symbol start", used);
+
+endmodule
