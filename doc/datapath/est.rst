@@ -923,6 +923,14 @@ guard meets its target of about -40 dB over the outer 300 carriers at GI 1/64 th
 span margins and the span-end prediction. At GI 1/128 it reaches -25.9 dB, because the
 look-ahead line cannot hold the 14 pilots of a prediction at P = 96.
 
+In two further tests a tone 10 dB above a data cell is added on continual pilot 96 (window
+carrier 1383), which lies on the grid in symbols 0 and 4, with noise 41 dB below the data
+cells. The outlier rule replaces that pilot in both symbols, at GI 1/64 with random
+``valid``, class and ``ready`` and at GI 1/128 with the line at its longest wait of 10·P
+cells. The checker ``cpd_est_outlier_chk`` asserts that the output queue never holds more
+than three entries, that no waiting entry is overwritten or leaves before its replacement,
+and that the queue is empty at every symbol start.
+
 The unit tests also compare every exported grid value with the model, with ``grid_ready``
 high on 30% of the clocks in one case. With Gaussian noise on every cell (two-path channel,
 200 cell units per component at the base exponent) the mean reported variance against the

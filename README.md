@@ -98,7 +98,7 @@ model cell by cell, and with the transmitted cells for MER.
 | Ready low on 80% of cycles | no loss, bit-exact | no lost sample | `top_ready20`, `top_auto_clean_6mhz_ready20` |
 | Weight against MER, median per symbol | within 0.5 to 9.7 dB in the passing tests | 10 dB (test tolerance) | `top_weights_*`, `top_clean_*`, `top_est2d_*`, automatic tests with noise |
 | Notches, several and close together | 52.3 to 55.7 dB, data cells per symbol as the model | | `top_notch_*` |
-| Ingress tone on CP 96 | 55.3 dB, only its carrier flagged | | `top_ingress_cp96`, `top_meas_ingress_cp96` |
+| Ingress tone on CP 96 | 55.3 dB, only its carrier flagged, other groups' MER within 0.10 dB and median weights within 0.50 dB of the same case without the tone | 0.5 dB and 1 dB | `top_ingress_cp96`, `top_meas_ingress_cp96` |
 | Echo profile, strongest echo | 20.00 samples, -6.18 dB, as the model | | `top_meas_echo20` |
 | MER words against a floating-point average | 0.061 / 0.028 / 0.021 dB at 1 / 8 / 64 carriers a group | 0.1 dB (specification) | `top_meas_mer_group*` |
 | FFT SQNR against NumPy, worst case (tone between bins) | 68.9 dB | at least 60 dB | `fft_tone` |
@@ -127,7 +127,6 @@ tests are listed with their reasons in `dv/known_issues.list`.
 | Static sub-sample offset after a restart (`top_auto_signal_gap`, `top_est2d_auto_lock_loss`) | 34.0 and 25.0 dB against 35 dB, bit-exact with the model. The clock loop takes the half-sample offset of the restarted sample grid out through the rate, so the window drifts by 6 to 10 ppm after the relock. Taking the timing at the reference as zero is not built |
 | Position steps in two-dimensional mode (`top_est2d_auto_slip`) | The jump path takes an input slip out with whole-sample slips and a fractional Farrow position step, but the step does not reach the window offset, so the time interpolation mixes pilots of two timings (sent symbols 15 and 17 at 10.2 and 5.4 dB). Carrying the step in the descriptor, or flushing at it, is not built |
 | Filter class from late echoes | The CIR of the Dx·Dy grid wraps at 42.7 samples (GI 1/64), so an echo past the guard reads as an early path and class 3 is kept; the two-dimensional MER after a -6 dB echo at 80 or 100 samples stays at 23 or 13.5 dB (seen in the model) |
-| Ingress on CP 96, other groups (`top_meas_ingress_cp96`) | Only CP 96 is flagged, but the pilot that replaces the tone is predicted from earlier pilots only, so another group's MER moves 1.72 dB (0.5 dB allowed) and a median weight 9.0 dB (1 dB allowed) |
 | MER word at high MER (`top_meas_notch_reversed`) | One word is 0.094 dB from the floating-point average against 0.05 dB at 54.8 dB, because the 4096-QAM decision points are rounded to 1/256 |
 | Two-dimensional notches at GI 1/128 (`top_est2d_notch_gi128`) | 43.2 dB against 45 dB, bit-exact with the model. At this window position the 4-sample ramp of the manual window makes the continual pilots nearly cancel, so each symbol's CPE is off by up to 0.94 degree, and the time interpolation mixes pilots derotated by their neighbours' CPE. A CPE taken after removing the ramp gives 52.8 dB in the model and is not built |
 | Weights after a channel change (`top_est2d_echo_midrun`, `top_fo_echo_step`, `est_noise_fall`) | Group states now follow a fall of the average, but on the symbol where an echo appears the two-dimensional residuals report the mixed channel 12 dB above its effect on the cells (13.3 dB gap), frequency-only cells read their group state as it stood at the symbol start (20.9 dB gap on a sudden echo), and frequency-only weights trail an 18 dB fall of the noise by up to 11.8 dB (10 dB allowed) |
