@@ -927,7 +927,8 @@ In two further tests a tone 10 dB above a data cell is added on continual pilot 
 carrier 1383), which lies on the grid in symbols 0 and 4, with noise 41 dB below the data
 cells. The outlier rule replaces that pilot in both symbols, at GI 1/64 with random
 ``valid``, class and ``ready`` and at GI 1/128 with the line at its longest wait of 10·P
-cells. The checker ``cpd_est_outlier_chk`` asserts that the output queue never holds more
+cells. These tests compare every output word with the receiver's bit-true model
+(``dv/model``), which carries the outlier rule. The checker ``cpd_est_outlier_chk`` asserts that the output queue never holds more
 than three entries, that no waiting entry is overwritten or leaves before its replacement,
 and that the queue is empty at every symbol start.
 
