@@ -162,7 +162,9 @@ Backpressure
 ``m_axis_tready`` may be held low for any time. The formatter's elastic buffer holds 4,096
 cells, more than a symbol, and a further symbol waits in its FFT result buffer. One symbol
 period of ``m_axis_tready`` low is therefore ridden out without loss, as is ``m_axis_tready``
-low on 80% of cycles. Longer stalls end in an FFT overrun (section `Errors and events`_).
+low on 80% of cycles. This holds in the estimator's two-dimensional mode as well, because a
+break of its symbol timeline releases no more than one held symbol per arriving symbol.
+Longer stalls end in an FFT overrun (section `Errors and events`_).
 
 Carrier geometry
 ----------------

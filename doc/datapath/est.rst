@@ -447,10 +447,10 @@ The values are held in a 76-entry buffer written as the grid pilots pass and str
 the symbol's last cell, one per clock while ``grid_ready`` is high. A data symbol that starts
 while the previous grid is still being streamed is not exported. It is counted in
 ``est_status.grid_drops`` (8 bits, wrapping, cleared by the datapath reset), and the main
-path never waits for the export. Preamble symbols are not exported, and neither are the data
-symbols that the timeline emits by a flush in two-dimensional mode (section
-`Timeline breaks and flush`_). Flushed symbols leave back to back, so a drop among them would
-depend on clocks. They are not counted in ``grid_drops``, and the echo periods of the
+path never waits for the export. Preamble symbols are not exported, and neither are the
+flushed data symbols of the two-dimensional mode (section `Timeline breaks and flush`_).
+The flushed symbols of a restart or idle flush leave back to back, so a drop among them
+would depend on clocks. They are not counted in ``grid_drops``, and the echo periods of the
 measurement unit are made of the grids of the other data symbols only.
 
 Two-dimensional grid
@@ -571,31 +571,31 @@ Class Delay range, P = 12   Limit, P = 12  Limit, P = 24  Limit, P = 48  Limit, 
 ===== ===================== ============== ============== ============== ==============
 
 The columns P = 48 and P = 96 apply to the symbols that the timeline estimates from their
-own pilots. A data symbol emitted on the arrival of a later one (item 3 of section
-`Order of symbols`_) takes the S reported when its first cell is accepted. A data symbol
-emitted by a flush takes the S of the last data symbol emitted on arrival before it, and
-looks it up in the column of its own grid. S counts as 0 with c = 0 until the first echo
-evaluation after the datapath reset, that is until ``meas_status.echo_updates`` first
-changes, and a flushed symbol also takes c = 0 when no symbol emitted on arrival since the
+own pilots. An unflushed data symbol, emitted on the arrival of a later one of its own
+timeline (item 3 of section `Order of symbols`_), takes the S reported when its first cell
+is accepted. A flushed data symbol takes the S of the last unflushed data symbol emitted
+before it, and looks it up in the column of its own grid. S counts as 0 with c = 0 until the
+first echo evaluation after the datapath reset, that is until ``meas_status.echo_updates``
+first changes, and a flushed symbol also takes c = 0 when no unflushed symbol since the
 datapath reset had a spread. The class therefore changes only at a symbol boundary. A
 forced class (``cfg.fclass_force`` = 1) applies in both modes, as before.
 
 The measurement unit updates S at the end of each echo evaluation. Let the last CIR block of
 an echo period be the grid of the emitted data symbol m. The export, inverse transform and
 bin stream of that grid end at least 9,000 clocks after the symbol's last cell, and with the
-evaluation and a wait for the FFT engine the evaluation ends within 19,000 clocks. A data
-symbol emitted on arrival reaches the core at least 27,000 clocks after the last cell of the
+evaluation and a wait for the FFT engine the evaluation ends within 19,000 clocks. An
+unflushed data symbol reaches the core at least 27,000 clocks after the last cell of the
 data symbol emitted before it, because a symbol period is 33,024 clocks or more, a symbol
 takes at most 6,000 clocks in the core, and the earlier symbol left on an earlier arrival or
-by a flush before it. So the spread of that period applies from the first data symbol
-emitted on arrival with sequence number m + 1 or later, and the flushed symbols that follow
-take it from there. A model reproduces this in symbol terms.
+by a flush before it. So the spread of that period applies from the first unflushed data
+symbol with sequence number m + 1 or later, and the flushed symbols that follow take it
+from there. A model reproduces this in symbol terms.
 
-The symbols of a flush leave back to back, and a restart flush can follow a symbol emitted on
-arrival within a few hundred clocks. An evaluation can therefore end during a flush at a
-clock that depends on the stalls of the output, which is why a flushed symbol does not read
-S itself. The rule above holds while the core takes each symbol emitted on arrival as it
-arrives. When the output has been held so long that the core starts such a symbol less than
+The symbols of a restart or idle flush leave back to back, and a restart flush can follow
+an unflushed symbol within a few hundred clocks. An evaluation can therefore end during a
+flush at a clock that depends on the stalls of the output, which is why a flushed symbol
+does not read S itself. The rule above holds while the core takes each unflushed symbol as
+it arrives. When the output has been held so long that the core starts such a symbol less than
 19,000 clocks after the last cell of the symbol before, the spread can apply one data symbol
 later.
 
@@ -665,7 +665,8 @@ Field            Content
 ``two_d``        1 when the symbol is estimated on the grid of Dx carriers with the pilot
                  values below, 0 when it is estimated in frequency only. Constant within a
                  symbol, 0 for a preamble
-``flushed``      1 when the symbol leaves by a flush, constant over the symbol
+``flushed``      1 for a flushed symbol, that is a data symbol of a closed timeline,
+                 constant over the symbol
 ``pilot_valid``  1 on every live grid carrier of a symbol with ``two_d`` = 1, else 0
 ``pilot_i``,     The time-interpolated least-squares pilot value V of the cell, 18 bits
 ``pilot_q``      each, valid with ``pilot_valid``
@@ -742,19 +743,24 @@ The symbol buffer holds up to three data symbols. The timeline takes the arrivin
 one at a time, in the order below, and each arriving symbol is handled completely before
 the next one is taken.
 
-1. If the arriving symbol breaks the timeline (next section), the held symbols are flushed
-   first.
+1. If the arriving symbol breaks the timeline (next section), the timeline is closed. The
+   held symbols stay in the buffer.
 2. A preamble bypasses the buffer and is emitted as it arrives, with ``two_d`` = 0. It
    leaves ahead of the data symbols still held, which are the last three data symbols of
    the frame before it.
 3. A data symbol that finds three symbols held releases the oldest one, which is emitted
-   with ``two_d`` = 1 while the arriving symbol is written in its place, cell by cell. The
-   arriving symbol's pilots take part in the emitted symbol's values.
+   while the arriving symbol is written in its place, cell by cell. When the released symbol
+   belongs to the arriving symbol's timeline, it is emitted with ``two_d`` = 1 and the
+   arriving symbol's pilots take part in its values. When it belongs to a closed timeline,
+   it is emitted as a flushed symbol (next section) and the arriving symbol's pilots take
+   no part.
 4. A data symbol that finds fewer than three held is only stored.
 
 The output moves whole symbols and never interleaves two of them. Data symbols always leave
-in arrival order. A data symbol arriving at position t is therefore emitted while the data
-symbol at t + 3 arrives, at the latest at the next flush.
+in arrival order. A data symbol arriving at position t is therefore emitted while the third
+data symbol after it arrives, whether or not the timeline breaks in between, or at the
+latest at the next idle or restart flush. Every data symbol that arrives releases at most
+one held symbol.
 
 Timeline breaks and flush
 ^^^^^^^^^^^^^^^^^^^^^^^^^
@@ -770,22 +776,39 @@ An arriving symbol breaks the timeline when any of the following holds.
 * It is a data symbol, the timeline holds at least one data symbol, and its ``gi128``
   differs from the previous data symbol's.
 
-A flush emits every held symbol, oldest first, with the pilots received so far and without
-waiting for later symbols. When the timeline holds four data symbols or more, each flushed
-symbol is emitted with ``two_d`` = 1 and the values of the previous section. Where the later
-pilot of a carrier has not arrived, the earlier one is then always received and is used
-alone. When the timeline holds fewer than four data symbols, some combs have no pilot yet,
-so each flushed symbol is emitted with ``two_d`` = 0 and the core estimates it from its own
-pilots with the frequency-only filters. After a flush the timeline is empty, and the
-arriving data symbol starts a new one at position 0.
+A closed timeline takes no further pilots. Each of its held symbols is a flushed symbol
+(``flushed`` = 1) and is emitted with the pilots of its own timeline received before the
+break, when the third data symbol after it arrives or at an earlier idle or restart flush.
+When the closed timeline holds four data symbols or more, its flushed symbols are emitted
+with ``two_d`` = 1 and the values of the previous section, with the position of the last
+data symbol of the closed timeline as the last one received. Where the later pilot of a
+carrier has not arrived, the earlier one is then always received and is used alone. When
+the closed timeline holds fewer than four data symbols, some combs have no pilot yet, so
+each of its symbols is emitted with ``two_d`` = 0 and the core estimates it from its own
+pilots with the frequency-only filters. After a break the arriving data symbol starts a new
+timeline at position 0, and the symbols of the new timeline never use a pilot of a closed
+one. A preamble that breaks the timeline closes it in the same way, and the next data
+symbol starts a new timeline.
+
+The history therefore holds two banks of the last two values of each grid carrier. The
+arriving symbols write the current bank. A break that closes a timeline of four data
+symbols or more makes the other bank current and keeps the closed timeline's bank until its
+last flushed symbol has left, which is at most three data arrivals later. A timeline that
+reaches four data symbols needs four arrivals, so a bank is never wanted by two timelines at
+once. A break of a shorter timeline keeps the current bank, because its flushed symbols read
+no pilot.
+
+A flush emits every held symbol at once, oldest first, each with the values of its own
+timeline, and closes the current timeline first. Only a restart and the idle time start a
+flush, because no data symbol arrives to release the held ones.
 
 A restart (``cfg_bus.restart``) flushes the held symbols as soon as the last symbol released
 before it has arrived completely. The sequencer gives that symbol's ``seq`` on
 ``cfg_bus.released_seq`` with ``released_any`` set, both sampled with the restart pulse, and
 the flush is applied at once when the symbol has already arrived. Without ``released_any``
 the restart changes nothing. Every symbol of the new run carries a later position in the
-order of arrival, and its first symbol carries ``desc.flush``, which would flush the same
-held symbols with the same pilots. The restart flush therefore changes only when the held
+order of arrival, and its first symbol carries ``desc.flush``, which would close the same
+timeline with the same pilots. The restart flush therefore changes only when the held
 symbols leave, so they leave before reacquisition instead of after it. That first symbol
 then finds the timeline empty.
 
@@ -794,11 +817,12 @@ The held symbols are also flushed when no cell has arrived at the estimator for 
 in the 8 MHz mode and 2.95 in the 6 MHz mode. The flush lets the last symbols of a burst
 leave and, after a loss of lock, lets the held symbols leave before reacquisition. The estimator's input idles that
 long only when symbols are missing, after a restart or when the input stops, and the next
-symbol after missing symbols carries ``desc.flush``. That symbol would flush the same held
-symbols with the same pilots, and it finds the timeline empty instead. The idle flush
-therefore changes when the held symbols leave, but not their content, their order or the
-count of flush events, unless the input pauses for that long without a lost symbol. A model
-can place it at the next symbol with ``desc.flush`` and at the end of the input.
+symbol after missing symbols carries ``desc.flush``. That symbol would close the same
+timeline with the same pilots, and it finds the timeline empty instead. The idle flush
+therefore changes when the held symbols leave and whether a later preamble leaves ahead of
+them, but not their content, the order of the data symbols or the count of flush events. A
+model places it ahead of the first symbol that arrives after an input pause of 2^17 clocks
+or more and at the end of the input.
 
 The datapath reset, including ``CTRL.ENABLE`` = 0, discards the held symbols together with
 every other symbol in flight, and they are neither emitted nor counted.
@@ -812,11 +836,11 @@ table. The counts are cleared by the datapath reset.
 ========================== ================================================================
 Field                      Content
 ========================== ================================================================
-``est_events[EV_FLUSH]``   One clock for each flush that emits at least one held symbol,
-                           whether a break, a restart or the idle time starts it. In
-                           frequency-only mode, one clock for each arriving symbol with
-                           ``desc.flush`` set
-``est_status.flushed``     Data symbols emitted by a flush, 8 bits, wrapping
+``est_events[EV_FLUSH]``   One clock for each timeline closed while it holds at least one
+                           held symbol, whether a break, a restart or the idle time closes
+                           it. In frequency-only mode, one clock for each arriving symbol
+                           with ``desc.flush`` set
+``est_status.flushed``     Flushed data symbols emitted, 8 bits, wrapping
 ``est_status.two_d``       ``two_d`` of the last data symbol emitted to the core
 ========================== ================================================================
 
@@ -826,17 +850,29 @@ Symbol buffer and throughput
 The buffer holds 3 slots of 1,800 words, each word two cells of 36 bits, in single-port RAMs
 behind ``cpd_ram_sp`` (a 64-bit and an 8-bit part). An arriving data symbol writes word w of
 its slot in the clock after the emitted symbol's word w has been read, so the timeline takes
-one arriving and emits one held cell per clock. The history holds 300 words of two pilots with their exponents (a 64-bit and an 18-bit
-part).
-A flush emits one cell per clock and holds the arriving symbol until it ends. A preamble and
+one arriving and emits one held cell per clock. The history holds two banks of 300 words of
+two pilots with their exponents (a 64-bit and an 18-bit part). Each grid carrier is read
+twice, once in the emitted symbol's bank for its values and once in the current bank for the
+arriving symbol's write. A restart or idle flush emits one cell per clock. A preamble and
 every symbol in frequency-only mode pass the timeline without a clock of delay, once the
 previous symbol has left it.
 
 An emitted cell reaches the core 12 clocks after the arriving cell at the same span index
-when the core is ready, and a 16-entry FIFO absorbs the core's stalls. A flush of three
-symbols holds the arriving symbol for 10,800 cells plus the core's gaps between symbols,
-about 13,500 clocks, which is less than half of a symbol period (33,280 clocks in the 8 MHz
-mode and 44,373 in the 6 MHz mode), so the FFT engine's three buffers cover it.
+when the core is ready, and a 16-entry FIFO absorbs the core's stalls. An arriving symbol is
+taken only as fast as the symbol it releases can leave, so its FFT result buffer is held
+until about 3,600 cells have gone out. Because a break releases no more than an arrival in
+the same timeline, every symbol period asks the output for at most one symbol, a data
+symbol or a preamble, at every kind of break. At 20% ready the output carries about 6,650
+cells a symbol period (8,870 in the 6 MHz mode), well over the 3,408 cells of a symbol, so
+the backlog of a break is the same as that of any other symbol. With ``m_axis_tready`` low
+for one symbol period, the released symbol waits in the formatter's elastic buffer (4,096
+cells) and the arriving one in its FFT result buffer, which is the buffering that the
+interface specifies.
+
+A restart or idle flush emits up to three symbols back to back, 10,800 cells plus the core's
+gaps between symbols. It starts only when no symbol is arriving, after a restart or an input
+pause of 2^17 clocks, and at 20% ready it ends within about 1.7 symbol periods. After a
+restart the reacquisition takes longer than that before the next symbol is drained.
 
 Timeline verification
 ^^^^^^^^^^^^^^^^^^^^^
@@ -845,8 +881,11 @@ The unit testbench ``tb_cpd_est_hold`` drives the timeline alone with random cel
 ``desc.cpe``, ``desc.woff`` (-20 to +20) and block exponents (10 to 14 unless stated), a
 notch and random stalls on the cells, both class streams and the output. A Python model written from this
 section computes every emitted cell from the accepted inputs, and every field is compared,
-the pilot value wherever ``pilot_valid`` is set. The idle limit is shortened to 2^10 clocks
-in the testbench. The cases are listed in the following table.
+the pilot value wherever ``pilot_valid`` is set. The model also counts the cells emitted
+between the last cells of two consecutive arriving symbols without a pause between them,
+and fails a test where that count exceeds 3,664 (one symbol plus the pipeline and FIFO).
+The idle limit is shortened to 2^10 clocks in the testbench. The cases are listed in the
+following table.
 
 ================== ==========================================================================
 Test               Sequence
@@ -857,6 +896,8 @@ est_hold_gi128     The same at GI 1/128 with valid 60%, classes 70% and ready 50
 est_hold_flush     Breaks by ``desc.flush`` with a full and a short timeline, an l mod 4
                    jump, a frame that breaks at the next preamble, a guard change and a
                    preamble with ``desc.flush``, exponents 0 to 31
+est_hold_break     Frames of 5 to 7 data symbols, breaks by ``desc.flush`` one, two and
+                   three data symbols apart, ready 20%
 est_hold_idle      Idle flushes ahead of a symbol with ``desc.flush``, in a pause without a
                    lost symbol and at the end, exponents 2 to 28
 est_hold_restart   Two restarts during the last symbol released before them, each flush
