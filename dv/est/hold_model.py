@@ -17,6 +17,7 @@ MARGIN = 96
 DY = 4
 CLS_DATA = 6
 LS_SCALE = 56174
+ARRIVAL_CELLS = SPAN + 64
 SINE = [round(65536 * math.sin(i * math.pi / 512)) for i in range(257)]
 
 
@@ -55,6 +56,10 @@ class Symbol:
         self.cells = []
         self.pos = 0
         self.pilots = {}
+        self.line = None
+        self.closed = False
+        self.two_d = False
+        self.last_pos = 0
 
     @property
     def lmod(self):
@@ -92,7 +97,7 @@ class Timeline:
 
     def aligned(self, pos, k, sym):
         """Pilot of timeline position pos at carrier k in units of sym's exponent."""
-        source = self.timeline[pos]
+        source = sym.line[pos]
         shift = source.exponent - sym.exponent
         if shift >= 0:
             return tuple(sat18(v * (1 << shift)) for v in source.pilots[k])
@@ -124,14 +129,25 @@ class Timeline:
         if not sym.preamble:
             self.two_d_last = int(two_d)
 
-    def flush(self):
-        two_d = len(self.timeline) >= DY
-        last_pos = len(self.timeline) - 1
-        for sym in self.held:
-            self.emit(sym, two_d, last_pos, True)
-            self.flushed += 1
-        self.held = []
+    def close(self):
+        """A break ends the timeline; its held symbols keep their own pilots."""
+        open_held = [sym for sym in self.held if not sym.closed]
+        self.flush_events += 1 if open_held else 0
+        for sym in open_held:
+            sym.closed = True
+            sym.two_d = len(self.timeline) >= DY
+            sym.last_pos = len(self.timeline) - 1
         self.timeline = []
+
+    def emit_flushed(self, sym):
+        self.emit(sym, sym.two_d, sym.last_pos, True)
+        self.flushed += 1
+
+    def flush(self):
+        self.close()
+        for sym in self.held:
+            self.emit_flushed(sym)
+        self.held = []
 
     def arrive(self, sym):
         if not self.est_2d:
@@ -142,22 +158,25 @@ class Timeline:
         breaks = sym.flush or (not sym.preamble and previous is not None and (
             sym.lmod != (previous.lmod + 1) % 4 or sym.gi128 != previous.gi128))
         if breaks:
-            self.flush_events += 1 if self.held else 0
-            self.flush()
+            self.close()
         if sym.preamble:
             self.emit(sym, False, 0)
             return
         sym.pos = len(self.timeline)
+        sym.line = self.timeline
         self.timeline.append(sym)
         self.record_pilots(sym)
         if len(self.held) == 3:
-            self.emit(self.held.pop(0), True, sym.pos)
+            old = self.held.pop(0)
+            if old.closed:
+                self.emit_flushed(old)
+            else:
+                self.emit(old, True, sym.pos)
         self.held.append(sym)
 
     def idle(self):
         """An input pause longer than the idle limit flushes the held symbols."""
         if self.held:
-            self.flush_events += 1
             self.flush()
 
 
@@ -166,6 +185,7 @@ def main():
     events = []
     symbols = []
     seen = []
+    ends = []
     status = None
     for line in open(sys.argv[1]):
         fields = line.split()
@@ -177,6 +197,7 @@ def main():
             events.append(symbols[-1])
         elif tag == "G":
             events.append(None)
+            ends.append(None)
         elif tag == "I":
             symbols[-1].cells.append((values[1], values[2]))
         elif tag == "O":
@@ -184,6 +205,8 @@ def main():
             if not values[7]:
                 values[8] = values[9] = 0
             seen.append(tuple(values))
+        elif tag == "E":
+            ends.append(values[0])
         elif tag == "S":
             status = values
     model = Timeline(cfg)
@@ -215,6 +238,14 @@ def main():
         errors += 1
         print("FAIL status flushed, two_d, flush events: expected %s, seen %s" %
               (expected_status, status))
+    # Cells emitted while one symbol is taken, between pauses
+    most = max([b - a for a, b in zip(ends, ends[1:]) if a is not None and b is not None],
+               default=0)
+    if most > ARRIVAL_CELLS:
+        errors += 1
+        print("FAIL %d cells emitted while one symbol arrived, at most %d allowed" %
+              (most, ARRIVAL_CELLS))
+    print("FIGURE hold_most_cells_per_arrival %d" % most)
     order = []
     for cell in model.out:
         if cell[1] == 0:

@@ -135,6 +135,25 @@ module tb_cpd_est_hold;
         add(0, 1'b1, 1'b1, 1'b1);  // flush on a preamble
         for (l = 0; l < 3; l++) add(l, 1'b0, 1'b1, 1'b0);
       end
+      "break": begin
+        // Frames of 6, 7 and 5 data symbols, then breaks one, two and three symbols apart
+        for (l = 0; l < 6; l++) add(l, 1'b0, 1'b0, l == 0);
+        add(0, 1'b1, 1'b0, 1'b0);
+        for (l = 0; l < 7; l++) add(l, 1'b0, 1'b0, 1'b0);
+        add(0, 1'b1, 1'b0, 1'b0);
+        for (l = 0; l < 5; l++) add(l, 1'b0, 1'b0, 1'b0);
+        add(0, 1'b1, 1'b0, 1'b0);
+        for (l = 0; l < 5; l++) add(l, 1'b0, 1'b0, 1'b0);
+        add(5, 1'b0, 1'b0, 1'b1);
+        add(6, 1'b0, 1'b0, 1'b1);
+        add(7, 1'b0, 1'b0, 1'b0);
+        add(8, 1'b0, 1'b0, 1'b1);
+        for (l = 9; l < 12; l++) add(l, 1'b0, 1'b0, 1'b0);
+        add(12, 1'b0, 1'b0, 1'b1);
+        add(0, 1'b1, 1'b0, 1'b1);  // preamble break while flushed symbols wait
+        for (l = 0; l < 6; l++) add(l, 1'b0, 1'b0, 1'b0);
+        add(0, 1'b1, 1'b0, 1'b0);
+      end
       "restart": begin
         // A restart during the last symbol of the old run, then the next run
         for (l = 0; l < 7; l++) add(l, 1'b0, 1'b0, l == 0);
@@ -202,6 +221,9 @@ module tb_cpd_est_hold;
                   int'(cells.desc.exponent), int'(cells.desc.flush));
       end
       $fdisplay(dump, "I %0d %0d %0d", int'(cells.span), int'(cells.i), int'(cells.q));
+      if (cells.last) begin
+        $fdisplay(dump, "E %0d", out_cells);
+      end
     end
   end
 

@@ -45,9 +45,14 @@ module cpd_est_hold
     ST_FLUSH_RUN  = 4'd7
   } state_e;
 
+  // A closed slot keeps the settings of its own timeline until it leaves
   typedef struct packed {
     sym_desc_t             desc;
     logic [HOLD_POS_W-1:0] pos;
+    logic                  closed;
+    logic                  two_d;
+    logic [1:0]            ahead;
+    logic                  bank;
   } slot_t;
 
   function automatic logic [HOLD_ADDR_W-1:0] slot_base(input logic [HOLD_SLOT_W-1:0] slot);
@@ -60,6 +65,16 @@ module cpd_est_hold
 
   function automatic logic [HOLD_SLOT_W-1:0] slot_next(input logic [HOLD_SLOT_W-1:0] slot);
     slot_next = (slot == HOLD_SLOT_W'(HOLD_SLOTS - 1)) ? '0 : slot + 1'b1;
+  endfunction
+
+  // Place of a slot behind the head, 0 for the oldest
+  function automatic logic [HOLD_SLOT_W-1:0] slot_age(input logic [HOLD_SLOT_W-1:0] slot,
+                                                      input logic [HOLD_SLOT_W-1:0] first);
+    if (slot >= first) begin
+      slot_age = slot - first;
+    end else begin
+      slot_age = slot + HOLD_SLOT_W'(HOLD_SLOTS) - first;
+    end
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -98,9 +113,10 @@ module cpd_est_hold
   logic [HOLD_SLOT_W-1:0] head;
   logic [HOLD_COUNT_W-1:0] held;
   logic [HOLD_POS_W-1:0] timeline;  // data symbols in the timeline, saturating at Dy
+  logic [HOLD_COUNT_W-1:0] open_held;  // held symbols of the current timeline
+  logic bank;  // history bank of the current timeline
   logic [1:0] previous_lmod;
   logic previous_gi128;
-  logic resume_arrival;
   logic [IDLE_W-1:0] idle_count;
   sym_desc_t in_desc;
 
@@ -121,6 +137,8 @@ module cpd_est_hold
   logic fire;
   logic flush_fire;
   span_t flush_span;
+  logic head_closed;
+  logic emit_closed;
 
   assign first_seen = (state == ST_IDLE) && cells.valid && cells.first;
   assign breaks = cells.desc.flush || (!cells.desc.preamble && timeline != '0 &&
@@ -130,6 +148,8 @@ module cpd_est_hold
   assign restart_flush = restart_pending && (state == ST_IDLE) && arrived_any &&
                          arrived_seq == restart_seq;
   assign out_idle = !out_busy && !pipe_busy && fifo_count == '0;
+  assign head_closed = slots[head].closed;
+  assign emit_closed = held == HOLD_COUNT_W'(HOLD_SLOTS) && head_closed;
   // Free slot after the held ones, or the oldest when all three are held
   always_comb begin
     unique case (held)
@@ -145,6 +165,9 @@ module cpd_est_hold
   logic                        run_arrive;
   logic                        run_emit;
   logic                        run_two_d;
+  logic                        run_join;
+  logic                        run_arrive_bank;
+  logic                        run_emit_bank;
   logic      [            1:0] run_arrive_lmod;
   logic      [            1:0] run_emit_lmod;
   logic      [ HOLD_POS_W-1:0] run_emit_pos;
@@ -156,6 +179,9 @@ module cpd_est_hold
   logic                        run_gi128;
   logic      [  HOLD_DX_W-1:0] run_first_phase;
   logic      [            1:0] run_first_comb;
+  logic                        run_emit_gi128;
+  logic      [  HOLD_DX_W-1:0] run_emit_first_phase;
+  logic      [            1:0] run_emit_first_comb;
   phase_t                      run_cpe;
   woff_t                       run_woff;
   sym_desc_t                   out_desc;
@@ -191,60 +217,77 @@ module cpd_est_hold
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      run_arrive      <= 1'b0;
-      run_emit        <= 1'b0;
-      run_two_d       <= 1'b0;
-      run_arrive_lmod <= '0;
-      run_emit_lmod   <= '0;
-      run_emit_pos    <= '0;
-      run_ahead       <= '0;
-      run_arrive_exp  <= '0;
-      run_emit_exp    <= '0;
-      run_write_base  <= '0;
-      run_read_base   <= '0;
-      run_gi128       <= 1'b0;
-      run_first_phase <= '0;
-      run_first_comb  <= '0;
-      run_cpe         <= '0;
-      run_woff        <= '0;
-      out_desc        <= '0;
-      out_two_d       <= 1'b0;
-      out_flushed     <= 1'b0;
+      run_arrive           <= 1'b0;
+      run_emit             <= 1'b0;
+      run_two_d            <= 1'b0;
+      run_join             <= 1'b0;
+      run_arrive_bank      <= 1'b0;
+      run_emit_bank        <= 1'b0;
+      run_arrive_lmod      <= '0;
+      run_emit_lmod        <= '0;
+      run_emit_pos         <= '0;
+      run_ahead            <= '0;
+      run_arrive_exp       <= '0;
+      run_emit_exp         <= '0;
+      run_write_base       <= '0;
+      run_read_base        <= '0;
+      run_gi128            <= 1'b0;
+      run_first_phase      <= '0;
+      run_first_comb       <= '0;
+      run_emit_gi128       <= 1'b0;
+      run_emit_first_phase <= '0;
+      run_emit_first_comb  <= '0;
+      run_cpe              <= '0;
+      run_woff             <= '0;
+      out_desc             <= '0;
+      out_two_d            <= 1'b0;
+      out_flushed          <= 1'b0;
     end else if (start_arrival) begin
-      run_arrive      <= 1'b1;
-      run_emit        <= held == HOLD_COUNT_W'(HOLD_SLOTS);
-      run_two_d       <= 1'b1;
-      run_arrive_lmod <= in_desc.lidx[1:0];
-      run_emit_lmod   <= slots[head].desc.lidx[1:0];
-      run_emit_pos    <= slots[head].pos;
-      run_ahead       <= 2'd3;
-      run_arrive_exp  <= in_desc.exponent;
-      run_emit_exp    <= slots[head].desc.exponent;
-      run_write_base  <= slot_base(write_slot);
-      run_read_base   <= slot_base(head);
-      run_gi128       <= in_desc.gi128;
-      run_first_phase <= arrive_phase;
-      run_first_comb  <= arrive_comb;
-      run_cpe         <= in_desc.cpe;
-      run_woff        <= derotation_woff(in_desc.woff, in_desc.gi128, manual);
-      out_desc        <= slots[head].desc;
-      out_two_d       <= 1'b1;
-      out_flushed     <= 1'b0;
+      run_arrive           <= 1'b1;
+      run_emit             <= held == HOLD_COUNT_W'(HOLD_SLOTS);
+      run_two_d            <= !head_closed || slots[head].two_d;
+      run_join             <= !head_closed;
+      run_arrive_bank      <= bank;
+      run_emit_bank        <= head_closed ? slots[head].bank : bank;
+      run_arrive_lmod      <= in_desc.lidx[1:0];
+      run_emit_lmod        <= slots[head].desc.lidx[1:0];
+      run_emit_pos         <= slots[head].pos;
+      run_ahead            <= head_closed ? slots[head].ahead : 2'd3;
+      run_arrive_exp       <= in_desc.exponent;
+      run_emit_exp         <= slots[head].desc.exponent;
+      run_write_base       <= slot_base(write_slot);
+      run_read_base        <= slot_base(head);
+      run_gi128            <= in_desc.gi128;
+      run_first_phase      <= arrive_phase;
+      run_first_comb       <= arrive_comb;
+      run_emit_gi128       <= slots[head].desc.gi128;
+      run_emit_first_phase <= first_phase_held;
+      run_emit_first_comb  <= first_comb_held;
+      run_cpe              <= in_desc.cpe;
+      run_woff             <= derotation_woff(in_desc.woff, in_desc.gi128, manual);
+      out_desc             <= slots[head].desc;
+      out_two_d            <= !head_closed || slots[head].two_d;
+      out_flushed          <= head_closed;
     end else if (start_flush) begin
-      run_arrive      <= 1'b0;
-      run_emit        <= 1'b1;
-      run_two_d       <= timeline == HOLD_POS_W'(DY);
-      run_emit_lmod   <= slots[head].desc.lidx[1:0];
-      run_emit_pos    <= slots[head].pos;
-      run_ahead       <= 2'(held - 1'b1);
-      run_emit_exp    <= slots[head].desc.exponent;
-      run_read_base   <= slot_base(head);
-      run_gi128       <= slots[head].desc.gi128;
-      run_first_phase <= first_phase_held;
-      run_first_comb  <= first_comb_held;
-      out_desc        <= slots[head].desc;
-      out_two_d       <= timeline == HOLD_POS_W'(DY);
-      out_flushed     <= 1'b1;
+      run_arrive           <= 1'b0;
+      run_emit             <= 1'b1;
+      run_two_d            <= slots[head].two_d;
+      run_join             <= 1'b0;
+      run_emit_bank        <= slots[head].bank;
+      run_emit_lmod        <= slots[head].desc.lidx[1:0];
+      run_emit_pos         <= slots[head].pos;
+      run_ahead            <= slots[head].ahead;
+      run_emit_exp         <= slots[head].desc.exponent;
+      run_read_base        <= slot_base(head);
+      run_gi128            <= slots[head].desc.gi128;
+      run_first_phase      <= first_phase_held;
+      run_first_comb       <= first_comb_held;
+      run_emit_gi128       <= slots[head].desc.gi128;
+      run_emit_first_phase <= first_phase_held;
+      run_emit_first_comb  <= first_comb_held;
+      out_desc             <= slots[head].desc;
+      out_two_d            <= slots[head].two_d;
+      out_flushed          <= 1'b1;
     end
   end
 
@@ -252,8 +295,40 @@ module cpd_est_hold
   // Symbol sequence
   // ---------------------------------------------------------------------------
   logic flush_done;
+  logic close_break;
+  logic close_flush;
+  logic close_timeline;
 
   assign flush_done = flush_fire && flush_span == span_t'(SPAN_CELLS - 1);
+  assign close_break = first_seen && est_2d && setup_done && !(restart_flush && held != '0) &&
+                       breaks;
+  assign close_flush = (restart_flush && held != '0) || idle_flush;
+  assign close_timeline = close_break || close_flush;
+
+  // Closing: the open slots keep their timeline's length, place and bank
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int n = 0; n < HOLD_SLOTS; n++) begin
+        slots[n] <= '0;
+      end
+    end else if (close_timeline) begin
+      for (int n = 0; n < HOLD_SLOTS; n++) begin
+        if (slot_age(HOLD_SLOT_W'(n), head) < held && !slots[n].closed) begin
+          slots[n].closed <= 1'b1;
+          slots[n].two_d  <= timeline == HOLD_POS_W'(DY);
+          slots[n].ahead  <= 2'(held - 1'b1 - slot_age(HOLD_SLOT_W'(n), head));
+          slots[n].bank   <= bank;
+        end
+      end
+    end else if (start_arrival) begin
+      slots[write_slot].desc   <= in_desc;
+      slots[write_slot].pos    <= timeline;
+      slots[write_slot].closed <= 1'b0;
+      slots[write_slot].two_d  <= 1'b0;
+      slots[write_slot].ahead  <= '0;
+      slots[write_slot].bank   <= bank;
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -261,25 +336,29 @@ module cpd_est_hold
       head           <= '0;
       held           <= '0;
       timeline       <= '0;
+      open_held      <= '0;
+      bank           <= 1'b0;
       previous_lmod  <= '0;
       previous_gi128 <= 1'b0;
-      resume_arrival <= 1'b0;
       in_desc        <= '0;
       flush_span     <= '0;
       flushed        <= '0;
       two_d_last     <= 1'b0;
       flush_event    <= 1'b0;
-      for (int n = 0; n < HOLD_SLOTS; n++) begin
-        slots[n] <= '0;
-      end
     end else begin
       flush_event <= 1'b0;
+      if (close_timeline) begin
+        flush_event <= open_held != '0;
+        open_held   <= '0;
+        timeline    <= '0;
+        if (timeline == HOLD_POS_W'(DY)) begin
+          bank <= !bank;
+        end
+      end
       unique case (state)
         ST_IDLE: begin
-          if (restart_flush && held != '0) begin
-            flush_event    <= 1'b1;
-            resume_arrival <= 1'b0;
-            state          <= ST_FLUSH_WAIT;
+          if (close_flush) begin
+            state <= ST_FLUSH_WAIT;
           end else if (first_seen && !est_2d) begin
             in_desc     <= cells.desc;
             flush_event <= cells.desc.flush;
@@ -289,20 +368,7 @@ module cpd_est_hold
             end
           end else if (first_seen && setup_done) begin
             in_desc <= cells.desc;
-            if (breaks) begin
-              flush_event    <= held != '0;
-              resume_arrival <= 1'b1;
-              state          <= (held != '0) ? ST_FLUSH_WAIT : ST_START;
-              if (held == '0) begin
-                timeline <= '0;
-              end
-            end else begin
-              state <= ST_START;
-            end
-          end else if (idle_flush) begin
-            flush_event    <= 1'b1;
-            resume_arrival <= 1'b0;
-            state          <= ST_FLUSH_WAIT;
+            state   <= ST_START;
           end
         end
         ST_PASS_REQ: begin
@@ -319,13 +385,17 @@ module cpd_est_hold
           if (start_pass) begin
             state <= ST_PASS;
           end else if (start_arrival) begin
-            state                  <= ST_ARRIVE_REQ;
-            slots[write_slot].desc <= in_desc;
-            slots[write_slot].pos  <= timeline;
-            timeline               <= (timeline == HOLD_POS_W'(DY)) ? timeline : timeline + 1'b1;
-            previous_lmod          <= in_desc.lidx[1:0];
-            previous_gi128         <= in_desc.gi128;
-            if (held == HOLD_COUNT_W'(HOLD_SLOTS)) begin
+            state          <= ST_ARRIVE_REQ;
+            timeline       <= (timeline == HOLD_POS_W'(DY)) ? timeline : timeline + 1'b1;
+            previous_lmod  <= in_desc.lidx[1:0];
+            previous_gi128 <= in_desc.gi128;
+            if (held != HOLD_COUNT_W'(HOLD_SLOTS) || head_closed) begin
+              open_held <= open_held + 1'b1;
+            end
+            if (emit_closed) begin
+              flushed    <= flushed + 1'b1;
+              two_d_last <= slots[head].two_d;
+            end else if (held == HOLD_COUNT_W'(HOLD_SLOTS)) begin
               two_d_last <= 1'b1;
             end
           end
@@ -350,7 +420,7 @@ module cpd_est_hold
             state      <= ST_FLUSH_RUN;
             flush_span <= '0;
             flushed    <= flushed + 1'b1;
-            two_d_last <= timeline == HOLD_POS_W'(DY);
+            two_d_last <= slots[head].two_d;
           end
         end
         default: begin
@@ -358,14 +428,9 @@ module cpd_est_hold
             flush_span <= flush_span + 1'b1;
           end
           if (flush_done) begin
-            head <= slot_next(head);
-            held <= held - 1'b1;
-            if (held != 2'd1) begin
-              state <= ST_FLUSH_WAIT;
-            end else begin
-              timeline <= '0;
-              state    <= resume_arrival ? ST_START : ST_IDLE;
-            end
+            head  <= slot_next(head);
+            held  <= held - 1'b1;
+            state <= (held != 2'd1) ? ST_FLUSH_WAIT : ST_IDLE;
           end
         end
       endcase
@@ -453,38 +518,44 @@ module cpd_est_hold
   assign arrive.ready = fire && !(state == ST_PASS && in_desc.preamble);
 
   cpd_est_hold_pipe u_pipe (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .run_arrive     (run_arrive),
-      .run_emit       (run_emit),
-      .run_two_d      (run_two_d),
-      .run_arrive_lmod(run_arrive_lmod),
-      .run_emit_lmod  (run_emit_lmod),
-      .run_emit_pos   (run_emit_pos),
-      .run_ahead      (run_ahead),
-      .run_arrive_exp (run_arrive_exp),
-      .run_emit_exp   (run_emit_exp),
-      .run_write_base (run_write_base),
-      .run_read_base  (run_read_base),
-      .run_gi128      (run_gi128),
-      .run_first_phase(run_first_phase),
-      .run_first_comb (run_first_comb),
-      .run_cpe        (run_cpe),
-      .run_woff       (run_woff),
-      .first_carrier  (first_carrier),
-      .kmin           (kmin),
-      .kmax           (kmax),
-      .notch          (notch),
-      .enable         (pipe_enable),
-      .in_valid       (pipe_in_valid),
-      .in_span        (pipe_in_span),
-      .in_i           (cells.i),
-      .in_q           (cells.q),
-      .in_sign        (arrive.sign),
-      .busy           (pipe_busy),
-      .push           (push),
-      .push_data      (push_data),
-      .space_next     (space_next)
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .run_arrive          (run_arrive),
+      .run_emit            (run_emit),
+      .run_two_d           (run_two_d),
+      .run_join            (run_join),
+      .run_arrive_bank     (run_arrive_bank),
+      .run_emit_bank       (run_emit_bank),
+      .run_arrive_lmod     (run_arrive_lmod),
+      .run_emit_lmod       (run_emit_lmod),
+      .run_emit_pos        (run_emit_pos),
+      .run_ahead           (run_ahead),
+      .run_arrive_exp      (run_arrive_exp),
+      .run_emit_exp        (run_emit_exp),
+      .run_write_base      (run_write_base),
+      .run_read_base       (run_read_base),
+      .run_gi128           (run_gi128),
+      .run_first_phase     (run_first_phase),
+      .run_first_comb      (run_first_comb),
+      .run_emit_gi128      (run_emit_gi128),
+      .run_emit_first_phase(run_emit_first_phase),
+      .run_emit_first_comb (run_emit_first_comb),
+      .run_cpe             (run_cpe),
+      .run_woff            (run_woff),
+      .first_carrier       (first_carrier),
+      .kmin                (kmin),
+      .kmax                (kmax),
+      .notch               (notch),
+      .enable              (pipe_enable),
+      .in_valid            (pipe_in_valid),
+      .in_span             (pipe_in_span),
+      .in_i                (cells.i),
+      .in_q                (cells.q),
+      .in_sign             (arrive.sign),
+      .busy                (pipe_busy),
+      .push                (push),
+      .push_data           (push_data),
+      .space_next          (space_next)
   );
 
   // ---------------------------------------------------------------------------

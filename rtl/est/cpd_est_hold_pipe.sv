@@ -13,6 +13,9 @@ module cpd_est_hold_pipe
     input  logic                          run_arrive,
     input  logic                          run_emit,
     input  logic                          run_two_d,
+    input  logic                          run_join,
+    input  logic                          run_arrive_bank,
+    input  logic                          run_emit_bank,
     input  logic        [            1:0] run_arrive_lmod,
     input  logic        [            1:0] run_emit_lmod,
     input  logic        [ HOLD_POS_W-1:0] run_emit_pos,
@@ -24,6 +27,9 @@ module cpd_est_hold_pipe
     input  logic                          run_gi128,
     input  logic        [  HOLD_DX_W-1:0] run_first_phase,
     input  logic        [            1:0] run_first_comb,
+    input  logic                          run_emit_gi128,
+    input  logic        [  HOLD_DX_W-1:0] run_emit_first_phase,
+    input  logic        [            1:0] run_emit_first_comb,
     input  phase_t                        run_cpe,
     input  woff_t                         run_woff,
     input  carrier_t                      first_carrier,
@@ -55,6 +61,8 @@ module cpd_est_hold_pipe
   localparam int unsigned HIST_W = 2 * (2 * EST_W + EXP_W);
   localparam int unsigned HIST_LOW_W = HIST_W - HOLD_WIDE_W;
   localparam int unsigned HIST_ADDR_W = $clog2(HOLD_CARRIERS);
+  localparam int unsigned HIST_DEPTH = 2 * HOLD_CARRIERS;
+  localparam int unsigned HIST_BANK_W = $clog2(HIST_DEPTH);
 
   typedef struct packed {
     span_t                  span;
@@ -64,6 +72,9 @@ module cpd_est_hold_pipe
     logic                   on_grid;
     logic [1:0]             comb;
     logic [HIST_ADDR_W-1:0] carrier;
+    logic                   emit_grid;
+    logic [1:0]             emit_comb;
+    logic [HIST_ADDR_W-1:0] emit_carrier;
     logic                   live;
     logic                   pilot;
   } stage_t;
@@ -191,41 +202,41 @@ module cpd_est_hold_pipe
   // ---------------------------------------------------------------------------
   // Input: grid carrier counters
   // ---------------------------------------------------------------------------
-  logic [  HOLD_DX_W-1:0] dx_last;
-  logic [  HOLD_DX_W-1:0] last_phase;
-  logic [            1:0] last_comb;
-  logic [HIST_ADDR_W-1:0] last_count;
-  logic [  HOLD_DX_W-1:0] count_phase;
-  logic [            1:0] count_comb;
-  logic [HIST_ADDR_W-1:0] count_before;
-  logic                   wraps;
+  // The arriving and the emitted symbol each count carriers on their own grid,
+  // because a flushed symbol can leave on the arrival of a symbol with the
+  // other guard. Both grids are multiples of 12 absolute carriers.
+  logic [HOLD_DX_W-1:0] arrive_phase;
+  logic [1:0] arrive_comb;
+  logic [HIST_ADDR_W-1:0] arrive_carrier;
+  logic [HOLD_DX_W-1:0] emit_phase;
+  logic [1:0] emit_comb;
+  logic [HIST_ADDR_W-1:0] emit_carrier;
 
-  assign dx_last = run_gi128 ? HOLD_DX_W'(DX_1_128 - 1) : HOLD_DX_W'(DX_1_64 - 1);
-  assign wraps   = last_phase == dx_last;
+  cpd_est_hold_count u_count_arrive (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .enable     (side_enable[0] && in_valid),
+      .gi128      (run_gi128),
+      .first_phase(run_first_phase),
+      .first_comb (run_first_comb),
+      .span       (in_span),
+      .phase      (arrive_phase),
+      .comb       (arrive_comb),
+      .carrier    (arrive_carrier)
+  );
 
-  always_comb begin
-    if (in_span == '0) begin
-      count_phase  = run_first_phase;
-      count_comb   = run_first_comb;
-      count_before = '0;
-    end else begin
-      count_phase  = wraps ? '0 : last_phase + 1'b1;
-      count_comb   = wraps ? last_comb + 1'b1 : last_comb;
-      count_before = last_count;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      last_phase <= '0;
-      last_comb  <= '0;
-      last_count <= '0;
-    end else if (side_enable[0] && in_valid) begin
-      last_phase <= count_phase;
-      last_comb  <= count_comb;
-      last_count <= count_before + HIST_ADDR_W'(count_phase == '0);
-    end
-  end
+  cpd_est_hold_count u_count_emit (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .enable     (side_enable[0] && in_valid),
+      .gi128      (run_emit_gi128),
+      .first_phase(run_emit_first_phase),
+      .first_comb (run_emit_first_comb),
+      .span       (in_span),
+      .phase      (emit_phase),
+      .comb       (emit_comb),
+      .carrier    (emit_carrier)
+  );
 
   // ---------------------------------------------------------------------------
   // Stage 0: capture, carrier and window-offset ramp
@@ -236,15 +247,18 @@ module cpd_est_hold_pipe
 
   always_ff @(posedge clk) begin
     if (stage_enable[0]) begin
-      pipe[0].span    <= in_span;
-      pipe[0].i       <= in_i;
-      pipe[0].q       <= in_q;
-      pipe[0].sign    <= in_sign;
-      pipe[0].on_grid <= count_phase == '0;
-      pipe[0].comb    <= count_comb;
-      pipe[0].carrier <= count_before;
-      pipe[0].live    <= 1'b0;
-      pipe[0].pilot   <= 1'b0;
+      pipe[0].span         <= in_span;
+      pipe[0].i            <= in_i;
+      pipe[0].q            <= in_q;
+      pipe[0].sign         <= in_sign;
+      pipe[0].on_grid      <= arrive_phase == '0;
+      pipe[0].comb         <= arrive_comb;
+      pipe[0].carrier      <= arrive_carrier;
+      pipe[0].emit_grid    <= emit_phase == '0;
+      pipe[0].emit_comb    <= emit_comb;
+      pipe[0].emit_carrier <= emit_carrier;
+      pipe[0].live         <= 1'b0;
+      pipe[0].pilot        <= 1'b0;
     end
   end
 
@@ -258,7 +272,7 @@ module cpd_est_hold_pipe
   // Stage 1: live carriers and arriving pilots
   always_ff @(posedge clk) begin
     if (stage_enable[1]) begin
-      pipe[1]      <= pipe[0];
+      pipe[1] <= pipe[0];
       pipe[1].live <= carrier_live(kmin, kmax, notch, s0_carrier);
       pipe[1].pilot <= run_arrive && pipe[0].on_grid && (pipe[0].comb == run_arrive_lmod) &&
                        carrier_live(
@@ -299,30 +313,54 @@ module cpd_est_hold_pipe
   );
 
   // ---------------------------------------------------------------------------
-  // Pilot history, read at stage 4, written at stage 6
+  // Pilot history, two banks
   // ---------------------------------------------------------------------------
+  // Each grid carrier is read at stage 3 in the emitted symbol's bank and at
+  // stage 4 in the current bank, and written at stage 6. Grid carriers are at
+  // least 12 cells apart, so the three accesses of two carriers never meet.
   complex_t                   s6_ls;
   complex_t                   s6_latest;
-  complex_t                   s6_previous;
   logic     [      EXP_W-1:0] s6_latest_exp;
-  logic     [      EXP_W-1:0] s6_previous_exp;
+  complex_t                   s5_emit_latest;
+  complex_t                   s5_emit_previous;
+  logic     [      EXP_W-1:0] s5_emit_latest_exp;
+  logic     [      EXP_W-1:0] s5_emit_previous_exp;
+  complex_t                   s6_emit_latest;
+  complex_t                   s6_emit_previous;
+  logic     [      EXP_W-1:0] s6_emit_latest_exp;
+  logic     [      EXP_W-1:0] s6_emit_previous_exp;
+  logic                       emit_read;
   logic                       hist_read;
   logic                       hist_write;
-  logic     [HIST_ADDR_W-1:0] hist_addr;
+  logic     [HIST_BANK_W-1:0] emit_base;
+  logic     [HIST_BANK_W-1:0] arrive_base;
+  logic     [HIST_BANK_W-1:0] hist_addr;
   logic     [     HIST_W-1:0] hist_wdata;
   logic     [     HIST_W-1:0] hist_rdata;
 
-  assign hist_read  = side_enable[4] && valid[4] && pipe[4].on_grid;
-  assign hist_write = side_enable[5] && valid[6] && pipe[6].pilot;
-  assign hist_addr  = hist_write ? pipe[6].carrier : pipe[4].carrier;
-  assign hist_wdata = {s6_ls, run_arrive_exp, s6_latest, s6_latest_exp};
+  assign emit_base   = run_emit_bank ? HIST_BANK_W'(HOLD_CARRIERS) : '0;
+  assign arrive_base = run_arrive_bank ? HIST_BANK_W'(HOLD_CARRIERS) : '0;
+  assign emit_read   = side_enable[3] && valid[3] && pipe[3].emit_grid;
+  assign hist_read   = side_enable[4] && valid[4] && pipe[4].on_grid;
+  assign hist_write  = side_enable[5] && valid[6] && pipe[6].pilot;
+  assign hist_wdata  = {s6_ls, run_arrive_exp, s6_latest, s6_latest_exp};
+
+  always_comb begin
+    if (hist_write) begin
+      hist_addr = arrive_base + HIST_BANK_W'(pipe[6].carrier);
+    end else if (hist_read) begin
+      hist_addr = arrive_base + HIST_BANK_W'(pipe[4].carrier);
+    end else begin
+      hist_addr = emit_base + HIST_BANK_W'(pipe[3].emit_carrier);
+    end
+  end
 
   cpd_ram_sp #(
-      .DEPTH(HOLD_CARRIERS),
+      .DEPTH(HIST_DEPTH),
       .WIDTH(HOLD_WIDE_W)
   ) u_history_wide (
       .clk  (clk),
-      .en   (hist_read || hist_write),
+      .en   (emit_read || hist_read || hist_write),
       .we   (hist_write),
       .addr (hist_addr),
       .wdata(hist_wdata[HIST_W-1-:HOLD_WIDE_W]),
@@ -330,22 +368,33 @@ module cpd_est_hold_pipe
   );
 
   cpd_ram_sp #(
-      .DEPTH(HOLD_CARRIERS),
+      .DEPTH(HIST_DEPTH),
       .WIDTH(HIST_LOW_W)
   ) u_history_low (
       .clk  (clk),
-      .en   (hist_read || hist_write),
+      .en   (emit_read || hist_read || hist_write),
       .we   (hist_write),
       .addr (hist_addr),
       .wdata(hist_wdata[HIST_LOW_W-1:0]),
       .rdata(hist_rdata[HIST_LOW_W-1:0])
   );
 
+  // Emitted symbol's pilots, captured as the stage 4 read is issued
+  always_ff @(posedge clk) begin
+    if (side_enable[5]) begin
+      {s5_emit_latest, s5_emit_latest_exp, s5_emit_previous, s5_emit_previous_exp} <= hist_rdata;
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (side_enable[6]) begin
       s6_ls.i <= scale_pilot(derotated_i, pipe[5].sign);
       s6_ls.q <= scale_pilot(derotated_q, pipe[5].sign);
-      {s6_latest, s6_latest_exp, s6_previous, s6_previous_exp} <= hist_rdata;
+      {s6_latest, s6_latest_exp} <= hist_rdata[HIST_W-1-:(2*EST_W+EXP_W)];
+      s6_emit_latest <= s5_emit_latest;
+      s6_emit_latest_exp <= s5_emit_latest_exp;
+      s6_emit_previous <= s5_emit_previous;
+      s6_emit_previous_exp <= s5_emit_previous_exp;
     end
   end
 
@@ -407,8 +456,8 @@ module cpd_est_hold_pipe
   // ---------------------------------------------------------------------------
   // Stage 7: choice of the later and earlier pilots
   // ---------------------------------------------------------------------------
-  // The later pilot comes from the arriving cell on its own comb and from the
-  // history otherwise. Without a later pilot the newest one in the history is
+  // The later pilot comes from the arriving cell on its own comb when the
+  // emitted symbol shares its timeline, and from the history otherwise. Without a later pilot the newest one in the history is
   // the earlier pilot.
   logic        [        1:0] offset;
   logic                      later_valid;
@@ -425,26 +474,26 @@ module cpd_est_hold_pipe
   logic                      s7_both;
   logic                      s7_pilot_valid;
 
-  assign offset        = pipe[6].comb - run_emit_lmod;
+  assign offset        = pipe[6].emit_comb - run_emit_lmod;
   assign later_valid   = offset <= run_ahead;
   assign earlier_valid = (run_emit_pos + HOLD_POS_W'(offset)) >= HOLD_POS_W'(DY);
 
   always_comb begin
-    if (pipe[6].pilot) begin
+    if (run_join && pipe[6].pilot) begin
       later       = s6_ls;
       later_exp   = run_arrive_exp;
-      earlier     = s6_latest;
-      earlier_exp = s6_latest_exp;
+      earlier     = s6_emit_latest;
+      earlier_exp = s6_emit_latest_exp;
     end else if (later_valid) begin
-      later       = s6_latest;
-      later_exp   = s6_latest_exp;
-      earlier     = s6_previous;
-      earlier_exp = s6_previous_exp;
+      later       = s6_emit_latest;
+      later_exp   = s6_emit_latest_exp;
+      earlier     = s6_emit_previous;
+      earlier_exp = s6_emit_previous_exp;
     end else begin
-      later       = s6_latest;
-      later_exp   = s6_latest_exp;
-      earlier     = s6_latest;
-      earlier_exp = s6_latest_exp;
+      later       = s6_emit_latest;
+      later_exp   = s6_emit_latest_exp;
+      earlier     = s6_emit_latest;
+      earlier_exp = s6_emit_latest_exp;
     end
   end
 
@@ -456,7 +505,7 @@ module cpd_est_hold_pipe
       s7_earlier_shift <= exponent_shift(earlier_exp, run_emit_exp);
       s7_offset        <= offset;
       s7_both          <= later_valid && earlier_valid;
-      s7_pilot_valid   <= run_two_d && pipe[6].on_grid && pipe[6].live;
+      s7_pilot_valid   <= run_two_d && pipe[6].emit_grid && pipe[6].live;
     end
   end
 

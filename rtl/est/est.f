@@ -18,6 +18,7 @@ rtl/est/cpd_est_grid.sv
 rtl/est/cpd_est_front.sv
 rtl/est/cpd_est_back.sv
 rtl/est/cpd_est_hold_comb.sv
+rtl/est/cpd_est_hold_count.sv
 rtl/est/cpd_est_hold_pipe.sv
 rtl/est/cpd_est_hold.sv
 rtl/est/cpd_est_core.sv
