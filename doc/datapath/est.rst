@@ -975,10 +975,10 @@ applied one is given in the following table, both scaled to a common exponent.
 ================================================= ===========
 Case                                              Error
 ================================================= ===========
-Constant exponent, eight data symbols             +1.09 dB
-Exponent alternating by 1 between symbols         +1.09 dB
-Exponent step of 3 after five symbols             +1.14 dB
-Common phase changing by 9000/2^16 turn a symbol  +1.13 dB
+Constant exponent, eight data symbols             +1.01 dB
+Exponent alternating by 1 between symbols         +1.01 dB
+Exponent step of 3 after five symbols             +1.09 dB
+Common phase changing by 9000/2^16 turn a symbol  +1.03 dB
 ================================================= ===========
 
 When the noise falls by 18 dB after five symbols, the mean reported variance of the
@@ -991,6 +991,29 @@ same fall in two-dimensional mode, with four grid residuals per group, reads 8.9
 No data symbol of these cases is without a measurement, because the testbench signal
 continues into the left margin. The span-end residuals that the span-end prediction
 continued smoothly read low, so leaving them out raised these figures from about +0.5 dB.
+
+A weight has to follow the disturbance of its cells, noise plus estimate error, also on a
+clean channel with an echo inside the guard. The unit tests ``est_noise_inside*`` and
+``est_core_noise_inside`` apply an echo at -6 dB with noise of 40 cell units per component,
+about 49 dB below the data cells. From the third data symbol on they compare the median
+reported variance of each symbol with the mean disturbance of its data cells, and they fail
+when a symbol is more than 10 dB off, the tolerance between median weight and MER. The
+largest gaps are given in the following table.
+
+================================================== =========== ====================
+Case                                               Largest gap Without the CP limit
+================================================== =========== ====================
+Echo at 19 samples, GI 1/64                        +5.48 dB    +11.10 dB
+Echo at 55 samples, GI 1/64                        +1.22 dB    +1.60 dB
+Echo at 12 samples, GI 1/128                       -2.53 dB    -2.27 dB
+Echo at 19 samples, two-dimensional core, GI 1/64  +1.37 dB    +1.37 dB
+Echo at 19 samples, signal inside the window       -7.83 dB    +1.88 dB
+================================================== =========== ====================
+
+In the last case the noise is 20 cell units per component and the signal ends at edge
+pilots inside the window, where the virtual points spoil the estimate within a few grid
+intervals. The mean disturbance is then dominated by those cells, and the limited grid
+residuals no longer report their error.
 
 The top-level cases were run through the design and compared bit for bit with a model of
 this section (five symbols each). The following table gives the first data symbol's median weight and its

@@ -212,6 +212,15 @@ class Estimator:
         self.cfg = cfg
         self.group = [None] * 75
         self.glob = None
+        self.reference = None
+
+    def refer(self, residual, exponent):
+        """CP reference, the global rule applied to the CP residuals alone."""
+        old = aligned(self.reference, exponent)
+        if old is None:
+            self.reference = (residual, exponent)
+        else:
+            self.reference = (old + ((min(residual, old << 2) - old) >> 4), exponent)
 
     def apply(self, residual, group, exponent):
         old = aligned(self.group[group], exponent)
@@ -345,6 +354,7 @@ class Estimator:
 
         estimates = []
         residuals = []
+        reference = None if pre else aligned(self.reference, exponent)
         for s in range(SPAN):
             if not live[s]:
                 h = (0, 0)
@@ -380,10 +390,14 @@ class Estimator:
                         centre_tap = window[CENTRE_TAP]
                         e = noise_energy(centre_tap[0] - u_i, centre_tap[1] - u_q, scales[fclass])
                         best = e if best is None else min(best, e)
+                    if reference is not None and not two_d:
+                        best = min(best, reference)
                     residuals.append((s, best))
                 elif grid_phase[s] != 0 and classes[s] == CLS_CP:
-                    residuals.append((s, noise_energy(ls[s][0] - h[0], ls[s][1] - h[1],
-                                                      CP_NOISE_SCALE)))
+                    e = noise_energy(ls[s][0] - h[0], ls[s][1] - h[1], CP_NOISE_SCALE)
+                    residuals.append((s, e))
+                    if not pre:
+                        self.refer(e, exponent)
             estimates.append(h)
 
         # noise variance: the group at the symbol start, the global state after
@@ -516,6 +530,9 @@ def main():
                     help="check the reported noise variance against the applied noise")
     ap.add_argument("--disturbance", action="store_true",
                     help="check the reported noise variance against noise plus estimate error")
+    ap.add_argument("--median-gap", type=float, default=None,
+                    help="largest gap in dB between the median reported variance and the mean "
+                         "cell disturbance, from the third data symbol on")
     ap.add_argument("--symbol-noise", type=float, default=None,
                     help="largest gap of a data symbol's mean reported variance to its applied noise, dB")
     ap.add_argument("--symbol-from", type=int, default=0,
@@ -582,9 +599,10 @@ def main():
             scale = 4.0 ** sym["desc"]["exponent"]
             if got[5]:
                 noise_log.append(got[5] * 2.0 ** got[6] * scale)
-                per_symbol.setdefault(id(sym), [sym, [], []])
+                per_symbol.setdefault(id(sym), [sym, [], [], []])
                 per_symbol[id(sym)][1].append(got[5] * 2.0 ** got[6] * scale)
                 per_symbol[id(sym)][2].append(sym["noise"][span] * scale)
+                per_symbol[id(sym)][3].append((e + sym["noise"][span]) * scale)
                 disturbance.append((e + sym["noise"][span]) * scale)
             key = id(sym)
             unmeasured[key] = unmeasured.get(key, True) and got[5] == 0
@@ -629,7 +647,7 @@ def main():
     if opts.symbol_noise is not None:
         worst = None
         data = [entry for entry in per_symbol.values()]
-        for index, (sym, reported, applied) in enumerate(data):
+        for index, (sym, reported, applied, _) in enumerate(data):
             gap = 10 * math.log10(sum(reported) / max(sum(applied), 1e-30))
             print("symbol %d: reported variance %+.2f dB against the applied noise" % (index, gap))
             if index >= opts.symbol_from and (worst is None or abs(gap) > abs(worst)):
@@ -641,6 +659,25 @@ def main():
             print("FIGURE est_noise_symbol_worst_db %.2f" % worst)
             if abs(worst) > opts.symbol_noise:
                 print("FAIL est noise variance of a symbol off by %.2f dB" % worst)
+                status = 1
+    if opts.median_gap is not None:
+        worst = None
+        for index, (sym, reported, applied, errors_h) in enumerate(per_symbol.values()):
+            if index < 2:
+                continue
+            median = sorted(reported)[len(reported) // 2]
+            gap = 10 * math.log10(median / (sum(errors_h) / len(errors_h)))
+            print("symbol %d: median reported variance %+.2f dB against the cell disturbance" %
+                  (index, gap))
+            if worst is None or abs(gap) > abs(worst):
+                worst = gap
+        if worst is None:
+            print("FAIL est no data symbol for the median variance")
+            status = 1
+        else:
+            print("FIGURE est_noise_median_gap_db %.2f" % worst)
+            if abs(worst) > opts.median_gap:
+                print("FAIL est median noise variance off the cell disturbance by %.2f dB" % worst)
                 status = 1
     if opts.disturbance:
         if not noise_log:

@@ -83,6 +83,9 @@ module tb_cpd_est;
   string       test_name = "flat";
   string       dump_name = "est_dump.txt";
   string       channel = "flat";
+  real         echo_delay = 19.0;
+  real         echo_gain = 0.5;
+  real         echo_phase = 1.0;
   int unsigned symbols = 3;
   int          preamble_at = -1;
   int unsigned gi128 = 0;
@@ -184,6 +187,9 @@ module tb_cpd_est;
       delay = gi128 ? 25.0 : 50.0;
       h_re  = 1.0 + 0.5 * $cos(-TWO_PI * m * delay / 4096.0 + 1.0);
       h_im  = 0.5 * $sin(-TWO_PI * m * delay / 4096.0 + 1.0);
+    end else if (channel == "inside") begin
+      h_re = 1.0 + echo_gain * $cos(-TWO_PI * m * echo_delay / 4096.0 + echo_phase);
+      h_im = echo_gain * $sin(-TWO_PI * m * echo_delay / 4096.0 + echo_phase);
     end else if (channel == "echo") begin
       // Echo at -10 dB and 90% of the guard
       delay = 0.9 * (gi128 ? 32.0 : 64.0);
@@ -468,6 +474,9 @@ module tb_cpd_est;
     void'($value$plusargs("test=%s", test_name));
     void'($value$plusargs("dump=%s", dump_name));
     void'($value$plusargs("channel=%s", channel));
+    void'($value$plusargs("echo_delay=%f", echo_delay));
+    void'($value$plusargs("echo_gain=%f", echo_gain));
+    void'($value$plusargs("echo_phase=%f", echo_phase));
     void'($value$plusargs("symbols=%d", symbols));
     void'($value$plusargs("preamble_at=%d", preamble_at));
     void'($value$plusargs("gi128=%d", gi128));

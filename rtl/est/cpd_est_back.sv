@@ -6,53 +6,56 @@ module cpd_est_back
   import cpd_pkg::*;
   import cpd_est_pkg::*;
 (
-    input  logic                             clk,
-    input  logic                             rst_n,
+    input  logic                              clk,
+    input  logic                              rst_n,
     // symbol settings
-    input  logic                             symbol_start,
-    input  logic                             preamble,
-    input  logic          [ GRID_STEP_W-1:0] step,
-    input  logic          [ GRID_STEP_W-1:0] first_phase,
-    input  logic                             two_d,
-    input  logic          [ GRID_STEP_W-1:0] comb_step,
-    input  logic          [ GRID_STEP_W-1:0] comb_phase,
-    input  logic          [ GRID_STEP_W-1:0] dx,
-    input  logic          [FCLASS_SEL_W-1:0] fclass,
-    input  logic          [       TAU_W-1:0] tau,
-    input  sym_desc_t                        desc,
+    input  logic                              symbol_start,
+    input  logic                              preamble,
+    input  logic          [  GRID_STEP_W-1:0] step,
+    input  logic          [  GRID_STEP_W-1:0] first_phase,
+    input  logic                              two_d,
+    input  logic          [  GRID_STEP_W-1:0] comb_step,
+    input  logic          [  GRID_STEP_W-1:0] comb_phase,
+    input  logic          [  GRID_STEP_W-1:0] dx,
+    input  logic          [ FCLASS_SEL_W-1:0] fclass,
+    input  logic          [        TAU_W-1:0] tau,
+    input  sym_desc_t                         desc,
     // look-ahead line
-    input  logic                             head_valid,
-    input  line_t                            head,
-    output logic                             pop,
+    input  logic                              head_valid,
+    input  line_t                             head,
+    output logic                              pop,
     // grid bank
-    output logic          [  BANK_PTR_W-1:0] read_ptr,
-    input  complex_t                         read_data,
-    input  logic          [BANK_COUNT_W-1:0] written,
-    output logic          [BANK_COUNT_W-1:0] released,
-    input  logic                             segment_valid,
-    input  segment_t                         segment,
-    output logic                             segment_pop,
-    input  logic                             head_live,
-    input  span_t                            head_stop,
-    input  logic                             tail_live,
-    input  span_t                            tail_start,
+    output logic          [   BANK_PTR_W-1:0] read_ptr,
+    input  complex_t                          read_data,
+    input  logic          [ BANK_COUNT_W-1:0] written,
+    output logic          [ BANK_COUNT_W-1:0] released,
+    input  logic                              segment_valid,
+    input  segment_t                          segment,
+    output logic                              segment_pop,
+    input  logic                              head_live,
+    input  span_t                             head_stop,
+    input  logic                              tail_live,
+    input  span_t                             tail_start,
     // noise variance
-    output logic                             noise_read,
-    output logic          [     GROUP_W-1:0] noise_group,
-    input  logic          [     NOISE_W-1:0] noise_value,
-    input  logic                             noise_busy,
-    output logic                             residual_valid,
-    output logic                             residual_skip,
-    output logic          [     NOISE_W-1:0] residual,
-    output logic                             residual_pending,
+    output logic                              noise_read,
+    output logic          [      GROUP_W-1:0] noise_group,
+    input  logic          [      NOISE_W-1:0] noise_value,
+    input  logic                              noise_busy,
+    output logic                              residual_valid,
+    output logic                              residual_skip,
+    output logic                              residual_cp,
+    output logic          [      NOISE_W-1:0] residual,
+    input  logic                              reference_valid,
+    input  logic          [      NOISE_W-1:0] reference,
+    output logic                              residual_pending,
     // grid export
-    output logic                             export_write,
-    output logic          [  EXPORT_ADDR_W-1:0] export_index,
-    output fft_sample_t                      export_i,
-    output fft_sample_t                      export_q,
-    output logic                             export_done,
+    output logic                              export_write,
+    output logic          [EXPORT_ADDR_W-1:0] export_index,
+    output fft_sample_t                       export_i,
+    output fft_sample_t                       export_q,
+    output logic                              export_done,
     // estimates
-           cpd_est_if.src                    out
+           cpd_est_if.src                     out
 );
 
   localparam int unsigned PIPE_STAGES = 5 + ROT_LATENCY;
@@ -129,7 +132,7 @@ module cpd_est_back
   function automatic diff_t least_squares(input fft_sample_t value, input logic negate);
     ls_product_t product;
     ls_product_t magnitude;
-    product   = ls_product_t'(value) * ls_product_t'(LS_SCALE);
+    product = ls_product_t'(value) * ls_product_t'(LS_SCALE);
     magnitude = (product < 0) ? -product : product;
     magnitude = (magnitude + ls_product_t'(1 << (LS_FRAC - 1))) >>> LS_FRAC;
     least_squares = diff_t'(((product < 0) != negate) ? -magnitude : magnitude);
@@ -299,8 +302,7 @@ module cpd_est_back
     if (!rst_n) begin
       pending <= '0;
     end else begin
-      pending <= pending + PENDING_W'(issue && (grid_cell || cp_cell)) -
-                 PENDING_W'(residual_valid);
+      pending <= pending + PENDING_W'(issue && (grid_cell || cp_cell)) - PENDING_W'(residual_valid);
     end
   end
 
@@ -332,7 +334,7 @@ module cpd_est_back
   assign segment_pop = enter;
 
   // An exported cell is never bypassed, so only the shift is applied here
-  assign export_tap = shift ? window[8] : window[7];
+  assign export_tap  = shift ? window[8] : window[7];
 
   // The stored taps take a shift one clock after it is decided, from one flag
   // register per tap, so the late shift decision never steers the 576 window
@@ -726,26 +728,29 @@ module cpd_est_back
   // Residual path
   // ---------------------------------------------------------------------------
   cpd_est_residual u_residual (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .fclass    (fclass),
-      .two_d     (two_d),
-      .step      (step),
-      .comb      (last_side.comb),
-      .valid     (stage_valid[PIPE_STAGES-1]),
-      .kind      (last_side.kind),
-      .span      (last_side.span),
-      .head_live (head_live),
-      .head_stop (head_stop),
-      .tail_live (tail_live),
-      .tail_start(tail_start),
-      .ref_i     (last_side.ref_i),
-      .ref_q     (last_side.ref_q),
-      .estimate_i(back_i),
-      .estimate_q(back_q),
-      .out_valid (residual_valid),
-      .out_skip  (residual_skip),
-      .out_value (residual)
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .fclass         (fclass),
+      .two_d          (two_d),
+      .step           (step),
+      .comb           (last_side.comb),
+      .valid          (stage_valid[PIPE_STAGES-1]),
+      .kind           (last_side.kind),
+      .span           (last_side.span),
+      .head_live      (head_live),
+      .head_stop      (head_stop),
+      .tail_live      (tail_live),
+      .tail_start     (tail_start),
+      .ref_i          (last_side.ref_i),
+      .ref_q          (last_side.ref_q),
+      .estimate_i     (back_i),
+      .estimate_q     (back_q),
+      .reference_valid(reference_valid),
+      .reference      (reference),
+      .out_valid      (residual_valid),
+      .out_skip       (residual_skip),
+      .out_cp         (residual_cp),
+      .out_value      (residual)
   );
 
 endmodule

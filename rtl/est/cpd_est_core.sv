@@ -6,15 +6,15 @@ module cpd_est_core
   import cpd_pkg::*;
   import cpd_est_pkg::*;
 (
-    input logic             clk,
-    input logic             rst_n,
-          cpd_cfg_if.est    cfg_bus,
-          cpd_est2d_if.core held,
-    input logic             flush_event,
-    input logic       [7:0] flushed,
-    input logic             two_d_last,
-          cpd_est_if.src    out,
-          cpd_cir_if.est    cir
+    input logic                   clk,
+    input logic                   rst_n,
+          cpd_cfg_if.est          cfg_bus,
+          cpd_est2d_if.core       held,
+    input logic                   flush_event,
+    input logic             [7:0] flushed,
+    input logic                   two_d_last,
+          cpd_est_if.src          out,
+          cpd_cir_if.est          cir
 );
 
   localparam int unsigned REDUCE_MOD = DX_1_128 * DY;
@@ -115,8 +115,7 @@ module cpd_est_core
   logic      [       TAU_W-1:0] tau_unit;
 
   assign new_dx = held.desc.gi128 ? GRID_STEP_W'(DX_1_128) : GRID_STEP_W'(DX_1_64);
-  assign new_comb_step = held.desc.gi128 ? GRID_STEP_W'(DX_1_128 * DY) :
-                         GRID_STEP_W'(DX_1_64 * DY);
+  assign new_comb_step = held.desc.gi128 ? GRID_STEP_W'(DX_1_128 * DY) : GRID_STEP_W'(DX_1_64 * DY);
   assign new_step = held.two_d ? new_dx : new_comb_step;
   assign carrier_phase = held.desc.gi128 ? GRID_STEP_W'(reduce_rem) : GRID_STEP_W'(rem_48);
   assign pilot_offset = GRID_STEP_W'(held.desc.lidx[1:0]) * new_dx;
@@ -266,20 +265,20 @@ module cpd_est_core
   // ---------------------------------------------------------------------------
   // Input pipeline
   // ---------------------------------------------------------------------------
-  logic                          line_push;
-  line_t                         line_data;
-  logic                          line_space;
-  logic                          event_valid;
-  logic                          event_ready;
-  logic                          seg_start;
-  logic                          edge_start;
-  logic                          on_grid;
-  logic                          seg_end;
-  logic                          edge_end;
-  complex_t                      ls;
-  span_t                         event_span;
-  logic        [GRID_STEP_W-1:0] grid_phase;
-  grid_t                         grid;
+  logic                       line_push;
+  line_t                      line_data;
+  logic                       line_space;
+  logic                       event_valid;
+  logic                       event_ready;
+  logic                       seg_start;
+  logic                       edge_start;
+  logic                       on_grid;
+  logic                       seg_end;
+  logic                       edge_end;
+  complex_t                   ls;
+  span_t                      event_span;
+  logic     [GRID_STEP_W-1:0] grid_phase;
+  grid_t                      grid;
 
   cpd_est_front u_front (
       .clk          (clk),
@@ -392,85 +391,94 @@ module cpd_est_core
   logic [NOISE_W-1:0] noise_value;
   logic               residual_valid;
   logic               residual_skip;
+  logic               residual_cp;
   logic [NOISE_W-1:0] residual;
+  logic               reference_valid;
+  logic [NOISE_W-1:0] reference;
 
   cpd_est_noise u_noise (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .symbol_start  (symbol_start),
-      .preamble      (desc.preamble),
-      .exponent      (desc.exponent),
-      .read          (noise_read),
-      .read_group    (noise_group),
-      .read_value    (noise_value),
-      .residual_valid(residual_valid),
-      .residual_skip (residual_skip),
-      .residual      (residual),
-      .busy          (noise_busy)
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .symbol_start   (symbol_start),
+      .preamble       (desc.preamble),
+      .exponent       (desc.exponent),
+      .read           (noise_read),
+      .read_group     (noise_group),
+      .read_value     (noise_value),
+      .residual_valid (residual_valid),
+      .residual_skip  (residual_skip),
+      .residual_cp    (residual_cp),
+      .residual       (residual),
+      .busy           (noise_busy),
+      .reference_valid(reference_valid),
+      .reference      (reference)
   );
 
   // ---------------------------------------------------------------------------
   // Grid export
   // ---------------------------------------------------------------------------
-  logic                     export_write;
-  logic [EXPORT_ADDR_W-1:0] export_index;
-  fft_sample_t              export_i;
-  fft_sample_t              export_q;
-  logic                     export_done;
+  logic                            export_write;
+  logic        [EXPORT_ADDR_W-1:0] export_index;
+  fft_sample_t                     export_i;
+  fft_sample_t                     export_q;
+  logic                            export_done;
 
   // Grids of flushed symbols are skipped, not dropped by timing
   cpd_est_export u_export (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .symbol_start  (symbol_start),
-      .start_skip    (held.desc.preamble || held.flushed),
-      .write         (export_write),
-      .write_index   (export_index),
-      .write_i       (export_i),
-      .write_q       (export_q),
-      .done          (export_done),
-      .drops         (grid_drops),
-      .cir           (cir)
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .symbol_start(symbol_start),
+      .start_skip  (held.desc.preamble || held.flushed),
+      .write       (export_write),
+      .write_index (export_index),
+      .write_i     (export_i),
+      .write_q     (export_q),
+      .done        (export_done),
+      .drops       (grid_drops),
+      .cir         (cir)
   );
 
   // ---------------------------------------------------------------------------
   // Interpolation and output
   // ---------------------------------------------------------------------------
   cpd_est_back u_back (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .symbol_start (symbol_start),
-      .preamble     (desc.preamble),
-      .step         (step),
-      .first_phase  (first_phase),
-      .two_d        (two_d),
-      .comb_step    (comb_step),
-      .comb_phase   (comb_phase),
-      .dx           (dx),
-      .fclass       (fclass),
-      .tau          (tau),
-      .desc         (desc),
-      .head_valid   (head_valid),
-      .head         (head),
-      .pop          (head_pop),
-      .read_ptr     (bank_ptr),
-      .read_data    (bank_data),
-      .written      (written),
-      .released     (released),
-      .segment_valid(segment_valid),
-      .segment      (segment),
-      .segment_pop  (segment_pop),
-      .head_live    (head_live),
-      .head_stop    (head_stop),
-      .tail_live    (tail_live),
-      .tail_start   (tail_start),
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .symbol_start    (symbol_start),
+      .preamble        (desc.preamble),
+      .step            (step),
+      .first_phase     (first_phase),
+      .two_d           (two_d),
+      .comb_step       (comb_step),
+      .comb_phase      (comb_phase),
+      .dx              (dx),
+      .fclass          (fclass),
+      .tau             (tau),
+      .desc            (desc),
+      .head_valid      (head_valid),
+      .head            (head),
+      .pop             (head_pop),
+      .read_ptr        (bank_ptr),
+      .read_data       (bank_data),
+      .written         (written),
+      .released        (released),
+      .segment_valid   (segment_valid),
+      .segment         (segment),
+      .segment_pop     (segment_pop),
+      .head_live       (head_live),
+      .head_stop       (head_stop),
+      .tail_live       (tail_live),
+      .tail_start      (tail_start),
       .noise_read      (noise_read),
       .noise_group     (noise_group),
       .noise_value     (noise_value),
       .noise_busy      (noise_busy),
       .residual_valid  (residual_valid),
       .residual_skip   (residual_skip),
+      .residual_cp     (residual_cp),
       .residual        (residual),
+      .reference_valid (reference_valid),
+      .reference       (reference),
       .residual_pending(residual_pending),
       .export_write    (export_write),
       .export_index    (export_index),

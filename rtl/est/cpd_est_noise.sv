@@ -19,8 +19,12 @@ module cpd_est_noise
     // residuals in span order
     input  logic               residual_valid,
     input  logic               residual_skip,
+    input  logic               residual_cp,
     input  logic [NOISE_W-1:0] residual,
-    output logic               busy
+    output logic               busy,
+    // CP reference at the symbol start
+    output logic               reference_valid,
+    output logic [NOISE_W-1:0] reference
 );
 
   localparam int unsigned DELTA_W = EXP_W + 1;
@@ -70,9 +74,8 @@ module cpd_est_noise
     end
   endfunction
 
-  function automatic logic [NOISE_W-1:0] average(input logic [NOISE_W-1:0] state,
-                                                 input difference_t delta,
-                                                 input int unsigned shift);
+  function automatic logic [NOISE_W-1:0] average(
+      input logic [NOISE_W-1:0] state, input difference_t delta, input int unsigned shift);
     average = NOISE_W'(difference_t'({1'b0, state}) + (delta >>> shift));
   endfunction
 
@@ -83,20 +86,20 @@ module cpd_est_noise
   // table's decode starts from flops. A read never meets pending work (every
   // residual is written back first), so the write-back waits only for the
   // table access itself.
-  logic                  read_request;
-  logic [   GROUP_W-1:0] request_group;
-  logic                  ram_enable;
-  logic                  ram_write;
-  logic [   GROUP_W-1:0] ram_address;
-  logic [   ENTRY_W-1:0] ram_write_data;
-  logic [   ENTRY_W-1:0] ram_read_data;
-  logic [NUM_GROUPS-1:0] written;
-  logic                  dirty;
-  logic [   GROUP_W-1:0] update_group;
-  aligned_t              update_state;
-  logic                  write_back;
-  logic                  step;
-  logic                  apply;
+  logic                      read_request;
+  logic     [   GROUP_W-1:0] request_group;
+  logic                      ram_enable;
+  logic                      ram_write;
+  logic     [   GROUP_W-1:0] ram_address;
+  logic     [   ENTRY_W-1:0] ram_write_data;
+  logic     [   ENTRY_W-1:0] ram_read_data;
+  logic     [NUM_GROUPS-1:0] written;
+  logic                      dirty;
+  logic     [   GROUP_W-1:0] update_group;
+  aligned_t                  update_state;
+  logic                      write_back;
+  logic                      step;
+  logic                      apply;
 
   assign apply = residual_valid && !residual_skip;
   assign write_back = dirty && !read_request && !apply && !step;
@@ -129,8 +132,18 @@ module cpd_est_noise
   logic     [ WIDE_W-1:0] global_clip;
   logic     [ WIDE_W-1:0] global_sample;
 
-  assign global_clip = WIDE_W'(global_current.value) << GLOBAL_CLIP;
+  assign global_clip   = WIDE_W'(global_current.value) << GLOBAL_CLIP;
   assign global_sample = (WIDE_W'(residual) > global_clip) ? global_clip : WIDE_W'(residual);
+
+  logic                   cp_valid;
+  logic     [  EXP_W-1:0] cp_exponent;
+  logic     [NOISE_W-1:0] cp_value;
+  aligned_t               cp_current;
+  logic     [ WIDE_W-1:0] cp_clip;
+  logic     [ WIDE_W-1:0] cp_sample;
+
+  assign cp_clip   = WIDE_W'(cp_current.value) << GLOBAL_CLIP;
+  assign cp_sample = (WIDE_W'(residual) > cp_clip) ? cp_clip : WIDE_W'(residual);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -173,6 +186,9 @@ module cpd_est_noise
   difference_t               global_delta;
   logic                      group_fresh;
   logic                      global_fresh;
+  logic                      step_cp;
+  difference_t               cp_delta;
+  logic                      cp_fresh;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -185,9 +201,12 @@ module cpd_est_noise
   always_ff @(posedge clk) begin
     if (apply) begin
       step_residual <= residual;
-      group_fresh   <= !update_state.valid;
-      global_fresh  <= !global_current.valid;
-      group_delta   <= difference_t'({1'b0, residual}) - difference_t'({1'b0, update_state.value});
+      group_fresh <= !update_state.valid;
+      global_fresh <= !global_current.valid;
+      step_cp <= residual_cp;
+      cp_fresh <= !cp_current.valid;
+      cp_delta <= difference_t'({1'b0, cp_sample}) - difference_t'({1'b0, cp_current.value});
+      group_delta <= difference_t'({1'b0, residual}) - difference_t'({1'b0, update_state.value});
       global_delta  <= difference_t'({1'b0, global_sample}) -
                        difference_t'({1'b0, global_current.value});
     end
@@ -216,22 +235,59 @@ module cpd_est_noise
   end
 
   // ---------------------------------------------------------------------------
+  // CP reference, the global rule on the CP residuals alone
+  // ---------------------------------------------------------------------------
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      cp_valid    <= 1'b0;
+      cp_exponent <= '0;
+      cp_value    <= '0;
+      cp_current  <= '0;
+    end else if (setup && !preamble) begin
+      cp_current <= align(cp_valid, cp_exponent, cp_value, exponent);
+    end else if (step && step_cp) begin
+      cp_valid         <= 1'b1;
+      cp_exponent      <= exponent;
+      cp_current.valid <= 1'b1;
+      if (cp_fresh) begin
+        cp_value         <= step_residual;
+        cp_current.value <= step_residual;
+      end else begin
+        cp_value         <= average(cp_current.value, cp_delta, GLOBAL_SHIFT);
+        cp_current.value <= average(cp_current.value, cp_delta, GLOBAL_SHIFT);
+      end
+    end
+  end
+
+  // Taken before the first residual, which comes long after the alignment
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      reference_valid <= 1'b0;
+      reference       <= '0;
+    end else if (measure) begin
+      reference_valid <= cp_current.valid;
+      reference       <= cp_current.value;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // Read pipeline
   // ---------------------------------------------------------------------------
-  logic                   read_stage2;
-  logic                   read_stage3;
-  logic                   read_written;
-  aligned_t               global_read;
-  aligned_t               group_read;
-  aligned_t               group_aligned;
+  logic                    read_stage2;
+  logic                    read_stage3;
+  logic                    read_written;
+  aligned_t                global_read;
+  aligned_t                group_read;
+  aligned_t                group_aligned;
   logic     [LENGTH_W-1:0] read_length;
   logic     [LENGTH_W-1:0] fall_margin;
   logic     [  FALL_W-1:0] fall;
   logic     [ NOISE_W-1:0] group_scaled;
-  logic                   group_lowered;
+  logic                    group_lowered;
 
-  assign group_aligned = align(read_written, ram_read_data[ENTRY_W-1-:EXP_W],
-                               ram_read_data[NOISE_W-1:0], exponent);
+  assign group_aligned = align(
+      read_written, ram_read_data[ENTRY_W-1-:EXP_W], ram_read_data[NOISE_W-1:0], exponent
+  );
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -300,8 +356,9 @@ module cpd_est_noise
         update_state.value <= group_scaled;
       end else if (step) begin
         update_state.valid <= 1'b1;
-        update_state.value <= group_fresh ? step_residual :
-                              average(update_state.value, group_delta, GROUP_SHIFT);
+        update_state.value <= group_fresh ? step_residual : average(
+            update_state.value, group_delta, GROUP_SHIFT
+        );
       end
       // A lowered group is written back even without residuals of its own
       if (apply || (read_stage3 && group_lowered)) begin

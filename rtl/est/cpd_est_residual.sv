@@ -6,26 +6,29 @@ module cpd_est_residual
   import cpd_pkg::*;
   import cpd_est_pkg::*;
 (
-    input  logic                    clk,
-    input  logic                    rst_n,
-    input  logic [FCLASS_SEL_W-1:0] fclass,
-    input  logic                    two_d,
-    input  logic [ GRID_STEP_W-1:0] step,
-    input  logic [             1:0] comb,
-    input  logic                    valid,
-    input  residual_e               kind,
-    input  span_t                   span,
-    input  logic                    head_live,
-    input  span_t                   head_stop,
-    input  logic                    tail_live,
-    input  span_t                   tail_start,
-    input  diff_t                   ref_i,
-    input  diff_t                   ref_q,
-    input  est_sample_t             estimate_i,
-    input  est_sample_t             estimate_q,
-    output logic                    out_valid,
-    output logic                    out_skip,
-    output logic [     NOISE_W-1:0] out_value
+    input  logic                           clk,
+    input  logic                           rst_n,
+    input  logic        [FCLASS_SEL_W-1:0] fclass,
+    input  logic                           two_d,
+    input  logic        [ GRID_STEP_W-1:0] step,
+    input  logic        [             1:0] comb,
+    input  logic                           valid,
+    input  residual_e                      kind,
+    input  span_t                          span,
+    input  logic                           head_live,
+    input  span_t                          head_stop,
+    input  logic                           tail_live,
+    input  span_t                          tail_start,
+    input  diff_t                          ref_i,
+    input  diff_t                          ref_q,
+    input  est_sample_t                    estimate_i,
+    input  est_sample_t                    estimate_q,
+    input  logic                           reference_valid,
+    input  logic        [     NOISE_W-1:0] reference,
+    output logic                           out_valid,
+    output logic                           out_skip,
+    output logic                           out_cp,
+    output logic        [     NOISE_W-1:0] out_value
 );
 
   localparam int unsigned SCALED_W = ENERGY_W + NOISE_SCALE_W;
@@ -71,12 +74,12 @@ module cpd_est_residual
   // ---------------------------------------------------------------------------
   // A grid pilot arrives with its leave-one-out difference already taken. A
   // continual pilot is compared with its own estimate here.
-  logic      r1_valid;
-  logic      r1_skip;
-  residual_e r1_kind;
-  logic [1:0] r1_comb;
-  diff_t     r1_i;
-  diff_t     r1_q;
+  logic            r1_valid;
+  logic            r1_skip;
+  residual_e       r1_kind;
+  logic      [1:0] r1_comb;
+  diff_t           r1_i;
+  diff_t           r1_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -155,7 +158,7 @@ module cpd_est_residual
   end
 
   assign r3_rounded = (r3_scaled + SCALED_W'(1 << (NOISE_SCALE_FRAC - 1))) >> NOISE_SCALE_FRAC;
-  assign r3_value = (r3_rounded > SCALED_W'({NOISE_W{1'b1}})) ? '1 : NOISE_W'(r3_rounded);
+  assign r3_value   = (r3_rounded > SCALED_W'({NOISE_W{1'b1}})) ? '1 : NOISE_W'(r3_rounded);
 
   // ---------------------------------------------------------------------------
   // Smaller of the two leave-one-out residuals
@@ -169,18 +172,47 @@ module cpd_est_residual
     end
   end
 
+  logic               r4_valid;
+  logic               r4_skip;
+  logic               r4_grid;
+  logic [NOISE_W-1:0] r4_value;
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      out_valid <= 1'b0;
+      r4_valid <= 1'b0;
     end else begin
-      out_valid <= r3_valid && r3_kind != RES_NEAR;
+      r4_valid <= r3_valid && r3_kind != RES_NEAR;
     end
   end
 
   always_ff @(posedge clk) begin
     if (r3_valid && r3_kind != RES_NEAR) begin
-      out_skip  <= r3_skip;
-      out_value <= (r3_kind == RES_FULL && near_value < r3_value) ? near_value : r3_value;
+      r4_skip  <= r3_skip;
+      r4_grid  <= r3_kind == RES_FULL;
+      r4_value <= (r3_kind == RES_FULL && near_value < r3_value) ? near_value : r3_value;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Limit by the CP reference on the Dx·Dy grid
+  // ---------------------------------------------------------------------------
+  logic limit;
+
+  assign limit = r4_grid && !two_d && reference_valid && r4_value > reference;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      out_valid <= 1'b0;
+    end else begin
+      out_valid <= r4_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (r4_valid) begin
+      out_skip  <= r4_skip;
+      out_cp    <= !r4_grid;
+      out_value <= limit ? reference : r4_value;
     end
   end
 
