@@ -930,8 +930,9 @@ The checker ``cpd_est_hold_chk`` is bound in these tests and in every top-level 
 asserts that nothing is active in reset, that the joined class entries match their cells,
 that an arriving symbol is written only into a free slot or the slot being emitted, that a
 buffer word of the emitted slot is read before it is written, that the output handshake
-holds its cell while stalled, that symbols leave whole with consecutive spans, and that data
-symbols leave once each and in arrival order. Timing closure of the timeline has not been
+holds its cell while stalled, that symbols leave whole with consecutive spans, that data
+symbols leave once each and in arrival order, and that at most one held data symbol starts
+on the output while a data symbol arrives. Timing closure of the timeline has not been
 run.
 
 Measured accuracy

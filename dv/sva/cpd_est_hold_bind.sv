@@ -8,6 +8,7 @@ bind cpd_est_hold cpd_est_hold_chk u_est_hold_chk (
     .cell_valid    (cells.valid),
     .cell_ready    (cells.ready),
     .cell_first    (cells.first),
+    .cell_last     (cells.last),
     .cell_span     (cells.span),
     .cell_desc     (cells.desc),
     .arrive_ready  (arrive.ready),

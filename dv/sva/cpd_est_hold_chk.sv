@@ -12,6 +12,7 @@ module cpd_est_hold_chk
     input logic                           cell_valid,
     input logic                           cell_ready,
     input logic                           cell_first,
+    input logic                           cell_last,
     input span_t                          cell_span,
     input sym_desc_t                      cell_desc,
     input logic                           arrive_ready,
@@ -218,6 +219,33 @@ module cpd_est_hold_chk
   a_in_order :
   assert property (@(posedge clk) disable iff (!rst_n) data_out |-> out_desc.seq == expected_seq)
   else $error("data symbol %0d emitted, %0d expected", out_desc.seq, expected_seq);
+
+  // An arriving data symbol releases at most one held symbol, at a break too
+  logic taking;
+  logic released;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      taking   <= 1'b0;
+      released <= 1'b0;
+    end else begin
+      if (data_in) begin
+        taking   <= !cell_last;
+        released <= data_out;
+      end else begin
+        if (cell_valid && cell_ready && cell_last) begin
+          taking <= 1'b0;
+        end
+        if (data_out) begin
+          released <= 1'b1;
+        end
+      end
+    end
+  end
+
+  a_one_release :
+  assert property (@(posedge clk) disable iff (!rst_n) taking && data_out |-> !released)
+  else $error("second data symbol %0d emitted while one symbol arrives", out_desc.seq);
 
   a_no_loss :
   assert property (@(posedge clk) disable iff (!rst_n) order_count <= (ORDER_PTR_W + 1)'(HOLD_SLOTS + 2))
