@@ -390,11 +390,14 @@ symbol while it lowers its own group fully.
 
 A third state, the CP reference R, follows the CP residuals alone. Each CP residual e of a
 symbol with exponent E sets R to v + ((min(e, 4·v) - v) >> 4), or to e when R is empty,
-with v the aligned old value, and stamps it with E. R is aligned by the rule above. Let R0
-be R aligned at the symbol start, before any of the symbol's residuals. In a symbol
-estimated with P = Dx·Dy, every grid residual is replaced by min(e, R0) when R0 is not
-empty, before it updates the group and global states. Symbols with P = Dx use their grid
-residuals as they are.
+with v the aligned old value, and stamps it with E. R is aligned by the rule above. In a
+symbol estimated with P = Dx·Dy, every grid residual e at span s is replaced by min(e, R_s)
+before it updates the group and global states, where R_s is R aligned to the symbol's
+exponent after the CP residuals of the symbol's cells before s. While R_s is empty the grid
+residual is used as it is, and so are the grid residuals of symbols with P = Dx. The value
+within the symbol is used so that the limit holds from the first data symbol after the
+datapath reset on. A group state built from unlimited residuals would fall by only a
+quarter, about 1.25 dB, a symbol.
 
 The limit is needed because at P = Dx·Dy with class 0 the channel fills most of the class
 band, and the leave-one-out rows predict a grid pilot only to about 45 dB below the channel.
@@ -402,7 +405,7 @@ On a clean channel with an echo inside the guard the grid residuals would then r
 prediction error, 10 to 30 dB above the error of the cells. A CP
 residual compares a pilot with the estimate that the cells use, so it reads the noise plus
 49/9 times the estimate error (for white noise about 1 + G times the noise, with G the sum of
-the squared taps of the cell's filter row). R0 is therefore about 2 to 3 dB above the
+the squared taps of the cell's filter row). R is therefore about 2 to 3 dB above the
 disturbance of the cells on such a channel, and with white noise the limit lowers the mean
 grid residual by less than 1 dB. At P = Dx the leave-one-out rows follow the channel, and
 the states stay as before. Note that next to a segment border where a strong echo spoils
