@@ -389,7 +389,7 @@ residual to four times its value, so a single ingress tone moves it by about 0.7
 symbol while it lowers its own group fully.
 
 A third state, the CP reference R, follows the CP residuals alone. Each CP residual e of a
-symbol with exponent E sets R to v + ((min(e, 4·v) - v) >> 4), or to e when R is empty,
+symbol with exponent E sets R to v + ((min(e, 2·v) - v) >> 2), or to e when R is empty,
 with v the aligned old value, and stamps it with E. R is aligned by the rule above. In a
 symbol estimated with P = Dx·Dy, every grid residual e at span s is replaced by min(e, R_s)
 before it updates the group and global states, where R_s is R aligned to the symbol's
@@ -397,7 +397,10 @@ exponent after the CP residuals of the symbol's cells before s. While R_s is emp
 residual is used as it is, and so are the grid residuals of symbols with P = Dx. The value
 within the symbol is used so that the limit holds from the first data symbol after the
 datapath reset on. A group state built from unlimited residuals would fall by only a
-quarter, about 1.25 dB, a symbol.
+quarter, about 1.25 dB, a symbol. R averages over about four CP residuals and limits each
+one to twice its value, so the few CPs next to a border with a strong echo lift it by at
+most a quarter each and it falls back within a few CPs. On white noise it settles about
+1 dB below the mean CP residual.
 
 The limit is needed because at P = Dx·Dy with class 0 the channel fills most of the class
 band, and the leave-one-out rows predict a grid pilot only to about 45 dB below the channel.
@@ -979,10 +982,10 @@ applied one is given in the following table, both scaled to a common exponent.
 ================================================= ===========
 Case                                              Error
 ================================================= ===========
-Constant exponent, eight data symbols             +1.01 dB
-Exponent alternating by 1 between symbols         +1.01 dB
-Exponent step of 3 after five symbols             +1.09 dB
-Common phase changing by 9000/2^16 turn a symbol  +1.03 dB
+Constant exponent, eight data symbols             +0.89 dB
+Exponent alternating by 1 between symbols         +0.89 dB
+Exponent step of 3 after five symbols             +0.89 dB
+Common phase changing by 9000/2^16 turn a symbol  +0.91 dB
 ================================================= ===========
 
 When the noise falls by 18 dB after five symbols, the mean reported variance of the
@@ -999,25 +1002,25 @@ continued smoothly read low, so leaving them out raised these figures from about
 A weight has to follow the disturbance of its cells, noise plus estimate error, also on a
 clean channel with an echo inside the guard. The unit tests ``est_noise_inside*`` and
 ``est_core_noise_inside`` apply an echo at -6 dB with noise of 40 cell units per component,
-about 49 dB below the data cells. From the third data symbol on they compare the median
-reported variance of each symbol with the mean disturbance of its data cells, and they fail
-when a symbol is more than 10 dB off, the tolerance between median weight and MER. The
-largest gaps are given in the following table.
+about 49 dB below the data cells. For every group of each data symbol from the third on they
+take the gap between the reported variance and the mean disturbance of the group's data
+cells, and they fail when the median gap of a symbol exceeds 10 dB, the tolerance between
+median weight and MER. The largest median gaps are given in the following table.
 
 ================================================== =========== ====================
 Case                                               Largest gap Without the CP limit
 ================================================== =========== ====================
-Echo at 19 samples, GI 1/64                        +5.48 dB    +11.10 dB
-Echo at 55 samples, GI 1/64                        +1.22 dB    +1.60 dB
-Echo at 12 samples, GI 1/128                       -2.53 dB    -2.27 dB
-Echo at 19 samples, two-dimensional core, GI 1/64  +1.37 dB    +1.37 dB
-Echo at 19 samples, signal inside the window       -7.83 dB    +1.88 dB
+Echo at 19 samples, GI 1/64                        +2.46 dB    +11.76 dB
+Echo at 55 samples, GI 1/64                        +0.60 dB    +1.64 dB
+Echo at 12 samples, GI 1/128                       +9.11 dB    +12.12 dB
+Echo at 19 samples, two-dimensional core, GI 1/64  +1.33 dB    +1.33 dB
+Echo at 19 samples, signal inside the window       +4.90 dB    +18.29 dB
 ================================================== =========== ====================
 
 In the last case the noise is 20 cell units per component and the signal ends at edge
-pilots inside the window, where the virtual points spoil the estimate within a few grid
-intervals. The mean disturbance is then dominated by those cells, and the limited grid
-residuals no longer report their error.
+pilots inside the window. Note that where a strong echo spoils the estimate next to such a
+border, the MER of the whole symbol is set by those few groups, and a median weight that
+follows the typical group then lies far above it.
 
 The top-level cases were run through the design and compared bit for bit with a model of
 this section (five symbols each). The following table gives the first data symbol's median weight and its
