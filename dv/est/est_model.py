@@ -215,12 +215,12 @@ class Estimator:
         self.reference = None
 
     def refer(self, residual, exponent):
-        """CP reference, the global rule applied to the CP residuals alone."""
+        """CP reference, a fast average of the CP residuals alone."""
         old = aligned(self.reference, exponent)
         if old is None:
             self.reference = (residual, exponent)
         else:
-            self.reference = (old + ((min(residual, old << 2) - old) >> 4), exponent)
+            self.reference = (old + ((min(residual, old << 1) - old) >> 2), exponent)
 
     def apply(self, residual, group, exponent):
         old = aligned(self.group[group], exponent)
@@ -354,7 +354,6 @@ class Estimator:
 
         estimates = []
         residuals = []
-        reference = None if pre else aligned(self.reference, exponent)
         for s in range(SPAN):
             if not live[s]:
                 h = (0, 0)
@@ -390,7 +389,8 @@ class Estimator:
                         centre_tap = window[CENTRE_TAP]
                         e = noise_energy(centre_tap[0] - u_i, centre_tap[1] - u_q, scales[fclass])
                         best = e if best is None else min(best, e)
-                    if reference is not None and not two_d:
+                    reference = aligned(self.reference, exponent)
+                    if reference is not None and not two_d and not pre:
                         best = min(best, reference)
                     residuals.append((s, best))
                 elif grid_phase[s] != 0 and classes[s] == CLS_CP:
@@ -531,8 +531,9 @@ def main():
     ap.add_argument("--disturbance", action="store_true",
                     help="check the reported noise variance against noise plus estimate error")
     ap.add_argument("--median-gap", type=float, default=None,
-                    help="largest gap in dB between the median reported variance and the mean "
-                         "cell disturbance, from the third data symbol on")
+                    help="largest median over the groups of a symbol of the gap in dB between "
+                         "reported variance and mean cell disturbance, from the third data "
+                         "symbol on")
     ap.add_argument("--symbol-noise", type=float, default=None,
                     help="largest gap of a data symbol's mean reported variance to its applied noise, dB")
     ap.add_argument("--symbol-from", type=int, default=0,
@@ -603,6 +604,8 @@ def main():
                 per_symbol[id(sym)][1].append(got[5] * 2.0 ** got[6] * scale)
                 per_symbol[id(sym)][2].append(sym["noise"][span] * scale)
                 per_symbol[id(sym)][3].append((e + sym["noise"][span]) * scale)
+                sym.setdefault("groups", {}).setdefault(span // 48, []).append(
+                    (got[5] * 2.0 ** got[6], e + sym["noise"][span]))
                 disturbance.append((e + sym["noise"][span]) * scale)
             key = id(sym)
             unmeasured[key] = unmeasured.get(key, True) and got[5] == 0
@@ -665,9 +668,12 @@ def main():
         for index, (sym, reported, applied, errors_h) in enumerate(per_symbol.values()):
             if index < 2:
                 continue
-            median = sorted(reported)[len(reported) // 2]
-            gap = 10 * math.log10(median / (sum(errors_h) / len(errors_h)))
-            print("symbol %d: median reported variance %+.2f dB against the cell disturbance" %
+            gaps = []
+            for group in sorted(sym["groups"]):
+                cells = sym["groups"][group]
+                gaps.append(10 * math.log10(cells[0][0] / (sum(d for _, d in cells) / len(cells))))
+            gap = sorted(gaps)[len(gaps) // 2]
+            print("symbol %d: median group variance %+.2f dB against its cell disturbance" %
                   (index, gap))
             if worst is None or abs(gap) > abs(worst):
                 worst = gap

@@ -22,7 +22,7 @@ module cpd_est_noise
     input  logic               residual_cp,
     input  logic [NOISE_W-1:0] residual,
     output logic               busy,
-    // CP reference at the symbol start
+    // CP reference within the symbol
     output logic               reference_valid,
     output logic [NOISE_W-1:0] reference
 );
@@ -142,7 +142,7 @@ module cpd_est_noise
   logic     [ WIDE_W-1:0] cp_clip;
   logic     [ WIDE_W-1:0] cp_sample;
 
-  assign cp_clip   = WIDE_W'(cp_current.value) << GLOBAL_CLIP;
+  assign cp_clip   = WIDE_W'(cp_current.value) << REFERENCE_CLIP;
   assign cp_sample = (WIDE_W'(residual) > cp_clip) ? cp_clip : WIDE_W'(residual);
 
   always_ff @(posedge clk) begin
@@ -235,7 +235,7 @@ module cpd_est_noise
   end
 
   // ---------------------------------------------------------------------------
-  // CP reference, the global rule on the CP residuals alone
+  // CP reference, a fast average of the CP residuals alone
   // ---------------------------------------------------------------------------
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -253,22 +253,17 @@ module cpd_est_noise
         cp_value         <= step_residual;
         cp_current.value <= step_residual;
       end else begin
-        cp_value         <= average(cp_current.value, cp_delta, GLOBAL_SHIFT);
-        cp_current.value <= average(cp_current.value, cp_delta, GLOBAL_SHIFT);
+        cp_value         <= average(cp_current.value, cp_delta, REFERENCE_SHIFT);
+        cp_current.value <= average(cp_current.value, cp_delta, REFERENCE_SHIFT);
       end
     end
   end
 
-  // Taken before the first residual, which comes long after the alignment
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      reference_valid <= 1'b0;
-      reference       <= '0;
-    end else if (measure) begin
-      reference_valid <= cp_current.valid;
-      reference       <= cp_current.value;
-    end
-  end
+  // The residual unit compares a grid residual with this value one clock
+  // before it is applied. Residuals come at least six cells apart, so every
+  // earlier CP residual has then been added.
+  assign reference_valid = cp_current.valid;
+  assign reference       = cp_current.value;
 
   // ---------------------------------------------------------------------------
   // Read pipeline
