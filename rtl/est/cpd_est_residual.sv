@@ -194,7 +194,7 @@ module cpd_est_residual
   end
 
   // ---------------------------------------------------------------------------
-  // Limit by the CP reference on the Dx·Dy grid
+  // Limit by the CP reference on the Dx*Dy grid
   // ---------------------------------------------------------------------------
   logic limit;
 
