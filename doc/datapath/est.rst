@@ -989,7 +989,7 @@ Common phase changing by 9000/2^16 turn a symbol  +0.91 dB
 ================================================= ===========
 
 When the noise falls by 18 dB after five symbols, the mean reported variance of the
-symbols from the fall on lies 13.5, 11.8, 10.5, 9.2 and 7.8 dB above the applied noise. The
+symbols from the fall on lies 13.4, 11.6, 10.4, 9.0 and 7.6 dB above the applied noise. The
 groups read before the global average has fallen within the symbol of the fall are scaled
 little, and with one grid residual per group and symbol their states then fall slowly. The
 same fall in two-dimensional mode, with four grid residuals per group, reads 8.9, 4.7, 1.7,
