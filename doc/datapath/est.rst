@@ -391,8 +391,8 @@ symbol while it lowers its own group fully.
 A third state, the CP reference R, follows the CP residuals alone. Each CP residual e of a
 symbol with exponent E sets R to v + ((min(e, 2·v) - v) >> 2), or to e when R is empty,
 with v the aligned old value, and stamps it with E. R is aligned by the rule above. In a
-symbol estimated with P = Dx·Dy, every grid residual e at span s is replaced by min(e, R_s)
-before it updates the group and global states, where R_s is R aligned to the symbol's
+symbol estimated with P = Dx·Dy, a grid residual e at span s that exceeds 4·R_s is replaced
+by R_s before it updates the group and global states, where R_s is R aligned to the symbol's
 exponent after the CP residuals of the symbol's cells before s. While R_s is empty the grid
 residual is used as it is, and so are the grid residuals of symbols with P = Dx. The value
 within the symbol is used so that the limit holds from the first data symbol after the
@@ -409,8 +409,9 @@ prediction error, 10 to 30 dB above the error of the cells. A CP
 residual compares a pilot with the estimate that the cells use, so it reads the noise plus
 49/9 times the estimate error (for white noise about 1 + G times the noise, with G the sum of
 the squared taps of the cell's filter row). R is therefore about 2 to 3 dB above the
-disturbance of the cells on such a channel, and with white noise the limit lowers the mean
-grid residual by less than 1 dB. At P = Dx the leave-one-out rows follow the channel, and
+disturbance of the cells on such a channel. With white noise R settles near 1.5 times the
+noise, and a grid residual exceeds four times that with a probability of about 0.3%, so the
+states follow white noise as before. At P = Dx the leave-one-out rows follow the channel, and
 the states stay as before. Note that next to a segment border where a strong echo spoils
 the virtual points, the limited grid residuals no longer report that error in full, so
 those cells can carry weights several dB above their own signal-to-noise ratio.
