@@ -390,8 +390,8 @@ class Estimator:
                         e = noise_energy(centre_tap[0] - u_i, centre_tap[1] - u_q, scales[fclass])
                         best = e if best is None else min(best, e)
                     reference = aligned(self.reference, exponent)
-                    if reference is not None and not two_d and not pre:
-                        best = min(best, reference)
+                    if reference is not None and not two_d and not pre and best > 4 * reference:
+                        best = reference
                     residuals.append((s, best))
                 elif grid_phase[s] != 0 and classes[s] == CLS_CP:
                     e = noise_energy(ls[s][0] - h[0], ls[s][1] - h[1], CP_NOISE_SCALE)

@@ -196,9 +196,12 @@ module cpd_est_residual
   // ---------------------------------------------------------------------------
   // Limit by the CP reference on the Dx*Dy grid
   // ---------------------------------------------------------------------------
+  localparam int unsigned LIMIT_W = NOISE_W + 2;
+
   logic limit;
 
-  assign limit = r4_grid && !two_d && reference_valid && r4_value > reference;
+  assign limit = r4_grid && !two_d && reference_valid &&
+                 LIMIT_W'(r4_value) > (LIMIT_W'(reference) << 2);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
