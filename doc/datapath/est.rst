@@ -393,11 +393,12 @@ symbol with exponent E sets R to v + ((min(e, 2·v) - v) >> 2), or to e when R i
 with v the aligned old value, and stamps it with E. R is aligned by the rule above. In a
 symbol estimated with P = Dx·Dy, a grid residual e at span s that exceeds 4·R_s is replaced
 by R_s before it updates the group and global states, where R_s is R aligned to the symbol's
-exponent after the CP residuals of the symbol's cells before s. While R_s is empty the grid
+exponent after the CP residuals of the symbol's cells before s. A replaced residual also
+limits the new value of its group state to R_s, that is v' = min(v + ((R_s - v) >> 2), R_s). While R_s is empty the grid
 residual is used as it is, and so are the grid residuals of symbols with P = Dx. The value
 within the symbol is used so that the limit holds from the first data symbol after the
-datapath reset on. A group state built from unlimited residuals would fall by only a
-quarter, about 1.25 dB, a symbol. R averages over about four CP residuals and limits each
+datapath reset on. A group state built from unlimited residuals, before R has settled in
+the first symbol, would otherwise fall by only a quarter, about 1.25 dB, a symbol. R averages over about four CP residuals and limits each
 one to twice its value, so the few CPs next to a border with a strong echo lift it by at
 most a quarter each and it falls back within a few CPs. On white noise it settles about
 1 dB below the mean CP residual.
