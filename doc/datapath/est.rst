@@ -1012,11 +1012,11 @@ median weight and MER. The largest median gaps are given in the following table.
 ================================================== =========== ====================
 Case                                               Largest gap Without the CP limit
 ================================================== =========== ====================
-Echo at 19 samples, GI 1/64                        +3.02 dB    +11.76 dB
+Echo at 19 samples, GI 1/64                        +2.12 dB    +11.76 dB
 Echo at 55 samples, GI 1/64                        +1.62 dB    +1.64 dB
 Echo at 12 samples, GI 1/128                       +9.49 dB    +12.12 dB
 Echo at 19 samples, two-dimensional core, GI 1/64  +1.33 dB    +1.33 dB
-Echo at 19 samples, signal inside the window       +5.78 dB    +18.29 dB
+Echo at 19 samples, signal inside the window       +5.25 dB    +18.29 dB
 ================================================== =========== ====================
 
 In the last case the noise is 20 cell units per component and the signal ends at edge

@@ -222,9 +222,12 @@ class Estimator:
         else:
             self.reference = (old + ((min(residual, old << 1) - old) >> 2), exponent)
 
-    def apply(self, residual, group, exponent):
+    def apply(self, residual, group, exponent, replaced=False):
         old = aligned(self.group[group], exponent)
-        self.group[group] = (residual if old is None else old + ((residual - old) >> 2), exponent)
+        new = residual if old is None else old + ((residual - old) >> 2)
+        if replaced:
+            new = min(new, residual)
+        self.group[group] = (new, exponent)
         old = aligned(self.glob, exponent)
         if old is None:
             self.glob = (residual, exponent)
@@ -390,12 +393,14 @@ class Estimator:
                         e = noise_energy(centre_tap[0] - u_i, centre_tap[1] - u_q, scales[fclass])
                         best = e if best is None else min(best, e)
                     reference = aligned(self.reference, exponent)
-                    if reference is not None and not two_d and not pre and best > 4 * reference:
+                    replaced = (reference is not None and not two_d and not pre and
+                                best > 4 * reference)
+                    if replaced:
                         best = reference
-                    residuals.append((s, best))
+                    residuals.append((s, best, replaced))
                 elif grid_phase[s] != 0 and classes[s] == CLS_CP:
                     e = noise_energy(ls[s][0] - h[0], ls[s][1] - h[1], CP_NOISE_SCALE)
-                    residuals.append((s, e))
+                    residuals.append((s, e, False))
                     if not pre:
                         self.refer(e, exponent)
             estimates.append(h)
@@ -409,8 +414,8 @@ class Estimator:
             position = 0
             for group in range(75):
                 while position < len(residuals) and residuals[position][0] < 48 * group:
-                    span, residual = residuals[position]
-                    self.apply(residual, span // 48, exponent)
+                    span, residual, replaced = residuals[position]
+                    self.apply(residual, span // 48, exponent, replaced)
                     position += 1
                 own = start[group]
                 current = aligned(self.glob, exponent)
@@ -422,8 +427,8 @@ class Estimator:
                 candidates = [v for v in (own, current) if v is not None]
                 for s in range(48 * group, 48 * group + 48):
                     value[s] = max(1, max(candidates)) if candidates else 0
-            for span, residual in residuals[position:]:
-                self.apply(residual, span // 48, exponent)
+            for span, residual, replaced in residuals[position:]:
+                self.apply(residual, span // 48, exponent, replaced)
 
         out = []
         for s in range(SPAN):

@@ -44,6 +44,7 @@ module cpd_est_back
     output logic                              residual_valid,
     output logic                              residual_skip,
     output logic                              residual_cp,
+    output logic                              residual_replaced,
     output logic          [      NOISE_W-1:0] residual,
     input  logic                              reference_valid,
     input  logic          [      NOISE_W-1:0] reference,
@@ -750,6 +751,7 @@ module cpd_est_back
       .out_valid      (residual_valid),
       .out_skip       (residual_skip),
       .out_cp         (residual_cp),
+      .out_replaced   (residual_replaced),
       .out_value      (residual)
   );
 

@@ -20,6 +20,7 @@ module cpd_est_noise
     input  logic               residual_valid,
     input  logic               residual_skip,
     input  logic               residual_cp,
+    input  logic               residual_replaced,
     input  logic [NOISE_W-1:0] residual,
     output logic               busy,
     // CP reference within the symbol
@@ -187,6 +188,7 @@ module cpd_est_noise
   logic                      group_fresh;
   logic                      global_fresh;
   logic                      step_cp;
+  logic                      group_clamp;
   difference_t               cp_delta;
   logic                      cp_fresh;
 
@@ -204,6 +206,7 @@ module cpd_est_noise
       group_fresh <= !update_state.valid;
       global_fresh <= !global_current.valid;
       step_cp <= residual_cp;
+      group_clamp <= residual_replaced && update_state.valid && update_state.value > residual;
       cp_fresh <= !cp_current.valid;
       cp_delta <= difference_t'({1'b0, cp_sample}) - difference_t'({1'b0, cp_current.value});
       group_delta <= difference_t'({1'b0, residual}) - difference_t'({1'b0, update_state.value});
@@ -351,9 +354,11 @@ module cpd_est_noise
         update_state.value <= group_scaled;
       end else if (step) begin
         update_state.valid <= 1'b1;
-        update_state.value <= group_fresh ? step_residual : average(
-            update_state.value, group_delta, GROUP_SHIFT
-        );
+        if (group_fresh || group_clamp) begin
+          update_state.value <= step_residual;
+        end else begin
+          update_state.value <= average(update_state.value, group_delta, GROUP_SHIFT);
+        end
       end
       // A lowered group is written back even without residuals of its own
       if (apply || (read_stage3 && group_lowered)) begin

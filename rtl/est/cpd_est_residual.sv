@@ -28,6 +28,7 @@ module cpd_est_residual
     output logic                           out_valid,
     output logic                           out_skip,
     output logic                           out_cp,
+    output logic                           out_replaced,
     output logic        [     NOISE_W-1:0] out_value
 );
 
@@ -215,6 +216,7 @@ module cpd_est_residual
     if (r4_valid) begin
       out_skip  <= r4_skip;
       out_cp    <= !r4_grid;
+      out_replaced <= limit;
       out_value <= limit ? reference : r4_value;
     end
   end
