@@ -389,8 +389,8 @@ residual to four times its value, so a single ingress tone moves it by about 0.7
 symbol while it lowers its own group fully.
 
 A third state, the CP reference R, follows the CP residuals alone. Each CP residual e of a
-symbol with exponent E sets R to v + ((min(e, 2·v) - v) >> 2), or to e when R is empty,
-with v the aligned old value, and stamps it with E. R is aligned by the rule above. In a
+symbol with exponent E sets R to v + ((min(e, 2·v) - v) >> 2), or to e >> 4 when R is
+empty, with v the aligned old value, and stamps it with E. R is aligned by the rule above. In a
 symbol estimated with P = Dx·Dy, a grid residual e at span s that exceeds 4·R_s is replaced
 by R_s before it updates the group and global states, where R_s is R aligned to the symbol's
 exponent after the CP residuals of the symbol's cells before s. A replaced residual also
@@ -400,7 +400,9 @@ within the symbol is used so that the limit holds from the first data symbol aft
 datapath reset on. A group state built from unlimited residuals, before R has settled in
 the first symbol, would otherwise fall by only a quarter, about 1.25 dB, a symbol. R averages over about four CP residuals and limits each
 one to twice its value, so the few CPs next to a border with a strong echo lift it by at
-most a quarter each and it falls back within a few CPs. On white noise it settles about
+most a quarter each and it falls back within a few CPs. R starts from a sixteenth of its
+first CP residual, because that CP can lie next to such a border, and it rises to the level
+of the others within about 12 CPs. On white noise it settles about
 1 dB below the mean CP residual.
 
 The limit is needed because at P = Dx·Dy with class 0 the channel fills most of the class
