@@ -986,14 +986,14 @@ applied one is given in the following table, both scaled to a common exponent.
 ================================================= ===========
 Case                                              Error
 ================================================= ===========
-Constant exponent, eight data symbols             +1.09 dB
-Exponent alternating by 1 between symbols         +1.09 dB
-Exponent step of 3 after five symbols             +1.14 dB
-Common phase changing by 9000/2^16 turn a symbol  +1.13 dB
+Constant exponent, eight data symbols             +0.93 dB
+Exponent alternating by 1 between symbols         +0.92 dB
+Exponent step of 3 after five symbols             +0.91 dB
+Common phase changing by 9000/2^16 turn a symbol  +0.91 dB
 ================================================= ===========
 
 When the noise falls by 18 dB after five symbols, the mean reported variance of the
-symbols from the fall on lies 13.5, 11.8, 10.5, 9.2 and 7.8 dB above the applied noise. The
+symbols from the fall on lies 13.4, 11.6, 10.3, 9.0 and 7.6 dB above the applied noise. The
 groups read before the global average has fallen within the symbol of the fall are scaled
 little, and with one grid residual per group and symbol their states then fall slowly. The
 same fall in two-dimensional mode, with four grid residuals per group, reads 8.9, 4.7, 1.7,
@@ -1014,9 +1014,9 @@ median weight and MER. The largest median gaps are given in the following table.
 ================================================== =========== ====================
 Case                                               Largest gap Without the CP limit
 ================================================== =========== ====================
-Echo at 19 samples, GI 1/64                        +2.12 dB    +11.76 dB
+Echo at 19 samples, GI 1/64                        +2.07 dB    +11.76 dB
 Echo at 55 samples, GI 1/64                        +1.62 dB    +1.64 dB
-Echo at 12 samples, GI 1/128                       +9.49 dB    +12.12 dB
+Echo at 12 samples, GI 1/128                       +9.50 dB    +12.12 dB
 Echo at 19 samples, two-dimensional core, GI 1/64  +1.33 dB    +1.33 dB
 Echo at 19 samples, signal inside the window       +5.25 dB    +18.29 dB
 ================================================== =========== ====================

@@ -218,7 +218,7 @@ class Estimator:
         """CP reference, a fast average of the CP residuals alone."""
         old = aligned(self.reference, exponent)
         if old is None:
-            self.reference = (residual, exponent)
+            self.reference = (residual >> 4, exponent)
         else:
             self.reference = (old + ((min(residual, old << 1) - old) >> 2), exponent)
 

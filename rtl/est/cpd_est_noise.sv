@@ -253,8 +253,8 @@ module cpd_est_noise
       cp_exponent      <= exponent;
       cp_current.valid <= 1'b1;
       if (cp_fresh) begin
-        cp_value         <= step_residual;
-        cp_current.value <= step_residual;
+        cp_value         <= step_residual >> REFERENCE_SEED;
+        cp_current.value <= step_residual >> REFERENCE_SEED;
       end else begin
         cp_value         <= average(cp_current.value, cp_delta, REFERENCE_SHIFT);
         cp_current.value <= average(cp_current.value, cp_delta, REFERENCE_SHIFT);

@@ -60,6 +60,7 @@ package cpd_est_pkg;
   localparam int unsigned GLOBAL_CLIP = 2;  // residuals above 4x the global average are clipped
   localparam int unsigned REFERENCE_SHIFT = 2;
   localparam int unsigned REFERENCE_CLIP = 1;  // CP residuals above 2x the reference are clipped
+  localparam int unsigned REFERENCE_SEED = 4;  // the first CP residual counts a sixteenth
   localparam int unsigned EXPORT_VALUES = 1024;
   localparam int unsigned EXPORT_INDEX_W = 10;
   localparam int unsigned EXPORT_DEPTH = 76;  // grid indices 0 to 75 at P = 48
