@@ -390,34 +390,37 @@ symbol while it lowers its own group fully.
 
 A third state, the CP reference R, follows the CP residuals alone. Each CP residual e of a
 symbol with exponent E sets R to v + ((min(e, 2·v) - v) >> 2), or to e >> 4 when R is
-empty, with v the aligned old value, and stamps it with E. R is aligned by the rule above. In a
-symbol estimated with P = Dx·Dy, a grid residual e at span s that exceeds 4·R_s is replaced
-by R_s before it updates the group and global states, where R_s is R aligned to the symbol's
-exponent after the CP residuals of the symbol's cells before s. A replaced residual also
-limits the new value of its group state to R_s, that is v' = min(v + ((R_s - v) >> 2), R_s). While R_s is empty the grid
-residual is used as it is, and so are the grid residuals of symbols with P = Dx. The value
-within the symbol is used so that the limit holds from the first data symbol after the
-datapath reset on. A group state built from unlimited residuals, before R has settled in
-the first symbol, would otherwise fall by only a quarter, about 1.25 dB, a symbol. R averages over about four CP residuals and limits each
-one to twice its value, so the few CPs next to a border with a strong echo lift it by at
-most a quarter each and it falls back within a few CPs. R starts from a sixteenth of its
-first CP residual, because that CP can lie next to such a border, and it rises to the level
-of the others within about 12 CPs. On white noise it settles about
-1 dB below the mean CP residual.
+empty, with v the aligned old value, and stamps it with E. R is aligned by the rule above.
+
+In a symbol estimated with P = Dx·Dy, a grid residual e at span s that exceeds 4·R_s is
+replaced by R_s before it updates the group and global states, where R_s is R aligned to the
+symbol's exponent after the CP residuals of the symbol's cells before s. A replaced residual
+also limits the new value of its group state to R_s, that is
+v' = min(v + ((R_s - v) >> 2), R_s). While R_s is empty the grid residual is used as it is,
+and so are the grid residuals of symbols with P = Dx.
 
 The limit is needed because at P = Dx·Dy with class 0 the channel fills most of the class
 band, and the leave-one-out rows predict a grid pilot only to about 45 dB below the channel.
 On a clean channel with an echo inside the guard the grid residuals would then report that
-prediction error, 10 to 30 dB above the error of the cells. A CP
-residual compares a pilot with the estimate that the cells use, so it reads the noise plus
-49/9 times the estimate error (for white noise about 1 + G times the noise, with G the sum of
-the squared taps of the cell's filter row). R is therefore about 2 to 3 dB above the
-disturbance of the cells on such a channel. With white noise R settles near 1.5 times the
-noise, and a grid residual exceeds four times that with a probability of about 0.3%, so the
-states follow white noise as before. At P = Dx the leave-one-out rows follow the channel, and
-the states stay as before. Note that next to a segment border where a strong echo spoils
-the virtual points, the limited grid residuals no longer report that error in full, so
-those cells can carry weights several dB above their own signal-to-noise ratio.
+prediction error, 10 to 30 dB above the error of the cells. A CP residual compares a pilot
+with the estimate that the cells use, so it reads the noise plus 49/9 times the estimate
+error (for white noise about 1 + G times the noise, with G the sum of the squared taps of
+the cell's filter row). R is therefore about 2 to 3 dB above the disturbance of the cells on
+such a channel. With white noise R settles near 1.5 times the noise, and a grid residual
+exceeds four times that with a probability of about 0.3%, so the states follow white noise
+as before. At P = Dx the leave-one-out rows follow the channel, and the states stay as
+before.
+
+R averages over about four CP residuals and limits each to twice its value, so the few CPs
+next to a border with a strong echo lift it by at most a quarter each, and it falls back
+within a few CPs. It starts from a sixteenth of its first CP residual, because that CP can
+lie next to such a border, and it rises to the level of the others within about 12 CPs. The
+value within the symbol is used, and a replaced residual limits its group state, so that
+the limit holds from the first data symbol after the datapath reset on. A group state built
+from unlimited residuals would otherwise fall by only a quarter, about 1.25 dB, a symbol.
+Note that next to a segment border where a strong echo spoils the virtual points, the
+limited grid residuals no longer report that error in full, so those cells can carry
+weights several dB above their own signal-to-noise ratio.
 
 A cell of group g reads two values, both aligned to its symbol's exponent:
 
