@@ -212,10 +212,22 @@ class Estimator:
         self.cfg = cfg
         self.group = [None] * 75
         self.glob = None
+        self.reference = None
 
-    def apply(self, residual, group, exponent):
+    def refer(self, residual, exponent):
+        """CP reference, a fast average of the CP residuals alone."""
+        old = aligned(self.reference, exponent)
+        if old is None:
+            self.reference = (residual >> 4, exponent)
+        else:
+            self.reference = (old + ((min(residual, old << 1) - old) >> 2), exponent)
+
+    def apply(self, residual, group, exponent, replaced=False):
         old = aligned(self.group[group], exponent)
-        self.group[group] = (residual if old is None else old + ((residual - old) >> 2), exponent)
+        new = residual if old is None else old + ((residual - old) >> 2)
+        if replaced:
+            new = min(new, residual)
+        self.group[group] = (new, exponent)
         old = aligned(self.glob, exponent)
         if old is None:
             self.glob = (residual, exponent)
@@ -380,10 +392,17 @@ class Estimator:
                         centre_tap = window[CENTRE_TAP]
                         e = noise_energy(centre_tap[0] - u_i, centre_tap[1] - u_q, scales[fclass])
                         best = e if best is None else min(best, e)
-                    residuals.append((s, best))
+                    reference = aligned(self.reference, exponent)
+                    replaced = (reference is not None and not two_d and not pre and
+                                best > 4 * reference)
+                    if replaced:
+                        best = reference
+                    residuals.append((s, best, replaced))
                 elif grid_phase[s] != 0 and classes[s] == CLS_CP:
-                    residuals.append((s, noise_energy(ls[s][0] - h[0], ls[s][1] - h[1],
-                                                      CP_NOISE_SCALE)))
+                    e = noise_energy(ls[s][0] - h[0], ls[s][1] - h[1], CP_NOISE_SCALE)
+                    residuals.append((s, e, False))
+                    if not pre:
+                        self.refer(e, exponent)
             estimates.append(h)
 
         # noise variance: the group at the symbol start, the global state after
@@ -395,8 +414,8 @@ class Estimator:
             position = 0
             for group in range(75):
                 while position < len(residuals) and residuals[position][0] < 48 * group:
-                    span, residual = residuals[position]
-                    self.apply(residual, span // 48, exponent)
+                    span, residual, replaced = residuals[position]
+                    self.apply(residual, span // 48, exponent, replaced)
                     position += 1
                 own = start[group]
                 current = aligned(self.glob, exponent)
@@ -408,8 +427,8 @@ class Estimator:
                 candidates = [v for v in (own, current) if v is not None]
                 for s in range(48 * group, 48 * group + 48):
                     value[s] = max(1, max(candidates)) if candidates else 0
-            for span, residual in residuals[position:]:
-                self.apply(residual, span // 48, exponent)
+            for span, residual, replaced in residuals[position:]:
+                self.apply(residual, span // 48, exponent, replaced)
 
         out = []
         for s in range(SPAN):
@@ -516,6 +535,10 @@ def main():
                     help="check the reported noise variance against the applied noise")
     ap.add_argument("--disturbance", action="store_true",
                     help="check the reported noise variance against noise plus estimate error")
+    ap.add_argument("--median-gap", type=float, default=None,
+                    help="largest median over the groups of a symbol of the gap in dB between "
+                         "reported variance and mean cell disturbance, from the third data "
+                         "symbol on")
     ap.add_argument("--symbol-noise", type=float, default=None,
                     help="largest gap of a data symbol's mean reported variance to its applied noise, dB")
     ap.add_argument("--symbol-from", type=int, default=0,
@@ -582,9 +605,12 @@ def main():
             scale = 4.0 ** sym["desc"]["exponent"]
             if got[5]:
                 noise_log.append(got[5] * 2.0 ** got[6] * scale)
-                per_symbol.setdefault(id(sym), [sym, [], []])
+                per_symbol.setdefault(id(sym), [sym, [], [], []])
                 per_symbol[id(sym)][1].append(got[5] * 2.0 ** got[6] * scale)
                 per_symbol[id(sym)][2].append(sym["noise"][span] * scale)
+                per_symbol[id(sym)][3].append((e + sym["noise"][span]) * scale)
+                sym.setdefault("groups", {}).setdefault(span // 48, []).append(
+                    (got[5] * 2.0 ** got[6], e + sym["noise"][span]))
                 disturbance.append((e + sym["noise"][span]) * scale)
             key = id(sym)
             unmeasured[key] = unmeasured.get(key, True) and got[5] == 0
@@ -629,7 +655,7 @@ def main():
     if opts.symbol_noise is not None:
         worst = None
         data = [entry for entry in per_symbol.values()]
-        for index, (sym, reported, applied) in enumerate(data):
+        for index, (sym, reported, applied, _) in enumerate(data):
             gap = 10 * math.log10(sum(reported) / max(sum(applied), 1e-30))
             print("symbol %d: reported variance %+.2f dB against the applied noise" % (index, gap))
             if index >= opts.symbol_from and (worst is None or abs(gap) > abs(worst)):
@@ -641,6 +667,28 @@ def main():
             print("FIGURE est_noise_symbol_worst_db %.2f" % worst)
             if abs(worst) > opts.symbol_noise:
                 print("FAIL est noise variance of a symbol off by %.2f dB" % worst)
+                status = 1
+    if opts.median_gap is not None:
+        worst = None
+        for index, (sym, reported, applied, errors_h) in enumerate(per_symbol.values()):
+            if index < 2:
+                continue
+            gaps = []
+            for group in sorted(sym["groups"]):
+                cells = sym["groups"][group]
+                gaps.append(10 * math.log10(cells[0][0] / (sum(d for _, d in cells) / len(cells))))
+            gap = sorted(gaps)[len(gaps) // 2]
+            print("symbol %d: median group variance %+.2f dB against its cell disturbance" %
+                  (index, gap))
+            if worst is None or abs(gap) > abs(worst):
+                worst = gap
+        if worst is None:
+            print("FAIL est no data symbol for the median variance")
+            status = 1
+        else:
+            print("FIGURE est_noise_median_gap_db %.2f" % worst)
+            if abs(worst) > opts.median_gap:
+                print("FAIL est median noise variance off the cell disturbance by %.2f dB" % worst)
                 status = 1
     if opts.disturbance:
         if not noise_log:
