@@ -87,7 +87,51 @@ def case_list():
     ]
     for case in cases:
         case["release"] = 4
-    return cases + auto_case_list()
+    return cases + hold_case_list() + echo_weight_case_list() + auto_case_list()
+
+
+# -----------------------------------------------------------------------------
+# Timeline breaks under backpressure
+# -----------------------------------------------------------------------------
+# Every frame length here breaks the timeline at the next frame's first data
+# symbol, which then waits behind the flush of the three held symbols.
+def hold_case_list():
+    ws_a = _window(4, 1000)
+    six = "P" + "D" * 6 + "P" + "D" * 6 + "P" + "D" * 4
+    mixed = "P" + "D" * 5 + "P" + "D" * 6 + "P" + "D" * 7 + "P" + "D" * 4
+    cases = [
+        {"name": "est2d_break_stall_gi64", "seed": 631, "kinds": six, "cfg": _cfg(ws_a)},
+        {"name": "est2d_break_frames_gi64", "seed": 632, "kinds": mixed, "cfg": _cfg(ws_a)},
+        {"name": "est2d_break_frames_gi128", "seed": 633, "kinds": mixed,
+         "cfg": _cfg(ws_a, gi128=True)},
+    ]
+    for case in cases:
+        case["lead_in"] = 2
+        case["release"] = 4
+    return cases
+
+
+# -----------------------------------------------------------------------------
+# Weights on a static echo inside the guard
+# -----------------------------------------------------------------------------
+ECHOES_IN_GUARD = {
+    "echo19": [19.0, -6.0, 40.0],
+    "echo40": [40.0, -10.0, 130.0],
+    "echo8": [8.0, -3.0, -70.0],
+}
+
+
+def echo_weight_case_list():
+    ws_a = _window(4, 1000)
+    cases = []
+    for number, (label, echo) in enumerate(sorted(ECHOES_IN_GUARD.items())):
+        for two_d in (False, True):
+            cases.append({
+                "name": "%s_weights_%s_gi64" % ("est2d" if two_d else "fo", label),
+                "seed": 640 + 2 * number + two_d, "kinds": "D" * (10 if two_d else 8),
+                "lead_in": 2, "chan": {"echoes": [echo]},
+                "cfg": dict(_cfg(ws_a), est_2d=two_d), "release": 4})
+    return cases
 
 
 def auto_case_list():

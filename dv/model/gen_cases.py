@@ -312,7 +312,8 @@ def generate(case, rmap, out_dir):
     cfg = case["cfg"]
     chan = case.get("chan", {})
     backoff = case.get("backoff", BACKOFF)
-    st = stimulus.make(cfg, case["kinds"], chan=chan, seed=case["seed"])
+    st = stimulus.make(cfg, case["kinds"], chan=chan, seed=case["seed"],
+                       lead_in=case.get("lead_in", stimulus.LEAD_IN))
     man_timing = st["lead_in"] + st["ng"] - backoff
     step = tx.input_per_elementary(cfg["bw6"])
     man_step = int(round(step * (1.0 + chan.get("ppm", 0.0) * 1e-6) * (1 << STEP_FRAC)))

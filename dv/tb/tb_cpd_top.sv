@@ -561,6 +561,22 @@ module tb_cpd_top;
   `include "dv/tb/meas_tests.svh"
 
   // ---------------------------------------------------------------------------
+  // Stall at a clock
+  // ---------------------------------------------------------------------------
+  // The one long stall of the sink can also start a number of clocks after the
+  // enable, which places it against the input timing instead of the output beats.
+  initial begin
+    longint stall_at;
+    if ($value$plusargs("ready_low_at=%d", stall_at)) begin
+      wait (enable_cycle != 0 && cycle >= enable_cycle + stall_at);
+      u_sink.stall_done = 1;
+      u_sink.stall_left = u_sink.stall_cycles;
+      $display("axis sink: TREADY low for %0d clocks from cycle %0d", u_sink.stall_cycles,
+               cycle);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // Watchdog
   // ---------------------------------------------------------------------------
   always @(posedge clk) begin
