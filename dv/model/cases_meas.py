@@ -107,7 +107,30 @@ def case_list():
          "chan": {"snr_db": 35.0, "echoes": [[9.0, -10.0, 120.0], [21.0, -14.0, -60.0]]},
          "meas": {"group": 48, "qam_log2": 10},
          "cfg": _cfg(ws_c, gi128=True, qam=1024, lmod=1)},
+    ] + cp96_grid_case_list()
+
+
+# -----------------------------------------------------------------------------
+# Ingress on continual pilot 96 with the on-grid symbol in every period
+# -----------------------------------------------------------------------------
+# Continual pilot 96 of block 3 is window carrier 715, and it lies on the
+# scattered-pilot grid of every symbol with l mod 4 = 0.
+def cp96_grid_case_list():
+    block = 3
+    window_start = c2.KL1 * block - 619
+    tone = c2.KL1 * block + 96
+    meas = {"group": 48, "qam_log2": 12, "mer_avg": 2, "echo_avg": 2}
+    cases = [
+        {"name": "meas_ingress_cp96_grid_gi64", "seed": 520,
+         "chan": {"snr_db": 35.0, "tones": [[tone, 10.0]]},
+         "meas": dict(meas, twin="meas_ingress_cp96_grid_twin_gi64", tone_carrier=tone)},
+        {"name": "meas_ingress_cp96_grid_twin_gi64", "seed": 520,
+         "chan": {"snr_db": 35.0}, "meas": meas},
     ]
+    for case in cases:
+        case.update({"kinds": "D" * 12, "release": 2, "lead_in": 2,
+                     "cfg": _cfg(window_start, qam=4096, lmod=0)})
+    return cases
 
 
 def find_case(name):
@@ -126,7 +149,7 @@ def bit_true_symbols(case, meta):
     """Bit-true symbols of a generated case, from the values its meta.json records."""
     from model import gen_cases
     st = stimulus.make(case["cfg"], case["kinds"], chan=case.get("chan", {}),
-                       seed=case["seed"])
+                       seed=case["seed"], lead_in=case.get("lead_in", stimulus.LEAD_IN))
     fields = gen_cases.register_fields(case, meta["man_timing"], meta["man_nco"],
                                        meta["man_step"])
     return gen_cases.bit_true(st, case, fields)[-1]
