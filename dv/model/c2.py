@@ -151,7 +151,8 @@ def signal_classes(k, lmod, cfg, preamble=False):
     res = np.zeros(k.shape, dtype=bool)
     if cfg.get("rc_enable", False):
         s0 = np.asarray(cfg["s0"], dtype=np.uint8)
-        res = s0[((k % S0_BITS) - dx * lmod) % S0_BITS] == 1
+        entry = (k % S0_BITS) - dx * lmod
+        res = (entry >= 0) & (s0[np.maximum(entry, 0)] == 1)
     # first match wins, so paint in reverse order
     cls[res] = CLS_RESERVED
     cls[sp] = CLS_SP

@@ -181,8 +181,21 @@ def _bw6_gi128():
     return _notch_cfg(True, True, ws, ws, top, notches, 1)
 
 
+# The window crosses a multiple of 27,264, where (21.49) gives entries below 0 for the
+# first Dx*(l mod 4) carriers of the S0 period. Those carriers are never reserved.
+def _s0_wrap_gi64():
+    ws = c2.S0_BITS - c2.SPAN_MARGIN - 1000
+    dx = c2.dx_of(False)
+    s0 = c2.s0_random(np.random.default_rng(5100), 0.02)
+    s0[c2.S0_BITS - 80::3] = 1
+    s0[c2.S0_BITS - 3 * dx::2] = 1
+    return _notch_cfg(False, False, ws, ws, ws + c2.KL1 - 1, [], 1, s0=s0)
+
+
 def case_list():
     return [
+        {"name": "s0_wrap_gi64", "seed": 510, "kinds": "DDDDD", "release": 3, "lead_in": 2,
+         "registers": {"rc_enable_first": 1}, "cfg": _s0_wrap_gi64()},
         {"name": "notch_multi_gi64", "seed": 501, "kinds": "DDDDD", "release": 3,
          "cfg": _multi_gi64()},
         {"name": "notch_window_edges_gi64", "seed": 502, "kinds": "DDDDD", "release": 3,

@@ -117,6 +117,10 @@ def script(rmap, fields, s0_bits=None):
         out.read(rmap.get("CPD_%s_OFFSET" % reg), pack(rmap, reg, {name: fields[key]}),
                  rmap.get("CPD_%s_%s_MASK" % (reg, name)))
 
+    if fields.get("rc_enable_first"):
+        out.comment("reserved-cell enable ahead of the datapath enable")
+        write("CTRL", ctrl_word(rmap, fields, 0, fields["rc_enable"]))
+
     out.comment("enable last")
     write("CTRL", ctrl_word(rmap, fields, 1, fields["rc_enable"]))
     return out

@@ -77,7 +77,8 @@ def class_scalar(k, lmod, cfg):
         return c2.CLS_CP
     if k % (dx * 4) == dx * lmod:
         return c2.CLS_SP
-    if cfg["rc_enable"] and cfg["s0"][((k % 27264) - dx * lmod) % 27264]:
+    entry = (k % 27264) - dx * lmod
+    if cfg["rc_enable"] and entry >= 0 and cfg["s0"][entry]:
         return c2.CLS_RESERVED
     return c2.CLS_DATA
 

@@ -90,7 +90,8 @@ def classes(cfg, s0_bits, lmod, gi128, rc):
     cp = np.isin(k % KL1, CP_INDEX)
     sp = (k % (dx * DY)) == dx * lmod
     if rc:
-        reserved = s0_bits[((k % S0_BITS) - dx * lmod) % S0_BITS] == 1
+        entry = (k % S0_BITS) - dx * lmod
+        reserved = (entry >= 0) & (s0_bits[np.maximum(entry, 0)] == 1)
     else:
         reserved = np.zeros(SPAN, dtype=bool)
     cls = np.full(SPAN, DATA_C)

@@ -120,8 +120,9 @@ class Config:
             return CP
         if k % (self.dx * DY) == self.dx * lmod:
             return SP
-        if self.rc_enable:
-            bit = self.s0_bit(((k % S0_BITS) - self.dx * lmod) % S0_BITS)
+        entry = (k % S0_BITS) - self.dx * lmod
+        if self.rc_enable and entry >= 0:
+            bit = self.s0_bit(entry)
             if bit is None:
                 raise ValueError("carrier %d reads an S0 word the script never wrote" % k)
             if bit:
