@@ -110,14 +110,15 @@ class Timeline:
         self.echo = EchoClock(cfg)
         self.live = live_cells(cfg)
         self.k0 = cfg["window_start"] - c2.SPAN_MARGIN
-        self.timeline = []           # data symbols of the timeline by position
-        self.held = []               # positions waiting for later pilots, oldest first
-        self.previous = None         # previous data symbol of the timeline
+        self.timeline = []           # data symbols of the current timeline by position
+        self.held = []               # held data symbols of every timeline, oldest first
+        self.previous = None         # previous data symbol of the current timeline
         self.flush_events = 0
         self.flushed_symbols = 0
         self.emitted = 0
         self.last_input = None
-        self.kept_spread = None      # spread of the last data symbol emitted on arrival
+        self.last_run = None
+        self.kept_spread = None      # spread of the last unflushed data symbol
 
     # Arriving symbol: classes, derotation and its own pilots
     def _prepare(self, entry):
@@ -151,16 +152,18 @@ class Timeline:
             "l_q": sgn * bt_est.rnd(bt_est.LS_SCALE * yd_q, 17),
         }
 
-    def _pilot(self, position, cells, exponent):
-        entry = self.timeline[position]
+    @staticmethod
+    def _pilot(entry, cells, exponent):
         pilots = entry["pilots"]
         own = entry["desc"]["exponent"]
         return (aligned(pilots["l_i"][cells], own, exponent),
                 aligned(pilots["l_q"][cells], own, exponent))
 
-    # Pilot values V of the emitted symbol at position n on every live Dx carrier
-    def _grid(self, n):
-        entry = self.timeline[n]
+    # Pilot values V of an emitted symbol on every live Dx carrier, from the
+    # pilots its own timeline has received so far
+    def _grid(self, entry):
+        line = entry["line"]
+        n = entry["position"]
         desc = entry["desc"]
         dx = c2.dx_of(desc["gi128"])
         lmod = desc["lidx"] % c2.DY
@@ -169,7 +172,7 @@ class Timeline:
         at = self.live & (k % dx == 0)
         l_i = entry["pilots"]["l_i"].copy()
         l_q = entry["pilots"]["l_q"].copy()
-        last = len(self.timeline) - 1
+        last = len(line) - 1
         for j in range(1, c2.DY):
             cells = at & (comb == (lmod + j) % c2.DY)
             if not np.any(cells):
@@ -179,13 +182,13 @@ class Timeline:
             have_later = later <= last
             have_earlier = earlier >= 0
             if have_earlier and have_later:
-                e_i, e_q = self._pilot(earlier, cells, desc["exponent"])
-                a_i, a_q = self._pilot(later, cells, desc["exponent"])
+                e_i, e_q = self._pilot(line[earlier], cells, desc["exponent"])
+                a_i, a_q = self._pilot(line[later], cells, desc["exponent"])
                 l_i[cells] = interpolate(j, e_i, a_i)
                 l_q[cells] = interpolate(j, e_q, a_q)
             elif have_later or have_earlier:
-                l_i[cells], l_q[cells] = self._pilot(later if have_later else earlier, cells,
-                                                     desc["exponent"])
+                l_i[cells], l_q[cells] = self._pilot(line[later if have_later else earlier],
+                                                     cells, desc["exponent"])
             else:
                 raise RuntimeError("symbol %d emitted in two dimensions without pilots on "
                                    "comb %d" % (entry["seq"], (lmod + j) % c2.DY))
@@ -213,7 +216,7 @@ class Timeline:
             mode = "preamble"
         else:
             dx = c2.dx_of(desc["gi128"])
-            grid = self._grid(entry["position"]) if two_d else None
+            grid = self._grid(entry) if two_d else None
             fclass = self._class(entry, dx if two_d else dx * c2.DY, flushed)
             est = self.estimator.symbol(desc, y_i, y_q, cls, sign, pilot_grid=grid, fclass=fclass)
             if not flushed:
@@ -228,25 +231,32 @@ class Timeline:
         self.emitted += 1
         return entry
 
-    def _flush(self):
-        """Every held symbol leaves with the pilots received so far.
-
-        A flushed symbol exports no grid and keeps the spread of the last data
-        symbol emitted on arrival.
-        """
-        out = []
-        two_d = len(self.timeline) >= c2.DY
-        for position in self.held:
-            entry = self._finish(self.timeline[position], two_d, flushed=True)
-            entry["flushed"] = True
-            out.append(entry)
-        self.flushed_symbols += len(self.held)
-        if out:
+    # A closed timeline takes no further pilots. Its held symbols stay in the
+    # buffer as flushed symbols and leave on later arrivals or at a flush.
+    def _close(self):
+        own = [entry for entry in self.held if entry["line"] is self.timeline]
+        if own:
             self.flush_events += 1
-            out[0]["flush_event"] = True
-        self.held = []
+            own[0]["flush_event"] = True
+        for entry in own:
+            entry["flushed"] = True
+            entry["two_d"] = len(self.timeline) >= c2.DY
         self.timeline = []
         self.previous = None
+
+    def _release(self, entry):
+        """A flushed symbol exports no grid and keeps the spread of the last
+        unflushed data symbol."""
+        if entry.get("flushed"):
+            self.flushed_symbols += 1
+            return self._finish(entry, entry["two_d"], flushed=True)
+        return self._finish(entry, True)
+
+    def _flush(self):
+        """Restart or idle flush: every held symbol leaves at once."""
+        self._close()
+        out = [self._release(entry) for entry in self.held]
+        self.held = []
         return out
 
     def _idle_gap(self, entry):
@@ -260,8 +270,10 @@ class Timeline:
         self._prepare(entry)
         desc = entry["desc"]
         out = []
-        if self.held and self._idle_gap(entry):
+        restarted = self.last_run is not None and entry.get("run", self.last_run) != self.last_run
+        if self.held and (restarted or self._idle_gap(entry)):
             out.extend(self._flush())
+        self.last_run = entry.get("run", self.last_run)
         if entry.get("input_start") is not None:
             self.last_input = entry["input_start"] + (
                 (c2.FFT_N + c2.guard_len(desc["gi128"])) * tx.input_per_elementary(self.cfg["bw6"]))
@@ -271,16 +283,17 @@ class Timeline:
             brk = brk or (desc["lidx"] - previous["desc"]["lidx"]) % c2.DY != 1
             brk = brk or bool(desc["gi128"]) != bool(previous["desc"]["gi128"])
         if brk:
-            out.extend(self._flush())
+            self._close()
         if desc["preamble"]:
             out.append(self._finish(entry, False))
             return out
 
         entry["position"] = len(self.timeline)
+        entry["line"] = self.timeline
         self.timeline.append(entry)
         if len(self.held) == HOLD:
-            out.append(self._finish(self.timeline[self.held.pop(0)], True))
-        self.held.append(entry["position"])
+            out.append(self._release(self.held.pop(0)))
+        self.held.append(entry)
         self.previous = entry
         return out
 
@@ -306,6 +319,7 @@ def back_end(released, cfg, equalize=True):
         entry.pop("class_stream", None)
         entry.pop("span", None)
         entry.pop("pilots", None)
+        entry.pop("line", None)
         if "i" not in entry:
             zero = np.zeros(c2.SPAN_CELLS, dtype=np.int64)
             entry["held"] = True
