@@ -36,6 +36,7 @@ OUTLIER_FIRST = VIRTUAL + 2       # sequence index of the third pilot
 OUTLIER_RATIO = 6                 # 64 = 2^6 times the two pilots before
 OUTLIER_FLOOR = 2                 # a quarter of the predicted power
 OUTLIER_WIDTH = 0.421875          # of pi, below the band's upper edge
+OUTLIER_FILL = (-8, -7, -6, -5, -4, -3, -2, -1, 1, 2)
 
 
 # -----------------------------------------------------------------------------
@@ -104,11 +105,23 @@ def outlier_design(fclass):
             np.floor(coef.imag * (1 << 14) + 0.5).astype(np.int64))
 
 
+def outlier_fill_design(fclass):
+    """(f_t, g_t) of the outlier replacement over OUTLIER_FILL, 14 fraction bits."""
+    band = 0.75 * ((4 - fclass) / 4.0 + 1 / 32.0) * np.pi
+    omega = np.linspace(max(-band, band - OUTLIER_WIDTH * np.pi), band, 801)
+    basis = np.exp(1j * np.outer(omega, np.array(OUTLIER_FILL)))
+    gram = basis.conj().T @ basis + 1e-7 * 801 * np.eye(len(OUTLIER_FILL))
+    coef = np.linalg.solve(gram, basis.conj().T @ np.ones(len(omega)))
+    return (np.floor(coef.real * (1 << 14) + 0.5).astype(np.int64),
+            np.floor(coef.imag * (1 << 14) + 0.5).astype(np.int64))
+
+
 def replace_outliers(seq_i, seq_q, pilots, fclass):
     """Pilot entries VIRTUAL .. VIRTUAL + pilots - 1 that stand out, replaced in place."""
     if pilots <= 2:
         return
     a, b = outlier_row(fclass)
+    f, g = outlier_fill_row(fclass)
     raw_i = [int(v) for v in seq_i]
     raw_q = [int(v) for v in seq_q]
     energy = {}
@@ -126,8 +139,12 @@ def replace_outliers(seq_i, seq_q, pilots, fclass):
             continue
         if (energy[j] > (max(energy[j - 1], energy[j - 2]) << OUTLIER_RATIO)
                 and energy[j] > ((u_i * u_i + u_q * u_q) >> OUTLIER_FLOOR)):
-            seq_i[j] = u_i
-            seq_q[j] = u_q
+            near_i = [raw_i[j + t] for t in OUTLIER_FILL]
+            near_q = [raw_q[j + t] for t in OUTLIER_FILL]
+            seq_i[j] = int(sat(rnd(sum(int(f[n]) * near_i[n] - int(g[n]) * near_q[n]
+                                       for n in range(len(OUTLIER_FILL))), 14), 18))
+            seq_q[j] = int(sat(rnd(sum(int(f[n]) * near_q[n] + int(g[n]) * near_i[n]
+                                       for n in range(len(OUTLIER_FILL))), 14), 18))
 
 
 def leave_one_out_scale(row):
@@ -157,6 +174,7 @@ _SINE = sine_table()
 _ROWS = None
 _PRED = None
 _OUTLIER = {}
+_OUTLIER_FILL = {}
 
 
 def rows():
@@ -177,6 +195,12 @@ def outlier_row(fclass):
     if fclass not in _OUTLIER:
         _OUTLIER[fclass] = outlier_design(fclass)
     return _OUTLIER[fclass]
+
+
+def outlier_fill_row(fclass):
+    if fclass not in _OUTLIER_FILL:
+        _OUTLIER_FILL[fclass] = outlier_fill_design(fclass)
+    return _OUTLIER_FILL[fclass]
 
 
 def rotate(x_i, x_q, p):
