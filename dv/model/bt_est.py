@@ -332,6 +332,7 @@ class Estimator:
         self.cfg = cfg
         self.group = [None] * GROUPS    # (v, E_v) or None
         self.glob = None
+        self.cp_reference = None
 
     @staticmethod
     def _aligned(state, exponent):
@@ -599,13 +600,25 @@ class Estimator:
                 grid_i[index] = seq_i[mine - (q_f - 8)]
                 grid_q[index] = seq_q[mine - (q_f - 8)]
 
+        # On the Dx·Dy grid the leave-one-out rows cannot follow a channel that fills the
+        # class band, so each grid residual is limited to the CP reference of the symbol start.
+        reference = self._aligned(self.cp_reference, exponent)
+        if period == dx * c2.DY and reference is not None:
+            residuals = [(sp, min(e, reference)) for sp, e in residuals]
+
         # CP residuals off the grid, pilot value against the cell's own estimate
         grid_phase = (s + g0) % period
+        cp_residuals = []
         for sp in np.where((np.asarray(cls) == c2.CLS_CP) & live & (grid_phase != 0))[0].tolist():
             di = int(l_i[sp]) - int(h_i[sp])
             dq = int(l_q[sp]) - int(h_q[sp])
-            residuals.append((sp, min(NVAR_MAX, ((di * di + dq * dq) * CP_NOISE_SCALE + (1 << 15))
-                                      >> 16)))
+            cp_residuals.append((sp, min(NVAR_MAX, ((di * di + dq * dq) * CP_NOISE_SCALE
+                                                    + (1 << 15)) >> 16)))
+        residuals.extend(cp_residuals)
+        for _, e in cp_residuals:
+            old = self._aligned(self.cp_reference, exponent)
+            self.cp_reference = (e if old is None else old + ((min(e, 4 * old) - old) >> 4),
+                                 exponent)
 
         # each cell reads its group as the symbol started and the global state so far
         global_read, group_read = self._update(residuals, exponent)
