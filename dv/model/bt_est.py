@@ -382,6 +382,26 @@ class Estimator:
         old = self._aligned(self.glob, exponent)
         self.glob = (e if old is None else old + ((min(e, 4 * old) - old) >> 4), exponent)
 
+    # On the Dx·Dy grid the leave-one-out rows cannot follow a channel that fills the class
+    # band, so a grid residual is limited to the CP reference after the CP cells below it.
+    def _limit(self, grid, cp, exponent, limited):
+        out = []
+        cp = sorted(cp)
+        index = 0
+        for sp, e in sorted(grid):
+            while index < len(cp) and cp[index][0] < sp:
+                self._reference(cp[index][1], exponent)
+                index += 1
+            reference = self._aligned(self.cp_reference, exponent)
+            out.append((sp, min(e, reference) if limited and reference is not None else e))
+        for _, e in cp[index:]:
+            self._reference(e, exponent)
+        return out + cp
+
+    def _reference(self, e, exponent):
+        old = self._aligned(self.cp_reference, exponent)
+        self.cp_reference = (e if old is None else old + ((min(e, 4 * old) - old) >> 4), exponent)
+
     @staticmethod
     def _nvar_fields(value):
         mant = np.zeros(len(value), dtype=np.int64)
@@ -600,12 +620,6 @@ class Estimator:
                 grid_i[index] = seq_i[mine - (q_f - 8)]
                 grid_q[index] = seq_q[mine - (q_f - 8)]
 
-        # On the Dx·Dy grid the leave-one-out rows cannot follow a channel that fills the
-        # class band, so each grid residual is limited to the CP reference of the symbol start.
-        reference = self._aligned(self.cp_reference, exponent)
-        if period == dx * c2.DY and reference is not None:
-            residuals = [(sp, min(e, reference)) for sp, e in residuals]
-
         # CP residuals off the grid, pilot value against the cell's own estimate
         grid_phase = (s + g0) % period
         cp_residuals = []
@@ -614,11 +628,7 @@ class Estimator:
             dq = int(l_q[sp]) - int(h_q[sp])
             cp_residuals.append((sp, min(NVAR_MAX, ((di * di + dq * dq) * CP_NOISE_SCALE
                                                     + (1 << 15)) >> 16)))
-        residuals.extend(cp_residuals)
-        for _, e in cp_residuals:
-            old = self._aligned(self.cp_reference, exponent)
-            self.cp_reference = (e if old is None else old + ((min(e, 4 * old) - old) >> 4),
-                                 exponent)
+        residuals = self._limit(residuals, cp_residuals, exponent, period == dx * c2.DY)
 
         # each cell reads its group as the symbol started and the global state so far
         global_read, group_read = self._update(residuals, exponent)
