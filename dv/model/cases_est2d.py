@@ -93,8 +93,8 @@ def case_list():
 # -----------------------------------------------------------------------------
 # Timeline breaks under backpressure
 # -----------------------------------------------------------------------------
-# Every frame length here breaks the timeline at the next frame's first data
-# symbol, which then waits behind the flush of the three held symbols.
+# No frame length here is a multiple of four, so the first data symbol of every
+# frame after the first breaks the timeline while three symbols are held.
 def hold_case_list():
     ws_a = _window(4, 1000)
     six = "P" + "D" * 6 + "P" + "D" * 6 + "P" + "D" * 4
