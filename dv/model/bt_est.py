@@ -400,7 +400,7 @@ class Estimator:
 
     def _reference(self, e, exponent):
         old = self._aligned(self.cp_reference, exponent)
-        self.cp_reference = (e if old is None else old + ((min(e, 4 * old) - old) >> 4), exponent)
+        self.cp_reference = (e if old is None else old + ((min(e, 2 * old) - old) >> 2), exponent)
 
     @staticmethod
     def _nvar_fields(value):
