@@ -409,8 +409,8 @@ symbol while it lowers its own group fully.
 A third state, the CP reference R, follows the CP residuals alone. Each CP residual e of a
 symbol with exponent E sets R to v + ((min(e, 2·v) - v) >> 2), or to e when R is empty,
 with v the aligned old value, and stamps it with E. R is aligned by the rule above. In a
-symbol estimated with P = Dx·Dy, every grid residual e at span s is replaced by min(e, R_s)
-before it updates the group and global states, where R_s is R aligned to the symbol's
+symbol estimated with P = Dx·Dy, a grid residual e at span s that exceeds 4·R_s is replaced
+by R_s before it updates the group and global states, where R_s is R aligned to the symbol's
 exponent after the CP residuals of the symbol's cells before s. While R_s is empty the grid
 residual is used as it is, and so are the grid residuals of symbols with P = Dx. The value
 within the symbol is used so that the limit holds from the first data symbol after the
@@ -427,8 +427,9 @@ prediction error, 10 to 30 dB above the error of the cells. A CP
 residual compares a pilot with the estimate that the cells use, so it reads the noise plus
 49/9 times the estimate error (for white noise about 1 + G times the noise, with G the sum of
 the squared taps of the cell's filter row). R is therefore about 2 to 3 dB above the
-disturbance of the cells on such a channel, and with white noise the limit lowers the mean
-grid residual by less than 1 dB. At P = Dx the leave-one-out rows follow the channel, and
+disturbance of the cells on such a channel. With white noise R settles near 1.5 times the
+noise, and a grid residual exceeds four times that with a probability of about 0.3%, so the
+states follow white noise as before. At P = Dx the leave-one-out rows follow the channel, and
 the states stay as before. Note that next to a segment border where a strong echo spoils
 the virtual points, the limited grid residuals no longer report that error in full, so
 those cells can carry weights several dB above their own signal-to-noise ratio.
@@ -1009,10 +1010,10 @@ applied one is given in the following table, both scaled to a common exponent.
 ================================================= ===========
 Case                                              Error
 ================================================= ===========
-Constant exponent, eight data symbols             +0.89 dB
-Exponent alternating by 1 between symbols         +0.89 dB
-Exponent step of 3 after five symbols             +0.89 dB
-Common phase changing by 9000/2^16 turn a symbol  +0.91 dB
+Constant exponent, eight data symbols             +1.09 dB
+Exponent alternating by 1 between symbols         +1.09 dB
+Exponent step of 3 after five symbols             +1.14 dB
+Common phase changing by 9000/2^16 turn a symbol  +1.13 dB
 ================================================= ===========
 
 When the noise falls by 18 dB after five symbols, the mean reported variance of the
@@ -1037,11 +1038,11 @@ median weight and MER. The largest median gaps are given in the following table.
 ================================================== =========== ====================
 Case                                               Largest gap Without the CP limit
 ================================================== =========== ====================
-Echo at 19 samples, GI 1/64                        +2.46 dB    +11.76 dB
-Echo at 55 samples, GI 1/64                        +0.60 dB    +1.64 dB
-Echo at 12 samples, GI 1/128                       +9.11 dB    +12.12 dB
+Echo at 19 samples, GI 1/64                        +3.02 dB    +11.76 dB
+Echo at 55 samples, GI 1/64                        +1.62 dB    +1.64 dB
+Echo at 12 samples, GI 1/128                       +9.49 dB    +12.12 dB
 Echo at 19 samples, two-dimensional core, GI 1/64  +1.33 dB    +1.33 dB
-Echo at 19 samples, signal inside the window       +4.90 dB    +18.29 dB
+Echo at 19 samples, signal inside the window       +5.78 dB    +18.29 dB
 ================================================== =========== ====================
 
 In the last case the noise is 20 cell units per component and the signal ends at edge
