@@ -383,7 +383,8 @@ class Estimator:
         self.glob = (e if old is None else old + ((min(e, 4 * old) - old) >> 4), exponent)
 
     # On the Dx·Dy grid the leave-one-out rows cannot follow a channel that fills the class
-    # band, so a grid residual is limited to the CP reference after the CP cells below it.
+    # band, so a grid residual above four times the CP reference after the CP cells below it
+    # is replaced by that reference.
     def _limit(self, grid, cp, exponent, limited):
         out = []
         cp = sorted(cp)
@@ -393,7 +394,8 @@ class Estimator:
                 self._reference(cp[index][1], exponent)
                 index += 1
             reference = self._aligned(self.cp_reference, exponent)
-            out.append((sp, min(e, reference) if limited and reference is not None else e))
+            spoiled = limited and reference is not None and e > 4 * reference
+            out.append((sp, reference if spoiled else e))
         for _, e in cp[index:]:
             self._reference(e, exponent)
         return out + cp
