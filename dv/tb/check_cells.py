@@ -18,6 +18,8 @@ KL1 = 3408
 OUT_SCALE = 2048.0
 WEIGHT_MAX_DB = 63.75
 WEIGHT_TOL_DB = 10.0
+SPAN_MARGIN = 96
+GROUP_CELLS = 48
 
 
 class Beat:
@@ -419,6 +421,41 @@ class Checker:
             worst = gap if worst is None else max(worst, gap)
         return worst
 
+    # Each weight divides by the noise variance of its own group of 48 span carriers, so
+    # a group's median weight must track the MER of that group's cells. The median of
+    # these gaps over a symbol's groups is checked, so that a few groups at a segment
+    # border, whose estimate the virtual points spoil, do not decide it.
+    def group_weights(self, run, tx, tolerance, skip, name):
+        span_start = self.meta["window_start"] - SPAN_MARGIN
+        by_symbol = {}
+        for beat in run:
+            sent = tx.get((beat.seq, beat.k))
+            if beat.preamble or sent is None:
+                continue
+            group = (beat.k - span_start) // GROUP_CELLS
+            by_symbol.setdefault(beat.seq, {}).setdefault(group, []).append((beat, sent))
+        worst = None
+        for index, (seq, groups) in enumerate(sorted(by_symbol.items())):
+            if index < skip:
+                continue
+            gaps = []
+            for cells in groups.values():
+                signal = sum(abs(sent) ** 2 for _, sent in cells)
+                error = sum(abs(complex(beat.i, beat.q) / OUT_SCALE - sent) ** 2
+                            for beat, sent in cells)
+                mer = 10.0 * math.log10(signal / error) if error > 0 else math.inf
+                weights = sorted(beat.weight for beat, _ in cells)
+                gaps.append(weights[len(weights) // 2] / 4.0 - min(mer, WEIGHT_MAX_DB))
+            gaps.sort()
+            gap = gaps[len(gaps) // 2]
+            print("%s symbol %d: median group gap %+.2f dB over %d groups" % (
+                name, seq, gap, len(gaps)))
+            if abs(gap) > tolerance:
+                self.fail("%s symbol %d: median gap between group weight and group MER "
+                          "%+.2f dB" % (name, seq, gap))
+            worst = abs(gap) if worst is None else max(worst, abs(gap))
+        return worst
+
     def weight_gap(self, cells, tolerance, name):
         """Gap between the median weight of (beat, sent) pairs and their MER."""
         signal = sum(abs(sent) ** 2 for _, sent in cells)
@@ -666,6 +703,8 @@ def main():
     parser.add_argument("--runs", type=int, default=1, help="runs expected in out_cells.txt")
     parser.add_argument("--weight-tol-db", type=float,
                         help="largest gap between a symbol's median weight and its MER")
+    parser.add_argument("--group-weight-tol-db", type=float,
+                        help="largest gap between a group's median weight and its MER")
     parser.add_argument("--weight-skip", type=int, default=2,
                         help="leading data symbols without a noise measurement")
     parser.add_argument("--log", default="out_cells.txt")
@@ -740,6 +779,14 @@ def main():
             checker.fail("no data cell to check weights on")
         else:
             print("FIGURE top_%s_weight_gap_db %.2f" % (label, worst))
+
+    if opts.group_weight_tol_db is not None:
+        worst = checker.group_weights(last, tx, opts.group_weight_tol_db, opts.weight_skip,
+                                      "run %d" % (len(runs) - 1))
+        if worst is None:
+            checker.fail("no data cell to check group weights on")
+        else:
+            print("FIGURE top_%s_group_weight_gap_db %.2f" % (label, worst))
 
     if checker.errors:
         print("FAIL check_cells: %d errors" % checker.errors)
