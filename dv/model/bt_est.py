@@ -354,7 +354,7 @@ class Estimator:
         start = self._aligned(self.glob, exponent)
         before = [None] * GROUPS
         group_read = [None] * GROUPS
-        pending = sorted(residuals)
+        pending = sorted(residuals, key=lambda residual: residual[0])
         index = 0
         for g in range(GROUPS):
             while index < len(pending) and pending[index][0] < GROUP_CELLS * g:
@@ -375,10 +375,12 @@ class Estimator:
         return before, group_read
 
     def _apply(self, residual, exponent):
-        s, e = residual
+        s, e = residual[:2]
+        cap = residual[2] if len(residual) > 2 else None
         g = s // GROUP_CELLS
         old = self._aligned(self.group[g], exponent)
-        self.group[g] = (e if old is None else old + ((e - old) >> 2), exponent)
+        value = e if old is None else old + ((e - old) >> 2)
+        self.group[g] = (value if cap is None else min(value, cap), exponent)
         old = self._aligned(self.glob, exponent)
         self.glob = (e if old is None else old + ((min(e, 4 * old) - old) >> 4), exponent)
 
@@ -394,8 +396,11 @@ class Estimator:
                 self._reference(cp[index][1], exponent)
                 index += 1
             reference = self._aligned(self.cp_reference, exponent)
-            spoiled = limited and reference is not None and e > 4 * reference
-            out.append((sp, reference if spoiled else e))
+            # a replaced residual also caps its group state at the reference
+            if limited and reference is not None and e > 4 * reference:
+                out.append((sp, reference, reference))
+            else:
+                out.append((sp, e))
         for _, e in cp[index:]:
             self._reference(e, exponent)
         return out + cp
