@@ -411,11 +411,12 @@ symbol with exponent E sets R to v + ((min(e, 2·v) - v) >> 2), or to e when R i
 with v the aligned old value, and stamps it with E. R is aligned by the rule above. In a
 symbol estimated with P = Dx·Dy, a grid residual e at span s that exceeds 4·R_s is replaced
 by R_s before it updates the group and global states, where R_s is R aligned to the symbol's
-exponent after the CP residuals of the symbol's cells before s. While R_s is empty the grid
+exponent after the CP residuals of the symbol's cells before s. A replaced residual also
+limits the new value of its group state to R_s, that is v' = min(v + ((R_s - v) >> 2), R_s). While R_s is empty the grid
 residual is used as it is, and so are the grid residuals of symbols with P = Dx. The value
 within the symbol is used so that the limit holds from the first data symbol after the
-datapath reset on. A group state built from unlimited residuals would fall by only a
-quarter, about 1.25 dB, a symbol. R averages over about four CP residuals and limits each
+datapath reset on. A group state built from unlimited residuals, before R has settled in
+the first symbol, would otherwise fall by only a quarter, about 1.25 dB, a symbol. R averages over about four CP residuals and limits each
 one to twice its value, so the few CPs next to a border with a strong echo lift it by at
 most a quarter each and it falls back within a few CPs. On white noise it settles about
 1 dB below the mean CP residual.
@@ -1038,11 +1039,11 @@ median weight and MER. The largest median gaps are given in the following table.
 ================================================== =========== ====================
 Case                                               Largest gap Without the CP limit
 ================================================== =========== ====================
-Echo at 19 samples, GI 1/64                        +3.02 dB    +11.76 dB
+Echo at 19 samples, GI 1/64                        +2.12 dB    +11.76 dB
 Echo at 55 samples, GI 1/64                        +1.62 dB    +1.64 dB
 Echo at 12 samples, GI 1/128                       +9.49 dB    +12.12 dB
 Echo at 19 samples, two-dimensional core, GI 1/64  +1.33 dB    +1.33 dB
-Echo at 19 samples, signal inside the window       +5.78 dB    +18.29 dB
+Echo at 19 samples, signal inside the window       +5.25 dB    +18.29 dB
 ================================================== =========== ====================
 
 In the last case the noise is 20 cell units per component and the signal ends at edge
