@@ -407,7 +407,8 @@ class Estimator:
 
     def _reference(self, e, exponent):
         old = self._aligned(self.cp_reference, exponent)
-        self.cp_reference = (e if old is None else old + ((min(e, 2 * old) - old) >> 2), exponent)
+        self.cp_reference = (e >> 4 if old is None else old + ((min(e, 2 * old) - old) >> 2),
+                             exponent)
 
     @staticmethod
     def _nvar_fields(value):
