@@ -36,6 +36,7 @@ OUTLIER_FIRST = VIRTUAL + 2       # sequence index of the third pilot
 OUTLIER_RATIO = 6                 # 64 = 2^6 times the two pilots before
 OUTLIER_FLOOR = 2                 # a quarter of the predicted power
 OUTLIER_WIDTH = 0.421875          # of pi, below the band's upper edge
+OUTLIER_FILL = (-8, -7, -6, -5, -4, -3, -2, -1, 1, 2)
 
 
 # -----------------------------------------------------------------------------
@@ -104,11 +105,23 @@ def outlier_design(fclass):
             np.floor(coef.imag * (1 << 14) + 0.5).astype(np.int64))
 
 
+def outlier_fill_design(fclass):
+    """(f_t, g_t) of the outlier replacement over OUTLIER_FILL, 14 fraction bits."""
+    band = 0.75 * ((4 - fclass) / 4.0 + 1 / 32.0) * np.pi
+    omega = np.linspace(max(-band, band - OUTLIER_WIDTH * np.pi), band, 801)
+    basis = np.exp(1j * np.outer(omega, np.array(OUTLIER_FILL)))
+    gram = basis.conj().T @ basis + 1e-7 * 801 * np.eye(len(OUTLIER_FILL))
+    coef = np.linalg.solve(gram, basis.conj().T @ np.ones(len(omega)))
+    return (np.floor(coef.real * (1 << 14) + 0.5).astype(np.int64),
+            np.floor(coef.imag * (1 << 14) + 0.5).astype(np.int64))
+
+
 def replace_outliers(seq_i, seq_q, pilots, fclass):
     """Pilot entries VIRTUAL .. VIRTUAL + pilots - 1 that stand out, replaced in place."""
     if pilots <= 2:
         return
     a, b = outlier_row(fclass)
+    f, g = outlier_fill_row(fclass)
     raw_i = [int(v) for v in seq_i]
     raw_q = [int(v) for v in seq_q]
     energy = {}
@@ -126,8 +139,12 @@ def replace_outliers(seq_i, seq_q, pilots, fclass):
             continue
         if (energy[j] > (max(energy[j - 1], energy[j - 2]) << OUTLIER_RATIO)
                 and energy[j] > ((u_i * u_i + u_q * u_q) >> OUTLIER_FLOOR)):
-            seq_i[j] = u_i
-            seq_q[j] = u_q
+            near_i = [raw_i[j + t] for t in OUTLIER_FILL]
+            near_q = [raw_q[j + t] for t in OUTLIER_FILL]
+            seq_i[j] = int(sat(rnd(sum(int(f[n]) * near_i[n] - int(g[n]) * near_q[n]
+                                       for n in range(len(OUTLIER_FILL))), 14), 18))
+            seq_q[j] = int(sat(rnd(sum(int(f[n]) * near_q[n] + int(g[n]) * near_i[n]
+                                       for n in range(len(OUTLIER_FILL))), 14), 18))
 
 
 def leave_one_out_scale(row):
@@ -157,6 +174,7 @@ _SINE = sine_table()
 _ROWS = None
 _PRED = None
 _OUTLIER = {}
+_OUTLIER_FILL = {}
 
 
 def rows():
@@ -177,6 +195,12 @@ def outlier_row(fclass):
     if fclass not in _OUTLIER:
         _OUTLIER[fclass] = outlier_design(fclass)
     return _OUTLIER[fclass]
+
+
+def outlier_fill_row(fclass):
+    if fclass not in _OUTLIER_FILL:
+        _OUTLIER_FILL[fclass] = outlier_fill_design(fclass)
+    return _OUTLIER_FILL[fclass]
 
 
 def rotate(x_i, x_q, p):
@@ -308,6 +332,7 @@ class Estimator:
         self.cfg = cfg
         self.group = [None] * GROUPS    # (v, E_v) or None
         self.glob = None
+        self.cp_reference = None
 
     @staticmethod
     def _aligned(state, exponent):
@@ -329,7 +354,7 @@ class Estimator:
         start = self._aligned(self.glob, exponent)
         before = [None] * GROUPS
         group_read = [None] * GROUPS
-        pending = sorted(residuals)
+        pending = sorted(residuals, key=lambda residual: residual[0])
         index = 0
         for g in range(GROUPS):
             while index < len(pending) and pending[index][0] < GROUP_CELLS * g:
@@ -350,12 +375,40 @@ class Estimator:
         return before, group_read
 
     def _apply(self, residual, exponent):
-        s, e = residual
+        s, e = residual[:2]
+        cap = residual[2] if len(residual) > 2 else None
         g = s // GROUP_CELLS
         old = self._aligned(self.group[g], exponent)
-        self.group[g] = (e if old is None else old + ((e - old) >> 2), exponent)
+        value = e if old is None else old + ((e - old) >> 2)
+        self.group[g] = (value if cap is None else min(value, cap), exponent)
         old = self._aligned(self.glob, exponent)
         self.glob = (e if old is None else old + ((min(e, 4 * old) - old) >> 4), exponent)
+
+    # On the Dx·Dy grid the leave-one-out rows cannot follow a channel that fills the class
+    # band, so a grid residual above four times the CP reference after the CP cells below it
+    # is replaced by that reference.
+    def _limit(self, grid, cp, exponent, limited):
+        out = []
+        cp = sorted(cp)
+        index = 0
+        for sp, e in sorted(grid):
+            while index < len(cp) and cp[index][0] < sp:
+                self._reference(cp[index][1], exponent)
+                index += 1
+            reference = self._aligned(self.cp_reference, exponent)
+            # a replaced residual also caps its group state at the reference
+            if limited and reference is not None and e > 4 * reference:
+                out.append((sp, reference, reference))
+            else:
+                out.append((sp, e))
+        for _, e in cp[index:]:
+            self._reference(e, exponent)
+        return out + cp
+
+    def _reference(self, e, exponent):
+        old = self._aligned(self.cp_reference, exponent)
+        self.cp_reference = (e >> 4 if old is None else old + ((min(e, 2 * old) - old) >> 2),
+                             exponent)
 
     @staticmethod
     def _nvar_fields(value):
@@ -577,11 +630,13 @@ class Estimator:
 
         # CP residuals off the grid, pilot value against the cell's own estimate
         grid_phase = (s + g0) % period
+        cp_residuals = []
         for sp in np.where((np.asarray(cls) == c2.CLS_CP) & live & (grid_phase != 0))[0].tolist():
             di = int(l_i[sp]) - int(h_i[sp])
             dq = int(l_q[sp]) - int(h_q[sp])
-            residuals.append((sp, min(NVAR_MAX, ((di * di + dq * dq) * CP_NOISE_SCALE + (1 << 15))
-                                      >> 16)))
+            cp_residuals.append((sp, min(NVAR_MAX, ((di * di + dq * dq) * CP_NOISE_SCALE
+                                                    + (1 << 15)) >> 16)))
+        residuals = self._limit(residuals, cp_residuals, exponent, period == dx * c2.DY)
 
         # each cell reads its group as the symbol started and the global state so far
         global_read, group_read = self._update(residuals, exponent)
