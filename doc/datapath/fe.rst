@@ -75,8 +75,8 @@ nearest 0 Hz lies on the scattered-pilot grid and either step is within 1/16 tur
 number, for Ng = 64 or Ng = 32. A held sample loads A with the preset, which also removes
 any part of a pilot learned before the NCO word named the carrier.
 
-The terms of sample j follow from the word W_j with which it advances the NCO phase and from
-the window's centre carrier k_0 = ``window_start`` + 1704. The following table gives them in
+The terms of sample j follow from the word W_j with which it advances the NCO phase, read
+as a signed 24-bit value, and from the window's centre carrier k_0 = ``window_start`` + 1704. The following table gives them in
 the order they are formed. Shifts are arithmetic, and mod gives the non-negative remainder.
 
 =========== =================================================================================

@@ -32,13 +32,13 @@ The following table lists the units and what this release contains.
 | Unit | In this release | Not yet |
 |---|---|---|
 | 1 Registers and sequencer | Full register map, S0 table, datapath reset, manual mode, automatic walk from AGC to LOCKED with state timeouts, sample-defined restarts, release point at the FILL entry plus `TIMEOUT_B.HOLD`, interrupt | |
-| 2 Front end | Input-rate check, DC, IQ and AGC loops, 24-bit NCO, cubic Farrow, corrections and restart at sample-defined points, shared multipliers | |
+| 2 Front end | Input-rate check, DC, IQ and AGC loops, DC hold where the carrier at tuner 0 Hz can carry a returning pilot, 24-bit NCO, cubic Farrow, corrections and restart at sample-defined points, shared multipliers | |
 | 3 Time synchronizer | Guard correlator (Ng 32 and 64), guard detection, timing, fractional CFO, sample-defined framing start with a back-off into the guard, slips, per-symbol ratio and peak offset | |
 | 4 FFT engine | Radix-4 DIF, one butterfly per clock, block floating point, three buffers, probe, drain, drop, overrun rule, 1024-point CIR slot | |
 | 5 Pilot generator | r_k table, cell classes, two class streams, S0 reads, CP list | |
 | 6 Acquisition | Probe pass, preamble vote, integer offset search over plus or minus 50 carriers, l mod Dy after gaps, release with descriptor, drop of symbols framed before the release point or with a correlation ratio below the guard threshold | |
-| 7 Tracking loops | CPE per symbol on pilots referred to the window of the last slope update (a slip moves no CPE), second-order carrier loop with one start per timing reference, clock loop with a coarse walk of up to eight samples, fast first rate update, slips, and a jump path that takes a timing step out with whole-sample slips and a Farrow position step | A position step is not carried to the estimator (see known issues) |
-| 8 Channel estimator | Frequency-only and two-dimensional modes: symbol buffer of three data symbols, pilot history, linear time interpolation over Dy = 4, polyphase frequency interpolation on the Dx or Dx·Dy grid, preamble bypass, whole-symbol merge, flush with counter; input derotation with the framer's back-off in automatic mode; segment ends, short segments, pilot outlier replacement, noise per group of 48 carriers with span-end residuals left out and group states scaled down when the average falls, filter class from the measured delay spread (two-dimensional mode), grid export to the CIR slot | Measured filter class in frequency-only mode |
+| 7 Tracking loops | CPE per symbol on pilots referred to the window of the last slope update, with the ramp of its own slope removed in automatic mode, second-order carrier loop with one start per timing reference, clock loop that keeps the timing it finds as its zero, coarse walk of up to eight samples, fast first rate update and settling update, slips, and a jump path that takes a timing step out with Farrow position steps over two updates | A position step is not carried to the estimator (see known issues) |
+| 8 Channel estimator | Frequency-only and two-dimensional modes: symbol buffer of three data symbols, pilot history, linear time interpolation over Dy = 4, polyphase frequency interpolation on the Dx or Dx·Dy grid, preamble bypass, whole-symbol merge, timeline closing at a break with two pilot-history banks, flush with counter; input derotation with the framer's back-off in automatic mode; segment ends, short segments, pilot outlier replacement interpolated from both sides, noise per group of 48 carriers with span-end residuals left out, group states scaled down when the average falls and grid residuals limited by a CP reference, filter class from the measured delay spread (two-dimensional mode), grid export to the CIR slot | Measured filter class in frequency-only mode |
 | 9 Equalizer | Reciprocal, zero-forcing cell, weight | |
 | 10 Measurement | MER per carrier group (1 to 64 carriers), ingress flags on data and pilot carriers, echo profile, strongest echoes and delay spread from the CIR, timing, frequency and frame lock detectors | |
 | 11 Cell formatter | Cell selection, tags, elastic buffer, AXI4-Stream output register | |
@@ -62,6 +62,7 @@ SciPy and docutils, and the OpenROAD flow for synthesis.
 | `make mutants` | One-line RTL faults from `dv/mutants.tsv`, each run on a copy |
 | `make formal` | SymbiYosys proofs of ordering, ownership and loss (`doc/formal.rst`) |
 | `make synth` | Synthesis and timing in the OpenROAD flow (outside CI) |
+| `make gate` | The `read_slang` netlist of `cpd_top` against the RTL on `top_clean_gi64`, and replayed from X in Icarus (outside CI) |
 
 A single test runs with `python3 dv/run_tests.py <name regex>` after `make cases`. Tests
 listed in `dv/known_issues.list` run and are reported but do not fail the run.
