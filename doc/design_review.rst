@@ -9,6 +9,9 @@ Findings
 
 The architecture was reviewed before design work by reviewers who had only the
 requirements and the plan, and a second set of cases came from a later reading of the plan.
+The T rows come from the same kind of review of later changes: the clock loop's zero, jumps
+over two updates and the CPE with its own ramp removed, the estimator's timeline closing, CP
+reference and two-sided outlier replacement, and the DC hold.
 Each finding below was worked through as a concrete case. The table gives the failing case,
 its severity, the fix now in the design or the specification, and the test or run that covers
 it. A row whose test does not exist yet says so.
@@ -202,3 +205,46 @@ it. A row whose test does not exist yet says so.
      - ``loop_track_ppm_late_close``, ``loop_track_walk_*``. The top-level 100 ppm cases lock
        and meet the first-cell target, and are listed as known issues for their MER
        against the floating-point model.
+   * - T1
+     - A signal held about half a sample off the grid, which the clock loop's zero allows,
+       then slips by one input sample in the same direction. The windows of the slipped
+       symbol and the next sit a whole sample from the signal, where the first-order ramp
+       removal of the CPE leaves about 1,300 units, so the frequency detector judges
+       abs(e) above the 1,024 of the phase bound on some windows.
+     - High
+     - None yet. Listed as a known issue. Keeping the held delay plus one input sample
+       within the CPE's coherent range, or leaving jump symbols out of the frequency
+       detector, would close it.
+     - No test yet. ``top_auto_slip_guard_cp`` and ``top_auto_slip_useful`` slip from a
+       delay near zero.
+   * - T2
+     - In frequency-only mode an ingress tone 10 dB below a data cell on a scattered pilot
+       that is not a CP stays below the outlier rule, and its grid residual is replaced by
+       the CP reference, which also caps the group state. The cells on that carrier then
+       carry weights about 25 dB above their own signal-to-noise ratio.
+     - Medium
+     - None yet. Listed as a known issue.
+     - No test yet.
+   * - T3
+     - The estimator section gives a look-ahead bound of 8·P + P cells that grows by 2·P next
+       to a replaced pilot, 1,056 cells at P = 96 against a line of 1,024.
+     - Medium
+     - The line stops its input when it is nearly full. Whether the stated bound is reached,
+       or the wait is at most 10·P as the outlier unit test measures, is not settled.
+       Listed as a known issue.
+     - ``est_outlier_tone_gi128`` reaches a wait of 10·P with random ``valid`` and
+       ``ready``. No test at 11·P.
+   * - T4
+     - At an NCO offset of exactly half a carrier two carriers lie equally near 0 Hz. The DC
+       hold judges only one of them, so a returning pilot on the other (for example 6336 at
+       GI 1/128 with the word -1024) is followed by the loop by about a third.
+     - Medium
+     - None yet. Listed as a known issue. Judging both carriers nearest 0 Hz would close it.
+     - No test yet.
+   * - T5
+     - In the 6 MHz mode the DC hold's offset term of a negative NCO word read as unsigned
+       names a carrier about 42.7 carriers away.
+     - Low
+     - The front-end section states that the word is read as a signed value, as the front
+       end does.
+     - ``fe_dc_hold_offset_6m`` uses a positive word only.
