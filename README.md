@@ -87,21 +87,32 @@ first emitted data symbol.
 | Clean MER, automatic, half a carrier | 54.2 dB | at least 45 dB | `top_auto_half_carrier` |
 | Clean MER, automatic, 6 MHz with ready low 80% | 51.4 dB | at least 45 dB | `top_auto_clean_6mhz_ready20` |
 | Clean MER, automatic, four adjacent windows | 51.3 / 51.6 / 52.9 / 52.1 dB | at least 45 dB | `top_auto_window_0` to `_3` |
-| Clean MER, automatic, 20 ppm and 3.3 carriers, also after a soft or hard reset in acquisition and in tracking | 46.4 dB | at least 45 dB | `top_auto_clean_gi64`, `top_auto_*_reset_*` |
-| 35 dB AWGN, 50 carriers, 100 ppm, -10 dB echo, automatic, GI 1/64 / 1/128 / 6 MHz | LOCK, 29.4 / 17.9 / 30.1 dB against the float model's 33.6 / 33.6 / 33.9 dB | within 0.5 dB of the float model | `top_auto_awgn35_*` |
+| Clean MER, automatic, 20 ppm and 3.3 carriers, also after a soft or hard reset in acquisition and in tracking | 49.84 dB, worst symbol 44.73 dB (listed) | at least 45 dB on every symbol | `top_auto_clean_gi64`, `top_auto_*_reset_*` |
+| Clean MER, automatic, signal 0.25 / 0.5 elementary sample off the grid | 56.87 / 53.64 dB, worst symbol 55.63 / 51.21 dB | at least 45 dB on every symbol | `top_auto_frac_quarter`, `top_auto_frac_half` |
+| Clean MER, automatic, tuner clock +20 / -20 ppm | 53.35 / 53.02 dB, worst symbol 47.08 / 47.62 dB | at least 45 dB on every symbol | `top_auto_ppm_p20`, `top_auto_ppm_m20` |
+| Relock after five symbols of noise, after a gap, after a gap in two-dimensional mode | worst symbol after the relock 51.62 / 52.71 / 50.07 dB | at least 45 dB on every symbol | `top_auto_relock_noise`, `top_auto_signal_gap`, `top_est2d_auto_lock_loss` |
+| GI 1/128 found from reset, 10 and 6 acquisitions at other offsets and delays | guard found and first valid cell within 13.2 to 14.1 symbols in every run, worst symbol 44.68 dB (listed) / 45.65 dB | within 24 symbols, at least 45 dB on every symbol | `top_reset_guard_sweep`, `top_reset_guard_phase` |
+| 35 dB AWGN, 50 carriers, 100 ppm, -10 dB echo, automatic, GI 1/64 / 1/128 / 6 MHz | 29.11 / 16.70 / 33.27 dB against the float model's 33.63 / 33.58 / 33.91 dB, first valid cell after 23.77 / 22.28 / 23.91 symbols, LOCK at GI 1/64 and 1/128 only | within 0.5 dB of the float model | `top_auto_awgn35_*` |
 | 35 dB case with offsets set in the manual registers | 32.65 dB (model 32.66 dB) | | `top_awgn35_offsets_echo` |
 | 35 dB case with a -10 dB echo, two-dimensional, manual | 33.90 dB (float model 34.03 dB) | | `top_est2d_awgn35_echo` |
-| First data cell after reset release, automatic, clean | 13.2 to 13.9 symbols frequency-only, 16.2 to 16.9 two-dimensional | within 24 symbols | `top_auto_*`, `top_est2d_auto_*` |
-| First valid data cell, automatic, 100 ppm, 50 carriers, preamble in the fill | 23.95 symbols (first cell 22.92), LOCK, 48.3 dB | within 24 symbols | `top_auto_first_cell` |
+| First data cell after reset release, automatic, clean | 13.2 to 15.5 symbols frequency-only, 16.2 to 16.9 two-dimensional | within 24 symbols | `top_auto_*`, `top_est2d_auto_*` |
+| First valid data cell, automatic, 100 ppm, 50 carriers, preamble in the fill | 21.95 symbols (first cell 20.92), LOCK, 51.59 dB, worst symbol 49.97 dB | within 24 symbols | `top_auto_first_cell` |
 | Offsets of plus or minus 51 carriers, noise alone | TIMEOUT, no LOCK | no false lock | `top_auto_int_m51`, `_p51`, `top_auto_noise_only` |
-| Input sample skipped or repeated in a scattered-pilot symbol, automatic | 52.9 / 52.7 dB, the symbols either side 54.3 and 54.8 / 53.3 and 54.8 dB | within the clean bound | `top_auto_slip_drop`, `top_auto_slip_repeat` |
-| Signal one sample later while locked, timing jump of 1500 samples | 53.3 dB without LOCK_LOST / LOCK_LOST, relock and 55.0 dB | | `top_auto_jump_small`, `top_auto_timing_jump` |
+| Input sample skipped or repeated in a scattered-pilot symbol, automatic | 52.85 / 52.68 dB, the symbols either side 54.26 and 54.84 / 53.27 and 54.79 dB | within the clean bound | `top_auto_slip_drop`, `top_auto_slip_repeat` |
+| Input sample dropped after LOCKED, in the guard / in the useful part | phase bound kept, every later symbol at 55.15 / 55.05 dB or more | at least 45 dB after the slipped symbol | `top_auto_slip_guard_cp`, `top_auto_slip_useful` |
+| Input stopped after a symbol's window | no assertion, 56.06 dB | | `top_auto_input_stop` |
+| Signal one sample later while locked, timing jump of 1500 samples | 49.56 dB without LOCK_LOST / LOCK_LOST, relock and 55.41 dB | | `top_auto_jump_small`, `top_auto_timing_jump` |
 | Release point with `TIMEOUT_B.HOLD` 2, two symbols lost to the ratio | first released symbol and drops as the model | | `top_auto_release_hold`, `top_auto_short_gap` |
 | Overrun dropping a preamble, a data symbol | later cells bit-exact | | `top_auto_overrun_*`, `top_est2d_auto_overrun` |
 | Ready low on 80% of cycles | no loss, bit-exact | no lost sample | `top_ready20`, `top_auto_clean_6mhz_ready20` |
-| Weight against MER, median per symbol | within 0.5 to 9.7 dB in the passing tests | 10 dB (test tolerance) | `top_weights_*`, `top_clean_*`, `top_est2d_*`, automatic tests with noise |
+| Two-dimensional timeline breaks (frames of 5 to 7 data symbols) with ready low for one symbol period or on 80% of cycles | no overrun, no lost symbol, bit-exact, 48.50 / 49.54 / 51.55 dB | no lost sample | `top_est2d_break_*` |
+| Centre carrier on a returning pilot, DC loop at its reset settings; DC on the input | worst symbol 56.70 / 56.59 / 56.43 dB; 45.61 dB | at least 45 dB on every symbol | `top_reset_dc_*` |
+| Clean data symbol beside 4096-QAM corner points, preamble threshold at reset; CPs of one symbol spoiled | 57.01 dB; every other symbol at 52.53 / 50.35 dB or more | at least 45 dB | `top_reset_vote_neighbours`, `top_reset_spoiled_cps*` |
+| Reserved cells at the wrap of (21.49) | data cells per symbol as (21.49), 55.70 dB | | `top_s0_wrap` |
+| Weight against MER, median per symbol | within 0.4 to 9.2 dB in the passing tests | 10 dB (test tolerance) | `top_weights_*`, `top_clean_*`, `top_est2d_*`, automatic tests with noise |
+| Weight against MER on a static echo (-6 dB at 19, -10 dB at 40, -3 dB at 8 samples) | two-dimensional 2.70 / 5.26 / 5.63 dB per symbol; frequency-only 9.17 / 12.49 / 20.76 dB per symbol (two listed) and 5.68 / 8.35 / 3.09 dB per group | 10 dB (test tolerance) | `top_est2d_weights_echo*`, `top_fo_weights_echo*` |
 | Notches, several and close together | 52.3 to 55.7 dB, data cells per symbol as the model | | `top_notch_*` |
-| Ingress tone on CP 96 | 55.3 dB, only its carrier flagged, other groups' MER within 0.10 dB and median weights within 0.50 dB of the same case without the tone | 0.5 dB and 1 dB | `top_ingress_cp96`, `top_meas_ingress_cp96` |
+| Ingress tone on CP 96, also with the pilot on the grid in a measured symbol | only its carrier flagged, other groups' MER within 0.10 / 0.12 dB and median weights within 1.00 / 1.00 dB of the same case without the tone | 0.5 dB and 1 dB | `top_ingress_cp96`, `top_meas_ingress_cp96`, `top_meas_ingress_cp96_grid` |
 | Echo profile, strongest echo | 20.00 samples, -6.18 dB, as the model | | `top_meas_echo20` |
 | MER words against a floating-point average | 0.061 / 0.028 / 0.021 dB at 1 / 8 / 64 carriers a group | 0.1 dB (specification) | `top_meas_mer_group*` |
 | FFT SQNR against NumPy, worst case (tone between bins) | 68.9 dB | at least 60 dB | `fft_tone` |
@@ -111,13 +122,14 @@ first emitted data symbol.
 | NCO spurs | -99.2 dBc | at most -80 dBc | `fe_nco_spur` |
 | Reciprocal error | -76.9 dB | at most -65 dB | `eq_random` |
 | Frequency interpolation error, flat channel | -62.7 dB | at most -52 dB | `est_flat_gi64` |
-| Line and branch coverage of `rtl/` | 97.8% / 97.7% | at least 90% | `make coverage` |
+| Netlist against RTL | estimator rotator 0 of 199,995 clocks differ; `cpd_top` 0 of 16,545 beats, and the replay from X 0 differences | equal | `gate_est_rotator`, `make gate` |
+| Line and branch coverage of `rtl/` | 98.3% / 98.2% | at least 90% | `make coverage` |
 | Test-plan cover points | 27 of 28 hit, 1 excluded with its reason | every point | `make coverage` |
 | Mutants | 32 rows (30 drawn across units 1 to 9 and 11, 2 of unit 10), 29 run and killed, 2 proved equivalent by eqy, 1 waived | 30 rows, at most 2 waived | `make mutants` |
 | Formal proofs | 7 of 7 | | `make formal` |
 
-Not measured in this revision: `make pnr` and the gate-level run from X. `make synth` runs
-outside CI, and `doc/synthesis.rst` gives what it showed and on which revision.
+Not measured in this revision: `make pnr`. `make synth` and `make gate` run outside CI, and
+`doc/synthesis.rst` gives what they showed and on which revision.
 
 ## Known issues
 
@@ -126,17 +138,27 @@ tests are listed with their reasons in `dv/known_issues.list`.
 
 | Item | Reason |
 |---|---|
-| 35 dB target with 100 ppm, automatic (`top_auto_awgn35_*`) | Missed. The block locks and gives its first cell within 24 symbols, bit-exact with the model, but reaches 29.4 / 17.9 / 30.1 dB (GI 1/64, GI 1/128, 6 MHz) against the float model's 33.6 / 33.6 / 33.9 dB. With the loops settled at 100 ppm a noise-free case reaches only 33 to 34 dB, against 43 dB at 0 ppm, and the cause is not found. At GI 1/128 the symbols also follow l mod 4, which points at the frequency-only estimator with the echo near the top of the class-0 band |
-| Static sub-sample offset after a restart (`top_auto_signal_gap`, `top_est2d_auto_lock_loss`) | 34.0 and 25.0 dB against 35 dB, bit-exact with the model. The clock loop takes the half-sample offset of the restarted sample grid out through the rate, so the window drifts by 6 to 10 ppm after the relock. Taking the timing at the reference as zero is not built |
-| Position steps in two-dimensional mode (`top_est2d_auto_slip`) | The jump path takes an input slip out with whole-sample slips and a fractional Farrow position step, but the step does not reach the window offset, so the time interpolation mixes pilots of two timings (sent symbols 15 and 17 at 10.2 and 5.4 dB). Carrying the step in the descriptor, or flushing at it, is not built |
+| 35 dB target with 100 ppm, automatic (`top_auto_awgn35_*`) | Missed. Bit-exact with the model, and at GI 1/64 and 1/128 the block locks and gives its first valid cell within 24 symbols (23.77 and 22.28), but it reaches 29.11 / 16.70 dB against the float model's 33.63 / 33.58 dB. With the loops settled at 100 ppm a noise-free case reaches only 33 to 34 dB, against 43 dB at 0 ppm, and the cause is not found. At GI 1/128 the symbols also follow l mod 4, which points at the frequency-only estimator with the echo near the top of the class-0 band |
+| 35 dB target at 6 MHz (`top_auto_awgn35_6mhz_gi64`) | 33.27 dB against the float model's 33.91 dB, first valid cell after 23.91 symbols, but LOCK is not reached before the 24 sent symbols end: the carrier loop starts only after the clock loop's settling update, which comes later than the earlier rule's start |
+| Clean automatic cases at 20 ppm, one symbol (`top_auto_{soft,hard}_reset_{acq,track}`) | Sent symbol 15, the third data symbol out, reaches 44.73 dB against 45 dB (run 49.84 dB). The fast update reads the drift 11% high because the reference and fast windows sit 0.84 to 0.94 samples from the signal, where the slope is no longer linear, and the settling update's correction applies only from the symbol after it |
+| First emitted symbols from reset at GI 1/128 (`top_reset_guard_sweep`) | Every run finds the guard and gives its first valid cell within 14.1 symbols, but the first emitted data symbol of one run of ten reaches 44.68 dB (the next 45.01 dB), because the first symbols after the release still carry the loops' settling |
+| Span ends under a strong echo, frequency-only | A clean signal with one static echo measures 41.41 / 38.95 / 32.66 dB (-6 dB at 19, -10 dB at 40, -3 dB at 8 samples), set by the top 480 window carriers, where the span-end estimate continues a single path, against 51.06 / 48.88 / 48.61 dB in two-dimensional mode (`top_fo_weights_echo*`, which check the weights only) |
+| Slip on a held half-sample delay (design review T1) | The clock loop keeps up to half a sample of static delay. A slip of one input sample in the same direction puts two windows a whole sample from the signal, where the CPE's first-order ramp removal leaves about 1,300 units, above the phase bound of 1,024 on some windows (found by reasoning, no test yet). The CPE ramp removal is first order: about a fifth of the ramp is left at half a sample (`loop_track_jump_cpe`) |
+| Position steps in two-dimensional mode (`top_est2d_auto_slip`) | The jump path takes an input slip out with Farrow position steps, but the steps do not reach the window offset, so the time interpolation mixes pilots of two timings (sent symbol 17 at 5.44 dB). Carrying the step in the descriptor, or flushing at it, is not built |
+| Clock loop on noise (`loop_track_turn_guard`) | Passes its checks, but at 12 dB per pilot the loop makes five jump updates on noise and never sets the carrier flag |
+| AGC at its reset settings | A signal 3 dB below the reset AGC target (the model's usual input level, RMS of 1/8 full scale) does not settle within `TIMEOUT_A.AGC` at the reset AGC shift, and each restart loads the preset gain again, so the block never leaves AGC (seen in the cases at register reset values, which therefore use a 3 dB hotter input) |
+| DC hold windows | Where the carrier at tuner 0 Hz can carry a returning pilot (2.6% of windows at zero offset) the DC loop holds `FE_DC`, so software must write the tuner's DC offset there. The rule takes the carrier at 0 Hz from the NCO word, which must match the signal's offset. At an offset of exactly half a carrier only one of the two nearest carriers is judged (design review T4, no test yet) |
 | Filter class from late echoes | The CIR of the Dx·Dy grid wraps at 42.7 samples (GI 1/64), so an echo past the guard reads as an early path and class 3 is kept; the two-dimensional MER after a -6 dB echo at 80 or 100 samples stays at 23 or 13.5 dB (seen in the model) |
 | MER word at high MER (`top_meas_notch_reversed`) | One word is 0.094 dB from the floating-point average against 0.05 dB at 54.8 dB, because the 4096-QAM decision points are rounded to 1/256 |
-| Two-dimensional notches at GI 1/128 (`top_est2d_notch_gi128`) | 43.2 dB against 45 dB, bit-exact with the model. At this window position the 4-sample ramp of the manual window makes the continual pilots nearly cancel, so each symbol's CPE is off by up to 0.94 degree, and the time interpolation mixes pilots derotated by their neighbours' CPE. A CPE taken after removing the ramp gives 52.8 dB in the model and is not built |
-| Weights after a channel change (`top_est2d_echo_midrun`, `top_fo_echo_step`, `est_noise_fall`) | Group states now follow a fall of the average, but on the symbol where an echo appears the two-dimensional residuals report the mixed channel 12 dB above its effect on the cells (13.3 dB gap), frequency-only cells read their group state as it stood at the symbol start (20.9 dB gap on a sudden echo), and frequency-only weights trail an 18 dB fall of the noise by up to 11.8 dB (10 dB allowed) |
-| Noise estimate in two-dimensional mode (`est_core_noise`) | Passes at -1.50 dB against noise plus estimate error, at its limit of 1.5 dB: the smaller of the two leave-one-out residuals is taken, which reads low |
+| Two-dimensional notches at GI 1/128 (`top_est2d_notch_gi128`) | 43.2 dB against 45 dB, bit-exact with the model. At this window position the 4-sample ramp of the manual window makes the continual pilots nearly cancel, so each symbol's CPE is off by up to 0.94 degree, and the time interpolation mixes pilots derotated by their neighbours' CPE. The CPE with its own ramp removed is used in automatic mode only, and manual mode keeps the raw CPE |
+| Weights on a static echo, per symbol (`top_fo_weights_echo40`, `top_fo_weights_echo8`) | Frequency-only, bit-exact. The median weight follows the groups (the per-group tests pass, 8.35 and 3.09 dB), but the symbol MER is set by the top 480 window carriers at the span end under the echo (14 to 33 dB there against 49 to 57 dB elsewhere), so the median weight sits 12.49 and 20.76 dB above the symbol MER (10 dB allowed) |
+| Weights after a channel change (`top_est2d_echo_midrun`, `top_fo_echo_step`, `est_noise_fall`) | On the symbol where an echo appears the two-dimensional residuals report the mixed channel 12 dB above its effect on the cells (13.3 dB gap), frequency-only cells read their group state as it stood at the symbol start and the CP reference holds the grid residuals back (21.91 dB gap on a sudden echo), and frequency-only weights trail an 18 dB fall of the noise by up to 11.6 dB (10 dB allowed) |
+| Weights under ingress on a grid pilot (design review T2) | A tone 10 dB below a data cell on a scattered pilot that is not a CP stays below the outlier rule, and the CP reference replaces its grid residual and caps its group state, so the cells on that carrier can carry weights about 25 dB above their own signal-to-noise ratio (found by reasoning, no test yet). The CP 96 tests pass at their 1.00 dB weight limit |
+| Look-ahead bound next to a replaced pilot (design review T3) | The estimator section's bound of 11·P cells exceeds the 1,024-cell line at P = 96, where the line stops its input. The outlier unit test reaches 10·P. Whether 11·P occurs is not settled |
+| Noise estimate in two-dimensional mode (`est_core_noise`) | Passes at its limit of 1.5 dB against noise plus estimate error: the smaller of the two leave-one-out residuals is taken, which reads low |
 | Filter class in frequency-only mode | Chosen only by register (class 0 unless forced). The measured class is used in two-dimensional mode |
 | Disabling the datapath in two-dimensional mode | The held symbols are discarded with every other symbol in flight, not flushed, because the datapath reset ends them at once |
-| Timing and area | Not closed. `make synth` on the revision with two-dimensional estimation, before this revision's timing edits, gave slow-corner slack of -197.7 ns (estimator, the filter window's shift select), -9.8 ns (loops, CPE frame registers), -2.2 ns (front end, AGC), -1.3 ns (FFT CIR skip counter) and -0.3 ns (equalizer), and 25.7 mm2 with 47 macros (estimator 10.3 mm2). The shift select is now registered per tap, which gives -14.1 ns for the filter window module alone in a standalone run; the estimator's next path runs through the coefficient table. See `doc/synthesis.rst` |
+| Timing and area | Not closed. `make synth` on the revision before this one's loop, estimator and front-end changes gave slow-corner slack after fanout repair of -11.16 ns (estimator, a high-fanout register into the grid and back end), -9.88 ns (loops, CPE frame registers), -0.95 ns (FFT CIR skip counter), -0.60 ns (front end, AGC) and -0.32 ns (equalizer), and 26.0 mm2 with 47 macros (estimator 10.27 mm2, front end 1.50 mm2 against aims of about 2 and 0.8 mm2). The two-sided outlier replacement adds about 40 multipliers of 18 by 18 bits. See `doc/synthesis.rst` |
 | Front-end area | Shared multipliers cut the front end by about 24% in a generic Yosys count, short of the 0.8 mm2 aim. The Farrow resampler can be needed every 4 clocks and cannot be shared further |
 | Manual mode and l | A wrong `MAN_LMOD` is held, not corrected, until the next preamble (`top_lmod_wrong_manual`) |
-| Not run | `make pnr` (no target exists yet), the gate-level run from X, and `make synth` of this revision |
+| Not run | `make pnr` (no target exists yet). `make gate` simulates the word-level `read_slang` netlist, not the netlist mapped to IHP cells |
