@@ -140,7 +140,7 @@ tests are listed with their reasons in `dv/known_issues.list`.
 |---|---|
 | 35 dB target with 100 ppm, automatic (`top_auto_awgn35_*`) | Missed. Bit-exact with the model, and at GI 1/64 and 1/128 the block locks and gives its first valid cell within 24 symbols (23.77 and 22.28), but it reaches 29.11 / 16.70 dB against the float model's 33.63 / 33.58 dB. With the loops settled at 100 ppm a noise-free case reaches only 33 to 34 dB, against 43 dB at 0 ppm, and the cause is not found. At GI 1/128 the symbols also follow l mod 4, which points at the frequency-only estimator with the echo near the top of the class-0 band |
 | 35 dB target at 6 MHz (`top_auto_awgn35_6mhz_gi64`) | 33.27 dB against the float model's 33.91 dB, first valid cell after 23.91 symbols, but LOCK is not reached before the 24 sent symbols end: the carrier loop starts only after the clock loop's settling update, which comes later than the earlier rule's start |
-| Clean automatic cases at 20 ppm, one symbol (`top_auto_{soft,hard}_reset_{acq,track}`) | Sent symbol 15, the third data symbol out, reaches 44.73 dB against 45 dB (run 49.84 dB). The fast update reads the drift 11% high because the reference and fast windows sit 0.84 to 0.94 samples from the signal, where the slope is no longer linear, and the settling update's correction applies only from the symbol after it |
+| Clean automatic case at 20 ppm, one symbol (`top_auto_clean_gi64`, `top_auto_{soft,hard}_reset_{acq,track}`) | Sent symbol 15, the third data symbol out, reaches 44.73 dB against 45 dB (run 49.84 dB). The fast update reads the drift 11% high because the reference and fast windows sit 0.84 to 0.94 samples from the signal, where the slope is no longer linear, and the settling update's correction applies only from the symbol after it |
 | First emitted symbols from reset at GI 1/128 (`top_reset_guard_sweep`) | Every run finds the guard and gives its first valid cell within 14.1 symbols, but the first emitted data symbol of one run of ten reaches 44.68 dB (the next 45.01 dB), because the first symbols after the release still carry the loops' settling |
 | Span ends under a strong echo, frequency-only | A clean signal with one static echo measures 41.41 / 38.95 / 32.66 dB (-6 dB at 19, -10 dB at 40, -3 dB at 8 samples), set by the top 480 window carriers, where the span-end estimate continues a single path, against 51.06 / 48.88 / 48.61 dB in two-dimensional mode (`top_fo_weights_echo*`, which check the weights only) |
 | Slip on a held half-sample delay (design review T1) | The clock loop keeps up to half a sample of static delay. A slip of one input sample in the same direction puts two windows a whole sample from the signal, where the CPE's first-order ramp removal leaves about 1,300 units, above the phase bound of 1,024 on some windows (found by reasoning, no test yet). The CPE ramp removal is first order: about a fifth of the ramp is left at half a sample (`loop_track_jump_cpe`) |
