@@ -83,10 +83,10 @@ first emitted data symbol.
 | Clean MER, two-dimensional, GI 1/64 / 1/128 / 6 MHz | 53.5 / 52.8 / 53.8 dB | at least 45 dB | `top_est2d_clean_*` |
 | Frame boundaries, two-dimensional, one and three preambles | order, counts and flush count as the model, no overrun | | `top_est2d_frame_*` |
 | Outer 300 carriers, GI 1/128, -10 dB echo at 90% of the guard | 38.1 dB two-dimensional, 22.7 dB frequency-only | | `top_est2d_outer_echo_gi128`, `top_fo_outer_echo_gi128` |
-| Clean MER, automatic, offsets -50 / 0 / +50 carriers | 54.3 / 54.3 / 54.0 dB | at least 45 dB | `top_auto_int_m50`, `top_auto_int_p0`, `top_auto_int_p50` |
-| Clean MER, automatic, half a carrier | 54.2 dB | at least 45 dB | `top_auto_half_carrier` |
-| Clean MER, automatic, 6 MHz with ready low 80% | 51.4 dB | at least 45 dB | `top_auto_clean_6mhz_ready20` |
-| Clean MER, automatic, four adjacent windows | 51.3 / 51.6 / 52.9 / 52.1 dB | at least 45 dB | `top_auto_window_0` to `_3` |
+| Clean MER, automatic, offsets -50 / 0 / +50 carriers | 54.3 / 54.3 / 54.0 dB, worst symbol 49.51 / 52.77 / 52.56 dB | at least 45 dB on every symbol | `top_auto_int_m50`, `top_auto_int_p0`, `top_auto_int_p50` |
+| Clean MER, automatic, half a carrier | 54.2 dB, worst symbol 52.90 dB | at least 45 dB on every symbol | `top_auto_half_carrier` |
+| Clean MER, automatic, 6 MHz with ready low 80% | 51.4 dB, worst symbol 46.66 dB | at least 45 dB on every symbol | `top_auto_clean_6mhz_ready20` |
+| Clean MER, automatic, four adjacent windows | 51.3 / 51.6 / 52.9 / 52.1 dB, worst symbol 48.78 / 48.44 / 51.29 / 49.57 dB | at least 45 dB on every symbol | `top_auto_window_0` to `_3` |
 | Clean MER, automatic, 20 ppm and 3.3 carriers, also after a soft or hard reset in acquisition and in tracking | 49.84 dB, worst symbol 44.73 dB (listed) | at least 45 dB on every symbol | `top_auto_clean_gi64`, `top_auto_*_reset_*` |
 | Clean MER, automatic, signal 0.25 / 0.5 elementary sample off the grid | 56.87 / 53.64 dB, worst symbol 55.63 / 51.21 dB | at least 45 dB on every symbol | `top_auto_frac_quarter`, `top_auto_frac_half` |
 | Clean MER, automatic, tuner clock +20 / -20 ppm | 53.35 / 53.02 dB, worst symbol 47.08 / 47.62 dB | at least 45 dB on every symbol | `top_auto_ppm_p20`, `top_auto_ppm_m20` |
@@ -101,7 +101,7 @@ first emitted data symbol.
 | Input sample skipped or repeated in a scattered-pilot symbol, automatic | 52.85 / 52.68 dB, the symbols either side 54.26 and 54.84 / 53.27 and 54.79 dB | within the clean bound | `top_auto_slip_drop`, `top_auto_slip_repeat` |
 | Input sample dropped after LOCKED, in the guard / in the useful part | phase bound kept, every later symbol at 55.15 / 55.05 dB or more | at least 45 dB after the slipped symbol | `top_auto_slip_guard_cp`, `top_auto_slip_useful` |
 | Input stopped after a symbol's window | no assertion, 56.06 dB | | `top_auto_input_stop` |
-| Signal one sample later while locked, timing jump of 1500 samples | 49.56 dB without LOCK_LOST / LOCK_LOST, relock and 55.41 dB | | `top_auto_jump_small`, `top_auto_timing_jump` |
+| Signal one sample later while locked, timing jump of 1500 samples | 49.56 dB without LOCK_LOST / LOCK_LOST, relock and 55.41 dB, worst symbol 53.73 dB | | `top_auto_jump_small`, `top_auto_timing_jump` |
 | Release point with `TIMEOUT_B.HOLD` 2, two symbols lost to the ratio | first released symbol and drops as the model | | `top_auto_release_hold`, `top_auto_short_gap` |
 | Overrun dropping a preamble, a data symbol | later cells bit-exact | | `top_auto_overrun_*`, `top_est2d_auto_overrun` |
 | Ready low on 80% of cycles | no loss, bit-exact | no lost sample | `top_ready20`, `top_auto_clean_6mhz_ready20` |
