@@ -131,42 +131,44 @@ slack does not fail the run. It is fixed in the RTL.
 Results
 -------
 
-``make synth`` was last run on the revision that contains the timing edits of section 6,
-the jump path, the release point and the noise-state rules, and the split of the tracking
-unit, but none of the later changes (the loops' zero, the timeline closing, the CP limit of
-the noise states, the two-sided outlier replacement, the DC hold and the guard rule). It
-took 3,101 s. The following table gives its summary, with the slack after fanout repair.
+``make synth`` was last run on the revision that contains this document's section 7, with
+the clock loop's zero, the estimator's timeline closing, CP reference and two-sided outlier
+replacement, and the DC hold. It took 5,191 s. The following table gives its summary, with
+the slack after fanout repair.
 
 ====== ========= ========= ========== ====== ============ ========= ============
 Unit   Cells     Buffers   Area, mm2  Macros Slow setup,  Failing   Fast setup,
                                              ns           endpoints ns
 ====== ========= ========= ========== ====== ============ ========= ============
-regs   11,917    2,045     0.33       1      5.34         0         8.12
-fe     130,888   67,037    1.50       0      -0.60        24        7.61
-ts     75,828    40,050    1.35       1      4.24         0         8.28
-fft    119,681   61,589    3.64       24     -0.95        11        5.24
-pilot  15,903    2,218     0.25       0      2.04         0         6.45
-acq    44,242    12,601    0.55       0      5.18         0         8.13
-loop   226,547   118,130   2.39       0      -9.88        1,220     3.76
-est    708,486   361,701   10.27      9      -11.16       2,322     0.94
+regs   11,462    1,983     0.32       1      5.34         0         8.15
+fe     136,208   69,775    1.30       0      -8.59        691       1.87
+ts     77,231    40,866    1.37       1      4.24         0         8.02
+fft    120,109   61,801    3.66       24     -1.00        55        5.07
+pilot  16,202    2,282     0.25       0      2.01         0         6.29
+acq    44,559    12,741    0.56       0      5.47         0         7.84
+loop   238,204   124,050   2.50       0      -9.89        1,290     3.76
+est    856,102   432,429   11.64      9      -14.57       4,189     1.18
 eq     82,433    42,834    0.99       0      -0.32        1         7.71
-meas   100,165   53,962    3.71       10     0.87         0         7.77
-fmt    3,293     366       1.04       2      2.16         0         7.84
-lock   1,400     105       0.02       0      6.92         0         8.46
-total  1,520,785 762,638   26.03      47
+meas   100,019   53,892    3.71       10     2.08         0         7.56
+fmt    3,293     366       1.04       2      2.16         0         7.63
+lock   1,400     105       0.02       0      6.40         0         8.23
+total  1,687,224 843,124   27.37      47
 ====== ========= ========= ========== ====== ============ ========= ============
 
-The worst setup slack as synthesized, before fanout repair, is -206.1 ns at the slow corner
-and -75.0 ns at the fast one. The registered shift select of section 6 took the estimator
-from -197.7 ns to -11.2 ns after repair. Its worst paths now start at one register of the
-estimator with a large fanout and end in the grid's state and head registers and the window
-start of the back end, the same endpoints that the reset reaches at the fast corner, so most
-of that delay is buffering of one net. In the tracking loops the path still runs into the
-CPE's frame registers (``u_cpe.read_frame_i``). The front end misses by 0.60 ns from the
-FE_CTRL register into the AGC's error term, the FFT by 0.95 ns into the CIR skip counter
-from a flag of the estimator, and the equalizer by 0.32 ns in its cross products. Timing and
-area are not closed. Every unit below the 1.37 ns margin misses it, and the estimator
-(10.27 mm2) and the front end (1.50 mm2) miss their area aims of about 2 and 0.8 mm2.
+The worst setup slack as synthesized, before fanout repair, is -512.8 ns at the slow corner
+and -205.2 ns at the fast one. The estimator's worst path now runs from the filter class
+register through the outlier unit's coefficient tables into its tap products
+(``u_outlier.term_re``), which the two-sided replacement doubled. In the tracking loops the
+path still runs into the CPE's frame registers (``u_cpe.read_frame_i``). The front end's and
+the FFT's worst paths start at ``rst_n`` (into the IQ phase accumulator and the CIR skip
+counter), whose fanout is not buffered before placement, and the equalizer misses by
+0.32 ns in its cross products. Timing and area are not closed. Every unit below the 1.37 ns
+margin misses it, and the estimator (11.64 mm2) and the front end (1.30 mm2) miss their
+area aims of about 2 and 0.8 mm2.
+
+The run before it, on the revision with the registered shift select of section 6 and
+without these changes, took 3,101 s and gave est -11.16, loop -9.88, fft -0.95, fe -0.60
+and eq -0.32 ns with 1,520,785 cells and 26.03 mm2.
 
 Standalone timing
 -----------------
