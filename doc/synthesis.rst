@@ -131,9 +131,9 @@ slack does not fail the run. It is fixed in the RTL.
 Results
 -------
 
-``make synth`` was last run on the revision that contains this document's section 7, with
-the clock loop's zero, the estimator's timeline closing, CP reference and two-sided outlier
-replacement, and the DC hold. It took 5,191 s. The following table gives its summary, with
+``make synth`` was last run on the revision with the clock loop's zero, the estimator's
+timeline closing, CP reference and two-sided outlier replacement, and the DC hold, which
+this document describes. It took 5,191 s. The following table gives its summary, with
 the slack after fanout repair.
 
 ====== ========= ========= ========== ====== ============ ========= ============
