@@ -507,6 +507,12 @@ auto_slip_guard_cp          30   +4.94 carriers, one input sample skipped 89    
 auto_slip_useful            34   +0.95 carriers, one input sample skipped 2,165     2750  22.8
                                  samples into sent symbol 22, window 800291,
                                  registers at reset
+auto_slip_held_late         30   +4.94 carriers, 0.49 sample off the grid and held  2750  59.1
+                                 late, one input sample repeated 89 samples into
+                                 sent symbol 22, window 187077 (pilot centroid 277
+                                 bins below the centre), registers at reset
+auto_slip_held_early        30   As above, 0.51 sample off the grid and held 0.49   2750  59.5
+                                 sample early, one input sample skipped
 auto_input_stop             24   +2 carriers, input cut after the last sample that  1500  60.0
                                  the window of sent symbol 20 needs, narrow,
                                  registers at reset
@@ -578,6 +584,8 @@ top_auto_relock_noise           LOCK_LOST and a new LOCK, a data cell within 24 
                                 symbol at least 45 dB
 top_auto_slip_guard_cp,         No LOCK_LOST with the phase bound of the lock checker on,
 top_auto_slip_useful            every symbol after sent symbol 22 at least 45 dB
+top_auto_slip_held_late,        No LOCK_LOST with the phase bound of the lock checker on,
+top_auto_slip_held_early        sent symbols 21 to 23 and every symbol at least 45 dB
 top_auto_input_stop             No assertion after the input stops, every symbol at least
                                 45 dB
 =============================== =================================================================

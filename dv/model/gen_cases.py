@@ -239,7 +239,21 @@ def auto_case_list():
         {"name": "auto_input_stop", "seed": 447, "kinds": "D" * 24, "lead_in": 1500.0,
          "cfg": narrow, "chan": dict(level, cfo=2.0), "cut_after_tx": 20},
     ]
-    for case in cases[-8:]:
+
+    # A held delay of about half a sample, then one input sample more in its direction
+    # (a sample repeated behind a late delay, one dropped ahead of an early one), in the
+    # guard before the window of the slipped symbol. The window's pilots have their
+    # centroid 277 bins off the centre.
+    ws_j = 187077
+    centroid_window = dict(narrow, window_start=ws_j, kmin=ws_j, kmax=ws_j + c2.KL1 - 1)
+    for name, seed, lead_in, direction in (("auto_slip_held_late", 448, 2750.49, -1),
+                                           ("auto_slip_held_early", 449, 2750.51, 1)):
+        cases.append({"name": name, "seed": seed, "kinds": "D" * 30, "lead_in": lead_in,
+                      "cfg": centroid_window,
+                      "chan": dict(level, cfo=4.94,
+                                   slips=[[slip_at(22, lead_in, 0.0) + 89, direction]]),
+                      "slip_symbol": 22})
+    for case in cases[-10:]:
         case["reset_registers"] = True
 
     for offset in (-51, -50, 0, 50, 51):
