@@ -248,10 +248,11 @@ Probe pass       Preamble vote, scattered-pilot comb check, l and flush, integer
                  point and the ratio drop, remeasure flag, which every preamble
                  also sets
 Tracking loop    Raw and framed CPE and slopes in the frame of the last slope
-                 update, with the ramp of their own slope removed, coarse timing,
-                 walk slips of up to eight samples, the carrier loop start, the
-                 clock loop with its held zero, the pull-in, the two fast updates
-                 and the position steps of jump updates, posts, slips
+                 update, with the ramp of their own slope removed, the pilot
+                 drift against the frame pilots, coarse timing, walk slips of up
+                 to eight samples, the carrier loop start, the clock loop with
+                 its held zero, the pull-in, the two fast updates and the
+                 position steps of jump updates, posts, slips
 Sequencer        State walk, timeouts, lock detectors, restart
 Estimator        Complete in both modes: margins, span-end prediction, pilot
                  outliers, noise variance with the span-end residual rule and

@@ -77,6 +77,7 @@ def pass_beats(mant_r, mant_i, cp_spans, cp_signs):
 # Pass measurement: CPE and phase slope
 # -----------------------------------------------------------------------------
 HALF_SPAN = 1800
+DRIFT_SHIFT = 17
 
 
 def ramp_phase(offset, span):
@@ -119,19 +120,22 @@ def _half_slope(values, kept, spans):
     return _signed(atan_turns(x_high, y_high) - atan_turns(x_low, y_low), PHASE_BITS)
 
 
-def measure(mant_r, mant_i, cp_spans, cp_signs, woff=0, frame_woff=0, frame_phase=0):
-    """CPE, raw and framed slopes and coarse sums of one probe pass.
+def measure(mant_r, mant_i, cp_spans, cp_signs, woff=0, frame_woff=0, frame_phase=0,
+            frame_pilots=None):
+    """CPE, raw and framed slopes, pilot drift and coarse sums of one probe pass.
 
     The framed pilots are rotated by the ramp of woff - frame_woff, the window
     moves since the frame update. The CPE is the framed phase less the frame
     phase, and the raw CPE, raw slope, powers and coarse sums are taken on the
-    pilots as the FFT holds them. A slope is None when a half of the span has
-    no kept pilot, and the CPE when the pass has no pilot.
+    pilots as the FFT holds them. frame_pilots holds the (x, y, kept) of every
+    slot of the frame update's pass, or None when there is none. A slope or the
+    drift is None when a half of the span has no used pilot, and the CPE when
+    the pass has no pilot. pilots holds this pass's (x, y, kept) for its frame.
     """
     spans = [int(s) for s in cp_spans][:STORE_SLOTS]
     if not spans:
         return {"cpe": None, "cpe_raw": None, "slope": None, "slope_framed": None,
-                "coarse": (0, 0)}
+                "drift": None, "pilots": [], "coarse": (0, 0)}
     signs = [int(s) for s in cp_signs][:STORE_SLOTS]
     beats = [(int(mant_r[(s + 2296) % 4096]), int(mant_i[(s + 2296) % 4096]), sign)
              for s, sign in zip(spans, signs)]
@@ -149,6 +153,7 @@ def measure(mant_r, mant_i, cp_spans, cp_signs, woff=0, frame_woff=0, frame_phas
                             sum(v[1] for v, keep in zip(framed, kept) if keep))
     slope = _half_slope(raw, kept, spans)
     slope_framed = _half_slope(framed, kept, spans)
+    drift = pilot_drift(framed, kept, spans, frame_pilots)
 
     # ramp of the pass's own timing at the pilots' centroid
     gain = centroid_gain(spans)
@@ -156,8 +161,34 @@ def measure(mant_r, mant_i, cp_spans, cp_signs, woff=0, frame_woff=0, frame_phas
     ramp_raw = 0 if slope is None else own_ramp(slope, gain)
     return {"cpe": _signed(cpe_framed - ramp_framed - frame_phase, PHASE_BITS),
             "cpe_raw": (cpe_raw - ramp_raw) % (1 << PHASE_BITS),
-            "slope": slope, "slope_framed": slope_framed,
+            "slope": slope, "slope_framed": slope_framed, "drift": drift,
+            "pilots": [(v_i, v_q, keep) for (v_i, v_q), keep in zip(raw, kept)],
             "coarse": coarse_sums(raw, power, spans)}
+
+
+def pilot_drift(framed, kept, spans, frame_pilots):
+    """rho_p from the products of the framed values with the frame pilots, None when invalid."""
+    if not frame_pilots:
+        return None
+    x_low = y_low = x_high = y_high = 0
+    low = high = 0
+    for j, ((x_f, y_f), keep, span) in enumerate(zip(framed, kept, spans)):
+        if not keep or j >= len(frame_pilots) or not frame_pilots[j][2]:
+            continue
+        x_q, y_q = frame_pilots[j][0], frame_pilots[j][1]
+        d_i = (x_f * x_q + y_f * y_q) >> DRIFT_SHIFT
+        d_q = (y_f * x_q - x_f * y_q) >> DRIFT_SHIFT
+        if span < HALF_SPAN:
+            x_low += d_i
+            y_low += d_q
+            low += 1
+        else:
+            x_high += d_i
+            y_high += d_q
+            high += 1
+    if not (low and high):
+        return None
+    return _signed(atan_turns(x_low, y_low) - atan_turns(x_high, y_high), PHASE_BITS)
 
 
 def centroid_gain(spans):
@@ -288,9 +319,10 @@ class Loops:
         self.step_corr = 0
         self.reference = None            # (seq, cpe) of the last update
         self.clock_started = False       # tau taken since the reference
-        self.frame_woff = 0              # w_q, u_q and K of the last update with a slope
-        self.frame_slope = None
+        self.frame_woff = 0              # w_q, u_q, K and the pilots of the last update
+        self.frame_slope = None          # with a slope
         self.frame_phase = 0
+        self.frame_pilots = None
         self.frame_seq = None
         self.fast_pending = False        # the fast update has not come since tau was set
         self.fast_seq = None             # symbol of the fast update
@@ -334,13 +366,14 @@ class Loops:
         self.carrier_seq = None
         self.step_jump = 0
 
-    def _frame(self, seq, cpe, cpe_raw, slope, woff):
+    def _frame(self, seq, cpe, cpe_raw, slope, woff, pilots):
         """Every update with a valid slope makes its symbol the frame of the next passes."""
         if slope is not None:
             self.frame_phase = _signed(cpe_raw - cpe, PHASE_BITS)
             self.frame_woff = woff
             self.frame_slope = slope
             self.frame_seq = seq
+            self.frame_pilots = None if pilots is None else list(pilots)
 
     def _flag(self, name, inside):
         run = self.runs[name]
@@ -375,18 +408,19 @@ class Loops:
         return slip
 
     def update(self, seq, cpe, slope, woff, ng, coarse=(0, 0), slope_framed=None,
-               cpe_raw=None):
+               cpe_raw=None, drift=None, pilots=None):
         """One loop update; returns the signed slip it requests, positive for a late one.
 
-        cpe and slope_framed are taken in the frame held when the pass opened,
-        cpe_raw and slope on the pilots as received.
+        cpe, slope_framed and drift are taken in the frame held when the pass
+        opened, cpe_raw and slope on the pilots as received. pilots are the
+        pass's (x, y, kept) slots, kept as the frame pilots.
         """
         self.step_jump = 0
-        slip = self._update(seq, cpe, slope, woff, ng, coarse, slope_framed)
-        self._frame(seq, cpe, cpe if cpe_raw is None else cpe_raw, slope, woff)
+        slip = self._update(seq, cpe, slope, woff, ng, coarse, slope_framed, drift)
+        self._frame(seq, cpe, cpe if cpe_raw is None else cpe_raw, slope, woff, pilots)
         return slip
 
-    def _update(self, seq, cpe, slope, woff, ng, coarse, slope_framed):
+    def _update(self, seq, cpe, slope, woff, ng, coarse, slope_framed, drift):
         cfg = self.cfg
         if self.need_reference:
             slip = self.walk(seq, slope, coarse)
@@ -414,7 +448,7 @@ class Loops:
             self.zero = 0
             self.last = {"reference": True, "coarse": coarse, "pending": pending}
             return 0
-        clock = self._clock(seq, slope, woff, ng, coarse, slope_framed)
+        clock = self._clock(seq, slope, woff, ng, coarse, slope_framed, drift)
         self._carrier(seq, cpe, ng, clock)
 
         # lock flags
@@ -429,9 +463,10 @@ class Loops:
     # -------------------------------------------------------------------------
     # Clock loop, slips and the position steps of jump updates
     # -------------------------------------------------------------------------
-    def _clock(self, seq, slope, woff, ng, coarse, slope_framed):
+    def _clock(self, seq, slope, woff, ng, coarse, slope_framed, drift):
         cfg = self.cfg
-        out = {"slip": 0, "rho": None, "gamma": None, "e": None, "fast": False, "hold": False,
+        out = {"slip": 0, "rho": None, "sigma": None, "gamma": None, "e": None, "fast": False,
+               "hold": False,
                "settling": False, "jump": False, "taken": False, "step": 0}
         hold = (self.hold_seq is not None and self.frame_seq is not None and
                 (self.frame_seq - self.hold_seq) % (1 << 16) < 2)
@@ -452,15 +487,18 @@ class Loops:
             self.fast_pending = True
             return out
 
-        # drift since the frame, with the recorded steps that this window sees taken back
-        rho = _signed(self.frame_slope - slope_framed, 16)
+        # drift since the frame, from the slopes for tau and from the pilots where valid,
+        # with the recorded steps that this window sees taken back
+        sigma = _signed(self.frame_slope - slope_framed, 16)
+        rho = sigma if drift is None else drift
         for record in list(self.steps):
             if (seq - record[0]) % (1 << 16) < (1 << 15):
+                sigma += record[1]
                 rho += record[1]
                 self.steps.remove(record)
                 out["taken"] = True
         gamma = _signed(slope - slope_framed - SAMPLE_SLOPE * (woff - self.frame_woff), 16)
-        self.tau = _sat(self.tau + rho - gamma, 24)
+        self.tau = _sat(self.tau + sigma - gamma, 24)
         e = self.tau - SAMPLE_SLOPE * self.slips - self.step_sum - self.zero
 
         after_fast = None if self.fast_seq is None else (seq - self.fast_seq) % (1 << 16)
@@ -517,7 +555,7 @@ class Loops:
         self.integral_c = _sat(self.integral_c + increment, 28)
         damping = 0 if pullin or settling else (e << 4) >> cfg["sl_kp_shift"]
         self.step_corr = _sat(self.integral_c + damping, 28)
-        out.update(slip=slip, rho=rho, gamma=gamma, e=e, settling=settling, jump=jump,
+        out.update(slip=slip, rho=rho, sigma=sigma, drift=drift, gamma=gamma, e=e, settling=settling, jump=jump,
                    second=jump and second, pullin=pullin, zero=self.zero,
                    step_jump=self.step_jump)
         return out
