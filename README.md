@@ -143,7 +143,7 @@ tests are listed with their reasons in `dv/known_issues.list`.
 | Clean automatic case at 20 ppm, one symbol (`top_auto_clean_gi64`, `top_auto_{soft,hard}_reset_{acq,track}`) | Sent symbol 15, the third data symbol out, reaches 44.73 dB against 45 dB (run 49.84 dB). The fast update reads the drift 11% high because the reference and fast windows sit 0.84 to 0.94 samples from the signal, where the slope is no longer linear, and the settling update's correction applies only from the symbol after it |
 | First emitted symbols from reset at GI 1/128 (`top_reset_guard_sweep`) | Every run finds the guard and gives its first valid cell within 14.1 symbols, but the first emitted data symbol of one run of ten reaches 44.68 dB (the next 45.01 dB), because the first symbols after the release still carry the loops' settling |
 | Span ends under a strong echo, frequency-only | A clean signal with one static echo measures 41.41 / 38.95 / 32.66 dB (-6 dB at 19, -10 dB at 40, -3 dB at 8 samples), set by the top 480 window carriers, where the span-end estimate continues a single path, against 51.06 / 48.88 / 48.61 dB in two-dimensional mode (`top_fo_weights_echo*`, which check the weights only) |
-| Slip on a held half-sample delay (design review T1) | The clock loop keeps up to half a sample of static delay. A slip of one input sample in the same direction puts two windows a whole sample from the signal, where the CPE's first-order ramp removal leaves about 1,300 units, above the phase bound of 1,024 on some windows (found by reasoning, no test yet). The CPE ramp removal is first order: about a fifth of the ramp is left at half a sample (`loop_track_jump_cpe`) |
+| Slip on a held half-sample delay (design review T1, `top_auto_slip_held_late`, `top_auto_slip_held_early`) | The clock loop keeps up to half a sample of static delay. With 0.49 sample held and one input sample repeated or skipped in the same direction, the windows of two symbols sit 0.99 sample from the signal, and with the pilot centroid 277 bins off the CPE's first-order ramp removal leaves steps of 1,127 to 1,172 units into and out of them, above the lock checker's phase bound of 1,024. The cells stay bit-exact and every symbol measures 53.38 dB or more. The CPE ramp removal is first order: about a fifth of the ramp is left at half a sample (`loop_track_jump_cpe`) |
 | Position steps in two-dimensional mode (`top_est2d_auto_slip`) | The jump path takes an input slip out with Farrow position steps, but the steps do not reach the window offset, so the time interpolation mixes pilots of two timings (sent symbol 17 at 5.44 dB). Carrying the step in the descriptor, or flushing at it, is not built |
 | Clock loop on noise (`loop_track_turn_guard`) | Passes its checks, but at 12 dB per pilot the loop makes five jump updates on noise and never sets the carrier flag |
 | AGC at its reset settings | A signal 3 dB below the reset AGC target (the model's usual input level, RMS of 1/8 full scale) does not settle within `TIMEOUT_A.AGC` at the reset AGC shift, and each restart loads the preset gain again, so the block never leaves AGC (seen in the cases at register reset values, which therefore use a 3 dB hotter input) |
