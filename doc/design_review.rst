@@ -215,8 +215,10 @@ it. A row whose test does not exist yet says so.
      - None yet. Listed as a known issue. Keeping the held delay plus one input sample
        within the CPE's coherent range, or leaving jump symbols out of the frequency
        detector, would close it.
-     - No test yet. ``top_auto_slip_guard_cp`` and ``top_auto_slip_useful`` slip from a
-       delay near zero.
+     - ``top_auto_slip_held_late`` and ``top_auto_slip_held_early`` hold 0.49 sample and
+       slip 89 input samples into the guard of sent symbol 22, with the pilot centroid
+       277 bins off. The lock checker's bound fails at 1,127 to 1,172 on the slipped
+       symbol and on the first after the position step, with the cells bit-exact.
    * - T2
      - In frequency-only mode an ingress tone 10 dB below a data cell on a scattered pilot
        that is not a CP stays below the outlier rule, and its grid residual is replaced by
