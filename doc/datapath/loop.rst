@@ -207,6 +207,41 @@ of R, which is small for the drift of one symbol. The carrier loop still starts 
 once the drift is small (section `Carrier loop`_), because a window more than a sample from
 the signal gives neither a coherent sum nor a valid slope.
 
+Pilot drift
+~~~~~~~~~~~
+
+Every update with a valid slope, a walk update included, keeps the values v_j and the keep
+decisions of its pass as the frame pilots, slot by slot. Let (x^q_j, y^q_j) be the frame
+value of slot j and k^q_j its keep flag, which is set when pilot j was kept in that pass.
+Every k^q_j is 0 after the reset or restart. A later pass compares its framed values
+v^f_j = (x^f_j, y^f_j) with them pilot by pilot. Slot j is used when pilot j is kept by
+step 3 of the CPE and k^q_j is set, and its drift product is
+
+.. math::
+
+   d^I_j = (x^f_j x^q_j + y^f_j y^q_j) \gg 17, \qquad
+   d^Q_j = (y^f_j x^q_j - x^f_j y^q_j) \gg 17
+
+with the sums of products exact in 37 signed bits and the shifts arithmetic. (X^d_L, Y^d_L)
+is the sum of (d^I_j, d^Q_j) over the used slots with ``cp.span`` < 1800 and (X^d_H, Y^d_H)
+the sum over the other used slots, each exact in 24 signed bits. The arctangent gives their
+phases ψ_L and ψ_H, and the pilot drift of the pass is
+
+.. math::
+
+   \rho_p = (\psi_L - \psi_H) \;\mathrm{mod}\; 2^{16}
+
+read as signed. It is valid when each half has at least one used slot.
+
+The product of a pilot with its own value in the frame removes the channel and the position
+of the frame window from it, and leaves the common phase change and the ramp of the move of
+the signal against the window since the frame, which the derotation refers to the window of
+the frame. The move of one symbol is a small fraction of a sample, so the half sums of the
+products stay coherent and ρ_p follows it linearly wherever both windows lie within the
+slope's range. The difference of two slopes does not, because the half sums of a window
+nearly a sample from the signal lose their coherence, and the drift read from them then
+depends on where the window sits.
+
 Arctangent
 ~~~~~~~~~~
 
@@ -282,9 +317,11 @@ was within 0.17 samples of the window's position.
 Timing and output
 ~~~~~~~~~~~~~~~~~
 
-The rejection scan reads four slots per clock into registers, and the products
-(n + 3)·P_j are formed from those registers in the next clock. The six arctangents (the raw
-and framed sums and halves) run side by side, each with two micro-rotations per clock. The first clock in which ``loop.cpe_valid``
+The rejection scan reads four slots per clock, with their frame pilots, into registers, and
+the products (n + 3)·P_j and the drift products are formed from those registers in the next
+clock. The drift sums are formed with the phasor sums. The eight arctangents (the raw and
+framed sums and halves and the drift halves) run side by side, each with two micro-rotations
+per clock. The first clock in which ``loop.cpe_valid``
 is high comes 24 + ceil(n/4) clocks after the clock of the last beat. ``CPE_LATENCY``
 (``cpd_loop_pkg``) is 32, the value for a full store. The steps are listed in the following
 table.
@@ -312,8 +349,10 @@ probe pass ends, and that end comes later for a data symbol, whose scattered-pil
 measurement follows the pilot vote. The release wait starts after the last vote or comb
 result, which comes after the last beat, so a ``CPE_WAIT`` of at least ``CPE_LATENCY`` is
 enough in every case. The top level sets ``CPE_WAIT`` to 32. The corrected raw CPE, the raw and
-framed slopes, their valid flag, the coarse sums, the pass's sequence number and the window offset of its symbol are held with
-the CPE. The pilot phases run in a pipeline of 7 clocks beside the store, and a second scan
+framed slopes, their valid flag, the pilot drift and its valid flag, the coarse sums, the
+pass's sequence number and the window offset of its symbol are held with the CPE. An update
+with a valid slope copies the values and keep decisions of the store into the frame pilots,
+which the store still holds because the next pass opens only after the release. The pilot phases run in a pipeline of 7 clocks beside the store, and a second scan
 of four slots per clock forms the coarse sums behind the keep decisions. The sums are final
 before ``loop.cpe_valid`` rises, which a bound assertion checks. The unit
 keeps the ``bnd_woff`` of the last four framed reports in entries addressed by ``bnd_seq``
@@ -488,26 +527,29 @@ that output, which the front end allows for a post that changes only the word.
 Clock loop and slips
 ~~~~~~~~~~~~~~~~~~~~
 
-The clock loop works on the slope. With u_q and w_q the raw slope and window offset of the
-last update q that had a valid slope, an update for symbol s with a valid framed slope u^f_s
-forms the drift of the signal over the elementary grid since then, and
-the error of the window after the slips already requested:
+The clock loop works on the slope and the pilot drift. With u_q and w_q the raw slope and
+window offset of the last update q that had a valid slope, an update for symbol s with a
+valid framed slope u^f_s forms the drift of the signal over the elementary grid since then,
+and the error of the window after the slips already requested:
 
 .. math::
 
-   \rho = \left(u_q - u^f_s\right) \;\mathrm{mod}\; 2^{16}, \qquad
+   \sigma = \left(u_q - u^f_s\right) \;\mathrm{mod}\; 2^{16}, \qquad
    \gamma = \left(u_s - u^f_s - U (w_s - w_q)\right) \;\mathrm{mod}\; 2^{16}
 
-   \tau \leftarrow \mathrm{sat}_{24}(\tau + \rho - \gamma), \qquad e = \tau - U \cdot n_s - Z
+   \tau \leftarrow \mathrm{sat}_{24}(\tau + \sigma - \gamma), \qquad e = \tau - U \cdot n_s - Z
 
-where ρ and γ are read as signed, U = 27264, n_s is the slip count, which starts at the
+where σ and γ are read as signed, U = 27264, n_s is the slip count, which starts at the
 reference and follows every slip requested after it, and Z is the zero of the loop (below).
+The drift ρ is the pilot drift ρ_p of the pass (section `Pilot drift`_) when it is valid, and
+σ otherwise. The frame pilots of ρ_p and the slope u_q belong to the same update q. τ follows
+the slopes, which give the position of the window, and every use of the drift below takes ρ.
 Two changes to this form come from the
 position steps of section `Position steps`_. The first update whose symbol is at or after
-the symbol that first sees a position step p adds p to ρ before τ is formed ("takes back the
-step"), and the window error is e = τ - U·n_s - Π - Z, with Π the sum of the position steps
-requested since the reference. ρ is the drift alone, and a slip
-between q and s leaves it unchanged. γ is 0 when w_s = w_q. Otherwise it is the amount by
+the symbol that first sees a position step p adds p to σ and to ρ before τ is formed ("takes
+back the step"), and the window error is e = τ - U·n_s - Π - Z, with Π the sum of the
+position steps requested since the reference. ρ and σ are the drift alone, and a slip
+between q and s leaves them unchanged. γ is 0 when w_s = w_q. Otherwise it is the amount by
 which the slip's move of the raw slope, u_s - u^f_s, differs from U·(w_s - w_q). τ therefore
 follows the raw slope of the window while the window is counted in units of U, and the window
 error e has no bias from a pilot set whose centroid distance D is not exactly 1704. τ is the
@@ -523,8 +565,8 @@ whole turn towards the coarse timing of the same pass, with A and B the coarse s
 The products are exact in 44 signed bits. A window taken as the reference near the edge of
 the slope's range can read a slope of the other sign, and the starting delay would then be
 wrong by 2.4 samples and the loop would slip away from the signal. The coarse timing has no
-such wrap within eight samples, so it decides the turn. ρ is taken modulo 2^16 and needs no
-such guard.
+such wrap within eight samples, so it decides the turn. σ and ρ are taken modulo 2^16 and
+need no such guard.
 
 The loop holds the timing that it finds instead of moving the signal onto the elementary
 grid. A static delay of a fraction of a sample needs no correction, because the estimator
