@@ -12,6 +12,9 @@ bind cpd_loop cpd_loop_chk u_loop_chk (
     .atan_busy(u_atan.running || u_atan.fold_valid),
     .coarse_busy   ((u_cpe.tag_end != '0) || u_cpe.coarse_active || u_cpe.pair_valid
                     || u_cpe.term_valid),
+    .frame_load(frame_load),
+    .store_busy(u_cpe.collecting || u_cpe.scan_active || u_cpe.read_valid || u_cpe.lane_valid
+                || u_cpe.keep_valid),
     .cpe_done(cpe_commit),
     .cpe_angle(cpe_value),
     .cpe_valid(loop.cpe_valid),

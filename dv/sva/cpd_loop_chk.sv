@@ -14,6 +14,8 @@ module cpd_loop_chk
     input logic                     sum_valid,
     input logic                     atan_busy,
     input logic                     coarse_busy,
+    input logic                     frame_load,
+    input logic                     store_busy,
     input logic                     cpe_done,
     input phase_t                   cpe_angle,
     input logic                     cpe_valid,
@@ -80,6 +82,11 @@ module cpd_loop_chk
   a_coarse_ready :
   assert property (@(posedge clk) disable iff (!rst_n) cpe_done |-> !coarse_busy)
   else $error("cpd_loop_chk: coarse sums not final when the CPE is done");
+
+  // The frame pilots are copied from a store that holds one whole pass
+  a_frame_load_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) frame_load |-> !store_busy)
+  else $error("cpd_loop_chk: frame pilots loaded while a pass is in the store");
 
   // ---------------------------------------------------------------------------
   // CPE output

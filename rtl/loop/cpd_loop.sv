@@ -113,6 +113,13 @@ module cpd_loop
   sum_t frame_high_q;
   logic low_kept;
   logic high_kept;
+  sum_t drift_low_i;
+  sum_t drift_low_q;
+  sum_t drift_high_i;
+  sum_t drift_high_q;
+  logic drift_low_used;
+  logic drift_high_used;
+  logic frame_load;
   centroid_t centroid_gain;
   coarse_a_t coarse_a;
   coarse_b_t coarse_b;
@@ -123,6 +130,8 @@ module cpd_loop
   phase_t frame_angle;
   phase_t frame_low_angle;
   phase_t frame_high_angle;
+  phase_t drift_low_angle;
+  phase_t drift_high_angle;
 
   cpd_loop_cpe u_cpe (
       .clk      (clk),
@@ -137,6 +146,7 @@ module cpd_loop
       .cp_sign     (rot_sign),
       .cp_low      (rot_low),
       .cp_span     (rot_span),
+      .frame_load  (frame_load),
       .sum_valid   (sum_valid),
       .sum_i       (sum_i),
       .sum_q       (sum_q),
@@ -152,6 +162,12 @@ module cpd_loop
       .frame_high_q(frame_high_q),
       .low_kept    (low_kept),
       .high_kept   (high_kept),
+      .drift_low_i (drift_low_i),
+      .drift_low_q (drift_low_q),
+      .drift_high_i(drift_high_i),
+      .drift_high_q(drift_high_q),
+      .drift_low_used (drift_low_used),
+      .drift_high_used(drift_high_used),
       .centroid_gain(centroid_gain),
       .coarse_a    (coarse_a),
       .coarse_b    (coarse_b)
@@ -218,6 +234,26 @@ module cpd_loop
       .done (),
       .angle(frame_high_angle)
   );
+
+  cpd_loop_atan u_atan_drift_low (
+      .clk  (clk),
+      .rst_n(run_rst_n),
+      .start(sum_valid),
+      .x    (drift_low_i),
+      .y    (drift_low_q),
+      .done (),
+      .angle(drift_low_angle)
+  );
+
+  cpd_loop_atan u_atan_drift_high (
+      .clk  (clk),
+      .rst_n(run_rst_n),
+      .start(sum_valid),
+      .x    (drift_high_i),
+      .y    (drift_high_q),
+      .done (),
+      .angle(drift_high_angle)
+  );
   /* verilator lint_on PINCONNECTEMPTY */
 
   // Hold the results until the next pass opens. The release samples the CPE
@@ -226,6 +262,9 @@ module cpd_loop
   seq_t held_seq;
   woff_t held_woff;
   logic slope_ok;
+  logic drift_ok;
+  logic held_drift_valid;
+  phase_t held_drift;
   logic held_slope_valid;
   phase_t held_slope;
   phase_t held_frame_slope;
@@ -239,6 +278,7 @@ module cpd_loop
     end
     if (sum_valid) begin
       slope_ok <= low_kept && high_kept;
+      drift_ok <= drift_low_used && drift_high_used;
     end
   end
 
@@ -297,6 +337,8 @@ module cpd_loop
       held_slope_valid <= 1'b0;
       held_slope       <= '0;
       held_frame_slope <= '0;
+      held_drift_valid <= 1'b0;
+      held_drift       <= '0;
       held_raw_cpe     <= '0;
       held_coarse_a    <= '0;
       held_coarse_b    <= '0;
@@ -307,6 +349,8 @@ module cpd_loop
         held_slope_valid <= slope_ok;
         held_slope       <= high_angle - low_angle;
         held_frame_slope <= frame_high_angle - frame_low_angle;
+        held_drift_valid <= drift_ok;
+        held_drift       <= drift_low_angle - drift_high_angle;
         held_coarse_a    <= coarse_a;
         held_coarse_b    <= coarse_b;
       end
@@ -369,6 +413,8 @@ module cpd_loop
       .meas_slope_valid(held_slope_valid),
       .meas_slope      (held_slope),
       .meas_frame_slope(held_frame_slope),
+      .meas_drift_valid(held_drift_valid),
+      .meas_drift      (held_drift),
       .meas_woff       (held_woff),
       .meas_coarse_a   (held_coarse_a),
       .meas_coarse_b   (held_coarse_b),
@@ -382,6 +428,7 @@ module cpd_loop
       .slip_count      (loop.slip_count),
       .frame_woff      (track_frame_woff),
       .frame_phase     (frame_phase),
+      .frame_load      (frame_load),
       .track_valid     (track_valid),
       .track_seq       (track_seq),
       .track_phase     (track_phase),

@@ -28,6 +28,8 @@ module cpd_loop_clock
     input phase_t    run_raw_cpe,
     input phase_t    run_slope_value,
     input phase_t    run_frame_slope,
+    input logic      run_drift_valid,
+    input phase_t    run_drift,
     input woff_t     run_woff,
     input coarse_a_t run_coarse_a,
     input coarse_b_t run_coarse_b,
@@ -55,7 +57,8 @@ module cpd_loop_clock
 
     // Window offset of the last slope update, the frame of the next pass
     output woff_t  frame_woff,
-    output phase_t frame_phase
+    output phase_t frame_phase,
+    output logic   frame_load
 );
 
   typedef logic signed [TAU_W-1:0] tau_t;
@@ -243,12 +246,20 @@ module cpd_loop_clock
   end
 
   // Stage 3: slope differences
+  rho_t slope_rate;
   rho_t slip_gain;
+  rho_t drift_rate;
+
+  // The pilot drift stands in for the slope difference whenever both halves
+  // had a pilot kept in this pass and the frame, but tau follows the slopes.
+  assign drift_rate = run_drift_valid ? rho_t'(run_drift)
+                                      : rho_t'(phase_t'(previous_slope - run_frame_slope));
 
   always_ff @(posedge clk) begin
     if (stage[1]) begin
-      rate      <= rho_t'(phase_t'(previous_slope - run_frame_slope)) + rho_t'(step_back);
-      slip_gain <= rho_t'(phase_t'(run_slope_value - run_frame_slope - window_move));
+      rate       <= drift_rate + rho_t'(step_back);
+      slope_rate <= rho_t'(phase_t'(previous_slope - run_frame_slope)) + rho_t'(step_back);
+      slip_gain  <= rho_t'(phase_t'(run_slope_value - run_frame_slope - window_move));
     end
   end
 
@@ -268,7 +279,7 @@ module cpd_loop_clock
     end
   end
 
-  assign tau_sum = (TAU_W + 2)'(tau) + (TAU_W + 2)'(rate) - (TAU_W + 2)'(slip_gain);
+  assign tau_sum = (TAU_W + 2)'(tau) + (TAU_W + 2)'(slope_rate) - (TAU_W + 2)'(slip_gain);
 
   always_ff @(posedge clk) begin
     if (!rst_n || !closed) begin
@@ -434,6 +445,7 @@ module cpd_loop_clock
 
   assign frame_woff  = previous_woff;
   assign frame_phase = previous_frame;
+  assign frame_load  = stage[2] && run_update && run_slope;
 
   // Stage 5: window error and slip
 

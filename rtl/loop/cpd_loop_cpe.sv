@@ -19,6 +19,8 @@ module cpd_loop_cpe
     input  logic        cp_sign,
     input  logic        cp_low,
     input  span_t       cp_span,
+    // the pass in the store becomes the frame of the pilot drift
+    input  logic        frame_load,
     // phasor sums of the kept pilots, raw and framed, whole span and halves
     output logic        sum_valid,
     output sum_t        sum_i,
@@ -35,6 +37,13 @@ module cpd_loop_cpe
     output sum_t        frame_high_q,
     output logic        low_kept,
     output logic        high_kept,
+    // drift product sums against the frame pilots, per half
+    output sum_t        drift_low_i,
+    output sum_t        drift_low_q,
+    output sum_t        drift_high_i,
+    output sum_t        drift_high_q,
+    output logic        drift_low_used,
+    output logic        drift_high_used,
     // 2^16 times the centroid of the pass's bins over the half distance
     output centroid_t   centroid_gain,
     // coarse timing sums of adjacent kept pilots
@@ -137,9 +146,9 @@ module cpd_loop_cpe
   end
 
   // Centroid gain, formed once the count is final
-  logic                          gain_due;
-  bin_sum_t                      bin_sum;
-  logic     [RECIPROCAL_W-1:0]   reciprocal;
+  logic                                   gain_due;
+  bin_sum_t                               bin_sum;
+  logic        [        RECIPROCAL_W-1:0] reciprocal;
   logic signed [BIN_SUM_W+RECIPROCAL_W:0] gain_product;
 
   always_comb begin
@@ -180,6 +189,33 @@ module cpd_loop_cpe
       slot_low[store_slot]     <= beat_low;
       slot_spacing[store_slot] <= beat_spacing;
       slot_near[store_slot]    <= beat_near;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Frame pilots
+  // ---------------------------------------------------------------------------
+  value_t                pilot_i    [CP_SLOTS];
+  value_t                pilot_q    [CP_SLOTS];
+  logic   [CP_SLOTS-1:0] pilot_keep;
+  logic   [CP_SLOTS-1:0] keep_mask;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      pilot_keep <= '0;
+    end else if (frame_load) begin
+      for (int slot = 0; slot < CP_SLOTS; slot++) begin
+        pilot_keep[slot] <= keep_mask[slot] && (COUNT_W'(slot) < count);
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (frame_load) begin
+      for (int slot = 0; slot < CP_SLOTS; slot++) begin
+        pilot_i[slot] <= slot_i[slot];
+        pilot_q[slot] <= slot_q[slot];
+      end
     end
   end
 
@@ -226,11 +262,14 @@ module cpd_loop_cpe
   logic   [GROUP_W-1:0] read_group;
   logic   [  LANES-1:0] read_live;
   logic   [  LANES-1:0] read_low;
-  power_t               read_power [LANES];
-  value_t               read_i     [LANES];
-  value_t               read_q     [LANES];
-  value_t               read_frame_i[LANES];
-  value_t               read_frame_q[LANES];
+  power_t               read_power      [LANES];
+  value_t               read_i          [LANES];
+  value_t               read_q          [LANES];
+  value_t               read_frame_i    [LANES];
+  value_t               read_frame_q    [LANES];
+  value_t               read_pilot_i    [LANES];
+  value_t               read_pilot_q    [LANES];
+  logic   [  LANES-1:0] read_pilot_keep;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -246,29 +285,47 @@ module cpd_loop_cpe
       read_last  <= (scan_group == last_group);
       read_group <= scan_group;
       for (int lane = 0; lane < LANES; lane++) begin
-        read_live[lane]  <= COUNT_W'({scan_group, LANE_W'(lane)}) < count;
-        read_power[lane] <= slot_power[{scan_group, LANE_W'(lane)}];
-        read_low[lane]   <= slot_low[{scan_group, LANE_W'(lane)}];
-        read_i[lane]     <= slot_i[{scan_group, LANE_W'(lane)}];
-        read_q[lane]     <= slot_q[{scan_group, LANE_W'(lane)}];
-        read_frame_i[lane] <= slot_frame_i[{scan_group, LANE_W'(lane)}];
-        read_frame_q[lane] <= slot_frame_q[{scan_group, LANE_W'(lane)}];
+        read_live[lane]       <= COUNT_W'({scan_group, LANE_W'(lane)}) < count;
+        read_power[lane]      <= slot_power[{scan_group, LANE_W'(lane)}];
+        read_low[lane]        <= slot_low[{scan_group, LANE_W'(lane)}];
+        read_i[lane]          <= slot_i[{scan_group, LANE_W'(lane)}];
+        read_q[lane]          <= slot_q[{scan_group, LANE_W'(lane)}];
+        read_frame_i[lane]    <= slot_frame_i[{scan_group, LANE_W'(lane)}];
+        read_frame_q[lane]    <= slot_frame_q[{scan_group, LANE_W'(lane)}];
+        read_pilot_i[lane]    <= pilot_i[{scan_group, LANE_W'(lane)}];
+        read_pilot_q[lane]    <= pilot_q[{scan_group, LANE_W'(lane)}];
+        read_pilot_keep[lane] <= pilot_keep[{scan_group, LANE_W'(lane)}];
       end
     end
   end
 
   // Lane products
-  logic                  lane_valid;
-  logic                  lane_first;
-  logic                  lane_last;
-  logic   [ GROUP_W-1:0] lane_group;
-  logic   [   LANES-1:0] lane_live;
-  logic   [   LANES-1:0] lane_low;
-  logic   [SCALED_W-1:0] lane_scaled[LANES];
-  value_t                lane_i     [LANES];
-  value_t                lane_q     [LANES];
-  value_t                lane_frame_i[LANES];
-  value_t                lane_frame_q[LANES];
+  logic                          lane_valid;
+  logic                          lane_first;
+  logic                          lane_last;
+  logic           [ GROUP_W-1:0] lane_group;
+  logic           [   LANES-1:0] lane_live;
+  logic           [   LANES-1:0] lane_low;
+  logic           [SCALED_W-1:0] lane_scaled     [LANES];
+  value_t                        lane_i          [LANES];
+  value_t                        lane_q          [LANES];
+  value_t                        lane_frame_i    [LANES];
+  value_t                        lane_frame_q    [LANES];
+  drift_t                        lane_drift_i    [LANES];
+  drift_t                        lane_drift_q    [LANES];
+  logic           [   LANES-1:0] lane_pilot_keep;
+  drift_product_t                drift_product_i [LANES];
+  drift_product_t                drift_product_q [LANES];
+
+  // Framed value times the conjugate of the frame value
+  always_comb begin
+    for (int lane = 0; lane < LANES; lane++) begin
+      drift_product_i[lane] = drift_product_t'(read_frame_i[lane]) * read_pilot_i[lane]
+                            + drift_product_t'(read_frame_q[lane]) * read_pilot_q[lane];
+      drift_product_q[lane] = drift_product_t'(read_frame_q[lane]) * read_pilot_i[lane]
+                            - drift_product_t'(read_frame_i[lane]) * read_pilot_q[lane];
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -286,27 +343,33 @@ module cpd_loop_cpe
       lane_live  <= read_live;
       lane_low   <= read_low;
       for (int lane = 0; lane < LANES; lane++) begin
-        lane_scaled[lane] <= factor * read_power[lane];
-        lane_i[lane]      <= read_i[lane];
-        lane_q[lane]      <= read_q[lane];
+        lane_scaled[lane]  <= factor * read_power[lane];
+        lane_i[lane]       <= read_i[lane];
+        lane_q[lane]       <= read_q[lane];
         lane_frame_i[lane] <= read_frame_i[lane];
         lane_frame_q[lane] <= read_frame_q[lane];
+        lane_drift_i[lane] <= drift_t'(drift_product_i[lane] >>> DRIFT_SHIFT);
+        lane_drift_q[lane] <= drift_t'(drift_product_q[lane] >>> DRIFT_SHIFT);
       end
+      lane_pilot_keep <= read_pilot_keep;
     end
   end
 
   // Kept pilots
-  logic                  keep_valid;
-  logic                  keep_first;
-  logic                  keep_last;
-  value_t                keep_i     [LANES];
-  value_t                keep_q     [LANES];
-  value_t                keep_frame_i[LANES];
-  value_t                keep_frame_q[LANES];
-  logic   [   LANES-1:0] keep_low;
-  logic   [   LANES-1:0] keep_high;
-  logic   [CP_SLOTS-1:0] keep_mask;
-  logic   [   LANES-1:0] lane_keep;
+  logic               keep_valid;
+  logic               keep_first;
+  logic               keep_last;
+  value_t             keep_i          [LANES];
+  value_t             keep_q          [LANES];
+  value_t             keep_frame_i    [LANES];
+  value_t             keep_frame_q    [LANES];
+  logic   [LANES-1:0] keep_low;
+  logic   [LANES-1:0] keep_high;
+  logic   [LANES-1:0] lane_keep;
+  drift_t             keep_drift_i    [LANES];
+  drift_t             keep_drift_q    [LANES];
+  logic   [LANES-1:0] keep_drift_low;
+  logic   [LANES-1:0] keep_drift_high;
 
   always_comb begin
     for (int lane = 0; lane < LANES; lane++) begin
@@ -343,6 +406,18 @@ module cpd_loop_cpe
           keep_low[lane]  <= 1'b0;
           keep_high[lane] <= 1'b0;
         end
+        // A slot joins the drift when it is kept in this pass and in the frame
+        if (lane_keep[lane] && lane_pilot_keep[lane]) begin
+          keep_drift_i[lane]    <= lane_drift_i[lane];
+          keep_drift_q[lane]    <= lane_drift_q[lane];
+          keep_drift_low[lane]  <= lane_low[lane];
+          keep_drift_high[lane] <= !lane_low[lane];
+        end else begin
+          keep_drift_i[lane]    <= '0;
+          keep_drift_q[lane]    <= '0;
+          keep_drift_low[lane]  <= 1'b0;
+          keep_drift_high[lane] <= 1'b0;
+        end
       end
     end
   end
@@ -350,24 +425,45 @@ module cpd_loop_cpe
   // ---------------------------------------------------------------------------
   // Phasor sum
   // ---------------------------------------------------------------------------
-  logic signed [GROUP_SUM_W-1:0] group_i;
-  logic signed [GROUP_SUM_W-1:0] group_q;
-  logic signed [GROUP_SUM_W-1:0] group_low_i;
-  logic signed [GROUP_SUM_W-1:0] group_low_q;
-  logic signed [GROUP_SUM_W-1:0] group_high_i;
-  logic signed [GROUP_SUM_W-1:0] group_high_q;
-  logic signed [GROUP_SUM_W-1:0] group_frame_low_i;
-  logic signed [GROUP_SUM_W-1:0] group_frame_low_q;
-  logic signed [GROUP_SUM_W-1:0] group_frame_high_i;
-  logic signed [GROUP_SUM_W-1:0] group_frame_high_q;
+  logic signed  [GROUP_SUM_W-1:0] group_i;
+  logic signed  [GROUP_SUM_W-1:0] group_q;
+  logic signed  [GROUP_SUM_W-1:0] group_low_i;
+  logic signed  [GROUP_SUM_W-1:0] group_low_q;
+  logic signed  [GROUP_SUM_W-1:0] group_high_i;
+  logic signed  [GROUP_SUM_W-1:0] group_high_q;
+  logic signed  [GROUP_SUM_W-1:0] group_frame_low_i;
+  logic signed  [GROUP_SUM_W-1:0] group_frame_low_q;
+  logic signed  [GROUP_SUM_W-1:0] group_frame_high_i;
+  logic signed  [GROUP_SUM_W-1:0] group_frame_high_q;
+  drift_group_t                   group_drift_low_i;
+  drift_group_t                   group_drift_low_q;
+  drift_group_t                   group_drift_high_i;
+  drift_group_t                   group_drift_high_q;
 
   always_comb begin
-    group_i      = '0;
-    group_q      = '0;
-    group_low_i  = '0;
-    group_low_q  = '0;
-    group_high_i = '0;
-    group_high_q = '0;
+    group_drift_low_i  = '0;
+    group_drift_low_q  = '0;
+    group_drift_high_i = '0;
+    group_drift_high_q = '0;
+    for (int lane = 0; lane < LANES; lane++) begin
+      if (keep_drift_low[lane]) begin
+        group_drift_low_i = group_drift_low_i + drift_group_t'(keep_drift_i[lane]);
+        group_drift_low_q = group_drift_low_q + drift_group_t'(keep_drift_q[lane]);
+      end
+      if (keep_drift_high[lane]) begin
+        group_drift_high_i = group_drift_high_i + drift_group_t'(keep_drift_i[lane]);
+        group_drift_high_q = group_drift_high_q + drift_group_t'(keep_drift_q[lane]);
+      end
+    end
+  end
+
+  always_comb begin
+    group_i            = '0;
+    group_q            = '0;
+    group_low_i        = '0;
+    group_low_q        = '0;
+    group_high_i       = '0;
+    group_high_q       = '0;
     group_frame_low_i  = '0;
     group_frame_low_q  = '0;
     group_frame_high_i = '0;
@@ -415,6 +511,12 @@ module cpd_loop_cpe
       frame_high_q <= (keep_first ? sum_t'(0) : frame_high_q) + SUM_W'(group_frame_high_q);
       low_kept <= (!keep_first && low_kept) || (keep_low != '0);
       high_kept <= (!keep_first && high_kept) || (keep_high != '0);
+      drift_low_i <= (keep_first ? sum_t'(0) : drift_low_i) + SUM_W'(group_drift_low_i);
+      drift_low_q <= (keep_first ? sum_t'(0) : drift_low_q) + SUM_W'(group_drift_low_q);
+      drift_high_i <= (keep_first ? sum_t'(0) : drift_high_i) + SUM_W'(group_drift_high_i);
+      drift_high_q <= (keep_first ? sum_t'(0) : drift_high_q) + SUM_W'(group_drift_high_q);
+      drift_low_used <= (!keep_first && drift_low_used) || (keep_drift_low != '0);
+      drift_high_used <= (!keep_first && drift_high_used) || (keep_drift_high != '0);
     end
   end
 

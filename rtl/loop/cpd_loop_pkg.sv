@@ -47,6 +47,16 @@ package cpd_loop_pkg;
   typedef logic [POWER_W-1:0] power_t;
   typedef logic signed [SUM_W-1:0] sum_t;
 
+  // Drift products, framed value times the conjugate of the frame value
+  localparam int unsigned DRIFT_PRODUCT_W = 2 * VALUE_W;
+  localparam int unsigned DRIFT_SHIFT = 17;
+  localparam int unsigned DRIFT_W = DRIFT_PRODUCT_W - DRIFT_SHIFT;
+  localparam int unsigned DRIFT_GROUP_W = DRIFT_W + LANE_W;
+
+  typedef logic signed [DRIFT_PRODUCT_W-1:0] drift_product_t;
+  typedef logic signed [DRIFT_W-1:0] drift_t;
+  typedef logic signed [DRIFT_GROUP_W-1:0] drift_group_t;
+
   // Clocks from a last pilot beat to cpe_valid with every slot in use. The
   // release wait at the top and the bound checker read it.
   /* verilator lint_off UNUSEDPARAM */

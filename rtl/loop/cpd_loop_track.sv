@@ -44,6 +44,8 @@ module cpd_loop_track
     input logic      meas_slope_valid,
     input phase_t    meas_slope,
     input phase_t    meas_frame_slope,
+    input logic      meas_drift_valid,
+    input phase_t    meas_drift,
     input woff_t     meas_woff,
     input coarse_a_t meas_coarse_a,
     input coarse_b_t meas_coarse_b,
@@ -61,6 +63,7 @@ module cpd_loop_track
     // Window offset of the last slope update, the frame of the next pass
     output woff_t  frame_woff,
     output phase_t frame_phase,
+    output logic   frame_load,
 
     // Loop state
     output logic                       track_valid,
@@ -246,6 +249,8 @@ module cpd_loop_track
   phase_t                      run_raw_cpe;
   phase_t                      run_slope_value;
   phase_t                      run_frame_slope;
+  logic                        run_drift_valid;
+  phase_t                      run_drift;
   woff_t                       run_woff;
   phase_t                      run_frac_value;
   logic signed [INT_CFO_W-1:0] run_int_value;
@@ -271,6 +276,8 @@ module cpd_loop_track
       run_raw_cpe <= meas_raw_cpe;
       run_slope_value <= meas_slope;
       run_frame_slope <= meas_frame_slope;
+      run_drift_valid <= meas_drift_valid;
+      run_drift <= meas_drift;
       run_woff <= meas_woff;
       run_frac_value <= wait_frac_value;
       run_int_value <= wait_int_value;
@@ -315,6 +322,8 @@ module cpd_loop_track
       .run_raw_cpe       (run_raw_cpe),
       .run_slope_value   (run_slope_value),
       .run_frame_slope   (run_frame_slope),
+      .run_drift_valid   (run_drift_valid),
+      .run_drift         (run_drift),
       .run_woff          (run_woff),
       .run_coarse_a      (run_coarse_a),
       .run_coarse_b      (run_coarse_b),
@@ -336,7 +345,8 @@ module cpd_loop_track
       .step_request      (step_request),
       .jump_value        (jump_value),
       .frame_woff        (frame_woff),
-      .frame_phase       (frame_phase)
+      .frame_phase       (frame_phase),
+      .frame_load        (frame_load)
   );
 
   // ---------------------------------------------------------------------------
