@@ -156,7 +156,7 @@ the frequency detector of the sequencer would take this as a phase error after e
 timing jump and position step. The slope of the same pass measures the timing, and R(u) is
 its ramp at the centroid, taken with the nominal centroid distance of 1704 bins between the
 halves and with equal weights. The phase of the sum follows the centroid only to first order
-in the ramp, so a step of half a sample still moves c_s by about a fifth of its ramp (480 of
+in the ramp, so a step of half a sample still moves c_s by about a fifth of its ramp (481 of
 2,216 units in ``loop_track_jump_cpe``, whose centroid is 277 bins off). h is formed from all
 beats, kept or not, which moves the centroid by at most 1/n of the span of a pilot that the
 rejection leaves out.
@@ -635,7 +635,7 @@ other updates of the pull-in follow the rule with T.
 
 The reference, a restart and a clock with ``loops_open`` set cancel a fast update that has
 not come yet and the hold updates. A 100 ppm clock offset (53,687 step LSBs,
-a drift of 0.42 samples per symbol) gives 55,273 at the fast update and 53,568 at the
+a drift of 0.42 samples per symbol) gives 55,600 at the fast update and 53,540 at the
 settling update, and it sets the clock flag 6 updates after the loops close, with one late
 slip of two samples (``loop_track_ppm``). An update without a
 valid slope leaves τ, n_s, I_c and C unchanged, and L and C hold between updates. The drift must stay below
@@ -810,18 +810,18 @@ Test                            Stimulus                                 Result
 =============================== ======================================== ===========================
 ``loop_track_freq``             8 millicarriers, loops closed from       Carrier lock at symbol 5,
                                 symbol 2, 60 symbols                     residual 0.19 mcarrier
-``loop_track_ppm``              100 ppm                                  Step 53,504 (100 ppm is
+``loop_track_ppm``              100 ppm                                  Step 53,506 (100 ppm is
                                                                          53,687), 1 late slip of 2
                                                                          samples, both locks at 8,
-                                                                         held delay -0.37 samples
-``loop_track_ppm_6m``           6 MHz mode, -100 ppm, -5 millicarriers   Step -71,848 (-71,583),
+                                                                         held delay -0.38 samples
+``loop_track_ppm_6m``           6 MHz mode, -100 ppm, -5 millicarriers   Step -71,839 (-71,583),
                                                                          1 early slip of 2 samples,
                                                                          both locks at 8
-``loop_track_slips``            100 ppm, -100 ppm from symbol 50,        4 late and 6 early slips,
+``loop_track_slips``            100 ppm, -100 ppm from symbol 50,        3 late and 5 early slips,
                                 100 symbols, phase bound off             4 jump updates at the
                                                                          change, both locks
                                                                          regained, held delay
-                                                                         -0.32 samples
+                                                                         -0.34 samples
 ``loop_track_preamble``         Every sixth symbol a preamble, 60 ppm,   Both locks at 9, no bound
                                 6 millicarriers                          violation
 ``loop_track_saturate_carrier`` 0.3 carrier, 0.3 more from symbol 30,    θ held at 524,287
@@ -835,52 +835,52 @@ Test                            Stimulus                                 Result
                                 millicarriers, fractional 3,000          model, both locks
                                                                          regained at 37
 ``loop_track_ppm_late_close``   -100 ppm, loops closed at symbol 7 with  5 walk slips, locks at 16,
-                                the window 2.9 samples late, phase       held delay -0.04 samples
+                                the window 2.9 samples late, phase       held delay 0.02 samples
                                 bound off
 ``loop_track_walk_early``       -100 ppm, loops closed at symbol 18      10 early slips, both locks
-                                with the window 7.5 samples late, 100    at 28, held delay 0.02
+                                with the window 7.5 samples late, 100    at 28, held delay 0.07
                                 symbols, phase bound off                 samples
 ``loop_track_walk_late_6m``     6 MHz mode, GI 1/128, 100 ppm, 5         10 late slips, locks at
-                                millicarriers, loops closed at symbol    28, held delay -0.07
+                                millicarriers, loops closed at symbol    28, held delay -0.09
                                 18 with the window 7.4 samples early,    samples
                                 100 symbols, phase bound off
 ``loop_track_walk_preamble``    -100 ppm, -4 millicarriers, every fifth  8 early slips, clock lock
                                 symbol a preamble, loops closed at       at 24, carrier lock at 26,
-                                symbol 14 with the window 5.8 samples    held delay 0.04 samples
+                                symbol 14 with the window 5.8 samples    held delay 0.11 samples
                                 late, 100 symbols, phase bound off
 ``loop_track_turn_guard``       -100 ppm, window 3,485, 12 dB per pilot, Slope turned once at the
                                 loops closed at symbol 16, 60 symbols,   reference, 8 early slips
-                                seed 1, phase bound off                  and no late one, clock
-                                                                         lock at 49, 5 jump updates
-                                                                         on noise, no carrier lock
+                                seed 1, phase bound off                  and no late one, no
+                                                                         clock lock, no jump
+                                                                         update, carrier lock at 57
 ``loop_track_jump``             60 ppm, 3 millicarriers, signal half a   2 jump updates (both
                                 sample later from symbol 40, 80          parts), both locks kept,
-                                symbols, phase bound off                 held delay 0.003 samples
+                                symbols, phase bound off                 held delay -0.006 samples
 ``loop_track_jump_6m``          6 MHz mode, -40 ppm, signal 0.375        2 jump updates, clock lock
                                 sample earlier from symbol 35, 70        at 8 and kept
                                 symbols, phase bound off
-``loop_track_fraction``         Signal 0.25 sample late from the start,  Rate error 0.16 ppm, held
+``loop_track_fraction``         Signal 0.25 sample late from the start,  Rate error 0.15 ppm, held
                                 4 millicarriers, 46 dB per pilot         delay 0.25 samples
-``loop_track_fraction_ppm``     20 ppm, signal 0.4 sample late, -3       Rate error 0.50 ppm, 1
+``loop_track_fraction_ppm``     20 ppm, signal 0.4 sample late, -3       Rate error 0.48 ppm, 1
                                 millicarriers, 46 dB per pilot           late slip
-``loop_track_fraction_100ppm``  100 ppm, signal 0.3 sample early, 5      Rate error 0.20 ppm, 1
+``loop_track_fraction_100ppm``  100 ppm, signal 0.3 sample early, 5      Rate error 0.23 ppm, 1
                                 millicarriers, 46 dB per pilot           late slip
-``loop_track_restart_fraction`` -20 ppm, signal 0.45 sample late at      Rate error 0.29 ppm, both
+``loop_track_restart_fraction`` -20 ppm, signal 0.45 sample late at      Rate error 0.27 ppm, both
                                 the start and after a restart at symbol  locks regained at 37
                                 30, 46 dB per pilot
 ``loop_track_jump_split``       60 ppm, half a sample later at symbol    2 jump updates, rate error
-                                40, three quarters in its window and     0.66 ppm, both locks kept
+                                40, three quarters in its window and     0.70 ppm, both locks kept
                                 the rest in the next, 46 dB per pilot
 ``loop_track_jump_split_late``  -30 ppm, the same jump with a fifth in   2 jump updates, rate error
-                                the window of symbol 40, 46 dB per pilot 0.77 ppm, both locks kept
+                                the window of symbol 40, 46 dB per pilot 0.79 ppm, both locks kept
 ``loop_track_stop``             20 ppm, the input stops after the        No post for the last
                                 window of symbol 29                      decision, no assertion
 ``loop_track_jump_cpe``         Window 187,077 (centroid 277 bins off),  Largest CPE step after the
-                                20 ppm, half a sample later at symbol    carrier lock 480 (bound
+                                20 ppm, half a sample later at symbol    carrier lock 481 (bound
                                 40, 46 dB per pilot                      1,024)
-``loop_track_jump_cpe_early``   The same window, -20 ppm, half a sample  Largest CPE step 434
+``loop_track_jump_cpe_early``   The same window, -20 ppm, half a sample  Largest CPE step 435
                                 earlier at symbol 40
-``loop_track_preamble_settle``  20 ppm, signal 0.3 sample late, loops    Rate error 0.21 ppm, clock
+``loop_track_preamble_settle``  20 ppm, signal 0.3 sample late, loops    Rate error 0.20 ppm, clock
                                 closed at symbol 4, every sixth symbol   lock at 11
                                 a preamble (one between the first hold
                                 and the settling update)

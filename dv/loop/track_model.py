@@ -111,9 +111,25 @@ def ramp_phase(woff, span):
 # -----------------------------------------------------------------------------
 # Measurements of one pass
 # -----------------------------------------------------------------------------
-def measure(beats, woff=0, frame_woff=0, frame_phase=0):
-    """CPE, raw slope, slope validity, coarse sums, framed slope and raw CPE of
-    (span, i, q, sign) beats."""
+def pilot_drift(stored, keep, frame_pilots):
+    """Pilot drift against the frame pilots, or None when a half has no used slot."""
+    sums = {True: [0, 0], False: [0, 0]}
+    used = {True: False, False: False}
+    for slot, (low, values, _, _) in enumerate(stored):
+        if not keep[slot] or slot >= len(frame_pilots) or not frame_pilots[slot][1]:
+            continue
+        (x_f, y_f), (x_q, y_q) = values[1], frame_pilots[slot][0]
+        sums[low][0] += (x_f * x_q + y_f * y_q) >> 17
+        sums[low][1] += (y_f * x_q - x_f * y_q) >> 17
+        used[low] = True
+    if not (used[True] and used[False]):
+        return None
+    return wrap(arctangent(*sums[True]) - arctangent(*sums[False]), 16)
+
+
+def measure(beats, woff=0, frame_woff=0, frame_phase=0, frame_pilots=()):
+    """CPE, raw slope, slope validity, coarse sums, framed slope, raw CPE, pilot
+    drift and the pass's own frame pilots of (span, i, q, sign) beats."""
     stored = []
     for span, i, q, sign in beats[:CP_SLOTS]:
         values = [(i, q), rotate(i, q, ramp_phase(woff - frame_woff, span))]
@@ -149,7 +165,10 @@ def measure(beats, woff=0, frame_woff=0, frame_phase=0):
         if 1 <= spacing <= PAIR_SPACING and keep[j] and keep[j - 1]:
             coarse_a += wrap(phases[j] - phases[j - 1], PILOT_PHASE_W) * spacing
             coarse_b += spacing * spacing
-    return whole, slope, kept[True] and kept[False], coarse_a, coarse_b, frame_slope, raw
+    drift = pilot_drift(stored, keep, frame_pilots)
+    pilots = [(entry[1][0], kept_slot) for entry, kept_slot in zip(stored, keep)]
+    return (whole, slope, kept[True] and kept[False], coarse_a, coarse_b, frame_slope, raw,
+            drift, pilots)
 
 
 # -----------------------------------------------------------------------------
@@ -187,6 +206,7 @@ class Track:
         self.counts = {"carrier": [0, 0], "clock": [0, 0]}
         self.first_lock = {}
         self.meas = None
+        self.frame_pilots = []
 
     def clear_steps(self):
         self.records = []
@@ -234,7 +254,8 @@ class Track:
                   and self.meas[0] == seq)
         slip = None
         if update:
-            _, cpe, slope, slope_ok, coarse_a, coarse_b, frame_slope, raw, woff = self.meas
+            (_, cpe, slope, slope_ok, coarse_a, coarse_b, frame_slope, raw, drift, pilots,
+             woff) = self.meas
             pending = self.walk_dir if self.walk_seq == (seq - 1) % PHASE else 0
             inside = abs(4 * coarse_a) <= coarse_b and (pending == 0 or slope_ok)
             if not self.have_reference and not inside:
@@ -265,22 +286,24 @@ class Track:
                     self.slope_seq = seq
             else:
                 slip = self.adjust(seq, cpe, slope, frame_slope, slope_ok, woff, coarse_a,
-                                   coarse_b)
+                                   coarse_b, drift)
         if update and self.meas[3]:
             self.frame_phase = wrap(self.meas[7] - self.meas[1], 16)
+            self.frame_pilots = self.meas[9]
         if found:
             self.post(self.last_next)
         if slip is not None:
             self.slips.append(slip)
 
-    def adjust(self, seq, cpe, slope, frame_slope, slope_ok, woff, coarse_a, coarse_b):
+    def adjust(self, seq, cpe, slope, frame_slope, slope_ok, woff, coarse_a, coarse_b, drift):
         cfg = self.cfg
         centre = cfg["window_start"] + 1704
         expected = (-(centre << (9 if self.last_gi128 else 10))) % PHASE
         step_total = ((seq - self.previous_seq) % PHASE) * expected % PHASE
         phase_step = wrap(cpe - self.previous_cpe - step_total, 16)
         single = (seq - self.previous_seq) % PHASE == 1
-        rate = wrap(self.previous_slope - frame_slope, 16)
+        slope_rate = wrap(self.previous_slope - frame_slope, 16)
+        rate = slope_rate if drift is None else drift
         slip_gain = wrap(slope - frame_slope - SLIP_UNIT * (woff - self.previous_woff), 16)
 
         clock_update = slope_ok and self.clock_reference
@@ -288,6 +311,7 @@ class Track:
         taken = clock_update and bool(due)
         if taken:
             rate += sum(r[1] for r in due)
+            slope_rate += sum(r[1] for r in due)
             self.records = [r for r in self.records if r not in due]
         distance = None if self.fast_clock_seq is None else (seq - self.fast_clock_seq) % PHASE
         hold = distance is not None and (self.slope_seq - self.fast_clock_seq) % PHASE < 2
@@ -302,8 +326,10 @@ class Track:
         if fast_clock:
             self.clock_fast, self.fast_clock_seq = False, seq
             self.settle_pending = True
+            self.fast_rate = rate
         pull_in = clock_update and (self.pull_in or hold) and not settle
         if settle:
+            self.settle_rate = rate
             self.settle_pending = False
             self.pull_in = False
             self.fast_clock_seq = seq
@@ -313,7 +339,7 @@ class Track:
             self.tau = slope_delay(slope, coarse_a, coarse_b)
             self.pull_in = True
         if clock_update:
-            self.tau = saturate(self.tau + rate - slip_gain, 24)
+            self.tau = saturate(self.tau + slope_rate - slip_gain, 24)
         self.previous_cpe, self.previous_seq = cpe, seq
         if slope_ok:
             self.previous_slope, self.previous_woff = slope, woff
@@ -464,8 +490,8 @@ def main():
         elif tag == "beat":
             beats.append(tuple(int(v) for v in values))
         elif tag == "last":
-            track.meas = (pass_seq,) + measure(beats, pass_woff, pass_frame, pass_phase) + (
-                pass_woff,)
+            track.meas = (pass_seq,) + measure(beats, pass_woff, pass_frame, pass_phase,
+                                               track.frame_pilots) + (pass_woff,)
             coarse.append(track.meas[4:6])
             if track.meas[5] and pass_seq in plant_delay:
                 late = woff_entries[pass_seq % 4] - plant_delay[pass_seq]
@@ -518,6 +544,9 @@ def main():
         figures["loop_step_peak"] = getattr(track, "step_peak", 0)
         figures["loop_cpe_step_peak"] = getattr(track, "cpe_step_peak", 0)
         figures["loop_slope_turns"] = SLOPE_TURNS[0]
+        for name in ("fast_rate", "settle_rate"):
+            if hasattr(track, name):
+                figures["loop_" + name] = getattr(track, name)
         for name in ("carrier", "clock"):
             figures["loop_%s_lock_symbol" % name] = track.first_lock.get(name, -1)
         bound = 2 * track.cfg["lock"]
