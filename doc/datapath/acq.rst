@@ -177,13 +177,26 @@ Field          Value
 ``rc_enable``  ``cfg.rc_enable`` in the clock the descriptor is formed
 ``gi128``      ``done_desc.gi128``
 ``cpe``        ``loop.cpe`` when ``loop.cpe_valid`` is set in that clock, otherwise 0
-``woff``       ``done_desc.woff``
+``woff``       ``done_desc.woff`` - W (below)
 ``exponent``   ``done_exponent``
 ``flush``      1 for the first symbol after the reset or a restart, when ``seq`` is not
                the previous symbol's ``seq`` + 1 (modulo 2^16), or when the comb check
                corrects l (automatic mode only). In automatic mode also when the
                previous symbol was dropped.
 ============== ==========================================================================
+
+W is the ``done_desc.woff`` of the last descriptor formed with ``flush`` set, this one
+included, and 0 after the reset or a restart until then. ``woff`` therefore counts only the
+slips since the symbol timeline started. In automatic mode every slip follows the signal
+(the walk to the coarse timing, the whole samples of the fast and settling updates and the
+slips past the slip limit), so the window stays on the signal while ``done_desc.woff``
+grows. The estimator's input derotation takes the slips of ``woff`` out to keep the pilots
+of one timeline on one timing reference, and with ``woff`` counted from the timeline start
+the channel of the first symbol sits at the back-off B, plus the place of the first path in
+its window. At +100 ppm the walk and the fast update slip the window by 6 samples before the
+first release, which would otherwise move the channel to delay B + 6 and push an echo near
+the end of the guard out of the class-0 band. Manual mode makes no slips, so W and ``woff``
+stay 0.
 
 The data symbol index l counts data symbols. The first data symbol after the reset gets
 l_c = ``cfg.man_lmod`` in manual mode and l_c = 0 in automatic mode. Each further data symbol gets

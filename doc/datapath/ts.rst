@@ -278,10 +278,13 @@ and the pilots, the CPE and the phase slope are the same as for a window at u_s.
 offset ``woff`` counts slips only, and the timing reference of the clock loop is the
 detected timing u_s.
 
-The estimator adds B back in its input derotation (channel estimator, input derotation), so
-the channel of an automatic symbol sits at delay B, as behind a plain window with a back-off
-of B in manual mode. A window that runs k samples late, with k <= B, keeps the first path
-at delay B - k, inside the class-0 delay band of the estimator (-1 to 65 samples at Ng = 64).
+The estimator adds B back in its input derotation (channel estimator, input derotation).
+The release descriptor counts ``woff`` from the start of the symbol timeline (probe pass and
+release, descriptor), because every slip of the automatic mode follows the signal. The
+channel of an automatic symbol whose window sits on the signal is therefore at delay B, as
+behind a plain window with a back-off of B in manual mode. A window that runs k samples
+late, with k <= B, keeps the first path at delay B - k, inside the class-0 delay band of the
+estimator (-1 to 65 samples at Ng = 64).
 
 The back-off is rotated rather than left as a plain early window because a ramp of B samples
 spoils the pilot sums of the tracking loop. Over the 30 continual pilots of a window at
