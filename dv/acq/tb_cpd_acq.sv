@@ -493,6 +493,7 @@ module tb_cpd_acq;
   seq_t              search_seq_last;
   logic              expected_remeasure;
   logic              expected_dropped_last;
+  woff_t             expected_timeline_woff;
   logic              expected_judged_once;
   logic              expected_drained_once;
   logic              ratio_known;
@@ -553,6 +554,7 @@ module tb_cpd_acq;
     logic                     judged;
     logic                     held;
     logic                     low;
+    woff_t                    timeline_woff;
 
     timing.seq   = seq;
     timing.woff  = WOFF_W'($urandom_range(4095));
@@ -661,9 +663,10 @@ module tb_cpd_acq;
     expected.rc_enable = cfg_bus.cfg.rc_enable;
     expected.gi128 = timing.gi128;
     expected.cpe = cpe_valid ? loop.cpe : '0;
-    expected.woff = timing.woff;
     expected.exponent = exponent;
     expected.flush = gap || correct || (!cfg_bus.cfg.manual && expected_dropped_last);
+    timeline_woff = expected.flush ? timing.woff : expected_timeline_woff;
+    expected.woff = timing.woff - timeline_woff;
     expected.lidx = correct ? counted + LIDX_W'(offset) : counted;
     // a symbol of the old run leaves the state alone
     if (stale) begin
@@ -677,6 +680,7 @@ module tb_cpd_acq;
       expected_pending_offset = offset;
       expected_remeasure = !judged || (!held && low) || vote || (remeasure && !remeasured);
       expected_dropped_last = drop;
+      expected_timeline_woff = timeline_woff;
       expected_judged_once = expected_judged_once || (!cfg_bus.cfg.manual && judged);
       expected_drained_once = expected_drained_once || (!cfg_bus.cfg.manual && judged && !held);
     end
@@ -862,6 +866,7 @@ module tb_cpd_acq;
     search_known           = 1'b0;
     expected_remeasure     = 1'b1;
     expected_dropped_last  = 1'b0;
+    expected_timeline_woff = '0;
     expected_judged_once   = 1'b0;
     expected_drained_once  = 1'b0;
     ratio_known            = 1'b0;

@@ -69,6 +69,7 @@ class Descriptors:
         self.last_dropped = False
         self.mismatch = None            # d of a remembered single mismatch
         self.remeasure = not manual
+        self.timeline_woff = 0
 
     def release(self, seq, preamble, rc_enable, gi128, exponent, cpe=0, woff=0, comb=None,
                 drop=False, remeasure=None):
@@ -115,8 +116,11 @@ class Descriptors:
         if remeasure and not self.manual:
             self.remeasure = True
         self.last_dropped = bool(drop) and not self.manual
+        if flush:
+            self.timeline_woff = woff
         return {"seq": seq, "lidx": lidx, "preamble": bool(preamble), "rc_enable": bool(rc_enable),
-                "gi128": bool(gi128), "cpe": cpe, "woff": woff, "exponent": exponent,
+                "gi128": bool(gi128), "cpe": cpe, "woff": woff - self.timeline_woff,
+                "exponent": exponent,
                 "flush": flush, "drop": bool(drop)}
 
 

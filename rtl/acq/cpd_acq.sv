@@ -492,6 +492,27 @@ module cpd_acq
   end
 
   // ---------------------------------------------------------------------------
+  // Window offset of the timeline
+  // ---------------------------------------------------------------------------
+
+  // Every automatic slip follows the signal, so the estimator may only take out
+  // the slips since the timeline started.
+  woff_t timeline_woff_q;
+  woff_t timeline_woff;
+  woff_t release_woff;
+
+  assign timeline_woff = flush ? timing.woff : timeline_woff_q;
+  assign release_woff = timing.woff - timeline_woff;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || cfg_bus.restart) begin
+      timeline_woff_q <= '0;
+    end else if (decide && !pass_stale) begin
+      timeline_woff_q <= timeline_woff;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // Release
   // ---------------------------------------------------------------------------
   always_ff @(posedge clk) begin
@@ -514,7 +535,7 @@ module cpd_acq
       release_bus.desc.rc_enable <= cfg_bus.cfg.rc_enable;
       release_bus.desc.gi128     <= timing.gi128;
       release_bus.desc.cpe       <= loop.cpe_valid ? loop.cpe : '0;
-      release_bus.desc.woff      <= timing.woff;
+      release_bus.desc.woff      <= release_woff;
       release_bus.desc.exponent  <= exponent;
       release_bus.desc.flush     <= flush;
     end
