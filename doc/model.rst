@@ -469,6 +469,8 @@ auto_awgn35_gi64            28   35 dB, +50 carriers, +100 ppm, -10 dB echo at  
                                  57.6 samples, wide, preamble at 10
 auto_awgn35_gi128           28   As above at GI 1/128, echo at 28.8 samples         912   33.2
 auto_awgn35_6mhz_gi64       24   As above at 6 MHz, preamble at 9                   3050  33.9
+auto_echo_clean_gi64        28   As auto_awgn35_gi64 without the noise              2213  44.5
+auto_echo_clean_0ppm_gi64   28   As above at 0 ppm                                  2213  50.5
 auto_first_cell             26   +50 carriers, +100 ppm, preamble in FILL, wide     3002  55.2
 auto_clean_gi64             26   +3.3 carriers, +20 ppm, preamble at 12, narrow     1234  57.3
 auto_half_carrier           24   +0.5 carrier exactly, narrow                       517   58.5
@@ -542,6 +544,10 @@ Test                            Requirement
 top_auto_awgn35_gi64, _gi128,   MER no more than 0.5 dB below the float receiver's on the same
 top_auto_awgn35_6mhz_gi64       sent symbols, a data cell with a nonzero weight within 24 symbols
                                 of the enable, TREADY high on 50% of cycles
+top_auto_echo_clean_gi64,       MER no more than 0.5 dB below the float receiver's on the same
+top_auto_echo_clean_0ppm        sent symbols
+top_auto_echo_clean_vs_0ppm     MER of auto_echo_clean_gi64 no more than 0.5 dB below the
+                                model's on auto_echo_clean_0ppm_gi64 over the same sent symbols
 top_auto_first_cell             A data cell with a nonzero weight within 24 symbols of the
                                 enable, every symbol at least 45 dB, the preamble framed in
                                 FILL

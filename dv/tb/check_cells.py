@@ -562,6 +562,8 @@ def auto_main(opts, meta, checker, runs, expected, tx, label):
                 checker.fail("MER %.2f dB below %.1f dB" % (value, opts.mer_min))
             if opts.mer_vs_float is not None:
                 compare_float(opts, meta, checker, per_symbol, value, label)
+            if opts.mer_vs_case is not None:
+                compare_case(opts, checker, per_symbol, label)
         if opts.weight_tol_db is not None or meta.get("channel", {}).get("snr_db") is not None:
             auto_weights(opts, checker, outputs, mapping, sent_symbols, label)
         if opts.every_symbol_mer_min is not None:
@@ -730,6 +732,57 @@ def compare_float(opts, meta, checker, per_symbol, design_mer, label):
             design_common, opts.mer_vs_float, float_mer))
 
 
+# The reference is the bit-true model's output on another case with the same sent cells,
+# read from that case's expected beats. Both MERs are taken over the sent symbols that
+# the design delivered and that the model released in the reference case.
+def model_symbol_errors(case_dir):
+    meta = json.load(open(os.path.join(case_dir, "meta.json")))
+    sent = {}
+    for (index, k), cell in read_tx(os.path.join(case_dir, "tx_cells.txt")).items():
+        sent.setdefault(index, {})[k] = cell
+    expected = os.path.join(case_dir, "expected.txt")
+    if not os.path.exists(expected) or not meta.get("release_tx"):
+        return None
+    released = [index for index, count in zip(meta["release_tx"], meta["release_cells"])
+                if count > 0]
+    errors = {}
+    for cells, index in zip(split(read_expected(expected)), released):
+        if cells[0].preamble or index not in sent:
+            continue
+        if any(beat.k not in sent[index] for beat in cells):
+            continue
+        errors[index] = symbol_mer(cells, sent[index])
+    return errors
+
+
+def compare_case(opts, checker, per_symbol, label):
+    folder, tolerance = opts.mer_vs_case[0], float(opts.mer_vs_case[1])
+    root = os.environ.get("CPD_ROOT", ".")
+    case_dir = folder if os.path.isabs(folder) else os.path.join(root, folder)
+    name = os.path.basename(os.path.normpath(case_dir))
+    if not os.path.exists(os.path.join(case_dir, "meta.json")):
+        checker.fail("reference case %s was not generated" % name)
+        return
+    reference = model_symbol_errors(case_dir)
+    if reference is None:
+        checker.fail("reference case %s has no bit-true release list" % name)
+        return
+    common = [index for index in per_symbol
+              if index not in opts.skip_sent and index in reference]
+    if not common:
+        checker.fail("the model released none of the design's symbols in %s" % name)
+        return
+    reference_mer = db(sum(reference[i][0] for i in common), sum(reference[i][1] for i in common))
+    design_mer = db(sum(per_symbol[i][0] for i in common), sum(per_symbol[i][1] for i in common))
+    print("model MER %.2f dB on %s and design MER %.2f dB over the same %d sent symbols" % (
+        reference_mer, name, design_mer, len(common)))
+    print("FIGURE top_%s_reference_mer_db %.2f" % (label, reference_mer))
+    print("FIGURE top_%s_mer_below_reference_db %.2f" % (label, reference_mer - design_mer))
+    if design_mer < reference_mer - tolerance:
+        checker.fail("design MER %.2f dB more than %.2f dB below the model's %.2f dB on %s" % (
+            design_mer, tolerance, reference_mer, name))
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--case", required=True, help="case folder, absolute or from CPD_ROOT")
@@ -745,6 +798,9 @@ def main():
     parser.add_argument("--log", default="out_cells.txt")
     parser.add_argument("--mer-vs-float", type=float,
                         help="largest MER shortfall against the float automatic receiver, dB")
+    parser.add_argument("--mer-vs-case", nargs=2, metavar=("CASE", "DB"),
+                        help="largest MER shortfall against the bit-true model on another "
+                        "case with the same sent cells, dB")
     parser.add_argument("--skip-sent", type=int, nargs="*", default=[],
                         help="sent symbols left out of the MER (automatic cases)")
     parser.add_argument("--around", type=int, nargs="*", default=[],

@@ -93,6 +93,7 @@ first emitted data symbol.
 | Relock after five symbols of noise, after a gap, after a gap in two-dimensional mode | worst symbol after the relock 51.62 / 52.71 / 50.07 dB | at least 45 dB on every symbol | `top_auto_relock_noise`, `top_auto_signal_gap`, `top_est2d_auto_lock_loss` |
 | GI 1/128 found from reset, 10 and 6 acquisitions at other offsets and delays | guard found and first valid cell within 13.2 to 14.1 symbols in every run, worst symbol 44.68 dB (listed) / 45.65 dB | within 24 symbols, at least 45 dB on every symbol | `top_reset_guard_sweep`, `top_reset_guard_phase` |
 | 35 dB AWGN, 50 carriers, 100 ppm, -10 dB echo, automatic, GI 1/64 / 1/128 / 6 MHz | 29.11 / 16.70 / 33.27 dB against the float model's 33.63 / 33.58 / 33.91 dB, first valid cell after 23.77 / 22.28 / 23.91 symbols, LOCK at GI 1/64 and 1/128 only | within 0.5 dB of the float model | `top_auto_awgn35_*` |
+| 35 dB case without the noise, automatic, 100 ppm / 0 ppm | 30.90 dB (listed) against the float model's 44.28 dB and the 0 ppm model's 50.54 dB on the same symbols / 51.34 dB against the float model's 51.08 dB | within 0.5 dB of the float model and of the 0 ppm case | `top_auto_echo_clean_gi64`, `top_auto_echo_clean_vs_0ppm`, `top_auto_echo_clean_0ppm` |
 | 35 dB case with offsets set in the manual registers | 32.65 dB (model 32.66 dB) | | `top_awgn35_offsets_echo` |
 | 35 dB case with a -10 dB echo, two-dimensional, manual | 33.90 dB (float model 34.03 dB) | | `top_est2d_awgn35_echo` |
 | First data cell after reset release, automatic, clean | 13.2 to 15.5 symbols frequency-only, 16.2 to 16.9 two-dimensional | within 24 symbols | `top_auto_*`, `top_est2d_auto_*` |
