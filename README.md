@@ -83,17 +83,17 @@ first emitted data symbol.
 | Clean MER, two-dimensional, GI 1/64 / 1/128 / 6 MHz | 53.5 / 52.8 / 53.8 dB | at least 45 dB | `top_est2d_clean_*` |
 | Frame boundaries, two-dimensional, one and three preambles | order, counts and flush count as the model, no overrun | | `top_est2d_frame_*` |
 | Outer 300 carriers, GI 1/128, -10 dB echo at 90% of the guard | 38.1 dB two-dimensional, 22.7 dB frequency-only | | `top_est2d_outer_echo_gi128`, `top_fo_outer_echo_gi128` |
-| Clean MER, automatic, offsets -50 / 0 / +50 carriers | 54.3 / 54.3 / 54.0 dB, worst symbol 49.51 / 52.77 / 52.56 dB | at least 45 dB on every symbol | `top_auto_int_m50`, `top_auto_int_p0`, `top_auto_int_p50` |
-| Clean MER, automatic, half a carrier | 54.2 dB, worst symbol 52.90 dB | at least 45 dB on every symbol | `top_auto_half_carrier` |
-| Clean MER, automatic, 6 MHz with ready low 80% | 51.4 dB, worst symbol 46.66 dB | at least 45 dB on every symbol | `top_auto_clean_6mhz_ready20` |
-| Clean MER, automatic, four adjacent windows | 51.3 / 51.6 / 52.9 / 52.1 dB, worst symbol 48.78 / 48.44 / 51.29 / 49.57 dB | at least 45 dB on every symbol | `top_auto_window_0` to `_3` |
-| Clean MER, automatic, 20 ppm and 3.3 carriers, also after a soft or hard reset in acquisition and in tracking | 49.84 dB, worst symbol 44.73 dB (listed) | at least 45 dB on every symbol | `top_auto_clean_gi64`, `top_auto_*_reset_*` |
-| Clean MER, automatic, signal 0.25 / 0.5 elementary sample off the grid | 56.87 / 53.64 dB, worst symbol 55.63 / 51.21 dB | at least 45 dB on every symbol | `top_auto_frac_quarter`, `top_auto_frac_half` |
-| Clean MER, automatic, tuner clock +20 / -20 ppm | 53.35 / 53.02 dB, worst symbol 47.08 / 47.62 dB | at least 45 dB on every symbol | `top_auto_ppm_p20`, `top_auto_ppm_m20` |
-| Relock after five symbols of noise, after a gap, after a gap in two-dimensional mode | worst symbol after the relock 51.62 / 52.71 / 50.07 dB | at least 45 dB on every symbol | `top_auto_relock_noise`, `top_auto_signal_gap`, `top_est2d_auto_lock_loss` |
-| GI 1/128 found from reset, 10 and 6 acquisitions at other offsets and delays | guard found and first valid cell within 13.2 to 14.1 symbols in every run, worst symbol 44.68 dB (listed) / 45.65 dB | within 24 symbols, at least 45 dB on every symbol | `top_reset_guard_sweep`, `top_reset_guard_phase` |
-| 35 dB AWGN, 50 carriers, 100 ppm, -10 dB echo, automatic, GI 1/64 / 1/128 / 6 MHz | 29.11 / 16.70 / 33.27 dB against the float model's 33.63 / 33.58 / 33.91 dB, first valid cell after 23.77 / 22.28 / 23.91 symbols, LOCK at GI 1/64 and 1/128 only | within 0.5 dB of the float model | `top_auto_awgn35_*` |
-| 35 dB case without the noise, automatic, 100 ppm / 0 ppm | 30.90 dB (listed) against the float model's 44.28 dB and the 0 ppm model's 50.54 dB on the same symbols / 51.34 dB against the float model's 51.08 dB | within 0.5 dB of the float model and of the 0 ppm case | `top_auto_echo_clean_gi64`, `top_auto_echo_clean_vs_0ppm`, `top_auto_echo_clean_0ppm` |
+| Clean MER, automatic, offsets -50 / 0 / +50 carriers | 54.0 / 54.3 / 54.0 dB, worst symbol 49.41 / 52.77 / 52.56 dB | at least 45 dB on every symbol | `top_auto_int_m50`, `top_auto_int_p0`, `top_auto_int_p50` |
+| Clean MER, automatic, half a carrier | 54.2 dB, worst symbol 52.88 dB | at least 45 dB on every symbol | `top_auto_half_carrier` |
+| Clean MER, automatic, 6 MHz with ready low 80% | 51.3 dB, worst symbol 46.59 dB | at least 45 dB on every symbol | `top_auto_clean_6mhz_ready20` |
+| Clean MER, automatic, four adjacent windows | 51.3 / 51.0 / 52.1 / 52.1 dB, worst symbol 48.79 / 48.14 / 50.75 / 49.57 dB | at least 45 dB on every symbol | `top_auto_window_0` to `_3` |
+| Clean MER, automatic, 20 ppm and 3.3 carriers, also after a soft or hard reset in acquisition and in tracking | 51.45 dB, worst symbol 46.98 dB | at least 45 dB on every symbol | `top_auto_clean_gi64`, `top_auto_*_reset_*` |
+| Clean MER, automatic, signal 0.25 / 0.5 elementary sample off the grid | 56.63 / 53.73 dB, worst symbol 55.38 / 51.28 dB | at least 45 dB on every symbol | `top_auto_frac_quarter`, `top_auto_frac_half` |
+| Clean MER, automatic, tuner clock +20 / -20 ppm | 54.84 / 53.53 dB, worst symbol 50.91 / 49.25 dB | at least 45 dB on every symbol | `top_auto_ppm_p20`, `top_auto_ppm_m20` |
+| Relock after five symbols of noise, after a gap, after a gap in two-dimensional mode | worst symbol after the relock 55.31 / 52.71 / 50.07 dB | at least 45 dB on every symbol | `top_auto_relock_noise`, `top_auto_signal_gap`, `top_est2d_auto_lock_loss` |
+| GI 1/128 found from reset, 10 and 6 acquisitions at other offsets and delays | guard found and first valid cell within 13.2 to 14.1 symbols in every run, worst symbol 44.51 dB (listed) / 45.65 dB | within 24 symbols, at least 45 dB on every symbol | `top_reset_guard_sweep`, `top_reset_guard_phase` |
+| 35 dB AWGN, 50 carriers, 100 ppm, -10 dB echo, automatic, GI 1/64 / 1/128 / 6 MHz | 33.58 / 29.85 (listed) / 33.74 dB against the float model's 33.63 / 33.58 / 33.93 dB, first valid cell after 23.77 / 22.28 / 21.91 symbols, LOCK in each | within 0.5 dB of the float model | `top_auto_awgn35_*` |
+| 35 dB case without the noise, automatic, 100 ppm / 0 ppm | 47.33 dB against the float model's 44.28 dB and the 0 ppm model's 49.75 dB (listed) on the same symbols / 50.44 dB (listed) against the float model's 51.08 dB | within 0.5 dB of the float model and of the 0 ppm case | `top_auto_echo_clean_gi64`, `top_auto_echo_clean_vs_0ppm`, `top_auto_echo_clean_0ppm` |
 | 35 dB case with offsets set in the manual registers | 32.65 dB (model 32.66 dB) | | `top_awgn35_offsets_echo` |
 | 35 dB case with a -10 dB echo, two-dimensional, manual | 33.90 dB (float model 34.03 dB) | | `top_est2d_awgn35_echo` |
 | First data cell after reset release, automatic, clean | 13.2 to 15.5 symbols frequency-only, 16.2 to 16.9 two-dimensional | within 24 symbols | `top_auto_*`, `top_est2d_auto_*` |
@@ -139,12 +139,11 @@ tests are listed with their reasons in `dv/known_issues.list`.
 
 | Item | Reason |
 |---|---|
-| 35 dB target with 100 ppm, automatic (`top_auto_awgn35_*`) | Missed. Bit-exact with the model, and at GI 1/64 and 1/128 the block locks and gives its first valid cell within 24 symbols (23.77 and 22.28), but it reaches 29.11 / 16.70 dB against the float model's 33.63 / 33.58 dB. With the loops settled at 100 ppm a noise-free case reaches only 33 to 34 dB, against 43 dB at 0 ppm, and the cause is not found. At GI 1/128 the symbols also follow l mod 4, which points at the frequency-only estimator with the echo near the top of the class-0 band |
-| 35 dB target at 6 MHz (`top_auto_awgn35_6mhz_gi64`) | 33.27 dB against the float model's 33.91 dB, first valid cell after 23.91 symbols, but LOCK is not reached before the 24 sent symbols end: the carrier loop starts only after the clock loop's settling update, which comes later than the earlier rule's start |
-| Clean automatic case at 20 ppm, one symbol (`top_auto_clean_gi64`, `top_auto_{soft,hard}_reset_{acq,track}`) | Sent symbol 15, the third data symbol out, reaches 44.73 dB against 45 dB (run 49.84 dB). The fast update reads the drift 11% high because the reference and fast windows sit 0.84 to 0.94 samples from the signal, where the slope is no longer linear, and the settling update's correction applies only from the symbol after it |
-| First emitted symbols from reset at GI 1/128 (`top_reset_guard_sweep`) | Every run finds the guard and gives its first valid cell within 14.1 symbols, but the first emitted data symbol of one run of ten reaches 44.68 dB (the next 45.01 dB), because the first symbols after the release still carry the loops' settling |
-| Span ends under a strong echo, frequency-only | A clean signal with one static echo measures 41.41 / 38.95 / 32.66 dB (-6 dB at 19, -10 dB at 40, -3 dB at 8 samples), set by the top 480 window carriers, where the span-end estimate continues a single path, against 51.06 / 48.88 / 48.61 dB in two-dimensional mode (`top_fo_weights_echo*`, which check the weights only) |
-| Slip on a held half-sample delay (design review T1, `top_auto_slip_held_late`, `top_auto_slip_held_early`) | The clock loop keeps up to half a sample of static delay. With 0.49 sample held and one input sample repeated or skipped in the same direction, the windows of two symbols sit 0.99 sample from the signal, and with the pilot centroid 277 bins off the CPE's first-order ramp removal leaves steps of 1,127 to 1,172 units into and out of them, above the lock checker's phase bound of 1,024. The cells stay bit-exact and every symbol measures 53.38 dB or more. The CPE ramp removal is first order: about a fifth of the ramp is left at half a sample (`loop_track_jump_cpe`) |
+| 35 dB target at GI 1/128 (`top_auto_awgn35_gi128`) and the noise-free 100 ppm echo case against 0 ppm (`top_auto_echo_clean_vs_0ppm`) | Bit-exact with the model. GI 1/128 locks and gives its first valid cell after 22.28 symbols but reaches 29.85 dB against the float model's 33.58 dB: the echo at 28.8 samples lies near the top of the class-0 band, and the frequency-only estimate of the first and last 300 span cells reads 19 to 26 dB, because GI 1/128 has no span-end prediction. Without the noise at GI 1/64 the 100 ppm case measures 47.33 dB, 2.42 dB below the same case at 0 ppm (0.5 dB allowed) and 3.06 dB above the float model |
+| First emitted symbols from reset at GI 1/128 (`top_reset_guard_sweep`) | Every run finds the guard and gives its first valid cell within 14.1 symbols, but the first emitted data symbol of one run of ten reaches 44.51 dB, because the first symbols after the release still carry the loops' settling |
+| Noise-free echo case at 0 ppm (`top_auto_echo_clean_0ppm`) | 50.44 dB against the float model's 51.08 dB (0.5 dB allowed). It measured 51.34 dB before the descriptor's window offset was counted from the last flushed descriptor. The cause of the 0.9 dB loss has not been analysed |
+| Span ends under a strong echo, frequency-only | A clean signal with one static echo measures 41.41 / 38.95 / 32.66 dB (-6 dB at 19, -10 dB at 40, -3 dB at 8 samples), set by the top 480 window carriers, where the span-end estimate continues a single path, against 51.06 / 48.88 / 48.61 dB in two-dimensional mode (`top_fo_weights_echo*`, which check the weights only). In these cases the signal ends at an edge pilot, so the span-end prediction is not used. Virtual points predicted from the 14 nearest grid pilots and the edge pilot, with a row set for each of the 48 offsets of the edge pilot from the last grid pilot (a table of about 92 kbit), gave 45.4 to 51.4 dB per symbol at the 8-sample echo in the model, and clean symbols 1 to 4 dB lower but above 45 dB. This is not built |
+| Slip on a held half-sample delay (design review T1, `top_auto_slip_held_late`, `top_auto_slip_held_early`) | The clock loop keeps up to half a sample of static delay. With 0.49 sample held and one input sample repeated or skipped in the same direction, the windows of two symbols sit 0.99 sample from the signal, and with the pilot centroid 277 bins off the CPE's first-order ramp removal leaves steps of up to 1,128 units into and out of them, above the lock checker's phase bound of 1,024. The cells stay bit-exact and every symbol measures 53.38 dB or more. The CPE ramp removal is first order: about a fifth of the ramp is left at half a sample (`loop_track_jump_cpe`) |
 | Position steps in two-dimensional mode (`top_est2d_auto_slip`) | The jump path takes an input slip out with Farrow position steps, but the steps do not reach the window offset, so the time interpolation mixes pilots of two timings (sent symbol 17 at 5.44 dB). Carrying the step in the descriptor, or flushing at it, is not built |
 | Clock loop on noise (`loop_track_turn_guard`) | Passes its checks, but at 12 dB per pilot the loop makes five jump updates on noise and never sets the carrier flag |
 | AGC at its reset settings | A signal 3 dB below the reset AGC target (the model's usual input level, RMS of 1/8 full scale) does not settle within `TIMEOUT_A.AGC` at the reset AGC shift, and each restart loads the preset gain again, so the block never leaves AGC (seen in the cases at register reset values, which therefore use a 3 dB hotter input) |
