@@ -132,8 +132,10 @@ Results
 -------
 
 ``make synth`` was last run on the revision with the clock loop's zero, the estimator's
-timeline closing, CP reference and two-sided outlier replacement, and the DC hold, which
-this document describes. It took 5,191 s. The following table gives its summary, with
+timeline closing, CP reference and two-sided outlier replacement, and the DC hold. It took
+5,191 s. The later pilot drift of the clock loop (a second 32-slot pilot bank and two more
+arctangents) and the timeline window offset of the acquisition unit have not been
+synthesized. The following table gives its summary, with
 the slack after fanout repair.
 
 ====== ========= ========= ========== ====== ============ ========= ============
