@@ -154,9 +154,9 @@ Order
 
 Data symbols always leave in the order of their sequence numbers, and the cells of two
 symbols never interleave. In frequency-only estimation a preamble leaves in its own place in
-that order. In two-dimensional estimation a preamble leaves ahead of the last three data
-symbols of the frame before it, because those wait for the pilots of the following data
-symbols. The symbol count and the preamble flag identify every symbol in both cases.
+that order. In two-dimensional estimation a preamble leaves ahead of the data symbols still
+held (up to three, from this or earlier frames), because those wait for the pilots of the
+following data symbols. The symbol count and the preamble flag identify every symbol in both cases.
 
 Backpressure
 ~~~~~~~~~~~~

@@ -798,8 +798,8 @@ the next one is taken.
 1. If the arriving symbol breaks the timeline (next section), the timeline is closed. The
    held symbols stay in the buffer.
 2. A preamble bypasses the buffer and is emitted as it arrives, with ``two_d`` = 0. It
-   leaves ahead of the data symbols still held, which are the last three data symbols of
-   the frame before it.
+   leaves ahead of the data symbols still held (up to three, from this or earlier
+   frames).
 3. A data symbol that finds three symbols held releases the oldest one, which is emitted
    while the arriving symbol is written in its place, cell by cell. When the released symbol
    belongs to the arriving symbol's timeline, it is emitted with ``two_d`` = 1 and the
