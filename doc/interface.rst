@@ -544,8 +544,8 @@ phase error judged. The lock flags of LOOP_STAT come from the tracking loop and 
 by the sequencer (register section `Lock indications`_).
 After LOCKED is entered, every symbol that the frequency detector judges must have
 abs(e) <= LOCK_THRESH.LOCK. A bound assertion checks this in every top-level test that
-locks, except the tests that break the lock on purpose (a gap or a jump of the signal),
-which turn it off with ``+no_phase_bound``.
+locks. Only a gap or a jump of the signal that breaks the lock is exempt, from its first
+input sample to the restart that it causes, and such a test fails if no restart follows.
 
 Restart
 ~~~~~~~

@@ -346,6 +346,13 @@ def save_scripts(out_dir, rmap, script, case, st, fields):
 # -----------------------------------------------------------------------------
 # One case
 # -----------------------------------------------------------------------------
+def signal_breaks(chan):
+    """First input sample of every gap and jump of the signal, in order."""
+    firsts = [first for first, _ in chan.get("gaps", ())]
+    firsts += [index for index, _ in chan.get("jumps", ())]
+    return sorted(int(first) for first in firsts)
+
+
 def emitted_carriers(symbols, window_start):
     """Carriers of the cells the formatter emits for each bit-true data symbol."""
     emitted = []
@@ -486,6 +493,7 @@ def generate(case, rmap, out_dir):
         "clipped_samples": int(st["clipped"]),
         "front_end_clips": int(fe_clips),
         "channel": chan,
+        "signal_breaks": signal_breaks(chan),
         "bit_true": True,
     }
     meta.update(cases_est2d.meta_fields(symbols))
@@ -832,6 +840,7 @@ def generate_auto(case, rmap, out_dir):
         "input_cut": st.get("cut"),
         "clipped_samples": int(st["clipped"]),
         "channel": chan,
+        "signal_breaks": signal_breaks(chan),
     }
     if bit_true_ok:
         meta.update(cases_est2d.meta_fields(bt_symbols))

@@ -22,15 +22,26 @@ module cpd_lock_chk
 );
 
   // Once locked, every symbol that the frequency detector judges must stay
-  // within the bound. Tests that break lock on purpose turn it off with
-  // +no_phase_bound, as for the loop checker.
-  bit phase_bound_on;
+  // within the bound. A gap or a jump of the signal is exempt from the input
+  // sample where it starts to the restart that it causes.
+  int unsigned breaks_seen;
+  bit          break_exempt;
 
-  initial phase_bound_on = !$test$plusargs("no_phase_bound");
+  always_ff @(posedge clk) begin
+    if (!rst_n || restart) begin
+      breaks_seen  <= cpd_dv_pkg::signal_breaks;
+      break_exempt <= 1'b0;
+    end else if (cpd_dv_pkg::signal_breaks != breaks_seen) begin
+      breaks_seen  <= cpd_dv_pkg::signal_breaks;
+      break_exempt <= 1'b1;
+    end
+  end
+
+  always_comb cpd_dv_pkg::phase_bound_exempt = break_exempt;
 
   a_locked_phase_error :
   assert property (@(posedge clk) disable iff (!rst_n)
-    phase_bound_on && !manual && seq_state == SEQ_LOCKED && judge && phase_judged
+    !break_exempt && !manual && seq_state == SEQ_LOCKED && judge && phase_judged
     |-> error_magnitude <= 17'(lock_threshold))
   else $error("cpd_lock_chk: phase error %0d above the bound in LOCKED", error_magnitude);
 

@@ -28,5 +28,6 @@ bind cpd_loop cpd_loop_chk u_loop_chk (
     .post_missed(post_missed),
     .post_stopped(post_stopped),
     .phase_in_bound(phase_in_bound),
+    .restart       (cfg_bus.restart),
     .loop_events(cfg_bus.loop_events)
 );

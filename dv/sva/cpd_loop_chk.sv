@@ -29,6 +29,7 @@ module cpd_loop_chk
     input logic                     post_missed,
     input logic                     post_stopped,
     input logic                     phase_in_bound,
+    input logic                     restart,
     input logic        [ IRQ_W-1:0] loop_events
 );
 
@@ -134,13 +135,28 @@ module cpd_loop_chk
   assert property (@(posedge clk) disable iff (!rst_n) post_missed |-> post_stopped)
   else $error("cpd_loop_chk: update without the boundary report of the next symbol");
 
-  // Tests that break lock on purpose turn the bound off with +no_phase_bound
-  bit phase_bound_on;
+  // A gap or a jump of the signal is exempt from the input sample where it
+  // starts to the restart that it causes, as in the lock checker. Unit tests
+  // that drive the loop past its range turn the bound off with +no_phase_bound.
+  bit          phase_bound_on;
+  int unsigned breaks_seen;
+  bit          break_exempt;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || restart) begin
+      breaks_seen  <= cpd_dv_pkg::signal_breaks;
+      break_exempt <= 1'b0;
+    end else if (cpd_dv_pkg::signal_breaks != breaks_seen) begin
+      breaks_seen  <= cpd_dv_pkg::signal_breaks;
+      break_exempt <= 1'b1;
+    end
+  end
 
   initial phase_bound_on = !$test$plusargs("no_phase_bound");
 
   a_phase_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) phase_bound_on |-> phase_in_bound)
+  assert property (@(posedge clk) disable iff (!rst_n)
+    phase_bound_on && !break_exempt |-> phase_in_bound)
   else $error("cpd_loop_chk: phase error above twice the lock threshold while locked");
 
   a_no_events :

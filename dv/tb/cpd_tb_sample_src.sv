@@ -16,6 +16,8 @@ module cpd_tb_sample_src
   int unsigned            errors = 0;
   logic        [IN_W-1:0] stimulus_i      [$];
   logic        [IN_W-1:0] stimulus_q      [$];
+  int unsigned            break_at        [$];
+  int unsigned            next_break = 0;
 
   bit                     running = 0;
   int unsigned            next_sample = 0;
@@ -46,6 +48,7 @@ module cpd_tb_sample_src
     int unsigned value_q;
 
     stimulus_i.delete();
+    break_at.delete();
     stimulus_q.delete();
     file = $fopen(path, "r");
     if (file == 0) begin
@@ -73,6 +76,7 @@ module cpd_tb_sample_src
   task automatic start();
     if (stimulus_i.size() == 0) fail("no stimulus loaded");
     next_sample = 0;
+    next_break = 0;
     phase = 0;
     running = 1;
   endtask
@@ -82,6 +86,7 @@ module cpd_tb_sample_src
   task automatic start_after(int unsigned edges);
     if (stimulus_i.size() == 0) fail("no stimulus loaded");
     next_sample = 0;
+    next_break = 0;
     phase = 0;
     countdown = edges;
   endtask
@@ -122,6 +127,10 @@ module cpd_tb_sample_src
         in_valid <= 1'b1;
         in_i <= stimulus_i[next_sample];
         in_q <= stimulus_q[next_sample];
+        if (next_break < break_at.size() && next_sample >= break_at[next_break]) begin
+          cpd_dv_pkg::signal_breaks++;
+          next_break++;
+        end
         next_sample++;
         if (next_sample >= stimulus_i.size()) begin
           running   = 0;

@@ -1,4 +1,5 @@
 -f rtl/cpd.f
+dv/sva/cpd_dv_pkg.sv
 dv/sva/cpd_apb_chk.sv
 dv/sva/cpd_regs_chk.sv
 dv/sva/cpd_regs_bind.sv

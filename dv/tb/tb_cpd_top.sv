@@ -188,6 +188,7 @@ module tb_cpd_top;
             "cells_per_symbol": u_scoreboard.expected_cells.push_back(value);
             "release_seq":      u_scoreboard.release_seq.push_back(value);
             "release_run":      u_scoreboard.release_run.push_back(value);
+            "signal_breaks":    if (relock) u_source.break_at.push_back(value);
             default:            u_scoreboard.release_cells.push_back(value);
           endcase
         end else begin
@@ -205,6 +206,8 @@ module tb_cpd_top;
         if (rest == "[") list_name = "release_run";
       end else if ($sscanf(line, " \"release_cells\": %s", rest) == 1) begin
         if (rest == "[") list_name = "release_cells";
+      end else if ($sscanf(line, " \"signal_breaks\": %s", rest) == 1) begin
+        if (rest == "[") list_name = "signal_breaks";
       end else if ($sscanf(line, " \"release_kinds\": %s", rest) == 1) begin
         u_scoreboard.release_kinds = rest.substr(1, rest.len() - 3);
       end else if ($sscanf(line, " \"est_2d\": %d", value) == 1) begin
@@ -735,6 +738,7 @@ module tb_cpd_top;
     if (!allow_overrun) check_error_counts();
     else count_overruns();
     if (relock && !lock_lost_seen) fail("no LOCK_LOST, so no second lock to check");
+    if (cpd_dv_pkg::phase_bound_exempt) fail("no restart after a gap or jump of the signal");
     if (expect_count_flush >= 0) check_count_flush();
     if (count_preamble) check_count_preamble();
     check_events();
