@@ -1,4 +1,5 @@
 rtl/common/cpd_pkg.sv
+dv/sva/cpd_dv_pkg.sv
 dv/sva/cpd_axis_chk.sv
 dv/sva/cpd_top_bind.sv
 dv/tb/cpd_tb_env.c
