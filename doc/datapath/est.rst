@@ -275,6 +275,13 @@ leave-one-out residuals and the grid export) sees V. The first two pilots of a s
 every virtual or predicted entry are never replaced, and a segment with R <= 2 is left as it
 is.
 
+A pilot with j >= 10 that meets the first bound but not the second is not replaced and is
+marked as standing out. Such a pilot carries a disturbance too weak for the rule, for
+example an ingress tone 10 dB below a data cell on a scattered pilot, and the filter passes
+it to the cells around the pilot. The mark travels with the entry and is read only by the
+CP limit of section `Noise variance`_. With white noise on the entries the first bound holds
+with a probability of about 0.05%.
+
 Row c of the coefficients is the complex least-squares predictor of exp(i·omega·0) from
 exp(-i·omega·t), t = 1 to 8, over 801 points spread evenly from
 max(-B_c, B_c - 0.421875·pi) to B_c, where B_c is the band of class c in the table of the
@@ -415,7 +422,8 @@ replaced by R_s before it updates the group and global states, where R_s is R al
 symbol's exponent after the CP residuals of the symbol's cells before s. A replaced residual
 also limits the new value of its group state to R_s, that is
 v' = min(v + ((R_s - v) >> 2), R_s). While R_s is empty the grid residual is used as it is,
-and so are the grid residuals of symbols with P = Dx.
+and so are the grid residuals of symbols with P = Dx and the residual of a grid pilot that
+stands out (section `Pilot outliers`_).
 
 The limit is needed because at P = Dx·Dy with class 0 the channel fills most of the class
 band, and the leave-one-out rows predict a grid pilot only to about 45 dB below the channel.
@@ -439,6 +447,16 @@ from unlimited residuals would otherwise fall by only a quarter, about 1.25 dB, 
 Note that next to a segment border where a strong echo spoils the virtual points, the
 limited grid residuals no longer report that error in full, so those cells can carry
 weights several dB above their own signal-to-noise ratio.
+
+The limit does not apply to a pilot that stands out, because its leave-one-out residual is
+the measurement of the disturbance that the filter carries into the group's cells. A tone
+10 dB below a data cell on a scattered pilot of a clean signal gives a residual of about a
+fifth of the tone power in each symbol where the pilot is on the grid, and the group state
+falls by a quarter in each of the three symbols between. Only the group of the pilot
+is raised. The cells of the neighbouring group within one grid interval of the pilot also
+carry the tone through the filter but keep their own limited residuals. A pilot whose tone
+lies less than about 20 dB above the prediction error of the pilots before it (for example
+the same tone at a signal-to-noise ratio of 35 dB) does not stand out and keeps the limit.
 
 A cell of group g reads two values, both aligned to its symbol's exponent:
 
