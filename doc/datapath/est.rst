@@ -1026,6 +1026,14 @@ cells. These tests compare every output word with the receiver's bit-true model
 than three entries, that no waiting entry is overwritten or leaves before its replacement,
 and that the queue is empty at every symbol start.
 
+The test ``est_outlier_sp_tone`` places a tone 10 dB below a data cell on window carrier 1431,
+a scattered pilot in symbols 0, 4 and 8 that is not a continual pilot, on a flat channel with
+noise of 10 cell units per component. The pilot stands out and is not replaced. For every
+data symbol from the third on, the test takes the gap between the reported variance of the
+tone's group and the mean disturbance of its data cells (estimate error, noise and the tone
+on its own data cell), and fails when a gap exceeds 10 dB. The largest gap is +6.94 dB, and
+the symbols where the pilot is on the grid read -2.7 and -4.8 dB.
+
 The unit tests also compare every exported grid value with the model, with ``grid_ready``
 high on 30% of the clocks in one case. With Gaussian noise on every cell (two-path channel,
 200 cell units per component at the base exponent) the mean reported variance against the

@@ -5,9 +5,12 @@
 """Compares every output word of an estimator dump with dv/model/bt_est.
 
 Used by the outlier tests, whose tone on a grid pilot must be replaced. The
-test fails unless the model replaces at least the given number of pilots.
+test fails unless the model replaces at least the given number of pilots. With
+--tone-at and --group-gap the reported variance of the tone's group is also held
+to the disturbance of that group's data cells, from the third data symbol on.
 """
 import argparse
+import math
 import os
 import sys
 
@@ -21,6 +24,36 @@ import est_model          # noqa: E402
 from model import bt_est  # noqa: E402
 
 FIELDS = ("i", "q", "h_i", "h_q", "nvar", "nvar_exp", "cls")
+GROUP_CELLS = 48
+FIRST_CHECKED = 2
+
+
+def group_gaps(symbols, outputs, tone_span, tone_db):
+    """Reported variance against the mean disturbance of the tone group's data
+    cells, in dB for each data symbol. The tone is counted on its own data cell
+    at its level against the channel, which holds for the flat channel only."""
+    group = tone_span // GROUP_CELLS
+    gaps = []
+    position = 0
+    for sym in symbols:
+        rows = outputs[position:position + len(sym["cells"])]
+        position += len(sym["cells"])
+        reported = None
+        disturbance = []
+        for row in rows:
+            span = row[0]
+            if span // GROUP_CELLS != group or row[7] != est_model.CLS_DATA:
+                continue
+            error = abs(complex(row[3], row[4]) - sym["true"][span]) ** 2
+            if span == tone_span:
+                error += abs(sym["true"][span]) ** 2 * 10.0 ** (tone_db / 10.0)
+            disturbance.append(error + sym["noise"][span])
+            reported = row[5] * 2.0 ** row[6]
+        if not disturbance or not reported:
+            gaps.append(None)
+            continue
+        gaps.append(10 * math.log10(reported / (sum(disturbance) / len(disturbance))))
+    return gaps
 
 
 def main():
@@ -28,6 +61,12 @@ def main():
     parser.add_argument("dump")
     parser.add_argument("--replaced", type=int, default=1,
                         help="fewest pilots the model must replace")
+    parser.add_argument("--tone-at", type=int, help="window carrier of the tone")
+    parser.add_argument("--tone-db", type=float, default=10.0,
+                        help="tone level against a data cell, dB")
+    parser.add_argument("--group-gap", type=float,
+                        help="largest gap in dB between the tone group's variance and "
+                             "its cell disturbance")
     opts = parser.parse_args()
     config, segments, _, _ = est_model.parse(opts.dump)
     if config is None or len(segments) != 1 or not segments[0][0]:
@@ -43,9 +82,10 @@ def main():
 
     def counted(seq_i, seq_q, pilots, fclass):
         before = (list(seq_i), list(seq_q))
-        replace(seq_i, seq_q, pilots, fclass)
+        result = replace(seq_i, seq_q, pilots, fclass)
         replaced.extend(j for j in range(len(seq_i))
                         if (seq_i[j], seq_q[j]) != (before[0][j], before[1][j]))
+        return result
 
     bt_est.replace_outliers = counted
 
@@ -77,6 +117,28 @@ def main():
         print("FAIL check_outlier: %d pilots replaced, at least %d expected" % (
             len(replaced), opts.replaced))
         errors += 1
+    if opts.group_gap is not None:
+        tone_span = opts.tone_at + est_model.MARGIN
+        group = tone_span // GROUP_CELLS
+        gaps = group_gaps(symbols, outputs, tone_span, opts.tone_db)
+        worst = None
+        for index, gap in enumerate(gaps):
+            if gap is None:
+                print("symbol %d: group %d has no measured data cell" % (index, group))
+                continue
+            print("symbol %d: group %d variance %+.2f dB against its cell disturbance" % (
+                index, group, gap))
+            if index >= FIRST_CHECKED and (worst is None or abs(gap) > abs(worst)):
+                worst = gap
+        if worst is None:
+            print("FAIL check_outlier: no data symbol to check the tone's group on")
+            errors += 1
+        else:
+            print("FIGURE est_outlier_group_gap_db %.2f" % worst)
+            if abs(worst) > opts.group_gap:
+                print("FAIL check_outlier: tone group variance off its cell disturbance by "
+                      "%.2f dB" % worst)
+                errors += 1
     return 1 if errors else 0
 
 

@@ -27,6 +27,7 @@ module cpd_est_back
     // grid bank
     output logic          [   BANK_PTR_W-1:0] read_ptr,
     input  complex_t                          read_data,
+    input  logic                              read_standout,
     input  logic          [ BANK_COUNT_W-1:0] written,
     output logic          [ BANK_COUNT_W-1:0] released,
     input  logic                              segment_valid,
@@ -87,6 +88,7 @@ module cpd_est_back
     logic [NVAR_W-1:0]     nvar;
     logic [NVAR_EXP_W-1:0] nvar_exp;
     residual_e             kind;
+    logic                  standout;
     logic [1:0]            comb;
     diff_t                 ref_i;
     diff_t                 ref_q;
@@ -349,6 +351,18 @@ module cpd_est_back
     window_tail <= read_data;
   end
 
+  // Outlier marks of the window entries, moved with the taps
+  logic standout_window [FILTER_TAPS];
+  logic standout_stored [FILTER_TAPS];
+  logic standout_tail;
+  logic centre_standout;
+
+  always_ff @(posedge clk) begin
+    standout_tail <= read_standout;
+  end
+
+  assign centre_standout = shift ? standout_window[8] : standout_window[7];
+
   for (genvar t = 0; t < FILTER_TAPS; t++) begin : g_window
     logic behind;
 
@@ -365,15 +379,19 @@ module cpd_est_back
 
     if (t == FILTER_TAPS - 1) begin : g_last
       assign window[t] = window_behind[t] ? window_tail : window_stored[t];
+      assign standout_window[t] = window_behind[t] ? standout_tail : standout_stored[t];
     end else begin : g_inner
       assign window[t] = window_behind[t] ? window_stored[t+1] : window_stored[t];
+      assign standout_window[t] = window_behind[t] ? standout_stored[t+1] : standout_stored[t];
     end
 
     always_ff @(posedge clk) begin
       if (load && fill[TAP_INDEX_W-1:0] == TAP_INDEX_W'(t)) begin
-        window_stored[t] <= read_data;
+        window_stored[t]   <= read_data;
+        standout_stored[t] <= read_standout;
       end else begin
-        window_stored[t] <= window[t];
+        window_stored[t]   <= window[t];
+        standout_stored[t] <= standout_window[t];
       end
     end
   end
@@ -503,6 +521,7 @@ module cpd_est_back
     s1_side.nvar_exp <= '0;
     s1_side.ref_i    <= '0;
     s1_side.ref_q    <= '0;
+    s1_side.standout <= grid_cell && centre_standout;
     s1_sign          <= head.sign;
     if (near_pass) begin
       s1_side.kind <= RES_NEAR;
@@ -737,6 +756,7 @@ module cpd_est_back
       .comb           (last_side.comb),
       .valid          (stage_valid[PIPE_STAGES-1]),
       .kind           (last_side.kind),
+      .standout       (last_side.standout),
       .span           (last_side.span),
       .head_live      (head_live),
       .head_stop      (head_stop),

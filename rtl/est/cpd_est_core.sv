@@ -324,6 +324,7 @@ module cpd_est_core
   // ---------------------------------------------------------------------------
   logic     [  BANK_PTR_W-1:0] bank_ptr;
   complex_t                    bank_data;
+  logic                        bank_standout;
   logic     [BANK_COUNT_W-1:0] written;
   logic     [BANK_COUNT_W-1:0] released;
   logic                        segment_valid;
@@ -354,6 +355,7 @@ module cpd_est_core
       .grid         (grid),
       .read_ptr     (bank_ptr),
       .read_data    (bank_data),
+      .read_standout(bank_standout),
       .written      (written),
       .released     (released),
       .segment_valid(segment_valid),
@@ -462,6 +464,7 @@ module cpd_est_core
       .pop              (head_pop),
       .read_ptr         (bank_ptr),
       .read_data        (bank_data),
+      .read_standout    (bank_standout),
       .written          (written),
       .released         (released),
       .segment_valid    (segment_valid),

@@ -27,6 +27,7 @@ module cpd_est_grid
     // bank towards the filter
     input  logic     [  BANK_PTR_W-1:0] read_ptr,
     output complex_t                    read_data,
+    output logic                        read_standout,
     output logic     [BANK_COUNT_W-1:0] written,
     input  logic     [BANK_COUNT_W-1:0] released,
     output logic                        segment_valid,
@@ -591,6 +592,7 @@ module cpd_est_grid
   logic       [WRITE_LAT-1:0] rot_first;
   logic                       entry_valid;
   complex_t                   entry_value;
+  logic                       entry_standout;
 
   assign turn = BIN_W'(TURN_W'(s1_pos - pos_t'(SPAN_CENTRE)) * TURN_W'(tau));
   assign extension_wide = s1_slope * $signed({1'b0, s1_distance}) + EXT_W'(1 << (RECIP_FRAC - 1));
@@ -645,7 +647,8 @@ module cpd_est_grid
       .in_pilot        (rot_pilot[WRITE_LAT-1]),
       .in_segment_first(rot_first[WRITE_LAT-1]),
       .out_valid       (entry_valid),
-      .out_value       (entry_value)
+      .out_value       (entry_value),
+      .out_standout    (entry_standout)
   );
 
   // ---------------------------------------------------------------------------
@@ -711,14 +714,17 @@ module cpd_est_grid
   // ---------------------------------------------------------------------------
   // Bank
   // ---------------------------------------------------------------------------
-  complex_t bank[BANK_DEPTH];
+  complex_t bank         [BANK_DEPTH];
+  logic     bank_standout[BANK_DEPTH];
 
   always_ff @(posedge clk) begin
     if (entry_valid) begin
-      bank[written[BANK_PTR_W-1:0]] <= entry_value;
+      bank[written[BANK_PTR_W-1:0]]          <= entry_value;
+      bank_standout[written[BANK_PTR_W-1:0]] <= entry_standout;
     end
   end
 
-  assign read_data = bank[read_ptr];
+  assign read_data     = bank[read_ptr];
+  assign read_standout = bank_standout[read_ptr];
 
 endmodule

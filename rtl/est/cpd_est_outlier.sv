@@ -17,7 +17,8 @@ module cpd_est_outlier
     input  logic                        in_segment_first,
     // entries towards the bank
     output logic                        out_valid,
-    output complex_t                    out_value
+    output complex_t                    out_value,
+    output logic                        out_standout
 );
 
   localparam int unsigned TAPS = 8;
@@ -233,11 +234,12 @@ module cpd_est_outlier
   // ---------------------------------------------------------------------------
   logic [ERROR_W-1:0] previous_error[2];
   logic [ERROR_W-1:0] reference;
+  logic               stands_out;
   logic               outlier;
 
   assign reference = (previous_error[0] > previous_error[1]) ? previous_error[0] : previous_error[1];
-  assign outlier = s4_entry.eligible && LIMIT_W'(error) > (LIMIT_W'(reference) << 6) &&
-                   LIMIT_W'(error) > LIMIT_W'(power >> 2);
+  assign stands_out = s4_entry.eligible && LIMIT_W'(error) > (LIMIT_W'(reference) << 6);
+  assign outlier = stands_out && LIMIT_W'(error) > LIMIT_W'(power >> 2);
 
   always_ff @(posedge clk) begin
     if (s4_valid && s4_entry.pilot) begin
@@ -267,6 +269,7 @@ module cpd_est_outlier
   // places after it reaches stage 4 with its replacement. Later entries queue
   // behind it and drain in the writer's gaps, so at most three slots are used.
   complex_t                   queue_value   [QUEUE_DEPTH];
+  logic                       queue_standout[QUEUE_DEPTH];
   logic     [QUEUE_DEPTH-1:0] queue_pending;
   logic     [  QUEUE_PTR_W:0] queue_wr;
   logic     [  QUEUE_PTR_W:0] queue_rd;
@@ -275,10 +278,11 @@ module cpd_est_outlier
   logic     [QUEUE_PTR_W-1:0] read_slot;
 
   assign write_slot = queue_wr[QUEUE_PTR_W-1:0];
-  assign fill_slot  = write_slot - QUEUE_PTR_W'(2);
-  assign read_slot  = queue_rd[QUEUE_PTR_W-1:0];
-  assign out_valid  = (queue_wr != queue_rd) && !queue_pending[read_slot];
-  assign out_value  = queue_value[read_slot];
+  assign fill_slot = write_slot - QUEUE_PTR_W'(2);
+  assign read_slot = queue_rd[QUEUE_PTR_W-1:0];
+  assign out_valid = (queue_wr != queue_rd) && !queue_pending[read_slot];
+  assign out_value = queue_value[read_slot];
+  assign out_standout = queue_standout[read_slot];
 
   always_ff @(posedge clk) begin
     if (!rst_n || symbol_start) begin
@@ -301,7 +305,8 @@ module cpd_est_outlier
 
   always_ff @(posedge clk) begin
     if (s4_valid) begin
-      queue_value[write_slot] <= s4_entry.value;
+      queue_value[write_slot]    <= s4_entry.value;
+      queue_standout[write_slot] <= stands_out && !outlier;
       if (queue_pending[fill_slot]) begin
         queue_value[fill_slot] <= s4_fill;
       end

@@ -14,6 +14,7 @@ module cpd_est_residual
     input  logic        [             1:0] comb,
     input  logic                           valid,
     input  residual_e                      kind,
+    input  logic                           standout,
     input  span_t                          span,
     input  logic                           head_live,
     input  span_t                          head_stop,
@@ -77,6 +78,7 @@ module cpd_est_residual
   // continual pilot is compared with its own estimate here.
   logic            r1_valid;
   logic            r1_skip;
+  logic            r1_standout;
   residual_e       r1_kind;
   logic      [1:0] r1_comb;
   diff_t           r1_i;
@@ -94,6 +96,7 @@ module cpd_est_residual
     if (valid) begin
       r1_kind <= kind;
       r1_skip <= past_end;
+      r1_standout <= standout;
       r1_comb <= comb;
       if (kind == RES_CP) begin
         r1_i <= ref_i - diff_t'(estimate_i);
@@ -110,6 +113,7 @@ module cpd_est_residual
   // ---------------------------------------------------------------------------
   logic                          r2_valid;
   logic                          r2_skip;
+  logic                          r2_standout;
   residual_e                     r2_kind;
   logic      [     ENERGY_W-1:0] r2_energy;
   logic      [NOISE_SCALE_W-1:0] r2_scale;
@@ -124,9 +128,10 @@ module cpd_est_residual
 
   always_ff @(posedge clk) begin
     if (r1_valid) begin
-      r2_kind   <= r1_kind;
-      r2_skip   <= r1_skip;
-      r2_energy <= ENERGY_W'(r1_i * r1_i) + ENERGY_W'(r1_q * r1_q);
+      r2_kind     <= r1_kind;
+      r2_skip     <= r1_skip;
+      r2_standout <= r1_standout;
+      r2_energy   <= ENERGY_W'(r1_i * r1_i) + ENERGY_W'(r1_q * r1_q);
       unique case (r1_kind)
         RES_NEAR: r2_scale <= two_d ? LOO_NEAR_SCALE_2D[fclass][r1_comb] : LOO_NEAR_SCALE[fclass];
         RES_FULL: r2_scale <= two_d ? LOO_FULL_SCALE_2D[fclass][r1_comb] : LOO_FULL_SCALE[fclass];
@@ -137,6 +142,7 @@ module cpd_est_residual
 
   logic                     r3_valid;
   logic                     r3_skip;
+  logic                     r3_standout;
   residual_e                r3_kind;
   logic      [SCALED_W-1:0] r3_scaled;
   logic      [SCALED_W-1:0] r3_rounded;
@@ -152,9 +158,10 @@ module cpd_est_residual
 
   always_ff @(posedge clk) begin
     if (r2_valid) begin
-      r3_kind   <= r2_kind;
-      r3_skip   <= r2_skip;
-      r3_scaled <= SCALED_W'(r2_energy) * SCALED_W'(r2_scale);
+      r3_kind     <= r2_kind;
+      r3_skip     <= r2_skip;
+      r3_standout <= r2_standout;
+      r3_scaled   <= SCALED_W'(r2_energy) * SCALED_W'(r2_scale);
     end
   end
 
@@ -176,6 +183,7 @@ module cpd_est_residual
   logic               r4_valid;
   logic               r4_skip;
   logic               r4_grid;
+  logic               r4_standout;
   logic [NOISE_W-1:0] r4_value;
 
   always_ff @(posedge clk) begin
@@ -188,9 +196,10 @@ module cpd_est_residual
 
   always_ff @(posedge clk) begin
     if (r3_valid && r3_kind != RES_NEAR) begin
-      r4_skip  <= r3_skip;
-      r4_grid  <= r3_kind == RES_FULL;
-      r4_value <= (r3_kind == RES_FULL && near_value < r3_value) ? near_value : r3_value;
+      r4_skip     <= r3_skip;
+      r4_grid     <= r3_kind == RES_FULL;
+      r4_standout <= r3_standout;
+      r4_value    <= (r3_kind == RES_FULL && near_value < r3_value) ? near_value : r3_value;
     end
   end
 
@@ -201,7 +210,9 @@ module cpd_est_residual
 
   logic limit;
 
-  assign limit = r4_grid && !two_d && reference_valid &&
+  // A pilot that stands out below the outlier rule keeps its own residual,
+  // because that residual measures what the filter spreads into its group.
+  assign limit = r4_grid && !two_d && !r4_standout && reference_valid &&
                  LIMIT_W'(r4_value) > (LIMIT_W'(reference) << 2);
 
   always_ff @(posedge clk) begin
