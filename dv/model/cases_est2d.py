@@ -87,7 +87,8 @@ def case_list():
     ]
     for case in cases:
         case["release"] = 4
-    return cases + hold_case_list() + echo_weight_case_list() + auto_case_list()
+    return (cases + hold_case_list() + echo_weight_case_list() + ingress_weight_case_list()
+            + auto_case_list())
 
 
 # -----------------------------------------------------------------------------
@@ -132,6 +133,21 @@ def echo_weight_case_list():
                 "lead_in": 2, "chan": {"echoes": [echo]},
                 "cfg": dict(_cfg(ws_a), est_2d=two_d), "release": 4})
     return cases
+
+
+# -----------------------------------------------------------------------------
+# Weights under ingress on a scattered pilot
+# -----------------------------------------------------------------------------
+# The tone lies 10 dB below a data cell on a multiple of 48 in mid-window, a
+# grid pilot of every symbol with l mod 4 = 0 and no continual pilot.
+def ingress_weight_case_list():
+    ws_a = _window(4, 1000)
+    tone = (ws_a + c2.KL1 // 2) // (4 * c2.dx_of(False)) * (4 * c2.dx_of(False))
+    if tone % c2.KL1 in c2.CP_INDEX:
+        raise ValueError("scattered-pilot ingress case: carrier %d is a continual pilot" % tone)
+    return [{"name": "fo_weights_ingress_sp_gi64", "seed": 650, "kinds": "D" * 12,
+             "lead_in": 2, "chan": {"tones": [[tone, -10.0]]},
+             "cfg": dict(_cfg(ws_a), est_2d=False), "release": 4}]
 
 
 def auto_case_list():

@@ -107,7 +107,7 @@ def case_list():
          "chan": {"snr_db": 35.0, "echoes": [[9.0, -10.0, 120.0], [21.0, -14.0, -60.0]]},
          "meas": {"group": 48, "qam_log2": 10},
          "cfg": _cfg(ws_c, gi128=True, qam=1024, lmod=1)},
-    ] + cp96_grid_case_list()
+    ] + cp96_grid_case_list() + cp96_edge_case_list()
 
 
 # -----------------------------------------------------------------------------
@@ -130,6 +130,33 @@ def cp96_grid_case_list():
     for case in cases:
         case.update({"kinds": "D" * 12, "release": 2, "lead_in": 2,
                      "cfg": _cfg(window_start, qam=4096, lmod=0)})
+    return cases
+
+
+# -----------------------------------------------------------------------------
+# Ingress on continual pilot 96 near either end of the window
+# -----------------------------------------------------------------------------
+# The signal runs 400 carriers past both window ends, so the span ends are
+# predicted. The last case puts the pilot among the first two grid pilots of a
+# signal that starts at the window.
+CP96_EDGE_CASES = (("low", 104, 400), ("high", 3304, 400), ("high3140", 3140, 400),
+                   ("edge20", 20, 0))
+
+
+def cp96_edge_case_list():
+    tone = c2.KL1 * 3 + 96
+    meas = {"group": 48, "qam_log2": 12, "mer_avg": 2, "echo_avg": 2}
+    cases = []
+    for number, (label, carrier, margin) in enumerate(CP96_EDGE_CASES):
+        name = "meas_ingress_cp96_%s_gi64" % label
+        twin = "meas_ingress_cp96_%s_twin_gi64" % label
+        common = {"seed": 530 + number, "kinds": "D" * 12, "release": 2, "lead_in": 2,
+                  "cfg": _cfg(tone - carrier, qam=4096, lmod=0, below=margin, above=margin)}
+        cases += [
+            dict(common, name=name, chan={"snr_db": 35.0, "tones": [[tone, 10.0]]},
+                 meas=dict(meas, twin=twin, tone_carrier=tone)),
+            dict(common, name=twin, chan={"snr_db": 35.0}, meas=meas),
+        ]
     return cases
 
 

@@ -456,6 +456,29 @@ class Checker:
             worst = abs(gap) if worst is None else max(worst, abs(gap))
         return worst
 
+    # A tone on a grid pilot spoils the estimate of its own group only, which the median
+    # over groups hides, so the groups that hold a tone of the channel are checked alone.
+    def tone_group_weights(self, run, tx, tolerance, skip, name):
+        span_start = self.meta["window_start"] - SPAN_MARGIN
+        tones = [int(tone[0]) for tone in self.meta.get("channel", {}).get("tones", [])]
+        wanted = {(carrier - span_start) // GROUP_CELLS for carrier in tones}
+        by_symbol = {}
+        for beat in run:
+            sent = tx.get((beat.seq, beat.k))
+            group = (beat.k - span_start) // GROUP_CELLS
+            if beat.preamble or sent is None or group not in wanted:
+                continue
+            by_symbol.setdefault(beat.seq, {}).setdefault(group, []).append((beat, sent))
+        worst = None
+        for index, (seq, groups) in enumerate(sorted(by_symbol.items())):
+            if index < skip:
+                continue
+            for group, cells in sorted(groups.items()):
+                gap = self.weight_gap(cells, tolerance, "%s symbol %d group %d" % (
+                    name, seq, group))
+                worst = gap if worst is None else max(worst, gap)
+        return worst
+
     def weight_gap(self, cells, tolerance, name):
         """Gap between the median weight of (beat, sent) pairs and their MER."""
         signal = sum(abs(sent) ** 2 for _, sent in cells)
@@ -793,6 +816,8 @@ def main():
                         help="largest gap between a symbol's median weight and its MER")
     parser.add_argument("--group-weight-tol-db", type=float,
                         help="largest gap between a group's median weight and its MER")
+    parser.add_argument("--tone-group-weight-tol-db", type=float,
+                        help="largest gap between weight and MER in each group with a tone")
     parser.add_argument("--weight-skip", type=int, default=2,
                         help="leading data symbols without a noise measurement")
     parser.add_argument("--log", default="out_cells.txt")
@@ -882,6 +907,14 @@ def main():
             checker.fail("no data cell to check group weights on")
         else:
             print("FIGURE top_%s_group_weight_gap_db %.2f" % (label, worst))
+
+    if opts.tone_group_weight_tol_db is not None:
+        worst = checker.tone_group_weights(last, tx, opts.tone_group_weight_tol_db,
+                                           opts.weight_skip, "run %d" % (len(runs) - 1))
+        if worst is None:
+            checker.fail("no data cell in a group with a tone")
+        else:
+            print("FIGURE top_%s_tone_group_weight_gap_db %.2f" % (label, worst))
 
     if checker.errors:
         print("FAIL check_cells: %d errors" % checker.errors)

@@ -309,7 +309,7 @@ def check_echo(chk, dump, model, meta, case, level_tol, delay_tol):
         chk.fail("strongest echo at %.2f dB, channel %.2f dB" % (got_level, level))
 
 
-def check_ingress(chk, dump, model, twin_model, run, twin_dir, meta, case, opts):
+def check_ingress(chk, dump, model, twin_model, run, twin_dir, case_dir, meta, case, opts):
     tone = case["meas"]["tone_carrier"]
     carrier = tone - meta["window_start"]
     settings = model["settings"]
@@ -373,6 +373,36 @@ def check_ingress(chk, dump, model, twin_model, run, twin_dir, meta, case, opts)
     if largest[0] > opts.weight_change_db:
         chk.fail("median weight of group %d moved %.2f dB, at most %.2f dB" % (
             largest[1], largest[0], opts.weight_change_db))
+
+    # every data symbol outside the tone's group against the same symbol without the tone
+    if opts.symbol_mer_change_db is None:
+        return
+    tx = check_cells.read_tx(os.path.join(case_dir, "tx_cells.txt"))
+    mine = symbol_mer_outside(run, tx, span_start, own)
+    theirs = symbol_mer_outside(twin_beats, tx, span_start, own)
+    changes = [(abs(mine.get(seq, -math.inf) - mer), seq) for seq, mer in theirs.items()]
+    for change, seq in sorted(changes, key=lambda item: item[1]):
+        print("symbol %d outside group %d: MER %.2f dB, %.2f dB without the tone" % (
+            seq, own, mine.get(seq, -math.inf), theirs[seq]))
+    largest = max(changes) if changes else (math.inf, None)
+    chk.figure("other_group_symbol_mer_change_db", largest[0])
+    if largest[0] > opts.symbol_mer_change_db:
+        chk.fail("the MER outside the tone's group moved %.2f dB on symbol %s, at most %.2f dB"
+                 % (largest[0], largest[1], opts.symbol_mer_change_db))
+
+
+def symbol_mer_outside(beats, tx, span_start, group):
+    """MER in dB of each data symbol over its cells outside one noise group."""
+    sums = {}
+    for beat in beats:
+        sent = tx.get((beat.seq, beat.k))
+        if beat.preamble or sent is None or (beat.k - span_start) // SPAN_GROUP == group:
+            continue
+        signal, error = sums.get(beat.seq, (0.0, 0.0))
+        received = complex(beat.i, beat.q) / OUT_SCALE
+        sums[beat.seq] = (signal + abs(sent) ** 2, error + abs(received - sent) ** 2)
+    return {seq: 10.0 * math.log10(signal / error) if error > 0 else math.inf
+            for seq, (signal, error) in sums.items()}
 
 
 def check_fclass(chk, dump, meta):
@@ -504,6 +534,8 @@ def main():
                         help="largest MER change of a group without the tone")
     parser.add_argument("--weight-change-db", type=float, default=1.0,
                         help="largest median weight change of a group without the tone")
+    parser.add_argument("--symbol-mer-change-db", type=float,
+                        help="largest MER change of a data symbol outside the tone's group")
     parser.add_argument("--own-drop-db", type=float, default=3.0,
                         help="smallest median weight drop of the tone's group")
     parser.add_argument("--weight-skip", type=int, default=2)
@@ -567,7 +599,7 @@ def main():
     if "ingress" in checks:
         twin_dir = os.path.join(os.path.dirname(case_dir), case["meas"]["twin"])
         twin_model = cases_meas.expected(twin_dir, log.settings)
-        check_ingress(chk, final, model, twin_model, run, twin_dir, meta, case, opts)
+        check_ingress(chk, final, model, twin_model, run, twin_dir, case_dir, meta, case, opts)
     if "fclass" in checks:
         check_fclass(chk, final, meta)
     if "notch" in checks:
