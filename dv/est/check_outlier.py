@@ -43,9 +43,10 @@ def main():
 
     def counted(seq_i, seq_q, pilots, fclass):
         before = (list(seq_i), list(seq_q))
-        replace(seq_i, seq_q, pilots, fclass)
+        standing = replace(seq_i, seq_q, pilots, fclass)
         replaced.extend(j for j in range(len(seq_i))
                         if (seq_i[j], seq_q[j]) != (before[0][j], before[1][j]))
+        return standing
 
     bt_est.replace_outliers = counted
 

@@ -117,9 +117,13 @@ def outlier_fill_design(fclass):
 
 
 def replace_outliers(seq_i, seq_q, pilots, fclass):
-    """Pilot entries VIRTUAL .. VIRTUAL + pilots - 1 that stand out, replaced in place."""
+    """Pilot entries VIRTUAL .. VIRTUAL + pilots - 1 that are outliers, replaced in place.
+
+    Returns the indices of the pilots that meet the first bound only, which stand out.
+    """
+    standing = []
     if pilots <= 2:
-        return
+        return standing
     a, b = outlier_row(fclass)
     f, g = outlier_fill_row(fclass)
     raw_i = [int(v) for v in seq_i]
@@ -137,14 +141,18 @@ def replace_outliers(seq_i, seq_q, pilots, fclass):
         energy[j] = d_i * d_i + d_q * d_q
         if j < OUTLIER_FIRST:
             continue
-        if (energy[j] > (max(energy[j - 1], energy[j - 2]) << OUTLIER_RATIO)
-                and energy[j] > ((u_i * u_i + u_q * u_q) >> OUTLIER_FLOOR)):
+        if energy[j] <= (max(energy[j - 1], energy[j - 2]) << OUTLIER_RATIO):
+            continue
+        if energy[j] <= ((u_i * u_i + u_q * u_q) >> OUTLIER_FLOOR):
+            standing.append(j)
+        else:
             near_i = [raw_i[j + t] for t in OUTLIER_FILL]
             near_q = [raw_q[j + t] for t in OUTLIER_FILL]
             seq_i[j] = int(sat(rnd(sum(int(f[n]) * near_i[n] - int(g[n]) * near_q[n]
                                        for n in range(len(OUTLIER_FILL))), 14), 18))
             seq_q[j] = int(sat(rnd(sum(int(f[n]) * near_q[n] + int(g[n]) * near_i[n]
                                        for n in range(len(OUTLIER_FILL))), 14), 18))
+    return standing
 
 
 def leave_one_out_scale(row):
@@ -386,8 +394,8 @@ class Estimator:
 
     # On the Dx·Dy grid the leave-one-out rows cannot follow a channel that fills the class
     # band, so a grid residual above four times the CP reference after the CP cells below it
-    # is replaced by that reference.
-    def _limit(self, grid, cp, exponent, limited):
+    # is replaced by that reference. A pilot that stands out keeps its residual.
+    def _limit(self, grid, cp, exponent, limited, standing=()):
         out = []
         cp = sorted(cp)
         index = 0
@@ -397,7 +405,8 @@ class Estimator:
                 index += 1
             reference = self._aligned(self.cp_reference, exponent)
             # a replaced residual also caps its group state at the reference
-            if limited and reference is not None and e > 4 * reference:
+            if (limited and reference is not None and e > 4 * reference
+                    and sp not in standing):
                 out.append((sp, reference, reference))
             else:
                 out.append((sp, e))
@@ -494,6 +503,7 @@ class Estimator:
         else:
             loo_scale = [[leave_one_out_scale_2d(row, j) for j in range(c2.DY)] for row in loo]
         residuals = []
+        standing = set()
         grid_i = np.zeros(GRID_VALUES, dtype=np.int64)
         grid_q = np.zeros(GRID_VALUES, dtype=np.int64)
 
@@ -573,7 +583,8 @@ class Estimator:
                 self._predict(seq_i, seq_q, VIRTUAL, 1, -1)
             if predict and b == c2.SPAN_CELLS - 1 and not edge_b:
                 self._predict(seq_i, seq_q, len(grid) - 1 - VIRTUAL, -1, +1)
-            replace_outliers(seq_i, seq_q, len(inner), fclass)
+            marked = replace_outliers(seq_i, seq_q, len(inner), fclass)
+            standing.update(int(x[j]) for j in marked)
 
             cells = np.arange(a, b + 1)
             q = (cells + g0) // period
@@ -636,7 +647,8 @@ class Estimator:
             dq = int(l_q[sp]) - int(h_q[sp])
             cp_residuals.append((sp, min(NVAR_MAX, ((di * di + dq * dq) * CP_NOISE_SCALE
                                                     + (1 << 15)) >> 16)))
-        residuals = self._limit(residuals, cp_residuals, exponent, period == dx * c2.DY)
+        residuals = self._limit(residuals, cp_residuals, exponent, period == dx * c2.DY,
+                                standing)
 
         # each cell reads its group as the symbol started and the global state so far
         global_read, group_read = self._update(residuals, exponent)
