@@ -12,5 +12,8 @@ bind cpd_est_outlier cpd_est_outlier_chk u_outlier_chk (
     .pending     (queue_pending),
     .queue_wr    (queue_wr),
     .queue_rd    (queue_rd),
-    .out_valid   (out_valid)
+    .out_valid   (out_valid),
+    .eligible    (s4_entry.eligible),
+    .stands_out  (stands_out),
+    .outlier     (outlier)
 );

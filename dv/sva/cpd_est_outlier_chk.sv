@@ -15,7 +15,10 @@ module cpd_est_outlier_chk #(
     input logic [QUEUE_DEPTH-1:0] pending,
     input logic [  QUEUE_PTR_W:0] queue_wr,
     input logic [  QUEUE_PTR_W:0] queue_rd,
-    input logic                   out_valid
+    input logic                   out_valid,
+    input logic                   eligible,
+    input logic                   stands_out,
+    input logic                   outlier
 );
 
   logic [QUEUE_PTR_W:0] used;
@@ -51,5 +54,18 @@ module cpd_est_outlier_chk #(
   a_empty_at_start :
   assert property (@(posedge clk) disable iff (!rst_n) symbol_start |-> queue_wr == queue_rd)
   else $error("cpd_est_outlier_chk: %0d entries left at the symbol start", used);
+
+  // ---------------------------------------------------------------------------
+  // Stand-out mark
+  // ---------------------------------------------------------------------------
+  a_mark_eligible :
+  assert property (@(posedge clk) disable iff (!rst_n || symbol_start)
+      push && stands_out |-> eligible)
+  else $error("cpd_est_outlier_chk: mark on an entry the rule does not judge");
+
+  a_outlier_stands_out :
+  assert property (@(posedge clk) disable iff (!rst_n || symbol_start)
+      push && outlier |-> stands_out)
+  else $error("cpd_est_outlier_chk: pilot replaced without meeting the first bound");
 
 endmodule
