@@ -4,7 +4,7 @@
 
 bind cpd_fe cpd_fe_chk u_fe_chk (
     .clk               (clk),
-    .rst_n             (chain_rst_n),
+    .rst_n             (rst_n && chain_rst_n),
     .in_valid          (in.valid),
     .rate_valid        (rate_valid),
     .rate_drop         (rate_drop),

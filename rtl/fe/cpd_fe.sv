@@ -15,6 +15,7 @@ module cpd_fe
 );
 
   logic                      chain_rst_n;
+  logic                      restart_now;
   logic                      restart_pulse;
 
   logic                      rate_valid;
@@ -30,12 +31,12 @@ module cpd_fe
 
   logic                      iq_valid;
   logic                      iq_early_valid;
-  fe_sample_t                iq_early_i;
-  // The mixer takes the in-phase part from the early port
+  fe_sample_t                iq_serial;
+  // The mixer takes both parts from the serial port
   /* verilator lint_off UNUSEDSIGNAL */
   fe_sample_t                iq_i;
-  /* verilator lint_on UNUSEDSIGNAL */
   fe_sample_t                iq_q;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic signed  [  IQ_W-1:0] iq_gain;
   logic signed  [  IQ_W-1:0] iq_phase;
 
@@ -132,7 +133,7 @@ module cpd_fe
       .gain_value (cfg_bus.cfg.iq_gain_value),
       .phase_value(cfg_bus.cfg.iq_phase_value),
       .early_valid(iq_early_valid),
-      .early_i    (iq_early_i),
+      .serial     (iq_serial),
       .out_valid  (iq_valid),
       .out_i      (iq_i),
       .out_q      (iq_q),
@@ -171,9 +172,8 @@ module cpd_fe
       .clk        (clk),
       .rst_n      (chain_rst_n),
       .early_valid(iq_early_valid),
-      .early_i    (iq_early_i),
       .in_valid   (iq_valid),
-      .in_q       (iq_q),
+      .serial     (iq_serial),
       .cosine     (cosine),
       .sine       (sine),
       .out_valid  (mix_valid),
@@ -252,16 +252,21 @@ module cpd_fe
   end
 
   // The whole chain behind the rate check restarts in the clock after sample
-  // J - 1 is accepted, so sample J enters it as sample 0.
+  // J - 1 is accepted, so sample J enters it as sample 0. The chain reset is a
+  // register of its own, which follows rst_n a clock late, so that neither
+  // the reset port nor the restart compare drives the chain's reset tree.
+  assign restart_now = restart_pending && rate_valid && (accept_count == restart_index);
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       restart_pulse <= 1'b0;
+      chain_rst_n   <= 1'b0;
     end else begin
-      restart_pulse <= restart_pending && rate_valid && (accept_count == restart_index);
+      restart_pulse <= restart_now;
+      chain_rst_n   <= !restart_now;
     end
   end
 
-  assign chain_rst_n  = rst_n && !restart_pulse;
   assign loop.restart = restart_pulse;
 
   cpd_fe_farrow u_farrow (

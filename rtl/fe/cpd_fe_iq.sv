@@ -20,7 +20,7 @@ module cpd_fe_iq
     input logic signed [    IQ_W-1:0] phase_value,
 
     output logic                   early_valid,
-    output fe_sample_t             early_i,
+    output fe_sample_t             serial,
     output logic                   out_valid,
     output fe_sample_t             out_i,
     output fe_sample_t             out_q,
@@ -49,6 +49,7 @@ module cpd_fe_iq
   product_t                  product_q;
   product_t                  product_i;
   fe_sample_t                delayed_i;
+  fe_sample_t                corrected_q;
   logic                      error_valid;
   pair_t                     pair_sum;
   pair_t                     pair_diff;
@@ -70,7 +71,6 @@ module cpd_fe_iq
   assign gain = override ? gain_value : gain_acc[IQ_ACC_W-1-:IQ_W];
   assign phase = override ? phase_value : phase_acc[IQ_ACC_W-1-:IQ_W];
   assign early_valid = product_valid;
-  assign early_i = delayed_i;
   // 2^15 + G, written as a bit pattern to keep the adder off the multiplier input
   assign scale = {1'b0, ~gain[IQ_W-1], gain[IQ_W-2:0]};
 
@@ -89,10 +89,22 @@ module cpd_fe_iq
     end
   end
 
+  assign corrected_q = saturate(round_shift(wide_t'(product_q) - wide_t'(product_i), CORR_SHIFT));
+
   always_ff @(posedge clk) begin
     if (product_valid) begin
       out_i <= delayed_i;
-      out_q <= saturate(round_shift(wide_t'(product_q) - wide_t'(product_i), CORR_SHIFT));
+      out_q <= corrected_q;
+    end
+  end
+
+  // Mixer operand, the in-phase part and then the quadrature part. It is a
+  // register of its own to keep any select off the mixer multiplier inputs.
+  always_ff @(posedge clk) begin
+    if (in_valid) begin
+      serial <= in_i;
+    end else if (product_valid) begin
+      serial <= corrected_q;
     end
   end
 

@@ -10,9 +10,8 @@ module cpd_fe_mixer
     input logic rst_n,
 
     input logic       early_valid,
-    input fe_sample_t early_i,
     input logic       in_valid,
-    input fe_sample_t in_q,
+    input fe_sample_t serial,
     input trig_t      cosine,
     input trig_t      sine,
 
@@ -25,34 +24,30 @@ module cpd_fe_mixer
 
   typedef logic signed [PRODUCT_W-1:0] product_t;
 
-  logic       product_valid;
-  product_t   i_cos;
-  product_t   q_sin;
-  product_t   q_cos;
-  product_t   i_sin;
+  logic     product_valid;
+  product_t i_cos;
+  product_t q_sin;
+  product_t q_cos;
+  product_t i_sin;
 
-  // The in-phase part arrives a clock before the quadrature part, so two
-  // multipliers serve both. Samples are at least four clocks apart.
-  fe_sample_t sample;
-  trig_t      first_trig;
-  trig_t      second_trig;
-  product_t   first_product;
-  product_t   second_product;
+  // The in-phase part arrives on the serial port a clock before the
+  // quadrature part, so two multipliers serve both. Samples are at least four
+  // clocks apart. Both operands come straight from registers, because the
+  // multiplier alone takes most of the clock at the slow corner.
+  product_t cosine_product;
+  product_t sine_product;
 
-  assign sample         = early_valid ? early_i : in_q;
-  assign first_trig     = early_valid ? cosine : sine;
-  assign second_trig    = early_valid ? sine : cosine;
-  assign first_product  = sample * first_trig;
-  assign second_product = sample * second_trig;
+  assign cosine_product = serial * cosine;
+  assign sine_product   = serial * sine;
 
   always_ff @(posedge clk) begin
     if (early_valid) begin
-      i_cos <= first_product;
-      i_sin <= second_product;
+      i_cos <= cosine_product;
+      i_sin <= sine_product;
     end
     if (in_valid) begin
-      q_sin <= first_product;
-      q_cos <= second_product;
+      q_cos <= cosine_product;
+      q_sin <= sine_product;
     end
   end
 

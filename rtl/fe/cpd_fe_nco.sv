@@ -55,8 +55,8 @@ module cpd_fe_nco
   logic signed [     DELTA_W-1:0] next_delta;
   product_t                       next_slope_sine;
   product_t                       next_slope_cosine;
+  logic        [      SINE_W-1:0] slope_entry;
   product_t                       slope_product;
-
 
   trig_t                          fine_sine;
   trig_t                          fine_cosine;
@@ -96,7 +96,7 @@ module cpd_fe_nco
   assign address = taylor_valid ? ~phase[SINE_ADDR_W+FINE_W-1:FINE_W]
                                 : phase[SINE_ADDR_W+FINE_W-1:FINE_W];
   assign table_value = sine_entry(address);
-  assign slope_product = next_delta * $signed({1'b0, taylor_valid ? next_sine : next_cosine});
+  assign slope_product = next_delta * $signed({1'b0, slope_entry});
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -119,6 +119,15 @@ module cpd_fe_nco
       if (trig_valid) begin
         next_slope_sine <= slope_product;
       end
+    end
+  end
+
+  // Multiplier operand, the sine entry and then the cosine entry. It repeats
+  // the table output in a register of its own to keep the strobe select off
+  // the multiplier input.
+  always_ff @(posedge clk) begin
+    if (look_valid || taylor_valid) begin
+      slope_entry <= table_value;
     end
   end
 

@@ -520,9 +520,10 @@ module cpd_regs
     end
   end
 
+  // The units take their reset from this register alone, so they enter the
+  // hard reset a clock after rst_n and the port drives no reset tree.
   assign shadow_load = !dp_rst_n_q && !run_next;
-  // Gated with the hard reset so the units are in reset from the first edge
-  assign dp_rst_n    = rst_n && dp_rst_n_q;
+  assign dp_rst_n    = dp_rst_n_q;
 
   // ---------------------------------------------------------------------------
   // Sequencer
