@@ -264,6 +264,10 @@ The datapath reset is asserted during the hard reset, for 4 clocks after a 1 is 
 flight are discarded, not flushed. The sequence number, the sample count of the manual
 timing and l restart when the datapath reset ends.
 
+The units take the datapath reset from a register, which follows ``rst_n`` by one clock
+(section `Datapath reset`_), so they are reset from the second clock edge at which ``rst_n``
+is low. ``rst_n`` must therefore be held low for at least 2 clocks.
+
 No port accepts a transfer while the logic behind it is in reset. During the hard reset
 ``pready`` and ``m_axis_tvalid`` are low and input samples are ignored. During the datapath
 reset input samples are ignored, the APB slave works normally, and an APB access in flight

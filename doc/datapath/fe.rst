@@ -38,6 +38,10 @@ A strobe is accepted when no strobe was accepted in the three clocks before it. 
 strobe is dropped, and ``fe_events[EV_INPUT_RATE]`` pulses in the clock after it. The first
 strobe after the datapath reset is always accepted, including one in the first clock.
 
+The stages behind the check take the datapath reset and the restart from one register of
+the front end, so they enter and leave the datapath reset a clock after the check. An
+accepted sample reaches them a clock after its strobe, when they are already out of reset.
+
 DC removal
 ~~~~~~~~~~
 
@@ -415,7 +419,7 @@ phase step, from one table and one multiplier. Their rows give the latest clocks
 when samples are exactly four clocks apart. After a reset they hold the terms of phase 0. Because samples are at least four
 clocks apart, the IQ stage serves its correction and loop products from the same two
 multipliers, the mixer forms the products of c_I a clock before those of c_Q on two
-multipliers, and the AGC serves its gain and power products from two multipliers.
+multipliers, which take both parts from one register of the IQ stage, and the AGC serves its gain and power products from two multipliers.
 Bound assertions check that no two of these steps fall in one clock. The delay line of the
 resampler holds still while the four branch operands are loaded, so the pair sums and
 differences are formed from the line as each operand is loaded.

@@ -25,29 +25,39 @@ module cpd_eq_chk
     input logic        [ COUNT_W-1:0] fifo_count
 );
 
+  // The unit reset is driven from a register, which holds a random value until
+  // the first clock edge. The checks therefore wait for a clock of reset.
+  logic reset_seen = 1'b0;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      reset_seen <= 1'b1;
+    end
+  end
+
   // Output held until taken
   a_out_hold :
-  assert property (@(posedge clk) disable iff (!rst_n) out_valid && !out_ready |=> out_valid)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) out_valid && !out_ready |=> out_valid)
   else $error("equalizer withdrew a presented cell");
 
   a_out_stable :
-  assert property (@(posedge clk) disable iff (!rst_n) out_valid && !out_ready |=> $stable(
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) out_valid && !out_ready |=> $stable(
       {out_i, out_q, out_weight, out_span, out_last}
   ))
   else $error("equalizer changed a presented cell");
 
   // Credit never exceeds the output FIFO
   a_credit :
-  assert property (@(posedge clk) disable iff (!rst_n) committed <= 5'(FIFO_DEPTH))
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) committed <= 5'(FIFO_DEPTH))
   else $error("equalizer committed more cells than its FIFO holds");
 
   // Output FIFO bounds
   a_fifo_room :
-  assert property (@(posedge clk) disable iff (!rst_n) fifo_push |-> fifo_count < COUNT_W'(FIFO_DEPTH))
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) fifo_push |-> fifo_count < COUNT_W'(FIFO_DEPTH))
   else $error("equalizer output FIFO overflow");
 
   a_fifo_pop :
-  assert property (@(posedge clk) disable iff (!rst_n) fifo_pop |-> fifo_count != '0)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) fifo_pop |-> fifo_count != '0)
   else $error("equalizer output FIFO popped while empty");
 
   // No acceptance during reset
@@ -56,6 +66,6 @@ module cpd_eq_chk
   else $error("equalizer ready during reset");
 
   c_stall :
-  cover property (@(posedge clk) disable iff (!rst_n) out_valid && !out_ready);
+  cover property (@(posedge clk) disable iff (!rst_n || !reset_seen) out_valid && !out_ready);
 
 endmodule

@@ -49,6 +49,16 @@ module cpd_est_hold_chk
     input logic                           out_flushed
 );
 
+  // The unit reset is driven from a register, which holds a random value until
+  // the first clock edge. The checks therefore wait for a clock of reset.
+  logic reset_seen = 1'b0;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      reset_seen <= 1'b1;
+    end
+  end
+
   localparam int unsigned ORDER_DEPTH = 8;
   localparam int unsigned ORDER_PTR_W = 3;
 
@@ -61,21 +71,21 @@ module cpd_est_hold_chk
   else $error("timeline active in reset");
 
   a_arrive_join :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
     arriving && cell_valid && cell_ready |-> arrive_span == cell_span)
   else $error("arriving class span %0d does not match cell span %0d", arrive_span, cell_span);
 
   a_emit_join :
-  assert property (@(posedge clk) disable iff (!rst_n) fifo_pop |-> emit_span == fifo_span)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) fifo_pop |-> emit_span == fifo_span)
   else $error("emitted class span %0d does not match cell span %0d", emit_span, fifo_span);
 
   a_fifo_bound :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
     fifo_push |-> fifo_count < 5'(HOLD_FIFO_DEPTH) || fifo_pop)
   else $error("emitted cell FIFO overflow");
 
   a_fifo_underflow :
-  assert property (@(posedge clk) disable iff (!rst_n) fifo_pop |-> fifo_count != '0)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) fifo_pop |-> fifo_count != '0)
   else $error("emitted cell FIFO underflow");
 
   // ---------------------------------------------------------------------------
@@ -87,12 +97,12 @@ module cpd_est_hold_chk
                           write_slot + HOLD_SLOT_W'(HOLD_SLOTS) - head;
 
   a_slot_range :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
     held <= HOLD_COUNT_W'(HOLD_SLOTS) && head < HOLD_SLOT_W'(HOLD_SLOTS))
   else $error("slot state out of range, head %0d held %0d", head, held);
 
   a_write_owned :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
     start_arrival |-> (held == HOLD_COUNT_W'(HOLD_SLOTS)) ? write_slot == head :
                       write_distance == HOLD_SLOT_W'(held))
   else $error("arriving symbol given held slot %0d, head %0d held %0d", write_slot, head, held);
@@ -114,19 +124,19 @@ module cpd_est_hold_chk
   end
 
   a_read_before_write :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
     buffer_write && run_emit |-> read_open && read_addr == buffer_addr)
   else $error("buffer word %0d overwritten before it was read", buffer_addr);
 
   a_single_port :
-  assert property (@(posedge clk) disable iff (!rst_n) !(buffer_read && buffer_write))
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) !(buffer_read && buffer_write))
   else $error("buffer read and write in one clock");
 
   // ---------------------------------------------------------------------------
   // Output handshake and whole-symbol merge
   // ---------------------------------------------------------------------------
   a_out_hold :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
     out_valid && !out_ready |=> out_valid && $stable(
       out_span
   ) && $stable(
@@ -161,19 +171,19 @@ module cpd_est_hold_chk
   end
 
   a_merge_first :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
     out_valid && out_ready && out_first |-> !open && out_span == '0)
   else $error("symbol %0d starts inside symbol %0d", out_desc.seq, open_seq);
 
   a_merge_next :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
     out_valid && out_ready && !out_first |->
       open && out_span == last_span + 1'b1 && out_desc.seq == open_seq && out_two_d == open_two_d &&
       out_flushed == open_flushed)
   else $error("cell %0d of symbol %0d breaks symbol %0d", out_span, out_desc.seq, open_seq);
 
   a_merge_last :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
     out_valid && out_last |-> out_span == span_t'(SPAN_CELLS - 1))
   else $error("last cell at span %0d", out_span);
 
@@ -213,11 +223,11 @@ module cpd_est_hold_chk
   assign expected_seq = (order_count == '0) ? cell_desc.seq : order[order_read];
 
   a_no_duplicate :
-  assert property (@(posedge clk) disable iff (!rst_n) data_out |-> order_count != '0 || data_in)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) data_out |-> order_count != '0 || data_in)
   else $error("data symbol %0d emitted that never arrived", out_desc.seq);
 
   a_in_order :
-  assert property (@(posedge clk) disable iff (!rst_n) data_out |-> out_desc.seq == expected_seq)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) data_out |-> out_desc.seq == expected_seq)
   else $error("data symbol %0d emitted, %0d expected", out_desc.seq, expected_seq);
 
   // An arriving data symbol releases at most one held symbol, at a break too
@@ -244,11 +254,11 @@ module cpd_est_hold_chk
   end
 
   a_one_release :
-  assert property (@(posedge clk) disable iff (!rst_n) taking && data_out |-> !released)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) taking && data_out |-> !released)
   else $error("second data symbol %0d emitted while one symbol arrives", out_desc.seq);
 
   a_no_loss :
-  assert property (@(posedge clk) disable iff (!rst_n) order_count <= (ORDER_PTR_W + 1)'(HOLD_SLOTS + 2))
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) order_count <= (ORDER_PTR_W + 1)'(HOLD_SLOTS + 2))
   else $error("%0d data symbols in the timeline", order_count);
 
 endmodule

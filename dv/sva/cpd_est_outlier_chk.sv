@@ -18,6 +18,16 @@ module cpd_est_outlier_chk #(
     input logic                   out_valid
 );
 
+  // The unit reset is driven from a register, which holds a random value until
+  // the first clock edge. The checks therefore wait for a clock of reset.
+  logic reset_seen = 1'b0;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      reset_seen <= 1'b1;
+    end
+  end
+
   logic [QUEUE_PTR_W:0] used;
 
   assign used = queue_wr - queue_rd;
@@ -26,17 +36,17 @@ module cpd_est_outlier_chk #(
   // Occupancy
   // ---------------------------------------------------------------------------
   a_room :
-  assert property (@(posedge clk) disable iff (!rst_n || symbol_start)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen || symbol_start)
       push && !out_valid |-> used < (QUEUE_PTR_W + 1)'(QUEUE_DEPTH))
   else $error("cpd_est_outlier_chk: entry pushed into a full queue");
 
   a_used :
-  assert property (@(posedge clk) disable iff (!rst_n || symbol_start)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen || symbol_start)
       used <= (QUEUE_PTR_W + 1)'(QUEUE_DEPTH - 1))
   else $error("cpd_est_outlier_chk: %0d entries queued", used);
 
   a_slot_free :
-  assert property (@(posedge clk) disable iff (!rst_n || symbol_start)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen || symbol_start)
       push |-> !pending[write_slot])
   else $error("cpd_est_outlier_chk: slot %0d overwritten while its outlier waits", write_slot);
 
@@ -44,12 +54,12 @@ module cpd_est_outlier_chk #(
   // Replacement
   // ---------------------------------------------------------------------------
   a_valid_only_resolved :
-  assert property (@(posedge clk) disable iff (!rst_n) out_valid |-> !pending[read_slot])
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) out_valid |-> !pending[read_slot])
   else $error("cpd_est_outlier_chk: replaced entry left before its fill");
 
   // Every segment ends in virtual points, so no entry waits past its symbol
   a_empty_at_start :
-  assert property (@(posedge clk) disable iff (!rst_n) symbol_start |-> queue_wr == queue_rd)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) symbol_start |-> queue_wr == queue_rd)
   else $error("cpd_est_outlier_chk: %0d entries left at the symbol start", used);
 
 endmodule

@@ -61,110 +61,120 @@ module cpd_fe_chk
     input logic        [ IRQ_W-1:0] events
 );
 
+  // The unit reset is driven from a register, which holds a random value until
+  // the first clock edge. The checks therefore wait for a clock of reset.
+  logic reset_seen = 1'b0;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      reset_seen <= 1'b1;
+    end
+  end
+
   localparam logic [IRQ_W-1:0] FE_EVENTS = (IRQ_W'(1) << EV_INPUT_RATE) | (IRQ_W'(1) << EV_CLIP);
 
   // ---------------------------------------------------------------------------
   // Spacing, at most one sample in any four clocks
   // ---------------------------------------------------------------------------
   a_rate_spacing :
-  assert property (@(posedge clk) disable iff (!rst_n) rate_valid |=> !rate_valid [* 3])
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) rate_valid |=> !rate_valid [* 3])
   else $error("cpd_fe_chk: accepted samples closer than 4 clocks");
 
   a_mix_spacing :
-  assert property (@(posedge clk) disable iff (!rst_n) mix_valid |=> !mix_valid [* 3])
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) mix_valid |=> !mix_valid [* 3])
   else $error("cpd_fe_chk: mixer outputs closer than 4 clocks");
 
   a_interp_spacing :
-  assert property (@(posedge clk) disable iff (!rst_n) interp_valid |=> !interp_valid [* 3])
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) interp_valid |=> !interp_valid [* 3])
   else $error("cpd_fe_chk: interpolated samples closer than 4 clocks");
 
   a_out_spacing :
-  assert property (@(posedge clk) disable iff (!rst_n) out_valid |=> !out_valid [* 3])
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) out_valid |=> !out_valid [* 3])
   else $error("cpd_fe_chk: output strobes closer than 4 clocks");
 
   // The IQ and AGC multipliers serve one step per clock
   a_iq_share :
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(iq_share_uses))
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) $onehot0(iq_share_uses))
   else $error("cpd_fe_chk: IQ correction and estimation products in one clock");
 
   a_mix_share :
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(mix_share_uses))
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) $onehot0(mix_share_uses))
   else $error("cpd_fe_chk: in-phase and quadrature mixer products in one clock");
 
   a_agc_share :
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(agc_share_uses))
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) $onehot0(agc_share_uses))
   else $error("cpd_fe_chk: AGC gain, square and step products in one clock");
 
   // Every DC update lands with the hold decision of its own sample, in the
   // clock before the next sample can be accepted
   a_dc_hold_aligned :
-  assert property (@(posedge clk) disable iff (!rst_n) dc_update_last |-> dc_hold_valid)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) dc_update_last |-> dc_hold_valid)
   else $error("cpd_fe_chk: DC update without its hold decision");
 
   a_dc_hold_spacing :
-  assert property (@(posedge clk) disable iff (!rst_n) rate_valid |-> ##3 dc_hold_valid)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) rate_valid |-> ##3 dc_hold_valid)
   else $error("cpd_fe_chk: DC hold decision not three clocks after the sample");
 
   // ---------------------------------------------------------------------------
   // Rate check
   // ---------------------------------------------------------------------------
   a_drop_after_strobe :
-  assert property (@(posedge clk) disable iff (!rst_n) rate_drop |-> $past(in_valid))
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) rate_drop |-> $past(in_valid))
   else $error("cpd_fe_chk: rate event without a strobe");
 
   a_drop_or_accept :
-  assert property (@(posedge clk) disable iff (!rst_n) in_valid |=> rate_valid != rate_drop)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) in_valid |=> rate_valid != rate_drop)
   else $error("cpd_fe_chk: strobe neither accepted nor dropped");
 
   a_drop_close :
-  assert property (@(posedge clk) disable iff (!rst_n) rate_valid ##1 in_valid |=> rate_drop)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) rate_valid ##1 in_valid |=> rate_drop)
   else $error("cpd_fe_chk: strobe one clock after an accepted one not dropped");
 
   // ---------------------------------------------------------------------------
   // Pipeline alignment
   // ---------------------------------------------------------------------------
   a_trig_aligned :
-  assert property (@(posedge clk) disable iff (!rst_n) trig_valid == iq_valid)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) trig_valid == iq_valid)
   else $error("cpd_fe_chk: NCO sine and cosine not aligned with the corrected sample");
 
   a_fire_on_sample :
-  assert property (@(posedge clk) disable iff (!rst_n) fire |-> mix_valid)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) fire |-> mix_valid)
   else $error("cpd_fe_chk: resampler fired without an input sample");
 
   // The four branch clocks of one output end before the next output starts
   a_branch_free :
-  assert property (@(posedge clk) disable iff (!rst_n) fire_q |-> !branch_run || branch == 2'd3)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) fire_q |-> !branch_run || branch == 2'd3)
   else $error("cpd_fe_chk: branch filters still busy at the next output");
 
   a_branch_sequence :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
     fire_q |=> branch_run && branch == 2'd0 ##1 branch == 2'd1 ##1 branch == 2'd2
                ##1 branch == 2'd3)
   else $error("cpd_fe_chk: branch filters out of order");
 
   // The gain of a sample must include the update of the one before
   a_agc_update_in_place :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
     interp_valid |-> !agc_level_valid && !out_valid && !agc_step_valid)
   else $error("cpd_fe_chk: AGC sample arrived before the previous loop update");
 
   a_out_after_fire :
-  assert property (@(posedge clk) disable iff (!rst_n) fire |-> ##9 interp_valid)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) fire |-> ##9 interp_valid)
   else $error("cpd_fe_chk: interpolated sample missing 9 clocks after the fire");
 
   // ---------------------------------------------------------------------------
   // Registers and events
   // ---------------------------------------------------------------------------
   a_step_floor :
-  assert property (@(posedge clk) disable iff (!rst_n) step >= STEP_MIN)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) step >= STEP_MIN)
   else $error("cpd_fe_chk: step below one input sample");
 
   a_gain_floor :
-  assert property (@(posedge clk) disable iff (!rst_n) !agc_override |-> agc_gain != '0)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) !agc_override |-> agc_gain != '0)
   else $error("cpd_fe_chk: AGC gain reached zero");
 
   a_iq_known :
-  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(iq_gain))
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) !$isunknown(iq_gain))
   else $error("cpd_fe_chk: IQ gain unknown");
 
   // ---------------------------------------------------------------------------
@@ -173,31 +183,31 @@ module cpd_fe_chk
   localparam elem_index_t HISTORY_REACH = elem_index_t'(16);
 
   a_post_reachable :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
     post_new |-> post_late || (post_age == '0) || post_age[ELEM_IDX_W-1])
   else $error("cpd_fe_chk: correction names an output formed too long ago");
 
   a_post_late_step :
-  assert property (@(posedge clk) disable iff (!rst_n) post_new && post_late |-> post_step == step)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) post_new && post_late |-> post_step == step)
   else $error("cpd_fe_chk: late correction changes the step");
 
   a_post_late_jump :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
     post_new && post_late |-> post_advance == post_step)
   else $error("cpd_fe_chk: late correction carries a position step");
 
   a_post_in_time :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
     fire && post_pending && (out_count == post_index) |-> post_armed)
   else $error("cpd_fe_chk: correction arrived too close to its output");
 
   a_restart_reachable :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
     restart_new |-> restart_late || (restart_age == '0) || restart_age[ELEM_IDX_W-1])
   else $error("cpd_fe_chk: restart names an output formed too long ago");
 
   a_history_reach :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
     post_new && post_late |-> post_age <= HISTORY_REACH)
   else $error("cpd_fe_chk: late correction beyond the base history");
 
@@ -209,16 +219,16 @@ module cpd_fe_chk
   assign restart_ahead = restart_load_index - accept_count;
 
   a_word_ahead :
-  assert property (@(posedge clk) disable iff (!rst_n) word_load |-> !word_ahead[INPUT_INDEX_W-1])
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) word_load |-> !word_ahead[INPUT_INDEX_W-1])
   else $error("cpd_fe_chk: word handed over after its input sample");
 
   a_restart_ahead :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
     restart_load |-> !restart_ahead[INPUT_INDEX_W-1])
   else $error("cpd_fe_chk: restart handed over after its input sample");
 
   a_events_own :
-  assert property (@(posedge clk) disable iff (!rst_n) (events & ~FE_EVENTS) == '0)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) (events & ~FE_EVENTS) == '0)
   else $error("cpd_fe_chk: event outside the front-end set");
 
 endmodule

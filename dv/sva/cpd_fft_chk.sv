@@ -73,6 +73,16 @@ module cpd_fft_chk
     input logic        [IRQ_W-1:0] fft_events
 );
 
+  // The unit reset is driven from a register, which holds a random value until
+  // the first clock edge. The checks therefore wait for a clock of reset.
+  logic reset_seen = 1'b0;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      reset_seen <= 1'b1;
+    end
+  end
+
   localparam int unsigned BFLY_TOTAL = STAGES * BFLY_COUNT;
   localparam int unsigned CIR_BFLY_TOTAL = (STAGES - CIR_FIRST_STAGE) * CIR_BFLY_COUNT;
   localparam int unsigned DRAIN_DEPTH = 4;
@@ -85,45 +95,45 @@ module cpd_fft_chk
   // Buffer ownership
   // ---------------------------------------------------------------------------
   a_roles_distinct :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
     fill_id != result_id && fill_id != spare_id && result_id != spare_id
     && fill_id < BUF_W'(BUFFERS) && result_id < BUF_W'(BUFFERS) && spare_id < BUF_W'(BUFFERS))
   else $error("cpd_fft_chk: buffer roles are not a permutation");
 
   for (genvar u = 0; u < BUFFERS; u++) begin : g_buffer
     a_fill_owner :
-    assert property (@(posedge clk) disable iff (!rst_n) fill_sel[u] |-> fill_id == BUF_W'(u))
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) fill_sel[u] |-> fill_id == BUF_W'(u))
     else $error("cpd_fft_chk: input writes buffer %0d it does not own", u);
 
     a_xform_owner :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       xread_sel[u] || xwrite_sel[u] |-> fill_id != BUF_W'(u)
                                         && (result_state == RES_BUSY
                                             || (result_state == RES_IDLE && cir_state == CIR_XFORM)))
     else $error("cpd_fft_chk: transform touches buffer %0d outside its pass", u);
 
     a_result_owner :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       result_sel[u] |-> result_id == BUF_W'(u)
                        && (result_state == RES_HELD || result_state == RES_DRAIN
                            || (result_state == RES_IDLE && cir_state == CIR_STREAM)))
     else $error("cpd_fft_chk: result read of buffer %0d while not held", u);
 
     a_load_owner :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       load_sel[u] |-> spare_id == BUF_W'(u) && result_state == RES_IDLE
                      && (cir_state == CIR_LOAD || cir_state == CIR_XFORM))
     else $error("cpd_fft_chk: grid written to buffer %0d outside the CIR load", u);
 
     a_buffer_once :
-    assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) $onehot0(
         {fill_sel[u], load_sel[u], xread_sel[u], xwrite_sel[u], result_sel[u]}
     ))
     else $error("cpd_fft_chk: buffer %0d used by two owners in one clock", u);
 
     for (genvar b = 0; b < BANKS; b++) begin : g_bank
       a_bank_once :
-      assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
+      assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) $onehot0(
           {
             fill_sel[u] && fill_bank == 2'(b),
             load_sel[u] && load_bank == 2'(b),
@@ -153,7 +163,7 @@ module cpd_fft_chk
   end
 
   a_done_after_stages :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
     xform_done |-> issued == BFLY_TOTAL && written == BFLY_TOTAL)
   else $error("cpd_fft_chk: done after %0d issued, %0d written butterflies", issued, written);
 
@@ -163,12 +173,12 @@ module cpd_fft_chk
   assign peak_update = peak_valid || peak_first;
 
   a_peak_after_write :
-  assert property (@(posedge clk) disable iff (!rst_n) peak_update |-> $past(write_valid))
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) peak_update |-> $past(write_valid))
   else $error("cpd_fft_chk: peak updated without a butterfly write");
 
   // A symbol transform starts two clocks after its accept, whatever the slot does
   a_accept_issue :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
     accept_symbol |-> ##2 issue_valid && issue_first && issue_stage == '0)
   else $error("cpd_fft_chk: symbol transform did not start two clocks after its accept");
 
@@ -186,7 +196,7 @@ module cpd_fft_chk
   end
 
   a_cir_done_after_stages :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
     cir_xform_done |-> cir_issued == CIR_BFLY_TOTAL && cir_written == CIR_BFLY_TOTAL)
   else
     $error(
@@ -194,16 +204,16 @@ module cpd_fft_chk
     );
 
   a_cir_idle_result :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
     cir_state != CIR_IDLE |-> result_state == RES_IDLE)
   else $error("cpd_fft_chk: CIR slot in use while a symbol holds the buffers");
 
   a_done_busy :
-  assert property (@(posedge clk) disable iff (!rst_n) xform_done |-> result_state == RES_BUSY)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) xform_done |-> result_state == RES_BUSY)
   else $error("cpd_fft_chk: done without a transform");
 
   a_accept_free :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
     accept_symbol |-> result_state == RES_IDLE || result_state == RES_DRAIN || drop_take)
   else $error("cpd_fft_chk: symbol accepted over a held result");
 
@@ -211,11 +221,11 @@ module cpd_fft_chk
   // Release and probe
   // ---------------------------------------------------------------------------
   a_ready_held :
-  assert property (@(posedge clk) disable iff (!rst_n) release_ready |-> result_state == RES_HELD)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) release_ready |-> result_state == RES_HELD)
   else $error("cpd_fft_chk: release ready without a held result");
 
   a_release_stable :
-  assert property (@(posedge clk) disable iff (!rst_n) release_valid && !release_ready |=> $stable(
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) release_valid && !release_ready |=> $stable(
       {release_desc, release_drop}
   ))
   else $error("cpd_fft_chk: release descriptor or drop changed while waiting");
@@ -224,25 +234,25 @@ module cpd_fft_chk
   // Dropped release
   // ---------------------------------------------------------------------------
   a_drop_not_drained :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
     drop_take |=> result_state == RES_IDLE || result_state == RES_BUSY)
   else $error("cpd_fft_chk: dropped result went on to the drain");
 
   a_drop_frees :
-  assert property (@(posedge clk) disable iff (!rst_n) drop_take && fill_complete |-> accept_symbol)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) drop_take && fill_complete |-> accept_symbol)
   else $error("cpd_fft_chk: symbol refused in the clock of a drop");
 
   a_probe_not_draining :
-  assert property (@(posedge clk) disable iff (!rst_n) probe_req |-> result_state != RES_DRAIN)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) probe_req |-> result_state != RES_DRAIN)
   else $error("cpd_fft_chk: probe request during the drain");
 
   a_probe_answered :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
     probe_take && !drain_req |-> ##3 probe_rsp_valid)
   else $error("cpd_fft_chk: probe request without a response three clocks later");
 
   a_probe_response :
-  assert property (@(posedge clk) disable iff (!rst_n) probe_rsp_valid |-> $past(probe_take, 3))
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) probe_rsp_valid |-> $past(probe_take, 3))
   else $error("cpd_fft_chk: probe response without a request");
 
   // ---------------------------------------------------------------------------
@@ -259,24 +269,24 @@ module cpd_fft_chk
   end
 
   a_cells_held :
-  assert property (@(posedge clk) disable iff (!rst_n) cells_valid && !cells_ready |=> cells_valid)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) cells_valid && !cells_ready |=> cells_valid)
   else $error("cpd_fft_chk: cell valid withdrawn");
 
   a_cells_stable :
-  assert property (@(posedge clk) disable iff (!rst_n) cells_valid && !cells_ready |=> $stable(
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) cells_valid && !cells_ready |=> $stable(
       {cells_i, cells_q, cells_span, cells_first, cells_last, cells_desc}
   ))
   else $error("cpd_fft_chk: cell payload changed while waiting");
 
   a_cells_order :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
     cells_valid |-> cells_span == expected_span
                     && cells_first == (cells_span == '0)
                     && cells_last == (cells_span == span_t'(SPAN_CELLS - 1)))
   else $error("cpd_fft_chk: cell span %0d, expected %0d", cells_span, expected_span);
 
   a_cells_draining :
-  assert property (@(posedge clk) disable iff (!rst_n) cells_valid |-> result_state == RES_DRAIN)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) cells_valid |-> result_state == RES_DRAIN)
   else $error("cpd_fft_chk: cell outside the drain");
 
   // With ready held high a released result leaves within SPAN_CELLS + 3
@@ -295,12 +305,12 @@ module cpd_fft_chk
   end
 
   a_drain_bound :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
     result_state == RES_DRAIN && drain_ready_all |-> drain_clocks < SPAN_CELLS + 3)
   else $error("cpd_fft_chk: drain with ready high took more than %0d clocks", SPAN_CELLS + 3);
 
   a_fifo_bound :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
     drain_fill <= drain_credit && drain_credit <= 3'(DRAIN_DEPTH))
   else $error("cpd_fft_chk: drain FIFO holds %0d of %0d credits", drain_fill, drain_credit);
 
@@ -318,43 +328,43 @@ module cpd_fft_chk
   end
 
   a_grid_ready :
-  assert property (@(posedge clk) disable iff (!rst_n) $past(rst_n) |-> grid_ready)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) $past(rst_n) |-> grid_ready)
   else $error("cpd_fft_chk: grid ready low out of reset");
 
   a_cir_held :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
     cir_valid && !cir_ready |=> cir_valid || cir_abort)
   else $error("cpd_fft_chk: CIR valid withdrawn without an abort");
 
   a_cir_stable :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
     cir_valid && !cir_ready ##1 cir_valid |-> $stable(
       {cir_i, cir_q, cir_bin, cir_last, cir_exponent}
   ))
   else $error("cpd_fft_chk: CIR payload changed while waiting");
 
   a_cir_order :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
     cir_valid |-> cir_bin == expected_bin && cir_last == (cir_bin == 10'(CIR_N - 1)))
   else $error("cpd_fft_chk: CIR bin %0d, expected %0d", cir_bin, expected_bin);
 
   a_cir_streaming :
-  assert property (@(posedge clk) disable iff (!rst_n) cir_valid |-> cir_state == CIR_STREAM)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) cir_valid |-> cir_state == CIR_STREAM)
   else $error("cpd_fft_chk: CIR bin outside the stream phase");
 
   a_cir_abort_quiet :
-  assert property (@(posedge clk) disable iff (!rst_n) cir_abort |-> !cir_valid)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) cir_abort |-> !cir_valid)
   else $error("cpd_fft_chk: CIR valid together with the abort");
 
   a_grid_quiet :
-  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(grid_valid))
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) !$isunknown(grid_valid))
   else $error("cpd_fft_chk: grid valid unknown");
 
   // ---------------------------------------------------------------------------
   // Events
   // ---------------------------------------------------------------------------
   a_events_overrun_only :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
     (fft_events & ~(IRQ_W'(1) << EV_OVERRUN)) == '0)
   else $error("cpd_fft_chk: event other than overrun");
 

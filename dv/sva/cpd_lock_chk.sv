@@ -21,6 +21,16 @@ module cpd_lock_chk
     input lock_status_t        lock_status
 );
 
+  // The unit reset is driven from a register, which holds a random value until
+  // the first clock edge. The checks therefore wait for a clock of reset.
+  logic reset_seen = 1'b0;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      reset_seen <= 1'b1;
+    end
+  end
+
   // Once locked, every symbol that the frequency detector judges must stay
   // within the bound. Tests that break lock on purpose turn it off with
   // +no_phase_bound, as for the loop checker.
@@ -29,7 +39,7 @@ module cpd_lock_chk
   initial phase_bound_on = !$test$plusargs("no_phase_bound");
 
   a_locked_phase_error :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
     phase_bound_on && !manual && seq_state == SEQ_LOCKED && judge && phase_judged
     |-> error_magnitude <= 17'(lock_threshold))
   else $error("cpd_lock_chk: phase error %0d above the bound in LOCKED", error_magnitude);
@@ -52,18 +62,18 @@ module cpd_lock_chk
   end
 
   a_preamble_run_unlocks :
-  assert property (@(posedge clk) disable iff (!rst_n || restart)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen || restart)
     sym_valid && sym_preamble && (preambles_in_row + 1 >= RUN_LIMIT + loss_need)
     |-> ##STATUS_DELAY !lock_status.frame_lock)
   else $error("cpd_lock_chk: frame lock kept after %0d preambles in a row", preambles_in_row + 1);
 
   a_restart_clears :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
     restart |=> !lock_status.timing_lock && !lock_status.freq_lock && !lock_status.frame_lock)
   else $error("cpd_lock_chk: lock flag kept through a restart");
 
   a_inputs_known :
-  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown({sym_valid, ratio_valid}))
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) !$isunknown({sym_valid, ratio_valid}))
   else $error("cpd_lock_chk: report strobe unknown");
 
 endmodule

@@ -32,6 +32,16 @@ module cpd_loop_chk
     input logic        [ IRQ_W-1:0] loop_events
 );
 
+  // The unit reset is driven from a register, which holds a random value until
+  // the first clock edge. The checks therefore wait for a clock of reset.
+  logic reset_seen = 1'b0;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      reset_seen <= 1'b1;
+    end
+  end
+
   // ---------------------------------------------------------------------------
   // Pass tracking
   // ---------------------------------------------------------------------------
@@ -61,43 +71,43 @@ module cpd_loop_chk
   // Pilot stream
   // ---------------------------------------------------------------------------
   a_first_closed :
-  assert property (@(posedge clk) disable iff (!rst_n) cp_valid && cp_first |-> !open)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) cp_valid && cp_first |-> !open)
   else $error("cpd_loop_chk: a pass started before the previous one ended");
 
   a_beats_fit :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
     cp_valid && open && !cp_first |-> beats < COUNT_W'(CP_SLOTS))
   else $error("cpd_loop_chk: more pilots in a pass than store slots");
 
   // The store is rewritten by a new pass, so passes must not overlap
   a_no_beat_busy :
-  assert property (@(posedge clk) disable iff (!rst_n) cp_valid |-> !busy)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) cp_valid |-> !busy)
   else $error("cpd_loop_chk: pilot beat while the previous CPE is in progress");
 
   a_atan_free :
-  assert property (@(posedge clk) disable iff (!rst_n) sum_valid |-> !atan_busy)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) sum_valid |-> !atan_busy)
   else $error("cpd_loop_chk: arctangent started while busy");
 
   // The held coarse sums are taken with the CPE
   a_coarse_ready :
-  assert property (@(posedge clk) disable iff (!rst_n) cpe_done |-> !coarse_busy)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) cpe_done |-> !coarse_busy)
   else $error("cpd_loop_chk: coarse sums not final when the CPE is done");
 
   // The frame pilots are copied from a store that holds one whole pass
   a_frame_load_idle :
-  assert property (@(posedge clk) disable iff (!rst_n) frame_load |-> !store_busy)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) frame_load |-> !store_busy)
   else $error("cpd_loop_chk: frame pilots loaded while a pass is in the store");
 
   // ---------------------------------------------------------------------------
   // CPE output
   // ---------------------------------------------------------------------------
   a_cpe_latency :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
     cp_valid && cp_last && (cp_first || open) |-> ##[1:CPE_LATENCY-1] cpe_done)
   else $error("cpd_loop_chk: CPE later than CPE_LATENCY");
 
   a_cpe_presented :
-  assert property (@(posedge clk) disable iff (!rst_n) cpe_done |=> cpe_valid && (cpe == $past(
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) cpe_done |=> cpe_valid && (cpe == $past(
       cpe_angle
   )) && (status_cpe == $past(
       cpe_angle
@@ -105,14 +115,14 @@ module cpd_loop_chk
   else $error("cpd_loop_chk: CPE not presented after the arctangent");
 
   a_cpe_held :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
     cpe_valid && !(cp_valid && cp_first) && !cpe_done |=> cpe_valid && $stable(
       cpe
   ))
   else $error("cpd_loop_chk: CPE changed while held");
 
   a_cpe_withdrawn :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
     cp_valid && cp_first && !cpe_done |=> !cpe_valid)
   else $error("cpd_loop_chk: CPE still valid after a pass started");
 
@@ -124,14 +134,14 @@ module cpd_loop_chk
   // Loops
   // ---------------------------------------------------------------------------
   a_manual_quiet :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
     manual |-> !apply_valid && !slip_valid && (nco_word == '0) && (step_corr == '0))
   else $error("cpd_loop_chk: correction or slip in manual mode");
 
   // A decision may miss the next report only when the input stopped after
   // its own window, which leaves its own report as the last one
   a_post_found :
-  assert property (@(posedge clk) disable iff (!rst_n) post_missed |-> post_stopped)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) post_missed |-> post_stopped)
   else $error("cpd_loop_chk: update without the boundary report of the next symbol");
 
   // Tests that break lock on purpose turn the bound off with +no_phase_bound
@@ -140,11 +150,11 @@ module cpd_loop_chk
   initial phase_bound_on = !$test$plusargs("no_phase_bound");
 
   a_phase_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) phase_bound_on |-> phase_in_bound)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) phase_bound_on |-> phase_in_bound)
   else $error("cpd_loop_chk: phase error above twice the lock threshold while locked");
 
   a_no_events :
-  assert property (@(posedge clk) disable iff (!rst_n) loop_events == '0)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) loop_events == '0)
   else $error("cpd_loop_chk: loop event raised");
 
 endmodule

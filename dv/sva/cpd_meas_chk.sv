@@ -25,13 +25,23 @@ module cpd_meas_chk
     input logic ingress_event
 );
 
+  // The unit reset is driven from a register, which holds a random value until
+  // the first clock edge. The checks therefore wait for a clock of reset.
+  logic reset_seen = 1'b0;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      reset_seen <= 1'b1;
+    end
+  end
+
   // Every window request answered in the next clock, and only then
   a_window_answer :
-  assert property (@(posedge clk) disable iff (!rst_n) window_req |=> window_valid)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) window_req |=> window_valid)
   else $error("measurement window request not answered in the next clock");
 
   a_window_unasked :
-  assert property (@(posedge clk) disable iff (!rst_n) window_valid |-> $past(window_req))
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) window_valid |-> $past(window_req))
   else $error("measurement window answer without a request");
 
   // Cells arrive in span order
@@ -49,23 +59,23 @@ module cpd_meas_chk
   end
 
   a_cell_order :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       cell_take && open_q |-> !cell_first && cell_span == expected_span_q)
   else $error("measured cells out of span order");
 
   a_cell_first :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       cell_take && !open_q |-> cell_first && cell_span == '0)
   else $error("measured symbol without its first cell");
 
   // A MER evaluation ends before the next period's cells are accumulated
   a_mer_schedule :
-  assert property (@(posedge clk) disable iff (!rst_n) !(mer_evaluating && accumulating))
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) !(mer_evaluating && accumulating))
   else $error("MER evaluation overlaps the next period");
 
   // An echo evaluation ends before the next period's bins are accumulated
   a_echo_schedule :
-  assert property (@(posedge clk) disable iff (!rst_n) !(echo_evaluating && echo_accumulating))
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) !(echo_evaluating && echo_accumulating))
   else $error("echo evaluation overlaps the next period");
 
   // CIR bins in order within a block
@@ -82,12 +92,12 @@ module cpd_meas_chk
   end
 
   a_cir_order :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       cir_valid && cir_ready |-> cir_bin == next_bin_q && cir_last == (cir_bin == 10'd1023))
   else $error("CIR bins out of order");
 
   a_ingress_event :
-  assert property (@(posedge clk) disable iff (!rst_n) ingress_event |-> mer_event)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) ingress_event |-> mer_event)
   else $error("ingress event outside a MER update");
 
   a_ready_reset :
@@ -95,9 +105,9 @@ module cpd_meas_chk
   else $error("CIR bins taken during reset");
 
   c_window_during_mer :
-  cover property (@(posedge clk) disable iff (!rst_n) window_req && mer_evaluating);
+  cover property (@(posedge clk) disable iff (!rst_n || !reset_seen) window_req && mer_evaluating);
 
   c_window_during_echo :
-  cover property (@(posedge clk) disable iff (!rst_n) window_req && echo_evaluating);
+  cover property (@(posedge clk) disable iff (!rst_n || !reset_seen) window_req && echo_evaluating);
 
 endmodule

@@ -39,6 +39,16 @@ module cpd_pilot_chk
     input logic                    list_empty
 );
 
+  // The unit reset is driven from a register, which holds a random value until
+  // the first clock edge. The checks therefore wait for a clock of reset.
+  logic reset_seen = 1'b0;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      reset_seen <= 1'b1;
+    end
+  end
+
   localparam span_t SPAN_LAST = span_t'(SPAN_CELLS - 1);
   localparam span_t WINDOW_FIRST = span_t'(SPAN_MARGIN);
   localparam span_t WINDOW_LAST = span_t'(SPAN_MARGIN + KL1 - 1);
@@ -47,7 +57,7 @@ module cpd_pilot_chk
   // Table
   // ---------------------------------------------------------------------------
   a_ready_sticky :
-  assert property (@(posedge clk) disable iff (!rst_n) table_ready |=> table_ready)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) table_ready |=> table_ready)
   else $error("cpd_pilot_chk: table ready withdrawn");
 
   for (genvar n = 0; n < 2; n++) begin : g_stream
@@ -65,16 +75,16 @@ module cpd_pilot_chk
     // Class stream
     // -------------------------------------------------------------------------
     a_request_waits :
-    assert property (@(posedge clk) disable iff (!rst_n) !table_ready |-> !req_ready[n])
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) !table_ready |-> !req_ready[n])
     else $error("cpd_pilot_chk: request accepted before the table was ready");
 
     a_request_held :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       req_valid[n] && !req_ready[n] |=> req_valid[n])
     else $error("cpd_pilot_chk: request withdrawn before it was accepted");
 
     a_entry_held :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       valid[n] && !ready[n] |=> valid[n] && $stable(
         cls[n]
     ) && $stable(
@@ -87,22 +97,22 @@ module cpd_pilot_chk
     else $error("cpd_pilot_chk: class entry changed before it was taken");
 
     a_span_order :
-    assert property (@(posedge clk) disable iff (!rst_n) valid[n] |-> span[n] == expected_span)
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) valid[n] |-> span[n] == expected_span)
     else $error("cpd_pilot_chk: class entries out of span order");
 
     a_last_at_end :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       valid[n] |-> last[n] == (span[n] == SPAN_LAST))
     else $error("cpd_pilot_chk: last flag off the span end");
 
     a_class_legal :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       valid[n] |-> cls[n] != 3'(CLS_SPARE) &&
                    ((cls[n] == 3'(CLS_MARGIN)) == ((span[n] < WINDOW_FIRST) || (span[n] > WINDOW_LAST))))
     else $error("cpd_pilot_chk: illegal class or margin out of place");
 
     a_sign_on_pilots :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       valid[n] && sign[n] |->
       cls[n] inside {3'(CLS_MARGIN), 3'(CLS_EDGE), 3'(CLS_CP), 3'(CLS_SP)})
     else $error("cpd_pilot_chk: sign set on a cell that is not a pilot");
@@ -111,51 +121,51 @@ module cpd_pilot_chk
     // Class FIFO
     // -------------------------------------------------------------------------
     a_class_bound :
-    assert property (@(posedge clk) disable iff (!rst_n) 32'(class_count[n]) <= CLASS_DEPTH)
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) 32'(class_count[n]) <= CLASS_DEPTH)
     else $error("cpd_pilot_chk: class FIFO count above its depth");
 
     a_class_overflow :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       class_push[n] && !class_pop[n] |-> 32'(class_count[n]) < CLASS_DEPTH)
     else $error("cpd_pilot_chk: class FIFO written while full");
 
     a_class_underflow :
-    assert property (@(posedge clk) disable iff (!rst_n) class_pop[n] |-> class_count[n] != '0)
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) class_pop[n] |-> class_count[n] != '0)
     else $error("cpd_pilot_chk: class FIFO popped while empty");
 
     a_class_valid :
-    assert property (@(posedge clk) disable iff (!rst_n) valid[n] == (class_count[n] != '0))
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) valid[n] == (class_count[n] != '0))
     else $error("cpd_pilot_chk: class stream valid disagrees with the FIFO count");
 
     c_class_full :
-    cover property (@(posedge clk) disable iff (!rst_n) 32'(class_count[n]) == CLASS_DEPTH);
+    cover property (@(posedge clk) disable iff (!rst_n || !reset_seen) 32'(class_count[n]) == CLASS_DEPTH);
 
     // -------------------------------------------------------------------------
     // S0 reads
     // -------------------------------------------------------------------------
     a_s0_held :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       s0_req[n] && !s0_gnt[n] |=> s0_req[n] && $stable(
         s0_addr[n]
     ))
     else $error("cpd_pilot_chk: S0 request changed before the grant");
 
     a_s0_range :
-    assert property (@(posedge clk) disable iff (!rst_n) s0_req[n] |-> s0_addr[n] < 10'(S0_WORDS))
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) s0_req[n] |-> s0_addr[n] < 10'(S0_WORDS))
     else $error("cpd_pilot_chk: S0 word address out of range");
 
     a_prefetch_bound :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       32'(word_count[n]) + 32'(in_flight[n]) <= WORD_DEPTH)
     else $error("cpd_pilot_chk: S0 prefetch beyond its FIFO");
 
     a_prefetch_clear :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       valid[n] && ready[n] && last[n] |=> in_flight[n] == '0)
     else $error("cpd_pilot_chk: S0 read still in flight after the symbol");
 
     c_stall :
-    cover property (@(posedge clk) disable iff (!rst_n) valid[n] && !ready[n] ##1 ready[n]);
+    cover property (@(posedge clk) disable iff (!rst_n || !reset_seen) valid[n] && !ready[n] ##1 ready[n]);
   end
 
   // ---------------------------------------------------------------------------
@@ -175,7 +185,7 @@ module cpd_pilot_chk
   end
 
   a_list_held :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
     list_valid && !list_ready |=> list_valid && $stable(
       list_span
   ) && $stable(
@@ -188,17 +198,17 @@ module cpd_pilot_chk
   else $error("cpd_pilot_chk: list entry changed before it was taken");
 
   a_list_empty :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
     list_valid && list_empty |-> list_last && !list_open)
   else $error("cpd_pilot_chk: empty flag without last or inside a pass");
 
   a_list_window :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
     list_valid && !list_empty |-> list_span >= WINDOW_FIRST && list_span <= WINDOW_LAST)
   else $error("cpd_pilot_chk: listed pilot outside the window");
 
   a_list_ascending :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
     list_valid && list_open |-> list_span > list_previous)
   else $error("cpd_pilot_chk: list not in ascending span order");
 

@@ -58,6 +58,16 @@ module cpd_plan_chk
     input logic                            m_axis_tready
 );
 
+  // The unit reset is driven from a register, which holds a random value until
+  // the first clock edge. The checks therefore wait for a clock of reset.
+  logic reset_seen = 1'b0;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      reset_seen <= 1'b1;
+    end
+  end
+
   // ---------------------------------------------------------------------------
   // Constants
   // ---------------------------------------------------------------------------
@@ -92,14 +102,14 @@ module cpd_plan_chk
 
   assign entered = after_reset || seq_state != state_q;
 
-  c_state_idle :   cover property (@(posedge clk) disable iff (!rst_n) entered && seq_state == SEQ_IDLE);
-  c_state_agc :    cover property (@(posedge clk) disable iff (!rst_n) entered && seq_state == SEQ_AGC);
-  c_state_timing : cover property (@(posedge clk) disable iff (!rst_n) entered && seq_state == SEQ_TIMING);
-  c_state_cfo :    cover property (@(posedge clk) disable iff (!rst_n) entered && seq_state == SEQ_CFO);
-  c_state_frame :  cover property (@(posedge clk) disable iff (!rst_n) entered && seq_state == SEQ_FRAME);
-  c_state_pullin : cover property (@(posedge clk) disable iff (!rst_n) entered && seq_state == SEQ_PULLIN);
-  c_state_fill :   cover property (@(posedge clk) disable iff (!rst_n) entered && seq_state == SEQ_FILL);
-  c_state_locked : cover property (@(posedge clk) disable iff (!rst_n) entered && seq_state == SEQ_LOCKED);
+  c_state_idle :   cover property (@(posedge clk) disable iff (!rst_n || !reset_seen) entered && seq_state == SEQ_IDLE);
+  c_state_agc :    cover property (@(posedge clk) disable iff (!rst_n || !reset_seen) entered && seq_state == SEQ_AGC);
+  c_state_timing : cover property (@(posedge clk) disable iff (!rst_n || !reset_seen) entered && seq_state == SEQ_TIMING);
+  c_state_cfo :    cover property (@(posedge clk) disable iff (!rst_n || !reset_seen) entered && seq_state == SEQ_CFO);
+  c_state_frame :  cover property (@(posedge clk) disable iff (!rst_n || !reset_seen) entered && seq_state == SEQ_FRAME);
+  c_state_pullin : cover property (@(posedge clk) disable iff (!rst_n || !reset_seen) entered && seq_state == SEQ_PULLIN);
+  c_state_fill :   cover property (@(posedge clk) disable iff (!rst_n || !reset_seen) entered && seq_state == SEQ_FILL);
+  c_state_locked : cover property (@(posedge clk) disable iff (!rst_n || !reset_seen) entered && seq_state == SEQ_LOCKED);
 
   // ---------------------------------------------------------------------------
   // Acquisition events
@@ -118,13 +128,13 @@ module cpd_plan_chk
     end
   end
 
-  c_timeout :   cover property (@(posedge clk) disable iff (!rst_n) irq_status[EV_TIMEOUT] && !status_q[EV_TIMEOUT]);
-  c_lock :      cover property (@(posedge clk) disable iff (!rst_n) irq_status[EV_LOCK] && !status_q[EV_LOCK]);
-  c_lock_lost : cover property (@(posedge clk) disable iff (!rst_n) irq_status[EV_LOCK_LOST] && !status_q[EV_LOCK_LOST]);
-  c_restart :   cover property (@(posedge clk) disable iff (!rst_n) restart);
-  c_int_cfo :   cover property (@(posedge clk) disable iff (!rst_n) int_valid && !int_valid_q);
-  c_slip_late : cover property (@(posedge clk) disable iff (!rst_n) slip_valid && slip_late);
-  c_slip_early : cover property (@(posedge clk) disable iff (!rst_n) slip_valid && !slip_late);
+  c_timeout :   cover property (@(posedge clk) disable iff (!rst_n || !reset_seen) irq_status[EV_TIMEOUT] && !status_q[EV_TIMEOUT]);
+  c_lock :      cover property (@(posedge clk) disable iff (!rst_n || !reset_seen) irq_status[EV_LOCK] && !status_q[EV_LOCK]);
+  c_lock_lost : cover property (@(posedge clk) disable iff (!rst_n || !reset_seen) irq_status[EV_LOCK_LOST] && !status_q[EV_LOCK_LOST]);
+  c_restart :   cover property (@(posedge clk) disable iff (!rst_n || !reset_seen) restart);
+  c_int_cfo :   cover property (@(posedge clk) disable iff (!rst_n || !reset_seen) int_valid && !int_valid_q);
+  c_slip_late : cover property (@(posedge clk) disable iff (!rst_n || !reset_seen) slip_valid && slip_late);
+  c_slip_early : cover property (@(posedge clk) disable iff (!rst_n || !reset_seen) slip_valid && !slip_late);
 
   // ---------------------------------------------------------------------------
   // Released symbols
@@ -133,12 +143,12 @@ module cpd_plan_chk
 
   assign released = release_valid && release_ready && !release_drop;
 
-  c_preamble_released : cover property (@(posedge clk) disable iff (!rst_n) released && release_desc.preamble);
-  c_guard_1_64 :        cover property (@(posedge clk) disable iff (!rst_n) released && !release_desc.gi128);
-  c_guard_1_128 :       cover property (@(posedge clk) disable iff (!rst_n) released && release_desc.gi128);
-  c_bandwidth_6m :      cover property (@(posedge clk) disable iff (!rst_n) released && cfg.bw6);
-  c_flush :             cover property (@(posedge clk) disable iff (!rst_n) events[EV_FLUSH]);
-  c_fft_overrun :       cover property (@(posedge clk) disable iff (!rst_n) events[EV_OVERRUN]);
+  c_preamble_released : cover property (@(posedge clk) disable iff (!rst_n || !reset_seen) released && release_desc.preamble);
+  c_guard_1_64 :        cover property (@(posedge clk) disable iff (!rst_n || !reset_seen) released && !release_desc.gi128);
+  c_guard_1_128 :       cover property (@(posedge clk) disable iff (!rst_n || !reset_seen) released && release_desc.gi128);
+  c_bandwidth_6m :      cover property (@(posedge clk) disable iff (!rst_n || !reset_seen) released && cfg.bw6);
+  c_flush :             cover property (@(posedge clk) disable iff (!rst_n || !reset_seen) events[EV_FLUSH]);
+  c_fft_overrun :       cover property (@(posedge clk) disable iff (!rst_n || !reset_seen) events[EV_OVERRUN]);
 
   // ---------------------------------------------------------------------------
   // CIR slot
@@ -150,8 +160,8 @@ module cpd_plan_chk
     else skips_q <= fft_status.cir_skips;
   end
 
-  c_cir_used :    cover property (@(posedge clk) disable iff (!rst_n) cir_valid && cir_ready && cir_last && !cir_abort);
-  c_cir_skipped : cover property (@(posedge clk) disable iff (!rst_n) fft_status.cir_skips > skips_q);
+  c_cir_used :    cover property (@(posedge clk) disable iff (!rst_n || !reset_seen) cir_valid && cir_ready && cir_last && !cir_abort);
+  c_cir_skipped : cover property (@(posedge clk) disable iff (!rst_n || !reset_seen) fft_status.cir_skips > skips_q);
 
   // ---------------------------------------------------------------------------
   // APB
@@ -169,17 +179,17 @@ module cpd_plan_chk
   end
 
   c_s0_write_refused :
-  cover property (@(posedge clk) disable iff (!rst_n)
+  cover property (@(posedge clk) disable iff (!rst_n || !reset_seen)
     access && pwrite && pslverr && paddr >= ADDR_S0_FIRST && paddr <= ADDR_S0_LAST);
 
   // The datapath reset starts in the clock after the access
   c_soft_reset_held_beat :
-  cover property (@(posedge clk) disable iff (!rst_n)
+  cover property (@(posedge clk) disable iff (!rst_n || !reset_seen)
     (soft_write || soft_write_q) && m_axis_tvalid && !m_axis_tready);
 
   // Ingress flags are written by the MER evaluation
   c_window_read_in_update :
-  cover property (@(posedge clk) disable iff (!rst_n)
+  cover property (@(posedge clk) disable iff (!rst_n || !reset_seen)
     window_req && (window_space == 2'd1 ? echo_evaluating : mer_evaluating));
 
   // ---------------------------------------------------------------------------
@@ -205,7 +215,7 @@ module cpd_plan_chk
     else if (low_count != '1) low_count <= low_count + 1'b1;
   end
 
-  c_ready_low_symbol : cover property (@(posedge clk) disable iff (!rst_n) low_count == symbol_clocks);
+  c_ready_low_symbol : cover property (@(posedge clk) disable iff (!rst_n || !reset_seen) low_count == symbol_clocks);
 
   // ---------------------------------------------------------------------------
   // Notched cells
@@ -224,7 +234,7 @@ module cpd_plan_chk
   end
 
   c_notch_cell_dropped :
-  cover property (@(posedge clk) disable iff (!rst_n)
+  cover property (@(posedge clk) disable iff (!rst_n || !reset_seen)
     cells_valid && cells_ready && in_notch && cells_cls == CLS_NULL);
 
 endmodule
