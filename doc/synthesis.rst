@@ -49,8 +49,10 @@ The block has one clock, ``clk``, and every port is timed against it. Each neigh
 block is assumed to be registered logic on the same clock, so each side of a port gets 30%
 of the period for its own clock-to-output or setup and wire. The minimum delays are zero,
 which checks hold against a neighbour placed right beside the port. ``rst_n`` and
-``inst_id`` are timed as ordinary data inputs, because the reset tree is not buffered before
-placement. The constraints are given in the following table.
+``inst_id`` are timed as ordinary data inputs. ``rst_n`` drives only the hard reset of the
+register file and the formatter, because the units take the datapath reset from a register
+of the register file and the front end takes its chain reset from a register of its own.
+The constraints are given in the following table.
 
 ========================== =================================== ============================
 Constraint                 Value                               Ports
@@ -207,6 +209,7 @@ Module             Before, all   Before, regs  After, all    After, regs   Worst
 ``cpd_fe_agc``     -1.07         2.36          -0.01         3.69          ``in_i`` port to ``error``
 ``cpd_loop_atan``  3.51          3.51          3.77          3.77          step copy to ``work_y``
 ``cpd_est_hold``   0.34          0.34          1.14          1.14          rotator table
+``cpd_fe``         -4.05         -1.07         -4.33         -0.44         AGC ``acc`` to ``error``
 ================== ============= ============= ============= ============= ==========================
 
 In ``cpd_est_back`` the failing endpoints fall from 1,313 to 338. The window registers have
@@ -238,6 +241,18 @@ registers. The standalone mapping had already buffered that net, so the rotator 
 slack in both revisions. Every replicated register is declared inside its own generate
 block and its process carries ``keep``, because synthesis merges copies that are bits of
 one array.
+
+In ``cpd_fe`` the mixer multipliers take the sample from one register of the IQ stage,
+which holds the in-phase part and then the quadrature part, and each multiplier keeps its
+own trig operand. The NCO slope multiplier takes its table entry from a register in the
+same way. In the revision before, the sample and trig selects were placed in front of the
+16 x 18 products, and the worst register path ran from the strobe register into
+``u_mixer.q_sin`` (-1.07 ns). The mixer and NCO paths lie outside the 10 worst register
+paths (-0.02 ns or better), the failing endpoints at the slow corner fall from 822 to 167,
+and no path from ``rst_n`` is among the 10 worst at either corner. The worst path of the module starts at a configuration
+port (the AGC settings) and assumes 4.1 ns outside the module, while the register file
+drives it from a register. The worst register path runs through the AGC loop from ``acc`` to
+``error``. The fast corner has 3.72 ns after the repair.
 
 Gate-level simulation
 ---------------------
