@@ -133,46 +133,48 @@ slack does not fail the run. It is fixed in the RTL.
 Results
 -------
 
-``make synth`` was last run on the revision with the clock loop's zero, the estimator's
-timeline closing, CP reference and two-sided outlier replacement, and the DC hold. It took
-5,191 s. The later pilot drift of the clock loop (a second 32-slot pilot bank and two more
-arctangents) and the timeline window offset of the acquisition unit have not been
-synthesized. The following table gives its summary, with
-the slack after fanout repair.
+``make synth`` was last run on the revision with the registered datapath and front-end
+chain resets and the register operands of the mixer and the NCO slope multiplier. The run
+contains the pilot drift of the clock loop (a second 32-slot pilot bank and two more
+arctangents) and the timeline window offset of the acquisition unit. It took 4,662 s. The
+following table gives its summary, with the slack after fanout repair. The top level itself
+has 2 cells and 9.28 ns.
 
 ====== ========= ========= ========== ====== ============ ========= ============
 Unit   Cells     Buffers   Area, mm2  Macros Slow setup,  Failing   Fast setup,
                                              ns           endpoints ns
 ====== ========= ========= ========== ====== ============ ========= ============
-regs   11,462    1,983     0.32       1      5.34         0         8.15
-fe     136,208   69,775    1.30       0      -8.59        691       1.87
-ts     77,231    40,866    1.37       1      4.24         0         8.02
-fft    120,109   61,801    3.66       24     -1.00        55        5.07
-pilot  16,202    2,282     0.25       0      2.01         0         6.29
-acq    44,559    12,741    0.56       0      5.47         0         7.84
-loop   238,204   124,050   2.50       0      -9.89        1,290     3.76
-est    856,102   432,429   11.64      9      -14.57       4,189     1.18
+regs   12,182    2,082     0.33       1      5.39         0         8.18
+fe     137,100   70,237    1.31       0      -0.91        10        7.53
+ts     75,583    39,829    1.34       1      4.24         0         9.85
+fft    119,575   61,531    3.62       24     -0.98        36        7.50
+pilot  16,276    2,288     0.26       0      2.12         0         8.51
+acq    43,613    12,286    0.55       0      4.80         0         9.93
+loop   360,156   186,104   3.72       0      -28.41       1,601     -5.24
+est    853,633   431,076   11.63      9      -12.50       4,087     2.19
 eq     82,433    42,834    0.99       0      -0.32        1         7.71
-meas   100,019   53,892    3.71       10     2.08         0         7.56
-fmt    3,293     366       1.04       2      2.16         0         7.63
-lock   1,400     105       0.02       0      6.40         0         8.23
-total  1,687,224 843,124   27.37      47
+meas   100,019   53,892    3.71       10     2.08         0         8.53
+fmt    3,293     366       1.04       2      2.16         0         8.48
+lock   1,400     105       0.02       0      10.34        0         12.29
+total  1,805,265 902,630   28.49      47
 ====== ========= ========= ========== ====== ============ ========= ============
 
-The worst setup slack as synthesized, before fanout repair, is -512.8 ns at the slow corner
-and -205.2 ns at the fast one. The estimator's worst path now runs from the filter class
-register through the outlier unit's coefficient tables into its tap products
-(``u_outlier.term_re``), which the two-sided replacement doubled. In the tracking loops the
-path still runs into the CPE's frame registers (``u_cpe.read_frame_i``). The front end's and
-the FFT's worst paths start at ``rst_n`` (into the IQ phase accumulator and the CIR skip
-counter), whose fanout is not buffered before placement, and the equalizer misses by
+The worst setup slack as synthesized, before fanout repair, is -513.3 ns at the slow corner
+and -205.7 ns at the fast one. No worst path of a unit starts at ``rst_n`` at the slow
+corner. The front end's worst path runs through its AGC loop from ``u_agc.error`` into the
+step product, and the FFT's from a register of the estimator into the CIR skip counter. The
+tracking loops have -28.41 ns at the slow and -5.24 ns at the fast corner, from the stage
+register of the tracking loop (``u_track.stage``) into the clock loop's ``tau``.
+The estimator's worst path runs from the filter class register through the outlier unit's
+coefficient tables into its tap products (``u_outlier.term_re``), and the equalizer misses by
 0.32 ns in its cross products. Timing and area are not closed. Every unit below the 1.37 ns
-margin misses it, and the estimator (11.64 mm2) and the front end (1.30 mm2) miss their
+margin misses it, and the estimator (11.63 mm2) and the front end (1.31 mm2) miss their
 area aims of about 2 and 0.8 mm2.
 
-The run before it, on the revision with the registered shift select of section 6 and
-without these changes, took 3,101 s and gave est -11.16, loop -9.88, fft -0.95, fe -0.60
-and eq -0.32 ns with 1,520,785 cells and 26.03 mm2.
+The run before it, on the revision with the clock loop's zero, the estimator's timeline
+closing, CP reference, two-sided outlier replacement and the DC hold, took 5,191 s and gave
+est -14.57, loop -9.89, fe -8.59 (from ``rst_n``), fft -1.00 (from ``rst_n``) and eq -0.32 ns
+with 1,687,224 cells and 27.37 mm2.
 
 Standalone timing
 -----------------
