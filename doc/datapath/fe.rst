@@ -65,19 +65,23 @@ never leaves the range of the samples it follows, so A needs no saturation.
 Pilot at 0 Hz
 ^^^^^^^^^^^^^
 
-The loop must not learn a pilot that sits at tuner 0 Hz. The guard advances every carrier
+The loop must not learn a pilot that sits near tuner 0 Hz. The guard advances every carrier
 by the same phase from one symbol to the next, seen from the tuner's 0 Hz. When that step
 is close to a whole turn, a continual pilot near 0 Hz has a constant mean, and so has a
 scattered pilot, present in every fourth symbol, when four steps are close to a whole turn.
 No loop in the time domain can tell such a mean from tuner DC, and the channel estimator
-would interpolate from the damaged pilot. Sample j is therefore held (h_j) when the carrier
-nearest 0 Hz lies on the scattered-pilot grid and either step is within 1/16 turn of a whole
-number, for Ng = 64 or Ng = 32. A held sample loads A with the preset, which also removes
-any part of a pilot learned before the NCO word named the carrier.
+would interpolate from the damaged pilot. Sample j is therefore held (h_j) when a carrier
+less than one carrier from 0 Hz lies on the scattered-pilot grid and either step is within
+1/16 turn of a whole number, for Ng = 64 or Ng = 32. These are the carrier at 0 Hz when the
+offset is a whole number of carriers, and otherwise the two carriers on either side of it.
+At an offset of exactly half a carrier both lie equally near 0 Hz with the same step, and
+either can carry the pilot. A held sample loads A with the preset, which also removes any
+part of a pilot learned before the NCO word named the carrier.
 
 The terms of sample j follow from the word W_j with which it advances the NCO phase, read
-as a signed 24-bit value, and from the window's centre carrier k_0 = ``window_start`` + 1704. The following table gives them in
-the order they are formed. Shifts are arithmetic, and mod gives the non-negative remainder.
+as a signed 24-bit value, and from the window's centre carrier k_0 = ``window_start`` + 1704.
+The following table gives them in the order they are formed. Shifts are arithmetic, and mod
+gives the non-negative remainder.
 
 =========== =================================================================================
 Term        Definition
@@ -88,27 +92,32 @@ e           (o - 2048 · k_0) mod 2^18
 P_64, P_32  (130 · e) mod 2^18 and (129 · e) mod 2^18 (phase step per symbol in turns · 2^18)
 near(P)     P < 16384 or P > 245760
 near4(P)    (P mod 65536) < 4096 or (P mod 65536) > 61440
-k_z         (k_0 - ((o + 1024) >> 11)) mod 2^20, the carrier nearest 0 Hz
-h_j         k_z mod 12 = 0, and near or near4 holds for P_64 or for P_32
+k_hi        (k_0 - (o >> 11)) mod 2^20, the carrier at or above 0 Hz
+k_lo        (k_0 - ((o + 2047) >> 11)) mod 2^20, the carrier at or below 0 Hz
+h_j         k_hi mod 12 = 0 or k_lo mod 12 = 0, and near or near4 holds for P_64 or for P_32
 =========== =================================================================================
 
-At zero offset (W_j = 0) the rule holds a window whose centre carrier is a multiple of 48,
-or lies 132 or 252 above a multiple of 384, which is 2.6% of all windows. A continual pilot
-whose phase returns in every symbol lies on a multiple of 64 (Ng = 64) or 128 (Ng = 32), so
-on the grid it lies on a multiple of 192 or 384, which the multiples of 48 include. A pilot
-on the grid that is not held turns by at least 1/16 turn
-over its period of one or four symbols. The loop follows it by about
-2^-(dc_shift + 8)·S / (2 sin(π/16)) of its amplitude, where S is the number of input samples
-per symbol, which is 2.0% in the 8 MHz mode and 2.7% in the 6 MHz mode at the reset shift of
-12. A continual pilot off the grid may be learned, but it carries no channel estimate, and
-the loop shortens it without turning its phase.
+At zero offset (W_j = 0) both carriers are k_0, and the rule holds a window whose centre
+carrier is a multiple of 48, or lies 132 or 252 above a multiple of 384, which is 2.6% of
+all windows. A continual pilot whose phase returns in every symbol lies on a multiple of 64
+(Ng = 64) or 128 (Ng = 32), so on the grid it lies on a multiple of 192 or 384, which the
+multiples of 48 include. At an offset that is not a whole number of carriers, two carriers
+are judged, and about twice as many windows are held. A pilot on the grid that is not held
+turns by at least 1/16 turn over its period of one or four symbols. The loop follows it by
+about 2^-(dc_shift + 8)·S / (2 sin(π/16)) of its amplitude, where S is the number of input
+samples per symbol, which is 2.0% in the 8 MHz mode and 2.7% in the 6 MHz mode at the reset
+shift of 12. A continual pilot off the grid may be learned, but it carries no channel
+estimate, and the loop shortens it without turning its phase.
 
 While samples are held, D stays at ``dc_value`` and the block removes no tuner DC.
-``FE_DC_STAT`` then reads the ``FE_DC`` value. A tuner DC offset falls on the pilot at 0 Hz
-and on the carriers next to it, and lowers the MER of every data symbol as a damaged pilot
-does. Software that knows the offset must write it to ``FE_DC`` (input LSB × 8). The hold follows the word in
-use, so it can start or end when a correction changes the word. The rule assumes that the
-word removes the offset of the received signal.
+``FE_DC_STAT`` then reads the ``FE_DC`` value. A tuner DC offset falls on the pilot near
+0 Hz and on the carriers next to it, and lowers the MER of the data symbols that use that
+pilot as a damaged pilot does. Software that knows the offset must write it to ``FE_DC``
+(input LSB × 8). When the carrier at exactly 0 Hz is a continual pilot whose phase returns,
+its mean is constant in every data symbol, exactly as tuner DC is, and only the channel at
+the neighbouring pilots can separate the two. The hold follows the word in use, so it can
+start or end when a correction changes the word. The rule assumes that the word removes the
+offset of the received signal.
 
 IQ imbalance correction
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -274,11 +283,23 @@ output power with the square of ``agc_target`` (T) and normalizes the difference
 
 .. math::
 
-   A_{agc} \leftarrow \min\left(2^{32} - 1,\ \max\left(2^{16},\ A_{agc} + ((g\, e) >> \texttt{agc\_shift})\right)\right)
+   A_{agc} \leftarrow \min\left(2^{32} - 1,\ \max\left(2^{16},\ A_{agc} + ((g\, e) >> s_n)\right)\right)
+
+.. math::
+
+   s_n = \begin{cases} \min(\texttt{agc\_shift}, 4) & n < 2048 \\
+                        \texttt{agc\_shift} & \text{otherwise} \end{cases}
 
 The update of output n is used from output n + 1. The gain therefore never falls below 2^-12,
-and the relative gain step is about 2^-(agc_shift + 4) times the relative power error, within
-a factor of four set by h. The accumulator is loaded with ``agc_gain_value`` · 2^16 during the
+and the relative gain step is about 2^-(s_n + 4) times the relative power error, within a
+factor of four set by h. Output n is counted from the datapath reset or the last restart, so
+every run starts with the fast gear for its first 2048 outputs and then changes to
+``agc_shift``. The fast gear brings the gain within about 0.2 dB of its final value in 1,024
+outputs for an input from 18 dB below to 6 dB above the level at which the preset gain meets
+the target. With the register reset values (gain 1.0, target 4096) this is a complex input
+RMS of 64 to 1024 input LSBs, and the AGC state ends at the first period tick. The gain
+jitter of the fast gear (about 0.15 dB RMS) is frozen at the change and then removed at
+``agc_shift``. The accumulator is loaded with ``agc_gain_value`` · 2^16 during the
 datapath reset and in every clock with ``agc_override`` set, and held while ``agc_freeze`` is
 set.
 
@@ -380,7 +401,7 @@ Step                          Clock     Multipliers
 Rate check                    0         none
 DC removal                    1         none
 DC hold offset o              1         constant 87381 only
-DC hold e, P and k_z          2         constants 130 and 129 only
+DC hold e, P, k_hi and k_lo   2         constants 130 and 129 only
 DC hold decision              3         none
 DC loop update and hold       4         none
 NCO S, δ and q                -3        constant K only
@@ -466,7 +487,17 @@ Test                       Stimulus and figure
 ``fe_dc_hold_offset_6m``   Same in the 6 MHz mode with a word of 3072
 ``fe_dc_run_offset``       Centre carrier 6960 and a word of 4096, which puts carrier 6958 at
                            0 Hz. The loop must run
+``fe_dc_hold_half``        Centre carrier 101568 and a word of 1024, half a carrier, which
+                           puts k_hi = 101568 and k_lo = 101567 either side of 0 Hz. D must
+                           stay at the preset
+``fe_dc_hold_half_neg``    Centre carrier 102335 and a word of -1024, which puts k_hi = 102336
+                           half a carrier above 0 Hz. D must stay at the preset
 ``fe_agc``                 Output power against the target after settling
+``fe_agc_gear_m18``        Register reset values, noise at a complex input RMS of 64 LSBs
+                           (18 dB below the level of the target). The block of outputs 2048
+                           to 3071 and every later block must be settled
+``fe_agc_gear_m6``         Same at 256 LSBs (6 dB below)
+``fe_agc_gear_p6``         Same at 1024 LSBs (6 dB above)
 ``fe_agc_clip``            Gain 4.9 in override, clip events against the model
 ``fe_override``            Override values in the status and in the output
 ``fe_freeze``              Frozen estimates stay fixed while the stimulus changes
