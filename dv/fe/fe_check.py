@@ -7,7 +7,7 @@ directory, runs the bit-true model on the same strobes and compares every
 output sample and the final status. Each mode then measures its own figure.
 
 Usage: fe_check.py MODE, MODE one of bitexact, farrow, slip, spur, boundary,
-dciq, agc, clip."""
+dciq, agc, gear, clip."""
 import copy
 import math
 import os
@@ -261,6 +261,22 @@ def main():
         figure("fe_agc_rms_error_db", "%.2f" % error)
         if abs(error) > 0.5:
             fail("AGC output RMS off target by more than 0.5 dB")
+
+    elif mode == "gear":
+        # Settle rule of the AGC section, on the outputs themselves
+        power = np.array([i * i + q * q for i, q in rtl], dtype=np.int64)
+        square = cfg.agc_target * cfg.agc_target
+        blocks = len(power) // 1024
+        flags = []
+        for block in range(blocks):
+            mean = int(power[block * 1024:(block + 1) * 1024].sum()) >> 10
+            flags.append(square - (square >> 2) <= mean <= square + (square >> 2))
+        figure("fe_agc_gear_blocks", "".join("1" if flag else "0" for flag in flags))
+        figure("fe_agc_gear_final_gain", "%.4f" % (model.agc_status() / 4096.0))
+        if blocks < 4:
+            fail("gear run too short")
+        elif not all(flags[2:]):
+            fail("AGC block not settled from output 2048 on")
 
     elif mode == "clip":
         figure("fe_clip_events", counts.get("clip_events"))

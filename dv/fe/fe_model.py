@@ -86,13 +86,14 @@ class Config:
         offset = (word * 87381) >> 16 if self.bw6 else word
         centre = self.window_start + 1704
         distance = (offset - 2048 * centre) % (1 << 18)
-        nearest = (centre - ((offset + 1024) >> 11)) % (1 << 20)
+        above = (centre - (offset >> 11)) % (1 << 20)
+        below = (centre - ((offset + 2047) >> 11)) % (1 << 20)
         returning = False
         for step in (130, 129):
             turn = (step * distance) % (1 << 18)
             fine = turn % (1 << 16)
             returning |= turn < 16384 or turn > 245760 or fine < 4096 or fine > 61440
-        return returning and nearest % 12 == 0
+        return returning and (above % 12 == 0 or below % 12 == 0)
 
     def word(self):
         return signed(self.man_nco if self.loops_open else self.nco_word, NCO_W)
@@ -128,6 +129,7 @@ class FrontEnd:
         self.phase_acc = cfg.iq_phase_value << 23
         self.theta = 0
         self.agc_acc = cfg.agc_gain_value << 16
+        self.agc_count = 0
         self.line = [(0, 0)] * 8
         self.wait = 4
         self.frac = 0
@@ -248,11 +250,13 @@ class FrontEnd:
         target = cfg.agc_target
         shift = 2 * (target.bit_length() - 1) if target else 0
         error = sat(((target * target - power) << 12) >> shift, 16)
+        step_shift = min(cfg.agc_shift, 4) if self.agc_count < 2048 else cfg.agc_shift
+        self.agc_count += 1
         if cfg.agc_override:
             self.agc_acc = cfg.agc_gain_value << 16
         elif not cfg.agc_freeze:
             self.agc_acc = max(1 << 16, min((1 << 32) - 1,
-                                            self.agc_acc + ((gain * error) >> cfg.agc_shift)))
+                                            self.agc_acc + ((gain * error) >> step_shift)))
         self.block_sum += power
         self.block_count += 1
         if self.block_count == 1024:

@@ -526,6 +526,29 @@ module tb_cpd_fe;
     $display("FIGURE fe_agc_settle_outputs %0d", settle_outputs);
   endtask
 
+  // Register reset values and a noise input at +level (complex RMS, input LSBs)
+  task automatic test_agc_gear();
+    int level;
+    if (!$value$plusargs("level=%d", level)) begin
+      level = 512;
+    end
+    cfg_bus.cfg.dc_shift       = 4'd12;
+    cfg_bus.cfg.iq_shift       = 4'd12;
+    cfg_bus.cfg.agc_shift      = 4'd12;
+    cfg_bus.cfg.agc_gain_value = 16'd4096;
+    cfg_bus.cfg.agc_target     = 16'd4096;
+    write_cfg();
+    apply_reset(5);
+    run_random(12000, real'(level) / $sqrt(2.0), 0.0, 0.0, 1.0, 0.0, 0);
+    idle(64);
+    write_status();
+    if (!cfg_bus.fe_status.agc_settled) begin
+      $display("FAIL AGC not settled at level %0d", level);
+      errors++;
+    end
+    $display("FIGURE fe_agc_settle_outputs %0d", settle_outputs);
+  endtask
+
   task automatic test_clip();
     cfg_bus.cfg.agc_override   = 1'b1;
     cfg_bus.cfg.agc_gain_value = 16'd20000;
@@ -742,6 +765,7 @@ module tb_cpd_fe;
       "dc_iq":              test_dc_iq();
       "dc_hold":            test_dc_hold();
       "agc":                test_agc();
+      "agc_gear":           test_agc_gear();
       "clip":               test_clip();
       "override":           test_override();
       "freeze":             test_freeze();

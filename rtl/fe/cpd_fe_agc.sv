@@ -91,6 +91,9 @@ module cpd_fe_agc
   step_prod_t                     step_full;
   step_prod_t                     step_prod;
   agc_sum_t                       acc_sum;
+  logic         [AGC_FAST_LOG2:0] gear_count;
+  logic                           gear_fast;
+  logic         [   SHIFT4_W-1:0] step_shift;
 
   // Gain and square products take turns on two multipliers. Samples are at
   // least four clocks apart, so in_valid and level_valid never meet, and the
@@ -196,7 +199,25 @@ module cpd_fe_agc
     end
   end
 
-  assign acc_sum = agc_sum_t'({2'b00, acc}) + (agc_sum_t'(step_prod) >>> shift);
+  // ---------------------------------------------------------------------------
+  // Gear
+  // ---------------------------------------------------------------------------
+
+  // The count saturates at its top bit, which ends the fast gear after the
+  // first 2^AGC_FAST_LOG2 updates of the run.
+  assign gear_fast  = !gear_count[AGC_FAST_LOG2];
+  assign step_shift = (gear_fast && (shift > SHIFT4_W'(AGC_FAST_SHIFT)))
+                    ? SHIFT4_W'(AGC_FAST_SHIFT) : shift;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      gear_count <= '0;
+    end else if (step_valid && gear_fast) begin
+      gear_count <= gear_count + 1'b1;
+    end
+  end
+
+  assign acc_sum = agc_sum_t'({2'b00, acc}) + (agc_sum_t'(step_prod) >>> step_shift);
 
   always_ff @(posedge clk) begin
     if (!rst_n || override) begin

@@ -111,21 +111,24 @@ module cpd_fe_dc_hold
   end
 
   // ---------------------------------------------------------------------------
-  // Phase step per symbol and carrier nearest 0 Hz
+  // Phase step per symbol and carriers either side of 0 Hz
   // ---------------------------------------------------------------------------
   logic     [TURN_W-1:0] distance;
   logic     [TURN_W-1:0] turn_64;
   logic     [TURN_W-1:0] turn_32;
-  carrier_t              rounded;
+  carrier_t              offset_floor;
+  carrier_t              offset_ceiling;
 
-  assign distance = TURN_W'(offset) - {centre[TURN_W-CARRIER_FRAC-1:0], CARRIER_FRAC'(0)};
-  assign turn_64  = TURN_W'(distance * STEP_64);
-  assign turn_32  = TURN_W'(distance * STEP_32);
-  assign rounded  = CARRIER_W'((offset + offset_t'(1 << (CARRIER_FRAC - 1))) >>> CARRIER_FRAC);
+  assign distance       = TURN_W'(offset) - {centre[TURN_W-CARRIER_FRAC-1:0], CARRIER_FRAC'(0)};
+  assign turn_64        = TURN_W'(distance * STEP_64);
+  assign turn_32        = TURN_W'(distance * STEP_32);
+  assign offset_floor   = CARRIER_W'(offset >>> CARRIER_FRAC);
+  assign offset_ceiling = CARRIER_W'((offset + offset_t'((1 << CARRIER_FRAC) - 1)) >>> CARRIER_FRAC);
 
   logic     step_valid;
   logic     returning;
-  carrier_t nearest;
+  carrier_t above;
+  carrier_t below;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -146,13 +149,20 @@ module cpd_fe_dc_hold
       ) || near4(
           turn_32[TURN_FINE_W-1:0]
       );
-      nearest <= centre - rounded;
+      above <= centre - offset_floor;
+      below <= centre - offset_ceiling;
     end
   end
 
   // ---------------------------------------------------------------------------
   // Hold on the scattered-pilot grid
   // ---------------------------------------------------------------------------
+  logic above_on_grid;
+  logic below_on_grid;
+
+  assign above_on_grid = (above[1:0] == '0) && (modulo3(above[CARRIER_W-1:2]) == 2'd0);
+  assign below_on_grid = (below[1:0] == '0) && (modulo3(below[CARRIER_W-1:2]) == 2'd0);
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       hold_valid <= 1'b0;
@@ -163,7 +173,7 @@ module cpd_fe_dc_hold
 
   always_ff @(posedge clk) begin
     if (step_valid) begin
-      hold <= returning && (nearest[1:0] == '0) && (modulo3(nearest[CARRIER_W-1:2]) == 2'd0);
+      hold <= returning && (above_on_grid || below_on_grid);
     end
   end
 
