@@ -204,16 +204,25 @@ module cpd_fe_agc
   // ---------------------------------------------------------------------------
 
   // The count saturates at its top bit, which ends the fast gear after the
-  // first 2^AGC_FAST_LOG2 updates of the run.
-  assign gear_fast  = !gear_count[AGC_FAST_LOG2];
-  assign step_shift = (gear_fast && (shift > SHIFT4_W'(AGC_FAST_SHIFT)))
-                    ? SHIFT4_W'(AGC_FAST_SHIFT) : shift;
+  // first 2^AGC_FAST_LOG2 updates of the run. The shift is registered with the
+  // step product to keep the compare off the accumulator path.
+  assign gear_fast = !gear_count[AGC_FAST_LOG2];
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       gear_count <= '0;
     end else if (step_valid && gear_fast) begin
       gear_count <= gear_count + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (out_valid) begin
+      if (gear_fast && (shift > SHIFT4_W'(AGC_FAST_SHIFT))) begin
+        step_shift <= SHIFT4_W'(AGC_FAST_SHIFT);
+      end else begin
+        step_shift <= shift;
+      end
     end
   end
 

@@ -119,10 +119,10 @@ module cpd_fe_dc_hold
   carrier_t              offset_floor;
   carrier_t              offset_ceiling;
 
-  assign distance       = TURN_W'(offset) - {centre[TURN_W-CARRIER_FRAC-1:0], CARRIER_FRAC'(0)};
-  assign turn_64        = TURN_W'(distance * STEP_64);
-  assign turn_32        = TURN_W'(distance * STEP_32);
-  assign offset_floor   = CARRIER_W'(offset >>> CARRIER_FRAC);
+  assign distance = TURN_W'(offset) - {centre[TURN_W-CARRIER_FRAC-1:0], CARRIER_FRAC'(0)};
+  assign turn_64 = TURN_W'(distance * STEP_64);
+  assign turn_32 = TURN_W'(distance * STEP_32);
+  assign offset_floor = CARRIER_W'(offset >>> CARRIER_FRAC);
   assign offset_ceiling = CARRIER_W'((offset + offset_t'((1 << CARRIER_FRAC) - 1)) >>> CARRIER_FRAC);
 
   logic     step_valid;
