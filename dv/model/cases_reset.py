@@ -136,9 +136,10 @@ def final_dc(st, fields):
 def final_script(rmap, case, st=None, fields=None):
     """Reads after the stream: the detected guard, and the DC estimate when the input has one."""
     out = regs.Script()
-    if case.get("chan", {}).get("dc") and st is not None:
+    dc = case.get("chan", {}).get("dc")
+    if (dc or case.get("read_dc")) and st is not None:
         dc_i, dc_q = final_dc(st, fields)
-        out.comment("DC estimate after the stream, input DC %s LSBs" % case["chan"]["dc"])
+        out.comment("DC estimate after the stream, input DC %s LSBs" % (dc or [0, 0]))
         out.read(rmap.get("CPD_FE_DC_STAT_OFFSET"),
                  regmap.pack(rmap, "FE_DC_STAT", {"DC_I": dc_i & 0xFFFF, "DC_Q": dc_q & 0xFFFF}))
     if case.get("auto"):

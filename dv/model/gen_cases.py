@@ -24,6 +24,7 @@ from model import bt_chain      # noqa: E402
 from model import bt_fmt        # noqa: E402
 from model import c2            # noqa: E402
 from model import cases_est2d   # noqa: E402
+from model import cases_fe      # noqa: E402
 from model import cases_notch   # noqa: E402
 from model import cases_reset   # noqa: E402
 from model import cases_meas    # noqa: E402
@@ -338,7 +339,7 @@ def register_script(rmap, fields, s0_bits, case=None):
 
 def save_scripts(out_dir, rmap, script, case, st, fields):
     script.save(os.path.join(out_dir, "regs.txt"))
-    if case.get("at_reset"):
+    if case.get("at_reset") or case.get("read_dc"):
         cases_reset.final_script(rmap, case, st, fields).save(
             os.path.join(out_dir, "final_regs.txt"))
 
@@ -854,7 +855,7 @@ def main():
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 1)
     args = parser.parse_args()
     every = (case_list() + cases_notch.case_list() + cases_meas.case_list()
-             + cases_est2d.case_list() + cases_reset.case_list())
+             + cases_est2d.case_list() + cases_reset.case_list() + cases_fe.case_list())
     cases = [case for case in every if not args.names or case["name"] in args.names]
     unknown = set(args.names) - {case["name"] for case in cases}
     if unknown:
