@@ -20,6 +20,8 @@ NCO_W = 24
 PI_Q = 51472
 STEP_NOM_8 = 1 << 29
 STEP_NOM_6 = 715827883
+AGC_FAST_SHIFT = 4
+AGC_FAST_OUTPUTS = 2048
 
 
 def sat(value, bits):
@@ -86,13 +88,14 @@ class Config:
         offset = (word * 87381) >> 16 if self.bw6 else word
         centre = self.window_start + 1704
         distance = (offset - 2048 * centre) % (1 << 18)
-        nearest = (centre - ((offset + 1024) >> 11)) % (1 << 20)
+        above = (centre - (offset >> 11)) % (1 << 20)
+        below = (centre - ((offset + 2047) >> 11)) % (1 << 20)
         returning = False
         for step in (130, 129):
             turn = (step * distance) % (1 << 18)
             fine = turn % (1 << 16)
             returning |= turn < 16384 or turn > 245760 or fine < 4096 or fine > 61440
-        return returning and nearest % 12 == 0
+        return returning and (above % 12 == 0 or below % 12 == 0)
 
     def word(self):
         return signed(self.man_nco if self.loops_open else self.nco_word, NCO_W)
@@ -251,8 +254,12 @@ class FrontEnd:
         if cfg.agc_override:
             self.agc_acc = cfg.agc_gain_value << 16
         elif not cfg.agc_freeze:
+            # fast gear over the first outputs of a run
+            loop_shift = cfg.agc_shift
+            if len(self.outputs) < AGC_FAST_OUTPUTS:
+                loop_shift = min(loop_shift, AGC_FAST_SHIFT)
             self.agc_acc = max(1 << 16, min((1 << 32) - 1,
-                                            self.agc_acc + ((gain * error) >> cfg.agc_shift)))
+                                            self.agc_acc + ((gain * error) >> loop_shift)))
         self.block_sum += power
         self.block_count += 1
         if self.block_count == 1024:

@@ -17,6 +17,8 @@ FINE_K = 51472                       # pi * 2^14, rounded
 STEP_FRAC = 28
 STEP_MIN = 1 << 28
 STEP_MAX = (1 << 32) - 1
+AGC_FAST_SHIFT = 4                   # AGC shift limit of the first outputs of a run
+AGC_FAST_OUTPUTS = 2048
 NOMINAL_STEP = {False: 1 << 29, True: 715827883}
 
 
@@ -69,12 +71,14 @@ def _sat_int(x, width):
 # Stages
 # -----------------------------------------------------------------------------
 def dc_hold(word, bw6, window_start):
-    """h of the samples advanced with NCO word 'word': a pilot of returning phase at 0 Hz."""
+    """h of the samples advanced with NCO word 'word': a pilot of returning phase near 0 Hz."""
     word = _signed_word(word)
     offset = (word * 87381) >> 16 if bw6 else word
-    e = (offset - 2048 * (window_start + c2.KL1 // 2)) % (1 << 18)
-    zero = (window_start + c2.KL1 // 2 - ((offset + 1024) >> 11)) % (1 << 20)
-    if zero % 12:
+    centre = window_start + c2.KL1 // 2
+    e = (offset - 2048 * centre) % (1 << 18)
+    above = (centre - (offset >> 11)) % (1 << 20)
+    below = (centre - ((offset + 2047) >> 11)) % (1 << 20)
+    if above % 12 and below % 12:
         return False
     for step in ((130 * e) % (1 << 18), (129 * e) % (1 << 18)):
         if step < 16384 or step > 245760:
@@ -247,6 +251,7 @@ class Agc:
         self.h = 2 * (self.target.bit_length() - 1) if self.target > 0 else 0
         self.acc = self.value << 16
         self.clips = 0
+        self.count = 0
 
     def run(self, y_i, y_q):
         value = self.value
@@ -254,6 +259,7 @@ class Agc:
         acc = self.acc
         o_i = np.empty(len(y_i), dtype=np.int64)
         o_q = np.empty(len(y_q), dtype=np.int64)
+        count = self.count
         for n, (yi, yq) in enumerate(zip(y_i.tolist(), y_q.tolist())):
             g = value if self.override else acc >> 16
             ri = _round(yi * g, 16)
@@ -267,8 +273,13 @@ class Agc:
                 acc = value << 16
             elif not self.freeze:
                 e = _sat_int(((target * target - oi * oi - oq * oq) << 12) >> self.h, 16)
-                acc = min((1 << 32) - 1, max(1 << 16, acc + ((g * e) >> self.shift)))
+                shift = self.shift
+                if count < AGC_FAST_OUTPUTS:
+                    shift = min(shift, AGC_FAST_SHIFT)
+                acc = min((1 << 32) - 1, max(1 << 16, acc + ((g * e) >> shift)))
+            count += 1
         self.acc = acc
+        self.count = count
         return o_i, o_q
 
 

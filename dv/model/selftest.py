@@ -442,6 +442,12 @@ def check_bt_dc_hold():
         check("bt_fe_dc_hold_%s" % ("6mhz" if bw6 else "8mhz"), held == listed,
               "held centres modulo 384: %s" % sorted(held))
 
+    # half a carrier either way, continual pilot 96 of a block on the carrier off k_0
+    half = [bt_fe.dc_hold(1024, False, 101568 - c2.KL1 // 2),
+            bt_fe.dc_hold(-1024, False, 102335 - c2.KL1 // 2),
+            bt_fe.dc_hold(1024, False, 101574 - c2.KL1 // 2)]
+    check("bt_fe_dc_hold_half", half == [True, True, False], "held %s" % half)
+
 
 def check_bt_stream():
     ws = 3 * c2.KL1 + 1000
