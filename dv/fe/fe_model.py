@@ -20,6 +20,8 @@ NCO_W = 24
 PI_Q = 51472
 STEP_NOM_8 = 1 << 29
 STEP_NOM_6 = 715827883
+AGC_FAST_SHIFT = 4
+AGC_FAST_OUTPUTS = 2048
 
 
 def sat(value, bits):
@@ -129,7 +131,6 @@ class FrontEnd:
         self.phase_acc = cfg.iq_phase_value << 23
         self.theta = 0
         self.agc_acc = cfg.agc_gain_value << 16
-        self.agc_count = 0
         self.line = [(0, 0)] * 8
         self.wait = 4
         self.frac = 0
@@ -250,13 +251,15 @@ class FrontEnd:
         target = cfg.agc_target
         shift = 2 * (target.bit_length() - 1) if target else 0
         error = sat(((target * target - power) << 12) >> shift, 16)
-        step_shift = min(cfg.agc_shift, 4) if self.agc_count < 2048 else cfg.agc_shift
-        self.agc_count += 1
         if cfg.agc_override:
             self.agc_acc = cfg.agc_gain_value << 16
         elif not cfg.agc_freeze:
+            # fast gear over the first outputs of a run
+            loop_shift = cfg.agc_shift
+            if len(self.outputs) < AGC_FAST_OUTPUTS:
+                loop_shift = min(loop_shift, AGC_FAST_SHIFT)
             self.agc_acc = max(1 << 16, min((1 << 32) - 1,
-                                            self.agc_acc + ((gain * error) >> step_shift)))
+                                            self.agc_acc + ((gain * error) >> loop_shift)))
         self.block_sum += power
         self.block_count += 1
         if self.block_count == 1024:
