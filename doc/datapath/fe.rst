@@ -287,14 +287,22 @@ output power with the square of ``agc_target`` (T) and normalizes the difference
 
 .. math::
 
-   s_n = \begin{cases} \min(\texttt{agc\_shift}, 4) & n < 2048 \\
+   s_n = \begin{cases} \min(\texttt{agc\_shift},\ 4 + 2 \lfloor n / 1024 \rfloor)
+                        & n < 4096 \text{ and not } \texttt{cfg.manual} \\
                         \texttt{agc\_shift} & \text{otherwise} \end{cases}
 
 The update of output n is used from output n + 1. The gain therefore never falls below 2^-12,
 and the relative gain step is about 2^-(s_n + 4) times the relative power error, within a
-factor of four set by h. Output n is counted from the datapath reset or the last restart, so
-every run starts with the fast gear for its first 2048 outputs and then changes to
-``agc_shift``. The fast gear brings the gain within about 0.2 dB of its final value in 1,024
+factor of four set by h. Output n is counted from the datapath reset or the last restart.
+In automatic mode every run therefore starts in four gears of 1024 outputs with shifts of
+4, 6, 8 and 10, and then changes to ``agc_shift``. The first gear brings the gain within
+about 0.5 dB of its final value in 1,024 outputs for an input from 18 dB below to 6 dB
+above the level at which the preset gain meets the target. With the register reset values
+(gain 1.0, target 4096) this is a complex input RMS of 64 to 1024 input LSBs, and the AGC
+state ends at the first period tick. The later gears reduce the gain jitter of the first,
+and the gain error left at output 4096 is about 0.1 dB RMS. In manual mode the loop runs at
+``agc_shift`` from output 0, because the first symbol is framed from the start and a fast
+gear would modulate it. The fast gear brings the gain within about 0.2 dB of its final value in 1,024
 outputs for an input from 18 dB below to 6 dB above the level at which the preset gain meets
 the target. With the register reset values (gain 1.0, target 4096) this is a complex input
 RMS of 64 to 1024 input LSBs, and the AGC state ends at the first period tick. The gain
@@ -493,9 +501,9 @@ Test                       Stimulus and figure
 ``fe_dc_hold_half_neg``    Centre carrier 102335 and a word of -1024, which puts k_hi = 102336
                            half a carrier above 0 Hz. D must stay at the preset
 ``fe_agc``                 Output power against the target after settling
-``fe_agc_gear_m18``        Register reset values, noise at a complex input RMS of 64 LSBs
-                           (18 dB below the level of the target). The block of outputs 2048
-                           to 3071 and every later block must be settled
+``fe_agc_gear_m18``        Register reset values in automatic mode, noise at a complex input
+                           RMS of 64 LSBs (18 dB below the level of the target). The block of
+                           outputs 2048 to 3071 and every later block must be settled
 ``fe_agc_gear_m6``         Same at 256 LSBs (6 dB below)
 ``fe_agc_gear_p6``         Same at 1024 LSBs (6 dB above)
 ``fe_agc_clip``            Gain 4.9 in override, clip events against the model

@@ -20,8 +20,10 @@ NCO_W = 24
 PI_Q = 51472
 STEP_NOM_8 = 1 << 29
 STEP_NOM_6 = 715827883
-AGC_FAST_SHIFT = 4
-AGC_FAST_OUTPUTS = 2048
+AGC_GEAR_SHIFT = 4
+AGC_GEAR_STEP = 2
+AGC_GEAR_OUTPUTS = 1024
+AGC_GEARS = 4
 
 
 def sat(value, bits):
@@ -80,6 +82,7 @@ class Config:
         self.agc_gain_value = 4096
         self.agc_target = 2048
         self.window_start = 0
+        self.manual = 1
         for key, value in fields.items():
             setattr(self, key, value)
 
@@ -256,8 +259,9 @@ class FrontEnd:
         elif not cfg.agc_freeze:
             # fast gear over the first outputs of a run
             loop_shift = cfg.agc_shift
-            if len(self.outputs) < AGC_FAST_OUTPUTS:
-                loop_shift = min(loop_shift, AGC_FAST_SHIFT)
+            gear = len(self.outputs) // AGC_GEAR_OUTPUTS
+            if not cfg.manual and gear < AGC_GEARS:
+                loop_shift = min(loop_shift, AGC_GEAR_SHIFT + AGC_GEAR_STEP * gear)
             self.agc_acc = max(1 << 16, min((1 << 32) - 1,
                                             self.agc_acc + ((gain * error) >> loop_shift)))
         self.block_sum += power

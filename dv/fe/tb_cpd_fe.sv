@@ -526,7 +526,8 @@ module tb_cpd_fe;
     $display("FIGURE fe_agc_settle_outputs %0d", settle_outputs);
   endtask
 
-  // Register reset values and a noise input at +level (complex RMS, input LSBs)
+  // Register reset values in automatic mode with no corrections posted, and a
+  // noise input at +level (complex RMS, input LSBs)
   task automatic test_agc_gear();
     int level;
     if (!$value$plusargs("level=%d", level)) begin
@@ -537,7 +538,9 @@ module tb_cpd_fe;
     cfg_bus.cfg.agc_shift      = 4'd12;
     cfg_bus.cfg.agc_gain_value = 16'd4096;
     cfg_bus.cfg.agc_target     = 16'd4096;
+    cfg_bus.cfg.manual         = 1'b0;
     write_cfg();
+    $fdisplay(log_file, "cfg manual 0");
     apply_reset(5);
     run_random(12000, real'(level) / $sqrt(2.0), 0.0, 0.0, 1.0, 0.0, 0);
     idle(64);

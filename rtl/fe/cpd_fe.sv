@@ -286,6 +286,7 @@ module cpd_fe
       .in_valid  (interp_valid),
       .in_i      (interp_i),
       .in_q      (interp_q),
+      .manual    (cfg_bus.cfg.manual),
       .freeze    (cfg_bus.cfg.agc_freeze),
       .override  (cfg_bus.cfg.agc_override),
       .shift     (cfg_bus.cfg.agc_shift),

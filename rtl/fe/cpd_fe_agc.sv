@@ -13,6 +13,7 @@ module cpd_fe_agc
     input interp_t in_i,
     input interp_t in_q,
 
+    input logic                manual,
     input logic                freeze,
     input logic                override,
     input logic [SHIFT4_W-1:0] shift,
@@ -36,6 +37,7 @@ module cpd_fe_agc
   localparam int unsigned BLOCK_SUM_W = POWER_SUM_W + 1 + BLOCK_LOG2;
   localparam int unsigned OVER_TOP = PRODUCT_W - OUT_SHIFT;  // above any rounded value
   localparam int unsigned OVER_W = OVER_TOP - ELEM_W + 2;  // output sign and the bits above
+  localparam int unsigned GEAR_W = AGC_GEAR_LOG2 + AGC_GEARS_LOG2 + 1;
 
   typedef logic signed [PRODUCT_W-1:0] product_t;
   typedef logic signed [SQUARE_W-1:0] square_t;
@@ -91,8 +93,9 @@ module cpd_fe_agc
   step_prod_t                     step_full;
   step_prod_t                     step_prod;
   agc_sum_t                       acc_sum;
-  logic         [AGC_FAST_LOG2:0] gear_count;
+  logic         [     GEAR_W-1:0] gear_count;
   logic                           gear_fast;
+  logic         [   SHIFT4_W-1:0] gear_shift;
   logic         [   SHIFT4_W-1:0] step_shift;
 
   // Gain and square products take turns on two multipliers. Samples are at
@@ -203,23 +206,25 @@ module cpd_fe_agc
   // Gear
   // ---------------------------------------------------------------------------
 
-  // The count saturates at its top bit, which ends the fast gear after the
-  // first 2^AGC_FAST_LOG2 updates of the run. The shift is registered with the
-  // step product to keep the compare off the accumulator path.
-  assign gear_fast = !gear_count[AGC_FAST_LOG2];
+  // The count saturates at its top bit, which ends the gears after the first
+  // four blocks of updates in the run. The shift is registered with the step
+  // product to keep the compare off the accumulator path.
+  assign gear_fast = !gear_count[GEAR_W-1] && !manual;
+  assign gear_shift = SHIFT4_W'(AGC_GEAR_SHIFT)
+                    + SHIFT4_W'(AGC_GEAR_STEP) * SHIFT4_W'(gear_count[GEAR_W-2:AGC_GEAR_LOG2]);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       gear_count <= '0;
-    end else if (step_valid && gear_fast) begin
+    end else if (step_valid && !gear_count[GEAR_W-1]) begin
       gear_count <= gear_count + 1'b1;
     end
   end
 
   always_ff @(posedge clk) begin
     if (out_valid) begin
-      if (gear_fast && (shift > SHIFT4_W'(AGC_FAST_SHIFT))) begin
-        step_shift <= SHIFT4_W'(AGC_FAST_SHIFT);
+      if (gear_fast && (shift > gear_shift)) begin
+        step_shift <= gear_shift;
       end else begin
         step_shift <= shift;
       end

@@ -88,8 +88,10 @@ package cpd_fe_pkg;
   localparam int unsigned AGC_ERR_W = 16;  // normalized error, Q3.12
   localparam int unsigned AGC_ERR_FRAC = 12;
   localparam int unsigned BLOCK_LOG2 = 10;  // settle check block, outputs
-  localparam int unsigned AGC_FAST_SHIFT = 4;  // first gear of every run
-  localparam int unsigned AGC_FAST_LOG2 = 11;  // first gear length, outputs
+  localparam int unsigned AGC_GEAR_SHIFT = 4;  // shift of the first gear
+  localparam int unsigned AGC_GEAR_STEP = 2;  // shift added per gear
+  localparam int unsigned AGC_GEAR_LOG2 = 10;  // outputs per gear
+  localparam int unsigned AGC_GEARS_LOG2 = 2;  // four gears
 
   // ---------------------------------------------------------------------------
   // Arithmetic helpers
