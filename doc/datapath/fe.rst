@@ -302,12 +302,9 @@ above the level at which the preset gain meets the target. With the register res
 state ends at the first period tick. The later gears reduce the gain jitter of the first,
 and the gain error left at output 4096 is about 0.1 dB RMS. In manual mode the loop runs at
 ``agc_shift`` from output 0, because the first symbol is framed from the start and a fast
-gear would modulate it. The fast gear brings the gain within about 0.2 dB of its final value in 1,024
-outputs for an input from 18 dB below to 6 dB above the level at which the preset gain meets
-the target. With the register reset values (gain 1.0, target 4096) this is a complex input
-RMS of 64 to 1024 input LSBs, and the AGC state ends at the first period tick. The gain
-jitter of the fast gear (about 0.15 dB RMS) is frozen at the change and then removed at
-``agc_shift``. The accumulator is loaded with ``agc_gain_value`` · 2^16 during the
+gear would modulate it. There the gain follows an input level away from the preset level at
+``agc_shift`` while the first symbols are framed, so software should preset ``agc_gain_value``
+for the expected level. The accumulator is loaded with ``agc_gain_value`` · 2^16 during the
 datapath reset and in every clock with ``agc_override`` set, and held while ``agc_freeze`` is
 set.
 
