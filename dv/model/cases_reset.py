@@ -200,10 +200,6 @@ def _cfg(window_start, gi128=False, margin=0, est_2d=False):
             "notches": [], "rc_enable": False, "qam": 4096, "man_lmod": 0, "est_2d": est_2d}
 
 
-# Input level at the reset AGC target (4096 output LSBs of complex RMS, front-end word 8x)
-RESET_LEVEL = 4096 / 8 / np.sqrt(2.0) / 2048
-
-
 # Offset in carriers, lead-in in elementary samples and seed of each run. The first
 # lead-ins of the whole-sample sweep put the end of symbol 0 on the first summed samples,
 # where a sum of few terms reads near 1.
@@ -221,7 +217,7 @@ def guard_sweep(runs):
     for index, (cfo, lead_in, seed) in enumerate(runs):
         cases.append({"name": "run_%d" % index, "seed": seed, "kinds": "D" * 26,
                       "lead_in": lead_in, "cfg": cfg, "auto": True, "release": 2,
-                      "at_reset": True, "chan": {"cfo": cfo, "level": RESET_LEVEL}})
+                      "at_reset": True, "chan": {"cfo": cfo}})
     return cases
 
 
@@ -240,23 +236,23 @@ def case_list():
     manual = {"lead_in": 2.0, "at_reset": True, "release": 2}
     cases = [
         dict(manual, name="reset_dc_cp96_gi64", seed=711, kinds="D" * 32, cfg=_cfg(ws_cp),
-             chan={"level": RESET_LEVEL}),
+             chan={}),
         dict(manual, name="reset_dc_sp_gi64", seed=712, kinds="D" * 32, cfg=_cfg(ws_sp),
-             chan={"level": RESET_LEVEL}),
+             chan={}),
         dict(manual, name="reset_dc_cp96_offset_gi64", seed=717, kinds="D" * 32,
-             cfg=_cfg(ws_offset), chan={"level": RESET_LEVEL, "cfo": 3.0}),
+             cfg=_cfg(ws_offset), chan={"cfo": 3.0}),
         dict(manual, name="reset_dc_input_gi64", seed=713, kinds="D" * 96, cfg=_cfg(ws_a),
-             chan={"level": RESET_LEVEL, "dc": [2, -1]}),
+             chan={"dc": [2, -1]}),
         dict(manual, name="reset_vote_neighbours_gi64", seed=714, kinds=vote_kinds,
-             cfg=cfg_vote, chan={"level": RESET_LEVEL}, vote_free=True,
+             cfg=cfg_vote, chan={}, vote_free=True,
              edits=strong_neighbours(cfg_vote, vote_kinds, 2, 17, 714)),
         {"name": "reset_auto_spoiled_cps", "seed": 715, "kinds": frame, "lead_in": 1500.0,
          "cfg": _cfg(ws_a, margin=400), "auto": True, "release": 2, "at_reset": True,
-         "chan": {"level": RESET_LEVEL},
+         "chan": {},
          "edits": spoiled_pilots(_cfg(ws_a, margin=400), frame, spoil, 715)},
         {"name": "reset_auto_spoiled_cps_2d", "seed": 716, "kinds": frame, "lead_in": 1500.0,
          "cfg": _cfg(ws_a, margin=400, est_2d=True), "auto": True, "release": 2,
-         "at_reset": True, "chan": {"level": RESET_LEVEL},
+         "at_reset": True, "chan": {},
          "edits": spoiled_pilots(_cfg(ws_a, margin=400), frame, spoil, 716)},
         {"name": "reset_guard_sweep", "sweep": guard_sweep(GUARD_RUNS)},
         {"name": "reset_guard_phase", "sweep": guard_sweep(GUARD_PHASE_RUNS)},

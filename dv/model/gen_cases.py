@@ -52,7 +52,6 @@ NCO_FRAC = 24
 STEP_FRAC = 28
 GUARD_THRESHOLD = 39322         # Q0.16, 0.6
 FLOAT_TIMEOUT_SYMBOLS = 12      # float receiver restarts when not locked by then
-RESET_LEVEL_DB = 3.0116         # 20 log10(4096 / 2896), input level for FE_AGC at reset
 
 
 # -----------------------------------------------------------------------------
@@ -207,24 +206,21 @@ def auto_case_list():
          "measured_by": "events"},
     ]
 
-    # Off the elementary grid, registers at reset but for the window. The input is 3 dB
-    # above the usual level, so the AGC target at reset (4096) is met at unit gain and the
-    # AGC settles within its timeout.
+    # off the elementary grid, registers at reset but for the window
     frame12 = "D" * 8 + ("P" + "D" * 12) * 2
     gap5 = 5 * 2 * ts64
-    level = {"level_db": RESET_LEVEL_DB}
     cases += [
         {"name": "auto_frac_quarter", "seed": 440, "kinds": frame12, "lead_in": 1234.25,
-         "cfg": narrow, "chan": dict(level, cfo=2.7)},
+         "cfg": narrow, "chan": dict(cfo=2.7)},
         {"name": "auto_frac_half", "seed": 441, "kinds": frame12, "lead_in": 1234.5,
-         "cfg": narrow, "chan": dict(level, cfo=2.7)},
+         "cfg": narrow, "chan": dict(cfo=2.7)},
         {"name": "auto_ppm_p20", "seed": 442, "kinds": frame12, "lead_in": 1234.0,
-         "cfg": narrow, "chan": dict(level, cfo=3.3, ppm=20.0)},
+         "cfg": narrow, "chan": dict(cfo=3.3, ppm=20.0)},
         {"name": "auto_ppm_m20", "seed": 443, "kinds": frame12, "lead_in": 1234.0,
-         "cfg": narrow, "chan": dict(level, cfo=3.3, ppm=-20.0)},
+         "cfg": narrow, "chan": dict(cfo=3.3, ppm=-20.0)},
         {"name": "auto_relock_noise", "seed": 444, "kinds": frame12 + "P" + "D" * 12,
          "lead_in": 1234.0, "cfg": narrow,
-         "chan": dict(level, cfo=3.3, gaps=[[slip_at(15, 1234.0, 0.3), gap5]],
+         "chan": dict(cfo=3.3, gaps=[[slip_at(15, 1234.0, 0.3), gap5]],
                       gap_noise_db=0.0)},
     ]
 
@@ -236,14 +232,14 @@ def auto_case_list():
     cases += [
         {"name": "auto_slip_guard_cp", "seed": 445, "kinds": "D" * 30, "lead_in": 2750.0,
          "cfg": cp_window,
-         "chan": dict(level, cfo=4.94, slips=[[slip_at(22, 2750.0, 0.0) + 89, 1]]),
+         "chan": dict(cfo=4.94, slips=[[slip_at(22, 2750.0, 0.0) + 89, 1]]),
          "slip_symbol": 22},
         {"name": "auto_slip_useful", "seed": 446, "kinds": "D" * 34, "lead_in": 2750.0,
          "cfg": far_window,
-         "chan": dict(level, cfo=0.95, slips=[[slip_at(22, 2750.0, 0.0) + 2165, 1]]),
+         "chan": dict(cfo=0.95, slips=[[slip_at(22, 2750.0, 0.0) + 2165, 1]]),
          "slip_symbol": 22},
         {"name": "auto_input_stop", "seed": 447, "kinds": "D" * 24, "lead_in": 1500.0,
-         "cfg": narrow, "chan": dict(level, cfo=2.0), "cut_after_tx": 20},
+         "cfg": narrow, "chan": dict(cfo=2.0), "cut_after_tx": 20},
     ]
 
     # A held delay of about half a sample, then one input sample more in its direction
@@ -256,7 +252,7 @@ def auto_case_list():
                                            ("auto_slip_held_early", 449, 2750.51, 1)):
         cases.append({"name": name, "seed": seed, "kinds": "D" * 30, "lead_in": lead_in,
                       "cfg": centroid_window,
-                      "chan": dict(level, cfo=4.94,
+                      "chan": dict(cfo=4.94,
                                    slips=[[slip_at(22, lead_in, 0.0) + 89, direction]]),
                       "slip_symbol": 22})
     for case in cases[-10:]:
