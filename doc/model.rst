@@ -496,35 +496,35 @@ auto_int_m51, auto_int_p51  22   -51 and +51 carriers, measured by events       
 auto_int_m50, _p0, _p50     22   -50, 0 and +50 carriers, narrow                    1500  58.0 to 58.5
 auto_window_0 to _3         22   Four adjacent windows of one signal from carrier   1111  53.2 to 55.2
                                  10724, +0.2 carrier
-auto_frac_quarter,          34   +2.7 carriers, a quarter and a half elementary     1234  59.4, 59.2
+auto_frac_quarter,          34   +2.7 carriers, a quarter and a half elementary     1234  57.6, 57.4
 auto_frac_half                   sample off the grid, preamble at 8 and 21,
                                  narrow, registers at reset
-auto_ppm_p20, _m20          34   +3.3 carriers, +20 and -20 ppm, otherwise as       1234  60.3, 59.7
+auto_ppm_p20, _m20          34   +3.3 carriers, +20 and -20 ppm, otherwise as       1234  58.1, 57.8
                                  above
-auto_relock_noise           47   +3.3 carriers, noise at the signal's power for     1234  61.0
+auto_relock_noise           47   +3.3 carriers, noise at the signal's power for     1234  58.5
                                  five symbols from 30% of sent symbol 15, as above
-auto_slip_guard_cp          30   +4.94 carriers, one input sample skipped 89        2750  59.4
+auto_slip_guard_cp          30   +4.94 carriers, one input sample skipped 89        2750  57.5
                                  samples into sent symbol 22, window 187752
                                  (centre on continual pilot 2016), registers at
                                  reset
 auto_slip_useful            34   +0.95 carriers, one input sample skipped 2,165     2750  22.8
                                  samples into sent symbol 22, window 800291,
                                  registers at reset
-auto_slip_held_late         30   +4.94 carriers, 0.49 sample off the grid and held  2750  59.1
+auto_slip_held_late         30   +4.94 carriers, 0.49 sample off the grid and held  2750  57.3
                                  late, one input sample repeated 89 samples into
                                  sent symbol 22, window 187077 (pilot centroid 277
                                  bins below the centre), registers at reset
-auto_slip_held_early        30   As above, 0.51 sample off the grid and held 0.49   2750  59.5
+auto_slip_held_early        30   As above, 0.51 sample off the grid and held 0.49   2750  57.6
                                  sample early, one input sample skipped
-auto_input_stop             24   +2 carriers, input cut after the last sample that  1500  60.0
+auto_input_stop             24   +2 carriers, input cut after the last sample that  1500  58.0
                                  the window of sent symbol 20 needs, narrow,
                                  registers at reset
 =========================== ==== ================================================= ===== =====
 
 The lead-in (Lead) is in elementary samples and the MER (Float) in dB. A case with its
-registers at reset writes only the window, the signal's carriers and the mode, and its
-input lies 3.01 dB above the usual RMS of 1/8 full scale, so that the AGC target at reset
-(4096) is met at unit gain. The cut of ``auto_input_stop`` is the shortest input with which
+registers at reset writes only the window, the signal's carriers and the mode. Its input
+lies at the usual RMS of 1/8 full scale, 3 dB below the level at which the preset gain
+meets the AGC target at reset (4096). The cut of ``auto_input_stop`` is the shortest input with which
 the bit-true receiver still decides sent symbol 20, and it is written to ``meta.json``
 (``input_cut``). The MER of the slip
 and jump cases includes the symbols that hold them. ``auto_overrun`` names the sequence numbers
@@ -618,8 +618,8 @@ The cases of ``cases_reset.py`` (``reset_*``) leave every register at its reset 
 CTRL, WINDOW_START, KMIN and KMAX, and in manual mode MAN_TIMING (62, a lead-in of 2) and,
 where the case names an offset, MAN_NCO. A wrong reset value in the design therefore shows
 in the test. The model takes the other fields from the reset values of
-``include/cpd_regs.h``. The stimulus sits at the reset AGC target, 3 dB above the other
-cases (RMS of I at 0.177 of full scale). A ``final_regs.txt`` in the case folder is played
+``include/cpd_regs.h``. The stimulus sits at the usual level, 3 dB below the level at which
+the preset gain meets the reset AGC target. A ``final_regs.txt`` in the case folder is played
 after the stream. A sweep folder holds one automatic case a subfolder and ``runs.txt``, which
 names them in the order that ``+test=sweep`` acquires them, each from a hard reset.
 
@@ -654,6 +654,37 @@ top_reset_spoiled_cps, _2d      Automatic, two data symbols, a preamble and 40 d
                                 data symbol 22 (sent symbol 25) carry 4096-QAM cells. That
                                 symbol may be lost or leave as a preamble, and every other
                                 data symbol from the first one out leaves at 45 dB
+=============================== =================================================================
+
+Front-end cases
+~~~~~~~~~~~~~~~
+
+The cases of ``cases_fe.py`` cover the DC hold and the first AGC gear. The manual ones run
+with FE_CTRL 0x000CCC28, which leaves the DC loop as after reset and the IQ and AGC loops
+at their presets, and FE_DC at 0. Each of them plays a ``final_regs.txt`` that reads
+FE_DC_STAT after the stream against the model's estimate. The AGC cases leave every
+register at its reset value except CTRL, WINDOW_START, KMIN and KMAX, and their complex
+input RMS is given in input LSBs (512 meets the target at the preset gain). The tests are
+listed in the following table with what they require besides bit-exact cells.
+
+=============================== =================================================================
+Test                            Case and requirement
+=============================== =================================================================
+top_dc_pilot_q2 to _q30         Manual, GI 1/64, MAN_TIMING 62, 28 data symbols, WINDOW_START
+                                3408 q + 96 - 1704 for q = 2, 6, ..., 30, so that the centre
+                                carrier is continual pilot 96 on a multiple of 64. Tuner DC of
+                                (6, -2) and (3, -6) LSBs in turn. Every data symbol at 45 dB
+top_dc_half_carrier_up, _down   Manual, GI 1/128, MAN_TIMING 31, 28 data symbols, no tuner DC.
+                                WINDOW_START 99864 with the signal +0.5 carrier and MAN_NCO
+                                1024, and WINDOW_START 100631 with -0.5 carrier and MAN_NCO
+                                -1024. Every data symbol at 45 dB
+top_reset_agc_rms256, _rms362   Automatic, 4096-QAM, frames of 12 data symbols, a few carriers
+                                off, input RMS 256 and 362 LSBs. GUARD and LOCK without
+                                TIMEOUT or LOCK_LOST, the first valid cell within 24 symbols
+                                and every symbol at 45 dB
+top_reset_agc_rms724, _rms1024  The same at 724 and 1024 LSBs, where the 12-bit input clips.
+                                MER no more than 0.5 dB below the float receiver's on the same
+                                sent symbols in place of the 45 dB
 =============================== =================================================================
 
 Self-test
