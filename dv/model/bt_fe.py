@@ -17,8 +17,10 @@ FINE_K = 51472                       # pi * 2^14, rounded
 STEP_FRAC = 28
 STEP_MIN = 1 << 28
 STEP_MAX = (1 << 32) - 1
-AGC_FAST_SHIFT = 4                   # AGC shift limit of the first outputs of a run
-AGC_FAST_OUTPUTS = 2048
+AGC_GEAR_SHIFT = 4                   # AGC gears of an automatic run, from its first output
+AGC_GEAR_STEP = 2
+AGC_GEAR_OUTPUTS = 1024
+AGC_GEARS = 4
 NOMINAL_STEP = {False: 1 << 29, True: 715827883}
 
 
@@ -248,6 +250,7 @@ class Agc:
         self.shift = cfg.get("agc_shift", 0)
         self.value = cfg.get("agc_gain_value", 1 << 12)
         self.target = cfg.get("agc_target", 0)
+        self.geared = not cfg.get("manual", 1)
         self.h = 2 * (self.target.bit_length() - 1) if self.target > 0 else 0
         self.acc = self.value << 16
         self.clips = 0
@@ -274,8 +277,9 @@ class Agc:
             elif not self.freeze:
                 e = _sat_int(((target * target - oi * oi - oq * oq) << 12) >> self.h, 16)
                 shift = self.shift
-                if count < AGC_FAST_OUTPUTS:
-                    shift = min(shift, AGC_FAST_SHIFT)
+                gear = count // AGC_GEAR_OUTPUTS
+                if self.geared and gear < AGC_GEARS:
+                    shift = min(shift, AGC_GEAR_SHIFT + AGC_GEAR_STEP * gear)
                 acc = min((1 << 32) - 1, max(1 << 16, acc + ((g * e) >> shift)))
             count += 1
         self.acc = acc
