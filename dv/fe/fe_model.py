@@ -20,6 +20,10 @@ NCO_W = 24
 PI_Q = 51472
 STEP_NOM_8 = 1 << 29
 STEP_NOM_6 = 715827883
+AGC_GEAR_SHIFT = 4
+AGC_GEAR_STEP = 2
+AGC_GEAR_OUTPUTS = 1024
+AGC_GEARS = 4
 
 
 def sat(value, bits):
@@ -78,6 +82,7 @@ class Config:
         self.agc_gain_value = 4096
         self.agc_target = 2048
         self.window_start = 0
+        self.manual = 1
         for key, value in fields.items():
             setattr(self, key, value)
 
@@ -86,13 +91,14 @@ class Config:
         offset = (word * 87381) >> 16 if self.bw6 else word
         centre = self.window_start + 1704
         distance = (offset - 2048 * centre) % (1 << 18)
-        nearest = (centre - ((offset + 1024) >> 11)) % (1 << 20)
+        above = (centre - (offset >> 11)) % (1 << 20)
+        below = (centre - ((offset + 2047) >> 11)) % (1 << 20)
         returning = False
         for step in (130, 129):
             turn = (step * distance) % (1 << 18)
             fine = turn % (1 << 16)
             returning |= turn < 16384 or turn > 245760 or fine < 4096 or fine > 61440
-        return returning and nearest % 12 == 0
+        return returning and (above % 12 == 0 or below % 12 == 0)
 
     def word(self):
         return signed(self.man_nco if self.loops_open else self.nco_word, NCO_W)
@@ -251,8 +257,13 @@ class FrontEnd:
         if cfg.agc_override:
             self.agc_acc = cfg.agc_gain_value << 16
         elif not cfg.agc_freeze:
+            # fast gear over the first outputs of a run
+            loop_shift = cfg.agc_shift
+            gear = len(self.outputs) // AGC_GEAR_OUTPUTS
+            if not cfg.manual and gear < AGC_GEARS:
+                loop_shift = min(loop_shift, AGC_GEAR_SHIFT + AGC_GEAR_STEP * gear)
             self.agc_acc = max(1 << 16, min((1 << 32) - 1,
-                                            self.agc_acc + ((gain * error) >> cfg.agc_shift)))
+                                            self.agc_acc + ((gain * error) >> loop_shift)))
         self.block_sum += power
         self.block_count += 1
         if self.block_count == 1024:
