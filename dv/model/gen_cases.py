@@ -25,6 +25,7 @@ from model import bt_fmt        # noqa: E402
 from model import c2            # noqa: E402
 from model import cases_est2d   # noqa: E402
 from model import cases_notch   # noqa: E402
+from model import cases_release  # noqa: E402
 from model import cases_reset   # noqa: E402
 from model import cases_meas    # noqa: E402
 from model import regmap        # noqa: E402
@@ -854,7 +855,8 @@ def main():
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 1)
     args = parser.parse_args()
     every = (case_list() + cases_notch.case_list() + cases_meas.case_list()
-             + cases_est2d.case_list() + cases_reset.case_list())
+             + cases_est2d.case_list() + cases_reset.case_list()
+             + cases_release.case_list())
     cases = [case for case in every if not args.names or case["name"] in args.names]
     unknown = set(args.names) - {case["name"] for case in cases}
     if unknown:
