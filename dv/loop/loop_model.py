@@ -14,9 +14,8 @@ import sys
 CP_SLOTS = 32
 REJECT_RATIO = 4
 SPAN_HALF = 1800
-HALF_DISTANCE = 1704
-CENTROID_SHIFT = 10
-RAMP_SHIFT = 16
+RAMP_GAIN = 39383               # round(2^26 / 1704)
+RAMP_SHIFT = 26
 ANGLE_W = 22
 PHASE_W = 16
 ROTATIONS = 18
@@ -24,30 +23,38 @@ NORM_MSB = 22
 ATAN = [round(math.atan(2.0 ** -i) / (2 * math.pi) * 2 ** ANGLE_W) for i in range(ROTATIONS)]
 WORK_LIMIT = 1 << 25
 SUM_LIMIT = 1 << 23
+SINE = [round(65536 * math.sin(i * math.pi / 512)) for i in range(257)]
 
 
 # -----------------------------------------------------------------------------
 # Model
 # -----------------------------------------------------------------------------
-def kept_sums(beats, reject=True):
-    """Phasor sums of the kept pilots of (i, q, sign, span) beats: whole, lower and upper
-    half of the span, and whether both halves kept a pilot."""
+def kept(beats, reject=True):
+    """Keep decision of every stored (i, q, sign, span) beat."""
     stored = beats[:CP_SLOTS]
     count = len(stored)
     powers = [i * i + q * q for i, q, _, _ in stored]
     total = sum(powers)
+    return [not reject or (count + REJECT_RATIO - 1) * power <= REJECT_RATIO * total
+            for power in powers]
+
+
+def kept_sums(beats, keep):
+    """Phasor sums of the kept pilots: whole, lower and upper half of the span, and
+    whether both halves kept a pilot."""
     sums = {"all": [0, 0], True: [0, 0], False: [0, 0]}
-    kept = {True: False, False: False}
-    for (i, q, sign, span), power in zip(stored, powers):
-        if not reject or (count + REJECT_RATIO - 1) * power <= REJECT_RATIO * total:
-            value = (-i, -q) if sign else (i, q)
-            low = span < SPAN_HALF
-            for key in ("all", low):
-                sums[key][0] += value[0]
-                sums[key][1] += value[1]
-            kept[low] = True
+    used = {True: False, False: False}
+    for (i, q, sign, span), keep_slot in zip(beats[:CP_SLOTS], keep):
+        if not keep_slot:
+            continue
+        value = (-i, -q) if sign else (i, q)
+        low = span < SPAN_HALF
+        for key in ("all", low):
+            sums[key][0] += value[0]
+            sums[key][1] += value[1]
+        used[low] = True
     assert all(-SUM_LIMIT <= v < SUM_LIMIT for pair in sums.values() for v in pair)
-    return sums, kept[True] and kept[False]
+    return sums, used[True] and used[False]
 
 
 def wrap16(value):
@@ -55,26 +62,43 @@ def wrap16(value):
     return value - (1 << PHASE_W) if value >= 1 << (PHASE_W - 1) else value
 
 
-def centroid_gain(spans):
-    """2^16 times the centroid of the beats' bins over the nominal half distance."""
-    spans = spans[:CP_SLOTS]
-    if not spans:
-        return 0
-    count = len(spans)
-    reciprocal = ((1 << 26) + HALF_DISTANCE * count // 2) // (HALF_DISTANCE * count)
-    bins = sum(span - SPAN_HALF for span in spans)
-    gain = (bins * reciprocal + (1 << (CENTROID_SHIFT - 1))) >> CENTROID_SHIFT
-    return wrap(gain, 18)
-
-
 def wrap(value, bits):
     value %= 1 << bits
     return value - (1 << bits) if value >= 1 << (bits - 1) else value
 
 
-def ramp(slope, gain):
-    """Phase of the slope's ramp at the centroid."""
-    return wrap16((slope * gain + (1 << (RAMP_SHIFT - 1))) >> RAMP_SHIFT)
+def saturate(value, bits):
+    top = (1 << (bits - 1)) - 1
+    return max(-top - 1, min(top, value))
+
+
+def round_away(value, shift):
+    magnitude = (abs(value) + (1 << (shift - 1))) >> shift
+    return -magnitude if value < 0 else magnitude
+
+
+def rotate(x_i, x_q, phase):
+    """Rotation by turns * 2^16 with the estimator's table and first-order trim."""
+    phase %= 1 << PHASE_W
+    quadrant, index, residue = phase >> 14, (phase >> 6) & 255, phase & 63
+    trim = 25736 * residue
+    cosine = SINE[256 - index] - ((trim * SINE[index] + (1 << 27)) >> 28)
+    sine = SINE[index] + ((trim * SINE[256 - index] + (1 << 27)) >> 28)
+    c, d = [(cosine, sine), (-sine, cosine), (-cosine, -sine), (sine, -cosine)][quadrant]
+    return (saturate(round_away(x_i * c - x_q * d, 16), 18),
+            saturate(round_away(x_i * d + x_q * c, 16), 18))
+
+
+def unramp(beats, slope):
+    """(i, q, sign, span) beats rotated back by the ramp of a slope on their own bins."""
+    gain = slope * RAMP_GAIN
+    if gain == 0:
+        return list(beats)
+    out = []
+    for i, q, sign, span in beats:
+        turn = ((gain * (span - SPAN_HALF) + (1 << (RAMP_SHIFT - 1))) >> RAMP_SHIFT) % (1 << PHASE_W)
+        out.append(rotate(i, q, -turn) + (sign, span))
+    return out
 
 
 def arctangent(x, y):
@@ -101,12 +125,13 @@ def arctangent(x, y):
 
 def cpe(beats, reject=True, manual=False):
     """CPE of a pass in manual mode or in automatic mode with no slip since the reset."""
-    sums, slope_ok = kept_sums(beats, reject)
-    whole = arctangent(*sums["all"])
+    keep = kept(beats, reject)
+    sums, slope_ok = kept_sums(beats, keep)
     if manual or not slope_ok:
-        return whole
+        return arctangent(*sums["all"])
     slope = wrap16(arctangent(*sums[False]) - arctangent(*sums[True]))
-    return wrap16(whole - ramp(slope, centroid_gain([beat[3] for beat in beats])))
+    turned, _ = kept_sums(unramp(beats[:CP_SLOTS], slope), keep)
+    return arctangent(*turned["all"])
 
 
 # -----------------------------------------------------------------------------

@@ -13,7 +13,7 @@ import argparse
 import math
 import sys
 
-from loop_model import CP_SLOTS, REJECT_RATIO, arctangent, centroid_gain, ramp
+from loop_model import CP_SLOTS, REJECT_RATIO, arctangent, unramp
 
 PHASE = 1 << 16
 SPAN_HALF = 1800
@@ -127,12 +127,14 @@ def pilot_drift(stored, keep, frame_pilots):
     return wrap(arctangent(*sums[True]) - arctangent(*sums[False]), 16)
 
 
-def measure(beats, woff=0, frame_woff=0, frame_phase=0, frame_pilots=()):
-    """CPE, raw slope, slope validity, coarse sums, framed slope, raw CPE, pilot
-    drift and the pass's own frame pilots of (span, i, q, sign) beats."""
+def measure(beats, woff=0, frame_woff=0, frame_pilots=()):
+    """CPE, raw slope, slope validity, coarse sums, framed slope, pilot drift and
+    the pass's own frame pilots of (span, i, q, sign) beats."""
     stored = []
+    framed_beats = []
     for span, i, q, sign in beats[:CP_SLOTS]:
         values = [(i, q), rotate(i, q, ramp_phase(woff - frame_woff, span))]
+        framed_beats.append(values[1] + (sign, span))
         if sign:
             values = [(-v_i, -v_q) for v_i, v_q in values]
         stored.append((span < SPAN_HALF, values, i * i + q * q, span))
@@ -148,15 +150,15 @@ def measure(beats, woff=0, frame_woff=0, frame_phase=0, frame_pilots=()):
                 sums[kind, low][0] += v_i
                 sums[kind, low][1] += v_q
             kept[low] = True
-    raw = arctangent(sums[0, True][0] + sums[0, False][0], sums[0, True][1] + sums[0, False][1])
-    framed = arctangent(sums[1, True][0] + sums[1, False][0], sums[1, True][1] + sums[1, False][1])
     slope = wrap(arctangent(*sums[0, False]) - arctangent(*sums[0, True]), 16)
     frame_slope = wrap(arctangent(*sums[1, False]) - arctangent(*sums[1, True]), 16)
-    if kept[True] and kept[False]:
-        gain = centroid_gain([entry[3] for entry in stored])
-        framed = wrap(framed - ramp(frame_slope, gain), 16)
-        raw = wrap(raw - ramp(slope, gain), 16)
-    whole = wrap(framed - frame_phase, 16)
+
+    # framed pilots rotated back by the ramp of the framed slope
+    ramp_slope = frame_slope if kept[True] and kept[False] else 0
+    turned = [((-i, -q) if sign else (i, q))
+              for i, q, sign, _ in unramp(framed_beats, ramp_slope)]
+    whole = arctangent(sum(v[0] for v, keep_slot in zip(turned, keep) if keep_slot),
+                       sum(v[1] for v, keep_slot in zip(turned, keep) if keep_slot))
 
     coarse_a = coarse_b = 0
     phases = [pilot_phase(*entry[1][0]) for entry in stored]
@@ -167,7 +169,7 @@ def measure(beats, woff=0, frame_woff=0, frame_phase=0, frame_pilots=()):
             coarse_b += spacing * spacing
     drift = pilot_drift(stored, keep, frame_pilots)
     pilots = [(entry[1][0], kept_slot) for entry, kept_slot in zip(stored, keep)]
-    return (whole, slope, kept[True] and kept[False], coarse_a, coarse_b, frame_slope, raw,
+    return (whole, slope, kept[True] and kept[False], coarse_a, coarse_b, frame_slope,
             drift, pilots)
 
 
@@ -192,7 +194,7 @@ class Track:
         self.have_reference = self.clock_reference = False
         self.theta = self.tau = 0
         self.previous_cpe = self.previous_seq = self.previous_slope = 0
-        self.previous_woff = self.frame_phase = 0
+        self.previous_woff = 0
         self.slope_seq = 0
         self.clock_fast = False
         self.fast_clock_seq = None
@@ -254,7 +256,7 @@ class Track:
                   and self.meas[0] == seq)
         slip = None
         if update:
-            (_, cpe, slope, slope_ok, coarse_a, coarse_b, frame_slope, raw, drift, pilots,
+            (_, cpe, slope, slope_ok, coarse_a, coarse_b, frame_slope, drift, pilots,
              woff) = self.meas
             pending = self.walk_dir if self.walk_seq == (seq - 1) % PHASE else 0
             inside = abs(4 * coarse_a) <= coarse_b and (pending == 0 or slope_ok)
@@ -288,8 +290,7 @@ class Track:
                 slip = self.adjust(seq, cpe, slope, frame_slope, slope_ok, woff, coarse_a,
                                    coarse_b, drift)
         if update and self.meas[3]:
-            self.frame_phase = wrap(self.meas[7] - self.meas[1], 16)
-            self.frame_pilots = self.meas[9]
+            self.frame_pilots = self.meas[8]
         if found:
             self.post(self.last_next)
         if slip is not None:
@@ -485,12 +486,11 @@ def main():
         elif tag == "first":
             pass_seq = int(values[0])
             pass_woff, pass_frame = woff_entries[pass_seq % 4], track.previous_woff
-            pass_phase = track.frame_phase
             beats = []
         elif tag == "beat":
             beats.append(tuple(int(v) for v in values))
         elif tag == "last":
-            track.meas = (pass_seq,) + measure(beats, pass_woff, pass_frame, pass_phase,
+            track.meas = (pass_seq,) + measure(beats, pass_woff, pass_frame,
                                                track.frame_pilots) + (pass_woff,)
             coarse.append(track.meas[4:6])
             if track.meas[5] and pass_seq in plant_delay:

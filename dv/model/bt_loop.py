@@ -78,6 +78,7 @@ def pass_beats(mant_r, mant_i, cp_spans, cp_signs):
 # -----------------------------------------------------------------------------
 HALF_SPAN = 1800
 DRIFT_SHIFT = 17
+RAMP_GAIN = 39383               # round(2^26 / 1704)
 
 
 def ramp_phase(offset, span):
@@ -120,21 +121,21 @@ def _half_slope(values, kept, spans):
     return _signed(atan_turns(x_high, y_high) - atan_turns(x_low, y_low), PHASE_BITS)
 
 
-def measure(mant_r, mant_i, cp_spans, cp_signs, woff=0, frame_woff=0, frame_phase=0,
-            frame_pilots=None):
+def measure(mant_r, mant_i, cp_spans, cp_signs, woff=0, frame_woff=0, frame_pilots=None):
     """CPE, raw and framed slopes, pilot drift and coarse sums of one probe pass.
 
     The framed pilots are rotated by the ramp of woff - frame_woff, the window
-    moves since the frame update. The CPE is the framed phase less the frame
-    phase, and the raw CPE, raw slope, powers and coarse sums are taken on the
-    pilots as the FFT holds them. frame_pilots holds the (x, y, kept) of every
-    slot of the frame update's pass, or None when there is none. A slope or the
-    drift is None when a half of the span has no used pilot, and the CPE when
-    the pass has no pilot. pilots holds this pass's (x, y, kept) for its frame.
+    moves since the frame update. The CPE is taken on the framed pilots rotated
+    back by the ramp of the framed slope on their own bins. The raw slope, powers
+    and coarse sums are taken on the pilots as the FFT holds them. frame_pilots
+    holds the (x, y, kept) of every slot of the frame update's pass, or None when
+    there is none. A slope or the drift is None when a half of the span has no
+    used pilot, and the CPE when the pass has no pilot. pilots holds this pass's
+    (x, y, kept) for its frame.
     """
     spans = [int(s) for s in cp_spans][:STORE_SLOTS]
     if not spans:
-        return {"cpe": None, "cpe_raw": None, "slope": None, "slope_framed": None,
+        return {"cpe": None, "slope": None, "slope_framed": None,
                 "drift": None, "pilots": [], "coarse": (0, 0)}
     signs = [int(s) for s in cp_signs][:STORE_SLOTS]
     beats = [(int(mant_r[(s + 2296) % 4096]), int(mant_i[(s + 2296) % 4096]), sign)
@@ -145,25 +146,37 @@ def measure(mant_r, mant_i, cp_spans, cp_signs, woff=0, frame_woff=0, frame_phas
     total = sum(power)
     kept = [(n + 3) * p <= KEEP_FACTOR * total for p in power]
 
-    # raw and framed phase sums
-    framed = _values(derotate(beats, spans, woff - frame_woff))
-    cpe_raw = atan_turns(sum(v[0] for v, keep in zip(raw, kept) if keep),
-                         sum(v[1] for v, keep in zip(raw, kept) if keep))
-    cpe_framed = atan_turns(sum(v[0] for v, keep in zip(framed, kept) if keep),
-                            sum(v[1] for v, keep in zip(framed, kept) if keep))
+    # framed pilots, slopes and drift
+    framed_beats = derotate(beats, spans, woff - frame_woff)
+    framed = _values(framed_beats)
     slope = _half_slope(raw, kept, spans)
     slope_framed = _half_slope(framed, kept, spans)
     drift = pilot_drift(framed, kept, spans, frame_pilots)
 
-    # ramp of the pass's own timing at the pilots' centroid
-    gain = centroid_gain(spans)
-    ramp_framed = 0 if slope_framed is None else own_ramp(slope_framed, gain)
-    ramp_raw = 0 if slope is None else own_ramp(slope, gain)
-    return {"cpe": _signed(cpe_framed - ramp_framed - frame_phase, PHASE_BITS),
-            "cpe_raw": (cpe_raw - ramp_raw) % (1 << PHASE_BITS),
-            "slope": slope, "slope_framed": slope_framed, "drift": drift,
+    # framed pilots rotated back by the ramp of the framed slope
+    gain = 0 if slope_framed is None else _signed(slope_framed, PHASE_BITS) * RAMP_GAIN
+    turned = _values(unramp(framed_beats, spans, gain))
+    cpe = atan_turns(sum(v[0] for v, keep in zip(turned, kept) if keep),
+                     sum(v[1] for v, keep in zip(turned, kept) if keep))
+    return {"cpe": cpe, "slope": slope, "slope_framed": slope_framed, "drift": drift,
             "pilots": [(v_i, v_q, keep) for (v_i, v_q), keep in zip(raw, kept)],
             "coarse": coarse_sums(raw, power, spans)}
+
+
+def pilot_ramp(gain, span):
+    """t_j, the ramp phase of a ramp gain on the bin of a span index."""
+    return ((gain * (span - HALF_SPAN) + (1 << 25)) >> 26) % (1 << PHASE_BITS)
+
+
+def unramp(beats, spans, gain):
+    """Beats rotated by the negated ramp phase of each pilot; a gain of 0 leaves them."""
+    if gain == 0:
+        return list(beats)
+    out = []
+    for (i, q, sign), span in zip(beats, spans):
+        y_i, y_q = bt_est.rotate(i, q, -pilot_ramp(gain, span) % (1 << PHASE_BITS))
+        out.append((int(y_i), int(y_q), sign))
+    return out
 
 
 def pilot_drift(framed, kept, spans, frame_pilots):
@@ -189,18 +202,6 @@ def pilot_drift(framed, kept, spans, frame_pilots):
     if not (low and high):
         return None
     return _signed(atan_turns(x_low, y_low) - atan_turns(x_high, y_high), PHASE_BITS)
-
-
-def centroid_gain(spans):
-    """h, the centroid of every beat of the pass over the nominal half distance of 1704 bins."""
-    n = len(spans)
-    centroid = sum(span - HALF_SPAN for span in spans)
-    reciprocal = ((1 << 26) + 852 * n) // (1704 * n)
-    return (centroid * reciprocal + (1 << 9)) >> 10
-
-
-def own_ramp(slope, gain):
-    return (_signed(slope, 16) * gain + (1 << 15)) >> 16
 
 
 # -----------------------------------------------------------------------------
@@ -319,9 +320,8 @@ class Loops:
         self.step_corr = 0
         self.reference = None            # (seq, cpe) of the last update
         self.clock_started = False       # tau taken since the reference
-        self.frame_woff = 0              # w_q, u_q, K and the pilots of the last update
+        self.frame_woff = 0              # w_q, u_q and the pilots of the last update
         self.frame_slope = None          # with a slope
-        self.frame_phase = 0
         self.frame_pilots = None
         self.frame_seq = None
         self.fast_pending = False        # the fast update has not come since tau was set
@@ -366,10 +366,9 @@ class Loops:
         self.carrier_seq = None
         self.step_jump = 0
 
-    def _frame(self, seq, cpe, cpe_raw, slope, woff, pilots):
+    def _frame(self, seq, slope, woff, pilots):
         """Every update with a valid slope makes its symbol the frame of the next passes."""
         if slope is not None:
-            self.frame_phase = _signed(cpe_raw - cpe, PHASE_BITS)
             self.frame_woff = woff
             self.frame_slope = slope
             self.frame_seq = seq
@@ -408,16 +407,16 @@ class Loops:
         return slip
 
     def update(self, seq, cpe, slope, woff, ng, coarse=(0, 0), slope_framed=None,
-               cpe_raw=None, drift=None, pilots=None):
+               drift=None, pilots=None):
         """One loop update; returns the signed slip it requests, positive for a late one.
 
         cpe, slope_framed and drift are taken in the frame held when the pass
-        opened, cpe_raw and slope on the pilots as received. pilots are the
-        pass's (x, y, kept) slots, kept as the frame pilots.
+        opened, slope on the pilots as received. pilots are the pass's (x, y,
+        kept) slots, kept as the frame pilots.
         """
         self.step_jump = 0
         slip = self._update(seq, cpe, slope, woff, ng, coarse, slope_framed, drift)
-        self._frame(seq, cpe, cpe if cpe_raw is None else cpe_raw, slope, woff, pilots)
+        self._frame(seq, slope, woff, pilots)
         return slip
 
     def _update(self, seq, cpe, slope, woff, ng, coarse, slope_framed, drift):

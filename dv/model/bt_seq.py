@@ -312,8 +312,7 @@ class Run:
         pre, _, _ = bt_acq.preamble_vote(mant_r, mant_i, chain.cps, cfg["preamble_threshold"])
         comb = None if pre else bt_acq.comb_check(mant_r, mant_i, cfg, gi128)[0]
         pilots = bt_loop.measure(mant_r, mant_i, chain.cps, chain.cp_signs, place["woff"],
-                                 self.loops.frame_woff, self.loops.frame_phase,
-                                 self.loops.frame_pilots)
+                                 self.loops.frame_woff, self.loops.frame_pilots)
 
         # integer offset search
         m_star, confirmed = self.search.symbol(seq, mant_r, mant_i, chain.cps,
@@ -368,8 +367,8 @@ class Run:
         elif not pre and cpe is not None:
             slip = self.loops.update(seq, cpe, pilots["slope"], place["woff"],
                                      c2.guard_len(gi128), pilots["coarse"],
-                                     pilots["slope_framed"], pilots["cpe_raw"],
-                                     pilots["drift"], pilots["pilots"])
+                                     pilots["slope_framed"], pilots["drift"],
+                                     pilots["pilots"])
             if slip:
                 self.framer.request_slip(slip > 0, abs(slip))
             jump = self.loops.step_jump

@@ -364,13 +364,13 @@ def check_bt_slope_turn():
 
 
 def check_bt_frame():
-    """Pilots of a window one sample late, measured in the frame of the window before."""
-    ws = 3 * c2.KL1 + 1000
-    cfg = {"bw6": False, "gi128": False, "window_start": ws, "kmin": ws,
-           "kmax": ws + c2.KL1 - 1, "notches": [], "rc_enable": False}
-    spans, signs = bt_pilot.cp_list(cfg)
+    """Pilots of a window one sample late, framed, and of a window held 0.99 sample off."""
+    def pilot_list(ws):
+        cfg = {"bw6": False, "gi128": False, "window_start": ws, "kmin": ws,
+               "kmax": ws + c2.KL1 - 1, "notches": [], "rc_enable": False}
+        return bt_pilot.cp_list(cfg)
 
-    def pilots(late):
+    def pilots(spans, signs, late):
         mant = np.zeros(c2.FFT_N, dtype=complex)
         for span, sign in zip(spans, signs):
             ramp = late * (int(span) - bt_loop.HALF_SPAN) / c2.FFT_N
@@ -379,16 +379,22 @@ def check_bt_frame():
         return np.round(mant.real).astype(int), np.round(mant.imag).astype(int)
 
     unit = bt_loop.SAMPLE_SLOPE
-    on_time = bt_loop.measure(*pilots(0), spans, signs)
-    late = bt_loop.measure(*pilots(1), spans, signs, woff=1, frame_woff=0, frame_phase=0)
-    turned = bt_loop.measure(*pilots(1), spans, signs, woff=1, frame_woff=0, frame_phase=100)
+    spans, signs = pilot_list(3 * c2.KL1 + 1000)
+    on_time = bt_loop.measure(*pilots(spans, signs, 0), spans, signs)
+    late = bt_loop.measure(*pilots(spans, signs, 1), spans, signs, woff=1, frame_woff=0)
     near = abs(late["slope_framed"] - on_time["slope"]) <= 2 and \
         abs(late["cpe"] - on_time["cpe"]) <= 2
-    check("bt_loop_frame", near and abs(late["slope"] - unit) < unit // 8 and
-          turned["cpe"] == late["cpe"] - 100 and turned["cpe_raw"] == late["cpe_raw"],
+    check("bt_loop_frame", near and abs(late["slope"] - unit) < unit // 8,
           "framed slope %d and CPE %d against %d and %d on time, raw slope %.3f samples" % (
               late["slope_framed"], late["cpe"], on_time["slope"], on_time["cpe"],
               late["slope"] / unit))
+
+    # pilot centroid 277 bins off the centre
+    spans, signs = pilot_list(187077)
+    held = bt_loop.measure(*pilots(spans, signs, 0.99), spans, signs)
+    error = held["cpe"] - round(0.1 * (1 << 16))
+    check("bt_loop_held_cpe", abs(error) <= 54,
+          "CPE of a window 0.99 sample late %d units from the phase of bin 0, bound 54" % error)
 
 
 def check_bt_ts():
