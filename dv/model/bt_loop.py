@@ -265,6 +265,7 @@ WALK_LIMIT = 8                   # largest walk slip in samples
 WHOLE_LIMIT = 4                  # largest slip of the fast and settling updates
 JUMP_LIMIT = 852                 # the rate bound of the clock flag
 EARLY_START_LIMIT = 4096         # largest drift at the fast update for the early carrier start
+SETTLE_STEP = 128                # largest carrier step of the pull-in flag
 STEP_RECORDS = 2
 FREQUENCY_GAIN = {(False, False): 32264, (False, True): 32514, (True, False): 24198,
                   (True, True): 24385}
@@ -333,7 +334,9 @@ class Loops:
         self.settle_pending = False      # the settling update has not come since the fast one
         self.settled = False             # a settling update came since the reference
         self.carrier_started = False     # the start update came since the reference
-        self.carrier_seq = None          # symbol of the start update
+        self.carrier_seq = None          # symbol of the start or last restart update
+        self.carrier_d = 0               # d taken by that update
+        self.pullin_done = False         # pull-in flag, loop_status.settled
         self.steps = []                  # recorded position steps: (symbol, step)
         self.step_sum = 0                # Pi, the position steps since the reference
         self.step_jump = 0               # position step of the last update's post
@@ -355,6 +358,7 @@ class Loops:
 
     def open(self):
         self.need_reference = True
+        self.pullin_done = False
         self.walk_seq = None
         self.walk_slip = 0
         self.fast_pending = False
@@ -440,6 +444,7 @@ class Loops:
             self.settled = False
             self.carrier_started = False
             self.carrier_seq = None
+            self.pullin_done = False
             self.steps = []
             self.step_sum = 0
             self.jump_second = False
@@ -456,7 +461,7 @@ class Loops:
         self._flag("clock", rho is not None and abs(e) <= CLOCK_ERROR_BOUND and
                    abs(rho) <= CLOCK_RATE_BOUND)
         self.last = dict(clock, theta=self.theta, tau=self.tau, carrier_lock=self.carrier_lock,
-                         clock_lock=self.clock_lock)
+                         clock_lock=self.clock_lock, pullin_done=self.pullin_done)
         return clock["slip"]
 
     # -------------------------------------------------------------------------
@@ -545,7 +550,9 @@ class Loops:
                 slip = -1
             self.slips += slip
             e -= slip * SAMPLE_SLOPE
-            if pullin:
+            if pullin and self.fast_seq is None:
+                increment = 0
+            elif pullin:
                 increment = (rho << 12) >> cfg["sl_ki_shift"]
             else:
                 increment = ((rho << 12) + (e << 9)) >> cfg["sl_ki_shift"]
@@ -562,6 +569,15 @@ class Loops:
     # -------------------------------------------------------------------------
     # Carrier loop
     # -------------------------------------------------------------------------
+    def _take_frequency(self, seq, d, ng):
+        """Start or restart update: the whole frequency of the step d at once."""
+        self.carrier_seq = seq
+        self.carrier_d = d
+        self.theta = 0
+        gain = FREQUENCY_GAIN[(self.bw6, ng == 32)]
+        self.integral_f = _sat(self.integral_f + ((d * gain) >> 4), 40)
+        self.word_loop = _sat(self.integral_f, 40) >> 16
+
     def _carrier(self, seq, cpe, ng, clock):
         cfg = self.cfg
         prev_seq, prev_cpe = self.reference
@@ -578,16 +594,23 @@ class Loops:
         settled = self.settled and m == 1 and not stepped
         if not self.carrier_started and (early or settled):
             self.carrier_started = True
-            self.carrier_seq = seq
-            self.theta = 0
-            gain = FREQUENCY_GAIN[(self.bw6, ng == 32)]
-            self.integral_f = _sat(self.integral_f + ((d * gain) >> 4), 40)
-            self.word_loop = _sat(self.integral_f, 40) >> 16
+            self._take_frequency(seq, d, ng)
             clock["carrier"] = "early start" if early else "settled start"
             return
         if not self.carrier_started or after_start or stepped:
+            # the symbol after a start, measured with the same word, can confirm it
+            confirm = (self.carrier_started and not stepped and m == 1 and self.settled and
+                       (seq - self.carrier_seq) % (1 << 16) == 1 and
+                       abs(d - self.carrier_d) <= SETTLE_STEP)
+            self.pullin_done = self.pullin_done or confirm
             clock["carrier"] = "hold"
             return
+        if not self.pullin_done and m == 1 and abs(d) > SETTLE_STEP:
+            self._take_frequency(seq, d, ng)
+            clock["carrier"] = "restart"
+            return
+        self.pullin_done = self.pullin_done or (m == 1 and self.settled and
+                                                abs(d) <= SETTLE_STEP)
         self.theta = _sat(self.theta + d, 20)
         self.integral_f = _sat(self.integral_f + ((self.theta << 16) >> cfg["cl_ki_shift"]), 40)
         self.word_loop = _sat(self.integral_f + ((self.theta << 13) >> cfg["cl_kp_shift"]),

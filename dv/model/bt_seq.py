@@ -230,7 +230,7 @@ class Run:
                 return None
             return self.expire(n, cfg["timeout_frame"], seq)
         if state == "PULLIN":
-            if k >= self.pullin_at + 2 and self.locked("timing", "freq"):
+            if k >= self.pullin_at + 2 and self.locked("timing") and self.loops.pullin_done:
                 self.fill_at = k
                 self.drain_from = (k + cfg["release_hold"]) & 0xFFFF
                 self.enter("FILL", n, seq)
@@ -362,7 +362,9 @@ class Run:
         if self.last_placed is None or self.last_placed["seq"] != ((seq + 1) & 0xFFFF):
             return
         jump = 0
-        if self.state not in CLOSED:
+        closed = self.state in CLOSED or (self.state == "FRAME" and
+                                          _later_or_same(seq, self.release_from))
+        if not closed:
             self.loops.open()
         elif not pre and cpe is not None:
             slip = self.loops.update(seq, cpe, pilots["slope"], place["woff"],
