@@ -358,6 +358,13 @@ the front end.
 * The carrier loop's terms, which the tracking loop updates on the decisions of symbols made
   while ``LOOPS_OPEN`` is 0 (tracking loop section). They are 0 before.
 
+``LOOPS_OPEN`` is set in every state up to FRAME and cleared at the first boundary after
+FRAME is entered, b_(F+1), unless that boundary restarts the block. The loops therefore
+update on the data symbols from F on, which are framed with the integer offset in the word,
+and the walk, the clock reference and the fast update of the clock loop run while the frame
+detector counts its first symbols. Symbol F - 1 is framed before the integer offset applies,
+so its pilots are not used.
+
 Both offsets are in carriers, in the sense of ``TS_CFO.FRAC_CFO`` (the shift that removes
 the offset). The Farrow step is the nominal step plus the clock loop's correction, which is
 0 while ``LOOPS_OPEN`` is 1. In manual mode the NCO word and the Farrow step are the
@@ -386,10 +393,11 @@ TIMING  Guard, timing, fractional     First boundary, to CFO             TIMEOUT
 CFO     Integer offset search on      Boundary with INT_VALID set, to    TIMEOUT_A.CFO
         every symbol                  FRAME                              boundaries
 FRAME   Preamble vote, comb check,    Boundary with the frame lock set,  TIMEOUT_B.FRAME
-        l mod Dy                      to PULLIN                          boundaries
-PULLIN  Carrier and clock loops       Boundary b_k with k >= P + 2 and   TIMEOUT_A.PULLIN
-        closed                        the timing and frequency locks     boundaries
-                                      set, to FILL
+        l mod Dy, loop pull-in from   to PULLIN                          boundaries
+        b_(F+1)
+PULLIN  Loop pull-in                  Boundary b_k with k >= P + 2, the  TIMEOUT_A.PULLIN
+                                      timing and frequency locks and     boundaries
+                                      LOOP_STAT.SETTLED set, to FILL
 FILL    Estimator fill                Boundary b_k with k >= L + 4 and   TIMEOUT_B.FILL
                                       all three locks set, to LOCKED     boundaries
 LOCKED  Lock detectors                None. A boundary with a lock       none
@@ -430,11 +438,14 @@ sequence decide the outcome:
 * the release point R = L + ``TIMEOUT_B.HOLD``, where b_L is the boundary at which FILL
   is entered.
 
-L is the first boundary from P + 2 on at which the timing and frequency locks are set. The
-first loop update is made on symbol P - 1, whose probe pass follows b_P, and applies from
-b_(P+1), so every symbol from L on is framed after at least one correction. The symbols
-from F to L - 1 are framed while the loops are still open or pulling in, so they are judged but
-held back from the output.
+L is the first boundary from P + 2 on at which the timing and frequency locks and the
+tracking loop's pull-in flag ``LOOP_STAT.SETTLED`` are set. The flag is set by the update of
+a symbol s, whose post applies from b_(s+2), and like the lock detectors it is sampled at a
+boundary, so s <= L - 2. Every symbol from L on is therefore framed with the rate of the
+clock loop's fast and settling updates in the Farrow step and a carrier word whose residual
+offset the carrier loop has measured within ``SETTLE_STEP`` on two successive symbols
+(tracking loop section, Pull-in flag). The symbols from F to L - 1 are framed while the
+loops are still open or pulling in, so they are judged but held back from the output.
 
 The following table gives the outcome for symbol s of a run, read from the first row that
 applies. Sequence numbers are compared as in the drop rule of the acquisition datapath
@@ -595,6 +606,7 @@ AGC to TIMING             TIMING        1           none
 Guard acquired            unchanged     unchanged   GUARD (time synchronizer)
 TIMING to CFO             CFO           1           none
 CFO to FRAME              FRAME         1           none
+First boundary in FRAME   unchanged     0           none
 FRAME to PULLIN           PULLIN        0           none
 PULLIN to FILL            FILL          0           none
 FILL to LOCKED            LOCKED        0           LOCK

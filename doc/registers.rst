@@ -290,6 +290,8 @@ LOOP_STAT      0       CARRIER_LOCK     RO     Carrier loop converged, the track
                                                own flag
 LOOP_STAT      1       CLOCK_LOCK       RO     Clock loop converged, the tracking loop's own
                                                flag
+LOOP_STAT      2       SETTLED          RO     Loop pull-in finished, gates the release
+                                               point
 LOOP_STAT      31:16   CPE              RO     Common phase error, turns · 2^16
 LOOP_CFO       23:0    CFO              RO     NCO word in use
 LOOP_SCO       31:0    SCO              RO     Farrow step correction in use
@@ -336,14 +338,16 @@ After a hard reset STATUS reads 0x0000_0280 plus INST_ID.
 Lock indications
 ~~~~~~~~~~~~~~~~
 
-Two sets of lock flags are shown, and only the STATUS set decides acquisition. The
+Two sets of lock flags are shown, and only the STATUS set decides lock and its loss. The
 three STATUS flags are the lock detectors of section `Automatic acquisition`_. The
-sequencer advances, raises LOCK and raises LOCK_LOST on them alone, so software that needs
+sequencer raises LOCK and LOCK_LOST on them alone, so software that needs
 to know whether the block is locked reads ``STATUS.SEQ_STATE`` (LOCKED) together with these
-flags. The two LOOP_STAT flags are the tracking loop's own convergence flags, defined in its
-datapath section. They tell whether the carrier and clock loops have settled, are held while
-``STATUS.LOOPS_OPEN`` is 1, and read 0 in manual mode. No state change and no event depends
-on them. The following table compares the five flags.
+flags. The two LOOP_STAT lock flags are the tracking loop's own convergence flags, defined
+in its datapath section. They tell whether the carrier and clock loops have converged, are
+held while ``STATUS.LOOPS_OPEN`` is 1, and read 0 in manual mode. No state change and no
+event depends on them. ``LOOP_STAT.SETTLED`` is the tracking loop's pull-in flag. It is
+cleared while ``STATUS.LOOPS_OPEN`` is 1 and at the clock reference, and the sequencer
+enters FILL only with it set. The following table compares the six flags.
 
 ======================= ================ ============================================ =========
 Flag                    Source           Judges                                       Used by
@@ -355,6 +359,8 @@ STATUS.FRAME_LOCK       Lock detectors   Scattered-pilot comb against l mod Dy, 
                                          the length of a run of preambles
 LOOP_STAT.CARRIER_LOCK  Tracking loop    Carrier loop phase error at each update      Software
 LOOP_STAT.CLOCK_LOCK    Tracking loop    Clock loop slope and rate at each update     Software
+LOOP_STAT.SETTLED       Tracking loop    Settling update made and the carrier loop's  Sequencer
+                                         residual within bounds
 ======================= ================ ============================================ =========
 
 The two sets can disagree for a few symbols, because they judge different quantities with
@@ -474,7 +480,8 @@ Sequencer
 
 The sequencer state is shown in ``STATUS.SEQ_STATE`` with the encoding of the following
 table. ``STATUS.LOOPS_OPEN`` is 1 in manual mode and, in automatic mode, in every state
-before PULLIN. While it is 1 every loop holds its register value.
+before FRAME and in FRAME up to the first boundary after its entry. While it is 1 every
+loop holds its register value.
 
 ===== ========= ==============================================
 Value State     Meaning

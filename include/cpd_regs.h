@@ -382,6 +382,8 @@
 #define CPD_LOOP_STAT_CARRIER_LOCK_MASK          0x00000001u
 #define CPD_LOOP_STAT_CLOCK_LOCK_SHIFT           1u
 #define CPD_LOOP_STAT_CLOCK_LOCK_MASK            0x00000002u
+#define CPD_LOOP_STAT_SETTLED_SHIFT              2u
+#define CPD_LOOP_STAT_SETTLED_MASK               0x00000004u
 #define CPD_LOOP_STAT_CPE_SHIFT                  16u
 #define CPD_LOOP_STAT_CPE_MASK                   0xFFFF0000u
 

@@ -467,13 +467,20 @@ carry the clock error until the clock loop has taken it out. An update leaves θ
 unchanged in the following cases:
 
 * before the start update,
-* when its symbol follows the start update by 1 or 2 (modulo 2^16), because its CPE step
-  was made with the word from before the start,
+* when its symbol follows the start update or the last restart update (below) by 1 or 2
+  (modulo 2^16), because its CPE step was made with the word from before it,
 * when it is a jump update or takes back a position step, because a position step moves
   the CPE by its ramp at the pilots' centroid.
 
-Every other update runs the filter above. The reference clears the start, so the loop
-starts again after a restart or an open period.
+Every other update runs the filter above, with one exception during the pull-in. Until the
+pull-in flag is set (section `Pull-in flag`_), an update that would run the filter with
+m = 1 and abs(d) > ``SETTLE_STEP`` is a restart update instead. It takes the whole
+frequency at once with the rule of the start update, and the updates whose symbols follow
+it by 1 or 2 leave θ, I_f and L unchanged. ``SETTLE_STEP``
+(``cpd_loop_pkg``) is 128. The start measures d on a window whose timing the clock loop is
+still correcting, so its frequency can be off by several hundred CPE units, which the
+filter alone would take five or more updates to remove. The reference clears the start,
+so the loop starts again after a restart or an open period.
 
 NCO word and step
 ~~~~~~~~~~~~~~~~~
@@ -720,6 +727,22 @@ update made while ``carrier_lock`` is set has abs(θ) <= 2·``cfg.lock_threshold
 checker asserts this in every test unless the test turns it off because it disturbs the
 loop on purpose.
 
+Pull-in flag
+~~~~~~~~~~~~
+
+The pull-in flag ``loop_status.settled`` tells the sequencer that both loops have taken out
+the offsets that the clean-signal target needs. It is set by the first update that runs the
+carrier filter with m = 1 and abs(d) <= ``SETTLE_STEP`` and is made at or after the settling
+update of the clock loop. It then stays set, and it is cleared by the reference, a restart
+and a clock with ``loops_open`` set. It is 0 after the reset and in manual mode.
+
+The update that sets the flag has measured the carrier word in force over its own and the
+previous window within ``SETTLE_STEP``, a residual of 0.0019 carrier, whose inter-carrier
+interference lies about 49 dB below the signal. The Farrow step from b_(s+2) on carries the
+rate of the settling update. The sequencer samples the flag at boundaries, like the lock
+detectors, and enters FILL at b_k only when it is set, so every symbol from the release
+point on is framed after both corrections have applied.
+
 Status and restart
 ~~~~~~~~~~~~~~~~~~
 
@@ -733,6 +756,7 @@ Field                          Value
 ``loop_status.sco``            C of the last post whose boundary has been reported
 ``loop_status.carrier_lock``   Carrier lock flag
 ``loop_status.clock_lock``     Clock lock flag
+``loop_status.settled``        Pull-in flag
 ``loop_events``                0
 ============================== ===========================================================
 
