@@ -396,8 +396,8 @@ FRAME   Preamble vote, comb check,    Boundary with the frame lock set,  TIMEOUT
         l mod Dy, loop pull-in from   to PULLIN                          boundaries
         b_(F+1)
 PULLIN  Loop pull-in                  Boundary b_k with k >= P + 2, the  TIMEOUT_A.PULLIN
-                                      timing and frequency locks and     boundaries
-                                      LOOP_STAT.SETTLED set, to FILL
+                                      timing lock and LOOP_STAT.SETTLED  boundaries
+                                      set, to FILL
 FILL    Estimator fill                Boundary b_k with k >= L + 4 and   TIMEOUT_B.FILL
                                       all three locks set, to LOCKED     boundaries
 LOCKED  Lock detectors                None. A boundary with a lock       none
@@ -438,13 +438,14 @@ sequence decide the outcome:
 * the release point R = L + ``TIMEOUT_B.HOLD``, where b_L is the boundary at which FILL
   is entered.
 
-L is the first boundary from P + 2 on at which the timing and frequency locks and the
-tracking loop's pull-in flag ``LOOP_STAT.SETTLED`` are set. The flag is set by the update of
-a symbol s, whose post applies from b_(s+2), and like the lock detectors it is sampled at a
-boundary, so s <= L - 2. Every symbol from L on is therefore framed with the rate of the
-clock loop's fast and settling updates in the Farrow step and a carrier word whose residual
-offset the carrier loop has measured within ``SETTLE_STEP`` on two successive symbols
-(tracking loop section, Pull-in flag). The symbols from F to L - 1 are framed while the
+L is the first boundary from P + 2 on at which the timing lock and the tracking loop's
+pull-in flag ``LOOP_STAT.SETTLED`` are set. The flag is set by the update of a symbol s,
+whose post applies from b_(s+2), and like the lock detectors it is sampled at a boundary,
+so s <= L - 2. Every symbol from L on is therefore framed with the rate of the clock loop's
+settling update in the Farrow step and a carrier word whose residual phase step the carrier
+loop has measured within ``SETTLE_STEP`` (tracking loop section, Pull-in flag). The
+frequency lock is not needed here, because the flag bounds the same phase step eight times
+more tightly, but it is needed for LOCKED. The symbols from F to L - 1 are framed while the
 loops are still open or pulling in, so they are judged but held back from the output.
 
 The following table gives the outcome for symbol s of a run, read from the first row that

@@ -629,8 +629,11 @@ Two updates differ from this rule, so that the loop takes the whole rate at once
 The updates of the pull-in leave e out of the filter. They are the updates from the one
 after the update that sets τ up to the last hold update of the settling update, the
 settling update itself excepted. Such an update adds (ρ·2^12) >> ``sl_ki_shift`` to I_c
-unless it is the fast update or a hold update, and it gives
-C = sat_28(I_c) without the proportional term. Their error is the static delay and the
+unless it is the fast update, a hold update or an update made before the fast update, and it
+gives C = sat_28(I_c) without the proportional term. An update before the fast update adds
+nothing because the fast update measures the rate of the same uncorrected windows and takes
+all of it. Its own increment would be counted twice, and when a preamble lies between it and
+the frame its ρ holds the drift of two symbols. Their error is the static delay and the
 drift from before the rate was found, which the settling update takes into Z, and the e
 terms would take it out through the rate, which moves the window by several ppm. Z is 0
 before the settling update, so the slips keep the window within the range of the slope.
