@@ -734,17 +734,26 @@ Pull-in flag
 ~~~~~~~~~~~~
 
 The pull-in flag ``loop_status.settled`` tells the sequencer that both loops have taken out
-the offsets that the clean-signal target needs. It is set by the first update that runs the
-carrier filter with m = 1 and abs(d) <= ``SETTLE_STEP`` and is made at or after the settling
-update of the clock loop. It then stays set, and it is cleared by the reference, a restart
-and a clock with ``loops_open`` set. It is 0 after the reset and in manual mode.
+the offsets that the clean-signal target needs. It is set by the first update, made at or
+after the settling update of the clock loop (that update included), that has m = 1, is
+no jump update, takes back no position step and meets one of the following:
 
-The update that sets the flag has measured the carrier word in force over its own and the
-previous window within ``SETTLE_STEP``, a residual of 0.0019 carrier, whose inter-carrier
-interference lies about 49 dB below the signal. The Farrow step from b_(s+2) on carries the
-rate of the settling update. The sequencer samples the flag at boundaries, like the lock
-detectors, and enters FILL at b_k only when it is set, so every symbol from the release
-point on is framed after both corrections have applied.
+* it runs the carrier filter with abs(d) <= ``SETTLE_STEP``,
+* its symbol follows the start update or the last restart update by exactly 1 and
+  abs(d - d_S) <= ``SETTLE_STEP``, where d_S is the d taken by that start or restart update
+  and the difference is formed in 17 signed bits.
+
+The flag then stays set. It is cleared by the reference, a restart and a clock with
+``loops_open`` set, and it is 0 after the reset and in manual mode.
+
+The first rule measures the carrier word in force over the update's own window and the
+previous one. The second compares two measurements made with the same word before the
+start applies, so their difference is the error of the frequency that the start took. In
+both cases the word from b_(s+2) on is within ``SETTLE_STEP`` of the signal, a residual of
+0.0019 carrier whose inter-carrier interference lies about 49 dB below the signal, and the
+Farrow step carries the rate of the settling update. The sequencer samples the flag at
+boundaries, like the lock detectors, and enters FILL at b_k only when it is set, so every
+symbol from the release point on is framed after both corrections have applied.
 
 Status and restart
 ~~~~~~~~~~~~~~~~~~

@@ -266,6 +266,7 @@ package cpd_pkg;
   typedef struct packed {
     logic                     carrier_lock;
     logic                     clock_lock;
+    logic                     settled;       // pull-in finished
     logic signed [NCO_W-1:0]  cfo;           // NCO word in use
     logic signed [STEP_W-1:0] sco;           // Farrow step correction in use
     phase_t                   cpe;

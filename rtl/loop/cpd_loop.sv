@@ -371,6 +371,7 @@ module cpd_loop
   logic signed   [STEP_W-1:0] status_sco;
   logic                       carrier_lock;
   logic                       clock_lock;
+  logic                       pull_in_done;
   // Only the bound checker reads these
   /* verilator lint_off UNUSEDSIGNAL */
   logic                       post_missed;
@@ -437,6 +438,7 @@ module cpd_loop
       .status_sco      (status_sco),
       .carrier_lock    (carrier_lock),
       .clock_lock      (clock_lock),
+      .pull_in_done    (pull_in_done),
       .post_missed     (post_missed),
       .post_stopped    (post_stopped),
       .phase_in_bound  (phase_in_bound)
@@ -457,6 +459,7 @@ module cpd_loop
   assign cfg_bus.loop_status.sco          = status_sco;
   assign cfg_bus.loop_status.carrier_lock = carrier_lock;
   assign cfg_bus.loop_status.clock_lock   = clock_lock;
+  assign cfg_bus.loop_status.settled      = pull_in_done;
   assign cfg_bus.loop_events              = '0;
 
 endmodule

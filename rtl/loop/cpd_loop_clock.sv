@@ -42,6 +42,7 @@ module cpd_loop_clock
     output logic                              clock_update,
     output logic                              fast_clock_update,
     output logic                              clock_hold,
+    output logic                              clock_wait,
     output logic                              jump_update,
     output logic                              settle_update,
     output logic                              pull_in_update,
@@ -325,7 +326,9 @@ module cpd_loop_clock
   // The first rate measured after the clock reference goes into the
   // integrator whole. An update whose previous slope is from the fast symbol or
   // the one after still measures the old rate, because the new step applies two
-  // boundaries later, so its rate is not integrated.
+  // boundaries later, so its rate is not integrated. Nor is the rate of an
+  // update that comes while the fast update is still awaited, because the fast
+  // update takes that rate again.
   logic clock_fast;
   logic hold_valid;
   seq_t fast_clock_seq;
@@ -404,10 +407,12 @@ module cpd_loop_clock
       clock_fast        <= 1'b0;
       fast_clock_update <= 1'b0;
       clock_hold        <= 1'b0;
+      clock_wait        <= 1'b0;
       hold_valid        <= 1'b0;
     end else if (stage[2]) begin
       fast_clock_update <= 1'b0;
       clock_hold        <= hold_now;
+      clock_wait        <= clock_step && clock_fast && !single_slope_step;
       if (run_update && run_reference && run_inside) begin
         clock_fast <= run_slope;
         hold_valid <= 1'b0;

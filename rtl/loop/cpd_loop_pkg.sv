@@ -127,6 +127,7 @@ package cpd_loop_pkg;
   localparam int signed CLOCK_RATE_BOUND = 852;
   localparam int signed JUMP_LIMIT = CLOCK_RATE_BOUND;  // a locked loop never sees more
   localparam int signed EARLY_START_LIMIT = 4096;  // drift up to which the carrier starts early
+  localparam int signed SETTLE_STEP = 128;  // carrier phase step that ends the pull-in
   localparam int unsigned WALK_MAX = 8;  // samples of one walk slip
   localparam int unsigned POSITION_GAIN_W = 23;
   localparam logic [POSITION_GAIN_W-1:0] POSITION_GAIN_8M = 23'd5041041;  // 2^8 * N / U

@@ -74,6 +74,7 @@ module cpd_loop_track
     output logic signed   [STEP_W-1:0] status_sco,
     output logic                       carrier_lock,
     output logic                       clock_lock,
+    output logic                       pull_in_done,
     output logic                       post_missed,
     output logic                       post_stopped,
     output logic                       phase_in_bound
@@ -295,6 +296,7 @@ module cpd_loop_track
   logic                              clock_update;
   logic                              fast_clock_update;
   logic                              clock_hold;
+  logic                              clock_wait;
   logic                              jump_update;
   logic                              settle_update;
   logic                              pull_in_update;
@@ -334,6 +336,7 @@ module cpd_loop_track
       .clock_update      (clock_update),
       .fast_clock_update (fast_clock_update),
       .clock_hold        (clock_hold),
+      .clock_wait        (clock_wait),
       .jump_update       (jump_update),
       .settle_update     (settle_update),
       .pull_in_update    (pull_in_update),
@@ -433,6 +436,13 @@ module cpd_loop_track
   logic                    early_start;
   logic                    settled_start;
   logic                    carrier_start;
+  logic                    carrier_free;
+  logic                    step_small;
+  logic                    carrier_restart;
+  logic                    pull_in_mark;
+  phase_t                  start_step;
+  logic signed [PHASE_W:0] step_change;
+  logic                    start_confirmed;
   logic                    carrier_run;
   logic                    carrier_zero;
   theta_t                  theta_next;
@@ -465,11 +475,28 @@ module cpd_loop_track
   assign settled_start  = (settle_seen || settle_update) && !carrier_started && carrier_single
                        && !carrier_held;
 
+  // Until the pull-in ends, a large step restarts the carrier loop instead of
+  // entering the filter
+  assign carrier_free    = carrier_started && !carrier_held && !start_hold;
+  assign step_small      = (phase_step <= phase_t'(SETTLE_STEP))
+                        && (phase_step >= -phase_t'(SETTLE_STEP));
+  assign carrier_restart = carrier_free && !pull_in_done && carrier_single && !step_small;
+
+  // The symbol after a start is still measured with the old word, so its step
+  // repeats the one the start took when that was right
+  assign step_change     = (PHASE_W + 1)'(phase_step) - (PHASE_W + 1)'(start_step);
+  assign start_confirmed = carrier_started && !carrier_held && (start_distance == seq_t'(1))
+                        && (step_change <= (PHASE_W + 1)'(SETTLE_STEP))
+                        && (step_change >= -(PHASE_W + 1)'(SETTLE_STEP));
+  assign pull_in_mark    = !pull_in_done && carrier_single && (settle_seen || settle_update)
+                        && ((carrier_free && step_small) || start_confirmed);
+
   // Decided in stage 4, with the clock flags of stage 3 in place
   always_ff @(posedge clk) begin
     if (!rst_n || !closed) begin
       carrier_started <= 1'b0;
       settle_seen     <= 1'b0;
+      pull_in_done    <= 1'b0;
       carrier_start   <= 1'b0;
       carrier_run     <= 1'b0;
       carrier_zero    <= 1'b0;
@@ -480,23 +507,28 @@ module cpd_loop_track
       if (run_update && run_reference && run_inside) begin
         carrier_started <= 1'b0;
         settle_seen     <= 1'b0;
+        pull_in_done    <= 1'b0;
       end else if (run_adjust) begin
         if (settle_update) begin
           settle_seen <= 1'b1;
         end
-        if (early_start || settled_start) begin
+        if (pull_in_mark) begin
+          pull_in_done <= 1'b1;
+        end
+        if (early_start || settled_start || carrier_restart) begin
           carrier_start   <= 1'b1;
           carrier_started <= 1'b1;
         end else begin
-          carrier_run <= carrier_started && !carrier_held && !start_hold;
+          carrier_run <= carrier_free;
         end
       end
     end
   end
 
   always_ff @(posedge clk) begin
-    if (stage[3] && run_adjust && (early_start || settled_start)) begin
-      start_seq <= run_seq;
+    if (stage[3] && run_adjust && (early_start || settled_start || carrier_restart)) begin
+      start_seq  <= run_seq;
+      start_step <= phase_step;
     end
   end
 
@@ -559,7 +591,7 @@ module cpd_loop_track
                             : carrier_run ? theta_integral_lifted >>> cl_ki_shift
                             : cl_acc_t'(0);
       carrier_proportional <= theta_proportional_lifted >>> cl_kp_shift;
-      clock_increment      <= (clock_hold || jump_update) ? clock_term_t'(0)
+      clock_increment      <= (clock_hold || clock_wait || jump_update) ? clock_term_t'(0)
                             : (fast_clock_update || settle_update)
                             ? clock_term_t'(fast_clock_term) >>> FAST_CLOCK_FRAC
                             : pull_in_update ? rate_lifted >>> sl_ki_shift

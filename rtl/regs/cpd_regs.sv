@@ -260,6 +260,7 @@ module cpd_regs
         IDX_LOOP_STAT: begin
           read_word = loop_stat_reg_t'{
               cpe: cfg_bus.loop_status.cpe,
+              settled: cfg_bus.loop_status.settled,
               clock_lock: cfg_bus.loop_status.clock_lock,
               carrier_lock: cfg_bus.loop_status.carrier_lock,
               default: '0
@@ -540,6 +541,7 @@ module cpd_regs
       .timing_lock   (cfg_bus.lock_status.timing_lock),
       .freq_lock     (cfg_bus.lock_status.freq_lock),
       .frame_lock    (cfg_bus.lock_status.frame_lock),
+      .loops_settled (cfg_bus.loop_status.settled),
       .timeout_agc   (timeout_a.agc),
       .timeout_timing(timeout_a.timing),
       .timeout_cfo   (timeout_a.cfo),

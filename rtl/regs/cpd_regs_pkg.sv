@@ -252,7 +252,8 @@ package cpd_regs_pkg;
 
   typedef struct packed {
     logic [15:0] cpe;
-    logic [13:0] reserved_15_2;
+    logic [12:0] reserved_15_3;
+    logic        settled;
     logic        clock_lock;
     logic        carrier_lock;
   } loop_stat_reg_t;

@@ -17,6 +17,7 @@ module cpd_seq
     input  logic                   timing_lock,
     input  logic                   freq_lock,
     input  logic                   frame_lock,
+    input  logic                   loops_settled,
     input  logic       [      7:0] timeout_agc,
     input  logic       [      7:0] timeout_timing,
     input  logic       [      7:0] timeout_cfo,
@@ -134,7 +135,8 @@ module cpd_seq
         edge_state   = SEQ_PULLIN;
       end
       SEQ_PULLIN: begin
-        edge_advance = (dwell_since >= (DWELL_W + 1)'(PULLIN_MIN)) && timing_lock && freq_lock;
+        edge_advance = (dwell_since >= (DWELL_W + 1)'(PULLIN_MIN)) && timing_lock
+                     && loops_settled;
         edge_state   = SEQ_FILL;
       end
       SEQ_FILL: begin
@@ -277,12 +279,16 @@ module cpd_seq
   // ---------------------------------------------------------------------------
 
   // Manual mode holds every loop open at its register value. In automatic mode
-  // the loops close from pull-in on.
+  // the loops close at the first boundary after FRAME is entered, which is the
+  // first one that leaves the FRAME dwell count above zero. Symbol F - 1 is
+  // framed before the integer offset applies, so its decision must find the
+  // loops still open.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       loops_open <= 1'b1;
     end else begin
-      loops_open <= manual || !(state_d inside {SEQ_PULLIN, SEQ_FILL, SEQ_LOCKED});
+      loops_open <= manual || !((state_d inside {SEQ_PULLIN, SEQ_FILL, SEQ_LOCKED})
+                                || ((state_d == SEQ_FRAME) && (dwell_d != '0)));
     end
   end
 
