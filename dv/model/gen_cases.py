@@ -252,14 +252,19 @@ def auto_case_list():
     # centroid 277 bins off the centre.
     ws_j = 187077
     centroid_window = dict(narrow, window_start=ws_j, kmin=ws_j, kmax=ws_j + c2.KL1 - 1)
-    for name, seed, lead_in, direction in (("auto_slip_held_late", 448, 2750.49, -1),
-                                           ("auto_slip_held_early", 449, 2750.51, 1)):
+    # The window of 185929 gives the largest CPE error of a window held 0.99 sample off.
+    ws_k = 185929
+    worst_window = dict(narrow, window_start=ws_k, kmin=ws_k, kmax=ws_k + c2.KL1 - 1)
+    for name, seed, lead_in, direction, window in (
+            ("auto_slip_held_late", 448, 2750.49, -1, centroid_window),
+            ("auto_slip_held_early", 449, 2750.51, 1, centroid_window),
+            ("auto_slip_held_late_w185929", 450, 2750.49, -1, worst_window)):
         cases.append({"name": name, "seed": seed, "kinds": "D" * 30, "lead_in": lead_in,
-                      "cfg": centroid_window,
+                      "cfg": window,
                       "chan": dict(level, cfo=4.94,
                                    slips=[[slip_at(22, lead_in, 0.0) + 89, direction]]),
                       "slip_symbol": 22})
-    for case in cases[-10:]:
+    for case in cases[-11:]:
         case["reset_registers"] = True
 
     for offset in (-51, -50, 0, 50, 51):

@@ -389,12 +389,20 @@ def check_bt_frame():
               late["slope_framed"], late["cpe"], on_time["slope"], on_time["cpe"],
               late["slope"] / unit))
 
-    # pilot centroid 277 bins off the centre
+    # every seventh window start, and 187077 with its centroid 277 bins off the centre
+    worst = (0, None)
+    for start in range(5 * c2.KL1, 6 * c2.KL1, 7):
+        spans, signs = pilot_list(start)
+        for late in (0.99, -0.99):
+            held = bt_loop.measure(*pilots(spans, signs, late), spans, signs)
+            error = abs(held["cpe"] - round(0.1 * (1 << 16)))
+            worst = max(worst, (error, start))
     spans, signs = pilot_list(187077)
     held = bt_loop.measure(*pilots(spans, signs, 0.99), spans, signs)
     error = held["cpe"] - round(0.1 * (1 << 16))
-    check("bt_loop_held_cpe", abs(error) <= 54,
-          "CPE of a window 0.99 sample late %d units from the phase of bin 0, bound 54" % error)
+    check("bt_loop_held_cpe", abs(error) <= 54 and worst[0] <= 92,
+          "CPE of a window 0.99 sample off %d units from the phase of bin 0 at 187077 "
+          "(bound 54), %d at worst at %d (bound 92)" % (error, worst[0], worst[1]))
 
 
 def check_bt_ts():
