@@ -153,14 +153,33 @@ def measure(mant_r, mant_i, cp_spans, cp_signs, woff=0, frame_woff=0, frame_pilo
     slope_framed = _half_slope(framed, kept, spans)
     drift = pilot_drift(framed, kept, spans, frame_pilots)
 
-    # framed pilots rotated back by the ramp of the framed slope
-    gain = 0 if slope_framed is None else _signed(slope_framed, PHASE_BITS) * RAMP_GAIN
+    # framed pilots rotated back by the ramp of the framed slope, its turn taken from the
+    # coarse timing moved to the window of the frame
+    coarse = coarse_sums(raw, power, spans)
+    gain = 0
+    if slope_framed is not None:
+        gain = ramp_slope(slope_framed, coarse, woff - frame_woff) * RAMP_GAIN
     turned = _values(unramp(framed_beats, spans, gain))
     cpe = atan_turns(sum(v[0] for v, keep in zip(turned, kept) if keep),
                      sum(v[1] for v, keep in zip(turned, kept) if keep))
     return {"cpe": cpe, "slope": slope, "slope_framed": slope_framed, "drift": drift,
             "pilots": [(v_i, v_q, keep) for (v_i, v_q), keep in zip(raw, kept)],
-            "coarse": coarse_sums(raw, power, spans)}
+            "coarse": coarse}
+
+
+def ramp_slope(slope_framed, coarse, moved):
+    """u*, the framed slope moved by a whole turn towards the coarse timing."""
+    a, b = coarse
+    slope = _signed(slope_framed, PHASE_BITS)
+    if b == 0:
+        return slope
+    moved = _signed(moved % 4096, 12)
+    gap = slope * b - 4 * a * SAMPLE_SLOPE + moved * SAMPLE_SLOPE * b
+    if gap > (b << 15):
+        return slope - (1 << 16)
+    if gap < -(b << 15):
+        return slope + (1 << 16)
+    return slope
 
 
 def pilot_ramp(gain, span):
@@ -590,7 +609,8 @@ class Loops:
         # once the clock loop has settled
         after_start = self.carrier_started and 1 <= (seq - self.carrier_seq) % (1 << 16) <= 2
         stepped = clock["taken"] or clock["jump"]
-        early = clock["fast"] and m == 1 and abs(clock["rho"]) <= EARLY_START_LIMIT
+        early = (clock["fast"] and m == 1 and abs(clock["rho"]) <= EARLY_START_LIMIT and
+                 abs(d) <= EARLY_START_LIMIT)
         settled = self.settled and m == 1 and not stepped
         if not self.carrier_started and (early or settled):
             self.carrier_started = True
