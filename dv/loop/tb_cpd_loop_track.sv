@@ -152,8 +152,8 @@ module tb_cpd_loop_track;
         $fdisplay(dump, "coarse %0d %0d", u_dut.coarse_a, u_dut.coarse_b);
       end
       if (u_dut.track_valid) begin
-        $fdisplay(dump, "track %0d %0d %0d", u_dut.track_seq, u_dut.track_phase,
-                  u_dut.track_timing);
+        $fdisplay(dump, "track %0d %0d %0d %0d", u_dut.track_seq, u_dut.track_phase,
+                  u_dut.track_timing, cfg_bus.loop_status.settled);
       end
     end
   end

@@ -35,6 +35,7 @@ HALF_SAMPLE = SLIP_UNIT // 2
 JUMP_LIMIT = 852
 ROUND_MAX = 4
 EARLY_START_LIMIT = 4096
+SETTLE_STEP = 128
 SINE = [round(65536 * math.sin(i * math.pi / 512)) for i in range(257)]
 
 
@@ -214,6 +215,8 @@ class Track:
         self.settle_pending = self.settle_seen = False
         self.started = False
         self.start_seq = None
+        self.start_step = 0
+        self.settled = False
         self.jump_value = 0
 
     def lsb(self):
@@ -386,9 +389,21 @@ class Track:
         if settle:
             self.settle_seen = True
         settled = self.settle_seen and not self.started and single and not held
-        if early or settled:
+
+        # pull-in flag, and a restart on a large step before it
+        free = self.started and not held and not start_hold
+        small = abs(phase_step) <= SETTLE_STEP
+        restart = free and not self.settled and single and not small
+        confirmed = (self.started and not held and (seq - self.start_seq) % PHASE == 1
+                     and abs(phase_step - self.start_step) <= SETTLE_STEP)
+        if not self.settled and single and self.settle_seen and ((free and small) or confirmed):
+            self.settled = True
+            self.settled_at = getattr(self, "settled_at", None) or seq
+        if early or settled or restart:
             self.started = True
             self.start_seq = seq
+            self.start_step = phase_step
+            self.restarts = getattr(self, "restarts", 0) + restart
             self.theta = 0
             self.carrier_integral = saturate(
                 self.carrier_integral
@@ -406,6 +421,8 @@ class Track:
                 increment = 0
             elif fast_clock or settle:
                 increment = (rate * FAST_CLOCK[(cfg["bw6"], self.last_gi128)]) >> 8
+            elif pull_in and self.clock_fast:
+                increment = 0
             elif pull_in:
                 increment = (rate << 12) >> cfg["sl_ki"]
             else:
@@ -423,7 +440,7 @@ class Track:
         for name in ("carrier", "clock"):
             if getattr(self, name + "_lock") and name not in self.first_lock:
                 self.first_lock[name] = seq
-        self.tracks.append((seq, self.theta, self.window_error, locked_before))
+        self.tracks.append((seq, self.theta, self.window_error, locked_before, int(self.settled)))
         self.step_peak = max(getattr(self, "step_peak", 0), abs(self.loop_step))
         if jump:
             self.steps_made = getattr(self, "steps_made", 0) + 1
@@ -518,7 +535,7 @@ def main():
 
     failed = track is None
     model = {"posts": track.posts, "slips": track.slips,
-             "tracks": [t[:3] for t in track.tracks], "coarse": coarse} if track else {}
+             "tracks": [t[:3] + t[4:] for t in track.tracks], "coarse": coarse} if track else {}
     for key in ("posts", "slips", "tracks", "coarse"):
         got, want = design[key], model.get(key, [])
         bad = [n for n in range(max(len(got), len(want)))
@@ -543,6 +560,8 @@ def main():
         figures["loop_theta_peak"] = max(abs(t[1]) for t in track.tracks)
         figures["loop_step_peak"] = getattr(track, "step_peak", 0)
         figures["loop_cpe_step_peak"] = getattr(track, "cpe_step_peak", 0)
+        figures["loop_settled_symbol"] = getattr(track, "settled_at", -1)
+        figures["loop_carrier_restarts"] = getattr(track, "restarts", 0)
         figures["loop_slope_turns"] = SLOPE_TURNS[0]
         for name in ("fast_rate", "settle_rate"):
             if hasattr(track, name):

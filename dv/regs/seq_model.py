@@ -57,7 +57,7 @@ class Sequencer:
         advance = {TIMING: True,
                    CFO: status["int"],
                    FRAME: status["frl"],
-                   PULLIN: since >= 2 and status["tl"] and status["fl"],
+                   PULLIN: since >= 2 and status["tl"] and status["ls"],
                    FILL: since >= 4 and all_locked}[s]
         if advance:
             return NEXT[s], True, False, False
@@ -112,7 +112,7 @@ class Sequencer:
         return restart, events
 
     def loops_open(self):
-        return self.manual or self.state not in CLOSED
+        return self.manual or not (self.state in CLOSED or (self.state == FRAME and self.dwell))
 
 
 
@@ -123,8 +123,8 @@ def scenarios(rng):
     """Each scenario: settings and a list of (samples, boundary spacing, status) segments."""
     out = []
 
-    def status(settled=0, integer=0, tl=0, fl=0, frl=0):
-        return dict(settled=settled, int=integer, tl=tl, fl=fl, frl=frl)
+    def status(settled=0, integer=0, tl=0, fl=0, frl=0, ls=0):
+        return dict(settled=settled, int=integer, tl=tl, fl=fl, frl=frl, ls=ls)
 
     # the whole walk, then lock lost after hysteresis
     out.append(dict(name="walk", gi128=False, timeouts=None, segments=[
@@ -134,8 +134,9 @@ def scenarios(rng):
         (4160 * 3, 1000, status(settled=1, integer=1)),
         (4160 * 2, 1000, status(settled=1, integer=1, frl=1)),
         (4160 * 3, 1000, status(settled=1, integer=1, frl=1, tl=1, fl=1)),
-        (4160 * 8, 4160, status(settled=1, integer=1, frl=1, tl=1, fl=1)),
-        (4160 * 2, 4160, status(settled=1, integer=1, frl=1, tl=1, fl=0)),
+        (4160 * 2, 1000, status(settled=1, integer=1, frl=1, tl=1, ls=1)),
+        (4160 * 8, 4160, status(settled=1, integer=1, frl=1, tl=1, fl=1, ls=1)),
+        (4160 * 2, 4160, status(settled=1, integer=1, frl=1, tl=1, fl=0, ls=1)),
         (4160 * 2, 4160, status()),
     ]))
     # every timeout, each from its own state
@@ -159,8 +160,8 @@ def scenarios(rng):
     ]))
     out.append(dict(name="fill_timeout", gi128=False, timeouts=dict(fill=5), segments=[
         (4160, None, status(settled=1)),
-        (4160 * 6, 4160, status(settled=1, integer=1, frl=1, tl=1, fl=1)),
-        (4160 * 8, 4160, status(settled=1, integer=1, tl=1, fl=1)),
+        (4160 * 6, 4160, status(settled=1, integer=1, frl=1, tl=1, fl=1, ls=1)),
+        (4160 * 8, 4160, status(settled=1, integer=1, tl=1, fl=1, ls=1)),
     ]))
     # a timeout of 0 never expires, boundaries in AGC are ignored
     out.append(dict(name="no_timeout", gi128=False,
@@ -180,7 +181,7 @@ def scenarios(rng):
     segments = []
     for _ in range(60):
         segments.append((rng.randint(500, 6000), rng.choice([None, 600, 1500, 4160]),
-                         status(*[rng.random() < p for p in (0.7, 0.6, 0.8, 0.8, 0.8)])))
+                         status(*[rng.random() < p for p in (0.7, 0.6, 0.8, 0.8, 0.8, 0.7)])))
     out.append(dict(name="random", gi128=False,
                     timeouts=dict(agc=2, timing=3, cfo=4, frame=3, pullin=5, fill=6),
                     segments=segments))
@@ -215,11 +216,12 @@ def main():
                     counts["locks"] += EV_LOCK in events
                     counts["lost"] += EV_LOST in events
                     mask = sum(1 << e for e in events)
-                    fh.write("S %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d\n" % (
+                    fh.write("S %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d\n" % (
                         int(boundary), st["settled"], st["int"], st["tl"], st["fl"], st["frl"],
                         seq.state, int(seq.loops_open()), seq.action_index,
                         int(restart), mask, int(seq.release_open), seq.release_from,
-                        int(boundary or restart or bool(events)), int(seq.boundaries > 0)))
+                        int(boundary or restart or bool(events)), int(seq.boundaries > 0),
+                        int(st["ls"])))
     print("FIGURE seq_model_restarts %d" % counts["restarts"])
     print("FIGURE seq_model_timeouts %d" % counts["timeouts"])
     print("FIGURE seq_model_locks %d" % counts["locks"])

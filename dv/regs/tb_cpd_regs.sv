@@ -382,7 +382,7 @@ module tb_cpd_regs;
     status_expect['h130] = (32'(acq.preamble_last) << 28) | (32'(acq.lidx) << 16)
                          | (32'(acq.int_valid) << 12) | (32'(acq.lmod) << 8)
                          | 32'(acq.int_cfo[7:0]);
-    status_expect['h134] = {lp.cpe, 14'd0, lp.clock_lock, lp.carrier_lock};
+    status_expect['h134] = {lp.cpe, 13'd0, lp.settled, lp.clock_lock, lp.carrier_lock};
     status_expect['h138] = {8'd0, lp.cfo};
     status_expect['h13C] = lp.sco;
     status_expect['h140] = (32'(est.two_d) << 24) | (32'(est.flushed) << 16)

@@ -333,7 +333,7 @@ module tb_cpd_seq;
     int                 code;
     string              kind;
     string              name;
-    int                 v                 [15];
+    int                 v                 [16];
     logic        [31:0] rdata;
     int unsigned        restarts_expected;
 
@@ -395,7 +395,7 @@ module tb_cpd_seq;
         end else if (kind == "S") begin
           void'($fscanf(
               file,
-              "%d %d %d %d %d %d %d %d %d %d %d %d %d %d %d\n",
+              "%d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d\n",
               v[0],
               v[1],
               v[2],
@@ -410,9 +410,11 @@ module tb_cpd_seq;
               v[11],
               v[12],
               v[13],
-              v[14]
+              v[14],
+              v[15]
           ));
           restarts_expected += v[9];
+          cfg_bus.loop_status.settled = 1'(v[15]);
           run_sample(v[0], v[1], v[2], v[3], v[4], v[5], v[6], v[7], v[8], v[9], v[10], v[11],
                      v[12], v[13], v[14]);
           if (errors > 20) begin

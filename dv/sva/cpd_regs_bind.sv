@@ -35,6 +35,7 @@ bind cpd_regs cpd_regs_chk #(
     .cfg             (cfg_bus.cfg),
     .seq_state       (cfg_bus.seq_state),
     .loops_open      (cfg_bus.loops_open),
+    .loops_settled   (cfg_bus.loop_status.settled),
     .restart         (cfg_bus.restart),
     .release_open    (cfg_bus.release_open),
     .drain_open      (cfg_bus.drain_open),

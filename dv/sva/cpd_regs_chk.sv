@@ -18,6 +18,7 @@ module cpd_regs_chk
     input cfg_t                   cfg,
     input seq_state_e             seq_state,
     input logic                   loops_open,
+    input logic                   loops_settled,
     input logic                   restart,
     input logic                   release_open,
     input logic                   drain_open,
@@ -139,8 +140,21 @@ module cpd_regs_chk
 
   a_seq_loops_closed :
   assert property (@(posedge clk) disable iff (!rst_n)
-    !loops_open |-> !manual && seq_state inside {SEQ_PULLIN, SEQ_FILL, SEQ_LOCKED})
-  else $error("cpd_regs_chk: loops closed before pull-in");
+    !loops_open |-> !manual && seq_state inside {SEQ_FRAME, SEQ_PULLIN, SEQ_FILL, SEQ_LOCKED})
+  else $error("cpd_regs_chk: loops closed before FRAME");
+
+  // The loops stay open at the boundary that enters FRAME
+  a_seq_frame_entry_open :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    dp_rst_n && (seq_state == SEQ_FRAME) && ($past(seq_state) == SEQ_CFO) |-> loops_open)
+  else $error("cpd_regs_chk: loops closed at the FRAME entry");
+
+  a_seq_fill_settled :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    dp_rst_n && (seq_state == SEQ_FILL) && ($past(seq_state) == SEQ_PULLIN) |-> $past(
+      loops_settled
+  ))
+  else $error("cpd_regs_chk: FILL entered before the loops' pull-in ended");
 
   a_seq_release_open :
   assert property (@(posedge clk) disable iff (!rst_n)
