@@ -457,8 +457,9 @@ F is 32264 (8 MHz, Ng = 64), 32514 (8 MHz, Ng = 32), 24198 (6 MHz, Ng = 64) or 2
 (6 MHz, Ng = 32), which is round(16·4096·K/Ns), the I_f change that removes a phase step of
 one CPE unit per symbol. The start update is the first of the following.
 
-* The fast update of the clock loop (section `Clock loop and slips`_), when it has m = 1
-  and abs(ρ) <= 4096.
+* The fast update of the clock loop (section `Clock loop and slips`_), when it has m = 1,
+  abs(ρ) <= 4096 and abs(d) <= 4096. The bound on d keeps a CPE step that the pilots of a
+  window still off the signal have made incoherent out of the word.
 * Otherwise the first update from the settling update of the clock loop on (section
   `Position steps`_) that has m = 1, is no jump update and takes back no position step.
 

@@ -385,7 +385,8 @@ class Track:
         # carrier loop: two start updates, holds around starts and position steps
         held = jump or taken
         start_hold = (self.started and 1 <= (seq - self.start_seq) % PHASE <= 2)
-        early = fast_clock and single and not self.started and abs(rate) <= EARLY_START_LIMIT
+        early = (fast_clock and single and not self.started and abs(rate) <= EARLY_START_LIMIT
+                 and abs(phase_step) <= EARLY_START_LIMIT)
         if settle:
             self.settle_seen = True
         settled = self.settle_seen and not self.started and single and not held

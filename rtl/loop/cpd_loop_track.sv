@@ -471,7 +471,9 @@ module cpd_loop_track
                        && (start_distance <= seq_t'(FAST_HOLD));
   assign early_start    = fast_clock_update && carrier_single && !carrier_started
                        && (rate <= rho_t'(EARLY_START_LIMIT))
-                       && (rate >= -rho_t'(EARLY_START_LIMIT));
+                       && (rate >= -rho_t'(EARLY_START_LIMIT))
+                       && (phase_step <= phase_t'(EARLY_START_LIMIT))
+                       && (phase_step >= -phase_t'(EARLY_START_LIMIT));
   assign settled_start  = (settle_seen || settle_update) && !carrier_started && carrier_single
                        && !carrier_held;
 
