@@ -457,8 +457,9 @@ F is 32264 (8 MHz, Ng = 64), 32514 (8 MHz, Ng = 32), 24198 (6 MHz, Ng = 64) or 2
 (6 MHz, Ng = 32), which is round(16·4096·K/Ns), the I_f change that removes a phase step of
 one CPE unit per symbol. The start update is the first of the following.
 
-* The fast update of the clock loop (section `Clock loop and slips`_), when it has m = 1
-  and abs(ρ) <= 4096.
+* The fast update of the clock loop (section `Clock loop and slips`_), when it has m = 1,
+  abs(ρ) <= 4096 and abs(d) <= 4096. The bound on d keeps a CPE step that the pilots of a
+  window still off the signal have made incoherent out of the word.
 * Otherwise the first update from the settling update of the clock loop on (section
   `Position steps`_) that has m = 1, is no jump update and takes back no position step.
 
@@ -826,7 +827,7 @@ carrier offset halfway through, restart the unit, after which the symbol framed 
 restart makes no decision, as in the chain, and stop the input after the window of a
 symbol, whose decision then finds no next report. The dump of every event is replayed by
 ``dv/loop/track_model.py``, written from this section, which must reproduce every post,
-slip, loop update and pair of coarse sums exactly. All twenty-six tests matched the model.
+slip, loop update with its pull-in flag and pair of coarse sums exactly. All twenty-six tests matched the model.
 The coarse timing 4A/B of the data passes was within 0.07 samples of the plant's window
 position in every test except two: ``loop_track_saturate_clock``, whose window runs
 thousands of samples away on purpose, and ``loop_track_turn_guard`` at 12 dB per pilot
