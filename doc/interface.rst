@@ -659,7 +659,7 @@ decision, which is formed at the end of the probe pass. The time synchronizer re
 ratio 43 clocks after the strobe of elementary sample L_s + 2, where L_s is the last useful
 sample of s. At the nominal rate of one elementary sample in 8 clocks that is about 60 clocks
 after the strobe of L_s, whereas the decision comes at least 6,195 + 137 + ``CPE_WAIT``
-(6,364) clocks after it. A ratio that has not arrived by the decision, which happens only
+(6,396) clocks after it. A ratio that has not arrived by the decision, which happens only
 when the input stops within the last useful samples, counts as missing.
 
 Verification

@@ -64,8 +64,8 @@ A pass runs in the following steps.
 7. The unit then waits ``CPE_WAIT`` clocks for the loop's CPE, forms the descriptor and
    raises ``release_bus.valid``. The wait starts after the last vote of a preamble, after
    the comb result of a data symbol or after the search decision, both of which come after the last pilot beat, so
-   ``CPE_WAIT`` must be at least the loop's ``CPE_LATENCY``. The default and the top-level
-   value are 32. The valid stays high with a constant descriptor until ``release_bus.ready``.
+   ``CPE_WAIT`` must be at least the loop's ``CPE_LATENCY``. The default is 32 and the top
+   level sets 64. The valid stays high with a constant descriptor until ``release_bus.ready``.
 
 The engine may signal ``done`` only while no pass is running, because it holds one result for
 probing. A bound assertion checks this.

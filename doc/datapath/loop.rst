@@ -88,9 +88,8 @@ symbol.
 
 The window offset w_s of the pass is the ``bnd_woff`` of the framed report of its symbol
 (see `Timing and output`_). The frame of the pass is the last update q with a valid slope,
-a walk update included. Its window offset w_q and frame phase K (section `Common phase
-error`_) are taken when the pass opens, and both are 0 when there was no such update since
-the reset or restart. The decision of every earlier symbol has left the update pipeline by
+a walk update included. Its window offset w_q is taken when the pass opens, and it is 0
+when there was no such update since the reset or restart. The decision of every earlier symbol has left the update pipeline by
 then, because the pass follows the release of the symbol before it.
 
 The next pass must not start before the clock in which ``loop.cpe_valid`` rises for the
@@ -135,39 +134,36 @@ following steps.
    pilot is left out when its power exceeds four times the mean power of the other pilots.
    The products are exact (42 and 43 bits). A single pilot is always kept, and at least one
    pilot of any pass is kept.
-4. X and Y are the sums of the I and Q parts of v_j over the kept pilots, exact in 24 bits.
-   Every kept pilot has weight 1 and every other weight 0. X^f and Y^f are the sums of v^f_j
-   over the same pilots.
-5. The arctangent below gives the raw CPE c^r_s, the phase of (X, Y), and the framed CPE
-   c^f_s, the phase of (X^f, Y^f).
-6. The ramp of the symbol's own timing is taken out at the pilots' centroid. With M the sum
-   of m_j over all n beats of the pass (exact in 17 signed bits) and
-   V(n) = round(2^26/(1704·n)), the centroid gain is h = (M·V(n) + 2^9) >> 10. A slope u
-   (section `Phase slope`_, read as signed) gives R(u) = (u·h + 2^15) >> 16. R is 0 when the
-   slope of the pass is not valid and in manual mode.
-7. The CPE is c_s = (c^f_s - R(u^f_s) - K) mod 2^16, read as a signed phase. It is the value
-   on ``loop.cpe``, in the release descriptor and in ``loop_status.cpe``. The corrected raw
-   CPE is c^c_s = (c^r_s - R(u_s)) mod 2^16.
+4. The ramp gain of the pass is a = u^f_s·39383, exact in 32 signed bits, where u^f_s is
+   the framed slope of the pass (section `Phase slope`_, read as signed) and 39383 is
+   round(2^26/1704). a is 0 when the slope of the pass is not valid and in manual mode.
+5. The ramp phase of pilot j is t_j = ((a·m_j + 2^25) >> 26) mod 2^16, with the product
+   exact in 44 signed bits and the shift arithmetic.
+6. (I^d_j, Q^d_j) is (I^f_j, Q^f_j) rotated by (-t_j) mod 2^16 with the rotator of the
+   channel estimator, and v^d_j is formed from it as in step 1.
+7. X and Y are the sums of the I and Q parts of v^d_j over the kept pilots, exact in 24
+   bits. Every kept pilot has weight 1 and every other weight 0.
+8. The CPE c_s is the phase of (X, Y) given by the arctangent below, read as a signed phase.
+   It is the value on ``loop.cpe``, in the release descriptor and in ``loop_status.cpe``.
 
-The sum of the pilots has the phase of their centroid, so a change of the symbol's timing
-by x samples against the window moves it by about 16·x·m̄, where m̄ = M/n is the centroid
-in bins (0.05 turn per sample for a centroid 223 bins off the centre). The carrier loop and
-the frequency detector of the sequencer would take this as a phase error after every
-timing jump and position step. The slope of the same pass measures the timing, and R(u) is
-its ramp at the centroid, taken with the nominal centroid distance of 1704 bins between the
-halves and with equal weights. The phase of the sum follows the centroid only to first order
-in the ramp, so a step of half a sample still moves c_s by about a fifth of its ramp (481 of
-2,216 units in ``loop_track_jump_cpe``, whose centroid is 277 bins off). h is formed from all
-beats, kept or not, which moves the centroid by at most 1/n of the span of a pilot that the
-rejection leaves out.
+A window x samples from the signal turns the pilot on bin m by about 16·x·m units, and the
+framed slope measures x against the window of the frame, so t_j is the ramp of that timing
+on the pilot's own bin and the rotated pilots keep the phase of bin 0 wherever the slope is
+valid. Their sum stays coherent even when the held delay of the clock loop and a slip of
+one input sample in the same direction put the window a whole sample from the signal. The
+CPE then moves with the timing only through the error of the slope and through the
+difference between the centroid distance D of the pass's pilots and the nominal 1704. Over
+every seventh window start and noise-free pilots, a window 0.99 sample from the signal
+gives a CPE within 92 units of the phase of bin 0, and within 54 units at window start
+187,077, whose pilot centroid is 277 bins off the centre.
 
-The frame phase K is 0 after the reset or restart. Every update of a symbol s with a valid
-slope, a walk update included, sets K to (c^c_s - c_s) mod 2^16 and makes s the frame of the
-next passes. The CPE of every symbol is therefore the raw CPE of its own window less the
-exact phase that each slip since the reset added to the sum of the pilots, measured on the
-pilots of the symbol that first saw the slip. Two successive CPEs differ by
-c^f_s - R(u^f_s) - c^c_q, the change of the pilots of one window, and a slip changes
-neither. In manual mode K and R stay 0 and the CPE is the raw CPE.
+A whole-sample move of the window leaves the phase of bin 0 unchanged, and the framed
+values carry the ramp of every slip since the frame exactly. Two successive CPEs therefore
+differ by the change of the signal's phase, whether a slip, a position step or a held delay
+lies between them, and no phase is carried from one frame to the next. In manual mode, and
+for a pass without a valid slope, t_j is 0, the rotation returns its input unchanged and
+the CPE is the phase of the sum of the framed pilots, which in manual mode are the received
+ones.
 
 With pilots of equal amplitude, an ingress tone that the rule keeps has at most twice their
 amplitude, so it moves the CPE by at most asin(2/(n - 1)) radians (11 milliturns for 30
@@ -176,7 +172,7 @@ pilots). A stronger tone is left out and moves it only by the loss of one pilot.
 Phase slope
 ~~~~~~~~~~~
 
-The kept pilots of step 4 are also summed per half of the span, twice. (X_L, Y_L) is the
+The kept pilots of step 3 are also summed per half of the span, twice. (X_L, Y_L) is the
 sum of v_j over kept pilots with ``cp.span`` < 1800, and (X_H, Y_H) the sum of v_j over
 the other kept pilots. The arctangent below gives their phases φ_L and φ_H. The sums of v^f_j
 over the same pilots give the phases φ^f_L and φ^f_H in the same way. The raw slope and the
@@ -203,7 +199,7 @@ the window and the ramp of the derotation by the same sample, so it changes neit
 framed slope nor the CPE.
 
 The CPE follows the drift of the signal against the elementary grid only through the error
-of R, which is small for the drift of one symbol. The carrier loop still starts only
+of the ramp removal, which is small for the drift of one symbol. The carrier loop still starts only
 once the drift is small (section `Carrier loop`_), because a window more than a sample from
 the signal gives neither a coherent sum nor a valid slope.
 
@@ -319,12 +315,13 @@ Timing and output
 
 The rejection scan reads four slots per clock, with their frame pilots, into registers, and
 the products (n + 3)·P_j and the drift products are formed from those registers in the next
-clock. The drift sums are formed with the phasor sums. The eight arctangents (the raw and
-framed sums and halves and the drift halves) run side by side, each with two micro-rotations
-per clock. The first clock in which ``loop.cpe_valid``
-is high comes 24 + ceil(n/4) clocks after the clock of the last beat. ``CPE_LATENCY``
-(``cpd_loop_pkg``) is 32, the value for a full store. The steps are listed in the following
-table.
+clock. The drift sums are formed with the phasor sums. The six arctangents of the halves
+(raw, framed and drift) run side by side, each with two micro-rotations per clock. The ramp
+scan then reads the framed values of four slots per clock again, rotates them with four
+rotators and sums the kept ones, and a seventh arctangent gives the CPE. The first clock in
+which ``loop.cpe_valid`` is high comes 41 + 2·ceil(n/4) clocks after the clock of the last
+beat. ``CPE_LATENCY`` (``cpd_loop_pkg``) is 57, the value for a full store. The steps are
+listed in the following table.
 
 =============================== ===============
 Step                            Clocks
@@ -337,8 +334,14 @@ Power scaling                   1
 Keep decision and phasor sums   2
 Fold and normalization          2
 Micro-rotations                 9
-Slope differences               1
-Ramp products                   1
+Ramp gain                       1
+Ramp scan                       ceil(n/4)
+Pilot ramp phases               1
+Rotation                        4
+Sign and keep                   1
+Phasor sum                      1
+Fold and normalization          2
+Micro-rotations                 9
 Output register                 1
 =============================== ===============
 
@@ -348,8 +351,7 @@ is held rather than pulsed because the release samples it ``CPE_WAIT`` clocks af
 probe pass ends, and that end comes later for a data symbol, whose scattered-pilot
 measurement follows the pilot vote. The release wait starts after the last vote or comb
 result, which comes after the last beat, so a ``CPE_WAIT`` of at least ``CPE_LATENCY`` is
-enough in every case. The top level sets ``CPE_WAIT`` to 32. The corrected raw CPE, the raw and
-framed slopes, their valid flag, the pilot drift and its valid flag, the coarse sums, the
+enough in every case. The top level sets ``CPE_WAIT`` to 64. The raw and framed slopes, their valid flag, the pilot drift and its valid flag, the coarse sums, the
 pass's sequence number and the window offset of its symbol are held with the CPE. An update
 with a valid slope copies the values and keep decisions of the store into the frame pilots,
 which the store still holds because the next pass opens only after the release. The pilot phases run in a pipeline of 7 clocks beside the store, and a second scan
