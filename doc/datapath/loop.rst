@@ -134,11 +134,16 @@ following steps.
    pilot is left out when its power exceeds four times the mean power of the other pilots.
    The products are exact (42 and 43 bits). A single pilot is always kept, and at least one
    pilot of any pass is kept.
-4. The ramp gain of the pass is a = u^f_s·39383, exact in 32 signed bits, where u^f_s is
-   the framed slope of the pass (section `Phase slope`_, read as signed) and 39383 is
-   round(2^26/1704). a is 0 when the slope of the pass is not valid and in manual mode.
-5. The ramp phase of pilot j is t_j = ((a·m_j + 2^25) >> 26) mod 2^16, with the product
-   exact in 44 signed bits and the shift arithmetic.
+4. The framed slope u^f_s of the pass (section `Phase slope`_, read as signed) is moved by
+   a whole turn towards the coarse timing of the framed window. With A and B the coarse sums
+   of the pass (section `Coarse timing`_), U = 27264 and Δw = (w_s - w_q) mod 2^12 read as
+   signed, let g = u^f_s·B - 4·A·U + Δw·U·B, exact in 50 signed bits. Then u* = u^f_s - 2^16
+   when g > 2^15·B, u* = u^f_s + 2^16 when g < -2^15·B, and u* = u^f_s otherwise and
+   always when B = 0.
+5. The ramp gain of the pass is a = u*·39383, exact in 33 signed bits, where 39383 is
+   round(2^26/1704). a is 0 when the slope of the pass is not valid and in manual mode. The
+   ramp phase of pilot j is t_j = ((a·m_j + 2^25) >> 26) mod 2^16, with the product exact
+   in 45 signed bits and the shift arithmetic.
 6. (I^d_j, Q^d_j) is (I^f_j, Q^f_j) rotated by (-t_j) mod 2^16 with the rotator of the
    channel estimator, and v^d_j is formed from it as in step 1.
 7. X and Y are the sums of the I and Q parts of v^d_j over the kept pilots, exact in 24
@@ -149,7 +154,11 @@ following steps.
 A window x samples from the signal turns the pilot on bin m by about 16·x·m units, and the
 framed slope measures x against the window of the frame, so t_j is the ramp of that timing
 on the pilot's own bin and the rotated pilots keep the phase of bin 0 wherever the slope is
-valid. Their sum stays coherent even when the held delay of the clock loop and a slip of
+valid. The slope wraps about 1.2 samples from the signal, where a ramp taken a turn off
+would spread the pilots over many turns, so the coarse timing, which has no wrap within
+eight samples, decides the turn as it does for the starting delay of the clock loop. The
+coarse sums measure the pass's own window, and the Δw term moves them to the window of the
+frame. Their sum stays coherent even when the held delay of the clock loop and a slip of
 one input sample in the same direction put the window a whole sample from the signal. The
 CPE then moves with the timing only through the error of the slope and through the
 difference between the centroid distance D of the pass's pilots and the nominal 1704. Over
@@ -319,8 +328,8 @@ clock. The drift sums are formed with the phasor sums. The six arctangents of th
 (raw, framed and drift) run side by side, each with two micro-rotations per clock. The ramp
 scan then reads the framed values of four slots per clock again, rotates them with four
 rotators and sums the kept ones, and a seventh arctangent gives the CPE. The first clock in
-which ``loop.cpe_valid`` is high comes 41 + 2·ceil(n/4) clocks after the clock of the last
-beat. ``CPE_LATENCY`` (``cpd_loop_pkg``) is 57, the value for a full store. The steps are
+which ``loop.cpe_valid`` is high comes 42 + 2·ceil(n/4) clocks after the clock of the last
+beat. ``CPE_LATENCY`` (``cpd_loop_pkg``) is 58, the value for a full store. The steps are
 listed in the following table.
 
 =============================== ===============
@@ -334,6 +343,7 @@ Power scaling                   1
 Keep decision and phasor sums   2
 Fold and normalization          2
 Micro-rotations                 9
+Slope turn                      1
 Ramp gain                       1
 Ramp scan                       ceil(n/4)
 Pilot ramp phases               1
