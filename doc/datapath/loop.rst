@@ -777,17 +777,17 @@ Test                   Checks
                        beats after reset, and a full pass after each reset.
 ====================== ==========================================================================
 
-Every test checks the latency of each pass against 24 + ceil(n/4) and ``CPE_LATENCY``, the
+Every test checks the latency of each pass against 42 + 2·ceil(n/4) and ``CPE_LATENCY``, the
 status against the output and the open-loop outputs on every clock. The measured figures are
 given in the following table.
 
 ================================================= ==================
 Figure                                            Value
 ================================================= ==================
-Largest latency (``loop_cpe_latency_clocks``)     32 clocks
+Largest latency (``loop_cpe_latency_clocks``)     58 clocks
 Error, clean pilots (``loop_random``)             0.026 mturns
 Error with ingress on CP 96 (``loop_ingress``)    2.0 mturns
-Error with ingress, rejection off (model only)    466 mturns
+Error with ingress, rejection off (model only)    495 mturns
 ================================================= ==================
 
 The carrier and clock loops are tested with the testbench ``tb_cpd_loop_track``, which
@@ -864,7 +864,7 @@ Test                            Stimulus                                 Result
                                 loops closed at symbol 16, 60 symbols,   reference, 8 early slips
                                 seed 1, phase bound off                  and no late one, no
                                                                          clock lock, no jump
-                                                                         update, carrier lock at 57
+                                                                         update, carrier lock at 44
 ``loop_track_jump``             60 ppm, 3 millicarriers, signal half a   2 jump updates (both
                                 sample later from symbol 40, 80          parts), both locks kept,
                                 symbols, phase bound off                 held delay -0.006 samples
@@ -888,9 +888,9 @@ Test                            Stimulus                                 Result
 ``loop_track_stop``             20 ppm, the input stops after the        No post for the last
                                 window of symbol 29                      decision, no assertion
 ``loop_track_jump_cpe``         Window 187,077 (centroid 277 bins off),  Largest CPE step after the
-                                20 ppm, half a sample later at symbol    carrier lock 481 (bound
+                                20 ppm, half a sample later at symbol    carrier lock 44 (bound
                                 40, 46 dB per pilot                      1,024)
-``loop_track_jump_cpe_early``   The same window, -20 ppm, half a sample  Largest CPE step 435
+``loop_track_jump_cpe_early``   The same window, -20 ppm, half a sample  Largest CPE step 55
                                 earlier at symbol 40
 ``loop_track_preamble_settle``  20 ppm, signal 0.3 sample late, loops    Rate error 0.20 ppm, clock
                                 closed at symbol 4, every sixth symbol   lock at 11

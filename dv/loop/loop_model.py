@@ -14,9 +14,14 @@ import sys
 CP_SLOTS = 32
 REJECT_RATIO = 4
 SPAN_HALF = 1800
-HALF_DISTANCE = 1704
-CENTROID_SHIFT = 10
-RAMP_SHIFT = 16
+RAMP_GAIN = 39383
+SLIP_UNIT = 27264
+PILOT_ANGLE_W = 14
+PILOT_PHASE_W = 10
+PILOT_NORM_MSB = 17
+PILOT_ATAN = [2048, 1209, 639, 324, 163, 81, 41, 20, 10, 5]
+PAIR_SPACING = 224
+RAMP_SHIFT = 26
 ANGLE_W = 22
 PHASE_W = 16
 ROTATIONS = 18
@@ -24,6 +29,8 @@ NORM_MSB = 22
 ATAN = [round(math.atan(2.0 ** -i) / (2 * math.pi) * 2 ** ANGLE_W) for i in range(ROTATIONS)]
 WORK_LIMIT = 1 << 25
 SUM_LIMIT = 1 << 23
+PHASE = 1 << PHASE_W
+SINE = [round(65536 * math.sin(i * math.pi / 512)) for i in range(257)]
 
 
 # -----------------------------------------------------------------------------
@@ -31,15 +38,19 @@ SUM_LIMIT = 1 << 23
 # -----------------------------------------------------------------------------
 def kept_sums(beats, reject=True):
     """Phasor sums of the kept pilots of (i, q, sign, span) beats: whole, lower and upper
-    half of the span, and whether both halves kept a pilot."""
+    half of the span, whether both halves kept a pilot, and the kept beats."""
     stored = beats[:CP_SLOTS]
     count = len(stored)
     powers = [i * i + q * q for i, q, _, _ in stored]
     total = sum(powers)
     sums = {"all": [0, 0], True: [0, 0], False: [0, 0]}
     kept = {True: False, False: False}
+    kept_beats = []
+    keep = []
     for (i, q, sign, span), power in zip(stored, powers):
-        if not reject or (count + REJECT_RATIO - 1) * power <= REJECT_RATIO * total:
+        keep.append(not reject or (count + REJECT_RATIO - 1) * power <= REJECT_RATIO * total)
+        if keep[-1]:
+            kept_beats.append((i, q, sign, span))
             value = (-i, -q) if sign else (i, q)
             low = span < SPAN_HALF
             for key in ("all", low):
@@ -47,7 +58,7 @@ def kept_sums(beats, reject=True):
                 sums[key][1] += value[1]
             kept[low] = True
     assert all(-SUM_LIMIT <= v < SUM_LIMIT for pair in sums.values() for v in pair)
-    return sums, kept[True] and kept[False]
+    return sums, kept[True] and kept[False], kept_beats, keep
 
 
 def wrap16(value):
@@ -55,26 +66,82 @@ def wrap16(value):
     return value - (1 << PHASE_W) if value >= 1 << (PHASE_W - 1) else value
 
 
-def centroid_gain(spans):
-    """2^16 times the centroid of the beats' bins over the nominal half distance."""
-    spans = spans[:CP_SLOTS]
-    if not spans:
-        return 0
-    count = len(spans)
-    reciprocal = ((1 << 26) + HALF_DISTANCE * count // 2) // (HALF_DISTANCE * count)
-    bins = sum(span - SPAN_HALF for span in spans)
-    gain = (bins * reciprocal + (1 << (CENTROID_SHIFT - 1))) >> CENTROID_SHIFT
-    return wrap(gain, 18)
-
-
 def wrap(value, bits):
     value %= 1 << bits
     return value - (1 << bits) if value >= 1 << (bits - 1) else value
 
 
-def ramp(slope, gain):
-    """Phase of the slope's ramp at the centroid."""
-    return wrap16((slope * gain + (1 << (RAMP_SHIFT - 1))) >> RAMP_SHIFT)
+def saturate(value, bits):
+    top = (1 << (bits - 1)) - 1
+    return max(-top - 1, min(top, value))
+
+
+def round_away(value, shift):
+    magnitude = (abs(value) + (1 << (shift - 1))) >> shift
+    return -magnitude if value < 0 else magnitude
+
+
+def rotate(x_i, x_q, phase):
+    """Rotation by turns * 2^16 with the estimator's table and first-order trim."""
+    phase %= PHASE
+    quadrant, index, residue = phase >> 14, (phase >> 6) & 255, phase & 63
+    trim = 25736 * residue
+    cosine = SINE[256 - index] - ((trim * SINE[index] + (1 << 27)) >> 28)
+    sine = SINE[index] + ((trim * SINE[256 - index] + (1 << 27)) >> 28)
+    c, d = [(cosine, sine), (-sine, cosine), (-cosine, -sine), (sine, -cosine)][quadrant]
+    return (saturate(round_away(x_i * c - x_q * d, 16), 18),
+            saturate(round_away(x_i * d + x_q * c, 16), 18))
+
+
+def pilot_phase(x, y):
+    """Short vectoring CORDIC of one pilot, turns * 2^10."""
+    angle = 0
+    if x < 0:
+        x, y, angle = -x, -y, 1 << (PILOT_ANGLE_W - 1)
+    magnitude = x | abs(y)
+    if magnitude == 0:
+        return 0
+    shift = PILOT_NORM_MSB - (magnitude.bit_length() - 1)
+    x <<= shift
+    y <<= shift
+    for i, step in enumerate(PILOT_ATAN):
+        if y >= 0:
+            x, y, angle = x + (y >> i), y - (x >> i), angle + step
+        else:
+            x, y, angle = x - (y >> i), y + (x >> i), angle - step
+    lift = PILOT_ANGLE_W - PILOT_PHASE_W
+    return ((angle + (1 << (lift - 1))) >> lift) % (1 << PILOT_PHASE_W)
+
+
+def coarse_sums(beats, keep):
+    """Coarse sums A and B over adjacent kept (i, q, sign, span) beats."""
+    coarse_a = coarse_b = 0
+    phases = [pilot_phase(*((-i, -q) if sign else (i, q))) for i, q, sign, _ in beats]
+    for j in range(1, len(beats)):
+        spacing = beats[j][3] - beats[j - 1][3]
+        if 1 <= spacing <= PAIR_SPACING and keep[j] and keep[j - 1]:
+            coarse_a += wrap(phases[j] - phases[j - 1], PILOT_PHASE_W) * spacing
+            coarse_b += spacing * spacing
+    return coarse_a, coarse_b
+
+
+def ramp_free_cpe(framed, slope, apply, coarse_a=0, coarse_b=0, step_woff=0):
+    """CPE of the kept (i, q, sign, span) framed beats, each rotated back by the ramp of
+    the framed slope, moved by a turn towards the coarse timing, when apply is set."""
+    gap = slope * coarse_b - 4 * coarse_a * SLIP_UNIT + wrap(step_woff, 12) * SLIP_UNIT * coarse_b
+    if gap > (coarse_b << 15):
+        slope -= 1 << 16
+    elif gap < -(coarse_b << 15):
+        slope += 1 << 16
+    gain = slope * RAMP_GAIN if apply else 0
+    total = [0, 0]
+    for i, q, sign, span in framed:
+        turn = (gain * (span - SPAN_HALF) + (1 << (RAMP_SHIFT - 1))) >> RAMP_SHIFT
+        r_i, r_q = rotate(i, q, -turn)
+        total[0] += -r_i if sign else r_i
+        total[1] += -r_q if sign else r_q
+    assert all(-SUM_LIMIT <= v < SUM_LIMIT for v in total)
+    return arctangent(*total)
 
 
 def arctangent(x, y):
@@ -101,12 +168,10 @@ def arctangent(x, y):
 
 def cpe(beats, reject=True, manual=False):
     """CPE of a pass in manual mode or in automatic mode with no slip since the reset."""
-    sums, slope_ok = kept_sums(beats, reject)
-    whole = arctangent(*sums["all"])
-    if manual or not slope_ok:
-        return whole
+    sums, slope_ok, kept_beats, keep = kept_sums(beats, reject)
     slope = wrap16(arctangent(*sums[False]) - arctangent(*sums[True]))
-    return wrap16(whole - ramp(slope, centroid_gain([beat[3] for beat in beats])))
+    coarse_a, coarse_b = coarse_sums(beats[:CP_SLOTS], keep)
+    return ramp_free_cpe(kept_beats, slope, slope_ok and not manual, coarse_a, coarse_b)
 
 
 # -----------------------------------------------------------------------------

@@ -10,6 +10,7 @@ module tb_cpd_loop_track;
 
   localparam int unsigned WATCHDOG_CLOCKS = 4_000_000;
   localparam int unsigned SYMBOL_CLOCKS = 800;
+  localparam int unsigned RELEASE_WAIT = CPE_LATENCY + 8;
   localparam real TWO_PI = 6.283185307179586;
   localparam int FULL_SCALE = 131071;
 
@@ -148,7 +149,7 @@ module tb_cpd_loop_track;
         $fdisplay(dump, "slip %0d %0d", loop.slip_late, loop.slip_count);
         slip_wait = loop.slip_late ? int'(loop.slip_count) : -int'(loop.slip_count);
       end
-      if (u_dut.cpe_done) begin
+      if (u_dut.half_done) begin
         $fdisplay(dump, "coarse %0d %0d", u_dut.coarse_a, u_dut.coarse_b);
       end
       if (u_dut.track_valid) begin
@@ -289,7 +290,7 @@ module tb_cpd_loop_track;
       if (stop_at != 0 && s == stop_at) begin
         repeat (200) @(negedge clk);
         send_pass(s - 1, 1'b0);
-        repeat (40) @(negedge clk);
+        repeat (RELEASE_WAIT) @(negedge clk);
         decide(s - 1, 1'b0);
         repeat (SYMBOL_CLOCKS) @(negedge clk);
         break;
@@ -302,7 +303,7 @@ module tb_cpd_loop_track;
       if (s >= 1 && !(restart_at != 0 && s == restart_at)) begin
         preamble = (preamble_every != 0) && ((s - 1) % preamble_every == 0);
         send_pass(s - 1, preamble);
-        repeat (40) @(negedge clk);
+        repeat (RELEASE_WAIT) @(negedge clk);
         decide(s - 1, preamble);
       end
       if (int_at != 0 && s == int_at) begin

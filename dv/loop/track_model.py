@@ -13,7 +13,8 @@ import argparse
 import math
 import sys
 
-from loop_model import CP_SLOTS, REJECT_RATIO, arctangent, centroid_gain, ramp
+from loop_model import (CP_SLOTS, REJECT_RATIO, arctangent, coarse_sums, ramp_free_cpe, rotate,
+                        saturate)
 
 PHASE = 1 << 16
 SPAN_HALF = 1800
@@ -22,11 +23,6 @@ SLIP_THRESHOLD = 20448
 CLOCK_ERROR_BOUND = 6816
 CLOCK_RATE_BOUND = 852
 LOCK_COUNT = 4
-PILOT_ANGLE_W = 14
-PILOT_PHASE_W = 10
-PILOT_NORM_MSB = 17
-PILOT_ATAN = [2048, 1209, 639, 324, 163, 81, 41, 20, 10, 5]
-PAIR_SPACING = 224
 FAST_CLOCK = {(0, 0): 1212, (0, 1): 1221, (1, 0): 1616, (1, 1): 1628}
 START_GAIN = {(0, 0): 32264, (0, 1): 32514, (1, 0): 24198, (1, 1): 24385}
 POSITION_GAIN = {0: 5041041, 1: 6721389}
@@ -35,7 +31,6 @@ HALF_SAMPLE = SLIP_UNIT // 2
 JUMP_LIMIT = 852
 ROUND_MAX = 4
 EARLY_START_LIMIT = 4096
-SINE = [round(65536 * math.sin(i * math.pi / 512)) for i in range(257)]
 
 
 # -----------------------------------------------------------------------------
@@ -61,49 +56,6 @@ def slope_delay(slope, coarse_a, coarse_b):
     return -slope
 
 
-def saturate(value, bits):
-    top = (1 << (bits - 1)) - 1
-    return max(-top - 1, min(top, value))
-
-
-def pilot_phase(x, y):
-    """Short vectoring CORDIC of one pilot, turns * 2^10."""
-    angle = 0
-    if x < 0:
-        x, y, angle = -x, -y, 1 << (PILOT_ANGLE_W - 1)
-    magnitude = x | abs(y)
-    if magnitude == 0:
-        return 0
-    shift = PILOT_NORM_MSB - (magnitude.bit_length() - 1)
-    x <<= shift
-    y <<= shift
-    for i, step in enumerate(PILOT_ATAN):
-        if y >= 0:
-            x, y, angle = x + (y >> i), y - (x >> i), angle + step
-        else:
-            x, y, angle = x - (y >> i), y + (x >> i), angle - step
-        assert -(1 << 20) <= x < 1 << 20 and -(1 << 20) <= y < 1 << 20
-    lift = PILOT_ANGLE_W - PILOT_PHASE_W
-    return ((angle + (1 << (lift - 1))) >> lift) % (1 << PILOT_PHASE_W)
-
-
-def round_away(value, shift):
-    magnitude = (abs(value) + (1 << (shift - 1))) >> shift
-    return -magnitude if value < 0 else magnitude
-
-
-def rotate(x_i, x_q, phase):
-    """Rotation by turns * 2^16 with the estimator's table and first-order trim."""
-    phase %= PHASE
-    quadrant, index, residue = phase >> 14, (phase >> 6) & 255, phase & 63
-    trim = 25736 * residue
-    cosine = SINE[256 - index] - ((trim * SINE[index] + (1 << 27)) >> 28)
-    sine = SINE[index] + ((trim * SINE[256 - index] + (1 << 27)) >> 28)
-    c, d = [(cosine, sine), (-sine, cosine), (-cosine, -sine), (sine, -cosine)][quadrant]
-    return (saturate(round_away(x_i * c - x_q * d, 16), 18),
-            saturate(round_away(x_i * d + x_q * c, 16), 18))
-
-
 def ramp_phase(woff, span):
     return -16 * ((woff * (span - SPAN_HALF)) % 4096)
 
@@ -127,12 +79,14 @@ def pilot_drift(stored, keep, frame_pilots):
     return wrap(arctangent(*sums[True]) - arctangent(*sums[False]), 16)
 
 
-def measure(beats, woff=0, frame_woff=0, frame_phase=0, frame_pilots=()):
-    """CPE, raw slope, slope validity, coarse sums, framed slope, raw CPE, pilot
-    drift and the pass's own frame pilots of (span, i, q, sign) beats."""
+def measure(beats, woff=0, frame_woff=0, frame_pilots=()):
+    """CPE, raw slope, slope validity, coarse sums, framed slope, pilot drift and the
+    pass's own frame pilots of (span, i, q, sign) beats."""
     stored = []
+    framed_beats = []
     for span, i, q, sign in beats[:CP_SLOTS]:
         values = [(i, q), rotate(i, q, ramp_phase(woff - frame_woff, span))]
+        framed_beats.append(values[1] + (sign, span))
         if sign:
             values = [(-v_i, -v_q) for v_i, v_q in values]
         stored.append((span < SPAN_HALF, values, i * i + q * q, span))
@@ -141,34 +95,26 @@ def measure(beats, woff=0, frame_woff=0, frame_phase=0, frame_pilots=()):
     sums = {(kind, low): [0, 0] for kind in range(2) for low in (True, False)}
     kept = {True: False, False: False}
     keep = []
-    for low, values, power, _ in stored:
+    kept_framed = []
+    for (low, values, power, _), framed in zip(stored, framed_beats):
         keep.append((count + REJECT_RATIO - 1) * power <= REJECT_RATIO * total)
+        if keep[-1]:
+            kept_framed.append(framed)
         if keep[-1]:
             for kind, (v_i, v_q) in enumerate(values):
                 sums[kind, low][0] += v_i
                 sums[kind, low][1] += v_q
             kept[low] = True
-    raw = arctangent(sums[0, True][0] + sums[0, False][0], sums[0, True][1] + sums[0, False][1])
-    framed = arctangent(sums[1, True][0] + sums[1, False][0], sums[1, True][1] + sums[1, False][1])
     slope = wrap(arctangent(*sums[0, False]) - arctangent(*sums[0, True]), 16)
     frame_slope = wrap(arctangent(*sums[1, False]) - arctangent(*sums[1, True]), 16)
-    if kept[True] and kept[False]:
-        gain = centroid_gain([entry[3] for entry in stored])
-        framed = wrap(framed - ramp(frame_slope, gain), 16)
-        raw = wrap(raw - ramp(slope, gain), 16)
-    whole = wrap(framed - frame_phase, 16)
-
-    coarse_a = coarse_b = 0
-    phases = [pilot_phase(*entry[1][0]) for entry in stored]
-    for j in range(1, count):
-        spacing = stored[j][3] - stored[j - 1][3]
-        if 1 <= spacing <= PAIR_SPACING and keep[j] and keep[j - 1]:
-            coarse_a += wrap(phases[j] - phases[j - 1], PILOT_PHASE_W) * spacing
-            coarse_b += spacing * spacing
+    coarse_a, coarse_b = coarse_sums([(i, q, sign, span) for span, i, q, sign in beats[:CP_SLOTS]],
+                                     keep)
+    whole = ramp_free_cpe(kept_framed, frame_slope, kept[True] and kept[False], coarse_a,
+                          coarse_b, woff - frame_woff)
     drift = pilot_drift(stored, keep, frame_pilots)
     pilots = [(entry[1][0], kept_slot) for entry, kept_slot in zip(stored, keep)]
-    return (whole, slope, kept[True] and kept[False], coarse_a, coarse_b, frame_slope, raw,
-            drift, pilots)
+    return (whole, slope, kept[True] and kept[False], coarse_a, coarse_b, frame_slope, drift,
+            pilots)
 
 
 # -----------------------------------------------------------------------------
@@ -192,7 +138,7 @@ class Track:
         self.have_reference = self.clock_reference = False
         self.theta = self.tau = 0
         self.previous_cpe = self.previous_seq = self.previous_slope = 0
-        self.previous_woff = self.frame_phase = 0
+        self.previous_woff = 0
         self.slope_seq = 0
         self.clock_fast = False
         self.fast_clock_seq = None
@@ -254,7 +200,7 @@ class Track:
                   and self.meas[0] == seq)
         slip = None
         if update:
-            (_, cpe, slope, slope_ok, coarse_a, coarse_b, frame_slope, raw, drift, pilots,
+            (_, cpe, slope, slope_ok, coarse_a, coarse_b, frame_slope, drift, pilots,
              woff) = self.meas
             pending = self.walk_dir if self.walk_seq == (seq - 1) % PHASE else 0
             inside = abs(4 * coarse_a) <= coarse_b and (pending == 0 or slope_ok)
@@ -288,8 +234,7 @@ class Track:
                 slip = self.adjust(seq, cpe, slope, frame_slope, slope_ok, woff, coarse_a,
                                    coarse_b, drift)
         if update and self.meas[3]:
-            self.frame_phase = wrap(self.meas[7] - self.meas[1], 16)
-            self.frame_pilots = self.meas[9]
+            self.frame_pilots = self.meas[8]
         if found:
             self.post(self.last_next)
         if slip is not None:
@@ -464,7 +409,7 @@ def main():
     plant_delay, coarse_error = {}, []
     figures = {}
     beats = []
-    pass_seq = pass_woff = pass_frame = pass_phase = 0
+    pass_seq = pass_woff = pass_frame = 0
     for line in open(opts.dump):
         fields = line.split()
         if not fields:
@@ -485,12 +430,11 @@ def main():
         elif tag == "first":
             pass_seq = int(values[0])
             pass_woff, pass_frame = woff_entries[pass_seq % 4], track.previous_woff
-            pass_phase = track.frame_phase
             beats = []
         elif tag == "beat":
             beats.append(tuple(int(v) for v in values))
         elif tag == "last":
-            track.meas = (pass_seq,) + measure(beats, pass_woff, pass_frame, pass_phase,
+            track.meas = (pass_seq,) + measure(beats, pass_woff, pass_frame,
                                                track.frame_pilots) + (pass_woff,)
             coarse.append(track.meas[4:6])
             if track.meas[5] and pass_seq in plant_delay:

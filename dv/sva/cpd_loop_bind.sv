@@ -14,7 +14,7 @@ bind cpd_loop cpd_loop_chk u_loop_chk (
                     || u_cpe.term_valid),
     .frame_load(frame_load),
     .store_busy(u_cpe.collecting || u_cpe.scan_active || u_cpe.read_valid || u_cpe.lane_valid
-                || u_cpe.keep_valid),
+                || u_cpe.keep_valid || u_cpe.ramp_busy),
     .cpe_done(cpe_commit),
     .cpe_angle(cpe_value),
     .cpe_valid(loop.cpe_valid),

@@ -44,9 +44,8 @@ module cpd_loop
   woff_t beat_woff;
   woff_t beat_frame_woff;
   woff_t track_frame_woff;
-  phase_t frame_phase;
   woff_t beat_step_woff;
-  phase_t pass_frame_phase;
+  woff_t pass_step_woff;
 
   assign beat_woff       = cp.first ? woff_entry[cp.seq[WOFF_SEL_W-1:0]] : pass_woff;
   assign beat_frame_woff = cp.first ? track_frame_woff : pass_frame_woff;
@@ -56,7 +55,6 @@ module cpd_loop
     if (cp.valid && cp.first) begin
       pass_woff       <= beat_woff;
       pass_frame_woff <= beat_frame_woff;
-      pass_frame_phase <= frame_phase;
     end
   end
 
@@ -99,14 +97,10 @@ module cpd_loop
   // Phasor sums and phases
   // ---------------------------------------------------------------------------
   logic sum_valid;
-  sum_t sum_i;
-  sum_t sum_q;
   sum_t low_i;
   sum_t low_q;
   sum_t high_i;
   sum_t high_q;
-  sum_t frame_i;
-  sum_t frame_q;
   sum_t frame_low_i;
   sum_t frame_low_q;
   sum_t frame_high_i;
@@ -120,14 +114,18 @@ module cpd_loop
   logic drift_low_used;
   logic drift_high_used;
   logic frame_load;
-  centroid_t centroid_gain;
   coarse_a_t coarse_a;
   coarse_b_t coarse_b;
-  logic cpe_done;
-  phase_t cpe_angle;
+  logic half_done;
+  logic ramp_apply;
+  phase_t frame_slope;
+  logic cpe_sum_valid;
+  sum_t cpe_sum_i;
+  sum_t cpe_sum_q;
+  logic cpe_commit;
+  phase_t cpe_value;
   phase_t low_angle;
   phase_t high_angle;
-  phase_t frame_angle;
   phase_t frame_low_angle;
   phase_t frame_high_angle;
   phase_t drift_low_angle;
@@ -147,15 +145,15 @@ module cpd_loop
       .cp_low      (rot_low),
       .cp_span     (rot_span),
       .frame_load  (frame_load),
+      .ramp_start  (half_done),
+      .ramp_apply  (ramp_apply),
+      .ramp_slope  (frame_slope),
+      .ramp_step_woff(pass_step_woff),
       .sum_valid   (sum_valid),
-      .sum_i       (sum_i),
-      .sum_q       (sum_q),
       .low_i       (low_i),
       .low_q       (low_q),
       .high_i      (high_i),
       .high_q      (high_q),
-      .frame_sum_i (frame_i),
-      .frame_sum_q (frame_q),
       .frame_low_i (frame_low_i),
       .frame_low_q (frame_low_q),
       .frame_high_i(frame_high_i),
@@ -168,32 +166,25 @@ module cpd_loop
       .drift_high_q(drift_high_q),
       .drift_low_used (drift_low_used),
       .drift_high_used(drift_high_used),
-      .centroid_gain(centroid_gain),
       .coarse_a    (coarse_a),
-      .coarse_b    (coarse_b)
+      .coarse_b    (coarse_b),
+      .cpe_sum_valid(cpe_sum_valid),
+      .cpe_sum_i   (cpe_sum_i),
+      .cpe_sum_q   (cpe_sum_q)
   );
 
-  cpd_loop_atan u_atan (
-      .clk  (clk),
-      .rst_n(run_rst_n),
-      .start(sum_valid),
-      .x    (sum_i),
-      .y    (sum_q),
-      .done (cpe_done),
-      .angle(cpe_angle)
-  );
-
-  // The half phases finish with the CPE, so only its done strobe is used
-  /* verilator lint_off PINCONNECTEMPTY */
+  // The six half phases finish together, so only one done strobe is used
   cpd_loop_atan u_atan_low (
       .clk  (clk),
       .rst_n(run_rst_n),
       .start(sum_valid),
       .x    (low_i),
       .y    (low_q),
-      .done (),
+      .done (half_done),
       .angle(low_angle)
   );
+
+  /* verilator lint_off PINCONNECTEMPTY */
 
   cpd_loop_atan u_atan_high (
       .clk  (clk),
@@ -203,16 +194,6 @@ module cpd_loop
       .y    (high_q),
       .done (),
       .angle(high_angle)
-  );
-
-  cpd_loop_atan u_atan_frame (
-      .clk  (clk),
-      .rst_n(run_rst_n),
-      .start(sum_valid),
-      .x    (frame_i),
-      .y    (frame_q),
-      .done (),
-      .angle(frame_angle)
   );
 
   cpd_loop_atan u_atan_frame_low (
@@ -256,6 +237,17 @@ module cpd_loop
   );
   /* verilator lint_on PINCONNECTEMPTY */
 
+  // Phase of the ramp-free sum
+  cpd_loop_atan u_atan (
+      .clk  (clk),
+      .rst_n(run_rst_n),
+      .start(cpe_sum_valid),
+      .x    (cpe_sum_i),
+      .y    (cpe_sum_q),
+      .done (cpe_commit),
+      .angle(cpe_value)
+  );
+
   // Hold the results until the next pass opens. The release samples the CPE
   // later after a data symbol than after a preamble, so a pulse would be missed.
   seq_t pass_seq;
@@ -268,7 +260,6 @@ module cpd_loop
   logic held_slope_valid;
   phase_t held_slope;
   phase_t held_frame_slope;
-  phase_t held_raw_cpe;
   coarse_a_t held_coarse_a;
   coarse_b_t held_coarse_b;
 
@@ -282,52 +273,12 @@ module cpd_loop
     end
   end
 
-  // Ramp of the pass's own slope at the centroid
-  localparam int unsigned RAMP_PRODUCT_W = PHASE_W + CENTROID_W;
+  assign frame_slope    = frame_high_angle - frame_low_angle;
+  assign pass_step_woff = pass_woff - pass_frame_woff;
+  assign ramp_apply  = slope_ok && !cfg_bus.cfg.manual;
 
-  typedef logic signed [RAMP_PRODUCT_W-1:0] ramp_product_t;
-
-  logic          ramp_valid;
-  logic          cpe_commit;
-  logic          ramp_apply;
-  phase_t        frame_cpe;
-  phase_t        raw_cpe;
-  ramp_product_t frame_ramp_product;
-  ramp_product_t raw_ramp_product;
-  phase_t        frame_ramp;
-  phase_t        raw_ramp;
-  phase_t        cpe_value;
-
-  always_ff @(posedge clk) begin
-    if (!run_rst_n) begin
-      ramp_valid <= 1'b0;
-      cpe_commit <= 1'b0;
-    end else begin
-      ramp_valid <= cpe_done;
-      cpe_commit <= ramp_valid;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (cpe_done) begin
-      frame_cpe  <= frame_angle - pass_frame_phase;
-      raw_cpe    <= cpe_angle;
-      ramp_apply <= slope_ok && !cfg_bus.cfg.manual;
-    end
-    if (ramp_valid) begin
-      frame_ramp_product <= ramp_apply ? ramp_product_t'($signed(held_frame_slope)) * centroid_gain
-                                       : ramp_product_t'(0);
-      raw_ramp_product   <= ramp_apply ? ramp_product_t'($signed(held_slope)) * centroid_gain
-                                       : ramp_product_t'(0);
-    end
-  end
-
-  assign frame_ramp = phase_t'((frame_ramp_product + (2 ** (RAMP_SHIFT - 1))) >>> RAMP_SHIFT);
-  assign raw_ramp   = phase_t'((raw_ramp_product + (2 ** (RAMP_SHIFT - 1))) >>> RAMP_SHIFT);
-  assign cpe_value  = frame_cpe - frame_ramp;
-
-  // The other results are taken when the arctangent ends, while cpe_valid is
-  // still low, and the CPE follows two clocks later.
+  // The other results are taken when the half phases end, while cpe_valid is
+  // still low, and the CPE follows after the ramp removal.
   always_ff @(posedge clk) begin
     if (!run_rst_n) begin
       loop.cpe_valid   <= 1'b0;
@@ -339,16 +290,15 @@ module cpd_loop
       held_frame_slope <= '0;
       held_drift_valid <= 1'b0;
       held_drift       <= '0;
-      held_raw_cpe     <= '0;
       held_coarse_a    <= '0;
       held_coarse_b    <= '0;
     end else begin
-      if (cpe_done) begin
+      if (half_done) begin
         held_seq         <= pass_seq;
         held_woff        <= pass_woff;
         held_slope_valid <= slope_ok;
         held_slope       <= high_angle - low_angle;
-        held_frame_slope <= frame_high_angle - frame_low_angle;
+        held_frame_slope <= frame_slope;
         held_drift_valid <= drift_ok;
         held_drift       <= drift_low_angle - drift_high_angle;
         held_coarse_a    <= coarse_a;
@@ -357,7 +307,6 @@ module cpd_loop
       if (cpe_commit) begin
         loop.cpe_valid <= 1'b1;
         loop.cpe       <= cpe_value;
-        held_raw_cpe   <= raw_cpe - raw_ramp;
       end else if (cp.valid && cp.first) begin
         loop.cpe_valid <= 1'b0;
       end
@@ -382,6 +331,8 @@ module cpd_loop
   track_timing_t              track_timing;
   /* verilator lint_on UNUSEDSIGNAL */
 
+  // The raw CPE is the CPE itself, so the track's frame phase stays 0
+  /* verilator lint_off PINCONNECTEMPTY */
   cpd_loop_track u_track (
       .clk             (clk),
       .rst_n           (run_rst_n),
@@ -409,7 +360,7 @@ module cpd_loop
       .meas_valid      (loop.cpe_valid),
       .meas_seq        (held_seq),
       .meas_cpe        (loop.cpe),
-      .meas_raw_cpe    (held_raw_cpe),
+      .meas_raw_cpe    (loop.cpe),
       .meas_slope_valid(held_slope_valid),
       .meas_slope      (held_slope),
       .meas_frame_slope(held_frame_slope),
@@ -427,7 +378,7 @@ module cpd_loop
       .slip_late       (loop.slip_late),
       .slip_count      (loop.slip_count),
       .frame_woff      (track_frame_woff),
-      .frame_phase     (frame_phase),
+      .frame_phase     (),
       .frame_load      (frame_load),
       .track_valid     (track_valid),
       .track_seq       (track_seq),
@@ -441,6 +392,7 @@ module cpd_loop
       .post_stopped    (post_stopped),
       .phase_in_bound  (phase_in_bound)
   );
+  /* verilator lint_on PINCONNECTEMPTY */
 
   // ---------------------------------------------------------------------------
   // Status and events

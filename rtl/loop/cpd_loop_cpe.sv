@@ -21,16 +21,17 @@ module cpd_loop_cpe
     input  span_t       cp_span,
     // the pass in the store becomes the frame of the pilot drift
     input  logic        frame_load,
-    // phasor sums of the kept pilots, raw and framed, whole span and halves
+    // framed slope of the pass for the CPE's ramp removal
+    input  logic        ramp_start,
+    input  logic        ramp_apply,
+    input  phase_t      ramp_slope,
+    input  woff_t       ramp_step_woff,
+    // phasor sums of the kept pilots per half, raw and framed
     output logic        sum_valid,
-    output sum_t        sum_i,
-    output sum_t        sum_q,
     output sum_t        low_i,
     output sum_t        low_q,
     output sum_t        high_i,
     output sum_t        high_q,
-    output sum_t        frame_sum_i,
-    output sum_t        frame_sum_q,
     output sum_t        frame_low_i,
     output sum_t        frame_low_q,
     output sum_t        frame_high_i,
@@ -44,11 +45,13 @@ module cpd_loop_cpe
     output sum_t        drift_high_q,
     output logic        drift_low_used,
     output logic        drift_high_used,
-    // 2^16 times the centroid of the pass's bins over the half distance
-    output centroid_t   centroid_gain,
     // coarse timing sums of adjacent kept pilots
     output coarse_a_t   coarse_a,
-    output coarse_b_t   coarse_b
+    output coarse_b_t   coarse_b,
+    // sum of the kept pilots after the ramp removal, for the CPE
+    output logic        cpe_sum_valid,
+    output sum_t        cpe_sum_i,
+    output sum_t        cpe_sum_q
 );
 
   // ---------------------------------------------------------------------------
@@ -58,6 +61,7 @@ module cpd_loop_cpe
   logic                        beat_first;
   logic                        beat_last;
   logic                        beat_low;
+  logic                        beat_sign;
   value_t                      beat_i;
   value_t                      beat_q;
   value_t                      beat_frame_i;
@@ -90,6 +94,7 @@ module cpd_loop_cpe
       beat_first    <= cp_first;
       beat_last     <= cp_last;
       beat_low      <= cp_low;
+      beat_sign     <= cp_sign;
       beat_i        <= cp_sign ? -value_t'(cp_i) : value_t'(cp_i);
       beat_q        <= cp_sign ? -value_t'(cp_q) : value_t'(cp_q);
       beat_frame_i  <= cp_sign ? -value_t'(frame_i) : value_t'(frame_i);
@@ -106,22 +111,24 @@ module cpd_loop_cpe
   // ---------------------------------------------------------------------------
   // Pilot store
   // ---------------------------------------------------------------------------
-  value_t                 slot_i      [CP_SLOTS];
-  value_t                 slot_q      [CP_SLOTS];
-  value_t                 slot_frame_i[CP_SLOTS];
-  value_t                 slot_frame_q[CP_SLOTS];
-  power_t                 slot_power  [CP_SLOTS];
-  logic                   slot_low    [CP_SLOTS];
-  logic   [SPACING_W-1:0] slot_spacing[CP_SLOTS];
-  logic                   slot_near   [CP_SLOTS];
-  logic   [  COUNT_W-1:0] count;
-  logic   [  TOTAL_W-1:0] total;
-  logic                   collecting;
-  power_t                 beat_power;
-  logic                   pass_beat;
-  logic                   store;
-  logic                   pass_end;
-  logic   [   SLOT_W-1:0] store_slot;
+  value_t                      slot_i      [CP_SLOTS];
+  value_t                      slot_q      [CP_SLOTS];
+  value_t                      slot_frame_i[CP_SLOTS];
+  value_t                      slot_frame_q[CP_SLOTS];
+  power_t                      slot_power  [CP_SLOTS];
+  logic                        slot_low    [CP_SLOTS];
+  logic        [SPACING_W-1:0] slot_spacing[CP_SLOTS];
+  logic                        slot_near   [CP_SLOTS];
+  logic        [ CP_SLOTS-1:0] slot_sign;
+  logic signed [    BIN_W-1:0] slot_bin    [CP_SLOTS];
+  logic        [  COUNT_W-1:0] count;
+  logic        [  TOTAL_W-1:0] total;
+  logic                        collecting;
+  power_t                      beat_power;
+  logic                        pass_beat;
+  logic                        store;
+  logic                        pass_end;
+  logic        [   SLOT_W-1:0] store_slot;
 
   assign beat_power = square_i + square_q;
   assign pass_beat = beat_valid && (beat_first || collecting);
@@ -145,40 +152,6 @@ module cpd_loop_cpe
     end
   end
 
-  // Centroid gain, formed once the count is final
-  logic                                   gain_due;
-  bin_sum_t                               bin_sum;
-  logic        [        RECIPROCAL_W-1:0] reciprocal;
-  logic signed [BIN_SUM_W+RECIPROCAL_W:0] gain_product;
-
-  always_comb begin
-    reciprocal = '0;
-    for (int beats = 1; beats <= CP_SLOTS; beats++) begin
-      if (count == COUNT_W'(beats)) begin
-        reciprocal = centroid_reciprocal(beats);
-      end
-    end
-  end
-
-  assign gain_product = bin_sum * $signed({1'b0, reciprocal});
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      gain_due <= 1'b0;
-    end else begin
-      gain_due <= pass_end;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (store) begin
-      bin_sum <= (beat_first ? bin_sum_t'(0) : bin_sum) + BIN_SUM_W'(beat_bin);
-    end
-    if (gain_due) begin
-      centroid_gain <= CENTROID_W'((gain_product + (2 ** (CENTROID_SHIFT - 1))) >>> CENTROID_SHIFT);
-    end
-  end
-
   always_ff @(posedge clk) begin
     if (store) begin
       slot_i[store_slot]       <= beat_i;
@@ -187,6 +160,8 @@ module cpd_loop_cpe
       slot_frame_q[store_slot] <= beat_frame_q;
       slot_power[store_slot]   <= beat_power;
       slot_low[store_slot]     <= beat_low;
+      slot_sign[store_slot]    <= beat_sign;
+      slot_bin[store_slot]     <= beat_bin;
       slot_spacing[store_slot] <= beat_spacing;
       slot_near[store_slot]    <= beat_near;
     end
@@ -425,8 +400,6 @@ module cpd_loop_cpe
   // ---------------------------------------------------------------------------
   // Phasor sum
   // ---------------------------------------------------------------------------
-  logic signed  [GROUP_SUM_W-1:0] group_i;
-  logic signed  [GROUP_SUM_W-1:0] group_q;
   logic signed  [GROUP_SUM_W-1:0] group_low_i;
   logic signed  [GROUP_SUM_W-1:0] group_low_q;
   logic signed  [GROUP_SUM_W-1:0] group_high_i;
@@ -458,8 +431,6 @@ module cpd_loop_cpe
   end
 
   always_comb begin
-    group_i            = '0;
-    group_q            = '0;
     group_low_i        = '0;
     group_low_q        = '0;
     group_high_i       = '0;
@@ -469,8 +440,6 @@ module cpd_loop_cpe
     group_frame_high_i = '0;
     group_frame_high_q = '0;
     for (int lane = 0; lane < LANES; lane++) begin
-      group_i = group_i + GROUP_SUM_W'(keep_i[lane]);
-      group_q = group_q + GROUP_SUM_W'(keep_q[lane]);
       if (keep_low[lane]) begin
         group_low_i = group_low_i + GROUP_SUM_W'(keep_i[lane]);
         group_low_q = group_low_q + GROUP_SUM_W'(keep_q[lane]);
@@ -495,16 +464,10 @@ module cpd_loop_cpe
 
   always_ff @(posedge clk) begin
     if (keep_valid) begin
-      sum_i <= (keep_first ? sum_t'(0) : sum_i) + SUM_W'(group_i);
-      sum_q <= (keep_first ? sum_t'(0) : sum_q) + SUM_W'(group_q);
       low_i <= (keep_first ? sum_t'(0) : low_i) + SUM_W'(group_low_i);
       low_q <= (keep_first ? sum_t'(0) : low_q) + SUM_W'(group_low_q);
       high_i <= (keep_first ? sum_t'(0) : high_i) + SUM_W'(group_high_i);
       high_q <= (keep_first ? sum_t'(0) : high_q) + SUM_W'(group_high_q);
-      frame_sum_i <= (keep_first ? sum_t'(0) : frame_sum_i) + SUM_W'(group_frame_low_i)
-                   + SUM_W'(group_frame_high_i);
-      frame_sum_q <= (keep_first ? sum_t'(0) : frame_sum_q) + SUM_W'(group_frame_low_q)
-                   + SUM_W'(group_frame_high_q);
       frame_low_i <= (keep_first ? sum_t'(0) : frame_low_i) + SUM_W'(group_frame_low_i);
       frame_low_q <= (keep_first ? sum_t'(0) : frame_low_q) + SUM_W'(group_frame_low_q);
       frame_high_i <= (keep_first ? sum_t'(0) : frame_high_i) + SUM_W'(group_frame_high_i);
@@ -663,5 +626,34 @@ module cpd_loop_cpe
       coarse_b <= (term_first ? coarse_b_t'(0) : coarse_b) + group_b;
     end
   end
+
+  // ---------------------------------------------------------------------------
+  // Ramp removal for the CPE
+  // ---------------------------------------------------------------------------
+  // Only the bound checker reads it
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic ramp_busy;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  cpd_loop_cpe_ramp u_ramp (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .start       (ramp_start),
+      .apply       (ramp_apply),
+      .slope       (ramp_slope),
+      .coarse_a    (coarse_a),
+      .coarse_b    (coarse_b),
+      .step_woff   (ramp_step_woff),
+      .count       (count),
+      .slot_frame_i(slot_frame_i),
+      .slot_frame_q(slot_frame_q),
+      .slot_sign   (slot_sign),
+      .slot_bin    (slot_bin),
+      .keep_mask   (keep_mask),
+      .sum_valid   (cpe_sum_valid),
+      .sum_i       (cpe_sum_i),
+      .sum_q       (cpe_sum_q),
+      .busy        (ramp_busy)
+  );
 
 endmodule

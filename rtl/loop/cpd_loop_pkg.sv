@@ -42,6 +42,7 @@ package cpd_loop_pkg;
   localparam int unsigned WORK_W = SUM_W + 2;
 
   localparam int unsigned DEROTATE_LATENCY = 5;  // ramp phase and rotator
+  localparam int unsigned ROTATOR_LATENCY = 4;
 
   typedef logic signed [VALUE_W-1:0] value_t;
   typedef logic [POWER_W-1:0] power_t;
@@ -60,28 +61,18 @@ package cpd_loop_pkg;
   // Clocks from a last pilot beat to cpe_valid with every slot in use. The
   // release wait at the top and the bound checker read it.
   /* verilator lint_off UNUSEDPARAM */
-  localparam int unsigned CPE_LATENCY = DEROTATE_LATENCY + 2 + GROUPS + 3 + 2 + ATAN_STEPS + 3;
+  localparam int unsigned CPE_LATENCY = DEROTATE_LATENCY + 2 + GROUPS + 3 + 2 * (2 + ATAN_STEPS)
+      + 2 + GROUPS + 1 + ROTATOR_LATENCY + 2 + 1;
   /* verilator lint_on UNUSEDPARAM */
 
   // ---------------------------------------------------------------------------
-  // Ramp of the symbol's own timing at the pilots' centroid
+  // Ramp of the framed slope on every pilot's bin
   // ---------------------------------------------------------------------------
-  localparam int unsigned BIN_SUM_W = BIN_W + SLOT_W;
-  localparam int unsigned RECIPROCAL_W = 16;
-  localparam int unsigned CENTROID_W = 18;  // 2^16 * centroid / 1704
-  localparam int unsigned CENTROID_SHIFT = 10;
-  localparam int unsigned RAMP_SHIFT = 16;
-  localparam int unsigned HALF_DISTANCE = 1704;  // nominal bins between the half centroids
-
-  typedef logic signed [BIN_SUM_W-1:0] bin_sum_t;
-  typedef logic signed [CENTROID_W-1:0] centroid_t;
-
-  // round(2^26 / (1704 * n)) for n beats
-  function automatic logic [RECIPROCAL_W-1:0] centroid_reciprocal(input int unsigned beats);
-    int unsigned denominator;
-    denominator = HALF_DISTANCE * beats;
-    return RECIPROCAL_W'(((2 ** 26) + denominator / 2) / denominator);
-  endfunction
+  localparam int unsigned RAMP_GAIN = 39383;  // round(2^26 / 1704)
+  localparam int unsigned RAMP_GAIN_W = 33;
+  localparam int unsigned TURN_GAP_W = 50;
+  localparam int unsigned RAMP_PRODUCT_W = RAMP_GAIN_W + BIN_W;
+  localparam int unsigned RAMP_SHIFT = 26;
 
   // ---------------------------------------------------------------------------
   // Coarse timing from adjacent pilots

@@ -140,7 +140,7 @@ module cpd_top
   // 6 Probe pass and release
   // ---------------------------------------------------------------------------
   cpd_acq #(
-      .CPE_WAIT(32)
+      .CPE_WAIT(64)
   ) u_acq (
       .clk        (clk),
       .rst_n      (dp_rst_n),

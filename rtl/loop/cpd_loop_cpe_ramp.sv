@@ -1,0 +1,296 @@
+// =============================================================================
+// cpd_loop_cpe_ramp.sv : slope ramp removal and CPE phasor sum
+// =============================================================================
+
+module cpd_loop_cpe_ramp
+  import cpd_pkg::*;
+  import cpd_loop_pkg::*;
+(
+    input  logic                       clk,
+    input  logic                       rst_n,
+    // framed slope of the pass, taken when start is high
+    input  logic                       start,
+    input  logic                       apply,
+    input  phase_t                     slope,
+    input  coarse_a_t                  coarse_a,
+    input  coarse_b_t                  coarse_b,
+    input  woff_t                      step_woff,
+    // pilot store
+    input  logic        [ COUNT_W-1:0] count,
+    input  value_t                     slot_frame_i[CP_SLOTS],
+    input  value_t                     slot_frame_q[CP_SLOTS],
+    input  logic        [CP_SLOTS-1:0] slot_sign,
+    input  logic signed [   BIN_W-1:0] slot_bin    [CP_SLOTS],
+    input  logic        [CP_SLOTS-1:0] keep_mask,
+    // sum of the kept pilots after the ramp removal
+    output logic                       sum_valid,
+    output sum_t                       sum_i,
+    output sum_t                       sum_q,
+    // scan or sum in progress, for the bound checker
+    output logic                       busy
+);
+
+  localparam int unsigned TURN_SLOPE_W = PHASE_W + 2;
+
+  typedef logic signed [RAMP_GAIN_W-1:0] gain_t;
+  typedef logic signed [RAMP_PRODUCT_W-1:0] product_t;
+  typedef logic signed [TURN_GAP_W-1:0] gap_t;
+  typedef logic signed [TURN_SLOPE_W-1:0] turn_slope_t;
+
+  // ---------------------------------------------------------------------------
+  // Slope turn from the coarse timing
+  // ---------------------------------------------------------------------------
+  gap_t        gap;
+  gap_t        gap_bound;
+  logic        turn_valid;
+  logic        turn_apply;
+  logic        turn_down;
+  logic        turn_up;
+  phase_t      turn_slope;
+  turn_slope_t turned_slope;
+
+  assign gap = gap_t'(slope) * gap_t'({1'b0, coarse_b})
+             - gap_t'(coarse_a) * gap_t'(4 * SLIP_UNIT)
+             + gap_t'(step_woff) * gap_t'(SLIP_UNIT) * gap_t'({1'b0, coarse_b});
+  assign gap_bound = gap_t'({1'b0, coarse_b}) <<< (PHASE_W - 1);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      turn_valid <= 1'b0;
+    end else begin
+      turn_valid <= start;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (start) begin
+      turn_apply <= apply;
+      turn_slope <= slope;
+      turn_down  <= gap > gap_bound;
+      turn_up    <= gap < -gap_bound;
+    end
+  end
+
+  always_comb begin
+    turned_slope = turn_slope_t'(turn_slope);
+    if (turn_down) begin
+      turned_slope = turned_slope - turn_slope_t'(2 ** PHASE_W);
+    end else if (turn_up) begin
+      turned_slope = turned_slope + turn_slope_t'(2 ** PHASE_W);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Ramp gain and scan
+  // ---------------------------------------------------------------------------
+  gain_t               gain;
+  logic                scan_active;
+  logic  [GROUP_W-1:0] scan_group;
+  logic  [GROUP_W-1:0] last_group;
+  logic  [COUNT_W-1:0] count_less;
+
+  assign count_less = count - 1'b1;
+  assign last_group = GROUP_W'(count_less >> LANE_W);
+
+  always_ff @(posedge clk) begin
+    if (turn_valid) begin
+      gain <= turn_apply ? gain_t'(turned_slope) * gain_t'(RAMP_GAIN) : gain_t'(0);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      scan_active <= 1'b0;
+      scan_group  <= '0;
+    end else if (turn_valid) begin
+      scan_active <= 1'b1;
+      scan_group  <= '0;
+    end else if (scan_active) begin
+      if (scan_group == last_group) begin
+        scan_active <= 1'b0;
+      end
+      scan_group <= scan_group + 1'b1;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Lane reads
+  // ---------------------------------------------------------------------------
+  logic                    read_valid;
+  logic                    read_first;
+  logic                    read_last;
+  logic        [LANES-1:0] read_keep;
+  logic        [LANES-1:0] read_sign;
+  logic signed [BIN_W-1:0] read_bin   [LANES];
+  fft_sample_t             read_i     [LANES];
+  fft_sample_t             read_q     [LANES];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      read_valid <= 1'b0;
+    end else begin
+      read_valid <= scan_active;
+    end
+  end
+
+  // The store holds the framed values with the reference sign removed. Putting
+  // the sign back recovers the 18-bit rotator input exactly.
+  always_ff @(posedge clk) begin
+    if (scan_active) begin
+      read_first <= (scan_group == '0);
+      read_last  <= (scan_group == last_group);
+      for (int lane = 0; lane < LANES; lane++) begin
+        read_keep[lane] <= keep_mask[{scan_group, LANE_W'(lane)}]
+                        && (COUNT_W'({scan_group, LANE_W'(lane)}) < count);
+        read_sign[lane] <= slot_sign[{scan_group, LANE_W'(lane)}];
+        read_bin[lane] <= slot_bin[{scan_group, LANE_W'(lane)}];
+        read_i[lane]    <= slot_sign[{scan_group, LANE_W'(lane)}]
+                        ? FFT_W'(-slot_frame_i[{scan_group, LANE_W'(lane)}])
+                        : FFT_W'(slot_frame_i[{scan_group, LANE_W'(lane)}]);
+        read_q[lane]    <= slot_sign[{scan_group, LANE_W'(lane)}]
+                        ? FFT_W'(-slot_frame_q[{scan_group, LANE_W'(lane)}])
+                        : FFT_W'(slot_frame_q[{scan_group, LANE_W'(lane)}]);
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Pilot ramp phases
+  // ---------------------------------------------------------------------------
+  product_t    ramp_product[LANES];
+  phase_t      ramp_phase  [LANES];
+  fft_sample_t ramp_i      [LANES];
+  fft_sample_t ramp_q      [LANES];
+
+  always_comb begin
+    for (int lane = 0; lane < LANES; lane++) begin
+      ramp_product[lane] = (product_t'(gain) * product_t'(read_bin[lane])
+                          + product_t'(2 ** (RAMP_SHIFT - 1))) >>> RAMP_SHIFT;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (read_valid) begin
+      for (int lane = 0; lane < LANES; lane++) begin
+        ramp_phase[lane] <= phase_t'(0) - PHASE_W'(ramp_product[lane]);
+        ramp_i[lane]     <= read_i[lane];
+        ramp_q[lane]     <= read_q[lane];
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Rotation
+  // ---------------------------------------------------------------------------
+  fft_sample_t turned_i[LANES];
+  fft_sample_t turned_q[LANES];
+
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_rotator
+    cpd_est_rotator u_rotator (
+        .clk  (clk),
+        .en   (1'b1),
+        .in_i (ramp_i[lane]),
+        .in_q (ramp_q[lane]),
+        .phase(ramp_phase[lane]),
+        .out_i(turned_i[lane]),
+        .out_q(turned_q[lane])
+    );
+  end
+
+  // Control beside the ramp phase register and the rotator
+  localparam int unsigned TAG_DEPTH = ROTATOR_LATENCY + 1;
+
+  logic [TAG_DEPTH-1:0] tag_valid;
+  logic [TAG_DEPTH-1:0] tag_first;
+  logic [TAG_DEPTH-1:0] tag_last;
+  logic [    LANES-1:0] tag_keep  [TAG_DEPTH];
+  logic [    LANES-1:0] tag_sign  [TAG_DEPTH];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      tag_valid <= '0;
+    end else begin
+      tag_valid <= {tag_valid[TAG_DEPTH-2:0], read_valid};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    tag_first   <= {tag_first[TAG_DEPTH-2:0], read_first};
+    tag_last    <= {tag_last[TAG_DEPTH-2:0], read_last};
+    tag_keep[0] <= read_keep;
+    tag_sign[0] <= read_sign;
+    for (int depth = 1; depth < TAG_DEPTH; depth++) begin
+      tag_keep[depth] <= tag_keep[depth-1];
+      tag_sign[depth] <= tag_sign[depth-1];
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Sign and keep
+  // ---------------------------------------------------------------------------
+  logic   keep_valid;
+  logic   keep_first;
+  logic   keep_last;
+  value_t keep_i     [LANES];
+  value_t keep_q     [LANES];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      keep_valid <= 1'b0;
+    end else begin
+      keep_valid <= tag_valid[TAG_DEPTH-1];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (tag_valid[TAG_DEPTH-1]) begin
+      keep_first <= tag_first[TAG_DEPTH-1];
+      keep_last  <= tag_last[TAG_DEPTH-1];
+      for (int lane = 0; lane < LANES; lane++) begin
+        if (!tag_keep[TAG_DEPTH-1][lane]) begin
+          keep_i[lane] <= '0;
+          keep_q[lane] <= '0;
+        end else if (tag_sign[TAG_DEPTH-1][lane]) begin
+          keep_i[lane] <= -value_t'(turned_i[lane]);
+          keep_q[lane] <= -value_t'(turned_q[lane]);
+        end else begin
+          keep_i[lane] <= value_t'(turned_i[lane]);
+          keep_q[lane] <= value_t'(turned_q[lane]);
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Phasor sum
+  // ---------------------------------------------------------------------------
+  logic signed [GROUP_SUM_W-1:0] group_i;
+  logic signed [GROUP_SUM_W-1:0] group_q;
+
+  always_comb begin
+    group_i = '0;
+    group_q = '0;
+    for (int lane = 0; lane < LANES; lane++) begin
+      group_i = group_i + GROUP_SUM_W'(keep_i[lane]);
+      group_q = group_q + GROUP_SUM_W'(keep_q[lane]);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      sum_valid <= 1'b0;
+    end else begin
+      sum_valid <= keep_valid && keep_last;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (keep_valid) begin
+      sum_i <= (keep_first ? sum_t'(0) : sum_i) + SUM_W'(group_i);
+      sum_q <= (keep_first ? sum_t'(0) : sum_q) + SUM_W'(group_q);
+    end
+  end
+
+  assign busy = turn_valid || scan_active || read_valid || (tag_valid != '0) || keep_valid;
+
+endmodule
