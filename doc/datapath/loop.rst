@@ -802,7 +802,7 @@ carrier offset halfway through, restart the unit, after which the symbol framed 
 restart makes no decision, as in the chain, and stop the input after the window of a
 symbol, whose decision then finds no next report. The dump of every event is replayed by
 ``dv/loop/track_model.py``, written from this section, which must reproduce every post,
-slip, loop update and pair of coarse sums exactly. All twenty-six tests matched the model.
+slip, loop update and pair of coarse sums exactly. All thirty-one tests matched the model.
 The coarse timing 4A/B of the data passes was within 0.07 samples of the plant's window
 position in every test except two: ``loop_track_saturate_clock``, whose window runs
 thousands of samples away on purpose, and ``loop_track_turn_guard`` at 12 dB per pilot
@@ -896,6 +896,17 @@ Test                            Stimulus                                 Result
                                 closed at symbol 4, every sixth symbol   lock at 11
                                 a preamble (one between the first hold
                                 and the settling update)
+``loop_track_held_jump_late``   Window 187,077, signal 0.49 sample late, Held delay 0.49 samples,
+                                half a sample later at symbol 40, 46 dB  largest CPE step 63
+                                per pilot
+``loop_track_held_jump_early``  The same window, 0.49 sample early, half Largest CPE step 78
+                                a sample earlier at symbol 40
+``loop_track_held_jump_gi128``  As ``loop_track_held_jump_late`` at GI   Largest CPE step 65
+                                1/128
+``loop_track_held_jump_skew``   Window 3,892, 0.49 sample early, half a  Largest CPE step 50
+                                sample earlier at symbol 40
+``loop_track_held_jump_6m``     6 MHz mode, window 187,077, 0.49 sample  Largest CPE step 55
+                                late, 0.375 sample later at symbol 40
 =============================== ======================================== ===========================
 
 The multi-sample walk brings the clock lock up to 8 updates earlier after a long walk than
