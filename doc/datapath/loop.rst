@@ -916,6 +916,8 @@ of 200 ppm is taken by two pairs of jump updates before the clock flag clears, a
 then pulls in as usual. The rate error of the split jumps comes from the position steps,
 which scale the slope to samples with U while this pilot set has about 27,690 slope units
 per sample, so the jump is taken out 2% too far and the loop pulls the rest back. The
-phase-error bound held in every test that keeps it on. The loop is tested here against a
+phase-error bound held in every test that keeps it on. In the tests of a held jump the held
+delay and the jump have the same sign, so the windows of symbols 40 and 41 sit about a whole
+sample from the signal (0.86 sample in the 6 MHz mode). The loop is tested here against a
 plant model of the pilot stream only. Its timing against the probe pass and the front end
 is tested by the top-level automatic tests.
