@@ -158,8 +158,8 @@ it. A row whose test does not exist yet says so.
        take it as phase error, the NCO word jumps and lock is lost.
      - High
      - The pilots of each pass are rotated by the slips made since the last update with a
-       valid slope, and the CPE is that phase less the frame phase held at the update, so a
-       slip moves neither the CPE nor the detector's phase error.
+       valid slope and then by the ramp of their own framed slope, so the CPE is the phase of
+       the window's centre bin, which a slip leaves unchanged.
      - ``loop_*`` unit tests against an independent model. ``top_auto_window_2`` no longer
        loses lock.
    * - S6
@@ -212,13 +212,14 @@ it. A row whose test does not exist yet says so.
        removal of the CPE leaves about 1,300 units, so the frequency detector judges
        abs(e) above the 1,024 of the phase bound on some windows.
      - High
-     - None yet. Listed as a known issue. Keeping the held delay plus one input sample
-       within the CPE's coherent range, or leaving jump symbols out of the frequency
-       detector, would close it.
+     - Every pilot is rotated back by the ramp of the pass's framed slope on its own bin
+       before the CPE sum, with the slope's turn taken from the coarse timing. The sum stays
+       coherent over the slope's range of about 1.2 samples, so the held delay plus one input
+       sample lies inside it. The frequency detector judges these symbols as before.
      - ``top_auto_slip_held_late`` and ``top_auto_slip_held_early`` hold 0.49 sample and
        slip 89 input samples into the guard of sent symbol 22, with the pilot centroid
-       277 bins off. The lock checker's bound fails at 1,127 to 1,172 on the slipped
-       symbol and on the first after the position step, with the cells bit-exact.
+       277 bins off. The ``loop_track_held_jump_*`` unit tests cover both directions, GI
+       1/128, the 6 MHz mode and a second window, with CPE steps of at most 78 units.
    * - T2
      - In frequency-only mode an ingress tone 10 dB below a data cell on a scattered pilot
        that is not a CP stays below the outlier rule, and its grid residual is replaced by
