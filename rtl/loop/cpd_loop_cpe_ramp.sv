@@ -40,6 +40,9 @@ module cpd_loop_cpe_ramp
   // ---------------------------------------------------------------------------
   // Slope turn from the coarse timing
   // ---------------------------------------------------------------------------
+  gap_t        step_scaled;
+  gap_t        coarse_scaled;
+  gap_t        frame_position;
   gap_t        gap;
   gap_t        gap_bound;
   logic        turn_valid;
@@ -49,9 +52,15 @@ module cpd_loop_cpe_ramp
   phase_t      turn_slope;
   turn_slope_t turned_slope;
 
-  assign gap = gap_t'(slope) * gap_t'({1'b0, coarse_b})
-             - gap_t'(coarse_a) * gap_t'(4 * SLIP_UNIT)
-             + gap_t'(step_woff) * gap_t'(SLIP_UNIT) * gap_t'({1'b0, coarse_b});
+  // The coarse sums and the window offsets are final five clocks before start, so
+  // the frame position runs freely through two registers to keep the products apart.
+  always_ff @(posedge clk) begin
+    step_scaled    <= gap_t'(step_woff) * gap_t'(SLIP_UNIT);
+    coarse_scaled  <= gap_t'(coarse_a) * gap_t'(4 * SLIP_UNIT);
+    frame_position <= coarse_scaled - step_scaled * gap_t'({1'b0, coarse_b});
+  end
+
+  assign gap       = gap_t'(slope) * gap_t'({1'b0, coarse_b}) - frame_position;
   assign gap_bound = gap_t'({1'b0, coarse_b}) <<< (PHASE_W - 1);
 
   always_ff @(posedge clk) begin
