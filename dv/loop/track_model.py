@@ -13,7 +13,8 @@ import argparse
 import math
 import sys
 
-from loop_model import CP_SLOTS, REJECT_RATIO, arctangent, unramp
+from loop_model import (CP_SLOTS, REJECT_RATIO, arctangent, coarse_sums, ramp_free_cpe, rotate,
+                        saturate)
 
 PHASE = 1 << 16
 SPAN_HALF = 1800
@@ -22,11 +23,6 @@ SLIP_THRESHOLD = 20448
 CLOCK_ERROR_BOUND = 6816
 CLOCK_RATE_BOUND = 852
 LOCK_COUNT = 4
-PILOT_ANGLE_W = 14
-PILOT_PHASE_W = 10
-PILOT_NORM_MSB = 17
-PILOT_ATAN = [2048, 1209, 639, 324, 163, 81, 41, 20, 10, 5]
-PAIR_SPACING = 224
 FAST_CLOCK = {(0, 0): 1212, (0, 1): 1221, (1, 0): 1616, (1, 1): 1628}
 START_GAIN = {(0, 0): 32264, (0, 1): 32514, (1, 0): 24198, (1, 1): 24385}
 POSITION_GAIN = {0: 5041041, 1: 6721389}
@@ -36,7 +32,6 @@ JUMP_LIMIT = 852
 ROUND_MAX = 4
 EARLY_START_LIMIT = 4096
 SETTLE_STEP = 128
-SINE = [round(65536 * math.sin(i * math.pi / 512)) for i in range(257)]
 
 
 # -----------------------------------------------------------------------------
@@ -60,49 +55,6 @@ def slope_delay(slope, coarse_a, coarse_b):
         slope += 1 << 16
         SLOPE_TURNS[0] += 1
     return -slope
-
-
-def saturate(value, bits):
-    top = (1 << (bits - 1)) - 1
-    return max(-top - 1, min(top, value))
-
-
-def pilot_phase(x, y):
-    """Short vectoring CORDIC of one pilot, turns * 2^10."""
-    angle = 0
-    if x < 0:
-        x, y, angle = -x, -y, 1 << (PILOT_ANGLE_W - 1)
-    magnitude = x | abs(y)
-    if magnitude == 0:
-        return 0
-    shift = PILOT_NORM_MSB - (magnitude.bit_length() - 1)
-    x <<= shift
-    y <<= shift
-    for i, step in enumerate(PILOT_ATAN):
-        if y >= 0:
-            x, y, angle = x + (y >> i), y - (x >> i), angle + step
-        else:
-            x, y, angle = x - (y >> i), y + (x >> i), angle - step
-        assert -(1 << 20) <= x < 1 << 20 and -(1 << 20) <= y < 1 << 20
-    lift = PILOT_ANGLE_W - PILOT_PHASE_W
-    return ((angle + (1 << (lift - 1))) >> lift) % (1 << PILOT_PHASE_W)
-
-
-def round_away(value, shift):
-    magnitude = (abs(value) + (1 << (shift - 1))) >> shift
-    return -magnitude if value < 0 else magnitude
-
-
-def rotate(x_i, x_q, phase):
-    """Rotation by turns * 2^16 with the estimator's table and first-order trim."""
-    phase %= PHASE
-    quadrant, index, residue = phase >> 14, (phase >> 6) & 255, phase & 63
-    trim = 25736 * residue
-    cosine = SINE[256 - index] - ((trim * SINE[index] + (1 << 27)) >> 28)
-    sine = SINE[index] + ((trim * SINE[256 - index] + (1 << 27)) >> 28)
-    c, d = [(cosine, sine), (-sine, cosine), (-cosine, -sine), (sine, -cosine)][quadrant]
-    return (saturate(round_away(x_i * c - x_q * d, 16), 18),
-            saturate(round_away(x_i * d + x_q * c, 16), 18))
 
 
 def ramp_phase(woff, span):
@@ -129,8 +81,8 @@ def pilot_drift(stored, keep, frame_pilots):
 
 
 def measure(beats, woff=0, frame_woff=0, frame_pilots=()):
-    """CPE, raw slope, slope validity, coarse sums, framed slope, pilot drift and
-    the pass's own frame pilots of (span, i, q, sign) beats."""
+    """CPE, raw slope, slope validity, coarse sums, framed slope, pilot drift and the
+    pass's own frame pilots of (span, i, q, sign) beats."""
     stored = []
     framed_beats = []
     for span, i, q, sign in beats[:CP_SLOTS]:
@@ -144,8 +96,11 @@ def measure(beats, woff=0, frame_woff=0, frame_pilots=()):
     sums = {(kind, low): [0, 0] for kind in range(2) for low in (True, False)}
     kept = {True: False, False: False}
     keep = []
-    for low, values, power, _ in stored:
+    kept_framed = []
+    for (low, values, power, _), framed in zip(stored, framed_beats):
         keep.append((count + REJECT_RATIO - 1) * power <= REJECT_RATIO * total)
+        if keep[-1]:
+            kept_framed.append(framed)
         if keep[-1]:
             for kind, (v_i, v_q) in enumerate(values):
                 sums[kind, low][0] += v_i
@@ -153,25 +108,14 @@ def measure(beats, woff=0, frame_woff=0, frame_pilots=()):
             kept[low] = True
     slope = wrap(arctangent(*sums[0, False]) - arctangent(*sums[0, True]), 16)
     frame_slope = wrap(arctangent(*sums[1, False]) - arctangent(*sums[1, True]), 16)
-
-    # framed pilots rotated back by the ramp of the framed slope
-    ramp_slope = frame_slope if kept[True] and kept[False] else 0
-    turned = [((-i, -q) if sign else (i, q))
-              for i, q, sign, _ in unramp(framed_beats, ramp_slope)]
-    whole = arctangent(sum(v[0] for v, keep_slot in zip(turned, keep) if keep_slot),
-                       sum(v[1] for v, keep_slot in zip(turned, keep) if keep_slot))
-
-    coarse_a = coarse_b = 0
-    phases = [pilot_phase(*entry[1][0]) for entry in stored]
-    for j in range(1, count):
-        spacing = stored[j][3] - stored[j - 1][3]
-        if 1 <= spacing <= PAIR_SPACING and keep[j] and keep[j - 1]:
-            coarse_a += wrap(phases[j] - phases[j - 1], PILOT_PHASE_W) * spacing
-            coarse_b += spacing * spacing
+    coarse_a, coarse_b = coarse_sums([(i, q, sign, span) for span, i, q, sign in beats[:CP_SLOTS]],
+                                     keep)
+    whole = ramp_free_cpe(kept_framed, frame_slope, kept[True] and kept[False], coarse_a,
+                          coarse_b, woff - frame_woff)
     drift = pilot_drift(stored, keep, frame_pilots)
     pilots = [(entry[1][0], kept_slot) for entry, kept_slot in zip(stored, keep)]
-    return (whole, slope, kept[True] and kept[False], coarse_a, coarse_b, frame_slope,
-            drift, pilots)
+    return (whole, slope, kept[True] and kept[False], coarse_a, coarse_b, frame_slope, drift,
+            pilots)
 
 
 # -----------------------------------------------------------------------------
@@ -483,7 +427,7 @@ def main():
     plant_delay, coarse_error = {}, []
     figures = {}
     beats = []
-    pass_seq = pass_woff = pass_frame = pass_phase = 0
+    pass_seq = pass_woff = pass_frame = 0
     for line in open(opts.dump):
         fields = line.split()
         if not fields:
