@@ -519,6 +519,21 @@ auto_slip_held_early        30   As above, 0.51 sample off the grid and held 0.4
 auto_input_stop             24   +2 carriers, input cut after the last sample that  1500  60.0
                                  the window of sent symbol 20 needs, narrow,
                                  registers at reset
+auto_slip_held_late_w185929 30   As ``auto_slip_held_late`` at window 185929,       2750  59.1
+                                 where a window 0.99 sample off gives the largest
+                                 CPE error
+auto_walk_m20               34   +3.3 carriers, -20 ppm, window 457822, a coarse    1499  60.2
+                                 walk before the clock reference, frames of 12
+                                 from sent symbol 2, registers at reset
+auto_walk_m20_frame40       43   As above with one frame of 40                      1499  60.3
+auto_offset_echo_2d         34   -3.04 carriers, -8 dB echo at 23 samples (0.41     2751  50.9
+                                 turn), two-dimensional, window 317159, preamble
+                                 at 8 and 21, registers at reset
+auto_awgn35_w205195,        34   35 dB, +50 carriers, +100 ppm, -10 dB echo at      3612  34.0
+auto_awgn35_w457822,        34   57.625 samples, windows 205195, 457822 and 93456   1186  33.9
+auto_awgn35_w93456          40   with 400 carriers of signal beyond each edge,      202   33.7
+                                 first preamble at 17, 17 and 6, frames of 16,
+                                 registers at reset
 =========================== ==== ================================================= ===== =====
 
 The lead-in (Lead) is in elementary samples and the MER (Float) in dB. A case with its
@@ -592,9 +607,15 @@ top_auto_relock_noise           LOCK_LOST and a new LOCK, a data cell within 24 
 top_auto_slip_guard_cp,         No LOCK_LOST with the phase bound of the lock checker on,
 top_auto_slip_useful            every symbol after sent symbol 22 at least 45 dB
 top_auto_slip_held_late,        No LOCK_LOST with the phase bound of the lock checker on,
-top_auto_slip_held_early        sent symbols 21 to 23 and every symbol at least 45 dB
+top_auto_slip_held_early,       sent symbols 21 to 23 and every symbol at least 45 dB
+top_auto_slip_held_late_w185929
 top_auto_input_stop             No assertion after the input stops, every symbol at least
                                 45 dB
+top_auto_walk_m20, _frame40,    LOCK, no LOCK_LOST, a data cell with a nonzero weight within 24
+top_auto_offset_echo_2d         symbols, every symbol at least 45 dB
+top_auto_awgn35_w205195,        LOCK, no LOCK_LOST, a data cell with a nonzero weight within 24
+top_auto_awgn35_w457822,        symbols, MER within 0.5 dB of the float receiver on the same
+top_auto_awgn35_w93456          sent symbols
 =============================== =================================================================
 
 "Every symbol" means each output data symbol with a nonzero weight, measured on its own
