@@ -17,13 +17,10 @@ def _auto(name, seed, kinds, lead_in, window_start, chan, margin=0, est_2d=False
             "auto": True, "release": 2, "at_reset": True, "chan": chan}
 
 
-# Registers at reset but for the window, 4096-QAM at a complex RMS of 512 LSB.
-#
-# The -20 ppm cases start with a walk of two samples early, so the reference and the
-# fast update come late, and the frame of 12 puts a preamble on the symbol after them.
-# The two-dimensional case leaves a residual offset of about 0.006 carrier after
-# the frequency lock. The 35 dB cases vary the window, the noise draw and the first
-# preamble, and are held to 24 symbols from the enable to the first valid cell.
+# Registers at reset but for the window, 4096-QAM at a complex RMS of 512 LSB. The -20 ppm
+# cases start far enough from the signal that the coarse walk runs before the clock
+# reference, with a preamble soon after it. The 35 dB cases vary the window, the noise draw
+# and the first preamble.
 def case_list():
     walk = {"cfo": 3.3, "ppm": -20.0}
     cases = [
