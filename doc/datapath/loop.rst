@@ -469,8 +469,9 @@ F is 32264 (8 MHz, Ng = 64), 32514 (8 MHz, Ng = 32), 24198 (6 MHz, Ng = 64) or 2
 (6 MHz, Ng = 32), which is round(16·4096·K/Ns), the I_f change that removes a phase step of
 one CPE unit per symbol. The start update is the first of the following.
 
-* The fast update of the clock loop (section `Clock loop and slips`_), when it has m = 1
-  and abs(ρ) <= 4096.
+* The fast update of the clock loop (section `Clock loop and slips`_), when it has m = 1,
+  abs(ρ) <= 4096 and abs(d) <= 4096. The bound on d keeps a CPE step that the pilots of a
+  window still off the signal have made incoherent out of the word.
 * Otherwise the first update from the settling update of the clock loop on (section
   `Position steps`_) that has m = 1, is no jump update and takes back no position step.
 
@@ -479,13 +480,20 @@ carry the clock error until the clock loop has taken it out. An update leaves θ
 unchanged in the following cases:
 
 * before the start update,
-* when its symbol follows the start update by 1 or 2 (modulo 2^16), because its CPE step
-  was made with the word from before the start,
+* when its symbol follows the start update or the last restart update (below) by 1 or 2
+  (modulo 2^16), because its CPE step was made with the word from before it,
 * when it is a jump update or takes back a position step, because a position step moves
   the CPE by its ramp at the pilots' centroid.
 
-Every other update runs the filter above. The reference clears the start, so the loop
-starts again after a restart or an open period.
+Every other update runs the filter above, with one exception during the pull-in. Until the
+pull-in flag is set (section `Pull-in flag`_), an update that would run the filter with
+m = 1 and abs(d) > ``SETTLE_STEP`` is a restart update instead. It takes the whole
+frequency at once with the rule of the start update, and the updates whose symbols follow
+it by 1 or 2 leave θ, I_f and L unchanged. ``SETTLE_STEP``
+(``cpd_loop_pkg``) is 128. The start measures d on a window whose timing the clock loop is
+still correcting, so its frequency can be off by several hundred CPE units, which the
+filter alone would take five or more updates to remove. The reference clears the start,
+so the loop starts again after a restart or an open period.
 
 NCO word and step
 ~~~~~~~~~~~~~~~~~
@@ -634,8 +642,11 @@ Two updates differ from this rule, so that the loop takes the whole rate at once
 The updates of the pull-in leave e out of the filter. They are the updates from the one
 after the update that sets τ up to the last hold update of the settling update, the
 settling update itself excepted. Such an update adds (ρ·2^12) >> ``sl_ki_shift`` to I_c
-unless it is the fast update or a hold update, and it gives
-C = sat_28(I_c) without the proportional term. Their error is the static delay and the
+unless it is the fast update, a hold update or an update made before the fast update, and it
+gives C = sat_28(I_c) without the proportional term. An update before the fast update adds
+nothing because the fast update measures the rate of the same uncorrected windows and takes
+all of it. Its own increment would be counted twice, and when a preamble lies between it and
+the frame its ρ holds the drift of two symbols. Their error is the static delay and the
 drift from before the rate was found, which the settling update takes into Z, and the e
 terms would take it out through the rate, which moves the window by several ppm. Z is 0
 before the settling update, so the slips keep the window within the range of the slope.
@@ -732,6 +743,31 @@ update made while ``carrier_lock`` is set has abs(θ) <= 2·``cfg.lock_threshold
 checker asserts this in every test unless the test turns it off because it disturbs the
 loop on purpose.
 
+Pull-in flag
+~~~~~~~~~~~~
+
+The pull-in flag ``loop_status.settled`` tells the sequencer that both loops have taken out
+the offsets that the clean-signal target needs. It is set by the first update, made at or
+after the settling update of the clock loop (that update included), that has m = 1, is
+no jump update, takes back no position step and meets one of the following:
+
+* it runs the carrier filter with abs(d) <= ``SETTLE_STEP``,
+* its symbol follows the start update or the last restart update by exactly 1 and
+  abs(d - d_S) <= ``SETTLE_STEP``, where d_S is the d taken by that start or restart update
+  and the difference is formed in 17 signed bits.
+
+The flag then stays set. It is cleared by the reference, a restart and a clock with
+``loops_open`` set, and it is 0 after the reset and in manual mode.
+
+The first rule measures the carrier word in force over the update's own window and the
+previous one. The second compares two measurements made with the same word before the
+start applies, so their difference is the error of the frequency that the start took. In
+both cases the word from b_(s+2) on is within ``SETTLE_STEP`` of the signal, a residual of
+0.0019 carrier whose inter-carrier interference lies about 49 dB below the signal, and the
+Farrow step carries the rate of the settling update. The sequencer samples the flag at
+boundaries, like the lock detectors, and enters FILL at b_k only when it is set, so every
+symbol from the release point on is framed after both corrections have applied.
+
 Status and restart
 ~~~~~~~~~~~~~~~~~~
 
@@ -745,6 +781,7 @@ Field                          Value
 ``loop_status.sco``            C of the last post whose boundary has been reported
 ``loop_status.carrier_lock``   Carrier lock flag
 ``loop_status.clock_lock``     Clock lock flag
+``loop_status.settled``        Pull-in flag
 ``loop_events``                0
 ============================== ===========================================================
 
@@ -802,7 +839,8 @@ carrier offset halfway through, restart the unit, after which the symbol framed 
 restart makes no decision, as in the chain, and stop the input after the window of a
 symbol, whose decision then finds no next report. The dump of every event is replayed by
 ``dv/loop/track_model.py``, written from this section, which must reproduce every post,
-slip, loop update and pair of coarse sums exactly. All thirty-one tests matched the model.
+slip, loop update with its pull-in flag and pair of coarse sums exactly. All thirty-one tests
+matched the model.
 The coarse timing 4A/B of the data passes was within 0.07 samples of the plant's window
 position in every test except two: ``loop_track_saturate_clock``, whose window runs
 thousands of samples away on purpose, and ``loop_track_turn_guard`` at 12 dB per pilot
