@@ -37,7 +37,7 @@ The following table lists the units and what this release contains.
 | 4 FFT engine | Radix-4 DIF, one butterfly per clock, block floating point, three buffers, probe, drain, drop, overrun rule, 1024-point CIR slot | |
 | 5 Pilot generator | r_k table, cell classes, two class streams, S0 reads, CP list | |
 | 6 Acquisition | Probe pass, preamble vote, integer offset search over plus or minus 50 carriers, l mod Dy after gaps, release with descriptor, drop of symbols framed before the release point or with a correlation ratio below the guard threshold | |
-| 7 Tracking loops | CPE per symbol on pilots referred to the window of the last slope update, with the ramp of its own slope removed in automatic mode, second-order carrier loop with one start per timing reference, clock loop that keeps the timing it finds as its zero, coarse walk of up to eight samples, fast first rate update and settling update, slips, and a jump path that takes a timing step out with Farrow position steps over two updates | A position step is not carried to the estimator (see known issues) |
+| 7 Tracking loops | CPE per symbol on pilots referred to the window of the last slope update, each rotated back by the ramp of the pass's own slope in automatic mode, second-order carrier loop with one start per timing reference, clock loop that keeps the timing it finds as its zero, coarse walk of up to eight samples, fast first rate update and settling update, slips, and a jump path that takes a timing step out with Farrow position steps over two updates | A position step is not carried to the estimator (see known issues) |
 | 8 Channel estimator | Frequency-only and two-dimensional modes: symbol buffer of three data symbols, pilot history, linear time interpolation over Dy = 4, polyphase frequency interpolation on the Dx or Dx·Dy grid, preamble bypass, whole-symbol merge, timeline closing at a break with two pilot-history banks, flush with counter; input derotation with the framer's back-off in automatic mode; segment ends, short segments, pilot outlier replacement interpolated from both sides, noise per group of 48 carriers with span-end residuals left out, group states scaled down when the average falls and grid residuals limited by a CP reference, filter class from the measured delay spread (two-dimensional mode), grid export to the CIR slot | Measured filter class in frequency-only mode |
 | 9 Equalizer | Reciprocal, zero-forcing cell, weight | |
 | 10 Measurement | MER per carrier group (1 to 64 carriers), ingress flags on data and pilot carriers, echo profile, strongest echoes and delay spread from the CIR, timing, frequency and frame lock detectors | |
@@ -101,6 +101,7 @@ first emitted data symbol.
 | Offsets of plus or minus 51 carriers, noise alone | TIMEOUT, no LOCK | no false lock | `top_auto_int_m51`, `_p51`, `top_auto_noise_only` |
 | Input sample skipped or repeated in a scattered-pilot symbol, automatic | 52.85 / 52.68 dB, the symbols either side 54.26 and 54.84 / 53.27 and 54.79 dB | within the clean bound | `top_auto_slip_drop`, `top_auto_slip_repeat` |
 | Input sample dropped after LOCKED, in the guard / in the useful part | phase bound kept, every later symbol at 55.15 / 55.05 dB or more | at least 45 dB after the slipped symbol | `top_auto_slip_guard_cp`, `top_auto_slip_useful` |
+| Input sample repeated / skipped after LOCKED on a signal held 0.49 sample late / early, pilot centroid 277 bins off | phase bound kept, 55.05 / 56.67 dB, worst symbol 53.52 / 54.98 dB | phase bound, at least 45 dB | `top_auto_slip_held_late`, `top_auto_slip_held_early` |
 | Input stopped after a symbol's window | no assertion, 56.06 dB | | `top_auto_input_stop` |
 | Signal one sample later while locked, timing jump of 1500 samples | 49.56 dB without LOCK_LOST / LOCK_LOST, relock and 55.41 dB, worst symbol 53.73 dB | | `top_auto_jump_small`, `top_auto_timing_jump` |
 | Release point with `TIMEOUT_B.HOLD` 2, two symbols lost to the ratio | first released symbol and drops as the model | | `top_auto_release_hold`, `top_auto_short_gap` |
@@ -143,7 +144,6 @@ tests are listed with their reasons in `dv/known_issues.list`.
 | First emitted symbols from reset at GI 1/128 (`top_reset_guard_sweep`) | Every run finds the guard and gives its first valid cell within 14.1 symbols, but the first emitted data symbol of one run of ten reaches 44.51 dB, because the first symbols after the release still carry the loops' settling |
 | Noise-free echo case at 0 ppm (`top_auto_echo_clean_0ppm`) | 50.44 dB against the float model's 51.08 dB (0.5 dB allowed). It measured 51.34 dB before the descriptor's window offset was counted from the last flushed descriptor. The cause of the 0.9 dB loss has not been analysed |
 | Span ends under a strong echo, frequency-only | A clean signal with one static echo measures 41.41 / 38.95 / 32.66 dB (-6 dB at 19, -10 dB at 40, -3 dB at 8 samples), set by the top 480 window carriers, where the span-end estimate continues a single path, against 51.06 / 48.88 / 48.61 dB in two-dimensional mode (`top_fo_weights_echo*`, which check the weights only). In these cases the signal ends at an edge pilot, so the span-end prediction is not used. Virtual points predicted from the 14 nearest grid pilots and the edge pilot, with a row set for each of the 48 offsets of the edge pilot from the last grid pilot (a table of about 92 kbit), gave 45.4 to 51.4 dB per symbol at the 8-sample echo in the model, and clean symbols 1 to 4 dB lower but above 45 dB. This is not built |
-| Slip on a held half-sample delay (design review T1, `top_auto_slip_held_late`, `top_auto_slip_held_early`) | The clock loop keeps up to half a sample of static delay. With 0.49 sample held and one input sample repeated or skipped in the same direction, the windows of two symbols sit 0.99 sample from the signal, and with the pilot centroid 277 bins off the CPE's first-order ramp removal leaves steps of up to 1,128 units into and out of them, above the lock checker's phase bound of 1,024. The cells stay bit-exact and every symbol measures 53.38 dB or more. The CPE ramp removal is first order: about a fifth of the ramp is left at half a sample (`loop_track_jump_cpe`) |
 | Position steps in two-dimensional mode (`top_est2d_auto_slip`) | The jump path takes an input slip out with Farrow position steps, but the steps do not reach the window offset, so the time interpolation mixes pilots of two timings (sent symbol 17 at 5.44 dB). Carrying the step in the descriptor, or flushing at it, is not built |
 | Clock loop on noise (`loop_track_turn_guard`) | Passes its checks, but at 12 dB per pilot the loop makes five jump updates on noise and never sets the carrier flag |
 | AGC at its reset settings | A signal 3 dB below the reset AGC target (the model's usual input level, RMS of 1/8 full scale) does not settle within `TIMEOUT_A.AGC` at the reset AGC shift, and each restart loads the preset gain again, so the block never leaves AGC (seen in the cases at register reset values, which therefore use a 3 dB hotter input) |
