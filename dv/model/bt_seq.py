@@ -241,6 +241,9 @@ class Run:
                 self.enter("LOCKED", n, seq)
                 self.log("LOCK", n, seq)
                 return None
+            if not self.locked("timing", "frame"):
+                self.log("LOCK_LOST", n, seq)
+                return "LOCK_LOST"
             return self.expire(n, cfg["timeout_fill"], seq)
         if state == "LOCKED" and not self.locked("timing", "freq", "frame"):
             self.log("LOCK_LOST", n, seq)
