@@ -399,12 +399,17 @@ PULLIN  Loop pull-in                  Boundary b_k with k >= P + 2, the  TIMEOUT
                                       timing lock and LOOP_STAT.SETTLED  boundaries
                                       set, to FILL
 FILL    Estimator fill                Boundary b_k with k >= L + 4 and   TIMEOUT_B.FILL
-                                      all three locks set, to LOCKED     boundaries
+                                      all three locks set, to LOCKED.    boundaries
+                                      Otherwise a boundary with the
+                                      timing or frame lock cleared
+                                      restarts (LOCK_LOST)
 LOCKED  Lock detectors                None. A boundary with a lock       none
                                       cleared restarts (LOCK_LOST)
 ======= ============================= ================================== ======================
 
 P and L are the sequence numbers of the boundaries at which PULLIN and FILL were entered.
+Symbols are drained from FILL on, so FILL restarts on a lost timing or frame lock as LOCKED
+does, and a loss of lock is checked before the state's timeout count.
 A period tick and a boundary on the same sample in TIMING count as the boundary. Boundaries
 seen in AGC are ignored, and period ticks are ignored from CFO on. The AGC settle flag is the
 one decided by the last block of 1024 front-end outputs that ended at or before the last
@@ -612,7 +617,7 @@ FRAME to PULLIN           PULLIN        0           none
 PULLIN to FILL            FILL          0           none
 FILL to LOCKED            LOCKED        0           LOCK
 Timeout in any state      AGC           1           TIMEOUT
-Loss of lock in LOCKED    AGC           1           LOCK_LOST
+Loss of lock from FILL on AGC           1           LOCK_LOST
 ========================= ============= =========== =================================
 
 The sequencer's events have no counter. In manual mode the sequencer enters LOCKED when

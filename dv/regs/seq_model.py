@@ -61,6 +61,8 @@ class Sequencer:
                    FILL: since >= 4 and all_locked}[s]
         if advance:
             return NEXT[s], True, False, False
+        if s == FILL and not (status["tl"] and status["frl"]):
+            return AGC, False, False, True
         if self.expires(s):
             return AGC, False, True, False
         return s, False, False, False

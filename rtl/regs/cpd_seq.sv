@@ -142,6 +142,7 @@ module cpd_seq
       SEQ_FILL: begin
         edge_advance = (dwell_since >= (DWELL_W + 1)'(FILL_MIN)) && all_locked;
         edge_state   = SEQ_LOCKED;
+        edge_lost    = !(timing_lock && frame_lock);
       end
       SEQ_LOCKED: begin
         edge_lost = !manual && !all_locked;
@@ -150,7 +151,7 @@ module cpd_seq
       end
     endcase
 
-    edge_timeout = !edge_advance && (state_timeout != '0)
+    edge_timeout = !edge_advance && !edge_lost && (state_timeout != '0)
                  && (dwell_since == (DWELL_W + 1)'(state_timeout));
     if (!edge_advance) begin
       edge_state = state_q;
