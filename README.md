@@ -143,7 +143,6 @@ tests are listed with their reasons in `dv/known_issues.list`.
 | 35 dB target at GI 1/128 (`top_auto_awgn35_gi128`) and the noise-free 100 ppm echo case against 0 ppm (`top_auto_echo_clean_vs_0ppm`) | Bit-exact with the model. GI 1/128 locks and gives its first valid cell after 22.28 symbols but reaches 29.85 dB against the float model's 33.58 dB: the echo at 28.8 samples lies near the top of the class-0 band, and the frequency-only estimate of the first and last 300 span cells reads 19 to 26 dB, because GI 1/128 has no span-end prediction. Without the noise at GI 1/64 the 100 ppm case measures 47.33 dB, 2.42 dB below the same case at 0 ppm (0.5 dB allowed) and 3.06 dB above the float model |
 | Span ends under a strong echo, frequency-only | A clean signal with one static echo measures 41.41 / 38.95 / 32.66 dB (-6 dB at 19, -10 dB at 40, -3 dB at 8 samples), set by the top 480 window carriers, where the span-end estimate continues a single path, against 51.06 / 48.88 / 48.61 dB in two-dimensional mode (`top_fo_weights_echo*`, which check the weights only). In these cases the signal ends at an edge pilot, so the span-end prediction is not used. Virtual points predicted from the 14 nearest grid pilots and the edge pilot, with a row set for each of the 48 offsets of the edge pilot from the last grid pilot (a table of about 92 kbit), gave 45.4 to 51.4 dB per symbol at the 8-sample echo in the model, and clean symbols 1 to 4 dB lower but above 45 dB. This is not built |
 | Position steps in two-dimensional mode (`top_est2d_auto_slip`) | The jump path takes an input slip out with Farrow position steps, but the steps do not reach the window offset, so the time interpolation mixes pilots of two timings (sent symbol 17 at 5.44 dB). Carrying the step in the descriptor, or flushing at it, is not built |
-| Signal gap before LOCKED (`top_auto_signal_gap`, `top_est2d_auto_lock_loss`) | A gap of three symbols that starts after the release point but before LOCKED leaves the lock detectors set, because three bad symbols are fewer than `LOCK_THRESH.LOSS_COUNT`. The block does not restart, and the symbols after the gap leave while the loops pull in again (31.6 to 44.3 dB, and 19.1 to 43.6 dB in two-dimensional mode) |
 | Clock loop on noise (`loop_track_turn_guard`) | Passes its checks, but at 12 dB per pilot the loop makes five jump updates on noise and never sets the carrier flag |
 | AGC at its reset settings | A signal 3 dB below the reset AGC target (the model's usual input level, RMS of 1/8 full scale) does not settle within `TIMEOUT_A.AGC` at the reset AGC shift, and each restart loads the preset gain again, so the block never leaves AGC (seen in the cases at register reset values, which therefore use a 3 dB hotter input) |
 | DC hold windows | Where the carrier at tuner 0 Hz can carry a returning pilot (2.6% of windows at zero offset) the DC loop holds `FE_DC`, so software must write the tuner's DC offset there. The rule takes the carrier at 0 Hz from the NCO word, which must match the signal's offset. At an offset of exactly half a carrier only one of the two nearest carriers is judged (design review T4, no test yet) |
