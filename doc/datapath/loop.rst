@@ -88,9 +88,8 @@ symbol.
 
 The window offset w_s of the pass is the ``bnd_woff`` of the framed report of its symbol
 (see `Timing and output`_). The frame of the pass is the last update q with a valid slope,
-a walk update included. Its window offset w_q and frame phase K (section `Common phase
-error`_) are taken when the pass opens, and both are 0 when there was no such update since
-the reset or restart. The decision of every earlier symbol has left the update pipeline by
+a walk update included. Its window offset w_q is taken when the pass opens, and it is 0
+when there was no such update since the reset or restart. The decision of every earlier symbol has left the update pipeline by
 then, because the pass follows the release of the symbol before it.
 
 The next pass must not start before the clock in which ``loop.cpe_valid`` rises for the
@@ -135,39 +134,45 @@ following steps.
    pilot is left out when its power exceeds four times the mean power of the other pilots.
    The products are exact (42 and 43 bits). A single pilot is always kept, and at least one
    pilot of any pass is kept.
-4. X and Y are the sums of the I and Q parts of v_j over the kept pilots, exact in 24 bits.
-   Every kept pilot has weight 1 and every other weight 0. X^f and Y^f are the sums of v^f_j
-   over the same pilots.
-5. The arctangent below gives the raw CPE c^r_s, the phase of (X, Y), and the framed CPE
-   c^f_s, the phase of (X^f, Y^f).
-6. The ramp of the symbol's own timing is taken out at the pilots' centroid. With M the sum
-   of m_j over all n beats of the pass (exact in 17 signed bits) and
-   V(n) = round(2^26/(1704·n)), the centroid gain is h = (M·V(n) + 2^9) >> 10. A slope u
-   (section `Phase slope`_, read as signed) gives R(u) = (u·h + 2^15) >> 16. R is 0 when the
-   slope of the pass is not valid and in manual mode.
-7. The CPE is c_s = (c^f_s - R(u^f_s) - K) mod 2^16, read as a signed phase. It is the value
-   on ``loop.cpe``, in the release descriptor and in ``loop_status.cpe``. The corrected raw
-   CPE is c^c_s = (c^r_s - R(u_s)) mod 2^16.
+4. The framed slope u^f_s of the pass (section `Phase slope`_, read as signed) is moved by
+   a whole turn towards the coarse timing of the framed window. With A and B the coarse sums
+   of the pass (section `Coarse timing`_), U = 27264 and Δw = (w_s - w_q) mod 2^12 read as
+   signed, let g = u^f_s·B - 4·A·U + Δw·U·B, exact in 50 signed bits. Then u* = u^f_s - 2^16
+   when g > 2^15·B, u* = u^f_s + 2^16 when g < -2^15·B, and u* = u^f_s otherwise and
+   always when B = 0.
+5. The ramp gain of the pass is a = u*·39383, exact in 33 signed bits, where 39383 is
+   round(2^26/1704). a is 0 when the slope of the pass is not valid and in manual mode. The
+   ramp phase of pilot j is t_j = ((a·m_j + 2^25) >> 26) mod 2^16, with the product exact
+   in 45 signed bits and the shift arithmetic.
+6. (I^d_j, Q^d_j) is (I^f_j, Q^f_j) rotated by (-t_j) mod 2^16 with the rotator of the
+   channel estimator, and v^d_j is formed from it as in step 1.
+7. X and Y are the sums of the I and Q parts of v^d_j over the kept pilots, exact in 24
+   bits. Every kept pilot has weight 1 and every other weight 0.
+8. The CPE c_s is the phase of (X, Y) given by the arctangent below, read as a signed phase.
+   It is the value on ``loop.cpe``, in the release descriptor and in ``loop_status.cpe``.
 
-The sum of the pilots has the phase of their centroid, so a change of the symbol's timing
-by x samples against the window moves it by about 16·x·m̄, where m̄ = M/n is the centroid
-in bins (0.05 turn per sample for a centroid 223 bins off the centre). The carrier loop and
-the frequency detector of the sequencer would take this as a phase error after every
-timing jump and position step. The slope of the same pass measures the timing, and R(u) is
-its ramp at the centroid, taken with the nominal centroid distance of 1704 bins between the
-halves and with equal weights. The phase of the sum follows the centroid only to first order
-in the ramp, so a step of half a sample still moves c_s by about a fifth of its ramp (481 of
-2,216 units in ``loop_track_jump_cpe``, whose centroid is 277 bins off). h is formed from all
-beats, kept or not, which moves the centroid by at most 1/n of the span of a pilot that the
-rejection leaves out.
+A window x samples from the signal turns the pilot on bin m by about 16·x·m units, and the
+framed slope measures x against the window of the frame, so t_j is the ramp of that timing
+on the pilot's own bin and the rotated pilots keep the phase of bin 0 wherever the slope is
+valid. The slope wraps about 1.2 samples from the signal, where a ramp taken a turn off
+would spread the pilots over many turns, so the coarse timing, which has no wrap within
+eight samples, decides the turn as it does for the starting delay of the clock loop. The
+coarse sums measure the pass's own window, and the Δw term moves them to the window of the
+frame. Their sum stays coherent even when the held delay of the clock loop and a slip of
+one input sample in the same direction put the window a whole sample from the signal. The
+CPE then moves with the timing only through the error of the slope and through the
+difference between the centroid distance D of the pass's pilots and the nominal 1704. Over
+every seventh window start and noise-free pilots, a window 0.99 sample from the signal
+gives a CPE within 92 units of the phase of bin 0, and within 54 units at window start
+187,077, whose pilot centroid is 277 bins off the centre.
 
-The frame phase K is 0 after the reset or restart. Every update of a symbol s with a valid
-slope, a walk update included, sets K to (c^c_s - c_s) mod 2^16 and makes s the frame of the
-next passes. The CPE of every symbol is therefore the raw CPE of its own window less the
-exact phase that each slip since the reset added to the sum of the pilots, measured on the
-pilots of the symbol that first saw the slip. Two successive CPEs differ by
-c^f_s - R(u^f_s) - c^c_q, the change of the pilots of one window, and a slip changes
-neither. In manual mode K and R stay 0 and the CPE is the raw CPE.
+A whole-sample move of the window leaves the phase of bin 0 unchanged, and the framed
+values carry the ramp of every slip since the frame exactly. Two successive CPEs therefore
+differ by the change of the signal's phase, whether a slip, a position step or a held delay
+lies between them, and no phase is carried from one frame to the next. In manual mode, and
+for a pass without a valid slope, t_j is 0, the rotation returns its input unchanged and
+the CPE is the phase of the sum of the framed pilots, which in manual mode are the received
+ones.
 
 With pilots of equal amplitude, an ingress tone that the rule keeps has at most twice their
 amplitude, so it moves the CPE by at most asin(2/(n - 1)) radians (11 milliturns for 30
@@ -176,7 +181,7 @@ pilots). A stronger tone is left out and moves it only by the loss of one pilot.
 Phase slope
 ~~~~~~~~~~~
 
-The kept pilots of step 4 are also summed per half of the span, twice. (X_L, Y_L) is the
+The kept pilots of step 3 are also summed per half of the span, twice. (X_L, Y_L) is the
 sum of v_j over kept pilots with ``cp.span`` < 1800, and (X_H, Y_H) the sum of v_j over
 the other kept pilots. The arctangent below gives their phases φ_L and φ_H. The sums of v^f_j
 over the same pilots give the phases φ^f_L and φ^f_H in the same way. The raw slope and the
@@ -203,7 +208,7 @@ the window and the ramp of the derotation by the same sample, so it changes neit
 framed slope nor the CPE.
 
 The CPE follows the drift of the signal against the elementary grid only through the error
-of R, which is small for the drift of one symbol. The carrier loop still starts only
+of the ramp removal, which is small for the drift of one symbol. The carrier loop still starts only
 once the drift is small (section `Carrier loop`_), because a window more than a sample from
 the signal gives neither a coherent sum nor a valid slope.
 
@@ -319,12 +324,13 @@ Timing and output
 
 The rejection scan reads four slots per clock, with their frame pilots, into registers, and
 the products (n + 3)·P_j and the drift products are formed from those registers in the next
-clock. The drift sums are formed with the phasor sums. The eight arctangents (the raw and
-framed sums and halves and the drift halves) run side by side, each with two micro-rotations
-per clock. The first clock in which ``loop.cpe_valid``
-is high comes 24 + ceil(n/4) clocks after the clock of the last beat. ``CPE_LATENCY``
-(``cpd_loop_pkg``) is 32, the value for a full store. The steps are listed in the following
-table.
+clock. The drift sums are formed with the phasor sums. The six arctangents of the halves
+(raw, framed and drift) run side by side, each with two micro-rotations per clock. The ramp
+scan then reads the framed values of four slots per clock again, rotates them with four
+rotators and sums the kept ones, and a seventh arctangent gives the CPE. The first clock in
+which ``loop.cpe_valid`` is high comes 42 + 2·ceil(n/4) clocks after the clock of the last
+beat. ``CPE_LATENCY`` (``cpd_loop_pkg``) is 58, the value for a full store. The steps are
+listed in the following table.
 
 =============================== ===============
 Step                            Clocks
@@ -337,8 +343,15 @@ Power scaling                   1
 Keep decision and phasor sums   2
 Fold and normalization          2
 Micro-rotations                 9
-Slope differences               1
-Ramp products                   1
+Slope turn                      1
+Ramp gain                       1
+Ramp scan                       ceil(n/4)
+Pilot ramp phases               1
+Rotation                        4
+Sign and keep                   1
+Phasor sum                      1
+Fold and normalization          2
+Micro-rotations                 9
 Output register                 1
 =============================== ===============
 
@@ -348,8 +361,7 @@ is held rather than pulsed because the release samples it ``CPE_WAIT`` clocks af
 probe pass ends, and that end comes later for a data symbol, whose scattered-pilot
 measurement follows the pilot vote. The release wait starts after the last vote or comb
 result, which comes after the last beat, so a ``CPE_WAIT`` of at least ``CPE_LATENCY`` is
-enough in every case. The top level sets ``CPE_WAIT`` to 32. The corrected raw CPE, the raw and
-framed slopes, their valid flag, the pilot drift and its valid flag, the coarse sums, the
+enough in every case. The top level sets ``CPE_WAIT`` to 64. The raw and framed slopes, their valid flag, the pilot drift and its valid flag, the coarse sums, the
 pass's sequence number and the window offset of its symbol are held with the CPE. An update
 with a valid slope copies the values and keep decisions of the store into the frame pilots,
 which the store still holds because the next pass opens only after the release. The pilot phases run in a pipeline of 7 clocks beside the store, and a second scan
@@ -457,8 +469,9 @@ F is 32264 (8 MHz, Ng = 64), 32514 (8 MHz, Ng = 32), 24198 (6 MHz, Ng = 64) or 2
 (6 MHz, Ng = 32), which is round(16·4096·K/Ns), the I_f change that removes a phase step of
 one CPE unit per symbol. The start update is the first of the following.
 
-* The fast update of the clock loop (section `Clock loop and slips`_), when it has m = 1
-  and abs(ρ) <= 4096.
+* The fast update of the clock loop (section `Clock loop and slips`_), when it has m = 1,
+  abs(ρ) <= 4096 and abs(d) <= 4096. The bound on d keeps a CPE step that the pilots of a
+  window still off the signal have made incoherent out of the word.
 * Otherwise the first update from the settling update of the clock loop on (section
   `Position steps`_) that has m = 1, is no jump update and takes back no position step.
 
@@ -467,13 +480,20 @@ carry the clock error until the clock loop has taken it out. An update leaves θ
 unchanged in the following cases:
 
 * before the start update,
-* when its symbol follows the start update by 1 or 2 (modulo 2^16), because its CPE step
-  was made with the word from before the start,
+* when its symbol follows the start update or the last restart update (below) by 1 or 2
+  (modulo 2^16), because its CPE step was made with the word from before it,
 * when it is a jump update or takes back a position step, because a position step moves
   the CPE by its ramp at the pilots' centroid.
 
-Every other update runs the filter above. The reference clears the start, so the loop
-starts again after a restart or an open period.
+Every other update runs the filter above, with one exception during the pull-in. Until the
+pull-in flag is set (section `Pull-in flag`_), an update that would run the filter with
+m = 1 and abs(d) > ``SETTLE_STEP`` is a restart update instead. It takes the whole
+frequency at once with the rule of the start update, and the updates whose symbols follow
+it by 1 or 2 leave θ, I_f and L unchanged. ``SETTLE_STEP``
+(``cpd_loop_pkg``) is 128. The start measures d on a window whose timing the clock loop is
+still correcting, so its frequency can be off by several hundred CPE units, which the
+filter alone would take five or more updates to remove. The reference clears the start,
+so the loop starts again after a restart or an open period.
 
 NCO word and step
 ~~~~~~~~~~~~~~~~~
@@ -622,8 +642,11 @@ Two updates differ from this rule, so that the loop takes the whole rate at once
 The updates of the pull-in leave e out of the filter. They are the updates from the one
 after the update that sets τ up to the last hold update of the settling update, the
 settling update itself excepted. Such an update adds (ρ·2^12) >> ``sl_ki_shift`` to I_c
-unless it is the fast update or a hold update, and it gives
-C = sat_28(I_c) without the proportional term. Their error is the static delay and the
+unless it is the fast update, a hold update or an update made before the fast update, and it
+gives C = sat_28(I_c) without the proportional term. An update before the fast update adds
+nothing because the fast update measures the rate of the same uncorrected windows and takes
+all of it. Its own increment would be counted twice, and when a preamble lies between it and
+the frame its ρ holds the drift of two symbols. Their error is the static delay and the
 drift from before the rate was found, which the settling update takes into Z, and the e
 terms would take it out through the rate, which moves the window by several ppm. Z is 0
 before the settling update, so the slips keep the window within the range of the slope.
@@ -720,6 +743,31 @@ update made while ``carrier_lock`` is set has abs(θ) <= 2·``cfg.lock_threshold
 checker asserts this in every test unless the test turns it off because it disturbs the
 loop on purpose.
 
+Pull-in flag
+~~~~~~~~~~~~
+
+The pull-in flag ``loop_status.settled`` tells the sequencer that both loops have taken out
+the offsets that the clean-signal target needs. It is set by the first update, made at or
+after the settling update of the clock loop (that update included), that has m = 1, is
+no jump update, takes back no position step and meets one of the following:
+
+* it runs the carrier filter with abs(d) <= ``SETTLE_STEP``,
+* its symbol follows the start update or the last restart update by exactly 1 and
+  abs(d - d_S) <= ``SETTLE_STEP``, where d_S is the d taken by that start or restart update
+  and the difference is formed in 17 signed bits.
+
+The flag then stays set. It is cleared by the reference, a restart and a clock with
+``loops_open`` set, and it is 0 after the reset and in manual mode.
+
+The first rule measures the carrier word in force over the update's own window and the
+previous one. The second compares two measurements made with the same word before the
+start applies, so their difference is the error of the frequency that the start took. In
+both cases the word from b_(s+2) on is within ``SETTLE_STEP`` of the signal, a residual of
+0.0019 carrier whose inter-carrier interference lies about 49 dB below the signal, and the
+Farrow step carries the rate of the settling update. The sequencer samples the flag at
+boundaries, like the lock detectors, and enters FILL at b_k only when it is set, so every
+symbol from the release point on is framed after both corrections have applied.
+
 Status and restart
 ~~~~~~~~~~~~~~~~~~
 
@@ -733,6 +781,7 @@ Field                          Value
 ``loop_status.sco``            C of the last post whose boundary has been reported
 ``loop_status.carrier_lock``   Carrier lock flag
 ``loop_status.clock_lock``     Clock lock flag
+``loop_status.settled``        Pull-in flag
 ``loop_events``                0
 ============================== ===========================================================
 
@@ -765,17 +814,17 @@ Test                   Checks
                        beats after reset, and a full pass after each reset.
 ====================== ==========================================================================
 
-Every test checks the latency of each pass against 24 + ceil(n/4) and ``CPE_LATENCY``, the
+Every test checks the latency of each pass against 42 + 2·ceil(n/4) and ``CPE_LATENCY``, the
 status against the output and the open-loop outputs on every clock. The measured figures are
 given in the following table.
 
 ================================================= ==================
 Figure                                            Value
 ================================================= ==================
-Largest latency (``loop_cpe_latency_clocks``)     32 clocks
+Largest latency (``loop_cpe_latency_clocks``)     58 clocks
 Error, clean pilots (``loop_random``)             0.026 mturns
 Error with ingress on CP 96 (``loop_ingress``)    2.0 mturns
-Error with ingress, rejection off (model only)    466 mturns
+Error with ingress, rejection off (model only)    495 mturns
 ================================================= ==================
 
 The carrier and clock loops are tested with the testbench ``tb_cpd_loop_track``, which
@@ -790,7 +839,8 @@ carrier offset halfway through, restart the unit, after which the symbol framed 
 restart makes no decision, as in the chain, and stop the input after the window of a
 symbol, whose decision then finds no next report. The dump of every event is replayed by
 ``dv/loop/track_model.py``, written from this section, which must reproduce every post,
-slip, loop update and pair of coarse sums exactly. All twenty-six tests matched the model.
+slip, loop update with its pull-in flag and pair of coarse sums exactly. All thirty-one tests
+matched the model.
 The coarse timing 4A/B of the data passes was within 0.07 samples of the plant's window
 position in every test except two: ``loop_track_saturate_clock``, whose window runs
 thousands of samples away on purpose, and ``loop_track_turn_guard`` at 12 dB per pilot
@@ -852,7 +902,7 @@ Test                            Stimulus                                 Result
                                 loops closed at symbol 16, 60 symbols,   reference, 8 early slips
                                 seed 1, phase bound off                  and no late one, no
                                                                          clock lock, no jump
-                                                                         update, carrier lock at 57
+                                                                         update, carrier lock at 44
 ``loop_track_jump``             60 ppm, 3 millicarriers, signal half a   2 jump updates (both
                                 sample later from symbol 40, 80          parts), both locks kept,
                                 symbols, phase bound off                 held delay -0.006 samples
@@ -876,14 +926,25 @@ Test                            Stimulus                                 Result
 ``loop_track_stop``             20 ppm, the input stops after the        No post for the last
                                 window of symbol 29                      decision, no assertion
 ``loop_track_jump_cpe``         Window 187,077 (centroid 277 bins off),  Largest CPE step after the
-                                20 ppm, half a sample later at symbol    carrier lock 481 (bound
+                                20 ppm, half a sample later at symbol    carrier lock 44 (bound
                                 40, 46 dB per pilot                      1,024)
-``loop_track_jump_cpe_early``   The same window, -20 ppm, half a sample  Largest CPE step 435
+``loop_track_jump_cpe_early``   The same window, -20 ppm, half a sample  Largest CPE step 55
                                 earlier at symbol 40
 ``loop_track_preamble_settle``  20 ppm, signal 0.3 sample late, loops    Rate error 0.20 ppm, clock
                                 closed at symbol 4, every sixth symbol   lock at 11
                                 a preamble (one between the first hold
                                 and the settling update)
+``loop_track_held_jump_late``   Window 187,077, signal 0.49 sample late, Held delay 0.49 samples,
+                                half a sample later at symbol 40, 46 dB  largest CPE step 63
+                                per pilot
+``loop_track_held_jump_early``  The same window, 0.49 sample early, half Largest CPE step 78
+                                a sample earlier at symbol 40
+``loop_track_held_jump_gi128``  As ``loop_track_held_jump_late`` at GI   Largest CPE step 65
+                                1/128
+``loop_track_held_jump_skew``   Window 3,892, 0.49 sample early, half a  Largest CPE step 50
+                                sample earlier at symbol 40
+``loop_track_held_jump_6m``     6 MHz mode, window 187,077, 0.49 sample  Largest CPE step 55
+                                late, 0.375 sample later at symbol 40
 =============================== ======================================== ===========================
 
 The multi-sample walk brings the clock lock up to 8 updates earlier after a long walk than
@@ -893,6 +954,8 @@ of 200 ppm is taken by two pairs of jump updates before the clock flag clears, a
 then pulls in as usual. The rate error of the split jumps comes from the position steps,
 which scale the slope to samples with U while this pilot set has about 27,690 slope units
 per sample, so the jump is taken out 2% too far and the loop pulls the rest back. The
-phase-error bound held in every test that keeps it on. The loop is tested here against a
+phase-error bound held in every test that keeps it on. In the tests of a held jump the held
+delay and the jump have the same sign, so the windows of symbols 40 and 41 sit about a whole
+sample from the signal (0.86 sample in the 6 MHz mode). The loop is tested here against a
 plant model of the pilot stream only. Its timing against the probe pass and the front end
 is tested by the top-level automatic tests.

@@ -78,6 +78,7 @@ def pass_beats(mant_r, mant_i, cp_spans, cp_signs):
 # -----------------------------------------------------------------------------
 HALF_SPAN = 1800
 DRIFT_SHIFT = 17
+RAMP_GAIN = 39383               # round(2^26 / 1704)
 
 
 def ramp_phase(offset, span):
@@ -120,21 +121,21 @@ def _half_slope(values, kept, spans):
     return _signed(atan_turns(x_high, y_high) - atan_turns(x_low, y_low), PHASE_BITS)
 
 
-def measure(mant_r, mant_i, cp_spans, cp_signs, woff=0, frame_woff=0, frame_phase=0,
-            frame_pilots=None):
+def measure(mant_r, mant_i, cp_spans, cp_signs, woff=0, frame_woff=0, frame_pilots=None):
     """CPE, raw and framed slopes, pilot drift and coarse sums of one probe pass.
 
     The framed pilots are rotated by the ramp of woff - frame_woff, the window
-    moves since the frame update. The CPE is the framed phase less the frame
-    phase, and the raw CPE, raw slope, powers and coarse sums are taken on the
-    pilots as the FFT holds them. frame_pilots holds the (x, y, kept) of every
-    slot of the frame update's pass, or None when there is none. A slope or the
-    drift is None when a half of the span has no used pilot, and the CPE when
-    the pass has no pilot. pilots holds this pass's (x, y, kept) for its frame.
+    moves since the frame update. The CPE is taken on the framed pilots rotated
+    back by the ramp of the framed slope on their own bins. The raw slope, powers
+    and coarse sums are taken on the pilots as the FFT holds them. frame_pilots
+    holds the (x, y, kept) of every slot of the frame update's pass, or None when
+    there is none. A slope or the drift is None when a half of the span has no
+    used pilot, and the CPE when the pass has no pilot. pilots holds this pass's
+    (x, y, kept) for its frame.
     """
     spans = [int(s) for s in cp_spans][:STORE_SLOTS]
     if not spans:
-        return {"cpe": None, "cpe_raw": None, "slope": None, "slope_framed": None,
+        return {"cpe": None, "slope": None, "slope_framed": None,
                 "drift": None, "pilots": [], "coarse": (0, 0)}
     signs = [int(s) for s in cp_signs][:STORE_SLOTS]
     beats = [(int(mant_r[(s + 2296) % 4096]), int(mant_i[(s + 2296) % 4096]), sign)
@@ -145,25 +146,56 @@ def measure(mant_r, mant_i, cp_spans, cp_signs, woff=0, frame_woff=0, frame_phas
     total = sum(power)
     kept = [(n + 3) * p <= KEEP_FACTOR * total for p in power]
 
-    # raw and framed phase sums
-    framed = _values(derotate(beats, spans, woff - frame_woff))
-    cpe_raw = atan_turns(sum(v[0] for v, keep in zip(raw, kept) if keep),
-                         sum(v[1] for v, keep in zip(raw, kept) if keep))
-    cpe_framed = atan_turns(sum(v[0] for v, keep in zip(framed, kept) if keep),
-                            sum(v[1] for v, keep in zip(framed, kept) if keep))
+    # framed pilots, slopes and drift
+    framed_beats = derotate(beats, spans, woff - frame_woff)
+    framed = _values(framed_beats)
     slope = _half_slope(raw, kept, spans)
     slope_framed = _half_slope(framed, kept, spans)
     drift = pilot_drift(framed, kept, spans, frame_pilots)
 
-    # ramp of the pass's own timing at the pilots' centroid
-    gain = centroid_gain(spans)
-    ramp_framed = 0 if slope_framed is None else own_ramp(slope_framed, gain)
-    ramp_raw = 0 if slope is None else own_ramp(slope, gain)
-    return {"cpe": _signed(cpe_framed - ramp_framed - frame_phase, PHASE_BITS),
-            "cpe_raw": (cpe_raw - ramp_raw) % (1 << PHASE_BITS),
-            "slope": slope, "slope_framed": slope_framed, "drift": drift,
+    # framed pilots rotated back by the ramp of the framed slope, its turn taken from the
+    # coarse timing moved to the window of the frame
+    coarse = coarse_sums(raw, power, spans)
+    gain = 0
+    if slope_framed is not None:
+        gain = ramp_slope(slope_framed, coarse, woff - frame_woff) * RAMP_GAIN
+    turned = _values(unramp(framed_beats, spans, gain))
+    cpe = atan_turns(sum(v[0] for v, keep in zip(turned, kept) if keep),
+                     sum(v[1] for v, keep in zip(turned, kept) if keep))
+    return {"cpe": cpe, "slope": slope, "slope_framed": slope_framed, "drift": drift,
             "pilots": [(v_i, v_q, keep) for (v_i, v_q), keep in zip(raw, kept)],
-            "coarse": coarse_sums(raw, power, spans)}
+            "coarse": coarse}
+
+
+def ramp_slope(slope_framed, coarse, moved):
+    """u*, the framed slope moved by a whole turn towards the coarse timing."""
+    a, b = coarse
+    slope = _signed(slope_framed, PHASE_BITS)
+    if b == 0:
+        return slope
+    moved = _signed(moved % 4096, 12)
+    gap = slope * b - 4 * a * SAMPLE_SLOPE + moved * SAMPLE_SLOPE * b
+    if gap > (b << 15):
+        return slope - (1 << 16)
+    if gap < -(b << 15):
+        return slope + (1 << 16)
+    return slope
+
+
+def pilot_ramp(gain, span):
+    """t_j, the ramp phase of a ramp gain on the bin of a span index."""
+    return ((gain * (span - HALF_SPAN) + (1 << 25)) >> 26) % (1 << PHASE_BITS)
+
+
+def unramp(beats, spans, gain):
+    """Beats rotated by the negated ramp phase of each pilot; a gain of 0 leaves them."""
+    if gain == 0:
+        return list(beats)
+    out = []
+    for (i, q, sign), span in zip(beats, spans):
+        y_i, y_q = bt_est.rotate(i, q, -pilot_ramp(gain, span) % (1 << PHASE_BITS))
+        out.append((int(y_i), int(y_q), sign))
+    return out
 
 
 def pilot_drift(framed, kept, spans, frame_pilots):
@@ -189,18 +221,6 @@ def pilot_drift(framed, kept, spans, frame_pilots):
     if not (low and high):
         return None
     return _signed(atan_turns(x_low, y_low) - atan_turns(x_high, y_high), PHASE_BITS)
-
-
-def centroid_gain(spans):
-    """h, the centroid of every beat of the pass over the nominal half distance of 1704 bins."""
-    n = len(spans)
-    centroid = sum(span - HALF_SPAN for span in spans)
-    reciprocal = ((1 << 26) + 852 * n) // (1704 * n)
-    return (centroid * reciprocal + (1 << 9)) >> 10
-
-
-def own_ramp(slope, gain):
-    return (_signed(slope, 16) * gain + (1 << 15)) >> 16
 
 
 # -----------------------------------------------------------------------------
@@ -264,6 +284,7 @@ WALK_LIMIT = 8                   # largest walk slip in samples
 WHOLE_LIMIT = 4                  # largest slip of the fast and settling updates
 JUMP_LIMIT = 852                 # the rate bound of the clock flag
 EARLY_START_LIMIT = 4096         # largest drift at the fast update for the early carrier start
+SETTLE_STEP = 128                # largest carrier step of the pull-in flag
 STEP_RECORDS = 2
 FREQUENCY_GAIN = {(False, False): 32264, (False, True): 32514, (True, False): 24198,
                   (True, True): 24385}
@@ -319,9 +340,8 @@ class Loops:
         self.step_corr = 0
         self.reference = None            # (seq, cpe) of the last update
         self.clock_started = False       # tau taken since the reference
-        self.frame_woff = 0              # w_q, u_q, K and the pilots of the last update
+        self.frame_woff = 0              # w_q, u_q and the pilots of the last update
         self.frame_slope = None          # with a slope
-        self.frame_phase = 0
         self.frame_pilots = None
         self.frame_seq = None
         self.fast_pending = False        # the fast update has not come since tau was set
@@ -333,7 +353,9 @@ class Loops:
         self.settle_pending = False      # the settling update has not come since the fast one
         self.settled = False             # a settling update came since the reference
         self.carrier_started = False     # the start update came since the reference
-        self.carrier_seq = None          # symbol of the start update
+        self.carrier_seq = None          # symbol of the start or last restart update
+        self.carrier_d = 0               # d taken by that update
+        self.pullin_done = False         # pull-in flag, loop_status.settled
         self.steps = []                  # recorded position steps: (symbol, step)
         self.step_sum = 0                # Pi, the position steps since the reference
         self.step_jump = 0               # position step of the last update's post
@@ -355,6 +377,7 @@ class Loops:
 
     def open(self):
         self.need_reference = True
+        self.pullin_done = False
         self.walk_seq = None
         self.walk_slip = 0
         self.fast_pending = False
@@ -366,10 +389,9 @@ class Loops:
         self.carrier_seq = None
         self.step_jump = 0
 
-    def _frame(self, seq, cpe, cpe_raw, slope, woff, pilots):
+    def _frame(self, seq, slope, woff, pilots):
         """Every update with a valid slope makes its symbol the frame of the next passes."""
         if slope is not None:
-            self.frame_phase = _signed(cpe_raw - cpe, PHASE_BITS)
             self.frame_woff = woff
             self.frame_slope = slope
             self.frame_seq = seq
@@ -408,16 +430,16 @@ class Loops:
         return slip
 
     def update(self, seq, cpe, slope, woff, ng, coarse=(0, 0), slope_framed=None,
-               cpe_raw=None, drift=None, pilots=None):
+               drift=None, pilots=None):
         """One loop update; returns the signed slip it requests, positive for a late one.
 
         cpe, slope_framed and drift are taken in the frame held when the pass
-        opened, cpe_raw and slope on the pilots as received. pilots are the
-        pass's (x, y, kept) slots, kept as the frame pilots.
+        opened, slope on the pilots as received. pilots are the pass's (x, y,
+        kept) slots, kept as the frame pilots.
         """
         self.step_jump = 0
         slip = self._update(seq, cpe, slope, woff, ng, coarse, slope_framed, drift)
-        self._frame(seq, cpe, cpe if cpe_raw is None else cpe_raw, slope, woff, pilots)
+        self._frame(seq, slope, woff, pilots)
         return slip
 
     def _update(self, seq, cpe, slope, woff, ng, coarse, slope_framed, drift):
@@ -441,6 +463,7 @@ class Loops:
             self.settled = False
             self.carrier_started = False
             self.carrier_seq = None
+            self.pullin_done = False
             self.steps = []
             self.step_sum = 0
             self.jump_second = False
@@ -457,7 +480,7 @@ class Loops:
         self._flag("clock", rho is not None and abs(e) <= CLOCK_ERROR_BOUND and
                    abs(rho) <= CLOCK_RATE_BOUND)
         self.last = dict(clock, theta=self.theta, tau=self.tau, carrier_lock=self.carrier_lock,
-                         clock_lock=self.clock_lock)
+                         clock_lock=self.clock_lock, pullin_done=self.pullin_done)
         return clock["slip"]
 
     # -------------------------------------------------------------------------
@@ -546,7 +569,9 @@ class Loops:
                 slip = -1
             self.slips += slip
             e -= slip * SAMPLE_SLOPE
-            if pullin:
+            if pullin and self.fast_seq is None:
+                increment = 0
+            elif pullin:
                 increment = (rho << 12) >> cfg["sl_ki_shift"]
             else:
                 increment = ((rho << 12) + (e << 9)) >> cfg["sl_ki_shift"]
@@ -563,6 +588,15 @@ class Loops:
     # -------------------------------------------------------------------------
     # Carrier loop
     # -------------------------------------------------------------------------
+    def _take_frequency(self, seq, d, ng):
+        """Start or restart update: the whole frequency of the step d at once."""
+        self.carrier_seq = seq
+        self.carrier_d = d
+        self.theta = 0
+        gain = FREQUENCY_GAIN[(self.bw6, ng == 32)]
+        self.integral_f = _sat(self.integral_f + ((d * gain) >> 4), 40)
+        self.word_loop = _sat(self.integral_f, 40) >> 16
+
     def _carrier(self, seq, cpe, ng, clock):
         cfg = self.cfg
         prev_seq, prev_cpe = self.reference
@@ -575,20 +609,28 @@ class Loops:
         # once the clock loop has settled
         after_start = self.carrier_started and 1 <= (seq - self.carrier_seq) % (1 << 16) <= 2
         stepped = clock["taken"] or clock["jump"]
-        early = clock["fast"] and m == 1 and abs(clock["rho"]) <= EARLY_START_LIMIT
+        early = (clock["fast"] and m == 1 and abs(clock["rho"]) <= EARLY_START_LIMIT and
+                 abs(d) <= EARLY_START_LIMIT)
         settled = self.settled and m == 1 and not stepped
         if not self.carrier_started and (early or settled):
             self.carrier_started = True
-            self.carrier_seq = seq
-            self.theta = 0
-            gain = FREQUENCY_GAIN[(self.bw6, ng == 32)]
-            self.integral_f = _sat(self.integral_f + ((d * gain) >> 4), 40)
-            self.word_loop = _sat(self.integral_f, 40) >> 16
+            self._take_frequency(seq, d, ng)
             clock["carrier"] = "early start" if early else "settled start"
             return
         if not self.carrier_started or after_start or stepped:
+            # the symbol after a start, measured with the same word, can confirm it
+            confirm = (self.carrier_started and not stepped and m == 1 and self.settled and
+                       (seq - self.carrier_seq) % (1 << 16) == 1 and
+                       abs(d - self.carrier_d) <= SETTLE_STEP)
+            self.pullin_done = self.pullin_done or confirm
             clock["carrier"] = "hold"
             return
+        if not self.pullin_done and m == 1 and abs(d) > SETTLE_STEP:
+            self._take_frequency(seq, d, ng)
+            clock["carrier"] = "restart"
+            return
+        self.pullin_done = self.pullin_done or (m == 1 and self.settled and
+                                                abs(d) <= SETTLE_STEP)
         self.theta = _sat(self.theta + d, 20)
         self.integral_f = _sat(self.integral_f + ((self.theta << 16) >> cfg["cl_ki_shift"]), 40)
         self.word_loop = _sat(self.integral_f + ((self.theta << 13) >> cfg["cl_kp_shift"]),

@@ -230,7 +230,7 @@ class Run:
                 return None
             return self.expire(n, cfg["timeout_frame"], seq)
         if state == "PULLIN":
-            if k >= self.pullin_at + 2 and self.locked("timing", "freq"):
+            if k >= self.pullin_at + 2 and self.locked("timing") and self.loops.pullin_done:
                 self.fill_at = k
                 self.drain_from = (k + cfg["release_hold"]) & 0xFFFF
                 self.enter("FILL", n, seq)
@@ -241,6 +241,9 @@ class Run:
                 self.enter("LOCKED", n, seq)
                 self.log("LOCK", n, seq)
                 return None
+            if not self.locked("timing", "frame"):
+                self.log("LOCK_LOST", n, seq)
+                return "LOCK_LOST"
             return self.expire(n, cfg["timeout_fill"], seq)
         if state == "LOCKED" and not self.locked("timing", "freq", "frame"):
             self.log("LOCK_LOST", n, seq)
@@ -312,8 +315,7 @@ class Run:
         pre, _, _ = bt_acq.preamble_vote(mant_r, mant_i, chain.cps, cfg["preamble_threshold"])
         comb = None if pre else bt_acq.comb_check(mant_r, mant_i, cfg, gi128)[0]
         pilots = bt_loop.measure(mant_r, mant_i, chain.cps, chain.cp_signs, place["woff"],
-                                 self.loops.frame_woff, self.loops.frame_phase,
-                                 self.loops.frame_pilots)
+                                 self.loops.frame_woff, self.loops.frame_pilots)
 
         # integer offset search
         m_star, confirmed = self.search.symbol(seq, mant_r, mant_i, chain.cps,
@@ -363,13 +365,15 @@ class Run:
         if self.last_placed is None or self.last_placed["seq"] != ((seq + 1) & 0xFFFF):
             return
         jump = 0
-        if self.state not in CLOSED:
+        closed = self.state in CLOSED or (self.state == "FRAME" and
+                                          _later_or_same(seq, self.release_from))
+        if not closed:
             self.loops.open()
         elif not pre and cpe is not None:
             slip = self.loops.update(seq, cpe, pilots["slope"], place["woff"],
                                      c2.guard_len(gi128), pilots["coarse"],
-                                     pilots["slope_framed"], pilots["cpe_raw"],
-                                     pilots["drift"], pilots["pilots"])
+                                     pilots["slope_framed"], pilots["drift"],
+                                     pilots["pilots"])
             if slip:
                 self.framer.request_slip(slip > 0, abs(slip))
             jump = self.loops.step_jump
