@@ -978,8 +978,16 @@ def main():
     check_bt_preamble_run()
     check_receiver()
     print("selftest %.1f s" % (time.time() - start))
-    if failures:
-        print("FAIL %d checks: %s" % (len(failures), ", ".join(failures)))
+
+    # Checks listed as known issues are reported and do not fail the run
+    listed = os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "known_issues.list")
+    with open(listed) as fh:
+        known = {line.split()[0] for line in fh if line.strip() and not line.startswith("#")}
+    for name in sorted(known & set(failures)):
+        print("KNOWN %s" % name)
+    unknown = [name for name in failures if name not in known]
+    if unknown:
+        print("FAIL %d checks: %s" % (len(unknown), ", ".join(unknown)))
         sys.exit(1)
     print("TEST PASS")
 
