@@ -2,8 +2,12 @@
 # cases_release.py : automatic acquisitions up to the release point
 # =============================================================================
 
+import numpy as np
+
 from . import cases_reset
 
+# Complex RMS of 512 input LSBs, the level at which the preset gain meets AGC_TARGET
+LEVEL_512 = 512 / np.sqrt(2.0) / 2048
 ECHO_23 = [[23.0, -8.0, 147.6]]             # 0.41 turn
 ECHO_57 = [[57.625, -10.0, 30.0]]
 FRAMES_12 = "DD" + ("P" + "D" * 12) * 2 + "D" * 6
@@ -11,7 +15,7 @@ HARD = {"snr_db": 35.0, "cfo": 50.0, "ppm": 100.0, "echoes": ECHO_57}
 
 
 def _auto(name, seed, kinds, lead_in, window_start, chan, margin=0, est_2d=False):
-    chan = dict(chan, level=cases_reset.RESET_LEVEL)
+    chan = dict(chan, level=LEVEL_512)
     return {"name": name, "seed": seed, "kinds": kinds, "lead_in": lead_in,
             "cfg": cases_reset._cfg(window_start, margin=margin, est_2d=est_2d),
             "auto": True, "release": 2, "at_reset": True, "chan": chan}
