@@ -226,8 +226,13 @@ it. A row whose test does not exist yet says so.
        the CP reference, which also caps the group state. The cells on that carrier then
        carry weights about 25 dB above their own signal-to-noise ratio.
      - Medium
-     - None yet. Listed as a known issue.
-     - No test yet.
+     - A grid pilot that meets the first bound of the outlier rule but not the second is
+       marked as standing out. Its grid residual is neither replaced by the CP reference nor
+       used to cap its group state, so the group's noise variance includes the tone. The
+       groups next to it, into which the frequency filter spreads the tone on the symbols
+       with the pilot on the grid, are not raised and are listed as a known issue.
+     - ``est_outlier_sp_tone`` and ``top_fo_weights_ingress_sp`` (median weight of the
+       tone's group within 6.99 dB of its MER, 33.43 dB before).
    * - T3
      - The estimator section gives a look-ahead bound of 8·P + P cells that grows by 2·P next
        to a replaced pilot, 1,056 cells at P = 96 against a line of 1,024.
@@ -242,8 +247,10 @@ it. A row whose test does not exist yet says so.
        hold judges only one of them, so a returning pilot on the other (for example 6336 at
        GI 1/128 with the word -1024) is followed by the loop by about a third.
      - Medium
-     - None yet. Listed as a known issue. Judging both carriers nearest 0 Hz would close it.
-     - No test yet.
+     - The hold judges both carriers less than one carrier from 0 Hz, which at an offset of
+       exactly half a carrier are the two carriers either side of it.
+     - ``fe_dc_hold_half``, ``fe_dc_hold_half_neg``, ``top_dc_half_carrier_up`` and
+       ``top_dc_half_carrier_down`` (56.72 and 56.92 dB, 39.62 and 38.51 dB before).
    * - T5
      - In the 6 MHz mode the DC hold's offset term of a negative NCO word read as unsigned
        names a carrier about 42.7 carriers away.

@@ -31,14 +31,14 @@ The following table lists the units and what this release contains.
 
 | Unit | In this release | Not yet |
 |---|---|---|
-| 1 Registers and sequencer | Full register map, S0 table, datapath reset, manual mode, automatic walk from AGC to LOCKED with state timeouts, sample-defined restarts, release point at the FILL entry plus `TIMEOUT_B.HOLD`, interrupt | |
-| 2 Front end | Input-rate check, DC, IQ and AGC loops, DC hold where the carrier at tuner 0 Hz can carry a returning pilot, 24-bit NCO, cubic Farrow, corrections and restart at sample-defined points, shared multipliers | |
+| 1 Registers and sequencer | Full register map, S0 table, datapath reset, manual mode, automatic walk from AGC to LOCKED with state timeouts, sample-defined restarts, loops closed at the first boundary in FRAME, FILL entered on the timing lock and the loops' settled flag, release point at the FILL entry plus `TIMEOUT_B.HOLD`, interrupt | |
+| 2 Front end | Input-rate check, DC, IQ and AGC loops, AGC gears at the start of every automatic run, DC hold where a carrier less than one carrier from tuner 0 Hz can carry a returning pilot, 24-bit NCO, cubic Farrow, corrections and restart at sample-defined points, shared multipliers | |
 | 3 Time synchronizer | Guard correlator (Ng 32 and 64), guard detection, timing, fractional CFO, sample-defined framing start with a back-off into the guard, slips, per-symbol ratio and peak offset | |
 | 4 FFT engine | Radix-4 DIF, one butterfly per clock, block floating point, three buffers, probe, drain, drop, overrun rule, 1024-point CIR slot | |
 | 5 Pilot generator | r_k table, cell classes, two class streams, S0 reads, CP list | |
 | 6 Acquisition | Probe pass, preamble vote, integer offset search over plus or minus 50 carriers, l mod Dy after gaps, release with descriptor, drop of symbols framed before the release point or with a correlation ratio below the guard threshold | |
 | 7 Tracking loops | CPE per symbol on pilots referred to the window of the last slope update, each rotated back by the ramp of the pass's own slope in automatic mode, second-order carrier loop with one start per timing reference, clock loop that keeps the timing it finds as its zero, coarse walk of up to eight samples, fast first rate update and settling update, slips, and a jump path that takes a timing step out with Farrow position steps over two updates | A position step is not carried to the estimator (see known issues) |
-| 8 Channel estimator | Frequency-only and two-dimensional modes: symbol buffer of three data symbols, pilot history, linear time interpolation over Dy = 4, polyphase frequency interpolation on the Dx or Dx·Dy grid, preamble bypass, whole-symbol merge, timeline closing at a break with two pilot-history banks, flush with counter; input derotation with the framer's back-off in automatic mode; segment ends, short segments, pilot outlier replacement interpolated from both sides, noise per group of 48 carriers with span-end residuals left out, group states scaled down when the average falls and grid residuals limited by a CP reference, filter class from the measured delay spread (two-dimensional mode), grid export to the CIR slot | Measured filter class in frequency-only mode |
+| 8 Channel estimator | Frequency-only and two-dimensional modes: symbol buffer of three data symbols, pilot history, linear time interpolation over Dy = 4, polyphase frequency interpolation on the Dx or Dx·Dy grid, preamble bypass, whole-symbol merge, timeline closing at a break with two pilot-history banks, flush with counter; input derotation with the framer's back-off in automatic mode; segment ends, short segments, pilot outlier replacement interpolated from both sides, a pilot that stands out below the outlier rule kept out of the CP limit, noise per group of 48 carriers with span-end residuals left out, group states scaled down when the average falls and grid residuals limited by a CP reference, filter class from the measured delay spread (two-dimensional mode), grid export to the CIR slot | Measured filter class in frequency-only mode |
 | 9 Equalizer | Reciprocal, zero-forcing cell, weight | |
 | 10 Measurement | MER per carrier group (1 to 64 carriers), ingress flags on data and pilot carriers, echo profile, strongest echoes and delay spread from the CIR, timing, frequency and frame lock detectors | |
 | 11 Cell formatter | Cell selection, tags, elastic buffer, AXI4-Stream output register | |
@@ -83,38 +83,45 @@ first emitted data symbol.
 | Clean MER, two-dimensional, GI 1/64 / 1/128 / 6 MHz | 53.5 / 52.8 / 53.8 dB | at least 45 dB | `top_est2d_clean_*` |
 | Frame boundaries, two-dimensional, one and three preambles | order, counts and flush count as the model, no overrun | | `top_est2d_frame_*` |
 | Outer 300 carriers, GI 1/128, -10 dB echo at 90% of the guard | 38.1 dB two-dimensional, 22.7 dB frequency-only | | `top_est2d_outer_echo_gi128`, `top_fo_outer_echo_gi128` |
-| Clean MER, automatic, offsets -50 / 0 / +50 carriers | 54.0 / 54.3 / 54.0 dB, worst symbol 49.41 / 52.77 / 52.56 dB | at least 45 dB on every symbol | `top_auto_int_m50`, `top_auto_int_p0`, `top_auto_int_p50` |
-| Clean MER, automatic, half a carrier | 54.2 dB, worst symbol 52.88 dB | at least 45 dB on every symbol | `top_auto_half_carrier` |
-| Clean MER, automatic, 6 MHz with ready low 80% | 51.3 dB, worst symbol 46.59 dB | at least 45 dB on every symbol | `top_auto_clean_6mhz_ready20` |
-| Clean MER, automatic, four adjacent windows | 51.3 / 51.0 / 52.1 / 52.1 dB, worst symbol 48.79 / 48.14 / 50.75 / 49.57 dB | at least 45 dB on every symbol | `top_auto_window_0` to `_3` |
-| Clean MER, automatic, 20 ppm and 3.3 carriers, also after a soft or hard reset in acquisition and in tracking | 51.45 dB, worst symbol 46.98 dB | at least 45 dB on every symbol | `top_auto_clean_gi64`, `top_auto_*_reset_*` |
-| Clean MER, automatic, signal 0.25 / 0.5 elementary sample off the grid | 56.63 / 53.73 dB, worst symbol 55.38 / 51.28 dB | at least 45 dB on every symbol | `top_auto_frac_quarter`, `top_auto_frac_half` |
-| Clean MER, automatic, tuner clock +20 / -20 ppm | 54.84 / 53.53 dB, worst symbol 50.91 / 49.25 dB | at least 45 dB on every symbol | `top_auto_ppm_p20`, `top_auto_ppm_m20` |
-| Relock after five symbols of noise, after a gap, after a gap in two-dimensional mode | worst symbol after the relock 55.31 / 52.71 / 50.07 dB | at least 45 dB on every symbol | `top_auto_relock_noise`, `top_auto_signal_gap`, `top_est2d_auto_lock_loss` |
-| GI 1/128 found from reset, 10 and 6 acquisitions at other offsets and delays | guard found and first valid cell within 13.2 to 14.1 symbols in every run, worst symbol 44.51 dB (listed) / 45.65 dB | within 24 symbols, at least 45 dB on every symbol | `top_reset_guard_sweep`, `top_reset_guard_phase` |
-| 35 dB AWGN, 50 carriers, 100 ppm, -10 dB echo, automatic, GI 1/64 / 1/128 / 6 MHz | 33.58 / 29.85 (listed) / 33.74 dB against the float model's 33.63 / 33.58 / 33.93 dB, first valid cell after 23.77 / 22.28 / 21.91 symbols, LOCK in each | within 0.5 dB of the float model | `top_auto_awgn35_*` |
-| 35 dB case without the noise, automatic, 100 ppm / 0 ppm | 47.33 dB against the float model's 44.28 dB and the 0 ppm model's 49.75 dB (listed) on the same symbols / 50.44 dB (listed) against the float model's 51.08 dB | within 0.5 dB of the float model and of the 0 ppm case | `top_auto_echo_clean_gi64`, `top_auto_echo_clean_vs_0ppm`, `top_auto_echo_clean_0ppm` |
+| Clean MER, automatic, offsets -50 / 0 / +50 carriers | 54.5 / 54.5 / 54.3 dB, worst symbol 53.57 / 53.46 / 51.84 dB | at least 45 dB on every symbol | `top_auto_int_m50`, `top_auto_int_p0`, `top_auto_int_p50` |
+| Clean MER, automatic, half a carrier | 54.5 dB, worst symbol 53.20 dB | at least 45 dB on every symbol | `top_auto_half_carrier` |
+| Clean MER, automatic, 6 MHz with ready low 80% | 53.9 dB, worst symbol 51.68 dB | at least 45 dB on every symbol | `top_auto_clean_6mhz_ready20` |
+| Clean MER, automatic, four adjacent windows | 51.4 / 51.9 / 52.0 / 52.1 dB, worst symbol 48.77 / 50.65 / 50.70 / 49.69 dB | at least 45 dB on every symbol | `top_auto_window_0` to `_3` |
+| Clean MER, automatic, 20 ppm and 3.3 carriers, also after a soft or hard reset in acquisition and in tracking | 54.03 dB, worst symbol 52.37 dB | at least 45 dB on every symbol | `top_auto_clean_gi64`, `top_auto_*_reset_*` |
+| Clean MER, automatic, signal 0.25 / 0.5 elementary sample off the grid | 55.53 / 52.71 dB, worst symbol 54.60 / 51.12 dB | at least 45 dB on every symbol | `top_auto_frac_quarter`, `top_auto_frac_half` |
+| Clean MER, automatic, tuner clock +20 / -20 ppm | 55.23 / 54.38 dB, worst symbol 54.25 / 52.94 dB | at least 45 dB on every symbol | `top_auto_ppm_p20`, `top_auto_ppm_m20` |
+| Relock after five symbols of noise, after a gap, after a gap in two-dimensional mode | worst symbol after the relock 54.11 / 50.54 / 39.74 dB (listed), phase bound on outside the span from the gap to its restart | at least 45 dB on every symbol | `top_auto_relock_noise`, `top_auto_signal_gap`, `top_est2d_auto_lock_loss` |
+| GI 1/128 found from reset, 10 and 6 acquisitions at other offsets and delays | guard found and first valid cell within 13.2 to 16.1 symbols in every run, worst symbol 46.16 / 45.57 dB | within 24 symbols, at least 45 dB on every symbol | `top_reset_guard_sweep`, `top_reset_guard_phase` |
+| 35 dB AWGN, 50 carriers, 100 ppm, -10 dB echo, automatic, GI 1/64 / 1/128 / 6 MHz | 33.71 / 29.72 (listed) / 33.74 dB against the float model's 33.68 / 33.57 / 33.95 dB, first valid cell after 16.77 / 19.30 / 15.91 symbols, LOCK in each | within 0.5 dB of the float model | `top_auto_awgn35_*` |
+| 35 dB case at three other windows with other noise draws and preamble positions | 33.79 / 33.79 / 33.73 dB against the float model's 33.98 / 33.93 / 33.71 dB, first valid cell after 18.10 / 22.52 / 18.29 symbols | within 0.5 dB of the float model, within 24 symbols | `top_auto_awgn35_w205195`, `_w457822`, `_w93456` |
+| 35 dB case without the noise, automatic, 100 ppm / 0 ppm | 49.65 dB against the float model's 44.58 dB and the 0 ppm case's 50.87 dB (listed) on the same symbols / 50.81 dB against the float model's 50.84 dB | within 0.5 dB of the float model and of the 0 ppm case | `top_auto_echo_clean_gi64`, `top_auto_echo_clean_vs_0ppm`, `top_auto_echo_clean_0ppm` |
 | 35 dB case with offsets set in the manual registers | 32.65 dB (model 32.66 dB) | | `top_awgn35_offsets_echo` |
 | 35 dB case with a -10 dB echo, two-dimensional, manual | 33.90 dB (float model 34.03 dB) | | `top_est2d_awgn35_echo` |
-| First data cell after reset release, automatic, clean | 13.2 to 15.5 symbols frequency-only, 16.2 to 16.9 two-dimensional | within 24 symbols | `top_auto_*`, `top_est2d_auto_*` |
-| First valid data cell, automatic, 100 ppm, 50 carriers, preamble in the fill | 21.95 symbols (first cell 20.92), LOCK, 51.59 dB, worst symbol 49.97 dB | within 24 symbols | `top_auto_first_cell` |
+| First data cell after reset release, automatic, clean | 13.2 to 19.9 symbols frequency-only, 16.2 to 16.9 two-dimensional | within 24 symbols | `top_auto_*`, `top_est2d_auto_*` |
+| First valid data cell, automatic, 100 ppm, 50 carriers, preamble in the fill | 15.95 symbols (first cell 14.92), LOCK, 51.15 dB, worst symbol 49.22 dB | within 24 symbols | `top_auto_first_cell` |
 | Offsets of plus or minus 51 carriers, noise alone | TIMEOUT, no LOCK | no false lock | `top_auto_int_m51`, `_p51`, `top_auto_noise_only` |
-| Input sample skipped or repeated in a scattered-pilot symbol, automatic | 52.85 / 52.68 dB, the symbols either side 54.26 and 54.84 / 53.27 and 54.79 dB | within the clean bound | `top_auto_slip_drop`, `top_auto_slip_repeat` |
-| Input sample dropped after LOCKED, in the guard / in the useful part | phase bound kept, every later symbol at 55.15 / 55.05 dB or more | at least 45 dB after the slipped symbol | `top_auto_slip_guard_cp`, `top_auto_slip_useful` |
-| Input sample repeated / skipped after LOCKED on a signal held 0.49 sample late / early, pilot centroid 277 bins off | phase bound kept, 55.05 / 56.67 dB, worst symbol 53.52 / 54.98 dB | phase bound, at least 45 dB | `top_auto_slip_held_late`, `top_auto_slip_held_early` |
-| Input stopped after a symbol's window | no assertion, 56.06 dB | | `top_auto_input_stop` |
-| Signal one sample later while locked, timing jump of 1500 samples | 49.56 dB without LOCK_LOST / LOCK_LOST, relock and 55.41 dB, worst symbol 53.73 dB | | `top_auto_jump_small`, `top_auto_timing_jump` |
+| Input sample skipped or repeated in a scattered-pilot symbol, automatic | 52.84 / 52.64 dB, the symbols either side 54.24 and 54.53 / 53.22 and 54.40 dB | within the clean bound | `top_auto_slip_drop`, `top_auto_slip_repeat` |
+| Input sample dropped after LOCKED, in the guard / in the useful part | phase bound kept, worst symbol 53.87 / 54.05 dB | at least 45 dB after the slipped symbol | `top_auto_slip_guard_cp`, `top_auto_slip_useful` |
+| Input sample repeated / skipped after LOCKED on a signal held 0.49 sample late / early, pilot centroid 277 bins off; late at a second window | phase bound kept, 54.13 / 55.40 / 53.32 dB, worst symbol 52.72 / 54.17 / 49.88 dB | phase bound, at least 45 dB | `top_auto_slip_held_late`, `_early`, `_late_w185929` |
+| Walk before the clock reference at -20 ppm, frames of 12 and of 40; -3.04 carriers with a -8 dB echo, two-dimensional | 55.22 / 56.31 / 52.78 dB, worst symbol 53.37 / 54.52 / 49.32 dB | at least 45 dB on every symbol | `top_auto_walk_m20`, `_frame40`, `top_auto_offset_echo_2d` |
+| Input stopped after a symbol's window | no assertion, 55.43 dB | | `top_auto_input_stop` |
+| Signal one sample later while locked, timing jump of 1500 samples | 49.86 dB without LOCK_LOST / LOCK_LOST, relock and 52.63 dB, worst symbol 50.93 dB | | `top_auto_jump_small`, `top_auto_timing_jump` |
 | Release point with `TIMEOUT_B.HOLD` 2, two symbols lost to the ratio | first released symbol and drops as the model | | `top_auto_release_hold`, `top_auto_short_gap` |
 | Overrun dropping a preamble, a data symbol | later cells bit-exact | | `top_auto_overrun_*`, `top_est2d_auto_overrun` |
 | Ready low on 80% of cycles | no loss, bit-exact | no lost sample | `top_ready20`, `top_auto_clean_6mhz_ready20` |
 | Two-dimensional timeline breaks (frames of 5 to 7 data symbols) with ready low for one symbol period or on 80% of cycles | no overrun, no lost symbol, bit-exact, 48.50 / 49.54 / 51.55 dB | no lost sample | `top_est2d_break_*` |
-| Centre carrier on a returning pilot, DC loop at its reset settings; DC on the input | worst symbol 56.70 / 56.59 / 56.43 dB; 45.61 dB | at least 45 dB on every symbol | `top_reset_dc_*` |
-| Clean data symbol beside 4096-QAM corner points, preamble threshold at reset; CPs of one symbol spoiled | 57.01 dB; every other symbol at 52.53 / 50.35 dB or more | at least 45 dB | `top_reset_vote_neighbours`, `top_reset_spoiled_cps*` |
+| Centre carrier on a returning pilot, DC loop at its reset settings, manual mode at the usual input level; DC on the input | 46.44 / 46.47 / 46.51 dB, worst symbol 39.98 / 39.70 / 40.08 dB (listed); 44.81 dB, worst symbol 38.27 dB (listed) | at least 45 dB on every symbol | `top_reset_dc_*` |
+| Half a carrier off with a returning pilot on the carrier either side of 0 Hz, DC loop at its reset settings | 56.72 / 56.92 dB, worst symbol 55.28 / 56.20 dB | at least 45 dB on every symbol | `top_dc_half_carrier_up`, `_down` |
+| Tuner DC with continual pilot 96 at 0 Hz, eight hold windows | worst symbol 21.52 to 27.25 dB (listed) | at least 45 dB on every symbol | `top_dc_pilot_q*` |
+| Registers at reset, automatic, complex input RMS 256 / 362 / 724 / 1024 LSB | first valid cell after 14.53 / 14.65 / 16.77 / 14.89 symbols, LOCK in each, worst symbol 48.50 / 49.15 dB; 46.07 / 30.09 dB against the float model's 46.86 / 30.71 dB on the clipped input (listed) | within 24 symbols; 45 dB on every symbol, or within 0.5 dB of the float model where the input clips | `top_reset_agc_rms*` |
+| Clean data symbol beside 4096-QAM corner points, preamble threshold at reset; CPs of one symbol spoiled | 42.43 dB at the usual input level in manual mode (listed); 53.22 / 53.45 dB | at least 45 dB | `top_reset_vote_neighbours`, `top_reset_spoiled_cps*` |
 | Reserved cells at the wrap of (21.49) | data cells per symbol as (21.49), 55.70 dB | | `top_s0_wrap` |
 | Weight against MER, median per symbol | within 0.4 to 9.2 dB in the passing tests | 10 dB (test tolerance) | `top_weights_*`, `top_clean_*`, `top_est2d_*`, automatic tests with noise |
 | Weight against MER on a static echo (-6 dB at 19, -10 dB at 40, -3 dB at 8 samples) | two-dimensional 2.70 / 5.26 / 5.63 dB per symbol; frequency-only 9.17 / 12.49 / 20.76 dB per symbol (two listed) and 5.68 / 8.35 / 3.09 dB per group | 10 dB (test tolerance) | `top_est2d_weights_echo*`, `top_fo_weights_echo*` |
 | Notches, several and close together | 52.3 to 55.7 dB, data cells per symbol as the model | | `top_notch_*` |
-| Ingress tone on CP 96, also with the pilot on the grid in a measured symbol | only its carrier flagged, other groups' MER within 0.10 / 0.12 dB and median weights within 1.00 / 1.00 dB of the same case without the tone | 0.5 dB and 1 dB | `top_ingress_cp96`, `top_meas_ingress_cp96`, `top_meas_ingress_cp96_grid` |
+| Ingress tone on CP 96, also with the pilot on the grid in a measured symbol | only its carrier flagged, other groups' MER within 0.10 / 0.12 dB, every symbol's MER outside the tone's group within 0.02 / 0.01 dB, and median weights within 1.00 / 1.00 dB of the same case without the tone | 0.5 dB and 1 dB | `top_ingress_cp96`, `top_meas_ingress_cp96`, `top_meas_ingress_cp96_grid` |
+| Ingress tone on CP 96 within 300 carriers of a span end (carriers 104, 3304, 3140, 20) | symbol MER outside the tone's group up to 18.00 / 5.07 / 5.18 / 8.69 dB lower than without the tone (listed) | 0.5 dB | `top_meas_ingress_cp96_low`, `_high`, `_high3140`, `_edge20` |
+| Tone 10 dB below a data cell on a scattered pilot, frequency-only, weight of the tone's group | median weight within 6.99 dB of the group's MER | 10 dB (test tolerance) | `top_fo_weights_ingress_sp` |
 | Echo profile, strongest echo | 20.00 samples, -6.18 dB, as the model | | `top_meas_echo20` |
 | MER words against a floating-point average | 0.061 / 0.028 / 0.021 dB at 1 / 8 / 64 carriers a group | 0.1 dB (specification) | `top_meas_mer_group*` |
 | FFT SQNR against NumPy, worst case (tone between bins) | 68.9 dB | at least 60 dB | `fft_tone` |
@@ -140,18 +147,22 @@ tests are listed with their reasons in `dv/known_issues.list`.
 
 | Item | Reason |
 |---|---|
-| 35 dB target at GI 1/128 (`top_auto_awgn35_gi128`) and the noise-free 100 ppm echo case against 0 ppm (`top_auto_echo_clean_vs_0ppm`) | Bit-exact with the model. GI 1/128 locks and gives its first valid cell after 22.28 symbols but reaches 29.85 dB against the float model's 33.58 dB: the echo at 28.8 samples lies near the top of the class-0 band, and the frequency-only estimate of the first and last 300 span cells reads 19 to 26 dB, because GI 1/128 has no span-end prediction. Without the noise at GI 1/64 the 100 ppm case measures 47.33 dB, 2.42 dB below the same case at 0 ppm (0.5 dB allowed) and 3.06 dB above the float model |
+| 35 dB target at GI 1/128 (`top_auto_awgn35_gi128`) and the noise-free 100 ppm echo case against 0 ppm (`top_auto_echo_clean_vs_0ppm`) | Bit-exact with the model. GI 1/128 locks and gives its first valid cell after 19.30 symbols but reaches 29.72 dB against the float model's 33.57 dB: the echo at 28.8 samples lies near the top of the class-0 band, and the frequency-only estimate of the first and last 300 span cells reads 19 to 26 dB, because GI 1/128 has no span-end prediction. Without the noise at GI 1/64 the 100 ppm case measures 49.65 dB, 1.22 dB below the same case at 0 ppm (0.5 dB allowed) and 5.07 dB above the float model |
 | Span ends under a strong echo, frequency-only | A clean signal with one static echo measures 41.41 / 38.95 / 32.66 dB (-6 dB at 19, -10 dB at 40, -3 dB at 8 samples), set by the top 480 window carriers, where the span-end estimate continues a single path, against 51.06 / 48.88 / 48.61 dB in two-dimensional mode (`top_fo_weights_echo*`, which check the weights only). In these cases the signal ends at an edge pilot, so the span-end prediction is not used. Virtual points predicted from the 14 nearest grid pilots and the edge pilot, with a row set for each of the 48 offsets of the edge pilot from the last grid pilot (a table of about 92 kbit), gave 45.4 to 51.4 dB per symbol at the 8-sample echo in the model, and clean symbols 1 to 4 dB lower but above 45 dB. This is not built |
 | Position steps in two-dimensional mode (`top_est2d_auto_slip`) | The jump path takes an input slip out with Farrow position steps, but the steps do not reach the window offset, so the time interpolation mixes pilots of two timings (sent symbol 17 at 5.44 dB). Carrying the step in the descriptor, or flushing at it, is not built |
 | Clock loop on noise (`loop_track_turn_guard`) | Passes its checks, but at 12 dB per pilot the loop makes five jump updates on noise and never sets the carrier flag |
-| AGC at its reset settings | A signal 3 dB below the reset AGC target (the model's usual input level, RMS of 1/8 full scale) does not settle within `TIMEOUT_A.AGC` at the reset AGC shift, and each restart loads the preset gain again, so the block never leaves AGC (seen in the cases at register reset values, which therefore use a 3 dB hotter input) |
-| DC hold windows | Where the carrier at tuner 0 Hz can carry a returning pilot (2.6% of windows at zero offset) the DC loop holds `FE_DC`, so software must write the tuner's DC offset there. The rule takes the carrier at 0 Hz from the NCO word, which must match the signal's offset. At an offset of exactly half a carrier only one of the two nearest carriers is judged (design review T4, no test yet) |
+| AGC at its reset settings in manual mode (`top_reset_dc_cp96`, `_sp`, `_cp96_offset`, `_input`, `top_reset_vote_neighbours`) | Each automatic run starts with four AGC gears, which take a complex input RMS of 64 to 1024 LSB within the first AGC period. Manual mode has no gears, because the first symbol starts at once and a gear step spoiled it, so at the usual input level (362 LSB, 3 dB below the level that the preset gain meets) the gain climbs at `AGC_SHIFT` 12 and the first 6 to 39 data symbols reach 38.27 to 40.47 dB. At 2 LSB of input DC the DC loop at its reset shift also settles too slowly (`top_reset_dc_input`) |
+| Clipped input at reset (`top_reset_agc_rms724`, `top_reset_agc_rms1024`) | Both lock and give their first valid cell within 16.8 symbols, but the 12-bit input clips at a complex RMS of 724 and 1024 LSB, and the cells reach 46.07 / 30.09 dB against the float model's 46.86 / 30.71 dB on the same samples (0.5 dB allowed) |
+| Tuner DC under a returning pilot at 0 Hz (`top_dc_pilot_q2` to `_q30`) | Where a carrier less than one carrier from tuner 0 Hz can carry a returning pilot (2.6% of windows at a whole-carrier offset, about twice as many otherwise) the DC loop holds `FE_DC`, so the block removes no tuner DC there. A continual pilot exactly at 0 Hz is constant in every data symbol, as tuner DC is, and no loop in the time domain can separate them. With a few LSB of tuner DC every fourth data symbol measures 21.52 to 27.25 dB in all eight such windows tried. A DC measurement against the channel at the neighbouring pilots is not built |
 | Filter class from late echoes | The CIR of the Dx·Dy grid wraps at 42.7 samples (GI 1/64), so an echo past the guard reads as an early path and class 3 is kept; the two-dimensional MER after a -6 dB echo at 80 or 100 samples stays at 23 or 13.5 dB (seen in the model) |
 | MER word at high MER (`top_meas_notch_reversed`) | One word is 0.094 dB from the floating-point average against 0.05 dB at 54.8 dB, because the 4096-QAM decision points are rounded to 1/256 |
 | Two-dimensional notches at GI 1/128 (`top_est2d_notch_gi128`) | 43.2 dB against 45 dB, bit-exact with the model. At this window position the 4-sample ramp of the manual window makes the continual pilots nearly cancel, so each symbol's CPE is off by up to 0.94 degree, and the time interpolation mixes pilots derotated by their neighbours' CPE. The CPE with its own ramp removed is used in automatic mode only, and manual mode keeps the raw CPE |
 | Weights on a static echo, per symbol (`top_fo_weights_echo40`, `top_fo_weights_echo8`) | Frequency-only, bit-exact. The median weight follows the groups (the per-group tests pass, 8.35 and 3.09 dB), but the symbol MER is set by the top 480 window carriers at the span end under the echo (14 to 33 dB there against 49 to 57 dB elsewhere), so the median weight sits 12.49 and 20.76 dB above the symbol MER (10 dB allowed) |
 | Weights after a channel change (`top_est2d_echo_midrun`, `top_fo_echo_step`, `est_noise_fall`) | On the symbol where an echo appears the two-dimensional residuals report the mixed channel 12 dB above its effect on the cells (13.3 dB gap), frequency-only cells read their group state as it stood at the symbol start and the CP reference holds the grid residuals back (21.91 dB gap on a sudden echo), and frequency-only weights trail an 18 dB fall of the noise by up to 11.6 dB (10 dB allowed) |
-| Weights under ingress on a grid pilot (design review T2) | A tone 10 dB below a data cell on a scattered pilot that is not a CP stays below the outlier rule, and the CP reference replaces its grid residual and caps its group state, so the cells on that carrier can carry weights about 25 dB above their own signal-to-noise ratio (found by reasoning, no test yet). The CP 96 tests pass at their 1.00 dB weight limit |
+| Weights next to ingress on a grid pilot | A tone 10 dB below a data cell on a scattered pilot raises the noise of its own group (`top_fo_weights_ingress_sp`), but on the symbols with that pilot on the grid the frequency filter spreads the tone into the neighbouring groups, whose weights read 11 to 30 dB above their MER (seen in the model and in that test's cells, not checked by a test) |
+| Ingress on CP 96 near a span end (`top_meas_ingress_cp96_low`, `_high`, `_high3140`, `_edge20`) | Bit-exact with the model. With the signal past the window ends, the span-end prediction takes its 14 pilots before the outlier rule runs, so a tone on one of them reaches the virtual points and the span end, and the symbols with the pilot on the grid lose up to 18.00 dB outside the tone's group. A pilot among the first two grid pilots of a segment is never replaced (`_edge20`, 8.69 dB) |
+| Relock in two-dimensional mode (`top_est2d_auto_lock_loss`) | Bit-exact with the model. After the gap, the restart and the relock, the last two data symbols of the run reach 43.94 and 39.74 dB. Without the AGC gears at the restart they measure 53.18 and 54.09 dB, so the gears are the cause, which is not analysed further |
+| Window after the clock loop settles (model self-test `bt_auto_loops_settle`) | The clean 20 ppm run settles its word and rate, but its last window lies 0.225 sample from the signal against the check's 0.05. The loops close at the first boundary in FRAME, and the clock loop keeps the static delay found at its reference, which the loop section allows up to half a sample |
 | Look-ahead bound next to a replaced pilot (design review T3) | The estimator section's bound of 11·P cells exceeds the 1,024-cell line at P = 96, where the line stops its input. The outlier unit test reaches 10·P. Whether 11·P occurs is not settled |
 | Noise estimate in two-dimensional mode (`est_core_noise`) | Passes at its limit of 1.5 dB against noise plus estimate error: the smaller of the two leave-one-out residuals is taken, which reads low |
 | Filter class in frequency-only mode | Chosen only by register (class 0 unless forced). The measured class is used in two-dimensional mode |
