@@ -577,14 +577,16 @@ class Estimator:
                     seq_i[idx], seq_q[idx] = l_i[pos(n)], l_q[pos(n)]
             seq_i, seq_q = rotate(seq_i, seq_q, centre_phase(x) + extra)
 
+            # outlier rule on the continued sequence, before any prediction reads it
+            marked = replace_outliers(seq_i, seq_q, len(inner), fclass)
+            standing.update(int(x[j]) for j in marked)
+
             # span-end prediction replaces the continued virtual points
             predict = period == 48 and fclass == 0 and len(inner) >= PRED_PILOTS
             if predict and a == 0 and not edge_a:
                 self._predict(seq_i, seq_q, VIRTUAL, 1, -1)
             if predict and b == c2.SPAN_CELLS - 1 and not edge_b:
                 self._predict(seq_i, seq_q, len(grid) - 1 - VIRTUAL, -1, +1)
-            marked = replace_outliers(seq_i, seq_q, len(inner), fclass)
-            standing.update(int(x[j]) for j in marked)
 
             cells = np.arange(a, b + 1)
             q = (cells + g0) // period
