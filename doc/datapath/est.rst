@@ -206,13 +206,13 @@ z = 32768, else z = 0. Then for i = 0 to 14: when Y >= 0, (X, Y) becomes
 and A_i = round(2^16·atan(2^-i)/(2·pi)) = 8192, 4836, 2555, 1297, 651, 326, 163, 81, 41,
 20, 10, 5, 3, 1, 1. The angle is z mod 2^16, read as a signed value.
 
-The writer of the sequence holds the first pilots of a segment until the fifth arrives (the
-sixteenth for a predicted span end) or the segment ends, then computes the left step
-(16 clocks) or the prediction and writes the left virtual points and the held pilots. At the
-segment end it does the same for the right side. A segment with R < 2 adds a serial
-division of 38 clocks to each side. The input pipeline waits while the writer is busy, which
-costs about 40 clocks per segment, about 120 clocks per segment with R < 2 and about
-140 clocks per predicted side.
+The writer of the sequence holds the first pilots of a segment until the fifth arrives or
+the segment ends, then computes the left step (16 clocks) and writes the left virtual
+points and the held pilots. At the segment end it does the same for the right side. A
+segment with R < 2 adds a serial division of 38 clocks to each side. The input pipeline
+waits while the writer is busy, which costs about 40 clocks per segment and about
+120 clocks per segment with R < 2. The span-end prediction (next section) runs beside the
+writer and does not stall the input pipeline.
 
 Span-end prediction
 ~~~~~~~~~~~~~~~~~~~
@@ -241,6 +241,12 @@ interval), plus the two points omega = +-0.75·pi whose squared errors carry the
 each, with a ridge of 10^-7·801.
 Those two points are where a channel without delay lies after class-0 centring, so a flat
 channel is continued almost exactly. The largest coefficient is about 6.6.
+
+The predictor takes the pilots as they leave the outlier rule, so a replaced pilot is read
+with its final value. It starts when the fourteenth pilot of a predicted left side has left
+the rule, or when the first continued point of a predicted right side has, and computes
+the eight points in 14 clocks each. The bank entries of that side are withheld from the
+filter until the predicted points have been written over the continued ones.
 
 Pilot outliers
 ~~~~~~~~~~~~~~

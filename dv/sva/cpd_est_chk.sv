@@ -56,8 +56,11 @@ module cpd_est_chk
     input logic                           grid_ready,
     input logic                           grid_last,
     input logic        [ 2*FFT_W-1:0]     grid_data,
-    input logic                           predict_centre,
-    input logic        [             3:0] grid_pilots,
+    input logic        [BANK_COUNT_W-1:0] stored,
+    input logic                           predict_start,
+    input logic                           predict_busy,
+    input logic                           point_valid,
+    input logic        [  BANK_PTR_W-1:0] point_slot,
     input logic                           segment_push,
     input logic        [             4:0] segment_count,
     input logic        [             5:0] out_committed,
@@ -192,7 +195,8 @@ module cpd_est_chk
 
   a_bank_order :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
-    (issued - written) <= BANK_COUNT_W'(ROT_LATENCY + 2 + OUTLIER_STAGES))
+    (issued - stored) <= BANK_COUNT_W'(ROT_LATENCY + 2 + OUTLIER_STAGES) &&
+    (stored - written) <= BANK_COUNT_W'(BANK_DEPTH))
   else $error("grid bank written ahead of issue");
 
   a_bank_room :
@@ -239,10 +243,17 @@ module cpd_est_chk
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) residual_valid |-> residual_pending)
   else $error("residual without a pending pilot");
 
-  a_predict_pilots :
+  a_predict_start :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
-    predict_centre |-> grid_pilots >= 4'(PRED_PILOTS))
-  else $error("span-end prediction with %0d pilots", grid_pilots);
+    predict_start |-> !predict_busy)
+  else $error("span-end prediction started while busy");
+
+  // A predicted point replaces a continued one already in the bank and not yet read
+  a_predict_point :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+    point_valid |-> BANK_PTR_W'(BANK_PTR_W'(stored) - point_slot) != '0 &&
+                    BANK_PTR_W'(point_slot - BANK_PTR_W'(written)) < BANK_PTR_W'(VIRTUAL_SIDE))
+  else $error("predicted point at slot %0d with %0d stored", point_slot, stored);
 
   a_segment_room :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)

@@ -42,7 +42,8 @@ module cpd_est_grid
 
   localparam int unsigned SIDE_W = 4;
   localparam int unsigned COUNT_W = 4;
-  localparam int unsigned HOLD = PRED_PILOTS;
+  localparam int unsigned HOLD = SLOPE_PILOTS;
+  localparam int unsigned HOLD_PTR_W = $clog2(HOLD);
   localparam int unsigned SEG_CNT_W = $clog2(SEG_DEPTH + 1);
   localparam int unsigned TURN_W = POS_W + TAU_W + 1;
   localparam int unsigned EXT_W = PHASE_W + DIST_W + RECIP_FRAC - 4;
@@ -58,10 +59,15 @@ module cpd_est_grid
     ST_LEFT    = 3'd2,
     ST_REAL    = 3'd3,
     ST_ANGLE_R = 3'd4,
-    ST_RIGHT   = 3'd5,
-    ST_CENTRE  = 3'd6,
-    ST_PREDICT = 3'd7
+    ST_RIGHT   = 3'd5
   } state_e;
+
+  typedef struct packed {
+    logic pilot;
+    logic left_first;
+    logic right_first;
+    logic right_predict;
+  } entry_tag_t;
 
   typedef struct packed {
     complex_t value;
@@ -195,7 +201,6 @@ module cpd_est_grid
   logic                  predict_left_now;
   logic                  predict_right_now;
   logic                  predictor_on;
-  logic    [COUNT_W-1:0] left_target;
   logic    [COUNT_W-1:0] plan_real_now;
   pos_t                  first_pos;
   pos_t                  last_pos;
@@ -203,15 +208,13 @@ module cpd_est_grid
   anchor_t               anchor_left;
   anchor_t               anchor_right;
 
-  // With class 0 at GI 1/64 a span end without an edge pilot waits for the
-  // pilots of its predictor. The look-ahead line cannot hold as many pilots at
-  // GI 1/128, and the narrower classes keep the phase-slope continuation.
+  // Only class 0 at GI 1/64 predicts a span end without an edge pilot. The
+  // look-ahead line cannot hold its pilots at GI 1/128. Whether the left side
+  // has enough pilots is settled after the outlier rule.
   assign predictor_on = (step == GRID_STEP_W'(DX_1_64 * DY)) && (fclass == '0);
-  assign left_target = (edge_now_valid || !predictor_on) ? COUNT_W'(SLOPE_PILOTS) :
-                       COUNT_W'(PRED_PILOTS);
-  assign plan_left_now = left_pending && ((on_grid && pilots_now == left_target) || seg_end);
-  assign predict_left_now = plan_left_now && predictor_on && !edge_now_valid &&
-                            pilots_now == COUNT_W'(PRED_PILOTS);
+  assign plan_left_now = left_pending &&
+                         ((on_grid && pilots_now == COUNT_W'(SLOPE_PILOTS)) || seg_end);
+  assign predict_left_now = plan_left_now && predictor_on && !edge_now_valid;
   assign predict_right_now = seg_end && predictor_on && !edge_end &&
                              pilots_now >= COUNT_W'(PRED_PILOTS);
   assign plan_short_now = plan_left_now && seg_end && pilots_now < COUNT_W'(2);
@@ -226,7 +229,7 @@ module cpd_est_grid
     if (edge_now_valid) begin
       anchor_left = edge_now;
     end else if (pilots_now != '0) begin
-      anchor_left = '{value: history_now[pilots_now-1'b1], pos: first_pos};
+      anchor_left = '{value: history_now[HOLD_PTR_W'(pilots_now-1'b1)], pos: first_pos};
     end else if (edge_end) begin
       anchor_left = '{value: ls, pos: pos_t'(span)};
     end else begin
@@ -251,7 +254,6 @@ module cpd_est_grid
   logic                       plan_right;
   logic                       plan_predict_left;
   logic                       plan_predict_right;
-  logic                       predict_right_side;
   logic    [     COUNT_W-1:0] real_total;
   logic    [     COUNT_W-1:0] real_count;
   logic    [      SIDE_W-1:0] side_count;
@@ -276,19 +278,14 @@ module cpd_est_grid
   logic    [   SEG_CNT_W-1:0] segment_count;
   logic                       room;
   logic                       issue;
-  logic                       centre_issue;
-  logic                       centre_done;
-  logic                       predict_done;
   logic                       cordic_start;
   logic                       cordic_done;
   phase_t                     cordic_angle;
-  state_e                     right_entry;
 
   assign event_ready = (state == ST_IDLE) && (segment_count < SEG_CNT_W'(SEG_DEPTH));
   assign accept      = event_valid && event_ready;
   assign room        = (issued - released) < BANK_COUNT_W'(BANK_DEPTH);
   assign issue       = room && (state == ST_LEFT || state == ST_REAL || state == ST_RIGHT);
-  assign right_entry = plan_predict_right ? ST_CENTRE : ST_ANGLE_R;
   assign angle_ready = plan_short ? divide_done : cordic_done;
 
   always_ff @(posedge clk) begin
@@ -336,7 +333,6 @@ module cpd_est_grid
       plan_right         <= 1'b0;
       plan_predict_left  <= 1'b0;
       plan_predict_right <= 1'b0;
-      predict_right_side <= 1'b0;
       plan_short         <= 1'b0;
       short_setup        <= 1'b0;
       short_start        <= 1'b0;
@@ -360,16 +356,15 @@ module cpd_est_grid
         plan_right         <= seg_end;
         plan_predict_left  <= predict_left_now;
         plan_predict_right <= predict_right_now;
-        predict_right_side <= !predict_left_now;
         real_total         <= plan_real_now;
         real_count         <= '0;
         side_count         <= '0;
         if (plan_left_now) begin
-          state <= predict_left_now ? ST_CENTRE : ST_ANGLE_L;
+          state <= ST_ANGLE_L;
         end else if (plan_real_now != '0) begin
           state <= ST_REAL;
         end else if (seg_end) begin
-          state <= predict_right_now ? ST_CENTRE : ST_ANGLE_R;
+          state <= ST_ANGLE_R;
         end
       end
       unique case (state)
@@ -378,23 +373,12 @@ module cpd_est_grid
             state <= ST_LEFT;
           end
         end
-        ST_CENTRE: begin
-          if (centre_done) begin
-            state <= ST_PREDICT;
-          end
-        end
-        ST_PREDICT: begin
-          if (predict_done) begin
-            state <= predict_right_side ? ST_RIGHT : ST_LEFT;
-          end
-        end
         ST_LEFT: begin
           if (issue) begin
             side_count <= side_count + 1'b1;
             if (side_count == SIDE_W'(VIRTUAL_SIDE - 1)) begin
               side_count <= '0;
-              predict_right_side <= 1'b1;
-              state <= (real_total != '0) ? ST_REAL : plan_right ? right_entry : ST_IDLE;
+              state <= (real_total != '0) ? ST_REAL : plan_right ? ST_ANGLE_R : ST_IDLE;
             end
           end
         end
@@ -402,8 +386,7 @@ module cpd_est_grid
           if (issue) begin
             real_count <= real_count + 1'b1;
             if (real_count == real_total - 1'b1) begin
-              predict_right_side <= 1'b1;
-              state              <= plan_right ? right_entry : ST_IDLE;
+              state <= plan_right ? ST_ANGLE_R : ST_IDLE;
             end
           end
         end
@@ -438,13 +421,11 @@ module cpd_est_grid
     if (!rst_n || symbol_start) begin
       angle_wait <= 1'b0;
     end else begin
-      angle_wait <= (accept && plan_left_now && !predict_left_now && !plan_short_now) ||
-                    (accept && plan_real_now == '0 && seg_end && !plan_left_now &&
-                     !predict_right_now) ||
-                    (issue && state == ST_REAL && real_count == real_total - 1'b1 && plan_right &&
-                     !plan_predict_right) ||
+      angle_wait <= (accept && plan_left_now && !plan_short_now) ||
+                    (accept && plan_real_now == '0 && seg_end && !plan_left_now) ||
+                    (issue && state == ST_REAL && real_count == real_total - 1'b1 && plan_right) ||
                     (issue && state == ST_LEFT && side_count == SIDE_W'(VIRTUAL_SIDE - 1) &&
-                     real_total == '0 && plan_right && !plan_predict_right);
+                     real_total == '0 && plan_right);
     end
   end
 
@@ -476,80 +457,39 @@ module cpd_est_grid
   );
 
   // ---------------------------------------------------------------------------
-  // Span-end predictor
-  // ---------------------------------------------------------------------------
-  complex_t centre_value;
-  pos_t     centre_pos;
-  complex_t predicted_value;
-  complex_t centred;
-
-  cpd_est_predict #(
-      .WRITE_LAT(WRITE_LAT)
-  ) u_predict (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .symbol_start  (symbol_start),
-      .step          (step),
-      .centre_active (state == ST_CENTRE),
-      .predict_active(state == ST_PREDICT),
-      .right_side    (predict_right_side),
-      .centre_issue  (centre_issue),
-      .centre_done   (centre_done),
-      .predict_done  (predict_done),
-      .history       (history),
-      .newest_pos    (newest_pos),
-      .first_pos     (plan_first_pos),
-      .centre_value  (centre_value),
-      .centre_pos    (centre_pos),
-      .centred       (centred),
-      .read_point    (side_count[PRED_POINT_W-1:0]),
-      .read_value    (predicted_value)
-  );
-
-  // ---------------------------------------------------------------------------
   // Write operations
   // ---------------------------------------------------------------------------
   complex_t              op_value;
   pos_t                  op_pos;
   phase_t                op_angle;
   logic     [DIST_W-1:0] op_distance;
-  logic                  op_centred;
   extension_t            op_slope;
   pos_t                  side_pos;
 
   always_comb begin
     op_angle    = '0;
     op_distance = '0;
-    op_centred  = 1'b0;
     op_slope    = '0;
     side_pos    = '0;
     unique case (state)
       ST_LEFT: begin
         side_pos = plan_first_pos - pos_t'(VIRTUAL_SIDE - 32'(side_count)) * pos_t'(step);
-        op_value    = plan_predict_left ? predicted_value :
-                      plan_anchor_left.value;
+        op_value = plan_anchor_left.value;
         op_pos = side_pos;
         op_angle = angle_left;
         op_slope = slope_left;
         op_distance = DIST_W'(plan_anchor_left.pos - side_pos);
-        op_centred = plan_predict_left;
       end
       ST_RIGHT: begin
         side_pos = plan_last_pos + pos_t'(32'(side_count) + 1) * pos_t'(step);
-        op_value    = plan_predict_right ? predicted_value :
-                      plan_anchor_right.value;
+        op_value = plan_anchor_right.value;
         op_pos = side_pos;
         op_angle = angle_right;
         op_slope = slope_right;
         op_distance = DIST_W'(side_pos - plan_anchor_right.pos);
-        op_centred = plan_predict_right;
-      end
-      ST_CENTRE: begin
-        op_value = centre_value;
-        op_pos   = centre_pos;
       end
       default: begin
-        op_value = history[real_total-1'b1-real_count];
+        op_value = history[HOLD_PTR_W'(real_total-1'b1-real_count)];
         op_pos   = newest_pos - (pos_t'(real_total) - pos_t'(real_count) - 1'b1) * pos_t'(step);
       end
     endcase
@@ -560,7 +500,6 @@ module cpd_est_grid
   pos_t                     s1_pos;
   extension_t               s1_slope;
   logic       [ DIST_W-1:0] s1_distance;
-  logic                     s1_centred;
 
   assign grid_recip = (step == GRID_STEP_W'(DX_1_64)) ? RECIP_W'(RECIP_12) : (step == GRID_STEP_W'(DX_1_128)) ?
                       RECIP_W'(RECIP_24) : (step == GRID_STEP_W'(DX_1_64 * DY)) ? RECIP_W'(RECIP_48) : RECIP_W'(RECIP_96);
@@ -569,12 +508,11 @@ module cpd_est_grid
   // ahead of the phase register. Both products wrap at EXT_W bits, so the
   // order of the factors does not change the extension.
   always_ff @(posedge clk) begin
-    if (issue || centre_issue) begin
+    if (issue) begin
       s1_value    <= op_value;
       s1_pos      <= op_pos;
       s1_slope    <= plan_short ? op_slope : EXT_W'($signed(op_angle)) * $signed({1'b0, grid_recip});
       s1_distance <= op_distance;
-      s1_centred  <= op_centred;
     end
   end
 
@@ -582,22 +520,24 @@ module cpd_est_grid
   // Centring rotation exp(+j 2 pi tau m / 4096) at bin m = position - 1800,
   // plus the anchor's phase slope over its distance
   // ---------------------------------------------------------------------------
-  // A predicted point is already centred and passes with phase 0.
   logic       [    BIN_W-1:0] turn;
   phase_t                     extension;
   phase_t                     centre_phase;
   extension_t                 extension_wide;
   logic       [WRITE_LAT-1:0] rot_valid;
-  logic       [WRITE_LAT-1:0] rot_pilot;
+  entry_tag_t                 rot_tag   [WRITE_LAT];
   logic       [WRITE_LAT-1:0] rot_first;
   logic                       entry_valid;
   complex_t                   entry_value;
   logic                       entry_standout;
+  entry_tag_t                 entry_tag;
+  complex_t                   centred;
+  logic      [BANK_COUNT_W-1:0] stored;
 
   assign turn = BIN_W'(TURN_W'(s1_pos - pos_t'(SPAN_CENTRE)) * TURN_W'(tau));
   assign extension_wide = s1_slope * $signed({1'b0, s1_distance}) + EXT_W'(1 << (RECIP_FRAC - 1));
   assign extension = PHASE_W'(extension_wide >>> RECIP_FRAC);
-  assign centre_phase = s1_centred ? '0 : phase_t'({turn, 4'd0}) + extension;
+  assign centre_phase = phase_t'({turn, 4'd0}) + extension;
 
   complex_t s2_value;
   phase_t   s2_phase;
@@ -620,11 +560,11 @@ module cpd_est_grid
   always_ff @(posedge clk) begin
     if (!rst_n || symbol_start) begin
       rot_valid <= '0;
-      written   <= '0;
+      stored    <= '0;
     end else begin
       rot_valid <= {rot_valid[WRITE_LAT-2:0], issue};
       if (entry_valid) begin
-        written <= written + 1'b1;
+        stored <= stored + 1'b1;
       end
     end
   end
@@ -632,24 +572,72 @@ module cpd_est_grid
   // ---------------------------------------------------------------------------
   // Pilot outliers, on the entries as formed
   // ---------------------------------------------------------------------------
+  // Every side writes its continued virtual points first, so the rule sees
+  // them also where the predictor later writes over them.
+  entry_tag_t issue_tag;
+
+  assign issue_tag = '{
+          pilot: state == ST_REAL,
+          left_first: state == ST_LEFT && side_count == '0 && plan_predict_left,
+          right_first: state == ST_RIGHT && side_count == '0,
+          right_predict: plan_predict_right
+      };
+
   always_ff @(posedge clk) begin
-    rot_pilot <= {rot_pilot[WRITE_LAT-2:0], state == ST_REAL};
-    rot_first <= {rot_first[WRITE_LAT-2:0], state == ST_LEFT && side_count == '0};
+    rot_first  <= {rot_first[WRITE_LAT-2:0], state == ST_LEFT && side_count == '0};
+    rot_tag[0] <= issue_tag;
+    for (int p = 1; p < WRITE_LAT; p++) begin
+      rot_tag[p] <= rot_tag[p-1];
+    end
   end
 
-  cpd_est_outlier u_outlier (
+  cpd_est_outlier #(
+      .TAG_W($bits(entry_tag_t))
+  ) u_outlier (
       .clk             (clk),
       .rst_n           (rst_n),
       .symbol_start    (symbol_start),
       .fclass          (fclass),
       .in_valid        (rot_valid[WRITE_LAT-1]),
       .in_value        (centred),
-      .in_pilot        (rot_pilot[WRITE_LAT-1]),
+      .in_pilot        (rot_tag[WRITE_LAT-1].pilot),
       .in_segment_first(rot_first[WRITE_LAT-1]),
+      .in_tag          (rot_tag[WRITE_LAT-1]),
       .out_valid       (entry_valid),
       .out_value       (entry_value),
-      .out_standout    (entry_standout)
+      .out_standout    (entry_standout),
+      .out_tag         (entry_tag)
   );
+
+  // ---------------------------------------------------------------------------
+  // Span-end predictor
+  // ---------------------------------------------------------------------------
+  logic                    hold;
+  logic [BANK_COUNT_W-1:0] hold_count;
+  logic                    point_valid;
+  logic [  BANK_PTR_W-1:0] point_slot;
+  complex_t                point_value;
+
+  cpd_est_predict u_predict (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .symbol_start       (symbol_start),
+      .entry_valid        (entry_valid),
+      .entry_value        (entry_value),
+      .entry_pilot        (entry_tag.pilot),
+      .entry_left_first   (entry_tag.left_first),
+      .entry_right_first  (entry_tag.right_first),
+      .entry_right_predict(entry_tag.right_predict),
+      .stored             (stored),
+      .hold               (hold),
+      .hold_count         (hold_count),
+      .point_valid        (point_valid),
+      .point_slot         (point_slot),
+      .point_value        (point_value)
+  );
+
+  // The filter reads no entry of a predicted side before its points are in
+  assign written = hold ? hold_count : stored;
 
   // ---------------------------------------------------------------------------
   // Segment records
@@ -719,8 +707,11 @@ module cpd_est_grid
 
   always_ff @(posedge clk) begin
     if (entry_valid) begin
-      bank[written[BANK_PTR_W-1:0]]          <= entry_value;
-      bank_standout[written[BANK_PTR_W-1:0]] <= entry_standout;
+      bank[stored[BANK_PTR_W-1:0]]          <= entry_value;
+      bank_standout[stored[BANK_PTR_W-1:0]] <= entry_standout;
+    end
+    if (point_valid) begin
+      bank[point_slot] <= point_value;
     end
   end
 

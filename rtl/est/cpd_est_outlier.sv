@@ -5,7 +5,9 @@
 module cpd_est_outlier
   import cpd_pkg::*;
   import cpd_est_pkg::*;
-(
+#(
+    parameter int unsigned TAG_W = 1
+) (
     input  logic                        clk,
     input  logic                        rst_n,
     input  logic                        symbol_start,
@@ -15,10 +17,12 @@ module cpd_est_outlier
     input  complex_t                    in_value,
     input  logic                        in_pilot,
     input  logic                        in_segment_first,
+    input  logic     [       TAG_W-1:0] in_tag,
     // entries towards the bank
     output logic                        out_valid,
     output complex_t                    out_value,
-    output logic                        out_standout
+    output logic                        out_standout,
+    output logic     [       TAG_W-1:0] out_tag
 );
 
   localparam int unsigned TAPS = 8;
@@ -46,9 +50,10 @@ module cpd_est_outlier
   typedef logic signed [OUT_DIFF_W-1:0] out_diff_t;
 
   typedef struct packed {
-    complex_t value;
-    logic     pilot;
-    logic     eligible;
+    complex_t               value;
+    logic                   pilot;
+    logic                   eligible;
+    logic     [TAG_W-1:0]   tag;
   } entry_t;
 
   // Saturate a rounded sum to the estimate width
@@ -140,7 +145,7 @@ module cpd_est_outlier
 
   always_ff @(posedge clk) begin
     if (in_valid) begin
-      s1_entry <= '{value: in_value, pilot: in_pilot, eligible: eligible};
+      s1_entry <= '{value: in_value, pilot: in_pilot, eligible: eligible, tag: in_tag};
       for (int t = 0; t < TAPS; t++) begin
         term_re[t] <= term_t'(coef_re[t]) * term_t'(recent[t].i) -
                       term_t'(coef_im[t]) * term_t'(recent[t].q);
@@ -270,6 +275,7 @@ module cpd_est_outlier
   // behind it and drain in the writer's gaps, so at most three slots are used.
   complex_t                   queue_value   [QUEUE_DEPTH];
   logic                       queue_standout[QUEUE_DEPTH];
+  logic     [      TAG_W-1:0] queue_tag     [QUEUE_DEPTH];
   logic     [QUEUE_DEPTH-1:0] queue_pending;
   logic     [  QUEUE_PTR_W:0] queue_wr;
   logic     [  QUEUE_PTR_W:0] queue_rd;
@@ -283,6 +289,7 @@ module cpd_est_outlier
   assign out_valid = (queue_wr != queue_rd) && !queue_pending[read_slot];
   assign out_value = queue_value[read_slot];
   assign out_standout = queue_standout[read_slot];
+  assign out_tag = queue_tag[read_slot];
 
   always_ff @(posedge clk) begin
     if (!rst_n || symbol_start) begin
@@ -307,6 +314,7 @@ module cpd_est_outlier
     if (s4_valid) begin
       queue_value[write_slot]    <= s4_entry.value;
       queue_standout[write_slot] <= stands_out && !outlier;
+      queue_tag[write_slot]      <= s4_entry.tag;
       if (queue_pending[fill_slot]) begin
         queue_value[fill_slot] <= s4_fill;
       end

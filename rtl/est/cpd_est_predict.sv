@@ -5,30 +5,25 @@
 module cpd_est_predict
   import cpd_pkg::*;
   import cpd_est_pkg::*;
-#(
-    parameter int unsigned WRITE_LAT = ROT_LATENCY + 2
-) (
+(
     input  logic                        clk,
     input  logic                        rst_n,
     input  logic                        symbol_start,
-    input  logic     [ GRID_STEP_W-1:0] step,
-    // sequencer
-    input  logic                        centre_active,
-    input  logic                        predict_active,
-    input  logic                        right_side,
-    output logic                        centre_issue,
-    output logic                        centre_done,
-    output logic                        predict_done,
-    // held pilots towards the centring rotator
-    input  complex_t                    history       [PRED_PILOTS],
-    input  pos_t                        newest_pos,
-    input  pos_t                        first_pos,
-    output complex_t                    centre_value,
-    output pos_t                        centre_pos,
-    input  complex_t                    centred,
-    // predicted points
-    input  logic     [PRED_POINT_W-1:0] read_point,
-    output complex_t                    read_value
+    // entries leaving the outlier rule, in sequence order
+    input  logic                        entry_valid,
+    input  complex_t                    entry_value,
+    input  logic                        entry_pilot,
+    input  logic                        entry_left_first,
+    input  logic                        entry_right_first,
+    input  logic                        entry_right_predict,
+    input  logic     [BANK_COUNT_W-1:0] stored,
+    // entries the filter may read
+    output logic                        hold,
+    output logic     [BANK_COUNT_W-1:0] hold_count,
+    // predicted points over the continued ones
+    output logic                        point_valid,
+    output logic     [  BANK_PTR_W-1:0] point_slot,
+    output complex_t                    point_value
 );
 
   localparam int unsigned PRODUCT_W = EST_W + COEF_W;
@@ -38,58 +33,46 @@ module cpd_est_predict
   typedef logic signed [SUM_W-1:0] sum_t;
 
   // ---------------------------------------------------------------------------
-  // Centring of the held pilots
+  // Pilots after the outlier rule
   // ---------------------------------------------------------------------------
-  // The held pilots pass the centring rotator once more into a small buffer.
-  // Pilot n of the predictor is the n-th pilot counted inwards from the span end.
-  logic     [PRED_PILOT_W-1:0] centre_count;
-  logic     [   WRITE_LAT-1:0] capture_valid;
-  logic     [PRED_PILOT_W-1:0] capture_slot  [  WRITE_LAT];
-  logic     [PRED_PILOT_W-1:0] captured;
-  complex_t                    pilot_centred [PRED_PILOTS];
-
-  assign centre_issue = centre_active && centre_count != PRED_PILOT_W'(PRED_PILOTS);
-  assign centre_done  = centre_active && captured == PRED_PILOT_W'(PRED_PILOTS);
+  // Pilot n of the predictor is the n-th pilot counted inwards from the span
+  // end. The left side starts once its fourteenth pilot has left the rule,
+  // because a replaced pilot leaves only with its final value.
+  complex_t                    recent       [PRED_PILOTS];
+  complex_t                    shifted      [PRED_PILOTS];
+  complex_t                    pilot_value  [PRED_PILOTS];
+  logic                        left_armed;
+  logic     [PRED_PILOT_W-1:0] left_count;
+  logic                        start_left;
+  logic                        start_right;
+  logic                        busy;
+  logic                        right_side;
+  logic     [  BANK_PTR_W-1:0] base;
 
   always_comb begin
-    if (right_side) begin
-      centre_value = history[centre_count];
-      centre_pos   = newest_pos - pos_t'(centre_count) * pos_t'(step);
-    end else begin
-      centre_value = history[PRED_PILOTS-1-int'(centre_count)];
-      centre_pos   = first_pos + pos_t'(centre_count) * pos_t'(step);
+    shifted[0] = entry_value;
+    for (int n = 1; n < PRED_PILOTS; n++) begin
+      shifted[n] = recent[n-1];
     end
   end
 
+  assign start_left = entry_valid && entry_pilot && left_armed &&
+                      left_count == PRED_PILOT_W'(PRED_PILOTS - 1);
+  assign start_right = entry_valid && entry_right_first && entry_right_predict;
+
   always_ff @(posedge clk) begin
-    if (!rst_n || symbol_start || !centre_active) begin
-      centre_count <= '0;
-      captured     <= '0;
-    end else begin
-      if (centre_issue) begin
-        centre_count <= centre_count + 1'b1;
+    if (entry_valid && entry_pilot) begin
+      recent <= shifted;
+    end
+    if (start_left) begin
+      for (int n = 0; n < PRED_PILOTS; n++) begin
+        pilot_value[n] <= shifted[PRED_PILOTS-1-n];
       end
-      if (capture_valid[WRITE_LAT-1]) begin
-        captured <= captured + 1'b1;
-      end
+    end else if (start_right) begin
+      pilot_value <= recent;
     end
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n || symbol_start) begin
-      capture_valid <= '0;
-    end else begin
-      capture_valid <= {capture_valid[WRITE_LAT-2:0], centre_issue};
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    capture_slot[0] <= centre_count;
-    for (int p = 1; p < WRITE_LAT; p++) begin
-      capture_slot[p] <= capture_slot[p-1];
-    end
-    if (capture_valid[WRITE_LAT-1]) begin
-      pilot_centred[capture_slot[WRITE_LAT-1]] <= centred;
+    if ((entry_valid && entry_left_first) || start_right) begin
+      base <= stored[BANK_PTR_W-1:0];
     end
   end
 
@@ -100,13 +83,12 @@ module cpd_est_predict
   logic     [PRED_PILOT_W-1:0] predict_pilot;
   logic                        predict_issue;
   logic                        predict_tail;
-  logic     [PRED_POINT_W-1:0] rom_point;
-  coef_t                       rom_coef;
   logic                        fetch_valid;
   logic                        fetch_first;
   logic                        fetch_last;
   logic     [PRED_POINT_W-1:0] fetch_point;
   complex_t                    fetch_value;
+  coef_t                       rom_coef;
   coef_t                       fetch_coef;
   logic                        product_valid;
   logic                        product_first;
@@ -118,7 +100,6 @@ module cpd_est_predict
   sum_t                        sum_q;
   sum_t                        total_i;
   sum_t                        total_q;
-  complex_t                    predicted     [VIRTUAL_SIDE];
 
   function automatic est_sample_t round_predict(input sum_t value);
     sum_t magnitude;
@@ -136,30 +117,61 @@ module cpd_est_predict
     end
   endfunction
 
-  // Points are built in write order, far to near on the left side
-  assign predict_issue = predict_active && !predict_tail;
-  assign rom_point = right_side ? predict_point : PRED_POINT_W'(VIRTUAL_SIDE - 1) - predict_point;
-  assign predict_done = predict_active && predict_tail && !fetch_valid && !product_valid;
+  assign predict_issue = busy && !predict_tail;
   assign total_i = (product_first ? '0 : sum_i) + sum_t'(product_i);
   assign total_q = (product_first ? '0 : sum_q) + sum_t'(product_q);
 
   cpd_est_pred_rom u_pred_rom (
-      .point(rom_point),
+      .point(predict_point),
       .pilot(predict_pilot),
       .coef (rom_coef)
   );
 
   always_ff @(posedge clk) begin
-    if (!rst_n || symbol_start || !predict_active) begin
+    if (!rst_n || symbol_start) begin
+      busy          <= 1'b0;
+      right_side    <= 1'b0;
+      left_armed    <= 1'b0;
+      left_count    <= '0;
       predict_point <= '0;
       predict_pilot <= '0;
       predict_tail  <= 1'b0;
       fetch_valid   <= 1'b0;
       product_valid <= 1'b0;
+      hold          <= 1'b0;
+      hold_count    <= '0;
     end else begin
       fetch_valid   <= predict_issue;
       product_valid <= fetch_valid;
-      if (predict_issue) begin
+
+      // Left side armed by its first continued point
+      if (entry_valid && entry_left_first) begin
+        left_armed <= 1'b1;
+        left_count <= '0;
+        hold       <= 1'b1;
+        hold_count <= stored;
+      end else if (entry_valid && entry_pilot && left_armed) begin
+        left_count <= left_count + 1'b1;
+        if (start_left) begin
+          left_armed <= 1'b0;
+        end
+      end else if (entry_valid && entry_right_first && left_armed) begin
+        left_armed <= 1'b0;
+        hold       <= 1'b0;
+      end
+
+      if (start_right) begin
+        hold       <= 1'b1;
+        hold_count <= stored;
+      end
+
+      if (start_left || start_right) begin
+        busy          <= 1'b1;
+        right_side    <= start_right;
+        predict_point <= '0;
+        predict_pilot <= '0;
+        predict_tail  <= 1'b0;
+      end else if (predict_issue) begin
         if (predict_pilot == PRED_PILOT_W'(PRED_PILOTS - 1)) begin
           predict_pilot <= '0;
           predict_point <= predict_point + 1'b1;
@@ -168,13 +180,18 @@ module cpd_est_predict
           predict_pilot <= predict_pilot + 1'b1;
         end
       end
+
+      if (product_valid && product_last && product_point == PRED_POINT_W'(VIRTUAL_SIDE - 1)) begin
+        busy <= 1'b0;
+        hold <= 1'b0;
+      end
     end
   end
 
   // Coefficient and pilot fetch
   always_ff @(posedge clk) begin
     if (predict_issue) begin
-      fetch_value <= pilot_centred[predict_pilot];
+      fetch_value <= pilot_value[predict_pilot];
       fetch_coef  <= rom_coef;
       fetch_first <= (predict_pilot == '0);
       fetch_last  <= (predict_pilot == PRED_PILOT_W'(PRED_PILOTS - 1));
@@ -194,12 +211,17 @@ module cpd_est_predict
     if (product_valid) begin
       sum_i <= total_i;
       sum_q <= total_q;
-      if (product_last) begin
-        predicted[product_point] <= '{i: round_predict(total_i), q: round_predict(total_q)};
-      end
     end
   end
 
-  assign read_value = predicted[read_point];
+  // ---------------------------------------------------------------------------
+  // Bank writes
+  // ---------------------------------------------------------------------------
+  // Point t lies t entries outwards from the pilot nearest the span end, so
+  // the left side counts down from the last of its eight slots.
+  assign point_slot = right_side ? base + BANK_PTR_W'(product_point) :
+                      base + BANK_PTR_W'(VIRTUAL_SIDE - 1) - BANK_PTR_W'(product_point);
+  assign point_valid = product_valid && product_last;
+  assign point_value = '{i: round_predict(total_i), q: round_predict(total_q)};
 
 endmodule
