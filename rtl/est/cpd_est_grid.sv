@@ -81,12 +81,12 @@ module cpd_est_grid
   anchor_t                left_edge;
   logic     [COUNT_W-1:0] pilots;
   logic                   left_done;
-  complex_t               history         [          HOLD];
+  complex_t               history           [          HOLD];
   pos_t                   newest_pos;
   pair_t                  left_pair_re;
   pair_t                  left_pair_im;
-  pair_t                  right_pair_re   [SLOPE_PILOTS-1];
-  pair_t                  right_pair_im   [SLOPE_PILOTS-1];
+  pair_t                  right_pair_re     [SLOPE_PILOTS-1];
+  pair_t                  right_pair_im     [SLOPE_PILOTS-1];
 
   anchor_t                plan_anchor_left;
   anchor_t                plan_anchor_right;
@@ -97,7 +97,7 @@ module cpd_est_grid
   logic     [COUNT_W-1:0] pilots_before;
   logic     [COUNT_W-1:0] pilots_now;
   logic                   left_pending;
-  complex_t               history_now     [          HOLD];
+  complex_t               history_now       [          HOLD];
   pos_t                   newest_now;
   pair_t                  product_re;
   pair_t                  product_im;
@@ -109,8 +109,8 @@ module cpd_est_grid
   pair_t                  held_sum_im;
   pair_t                  left_now_re;
   pair_t                  left_now_im;
-  pair_t                  right_now_re    [SLOPE_PILOTS-1];
-  pair_t                  right_now_im    [SLOPE_PILOTS-1];
+  pair_t                  right_now_re      [SLOPE_PILOTS-1];
+  pair_t                  right_now_im      [SLOPE_PILOTS-1];
   pair_t                  right_sum_re;
   pair_t                  right_sum_im;
 
@@ -249,38 +249,38 @@ module cpd_est_grid
   // ---------------------------------------------------------------------------
   // Sequencer
   // ---------------------------------------------------------------------------
-  state_e                     state;
-  logic                       accept;
-  logic                       plan_right;
-  logic                       plan_predict_left;
-  logic                       plan_predict_right;
-  logic    [     COUNT_W-1:0] real_total;
-  logic    [     COUNT_W-1:0] real_count;
-  logic    [      SIDE_W-1:0] side_count;
-  pos_t                       plan_first_pos;
-  pos_t                       plan_last_pos;
-  pair_t                      plan_left_re;
-  pair_t                      plan_left_im;
-  pair_t                      plan_right_re;
-  pair_t                      plan_right_im;
-  phase_t                     angle_left;
-  phase_t                     angle_right;
-  logic                       plan_short;
-  logic                       short_start;
-  pos_t                       short_distance;
-  extension_t                 slope_left;
-  extension_t                 slope_right;
-  logic                       divide_start;
-  logic                       divide_done;
-  extension_t                 divide_slope;
-  logic                       angle_ready;
-  logic    [BANK_COUNT_W-1:0] issued;
-  logic    [   SEG_CNT_W-1:0] segment_count;
-  logic                       room;
-  logic                       issue;
-  logic                       cordic_start;
-  logic                       cordic_done;
-  phase_t                     cordic_angle;
+  state_e                        state;
+  logic                          accept;
+  logic                          plan_right;
+  logic                          plan_predict_left;
+  logic                          plan_predict_right;
+  logic       [     COUNT_W-1:0] real_total;
+  logic       [     COUNT_W-1:0] real_count;
+  logic       [      SIDE_W-1:0] side_count;
+  pos_t                          plan_first_pos;
+  pos_t                          plan_last_pos;
+  pair_t                         plan_left_re;
+  pair_t                         plan_left_im;
+  pair_t                         plan_right_re;
+  pair_t                         plan_right_im;
+  phase_t                        angle_left;
+  phase_t                        angle_right;
+  logic                          plan_short;
+  logic                          short_start;
+  pos_t                          short_distance;
+  extension_t                    slope_left;
+  extension_t                    slope_right;
+  logic                          divide_start;
+  logic                          divide_done;
+  extension_t                    divide_slope;
+  logic                          angle_ready;
+  logic       [BANK_COUNT_W-1:0] issued;
+  logic       [   SEG_CNT_W-1:0] segment_count;
+  logic                          room;
+  logic                          issue;
+  logic                          cordic_start;
+  logic                          cordic_done;
+  phase_t                        cordic_angle;
 
   assign event_ready = (state == ST_IDLE) && (segment_count < SEG_CNT_W'(SEG_DEPTH));
   assign accept      = event_valid && event_ready;
@@ -459,12 +459,12 @@ module cpd_est_grid
   // ---------------------------------------------------------------------------
   // Write operations
   // ---------------------------------------------------------------------------
-  complex_t              op_value;
-  pos_t                  op_pos;
-  phase_t                op_angle;
-  logic     [DIST_W-1:0] op_distance;
-  extension_t            op_slope;
-  pos_t                  side_pos;
+  complex_t                op_value;
+  pos_t                    op_pos;
+  phase_t                  op_angle;
+  logic       [DIST_W-1:0] op_distance;
+  extension_t              op_slope;
+  pos_t                    side_pos;
 
   always_comb begin
     op_angle    = '0;
@@ -509,9 +509,9 @@ module cpd_est_grid
   // order of the factors does not change the extension.
   always_ff @(posedge clk) begin
     if (issue) begin
-      s1_value    <= op_value;
-      s1_pos      <= op_pos;
-      s1_slope    <= plan_short ? op_slope : EXT_W'($signed(op_angle)) * $signed({1'b0, grid_recip});
+      s1_value <= op_value;
+      s1_pos <= op_pos;
+      s1_slope <= plan_short ? op_slope : EXT_W'($signed(op_angle)) * $signed({1'b0, grid_recip});
       s1_distance <= op_distance;
     end
   end
@@ -520,19 +520,19 @@ module cpd_est_grid
   // Centring rotation exp(+j 2 pi tau m / 4096) at bin m = position - 1800,
   // plus the anchor's phase slope over its distance
   // ---------------------------------------------------------------------------
-  logic       [    BIN_W-1:0] turn;
-  phase_t                     extension;
-  phase_t                     centre_phase;
-  extension_t                 extension_wide;
-  logic       [WRITE_LAT-1:0] rot_valid;
-  entry_tag_t                 rot_tag   [WRITE_LAT];
-  logic       [WRITE_LAT-1:0] rot_first;
-  logic                       entry_valid;
-  complex_t                   entry_value;
-  logic                       entry_standout;
-  entry_tag_t                 entry_tag;
-  complex_t                   centred;
-  logic      [BANK_COUNT_W-1:0] stored;
+  logic       [       BIN_W-1:0] turn;
+  phase_t                        extension;
+  phase_t                        centre_phase;
+  extension_t                    extension_wide;
+  logic       [   WRITE_LAT-1:0] rot_valid;
+  entry_tag_t                    rot_tag        [WRITE_LAT];
+  logic       [   WRITE_LAT-1:0] rot_first;
+  logic                          entry_valid;
+  complex_t                      entry_value;
+  logic                          entry_standout;
+  entry_tag_t                    entry_tag;
+  complex_t                      centred;
+  logic       [BANK_COUNT_W-1:0] stored;
 
   assign turn = BIN_W'(TURN_W'(s1_pos - pos_t'(SPAN_CENTRE)) * TURN_W'(tau));
   assign extension_wide = s1_slope * $signed({1'b0, s1_distance}) + EXT_W'(1 << (RECIP_FRAC - 1));
@@ -612,11 +612,11 @@ module cpd_est_grid
   // ---------------------------------------------------------------------------
   // Span-end predictor
   // ---------------------------------------------------------------------------
-  logic                    hold;
-  logic [BANK_COUNT_W-1:0] hold_count;
-  logic                    point_valid;
-  logic [  BANK_PTR_W-1:0] point_slot;
-  complex_t                point_value;
+  logic                        hold;
+  logic     [BANK_COUNT_W-1:0] hold_count;
+  logic                        point_valid;
+  logic     [  BANK_PTR_W-1:0] point_slot;
+  complex_t                    point_value;
 
   cpd_est_predict u_predict (
       .clk                (clk),

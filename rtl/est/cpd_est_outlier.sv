@@ -50,10 +50,10 @@ module cpd_est_outlier
   typedef logic signed [OUT_DIFF_W-1:0] out_diff_t;
 
   typedef struct packed {
-    complex_t               value;
-    logic                   pilot;
-    logic                   eligible;
-    logic     [TAG_W-1:0]   tag;
+    complex_t         value;
+    logic             pilot;
+    logic             eligible;
+    logic [TAG_W-1:0] tag;
   } entry_t;
 
   // Saturate a rounded sum to the estimate width

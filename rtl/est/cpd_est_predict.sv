@@ -38,9 +38,9 @@ module cpd_est_predict
   // Pilot n of the predictor is the n-th pilot counted inwards from the span
   // end. The left side starts once its fourteenth pilot has left the rule,
   // because a replaced pilot leaves only with its final value.
-  complex_t                    recent       [PRED_PILOTS];
-  complex_t                    shifted      [PRED_PILOTS];
-  complex_t                    pilot_value  [PRED_PILOTS];
+  complex_t                    recent      [PRED_PILOTS];
+  complex_t                    shifted     [PRED_PILOTS];
+  complex_t                    pilot_value [PRED_PILOTS];
   logic                        left_armed;
   logic     [PRED_PILOT_W-1:0] left_count;
   logic                        start_left;
