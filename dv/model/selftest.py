@@ -237,6 +237,34 @@ def check_bt_arith():
           bt_eq.cell(5, 5, 1 << 17, 0, 1, 0)[2] == 255)
 
 
+def check_bt_span_end_outlier():
+    ws = c2.KL1 * 3
+    cfg = {"window_start": ws, "kmin": ws - 400, "kmax": ws + c2.KL1 + 400, "notches": []}
+    desc = {"exponent": 12, "gi128": False, "lidx": 0, "preamble": False}
+    g0 = (ws - c2.SPAN_MARGIN) % 48
+    span = np.arange(c2.SPAN_CELLS)
+    channel = 30000 * np.exp(-2j * np.pi * 8 * span / 4096.0)
+    grid = np.where((span + g0) % 48 == 0)[0]
+    zeros = np.zeros(c2.SPAN_CELLS, dtype=np.int64)
+    cls = np.full(c2.SPAN_CELLS, c2.CLS_DATA)
+
+    def estimate(tone_at):
+        pilots = channel.copy()
+        if tone_at is not None:
+            pilots[tone_at] += 42000 * np.exp(0.7j)
+        l_i = np.round(pilots.real).astype(np.int64)
+        l_q = np.round(pilots.imag).astype(np.int64)
+        out = bt_est.Estimator(cfg).interpolate(desc, zeros, zeros, l_i, l_q, cls, 48, g0, 0)
+        return out["h_i"] + 1j * out["h_q"]
+
+    # A tone among the predictor pilots must be replaced before the prediction reads it
+    clean = estimate(None)
+    worst = 0.0
+    for tone_at in (grid[9], grid[-10]):
+        worst = max(worst, np.max(np.abs(estimate(tone_at) - clean)))
+    check("bt_est_span_end_outlier", worst < 300, "largest change %.0f LSB" % worst)
+
+
 def check_bt_chain():
     ws = 128 * 150 - c2.KL1 // 2
     cfg = {"bw6": False, "gi128": False, "window_start": ws, "kmin": ws, "kmax": ws + c2.KL1 - 1,
@@ -960,6 +988,7 @@ def main():
     check_tuner_filter()
     check_bt_fft()
     check_bt_arith()
+    check_bt_span_end_outlier()
     check_bt_chain()
     check_bt_comb()
     check_bt_loop()
