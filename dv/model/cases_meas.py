@@ -137,23 +137,26 @@ def cp96_grid_case_list():
 # Ingress on continual pilot 96 near either end of the window
 # -----------------------------------------------------------------------------
 # The signal runs 400 carriers past both window ends, so the span ends are
-# predicted. The last case puts the pilot among the first two grid pilots of a
-# signal that starts at the window.
-CP96_EDGE_CASES = (("low", 104, 400), ("high", 3304, 400), ("high3140", 3140, 400),
-                   ("edge20", 20, 0))
+# predicted. The edge20 case puts the pilot among the first two grid pilots of a
+# signal that starts at the window. At window carrier 104 the pilot is the fifth
+# grid pilot of the segment, and the tone phase of the low case nearly cancels it,
+# so low_phase turns the tone by an eighth of a turn.
+CP96_EDGE_CASES = (("low", 104, 400, 0.0), ("high", 3304, 400, 0.0),
+                   ("high3140", 3140, 400, 0.0), ("edge20", 20, 0, 0.0),
+                   ("low_phase", 104, 400, 0.125))
 
 
 def cp96_edge_case_list():
     tone = c2.KL1 * 3 + 96
     meas = {"group": 48, "qam_log2": 12, "mer_avg": 2, "echo_avg": 2}
     cases = []
-    for number, (label, carrier, margin) in enumerate(CP96_EDGE_CASES):
+    for number, (label, carrier, margin, phase) in enumerate(CP96_EDGE_CASES):
         name = "meas_ingress_cp96_%s_gi64" % label
         twin = "meas_ingress_cp96_%s_twin_gi64" % label
         common = {"seed": 530 + number, "kinds": "D" * 12, "release": 2, "lead_in": 2,
                   "cfg": _cfg(tone - carrier, qam=4096, lmod=0, below=margin, above=margin)}
         cases += [
-            dict(common, name=name, chan={"snr_db": 35.0, "tones": [[tone, 10.0]]},
+            dict(common, name=name, chan={"snr_db": 35.0, "tones": [[tone, 10.0, phase]]},
                  meas=dict(meas, twin=twin, tone_carrier=tone)),
             dict(common, name=twin, chan={"snr_db": 35.0}, meas=meas),
         ]
