@@ -160,7 +160,7 @@ tests are listed with their reasons in `dv/known_issues.list`.
 | Weights on a static echo, per symbol (`top_fo_weights_echo40`, `top_fo_weights_echo8`) | Frequency-only, bit-exact. The median weight follows the groups (the per-group tests pass, 8.35 and 3.09 dB), but the symbol MER is set by the top 480 window carriers at the span end under the echo (14 to 33 dB there against 49 to 57 dB elsewhere), so the median weight sits 12.49 and 20.76 dB above the symbol MER (10 dB allowed) |
 | Weights after a channel change (`top_est2d_echo_midrun`, `top_fo_echo_step`, `est_noise_fall`) | On the symbol where an echo appears the two-dimensional residuals report the mixed channel 12 dB above its effect on the cells (13.3 dB gap), frequency-only cells read their group state as it stood at the symbol start and the CP reference holds the grid residuals back (21.91 dB gap on a sudden echo), and frequency-only weights trail an 18 dB fall of the noise by up to 11.6 dB (10 dB allowed) |
 | Weights next to ingress on a grid pilot | A tone 10 dB below a data cell on a scattered pilot raises the noise of its own group (`top_fo_weights_ingress_sp`), but on the symbols with that pilot on the grid the frequency filter spreads the tone into the neighbouring groups, whose weights read 11 to 30 dB above their MER (seen in the model and in that test's cells, not checked by a test) |
-| Ingress on CP 96 near a span end (`top_meas_ingress_cp96_low`, `_edge20`) | Bit-exact with the model. The outlier rule runs ahead of the span-end prediction, so the cells outside the tone's group stay within 0.04 dB of the case without the tone at carriers 104, 3140 and 3304. At carrier 104 the median weight of one later group (span carriers 2592 to 2639) still moves by 1.50 dB (1 dB allowed), in its noise variance and not in its estimate; the cause is not isolated. A pilot among the first two grid pilots of a segment is never replaced, so with the tone at carrier 20 and the signal ending at the window the symbols with the pilot on the grid lose up to 8.69 dB |
+| Ingress on CP 96 near a span end (`top_meas_ingress_cp96_low`, `_low_phase`, `_edge20`) | Bit-exact with the model. The outlier rule runs ahead of the span-end prediction, so the cells outside the tone's group stay within 0.04 dB of the case without the tone at carriers 104, 3140 and 3304. The pilot at carrier 104 is the fifth grid pilot of its segment and one of the five that set the left phase step, so at most tone phases (seven of eight in the model) the bent step hides it from the rule and the span end carries the tone: with the tone turned by 1/8 turn the symbols with the pilot on the grid read 2.79 to 6.46 dB. At carrier 104 the median weight of one later group (span carriers 2592 to 2639) still moves by 1.50 dB (1 dB allowed), in its noise variance and not in its estimate; the cause is not isolated. A pilot among the first two grid pilots of a segment is never replaced, so with the tone at carrier 20 and the signal ending at the window the symbols with the pilot on the grid lose up to 8.69 dB |
 | Relock in two-dimensional mode (`top_est2d_auto_lock_loss`) | Bit-exact with the model. After the gap, the restart and the relock, the last two data symbols of the run reach 43.94 and 39.74 dB. Without the AGC gears at the restart they measure 53.18 and 54.09 dB, so the gears are the cause, which is not analysed further |
 | Window after the clock loop settles (model self-test `bt_auto_loops_settle`) | The clean 20 ppm run settles its word and rate, but its last window lies 0.225 sample from the signal against the check's 0.05. The loops close at the first boundary in FRAME, and the clock loop keeps the static delay found at its reference, which the loop section allows up to half a sample |
 | Look-ahead bound next to a replaced pilot (design review T3) | The estimator section's bound of 11·P cells exceeds the 1,024-cell line at P = 96, where the line stops its input. The outlier unit test reaches 10·P. Whether 11·P occurs is not settled |
