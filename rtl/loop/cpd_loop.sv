@@ -113,6 +113,7 @@ module cpd_loop
   sum_t drift_high_q;
   logic drift_low_used;
   logic drift_high_used;
+  logic frame_load_ahead;
   logic frame_load;
   coarse_a_t coarse_a;
   coarse_b_t coarse_b;
@@ -144,6 +145,7 @@ module cpd_loop
       .cp_sign     (rot_sign),
       .cp_low      (rot_low),
       .cp_span     (rot_span),
+      .frame_load_ahead(frame_load_ahead),
       .frame_load  (frame_load),
       .ramp_start  (half_done),
       .ramp_apply  (ramp_apply),
@@ -380,6 +382,7 @@ module cpd_loop
       .slip_count      (loop.slip_count),
       .frame_woff      (track_frame_woff),
       .frame_phase     (),
+      .frame_load_ahead(frame_load_ahead),
       .frame_load      (frame_load),
       .track_valid     (track_valid),
       .track_seq       (track_seq),

@@ -14,10 +14,7 @@ module cpd_loop_clock
     input logic                    bw6,
     input logic                    last_gi128,
     input logic                    clock_lock,
-    // The last two stages belong to the filters and the post
-    /* verilator lint_off UNUSEDSIGNAL */
-    input logic [TRACK_STAGES-1:0] stage,
-    /* verilator lint_on UNUSEDSIGNAL */
+    input logic                    start,
 
     // Snapshot of the pass
     input logic      run_update,
@@ -59,6 +56,7 @@ module cpd_loop_clock
     // Window offset of the last slope update, the frame of the next pass
     output woff_t  frame_woff,
     output phase_t frame_phase,
+    output logic   frame_load_ahead,
     output logic   frame_load
 );
 
@@ -68,6 +66,24 @@ module cpd_loop_clock
 
   localparam logic signed [TAU_W:0] TAU_MAX = (TAU_W + 1)'(2 ** (TAU_W - 1) - 1);
   localparam logic signed [TAU_W:0] TAU_MIN = -TAU_MAX - 1'sb1;
+
+  // The last two stages belong to the filters and the post
+  localparam int unsigned CLOCK_STAGES = TRACK_STAGES - 2;
+
+  // ---------------------------------------------------------------------------
+  // Step sequence
+  // ---------------------------------------------------------------------------
+  logic [CLOCK_STAGES-1:0] stage;
+
+  // The loop keeps its own copy of the stages, apart from the carrier's,
+  // to split the enable fanout.
+  (* keep *) always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      stage <= '0;
+    end else begin
+      stage <= {stage[CLOCK_STAGES-2:0], start};
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // Walk towards the signal before the reference
@@ -316,8 +332,19 @@ module cpd_loop_clock
   // the next pass.
   phase_t previous_frame;
 
+  // The frame load is decoded a clock ahead, from the stable snapshot flags
+  assign frame_load_ahead = stage[1] && run_update && run_slope;
+
   always_ff @(posedge clk) begin
-    if (stage[2] && run_update && run_slope) begin
+    if (!rst_n) begin
+      frame_load <= 1'b0;
+    end else begin
+      frame_load <= frame_load_ahead;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (frame_load) begin
       previous_slope <= run_slope_value;
       slope_seq      <= run_seq;
     end
@@ -442,7 +469,7 @@ module cpd_loop_clock
     if (!rst_n) begin
       previous_woff  <= '0;
       previous_frame <= '0;
-    end else if (stage[2] && run_update && run_slope) begin
+    end else if (frame_load) begin
       previous_woff  <= run_woff;
       previous_frame <= run_raw_cpe - run_cpe;
     end
@@ -450,7 +477,6 @@ module cpd_loop_clock
 
   assign frame_woff  = previous_woff;
   assign frame_phase = previous_frame;
-  assign frame_load  = stage[2] && run_update && run_slope;
 
   // Stage 5: window error and slip
 

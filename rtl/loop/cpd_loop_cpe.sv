@@ -20,6 +20,7 @@ module cpd_loop_cpe
     input  logic        cp_low,
     input  span_t       cp_span,
     // the pass in the store becomes the frame of the pilot drift
+    input  logic        frame_load_ahead,
     input  logic        frame_load,
     // framed slope of the pass for the CPE's ramp removal
     input  logic        ramp_start,
@@ -185,9 +186,28 @@ module cpd_loop_cpe
     end
   end
 
+  // One load copy per lane group, each kept apart, because a single enable
+  // over every frame pilot is too slow.
+  logic [GROUPS-1:0] frame_group_load;
+
+  for (genvar group = 0; group < GROUPS; group++) begin : g_frame_load
+    logic load;
+
+    (* keep *)
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        load <= 1'b0;
+      end else begin
+        load <= frame_load_ahead;
+      end
+    end
+
+    assign frame_group_load[group] = load;
+  end
+
   always_ff @(posedge clk) begin
-    if (frame_load) begin
-      for (int slot = 0; slot < CP_SLOTS; slot++) begin
+    for (int slot = 0; slot < CP_SLOTS; slot++) begin
+      if (frame_group_load[slot>>LANE_W]) begin
         pilot_i[slot] <= slot_i[slot];
         pilot_q[slot] <= slot_q[slot];
       end

@@ -63,6 +63,7 @@ module cpd_loop_track
     // Window offset of the last slope update, the frame of the next pass
     output woff_t  frame_woff,
     output phase_t frame_phase,
+    output logic   frame_load_ahead,
     output logic   frame_load,
 
     // Loop state
@@ -315,7 +316,7 @@ module cpd_loop_track
       .bw6               (bw6),
       .last_gi128        (last_gi128),
       .clock_lock        (clock_lock),
-      .stage             (stage),
+      .start             (start),
       .run_update        (run_update),
       .run_reference     (run_reference),
       .run_slope         (run_slope),
@@ -349,6 +350,7 @@ module cpd_loop_track
       .jump_value        (jump_value),
       .frame_woff        (frame_woff),
       .frame_phase       (frame_phase),
+      .frame_load_ahead  (frame_load_ahead),
       .frame_load        (frame_load)
   );
 
