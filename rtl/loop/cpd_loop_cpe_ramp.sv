@@ -30,38 +30,40 @@ module cpd_loop_cpe_ramp
     output logic                       busy
 );
 
-  localparam int unsigned TURN_SLOPE_W = PHASE_W + 2;
-
   typedef logic signed [RAMP_GAIN_W-1:0] gain_t;
   typedef logic signed [RAMP_PRODUCT_W-1:0] product_t;
   typedef logic signed [TURN_GAP_W-1:0] gap_t;
-  typedef logic signed [TURN_SLOPE_W-1:0] turn_slope_t;
 
   // ---------------------------------------------------------------------------
   // Slope turn from the coarse timing
   // ---------------------------------------------------------------------------
-  gap_t        step_scaled;
-  gap_t        coarse_scaled;
-  gap_t        frame_position;
-  gap_t        gap;
-  gap_t        gap_bound;
-  logic        turn_valid;
-  logic        turn_apply;
-  logic        turn_down;
-  logic        turn_up;
-  phase_t      turn_slope;
-  turn_slope_t turned_slope;
+  localparam gain_t TURN_GAIN = gain_t'(2 ** PHASE_W) * gain_t'(RAMP_GAIN);
 
-  // The coarse sums and the window offsets are final five clocks before start, so
-  // the frame position runs freely through two registers to keep the products apart.
+  gap_t   step_scaled;
+  gap_t   coarse_scaled;
+  gap_t   frame_position;
+  gap_t   gap_bound;
+  gap_t   turn_upper;
+  gap_t   turn_lower;
+  logic   turn_valid;
+  logic   turn_apply;
+  phase_t turn_slope;
+  gap_t   turn_product;
+  gain_t  slope_gain;
+
+  // The coarse sums and the window offsets are final five clocks before start,
+  // so the turn bounds run freely through three registers to keep the products
+  // apart. The slope is then compared as its product with B against the frame
+  // position plus or minus the bound, which cannot overflow the gap width.
+  assign gap_bound = gap_t'({1'b0, coarse_b}) <<< (PHASE_W - 1);
+
   always_ff @(posedge clk) begin
     step_scaled    <= gap_t'(step_woff) * gap_t'(SLIP_UNIT);
     coarse_scaled  <= gap_t'(coarse_a) * gap_t'(4 * SLIP_UNIT);
     frame_position <= coarse_scaled - step_scaled * gap_t'({1'b0, coarse_b});
+    turn_upper     <= frame_position + gap_bound;
+    turn_lower     <= frame_position - gap_bound;
   end
-
-  assign gap       = gap_t'(slope) * gap_t'({1'b0, coarse_b}) - frame_position;
-  assign gap_bound = gap_t'({1'b0, coarse_b}) <<< (PHASE_W - 1);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -73,21 +75,14 @@ module cpd_loop_cpe_ramp
 
   always_ff @(posedge clk) begin
     if (start) begin
-      turn_apply <= apply;
-      turn_slope <= slope;
-      turn_down  <= gap > gap_bound;
-      turn_up    <= gap < -gap_bound;
+      turn_apply   <= apply;
+      turn_slope   <= slope;
+      turn_product <= gap_t'(slope) * gap_t'({1'b0, coarse_b});
     end
   end
 
-  always_comb begin
-    turned_slope = turn_slope_t'(turn_slope);
-    if (turn_down) begin
-      turned_slope = turned_slope - turn_slope_t'(2 ** PHASE_W);
-    end else if (turn_up) begin
-      turned_slope = turned_slope + turn_slope_t'(2 ** PHASE_W);
-    end
-  end
+  // A turned slope moves the gain by one turn times the ramp gain
+  assign slope_gain = gain_t'(turn_slope) * gain_t'(RAMP_GAIN);
 
   // ---------------------------------------------------------------------------
   // Ramp gain and scan
@@ -103,7 +98,15 @@ module cpd_loop_cpe_ramp
 
   always_ff @(posedge clk) begin
     if (turn_valid) begin
-      gain <= turn_apply ? gain_t'(turned_slope) * gain_t'(RAMP_GAIN) : gain_t'(0);
+      if (!turn_apply) begin
+        gain <= '0;
+      end else if (turn_product > turn_upper) begin
+        gain <= slope_gain - TURN_GAIN;
+      end else if (turn_product < turn_lower) begin
+        gain <= slope_gain + TURN_GAIN;
+      end else begin
+        gain <= slope_gain;
+      end
     end
   end
 
