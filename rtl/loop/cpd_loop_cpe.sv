@@ -243,6 +243,39 @@ module cpd_loop_cpe
     end
   end
 
+  // The slot selects drive every lane read, so each lane keeps two copies of
+  // the scan counter, one for the pass values and one for the frame values.
+  localparam int unsigned SELECT_COPIES = 2;
+
+  logic [SELECT_COPIES-1:0] select_active[LANES];
+  logic [      GROUP_W-1:0] select_group [LANES][SELECT_COPIES];
+
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_select_lane
+    for (genvar copy = 0; copy < SELECT_COPIES; copy++) begin : g_copy
+      logic               active;
+      logic [GROUP_W-1:0] group;
+
+      (* keep *)
+      always_ff @(posedge clk) begin
+        if (!rst_n) begin
+          active <= 1'b0;
+          group  <= '0;
+        end else if (pass_end) begin
+          active <= 1'b1;
+          group  <= '0;
+        end else if (active) begin
+          if (group == last_group) begin
+            active <= 1'b0;
+          end
+          group <= group + 1'b1;
+        end
+      end
+
+      assign select_active[lane][copy] = active;
+      assign select_group[lane][copy]  = group;
+    end
+  end
+
   // The count is final one clock after the last beat, and the products use
   // the factor two clocks later, so it is registered to keep the adder out of
   // the multiplier path.
@@ -279,20 +312,28 @@ module cpd_loop_cpe
       read_first <= (scan_group == '0);
       read_last  <= (scan_group == last_group);
       read_group <= scan_group;
-      for (int lane = 0; lane < LANES; lane++) begin
-        read_live[lane]       <= COUNT_W'({scan_group, LANE_W'(lane)}) < count;
-        read_power[lane]      <= slot_power[{scan_group, LANE_W'(lane)}];
-        read_low[lane]        <= slot_low[{scan_group, LANE_W'(lane)}];
-        read_i[lane]          <= slot_i[{scan_group, LANE_W'(lane)}];
-        read_q[lane]          <= slot_q[{scan_group, LANE_W'(lane)}];
-        read_frame_i[lane]    <= slot_frame_i[{scan_group, LANE_W'(lane)}];
-        read_frame_q[lane]    <= slot_frame_q[{scan_group, LANE_W'(lane)}];
-        read_pilot_i[lane]    <= pilot_i[{scan_group, LANE_W'(lane)}];
-        read_pilot_q[lane]    <= pilot_q[{scan_group, LANE_W'(lane)}];
-        read_pilot_keep[lane] <= pilot_keep[{scan_group, LANE_W'(lane)}];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int lane = 0; lane < LANES; lane++) begin
+      if (select_active[lane][0]) begin
+        read_live[lane]       <= COUNT_W'({select_group[lane][0], LANE_W'(lane)}) < count;
+        read_power[lane]      <= slot_power[{select_group[lane][0], LANE_W'(lane)}];
+        read_low[lane]        <= slot_low[{select_group[lane][0], LANE_W'(lane)}];
+        read_i[lane]          <= slot_i[{select_group[lane][0], LANE_W'(lane)}];
+        read_q[lane]          <= slot_q[{select_group[lane][0], LANE_W'(lane)}];
+        read_pilot_keep[lane] <= pilot_keep[{select_group[lane][0], LANE_W'(lane)}];
+      end
+      if (select_active[lane][1]) begin
+        read_frame_i[lane] <= slot_frame_i[{select_group[lane][1], LANE_W'(lane)}];
+        read_frame_q[lane] <= slot_frame_q[{select_group[lane][1], LANE_W'(lane)}];
+        read_pilot_i[lane] <= pilot_i[{select_group[lane][1], LANE_W'(lane)}];
+        read_pilot_q[lane] <= pilot_q[{select_group[lane][1], LANE_W'(lane)}];
       end
     end
   end
+
 
   // Lane products
   logic                          lane_valid;
