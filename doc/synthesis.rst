@@ -202,7 +202,8 @@ it).
 
 The following table gives the worst setup slack in ns at the slow corner after the fanout
 repair. "Before" is the revision preceding the timing edits that the table names and "after" is
-the revision with them, which the run of section 5 contains. The register columns give the worst path that starts at a register.
+the revision with them. The run of section 5 contains the after revision of every module
+except ``cpd_loop``. The register columns give the worst path that starts at a register.
 
 ================== ============= ============= ============= ============= ==========================
 Module             Before, all   Before, regs  After, all    After, regs   Worst path after
@@ -212,6 +213,7 @@ Module             Before, all   Before, regs  After, all    After, regs   Worst
 ``cpd_loop_atan``  3.51          3.51          3.77          3.77          step copy to ``work_y``
 ``cpd_est_hold``   0.34          0.34          1.14          1.14          rotator table
 ``cpd_fe``         -4.05         -1.07         -4.33         -0.44         AGC ``acc`` to ``error``
+``cpd_loop``       -10.26        -10.26        -10.23        -10.23        scan counter to ``read_i``
 ================== ============= ============= ============= ============= ==========================
 
 In ``cpd_est_back`` the failing endpoints fall from 1,313 to 338. The window registers have
@@ -255,6 +257,23 @@ and no path from ``rst_n`` is among the 10 worst at either corner. The worst pat
 port (the AGC settings) and assumes 4.1 ns outside the module, while the register file
 drives it from a register. The worst register path runs through the AGC loop from ``acc`` to
 ``error``. The fast corner has 3.72 ns after the repair.
+
+In ``cpd_loop`` the frame load of the clock loop (stage 2 of a pass with an update and a
+slope) enabled every frame pilot of the CPE through one gate. In the run of section 5 that
+gate had 694 loads and set the worst path of the unit, from the stage register into
+``fast_clock_seq``. The clock loop keeps its own copy of the stage register and registers
+the frame load from stage 1, where the snapshot flags are already final, and the CPE
+registers one copy of it per lane group. The turn stage of the CPE ramp registers the
+product of the slope and B, and a clock later compares it with the frame position plus and
+minus the bound, which are registered while the coarse sums are final. Every register is
+loaded with the same value at the same clock as before. The failing endpoints at the slow
+corner go from 1,000 to 1,024, and the fast corner has 3.66 ns before and 3.67 ns after.
+
+Neither revision shows the clock loop among its worst paths, because the standalone run of
+``cpd_loop`` is led by the CPE scan counter. Its slot select drives every lane read and is
+left with 896 loads after the repair. Each lane read therefore takes its select and enable
+from two copies of the scan counter of its own, one for the pass values and one for the
+frame values. These copies are not contained in the after figures of the table.
 
 Gate-level simulation
 ---------------------
