@@ -450,8 +450,9 @@ Branch sums v_m               9 to 12   none
 Weights w_m                   9 to 12   none
 Terms v_m w_m                 10 to 13  2 (22 x 18), time-shared over the branches
 Interpolated sample y         14        none
-AGC gain and limit            15        2 (22 x 17), shared below
-Output, AGC power error       16        the 2 of the gain
+AGC loop gain and limit       15        2 (22 x 17)
+AGC held gain and limit       15        2 (22 x 17), shared below
+Output, AGC power error       16        the 2 of the held gain
 Clip decision                 16        none
 AGC loop step                 17        1 (16 x 17)
 AGC loop update               18        none
@@ -462,7 +463,7 @@ phase step, from one table and one multiplier. Their rows give the latest clocks
 when samples are exactly four clocks apart. After a reset they hold the terms of phase 0. Because samples are at least four
 clocks apart, the IQ stage serves its correction and loop products from the same two
 multipliers, the mixer forms the products of c_I a clock before those of c_Q on two
-multipliers, which take both parts from one register of the IQ stage, and the AGC serves its gain and power products from two multipliers.
+multipliers, which take both parts from one register of the IQ stage, and the AGC serves its held-gain and power products from two multipliers.
 Bound assertions check that no two of these steps fall in one clock. The delay line of the
 resampler holds still while the four branch operands are loaded, so the pair sums and
 differences are formed from the line as each operand is loaded.
@@ -524,9 +525,15 @@ Test                       Stimulus and figure
                            outputs 2048 to 3071 and every later block must be settled
 ``fe_agc_gear_m6``         Same at 256 LSBs (6 dB below)
 ``fe_agc_gear_p6``         Same at 1024 LSBs (6 dB above)
+``fe_agc_manual_m3``       Register reset values in manual mode, noise at 362 LSBs (3 dB
+                           below). The mean output power over every symbol period from
+                           the second window start on must be settled
+``fe_agc_manual_m18``      Same at 64 LSBs with ``man_timing`` 1000 and GI 1/128
+``fe_agc_manual_p6``       Same at 1024 LSBs with ``man_timing`` 4000
 ``fe_agc_clip``            Gain 4.9 in override, clip events against the model
 ``fe_override``            Override values in the status and in the output
-``fe_freeze``              Frozen estimates stay fixed while the stimulus changes
+``fe_freeze``              Frozen estimates stay fixed while the stimulus changes, from
+                           the first window start after the freeze
 ``fe_auto_8m``             Automatic mode. About 60 corrections posted 30 to 330 outputs
                            ahead with random words, steps and, in two of three, position
                            steps from -1 to +2 input samples, and about 20 late word-only
