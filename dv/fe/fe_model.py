@@ -136,7 +136,7 @@ class FrontEnd:
         self.phase_acc = cfg.iq_phase_value << 23
         self.theta = 0
         self.agc_acc = cfg.agc_gain_value << 16
-        self.hold_gain = cfg.agc_gain_value
+        self.out_gain = cfg.agc_gain_value
         self.line = [(0, 0)] * 8
         self.wait = 4
         self.frac = 0
@@ -242,24 +242,32 @@ class FrontEnd:
         return result
 
     # AGC
-    def agc(self, sample):
-        cfg = self.cfg
-        gain = cfg.agc_gain_value if cfg.agc_override else self.agc_acc >> 16
-        n = len(self.outputs)
-        period = 4096 + (32 if cfg.gi128 else 64)
-        if n >= cfg.man_timing and (n - cfg.man_timing) % period == 0:
-            self.hold_gain = gain
-        out_gain = self.hold_gain if cfg.manual else gain
-        loop = []
+    def scale(self, sample, gain):
         out = []
         clipped = False
-        for part in range(2):
-            loop.append(sat(rnd(sample[part] * gain, 16), 16))
-            value = rnd(sample[part] * out_gain, 16)
+        for n in range(2):
+            value = rnd(sample[n] * gain, 16)
             limited = sat(value, 16)
             clipped |= limited != value
             out.append(limited)
+        return out, clipped
+
+    def agc(self, sample):
+        cfg = self.cfg
+        count = len(self.outputs)
+        gain = cfg.agc_gain_value if cfg.agc_override else self.agc_acc >> 16
+
+        # output gain, held over each manual window
+        period = 4096 + (32 if cfg.gi128 else 64)
+        if not cfg.manual:
+            self.out_gain = gain
+        elif count >= cfg.man_timing and (count - cfg.man_timing) % period == 0:
+            self.out_gain = gain
+        out, clipped = self.scale(sample, self.out_gain)
         self.clips += clipped
+
+        # loop on its own scaled sample
+        loop, _ = self.scale(sample, gain)
         power = loop[0] * loop[0] + loop[1] * loop[1]
         target = cfg.agc_target
         shift = 2 * (target.bit_length() - 1) if target else 0
@@ -269,7 +277,7 @@ class FrontEnd:
         elif not cfg.agc_freeze:
             # fast gears over the first outputs of a run
             loop_shift = cfg.agc_shift
-            gear = n // AGC_GEAR_OUTPUTS
+            gear = count // AGC_GEAR_OUTPUTS
             if gear < AGC_GEARS:
                 loop_shift = min(loop_shift, AGC_GEAR_SHIFT + AGC_GEAR_STEP * gear)
             self.agc_acc = max(1 << 16, min((1 << 32) - 1,
@@ -287,7 +295,7 @@ class FrontEnd:
     def agc_status(self):
         cfg = self.cfg
         if cfg.manual:
-            return self.hold_gain
+            return self.out_gain
         return cfg.agc_gain_value if cfg.agc_override else self.agc_acc >> 16
 
     def push(self, sample, word=None, step=None):
