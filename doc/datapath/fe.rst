@@ -451,8 +451,8 @@ Weights w_m                   9 to 12   none
 Terms v_m w_m                 10 to 13  2 (22 x 18), time-shared over the branches
 Interpolated sample y         14        none
 AGC loop gain and limit       15        2 (22 x 17)
-AGC held gain and limit       15        2 (22 x 17), shared below
-Output, AGC power error       16        the 2 of the held gain
+AGC held gain and limit       15        2 (22 x 17)
+Output, AGC power error       16        2 (16 x 16)
 Clip decision                 16        none
 AGC loop step                 17        1 (16 x 17)
 AGC loop update               18        none
@@ -462,8 +462,8 @@ The NCO terms of a sample are prepared in the three clocks after the previous sa
 phase step, from one table and one multiplier. Their rows give the latest clocks, reached
 when samples are exactly four clocks apart. After a reset they hold the terms of phase 0. Because samples are at least four
 clocks apart, the IQ stage serves its correction and loop products from the same two
-multipliers, the mixer forms the products of c_I a clock before those of c_Q on two
-multipliers, which take both parts from one register of the IQ stage, and the AGC serves its held-gain and power products from two multipliers.
+multipliers, and the mixer forms the products of c_I a clock before those of c_Q on two
+multipliers, which take both parts from one register of the IQ stage.
 Bound assertions check that no two of these steps fall in one clock. The delay line of the
 resampler holds still while the four branch operands are loaded, so the pair sums and
 differences are formed from the line as each operand is loaded.

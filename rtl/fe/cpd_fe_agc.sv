@@ -119,17 +119,8 @@ module cpd_fe_agc
   logic         [   SHIFT4_W-1:0] gear_shift;
   logic         [   SHIFT4_W-1:0] step_shift;
 
-  // The held-gain products and the squares take turns on two multipliers.
-  // Samples are at least four clocks apart, so in_valid and level_valid never
-  // meet, and the select is the registered level_valid rather than the
-  // in_valid port. The loop gain has multipliers of its own to keep the
-  // accumulator off the squares' path.
-  left_t                          left_i;
-  right_t                         right_i;
-  left_t                          left_q;
-  right_t                         right_q;
-  product_t                       shared_i;
-  product_t                       shared_q;
+  product_t                       hold_product_i;
+  product_t                       hold_product_q;
 
   logic         [ BLOCK_LOG2-1:0] block_count;
   logic         [BLOCK_SUM_W-1:0] block_sum;
@@ -190,24 +181,10 @@ module cpd_fe_agc
   assign loop_rounded_i = round_shift(wide_t'(loop_product_i), OUT_SHIFT);
   assign loop_rounded_q = round_shift(wide_t'(loop_product_q), OUT_SHIFT);
 
-  always_comb begin
-    if (level_valid) begin
-      left_i  = left_t'(loop_i);
-      right_i = right_t'(loop_i);
-      left_q  = left_t'(loop_q);
-      right_q = right_t'(loop_q);
-    end else begin
-      left_i  = in_i;
-      right_i = $signed({1'b0, hold_gain});
-      left_q  = in_q;
-      right_q = $signed({1'b0, hold_gain});
-    end
-  end
-
-  assign shared_i       = left_i * right_i;
-  assign shared_q       = left_q * right_q;
-  assign hold_rounded_i = round_shift(wide_t'(shared_i), OUT_SHIFT);
-  assign hold_rounded_q = round_shift(wide_t'(shared_q), OUT_SHIFT);
+  assign hold_product_i = left_t'(in_i) * right_t'($signed({1'b0, hold_gain}));
+  assign hold_product_q = left_t'(in_q) * right_t'($signed({1'b0, hold_gain}));
+  assign hold_rounded_i = round_shift(wide_t'(hold_product_i), OUT_SHIFT);
+  assign hold_rounded_q = round_shift(wide_t'(hold_product_q), OUT_SHIFT);
 
   always_ff @(posedge clk) begin
     if (in_valid) begin
@@ -230,9 +207,10 @@ module cpd_fe_agc
 
   // The loop closes in four clocks. The squares are taken from the loop
   // product while the output moves to its register, which frees a clock for
-  // the step multiply.
-  assign square_i     = square_t'(shared_i);
-  assign square_q     = square_t'(shared_q);
+  // the step multiply. They have multipliers of their own, because a shared
+  // 22 x 17 pair with its operand select does not close this stage.
+  assign square_i     = loop_i * loop_i;
+  assign square_q     = loop_q * loop_q;
   assign power_sum    = {1'b0, square_i[POWER_SUM_W-1:0]} + {1'b0, square_q[POWER_SUM_W-1:0]};
   assign level_over_i = level_use_loop ? loop_over_i : hold_over_i;
   assign level_over_q = level_use_loop ? loop_over_q : hold_over_q;
