@@ -150,8 +150,8 @@ module cpd_fe_agc
   // ---------------------------------------------------------------------------
   // Loop gain and manual window starts
   // ---------------------------------------------------------------------------
-  assign loop_gain = override ? gain_value : acc[AGC_ACC_W-1-:GAIN_W];
-  assign gain      = manual ? hold_gain : loop_gain;
+  assign loop_gain    = override ? gain_value : acc[AGC_ACC_W-1-:GAIN_W];
+  assign gain         = manual ? hold_gain : loop_gain;
 
   // In manual mode the output keeps one gain from one FFT window start to the
   // next. The output that starts a window takes the loop product, whose gain
@@ -231,7 +231,7 @@ module cpd_fe_agc
   // ---------------------------------------------------------------------------
 
   // Only the low bits of the shifted error reach the multiplier, because the
-  // clamp was decided with the error itself.
+  // clamp was decided from the power in the stage before.
   assign scaled    = norm_t'((scaled_t'(error) <<< AGC_ERR_FRAC) >>> norm_shift);
   assign norm      = error_low ? NORM_MIN : scaled;
   assign step_full = left_t'($signed({1'b0, error_gain})) * right_t'(norm);
