@@ -321,11 +321,12 @@ so every symbol is scaled by one gain even while the gears run. It is loaded wit
 
    n = \texttt{man\_timing} + m\,(4096 + N_g), \qquad m = 0, 1, \ldots
 
-where N_g is 32 with ``cfg.gi128`` set and 64 otherwise. Output n itself uses the new g_o.
-The outputs before ``man_timing`` keep the gain loaded during the reset. With ``man_timing`` below 4096 + Ng
-the gears end before the second window starts, so the first symbol is scaled by the preset
-gain and every later one by a gain that has settled. An override or a freeze in manual mode
-therefore reaches the output at the next window start.
+where N_g is 32 with ``cfg.gi128`` set and 64 otherwise. Output n itself uses the new g_o,
+and the outputs before ``man_timing`` keep the gain loaded during the reset. An override or
+a freeze in manual mode reaches the output at the next window start. The second window
+starts at output 4096 + Ng or later, after the gears have ended, so every symbol from the
+second on is scaled by a gain that has settled. With ``man_timing`` 0 the first symbol keeps
+the preset gain.
 
 ``agc_settled`` is decided on blocks of 1024 outputs counted from the reset. At the end of a
 block the mean power M (the sum of o'_I² + o'_Q² over the block, shifted right by 10) is
