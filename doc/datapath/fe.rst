@@ -321,11 +321,12 @@ so every symbol is scaled by one gain even while the gears run. It is loaded wit
 
    n = \texttt{man\_timing} + m\,(4096 + N_g), \qquad m = 0, 1, \ldots
 
-where N_g is 32 with ``cfg.gi128`` set and 64 otherwise. Output n itself uses the new g_o.
-The outputs before ``man_timing`` keep the gain loaded during the reset. With ``man_timing`` below 4096 + Ng
-the gears end before the second window starts, so the first symbol is scaled by the preset
-gain and every later one by a gain that has settled. An override or a freeze in manual mode
-therefore reaches the output at the next window start.
+where N_g is 32 with ``cfg.gi128`` set and 64 otherwise. Output n itself uses the new g_o,
+and the outputs before ``man_timing`` keep the gain loaded during the reset. An override or
+a freeze in manual mode reaches the output at the next window start. The second window
+starts at output 4096 + Ng or later, after the gears have ended, so every symbol from the
+second on is scaled by a gain that has settled. With ``man_timing`` 0 the first symbol keeps
+the preset gain.
 
 ``agc_settled`` is decided on blocks of 1024 outputs counted from the reset. At the end of a
 block the mean power M (the sum of o'_I² + o'_Q² over the block, shifted right by 10) is
@@ -451,8 +452,8 @@ Weights w_m                   9 to 12   none
 Terms v_m w_m                 10 to 13  2 (22 x 18), time-shared over the branches
 Interpolated sample y         14        none
 AGC loop gain and limit       15        2 (22 x 17)
-AGC held gain and limit       15        2 (22 x 17), shared below
-Output, AGC power error       16        the 2 of the held gain
+AGC held gain and limit       15        2 (22 x 17)
+Output, AGC power error       16        2 (16 x 16)
 Clip decision                 16        none
 AGC loop step                 17        1 (16 x 17)
 AGC loop update               18        none
@@ -462,8 +463,8 @@ The NCO terms of a sample are prepared in the three clocks after the previous sa
 phase step, from one table and one multiplier. Their rows give the latest clocks, reached
 when samples are exactly four clocks apart. After a reset they hold the terms of phase 0. Because samples are at least four
 clocks apart, the IQ stage serves its correction and loop products from the same two
-multipliers, the mixer forms the products of c_I a clock before those of c_Q on two
-multipliers, which take both parts from one register of the IQ stage, and the AGC serves its held-gain and power products from two multipliers.
+multipliers, and the mixer forms the products of c_I a clock before those of c_Q on two
+multipliers, which take both parts from one register of the IQ stage.
 Bound assertions check that no two of these steps fall in one clock. The delay line of the
 resampler holds still while the four branch operands are loaded, so the pair sums and
 differences are formed from the line as each operand is loaded.
