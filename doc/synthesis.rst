@@ -203,7 +203,7 @@ it).
 The following table gives the worst setup slack in ns at the slow corner after the fanout
 repair. "Before" is the revision preceding the timing edits that the table names and "after" is
 the revision with them. The run of section 5 contains the after revision of every module
-except ``cpd_loop`` and the second ``cpd_fe`` row. The register columns give the worst path that starts at a register.
+except ``cpd_loop``. The register columns give the worst path that starts at a register.
 
 ================== ============= ============= ============= ============= ==========================
 Module             Before, all   Before, regs  After, all    After, regs   Worst path after
@@ -214,7 +214,6 @@ Module             Before, all   Before, regs  After, all    After, regs   Worst
 ``cpd_est_hold``   0.34          0.34          1.14          1.14          rotator table
 ``cpd_fe``         -4.05         -1.07         -4.33         -0.44         AGC ``acc`` to ``error``
 ``cpd_loop``       -10.26        -10.26        -10.23        -10.23        scan counter to ``read_i``
-``cpd_fe``, AGC     not run       -1.49         -2.13         0.32          IQ stage
 ================== ============= ============= ============= ============= ==========================
 
 In ``cpd_est_back`` the failing endpoints fall from 1,313 to 338. The window registers have
@@ -258,13 +257,6 @@ and no path from ``rst_n`` is among the 10 worst at either corner. The worst pat
 port (the AGC settings) and assumes 4.1 ns outside the module, while the register file
 drives it from a register. The worst register path runs through the AGC loop from ``acc`` to
 ``error``. The fast corner has 3.72 ns after the repair.
-
-The second ``cpd_fe`` row gives the AGC edits that follow. The loop gain and the squares
-have their own multipliers, which removes the shared pair and its operand select from the
-path into the power error, and the negative clamp of the error is decided from the power a
-stage earlier. The positive clamp cannot be reached and is replaced by an assertion. The
-worst register path then lies in the IQ stage, and the worst path of the module still
-starts at a configuration port.
 
 In ``cpd_loop`` the frame load of the clock loop (stage 2 of a pass with an update and a
 slope) enabled every frame pilot of the CPE through one gate. In the run of section 5 that

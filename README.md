@@ -167,7 +167,7 @@ tests are listed with their reasons in `dv/known_issues.list`.
 | Noise estimate in two-dimensional mode (`est_core_noise`) | Passes at its limit of 1.5 dB against noise plus estimate error: the smaller of the two leave-one-out residuals is taken, which reads low |
 | Filter class in frequency-only mode | Chosen only by register (class 0 unless forced). The measured class is used in two-dimensional mode |
 | Disabling the datapath in two-dimensional mode | The held symbols are discarded with every other symbol in flight, not flushed, because the datapath reset ends them at once |
-| Timing and area | Not closed. `make synth` on this revision, which contains the pilot drift and the timeline window offset, gave slow-corner slack after fanout repair of -28.41 ns (loops, the tracking loop's stage register into the clock loop's `tau`, also -5.24 ns at the fast corner), -12.50 ns (estimator, the filter class through the outlier unit's coefficient tables into its tap products), -0.98 ns (FFT CIR skip counter), -0.91 ns (front end, AGC error into the step product) and -0.32 ns (equalizer), and 28.5 mm2 with 47 macros (estimator 11.63 mm2, front end 1.31 mm2 against aims of about 2 and 0.8 mm2). No unit's worst path starts at `rst_n`. The later AGC and loop edits are not in that run: standalone, the front end's worst register path goes to +0.32 ns, and the loop unit's standalone figure stays at -10.23 ns, led by the CPE scan counter (`scripts/unit_timing.sh`). See `doc/synthesis.rst` |
+| Timing and area | Not closed. `make synth` on this revision, which contains the pilot drift and the timeline window offset, gave slow-corner slack after fanout repair of -28.41 ns (loops, the tracking loop's stage register into the clock loop's `tau`, also -5.24 ns at the fast corner), -12.50 ns (estimator, the filter class through the outlier unit's coefficient tables into its tap products), -0.98 ns (FFT CIR skip counter), -0.91 ns (front end, AGC error into the step product) and -0.32 ns (equalizer), and 28.5 mm2 with 47 macros (estimator 11.63 mm2, front end 1.31 mm2 against aims of about 2 and 0.8 mm2). No unit's worst path starts at `rst_n`. See `doc/synthesis.rst` |
 | Front-end area | Shared multipliers cut the front end by about 24% in a generic Yosys count, short of the 0.8 mm2 aim. The Farrow resampler can be needed every 4 clocks and cannot be shared further |
 | Manual mode and l | A wrong `MAN_LMOD` is held, not corrected, until the next preamble (`top_lmod_wrong_manual`) |
 | Not run | `make pnr` (no target exists yet). `make gate` simulates the word-level `read_slang` netlist, not the netlist mapped to IHP cells |
