@@ -32,7 +32,7 @@ The following table lists the units and what this release contains.
 | Unit | In this release | Not yet |
 |---|---|---|
 | 1 Registers and sequencer | Full register map, S0 table, datapath reset, manual mode, automatic walk from AGC to LOCKED with state timeouts, sample-defined restarts, loops closed at the first boundary in FRAME, FILL entered on the timing lock and the loops' settled flag, release point at the FILL entry plus `TIMEOUT_B.HOLD`, interrupt | |
-| 2 Front end | Input-rate check, DC, IQ and AGC loops, AGC gears at the start of every run with the output gain held per window in manual mode, DC hold where a carrier less than one carrier from tuner 0 Hz can carry a returning pilot, 24-bit NCO, cubic Farrow, corrections and restart at sample-defined points, shared multipliers | |
+| 2 Front end | Input-rate check, DC, IQ and AGC loops, AGC gears at the start of every automatic run, DC hold where a carrier less than one carrier from tuner 0 Hz can carry a returning pilot, 24-bit NCO, cubic Farrow, corrections and restart at sample-defined points, shared multipliers | |
 | 3 Time synchronizer | Guard correlator (Ng 32 and 64), guard detection, timing, fractional CFO, sample-defined framing start with a back-off into the guard, slips, per-symbol ratio and peak offset | |
 | 4 FFT engine | Radix-4 DIF, one butterfly per clock, block floating point, three buffers, probe, drain, drop, overrun rule, 1024-point CIR slot | |
 | 5 Pilot generator | r_k table, cell classes, two class streams, S0 reads, CP list | |
@@ -110,11 +110,11 @@ first emitted data symbol.
 | Overrun dropping a preamble, a data symbol | later cells bit-exact | | `top_auto_overrun_*`, `top_est2d_auto_overrun` |
 | Ready low on 80% of cycles | no loss, bit-exact | no lost sample | `top_ready20`, `top_auto_clean_6mhz_ready20` |
 | Two-dimensional timeline breaks (frames of 5 to 7 data symbols) with ready low for one symbol period or on 80% of cycles | no overrun, no lost symbol, bit-exact, 48.50 / 49.54 / 51.55 dB | no lost sample | `top_est2d_break_*` |
-| Centre carrier on a returning pilot, DC loop at its reset settings, manual mode at the usual input level; DC on the input | 56.42 / 56.50 / 56.47 dB, worst symbol 55.45 / 55.39 / 55.79 dB; 45.82 dB, symbols 0 to 38 at 43.12 to 45 dB (listed) | at least 45 dB on every symbol | `top_reset_dc_*` |
+| Centre carrier on a returning pilot, DC loop at its reset settings, manual mode at the usual input level; DC on the input | 46.44 / 46.47 / 46.51 dB, worst symbol 39.98 / 39.70 / 40.08 dB (listed); 44.81 dB, worst symbol 38.27 dB (listed) | at least 45 dB on every symbol | `top_reset_dc_*` |
 | Half a carrier off with a returning pilot on the carrier either side of 0 Hz, DC loop at its reset settings | 56.72 / 56.92 dB, worst symbol 55.28 / 56.20 dB | at least 45 dB on every symbol | `top_dc_half_carrier_up`, `_down` |
 | Tuner DC with continual pilot 96 at 0 Hz, eight hold windows | worst symbol 21.52 to 27.25 dB (listed) | at least 45 dB on every symbol | `top_dc_pilot_q*` |
 | Registers at reset, automatic, complex input RMS 256 / 362 / 724 / 1024 LSB | first valid cell after 14.53 / 14.65 / 16.77 / 14.89 symbols, LOCK in each, worst symbol 48.50 / 49.15 dB; 46.07 / 30.09 dB against the float model's 46.86 / 30.71 dB on the clipped input (listed) | within 24 symbols; 45 dB on every symbol, or within 0.5 dB of the float model where the input clips | `top_reset_agc_rms*` |
-| Clean data symbol beside 4096-QAM corner points, preamble threshold at reset; CPs of one symbol spoiled | 56.26 dB, worst symbol 55.19 dB, at the usual input level in manual mode; 53.22 / 53.45 dB | at least 45 dB | `top_reset_vote_neighbours`, `top_reset_spoiled_cps*` |
+| Clean data symbol beside 4096-QAM corner points, preamble threshold at reset; CPs of one symbol spoiled | 42.43 dB at the usual input level in manual mode (listed); 53.22 / 53.45 dB | at least 45 dB | `top_reset_vote_neighbours`, `top_reset_spoiled_cps*` |
 | Reserved cells at the wrap of (21.49) | data cells per symbol as (21.49), 55.70 dB | | `top_s0_wrap` |
 | Weight against MER, median per symbol | within 0.4 to 9.2 dB in the passing tests | 10 dB (test tolerance) | `top_weights_*`, `top_clean_*`, `top_est2d_*`, automatic tests with noise |
 | Weight against MER on a static echo (-6 dB at 19, -10 dB at 40, -3 dB at 8 samples) | two-dimensional 2.70 / 5.26 / 5.63 dB per symbol; frequency-only 9.17 / 12.49 / 20.76 dB per symbol (two listed) and 5.68 / 8.35 / 3.09 dB per group | 10 dB (test tolerance) | `top_est2d_weights_echo*`, `top_fo_weights_echo*` |
@@ -151,7 +151,7 @@ tests are listed with their reasons in `dv/known_issues.list`.
 | Span ends under a strong echo, frequency-only | A clean signal with one static echo measures 41.41 / 38.95 / 32.66 dB (-6 dB at 19, -10 dB at 40, -3 dB at 8 samples), set by the top 480 window carriers, where the span-end estimate continues a single path, against 51.06 / 48.88 / 48.61 dB in two-dimensional mode (`top_fo_weights_echo*`, which check the weights only). In these cases the signal ends at an edge pilot, so the span-end prediction is not used. Virtual points predicted from the 14 nearest grid pilots and the edge pilot, with a row set for each of the 48 offsets of the edge pilot from the last grid pilot (a table of about 92 kbit), gave 45.4 to 51.4 dB per symbol at the 8-sample echo in the model, and clean symbols 1 to 4 dB lower but above 45 dB. This is not built |
 | Position steps in two-dimensional mode (`top_est2d_auto_slip`) | The jump path takes an input slip out with Farrow position steps, but the steps do not reach the window offset, so the time interpolation mixes pilots of two timings (sent symbol 17 at 5.44 dB). Carrying the step in the descriptor, or flushing at it, is not built |
 | Clock loop on noise (`loop_track_turn_guard`) | Passes its checks, but at 12 dB per pilot the loop makes five jump updates on noise and never sets the carrier flag |
-| DC loop at its reset settings (`top_reset_dc_input`) | With (2, -1) LSB of tuner DC at the usual input level the DC loop at the reset `DC_SHIFT` of 12 takes about 125 symbols to remove it, so data symbols 0 to 38 of 96 reach 43.12 to 45 dB. A faster shift lets the estimate wander by about as much as such a DC and follows a turning pilot near 0 Hz more, and no gear is built for the DC loop |
+| AGC at its reset settings in manual mode (`top_reset_dc_cp96`, `_sp`, `_cp96_offset`, `_input`, `top_reset_vote_neighbours`) | Each automatic run starts with four AGC gears, which take a complex input RMS of 64 to 1024 LSB within the first AGC period. Manual mode has no gears, because the first symbol starts at once and a gear step spoiled it, so at the usual input level (362 LSB, 3 dB below the level that the preset gain meets) the gain climbs at `AGC_SHIFT` 12 and the first 6 to 39 data symbols reach 38.27 to 40.47 dB. At 2 LSB of input DC the DC loop at its reset shift also settles too slowly (`top_reset_dc_input`) |
 | Clipped input at reset (`top_reset_agc_rms724`, `top_reset_agc_rms1024`) | Both lock and give their first valid cell within 16.8 symbols, but the 12-bit input clips at a complex RMS of 724 and 1024 LSB, and the cells reach 46.07 / 30.09 dB against the float model's 46.86 / 30.71 dB on the same samples (0.5 dB allowed) |
 | Tuner DC under a returning pilot at 0 Hz (`top_dc_pilot_q2` to `_q30`) | Where a carrier less than one carrier from tuner 0 Hz can carry a returning pilot (2.6% of windows at a whole-carrier offset, about twice as many otherwise) the DC loop holds `FE_DC`, so the block removes no tuner DC there. A continual pilot exactly at 0 Hz is constant in every data symbol, as tuner DC is, and no loop in the time domain can separate them. With a few LSB of tuner DC every fourth data symbol measures 21.52 to 27.25 dB in all eight such windows tried. A DC measurement against the channel at the neighbouring pilots is not built |
 | Filter class from late echoes | The CIR of the Dx·Dy grid wraps at 42.7 samples (GI 1/64), so an echo past the guard reads as an early path and class 3 is kept; the two-dimensional MER after a -6 dB echo at 80 or 100 samples stays at 23 or 13.5 dB (seen in the model) |
