@@ -182,8 +182,8 @@ FE_CTRL        5       AGC_OVERRIDE   RW     D     Use AGC_GAIN instead of the l
 FE_CTRL        11:8    DC_SHIFT       RW     D     DC loop gain 2^-(DC_SHIFT+8), reset 12
 FE_CTRL        15:12   IQ_SHIFT       RW     D     IQ loop gain 2^-(IQ_SHIFT+8), reset 12
 FE_CTRL        19:16   AGC_SHIFT      RW     D     AGC loop gain 2^-(AGC_SHIFT+4), reset 12.
-                                                   The first 4096 outputs of a run use
-                                                   faster gears
+                                                   In automatic mode the first 4096
+                                                   outputs of a run use faster gears
 FE_DC          15:0    DC_I           RW     D     In-phase DC, two's complement
 FE_DC          31:16   DC_Q           RW     D     Quadrature DC, two's complement
 FE_IQ          15:0    IQ_GAIN        RW     D     Gain error, Q1.15
@@ -273,7 +273,7 @@ FE_DC_STAT     15:0    DC_I             RO     In-phase DC estimate
 FE_DC_STAT     31:16   DC_Q             RO     Quadrature DC estimate
 FE_IQ_STAT     15:0    IQ_GAIN          RO     Gain error estimate, Q1.15
 FE_IQ_STAT     31:16   IQ_PHASE         RO     Phase error estimate, Q1.15 radians
-FE_AGC_STAT    15:0    AGC_GAIN         RO     Output gain in use, Q4.12
+FE_AGC_STAT    15:0    AGC_GAIN         RO     AGC gain in use, Q4.12
 FE_AGC_STAT    16      AGC_SETTLED      RO     AGC settled
 TS_STAT        0       GUARD_FOUND      RO     Guard detected
 TS_STAT        1       GI128            RO     Detected guard is 1/128

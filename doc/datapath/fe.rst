@@ -269,20 +269,21 @@ Peak over frequency and μ'                  -58.6 dB     -62.1 dB
 AGC
 ~~~
 
-The loop gain g is an unsigned Q4.12 value taken from a 32-bit accumulator
-(g = A_agc >> 16), or ``agc_gain_value`` when ``agc_override`` is set. The loop works on the
-interpolated sample y scaled by g:
+The gain g is an unsigned Q4.12 value taken from a 32-bit accumulator (g = A_agc >> 16), or
+``agc_gain_value`` when ``agc_override`` is set. The output is
 
 .. math::
 
-   o' = \mathrm{sat}_{16}(\mathrm{round}_{16}(y\, g))
+   o = \mathrm{sat}_{16}(\mathrm{round}_{16}(y\, g))
 
-for I and Q. It compares the power of o' with the square of ``agc_target`` (T) and
-normalizes the difference by 2^h with h = 2 floor(log2 T) (h = 0 for T = 0):
+for I and Q, which makes o equal to the front-end word when g = 1.0. When either part
+saturates, ``fe_events[EV_CLIP]`` pulses together with ``out.valid``. The loop compares the
+output power with the square of ``agc_target`` (T) and normalizes the difference by
+2^h with h = 2 floor(log2 T) (h = 0 for T = 0):
 
 .. math::
 
-   e = \mathrm{sat}_{16}\left(\left((T^2 - o'^2_I - o'^2_Q) \cdot 2^{12}\right) >> h\right)
+   e = \mathrm{sat}_{16}\left(\left((T^2 - o_I^2 - o_Q^2) \cdot 2^{12}\right) >> h\right)
 
 .. math::
 
@@ -290,46 +291,29 @@ normalizes the difference by 2^h with h = 2 floor(log2 T) (h = 0 for T = 0):
 
 .. math::
 
-   s_n = \begin{cases} \min(\texttt{agc\_shift},\ 4 + 2 \lfloor n / 1024 \rfloor) & n < 4096 \\
+   s_n = \begin{cases} \min(\texttt{agc\_shift},\ 4 + 2 \lfloor n / 1024 \rfloor)
+                        & n < 4096 \text{ and not } \texttt{cfg.manual} \\
                         \texttt{agc\_shift} & \text{otherwise} \end{cases}
 
 The update of output n is used from output n + 1. The gain therefore never falls below 2^-12,
 and the relative gain step is about 2^-(s_n + 4) times the relative power error, within a
 factor of four set by h. Output n is counted from the datapath reset or the last restart.
-Every run therefore starts in four gears of 1024 outputs with shifts of 4, 6, 8 and 10, and
-then changes to ``agc_shift``. The first gear brings the gain within about 0.5 dB of its
-final value in 1,024 outputs for an input from 18 dB below to 6 dB above the level at which
-the preset gain meets the target. With the register reset values (gain 1.0, target 4096)
-this is a complex input RMS of 64 to 1024 input LSBs. The later gears reduce the gain jitter
-of the first, and the gain error left at output 4096 is about 0.1 dB RMS. The accumulator is
-loaded with ``agc_gain_value`` · 2^16 during the datapath reset and in every clock with
-``agc_override`` set, and held while ``agc_freeze`` is set.
-
-The output is scaled by the output gain g_o:
-
-.. math::
-
-   o = \mathrm{sat}_{16}(\mathrm{round}_{16}(y\, g_o))
-
-which makes o equal to the front-end word when g_o = 1.0. When either part saturates,
-``fe_events[EV_CLIP]`` pulses together with ``out.valid``. In automatic mode g_o = g for
-every output, so o = o'. In manual mode g_o changes only where a symbol's FFT window starts,
-so every symbol is scaled by one gain even while the gears run. It is loaded with
-``agc_gain_value`` during the datapath reset and with g at every output
-
-.. math::
-
-   n = \texttt{man\_timing} + m\,(4096 + N_g), \qquad m = 0, 1, \ldots
-
-where N_g is 32 with ``cfg.gi128`` set and 64 otherwise. Output n itself uses the new g_o,
-and the outputs before ``man_timing`` keep the gain loaded during the reset. An override or
-a freeze in manual mode reaches the output at the next window start. The second window
-starts at output 4096 + Ng or later, after the gears have ended, so every symbol from the
-second on is scaled by a gain that has settled. With ``man_timing`` 0 the first symbol keeps
-the preset gain.
+In automatic mode every run therefore starts in four gears of 1024 outputs with shifts of
+4, 6, 8 and 10, and then changes to ``agc_shift``. The first gear brings the gain within
+about 0.5 dB of its final value in 1,024 outputs for an input from 18 dB below to 6 dB
+above the level at which the preset gain meets the target. With the register reset values
+(gain 1.0, target 4096) this is a complex input RMS of 64 to 1024 input LSBs, and the AGC
+state ends at the first period tick. The later gears reduce the gain jitter of the first,
+and the gain error left at output 4096 is about 0.1 dB RMS. In manual mode the loop runs at
+``agc_shift`` from output 0, because the first symbol is framed from the start and a fast
+gear would modulate it. There the gain follows an input level away from the preset level at
+``agc_shift`` while the first symbols are framed, so software should preset ``agc_gain_value``
+for the expected level. The accumulator is loaded with ``agc_gain_value`` · 2^16 during the
+datapath reset and in every clock with ``agc_override`` set, and held while ``agc_freeze`` is
+set.
 
 ``agc_settled`` is decided on blocks of 1024 outputs counted from the reset. At the end of a
-block the mean power M (the sum of o'_I² + o'_Q² over the block, shifted right by 10) is
+block the mean power M (the sum of o_I² + o_Q² over the block, shifted right by 10) is
 compared with T², and the flag is set when T² - (T² >> 2) <= M <= T² + (T² >> 2), which is
 about ±1 dB. It holds its value until the next block ends.
 
@@ -394,10 +378,8 @@ Status and events
 ~~~~~~~~~~~~~~~~~
 
 The status record is listed in the following table. Every field shows the value in use.
-For D, G and P this is the value that the next accepted sample will use, and it is the
-register value while the matching override is set. In automatic mode ``agc_gain`` follows
-the same rule for g. In manual mode it shows the g_o of the last output, or the gain loaded
-during the reset before the first window start.
+For D, G and P this is the value that the next accepted sample will use, and for each value
+it is the register value while the matching override is set.
 
 =============== ============ ================================================
 Field           Format       Value
@@ -406,7 +388,7 @@ Field           Format       Value
 ``dc_q``        signed 16    D of the Q path, front-end LSBs
 ``iq_gain``     Q1.15        G
 ``iq_phase``    Q1.15        P, in radians
-``agc_gain``    Q4.12        g_o
+``agc_gain``    Q4.12        g
 ``agc_settled`` flag         Last block within ±1 dB of the target power
 =============== ============ ================================================
 
@@ -451,9 +433,8 @@ Branch sums v_m               9 to 12   none
 Weights w_m                   9 to 12   none
 Terms v_m w_m                 10 to 13  2 (22 x 18), time-shared over the branches
 Interpolated sample y         14        none
-AGC loop gain and limit       15        2 (22 x 17)
-AGC held gain and limit       15        2 (22 x 17)
-Output, AGC power error       16        2 (16 x 16)
+AGC gain and limit            15        2 (22 x 17), shared below
+Output, AGC power error       16        the 2 of the gain
 Clip decision                 16        none
 AGC loop step                 17        1 (16 x 17)
 AGC loop update               18        none
@@ -463,8 +444,8 @@ The NCO terms of a sample are prepared in the three clocks after the previous sa
 phase step, from one table and one multiplier. Their rows give the latest clocks, reached
 when samples are exactly four clocks apart. After a reset they hold the terms of phase 0. Because samples are at least four
 clocks apart, the IQ stage serves its correction and loop products from the same two
-multipliers, and the mixer forms the products of c_I a clock before those of c_Q on two
-multipliers, which take both parts from one register of the IQ stage.
+multipliers, the mixer forms the products of c_I a clock before those of c_Q on two
+multipliers, which take both parts from one register of the IQ stage, and the AGC serves its gain and power products from two multipliers.
 Bound assertions check that no two of these steps fall in one clock. The delay line of the
 resampler holds still while the four branch operands are loaded, so the pair sums and
 differences are formed from the line as each operand is loaded.
@@ -526,15 +507,9 @@ Test                       Stimulus and figure
                            outputs 2048 to 3071 and every later block must be settled
 ``fe_agc_gear_m6``         Same at 256 LSBs (6 dB below)
 ``fe_agc_gear_p6``         Same at 1024 LSBs (6 dB above)
-``fe_agc_manual_m3``       Register reset values in manual mode, noise at 362 LSBs (3 dB
-                           below). The mean output power over every symbol period from
-                           the second window start on must be settled
-``fe_agc_manual_m18``      Same at 64 LSBs with ``man_timing`` 1000 and GI 1/128
-``fe_agc_manual_p6``       Same at 1024 LSBs with ``man_timing`` 4000
 ``fe_agc_clip``            Gain 4.9 in override, clip events against the model
 ``fe_override``            Override values in the status and in the output
-``fe_freeze``              Frozen estimates stay fixed while the stimulus changes, from
-                           the first window start after the freeze
+``fe_freeze``              Frozen estimates stay fixed while the stimulus changes
 ``fe_auto_8m``             Automatic mode. About 60 corrections posted 30 to 330 outputs
                            ahead with random words, steps and, in two of three, position
                            steps from -1 to +2 input samples, and about 20 late word-only

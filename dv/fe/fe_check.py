@@ -262,24 +262,6 @@ def main():
         if abs(error) > 0.5:
             fail("AGC output RMS off target by more than 0.5 dB")
 
-    elif mode == "gear" and cfg.manual:
-        # Every window from the second on within the settle rule, on the outputs
-        power = np.array([i * i + q * q for i, q in rtl], dtype=np.int64)
-        square = cfg.agc_target * cfg.agc_target
-        period = 4096 + (32 if cfg.gi128 else 64)
-        flags = []
-        start = cfg.man_timing
-        while start + period <= len(power):
-            mean = int(power[start:start + period].sum()) // period
-            flags.append(square - (square >> 2) <= mean <= square + (square >> 2))
-            start += period
-        figure("fe_agc_window_settled", "".join("1" if flag else "0" for flag in flags))
-        figure("fe_agc_gear_final_gain", "%.4f" % (model.agc_status() / 4096.0))
-        if len(flags) < 2:
-            fail("manual gear run too short")
-        elif not all(flags[1:]):
-            fail("AGC window not settled from the second window on")
-
     elif mode == "gear":
         # Settle rule of the AGC section, on the outputs themselves
         power = np.array([i * i + q * q for i, q in rtl], dtype=np.int64)

@@ -83,8 +83,6 @@ class Config:
         self.agc_target = 2048
         self.window_start = 0
         self.manual = 1
-        self.man_timing = 0
-        self.gi128 = 0
         for key, value in fields.items():
             setattr(self, key, value)
 
@@ -136,7 +134,6 @@ class FrontEnd:
         self.phase_acc = cfg.iq_phase_value << 23
         self.theta = 0
         self.agc_acc = cfg.agc_gain_value << 16
-        self.out_gain = cfg.agc_gain_value
         self.line = [(0, 0)] * 8
         self.wait = 4
         self.frac = 0
@@ -242,7 +239,9 @@ class FrontEnd:
         return result
 
     # AGC
-    def scale(self, sample, gain):
+    def agc(self, sample):
+        cfg = self.cfg
+        gain = cfg.agc_gain_value if cfg.agc_override else self.agc_acc >> 16
         out = []
         clipped = False
         for n in range(2):
@@ -250,35 +249,18 @@ class FrontEnd:
             limited = sat(value, 16)
             clipped |= limited != value
             out.append(limited)
-        return out, clipped
-
-    def agc(self, sample):
-        cfg = self.cfg
-        count = len(self.outputs)
-        gain = cfg.agc_gain_value if cfg.agc_override else self.agc_acc >> 16
-
-        # output gain, held over each manual window
-        period = 4096 + (32 if cfg.gi128 else 64)
-        if not cfg.manual:
-            self.out_gain = gain
-        elif count >= cfg.man_timing and (count - cfg.man_timing) % period == 0:
-            self.out_gain = gain
-        out, clipped = self.scale(sample, self.out_gain)
         self.clips += clipped
-
-        # loop on its own scaled sample
-        loop, _ = self.scale(sample, gain)
-        power = loop[0] * loop[0] + loop[1] * loop[1]
+        power = out[0] * out[0] + out[1] * out[1]
         target = cfg.agc_target
         shift = 2 * (target.bit_length() - 1) if target else 0
         error = sat(((target * target - power) << 12) >> shift, 16)
         if cfg.agc_override:
             self.agc_acc = cfg.agc_gain_value << 16
         elif not cfg.agc_freeze:
-            # fast gears over the first outputs of a run
+            # fast gear over the first outputs of a run
             loop_shift = cfg.agc_shift
-            gear = count // AGC_GEAR_OUTPUTS
-            if gear < AGC_GEARS:
+            gear = len(self.outputs) // AGC_GEAR_OUTPUTS
+            if not cfg.manual and gear < AGC_GEARS:
                 loop_shift = min(loop_shift, AGC_GEAR_SHIFT + AGC_GEAR_STEP * gear)
             self.agc_acc = max(1 << 16, min((1 << 32) - 1,
                                             self.agc_acc + ((gain * error) >> loop_shift)))
@@ -294,8 +276,6 @@ class FrontEnd:
 
     def agc_status(self):
         cfg = self.cfg
-        if cfg.manual:
-            return self.out_gain
         return cfg.agc_gain_value if cfg.agc_override else self.agc_acc >> 16
 
     def push(self, sample, word=None, step=None):

@@ -144,8 +144,6 @@ module tb_cpd_fe;
     $fdisplay(log_file, "cfg agc_gain_value %0d", longint'(cfg_bus.cfg.agc_gain_value));
     $fdisplay(log_file, "cfg agc_target %0d", longint'(cfg_bus.cfg.agc_target));
     $fdisplay(log_file, "cfg window_start %0d", longint'(cfg_bus.cfg.window_start));
-    $fdisplay(log_file, "cfg man_timing %0d", longint'(cfg_bus.cfg.man_timing));
-    $fdisplay(log_file, "cfg gi128 %0d", longint'(cfg_bus.cfg.gi128));
   endtask
 
   task automatic write_status();
@@ -295,8 +293,6 @@ module tb_cpd_fe;
     cfg_bus.cfg.iq_phase_value = 16'($urandom);
     cfg_bus.cfg.agc_gain_value = 16'($urandom);
     cfg_bus.cfg.agc_target     = 16'($urandom);
-    cfg_bus.cfg.man_timing     = TIMING_W'($urandom % 3000);
-    cfg_bus.cfg.gi128          = 1'($urandom);
     // centre carrier on a multiple of 64, of 48 or anywhere
     case ($urandom % 3)
       0: cfg_bus.cfg.window_start = CARRIER_W'(64 * (30 + $urandom % 16000) - 1704);
@@ -534,8 +530,6 @@ module tb_cpd_fe;
   // noise input at +level (complex RMS, input LSBs)
   task automatic test_agc_gear();
     int level;
-    int timing;
-    int count;
     if (!$value$plusargs("level=%d", level)) begin
       level = 512;
     end
@@ -544,25 +538,11 @@ module tb_cpd_fe;
     cfg_bus.cfg.agc_shift      = 4'd12;
     cfg_bus.cfg.agc_gain_value = 16'd4096;
     cfg_bus.cfg.agc_target     = 16'd4096;
-    count                      = 12000;
-
-    // manual mode, one output gain per window
-    if ($test$plusargs("manual")) begin
-      if (!$value$plusargs("man_timing=%d", timing)) begin
-        timing = 0;
-      end
-      cfg_bus.cfg.man_timing = TIMING_W'(timing);
-      cfg_bus.cfg.gi128      = $test$plusargs("gi128");
-      count                  = 30000;
-      write_cfg();
-      $fdisplay(log_file, "cfg manual 1");
-    end else begin
-      cfg_bus.cfg.manual = 1'b0;
-      write_cfg();
-      $fdisplay(log_file, "cfg manual 0");
-    end
+    cfg_bus.cfg.manual         = 1'b0;
+    write_cfg();
+    $fdisplay(log_file, "cfg manual 0");
     apply_reset(5);
-    run_random(count, real'(level) / $sqrt(2.0), 0.0, 0.0, 1.0, 0.0, 0);
+    run_random(12000, real'(level) / $sqrt(2.0), 0.0, 0.0, 1.0, 0.0, 0);
     idle(64);
     write_status();
     if (!cfg_bus.fe_status.agc_settled) begin
@@ -660,10 +640,6 @@ module tb_cpd_fe;
     cfg_bus.cfg.dc_freeze  = 1'b1;
     cfg_bus.cfg.iq_freeze  = 1'b1;
     cfg_bus.cfg.agc_freeze = 1'b1;
-
-    // The output gain takes the frozen loop gain at the next window start,
-    // which comes within one symbol of 4160 outputs
-    run_random(8400, 400.0, 80.0, -50.0, 1.04, 2.0, 0);
     idle(64);
     held = cfg_bus.fe_status;
     for (int n = 0; n < 40; n++) begin

@@ -17,7 +17,7 @@ FINE_K = 51472                       # pi * 2^14, rounded
 STEP_FRAC = 28
 STEP_MIN = 1 << 28
 STEP_MAX = (1 << 32) - 1
-AGC_GEAR_SHIFT = 4                   # AGC gears of every run, from its first output
+AGC_GEAR_SHIFT = 4                   # AGC gears of an automatic run, from its first output
 AGC_GEAR_STEP = 2
 AGC_GEAR_OUTPUTS = 1024
 AGC_GEARS = 4
@@ -242,11 +242,7 @@ def farrow(m_i, m_q, step, table=None):
 
 
 class Agc:
-    """AGC loop with its accumulator kept between calls.
-
-    The loop scales y by its own gain g, and the output by g_o. In manual mode
-    g_o takes g only at the window starts man_timing + m * (4096 + Ng).
-    """
+    """AGC loop with its accumulator kept between calls."""
 
     def __init__(self, cfg):
         self.override = cfg.get("agc_override", 0)
@@ -254,61 +250,39 @@ class Agc:
         self.shift = cfg.get("agc_shift", 0)
         self.value = cfg.get("agc_gain_value", 1 << 12)
         self.target = cfg.get("agc_target", 0)
-        self.manual = cfg.get("manual", 1)
-        self.first_window = cfg.get("man_timing", 0)
-        self.period = c2.FFT_N + c2.guard_len(cfg.get("gi128", 0))
+        self.geared = not cfg.get("manual", 1)
         self.h = 2 * (self.target.bit_length() - 1) if self.target > 0 else 0
         self.acc = self.value << 16
-        self.out_gain = self.value
         self.clips = 0
         self.count = 0
-
-    def loop_gain(self):
-        return self.value if self.override else self.acc >> 16
-
-    def gain(self):
-        """Status agc_gain: g for the next output, or in manual mode g_o of the last one."""
-        return self.out_gain if self.manual else self.loop_gain()
 
     def run(self, y_i, y_q):
         value = self.value
         target = self.target
         acc = self.acc
-        out_gain = self.out_gain
         o_i = np.empty(len(y_i), dtype=np.int64)
         o_q = np.empty(len(y_q), dtype=np.int64)
         count = self.count
         for n, (yi, yq) in enumerate(zip(y_i.tolist(), y_q.tolist())):
             g = value if self.override else acc >> 16
-
-            # output gain
-            if not self.manual:
-                out_gain = g
-            elif count >= self.first_window and (count - self.first_window) % self.period == 0:
-                out_gain = g
-            ri = _round(yi * out_gain, 16)
-            rq = _round(yq * out_gain, 16)
+            ri = _round(yi * g, 16)
+            rq = _round(yq * g, 16)
             oi = _sat_int(ri, 16)
             oq = _sat_int(rq, 16)
             self.clips += (oi != ri) or (oq != rq)
             o_i[n] = oi
             o_q[n] = oq
-
-            # loop on its own scaled sample
             if self.override:
                 acc = value << 16
             elif not self.freeze:
-                li = _sat_int(_round(yi * g, 16), 16)
-                lq = _sat_int(_round(yq * g, 16), 16)
-                e = _sat_int(((target * target - li * li - lq * lq) << 12) >> self.h, 16)
+                e = _sat_int(((target * target - oi * oi - oq * oq) << 12) >> self.h, 16)
                 shift = self.shift
                 gear = count // AGC_GEAR_OUTPUTS
-                if gear < AGC_GEARS:
+                if self.geared and gear < AGC_GEARS:
                     shift = min(shift, AGC_GEAR_SHIFT + AGC_GEAR_STEP * gear)
                 acc = min((1 << 32) - 1, max(1 << 16, acc + ((g * e) >> shift)))
             count += 1
         self.acc = acc
-        self.out_gain = out_gain
         self.count = count
         return o_i, o_q
 

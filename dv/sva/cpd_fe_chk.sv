@@ -51,9 +51,6 @@ module cpd_fe_chk
     input logic [1:0] iq_share_uses,
     input logic [1:0] mix_share_uses,
     input logic agc_step_valid,
-    input logic agc_error_valid,
-    input logic signed [POWER_SUM_W+1:0] agc_error,
-    input logic [4:0] agc_norm_shift,
     input logic dc_update_last,
     input logic dc_hold_valid,
 
@@ -160,12 +157,6 @@ module cpd_fe_chk
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
     interp_valid |-> !agc_level_valid && !out_valid && !agc_step_valid)
   else $error("cpd_fe_chk: AGC sample arrived before the previous loop update");
-
-  // The loop drops the positive clamp of the normalized error
-  a_agc_error_below_clamp :
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
-    agc_error_valid |-> longint'(agc_error) < (longint'(1) << (agc_norm_shift + 3)))
-  else $error("cpd_fe_chk: AGC power error reached the positive clamp");
 
   a_out_after_fire :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) fire |-> ##9 interp_valid)

@@ -292,8 +292,6 @@ module cpd_fe
       .in_i      (interp_i),
       .in_q      (interp_q),
       .manual    (cfg_bus.cfg.manual),
-      .gi128     (cfg_bus.cfg.gi128),
-      .man_timing(cfg_bus.cfg.man_timing),
       .freeze    (cfg_bus.cfg.agc_freeze),
       .override  (cfg_bus.cfg.agc_override),
       .shift     (cfg_bus.cfg.agc_shift),
