@@ -311,6 +311,12 @@ after the datapath reset ends, and the useful part of symbol n starts at element
 ``MAN_TIMING`` + n·(4096 + Ng). The first data symbol gets l = ``MAN_LMOD``. Each further data
 symbol increments l, and l restarts at 0 after a preamble.
 
+The AGC follows the input level at ``AGC_SHIFT`` when the preset gain meets the target within
+about ±1 dB over the first 1024 elementary samples. Otherwise it runs its fast gears up to
+elementary sample 5120, and the symbols whose useful part starts before that sample are
+dropped (section Release and drop below). At the register reset values this acquires a complex
+input RMS of 64 to 1024 LSBs.
+
 Automatic acquisition
 ---------------------
 
@@ -440,8 +446,16 @@ Release and drop
 
 Every symbol gets its probe pass. The acquisition unit then releases it to the drain or
 drops it whole. A dropped symbol is not drained, never reaches the estimator and is never
-emitted. In manual mode every symbol is drained. In automatic mode two points of the
-sequence decide the outcome:
+emitted.
+
+In manual mode every symbol is judged and counted. Symbol s is dropped when the front end
+reports that the AGC gears run in the datapath run (``agc_geared``, front-end section, AGC)
+and its useful part starts before elementary sample 5120, that is when
+``MAN_TIMING`` + s·(4096 + Ng) < 5120. Every other symbol is drained. A dropped symbol
+advances l as a drained one does, and it raises no PREAMBLE event. At most symbols 0 and 1
+are dropped, and the drop never sets the flush flag.
+
+In automatic mode two points of the sequence decide the outcome:
 
 * the judging point F, where b_F is the boundary at which FRAME is entered, and
 * the release point R = L + ``TIMEOUT_B.HOLD``, where b_L is the boundary at which FILL

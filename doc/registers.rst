@@ -182,18 +182,21 @@ FE_CTRL        5       AGC_OVERRIDE   RW     D     Use AGC_GAIN instead of the l
 FE_CTRL        11:8    DC_SHIFT       RW     D     DC loop gain 2^-(DC_SHIFT+8), reset 12
 FE_CTRL        15:12   IQ_SHIFT       RW     D     IQ loop gain 2^-(IQ_SHIFT+8), reset 12
 FE_CTRL        19:16   AGC_SHIFT      RW     D     AGC loop gain 2^-(AGC_SHIFT+4), reset 12.
-                                                   In automatic mode the first 4096
-                                                   outputs of a run use faster gears
+                                                   Faster gears run over outputs 0 to 4095
+                                                   of an automatic run, and over outputs
+                                                   1024 to 5119 in manual mode when the
+                                                   first 1024 outputs are not settled
 FE_DC          15:0    DC_I           RW     D     In-phase DC, two's complement
 FE_DC          31:16   DC_Q           RW     D     Quadrature DC, two's complement
 FE_IQ          15:0    IQ_GAIN        RW     D     Gain error, Q1.15
 FE_IQ          31:16   IQ_PHASE       RW     D     Phase error, Q1.15 radians
 FE_AGC         15:0    AGC_GAIN       RW     D     Preset or override gain, Q4.12, reset 1.0
 FE_AGC         31:16   AGC_TARGET     RW     D     Output RMS target in output LSBs, reset
-                                                   4096. In automatic mode at the reset
-                                                   values a complex input RMS of 64 to
-                                                   1024 LSBs is acquired within the first
-                                                   AGC period
+                                                   4096. At the reset values a complex
+                                                   input RMS of 64 to 1024 LSBs is
+                                                   acquired by the first period tick in
+                                                   automatic mode and by elementary sample
+                                                   5120 in manual mode
 LOOP_SHIFT     4:0     CL_KP_SHIFT    RW     D     Carrier loop proportional shift, reset 4
 LOOP_SHIFT     12:8    CL_KI_SHIFT    RW     D     Carrier loop integral shift, reset 10
 LOOP_SHIFT     20:16   SL_KP_SHIFT    RW     D     Clock loop proportional shift, reset 6

@@ -235,9 +235,16 @@ that the estimator can find the last symbol released before a restart.
 Drop rule
 ~~~~~~~~~
 
-In manual mode every symbol is drained. In automatic mode the decision of symbol s is
-taken in the clock of the descriptor from the following values, where a comparison
-"s >= X" means (s - X) mod 2^16 < 2^15:
+In manual mode every symbol is judged. Symbol s is dropped when
+``cfg_bus.fe_status.agc_geared`` is set and ``cfg.man_timing`` + s·(4096 + Ng) < 5120, with
+Ng = 32 when ``cfg.gi128`` is set and 64 otherwise, and every other symbol is drained. Only
+symbols 0 and 1 can meet the condition. The unit compares only until a symbol with s >= 2
+has been decided after the reset, so a sequence number that has wrapped never drops a
+symbol. The front end sets ``agc_geared`` at its output 1023, long before the decision of
+symbol 0 (front-end section, AGC).
+
+In automatic mode the decision of symbol s is taken in the clock of the descriptor from the
+following values, where a comparison "s >= X" means (s - X) mod 2^16 < 2^15:
 
 * judged, when ``cfg_bus.release_open`` is set and s >= ``cfg_bus.release_from`` (F),
 * held, when it is judged and not both ``cfg_bus.drain_open`` is set and
@@ -254,7 +261,8 @@ and its ratio is not low. Every other symbol is dropped: ``release_bus.drop`` is
 Every symbol that is not stale updates l, the remembered mismatch and the sequence number as
 a drained one does. A symbol that is not judged, or that is judged, not held and has a low
 ratio, also sets the remeasure flag. A held data symbol leaves it as it is. A dropped symbol
-raises no PREAMBLE event, does not change the status, and sets the flush flag of the next symbol.
+raises no PREAMBLE event and does not change the status. In automatic mode it also sets the
+flush flag of the next symbol.
 
 The sequencer changes ``release_open``, ``release_from``, ``drain_open`` and ``drain_from``
 only at boundaries, and the pass of symbol s lies between b_(s+1) and b_(s+2), so the

@@ -291,29 +291,44 @@ output power with the square of ``agc_target`` (T) and normalizes the difference
 
 .. math::
 
-   s_n = \begin{cases} \min(\texttt{agc\_shift},\ 4 + 2 \lfloor n / 1024 \rfloor)
-                        & n < 4096 \text{ and not } \texttt{cfg.manual} \\
+   s_n = \begin{cases} \min(\texttt{agc\_shift},\ 4 + 2 \lfloor (n - n_g) / 1024 \rfloor)
+                        & n_g \le n < n_g + 4096 \\
                         \texttt{agc\_shift} & \text{otherwise} \end{cases}
 
 The update of output n is used from output n + 1. The gain therefore never falls below 2^-12,
 and the relative gain step is about 2^-(s_n + 4) times the relative power error, within a
 factor of four set by h. Output n is counted from the datapath reset or the last restart.
-In automatic mode every run therefore starts in four gears of 1024 outputs with shifts of
-4, 6, 8 and 10, and then changes to ``agc_shift``. The first gear brings the gain within
-about 0.5 dB of its final value in 1,024 outputs for an input from 18 dB below to 6 dB
-above the level at which the preset gain meets the target. With the register reset values
-(gain 1.0, target 4096) this is a complex input RMS of 64 to 1024 input LSBs, and the AGC
-state ends at the first period tick. The later gears reduce the gain jitter of the first,
-and the gain error left at output 4096 is about 0.1 dB RMS. In manual mode the loop runs at
-``agc_shift`` from output 0, because the first symbol is framed from the start and a fast
-gear would modulate it. There the gain follows an input level away from the preset level at
-``agc_shift`` while the first symbols are framed, so software should preset ``agc_gain_value``
-for the expected level. The accumulator is loaded with ``agc_gain_value`` · 2^16 during the
-datapath reset and in every clock with ``agc_override`` set, and held while ``agc_freeze`` is
-set.
+The four gears of 1024 outputs, with shifts of 4, 6, 8 and 10, start at output n_g, which
+is set as follows.
 
-``agc_settled`` is decided on blocks of 1024 outputs counted from the reset. At the end of a
-block the mean power M (the sum of o_I² + o_Q² over the block, shifted right by 10) is
+* In automatic mode n_g = 0 in every run, from the datapath reset and from a restart.
+* In manual mode the first block of 1024 outputs runs at ``agc_shift``. When that block ends
+  outside the settled band of ``agc_settled`` (below), and neither ``agc_freeze`` nor
+  ``agc_override`` is set at its last update, n_g = 1024, so the gears end at output 5120.
+  Otherwise no gear runs in the datapath run.
+
+The first gear brings the gain within about 0.5 dB of its final value in 1,024 outputs for
+an input from 18 dB below to 6 dB above the level at which the preset gain meets the target.
+The later gears reduce the gain jitter of the first, and the gain error left after the
+fourth gear is about 0.1 dB RMS. In automatic mode nothing is drained before the first
+period tick, so a gear never acts on an emitted symbol. In manual mode the first symbol is
+framed from the start, and the gears would modulate the symbols framed while they run.
+The acquisition unit therefore drops every symbol whose useful part starts before output
+5120 of a run with gears (interface section Release and drop). The status flag ``agc_geared`` is set
+at the last update of the first block when the gears start there, and it holds until the
+datapath reset. A manual run whose
+preset gain meets the target within about ±1 dB changes its gain only at ``agc_shift``.
+The accumulator is loaded with ``agc_gain_value`` · 2^16 during the datapath reset, at a
+restart and in every clock with ``agc_override`` set, and held while ``agc_freeze`` is set.
+
+The range covered at the register reset values (gain 1.0, target 4096, shift 12) is a
+complex input RMS of 64 to 1024 input LSBs in both modes. In automatic mode the AGC state
+ends at the first period tick, and in manual mode the first drained symbol is the first
+whose useful part starts at or after output 5120 (symbol 2 when ``MAN_TIMING`` is below 960
+with the guard 1/64 or below 992 with the guard 1/128).
+
+``agc_settled`` is decided on blocks of 1024 outputs counted from the reset or restart. At
+the end of a block the mean power M (the sum of o_I² + o_Q² over the block, shifted right by 10) is
 compared with T², and the flag is set when T² - (T² >> 2) <= M <= T² + (T² >> 2), which is
 about ±1 dB. It holds its value until the next block ends.
 
@@ -390,6 +405,7 @@ Field           Format       Value
 ``iq_phase``    Q1.15        P, in radians
 ``agc_gain``    Q4.12        g
 ``agc_settled`` flag         Last block within ±1 dB of the target power
+``agc_geared``  flag         Manual mode, gears started at output 1024
 =============== ============ ================================================
 
 Only ``EV_INPUT_RATE`` and ``EV_CLIP`` are driven, each as a single-clock pulse per
