@@ -43,6 +43,9 @@ module tb_cpd_acq;
   cpd_loop_if loop ();
   cpd_lock_if lock ();
 
+  // The AGC gears never start in this testbench
+  initial cfg_bus.fe_status = '0;
+
   cpd_acq u_dut (
       .clk        (clk),
       .rst_n      (rst_n),

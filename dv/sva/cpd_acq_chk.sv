@@ -25,6 +25,7 @@ module cpd_acq_chk
     input logic              decide,
     input logic              correct,
     input logic              manual,
+    input logic              agc_geared,
     input logic              comb_tag_valid,
     input logic              comb_tag_probed,
     input logic              done,
@@ -164,9 +165,11 @@ module cpd_acq_chk
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) int_valid && !restart |=> int_valid)
   else $error("cpd_acq_chk: integer offset withdrawn without a restart");
 
-  a_manual_no_drop :
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) release_valid && manual |-> !release_drop)
-  else $error("cpd_acq_chk: symbol dropped in manual mode");
+  // Manual mode drops only symbols 0 and 1, and only after the AGC gears started
+  a_manual_drop_early :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+    release_valid && manual && release_drop |-> agc_geared && (release_desc.seq[SEQ_W-1:1] == '0))
+  else $error("cpd_acq_chk: manual symbol dropped outside the AGC gears");
 
   // The restart flush of the estimator relies on every release before the
   // restart having completed its handshake

@@ -51,6 +51,10 @@ module cpd_fe_chk
     input logic [1:0] iq_share_uses,
     input logic [1:0] mix_share_uses,
     input logic agc_step_valid,
+    input logic agc_manual,
+    input logic agc_first_block,
+    input logic agc_gear_fast,
+    input logic agc_geared,
     input logic dc_update_last,
     input logic dc_hold_valid,
 
@@ -157,6 +161,20 @@ module cpd_fe_chk
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
     interp_valid |-> !agc_level_valid && !out_valid && !agc_step_valid)
   else $error("cpd_fe_chk: AGC sample arrived before the previous loop update");
+
+  // Manual mode decides on the first block before any gear runs
+  a_agc_manual_first_block :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+    agc_manual && agc_first_block |-> !agc_gear_fast)
+  else $error("cpd_fe_chk: AGC gear in the first block of a manual run");
+
+  a_agc_geared_manual :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) agc_geared |-> agc_manual)
+  else $error("cpd_fe_chk: AGC gear flag outside manual mode");
+
+  a_agc_geared_held :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) agc_geared |=> agc_geared)
+  else $error("cpd_fe_chk: AGC gear flag cleared without a reset");
 
   a_out_after_fire :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) fire |-> ##9 interp_valid)

@@ -406,6 +406,7 @@ module cpd_acq
   logic judged;
   logic held;
   logic low;
+  logic early;
   logic drop;
   logic drop_remeasure;
   logic dropped_last;
@@ -414,14 +415,15 @@ module cpd_acq
   assign drain_distance = timing.seq - cfg_bus.drain_from;
 
   // Symbols from F are judged, symbols from R are drained unless their own
-  // ratio is low. Manual mode drains and judges every symbol.
+  // ratio is low. Manual mode judges every symbol and drains all but those
+  // framed while the AGC gears run.
   assign judged = cfg_bus.cfg.manual
                 || (!pass_stale && (judged_once
                                     || (cfg_bus.release_open && !release_distance[SEQ_W-1])));
   assign held = !cfg_bus.cfg.manual
               && !(drained_once || (cfg_bus.drain_open && !drain_distance[SEQ_W-1]));
   assign low = !cfg_bus.cfg.manual && ratio_known && (ratio_seq == timing.seq) && ratio_low;
-  assign drop = !judged || held || low;
+  assign drop = !judged || held || low || early;
   assign drop_remeasure = !judged || (!held && low);
 
   always_ff @(posedge clk) begin
@@ -435,6 +437,40 @@ module cpd_acq
       dropped_last <= drop;
     end
   end
+
+  // ---------------------------------------------------------------------------
+  // Manual symbols framed while the AGC gears run
+  // ---------------------------------------------------------------------------
+  localparam int unsigned START_W = TIMING_W + 1;
+
+  typedef logic [START_W-1:0] start_t;
+
+  start_t second_start;
+  logic   first_early;
+  logic   second_early;
+  logic   early_open;
+
+  // Only symbols 0 and 1 can start before the gears end. The compares use
+  // static fields, so they are registered away from the drop path.
+  assign second_start = start_t'(cfg_bus.cfg.man_timing)
+                      + start_t'(FFT_N + (cfg_bus.cfg.gi128 ? NG_1_128 : NG_1_64));
+
+  always_ff @(posedge clk) begin
+    first_early  <= start_t'(cfg_bus.cfg.man_timing) < start_t'(AGC_GEAR_END);
+    second_early <= second_start < start_t'(AGC_GEAR_END);
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      early_open <= 1'b1;
+    end else if (decide && !pass_stale && (timing.seq[SEQ_W-1:1] != '0)) begin
+      early_open <= 1'b0;
+    end
+  end
+
+  assign early = cfg_bus.cfg.manual && cfg_bus.fe_status.agc_geared && early_open
+               && (((timing.seq == SEQ_W'(0)) && first_early)
+                   || ((timing.seq == SEQ_W'(1)) && second_early));
 
   // ---------------------------------------------------------------------------
   // Comb check

@@ -101,6 +101,7 @@ interface cpd_cfg_if;
   modport pilot(input cfg, output pilot_status, output pilot_events);
   modport acq(
       input cfg,
+      input fe_status,
       input seq_state,
       input loops_open,
       input restart,

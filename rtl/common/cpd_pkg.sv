@@ -79,6 +79,7 @@ package cpd_pkg;
   localparam int unsigned PHASE_W = 16;  // phase in turns, 2^16 = one turn
   localparam int unsigned WOFF_W = 12;  // window offset, elementary samples
   localparam int unsigned TIMING_W = 13;  // timing offset, elementary samples
+  localparam int unsigned AGC_GEAR_END = 5120;  // manual mode, first output after the gears
   localparam int unsigned TS_PEAK_W = 3;  // correlation peak offset, elementary samples
   localparam int unsigned TS_PEAK_SEARCH = 2;  // peak search either side of the framed sample
   localparam int unsigned NCO_W = 24;
@@ -233,6 +234,7 @@ package cpd_pkg;
     logic signed [15:0] iq_phase;
     logic [15:0]        agc_gain;
     logic               agc_settled;
+    logic               agc_geared;   // manual mode, gears after the first block
   } fe_status_t;
 
   typedef struct packed {

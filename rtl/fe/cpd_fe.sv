@@ -81,6 +81,7 @@ module cpd_fe
   logic                      agc_clip;
   logic         [GAIN_W-1:0] agc_gain;
   logic                      agc_settled;
+  logic                      agc_geared;
 
   // ---------------------------------------------------------------------------
   // Input rate check
@@ -302,7 +303,8 @@ module cpd_fe
       .out_q     (agc_q),
       .clip      (agc_clip),
       .gain      (agc_gain),
-      .settled   (agc_settled)
+      .settled   (agc_settled),
+      .geared    (agc_geared)
   );
 
   // Once a restart is requested, no output after its action point leaves.
@@ -344,6 +346,7 @@ module cpd_fe
     cfg_bus.fe_status.iq_phase    = iq_phase;
     cfg_bus.fe_status.agc_gain    = agc_gain;
     cfg_bus.fe_status.agc_settled = agc_settled;
+    cfg_bus.fe_status.agc_geared  = agc_geared;
   end
 
   always_comb begin

@@ -25,7 +25,8 @@ module cpd_fe_agc
     output elem_sample_t              out_q,
     output logic                      clip,
     output logic         [GAIN_W-1:0] gain,
-    output logic                      settled
+    output logic                      settled,
+    output logic                      geared
 );
 
   localparam int unsigned PRODUCT_W = INTERP_W + GAIN_W + 1;
@@ -38,6 +39,7 @@ module cpd_fe_agc
   localparam int unsigned OVER_TOP = PRODUCT_W - OUT_SHIFT;  // above any rounded value
   localparam int unsigned OVER_W = OVER_TOP - ELEM_W + 2;  // output sign and the bits above
   localparam int unsigned GEAR_W = AGC_GEAR_LOG2 + AGC_GEARS_LOG2 + 1;
+  localparam int unsigned MAGNITUDE_W = ERROR_W - 1;
 
   typedef logic signed [PRODUCT_W-1:0] product_t;
   typedef logic signed [SQUARE_W-1:0] square_t;
@@ -65,6 +67,7 @@ module cpd_fe_agc
   agc_acc_t                       acc;
   logic         [POWER_SUM_W-1:0] target_square;
   logic         [      NSH_W-1:0] norm_shift;
+  logic         [MAGNITUDE_W-1:0] over_mask;
 
   product_t                       product_i;
   product_t                       product_q;
@@ -86,7 +89,9 @@ module cpd_fe_agc
   logic         [     GAIN_W-1:0] error_gain;
   error_t                         error;
   logic         [  POWER_SUM_W:0] power;
-  scaled_t                        scaled;
+  norm_t                          window;
+  logic                           error_over;
+  logic                           error_under;
   norm_t                          norm;
 
   logic                           step_valid;
@@ -94,6 +99,8 @@ module cpd_fe_agc
   step_prod_t                     step_prod;
   agc_sum_t                       acc_sum;
   logic         [     GEAR_W-1:0] gear_count;
+  logic                           gear_on;
+  logic                           first_block;
   logic                           gear_fast;
   logic         [   SHIFT4_W-1:0] gear_shift;
   logic         [   SHIFT4_W-1:0] step_shift;
@@ -113,16 +120,21 @@ module cpd_fe_agc
   logic         [BLOCK_SUM_W-1:0] block_total;
   logic         [BLOCK_SUM_W-1:0] block_mean;
   logic         [BLOCK_SUM_W-1:0] target_block;
+  logic                           block_in_band;
 
   // ---------------------------------------------------------------------------
   // Target power and normalization shift
   // ---------------------------------------------------------------------------
+  // The mask marks the error bits at and above h + 3. An error with any of
+  // them unlike its sign lies outside the range of the normalized error.
   always_ff @(posedge clk) begin
     target_square <= target * target;
     norm_shift    <= '0;
+    over_mask     <= {MAGNITUDE_W{1'b1}} << 3;
     for (int bit_index = 1; bit_index < GAIN_W; bit_index++) begin
       if (target[bit_index]) begin
         norm_shift <= NSH_W'(2 * bit_index);
+        over_mask  <= {MAGNITUDE_W{1'b1}} << (2 * bit_index + 3);
       end
     end
   end
@@ -188,9 +200,14 @@ module cpd_fe_agc
   // ---------------------------------------------------------------------------
   // Loop step and update
   // ---------------------------------------------------------------------------
-  assign scaled = (scaled_t'(error) <<< AGC_ERR_FRAC) >>> norm_shift;
-  assign norm      = (scaled > NORM_MAX) ? norm_t'(NORM_MAX)
-                   : (scaled < NORM_MIN) ? norm_t'(NORM_MIN) : norm_t'(scaled);
+
+  // The clamp is decided on the error itself with the mask, in parallel with
+  // the shift, so only the low bits of the shifted error reach the multiplier.
+  assign window      = norm_t'((scaled_t'(error) <<< AGC_ERR_FRAC) >>> norm_shift);
+  assign error_over  = !error[ERROR_W-1] && |(error[MAGNITUDE_W-1:0] & over_mask);
+  assign error_under = error[ERROR_W-1] && !(&(error[MAGNITUDE_W-1:0] | ~over_mask));
+  assign norm        = error_over  ? norm_t'(NORM_MAX)
+                     : error_under ? norm_t'(NORM_MIN) : window;
 
   // The step product has its own multiplier to keep the normalization shift and
   // clamp off the shared multipliers' paths into the level and error registers.
@@ -206,18 +223,34 @@ module cpd_fe_agc
   // Gear
   // ---------------------------------------------------------------------------
 
-  // The count saturates at its top bit, which ends the gears after the first
-  // four blocks of updates in the run. The shift is registered with the step
-  // product to keep the compare off the accumulator path.
-  assign gear_fast = !gear_count[GEAR_W-1] && !manual;
+  // The count saturates at its top bit, which ends the gears four blocks after
+  // they start. An automatic run starts them at its first output. Manual mode
+  // starts them after the first block only when that block is unsettled,
+  // because the gears modulate the symbols framed while they run. The shift is
+  // registered with the step product to keep the compare off the accumulator
+  // path.
+  assign gear_fast = gear_on && !gear_count[GEAR_W-1];
+  assign geared    = manual && gear_on;
   assign gear_shift = SHIFT4_W'(AGC_GEAR_SHIFT)
                     + SHIFT4_W'(AGC_GEAR_STEP) * SHIFT4_W'(gear_count[GEAR_W-2:AGC_GEAR_LOG2]);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       gear_count <= '0;
-    end else if (step_valid && !gear_count[GEAR_W-1]) begin
+    end else if (step_valid && gear_fast) begin
       gear_count <= gear_count + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      gear_on     <= !manual;
+      first_block <= 1'b1;
+    end else if (step_valid && (block_count == '1) && first_block) begin
+      first_block <= 1'b0;
+      if (manual && !block_in_band && !freeze && !override) begin
+        gear_on <= 1'b1;
+      end
     end
   end
 
@@ -253,6 +286,8 @@ module cpd_fe_agc
   assign target_block = BLOCK_SUM_W'(target_square);
   assign block_total  = block_sum + BLOCK_SUM_W'(power);
   assign block_mean   = block_total >> BLOCK_LOG2;
+  assign block_in_band = (block_mean >= target_block - (target_block >> 2))
+                      && (block_mean <= target_block + (target_block >> 2));
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -263,8 +298,7 @@ module cpd_fe_agc
       block_count <= block_count + 1'b1;
       if (block_count == '1) begin
         block_sum <= '0;
-        settled   <= (block_mean >= target_block - (target_block >> 2))
-                  && (block_mean <= target_block + (target_block >> 2));
+        settled   <= block_in_band;
       end else begin
         block_sum <= block_total;
       end
