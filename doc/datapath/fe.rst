@@ -450,9 +450,9 @@ Weights w_m                   9 to 12   none
 Terms v_m w_m                 10 to 13  2 (22 x 18), time-shared over the branches
 Interpolated sample y         14        none
 AGC gain and limit            15        2 (22 x 17), shared below
-Output, AGC power error       16        the 2 of the gain
+Output, AGC power             16        the 2 of the gain
 Clip decision                 16        none
-AGC loop step                 17        1 (16 x 17)
+AGC power error and loop step 17        1 (16 x 17)
 AGC loop update               18        none
 ============================= ========= ================================================
 

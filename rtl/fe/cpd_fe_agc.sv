@@ -39,7 +39,6 @@ module cpd_fe_agc
   localparam int unsigned OVER_TOP = PRODUCT_W - OUT_SHIFT;  // above any rounded value
   localparam int unsigned OVER_W = OVER_TOP - ELEM_W + 2;  // output sign and the bits above
   localparam int unsigned GEAR_W = AGC_GEAR_LOG2 + AGC_GEARS_LOG2 + 1;
-  localparam int unsigned MAGNITUDE_W = ERROR_W - 1;
 
   typedef logic signed [PRODUCT_W-1:0] product_t;
   typedef logic signed [SQUARE_W-1:0] square_t;
@@ -52,7 +51,6 @@ module cpd_fe_agc
   typedef logic signed [INTERP_W-1:0] left_t;
   typedef logic signed [GAIN_W:0] right_t;
 
-  localparam scaled_t NORM_MAX = scaled_t'(2 ** (AGC_ERR_W - 1) - 1);
   localparam scaled_t NORM_MIN = -scaled_t'(2 ** (AGC_ERR_W - 1));
   localparam agc_sum_t ACC_FLOOR = agc_sum_t'(2 ** AGC_FRAC);
   localparam agc_sum_t ACC_CEILING = agc_sum_t'({AGC_ACC_W{1'b1}});
@@ -67,7 +65,7 @@ module cpd_fe_agc
   agc_acc_t                       acc;
   logic         [POWER_SUM_W-1:0] target_square;
   logic         [      NSH_W-1:0] norm_shift;
-  logic         [MAGNITUDE_W-1:0] over_mask;
+  logic         [  ERROR_W-1:0] under_limit;
 
   product_t                       product_i;
   product_t                       product_q;
@@ -90,7 +88,6 @@ module cpd_fe_agc
   error_t                         error;
   logic         [  POWER_SUM_W:0] power;
   norm_t                          window;
-  logic                           error_over;
   logic                           error_under;
   norm_t                          norm;
 
@@ -98,6 +95,8 @@ module cpd_fe_agc
   step_prod_t                     step_full;
   step_prod_t                     step_prod;
   agc_sum_t                       acc_sum;
+  logic                           acc_low;
+  logic                           acc_high;
   logic         [     GEAR_W-1:0] gear_count;
   logic                           gear_on;
   logic                           first_block;
@@ -125,16 +124,16 @@ module cpd_fe_agc
   // ---------------------------------------------------------------------------
   // Target power and normalization shift
   // ---------------------------------------------------------------------------
-  // The mask marks the error bits at and above h + 3. An error with any of
-  // them unlike its sign lies outside the range of the normalized error.
+  // The error falls below the normalized range when the power exceeds
+  // T^2 + 2^(h+3). T^2 is below 2^(h+2), so the sum is T^2 with bit h + 3 set.
   always_ff @(posedge clk) begin
     target_square <= target * target;
     norm_shift    <= '0;
-    over_mask     <= {MAGNITUDE_W{1'b1}} << 3;
+    under_limit   <= ERROR_W'(target * target) | ERROR_W'(8);
     for (int bit_index = 1; bit_index < GAIN_W; bit_index++) begin
       if (target[bit_index]) begin
-        norm_shift <= NSH_W'(2 * bit_index);
-        over_mask  <= {MAGNITUDE_W{1'b1}} << (2 * bit_index + 3);
+        norm_shift  <= NSH_W'(2 * bit_index);
+        under_limit <= ERROR_W'(target * target) | (ERROR_W'(1) << (2 * bit_index + 3));
       end
     end
   end
@@ -192,7 +191,6 @@ module cpd_fe_agc
       out_i      <= level_i;
       out_q      <= level_q;
       error_gain <= level_gain;
-      error      <= error_t'({1'b0, target_square}) - error_t'({1'b0, power_sum});
       power      <= power_sum;
     end
   end
@@ -201,13 +199,15 @@ module cpd_fe_agc
   // Loop step and update
   // ---------------------------------------------------------------------------
 
-  // The clamp is decided on the error itself with the mask, in parallel with
-  // the shift, so only the low bits of the shifted error reach the multiplier.
+  // The error is formed here from the registered power to keep the subtract
+  // off the squares' path. It never reaches the upper clamp, because it is at
+  // most T^2, below 2^(h+2). The lower clamp is decided on the power against
+  // the registered limit, in parallel with the subtract and the shift, so only
+  // the low bits of the shifted error reach the multiplier.
+  assign error       = error_t'({1'b0, target_square}) - error_t'({1'b0, power});
   assign window      = norm_t'((scaled_t'(error) <<< AGC_ERR_FRAC) >>> norm_shift);
-  assign error_over  = !error[ERROR_W-1] && |(error[MAGNITUDE_W-1:0] & over_mask);
-  assign error_under = error[ERROR_W-1] && !(&(error[MAGNITUDE_W-1:0] | ~over_mask));
-  assign norm        = error_over  ? norm_t'(NORM_MAX)
-                     : error_under ? norm_t'(NORM_MIN) : window;
+  assign error_under = ERROR_W'(power) > under_limit;
+  assign norm        = error_under ? norm_t'(NORM_MIN) : window;
 
   // The step product has its own multiplier to keep the normalization shift and
   // clamp off the shared multipliers' paths into the level and error registers.
@@ -264,15 +264,19 @@ module cpd_fe_agc
     end
   end
 
-  assign acc_sum = agc_sum_t'({2'b00, acc}) + (agc_sum_t'(step_prod) >>> step_shift);
+  // The limits are bit tests. The sum is below 2^16 when it is negative or has
+  // no bit set from 16 to 32, and above 2^32 - 1 when it is positive with bit 32 set.
+  assign acc_sum  = agc_sum_t'({2'b00, acc}) + (agc_sum_t'(step_prod) >>> step_shift);
+  assign acc_low  = acc_sum[AGC_ACC_W+1] || (acc_sum[AGC_ACC_W:AGC_FRAC] == '0);
+  assign acc_high = !acc_sum[AGC_ACC_W+1] && acc_sum[AGC_ACC_W];
 
   always_ff @(posedge clk) begin
     if (!rst_n || override) begin
       acc <= agc_acc_t'(gain_value) << AGC_FRAC;
     end else if (step_valid && !freeze) begin
-      if (acc_sum < ACC_FLOOR) begin
+      if (acc_low) begin
         acc <= agc_acc_t'(ACC_FLOOR);
-      end else if (acc_sum > ACC_CEILING) begin
+      end else if (acc_high) begin
         acc <= agc_acc_t'(ACC_CEILING);
       end else begin
         acc <= agc_acc_t'(acc_sum);
