@@ -262,7 +262,10 @@ Equalizer        Complete for data and preamble cells
 Formatter        Complete
 ================ ==============================================================
 
-The manual chain (``bt_chain``) runs with the loops open and the window offset 0. The
+The manual chain (``bt_chain``) runs with the loops open and the window offset 0. It judges
+and counts every framed symbol, and when the AGC gears run it keeps symbols 0 and 1 from the
+back end where their useful part starts before elementary sample 5120. Such a symbol is
+marked ``dropped``, gets no cells, and is listed in ``agc_dropped`` of ``meta.json``. The
 automatic chain (``bt_seq``) runs the acquisition, the loops and the sequencer from the
 first input sample and starts a fresh run at every restart, as the front end does. The
 release waits 32 clocks for the CPE as the top level is built, so every descriptor
@@ -680,13 +683,18 @@ top_reset_spoiled_cps, _2d      Automatic, two data symbols, a preamble and 40 d
 Front-end cases
 ~~~~~~~~~~~~~~~
 
-The cases of ``cases_fe.py`` cover the DC hold and the first AGC gear. The manual ones run
-with FE_CTRL 0x000CCC28, which leaves the DC loop as after reset and the IQ and AGC loops
-at their presets, and FE_DC at 0. Each of them plays a ``final_regs.txt`` that reads
+The cases of ``cases_fe.py`` cover the DC hold and the AGC gears. The DC cases run in manual
+mode with FE_CTRL 0x000CCC28, which leaves the DC loop as after reset and the IQ and AGC
+loops at their presets, and FE_DC at 0. Each of them plays a ``final_regs.txt`` that reads
 FE_DC_STAT after the stream against the model's estimate. The AGC cases leave every
-register at its reset value except CTRL, WINDOW_START, KMIN and KMAX, and their complex
-input RMS is given in input LSBs (512 meets the target at the preset gain). The tests are
-listed in the following table with what they require besides bit-exact cells.
+register at its reset value except CTRL, WINDOW_START, KMIN and KMAX, and in manual mode
+MAN_TIMING (62) and MAN_NCO. Their complex input RMS is given in input LSBs (512 meets the
+target at the preset gain). A manual case at these levels drops symbols 0 and 1, so its
+first data cell leaves with symbol 2. Its meta.json gives the per-symbol errors of both
+floating-point receivers on the same samples (``float_symbol_error`` and
+``float_design_symbol_error``), which ``check_cells.py --mer-vs-float`` and
+``--mer-vs-design-float`` read. The tests are listed in the following table with what they
+require besides bit-exact cells.
 
 =============================== =================================================================
 Test                            Case and requirement
@@ -706,6 +714,16 @@ top_reset_agc_rms256, _rms362   Automatic, 4096-QAM, frames of 12 data symbols, 
 top_reset_agc_rms724, _rms1024  The same at 724 and 1024 LSBs, where the 12-bit input clips.
                                 MER no more than 0.5 dB below the float receiver's on the same
                                 sent symbols in place of the 45 dB
+top_reset_agc_manual_rms256,    Manual, the same levels, frames and offsets, 20 data symbols.
+_rms362                         The first valid cell within 24 symbols and every data symbol
+                                after the dropped two at 45 dB
+top_reset_agc_manual_rms724,    The same at 724 and 1024 LSBs. MER no more than 0.5 dB below
+_rms1024                        that of the float receiver with the design's estimator on the
+                                same symbols in place of the 45 dB
+top_reset_agc_restart_rms256    Automatic at 256 LSBs, 46 data symbols, -3.6 carriers, a gap of
+                                three symbols with noise 40 dB below a cell from 30% into sent
+                                symbol 20. LOCK, LOCK_LOST and LOCK again without TIMEOUT,
+                                the first valid cell within 24 symbols and every symbol at 45 dB
 =============================== =================================================================
 
 Self-test
@@ -723,6 +741,9 @@ input that drives its stage outputs to the limit, the span-end predictor table a
 description, the comb check on a clean signal, its correction of a wrong l in automatic
 mode and its absence in manual mode, its indifference to a tone, the CPE arctangent,
 angle table and outlier rule, and the framed CPE and slope of a window one sample late.
+The AGC is compared bit for bit with a scalar loop written from the front-end section on a
+constant-envelope input from 18 dB below to 6 dB above the target, and the manual gear
+decision, the freeze and the automatic gears are checked with it.
 On an automatic run at 20 ppm it checks the outcome of every symbol with ``TIMEOUT_B.HOLD``
 0 and 2, and that the hold changes neither the events nor any l or lock flag.
 The figures it prints are given in the following table.

@@ -77,13 +77,25 @@ def run_manual(in_i, in_q, cfg, n_symbols, equalize=True):
         desc = descs.release(place["seq"], pre, cfg["rc_enable"], cfg["gi128"],
                              result["exponent"], cpe=result["cpe"] or 0, woff=place["woff"],
                              comb=result["comb"])
+        dropped = agc_drop(fe, cfg, place["seq"], ng, len(symbols))
         symbols.append({"seq": place["seq"], "preamble": pre, "desc": desc,
                         "exponent": result["exponent"], "mant": result["mant"],
-                        "comb": result["comb"]})
+                        "comb": result["comb"], "dropped": dropped})
     if len(symbols) < n_symbols:
         raise RuntimeError("stimulus holds %d symbols, %d asked" % (len(symbols), n_symbols))
-    beats = back_end(symbols, cfg, equalize)
+    beats = back_end([sym for sym in symbols if not sym["dropped"]], cfg, equalize)
     return symbols, beats, fe.clips
+
+
+def agc_drop(fe, cfg, seq, ng, decided):
+    """A symbol framed while the manual AGC gears run is judged and counted, not drained.
+
+    The test stops once a symbol with a count of 2 or more is decided, so a wrapped
+    count never drops a symbol.
+    """
+    if not fe.agc.geared or decided > 2:
+        return False
+    return cfg["man_timing"] + seq * (c2.FFT_N + ng) < bt_fe.AGC_GEARS_END
 
 
 # -----------------------------------------------------------------------------

@@ -17,10 +17,12 @@ FINE_K = 51472                       # pi * 2^14, rounded
 STEP_FRAC = 28
 STEP_MIN = 1 << 28
 STEP_MAX = (1 << 32) - 1
-AGC_GEAR_SHIFT = 4                   # AGC gears of an automatic run, from its first output
+AGC_GEAR_SHIFT = 4                   # AGC gears
 AGC_GEAR_STEP = 2
 AGC_GEAR_OUTPUTS = 1024
 AGC_GEARS = 4
+AGC_BLOCK = 1024                     # manual mode: first block at agc_shift, then gears
+AGC_GEARS_END = AGC_BLOCK + AGC_GEARS * AGC_GEAR_OUTPUTS
 NOMINAL_STEP = {False: 1 << 29, True: 715827883}
 
 
@@ -250,11 +252,21 @@ class Agc:
         self.shift = cfg.get("agc_shift", 0)
         self.value = cfg.get("agc_gain_value", 1 << 12)
         self.target = cfg.get("agc_target", 0)
-        self.geared = not cfg.get("manual", 1)
+        self.manual = cfg.get("manual", 1)
         self.h = 2 * (self.target.bit_length() - 1) if self.target > 0 else 0
         self.acc = self.value << 16
         self.clips = 0
         self.count = 0
+
+        # gear start n_g: output 0 in automatic mode, decided at output 1023 in manual mode
+        self.gear_start = None if self.manual else 0
+        self.geared = False
+        self.block_power = 0
+
+    def settled(self, power):
+        target = self.target * self.target
+        mean = power >> 10
+        return target - (target >> 2) <= mean <= target + (target >> 2)
 
     def run(self, y_i, y_q):
         value = self.value
@@ -277,10 +289,19 @@ class Agc:
             elif not self.freeze:
                 e = _sat_int(((target * target - oi * oi - oq * oq) << 12) >> self.h, 16)
                 shift = self.shift
-                gear = count // AGC_GEAR_OUTPUTS
-                if self.geared and gear < AGC_GEARS:
-                    shift = min(shift, AGC_GEAR_SHIFT + AGC_GEAR_STEP * gear)
+                if self.gear_start is not None and count >= self.gear_start:
+                    gear = (count - self.gear_start) // AGC_GEAR_OUTPUTS
+                    if gear < AGC_GEARS:
+                        shift = min(shift, AGC_GEAR_SHIFT + AGC_GEAR_STEP * gear)
                 acc = min((1 << 32) - 1, max(1 << 16, acc + ((g * e) >> shift)))
+
+            # manual mode: gears only after an unsettled first block
+            if self.manual and count < AGC_BLOCK:
+                self.block_power += oi * oi + oq * oq
+                if count == AGC_BLOCK - 1 and not (self.freeze or self.override or
+                                                   self.settled(self.block_power)):
+                    self.gear_start = AGC_BLOCK
+                    self.geared = True
             count += 1
         self.acc = acc
         self.count = count

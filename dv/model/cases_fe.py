@@ -69,5 +69,32 @@ def agc_level_cases():
     return cases
 
 
+def agc_manual_cases():
+    """Manual mode at the register reset values, same levels, the offset in MAN_NCO."""
+    window_start = 4 * c2.KL1 + 1000
+    kinds = "D" * 8 + "P" + "D" * 12
+    cases = []
+    for index, (rms, cfo) in enumerate(AGC_LEVELS):
+        cases.append({
+            "name": "reset_agc_manual_rms%d" % rms, "seed": 3710 + index, "kinds": kinds,
+            "lead_in": 2.0, "cfg": cases_reset._cfg(window_start), "release": 2,
+            "at_reset": True, "chan": {"level": rms / np.sqrt(2.0) / 2048, "cfo": cfo}})
+    return cases
+
+
+def agc_restart_case():
+    """Automatic mode at the reset values 6 dB below the target, lock lost over a gap."""
+    window_start = 4 * c2.KL1 + 1000
+    lead_in = 1900.0
+    gap = int(round((lead_in + 20.3 * cases_reset.TS64) * 2))
+    return {
+        "name": "reset_agc_restart_rms256", "seed": 3720, "kinds": "D" * 46,
+        "lead_in": lead_in, "cfg": cases_reset._cfg(window_start, margin=400), "auto": True,
+        "release": 2, "at_reset": True,
+        "chan": {"level": 256 / np.sqrt(2.0) / 2048, "cfo": -3.6, "gap_noise_db": -40.0,
+                 "gaps": [[gap, 3 * 2 * cases_reset.TS64]]}}
+
+
 def case_list():
-    return dc_pilot_cases() + half_carrier_cases() + agc_level_cases()
+    return (dc_pilot_cases() + half_carrier_cases() + agc_level_cases() + agc_manual_cases() +
+            [agc_restart_case()])

@@ -360,6 +360,9 @@ def emitted_carriers(symbols, window_start):
     """Carriers of the cells the formatter emits for each bit-true data symbol."""
     emitted = []
     for sym in symbols:
+        if sym.get("dropped"):
+            emitted.append(np.zeros(0, dtype=np.int64))
+            continue
         data = np.where(sym["cls"] == c2.CLS_DATA)[0]
         emitted.append(None if sym["preamble"] else window_start - c2.SPAN_MARGIN + data)
     return emitted
@@ -393,6 +396,10 @@ def bit_true(st, case, fields):
                 case["name"], sym["seq"]))
         if sym["preamble"]:
             continue
+        if sym.get("dropped"):
+            per_symbol.append(None)
+            weights.append(None)
+            continue
         sent = dict(zip(tsym["k"].tolist(), tsym["cells"].tolist()))
         data = np.where(sym["cls"] == c2.CLS_DATA)[0]
         kk = cfg["window_start"] - c2.SPAN_MARGIN + data
@@ -410,6 +417,19 @@ def bit_true(st, case, fields):
               "cpe": sym["desc"]["cpe"], "exponent": sym["exponent"], "comb": sym["comb"]}
              for sym in symbols]
     return beats, (mer, per_symbol), weights, clips, descs, symbols
+
+
+def manual_float_errors(rx, sent_symbols):
+    """Error and reference power of each float data symbol, by framed symbol."""
+    out = {}
+    for rsym, tsym in zip(rx, sent_symbols):
+        if rsym["preamble"] or tsym["preamble"]:
+            continue
+        sent = dict(zip(tsym["k"].tolist(), tsym["cells"].tolist()))
+        ref = np.array([sent[int(kk)] for kk in rsym["k"]])
+        out[str(tsym["seq"])] = [float(np.sum(np.abs(rsym["cells"] - ref) ** 2)),
+                                 float(np.sum(np.abs(ref) ** 2)), True]
+    return out
 
 
 def generate(case, rmap, out_dir):
@@ -430,9 +450,11 @@ def generate(case, rmap, out_dir):
     if truth != found and not case.get("vote_free"):
         raise RuntimeError("%s: preamble detection %s, sent %s" % (case["name"], found, truth))
     mer = rx_float.mer_db(rx, st["symbols"])
+    float_errors = manual_float_errors(rx, st["symbols"])
     rx_design = rx_float.receive_design(st["i"], st["q"], cfg, man_timing, len(case["kinds"]),
                                         nco=man_nco, step=man_step, preambles=truth)
     design_mer = rx_float.mer_db(rx_design, st["symbols"])
+    design_errors = manual_float_errors(rx_design, st["symbols"])
     fields = register_fields(case, man_timing, man_nco, man_step)
     script = register_script(rmap, fields, cfg.get("s0"), case)
     beats, (bt_mer, bt_mer_symbols), weights, fe_clips, descs, symbols = bit_true(st, case,
@@ -440,7 +462,7 @@ def generate(case, rmap, out_dir):
     emitted = emitted_carriers(symbols, cfg["window_start"])
     if not case.get("lmod_error") and not case.get("vote_free"):
         for carriers, rsym, sym in zip(emitted, rx, symbols):
-            if sym.get("held"):
+            if sym.get("held") or sym.get("dropped"):
                 continue
             if (carriers is None) != bool(rsym["preamble"]) or (
                     carriers is not None and not np.array_equal(carriers, rsym["k"])):
@@ -481,10 +503,13 @@ def generate(case, rmap, out_dir):
         "phase_step_turns": (kc * st["ng"] % c2.FFT_N) / c2.FFT_N,
         "float_mer_db": round(float(mer), 2),
         "float_design_mer_db": round(float(design_mer), 2),
+        "float_symbol_error": float_errors,
+        "float_design_symbol_error": design_errors,
         "bit_true_mer_db": round(float(bt_mer), 2),
         "bit_true_mer_per_symbol_db": bt_mer_symbols,
         "bit_true_median_weight": weights,
         "bit_true_descriptors": descs,
+        "agc_dropped": [int(sym["seq"]) for sym in symbols if sym.get("dropped")],
         "man_timing": man_timing,
         "backoff": backoff,
         "man_nco": man_nco,

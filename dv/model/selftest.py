@@ -491,6 +491,59 @@ def check_bt_dc_hold():
     check("bt_fe_dc_hold_half", half == [True, True, False], "held %s" % half)
 
 
+def agc_reference(y_i, y_q, manual, shift=12, target=4096, value=1 << 12, freeze=0):
+    """Scalar AGC from the front-end section, with the gear start n_g of each mode."""
+    h = 2 * (target.bit_length() - 1)
+    band = (target * target - ((target * target) >> 2), target * target + ((target * target) >> 2))
+    acc = value << 16
+    start = None if manual else 0
+    power = 0
+    out = []
+    for n, (yi, yq) in enumerate(zip(y_i, y_q)):
+        g = acc >> 16
+        oi = max(-32768, min(32767, (yi * g + (1 << 15)) >> 16))
+        oq = max(-32768, min(32767, (yq * g + (1 << 15)) >> 16))
+        out.append((oi, oq))
+        s_n = shift
+        if start is not None and start <= n < start + 4096:
+            s_n = min(shift, 4 + 2 * ((n - start) // 1024))
+        if not freeze:
+            e = max(-32768, min(32767, ((target * target - oi * oi - oq * oq) << 12) >> h))
+            acc = min((1 << 32) - 1, max(1 << 16, acc + ((g * e) >> s_n)))
+        if manual and n < 1024:
+            power += oi * oi + oq * oq
+            if n == 1023 and not freeze and not band[0] <= power >> 10 <= band[1]:
+                start = 1024
+    return out, start
+
+
+def check_bt_agc_gears():
+    rng = np.random.default_rng(23)
+    count = 7000
+    phase = rng.uniform(0.0, 2.0 * np.pi, count)
+    # complex RMS of the output at gain 1.0, target 4096, and the expected gear decision
+    for rms, manual, freeze, geared in ((512, 1, 0, True), (2048, 1, 0, True),
+                                        (2896, 1, 0, True), (4096, 1, 0, False),
+                                        (4500, 1, 0, False), (5793, 1, 0, True),
+                                        (8192, 1, 0, True), (2048, 1, 1, False),
+                                        (2048, 0, 0, False)):
+        y_i = np.round(16 * rms * np.cos(phase)).astype(np.int64)
+        y_q = np.round(16 * rms * np.sin(phase)).astype(np.int64)
+        cfg = {"manual": manual, "agc_shift": 12, "agc_target": 4096, "agc_gain_value": 1 << 12,
+               "agc_freeze": freeze}
+        loop = bt_fe.Agc(cfg)
+        o_i, o_q = loop.run(y_i, y_q)
+        ref, start = agc_reference(y_i.tolist(), y_q.tolist(), manual, freeze=freeze)
+        same = ref == list(zip(o_i.tolist(), o_q.tolist()))
+        name = "bt_fe_agc_gears_%d_%s%s" % (rms, "manual" if manual else "auto",
+                                            "_freeze" if freeze else "")
+        tail = 10 * np.log10(np.mean(o_i[-1024:] ** 2 + o_q[-1024:] ** 2) / 4096.0 ** 2)
+        settled = abs(tail) < 1.0 or freeze or not geared and manual
+        check(name, same and loop.geared == geared and settled,
+              "bit-exact %s, geared %s, gear start %s, power %.2f dB from the target" % (
+                  same, loop.geared, start, tail))
+
+
 def check_bt_stream():
     ws = 3 * c2.KL1 + 1000
     cfg = {"bw6": False, "gi128": False, "window_start": ws, "kmin": ws, "kmax": ws + c2.KL1 - 1,
@@ -997,6 +1050,7 @@ def main():
     check_bt_ts()
     check_bt_guard_shadow()
     check_bt_dc_hold()
+    check_bt_agc_gears()
     check_bt_stream()
     check_bt_framer()
     check_bt_int_search()

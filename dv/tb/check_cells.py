@@ -723,12 +723,35 @@ def release_point(meta, checker, symbols, name, label):
             gaps, dropped))
 
 
-# The floating-point automatic receiver ran on the same samples. Both MERs are
-# taken over the sent symbols that the design delivered and that the float
-# receiver released, so an unconverged reference never lowers the bar.
-def compare_float(opts, meta, checker, per_symbol, design_mer, label):
-    float_errors = {index: value for index, value in
-                    meta.get("float_auto_symbol_error", {}).items() if value[2]}
+def manual_per_symbol(run, tx):
+    """(signal, error) of each output data symbol of a manual case, by symbol count."""
+    sent_symbols = {}
+    for (index, k), cell in tx.items():
+        sent_symbols.setdefault(index, {})[k] = cell
+    out = {}
+    for seq, cells in by_symbol(run).items():
+        if seq in sent_symbols and all(beat.k in sent_symbols[seq] for beat in cells):
+            out[seq] = symbol_mer(cells, sent_symbols[seq])
+    return out
+
+
+# The floating-point receiver ran on the same samples, automatic or at the manual
+# timing of the case. Both MERs are taken over the sent symbols that the design
+# delivered and that the float receiver released, so an unconverged reference
+# never lowers the bar.
+def compare_float(opts, meta, checker, per_symbol, design_mer, label, design=False):
+    if design:
+        reference = meta.get("float_design_symbol_error")
+        name = "float_design"
+        tolerance = opts.mer_vs_design_float
+    else:
+        reference = meta.get("float_auto_symbol_error", meta.get("float_symbol_error"))
+        name = "float"
+        tolerance = opts.mer_vs_float
+    if reference is None:
+        checker.fail("case has no per-symbol %s reference" % name.replace("_", " "))
+        return
+    float_errors = {index: value for index, value in reference.items() if value[2]}
     signal = error = 0.0
     common = 0
     for index in per_symbol:
@@ -746,13 +769,13 @@ def compare_float(opts, meta, checker, per_symbol, design_mer, label):
                            if i not in opts.skip_sent and str(i) in float_errors),
                        sum(per_symbol[i][1] for i in per_symbol
                            if i not in opts.skip_sent and str(i) in float_errors))
-    print("float MER %.2f dB and design MER %.2f dB over the same %d symbols" % (
-        float_mer, design_common, common))
-    print("FIGURE top_%s_float_mer_db %.2f" % (label, float_mer))
-    print("FIGURE top_%s_mer_below_float_db %.2f" % (label, float_mer - design_common))
-    if design_common < float_mer - opts.mer_vs_float:
-        checker.fail("design MER %.2f dB more than %.2f dB below the float model's %.2f dB" % (
-            design_common, opts.mer_vs_float, float_mer))
+    print("%s MER %.2f dB and design MER %.2f dB over the same %d symbols" % (
+        name.replace("_", " "), float_mer, design_common, common))
+    print("FIGURE top_%s_%s_mer_db %.2f" % (label, name, float_mer))
+    print("FIGURE top_%s_mer_below_%s_db %.2f" % (label, name, float_mer - design_common))
+    if design_common < float_mer - tolerance:
+        checker.fail("design MER %.2f dB more than %.2f dB below the %s model's %.2f dB" % (
+            design_common, tolerance, name.replace("_", " "), float_mer))
 
 
 # The reference is the bit-true model's output on another case with the same sent cells,
@@ -822,7 +845,10 @@ def main():
                         help="leading data symbols without a noise measurement")
     parser.add_argument("--log", default="out_cells.txt")
     parser.add_argument("--mer-vs-float", type=float,
-                        help="largest MER shortfall against the float automatic receiver, dB")
+                        help="largest MER shortfall against the float receiver, dB")
+    parser.add_argument("--mer-vs-design-float", type=float,
+                        help="manual case: largest MER loss in dB against the floating-point "
+                             "receiver with the design's estimator, on the same symbols")
     parser.add_argument("--mer-vs-case", nargs=2, metavar=("CASE", "DB"),
                         help="largest MER shortfall against the bit-true model on another "
                         "case with the same sent cells, dB")
@@ -889,6 +915,11 @@ def main():
         print("FIGURE top_%s_mer_db %.2f" % (label, value))
         if opts.mer_min is not None and value < opts.mer_min:
             checker.fail("MER %.2f dB below %.1f dB" % (value, opts.mer_min))
+        if opts.mer_vs_float is not None:
+            compare_float(opts, meta, checker, manual_per_symbol(last, tx), value, label)
+        if opts.mer_vs_design_float is not None:
+            compare_float(opts, meta, checker, manual_per_symbol(last, tx), value, label,
+                          design=True)
 
     if opts.weight_tol_db is not None:
         # The first data symbols after a datapath reset have no noise

@@ -172,7 +172,8 @@ def main():
         else:
             found, wanted = manual_symbols(run, tx)
             kinds = meta.get("symbols", "")
-            wanted = [seq for seq, kind in enumerate(kinds) if kind == "D"]
+            dropped = set(meta.get("agc_dropped", []))
+            wanted = [seq for seq, kind in enumerate(kinds) if kind == "D" and seq not in dropped]
         judge(checker, found, wanted, opts.mer_min, label)
         errors = checker.errors
     if errors:
