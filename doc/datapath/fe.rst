@@ -507,6 +507,10 @@ Test                       Stimulus and figure
                            outputs 2048 to 3071 and every later block must be settled
 ``fe_agc_gear_m6``         Same at 256 LSBs (6 dB below)
 ``fe_agc_gear_p6``         Same at 1024 LSBs (6 dB above)
+``fe_agc_gear_manual_m18`` The three gear tests in manual mode, where the gears start at
+``fe_agc_gear_manual_m6``  output 1024, bit-exact with the model
+``fe_agc_gear_manual_p6``
+``fe_agc_manual_near``     Manual mode at 560 LSBs, inside the settled band, so no gear runs
 ``fe_agc_clip``            Gain 4.9 in override, clip events against the model
 ``fe_override``            Override values in the status and in the output
 ``fe_freeze``              Frozen estimates stay fixed while the stimulus changes

@@ -24,6 +24,7 @@ AGC_GEAR_SHIFT = 4
 AGC_GEAR_STEP = 2
 AGC_GEAR_OUTPUTS = 1024
 AGC_GEARS = 4
+AGC_BLOCK = 1024
 
 
 def sat(value, bits):
@@ -145,6 +146,10 @@ class FrontEnd:
         self.settled = 0
         self.outputs = []
 
+        # gear start: output 0 of an automatic run, 1024 in manual mode after an unsettled block
+        self.gear_start = None if cfg.manual else 0
+        self.geared = 0
+
     # DC removal
     def dc(self, sample, word):
         cfg = self.cfg
@@ -257,11 +262,12 @@ class FrontEnd:
         if cfg.agc_override:
             self.agc_acc = cfg.agc_gain_value << 16
         elif not cfg.agc_freeze:
-            # fast gear over the first outputs of a run
             loop_shift = cfg.agc_shift
-            gear = len(self.outputs) // AGC_GEAR_OUTPUTS
-            if not cfg.manual and gear < AGC_GEARS:
-                loop_shift = min(loop_shift, AGC_GEAR_SHIFT + AGC_GEAR_STEP * gear)
+            n = len(self.outputs)
+            if self.gear_start is not None and n >= self.gear_start:
+                gear = (n - self.gear_start) // AGC_GEAR_OUTPUTS
+                if gear < AGC_GEARS:
+                    loop_shift = min(loop_shift, AGC_GEAR_SHIFT + AGC_GEAR_STEP * gear)
             self.agc_acc = max(1 << 16, min((1 << 32) - 1,
                                             self.agc_acc + ((gain * error) >> loop_shift)))
         self.block_sum += power
@@ -272,6 +278,12 @@ class FrontEnd:
             self.settled = int(square - (square >> 2) <= mean <= square + (square >> 2))
             self.block_count = 0
             self.block_sum = 0
+
+            # manual mode: the gears follow a first block outside the band
+            if (cfg.manual and len(self.outputs) == AGC_BLOCK - 1 and not self.settled and
+                    not cfg.agc_freeze and not cfg.agc_override):
+                self.gear_start = AGC_BLOCK
+                self.geared = 1
         return out
 
     def agc_status(self):

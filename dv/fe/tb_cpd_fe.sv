@@ -526,21 +526,23 @@ module tb_cpd_fe;
     $display("FIGURE fe_agc_settle_outputs %0d", settle_outputs);
   endtask
 
-  // Register reset values in automatic mode with no corrections posted, and a
-  // noise input at +level (complex RMS, input LSBs)
+  // Register reset values with no corrections posted, and a noise input at
+  // +level (complex RMS, input LSBs). Automatic mode unless +manual is given.
   task automatic test_agc_gear();
     int level;
+    bit manual;
     if (!$value$plusargs("level=%d", level)) begin
       level = 512;
     end
+    manual = $test$plusargs("manual");
     cfg_bus.cfg.dc_shift       = 4'd12;
     cfg_bus.cfg.iq_shift       = 4'd12;
     cfg_bus.cfg.agc_shift      = 4'd12;
     cfg_bus.cfg.agc_gain_value = 16'd4096;
     cfg_bus.cfg.agc_target     = 16'd4096;
-    cfg_bus.cfg.manual         = 1'b0;
+    cfg_bus.cfg.manual         = manual;
     write_cfg();
-    $fdisplay(log_file, "cfg manual 0");
+    $fdisplay(log_file, "cfg manual %0d", manual);
     apply_reset(5);
     run_random(12000, real'(level) / $sqrt(2.0), 0.0, 0.0, 1.0, 0.0, 0);
     idle(64);
