@@ -28,6 +28,7 @@ module cpd_tb_scoreboard
   int unsigned expected_cells[$];  // model count per symbol, by symbol count
   int unsigned expected_symbols = 0;  // model symbols in one run of the stimulus
   int unsigned dropped_symbols = 0;  // symbols the test drops on purpose
+  int unsigned model_dropped = 0;  // manual symbols the model drops during the AGC gears
 
   // Automatic cases list the model's symbols in release order, because a restart
   // starts the symbol count again. Output symbols are matched to it in order.
@@ -114,9 +115,9 @@ module cpd_tb_scoreboard
     $display("scoreboard: %0d data symbols, %0d data cells, %0d preamble symbols, %0d cut",
              data_symbols, data_cells, preamble_symbols, cut_symbols);
     if (in_symbol && !reset_seen) fail("stream ended inside a symbol");
-    if (run_symbols + dropped_symbols < expected_symbols) begin
-      fail($sformatf("%0d symbols and %0d dropped after the last reset, model %0d", run_symbols,
-                     dropped_symbols, expected_symbols));
+    if (run_symbols + dropped_symbols + model_dropped < expected_symbols) begin
+      fail($sformatf("%0d symbols and %0d dropped after the last reset, model %0d and %0d dropped",
+                     run_symbols, dropped_symbols, expected_symbols, model_dropped));
     end
   endtask
 

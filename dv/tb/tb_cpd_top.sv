@@ -189,6 +189,7 @@ module tb_cpd_top;
             "release_seq":      u_scoreboard.release_seq.push_back(value);
             "release_run":      u_scoreboard.release_run.push_back(value);
             "signal_breaks":    if (relock) u_source.break_at.push_back(value);
+            "agc_dropped":      u_scoreboard.model_dropped++;
             default:            u_scoreboard.release_cells.push_back(value);
           endcase
         end else begin
@@ -208,6 +209,8 @@ module tb_cpd_top;
         if (rest == "[") list_name = "release_cells";
       end else if ($sscanf(line, " \"signal_breaks\": %s", rest) == 1) begin
         if (rest == "[") list_name = "signal_breaks";
+      end else if ($sscanf(line, " \"agc_dropped\": %s", rest) == 1) begin
+        if (rest == "[") list_name = "agc_dropped";
       end else if ($sscanf(line, " \"release_kinds\": %s", rest) == 1) begin
         u_scoreboard.release_kinds = rest.substr(1, rest.len() - 3);
       end else if ($sscanf(line, " \"est_2d\": %d", value) == 1) begin
@@ -601,6 +604,7 @@ module tb_cpd_top;
     u_scoreboard.release_cells.delete();
     u_scoreboard.release_kinds = "";
     u_scoreboard.expected_symbols = 0;
+    u_scoreboard.model_dropped = 0;
     u_scoreboard.window_start = -1;
     u_source.load({dir, "/stimulus.hex"});
     read_meta({dir, "/meta.json"});
