@@ -21,6 +21,7 @@ module tb_cpd_acq;
   localparam carrier_t WINDOW_DEFAULT = 20'd3408;
   localparam int unsigned MIN_VOTES = 8;
   localparam int unsigned GROUP_MAX = 80;
+  localparam int unsigned MANUAL_GEARS_END = 5120;
 
   // scattered-pilot arguments
   localparam int SP_COUNTED = -2;
@@ -501,6 +502,7 @@ module tb_cpd_acq;
   logic              ratio_low;
   int unsigned       held_symbols;
   int unsigned       low_ratio_drops;
+  int unsigned       agc_drops;
 
   // Ratio report sent with the next symbol, and the sequence number it carries
   int                next_ratio = NO_RATIO;
@@ -548,6 +550,7 @@ module tb_cpd_acq;
     logic                     remeasure;
     logic                     remeasured;
     logic                     drop;
+    logic                     agc_drop;
     logic                     stale;
     seq_t                     distance;
     seq_t                     drain_distance;
@@ -657,7 +660,10 @@ module tb_cpd_acq;
     held = !cfg_bus.cfg.manual && !(expected_drained_once
          || (cfg_bus.drain_open && !drain_distance[SEQ_W-1]));
     low = !cfg_bus.cfg.manual && ratio_known && ratio_seq == seq && ratio_low;
-    drop = !judged || held || low;
+    agc_drop = cfg_bus.cfg.manual && cfg_bus.fe_status.agc_geared && !agc_window_closed
+             && (int'(cfg_bus.cfg.man_timing) + int'(seq) * (FFT_N + (cfg_bus.cfg.gi128 ? 32 : 64))
+                 < MANUAL_GEARS_END);
+    drop = !judged || held || low || agc_drop;
     expected.seq = seq;
     expected.preamble = vote;
     expected.rc_enable = cfg_bus.cfg.rc_enable;
@@ -683,6 +689,12 @@ module tb_cpd_acq;
       expected_timeline_woff = timeline_woff;
       expected_judged_once = expected_judged_once || (!cfg_bus.cfg.manual && judged);
       expected_drained_once = expected_drained_once || (!cfg_bus.cfg.manual && judged && !held);
+    end
+    if (!stale && seq >= 2) begin
+      agc_window_closed = 1'b1;
+    end
+    if (agc_drop) begin
+      agc_drops++;
     end
     if (judged && !stale && held) begin
       held_symbols++;
@@ -877,12 +889,14 @@ module tb_cpd_acq;
   // Kept through restarts, cleared by the reset
   seq_t expected_released_seq = '0;
   logic expected_released_any = 1'b0;
+  logic agc_window_closed = 1'b0;
 
   task automatic apply_reset();
     rst_n = 1'b0;
     clear_expected();
     expected_released_seq = '0;
     expected_released_any = 1'b0;
+    agc_window_closed     = 1'b0;
     repeat (4) @(negedge clk);
     rst_n = 1'b1;
     @(negedge clk);
@@ -1070,6 +1084,7 @@ module tb_cpd_acq;
     lock.ratio                     = '0;
     held_symbols                   = 0;
     low_ratio_drops                = 0;
+    agc_drops                      = 0;
     if (!$value$plusargs("test=%s", test_name)) begin
       test_name = "acq_release";
     end
@@ -1564,6 +1579,65 @@ module tb_cpd_acq;
         if (corrections != 0) begin
           fail($sformatf("%0d corrections", corrections));
         end
+      end
+      // manual mode with the AGC gears: symbols framed before output 5120 are dropped
+      "acq_manual_agc_drop": begin
+        int unsigned timings   [8] = '{62, 959, 960, 991, 992, 5119, 5120, 62};
+        logic        guards    [8] = '{0, 0, 0, 1, 1, 0, 0, 0};
+        logic        geared    [8] = '{1, 1, 1, 1, 1, 1, 1, 0};
+        int unsigned drops_of  [8] = '{2, 2, 1, 2, 1, 1, 0, 0};
+        int unsigned total;
+        int unsigned events_before;
+        total = 0;
+        for (int run = 0; run < 8; run++) begin
+          cfg_bus.cfg.man_timing       = TIMING_W'(timings[run]);
+          cfg_bus.cfg.gi128            = guards[run];
+          cfg_bus.cfg.man_lmod         = 2'd1;
+          cfg_bus.fe_status.agc_geared = geared[run];
+          apply_reset();
+          for (int n = 0; n < 4; n++) begin
+            symbol(SEQ_W'(n), 1'b0);
+            expect_drop(n < int'(drops_of[run]));
+            if (released.lidx != LIDX_W'(1 + n)) begin
+              fail($sformatf("MAN_TIMING %0d seq %0d: l %0d, expected %0d", timings[run], n,
+                             released.lidx, 1 + n));
+            end
+            expect_flush(n == 0);
+          end
+          total += drops_of[run];
+
+          // a count that wraps after symbol 2 never drops again
+          symbol(16'hffff, 1'b0);
+          symbol(16'd0, 1'b0);
+          expect_drop(1'b0);
+          symbol(16'd1, 1'b0);
+          expect_drop(1'b0);
+        end
+
+        // a dropped preamble at symbol 0 raises no PREAMBLE event and still restarts l
+        cfg_bus.cfg.man_timing       = TIMING_W'(62);
+        cfg_bus.cfg.gi128            = 1'b0;
+        cfg_bus.fe_status.agc_geared = 1'b1;
+        apply_reset();
+        events_before = preamble_events;
+        symbol(16'd0, 1'b1);
+        expect_drop(1'b1);
+        symbol(16'd1, 1'b0);
+        expect_drop(1'b1);
+        symbol(16'd2, 1'b0);
+        expect_drop(1'b0);
+        if (released.lidx != LIDX_W'(1)) begin
+          fail($sformatf("seq 2 after a dropped preamble: l %0d, expected 1", released.lidx));
+        end
+        if (preamble_events != events_before) begin
+          fail("PREAMBLE event raised by a dropped preamble");
+        end
+        total += 2;
+        cfg_bus.fe_status.agc_geared = 1'b0;
+        if (agc_drops != total) begin
+          fail($sformatf("%0d AGC drops, expected %0d", agc_drops, total));
+        end
+        $display("FIGURE acq_manual_agc_drops %0d", agc_drops);
       end
       default: begin
         fail($sformatf("unknown test %s", test_name));
