@@ -308,7 +308,8 @@ class FrontEnd:
         dc_i, dc_q = self.dc_status()
         gain, phase = self.iq_status()
         return {"dc_i": dc_i, "dc_q": dc_q, "iq_gain": gain, "iq_phase": phase,
-                "agc_gain": self.agc_status(), "agc_settled": self.settled}
+                "agc_gain": self.agc_status(), "agc_settled": self.settled,
+                "agc_geared": self.geared}
 
 
 STEP_LATENCY = 5

@@ -153,6 +153,7 @@ module tb_cpd_fe;
     $fdisplay(log_file, "status iq_phase %0d", longint'(cfg_bus.fe_status.iq_phase));
     $fdisplay(log_file, "status agc_gain %0d", longint'(cfg_bus.fe_status.agc_gain));
     $fdisplay(log_file, "status agc_settled %0d", longint'(cfg_bus.fe_status.agc_settled));
+    $fdisplay(log_file, "status agc_geared %0d", longint'(cfg_bus.fe_status.agc_geared));
     $fdisplay(log_file, "count outputs %0d", out_count);
     $fdisplay(log_file, "count clip_events %0d", clip_events);
     $fdisplay(log_file, "count rate_events %0d", rate_events);
