@@ -643,7 +643,9 @@ CTRL, WINDOW_START, KMIN and KMAX, and in manual mode MAN_TIMING (62, a lead-in 
 where the case names an offset, MAN_NCO. A wrong reset value in the design therefore shows
 in the test. The model takes the other fields from the reset values of
 ``include/cpd_regs.h``. The stimulus sits at the usual level, 3 dB below the level at which
-the preset gain meets the reset AGC target. A ``final_regs.txt`` in the case folder is played
+the preset gain meets the reset AGC target, so in manual mode the AGC gears run and symbols 0
+and 1 are dropped. "Every data symbol" in the table below means every data symbol from
+symbol 2 on for those cases. A ``final_regs.txt`` in the case folder is played
 after the stream. A sweep folder holds one automatic case a subfolder and ``runs.txt``, which
 names them in the order that ``+test=sweep`` acquires them, each from a hard reset.
 
