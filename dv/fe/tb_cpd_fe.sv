@@ -153,6 +153,7 @@ module tb_cpd_fe;
     $fdisplay(log_file, "status iq_phase %0d", longint'(cfg_bus.fe_status.iq_phase));
     $fdisplay(log_file, "status agc_gain %0d", longint'(cfg_bus.fe_status.agc_gain));
     $fdisplay(log_file, "status agc_settled %0d", longint'(cfg_bus.fe_status.agc_settled));
+    $fdisplay(log_file, "status agc_geared %0d", longint'(cfg_bus.fe_status.agc_geared));
     $fdisplay(log_file, "count outputs %0d", out_count);
     $fdisplay(log_file, "count clip_events %0d", clip_events);
     $fdisplay(log_file, "count rate_events %0d", rate_events);
@@ -526,21 +527,23 @@ module tb_cpd_fe;
     $display("FIGURE fe_agc_settle_outputs %0d", settle_outputs);
   endtask
 
-  // Register reset values in automatic mode with no corrections posted, and a
-  // noise input at +level (complex RMS, input LSBs)
+  // Register reset values with no corrections posted, and a noise input at
+  // +level (complex RMS, input LSBs). Automatic mode unless +manual is given.
   task automatic test_agc_gear();
     int level;
+    bit manual;
     if (!$value$plusargs("level=%d", level)) begin
       level = 512;
     end
+    manual = $test$plusargs("manual");
     cfg_bus.cfg.dc_shift       = 4'd12;
     cfg_bus.cfg.iq_shift       = 4'd12;
     cfg_bus.cfg.agc_shift      = 4'd12;
     cfg_bus.cfg.agc_gain_value = 16'd4096;
     cfg_bus.cfg.agc_target     = 16'd4096;
-    cfg_bus.cfg.manual         = 1'b0;
+    cfg_bus.cfg.manual         = manual;
     write_cfg();
-    $fdisplay(log_file, "cfg manual 0");
+    $fdisplay(log_file, "cfg manual %0d", manual);
     apply_reset(5);
     run_random(12000, real'(level) / $sqrt(2.0), 0.0, 0.0, 1.0, 0.0, 0);
     idle(64);
