@@ -591,16 +591,24 @@ need no such guard.
 The loop holds the timing that it finds instead of moving the signal onto the elementary
 grid. A static delay of a fraction of a sample needs no correction, because the estimator
 removes it with the channel, whereas the loop could take it out only through the rate and
-would move the window by several ppm for many symbols. Z is 0 after the reset, a restart
-and the reference update, and only the settling update (section `Position steps`_) sets
-it. That update forms x = a + 2ρ from the position a = τ - U·n_s - Π of the signal against
-the window, with τ after its own update. x is the position that the window reaches at
-b_(s+2), where the rate correction of the update applies. It requests a slip of c(x)
-samples, where c(x) is the number of k = 1 to 4 with x > (2k - 1)·U/2 less the number of
-k = 1 to 4 with x < -(2k - 1)·U/2 (x rounded to whole samples, at most four). A positive c
-requests a late slip. It sets n_s ← n_s + c(x) and Z = x - c(x)·U, and its own e is taken as
-0. The static delay found at the reference and the drift that built up before the rate was
-found thus stay in the window as a delay of at most half a sample.
+would move the window by several ppm for many symbols. Z is 0 after the reset, a restart and
+the reference update, and only the settling update (section `Position steps`_) and its hold
+updates change it. The settling update forms x = a + 2ρ from the position a = τ - U·n_s - Π
+of the signal against the window, with τ after its own update. x is the position that the
+window reaches at b_(s+2), where the rate correction of the update applies. It requests a
+slip of c(x) samples, where c(x) is the number of k = 1 to 4 with x > (2k - 1)·U/2 less the
+number of k = 1 to 4 with x < -(2k - 1)·U/2 (x rounded to whole samples, at most four). A
+positive c requests a late slip. It sets n_s ← n_s + c(x) and Z = x - c(x)·U, and its own e
+is taken as 0. The static delay found at the reference and the drift that built up before the
+rate was found thus stay in the window as a delay of at most half a sample.
+
+Each hold update of the settling update sets Z ← Z - γ before its e is formed. Z counts the
+slips still on their way to the window, the settling slip among them, as U, but near half a
+sample, where that slip comes, the raw slope is not linear in the window's position, and a
+one-sample slip moves it by up to about 3 % more than U. τ takes the true move through γ.
+Without the change of Z the rest would stay in e as an error of a few hundredths of a sample,
+and the filter would take it out through the rate and move the window by about 1 ppm for many
+symbols. γ is 0 in a hold update whose window carries no slip.
 
 The slip rule of every other update uses T = 20448, three quarters of U:
 
