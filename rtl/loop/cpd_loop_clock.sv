@@ -511,12 +511,21 @@ module cpd_loop_clock
   error_t      round_offset;
   position_t   step_value;
 
+  logic   settle_hold_now;
+  error_t zero_move;
+
+  // The zero counts the settling slip as U, but tau takes its true move of
+  // the raw slope, so a hold update of the settling update moves the zero by
+  // the slip gain as well.
+  assign settle_hold_now = hold_now && !pull_in;
+  assign zero_move       = settle_hold_now ? error_t'(slip_gain) : '0;
+
   // The offsets are summed while tau is formed, so stage 5 subtracts once. A
   // fast or settling slip applies two boundaries later, when the window
   // carries the drift of two more symbols.
   always_ff @(posedge clk) begin
     if (stage[2]) begin
-      offset_sum   <= slip_offset + loop_zero;
+      offset_sum   <= slip_offset + loop_zero - zero_move;
       offset_ahead <= slip_offset + loop_zero - (error_t'(rate) <<< 1);
     end
   end
@@ -571,6 +580,9 @@ module cpd_loop_clock
         step_value   <= error_raw;
       end else if (clock_update && clock_hold) begin
         window_error <= error_raw;
+        if (!pull_in) begin
+          loop_zero <= loop_zero - error_t'(slip_gain);
+        end
       end else if (clock_update) begin
         slip_request_count <= SLIP_CNT_W'(1);
         if (error_raw > error_t'(SLIP_THRESHOLD)) begin
