@@ -143,6 +143,7 @@ class Track:
         self.slope_seq = 0
         self.clock_fast = False
         self.fast_clock_seq = None
+        self.settle_holds = False
         self.slip_offset = self.zero = 0
         self.pull_in = False
         self.window_error = 0
@@ -274,6 +275,7 @@ class Track:
         if fast_clock:
             self.clock_fast, self.fast_clock_seq = False, seq
             self.settle_pending = True
+            self.settle_holds = False
             self.fast_rate = rate
         pull_in = clock_update and (self.pull_in or hold) and not settle
         if settle:
@@ -281,6 +283,7 @@ class Track:
             self.settle_pending = False
             self.pull_in = False
             self.fast_clock_seq = seq
+            self.settle_holds = True
         if slope_ok and not self.clock_reference:
             self.clock_reference = True
             self.clock_fast = True
@@ -314,6 +317,9 @@ class Track:
             self.records.append(((seq + 2) % PHASE, error))
             self.jump_value = (error * POSITION_GAIN[cfg["bw6"]] + (1 << 7)) >> 8
         elif clock_update and hold:
+            # the settling slip moves the raw slope by slip_gain more than the unit in zero
+            if self.settle_holds:
+                self.zero -= slip_gain
             self.window_error = self.tau - self.slip_offset - self.zero
         elif clock_update:
             error = self.tau - self.slip_offset - self.zero

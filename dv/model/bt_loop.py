@@ -347,6 +347,7 @@ class Loops:
         self.fast_pending = False        # the fast update has not come since tau was set
         self.fast_seq = None             # symbol of the fast update
         self.hold_seq = None             # fast or settling update, holds follow it
+        self.hold_settling = False       # hold_seq is the settling update
         self.need_reference = True
         self.walk_seq = None
         self.walk_slip = 0
@@ -501,6 +502,7 @@ class Loops:
             self.fast_pending = False
             self.fast_seq = seq
             self.hold_seq = seq
+            self.hold_settling = False
             self.settle_pending = True
         if slope is None:
             return out
@@ -522,6 +524,10 @@ class Loops:
                 out["taken"] = True
         gamma = _signed(slope - slope_framed - SAMPLE_SLOPE * (woff - self.frame_woff), 16)
         self.tau = _sat(self.tau + sigma - gamma, 24)
+
+        # the settling slip moves the raw slope by gamma more than the U that Z counts
+        if hold and self.hold_settling:
+            self.zero -= gamma
         e = self.tau - SAMPLE_SLOPE * self.slips - self.step_sum - self.zero
 
         after_fast = None if self.fast_seq is None else (seq - self.fast_seq) % (1 << 16)
@@ -540,6 +546,7 @@ class Loops:
             self.settle_pending = False
             self.settled = True
             self.hold_seq = seq
+            self.hold_settling = True
             target = self.tau - SAMPLE_SLOPE * self.slips - self.step_sum + 2 * rho
             slip = _whole_samples(target)
             self.slips += slip
