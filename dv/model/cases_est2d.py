@@ -150,6 +150,9 @@ def ingress_weight_case_list():
              "cfg": dict(_cfg(ws_a), est_2d=False), "release": 4}]
 
 
+# The half-sample lead-in of est2d_auto_frac_half puts the window of the first run
+# half a sample from the signal, so the settling update slips, and the run ends
+# on the idle flush with its last symbols holding earlier pilots.
 def auto_case_list():
     """Automatic cases: flushes on an overrun, a lock loss and a slip."""
     ws_d = _window(1, 77)
@@ -163,6 +166,8 @@ def auto_case_list():
         {"name": "est2d_auto_lock_loss", "seed": 409, "kinds": "D" * 38, "lead_in": 1900.0,
          "cfg": narrow, "chan": {"cfo": 11.0, "gap_noise_db": -40.0,
                                  "gaps": [[_slip_at(12, 1900.0, 0.3), 3 * 2 * TS64]]}},
+        {"name": "est2d_auto_frac_half", "seed": 451, "kinds": "D" * 20, "lead_in": 1234.5,
+         "cfg": narrow, "chan": {"cfo": 2.7}},
     ]
     for case in cases:
         case["auto"] = True
