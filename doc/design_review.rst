@@ -90,7 +90,7 @@ it. A row whose test does not exist yet says so.
      - ``top_est2d_auto_overrun`` (flush count and model agreement), ``top_est2d_short_frame``
        (a break soon after a restart, frequency-only fallback) and ``top_est2d_auto_lock_loss``
        (flush at the restart, bit-exact with the model; the symbols framed in the gap are
-       dropped for their correlation ratio, and every symbol after the relock reaches 50.1
+       dropped for their correlation ratio, and every symbol after the relock reaches 50.05
        dB).
    * - R9
      - The acquisition budget was undercounted.
@@ -183,10 +183,10 @@ it. A row whose test does not exist yet says so.
        16 released preambles is a frame error.
      - ``lock_detect`` in unit 10. A symbol whose correlation ratio is below the guard
        threshold is dropped and never reaches the output. ``top_auto_timing_jump`` passes
-       (LOCK_LOST, relock, 55.0 dB) and ``top_auto_short_gap`` drops the two symbols of its
+       (LOCK_LOST, relock, 54.56 dB) and ``top_auto_short_gap`` drops the two symbols of its
        gap as the model. ``top_auto_signal_gap``, ``top_est2d_auto_lock_loss`` and
-       ``top_auto_relock_noise`` hold every symbol after the relock to 45 dB (52.7, 50.1 and
-       51.6 dB).
+       ``top_auto_relock_noise`` hold every symbol after the relock to 45 dB (worst symbols 53.35,
+       50.05 and 54.11 dB).
    * - S8
      - The guard decision acquires GI 1/128 on a GI 1/64 signal at 100 ppm, because the
        Ng 32 peaks of consecutive windows stay within the closeness rule.

@@ -88,9 +88,10 @@ first emitted data symbol.
 | Clean MER, automatic, 6 MHz with ready low 80% | 53.9 dB, worst symbol 51.68 dB | at least 45 dB on every symbol | `top_auto_clean_6mhz_ready20` |
 | Clean MER, automatic, four adjacent windows | 51.4 / 51.9 / 52.0 / 52.1 dB, worst symbol 48.77 / 50.65 / 50.70 / 49.69 dB | at least 45 dB on every symbol | `top_auto_window_0` to `_3` |
 | Clean MER, automatic, 20 ppm and 3.3 carriers, also after a soft or hard reset in acquisition and in tracking | 54.03 dB, worst symbol 52.37 dB | at least 45 dB on every symbol | `top_auto_clean_gi64`, `top_auto_*_reset_*` |
-| Clean MER, automatic, signal 0.25 / 0.5 elementary sample off the grid | 55.53 / 52.71 dB, worst symbol 54.60 / 51.12 dB | at least 45 dB on every symbol | `top_auto_frac_quarter`, `top_auto_frac_half` |
+| Clean MER, automatic, signal 0.25 / 0.5 elementary sample off the grid | 55.53 / 53.58 dB, worst symbol 54.60 / 52.12 dB | at least 45 dB on every symbol | `top_auto_frac_quarter`, `top_auto_frac_half` |
+| Clean MER, automatic, two-dimensional, signal 0.5 elementary sample off the grid | 53.23 dB, worst symbol 50.94 dB | at least 45 dB on every symbol | `top_est2d_auto_frac_half` |
 | Clean MER, automatic, tuner clock +20 / -20 ppm | 55.23 / 54.38 dB, worst symbol 54.25 / 52.94 dB | at least 45 dB on every symbol | `top_auto_ppm_p20`, `top_auto_ppm_m20` |
-| Relock after five symbols of noise, after a gap, after a gap in two-dimensional mode | worst symbol after the relock 54.11 / 50.54 / 39.74 dB (listed), phase bound on outside the span from the gap to its restart | at least 45 dB on every symbol | `top_auto_relock_noise`, `top_auto_signal_gap`, `top_est2d_auto_lock_loss` |
+| Relock after five symbols of noise, after a gap, after a gap in two-dimensional mode | worst symbol after the relock 54.11 / 53.35 / 50.05 dB, phase bound on outside the span from the gap to its restart | at least 45 dB on every symbol | `top_auto_relock_noise`, `top_auto_signal_gap`, `top_est2d_auto_lock_loss` |
 | GI 1/128 found from reset, 10 and 6 acquisitions at other offsets and delays | guard found and first valid cell within 13.2 to 16.1 symbols in every run, worst symbol 46.16 / 45.57 dB | within 24 symbols, at least 45 dB on every symbol | `top_reset_guard_sweep`, `top_reset_guard_phase` |
 | 35 dB AWGN, 50 carriers, 100 ppm, -10 dB echo, automatic, GI 1/64 / 1/128 / 6 MHz | 33.71 / 29.72 (listed) / 33.74 dB against the float model's 33.68 / 33.57 / 33.95 dB, first valid cell after 16.77 / 19.30 / 15.91 symbols, LOCK in each | within 0.5 dB of the float model | `top_auto_awgn35_*` |
 | 35 dB case at three other windows with other noise draws and preamble positions | 33.79 / 33.79 / 33.73 dB against the float model's 33.98 / 33.93 / 33.71 dB, first valid cell after 18.10 / 22.52 / 18.29 symbols | within 0.5 dB of the float model, within 24 symbols | `top_auto_awgn35_w205195`, `_w457822`, `_w93456` |
@@ -105,7 +106,7 @@ first emitted data symbol.
 | Input sample repeated / skipped after LOCKED on a signal held 0.49 sample late / early, pilot centroid 277 bins off; late at a second window | phase bound kept, 54.13 / 55.40 / 53.32 dB, worst symbol 52.72 / 54.17 / 49.88 dB | phase bound, at least 45 dB | `top_auto_slip_held_late`, `_early`, `_late_w185929` |
 | Walk before the clock reference at -20 ppm, frames of 12 and of 40; -3.04 carriers with a -8 dB echo, two-dimensional | 55.22 / 56.31 / 52.78 dB, worst symbol 53.37 / 54.52 / 49.32 dB | at least 45 dB on every symbol | `top_auto_walk_m20`, `_frame40`, `top_auto_offset_echo_2d` |
 | Input stopped after a symbol's window | no assertion, 55.43 dB | | `top_auto_input_stop` |
-| Signal one sample later while locked, timing jump of 1500 samples | 49.86 dB without LOCK_LOST / LOCK_LOST, relock and 52.63 dB, worst symbol 50.93 dB | | `top_auto_jump_small`, `top_auto_timing_jump` |
+| Signal one sample later while locked, timing jump of 1500 samples | 49.86 dB without LOCK_LOST / LOCK_LOST, relock and 54.56 dB, worst symbol 53.22 dB | | `top_auto_jump_small`, `top_auto_timing_jump` |
 | Release point with `TIMEOUT_B.HOLD` 2, two symbols lost to the ratio | first released symbol and drops as the model | | `top_auto_release_hold`, `top_auto_short_gap` |
 | Overrun dropping a preamble, a data symbol | later cells bit-exact | | `top_auto_overrun_*`, `top_est2d_auto_overrun` |
 | Ready low on 80% of cycles | no loss, bit-exact | no lost sample | `top_ready20`, `top_auto_clean_6mhz_ready20` |
@@ -161,7 +162,6 @@ tests are listed with their reasons in `dv/known_issues.list`.
 | Weights after a channel change (`top_est2d_echo_midrun`, `top_fo_echo_step`, `est_noise_fall`) | On the symbol where an echo appears the two-dimensional residuals report the mixed channel 12 dB above its effect on the cells (13.3 dB gap), frequency-only cells read their group state as it stood at the symbol start and the CP reference holds the grid residuals back (21.91 dB gap on a sudden echo), and frequency-only weights trail an 18 dB fall of the noise by up to 11.6 dB (10 dB allowed) |
 | Weights next to ingress on a grid pilot | A tone 10 dB below a data cell on a scattered pilot raises the noise of its own group (`top_fo_weights_ingress_sp`), but on the symbols with that pilot on the grid the frequency filter spreads the tone into the neighbouring groups, whose weights read 11 to 30 dB above their MER (seen in the model and in that test's cells, not checked by a test) |
 | Ingress on CP 96 near a span end (`top_meas_ingress_cp96_low`, `_low_phase`, `_edge20`) | Bit-exact with the model. The outlier rule runs ahead of the span-end prediction, so the cells outside the tone's group stay within 0.04 dB of the case without the tone at carriers 104, 3140 and 3304. The pilot at carrier 104 is the fifth grid pilot of its segment and one of the five that set the left phase step, so at most tone phases (seven of eight in the model) the bent step hides it from the rule and the span end carries the tone: with the tone turned by 1/8 turn the symbols with the pilot on the grid read 2.79 to 6.46 dB. At carrier 104 the median weight of one later group (span carriers 2592 to 2639) still moves by 1.50 dB (1 dB allowed), in its noise variance and not in its estimate; the cause is not isolated. A pilot among the first two grid pilots of a segment is never replaced, so with the tone at carrier 20 and the signal ending at the window the symbols with the pilot on the grid lose up to 8.69 dB |
-| Relock in two-dimensional mode (`top_est2d_auto_lock_loss`) | Bit-exact with the model. After the gap, the restart and the relock, the last two data symbols of the run reach 43.94 and 39.74 dB. Without the AGC gears at the restart they measure 53.18 and 54.09 dB, so the gears are the cause, which is not analysed further |
 | Window after the clock loop settles (model self-test `bt_auto_loops_settle`) | The clean 20 ppm run settles its word and rate, but its last window lies 0.225 sample from the signal against the check's 0.05. The loops close at the first boundary in FRAME, and the clock loop keeps the static delay found at its reference, which the loop section allows up to half a sample |
 | Look-ahead bound next to a replaced pilot (design review T3) | The estimator section's bound of 11·P cells exceeds the 1,024-cell line at P = 96, where the line stops its input. The outlier unit test reaches 10·P. Whether 11·P occurs is not settled |
 | Noise estimate in two-dimensional mode (`est_core_noise`) | Passes at its limit of 1.5 dB against noise plus estimate error: the smaller of the two leave-one-out residuals is taken, which reads low |
