@@ -58,7 +58,8 @@ while no symbol is open is taken and dropped.
 
 A cell leaves once the grid entries its filter needs are written, which is at most 8·P + P
 cells after it arrives, or 17·P cells at a predicted span end. Next to a replaced pilot
-(section `Pilot outliers`_) both bounds grow by 2·P. The look-ahead line holds
+(section `Pilot outliers`_) both bounds grow by 2·P. The cells ahead of the tenth grid pilot
+of a segment wait for that pilot (section `Segment-end screen`_), at most 10·P cells. The look-ahead line holds
 1,024 cells in two single-port RAM banks (even and odd entries), so a read and a write
 proceed every clock. The gap between two symbols is the look-ahead in use plus the writer's
 time at the span ends: about 850 clocks at GI 1/64 with span-end prediction, 450 clocks
@@ -180,7 +181,8 @@ When the segment holds R >= 2 grid pilots, the slope is S = theta·K. Here theta
 side's phase step per grid interval (signed, turns·2^16) and K = round(2^22/P), which is
 87381 at P = 48 and 43691 at P = 96. theta is the angle of a sum of pilot pair products,
 taken over the first min(R, 5) pilots L_1, L_2, ... for the left side and over the last
-min(R, 5) pilots for the right side. For the left side the sum is u = sum of
+min(R, 5) pilots for the right side, each as screened (section `Segment-end screen`_),
+and the anchor at pos(q_f) or pos(q_l) is also read as screened. For the left side the sum is u = sum of
 L_i·conj(L_(i+1)) over consecutive pairs, so theta is the phase advance going left. For the
 right side the sum is the conjugate of the same expression over the last pilots, so theta is
 the phase advance going right. Each product and sum is exact (40-bit I and Q), and theta = 0
@@ -206,13 +208,68 @@ z = 32768, else z = 0. Then for i = 0 to 14: when Y >= 0, (X, Y) becomes
 and A_i = round(2^16·atan(2^-i)/(2·pi)) = 8192, 4836, 2555, 1297, 651, 326, 163, 81, 41,
 20, 10, 5, 3, 1, 1. The angle is z mod 2^16, read as a signed value.
 
-The writer of the sequence holds the first pilots of a segment until the fifth arrives or
-the segment ends, then computes the left step (16 clocks) and writes the left virtual
-points and the held pilots. At the segment end it does the same for the right side. A
-segment with R < 2 adds a serial division of 38 clocks to each side. The input pipeline
-waits while the writer is busy, which costs about 40 clocks per segment and about
-120 clocks per segment with R < 2. The span-end prediction (next section) runs beside the
+The writer of the sequence holds the first pilots of a segment until the tenth arrives or
+the segment ends, then screens the first five, computes the left step (16 clocks) and
+writes the left virtual points and the held pilots. At the segment end it screens the last
+five and does the same for the right side. A screen and its pair sum take about 40 clocks
+per side. A segment with R < 2 adds a serial division of 38 clocks to each side. The input
+pipeline waits while the writer is busy, which costs about 120 clocks per segment and about
+200 clocks per segment with R < 2. The span-end prediction (next section) runs beside the
 writer and does not stall the input pipeline.
+
+Segment-end screen
+~~~~~~~~~~~~~~~~~~
+
+The anchors and phase steps of a segment's sides are read from its first five and last five
+grid pilots, so a disturbed pilot there would reach every virtual point of its side, and
+with them the outlier rule's own predictions. Before a side is formed, these pilots are
+therefore screened with a short prediction from the pilots further inside the segment.
+
+Let L_1 to L_R be the values L of the segment's grid pilots in ascending span order, before
+the centring rotation. The prediction of pilot n from the three pilots on its inner side is
+
+   W_I = sat_18(rnd_14(sum over t of (c_t,I·L_I(n + e·t) - c_t,Q·L_Q(n + e·t))))
+   W_Q = sat_18(rnd_14(sum over t of (c_t,I·L_Q(n + e·t) + c_t,Q·L_I(n + e·t))))
+
+for t = 1 to 3, with e = +1 and c_t = conj(p_t) for the first pilots (prediction from above)
+and e = -1 and c_t = p_t for the last pilots (prediction from below). Its error energy is
+F_n = D_I^2 + D_Q^2 with D = L_n - W. Both F and W are always taken from the values as
+received, never from a screened one.
+
+1. Pilot n with n <= min(R, 5) and n + 5 <= R is flagged at the left side when, with e = +1,
+   F_n > 64·max(F_(n+1), F_(n+2)) and F_n > (W_I^2 + W_Q^2) >> 2.
+2. Pilot n with n >= R - 4 and n >= 6 is flagged at the right side when, with e = -1,
+   F_n > 64·max(F_(n-1), F_(n-2)) and F_n > (W_I^2 + W_Q^2) >> 2.
+
+A pilot flagged at a side takes its W as its screened value for that side, and every other
+pilot is its own screened value. The left anchor and left phase step read the screened values
+of the left side, the right anchor and right phase step those of the right side, so in a
+segment with R < 10 a pilot can read differently at its two sides. The sequence entry of a
+pilot is formed from its value as received in every case. A pilot flagged at the left side is
+replaced by the outlier rule without its tests (section `Pilot outliers`_). A pilot flagged
+at the right side is left to the rule's tests, because the writer has passed the last pilots
+to the rule before the segment end is known, and by then its right side has been formed from
+screened values.
+
+The coefficients p_t are given in the following table (14 fraction bits).
+
+===== ============== ==============
+t     Real           Imaginary
+===== ============== ==============
+1     36657          -24493
+2     -16568         39999
+3     -3017          -15166
+===== ============== ==============
+
+They are the complex least-squares predictor of exp(i·omega·0) from exp(-i·omega·t),
+t = 1 to 3, over 801 points spread evenly from -0.3984375·pi to 0.0234375·pi, with a ridge
+of 10^-7·801. This is the band of the outlier rule before centring. The centring rotation
+turns consecutive grid points by 16·tau·P = 6144·(4 - c) mod 2^16, which is the same at both
+guards and at P = Dx, so the band before centring is the same for every class, guard and
+mode. The conjugate coefficients predict from the other side over the same band. Three taps
+keep the left screen within the first ten pilots, which the look-ahead line can hold at
+P = 96. The prediction has a worst error of -19.4 dB in the band and raises white noise by
+11.8 dB, so a clean channel stays far below the second bound.
 
 Span-end prediction
 ~~~~~~~~~~~~~~~~~~~
@@ -261,8 +318,9 @@ Let T_j be the entries of a segment's grid sequence with the virtual points of t
 phase-slope continuation on both sides (j = 0 for the first left virtual point), so that
 the R pilots are j = 8 to 7 + R. The rule runs on this sequence also where a side is
 predicted, and the span-end prediction reads its pilots only after the rule. A tone on a
-pilot therefore never enters a predicted virtual point, unless the pilot is one of the
-first two of the segment. For every pilot the prediction from the eight entries before it is
+pilot therefore enters a predicted virtual point only when neither the rule nor the screen
+of section `Segment-end screen`_ replaces it. For every pilot the prediction from the eight
+entries before it is
 
    U_I = sat_18(rnd_14(sum over t of (a_t·T_I(j - t) - b_t·T_Q(j - t))))
    U_Q = sat_18(rnd_14(sum over t of (a_t·T_Q(j - t) + b_t·T_I(j - t))))
@@ -282,8 +340,14 @@ for t = -8 to -1 and t = 1, 2, with the complex coefficients f_t + i·g_t of the
 class c. V is taken from the entries as formed as well, so the tone's own entry never enters
 the value of a later pilot. Every segment ends in eight virtual points, so entries j + 1 and
 j + 2 always exist. Everything that reads the sequence afterwards (the span-end prediction, the filter, the
-leave-one-out residuals and the grid export) sees V. The first two pilots of a segment and
-every virtual entry are never replaced, and a segment with R <= 2 is left as it is.
+leave-one-out residuals and the grid export) sees V.
+
+A pilot that the screen flagged at the left side is replaced by V whatever its E_j, at any j.
+Its E_j is still formed and serves the next two pilots as above. Apart from these pilots,
+the first two pilots of a segment and every virtual entry are never replaced, and a segment
+with R <= 2 is left as it is. The first two pilots and the pilots of the phase steps are
+covered by the screen wherever the segment is long enough for it (R >= 6 for the first
+pilot, R >= 10 for all five at each side).
 
 A pilot with j >= 10 that meets the first bound but not the second is not replaced and is
 marked as standing out. Such a pilot carries a disturbance too weak for the rule, for
@@ -563,7 +627,7 @@ Centre delay tau      4·(Ng/8)·(4 - c), so a flat channel lies at the same pla
                       starts just below zero
 K of virtual points   2^22/P rounded, 349525 at P = 12 and 174763 at P = 24
 Fine phase            f = d·96/P, that is 8·d at P = 12 and 4·d at P = 24
-Look-ahead            At most 8·P + P cells, 108 at P = 12 and 216 at P = 24
+Look-ahead            At most 10·P cells, 120 at P = 12 and 240 at P = 24
 Span-end prediction   Not used. It is defined for P = 48 only, so every side takes the
                       phase-slope continuation
 Leave-one-out scale   K of the table below, by class, row and j
