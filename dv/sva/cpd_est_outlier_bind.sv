@@ -6,6 +6,8 @@ bind cpd_est_outlier cpd_est_outlier_chk u_outlier_chk (
     .clk         (clk),
     .rst_n       (rst_n),
     .symbol_start(symbol_start),
+    .fclass      (fclass),
+    .in_valid    (in_valid),
     .push        (s4_valid),
     .write_slot  (write_slot),
     .read_slot   (read_slot),
@@ -15,5 +17,6 @@ bind cpd_est_outlier cpd_est_outlier_chk u_outlier_chk (
     .out_valid   (out_valid),
     .eligible    (s4_entry.eligible),
     .stands_out  (stands_out),
+    .screened    (s4_entry.screened),
     .outlier     (outlier)
 );

@@ -2,23 +2,28 @@
 // cpd_est_outlier_chk.sv : outlier output queue invariants
 // =============================================================================
 
-module cpd_est_outlier_chk #(
+module cpd_est_outlier_chk
+  import cpd_est_pkg::*;
+#(
     parameter int unsigned QUEUE_DEPTH = 4,
     parameter int unsigned QUEUE_PTR_W = 2
 ) (
-    input logic                   clk,
-    input logic                   rst_n,
-    input logic                   symbol_start,
-    input logic                   push,
-    input logic [QUEUE_PTR_W-1:0] write_slot,
-    input logic [QUEUE_PTR_W-1:0] read_slot,
-    input logic [QUEUE_DEPTH-1:0] pending,
-    input logic [  QUEUE_PTR_W:0] queue_wr,
-    input logic [  QUEUE_PTR_W:0] queue_rd,
-    input logic                   out_valid,
-    input logic                   eligible,
-    input logic                   stands_out,
-    input logic                   outlier
+    input logic                    clk,
+    input logic                    rst_n,
+    input logic                    symbol_start,
+    input logic [FCLASS_SEL_W-1:0] fclass,
+    input logic                    in_valid,
+    input logic                    push,
+    input logic [ QUEUE_PTR_W-1:0] write_slot,
+    input logic [ QUEUE_PTR_W-1:0] read_slot,
+    input logic [ QUEUE_DEPTH-1:0] pending,
+    input logic [   QUEUE_PTR_W:0] queue_wr,
+    input logic [   QUEUE_PTR_W:0] queue_rd,
+    input logic                    out_valid,
+    input logic                    eligible,
+    input logic                    stands_out,
+    input logic                    screened,
+    input logic                    outlier
 );
 
   // The unit reset is driven from a register, which holds a random value until
@@ -66,6 +71,14 @@ module cpd_est_outlier_chk #(
   else $error("cpd_est_outlier_chk: %0d entries left at the symbol start", used);
 
   // ---------------------------------------------------------------------------
+  // Coefficients
+  // ---------------------------------------------------------------------------
+  // The coefficient registers follow the class one clock late
+  a_class_settled :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) in_valid |-> $stable(fclass))
+  else $error("cpd_est_outlier_chk: entry taken in the clock after a class change");
+
+  // ---------------------------------------------------------------------------
   // Stand-out mark
   // ---------------------------------------------------------------------------
   a_mark_eligible :
@@ -75,7 +88,7 @@ module cpd_est_outlier_chk #(
 
   a_outlier_stands_out :
   assert property (@(posedge clk) disable iff (!rst_n || symbol_start)
-      push && outlier |-> stands_out)
+      push && outlier |-> stands_out || screened)
   else $error("cpd_est_outlier_chk: pilot replaced without meeting the first bound");
 
 endmodule

@@ -42,24 +42,30 @@ module cpd_est_grid
 
   localparam int unsigned SIDE_W = 4;
   localparam int unsigned COUNT_W = 4;
-  localparam int unsigned HOLD = SLOPE_PILOTS;
+  localparam int unsigned HOLD = SCREEN_HOLD;
   localparam int unsigned HOLD_PTR_W = $clog2(HOLD);
   localparam int unsigned SEG_CNT_W = $clog2(SEG_DEPTH + 1);
   localparam int unsigned TURN_W = POS_W + TAU_W + 1;
   localparam int unsigned EXT_W = PHASE_W + DIST_W + RECIP_FRAC - 4;
   localparam int unsigned WRITE_LAT = ROT_LATENCY + 2;
   localparam int unsigned RECIP_W = 19;
+  localparam int unsigned PAIR_STEPS = SLOPE_PILOTS - 1;
+  localparam int unsigned PAIR_STEP_W = $clog2(PAIR_STEPS + 1);
 
   typedef logic signed [PAIR_W-1:0] pair_t;
   typedef logic signed [EXT_W-1:0] extension_t;
 
-  typedef enum logic [2:0] {
-    ST_IDLE    = 3'd0,
-    ST_ANGLE_L = 3'd1,
-    ST_LEFT    = 3'd2,
-    ST_REAL    = 3'd3,
-    ST_ANGLE_R = 3'd4,
-    ST_RIGHT   = 3'd5
+  typedef enum logic [3:0] {
+    ST_IDLE     = 4'd0,
+    ST_SCREEN_L = 4'd1,
+    ST_PAIR_L   = 4'd2,
+    ST_ANGLE_L  = 4'd3,
+    ST_LEFT     = 4'd4,
+    ST_REAL     = 4'd5,
+    ST_SCREEN_R = 4'd6,
+    ST_PAIR_R   = 4'd7,
+    ST_ANGLE_R  = 4'd8,
+    ST_RIGHT    = 4'd9
   } state_e;
 
   typedef struct packed {
@@ -81,12 +87,8 @@ module cpd_est_grid
   anchor_t                left_edge;
   logic     [COUNT_W-1:0] pilots;
   logic                   left_done;
-  complex_t               history           [          HOLD];
+  complex_t               history           [HOLD];
   pos_t                   newest_pos;
-  pair_t                  left_pair_re;
-  pair_t                  left_pair_im;
-  pair_t                  right_pair_re     [SLOPE_PILOTS-1];
-  pair_t                  right_pair_im     [SLOPE_PILOTS-1];
 
   anchor_t                plan_anchor_left;
   anchor_t                plan_anchor_right;
@@ -97,22 +99,12 @@ module cpd_est_grid
   logic     [COUNT_W-1:0] pilots_before;
   logic     [COUNT_W-1:0] pilots_now;
   logic                   left_pending;
-  complex_t               history_now       [          HOLD];
+  complex_t               history_now       [HOLD];
   pos_t                   newest_now;
   pair_t                  product_re;
   pair_t                  product_im;
   pair_t                  cross_iq;
   pair_t                  cross_qi;
-  pair_t                  kept_sum_re;
-  pair_t                  kept_sum_im;
-  pair_t                  held_sum_re;
-  pair_t                  held_sum_im;
-  pair_t                  left_now_re;
-  pair_t                  left_now_im;
-  pair_t                  right_now_re      [SLOPE_PILOTS-1];
-  pair_t                  right_now_im      [SLOPE_PILOTS-1];
-  pair_t                  right_sum_re;
-  pair_t                  right_sum_im;
 
   assign edge_now_valid = seg_start ? edge_start : left_edge_valid;
   assign edge_now = seg_start ? '{value: ls, pos: pos_t'(span)} : left_edge;
@@ -121,32 +113,21 @@ module cpd_est_grid
   assign pilots_now = (on_grid && pilots_before != '1) ? pilots_before + 1'b1 : pilots_before;
   assign newest_now = on_grid ? pos_t'(span) : newest_pos;
 
-  // Earlier pilot times the conjugate of the later one. A short segment uses
-  // the multipliers once more, for its two anchors, while no event is taken.
+  // Earlier pilot times the conjugate of the later one, for the pair sums of
+  // the phase steps and, in a short segment, for its two anchors
   logic     short_setup;
   complex_t pair_early;
   complex_t pair_late;
+  complex_t step_early;
+  complex_t step_late;
 
-  assign pair_early = short_setup ? plan_anchor_left.value : history[0];
-  assign pair_late = short_setup ? plan_anchor_right.value : ls;
+  assign pair_early = short_setup ? plan_anchor_left.value : step_early;
+  assign pair_late = short_setup ? plan_anchor_right.value : step_late;
   assign cross_qi = pair_t'(pair_early.q) * pair_t'(pair_late.i);
   assign cross_iq = pair_t'(pair_early.i) * pair_t'(pair_late.q);
   assign product_re = pair_t'(pair_early.i) * pair_t'(pair_late.i) +
                       pair_t'(pair_early.q) * pair_t'(pair_late.q);
   assign product_im = cross_qi - cross_iq;
-
-  // Sums of the held right pairs, formed beside the multipliers. The right
-  // imaginary parts are held negated so the plan needs no negation after the sum.
-  always_comb begin
-    kept_sum_re = '0;
-    kept_sum_im = '0;
-    for (int p = 0; p < SLOPE_PILOTS - 2; p++) begin
-      kept_sum_re = kept_sum_re + right_pair_re[p];
-      kept_sum_im = kept_sum_im + right_pair_im[p];
-    end
-    held_sum_re = kept_sum_re + right_pair_re[SLOPE_PILOTS-2];
-    held_sum_im = kept_sum_im + right_pair_im[SLOPE_PILOTS-2];
-  end
 
   always_comb begin
     for (int p = 0; p < HOLD; p++) begin
@@ -155,41 +136,6 @@ module cpd_est_grid
       end else begin
         history_now[p] = history[p];
       end
-    end
-    left_now_re = seg_start ? '0 : left_pair_re;
-    left_now_im = seg_start ? '0 : left_pair_im;
-    if (on_grid && pilots_before != '0 && pilots_before < COUNT_W'(SLOPE_PILOTS)) begin
-      left_now_re = left_now_re + product_re;
-      left_now_im = left_now_im + product_im;
-    end
-    for (int p = 0; p < SLOPE_PILOTS - 1; p++) begin
-      if (seg_start) begin
-        right_now_re[p] = '0;
-        right_now_im[p] = '0;
-      end else begin
-        right_now_re[p] = right_pair_re[p];
-        right_now_im[p] = right_pair_im[p];
-      end
-    end
-    if (on_grid && pilots_before != '0) begin
-      for (int p = SLOPE_PILOTS - 2; p > 0; p--) begin
-        right_now_re[p] = right_now_re[p-1];
-        right_now_im[p] = right_now_im[p-1];
-      end
-      right_now_re[0] = product_re;
-      right_now_im[0] = cross_iq - cross_qi;
-    end
-
-    // New product last in the sum
-    if (seg_start) begin
-      right_sum_re = '0;
-      right_sum_im = '0;
-    end else if (on_grid && pilots_before != '0) begin
-      right_sum_re = kept_sum_re + product_re;
-      right_sum_im = kept_sum_im + (cross_iq - cross_qi);
-    end else begin
-      right_sum_re = held_sum_re;
-      right_sum_im = held_sum_im;
     end
   end
 
@@ -210,10 +156,10 @@ module cpd_est_grid
 
   // Only class 0 at GI 1/64 predicts a span end without an edge pilot. The
   // look-ahead line cannot hold its pilots at GI 1/128. Whether the left side
-  // has enough pilots is settled after the outlier rule.
+  // has enough pilots is settled after the outlier rule. The left side waits
+  // for the pilots of its screen.
   assign predictor_on = (step == GRID_STEP_W'(DX_1_64 * DY)) && (fclass == '0);
-  assign plan_left_now = left_pending &&
-                         ((on_grid && pilots_now == COUNT_W'(SLOPE_PILOTS)) || seg_end);
+  assign plan_left_now = left_pending && ((on_grid && pilots_now == COUNT_W'(HOLD)) || seg_end);
   assign predict_left_now = plan_left_now && predictor_on && !edge_now_valid;
   assign predict_right_now = seg_end && predictor_on && !edge_end &&
                              pilots_now >= COUNT_W'(PRED_PILOTS);
@@ -249,62 +195,101 @@ module cpd_est_grid
   // ---------------------------------------------------------------------------
   // Sequencer
   // ---------------------------------------------------------------------------
-  state_e                        state;
-  logic                          accept;
-  logic                          plan_right;
-  logic                          plan_predict_left;
-  logic                          plan_predict_right;
-  logic       [     COUNT_W-1:0] real_total;
-  logic       [     COUNT_W-1:0] real_count;
-  logic       [      SIDE_W-1:0] side_count;
-  pos_t                          plan_first_pos;
-  pos_t                          plan_last_pos;
-  pair_t                         plan_left_re;
-  pair_t                         plan_left_im;
-  pair_t                         plan_right_re;
-  pair_t                         plan_right_im;
-  phase_t                        angle_left;
-  phase_t                        angle_right;
-  logic                          plan_short;
-  logic                          short_start;
-  pos_t                          short_distance;
-  extension_t                    slope_left;
-  extension_t                    slope_right;
-  logic                          divide_start;
-  logic                          divide_done;
-  extension_t                    divide_slope;
-  logic                          angle_ready;
-  logic       [BANK_COUNT_W-1:0] issued;
-  logic       [   SEG_CNT_W-1:0] segment_count;
-  logic                          room;
-  logic                          issue;
-  logic                          cordic_start;
-  logic                          cordic_done;
-  phase_t                        cordic_angle;
+  state_e                          state;
+  logic                            accept;
+  logic                            plan_right;
+  logic                            plan_predict_left;
+  logic                            plan_predict_right;
+  logic                            plan_edge_left;
+  logic                            plan_edge_right;
+  logic       [       COUNT_W-1:0] real_total;
+  logic       [       COUNT_W-1:0] real_count;
+  logic       [        SIDE_W-1:0] side_count;
+  logic                            real_held;
+  logic       [SCREEN_COUNT_W-1:0] held_count;
+  pos_t                            plan_first_pos;
+  pos_t                            plan_last_pos;
+  pair_t                           plan_left_re;
+  pair_t                           plan_left_im;
+  pair_t                           plan_right_re;
+  pair_t                           plan_right_im;
+  phase_t                          angle_left;
+  phase_t                          angle_right;
+  logic                            plan_short;
+  logic                            short_start;
+  pos_t                            short_distance;
+  extension_t                      slope_left;
+  extension_t                      slope_right;
+  logic                            divide_start;
+  logic                            divide_done;
+  extension_t                      divide_slope;
+  logic                            angle_ready;
+  logic       [  BANK_COUNT_W-1:0] issued;
+  logic       [     SEG_CNT_W-1:0] segment_count;
+  logic                            room;
+  logic                            issue;
+  logic                            cordic_start;
+  logic                            cordic_done;
+  phase_t                          cordic_angle;
+  logic                            side_last;
+  logic                            real_last;
+  state_e                          after_real;
+  logic                            screen_done;
+  logic       [  SLOPE_PILOTS-1:0] screen_flag;
+  complex_t   [  SLOPE_PILOTS-1:0] screen_value;
+  logic                            pair_last;
+  logic                            step_valid;
 
   assign event_ready = (state == ST_IDLE) && (segment_count < SEG_CNT_W'(SEG_DEPTH));
   assign accept      = event_valid && event_ready;
   assign room        = (issued - released) < BANK_COUNT_W'(BANK_DEPTH);
   assign issue       = room && (state == ST_LEFT || state == ST_REAL || state == ST_RIGHT);
   assign angle_ready = plan_short ? divide_done : cordic_done;
+  assign side_last   = issue && side_count == SIDE_W'(VIRTUAL_SIDE - 1);
+  assign real_last   = issue && real_count == real_total - 1'b1;
+
+  // A short segment takes its right slope from its two anchors, unscreened
+  assign after_real  = !plan_right ? ST_IDLE : plan_short ? ST_ANGLE_R : ST_SCREEN_R;
 
   always_ff @(posedge clk) begin
     if (accept) begin
-      plan_anchor_left  <= anchor_left;
+      plan_anchor_left <= anchor_left;
       plan_anchor_right <= anchor_right;
-      plan_first_pos    <= first_pos;
-      plan_last_pos     <= last_pos;
-      plan_left_re      <= left_now_re;
-      plan_left_im      <= left_now_im;
-      plan_right_re     <= right_sum_re;
-      plan_right_im     <= right_sum_im;
-      history           <= history_now;
-      newest_pos        <= newest_now;
-      left_pair_re      <= left_now_re;
-      left_pair_im      <= left_now_im;
-      right_pair_re     <= right_now_re;
-      right_pair_im     <= right_now_im;
-      left_edge         <= edge_now;
+      plan_first_pos <= first_pos;
+      plan_last_pos <= last_pos;
+      history <= history_now;
+      newest_pos <= newest_now;
+      left_edge <= edge_now;
+      plan_edge_right <= edge_end;
+      held_count        <= (pilots_now > COUNT_W'(HOLD)) ? SCREEN_COUNT_W'(HOLD) :
+                           SCREEN_COUNT_W'(pilots_now);
+    end
+    if (accept && plan_left_now) begin
+      plan_edge_left <= edge_now_valid;
+    end
+
+    // A flagged end pilot reads as its prediction in the anchor of its side
+    if (screen_done && state == ST_SCREEN_L && !plan_edge_left && screen_flag[0]) begin
+      plan_anchor_left.value <= screen_value[0];
+    end
+    if (screen_done && state == ST_SCREEN_R && !plan_edge_right && screen_flag[0]) begin
+      plan_anchor_right.value <= screen_value[0];
+    end
+
+    if (screen_done) begin
+      if (state == ST_SCREEN_L) begin
+        plan_left_re <= '0;
+        plan_left_im <= '0;
+      end else begin
+        plan_right_re <= '0;
+        plan_right_im <= '0;
+      end
+    end else if (step_valid && state == ST_PAIR_L) begin
+      plan_left_re <= plan_left_re + product_re;
+      plan_left_im <= plan_left_im + product_im;
+    end else if (step_valid && state == ST_PAIR_R) begin
+      plan_right_re <= plan_right_re + product_re;
+      plan_right_im <= plan_right_im + (cross_iq - cross_qi);
     end
     if (short_setup) begin
       plan_left_re   <= product_re;
@@ -338,6 +323,7 @@ module cpd_est_grid
       short_start        <= 1'b0;
       real_total         <= '0;
       real_count         <= '0;
+      real_held          <= 1'b0;
       side_count         <= '0;
       issued             <= '0;
       pilots             <= '0;
@@ -358,16 +344,27 @@ module cpd_est_grid
         plan_predict_right <= predict_right_now;
         real_total         <= plan_real_now;
         real_count         <= '0;
+        real_held          <= plan_left_now;
         side_count         <= '0;
         if (plan_left_now) begin
-          state <= ST_ANGLE_L;
+          state <= plan_short_now ? ST_ANGLE_L : ST_SCREEN_L;
         end else if (plan_real_now != '0) begin
           state <= ST_REAL;
         end else if (seg_end) begin
-          state <= ST_ANGLE_R;
+          state <= ST_SCREEN_R;
         end
       end
       unique case (state)
+        ST_SCREEN_L: begin
+          if (screen_done) begin
+            state <= ST_PAIR_L;
+          end
+        end
+        ST_PAIR_L: begin
+          if (pair_last) begin
+            state <= ST_ANGLE_L;
+          end
+        end
         ST_ANGLE_L: begin
           if (angle_ready) begin
             state <= ST_LEFT;
@@ -376,18 +373,28 @@ module cpd_est_grid
         ST_LEFT: begin
           if (issue) begin
             side_count <= side_count + 1'b1;
-            if (side_count == SIDE_W'(VIRTUAL_SIDE - 1)) begin
-              side_count <= '0;
-              state <= (real_total != '0) ? ST_REAL : plan_right ? ST_ANGLE_R : ST_IDLE;
-            end
+          end
+          if (side_last) begin
+            side_count <= '0;
+            state      <= (real_total != '0) ? ST_REAL : after_real;
           end
         end
         ST_REAL: begin
           if (issue) begin
             real_count <= real_count + 1'b1;
-            if (real_count == real_total - 1'b1) begin
-              state <= plan_right ? ST_ANGLE_R : ST_IDLE;
-            end
+          end
+          if (real_last) begin
+            state <= after_real;
+          end
+        end
+        ST_SCREEN_R: begin
+          if (screen_done) begin
+            state <= ST_PAIR_R;
+          end
+        end
+        ST_PAIR_R: begin
+          if (pair_last) begin
+            state <= ST_ANGLE_R;
           end
         end
         ST_ANGLE_R: begin
@@ -398,10 +405,10 @@ module cpd_est_grid
         ST_RIGHT: begin
           if (issue) begin
             side_count <= side_count + 1'b1;
-            if (side_count == SIDE_W'(VIRTUAL_SIDE - 1)) begin
-              side_count <= '0;
-              state      <= ST_IDLE;
-            end
+          end
+          if (side_last) begin
+            side_count <= '0;
+            state      <= ST_IDLE;
           end
         end
         default: ;
@@ -409,6 +416,101 @@ module cpd_est_grid
       if (issue) begin
         issued <= issued + 1'b1;
       end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Screen of the end pilots
+  // ---------------------------------------------------------------------------
+  logic                        screen_go;
+  logic                        screen_running;
+  logic                        screen_right;
+  complex_t [        HOLD-1:0] screen_pilots;
+  logic     [SLOPE_PILOTS-1:0] head_flag;
+
+  assign screen_right = (state == ST_SCREEN_R);
+  assign screen_go = (state == ST_SCREEN_L || state == ST_SCREEN_R) && !screen_running;
+
+  for (genvar p = 0; p < HOLD; p++) begin : g_screen_pilot
+    assign screen_pilots[p] = history[p];
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || symbol_start) begin
+      screen_running <= 1'b0;
+      head_flag      <= '0;
+    end else begin
+      if (screen_go) begin
+        screen_running <= 1'b1;
+      end else if (screen_done) begin
+        screen_running <= 1'b0;
+      end
+      if (screen_done && state == ST_SCREEN_L) begin
+        head_flag <= screen_flag;
+      end else if (accept && plan_left_now) begin
+        head_flag <= '0;
+      end
+    end
+  end
+
+  cpd_est_screen u_screen (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .symbol_start(symbol_start),
+      .start       (screen_go),
+      .right       (screen_right),
+      .held        (held_count),
+      .pilots      (screen_pilots),
+      .done        (screen_done),
+      .flag        (screen_flag),
+      .value       (screen_value)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Pair sums of the phase steps, over the screened end pilots
+  // ---------------------------------------------------------------------------
+  // Slot k is the pilot k places in from the segment end. The left pairs are
+  // (k, k + 1), the right pairs (k + 1, k) in ascending span order.
+  logic     [PAIR_STEP_W-1:0] pair_count;
+  complex_t                   slot_value [SLOPE_PILOTS+1];
+
+  assign pair_last = (pair_count == PAIR_STEP_W'(PAIR_STEPS));
+
+  always_comb begin
+    for (int k = 0; k < SLOPE_PILOTS; k++) begin
+      if (screen_flag[k]) begin
+        slot_value[k] = screen_value[k];
+      end else if (state == ST_PAIR_L) begin
+        slot_value[k] = history[HOLD_PTR_W'(held_count-SCREEN_COUNT_W'(k)-1'b1)];
+      end else begin
+        slot_value[k] = history[k];
+      end
+    end
+    slot_value[SLOPE_PILOTS] = '0;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || symbol_start) begin
+      pair_count <= '0;
+      step_valid <= 1'b0;
+    end else begin
+      if (screen_done) begin
+        pair_count <= '0;
+      end else if ((state == ST_PAIR_L || state == ST_PAIR_R) && !pair_last) begin
+        pair_count <= pair_count + 1'b1;
+      end
+      step_valid <= (state == ST_PAIR_L || state == ST_PAIR_R) && !pair_last &&
+                    (SCREEN_COUNT_W'(pair_count) + SCREEN_COUNT_W'(2)) <= held_count;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (state == ST_PAIR_L) begin
+      step_early <= slot_value[pair_count];
+      step_late  <= slot_value[pair_count+1'b1];
+    end else begin
+      step_early <= slot_value[pair_count+1'b1];
+      step_late  <= slot_value[pair_count];
     end
   end
 
@@ -421,11 +523,10 @@ module cpd_est_grid
     if (!rst_n || symbol_start) begin
       angle_wait <= 1'b0;
     end else begin
-      angle_wait <= (accept && plan_left_now && !plan_short_now) ||
-                    (accept && plan_real_now == '0 && seg_end && !plan_left_now) ||
-                    (issue && state == ST_REAL && real_count == real_total - 1'b1 && plan_right) ||
-                    (issue && state == ST_LEFT && side_count == SIDE_W'(VIRTUAL_SIDE - 1) &&
-                     real_total == '0 && plan_right);
+      angle_wait <= ((state == ST_PAIR_L || state == ST_PAIR_R) && pair_last) ||
+                    (plan_short && after_real == ST_ANGLE_R &&
+                     ((state == ST_REAL && real_last) ||
+                      (state == ST_LEFT && side_last && real_total == '0)));
     end
   end
 
@@ -527,6 +628,7 @@ module cpd_est_grid
   logic       [   WRITE_LAT-1:0] rot_valid;
   entry_tag_t                    rot_tag        [WRITE_LAT];
   logic       [   WRITE_LAT-1:0] rot_first;
+  logic       [   WRITE_LAT-1:0] rot_screened;
   logic                          entry_valid;
   complex_t                      entry_value;
   logic                          entry_standout;
@@ -575,6 +677,11 @@ module cpd_est_grid
   // Every side writes its continued virtual points first, so the rule sees
   // them also where the predictor later writes over them.
   entry_tag_t issue_tag;
+  logic       issue_screened;
+
+  // A held pilot flagged by the left screen is replaced without the rule's tests
+  assign issue_screened = state == ST_REAL && real_held && real_count < COUNT_W'(SLOPE_PILOTS) &&
+                          head_flag[real_count[2:0]];
 
   assign issue_tag = '{
           pilot: state == ST_REAL,
@@ -584,7 +691,8 @@ module cpd_est_grid
       };
 
   always_ff @(posedge clk) begin
-    rot_first  <= {rot_first[WRITE_LAT-2:0], state == ST_LEFT && side_count == '0};
+    rot_first <= {rot_first[WRITE_LAT-2:0], state == ST_LEFT && side_count == '0};
+    rot_screened <= {rot_screened[WRITE_LAT-2:0], issue_screened};
     rot_tag[0] <= issue_tag;
     for (int p = 1; p < WRITE_LAT; p++) begin
       rot_tag[p] <= rot_tag[p-1];
@@ -602,6 +710,7 @@ module cpd_est_grid
       .in_value        (centred),
       .in_pilot        (rot_tag[WRITE_LAT-1].pilot),
       .in_segment_first(rot_first[WRITE_LAT-1]),
+      .in_screened     (rot_screened[WRITE_LAT-1]),
       .in_tag          (rot_tag[WRITE_LAT-1]),
       .out_valid       (entry_valid),
       .out_value       (entry_value),

@@ -17,6 +17,7 @@ module cpd_est_outlier
     input  complex_t                    in_value,
     input  logic                        in_pilot,
     input  logic                        in_segment_first,
+    input  logic                        in_screened,
     input  logic     [       TAG_W-1:0] in_tag,
     // entries towards the bank
     output logic                        out_valid,
@@ -53,6 +54,7 @@ module cpd_est_outlier
     complex_t         value;
     logic             pilot;
     logic             eligible;
+    logic             screened;
     logic [TAG_W-1:0] tag;
   } entry_t;
 
@@ -103,26 +105,26 @@ module cpd_est_outlier
   end
 
   // ---------------------------------------------------------------------------
-  // Stage 1, one complex product per tap
+  // Coefficients of the symbol's class
   // ---------------------------------------------------------------------------
-  out_coef_t coef_re     [     TAPS];
-  out_coef_t coef_im     [     TAPS];
-  term_t     term_re     [     TAPS];
-  term_t     term_im     [     TAPS];
-  out_coef_t fill_coef_re[FILL_TAPS];
-  out_coef_t fill_coef_im[FILL_TAPS];
-  complex_t  fill_input  [FILL_TAPS];
-  term_t     fill_term_re[FILL_TAPS];
-  term_t     fill_term_im[FILL_TAPS];
-  entry_t    s1_entry;
-  logic      s1_valid;
+  // The tables are read into registers every clock. The class is set at the
+  // symbol start and the first entry follows many clocks later, so the products
+  // never see a coefficient of the previous class.
+  out_coef_t table_re     [     TAPS];
+  out_coef_t table_im     [     TAPS];
+  out_coef_t fill_table_re[FILL_TAPS];
+  out_coef_t fill_table_im[FILL_TAPS];
+  out_coef_t coef_re      [     TAPS];
+  out_coef_t coef_im      [     TAPS];
+  out_coef_t fill_coef_re [FILL_TAPS];
+  out_coef_t fill_coef_im [FILL_TAPS];
 
   for (genvar t = 0; t < TAPS; t++) begin : g_tap
     cpd_est_outlier_rom u_rom (
         .fclass (fclass),
         .tap    (TAP_W'(t)),
-        .coef_re(coef_re[t]),
-        .coef_im(coef_im[t])
+        .coef_re(table_re[t]),
+        .coef_im(table_im[t])
     );
   end
 
@@ -132,10 +134,28 @@ module cpd_est_outlier
     cpd_est_outlier_fill_rom u_rom (
         .fclass (fclass),
         .tap    (FILL_TAP_W'(t)),
-        .coef_re(fill_coef_re[t]),
-        .coef_im(fill_coef_im[t])
+        .coef_re(fill_table_re[t]),
+        .coef_im(fill_table_im[t])
     );
   end
+
+  always_ff @(posedge clk) begin
+    coef_re      <= table_re;
+    coef_im      <= table_im;
+    fill_coef_re <= fill_table_re;
+    fill_coef_im <= fill_table_im;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Stage 1, one complex product per tap
+  // ---------------------------------------------------------------------------
+  term_t    term_re     [     TAPS];
+  term_t    term_im     [     TAPS];
+  complex_t fill_input  [FILL_TAPS];
+  term_t    fill_term_re[FILL_TAPS];
+  term_t    fill_term_im[FILL_TAPS];
+  entry_t   s1_entry;
+  logic     s1_valid;
 
   for (genvar t = 0; t < TAPS; t++) begin : g_fill_before
     assign fill_input[t] = recent[t+2];
@@ -145,7 +165,13 @@ module cpd_est_outlier
 
   always_ff @(posedge clk) begin
     if (in_valid) begin
-      s1_entry <= '{value: in_value, pilot: in_pilot, eligible: eligible, tag: in_tag};
+      s1_entry <= '{
+          value: in_value,
+          pilot: in_pilot,
+          eligible: eligible,
+          screened: in_pilot && in_screened,
+          tag: in_tag
+      };
       for (int t = 0; t < TAPS; t++) begin
         term_re[t] <= term_t'(coef_re[t]) * term_t'(recent[t].i) -
                       term_t'(coef_im[t]) * term_t'(recent[t].q);
@@ -244,7 +270,7 @@ module cpd_est_outlier
 
   assign reference = (previous_error[0] > previous_error[1]) ? previous_error[0] : previous_error[1];
   assign stands_out = s4_entry.eligible && LIMIT_W'(error) > (LIMIT_W'(reference) << 6);
-  assign outlier = stands_out && LIMIT_W'(error) > LIMIT_W'(power >> 2);
+  assign outlier = s4_entry.screened || (stands_out && LIMIT_W'(error) > LIMIT_W'(power >> 2));
 
   always_ff @(posedge clk) begin
     if (s4_valid && s4_entry.pilot) begin

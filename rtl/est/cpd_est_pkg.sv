@@ -70,6 +70,11 @@ package cpd_est_pkg;
   localparam int unsigned LS_FRAC = 17;
   localparam int signed SPAN_CENTRE = 1800;
   localparam int unsigned SLOPE_PILOTS = 5;  // pilots per segment end for the phase slope
+  localparam int unsigned SCREEN_TAPS = 3;  // segment-end screen, pilots per prediction
+  localparam int unsigned SCREEN_HOLD = SLOPE_PILOTS + 2 + SCREEN_TAPS;  // pilots it reads
+  localparam int unsigned SCREEN_COUNT_W = 4;
+  localparam int unsigned SCREEN_COEF_W = 18;
+  localparam int unsigned SCREEN_FRAC = 14;
   localparam int unsigned PAIR_W = 40;  // sum of four pilot pair products
   localparam int unsigned DIST_W = 11;  // anchor to virtual point, carriers
   localparam int unsigned RECIP_12 = 349525;  // 2^22 / 12
@@ -108,6 +113,12 @@ package cpd_est_pkg;
       '{12'd33, 12'd17, 12'd1},
       '{12'd16, 12'd8, 12'd0}
   };
+
+  // Screen predictor from below, p_t for t = 1 to 3. The prediction from above
+  // takes the conjugate.
+  typedef logic signed [SCREEN_COEF_W-1:0] screen_coef_t;
+  localparam screen_coef_t SCREEN_COEF_RE[SCREEN_TAPS] = '{18'sd36657, -18'sd16568, -18'sd3017};
+  localparam screen_coef_t SCREEN_COEF_IM[SCREEN_TAPS] = '{-18'sd24493, 18'sd39999, -18'sd15166};
 
   typedef logic signed [GRID_W-1:0] grid_t;
   typedef logic signed [DIFF_W-1:0] diff_t;
