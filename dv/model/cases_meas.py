@@ -107,7 +107,7 @@ def case_list():
          "chan": {"snr_db": 35.0, "echoes": [[9.0, -10.0, 120.0], [21.0, -14.0, -60.0]]},
          "meas": {"group": 48, "qam_log2": 10},
          "cfg": _cfg(ws_c, gi128=True, qam=1024, lmod=1)},
-    ] + cp96_grid_case_list() + cp96_edge_case_list()
+    ] + cp96_grid_case_list() + cp96_edge_case_list() + cp96_end_case_list()
 
 
 # -----------------------------------------------------------------------------
@@ -162,6 +162,53 @@ def cp96_edge_case_list():
         ]
     return cases
 
+
+
+# -----------------------------------------------------------------------------
+# Ingress on continual pilot 96 near either span end, by guard, mode and phase
+# -----------------------------------------------------------------------------
+# The pilot lies 20 to 300 carriers from a window end, with the signal 400
+# carriers past both ends unless a margin of 0 is given. At GI 1/128 the pilot
+# at window carrier 20 is the second grid pilot of its segment. The tone phase
+# is in turns.
+CP96_END_CASES = (
+    # label          carrier margin phase  gi128  est_2d
+    ("lo20",         20,     400,   0.250, False, False),
+    ("lo104",        104,    400,   0.500, False, False),
+    ("lo200",        200,    400,   0.375, False, False),
+    ("lo300",        300,    400,   0.750, False, False),
+    ("hi20",         3388,   400,   0.125, False, False),
+    ("hi104",        3304,   400,   0.625, False, False),
+    ("hi200",        3208,   400,   0.875, False, False),
+    ("hi300",        3108,   400,   0.250, False, False),
+    ("hi20_edge",    3388,   0,     0.375, False, False),
+    ("lo20",         20,     400,   0.500, True,  False),
+    ("hi200",        3208,   400,   0.750, True,  False),
+    ("lo104_2d",     104,    400,   0.375, False, True),
+)
+
+
+def cp96_end_case_list():
+    tone = c2.KL1 * 3 + 96
+    meas = {"group": 48, "qam_log2": 12, "mer_avg": 2, "echo_avg": 2}
+    cases = []
+    twins = {}
+    for label, carrier, margin, phase, gi128, two_d in CP96_END_CASES:
+        guard = "gi128" if gi128 else "gi64"
+        key = (carrier, margin, gi128, two_d)
+        twin = "meas_ingress_cp96_end_%d_%d_%s%s_twin" % (carrier, margin, guard,
+                                                          "_2d" if two_d else "")
+        cfg = dict(_cfg(tone - carrier, gi128=gi128, qam=4096, lmod=0, below=margin,
+                        above=margin), est_2d=two_d)
+        common = {"seed": 540 + len(twins) if key not in twins else twins[key],
+                  "kinds": "D" * 12, "release": 4 if two_d else 2, "lead_in": 2, "cfg": cfg}
+        if key not in twins:
+            twins[key] = common["seed"]
+            cases.append(dict(common, name=twin, chan={"snr_db": 35.0}, meas=meas))
+        name = "meas_ingress_cp96_%s_p%d_%s" % (label, int(round(phase * 8)), guard)
+        cases.append(dict(common, name=name, chan={"snr_db": 35.0, "tones": [[tone, 10.0, phase]]},
+                          meas=dict(meas, twin=twin, tone_carrier=tone)))
+    return cases
 
 def find_case(name):
     from model import cases_notch

@@ -458,10 +458,14 @@ class Checker:
 
     # A tone on a grid pilot spoils the estimate of its own group only, which the median
     # over groups hides, so the groups that hold a tone of the channel are checked alone.
-    def tone_group_weights(self, run, tx, tolerance, skip, name):
+    # With offsets (-1, 1) the groups on either side of each such group are checked.
+    def tone_group_weights(self, run, tx, tolerance, skip, name, offsets=(0,)):
         span_start = self.meta["window_start"] - SPAN_MARGIN
         tones = [int(tone[0]) for tone in self.meta.get("channel", {}).get("tones", [])]
-        wanted = {(carrier - span_start) // GROUP_CELLS for carrier in tones}
+        owners = {(carrier - span_start) // GROUP_CELLS for carrier in tones}
+        wanted = {g + offset for g in owners for offset in offsets}
+        if 0 not in offsets:
+            wanted -= owners
         by_symbol = {}
         for beat in run:
             sent = tx.get((beat.seq, beat.k))
@@ -818,6 +822,9 @@ def main():
                         help="largest gap between a group's median weight and its MER")
     parser.add_argument("--tone-group-weight-tol-db", type=float,
                         help="largest gap between weight and MER in each group with a tone")
+    parser.add_argument("--tone-neighbour-weight-tol-db", type=float,
+                        help="largest gap between weight and MER in each group next to a "
+                        "group with a tone")
     parser.add_argument("--weight-skip", type=int, default=2,
                         help="leading data symbols without a noise measurement")
     parser.add_argument("--log", default="out_cells.txt")
@@ -915,6 +922,15 @@ def main():
             checker.fail("no data cell in a group with a tone")
         else:
             print("FIGURE top_%s_tone_group_weight_gap_db %.2f" % (label, worst))
+
+    if opts.tone_neighbour_weight_tol_db is not None:
+        worst = checker.tone_group_weights(last, tx, opts.tone_neighbour_weight_tol_db,
+                                           opts.weight_skip, "run %d" % (len(runs) - 1),
+                                           offsets=(-1, 1))
+        if worst is None:
+            checker.fail("no data cell in a group next to a group with a tone")
+        else:
+            print("FIGURE top_%s_tone_neighbour_weight_gap_db %.2f" % (label, worst))
 
     if checker.errors:
         print("FAIL check_cells: %d errors" % checker.errors)
