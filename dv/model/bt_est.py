@@ -37,6 +37,10 @@ OUTLIER_RATIO = 6                 # 64 = 2^6 times the two pilots before
 OUTLIER_FLOOR = 2                 # a quarter of the predicted power
 OUTLIER_WIDTH = 0.421875          # of pi, below the band's upper edge
 OUTLIER_FILL = (-8, -7, -6, -5, -4, -3, -2, -1, 1, 2)
+SCREEN_TAPS = ((36657, -24493), (-16568, 39999), (-3017, -15166))
+SCREEN_PILOTS = 5                 # pilots screened at each segment end
+SCREEN_REACH = 5                  # pilots a left flag needs above it
+SCREEN_RIGHT_FIRST = 6            # lowest pilot number a right flag may take
 
 
 # -----------------------------------------------------------------------------
@@ -116,10 +120,70 @@ def outlier_fill_design(fclass):
             np.floor(coef.imag * (1 << 14) + 0.5).astype(np.int64))
 
 
-def replace_outliers(seq_i, seq_q, pilots, fclass):
+def screen_design():
+    """p_t of the segment-end screen rebuilt from its description, 14 fraction bits."""
+    omega = np.linspace(-0.3984375 * np.pi, 0.0234375 * np.pi, 801)
+    basis = np.exp(-1j * np.outer(omega, np.arange(1, len(SCREEN_TAPS) + 1)))
+    gram = basis.conj().T @ basis + 1e-7 * 801 * np.eye(len(SCREEN_TAPS))
+    coef = np.linalg.solve(gram, basis.conj().T @ np.ones(len(omega)))
+    return [(int(np.floor(c.real * (1 << 14) + 0.5)), int(np.floor(c.imag * (1 << 14) + 0.5)))
+            for c in coef]
+
+
+def screen_ends(pil_i, pil_q):
+    """Segment-end screen over the raw grid pilots of a segment, in span order.
+
+    Returns the values as screened for the left side, those for the right side (each a pair
+    of lists) and the pilot indices (0-based) flagged at the left side.
+    """
+    raw_i = [int(v) for v in pil_i]
+    raw_q = [int(v) for v in pil_q]
+    count = len(raw_i)
+
+    def predict(n, step):
+        acc_i = 0
+        acc_q = 0
+        for t, (c_i, c_q) in enumerate(SCREEN_TAPS, 1):
+            if step > 0:
+                c_q = -c_q
+            x_i = raw_i[n + step * t]
+            x_q = raw_q[n + step * t]
+            acc_i += c_i * x_i - c_q * x_q
+            acc_q += c_i * x_q + c_q * x_i
+        w_i = int(sat(rnd(acc_i, 14), 18))
+        w_q = int(sat(rnd(acc_q, 14), 18))
+        d_i = raw_i[n] - w_i
+        d_q = raw_q[n] - w_q
+        return w_i, w_q, d_i * d_i + d_q * d_q
+
+    def flagged(n, step):
+        w_i, w_q, error = predict(n, step)
+        near = max(predict(n + step, step)[2], predict(n + 2 * step, step)[2])
+        return error > (near << OUTLIER_RATIO) and error > ((w_i * w_i + w_q * w_q) >> 2), \
+            w_i, w_q
+
+    left = (list(raw_i), list(raw_q))
+    right = (list(raw_i), list(raw_q))
+    left_flags = set()
+    for n in range(min(count, SCREEN_PILOTS)):
+        if n + 1 + SCREEN_REACH > count:
+            break
+        hit, w_i, w_q = flagged(n, +1)
+        if hit:
+            left[0][n], left[1][n] = w_i, w_q
+            left_flags.add(n)
+    for n in range(max(count - SCREEN_PILOTS, SCREEN_RIGHT_FIRST - 1), count):
+        hit, w_i, w_q = flagged(n, -1)
+        if hit:
+            right[0][n], right[1][n] = w_i, w_q
+    return left, right, left_flags
+
+
+def replace_outliers(seq_i, seq_q, pilots, fclass, forced=()):
     """Pilot entries VIRTUAL .. VIRTUAL + pilots - 1 that are outliers, replaced in place.
 
-    Returns the indices of the pilots that meet the first bound only, which stand out.
+    The entries listed in forced are replaced without the tests. Returns the indices of the
+    pilots that meet the first bound only, which stand out.
     """
     standing = []
     if pilots <= 2:
@@ -139,19 +203,20 @@ def replace_outliers(seq_i, seq_q, pilots, fclass):
         d_i = raw_i[j] - u_i
         d_q = raw_q[j] - u_q
         energy[j] = d_i * d_i + d_q * d_q
-        if j < OUTLIER_FIRST:
-            continue
-        if energy[j] <= (max(energy[j - 1], energy[j - 2]) << OUTLIER_RATIO):
-            continue
-        if energy[j] <= ((u_i * u_i + u_q * u_q) >> OUTLIER_FLOOR):
-            standing.append(j)
-        else:
-            near_i = [raw_i[j + t] for t in OUTLIER_FILL]
-            near_q = [raw_q[j + t] for t in OUTLIER_FILL]
-            seq_i[j] = int(sat(rnd(sum(int(f[n]) * near_i[n] - int(g[n]) * near_q[n]
-                                       for n in range(len(OUTLIER_FILL))), 14), 18))
-            seq_q[j] = int(sat(rnd(sum(int(f[n]) * near_q[n] + int(g[n]) * near_i[n]
-                                       for n in range(len(OUTLIER_FILL))), 14), 18))
+        if j not in forced:
+            if j < OUTLIER_FIRST:
+                continue
+            if energy[j] <= (max(energy[j - 1], energy[j - 2]) << OUTLIER_RATIO):
+                continue
+            if energy[j] <= ((u_i * u_i + u_q * u_q) >> OUTLIER_FLOOR):
+                standing.append(j)
+                continue
+        near_i = [raw_i[j + t] for t in OUTLIER_FILL]
+        near_q = [raw_q[j + t] for t in OUTLIER_FILL]
+        seq_i[j] = int(sat(rnd(sum(int(f[n]) * near_i[n] - int(g[n]) * near_q[n]
+                                   for n in range(len(OUTLIER_FILL))), 14), 18))
+        seq_q[j] = int(sat(rnd(sum(int(f[n]) * near_q[n] + int(g[n]) * near_i[n]
+                                   for n in range(len(OUTLIER_FILL))), 14), 18))
     return standing
 
 
@@ -519,10 +584,16 @@ class Estimator:
             edge_a = int(k[a]) in edge_carriers
             edge_b = int(k[b]) in edge_carriers
             has_grid = q_l >= q_f
+            inner = np.arange(q_f, q_l + 1)
+            pil_i = l_i[pos(inner)] if has_grid else np.zeros(0, dtype=np.int64)
+            pil_q = l_q[pos(inner)] if has_grid else np.zeros(0, dtype=np.int64)
+
+            # the end pilots as screened feed the anchors and phase steps of their side
+            screen_left, screen_right, screen_flags = screen_ends(pil_i, pil_q)
             if edge_a:
                 left = (l_i[a], l_q[a])
             elif has_grid:
-                left = (l_i[pos(q_f)], l_q[pos(q_f)])
+                left = (screen_left[0][0], screen_left[1][0])
             elif edge_b:
                 left = (l_i[b], l_q[b])
             else:
@@ -530,7 +601,7 @@ class Estimator:
             if edge_b:
                 right = (l_i[b], l_q[b])
             elif has_grid:
-                right = (l_i[pos(q_l)], l_q[pos(q_l)])
+                right = (screen_right[0][-1], screen_right[1][-1])
             elif edge_a:
                 right = (l_i[a], l_q[a])
             else:
@@ -550,12 +621,9 @@ class Estimator:
             else:
                 right_pos = a
 
-            inner = np.arange(q_f, q_l + 1)
-            pil_i = l_i[pos(inner)] if has_grid else np.zeros(0, dtype=np.int64)
-            pil_q = l_q[pos(inner)] if has_grid else np.zeros(0, dtype=np.int64)
             if len(inner) >= 2:
-                slope_left = phase_step(pil_i, pil_q, True) * slope_scale(period)
-                slope_right = phase_step(pil_i, pil_q, False) * slope_scale(period)
+                slope_left = phase_step(*screen_left, True) * slope_scale(period)
+                slope_right = phase_step(*screen_right, False) * slope_scale(period)
             else:
                 slope_left, slope_right = end_slopes(left, right, right_pos - left_pos)
 
@@ -578,7 +646,8 @@ class Estimator:
             seq_i, seq_q = rotate(seq_i, seq_q, centre_phase(x) + extra)
 
             # outlier rule on the continued sequence, before any prediction reads it
-            marked = replace_outliers(seq_i, seq_q, len(inner), fclass)
+            forced = {VIRTUAL + n for n in screen_flags}
+            marked = replace_outliers(seq_i, seq_q, len(inner), fclass, forced)
             standing.update(int(x[j]) for j in marked)
 
             # span-end prediction replaces the continued virtual points

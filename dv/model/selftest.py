@@ -248,10 +248,10 @@ def check_bt_span_end_outlier():
     zeros = np.zeros(c2.SPAN_CELLS, dtype=np.int64)
     cls = np.full(c2.SPAN_CELLS, c2.CLS_DATA)
 
-    def estimate(tone_at):
+    def estimate(tone_at, phase=0.7):
         pilots = channel.copy()
         if tone_at is not None:
-            pilots[tone_at] += 42000 * np.exp(0.7j)
+            pilots[tone_at] += 42000 * np.exp(1j * phase)
         l_i = np.round(pilots.real).astype(np.int64)
         l_q = np.round(pilots.imag).astype(np.int64)
         out = bt_est.Estimator(cfg).interpolate(desc, zeros, zeros, l_i, l_q, cls, 48, g0, 0)
@@ -263,6 +263,14 @@ def check_bt_span_end_outlier():
     for tone_at in (grid[9], grid[-10]):
         worst = max(worst, np.max(np.abs(estimate(tone_at) - clean)))
     check("bt_est_span_end_outlier", worst < 300, "largest change %.0f LSB" % worst)
+
+    # and so must a tone on one of the five pilots that feed a side's anchor and step
+    worst = 0.0
+    for tone_at in np.concatenate([grid[:bt_est.SCREEN_PILOTS], grid[-bt_est.SCREEN_PILOTS:]]):
+        for phase in (0.7, 2.3, 3.9, 5.5):
+            worst = max(worst, np.max(np.abs(estimate(tone_at, phase) - clean)))
+    check("bt_est_segment_end_screen", worst < 300, "largest change %.0f LSB" % worst)
+    check("bt_est_screen_table", bt_est.screen_design() == list(bt_est.SCREEN_TAPS))
 
 
 def check_bt_chain():
