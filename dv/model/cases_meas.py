@@ -107,7 +107,8 @@ def case_list():
          "chan": {"snr_db": 35.0, "echoes": [[9.0, -10.0, 120.0], [21.0, -14.0, -60.0]]},
          "meas": {"group": 48, "qam_log2": 10},
          "cfg": _cfg(ws_c, gi128=True, qam=1024, lmod=1)},
-    ] + cp96_grid_case_list() + cp96_edge_case_list() + cp96_end_case_list()
+    ] + (cp96_grid_case_list() + cp96_edge_case_list() + cp96_end_case_list()
+         + edge_pilot_case_list())
 
 
 # -----------------------------------------------------------------------------
@@ -208,6 +209,33 @@ def cp96_end_case_list():
         name = "meas_ingress_cp96_%s_p%d_%s" % (label, int(round(phase * 8)), guard)
         cases.append(dict(common, name=name, chan={"snr_db": 35.0, "tones": [[tone, 10.0, phase]]},
                           meas=dict(meas, twin=twin, tone_carrier=tone)))
+    return cases
+
+
+# -----------------------------------------------------------------------------
+# Ingress on an edge pilot, the anchor of a segment side
+# -----------------------------------------------------------------------------
+# One tone sits on the edge pilot at Kmin, the other on the edge pilot below a
+# notch, so the left and the right anchor are each disturbed once.
+def edge_pilot_case_list():
+    window_start = c2.KL1 * 3 - 619
+    base = _cfg(window_start, qam=4096, lmod=0, below=400, above=400)
+    notch = (window_start + 1203, window_start + 1330)
+    layouts = (("kmin", 560, dict(base, kmin=window_start + 150), window_start + 150),
+               ("notch", 562, dict(base, notches=[notch]), notch[0] - 1))
+    meas = {"group": 48, "qam_log2": 12, "mer_avg": 2, "echo_avg": 2}
+    cases = []
+    for label, seed, cfg, tone in layouts:
+        if tone % c2.KL1 in c2.CP_INDEX or tone % c2.dx_of(False) == 0:
+            raise ValueError("edge-pilot ingress case: carrier %d is on another pilot" % tone)
+        name = "meas_ingress_edge_%s_gi64" % label
+        twin = "meas_ingress_edge_%s_twin_gi64" % label
+        common = {"seed": seed, "kinds": "D" * 12, "release": 2, "lead_in": 2, "cfg": cfg}
+        cases += [
+            dict(common, name=name, chan={"snr_db": 35.0, "tones": [[tone, 10.0, 0.25]]},
+                 meas=dict(meas, twin=twin, tone_carrier=tone)),
+            dict(common, name=twin, chan={"snr_db": 35.0}, meas=meas),
+        ]
     return cases
 
 def find_case(name):

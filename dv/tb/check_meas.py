@@ -323,12 +323,14 @@ def check_ingress(chk, dump, model, twin_model, run, twin_dir, case_dir, meta, c
     flagged = [32 * w + j for w, word in dump.words[2].items() for j in range(32)
                if (word >> j) & 1]
     chk.figure("ingress_flags", len(flagged), "%d")
-    if flagged != [carrier]:
+    allowed = [[carrier], []] if opts.tone_flag_optional else [[carrier]]
+    if flagged not in allowed:
         chk.fail("flagged window carriers %s, expected only %d (carrier %d)" % (
             flagged[:8], carrier, tone))
     count = (dump.status.get("MER_STAT", 0) >> 16) & 0xFFF
-    if count != 1:
-        chk.fail("MER_STAT.INGRESS_COUNT %d, expected 1" % count)
+    if count != (len(flagged) if opts.tone_flag_optional else 1):
+        chk.fail("MER_STAT.INGRESS_COUNT %d, expected %d" % (
+            count, len(flagged) if opts.tone_flag_optional else 1))
 
     # MER of every other group as without the tone
     tone_group = carrier // settings["group"]
@@ -539,6 +541,9 @@ def main():
     parser.add_argument("--own-drop-db", type=float, default=3.0,
                         help="smallest median weight drop of the tone's group")
     parser.add_argument("--weight-skip", type=int, default=2)
+    # An edge pilot leaves near its own value whatever it carries, so its flag may stay off
+    parser.add_argument("--tone-flag-optional", action="store_true",
+                        help="the tone's own carrier may stay unflagged")
     parser.add_argument("--log", default="out_meas.txt")
     parser.add_argument("--cells", default="out_cells.txt")
     opts = parser.parse_args()
