@@ -220,10 +220,11 @@ writer and does not stall the input pipeline.
 Segment-end screen
 ~~~~~~~~~~~~~~~~~~
 
-The anchors and phase steps of a segment's sides are read from its first five and last five
-grid pilots, so a disturbed pilot there would reach every virtual point of its side, and
-with them the outlier rule's own predictions. Before a side is formed, these pilots are
-therefore screened with a short prediction from the pilots further inside the segment.
+The anchors and phase steps of a segment's sides are read from its edge pilots and from its
+first five and last five grid pilots, so a disturbed pilot there would reach every virtual
+point of its side, and with them the outlier rule's own predictions. Before a side is
+formed, these pilots are therefore screened with a short prediction from the pilots further
+inside the segment.
 
 Let L_1 to L_R be the values L of the segment's grid pilots in ascending span order, before
 the centring rotation. The prediction of pilot n from the three pilots on its inner side is
@@ -231,45 +232,59 @@ the centring rotation. The prediction of pilot n from the three pilots on its in
    W_I = sat_18(rnd_14(sum over t of (c_t,I·L_I(n + e·t) - c_t,Q·L_Q(n + e·t))))
    W_Q = sat_18(rnd_14(sum over t of (c_t,I·L_Q(n + e·t) + c_t,Q·L_I(n + e·t))))
 
-for t = 1 to 3, with e = +1 and c_t = conj(p_t) for the first pilots (prediction from above)
-and e = -1 and c_t = p_t for the last pilots (prediction from below). Its error energy is
-F_n = D_I^2 + D_Q^2 with D = L_n - W. Both F and W are always taken from the values as
-received, never from a screened one.
+for t = 1 to 3, with e = +1 and c_t = h_t(96) for the first pilots (prediction from above)
+and e = -1 and c_t = conj(h_t(96)) for the last pilots (prediction from below), where h is
+the table below. Its error energy is F_n = D_I^2 + D_Q^2 with D = L_n - W. Both F and W are
+always taken from the values as received, never from a screened one.
 
 1. Pilot n with n <= min(R, 5) and n + 5 <= R is flagged at the left side when, with e = +1,
    F_n > 64·max(F_(n+1), F_(n+2)) and F_n > (W_I^2 + W_Q^2) >> 2.
 2. Pilot n with n >= R - 4 and n >= 6 is flagged at the right side when, with e = -1,
    F_n > 64·max(F_(n-1), F_(n-2)) and F_n > (W_I^2 + W_Q^2) >> 2.
+3. An edge pilot that anchors a side of a segment with R >= 5, d carriers outside the
+   nearest grid pilot of the segment (0 < d < P), is predicted from the three grid pilots
+   nearest it with the fine phase f = 96·d/P: W = sum over t of h_t(f)·L_t for the left
+   side and W = sum over t of conj(h_t(f))·L_(R+1-t) for the right side, for t = 1 to 3,
+   rounded and saturated as above. With F = D_I^2 + D_Q^2, D = L - W of the edge pilot, it
+   is flagged when F > 64·max(F_1, F_2) (left side) or F > 64·max(F_R, F_(R-1)) (right
+   side), with the errors of rules 1 and 2, and F > (W_I^2 + W_Q^2) >> 2.
 
 A pilot flagged at a side takes its W as its screened value for that side, and every other
 pilot is its own screened value. The left anchor and left phase step read the screened values
 of the left side, the right anchor and right phase step those of the right side, so in a
-segment with R < 10 a pilot can read differently at its two sides. The sequence entry of a
+segment with R < 10 a pilot can read differently at its two sides. A flagged edge pilot
+gives up its side's anchor, and the side takes the anchor that it would take without an edge
+pilot, the screened value of the nearest grid pilot at that pilot's position. An edge pilot
+on the grid (d = 0) is that grid pilot, and the anchor reads its screened value. The sequence entry of a
 pilot is formed from its value as received in every case. A pilot flagged at the left side is
 replaced by the outlier rule without its tests (section `Pilot outliers`_). A pilot flagged
 at the right side is left to the rule's tests, because the writer has passed the last pilots
 to the rule before the segment end is known, and by then its right side has been formed from
 screened values.
 
-The coefficients p_t are given in the following table (14 fraction bits).
+Row f of the table h (f = 0 to 96, three complex taps, 18-bit signed with 14 fraction bits)
+is the complex least-squares predictor of exp(-i·omega·f/96) from exp(i·omega·(t - 1)),
+t = 1 to 3, over 801 points spread evenly from -0.3984375·pi to 0.0234375·pi, with a ridge
+of 10^-7·801. Row 96 is given in the following table.
 
 ===== ============== ==============
 t     Real           Imaginary
 ===== ============== ==============
-1     36657          -24493
-2     -16568         39999
-3     -3017          -15166
+1     36657          24493
+2     -16568         -39999
+3     -3017          15166
 ===== ============== ==============
 
-They are the complex least-squares predictor of exp(i·omega·0) from exp(-i·omega·t),
-t = 1 to 3, over 801 points spread evenly from -0.3984375·pi to 0.0234375·pi, with a ridge
-of 10^-7·801. This is the band of the outlier rule before centring. The centring rotation
-turns consecutive grid points by 16·tau·P = 6144·(4 - c) mod 2^16, which is the same at both
+The rows are generated by ``scripts/gen_est_outlier.py`` into ``cpd_est_screen_rom.sv``.
+The band is that of the outlier rule before centring. The centring rotation turns
+consecutive grid points by 16·tau·P = 6144·(4 - c) mod 2^16, which is the same at both
 guards and at P = Dx, so the band before centring is the same for every class, guard and
 mode. The conjugate coefficients predict from the other side over the same band. Three taps
 keep the left screen within the first ten pilots, which the look-ahead line can hold at
-P = 96. The prediction has a worst error of -19.4 dB in the band and raises white noise by
-11.8 dB, so a clean channel stays far below the second bound.
+P = 96. The prediction from row 96 has a worst error of -19.4 dB in the band and raises
+white noise by 11.8 dB, so a clean channel stays far below the second bound. A flagged edge
+pilot is not replaced by its own W, because W carries that noise into every virtual point
+of the side, while the nearest grid pilot carries the noise of a single pilot.
 
 Span-end prediction
 ~~~~~~~~~~~~~~~~~~~
