@@ -4,4 +4,6 @@ dv/sva/cpd_est_chk.sv
 dv/sva/cpd_est_bind.sv
 dv/sva/cpd_est_outlier_chk.sv
 dv/sva/cpd_est_outlier_bind.sv
+dv/sva/cpd_est_screen_chk.sv
+dv/sva/cpd_est_screen_bind.sv
 dv/est/tb_cpd_est_grid_start.sv

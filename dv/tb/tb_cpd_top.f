@@ -19,6 +19,8 @@ dv/sva/cpd_est_chk.sv
 dv/sva/cpd_est_bind.sv
 dv/sva/cpd_est_outlier_chk.sv
 dv/sva/cpd_est_outlier_bind.sv
+dv/sva/cpd_est_screen_chk.sv
+dv/sva/cpd_est_screen_bind.sv
 dv/sva/cpd_est_hold_chk.sv
 dv/sva/cpd_est_hold_bind.sv
 dv/sva/cpd_eq_chk.sv

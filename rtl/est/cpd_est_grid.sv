@@ -207,6 +207,7 @@ module cpd_est_grid
   logic       [        SIDE_W-1:0] side_count;
   logic                            real_held;
   logic       [SCREEN_COUNT_W-1:0] held_count;
+  logic       [SCREEN_COUNT_W-1:0] held_now;
   pos_t                            plan_first_pos;
   pos_t                            plan_last_pos;
   pair_t                           plan_left_re;
@@ -239,17 +240,23 @@ module cpd_est_grid
   complex_t   [  SLOPE_PILOTS-1:0] screen_value;
   logic                            pair_last;
   logic                            step_valid;
+  logic                            screen_edge_flag;
+  pos_t                            edge_distance;
+  complex_t                        slot_value         [SLOPE_PILOTS+1];
 
   assign event_ready = (state == ST_IDLE) && (segment_count < SEG_CNT_W'(SEG_DEPTH));
-  assign accept      = event_valid && event_ready;
-  assign room        = (issued - released) < BANK_COUNT_W'(BANK_DEPTH);
-  assign issue       = room && (state == ST_LEFT || state == ST_REAL || state == ST_RIGHT);
+  assign accept = event_valid && event_ready;
+  assign room = (issued - released) < BANK_COUNT_W'(BANK_DEPTH);
+  assign issue = room && (state == ST_LEFT || state == ST_REAL || state == ST_RIGHT);
   assign angle_ready = plan_short ? divide_done : cordic_done;
-  assign side_last   = issue && side_count == SIDE_W'(VIRTUAL_SIDE - 1);
-  assign real_last   = issue && real_count == real_total - 1'b1;
+  assign side_last = issue && side_count == SIDE_W'(VIRTUAL_SIDE - 1);
+  assign real_last = issue && real_count == real_total - 1'b1;
+
+  assign held_now = (pilots_now > COUNT_W'(HOLD)) ? SCREEN_COUNT_W'(HOLD) :
+      SCREEN_COUNT_W'(pilots_now);
 
   // A short segment takes its right slope from its two anchors, unscreened
-  assign after_real  = !plan_right ? ST_IDLE : plan_short ? ST_ANGLE_R : ST_SCREEN_R;
+  assign after_real = !plan_right ? ST_IDLE : plan_short ? ST_ANGLE_R : ST_SCREEN_R;
 
   always_ff @(posedge clk) begin
     if (accept) begin
@@ -261,19 +268,31 @@ module cpd_est_grid
       newest_pos <= newest_now;
       left_edge <= edge_now;
       plan_edge_right <= edge_end;
-      held_count        <= (pilots_now > COUNT_W'(HOLD)) ? SCREEN_COUNT_W'(HOLD) :
-                           SCREEN_COUNT_W'(pilots_now);
+      held_count <= held_now;
     end
     if (accept && plan_left_now) begin
       plan_edge_left <= edge_now_valid;
     end
 
-    // A flagged end pilot reads as its prediction in the anchor of its side
-    if (screen_done && state == ST_SCREEN_L && !plan_edge_left && screen_flag[0]) begin
-      plan_anchor_left.value <= screen_value[0];
+    // A flagged end pilot reads as its prediction in the anchor of its side. A
+    // flagged edge pilot hands the anchor to the nearest grid pilot.
+    if (screen_done && state == ST_SCREEN_L) begin
+      if ((!plan_edge_left || edge_distance == '0) && screen_flag[0]) begin
+        plan_anchor_left.value <= screen_value[0];
+      end
+      if (screen_edge_flag) begin
+        plan_anchor_left.value <= slot_value[0];
+        plan_anchor_left.pos   <= plan_first_pos;
+      end
     end
-    if (screen_done && state == ST_SCREEN_R && !plan_edge_right && screen_flag[0]) begin
-      plan_anchor_right.value <= screen_value[0];
+    if (screen_done && state == ST_SCREEN_R) begin
+      if ((!plan_edge_right || edge_distance == '0) && screen_flag[0]) begin
+        plan_anchor_right.value <= screen_value[0];
+      end
+      if (screen_edge_flag) begin
+        plan_anchor_right.value <= slot_value[0];
+        plan_anchor_right.pos   <= plan_last_pos;
+      end
     end
 
     if (screen_done) begin
@@ -422,13 +441,32 @@ module cpd_est_grid
   // ---------------------------------------------------------------------------
   // Screen of the end pilots
   // ---------------------------------------------------------------------------
-  logic                        screen_go;
-  logic                        screen_running;
-  logic                        screen_right;
-  complex_t [        HOLD-1:0] screen_pilots;
-  logic     [SLOPE_PILOTS-1:0] head_flag;
+  logic                          screen_go;
+  logic                          screen_running;
+  logic                          screen_right;
+  logic                          screen_edge_valid;
+  logic     [SCREEN_PHASE_W-1:0] screen_edge_phase;
+  complex_t                      screen_edge_value;
+  complex_t [          HOLD-1:0] screen_pilots;
+  logic     [  SLOPE_PILOTS-1:0] head_flag;
 
   assign screen_right = (state == ST_SCREEN_R);
+
+  // Edge pilot of the side and its fine phase 96·d/P outside the nearest grid pilot
+  assign edge_distance = screen_right ? plan_anchor_right.pos - plan_last_pos :
+                         plan_first_pos - plan_anchor_left.pos;
+  assign screen_edge_valid = (screen_right ? plan_edge_right : plan_edge_left) &&
+                             edge_distance != '0;
+  assign screen_edge_value = screen_right ? plan_anchor_right.value : plan_anchor_left.value;
+
+  always_comb begin
+    unique case (step)
+      GRID_STEP_W'(DX_1_64):      screen_edge_phase = SCREEN_PHASE_W'(edge_distance << 3);
+      GRID_STEP_W'(DX_1_128):     screen_edge_phase = SCREEN_PHASE_W'(edge_distance << 2);
+      GRID_STEP_W'(DX_1_64 * DY): screen_edge_phase = SCREEN_PHASE_W'(edge_distance << 1);
+      default:                    screen_edge_phase = SCREEN_PHASE_W'(edge_distance);
+    endcase
+  end
   assign screen_go = (state == ST_SCREEN_L || state == ST_SCREEN_R) && !screen_running;
 
   for (genvar p = 0; p < HOLD; p++) begin : g_screen_pilot
@@ -461,9 +499,13 @@ module cpd_est_grid
       .right       (screen_right),
       .held        (held_count),
       .pilots      (screen_pilots),
+      .edge_valid  (screen_edge_valid),
+      .edge_phase  (screen_edge_phase),
+      .edge_value  (screen_edge_value),
       .done        (screen_done),
       .flag        (screen_flag),
-      .value       (screen_value)
+      .value       (screen_value),
+      .edge_flag   (screen_edge_flag)
   );
 
   // ---------------------------------------------------------------------------
@@ -471,8 +513,7 @@ module cpd_est_grid
   // ---------------------------------------------------------------------------
   // Slot k is the pilot k places in from the segment end. The left pairs are
   // (k, k + 1), the right pairs (k + 1, k) in ascending span order.
-  logic     [PAIR_STEP_W-1:0] pair_count;
-  complex_t                   slot_value [SLOPE_PILOTS+1];
+  logic [PAIR_STEP_W-1:0] pair_count;
 
   assign pair_last = (pair_count == PAIR_STEP_W'(PAIR_STEPS));
 
@@ -480,7 +521,7 @@ module cpd_est_grid
     for (int k = 0; k < SLOPE_PILOTS; k++) begin
       if (screen_flag[k]) begin
         slot_value[k] = screen_value[k];
-      end else if (state == ST_PAIR_L) begin
+      end else if (state == ST_SCREEN_L || state == ST_PAIR_L) begin
         slot_value[k] = history[HOLD_PTR_W'(held_count-SCREEN_COUNT_W'(k)-1'b1)];
       end else begin
         slot_value[k] = history[k];

@@ -75,6 +75,8 @@ package cpd_est_pkg;
   localparam int unsigned SCREEN_COUNT_W = 4;
   localparam int unsigned SCREEN_COEF_W = 18;
   localparam int unsigned SCREEN_FRAC = 14;
+  localparam int unsigned SCREEN_PHASE_W = 7;
+  localparam int unsigned SCREEN_GRID_PHASE = 96;  // screen row of a whole grid interval
   localparam int unsigned PAIR_W = 40;  // sum of four pilot pair products
   localparam int unsigned DIST_W = 11;  // anchor to virtual point, carriers
   localparam int unsigned RECIP_12 = 349525;  // 2^22 / 12
@@ -114,12 +116,7 @@ package cpd_est_pkg;
       '{12'd16, 12'd8, 12'd0}
   };
 
-  // Screen predictor from below, p_t for t = 1 to 3. The prediction from above
-  // takes the conjugate.
   typedef logic signed [SCREEN_COEF_W-1:0] screen_coef_t;
-  localparam screen_coef_t SCREEN_COEF_RE[SCREEN_TAPS] = '{18'sd36657, -18'sd16568, -18'sd3017};
-  localparam screen_coef_t SCREEN_COEF_IM[SCREEN_TAPS] = '{-18'sd24493, 18'sd39999, -18'sd15166};
-
   typedef logic signed [GRID_W-1:0] grid_t;
   typedef logic signed [DIFF_W-1:0] diff_t;
 

@@ -13,12 +13,19 @@ module cpd_est_screen
     input  logic                          right,
     input  logic     [SCREEN_COUNT_W-1:0] held,
     input  complex_t [   SCREEN_HOLD-1:0] pilots,
+    // edge pilot anchoring the side, off the grid
+    input  logic                          edge_valid,
+    input  logic     [SCREEN_PHASE_W-1:0] edge_phase,
+    input  complex_t                      edge_value,
     output logic                          done,
     output logic     [  SLOPE_PILOTS-1:0] flag,
-    output complex_t [  SLOPE_PILOTS-1:0] value
+    output complex_t [  SLOPE_PILOTS-1:0] value,
+    output logic                          edge_flag
 );
 
-  localparam int unsigned SLOTS = SLOPE_PILOTS + 2;
+  localparam int unsigned GRID_SLOTS = SLOPE_PILOTS + 2;
+  localparam int unsigned EDGE_SLOT = GRID_SLOTS;
+  localparam int unsigned SLOTS = GRID_SLOTS + 1;
   localparam int unsigned SLOT_W = $clog2(SLOTS);
   localparam int unsigned TAP_W = $clog2(SCREEN_TAPS);
   localparam int unsigned INDEX_W = SCREEN_COUNT_W + 1;
@@ -54,31 +61,46 @@ module cpd_est_screen
   // Slot and tap sequence
   // ---------------------------------------------------------------------------
   // Slot k is the pilot k places in from the segment end, predicted from the
-  // three pilots further in. Pilots are held newest first. The indices wrap
-  // only in slots that are not valid.
-  logic                      busy;
-  logic                      side_right;
-  logic         [SLOT_W-1:0] slot;
-  logic         [ TAP_W-1:0] tap;
-  logic                      last_tap;
-  logic                      last_slot;
-  logic         [ PTR_W-1:0] centre;
-  logic         [ PTR_W-1:0] tap_index;
-  logic                      slot_valid;
-  complex_t                  tap_value;
-  complex_t                  centre_value;
-  screen_coef_t              coef_re;
-  screen_coef_t              coef_im;
+  // three pilots further in, and the last slot is the edge pilot outside them.
+  // Pilots are held newest first. The indices wrap only in slots that are not
+  // valid and, for the edge slot of the right side, to the place below pilot 0.
+  logic                              busy;
+  logic                              side_right;
+  logic         [        SLOT_W-1:0] slot;
+  logic         [         TAP_W-1:0] tap;
+  logic                              last_tap;
+  logic                              last_slot;
+  logic                              edge_slot;
+  logic         [         PTR_W-1:0] centre;
+  logic         [         PTR_W-1:0] tap_index;
+  logic                              slot_valid;
+  logic         [SCREEN_PHASE_W-1:0] phase;
+  screen_coef_t                      table_re;
+  screen_coef_t                      table_im;
 
   assign last_tap = (tap == TAP_W'(SCREEN_TAPS - 1));
   assign last_slot = (slot == SLOT_W'(SLOTS - 1));
-  assign centre = side_right ? PTR_W'(slot) : held - PTR_W'(slot) - 1'b1;
+  assign edge_slot = (slot == SLOT_W'(EDGE_SLOT));
+  assign phase = edge_slot ? edge_phase : SCREEN_PHASE_W'(SCREEN_GRID_PHASE);
+
+  always_comb begin
+    if (edge_slot) begin
+      centre     = side_right ? '1 : held;
+      slot_valid = edge_valid && held >= PTR_W'(SCREEN_TAPS);
+    end else begin
+      centre     = side_right ? PTR_W'(slot) : held - PTR_W'(slot) - 1'b1;
+      slot_valid = (INDEX_W'(slot) + INDEX_W'(SCREEN_TAPS + 1)) <= INDEX_W'(held);
+    end
+  end
+
   assign tap_index = side_right ? centre + PTR_W'(tap) + 1'b1 : centre - PTR_W'(tap) - 1'b1;
-  assign slot_valid = (INDEX_W'(slot) + INDEX_W'(SCREEN_TAPS + 1)) <= INDEX_W'(held);
-  assign tap_value = slot_valid ? pilots[tap_index] : '0;
-  assign centre_value = slot_valid ? pilots[centre] : '0;
-  assign coef_re = SCREEN_COEF_RE[tap];
-  assign coef_im = side_right ? SCREEN_COEF_IM[tap] : -SCREEN_COEF_IM[tap];
+
+  cpd_est_screen_rom u_rom (
+      .phase  (phase),
+      .tap    (tap),
+      .coef_re(table_re),
+      .coef_im(table_im)
+  );
 
   always_ff @(posedge clk) begin
     if (!rst_n || symbol_start) begin
@@ -103,6 +125,35 @@ module cpd_est_screen
   end
 
   // ---------------------------------------------------------------------------
+  // Tap values and coefficients, registered
+  // ---------------------------------------------------------------------------
+  // The right side predicts from below with the conjugate coefficients
+  logic                      p0_valid;
+  logic                      p0_first;
+  logic                      p0_last;
+  logic         [SLOT_W-1:0] p0_slot;
+  complex_t                  tap_value;
+  complex_t                  centre_value;
+  screen_coef_t              coef_re;
+  screen_coef_t              coef_im;
+
+  always_ff @(posedge clk) begin
+    tap_value <= slot_valid ? pilots[tap_index] : '0;
+    if (!slot_valid) begin
+      centre_value <= '0;
+    end else if (edge_slot) begin
+      centre_value <= edge_value;
+    end else begin
+      centre_value <= pilots[centre];
+    end
+    coef_re  <= table_re;
+    coef_im  <= side_right ? -table_im : table_im;
+    p0_first <= (tap == '0);
+    p0_last  <= last_tap;
+    p0_slot  <= slot;
+  end
+
+  // ---------------------------------------------------------------------------
   // Products, one complex tap per clock
   // ---------------------------------------------------------------------------
   product_t              product_ii;
@@ -120,9 +171,9 @@ module cpd_est_screen
     product_qq <= product_t'(coef_im) * product_t'(tap_value.q);
     product_iq <= product_t'(coef_re) * product_t'(tap_value.q);
     product_qi <= product_t'(coef_im) * product_t'(tap_value.i);
-    p1_first   <= (tap == '0);
-    p1_last    <= last_tap;
-    p1_slot    <= slot;
+    p1_first   <= p0_first;
+    p1_last    <= p0_last;
+    p1_slot    <= p0_slot;
     p1_centre  <= centre_value;
   end
 
@@ -183,13 +234,15 @@ module cpd_est_screen
 
   always_ff @(posedge clk) begin
     if (!rst_n || symbol_start) begin
+      p0_valid <= 1'b0;
       p1_valid <= 1'b0;
       p2_valid <= 1'b0;
       p3_valid <= 1'b0;
       p4_valid <= 1'b0;
       p5_valid <= 1'b0;
     end else begin
-      p1_valid <= busy;
+      p0_valid <= busy;
+      p1_valid <= p0_valid;
       p2_valid <= p1_valid && p1_last;
       p3_valid <= p2_valid;
       p4_valid <= p3_valid;
@@ -201,7 +254,7 @@ module cpd_est_screen
   // Results by slot
   // ---------------------------------------------------------------------------
   logic     [ERROR_W-1:0] error   [       SLOTS];
-  logic     [  POWER_W:0] power   [SLOPE_PILOTS];
+  logic     [  POWER_W:0] power   [       SLOTS];
   complex_t               estimate[SLOPE_PILOTS];
 
   always_ff @(posedge clk) begin
@@ -210,42 +263,50 @@ module cpd_est_screen
     end
     if (p5_valid) begin
       error[p5_slot] <= ERROR_W'(square_i) + ERROR_W'(square_q);
-      if (p5_slot < SLOT_W'(SLOPE_PILOTS)) begin
-        power[p5_slot] <= (POWER_W + 1)'(power_i) + (POWER_W + 1)'(power_q);
-      end
+      power[p5_slot] <= (POWER_W + 1)'(power_i) + (POWER_W + 1)'(power_q);
     end
   end
 
   // ---------------------------------------------------------------------------
   // Decision against the two pilots further in
   // ---------------------------------------------------------------------------
+  // The edge pilot is judged against the two grid pilots nearest it
   logic                    decide;
-  logic [     ERROR_W-1:0] reference[SLOPE_PILOTS];
+  logic [     ERROR_W-1:0] reference      [SLOPE_PILOTS];
   logic [SLOPE_PILOTS-1:0] judged;
+  logic [     ERROR_W-1:0] edge_reference;
+  logic                    edge_judged;
 
   always_comb begin
     for (int k = 0; k < SLOPE_PILOTS; k++) begin
       reference[k] = (error[k+1] > error[k+2]) ? error[k+1] : error[k+2];
       judged[k] = (INDEX_W'(k) + INDEX_W'(SCREEN_TAPS + 3)) <= INDEX_W'(held);
     end
+    edge_reference = (error[0] > error[1]) ? error[0] : error[1];
+    edge_judged = edge_valid && held >= PTR_W'(SCREEN_TAPS + 2);
   end
 
   always_ff @(posedge clk) begin
     if (!rst_n || symbol_start) begin
-      decide <= 1'b0;
-      done   <= 1'b0;
-      flag   <= '0;
+      decide    <= 1'b0;
+      done      <= 1'b0;
+      flag      <= '0;
+      edge_flag <= 1'b0;
     end else begin
       decide <= p5_valid && (p5_slot == SLOT_W'(SLOTS - 1));
       done   <= decide;
       if (start) begin
-        flag <= '0;
+        flag      <= '0;
+        edge_flag <= 1'b0;
       end else if (decide) begin
         for (int k = 0; k < SLOPE_PILOTS; k++) begin
           flag[k] <= judged[k] &&
                      LIMIT_W'(error[k]) > (LIMIT_W'(reference[k]) << 6) &&
-                     (POWER_W + 2)'(error[k]) > (POWER_W + 2)'(power[k] >> 2);
+                     LIMIT_W'(error[k]) > LIMIT_W'(power[k] >> 2);
         end
+        edge_flag <= edge_judged &&
+                     LIMIT_W'(error[EDGE_SLOT]) > (LIMIT_W'(edge_reference) << 6) &&
+                     LIMIT_W'(error[EDGE_SLOT]) > LIMIT_W'(power[EDGE_SLOT] >> 2);
       end
     end
   end

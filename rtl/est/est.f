@@ -10,6 +10,7 @@ rtl/est/cpd_est_slope_div.sv
 rtl/est/cpd_est_outlier_rom.sv
 rtl/est/cpd_est_outlier_fill_rom.sv
 rtl/est/cpd_est_outlier.sv
+rtl/est/cpd_est_screen_rom.sv
 rtl/est/cpd_est_screen.sv
 rtl/est/cpd_est_line.sv
 rtl/est/cpd_est_noise.sv
