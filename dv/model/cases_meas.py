@@ -183,9 +183,11 @@ CP96_END_CASES = (
     ("hi200",        3208,   400,   0.875, False, False),
     ("hi300",        3108,   400,   0.250, False, False),
     ("hi20_edge",    3388,   0,     0.375, False, False),
+    ("lo104",        104,    400,   0.875, False, False),
     ("lo20",         20,     400,   0.500, True,  False),
     ("hi200",        3208,   400,   0.750, True,  False),
     ("lo104_2d",     104,    400,   0.375, False, True),
+    ("lo300",        300,    400,   0.375, True,  False),
 )
 
 
