@@ -37,8 +37,9 @@ OUTLIER_RATIO = 6                 # 64 = 2^6 times the two pilots before
 OUTLIER_FLOOR = 2                 # a quarter of the predicted power
 OUTLIER_WIDTH = 0.421875          # of pi, below the band's upper edge
 OUTLIER_FILL = (-8, -7, -6, -5, -4, -3, -2, -1, 1, 2)
-SCREEN_TAPS = ((36657, -24493), (-16568, 39999), (-3017, -15166))
+SCREEN_TAPS = 3
 SCREEN_PILOTS = 5                 # pilots screened at each segment end
+SCREEN_EDGE_PILOTS = 5            # grid pilots a segment needs to screen its edge pilots
 SCREEN_REACH = 5                  # pilots a left flag needs above it
 SCREEN_RIGHT_FIRST = 6            # lowest pilot number a right flag may take
 
@@ -121,46 +122,76 @@ def outlier_fill_design(fclass):
 
 
 def screen_design():
-    """p_t of the segment-end screen rebuilt from its description, 14 fraction bits."""
+    """h_t(f), f = 0..96, t = 1..3, of the segment-end screen, 14 fraction bits."""
     omega = np.linspace(-0.3984375 * np.pi, 0.0234375 * np.pi, 801)
-    basis = np.exp(-1j * np.outer(omega, np.arange(1, len(SCREEN_TAPS) + 1)))
-    gram = basis.conj().T @ basis + 1e-7 * 801 * np.eye(len(SCREEN_TAPS))
-    coef = np.linalg.solve(gram, basis.conj().T @ np.ones(len(omega)))
-    return [(int(np.floor(c.real * (1 << 14) + 0.5)), int(np.floor(c.imag * (1 << 14) + 0.5)))
-            for c in coef]
+    basis = np.exp(1j * np.outer(omega, np.arange(SCREEN_TAPS)))
+    gram = basis.conj().T @ basis + 1e-7 * 801 * np.eye(SCREEN_TAPS)
+    rows = []
+    for f in range(PHASES + 1):
+        coef = np.linalg.solve(gram, basis.conj().T @ np.exp(-1j * omega * f / PHASES))
+        rows.append([(int(np.floor(c.real * (1 << 14) + 0.5)),
+                      int(np.floor(c.imag * (1 << 14) + 0.5))) for c in coef])
+    return rows
 
 
-def screen_ends(pil_i, pil_q):
+_SCREEN = None
+
+
+def screen_row(f):
+    global _SCREEN
+    if _SCREEN is None:
+        _SCREEN = screen_design()
+    return _SCREEN[f]
+
+
+def screen_predict(raw_i, raw_q, row, points):
+    """W = sat_18(rnd_14(sum of c_t·L_t)) over the pilots named by points."""
+    acc_i = 0
+    acc_q = 0
+    for (c_i, c_q), n in zip(row, points):
+        acc_i += c_i * raw_i[n] - c_q * raw_q[n]
+        acc_q += c_i * raw_q[n] + c_q * raw_i[n]
+    return int(sat(rnd(acc_i, 14), 18)), int(sat(rnd(acc_q, 14), 18))
+
+
+def screen_flag(value, near, prediction):
+    """Both bounds of the screen on a value against its prediction."""
+    w_i, w_q = prediction
+    d_i = int(value[0]) - w_i
+    d_q = int(value[1]) - w_q
+    error = d_i * d_i + d_q * d_q
+    return error > (near << OUTLIER_RATIO) and error > ((w_i * w_i + w_q * w_q) >> 2)
+
+
+def screen_ends(pil_i, pil_q, period, edges=(None, None)):
     """Segment-end screen over the raw grid pilots of a segment, in span order.
 
-    Returns the values as screened for the left side, those for the right side (each a pair
-    of lists) and the pilot indices (0-based) flagged at the left side.
+    edges holds, for the left and the right side, None or (L, d) of the edge pilot that
+    anchors that side, d carriers outside the nearest grid pilot. Returns the values as
+    screened for the left side and for the right side (each a pair of lists), the pilot
+    indices (0-based) flagged at the left side and, per side, whether its edge pilot is
+    flagged.
     """
     raw_i = [int(v) for v in pil_i]
     raw_q = [int(v) for v in pil_q]
     count = len(raw_i)
+    inward = screen_row(PHASES)
+    outward = [(c_i, -c_q) for c_i, c_q in inward]
+    taps = range(1, SCREEN_TAPS + 1)
+    errors = {}
 
     def predict(n, step):
-        acc_i = 0
-        acc_q = 0
-        for t, (c_i, c_q) in enumerate(SCREEN_TAPS, 1):
-            if step > 0:
-                c_q = -c_q
-            x_i = raw_i[n + step * t]
-            x_q = raw_q[n + step * t]
-            acc_i += c_i * x_i - c_q * x_q
-            acc_q += c_i * x_q + c_q * x_i
-        w_i = int(sat(rnd(acc_i, 14), 18))
-        w_q = int(sat(rnd(acc_q, 14), 18))
-        d_i = raw_i[n] - w_i
-        d_q = raw_q[n] - w_q
-        return w_i, w_q, d_i * d_i + d_q * d_q
+        row = inward if step > 0 else outward
+        w = screen_predict(raw_i, raw_q, row, [n + step * t for t in taps])
+        d_i = raw_i[n] - w[0]
+        d_q = raw_q[n] - w[1]
+        errors[(n, step)] = d_i * d_i + d_q * d_q
+        return w
 
-    def flagged(n, step):
-        w_i, w_q, error = predict(n, step)
-        near = max(predict(n + step, step)[2], predict(n + 2 * step, step)[2])
-        return error > (near << OUTLIER_RATIO) and error > ((w_i * w_i + w_q * w_q) >> 2), \
-            w_i, w_q
+    def error(n, step):
+        if (n, step) not in errors:
+            predict(n, step)
+        return errors[(n, step)]
 
     left = (list(raw_i), list(raw_q))
     right = (list(raw_i), list(raw_q))
@@ -168,15 +199,33 @@ def screen_ends(pil_i, pil_q):
     for n in range(min(count, SCREEN_PILOTS)):
         if n + 1 + SCREEN_REACH > count:
             break
-        hit, w_i, w_q = flagged(n, +1)
-        if hit:
-            left[0][n], left[1][n] = w_i, w_q
+        w = predict(n, +1)
+        near = max(error(n + 1, +1), error(n + 2, +1))
+        if screen_flag((raw_i[n], raw_q[n]), near, w):
+            left[0][n], left[1][n] = w
             left_flags.add(n)
     for n in range(max(count - SCREEN_PILOTS, SCREEN_RIGHT_FIRST - 1), count):
-        hit, w_i, w_q = flagged(n, -1)
-        if hit:
-            right[0][n], right[1][n] = w_i, w_q
-    return left, right, left_flags
+        w = predict(n, -1)
+        near = max(error(n - 1, -1), error(n - 2, -1))
+        if screen_flag((raw_i[n], raw_q[n]), near, w):
+            right[0][n], right[1][n] = w
+
+    # an edge pilot that anchors a side, predicted from the three grid pilots nearest it
+    edge_flags = [False, False]
+    for side, edge in enumerate(edges):
+        if edge is None or count < SCREEN_EDGE_PILOTS or edge[1] == 0:
+            continue
+        value, distance = edge
+        row = screen_row(distance * PHASES // period)
+        if side == 0:
+            w = screen_predict(raw_i, raw_q, row, [0, 1, 2])
+            near = max(error(0, +1), error(1, +1))
+        else:
+            row = [(c_i, -c_q) for c_i, c_q in row]
+            w = screen_predict(raw_i, raw_q, row, [count - 1, count - 2, count - 3])
+            near = max(error(count - 1, -1), error(count - 2, -1))
+        edge_flags[side] = screen_flag(value, near, w)
+    return left, right, left_flags, edge_flags
 
 
 def replace_outliers(seq_i, seq_q, pilots, fclass, forced=()):
@@ -589,8 +638,17 @@ class Estimator:
             pil_q = l_q[pos(inner)] if has_grid else np.zeros(0, dtype=np.int64)
 
             # the end pilots as screened feed the anchors and phase steps of their side
-            screen_left, screen_right, screen_flags = screen_ends(pil_i, pil_q)
-            if edge_a:
+            edges = (((l_i[a], l_q[a]), int(pos(q_f)) - a) if edge_a and has_grid else None,
+                     ((l_i[b], l_q[b]), b - int(pos(q_l))) if edge_b and has_grid else None)
+            screen_left, screen_right, screen_flags, edge_flags = screen_ends(
+                pil_i, pil_q, period, edges)
+
+            # a flagged edge pilot gives up its anchor to the nearest grid pilot
+            anchor_a = edge_a and not edge_flags[0]
+            anchor_b = edge_b and not edge_flags[1]
+            if anchor_a and has_grid and pos(q_f) == a:
+                left = (screen_left[0][0], screen_left[1][0])
+            elif anchor_a:
                 left = (l_i[a], l_q[a])
             elif has_grid:
                 left = (screen_left[0][0], screen_left[1][0])
@@ -598,7 +656,9 @@ class Estimator:
                 left = (l_i[b], l_q[b])
             else:
                 left = (0, 0)
-            if edge_b:
+            if anchor_b and has_grid and pos(q_l) == b:
+                right = (screen_right[0][-1], screen_right[1][-1])
+            elif anchor_b:
                 right = (l_i[b], l_q[b])
             elif has_grid:
                 right = (screen_right[0][-1], screen_right[1][-1])
@@ -608,13 +668,13 @@ class Estimator:
                 right = (0, 0)
 
             # anchor positions
-            if edge_a:
+            if anchor_a:
                 left_pos = a
             elif has_grid:
                 left_pos = pos(q_f)
             else:
                 left_pos = b
-            if edge_b:
+            if anchor_b:
                 right_pos = b
             elif has_grid:
                 right_pos = pos(q_l)

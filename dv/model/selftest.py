@@ -248,13 +248,14 @@ def check_bt_span_end_outlier():
     zeros = np.zeros(c2.SPAN_CELLS, dtype=np.int64)
     cls = np.full(c2.SPAN_CELLS, c2.CLS_DATA)
 
-    def estimate(tone_at, phase=0.7):
+    def estimate(tone_at, phase=0.7, layout=None):
         pilots = channel.copy()
         if tone_at is not None:
             pilots[tone_at] += 42000 * np.exp(1j * phase)
         l_i = np.round(pilots.real).astype(np.int64)
         l_q = np.round(pilots.imag).astype(np.int64)
-        out = bt_est.Estimator(cfg).interpolate(desc, zeros, zeros, l_i, l_q, cls, 48, g0, 0)
+        out = bt_est.Estimator(layout or cfg).interpolate(desc, zeros, zeros, l_i, l_q, cls, 48,
+                                                          g0, 0)
         return out["h_i"] + 1j * out["h_q"]
 
     # A tone among the predictor pilots must be replaced before the prediction reads it
@@ -270,7 +271,23 @@ def check_bt_span_end_outlier():
         for phase in (0.7, 2.3, 3.9, 5.5):
             worst = max(worst, np.max(np.abs(estimate(tone_at, phase) - clean)))
     check("bt_est_segment_end_screen", worst < 300, "largest change %.0f LSB" % worst)
-    check("bt_est_screen_table", bt_est.screen_design() == list(bt_est.SCREEN_TAPS))
+    check("bt_est_screen_table", bt_est.screen_row(96) == [(36657, 24493), (-16568, -39999),
+                                                           (-3017, 15166)])
+
+    # and so must a tone on an edge pilot that anchors a side, off and on the grid
+    notch = (ws + 1203, ws + 1330)
+    layouts = ((dict(cfg, kmin=ws + 150), ws + 150), (dict(cfg, kmin=ws), ws),
+               (dict(cfg, kmax=ws + 3300), ws + 3300),
+               (dict(cfg, notches=[notch]), notch[0] - 1),
+               (dict(cfg, notches=[notch]), notch[1] + 1))
+    worst = 0.0
+    for layout, carrier in layouts:
+        clean = estimate(None, layout=layout)
+        tone_at = carrier - (ws - c2.SPAN_MARGIN)
+        for phase in (0.7, 2.3, 3.9, 5.5):
+            change = np.abs(estimate(tone_at, phase, layout) - clean)
+            worst = max(worst, np.max(np.delete(change, tone_at)))
+    check("bt_est_edge_pilot_screen", worst < 300, "largest change %.0f LSB" % worst)
 
 
 def check_bt_chain():
