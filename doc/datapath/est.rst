@@ -212,9 +212,9 @@ The writer of the sequence holds the first pilots of a segment until the tenth a
 the segment ends, then screens the first five, computes the left step (16 clocks) and
 writes the left virtual points and the held pilots. At the segment end it screens the last
 five and does the same for the right side. A screen and its pair sum take about 40 clocks
-per side. A segment with R < 2 adds a serial division of 38 clocks to each side. The input
-pipeline waits while the writer is busy, which costs about 120 clocks per segment and about
-200 clocks per segment with R < 2. The span-end prediction (next section) runs beside the
+per side. A segment with R < 2 is not screened and adds a serial division of 38 clocks to
+each side instead. The input pipeline waits while the writer is busy, which costs about
+130 clocks per segment and about 120 clocks per segment with R < 2. The span-end prediction (next section) runs beside the
 writer and does not stall the input pipeline.
 
 Segment-end screen
