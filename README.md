@@ -120,7 +120,7 @@ first emitted data symbol.
 | Weight against MER on a static echo (-6 dB at 19, -10 dB at 40, -3 dB at 8 samples) | two-dimensional 2.70 / 5.26 / 5.63 dB per symbol; frequency-only 9.17 / 12.49 / 20.76 dB per symbol (two listed) and 5.68 / 8.35 / 3.09 dB per group | 10 dB (test tolerance) | `top_est2d_weights_echo*`, `top_fo_weights_echo*` |
 | Notches, several and close together | 52.3 to 55.7 dB, data cells per symbol as the model | | `top_notch_*` |
 | Ingress tone on CP 96, also with the pilot on the grid in a measured symbol | only its carrier flagged, other groups' MER within 0.10 / 0.12 dB, every symbol's MER outside the tone's group within 0.02 / 0.01 dB, and median weights within 1.00 / 1.00 dB of the same case without the tone | 0.5 dB and 1 dB | `top_ingress_cp96`, `top_meas_ingress_cp96`, `top_meas_ingress_cp96_grid` |
-| Ingress tone on CP 96 within 300 carriers of a span end (carriers 3304, 3140, 104, 20), signal past the window ends except at carrier 20 | symbol MER outside the tone's group within 0.02 / 0.03 / 0.04 / 8.69 dB (listed) of the case without the tone, median weights moved up to 1.00 / 1.00 / 1.50 (listed) / 15.50 dB | 0.5 dB and 1 dB | `top_meas_ingress_cp96_high`, `_high3140`, `_low`, `_edge20` |
+| Ingress tone on CP 96 20 to 300 carriers from either window end, eight tone phases, both guards (carriers 20, 104, 200, 300, 3108 to 3388; signal 400 carriers past the window ends, or ending at the window), and on the edge pilot at Kmin or below a notch | frequency-only: one flag, every symbol's MER outside the tone's group within 0.02 to 0.08 dB and other groups' MER within 0.11 to 0.20 dB of the case without the tone, median weights of other groups within 0.50 to 1.00 dB in 13 cases and 1.25 to 2.25 dB in five (listed); edge pilots 0.02 / 0.04 dB, 2 / 1 flags (Kmin listed); two-dimensional at carrier 104: 18.75 dB (listed) | 0.5 dB and 1 dB | `top_meas_ingress_cp96_high`, `_high3140`, `_low`, `_low_phase`, `_edge20`, `_lo*`, `_hi*`, `top_meas_ingress_edge_kmin`, `_edge_notch` |
 | Tone 10 dB below a data cell on a scattered pilot, frequency-only, weight of the tone's group | median weight within 6.99 dB of the group's MER | 10 dB (test tolerance) | `top_fo_weights_ingress_sp` |
 | Echo profile, strongest echo | 20.00 samples, -6.18 dB, as the model | | `top_meas_echo20` |
 | MER words against a floating-point average | 0.061 / 0.028 / 0.021 dB at 1 / 8 / 64 carriers a group | 0.1 dB (specification) | `top_meas_mer_group*` |
@@ -160,7 +160,8 @@ tests are listed with their reasons in `dv/known_issues.list`.
 | Weights on a static echo, per symbol (`top_fo_weights_echo40`, `top_fo_weights_echo8`) | Frequency-only, bit-exact. The median weight follows the groups (the per-group tests pass, 8.35 and 3.09 dB), but the symbol MER is set by the top 480 window carriers at the span end under the echo (14 to 33 dB there against 49 to 57 dB elsewhere), so the median weight sits 12.49 and 20.76 dB above the symbol MER (10 dB allowed) |
 | Weights after a channel change (`top_est2d_echo_midrun`, `top_fo_echo_step`, `est_noise_fall`) | On the symbol where an echo appears the two-dimensional residuals report the mixed channel 12 dB above its effect on the cells (13.3 dB gap), frequency-only cells read their group state as it stood at the symbol start and the CP reference holds the grid residuals back (21.91 dB gap on a sudden echo), and frequency-only weights trail an 18 dB fall of the noise by up to 11.6 dB (10 dB allowed) |
 | Weights next to ingress on a grid pilot | A tone 10 dB below a data cell on a scattered pilot raises the noise of its own group (`top_fo_weights_ingress_sp`), but on the symbols with that pilot on the grid the frequency filter spreads the tone into the neighbouring groups, whose weights read 11 to 30 dB above their MER (seen in the model and in that test's cells, not checked by a test) |
-| Ingress on CP 96 near a span end (`top_meas_ingress_cp96_low`, `_low_phase`, `_edge20`) | Bit-exact with the model. The outlier rule runs ahead of the span-end prediction, so the cells outside the tone's group stay within 0.04 dB of the case without the tone at carriers 104, 3140 and 3304. The pilot at carrier 104 is the fifth grid pilot of its segment and one of the five that set the left phase step, so at most tone phases (seven of eight in the model) the bent step hides it from the rule and the span end carries the tone: with the tone turned by 1/8 turn the symbols with the pilot on the grid read 2.79 to 6.46 dB. At carrier 104 the median weight of one later group (span carriers 2592 to 2639) still moves by 1.50 dB (1 dB allowed), in its noise variance and not in its estimate; the cause is not isolated. A pilot among the first two grid pilots of a segment is never replaced, so with the tone at carrier 20 and the signal ending at the window the symbols with the pilot on the grid lose up to 8.69 dB |
+| Ingress on CP 96 near a window end, weights (`top_meas_ingress_cp96_low`, `_lo20_p2`, `_hi20_p1`, `_hi200_p7`, `_lo20_p4_gi128`) and on the edge pilot at Kmin (`top_meas_ingress_edge_kmin`) | Bit-exact with the model, and the cells outside the tone's group stay within 0.08 dB of the case without the tone. The median weight of one far group moves 1.25 to 2.25 dB (1 dB allowed) in its noise variance: the fall of a group state compares bit lengths of the global state, so the 0.5 dB that the tone adds to the global state decides whether a far group is halved in a symbol (at carrier 104 the twin halves group 54 in data symbol 3 and the tone case does not). At GI 1/128 with the tone at carrier 20 the tone's continual pilot gives the first residual after reset, which the empty global state takes as it is, so data symbols 0 to 2 carry weights 10 dB and more below their MER. At Kmin the tone also lifts continual pilot 486 from 9.95 to 10.13 dB above its group (10 dB threshold) |
+| Ingress on CP 96 in two-dimensional mode (`top_meas_ingress_cp96_lo104_2d_p3`) | Bit-exact with the model. At P = Dx the outlier rule's prediction of a clean entry lies only about 13 dB below the entries, so the tone's entry does not stand out by the factor 64 and is not replaced, anywhere in the window. The symbols lose up to 18.75 dB and 70 carriers are flagged |
 | Relock in two-dimensional mode (`top_est2d_auto_lock_loss`) | Bit-exact with the model. After the gap, the restart and the relock, the last two data symbols of the run reach 43.94 and 39.74 dB. Without the AGC gears at the restart they measure 53.18 and 54.09 dB, so the gears are the cause, which is not analysed further |
 | Window after the clock loop settles (model self-test `bt_auto_loops_settle`) | The clean 20 ppm run settles its word and rate, but its last window lies 0.225 sample from the signal against the check's 0.05. The loops close at the first boundary in FRAME, and the clock loop keeps the static delay found at its reference, which the loop section allows up to half a sample |
 | Look-ahead bound next to a replaced pilot (design review T3) | The estimator section's bound of 11·P cells exceeds the 1,024-cell line at P = 96, where the line stops its input. The outlier unit test reaches 10·P. Whether 11·P occurs is not settled |
