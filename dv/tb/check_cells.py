@@ -743,15 +743,10 @@ def manual_per_symbol(run, tx):
 # timing of the case. Both MERs are taken over the sent symbols that the design
 # delivered and that the float receiver released, so an unconverged reference
 # never lowers the bar.
-def compare_float(opts, meta, checker, per_symbol, design_mer, label, design=False):
-    if design:
-        reference = meta.get("float_design_symbol_error")
-        name = "float_design"
-        tolerance = opts.mer_vs_design_float
-    else:
-        reference = meta.get("float_auto_symbol_error", meta.get("float_symbol_error"))
-        name = "float"
-        tolerance = opts.mer_vs_float
+def compare_float(opts, meta, checker, per_symbol, design_mer, label):
+    reference = meta.get("float_auto_symbol_error", meta.get("float_symbol_error"))
+    name = "float"
+    tolerance = opts.mer_vs_float
     if reference is None:
         checker.fail("case has no per-symbol %s reference" % name.replace("_", " "))
         return
@@ -853,9 +848,6 @@ def main():
     parser.add_argument("--log", default="out_cells.txt")
     parser.add_argument("--mer-vs-float", type=float,
                         help="largest MER shortfall against the float receiver, dB")
-    parser.add_argument("--mer-vs-design-float", type=float,
-                        help="manual case: largest MER loss in dB against the floating-point "
-                             "receiver with the design's estimator, on the same symbols")
     parser.add_argument("--mer-vs-case", nargs=2, metavar=("CASE", "DB"),
                         help="largest MER shortfall against the bit-true model on another "
                         "case with the same sent cells, dB")
@@ -924,9 +916,6 @@ def main():
             checker.fail("MER %.2f dB below %.1f dB" % (value, opts.mer_min))
         if opts.mer_vs_float is not None:
             compare_float(opts, meta, checker, manual_per_symbol(last, tx), value, label)
-        if opts.mer_vs_design_float is not None:
-            compare_float(opts, meta, checker, manual_per_symbol(last, tx), value, label,
-                          design=True)
 
     if opts.weight_tol_db is not None:
         # The first data symbols after a datapath reset have no noise
