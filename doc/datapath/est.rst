@@ -39,6 +39,7 @@ Port         Modport                  Use
                                       mode), held idle in frequency-only mode
 ``out``      ``cpd_est_if.src``       Cells with their estimate and noise variance
 ``cir``      ``cpd_cir_if.est``       Pilot grid of each data symbol to the CIR slot
+``dc``       ``cpd_dc_if.est``        Held carrier in, DC reports of the held pilot out
 ============ ======================== ==========================================================
 
 Symbol control
@@ -313,6 +314,28 @@ written in their place. An entry that is not replaced is written to the grid ban
 unless an earlier entry is still waiting. A
 replaced entry waits until entry j + 2 has been formed, and the entries behind it wait with
 it, so the cells near that pilot leave the look-ahead line up to two grid intervals later.
+
+Held pilot
+~~~~~~~~~~
+
+The front end names the carrier it holds near tuner 0 Hz (section `Pilot at 0 Hz` of the
+front-end datapath) with ``dc.held`` and ``dc.held_carrier``. Any tuner DC that the front end
+has not yet removed lies on that carrier. The core takes both when it starts a data symbol.
+When ``dc.held`` is set, the held span cell is s_h = ``dc.held_carrier`` - k0 if that lies
+from 0 to 3599, and there is none otherwise.
+
+A grid pilot at s_h is treated as an outlier in every symbol in which the rule of section
+`Pilot outliers`_ may replace it (entry j >= 10 of a segment with R > 2), whatever its
+prediction error. Its entry is replaced by V as for any outlier and is not marked as
+standing out. Everything behind the rule sees V, so the held pilot never enters the
+estimate, the leave-one-out residuals, the span-end prediction or the grid export.
+
+In frequency-only mode (``cfg.est_2d`` = 0) each such replacement is reported to the front
+end with a one-clock pulse on ``dc.report_valid``, with the entry as formed on
+``dc.report_raw_i`` and ``dc.report_raw_q`` (T), the replacement on ``dc.report_fill_i`` and
+``dc.report_fill_q`` (V) and ``desc.seq`` of the symbol on ``dc.report_seq``. The pulse comes
+when V is written, before the symbol's last cell leaves. In two-dimensional mode the pilot
+is replaced in the same way and nothing is reported.
 
 Interpolation
 ~~~~~~~~~~~~~

@@ -28,7 +28,9 @@ Port         Modport                Use
                                     ``fe_events`` out
 ``in``       ``cpd_sample_if.snk``  Tuner samples, ``WIDTH`` = ``IN_W`` (12)
 ``out``      ``cpd_sample_if.src``  Elementary samples, ``WIDTH`` = ``ELEM_W`` (16)
-``loop``     ``cpd_loop_if.fe``     Corrections and restart requests in, ``restart`` out
+``loop``     ``cpd_loop_if.fe``     Corrections, boundaries and restart requests in,
+                                    ``restart`` out
+``dc``       ``cpd_dc_if.fe``       Held carrier out, DC reports of the estimator in
 ============ ====================== =======================================================
 
 Input-rate check
@@ -47,7 +49,7 @@ DC removal
 
 An accepted sample (x_I, x_Q) is placed in the 16-bit front-end word u = 8x, which leaves
 one bit of headroom for the rotation and the IQ gain. I and Q are treated alike, each with
-its own 40-bit accumulator A (16 integer and 24 fraction bits):
+its own 40-bit accumulator A and 40-bit mean M (16 integer and 24 fraction bits):
 
 .. math::
 
@@ -57,30 +59,44 @@ its own 40-bit accumulator A (16 integer and 24 fraction bits):
 
 .. math::
 
-   A_{j+1} = \begin{cases} \texttt{dc\_value} \cdot 2^{24} & \texttt{dc\_override} \text{ or } h_j \\
+   A_{j+1} = \begin{cases} \texttt{dc\_value} \cdot 2^{24} & \texttt{dc\_override} \\
                            A_j & \texttt{dc\_freeze} \\
-                           A_j + a_j \cdot 2^{16 - \texttt{dc\_shift}} & \text{otherwise} \end{cases}
+                           A_j + a_j \cdot 2^{16 - \texttt{dc\_shift}} & \text{not } h_j \\
+                           \mathrm{clamp}(A_j + \Delta_j \cdot 2^{16}) & h_j \text{ and } j = J - 1 \text{ of a report} \\
+                           A_j & \text{otherwise} \end{cases}
+
+.. math::
+
+   M_{j+1} = \begin{cases} \texttt{dc\_value} \cdot 2^{24} & \texttt{dc\_override} \\
+                           M_j + \mathrm{sat}_{16}(u_j - (M_j >> 24)) \cdot 2^{10} & \text{otherwise} \end{cases}
 
 The loop gain is 2^-(dc_shift + 8) per sample. ``dc_value`` is ``dc_i_value`` or
-``dc_q_value`` in front-end LSBs (input LSB / 8). The accumulator is loaded with
-``dc_value`` · 2^24 during the datapath reset and in every clock with ``dc_override`` set. D
-never leaves the range of the samples it follows, so A needs no saturation.
+``dc_q_value`` in front-end LSBs (input LSB / 8). A and M are loaded with ``dc_value`` ·
+2^24 during the datapath reset and in every clock with ``dc_override`` set. clamp limits A
+to the 40-bit signed range. Outside a report D never leaves the range of the samples it
+follows. M is the mean of the uncorrected input with a gain of 2^-14 per sample, about two
+symbols, and is used only by the report update below. ``dc_freeze`` does not stop it.
 
 Pilot at 0 Hz
 ^^^^^^^^^^^^^
 
-The loop must not learn a pilot that sits near tuner 0 Hz. The guard advances every carrier
-by the same phase from one symbol to the next, seen from the tuner's 0 Hz. When that step
-is close to a whole turn, a continual pilot near 0 Hz has a constant mean, and so has a
+A pilot near tuner 0 Hz must not be learned by the loop. The guard advances every carrier by
+the same phase from one symbol to the next, seen from the tuner's 0 Hz. When that step is
+close to a whole turn, a continual pilot near 0 Hz has a constant mean, and so has a
 scattered pilot, present in every fourth symbol, when four steps are close to a whole turn.
-No loop in the time domain can tell such a mean from tuner DC, and the channel estimator
-would interpolate from the damaged pilot. Sample j is therefore held (h_j) when a carrier
-less than one carrier from 0 Hz lies on the scattered-pilot grid and either step is within
-1/16 turn of a whole number, for Ng = 64 or Ng = 32. These are the carrier at 0 Hz when the
-offset is a whole number of carriers, and otherwise the two carriers on either side of it.
-At an offset of exactly half a carrier both lie equally near 0 Hz with the same step, and
-either can carry the pilot. A held sample loads A with the preset, which also removes any
-part of a pilot learned before the NCO word named the carrier.
+No loop in the time domain can tell such a mean from tuner DC. Sample j is therefore held
+(h_j) when a carrier less than one carrier from 0 Hz lies on the scattered-pilot grid and
+either step is within 1/16 turn of a whole number, for Ng = 64 or Ng = 32. These are the
+carrier at 0 Hz when the offset is a whole number of carriers, and otherwise the two
+carriers on either side of it. At an offset of exactly half a carrier both lie equally near
+0 Hz with the same step, and either can carry the pilot.
+
+While samples are held, the time-domain loop stops and A keeps its value, so D continues
+from the DC learned before the hold. D then moves only by the reports of the channel
+estimator, which measure the DC at the held carrier against the channel at the neighbouring
+pilots (section `DC reports`_). The held carrier is given to the estimator, which always
+replaces that pilot by its interpolation from both sides, so the channel estimate never
+carries the tuner DC or a pilot damaged by it.
 
 The terms of sample j follow from the word W_j with which it advances the NCO phase, read
 as a signed 24-bit value, and from the window's centre carrier k_0 = ``window_start`` + 1704.
@@ -99,6 +115,7 @@ near4(P)    (P mod 65536) < 4096 or (P mod 65536) > 61440
 k_hi        (k_0 - (o >> 11)) mod 2^20, the carrier at or above 0 Hz
 k_lo        (k_0 - ((o + 2047) >> 11)) mod 2^20, the carrier at or below 0 Hz
 h_j         k_hi mod 12 = 0 or k_lo mod 12 = 0, and near or near4 holds for P_64 or for P_32
+k_h         k_hi when k_hi mod 12 = 0, else k_lo (the held carrier)
 =========== =================================================================================
 
 At zero offset (W_j = 0) both carriers are k_0, and the rule holds a window whose centre
@@ -111,17 +128,67 @@ turns by at least 1/16 turn over its period of one or four symbols. The loop fol
 about 2^-(dc_shift + 8)·S / (2 sin(π/16)) of its amplitude, where S is the number of input
 samples per symbol, which is 2.0% in the 8 MHz mode and 2.7% in the 6 MHz mode at the reset
 shift of 12. A continual pilot off the grid may be learned, but it carries no channel
-estimate, and the loop shortens it without turning its phase.
+estimate, and the loop shortens it without turning its phase. The hold follows the word in
+use, so it can start or end when a correction changes the word. The rule assumes that the
+word removes the offset of the received signal.
 
-While samples are held, D stays at ``dc_value`` and the block removes no tuner DC.
-``FE_DC_STAT`` then reads the ``FE_DC`` value. A tuner DC offset falls on the pilot near
-0 Hz and on the carriers next to it, and lowers the MER of the data symbols that use that
-pilot as a damaged pilot does. Software that knows the offset must write it to ``FE_DC``
-(input LSB × 8). When the carrier at exactly 0 Hz is a continual pilot whose phase returns,
-its mean is constant in every data symbol, exactly as tuner DC is, and only the channel at
-the neighbouring pilots can separate the two. The hold follows the word in use, so it can
-start or end when a correction changes the word. The rule assumes that the word removes the
-offset of the received signal.
+DC reports
+^^^^^^^^^^
+
+In every data symbol in which the held pilot lies on the estimator's grid, the estimator
+reports its sequence entry T as formed, the interpolation V that replaces it and the
+symbol's sequence number σ on the ``dc`` port (section `Held pilot` of the channel
+estimator datapath). T and V share the symbol's rotation, scale and block exponent, so
+r = T - V is the part of T that the neighbours do not explain, the DC at that carrier. A
+time-domain constant reaches the held carrier with an unknown gain F, so with the DC error
+x = d - D and the pilot's mean m at the input, T = F·(k·x + m/b) and r = F·k·x, where b and k
+are real and positive (both 1 at a whole-carrier offset, b·k about 0.4 at exactly half a
+carrier). M - D is x + m, so the update Δ = (M - D)·r / T needs no knowledge of F and is
+zero exactly when r is zero, that is when D equals the tuner DC d. At a whole-carrier offset
+one report removes the whole error once M has settled. At half a carrier each report removes
+about 40% of it. A scattered pilot that returns every fourth symbol has a quarter of that
+mean in M, so there each report removes about a quarter of the error.
+
+A report is turned into a ratio q as soon as it arrives, for I and Q separately:
+
+=========== =================================================================================
+Term        Definition
+=========== =================================================================================
+r           (T_I - V_I, T_Q - V_Q), 19 bits each
+p           T_I² + T_Q²
+Z           (r_I·T_I + r_Q·T_Q, r_Q·T_I - r_I·T_Q), that is r·conj(T)
+q           sgn(Z)·min(2^19 - 1, floor(abs(Z)·2^16 / p)), for Z_I and Z_Q separately
+=========== =================================================================================
+
+A report with p < 2^22 (abs(T) below 2048, about 18 dB under a pilot at the usual cell
+level) is dropped, because a notch of the channel at the pilot leaves no reliable ratio.
+The ratio is formed by a serial divider in 44 clocks, and the front end holds up to two
+ratios with their σ.
+
+The ratio of σ is applied at the boundary of the symbol with sequence number σ + 4 (mod
+2^16). When the framer reports that boundary on ``loop.bnd_seq`` with elementary index e on
+``loop.bnd_index``, the front end takes J = b_e + ``NCO_LEAD`` as for a late correction
+(section `Corrections in automatic mode`_), and at sample j = J - 1, for each part,
+
+.. math::
+
+   d = (M_j >> 24) - D_j \qquad
+   \Delta_I = (d_I q_I - d_Q q_Q) >> 8 \qquad
+   \Delta_Q = (d_I q_Q + d_Q q_I) >> 8
+
+where d is 17 bits and >> rounds towards minus infinity. Δ is in units of 2^-8 front-end
+LSB and is added to A as above when h_j holds and neither ``dc_override`` nor
+``dc_freeze`` is set. Otherwise the ratio is dropped. Sample J is the first to use the new
+D, so the FFT window of symbol σ + 4 sees it in full and the next report measures it. The
+estimator sends the report of σ before the framer reports the boundary of σ + 4, because it
+estimates a symbol within about two symbols of its boundary. A ratio whose boundary has
+already been reported when it is formed is dropped, and so is a report that finds two
+ratios waiting. Bound assertions check that neither happens. In two-dimensional mode
+(``cfg.est_2d`` = 1) the estimator makes no reports, because it estimates a symbol three
+data symbols after it arrives, so there D keeps its value while samples are held.
+
+``FE_DC_STAT`` shows D, which follows the tuner DC also in a held window. FE_DC is only the
+preset of A and M and the override value.
 
 IQ imbalance correction
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -409,9 +476,11 @@ Step                          Clock     Multipliers
 ============================= ========= ================================================
 Rate check                    0         none
 DC removal                    1         none
+DC report difference d        1         none
 DC hold offset o              1         constant 87381 only
 DC hold e, P, k_hi and k_lo   2         constants 130 and 129 only
 DC hold decision              3         none
+DC report products            2         4 (17 x 20)
 DC loop update and hold       4         none
 NCO S, δ and q                -3        constant K only
 NCO C and δ·S                 -2        1 (24 x 17)
