@@ -162,12 +162,12 @@ q           sgn(Z)·min(2^19 - 1, floor(abs(Z)·2^16 / p)), for Z_I and Z_Q sepa
 
 A report with p < 2^22 (abs(T) below 2048, about 18 dB under a pilot at the usual cell
 level) is dropped, because a notch of the channel at the pilot leaves no reliable ratio.
-The ratio is formed by a serial divider in 44 clocks, and the front end holds up to two
-ratios with their σ.
+The ratio is formed by a serial divider in 45 clocks, and the front end holds up to two
+ratios with their σ. A report that arrives while the divider is busy is dropped.
 
 The ratio of σ is applied at the boundary of the symbol with sequence number σ + 4 (mod
-2^16). When the framer reports that boundary on ``loop.bnd_seq`` with elementary index e on
-``loop.bnd_index``, the front end takes J = b_e + ``NCO_LEAD`` as for a late correction
+2^16). When the framer reports that boundary as a framed symbol (``loop.bnd_framed``) on
+``loop.bnd_seq`` with elementary index e on ``loop.bnd_index``, the front end takes J = b_e + ``NCO_LEAD`` as for a late correction
 (section `Corrections in automatic mode`_), and at sample j = J - 1, for each part,
 
 .. math::
@@ -183,7 +183,8 @@ D, so the FFT window of symbol σ + 4 sees it in full and the next report measur
 estimator sends the report of σ before the framer reports the boundary of σ + 4, because it
 estimates a symbol within about two symbols of its boundary. A ratio whose boundary has
 already been reported when it is formed is dropped, and so is a report that finds two
-ratios waiting. Bound assertions check that neither happens. In two-dimensional mode
+ratios waiting. The bound checker ``cpd_fe_dc_chk`` asserts that no report, ratio or apply
+point is lost in any of these ways. In two-dimensional mode
 (``cfg.est_2d`` = 1) the estimator makes no reports, because it estimates a symbol three
 data symbols after it arrives, so there D keeps its value while samples are held.
 

@@ -39,6 +39,10 @@ module tb_cpd_est;
   cpd_est_if out ();
 
   cpd_cir_if cir ();
+  cpd_dc_if dc ();
+
+  assign dc.held         = 1'b0;
+  assign dc.held_carrier = '0;
 
   assign cir.cir_valid  = 1'b0;
   assign cir.cir_i      = '0;
@@ -62,7 +66,8 @@ module tb_cpd_est;
       .flushed    (8'd0),
       .two_d_last (1'b0),
       .out        (out),
-      .cir        (cir.est)
+      .cir        (cir.est),
+      .dc     (dc.est)
   );
 `else
   cpd_est dut (
@@ -73,7 +78,8 @@ module tb_cpd_est;
       .arrive (arrive),
       .emit   (emit),
       .out    (out),
-      .cir    (cir.est)
+      .cir    (cir.est),
+      .dc     (dc.est)
   );
 `endif
 

@@ -48,6 +48,10 @@ module tb_cpd_est_pilot;
   );
 
   cpd_cir_if cir ();
+  cpd_dc_if dc ();
+
+  assign dc.held         = 1'b0;
+  assign dc.held_carrier = '0;
 
   assign cir.grid_ready = 1'b1;
   assign cir.cir_valid  = 1'b0;
@@ -64,7 +68,8 @@ module tb_cpd_est_pilot;
       .arrive (arrive),
       .emit   (emit),
       .out    (out),
-      .cir    (cir.est)
+      .cir    (cir.est),
+      .dc     (dc.est)
   );
 
   assign cplist.start = 1'b0;

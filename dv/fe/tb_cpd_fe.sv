@@ -25,6 +25,7 @@ module tb_cpd_fe;
   cpd_sample_if #(.WIDTH(IN_W)) in_bus ();
   cpd_sample_if #(.WIDTH(ELEM_W)) out_bus ();
   cpd_loop_if loop_bus ();
+  cpd_dc_if dc_bus ();
 
   cpd_fe dut (
       .clk    (clk),
@@ -32,7 +33,8 @@ module tb_cpd_fe;
       .cfg_bus(cfg_bus),
       .in     (in_bus),
       .out    (out_bus),
-      .loop   (loop_bus)
+      .loop   (loop_bus),
+      .dc     (dc_bus)
   );
 
   // ---------------------------------------------------------------------------
@@ -112,6 +114,15 @@ module tb_cpd_fe;
     loop_bus.cpe_valid         = 1'b0;
     loop_bus.cpe               = '0;
     loop_bus.boundary          = 1'b0;
+    loop_bus.bnd_framed        = 1'b0;
+    loop_bus.bnd_seq           = '0;
+    loop_bus.bnd_index         = '0;
+    dc_bus.report_valid        = 1'b0;
+    dc_bus.report_seq          = '0;
+    dc_bus.report_raw_i        = '0;
+    dc_bus.report_raw_q        = '0;
+    dc_bus.report_fill_i       = '0;
+    dc_bus.report_fill_q       = '0;
     loop_bus.apply_valid       = 1'b0;
     loop_bus.apply_index       = '0;
     loop_bus.restart_req       = 1'b0;

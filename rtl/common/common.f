@@ -12,6 +12,7 @@ rtl/common/cpd_est_if.sv
 rtl/common/cpd_est2d_if.sv
 rtl/common/cpd_eqc_if.sv
 rtl/common/cpd_cir_if.sv
+rtl/common/cpd_dc_if.sv
 rtl/common/cpd_cfg_if.sv
 rtl/common/cpd_rdwin_if.sv
 rtl/common/cpd_cplist_if.sv

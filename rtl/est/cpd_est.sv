@@ -13,7 +13,8 @@ module cpd_est
           cpd_class_if.est arrive,
           cpd_class_if.est emit,
           cpd_est_if.src   out,
-          cpd_cir_if.est   cir
+          cpd_cir_if.est   cir,
+          cpd_dc_if.est    dc
 );
 
   // ---------------------------------------------------------------------------
@@ -57,7 +58,8 @@ module cpd_est
       .flushed    (hold_flushed),
       .two_d_last (hold_two_d),
       .out        (out),
-      .cir        (cir)
+      .cir        (cir),
+      .dc         (dc)
   );
 
 endmodule

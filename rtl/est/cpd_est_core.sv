@@ -14,7 +14,8 @@ module cpd_est_core
     input logic             [7:0] flushed,
     input logic                   two_d_last,
           cpd_est_if.src          out,
-          cpd_cir_if.est          cir
+          cpd_cir_if.est          cir,
+          cpd_dc_if.est           dc
 );
 
   localparam int unsigned REDUCE_MOD = DX_1_128 * DY;
@@ -197,6 +198,30 @@ module cpd_est_core
     end
   end
 
+  // Held pilot near tuner 0 Hz, as named when the symbol starts
+  carrier_t held_offset;
+  logic     held_active;
+  span_t    held_span;
+  logic     report_enable;
+
+  assign held_offset = dc.held_carrier - first_carrier;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      held_active   <= 1'b0;
+      report_enable <= 1'b0;
+    end else if (symbol_start) begin
+      held_active   <= dc.held && held_offset < CARRIER_W'(SPAN_CELLS) && !held.desc.preamble;
+      report_enable <= !cfg_bus.cfg.est_2d;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (symbol_start) begin
+      held_span <= span_t'(held_offset);
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       kept_spread <= '0;
@@ -335,10 +360,19 @@ module cpd_est_core
   logic                        tail_live;
   span_t                       tail_start;
 
+  logic     held_replaced;
+  complex_t held_raw;
+  complex_t held_fill;
+
   cpd_est_grid u_grid (
       .clk          (clk),
       .rst_n        (rst_n),
       .symbol_start (symbol_start),
+      .held_active  (held_active),
+      .held_span    (held_span),
+      .held_replaced(held_replaced),
+      .held_raw     (held_raw),
+      .held_fill    (held_fill),
       .step         (step),
       .tau          (tau),
       .fclass       (fclass),
@@ -366,6 +400,24 @@ module cpd_est_core
       .tail_live    (tail_live),
       .tail_start   (tail_start)
   );
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      dc.report_valid <= 1'b0;
+    end else begin
+      dc.report_valid <= held_replaced && report_enable;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (held_replaced) begin
+      dc.report_seq    <= desc.seq;
+      dc.report_raw_i  <= held_raw.i;
+      dc.report_raw_q  <= held_raw.q;
+      dc.report_fill_i <= held_fill.i;
+      dc.report_fill_q <= held_fill.q;
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // Look-ahead line

@@ -9,6 +9,12 @@ module cpd_est_grid
     input  logic                        clk,
     input  logic                        rst_n,
     input  logic                        symbol_start,
+    // pilot held near tuner 0 Hz and its replacement
+    input  logic                        held_active,
+    input  span_t                       held_span,
+    output logic                        held_replaced,
+    output complex_t                    held_raw,
+    output complex_t                    held_fill,
     input  logic     [ GRID_STEP_W-1:0] step,
     input  logic     [       TAU_W-1:0] tau,
     input  logic     [FCLASS_SEL_W-1:0] fclass,
@@ -527,6 +533,7 @@ module cpd_est_grid
   logic       [   WRITE_LAT-1:0] rot_valid;
   entry_tag_t                    rot_tag        [WRITE_LAT];
   logic       [   WRITE_LAT-1:0] rot_first;
+  logic       [   WRITE_LAT-1:0] rot_held;
   logic                          entry_valid;
   complex_t                      entry_value;
   logic                          entry_standout;
@@ -575,6 +582,9 @@ module cpd_est_grid
   // Every side writes its continued virtual points first, so the rule sees
   // them also where the predictor later writes over them.
   entry_tag_t issue_tag;
+  logic       issue_held;
+
+  assign issue_held = state == ST_REAL && held_active && op_pos == pos_t'(held_span);
 
   assign issue_tag = '{
           pilot: state == ST_REAL,
@@ -585,6 +595,7 @@ module cpd_est_grid
 
   always_ff @(posedge clk) begin
     rot_first  <= {rot_first[WRITE_LAT-2:0], state == ST_LEFT && side_count == '0};
+    rot_held   <= {rot_held[WRITE_LAT-2:0], issue_held};
     rot_tag[0] <= issue_tag;
     for (int p = 1; p < WRITE_LAT; p++) begin
       rot_tag[p] <= rot_tag[p-1];
@@ -602,11 +613,15 @@ module cpd_est_grid
       .in_value        (centred),
       .in_pilot        (rot_tag[WRITE_LAT-1].pilot),
       .in_segment_first(rot_first[WRITE_LAT-1]),
+      .in_force        (rot_held[WRITE_LAT-1]),
       .in_tag          (rot_tag[WRITE_LAT-1]),
       .out_valid       (entry_valid),
       .out_value       (entry_value),
       .out_standout    (entry_standout),
-      .out_tag         (entry_tag)
+      .out_tag         (entry_tag),
+      .forced_valid    (held_replaced),
+      .forced_raw      (held_raw),
+      .forced_fill     (held_fill)
   );
 
   // ---------------------------------------------------------------------------

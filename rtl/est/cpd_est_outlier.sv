@@ -17,12 +17,17 @@ module cpd_est_outlier
     input  complex_t                    in_value,
     input  logic                        in_pilot,
     input  logic                        in_segment_first,
+    input  logic                        in_force,
     input  logic     [       TAG_W-1:0] in_tag,
     // entries towards the bank
     output logic                        out_valid,
     output complex_t                    out_value,
     output logic                        out_standout,
-    output logic     [       TAG_W-1:0] out_tag
+    output logic     [       TAG_W-1:0] out_tag,
+    // replaced forced entry, as formed and as filled
+    output logic                        forced_valid,
+    output complex_t                    forced_raw,
+    output complex_t                    forced_fill
 );
 
   localparam int unsigned TAPS = 8;
@@ -53,6 +58,7 @@ module cpd_est_outlier
     complex_t         value;
     logic             pilot;
     logic             eligible;
+    logic             held;
     logic [TAG_W-1:0] tag;
   } entry_t;
 
@@ -145,7 +151,13 @@ module cpd_est_outlier
 
   always_ff @(posedge clk) begin
     if (in_valid) begin
-      s1_entry <= '{value: in_value, pilot: in_pilot, eligible: eligible, tag: in_tag};
+      s1_entry <= '{
+          value: in_value,
+          pilot: in_pilot,
+          eligible: eligible,
+          held: in_force,
+          tag: in_tag
+      };
       for (int t = 0; t < TAPS; t++) begin
         term_re[t] <= term_t'(coef_re[t]) * term_t'(recent[t].i) -
                       term_t'(coef_im[t]) * term_t'(recent[t].q);
@@ -240,11 +252,13 @@ module cpd_est_outlier
   logic [ERROR_W-1:0] previous_error[2];
   logic [ERROR_W-1:0] reference;
   logic               stands_out;
+  logic               forced;
   logic               outlier;
 
   assign reference = (previous_error[0] > previous_error[1]) ? previous_error[0] : previous_error[1];
   assign stands_out = s4_entry.eligible && LIMIT_W'(error) > (LIMIT_W'(reference) << 6);
-  assign outlier = stands_out && LIMIT_W'(error) > LIMIT_W'(power >> 2);
+  assign forced = s4_entry.eligible && s4_entry.held;
+  assign outlier = forced || (stands_out && LIMIT_W'(error) > LIMIT_W'(power >> 2));
 
   always_ff @(posedge clk) begin
     if (s4_valid && s4_entry.pilot) begin
@@ -275,6 +289,7 @@ module cpd_est_outlier
   // behind it and drain in the writer's gaps, so at most three slots are used.
   complex_t                   queue_value   [QUEUE_DEPTH];
   logic                       queue_standout[QUEUE_DEPTH];
+  logic                       queue_forced  [QUEUE_DEPTH];
   logic     [      TAG_W-1:0] queue_tag     [QUEUE_DEPTH];
   logic     [QUEUE_DEPTH-1:0] queue_pending;
   logic     [  QUEUE_PTR_W:0] queue_wr;
@@ -314,11 +329,17 @@ module cpd_est_outlier
     if (s4_valid) begin
       queue_value[write_slot]    <= s4_entry.value;
       queue_standout[write_slot] <= stands_out && !outlier;
+      queue_forced[write_slot]   <= forced;
       queue_tag[write_slot]      <= s4_entry.tag;
       if (queue_pending[fill_slot]) begin
         queue_value[fill_slot] <= s4_fill;
       end
     end
   end
+
+  // A forced entry is reported when its replacement arrives
+  assign forced_valid = s4_valid && queue_pending[fill_slot] && queue_forced[fill_slot];
+  assign forced_raw   = queue_value[fill_slot];
+  assign forced_fill  = s4_fill;
 
 endmodule

@@ -11,7 +11,8 @@ module cpd_fe
           cpd_cfg_if.fe     cfg_bus,
           cpd_sample_if.snk in,
           cpd_sample_if.src out,
-          cpd_loop_if.fe    loop
+          cpd_loop_if.fe    loop,
+          cpd_dc_if.fe      dc
 );
 
   logic                      chain_rst_n;
@@ -28,6 +29,17 @@ module cpd_fe
   fe_sample_t                dc_q;
   fe_sample_t                dc_offset_i;
   fe_sample_t                dc_offset_q;
+  logic                      dc_apply;
+  logic signed  [DC_Q_W-1:0] dc_ratio_i;
+  logic signed  [DC_Q_W-1:0] dc_ratio_q;
+  elem_index_t               dc_lookup_index;
+  input_index_t              dc_lookup_base;
+  // Drops go to the bound checker only
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                      dc_drop_busy;
+  logic                      dc_drop_full;
+  logic                      dc_drop_late;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   logic                      iq_valid;
   logic                      iq_early_valid;
@@ -114,6 +126,11 @@ module cpd_fe
       .bw6         (cfg_bus.cfg.bw6),
       .window_start(cfg_bus.cfg.window_start),
       .word        (nco_word_in_use),
+      .held        (dc.held),
+      .held_carrier(dc.held_carrier),
+      .report_apply(dc_apply),
+      .report_i    (dc_ratio_i),
+      .report_q    (dc_ratio_q),
       .out_valid   (dc_valid),
       .out_i       (dc_i),
       .out_q       (dc_q),
@@ -208,7 +225,9 @@ module cpd_fe
       .word_load_index   (word_load_index),
       .restart_load_index(restart_load_index),
       .restart_active    (restart_active),
-      .restart_at        (restart_at)
+      .restart_at        (restart_at),
+      .lookup_index      (dc_lookup_index),
+      .lookup_base       (dc_lookup_base)
   );
 
   // ---------------------------------------------------------------------------
@@ -268,6 +287,34 @@ module cpd_fe
   end
 
   assign loop.restart = restart_pulse;
+
+  // ---------------------------------------------------------------------------
+  // DC reports of the held pilot
+  // ---------------------------------------------------------------------------
+  cpd_fe_dc_ratio u_dc_ratio (
+      .clk            (clk),
+      .rst_n          (chain_rst_n),
+      .report_valid   (dc.report_valid),
+      .report_seq     (dc.report_seq),
+      .report_raw_i   (dc.report_raw_i),
+      .report_raw_q   (dc.report_raw_q),
+      .report_fill_i  (dc.report_fill_i),
+      .report_fill_q  (dc.report_fill_q),
+      .boundary       (loop.boundary),
+      .boundary_framed(loop.bnd_framed),
+      .boundary_seq   (loop.bnd_seq),
+      .boundary_index (loop.bnd_index),
+      .lookup_index   (dc_lookup_index),
+      .lookup_base    (dc_lookup_base),
+      .sample_valid   (rate_valid),
+      .sample_index   (accept_count),
+      .apply          (dc_apply),
+      .apply_i        (dc_ratio_i),
+      .apply_q        (dc_ratio_q),
+      .drop_busy      (dc_drop_busy),
+      .drop_full      (dc_drop_full),
+      .drop_late      (dc_drop_late)
+  );
 
   cpd_fe_farrow u_farrow (
       .clk      (clk),

@@ -23,6 +23,13 @@ module cpd_fe_dc
     input logic                    bw6,
     input carrier_t                window_start,
     input logic signed [NCO_W-1:0] word,
+    output logic                   held,
+    output carrier_t               held_carrier,
+
+    // ratio of a DC report, applied with this sample
+    input logic                     report_apply,
+    input logic signed [DC_Q_W-1:0] report_i,
+    input logic signed [DC_Q_W-1:0] report_q,
 
     output logic       out_valid,
     output fe_sample_t out_i,
@@ -32,8 +39,19 @@ module cpd_fe_dc
 );
 
   localparam int unsigned LIFT_W = $clog2(DC_LIFT + 1);
+  localparam int unsigned DIFF_W = FE_W + 1;
+  localparam int unsigned PRODUCT_W = DIFF_W + DC_Q_W;
+  localparam int unsigned CHANGE_W = PRODUCT_W + 1 - DC_STEP_SHIFT;
+  localparam int unsigned TOTAL_W = CHANGE_W + DC_STEP_LIFT + 1;
 
   typedef logic signed [DC_ACC_W-1:0] dc_acc_t;
+  typedef logic signed [DIFF_W-1:0] diff_t;
+  typedef logic signed [PRODUCT_W-1:0] product_t;
+  typedef logic signed [CHANGE_W-1:0] change_t;
+  typedef logic signed [TOTAL_W-1:0] total_t;
+
+  localparam total_t ACC_MAX = total_t'({1'b0, {(DC_ACC_W - 1) {1'b1}}});
+  localparam total_t ACC_MIN = -ACC_MAX - 1;
 
   in_sample_t              sample       [2];
   fe_sample_t              value        [2];
@@ -41,11 +59,20 @@ module cpd_fe_dc
   fe_sample_t              diff         [2];
   fe_sample_t              result       [2];
   dc_acc_t                 acc          [2];
+  dc_acc_t                 mean         [2];
+  fe_sample_t              mean_error   [2];
+  diff_t                   distance     [2];
+  product_t                term        [4];
+  change_t                   change       [2];
 
   logic                    update_valid;
   logic                    update_wait;
   logic                    update_last;
   logic       [LIFT_W-1:0] update_lift;
+  logic                    mean_valid;
+  logic                    report_valid;
+  logic                    report_wait;
+  logic                    report_last;
   logic                    hold_valid;
   logic                    hold;
 
@@ -65,11 +92,14 @@ module cpd_fe_dc
       .bw6         (bw6),
       .window_start(window_start),
       .hold_valid  (hold_valid),
-      .hold        (hold)
+      .hold        (hold),
+      .carrier     (held_carrier)
   );
 
+  assign held = hold;
+
   // ---------------------------------------------------------------------------
-  // Correction and loop
+  // Correction, loop and input mean
   // ---------------------------------------------------------------------------
   for (genvar n = 0; n < 2; n++) begin : g_part
 
@@ -79,21 +109,70 @@ module cpd_fe_dc
 
     always_ff @(posedge clk) begin
       if (in_valid) begin
-        result[n] <= diff[n];
+        result[n]     <= diff[n];
+        mean_error[n] <= saturate((wide_t'(sample[n]) <<< IN_SHIFT) -
+                                  wide_t'(mean[n][DC_ACC_W-1-:FE_W]));
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (in_valid && report_apply) begin
+        distance[n] <= diff_t'(mean[n][DC_ACC_W-1-:FE_W]) - diff_t'(offset[n]);
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (!rst_n || override) begin
+        mean[n] <= dc_acc_t'(value[n]) <<< DC_FRAC;
+      end else if (mean_valid) begin
+        mean[n] <= mean[n] + (dc_acc_t'(mean_error[n]) <<< DC_MEAN_LIFT);
       end
     end
 
     // The update lands three clocks after the sample, together with its hold
     // decision. Samples are at least four clocks apart, so the next sample
     // still sees it.
+    total_t stepped;
+
+    assign stepped = total_t'(acc[n]) + (total_t'(change[n]) <<< DC_STEP_LIFT);
+
     always_ff @(posedge clk) begin
-      if (!rst_n || override || (hold_valid && hold)) begin
+      if (!rst_n || override) begin
         acc[n] <= dc_acc_t'(value[n]) <<< DC_FRAC;
+      end else if (hold_valid && hold) begin
+        if (report_last) begin
+          if (stepped > ACC_MAX) begin
+            acc[n] <= dc_acc_t'(ACC_MAX);
+          end else if (stepped < ACC_MIN) begin
+            acc[n] <= dc_acc_t'(ACC_MIN);
+          end else begin
+            acc[n] <= dc_acc_t'(stepped);
+          end
+        end
       end else if (update_last) begin
         acc[n] <= acc[n] + (dc_acc_t'(result[n]) <<< update_lift);
       end
     end
 
+  end
+
+  // ---------------------------------------------------------------------------
+  // Report step, (M - D) times the ratio
+  // ---------------------------------------------------------------------------
+  always_ff @(posedge clk) begin
+    if (report_valid) begin
+      term[0] <= product_t'(distance[0]) * product_t'(report_i);
+      term[1] <= product_t'(distance[1]) * product_t'(report_q);
+      term[2] <= product_t'(distance[0]) * product_t'(report_q);
+      term[3] <= product_t'(distance[1]) * product_t'(report_i);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (report_wait) begin
+      change[0] <= change_t'((PRODUCT_W + 1)'(term[0]) - (PRODUCT_W + 1)'(term[1]) >>> DC_STEP_SHIFT);
+      change[1] <= change_t'((PRODUCT_W + 1)'(term[2]) + (PRODUCT_W + 1)'(term[3]) >>> DC_STEP_SHIFT);
+    end
   end
 
   always_ff @(posedge clk) begin
@@ -108,11 +187,19 @@ module cpd_fe_dc
       update_valid <= 1'b0;
       update_wait  <= 1'b0;
       update_last  <= 1'b0;
+      mean_valid   <= 1'b0;
+      report_valid <= 1'b0;
+      report_wait  <= 1'b0;
+      report_last  <= 1'b0;
     end else begin
       out_valid    <= in_valid;
       update_valid <= in_valid && !freeze && !override;
       update_wait  <= update_valid;
       update_last  <= update_wait;
+      mean_valid   <= in_valid;
+      report_valid <= in_valid && report_apply && !freeze && !override;
+      report_wait  <= report_valid;
+      report_last  <= report_wait;
     end
   end
 

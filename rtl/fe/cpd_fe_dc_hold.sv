@@ -14,8 +14,9 @@ module cpd_fe_dc_hold
     input logic                    bw6,
     input carrier_t                window_start,
 
-    output logic hold_valid,
-    output logic hold
+    output logic     hold_valid,
+    output logic     hold,
+    output carrier_t carrier
 );
 
   // ---------------------------------------------------------------------------
@@ -172,8 +173,16 @@ module cpd_fe_dc_hold
   end
 
   always_ff @(posedge clk) begin
-    if (step_valid) begin
+    if (!rst_n) begin
+      hold <= 1'b0;
+    end else if (step_valid) begin
       hold <= returning && (above_on_grid || below_on_grid);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (step_valid) begin
+      carrier <= above_on_grid ? above : below;
     end
   end
 

@@ -22,6 +22,13 @@ package cpd_fe_pkg;
   localparam int unsigned DC_FRAC = 24;
   localparam int unsigned DC_ACC_W = FE_W + DC_FRAC;
   localparam int unsigned DC_LIFT = 16;  // increment a << (DC_LIFT - dc_shift)
+  localparam int unsigned DC_MEAN_LIFT = 10;  // input mean, gain 2^-14
+  localparam int unsigned DC_Q_W = 20;  // report ratio, signed
+  localparam int unsigned DC_Q_FRAC = 16;
+  localparam int unsigned DC_STEP_SHIFT = 8;  // ratio product to 2^-8 LSB
+  localparam int unsigned DC_STEP_LIFT = DC_FRAC - DC_STEP_SHIFT;
+  localparam int unsigned DC_POWER_MIN_LOG2 = 22;  // smallest usable |T|^2
+  localparam int unsigned DC_REPORT_LEAD = 4;  // symbols from report to apply
   localparam int unsigned IQ_W = 16;  // Q1.15 gain and phase corrections
   localparam int unsigned IQ_FRAC = 23;
   localparam int unsigned IQ_ACC_W = IQ_W + IQ_FRAC;

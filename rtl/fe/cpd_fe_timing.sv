@@ -37,7 +37,14 @@ module cpd_fe_timing
     output input_index_t             word_load_index,
     output input_index_t             restart_load_index,
     output logic                     restart_active,
-    output elem_index_t              restart_at
+    output elem_index_t              restart_at,
+
+    // Base of a recent output, for the DC reports. Only the history bits of
+    // the index are read.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  elem_index_t  lookup_index,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output input_index_t lookup_base
 );
 
   localparam int unsigned ADVANCE_W = STEP_W + 1;
@@ -190,6 +197,8 @@ module cpd_fe_timing
       history[out_count[HISTORY_W-1:0]] <= fire_load;
     end
   end
+
+  assign lookup_base = history[lookup_index[HISTORY_W-1:0]];
 
   // ---------------------------------------------------------------------------
   // Step register

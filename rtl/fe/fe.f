@@ -3,6 +3,7 @@ rtl/fe/cpd_fe_sine_pkg.sv
 rtl/fe/cpd_fe_farrow_rom.sv
 rtl/fe/cpd_fe_rate.sv
 rtl/fe/cpd_fe_dc_hold.sv
+rtl/fe/cpd_fe_dc_ratio.sv
 rtl/fe/cpd_fe_dc.sv
 rtl/fe/cpd_fe_iq.sv
 rtl/fe/cpd_fe_nco.sv

@@ -41,6 +41,7 @@ module cpd_top
   cpd_sample_if #(.WIDTH(IN_W)) tuner ();
   cpd_sample_if #(.WIDTH(ELEM_W)) elementary ();
   cpd_loop_if loop ();
+  cpd_dc_if dc ();
   cpd_fftw_if fftw ();
   cpd_probe_if probe ();
   cpd_release_if release_bus ();
@@ -93,7 +94,8 @@ module cpd_top
       .cfg_bus(cfg_bus.fe),
       .in     (tuner.snk),
       .out    (elementary.src),
-      .loop   (loop.fe)
+      .loop   (loop.fe),
+      .dc     (dc.fe)
   );
 
   // ---------------------------------------------------------------------------
@@ -184,7 +186,8 @@ module cpd_top
       .arrive (class_arrive.est),
       .emit   (class_emit.est),
       .out    (estimated.src),
-      .cir    (cir.est)
+      .cir    (cir.est),
+      .dc     (dc.est)
   );
 
   // ---------------------------------------------------------------------------

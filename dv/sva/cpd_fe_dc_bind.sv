@@ -1,0 +1,17 @@
+// =============================================================================
+// cpd_fe_dc_bind.sv : binds the DC report checker
+// =============================================================================
+
+bind cpd_fe_dc_ratio cpd_fe_dc_chk u_dc_chk (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .report_valid(report_valid),
+    .drop_busy   (drop_busy),
+    .drop_full   (drop_full),
+    .drop_late   (drop_late),
+    .head_due    (head_due),
+    .armed       (armed),
+    .apply       (apply),
+    .lookup_base (lookup_base),
+    .sample_index(sample_index)
+);

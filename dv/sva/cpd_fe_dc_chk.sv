@@ -1,0 +1,69 @@
+// =============================================================================
+// cpd_fe_dc_chk.sv : DC report ratio, queue and apply point
+// =============================================================================
+
+module cpd_fe_dc_chk #(
+    parameter int unsigned INDEX_W = 16
+) (
+    input logic               clk,
+    input logic               rst_n,
+    input logic               report_valid,
+    input logic               drop_busy,
+    input logic               drop_full,
+    input logic               drop_late,
+    input logic               head_due,
+    input logic               armed,
+    input logic               apply,
+    input logic [INDEX_W-1:0] lookup_base,
+    input logic [INDEX_W-1:0] sample_index
+);
+
+  // The unit reset comes from a register, so the checks wait for a clock of it
+  logic reset_seen = 1'b0;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      reset_seen <= 1'b1;
+    end
+  end
+
+  logic [INDEX_W-1:0] lead;
+
+  assign lead = lookup_base - sample_index;
+
+  // ---------------------------------------------------------------------------
+  // Reports
+  // ---------------------------------------------------------------------------
+  a_report_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) report_valid |=> !report_valid)
+  else $error("cpd_fe_dc_chk: report held for more than one clock");
+
+  a_not_busy :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) !drop_busy)
+  else $error("cpd_fe_dc_chk: report arrived while the divider was busy");
+
+  a_room :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) !drop_full)
+  else $error("cpd_fe_dc_chk: ratio formed with two ratios waiting");
+
+  a_in_time :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) !drop_late)
+  else $error("cpd_fe_dc_chk: ratio formed after the boundary it applies at");
+
+  // ---------------------------------------------------------------------------
+  // Apply point
+  // ---------------------------------------------------------------------------
+  a_one_armed :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) head_due |-> !armed)
+  else $error("cpd_fe_dc_chk: ratio armed while the previous one waits");
+
+  a_sample_ahead :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      head_due |-> lead != '0 && !lead[INDEX_W-1])
+  else $error("cpd_fe_dc_chk: apply sample %0d already accepted", lookup_base);
+
+  a_apply_armed :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) apply |-> armed)
+  else $error("cpd_fe_dc_chk: ratio applied without being armed");
+
+endmodule

@@ -1,0 +1,41 @@
+// =============================================================================
+// cpd_dc_if.sv : held pilot near 0 Hz and its DC reports
+// =============================================================================
+
+interface cpd_dc_if;
+  import cpd_pkg::*;
+
+  // Front end to estimator, carrier held near tuner 0 Hz
+  logic        held;
+  carrier_t    held_carrier;
+
+  // Estimator to front end, one pulse per replaced held pilot
+  logic        report_valid;
+  seq_t        report_seq;
+  est_sample_t report_raw_i;
+  est_sample_t report_raw_q;
+  est_sample_t report_fill_i;
+  est_sample_t report_fill_q;
+
+  modport fe(
+      output held,
+      output held_carrier,
+      input report_valid,
+      input report_seq,
+      input report_raw_i,
+      input report_raw_q,
+      input report_fill_i,
+      input report_fill_q
+  );
+  modport est(
+      input held,
+      input held_carrier,
+      output report_valid,
+      output report_seq,
+      output report_raw_i,
+      output report_raw_q,
+      output report_fill_i,
+      output report_fill_q
+  );
+
+endinterface
