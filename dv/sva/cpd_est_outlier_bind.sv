@@ -15,5 +15,6 @@ bind cpd_est_outlier cpd_est_outlier_chk u_outlier_chk (
     .out_valid   (out_valid),
     .eligible    (s4_entry.eligible),
     .stands_out  (stands_out),
+    .forced      (forced),
     .outlier     (outlier)
 );

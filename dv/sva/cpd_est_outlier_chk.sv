@@ -18,6 +18,7 @@ module cpd_est_outlier_chk #(
     input logic                   out_valid,
     input logic                   eligible,
     input logic                   stands_out,
+    input logic                   forced,
     input logic                   outlier
 );
 
@@ -73,9 +74,15 @@ module cpd_est_outlier_chk #(
       push && stands_out |-> eligible)
   else $error("cpd_est_outlier_chk: mark on an entry the rule does not judge");
 
+  // The held pilot near tuner 0 Hz is replaced whatever its error
   a_outlier_stands_out :
   assert property (@(posedge clk) disable iff (!rst_n || symbol_start)
-      push && outlier |-> stands_out)
+      push && outlier |-> stands_out || forced)
   else $error("cpd_est_outlier_chk: pilot replaced without meeting the first bound");
+
+  a_forced_eligible :
+  assert property (@(posedge clk) disable iff (!rst_n || symbol_start)
+      push && forced |-> eligible && outlier)
+  else $error("cpd_est_outlier_chk: held pilot forced outside the rule's entries");
 
 endmodule

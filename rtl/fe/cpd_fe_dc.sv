@@ -60,6 +60,7 @@ module cpd_fe_dc
   fe_sample_t              result       [2];
   dc_acc_t                 acc          [2];
   dc_acc_t                 mean         [2];
+  fe_sample_t              level        [2];
   fe_sample_t              mean_error   [2];
   diff_t                   distance     [2];
   product_t                term        [4];
@@ -106,18 +107,18 @@ module cpd_fe_dc
     // Correction in use
     assign offset[n] = override ? value[n] : acc[n][DC_ACC_W-1-:FE_W];
     assign diff[n]   = saturate((wide_t'(sample[n]) <<< IN_SHIFT) - wide_t'(offset[n]));
+    assign level[n]  = mean[n][DC_ACC_W-1-:FE_W];
 
     always_ff @(posedge clk) begin
       if (in_valid) begin
         result[n]     <= diff[n];
-        mean_error[n] <= saturate((wide_t'(sample[n]) <<< IN_SHIFT) -
-                                  wide_t'(mean[n][DC_ACC_W-1-:FE_W]));
+        mean_error[n] <= saturate((wide_t'(sample[n]) <<< IN_SHIFT) - wide_t'(level[n]));
       end
     end
 
     always_ff @(posedge clk) begin
       if (in_valid && report_apply) begin
-        distance[n] <= diff_t'(mean[n][DC_ACC_W-1-:FE_W]) - diff_t'(offset[n]);
+        distance[n] <= diff_t'(level[n]) - diff_t'(offset[n]);
       end
     end
 
