@@ -330,12 +330,17 @@ prediction error. Its entry is replaced by V as for any outlier and is not marke
 standing out. Everything behind the rule sees V, so the held pilot never enters the
 estimate, the leave-one-out residuals, the span-end prediction or the grid export.
 
-In frequency-only mode (``cfg.est_2d`` = 0) each such replacement is reported to the front
-end with a one-clock pulse on ``dc.report_valid``, with the entry as formed on
+A replacement is reported to the front end when the held carrier carries the symbol's own
+scattered pilot, that is when (k_h - Dx·(l mod 4)) mod (Dx·4) = 0 with k_h =
+``dc.held_carrier`` and l = ``desc.lidx``. In frequency-only mode every replacement of the held
+pilot meets this. In two-dimensional mode the held carrier lies on the Dx grid of every
+symbol and is replaced in each, but only every fourth symbol is reported. The core reduces
+k_h modulo 96 with a bit-serial remainder of 20 clocks, which restarts whenever
+``dc.held_carrier`` changes, and a symbol that starts before the remainder is ready is not
+reported. The report is a one-clock pulse on ``dc.report_valid``, with the entry as formed on
 ``dc.report_raw_i`` and ``dc.report_raw_q`` (T), the replacement on ``dc.report_fill_i`` and
 ``dc.report_fill_q`` (V) and ``desc.seq`` of the symbol on ``dc.report_seq``. The pulse comes
-when V is written, before the symbol's last cell leaves. In two-dimensional mode the pilot
-is replaced in the same way and nothing is reported.
+when V is written, before the symbol's last cell leaves.
 
 Interpolation
 ~~~~~~~~~~~~~

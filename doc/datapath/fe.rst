@@ -135,8 +135,8 @@ word removes the offset of the received signal.
 DC reports
 ^^^^^^^^^^
 
-In every data symbol in which the held pilot lies on the estimator's grid, the estimator
-reports its sequence entry T as formed, the interpolation V that replaces it and the
+In every data symbol in which the held carrier carries the symbol's own scattered pilot,
+the estimator reports the pilot's sequence entry T as formed, the interpolation V that replaces it and the
 symbol's sequence number σ on the ``dc`` port (section `Held pilot` of the channel
 estimator datapath). T and V share the symbol's rotation, scale and block exponent, so
 r = T - V is the part of T that the neighbours do not explain, the DC at that carrier. A
@@ -144,8 +144,8 @@ time-domain constant reaches the held carrier with an unknown gain F, so with th
 x = d - D and the pilot's mean m at the input, T = F·(k·x + m/b) and r = F·k·x, where b and k
 are real and positive (both 1 at a whole-carrier offset, b·k about 0.4 at exactly half a
 carrier). M - D is x + m, so the update Δ = (M - D)·r / T needs no knowledge of F and is
-zero exactly when r is zero, that is when D equals the tuner DC d. At a whole-carrier offset
-one report removes the whole error once M has settled. At half a carrier each report removes
+zero exactly when r is zero, that is when D equals the tuner DC d. In frequency-only mode at
+a whole-carrier offset one report removes the whole error once M has settled. At half a carrier each report removes
 about 40% of it. A scattered pilot that returns every fourth symbol has a quarter of that
 mean in M, so there each report removes about a quarter of the error.
 
@@ -165,28 +165,35 @@ level) is dropped, because a notch of the channel at the pilot leaves no reliabl
 The ratio is formed by a serial divider in 45 clocks, and the front end holds up to two
 ratios with their σ. A report that arrives while the divider is busy is dropped.
 
-The ratio of σ is applied at the boundary of the symbol with sequence number σ + 4 (mod
-2^16). When the framer reports that boundary as a framed symbol (``loop.bnd_framed``) on
-``loop.bnd_seq`` with elementary index e on ``loop.bnd_index``, the front end takes J = b_e + ``NCO_LEAD`` as for a late correction
-(section `Corrections in automatic mode`_), and at sample j = J - 1, for each part,
+The ratio of σ is applied at the boundary of the symbol with sequence number σ + L (mod
+2^16), with the lead L = 4 in frequency-only mode and L = 8 in two-dimensional mode
+(``cfg.est_2d``). When the framer reports that boundary as a framed symbol
+(``loop.bnd_framed``) on ``loop.bnd_seq`` with elementary index e on ``loop.bnd_index``, the
+front end takes J = b_e + ``NCO_LEAD`` as for a late correction (section `Corrections in
+automatic mode`_), and at sample j = J - 1, for each part,
 
 .. math::
 
    d = (M_j >> 24) - D_j \qquad
-   \Delta_I = (d_I q_I - d_Q q_Q) >> 8 \qquad
-   \Delta_Q = (d_I q_Q + d_Q q_I) >> 8
+   \Delta_I = (d_I q_I - d_Q q_Q) >> s \qquad
+   \Delta_Q = (d_I q_Q + d_Q q_I) >> s
 
-where d is 17 bits and >> rounds towards minus infinity. Δ is in units of 2^-8 front-end
-LSB and is added to A as above when h_j holds and neither ``dc_override`` nor
-``dc_freeze`` is set. Otherwise the ratio is dropped. Sample J is the first to use the new
-D, so the FFT window of symbol σ + 4 sees it in full and the next report measures it. The
-estimator sends the report of σ before the framer reports the boundary of σ + 4, because it
-estimates a symbol within about two symbols of its boundary. A ratio whose boundary has
-already been reported when it is formed is dropped, and so is a report that finds two
-ratios waiting. The bound checker ``cpd_fe_dc_chk`` asserts that no report, ratio or apply
-point is lost in any of these ways. In two-dimensional mode
-(``cfg.est_2d`` = 1) the estimator makes no reports, because it estimates a symbol three
-data symbols after it arrives, so there D keeps its value while samples are held.
+where d is 17 bits, >> rounds towards minus infinity and s is 8 in frequency-only mode and 9
+in two-dimensional mode. Δ is in units of 2^-8 front-end LSB and is added to A as above when
+h_j holds and neither ``dc_override`` nor ``dc_freeze`` is set. Otherwise the ratio is
+dropped. Sample J is the first to use the new D, so the FFT window of symbol σ + L sees it in
+full. In frequency-only mode the estimator sends the report of σ within about two symbols of
+its boundary, so the next report of the pilot, from σ + 4, already measures the new D. In
+two-dimensional mode the estimator emits a symbol three data symbols after it arrives, so
+the next report still measures the old D, and the halved step keeps that loop stable. A
+ratio whose boundary has already been reported when it is formed is dropped, and so is a
+report that finds two ratios waiting. The bound checker ``cpd_fe_dc_chk`` asserts that no
+report, ratio or apply point is lost in any of these ways.
+
+In frequency-only mode at exactly half a carrier, with a tuner DC of up to 8 input LSB per
+part, every data symbol from data symbol 16 on is held to 45 dB. At the end of a case
+``FE_DC_STAT`` lies within 2 front-end LSB per part of 8 times the tuner DC, for a case of at
+least 28 data symbols at a whole-carrier offset and of at least 40 at half a carrier.
 
 ``FE_DC_STAT`` shows D, which follows the tuner DC also in a held window. FE_DC is only the
 preset of A and M and the override value.

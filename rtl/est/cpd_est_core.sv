@@ -198,13 +198,51 @@ module cpd_est_core
     end
   end
 
+  // ---------------------------------------------------------------------------
   // Held pilot near tuner 0 Hz, as named when the symbol starts
-  carrier_t held_offset;
-  logic     held_active;
-  span_t    held_span;
-  logic     report_enable;
+  // ---------------------------------------------------------------------------
+  // The held carrier modulo 96 tells whether it carries the symbol's own
+  // scattered pilot. It changes only with the NCO word, so a bit-serial
+  // remainder restarts whenever the carrier differs from the one reduced.
+  carrier_t                   held_offset;
+  carrier_t                   reduced_carrier;
+  logic     [BIT_COUNT_W-1:0] held_bit;
+  logic     [   REDUCE_W-1:0] held_rem;
+  logic     [   REDUCE_W-1:0] held_next;
+  logic                       held_reduced;
+  logic     [   REDUCE_W-1:0] held_rem_48;
+  logic     [   REDUCE_W-1:0] held_phase;
+  logic     [   REDUCE_W-1:0] own_phase;
+  logic                       own_pilot;
+  logic                       held_active;
+  span_t                      held_span;
+  logic                       report_enable;
 
   assign held_offset = dc.held_carrier - first_carrier;
+  assign held_next   = {held_rem[REDUCE_W-2:0], reduced_carrier[held_bit]};
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || dc.held_carrier != reduced_carrier) begin
+      reduced_carrier <= dc.held_carrier;
+      held_bit        <= BIT_COUNT_W'(CARRIER_W - 1);
+      held_rem        <= '0;
+      held_reduced    <= 1'b0;
+    end else if (!held_reduced) begin
+      held_rem <= (held_next >= REDUCE_W'(REDUCE_MOD)) ? held_next - REDUCE_W'(REDUCE_MOD) :
+                  held_next;
+      if (held_bit == '0) begin
+        held_reduced <= 1'b1;
+      end else begin
+        held_bit <= held_bit - 1'b1;
+      end
+    end
+  end
+
+  // (k_h - Dx (l mod 4)) mod (Dx Dy) = 0
+  assign held_rem_48 = (held_rem >= REDUCE_W'(48)) ? held_rem - REDUCE_W'(48) : held_rem;
+  assign held_phase  = held.desc.gi128 ? held_rem : held_rem_48;
+  assign own_phase   = REDUCE_W'(pilot_offset);
+  assign own_pilot   = held_reduced && held_phase == own_phase;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -212,7 +250,7 @@ module cpd_est_core
       report_enable <= 1'b0;
     end else if (symbol_start) begin
       held_active   <= dc.held && held_offset < CARRIER_W'(SPAN_CELLS) && !held.desc.preamble;
-      report_enable <= !cfg_bus.cfg.est_2d;
+      report_enable <= !cfg_bus.cfg.est_2d || own_pilot;
     end
   end
 

@@ -129,6 +129,7 @@ module cpd_fe
       .held        (dc.held),
       .held_carrier(dc.held_carrier),
       .report_apply(dc_apply),
+      .report_halve(cfg_bus.cfg.est_2d),
       .report_i    (dc_ratio_i),
       .report_q    (dc_ratio_q),
       .out_valid   (dc_valid),
@@ -294,6 +295,7 @@ module cpd_fe
   cpd_fe_dc_ratio u_dc_ratio (
       .clk            (clk),
       .rst_n          (chain_rst_n),
+      .two_d          (cfg_bus.cfg.est_2d),
       .report_valid   (dc.report_valid),
       .report_seq     (dc.report_seq),
       .report_raw_i   (dc.report_raw_i),

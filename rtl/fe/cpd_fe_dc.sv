@@ -28,6 +28,7 @@ module cpd_fe_dc
 
     // ratio of a DC report, applied with this sample
     input logic                     report_apply,
+    input logic                     report_halve,
     input logic signed [DC_Q_W-1:0] report_i,
     input logic signed [DC_Q_W-1:0] report_q,
 
@@ -160,6 +161,14 @@ module cpd_fe_dc
   // ---------------------------------------------------------------------------
   // Report step, (M - D) times the ratio
   // ---------------------------------------------------------------------------
+  logic [SHIFT4_W-1:0] step_shift;
+
+  always_ff @(posedge clk) begin
+    if (in_valid && report_apply) begin
+      step_shift <= SHIFT4_W'(DC_STEP_SHIFT) + SHIFT4_W'(report_halve);
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (report_valid) begin
       term[0] <= product_t'(distance[0]) * product_t'(report_i);
@@ -171,8 +180,8 @@ module cpd_fe_dc
 
   always_ff @(posedge clk) begin
     if (report_wait) begin
-      change[0] <= change_t'((PRODUCT_W + 1)'(term[0]) - (PRODUCT_W + 1)'(term[1]) >>> DC_STEP_SHIFT);
-      change[1] <= change_t'((PRODUCT_W + 1)'(term[2]) + (PRODUCT_W + 1)'(term[3]) >>> DC_STEP_SHIFT);
+      change[0] <= change_t'((PRODUCT_W + 1)'(term[0]) - (PRODUCT_W + 1)'(term[1]) >>> step_shift);
+      change[1] <= change_t'((PRODUCT_W + 1)'(term[2]) + (PRODUCT_W + 1)'(term[3]) >>> step_shift);
     end
   end
 

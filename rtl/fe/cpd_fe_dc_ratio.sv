@@ -8,6 +8,7 @@ module cpd_fe_dc_ratio
 (
     input logic clk,
     input logic rst_n,
+    input logic two_d,
 
     // Held pilot reports of the estimator
     input logic        report_valid,
@@ -191,7 +192,7 @@ module cpd_fe_dc_ratio
       end else begin
         formed_i      <= ratio_i;
         formed_q      <= negative ? -magnitude : magnitude;
-        formed_target <= seq + seq_t'(DC_REPORT_LEAD);
+        formed_target <= seq + seq_t'(two_d ? DC_REPORT_LEAD_2D : DC_REPORT_LEAD);
       end
     end
   end

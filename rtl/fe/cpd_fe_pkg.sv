@@ -29,6 +29,7 @@ package cpd_fe_pkg;
   localparam int unsigned DC_STEP_LIFT = DC_FRAC - DC_STEP_SHIFT;
   localparam int unsigned DC_POWER_MIN_LOG2 = 22;  // smallest usable |T|^2
   localparam int unsigned DC_REPORT_LEAD = 4;  // symbols from report to apply
+  localparam int unsigned DC_REPORT_LEAD_2D = 8;
   localparam int unsigned IQ_W = 16;  // Q1.15 gain and phase corrections
   localparam int unsigned IQ_FRAC = 23;
   localparam int unsigned IQ_ACC_W = IQ_W + IQ_FRAC;
