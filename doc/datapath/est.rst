@@ -339,7 +339,8 @@ k_h modulo 96 with a bit-serial remainder of 20 clocks, which restarts whenever
 ``dc.held_carrier`` changes, and a symbol that starts before the remainder is ready is not
 reported. The report is a one-clock pulse on ``dc.report_valid``, with the entry as formed on
 ``dc.report_raw_i`` and ``dc.report_raw_q`` (T), the replacement on ``dc.report_fill_i`` and
-``dc.report_fill_q`` (V) and ``desc.seq`` of the symbol on ``dc.report_seq``. The pulse comes
+``dc.report_fill_q`` (V), ``desc.seq`` of the symbol on ``dc.report_seq`` and, on
+``dc.report_continual``, whether the held cell's class in that symbol is ``CLS_CP``. The pulse comes
 when V is written, before the symbol's last cell leaves.
 
 Interpolation

@@ -146,8 +146,12 @@ are real and positive (both 1 at a whole-carrier offset, b·k about 0.4 at exact
 carrier). M - D is x + m, so the update Δ = (M - D)·r / T needs no knowledge of F and is
 zero exactly when r is zero, that is when D equals the tuner DC d. In frequency-only mode at
 a whole-carrier offset one report removes the whole error once M has settled. At half a carrier each report removes
-about 40% of it. A scattered pilot that returns every fourth symbol has a quarter of that
-mean in M, so there each report removes about a quarter of the error.
+about 40% of it. A held carrier that is a scattered pilot but not a continual pilot carries
+data in three symbols of four, so M holds only a quarter of its pilot. The reference is then
+R = r + V/4 in place of T, which again gives M - D = (R/F)·(x + m/4)/(k·x + m/4) at b = k = 1, so
+one report removes the whole error there too. A continual pilot whose phase returns only
+every fourth symbol (near4 without near) has a mean close to zero in M, so there D moves
+little and a tuner DC is removed only slowly.
 
 A report is turned into a ratio q as soon as it arrives, for I and Q separately:
 
@@ -155,12 +159,14 @@ A report is turned into a ratio q as soon as it arrives, for I and Q separately:
 Term        Definition
 =========== =================================================================================
 r           (T_I - V_I, T_Q - V_Q), 19 bits each
-p           T_I² + T_Q²
-Z           (r_I·T_I + r_Q·T_Q, r_Q·T_I - r_I·T_Q), that is r·conj(T)
+R           T when ``dc.report_continual`` is set, else (r_I + (V_I >> 2), r_Q + (V_Q >> 2)),
+            20 bits each
+p           R_I² + R_Q²
+Z           (r_I·R_I + r_Q·R_Q, r_Q·R_I - r_I·R_Q), that is r·conj(R)
 q           sgn(Z)·min(2^19 - 1, floor(abs(Z)·2^16 / p)), for Z_I and Z_Q separately
 =========== =================================================================================
 
-A report with p < 2^22 (abs(T) below 2048, about 18 dB under a pilot at the usual cell
+A report with p < 2^22 (abs(R) below 2048, about 18 dB under a pilot at the usual cell
 level) is dropped, because a notch of the channel at the pilot leaves no reliable ratio.
 The ratio is formed by a serial divider in 45 clocks, and the front end holds up to two
 ratios with their σ. A report that arrives while the divider is busy is dropped.

@@ -123,6 +123,7 @@ module tb_cpd_fe;
     dc_bus.report_raw_q        = '0;
     dc_bus.report_fill_i       = '0;
     dc_bus.report_fill_q       = '0;
+    dc_bus.report_continual    = 1'b0;
     loop_bus.apply_valid       = 1'b0;
     loop_bus.apply_index       = '0;
     loop_bus.restart_req       = 1'b0;

@@ -16,6 +16,7 @@ interface cpd_dc_if;
   est_sample_t report_raw_q;
   est_sample_t report_fill_i;
   est_sample_t report_fill_q;
+  logic        report_continual;  // the held pilot is a continual pilot
 
   modport fe(
       output held,
@@ -25,7 +26,8 @@ interface cpd_dc_if;
       input report_raw_i,
       input report_raw_q,
       input report_fill_i,
-      input report_fill_q
+      input report_fill_q,
+      input report_continual
   );
   modport est(
       input held,
@@ -35,7 +37,8 @@ interface cpd_dc_if;
       output report_raw_i,
       output report_raw_q,
       output report_fill_i,
-      output report_fill_q
+      output report_fill_q,
+      output report_continual
   );
 
 endinterface

@@ -308,6 +308,17 @@ module cpd_est_core
   assign fire = rst_n && (state == ST_RUN) && held.valid && front_enable;
   assign held.ready = fire || (rst_n && state == ST_IDLE && held.valid && !held.first);
 
+  // The class of the held cell, taken as it passes
+  logic held_continual;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || symbol_start) begin
+      held_continual <= 1'b0;
+    end else if (fire && held_active && held.span == held_span) begin
+      held_continual <= held.cls == CLS_CP;
+    end
+  end
+
   // ---------------------------------------------------------------------------
   // Status and events
   // ---------------------------------------------------------------------------
@@ -454,6 +465,7 @@ module cpd_est_core
       dc.report_raw_q  <= held_raw.q;
       dc.report_fill_i <= held_fill.i;
       dc.report_fill_q <= held_fill.q;
+      dc.report_continual <= held_continual;
     end
   end
 

@@ -302,6 +302,7 @@ module cpd_fe
       .report_raw_q   (dc.report_raw_q),
       .report_fill_i  (dc.report_fill_i),
       .report_fill_q  (dc.report_fill_q),
+      .report_continual(dc.report_continual),
       .boundary       (loop.boundary),
       .boundary_framed(loop.bnd_framed),
       .boundary_seq   (loop.bnd_seq),

@@ -17,6 +17,7 @@ module cpd_fe_dc_ratio
     input est_sample_t report_raw_q,
     input est_sample_t report_fill_i,
     input est_sample_t report_fill_q,
+    input logic        report_continual,
 
     // Framed boundaries and the base of their output
     input  logic         boundary,
@@ -44,12 +45,12 @@ module cpd_fe_dc_ratio
   // Constants
   // ---------------------------------------------------------------------------
   localparam int unsigned DIFF_W = EST_W + 1;
-  localparam int unsigned CROSS_W = DIFF_W + EST_W + 1;
-  localparam int unsigned ENERGY_W = 2 * EST_W;
+  localparam int unsigned LEVEL_W = EST_W + 2;
+  localparam int unsigned CROSS_W = DIFF_W + LEVEL_W + 1;
+  localparam int unsigned ENERGY_W = 2 * LEVEL_W;
   localparam int unsigned QUOTIENT_BITS = DC_Q_W;
   localparam int unsigned COUNT_W = $clog2(QUOTIENT_BITS + 1);
-  localparam int unsigned NUMER_W = CROSS_W + DC_Q_FRAC;
-  localparam int unsigned REM_W = NUMER_W + 1;
+  localparam int unsigned REM_W = ENERGY_W + QUOTIENT_BITS;
   localparam int unsigned QUEUE_DEPTH = 2;
   localparam int unsigned QUEUE_CNT_W = $clog2(QUEUE_DEPTH + 1);
 
@@ -57,6 +58,7 @@ module cpd_fe_dc_ratio
   localparam logic [QUOTIENT_BITS-1:0] QUOTIENT_MAX = {1'b0, {(QUOTIENT_BITS - 1) {1'b1}}};
 
   typedef logic signed [DIFF_W-1:0] diff_t;
+  typedef logic signed [LEVEL_W-1:0] level_t;
   typedef logic signed [CROSS_W-1:0] cross_t;
   typedef logic signed [DC_Q_W-1:0] ratio_t;
 
@@ -76,8 +78,8 @@ module cpd_fe_dc_ratio
   // Report products, r conj(T) and |T|^2
   // ---------------------------------------------------------------------------
   state_e               state;
-  est_sample_t          raw_i;
-  est_sample_t          raw_q;
+  level_t               raw_i;
+  level_t               raw_q;
   diff_t                residual_i;
   diff_t                residual_q;
   seq_t                 seq;
@@ -96,13 +98,26 @@ module cpd_fe_dc_ratio
   ratio_t               formed_q;
   seq_t                 formed_target;
 
+  // A scattered pilot is in the input mean in one symbol of four, so its
+  // reference is the residual plus a quarter of the pilot.
+  diff_t residual_now_i;
+  diff_t residual_now_q;
+
+  assign residual_now_i = diff_t'(report_raw_i) - diff_t'(report_fill_i);
+  assign residual_now_q = diff_t'(report_raw_q) - diff_t'(report_fill_q);
+
   always_ff @(posedge clk) begin
     if (report_valid && state == ST_IDLE) begin
-      raw_i      <= report_raw_i;
-      raw_q      <= report_raw_q;
-      residual_i <= diff_t'(report_raw_i) - diff_t'(report_fill_i);
-      residual_q <= diff_t'(report_raw_q) - diff_t'(report_fill_q);
+      residual_i <= residual_now_i;
+      residual_q <= residual_now_q;
       seq        <= report_seq;
+      if (report_continual) begin
+        raw_i <= level_t'(report_raw_i);
+        raw_q <= level_t'(report_raw_q);
+      end else begin
+        raw_i <= level_t'(residual_now_i) + (level_t'(report_fill_i) >>> 2);
+        raw_q <= level_t'(residual_now_q) + (level_t'(report_fill_q) >>> 2);
+      end
     end
   end
 
