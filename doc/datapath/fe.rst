@@ -148,8 +148,8 @@ zero exactly when r is zero, that is when D equals the tuner DC d. In frequency-
 a whole-carrier offset one report removes the whole error once M has settled. At half a carrier each report removes
 about 40% of it. A held carrier that is a scattered pilot but not a continual pilot carries
 data in three symbols of four, so M holds only a quarter of its pilot. The reference is then
-R = r + V/4 in place of T, which again gives M - D = (R/F)·(x + m/4)/(k·x + m/4) at b = k = 1, so
-one report removes the whole error there too. A continual pilot whose phase returns only
+R = r + V/4 in place of T. With R = F·(k·x + m/(4b)) and M - D = x + m/4, the update
+(M - D)·r / R is again x at b = k = 1, so one report removes the whole error there too. A continual pilot whose phase returns only
 every fourth symbol (near4 without near) has a mean close to zero in M, so there D moves
 little and a tuner DC is removed only slowly.
 
