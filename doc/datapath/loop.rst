@@ -30,6 +30,7 @@ Port         Modport                  Use
 ``cp``       ``cpd_cp_if.loop``       Continual-pilot beats of the probe pass
 ``loop``     ``cpd_loop_if.loop``     Boundary reports, symbol decisions, integer offset and
                                       restart in, CPE, corrections and slips out
+``dc``       ``cpd_dc_if.loop``       Carrier held near tuner 0 Hz
 ============ ======================== ==========================================================
 
 Loop interface
@@ -85,6 +86,13 @@ a pass is ignored, and a bound assertion checks that none arrives. A beat withou
 while no pass is open is also ignored. It can only follow a reset of this unit alone, which
 cuts a pass. ``cp.span`` selects the half of the span. ``cp.seq`` of the first beat names the pass's
 symbol.
+
+The carrier that the front end holds near tuner 0 Hz carries any tuner DC that the front
+end has not yet removed (section `Pilot at 0 Hz` of the front-end datapath). While
+``dc.held`` is set, its span index is s_h = ``dc.held_carrier`` - (``cfg.window_start`` - 96)
+when that lies from 0 to 3599, and a beat with ``cp.span`` = s_h that carries neither
+``first`` nor ``last`` is not stored. It therefore takes part in no sum, spacing or count of
+the pass. The flag and span are registered, so they are those of the clock before the beat.
 
 The window offset w_s of the pass is the ``bnd_woff`` of the framed report of its symbol
 (see `Timing and output`_). The frame of the pass is the last update q with a valid slope,

@@ -27,12 +27,18 @@ module tb_cpd_loop_track;
   cpd_cp_if cp ();
   cpd_loop_if loop ();
 
+  cpd_dc_if dc ();
+
+  assign dc.held         = 1'b0;
+  assign dc.held_carrier = '0;
+
   cpd_loop u_dut (
       .clk    (clk),
       .rst_n  (rst_n),
       .cfg_bus(cfg_bus.loop),
       .cp     (cp.loop),
-      .loop   (loop.loop)
+      .loop   (loop.loop),
+      .dc     (dc.loop)
   );
 
   // ---------------------------------------------------------------------------

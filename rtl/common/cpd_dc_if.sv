@@ -29,6 +29,7 @@ interface cpd_dc_if;
       input report_fill_q,
       input report_continual
   );
+  modport loop(input held, input held_carrier);
   modport est(
       input held,
       input held_carrier,

@@ -10,7 +10,8 @@ module cpd_loop
     input logic            rst_n,
           cpd_cfg_if.loop  cfg_bus,
           cpd_cp_if.loop   cp,
-          cpd_loop_if.loop loop
+          cpd_loop_if.loop loop,
+          cpd_dc_if.loop   dc
 );
 
   logic run_rst_n;
@@ -132,10 +133,33 @@ module cpd_loop
   phase_t drift_low_angle;
   phase_t drift_high_angle;
 
+  // The held carrier near tuner 0 Hz carries the tuner DC that the front end
+  // has not yet removed, so its beat is left out of every pass sum. The first
+  // and last beats mark the pass and are always kept.
+  carrier_t held_offset;
+  logic     held_active;
+  span_t    held_span;
+  logic     rot_held;
+
+  assign held_offset = dc.held_carrier - (cfg_bus.cfg.window_start - CARRIER_W'(SPAN_MARGIN));
+  assign rot_held    = held_active && rot_span == held_span && !rot_first && !rot_last;
+
+  always_ff @(posedge clk) begin
+    if (!run_rst_n) begin
+      held_active <= 1'b0;
+    end else begin
+      held_active <= dc.held && held_offset < CARRIER_W'(SPAN_CELLS);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    held_span <= span_t'(held_offset);
+  end
+
   cpd_loop_cpe u_cpe (
       .clk      (clk),
       .rst_n    (run_rst_n),
-      .cp_valid    (rot_valid),
+      .cp_valid    (rot_valid && !rot_held),
       .cp_first    (rot_first),
       .cp_last     (rot_last),
       .cp_i        (rot_i),

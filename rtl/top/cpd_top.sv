@@ -172,7 +172,8 @@ module cpd_top
       .rst_n  (dp_rst_n),
       .cfg_bus(cfg_bus.loop),
       .cp     (cp.loop),
-      .loop   (loop.loop)
+      .loop   (loop.loop),
+      .dc     (dc.loop)
   );
 
   // ---------------------------------------------------------------------------
