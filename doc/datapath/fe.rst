@@ -61,8 +61,8 @@ its own 40-bit accumulator A and 40-bit mean M (16 integer and 24 fraction bits)
 
    A_{j+1} = \begin{cases} \texttt{dc\_value} \cdot 2^{24} & \texttt{dc\_override} \\
                            A_j & \texttt{dc\_freeze} \\
-                           A_j + a_j \cdot 2^{16 - \texttt{dc\_shift}} & \text{not } h_j \\
-                           \mathrm{clamp}(A_j + \Delta_j \cdot 2^{16}) & h_j \text{ and } j = J - 1 \text{ of a report} \\
+                           A_j + a_j \cdot 2^{16 - \texttt{dc\_shift}} & \text{not } g_j \\
+                           \mathrm{clamp}(A_j + \Delta_j \cdot 2^{16}) & g_j \text{ and } j = J - 1 \text{ of a report} \\
                            A_j & \text{otherwise} \end{cases}
 
 .. math::
@@ -91,8 +91,8 @@ carrier at 0 Hz when the offset is a whole number of carriers, and otherwise the
 carriers on either side of it. At an offset of exactly half a carrier both lie equally near
 0 Hz with the same step, and either can carry the pilot.
 
-While samples are held, the time-domain loop stops and A keeps its value, so D continues
-from the DC learned before the hold. D then moves only by the reports of the channel
+While samples are held, the time-domain loop stops (g_j below) and A keeps its value, so D
+continues from the DC learned before the hold. D then moves only by the reports of the channel
 estimator, which measure the DC at the held carrier against the channel at the neighbouring
 pilots (section `DC reports`_). The held carrier is given to the estimator, which always
 replaces that pilot by its interpolation from both sides, so the channel estimate never
@@ -116,6 +116,8 @@ k_hi        (k_0 - (o >> 11)) mod 2^20, the carrier at or above 0 Hz
 k_lo        (k_0 - ((o + 2047) >> 11)) mod 2^20, the carrier at or below 0 Hz
 h_j         k_hi mod 12 = 0 or k_lo mod 12 = 0, and near or near4 holds for P_64 or for P_32
 k_h         k_hi when k_hi mod 12 = 0, else k_lo (the held carrier)
+E_j         near holds for P_64 or for P_32 (the phase returns in every symbol)
+g_j         h_j and not (C_j and not E_j), with C_j of section `DC reports`_
 =========== =================================================================================
 
 At zero offset (W_j = 0) both carriers are k_0, and the rule holds a window whose centre
@@ -150,8 +152,10 @@ about 40% of it. A held carrier that is a scattered pilot but not a continual pi
 data in three symbols of four, so M holds only a quarter of its pilot. The reference is then
 R = r + V/4 in place of T. With R = F·(k·x + m/(4b)) and M - D = x + m/4, the update
 (M - D)·r / R is again x at b = k = 1, so one report removes the whole error there too. A continual pilot whose phase returns only
-every fourth symbol (near4 without near) has a mean close to zero in M, so there D moves
-little and a tuner DC is removed only slowly.
+every fourth symbol (near4 without near) has no mean that the loop could learn, so there the
+time-domain loop runs on once a report has named the pilot continual. C_j is the
+``dc.report_continual`` bit of the last report applied at or before sample j (at its sample
+J - 1, whether or not its step is used), and 0 after the datapath reset.
 
 A report is turned into a ratio q as soon as it arrives, for I and Q separately:
 
@@ -186,7 +190,7 @@ automatic mode`_), and at sample j = J - 1, for each part,
 
 where d is 17 bits, >> rounds towards minus infinity and s is 8 in frequency-only mode and 9
 in two-dimensional mode. Δ is in units of 2^-8 front-end LSB and is added to A as above when
-h_j holds and neither ``dc_override`` nor ``dc_freeze`` is set. Otherwise the ratio is
+g_j holds and neither ``dc_override`` nor ``dc_freeze`` is set. Otherwise the ratio is
 dropped. Sample J is the first to use the new D, so the FFT window of symbol σ + L sees it in
 full. In frequency-only mode the estimator sends the report of σ within about two symbols of
 its boundary, so the next report of the pilot, from σ + 4, already measures the new D. In

@@ -32,6 +32,7 @@ module cpd_fe
   logic                      dc_apply;
   logic signed  [DC_Q_W-1:0] dc_ratio_i;
   logic signed  [DC_Q_W-1:0] dc_ratio_q;
+  logic                      dc_ratio_continual;
   elem_index_t               dc_lookup_index;
   input_index_t              dc_lookup_base;
   // Drops go to the bound checker only
@@ -130,6 +131,7 @@ module cpd_fe
       .held_carrier(dc.held_carrier),
       .report_apply(dc_apply),
       .report_halve(cfg_bus.cfg.est_2d),
+      .report_continual(dc_ratio_continual),
       .report_i    (dc_ratio_i),
       .report_q    (dc_ratio_q),
       .out_valid   (dc_valid),
@@ -312,6 +314,7 @@ module cpd_fe
       .sample_valid   (rate_valid),
       .sample_index   (accept_count),
       .apply          (dc_apply),
+      .apply_continual(dc_ratio_continual),
       .apply_i        (dc_ratio_i),
       .apply_q        (dc_ratio_q),
       .drop_busy      (dc_drop_busy),

@@ -29,6 +29,7 @@ module cpd_fe_dc
     // ratio of a DC report, applied with this sample
     input logic                     report_apply,
     input logic                     report_halve,
+    input logic                     report_continual,
     input logic signed [DC_Q_W-1:0] report_i,
     input logic signed [DC_Q_W-1:0] report_q,
 
@@ -77,6 +78,9 @@ module cpd_fe_dc
   logic                    report_last;
   logic                    hold_valid;
   logic                    hold;
+  logic                    hold_every;
+  logic                    continual;
+  logic                    stopped;
 
   assign sample[0] = in_i;
   assign sample[1] = in_q;
@@ -95,10 +99,23 @@ module cpd_fe_dc
       .window_start(window_start),
       .hold_valid  (hold_valid),
       .hold        (hold),
+      .every       (hold_every),
       .carrier     (held_carrier)
   );
 
   assign held = hold;
+
+  // A continual pilot whose phase returns only every fourth symbol has no mean
+  // for the loop to learn, so once a report names one the loop runs on.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      continual <= 1'b0;
+    end else if (in_valid && report_apply) begin
+      continual <= report_continual;
+    end
+  end
+
+  assign stopped = hold && !(continual && !hold_every);
 
   // ---------------------------------------------------------------------------
   // Correction, loop and input mean
@@ -141,7 +158,7 @@ module cpd_fe_dc
     always_ff @(posedge clk) begin
       if (!rst_n || override) begin
         acc[n] <= dc_acc_t'(value[n]) <<< DC_FRAC;
-      end else if (hold_valid && hold) begin
+      end else if (hold_valid && stopped) begin
         if (report_last) begin
           if (stepped > ACC_MAX) begin
             acc[n] <= dc_acc_t'(ACC_MAX);

@@ -16,6 +16,7 @@ module cpd_fe_dc_hold
 
     output logic     hold_valid,
     output logic     hold,
+    output logic     every,
     output carrier_t carrier
 );
 
@@ -128,6 +129,7 @@ module cpd_fe_dc_hold
 
   logic     step_valid;
   logic     returning;
+  logic     returning_every;
   carrier_t above;
   carrier_t below;
 
@@ -141,6 +143,7 @@ module cpd_fe_dc_hold
 
   always_ff @(posedge clk) begin
     if (offset_valid) begin
+      returning_every <= near(turn_64) || near(turn_32);
       returning <= near(
           turn_64
       ) || near4(
@@ -183,6 +186,7 @@ module cpd_fe_dc_hold
   always_ff @(posedge clk) begin
     if (step_valid) begin
       carrier <= above_on_grid ? above : below;
+      every   <= returning_every;
     end
   end
 

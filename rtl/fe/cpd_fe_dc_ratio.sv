@@ -32,6 +32,7 @@ module cpd_fe_dc_ratio
     input input_index_t sample_index,
 
     output logic                    apply,
+    output logic                    apply_continual,
     output logic signed [DC_Q_W-1:0] apply_i,
     output logic signed [DC_Q_W-1:0] apply_q,
 
@@ -70,6 +71,7 @@ module cpd_fe_dc_ratio
 
   typedef struct packed {
     seq_t   target;
+    logic   continual;
     ratio_t ratio_i;
     ratio_t ratio_q;
   } entry_t;
@@ -83,6 +85,8 @@ module cpd_fe_dc_ratio
   diff_t                residual_i;
   diff_t                residual_q;
   seq_t                 seq;
+  logic                 continual;
+  logic                 formed_continual;
   cross_t               cross_i;
   cross_t               cross_q;
   logic   [ENERGY_W-1:0] power;
@@ -111,6 +115,7 @@ module cpd_fe_dc_ratio
       residual_i <= residual_now_i;
       residual_q <= residual_now_q;
       seq        <= report_seq;
+      continual  <= report_continual;
       if (report_continual) begin
         raw_i <= level_t'(report_raw_i);
         raw_q <= level_t'(report_raw_q);
@@ -208,6 +213,7 @@ module cpd_fe_dc_ratio
         formed_i      <= ratio_i;
         formed_q      <= negative ? -magnitude : magnitude;
         formed_target <= seq + seq_t'(two_d ? DC_REPORT_LEAD_2D : DC_REPORT_LEAD);
+        formed_continual <= continual;
       end
     end
   end
@@ -249,7 +255,12 @@ module cpd_fe_dc_ratio
       queue[0] <= queue[1];
     end
     if (push) begin
-      queue[push_slot] <= '{target: formed_target, ratio_i: formed_i, ratio_q: formed_q};
+      queue[push_slot] <= '{
+          target: formed_target,
+          continual: formed_continual,
+          ratio_i: formed_i,
+          ratio_q: formed_q
+      };
     end
   end
 
@@ -279,6 +290,7 @@ module cpd_fe_dc_ratio
       armed_index <= lookup_base;
       apply_i     <= queue[0].ratio_i;
       apply_q     <= queue[0].ratio_q;
+      apply_continual <= queue[0].continual;
     end
   end
 
