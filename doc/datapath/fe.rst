@@ -203,7 +203,11 @@ report, ratio or apply point is lost in any of these ways.
 In frequency-only mode at exactly half a carrier, with a tuner DC of up to 8 input LSB per
 part, every data symbol from data symbol 16 on is held to 45 dB. At the end of a case
 ``FE_DC_STAT`` lies within 2 front-end LSB per part of 8 times the tuner DC, for a case of at
-least 28 data symbols at a whole-carrier offset and of at least 40 at half a carrier.
+least 28 data symbols at a whole-carrier offset and of at least 40 at half a carrier. In
+two-dimensional mode the same bound holds at a whole-carrier offset. At half a carrier the
+halved step and the late report remove only about a fifth of the error per report, so with a
+tuner DC of 6 input LSB the data symbols reach 45 dB from about data symbol 28, and D is still
+about 5 front-end LSB off after 40 symbols.
 
 ``FE_DC_STAT`` shows D, which follows the tuner DC also in a held window. FE_DC is only the
 preset of A and M and the override value.
