@@ -77,11 +77,11 @@ module cpd_fe_dc_ratio
   } entry_t;
 
   // ---------------------------------------------------------------------------
-  // Report products, r conj(T) and |T|^2
+  // Report products, r conj(R) and |R|^2
   // ---------------------------------------------------------------------------
   state_e               state;
-  level_t               raw_i;
-  level_t               raw_q;
+  level_t               reference_i;
+  level_t               reference_q;
   diff_t                residual_i;
   diff_t                residual_q;
   seq_t                 seq;
@@ -117,20 +117,20 @@ module cpd_fe_dc_ratio
       seq        <= report_seq;
       continual  <= report_continual;
       if (report_continual) begin
-        raw_i <= level_t'(report_raw_i);
-        raw_q <= level_t'(report_raw_q);
+        reference_i <= level_t'(report_raw_i);
+        reference_q <= level_t'(report_raw_q);
       end else begin
-        raw_i <= level_t'(residual_now_i) + (level_t'(report_fill_i) >>> 2);
-        raw_q <= level_t'(residual_now_q) + (level_t'(report_fill_q) >>> 2);
+        reference_i <= level_t'(residual_now_i) + (level_t'(report_fill_i) >>> 2);
+        reference_q <= level_t'(residual_now_q) + (level_t'(report_fill_q) >>> 2);
       end
     end
   end
 
   always_ff @(posedge clk) begin
     if (state == ST_PRODUCT) begin
-      cross_i <= cross_t'(residual_i) * cross_t'(raw_i) + cross_t'(residual_q) * cross_t'(raw_q);
-      cross_q <= cross_t'(residual_q) * cross_t'(raw_i) - cross_t'(residual_i) * cross_t'(raw_q);
-      power   <= ENERGY_W'(raw_i * raw_i) + ENERGY_W'(raw_q * raw_q);
+      cross_i <= cross_t'(residual_i) * cross_t'(reference_i) + cross_t'(residual_q) * cross_t'(reference_q);
+      cross_q <= cross_t'(residual_q) * cross_t'(reference_i) - cross_t'(residual_i) * cross_t'(reference_q);
+      power   <= ENERGY_W'(reference_i * reference_i) + ENERGY_W'(reference_q * reference_q);
     end
   end
 
