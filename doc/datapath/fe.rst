@@ -583,7 +583,7 @@ Test                       Stimulus and figure
                            form above
 ``fe_dc_hold_cp``          DC (60, -35) on the input, ``dc_shift`` 1, centre carrier 6912
                            (CP 96 of the third block, a multiple of 64). D must stay at the
-                           preset (40, -24)
+                           preset (40, -24), since the testbench sends no DC report
 ``fe_dc_hold_sp``          Same with centre carrier 6960, a multiple of 48
 ``fe_dc_hold_offset``      Centre carrier 6962 and a word of 4116, 2.01 carriers, which puts
                            carrier 6960 near 0 Hz. D must stay at the preset
