@@ -235,9 +235,10 @@ The following table gives the state of each stage.
 ================ ==============================================================
 Stage            State
 ================ ==============================================================
-Front end        DC, IQ and AGC loops with the DC hold of the word in use, NCO,
-                 Farrow, and in automatic mode the word, step and position-step
-                 loads at boundaries and the restart at input J_r
+Front end        DC, IQ and AGC loops with the DC hold of the word in use and the
+                 DC reports of the held pilot, NCO, Farrow, and in automatic mode
+                 the word, step and position-step loads at boundaries and the
+                 restart at input J_r
 Time sync        Correlator, window peaks from window 1 on, guard decision,
                  timing average, status, manual framing, and in automatic mode
                  the framing start, the back-off and slips
@@ -255,7 +256,7 @@ Tracking loop    Raw and framed CPE and slopes in the frame of the last slope
                  position steps of jump updates, posts, slips
 Sequencer        State walk, timeouts, lock detectors, restart
 Estimator        Complete in both modes: margins, span-end prediction, pilot
-                 outliers, noise variance with the span-end residual rule and
+                 outliers and the held pilot, noise variance with the span-end residual rule and
                  the fall scaling of the group states, symbol timeline, time
                  interpolation and the filter class from the measured spread
 Equalizer        Complete for data and preamble cells
@@ -266,7 +267,11 @@ The manual chain (``bt_chain``) runs with the loops open and the window offset 0
 automatic chain (``bt_seq``) runs the acquisition, the loops and the sequencer from the
 first input sample and starts a fresh run at every restart, as the front end does. The
 release waits 32 clocks for the CPE as the top level is built, so every descriptor
-carries the CPE of its own symbol, preambles included.
+carries the CPE of its own symbol, preambles included. In frequency-only mode both chains
+estimate each symbol as soon as it is released, and the front end applies the DC report
+of its held pilot at the boundary four symbols later. The manual chain then runs the front
+end to the end of the input, so the DC estimate that ``FE_DC_STAT`` shows after the stream
+is known.
 
 Each probed symbol of the automatic chain gets one outcome of the release and drop table
 in the automatic acquisition section: ``unjudged`` before F, ``held`` from F to R - 1,
@@ -295,6 +300,9 @@ regs.txt         Register script: ``W addr data``, ``R addr expected mask``, ``#
 tx_cells.txt     Every data cell that must leave, in output order: ``seq k re im`` of the
                  sent unit-power cell, with five decimals
 expected.txt     Bit-true output beats: ``tdata tuser tlast``, TDATA and TUSER in hex
+final_regs.txt   Reads after the stream, where the case has them: ``R`` lines and
+                 ``RN addr expected tolerance``, which holds each signed 16-bit half of
+                 the read within the tolerance of that of the expected value
 meta.json        Parameters, cells per symbol, MER figures, register values, seed
 ================ ==========================================================================
 

@@ -154,9 +154,9 @@ class FrontEnd:
         for n in range(2):
             offset = values[n] if cfg.dc_override else self.dc_acc[n] >> 24
             diff = sat(sample[n] * 8 - offset, 16)
-            if cfg.dc_override or hold:
+            if cfg.dc_override:
                 self.dc_acc[n] = values[n] << 24
-            elif not cfg.dc_freeze:
+            elif not cfg.dc_freeze and not hold:
                 self.dc_acc[n] += diff << (16 - cfg.dc_shift)
             out.append(diff)
         return out

@@ -16,6 +16,8 @@ from . import bt_pilot
 from . import bt_ts
 from . import c2
 
+NCO_LEAD = 16
+
 
 # -----------------------------------------------------------------------------
 # One framed symbol through the FFT and the probe pass
@@ -32,41 +34,88 @@ def probe(sym_i, sym_q, cfg, cps, cp_signs, gi128):
 # -----------------------------------------------------------------------------
 # Released symbols through estimator, equalizer and formatter
 # -----------------------------------------------------------------------------
-def back_end(released, cfg, equalize=True):
-    """Fill est, cls, i, q and weight of released symbol entries; return the beats."""
-    if cfg.get("est_2d") and equalize:
-        return bt_est2d.back_end(released, cfg)
-    estimator = bt_est.Estimator(cfg)
-    for entry in released:
+def held_cell(cfg, carrier):
+    """Span cell s_h of a held carrier, None when there is none in the span."""
+    if carrier is None:
+        return None
+    cell = carrier - (cfg["window_start"] - c2.SPAN_MARGIN)
+    return cell if 0 <= cell < c2.SPAN_CELLS else None
+
+
+class BackEnd:
+    """Estimator, equalizer and formatter, fed one released symbol at a time.
+
+    In frequency-only mode every symbol is estimated as it is released, so its DC
+    report can reach the front end. The two-dimensional back end takes the symbols
+    at the end and reports nothing.
+    """
+
+    def __init__(self, cfg, equalize=True):
+        self.cfg = cfg
+        self.equalize = equalize
+        self.two_d = bool(cfg.get("est_2d")) and equalize
+        self.estimator = bt_est.Estimator(cfg)
+
+    def symbol(self, entry):
+        """Fields of one released symbol entry; returns its DC report or None."""
+        if self.two_d:
+            return None
         desc = entry["desc"]
         pre = desc["preamble"]
         if pre:
             cls = sign = np.zeros(c2.SPAN_CELLS, dtype=np.int64)
         else:
-            cls, sign = bt_pilot.class_stream(cfg, desc["lidx"] % c2.DY, desc["gi128"],
+            cls, sign = bt_pilot.class_stream(self.cfg, desc["lidx"] % c2.DY, desc["gi128"],
                                               desc["rc_enable"])
-        if equalize or pre:
-            span_r, span_i = bt_fft.span(*entry["mant"])
-            est = estimator.symbol(desc, span_r, span_i, cls, sign)
-            entry["est"] = est
-            entry["cls"] = est["cls"]
-            entry["i"], entry["q"], entry["weight"] = bt_eq.symbol(est, desc)
-    ready = [sym for sym in released if "i" in sym]
-    return bt_fmt.beats(ready, cfg["window_start"])
+        if not (self.equalize or pre):
+            return None
+        span_r, span_i = bt_fft.span(*entry["mant"])
+        est = self.estimator.symbol(desc, span_r, span_i, cls, sign,
+                                    held=entry.get("held_cell"))
+        entry["est"] = est
+        entry["cls"] = est["cls"]
+        entry["i"], entry["q"], entry["weight"] = bt_eq.symbol(est, desc)
+        return est.get("dc_report")
+
+    def finish(self, released):
+        if self.two_d:
+            return bt_est2d.back_end(released, self.cfg)
+        ready = [sym for sym in released if "i" in sym]
+        return bt_fmt.beats(ready, self.cfg["window_start"])
+
+
+def back_end(released, cfg, equalize=True):
+    """Fill est, cls, i, q and weight of released symbol entries; return the beats."""
+    back = BackEnd(cfg, equalize)
+    for entry in released:
+        back.symbol(entry)
+    return back.finish(released)
 
 
 # -----------------------------------------------------------------------------
 # Manual mode
 # -----------------------------------------------------------------------------
-def run_manual(in_i, in_q, cfg, n_symbols, equalize=True):
+def boundary_input(fe, e):
+    """J of the boundary at output e, None when output e is never formed."""
+    if fe.produce(e + 1) < e + 1:
+        return None
+    return fe.base(e) + NCO_LEAD
+
+
+def run_manual(in_i, in_q, cfg, n_symbols, equalize=True, status=None):
     ng = c2.guard_len(cfg["gi128"])
     fe = bt_fe.Stream(in_i, in_q, cfg, cfg.get("man_nco", 0), cfg["man_step"])
     framer = bt_ts.Framer(ng, cfg["man_timing"])
     cps, cp_signs = bt_pilot.cp_list(cfg)
     descs = bt_acq.Descriptors(True, cfg["man_lmod"])
+    back = BackEnd(cfg, equalize)
     symbols = []
     while len(symbols) < n_symbols:
         place = framer.take()
+        if place["boundary"] is not None:
+            first_input = boundary_input(fe, place["boundary"])
+            if first_input is not None:
+                fe.dc_boundary(place["seq"], first_input)
         end = place["useful"] + c2.FFT_N
         if fe.produce(end) < end:
             break
@@ -77,19 +126,36 @@ def run_manual(in_i, in_q, cfg, n_symbols, equalize=True):
         desc = descs.release(place["seq"], pre, cfg["rc_enable"], cfg["gi128"],
                              result["exponent"], cpe=result["cpe"] or 0, woff=place["woff"],
                              comb=result["comb"])
-        symbols.append({"seq": place["seq"], "preamble": pre, "desc": desc,
-                        "exponent": result["exponent"], "mant": result["mant"],
-                        "comb": result["comb"]})
+        entry = {"seq": place["seq"], "preamble": pre, "desc": desc,
+                 "exponent": result["exponent"], "mant": result["mant"],
+                 "comb": result["comb"],
+                 "held_cell": held_cell(cfg, fe.held_carrier_at(end - 1))}
+        symbols.append(entry)
+        report = back.symbol(entry)
+        if report is not None:
+            fe.dc_report(place["seq"], *report)
     if len(symbols) < n_symbols:
         raise RuntimeError("stimulus holds %d symbols, %d asked" % (len(symbols), n_symbols))
-    beats = back_end(symbols, cfg, equalize)
+
+    # boundaries framed after the last symbol, to the end of the input
+    while True:
+        place = framer.take()
+        first_input = boundary_input(fe, place["boundary"])
+        if first_input is None:
+            break
+        fe.dc_boundary(place["seq"], first_input)
+    fe.finish()
+    if status is not None:
+        status["dc"] = fe.dc_status()
+        status["dc_dropped"] = list(fe.dc_dropped)
+    beats = back.finish(symbols)
     return symbols, beats, fe.clips
 
 
 # -----------------------------------------------------------------------------
 # Entry point
 # -----------------------------------------------------------------------------
-def run(in_i, in_q, cfg, n_symbols, equalize=True, events=None, drop_seqs=()):
+def run(in_i, in_q, cfg, n_symbols, equalize=True, events=None, drop_seqs=(), status=None):
     """(symbols, beats, clips) of the first n_symbols framed symbols (manual mode).
 
     cfg: case configuration plus the register values (man_*, preamble_threshold,
@@ -97,9 +163,11 @@ def run(in_i, in_q, cfg, n_symbols, equalize=True, events=None, drop_seqs=()):
     stops after the FFT and returns beats for preamble symbols only. With
     cfg["manual"] = 0 the automatic receiver of bt_seq.run runs instead: it
     returns the drained symbols, appends its event log to events and loses
-    the symbols of drop_seqs to FFT overruns, as its docstring describes.
+    the symbols of drop_seqs to FFT overruns, as its docstring describes. When
+    status is a dict, the manual chain runs the front end to the end of the input
+    and leaves there dc, the DC estimate (I, Q) that FE_DC_STAT then shows.
     """
     if not cfg.get("manual", 1):
         from . import bt_seq
         return bt_seq.run(in_i, in_q, cfg, n_symbols, equalize, events, drop_seqs)
-    return run_manual(in_i, in_q, cfg, n_symbols, equalize)
+    return run_manual(in_i, in_q, cfg, n_symbols, equalize, status)

@@ -116,10 +116,11 @@ def outlier_fill_design(fclass):
             np.floor(coef.imag * (1 << 14) + 0.5).astype(np.int64))
 
 
-def replace_outliers(seq_i, seq_q, pilots, fclass):
+def replace_outliers(seq_i, seq_q, pilots, fclass, forced=()):
     """Pilot entries VIRTUAL .. VIRTUAL + pilots - 1 that are outliers, replaced in place.
 
-    Returns the indices of the pilots that meet the first bound only, which stand out.
+    The pilots of forced are replaced without the tests. Returns the indices of the
+    pilots that meet the first bound only, which stand out.
     """
     standing = []
     if pilots <= 2:
@@ -139,19 +140,20 @@ def replace_outliers(seq_i, seq_q, pilots, fclass):
         d_i = raw_i[j] - u_i
         d_q = raw_q[j] - u_q
         energy[j] = d_i * d_i + d_q * d_q
-        if j < OUTLIER_FIRST:
-            continue
-        if energy[j] <= (max(energy[j - 1], energy[j - 2]) << OUTLIER_RATIO):
-            continue
-        if energy[j] <= ((u_i * u_i + u_q * u_q) >> OUTLIER_FLOOR):
-            standing.append(j)
-        else:
-            near_i = [raw_i[j + t] for t in OUTLIER_FILL]
-            near_q = [raw_q[j + t] for t in OUTLIER_FILL]
-            seq_i[j] = int(sat(rnd(sum(int(f[n]) * near_i[n] - int(g[n]) * near_q[n]
-                                       for n in range(len(OUTLIER_FILL))), 14), 18))
-            seq_q[j] = int(sat(rnd(sum(int(f[n]) * near_q[n] + int(g[n]) * near_i[n]
-                                       for n in range(len(OUTLIER_FILL))), 14), 18))
+        if j not in forced:
+            if j < OUTLIER_FIRST:
+                continue
+            if energy[j] <= (max(energy[j - 1], energy[j - 2]) << OUTLIER_RATIO):
+                continue
+            if energy[j] <= ((u_i * u_i + u_q * u_q) >> OUTLIER_FLOOR):
+                standing.append(j)
+                continue
+        near_i = [raw_i[j + t] for t in OUTLIER_FILL]
+        near_q = [raw_q[j + t] for t in OUTLIER_FILL]
+        seq_i[j] = int(sat(rnd(sum(int(f[n]) * near_i[n] - int(g[n]) * near_q[n]
+                                   for n in range(len(OUTLIER_FILL))), 14), 18))
+        seq_q[j] = int(sat(rnd(sum(int(f[n]) * near_q[n] + int(g[n]) * near_i[n]
+                                   for n in range(len(OUTLIER_FILL))), 14), 18))
     return standing
 
 
@@ -441,13 +443,14 @@ class Estimator:
             seq_i[slot] = sat(rnd(int(np.dot(table[t - 1], c_i)), PRED_FRAC), 18)
             seq_q[slot] = sat(rnd(int(np.dot(table[t - 1], c_q)), PRED_FRAC), 18)
 
-    def symbol(self, desc, y_i, y_q, cls, sign, pilot_grid=None, fclass=None):
+    def symbol(self, desc, y_i, y_q, cls, sign, pilot_grid=None, fclass=None, held=None):
         """One symbol's output fields over the span (dict of arrays).
 
         pilot_grid, for the two-dimensional mode: period (Dx), g0, the pilot values l_i, l_q
         (span arrays) that replace the symbol's own least-squares values at the positions
         listed in pilot_grid["at"], and g0_own, the grid phase of the symbol's own pilots.
-        fclass, when given, replaces the class of the configuration.
+        fclass, when given, replaces the class of the configuration. held is the held span
+        cell s_h or None, and the report of its pilot is the field dc_report (or None).
         """
         y_i = np.asarray(y_i, dtype=np.int64)
         y_q = np.asarray(y_q, dtype=np.int64)
@@ -469,9 +472,10 @@ class Estimator:
             l_q[at] = pilot_grid["l_q"][at]
         if fclass is None:
             fclass = filter_class(self.cfg)
-        return self.interpolate(desc, yd_i, yd_q, l_i, l_q, cls, period, g0, fclass, own)
+        return self.interpolate(desc, yd_i, yd_q, l_i, l_q, cls, period, g0, fclass, own, held)
 
-    def interpolate(self, desc, yd_i, yd_q, l_i, l_q, cls, period, g0, fclass, own=None):
+    def interpolate(self, desc, yd_i, yd_q, l_i, l_q, cls, period, g0, fclass, own=None,
+                    held=None):
         """Estimate, noise and grid of one derotated data symbol.
 
         yd_i, yd_q: the derotated cells, l_i, l_q: the pilot values over the span, read at
@@ -506,6 +510,7 @@ class Estimator:
         standing = set()
         grid_i = np.zeros(GRID_VALUES, dtype=np.int64)
         grid_q = np.zeros(GRID_VALUES, dtype=np.int64)
+        dc_report = []
 
         def centre_phase(x):
             return 16 * ((tau * (np.asarray(x, dtype=np.int64) - 1800)) % 4096)
@@ -578,7 +583,17 @@ class Estimator:
             seq_i, seq_q = rotate(seq_i, seq_q, centre_phase(x) + extra)
 
             # outlier rule on the continued sequence, before any prediction reads it
-            marked = replace_outliers(seq_i, seq_q, len(inner), fclass)
+            forced = set()
+            held_index = None
+            if held is not None and (held + g0) % period == 0 and \
+                    q_f <= (held + g0) // period <= q_l:
+                held_index = (held + g0) // period - (q_f - 8)
+            if held_index is not None and held_index >= OUTLIER_FIRST and len(inner) > 2:
+                forced.add(held_index)
+                entry = (int(seq_i[held_index]), int(seq_q[held_index]))
+            marked = replace_outliers(seq_i, seq_q, len(inner), fclass, forced)
+            if held_index in forced:
+                dc_report.append(entry + (int(seq_i[held_index]), int(seq_q[held_index])))
             standing.update(int(x[j]) for j in marked)
 
             # span-end prediction replaces the continued virtual points
@@ -663,4 +678,4 @@ class Estimator:
 
         return {"i": yd_i, "q": yd_q, "h_i": h_i, "h_q": h_q, "nvar": nvar,
                 "nvar_exp": nvar_exp, "cls": np.asarray(cls), "grid_i": grid_i,
-                "grid_q": grid_q}
+                "grid_q": grid_q, "dc_report": dc_report[0] if dc_report else None}

@@ -22,6 +22,12 @@ AGC_GEAR_STEP = 2
 AGC_GEAR_OUTPUTS = 1024
 AGC_GEARS = 4
 NOMINAL_STEP = {False: 1 << 29, True: 715827883}
+DC_MEAN_SHIFT = 10                   # mean M gains 2^-14 per sample
+DC_REPORT_POWER_MIN = 1 << 22
+DC_RATIO_MAX = (1 << 19) - 1
+DC_REPORT_LAG = 4                    # report of symbol s applied at the boundary of s + 4
+ACC_MIN = -(1 << 39)
+ACC_MAX = (1 << 39) - 1
 
 
 # -----------------------------------------------------------------------------
@@ -72,8 +78,8 @@ def _sat_int(x, width):
 # -----------------------------------------------------------------------------
 # Stages
 # -----------------------------------------------------------------------------
-def dc_hold(word, bw6, window_start):
-    """h of the samples advanced with NCO word 'word': a pilot of returning phase near 0 Hz."""
+def held_carrier(word, bw6, window_start):
+    """k_h when samples advanced with NCO word 'word' are held, else None."""
     word = _signed_word(word)
     offset = (word * 87381) >> 16 if bw6 else word
     centre = window_start + c2.KL1 // 2
@@ -81,13 +87,33 @@ def dc_hold(word, bw6, window_start):
     above = (centre - (offset >> 11)) % (1 << 20)
     below = (centre - ((offset + 2047) >> 11)) % (1 << 20)
     if above % 12 and below % 12:
-        return False
+        return None
+    carrier = below if above % 12 else above
     for step in ((130 * e) % (1 << 18), (129 * e) % (1 << 18)):
         if step < 16384 or step > 245760:
-            return True
+            return carrier
         if step % 65536 < 4096 or step % 65536 > 61440:
-            return True
-    return False
+            return carrier
+    return None
+
+
+def dc_hold(word, bw6, window_start):
+    """h of the samples advanced with NCO word 'word': a pilot of returning phase near 0 Hz."""
+    return held_carrier(word, bw6, window_start) is not None
+
+
+def dc_ratio(t_i, t_q, v_i, v_q):
+    """Ratio q of one DC report, None when the report is dropped for a small entry."""
+    r_i = t_i - v_i
+    r_q = t_q - v_q
+    power = t_i * t_i + t_q * t_q
+    if power < DC_REPORT_POWER_MIN:
+        return None
+    ratio = []
+    for z in (r_i * t_i + r_q * t_q, r_q * t_i - r_i * t_q):
+        size = min(DC_RATIO_MAX, (abs(z) << 16) // power)
+        ratio.append(size if z >= 0 else -size)
+    return tuple(ratio)
 
 
 def _signed_word(word):
@@ -104,25 +130,49 @@ class DcLoop:
         self.shift = cfg.get("dc_shift", 0)
         self.value = value
         self.acc = value << 24
+        self.mean = value << 24
 
-    def run(self, u, held=False):
-        """Outputs a of the 16-bit front-end words u; held is h of every sample of u."""
+    def run(self, u, held=False, delta=None):
+        """Outputs a of the 16-bit front-end words u; held is h of every sample of u.
+
+        delta, when given, is the report update of the first sample of u.
+        """
         out = np.empty(len(u), dtype=np.int64)
         shift = self.shift
         acc = self.acc
+        mean = self.mean
         for j, x in enumerate(u.tolist()):
             d = self.value if self.override else acc >> 24
             a = _sat_int(x - d, 16)
             out[j] = a
-            if self.override or held:
+            if self.override:
                 acc = self.value << 24
-            elif not self.freeze:
+                mean = self.value << 24
+                continue
+            mean += _sat_int(x - (mean >> 24), 16) << DC_MEAN_SHIFT
+            if self.freeze:
+                continue
+            if not held:
                 acc = acc + (a << (16 - shift)) if shift <= 16 else acc + (a >> (shift - 16))
+            elif j == 0 and delta is not None:
+                acc = min(ACC_MAX, max(ACC_MIN, acc + (delta << 16)))
         self.acc = acc
+        self.mean = mean
         return out
 
     def estimate(self):
         return self.value if self.override else self.acc >> 24
+
+    def difference(self):
+        """d = (M >> 24) - D of the next sample."""
+        return (self.mean >> 24) - self.estimate()
+
+
+def report_update(loops, ratio):
+    """(Delta_I, Delta_Q) of a ratio applied before the next sample of the two parts."""
+    d_i, d_q = loops[0].difference(), loops[1].difference()
+    q_i, q_q = ratio
+    return (d_i * q_i - d_q * q_q) >> 8, (d_i * q_q + d_q * q_i) >> 8
 
 
 def dc_removal(u, cfg, value, held=False):
@@ -339,9 +389,16 @@ class Stream:
         self.table = farrow_table()
         self.agc = Agc(cfg)
 
+        # DC reports: ratios waiting by symbol, and ratios due at an input sample
+        self.ratios = {}
+        self.dc_due = {}
+        self.last_boundary = None
+        self.dc_dropped = []
+
         # NCO: words[j0] applies from input sample j0 on
         self.words = {0: int(word) % (1 << 24)}
         self.word = self.words[0]
+        self.history = []
         self.theta = 0
         self.m_i = np.zeros(self.count, dtype=np.int64)
         self.m_q = np.zeros(self.count, dtype=np.int64)
@@ -381,17 +438,71 @@ class Stream:
     def base(self, n):
         return int(self.pos[n]) >> STEP_FRAC
 
+    # -------------------------------------------------------------------------
+    # DC reports of the held pilot
+    # -------------------------------------------------------------------------
+    def word_at(self, j):
+        """Word in use for input sample j (j < mixed)."""
+        word = None
+        for first, value in self.history:
+            if first > j:
+                break
+            word = value
+        return word
+
+    def held_carrier_at(self, n):
+        """k_h of the word in use for the base of output n, None when not held."""
+        return held_carrier(self.word_at(self.base(n)), self.bw6, self.window_start)
+
+    def dc_report(self, seq, t_i, t_q, v_i, v_q):
+        """Report of the held pilot of symbol seq: its ratio waits for its boundary."""
+        ratio = dc_ratio(t_i, t_q, v_i, v_q)
+        if ratio is None:
+            return
+        late = (self.last_boundary is not None and
+                ((self.last_boundary - seq) & 0xFFFF) < 0x8000 and
+                ((self.last_boundary - seq) & 0xFFFF) >= DC_REPORT_LAG)
+        if late or len(self.ratios) >= 2:
+            self.dc_dropped.append(seq)
+            return
+        self.ratios[seq & 0xFFFF] = ratio
+
+    def dc_boundary(self, seq, first_input):
+        """Boundary of symbol seq reported, J = first_input: a waiting ratio becomes due."""
+        self.last_boundary = seq & 0xFFFF
+        owner = (seq - DC_REPORT_LAG) & 0xFFFF
+        if owner not in self.ratios:
+            return
+        ratio = self.ratios.pop(owner)
+        if first_input - 1 < self.mixed:
+            raise RuntimeError("DC ratio for input %d, mixer already at %d" % (
+                first_input - 1, self.mixed))
+        if first_input - 1 < self.count:
+            self.dc_due[first_input - 1] = ratio
+
+    def dc_status(self):
+        return self.dc[0].estimate(), self.dc[1].estimate()
+
+    def finish(self):
+        """Run the DC, IQ and NCO stages over the rest of the input."""
+        self._mix_to(self.count)
+
     def _mix_to(self, end):
         end = min(end, self.count)
         j = self.mixed
         while j < end:
             if j in self.words:
                 self.word = self.words.pop(j)
-            later = [k for k in self.words if j < k < end]
+            if not self.history or self.history[-1][1] != self.word:
+                self.history.append((j, self.word))
+            later = [k for k in list(self.words) + list(self.dc_due) if j < k < end]
             stop = min(later) if later else end
             held = dc_hold(self.word, self.bw6, self.window_start)
-            a_i = self.dc[0].run(self.u_i[j:stop], held)
-            a_q = self.dc[1].run(self.u_q[j:stop], held)
+            delta = (None, None)
+            if j in self.dc_due:
+                delta = report_update(self.dc, self.dc_due.pop(j))
+            a_i = self.dc[0].run(self.u_i[j:stop], held, delta[0])
+            a_q = self.dc[1].run(self.u_q[j:stop], held, delta[1])
             c_i, c_q = self.iq.run(a_i, a_q)
             span = np.arange(stop - j, dtype=np.int64)
             theta = (self.theta + span * self.word) % (1 << 24)

@@ -262,6 +262,7 @@ class Run:
     # -------------------------------------------------------------------------
     def on_boundary(self, n):
         seq = self.framer.next_seq
+        self.fe.dc_boundary(seq, (self.fe.next_pos >> bt_fe.STEP_FRAC) + NCO_LEAD)
         if self.post is not None and self.post[0] == seq:
             _, word, corr, jump = self.post
             self.post = None
@@ -360,6 +361,11 @@ class Run:
             self.judge(record, report, gi128)
         if released:
             chain.released.append(record)
+            last = bt_ts.window_end(place) - 1
+            record["held_cell"] = bt_chain.held_cell(cfg, self.fe.held_carrier_at(last))
+            dc_report = chain.back.symbol(record)
+            if dc_report is not None:
+                self.fe.dc_report(seq, *dc_report)
 
         # loops, and the post of every decision for b_(s+2)
         if self.last_placed is None or self.last_placed["seq"] != ((seq + 1) & 0xFFFF):
@@ -428,8 +434,9 @@ class Run:
 # Whole receiver over the input
 # -----------------------------------------------------------------------------
 class Chain:
-    def __init__(self, in_i, in_q, cfg, drop_seqs=()):
+    def __init__(self, in_i, in_q, cfg, drop_seqs=(), equalize=True):
         self.cfg = dict(DEFAULTS, **cfg)
+        self.back = bt_chain.BackEnd(self.cfg, equalize)
         self.drop_seqs = set(drop_seqs)
         self.lost = []
         self.in_i = np.asarray(in_i, dtype=np.int64)
@@ -514,11 +521,11 @@ def run(in_i, in_q, cfg, n_symbols=None, equalize=True, events=None, drop_seqs=(
     to it in pass order, drained or dropped. A symbol of an earlier run that a
     restart dropped has outcome stale and only seq and run.
     """
-    chain = Chain(in_i, in_q, cfg, drop_seqs).go(n_symbols)
+    chain = Chain(in_i, in_q, cfg, drop_seqs, equalize).go(n_symbols)
     if events is not None:
         events.extend(chain.events)
     if probed is not None:
         probed.extend(chain.probed)
     symbols = chain.released
-    beats = bt_chain.back_end(symbols, chain.cfg, equalize)
+    beats = chain.back.finish(symbols)
     return symbols, beats, chain.clips

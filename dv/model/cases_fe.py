@@ -40,15 +40,50 @@ def dc_pilot_cases(blocks=DC_PILOT_BLOCKS):
     return cases
 
 
+# Window and offset that put a returning continual pilot half a carrier from 0 Hz
+HALF_CARRIER = {"up": (99864, 0.5), "down": (100631, -0.5)}
+
+
 def half_carrier_cases():
     """Half a carrier off, where two carriers lie half a carrier from 0 Hz."""
     cases = []
-    for name, window_start, cfo, seed in (("dc_half_carrier_up_gi128", 99864, 0.5, 3651),
-                                          ("dc_half_carrier_down_gi128", 100631, -0.5, 3652)):
-        cases.append({"name": name, "seed": seed, "kinds": "D" * 28, "lead_in": 3.0,
-                      "release": 2, "cfg": _manual_cfg(window_start, gi128=True),
-                      "chan": {"cfo": cfo}, "registers": dict(PRESET_LOOPS), "read_dc": True})
+    for index, sign in enumerate(("up", "down")):
+        window_start, cfo = HALF_CARRIER[sign]
+        cases.append({"name": "dc_half_carrier_%s_gi128" % sign, "seed": 3651 + index,
+                      "kinds": "D" * 28, "lead_in": 3.0, "release": 2,
+                      "cfg": _manual_cfg(window_start, gi128=True), "chan": {"cfo": cfo},
+                      "registers": dict(PRESET_LOOPS), "read_dc": True})
     return cases
+
+
+def half_carrier_dc_cases():
+    """Half a carrier off with tuner DC, the two DC values taken in turn."""
+    cases = []
+    for index, sign in enumerate(("up", "down")):
+        window_start, cfo = HALF_CARRIER[sign]
+        cases.append({"name": "dc_half_carrier_dc_%s_gi128" % sign, "seed": 3653 + index,
+                      "kinds": "D" * 40, "lead_in": 3.0, "release": 2,
+                      "cfg": _manual_cfg(window_start, gi128=True),
+                      "chan": {"cfo": cfo, "dc": list(TUNER_DC[index])},
+                      "registers": dict(PRESET_LOOPS), "read_dc": True})
+    return cases
+
+
+def held_echo_case():
+    """Continual pilot 96 at 0 Hz with tuner DC and an echo inside the guard."""
+    return {"name": "dc_pilot_echo_gi64", "seed": 3656, "kinds": "D" * 28, "lead_in": 2.0,
+            "release": 2, "cfg": _manual_cfg(dc_pilot_window(DC_PILOT_BLOCKS[0])),
+            "chan": {"dc": list(TUNER_DC[0]), "echoes": [[5.0, -10.0, 60.0]]},
+            "registers": dict(PRESET_LOOPS), "read_dc": True}
+
+
+def held_auto_case():
+    """Automatic mode at the register reset values, continual pilot 96 at tuner 0 Hz."""
+    window_start = dc_pilot_window(DC_PILOT_BLOCKS[0]) + 3
+    return {"name": "dc_pilot_auto", "seed": 3657, "kinds": "DD" + "P" + "D" * 40,
+            "lead_in": 1500.0, "cfg": cases_reset._cfg(window_start, margin=400),
+            "auto": True, "release": 2, "at_reset": True,
+            "chan": {"cfo": 3.0, "dc": list(TUNER_DC[1])}}
 
 
 # Complex input RMS in LSBs and carrier offset. The reset gain meets the AGC target at 512.
@@ -70,4 +105,5 @@ def agc_level_cases():
 
 
 def case_list():
-    return dc_pilot_cases() + half_carrier_cases() + agc_level_cases()
+    return (dc_pilot_cases() + half_carrier_cases() + half_carrier_dc_cases()
+            + [held_echo_case(), held_auto_case()] + agc_level_cases())

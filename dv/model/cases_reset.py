@@ -133,15 +133,26 @@ def final_dc(st, fields):
     return estimate
 
 
-def final_script(rmap, case, st=None, fields=None):
-    """Reads after the stream: the detected guard, and the DC estimate when the input has one."""
+def final_script(rmap, case, st=None, fields=None, status=None):
+    """Reads after the stream: the detected guard, and the DC estimate when the input has one.
+
+    The estimate is compared with the manual chain's, or with a standalone loop when no
+    chain ran, and with the applied DC within the case's dc_bound when it has one.
+    """
     out = regs.Script()
     dc = case.get("chan", {}).get("dc")
-    if (dc or case.get("read_dc")) and st is not None:
-        dc_i, dc_q = final_dc(st, fields)
+    address = rmap.get("CPD_FE_DC_STAT_OFFSET")
+    if (dc or case.get("read_dc")) and st is not None and not case.get("auto"):
+        dc_i, dc_q = status["dc"] if status and "dc" in status else final_dc(st, fields)
         out.comment("DC estimate after the stream, input DC %s LSBs" % (dc or [0, 0]))
-        out.read(rmap.get("CPD_FE_DC_STAT_OFFSET"),
+        out.read(address,
                  regmap.pack(rmap, "FE_DC_STAT", {"DC_I": dc_i & 0xFFFF, "DC_Q": dc_q & 0xFFFF}))
+    if case.get("dc_bound") is not None:
+        applied = [8 * value for value in (dc or [0, 0])]
+        out.comment("DC estimate within %d front-end LSBs of the input DC %s LSBs" % (
+            case["dc_bound"], dc or [0, 0]))
+        out.read_near(address, regmap.pack(rmap, "FE_DC_STAT", {
+            "DC_I": applied[0] & 0xFFFF, "DC_Q": applied[1] & 0xFFFF}), case["dc_bound"])
     if case.get("auto"):
         found = rmap.get("CPD_TS_STAT_GUARD_FOUND_MASK")
         gi128 = rmap.get("CPD_TS_STAT_GI128_MASK")

@@ -339,10 +339,10 @@ def register_script(rmap, fields, s0_bits, case=None):
     return regmap.script(rmap, fields, s0_bits)
 
 
-def save_scripts(out_dir, rmap, script, case, st, fields):
+def save_scripts(out_dir, rmap, script, case, st, fields, status=None):
     script.save(os.path.join(out_dir, "regs.txt"))
     if case.get("at_reset") or case.get("read_dc"):
-        cases_reset.final_script(rmap, case, st, fields).save(
+        cases_reset.final_script(rmap, case, st, fields, status).save(
             os.path.join(out_dir, "final_regs.txt"))
 
 
@@ -378,11 +378,12 @@ def tx_cell_lines(st, emitted):
     return lines
 
 
-def bit_true(st, case, fields):
+def bit_true(st, case, fields, status=None):
     """Bit-true beats, MER of the bit-true data cells and weight figures."""
     cfg = dict(case["cfg"], **fields)
     cfg["notches"] = case["cfg"]["notches"]
-    symbols, beats, clips = bt_chain.run(st["i"], st["q"], cfg, len(case["kinds"]))
+    symbols, beats, clips = bt_chain.run(st["i"], st["q"], cfg, len(case["kinds"]),
+                                         status=status)
     err = 0.0
     ref = 0.0
     weights = []
@@ -435,8 +436,9 @@ def generate(case, rmap, out_dir):
     design_mer = rx_float.mer_db(rx_design, st["symbols"])
     fields = register_fields(case, man_timing, man_nco, man_step)
     script = register_script(rmap, fields, cfg.get("s0"), case)
-    beats, (bt_mer, bt_mer_symbols), weights, fe_clips, descs, symbols = bit_true(st, case,
-                                                                                 fields)
+    status = {}
+    beats, (bt_mer, bt_mer_symbols), weights, fe_clips, descs, symbols = bit_true(
+        st, case, fields, status)
     emitted = emitted_carriers(symbols, cfg["window_start"])
     if not case.get("lmod_error") and not case.get("vote_free"):
         for carriers, rsym, sym in zip(emitted, rx, symbols):
@@ -451,7 +453,7 @@ def generate(case, rmap, out_dir):
         shutil.rmtree(out_dir)
     os.makedirs(out_dir)
     stimulus.write_hex(os.path.join(out_dir, "stimulus.hex"), st["i"], st["q"])
-    save_scripts(out_dir, rmap, script, case, st, fields)
+    save_scripts(out_dir, rmap, script, case, st, fields, status)
     with open(os.path.join(out_dir, "tx_cells.txt"), "w") as fh:
         fh.write("\n".join(tx_cell_lines(st, emitted)) + "\n")
     bt_fmt.write(os.path.join(out_dir, "expected.txt"), beats)
@@ -498,6 +500,8 @@ def generate(case, rmap, out_dir):
         "channel": chan,
         "signal_breaks": signal_breaks(chan),
         "bit_true": True,
+        "bit_true_dc_status": status.get("dc"),
+        "bit_true_dc_dropped": status.get("dc_dropped"),
     }
     meta.update(cases_est2d.meta_fields(symbols))
     with open(os.path.join(out_dir, "meta.json"), "w") as fh:

@@ -68,7 +68,8 @@ class RegisterMap:
 
 
 class Script:
-    """Register script lines: W addr data, R addr expected mask, # comment."""
+    """Register script lines: W addr data, R addr expected mask, RN addr expected
+    tolerance, # comment."""
 
     def __init__(self):
         self.lines = []
@@ -81,6 +82,10 @@ class Script:
 
     def read(self, addr, expected, mask=0xFFFFFFFF):
         self.lines.append("R %04x %08x %08x" % (addr, expected & 0xFFFFFFFF, mask & 0xFFFFFFFF))
+
+    def read_near(self, addr, expected, tolerance):
+        """Both signed 16-bit halves of the read within tolerance of those of expected."""
+        self.lines.append("RN %04x %08x %08x" % (addr, expected & 0xFFFFFFFF, tolerance))
 
     def save(self, path):
         with open(path, "w") as fh:

@@ -154,6 +154,8 @@ def main():
                         help="sent symbols that may be lost or leave as preambles")
     parser.add_argument("--each", action="store_true",
                         help="every required symbol of a sweep run must reach --mer-min")
+    parser.add_argument("--from-symbol", type=int, default=0,
+                        help="first sent data symbol of a manual case held to --mer-min")
     parser.add_argument("--log", default="out_cells.txt")
     opts = parser.parse_args()
 
@@ -172,7 +174,8 @@ def main():
         else:
             found, wanted = manual_symbols(run, tx)
             kinds = meta.get("symbols", "")
-            wanted = [seq for seq, kind in enumerate(kinds) if kind == "D"]
+            wanted = [seq for seq, kind in enumerate(kinds)
+                      if kind == "D" and seq >= opts.from_symbol]
         judge(checker, found, wanted, opts.mer_min, label)
         errors = checker.errors
     if errors:

@@ -199,12 +199,36 @@ module cpd_tb_apb_master
     end
   endtask
 
+  // Both signed 16-bit halves within tolerance of the expected halves
+  task automatic read_near(input longint unsigned addr, input longint unsigned expected,
+                           input longint unsigned tolerance);
+    logic        [31:0] data;
+    logic        [31:0] target;
+    int                 seen;
+    int                 wanted;
+    int                 distance;
+
+    read(addr, data);
+    target = 32'(expected);
+    $display("read %h = %h, near %h within %0d per half", addr, data, target, tolerance);
+    for (int half = 0; half < 2; half++) begin
+      seen     = int'($signed(data[16*half+:16]));
+      wanted   = int'($signed(target[16*half+:16]));
+      distance = (seen > wanted) ? seen - wanted : wanted - seen;
+      if (distance > int'(tolerance)) begin
+        fail($sformatf("read %h = %h: half %0d is %0d, expected %0d within %0d", addr, data, half,
+                       seen, wanted, tolerance));
+      end
+    end
+  endtask
+
   // ---------------------------------------------------------------------------
   // Register script
   // ---------------------------------------------------------------------------
 
-  // Lines: W addr data, R addr expected mask, WE addr data and RE addr (PSLVERR
-  // expected), # comment. Tokens are header names or hex numbers.
+  // Lines: W addr data, R addr expected mask, RN addr expected tolerance (each signed
+  // 16-bit half), WE addr data and RE addr (PSLVERR expected), # comment. Tokens are
+  // header names or hex numbers.
   task automatic play_script(string path);
     int    file;
     int    line_number = 0;
@@ -243,6 +267,11 @@ module cpd_tb_apb_master
           if (fields < 4)
             fail($sformatf("%s:%0d: R needs address, value, mask", path, line_number));
           else read_check(token_value(first), token_value(second), token_value(third));
+        end
+        "RN": begin
+          if (fields < 4)
+            fail($sformatf("%s:%0d: RN needs address, value, tolerance", path, line_number));
+          else read_near(token_value(first), token_value(second), token_value(third));
         end
         "RE": begin
           if (fields < 2) fail($sformatf("%s:%0d: RE needs an address", path, line_number));
