@@ -688,7 +688,7 @@ top_reset_spoiled_cps, _2d      Automatic, two data symbols, a preamble and 40 d
 Front-end cases
 ~~~~~~~~~~~~~~~
 
-The cases of ``cases_fe.py`` cover the DC hold and the first AGC gear. The manual ones run
+The cases of ``cases_fe.py`` cover the DC hold with its reports and the first AGC gear. The manual ones run
 with FE_CTRL 0x000CCC28, which leaves the DC loop as after reset and the IQ and AGC loops
 at their presets, and FE_DC at 0. Each of them plays a ``final_regs.txt`` that reads
 FE_DC_STAT after the stream against the model's estimate. The AGC cases leave every
@@ -707,6 +707,19 @@ top_dc_half_carrier_up, _down   Manual, GI 1/128, MAN_TIMING 31, 28 data symbols
                                 WINDOW_START 99864 with the signal +0.5 carrier and MAN_NCO
                                 1024, and WINDOW_START 100631 with -0.5 carrier and MAN_NCO
                                 -1024. Every data symbol at 45 dB
+top_dc_half_carrier_dc_up,      The windows and offsets of top_dc_half_carrier_up and _down
+_down                           with 40 data symbols and tuner DC of (6, -2) and (3, -6) LSBs.
+                                Every data symbol from symbol 16 on at 45 dB
+top_dc_pilot_echo               The case of top_dc_pilot_q2 with an echo of -10 dB at 5
+                                samples and 60 degrees. Every data symbol at 45 dB
+top_dc_pilot_auto               Automatic at the register reset values, two data symbols, a
+                                preamble and 40 data symbols, WINDOW_START that of
+                                top_dc_pilot_q2 plus 3 with the signal 3 carriers high, which
+                                puts continual pilot 96 at tuner 0 Hz, and 400 carriers of
+                                signal past each window end. Tuner DC of (4, 1) LSBs, which the
+                                outlier rule does not catch. GUARD and LOCK without TIMEOUT or
+                                LOCK_LOST, the first valid cell within 24 symbols and every
+                                symbol at 45 dB
 top_reset_agc_rms256, _rms362   Automatic, 4096-QAM, frames of 12 data symbols, a few carriers
                                 off, input RMS 256 and 362 LSBs. GUARD and LOCK without
                                 TIMEOUT or LOCK_LOST, the first valid cell within 24 symbols

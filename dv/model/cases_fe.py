@@ -78,12 +78,16 @@ def held_echo_case():
 
 
 def held_auto_case():
-    """Automatic mode at the register reset values, continual pilot 96 at tuner 0 Hz."""
+    """Automatic mode at the register reset values, continual pilot 96 at tuner 0 Hz.
+
+    The tuner DC lies below the bounds of the outlier rule, which replaces the pilot for
+    DC values near (3, -6) in this case.
+    """
     window_start = dc_pilot_window(DC_PILOT_BLOCKS[0]) + 3
     return {"name": "dc_pilot_auto", "seed": 3657, "kinds": "DD" + "P" + "D" * 40,
             "lead_in": 1500.0, "cfg": cases_reset._cfg(window_start, margin=400),
             "auto": True, "release": 2, "at_reset": True,
-            "chan": {"cfo": 3.0, "dc": list(TUNER_DC[1])}}
+            "chan": {"cfo": 3.0, "dc": [4, 1]}}
 
 
 # Complex input RMS in LSBs and carrier offset. The reset gain meets the AGC target at 512.

@@ -491,6 +491,39 @@ def check_bt_dc_hold():
     check("bt_fe_dc_hold_half", half == [True, True, False], "held %s" % half)
 
 
+def check_bt_dc_report():
+    """One report at a whole-carrier offset moves D to the tuner DC once M has settled."""
+    tuner = (48, -16)
+    pilot = (40, 25)
+    loops = [bt_fe.DcLoop({"dc_shift": 12}, 0) for _ in range(2)]
+    for loop, d, m in zip(loops, tuner, pilot):
+        loop.run(np.full(1 << 18, d + m, dtype=np.int64), held=True)
+    settled = [loop.mean >> 24 for loop in loops]
+
+    # T = F (x + m) and V = F m for a bin gain F, x the DC error
+    gain = 900.0 * np.exp(0.7j)
+    error = complex(*tuner)
+    mean = complex(*pilot)
+    entry = gain * (error + mean)
+    fill = gain * mean
+    ratio = bt_fe.dc_ratio(int(round(entry.real)), int(round(entry.imag)),
+                           int(round(fill.real)), int(round(fill.imag)))
+    delta = bt_fe.report_update(loops, ratio)
+    for loop, d, m, change in zip(loops, tuner, pilot, delta):
+        loop.run(np.array([d + m], dtype=np.int64), held=True, delta=change)
+    moved = [loop.estimate() for loop in loops]
+    check("bt_fe_dc_report", settled == [88, 9] and
+          all(abs(a - b) <= 1 for a, b in zip(moved, tuner)),
+          "M %s, D %s for DC %s" % (settled, moved, list(tuner)))
+
+    # a small entry is dropped, and an unheld sample ignores the update
+    small = bt_fe.dc_ratio(1000, 1000, 900, 900)
+    loop = bt_fe.DcLoop({"dc_shift": 12}, 0)
+    loop.run(np.array([0], dtype=np.int64), held=False, delta=1 << 20)
+    check("bt_fe_dc_report_dropped", small is None and loop.estimate() == 0,
+          "ratio %s, D %d" % (small, loop.estimate()))
+
+
 def check_bt_stream():
     ws = 3 * c2.KL1 + 1000
     cfg = {"bw6": False, "gi128": False, "window_start": ws, "kmin": ws, "kmax": ws + c2.KL1 - 1,
@@ -997,6 +1030,7 @@ def main():
     check_bt_ts()
     check_bt_guard_shadow()
     check_bt_dc_hold()
+    check_bt_dc_report()
     check_bt_stream()
     check_bt_framer()
     check_bt_int_search()
