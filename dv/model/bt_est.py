@@ -119,7 +119,7 @@ def outlier_fill_design(fclass):
 def replace_outliers(seq_i, seq_q, pilots, fclass, forced=()):
     """Pilot entries VIRTUAL .. VIRTUAL + pilots - 1 that are outliers, replaced in place.
 
-    The pilots of forced are replaced without the tests. Returns the indices of the
+    The entries listed in forced are replaced without the tests. Returns the indices of the
     pilots that meet the first bound only, which stand out.
     """
     standing = []
@@ -588,11 +588,12 @@ class Estimator:
             if held is not None and (held + g0) % period == 0 and \
                     q_f <= (held + g0) // period <= q_l:
                 held_index = (held + g0) // period - (q_f - 8)
-            if held_index is not None and held_index >= OUTLIER_FIRST and len(inner) > 2:
+            reported = held_index is not None and held_index >= OUTLIER_FIRST and len(inner) > 2
+            if reported:
                 forced.add(held_index)
                 entry = (int(seq_i[held_index]), int(seq_q[held_index]))
             marked = replace_outliers(seq_i, seq_q, len(inner), fclass, forced)
-            if held_index in forced:
+            if reported:
                 dc_report.append(entry + (int(seq_i[held_index]), int(seq_q[held_index])))
             standing.update(int(x[j]) for j in marked)
 
