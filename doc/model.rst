@@ -691,7 +691,10 @@ Front-end cases
 The cases of ``cases_fe.py`` cover the DC hold with its reports and the first AGC gear. The manual ones run
 with FE_CTRL 0x000CCC28, which leaves the DC loop as after reset and the IQ and AGC loops
 at their presets, and FE_DC at 0. Each of them plays a ``final_regs.txt`` that reads
-FE_DC_STAT after the stream against the model's estimate. The AGC cases leave every
+FE_DC_STAT after the stream against the model's estimate. The cases with tuner DC at a whole
+carrier and those half a carrier off with 40 data symbols also hold FE_DC_STAT within 2
+front-end LSBs per part of 8 times the tuner DC, and so does the automatic case, whose
+estimate comes from that bound alone. The AGC cases leave every
 register at its reset value except CTRL, WINDOW_START, KMIN and KMAX, and their complex
 input RMS is given in input LSBs (512 meets the target at the preset gain). The tests are
 listed in the following table with what they require besides bit-exact cells.
@@ -712,6 +715,10 @@ _down                           with 40 data symbols and tuner DC of (6, -2) and
                                 Every data symbol from symbol 16 on at 45 dB
 top_dc_pilot_echo               The case of top_dc_pilot_q2 with an echo of -10 dB at 5
                                 samples and 60 degrees. Every data symbol at 45 dB
+top_dc_sp_hold                  Manual, GI 1/64, 28 data symbols, WINDOW_START 5400, so that
+                                the centre carrier 7104 is a scattered pilot every fourth
+                                symbol and a data cell in between. Tuner DC of (6, -2) LSBs.
+                                Every data symbol at 45 dB
 top_dc_pilot_auto               Automatic at the register reset values, two data symbols, a
                                 preamble and 40 data symbols, WINDOW_START that of
                                 top_dc_pilot_q2 plus 3 with the signal 3 carriers high, which
@@ -720,6 +727,10 @@ top_dc_pilot_auto               Automatic at the register reset values, two data
                                 outlier rule does not catch. GUARD and LOCK without TIMEOUT or
                                 LOCK_LOST, the first valid cell within 24 symbols and every
                                 symbol at 45 dB
+top_dc_pilot_2d                 The case of top_dc_pilot_q2 in two-dimensional mode. Every
+                                data symbol at 45 dB
+top_dc_half_carrier_dc_2d       The case of top_dc_half_carrier_dc_up in two-dimensional mode.
+                                Every data symbol from symbol 16 on at 45 dB
 top_reset_agc_rms256, _rms362   Automatic, 4096-QAM, frames of 12 data symbols, a few carriers
                                 off, input RMS 256 and 362 LSBs. GUARD and LOCK without
                                 TIMEOUT or LOCK_LOST, the first valid cell within 24 symbols

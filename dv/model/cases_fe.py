@@ -14,14 +14,17 @@ PRESET_LOOPS = {"iq_override": 1, "agc_override": 1}
 DC_PILOT_BLOCKS = (2, 6, 10, 14, 18, 22, 26, 30)
 TUNER_DC = ((6, -2), (3, -6))
 
+# FE_DC_STAT at the end of a case against 8 times the tuner DC, front-end LSBs per part
+DC_BOUND = 2
+
 
 # -----------------------------------------------------------------------------
 # Cases
 # -----------------------------------------------------------------------------
-def _manual_cfg(window_start, gi128=False):
+def _manual_cfg(window_start, gi128=False, est_2d=False):
     return {"bw6": False, "gi128": gi128, "window_start": window_start,
             "kmin": window_start, "kmax": window_start + c2.KL1 - 1, "notches": [],
-            "rc_enable": False, "qam": 4096, "man_lmod": 0}
+            "rc_enable": False, "qam": 4096, "man_lmod": 0, "est_2d": est_2d}
 
 
 def dc_pilot_window(block):
@@ -36,7 +39,7 @@ def dc_pilot_cases(blocks=DC_PILOT_BLOCKS):
             "name": "dc_pilot_q%d_gi64" % block, "seed": 3600 + block, "kinds": "D" * 28,
             "lead_in": 2.0, "release": 2, "cfg": _manual_cfg(dc_pilot_window(block)),
             "chan": {"dc": list(TUNER_DC[index % 2])}, "registers": dict(PRESET_LOOPS),
-            "read_dc": True})
+            "read_dc": True, "dc_bound": DC_BOUND})
     return cases
 
 
@@ -65,8 +68,22 @@ def half_carrier_dc_cases():
                       "kinds": "D" * 40, "lead_in": 3.0, "release": 2,
                       "cfg": _manual_cfg(window_start, gi128=True),
                       "chan": {"cfo": cfo, "dc": list(TUNER_DC[index])},
-                      "registers": dict(PRESET_LOOPS), "read_dc": True})
+                      "registers": dict(PRESET_LOOPS), "read_dc": True, "dc_bound": DC_BOUND})
     return cases
+
+
+def held_2d_cases():
+    """Two-dimensional mode: continual pilot 96 at 0 Hz, and half a carrier off, with tuner DC."""
+    window_start, cfo = HALF_CARRIER["up"]
+    return [
+        {"name": "dc_pilot_2d_gi64", "seed": 3659, "kinds": "D" * 28, "lead_in": 2.0,
+         "release": 2, "cfg": _manual_cfg(dc_pilot_window(DC_PILOT_BLOCKS[0]), est_2d=True),
+         "chan": {"dc": list(TUNER_DC[0])}, "registers": dict(PRESET_LOOPS), "read_dc": True,
+         "dc_bound": DC_BOUND},
+        {"name": "dc_half_carrier_dc_2d_gi128", "seed": 3660, "kinds": "D" * 40,
+         "lead_in": 3.0, "release": 2, "cfg": _manual_cfg(window_start, gi128=True, est_2d=True),
+         "chan": {"cfo": cfo, "dc": list(TUNER_DC[0])}, "registers": dict(PRESET_LOOPS),
+         "read_dc": True}]
 
 
 def held_echo_case():
@@ -74,7 +91,15 @@ def held_echo_case():
     return {"name": "dc_pilot_echo_gi64", "seed": 3656, "kinds": "D" * 28, "lead_in": 2.0,
             "release": 2, "cfg": _manual_cfg(dc_pilot_window(DC_PILOT_BLOCKS[0])),
             "chan": {"dc": list(TUNER_DC[0]), "echoes": [[5.0, -10.0, 60.0]]},
-            "registers": dict(PRESET_LOOPS), "read_dc": True}
+            "registers": dict(PRESET_LOOPS), "read_dc": True, "dc_bound": DC_BOUND}
+
+
+def held_sp_case():
+    """Tuner DC with a scattered pilot at 0 Hz every fourth symbol, data cells between."""
+    return {"name": "dc_sp_hold_gi64", "seed": 3658, "kinds": "D" * 28, "lead_in": 2.0,
+            "release": 2, "cfg": _manual_cfg(37 * 192 - c2.KL1 // 2),
+            "chan": {"dc": list(TUNER_DC[0])}, "registers": dict(PRESET_LOOPS),
+            "read_dc": True, "dc_bound": DC_BOUND}
 
 
 def held_auto_case():
@@ -87,7 +112,7 @@ def held_auto_case():
     return {"name": "dc_pilot_auto", "seed": 3657, "kinds": "DD" + "P" + "D" * 40,
             "lead_in": 1500.0, "cfg": cases_reset._cfg(window_start, margin=400),
             "auto": True, "release": 2, "at_reset": True,
-            "chan": {"cfo": 3.0, "dc": [4, 1]}}
+            "chan": {"cfo": 3.0, "dc": [4, 1]}, "dc_bound": DC_BOUND}
 
 
 # Complex input RMS in LSBs and carrier offset. The reset gain meets the AGC target at 512.
@@ -110,4 +135,5 @@ def agc_level_cases():
 
 def case_list():
     return (dc_pilot_cases() + half_carrier_cases() + half_carrier_dc_cases()
-            + [held_echo_case(), held_auto_case()] + agc_level_cases())
+            + held_2d_cases() + [held_echo_case(), held_sp_case(), held_auto_case()]
+            + agc_level_cases())
