@@ -45,9 +45,8 @@ def held_cell(cfg, carrier):
 class BackEnd:
     """Estimator, equalizer and formatter, fed one released symbol at a time.
 
-    In frequency-only mode every symbol is estimated as it is released, so its DC
-    report can reach the front end. The two-dimensional back end takes the symbols
-    at the end and reports nothing.
+    Every symbol is estimated as soon as the estimator can take it, so the DC
+    reports of its held pilot reach the front end in time.
     """
 
     def __init__(self, cfg, equalize=True):
@@ -55,11 +54,26 @@ class BackEnd:
         self.equalize = equalize
         self.two_d = bool(cfg.get("est_2d")) and equalize
         self.estimator = bt_est.Estimator(cfg)
+        self.timeline = bt_est2d.Timeline(cfg) if self.two_d else None
+        self.order = []
+
+    def _own_pilot(self, entry):
+        """The held carrier carries the symbol's own scattered pilot."""
+        desc = entry["desc"]
+        cell = entry.get("held_cell")
+        if desc["preamble"] or cell is None:
+            return False
+        dx = c2.dx_of(desc["gi128"])
+        carrier = cell + self.cfg["window_start"] - c2.SPAN_MARGIN
+        return (carrier - dx * (desc["lidx"] % c2.DY)) % (c2.DY * dx) == 0
 
     def symbol(self, entry):
-        """Fields of one released symbol entry; returns its DC report or None."""
+        """Takes one released symbol entry; returns the DC reports (seq, report) made now."""
         if self.two_d:
-            return None
+            out = self.timeline.arrive(entry)
+            self.order.extend(out)
+            return [(sym["seq"], sym["est"]["dc_report"]) for sym in out
+                    if sym["est"].get("dc_report") is not None and self._own_pilot(sym)]
         desc = entry["desc"]
         pre = desc["preamble"]
         if pre:
@@ -68,18 +82,19 @@ class BackEnd:
             cls, sign = bt_pilot.class_stream(self.cfg, desc["lidx"] % c2.DY, desc["gi128"],
                                               desc["rc_enable"])
         if not (self.equalize or pre):
-            return None
+            return []
         span_r, span_i = bt_fft.span(*entry["mant"])
         est = self.estimator.symbol(desc, span_r, span_i, cls, sign,
                                     held=entry.get("held_cell"))
         entry["est"] = est
         entry["cls"] = est["cls"]
         entry["i"], entry["q"], entry["weight"] = bt_eq.symbol(est, desc)
-        return est.get("dc_report")
+        report = est.get("dc_report")
+        return [] if report is None else [(entry["seq"], report)]
 
     def finish(self, released):
         if self.two_d:
-            return bt_est2d.back_end(released, self.cfg)
+            return bt_est2d.close(released, self.order, self.timeline, self.cfg)
         ready = [sym for sym in released if "i" in sym]
         return bt_fmt.beats(ready, self.cfg["window_start"])
 
@@ -131,9 +146,8 @@ def run_manual(in_i, in_q, cfg, n_symbols, equalize=True, status=None):
                  "comb": result["comb"],
                  "held_cell": held_cell(cfg, fe.held_carrier_at(end - 1))}
         symbols.append(entry)
-        report = back.symbol(entry)
-        if report is not None:
-            fe.dc_report(place["seq"], *report)
+        for seq, report in back.symbol(entry):
+            fe.dc_report(seq, *report)
     if len(symbols) < n_symbols:
         raise RuntimeError("stimulus holds %d symbols, %d asked" % (len(symbols), n_symbols))
 

@@ -315,6 +315,11 @@ def back_end(released, cfg, equalize=True):
     order = []
     for entry in released:
         order.extend(timeline.arrive(entry))
+    return close(released, order, timeline, cfg)
+
+
+def close(released, order, timeline, cfg):
+    """Idle flush after the last symbol and the beats of the symbols in output order."""
     order.extend(timeline.end())
     for entry in released:
         entry.pop("class_stream", None)

@@ -25,7 +25,8 @@ NOMINAL_STEP = {False: 1 << 29, True: 715827883}
 DC_MEAN_SHIFT = 10                   # mean M gains 2^-14 per sample
 DC_REPORT_POWER_MIN = 1 << 22
 DC_RATIO_MAX = (1 << 19) - 1
-DC_REPORT_LAG = 4                    # report of symbol s applied at the boundary of s + 4
+DC_REPORT_LAG = {False: 4, True: 8}  # report of symbol s applied at the boundary of s + lag
+DC_REPORT_SHIFT = {False: 8, True: 9}
 ACC_MIN = -(1 << 39)
 ACC_MAX = (1 << 39) - 1
 
@@ -168,11 +169,11 @@ class DcLoop:
         return (self.mean >> 24) - self.estimate()
 
 
-def report_update(loops, ratio):
+def report_update(loops, ratio, shift=DC_REPORT_SHIFT[False]):
     """(Delta_I, Delta_Q) of a ratio applied before the next sample of the two parts."""
     d_i, d_q = loops[0].difference(), loops[1].difference()
     q_i, q_q = ratio
-    return (d_i * q_i - d_q * q_q) >> 8, (d_i * q_q + d_q * q_i) >> 8
+    return (d_i * q_i - d_q * q_q) >> shift, (d_i * q_q + d_q * q_i) >> shift
 
 
 def dc_removal(u, cfg, value, held=False):
@@ -390,6 +391,9 @@ class Stream:
         self.agc = Agc(cfg)
 
         # DC reports: ratios waiting by symbol, and ratios due at an input sample
+        two_d = bool(cfg.get("est_2d"))
+        self.report_lag = DC_REPORT_LAG[two_d]
+        self.report_shift = DC_REPORT_SHIFT[two_d]
         self.ratios = {}
         self.dc_due = {}
         self.last_boundary = None
@@ -461,7 +465,7 @@ class Stream:
             return
         late = (self.last_boundary is not None and
                 ((self.last_boundary - seq) & 0xFFFF) < 0x8000 and
-                ((self.last_boundary - seq) & 0xFFFF) >= DC_REPORT_LAG)
+                ((self.last_boundary - seq) & 0xFFFF) >= self.report_lag)
         if late or len(self.ratios) >= 2:
             self.dc_dropped.append(seq)
             return
@@ -470,7 +474,7 @@ class Stream:
     def dc_boundary(self, seq, first_input):
         """Boundary of symbol seq reported, J = first_input: a waiting ratio becomes due."""
         self.last_boundary = seq & 0xFFFF
-        owner = (seq - DC_REPORT_LAG) & 0xFFFF
+        owner = (seq - self.report_lag) & 0xFFFF
         if owner not in self.ratios:
             return
         ratio = self.ratios.pop(owner)
@@ -500,7 +504,7 @@ class Stream:
             held = dc_hold(self.word, self.bw6, self.window_start)
             delta = (None, None)
             if j in self.dc_due:
-                delta = report_update(self.dc, self.dc_due.pop(j))
+                delta = report_update(self.dc, self.dc_due.pop(j), self.report_shift)
             a_i = self.dc[0].run(self.u_i[j:stop], held, delta[0])
             a_q = self.dc[1].run(self.u_q[j:stop], held, delta[1])
             c_i, c_q = self.iq.run(a_i, a_q)

@@ -363,9 +363,8 @@ class Run:
             chain.released.append(record)
             last = bt_ts.window_end(place) - 1
             record["held_cell"] = bt_chain.held_cell(cfg, self.fe.held_carrier_at(last))
-            dc_report = chain.back.symbol(record)
-            if dc_report is not None:
-                self.fe.dc_report(seq, *dc_report)
+            for owner, report in chain.back.symbol(record):
+                self.fe.dc_report(owner, *report)
 
         # loops, and the post of every decision for b_(s+2)
         if self.last_placed is None or self.last_placed["seq"] != ((seq + 1) & 0xFFFF):
