@@ -67,12 +67,18 @@ class BackEnd:
         carrier = cell + self.cfg["window_start"] - c2.SPAN_MARGIN
         return (carrier - dx * (desc["lidx"] % c2.DY)) % (c2.DY * dx) == 0
 
+    @staticmethod
+    def _report(sym):
+        """(seq, (T_I, T_Q, V_I, V_Q, continual)) of a symbol's held pilot."""
+        continual = int(sym["cls"][sym["held_cell"]]) == c2.CLS_CP
+        return sym["seq"], sym["est"]["dc_report"] + (continual,)
+
     def symbol(self, entry):
         """Takes one released symbol entry; returns the DC reports (seq, report) made now."""
         if self.two_d:
             out = self.timeline.arrive(entry)
             self.order.extend(out)
-            return [(sym["seq"], sym["est"]["dc_report"]) for sym in out
+            return [self._report(sym) for sym in out
                     if sym["est"].get("dc_report") is not None and self._own_pilot(sym)]
         desc = entry["desc"]
         pre = desc["preamble"]
@@ -89,8 +95,7 @@ class BackEnd:
         entry["est"] = est
         entry["cls"] = est["cls"]
         entry["i"], entry["q"], entry["weight"] = bt_eq.symbol(est, desc)
-        report = est.get("dc_report")
-        return [] if report is None else [(entry["seq"], report)]
+        return [] if est.get("dc_report") is None else [self._report(entry)]
 
     def finish(self, released):
         if self.two_d:

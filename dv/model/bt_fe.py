@@ -103,15 +103,19 @@ def dc_hold(word, bw6, window_start):
     return held_carrier(word, bw6, window_start) is not None
 
 
-def dc_ratio(t_i, t_q, v_i, v_q):
-    """Ratio q of one DC report, None when the report is dropped for a small entry."""
+def dc_ratio(t_i, t_q, v_i, v_q, continual=True):
+    """Ratio q of one DC report, None when the report is dropped for a small reference.
+
+    The reference is T for a continual pilot and r + V/4 for a scattered pilot only.
+    """
     r_i = t_i - v_i
     r_q = t_q - v_q
-    power = t_i * t_i + t_q * t_q
+    ref_i, ref_q = (t_i, t_q) if continual else (r_i + (v_i >> 2), r_q + (v_q >> 2))
+    power = ref_i * ref_i + ref_q * ref_q
     if power < DC_REPORT_POWER_MIN:
         return None
     ratio = []
-    for z in (r_i * t_i + r_q * t_q, r_q * t_i - r_i * t_q):
+    for z in (r_i * ref_i + r_q * ref_q, r_q * ref_i - r_i * ref_q):
         size = min(DC_RATIO_MAX, (abs(z) << 16) // power)
         ratio.append(size if z >= 0 else -size)
     return tuple(ratio)
@@ -458,9 +462,9 @@ class Stream:
         """k_h of the word in use for the base of output n, None when not held."""
         return held_carrier(self.word_at(self.base(n)), self.bw6, self.window_start)
 
-    def dc_report(self, seq, t_i, t_q, v_i, v_q):
+    def dc_report(self, seq, t_i, t_q, v_i, v_q, continual=True):
         """Report of the held pilot of symbol seq: its ratio waits for its boundary."""
-        ratio = dc_ratio(t_i, t_q, v_i, v_q)
+        ratio = dc_ratio(t_i, t_q, v_i, v_q, continual)
         if ratio is None:
             return
         late = (self.last_boundary is not None and
