@@ -22,11 +22,18 @@ NCO_LEAD = 16
 # -----------------------------------------------------------------------------
 # One framed symbol through the FFT and the probe pass
 # -----------------------------------------------------------------------------
-def probe(sym_i, sym_q, cfg, cps, cp_signs, gi128):
+def loop_pilots(cps, cp_signs, cell):
+    """CP list of the loop's pass: the held cell is left out unless it opens or closes it."""
+    keep = [n for n, span in enumerate(cps)
+            if cell is None or int(span) != cell or n in (0, len(cps) - 1)]
+    return [int(cps[n]) for n in keep], [int(cp_signs[n]) for n in keep]
+
+
+def probe(sym_i, sym_q, cfg, cps, cp_signs, gi128, held=None):
     mant_r, mant_i, exponent, _ = bt_fft.transform(sym_i, sym_q)
     pre, _, _ = bt_acq.preamble_vote(mant_r, mant_i, cps, cfg["preamble_threshold"])
     comb = None if pre else bt_acq.comb_check(mant_r, mant_i, cfg, gi128)[0]
-    beats = bt_loop.pass_beats(mant_r, mant_i, cps, cp_signs)
+    beats = bt_loop.pass_beats(mant_r, mant_i, *loop_pilots(cps, cp_signs, held))
     return {"mant": (mant_r, mant_i), "exponent": exponent, "preamble": pre, "comb": comb,
             "cp_beats": beats, "cpe": bt_loop.cpe(beats)}
 
@@ -141,7 +148,8 @@ def run_manual(in_i, in_q, cfg, n_symbols, equalize=True, status=None):
             break
         sym_i = fe.o_i[place["useful"]:end]
         sym_q = fe.o_q[place["useful"]:end]
-        result = probe(sym_i, sym_q, cfg, cps, cp_signs, cfg["gi128"])
+        held = held_cell(cfg, fe.held_carrier_at(end - 1))
+        result = probe(sym_i, sym_q, cfg, cps, cp_signs, cfg["gi128"], held)
         pre = result["preamble"]
         desc = descs.release(place["seq"], pre, cfg["rc_enable"], cfg["gi128"],
                              result["exponent"], cpe=result["cpe"] or 0, woff=place["woff"],
@@ -149,7 +157,7 @@ def run_manual(in_i, in_q, cfg, n_symbols, equalize=True, status=None):
         entry = {"seq": place["seq"], "preamble": pre, "desc": desc,
                  "exponent": result["exponent"], "mant": result["mant"],
                  "comb": result["comb"],
-                 "held_cell": held_cell(cfg, fe.held_carrier_at(end - 1))}
+                 "held_cell": held}
         symbols.append(entry)
         for seq, report in back.symbol(entry):
             fe.dc_report(seq, *report)

@@ -79,23 +79,26 @@ def _sat_int(x, width):
 # -----------------------------------------------------------------------------
 # Stages
 # -----------------------------------------------------------------------------
-def held_carrier(word, bw6, window_start):
-    """k_h when samples advanced with NCO word 'word' are held, else None."""
+def hold_terms(word, bw6, window_start):
+    """(k_h or None, E): the held carrier of samples advanced with NCO word 'word', and
+    whether its phase returns in every symbol."""
     word = _signed_word(word)
     offset = (word * 87381) >> 16 if bw6 else word
     centre = window_start + c2.KL1 // 2
     e = (offset - 2048 * centre) % (1 << 18)
     above = (centre - (offset >> 11)) % (1 << 20)
     below = (centre - ((offset + 2047) >> 11)) % (1 << 20)
-    if above % 12 and below % 12:
-        return None
-    carrier = below if above % 12 else above
-    for step in ((130 * e) % (1 << 18), (129 * e) % (1 << 18)):
-        if step < 16384 or step > 245760:
-            return carrier
-        if step % 65536 < 4096 or step % 65536 > 61440:
-            return carrier
-    return None
+    steps = ((130 * e) % (1 << 18), (129 * e) % (1 << 18))
+    every = any(step < 16384 or step > 245760 for step in steps)
+    fourth = any(step % 65536 < 4096 or step % 65536 > 61440 for step in steps)
+    if (above % 12 and below % 12) or not (every or fourth):
+        return None, every
+    return (below if above % 12 else above), every
+
+
+def held_carrier(word, bw6, window_start):
+    """k_h when samples advanced with NCO word 'word' are held, else None."""
+    return hold_terms(word, bw6, window_start)[0]
 
 
 def dc_hold(word, bw6, window_start):
@@ -400,6 +403,7 @@ class Stream:
         self.report_shift = DC_REPORT_SHIFT[two_d]
         self.ratios = {}
         self.dc_due = {}
+        self.continual = False
         self.last_boundary = None
         self.dc_dropped = []
 
@@ -467,6 +471,7 @@ class Stream:
         ratio = dc_ratio(t_i, t_q, v_i, v_q, continual)
         if ratio is None:
             return
+        ratio = (ratio, continual)
         late = (self.last_boundary is not None and
                 ((self.last_boundary - seq) & 0xFFFF) < 0x8000 and
                 ((self.last_boundary - seq) & 0xFFFF) >= self.report_lag)
@@ -505,10 +510,13 @@ class Stream:
                 self.history.append((j, self.word))
             later = [k for k in list(self.words) + list(self.dc_due) if j < k < end]
             stop = min(later) if later else end
-            held = dc_hold(self.word, self.bw6, self.window_start)
+            # a continual pilot that returns only every fourth symbol leaves the loop running
             delta = (None, None)
             if j in self.dc_due:
-                delta = report_update(self.dc, self.dc_due.pop(j), self.report_shift)
+                ratio, self.continual = self.dc_due.pop(j)
+                delta = report_update(self.dc, ratio, self.report_shift)
+            carrier, every = hold_terms(self.word, self.bw6, self.window_start)
+            held = carrier is not None and not (self.continual and not every)
             a_i = self.dc[0].run(self.u_i[j:stop], held, delta[0])
             a_q = self.dc[1].run(self.u_q[j:stop], held, delta[1])
             c_i, c_q = self.iq.run(a_i, a_q)

@@ -315,7 +315,9 @@ class Run:
         mant_r, mant_i, exponent, _ = bt_fft.transform(sym_i, sym_q)
         pre, _, _ = bt_acq.preamble_vote(mant_r, mant_i, chain.cps, cfg["preamble_threshold"])
         comb = None if pre else bt_acq.comb_check(mant_r, mant_i, cfg, gi128)[0]
-        pilots = bt_loop.measure(mant_r, mant_i, chain.cps, chain.cp_signs, place["woff"],
+        held_at = bt_chain.held_cell(cfg, self.fe.held_carrier_at(bt_ts.window_end(place) - 1))
+        loop_cps, loop_signs = bt_chain.loop_pilots(chain.cps, chain.cp_signs, held_at)
+        pilots = bt_loop.measure(mant_r, mant_i, loop_cps, loop_signs, place["woff"],
                                  self.loops.frame_woff, self.loops.frame_pilots)
 
         # integer offset search
@@ -361,8 +363,7 @@ class Run:
             self.judge(record, report, gi128)
         if released:
             chain.released.append(record)
-            last = bt_ts.window_end(place) - 1
-            record["held_cell"] = bt_chain.held_cell(cfg, self.fe.held_carrier_at(last))
+            record["held_cell"] = held_at
             for owner, report in chain.back.symbol(record):
                 self.fe.dc_report(owner, *report)
 

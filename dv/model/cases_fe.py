@@ -94,6 +94,14 @@ def held_echo_case():
             "registers": dict(PRESET_LOOPS), "read_dc": True, "dc_bound": DC_BOUND}
 
 
+def held_fourth_case():
+    """Tuner DC with continual pilot 5088 at 0 Hz, whose phase returns every fourth symbol."""
+    return {"name": "dc_pilot_fourth_gi64", "seed": 3661, "kinds": "D" * 28, "lead_in": 2.0,
+            "release": 2, "cfg": _manual_cfg(5088 - c2.KL1 // 2),
+            "chan": {"dc": list(TUNER_DC[0])}, "registers": dict(PRESET_LOOPS),
+            "read_dc": True, "dc_bound": DC_BOUND}
+
+
 def held_sp_case():
     """Tuner DC with a scattered pilot at 0 Hz every fourth symbol, data cells between."""
     return {"name": "dc_sp_hold_gi64", "seed": 3658, "kinds": "D" * 28, "lead_in": 2.0,
@@ -135,5 +143,6 @@ def agc_level_cases():
 
 def case_list():
     return (dc_pilot_cases() + half_carrier_cases() + half_carrier_dc_cases()
-            + held_2d_cases() + [held_echo_case(), held_sp_case(), held_auto_case()]
+            + held_2d_cases()
+            + [held_echo_case(), held_fourth_case(), held_sp_case(), held_auto_case()]
             + agc_level_cases())
