@@ -715,6 +715,10 @@ _down                           with 40 data symbols and tuner DC of (6, -2) and
                                 Every data symbol from symbol 16 on at 45 dB
 top_dc_pilot_echo               The case of top_dc_pilot_q2 with an echo of -10 dB at 5
                                 samples and 60 degrees. Every data symbol at 45 dB
+top_dc_pilot_fourth             Manual, GI 1/64, 28 data symbols, WINDOW_START 3384, so that
+                                the centre carrier is continual pilot 5088 on the grid, whose
+                                phase returns every fourth symbol only. Tuner DC of (6, -2)
+                                LSBs. Every data symbol at 45 dB
 top_dc_sp_hold                  Manual, GI 1/64, 28 data symbols, WINDOW_START 5400, so that
                                 the centre carrier 7104 is a scattered pilot every fourth
                                 symbol and a data cell in between. Tuner DC of (6, -2) LSBs.
