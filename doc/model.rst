@@ -235,9 +235,10 @@ The following table gives the state of each stage.
 ================ ==============================================================
 Stage            State
 ================ ==============================================================
-Front end        DC, IQ and AGC loops with the DC hold of the word in use, NCO,
-                 Farrow, and in automatic mode the word, step and position-step
-                 loads at boundaries and the restart at input J_r
+Front end        DC, IQ and AGC loops with the DC hold of the word in use and the
+                 DC reports of the held pilot, NCO, Farrow, and in automatic mode
+                 the word, step and position-step loads at boundaries and the
+                 restart at input J_r
 Time sync        Correlator, window peaks from window 1 on, guard decision,
                  timing average, status, manual framing, and in automatic mode
                  the framing start, the back-off and slips
@@ -255,7 +256,7 @@ Tracking loop    Raw and framed CPE and slopes in the frame of the last slope
                  position steps of jump updates, posts, slips
 Sequencer        State walk, timeouts, lock detectors, restart
 Estimator        Complete in both modes: margins, span-end prediction, pilot
-                 outliers, noise variance with the span-end residual rule and
+                 outliers and the held pilot, noise variance with the span-end residual rule and
                  the fall scaling of the group states, symbol timeline, time
                  interpolation and the filter class from the measured spread
 Equalizer        Complete for data and preamble cells
@@ -266,7 +267,11 @@ The manual chain (``bt_chain``) runs with the loops open and the window offset 0
 automatic chain (``bt_seq``) runs the acquisition, the loops and the sequencer from the
 first input sample and starts a fresh run at every restart, as the front end does. The
 release waits 32 clocks for the CPE as the top level is built, so every descriptor
-carries the CPE of its own symbol, preambles included.
+carries the CPE of its own symbol, preambles included. In frequency-only mode both chains
+estimate each symbol as soon as it is released, and the front end applies the DC report
+of its held pilot at the boundary four symbols later. The manual chain then runs the front
+end to the end of the input, so the DC estimate that ``FE_DC_STAT`` shows after the stream
+is known.
 
 Each probed symbol of the automatic chain gets one outcome of the release and drop table
 in the automatic acquisition section: ``unjudged`` before F, ``held`` from F to R - 1,
@@ -295,6 +300,9 @@ regs.txt         Register script: ``W addr data``, ``R addr expected mask``, ``#
 tx_cells.txt     Every data cell that must leave, in output order: ``seq k re im`` of the
                  sent unit-power cell, with five decimals
 expected.txt     Bit-true output beats: ``tdata tuser tlast``, TDATA and TUSER in hex
+final_regs.txt   Reads after the stream, where the case has them: ``R`` lines and
+                 ``RN addr expected tolerance``, which holds each signed 16-bit half of
+                 the read within the tolerance of that of the expected value
 meta.json        Parameters, cells per symbol, MER figures, register values, seed
 ================ ==========================================================================
 
@@ -680,10 +688,13 @@ top_reset_spoiled_cps, _2d      Automatic, two data symbols, a preamble and 40 d
 Front-end cases
 ~~~~~~~~~~~~~~~
 
-The cases of ``cases_fe.py`` cover the DC hold and the first AGC gear. The manual ones run
+The cases of ``cases_fe.py`` cover the DC hold with its reports and the first AGC gear. The manual ones run
 with FE_CTRL 0x000CCC28, which leaves the DC loop as after reset and the IQ and AGC loops
 at their presets, and FE_DC at 0. Each of them plays a ``final_regs.txt`` that reads
-FE_DC_STAT after the stream against the model's estimate. The AGC cases leave every
+FE_DC_STAT after the stream against the model's estimate. The cases with tuner DC at a whole
+carrier and those half a carrier off with 40 data symbols also hold FE_DC_STAT within 2
+front-end LSBs per part of 8 times the tuner DC, and so does the automatic case, whose
+estimate comes from that bound alone. The AGC cases leave every
 register at its reset value except CTRL, WINDOW_START, KMIN and KMAX, and their complex
 input RMS is given in input LSBs (512 meets the target at the preset gain). The tests are
 listed in the following table with what they require besides bit-exact cells.
@@ -699,6 +710,31 @@ top_dc_half_carrier_up, _down   Manual, GI 1/128, MAN_TIMING 31, 28 data symbols
                                 WINDOW_START 99864 with the signal +0.5 carrier and MAN_NCO
                                 1024, and WINDOW_START 100631 with -0.5 carrier and MAN_NCO
                                 -1024. Every data symbol at 45 dB
+top_dc_half_carrier_dc_up,      The windows and offsets of top_dc_half_carrier_up and _down
+_down                           with 40 data symbols and tuner DC of (6, -2) and (3, -6) LSBs.
+                                Every data symbol from symbol 16 on at 45 dB
+top_dc_pilot_echo               The case of top_dc_pilot_q2 with an echo of -10 dB at 5
+                                samples and 60 degrees. Every data symbol at 45 dB
+top_dc_pilot_fourth             Manual, GI 1/64, 28 data symbols, WINDOW_START 3384, so that
+                                the centre carrier is continual pilot 5088 on the grid, whose
+                                phase returns every fourth symbol only. Tuner DC of (6, -2)
+                                LSBs. Every data symbol at 45 dB
+top_dc_sp_hold                  Manual, GI 1/64, 28 data symbols, WINDOW_START 5400, so that
+                                the centre carrier 7104 is a scattered pilot every fourth
+                                symbol and a data cell in between. Tuner DC of (6, -2) LSBs.
+                                Every data symbol at 45 dB
+top_dc_pilot_auto               Automatic at the register reset values, two data symbols, a
+                                preamble and 40 data symbols, WINDOW_START that of
+                                top_dc_pilot_q2 plus 3 with the signal 3 carriers high, which
+                                puts continual pilot 96 at tuner 0 Hz, and 400 carriers of
+                                signal past each window end. Tuner DC of (4, 1) LSBs, which the
+                                outlier rule does not catch. GUARD and LOCK without TIMEOUT or
+                                LOCK_LOST, the first valid cell within 24 symbols and every
+                                symbol at 45 dB
+top_dc_pilot_2d                 The case of top_dc_pilot_q2 in two-dimensional mode. Every
+                                data symbol at 45 dB
+top_dc_half_carrier_dc_2d       The case of top_dc_half_carrier_dc_up in two-dimensional mode.
+                                Every data symbol from symbol 16 on at 45 dB
 top_reset_agc_rms256, _rms362   Automatic, 4096-QAM, frames of 12 data symbols, a few carriers
                                 off, input RMS 256 and 362 LSBs. GUARD and LOCK without
                                 TIMEOUT or LOCK_LOST, the first valid cell within 24 symbols
