@@ -555,13 +555,14 @@ class Estimator:
             seq_i[slot] = sat(rnd(int(np.dot(table[t - 1], c_i)), PRED_FRAC), 18)
             seq_q[slot] = sat(rnd(int(np.dot(table[t - 1], c_q)), PRED_FRAC), 18)
 
-    def symbol(self, desc, y_i, y_q, cls, sign, pilot_grid=None, fclass=None):
+    def symbol(self, desc, y_i, y_q, cls, sign, pilot_grid=None, fclass=None, held=None):
         """One symbol's output fields over the span (dict of arrays).
 
         pilot_grid, for the two-dimensional mode: period (Dx), g0, the pilot values l_i, l_q
         (span arrays) that replace the symbol's own least-squares values at the positions
         listed in pilot_grid["at"], and g0_own, the grid phase of the symbol's own pilots.
-        fclass, when given, replaces the class of the configuration.
+        fclass, when given, replaces the class of the configuration. held is the held span
+        cell s_h or None, and the report of its pilot is the field dc_report (or None).
         """
         y_i = np.asarray(y_i, dtype=np.int64)
         y_q = np.asarray(y_q, dtype=np.int64)
@@ -583,9 +584,10 @@ class Estimator:
             l_q[at] = pilot_grid["l_q"][at]
         if fclass is None:
             fclass = filter_class(self.cfg)
-        return self.interpolate(desc, yd_i, yd_q, l_i, l_q, cls, period, g0, fclass, own)
+        return self.interpolate(desc, yd_i, yd_q, l_i, l_q, cls, period, g0, fclass, own, held)
 
-    def interpolate(self, desc, yd_i, yd_q, l_i, l_q, cls, period, g0, fclass, own=None):
+    def interpolate(self, desc, yd_i, yd_q, l_i, l_q, cls, period, g0, fclass, own=None,
+                    held=None):
         """Estimate, noise and grid of one derotated data symbol.
 
         yd_i, yd_q: the derotated cells, l_i, l_q: the pilot values over the span, read at
@@ -620,6 +622,7 @@ class Estimator:
         standing = set()
         grid_i = np.zeros(GRID_VALUES, dtype=np.int64)
         grid_q = np.zeros(GRID_VALUES, dtype=np.int64)
+        dc_report = []
 
         def centre_phase(x):
             return 16 * ((tau * (np.asarray(x, dtype=np.int64) - 1800)) % 4096)
@@ -707,7 +710,17 @@ class Estimator:
 
             # outlier rule on the continued sequence, before any prediction reads it
             forced = {VIRTUAL + n for n in screen_flags}
+            held_index = None
+            if held is not None and (held + g0) % period == 0 and \
+                    q_f <= (held + g0) // period <= q_l:
+                held_index = (held + g0) // period - (q_f - 8)
+            reported = held_index is not None and held_index >= OUTLIER_FIRST and len(inner) > 2
+            if reported:
+                forced.add(held_index)
+                entry = (int(seq_i[held_index]), int(seq_q[held_index]))
             marked = replace_outliers(seq_i, seq_q, len(inner), fclass, forced)
+            if reported:
+                dc_report.append(entry + (int(seq_i[held_index]), int(seq_q[held_index])))
             standing.update(int(x[j]) for j in marked)
 
             # span-end prediction replaces the continued virtual points
@@ -792,4 +805,4 @@ class Estimator:
 
         return {"i": yd_i, "q": yd_q, "h_i": h_i, "h_q": h_q, "nvar": nvar,
                 "nvar_exp": nvar_exp, "cls": np.asarray(cls), "grid_i": grid_i,
-                "grid_q": grid_q}
+                "grid_q": grid_q, "dc_report": dc_report[0] if dc_report else None}

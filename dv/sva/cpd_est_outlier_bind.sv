@@ -18,5 +18,6 @@ bind cpd_est_outlier cpd_est_outlier_chk u_outlier_chk (
     .eligible    (s4_entry.eligible),
     .stands_out  (stands_out),
     .screened    (s4_entry.screened),
+    .forced      (forced),
     .outlier     (outlier)
 );

@@ -14,7 +14,8 @@ module cpd_est_core
     input logic             [7:0] flushed,
     input logic                   two_d_last,
           cpd_est_if.src          out,
-          cpd_cir_if.est          cir
+          cpd_cir_if.est          cir,
+          cpd_dc_if.est           dc
 );
 
   localparam int unsigned REDUCE_MOD = DX_1_128 * DY;
@@ -197,6 +198,68 @@ module cpd_est_core
     end
   end
 
+  // ---------------------------------------------------------------------------
+  // Held pilot near tuner 0 Hz, as named when the symbol starts
+  // ---------------------------------------------------------------------------
+  // The held carrier modulo 96 tells whether it carries the symbol's own
+  // scattered pilot. It changes only with the NCO word, so a bit-serial
+  // remainder restarts whenever the carrier differs from the one reduced.
+  carrier_t                   held_offset;
+  carrier_t                   reduced_carrier;
+  logic     [BIT_COUNT_W-1:0] held_bit;
+  logic     [   REDUCE_W-1:0] held_rem;
+  logic     [   REDUCE_W-1:0] held_next;
+  logic                       held_reduced;
+  logic     [   REDUCE_W-1:0] held_rem_48;
+  logic     [   REDUCE_W-1:0] held_phase;
+  logic     [   REDUCE_W-1:0] own_phase;
+  logic                       own_pilot;
+  logic                       held_active;
+  span_t                      held_span;
+  logic                       report_enable;
+
+  assign held_offset = dc.held_carrier - first_carrier;
+  assign held_next   = {held_rem[REDUCE_W-2:0], reduced_carrier[held_bit]};
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || dc.held_carrier != reduced_carrier) begin
+      reduced_carrier <= dc.held_carrier;
+      held_bit        <= BIT_COUNT_W'(CARRIER_W - 1);
+      held_rem        <= '0;
+      held_reduced    <= 1'b0;
+    end else if (!held_reduced) begin
+      held_rem <= (held_next >= REDUCE_W'(REDUCE_MOD)) ? held_next - REDUCE_W'(REDUCE_MOD) :
+                  held_next;
+      if (held_bit == '0) begin
+        held_reduced <= 1'b1;
+      end else begin
+        held_bit <= held_bit - 1'b1;
+      end
+    end
+  end
+
+  // (k_h - Dx (l mod 4)) mod (Dx Dy) = 0
+  assign held_rem_48 = (held_rem >= REDUCE_W'(48)) ? held_rem - REDUCE_W'(48) : held_rem;
+  assign held_phase  = held.desc.gi128 ? held_rem : held_rem_48;
+  assign own_phase   = REDUCE_W'(pilot_offset);
+  assign own_pilot   = held_reduced && held_phase == own_phase;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      held_active   <= 1'b0;
+      report_enable <= 1'b0;
+    end else if (symbol_start) begin
+      held_active   <= dc.held && held_offset < CARRIER_W'(SPAN_CELLS) && !held.desc.preamble;
+      report_enable <= !cfg_bus.cfg.est_2d || own_pilot;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (symbol_start) begin
+      held_span <= span_t'(held_offset);
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       kept_spread <= '0;
@@ -244,6 +307,17 @@ module cpd_est_core
   // Cells that arrive outside a symbol are dropped until the next first cell
   assign fire = rst_n && (state == ST_RUN) && held.valid && front_enable;
   assign held.ready = fire || (rst_n && state == ST_IDLE && held.valid && !held.first);
+
+  // The class of the held cell, taken as it passes
+  logic held_continual;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || symbol_start) begin
+      held_continual <= 1'b0;
+    end else if (fire && held_active && held.span == held_span) begin
+      held_continual <= held.cls == CLS_CP;
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // Status and events
@@ -335,10 +409,19 @@ module cpd_est_core
   logic                        tail_live;
   span_t                       tail_start;
 
+  logic     held_replaced;
+  complex_t held_raw;
+  complex_t held_fill;
+
   cpd_est_grid u_grid (
       .clk          (clk),
       .rst_n        (rst_n),
       .symbol_start (symbol_start),
+      .held_active  (held_active),
+      .held_span    (held_span),
+      .held_replaced(held_replaced),
+      .held_raw     (held_raw),
+      .held_fill    (held_fill),
       .step         (step),
       .tau          (tau),
       .fclass       (fclass),
@@ -366,6 +449,25 @@ module cpd_est_core
       .tail_live    (tail_live),
       .tail_start   (tail_start)
   );
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      dc.report_valid <= 1'b0;
+    end else begin
+      dc.report_valid <= held_replaced && report_enable;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (held_replaced) begin
+      dc.report_seq    <= desc.seq;
+      dc.report_raw_i  <= held_raw.i;
+      dc.report_raw_q  <= held_raw.q;
+      dc.report_fill_i <= held_fill.i;
+      dc.report_fill_q <= held_fill.q;
+      dc.report_continual <= held_continual;
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // Look-ahead line

@@ -14,8 +14,10 @@ module cpd_fe_dc_hold
     input logic                    bw6,
     input carrier_t                window_start,
 
-    output logic hold_valid,
-    output logic hold
+    output logic     hold_valid,
+    output logic     hold,
+    output logic     every,
+    output carrier_t carrier
 );
 
   // ---------------------------------------------------------------------------
@@ -127,6 +129,7 @@ module cpd_fe_dc_hold
 
   logic     step_valid;
   logic     returning;
+  logic     returning_every;
   carrier_t above;
   carrier_t below;
 
@@ -140,6 +143,7 @@ module cpd_fe_dc_hold
 
   always_ff @(posedge clk) begin
     if (offset_valid) begin
+      returning_every <= near(turn_64) || near(turn_32);
       returning <= near(
           turn_64
       ) || near4(
@@ -172,8 +176,17 @@ module cpd_fe_dc_hold
   end
 
   always_ff @(posedge clk) begin
-    if (step_valid) begin
+    if (!rst_n) begin
+      hold <= 1'b0;
+    end else if (step_valid) begin
       hold <= returning && (above_on_grid || below_on_grid);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (step_valid) begin
+      carrier <= above_on_grid ? above : below;
+      every   <= returning_every;
     end
   end
 
