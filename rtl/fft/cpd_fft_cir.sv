@@ -147,18 +147,31 @@ module cpd_fft_cir
     end
   end
 
-  // A new grid and an abandoned one can both be lost in the same clock
-  logic [CIR_SKIP_W:0] skip_sum;
+  // A new grid and an abandoned one can both be lost in the same clock. The
+  // saturated sums are formed from the count alone, so the late grid handshake
+  // only selects one of them.
+  logic                  skip_lost;
+  logic [CIR_SKIP_W:0]   skip_plus_one;
+  logic [CIR_SKIP_W:0]   skip_plus_two;
+  logic [CIR_SKIP_W-1:0] skip_one;
+  logic [CIR_SKIP_W-1:0] skip_two;
 
-  assign skip_sum = (CIR_SKIP_W + 1)'(skip_count) + (CIR_SKIP_W + 1)'(skip_new)
-                  + (CIR_SKIP_W + 1)'(abandon || load_error);
+  assign skip_lost     = abandon || load_error;
+  assign skip_plus_one = (CIR_SKIP_W + 1)'(skip_count) + (CIR_SKIP_W + 1)'(1);
+  assign skip_plus_two = (CIR_SKIP_W + 1)'(skip_count) + (CIR_SKIP_W + 1)'(2);
+  assign skip_one      = skip_plus_one[CIR_SKIP_W] ? SKIP_MAX : skip_plus_one[CIR_SKIP_W-1:0];
+  assign skip_two      = skip_plus_two[CIR_SKIP_W] ? SKIP_MAX : skip_plus_two[CIR_SKIP_W-1:0];
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       skip_count    <= '0;
       cir.cir_abort <= 1'b0;
     end else begin
-      skip_count    <= skip_sum[CIR_SKIP_W] ? SKIP_MAX : skip_sum[CIR_SKIP_W-1:0];
+      if (skip_new && skip_lost) begin
+        skip_count <= skip_two;
+      end else if (skip_new || skip_lost) begin
+        skip_count <= skip_one;
+      end
       cir.cir_abort <= abandon && state == CIR_STREAM;
     end
   end
