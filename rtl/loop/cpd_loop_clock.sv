@@ -67,8 +67,8 @@ module cpd_loop_clock
   localparam logic signed [TAU_W:0] TAU_MAX = (TAU_W + 1)'(2 ** (TAU_W - 1) - 1);
   localparam logic signed [TAU_W:0] TAU_MIN = -TAU_MAX - 1'sb1;
 
-  // The last two stages belong to the filters and the post
-  localparam int unsigned CLOCK_STAGES = TRACK_STAGES - 2;
+  // The last stage belongs to the post
+  localparam int unsigned CLOCK_STAGES = TRACK_STAGES - 1;
 
   // ---------------------------------------------------------------------------
   // Step sequence
@@ -616,18 +616,34 @@ module cpd_loop_clock
   // Jump value
   // ---------------------------------------------------------------------------
   localparam int unsigned JUMP_PRODUCT_W = ERROR_W + POSITION_GAIN_W + 1;
+  localparam int unsigned GAIN_LOW_W = POSITION_GAIN_W / 2;
+  localparam int unsigned GAIN_HIGH_W = POSITION_GAIN_W - GAIN_LOW_W;
 
   typedef logic signed [JUMP_PRODUCT_W-1:0] jump_product_t;
+  typedef logic signed [ERROR_W+GAIN_LOW_W:0] jump_low_t;
+  typedef logic signed [ERROR_W+GAIN_HIGH_W:0] jump_high_t;
 
-  jump_product_t jump_product;
+  logic          [POSITION_GAIN_W-1:0] position_gain;
+  jump_low_t                           jump_low;
+  jump_high_t                          jump_high;
+  jump_product_t                       jump_product;
 
-  // Slope units to input samples with STEP_FRAC fraction bits, rounded
+  assign position_gain = bw6 ? POSITION_GAIN_6M : POSITION_GAIN_8M;
+
+  // Slope units to input samples with STEP_FRAC fraction bits, rounded. The
+  // product is split at the middle of the gain and summed a clock later,
+  // because the post only takes the value in the last stage.
   always_ff @(posedge clk) begin
     if (stage[4]) begin
-      jump_product <= jump_product_t'(step_value)
-                    * jump_product_t'($signed({1'b0, bw6 ? POSITION_GAIN_6M : POSITION_GAIN_8M}));
+      jump_low  <= jump_low_t'(step_value)
+                 * jump_low_t'($signed({1'b0, position_gain[GAIN_LOW_W-1:0]}));
+      jump_high <= jump_high_t'(step_value)
+                 * jump_high_t'($signed({1'b0, position_gain[POSITION_GAIN_W-1:GAIN_LOW_W]}));
     end
     if (stage[5]) begin
+      jump_product <= (jump_product_t'(jump_high) <<< GAIN_LOW_W) + jump_product_t'(jump_low);
+    end
+    if (stage[6]) begin
       jump_value <= STEP_W'((jump_product + jump_product_t'(2 ** 7)) >>> 8);
     end
   end

@@ -221,7 +221,6 @@ module cpd_loop_cpe
   logic [ GROUP_W-1:0] scan_group;
   logic [ GROUP_W-1:0] last_group;
   logic [ COUNT_W-1:0] count_less;
-  logic [FACTOR_W-1:0] factor;
   logic [ BOUND_W-1:0] bound;
 
   assign count_less = count - 1'b1;
@@ -278,9 +277,18 @@ module cpd_loop_cpe
 
   // The count is final one clock after the last beat, and the products use
   // the factor two clocks later, so it is registered to keep the adder out of
-  // the multiplier path.
-  always_ff @(posedge clk) begin
-    factor <= count + FACTOR_W'(REJECT_RATIO - 1);
+  // the multiplier path. Each lane multiplier takes its own copy.
+  logic [FACTOR_W-1:0] lane_factor[LANES];
+
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_factor_lane
+    logic [FACTOR_W-1:0] copy;
+
+    (* keep *)
+    always_ff @(posedge clk) begin
+      copy <= count + FACTOR_W'(REJECT_RATIO - 1);
+    end
+
+    assign lane_factor[lane] = copy;
   end
 
   // Lane reads
@@ -379,7 +387,7 @@ module cpd_loop_cpe
       lane_live  <= read_live;
       lane_low   <= read_low;
       for (int lane = 0; lane < LANES; lane++) begin
-        lane_scaled[lane]  <= factor * read_power[lane];
+        lane_scaled[lane]  <= lane_factor[lane] * read_power[lane];
         lane_i[lane]       <= read_i[lane];
         lane_q[lane]       <= read_q[lane];
         lane_frame_i[lane] <= read_frame_i[lane];
