@@ -114,23 +114,34 @@ module cpd_loop_clock
     end
   end
 
+  // The window moves by its position rounded to whole samples, so the count
+  // is the number of odd multiples of B that twice the position passes. The
+  // multiples are registered with the position.
+  localparam int unsigned MULTIPLE_W = COARSE_B_W + $clog2(2 * WALK_MAX);
+
+  typedef logic [MULTIPLE_W-1:0] multiple_t;
+  typedef logic signed [WALK_W:0] walk_gap_t;
+
+  multiple_t span_multiple[WALK_MAX];
+
   always_ff @(posedge clk) begin
     if (stage[1]) begin
       run_inside <= (coarse_lead <= coarse_span) && (-coarse_lead <= coarse_span)
                  && ((pending_count == '0) || run_slope);
       walk_value <= coarse_lead + walk_t'(pending_count) * coarse_span;
+      for (int k = 0; k < WALK_MAX; k++) begin
+        span_multiple[k] <= multiple_t'(2 * k + 1) * multiple_t'(run_coarse_b);
+      end
     end
   end
 
-  // The window moves by its position rounded to whole samples, so the count
-  // is the number of odd multiples of B that twice the position passes.
   assign walk_twice = walk_value <<< 1;
 
   always_ff @(posedge clk) begin
     if (stage[2]) begin
       for (int k = 0; k < WALK_MAX; k++) begin
-        walk_beyond_late[k]  <= walk_twice < -(walk_t'(2 * k + 1) * coarse_span);
-        walk_beyond_early[k] <= walk_twice > walk_t'(2 * k + 1) * coarse_span;
+        walk_beyond_late[k]  <= walk_gap_t'(walk_twice) + walk_gap_t'(span_multiple[k]) < 0;
+        walk_beyond_early[k] <= walk_gap_t'(span_multiple[k]) - walk_gap_t'(walk_twice) < 0;
       end
     end
   end

@@ -148,7 +148,7 @@ module cpd_loop_cpe
       end
       if (store) begin
         count <= beat_first ? COUNT_W'(1) : count + 1'b1;
-        total <= (beat_first ? '0 : total) + TOTAL_W'(beat_power);
+        total <= (beat_first ? '0 : total) + TOTAL_W'(square_i) + TOTAL_W'(square_q);
       end
     end
   end
@@ -278,6 +278,9 @@ module cpd_loop_cpe
   // The count is final one clock after the last beat, and the products use
   // the factor two clocks later, so it is registered to keep the adder out of
   // the multiplier path. Each lane multiplier takes its own copy.
+  localparam int unsigned FACTOR_SPLIT = FACTOR_W / 2;
+  localparam int unsigned PARTIAL_W = POWER_W + FACTOR_W - FACTOR_SPLIT;
+
   logic [FACTOR_W-1:0] lane_factor[LANES];
 
   for (genvar lane = 0; lane < LANES; lane++) begin : g_factor_lane
@@ -344,32 +347,23 @@ module cpd_loop_cpe
 
 
   // Lane products
-  logic                          lane_valid;
-  logic                          lane_first;
-  logic                          lane_last;
-  logic           [ GROUP_W-1:0] lane_group;
-  logic           [   LANES-1:0] lane_live;
-  logic           [   LANES-1:0] lane_low;
-  logic           [SCALED_W-1:0] lane_scaled     [LANES];
-  value_t                        lane_i          [LANES];
-  value_t                        lane_q          [LANES];
-  value_t                        lane_frame_i    [LANES];
-  value_t                        lane_frame_q    [LANES];
-  drift_t                        lane_drift_i    [LANES];
-  drift_t                        lane_drift_q    [LANES];
-  logic           [   LANES-1:0] lane_pilot_keep;
-  drift_product_t                drift_product_i [LANES];
-  drift_product_t                drift_product_q [LANES];
-
-  // Framed value times the conjugate of the frame value
-  always_comb begin
-    for (int lane = 0; lane < LANES; lane++) begin
-      drift_product_i[lane] = drift_product_t'(read_frame_i[lane]) * read_pilot_i[lane]
-                            + drift_product_t'(read_frame_q[lane]) * read_pilot_q[lane];
-      drift_product_q[lane] = drift_product_t'(read_frame_q[lane]) * read_pilot_i[lane]
-                            - drift_product_t'(read_frame_i[lane]) * read_pilot_q[lane];
-    end
-  end
+  logic                           lane_valid;
+  logic                           lane_first;
+  logic                           lane_last;
+  logic           [  GROUP_W-1:0] lane_group;
+  logic           [    LANES-1:0] lane_live;
+  logic           [    LANES-1:0] lane_low;
+  logic           [PARTIAL_W-1:0] lane_scaled_low  [LANES];
+  logic           [PARTIAL_W-1:0] lane_scaled_high [LANES];
+  value_t                         lane_i           [LANES];
+  value_t                         lane_q           [LANES];
+  value_t                         lane_frame_i     [LANES];
+  value_t                         lane_frame_q     [LANES];
+  drift_product_t                 lane_cross_ii    [LANES];
+  drift_product_t                 lane_cross_qq    [LANES];
+  drift_product_t                 lane_cross_qi    [LANES];
+  drift_product_t                 lane_cross_iq    [LANES];
+  logic           [    LANES-1:0] lane_pilot_keep;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -387,13 +381,16 @@ module cpd_loop_cpe
       lane_live  <= read_live;
       lane_low   <= read_low;
       for (int lane = 0; lane < LANES; lane++) begin
-        lane_scaled[lane]  <= lane_factor[lane] * read_power[lane];
+        lane_scaled_low[lane]  <= lane_factor[lane][FACTOR_SPLIT-1:0] * read_power[lane];
+        lane_scaled_high[lane] <= lane_factor[lane][FACTOR_W-1:FACTOR_SPLIT] * read_power[lane];
         lane_i[lane]       <= read_i[lane];
         lane_q[lane]       <= read_q[lane];
         lane_frame_i[lane] <= read_frame_i[lane];
         lane_frame_q[lane] <= read_frame_q[lane];
-        lane_drift_i[lane] <= drift_t'(drift_product_i[lane] >>> DRIFT_SHIFT);
-        lane_drift_q[lane] <= drift_t'(drift_product_q[lane] >>> DRIFT_SHIFT);
+        lane_cross_ii[lane] <= drift_product_t'(read_frame_i[lane]) * read_pilot_i[lane];
+        lane_cross_qq[lane] <= drift_product_t'(read_frame_q[lane]) * read_pilot_q[lane];
+        lane_cross_qi[lane] <= drift_product_t'(read_frame_q[lane]) * read_pilot_i[lane];
+        lane_cross_iq[lane] <= drift_product_t'(read_frame_i[lane]) * read_pilot_q[lane];
       end
       lane_pilot_keep <= read_pilot_keep;
     end
@@ -415,9 +412,24 @@ module cpd_loop_cpe
   logic   [LANES-1:0] keep_drift_low;
   logic   [LANES-1:0] keep_drift_high;
 
+  // The scaled power and the framed value times the conjugate of the frame
+  // value are summed from their products here, so the lane clock holds the
+  // multipliers alone.
+  logic           [SCALED_W-1:0] lane_scaled    [LANES];
+  drift_product_t                drift_product_i[LANES];
+  drift_product_t                drift_product_q[LANES];
+  drift_t                        lane_drift_i   [LANES];
+  drift_t                        lane_drift_q   [LANES];
+
   always_comb begin
     for (int lane = 0; lane < LANES; lane++) begin
-      lane_keep[lane] = lane_live[lane] && (BOUND_W'(lane_scaled[lane]) <= bound);
+      lane_scaled[lane]     = (SCALED_W'(lane_scaled_high[lane]) << FACTOR_SPLIT)
+                            + SCALED_W'(lane_scaled_low[lane]);
+      lane_keep[lane]       = lane_live[lane] && (BOUND_W'(lane_scaled[lane]) <= bound);
+      drift_product_i[lane] = lane_cross_ii[lane] + lane_cross_qq[lane];
+      drift_product_q[lane] = lane_cross_qi[lane] - lane_cross_iq[lane];
+      lane_drift_i[lane]    = drift_t'(drift_product_i[lane] >>> DRIFT_SHIFT);
+      lane_drift_q[lane]    = drift_t'(drift_product_q[lane] >>> DRIFT_SHIFT);
     end
   end
 

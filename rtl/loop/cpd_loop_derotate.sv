@@ -40,18 +40,20 @@ module cpd_loop_derotate
   // ---------------------------------------------------------------------------
   // Ramp phases
   // ---------------------------------------------------------------------------
-  bin_t                      bin;
-  logic [RAMP_W-1:0] frame_ramp;
+  // The ramp is taken on the negated bin, which leaves the negated phase
+  // without an adder of its own.
+  bin_t              bin_negated;
+  logic [RAMP_W-1:0] ramp_negated;
 
-  assign bin        = bin_t'({1'b0, in_span}) - bin_t'(SPAN_HALF);
-  assign frame_ramp = RAMP_W'(step_woff * bin);
+  assign bin_negated  = bin_t'(SPAN_HALF) - bin_t'({1'b0, in_span});
+  assign ramp_negated = RAMP_W'(step_woff * bin_negated);
 
   phase_t      frame_phase;
   fft_sample_t ramp_i;
   fft_sample_t ramp_q;
 
   always_ff @(posedge clk) begin
-    frame_phase <= phase_t'(0) - phase_t'({frame_ramp, 4'b0});
+    frame_phase <= {ramp_negated, 4'b0};
     ramp_i      <= in_i;
     ramp_q      <= in_q;
   end
