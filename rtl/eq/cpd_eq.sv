@@ -155,8 +155,10 @@ module cpd_eq
   // Stage 1: power, cross products, preamble rounding
   // ---------------------------------------------------------------------------
   logic        [   POWER_W-1:0] s1_power;
-  cross_t                       s1_cross_i;
-  cross_t                       s1_cross_q;
+  cross_t                       s1_cross_ii;
+  cross_t                       s1_cross_qq;
+  cross_t                       s1_cross_qi;
+  cross_t                       s1_cross_iq;
   logic        [    NVAR_W-1:0] s1_nvar;
   logic        [NVAR_EXP_W-1:0] s1_nvar_exp;
   out_sample_t                  s1_raw_i;
@@ -166,8 +168,10 @@ module cpd_eq
   always_ff @(posedge clk) begin
     if (stage_valid[0]) begin
       s1_power    <= POWER_W'(s0_h_i * s0_h_i) + POWER_W'(s0_h_q * s0_h_q);
-      s1_cross_i  <= CROSS_W'(s0_i * s0_h_i) + CROSS_W'(s0_q * s0_h_q);
-      s1_cross_q  <= CROSS_W'(s0_q * s0_h_i) - CROSS_W'(s0_i * s0_h_q);
+      s1_cross_ii <= CROSS_W'(s0_i * s0_h_i);
+      s1_cross_qq <= CROSS_W'(s0_q * s0_h_q);
+      s1_cross_qi <= CROSS_W'(s0_q * s0_h_i);
+      s1_cross_iq <= CROSS_W'(s0_i * s0_h_q);
       s1_nvar     <= s0_nvar;
       s1_nvar_exp <= s0_nvar_exp;
       s1_raw_i    <= round_quarter(s0_i);
@@ -227,8 +231,8 @@ module cpd_eq
       s2_log_ratio  <= power_log - nvar_log;
       s2_zero       <= (s1_power == '0);
       s2_noise_zero <= (s1_nvar == '0);
-      s2_cross_i    <= s1_cross_i;
-      s2_cross_q    <= s1_cross_q;
+      s2_cross_i    <= s1_cross_ii + s1_cross_qq;
+      s2_cross_q    <= s1_cross_qi - s1_cross_iq;
       s2_raw_i      <= s1_raw_i;
       s2_raw_q      <= s1_raw_q;
       s2_side       <= s1_side;
