@@ -81,13 +81,14 @@ module cpd_loop_cpe_ramp
     end
   end
 
-  // A turned slope moves the gain by one turn times the ramp gain
-  assign slope_gain = gain_t'(turn_slope) * gain_t'(RAMP_GAIN);
+  // A turned slope moves the gain by one turn times the ramp gain. The gain
+  // is kept negated, so the pilot phase needs no negation after its rounding.
+  assign slope_gain = gain_t'(turn_slope) * -gain_t'(RAMP_GAIN);
 
   // ---------------------------------------------------------------------------
   // Ramp gain and scan
   // ---------------------------------------------------------------------------
-  gain_t               gain;
+  gain_t               gain_negated;
   logic                scan_active;
   logic  [GROUP_W-1:0] scan_group;
   logic  [GROUP_W-1:0] last_group;
@@ -99,13 +100,13 @@ module cpd_loop_cpe_ramp
   always_ff @(posedge clk) begin
     if (turn_valid) begin
       if (!turn_apply) begin
-        gain <= '0;
+        gain_negated <= '0;
       end else if (turn_product > turn_upper) begin
-        gain <= slope_gain - TURN_GAIN;
+        gain_negated <= slope_gain + TURN_GAIN;
       end else if (turn_product < turn_lower) begin
-        gain <= slope_gain + TURN_GAIN;
+        gain_negated <= slope_gain - TURN_GAIN;
       end else begin
-        gain <= slope_gain;
+        gain_negated <= slope_gain;
       end
     end
   end
@@ -174,17 +175,19 @@ module cpd_loop_cpe_ramp
   fft_sample_t ramp_i      [LANES];
   fft_sample_t ramp_q      [LANES];
 
+  // The phase is minus the product rounded half up, which is the negated
+  // product rounded half down
   always_comb begin
     for (int lane = 0; lane < LANES; lane++) begin
-      ramp_product[lane] = (product_t'(gain) * product_t'(read_bin[lane])
-                          + product_t'(2 ** (RAMP_SHIFT - 1))) >>> RAMP_SHIFT;
+      ramp_product[lane] = (product_t'(gain_negated) * product_t'(read_bin[lane])
+                          + product_t'(2 ** (RAMP_SHIFT - 1) - 1)) >>> RAMP_SHIFT;
     end
   end
 
   always_ff @(posedge clk) begin
     if (read_valid) begin
       for (int lane = 0; lane < LANES; lane++) begin
-        ramp_phase[lane] <= phase_t'(0) - PHASE_W'(ramp_product[lane]);
+        ramp_phase[lane] <= PHASE_W'(ramp_product[lane]);
         ramp_i[lane]     <= read_i[lane];
         ramp_q[lane]     <= read_q[lane];
       end
