@@ -213,7 +213,9 @@ Module             Before, all   Before, regs  After, all    After, regs   Worst
 ``cpd_loop_atan``  3.51          3.51          3.77          3.77          step copy to ``work_y``
 ``cpd_est_hold``   0.34          0.34          1.14          1.14          rotator table
 ``cpd_fe``         -4.05         -1.07         -4.33         -0.44         AGC ``acc`` to ``error``
-``cpd_loop``       -10.26        -10.26        -10.23        -10.23        scan counter to ``read_i``
+``cpd_loop``       -3.54         -3.04         -2.40         -1.38         ``bw6`` port to ``jump_high``
+``cpd_eq``         -0.25         -0.25         0.66          0.66          ``s4_recip`` to ``s5_product_i``
+``cpd_fft_cir``    4.90          7.83          4.75          7.83          ``grid_q`` port to ``xform_peak``
 ================== ============= ============= ============= ============= ==========================
 
 In ``cpd_est_back`` the failing endpoints fall from 1,313 to 338. The window registers have
@@ -258,22 +260,38 @@ port (the AGC settings) and assumes 4.1 ns outside the module, while the registe
 drives it from a register. The worst register path runs through the AGC loop from ``acc`` to
 ``error``. The fast corner has 3.72 ns after the repair.
 
-In ``cpd_loop`` the frame load of the clock loop (stage 2 of a pass with an update and a
-slope) enabled every frame pilot of the CPE through one gate. In the run of section 5 that
-gate had 694 loads and set the worst path of the unit, from the stage register into
-``fast_clock_seq``. The clock loop keeps its own copy of the stage register and registers
-the frame load from stage 1, where the snapshot flags are already final, and the CPE
-registers one copy of it per lane group. The turn stage of the CPE ramp registers the
-product of the slope and B, and a clock later compares it with the frame position plus and
-minus the bound, which are registered while the coarse sums are final. Every register is
-loaded with the same value at the same clock as before. The failing endpoints at the slow
-corner go from 1,000 to 1,024, and the fast corner has 3.66 ns before and 3.67 ns after.
+In ``cpd_loop`` the clock loop registers the frame load from stage 1 and the CPE copies it
+once per lane group. Each lane read takes its select and enable from two copies of the scan
+counter of its own, one for the pass values and one for the frame values, and the turn stage
+of the CPE ramp registers the product of the slope and B before it is compared with the
+frame position plus and minus the bound. The before figures of the table are those of the
+revision with these copies.
 
-Neither revision shows the clock loop among its worst paths, because the standalone run of
-``cpd_loop`` is led by the CPE scan counter. Its slot select drives every lane read and is
-left with 896 loads after the repair. Each lane read therefore takes its select and enable
-from two copies of the scan counter of its own, one for the pass values and one for the
-frame values. These copies are not contained in the after figures of the table.
+The after figures contain the following edits. The jump product of the clock loop is formed
+from two products split at the middle of the position gain, which are summed a clock later
+and rounded in the stage before the post. The odd multiples of B for the walk compares are
+registered with the walk position. Each CPE lane keeps its own copy of the rejection factor,
+and the lane registers hold the products of the two halves of the factor and the four drift
+products, which the keep clock sums in front of the bound compare and the drift registers.
+The pilot total takes both squares in one three-operand sum, and the derotation takes the
+frame ramp on the negated bin. Every register is loaded with the same value at the same
+clock as before. The failing endpoints at the slow corner fall from 396 to 165, and the
+fast corner has 4.09 ns before and 4.54 ns after (6.69 and 7.34 ns from the registers).
+
+The worst paths of ``cpd_loop`` start at the ``bw6`` configuration port, which assumes
+4.1 ns outside the module while the register file drives it from a register, and run through
+the gain selects into the jump and carrier start products. The worst register path runs from
+the angle of the frame arctangent through the slope difference into the turn product of the
+CPE ramp (-1.38 ns). The rotators of the ramp (-1.17 ns) and the arctangents (-1.15 ns)
+follow. The ramp gain, which the ramp keeps negated so that the pilot phase needs no
+negation after its rounding, is not contained in the after figures.
+
+In ``cpd_eq`` stage 1 registers the four cross products of a cell and stage 2, which only
+carries the cross terms, sums them. The failing endpoints at the slow corner fall from 2 to
+0. The CIR skip counter of ``cpd_fft_cir`` forms the saturated count plus one and plus two
+from its register, and the grid handshake only selects between them. The path of section 5
+into that counter starts in the estimator, so the standalone run of ``cpd_fft_cir`` is led
+by other port paths in both revisions.
 
 Gate-level simulation
 ---------------------
