@@ -639,7 +639,10 @@ module cpd_loop_clock
   jump_high_t                          jump_high;
   jump_product_t                       jump_product;
 
-  assign position_gain = bw6 ? POSITION_GAIN_6M : POSITION_GAIN_8M;
+  // The channel mode is static, so its gain is taken from a register
+  always_ff @(posedge clk) begin
+    position_gain <= bw6 ? POSITION_GAIN_6M : POSITION_GAIN_8M;
+  end
 
   // Slope units to input samples with STEP_FRAC fraction bits, rounded. The
   // product is split at the middle of the gain and summed a clock later,
