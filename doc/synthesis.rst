@@ -283,8 +283,10 @@ The worst paths of ``cpd_loop`` start at the ``bw6`` configuration port, which a
 the gain selects into the jump and carrier start products. The worst register path runs from
 the angle of the frame arctangent through the slope difference into the turn product of the
 CPE ramp (-1.38 ns). The rotators of the ramp (-1.17 ns) and the arctangents (-1.15 ns)
-follow. The ramp gain, which the ramp keeps negated so that the pilot phase needs no
-negation after its rounding, is not contained in the after figures.
+follow. Two later edits are not contained in the after figures. The clock loop takes the
+position gain from a register, because the channel mode is static, which removes the gain
+select from the jump products. The ramp keeps its gain negated, so that the pilot phase
+needs no negation after its rounding.
 
 In ``cpd_eq`` stage 1 registers the four cross products of a cell and stage 2, which only
 carries the cross terms, sums them. The failing endpoints at the slow corner fall from 2 to
