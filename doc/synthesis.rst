@@ -133,48 +133,47 @@ slack does not fail the run. It is fixed in the RTL.
 Results
 -------
 
-``make synth`` was last run on the revision with the registered datapath and front-end
-chain resets and the register operands of the mixer and the NCO slope multiplier. The run
-contains the pilot drift of the clock loop (a second 32-slot pilot bank and two more
-arctangents) and the timeline window offset of the acquisition unit. It took 4,662 s. The
-following table gives its summary, with the slack after fanout repair. The top level itself
-has 2 cells and 9.28 ns.
+``make synth`` was last run on the revision before the DC reports of the held pilot, the
+segment-end screen of the estimator, the manual-mode AGC gears and the pipelining edits of
+the loops and the equalizer described in section 6. It contains the AGC gears of automatic
+mode, the release gate, the CPE ramp per pilot and the registered frame-load enable of the
+clock loop. It took 9,118 s on a loaded machine. The following table gives its summary, with
+the slack after fanout repair. The top level itself has 2 cells and 9.28 ns.
 
 ====== ========= ========= ========== ====== ============ ========= ============
 Unit   Cells     Buffers   Area, mm2  Macros Slow setup,  Failing   Fast setup,
                                              ns           endpoints ns
 ====== ========= ========= ========== ====== ============ ========= ============
-regs   12,182    2,082     0.33       1      5.39         0         8.18
-fe     137,100   70,237    1.31       0      -0.91        10        7.53
-ts     75,583    39,829    1.34       1      4.24         0         9.85
-fft    119,575   61,531    3.62       24     -0.98        36        7.50
-pilot  16,276    2,288     0.26       0      2.12         0         8.51
-acq    43,613    12,286    0.55       0      4.80         0         9.93
-loop   360,156   186,104   3.72       0      -28.41       1,601     -5.24
-est    853,633   431,076   11.63      9      -12.50       4,087     2.19
+regs   12,547    2,153     0.33       1      5.29         0         8.15
+fe     136,601   70,009    1.31       0      -2.03        86        7.01
+ts     77,145    40,908    1.37       1      4.24         0         10.07
+fft    120,724   62,117    3.65       24     -1.10        52        7.45
+pilot  15,916    2,236     0.25       0      2.12         0         8.58
+acq    44,083    12,465    0.56       0      5.19         0         10.10
+loop   519,167   266,402   5.20       0      -2.60        390       6.88
+est    862,615   435,836   11.69      9      -9.84        4,462     3.63
 eq     82,433    42,834    0.99       0      -0.32        1         7.71
-meas   100,019   53,892    3.71       10     2.08         0         8.53
-fmt    3,293     366       1.04       2      2.16         0         8.48
-lock   1,400     105       0.02       0      10.34        0         12.29
-total  1,805,265 902,630   28.49      47
+meas   100,359   54,062    3.70       10     1.92         0         8.51
+fmt    3,232     362       1.04       2      1.58         0         8.37
+lock   1,433     101       0.02       0      9.87         0         12.08
+total  1,976,257 989,485   30.10      47
 ====== ========= ========= ========== ====== ============ ========= ============
 
-The worst setup slack as synthesized, before fanout repair, is -513.3 ns at the slow corner
-and -205.7 ns at the fast one. No worst path of a unit starts at ``rst_n`` at the slow
-corner. The front end's worst path runs through its AGC loop from ``u_agc.error`` into the
-step product, and the FFT's from a register of the estimator into the CIR skip counter. The
-tracking loops have -28.41 ns at the slow and -5.24 ns at the fast corner, from the stage
-register of the tracking loop (``u_track.stage``) into the clock loop's ``tau``.
-The estimator's worst path runs from the filter class register through the outlier unit's
-coefficient tables into its tap products (``u_outlier.term_re``), and the equalizer misses by
-0.32 ns in its cross products. Timing and area are not closed. Every unit below the 1.37 ns
-margin misses it, and the estimator (11.63 mm2) and the front end (1.31 mm2) miss their
-area aims of about 2 and 0.8 mm2.
+The worst setup slack as synthesized, before fanout repair, is -522.4 ns at the slow corner
+and -209.3 ns at the fast one. Every unit meets setup at the fast corner, and no worst path
+of a unit starts at ``rst_n``. The estimator's worst path starts at a register with 340
+loads that the repair left unbuffered (7.1 ns of its own delay) and runs through two
+selects with 164 and 192 loads into the state of the grid writer. The front end's worst path
+runs from a Farrow coefficient register into the branch product (``u_farrow.product_i``),
+the loops' from the coarse span of the clock loop into the walk compares
+(``walk_beyond_late``), the FFT's from a register of the estimator into the CIR skip counter,
+and the equalizer's from ``s0_h_q`` into the cross products. Timing and area are not closed.
+Every unit below the 1.37 ns margin misses it, and the estimator (11.69 mm2) and the front
+end (1.31 mm2) miss their area aims of about 2 and 0.8 mm2.
 
-The run before it, on the revision with the clock loop's zero, the estimator's timeline
-closing, CP reference, two-sided outlier replacement and the DC hold, took 5,191 s and gave
-est -14.57, loop -9.89, fe -8.59 (from ``rst_n``), fft -1.00 (from ``rst_n``) and eq -0.32 ns
-with 1,687,224 cells and 27.37 mm2.
+The run before it, on the revision with the registered resets but before the frame-load
+enable of the clock loop was registered, gave loop -28.41 ns, est -12.50, fft -0.98,
+fe -0.91 and eq -0.32 ns, with 1,805,265 cells and 28.49 mm2.
 
 Standalone timing
 -----------------
@@ -202,21 +201,25 @@ it).
 
 The following table gives the worst setup slack in ns at the slow corner after the fanout
 repair. "Before" is the revision preceding the timing edits that the table names and "after" is
-the revision with them. The run of section 5 contains the after revision of every module
-except ``cpd_loop``. The register columns give the worst path that starts at a register.
+the revision with them. The run of section 5 contains the before revision of ``cpd_fe``,
+``cpd_loop``, ``cpd_eq``, ``cpd_fft_cir`` and ``cpd_est_outlier`` and the after revision of the
+other modules. The register columns give the worst path that starts at a register.
 
-================== ============= ============= ============= ============= ==========================
-Module             Before, all   Before, regs  After, all    After, regs   Worst path after
-================== ============= ============= ============= ============= ==========================
-``cpd_est_back``   -40.71        -15.95        -14.10        -10.16        ``last_phase`` to ``s1_coef``
-``cpd_fe_agc``     -1.07         2.36          -0.01         3.69          ``in_i`` port to ``error``
-``cpd_loop_atan``  3.51          3.51          3.77          3.77          step copy to ``work_y``
-``cpd_est_hold``   0.34          0.34          1.14          1.14          rotator table
-``cpd_fe``         -4.05         -1.07         -4.33         -0.44         AGC ``acc`` to ``error``
-``cpd_loop``       -3.54         -3.04         -2.40         -1.38         ``bw6`` port to ``jump_high``
-``cpd_eq``         -0.25         -0.25         0.66          0.66          ``s4_recip`` to ``s5_product_i``
-``cpd_fft_cir``    4.90          7.83          4.75          7.83          ``grid_q`` port to ``xform_peak``
-================== ============= ============= ============= ============= ==========================
+===================== ============= ============= ============= ============= ==========================
+Module                Before, all   Before, regs  After, all    After, regs   Worst path after
+===================== ============= ============= ============= ============= ==========================
+``cpd_est_back``      -40.71        -15.95        -14.10        -10.16        ``last_phase`` to ``s1_coef``
+``cpd_fe_agc``        -1.07         2.36          -0.01         3.69          ``in_i`` port to ``error``
+``cpd_loop_atan``     3.51          3.51          3.77          3.77          step copy to ``work_y``
+``cpd_est_hold``      0.34          0.34          1.14          1.14          rotator table
+``cpd_fe``            -4.34         -1.49         -2.25         0.04          AGC settings port to AGC
+``cpd_est_outlier``   -5.26         -1.96         -2.83         -1.24         tap products
+``cpd_fe_dc_ratio``   new           new           0.82          0.82          divider
+``cpd_fe_dc``         new           new           2.01          2.01          report step
+``cpd_loop``          -3.54         -3.04         -2.40         -1.38         ``bw6`` port to ``jump_high``
+``cpd_eq``            -0.25         -0.25         0.66          0.66          ``s4_recip`` to ``s5_product_i``
+``cpd_fft_cir``       4.90          7.83          4.75          7.83          ``grid_q`` port to ``xform_peak``
+===================== ============= ============= ============= ============= ==========================
 
 In ``cpd_est_back`` the failing endpoints fall from 1,313 to 338. The window registers have
 4.47 ns and the per-tap shift registers 1.68 ns, while stage 2 has -0.05 ns and the fetch
@@ -259,6 +262,20 @@ and no path from ``rst_n`` is among the 10 worst at either corner. The worst pat
 port (the AGC settings) and assumes 4.1 ns outside the module, while the register file
 drives it from a register. The worst register path runs through the AGC loop from ``acc`` to
 ``error``. The fast corner has 3.72 ns after the repair.
+
+The later ``cpd_fe`` row is for the AGC edit of this revision. The power error is formed in
+the step clock from the registered power, the lower clamp is a compare of the power against
+a limit registered from the target, and the accumulator limits are bit tests, so the update
+still applies from output n + 1. The AGC's own register paths go from -0.62 to 0.52 ns. The
+worst register path lies in the Farrow resampler in both runs, whose RTL is unchanged, so its
+move from -1.49 to 0.04 ns is a difference of mapping. In section 5 the front end misses by
+2.03 ns on a Farrow coefficient register into the branch product.
+
+In ``cpd_est_outlier`` the coefficient tables of the filter class are read into registers,
+because the class changes only per symbol, which removes the path from the class through the
+tables into the tap products. The tap-product stage itself still misses by 1.24 ns, and
+``in_value`` enters the fill products without a register. ``cpd_fe_dc_ratio`` and
+``cpd_fe_dc`` hold the DC reports of the front end and meet timing alone.
 
 In ``cpd_loop`` the clock loop registers the frame load from stage 1 and the CPE copies it
 once per lane group. Each lane read takes its select and enable from two copies of the scan

@@ -111,11 +111,15 @@ first emitted data symbol.
 | Overrun dropping a preamble, a data symbol | later cells bit-exact | | `top_auto_overrun_*`, `top_est2d_auto_overrun` |
 | Ready low on 80% of cycles | no loss, bit-exact | no lost sample | `top_ready20`, `top_auto_clean_6mhz_ready20` |
 | Two-dimensional timeline breaks (frames of 5 to 7 data symbols) with ready low for one symbol period or on 80% of cycles | no overrun, no lost symbol, bit-exact, 48.50 / 49.54 / 51.55 dB | no lost sample | `top_est2d_break_*` |
-| Centre carrier on a returning pilot, DC loop at its reset settings, manual mode at the usual input level; DC on the input | 46.44 / 46.47 / 46.51 dB, worst symbol 39.98 / 39.70 / 40.08 dB (listed); 44.81 dB, worst symbol 38.27 dB (listed) | at least 45 dB on every symbol | `top_reset_dc_*` |
+| Centre carrier on a returning pilot, registers at reset, manual mode at the usual input level (symbols 0 and 1 dropped during the AGC gears); DC on the input | 56.06 / 56.11 / 56.18 dB, worst symbol 55.30 / 55.05 / 55.30 dB; 45.87 dB, worst symbol 43.08 dB (listed) | at least 45 dB on every symbol | `top_reset_dc_*` |
 | Half a carrier off with a returning pilot on the carrier either side of 0 Hz, DC loop at its reset settings | 56.72 / 56.92 dB, worst symbol 55.28 / 56.20 dB | at least 45 dB on every symbol | `top_dc_half_carrier_up`, `_down` |
-| Tuner DC with continual pilot 96 at 0 Hz, eight hold windows | worst symbol 21.52 to 27.25 dB (listed) | at least 45 dB on every symbol | `top_dc_pilot_q*` |
-| Registers at reset, automatic, complex input RMS 256 / 362 / 724 / 1024 LSB | first valid cell after 14.53 / 14.65 / 16.77 / 14.89 symbols, LOCK in each, worst symbol 48.50 / 49.15 dB; 46.07 / 30.09 dB against the float model's 46.86 / 30.71 dB on the clipped input (listed) | within 24 symbols; 45 dB on every symbol, or within 0.5 dB of the float model where the input clips | `top_reset_agc_rms*` |
-| Clean data symbol beside 4096-QAM corner points, preamble threshold at reset; CPs of one symbol spoiled | 42.43 dB at the usual input level in manual mode (listed); 53.22 / 53.45 dB | at least 45 dB | `top_reset_vote_neighbours`, `top_reset_spoiled_cps*` |
+| Tuner DC of a few LSB with continual pilot 96 at 0 Hz, eight hold windows, registers at reset | worst symbol 54.63 to 55.84 dB, `FE_DC_STAT` within 2 front-end LSB of 8 times the DC | at least 45 dB on every symbol | `top_dc_pilot_q*` |
+| Held window with tuner DC: -8 dB echo / automatic mode / two-dimensional | worst symbol 50.06 / 49.38 (first valid cell after 13.59 symbols) / 54.74 dB | at least 45 dB on every symbol | `top_dc_pilot_echo`, `_auto`, `_2d` |
+| Half a carrier off with tuner DC, frequency-only, from data symbol 16 | worst symbol 50.29 / 53.78 dB, `FE_DC_STAT` within 2 front-end LSB | at least 45 dB on every symbol | `top_dc_half_carrier_dc_up`, `_down` |
+| Registers at reset, automatic, complex input RMS 256 / 362 / 724 / 1024 LSB | first valid cell after 14.53 / 14.65 / 16.77 / 14.90 symbols, LOCK in each, worst symbol 48.50 / 49.15 dB; 46.02 / 30.09 dB against the float model's 46.86 / 30.71 dB on the clipped input (listed) | within 24 symbols; 45 dB on every symbol, or within 0.5 dB of the float model where the input clips | `top_reset_agc_rms*` |
+| Registers at reset, manual, complex input RMS 256 / 362 / 724 / 1024 LSB (symbols 0 and 1 dropped during the AGC gears) | first valid cell after 3.22 symbols, worst symbol 53.13 / 54.78 dB; 50.48 / 30.90 dB against the float model's 51.43 / 31.47 dB on the clipped input (listed) | within 24 symbols; 45 dB on every symbol, or within 0.5 dB of the float model where the input clips | `top_reset_agc_manual_rms*` |
+| Registers at reset, automatic, lock loss and relock at 256 LSB | first valid cell after 13.69 symbols, worst symbol 45.90 dB | at least 45 dB on every symbol | `top_reset_agc_restart_rms256` |
+| Clean data symbol beside 4096-QAM corner points, preamble threshold at reset; CPs of one symbol spoiled | 52.20 dB, worst symbol 49.91 dB, at the usual input level in manual mode; 53.22 / 53.45 dB | at least 45 dB | `top_reset_vote_neighbours`, `top_reset_spoiled_cps*` |
 | Reserved cells at the wrap of (21.49) | data cells per symbol as (21.49), 55.70 dB | | `top_s0_wrap` |
 | Weight against MER, median per symbol | within 0.4 to 9.2 dB in the passing tests | 10 dB (test tolerance) | `top_weights_*`, `top_clean_*`, `top_est2d_*`, automatic tests with noise |
 | Weight against MER on a static echo (-6 dB at 19, -10 dB at 40, -3 dB at 8 samples) | two-dimensional 2.70 / 5.26 / 5.63 dB per symbol; frequency-only 9.17 / 12.49 / 20.76 dB per symbol (two listed) and 5.68 / 8.35 / 3.09 dB per group | 10 dB (test tolerance) | `top_est2d_weights_echo*`, `top_fo_weights_echo*` |
@@ -152,9 +156,9 @@ tests are listed with their reasons in `dv/known_issues.list`.
 | Span ends under a strong echo, frequency-only | A clean signal with one static echo measures 41.41 / 38.95 / 32.66 dB (-6 dB at 19, -10 dB at 40, -3 dB at 8 samples), set by the top 480 window carriers, where the span-end estimate continues a single path, against 51.06 / 48.88 / 48.61 dB in two-dimensional mode (`top_fo_weights_echo*`, which check the weights only). In these cases the signal ends at an edge pilot, so the span-end prediction is not used. Virtual points predicted from the 14 nearest grid pilots and the edge pilot, with a row set for each of the 48 offsets of the edge pilot from the last grid pilot (a table of about 92 kbit), gave 45.4 to 51.4 dB per symbol at the 8-sample echo in the model, and clean symbols 1 to 4 dB lower but above 45 dB. This is not built |
 | Position steps in two-dimensional mode (`top_est2d_auto_slip`) | The jump path takes an input slip out with Farrow position steps, but the steps do not reach the window offset, so the time interpolation mixes pilots of two timings (sent symbol 17 at 5.44 dB). Carrying the step in the descriptor, or flushing at it, is not built |
 | Clock loop on noise (`loop_track_turn_guard`) | Passes its checks, but at 12 dB per pilot the loop makes five jump updates on noise and never sets the carrier flag |
-| AGC at its reset settings in manual mode (`top_reset_dc_cp96`, `_sp`, `_cp96_offset`, `_input`, `top_reset_vote_neighbours`) | Each automatic run starts with four AGC gears, which take a complex input RMS of 64 to 1024 LSB within the first AGC period. Manual mode has no gears, because the first symbol starts at once and a gear step spoiled it, so at the usual input level (362 LSB, 3 dB below the level that the preset gain meets) the gain climbs at `AGC_SHIFT` 12 and the first 6 to 39 data symbols reach 38.27 to 40.47 dB. At 2 LSB of input DC the DC loop at its reset shift also settles too slowly (`top_reset_dc_input`) |
-| Clipped input at reset (`top_reset_agc_rms724`, `top_reset_agc_rms1024`) | Both lock and give their first valid cell within 16.8 symbols, but the 12-bit input clips at a complex RMS of 724 and 1024 LSB, and the cells reach 46.07 / 30.09 dB against the float model's 46.86 / 30.71 dB on the same samples (0.5 dB allowed) |
-| Tuner DC under a returning pilot at 0 Hz (`top_dc_pilot_q2` to `_q30`) | Where a carrier less than one carrier from tuner 0 Hz can carry a returning pilot (2.6% of windows at a whole-carrier offset, about twice as many otherwise) the DC loop holds `FE_DC`, so the block removes no tuner DC there. A continual pilot exactly at 0 Hz is constant in every data symbol, as tuner DC is, and no loop in the time domain can separate them. With a few LSB of tuner DC every fourth data symbol measures 21.52 to 27.25 dB in all eight such windows tried. A DC measurement against the channel at the neighbouring pilots is not built |
+| Tuner DC at the reset DC loop setting (`top_reset_dc_input`) | In manual mode at every register reset value the (2, -1) LSB tuner DC is removed at DC_SHIFT 12 with a time constant of about 126 symbols, so the data symbols after the two dropped ones reach 43.08 to 44.01 dB against 45 dB |
+| Clipped input at reset (`top_reset_agc_rms724`, `_rms1024`, `top_reset_agc_manual_rms724`, `_rms1024`) | All give their first valid cell within 16.8 symbols, but the 12-bit input clips at a complex RMS of 724 and 1024 LSB, and the cells reach 0.84 / 0.62 dB (automatic) and 0.95 / 0.57 dB (manual) below the float model on the same samples (0.5 dB allowed). The cause of the loss beyond the clipping has not been analysed |
+| Tuner DC in held windows that are not a continual pilot returning every symbol (`top_dc_sp_hold`, `top_dc_pilot_fourth`, `top_dc_half_carrier_dc_2d`) | The DC of a held window is measured by the estimator against the held pilot's neighbours and applied four symbols later. Where the held carrier is a scattered pilot, it is a data cell in three symbols of four and carries the DC until the first reports apply (data symbols 1 to 7 at 34.44 to 41.79 dB). Where a continual pilot returns only every fourth symbol, the time-domain loop runs on at DC_SHIFT 12 and `FE_DC_STAT` is still (8, -3) against (48, -16) after 28 symbols. In two-dimensional mode half a carrier off, the halved step gives 45 dB only from data symbol 24 |
 | Filter class from late echoes | The CIR of the Dx·Dy grid wraps at 42.7 samples (GI 1/64), so an echo past the guard reads as an early path and class 3 is kept; the two-dimensional MER after a -6 dB echo at 80 or 100 samples stays at 23 or 13.5 dB (seen in the model) |
 | MER word at high MER (`top_meas_notch_reversed`) | One word is 0.094 dB from the floating-point average against 0.05 dB at 54.8 dB, because the 4096-QAM decision points are rounded to 1/256 |
 | Two-dimensional notches at GI 1/128 (`top_est2d_notch_gi128`) | 43.2 dB against 45 dB, bit-exact with the model. At this window position the 4-sample ramp of the manual window makes the continual pilots nearly cancel, so each symbol's CPE is off by up to 0.94 degree, and the time interpolation mixes pilots derotated by their neighbours' CPE. The CPE with its own ramp removed is used in automatic mode only, and manual mode keeps the raw CPE |
@@ -168,7 +172,7 @@ tests are listed with their reasons in `dv/known_issues.list`.
 | Noise estimate in two-dimensional mode (`est_core_noise`) | Passes at its limit of 1.5 dB against noise plus estimate error: the smaller of the two leave-one-out residuals is taken, which reads low |
 | Filter class in frequency-only mode | Chosen only by register (class 0 unless forced). The measured class is used in two-dimensional mode |
 | Disabling the datapath in two-dimensional mode | The held symbols are discarded with every other symbol in flight, not flushed, because the datapath reset ends them at once |
-| Timing and area | Not closed. `make synth` on this revision, which contains the pilot drift and the timeline window offset, gave slow-corner slack after fanout repair of -28.41 ns (loops, the tracking loop's stage register into the clock loop's `tau`, also -5.24 ns at the fast corner), -12.50 ns (estimator, the filter class through the outlier unit's coefficient tables into its tap products), -0.98 ns (FFT CIR skip counter), -0.91 ns (front end, AGC error into the step product) and -0.32 ns (equalizer), and 28.5 mm2 with 47 macros (estimator 11.63 mm2, front end 1.31 mm2 against aims of about 2 and 0.8 mm2). No unit's worst path starts at `rst_n`. See `doc/synthesis.rst` |
+| Timing and area | Not closed. `make synth` on the revision before this one (before the DC reports, the segment-end screen, the manual AGC gears and the loop and equalizer pipelining) gave slow-corner slack after fanout repair of -9.84 ns (estimator, a register with 340 loads left unbuffered into the grid writer's state), -2.60 ns (loops, the clock loop's coarse span into the walk compares), -2.03 ns (front end, a Farrow coefficient into the branch product), -1.10 ns (FFT CIR skip counter, from the estimator) and -0.32 ns (equalizer), every unit meeting setup at the fast corner, and 30.1 mm2 with 47 macros (estimator 11.69 mm2, front end 1.31 mm2 against aims of about 2 and 0.8 mm2). The front end is worse than the -0.91 ns of the run before it. Standalone runs of this revision (`scripts/unit_timing.sh`) give `cpd_fe` -2.25 ns (0.04 ns from registers), `cpd_loop` -2.40 ns (-1.38 ns), `cpd_est_outlier` -2.83 ns (-1.24 ns) and `cpd_eq` 0.66 ns. No unit's worst path starts at `rst_n`. See `doc/synthesis.rst` |
 | Front-end area | Shared multipliers cut the front end by about 24% in a generic Yosys count, short of the 0.8 mm2 aim. The Farrow resampler can be needed every 4 clocks and cannot be shared further |
 | Manual mode and l | A wrong `MAN_LMOD` is held, not corrected, until the next preamble (`top_lmod_wrong_manual`) |
 | Not run | `make pnr` (no target exists yet). `make gate` simulates the word-level `read_slang` netlist, not the netlist mapped to IHP cells |
