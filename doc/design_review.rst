@@ -11,7 +11,10 @@ The architecture was reviewed before design work by reviewers who had only the
 requirements and the plan, and a second set of cases came from a later reading of the plan.
 The T rows come from the same kind of review of later changes: the clock loop's zero, jumps
 over two updates and the CPE with its own ramp removed, the estimator's timeline closing, CP
-reference and two-sided outlier replacement, and the DC hold.
+reference and two-sided outlier replacement, and the DC hold. The U rows come from the review
+of the DC reports of the held pilot, the manual AGC gears with their dropped symbols, the
+estimator's segment-end screen with its forced replacements and the clock loop's zero in the
+hold updates of the settling update.
 Each finding below was worked through as a concrete case. The table gives the failing case,
 its severity, the fix now in the design or the specification, and the test or run that covers
 it. A row whose test does not exist yet says so.
@@ -258,3 +261,85 @@ it. A row whose test does not exist yet says so.
      - The front-end section states that the word is read as a signed value, as the front
        end does.
      - ``fe_dc_hold_offset_6m`` uses a positive word only.
+   * - U1
+     - Manual, GI 1/64, WINDOW_START 5208 (continual pilot 6912 at tuner 0 Hz), tuner DC of
+       (6, -2) LSBs, FE_DC 0 and a notch from 6712 to 6899. In the symbols with l mod 4 = 0
+       the held pilot is the first grid pilot of the segment above the notch (entry 8), and in
+       two-dimensional mode the second (entry 9), where the outlier rule replaces no pilot.
+       It is neither replaced nor reported, so D stays at its preset and the DC enters the
+       estimate. With the notch ending at 6911 the held carrier is the segment's edge pilot,
+       which anchors the virtual points of its side in every symbol and is never replaced. A
+       held pilot in a segment with R <= 2, or one that only the screen replaces, is not
+       reported either.
+     - High
+     - None yet. The held-pilot rule must replace the pilot at every entry and in short
+       segments, keep a held edge pilot out of its side's anchor and phase step, and report
+       each of these, which changes the writer and the report of the estimator.
+     - ``top_dc_held_notch_first``, ``top_dc_held_notch_edge`` and
+       ``top_dc_held_notch_first_2d``, listed as known issues and bit-exact with the model.
+       FE_DC_STAT stays at (0, 0) against (48, -16), the data symbols with the held pilot on
+       the grid reach 23.07 to 23.80 dB (54.86 dB or more for the others), every symbol 24.21
+       to 39.03 dB with the held edge pilot and 28.70 to 35.84 dB in two-dimensional mode.
+   * - U2
+     - The estimator section takes ``dc.held`` and ``dc.held_carrier`` when the core starts a
+       data symbol and the loop when a beat arrives, which is after the word of the next
+       symbol applies, whereas the model takes the word of the symbol's own last useful
+       sample. A word step of one LSB across the 1/16-turn bound starts or ends the hold
+       (continual pilot 2016 at WINDOW_START 312 is held at word -883 and not at -882), so the
+       section then replaces and reports a pilot without the DC, or keeps the one with it.
+       In ``top_dc_pilot_auto_2d_restart`` the second and third symbols of the restart flush
+       start in the core after the front end has restarted with word 0, which puts carrier
+       6915, off the grid, at 0 Hz, and they still match the model, so the design does not
+       do what the section says either. The flushed symbol 24 also reports after the
+       restart, and its ratio waits in the new run's store with σ = 24 until the new run's
+       own symbol 24 reports with the same σ. The model keeps only the newer one, and the
+       section says neither which ratio is kept nor that an old-run ratio is dropped.
+     - Medium
+     - None yet. The held flag and carrier of each symbol's last useful sample should travel
+       with the symbol, and the front end should drop the reports of the old run, which
+       changes the interface and the estimator, loop and front-end sections.
+     - ``top_dc_pilot_auto_2d_restart`` holds the flushed symbols to the model. No case with
+       a word step across the bound yet.
+   * - U3
+     - The pilot drift pairs the slots of a pass with those of its frame in arrival order. When
+       the hold starts or ends between the frame update and the next pass (WINDOW_START 312,
+       words -883 and -882, continual pilot 2016 on the window centre), every slot above the
+       held pilot meets its neighbour's frame value. With a held delay of 0.5 sample and an
+       echo of -10 dB at 5 samples, ρ_p reads 1,825 or -1,265 for a drift of 293 (0.01
+       sample), beyond the jump bound of 852. A locked clock loop then takes two jump updates,
+       and an unlocked one adds about 1,500 LSBs (2.8 ppm) to the step correction.
+     - Medium
+     - None yet. The held slot could stay in the store with weight 0, or the drift could pair
+       slots by span index, which changes the pilot store and the drift of the loop section.
+     - ``dv/model/analysis/held_drift.py`` prints ρ_p for both changes on three channels. No
+       unit test or top-level case yet.
+   * - U4
+     - Two-dimensional mode, manual, WINDOW_START 5208, tuner DC of (6, -2) LSBs, nine data
+       symbols, a preamble of four symbols and 15 data symbols. Data symbol 8 carries the held
+       pilot and is emitted on the arrival of symbol 15, whose drain starts after b_16, the
+       boundary at which its ratio applies, so the front end drops the report as late and
+       ``cpd_fe_dc_chk`` finds a lost report. The model makes the report before b_16 and
+       applies it, and with five or more preamble symbols both drop it. M also follows the
+       preamble pilot on 6912, so the ratio applied at b_12 steps with M - D of -10 in I, where
+       the same case without the preamble has -82.
+     - Medium
+     - None yet. The lead of the two-dimensional mode would have to count data symbols or
+       allow for the preambles, and the mean M needs a rule for preamble symbols.
+     - ``top_dc_pilot_2d_preamble4``, listed as a known issue. ``cpd_fe_dc_chk`` stops the
+       run at 7.74 ms with a ratio formed after its boundary. In the model every data symbol
+       reaches 54.9 dB, but FE_DC_STAT ends at (55, -18) against (48, -16), 2 allowed, where
+       the same case without the preamble ends at (47, -15).
+   * - U5
+     - In two-dimensional automatic mode the lock is lost over a gap after the first drained
+       symbols (``top_dc_pilot_auto_2d_restart``, gap from 30% into sent symbol 30). The
+       model looks up the delay spread by sequence number (the spread of an echo period
+       applies from data symbol m + 1 on), but the new run numbers its symbols from 0 again,
+       so its symbols 9 to 15 find no evaluation of their own and take class 0. The design
+       takes the spread reported when the first cell is accepted and keeps class 3 from the
+       old run.
+     - Medium
+     - None yet. The filter-class section must state the spread of the symbols after a
+       restart, and the model must follow it.
+     - ``top_dc_pilot_auto_2d_restart``, listed as a known issue: 22,819 beats of the second
+       run differ from the model, every symbol reaches 51.34 dB or more, and with the old
+       run's last spread for the new run the model matches every beat.

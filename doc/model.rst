@@ -744,6 +744,20 @@ top_dc_pilot_2d                 The case of top_dc_pilot_q2 in two-dimensional m
                                 data symbol at 45 dB
 top_dc_half_carrier_dc_2d       The case of top_dc_half_carrier_dc_up in two-dimensional mode.
                                 Every data symbol from symbol 16 on at 45 dB
+top_dc_held_notch_first         The case of top_dc_pilot_q2 with a notch from 6712 to 6899, so
+                                that the held pilot 6912 opens the segment above it. Every data
+                                symbol at 45 dB
+top_dc_held_notch_edge          The same with the notch ending at 6911, so that the held carrier
+                                is the segment's edge pilot. Every data symbol at 45 dB
+top_dc_held_notch_first_2d      The case of top_dc_held_notch_first in two-dimensional mode.
+                                Every data symbol at 45 dB
+top_dc_pilot_2d_preamble4       The case of top_dc_pilot_2d with nine data symbols, a preamble
+                                of four symbols and 15 data symbols. Every data symbol at 45 dB
+top_dc_pilot_auto_2d_restart    The case of top_dc_pilot_auto in two-dimensional mode with 52
+                                data symbols after the preamble and a gap of three symbols with
+                                noise 40 dB below a cell from 30% into sent symbol 30. GUARD,
+                                LOCK, LOCK_LOST and LOCK again without TIMEOUT, the first valid
+                                cell within 24 symbols and every symbol at 45 dB
 top_reset_agc_rms256, _rms362   Automatic, 4096-QAM, frames of 12 data symbols, a few carriers
                                 off, input RMS 256 and 362 LSBs. GUARD and LOCK without
                                 TIMEOUT or LOCK_LOST, the first valid cell within 24 symbols

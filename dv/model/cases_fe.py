@@ -123,6 +123,61 @@ def held_auto_case():
             "chan": {"cfo": 3.0, "dc": [4, 1]}, "dc_bound": DC_BOUND}
 
 
+# Notches below continual pilot 96 at the window centre. The first puts the edge pilot 12
+# carriers below the held carrier, so the held pilot opens its segment (first grid pilot at
+# P = 48, second at P = 12). The second makes the held carrier the edge pilot itself.
+HELD_NOTCHES = (("first", (6712, 6899)), ("edge", (6712, 6911)))
+
+
+def held_notch_cases():
+    """Tuner DC with the held pilot at the lower end of the segment above a notch."""
+    window_start = dc_pilot_window(DC_PILOT_BLOCKS[0])
+    cases = []
+    for index, (place, notch) in enumerate(HELD_NOTCHES):
+        cfg = _manual_cfg(window_start)
+        cfg["notches"] = [notch]
+        cases.append({
+            "name": "dc_held_notch_%s_gi64" % place, "seed": 3662 + index, "kinds": "D" * 28,
+            "lead_in": 2.0, "release": 2, "cfg": cfg, "chan": {"dc": list(TUNER_DC[0])},
+            "registers": dict(PRESET_LOOPS), "read_dc": True, "dc_bound": DC_BOUND})
+    cfg = _manual_cfg(window_start, est_2d=True)
+    cfg["notches"] = [HELD_NOTCHES[0][1]]
+    cases.append({
+        "name": "dc_held_notch_first_2d_gi64", "seed": 3664, "kinds": "D" * 28,
+        "lead_in": 2.0, "release": 2, "cfg": cfg, "chan": {"dc": list(TUNER_DC[0])},
+        "registers": dict(PRESET_LOOPS), "read_dc": True, "dc_bound": DC_BOUND})
+    return cases
+
+
+def held_2d_preamble_case():
+    """Two-dimensional mode with a preamble of four symbols after nine data symbols.
+
+    Data symbol 8 carries the held pilot and is emitted on the arrival of symbol 15, after
+    the boundary of symbol 16 at which its report would apply.
+    """
+    return {"name": "dc_pilot_2d_preamble4_gi64", "seed": 3666,
+            "kinds": "D" * 9 + "P" * 4 + "D" * 15, "lead_in": 2.0, "release": 2,
+            "cfg": _manual_cfg(dc_pilot_window(DC_PILOT_BLOCKS[0]), est_2d=True),
+            "chan": {"dc": list(TUNER_DC[0])}, "registers": dict(PRESET_LOOPS),
+            "read_dc": True, "dc_bound": DC_BOUND}
+
+
+def held_auto_restart_case():
+    """The automatic held case in two-dimensional mode, lock lost over a gap after LOCK.
+
+    The restart flushes the held symbols after the front end has restarted with word 0,
+    which puts carrier 6915, off the grid, at 0 Hz.
+    """
+    window_start = dc_pilot_window(DC_PILOT_BLOCKS[0]) + 3
+    lead_in = 1500.0
+    gap = int(round((lead_in + 30.3 * cases_reset.TS64) * 2))
+    return {"name": "dc_pilot_auto_2d_restart", "seed": 3667, "kinds": "DD" + "P" + "D" * 52,
+            "lead_in": lead_in, "cfg": cases_reset._cfg(window_start, margin=400, est_2d=True),
+            "auto": True, "release": 2, "at_reset": True,
+            "chan": {"cfo": 3.0, "dc": [4, 1], "gap_noise_db": -40.0,
+                     "gaps": [[gap, 3 * 2 * cases_reset.TS64]]}}
+
+
 # Complex input RMS in LSBs and carrier offset. The reset gain meets the AGC target at 512.
 AGC_LEVELS = ((256, 2.7), (362, -3.3), (724, 4.1), (1024, -2.2))
 
@@ -171,4 +226,5 @@ def case_list():
     return (dc_pilot_cases() + half_carrier_cases() + half_carrier_dc_cases()
             + held_2d_cases()
             + [held_echo_case(), held_fourth_case(), held_sp_case(), held_auto_case()]
+            + held_notch_cases() + [held_2d_preamble_case(), held_auto_restart_case()]
             + agc_level_cases() + agc_manual_cases() + [agc_restart_case()])
