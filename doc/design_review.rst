@@ -311,8 +311,11 @@ it. A row whose test does not exist yet says so.
      - Medium
      - None yet. The held slot could stay in the store with weight 0, or the drift could pair
        slots by span index, which changes the pilot store and the drift of the loop section.
-     - ``dv/model/analysis/held_drift.py`` prints ρ_p for both changes on three channels. No
-       unit test or top-level case yet.
+     - ``loop_track_held_start`` and ``loop_track_held_toggle`` (window 312, signal 0.48
+       sample late), listed as known issues and matched by the model, take 2 and 28 jump
+       updates with position steps, none without the hold, and the rate error reaches
+       1.92 ppm against 1 ppm. ``dv/model/analysis/held_drift.py`` prints ρ_p for both
+       changes on three channels.
    * - U4
      - Two-dimensional mode, manual, WINDOW_START 5208, tuner DC of (6, -2) LSBs, nine data
        symbols, a preamble of four symbols and 15 data symbols. Data symbol 8 carries the held

@@ -853,10 +853,11 @@ for a clean signal). It can also start the signal at a fraction of a sample, ste
 signal's timing at a boundary or split the step over two windows, change the clock or
 carrier offset halfway through, restart the unit, after which the symbol framed before the
 restart makes no decision, as in the chain, and stop the input after the window of a
-symbol, whose decision then finds no next report. The dump of every event is replayed by
+symbol, whose decision then finds no next report. It can hold one continual pilot on
+``dc`` from a given pass on, either for good or changing with every pass. The dump of every event is replayed by
 ``dv/loop/track_model.py``, written from this section, which must reproduce every post,
-slip, loop update with its pull-in flag and pair of coarse sums exactly. All thirty-one tests
-matched the model.
+slip, loop update with its pull-in flag and pair of coarse sums exactly. All thirty-three
+tests matched the model.
 The coarse timing 4A/B of the data passes was within 0.07 samples of the plant's window
 position in every test except two: ``loop_track_saturate_clock``, whose window runs
 thousands of samples away on purpose, and ``loop_track_turn_guard`` at 12 dB per pilot
@@ -961,6 +962,15 @@ Test                            Stimulus                                 Result
                                 sample earlier at symbol 40
 ``loop_track_held_jump_6m``     6 MHz mode, window 187,077, 0.49 sample  Largest CPE step 55
                                 late, 0.375 sample later at symbol 40
+``loop_track_held_start``       Window 312, signal 0.48 sample late, 3   2 jump updates with
+                                millicarriers, 46 dB per pilot, the      position steps (none
+                                front end holds continual pilot 2016     without the hold)
+                                (span 1800) from the pass of symbol 30
+``loop_track_held_toggle``      The same with the hold on and off in     28 jump updates with
+                                turn from the pass of symbol 30          position steps, rate error
+                                                                         1.92 ppm (0.16 ppm and no
+                                                                         jump update without the
+                                                                         hold)
 =============================== ======================================== ===========================
 
 The multi-sample walk brings the clock lock up to 8 updates earlier after a long walk than

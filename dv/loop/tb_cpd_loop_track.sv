@@ -29,8 +29,11 @@ module tb_cpd_loop_track;
 
   cpd_dc_if dc ();
 
-  assign dc.held         = 1'b0;
-  assign dc.held_carrier = '0;
+  logic held;
+  carrier_t held_carrier;
+
+  assign dc.held         = held;
+  assign dc.held_carrier = held_carrier;
 
   cpd_loop u_dut (
       .clk    (clk),
@@ -75,6 +78,9 @@ module tb_cpd_loop_track;
   int unsigned check_from;  // first symbol of the rate error figure, taken under clock lock
   int unsigned stop_at;  // the input stops before the boundary of this symbol
   real rate_error_peak;  // ppm
+  int held_span;  // span of the held carrier, -1 for none
+  int unsigned held_from;  // first pass with the held carrier
+  int unsigned held_every;  // passes per change of the hold from held_from on, 0 for none
 
   // corrections in force, by boundary index
   logic [31:0] post_index[$];
@@ -201,12 +207,24 @@ module tb_cpd_loop_track;
     loop.boundary = 1'b0;
   endtask
 
+  // Hold of the front end during the pass of a symbol
+  task automatic set_held(input int unsigned seq);
+    if (held_span < 0) begin
+      return;
+    end
+    held = (seq >= held_from) && ((held_every == 0) || (((seq - held_from) / held_every) % 2 == 0));
+    held_carrier = carrier_t'(int'(cfg_bus.cfg.window_start) - SPAN_MARGIN + held_span);
+    $fdisplay(dump, "held %0d %0d", held, held_span);
+    @(negedge clk);
+  endtask
+
   // Pilots of one symbol through the window at woff
   task automatic send_pass(input int unsigned seq, input bit preamble);
     real amplitude;
     real angle;
     int  bin;
     amplitude = 40000.0;
+    set_held(seq);
     $fdisplay(dump, "first %0d", seq);
     for (int entry = 0; entry < int'(list_count); entry++) begin
       bin = (int'(list_span[entry]) + int'(FFT_N - SPAN_HALF)) % FFT_N;
@@ -390,6 +408,14 @@ module tb_cpd_loop_track;
     stop_at        = 0;
     rate_error_peak = 0.0;
     carrier_late   = 0.0;
+    held_span      = -1;
+    held_from      = 0;
+    held_every     = 0;
+    held           = 1'b0;
+    held_carrier   = '0;
+    if ($value$plusargs("held_span=%d", value)) held_span = value;
+    if ($value$plusargs("held_from=%d", value)) held_from = value;
+    if ($value$plusargs("held_every=%d", value)) held_every = value;
     if ($value$plusargs("cfo_late_mcarriers=%d", value)) carrier_late = real'(value) / 1000.0;
     if ($value$plusargs("jump_at=%d", value)) jump_at = value;
     if ($value$plusargs("jump_msamples=%d", value)) jump_samples = real'(value) / 1000.0;

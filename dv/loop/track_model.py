@@ -433,6 +433,7 @@ def main():
     plant_delay, coarse_error = {}, []
     figures = {}
     beats = []
+    held_span = None
     pass_seq = pass_woff = pass_frame = 0
     for line in open(opts.dump):
         fields = line.split()
@@ -455,9 +456,14 @@ def main():
             pass_seq = int(values[0])
             pass_woff, pass_frame = woff_entries[pass_seq % 4], track.previous_woff
             beats = []
+        elif tag == "held":
+            held_span = int(values[1]) if int(values[0]) else None
         elif tag == "beat":
             beats.append(tuple(int(v) for v in values))
         elif tag == "last":
+            # the held carrier's beat is not stored unless it opens or closes the pass
+            beats = [beat for n, beat in enumerate(beats)
+                     if beat[0] != held_span or n in (0, len(beats) - 1)]
             track.meas = (pass_seq,) + measure(beats, pass_woff, pass_frame,
                                                track.frame_pilots) + (pass_woff,)
             coarse.append(track.meas[4:6])

@@ -17,7 +17,7 @@ from model import bt_loop          # noqa: E402
 from model import bt_pilot         # noqa: E402
 from model import c2               # noqa: E402
 
-# Continual pilot 2016 on the window centre. With the signal 0.431 carrier high, the
+# Continual pilot 2016 on the window centre. With the signal 0.431 carrier low, the
 # words -883 and -882 hold it and release it.
 WINDOW_START = 312
 TOGGLE_WORDS = (-883, -882)
