@@ -346,3 +346,20 @@ it. A row whose test does not exist yet says so.
      - ``top_dc_pilot_auto_2d_restart``, listed as a known issue: 22,819 beats of the second
        run differ from the model, every symbol reaches 51.34 dB or more, and with the old
        run's last spread for the new run the model matches every beat.
+   * - U6
+     - Manual, two-dimensional mode, register reset values, input RMS of 256 LSBs, MAN_TIMING
+       62, and a frame that starts with the run, so symbol 0 is a preamble. The first block is
+       not settled, and the gears run over outputs 1024 to 5120, mostly the preamble, whose
+       power lies 0.39 dB below that of a data symbol here. Symbols 0 and 1 are dropped, but
+       symbol 2 starts with a gain 4.6% above that of the same frame without the preamble,
+       and AGC_SHIFT takes it out by 0.5 to 0.65% per symbol. The time interpolation then
+       mixes pilots of symbols with different gains. In frequency-only mode every symbol is
+       estimated from its own pilots, and a frame of the same form reaches 49.89 dB on symbol
+       2.
+     - Medium
+     - None yet. The gears would have to end on data symbols, or the drop rule would have to
+       cover the settling at AGC_SHIFT in two-dimensional mode, which changes the AGC and
+       drop-rule sections.
+     - ``top_reset_agc_manual_2d_preamble``, listed as a known issue and bit-exact with the
+       model: symbols 2 and 3 reach 40.38 and 44.64 dB against 45 dB, and every later
+       symbol 49.51 dB or more.

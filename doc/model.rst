@@ -771,6 +771,9 @@ _rms362                         The first valid cell within 24 symbols and every
 top_reset_agc_manual_rms724,    The same at 724 and 1024 LSBs. MER no more than 0.5 dB below
 _rms1024                        that of the float receiver with the design's estimator on the
                                 same symbols in place of the 45 dB
+top_reset_agc_manual\_          Manual at 256 LSBs in two-dimensional mode, a preamble and 15
+2d_preamble                     data symbols. The first valid cell within 24 symbols and every
+                                data symbol after the dropped two at 45 dB
 top_reset_agc_restart_rms256    Automatic at 256 LSBs, 46 data symbols, -3.6 carriers, a gap of
                                 three symbols with noise 40 dB below a cell from 30% into sent
                                 symbol 20. LOCK, LOCK_LOST and LOCK again without TIMEOUT,

@@ -209,6 +209,14 @@ def agc_manual_cases():
     return cases
 
 
+def agc_manual_2d_preamble_case():
+    """Manual two-dimensional mode at 256 LSBs with the frame, and the gears, on a preamble."""
+    window_start = 4 * c2.KL1 + 1000
+    return {"name": "reset_agc_manual_2d_preamble", "seed": 3715, "kinds": "P" + "D" * 15,
+            "lead_in": 2.0, "cfg": cases_reset._cfg(window_start, est_2d=True), "release": 2,
+            "at_reset": True, "chan": {"level": 256 / np.sqrt(2.0) / 2048, "cfo": 2.7}}
+
+
 def agc_restart_case():
     """Automatic mode at the reset values 6 dB below the target, lock lost over a gap."""
     window_start = 4 * c2.KL1 + 1000
@@ -227,4 +235,5 @@ def case_list():
             + held_2d_cases()
             + [held_echo_case(), held_fourth_case(), held_sp_case(), held_auto_case()]
             + held_notch_cases() + [held_2d_preamble_case(), held_auto_restart_case()]
-            + agc_level_cases() + agc_manual_cases() + [agc_restart_case()])
+            + agc_level_cases() + agc_manual_cases() + [agc_manual_2d_preamble_case()]
+            + [agc_restart_case()])
