@@ -281,25 +281,29 @@ it. A row whose test does not exist yet says so.
        the grid reach 23.07 to 23.80 dB (54.86 dB or more for the others), every symbol 24.21
        to 39.03 dB with the held edge pilot and 28.70 to 35.84 dB in two-dimensional mode.
    * - U2
-     - The estimator section takes ``dc.held`` and ``dc.held_carrier`` when the core starts a
-       data symbol and the loop when a beat arrives, which is after the word of the next
-       symbol applies, whereas the model takes the word of the symbol's own last useful
-       sample. A word step of one LSB across the 1/16-turn bound starts or ends the hold
-       (continual pilot 2016 at WINDOW_START 312 is held at word -883 and not at -882), so the
-       section then replaces and reports a pilot without the DC, or keeps the one with it.
-       In ``top_dc_pilot_auto_2d_restart`` the second and third symbols of the restart flush
-       start in the core after the front end has restarted with word 0, which puts carrier
-       6915, off the grid, at 0 Hz, and they still match the model, so the design does not
-       do what the section says either. The flushed symbol 24 also reports after the
-       restart, and its ratio waits in the new run's store with σ = 24 until the new run's
-       own symbol 24 reports with the same σ. The model keeps only the newer one, and the
-       section says neither which ratio is kept nor that an old-run ratio is dropped.
+     - The hold follows the word in use, but the loop takes ``dc.held`` and
+       ``dc.held_carrier`` when a beat arrives and the estimator section when the core starts
+       a data symbol, both after the word of the next boundary applies, whereas the model
+       takes the word of the symbol's own last useful sample. Automatic, WINDOW_START 27576,
+       signal 0.431 carrier low: the carrier loop's word moves between -883, which holds
+       continual pilot 29280 on the window centre, and -882, which does not, seven times in
+       36 symbols. Symbol 13 is framed with -882 and passed after -883 has applied, so its
+       pass leaves out a pilot that the model keeps. In ``top_dc_pilot_auto_2d_restart`` the
+       second and third symbols of the restart flush start in the core after the front end
+       has restarted with word 0, which puts carrier 6915, off the grid, at 0 Hz, and still
+       match the model, so the estimator does not do what its section says either. The
+       flushed symbol 24 also reports after the restart, and its ratio waits in the new run's
+       store with σ = 24 until the new run's own symbol 24 reports with the same σ. The model
+       keeps only the newer one, and the section says neither which ratio is kept nor that an
+       old-run ratio is dropped.
      - Medium
      - None yet. The held flag and carrier of each symbol's last useful sample should travel
        with the symbol, and the front end should drop the reports of the old run, which
        changes the interface and the estimator, loop and front-end sections.
-     - ``top_dc_pilot_auto_2d_restart`` holds the flushed symbols to the model. No case with
-       a word step across the bound yet.
+     - ``top_dc_hold_toggle_auto``, listed as a known issue: bit-exact up to symbol 12, then
+       55,746 beats differ from symbol 13 on, the first drained symbol whose own word and
+       the word of the next boundary disagree on the hold. Every symbol reaches 50.40 dB.
+       ``top_dc_pilot_auto_2d_restart`` holds the flushed symbols to the model.
    * - U3
      - The pilot drift pairs the slots of a pass with those of its frame in arrival order. When
        the hold starts or ends between the frame update and the next pass (WINDOW_START 312,

@@ -758,6 +758,12 @@ top_dc_pilot_auto_2d_restart    The case of top_dc_pilot_auto in two-dimensional
                                 noise 40 dB below a cell from 30% into sent symbol 30. GUARD,
                                 LOCK, LOCK_LOST and LOCK again without TIMEOUT, the first valid
                                 cell within 24 symbols and every symbol at 45 dB
+top_dc_hold_toggle_auto         Automatic at the register reset values, two data symbols, a
+                                preamble and 36 data symbols, WINDOW_START 27576 with the signal
+                                0.431 carrier low, so that the carrier loop's word holds
+                                continual pilot 29280 at -883 and not at -882. GUARD and LOCK
+                                without TIMEOUT or LOCK_LOST, the first valid cell within 24
+                                symbols and every symbol at 45 dB
 top_reset_agc_rms256, _rms362   Automatic, 4096-QAM, frames of 12 data symbols, a few carriers
                                 off, input RMS 256 and 362 LSBs. GUARD and LOCK without
                                 TIMEOUT or LOCK_LOST, the first valid cell within 24 symbols

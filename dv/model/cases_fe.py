@@ -178,6 +178,15 @@ def held_auto_restart_case():
                      "gaps": [[gap, 3 * 2 * cases_reset.TS64]]}}
 
 
+def hold_toggle_auto_case():
+    """Automatic mode with the signal 0.431 carrier low, so the carrier loop's word moves
+    between -883, which holds continual pilot 29280 on the window centre, and -882, which
+    does not."""
+    return {"name": "dc_hold_toggle_auto", "seed": 3668, "kinds": "DD" + "P" + "D" * 36,
+            "lead_in": 1500.0, "cfg": cases_reset._cfg(27576, margin=400), "auto": True,
+            "release": 2, "at_reset": True, "chan": {"cfo": -0.431}}
+
+
 # Complex input RMS in LSBs and carrier offset. The reset gain meets the AGC target at 512.
 AGC_LEVELS = ((256, 2.7), (362, -3.3), (724, 4.1), (1024, -2.2))
 
@@ -234,6 +243,7 @@ def case_list():
     return (dc_pilot_cases() + half_carrier_cases() + half_carrier_dc_cases()
             + held_2d_cases()
             + [held_echo_case(), held_fourth_case(), held_sp_case(), held_auto_case()]
-            + held_notch_cases() + [held_2d_preamble_case(), held_auto_restart_case()]
+            + held_notch_cases()
+            + [held_2d_preamble_case(), held_auto_restart_case(), hold_toggle_auto_case()]
             + agc_level_cases() + agc_manual_cases() + [agc_manual_2d_preamble_case()]
             + [agc_restart_case()])
