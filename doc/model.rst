@@ -654,7 +654,8 @@ in the test. The model takes the other fields from the reset values of
 the preset gain meets the reset AGC target, so in manual mode the AGC gears run and symbols 0
 and 1 are dropped. "Every data symbol" in the table below means every data symbol from
 symbol 2 on for those cases. A ``final_regs.txt`` in the case folder is played
-after the stream. A sweep folder holds one automatic case a subfolder and ``runs.txt``, which
+after the stream. It reads ``FE_AGC_STAT.AGC_GEARED`` against the model's flag, which is set
+in a manual run whose gears start and clear in automatic mode. A sweep folder holds one automatic case a subfolder and ``runs.txt``, which
 names them in the order that ``+test=sweep`` acquires them, each from a hard reset.
 
 The tests are listed in the following table with what they require besides bit-exact cells.
@@ -697,7 +698,7 @@ The cases of ``cases_fe.py`` cover the DC hold with its reports and the AGC gear
 cases run in manual mode, apart from one automatic case, with FE_CTRL 0x000CCC28, which
 leaves the DC loop as after reset and the IQ and AGC loops at their presets, and FE_DC at 0.
 Each of them plays a ``final_regs.txt`` that reads FE_DC_STAT after the stream against the
-model's estimate. The cases with tuner DC at a whole carrier and those half a carrier off
+model's estimate and ``FE_AGC_STAT.AGC_GEARED`` against the model's flag. The cases with tuner DC at a whole carrier and those half a carrier off
 with 40 data symbols also hold FE_DC_STAT within 2 front-end LSBs per part of 8 times the
 tuner DC, and so does the automatic case, whose estimate comes from that bound alone. The
 AGC cases leave every register at its reset value except CTRL, WINDOW_START, KMIN and KMAX,

@@ -326,6 +326,8 @@
 #define CPD_FE_AGC_STAT_AGC_GAIN_MASK            0x0000FFFFu
 #define CPD_FE_AGC_STAT_AGC_SETTLED_SHIFT        16u
 #define CPD_FE_AGC_STAT_AGC_SETTLED_MASK         0x00010000u
+#define CPD_FE_AGC_STAT_AGC_GEARED_SHIFT         17u
+#define CPD_FE_AGC_STAT_AGC_GEARED_MASK          0x00020000u
 
 /* TS_STAT */
 #define CPD_TS_STAT_OFFSET                       0x120u

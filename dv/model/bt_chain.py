@@ -177,6 +177,7 @@ def run_manual(in_i, in_q, cfg, n_symbols, equalize=True, status=None):
     if status is not None:
         status["dc"] = fe.dc_status()
         status["dc_dropped"] = list(fe.dc_dropped)
+        status["agc_geared"] = int(fe.agc.geared)
     beats = back.finish([sym for sym in symbols if not sym["dropped"]])
     return symbols, beats, fe.clips
 
@@ -205,7 +206,8 @@ def run(in_i, in_q, cfg, n_symbols, equalize=True, events=None, drop_seqs=(), st
     returns the drained symbols, appends its event log to events and loses
     the symbols of drop_seqs to FFT overruns, as its docstring describes. When
     status is a dict, the manual chain runs the front end to the end of the input
-    and leaves there dc, the DC estimate (I, Q) that FE_DC_STAT then shows.
+    and leaves there dc, the DC estimate (I, Q) that FE_DC_STAT then shows, and
+    agc_geared, the flag that FE_AGC_STAT.AGC_GEARED shows.
     """
     if not cfg.get("manual", 1):
         from . import bt_seq

@@ -134,7 +134,8 @@ def final_dc(st, fields):
 
 
 def final_script(rmap, case, st=None, fields=None, status=None):
-    """Reads after the stream: the detected guard, and the DC estimate when the input has one.
+    """Reads after the stream: the detected guard, the AGC gear flag, and the DC estimate when
+    the input has one.
 
     The estimate is compared with the manual chain's, or with a standalone loop when no
     chain ran, and with the applied DC within the case's dc_bound when it has one.
@@ -153,6 +154,15 @@ def final_script(rmap, case, st=None, fields=None, status=None):
             case["dc_bound"], dc or [0, 0]))
         out.read_near(address, regmap.pack(rmap, "FE_DC_STAT", {
             "DC_I": applied[0] & 0xFFFF, "DC_Q": applied[1] & 0xFFFF}), case["dc_bound"])
+    geared = rmap.get("CPD_FE_AGC_STAT_AGC_GEARED_MASK")
+    if case.get("auto"):
+        out.comment("AGC gears not flagged in automatic mode")
+        out.read(rmap.get("CPD_FE_AGC_STAT_OFFSET"), 0, geared)
+    elif status and "agc_geared" in status:
+        out.comment("AGC gears %s in the manual run" % ("flagged" if status["agc_geared"]
+                                                        else "not flagged"))
+        out.read(rmap.get("CPD_FE_AGC_STAT_OFFSET"), geared if status["agc_geared"] else 0,
+                 geared)
     if case.get("auto"):
         found = rmap.get("CPD_TS_STAT_GUARD_FOUND_MASK")
         gi128 = rmap.get("CPD_TS_STAT_GI128_MASK")

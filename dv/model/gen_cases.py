@@ -527,6 +527,7 @@ def generate(case, rmap, out_dir):
         "bit_true": True,
         "bit_true_dc_status": status.get("dc"),
         "bit_true_dc_dropped": status.get("dc_dropped"),
+        "bit_true_agc_geared": status.get("agc_geared"),
     }
     meta.update(cases_est2d.meta_fields(symbols))
     with open(os.path.join(out_dir, "meta.json"), "w") as fh:

@@ -373,7 +373,8 @@ module tb_cpd_regs;
     // field positions of the datasheet
     status_expect['h110] = {fe.dc_q, fe.dc_i};
     status_expect['h114] = {fe.iq_phase, fe.iq_gain};
-    status_expect['h118] = (32'(fe.agc_settled) << 16) | 32'(fe.agc_gain);
+    status_expect['h118] = (32'(fe.agc_geared) << 17) | (32'(fe.agc_settled) << 16)
+                         | 32'(fe.agc_gain);
     status_expect['h120] = (32'(ts.timing) << 16) | (32'(ts.gi128) << 1) | 32'(ts.guard_found);
     status_expect['h124] = {ts.corr_metric, ts.frac_cfo};
     status_expect['h128] = (32'(fft.cir_skips) << 16) | (32'(fft.overrun_sticky) << 8) |
