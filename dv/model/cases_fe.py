@@ -72,6 +72,24 @@ def half_carrier_dc_cases():
     return cases
 
 
+# Windows and offsets that put continual pilot 96 a quarter carrier from 0 Hz, returning in
+# every symbol
+QUARTER_CARRIER = {"up": (8616, 0.25), "down": (15432, -0.25)}
+
+
+def quarter_carrier_dc_cases():
+    """A quarter carrier off with tuner DC, the two DC values taken in turn."""
+    cases = []
+    for index, sign in enumerate(("up", "down")):
+        window_start, cfo = QUARTER_CARRIER[sign]
+        cases.append({"name": "dc_quarter_carrier_dc_%s_gi64" % sign, "seed": 3664 + index,
+                      "kinds": "D" * 40, "lead_in": 2.0, "release": 2,
+                      "cfg": _manual_cfg(window_start), "chan": {"cfo": cfo,
+                                                                 "dc": list(TUNER_DC[index])},
+                      "registers": dict(PRESET_LOOPS), "read_dc": True, "dc_bound": DC_BOUND})
+    return cases
+
+
 def held_2d_cases():
     """Two-dimensional mode: continual pilot 96 at 0 Hz, and half a carrier off, with tuner DC."""
     window_start, cfo = HALF_CARRIER["up"]
@@ -123,6 +141,22 @@ def held_auto_case():
             "chan": {"cfo": 3.0, "dc": [4, 1]}, "dc_bound": DC_BOUND}
 
 
+def held_restart_cases():
+    """The automatic case above with an offset step of 0.05 carrier at framed symbol 24.
+
+    The symbols after the step keep their guard ratio and are drained and reported, so DC
+    ratios wait when the frequency lock is lost and the block restarts. The restarted run
+    is held again, with the pilot 0.05 carrier from tuner 0 Hz.
+    """
+    base = held_auto_case()
+    cases = []
+    for two_d, suffix, seed in ((False, "", 3662), (True, "_2d", 3663)):
+        cases.append(dict(base, name="dc_restart_auto" + suffix, seed=seed,
+                          kinds="DD" + "P" + "D" * 60, cfg=dict(base["cfg"], est_2d=two_d),
+                          chan=dict(base["chan"], cfo_steps=[[24.0, 0.05]])))
+    return cases
+
+
 # Complex input RMS in LSBs and carrier offset. The reset gain meets the AGC target at 512.
 AGC_LEVELS = ((256, 2.7), (362, -3.3), (724, 4.1), (1024, -2.2))
 
@@ -169,6 +203,8 @@ def agc_restart_case():
 
 def case_list():
     return (dc_pilot_cases() + half_carrier_cases() + half_carrier_dc_cases()
+            + quarter_carrier_dc_cases()
             + held_2d_cases()
             + [held_echo_case(), held_fourth_case(), held_sp_case(), held_auto_case()]
+            + held_restart_cases()
             + agc_level_cases() + agc_manual_cases() + [agc_restart_case()])

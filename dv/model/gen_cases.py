@@ -349,10 +349,13 @@ def save_scripts(out_dir, rmap, script, case, st, fields, status=None):
 # -----------------------------------------------------------------------------
 # One case
 # -----------------------------------------------------------------------------
-def signal_breaks(chan):
-    """First input sample of every gap and jump of the signal, in order."""
+def signal_breaks(chan, st):
+    """First input sample of every gap, jump and offset step of the signal, in order."""
     firsts = [first for first, _ in chan.get("gaps", ())]
     firsts += [index for index, _ in chan.get("jumps", ())]
+    for symbol, _ in chan.get("cfo_steps", ()):
+        switch = int(round(st["ts"] * (1 + symbol) * st["over"]))
+        firsts.append(int(np.searchsorted(st["pos"], switch)))
     return sorted(int(first) for first in firsts)
 
 
@@ -523,7 +526,7 @@ def generate(case, rmap, out_dir):
         "clipped_samples": int(st["clipped"]),
         "front_end_clips": int(fe_clips),
         "channel": chan,
-        "signal_breaks": signal_breaks(chan),
+        "signal_breaks": signal_breaks(chan, st),
         "bit_true": True,
         "bit_true_dc_status": status.get("dc"),
         "bit_true_dc_dropped": status.get("dc_dropped"),
@@ -873,7 +876,7 @@ def generate_auto(case, rmap, out_dir):
         "input_cut": st.get("cut"),
         "clipped_samples": int(st["clipped"]),
         "channel": chan,
-        "signal_breaks": signal_breaks(chan),
+        "signal_breaks": signal_breaks(chan, st),
     }
     if bit_true_ok:
         meta.update(cases_est2d.meta_fields(bt_symbols))

@@ -16,7 +16,8 @@ def make(cfg, kinds, chan=None, seed=1, wideband=True, lead_in=LEAD_IN, tail=TAI
     """Stimulus for the framed symbols described by 'kinds' (e.g. 'DDPDD').
 
     cfg keys: bw6, gi128, window_start, kmin, kmax, notches, rc_enable, s0,
-    qam, man_lmod. chan keys (all optional): echoes, echo_from, cfo, snr_db,
+    qam, man_lmod. chan keys (all optional): echoes, echo_from, cfo, cfo_steps
+    ((framed symbol, carriers) pairs), snr_db,
     tones, ppm, slips, jumps, gaps, gap_noise_db, level (RMS of I against full scale),
     level_db (input level against the usual RMS of 1/8 full scale), dc (input LSBs, I and
     Q). edits lists (framed symbol, {carrier: cell}) pairs that replace sent cells before
@@ -63,6 +64,10 @@ def make(cfg, kinds, chan=None, seed=1, wideband=True, lead_in=LEAD_IN, tail=TAI
             x = np.concatenate([x[:switch], echoed[switch:]])
     if chan.get("cfo"):
         x = channel.apply_cfo(x, chan["cfo"], over)
+    for symbol, carriers in chan.get("cfo_steps", ()):
+        # the offset steps at the guard start of framed symbol 'symbol', phase continuous
+        switch = int(round(ts * (1 + symbol) * over))
+        x = np.concatenate([x[:switch], channel.apply_cfo(x[switch:], carriers, over)])
     x = channel.gate(x, pos, chan.get("gaps", ()))
     if chan.get("snr_db") is not None:
         x = channel.add_noise(x, chan["snr_db"], over, rng)

@@ -29,17 +29,50 @@ def sent_data_symbols(tx):
     return sent
 
 
-def manual_symbols(run, tx):
+def valid(cells, only_valid):
+    """The cells that carry a nonzero weight when only_valid is set, else all of them.
+
+    A symbol whose every weight is 0 keeps all its cells, so it is judged and not skipped.
+    """
+    kept = [beat for beat in cells if beat.weight] if only_valid else cells
+    return kept or cells
+
+
+def manual_symbols(run, tx, only_valid=False):
     """MER of each output data symbol of a manual case, by symbol count."""
     sent = sent_data_symbols(tx)
     found = {}
     for seq, cells in sorted(check_cells.by_symbol(run).items()):
         if seq in sent:
-            found[seq] = check_cells.symbol_mer(cells, sent[seq])
+            kept = valid(cells, only_valid)
+            if len(kept) < len(cells):
+                print("symbol %d: %d cells of weight 0 left out of the MER" % (
+                    seq, len(cells) - len(kept)))
+            found[seq] = check_cells.symbol_mer(kept, sent[seq])
     return found, sorted(sent)
 
 
-def auto_symbols(checker, run, name, tx, meta, spoiled):
+def cell_weights(checker, run, expected, carrier, label):
+    """Weight of one carrier in every output data symbol against the model's."""
+    model = {seq: {beat.k: beat.weight for beat in cells}
+             for seq, cells in check_cells.by_symbol(expected).items()}
+    seen = {seq: {beat.k: beat.weight for beat in cells}
+            for seq, cells in check_cells.by_symbol(run).items()}
+    erased = []
+    for seq in sorted(model):
+        want = model[seq].get(carrier)
+        got = seen.get(seq, {}).get(carrier)
+        if want is None and got is None:
+            continue
+        print("symbol %d: carrier %d weight %s, model %s" % (seq, carrier, got, want))
+        if got != want:
+            checker.fail("symbol %d: carrier %d weight %s, model %s" % (seq, carrier, got, want))
+        if want == 0:
+            erased.append(seq)
+    print("FIGURE top_%s_carrier_%d_erased_symbols %d" % (label, carrier, len(erased)))
+
+
+def auto_symbols(checker, run, name, tx, meta, spoiled, only_valid=False):
     """MER of each output data symbol of an automatic case, by sent symbol."""
     checker.symbols(run, True, name)
     outputs = check_cells.output_symbols(checker, run, name)
@@ -58,7 +91,7 @@ def auto_symbols(checker, run, name, tx, meta, spoiled):
             continue
         if found.get(index, ()) is None:
             continue
-        part = check_cells.symbol_mer(cells, sent[index])
+        part = check_cells.symbol_mer(valid(cells, only_valid), sent[index])
         if index in found:
             part = (found[index][0] + part[0], found[index][1] + part[1])
         found[index] = part
@@ -156,6 +189,11 @@ def main():
                         help="every required symbol of a sweep run must reach --mer-min")
     parser.add_argument("--from-symbol", type=int, default=0,
                         help="first sent data symbol of a manual case held to --mer-min")
+    parser.add_argument("--valid-cells", action="store_true",
+                        help="the MER of a symbol over its cells of nonzero weight only")
+    parser.add_argument("--cell-weights", type=int, metavar="CARRIER",
+                        help="weight of this carrier in every data symbol against the model "
+                        "(manual cases)")
     parser.add_argument("--log", default="out_cells.txt")
     opts = parser.parse_args()
 
@@ -170,14 +208,21 @@ def main():
         tx = check_cells.read_tx(os.path.join(case_dir, "tx_cells.txt"))
         run = check_cells.read_runs(opts.log)[-1]
         if meta.get("auto"):
-            found, wanted = auto_symbols(checker, run, "run", tx, meta, set(opts.spoiled))
+            found, wanted = auto_symbols(checker, run, "run", tx, meta, set(opts.spoiled),
+                                         opts.valid_cells)
         else:
-            found, wanted = manual_symbols(run, tx)
+            found, wanted = manual_symbols(run, tx, opts.valid_cells)
             kinds = meta.get("symbols", "")
             dropped = set(meta.get("agc_dropped", []))
             wanted = [seq for seq, kind in enumerate(kinds)
                       if kind == "D" and seq not in dropped and seq >= opts.from_symbol]
         judge(checker, found, wanted, opts.mer_min, label)
+        if opts.cell_weights is not None:
+            if meta.get("auto"):
+                checker.fail("--cell-weights takes a manual case")
+            else:
+                expected = check_cells.read_expected(os.path.join(case_dir, "expected.txt"))
+                cell_weights(checker, run, expected, opts.cell_weights, label)
         errors = checker.errors
     if errors:
         print("FAIL check_symbols: %d errors" % errors)
