@@ -271,10 +271,17 @@ automatic chain (``bt_seq``) runs the acquisition, the loops and the sequencer f
 first input sample and starts a fresh run at every restart, as the front end does. The
 release waits 32 clocks for the CPE as the top level is built, so every descriptor
 carries the CPE of its own symbol, preambles included. In frequency-only mode both chains
-estimate each symbol as soon as it is released, and the front end applies the DC report
-of its held pilot at the boundary four symbols later. The manual chain then runs the front
-end to the end of the input, so the DC estimate that ``FE_DC_STAT`` shows after the stream
-is known.
+estimate each symbol as soon as it is released, and the front end forms the ratio of the DC
+report of its held pilot after the boundary of the next symbol and applies it at the
+boundary four symbols later (eight in two-dimensional mode). The held terms of a symbol
+(held carrier, distance and phase steps) are those of the word in use at its last useful
+input sample, which is exact unless a correction changes the word before the estimator
+starts the symbol. The shares of the DC report come from ``scripts/gen_fe_dc_gain.py``,
+whose entries are kept in ``build/model`` under the generator's digest, because it takes
+about a minute. The automatic chain drops every report of a symbol framed in an earlier
+run, since such a report reaches the front end before the new run frames its first symbol.
+The manual chain then runs the front end to the end of the input, so the DC estimate that
+``FE_DC_STAT`` shows after the stream is known.
 
 Each probed symbol of the automatic chain gets one outcome of the release and drop table
 in the automatic acquisition section: ``unjudged`` before F, ``held`` from F to R - 1,
@@ -698,9 +705,10 @@ The cases of ``cases_fe.py`` cover the DC hold with its reports and the AGC gear
 cases run in manual mode, apart from one automatic case, with FE_CTRL 0x000CCC28, which
 leaves the DC loop as after reset and the IQ and AGC loops at their presets, and FE_DC at 0.
 Each of them plays a ``final_regs.txt`` that reads FE_DC_STAT after the stream against the
-model's estimate and ``FE_AGC_STAT.AGC_GEARED`` against the model's flag. The cases with tuner DC at a whole carrier and those half a carrier off
-with 40 data symbols also hold FE_DC_STAT within 2 front-end LSBs per part of 8 times the
-tuner DC, and so does the automatic case, whose estimate comes from that bound alone. The
+model's estimate and ``FE_AGC_STAT.AGC_GEARED`` against the model's flag. Every case with
+tuner DC and at least 28 data symbols also holds FE_DC_STAT within 2 front-end LSBs per part
+of 8 times the tuner DC, in both modes and at every offset, and so do the automatic cases,
+whose estimate comes from that bound alone. The
 AGC cases leave every register at its reset value except CTRL, WINDOW_START, KMIN and KMAX,
 and in manual mode MAN_TIMING (62) and MAN_NCO. Their complex input RMS is given in input
 LSBs (512 meets the target at the preset gain). A manual case at these levels drops symbols
@@ -722,7 +730,13 @@ top_dc_half_carrier_up, _down   Manual, GI 1/128, MAN_TIMING 31, 28 data symbols
                                 -1024. Every data symbol at 45 dB
 top_dc_half_carrier_dc_up,      The windows and offsets of top_dc_half_carrier_up and _down
 _down                           with 40 data symbols and tuner DC of (6, -2) and (3, -6) LSBs.
-                                Every data symbol from symbol 16 on at 45 dB
+                                Every data symbol from symbol 8 on at 45 dB
+top_dc_quarter_carrier_dc_up,   Manual, GI 1/64, 40 data symbols, WINDOW_START 8616 with the
+_down                           signal +0.25 carrier and MAN_NCO 512, and WINDOW_START 15432
+                                with -0.25 carrier and MAN_NCO -512, so that continual pilot 96
+                                lies a quarter carrier from 0 Hz and returns in every symbol.
+                                Tuner DC of (6, -2) and (3, -6) LSBs. Every data symbol from
+                                symbol 8 on at 45 dB
 top_dc_pilot_echo               The case of top_dc_pilot_q2 with an echo of -10 dB at 5
                                 samples and 60 degrees. Every data symbol at 45 dB
 top_dc_pilot_fourth             Manual, GI 1/64, 28 data symbols, WINDOW_START 3384, so that
@@ -733,6 +747,9 @@ top_dc_sp_hold                  Manual, GI 1/64, 28 data symbols, WINDOW_START 5
                                 the centre carrier 7104 is a scattered pilot every fourth
                                 symbol and a data cell in between. Tuner DC of (6, -2) LSBs.
                                 Every data symbol at 45 dB
+top_dc_sp_hold_erased           The same case. The weight of carrier 7104 in every data symbol
+                                equal to the model's, and every data symbol at 45 dB over its
+                                cells of nonzero weight
 top_dc_pilot_auto               Automatic at the register reset values, two data symbols, a
                                 preamble and 40 data symbols, WINDOW_START that of
                                 top_dc_pilot_q2 plus 3 with the signal 3 carriers high, which
@@ -741,10 +758,19 @@ top_dc_pilot_auto               Automatic at the register reset values, two data
                                 outlier rule does not catch. GUARD and LOCK without TIMEOUT or
                                 LOCK_LOST, the first valid cell within 24 symbols and every
                                 symbol at 45 dB
+top_dc_restart_auto, _2d        The case of top_dc_pilot_auto with 60 data symbols after the
+                                preamble, in frequency-only and in two-dimensional mode. The
+                                offset steps by 0.05 carrier at framed symbol 24, which breaks
+                                the frequency lock while DC ratios wait, and the block restarts
+                                and locks again with the pilot still held. LOCK after the
+                                LOCK_LOST, no TIMEOUT, the first valid cell within 24 symbols
+                                and every symbol at 45 dB but sent symbols 24 to 27 (21 to 27
+                                in two-dimensional mode), which the step spoils. No ratio of the
+                                old run may apply in the new one, which the bit-exact cells show
 top_dc_pilot_2d                 The case of top_dc_pilot_q2 in two-dimensional mode. Every
                                 data symbol at 45 dB
 top_dc_half_carrier_dc_2d       The case of top_dc_half_carrier_dc_up in two-dimensional mode.
-                                Every data symbol from symbol 16 on at 45 dB
+                                Every data symbol from symbol 12 on at 45 dB
 top_reset_agc_rms256, _rms362   Automatic, 4096-QAM, frames of 12 data symbols, a few carriers
                                 off, input RMS 256 and 362 LSBs. GUARD and LOCK without
                                 TIMEOUT or LOCK_LOST, the first valid cell within 24 symbols

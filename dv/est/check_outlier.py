@@ -8,6 +8,8 @@ Used by the outlier tests, whose tone on a grid pilot must be replaced. The
 test fails unless the model replaces at least the given number of pilots. With
 --tone-at and --group-gap the reported variance of the tone's group is also held
 to the disturbance of that group's data cells, from the third data symbol on.
+With --held the testbench holds that carrier, and every DC report of the dump
+(DCREPORT lines) must be the model's, in order.
 """
 import argparse
 import math
@@ -67,6 +69,13 @@ def main():
     parser.add_argument("--group-gap", type=float,
                         help="largest gap in dB between the tone group's variance and "
                              "its cell disturbance")
+    parser.add_argument("--held", type=int, help="held carrier (dc.held set)")
+    parser.add_argument("--held-distance", type=int, default=0,
+                        help="dc.held_distance, carriers * 2^11")
+    parser.add_argument("--held-turn", type=int, default=0,
+                        help="dc.held_turn_64 and dc.held_turn_32")
+    parser.add_argument("--erased", type=int, default=0,
+                        help="fewest cells the model must erase")
     opts = parser.parse_args()
     config, segments, _, _ = est_model.parse(opts.dump)
     if config is None or len(segments) != 1 or not segments[0][0]:
@@ -91,16 +100,28 @@ def main():
 
     symbols, outputs, _ = segments[0]
     model = bt_est.Estimator(cfg)
+    held = None
+    if opts.held is not None:
+        held = opts.held - (config.window_start - est_model.MARGIN)
+        held = held if 0 <= held < est_model.SPAN else None
     expected = []
+    reports = []
+    erased = 0
     for sym in symbols:
         if sym["desc"]["preamble"]:
             print("FAIL check_outlier: preamble symbols are not handled")
             return 1
         cells = np.array(sym["cells"])
         fields = model.symbol(sym["desc"], cells[:, 0], cells[:, 1], np.array(sym["cls"]),
-                              np.array(sym["sign"]))
+                              np.array(sym["sign"]), held=held,
+                              held_distance=opts.held_distance)
         expected += [[s] + [int(fields[name][s]) for name in FIELDS]
                      for s in range(len(sym["cells"]))]
+        erased += len(fields["erased"])
+        if fields["dc_report"] is not None:
+            continual = int(fields["cls"][held]) == est_model.CLS_CP
+            reports.append([sym["desc"]["seq"]] + list(fields["dc_report"]) +
+                           [int(continual), opts.held_distance, opts.held_turn])
 
     errors = 0
     if len(outputs) != len(expected):
@@ -111,6 +132,24 @@ def main():
             errors += 1
             if errors <= 10:
                 print("FAIL check_outlier: got %s, model %s" % (got, want))
+    if opts.held is not None:
+        seen = [[int(w) for w in line.split()[1:]] for line in open(opts.dump)
+                if line.startswith("DCREPORT")]
+        for index, want in enumerate(reports):
+            got = seen[index] if index < len(seen) else None
+            print("DC report %d: %s, model %s" % (index, got, want))
+            if got != want:
+                errors += 1
+        if len(seen) > len(reports):
+            print("FAIL check_outlier: %d DC reports, the model sends %d" % (
+                len(seen), len(reports)))
+            errors += 1
+        print("FIGURE est_held_reports %d" % len(reports))
+        print("FIGURE est_held_erased_cells %d" % erased)
+        if erased < opts.erased:
+            print("FAIL check_outlier: %d cells erased, at least %d expected" % (
+                erased, opts.erased))
+            errors += 1
     print("FIGURE est_outlier_replaced %d" % len(replaced))
     print("FIGURE est_outlier_mismatches %d" % errors)
     if len(replaced) < opts.replaced:

@@ -175,8 +175,21 @@ def main():
             return 1
         print("CHECK PASS auto")
         return 0
-    model, drops = fe_model.run(cfg, strobes, schedule)
+    dc_events = []
+    for line in open("log.txt"):
+        words = line.split()
+        if words and words[0] == "dcboundary":
+            dc_events.append(("boundary", int(words[1]), int(words[2]), int(words[3])))
+        elif words and words[0] == "dcreport":
+            dc_events.append(("report", int(words[1]), int(words[2]),
+                              tuple(int(w) for w in words[3:10])))
+    model, drops = fe_model.run(cfg, strobes, schedule, dc_events,
+                                bool(cfg_fields.get("est_2d", 0)))
     compare(model, drops, status, counts, rtl)
+    if model.dc_reports is not None:
+        figure("fe_dc_reports_applied", model.dc_reports.applied)
+        figure("fe_dc_reports_stale", model.dc_reports.stale)
+        figure("fe_dc_reports_dropped", model.dc_reports.dropped)
     out = np.array([complex(i, q) for i, q in rtl]) / 8.0
     positions = np.array(model.positions, dtype=float) / float(1 << fe_model.STEP_FRAC)
 

@@ -59,6 +59,62 @@ def farrow_table(path=None):
     return [table[m] for m in range(4)]
 
 
+def share_table(name):
+    """Entries of a generated DC share ROM, index -> (I, Q)."""
+    path = os.path.join(ROOT, "rtl", "fe", name)
+    table = {}
+    code = None
+    for line in open(path):
+        found = re.match(r"\s*\d+'d(\d+): begin", line)
+        if found:
+            code = int(found.group(1))
+            table[code] = [0, 0]
+            continue
+        found = re.match(r"\s*value_([iq]) = (-?)16'sd(\d+);", line)
+        if found and code is not None:
+            value = int(found.group(3))
+            table[code]["iq".index(found.group(1))] = -value if found.group(2) else value
+    return {code: tuple(value) for code, value in table.items()}
+
+
+DC_MEAN_SHIFT = 10
+DC_FILL_MIN = 1 << 22
+DC_RATIO_MAX = (1 << 19) - 1
+DC_LEAD = (4, 8)
+ACC_LIMIT = 1 << 39
+
+
+def rnd14(value):
+    return (value + (1 << 13)) >> 14
+
+
+def dc_ratio(report, bw6, two_d, tables):
+    """Ratio q of a report (T_I, T_Q, V_I, V_Q, continual, distance, turn), None when it
+    is dropped."""
+    t_i, t_q, v_i, v_q, continual, distance, turn = report
+    if v_i * v_i + v_q * v_q < DC_FILL_MIN:
+        return None
+    offsets, turns = tables
+    w_i, w_q = offsets[(bw6 << 7) | ((abs(distance) + 16) >> 5)]
+    if distance < 0:
+        w_q = -w_q
+    step = turn if continual else (4 * turn) % (1 << 18)
+    g_i, g_q = turns[(((bw6 << 2) | (two_d << 1) | continual) << 7) | (((step + 1024) >> 11) % 128)]
+    share_i = rnd14(w_i * g_i - w_q * g_q)
+    share_q = rnd14(w_i * g_q + w_q * g_i)
+    r_i, r_q = t_i - v_i, t_q - v_q
+    ref_i = sat(r_i + rnd14(share_i * v_i - share_q * v_q), 20)
+    ref_q = sat(r_q + rnd14(share_i * v_q + share_q * v_i), 20)
+    power = ref_i * ref_i + ref_q * ref_q
+    if power == 0:
+        return None
+    ratio = []
+    for z in (r_i * ref_i + r_q * ref_q, r_q * ref_i - r_i * ref_q):
+        size = min(DC_RATIO_MAX, (abs(z) << 16) // power)
+        ratio.append(size if z >= 0 else -size)
+    return tuple(ratio)
+
+
 class Config:
     def __init__(self, **fields):
         self.bw6 = 0
@@ -131,6 +187,9 @@ class FrontEnd:
         self.sine = sine_table()
         self.taps = farrow_table()
         self.dc_acc = [cfg.dc_i_value << 24, cfg.dc_q_value << 24]
+        self.dc_mean = [cfg.dc_i_value << 24, cfg.dc_q_value << 24]
+        self.dc_count = 0
+        self.dc_due = {}
         self.gain_acc = cfg.iq_gain_value << 23
         self.phase_acc = cfg.iq_phase_value << 23
         self.theta = 0
@@ -150,20 +209,36 @@ class FrontEnd:
         self.gear_start = None if cfg.manual else 0
         self.geared = 0
 
-    # DC removal
+    # DC removal, with the report step of a ratio due at this sample (J - 1)
     def dc(self, sample, word):
         cfg = self.cfg
         hold = cfg.centre_hold(word)
         values = (cfg.dc_i_value, cfg.dc_q_value)
+        offsets = [values[n] if cfg.dc_override else self.dc_acc[n] >> 24 for n in range(2)]
+        step = None
+        ratio = self.dc_due.pop(self.dc_count, None)
+        if ratio is not None:
+            d_i, d_q = [(self.dc_mean[n] >> 24) - offsets[n] for n in range(2)]
+            q_i, q_q = ratio
+            step = ((d_i * q_i - d_q * q_q) >> 8, (d_i * q_q + d_q * q_i) >> 8)
         out = []
         for n in range(2):
-            offset = values[n] if cfg.dc_override else self.dc_acc[n] >> 24
-            diff = sat(sample[n] * 8 - offset, 16)
+            diff = sat(sample[n] * 8 - offsets[n], 16)
             if cfg.dc_override:
                 self.dc_acc[n] = values[n] << 24
-            elif not cfg.dc_freeze and not hold:
+                self.dc_mean[n] = values[n] << 24
+                out.append(diff)
+                continue
+            self.dc_mean[n] += sat(sample[n] * 8 - (self.dc_mean[n] >> 24), 16) << DC_MEAN_SHIFT
+            if cfg.dc_freeze:
+                pass
+            elif not hold:
                 self.dc_acc[n] += diff << (16 - cfg.dc_shift)
+            elif step is not None:
+                self.dc_acc[n] = max(-ACC_LIMIT, min(ACC_LIMIT - 1,
+                                                     self.dc_acc[n] + (step[n] << 16)))
             out.append(diff)
+        self.dc_count += 1
         return out
 
     def dc_status(self):
@@ -315,14 +390,73 @@ class FrontEnd:
 STEP_LATENCY = 5
 
 
-def run(cfg, strobes, boundaries=()):
+class DcReports:
+    """Ratios of the DC reports, waiting for the framed boundary of sigma + L."""
+
+    def __init__(self, cfg, two_d, tables):
+        self.bw6 = int(cfg.bw6)
+        self.two_d = int(two_d)
+        self.lead = DC_LEAD[self.two_d]
+        self.tables = tables
+        self.waiting = {}
+        self.framed = False
+        self.last_boundary = None
+        self.last_due = None
+        self.dropped = 0
+        self.stale = 0
+        self.applied = 0
+
+    def report(self, seq, fields):
+        if not self.framed:
+            self.dropped += 1
+            return
+        ratio = dc_ratio(fields, self.bw6, self.two_d, self.tables)
+        if ratio is None:
+            self.dropped += 1
+            return
+        passed = None if self.last_boundary is None else (self.last_boundary - seq) % (1 << 16)
+        if (passed is not None and self.lead <= passed < 1 << 15) or len(self.waiting) >= 2:
+            self.dropped += 1
+            return
+        self.waiting[seq % (1 << 16)] = ratio
+
+    def boundary(self, model, seq, index):
+        """Framed boundary naming output index: a waiting ratio becomes due at J - 1."""
+        self.framed = True
+        self.last_boundary = seq % (1 << 16)
+        owner = (seq - self.lead) % (1 << 16)
+        ratio = self.waiting.pop(owner, None)
+        if ratio is None:
+            return
+        if self.last_due is not None and (owner - self.last_due) % (1 << 16) >= 1 << 15:
+            self.stale += 1
+            return
+        self.last_due = seq % (1 << 16)
+        model.dc_due[(model.positions[index] >> STEP_FRAC) + NCO_LEAD - 1] = ratio
+        self.applied += 1
+
+
+def run(cfg, strobes, boundaries=(), dc_events=(), two_d=False):
     """boundaries: (clock, Config) pairs, the configuration seen at each
     boundary pulse. A new word applies to the phase step after every sample
     accepted at or after the pulse clock, a new step to every output fired
-    by a sample accepted STEP_LATENCY clocks before the pulse or later."""
+    by a sample accepted STEP_LATENCY clocks before the pulse or later.
+    dc_events: ("boundary", clock, seq, index) and ("report", clock, seq, fields)
+    in clock order, the framed boundaries and the DC reports."""
     accepted, drops = rate_check(strobes)
     model = FrontEnd(cfg)
+    reports = None
+    if dc_events:
+        tables = (share_table("cpd_fe_dc_offset_rom.sv"), share_table("cpd_fe_dc_turn_rom.sv"))
+        reports = DcReports(cfg, two_d, tables)
+    events = list(dc_events)
     for clock, i, q in accepted:
+        while events and events[0][1] < clock:
+            kind, _, seq, value = events.pop(0)
+            if kind == "boundary":
+                reports.boundary(model, seq, value)
+            else:
+                reports.report(seq, value)
         word, step = cfg.word(), cfg.step()
         for pulse, seen in boundaries:
             if pulse <= clock:
@@ -330,6 +464,7 @@ def run(cfg, strobes, boundaries=()):
             if pulse <= clock + STEP_LATENCY:
                 step = seen.step()
         model.push((i, q), word, step)
+    model.dc_reports = reports
     return model, drops
 
 

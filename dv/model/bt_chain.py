@@ -49,6 +49,12 @@ def held_cell(cfg, carrier):
     return cell if 0 <= cell < c2.SPAN_CELLS else None
 
 
+def held_distance(entry):
+    """delta of the word a released symbol entry was framed with, 0 when it has none."""
+    terms = entry.get("held_terms")
+    return 0 if terms is None else terms[1]
+
+
 class BackEnd:
     """Estimator, equalizer and formatter, fed one released symbol at a time.
 
@@ -64,29 +70,22 @@ class BackEnd:
         self.timeline = bt_est2d.Timeline(cfg) if self.two_d else None
         self.order = []
 
-    def _own_pilot(self, entry):
-        """The held carrier carries the symbol's own scattered pilot."""
-        desc = entry["desc"]
-        cell = entry.get("held_cell")
-        if desc["preamble"] or cell is None:
-            return False
-        dx = c2.dx_of(desc["gi128"])
-        carrier = cell + self.cfg["window_start"] - c2.SPAN_MARGIN
-        return (carrier - dx * (desc["lidx"] % c2.DY)) % (c2.DY * dx) == 0
-
     @staticmethod
     def _report(sym):
-        """(seq, (T_I, T_Q, V_I, V_Q, continual)) of a symbol's held pilot."""
+        """(seq, (T_I, T_Q, V_I, V_Q, continual, distance, turn), run) of a symbol's held
+        pilot; run is None in manual mode."""
         continual = int(sym["cls"][sym["held_cell"]]) == c2.CLS_CP
-        return sym["seq"], sym["est"]["dc_report"] + (continual,)
+        _, distance, turn_64, turn_32 = sym["held_terms"]
+        turn = turn_32 if sym["desc"]["gi128"] else turn_64
+        return sym["seq"], sym["est"]["dc_report"] + (continual, distance, turn), sym.get("run")
 
     def symbol(self, entry):
-        """Takes one released symbol entry; returns the DC reports (seq, report) made now."""
+        """Takes one released symbol entry; returns the DC reports (seq, report, run) sent
+        now."""
         if self.two_d:
             out = self.timeline.arrive(entry)
             self.order.extend(out)
-            return [self._report(sym) for sym in out
-                    if sym["est"].get("dc_report") is not None and self._own_pilot(sym)]
+            return [self._report(sym) for sym in out if sym["est"].get("dc_report") is not None]
         desc = entry["desc"]
         pre = desc["preamble"]
         if pre:
@@ -98,7 +97,8 @@ class BackEnd:
             return []
         span_r, span_i = bt_fft.span(*entry["mant"])
         est = self.estimator.symbol(desc, span_r, span_i, cls, sign,
-                                    held=entry.get("held_cell"))
+                                    held=entry.get("held_cell"),
+                                    held_distance=held_distance(entry))
         entry["est"] = est
         entry["cls"] = est["cls"]
         entry["i"], entry["q"], entry["weight"] = bt_eq.symbol(est, desc)
@@ -137,18 +137,25 @@ def run_manual(in_i, in_q, cfg, n_symbols, equalize=True, status=None):
     descs = bt_acq.Descriptors(True, cfg["man_lmod"])
     back = BackEnd(cfg, equalize)
     symbols = []
+
+    # the reports of a symbol reach the front end after the boundary of the next one
+    reports = []
     while len(symbols) < n_symbols:
         place = framer.take()
         if place["boundary"] is not None:
             first_input = boundary_input(fe, place["boundary"])
             if first_input is not None:
                 fe.dc_boundary(place["seq"], first_input)
+        for seq, report in reports:
+            fe.dc_report(seq, *report)
+        reports = []
         end = place["useful"] + c2.FFT_N
         if fe.produce(end) < end:
             break
         sym_i = fe.o_i[place["useful"]:end]
         sym_q = fe.o_q[place["useful"]:end]
-        held = held_cell(cfg, fe.held_carrier_at(end - 1))
+        terms = fe.hold_terms_at(end - 1)
+        held = held_cell(cfg, terms[0])
         result = probe(sym_i, sym_q, cfg, cps, cp_signs, cfg["gi128"], held)
         pre = result["preamble"]
         desc = descs.release(place["seq"], pre, cfg["rc_enable"], cfg["gi128"],
@@ -158,11 +165,10 @@ def run_manual(in_i, in_q, cfg, n_symbols, equalize=True, status=None):
         entry = {"seq": place["seq"], "preamble": pre, "desc": desc,
                  "exponent": result["exponent"], "mant": result["mant"],
                  "comb": result["comb"],
-                 "held_cell": held, "dropped": dropped}
+                 "held_cell": held, "held_terms": terms, "dropped": dropped}
         symbols.append(entry)
         if not dropped:
-            for seq, report in back.symbol(entry):
-                fe.dc_report(seq, *report)
+            reports = [(seq, report) for seq, report, _ in back.symbol(entry)]
     if len(symbols) < n_symbols:
         raise RuntimeError("stimulus holds %d symbols, %d asked" % (len(symbols), n_symbols))
 
@@ -173,6 +179,9 @@ def run_manual(in_i, in_q, cfg, n_symbols, equalize=True, status=None):
         if first_input is None:
             break
         fe.dc_boundary(place["seq"], first_input)
+        for seq, report in reports:
+            fe.dc_report(seq, *report)
+        reports = []
     fe.finish()
     if status is not None:
         status["dc"] = fe.dc_status()

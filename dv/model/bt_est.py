@@ -31,6 +31,7 @@ GROUP_CELLS = 48
 RESIDUAL_FIRST = 7               # grid periods at a span end without a grid residual
 RESIDUAL_LAST = 8
 GRID_VALUES = 1024
+ERASE_SYMBOLS = {False: 8, True: 16}  # held data cell erased until sigma_1 + this
 OUTLIER_TAPS = 8
 OUTLIER_FIRST = VIRTUAL + 2       # sequence index of the third pilot
 OUTLIER_RATIO = 6                 # 64 = 2^6 times the two pilots before
@@ -455,6 +456,7 @@ class Estimator:
         self.group = [None] * GROUPS    # (v, E_v) or None
         self.glob = None
         self.cp_reference = None
+        self.first_report = None        # sigma_1 since the reset or the last flush
 
     @staticmethod
     def _aligned(state, exponent):
@@ -555,14 +557,17 @@ class Estimator:
             seq_i[slot] = sat(rnd(int(np.dot(table[t - 1], c_i)), PRED_FRAC), 18)
             seq_q[slot] = sat(rnd(int(np.dot(table[t - 1], c_q)), PRED_FRAC), 18)
 
-    def symbol(self, desc, y_i, y_q, cls, sign, pilot_grid=None, fclass=None, held=None):
+    def symbol(self, desc, y_i, y_q, cls, sign, pilot_grid=None, fclass=None, held=None,
+               held_distance=0):
         """One symbol's output fields over the span (dict of arrays).
 
         pilot_grid, for the two-dimensional mode: period (Dx), g0, the pilot values l_i, l_q
         (span arrays) that replace the symbol's own least-squares values at the positions
         listed in pilot_grid["at"], and g0_own, the grid phase of the symbol's own pilots.
         fclass, when given, replaces the class of the configuration. held is the held span
-        cell s_h or None, and the report of its pilot is the field dc_report (or None).
+        cell s_h or None and held_distance the held carrier's distance above 0 Hz. The report
+        that the core sends for the held pilot is the field dc_report (or None), and erased
+        lists the held data cells whose noise value is forced to 0.
         """
         y_i = np.asarray(y_i, dtype=np.int64)
         y_q = np.asarray(y_q, dtype=np.int64)
@@ -584,7 +589,36 @@ class Estimator:
             l_q[at] = pilot_grid["l_q"][at]
         if fclass is None:
             fclass = filter_class(self.cfg)
-        return self.interpolate(desc, yd_i, yd_q, l_i, l_q, cls, period, g0, fclass, own, held)
+        if desc["flush"]:
+            self.first_report = None
+        out = self.interpolate(desc, yd_i, yd_q, l_i, l_q, cls, period, g0, fclass, own, held)
+        return self._held(desc, held, held_distance, out)
+
+    def _held(self, desc, held, distance, out):
+        """Report sent for the held pilot and erasure of the data cells beside 0 Hz.
+
+        Only a symbol whose own scattered pilot lies on the held carrier reports. The data
+        cells on the held carrier and, at a fractional offset, on the carrier on the other
+        side of 0 Hz are erased until the first two ratios have applied.
+        """
+        out["erased"] = []
+        if held is None:
+            return out
+        dx = c2.dx_of(desc["gi128"])
+        carrier = held + self.cfg["window_start"] - c2.SPAN_MARGIN
+        if (carrier - dx * (desc["lidx"] % c2.DY)) % (c2.DY * dx):
+            out["dc_report"] = None
+        span = ERASE_SYMBOLS[bool(self.cfg.get("est_2d"))]
+        if self.first_report is None or ((desc["seq"] - self.first_report) & 0xFFFF) < span:
+            cells = [held] + ([held - 1] if distance > 0 else [held + 1] if distance < 0 else [])
+            for cell in cells:
+                if 0 <= cell < c2.SPAN_CELLS and int(out["cls"][cell]) == c2.CLS_DATA:
+                    out["nvar"][cell] = 0
+                    out["nvar_exp"][cell] = 0
+                    out["erased"].append(cell)
+        if out["dc_report"] is not None and self.first_report is None:
+            self.first_report = desc["seq"] & 0xFFFF
+        return out
 
     def interpolate(self, desc, yd_i, yd_q, l_i, l_q, cls, period, g0, fclass, own=None,
                     held=None):

@@ -2,7 +2,9 @@
 # bt_fe.py : bit-true front end
 # =============================================================================
 
+import hashlib
 import importlib.util
+import json
 import math
 import os
 
@@ -28,7 +30,9 @@ DC_MEAN_SHIFT = 10                   # mean M gains 2^-14 per sample
 DC_REPORT_POWER_MIN = 1 << 22
 DC_RATIO_MAX = (1 << 19) - 1
 DC_REPORT_LAG = {False: 4, True: 8}  # report of symbol s applied at the boundary of s + lag
-DC_REPORT_SHIFT = {False: 8, True: 9}
+DC_REPORT_SHIFT = 8
+DC_SHARE_FRAC = 14
+DC_REFERENCE_WIDTH = 20
 ACC_MIN = -(1 << 39)
 ACC_MAX = (1 << 39) - 1
 
@@ -54,6 +58,38 @@ def farrow_table():
         spec.loader.exec_module(module)
         _FARROW.append(np.asarray(module.quantize(module.design()), dtype=np.int64))
     return _FARROW[0].copy()
+
+
+_DC_GAIN = []
+
+
+def dc_gain_tables():
+    """(offset table, turn table) by ROM index, taken from the generator that the datapath
+    section names. The generator takes about a minute, so its entries are kept in the build
+    folder under the generator's digest."""
+    if _DC_GAIN:
+        return _DC_GAIN[0]
+    path = os.path.join(regs.ROOT, "scripts", "gen_fe_dc_gain.py")
+    digest = hashlib.sha1(open(path, "rb").read()).hexdigest()
+    cache = os.path.join(regs.ROOT, "build", "model", "fe_dc_gain_%s.json" % digest[:12])
+    if os.path.exists(cache):
+        with open(cache) as fh:
+            saved = json.load(fh)
+        tables = tuple({int(code): tuple(value) for code, value in part.items()}
+                       for part in saved)
+    else:
+        spec = importlib.util.spec_from_file_location("gen_fe_dc_gain", path)
+        module = importlib.util.module_from_spec(spec)
+        spec.loader.exec_module(module)
+        tables = (dict(module.offset_entries()), dict(module.turn_entries()))
+        os.makedirs(os.path.dirname(cache), exist_ok=True)
+        partial = "%s.%d" % (cache, os.getpid())
+        with open(partial, "w") as fh:
+            json.dump([{str(code): list(value) for code, value in part.items()}
+                       for part in tables], fh)
+        os.replace(partial, cache)
+    _DC_GAIN.append(tables)
+    return tables
 
 
 _SINE = sine_table()
@@ -82,8 +118,8 @@ def _sat_int(x, width):
 # Stages
 # -----------------------------------------------------------------------------
 def hold_terms(word, bw6, window_start):
-    """(k_h or None, E): the held carrier of samples advanced with NCO word 'word', and
-    whether its phase returns in every symbol."""
+    """(k_h or None, delta, P_64, P_32) of samples advanced with NCO word 'word': the held
+    carrier, its distance above 0 Hz in carriers * 2^11 and the phase steps per symbol."""
     word = _signed_word(word)
     offset = (word * 87381) >> 16 if bw6 else word
     centre = window_start + c2.KL1 // 2
@@ -93,9 +129,14 @@ def hold_terms(word, bw6, window_start):
     steps = ((130 * e) % (1 << 18), (129 * e) % (1 << 18))
     every = any(step < 16384 or step > 245760 for step in steps)
     fourth = any(step % 65536 < 4096 or step % 65536 > 61440 for step in steps)
+    fraction = offset % 2048
+    if above % 12 == 0:
+        carrier, distance = above, fraction
+    else:
+        carrier, distance = below, fraction - 2048
     if (above % 12 and below % 12) or not (every or fourth):
-        return None, every
-    return (below if above % 12 else above), every
+        carrier = None
+    return carrier, distance, steps[0], steps[1]
 
 
 def held_carrier(word, bw6, window_start):
@@ -108,16 +149,37 @@ def dc_hold(word, bw6, window_start):
     return held_carrier(word, bw6, window_start) is not None
 
 
-def dc_ratio(t_i, t_q, v_i, v_q, continual=True):
-    """Ratio q of one DC report, None when the report is dropped for a small reference.
+def _rnd14(x):
+    return (x + (1 << (DC_SHARE_FRAC - 1))) >> DC_SHARE_FRAC
 
-    The reference is T for a continual pilot and r + V/4 for a scattered pilot only.
+
+def dc_share(continual, distance, turn, bw6=False, two_d=False):
+    """(w_I, w_Q), the pilot's share of M times the DC gain into the held carrier."""
+    offsets, turns = dc_gain_tables()
+    w_i, w_q = offsets[(int(bool(bw6)) << 7) | ((abs(distance) + 16) >> 5)]
+    if distance < 0:
+        w_q = -w_q
+    step = turn if continual else (4 * turn) % (1 << 18)
+    g_i, g_q = turns[((((int(bool(bw6)) << 2) | (int(bool(two_d)) << 1) | int(bool(continual)))
+                       << 7) | (((step + 1024) >> 11) % 128))]
+    return _rnd14(w_i * g_i - w_q * g_q), _rnd14(w_i * g_q + w_q * g_i)
+
+
+def dc_ratio(t_i, t_q, v_i, v_q, continual, distance, turn, bw6=False, two_d=False):
+    """Ratio q of one DC report, None when the report is dropped.
+
+    The reference is R = r + w V, w of dc_share. A report is dropped for a small V, where a
+    notch of the channel leaves no reliable ratio, and for R = 0.
     """
+    if v_i * v_i + v_q * v_q < DC_REPORT_POWER_MIN:
+        return None
     r_i = t_i - v_i
     r_q = t_q - v_q
-    ref_i, ref_q = (t_i, t_q) if continual else (r_i + (v_i >> 2), r_q + (v_q >> 2))
+    w_i, w_q = dc_share(continual, distance, turn, bw6, two_d)
+    ref_i = _sat_int(r_i + _rnd14(w_i * v_i - w_q * v_q), DC_REFERENCE_WIDTH)
+    ref_q = _sat_int(r_q + _rnd14(w_i * v_q + w_q * v_i), DC_REFERENCE_WIDTH)
     power = ref_i * ref_i + ref_q * ref_q
-    if power < DC_REPORT_POWER_MIN:
+    if power == 0:
         return None
     ratio = []
     for z in (r_i * ref_i + r_q * ref_q, r_q * ref_i - r_i * ref_q):
@@ -178,7 +240,7 @@ class DcLoop:
         return (self.mean >> 24) - self.estimate()
 
 
-def report_update(loops, ratio, shift=DC_REPORT_SHIFT[False]):
+def report_update(loops, ratio, shift=DC_REPORT_SHIFT):
     """(Delta_I, Delta_Q) of a ratio applied before the next sample of the two parts."""
     d_i, d_q = loops[0].difference(), loops[1].difference()
     q_i, q_q = ratio
@@ -418,15 +480,17 @@ class Stream:
         self.table = farrow_table()
         self.agc = Agc(cfg)
 
-        # DC reports: ratios waiting by symbol, and ratios due at an input sample
-        two_d = bool(cfg.get("est_2d"))
-        self.report_lag = DC_REPORT_LAG[two_d]
-        self.report_shift = DC_REPORT_SHIFT[two_d]
+        # DC reports: ratios waiting by symbol, ratios due at an input sample, and the
+        # boundary of the last ratio that became due (sigma_a)
+        self.two_d = bool(cfg.get("est_2d"))
+        self.report_lag = DC_REPORT_LAG[self.two_d]
         self.ratios = {}
         self.dc_due = {}
-        self.continual = False
         self.last_boundary = None
+        self.last_due = None
+        self.framed = False
         self.dc_dropped = []
+        self.dc_stale = []
 
         # NCO: words[j0] applies from input sample j0 on
         self.words = {0: int(word) % (1 << 24)}
@@ -485,14 +549,23 @@ class Stream:
 
     def held_carrier_at(self, n):
         """k_h of the word in use for the base of output n, None when not held."""
-        return held_carrier(self.word_at(self.base(n)), self.bw6, self.window_start)
+        return self.hold_terms_at(n)[0]
 
-    def dc_report(self, seq, t_i, t_q, v_i, v_q, continual=True):
-        """Report of the held pilot of symbol seq: its ratio waits for its boundary."""
-        ratio = dc_ratio(t_i, t_q, v_i, v_q, continual)
+    def hold_terms_at(self, n):
+        """hold_terms of the word in use for the base of output n."""
+        return hold_terms(self.word_at(self.base(n)), self.bw6, self.window_start)
+
+    def dc_report(self, seq, t_i, t_q, v_i, v_q, continual, distance, turn):
+        """Report of the held pilot of symbol seq: its ratio waits for its boundary.
+
+        Reports are dropped until the first framed boundary of the run.
+        """
+        if not self.framed:
+            self.dc_dropped.append(seq)
+            return
+        ratio = dc_ratio(t_i, t_q, v_i, v_q, continual, distance, turn, self.bw6, self.two_d)
         if ratio is None:
             return
-        ratio = (ratio, continual)
         late = (self.last_boundary is not None and
                 ((self.last_boundary - seq) & 0xFFFF) < 0x8000 and
                 ((self.last_boundary - seq) & 0xFFFF) >= self.report_lag)
@@ -503,11 +576,18 @@ class Stream:
 
     def dc_boundary(self, seq, first_input):
         """Boundary of symbol seq reported, J = first_input: a waiting ratio becomes due."""
+        self.framed = True
         self.last_boundary = seq & 0xFFFF
         owner = (seq - self.report_lag) & 0xFFFF
         if owner not in self.ratios:
             return
         ratio = self.ratios.pop(owner)
+
+        # a ratio measured before the boundary of the last step taken is stale
+        if self.last_due is not None and ((owner - self.last_due) & 0xFFFF) >= 0x8000:
+            self.dc_stale.append(owner)
+            return
+        self.last_due = seq & 0xFFFF
         if first_input - 1 < self.mixed:
             raise RuntimeError("DC ratio for input %d, mixer already at %d" % (
                 first_input - 1, self.mixed))
@@ -531,13 +611,10 @@ class Stream:
                 self.history.append((j, self.word))
             later = [k for k in list(self.words) + list(self.dc_due) if j < k < end]
             stop = min(later) if later else end
-            # a continual pilot that returns only every fourth symbol leaves the loop running
             delta = (None, None)
             if j in self.dc_due:
-                ratio, self.continual = self.dc_due.pop(j)
-                delta = report_update(self.dc, ratio, self.report_shift)
-            carrier, every = hold_terms(self.word, self.bw6, self.window_start)
-            held = carrier is not None and not (self.continual and not every)
+                delta = report_update(self.dc, self.dc_due.pop(j))
+            held = held_carrier(self.word, self.bw6, self.window_start) is not None
             a_i = self.dc[0].run(self.u_i[j:stop], held, delta[0])
             a_q = self.dc[1].run(self.u_q[j:stop], held, delta[1])
             c_i, c_q = self.iq.run(a_i, a_q)

@@ -315,7 +315,8 @@ class Run:
         mant_r, mant_i, exponent, _ = bt_fft.transform(sym_i, sym_q)
         pre, _, _ = bt_acq.preamble_vote(mant_r, mant_i, chain.cps, cfg["preamble_threshold"])
         comb = None if pre else bt_acq.comb_check(mant_r, mant_i, cfg, gi128)[0]
-        held_at = bt_chain.held_cell(cfg, self.fe.held_carrier_at(bt_ts.window_end(place) - 1))
+        held_terms = self.fe.hold_terms_at(bt_ts.window_end(place) - 1)
+        held_at = bt_chain.held_cell(cfg, held_terms[0])
         loop_cps, loop_signs = bt_chain.loop_pilots(chain.cps, chain.cp_signs, held_at)
         pilots = bt_loop.measure(mant_r, mant_i, loop_cps, loop_signs, place["woff"],
                                  self.loops.frame_woff, self.loops.frame_pilots)
@@ -364,8 +365,11 @@ class Run:
         if released:
             chain.released.append(record)
             record["held_cell"] = held_at
-            for owner, report in chain.back.symbol(record):
-                self.fe.dc_report(owner, *report)
+            record["held_terms"] = held_terms
+            for owner, report, run in chain.back.symbol(record):
+                # the reports of an earlier run arrive before this run frames a symbol
+                if run == self.index:
+                    self.fe.dc_report(owner, *report)
 
         # loops, and the post of every decision for b_(s+2)
         if self.last_placed is None or self.last_placed["seq"] != ((seq + 1) & 0xFFFF):

@@ -101,7 +101,7 @@ def held_2d_cases():
         {"name": "dc_half_carrier_dc_2d_gi128", "seed": 3660, "kinds": "D" * 40,
          "lead_in": 3.0, "release": 2, "cfg": _manual_cfg(window_start, gi128=True, est_2d=True),
          "chan": {"cfo": cfo, "dc": list(TUNER_DC[0])}, "registers": dict(PRESET_LOOPS),
-         "read_dc": True}]
+         "read_dc": True, "dc_bound": DC_BOUND}]
 
 
 def held_echo_case():
