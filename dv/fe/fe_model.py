@@ -88,11 +88,21 @@ def rnd14(value):
     return (value + (1 << 13)) >> 14
 
 
-def dc_ratio(report, bw6, two_d, tables):
-    """Ratio q of a report (T_I, T_Q, V_I, V_Q, continual, distance, turn), None when it
-    is dropped."""
+def div(n, m):
+    size = min(DC_RATIO_MAX, (abs(n) << 16) // m)
+    return size if n >= 0 else -size
+
+
+def rnd16(value):
+    return (value + (1 << 15)) >> 16
+
+
+def dc_entry(report, state, bw6, two_d, tables):
+    """Entry (K0, K1, H, b, N_n) of a report (T_I, T_Q, V_I, V_Q, continual, distance,
+    turn) against the amplitude estimate state = (A_I, A_Q, N), None when it is dropped."""
     t_i, t_q, v_i, v_q, continual, distance, turn = report
-    if v_i * v_i + v_q * v_q < DC_FILL_MIN:
+    power = v_i * v_i + v_q * v_q
+    if power < DC_FILL_MIN:
         return None
     offsets, turns = tables
     w_i, w_q = offsets[(bw6 << 7) | ((abs(distance) + 16) >> 5)]
@@ -103,16 +113,20 @@ def dc_ratio(report, bw6, two_d, tables):
     share_i = rnd14(w_i * g_i - w_q * g_q)
     share_q = rnd14(w_i * g_q + w_q * g_i)
     r_i, r_q = t_i - v_i, t_q - v_q
-    ref_i = sat(r_i + rnd14(share_i * v_i - share_q * v_q), 20)
-    ref_q = sat(r_q + rnd14(share_i * v_q + share_q * v_i), 20)
-    power = ref_i * ref_i + ref_q * ref_q
-    if power == 0:
+    s_i = div(r_i * v_i + r_q * v_q, power)
+    s_q = div(r_q * v_i - r_i * v_q, power)
+    c_i, c_q = s_i + 4 * share_i, s_q + 4 * share_q
+    amp_i, amp_q, weight = state
+    kept = weight - (weight >> 2)
+    new_weight = kept + ((c_i * c_i + c_q * c_q) >> 16)
+    if new_weight == 0:
         return None
-    ratio = []
-    for z in (r_i * ref_i + r_q * ref_q, r_q * ref_i - r_i * ref_q):
-        size = min(DC_RATIO_MAX, (abs(z) << 16) // power)
-        ratio.append(size if z >= 0 else -size)
-    return tuple(ratio)
+    a = (kept << 16) // new_weight
+    b = (div(c_i, new_weight), -div(c_q, new_weight))
+    k1 = (sat(rnd16(s_i * b[0] - s_q * b[1]), 20), sat(rnd16(s_i * b[1] + s_q * b[0]), 20))
+    h = (rnd16(a * amp_i), rnd16(a * amp_q))
+    k0 = (sat(rnd16(h[0] * s_i - h[1] * s_q), 24), sat(rnd16(h[0] * s_q + h[1] * s_i), 24))
+    return k0, k1, h, b, new_weight
 
 
 class Config:
@@ -190,6 +204,7 @@ class FrontEnd:
         self.dc_mean = [cfg.dc_i_value << 24, cfg.dc_q_value << 24]
         self.dc_count = 0
         self.dc_due = {}
+        self.dc_amplitude = (0, 0, 0)
         self.gain_acc = cfg.iq_gain_value << 23
         self.phase_acc = cfg.iq_phase_value << 23
         self.theta = 0
@@ -216,11 +231,15 @@ class FrontEnd:
         values = (cfg.dc_i_value, cfg.dc_q_value)
         offsets = [values[n] if cfg.dc_override else self.dc_acc[n] >> 24 for n in range(2)]
         step = None
-        ratio = self.dc_due.pop(self.dc_count, None)
-        if ratio is not None:
+        entry = self.dc_due.pop(self.dc_count, None)
+        if entry is not None:
             d_i, d_q = [(self.dc_mean[n] >> 24) - offsets[n] for n in range(2)]
-            q_i, q_q = ratio
-            step = ((d_i * q_i - d_q * q_q) >> 8, (d_i * q_q + d_q * q_i) >> 8)
+            k0, k1, h, b, weight = entry
+            step = (k0[0] + ((d_i * k1[0] - d_q * k1[1]) >> 8),
+                    k0[1] + ((d_i * k1[1] + d_q * k1[0]) >> 8))
+            if hold and not (cfg.dc_freeze or cfg.dc_override):
+                self.dc_amplitude = (sat(h[0] + ((d_i * b[0] - d_q * b[1]) >> 8), 24),
+                                     sat(h[1] + ((d_i * b[1] + d_q * b[0]) >> 8), 24), weight)
         out = []
         for n in range(2):
             diff = sat(sample[n] * 8 - offsets[n], 16)
@@ -391,7 +410,7 @@ STEP_LATENCY = 5
 
 
 class DcReports:
-    """Ratios of the DC reports, waiting for the framed boundary of sigma + L."""
+    """Entries of the DC reports, waiting for the framed boundary of sigma + L."""
 
     def __init__(self, cfg, two_d, tables):
         self.bw6 = int(cfg.bw6)
@@ -406,11 +425,11 @@ class DcReports:
         self.stale = 0
         self.applied = 0
 
-    def report(self, seq, fields):
+    def report(self, model, seq, fields):
         if not self.framed:
             self.dropped += 1
             return
-        ratio = dc_ratio(fields, self.bw6, self.two_d, self.tables)
+        ratio = dc_entry(fields, model.dc_amplitude, self.bw6, self.two_d, self.tables)
         if ratio is None:
             self.dropped += 1
             return
@@ -456,7 +475,7 @@ def run(cfg, strobes, boundaries=(), dc_events=(), two_d=False):
             if kind == "boundary":
                 reports.boundary(model, seq, value)
             else:
-                reports.report(seq, value)
+                reports.report(model, seq, value)
         word, step = cfg.word(), cfg.step()
         for pulse, seen in boundaries:
             if pulse <= clock:

@@ -31,7 +31,7 @@ GROUP_CELLS = 48
 RESIDUAL_FIRST = 7               # grid periods at a span end without a grid residual
 RESIDUAL_LAST = 8
 GRID_VALUES = 1024
-ERASE_SYMBOLS = {False: 8, True: 16}  # held data cell erased until sigma_1 + this
+ERASE_SYMBOLS = {False: 12, True: 24}  # held data cells erased until sigma_1 + this
 OUTLIER_TAPS = 8
 OUTLIER_FIRST = VIRTUAL + 2       # sequence index of the third pilot
 OUTLIER_RATIO = 6                 # 64 = 2^6 times the two pilots before
@@ -599,7 +599,7 @@ class Estimator:
 
         Only a symbol whose own scattered pilot lies on the held carrier reports. The data
         cells on the held carrier and, at a fractional offset, on the carrier on the other
-        side of 0 Hz are erased until the first two ratios have applied.
+        side of 0 Hz are erased until the first three entries have applied.
         """
         out["erased"] = []
         if held is None:

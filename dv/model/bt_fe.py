@@ -32,7 +32,6 @@ DC_RATIO_MAX = (1 << 19) - 1
 DC_REPORT_LAG = {False: 4, True: 8}  # report of symbol s applied at the boundary of s + lag
 DC_REPORT_SHIFT = 8
 DC_SHARE_FRAC = 14
-DC_REFERENCE_WIDTH = 20
 ACC_MIN = -(1 << 39)
 ACC_MAX = (1 << 39) - 1
 
@@ -165,27 +164,61 @@ def dc_share(continual, distance, turn, bw6=False, two_d=False):
     return _rnd14(w_i * g_i - w_q * g_q), _rnd14(w_i * g_q + w_q * g_i)
 
 
-def dc_ratio(t_i, t_q, v_i, v_q, continual, distance, turn, bw6=False, two_d=False):
-    """Ratio q of one DC report, None when the report is dropped.
+def _div(n, m):
+    size = min(DC_RATIO_MAX, (abs(n) << 16) // m)
+    return size if n >= 0 else -size
 
-    The reference is R = r + w V, w of dc_share. A report is dropped for a small V, where a
-    notch of the channel leaves no reliable ratio, and for R = 0.
+
+def _rnd16(x):
+    return (x + (1 << 15)) >> 16
+
+
+class DcAmplitude:
+    """Least-squares estimate of the held pilot's amplitude over the reports.
+
+    amp is the estimate (2^-8 front-end LSB per part) and weight its weight N (Q.16), both 0
+    after the datapath reset and a restart.
     """
-    if v_i * v_i + v_q * v_q < DC_REPORT_POWER_MIN:
-        return None
-    r_i = t_i - v_i
-    r_q = t_q - v_q
-    w_i, w_q = dc_share(continual, distance, turn, bw6, two_d)
-    ref_i = _sat_int(r_i + _rnd14(w_i * v_i - w_q * v_q), DC_REFERENCE_WIDTH)
-    ref_q = _sat_int(r_q + _rnd14(w_i * v_q + w_q * v_i), DC_REFERENCE_WIDTH)
-    power = ref_i * ref_i + ref_q * ref_q
-    if power == 0:
-        return None
-    ratio = []
-    for z in (r_i * ref_i + r_q * ref_q, r_q * ref_i - r_i * ref_q):
-        size = min(DC_RATIO_MAX, (abs(z) << 16) // power)
-        ratio.append(size if z >= 0 else -size)
-    return tuple(ratio)
+
+    def __init__(self, bw6=False, two_d=False):
+        self.bw6 = bw6
+        self.two_d = two_d
+        self.amp = (0, 0)
+        self.weight = 0
+
+    def entry(self, t_i, t_q, v_i, v_q, continual, distance, turn):
+        """(K0, K1, H, b, N_n) of one report, None when the report is dropped."""
+        power = v_i * v_i + v_q * v_q
+        if power < DC_REPORT_POWER_MIN:
+            return None
+        r_i = t_i - v_i
+        r_q = t_q - v_q
+        s_i = _div(r_i * v_i + r_q * v_q, power)
+        s_q = _div(r_q * v_i - r_i * v_q, power)
+        w_i, w_q = dc_share(continual, distance, turn, self.bw6, self.two_d)
+        c_i = s_i + 4 * w_i
+        c_q = s_q + 4 * w_q
+        kept = self.weight - (self.weight >> 2)
+        weight = kept + ((c_i * c_i + c_q * c_q) >> 16)
+        if weight == 0:
+            return None
+        a = (kept << 16) // weight
+        b_i = _div(c_i, weight)
+        b_q = -_div(c_q, weight)
+        k1 = (_sat_int(_rnd16(s_i * b_i - s_q * b_q), 20),
+              _sat_int(_rnd16(s_i * b_q + s_q * b_i), 20))
+        h = (_rnd16(a * self.amp[0]), _rnd16(a * self.amp[1]))
+        k0 = (_sat_int(_rnd16(h[0] * s_i - h[1] * s_q), 24),
+              _sat_int(_rnd16(h[0] * s_q + h[1] * s_i), 24))
+        return k0, k1, h, (b_i, b_q), weight
+
+    def taken(self, entry, d):
+        """The step of entry was added with the difference d = (d_I, d_Q)."""
+        _, _, h, b, weight = entry
+        d_i, d_q = d
+        self.amp = (_sat_int(h[0] + ((d_i * b[0] - d_q * b[1]) >> 8), 24),
+                    _sat_int(h[1] + ((d_i * b[1] + d_q * b[0]) >> 8), 24))
+        self.weight = weight
 
 
 def _signed_word(word):
@@ -240,11 +273,12 @@ class DcLoop:
         return (self.mean >> 24) - self.estimate()
 
 
-def report_update(loops, ratio, shift=DC_REPORT_SHIFT):
-    """(Delta_I, Delta_Q) of a ratio applied before the next sample of the two parts."""
+def report_update(loops, entry, shift=DC_REPORT_SHIFT):
+    """((Delta_I, Delta_Q), d) of an entry applied before the next sample of the two parts."""
     d_i, d_q = loops[0].difference(), loops[1].difference()
-    q_i, q_q = ratio
-    return (d_i * q_i - d_q * q_q) >> shift, (d_i * q_q + d_q * q_i) >> shift
+    k0, k1 = entry[0], entry[1]
+    return ((k0[0] + ((d_i * k1[0] - d_q * k1[1]) >> shift),
+             k0[1] + ((d_i * k1[1] + d_q * k1[0]) >> shift)), (d_i, d_q))
 
 
 def dc_removal(u, cfg, value, held=False):
@@ -489,6 +523,9 @@ class Stream:
         self.last_boundary = None
         self.last_due = None
         self.framed = False
+        self.amplitude = DcAmplitude(self.bw6, self.two_d)
+        self.dc_override = cfg.get("dc_override", 0)
+        self.dc_freeze = cfg.get("dc_freeze", 0)
         self.dc_dropped = []
         self.dc_stale = []
 
@@ -563,7 +600,11 @@ class Stream:
         if not self.framed:
             self.dc_dropped.append(seq)
             return
-        ratio = dc_ratio(t_i, t_q, v_i, v_q, continual, distance, turn, self.bw6, self.two_d)
+
+        # a step due at a boundary already reported is taken before the report arrives
+        if self.dc_due:
+            self._mix_to(max(self.dc_due) + 1)
+        ratio = self.amplitude.entry(t_i, t_q, v_i, v_q, continual, distance, turn)
         if ratio is None:
             return
         late = (self.last_boundary is not None and
@@ -612,9 +653,12 @@ class Stream:
             later = [k for k in list(self.words) + list(self.dc_due) if j < k < end]
             stop = min(later) if later else end
             delta = (None, None)
-            if j in self.dc_due:
-                delta = report_update(self.dc, self.dc_due.pop(j))
             held = held_carrier(self.word, self.bw6, self.window_start) is not None
+            if j in self.dc_due:
+                entry = self.dc_due.pop(j)
+                delta, d = report_update(self.dc, entry)
+                if held and not (self.dc_override or self.dc_freeze):
+                    self.amplitude.taken(entry, d)
             a_i = self.dc[0].run(self.u_i[j:stop], held, delta[0])
             a_q = self.dc[1].run(self.u_q[j:stop], held, delta[1])
             c_i, c_q = self.iq.run(a_i, a_q)

@@ -584,9 +584,9 @@ def check_bt_dc_report():
     mean = complex(*pilot)
     entry = gain * (error + mean)
     fill = gain * mean
-    ratio = bt_fe.dc_ratio(int(round(entry.real)), int(round(entry.imag)),
-                           int(round(fill.real)), int(round(fill.imag)), True, 0, 0)
-    delta = bt_fe.report_update(loops, ratio)
+    ratio = bt_fe.DcAmplitude().entry(int(round(entry.real)), int(round(entry.imag)),
+                                      int(round(fill.real)), int(round(fill.imag)), True, 0, 0)
+    delta, _ = bt_fe.report_update(loops, ratio)
     for loop, d, m, change in zip(loops, tuner, pilot, delta):
         loop.run(np.array([d + m], dtype=np.int64), held=True, delta=change)
     moved = [loop.estimate() for loop in loops]
@@ -595,7 +595,7 @@ def check_bt_dc_report():
           "M %s, D %s for DC %s" % (settled, moved, list(tuner)))
 
     # a small replacement is dropped, and an unheld sample ignores the update
-    small = bt_fe.dc_ratio(1000, 1000, 900, 900, True, 0, 0)
+    small = bt_fe.DcAmplitude().entry(1000, 1000, 900, 900, True, 0, 0)
     loop = bt_fe.DcLoop({"dc_shift": 12}, 0)
     loop.run(np.array([0], dtype=np.int64), held=False, delta=1 << 20)
     check("bt_fe_dc_report_dropped", small is None and loop.estimate() == 0,
