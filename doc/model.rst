@@ -771,6 +771,26 @@ top_dc_pilot_2d                 The case of top_dc_pilot_q2 in two-dimensional m
                                 data symbol at 45 dB
 top_dc_half_carrier_dc_2d       The case of top_dc_half_carrier_dc_up in two-dimensional mode.
                                 Every data symbol from symbol 12 on at 45 dB
+top_dc_held_notch_first         The case of top_dc_pilot_q2 with a notch from 6712 to 6899, so
+                                that the held pilot 6912 opens the segment above it. Every data
+                                symbol at 45 dB
+top_dc_held_notch_edge          The same with the notch ending at 6911, so that the held carrier
+                                is the segment's edge pilot. Every data symbol at 45 dB
+top_dc_held_notch_first_2d      The case of top_dc_held_notch_first in two-dimensional mode.
+                                Every data symbol at 45 dB
+top_dc_pilot_2d_preamble4       The case of top_dc_pilot_2d with nine data symbols, a preamble
+                                of four symbols and 15 data symbols. Every data symbol at 45 dB
+top_dc_pilot_auto_2d_restart    The case of top_dc_pilot_auto in two-dimensional mode with 52
+                                data symbols after the preamble and a gap of three symbols with
+                                noise 40 dB below a cell from 30% into sent symbol 30. GUARD,
+                                LOCK, LOCK_LOST and LOCK again without TIMEOUT, the first valid
+                                cell within 24 symbols and every symbol at 45 dB
+top_dc_hold_toggle_auto         Automatic at the register reset values, two data symbols, a
+                                preamble and 36 data symbols, WINDOW_START 27576 with the signal
+                                0.431 carrier low, so that the carrier loop's word holds
+                                continual pilot 29280 at -883 and not at -882. GUARD and LOCK
+                                without TIMEOUT or LOCK_LOST, the first valid cell within 24
+                                symbols and every symbol at 45 dB
 top_reset_agc_rms256, _rms362   Automatic, 4096-QAM, frames of 12 data symbols, a few carriers
                                 off, input RMS 256 and 362 LSBs. GUARD and LOCK without
                                 TIMEOUT or LOCK_LOST, the first valid cell within 24 symbols
@@ -784,6 +804,9 @@ _rms362                         The first valid cell within 24 symbols and every
 top_reset_agc_manual_rms724,    The same at 724 and 1024 LSBs. MER no more than 0.5 dB below
 _rms1024                        that of the float receiver with the design's estimator on the
                                 same symbols in place of the 45 dB
+top_reset_agc_manual\_          Manual at 256 LSBs in two-dimensional mode, a preamble and 15
+2d_preamble                     data symbols. The first valid cell within 24 symbols and every
+                                data symbol after the dropped two at 45 dB
 top_reset_agc_restart_rms256    Automatic at 256 LSBs, 46 data symbols, -3.6 carriers, a gap of
                                 three symbols with noise 40 dB below a cell from 30% into sent
                                 symbol 20. LOCK, LOCK_LOST and LOCK again without TIMEOUT,
