@@ -32,6 +32,7 @@ RESIDUAL_FIRST = 7               # grid periods at a span end without a grid res
 RESIDUAL_LAST = 8
 GRID_VALUES = 1024
 ERASE_SYMBOLS = {False: 12, True: 24}  # held data cells erased until sigma_1 + this
+ERASE_DISTANCE = 16                     # 1/128 carrier
 OUTLIER_TAPS = 8
 OUTLIER_FIRST = VIRTUAL + 2       # sequence index of the third pilot
 OUTLIER_RATIO = 6                 # 64 = 2^6 times the two pilots before
@@ -610,7 +611,10 @@ class Estimator:
             out["dc_report"] = None
         span = ERASE_SYMBOLS[bool(self.cfg.get("est_2d"))]
         if self.first_report is None or ((desc["seq"] - self.first_report) & 0xFFFF) < span:
-            cells = [held] + ([held - 1] if distance > 0 else [held + 1] if distance < 0 else [])
+            # the other side of 0 Hz from 1/128 carrier off, where the loop cannot flip it
+            cells = [held]
+            if abs(distance) >= ERASE_DISTANCE:
+                cells.append(held - 1 if distance > 0 else held + 1)
             for cell in cells:
                 if 0 <= cell < c2.SPAN_CELLS and int(out["cls"][cell]) == c2.CLS_DATA:
                     out["nvar"][cell] = 0
