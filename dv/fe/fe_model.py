@@ -418,7 +418,7 @@ class DcReports:
         self.lead = DC_LEAD[self.two_d]
         self.tables = tables
         self.waiting = {}
-        self.framed = False
+        self.first_framed = None
         self.last_boundary = None
         self.last_due = None
         self.dropped = 0
@@ -426,7 +426,10 @@ class DcReports:
         self.applied = 0
 
     def report(self, model, seq, fields):
-        if not self.framed:
+        # only a symbol framed in the run, from one before the first framed boundary
+        first = self.first_framed
+        if first is None or (seq - first + 1) % (1 << 16) > (self.last_boundary - first + 1) % (
+                1 << 16):
             self.dropped += 1
             return
         ratio = dc_entry(fields, model.dc_amplitude, self.bw6, self.two_d, self.tables)
@@ -441,7 +444,8 @@ class DcReports:
 
     def boundary(self, model, seq, index):
         """Framed boundary naming output index: a waiting ratio becomes due at J - 1."""
-        self.framed = True
+        if self.first_framed is None:
+            self.first_framed = seq % (1 << 16)
         self.last_boundary = seq % (1 << 16)
         owner = (seq - self.lead) % (1 << 16)
         ratio = self.waiting.pop(owner, None)

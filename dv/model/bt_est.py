@@ -233,11 +233,13 @@ def screen_ends(pil_i, pil_q, period, edges=(None, None)):
 def replace_outliers(seq_i, seq_q, pilots, fclass, forced=()):
     """Pilot entries VIRTUAL .. VIRTUAL + pilots - 1 that are outliers, replaced in place.
 
-    The entries listed in forced are replaced without the tests. Returns the indices of the
-    pilots that meet the first bound only, which stand out.
+    The entries listed in forced are replaced without the tests, also in a segment with two
+    pilots or fewer, where no other pilot is replaced. Returns the indices of the pilots that
+    meet the first bound only, which stand out.
     """
     standing = []
-    if pilots <= 2:
+    short = pilots <= 2
+    if short and not forced:
         return standing
     a, b = outlier_row(fclass)
     f, g = outlier_fill_row(fclass)
@@ -255,7 +257,7 @@ def replace_outliers(seq_i, seq_q, pilots, fclass, forced=()):
         d_q = raw_q[j] - u_q
         energy[j] = d_i * d_i + d_q * d_q
         if j not in forced:
-            if j < OUTLIER_FIRST:
+            if short or j < OUTLIER_FIRST:
                 continue
             if energy[j] <= (max(energy[j - 1], energy[j - 2]) << OUTLIER_RATIO):
                 continue
@@ -752,7 +754,7 @@ class Estimator:
             if held is not None and (held + g0) % period == 0 and \
                     q_f <= (held + g0) // period <= q_l:
                 held_index = (held + g0) // period - (q_f - 8)
-            reported = held_index is not None and held_index >= OUTLIER_FIRST and len(inner) > 2
+            reported = held_index is not None
             if reported:
                 forced.add(held_index)
                 entry = (int(seq_i[held_index]), int(seq_q[held_index]))

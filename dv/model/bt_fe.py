@@ -522,7 +522,7 @@ class Stream:
         self.dc_due = {}
         self.last_boundary = None
         self.last_due = None
-        self.framed = False
+        self.first_framed = None
         self.amplitude = DcAmplitude(self.bw6, self.two_d)
         self.dc_override = cfg.get("dc_override", 0)
         self.dc_freeze = cfg.get("dc_freeze", 0)
@@ -595,9 +595,12 @@ class Stream:
     def dc_report(self, seq, t_i, t_q, v_i, v_q, continual, distance, turn):
         """Report of the held pilot of symbol seq: its ratio waits for its boundary.
 
-        Reports are dropped until the first framed boundary of the run.
+        A report is taken only for a symbol framed in the run: from one symbol before the
+        first framed boundary, whose own boundary is not reported, to the last one.
         """
-        if not self.framed:
+        first = self.first_framed
+        if first is None or ((seq - first + 1) & 0xFFFF) > ((self.last_boundary - first + 1)
+                                                            & 0xFFFF):
             self.dc_dropped.append(seq)
             return
 
@@ -617,7 +620,8 @@ class Stream:
 
     def dc_boundary(self, seq, first_input):
         """Boundary of symbol seq reported, J = first_input: a waiting ratio becomes due."""
-        self.framed = True
+        if self.first_framed is None:
+            self.first_framed = seq & 0xFFFF
         self.last_boundary = seq & 0xFFFF
         owner = (seq - self.report_lag) & 0xFFFF
         if owner not in self.ratios:
