@@ -94,11 +94,12 @@ class BackEnd:
         turn = turn_32 if sym["desc"]["gi128"] else turn_64
         return sym["seq"], sym["est"]["dc_report"] + (continual, distance, turn), sym.get("run")
 
-    def symbol(self, entry):
+    def symbol(self, entry, emitter=None):
         """Takes one released symbol entry; returns the DC reports (seq, report, run) sent
-        now."""
+        now. emitter is the (held cell, hold terms) that the core takes for a symbol that
+        this arrival emits in two-dimensional mode, the entry's own when None."""
         if self.two_d:
-            out = self.timeline.arrive(entry)
+            out = self.timeline.arrive(entry, emitter)
             self.order.extend(out)
             return [self._report(sym) for sym in out if sym["est"].get("dc_report") is not None]
         desc = entry["desc"]

@@ -269,7 +269,9 @@ class Timeline:
             return False
         return start - self.last_input > IDLE_INPUT_SAMPLES
 
-    def arrive(self, entry):
+    def arrive(self, entry, emitter=None):
+        """emitter, when given, is the (held cell, hold terms) that the core takes for the
+        symbol that this arrival emits. Symbols that leave by a flush keep their own."""
         self._prepare(entry)
         desc = entry["desc"]
         out = []
@@ -295,7 +297,11 @@ class Timeline:
         entry["line"] = self.timeline
         self.timeline.append(entry)
         if len(self.held) == HOLD:
-            out.append(self._release(self.held.pop(0)))
+            # the core takes the hold terms of the word in use when the emitter arrives
+            emitted = self.held.pop(0)
+            if emitter is not None:
+                emitted["held_cell"], emitted["held_terms"] = emitter
+            out.append(self._release(emitted))
         self.held.append(entry)
         self.previous = entry
         return out

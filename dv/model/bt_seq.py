@@ -315,7 +315,9 @@ class Run:
         mant_r, mant_i, exponent, _ = bt_fft.transform(sym_i, sym_q)
         pre, _, _ = bt_acq.preamble_vote(mant_r, mant_i, chain.cps, cfg["preamble_threshold"])
         comb = None if pre else bt_acq.comb_check(mant_r, mant_i, cfg, gi128)[0]
-        held_terms = self.fe.hold_terms_at(bt_ts.window_end(place) - 1)
+        # the loop's pass and the core take the hold terms of the word in use from J of the
+        # boundary after the symbol, which has been set at this point
+        held_terms = bt_fe.hold_terms(self.in_use[0], self.fe.bw6, self.fe.window_start)
         held_at = bt_chain.held_cell(cfg, held_terms[0])
         loop_cps, loop_signs = bt_chain.loop_pilots(chain.cps, chain.cp_signs, held_at)
         pilots = bt_loop.measure(mant_r, mant_i, loop_cps, loop_signs, place["woff"],
@@ -366,7 +368,7 @@ class Run:
             chain.released.append(record)
             record["held_cell"] = held_at
             record["held_terms"] = held_terms
-            for owner, report, run in chain.back.symbol(record):
+            for owner, report, run in chain.back.symbol(record, (held_at, held_terms)):
                 # the reports of an earlier run arrive before this run frames a symbol
                 if run == self.index:
                     self.fe.dc_report(owner, *report)
