@@ -59,6 +59,76 @@ def farrow_table(path=None):
     return [table[m] for m in range(4)]
 
 
+def share_table(name):
+    """Entries of a generated DC share ROM, index -> (I, Q)."""
+    path = os.path.join(ROOT, "rtl", "fe", name)
+    table = {}
+    code = None
+    for line in open(path):
+        found = re.match(r"\s*\d+'d(\d+): begin", line)
+        if found:
+            code = int(found.group(1))
+            table[code] = [0, 0]
+            continue
+        found = re.match(r"\s*value_([iq]) = (-?)16'sd(\d+);", line)
+        if found and code is not None:
+            value = int(found.group(3))
+            table[code]["iq".index(found.group(1))] = -value if found.group(2) else value
+    return {code: tuple(value) for code, value in table.items()}
+
+
+DC_MEAN_SHIFT = 10
+DC_FILL_MIN = 1 << 22
+DC_RATIO_MAX = (1 << 19) - 1
+DC_LEAD = (4, 8)
+ACC_LIMIT = 1 << 39
+
+
+def rnd14(value):
+    return (value + (1 << 13)) >> 14
+
+
+def div(n, m):
+    size = min(DC_RATIO_MAX, (abs(n) << 16) // m)
+    return size if n >= 0 else -size
+
+
+def rnd16(value):
+    return (value + (1 << 15)) >> 16
+
+
+def dc_entry(report, state, bw6, two_d, tables):
+    """Entry (K0, K1, H, b, N_n) of a report (T_I, T_Q, V_I, V_Q, continual, distance,
+    turn) against the amplitude estimate state = (A_I, A_Q, N), None when it is dropped."""
+    t_i, t_q, v_i, v_q, continual, distance, turn = report
+    power = v_i * v_i + v_q * v_q
+    if power < DC_FILL_MIN:
+        return None
+    offsets, turns = tables
+    w_i, w_q = offsets[(bw6 << 7) | ((abs(distance) + 16) >> 5)]
+    if distance < 0:
+        w_q = -w_q
+    step = turn if continual else (4 * turn) % (1 << 18)
+    g_i, g_q = turns[(((bw6 << 2) | (two_d << 1) | continual) << 7) | (((step + 1024) >> 11) % 128)]
+    share_i = rnd14(w_i * g_i - w_q * g_q)
+    share_q = rnd14(w_i * g_q + w_q * g_i)
+    r_i, r_q = t_i - v_i, t_q - v_q
+    s_i = div(r_i * v_i + r_q * v_q, power)
+    s_q = div(r_q * v_i - r_i * v_q, power)
+    c_i, c_q = s_i + 4 * share_i, s_q + 4 * share_q
+    amp_i, amp_q, weight = state
+    kept = weight - (weight >> 2)
+    new_weight = kept + ((c_i * c_i + c_q * c_q) >> 16)
+    if new_weight == 0:
+        return None
+    a = (kept << 16) // new_weight
+    b = (div(c_i, new_weight), -div(c_q, new_weight))
+    k1 = (sat(rnd16(s_i * b[0] - s_q * b[1]), 20), sat(rnd16(s_i * b[1] + s_q * b[0]), 20))
+    h = (rnd16(a * amp_i), rnd16(a * amp_q))
+    k0 = (sat(rnd16(h[0] * s_i - h[1] * s_q), 24), sat(rnd16(h[0] * s_q + h[1] * s_i), 24))
+    return k0, k1, h, b, new_weight
+
+
 class Config:
     def __init__(self, **fields):
         self.bw6 = 0
@@ -131,6 +201,10 @@ class FrontEnd:
         self.sine = sine_table()
         self.taps = farrow_table()
         self.dc_acc = [cfg.dc_i_value << 24, cfg.dc_q_value << 24]
+        self.dc_mean = [cfg.dc_i_value << 24, cfg.dc_q_value << 24]
+        self.dc_count = 0
+        self.dc_due = {}
+        self.dc_amplitude = (0, 0, 0)
         self.gain_acc = cfg.iq_gain_value << 23
         self.phase_acc = cfg.iq_phase_value << 23
         self.theta = 0
@@ -150,20 +224,40 @@ class FrontEnd:
         self.gear_start = None if cfg.manual else 0
         self.geared = 0
 
-    # DC removal
+    # DC removal, with the report step of a ratio due at this sample (J - 1)
     def dc(self, sample, word):
         cfg = self.cfg
         hold = cfg.centre_hold(word)
         values = (cfg.dc_i_value, cfg.dc_q_value)
+        offsets = [values[n] if cfg.dc_override else self.dc_acc[n] >> 24 for n in range(2)]
+        step = None
+        entry = self.dc_due.pop(self.dc_count, None)
+        if entry is not None:
+            d_i, d_q = [(self.dc_mean[n] >> 24) - offsets[n] for n in range(2)]
+            k0, k1, h, b, weight = entry
+            step = (k0[0] + ((d_i * k1[0] - d_q * k1[1]) >> 8),
+                    k0[1] + ((d_i * k1[1] + d_q * k1[0]) >> 8))
+            if hold and not (cfg.dc_freeze or cfg.dc_override):
+                self.dc_amplitude = (sat(h[0] + ((d_i * b[0] - d_q * b[1]) >> 8), 24),
+                                     sat(h[1] + ((d_i * b[1] + d_q * b[0]) >> 8), 24), weight)
         out = []
         for n in range(2):
-            offset = values[n] if cfg.dc_override else self.dc_acc[n] >> 24
-            diff = sat(sample[n] * 8 - offset, 16)
+            diff = sat(sample[n] * 8 - offsets[n], 16)
             if cfg.dc_override:
                 self.dc_acc[n] = values[n] << 24
-            elif not cfg.dc_freeze and not hold:
+                self.dc_mean[n] = values[n] << 24
+                out.append(diff)
+                continue
+            self.dc_mean[n] += sat(sample[n] * 8 - (self.dc_mean[n] >> 24), 16) << DC_MEAN_SHIFT
+            if cfg.dc_freeze:
+                pass
+            elif not hold:
                 self.dc_acc[n] += diff << (16 - cfg.dc_shift)
+            elif step is not None:
+                self.dc_acc[n] = max(-ACC_LIMIT, min(ACC_LIMIT - 1,
+                                                     self.dc_acc[n] + (step[n] << 16)))
             out.append(diff)
+        self.dc_count += 1
         return out
 
     def dc_status(self):
@@ -315,14 +409,77 @@ class FrontEnd:
 STEP_LATENCY = 5
 
 
-def run(cfg, strobes, boundaries=()):
+class DcReports:
+    """Entries of the DC reports, waiting for the framed boundary of sigma + L."""
+
+    def __init__(self, cfg, two_d, tables):
+        self.bw6 = int(cfg.bw6)
+        self.two_d = int(two_d)
+        self.lead = DC_LEAD[self.two_d]
+        self.tables = tables
+        self.waiting = {}
+        self.first_framed = None
+        self.last_boundary = None
+        self.last_due = None
+        self.dropped = 0
+        self.stale = 0
+        self.applied = 0
+
+    def report(self, model, seq, fields):
+        # only a symbol framed in the run, from one before the first framed boundary
+        first = self.first_framed
+        if first is None or (seq - first + 1) % (1 << 16) > (self.last_boundary - first + 1) % (
+                1 << 16):
+            self.dropped += 1
+            return
+        ratio = dc_entry(fields, model.dc_amplitude, self.bw6, self.two_d, self.tables)
+        if ratio is None:
+            self.dropped += 1
+            return
+        passed = None if self.last_boundary is None else (self.last_boundary - seq) % (1 << 16)
+        if (passed is not None and self.lead <= passed < 1 << 15) or len(self.waiting) >= 2:
+            self.dropped += 1
+            return
+        self.waiting[seq % (1 << 16)] = ratio
+
+    def boundary(self, model, seq, index):
+        """Framed boundary naming output index: a waiting ratio becomes due at J - 1."""
+        if self.first_framed is None:
+            self.first_framed = seq % (1 << 16)
+        self.last_boundary = seq % (1 << 16)
+        owner = (seq - self.lead) % (1 << 16)
+        ratio = self.waiting.pop(owner, None)
+        if ratio is None:
+            return
+        if self.last_due is not None and (owner - self.last_due) % (1 << 16) >= 1 << 15:
+            self.stale += 1
+            return
+        self.last_due = seq % (1 << 16)
+        model.dc_due[(model.positions[index] >> STEP_FRAC) + NCO_LEAD - 1] = ratio
+        self.applied += 1
+
+
+def run(cfg, strobes, boundaries=(), dc_events=(), two_d=False):
     """boundaries: (clock, Config) pairs, the configuration seen at each
     boundary pulse. A new word applies to the phase step after every sample
     accepted at or after the pulse clock, a new step to every output fired
-    by a sample accepted STEP_LATENCY clocks before the pulse or later."""
+    by a sample accepted STEP_LATENCY clocks before the pulse or later.
+    dc_events: ("boundary", clock, seq, index) and ("report", clock, seq, fields)
+    in clock order, the framed boundaries and the DC reports."""
     accepted, drops = rate_check(strobes)
     model = FrontEnd(cfg)
+    reports = None
+    if dc_events:
+        tables = (share_table("cpd_fe_dc_offset_rom.sv"), share_table("cpd_fe_dc_turn_rom.sv"))
+        reports = DcReports(cfg, two_d, tables)
+    events = list(dc_events)
     for clock, i, q in accepted:
+        while events and events[0][1] < clock:
+            kind, _, seq, value = events.pop(0)
+            if kind == "boundary":
+                reports.boundary(model, seq, value)
+            else:
+                reports.report(model, seq, value)
         word, step = cfg.word(), cfg.step()
         for pulse, seen in boundaries:
             if pulse <= clock:
@@ -330,6 +487,7 @@ def run(cfg, strobes, boundaries=()):
             if pulse <= clock + STEP_LATENCY:
                 step = seen.step()
         model.push((i, q), word, step)
+    model.dc_reports = reports
     return model, drops
 
 

@@ -17,6 +17,7 @@ from . import bt_ts
 from . import c2
 
 NCO_LEAD = 16
+FO_CLASS = 2                     # the one narrow class of frequency-only mode
 
 
 # -----------------------------------------------------------------------------
@@ -49,6 +50,12 @@ def held_cell(cfg, carrier):
     return cell if 0 <= cell < c2.SPAN_CELLS else None
 
 
+def held_distance(entry):
+    """delta of the word a released symbol entry was framed with, 0 when it has none."""
+    terms = entry.get("held_terms")
+    return 0 if terms is None else terms[1]
+
+
 class BackEnd:
     """Estimator, equalizer and formatter, fed one released symbol at a time.
 
@@ -65,37 +72,36 @@ class BackEnd:
         self.echo = None if self.two_d else bt_est2d.EchoClock(cfg)
         self.order = []
 
-    def _own_pilot(self, entry):
-        """The held carrier carries the symbol's own scattered pilot."""
-        desc = entry["desc"]
-        cell = entry.get("held_cell")
-        if desc["preamble"] or cell is None:
-            return False
-        dx = c2.dx_of(desc["gi128"])
-        carrier = cell + self.cfg["window_start"] - c2.SPAN_MARGIN
-        return (carrier - dx * (desc["lidx"] % c2.DY)) % (c2.DY * dx) == 0
-
     def _class(self, desc):
-        """Filter class of a frequency-only data symbol: forced, or from the measured spread."""
+        """Filter class of a frequency-only data symbol: forced, or 2 up to the class-2 limit
+        of the symbol's column and 0 above it or before the first evaluation. The CIR of
+        the P = 48 or 96 grid folds a long echo onto one ahead of the main path, which could
+        read as a class-1 spread but never as a class-2 one."""
         if self.cfg.get("fclass_force", 0):
             return bt_est.filter_class(self.cfg)
         spread = self.echo.spread(desc["seq"])
         period = c2.dx_of(desc["gi128"]) * c2.DY
-        return 0 if spread is None else bt_est2d.class_of(spread, period)
+        if spread is None or spread > bt_est2d.CLASS_LIMITS[period][FO_CLASS]:
+            return 0
+        return FO_CLASS
 
     @staticmethod
     def _report(sym):
-        """(seq, (T_I, T_Q, V_I, V_Q, continual)) of a symbol's held pilot."""
+        """(seq, (T_I, T_Q, V_I, V_Q, continual, distance, turn), run) of a symbol's held
+        pilot; run is None in manual mode."""
         continual = int(sym["cls"][sym["held_cell"]]) == c2.CLS_CP
-        return sym["seq"], sym["est"]["dc_report"] + (continual,)
+        _, distance, turn_64, turn_32 = sym["held_terms"]
+        turn = turn_32 if sym["desc"]["gi128"] else turn_64
+        return sym["seq"], sym["est"]["dc_report"] + (continual, distance, turn), sym.get("run")
 
-    def symbol(self, entry):
-        """Takes one released symbol entry; returns the DC reports (seq, report) made now."""
+    def symbol(self, entry, emitter=None):
+        """Takes one released symbol entry; returns the DC reports (seq, report, run) sent
+        now. emitter is the (held cell, hold terms) that the core takes for a symbol that
+        this arrival emits in two-dimensional mode, the entry's own when None."""
         if self.two_d:
-            out = self.timeline.arrive(entry)
+            out = self.timeline.arrive(entry, emitter)
             self.order.extend(out)
-            return [self._report(sym) for sym in out
-                    if sym["est"].get("dc_report") is not None and self._own_pilot(sym)]
+            return [self._report(sym) for sym in out if sym["est"].get("dc_report") is not None]
         desc = entry["desc"]
         pre = desc["preamble"]
         if pre:
@@ -108,7 +114,8 @@ class BackEnd:
         span_r, span_i = bt_fft.span(*entry["mant"])
         fclass = None if pre else self._class(desc)
         est = self.estimator.symbol(desc, span_r, span_i, cls, sign, fclass=fclass,
-                                    held=entry.get("held_cell"))
+                                    held=entry.get("held_cell"),
+                                    held_distance=held_distance(entry))
         if not pre:
             self.echo.grid(desc["seq"], est["grid_i"], est["grid_q"])
             entry["fclass"] = fclass
@@ -150,18 +157,25 @@ def run_manual(in_i, in_q, cfg, n_symbols, equalize=True, status=None):
     descs = bt_acq.Descriptors(True, cfg["man_lmod"])
     back = BackEnd(cfg, equalize)
     symbols = []
+
+    # the reports of a symbol reach the front end after the boundary of the next one
+    reports = []
     while len(symbols) < n_symbols:
         place = framer.take()
         if place["boundary"] is not None:
             first_input = boundary_input(fe, place["boundary"])
             if first_input is not None:
                 fe.dc_boundary(place["seq"], first_input)
+        for seq, report in reports:
+            fe.dc_report(seq, *report)
+        reports = []
         end = place["useful"] + c2.FFT_N
         if fe.produce(end) < end:
             break
         sym_i = fe.o_i[place["useful"]:end]
         sym_q = fe.o_q[place["useful"]:end]
-        held = held_cell(cfg, fe.held_carrier_at(end - 1))
+        terms = fe.hold_terms_at(end - 1)
+        held = held_cell(cfg, terms[0])
         result = probe(sym_i, sym_q, cfg, cps, cp_signs, cfg["gi128"], held)
         pre = result["preamble"]
         desc = descs.release(place["seq"], pre, cfg["rc_enable"], cfg["gi128"],
@@ -171,11 +185,10 @@ def run_manual(in_i, in_q, cfg, n_symbols, equalize=True, status=None):
         entry = {"seq": place["seq"], "preamble": pre, "desc": desc,
                  "exponent": result["exponent"], "mant": result["mant"],
                  "comb": result["comb"],
-                 "held_cell": held, "dropped": dropped}
+                 "held_cell": held, "held_terms": terms, "dropped": dropped}
         symbols.append(entry)
         if not dropped:
-            for seq, report in back.symbol(entry):
-                fe.dc_report(seq, *report)
+            reports = [(seq, report) for seq, report, _ in back.symbol(entry)]
     if len(symbols) < n_symbols:
         raise RuntimeError("stimulus holds %d symbols, %d asked" % (len(symbols), n_symbols))
 
@@ -186,10 +199,14 @@ def run_manual(in_i, in_q, cfg, n_symbols, equalize=True, status=None):
         if first_input is None:
             break
         fe.dc_boundary(place["seq"], first_input)
+        for seq, report in reports:
+            fe.dc_report(seq, *report)
+        reports = []
     fe.finish()
     if status is not None:
         status["dc"] = fe.dc_status()
         status["dc_dropped"] = list(fe.dc_dropped)
+        status["agc_geared"] = int(fe.agc.geared)
     beats = back.finish([sym for sym in symbols if not sym["dropped"]])
     return symbols, beats, fe.clips
 
@@ -218,7 +235,8 @@ def run(in_i, in_q, cfg, n_symbols, equalize=True, events=None, drop_seqs=(), st
     returns the drained symbols, appends its event log to events and loses
     the symbols of drop_seqs to FFT overruns, as its docstring describes. When
     status is a dict, the manual chain runs the front end to the end of the input
-    and leaves there dc, the DC estimate (I, Q) that FE_DC_STAT then shows.
+    and leaves there dc, the DC estimate (I, Q) that FE_DC_STAT then shows, and
+    agc_geared, the flag that FE_AGC_STAT.AGC_GEARED shows.
     """
     if not cfg.get("manual", 1):
         from . import bt_seq

@@ -31,6 +31,8 @@ GROUP_CELLS = 48
 RESIDUAL_FIRST = 7               # grid periods at a span end without a grid residual
 RESIDUAL_LAST = 8
 GRID_VALUES = 1024
+ERASE_SYMBOLS = {False: 12, True: 24}  # held data cells erased until sigma_1 + this
+ERASE_DISTANCE = 16                     # 1/128 carrier
 OUTLIER_TAPS = 8
 OUTLIER_FIRST = VIRTUAL + 2       # sequence index of the third pilot
 OUTLIER_RATIO = 6                 # 64 = 2^6 times the two pilots before
@@ -231,11 +233,13 @@ def screen_ends(pil_i, pil_q, period, edges=(None, None)):
 def replace_outliers(seq_i, seq_q, pilots, fclass, forced=()):
     """Pilot entries VIRTUAL .. VIRTUAL + pilots - 1 that are outliers, replaced in place.
 
-    The entries listed in forced are replaced without the tests. Returns the indices of the
-    pilots that meet the first bound only, which stand out.
+    The entries listed in forced are replaced without the tests, also in a segment with two
+    pilots or fewer, where no other pilot is replaced. Returns the indices of the pilots that
+    meet the first bound only, which stand out.
     """
     standing = []
-    if pilots <= 2:
+    short = pilots <= 2
+    if short and not forced:
         return standing
     a, b = outlier_row(fclass)
     f, g = outlier_fill_row(fclass)
@@ -253,7 +257,7 @@ def replace_outliers(seq_i, seq_q, pilots, fclass, forced=()):
         d_q = raw_q[j] - u_q
         energy[j] = d_i * d_i + d_q * d_q
         if j not in forced:
-            if j < OUTLIER_FIRST:
+            if short or j < OUTLIER_FIRST:
                 continue
             if energy[j] <= (max(energy[j - 1], energy[j - 2]) << OUTLIER_RATIO):
                 continue
@@ -455,6 +459,7 @@ class Estimator:
         self.group = [None] * GROUPS    # (v, E_v) or None
         self.glob = None
         self.cp_reference = None
+        self.first_report = None        # sigma_1 since the reset or the last flush
 
     @staticmethod
     def _aligned(state, exponent):
@@ -555,14 +560,17 @@ class Estimator:
             seq_i[slot] = sat(rnd(int(np.dot(table[t - 1], c_i)), PRED_FRAC), 18)
             seq_q[slot] = sat(rnd(int(np.dot(table[t - 1], c_q)), PRED_FRAC), 18)
 
-    def symbol(self, desc, y_i, y_q, cls, sign, pilot_grid=None, fclass=None, held=None):
+    def symbol(self, desc, y_i, y_q, cls, sign, pilot_grid=None, fclass=None, held=None,
+               held_distance=0):
         """One symbol's output fields over the span (dict of arrays).
 
         pilot_grid, for the two-dimensional mode: period (Dx), g0, the pilot values l_i, l_q
         (span arrays) that replace the symbol's own least-squares values at the positions
         listed in pilot_grid["at"], and g0_own, the grid phase of the symbol's own pilots.
         fclass, when given, replaces the class of the configuration. held is the held span
-        cell s_h or None, and the report of its pilot is the field dc_report (or None).
+        cell s_h or None and held_distance the held carrier's distance above 0 Hz. The report
+        that the core sends for the held pilot is the field dc_report (or None), and erased
+        lists the held data cells whose noise value is forced to 0.
         """
         y_i = np.asarray(y_i, dtype=np.int64)
         y_q = np.asarray(y_q, dtype=np.int64)
@@ -584,7 +592,39 @@ class Estimator:
             l_q[at] = pilot_grid["l_q"][at]
         if fclass is None:
             fclass = filter_class(self.cfg)
-        return self.interpolate(desc, yd_i, yd_q, l_i, l_q, cls, period, g0, fclass, own, held)
+        if desc["flush"]:
+            self.first_report = None
+        out = self.interpolate(desc, yd_i, yd_q, l_i, l_q, cls, period, g0, fclass, own, held)
+        return self._held(desc, held, held_distance, out)
+
+    def _held(self, desc, held, distance, out):
+        """Report sent for the held pilot and erasure of the data cells beside 0 Hz.
+
+        Only a symbol whose own scattered pilot lies on the held carrier reports. The data
+        cells on the held carrier and, at a fractional offset, on the carrier on the other
+        side of 0 Hz are erased until the first three entries have applied.
+        """
+        out["erased"] = []
+        if held is None:
+            return out
+        dx = c2.dx_of(desc["gi128"])
+        carrier = held + self.cfg["window_start"] - c2.SPAN_MARGIN
+        if (carrier - dx * (desc["lidx"] % c2.DY)) % (c2.DY * dx):
+            out["dc_report"] = None
+        span = ERASE_SYMBOLS[bool(self.cfg.get("est_2d"))]
+        if self.first_report is None or ((desc["seq"] - self.first_report) & 0xFFFF) < span:
+            # the other side of 0 Hz from 1/128 carrier off, where the loop cannot flip it
+            cells = [held]
+            if abs(distance) >= ERASE_DISTANCE:
+                cells.append(held - 1 if distance > 0 else held + 1)
+            for cell in cells:
+                if 0 <= cell < c2.SPAN_CELLS and int(out["cls"][cell]) == c2.CLS_DATA:
+                    out["nvar"][cell] = 0
+                    out["nvar_exp"][cell] = 0
+                    out["erased"].append(cell)
+        if out["dc_report"] is not None and self.first_report is None:
+            self.first_report = desc["seq"] & 0xFFFF
+        return out
 
     def interpolate(self, desc, yd_i, yd_q, l_i, l_q, cls, period, g0, fclass, own=None,
                     held=None):
@@ -714,7 +754,7 @@ class Estimator:
             if held is not None and (held + g0) % period == 0 and \
                     q_f <= (held + g0) // period <= q_l:
                 held_index = (held + g0) // period - (q_f - 8)
-            reported = held_index is not None and held_index >= OUTLIER_FIRST and len(inner) > 2
+            reported = held_index is not None
             if reported:
                 forced.add(held_index)
                 entry = (int(seq_i[held_index]), int(seq_q[held_index]))

@@ -218,8 +218,10 @@ class Timeline:
             dx = c2.dx_of(desc["gi128"])
             grid = self._grid(entry) if two_d else None
             fclass = self._class(entry, dx if two_d else dx * c2.DY, flushed)
+            terms = entry.get("held_terms")
             est = self.estimator.symbol(desc, y_i, y_q, cls, sign, pilot_grid=grid, fclass=fclass,
-                                        held=entry.get("held_cell"))
+                                        held=entry.get("held_cell"),
+                                        held_distance=0 if terms is None else terms[1])
             if not flushed:
                 self.echo.grid(entry["seq"], est["grid_i"], est["grid_q"])
             mode = "two-dimensional" if two_d else "frequency-only"
@@ -267,7 +269,9 @@ class Timeline:
             return False
         return start - self.last_input > IDLE_INPUT_SAMPLES
 
-    def arrive(self, entry):
+    def arrive(self, entry, emitter=None):
+        """emitter, when given, is the (held cell, hold terms) that the core takes for the
+        symbol that this arrival emits. Symbols that leave by a flush keep their own."""
         self._prepare(entry)
         desc = entry["desc"]
         out = []
@@ -293,7 +297,11 @@ class Timeline:
         entry["line"] = self.timeline
         self.timeline.append(entry)
         if len(self.held) == HOLD:
-            out.append(self._release(self.held.pop(0)))
+            # the core takes the hold terms of the word in use when the emitter arrives
+            emitted = self.held.pop(0)
+            if emitter is not None:
+                emitted["held_cell"], emitted["held_terms"] = emitter
+            out.append(self._release(emitted))
         self.held.append(entry)
         self.previous = entry
         return out
