@@ -398,8 +398,10 @@ Held pilot
 ~~~~~~~~~~
 
 The front end names the carrier it holds near tuner 0 Hz (section `Pilot at 0 Hz` of the
-front-end datapath) with ``dc.held`` and ``dc.held_carrier``. Any tuner DC that the front end
-has not yet removed lies on that carrier. The core takes both when it starts a data symbol.
+front-end datapath) with ``dc.held`` and ``dc.held_carrier``, and gives the carrier's
+distance from 0 Hz on ``dc.held_distance`` and the phase step per symbol for each guard on
+``dc.held_turn_64`` and ``dc.held_turn_32``. Any tuner DC that the front end has not yet
+removed lies on that carrier. The core takes all five when it starts a data symbol.
 When ``dc.held`` is set, the held span cell is s_h = ``dc.held_carrier`` - k0 if that lies
 from 0 to 3599, and there is none otherwise.
 
@@ -418,9 +420,25 @@ k_h modulo 96 with a bit-serial remainder of 20 clocks, which restarts whenever
 ``dc.held_carrier`` changes, and a symbol that starts before the remainder is ready is not
 reported. The report is a one-clock pulse on ``dc.report_valid``, with the entry as formed on
 ``dc.report_raw_i`` and ``dc.report_raw_q`` (T), the replacement on ``dc.report_fill_i`` and
-``dc.report_fill_q`` (V), ``desc.seq`` of the symbol on ``dc.report_seq`` and, on
-``dc.report_continual``, whether the held cell's class in that symbol is ``CLS_CP``. The pulse comes
-when V is written, before the symbol's last cell leaves.
+``dc.report_fill_q`` (V), ``desc.seq`` of the symbol on ``dc.report_seq``, on
+``dc.report_continual`` whether the held cell's class in that symbol is ``CLS_CP``, on
+``dc.report_distance`` the distance taken at the symbol's start and on ``dc.report_turn`` the
+step of the symbol's guard (``dc.held_turn_32`` when ``desc.gi128`` is set, else
+``dc.held_turn_64``). The pulse comes when V is written, before the symbol's last cell
+leaves.
+
+Until the front end has applied its first ratios, the held carrier carries the tuner DC,
+which damages the data cell there when the held carrier is a scattered pilot in other
+symbols. Such a cell is therefore erased: a cell at s_h whose class in the symbol is
+``CLS_DATA`` leaves with ``nvar`` = 0, so the equalizer gives it weight 0, and its estimate is
+formed as for any other cell. The cell is erased in a data symbol with sequence number s
+when no report has been sent since the datapath reset or since the core last started a data
+symbol with ``desc.flush`` set, or when (s - σ_1) mod 2^16 < E, where σ_1 is the sequence
+number of the first report sent in that time. E is 8 in frequency-only mode and 16 in
+two-dimensional mode, which covers the first two ratios that the front end applies
+(section `DC reports` of the front-end datapath). A symbol with ``desc.flush`` set clears σ_1
+before its own report, so the erasure starts again after a restart, a gap or a correction
+of l. In both modes the core starts data symbols in their order of arrival.
 
 Interpolation
 ~~~~~~~~~~~~~
