@@ -228,7 +228,7 @@ is formed is dropped, and so is a report that finds two ratios waiting. The boun
 
 A restart clears the waiting ratios, the ratio being formed and σ_a.
 Reports of symbols of the old run can still arrive after it, so every report is dropped
-from the restart until the first framed boundary of the new run. The new run frames its
+from the datapath reset or a restart until the first framed boundary that follows. The new run frames its
 first symbol several symbol periods after the restart, and the estimator sends the reports
 of the old run's symbols within two symbol periods of it.
 
@@ -642,6 +642,15 @@ Test                       Stimulus and figure
                            stay at the preset
 ``fe_dc_hold_half_neg``    Centre carrier 102335 and a word of -1024, which puts k_hi = 102336
                            half a carrier above 0 Hz. D must stay at the preset
+``fe_dc_report``           Centre carrier 6912, DC (60, -35) and a returning pilot (24, 10) on
+                           the input, a framed boundary every 4160 outputs and a report of the
+                           held pilot for every fourth symbol, formed from the DC error in use
+                           with a pilot gain of 60·(1 + j/2). A first report before any framed
+                           boundary must be dropped. ``FE_DC_STAT`` must end within 2 front-end
+                           LSB of (480, -280)
+``fe_dc_report_2d``        Same in two-dimensional mode, where every second ratio is stale
+``fe_dc_report_half``      Centre carrier 101568 and a word of 1024, half a carrier, bit-exact
+                           only
 ``fe_agc``                 Output power against the target after settling
 ``fe_agc_gear_m18``        Register reset values in automatic mode, noise at a complex input
                            RMS of 64 LSBs (18 dB below the level of the target). The block of

@@ -41,8 +41,31 @@ module tb_cpd_est;
   cpd_cir_if cir ();
   cpd_dc_if dc ();
 
-  assign dc.held         = 1'b0;
-  assign dc.held_carrier = '0;
+  // Held carrier near 0 Hz from +held=K (absolute carrier), with its terms
+  logic                            held_on = 1'b0;
+  carrier_t                        held_k = '0;
+  logic signed [DC_DISTANCE_W-1:0] held_delta = '0;
+  logic        [    DC_TURN_W-1:0] held_step = '0;
+
+  assign dc.held          = held_on;
+  assign dc.held_carrier  = held_k;
+  assign dc.held_distance = held_delta;
+  assign dc.held_turn_64  = held_step;
+  assign dc.held_turn_32  = held_step;
+
+  initial begin
+    int value;
+    if ($value$plusargs("held=%d", value)) begin
+      held_on = 1'b1;
+      held_k  = CARRIER_W'(value);
+    end
+    if ($value$plusargs("held_distance=%d", value)) begin
+      held_delta = DC_DISTANCE_W'(value);
+    end
+    if ($value$plusargs("held_turn=%d", value)) begin
+      held_step = DC_TURN_W'(value);
+    end
+  end
 
   assign cir.cir_valid  = 1'b0;
   assign cir.cir_i      = '0;
@@ -592,6 +615,15 @@ module tb_cpd_est;
   // ---------------------------------------------------------------------------
   always @(posedge clk) begin
     cir.grid_ready <= ($urandom_range(99) < grid_ready_percent);
+  end
+
+  always @(posedge clk) begin
+    if (rst_n && dc.report_valid) begin
+      $fdisplay(dump, "DCREPORT %0d %0d %0d %0d %0d %0d %0d %0d", int'(dc.report_seq),
+                int'(dc.report_raw_i), int'(dc.report_raw_q), int'(dc.report_fill_i),
+                int'(dc.report_fill_q), int'(dc.report_continual), int'(dc.report_distance),
+                int'(dc.report_turn));
+    end
   end
 
   always @(posedge clk) begin

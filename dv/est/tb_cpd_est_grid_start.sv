@@ -34,6 +34,9 @@ module tb_cpd_est_grid_start;
 
   assign dc.held         = 1'b0;
   assign dc.held_carrier = '0;
+  assign dc.held_distance = '0;
+  assign dc.held_turn_64 = '0;
+  assign dc.held_turn_32 = '0;
 
   assign cir.grid_ready = 1'b1;
   assign cir.cir_valid  = 1'b0;

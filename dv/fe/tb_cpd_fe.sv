@@ -124,6 +124,8 @@ module tb_cpd_fe;
     dc_bus.report_fill_i       = '0;
     dc_bus.report_fill_q       = '0;
     dc_bus.report_continual    = 1'b0;
+    dc_bus.report_distance     = '0;
+    dc_bus.report_turn         = '0;
     loop_bus.apply_valid       = 1'b0;
     loop_bus.apply_index       = '0;
     loop_bus.restart_req       = 1'b0;
@@ -645,6 +647,130 @@ module tb_cpd_fe;
     end
   endtask
 
+  // A held window with a returning pilot and DC on the input. A framer pulse
+  // names every 4160th output, and the reports of the held pilot are formed
+  // from the DC error in use, as the estimator would measure them, two
+  // symbols after their boundary. The report of the first symbol comes
+  // before any framed boundary, so it must be dropped.
+  localparam int unsigned REPORT_SYMBOL = 4160;
+  localparam int signed PILOT_I = 24;
+  localparam int signed PILOT_Q = 10;
+  localparam int signed DC_I = 60;
+  localparam int signed DC_Q = -35;
+
+  bit report_running;
+
+  task automatic send_report(int seq, int raw_i, int raw_q, int fill_i, int fill_q);
+    dc_bus.report_valid     = 1'b1;
+    dc_bus.report_seq       = seq_t'(seq);
+    dc_bus.report_raw_i     = est_sample_t'(raw_i);
+    dc_bus.report_raw_q     = est_sample_t'(raw_q);
+    dc_bus.report_fill_i    = est_sample_t'(fill_i);
+    dc_bus.report_fill_q    = est_sample_t'(fill_q);
+    dc_bus.report_continual = 1'b1;
+    dc_bus.report_distance  = dc_bus.held_distance;
+    dc_bus.report_turn      = cfg_bus.cfg.gi128 ? dc_bus.held_turn_32 : dc_bus.held_turn_64;
+    $fdisplay(log_file, "dcreport %0d %0d %0d %0d %0d %0d 1 %0d %0d", cycle, seq, raw_i, raw_q,
+              fill_i, fill_q, longint'(dc_bus.report_distance), longint'(dc_bus.report_turn));
+    @(negedge clk);
+    dc_bus.report_valid = 1'b0;
+  endtask
+
+  // Pilot gain F = 60 (1 + j/2) into the estimator's units
+  task automatic report_error(int seq);
+    int error_i;
+    int error_q;
+    int fill_i;
+    int fill_q;
+    error_i = 8 * DC_I - int'(cfg_bus.fe_status.dc_i);
+    error_q = 8 * DC_Q - int'(cfg_bus.fe_status.dc_q);
+    fill_i  = 60 * (8 * PILOT_I) - 30 * (8 * PILOT_Q);
+    fill_q  = 60 * (8 * PILOT_Q) + 30 * (8 * PILOT_I);
+    send_report(seq, fill_i + 60 * error_i - 30 * error_q, fill_q + 60 * error_q + 30 * error_i,
+                fill_i, fill_q);
+  endtask
+
+  task automatic pulse_framed(int seq);
+    int index;
+    @(posedge dut.fire);
+    @(negedge clk);
+    index               = int'(dut.u_timing.out_count) - 1;
+    loop_bus.bnd_framed = 1'b1;
+    loop_bus.bnd_seq    = seq_t'(seq);
+    loop_bus.bnd_index  = elem_index_t'(index);
+    $fdisplay(log_file, "dcboundary %0d %0d %0d", cycle, seq, index);
+    pulse_boundary();
+    loop_bus.bnd_framed = 1'b0;
+  endtask
+
+  task automatic dc_reporter(int symbols);
+    report_error(0);
+    for (int seq = 1; seq <= symbols && report_running; seq++) begin
+      while (report_running && int'(dut.u_timing.out_count) < seq * REPORT_SYMBOL) idle(1);
+      if (!report_running) break;
+      pulse_framed(seq);
+      if (seq >= 2 && (seq - 2) % 4 == 0) begin
+        idle(2000);
+        report_error(seq - 2);
+      end
+    end
+  endtask
+
+  task automatic run_pilot(int count, real sigma);
+    for (int n = 0; n < count; n++) begin
+      strobe(clamp12(gauss() * sigma + DC_I + PILOT_I),
+             clamp12(gauss() * sigma + DC_Q + PILOT_Q), 4);
+    end
+  endtask
+
+  task automatic test_dc_report();
+    int unsigned centre;
+    int          word;
+    int          two_d;
+    int          symbols;
+    int          miss_i;
+    int          miss_q;
+    if (!$value$plusargs("centre=%d", centre)) begin
+      centre = 6912;
+    end
+    if (!$value$plusargs("word=%d", word)) begin
+      word = 0;
+    end
+    if (!$value$plusargs("two_d=%d", two_d)) begin
+      two_d = 0;
+    end
+    symbols                  = 24;
+    cfg_bus.cfg.window_start = CARRIER_W'(centre - 1704);
+    cfg_bus.cfg.man_nco      = NCO_W'(word);
+    cfg_bus.cfg.est_2d       = 1'(two_d);
+    cfg_bus.cfg.dc_shift     = 4'd12;
+    cfg_bus.cfg.iq_shift     = 4'd12;
+    cfg_bus.cfg.agc_shift    = 4'd2;
+    write_cfg();
+    $fdisplay(log_file, "cfg est_2d %0d", two_d);
+    $fdisplay(log_file, "cfg gi128 %0d", longint'(cfg_bus.cfg.gi128));
+    apply_reset(5);
+    report_running = 1'b1;
+    fork
+      begin
+        run_pilot(symbols * REPORT_SYMBOL * 2 + 4000, 200.0);
+        report_running = 1'b0;
+      end
+      dc_reporter(symbols);
+    join
+    idle(64);
+    write_status();
+    miss_i = int'(cfg_bus.fe_status.dc_i) - 8 * DC_I;
+    miss_q = int'(cfg_bus.fe_status.dc_q) - 8 * DC_Q;
+    $display("FIGURE fe_dc_report_error_i %0d", miss_i);
+    $display("FIGURE fe_dc_report_error_q %0d", miss_q);
+    if (word == 0 && (miss_i > 2 || miss_i < -2 || miss_q > 2 || miss_q < -2)) begin
+      $display("FAIL DC estimate %0d %0d against %0d %0d", cfg_bus.fe_status.dc_i,
+               cfg_bus.fe_status.dc_q, 8 * DC_I, 8 * DC_Q);
+      errors++;
+    end
+  endtask
+
   // Loops converge, freeze, then the stimulus moves and the estimates must hold
   task automatic test_freeze();
     fe_status_t held;
@@ -782,6 +908,7 @@ module tb_cpd_fe;
       "boundary_closed":    test_boundary(1'b1);
       "dc_iq":              test_dc_iq();
       "dc_hold":            test_dc_hold();
+      "dc_report":          test_dc_report();
       "agc":                test_agc();
       "agc_gear":           test_agc_gear();
       "clip":               test_clip();

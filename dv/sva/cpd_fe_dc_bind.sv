@@ -6,6 +6,7 @@ bind cpd_fe_dc_ratio cpd_fe_dc_chk u_dc_chk (
     .clk         (clk),
     .rst_n       (rst_n),
     .report_valid(report_valid),
+    .busy        (busy),
     .drop_busy   (drop_busy),
     .drop_full   (drop_full),
     .drop_late   (drop_late),

@@ -3,11 +3,13 @@
 // =============================================================================
 
 module cpd_fe_dc_chk #(
-    parameter int unsigned INDEX_W = 16
+    parameter int unsigned INDEX_W      = 16,
+    parameter int unsigned RATIO_CLOCKS = 400
 ) (
     input logic               clk,
     input logic               rst_n,
     input logic               report_valid,
+    input logic               busy,
     input logic               drop_busy,
     input logic               drop_full,
     input logic               drop_late,
@@ -28,6 +30,15 @@ module cpd_fe_dc_chk #(
   end
 
   logic [INDEX_W-1:0] lead;
+  int unsigned        busy_clocks;
+
+  always @(posedge clk) begin
+    if (!rst_n || !busy) begin
+      busy_clocks <= 0;
+    end else begin
+      busy_clocks <= busy_clocks + 1;
+    end
+  end
 
   assign lead = lookup_base - sample_index;
 
@@ -41,6 +52,10 @@ module cpd_fe_dc_chk #(
   a_not_busy :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) !drop_busy)
   else $error("cpd_fe_dc_chk: report arrived while the divider was busy");
+
+  a_formed_in_time :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) busy_clocks < RATIO_CLOCKS)
+  else $error("cpd_fe_dc_chk: ratio unit busy for %0d clocks", busy_clocks);
 
   a_room :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) !drop_full)

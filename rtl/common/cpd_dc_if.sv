@@ -6,8 +6,11 @@ interface cpd_dc_if;
   import cpd_pkg::*;
 
   // Front end to estimator, carrier held near tuner 0 Hz
-  logic        held;
-  carrier_t    held_carrier;
+  logic                            held;
+  carrier_t                        held_carrier;
+  logic signed [DC_DISTANCE_W-1:0] held_distance;
+  logic        [    DC_TURN_W-1:0] held_turn_64;
+  logic        [    DC_TURN_W-1:0] held_turn_32;
 
   // Estimator to front end, one pulse per replaced held pilot
   logic        report_valid;
@@ -17,29 +20,41 @@ interface cpd_dc_if;
   est_sample_t report_fill_i;
   est_sample_t report_fill_q;
   logic        report_continual;  // the held pilot is a continual pilot
+  logic signed [DC_DISTANCE_W-1:0] report_distance;
+  logic        [    DC_TURN_W-1:0] report_turn;  // step of the symbol's guard
 
   modport fe(
       output held,
       output held_carrier,
+      output held_distance,
+      output held_turn_64,
+      output held_turn_32,
       input report_valid,
       input report_seq,
       input report_raw_i,
       input report_raw_q,
       input report_fill_i,
       input report_fill_q,
-      input report_continual
+      input report_continual,
+      input report_distance,
+      input report_turn
   );
   modport loop(input held, input held_carrier);
   modport est(
       input held,
       input held_carrier,
+      input held_distance,
+      input held_turn_64,
+      input held_turn_32,
       output report_valid,
       output report_seq,
       output report_raw_i,
       output report_raw_q,
       output report_fill_i,
       output report_fill_q,
-      output report_continual
+      output report_continual,
+      output report_distance,
+      output report_turn
   );
 
 endinterface

@@ -57,7 +57,10 @@ module cpd_est_back
     output fft_sample_t                       export_q,
     output logic                              export_done,
     // estimates
-           cpd_est_if.src                     out
+           cpd_est_if.src                     out,
+    // data cell on the held carrier, erased
+    input  logic                              erase,
+    input  span_t                             erase_span
 );
 
   localparam int unsigned PIPE_STAGES = 5 + ROT_LATENCY;
@@ -644,6 +647,10 @@ module cpd_est_back
       if (!preamble) begin
         s5_side.nvar     <= NVAR_W'(noise_value >> noise_shift);
         s5_side.nvar_exp <= NVAR_EXP_W'(noise_shift);
+        if (erase && s4_side.span == erase_span && s4_side.cls == CLS_DATA) begin
+          s5_side.nvar     <= '0;
+          s5_side.nvar_exp <= '0;
+        end
       end
     end
   end

@@ -21,6 +21,8 @@ module cpd_est_core
   localparam int unsigned REDUCE_MOD = DX_1_128 * DY;
   localparam int unsigned REDUCE_W = 8;
   localparam int unsigned BIT_COUNT_W = 5;
+  localparam int unsigned HELD_ERASE = 8;  // symbols from the first report, frequency-only
+  localparam int unsigned HELD_ERASE_2D = 16;
 
   typedef enum logic {
     ST_IDLE = 1'b0,
@@ -217,6 +219,8 @@ module cpd_est_core
   logic                       held_active;
   span_t                      held_span;
   logic                       report_enable;
+  logic signed [DC_DISTANCE_W-1:0] held_distance;
+  logic        [    DC_TURN_W-1:0] held_turn;
 
   assign held_offset = dc.held_carrier - first_carrier;
   assign held_next   = {held_rem[REDUCE_W-2:0], reduced_carrier[held_bit]};
@@ -256,7 +260,45 @@ module cpd_est_core
 
   always_ff @(posedge clk) begin
     if (symbol_start) begin
-      held_span <= span_t'(held_offset);
+      held_span     <= span_t'(held_offset);
+      held_distance <= dc.held_distance;
+      held_turn     <= held.desc.gi128 ? dc.held_turn_32 : dc.held_turn_64;
+    end
+  end
+
+  // The data cell on the held carrier carries the DC that the front end has
+  // not yet removed, so it is erased until the first ratios have applied.
+  seq_t first_report;
+  logic first_known;
+  seq_t first_since;
+  logic erase_known;
+  logic held_erase;
+
+  assign first_since = held.desc.seq - first_report;
+  assign erase_known = first_known && !held.desc.flush;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      first_known <= 1'b0;
+    end else if (symbol_start && !held.desc.preamble && held.desc.flush) begin
+      first_known <= 1'b0;
+    end else if (dc.report_valid && !first_known) begin
+      first_known <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (dc.report_valid && !first_known) begin
+      first_report <= dc.report_seq;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      held_erase <= 1'b0;
+    end else if (symbol_start) begin
+      held_erase <= !erase_known ||
+                    first_since < seq_t'(cfg_bus.cfg.est_2d ? HELD_ERASE_2D : HELD_ERASE);
     end
   end
 
@@ -466,6 +508,8 @@ module cpd_est_core
       dc.report_fill_i <= held_fill.i;
       dc.report_fill_q <= held_fill.q;
       dc.report_continual <= held_continual;
+      dc.report_distance  <= held_distance;
+      dc.report_turn      <= held_turn;
     end
   end
 
@@ -593,7 +637,9 @@ module cpd_est_core
       .export_i         (export_i),
       .export_q         (export_q),
       .export_done      (export_done),
-      .out              (out)
+      .out              (out),
+      .erase            (held_active && held_erase),
+      .erase_span       (held_span)
   );
 
 endmodule

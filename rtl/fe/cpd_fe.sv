@@ -32,11 +32,11 @@ module cpd_fe
   logic                      dc_apply;
   logic signed  [DC_Q_W-1:0] dc_ratio_i;
   logic signed  [DC_Q_W-1:0] dc_ratio_q;
-  logic                      dc_ratio_continual;
   elem_index_t               dc_lookup_index;
   input_index_t              dc_lookup_base;
   // Drops go to the bound checker only
   /* verilator lint_off UNUSEDSIGNAL */
+  logic                      dc_ratio_busy;
   logic                      dc_drop_busy;
   logic                      dc_drop_full;
   logic                      dc_drop_late;
@@ -130,9 +130,10 @@ module cpd_fe
       .word        (nco_word_in_use),
       .held        (dc.held),
       .held_carrier(dc.held_carrier),
+      .held_distance(dc.held_distance),
+      .held_turn_64(dc.held_turn_64),
+      .held_turn_32(dc.held_turn_32),
       .report_apply(dc_apply),
-      .report_halve(cfg_bus.cfg.est_2d),
-      .report_continual(dc_ratio_continual),
       .report_i    (dc_ratio_i),
       .report_q    (dc_ratio_q),
       .out_valid   (dc_valid),
@@ -298,6 +299,7 @@ module cpd_fe
   cpd_fe_dc_ratio u_dc_ratio (
       .clk            (clk),
       .rst_n          (chain_rst_n),
+      .bw6            (cfg_bus.cfg.bw6),
       .two_d          (cfg_bus.cfg.est_2d),
       .report_valid   (dc.report_valid),
       .report_seq     (dc.report_seq),
@@ -306,6 +308,8 @@ module cpd_fe
       .report_fill_i  (dc.report_fill_i),
       .report_fill_q  (dc.report_fill_q),
       .report_continual(dc.report_continual),
+      .report_distance(dc.report_distance),
+      .report_turn    (dc.report_turn),
       .boundary       (loop.boundary),
       .boundary_framed(loop.bnd_framed),
       .boundary_seq   (loop.bnd_seq),
@@ -315,9 +319,9 @@ module cpd_fe
       .sample_valid   (rate_valid),
       .sample_index   (accept_count),
       .apply          (dc_apply),
-      .apply_continual(dc_ratio_continual),
       .apply_i        (dc_ratio_i),
       .apply_q        (dc_ratio_q),
+      .busy           (dc_ratio_busy),
       .drop_busy      (dc_drop_busy),
       .drop_full      (dc_drop_full),
       .drop_late      (dc_drop_late)

@@ -23,13 +23,14 @@ module cpd_fe_dc
     input logic                    bw6,
     input carrier_t                window_start,
     input logic signed [NCO_W-1:0] word,
-    output logic                   held,
-    output carrier_t               held_carrier,
+    output logic                            held,
+    output carrier_t                        held_carrier,
+    output logic signed [DC_DISTANCE_W-1:0] held_distance,
+    output logic        [    DC_TURN_W-1:0] held_turn_64,
+    output logic        [    DC_TURN_W-1:0] held_turn_32,
 
     // ratio of a DC report, applied with this sample
     input logic                     report_apply,
-    input logic                     report_halve,
-    input logic                     report_continual,
     input logic signed [DC_Q_W-1:0] report_i,
     input logic signed [DC_Q_W-1:0] report_q,
 
@@ -78,9 +79,6 @@ module cpd_fe_dc
   logic                    report_last;
   logic                    hold_valid;
   logic                    hold;
-  logic                    hold_every;
-  logic                    continual;
-  logic                    stopped;
 
   assign sample[0] = in_i;
   assign sample[1] = in_q;
@@ -99,23 +97,13 @@ module cpd_fe_dc
       .window_start(window_start),
       .hold_valid  (hold_valid),
       .hold        (hold),
-      .every       (hold_every),
-      .carrier     (held_carrier)
+      .carrier     (held_carrier),
+      .distance    (held_distance),
+      .turn_64     (held_turn_64),
+      .turn_32     (held_turn_32)
   );
 
   assign held = hold;
-
-  // A continual pilot whose phase returns only every fourth symbol has no mean
-  // for the loop to learn, so once a report names one the loop runs on.
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      continual <= 1'b0;
-    end else if (in_valid && report_apply) begin
-      continual <= report_continual;
-    end
-  end
-
-  assign stopped = hold && !(continual && !hold_every);
 
   // ---------------------------------------------------------------------------
   // Correction, loop and input mean
@@ -158,7 +146,7 @@ module cpd_fe_dc
     always_ff @(posedge clk) begin
       if (!rst_n || override) begin
         acc[n] <= dc_acc_t'(value[n]) <<< DC_FRAC;
-      end else if (hold_valid && stopped) begin
+      end else if (hold_valid && hold) begin
         if (report_last) begin
           if (stepped > ACC_MAX) begin
             acc[n] <= dc_acc_t'(ACC_MAX);
@@ -178,14 +166,6 @@ module cpd_fe_dc
   // ---------------------------------------------------------------------------
   // Report step, (M - D) times the ratio
   // ---------------------------------------------------------------------------
-  logic [SHIFT4_W-1:0] step_shift;
-
-  always_ff @(posedge clk) begin
-    if (in_valid && report_apply) begin
-      step_shift <= SHIFT4_W'(DC_STEP_SHIFT) + SHIFT4_W'(report_halve);
-    end
-  end
-
   always_ff @(posedge clk) begin
     if (report_valid) begin
       term[0] <= product_t'(distance[0]) * product_t'(report_i);
@@ -197,8 +177,8 @@ module cpd_fe_dc
 
   always_ff @(posedge clk) begin
     if (report_wait) begin
-      change[0] <= change_t'((PRODUCT_W + 1)'(term[0]) - (PRODUCT_W + 1)'(term[1]) >>> step_shift);
-      change[1] <= change_t'((PRODUCT_W + 1)'(term[2]) + (PRODUCT_W + 1)'(term[3]) >>> step_shift);
+      change[0] <= change_t'((PRODUCT_W + 1)'(term[0]) - (PRODUCT_W + 1)'(term[1]) >>> DC_STEP_SHIFT);
+      change[1] <= change_t'((PRODUCT_W + 1)'(term[2]) + (PRODUCT_W + 1)'(term[3]) >>> DC_STEP_SHIFT);
     end
   end
 

@@ -14,10 +14,12 @@ module cpd_fe_dc_hold
     input logic                    bw6,
     input carrier_t                window_start,
 
-    output logic     hold_valid,
-    output logic     hold,
-    output logic     every,
-    output carrier_t carrier
+    output logic                            hold_valid,
+    output logic                            hold,
+    output carrier_t                        carrier,
+    output logic signed [DC_DISTANCE_W-1:0] distance,
+    output logic        [    DC_TURN_W-1:0] turn_64,
+    output logic        [    DC_TURN_W-1:0] turn_32
 );
 
   // ---------------------------------------------------------------------------
@@ -115,23 +117,25 @@ module cpd_fe_dc_hold
   // ---------------------------------------------------------------------------
   // Phase step per symbol and carriers either side of 0 Hz
   // ---------------------------------------------------------------------------
-  logic     [TURN_W-1:0] distance;
-  logic     [TURN_W-1:0] turn_64;
-  logic     [TURN_W-1:0] turn_32;
+  logic     [TURN_W-1:0] centre_distance;
+  logic     [TURN_W-1:0] step_64;
+  logic     [TURN_W-1:0] step_32;
   carrier_t              offset_floor;
   carrier_t              offset_ceiling;
 
-  assign distance = TURN_W'(offset) - {centre[TURN_W-CARRIER_FRAC-1:0], CARRIER_FRAC'(0)};
-  assign turn_64 = TURN_W'(distance * STEP_64);
-  assign turn_32 = TURN_W'(distance * STEP_32);
+  assign centre_distance = TURN_W'(offset) - {centre[TURN_W-CARRIER_FRAC-1:0], CARRIER_FRAC'(0)};
+  assign step_64 = TURN_W'(centre_distance * STEP_64);
+  assign step_32 = TURN_W'(centre_distance * STEP_32);
   assign offset_floor = CARRIER_W'(offset >>> CARRIER_FRAC);
   assign offset_ceiling = CARRIER_W'((offset + offset_t'((1 << CARRIER_FRAC) - 1)) >>> CARRIER_FRAC);
 
-  logic     step_valid;
-  logic     returning;
-  logic     returning_every;
-  carrier_t above;
-  carrier_t below;
+  logic                      step_valid;
+  logic                      returning;
+  carrier_t                  above;
+  carrier_t                  below;
+  logic     [CARRIER_FRAC-1:0] fraction;
+  logic     [      TURN_W-1:0] formed_64;
+  logic     [      TURN_W-1:0] formed_32;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -143,18 +147,20 @@ module cpd_fe_dc_hold
 
   always_ff @(posedge clk) begin
     if (offset_valid) begin
-      returning_every <= near(turn_64) || near(turn_32);
       returning <= near(
-          turn_64
+          step_64
       ) || near4(
-          turn_64[TURN_FINE_W-1:0]
+          step_64[TURN_FINE_W-1:0]
       ) || near(
-          turn_32
+          step_32
       ) || near4(
-          turn_32[TURN_FINE_W-1:0]
+          step_32[TURN_FINE_W-1:0]
       );
-      above <= centre - offset_floor;
-      below <= centre - offset_ceiling;
+      above    <= centre - offset_floor;
+      below    <= centre - offset_ceiling;
+      fraction <= offset[CARRIER_FRAC-1:0];
+      formed_64 <= step_64;
+      formed_32 <= step_32;
     end
   end
 
@@ -183,10 +189,15 @@ module cpd_fe_dc_hold
     end
   end
 
+  // The held carrier lies fraction above 0 Hz when it is the carrier above,
+  // and one carrier less when it is the carrier below.
   always_ff @(posedge clk) begin
     if (step_valid) begin
-      carrier <= above_on_grid ? above : below;
-      every   <= returning_every;
+      carrier  <= above_on_grid ? above : below;
+      distance <= above_on_grid ? DC_DISTANCE_W'(fraction) :
+                  DC_DISTANCE_W'(fraction) - DC_DISTANCE_W'(1 << CARRIER_FRAC);
+      turn_64  <= formed_64;
+      turn_32  <= formed_32;
     end
   end
 
