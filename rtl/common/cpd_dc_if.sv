@@ -13,13 +13,13 @@ interface cpd_dc_if;
   logic        [    DC_TURN_W-1:0] held_turn_32;
 
   // Estimator to front end, one pulse per replaced held pilot
-  logic        report_valid;
-  seq_t        report_seq;
-  est_sample_t report_raw_i;
-  est_sample_t report_raw_q;
-  est_sample_t report_fill_i;
-  est_sample_t report_fill_q;
-  logic        report_continual;  // the held pilot is a continual pilot
+  logic                            report_valid;
+  seq_t                            report_seq;
+  est_sample_t                     report_raw_i;
+  est_sample_t                     report_raw_q;
+  est_sample_t                     report_fill_i;
+  est_sample_t                     report_fill_q;
+  logic                            report_continual;  // the held pilot is a continual pilot
   logic signed [DC_DISTANCE_W-1:0] report_distance;
   logic        [    DC_TURN_W-1:0] report_turn;  // step of the symbol's guard
 

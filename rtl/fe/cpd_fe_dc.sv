@@ -20,9 +20,9 @@ module cpd_fe_dc
     input fe_sample_t                value_q,
 
     // pilot hold
-    input logic                    bw6,
-    input carrier_t                window_start,
-    input logic signed [NCO_W-1:0] word,
+    input  logic                            bw6,
+    input  carrier_t                        window_start,
+    input  logic signed [        NCO_W-1:0] word,
     output logic                            held,
     output carrier_t                        held_carrier,
     output logic signed [DC_DISTANCE_W-1:0] held_distance,
@@ -66,8 +66,8 @@ module cpd_fe_dc
   fe_sample_t              level        [2];
   fe_sample_t              mean_error   [2];
   diff_t                   distance     [2];
-  product_t                term        [4];
-  change_t                   change       [2];
+  product_t                term         [4];
+  change_t                 change       [2];
 
   logic                    update_valid;
   logic                    update_wait;

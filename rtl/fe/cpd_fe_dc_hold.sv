@@ -129,10 +129,10 @@ module cpd_fe_dc_hold
   assign offset_floor = CARRIER_W'(offset >>> CARRIER_FRAC);
   assign offset_ceiling = CARRIER_W'((offset + offset_t'((1 << CARRIER_FRAC) - 1)) >>> CARRIER_FRAC);
 
-  logic                      step_valid;
-  logic                      returning;
-  carrier_t                  above;
-  carrier_t                  below;
+  logic                        step_valid;
+  logic                        returning;
+  carrier_t                    above;
+  carrier_t                    below;
   logic     [CARRIER_FRAC-1:0] fraction;
   logic     [      TURN_W-1:0] formed_64;
   logic     [      TURN_W-1:0] formed_32;
@@ -156,8 +156,8 @@ module cpd_fe_dc_hold
       ) || near4(
           step_32[TURN_FINE_W-1:0]
       );
-      above    <= centre - offset_floor;
-      below    <= centre - offset_ceiling;
+      above <= centre - offset_floor;
+      below <= centre - offset_ceiling;
       fraction <= offset[CARRIER_FRAC-1:0];
       formed_64 <= step_64;
       formed_32 <= step_32;
@@ -193,11 +193,11 @@ module cpd_fe_dc_hold
   // and one carrier less when it is the carrier below.
   always_ff @(posedge clk) begin
     if (step_valid) begin
-      carrier  <= above_on_grid ? above : below;
+      carrier <= above_on_grid ? above : below;
       distance <= above_on_grid ? DC_DISTANCE_W'(fraction) :
                   DC_DISTANCE_W'(fraction) - DC_DISTANCE_W'(1 << CARRIER_FRAC);
-      turn_64  <= formed_64;
-      turn_32  <= formed_32;
+      turn_64 <= formed_64;
+      turn_32 <= formed_32;
     end
   end
 

@@ -104,25 +104,25 @@ module cpd_fe_dc_ratio
   // ---------------------------------------------------------------------------
   // Report terms
   // ---------------------------------------------------------------------------
-  state_e state;
-  sum_e   sum;
-  logic   half;
+  state_e                      state;
+  sum_e                        sum;
+  logic                        half;
 
-  level_t      residual_i;
-  level_t      residual_q;
-  level_t      fill_i;
-  level_t      fill_q;
-  seq_t        seq;
-  logic        run_framed;
-  logic        taken;
+  level_t                      residual_i;
+  level_t                      residual_q;
+  level_t                      fill_i;
+  level_t                      fill_q;
+  seq_t                        seq;
+  logic                        run_framed;
+  logic                        taken;
 
-  logic [OFFSET_INDEX_W-1:0] offset_index;
-  logic                      offset_below;
-  logic [  TURN_INDEX_W-1:0] turn_index;
-  logic                      turn_continual;
+  logic   [OFFSET_INDEX_W-1:0] offset_index;
+  logic                        offset_below;
+  logic   [  TURN_INDEX_W-1:0] turn_index;
+  logic                        turn_continual;
 
-  logic [DC_DISTANCE_W-1:0] distance_abs;
-  logic [    DC_TURN_W-1:0] turn_scaled;
+  logic   [ DC_DISTANCE_W-1:0] distance_abs;
+  logic   [     DC_TURN_W-1:0] turn_scaled;
 
   // Reports of the old run can arrive after a restart, so none is taken
   // before the run frames its first boundary.
@@ -130,18 +130,18 @@ module cpd_fe_dc_ratio
 
   assign distance_abs = report_distance[DC_DISTANCE_W-1] ? DC_DISTANCE_W'(-report_distance) :
                         DC_DISTANCE_W'(report_distance);
-  assign turn_scaled  = report_continual ? report_turn : {report_turn[DC_TURN_W-3:0], 2'b00};
+  assign turn_scaled = report_continual ? report_turn : {report_turn[DC_TURN_W-3:0], 2'b00};
 
   always_ff @(posedge clk) begin
     if (taken) begin
-      residual_i     <= level_t'(diff_t'(report_raw_i) - diff_t'(report_fill_i));
-      residual_q     <= level_t'(diff_t'(report_raw_q) - diff_t'(report_fill_q));
-      fill_i         <= level_t'(report_fill_i);
-      fill_q         <= level_t'(report_fill_q);
-      seq            <= report_seq;
-      offset_index   <= OFFSET_INDEX_W'((distance_abs + DC_DISTANCE_W'(16)) >> 5);
-      offset_below   <= report_distance[DC_DISTANCE_W-1];
-      turn_index     <= TURN_INDEX_W'((turn_scaled + DC_TURN_W'(1 << (TURN_ROUND - 1))) >> TURN_ROUND);
+      residual_i <= level_t'(diff_t'(report_raw_i) - diff_t'(report_fill_i));
+      residual_q <= level_t'(diff_t'(report_raw_q) - diff_t'(report_fill_q));
+      fill_i <= level_t'(report_fill_i);
+      fill_q <= level_t'(report_fill_q);
+      seq <= report_seq;
+      offset_index <= OFFSET_INDEX_W'((distance_abs + DC_DISTANCE_W'(16)) >> 5);
+      offset_below <= report_distance[DC_DISTANCE_W-1];
+      turn_index <= TURN_INDEX_W'((turn_scaled + DC_TURN_W'(1 << (TURN_ROUND - 1))) >> TURN_ROUND);
       turn_continual <= report_continual;
     end
   end
@@ -186,7 +186,7 @@ module cpd_fe_dc_ratio
   level_t               share_q;
   level_t               reference_i;
   level_t               reference_q;
-  logic   [ACC_W-1:0]   power;
+  logic   [  ACC_W-1:0] power;
   acc_t                 acc;
   acc_t                 addend;
   level_t               factor_a;
@@ -311,30 +311,30 @@ module cpd_fe_dc_ratio
   // ---------------------------------------------------------------------------
   // Serial division of abs(Z) 2^16 by p, one quotient bit a clock
   // ---------------------------------------------------------------------------
-  logic   [    ACC_W-2:0] remainder;
-  logic   [   LOW_BITS-1:0] low;
+  logic   [        ACC_W-2:0] remainder;
+  logic   [     LOW_BITS-1:0] low;
   logic   [QUOTIENT_BITS-2:0] quotient;
   logic   [QUOTIENT_BITS-1:0] quotient_next;
-  logic                     negative;
-  logic                     saturated;
-  logic   [      ACC_W-1:0] shifted;
-  logic   [        ACC_W:0] trial;
-  logic                     fits;
-  logic   [      ACC_W-1:0] cross_abs;
-  logic                     divide_done;
-  logic                     part;
-  ratio_t                   magnitude;
-  ratio_t                   ratio_i;
+  logic                       negative;
+  logic                       saturated;
+  logic   [        ACC_W-1:0] shifted;
+  logic   [          ACC_W:0] trial;
+  logic                       fits;
+  logic   [        ACC_W-1:0] cross_abs;
+  logic                       divide_done;
+  logic                       part;
+  ratio_t                     magnitude;
+  ratio_t                     ratio_i;
 
   // The store of Z loads abs(Z) >> 4 and its low bits, and counts 0 to 19
   // decide the quotient bits of 2^19 down to 2^0. A first remainder at or
   // above p, or a set bit 2^19, saturates.
-  assign cross_abs     = acc[ACC_W-1] ? ACC_W'(-acc) : ACC_W'(acc);
-  assign shifted       = {remainder, low[LOW_BITS-1]};
-  assign trial         = {1'b0, shifted} - {1'b0, power};
-  assign fits          = !trial[ACC_W];
+  assign cross_abs = acc[ACC_W-1] ? ACC_W'(-acc) : ACC_W'(acc);
+  assign shifted = {remainder, low[LOW_BITS-1]};
+  assign trial = {1'b0, shifted} - {1'b0, power};
+  assign fits = !trial[ACC_W];
   assign quotient_next = {quotient, fits};
-  assign divide_done   = state == ST_DIVIDE && count == COUNT_W'(QUOTIENT_BITS - 1);
+  assign divide_done = state == ST_DIVIDE && count == COUNT_W'(QUOTIENT_BITS - 1);
   assign magnitude     = (saturated || quotient_next[QUOTIENT_BITS-1]) ? ratio_t'(QUOTIENT_MAX) :
                          ratio_t'(quotient_next);
 
