@@ -60,7 +60,9 @@ module cpd_est_back
            cpd_est_if.src                     out,
     // data cell on the held carrier, erased
     input  logic                              erase,
-    input  span_t                             erase_span
+    input  span_t                             erase_span,
+    input  logic                              erase_other,
+    input  span_t                             erase_other_span
 );
 
   localparam int unsigned PIPE_STAGES = 5 + ROT_LATENCY;
@@ -647,7 +649,8 @@ module cpd_est_back
       if (!preamble) begin
         s5_side.nvar     <= NVAR_W'(noise_value >> noise_shift);
         s5_side.nvar_exp <= NVAR_EXP_W'(noise_shift);
-        if (erase && s4_side.span == erase_span && s4_side.cls == CLS_DATA) begin
+        if (s4_side.cls == CLS_DATA && ((erase && s4_side.span == erase_span) ||
+            (erase_other && s4_side.span == erase_other_span))) begin
           s5_side.nvar     <= '0;
           s5_side.nvar_exp <= '0;
         end

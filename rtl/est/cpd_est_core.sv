@@ -219,6 +219,7 @@ module cpd_est_core
   logic                       held_active;
   span_t                      held_span;
   logic                       report_enable;
+  span_t                           held_other;
   logic signed [DC_DISTANCE_W-1:0] held_distance;
   logic        [    DC_TURN_W-1:0] held_turn;
 
@@ -261,6 +262,8 @@ module cpd_est_core
   always_ff @(posedge clk) begin
     if (symbol_start) begin
       held_span     <= span_t'(held_offset);
+      held_other    <= dc.held_distance[DC_DISTANCE_W-1] ? span_t'(held_offset + 1'b1) :
+                       span_t'(held_offset - 1'b1);
       held_distance <= dc.held_distance;
       held_turn     <= held.desc.gi128 ? dc.held_turn_32 : dc.held_turn_64;
     end
@@ -639,7 +642,9 @@ module cpd_est_core
       .export_done      (export_done),
       .out              (out),
       .erase            (held_active && held_erase),
-      .erase_span       (held_span)
+      .erase_span       (held_span),
+      .erase_other      (held_active && held_erase && held_distance != '0),
+      .erase_other_span (held_other)
   );
 
 endmodule
