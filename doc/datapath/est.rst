@@ -432,7 +432,8 @@ which damages the data cell there when the held carrier is a scattered pilot in 
 symbols. At an offset that is not a whole number of carriers the carrier on the other side
 of 0 Hz, s_h - 1 when ``dc.held_distance`` is positive and s_h + 1 when it is negative,
 carries as much of it at half a carrier. Both cells are therefore erased: a cell at either
-of them whose class in the symbol is ``CLS_DATA`` leaves with ``nvar`` = 0, so the equalizer
+of them whose class in the symbol is ``CLS_DATA`` leaves with ``nvar`` = 0 and ``nvar_exp`` = 0,
+so the equalizer
 gives it weight 0, and its estimate is formed as for any other cell. The distance is the
 one taken at the symbol's start. The cell is erased in a data symbol with sequence number s
 when no report has been sent since the datapath reset or since the core last started a data

@@ -218,10 +218,10 @@ window of symbol σ + L sees it in full.
 In frequency-only mode the estimator sends the report of σ within about two symbols of its
 boundary, so the next report of the pilot, from σ + 4, already measures the new D. In
 two-dimensional mode the estimator emits a symbol three data symbols after it arrives, so
-the report of σ + 4 still measures the D that the ratio of σ corrects at σ + 8. A ratio is
-therefore dropped at its boundary when its σ lies before the boundary at which the last
-ratio of the run was applied, that is when (σ - σ_a) mod 2^16 >= 2^15 with σ_a the
-sequence number of that boundary. In two-dimensional mode every second report is then
+the report of σ + 4 still measures the D that the ratio of σ corrects at σ + 8. A ratio that
+becomes due at its boundary is therefore dropped when (σ - σ_a) mod 2^16 >= 2^15, where σ_a
+is the sequence number of the boundary of the last ratio of the run that became due and was
+not dropped in this way, whether or not its step was then used at sample J - 1. In two-dimensional mode every second report is then
 applied, each with its whole step. A ratio whose boundary has already been reported when it
 is formed is dropped, and so is a report that finds two ratios waiting. The bound checker
 ``cpd_fe_dc_chk`` asserts that no report, ratio or apply point is lost in any of these ways.
