@@ -438,8 +438,8 @@ gives it weight 0, and its estimate is formed as for any other cell. The distanc
 one taken at the symbol's start. The cell is erased in a data symbol with sequence number s
 when no report has been sent since the datapath reset or since the core last started a data
 symbol with ``desc.flush`` set, or when (s - σ_1) mod 2^16 < E, where σ_1 is the sequence
-number of the first report sent in that time. E is 8 in frequency-only mode and 16 in
-two-dimensional mode, which covers the first two ratios that the front end applies
+number of the first report sent in that time. E is 12 in frequency-only mode and 24 in
+two-dimensional mode, which covers the first three entries that the front end applies
 (section `DC reports` of the front-end datapath). A symbol with ``desc.flush`` set clears σ_1
 before its own report, so the erasure starts again after a restart, a gap or a correction
 of l. In both modes the core starts data symbols in their order of arrival.

@@ -7,6 +7,7 @@ bind cpd_fe_dc_ratio cpd_fe_dc_chk u_dc_chk (
     .rst_n       (rst_n),
     .report_valid(report_valid),
     .busy        (busy),
+    .update_pending(update_pending),
     .drop_busy   (drop_busy),
     .drop_full   (drop_full),
     .drop_late   (drop_late),

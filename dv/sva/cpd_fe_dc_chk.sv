@@ -4,12 +4,13 @@
 
 module cpd_fe_dc_chk #(
     parameter int unsigned INDEX_W      = 16,
-    parameter int unsigned RATIO_CLOCKS = 400
+    parameter int unsigned RATIO_CLOCKS = 800
 ) (
     input logic               clk,
     input logic               rst_n,
     input logic               report_valid,
     input logic               busy,
+    input logic               update_pending,
     input logic               drop_busy,
     input logic               drop_full,
     input logic               drop_late,
@@ -68,6 +69,10 @@ module cpd_fe_dc_chk #(
   // ---------------------------------------------------------------------------
   // Apply point
   // ---------------------------------------------------------------------------
+  a_updated :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) head_due |-> !update_pending)
+  else $error("cpd_fe_dc_chk: entry armed before the estimate took the last step");
+
   a_one_armed :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) head_due |-> !armed)
   else $error("cpd_fe_dc_chk: ratio armed while the previous one waits");

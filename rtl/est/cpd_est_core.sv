@@ -21,8 +21,8 @@ module cpd_est_core
   localparam int unsigned REDUCE_MOD = DX_1_128 * DY;
   localparam int unsigned REDUCE_W = 8;
   localparam int unsigned BIT_COUNT_W = 5;
-  localparam int unsigned HELD_ERASE = 8;  // symbols from the first report, frequency-only
-  localparam int unsigned HELD_ERASE_2D = 16;
+  localparam int unsigned HELD_ERASE = 12;  // symbols from the first report, frequency-only
+  localparam int unsigned HELD_ERASE_2D = 24;
 
   typedef enum logic {
     ST_IDLE = 1'b0,

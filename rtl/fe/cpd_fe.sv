@@ -37,6 +37,12 @@ module cpd_fe
   // Drops go to the bound checker only
   /* verilator lint_off UNUSEDSIGNAL */
   logic                      dc_ratio_busy;
+  logic                      dc_update_pending;
+  logic                      dc_step_taken;
+  logic signed [  DC_DIFF_W-1:0] dc_step_distance_i;
+  logic signed [  DC_DIFF_W-1:0] dc_step_distance_q;
+  logic signed [DC_OFFSET_W-1:0] dc_offset_step_i;
+  logic signed [DC_OFFSET_W-1:0] dc_offset_step_q;
   logic                      dc_drop_busy;
   logic                      dc_drop_full;
   logic                      dc_drop_late;
@@ -134,8 +140,13 @@ module cpd_fe
       .held_turn_64(dc.held_turn_64),
       .held_turn_32(dc.held_turn_32),
       .report_apply(dc_apply),
+      .report_offset_i(dc_offset_step_i),
+      .report_offset_q(dc_offset_step_q),
       .report_i    (dc_ratio_i),
       .report_q    (dc_ratio_q),
+      .step_taken  (dc_step_taken),
+      .step_distance_i(dc_step_distance_i),
+      .step_distance_q(dc_step_distance_q),
       .out_valid   (dc_valid),
       .out_i       (dc_i),
       .out_q       (dc_q),
@@ -319,9 +330,15 @@ module cpd_fe
       .sample_valid   (rate_valid),
       .sample_index   (accept_count),
       .apply          (dc_apply),
+      .apply_offset_i (dc_offset_step_i),
+      .apply_offset_q (dc_offset_step_q),
       .apply_i        (dc_ratio_i),
       .apply_q        (dc_ratio_q),
+      .step_taken     (dc_step_taken),
+      .step_distance_i(dc_step_distance_i),
+      .step_distance_q(dc_step_distance_q),
       .busy           (dc_ratio_busy),
+      .update_pending (dc_update_pending),
       .drop_busy      (dc_drop_busy),
       .drop_full      (dc_drop_full),
       .drop_late      (dc_drop_late)

@@ -30,9 +30,14 @@ module cpd_fe_dc
     output logic        [    DC_TURN_W-1:0] held_turn_32,
 
     // ratio of a DC report, applied with this sample
-    input logic                     report_apply,
-    input logic signed [DC_Q_W-1:0] report_i,
-    input logic signed [DC_Q_W-1:0] report_q,
+    input  logic                          report_apply,
+    input  logic signed [DC_OFFSET_W-1:0] report_offset_i,
+    input  logic signed [DC_OFFSET_W-1:0] report_offset_q,
+    input  logic signed [     DC_Q_W-1:0] report_i,
+    input  logic signed [     DC_Q_W-1:0] report_q,
+    output logic                          step_taken,
+    output logic signed [  DC_DIFF_W-1:0] step_distance_i,
+    output logic signed [  DC_DIFF_W-1:0] step_distance_q,
 
     output logic       out_valid,
     output fe_sample_t out_i,
@@ -44,7 +49,7 @@ module cpd_fe_dc
   localparam int unsigned LIFT_W = $clog2(DC_LIFT + 1);
   localparam int unsigned DIFF_W = FE_W + 1;
   localparam int unsigned PRODUCT_W = DIFF_W + DC_Q_W;
-  localparam int unsigned CHANGE_W = PRODUCT_W + 1 - DC_STEP_SHIFT;
+  localparam int unsigned CHANGE_W = PRODUCT_W + 2 - DC_STEP_SHIFT;
   localparam int unsigned TOTAL_W = CHANGE_W + DC_STEP_LIFT + 1;
 
   typedef logic signed [DC_ACC_W-1:0] dc_acc_t;
@@ -177,8 +182,10 @@ module cpd_fe_dc
 
   always_ff @(posedge clk) begin
     if (report_wait) begin
-      change[0] <= change_t'((PRODUCT_W + 1)'(term[0]) - (PRODUCT_W + 1)'(term[1]) >>> DC_STEP_SHIFT);
-      change[1] <= change_t'((PRODUCT_W + 1)'(term[2]) + (PRODUCT_W + 1)'(term[3]) >>> DC_STEP_SHIFT);
+      change[0] <= change_t'((PRODUCT_W + 1)'(term[0]) - (PRODUCT_W + 1)'(term[1]) >>> DC_STEP_SHIFT) +
+                   change_t'(report_offset_i);
+      change[1] <= change_t'((PRODUCT_W + 1)'(term[2]) + (PRODUCT_W + 1)'(term[3]) >>> DC_STEP_SHIFT) +
+                   change_t'(report_offset_q);
     end
   end
 
@@ -210,9 +217,14 @@ module cpd_fe_dc
     end
   end
 
-  assign out_i    = result[0];
-  assign out_q    = result[1];
-  assign offset_i = offset[0];
-  assign offset_q = offset[1];
+  // The step is taken with the hold decision of its sample
+  assign step_taken      = hold_valid && hold && report_last && !override;
+  assign step_distance_i = distance[0];
+  assign step_distance_q = distance[1];
+
+  assign out_i           = result[0];
+  assign out_q           = result[1];
+  assign offset_i        = offset[0];
+  assign offset_q        = offset[1];
 
 endmodule

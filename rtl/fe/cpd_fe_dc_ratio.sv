@@ -1,5 +1,5 @@
 // =============================================================================
-// cpd_fe_dc_ratio.sv : DC report ratio and its apply point
+// cpd_fe_dc_ratio.sv : DC report steps and their apply point
 // =============================================================================
 
 module cpd_fe_dc_ratio
@@ -34,12 +34,19 @@ module cpd_fe_dc_ratio
     input logic         sample_valid,
     input input_index_t sample_index,
 
-    output logic                     apply,
-    output logic signed [DC_Q_W-1:0] apply_i,
-    output logic signed [DC_Q_W-1:0] apply_q,
+    // Step K0 + d K1 at the apply sample, and the d of a step taken
+    output logic                          apply,
+    output logic signed [DC_OFFSET_W-1:0] apply_offset_i,
+    output logic signed [DC_OFFSET_W-1:0] apply_offset_q,
+    output logic signed [     DC_Q_W-1:0] apply_i,
+    output logic signed [     DC_Q_W-1:0] apply_q,
+    input  logic                          step_taken,
+    input  logic signed [  DC_DIFF_W-1:0] step_distance_i,
+    input  logic signed [  DC_DIFF_W-1:0] step_distance_q,
 
     // Bound checker only
     output logic busy,
+    output logic update_pending,
     output logic drop_busy,
     output logic drop_full,
     output logic drop_late
@@ -48,11 +55,16 @@ module cpd_fe_dc_ratio
   // ---------------------------------------------------------------------------
   // Constants
   // ---------------------------------------------------------------------------
-  localparam int unsigned DIFF_W = EST_W + 1;
-  localparam int unsigned LEVEL_W = EST_W + 2;
+  localparam int unsigned OP_W = 24;
+  localparam int unsigned ACC_W = 48;
+  localparam int unsigned DIV_W = 40;
   localparam int unsigned SHARE_W = 16;
   localparam int unsigned SHARE_FRAC = 14;
-  localparam int unsigned ACC_W = 2 * LEVEL_W + 2;
+  localparam int unsigned SLOPE_W = DC_Q_W + 2;
+  localparam int unsigned TOTAL_W = 30;
+  localparam int unsigned KEPT_W = 18;
+  localparam int unsigned UNIT_FRAC = 16;
+  localparam int unsigned UPDATE_SHIFT = 8;
   localparam int unsigned COUNT_W = 5;
   localparam int unsigned QUOTIENT_BITS = DC_Q_W;
   localparam int unsigned LOW_BITS = QUOTIENT_BITS - DC_Q_FRAC;
@@ -63,16 +75,14 @@ module cpd_fe_dc_ratio
   localparam int unsigned QUEUE_CNT_W = $clog2(QUEUE_DEPTH + 1);
 
   localparam logic [ACC_W-1:0] POWER_MIN = ACC_W'(1) << DC_POWER_MIN_LOG2;
-  localparam logic [ACC_W-1:0] SHARE_HALF = ACC_W'(1) << (SHARE_FRAC - 1);
   localparam logic [QUOTIENT_BITS-1:0] QUOTIENT_MAX = {1'b0, {(QUOTIENT_BITS - 1) {1'b1}}};
-  localparam logic signed [LEVEL_W-1:0] LEVEL_MAX = {1'b0, {(LEVEL_W - 1) {1'b1}}};
-  localparam logic signed [LEVEL_W-1:0] LEVEL_MIN = {1'b1, {(LEVEL_W - 1) {1'b0}}};
 
-  typedef logic signed [DIFF_W-1:0] diff_t;
-  typedef logic signed [LEVEL_W-1:0] level_t;
-  typedef logic signed [SHARE_W-1:0] share_t;
+  typedef logic signed [OP_W-1:0] op_t;
   typedef logic signed [ACC_W-1:0] acc_t;
   typedef logic signed [DC_Q_W-1:0] ratio_t;
+  typedef logic signed [SLOPE_W-1:0] slope_t;
+  typedef logic signed [DC_OFFSET_W-1:0] offset_t;
+  typedef logic [TOTAL_W-1:0] total_t;
 
   typedef enum logic [2:0] {
     ST_IDLE     = 3'd0,
@@ -83,36 +93,55 @@ module cpd_fe_dc_ratio
     ST_DIVIDE   = 3'd5
   } state_e;
 
-  // Sums of two products, formed in this order
-  typedef enum logic [2:0] {
-    SUM_PILOT   = 3'd0,
-    SUM_SHARE_I = 3'd1,
-    SUM_SHARE_Q = 3'd2,
-    SUM_REF_I   = 3'd3,
-    SUM_REF_Q   = 3'd4,
-    SUM_POWER   = 3'd5,
-    SUM_CROSS_I = 3'd6,
-    SUM_CROSS_Q = 3'd7
-  } sum_e;
+  // Steps of an entry, in this order
+  typedef enum logic [4:0] {
+    STEP_UPDATE_I = 5'd0,
+    STEP_UPDATE_Q = 5'd1,
+    STEP_PILOT    = 5'd2,
+    STEP_SHARE_I  = 5'd3,
+    STEP_SHARE_Q  = 5'd4,
+    STEP_RATIO_I  = 5'd5,
+    STEP_RATIO_Q  = 5'd6,
+    STEP_ENERGY   = 5'd7,
+    STEP_KEPT     = 5'd8,
+    STEP_BACK_I   = 5'd9,
+    STEP_BACK_Q   = 5'd10,
+    STEP_GAIN_I   = 5'd11,
+    STEP_GAIN_Q   = 5'd12,
+    STEP_HELD_I   = 5'd13,
+    STEP_HELD_Q   = 5'd14,
+    STEP_OFFSET_I = 5'd15,
+    STEP_OFFSET_Q = 5'd16
+  } step_e;
 
   typedef struct packed {
-    seq_t   target;
-    ratio_t ratio_i;
-    ratio_t ratio_q;
+    offset_t offset_i;
+    offset_t offset_q;
+    ratio_t  gain_i;
+    ratio_t  gain_q;
+    offset_t held_i;
+    offset_t held_q;
+    ratio_t  back_i;
+    ratio_t  back_q;
+    total_t  total;
+  } step_t;
+
+  typedef struct packed {
+    seq_t  target;
+    step_t data;
   } entry_t;
 
   // ---------------------------------------------------------------------------
   // Report terms
   // ---------------------------------------------------------------------------
   state_e                      state;
-  sum_e                        sum;
+  step_e                       step;
   logic                        half;
 
-  level_t                      residual_i;
-  level_t                      residual_q;
-  level_t                      fill_i;
-  level_t                      fill_q;
-  seq_t                        seq;
+  op_t                         residual_i;
+  op_t                         residual_q;
+  op_t                         fill_i;
+  op_t                         fill_q;
   logic                        run_framed;
   logic                        taken;
 
@@ -134,11 +163,10 @@ module cpd_fe_dc_ratio
 
   always_ff @(posedge clk) begin
     if (taken) begin
-      residual_i <= level_t'(diff_t'(report_raw_i) - diff_t'(report_fill_i));
-      residual_q <= level_t'(diff_t'(report_raw_q) - diff_t'(report_fill_q));
-      fill_i <= level_t'(report_fill_i);
-      fill_q <= level_t'(report_fill_q);
-      seq <= report_seq;
+      residual_i <= op_t'(report_raw_i) - op_t'(report_fill_i);
+      residual_q <= op_t'(report_raw_q) - op_t'(report_fill_q);
+      fill_i <= op_t'(report_fill_i);
+      fill_q <= op_t'(report_fill_q);
       offset_index <= OFFSET_INDEX_W'((distance_abs + DC_DISTANCE_W'(16)) >> 5);
       offset_below <= report_distance[DC_DISTANCE_W-1];
       turn_index <= TURN_INDEX_W'((turn_scaled + DC_TURN_W'(1 << (TURN_ROUND - 1))) >> TURN_ROUND);
@@ -149,14 +177,14 @@ module cpd_fe_dc_ratio
   // ---------------------------------------------------------------------------
   // Share tables, w = W G
   // ---------------------------------------------------------------------------
-  level_t offset_i;
-  level_t offset_q;
-  level_t turn_i;
-  level_t turn_q;
-  share_t table_offset_i;
-  share_t table_offset_q;
-  share_t table_turn_i;
-  share_t table_turn_q;
+  op_t                       offset_i;
+  op_t                       offset_q;
+  op_t                       turn_i;
+  op_t                       turn_q;
+  logic signed [SHARE_W-1:0] table_offset_i;
+  logic signed [SHARE_W-1:0] table_offset_q;
+  logic signed [SHARE_W-1:0] table_turn_i;
+  logic signed [SHARE_W-1:0] table_turn_q;
 
   cpd_fe_dc_offset_rom u_offset_rom (
       .index  ({bw6, offset_index}),
@@ -172,76 +200,154 @@ module cpd_fe_dc_ratio
 
   always_ff @(posedge clk) begin
     if (state == ST_LOOKUP) begin
-      offset_i <= level_t'(table_offset_i);
-      offset_q <= offset_below ? -level_t'(table_offset_q) : level_t'(table_offset_q);
-      turn_i   <= level_t'(table_turn_i);
-      turn_q   <= level_t'(table_turn_q);
+      offset_i <= op_t'(table_offset_i);
+      offset_q <= offset_below ? -op_t'(table_offset_q) : op_t'(table_offset_q);
+      turn_i   <= op_t'(table_turn_i);
+      turn_q   <= op_t'(table_turn_q);
     end
   end
 
   // ---------------------------------------------------------------------------
+  // Estimate of the pilot amplitude and its weight
+  // ---------------------------------------------------------------------------
+  op_t                         amplitude_i;
+  op_t                         amplitude_q;
+  total_t                      weight;
+  total_t                      kept;
+  logic                        pending;
+  logic signed [DC_DIFF_W-1:0] pending_i;
+  logic signed [DC_DIFF_W-1:0] pending_q;
+
+  assign kept = weight - (weight >> 2);
+
+  // ---------------------------------------------------------------------------
   // Serial multiplier, one bit of the second factor a clock, LSB first
   // ---------------------------------------------------------------------------
-  level_t               share_i;
-  level_t               share_q;
-  level_t               reference_i;
-  level_t               reference_q;
-  logic   [  ACC_W-1:0] power;
-  acc_t                 acc;
-  acc_t                 addend;
-  level_t               factor_a;
-  level_t               factor_b;
-  logic                 negate;
-  logic   [COUNT_W-1:0] factor_bits;
-  logic   [COUNT_W-1:0] count;
-  level_t               multiplier;
-  acc_t                 rounded;
+  op_t                   share_i;
+  op_t                   share_q;
+  op_t                   slope_i;
+  op_t                   slope_q;
+  op_t                   sum_i;
+  op_t                   sum_q;
+  total_t                total;
+  logic    [ KEPT_W-1:0] gain;
+  op_t                   back_i;
+  op_t                   back_q;
+  op_t                   held_i;
+  op_t                   held_q;
+  ratio_t                factor_i;
+  ratio_t                factor_q;
+  offset_t               level_i;
+  offset_t               level_q;
+  logic    [  ACC_W-1:0] power;
+  acc_t                  acc;
+  acc_t                  addend;
+  op_t                   factor_a;
+  op_t                   factor_b;
+  logic                  negate;
+  logic                  single;
+  logic                  loaded;
+  logic    [COUNT_W-1:0] factor_bits;
+  logic    [COUNT_W-1:0] count;
+  op_t                   multiplier;
+  acc_t                  start;
+  step_t                 armed_entry;
 
-  // Factor pairs of each sum, the second factor serial
+  // The sum s + w of the ratio and the pilot's share, both Q.16
+  assign sum_i = slope_i + (share_i <<< 2);
+  assign sum_q = slope_q + (share_q <<< 2);
+
+  // Factor pairs of each step, the second factor serial
   always_comb begin
     factor_a    = '0;
     factor_b    = '0;
     negate      = 1'b0;
-    factor_bits = COUNT_W'(SHARE_W);
-    unique case (sum)
-      SUM_PILOT: begin
+    single      = 1'b0;
+    loaded      = 1'b0;
+    start       = '0;
+    factor_bits = COUNT_W'(DC_Q_W);
+    unique case (step)
+      STEP_UPDATE_I: begin
+        factor_a = half ? op_t'(pending_q) : op_t'(pending_i);
+        factor_b = half ? op_t'(armed_entry.back_q) : op_t'(armed_entry.back_i);
+        negate   = half;
+      end
+      STEP_UPDATE_Q: begin
+        factor_a = half ? op_t'(pending_q) : op_t'(pending_i);
+        factor_b = half ? op_t'(armed_entry.back_i) : op_t'(armed_entry.back_q);
+      end
+      STEP_PILOT: begin
         factor_a    = half ? fill_q : fill_i;
         factor_b    = half ? fill_q : fill_i;
         factor_bits = COUNT_W'(EST_W);
       end
-      SUM_SHARE_I: begin
-        factor_a = half ? offset_q : offset_i;
-        factor_b = half ? turn_q : turn_i;
-        negate   = half;
+      STEP_SHARE_I: begin
+        factor_a    = half ? offset_q : offset_i;
+        factor_b    = half ? turn_q : turn_i;
+        negate      = half;
+        factor_bits = COUNT_W'(SHARE_W);
+        start       = acc_t'(1) <<< (SHARE_FRAC - 1);
       end
-      SUM_SHARE_Q: begin
-        factor_a = half ? offset_q : offset_i;
-        factor_b = half ? turn_i : turn_q;
+      STEP_SHARE_Q: begin
+        factor_a    = half ? offset_q : offset_i;
+        factor_b    = half ? turn_i : turn_q;
+        factor_bits = COUNT_W'(SHARE_W);
+        start       = acc_t'(1) <<< (SHARE_FRAC - 1);
       end
-      SUM_REF_I: begin
-        factor_a = half ? fill_q : fill_i;
-        factor_b = half ? share_q : share_i;
-        negate   = half;
-      end
-      SUM_REF_Q: begin
-        factor_a = half ? fill_i : fill_q;
-        factor_b = half ? share_q : share_i;
-      end
-      SUM_POWER: begin
-        factor_a    = half ? reference_q : reference_i;
-        factor_b    = half ? reference_q : reference_i;
-        factor_bits = COUNT_W'(LEVEL_W);
-      end
-      SUM_CROSS_I: begin
+      STEP_RATIO_I: begin
         factor_a    = half ? residual_q : residual_i;
-        factor_b    = half ? reference_q : reference_i;
-        factor_bits = COUNT_W'(LEVEL_W);
+        factor_b    = half ? fill_q : fill_i;
+        factor_bits = COUNT_W'(EST_W);
+      end
+      STEP_RATIO_Q: begin
+        factor_a    = half ? residual_i : residual_q;
+        factor_b    = half ? fill_q : fill_i;
+        negate      = half;
+        factor_bits = COUNT_W'(EST_W);
+      end
+      STEP_ENERGY: begin
+        factor_a    = half ? sum_q : sum_i;
+        factor_b    = half ? sum_q : sum_i;
+        factor_bits = COUNT_W'(DC_Q_W + 2);
+      end
+      STEP_KEPT, STEP_BACK_I, STEP_BACK_Q: begin
+        loaded = 1'b1;
+      end
+      STEP_GAIN_I: begin
+        factor_a = half ? slope_q : slope_i;
+        factor_b = half ? back_q : back_i;
+        negate   = half;
+        start    = acc_t'(1) <<< (UNIT_FRAC - 1);
+      end
+      STEP_GAIN_Q: begin
+        factor_a = half ? slope_q : slope_i;
+        factor_b = half ? back_i : back_q;
+        start    = acc_t'(1) <<< (UNIT_FRAC - 1);
+      end
+      STEP_HELD_I: begin
+        factor_a    = amplitude_i;
+        factor_b    = op_t'(gain);
+        single      = 1'b1;
+        factor_bits = COUNT_W'(KEPT_W);
+        start       = acc_t'(1) <<< (UNIT_FRAC - 1);
+      end
+      STEP_HELD_Q: begin
+        factor_a    = amplitude_q;
+        factor_b    = op_t'(gain);
+        single      = 1'b1;
+        factor_bits = COUNT_W'(KEPT_W);
+        start       = acc_t'(1) <<< (UNIT_FRAC - 1);
+      end
+      STEP_OFFSET_I: begin
+        factor_a = half ? held_q : held_i;
+        factor_b = half ? slope_q : slope_i;
+        negate   = half;
+        start    = acc_t'(1) <<< (UNIT_FRAC - 1);
       end
       default: begin
-        factor_a    = half ? residual_i : residual_q;
-        factor_b    = half ? reference_q : reference_i;
-        negate      = half;
-        factor_bits = COUNT_W'(LEVEL_W);
+        factor_a = half ? held_q : held_i;
+        factor_b = half ? slope_i : slope_q;
+        start    = acc_t'(1) <<< (UNIT_FRAC - 1);
       end
     endcase
   end
@@ -250,17 +356,29 @@ module cpd_fe_dc_ratio
   // product is subtracted.
   logic last_bit;
   logic subtract;
+  acc_t numerator;
+  acc_t rounded;
 
   assign last_bit = count == factor_bits - 1'b1;
   assign subtract = last_bit ^ negate;
-  assign rounded  = acc >>> SHARE_FRAC;
+  assign rounded  = acc >>> UNIT_FRAC;
+
+  always_comb begin
+    unique case (step)
+      STEP_KEPT:   numerator = acc_t'(kept);
+      STEP_BACK_I: numerator = acc_t'(sum_i);
+      default:     numerator = acc_t'(sum_q);
+    endcase
+  end
 
   always_ff @(posedge clk) begin
     if (state == ST_LOAD) begin
       addend     <= acc_t'(factor_a);
       multiplier <= factor_b;
-      if (!half) begin
-        acc <= (sum >= SUM_SHARE_I && sum <= SUM_REF_Q) ? acc_t'(SHARE_HALF) : '0;
+      if (loaded) begin
+        acc <= numerator;
+      end else if (!half) begin
+        acc <= start;
       end
     end else if (state == ST_MULTIPLY) begin
       if (multiplier[0]) begin
@@ -280,108 +398,151 @@ module cpd_fe_dc_ratio
     end
   end
 
-  function automatic level_t saturate_level(input acc_t value);
-    if (value > acc_t'(LEVEL_MAX)) begin
-      return LEVEL_MAX;
-    end else if (value < acc_t'(LEVEL_MIN)) begin
-      return LEVEL_MIN;
+  function automatic offset_t saturate_offset(input acc_t value);
+    if (value > acc_t'({1'b0, {(DC_OFFSET_W - 1) {1'b1}}})) begin
+      return {1'b0, {(DC_OFFSET_W - 1) {1'b1}}};
+    end else if (value < -acc_t'({1'b0, {(DC_OFFSET_W - 1) {1'b1}}}) - 1) begin
+      return {1'b1, {(DC_OFFSET_W - 1) {1'b0}}};
     end
-    return level_t'(value);
+    return offset_t'(value);
   endfunction
 
-  acc_t reference_sum_i;
-  acc_t reference_sum_q;
+  function automatic ratio_t saturate_ratio(input acc_t value);
+    if (value > acc_t'(QUOTIENT_MAX)) begin
+      return ratio_t'(QUOTIENT_MAX);
+    end else if (value < -acc_t'(QUOTIENT_MAX) - 1) begin
+      return {1'b1, {(DC_Q_W - 1) {1'b0}}};
+    end
+    return ratio_t'(value);
+  endfunction
 
-  assign reference_sum_i = acc_t'(residual_i) + rounded;
-  assign reference_sum_q = acc_t'(residual_q) + rounded;
+  acc_t updated_i;
+  acc_t updated_q;
+
+  assign updated_i = acc_t'(armed_entry.held_i) + (acc >>> UPDATE_SHIFT);
+  assign updated_q = acc_t'(armed_entry.held_q) + (acc >>> UPDATE_SHIFT);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      amplitude_i <= '0;
+      amplitude_q <= '0;
+      weight      <= '0;
+    end else if (state == ST_STORE && step == STEP_UPDATE_I) begin
+      amplitude_i <= op_t'(saturate_offset(updated_i));
+    end else if (state == ST_STORE && step == STEP_UPDATE_Q) begin
+      amplitude_q <= op_t'(saturate_offset(updated_q));
+      weight      <= armed_entry.total;
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (state == ST_STORE) begin
-      unique case (sum)
-        SUM_SHARE_I: share_i <= level_t'(rounded);
-        SUM_SHARE_Q: share_q <= level_t'(rounded);
-        SUM_REF_I:   reference_i <= saturate_level(reference_sum_i);
-        SUM_REF_Q:   reference_q <= saturate_level(reference_sum_q);
-        SUM_POWER:   power <= acc;
-        default:     ;
+      unique case (step)
+        STEP_PILOT:    power <= acc;
+        STEP_SHARE_I:  share_i <= op_t'(acc >>> SHARE_FRAC);
+        STEP_SHARE_Q:  share_q <= op_t'(acc >>> SHARE_FRAC);
+        STEP_ENERGY:   total <= kept + total_t'(acc >>> UNIT_FRAC);
+        STEP_GAIN_I:   factor_i <= saturate_ratio(rounded);
+        STEP_GAIN_Q:   factor_q <= saturate_ratio(rounded);
+        STEP_HELD_I:   held_i <= op_t'(rounded);
+        STEP_HELD_Q:   held_q <= op_t'(rounded);
+        STEP_OFFSET_I: level_i <= saturate_offset(rounded);
+        STEP_OFFSET_Q: level_q <= saturate_offset(rounded);
+        default:       ;
       endcase
     end
   end
 
   // ---------------------------------------------------------------------------
-  // Serial division of abs(Z) 2^16 by p, one quotient bit a clock
+  // Serial division, floor(abs(n) 2^16 / m) one quotient bit a clock
   // ---------------------------------------------------------------------------
-  logic   [        ACC_W-2:0] remainder;
+  logic   [        DIV_W-1:0] divisor;
+  logic   [        DIV_W-1:0] remainder;
   logic   [     LOW_BITS-1:0] low;
   logic   [QUOTIENT_BITS-2:0] quotient;
   logic   [QUOTIENT_BITS-1:0] quotient_next;
   logic                       negative;
   logic                       saturated;
-  logic   [        ACC_W-1:0] shifted;
-  logic   [          ACC_W:0] trial;
+  logic   [          DIV_W:0] shifted;
+  logic   [        DIV_W+1:0] trial;
   logic                       fits;
-  logic   [        ACC_W-1:0] cross_abs;
+  logic   [        ACC_W-1:0] numerator_abs;
+  logic                       divide;
   logic                       divide_done;
-  logic                       part;
   ratio_t                     magnitude;
-  ratio_t                     ratio_i;
+  ratio_t                     quotient_signed;
 
-  // The store of Z loads abs(Z) >> 4 and its low bits, and counts 0 to 19
-  // decide the quotient bits of 2^19 down to 2^0. A first remainder at or
-  // above p, or a set bit 2^19, saturates.
-  assign cross_abs = acc[ACC_W-1] ? ACC_W'(-acc) : ACC_W'(acc);
+  // The store loads abs(n) >> 4 and its low bits, and counts 0 to 19 decide
+  // the quotient bits of 2^19 down to 2^0. A first remainder at or above m,
+  // or a set bit 2^19, saturates.
+  assign divide = step == STEP_RATIO_I || step == STEP_RATIO_Q || step == STEP_KEPT ||
+                  step == STEP_BACK_I || step == STEP_BACK_Q;
+  assign numerator_abs = acc[ACC_W-1] ? ACC_W'(-acc) : ACC_W'(acc);
   assign shifted = {remainder, low[LOW_BITS-1]};
-  assign trial = {1'b0, shifted} - {1'b0, power};
-  assign fits = !trial[ACC_W];
+  assign trial = {1'b0, shifted} - {2'b00, divisor};
+  assign fits = !trial[DIV_W+1];
   assign quotient_next = {quotient, fits};
   assign divide_done = state == ST_DIVIDE && count == COUNT_W'(QUOTIENT_BITS - 1);
-  assign magnitude     = (saturated || quotient_next[QUOTIENT_BITS-1]) ? ratio_t'(QUOTIENT_MAX) :
-                         ratio_t'(quotient_next);
+  assign magnitude = (saturated || quotient_next[QUOTIENT_BITS-1]) ? ratio_t'(QUOTIENT_MAX) :
+                     ratio_t'(quotient_next);
+  assign quotient_signed = negative ? -magnitude : magnitude;
 
   always_ff @(posedge clk) begin
-    if (state == ST_STORE) begin
-      remainder <= (ACC_W - 1)'(cross_abs >> LOW_BITS);
-      low       <= cross_abs[LOW_BITS-1:0];
-      negative  <= acc[ACC_W-1];
-      quotient  <= '0;
-      saturated <= (cross_abs >> LOW_BITS) >= power;
+    if (state == ST_STORE && divide) begin
+      divisor <= (step == STEP_RATIO_I || step == STEP_RATIO_Q) ? DIV_W'(power) : DIV_W'(total);
+      remainder <= DIV_W'(numerator_abs >> LOW_BITS);
+      low <= numerator_abs[LOW_BITS-1:0];
+      negative <= acc[ACC_W-1];
+      quotient <= '0;
+      saturated <= (numerator_abs >> LOW_BITS) >=
+                   ((step == STEP_RATIO_I || step == STEP_RATIO_Q) ? power : ACC_W'(total));
     end else if (state == ST_DIVIDE) begin
-      remainder <= fits ? trial[ACC_W-2:0] : shifted[ACC_W-2:0];
+      remainder <= fits ? trial[DIV_W-1:0] : shifted[DIV_W-1:0];
       low       <= {low[LOW_BITS-2:0], 1'b0};
       quotient  <= quotient_next[QUOTIENT_BITS-2:0];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (divide_done) begin
+      unique case (step)
+        STEP_RATIO_I: slope_i <= op_t'(quotient_signed);
+        STEP_RATIO_Q: slope_q <= op_t'(quotient_signed);
+        STEP_KEPT:    gain <= KEPT_W'(quotient_signed);
+        STEP_BACK_I:  back_i <= op_t'(quotient_signed);
+        default:      back_q <= -op_t'(quotient_signed);
+      endcase
     end
   end
 
   // ---------------------------------------------------------------------------
   // Sequence
   // ---------------------------------------------------------------------------
-  logic   formed;
-  ratio_t formed_i;
-  ratio_t formed_q;
-  seq_t   formed_target;
-  logic   product_done;
-  logic   store_drop;
+  logic formed;
+  seq_t formed_target;
+  logic product_done;
+  logic store_drop;
+  logic step_last;
 
   assign product_done = state == ST_MULTIPLY && last_bit;
-  assign store_drop   = state == ST_STORE &&
-                        ((sum == SUM_PILOT && acc < acc_t'(POWER_MIN)) ||
-                         (sum == SUM_POWER && acc == '0));
+  assign step_last = step == STEP_OFFSET_Q;
+  assign store_drop = state == ST_STORE &&
+                      ((step == STEP_PILOT && acc < acc_t'(POWER_MIN)) ||
+                       (step == STEP_ENERGY && kept + total_t'(acc >>> UNIT_FRAC) == '0));
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       state  <= ST_IDLE;
-      sum    <= SUM_PILOT;
+      step   <= STEP_PILOT;
       half   <= 1'b0;
-      part   <= 1'b0;
       formed <= 1'b0;
     end else begin
       formed <= 1'b0;
       unique case (state)
         ST_IDLE: begin
-          sum  <= SUM_PILOT;
           half <= 1'b0;
-          part <= 1'b0;
           if (taken) begin
+            step  <= pending ? STEP_UPDATE_I : STEP_PILOT;
             state <= ST_LOOKUP;
           end
         end
@@ -389,34 +550,36 @@ module cpd_fe_dc_ratio
           state <= ST_LOAD;
         end
         ST_LOAD: begin
-          state <= ST_MULTIPLY;
+          state <= loaded ? ST_STORE : ST_MULTIPLY;
         end
         ST_MULTIPLY: begin
           if (product_done) begin
-            half  <= !half;
-            state <= half ? ST_STORE : ST_LOAD;
+            if (single || half) begin
+              half  <= 1'b0;
+              state <= ST_STORE;
+            end else begin
+              half  <= 1'b1;
+              state <= ST_LOAD;
+            end
           end
         end
         ST_STORE: begin
           if (store_drop) begin
             state <= ST_IDLE;
-          end else if (sum == SUM_CROSS_I || sum == SUM_CROSS_Q) begin
+          end else if (divide) begin
             state <= ST_DIVIDE;
+          end else if (step_last) begin
+            state  <= ST_IDLE;
+            formed <= 1'b1;
           end else begin
-            sum   <= sum_e'(sum + 1'b1);
+            step  <= step_e'(step + 1'b1);
             state <= ST_LOAD;
           end
         end
         ST_DIVIDE: begin
           if (divide_done) begin
-            if (part) begin
-              state  <= ST_IDLE;
-              formed <= 1'b1;
-            end else begin
-              part  <= 1'b1;
-              sum   <= SUM_CROSS_Q;
-              state <= ST_LOAD;
-            end
+            step  <= step_e'(step + 1'b1);
+            state <= ST_LOAD;
           end
         end
         default: state <= ST_IDLE;
@@ -425,14 +588,8 @@ module cpd_fe_dc_ratio
   end
 
   always_ff @(posedge clk) begin
-    if (divide_done) begin
-      if (!part) begin
-        ratio_i <= negative ? -magnitude : magnitude;
-      end else begin
-        formed_i      <= ratio_i;
-        formed_q      <= negative ? -magnitude : magnitude;
-        formed_target <= seq + seq_t'(two_d ? DC_REPORT_LEAD_2D : DC_REPORT_LEAD);
-      end
+    if (taken) begin
+      formed_target <= report_seq + seq_t'(two_d ? DC_REPORT_LEAD_2D : DC_REPORT_LEAD);
     end
   end
 
@@ -440,9 +597,10 @@ module cpd_fe_dc_ratio
   assign drop_busy = report_valid && run_framed && busy;
 
   // ---------------------------------------------------------------------------
-  // Waiting ratios, matched to their framed boundary
+  // Waiting entries, matched to their framed boundary
   // ---------------------------------------------------------------------------
-  entry_t                   queue       [QUEUE_DEPTH];
+  entry_t                   queue        [QUEUE_DEPTH];
+  entry_t                   formed_entry;
   logic   [QUEUE_CNT_W-1:0] queue_count;
   logic                     pop;
   logic                     push;
@@ -457,18 +615,33 @@ module cpd_fe_dc_ratio
   logic                     taken_valid;
   seq_t                     taken_seq;
 
-  // A report measures the D in use at its own symbol, so a ratio whose symbol
-  // lies before the last step taken would repeat that step.
-  assign framed       = boundary && boundary_framed;
-  assign head_ahead   = boundary_seq - queue[0].target;
-  assign head_source  = queue[0].target - seq_t'(two_d ? DC_REPORT_LEAD_2D : DC_REPORT_LEAD);
-  assign head_since   = head_source - taken_seq;
-  assign head_stale   = taken_valid && head_since[SEQ_W-1];
-  assign head_due     = framed && queue_count != '0 && head_ahead == '0 && !head_stale;
-  assign head_passed  = framed && queue_count != '0 && !head_ahead[SEQ_W-1] && head_ahead != '0;
-  assign pop          = (framed && queue_count != '0 && head_ahead == '0) || head_passed;
-  assign push         = formed && (queue_count != QUEUE_CNT_W'(QUEUE_DEPTH) || pop);
-  assign push_slot    = queue_count[0] ^ pop;
+  assign formed_entry = '{
+          target: formed_target,
+          data: '{
+              offset_i: level_i,
+              offset_q: level_q,
+              gain_i: factor_i,
+              gain_q: factor_q,
+              held_i: offset_t'(held_i),
+              held_q: offset_t'(held_q),
+              back_i: ratio_t'(back_i),
+              back_q: ratio_t'(back_q),
+              total: total
+          }
+      };
+
+  // A report measures the D in use at its own symbol, so an entry whose
+  // symbol lies before the last step taken would repeat that step.
+  assign framed = boundary && boundary_framed;
+  assign head_ahead = boundary_seq - queue[0].target;
+  assign head_source = queue[0].target - seq_t'(two_d ? DC_REPORT_LEAD_2D : DC_REPORT_LEAD);
+  assign head_since = head_source - taken_seq;
+  assign head_stale = taken_valid && head_since[SEQ_W-1];
+  assign head_due = framed && queue_count != '0 && head_ahead == '0 && !head_stale;
+  assign head_passed = framed && queue_count != '0 && !head_ahead[SEQ_W-1] && head_ahead != '0;
+  assign pop = (framed && queue_count != '0 && head_ahead == '0) || head_passed;
+  assign push = formed && (queue_count != QUEUE_CNT_W'(QUEUE_DEPTH) || pop);
+  assign push_slot = queue_count[0] ^ pop;
   assign lookup_index = boundary_index;
 
   always_ff @(posedge clk) begin
@@ -498,7 +671,7 @@ module cpd_fe_dc_ratio
       queue[0] <= queue[1];
     end
     if (push) begin
-      queue[push_slot] <= '{target: formed_target, ratio_i: formed_i, ratio_q: formed_q};
+      queue[push_slot] <= formed_entry;
     end
   end
 
@@ -506,7 +679,7 @@ module cpd_fe_dc_ratio
   assign drop_late = head_passed;
 
   // ---------------------------------------------------------------------------
-  // Armed ratio, applied at its input sample
+  // Armed entry, applied at its input sample
   // ---------------------------------------------------------------------------
   logic         armed;
   input_index_t armed_index;
@@ -526,9 +699,33 @@ module cpd_fe_dc_ratio
   always_ff @(posedge clk) begin
     if (head_due) begin
       armed_index <= lookup_base;
-      apply_i     <= queue[0].ratio_i;
-      apply_q     <= queue[0].ratio_q;
+      armed_entry <= queue[0].data;
     end
   end
+
+  assign apply_offset_i = armed_entry.offset_i;
+  assign apply_offset_q = armed_entry.offset_q;
+  assign apply_i        = armed_entry.gain_i;
+  assign apply_q        = armed_entry.gain_q;
+
+  // The estimate takes the step's own d before the next entry is formed
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      pending <= 1'b0;
+    end else if (step_taken) begin
+      pending <= 1'b1;
+    end else if (state == ST_STORE && step == STEP_UPDATE_Q) begin
+      pending <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (step_taken) begin
+      pending_i <= step_distance_i;
+      pending_q <= step_distance_q;
+    end
+  end
+
+  assign update_pending = pending;
 
 endmodule

@@ -27,7 +27,9 @@ package cpd_fe_pkg;
   localparam int unsigned DC_Q_FRAC = 16;
   localparam int unsigned DC_STEP_SHIFT = 8;  // ratio product to 2^-8 LSB
   localparam int unsigned DC_STEP_LIFT = DC_FRAC - DC_STEP_SHIFT;
-  localparam int unsigned DC_POWER_MIN_LOG2 = 22;  // smallest usable |T|^2
+  localparam int unsigned DC_POWER_MIN_LOG2 = 22;  // smallest usable |V|^2
+  localparam int unsigned DC_OFFSET_W = 24;  // report step offset K0 and pilot estimate, 2^-8 LSB
+  localparam int unsigned DC_DIFF_W = FE_W + 1;  // M - D at the apply sample
   localparam int unsigned DC_REPORT_LEAD = 4;  // symbols from report to apply
   localparam int unsigned DC_REPORT_LEAD_2D = 8;
   localparam int unsigned IQ_W = 16;  // Q1.15 gain and phase corrections
