@@ -174,7 +174,7 @@ class, so a continual pilot whose phase returns only every fourth symbol, whose 
 is at most 0.44, needs no special case. W and G do not depend on the guard within 1%, and
 the tables take Ng = 64 for both.
 
-The front end keeps Ã (24 bits per part, 2^-8 front-end LSB) and its weight P (Q.16), both
+The front end keeps Ã (24 bits per part, 2^-8 front-end LSB) and its weight N (Q.16), both
 0 after the datapath reset and a restart. A report is turned into a ratio entry as soon as
 it arrives, from the terms in the following table. rnd_14(x) is (x + 2^13) >> 14,
 rnd_16(x) is (x + 2^15) >> 16, div(n, m) is sgn(n)·min(2^19 - 1, floor(abs(n)·2^16 / m)),
@@ -195,9 +195,9 @@ p_V         V_I² + V_Q²
 s           (div(r_I V_I + r_Q V_Q, p_V), div(r_Q V_I - r_I V_Q, p_V)), that is r / V, Q.16
 c           (s_I + 4·w_I, s_Q + 4·w_Q), that is s + w, Q.16
 e           (c_I² + c_Q²) >> 16
-P_n         P - (P >> 2) + e, the new weight (forgetting factor 3/4)
-a           floor((P - (P >> 2))·2^16 / P_n), Q.16
-b           (div(c_I, P_n), -div(c_Q, P_n)), that is conj(c) / P_n, Q.16
+N_n         N - (N >> 2) + e, the new weight (forgetting factor 3/4)
+a           floor((N - (N >> 2))·2^16 / N_n), Q.16
+b           (div(c_I, N_n), -div(c_Q, N_n)), that is conj(c) / N_n, Q.16
 K1          (sat_20(rnd_16(s_I b_I - s_Q b_Q)), sat_20(rnd_16(s_I b_Q + s_Q b_I))), Q.16
 H           (rnd_16(a·Ã_I), rnd_16(a·Ã_Q)), 2^-8 front-end LSB
 K0          (sat_24(rnd_16(H_I s_I - H_Q s_Q)), sat_24(rnd_16(H_I s_Q + H_Q s_I))), 2^-8 LSB
@@ -205,7 +205,7 @@ K0          (sat_24(rnd_16(H_I s_I - H_Q s_Q)), sat_24(rnd_16(H_I s_Q + H_Q s_I)
 
 A report is dropped when p_V < 2^22 (abs(V) below 2048, about 18 dB under a pilot at the
 usual cell level), because a notch of the channel at the pilot leaves no reliable ratio,
-and when P_n = 0. The entry holds K0, K1, H, b and P_n. It is formed by one serial
+and when N_n = 0. The entry holds K0, K1, H, b and N_n. It is formed by one serial
 multiplier and a serial divider within 800 clocks, and the front end holds up to two
 entries with their σ. A report that arrives while the ratio unit is busy is dropped.
 
@@ -226,8 +226,8 @@ where d is 17 bits and >> rounds towards minus infinity. Δ is in units of 2^-8 
 LSB and is added to A as above when g_j holds and neither ``dc_override`` nor ``dc_freeze``
 is set. Otherwise the entry is dropped. Sample J is the first to use the new D, so the FFT
 window of symbol σ + L sees it in full. When Δ is added, the estimate takes the report's
-own M - D, Ã ← sat_24(H + (d·b >> 8)) part by part as a complex product and P ← P_n,
-before the next report is formed. With Ã = P = 0 the first entry is K0 = 0 and
+own M - D, Ã ← sat_24(H + (d·b >> 8)) part by part as a complex product and N ← N_n,
+before the next report is formed. With Ã = N = 0 the first entry is K0 = 0 and
 K1 = s / (s + w) = r / (r + w·V).
 
 In frequency-only mode the estimator sends the report of σ within about two symbols of its
@@ -243,7 +243,7 @@ entries waiting. The bound checker ``cpd_fe_dc_chk`` asserts that no report, ent
 apply point is lost in any of these ways, and that no second step is taken before the
 estimate of the first has been updated.
 
-A restart clears the waiting entries, the entry being formed, Ã, P and σ_a. Reports of
+A restart clears the waiting entries, the entry being formed, Ã, N and σ_a. Reports of
 symbols of the old run can still arrive after it, so every report is dropped from the
 datapath reset or a restart until the first framed boundary that follows. The new run
 frames its first symbol several symbol periods after the restart, and the estimator sends
