@@ -429,9 +429,11 @@ leaves.
 
 Until the front end has applied its first ratios, the held carrier carries the tuner DC,
 which damages the data cell there when the held carrier is a scattered pilot in other
-symbols. At an offset that is not a whole number of carriers the carrier on the other side
-of 0 Hz, s_h - 1 when ``dc.held_distance`` is positive and s_h + 1 when it is negative,
-carries as much of it at half a carrier. Both cells are therefore erased: a cell at either
+symbols. When the held carrier lies 16 or more units of ``dc.held_distance`` (1/128
+carrier) from 0 Hz, the carrier on the other side of 0 Hz, s_h - 1 when the distance is
+positive and s_h + 1 when it is negative, carries part of it too, as much at half a carrier.
+Closer to 0 Hz that carrier is not erased, because the loop's corrections can move the
+distance across 0 between symbols. Both cells are therefore erased: a cell at either
 of them whose class in the symbol is ``CLS_DATA`` leaves with ``nvar`` = 0 and ``nvar_exp`` = 0,
 so the equalizer
 gives it weight 0, and its estimate is formed as for any other cell. The distance is the

@@ -23,6 +23,7 @@ module cpd_est_core
   localparam int unsigned BIT_COUNT_W = 5;
   localparam int unsigned HELD_ERASE = 12;  // symbols from the first report, frequency-only
   localparam int unsigned HELD_ERASE_2D = 24;
+  localparam logic signed [DC_DISTANCE_W-1:0] HELD_FAR = 16;  // other side erased from here
 
   typedef enum logic {
     ST_IDLE = 1'b0,
@@ -220,6 +221,7 @@ module cpd_est_core
   span_t                      held_span;
   logic                       report_enable;
   span_t                           held_other;
+  logic                            held_far;
   logic signed [DC_DISTANCE_W-1:0] held_distance;
   logic        [    DC_TURN_W-1:0] held_turn;
 
@@ -265,6 +267,7 @@ module cpd_est_core
       held_other    <= dc.held_distance[DC_DISTANCE_W-1] ? span_t'(held_offset + 1'b1) :
                        span_t'(held_offset - 1'b1);
       held_distance <= dc.held_distance;
+      held_far      <= dc.held_distance >= HELD_FAR || dc.held_distance <= -HELD_FAR;
       held_turn     <= held.desc.gi128 ? dc.held_turn_32 : dc.held_turn_64;
     end
   end
@@ -643,7 +646,7 @@ module cpd_est_core
       .out              (out),
       .erase            (held_active && held_erase),
       .erase_span       (held_span),
-      .erase_other      (held_active && held_erase && held_distance != '0),
+      .erase_other      (held_active && held_erase && held_far),
       .erase_other_span (held_other)
   );
 
