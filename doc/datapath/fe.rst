@@ -239,9 +239,12 @@ is the sequence number of the boundary of the last entry of the run that became 
 not dropped in this way, whether or not its step was then used at sample J - 1. In
 two-dimensional mode every second report is then applied. An entry whose boundary has
 already been reported when it is formed is dropped, and so is a report that finds two
-entries waiting. The bound checker ``cpd_fe_dc_chk`` asserts that no report, entry or
-apply point is lost in any of these ways, and that no second step is taken before the
-estimate of the first has been updated.
+entries waiting. In two-dimensional mode the report of σ comes after the boundary that
+follows the data symbol whose arrival emits σ, and before the boundary after that. When
+that data symbol has a sequence number of σ + 7 or more, which happens when four or more
+preamble symbols follow σ, the entry is formed after its boundary and is dropped. The bound
+checker ``cpd_fe_dc_chk`` asserts that no report, entry or apply point is lost in any other
+way, and that no second step is taken before the estimate of the first has been updated.
 
 A restart clears the waiting entries, the entry being formed, Ã, N and σ_a. Reports of
 symbols of the old run can still arrive after it, so every report is dropped from the

@@ -5,6 +5,7 @@
 bind cpd_fe_dc_ratio cpd_fe_dc_chk u_dc_chk (
     .clk         (clk),
     .rst_n       (rst_n),
+    .two_d       (two_d),
     .report_valid(report_valid),
     .busy        (busy),
     .update_pending(update_pending),

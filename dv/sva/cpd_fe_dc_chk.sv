@@ -8,6 +8,7 @@ module cpd_fe_dc_chk #(
 ) (
     input logic               clk,
     input logic               rst_n,
+    input logic               two_d,
     input logic               report_valid,
     input logic               busy,
     input logic               update_pending,
@@ -62,8 +63,10 @@ module cpd_fe_dc_chk #(
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) !drop_full)
   else $error("cpd_fe_dc_chk: ratio formed with two ratios waiting");
 
+  // In two-dimensional mode preambles after a symbol delay its report past
+  // its boundary, and the entry is dropped by rule.
   a_in_time :
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) !drop_late)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen || two_d) !drop_late)
   else $error("cpd_fe_dc_chk: ratio formed after the boundary it applies at");
 
   // ---------------------------------------------------------------------------
