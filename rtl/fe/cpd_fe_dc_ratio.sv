@@ -153,9 +153,16 @@ module cpd_fe_dc_ratio
   logic   [ DC_DISTANCE_W-1:0] distance_abs;
   logic   [     DC_TURN_W-1:0] turn_scaled;
 
-  // Reports of the old run can arrive after a restart, so none is taken
-  // before the run frames its first boundary.
-  assign taken = report_valid && state == ST_IDLE && run_framed;
+  // Reports of the old run can arrive after a restart, so a report is taken
+  // only for a symbol framed in this run.
+  seq_t run_first;
+  seq_t run_last;
+  seq_t run_since;
+  logic in_run;
+
+  assign run_since = report_seq - run_first;
+  assign in_run = run_framed && run_since <= run_last - run_first;
+  assign taken = report_valid && state == ST_IDLE && in_run;
 
   assign distance_abs = report_distance[DC_DISTANCE_W-1] ? DC_DISTANCE_W'(-report_distance) :
                         DC_DISTANCE_W'(report_distance);
@@ -594,7 +601,7 @@ module cpd_fe_dc_ratio
   end
 
   assign busy      = state != ST_IDLE;
-  assign drop_busy = report_valid && run_framed && busy;
+  assign drop_busy = report_valid && in_run && busy;
 
   // ---------------------------------------------------------------------------
   // Waiting entries, matched to their framed boundary
@@ -656,6 +663,15 @@ module cpd_fe_dc_ratio
       end
       if (head_due) begin
         taken_valid <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (framed) begin
+      run_last <= boundary_seq;
+      if (!run_framed) begin
+        run_first <= boundary_seq;
       end
     end
   end
