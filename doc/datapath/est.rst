@@ -405,10 +405,9 @@ removed lies on that carrier. The core takes all five when it starts a data symb
 When ``dc.held`` is set, the held span cell is s_h = ``dc.held_carrier`` - k0 if that lies
 from 0 to 3599, and there is none otherwise.
 
-A grid pilot at s_h is treated as an outlier in every symbol in which the rule of section
-`Pilot outliers`_ may replace it (entry j >= 10 of a segment with R > 2), whatever its
-prediction error. Its entry is replaced by V as for any outlier and is not marked as
-standing out. Everything behind the rule sees V, so the held pilot never enters the
+A grid pilot at s_h is replaced by V in every symbol, whatever its prediction error, at
+any j and in a segment of any length, as a pilot that the screen flagged (section `Pilot
+outliers`_). It is not marked as standing out. Everything behind the rule sees V, so the held pilot never enters the
 estimate, the leave-one-out residuals, the span-end prediction or the grid export.
 
 A replacement is reported to the front end when the held carrier carries the symbol's own

@@ -93,9 +93,8 @@ module cpd_est_outlier_chk
       push && outlier |-> stands_out || screened || forced)
   else $error("cpd_est_outlier_chk: pilot replaced without meeting the first bound");
 
-  a_forced_eligible :
-  assert property (@(posedge clk) disable iff (!rst_n || symbol_start)
-      push && forced |-> eligible && outlier)
-  else $error("cpd_est_outlier_chk: held pilot forced outside the rule's entries");
+  a_forced_replaced :
+  assert property (@(posedge clk) disable iff (!rst_n || symbol_start) push && forced |-> outlier)
+  else $error("cpd_est_outlier_chk: held pilot forced but not replaced");
 
 endmodule

@@ -278,7 +278,7 @@ module cpd_est_outlier
 
   assign reference = (previous_error[0] > previous_error[1]) ? previous_error[0] : previous_error[1];
   assign stands_out = s4_entry.eligible && LIMIT_W'(error) > (LIMIT_W'(reference) << 6);
-  assign forced = s4_entry.eligible && s4_entry.held;
+  assign forced = s4_entry.pilot && s4_entry.held;
   assign outlier = s4_entry.screened || forced ||
                    (stands_out && LIMIT_W'(error) > LIMIT_W'(power >> 2));
 
