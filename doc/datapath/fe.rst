@@ -248,10 +248,11 @@ way, and that no second step is taken before the estimate of the first has been 
 
 A restart clears the waiting entries, the entry being formed, Ã, N and σ_a. Reports of
 symbols of the old run can still arrive after it, so a report is taken only when its σ lies
-in the range of the framed boundaries of the current run, that is when (σ - σ_f) mod 2^16 is
-at most (σ_l - σ_f) mod 2^16, with σ_f the first and σ_l the last framed boundary since the
-datapath reset or the restart. Every other report is dropped, and so is every report before
-the first framed boundary.
+in the range of the symbols framed in the current run, that is when (σ - σ_f + 1) mod 2^16 is
+at most (σ_l - σ_f + 1) mod 2^16, with σ_f the first and σ_l the last framed boundary since
+the datapath reset or the restart. The range starts one symbol before σ_f, because the
+boundary of the first symbol of a run comes before the framing and is not reported. Every
+other report is dropped, and so is every report before the first framed boundary.
 
 With a tuner DC of up to 8 input LSB per part, the first report comes from one of data
 symbols 0 to 3 and is applied four (frequency-only) or eight (two-dimensional) symbols

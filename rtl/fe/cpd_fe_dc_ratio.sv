@@ -154,14 +154,15 @@ module cpd_fe_dc_ratio
   logic   [     DC_TURN_W-1:0] turn_scaled;
 
   // Reports of the old run can arrive after a restart, so a report is taken
-  // only for a symbol framed in this run.
+  // only for a symbol framed in this run. The symbol before the first
+  // framed boundary counts, because its own boundary precedes the framing.
   seq_t run_first;
   seq_t run_last;
   seq_t run_since;
   logic in_run;
 
-  assign run_since = report_seq - run_first;
-  assign in_run = run_framed && run_since <= run_last - run_first;
+  assign run_since = report_seq - run_first + 1'b1;
+  assign in_run = run_framed && run_since <= run_last - run_first + 1'b1;
   assign taken = report_valid && state == ST_IDLE && in_run;
 
   assign distance_abs = report_distance[DC_DISTANCE_W-1] ? DC_DISTANCE_W'(-report_distance) :
