@@ -401,7 +401,12 @@ The front end names the carrier it holds near tuner 0 Hz (section `Pilot at 0 Hz
 front-end datapath) with ``dc.held`` and ``dc.held_carrier``, and gives the carrier's
 distance from 0 Hz on ``dc.held_distance`` and the phase step per symbol for each guard on
 ``dc.held_turn_64`` and ``dc.held_turn_32``. Any tuner DC that the front end has not yet
-removed lies on that carrier. The core takes all five when it starts a data symbol.
+removed lies on that carrier. The core takes all five when it starts a data symbol. In
+frequency-only mode that is after sample J of the boundary of the next symbol and before
+that of the symbol after it, so the terms are those of the word in use from the next
+symbol's boundary on. In two-dimensional mode the core starts a symbol when the data symbol
+that emits it arrives, and the terms are those of the word in use from the boundary after
+that data symbol. Both hold while the output is not stalled for more than a symbol period.
 When ``dc.held`` is set, the held span cell is s_h = ``dc.held_carrier`` - k0 if that lies
 from 0 to 3599, and there is none otherwise.
 
