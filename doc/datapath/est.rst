@@ -398,15 +398,21 @@ Held pilot
 ~~~~~~~~~~
 
 The front end names the carrier it holds near tuner 0 Hz (section `Pilot at 0 Hz` of the
-front-end datapath) with ``dc.held`` and ``dc.held_carrier``. Any tuner DC that the front end
-has not yet removed lies on that carrier. The core takes both when it starts a data symbol.
+front-end datapath) with ``dc.held`` and ``dc.held_carrier``, and gives the carrier's
+distance from 0 Hz on ``dc.held_distance`` and the phase step per symbol for each guard on
+``dc.held_turn_64`` and ``dc.held_turn_32``. Any tuner DC that the front end has not yet
+removed lies on that carrier. The core takes all five when it starts a data symbol. In
+frequency-only mode that is after sample J of the boundary of the next symbol and before
+that of the symbol after it, so the terms are those of the word in use from the next
+symbol's boundary on. In two-dimensional mode the core starts a symbol when the data symbol
+that emits it arrives, and the terms are those of the word in use from the boundary after
+that data symbol. Both hold while the output is not stalled for more than a symbol period.
 When ``dc.held`` is set, the held span cell is s_h = ``dc.held_carrier`` - k0 if that lies
 from 0 to 3599, and there is none otherwise.
 
-A grid pilot at s_h is treated as an outlier in every symbol in which the rule of section
-`Pilot outliers`_ may replace it (entry j >= 10 of a segment with R > 2), whatever its
-prediction error. Its entry is replaced by V as for any outlier and is not marked as
-standing out. Everything behind the rule sees V, so the held pilot never enters the
+A grid pilot at s_h is replaced by V in every symbol, whatever its prediction error, at
+any j and in a segment of any length, as a pilot that the screen flagged (section `Pilot
+outliers`_). It is not marked as standing out. Everything behind the rule sees V, so the held pilot never enters the
 estimate, the leave-one-out residuals, the span-end prediction or the grid export.
 
 A replacement is reported to the front end when the held carrier carries the symbol's own
@@ -418,9 +424,31 @@ k_h modulo 96 with a bit-serial remainder of 20 clocks, which restarts whenever
 ``dc.held_carrier`` changes, and a symbol that starts before the remainder is ready is not
 reported. The report is a one-clock pulse on ``dc.report_valid``, with the entry as formed on
 ``dc.report_raw_i`` and ``dc.report_raw_q`` (T), the replacement on ``dc.report_fill_i`` and
-``dc.report_fill_q`` (V), ``desc.seq`` of the symbol on ``dc.report_seq`` and, on
-``dc.report_continual``, whether the held cell's class in that symbol is ``CLS_CP``. The pulse comes
-when V is written, before the symbol's last cell leaves.
+``dc.report_fill_q`` (V), ``desc.seq`` of the symbol on ``dc.report_seq``, on
+``dc.report_continual`` whether the held cell's class in that symbol is ``CLS_CP``, on
+``dc.report_distance`` the distance taken at the symbol's start and on ``dc.report_turn`` the
+step of the symbol's guard (``dc.held_turn_32`` when ``desc.gi128`` is set, else
+``dc.held_turn_64``). The pulse comes when V is written, before the symbol's last cell
+leaves.
+
+Until the front end has applied its first ratios, the held carrier carries the tuner DC,
+which damages the data cell there when the held carrier is a scattered pilot in other
+symbols. When the held carrier lies 16 or more units of ``dc.held_distance`` (1/128
+carrier) from 0 Hz, the carrier on the other side of 0 Hz, s_h - 1 when the distance is
+positive and s_h + 1 when it is negative, carries part of it too, as much at half a carrier.
+Closer to 0 Hz that carrier is not erased, because the loop's corrections can move the
+distance across 0 between symbols. Both cells are therefore erased: a cell at either
+of them whose class in the symbol is ``CLS_DATA`` leaves with ``nvar`` = 0 and ``nvar_exp`` = 0,
+so the equalizer
+gives it weight 0, and its estimate is formed as for any other cell. The distance is the
+one taken at the symbol's start. The cell is erased in a data symbol with sequence number s
+when no report has been sent since the datapath reset or since the core last started a data
+symbol with ``desc.flush`` set, or when (s - σ_1) mod 2^16 < E, where σ_1 is the sequence
+number of the first report sent in that time. E is 12 in frequency-only mode and 24 in
+two-dimensional mode, which covers the first three entries that the front end applies
+(section `DC reports` of the front-end datapath). A symbol with ``desc.flush`` set clears σ_1
+before its own report, so the erasure starts again after a restart, a gap or a correction
+of l. In both modes the core starts data symbols in their order of arrival.
 
 Interpolation
 ~~~~~~~~~~~~~

@@ -96,7 +96,9 @@ continues from the DC learned before the hold. D then moves only by the reports 
 estimator, which measure the DC at the held carrier against the channel at the neighbouring
 pilots (section `DC reports`_). The held carrier is given to the estimator, which always
 replaces that pilot by its interpolation from both sides, so the channel estimate never
-carries the tuner DC or a pilot damaged by it.
+carries the tuner DC or a pilot damaged by it. The front end also gives the estimator δ_j,
+P_64 and P_32 of the last sample whose hold decision is formed (``dc.held_distance``,
+``dc.held_turn_64`` and ``dc.held_turn_32``), which return with each report.
 
 The terms of sample j follow from the word W_j with which it advances the NCO phase, read
 as a signed 24-bit value, and from the window's centre carrier k_0 = ``window_start`` + 1704.
@@ -116,8 +118,9 @@ k_hi        (k_0 - (o >> 11)) mod 2^20, the carrier at or above 0 Hz
 k_lo        (k_0 - ((o + 2047) >> 11)) mod 2^20, the carrier at or below 0 Hz
 h_j         k_hi mod 12 = 0 or k_lo mod 12 = 0, and near or near4 holds for P_64 or for P_32
 k_h         k_hi when k_hi mod 12 = 0, else k_lo (the held carrier)
-E_j         near holds for P_64 or for P_32 (the phase returns in every symbol)
-g_j         h_j and not (C_j and not E_j), with C_j of section `DC reports`_
+δ_j         (o mod 2048) when k_h = k_hi, else (o mod 2048) - 2048 (the distance of k_h above
+            0 Hz in carriers · 2^11)
+g_j         h_j
 =========== =================================================================================
 
 At zero offset (W_j = 0) both carriers are k_0, and the rule holds a window whose centre
@@ -138,44 +141,75 @@ DC reports
 ^^^^^^^^^^
 
 In every data symbol in which the held carrier carries the symbol's own scattered pilot,
-the estimator reports the pilot's sequence entry T as formed, the interpolation V that replaces it and the
-symbol's sequence number σ on the ``dc`` port (section `Held pilot` of the channel
-estimator datapath). T and V share the symbol's rotation, scale and block exponent, so
-r = T - V is the part of T that the neighbours do not explain, the DC at that carrier. A
-time-domain constant reaches the held carrier with an unknown gain F, so with the DC error
-x = d - D and the pilot's mean m at the input, T = F·(k·x + m/b) and r = F·k·x, where b and k
-are real and positive (both 1 at a whole-carrier offset, b·k about 0.4 at exactly half a
-carrier). M - D is x + m, so the update Δ = (M - D)·r / T needs no knowledge of F and is
-zero exactly when r is zero, that is when D equals the tuner DC d. In frequency-only mode at
-a whole-carrier offset one report removes the whole error once M has settled. At half a carrier each report removes
-about 40% of it. A held carrier that is a scattered pilot but not a continual pilot carries
-data in three symbols of four, so M holds only a quarter of its pilot. The reference is then
-R = r + V/4 in place of T. With R = F·(k·x + m/(4b)) and M - D = x + m/4, the update
-(M - D)·r / R is again x at b = k = 1, so one report removes the whole error there too. A continual pilot whose phase returns only
-every fourth symbol (near4 without near) has no mean that the loop could learn, so there the
-time-domain loop runs on once a report has named the pilot continual. C_j is the
-``dc.report_continual`` bit of the last report applied at or before sample j (at its sample
-J - 1, whether or not its step is used), and 0 after the datapath reset.
+the estimator reports the pilot's sequence entry T as formed, the interpolation V that
+replaces it, the symbol's sequence number σ and the held terms of the symbol on the ``dc``
+port (section `Held pilot` of the channel estimator datapath). T and V share the symbol's
+rotation, scale and block exponent, so r = T - V is the part of T that the neighbours do not
+explain, the DC at that carrier.
 
-A report is turned into a ratio q as soon as it arrives, for I and Q separately:
+A time-domain constant reaches the held carrier with a gain F·k, where F is unknown and k
+depends only on the distance of the held carrier from 0 Hz. The pilot reaches it as V = F·A,
+with A its value at the input, and it is contained in M with a share μ that depends on its
+distance from 0 Hz, on its phase step per symbol, on its class and on the number of symbols
+between the report and the point where the step is applied. With the DC error x = d - D and
+w = k·μ, each report gives the ratio s = r / V = x / Ã with Ã = A / k, and M - D = Ã·(s + w)
+plus the noise of M. The error is therefore x = Ã·s. Ã does not change while the channel
+holds still, so the front end keeps a least-squares estimate of it over the reports, in
+which each report weighs with abs(s + w)². A single report gives Ã = (M - D) / (s + w) and
+removes the whole error once M has settled. Later reports refine Ã, so the noise of M does
+not limit the result even where μ is small, as for a scattered pilot, whose share of M is
+about 0.10 in the 8 MHz mode.
+
+The factor w is taken from two tables generated by ``scripts/gen_fe_dc_gain.py``: W by
+the distance of the held carrier (``cpd_fe_dc_offset_rom.sv``) and G by the pilot's phase
+step (``cpd_fe_dc_turn_rom.sv``), with w = W·G. G is the share μ of a pilot at 0 Hz, and W is
+k·μ at the held carrier's distance relative to its value at 0 Hz, both for a continual
+pilot whose phase returns. The generator sums the weights of M over the samples before
+the apply point J - 1, with (4096 + 64)·r_s input samples per symbol, r_s = 2 in the 8 MHz
+mode and 8/3 in the 6 MHz mode, and J = 16 + L·(4096 + 64)·r_s from the first guard sample
+of symbol σ. A continual pilot steps by θ = v/128 turn in every symbol, and a scattered
+pilot, present in every fourth symbol, steps by θ = v/128 turn in every four. Values are
+Q1.14, each part rounded to the nearest value. The tables hold the mode, the lead and the
+class, so a continual pilot whose phase returns only every fourth symbol, whose share of M
+is at most 0.44, needs no special case. W and G do not depend on the guard within 1%, and
+the tables take Ng = 64 for both.
+
+The front end keeps Ã (24 bits per part, 2^-8 front-end LSB) and its weight N (Q.16), both
+0 after the datapath reset and a restart. A report is turned into a ratio entry as soon as
+it arrives, from the terms in the following table. rnd_14(x) is (x + 2^13) >> 14,
+rnd_16(x) is (x + 2^15) >> 16, div(n, m) is sgn(n)·min(2^19 - 1, floor(abs(n)·2^16 / m)),
+and the complex products are formed part by part.
 
 =========== =================================================================================
 Term        Definition
 =========== =================================================================================
+u           (abs(δ) + 16) >> 5, 0 to 64, with δ = ``dc.report_distance``
+W           Entry {``bw6``, u} of the offset table, with W_Q negated when δ < 0
+P'          P = ``dc.report_turn`` for a continual pilot (``dc.report_continual``), else
+            (4·P) mod 2^18
+v           ((P' + 1024) >> 11) mod 128
+G           Entry {``bw6``, ``est_2d``, ``dc.report_continual``, v} of the turn table
+w           (rnd_14(W_I G_I - W_Q G_Q), rnd_14(W_I G_Q + W_Q G_I)), Q1.14
 r           (T_I - V_I, T_Q - V_Q), 19 bits each
-R           T when ``dc.report_continual`` is set, else (r_I + (V_I >> 2), r_Q + (V_Q >> 2)),
-            20 bits each
-p           R_I² + R_Q²
-Z           (r_I·R_I + r_Q·R_Q, r_Q·R_I - r_I·R_Q), that is r·conj(R)
-q           sgn(Z)·min(2^19 - 1, floor(abs(Z)·2^16 / p)), for Z_I and Z_Q separately
+p_V         V_I² + V_Q²
+s           (div(r_I V_I + r_Q V_Q, p_V), div(r_Q V_I - r_I V_Q, p_V)), that is r / V, Q.16
+c           (s_I + 4·w_I, s_Q + 4·w_Q), that is s + w, Q.16
+e           (c_I² + c_Q²) >> 16
+N_n         N - (N >> 2) + e, the new weight (forgetting factor 3/4)
+a           floor((N - (N >> 2))·2^16 / N_n), Q.16
+b           (div(c_I, N_n), -div(c_Q, N_n)), that is conj(c) / N_n, Q.16
+K1          (sat_20(rnd_16(s_I b_I - s_Q b_Q)), sat_20(rnd_16(s_I b_Q + s_Q b_I))), Q.16
+H           (rnd_16(a·Ã_I), rnd_16(a·Ã_Q)), 2^-8 front-end LSB
+K0          (sat_24(rnd_16(H_I s_I - H_Q s_Q)), sat_24(rnd_16(H_I s_Q + H_Q s_I))), 2^-8 LSB
 =========== =================================================================================
 
-A report with p < 2^22 (abs(R) below 2048, about 18 dB under a pilot at the usual cell
-level) is dropped, because a notch of the channel at the pilot leaves no reliable ratio.
-The ratio is formed by a serial divider in 45 clocks, and the front end holds up to two
-ratios with their σ. A report that arrives while the divider is busy is dropped.
+A report is dropped when p_V < 2^22 (abs(V) below 2048, about 18 dB under a pilot at the
+usual cell level), because a notch of the channel at the pilot leaves no reliable ratio,
+and when N_n = 0. The entry holds K0, K1, H, b and N_n. It is formed by one serial
+multiplier and a serial divider within 800 clocks, and the front end holds up to two
+entries with their σ. A report that arrives while the ratio unit is busy is dropped.
 
-The ratio of σ is applied at the boundary of the symbol with sequence number σ + L (mod
+The entry of σ is applied at the boundary of the symbol with sequence number σ + L (mod
 2^16), with the lead L = 4 in frequency-only mode and L = 8 in two-dimensional mode
 (``cfg.est_2d``). When the framer reports that boundary as a framed symbol
 (``loop.bnd_framed``) on ``loop.bnd_seq`` with elementary index e on ``loop.bnd_index``, the
@@ -185,29 +219,48 @@ automatic mode`_), and at sample j = J - 1, for each part,
 .. math::
 
    d = (M_j >> 24) - D_j \qquad
-   \Delta_I = (d_I q_I - d_Q q_Q) >> s \qquad
-   \Delta_Q = (d_I q_Q + d_Q q_I) >> s
+   \Delta_I = K0_I + ((d_I K1_I - d_Q K1_Q) >> 8) \qquad
+   \Delta_Q = K0_Q + ((d_I K1_Q + d_Q K1_I) >> 8)
 
-where d is 17 bits, >> rounds towards minus infinity and s is 8 in frequency-only mode and 9
-in two-dimensional mode. Δ is in units of 2^-8 front-end LSB and is added to A as above when
-g_j holds and neither ``dc_override`` nor ``dc_freeze`` is set. Otherwise the ratio is
-dropped. Sample J is the first to use the new D, so the FFT window of symbol σ + L sees it in
-full. In frequency-only mode the estimator sends the report of σ within about two symbols of
-its boundary, so the next report of the pilot, from σ + 4, already measures the new D. In
+where d is 17 bits and >> rounds towards minus infinity. Δ is in units of 2^-8 front-end
+LSB and is added to A as above when g_j holds and neither ``dc_override`` nor ``dc_freeze``
+is set. Otherwise the entry is dropped. Sample J is the first to use the new D, so the FFT
+window of symbol σ + L sees it in full. When Δ is added, the estimate takes the report's
+own M - D, Ã ← sat_24(H + (d·b >> 8)) part by part as a complex product and N ← N_n,
+before the next report is formed. With Ã = N = 0 the first entry is K0 = 0 and
+K1 = s / (s + w) = r / (r + w·V).
+
+In frequency-only mode the estimator sends the report of σ within about two symbols of its
+boundary, so the next report of the pilot, from σ + 4, already measures the new D. In
 two-dimensional mode the estimator emits a symbol three data symbols after it arrives, so
-the next report still measures the old D, and the halved step keeps that loop stable. A
-ratio whose boundary has already been reported when it is formed is dropped, and so is a
-report that finds two ratios waiting. The bound checker ``cpd_fe_dc_chk`` asserts that no
-report, ratio or apply point is lost in any of these ways.
+the report of σ + 4 still measures the D that the entry of σ corrects at σ + 8. An entry that
+becomes due at its boundary is therefore dropped when (σ - σ_a) mod 2^16 >= 2^15, where σ_a
+is the sequence number of the boundary of the last entry of the run that became due and was
+not dropped in this way, whether or not its step was then used at sample J - 1. In
+two-dimensional mode every second report is then applied. An entry whose boundary has
+already been reported when it is formed is dropped, and so is a report that finds two
+entries waiting. In two-dimensional mode the report of σ comes after the boundary that
+follows the data symbol whose arrival emits σ, and before the boundary after that. When
+that data symbol has a sequence number of σ + 7 or more, which happens when four or more
+preamble symbols follow σ, the entry is formed after its boundary and is dropped. The bound
+checker ``cpd_fe_dc_chk`` asserts that no report, entry or apply point is lost in any other
+way, and that no second step is taken before the estimate of the first has been updated.
 
-In frequency-only mode at exactly half a carrier, with a tuner DC of up to 8 input LSB per
-part, every data symbol from data symbol 16 on is held to 45 dB. At the end of a case
-``FE_DC_STAT`` lies within 2 front-end LSB per part of 8 times the tuner DC, for a case of at
-least 28 data symbols at a whole-carrier offset and of at least 40 at half a carrier. In
-two-dimensional mode the same bound holds at a whole-carrier offset. At half a carrier the
-halved step and the late report remove only about a fifth of the error per report, so with a
-tuner DC of 6 input LSB the data symbols reach 45 dB from about data symbol 28, and D is still
-about 5 front-end LSB off after 40 symbols.
+A restart clears the waiting entries, the entry being formed, Ã, N and σ_a. Reports of
+symbols of the old run can still arrive after it, so a report is taken only when its σ lies
+in the range of the symbols framed in the current run, that is when (σ - σ_f + 1) mod 2^16 is
+at most (σ_l - σ_f + 1) mod 2^16, with σ_f the first and σ_l the last framed boundary since
+the datapath reset or the restart. The range starts one symbol before σ_f, because the
+boundary of the first symbol of a run comes before the framing and is not reported. Every
+other report is dropped, and so is every report before the first framed boundary.
+
+With a tuner DC of up to 8 input LSB per part, the first report comes from one of data
+symbols 0 to 3 and is applied four (frequency-only) or eight (two-dimensional) symbols
+later, when M has settled to within about 13% (frequency-only) or 2% of its final value.
+Every valid data cell from data symbol 8 in frequency-only mode and from data symbol 12 in
+two-dimensional mode is therefore held to 45 dB at any offset. At the end of a case of at
+least 28 data symbols ``FE_DC_STAT`` lies within 2 front-end LSB per part of 8 times the
+tuner DC, in both modes and at any offset.
 
 ``FE_DC_STAT`` shows D, which follows the tuner DC also in a held window. FE_DC is only the
 preset of A and M and the override value.
@@ -611,6 +664,15 @@ Test                       Stimulus and figure
                            stay at the preset
 ``fe_dc_hold_half_neg``    Centre carrier 102335 and a word of -1024, which puts k_hi = 102336
                            half a carrier above 0 Hz. D must stay at the preset
+``fe_dc_report``           Centre carrier 6912, DC (60, -35) and a returning pilot (24, 10) on
+                           the input, a framed boundary every 4160 outputs and a report of the
+                           held pilot for every fourth symbol, formed from the DC error in use
+                           with a pilot gain of 60·(1 + j/2). A first report before any framed
+                           boundary must be dropped. ``FE_DC_STAT`` must end within 2 front-end
+                           LSB of (480, -280)
+``fe_dc_report_2d``        Same in two-dimensional mode, where every second ratio is stale
+``fe_dc_report_half``      Centre carrier 101568 and a word of 1024, half a carrier, bit-exact
+                           only
 ``fe_agc``                 Output power against the target after settling
 ``fe_agc_gear_m18``        Register reset values in automatic mode, noise at a complex input
                            RMS of 64 LSBs (18 dB below the level of the target). The block of

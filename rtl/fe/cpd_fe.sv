@@ -32,11 +32,17 @@ module cpd_fe
   logic                      dc_apply;
   logic signed  [DC_Q_W-1:0] dc_ratio_i;
   logic signed  [DC_Q_W-1:0] dc_ratio_q;
-  logic                      dc_ratio_continual;
   elem_index_t               dc_lookup_index;
   input_index_t              dc_lookup_base;
   // Drops go to the bound checker only
   /* verilator lint_off UNUSEDSIGNAL */
+  logic                      dc_ratio_busy;
+  logic                      dc_update_pending;
+  logic                      dc_step_taken;
+  logic signed [  DC_DIFF_W-1:0] dc_step_distance_i;
+  logic signed [  DC_DIFF_W-1:0] dc_step_distance_q;
+  logic signed [DC_OFFSET_W-1:0] dc_offset_step_i;
+  logic signed [DC_OFFSET_W-1:0] dc_offset_step_q;
   logic                      dc_drop_busy;
   logic                      dc_drop_full;
   logic                      dc_drop_late;
@@ -130,11 +136,17 @@ module cpd_fe
       .word        (nco_word_in_use),
       .held        (dc.held),
       .held_carrier(dc.held_carrier),
+      .held_distance(dc.held_distance),
+      .held_turn_64(dc.held_turn_64),
+      .held_turn_32(dc.held_turn_32),
       .report_apply(dc_apply),
-      .report_halve(cfg_bus.cfg.est_2d),
-      .report_continual(dc_ratio_continual),
+      .report_offset_i(dc_offset_step_i),
+      .report_offset_q(dc_offset_step_q),
       .report_i    (dc_ratio_i),
       .report_q    (dc_ratio_q),
+      .step_taken  (dc_step_taken),
+      .step_distance_i(dc_step_distance_i),
+      .step_distance_q(dc_step_distance_q),
       .out_valid   (dc_valid),
       .out_i       (dc_i),
       .out_q       (dc_q),
@@ -298,6 +310,7 @@ module cpd_fe
   cpd_fe_dc_ratio u_dc_ratio (
       .clk            (clk),
       .rst_n          (chain_rst_n),
+      .bw6            (cfg_bus.cfg.bw6),
       .two_d          (cfg_bus.cfg.est_2d),
       .report_valid   (dc.report_valid),
       .report_seq     (dc.report_seq),
@@ -306,6 +319,8 @@ module cpd_fe
       .report_fill_i  (dc.report_fill_i),
       .report_fill_q  (dc.report_fill_q),
       .report_continual(dc.report_continual),
+      .report_distance(dc.report_distance),
+      .report_turn    (dc.report_turn),
       .boundary       (loop.boundary),
       .boundary_framed(loop.bnd_framed),
       .boundary_seq   (loop.bnd_seq),
@@ -315,9 +330,15 @@ module cpd_fe
       .sample_valid   (rate_valid),
       .sample_index   (accept_count),
       .apply          (dc_apply),
-      .apply_continual(dc_ratio_continual),
+      .apply_offset_i (dc_offset_step_i),
+      .apply_offset_q (dc_offset_step_q),
       .apply_i        (dc_ratio_i),
       .apply_q        (dc_ratio_q),
+      .step_taken     (dc_step_taken),
+      .step_distance_i(dc_step_distance_i),
+      .step_distance_q(dc_step_distance_q),
+      .busy           (dc_ratio_busy),
+      .update_pending (dc_update_pending),
       .drop_busy      (dc_drop_busy),
       .drop_full      (dc_drop_full),
       .drop_late      (dc_drop_late)

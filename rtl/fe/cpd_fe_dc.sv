@@ -20,18 +20,24 @@ module cpd_fe_dc
     input fe_sample_t                value_q,
 
     // pilot hold
-    input logic                    bw6,
-    input carrier_t                window_start,
-    input logic signed [NCO_W-1:0] word,
-    output logic                   held,
-    output carrier_t               held_carrier,
+    input  logic                            bw6,
+    input  carrier_t                        window_start,
+    input  logic signed [        NCO_W-1:0] word,
+    output logic                            held,
+    output carrier_t                        held_carrier,
+    output logic signed [DC_DISTANCE_W-1:0] held_distance,
+    output logic        [    DC_TURN_W-1:0] held_turn_64,
+    output logic        [    DC_TURN_W-1:0] held_turn_32,
 
     // ratio of a DC report, applied with this sample
-    input logic                     report_apply,
-    input logic                     report_halve,
-    input logic                     report_continual,
-    input logic signed [DC_Q_W-1:0] report_i,
-    input logic signed [DC_Q_W-1:0] report_q,
+    input  logic                          report_apply,
+    input  logic signed [DC_OFFSET_W-1:0] report_offset_i,
+    input  logic signed [DC_OFFSET_W-1:0] report_offset_q,
+    input  logic signed [     DC_Q_W-1:0] report_i,
+    input  logic signed [     DC_Q_W-1:0] report_q,
+    output logic                          step_taken,
+    output logic signed [  DC_DIFF_W-1:0] step_distance_i,
+    output logic signed [  DC_DIFF_W-1:0] step_distance_q,
 
     output logic       out_valid,
     output fe_sample_t out_i,
@@ -43,7 +49,7 @@ module cpd_fe_dc
   localparam int unsigned LIFT_W = $clog2(DC_LIFT + 1);
   localparam int unsigned DIFF_W = FE_W + 1;
   localparam int unsigned PRODUCT_W = DIFF_W + DC_Q_W;
-  localparam int unsigned CHANGE_W = PRODUCT_W + 1 - DC_STEP_SHIFT;
+  localparam int unsigned CHANGE_W = PRODUCT_W + 2 - DC_STEP_SHIFT;
   localparam int unsigned TOTAL_W = CHANGE_W + DC_STEP_LIFT + 1;
 
   typedef logic signed [DC_ACC_W-1:0] dc_acc_t;
@@ -65,8 +71,8 @@ module cpd_fe_dc
   fe_sample_t              level        [2];
   fe_sample_t              mean_error   [2];
   diff_t                   distance     [2];
-  product_t                term        [4];
-  change_t                   change       [2];
+  product_t                term         [4];
+  change_t                 change       [2];
 
   logic                    update_valid;
   logic                    update_wait;
@@ -78,9 +84,6 @@ module cpd_fe_dc
   logic                    report_last;
   logic                    hold_valid;
   logic                    hold;
-  logic                    hold_every;
-  logic                    continual;
-  logic                    stopped;
 
   assign sample[0] = in_i;
   assign sample[1] = in_q;
@@ -99,23 +102,13 @@ module cpd_fe_dc
       .window_start(window_start),
       .hold_valid  (hold_valid),
       .hold        (hold),
-      .every       (hold_every),
-      .carrier     (held_carrier)
+      .carrier     (held_carrier),
+      .distance    (held_distance),
+      .turn_64     (held_turn_64),
+      .turn_32     (held_turn_32)
   );
 
   assign held = hold;
-
-  // A continual pilot whose phase returns only every fourth symbol has no mean
-  // for the loop to learn, so once a report names one the loop runs on.
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      continual <= 1'b0;
-    end else if (in_valid && report_apply) begin
-      continual <= report_continual;
-    end
-  end
-
-  assign stopped = hold && !(continual && !hold_every);
 
   // ---------------------------------------------------------------------------
   // Correction, loop and input mean
@@ -158,7 +151,7 @@ module cpd_fe_dc
     always_ff @(posedge clk) begin
       if (!rst_n || override) begin
         acc[n] <= dc_acc_t'(value[n]) <<< DC_FRAC;
-      end else if (hold_valid && stopped) begin
+      end else if (hold_valid && hold) begin
         if (report_last) begin
           if (stepped > ACC_MAX) begin
             acc[n] <= dc_acc_t'(ACC_MAX);
@@ -178,14 +171,6 @@ module cpd_fe_dc
   // ---------------------------------------------------------------------------
   // Report step, (M - D) times the ratio
   // ---------------------------------------------------------------------------
-  logic [SHIFT4_W-1:0] step_shift;
-
-  always_ff @(posedge clk) begin
-    if (in_valid && report_apply) begin
-      step_shift <= SHIFT4_W'(DC_STEP_SHIFT) + SHIFT4_W'(report_halve);
-    end
-  end
-
   always_ff @(posedge clk) begin
     if (report_valid) begin
       term[0] <= product_t'(distance[0]) * product_t'(report_i);
@@ -197,8 +182,10 @@ module cpd_fe_dc
 
   always_ff @(posedge clk) begin
     if (report_wait) begin
-      change[0] <= change_t'((PRODUCT_W + 1)'(term[0]) - (PRODUCT_W + 1)'(term[1]) >>> step_shift);
-      change[1] <= change_t'((PRODUCT_W + 1)'(term[2]) + (PRODUCT_W + 1)'(term[3]) >>> step_shift);
+      change[0] <= change_t'((PRODUCT_W + 1)'(term[0]) - (PRODUCT_W + 1)'(term[1]) >>> DC_STEP_SHIFT) +
+                   change_t'(report_offset_i);
+      change[1] <= change_t'((PRODUCT_W + 1)'(term[2]) + (PRODUCT_W + 1)'(term[3]) >>> DC_STEP_SHIFT) +
+                   change_t'(report_offset_q);
     end
   end
 
@@ -230,9 +217,14 @@ module cpd_fe_dc
     end
   end
 
-  assign out_i    = result[0];
-  assign out_q    = result[1];
-  assign offset_i = offset[0];
-  assign offset_q = offset[1];
+  // The step is taken with the hold decision of its sample
+  assign step_taken      = hold_valid && hold && report_last && !override;
+  assign step_distance_i = distance[0];
+  assign step_distance_q = distance[1];
+
+  assign out_i           = result[0];
+  assign out_q           = result[1];
+  assign offset_i        = offset[0];
+  assign offset_q        = offset[1];
 
 endmodule
