@@ -368,8 +368,8 @@ pilot, R >= 10 for all five at each side).
 A pilot with j >= 10 that meets the first bound but not the second is not replaced and is
 marked as standing out. Such a pilot carries a disturbance too weak for the rule, for
 example an ingress tone 10 dB below a data cell on a scattered pilot, and the filter passes
-it to the cells around the pilot. The mark travels with the entry and is read only by the
-CP limit of section `Noise variance`_. With white noise on the entries the first bound holds
+it to the cells around the pilot. The mark travels with the entry, with the level of its
+E_j, and is read by the CP limit and the spread term of section `Noise variance`_. With white noise on the entries the first bound holds
 with a probability of about 0.05%.
 
 Row c of the coefficients is the complex least-squares predictor of exp(i·omega·0) from
@@ -533,6 +533,14 @@ Here >> on a signed difference rounds towards minus infinity. The global average
 residual to four times its value, so a single ingress tone moves it by about 0.75 dB a
 symbol while it lowers its own group fully.
 
+The global state does not start from a single residual, because the first residual after
+the datapath reset can come from a pilot with an ingress tone on it, and a state that high
+would fall by only a sixteenth per residual. When the global state is empty at the start of
+a data symbol, the symbol's first two residuals are held and leave it empty. The third sets
+it to the median of the three (the middle value), and the residuals after it update it by the
+table. A symbol with fewer than three residuals leaves it empty, and its held residuals are
+dropped. The group states and R still take their first residual as it is.
+
 A third state, the CP reference R, follows the CP residuals alone. Each CP residual e of a
 symbol with exponent E sets R to v + ((min(e, 2·v) - v) >> 2), or to e >> 4 when R is
 empty, with v the aligned old value, and stamps it with E. R is aligned by the rule above.
@@ -573,8 +581,9 @@ the measurement of the disturbance that the filter carries into the group's cell
 10 dB below a data cell on a scattered pilot of a clean signal gives a residual of about a
 fifth of the tone power in each symbol where the pilot is on the grid, and the group state
 falls by a quarter in each of the three symbols between. Only the group of the pilot
-is raised. The cells of the neighbouring group within one grid interval of the pilot also
-carry the tone through the filter but keep their own limited residuals. A pilot whose tone
+is raised. The cells of the neighbouring groups also carry the tone through the filter in
+those symbols but keep their own limited residuals, and they take it from the spread term
+below. A pilot whose tone
 lies less than about 20 dB above the prediction error of the pilots before it (for example
 the same tone at a signal-to-noise ratio of 35 dB) does not stand out and keeps the limit.
 
@@ -586,32 +595,69 @@ A cell of group g reads two values, both aligned to its symbol's exponent:
 
 A group state holds the level of earlier symbols, and when the error of a whole symbol
 falls, for example at the end of a channel change, it would hold the old level for several
-symbols. A is therefore scaled down by the fall of the global state within the symbol. Let
-G be the global state aligned at the symbol start, before any of the symbol's residuals, and
-n(x) the bit length of x, with n(0) = 0. When A, B and G are all not empty, the fall of
-group g is
+symbols. A is therefore scaled down by the fall of the global state within the symbol,
+which is measured in sixteenths of an octave. The level of a value x >= 1 is
 
-   f = max(0, n(G) - max(n(B), 1) - 1)
+   lg(x) = 16·(n(x) - 1) + m(x)
 
-and the group reads A >> f in place of A. When f > 0 the group state is also replaced by
-A >> f, stamped with E, before the group's own residuals are applied, whether or not the
-group has residuals in the symbol. A rise of the error gives f = 0 and is followed by B. The
-margin of one octave keeps the wander of the global state from scaling a group, and a group
-with a narrowband disturbance keeps its excess over the global state.
+where n(x) is the bit length of x and m(x) the four bits below its leading one, that is
+(x >> (n(x) - 5)) mod 16 for n(x) >= 5 and (x << (5 - n(x))) mod 16 otherwise, and
+lg(0) = 0. Let G be the global state aligned at the symbol start, before any of the
+symbol's residuals. When A, B and G are all not empty, the fall of group g is
+
+   F = max(0, lg(G) - lg(max(B, 1)) - 16)
+
+and the group reads A' = (A·T[F mod 16]) >> (15 + (F div 16)) in place of A, with the
+factors T[r] = round(2^15·2^(-r/16)) given in the following table.
+
+===== ======= ===== ======= ===== ======= ===== =======
+r     T[r]    r     T[r]    r     T[r]    r     T[r]
+===== ======= ===== ======= ===== ======= ===== =======
+0     32768   4     27554   8     23170   12    19484
+1     31379   5     26386   9     22188   13    18658
+2     30048   6     25268   10    21247   14    17867
+3     28774   7     24196   11    20347   15    17109
+===== ======= ===== ======= ===== ======= ===== =======
+
+When F > 0 the group state is also replaced by A', stamped with E, before the group's own
+residuals are applied, whether or not the group has residuals in the symbol. A rise of the
+error gives F = 0 and is followed by B. The margin of one octave keeps the wander of the
+global state from scaling a group, and a group with a narrowband disturbance keeps its
+excess over the global state. Because F follows the ratio G/B in sixteenths of an octave, a
+small move of the global state moves the scaled groups by about as much, and no power of two
+of G or B acts as a threshold.
 
 The cell's value is max(A, B), taking only the ones that are not empty, or 0 when both are
-empty. A measured value is raised to at least 1. It leaves as ``nvar`` = v >> e_v and
-``nvar_exp`` = e_v, where e_v = max(0, b - 15) and b is the bit position of the leading one.
-``nvar`` = 0 therefore means that no measurement exists, and the equalizer gives such a cell
-weight 0.
+empty. A measured value is raised to at least 1.
+
+A pilot that stands out (section `Pilot outliers`_) is not replaced, so in a symbol in
+which it lies on the grid the filter spreads its disturbance into the estimates of the
+cells around it, also in the neighbouring groups. Those cells carry a spread term. Every
+entry that stands out carries the level lambda = lg(E_j) of its prediction error energy.
+For a live cell off the grid (d != 0) of a data symbol, let a be the largest abs(h_t) and
+lambda the largest level over the taps t of its filter that hold such an entry, where h_t
+are the coefficients as applied (row f, or row 96 - f with the taps in reverse order). Its
+measured value v is then raised to min(2^32 - 1, v + X) with
+
+   X = (a^2·(16 + (lambda mod 16))·2^(lambda div 16)) >> 32
+
+A cell none of whose taps holds such an entry has X = 0, and a cell without a measurement
+stays at 0. The disturbance delta of a pilot that stands out is at least 18 dB above the
+prediction error of the entries before it, so E_j reads abs(delta)^2 and X the error
+abs(h_t·delta)^2 of the cell's estimate. The states do not take X, because the pilot lies
+off the grid in the other symbols of the frequency-only mode, where the same cells carry no
+spread error.
+
+The value leaves as ``nvar`` = v >> e_v and ``nvar_exp`` = e_v, where e_v = max(0, b - 15)
+and b is the bit position of the leading one. ``nvar`` = 0 therefore means that no
+measurement exists, and the equalizer gives such a cell weight 0.
 
 The first data symbol after the datapath reset reads only the global state, which is built
 from its own residuals as the symbol proceeds. Its cells carry measured weights from the
-group after the first group with a residual. Without signal in the left margin that first
-group is span group 2 or 3, so at most the cells up to span 191 carry ``nvar`` = 0. With
-signal in the left margin the grid residuals of the first symbol start at span 7·P, so the
-cells below it can carry ``nvar`` = 0 (the window cells up to span 335 at P = 48 in the
-top-level case below). A state
+group after the one that holds the symbol's third residual. Without signal in the left
+margin that group is span group 3 or 4. With signal in the left margin the grid residuals of
+the first symbol start at span 7·P, so the cells up to about that span can carry ``nvar`` =
+0. A state
 that has aged past an exponent step of more than 2 is treated the same way. Preamble symbols
 neither read nor change the states or R, and ``desc.flush`` has no effect on them.
 
