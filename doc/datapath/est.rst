@@ -538,8 +538,8 @@ the datapath reset can come from a pilot with an ingress tone on it, and a state
 would fall by only a sixteenth per residual. When the global state is empty at the start of
 a data symbol, the symbol's first two residuals are held and leave it empty. The third sets
 it to the median of the three (the middle value), and the residuals after it update it by the
-table. A symbol with fewer than three residuals leaves it empty, and its held residuals are
-dropped. The group states and R still take their first residual as it is.
+table. A symbol with fewer than three residuals does not change the global state, and its
+held residuals are dropped. The group states and R still take their first residual as it is.
 
 A third state, the CP reference R, follows the CP residuals alone. Each CP residual e of a
 symbol with exponent E sets R to v + ((min(e, 2·v) - v) >> 2), or to e >> 4 when R is

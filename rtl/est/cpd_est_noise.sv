@@ -32,8 +32,8 @@ module cpd_est_noise
   localparam int unsigned ENTRY_W = EXP_W + NOISE_W;
   localparam int unsigned WIDE_W = NOISE_W + 2 * NOISE_ALIGN_LIMIT;
   localparam int unsigned DIFFERENCE_W = WIDE_W + 1;
-  localparam int unsigned LENGTH_W = $clog2(NOISE_W + 1);
-  localparam int unsigned FALL_W = $clog2(NOISE_W);
+  localparam int unsigned PRODUCT_W = NOISE_W + FALL_FACTOR_W;
+  localparam int unsigned HELD_COUNT_W = $clog2(GLOBAL_HELD + 1);
 
   typedef logic signed [DELTA_W-1:0] delta_t;
   typedef logic signed [DIFFERENCE_W-1:0] difference_t;
@@ -65,14 +65,14 @@ module cpd_est_noise
     end
   endfunction
 
-  // Bit length, 0 for a zero value
-  function automatic logic [LENGTH_W-1:0] bit_length(input logic [NOISE_W-1:0] value);
-    bit_length = '0;
-    for (int b = 0; b < NOISE_W; b++) begin
-      if (value[b]) begin
-        bit_length = LENGTH_W'(b + 1);
-      end
-    end
+  function automatic logic [NOISE_W-1:0] median(input logic [NOISE_W-1:0] a,
+                                                 input logic [NOISE_W-1:0] b,
+                                                 input logic [NOISE_W-1:0] c);
+    logic [NOISE_W-1:0] low;
+    logic [NOISE_W-1:0] high;
+    low    = (a < b) ? a : b;
+    high   = (a < b) ? b : a;
+    median = (high < c) ? high : ((low > c) ? low : c);
   endfunction
 
   function automatic logic [NOISE_W-1:0] average(
@@ -158,21 +158,21 @@ module cpd_est_noise
   // Global average at the symbol start, for the fall of the group states
   // ---------------------------------------------------------------------------
   // The first residual of a symbol comes long after the alignment, so the
-  // length is taken one clock later from the aligned register.
-  logic                measure;
-  logic                start_valid;
-  logic [LENGTH_W-1:0] start_length;
+  // level is taken one clock later from the aligned register.
+  logic   measure;
+  logic   start_valid;
+  level_t start_level;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      measure      <= 1'b0;
-      start_valid  <= 1'b0;
-      start_length <= '0;
+      measure     <= 1'b0;
+      start_valid <= 1'b0;
+      start_level <= '0;
     end else begin
       measure <= setup && !preamble;
       if (measure) begin
-        start_valid  <= global_current.valid;
-        start_length <= bit_length(global_current.value);
+        start_valid <= global_current.valid;
+        start_level <= level_of(LEVEL_IN_W'(global_current.value));
       end
     end
   end
@@ -215,6 +215,31 @@ module cpd_est_noise
     end
   end
 
+  // An empty global state holds the symbol's first two residuals and starts
+  // from the median of three, so a tone on the first pilot after reset does not
+  // become the level that every cell reads.
+  logic [HELD_COUNT_W-1:0] held_count;
+  logic [     NOISE_W-1:0] held         [GLOBAL_HELD];
+  logic                    global_start;
+
+  assign global_start = global_fresh && held_count == HELD_COUNT_W'(GLOBAL_HELD);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      held_count <= '0;
+    end else if (setup && !preamble) begin
+      held_count <= '0;
+    end else if (step && global_fresh && held_count != HELD_COUNT_W'(GLOBAL_HELD)) begin
+      held_count <= held_count + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (step && global_fresh && held_count != HELD_COUNT_W'(GLOBAL_HELD)) begin
+      held[held_count[0]] <= step_residual;
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       global_valid    <= 1'b0;
@@ -223,13 +248,13 @@ module cpd_est_noise
       global_current  <= '0;
     end else if (setup && !preamble) begin
       global_current <= align(global_valid, global_exponent, global_value, exponent);
-    end else if (step) begin
+    end else if (step && (!global_fresh || global_start)) begin
       global_valid         <= 1'b1;
       global_exponent      <= exponent;
       global_current.valid <= 1'b1;
       if (global_fresh) begin
-        global_value         <= step_residual;
-        global_current.value <= step_residual;
+        global_value         <= median(held[0], held[1], step_residual);
+        global_current.value <= median(held[0], held[1], step_residual);
       end else begin
         global_value         <= average(global_current.value, global_delta, GLOBAL_SHIFT);
         global_current.value <= average(global_current.value, global_delta, GLOBAL_SHIFT);
@@ -271,17 +296,18 @@ module cpd_est_noise
   // ---------------------------------------------------------------------------
   // Read pipeline
   // ---------------------------------------------------------------------------
-  logic                    read_stage2;
-  logic                    read_stage3;
-  logic                    read_written;
-  aligned_t                global_read;
-  aligned_t                group_read;
-  aligned_t                group_aligned;
-  logic     [LENGTH_W-1:0] read_length;
-  logic     [LENGTH_W-1:0] fall_margin;
-  logic     [  FALL_W-1:0] fall;
-  logic     [ NOISE_W-1:0] group_scaled;
-  logic                    group_lowered;
+  logic                     read_stage2;
+  logic                     read_stage3;
+  logic                     read_written;
+  aligned_t                 global_read;
+  logic                     group_read_valid;
+  aligned_t                 group_aligned;
+  level_t                   read_level;
+  level_t                   fall_margin;
+  level_t                   fall;
+  logic     [PRODUCT_W-1:0] group_product;
+  logic     [  NOISE_W-1:0] group_scaled;
+  logic                     group_lowered;
 
   assign group_aligned = align(
       read_written, ram_read_data[ENTRY_W-1-:EXP_W], ram_read_data[NOISE_W-1:0], exponent
@@ -309,32 +335,37 @@ module cpd_est_noise
     end
   end
 
+  // The fall factor is applied here, from the aligned table entry, so the
+  // last read stage holds only the shift and the compare with the global value.
   always_ff @(posedge clk) begin
     if (read_stage2) begin
-      group_read <= group_aligned;
+      group_read_valid <= group_aligned.valid;
+      group_product    <= PRODUCT_W'(group_aligned.value) *
+                          PRODUCT_W'(FALL_FACTOR[fall[LEVEL_FRAC-1:0]]);
     end
   end
 
   // ---------------------------------------------------------------------------
-  // Fall of the global average since the symbol start
+  // Fall of the global average since the symbol start, sixteenths of an octave
   // ---------------------------------------------------------------------------
-  assign read_length = (global_read.value == '0) ? LENGTH_W'(1) : bit_length(global_read.value);
-  assign fall_margin = read_length + LENGTH_W'(1);
+  assign read_level  = level_of(LEVEL_IN_W'(global_read.value));
+  assign fall_margin = read_level + level_t'(1 << LEVEL_FRAC);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       fall <= '0;
     end else if (read_request) begin
-      if (start_valid && global_read.valid && start_length > fall_margin) begin
-        fall <= FALL_W'(start_length - fall_margin);
+      if (start_valid && global_read.valid && start_level > fall_margin) begin
+        fall <= start_level - fall_margin;
       end else begin
         fall <= '0;
       end
     end
   end
 
-  assign group_scaled  = group_read.value >> fall;
-  assign group_lowered = group_read.valid && fall != '0;
+  assign group_scaled = NOISE_W'(group_product >>
+                                 (FALL_FACTOR_FRAC + int'(fall[LEVEL_W-1:LEVEL_FRAC])));
+  assign group_lowered = group_read_valid && fall != '0;
 
   // The first read of a group also opens its running update, so each group
   // costs one read and one write per symbol.
@@ -377,7 +408,7 @@ module cpd_est_noise
     if (!rst_n) begin
       read_value <= '0;
     end else if (read_stage3) begin
-      if (group_read.valid && (!global_read.valid || group_scaled >= global_read.value)) begin
+      if (group_read_valid && (!global_read.valid || group_scaled >= global_read.value)) begin
         read_value <= (group_scaled == '0) ? NOISE_W'(1) : group_scaled;
       end else if (global_read.valid) begin
         read_value <= (global_read.value == '0) ? NOISE_W'(1) : global_read.value;

@@ -61,6 +61,13 @@ package cpd_est_pkg;
   localparam int unsigned REFERENCE_SHIFT = 2;
   localparam int unsigned REFERENCE_CLIP = 1;  // CP residuals above 2x the reference are clipped
   localparam int unsigned REFERENCE_SEED = 4;  // the first CP residual counts a sixteenth
+  localparam int unsigned GLOBAL_HELD = 2;  // residuals held before the global state starts
+  localparam int unsigned LEVEL_FRAC = 4;  // level fraction bits, sixteenths of an octave
+  localparam int unsigned LEVEL_IN_W = 40;
+  localparam int unsigned LEVEL_MSB_W = 6;
+  localparam int unsigned LEVEL_W = LEVEL_MSB_W + LEVEL_FRAC;
+  localparam int unsigned FALL_FACTOR_W = 16;
+  localparam int unsigned FALL_FACTOR_FRAC = 15;
   localparam int unsigned EXPORT_VALUES = 1024;
   localparam int unsigned EXPORT_INDEX_W = 10;
   localparam int unsigned EXPORT_DEPTH = 76;  // grid indices 0 to 75 at P = 48
@@ -116,6 +123,14 @@ package cpd_est_pkg;
       '{12'd16, 12'd8, 12'd0}
   };
 
+  // Fall factors 2^15 * 2^(-r/16)
+  localparam logic [FALL_FACTOR_W-1:0] FALL_FACTOR[16] = '{
+      16'd32768, 16'd31379, 16'd30048, 16'd28774, 16'd27554, 16'd26386, 16'd25268, 16'd24196,
+      16'd23170, 16'd22188, 16'd21247, 16'd20347, 16'd19484, 16'd18658, 16'd17867, 16'd17109
+  };
+
+  typedef logic [LEVEL_W-1:0] level_t;
+
   typedef logic signed [SCREEN_COEF_W-1:0] screen_coef_t;
   typedef logic signed [GRID_W-1:0] grid_t;
   typedef logic signed [DIFF_W-1:0] diff_t;
@@ -161,6 +176,24 @@ package cpd_est_pkg;
       return woff;
     end
     return woff + (gi128 ? woff_t'(NG_1_128 / 16) : woff_t'(NG_1_64 / 16));
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Level of a positive value
+  // ---------------------------------------------------------------------------
+  // The leading one's position with the four bits below it as a linear
+  // fraction, so 16 * (n - 1) + m. Zero and one both have level 0.
+  function automatic level_t level_of(input logic [LEVEL_IN_W-1:0] value);
+    logic [LEVEL_MSB_W-1:0] msb;
+    logic [ LEVEL_FRAC-1:0] fraction;
+    msb = '0;
+    for (int b = 0; b < LEVEL_IN_W; b++) begin
+      if (value[b]) begin
+        msb = LEVEL_MSB_W'(b);
+      end
+    end
+    fraction = LEVEL_FRAC'({value, LEVEL_FRAC'(0)} >> msb);
+    level_of = {msb, fraction};
   endfunction
 
 endpackage
