@@ -28,6 +28,7 @@ module cpd_est_back
     output logic          [   BANK_PTR_W-1:0] read_ptr,
     input  complex_t                          read_data,
     input  logic                              read_standout,
+    input  level_t                            read_level,
     input  logic          [ BANK_COUNT_W-1:0] written,
     output logic          [ BANK_COUNT_W-1:0] released,
     input  logic                              segment_valid,
@@ -73,6 +74,12 @@ module cpd_est_back
   localparam int unsigned HALF_PHASES = FILTER_PHASES / 2;
   localparam int unsigned LS_PRODUCT_W = FFT_W + 17;
   localparam int unsigned PENDING_W = 3;
+  localparam int unsigned MAGNITUDE_W = COEF_W;
+  localparam int unsigned SQUARE_W = 2 * MAGNITUDE_W;
+  localparam int unsigned SPREAD_PRODUCT_W = SQUARE_W + LEVEL_FRAC + 1;
+  localparam int unsigned SPREAD_WIDE_W = SPREAD_PRODUCT_W + (1 << LEVEL_MSB_W);
+  localparam int unsigned SPREAD_SHIFT = 32;
+  localparam int unsigned SPREAD_HIGH_W = SPREAD_WIDE_W - SPREAD_SHIFT;
 
   typedef logic signed [PRODUCT_W-1:0] product_t;
   typedef logic signed [QUAD_W-1:0] quad_t;
@@ -129,6 +136,15 @@ module cpd_est_back
         leading_one = NVAR_MSB_W'(b);
       end
     end
+  endfunction
+
+  function automatic logic [MAGNITUDE_W-1:0] larger_magnitude(input logic [MAGNITUDE_W-1:0] a,
+                                                              input logic [MAGNITUDE_W-1:0] b);
+    larger_magnitude = (a > b) ? a : b;
+  endfunction
+
+  function automatic level_t larger_level(input level_t a, input level_t b);
+    larger_level = (a > b) ? a : b;
   endfunction
 
   // Pilot least-squares value sgn * rnd_17(56174 * y), rounded half away from zero
@@ -351,14 +367,18 @@ module cpd_est_back
     window_tail <= read_data;
   end
 
-  // Outlier marks of the window entries, moved with the taps
-  logic standout_window [FILTER_TAPS];
-  logic standout_stored [FILTER_TAPS];
-  logic standout_tail;
-  logic centre_standout;
+  // Outlier marks of the window entries and their levels, moved with the taps
+  logic   standout_window [FILTER_TAPS];
+  logic   standout_stored [FILTER_TAPS];
+  logic   standout_tail;
+  logic   centre_standout;
+  level_t level_window    [FILTER_TAPS];
+  level_t level_stored    [FILTER_TAPS];
+  level_t level_tail;
 
   always_ff @(posedge clk) begin
     standout_tail <= read_standout;
+    level_tail    <= read_level;
   end
 
   assign centre_standout = shift ? standout_window[8] : standout_window[7];
@@ -380,18 +400,22 @@ module cpd_est_back
     if (t == FILTER_TAPS - 1) begin : g_last
       assign window[t] = window_behind[t] ? window_tail : window_stored[t];
       assign standout_window[t] = window_behind[t] ? standout_tail : standout_stored[t];
+      assign level_window[t] = window_behind[t] ? level_tail : level_stored[t];
     end else begin : g_inner
       assign window[t] = window_behind[t] ? window_stored[t+1] : window_stored[t];
       assign standout_window[t] = window_behind[t] ? standout_stored[t+1] : standout_stored[t];
+      assign level_window[t] = window_behind[t] ? level_stored[t+1] : level_stored[t];
     end
 
     always_ff @(posedge clk) begin
       if (load && fill[TAP_INDEX_W-1:0] == TAP_INDEX_W'(t)) begin
         window_stored[t]   <= read_data;
         standout_stored[t] <= read_standout;
+        level_stored[t]    <= read_level;
       end else begin
         window_stored[t]   <= window[t];
         standout_stored[t] <= standout_window[t];
+        level_stored[t]    <= level_window[t];
       end
     end
   end
@@ -477,14 +501,18 @@ module cpd_est_back
   // shift, bypass and mirror selects are registered here, one copy per tap,
   // and applied in stage 2.
   logic     [PIPE_STAGES-1:0] stage_valid;
-  complex_t                   s1_window   [FILTER_TAPS];
+  complex_t                   s1_window     [FILTER_TAPS];
   complex_t                   s1_tail;
-  coef_t                      s1_coef     [FILTER_TAPS];
-  logic                       s1_shift    [FILTER_TAPS];
-  logic                       s1_zero     [FILTER_TAPS];
-  logic                       s1_mirror   [FILTER_TAPS];
+  coef_t                      s1_coef       [FILTER_TAPS];
+  logic                       s1_shift      [FILTER_TAPS];
+  logic                       s1_zero       [FILTER_TAPS];
+  logic                       s1_mirror     [FILTER_TAPS];
   side_t                      s1_side;
   logic                       s1_sign;
+  logic                       s1_mark       [FILTER_TAPS];
+  level_t                     s1_level      [FILTER_TAPS];
+  logic                       s1_mark_tail;
+  level_t                     s1_level_tail;
 
   for (genvar t = 0; t < FILTER_TAPS; t++) begin : g_select
     logic shift_copy;
@@ -504,10 +532,14 @@ module cpd_est_back
   end
 
   always_ff @(posedge clk) begin
-    s1_tail <= read_data;
+    s1_tail       <= read_data;
+    s1_mark_tail  <= read_standout;
+    s1_level_tail <= read_level;
     for (int t = 0; t < FILTER_TAPS; t++) begin
       s1_window[t] <= window[t];
       s1_coef[t]   <= row_coef[t];
+      s1_mark[t]   <= standout_window[t];
+      s1_level[t]  <= level_window[t];
     end
   end
 
@@ -557,6 +589,60 @@ module cpd_est_back
     end
   end
 
+  // ---------------------------------------------------------------------------
+  // Spread term: largest coefficient and level over the marked taps
+  // ---------------------------------------------------------------------------
+  // Only a cell off the grid takes the term. Each quarter of the window is
+  // reduced here and the quarters in stage 3.
+  logic                     spread_cell;
+  logic                     tap_mark     [FILTER_TAPS];
+  level_t                   tap_level    [FILTER_TAPS];
+  logic   [MAGNITUDE_W-1:0] tap_magnitude[FILTER_TAPS];
+  logic   [MAGNITUDE_W-1:0] s2_magnitude [          4];
+  level_t                   s2_level     [          4];
+
+  assign spread_cell = s1_side.kind != RES_NEAR && s1_side.kind != RES_FULL;
+
+  always_comb begin
+    for (int t = 0; t < FILTER_TAPS; t++) begin
+      if (s1_shift[t]) begin
+        tap_mark[t]  = (t == FILTER_TAPS - 1) ? s1_mark_tail : s1_mark[t+1];
+        tap_level[t] = (t == FILTER_TAPS - 1) ? s1_level_tail : s1_level[t+1];
+      end else begin
+        tap_mark[t]  = s1_mark[t];
+        tap_level[t] = s1_level[t];
+      end
+      tap_mark[t] = tap_mark[t] && spread_cell && !s1_zero[t];
+      if (!tap_mark[t]) begin
+        tap_magnitude[t] = '0;
+        tap_level[t]     = '0;
+      end else if (s1_row[t] < 0) begin
+        tap_magnitude[t] = MAGNITUDE_W'(-s1_row[t]);
+      end else begin
+        tap_magnitude[t] = MAGNITUDE_W'(s1_row[t]);
+      end
+    end
+  end
+
+  logic   [MAGNITUDE_W-1:0] pair_magnitude[FILTER_TAPS/2];
+  level_t                   pair_level    [FILTER_TAPS/2];
+
+  always_comb begin
+    for (int p = 0; p < FILTER_TAPS / 2; p++) begin
+      pair_magnitude[p] = larger_magnitude(tap_magnitude[2*p], tap_magnitude[2*p+1]);
+      pair_level[p]     = larger_level(tap_level[2*p], tap_level[2*p+1]);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (stage_valid[0]) begin
+      for (int g = 0; g < 4; g++) begin
+        s2_magnitude[g] <= larger_magnitude(pair_magnitude[2*g], pair_magnitude[2*g+1]);
+        s2_level[g]     <= larger_level(pair_level[2*g], pair_level[2*g+1]);
+      end
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (stage_valid[0]) begin
       for (int t = 0; t < FILTER_TAPS; t++) begin
@@ -577,19 +663,26 @@ module cpd_est_back
   // ---------------------------------------------------------------------------
   // Stage 3: partial sums of four taps
   // ---------------------------------------------------------------------------
-  quad_t s3_quad_i[4];
-  quad_t s3_quad_q[4];
-  side_t s3_side;
+  quad_t                    s3_quad_i     [4];
+  quad_t                    s3_quad_q     [4];
+  side_t                    s3_side;
+  logic   [MAGNITUDE_W-1:0] s3_magnitude;
+  level_t                   s3_level;
 
-  logic [NVAR_MSB_W-1:0] noise_msb;
-  logic [NVAR_MSB_W-1:0] noise_shift;
+  logic   [MAGNITUDE_W-1:0] half_magnitude[2];
+  level_t                   half_level    [2];
 
-  assign noise_msb = leading_one(noise_value);
-  assign noise_shift = (noise_msb > NVAR_MSB_W'(NVAR_W - 1)) ? noise_msb - NVAR_MSB_W'(NVAR_W - 1) :
-                       '0;
+  always_comb begin
+    for (int h = 0; h < 2; h++) begin
+      half_magnitude[h] = larger_magnitude(s2_magnitude[2*h], s2_magnitude[2*h+1]);
+      half_level[h]     = larger_level(s2_level[2*h], s2_level[2*h+1]);
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (stage_valid[1]) begin
+      s3_magnitude <= larger_magnitude(half_magnitude[0], half_magnitude[1]);
+      s3_level     <= larger_level(half_level[0], half_level[1]);
       for (int g = 0; g < 4; g++) begin
         s3_quad_i[g] <= quad_t'(s2_product_i[4*g]) + quad_t'(s2_product_i[4*g+1]) +
                         quad_t'(s2_product_i[4*g+2]) + quad_t'(s2_product_i[4*g+3]);
@@ -603,13 +696,17 @@ module cpd_est_back
   // ---------------------------------------------------------------------------
   // Stage 4: filter total and rotate-back turn
   // ---------------------------------------------------------------------------
-  sum_t              s4_total_i;
-  sum_t              s4_total_q;
-  logic  [BIN_W-1:0] s4_turn;
-  side_t             s4_side;
+  sum_t                  s4_total_i;
+  sum_t                  s4_total_q;
+  logic   [   BIN_W-1:0] s4_turn;
+  side_t                 s4_side;
+  logic   [SQUARE_W-1:0] s4_square;
+  level_t                s4_level;
 
   always_ff @(posedge clk) begin
     if (stage_valid[2]) begin
+      s4_square <= SQUARE_W'(s3_magnitude) * SQUARE_W'(s3_magnitude);
+      s4_level <= s3_level;
       s4_total_i <= sum_t'(s3_quad_i[0]) + sum_t'(s3_quad_i[1]) + sum_t'(s3_quad_i[2]) +
                     sum_t'(s3_quad_i[3]);
       s4_total_q <= sum_t'(s3_quad_q[0]) + sum_t'(s3_quad_q[1]) + sum_t'(s3_quad_q[2]) +
@@ -618,6 +715,20 @@ module cpd_est_back
       s4_side <= s3_side;
     end
   end
+
+  // X = (a^2 (16 + m) 2^b) >> 32 for the level 16 b + m, saturated
+  logic [SPREAD_PRODUCT_W-1:0] spread_product;
+  logic [   SPREAD_WIDE_W-1:0] spread_wide;
+  logic [   SPREAD_HIGH_W-1:0] spread_high;
+  logic [         NOISE_W-1:0] spread;
+  logic [         NOISE_W-1:0] s5_noise;
+  logic [         NOISE_W-1:0] s5_spread;
+
+  assign spread_product = SPREAD_PRODUCT_W'(s4_square) *
+                          SPREAD_PRODUCT_W'({1'b1, s4_level[LEVEL_FRAC-1:0]});
+  assign spread_wide = SPREAD_WIDE_W'(spread_product) << s4_level[LEVEL_W-1:LEVEL_FRAC];
+  assign spread_high = SPREAD_HIGH_W'(spread_wide >> SPREAD_SHIFT);
+  assign spread = (spread_high[SPREAD_HIGH_W-1:NOISE_W] != '0) ? '1 : spread_high[NOISE_W-1:0];
 
   // ---------------------------------------------------------------------------
   // Stage 5: centred estimate and rotate-back phase
@@ -637,14 +748,12 @@ module cpd_est_back
   // here.
   always_ff @(posedge clk) begin
     if (stage_valid[3]) begin
-      s5_u_i   <= round_filter(s4_total_i);
-      s5_u_q   <= round_filter(s4_total_q);
-      s5_phase <= phase_t'(-{s4_turn, 4'd0});
-      s5_side  <= s4_side;
-      if (!preamble) begin
-        s5_side.nvar     <= NVAR_W'(noise_value >> noise_shift);
-        s5_side.nvar_exp <= NVAR_EXP_W'(noise_shift);
-      end
+      s5_u_i    <= round_filter(s4_total_i);
+      s5_u_q    <= round_filter(s4_total_q);
+      s5_phase  <= phase_t'(-{s4_turn, 4'd0});
+      s5_side   <= s4_side;
+      s5_noise  <= preamble ? '0 : noise_value;
+      s5_spread <= spread;
     end
   end
 
@@ -669,8 +778,24 @@ module cpd_est_back
       .out_q(back_q)
   );
 
+  // ---------------------------------------------------------------------------
+  // Cell noise value with its spread term, as mantissa and exponent
+  // ---------------------------------------------------------------------------
+  logic [     NOISE_W:0] noise_sum;
+  logic [   NOISE_W-1:0] cell_noise;
+  logic [NVAR_MSB_W-1:0] noise_msb;
+  logic [NVAR_MSB_W-1:0] noise_shift;
+
+  assign noise_sum = {1'b0, s5_noise} + {1'b0, s5_spread};
+  assign cell_noise = (s5_noise == '0) ? '0 : (noise_sum[NOISE_W] ? '1 : noise_sum[NOISE_W-1:0]);
+  assign noise_msb = leading_one(cell_noise);
+  assign noise_shift = (noise_msb > NVAR_MSB_W'(NVAR_W - 1)) ? noise_msb - NVAR_MSB_W'(NVAR_W - 1) :
+                       '0;
+
   always_ff @(posedge clk) begin
-    rot_side[0] <= s5_side;
+    rot_side[0]          <= s5_side;
+    rot_side[0].nvar     <= NVAR_W'(cell_noise >> noise_shift);
+    rot_side[0].nvar_exp <= NVAR_EXP_W'(noise_shift);
     if (s5_grid) begin
       rot_side[0].ref_i <= s5_side.ref_i - diff_t'(s5_u_i);
       rot_side[0].ref_q <= s5_side.ref_q - diff_t'(s5_u_q);

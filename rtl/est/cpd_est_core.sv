@@ -399,6 +399,7 @@ module cpd_est_core
   logic     [  BANK_PTR_W-1:0] bank_ptr;
   complex_t                    bank_data;
   logic                        bank_standout;
+  level_t                      bank_level;
   logic     [BANK_COUNT_W-1:0] written;
   logic     [BANK_COUNT_W-1:0] released;
   logic                        segment_valid;
@@ -439,6 +440,7 @@ module cpd_est_core
       .read_ptr     (bank_ptr),
       .read_data    (bank_data),
       .read_standout(bank_standout),
+      .read_level   (bank_level),
       .written      (written),
       .released     (released),
       .segment_valid(segment_valid),
@@ -567,6 +569,7 @@ module cpd_est_core
       .read_ptr         (bank_ptr),
       .read_data        (bank_data),
       .read_standout    (bank_standout),
+      .read_level       (bank_level),
       .written          (written),
       .released         (released),
       .segment_valid    (segment_valid),

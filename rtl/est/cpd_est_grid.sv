@@ -34,6 +34,7 @@ module cpd_est_grid
     input  logic     [  BANK_PTR_W-1:0] read_ptr,
     output complex_t                    read_data,
     output logic                        read_standout,
+    output level_t                      read_level,
     output logic     [BANK_COUNT_W-1:0] written,
     input  logic     [BANK_COUNT_W-1:0] released,
     output logic                        segment_valid,
@@ -680,6 +681,7 @@ module cpd_est_grid
   logic                          entry_valid;
   complex_t                      entry_value;
   logic                          entry_standout;
+  level_t                        entry_level;
   entry_tag_t                    entry_tag;
   complex_t                      centred;
   logic       [BANK_COUNT_W-1:0] stored;
@@ -769,6 +771,7 @@ module cpd_est_grid
       .out_valid       (entry_valid),
       .out_value       (entry_value),
       .out_standout    (entry_standout),
+      .out_level       (entry_level),
       .out_tag         (entry_tag),
       .forced_valid    (held_replaced),
       .forced_raw      (held_raw),
@@ -870,11 +873,13 @@ module cpd_est_grid
   // ---------------------------------------------------------------------------
   complex_t bank         [BANK_DEPTH];
   logic     bank_standout[BANK_DEPTH];
+  level_t   bank_level   [BANK_DEPTH];
 
   always_ff @(posedge clk) begin
     if (entry_valid) begin
       bank[stored[BANK_PTR_W-1:0]]          <= entry_value;
       bank_standout[stored[BANK_PTR_W-1:0]] <= entry_standout;
+      bank_level[stored[BANK_PTR_W-1:0]]    <= entry_level;
     end
     if (point_valid) begin
       bank[point_slot] <= point_value;
@@ -883,5 +888,6 @@ module cpd_est_grid
 
   assign read_data     = bank[read_ptr];
   assign read_standout = bank_standout[read_ptr];
+  assign read_level    = bank_level[read_ptr];
 
 endmodule

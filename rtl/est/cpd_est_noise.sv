@@ -65,9 +65,8 @@ module cpd_est_noise
     end
   endfunction
 
-  function automatic logic [NOISE_W-1:0] median(input logic [NOISE_W-1:0] a,
-                                                 input logic [NOISE_W-1:0] b,
-                                                 input logic [NOISE_W-1:0] c);
+  function automatic logic [NOISE_W-1:0] median(
+      input logic [NOISE_W-1:0] a, input logic [NOISE_W-1:0] b, input logic [NOISE_W-1:0] c);
     logic [NOISE_W-1:0] low;
     logic [NOISE_W-1:0] high;
     low    = (a < b) ? a : b;

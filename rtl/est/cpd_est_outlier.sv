@@ -24,6 +24,7 @@ module cpd_est_outlier
     output logic                        out_valid,
     output complex_t                    out_value,
     output logic                        out_standout,
+    output level_t                      out_level,
     output logic     [       TAG_W-1:0] out_tag,
     // replaced forced entry, as formed and as filled
     output logic                        forced_valid,
@@ -311,6 +312,7 @@ module cpd_est_outlier
   // behind it and drain in the writer's gaps, so at most three slots are used.
   complex_t                   queue_value   [QUEUE_DEPTH];
   logic                       queue_standout[QUEUE_DEPTH];
+  level_t                     queue_level   [QUEUE_DEPTH];
   logic                       queue_forced  [QUEUE_DEPTH];
   logic     [      TAG_W-1:0] queue_tag     [QUEUE_DEPTH];
   logic     [QUEUE_DEPTH-1:0] queue_pending;
@@ -326,6 +328,7 @@ module cpd_est_outlier
   assign out_valid = (queue_wr != queue_rd) && !queue_pending[read_slot];
   assign out_value = queue_value[read_slot];
   assign out_standout = queue_standout[read_slot];
+  assign out_level = queue_level[read_slot];
   assign out_tag = queue_tag[read_slot];
 
   always_ff @(posedge clk) begin
@@ -351,6 +354,7 @@ module cpd_est_outlier
     if (s4_valid) begin
       queue_value[write_slot]    <= s4_entry.value;
       queue_standout[write_slot] <= stands_out && !outlier;
+      queue_level[write_slot]    <= level_of(LEVEL_IN_W'(error));
       queue_forced[write_slot]   <= forced;
       queue_tag[write_slot]      <= s4_entry.tag;
       if (queue_pending[fill_slot]) begin
