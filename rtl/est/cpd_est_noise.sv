@@ -304,6 +304,8 @@ module cpd_est_noise
   level_t                   read_level;
   level_t                   fall_margin;
   level_t                   fall;
+  logic     [PRODUCT_W-1:0] product_high;
+  logic     [PRODUCT_W-1:0] product_low;
   logic     [PRODUCT_W-1:0] group_product;
   logic     [  NOISE_W-1:0] group_scaled;
   logic                     group_lowered;
@@ -334,20 +336,26 @@ module cpd_est_noise
     end
   end
 
-  // The fall factor is applied here, from the aligned table entry, so the
-  // last read stage holds only the shift and the compare with the global value.
+  // The fall factor is applied in two byte halves here, behind the table read
+  // and the alignment, and the halves are added in the last read stage.
+  logic [FALL_FACTOR_W-1:0] factor;
+
+  assign factor = FALL_FACTOR[fall[LEVEL_FRAC-1:0]];
+
   always_ff @(posedge clk) begin
     if (read_stage2) begin
       group_read_valid <= group_aligned.valid;
-      group_product    <= PRODUCT_W'(group_aligned.value) *
-                          PRODUCT_W'(FALL_FACTOR[fall[LEVEL_FRAC-1:0]]);
+      product_high     <= PRODUCT_W'(group_aligned.value) * PRODUCT_W'(factor[15:8]);
+      product_low      <= PRODUCT_W'(group_aligned.value) * PRODUCT_W'(factor[7:0]);
     end
   end
+
+  assign group_product = (product_high << 8) + product_low;
 
   // ---------------------------------------------------------------------------
   // Fall of the global average since the symbol start, sixteenths of an octave
   // ---------------------------------------------------------------------------
-  assign read_level  = level_of(LEVEL_IN_W'(global_read.value));
+  assign read_level = level_of(LEVEL_IN_W'(global_read.value));
   assign fall_margin = read_level + level_t'(1 << LEVEL_FRAC);
 
   always_ff @(posedge clk) begin
