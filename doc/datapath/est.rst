@@ -539,11 +539,14 @@ would fall by only a sixteenth per residual. When the global state is empty at t
 a data symbol, the symbol's first two residuals are held and leave it empty. The third sets
 it to the median of the three (the middle value), and the residuals after it update it by the
 table. A symbol with fewer than three residuals does not change the global state, and its
-held residuals are dropped. The group states and R still take their first residual as it is.
+held residuals are dropped. A group state still takes its first residual as it is.
 
 A third state, the CP reference R, follows the CP residuals alone. Each CP residual e of a
-symbol with exponent E sets R to v + ((min(e, 2·v) - v) >> 2), or to e >> 4 when R is
-empty, with v the aligned old value, and stamps it with E. R is aligned by the rule above.
+symbol with exponent E sets R to v + ((min(e, 2·v) - v) >> 2), with v the aligned old value,
+and stamps it with E. R is aligned by the rule above. When R is empty at the start of a data
+symbol, the symbol's first two CP residuals are held and leave it empty, and the third sets
+it to m >> 4, where m is the median of the three. As for the global state, a symbol with
+fewer than three CP residuals does not change R.
 
 In a symbol estimated with P = Dx·Dy, a grid residual e at span s that exceeds 4·R_s is
 replaced by R_s before it updates the group and global states, where R_s is R aligned to the
@@ -567,8 +570,9 @@ before.
 
 R averages over about four CP residuals and limits each to twice its value, so the few CPs
 next to a border with a strong echo lift it by at most a quarter each, and it falls back
-within a few CPs. It starts from a sixteenth of its first CP residual, because that CP can
-lie next to such a border, and it rises to the level of the others within about 12 CPs. The
+within a few CPs. It starts from a sixteenth of the median of its first three CP residuals,
+because those CPs can lie next to such a border and one of them can carry an ingress tone,
+and it rises to the level of the others within about 12 CPs. The
 value within the symbol is used, and a replaced residual limits its group state, so that
 the limit holds from the first data symbol after the datapath reset on. A group state built
 from unlimited residuals would otherwise fall by only a quarter, about 1.25 dB, a symbol.

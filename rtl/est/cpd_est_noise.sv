@@ -264,6 +264,33 @@ module cpd_est_noise
   // ---------------------------------------------------------------------------
   // CP reference, a fast average of the CP residuals alone
   // ---------------------------------------------------------------------------
+  // An empty reference starts from the median of three CP residuals as well
+  logic [HELD_COUNT_W-1:0] cp_held_count;
+  logic [     NOISE_W-1:0] cp_held       [GLOBAL_HELD];
+  logic [     NOISE_W-1:0] cp_seed;
+  logic                    cp_step;
+  logic                    cp_start;
+
+  assign cp_step  = step && step_cp;
+  assign cp_start = cp_fresh && cp_held_count == HELD_COUNT_W'(GLOBAL_HELD);
+  assign cp_seed  = median(cp_held[0], cp_held[1], step_residual) >> REFERENCE_SEED;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      cp_held_count <= '0;
+    end else if (setup && !preamble) begin
+      cp_held_count <= '0;
+    end else if (cp_step && cp_fresh && cp_held_count != HELD_COUNT_W'(GLOBAL_HELD)) begin
+      cp_held_count <= cp_held_count + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (cp_step && cp_fresh && cp_held_count != HELD_COUNT_W'(GLOBAL_HELD)) begin
+      cp_held[cp_held_count[0]] <= step_residual;
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       cp_valid    <= 1'b0;
@@ -272,13 +299,13 @@ module cpd_est_noise
       cp_current  <= '0;
     end else if (setup && !preamble) begin
       cp_current <= align(cp_valid, cp_exponent, cp_value, exponent);
-    end else if (step && step_cp) begin
+    end else if (cp_step && (!cp_fresh || cp_start)) begin
       cp_valid         <= 1'b1;
       cp_exponent      <= exponent;
       cp_current.valid <= 1'b1;
       if (cp_fresh) begin
-        cp_value         <= step_residual >> REFERENCE_SEED;
-        cp_current.value <= step_residual >> REFERENCE_SEED;
+        cp_value         <= cp_seed;
+        cp_current.value <= cp_seed;
       end else begin
         cp_value         <= average(cp_current.value, cp_delta, REFERENCE_SHIFT);
         cp_current.value <= average(cp_current.value, cp_delta, REFERENCE_SHIFT);
