@@ -80,9 +80,9 @@ def main():
     replaced = []
     replace = bt_est.replace_outliers
 
-    def counted(seq_i, seq_q, pilots, fclass, forced=()):
+    def counted(seq_i, seq_q, pilots, fclass, forced=(), levels=None):
         before = (list(seq_i), list(seq_q))
-        result = replace(seq_i, seq_q, pilots, fclass, forced)
+        result = replace(seq_i, seq_q, pilots, fclass, forced, levels)
         replaced.extend(j for j in range(len(seq_i))
                         if (seq_i[j], seq_q[j]) != (before[0][j], before[1][j]))
         return result

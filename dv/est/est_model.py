@@ -106,6 +106,8 @@ def extend_phase(angle, distance, step):
 
 NOISE_ALIGN_LIMIT = 2
 NOISE_MAX = (1 << 32) - 1
+# factors 2^(-r/16) of the fall rule at 2^15
+FALL_TABLE = [int(math.floor(32768 * 2.0 ** (-r / 16.0) + 0.5)) for r in range(16)]
 LOO_FULL_ROW = 49
 LOO_NEAR_ROW = 50
 CP_NOISE_SCALE = 356807
@@ -144,6 +146,15 @@ def aligned(state, exponent):
     if shift >= 0:
         return min(NOISE_MAX, value << (2 * shift))
     return value >> (-2 * shift)
+
+
+def level(value):
+    """Level in sixteenths of an octave: 16·(bit length - 1) plus the next four bits."""
+    if value <= 0:
+        return 0
+    n = value.bit_length()
+    mantissa = (value >> (n - 5)) & 15 if n >= 5 else (value << (5 - n)) & 15
+    return 16 * (n - 1) + mantissa
 
 
 def noise_energy(d_i, d_q, scale):
@@ -222,17 +233,23 @@ class Estimator:
         else:
             self.reference = (old + ((min(residual, old << 1) - old) >> 2), exponent)
 
-    def apply(self, residual, group, exponent, replaced=False):
+    def apply(self, residual, group, exponent, replaced=False, held=None):
+        """Updates the group and global states. While the global state starts, the
+        residuals go to held, and the return value is the list still held."""
         old = aligned(self.group[group], exponent)
         new = residual if old is None else old + ((residual - old) >> 2)
         if replaced:
             new = min(new, residual)
         self.group[group] = (new, exponent)
+        if held is not None:
+            held.append(residual)
+            if len(held) < 3:
+                return held
+            self.glob = (sorted(held)[1], exponent)
+            return None
         old = aligned(self.glob, exponent)
-        if old is None:
-            self.glob = (residual, exponent)
-        else:
-            self.glob = (old + ((min(residual, old << 2) - old) >> 4), exponent)
+        self.glob = (old + ((min(residual, old << 2) - old) >> 4), exponent)
+        return None
 
     def symbol(self, desc, cells, classes, signs, two_d=0, pilots=None, spread=None):
         cfg = self.cfg
@@ -411,24 +428,25 @@ class Estimator:
         if not pre:
             start = [aligned(v, exponent) for v in self.group]
             global_start = aligned(self.glob, exponent)
+            held = [] if global_start is None else None
             position = 0
             for group in range(75):
                 while position < len(residuals) and residuals[position][0] < 48 * group:
                     span, residual, replaced = residuals[position]
-                    self.apply(residual, span // 48, exponent, replaced)
+                    held = self.apply(residual, span // 48, exponent, replaced, held)
                     position += 1
                 own = start[group]
-                current = aligned(self.glob, exponent)
+                current = aligned(self.glob, exponent) if held is None else None
                 if own is not None and current is not None and global_start is not None:
-                    fall = max(0, global_start.bit_length() - max(current.bit_length(), 1) - 1)
+                    fall = max(0, level(global_start) - level(max(current, 1)) - 16)
                     if fall:
-                        own >>= fall
+                        own = (own * FALL_TABLE[fall % 16]) >> (15 + fall // 16)
                         self.group[group] = (own, exponent)
                 candidates = [v for v in (own, current) if v is not None]
                 for s in range(48 * group, 48 * group + 48):
                     value[s] = max(1, max(candidates)) if candidates else 0
             for span, residual, replaced in residuals[position:]:
-                self.apply(residual, span // 48, exponent, replaced)
+                held = self.apply(residual, span // 48, exponent, replaced, held)
 
         out = []
         for s in range(SPAN):

@@ -42,6 +42,13 @@ SCREEN_PILOTS = 5                 # pilots screened at each segment end
 SCREEN_EDGE_PILOTS = 5            # grid pilots a segment needs to screen its edge pilots
 SCREEN_REACH = 5                  # pilots a left flag needs above it
 SCREEN_RIGHT_FIRST = 6            # lowest pilot number a right flag may take
+LEVEL_STEPS = 16                  # level steps of an octave
+FALL_MARGIN = 16                  # one octave of global fall before a group is scaled
+FALL_FRAC = 15
+FALL_TABLE = (32768, 31379, 30048, 28774, 27554, 26386, 25268, 24196,
+              23170, 22188, 21247, 20347, 19484, 18658, 17867, 17109)
+GLOBAL_START = 3                  # residuals whose median starts an empty global state
+SPREAD_SHIFT = 32
 
 
 # -----------------------------------------------------------------------------
@@ -56,6 +63,26 @@ def rnd(x, s):
 
 def sat(x, width):
     return np.clip(x, -(1 << (width - 1)), (1 << (width - 1)) - 1)
+
+
+def level(x):
+    """lg(x) = 16·(n(x) - 1) + m(x), with m(x) the four bits below the leading one."""
+    if x <= 0:
+        return 0
+    n = x.bit_length()
+    mantissa = (x >> (n - 5)) & 15 if n >= 5 else (x << (5 - n)) & 15
+    return LEVEL_STEPS * (n - 1) + mantissa
+
+
+def fall_scale(value, fall):
+    """A·T[F mod 16] >> (15 + F div 16)."""
+    return (value * FALL_TABLE[fall % LEVEL_STEPS]) >> (FALL_FRAC + fall // LEVEL_STEPS)
+
+
+def spread_term(coefficient, lam):
+    """X = (a^2·(16 + lambda mod 16)·2^(lambda div 16)) >> 32."""
+    return ((coefficient * coefficient * (LEVEL_STEPS + lam % LEVEL_STEPS))
+            << (lam // LEVEL_STEPS)) >> SPREAD_SHIFT
 
 
 def sine_table():
@@ -228,11 +255,12 @@ def screen_ends(pil_i, pil_q, period, edges=(None, None)):
     return left, right, left_flags, edge_flags
 
 
-def replace_outliers(seq_i, seq_q, pilots, fclass, forced=()):
+def replace_outliers(seq_i, seq_q, pilots, fclass, forced=(), levels=None):
     """Pilot entries VIRTUAL .. VIRTUAL + pilots - 1 that are outliers, replaced in place.
 
     The entries listed in forced are replaced without the tests. Returns the indices of the
-    pilots that meet the first bound only, which stand out.
+    pilots that meet the first bound only, which stand out. When levels is a dict, it
+    receives lg(E_j) of each of them.
     """
     standing = []
     if pilots <= 2:
@@ -259,6 +287,8 @@ def replace_outliers(seq_i, seq_q, pilots, fclass, forced=()):
                 continue
             if energy[j] <= ((u_i * u_i + u_q * u_q) >> OUTLIER_FLOOR):
                 standing.append(j)
+                if levels is not None:
+                    levels[j] = level(energy[j])
                 continue
         near_i = [raw_i[j + t] for t in OUTLIER_FILL]
         near_q = [raw_q[j + t] for t in OUTLIER_FILL]
@@ -474,37 +504,47 @@ class Estimator:
         after the residuals of every cell before the group and the group state as the
         group's cells read it."""
         start = self._aligned(self.glob, exponent)
+        held = [] if start is None else None
         before = [None] * GROUPS
         group_read = [None] * GROUPS
         pending = sorted(residuals, key=lambda residual: residual[0])
         index = 0
         for g in range(GROUPS):
             while index < len(pending) and pending[index][0] < GROUP_CELLS * g:
-                self._apply(pending[index], exponent)
+                held = self._apply(pending[index], exponent, held)
                 index += 1
-            before[g] = self._aligned(self.glob, exponent)
+            before[g] = self._aligned(self.glob, exponent) if held is None else None
             group_read[g] = self._aligned(self.group[g], exponent)
 
             # scale the group down by the fall of the global state
             if group_read[g] is not None and before[g] is not None and start is not None:
-                fall = max(0, start.bit_length() - max(before[g].bit_length(), 1) - 1)
+                fall = max(0, level(start) - level(max(before[g], 1)) - FALL_MARGIN)
                 if fall > 0:
-                    group_read[g] >>= fall
+                    group_read[g] = fall_scale(group_read[g], fall)
                     self.group[g] = (group_read[g], exponent)
         while index < len(pending):
-            self._apply(pending[index], exponent)
+            held = self._apply(pending[index], exponent, held)
             index += 1
         return before, group_read
 
-    def _apply(self, residual, exponent):
+    # An empty global state holds the symbol's first residuals and starts from the median
+    # of three, so that one ingress residual cannot set it.
+    def _apply(self, residual, exponent, held=None):
         s, e = residual[:2]
         cap = residual[2] if len(residual) > 2 else None
         g = s // GROUP_CELLS
         old = self._aligned(self.group[g], exponent)
         value = e if old is None else old + ((e - old) >> 2)
         self.group[g] = (value if cap is None else min(value, cap), exponent)
+        if held is not None:
+            held.append(e)
+            if len(held) < GLOBAL_START:
+                return held
+            self.glob = (sorted(held)[GLOBAL_START // 2], exponent)
+            return None
         old = self._aligned(self.glob, exponent)
-        self.glob = (e if old is None else old + ((min(e, 4 * old) - old) >> 4), exponent)
+        self.glob = (old + ((min(e, 4 * old) - old) >> 4), exponent)
+        return None
 
     # On the Dx·Dy grid the leave-one-out rows cannot follow a channel that fills the class
     # band, so a grid residual above four times the CP reference after the CP cells below it
@@ -620,6 +660,7 @@ class Estimator:
             loo_scale = [[leave_one_out_scale_2d(row, j) for j in range(c2.DY)] for row in loo]
         residuals = []
         standing = set()
+        spread = [0] * c2.SPAN_CELLS
         grid_i = np.zeros(GRID_VALUES, dtype=np.int64)
         grid_q = np.zeros(GRID_VALUES, dtype=np.int64)
         dc_report = []
@@ -718,7 +759,8 @@ class Estimator:
             if reported:
                 forced.add(held_index)
                 entry = (int(seq_i[held_index]), int(seq_q[held_index]))
-            marked = replace_outliers(seq_i, seq_q, len(inner), fclass, forced)
+            levels = {}
+            marked = replace_outliers(seq_i, seq_q, len(inner), fclass, forced, levels)
             if reported:
                 dc_report.append(entry + (int(seq_i[held_index]), int(seq_q[held_index])))
             standing.update(int(x[j]) for j in marked)
@@ -746,6 +788,14 @@ class Estimator:
             r_i, r_q = rotate(e_i, e_q, -centre_phase(cells))
             h_i[cells] = r_i
             h_q[cells] = r_q
+
+            # spread of the entries that stand out into the cells off the grid
+            hit = np.isin(tap_idx, marked).any(axis=1) & (d != 0)
+            for row in np.where(hit)[0].tolist():
+                taps = [t for t in range(TAPS) if int(tap_idx[row, t]) in levels]
+                largest = max(abs(int(coef[row, t])) for t in taps)
+                lam = max(levels[int(tap_idx[row, t])] for t in taps)
+                spread[int(cells[row])] = spread_term(largest, lam)
 
             # grid residuals, the smaller of the two leave-one-out rows
             on_grid = np.where(d == 0)[0]
@@ -800,7 +850,7 @@ class Estimator:
         for sp in range(c2.SPAN_CELLS):
             g = sp // GROUP_CELLS
             found = [v for v in (group_read[g], global_read[g]) if v is not None]
-            value.append(max(1, max(found)) if found else 0)
+            value.append(min(NVAR_MAX, max(1, max(found)) + spread[sp]) if found else 0)
         nvar, nvar_exp = self._nvar_fields(value)
 
         return {"i": yd_i, "q": yd_q, "h_i": h_i, "h_q": h_q, "nvar": nvar,
