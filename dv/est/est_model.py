@@ -225,13 +225,18 @@ class Estimator:
         self.glob = None
         self.reference = None
 
-    def refer(self, residual, exponent):
-        """CP reference, a fast average of the CP residuals alone."""
+    def refer(self, residual, exponent, held=None):
+        """CP reference, a fast average of the CP residuals alone. While it starts, the
+        residuals go to held, and the return value is the list still held."""
+        if held is not None:
+            held.append(residual)
+            if len(held) < 3:
+                return held
+            self.reference = (sorted(held)[1] >> 4, exponent)
+            return None
         old = aligned(self.reference, exponent)
-        if old is None:
-            self.reference = (residual >> 4, exponent)
-        else:
-            self.reference = (old + ((min(residual, old << 1) - old) >> 2), exponent)
+        self.reference = (old + ((min(residual, old << 1) - old) >> 2), exponent)
+        return None
 
     def apply(self, residual, group, exponent, replaced=False, held=None):
         """Updates the group and global states. While the global state starts, the
@@ -374,6 +379,7 @@ class Estimator:
 
         estimates = []
         residuals = []
+        reference_held = [] if aligned(self.reference, exponent) is None else None
         for s in range(SPAN):
             if not live[s]:
                 h = (0, 0)
@@ -409,7 +415,9 @@ class Estimator:
                         centre_tap = window[CENTRE_TAP]
                         e = noise_energy(centre_tap[0] - u_i, centre_tap[1] - u_q, scales[fclass])
                         best = e if best is None else min(best, e)
-                    reference = aligned(self.reference, exponent)
+                    reference = None
+                    if reference_held is None:
+                        reference = aligned(self.reference, exponent)
                     replaced = (reference is not None and not two_d and not pre and
                                 best > 4 * reference)
                     if replaced:
@@ -419,7 +427,7 @@ class Estimator:
                     e = noise_energy(ls[s][0] - h[0], ls[s][1] - h[1], CP_NOISE_SCALE)
                     residuals.append((s, e, False))
                     if not pre:
-                        self.refer(e, exponent)
+                        reference_held = self.refer(e, exponent, reference_held)
             estimates.append(h)
 
         # noise variance: the group at the symbol start, the global state after

@@ -552,12 +552,13 @@ class Estimator:
     def _limit(self, grid, cp, exponent, limited, standing=()):
         out = []
         cp = sorted(cp)
+        held = [] if self._aligned(self.cp_reference, exponent) is None else None
         index = 0
         for sp, e in sorted(grid):
             while index < len(cp) and cp[index][0] < sp:
-                self._reference(cp[index][1], exponent)
+                held = self._reference(cp[index][1], exponent, held)
                 index += 1
-            reference = self._aligned(self.cp_reference, exponent)
+            reference = self._aligned(self.cp_reference, exponent) if held is None else None
             # a replaced residual also caps its group state at the reference
             if (limited and reference is not None and e > 4 * reference
                     and sp not in standing):
@@ -565,13 +566,20 @@ class Estimator:
             else:
                 out.append((sp, e))
         for _, e in cp[index:]:
-            self._reference(e, exponent)
+            held = self._reference(e, exponent, held)
         return out + cp
 
-    def _reference(self, e, exponent):
+    # An empty reference starts from a sixteenth of the median of three CP residuals
+    def _reference(self, e, exponent, held=None):
+        if held is not None:
+            held.append(e)
+            if len(held) < GLOBAL_START:
+                return held
+            self.cp_reference = (sorted(held)[GLOBAL_START // 2] >> 4, exponent)
+            return None
         old = self._aligned(self.cp_reference, exponent)
-        self.cp_reference = (e >> 4 if old is None else old + ((min(e, 2 * old) - old) >> 2),
-                             exponent)
+        self.cp_reference = (old + ((min(e, 2 * old) - old) >> 2), exponent)
+        return None
 
     @staticmethod
     def _nvar_fields(value):

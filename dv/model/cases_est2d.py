@@ -140,14 +140,30 @@ def echo_weight_case_list():
 # -----------------------------------------------------------------------------
 # The tone lies 10 dB below a data cell on a multiple of 48 in mid-window, a
 # grid pilot of every symbol with l mod 4 = 0 and no continual pilot.
+# The top cases move the window by 32 carriers, so the pilot lies 8 carriers below the
+# top of its noise group, and the gi128 case has P = 96.
+SP_INGRESS_CASES = (
+    # name                            seed  shift  gi128  est_2d
+    ("fo_weights_ingress_sp_gi64",    650,  0,     False, False),
+    ("fo_weights_ingress_sp_gi128",   651,  0,     True,  False),
+    ("fo_weights_ingress_sp_top_gi64", 652, -32,   False, False),
+    ("est2d_weights_ingress_sp_gi64", 653,  0,     False, True),
+)
+
+
 def ingress_weight_case_list():
-    ws_a = _window(4, 1000)
-    tone = (ws_a + c2.KL1 // 2) // (4 * c2.dx_of(False)) * (4 * c2.dx_of(False))
-    if tone % c2.KL1 in c2.CP_INDEX:
-        raise ValueError("scattered-pilot ingress case: carrier %d is a continual pilot" % tone)
-    return [{"name": "fo_weights_ingress_sp_gi64", "seed": 650, "kinds": "D" * 12,
-             "lead_in": 2, "chan": {"tones": [[tone, -10.0]]},
-             "cfg": dict(_cfg(ws_a), est_2d=False), "release": 4}]
+    cases = []
+    for name, seed, shift, gi128, two_d in SP_INGRESS_CASES:
+        ws = _window(4, 1000) + shift
+        comb = 4 * c2.dx_of(gi128)
+        tone = (ws + c2.KL1 // 2) // comb * comb
+        if tone % c2.KL1 in c2.CP_INDEX:
+            raise ValueError("scattered-pilot ingress case: carrier %d is a continual pilot"
+                             % tone)
+        cases.append({"name": name, "seed": seed, "kinds": "D" * 12, "lead_in": 2,
+                      "chan": {"tones": [[tone, -10.0]]},
+                      "cfg": dict(_cfg(ws, gi128=gi128), est_2d=two_d), "release": 4})
+    return cases
 
 
 # The half-sample lead-in of est2d_auto_frac_half puts the window of the first run

@@ -108,7 +108,7 @@ def case_list():
          "meas": {"group": 48, "qam_log2": 10},
          "cfg": _cfg(ws_c, gi128=True, qam=1024, lmod=1)},
     ] + (cp96_grid_case_list() + cp96_edge_case_list() + cp96_end_case_list()
-         + edge_pilot_case_list())
+         + edge_pilot_case_list() + cp96_first_case_list() + noise_twin_case_list())
 
 
 # -----------------------------------------------------------------------------
@@ -188,6 +188,10 @@ CP96_END_CASES = (
     ("hi200",        3208,   400,   0.750, True,  False),
     ("lo104_2d",     104,    400,   0.375, False, True),
     ("lo300",        300,    400,   0.375, True,  False),
+    ("mid1704_2d",   1704,   400,   0.625, False, True),
+    ("hi104_2d",     3304,   400,   0.250, False, True),
+    ("lo20_2d",      20,     400,   0.750, False, True),
+    ("hi200_2d",     3208,   400,   0.125, True,  True),
 )
 
 
@@ -239,6 +243,69 @@ def edge_pilot_case_list():
             dict(common, name=twin, chan={"snr_db": 35.0}, meas=meas),
         ]
     return cases
+
+# -----------------------------------------------------------------------------
+# Ingress on the first pilot with a residual after the datapath reset
+# -----------------------------------------------------------------------------
+# Continual pilot 96 lies at window carrier 20, span cell 116, and no continual
+# pilot lies below it in the span. The first data symbol has it off the grid, so its
+# CP residual is the first residual of the noise states.
+CP96_FIRST_CASES = (
+    # label   phase  gi128  lmod
+    ("first", 0.375, False, 1),
+    ("first", 0.750, False, 3),
+    ("first", 0.125, True,  1),
+)
+
+
+def cp96_first_case_list():
+    tone = c2.KL1 * 3 + 96
+    carrier = 20
+    meas = {"group": 48, "qam_log2": 12, "mer_avg": 2, "echo_avg": 2}
+    cases = []
+    for number, (label, phase, gi128, lmod) in enumerate(CP96_FIRST_CASES):
+        guard = "gi128" if gi128 else "gi64"
+        dx = c2.dx_of(gi128)
+        if (tone - dx * lmod) % (c2.DY * dx) == 0:
+            raise ValueError("first-pilot case: CP 96 on the grid of the first data symbol")
+        twin = "meas_ingress_cp96_first_l%d_%s_twin" % (lmod, guard)
+        common = {"seed": 570 + number, "kinds": "D" * 12, "release": 2, "lead_in": 2,
+                  "cfg": _cfg(tone - carrier, gi128=gi128, qam=4096, lmod=lmod, below=400,
+                              above=400)}
+        name = "meas_ingress_cp96_%s_p%d_l%d_%s" % (label, int(round(phase * 8)), lmod, guard)
+        cases += [
+            dict(common, name=name, chan={"snr_db": 35.0, "tones": [[tone, 10.0, phase]]},
+                 meas=dict(meas, twin=twin, tone_carrier=tone)),
+            dict(common, name=twin, chan={"snr_db": 35.0}, meas=meas),
+        ]
+    return cases
+
+
+# -----------------------------------------------------------------------------
+# Noise twins: the same stimulus with slightly more noise
+# -----------------------------------------------------------------------------
+# The noise of the second case is the same draw scaled up, so every residual rises by
+# about the extra noise, and the global noise state of some symbols is carried across
+# a power of two between the two cases.
+NOISE_TWIN_CASES = (
+    # label       carrier gi128  seed  extra dB
+    ("step_gi64",   104,  False, 603,  0.3),
+    ("step_gi128", 3304,  True,  608,  0.3),
+)
+
+
+def noise_twin_case_list():
+    centre = c2.KL1 * 3 + 96
+    cases = []
+    for label, carrier, gi128, seed, extra in NOISE_TWIN_CASES:
+        common = {"seed": seed, "kinds": "D" * 12, "release": 2, "lead_in": 2,
+                  "cfg": _cfg(centre - carrier, gi128=gi128, qam=4096, lmod=0, below=400,
+                              above=400)}
+        cases += [dict(common, name="noise_twin_%s" % label, chan={"snr_db": 35.0}),
+                  dict(common, name="noise_twin_%s_more" % label,
+                       chan={"snr_db": 35.0 - extra})]
+    return cases
+
 
 def find_case(name):
     from model import cases_notch

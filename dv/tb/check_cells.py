@@ -828,6 +828,47 @@ def compare_case(opts, checker, per_symbol, label):
             design_mer, tolerance, reference_mer, name))
 
 
+# A manual case and its twin with the same sent cells and a slightly different noise
+# level must give every noise group about the same median weight.
+def group_medians(run, span_start, skip):
+    """Median weight in dB of each noise group over the data symbols after the first skip."""
+    seqs = sorted({beat.seq for beat in run if not beat.preamble})[skip:]
+    groups = {}
+    for beat in run:
+        if not beat.preamble and beat.seq in seqs:
+            groups.setdefault((beat.k - span_start) // GROUP_CELLS, []).append(beat.weight)
+    return {g: sorted(w)[len(w) // 2] / 4.0 for g, w in groups.items()}
+
+
+def compare_case_weights(opts, checker, run, meta, label):
+    folder, tolerance = opts.weight_vs_case[0], float(opts.weight_vs_case[1])
+    root = os.environ.get("CPD_ROOT", ".")
+    case_dir = folder if os.path.isabs(folder) else os.path.join(root, folder)
+    name = os.path.basename(os.path.normpath(case_dir))
+    expected = os.path.join(case_dir, "expected.txt")
+    if not os.path.exists(expected):
+        checker.fail("reference case %s was not generated" % name)
+        return
+    other = json.load(open(os.path.join(case_dir, "meta.json")))
+    if other["window_start"] != meta["window_start"]:
+        checker.fail("reference case %s has another window" % name)
+        return
+    span_start = meta["window_start"] - SPAN_MARGIN
+    mine = group_medians(run, span_start, opts.weight_skip)
+    theirs = group_medians(read_expected(expected), span_start, opts.weight_skip)
+    if set(mine) != set(theirs):
+        checker.fail("noise groups %s here, %s in %s" % (sorted(mine), sorted(theirs), name))
+        return
+    moved = sorted(((abs(mine[g] - theirs[g]), g) for g in theirs), reverse=True)
+    for change, group in moved[:4]:
+        print("group %d: median weight %.2f dB, %.2f dB in %s" % (
+            group, mine[group], theirs[group], name))
+    print("FIGURE top_%s_group_weight_vs_case_db %.2f" % (label, moved[0][0]))
+    if moved[0][0] > tolerance:
+        checker.fail("median weight of group %d moved %.2f dB against %s, at most %.2f dB" % (
+            moved[0][1], moved[0][0], name, tolerance))
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--case", required=True, help="case folder, absolute or from CPD_ROOT")
@@ -851,6 +892,9 @@ def main():
     parser.add_argument("--mer-vs-case", nargs=2, metavar=("CASE", "DB"),
                         help="largest MER shortfall against the bit-true model on another "
                         "case with the same sent cells, dB")
+    parser.add_argument("--weight-vs-case", nargs=2, metavar=("CASE", "DB"),
+                        help="largest change of a group's median weight against the bit-true "
+                        "model on another case with the same sent cells, dB")
     parser.add_argument("--skip-sent", type=int, nargs="*", default=[],
                         help="sent symbols left out of the MER (automatic cases)")
     parser.add_argument("--around", type=int, nargs="*", default=[],
@@ -942,6 +986,9 @@ def main():
             checker.fail("no data cell in a group with a tone")
         else:
             print("FIGURE top_%s_tone_group_weight_gap_db %.2f" % (label, worst))
+
+    if opts.weight_vs_case is not None:
+        compare_case_weights(opts, checker, last, meta, label)
 
     if opts.tone_neighbour_weight_tol_db is not None:
         worst = checker.tone_group_weights(last, tx, opts.tone_neighbour_weight_tol_db,
