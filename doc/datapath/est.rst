@@ -652,6 +652,13 @@ abs(h_t·delta)^2 of the cell's estimate. The states do not take X, because the 
 off the grid in the other symbols of the frequency-only mode, where the same cells carry no
 spread error.
 
+For the same reason a residual whose window holds such an entry is left out of the states
+and R, as one past a span end is. This applies to a CP residual when any of the 16 taps of
+its cell holds an entry that stands out, and to a grid residual when any tap other than its
+own pilot (tap_7) does. The pilot that stands out keeps its own residual. Without this rule
+the CP and leave-one-out residuals next to the pilot would carry the spread error into their
+groups, whose cells would then read it in every symbol.
+
 The value leaves as ``nvar`` = v >> e_v and ``nvar_exp`` = e_v, where e_v = max(0, b - 15)
 and b is the bit position of the leading one. ``nvar`` = 0 therefore means that no
 measurement exists, and the equalizer gives such a cell weight 0.

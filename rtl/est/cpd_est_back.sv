@@ -79,6 +79,7 @@ module cpd_est_back
   localparam int unsigned SPREAD_PRODUCT_W = SQUARE_W + LEVEL_FRAC + 1;
   localparam int unsigned SPREAD_WIDE_W = SPREAD_PRODUCT_W + (1 << LEVEL_MSB_W);
   localparam int unsigned SPREAD_SHIFT = 32;
+  localparam int unsigned CENTRE_TAP = 7;
   localparam int unsigned SPREAD_HIGH_W = SPREAD_WIDE_W - SPREAD_SHIFT;
 
   typedef logic signed [PRODUCT_W-1:0] product_t;
@@ -96,6 +97,7 @@ module cpd_est_back
     logic [NVAR_EXP_W-1:0] nvar_exp;
     residual_e             kind;
     logic                  standout;
+    logic                  touched;
     logic [1:0]            comb;
     diff_t                 ref_i;
     diff_t                 ref_q;
@@ -554,6 +556,7 @@ module cpd_est_back
     s1_side.ref_i    <= '0;
     s1_side.ref_q    <= '0;
     s1_side.standout <= grid_cell && centre_standout;
+    s1_side.touched  <= 1'b0;
     s1_sign          <= head.sign;
     if (near_pass) begin
       s1_side.kind <= RES_NEAR;
@@ -593,8 +596,10 @@ module cpd_est_back
   // Spread term: largest coefficient and level over the marked taps
   // ---------------------------------------------------------------------------
   // Only a cell off the grid takes the term. Each quarter of the window is
-  // reduced here and the quarters in stage 3.
+  // reduced here and the quarters in stage 3. A residual whose window holds a
+  // marked entry, other than a grid pilot's own, is left out of the states.
   logic                     spread_cell;
+  logic                     touched;
   logic                     tap_mark     [FILTER_TAPS];
   level_t                   tap_level    [FILTER_TAPS];
   logic   [MAGNITUDE_W-1:0] tap_magnitude[FILTER_TAPS];
@@ -604,6 +609,7 @@ module cpd_est_back
   assign spread_cell = s1_side.kind != RES_NEAR && s1_side.kind != RES_FULL;
 
   always_comb begin
+    touched = 1'b0;
     for (int t = 0; t < FILTER_TAPS; t++) begin
       if (s1_shift[t]) begin
         tap_mark[t]  = (t == FILTER_TAPS - 1) ? s1_mark_tail : s1_mark[t+1];
@@ -612,7 +618,11 @@ module cpd_est_back
         tap_mark[t]  = s1_mark[t];
         tap_level[t] = s1_level[t];
       end
-      tap_mark[t] = tap_mark[t] && spread_cell && !s1_zero[t];
+      tap_mark[t] = tap_mark[t] && !s1_zero[t];
+      if (tap_mark[t] && (spread_cell || t != CENTRE_TAP)) begin
+        touched = 1'b1;
+      end
+      tap_mark[t] = tap_mark[t] && spread_cell;
       if (!tap_mark[t]) begin
         tap_magnitude[t] = '0;
         tap_level[t]     = '0;
@@ -649,7 +659,8 @@ module cpd_est_back
         s2_product_i[t] <= s1_taps[t].i * s1_row[t];
         s2_product_q[t] <= s1_taps[t].q * s1_row[t];
       end
-      s2_side <= s1_side;
+      s2_side         <= s1_side;
+      s2_side.touched <= touched;
       if (s1_side.kind == RES_CP) begin
         s2_side.ref_i <= least_squares(s1_side.i, s1_sign);
         s2_side.ref_q <= least_squares(s1_side.q, s1_sign);
@@ -882,6 +893,7 @@ module cpd_est_back
       .valid          (stage_valid[PIPE_STAGES-1]),
       .kind           (last_side.kind),
       .standout       (last_side.standout),
+      .touched        (last_side.touched),
       .span           (last_side.span),
       .head_live      (head_live),
       .head_stop      (head_stop),

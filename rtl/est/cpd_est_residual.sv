@@ -15,6 +15,7 @@ module cpd_est_residual
     input  logic                           valid,
     input  residual_e                      kind,
     input  logic                           standout,
+    input  logic                           touched,
     input  span_t                          span,
     input  logic                           head_live,
     input  span_t                          head_stop,
@@ -71,6 +72,12 @@ module cpd_est_residual
                     ((head_live && span < low_limit && span <= head_stop) ||
                      (tail_live && span > high_limit && span >= tail_start));
 
+  // A residual that a pilot standing out spreads into is counted but not
+  // applied as well.
+  logic left_out;
+
+  assign left_out = past_end || touched;
+
   // ---------------------------------------------------------------------------
   // Difference
   // ---------------------------------------------------------------------------
@@ -95,7 +102,7 @@ module cpd_est_residual
   always_ff @(posedge clk) begin
     if (valid) begin
       r1_kind <= kind;
-      r1_skip <= past_end;
+      r1_skip <= left_out;
       r1_standout <= standout;
       r1_comb <= comb;
       if (kind == RES_CP) begin
