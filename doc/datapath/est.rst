@@ -549,10 +549,12 @@ it to m >> 4, where m is the median of the three. As for the global state, a sym
 fewer than three CP residuals does not change R.
 
 In a symbol estimated with P = Dx·Dy, a grid residual e at span s that exceeds 4·R_s is
-replaced by R_s before it updates the group and global states, where R_s is R aligned to the
-symbol's exponent after the CP residuals of the symbol's cells before s. A replaced residual
-also limits the new value of its group state to R_s, that is
-v' = min(v + ((R_s - v) >> 2), R_s). While R_s is empty the grid residual is used as it is,
+replaced by e' = max(R_s, 8·R_s - e) before it updates the group and global states, where
+R_s is R aligned to the symbol's exponent after the CP residuals of the symbol's cells
+before s. The replacement falls from 4·R_s to R_s as e rises from 4·R_s to 7·R_s, so a
+residual near the bound moves the states by about as much as it moves itself. A replaced
+residual also limits the new value of its group state to e', that is
+v' = min(v + ((e' - v) >> 2), e'). While R_s is empty the grid residual is used as it is,
 and so are the grid residuals of symbols with P = Dx and the residual of a grid pilot that
 stands out (section `Pilot outliers`_).
 

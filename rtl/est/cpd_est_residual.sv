@@ -213,9 +213,18 @@ module cpd_est_residual
   // ---------------------------------------------------------------------------
   // Limit by the CP reference on the Dx*Dy grid
   // ---------------------------------------------------------------------------
-  localparam int unsigned LIMIT_W = NOISE_W + 2;
+  localparam int unsigned LIMIT_W = NOISE_W + 3;
 
-  logic limit;
+  logic               limit;
+  logic [LIMIT_W-1:0] reference_wide;
+  logic [LIMIT_W-1:0] ramp_end;
+  logic [NOISE_W-1:0] replacement;
+
+  // Above 4R the replacement falls as 8R - e and stays at R from 7R on
+  assign reference_wide = LIMIT_W'(reference);
+  assign ramp_end = (reference_wide << 3) - reference_wide;
+  assign replacement = (LIMIT_W'(r4_value) >= ramp_end) ? reference :
+                       NOISE_W'((reference_wide << 3) - LIMIT_W'(r4_value));
 
   // A pilot that stands out below the outlier rule keeps its own residual,
   // because that residual measures what the filter spreads into its group.
@@ -235,7 +244,7 @@ module cpd_est_residual
       out_skip  <= r4_skip;
       out_cp    <= !r4_grid;
       out_replaced <= limit;
-      out_value <= limit ? reference : r4_value;
+      out_value <= limit ? replacement : r4_value;
     end
   end
 
