@@ -256,9 +256,11 @@ Tracking loop    Raw and framed CPE and slopes in the frame of the last slope
                  position steps of jump updates, posts, slips
 Sequencer        State walk, timeouts, lock detectors, restart
 Estimator        Complete in both modes: margins, span-end prediction, pilot
-                 outliers and the held pilot, noise variance with the span-end residual rule and
-                 the fall scaling of the group states, symbol timeline, time
-                 interpolation and the filter class from the measured spread
+                 outliers and the held pilot, noise variance with the span-end
+                 residual rule, the level-ratio fall of the group states, the
+                 median start of the global state and of R and the spread term
+                 of pilots that stand out, symbol timeline, time interpolation
+                 and the filter class from the measured spread
 Equalizer        Complete for data and preamble cells
 Formatter        Complete
 ================ ==============================================================

@@ -3,6 +3,7 @@
 # selftest.py : reference model self-check
 # =============================================================================
 
+import math
 import os
 import sys
 import time
@@ -288,6 +289,50 @@ def check_bt_span_end_outlier():
             change = np.abs(estimate(tone_at, phase, layout) - clean)
             worst = max(worst, np.max(np.delete(change, tone_at)))
     check("bt_est_edge_pilot_screen", worst < 300, "largest change %.0f LSB" % worst)
+
+
+def check_bt_noise_rules():
+    values = list(range(1, 4096)) + [int(1.37 ** n) for n in range(30, 70)]
+    worst = max(abs(bt_est.level(x) - 16 * math.log2(x)) for x in values)
+    check("bt_est_noise_level", bt_est.level(0) == 0 and bt_est.level(1) == 0 and
+          bt_est.level(24) == 72 and worst < 2.5,
+          "largest error %.3f sixteenths" % worst)
+
+    # the fall follows G/B while zero residuals carry B across 2^17
+    reads = []
+    for count in (17, 18):
+        estimator = bt_est.Estimator({})
+        estimator.glob = (403377, 12)
+        estimator.group = [None, (2000000, 12)] + [None] * (bt_est.GROUPS - 2)
+        before, group_read = estimator._update([(s, 0) for s in range(count)], 12)
+        reads.append((before[1], group_read[1]))
+    step = 10 * math.log10(reads[1][1] / reads[0][1])
+    fall = 10 * math.log10(reads[1][0] / reads[0][0])
+    check("bt_est_noise_fall_smooth", reads[0][0] >= 1 << 17 > reads[1][0] and
+          abs(step - fall) < 0.4, "group read moves %.2f dB for a %.2f dB move of B" % (
+              step, fall))
+    ratio = max(abs(bt_est.fall_scale(1 << 30, f) / (1 << 30) / 2.0 ** (-f / 16.0) - 1)
+                for f in range(64))
+    check("bt_est_noise_fall_table", ratio < 1e-4, "largest error %.1e" % ratio)
+
+    # an empty global state and R start from the median of three residuals
+    estimator = bt_est.Estimator({})
+    before, _ = estimator._update([(116, 1300000000), (236, 120050), (326, 30761),
+                                   (400, 50000)], 12)
+    want = 120050 + ((50000 - 120050) >> 4)
+    check("bt_est_noise_global_start", before[5] is None and before[7] == 120050 and
+          estimator.glob == (want, 12), "global %s, read %s" % (estimator.glob, before[5:9]))
+    estimator = bt_est.Estimator({})
+    out = estimator._limit([(500, 900000)], [(116, 1300000000), (236, 120050), (326, 30761)],
+                           12, True)
+    check("bt_est_cp_reference_start", estimator.cp_reference == (120050 >> 4, 12) and
+          out[0] == (500, 120050 >> 4, 120050 >> 4), "R %s, grid %s" % (
+              estimator.cp_reference, out[0]))
+
+    # the spread term of a unit tap reads the pilot's error energy
+    worst = max(abs(bt_est.spread_term(16384, bt_est.level(e)) / float(e) - 1)
+                for e in (10 ** 5, 3 * 10 ** 6, 7 * 10 ** 8))
+    check("bt_est_spread_term", worst < 1 / 16.0, "largest error %.3f" % worst)
 
 
 def check_bt_chain():
@@ -1100,6 +1145,7 @@ def main():
     check_bt_fft()
     check_bt_arith()
     check_bt_span_end_outlier()
+    check_bt_noise_rules()
     check_bt_chain()
     check_bt_comb()
     check_bt_loop()
