@@ -421,7 +421,7 @@ class Estimator:
                     replaced = (reference is not None and not two_d and not pre and
                                 best > 4 * reference)
                     if replaced:
-                        best = reference
+                        best = max(reference, 8 * reference - best)
                     residuals.append((s, best, replaced))
                 elif grid_phase[s] != 0 and classes[s] == CLS_CP:
                     e = noise_energy(ls[s][0] - h[0], ls[s][1] - h[1], CP_NOISE_SCALE)

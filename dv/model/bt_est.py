@@ -548,7 +548,8 @@ class Estimator:
 
     # On the Dx·Dy grid the leave-one-out rows cannot follow a channel that fills the class
     # band, so a grid residual above four times the CP reference after the CP cells below it
-    # is replaced by that reference. A pilot that stands out keeps its residual.
+    # is replaced by a value falling to that reference at seven times it. A pilot that stands
+    # out keeps its residual.
     def _limit(self, grid, cp, exponent, limited, standing=()):
         out = []
         cp = sorted(cp)
@@ -559,10 +560,11 @@ class Estimator:
                 held = self._reference(cp[index][1], exponent, held)
                 index += 1
             reference = self._aligned(self.cp_reference, exponent) if held is None else None
-            # a replaced residual also caps its group state at the reference
+            # a replaced residual also caps its group state at its new value
             if (limited and reference is not None and e > 4 * reference
                     and sp not in standing):
-                out.append((sp, reference, reference))
+                replaced = max(reference, 8 * reference - e)
+                out.append((sp, replaced, replaced))
             else:
                 out.append((sp, e))
         for _, e in cp[index:]:
@@ -669,6 +671,7 @@ class Estimator:
         residuals = []
         standing = set()
         spread = [0] * c2.SPAN_CELLS
+        near_standing = np.zeros(c2.SPAN_CELLS, dtype=bool)
         grid_i = np.zeros(GRID_VALUES, dtype=np.int64)
         grid_q = np.zeros(GRID_VALUES, dtype=np.int64)
         dc_report = []
@@ -798,7 +801,9 @@ class Estimator:
             h_q[cells] = r_q
 
             # spread of the entries that stand out into the cells off the grid
-            hit = np.isin(tap_idx, marked).any(axis=1) & (d != 0)
+            window_marked = np.isin(tap_idx, marked)
+            hit = window_marked.any(axis=1) & (d != 0)
+            near_standing[cells[hit]] = True
             for row in np.where(hit)[0].tolist():
                 taps = [t for t in range(TAPS) if int(tap_idx[row, t]) in levels]
                 largest = max(abs(int(coef[row, t])) for t in taps)
@@ -826,8 +831,10 @@ class Estimator:
             # a window past a span end of the segment gives no residual
             low = RESIDUAL_FIRST * period if a == 0 else 0
             high = c2.SPAN_CELLS - 1 - (RESIDUAL_LAST * period if b == c2.SPAN_CELLS - 1 else 0)
-            kept = [(sp, e) for sp, e in zip(cells[on_grid].tolist(), grid_energy)
-                    if low <= sp <= high]
+            others = np.delete(window_marked[on_grid], CENTRE, axis=1).any(axis=1).tolist()
+            kept = [(sp, e) for sp, e, spread_in in zip(cells[on_grid].tolist(), grid_energy,
+                                                        others)
+                    if low <= sp <= high and not spread_in]
             residuals.extend(kept)
 
             # grid values for the CIR slot, the symbol's own pilots on Dx·Dy only
@@ -844,7 +851,8 @@ class Estimator:
         # CP residuals off the grid, pilot value against the cell's own estimate
         grid_phase = (s + g0) % period
         cp_residuals = []
-        for sp in np.where((np.asarray(cls) == c2.CLS_CP) & live & (grid_phase != 0))[0].tolist():
+        cp_cells = (np.asarray(cls) == c2.CLS_CP) & live & (grid_phase != 0) & ~near_standing
+        for sp in np.where(cp_cells)[0].tolist():
             di = int(l_i[sp]) - int(h_i[sp])
             dq = int(l_q[sp]) - int(h_q[sp])
             cp_residuals.append((sp, min(NVAR_MAX, ((di * di + dq * dq) * CP_NOISE_SCALE

@@ -329,6 +329,13 @@ def check_bt_noise_rules():
           out[0] == (500, 120050 >> 4, 120050 >> 4), "R %s, grid %s" % (
               estimator.cp_reference, out[0]))
 
+    # the CP limit falls from 4R to R as a grid residual rises from 4R to 7R
+    estimator = bt_est.Estimator({})
+    estimator.cp_reference = (1000, 12)
+    out = estimator._limit([(100, 4000), (200, 5000), (300, 7500)], [], 12, True)
+    check("bt_est_cp_limit_continuous", out == [(100, 4000), (200, 3000, 3000),
+                                                (300, 1000, 1000)], "%s" % out)
+
     # the spread term of a unit tap reads the pilot's error energy
     worst = max(abs(bt_est.spread_term(16384, bt_est.level(e)) / float(e) - 1)
                 for e in (10 ** 5, 3 * 10 ** 6, 7 * 10 ** 8))
