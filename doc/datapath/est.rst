@@ -523,11 +523,16 @@ datapath reset. No state is rescaled when a symbol starts.
 Each residual e of a symbol with exponent E updates two states and stamps both with E.
 
 ============== ========================================================================
-State          New value, from the aligned old value v (v' = e when the state is empty)
+State          New value, from the aligned old value v
 ============== ========================================================================
 Group s div 48 v' = v + ((e - v) >> 2)
 Global         v' = v + ((min(e, 4·v) - v) >> 4)
 ============== ========================================================================
+
+An empty group state takes v = G_e, the aligned global state as it stands before the
+residual, so its first residual moves it a quarter of the way from the global level. When
+the global state is empty as well, v' = e. A group with one residual a symbol or less would
+otherwise hold a single residual, up to several times the noise, for many symbols.
 
 Here >> on a signed difference rounds towards minus infinity. The global average limits each
 residual to four times its value, so a single ingress tone moves it by about 0.75 dB a
@@ -539,7 +544,7 @@ would fall by only a sixteenth per residual. When the global state is empty at t
 a data symbol, the symbol's first two residuals are held and leave it empty. The third sets
 it to the median of the three (the middle value), and the residuals after it update it by the
 table. A symbol with fewer than three residuals does not change the global state, and its
-held residuals are dropped. A group state still takes its first residual as it is.
+held residuals are dropped.
 
 A third state, the CP reference R, follows the CP residuals alone. Each CP residual e of a
 symbol with exponent E sets R to v + ((min(e, 2·v) - v) >> 2), with v the aligned old value,

@@ -182,6 +182,8 @@ module cpd_est_noise
   // Residuals come at least six cells apart, so the second step always ends
   // before the next residual reads the state.
   logic        [NOISE_W-1:0] step_residual;
+  aligned_t                  group_base;
+  logic        [NOISE_W-1:0] group_previous;
   difference_t               group_delta;
   difference_t               global_delta;
   logic                      group_fresh;
@@ -199,16 +201,20 @@ module cpd_est_noise
     end
   end
 
+  // An empty group starts from the global value as it stands before the residual
+  assign group_base = update_state.valid ? update_state : global_current;
+
   always_ff @(posedge clk) begin
     if (apply) begin
       step_residual <= residual;
-      group_fresh <= !update_state.valid;
+      group_previous <= group_base.value;
+      group_fresh <= !group_base.valid;
       global_fresh <= !global_current.valid;
       step_cp <= residual_cp;
-      group_clamp <= residual_replaced && update_state.valid && update_state.value > residual;
+      group_clamp <= residual_replaced && group_base.valid && group_base.value > residual;
       cp_fresh <= !cp_current.valid;
       cp_delta <= difference_t'({1'b0, cp_sample}) - difference_t'({1'b0, cp_current.value});
-      group_delta <= difference_t'({1'b0, residual}) - difference_t'({1'b0, update_state.value});
+      group_delta <= difference_t'({1'b0, residual}) - difference_t'({1'b0, group_base.value});
       global_delta  <= difference_t'({1'b0, global_sample}) -
                        difference_t'({1'b0, global_current.value});
     end
@@ -422,7 +428,7 @@ module cpd_est_noise
         if (group_fresh || group_clamp) begin
           update_state.value <= step_residual;
         end else begin
-          update_state.value <= average(update_state.value, group_delta, GROUP_SHIFT);
+          update_state.value <= average(group_previous, group_delta, GROUP_SHIFT);
         end
       end
       // A lowered group is written back even without residuals of its own
