@@ -530,9 +530,10 @@ Global         v' = v + ((min(e, 4·v) - v) >> 4)
 ============== ========================================================================
 
 An empty group state takes v = G_e, the aligned global state as it stands before the
-residual, so its first residual moves it a quarter of the way from the global level. When
-the global state is empty as well, v' = e. A group with one residual a symbol or less would
-otherwise hold a single residual, up to several times the noise, for many symbols.
+residual, so its first residual moves it a quarter of the way from the global level. The
+global state is never empty then, because the residuals of its start (below) leave the
+group states unchanged. A group with one residual a symbol or less would otherwise hold a
+single residual, up to several times the noise, for many symbols.
 
 Here >> on a signed difference rounds towards minus infinity. The global average limits each
 residual to four times its value, so a single ingress tone moves it by about 0.75 dB a
@@ -542,16 +543,19 @@ The global state does not start from a single residual, because the first residu
 the datapath reset can come from a pilot with an ingress tone on it, and a state that high
 would fall by only a sixteenth per residual. When the global state is empty at the start of
 a data symbol, the symbol's first two residuals are held and leave it empty. The third sets
-it to the median of the three (the middle value), and the residuals after it update it by the
-table. A symbol with fewer than three residuals does not change the global state, and its
-held residuals are dropped.
+it to the median of the three (the middle value), and the residuals after it update it. A
+symbol with fewer than three residuals does not change the global state, and its
+held residuals are dropped. The three residuals of the start leave their group states
+unchanged. The 16 residuals right after the start update the global state by a quarter,
+v' = v + ((min(e, 4·v) - v) >> 2), in any symbol, and the later ones by the table. The
+state then settles within the first data symbol from whichever residuals it started.
 
 A third state, the CP reference R, follows the CP residuals alone. Each CP residual e of a
 symbol with exponent E sets R to v + ((min(e, 2·v) - v) >> 2), with v the aligned old value,
 and stamps it with E. R is aligned by the rule above. When R is empty at the start of a data
 symbol, the symbol's first two CP residuals are held and leave it empty, and the third sets
-it to m >> 4, where m is the median of the three. As for the global state, a symbol with
-fewer than three CP residuals does not change R.
+it to the median of the three. As for the global state, a symbol with fewer than three CP
+residuals does not change R.
 
 In a symbol estimated with P = Dx·Dy, a grid residual e at span s that exceeds 4·R_s is
 replaced by e' = max(R_s, 8·R_s - e) before it updates the group and global states, where
@@ -577,9 +581,10 @@ before.
 
 R averages over about four CP residuals and limits each to twice its value, so the few CPs
 next to a border with a strong echo lift it by at most a quarter each, and it falls back
-within a few CPs. It starts from a sixteenth of the median of its first three CP residuals,
-because those CPs can lie next to such a border and one of them can carry an ingress tone,
-and it rises to the level of the others within about 12 CPs. The
+within a few CPs. It starts from the median of its first three CP residuals, so that neither
+a CP next to such a border nor a CP with an ingress tone sets it alone. When two of the
+first three CPs lie next to such a border, R starts high and the first data symbol limits
+fewer grid residuals, and the limit of the next symbol brings those groups back. The
 value within the symbol is used, and a replaced residual limits its group state, so that
 the limit holds from the first data symbol after the datapath reset on. A group state built
 from unlimited residuals would otherwise fall by only a quarter, about 1.25 dB, a symbol.

@@ -34,6 +34,7 @@ module cpd_est_noise
   localparam int unsigned DIFFERENCE_W = WIDE_W + 1;
   localparam int unsigned PRODUCT_W = NOISE_W + FALL_FACTOR_W;
   localparam int unsigned HELD_COUNT_W = $clog2(GLOBAL_HELD + 1);
+  localparam int unsigned YOUNG_COUNT_W = $clog2(GLOBAL_YOUNG + 1);
 
   typedef logic signed [DELTA_W-1:0] delta_t;
   typedef logic signed [DIFFERENCE_W-1:0] difference_t;
@@ -245,6 +246,26 @@ module cpd_est_noise
     end
   end
 
+  // The residuals right after the start move the state by a quarter
+  logic [YOUNG_COUNT_W-1:0] young_count;
+  logic [      NOISE_W-1:0] global_fast;
+  logic [      NOISE_W-1:0] global_slow;
+  logic [      NOISE_W-1:0] global_next;
+
+  assign global_fast = average(global_current.value, global_delta, GLOBAL_YOUNG_SHIFT);
+  assign global_slow = average(global_current.value, global_delta, GLOBAL_SHIFT);
+  assign global_next = (young_count != '0) ? global_fast : global_slow;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      young_count <= '0;
+    end else if (step && global_start) begin
+      young_count <= YOUNG_COUNT_W'(GLOBAL_YOUNG);
+    end else if (step && !global_fresh && young_count != '0) begin
+      young_count <= young_count - 1'b1;
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       global_valid    <= 1'b0;
@@ -261,8 +282,8 @@ module cpd_est_noise
         global_value         <= median(held[0], held[1], step_residual);
         global_current.value <= median(held[0], held[1], step_residual);
       end else begin
-        global_value         <= average(global_current.value, global_delta, GLOBAL_SHIFT);
-        global_current.value <= average(global_current.value, global_delta, GLOBAL_SHIFT);
+        global_value         <= global_next;
+        global_current.value <= global_next;
       end
     end
   end
@@ -279,7 +300,7 @@ module cpd_est_noise
 
   assign cp_step  = step && step_cp;
   assign cp_start = cp_fresh && cp_held_count == HELD_COUNT_W'(GLOBAL_HELD);
-  assign cp_seed  = median(cp_held[0], cp_held[1], step_residual) >> REFERENCE_SEED;
+  assign cp_seed  = median(cp_held[0], cp_held[1], step_residual);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -423,7 +444,7 @@ module cpd_est_noise
         update_state <= group_aligned;
       end else if (read_stage3) begin
         update_state.value <= group_scaled;
-      end else if (step) begin
+      end else if (step && !global_fresh) begin
         update_state.valid <= 1'b1;
         if (group_fresh || group_clamp) begin
           update_state.value <= step_residual;
@@ -431,8 +452,9 @@ module cpd_est_noise
           update_state.value <= average(group_previous, group_delta, GROUP_SHIFT);
         end
       end
-      // A lowered group is written back even without residuals of its own
-      if (apply || (read_stage3 && group_lowered)) begin
+      // A lowered group is written back even without residuals of its own, and
+      // the residuals that start the global state leave their group as it is
+      if ((apply && global_current.valid) || (read_stage3 && group_lowered)) begin
         dirty <= 1'b1;
       end else if (write_back) begin
         dirty                 <= 1'b0;

@@ -60,8 +60,9 @@ package cpd_est_pkg;
   localparam int unsigned GLOBAL_CLIP = 2;  // residuals above 4x the global average are clipped
   localparam int unsigned REFERENCE_SHIFT = 2;
   localparam int unsigned REFERENCE_CLIP = 1;  // CP residuals above 2x the reference are clipped
-  localparam int unsigned REFERENCE_SEED = 4;  // the first CP residual counts a sixteenth
   localparam int unsigned GLOBAL_HELD = 2;  // residuals held before the global state starts
+  localparam int unsigned GLOBAL_YOUNG = 16;  // residuals after the start with the fast gain
+  localparam int unsigned GLOBAL_YOUNG_SHIFT = 2;
   localparam int unsigned LEVEL_FRAC = 4;  // level fraction bits, sixteenths of an octave
   localparam int unsigned LEVEL_IN_W = 40;
   localparam int unsigned LEVEL_MSB_W = 6;
