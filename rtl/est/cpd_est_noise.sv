@@ -108,7 +108,9 @@ module cpd_est_noise
   assign ram_write = !read_request;
   assign ram_address = read_request ? request_group : update_group;
   assign ram_write_data = {exponent, update_state.value};
-  assign busy = dirty;
+  // A residual that only reaches the global state leaves no write-back, so the
+  // second step of its update holds the next group read as well.
+  assign busy = dirty || step;
 
   cpd_ram_sp #(
       .DEPTH(NUM_GROUPS),
