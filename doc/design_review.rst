@@ -228,11 +228,16 @@ it. A row whose test does not exist yet says so.
      - Medium
      - A grid pilot that meets the first bound of the outlier rule but not the second is
        marked as standing out. Its grid residual is neither replaced by the CP reference nor
-       used to cap its group state, so the group's noise variance includes the tone. The
-       groups next to it, into which the frequency filter spreads the tone on the symbols
-       with the pilot on the grid, are not raised and are listed as a known issue.
-     - ``est_outlier_sp_tone`` and ``top_fo_weights_ingress_sp`` (median weight of the
-       tone's group within 6.99 dB of its MER, 33.43 dB before).
+       used to cap its group state, so the group's noise variance includes the tone. In the
+       symbols with the pilot on the grid, every cell whose filter holds the pilot adds the
+       spread term, its largest coefficient on the pilot squared times the level of the
+       pilot's prediction error, and the residuals whose windows hold the pilot are left out
+       of the noise states.
+     - ``est_outlier_sp_tone``, ``top_fo_weights_ingress_sp`` (median weight of the tone's
+       group within 2.10 dB of its MER, 33.43 dB before the mark) and
+       ``top_fo_weights_ingress_sp_neighbours`` (groups beside the tone within 4.11 dB,
+       29.95 dB before the spread term), with the GI 1/128 and group-top variants at 4.96 and
+       8.52 dB.
    * - T3
      - The estimator section gives a look-ahead bound of 8·P + P cells that grows by 2·P next
        to a replaced pilot, 1,056 cells at P = 96 against a line of 1,024.

@@ -595,9 +595,10 @@ module cpd_est_back
   // ---------------------------------------------------------------------------
   // Spread term: largest coefficient and level over the marked taps
   // ---------------------------------------------------------------------------
-  // Only a cell off the grid takes the term. Each quarter of the window is
-  // reduced here and the quarters in stage 3. A residual whose window holds a
-  // marked entry, other than a grid pilot's own, is left out of the states.
+  // Only a cell off the grid takes the term, and only on the Dx*Dy grid. Each
+  // quarter of the window is reduced here and the quarters in stage 3. A
+  // residual whose window holds a marked entry, other than a grid pilot's own,
+  // is left out of the states.
   logic                     spread_cell;
   logic                     touched;
   logic                     tap_mark     [FILTER_TAPS];
@@ -618,7 +619,7 @@ module cpd_est_back
         tap_mark[t]  = s1_mark[t];
         tap_level[t] = s1_level[t];
       end
-      tap_mark[t] = tap_mark[t] && !s1_zero[t];
+      tap_mark[t] = tap_mark[t] && !s1_zero[t] && !two_d;
       if (tap_mark[t] && (spread_cell || t != CENTRE_TAP)) begin
         touched = 1'b1;
       end
