@@ -651,10 +651,9 @@ which it lies on the grid the filter spreads its disturbance into the estimates 
 cells around it, also in the neighbouring groups. Those cells carry a spread term. Every
 entry that stands out carries the level lambda = lg(E_j) of its prediction error energy.
 For a live cell off the grid (d != 0) of a data symbol estimated with P = Dx·Dy, let a be
-the largest abs(h_t) and
-lambda the largest level over the taps t of its filter that hold such an entry, where h_t
-are the coefficients as applied (row f, or row 96 - f with the taps in reverse order). Its
-measured value v is then raised to min(2^32 - 1, v + X) with
+the largest abs(h_t) and lambda the largest level over the taps t of its filter that hold
+such an entry, where h_t are the coefficients as applied (row f, or row 96 - f with the
+taps in reverse order). Its measured value v is then raised to min(2^32 - 1, v + X) with
 
    X = (a^2·(16 + (lambda mod 16))·2^(lambda div 16)) >> 32
 
@@ -665,15 +664,15 @@ abs(h_t·delta)^2 of the cell's estimate. The states do not take X, because the 
 off the grid in the other symbols of the frequency-only mode, where the same cells carry no
 spread error.
 
-For the same reason a residual of such a symbol whose window holds such an entry is left out
-of the states and R, as one past a span end is. This applies to a CP residual when any of the 16 taps of
-its cell holds an entry that stands out, and to a grid residual when any tap other than its
-own pilot (tap_7) does. The pilot that stands out keeps its own residual. Without this rule
-the CP and leave-one-out residuals next to the pilot would carry the spread error into their
-groups, whose cells would then read it in every symbol. Neither rule applies at P = Dx,
-because there the rule's prediction of a clean entry lies only about 13 dB below the entries,
-so E_j of a pilot that stands out can be the error of the prediction rather than of the
-pilot.
+For the same reason a residual of such a symbol whose window holds such an entry is left
+out of the states and R, as one past a span end is. This applies to a CP residual when any
+of the 16 taps of its cell holds an entry that stands out, and to a grid residual when any
+tap other than its own pilot (tap_7) does. The pilot that stands out keeps its own
+residual. Without this rule the CP and leave-one-out residuals next to the pilot would
+carry the spread error into their groups, whose cells would then read it in every symbol.
+Neither rule applies at P = Dx, because there the outlier rule's prediction of a clean
+entry lies only about 13 dB below the entries, so the E_j of a pilot that stands out can be
+the error of the prediction rather than of the pilot.
 
 The value leaves as ``nvar`` = v >> e_v and ``nvar_exp`` = e_v, where e_v = max(0, b - 15)
 and b is the bit position of the leading one. ``nvar`` = 0 therefore means that no
