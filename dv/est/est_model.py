@@ -232,7 +232,7 @@ class Estimator:
             held.append(residual)
             if len(held) < 3:
                 return held
-            self.reference = (sorted(held)[1], exponent)
+            self.reference = (sorted(held)[1] >> 4, exponent)
             return None
         old = aligned(self.reference, exponent)
         self.reference = (old + ((min(residual, old << 1) - old) >> 2), exponent)
@@ -241,27 +241,19 @@ class Estimator:
     def apply(self, residual, group, exponent, replaced=False, held=None):
         """Updates the group and global states. While the global state starts, the
         residuals go to held, and the return value is the list still held."""
-        if held is None:
-            old = aligned(self.group[group], exponent)
-            if old is None:
-                old = aligned(self.glob, exponent)
-            new = residual if old is None else old + ((residual - old) >> 2)
-            if replaced:
-                new = min(new, residual)
-            self.group[group] = (new, exponent)
+        old = aligned(self.group[group], exponent)
+        new = residual if old is None else old + ((residual - old) >> 2)
+        if replaced:
+            new = min(new, residual)
+        self.group[group] = (new, exponent)
         if held is not None:
             held.append(residual)
             if len(held) < 3:
                 return held
             self.glob = (sorted(held)[1], exponent)
-            self.young = 16
             return None
         old = aligned(self.glob, exponent)
-        shift = 4
-        if getattr(self, "young", 0) > 0:
-            self.young -= 1
-            shift = 2
-        self.glob = (old + ((min(residual, old << 2) - old) >> shift), exponent)
+        self.glob = (old + ((min(residual, old << 2) - old) >> 4), exponent)
         return None
 
     def symbol(self, desc, cells, classes, signs, two_d=0, pilots=None, spread=None):

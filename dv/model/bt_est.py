@@ -533,25 +533,17 @@ class Estimator:
         s, e = residual[:2]
         cap = residual[2] if len(residual) > 2 else None
         g = s // GROUP_CELLS
-        if held is None:
-            old = self._aligned(self.group[g], exponent)
-            if old is None:
-                old = self._aligned(self.glob, exponent)
-            value = e if old is None else old + ((e - old) >> 2)
-            self.group[g] = (value if cap is None else min(value, cap), exponent)
+        old = self._aligned(self.group[g], exponent)
+        value = e if old is None else old + ((e - old) >> 2)
+        self.group[g] = (value if cap is None else min(value, cap), exponent)
         if held is not None:
             held.append(e)
             if len(held) < GLOBAL_START:
                 return held
             self.glob = (sorted(held)[GLOBAL_START // 2], exponent)
-            self._young = 16
             return None
         old = self._aligned(self.glob, exponent)
-        shift = 4
-        if getattr(self, "_young", 0) > 0:
-            self._young -= 1
-            shift = 2
-        self.glob = (old + ((min(e, 4 * old) - old) >> shift), exponent)
+        self.glob = (old + ((min(e, 4 * old) - old) >> 4), exponent)
         return None
 
     # On the Dx·Dy grid the leave-one-out rows cannot follow a channel that fills the class
@@ -585,7 +577,7 @@ class Estimator:
             held.append(e)
             if len(held) < GLOBAL_START:
                 return held
-            self.cp_reference = (sorted(held)[GLOBAL_START // 2], exponent)
+            self.cp_reference = (sorted(held)[GLOBAL_START // 2] >> 4, exponent)
             return None
         old = self._aligned(self.cp_reference, exponent)
         self.cp_reference = (old + ((min(e, 2 * old) - old) >> 2), exponent)
