@@ -223,6 +223,7 @@ class Estimator:
         self.cfg = cfg
         self.group = [None] * 75
         self.glob = None
+        self.settling = 0
         self.reference = None
 
     def refer(self, residual, exponent, held=None):
@@ -232,7 +233,7 @@ class Estimator:
             held.append(residual)
             if len(held) < 3:
                 return held
-            self.reference = (sorted(held)[1] >> 4, exponent)
+            self.reference = (sorted(held)[1], exponent)
             return None
         old = aligned(self.reference, exponent)
         self.reference = (old + ((min(residual, old << 1) - old) >> 2), exponent)
@@ -240,20 +241,26 @@ class Estimator:
 
     def apply(self, residual, group, exponent, replaced=False, held=None):
         """Updates the group and global states. While the global state starts, the
-        residuals go to held, and the return value is the list still held."""
-        old = aligned(self.group[group], exponent)
-        new = residual if old is None else old + ((residual - old) >> 2)
-        if replaced:
-            new = min(new, residual)
-        self.group[group] = (new, exponent)
+        residuals go to held and leave the groups alone, and the return value is the list
+        still held."""
         if held is not None:
             held.append(residual)
             if len(held) < 3:
                 return held
             self.glob = (sorted(held)[1], exponent)
+            self.settling = 16
             return None
-        old = aligned(self.glob, exponent)
-        self.glob = (old + ((min(residual, old << 2) - old) >> 4), exponent)
+        glob = aligned(self.glob, exponent)
+        old = aligned(self.group[group], exponent)
+        if old is None:
+            old = glob
+        new = old + ((residual - old) >> 2)
+        if replaced:
+            new = min(new, residual)
+        self.group[group] = (new, exponent)
+        gain = 2 if self.settling else 4
+        self.settling = max(0, self.settling - 1)
+        self.glob = (glob + ((min(residual, glob << 2) - glob) >> gain), exponent)
         return None
 
     def symbol(self, desc, cells, classes, signs, two_d=0, pilots=None, spread=None):

@@ -48,6 +48,7 @@ FALL_FRAC = 15
 FALL_TABLE = (32768, 31379, 30048, 28774, 27554, 26386, 25268, 24196,
               23170, 22188, 21247, 20347, 19484, 18658, 17867, 17109)
 GLOBAL_START = 3                  # residuals whose median starts an empty global state
+GLOBAL_SETTLE = 16                # global updates at a quarter gain after its start
 SPREAD_SHIFT = 32
 
 
@@ -484,6 +485,7 @@ class Estimator:
         self.cfg = cfg
         self.group = [None] * GROUPS    # (v, E_v) or None
         self.glob = None
+        self.settling = 0
         self.cp_reference = None
 
     @staticmethod
@@ -528,22 +530,28 @@ class Estimator:
         return before, group_read
 
     # An empty global state holds the symbol's first residuals and starts from the median
-    # of three, so that one ingress residual cannot set it.
+    # of three, so that one ingress residual cannot set it. Those three leave the groups
+    # alone, and the global state then settles with a fast gain.
     def _apply(self, residual, exponent, held=None):
         s, e = residual[:2]
-        cap = residual[2] if len(residual) > 2 else None
-        g = s // GROUP_CELLS
-        old = self._aligned(self.group[g], exponent)
-        value = e if old is None else old + ((e - old) >> 2)
-        self.group[g] = (value if cap is None else min(value, cap), exponent)
         if held is not None:
             held.append(e)
             if len(held) < GLOBAL_START:
                 return held
             self.glob = (sorted(held)[GLOBAL_START // 2], exponent)
+            self.settling = GLOBAL_SETTLE
             return None
-        old = self._aligned(self.glob, exponent)
-        self.glob = (old + ((min(e, 4 * old) - old) >> 4), exponent)
+        cap = residual[2] if len(residual) > 2 else None
+        g = s // GROUP_CELLS
+        glob = self._aligned(self.glob, exponent)
+        old = self._aligned(self.group[g], exponent)
+        if old is None:
+            old = glob
+        value = old + ((e - old) >> 2)
+        self.group[g] = (value if cap is None else min(value, cap), exponent)
+        shift = 2 if self.settling > 0 else 4
+        self.settling = max(0, self.settling - 1)
+        self.glob = (glob + ((min(e, 4 * glob) - glob) >> shift), exponent)
         return None
 
     # On the Dx·Dy grid the leave-one-out rows cannot follow a channel that fills the class
@@ -571,13 +579,13 @@ class Estimator:
             held = self._reference(e, exponent, held)
         return out + cp
 
-    # An empty reference starts from a sixteenth of the median of three CP residuals
+    # An empty reference starts from the median of three CP residuals
     def _reference(self, e, exponent, held=None):
         if held is not None:
             held.append(e)
             if len(held) < GLOBAL_START:
                 return held
-            self.cp_reference = (sorted(held)[GLOBAL_START // 2] >> 4, exponent)
+            self.cp_reference = (sorted(held)[GLOBAL_START // 2], exponent)
             return None
         old = self._aligned(self.cp_reference, exponent)
         self.cp_reference = (old + ((min(e, 2 * old) - old) >> 2), exponent)

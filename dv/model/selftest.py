@@ -315,19 +315,21 @@ def check_bt_noise_rules():
                 for f in range(64))
     check("bt_est_noise_fall_table", ratio < 1e-4, "largest error %.1e" % ratio)
 
-    # an empty global state and R start from the median of three residuals
+    # an empty global state and R start from the median of three residuals, the groups of
+    # those three stay empty, and an empty group starts from the global state
     estimator = bt_est.Estimator({})
     before, _ = estimator._update([(116, 1300000000), (236, 120050), (326, 30761),
                                    (400, 50000)], 12)
-    want = 120050 + ((50000 - 120050) >> 4)
+    want = 120050 + ((50000 - 120050) >> 2)
     check("bt_est_noise_global_start", before[5] is None and before[7] == 120050 and
-          estimator.glob == (want, 12), "global %s, read %s" % (estimator.glob, before[5:9]))
+          estimator.glob == (want, 12) and estimator.group[8] == (want, 12) and
+          estimator.group[2] is None and estimator.settling == bt_est.GLOBAL_SETTLE - 1,
+          "global %s, group 8 %s, read %s" % (estimator.glob, estimator.group[8], before[5:9]))
     estimator = bt_est.Estimator({})
     out = estimator._limit([(500, 900000)], [(116, 1300000000), (236, 120050), (326, 30761)],
                            12, True)
-    check("bt_est_cp_reference_start", estimator.cp_reference == (120050 >> 4, 12) and
-          out[0] == (500, 120050 >> 4, 120050 >> 4), "R %s, grid %s" % (
-              estimator.cp_reference, out[0]))
+    check("bt_est_cp_reference_start", estimator.cp_reference == (120050, 12) and
+          out[0] == (500, 120050, 120050), "R %s, grid %s" % (estimator.cp_reference, out[0]))
 
     # the CP limit falls from 4R to R as a grid residual rises from 4R to 7R
     estimator = bt_est.Estimator({})
