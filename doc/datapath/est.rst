@@ -539,6 +539,13 @@ Here >> on a signed difference rounds towards minus infinity. The global average
 residual to four times its value, so a single ingress tone moves it by about 0.75 dB a
 symbol while it lowers its own group fully.
 
+A CP residual above 16·R, with R the CP reference below as it stands before that residual,
+is left out of the global state, while its group state and R still take it. Such a residual
+is a narrowband disturbance on its pilot, and even limited to four times the global value it
+would lift the cells that read the global state right after it by 0.75 dB. R lies near 1.5
+times the noise, so noise alone never exceeds the bound. When the noise itself rises, the
+grid residuals carry the rise into the global state, and R follows within a few CPs.
+
 The global state does not start from a single residual, because the first residual after
 the datapath reset can come from a pilot with an ingress tone on it, and a state that high
 would fall by only a sixteenth per residual. When the global state is empty at the start of

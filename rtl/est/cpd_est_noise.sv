@@ -192,6 +192,8 @@ module cpd_est_noise
   logic                      group_fresh;
   logic                      global_fresh;
   logic                      step_cp;
+  logic                      global_skip;
+  logic                      global_step;
   logic                      group_clamp;
   difference_t               cp_delta;
   logic                      cp_fresh;
@@ -214,6 +216,8 @@ module cpd_est_noise
       group_fresh <= !group_base.valid;
       global_fresh <= !global_current.valid;
       step_cp <= residual_cp;
+      global_skip <= residual_cp && cp_current.valid &&
+                     WIDE_W'(residual) > (WIDE_W'(cp_current.value) << CP_OUTLIER_SHIFT);
       group_clamp <= residual_replaced && group_base.valid && group_base.value > residual;
       cp_fresh <= !cp_current.valid;
       cp_delta <= difference_t'({1'b0, cp_sample}) - difference_t'({1'b0, cp_current.value});
@@ -230,6 +234,9 @@ module cpd_est_noise
   logic [     NOISE_W-1:0] held         [GLOBAL_HELD];
   logic                    global_start;
 
+  // A CP residual far above the CP reference carries a tone on its pilot and
+  // stays out of the global state
+  assign global_step  = step && !global_skip;
   assign global_start = global_fresh && held_count == HELD_COUNT_W'(GLOBAL_HELD);
 
   always_ff @(posedge clk) begin
@@ -237,13 +244,13 @@ module cpd_est_noise
       held_count <= '0;
     end else if (setup && !preamble) begin
       held_count <= '0;
-    end else if (step && global_fresh && held_count != HELD_COUNT_W'(GLOBAL_HELD)) begin
+    end else if (global_step && global_fresh && held_count != HELD_COUNT_W'(GLOBAL_HELD)) begin
       held_count <= held_count + 1'b1;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (step && global_fresh && held_count != HELD_COUNT_W'(GLOBAL_HELD)) begin
+    if (global_step && global_fresh && held_count != HELD_COUNT_W'(GLOBAL_HELD)) begin
       held[held_count[0]] <= step_residual;
     end
   end
@@ -261,9 +268,9 @@ module cpd_est_noise
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       young_count <= '0;
-    end else if (step && global_start) begin
+    end else if (global_step && global_start) begin
       young_count <= YOUNG_COUNT_W'(GLOBAL_YOUNG);
-    end else if (step && !global_fresh && young_count != '0) begin
+    end else if (global_step && !global_fresh && young_count != '0) begin
       young_count <= young_count - 1'b1;
     end
   end
@@ -276,7 +283,7 @@ module cpd_est_noise
       global_current  <= '0;
     end else if (setup && !preamble) begin
       global_current <= align(global_valid, global_exponent, global_value, exponent);
-    end else if (step && (!global_fresh || global_start)) begin
+    end else if (global_step && (!global_fresh || global_start)) begin
       global_valid         <= 1'b1;
       global_exponent      <= exponent;
       global_current.valid <= 1'b1;

@@ -63,6 +63,7 @@ package cpd_est_pkg;
   localparam int unsigned GLOBAL_HELD = 2;  // residuals held before the global state starts
   localparam int unsigned GLOBAL_YOUNG = 16;  // residuals after the start with the fast gain
   localparam int unsigned GLOBAL_YOUNG_SHIFT = 2;
+  localparam int unsigned CP_OUTLIER_SHIFT = 4;  // CP residuals above 16x the reference
   localparam int unsigned LEVEL_FRAC = 4;  // level fraction bits, sixteenths of an octave
   localparam int unsigned LEVEL_IN_W = 40;
   localparam int unsigned LEVEL_MSB_W = 6;
