@@ -1230,8 +1230,8 @@ a scattered pilot in symbols 0, 4 and 8 that is not a continual pilot, on a flat
 noise of 10 cell units per component. The pilot stands out and is not replaced. For every
 data symbol from the third on, the test takes the gap between the reported variance of the
 tone's group and the mean disturbance of its data cells (estimate error, noise and the tone
-on its own data cell), and fails when a gap exceeds 10 dB. The largest gap is +6.94 dB, and
-the symbols where the pilot is on the grid read -2.7 and -4.8 dB.
+on its own data cell), and fails when a gap exceeds 10 dB. The largest gap is +4.13 dB, and
+the symbols where the pilot is on the grid read +2.16 and +2.08 dB.
 
 The unit tests also compare every exported grid value with the model, with ``grid_ready``
 high on 30% of the clocks in one case. With Gaussian noise on every cell (two-path channel,
@@ -1241,18 +1241,18 @@ applied one is given in the following table, both scaled to a common exponent.
 ================================================= ===========
 Case                                              Error
 ================================================= ===========
-Constant exponent, eight data symbols             +0.93 dB
-Exponent alternating by 1 between symbols         +0.92 dB
-Exponent step of 3 after five symbols             +0.91 dB
-Common phase changing by 9000/2^16 turn a symbol  +0.91 dB
+Constant exponent, eight data symbols             +0.83 dB
+Exponent alternating by 1 between symbols         +0.83 dB
+Exponent step of 3 after five symbols             +0.78 dB
+Common phase changing by 9000/2^16 turn a symbol  +0.88 dB
 ================================================= ===========
 
 When the noise falls by 18 dB after five symbols, the mean reported variance of the
-symbols from the fall on lies 13.4, 11.6, 10.3, 9.0 and 7.6 dB above the applied noise. The
+symbols from the fall on lies 13.6, 11.9, 10.6, 9.3 and 7.9 dB above the applied noise. The
 groups read before the global average has fallen within the symbol of the fall are scaled
 little, and with one grid residual per group and symbol their states then fall slowly. The
-same fall in two-dimensional mode, with four grid residuals per group, reads 8.9, 4.7, 1.7,
-0.7 and -0.1 dB.
+same fall in two-dimensional mode, with four grid residuals per group, reads 8.2, 4.2, 1.4,
+0.6 and -0.2 dB.
 
 No data symbol of these cases is without a measurement, because the testbench signal
 continues into the left margin. The span-end residuals that the span-end prediction
@@ -1269,11 +1269,11 @@ median weight and MER. The largest median gaps are given in the following table.
 ================================================== =========== ====================
 Case                                               Largest gap Without the CP limit
 ================================================== =========== ====================
-Echo at 19 samples, GI 1/64                        +2.07 dB    +11.76 dB
-Echo at 55 samples, GI 1/64                        +1.62 dB    +1.64 dB
-Echo at 12 samples, GI 1/128                       +9.50 dB    +12.12 dB
+Echo at 19 samples, GI 1/64                        +2.97 dB    +11.76 dB
+Echo at 55 samples, GI 1/64                        +1.33 dB    +1.64 dB
+Echo at 12 samples, GI 1/128                       +9.16 dB    +12.12 dB
 Echo at 19 samples, two-dimensional core, GI 1/64  +1.33 dB    +1.33 dB
-Echo at 19 samples, signal inside the window       +5.25 dB    +18.29 dB
+Echo at 19 samples, signal inside the window       +5.19 dB    +18.29 dB
 ================================================== =========== ====================
 
 In the last case the noise is 20 cell units per component and the signal ends at edge
