@@ -368,8 +368,8 @@ pilot, R >= 10 for all five at each side).
 A pilot with j >= 10 that meets the first bound but not the second is not replaced and is
 marked as standing out. Such a pilot carries a disturbance too weak for the rule, for
 example an ingress tone 10 dB below a data cell on a scattered pilot, and the filter passes
-it to the cells around the pilot. The mark travels with the entry and is read only by the
-CP limit of section `Noise variance`_. With white noise on the entries the first bound holds
+it to the cells around the pilot. The mark travels with the entry, with the level of its
+E_j, and is read by the CP limit and the spread term of section `Noise variance`_. With white noise on the entries the first bound holds
 with a probability of about 0.05%.
 
 Row c of the coefficients is the complex least-squares predictor of exp(i·omega·0) from
@@ -551,25 +551,54 @@ datapath reset. No state is rescaled when a symbol starts.
 Each residual e of a symbol with exponent E updates two states and stamps both with E.
 
 ============== ========================================================================
-State          New value, from the aligned old value v (v' = e when the state is empty)
+State          New value, from the aligned old value v
 ============== ========================================================================
 Group s div 48 v' = v + ((e - v) >> 2)
 Global         v' = v + ((min(e, 4·v) - v) >> 4)
 ============== ========================================================================
 
+An empty group state takes v = G_e, the aligned global state as it stands before the
+residual, so its first residual moves it a quarter of the way from the global level. The
+global state is never empty then, because the residuals of its start (below) leave the
+group states unchanged. A group with one residual a symbol or less would otherwise hold a
+single residual, up to several times the noise, for many symbols.
+
 Here >> on a signed difference rounds towards minus infinity. The global average limits each
 residual to four times its value, so a single ingress tone moves it by about 0.75 dB a
 symbol while it lowers its own group fully.
 
+A CP residual above 16·R, with R the CP reference below as it stands before that residual,
+is left out of the global state, while its group state and R still take it. Such a residual
+is a narrowband disturbance on its pilot, and even limited to four times the global value it
+would lift the cells that read the global state right after it by 0.75 dB. R lies near 1.5
+times the noise, so noise alone never exceeds the bound. When the noise itself rises, the
+grid residuals carry the rise into the global state, and R follows within a few CPs.
+
+The global state does not start from a single residual, because the first residual after
+the datapath reset can come from a pilot with an ingress tone on it, and a state that high
+would fall by only a sixteenth per residual. When the global state is empty at the start of
+a data symbol, the symbol's first two residuals are held and leave it empty. The third sets
+it to the median of the three (the middle value), and the residuals after it update it. A
+symbol with fewer than three residuals does not change the global state, and its
+held residuals are dropped. The three residuals of the start leave their group states
+unchanged. The 16 residuals right after the start update the global state by a quarter,
+v' = v + ((min(e, 4·v) - v) >> 2), in any symbol, and the later ones by the table. The
+state then settles within the first data symbol from whichever residuals it started.
+
 A third state, the CP reference R, follows the CP residuals alone. Each CP residual e of a
-symbol with exponent E sets R to v + ((min(e, 2·v) - v) >> 2), or to e >> 4 when R is
-empty, with v the aligned old value, and stamps it with E. R is aligned by the rule above.
+symbol with exponent E sets R to v + ((min(e, 2·v) - v) >> 2), with v the aligned old value,
+and stamps it with E. R is aligned by the rule above. When R is empty at the start of a data
+symbol, the symbol's first two CP residuals are held and leave it empty, and the third sets
+it to the median of the three. As for the global state, a symbol with fewer than three CP
+residuals does not change R.
 
 In a symbol estimated with P = Dx·Dy, a grid residual e at span s that exceeds 4·R_s is
-replaced by R_s before it updates the group and global states, where R_s is R aligned to the
-symbol's exponent after the CP residuals of the symbol's cells before s. A replaced residual
-also limits the new value of its group state to R_s, that is
-v' = min(v + ((R_s - v) >> 2), R_s). While R_s is empty the grid residual is used as it is,
+replaced by e' = max(R_s, 8·R_s - e) before it updates the group and global states, where
+R_s is R aligned to the symbol's exponent after the CP residuals of the symbol's cells
+before s. The replacement falls from 4·R_s to R_s as e rises from 4·R_s to 7·R_s, so a
+residual near the bound moves the states by about as much as it moves itself. A replaced
+residual also limits the new value of its group state to e', that is
+v' = min(v + ((e' - v) >> 2), e'). While R_s is empty the grid residual is used as it is,
 and so are the grid residuals of symbols with P = Dx and the residual of a grid pilot that
 stands out (section `Pilot outliers`_).
 
@@ -587,8 +616,10 @@ before.
 
 R averages over about four CP residuals and limits each to twice its value, so the few CPs
 next to a border with a strong echo lift it by at most a quarter each, and it falls back
-within a few CPs. It starts from a sixteenth of its first CP residual, because that CP can
-lie next to such a border, and it rises to the level of the others within about 12 CPs. The
+within a few CPs. It starts from the median of its first three CP residuals, so that neither
+a CP next to such a border nor a CP with an ingress tone sets it alone. When two of the
+first three CPs lie next to such a border, R starts high and the first data symbol limits
+fewer grid residuals, and the limit of the next symbol brings those groups back. The
 value within the symbol is used, and a replaced residual limits its group state, so that
 the limit holds from the first data symbol after the datapath reset on. A group state built
 from unlimited residuals would otherwise fall by only a quarter, about 1.25 dB, a symbol.
@@ -601,8 +632,9 @@ the measurement of the disturbance that the filter carries into the group's cell
 10 dB below a data cell on a scattered pilot of a clean signal gives a residual of about a
 fifth of the tone power in each symbol where the pilot is on the grid, and the group state
 falls by a quarter in each of the three symbols between. Only the group of the pilot
-is raised. The cells of the neighbouring group within one grid interval of the pilot also
-carry the tone through the filter but keep their own limited residuals. A pilot whose tone
+is raised. The cells of the neighbouring groups also carry the tone through the filter in
+those symbols but keep their own limited residuals, and they take it from the spread term
+below. A pilot whose tone
 lies less than about 20 dB above the prediction error of the pilots before it (for example
 the same tone at a signal-to-noise ratio of 35 dB) does not stand out and keeps the limit.
 
@@ -614,32 +646,79 @@ A cell of group g reads two values, both aligned to its symbol's exponent:
 
 A group state holds the level of earlier symbols, and when the error of a whole symbol
 falls, for example at the end of a channel change, it would hold the old level for several
-symbols. A is therefore scaled down by the fall of the global state within the symbol. Let
-G be the global state aligned at the symbol start, before any of the symbol's residuals, and
-n(x) the bit length of x, with n(0) = 0. When A, B and G are all not empty, the fall of
-group g is
+symbols. A is therefore scaled down by the fall of the global state within the symbol,
+which is measured in sixteenths of an octave. The level of a value x >= 1 is
 
-   f = max(0, n(G) - max(n(B), 1) - 1)
+   lg(x) = 16·(n(x) - 1) + m(x)
 
-and the group reads A >> f in place of A. When f > 0 the group state is also replaced by
-A >> f, stamped with E, before the group's own residuals are applied, whether or not the
-group has residuals in the symbol. A rise of the error gives f = 0 and is followed by B. The
-margin of one octave keeps the wander of the global state from scaling a group, and a group
-with a narrowband disturbance keeps its excess over the global state.
+where n(x) is the bit length of x and m(x) the four bits below its leading one, that is
+(x >> (n(x) - 5)) mod 16 for n(x) >= 5 and (x << (5 - n(x))) mod 16 otherwise, and
+lg(0) = 0. Let G be the global state aligned at the symbol start, before any of the
+symbol's residuals. When A, B and G are all not empty, the fall of group g is
+
+   F = max(0, lg(G) - lg(max(B, 1)) - 16)
+
+and the group reads A' = (A·T[F mod 16]) >> (15 + (F div 16)) in place of A, with the
+factors T[r] = round(2^15·2^(-r/16)) given in the following table.
+
+===== ======= ===== ======= ===== ======= ===== =======
+r     T[r]    r     T[r]    r     T[r]    r     T[r]
+===== ======= ===== ======= ===== ======= ===== =======
+0     32768   4     27554   8     23170   12    19484
+1     31379   5     26386   9     22188   13    18658
+2     30048   6     25268   10    21247   14    17867
+3     28774   7     24196   11    20347   15    17109
+===== ======= ===== ======= ===== ======= ===== =======
+
+When F > 0 the group state is also replaced by A', stamped with E, before the group's own
+residuals are applied, whether or not the group has residuals in the symbol. A rise of the
+error gives F = 0 and is followed by B. The margin of one octave keeps the wander of the
+global state from scaling a group, and a group with a narrowband disturbance keeps its
+excess over the global state. Because F follows the ratio G/B in sixteenths of an octave, a
+small move of the global state moves the scaled groups by about as much, and no power of two
+of G or B acts as a threshold.
 
 The cell's value is max(A, B), taking only the ones that are not empty, or 0 when both are
-empty. A measured value is raised to at least 1. It leaves as ``nvar`` = v >> e_v and
-``nvar_exp`` = e_v, where e_v = max(0, b - 15) and b is the bit position of the leading one.
-``nvar`` = 0 therefore means that no measurement exists, and the equalizer gives such a cell
-weight 0.
+empty. A measured value is raised to at least 1.
+
+A pilot that stands out (section `Pilot outliers`_) is not replaced, so in a symbol in
+which it lies on the grid the filter spreads its disturbance into the estimates of the
+cells around it, also in the neighbouring groups. Those cells carry a spread term. Every
+entry that stands out carries the level lambda = lg(E_j) of its prediction error energy.
+For a live cell off the grid (d != 0) of a data symbol estimated with P = Dx·Dy, let a be
+the largest abs(h_t) and lambda the largest level over the taps t of its filter that hold
+such an entry, where h_t are the coefficients as applied (row f, or row 96 - f with the
+taps in reverse order). Its measured value v is then raised to min(2^32 - 1, v + X) with
+
+   X = (a^2·(16 + (lambda mod 16))·2^(lambda div 16)) >> 32
+
+A cell none of whose taps holds such an entry has X = 0, and a cell without a measurement
+stays at 0. The disturbance delta of a pilot that stands out is at least 18 dB above the
+prediction error of the entries before it, so E_j reads abs(delta)^2 and X the error
+abs(h_t·delta)^2 of the cell's estimate. The states do not take X, because the pilot lies
+off the grid in the other symbols of the frequency-only mode, where the same cells carry no
+spread error.
+
+For the same reason a residual of such a symbol whose window holds such an entry is left
+out of the states and R, as one past a span end is. This applies to a CP residual when any
+of the 16 taps of its cell holds an entry that stands out, and to a grid residual when any
+tap other than its own pilot (tap_7) does. The pilot that stands out keeps its own
+residual. Without this rule the CP and leave-one-out residuals next to the pilot would
+carry the spread error into their groups, whose cells would then read it in every symbol.
+Neither rule applies at P = Dx, because there the outlier rule's prediction of a clean
+entry lies only about 13 dB below the entries, so the E_j of a pilot that stands out can be
+the error of the prediction rather than of the pilot.
+
+The value leaves as ``nvar`` = v >> e_v and ``nvar_exp`` = e_v, where e_v = max(0, b - 15)
+and b is the bit position of the leading one. ``nvar`` = 0 therefore means that no
+measurement exists, and the equalizer gives such a cell weight 0.
 
 The first data symbol after the datapath reset reads only the global state, which is built
 from its own residuals as the symbol proceeds. Its cells carry measured weights from the
-group after the first group with a residual. Without signal in the left margin that first
-group is span group 2 or 3, so at most the cells up to span 191 carry ``nvar`` = 0. With
-signal in the left margin the grid residuals of the first symbol start at span 7·P, so the
-cells below it can carry ``nvar`` = 0 (the window cells up to span 335 at P = 48 in the
-top-level case below). A state
+group after the one that holds the symbol's third residual. Without signal in the left
+margin that group is span group 3 or 4. With signal in the left margin the grid residuals of
+the first symbol start at span 7·P, so the cells up to about that span can carry ``nvar`` =
+0. A state
 that has aged past an exponent step of more than 2 is treated the same way. Preamble symbols
 neither read nor change the states or R, and ``desc.flush`` has no effect on them.
 
@@ -1179,8 +1258,8 @@ a scattered pilot in symbols 0, 4 and 8 that is not a continual pilot, on a flat
 noise of 10 cell units per component. The pilot stands out and is not replaced. For every
 data symbol from the third on, the test takes the gap between the reported variance of the
 tone's group and the mean disturbance of its data cells (estimate error, noise and the tone
-on its own data cell), and fails when a gap exceeds 10 dB. The largest gap is +6.94 dB, and
-the symbols where the pilot is on the grid read -2.7 and -4.8 dB.
+on its own data cell), and fails when a gap exceeds 10 dB. The largest gap is +4.13 dB, and
+the symbols where the pilot is on the grid read +2.16 and +2.08 dB.
 
 The unit tests also compare every exported grid value with the model, with ``grid_ready``
 high on 30% of the clocks in one case. With Gaussian noise on every cell (two-path channel,
@@ -1190,18 +1269,18 @@ applied one is given in the following table, both scaled to a common exponent.
 ================================================= ===========
 Case                                              Error
 ================================================= ===========
-Constant exponent, eight data symbols             +0.93 dB
-Exponent alternating by 1 between symbols         +0.92 dB
-Exponent step of 3 after five symbols             +0.91 dB
-Common phase changing by 9000/2^16 turn a symbol  +0.91 dB
+Constant exponent, eight data symbols             +0.83 dB
+Exponent alternating by 1 between symbols         +0.83 dB
+Exponent step of 3 after five symbols             +0.78 dB
+Common phase changing by 9000/2^16 turn a symbol  +0.88 dB
 ================================================= ===========
 
 When the noise falls by 18 dB after five symbols, the mean reported variance of the
-symbols from the fall on lies 13.4, 11.6, 10.3, 9.0 and 7.6 dB above the applied noise. The
+symbols from the fall on lies 13.6, 11.9, 10.6, 9.3 and 7.9 dB above the applied noise. The
 groups read before the global average has fallen within the symbol of the fall are scaled
 little, and with one grid residual per group and symbol their states then fall slowly. The
-same fall in two-dimensional mode, with four grid residuals per group, reads 8.9, 4.7, 1.7,
-0.7 and -0.1 dB.
+same fall in two-dimensional mode, with four grid residuals per group, reads 8.2, 4.2, 1.4,
+0.6 and -0.2 dB.
 
 No data symbol of these cases is without a measurement, because the testbench signal
 continues into the left margin. The span-end residuals that the span-end prediction
@@ -1218,11 +1297,11 @@ median weight and MER. The largest median gaps are given in the following table.
 ================================================== =========== ====================
 Case                                               Largest gap Without the CP limit
 ================================================== =========== ====================
-Echo at 19 samples, GI 1/64                        +2.07 dB    +11.76 dB
-Echo at 55 samples, GI 1/64                        +1.62 dB    +1.64 dB
-Echo at 12 samples, GI 1/128                       +9.50 dB    +12.12 dB
+Echo at 19 samples, GI 1/64                        +2.97 dB    +11.76 dB
+Echo at 55 samples, GI 1/64                        +1.33 dB    +1.64 dB
+Echo at 12 samples, GI 1/128                       +9.16 dB    +12.12 dB
 Echo at 19 samples, two-dimensional core, GI 1/64  +1.33 dB    +1.33 dB
-Echo at 19 samples, signal inside the window       +5.25 dB    +18.29 dB
+Echo at 19 samples, signal inside the window       +5.19 dB    +18.29 dB
 ================================================== =========== ====================
 
 In the last case the noise is 20 cell units per component and the signal ends at edge

@@ -44,6 +44,14 @@ SCREEN_PILOTS = 5                 # pilots screened at each segment end
 SCREEN_EDGE_PILOTS = 5            # grid pilots a segment needs to screen its edge pilots
 SCREEN_REACH = 5                  # pilots a left flag needs above it
 SCREEN_RIGHT_FIRST = 6            # lowest pilot number a right flag may take
+LEVEL_STEPS = 16                  # level steps of an octave
+FALL_MARGIN = 16                  # one octave of global fall before a group is scaled
+FALL_FRAC = 15
+FALL_TABLE = (32768, 31379, 30048, 28774, 27554, 26386, 25268, 24196,
+              23170, 22188, 21247, 20347, 19484, 18658, 17867, 17109)
+GLOBAL_START = 3                  # residuals whose median starts an empty global state
+GLOBAL_SETTLE = 16                # global updates at a quarter gain after its start
+SPREAD_SHIFT = 32
 
 
 # -----------------------------------------------------------------------------
@@ -58,6 +66,26 @@ def rnd(x, s):
 
 def sat(x, width):
     return np.clip(x, -(1 << (width - 1)), (1 << (width - 1)) - 1)
+
+
+def level(x):
+    """lg(x) = 16·(n(x) - 1) + m(x), with m(x) the four bits below the leading one."""
+    if x <= 0:
+        return 0
+    n = x.bit_length()
+    mantissa = (x >> (n - 5)) & 15 if n >= 5 else (x << (5 - n)) & 15
+    return LEVEL_STEPS * (n - 1) + mantissa
+
+
+def fall_scale(value, fall):
+    """A·T[F mod 16] >> (15 + F div 16)."""
+    return (value * FALL_TABLE[fall % LEVEL_STEPS]) >> (FALL_FRAC + fall // LEVEL_STEPS)
+
+
+def spread_term(coefficient, lam):
+    """X = (a^2·(16 + lambda mod 16)·2^(lambda div 16)) >> 32."""
+    return ((coefficient * coefficient * (LEVEL_STEPS + lam % LEVEL_STEPS))
+            << (lam // LEVEL_STEPS)) >> SPREAD_SHIFT
 
 
 def sine_table():
@@ -230,12 +258,13 @@ def screen_ends(pil_i, pil_q, period, edges=(None, None)):
     return left, right, left_flags, edge_flags
 
 
-def replace_outliers(seq_i, seq_q, pilots, fclass, forced=()):
+def replace_outliers(seq_i, seq_q, pilots, fclass, forced=(), levels=None):
     """Pilot entries VIRTUAL .. VIRTUAL + pilots - 1 that are outliers, replaced in place.
 
     The entries listed in forced are replaced without the tests, also in a segment with two
     pilots or fewer, where no other pilot is replaced. Returns the indices of the pilots that
-    meet the first bound only, which stand out.
+    meet the first bound only, which stand out. When levels is a dict, it receives lg(E_j) of
+    each of them.
     """
     standing = []
     short = pilots <= 2
@@ -263,6 +292,8 @@ def replace_outliers(seq_i, seq_q, pilots, fclass, forced=()):
                 continue
             if energy[j] <= ((u_i * u_i + u_q * u_q) >> OUTLIER_FLOOR):
                 standing.append(j)
+                if levels is not None:
+                    levels[j] = level(energy[j])
                 continue
         near_i = [raw_i[j + t] for t in OUTLIER_FILL]
         near_q = [raw_q[j + t] for t in OUTLIER_FILL]
@@ -458,6 +489,7 @@ class Estimator:
         self.cfg = cfg
         self.group = [None] * GROUPS    # (v, E_v) or None
         self.glob = None
+        self.settling = 0
         self.cp_reference = None
         self.first_report = None        # sigma_1 since the reset or the last flush
 
@@ -479,64 +511,90 @@ class Estimator:
         after the residuals of every cell before the group and the group state as the
         group's cells read it."""
         start = self._aligned(self.glob, exponent)
+        held = [] if start is None else None
         before = [None] * GROUPS
         group_read = [None] * GROUPS
         pending = sorted(residuals, key=lambda residual: residual[0])
         index = 0
         for g in range(GROUPS):
             while index < len(pending) and pending[index][0] < GROUP_CELLS * g:
-                self._apply(pending[index], exponent)
+                held = self._apply(pending[index], exponent, held)
                 index += 1
-            before[g] = self._aligned(self.glob, exponent)
+            before[g] = self._aligned(self.glob, exponent) if held is None else None
             group_read[g] = self._aligned(self.group[g], exponent)
 
             # scale the group down by the fall of the global state
             if group_read[g] is not None and before[g] is not None and start is not None:
-                fall = max(0, start.bit_length() - max(before[g].bit_length(), 1) - 1)
+                fall = max(0, level(start) - level(max(before[g], 1)) - FALL_MARGIN)
                 if fall > 0:
-                    group_read[g] >>= fall
+                    group_read[g] = fall_scale(group_read[g], fall)
                     self.group[g] = (group_read[g], exponent)
         while index < len(pending):
-            self._apply(pending[index], exponent)
+            held = self._apply(pending[index], exponent, held)
             index += 1
         return before, group_read
 
-    def _apply(self, residual, exponent):
+    # An empty global state holds the symbol's first residuals and starts from the median
+    # of three, so that one ingress residual cannot set it. Those three leave the groups
+    # alone, and the global state then settles with a fast gain.
+    def _apply(self, residual, exponent, held=None):
         s, e = residual[:2]
+        if held is not None:
+            held.append(e)
+            if len(held) < GLOBAL_START:
+                return held
+            self.glob = (sorted(held)[GLOBAL_START // 2], exponent)
+            self.settling = GLOBAL_SETTLE
+            return None
         cap = residual[2] if len(residual) > 2 else None
         g = s // GROUP_CELLS
+        glob = self._aligned(self.glob, exponent)
         old = self._aligned(self.group[g], exponent)
-        value = e if old is None else old + ((e - old) >> 2)
+        if old is None:
+            old = glob
+        value = old + ((e - old) >> 2)
         self.group[g] = (value if cap is None else min(value, cap), exponent)
-        old = self._aligned(self.glob, exponent)
-        self.glob = (e if old is None else old + ((min(e, 4 * old) - old) >> 4), exponent)
+        shift = 2 if self.settling > 0 else 4
+        self.settling = max(0, self.settling - 1)
+        self.glob = (glob + ((min(e, 4 * glob) - glob) >> shift), exponent)
+        return None
 
     # On the Dx·Dy grid the leave-one-out rows cannot follow a channel that fills the class
     # band, so a grid residual above four times the CP reference after the CP cells below it
-    # is replaced by that reference. A pilot that stands out keeps its residual.
+    # is replaced by a value falling to that reference at seven times it. A pilot that stands
+    # out keeps its residual.
     def _limit(self, grid, cp, exponent, limited, standing=()):
         out = []
         cp = sorted(cp)
+        held = [] if self._aligned(self.cp_reference, exponent) is None else None
         index = 0
         for sp, e in sorted(grid):
             while index < len(cp) and cp[index][0] < sp:
-                self._reference(cp[index][1], exponent)
+                held = self._reference(cp[index][1], exponent, held)
                 index += 1
-            reference = self._aligned(self.cp_reference, exponent)
-            # a replaced residual also caps its group state at the reference
+            reference = self._aligned(self.cp_reference, exponent) if held is None else None
+            # a replaced residual also caps its group state at its new value
             if (limited and reference is not None and e > 4 * reference
                     and sp not in standing):
-                out.append((sp, reference, reference))
+                replaced = max(reference, 8 * reference - e)
+                out.append((sp, replaced, replaced))
             else:
                 out.append((sp, e))
         for _, e in cp[index:]:
-            self._reference(e, exponent)
+            held = self._reference(e, exponent, held)
         return out + cp
 
-    def _reference(self, e, exponent):
+    # An empty reference starts from the median of three CP residuals
+    def _reference(self, e, exponent, held=None):
+        if held is not None:
+            held.append(e)
+            if len(held) < GLOBAL_START:
+                return held
+            self.cp_reference = (sorted(held)[GLOBAL_START // 2], exponent)
+            return None
         old = self._aligned(self.cp_reference, exponent)
-        self.cp_reference = (e >> 4 if old is None else old + ((min(e, 2 * old) - old) >> 2),
-                             exponent)
+        self.cp_reference = (old + ((min(e, 2 * old) - old) >> 2), exponent)
+        return None
 
     @staticmethod
     def _nvar_fields(value):
@@ -660,6 +718,8 @@ class Estimator:
             loo_scale = [[leave_one_out_scale_2d(row, j) for j in range(c2.DY)] for row in loo]
         residuals = []
         standing = set()
+        spread = [0] * c2.SPAN_CELLS
+        near_standing = np.zeros(c2.SPAN_CELLS, dtype=bool)
         grid_i = np.zeros(GRID_VALUES, dtype=np.int64)
         grid_q = np.zeros(GRID_VALUES, dtype=np.int64)
         dc_report = []
@@ -758,7 +818,8 @@ class Estimator:
             if reported:
                 forced.add(held_index)
                 entry = (int(seq_i[held_index]), int(seq_q[held_index]))
-            marked = replace_outliers(seq_i, seq_q, len(inner), fclass, forced)
+            levels = {}
+            marked = replace_outliers(seq_i, seq_q, len(inner), fclass, forced, levels)
             if reported:
                 dc_report.append(entry + (int(seq_i[held_index]), int(seq_q[held_index])))
             standing.update(int(x[j]) for j in marked)
@@ -787,6 +848,16 @@ class Estimator:
             h_i[cells] = r_i
             h_q[cells] = r_q
 
+            # spread of the entries that stand out into the cells off the grid
+            window_marked = np.isin(tap_idx, marked)
+            hit = window_marked.any(axis=1) & (d != 0)
+            near_standing[cells[hit]] = True
+            for row in np.where(hit)[0].tolist():
+                taps = [t for t in range(TAPS) if int(tap_idx[row, t]) in levels]
+                largest = max(abs(int(coef[row, t])) for t in taps)
+                lam = max(levels[int(tap_idx[row, t])] for t in taps)
+                spread[int(cells[row])] = spread_term(largest, lam)
+
             # grid residuals, the smaller of the two leave-one-out rows
             on_grid = np.where(d == 0)[0]
             if own is None:
@@ -808,8 +879,10 @@ class Estimator:
             # a window past a span end of the segment gives no residual
             low = RESIDUAL_FIRST * period if a == 0 else 0
             high = c2.SPAN_CELLS - 1 - (RESIDUAL_LAST * period if b == c2.SPAN_CELLS - 1 else 0)
-            kept = [(sp, e) for sp, e in zip(cells[on_grid].tolist(), grid_energy)
-                    if low <= sp <= high]
+            others = np.delete(window_marked[on_grid], CENTRE, axis=1).any(axis=1).tolist()
+            kept = [(sp, e) for sp, e, spread_in in zip(cells[on_grid].tolist(), grid_energy,
+                                                        others)
+                    if low <= sp <= high and not spread_in]
             residuals.extend(kept)
 
             # grid values for the CIR slot, the symbol's own pilots on Dx·Dy only
@@ -826,7 +899,8 @@ class Estimator:
         # CP residuals off the grid, pilot value against the cell's own estimate
         grid_phase = (s + g0) % period
         cp_residuals = []
-        for sp in np.where((np.asarray(cls) == c2.CLS_CP) & live & (grid_phase != 0))[0].tolist():
+        cp_cells = (np.asarray(cls) == c2.CLS_CP) & live & (grid_phase != 0) & ~near_standing
+        for sp in np.where(cp_cells)[0].tolist():
             di = int(l_i[sp]) - int(h_i[sp])
             dq = int(l_q[sp]) - int(h_q[sp])
             cp_residuals.append((sp, min(NVAR_MAX, ((di * di + dq * dq) * CP_NOISE_SCALE
@@ -840,7 +914,7 @@ class Estimator:
         for sp in range(c2.SPAN_CELLS):
             g = sp // GROUP_CELLS
             found = [v for v in (group_read[g], global_read[g]) if v is not None]
-            value.append(max(1, max(found)) if found else 0)
+            value.append(min(NVAR_MAX, max(1, max(found)) + spread[sp]) if found else 0)
         nvar, nvar_exp = self._nvar_fields(value)
 
         return {"i": yd_i, "q": yd_q, "h_i": h_i, "h_q": h_q, "nvar": nvar,

@@ -32,8 +32,9 @@ module cpd_est_noise
   localparam int unsigned ENTRY_W = EXP_W + NOISE_W;
   localparam int unsigned WIDE_W = NOISE_W + 2 * NOISE_ALIGN_LIMIT;
   localparam int unsigned DIFFERENCE_W = WIDE_W + 1;
-  localparam int unsigned LENGTH_W = $clog2(NOISE_W + 1);
-  localparam int unsigned FALL_W = $clog2(NOISE_W);
+  localparam int unsigned PRODUCT_W = NOISE_W + FALL_FACTOR_W;
+  localparam int unsigned HELD_COUNT_W = $clog2(GLOBAL_HELD + 1);
+  localparam int unsigned YOUNG_COUNT_W = $clog2(GLOBAL_YOUNG + 1);
 
   typedef logic signed [DELTA_W-1:0] delta_t;
   typedef logic signed [DIFFERENCE_W-1:0] difference_t;
@@ -65,14 +66,13 @@ module cpd_est_noise
     end
   endfunction
 
-  // Bit length, 0 for a zero value
-  function automatic logic [LENGTH_W-1:0] bit_length(input logic [NOISE_W-1:0] value);
-    bit_length = '0;
-    for (int b = 0; b < NOISE_W; b++) begin
-      if (value[b]) begin
-        bit_length = LENGTH_W'(b + 1);
-      end
-    end
+  function automatic logic [NOISE_W-1:0] median(
+      input logic [NOISE_W-1:0] a, input logic [NOISE_W-1:0] b, input logic [NOISE_W-1:0] c);
+    logic [NOISE_W-1:0] low;
+    logic [NOISE_W-1:0] high;
+    low    = (a < b) ? a : b;
+    high   = (a < b) ? b : a;
+    median = (high < c) ? high : ((low > c) ? low : c);
   endfunction
 
   function automatic logic [NOISE_W-1:0] average(
@@ -108,7 +108,9 @@ module cpd_est_noise
   assign ram_write = !read_request;
   assign ram_address = read_request ? request_group : update_group;
   assign ram_write_data = {exponent, update_state.value};
-  assign busy = dirty;
+  // A residual that only reaches the global state leaves no write-back, so the
+  // second step of its update holds the next group read as well.
+  assign busy = dirty || step;
 
   cpd_ram_sp #(
       .DEPTH(NUM_GROUPS),
@@ -158,21 +160,21 @@ module cpd_est_noise
   // Global average at the symbol start, for the fall of the group states
   // ---------------------------------------------------------------------------
   // The first residual of a symbol comes long after the alignment, so the
-  // length is taken one clock later from the aligned register.
-  logic                measure;
-  logic                start_valid;
-  logic [LENGTH_W-1:0] start_length;
+  // level is taken one clock later from the aligned register.
+  logic   measure;
+  logic   start_valid;
+  level_t start_level;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      measure      <= 1'b0;
-      start_valid  <= 1'b0;
-      start_length <= '0;
+      measure     <= 1'b0;
+      start_valid <= 1'b0;
+      start_level <= '0;
     end else begin
       measure <= setup && !preamble;
       if (measure) begin
-        start_valid  <= global_current.valid;
-        start_length <= bit_length(global_current.value);
+        start_valid <= global_current.valid;
+        start_level <= level_of(LEVEL_IN_W'(global_current.value));
       end
     end
   end
@@ -183,11 +185,15 @@ module cpd_est_noise
   // Residuals come at least six cells apart, so the second step always ends
   // before the next residual reads the state.
   logic        [NOISE_W-1:0] step_residual;
+  aligned_t                  group_base;
+  logic        [NOISE_W-1:0] group_previous;
   difference_t               group_delta;
   difference_t               global_delta;
   logic                      group_fresh;
   logic                      global_fresh;
   logic                      step_cp;
+  logic                      global_skip;
+  logic                      global_step;
   logic                      group_clamp;
   difference_t               cp_delta;
   logic                      cp_fresh;
@@ -200,18 +206,72 @@ module cpd_est_noise
     end
   end
 
+  // An empty group starts from the global value as it stands before the residual
+  assign group_base = update_state.valid ? update_state : global_current;
+
   always_ff @(posedge clk) begin
     if (apply) begin
       step_residual <= residual;
-      group_fresh <= !update_state.valid;
+      group_previous <= group_base.value;
+      group_fresh <= !group_base.valid;
       global_fresh <= !global_current.valid;
       step_cp <= residual_cp;
-      group_clamp <= residual_replaced && update_state.valid && update_state.value > residual;
+      global_skip <= residual_cp && cp_current.valid &&
+                     WIDE_W'(residual) > (WIDE_W'(cp_current.value) << CP_OUTLIER_SHIFT);
+      group_clamp <= residual_replaced && group_base.valid && group_base.value > residual;
       cp_fresh <= !cp_current.valid;
       cp_delta <= difference_t'({1'b0, cp_sample}) - difference_t'({1'b0, cp_current.value});
-      group_delta <= difference_t'({1'b0, residual}) - difference_t'({1'b0, update_state.value});
+      group_delta <= difference_t'({1'b0, residual}) - difference_t'({1'b0, group_base.value});
       global_delta  <= difference_t'({1'b0, global_sample}) -
                        difference_t'({1'b0, global_current.value});
+    end
+  end
+
+  // An empty global state holds the symbol's first two residuals and starts
+  // from the median of three, so a tone on the first pilot after reset does not
+  // become the level that every cell reads.
+  logic [HELD_COUNT_W-1:0] held_count;
+  logic [     NOISE_W-1:0] held         [GLOBAL_HELD];
+  logic                    global_start;
+
+  // A CP residual far above the CP reference carries a tone on its pilot and
+  // stays out of the global state
+  assign global_step  = step && !global_skip;
+  assign global_start = global_fresh && held_count == HELD_COUNT_W'(GLOBAL_HELD);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      held_count <= '0;
+    end else if (setup && !preamble) begin
+      held_count <= '0;
+    end else if (global_step && global_fresh && held_count != HELD_COUNT_W'(GLOBAL_HELD)) begin
+      held_count <= held_count + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (global_step && global_fresh && held_count != HELD_COUNT_W'(GLOBAL_HELD)) begin
+      held[held_count[0]] <= step_residual;
+    end
+  end
+
+  // The residuals right after the start move the state by a quarter
+  logic [YOUNG_COUNT_W-1:0] young_count;
+  logic [      NOISE_W-1:0] global_fast;
+  logic [      NOISE_W-1:0] global_slow;
+  logic [      NOISE_W-1:0] global_next;
+
+  assign global_fast = average(global_current.value, global_delta, GLOBAL_YOUNG_SHIFT);
+  assign global_slow = average(global_current.value, global_delta, GLOBAL_SHIFT);
+  assign global_next = (young_count != '0) ? global_fast : global_slow;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      young_count <= '0;
+    end else if (global_step && global_start) begin
+      young_count <= YOUNG_COUNT_W'(GLOBAL_YOUNG);
+    end else if (global_step && !global_fresh && young_count != '0) begin
+      young_count <= young_count - 1'b1;
     end
   end
 
@@ -223,16 +283,16 @@ module cpd_est_noise
       global_current  <= '0;
     end else if (setup && !preamble) begin
       global_current <= align(global_valid, global_exponent, global_value, exponent);
-    end else if (step) begin
+    end else if (global_step && (!global_fresh || global_start)) begin
       global_valid         <= 1'b1;
       global_exponent      <= exponent;
       global_current.valid <= 1'b1;
       if (global_fresh) begin
-        global_value         <= step_residual;
-        global_current.value <= step_residual;
+        global_value         <= median(held[0], held[1], step_residual);
+        global_current.value <= median(held[0], held[1], step_residual);
       end else begin
-        global_value         <= average(global_current.value, global_delta, GLOBAL_SHIFT);
-        global_current.value <= average(global_current.value, global_delta, GLOBAL_SHIFT);
+        global_value         <= global_next;
+        global_current.value <= global_next;
       end
     end
   end
@@ -240,6 +300,33 @@ module cpd_est_noise
   // ---------------------------------------------------------------------------
   // CP reference, a fast average of the CP residuals alone
   // ---------------------------------------------------------------------------
+  // An empty reference starts from the median of three CP residuals as well
+  logic [HELD_COUNT_W-1:0] cp_held_count;
+  logic [     NOISE_W-1:0] cp_held       [GLOBAL_HELD];
+  logic [     NOISE_W-1:0] cp_seed;
+  logic                    cp_step;
+  logic                    cp_start;
+
+  assign cp_step  = step && step_cp;
+  assign cp_start = cp_fresh && cp_held_count == HELD_COUNT_W'(GLOBAL_HELD);
+  assign cp_seed  = median(cp_held[0], cp_held[1], step_residual);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      cp_held_count <= '0;
+    end else if (setup && !preamble) begin
+      cp_held_count <= '0;
+    end else if (cp_step && cp_fresh && cp_held_count != HELD_COUNT_W'(GLOBAL_HELD)) begin
+      cp_held_count <= cp_held_count + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (cp_step && cp_fresh && cp_held_count != HELD_COUNT_W'(GLOBAL_HELD)) begin
+      cp_held[cp_held_count[0]] <= step_residual;
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       cp_valid    <= 1'b0;
@@ -248,13 +335,13 @@ module cpd_est_noise
       cp_current  <= '0;
     end else if (setup && !preamble) begin
       cp_current <= align(cp_valid, cp_exponent, cp_value, exponent);
-    end else if (step && step_cp) begin
+    end else if (cp_step && (!cp_fresh || cp_start)) begin
       cp_valid         <= 1'b1;
       cp_exponent      <= exponent;
       cp_current.valid <= 1'b1;
       if (cp_fresh) begin
-        cp_value         <= step_residual >> REFERENCE_SEED;
-        cp_current.value <= step_residual >> REFERENCE_SEED;
+        cp_value         <= cp_seed;
+        cp_current.value <= cp_seed;
       end else begin
         cp_value         <= average(cp_current.value, cp_delta, REFERENCE_SHIFT);
         cp_current.value <= average(cp_current.value, cp_delta, REFERENCE_SHIFT);
@@ -271,17 +358,20 @@ module cpd_est_noise
   // ---------------------------------------------------------------------------
   // Read pipeline
   // ---------------------------------------------------------------------------
-  logic                    read_stage2;
-  logic                    read_stage3;
-  logic                    read_written;
-  aligned_t                global_read;
-  aligned_t                group_read;
-  aligned_t                group_aligned;
-  logic     [LENGTH_W-1:0] read_length;
-  logic     [LENGTH_W-1:0] fall_margin;
-  logic     [  FALL_W-1:0] fall;
-  logic     [ NOISE_W-1:0] group_scaled;
-  logic                    group_lowered;
+  logic                     read_stage2;
+  logic                     read_stage3;
+  logic                     read_written;
+  aligned_t                 global_read;
+  logic                     group_read_valid;
+  aligned_t                 group_aligned;
+  level_t                   read_level;
+  level_t                   fall_margin;
+  level_t                   fall;
+  logic     [PRODUCT_W-1:0] product_high;
+  logic     [PRODUCT_W-1:0] product_low;
+  logic     [PRODUCT_W-1:0] group_product;
+  logic     [  NOISE_W-1:0] group_scaled;
+  logic                     group_lowered;
 
   assign group_aligned = align(
       read_written, ram_read_data[ENTRY_W-1-:EXP_W], ram_read_data[NOISE_W-1:0], exponent
@@ -309,32 +399,43 @@ module cpd_est_noise
     end
   end
 
+  // The fall factor is applied in two byte halves here, behind the table read
+  // and the alignment, and the halves are added in the last read stage.
+  logic [FALL_FACTOR_W-1:0] factor;
+
+  assign factor = FALL_FACTOR[fall[LEVEL_FRAC-1:0]];
+
   always_ff @(posedge clk) begin
     if (read_stage2) begin
-      group_read <= group_aligned;
+      group_read_valid <= group_aligned.valid;
+      product_high     <= PRODUCT_W'(group_aligned.value) * PRODUCT_W'(factor[15:8]);
+      product_low      <= PRODUCT_W'(group_aligned.value) * PRODUCT_W'(factor[7:0]);
     end
   end
 
+  assign group_product = (product_high << 8) + product_low;
+
   // ---------------------------------------------------------------------------
-  // Fall of the global average since the symbol start
+  // Fall of the global average since the symbol start, sixteenths of an octave
   // ---------------------------------------------------------------------------
-  assign read_length = (global_read.value == '0) ? LENGTH_W'(1) : bit_length(global_read.value);
-  assign fall_margin = read_length + LENGTH_W'(1);
+  assign read_level = level_of(LEVEL_IN_W'(global_read.value));
+  assign fall_margin = read_level + level_t'(1 << LEVEL_FRAC);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       fall <= '0;
     end else if (read_request) begin
-      if (start_valid && global_read.valid && start_length > fall_margin) begin
-        fall <= FALL_W'(start_length - fall_margin);
+      if (start_valid && global_read.valid && start_level > fall_margin) begin
+        fall <= start_level - fall_margin;
       end else begin
         fall <= '0;
       end
     end
   end
 
-  assign group_scaled  = group_read.value >> fall;
-  assign group_lowered = group_read.valid && fall != '0;
+  assign group_scaled = NOISE_W'(group_product >>
+                                 (FALL_FACTOR_FRAC + int'(fall[LEVEL_W-1:LEVEL_FRAC])));
+  assign group_lowered = group_read_valid && fall != '0;
 
   // The first read of a group also opens its running update, so each group
   // costs one read and one write per symbol.
@@ -352,16 +453,17 @@ module cpd_est_noise
         update_state <= group_aligned;
       end else if (read_stage3) begin
         update_state.value <= group_scaled;
-      end else if (step) begin
+      end else if (step && !global_fresh) begin
         update_state.valid <= 1'b1;
         if (group_fresh || group_clamp) begin
           update_state.value <= step_residual;
         end else begin
-          update_state.value <= average(update_state.value, group_delta, GROUP_SHIFT);
+          update_state.value <= average(group_previous, group_delta, GROUP_SHIFT);
         end
       end
-      // A lowered group is written back even without residuals of its own
-      if (apply || (read_stage3 && group_lowered)) begin
+      // A lowered group is written back even without residuals of its own, and
+      // the residuals that start the global state leave their group as it is
+      if ((apply && global_current.valid) || (read_stage3 && group_lowered)) begin
         dirty <= 1'b1;
       end else if (write_back) begin
         dirty                 <= 1'b0;
@@ -377,7 +479,7 @@ module cpd_est_noise
     if (!rst_n) begin
       read_value <= '0;
     end else if (read_stage3) begin
-      if (group_read.valid && (!global_read.valid || group_scaled >= global_read.value)) begin
+      if (group_read_valid && (!global_read.valid || group_scaled >= global_read.value)) begin
         read_value <= (group_scaled == '0) ? NOISE_W'(1) : group_scaled;
       end else if (global_read.valid) begin
         read_value <= (global_read.value == '0) ? NOISE_W'(1) : global_read.value;
