@@ -435,6 +435,7 @@ class Estimator:
                     residuals.append((s, e, False))
                     if not pre:
                         reference_held = self.refer(e, exponent, reference_held)
+                    h = (rnd_shift(h[0] + ls[s][0], 1), rnd_shift(h[1] + ls[s][1], 1))
             estimates.append(h)
 
         # noise variance: the group at the symbol start, the global state after

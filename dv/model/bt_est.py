@@ -868,6 +868,11 @@ class Estimator:
         residuals = self._limit(residuals, cp_residuals, exponent, period == dx * c2.DY,
                                 standing)
 
+        # an off-grid continual pilot leaves the mean of its estimate and its own value
+        off_grid_cp = np.where((np.asarray(cls) == c2.CLS_CP) & live & (grid_phase != 0))[0]
+        h_i[off_grid_cp] = rnd(h_i[off_grid_cp] + l_i[off_grid_cp], 1)
+        h_q[off_grid_cp] = rnd(h_q[off_grid_cp] + l_q[off_grid_cp], 1)
+
         # each cell reads its group as the symbol started and the global state so far
         global_read, group_read = self._update(residuals, exponent)
         value = []
