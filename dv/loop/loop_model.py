@@ -13,6 +13,8 @@ import sys
 
 CP_SLOTS = 32
 REJECT_RATIO = 4
+CHANGE_SHIFT = 18
+APART_SHARE = 8
 SPAN_HALF = 1800
 RAMP_GAIN = 39383
 SLIP_UNIT = 27264
@@ -166,12 +168,47 @@ def arctangent(x, y):
     return phase - (1 << PHASE_W) if phase >= 1 << (PHASE_W - 1) else phase
 
 
-def cpe(beats, reject=True, manual=False):
-    """CPE of a pass in manual mode or in automatic mode with no slip since the reset."""
+def changes_apart(beats, previous):
+    """Slots of (i, q, sign, span) beats whose change since the previous pass's beats
+    disagrees with that of every neighbour with a change, none when more than n/8 do."""
+    if not previous:
+        return set()
+    stored = beats[:CP_SLOTS]
+    count = len(stored)
+
+    def value(beat):
+        i, q, sign, _ = beat
+        return (-i, -q) if sign else (i, q)
+
+    change = []
+    for j, beat in enumerate(stored):
+        if j < len(previous) and beat[3] == previous[j][3]:
+            (a, b), (c, d) = value(beat), value(previous[j])
+            change.append(((a * c + b * d) >> CHANGE_SHIFT, (b * c - a * d) >> CHANGE_SHIFT))
+        else:
+            change.append(None)
+
+    def agree(j, k):
+        (a, b), (c, d) = change[j], change[k]
+        return a * c + b * d > 0 and abs(b * c - a * d) <= a * c + b * d
+
+    apart = set()
+    for j in range(count):
+        near = [k for k in (j - 1, j + 1) if 0 <= k < count and change[k] is not None]
+        if change[j] is not None and near and not any(agree(j, k) for k in near):
+            apart.add(j)
+    return apart if APART_SHARE * len(apart) <= count else set()
+
+
+def cpe(beats, reject=True, manual=False, previous=None):
+    """CPE of a pass in manual mode or in automatic mode with no slip since the reset.
+    previous holds the beats of the unit's previous pass for the consistency test."""
     sums, slope_ok, kept_beats, keep = kept_sums(beats, reject)
     slope = wrap16(arctangent(*sums[False]) - arctangent(*sums[True]))
     coarse_a, coarse_b = coarse_sums(beats[:CP_SLOTS], keep)
-    return ramp_free_cpe(kept_beats, slope, slope_ok and not manual, coarse_a, coarse_b)
+    apart = changes_apart(beats, previous) if reject else set()
+    summed = [beat for j, beat in enumerate(beats[:CP_SLOTS]) if keep[j] and j not in apart]
+    return ramp_free_cpe(summed, slope, slope_ok and not manual, coarse_a, coarse_b)
 
 
 # -----------------------------------------------------------------------------
@@ -194,15 +231,19 @@ def main():
     passes = 0
     worst = {}
     unrejected = 0.0
+    previous = None
     for line in open(opts.dump):
         fields = line.split()
+        if fields and fields[0] == "reset":
+            previous = None
         if not fields or fields[0] != "pass":
             continue
         kind, true_phase = fields[1], float(fields[2])
         result, count = int(fields[4]), int(fields[5])
         numbers = [int(v) for v in fields[6:]]
         beats = [tuple(numbers[4 * n:4 * n + 4]) for n in range(count)]
-        expected = cpe(beats)
+        expected = cpe(beats, previous=previous)
+        previous = beats
         passes += 1
         if result != expected:
             mismatches += 1

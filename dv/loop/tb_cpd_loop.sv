@@ -283,6 +283,7 @@ module tb_cpd_loop;
     cp.valid = 1'b0;
     repeat (clocks) @(negedge clk);
     rst_n = 1'b1;
+    $fwrite(dump, "reset\n");
     check_cleared("after reset");
   endtask
 

@@ -13,8 +13,8 @@ import argparse
 import math
 import sys
 
-from loop_model import (CP_SLOTS, REJECT_RATIO, arctangent, coarse_sums, ramp_free_cpe, rotate,
-                        saturate)
+from loop_model import (CP_SLOTS, REJECT_RATIO, arctangent, changes_apart, coarse_sums,
+                        ramp_free_cpe, rotate, saturate)
 
 PHASE = 1 << 16
 SPAN_HALF = 1800
@@ -80,9 +80,11 @@ def pilot_drift(stored, keep, frame_pilots):
     return wrap(arctangent(*sums[True]) - arctangent(*sums[False]), 16)
 
 
-def measure(beats, woff=0, frame_woff=0, frame_pilots=()):
+def measure(beats, woff=0, frame_woff=0, frame_pilots=(), previous=None, state=None):
     """CPE, raw slope, slope validity, coarse sums, framed slope, pilot drift and the
-    pass's own frame pilots of (span, i, q, sign) beats."""
+    pass's own frame pilots of (span, i, q, sign) beats. previous holds the framed
+    (i, q, sign, span) beats of the unit's previous pass for the consistency test, and
+    state receives those of this pass."""
     stored = []
     framed_beats = []
     for span, i, q, sign in beats[:CP_SLOTS]:
@@ -97,9 +99,12 @@ def measure(beats, woff=0, frame_woff=0, frame_pilots=()):
     kept = {True: False, False: False}
     keep = []
     kept_framed = []
-    for (low, values, power, _), framed in zip(stored, framed_beats):
+    apart = changes_apart(framed_beats, previous)
+    if state is not None:
+        state[:] = framed_beats
+    for slot, ((low, values, power, _), framed) in enumerate(zip(stored, framed_beats)):
         keep.append((count + REJECT_RATIO - 1) * power <= REJECT_RATIO * total)
-        if keep[-1]:
+        if keep[-1] and slot not in apart:
             kept_framed.append(framed)
         if keep[-1]:
             for kind, (v_i, v_q) in enumerate(values):
@@ -434,6 +439,7 @@ def main():
     figures = {}
     beats = []
     pass_seq = pass_woff = pass_frame = 0
+    cpe_previous = None
     for line in open(opts.dump):
         fields = line.split()
         if not fields:
@@ -446,6 +452,7 @@ def main():
             track.restart()
             woff_entries = [0, 0, 0, 0]
             plant_delay = {}
+            cpe_previous = None
         elif tag == "report":
             framed, seq, index, nxt, woff, gi128, frac = [int(v) for v in values]
             if framed:
@@ -458,8 +465,11 @@ def main():
         elif tag == "beat":
             beats.append(tuple(int(v) for v in values))
         elif tag == "last":
+            state = []
             track.meas = (pass_seq,) + measure(beats, pass_woff, pass_frame,
-                                               track.frame_pilots) + (pass_woff,)
+                                               track.frame_pilots, cpe_previous,
+                                               state) + (pass_woff,)
+            cpe_previous = state
             coarse.append(track.meas[4:6])
             if track.meas[5] and pass_seq in plant_delay:
                 late = woff_entries[pass_seq % 4] - plant_delay[pass_seq]

@@ -29,13 +29,15 @@ def loop_pilots(cps, cp_signs, cell):
     return [int(cps[n]) for n in keep], [int(cp_signs[n]) for n in keep]
 
 
-def probe(sym_i, sym_q, cfg, cps, cp_signs, gi128, held=None):
+def probe(sym_i, sym_q, cfg, cps, cp_signs, gi128, held=None, previous=None):
     mant_r, mant_i, exponent, _ = bt_fft.transform(sym_i, sym_q)
     pre, _, _ = bt_acq.preamble_vote(mant_r, mant_i, cps, cfg["preamble_threshold"])
     comb = None if pre else bt_acq.comb_check(mant_r, mant_i, cfg, gi128)[0]
-    beats = bt_loop.pass_beats(mant_r, mant_i, *loop_pilots(cps, cp_signs, held))
+    spans, signs = loop_pilots(cps, cp_signs, held)
+    beats = bt_loop.pass_beats(mant_r, mant_i, spans, signs)
     return {"mant": (mant_r, mant_i), "exponent": exponent, "preamble": pre, "comb": comb,
-            "cp_beats": beats, "cpe": bt_loop.cpe(beats)}
+            "cp_beats": beats, "cpe": bt_loop.cpe(beats, spans, previous),
+            "cp_state": bt_loop.pass_state(beats, spans)}
 
 
 # -----------------------------------------------------------------------------
@@ -137,6 +139,7 @@ def run_manual(in_i, in_q, cfg, n_symbols, equalize=True, status=None):
     descs = bt_acq.Descriptors(True, cfg["man_lmod"])
     back = BackEnd(cfg, equalize)
     symbols = []
+    previous = None
     while len(symbols) < n_symbols:
         place = framer.take()
         if place["boundary"] is not None:
@@ -149,7 +152,8 @@ def run_manual(in_i, in_q, cfg, n_symbols, equalize=True, status=None):
         sym_i = fe.o_i[place["useful"]:end]
         sym_q = fe.o_q[place["useful"]:end]
         held = held_cell(cfg, fe.held_carrier_at(end - 1))
-        result = probe(sym_i, sym_q, cfg, cps, cp_signs, cfg["gi128"], held)
+        result = probe(sym_i, sym_q, cfg, cps, cp_signs, cfg["gi128"], held, previous)
+        previous = result["cp_state"]
         pre = result["preamble"]
         desc = descs.release(place["seq"], pre, cfg["rc_enable"], cfg["gi128"],
                              result["exponent"], cpe=result["cpe"] or 0, woff=place["woff"],

@@ -40,9 +40,46 @@ def atan_turns(x, y):
     return cpe - (1 << PHASE_BITS) if cpe >= (1 << (PHASE_BITS - 1)) else cpe
 
 
-def cpe(beats):
-    """CPE of one probe pass from its (I, Q, sign) beats in arrival order.
+CHANGE_SHIFT = 18
+INCONSISTENT_SHARE = 8
 
+
+def inconsistent(values, spans, previous):
+    """Slots whose change since the previous pass disagrees with every neighbour's.
+
+    values are the framed pilot values with the sign removed, previous the (spans, values)
+    of the unit's previous pass or None. Returns no slot when more than n/8 disagree.
+    """
+    if previous is None:
+        return set()
+    old_spans, old_values = previous
+    n = len(values)
+    change = [None] * n
+    for j in range(n):
+        if j < len(old_spans) and spans[j] == old_spans[j]:
+            (a, b), (c, d) = values[j], old_values[j]
+            change[j] = ((a * c + b * d) >> CHANGE_SHIFT, (b * c - a * d) >> CHANGE_SHIFT)
+
+    def agree(j, k):
+        (a, b), (c, d) = change[j], change[k]
+        real = a * c + b * d
+        return real > 0 and abs(b * c - a * d) <= real
+
+    out = set()
+    for j in range(n):
+        if change[j] is None:
+            continue
+        near = [k for k in (j - 1, j + 1) if 0 <= k < n and change[k] is not None]
+        if near and not any(agree(j, k) for k in near):
+            out.add(j)
+    return out if INCONSISTENT_SHARE * len(out) <= n else set()
+
+
+def cpe(beats, spans=None, previous=None):
+    """CPE of one probe pass from its (I, Q, sign) beats in arrival order, the received
+    values being the framed ones (manual mode).
+
+    spans and previous feed the consistency test, which is left out without spans.
     Returns None for a pass without beats, which leaves cpe_valid low.
     """
     beats = list(beats)[:STORE_SLOTS]
@@ -53,15 +90,23 @@ def cpe(beats):
               ((int(i), int(q), int(sign)) for i, q, sign in beats)]
     power = [int(i) * int(i) + int(q) * int(q) for i, q, _ in beats]
     total = sum(power)
+    out = set() if spans is None else inconsistent(values, list(spans)[:STORE_SLOTS], previous)
 
     # leave out pilots above four times the mean of the others
     x = 0
     y = 0
-    for (v_i, v_q), p in zip(values, power):
-        if (n + 3) * p <= KEEP_FACTOR * total:
+    for j, ((v_i, v_q), p) in enumerate(zip(values, power)):
+        if (n + 3) * p <= KEEP_FACTOR * total and j not in out:
             x += v_i
             y += v_q
     return atan_turns(x, y)
+
+
+def pass_state(beats, spans):
+    """(spans, values) of a pass for the consistency test of the next one."""
+    beats = list(beats)[:STORE_SLOTS]
+    return ([int(s) for s in spans][:STORE_SLOTS],
+            [((-int(i), -int(q)) if sign else (int(i), int(q))) for i, q, sign in beats])
 
 
 def pass_beats(mant_r, mant_i, cp_spans, cp_signs):
@@ -121,7 +166,8 @@ def _half_slope(values, kept, spans):
     return _signed(atan_turns(x_high, y_high) - atan_turns(x_low, y_low), PHASE_BITS)
 
 
-def measure(mant_r, mant_i, cp_spans, cp_signs, woff=0, frame_woff=0, frame_pilots=None):
+def measure(mant_r, mant_i, cp_spans, cp_signs, woff=0, frame_woff=0, frame_pilots=None,
+            previous=None):
     """CPE, raw and framed slopes, pilot drift and coarse sums of one probe pass.
 
     The framed pilots are rotated by the ramp of woff - frame_woff, the window
@@ -131,12 +177,13 @@ def measure(mant_r, mant_i, cp_spans, cp_signs, woff=0, frame_woff=0, frame_pilo
     holds the (x, y, kept) of every slot of the frame update's pass, or None when
     there is none. A slope or the drift is None when a half of the span has no
     used pilot, and the CPE when the pass has no pilot. pilots holds this pass's
-    (x, y, kept) for its frame.
+    (x, y, kept) for its frame. previous is the (spans, framed values) of the unit's
+    previous pass for the consistency test of the CPE sum, and state that of this pass.
     """
     spans = [int(s) for s in cp_spans][:STORE_SLOTS]
     if not spans:
         return {"cpe": None, "slope": None, "slope_framed": None,
-                "drift": None, "pilots": [], "coarse": (0, 0)}
+                "drift": None, "pilots": [], "coarse": (0, 0), "state": ([], [])}
     signs = [int(s) for s in cp_signs][:STORE_SLOTS]
     beats = [(int(mant_r[(s + 2296) % 4096]), int(mant_i[(s + 2296) % 4096]), sign)
              for s, sign in zip(spans, signs)]
@@ -160,11 +207,13 @@ def measure(mant_r, mant_i, cp_spans, cp_signs, woff=0, frame_woff=0, frame_pilo
     if slope_framed is not None:
         gain = ramp_slope(slope_framed, coarse, woff - frame_woff) * RAMP_GAIN
     turned = _values(unramp(framed_beats, spans, gain))
-    cpe = atan_turns(sum(v[0] for v, keep in zip(turned, kept) if keep),
-                     sum(v[1] for v, keep in zip(turned, kept) if keep))
+    out = inconsistent(framed, spans, previous)
+    summed = [keep and j not in out for j, keep in enumerate(kept)]
+    cpe = atan_turns(sum(v[0] for v, keep in zip(turned, summed) if keep),
+                     sum(v[1] for v, keep in zip(turned, summed) if keep))
     return {"cpe": cpe, "slope": slope, "slope_framed": slope_framed, "drift": drift,
             "pilots": [(v_i, v_q, keep) for (v_i, v_q), keep in zip(raw, kept)],
-            "coarse": coarse}
+            "coarse": coarse, "state": (spans, framed)}
 
 
 def ramp_slope(slope_framed, coarse, moved):

@@ -106,6 +106,7 @@ class Run:
         self.acq = bt_acq.Descriptors(False, 0)
         self.search = bt_acq.IntSearch()
         self.loops = bt_loop.Loops(cfg)
+        self.cpe_previous = None
         self.post = None                 # (boundary seq, word, step correction, position step)
         self.in_use = (0, 0)
         self.locks = {name: LockDetector(cfg["lock_count"], cfg["loss_count"])
@@ -318,7 +319,9 @@ class Run:
         held_at = bt_chain.held_cell(cfg, self.fe.held_carrier_at(bt_ts.window_end(place) - 1))
         loop_cps, loop_signs = bt_chain.loop_pilots(chain.cps, chain.cp_signs, held_at)
         pilots = bt_loop.measure(mant_r, mant_i, loop_cps, loop_signs, place["woff"],
-                                 self.loops.frame_woff, self.loops.frame_pilots)
+                                 self.loops.frame_woff, self.loops.frame_pilots,
+                                 self.cpe_previous)
+        self.cpe_previous = pilots["state"]
 
         # integer offset search
         m_star, confirmed = self.search.symbol(seq, mant_r, mant_i, chain.cps,

@@ -451,6 +451,27 @@ def check_bt_loop():
           bt_loop.cpe([]) is None and bt_loop.cpe([(0, 0, 1)]) == 0,
           "clean %d, with tone %d" % (clean, tone))
 
+    # a pilot that turns a quarter turn against the others between two passes is left out
+    # of the CPE sum, and four such pilots of 30 are too many for the test
+    spans = list(range(100, 3100, 100))
+    first = [(int(round(c.real)), int(round(c.imag)), int(b)) for c, b in zip(cells, signs)]
+    turned = 20000 * phase * np.exp(2j * np.pi * 0.05) * np.where(signs == 1, -1, 1)
+    second = [(int(round(c.real)), int(round(c.imag)), int(b)) for c, b in zip(turned, signs)]
+    previous = bt_loop.pass_state(first, spans)
+    odd = list(second)
+    odd[7] = (int(round((1j * turned[7]).real)), int(round((1j * turned[7]).imag)), odd[7][2])
+    many = list(odd)
+    for slot in (12, 17, 22):
+        many[slot] = (int(round((1j * turned[slot]).real)), int(round((1j * turned[slot]).imag)),
+                      many[slot][2])
+    out_one = bt_loop.inconsistent(bt_loop.pass_state(odd, spans)[1], spans, previous)
+    out_many = bt_loop.inconsistent(bt_loop.pass_state(many, spans)[1], spans, previous)
+    steady = bt_loop.cpe(second, spans, previous)
+    check("bt_loop_cpe_consistency", out_one == {7} and out_many == set() and
+          bt_loop.cpe(odd, spans, previous) == steady and
+          bt_loop.cpe(odd, spans, None) != steady and steady == round(0.15 * 65536),
+          "one %s, four %s, CPE %d" % (sorted(out_one), sorted(out_many), steady))
+
 
 def check_bt_slope_turn():
     """Starting delay of the clock loop: the slope is turned towards the coarse timing."""
