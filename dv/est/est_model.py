@@ -15,6 +15,8 @@ import sys
 ROOT = os.environ.get("CPD_ROOT", os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", ".."))
 sys.path.insert(0, os.path.join(ROOT, "scripts"))
 import gen_est_filters  # noqa: E402
+sys.path.insert(0, os.path.join(ROOT, "dv"))
+from model import bt_est  # noqa: E402
 
 SPAN = 3600
 MARGIN = 96
@@ -349,30 +351,41 @@ class Estimator:
                 slope_left = short_slope(anchor_left[0], anchor_right[0], span_d)
                 slope_right = short_slope((anchor_left[0][0], -anchor_left[0][1]),
                                           (anchor_right[0][0], -anchor_right[0][1]), span_d)
+            left_points = []
+            for j in range(SIDE):
+                pos = pos_first - (SIDE - j) * step
+                if short:
+                    extra = (slope_left * (anchor_left[1] - pos) + (1 << 21)) >> 22
+                else:
+                    extra = extend_phase(angle_left, anchor_left[1] - pos, step)
+                left_points.append(centre(anchor_left[0], pos, extra))
+            right_points = []
+            for j in range(SIDE):
+                pos = pos_last + (j + 1) * step
+                if short:
+                    extra = (slope_right * (pos - anchor_right[1]) + (1 << 21)) >> 22
+                else:
+                    extra = extend_phase(angle_right, pos - anchor_right[1], step)
+                right_points.append(centre(anchor_right[0], pos, extra))
             seq = []
             if predictor and edge_left is None and len(grids) >= PRED_PILOTS:
                 seq += [predict(SIDE - j, reals[:PRED_PILOTS]) for j in range(SIDE)]
             else:
-                for j in range(SIDE):
-                    pos = pos_first - (SIDE - j) * step
-                    if short:
-                        extra = (slope_left * (anchor_left[1] - pos) + (1 << 21)) >> 22
-                    else:
-                        extra = extend_phase(angle_left, anchor_left[1] - pos, step)
-                    seq.append(centre(anchor_left[0], pos, extra))
+                seq += left_points
             seq += reals
             if predictor and edge_right is None and len(grids) >= PRED_PILOTS:
                 inward = list(reversed(reals[-PRED_PILOTS:]))
                 seq += [predict(j + 1, inward) for j in range(SIDE)]
             else:
-                for j in range(SIDE):
-                    pos = pos_last + (j + 1) * step
-                    if short:
-                        extra = (slope_right * (pos - anchor_right[1]) + (1 << 21)) >> 22
-                    else:
-                        extra = extend_phase(angle_right, pos - anchor_right[1], step)
-                    seq.append(centre(anchor_right[0], pos, extra))
-            segments.append((q_first, seq))
+                seq += right_points
+
+            # pilots that stand out, judged on the continued sequence, on the Dx·Dy grid
+            levels = {}
+            if not two_d:
+                continued = left_points + reals + right_points
+                bt_est.replace_outliers([v[0] for v in continued], [v[1] for v in continued],
+                                        len(grids), fclass, (), levels)
+            segments.append((q_first, seq, levels))
             for t, value in zip(grids, reals):
                 if comb_phase[t] == 0:
                     export[(comb0 + t) // comb] = value
@@ -386,14 +399,16 @@ class Estimator:
 
         estimates = []
         residuals = []
+        spread = [0] * SPAN
         reference_held = [] if aligned(self.reference, exponent) is None else None
         for s in range(SPAN):
             if not live[s]:
                 h = (0, 0)
             else:
-                q_first, seq = segments[seg_of[s]]
+                q_first, seq, levels = segments[seg_of[s]]
                 start = grid_index[s] - q_first + 1
                 window = seq[start:start + TAPS]
+                marked = [t for t in range(TAPS) if start + t in levels]
                 fine = grid_phase[s] * (96 // step)
                 if fine > 48:
                     row = list(reversed(COEF[fclass][96 - fine]))
@@ -402,11 +417,16 @@ class Estimator:
                 acc_i = sum(c * w[0] for c, w in zip(row, window))
                 acc_q = sum(c * w[1] for c, w in zip(row, window))
                 hc = (sat(rnd_shift(acc_i, 14), 18), sat(rnd_shift(acc_q, 14), 18))
+                if marked and grid_phase[s] != 0:
+                    spread[s] = bt_est.spread_term(max(abs(row[t]) for t in marked),
+                                                   max(levels[start + t] for t in marked))
                 phase = -((tau * (s - CENTRE)) % 4096) * 16
                 h = rotate(hc[0], hc[1], phase)
                 past_end = ((s < 7 * step and s < first_dead)
                             or (s > SPAN - 1 - 8 * step and s > last_dead))
-                if grid_phase[s] == 0 and not past_end:
+                own_marked = CENTRE_TAP in marked
+                spread_in = [t for t in marked if t != CENTRE_TAP]
+                if grid_phase[s] == 0 and not past_end and not spread_in:
                     best = None
                     j = comb_phase[s] // dx
                     if two_d:
@@ -426,15 +446,16 @@ class Estimator:
                     if reference_held is None:
                         reference = aligned(self.reference, exponent)
                     replaced = (reference is not None and not two_d and not pre and
-                                best > 4 * reference)
+                                best > 4 * reference and not own_marked)
                     if replaced:
                         best = max(reference, 8 * reference - best)
                     residuals.append((s, best, replaced))
                 elif grid_phase[s] != 0 and classes[s] == CLS_CP:
-                    e = noise_energy(ls[s][0] - h[0], ls[s][1] - h[1], CP_NOISE_SCALE)
-                    residuals.append((s, e, False))
-                    if not pre:
-                        reference_held = self.refer(e, exponent, reference_held)
+                    if not marked:
+                        e = noise_energy(ls[s][0] - h[0], ls[s][1] - h[1], CP_NOISE_SCALE)
+                        residuals.append((s, e, False))
+                        if not pre:
+                            reference_held = self.refer(e, exponent, reference_held)
                     h = (rnd_shift(h[0] + ls[s][0], 1), rnd_shift(h[1] + ls[s][1], 1))
             estimates.append(h)
 
@@ -460,7 +481,8 @@ class Estimator:
                         self.group[group] = (own, exponent)
                 candidates = [v for v in (own, current) if v is not None]
                 for s in range(48 * group, 48 * group + 48):
-                    value[s] = max(1, max(candidates)) if candidates else 0
+                    if candidates:
+                        value[s] = min(NOISE_MAX, max(1, max(candidates)) + spread[s])
             for span, residual, replaced in residuals[position:]:
                 held = self.apply(residual, span // 48, exponent, replaced, held)
 

@@ -82,7 +82,7 @@ def pilot_drift(stored, keep, frame_pilots):
 
 def measure(beats, woff=0, frame_woff=0, frame_pilots=(), previous=None, state=None):
     """CPE, raw slope, slope validity, coarse sums, framed slope, pilot drift and the
-    pass's own frame pilots of (span, i, q, sign) beats. previous holds the framed
+    pass's own frame pilots of (span, i, q, sign) beats. previous holds the received
     (i, q, sign, span) beats of the unit's previous pass for the consistency test, and
     state receives those of this pass."""
     stored = []
@@ -99,9 +99,10 @@ def measure(beats, woff=0, frame_woff=0, frame_pilots=(), previous=None, state=N
     kept = {True: False, False: False}
     keep = []
     kept_framed = []
-    apart = changes_apart(framed_beats, previous)
+    received = [(i, q, sign, span) for span, i, q, sign in beats[:CP_SLOTS]]
+    apart = changes_apart(received, previous)
     if state is not None:
-        state[:] = framed_beats
+        state[:] = received
     for slot, ((low, values, power, _), framed) in enumerate(zip(stored, framed_beats)):
         keep.append((count + REJECT_RATIO - 1) * power <= REJECT_RATIO * total)
         if keep[-1] and slot not in apart:

@@ -808,8 +808,9 @@ class Estimator:
             h_i[cells] = r_i
             h_q[cells] = r_q
 
-            # spread of the entries that stand out into the cells off the grid
-            window_marked = np.isin(tap_idx, marked)
+            # spread of the entries that stand out into the cells off the grid, on the
+            # Dx·Dy grid only
+            window_marked = np.isin(tap_idx, marked if period == dx * c2.DY else [])
             hit = window_marked.any(axis=1) & (d != 0)
             near_standing[cells[hit]] = True
             for row in np.where(hit)[0].tolist():

@@ -47,7 +47,7 @@ INCONSISTENT_SHARE = 8
 def inconsistent(values, spans, previous):
     """Slots whose change since the previous pass disagrees with every neighbour's.
 
-    values are the framed pilot values with the sign removed, previous the (spans, values)
+    values are the received pilot values with the sign removed, previous the (spans, values)
     of the unit's previous pass or None. Returns no slot when more than n/8 disagree.
     """
     if previous is None:
@@ -179,6 +179,8 @@ def measure(mant_r, mant_i, cp_spans, cp_signs, woff=0, frame_woff=0, frame_pilo
     used pilot, and the CPE when the pass has no pilot. pilots holds this pass's
     (x, y, kept) for its frame. previous is the (spans, framed values) of the unit's
     previous pass for the consistency test of the CPE sum, and state that of this pass.
+    The test compares received values, because the framed ones of two passes can refer to
+    different frames.
     """
     spans = [int(s) for s in cp_spans][:STORE_SLOTS]
     if not spans:
@@ -207,13 +209,13 @@ def measure(mant_r, mant_i, cp_spans, cp_signs, woff=0, frame_woff=0, frame_pilo
     if slope_framed is not None:
         gain = ramp_slope(slope_framed, coarse, woff - frame_woff) * RAMP_GAIN
     turned = _values(unramp(framed_beats, spans, gain))
-    out = inconsistent(framed, spans, previous)
+    out = inconsistent(raw, spans, previous)
     summed = [keep and j not in out for j, keep in enumerate(kept)]
     cpe = atan_turns(sum(v[0] for v, keep in zip(turned, summed) if keep),
                      sum(v[1] for v, keep in zip(turned, summed) if keep))
     return {"cpe": cpe, "slope": slope, "slope_framed": slope_framed, "drift": drift,
             "pilots": [(v_i, v_q, keep) for (v_i, v_q), keep in zip(raw, kept)],
-            "coarse": coarse, "state": (spans, framed)}
+            "coarse": coarse, "state": (spans, raw)}
 
 
 def ramp_slope(slope_framed, coarse, moved):
