@@ -14,7 +14,8 @@ import sys
 CP_SLOTS = 32
 REJECT_RATIO = 4
 CHANGE_SHIFT = 18
-APART_SHARE = 8
+CLOSE_FACTOR = 4
+APART_SHARE = 4
 SPAN_HALF = 1800
 RAMP_GAIN = 39383
 SLIP_UNIT = 27264
@@ -170,7 +171,8 @@ def arctangent(x, y):
 
 def changes_apart(beats, previous):
     """Slots of (i, q, sign, span) beats whose change since the previous pass's beats
-    disagrees with that of every neighbour with a change, none when more than n/8 do."""
+    disagrees with that of every neighbour with a change, none when more than n/4
+    neighbouring pairs are not close."""
     if not previous:
         return set()
     stored = beats[:CP_SLOTS]
@@ -188,16 +190,25 @@ def changes_apart(beats, previous):
         else:
             change.append(None)
 
-    def agree(j, k):
+    def product(j, k):
         (a, b), (c, d) = change[j], change[k]
-        return a * c + b * d > 0 and abs(b * c - a * d) <= a * c + b * d
+        return a * c + b * d, abs(b * c - a * d)
 
+    far = 0
+    for j in range(1, count):
+        if change[j] is not None and change[j - 1] is not None:
+            real, imag = product(j, j - 1)
+            far += not (real > 0 and CLOSE_FACTOR * imag <= real)
+    if APART_SHARE * far > count:
+        return set()
     apart = set()
     for j in range(count):
         near = [k for k in (j - 1, j + 1) if 0 <= k < count and change[k] is not None]
-        if change[j] is not None and near and not any(agree(j, k) for k in near):
+        if change[j] is None or not near:
+            continue
+        if not any(product(j, k)[0] > 0 and product(j, k)[1] <= product(j, k)[0] for k in near):
             apart.add(j)
-    return apart if APART_SHARE * len(apart) <= count else set()
+    return apart
 
 
 def cpe(beats, reject=True, manual=False, previous=None):

@@ -41,14 +41,16 @@ def atan_turns(x, y):
 
 
 CHANGE_SHIFT = 18
-INCONSISTENT_SHARE = 8
+CLOSE_FACTOR = 4                # neighbours within about 14 degrees are close
+APART_SHARE = 4                 # the test acts while at most n/4 pairs are not close
 
 
 def inconsistent(values, spans, previous):
     """Slots whose change since the previous pass disagrees with every neighbour's.
 
     values are the received pilot values with the sign removed, previous the (spans, values)
-    of the unit's previous pass or None. Returns no slot when more than n/8 disagree.
+    of the unit's previous pass or None. Returns no slot when more than n/4 neighbouring
+    pairs are not close.
     """
     if previous is None:
         return set()
@@ -60,19 +62,24 @@ def inconsistent(values, spans, previous):
             (a, b), (c, d) = values[j], old_values[j]
             change[j] = ((a * c + b * d) >> CHANGE_SHIFT, (b * c - a * d) >> CHANGE_SHIFT)
 
-    def agree(j, k):
+    def relation(j, k):
         (a, b), (c, d) = change[j], change[k]
         real = a * c + b * d
-        return real > 0 and abs(b * c - a * d) <= real
+        imag = abs(b * c - a * d)
+        return real > 0 and imag <= real, real > 0 and CLOSE_FACTOR * imag <= real
 
+    apart = sum(1 for j in range(1, n) if change[j] is not None and change[j - 1] is not None
+                and not relation(j, j - 1)[1])
+    if APART_SHARE * apart > n:
+        return set()
     out = set()
     for j in range(n):
         if change[j] is None:
             continue
         near = [k for k in (j - 1, j + 1) if 0 <= k < n and change[k] is not None]
-        if near and not any(agree(j, k) for k in near):
+        if near and not any(relation(j, k)[0] for k in near):
             out.add(j)
-    return out if INCONSISTENT_SHARE * len(out) <= n else set()
+    return out
 
 
 def cpe(beats, spans=None, previous=None):

@@ -106,7 +106,6 @@ class Run:
         self.acq = bt_acq.Descriptors(False, 0)
         self.search = bt_acq.IntSearch()
         self.loops = bt_loop.Loops(cfg)
-        self.cpe_previous = None
         self.post = None                 # (boundary seq, word, step correction, position step)
         self.in_use = (0, 0)
         self.locks = {name: LockDetector(cfg["lock_count"], cfg["loss_count"])
@@ -320,8 +319,8 @@ class Run:
         loop_cps, loop_signs = bt_chain.loop_pilots(chain.cps, chain.cp_signs, held_at)
         pilots = bt_loop.measure(mant_r, mant_i, loop_cps, loop_signs, place["woff"],
                                  self.loops.frame_woff, self.loops.frame_pilots,
-                                 self.cpe_previous)
-        self.cpe_previous = pilots["state"]
+                                 chain.cpe_previous)
+        chain.cpe_previous = pilots["state"]
 
         # integer offset search
         m_star, confirmed = self.search.symbol(seq, mant_r, mant_i, chain.cps,
@@ -445,6 +444,7 @@ class Chain:
         self.in_i = np.asarray(in_i, dtype=np.int64)
         self.in_q = np.asarray(in_q, dtype=np.int64)
         self.cps, self.cp_signs = bt_pilot.cp_list(self.cfg)
+        self.cpe_previous = None         # the CPE unit keeps its last pass across restarts
         self.events = []
         self.probed = []
         self.judged = []
