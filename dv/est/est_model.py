@@ -241,10 +241,17 @@ class Estimator:
         self.reference = (old + ((min(residual, old << 1) - old) >> 2), exponent)
         return None
 
-    def apply(self, residual, group, exponent, replaced=False, held=None):
+    def apply(self, residual, group, exponent, replaced=False, held=None, far=False):
         """Updates the group and global states. While the global state starts, the
         residuals go to held and leave the groups alone, and the return value is the list
-        still held."""
+        still held. A CP residual far above R updates its group only."""
+        if far:
+            old = aligned(self.group[group], exponent)
+            if old is None:
+                old = aligned(self.glob, exponent)
+            self.group[group] = (residual if old is None else old + ((residual - old) >> 2),
+                                 exponent)
+            return held
         if held is not None:
             held.append(residual)
             if len(held) < 3:
@@ -449,11 +456,15 @@ class Estimator:
                                 best > 4 * reference and not own_marked)
                     if replaced:
                         best = max(reference, 8 * reference - best)
-                    residuals.append((s, best, replaced))
+                    residuals.append((s, best, replaced, False))
                 elif grid_phase[s] != 0 and classes[s] == CLS_CP:
                     if not marked:
                         e = noise_energy(ls[s][0] - h[0], ls[s][1] - h[1], CP_NOISE_SCALE)
-                        residuals.append((s, e, False))
+                        reference = None
+                        if reference_held is None:
+                            reference = aligned(self.reference, exponent)
+                        far = reference is not None and e > 16 * reference
+                        residuals.append((s, e, False, far))
                         if not pre:
                             reference_held = self.refer(e, exponent, reference_held)
                     h = (rnd_shift(h[0] + ls[s][0], 1), rnd_shift(h[1] + ls[s][1], 1))
@@ -469,8 +480,8 @@ class Estimator:
             position = 0
             for group in range(75):
                 while position < len(residuals) and residuals[position][0] < 48 * group:
-                    span, residual, replaced = residuals[position]
-                    held = self.apply(residual, span // 48, exponent, replaced, held)
+                    span, residual, replaced, far = residuals[position]
+                    held = self.apply(residual, span // 48, exponent, replaced, held, far)
                     position += 1
                 own = start[group]
                 current = aligned(self.glob, exponent) if held is None else None
@@ -483,8 +494,8 @@ class Estimator:
                 for s in range(48 * group, 48 * group + 48):
                     if candidates:
                         value[s] = min(NOISE_MAX, max(1, max(candidates)) + spread[s])
-            for span, residual, replaced in residuals[position:]:
-                held = self.apply(residual, span // 48, exponent, replaced, held)
+            for span, residual, replaced, far in residuals[position:]:
+                held = self.apply(residual, span // 48, exponent, replaced, held, far)
 
         out = []
         for s in range(SPAN):

@@ -49,6 +49,7 @@ FALL_TABLE = (32768, 31379, 30048, 28774, 27554, 26386, 25268, 24196,
               23170, 22188, 21247, 20347, 19484, 18658, 17867, 17109)
 GLOBAL_START = 3                  # residuals whose median starts an empty global state
 GLOBAL_SETTLE = 16                # global updates at a quarter gain after its start
+CP_FAR = 16                       # CP residuals above 16 R stay out of the global state
 SPREAD_SHIFT = 32
 
 
@@ -534,6 +535,14 @@ class Estimator:
     # alone, and the global state then settles with a fast gain.
     def _apply(self, residual, exponent, held=None):
         s, e = residual[:2]
+        if len(residual) > 3 and residual[3]:
+            # a CP residual far above R updates its group only
+            g = s // GROUP_CELLS
+            old = self._aligned(self.group[g], exponent)
+            if old is None:
+                old = self._aligned(self.glob, exponent)
+            self.group[g] = (e if old is None else old + ((e - old) >> 2), exponent)
+            return held
         if held is not None:
             held.append(e)
             if len(held) < GLOBAL_START:
@@ -563,8 +572,10 @@ class Estimator:
         cp = sorted(cp)
         held = [] if self._aligned(self.cp_reference, exponent) is None else None
         index = 0
+        tagged = []
         for sp, e in sorted(grid):
             while index < len(cp) and cp[index][0] < sp:
+                tagged.append(self._far_above(cp[index], exponent, held))
                 held = self._reference(cp[index][1], exponent, held)
                 index += 1
             reference = self._aligned(self.cp_reference, exponent) if held is None else None
@@ -575,9 +586,16 @@ class Estimator:
                 out.append((sp, replaced, replaced))
             else:
                 out.append((sp, e))
-        for _, e in cp[index:]:
-            held = self._reference(e, exponent, held)
-        return out + cp
+        for residual in cp[index:]:
+            tagged.append(self._far_above(residual, exponent, held))
+            held = self._reference(residual[1], exponent, held)
+        return out + tagged
+
+    # A CP residual above 16 R, R as it stands before it, stays out of the global state
+    def _far_above(self, residual, exponent, held):
+        sp, e = residual
+        reference = self._aligned(self.cp_reference, exponent) if held is None else None
+        return (sp, e, None, reference is not None and e > CP_FAR * reference)
 
     # An empty reference starts from the median of three CP residuals
     def _reference(self, e, exponent, held=None):

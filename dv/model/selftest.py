@@ -338,6 +338,17 @@ def check_bt_noise_rules():
     check("bt_est_cp_limit_continuous", out == [(100, 4000), (200, 3000, 3000),
                                                 (300, 1000, 1000)], "%s" % out)
 
+    # a CP residual above 16 R moves its group and R but not the global state
+    estimator = bt_est.Estimator({})
+    estimator.cp_reference = (1000, 12)
+    estimator.glob = (1500, 12)
+    residuals = estimator._limit([], [(100, 20000), (200, 1200)], 12, True)
+    estimator._update(residuals, 12)
+    check("bt_est_cp_far_above", residuals[0][3] and not residuals[1][3] and
+          estimator.glob == (1500 + ((1200 - 1500) >> 4), 12) and
+          estimator.group[2] == (1500 + ((20000 - 1500) >> 2), 12),
+          "global %s, group 2 %s" % (estimator.glob, estimator.group[2]))
+
     # the spread term of a unit tap reads the pilot's error energy
     worst = max(abs(bt_est.spread_term(16384, bt_est.level(e)) / float(e) - 1)
                 for e in (10 ** 5, 3 * 10 ** 6, 7 * 10 ** 8))
