@@ -249,18 +249,21 @@ Probe pass       Preamble vote, scattered-pilot comb check, l and flush, integer
                  point and the ratio drop, remeasure flag, which every preamble
                  also sets
 Tracking loop    Raw and framed CPE and slopes in the frame of the last slope
-                 update, with the ramp of their own slope removed, the pilot
-                 drift against the frame pilots, coarse timing, walk slips of up
-                 to eight samples, the carrier loop start, the clock loop with
-                 its held zero, the pull-in, the two fast updates and the
-                 position steps of jump updates, posts, slips
+                 update, with the ramp of their own slope removed, the
+                 consistency test of the CPE sum, the pilot drift against the
+                 frame pilots, coarse timing, walk slips of up to eight
+                 samples, the carrier loop start, the clock loop with its held
+                 zero, the pull-in, the two fast updates and the position steps
+                 of jump updates, posts, slips
 Sequencer        State walk, timeouts, lock detectors, restart
 Estimator        Complete in both modes: margins, span-end prediction, pilot
                  outliers and the held pilot, noise variance with the span-end
                  residual rule, the level-ratio fall of the group states, the
-                 median start of the global state and of R and the spread term
-                 of pilots that stand out, symbol timeline, time interpolation
-                 and the filter class from the measured spread
+                 median start of the global state and of R, the continuous CP
+                 limit, the spread term of pilots that stand out and the
+                 residuals left out next to them, the mean at off-grid
+                 continual pilots, symbol timeline, time interpolation and the
+                 filter class from the measured spread
 Equalizer        Complete for data and preamble cells
 Formatter        Complete
 ================ ==============================================================
