@@ -321,7 +321,9 @@ class Run:
         held_at = bt_chain.held_cell(cfg, held_terms[0])
         loop_cps, loop_signs = bt_chain.loop_pilots(chain.cps, chain.cp_signs, held_at)
         pilots = bt_loop.measure(mant_r, mant_i, loop_cps, loop_signs, place["woff"],
-                                 self.loops.frame_woff, self.loops.frame_pilots)
+                                 self.loops.frame_woff, self.loops.frame_pilots,
+                                 chain.cpe_previous)
+        chain.cpe_previous = pilots["state"]
 
         # integer offset search
         m_star, confirmed = self.search.symbol(seq, mant_r, mant_i, chain.cps,
@@ -448,6 +450,7 @@ class Chain:
         self.in_i = np.asarray(in_i, dtype=np.int64)
         self.in_q = np.asarray(in_q, dtype=np.int64)
         self.cps, self.cp_signs = bt_pilot.cp_list(self.cfg)
+        self.cpe_previous = None         # the CPE unit keeps its last pass across restarts
         self.events = []
         self.probed = []
         self.judged = []

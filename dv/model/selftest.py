@@ -338,6 +338,17 @@ def check_bt_noise_rules():
     check("bt_est_cp_limit_continuous", out == [(100, 4000), (200, 3000, 3000),
                                                 (300, 1000, 1000)], "%s" % out)
 
+    # a CP residual above 16 R moves its group and R but not the global state
+    estimator = bt_est.Estimator({})
+    estimator.cp_reference = (1000, 12)
+    estimator.glob = (1500, 12)
+    residuals = estimator._limit([], [(100, 20000), (200, 1200)], 12, True)
+    estimator._update(residuals, 12)
+    check("bt_est_cp_far_above", residuals[0][3] and not residuals[1][3] and
+          estimator.glob == (1500 + ((1200 - 1500) >> 4), 12) and
+          estimator.group[2] == (1500 + ((20000 - 1500) >> 2), 12),
+          "global %s, group 2 %s" % (estimator.glob, estimator.group[2]))
+
     # the spread term of a unit tap reads the pilot's error energy
     worst = max(abs(bt_est.spread_term(16384, bt_est.level(e)) / float(e) - 1)
                 for e in (10 ** 5, 3 * 10 ** 6, 7 * 10 ** 8))
@@ -450,6 +461,27 @@ def check_bt_loop():
     check("bt_loop_cpe", clean == round(0.1 * 65536) and abs(tone - clean) <= 1 and
           bt_loop.cpe([]) is None and bt_loop.cpe([(0, 0, 1)]) == 0,
           "clean %d, with tone %d" % (clean, tone))
+
+    # a pilot that turns a quarter turn against the others between two passes is left out
+    # of the CPE sum, and four such pilots of 30 are too many for the test
+    spans = list(range(100, 3100, 100))
+    first = [(int(round(c.real)), int(round(c.imag)), int(b)) for c, b in zip(cells, signs)]
+    turned = 20000 * phase * np.exp(2j * np.pi * 0.05) * np.where(signs == 1, -1, 1)
+    second = [(int(round(c.real)), int(round(c.imag)), int(b)) for c, b in zip(turned, signs)]
+    previous = bt_loop.pass_state(first, spans)
+    odd = list(second)
+    odd[7] = (int(round((1j * turned[7]).real)), int(round((1j * turned[7]).imag)), odd[7][2])
+    many = list(odd)
+    for slot in (12, 17, 22):
+        many[slot] = (int(round((1j * turned[slot]).real)), int(round((1j * turned[slot]).imag)),
+                      many[slot][2])
+    out_one = bt_loop.inconsistent(bt_loop.pass_state(odd, spans)[1], spans, previous)
+    out_many = bt_loop.inconsistent(bt_loop.pass_state(many, spans)[1], spans, previous)
+    steady = bt_loop.cpe(second, spans, previous)
+    check("bt_loop_cpe_consistency", out_one == {7} and out_many == set() and
+          bt_loop.cpe(odd, spans, previous) == steady and
+          bt_loop.cpe(odd, spans, None) != steady and steady == round(0.15 * 65536),
+          "one %s, four %s, CPE %d" % (sorted(out_one), sorted(out_many), steady))
 
 
 def check_bt_slope_turn():
