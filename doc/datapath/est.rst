@@ -54,7 +54,8 @@ entry are taken together, and their span indices must match. A preamble symbol r
 class stream. The core accepts a first cell only when every cell of the previous symbol has
 left on ``out`` and its noise residuals have been applied (a few clocks later), and, after
 the datapath reset, once the 20-clock remainder k0 mod 96 has been computed. The symbol's
-settings are taken from that first cell's descriptor. A cell without ``first`` that arrives
+settings are taken from that first cell's descriptor, and the cell itself is taken a clock
+later, because the units clear their symbol state from registered copies of the start. A cell without ``first`` that arrives
 while no symbol is open is taken and dropped.
 
 A cell leaves once the grid entries its filter needs are written, which is at most 8·P + P

@@ -22,9 +22,10 @@ module cpd_est_core
   localparam int unsigned REDUCE_W = 8;
   localparam int unsigned BIT_COUNT_W = 5;
 
-  typedef enum logic {
-    ST_IDLE = 1'b0,
-    ST_RUN  = 1'b1
+  typedef enum logic [1:0] {
+    ST_IDLE  = 2'd0,
+    ST_START = 2'd1,
+    ST_RUN   = 2'd2
   } state_e;
 
   // ---------------------------------------------------------------------------
@@ -169,8 +170,44 @@ module cpd_est_core
   logic              residual_pending;
   logic [DROP_W-1:0] grid_drops;
 
-  assign symbol_start = (state == ST_IDLE) && held.valid && held.first && !busy && setup_done &&
-                        !noise_busy && !residual_pending;
+  logic start_request;
+
+  assign start_request = (state == ST_IDLE) && held.valid && held.first && !busy && setup_done &&
+                         !noise_busy && !residual_pending;
+
+  // ---------------------------------------------------------------------------
+  // Symbol start, one registered copy per unit
+  // ---------------------------------------------------------------------------
+  // The start clears several hundred registers across the units. It is taken
+  // from registers a clock after the decision, one copy for each unit, and the
+  // first cell waits in the start state for that clock. The copies are equal at
+  // every clock.
+  localparam int unsigned START_CORE = 0;
+  localparam int unsigned START_FRONT = 1;
+  localparam int unsigned START_GRID = 2;
+  localparam int unsigned START_BACK = 3;
+  localparam int unsigned START_NOISE = 4;
+  localparam int unsigned START_EXPORT = 5;
+  localparam int unsigned START_COPIES = 6;
+
+  logic [START_COPIES-1:0] start_copy;
+
+  for (genvar c = 0; c < START_COPIES; c++) begin : g_start
+    logic copy;
+
+    (* keep *)
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        copy <= 1'b0;
+      end else begin
+        copy <= start_request;
+      end
+    end
+
+    assign start_copy[c] = copy;
+  end
+
+  assign symbol_start = start_copy[START_CORE];
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -286,9 +323,12 @@ module cpd_est_core
     end else begin
       unique case (state)
         ST_IDLE: begin
-          if (symbol_start) begin
-            state <= ST_RUN;
+          if (start_request) begin
+            state <= ST_START;
           end
+        end
+        ST_START: begin
+          state <= ST_RUN;
         end
         default: begin
           if (fire && held.last) begin
@@ -357,7 +397,7 @@ module cpd_est_core
   cpd_est_front u_front (
       .clk          (clk),
       .rst_n        (rst_n),
-      .symbol_start (symbol_start),
+      .symbol_start (start_copy[START_FRONT]),
       .preamble     (desc.preamble),
       .cpe          (desc.cpe),
       .woff         (front_woff),
@@ -416,7 +456,7 @@ module cpd_est_core
   cpd_est_grid u_grid (
       .clk          (clk),
       .rst_n        (rst_n),
-      .symbol_start (symbol_start),
+      .symbol_start (start_copy[START_GRID]),
       .held_active  (held_active),
       .held_span    (held_span),
       .held_replaced(held_replaced),
@@ -504,7 +544,7 @@ module cpd_est_core
   cpd_est_noise u_noise (
       .clk              (clk),
       .rst_n            (rst_n),
-      .symbol_start     (symbol_start),
+      .symbol_start     (start_copy[START_NOISE]),
       .preamble         (desc.preamble),
       .exponent         (desc.exponent),
       .read             (noise_read),
@@ -533,7 +573,7 @@ module cpd_est_core
   cpd_est_export u_export (
       .clk         (clk),
       .rst_n       (rst_n),
-      .symbol_start(symbol_start),
+      .symbol_start(start_copy[START_EXPORT]),
       .start_skip  (held.desc.preamble || held.flushed),
       .write       (export_write),
       .write_index (export_index),
@@ -550,7 +590,7 @@ module cpd_est_core
   cpd_est_back u_back (
       .clk              (clk),
       .rst_n            (rst_n),
-      .symbol_start     (symbol_start),
+      .symbol_start     (start_copy[START_BACK]),
       .preamble         (desc.preamble),
       .step             (step),
       .first_phase      (first_phase),

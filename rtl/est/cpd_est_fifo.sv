@@ -5,6 +5,7 @@
 module cpd_est_fifo #(
     parameter  int unsigned DEPTH   = 8,
     parameter  int unsigned WIDTH   = 64,
+    parameter  bit          OUT_REG = 1'b0,
     localparam int unsigned PTR_W   = $clog2(DEPTH),
     localparam int unsigned COUNT_W = $clog2(DEPTH + 1)
 ) (
@@ -45,6 +46,25 @@ module cpd_est_fifo #(
     end
   end
 
-  assign pop_data = mem[read_ptr];
+  // Head entry, from a register when OUT_REG is set. The register follows the
+  // entry at the read pointer at every clock, so the output is the same.
+  if (OUT_REG) begin : g_head_reg
+    logic [WIDTH-1:0] head;
+    logic [PTR_W-1:0] next_ptr;
+
+    assign next_ptr = (read_ptr == PTR_W'(DEPTH - 1)) ? '0 : read_ptr + 1'b1;
+
+    always_ff @(posedge clk) begin
+      if (push && (count == '0 || (pop && count == COUNT_W'(1)))) begin
+        head <= push_data;
+      end else if (pop) begin
+        head <= mem[next_ptr];
+      end
+    end
+
+    assign pop_data = head;
+  end else begin : g_head_mux
+    assign pop_data = mem[read_ptr];
+  end
 
 endmodule

@@ -565,8 +565,9 @@ module cpd_est_hold
   logic       pop;
 
   cpd_est_fifo #(
-      .DEPTH(HOLD_FIFO_DEPTH),
-      .WIDTH($bits(hold_cell_t))
+      .DEPTH  (HOLD_FIFO_DEPTH),
+      .WIDTH  ($bits(hold_cell_t)),
+      .OUT_REG(1'b1)
   ) u_fifo (
       .clk      (clk),
       .rst_n    (rst_n),

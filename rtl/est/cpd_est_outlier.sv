@@ -38,9 +38,9 @@ module cpd_est_outlier
   localparam int unsigned HISTORY = TAPS + 2;
   localparam int unsigned OUT_COEF_W = 18;
   localparam int unsigned OUT_FRAC = 14;
-  localparam int unsigned TERM_W = EST_W + OUT_COEF_W + 1;
-  localparam int unsigned HALF_W = TERM_W + 2;
-  localparam int unsigned SUM_W = TERM_W + 4;
+  localparam int unsigned PRODUCT_W = EST_W + OUT_COEF_W;
+  localparam int unsigned HALF_W = PRODUCT_W + 3;
+  localparam int unsigned SUM_W = HALF_W + 2;
   localparam int unsigned OUT_DIFF_W = EST_W + 1;
   localparam int unsigned ERROR_W = 2 * OUT_DIFF_W + 1;
   localparam int unsigned POWER_W = 2 * EST_W + 1;
@@ -50,7 +50,7 @@ module cpd_est_outlier
   localparam int unsigned QUEUE_PTR_W = $clog2(QUEUE_DEPTH);
 
   typedef logic signed [OUT_COEF_W-1:0] out_coef_t;
-  typedef logic signed [TERM_W-1:0] term_t;
+  typedef logic signed [PRODUCT_W-1:0] product_t;
   typedef logic signed [HALF_W-1:0] half_t;
   typedef logic signed [SUM_W-1:0] sum_t;
   typedef logic signed [OUT_DIFF_W-1:0] out_diff_t;
@@ -153,21 +153,26 @@ module cpd_est_outlier
   end
 
   // ---------------------------------------------------------------------------
-  // Stage 1, one complex product per tap
+  // Stage 1, the four real products of each tap
   // ---------------------------------------------------------------------------
-  term_t    term_re     [     TAPS];
-  term_t    term_im     [     TAPS];
-  complex_t fill_input  [FILL_TAPS];
-  term_t    fill_term_re[FILL_TAPS];
-  term_t    fill_term_im[FILL_TAPS];
+  // The products are registered apart and combined in the sums of stage 2, so
+  // no adder follows a multiplier within the clock.
+  product_t re_i        [     TAPS];
+  product_t im_q        [     TAPS];
+  product_t re_q        [     TAPS];
+  product_t im_i        [     TAPS];
+  complex_t fill_input  [FILL_TAPS-1];
+  product_t fill_re_i   [FILL_TAPS-1];
+  product_t fill_im_q   [FILL_TAPS-1];
+  product_t fill_re_q   [FILL_TAPS-1];
+  product_t fill_im_i   [FILL_TAPS-1];
   entry_t   s1_entry;
   logic     s1_valid;
 
   for (genvar t = 0; t < TAPS; t++) begin : g_fill_before
     assign fill_input[t] = recent[t+2];
   end
-  assign fill_input[TAPS]   = recent[0];
-  assign fill_input[TAPS+1] = in_value;
+  assign fill_input[TAPS] = recent[0];
 
   always_ff @(posedge clk) begin
     if (in_valid) begin
@@ -180,16 +185,16 @@ module cpd_est_outlier
           tag: in_tag
       };
       for (int t = 0; t < TAPS; t++) begin
-        term_re[t] <= term_t'(coef_re[t]) * term_t'(recent[t].i) -
-                      term_t'(coef_im[t]) * term_t'(recent[t].q);
-        term_im[t] <= term_t'(coef_re[t]) * term_t'(recent[t].q) +
-                      term_t'(coef_im[t]) * term_t'(recent[t].i);
+        re_i[t] <= product_t'(coef_re[t]) * product_t'(recent[t].i);
+        im_q[t] <= product_t'(coef_im[t]) * product_t'(recent[t].q);
+        re_q[t] <= product_t'(coef_re[t]) * product_t'(recent[t].q);
+        im_i[t] <= product_t'(coef_im[t]) * product_t'(recent[t].i);
       end
-      for (int t = 0; t < FILL_TAPS; t++) begin
-        fill_term_re[t] <= term_t'(fill_coef_re[t]) * term_t'(fill_input[t].i) -
-                           term_t'(fill_coef_im[t]) * term_t'(fill_input[t].q);
-        fill_term_im[t] <= term_t'(fill_coef_re[t]) * term_t'(fill_input[t].q) +
-                           term_t'(fill_coef_im[t]) * term_t'(fill_input[t].i);
+      for (int t = 0; t < FILL_TAPS - 1; t++) begin
+        fill_re_i[t] <= product_t'(fill_coef_re[t]) * product_t'(fill_input[t].i);
+        fill_im_q[t] <= product_t'(fill_coef_im[t]) * product_t'(fill_input[t].q);
+        fill_re_q[t] <= product_t'(fill_coef_re[t]) * product_t'(fill_input[t].q);
+        fill_im_i[t] <= product_t'(fill_coef_im[t]) * product_t'(fill_input[t].i);
       end
     end
   end
@@ -201,24 +206,58 @@ module cpd_est_outlier
   half_t  half_im     [2];
   half_t  fill_part_re[3];
   half_t  fill_part_im[3];
+  half_t  next_half_re[2];
+  half_t  next_half_im[2];
+  half_t  next_fill_re[3];
+  half_t  next_fill_im[3];
   entry_t s2_entry;
   logic   s2_valid;
 
+  // Taps 0 to 3 and 4 to 7 of each table, and the fill taps after the entry
+  always_comb begin
+    for (int h = 0; h < 3; h++) begin
+      next_fill_re[h] = '0;
+      next_fill_im[h] = '0;
+    end
+    for (int h = 0; h < 2; h++) begin
+      next_half_re[h] = '0;
+      next_half_im[h] = '0;
+      for (int t = 4 * h; t < 4 * h + 4; t++) begin
+        next_half_re[h] += half_t'(re_i[t]) - half_t'(im_q[t]);
+        next_half_im[h] += half_t'(re_q[t]) + half_t'(im_i[t]);
+        next_fill_re[h] += half_t'(fill_re_i[t]) - half_t'(fill_im_q[t]);
+        next_fill_im[h] += half_t'(fill_re_q[t]) + half_t'(fill_im_i[t]);
+      end
+    end
+    next_fill_re[2] = half_t'(fill_re_i[TAPS]) - half_t'(fill_im_q[TAPS]);
+    next_fill_im[2] = half_t'(fill_re_q[TAPS]) + half_t'(fill_im_i[TAPS]);
+  end
+
+  // The newest fill tap takes the entry from its register, a clock after the
+  // others, and its products join the sum in stage 3
+  localparam int unsigned NEWEST = FILL_TAPS - 1;
+
+  product_t newest_re_i;
+  product_t newest_im_q;
+  product_t newest_re_q;
+  product_t newest_im_i;
+
   always_ff @(posedge clk) begin
     if (s1_valid) begin
-      s2_entry <= s1_entry;
-      for (int h = 0; h < 2; h++) begin
-        half_re[h] <= half_t'(term_re[4*h]) + half_t'(term_re[4*h+1]) +
-                      half_t'(term_re[4*h+2]) + half_t'(term_re[4*h+3]);
-        half_im[h] <= half_t'(term_im[4*h]) + half_t'(term_im[4*h+1]) +
-                      half_t'(term_im[4*h+2]) + half_t'(term_im[4*h+3]);
-        fill_part_re[h] <= half_t'(fill_term_re[4*h]) + half_t'(fill_term_re[4*h+1]) +
-                           half_t'(fill_term_re[4*h+2]) + half_t'(fill_term_re[4*h+3]);
-        fill_part_im[h] <= half_t'(fill_term_im[4*h]) + half_t'(fill_term_im[4*h+1]) +
-                           half_t'(fill_term_im[4*h+2]) + half_t'(fill_term_im[4*h+3]);
-      end
-      fill_part_re[2] <= half_t'(fill_term_re[TAPS]) + half_t'(fill_term_re[TAPS+1]);
-      fill_part_im[2] <= half_t'(fill_term_im[TAPS]) + half_t'(fill_term_im[TAPS+1]);
+      newest_re_i <= product_t'(fill_coef_re[NEWEST]) * product_t'(recent[0].i);
+      newest_im_q <= product_t'(fill_coef_im[NEWEST]) * product_t'(recent[0].q);
+      newest_re_q <= product_t'(fill_coef_re[NEWEST]) * product_t'(recent[0].q);
+      newest_im_i <= product_t'(fill_coef_im[NEWEST]) * product_t'(recent[0].i);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (s1_valid) begin
+      s2_entry     <= s1_entry;
+      half_re      <= next_half_re;
+      half_im      <= next_half_im;
+      fill_part_re <= next_fill_re;
+      fill_part_im <= next_fill_im;
     end
   end
 
@@ -236,10 +275,12 @@ module cpd_est_outlier
       predicted.i <= round_sat(sum_t'(half_re[0]) + sum_t'(half_re[1]));
       predicted.q <= round_sat(sum_t'(half_im[0]) + sum_t'(half_im[1]));
       fill.i <= round_sat(
-          sum_t'(fill_part_re[0]) + sum_t'(fill_part_re[1]) + sum_t'(fill_part_re[2])
+          sum_t'(fill_part_re[0]) + sum_t'(fill_part_re[1]) + sum_t'(fill_part_re[2]) +
+          sum_t'(newest_re_i) - sum_t'(newest_im_q)
       );
       fill.q <= round_sat(
-          sum_t'(fill_part_im[0]) + sum_t'(fill_part_im[1]) + sum_t'(fill_part_im[2])
+          sum_t'(fill_part_im[0]) + sum_t'(fill_part_im[1]) + sum_t'(fill_part_im[2]) +
+          sum_t'(newest_re_q) + sum_t'(newest_im_i)
       );
     end
   end
