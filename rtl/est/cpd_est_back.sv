@@ -105,6 +105,16 @@ module cpd_est_back
     span_t                 span;
   } result_t;
 
+  // Mean of an estimate and a pilot value, rounded half away from zero
+  function automatic est_sample_t pilot_mean(input est_sample_t estimate, input diff_t pilot);
+    logic signed [DIFF_W:0] total;
+    logic signed [DIFF_W:0] magnitude;
+    total      = (DIFF_W + 1)'(estimate) + (DIFF_W + 1)'(pilot);
+    magnitude  = (total < 0) ? -total : total;
+    magnitude  = (magnitude + 1'b1) >>> 1;
+    pilot_mean = est_sample_t'((total < 0) ? -magnitude : magnitude);
+  endfunction
+
   function automatic est_sample_t round_filter(input sum_t value);
     sum_t magnitude;
     sum_t scaled;
@@ -697,12 +707,19 @@ module cpd_est_back
   logic    [FIFO_COUNT_W-1:0] fifo_count;
   logic    [  FIFO_COUNT_W:0] committed;
 
+  est_sample_t out_h_i;
+  est_sample_t out_h_q;
+
+  // An off-grid continual pilot leaves with the mean of its estimate and its own
+  // value, while its residual compares the two
   assign last_side = rot_side[ROT_LATENCY-1];
+  assign out_h_i = (last_side.kind == RES_CP) ? pilot_mean(back_i, last_side.ref_i) : back_i;
+  assign out_h_q = (last_side.kind == RES_CP) ? pilot_mean(back_q, last_side.ref_q) : back_q;
   assign result = '{
           i: last_side.i,
           q: last_side.q,
-          h_i: last_side.zero ? '0 : back_i,
-          h_q: last_side.zero ? '0 : back_q,
+          h_i: last_side.zero ? '0 : out_h_i,
+          h_q: last_side.zero ? '0 : out_h_q,
           nvar: last_side.nvar,
           nvar_exp: last_side.nvar_exp,
           cls: last_side.cls,
