@@ -138,10 +138,11 @@ following steps.
    (I^f_j, Q^f_j) in the same way.
 2. The power is P_j = I_j^2 + Q_j^2, exact in 36 bits. The total is S = sum of P_j over all n
    beats, exact in 41 bits.
-3. Pilot j is kept when (n + 3)·P_j <= 4·S. This is the rule P_j <= 4·(S - P_j)/(n - 1): a
-   pilot is left out when its power exceeds four times the mean power of the other pilots.
-   The products are exact (42 and 43 bits). A single pilot is always kept, and at least one
-   pilot of any pass is kept.
+3. Pilot j is kept when (n + 3)·P_j <= 4·S and it is not left out by the consistency test
+   below. The first condition is the rule P_j <= 4·(S - P_j)/(n - 1): a pilot is left out
+   when its power exceeds four times the mean power of the other pilots. The products are
+   exact (42 and 43 bits). A single pilot is always kept, and at least one pilot of any
+   pass is kept.
 4. The framed slope u^f_s of the pass (section `Phase slope`_, read as signed) is moved by
    a whole turn towards the coarse timing of the framed window. With A and B the coarse sums
    of the pass (section `Coarse timing`_), U = 27264 and Δw = (w_s - w_q) mod 2^12 read as
@@ -185,6 +186,34 @@ ones.
 With pilots of equal amplitude, an ingress tone that the rule keeps has at most twice their
 amplitude, so it moves the CPE by at most asin(2/(n - 1)) radians (11 milliturns for 30
 pilots). A stronger tone is left out and moves it only by the loss of one pilot.
+
+The consistency test compares every pilot with the same pilot of the previous pass. The
+previous pass is the last pass since the reset of this unit, with n' beats, framed values
+v^f'_j and span indices s'_j. Beat j of this pass has a change when j < n' and s_j = s'_j,
+and its change is
+
+   z_j = v^f_j·conj(v^f'_j)    and    r_j = z_j >> 18
+
+for I and Q separately, with z_j exact (39 bits) and >> rounding towards minus infinity
+(21 bits). Two beats j - 1 and j that both have a change disagree unless, with
+c = r_j·conj(r_(j-1)) exact, Re(c) > 0 and abs(Im(c)) <= Re(c), that is unless their changes
+lie within 45 degrees of each other. A beat with a change is inconsistent when at least one of
+beats j - 1 and j + 1 (within 0 to n - 1) has a change and the beat disagrees with every such
+neighbour. When the pass holds k inconsistent beats with 8·k <= n, each of them is left out
+by the test, and otherwise the test leaves out no pilot.
+
+Between two passes over a static channel every continual pilot turns by the same common
+phase, up to the ramp of a window move, which is below 20 degrees between neighbours up to
+224 carriers apart for a move of one sample. A tone that turns against its pilot from symbol
+to symbol moves that pilot's change away from both neighbours, while its power can stay near
+that of the others in some symbols, where the power rule keeps it. The CPE of every symbol
+then carries a different share of the tone. In two-dimensional mode the estimator mixes
+pilots of several symbols, so these differences reach every carrier (channel estimator,
+section Two-dimensional grid). The bound of n/8 keeps the test off after a preamble and
+across a change of the channel, where many pilots disagree, so there both passes take the
+power rule alone. The first pass after a reset has no previous pass and no beat with a
+change. Because the power rule can leave out fewer than (n + 3)/4 pilots, the two rules
+together always keep more than half of them for n >= 8.
 
 Phase slope
 ~~~~~~~~~~~
