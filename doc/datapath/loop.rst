@@ -138,11 +138,10 @@ following steps.
    (I^f_j, Q^f_j) in the same way.
 2. The power is P_j = I_j^2 + Q_j^2, exact in 36 bits. The total is S = sum of P_j over all n
    beats, exact in 41 bits.
-3. Pilot j is kept when (n + 3)·P_j <= 4·S and it is not left out by the consistency test
-   below. The first condition is the rule P_j <= 4·(S - P_j)/(n - 1): a pilot is left out
-   when its power exceeds four times the mean power of the other pilots. The products are
-   exact (42 and 43 bits). A single pilot is always kept, and at least one pilot of any
-   pass is kept.
+3. Pilot j is kept when (n + 3)·P_j <= 4·S. This is the rule P_j <= 4·(S - P_j)/(n - 1): a
+   pilot is left out when its power exceeds four times the mean power of the other pilots.
+   The products are exact (42 and 43 bits). A single pilot is always kept, and at least one
+   pilot of any pass is kept.
 4. The framed slope u^f_s of the pass (section `Phase slope`_, read as signed) is moved by
    a whole turn towards the coarse timing of the framed window. With A and B the coarse sums
    of the pass (section `Coarse timing`_), U = 27264 and Δw = (w_s - w_q) mod 2^12 read as
@@ -155,8 +154,9 @@ following steps.
    in 45 signed bits and the shift arithmetic.
 6. (I^d_j, Q^d_j) is (I^f_j, Q^f_j) rotated by (-t_j) mod 2^16 with the rotator of the
    channel estimator, and v^d_j is formed from it as in step 1.
-7. X and Y are the sums of the I and Q parts of v^d_j over the kept pilots, exact in 24
-   bits. Every kept pilot has weight 1 and every other weight 0.
+7. X and Y are the sums of the I and Q parts of v^d_j over the kept pilots that the
+   consistency test below does not leave out, exact in 24 bits. Each of them has weight 1
+   and every other pilot weight 0.
 8. The CPE c_s is the phase of (X, Y) given by the arctangent below, read as a signed phase.
    It is the value on ``loop.cpe``, in the release descriptor and in ``loop_status.cpe``.
 
@@ -200,7 +200,9 @@ c = r_j·conj(r_(j-1)) exact, Re(c) > 0 and abs(Im(c)) <= Re(c), that is unless 
 lie within 45 degrees of each other. A beat with a change is inconsistent when at least one of
 beats j - 1 and j + 1 (within 0 to n - 1) has a change and the beat disagrees with every such
 neighbour. When the pass holds k inconsistent beats with 8·k <= n, each of them is left out
-by the test, and otherwise the test leaves out no pilot.
+of the sum of step 7, and otherwise the test leaves out no pilot. The test acts on that sum
+only, so the phase slope, the coarse timing, the pilot drift and the frame keep the pilots of
+step 3.
 
 Between two passes over a static channel every continual pilot turns by the same common
 phase, up to the ramp of a window move, which is below 20 degrees between neighbours up to
@@ -212,8 +214,8 @@ pilots of several symbols, so these differences reach every carrier (channel est
 section Two-dimensional grid). The bound of n/8 keeps the test off after a preamble and
 across a change of the channel, where many pilots disagree, so there both passes take the
 power rule alone. The first pass after a reset has no previous pass and no beat with a
-change. Because the power rule can leave out fewer than (n + 3)/4 pilots, the two rules
-together always keep more than half of them for n >= 8.
+change. Because the power rule can leave out fewer than (n + 3)/4 pilots, the sum of step 7
+always holds more than half of them for n >= 8.
 
 Phase slope
 ~~~~~~~~~~~
