@@ -202,8 +202,9 @@ it).
 The following table gives the worst setup slack in ns at the slow corner after the fanout
 repair. "Before" is the revision preceding the timing edits that the table names and "after" is
 the revision with them. The run of section 5 contains the before revision of ``cpd_fe``,
-``cpd_loop``, ``cpd_eq``, ``cpd_fft_cir`` and ``cpd_est_outlier`` and the after revision of the
-other modules. The register columns give the worst path that starts at a register.
+``cpd_loop``, ``cpd_eq`` and ``cpd_fft_cir``, neither edit of ``cpd_est_outlier`` below, and
+the after revision of the other modules. The register columns give the worst path that starts
+at a register.
 
 ===================== ============= ============= ============= ============= ==========================
 Module                Before, all   Before, regs  After, all    After, regs   Worst path after
@@ -213,7 +214,7 @@ Module                Before, all   Before, regs  After, all    After, regs   Wo
 ``cpd_loop_atan``     3.51          3.51          3.77          3.77          step copy to ``work_y``
 ``cpd_est_hold``      0.34          0.34          1.14          1.14          rotator table
 ``cpd_fe``            -4.34         -1.49         -2.25         0.04          AGC settings port to AGC
-``cpd_est_outlier``   -5.26         -1.96         -2.83         -1.24         tap products
+``cpd_est_outlier``   -2.83         -1.24         0.78          0.78          coefficient to ``re_q``
 ``cpd_fe_dc_ratio``   new           new           0.82          0.82          divider
 ``cpd_fe_dc``         new           new           2.01          2.01          report step
 ``cpd_loop``          -3.54         -3.04         -2.40         -1.38         ``bw6`` port to ``jump_high``
@@ -273,9 +274,26 @@ move from -1.49 to 0.04 ns is a difference of mapping. In section 5 the front en
 
 In ``cpd_est_outlier`` the coefficient tables of the filter class are read into registers,
 because the class changes only per symbol, which removes the path from the class through the
-tables into the tap products. The tap-product stage itself still misses by 1.24 ns, and
-``in_value`` enters the fill products without a register. ``cpd_fe_dc_ratio`` and
-``cpd_fe_dc`` hold the DC reports of the front end and meet timing alone.
+tables into the tap products (-5.26 and -1.96 ns before this edit). The before figures of the
+table are for that revision, whose tap-product stage formed each complex product with its
+adder in one clock and took ``in_value`` straight into the fill products. In the after
+revision each tap registers its four real products, stage 2 sums them, and the newest fill
+tap takes its entry from the history register a clock later and joins the sum in stage 3,
+so every entry leaves the rule at the same clock as before. No endpoint fails at either
+corner, the cells fall from 336,899 to 320,956, and the worst path is a single 18 × 18
+product. ``cpd_fe_dc_ratio`` and ``cpd_fe_dc`` hold the DC reports of the front end and meet
+timing alone.
+
+The worst path of the estimator in section 5 (-9.84 ns) starts at the read pointer of the
+timeline's output FIFO, which selects the head entry for 340 loads, and runs through the
+start decision of ``cpd_est_core`` (164 loads) and the symbol clear of the grid writer (192
+loads) into its state. The FIFO now keeps its head entry in a register that follows the read
+pointer, so its output leaves a flop at every clock with the same value. The start decision
+is registered in one copy for each unit of the core (front end, grid writer, back end, noise,
+export and the core's own settings), and the first cell waits one clock in a start state,
+so every unit clears its symbol state from a register of its own. A symbol therefore starts
+one clock later than before, and every output value is unchanged. ``cpd_est_core`` has not
+been timed alone with these edits.
 
 In ``cpd_loop`` the clock loop registers the frame load from stage 1 and the CPE copies it
 once per lane group. Each lane read takes its select and enable from two copies of the scan
