@@ -188,11 +188,11 @@ amplitude, so it moves the CPE by at most asin(2/(n - 1)) radians (11 milliturns
 pilots). A stronger tone is left out and moves it only by the loss of one pilot.
 
 The consistency test compares every pilot with the same pilot of the previous pass. The
-previous pass is the last pass since the reset of this unit, with n' beats, framed values
-v^f'_j and span indices s'_j. Beat j of this pass has a change when j < n' and s_j = s'_j,
-and its change is
+previous pass is the last pass since the reset of this unit, with n' beats, pilot values
+v'_j of step 1 and span indices s'_j. Beat j of this pass has a change when j < n' and
+s_j = s'_j, and its change is
 
-   z_j = v^f_j·conj(v^f'_j)    and    r_j = z_j >> 18
+   z_j = v_j·conj(v'_j)    and    r_j = z_j >> 18
 
 for I and Q separately, with z_j exact (39 bits) and >> rounding towards minus infinity
 (21 bits). Two beats j - 1 and j that both have a change disagree unless, with
@@ -205,8 +205,9 @@ only, so the phase slope, the coarse timing, the pilot drift and the frame keep 
 step 3.
 
 Between two passes over a static channel every continual pilot turns by the same common
-phase, up to the ramp of a window move, which is below 20 degrees between neighbours up to
-224 carriers apart for a move of one sample. A tone that turns against its pilot from symbol
+phase, up to the ramp of a slip, which is below 20 degrees between neighbours up to 224
+carriers apart. The received values are compared, because the framed values of two passes
+can refer to different frames. A tone that turns against its pilot from symbol
 to symbol moves that pilot's change away from both neighbours, while its power can stay near
 that of the others in some symbols, where the power rule keeps it. The CPE of every symbol
 then carries a different share of the tone. In two-dimensional mode the estimator mixes
