@@ -199,10 +199,11 @@ for I and Q separately, with z_j exact (39 bits) and >> rounding towards minus i
 c = r_j·conj(r_(j-1)) exact, Re(c) > 0 and abs(Im(c)) <= Re(c), that is unless their changes
 lie within 45 degrees of each other. A beat with a change is inconsistent when at least one of
 beats j - 1 and j + 1 (within 0 to n - 1) has a change and the beat disagrees with every such
-neighbour. When the pass holds k inconsistent beats with 8·k <= n, each of them is left out
-of the sum of step 7, and otherwise the test leaves out no pilot. The test acts on that sum
-only, so the phase slope, the coarse timing, the pilot drift and the frame keep the pilots of
-step 3.
+neighbour. Two such beats are also close when Re(c) > 0 and 4·abs(Im(c)) <= Re(c), within
+14 degrees. When at most n/4 pairs of neighbouring beats that both have a change are not
+close, each inconsistent beat is left out of the sum of step 7, and otherwise the test leaves
+out no pilot. The test acts on that sum only, so the phase slope, the coarse timing, the
+pilot drift and the frame keep the pilots of step 3.
 
 Between two passes over a static channel every continual pilot turns by the same common
 phase, up to the ramp of a slip, which is below 20 degrees between neighbours up to 224
@@ -212,11 +213,13 @@ to symbol moves that pilot's change away from both neighbours, while its power c
 that of the others in some symbols, where the power rule keeps it. The CPE of every symbol
 then carries a different share of the tone. In two-dimensional mode the estimator mixes
 pilots of several symbols, so these differences reach every carrier (channel estimator,
-section Two-dimensional grid). The bound of n/8 keeps the test off after a preamble and
-across a change of the channel, where many pilots disagree, so there both passes take the
-power rule alone. The first pass after a reset has no previous pass and no beat with a
-change. Because the power rule can leave out fewer than (n + 3)/4 pilots, the sum of step 7
-always holds more than half of them for n >= 8.
+section Two-dimensional grid). The bound on the pairs that are not close keeps the test off
+after a preamble, across a change of the channel and where the pilots are noisy, because
+many pairs then differ by more than 14 degrees, so there both passes take the power rule
+alone. A tone on one pilot makes at most two pairs differ. The first pass after a reset has
+no previous pass and no beat with a change. An inconsistent beat differs from at least one
+neighbour, so at most n/4 + 1 beats are left out by the test, and with the fewer than
+(n + 3)/4 of the power rule the sum of step 7 always holds a pilot.
 
 Phase slope
 ~~~~~~~~~~~
