@@ -169,6 +169,262 @@ module cpd_loop_cpe
   end
 
   // ---------------------------------------------------------------------------
+  // Change of each pilot since the previous pass
+  // ---------------------------------------------------------------------------
+  // The old slot contents are the previous pass until the beat overwrites them.
+  // A pilot whose change lies 45 degrees or more from that of every neighbour
+  // is left out of the CPE sum, when at most a quarter of the neighbour pairs
+  // differ by 14 degrees or more.
+  localparam int unsigned CHANGE_PRODUCT_W = 2 * VALUE_W + 1;
+  localparam int unsigned CHANGE_SHIFT = 18;
+  localparam int unsigned CHANGE_W = CHANGE_PRODUCT_W - CHANGE_SHIFT;
+  localparam int unsigned AGREE_W = 2 * CHANGE_W + 1;
+  localparam int unsigned CLOSE_SHARE = 2;
+  localparam int unsigned CLOSE_SHIFT = 2;
+
+  typedef logic signed [CHANGE_PRODUCT_W-1:0] change_product_t;
+  typedef logic signed [CHANGE_W-1:0] change_t;
+  typedef logic signed [AGREE_W-1:0] agree_t;
+  typedef logic signed [AGREE_W+CLOSE_SHIFT-1:0] close_t;
+
+  logic [COUNT_W-1:0] previous_count;
+  logic [COUNT_W-1:0] previous_n;
+
+  assign previous_n = beat_first ? count : previous_count;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      previous_count <= '0;
+    end else if (store && beat_first) begin
+      previous_count <= count;
+    end
+  end
+
+  // Beat and its old slot
+  logic              old_valid;
+  logic              old_first;
+  logic              old_end;
+  logic [SLOT_W-1:0] old_slot;
+  logic              old_has;
+  value_t            old_new_i;
+  value_t            old_new_q;
+  value_t            old_i;
+  value_t            old_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      old_valid <= 1'b0;
+      old_end   <= 1'b0;
+    end else begin
+      old_valid <= store;
+      old_end   <= pass_end;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (store) begin
+      old_first <= beat_first;
+      old_slot  <= store_slot;
+      old_has   <= (COUNT_W'(store_slot) < previous_n) && (slot_bin[store_slot] == beat_bin);
+      old_new_i <= beat_i;
+      old_new_q <= beat_q;
+      old_i     <= slot_i[store_slot];
+      old_q     <= slot_q[store_slot];
+    end
+  end
+
+  // Products of the change
+  logic                          product_valid;
+  logic                          product_first;
+  logic                          product_end;
+  logic             [SLOT_W-1:0] product_slot;
+  logic                          product_has;
+  logic signed [2*VALUE_W-1:0]   product_ii;
+  logic signed [2*VALUE_W-1:0]   product_qq;
+  logic signed [2*VALUE_W-1:0]   product_qi;
+  logic signed [2*VALUE_W-1:0]   product_iq;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      product_valid <= 1'b0;
+      product_end   <= 1'b0;
+    end else begin
+      product_valid <= old_valid;
+      product_end   <= old_end;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (old_valid) begin
+      product_first <= old_first;
+      product_slot  <= old_slot;
+      product_has   <= old_has;
+      product_ii    <= old_new_i * old_i;
+      product_qq    <= old_new_q * old_q;
+      product_qi    <= old_new_q * old_i;
+      product_iq    <= old_new_i * old_q;
+    end
+  end
+
+  // Reduced change r = z >> 18
+  change_product_t             change_i;
+  change_product_t             change_q;
+  logic                        reduced_valid;
+  logic                        reduced_first;
+  logic                        reduced_end;
+  logic           [SLOT_W-1:0] reduced_slot;
+  logic                        reduced_has;
+  change_t                     reduced_i;
+  change_t                     reduced_q;
+  change_t                     left_i;
+  change_t                     left_q;
+  logic                        left_has;
+
+  assign change_i = change_product_t'(product_ii) + change_product_t'(product_qq);
+  assign change_q = change_product_t'(product_qi) - change_product_t'(product_iq);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      reduced_valid <= 1'b0;
+      reduced_end   <= 1'b0;
+    end else begin
+      reduced_valid <= product_valid;
+      reduced_end   <= product_end;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (product_valid) begin
+      reduced_first <= product_first;
+      reduced_slot  <= product_slot;
+      reduced_has   <= product_has;
+      reduced_i     <= change_t'(change_i >>> CHANGE_SHIFT);
+      reduced_q     <= change_t'(change_q >>> CHANGE_SHIFT);
+    end
+    if (reduced_valid) begin
+      left_i   <= reduced_i;
+      left_q   <= reduced_q;
+      left_has <= reduced_has;
+    end
+  end
+
+  // Products of a beat's change and that of the beat before it
+  logic                                adjacent_valid;
+  logic                                adjacent_first;
+  logic                                adjacent_end;
+  logic           [SLOT_W-1:0]         adjacent_slot;
+  logic                                adjacent_has;
+  logic                                adjacent_both;
+  logic signed    [2*CHANGE_W-1:0]     adjacent_ii;
+  logic signed    [2*CHANGE_W-1:0]     adjacent_qq;
+  logic signed    [2*CHANGE_W-1:0]     adjacent_qi;
+  logic signed    [2*CHANGE_W-1:0]     adjacent_iq;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      adjacent_valid <= 1'b0;
+      adjacent_end   <= 1'b0;
+    end else begin
+      adjacent_valid <= reduced_valid;
+      adjacent_end   <= reduced_end;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (reduced_valid) begin
+      adjacent_first <= reduced_first;
+      adjacent_slot  <= reduced_slot;
+      adjacent_has   <= reduced_has;
+      adjacent_both  <= !reduced_first && reduced_has && left_has;
+      adjacent_ii      <= reduced_i * left_i;
+      adjacent_qq      <= reduced_q * left_q;
+      adjacent_qi      <= reduced_q * left_i;
+      adjacent_iq      <= reduced_i * left_q;
+    end
+  end
+
+  // Decisions, one beat behind its right neighbour
+  agree_t                      adjacent_re;
+  agree_t                      adjacent_im;
+  agree_t                      adjacent_im_size;
+  logic                        adjacent_disagree;
+  logic                        adjacent_loose;
+  logic                        waiting_valid;
+  logic           [SLOT_W-1:0] waiting_slot;
+  logic                        waiting_has;
+  logic                        waiting_left;
+  logic                        waiting_left_disagree;
+  logic                        decide_waiting;
+  logic                        apart_waiting;
+  logic                        apart_newest;
+  logic                        newest_has;
+  logic                        newest_left;
+  logic                        newest_left_disagree;
+  logic           [SLOT_W-1:0] newest_slot;
+  logic           [CP_SLOTS-1:0] apart_mask;
+  logic           [ COUNT_W-1:0] loose_count;
+  logic                        apart_apply;
+
+  assign adjacent_re       = agree_t'(adjacent_ii) + agree_t'(adjacent_qq);
+  assign adjacent_im       = agree_t'(adjacent_qi) - agree_t'(adjacent_iq);
+  assign adjacent_im_size  = (adjacent_im < 0) ? -adjacent_im : adjacent_im;
+  assign adjacent_disagree = adjacent_both && !((adjacent_re > 0) && (adjacent_im_size <= adjacent_re));
+  assign adjacent_loose    = adjacent_both && !((adjacent_re > 0) &&
+                             ((close_t'(adjacent_im_size) << CLOSE_SHIFT) <= close_t'(adjacent_re)));
+
+  // The beat before the newest one is decided by both its neighbours
+  assign decide_waiting = adjacent_valid && !adjacent_first && waiting_valid;
+  assign apart_waiting  = waiting_has && (waiting_left || adjacent_both) &&
+                          (!waiting_left || waiting_left_disagree) &&
+                          (!adjacent_both || adjacent_disagree);
+
+  // At the pass end the last beat is decided by its left neighbour alone
+  assign newest_has           = adjacent_valid ? adjacent_has : waiting_has;
+  assign newest_left          = adjacent_valid ? adjacent_both : waiting_left;
+  assign newest_left_disagree = adjacent_valid ? adjacent_disagree : waiting_left_disagree;
+  assign newest_slot          = adjacent_valid ? adjacent_slot : waiting_slot;
+  assign apart_newest         = newest_has && newest_left && newest_left_disagree;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      waiting_valid <= 1'b0;
+      apart_mask    <= '0;
+      loose_count   <= '0;
+    end else begin
+      if (adjacent_end) begin
+        waiting_valid <= 1'b0;
+      end else if (adjacent_valid) begin
+        waiting_valid <= 1'b1;
+      end
+      if (adjacent_valid) begin
+        loose_count <= (adjacent_first ? '0 : loose_count) + COUNT_W'(adjacent_loose);
+      end
+      if (decide_waiting) begin
+        apart_mask[waiting_slot] <= apart_waiting;
+      end
+      if (adjacent_end && (adjacent_valid || waiting_valid)) begin
+        apart_mask[newest_slot] <= apart_newest;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (adjacent_valid) begin
+      waiting_slot          <= adjacent_slot;
+      waiting_has           <= adjacent_has;
+      waiting_left          <= adjacent_both;
+      waiting_left_disagree <= adjacent_disagree;
+    end
+  end
+
+  // The share is settled a clock after the last decision and read by the CPE sum
+  // many clocks later
+  always_ff @(posedge clk) begin
+    apart_apply <= ((COUNT_W + CLOSE_SHARE)'(loose_count) << CLOSE_SHARE) <=
+                   (COUNT_W + CLOSE_SHARE)'(count);
+  end
+
+  // ---------------------------------------------------------------------------
   // Frame pilots
   // ---------------------------------------------------------------------------
   value_t                pilot_i    [CP_SLOTS];
@@ -730,7 +986,7 @@ module cpd_loop_cpe
       .slot_frame_q(slot_frame_q),
       .slot_sign   (slot_sign),
       .slot_bin    (slot_bin),
-      .keep_mask   (keep_mask),
+      .keep_mask   (keep_mask & ~(apart_mask & {CP_SLOTS{apart_apply}})),
       .sum_valid   (cpe_sum_valid),
       .sum_i       (cpe_sum_i),
       .sum_q       (cpe_sum_q),
