@@ -1237,4 +1237,4 @@ In the ingress case the tone falls on a grid pilot in the third data symbol, and
 outlier rule replaces that pilot by the interpolation from both sides, where the filter alone
 would spread the tone over 16 grid intervals and bring the symbol to 21.5 dB.
 
-Synthesis and timing closure of the estimator have not been run.
+The estimator has not yet closed timing in synthesis (Coping-Demod synthesis, sections 5 and 6).
