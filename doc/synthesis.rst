@@ -295,6 +295,14 @@ so every unit clears its symbol state from a register of its own. A symbol there
 one clock later than before, and every output value is unchanged. ``cpd_est_core`` has not
 been timed alone with these edits.
 
+``cpd_loop_cpe`` was timed alone with the consistency test of the CPE (before the split
+below). Its worst register path, -1.02 ns at the slow corner, ran through the 21 × 21
+products of a pilot's change and that of its neighbour, and its worst path overall, -2.39 ns,
+from the ``cp_q`` port into the pilot power (4.55 ns at the fast corner, 164 failing
+endpoints at the slow one). The neighbour's change is now split at bit 11, so each product
+is 21 × 10 or 21 × 12 and the halves are joined in the decision clock, with the same
+results. That revision has not been timed.
+
 In ``cpd_loop`` the clock loop registers the frame load from stage 1 and the CPE copies it
 once per lane group. Each lane read takes its select and enable from two copies of the scan
 counter of its own, one for the pass values and one for the frame values, and the turn stage

@@ -179,6 +179,9 @@ module cpd_loop_cpe
   localparam int unsigned CHANGE_SHIFT = 18;
   localparam int unsigned CHANGE_W = CHANGE_PRODUCT_W - CHANGE_SHIFT;
   localparam int unsigned AGREE_W = 2 * CHANGE_W + 1;
+  localparam int unsigned SPLIT = 11;
+  localparam int unsigned HIGH_W = 2 * CHANGE_W - SPLIT;
+  localparam int unsigned LOW_W = CHANGE_W + SPLIT + 1;
   localparam int unsigned CLOSE_SHARE = 2;
   localparam int unsigned CLOSE_SHIFT = 2;
 
@@ -315,10 +318,25 @@ module cpd_loop_cpe
   logic           [SLOT_W-1:0]         adjacent_slot;
   logic                                adjacent_has;
   logic                                adjacent_both;
-  logic signed    [2*CHANGE_W-1:0]     adjacent_ii;
-  logic signed    [2*CHANGE_W-1:0]     adjacent_qq;
-  logic signed    [2*CHANGE_W-1:0]     adjacent_qi;
-  logic signed    [2*CHANGE_W-1:0]     adjacent_iq;
+  logic signed    [HIGH_W-1:0]         adjacent_ii_high;
+  logic signed    [HIGH_W-1:0]         adjacent_qq_high;
+  logic signed    [HIGH_W-1:0]         adjacent_qi_high;
+  logic signed    [HIGH_W-1:0]         adjacent_iq_high;
+  logic signed    [LOW_W-1:0]          adjacent_ii_low;
+  logic signed    [LOW_W-1:0]          adjacent_qq_low;
+  logic signed    [LOW_W-1:0]          adjacent_qi_low;
+  logic signed    [LOW_W-1:0]          adjacent_iq_low;
+  logic signed    [CHANGE_W-SPLIT-1:0] left_i_high;
+  logic signed    [CHANGE_W-SPLIT-1:0] left_q_high;
+  logic signed    [SPLIT:0]            left_i_low;
+  logic signed    [SPLIT:0]            left_q_low;
+
+  // The left change is split at bit SPLIT, so each product is about half as
+  // deep, and the halves are joined in the decision clock
+  assign left_i_high = left_i[CHANGE_W-1:SPLIT];
+  assign left_q_high = left_q[CHANGE_W-1:SPLIT];
+  assign left_i_low  = {1'b0, left_i[SPLIT-1:0]};
+  assign left_q_low  = {1'b0, left_q[SPLIT-1:0]};
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -336,10 +354,14 @@ module cpd_loop_cpe
       adjacent_slot  <= reduced_slot;
       adjacent_has   <= reduced_has;
       adjacent_both  <= !reduced_first && reduced_has && left_has;
-      adjacent_ii      <= reduced_i * left_i;
-      adjacent_qq      <= reduced_q * left_q;
-      adjacent_qi      <= reduced_q * left_i;
-      adjacent_iq      <= reduced_i * left_q;
+      adjacent_ii_high <= reduced_i * left_i_high;
+      adjacent_qq_high <= reduced_q * left_q_high;
+      adjacent_qi_high <= reduced_q * left_i_high;
+      adjacent_iq_high <= reduced_i * left_q_high;
+      adjacent_ii_low  <= reduced_i * left_i_low;
+      adjacent_qq_low  <= reduced_q * left_q_low;
+      adjacent_qi_low  <= reduced_q * left_i_low;
+      adjacent_iq_low  <= reduced_i * left_q_low;
     end
   end
 
@@ -365,8 +387,10 @@ module cpd_loop_cpe
   logic           [ COUNT_W-1:0] loose_count;
   logic                        apart_apply;
 
-  assign adjacent_re       = agree_t'(adjacent_ii) + agree_t'(adjacent_qq);
-  assign adjacent_im       = agree_t'(adjacent_qi) - agree_t'(adjacent_iq);
+  assign adjacent_re       = ((agree_t'(adjacent_ii_high) + agree_t'(adjacent_qq_high)) <<< SPLIT) +
+                             agree_t'(adjacent_ii_low) + agree_t'(adjacent_qq_low);
+  assign adjacent_im       = ((agree_t'(adjacent_qi_high) - agree_t'(adjacent_iq_high)) <<< SPLIT) +
+                             agree_t'(adjacent_qi_low) - agree_t'(adjacent_iq_low);
   assign adjacent_im_size  = (adjacent_im < 0) ? -adjacent_im : adjacent_im;
   assign adjacent_disagree = adjacent_both && !((adjacent_re > 0) && (adjacent_im_size <= adjacent_re));
   assign adjacent_loose    = adjacent_both && !((adjacent_re > 0) &&
