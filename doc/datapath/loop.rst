@@ -154,8 +154,9 @@ following steps.
    in 45 signed bits and the shift arithmetic.
 6. (I^d_j, Q^d_j) is (I^f_j, Q^f_j) rotated by (-t_j) mod 2^16 with the rotator of the
    channel estimator, and v^d_j is formed from it as in step 1.
-7. X and Y are the sums of the I and Q parts of v^d_j over the kept pilots, exact in 24
-   bits. Every kept pilot has weight 1 and every other weight 0.
+7. X and Y are the sums of the I and Q parts of v^d_j over the kept pilots that the
+   consistency test below does not leave out, exact in 24 bits. Each of them has weight 1
+   and every other pilot weight 0.
 8. The CPE c_s is the phase of (X, Y) given by the arctangent below, read as a signed phase.
    It is the value on ``loop.cpe``, in the release descriptor and in ``loop_status.cpe``.
 
@@ -185,6 +186,40 @@ ones.
 With pilots of equal amplitude, an ingress tone that the rule keeps has at most twice their
 amplitude, so it moves the CPE by at most asin(2/(n - 1)) radians (11 milliturns for 30
 pilots). A stronger tone is left out and moves it only by the loss of one pilot.
+
+The consistency test compares every pilot with the same pilot of the previous pass. The
+previous pass is the last pass since the reset of this unit, with n' beats, pilot values
+v'_j of step 1 and span indices s'_j. Beat j of this pass has a change when j < n' and
+s_j = s'_j, and its change is
+
+   z_j = v_j·conj(v'_j)    and    r_j = z_j >> 18
+
+for I and Q separately, with z_j exact (39 bits) and >> rounding towards minus infinity
+(21 bits). Two beats j - 1 and j that both have a change disagree unless, with
+c = r_j·conj(r_(j-1)) exact, Re(c) > 0 and abs(Im(c)) <= Re(c), that is unless their changes
+lie within 45 degrees of each other. A beat with a change is inconsistent when at least one of
+beats j - 1 and j + 1 (within 0 to n - 1) has a change and the beat disagrees with every such
+neighbour. Two such beats are also close when Re(c) > 0 and 4·abs(Im(c)) <= Re(c), within
+14 degrees. When at most n/4 pairs of neighbouring beats that both have a change are not
+close, each inconsistent beat is left out of the sum of step 7, and otherwise the test leaves
+out no pilot. The test acts on that sum only, so the phase slope, the coarse timing, the
+pilot drift and the frame keep the pilots of step 3.
+
+Between two passes over a static channel every continual pilot turns by the same common
+phase, up to the ramp of a slip, which is below 20 degrees between neighbours up to 224
+carriers apart. The received values are compared, because the framed values of two passes
+can refer to different frames. A tone that turns against its pilot from symbol
+to symbol moves that pilot's change away from both neighbours, while its power can stay near
+that of the others in some symbols, where the power rule keeps it. The CPE of every symbol
+then carries a different share of the tone. In two-dimensional mode the estimator mixes
+pilots of several symbols, so these differences reach every carrier (channel estimator,
+section Two-dimensional grid). The bound on the pairs that are not close keeps the test off
+after a preamble, across a change of the channel and where the pilots are noisy, because
+many pairs then differ by more than 14 degrees, so there both passes take the power rule
+alone. A tone on one pilot makes at most two pairs differ. The first pass after a reset has
+no previous pass and no beat with a change. An inconsistent beat differs from at least one
+neighbour, so at most n/4 + 1 beats are left out by the test, and with the fewer than
+(n + 3)/4 of the power rule the sum of step 7 always holds a pilot.
 
 Phase slope
 ~~~~~~~~~~~
