@@ -21,12 +21,18 @@ module cpd_fe_farrow
 );
 
   localparam int unsigned BRANCH_IDX_W = $clog2(BRANCHES);
-  localparam int unsigned PRODUCT_W = PAIR_W + COEF_W;
+  localparam int unsigned COEF_LOW_W = COEF_W / 2;
+  localparam int unsigned COEF_HIGH_W = COEF_W - COEF_LOW_W;
+  localparam int unsigned HIGH_W = PAIR_W + COEF_HIGH_W;
+  localparam int unsigned LOW_W = PAIR_W + COEF_LOW_W;
   localparam int unsigned TERM_W = BRANCH_W + POWER_W;
 
   typedef logic signed [PAIR_W-1:0] pair_t;
   typedef logic signed [COEF_W-1:0] coef_t;
-  typedef logic signed [PRODUCT_W-1:0] product_t;
+  typedef logic signed [COEF_HIGH_W-1:0] coef_high_t;
+  typedef logic [COEF_LOW_W-1:0] coef_low_t;
+  typedef logic signed [HIGH_W-1:0] high_t;
+  typedef logic signed [LOW_W-1:0] low_t;
   typedef logic signed [BRANCH_W-1:0] branch_t;
   typedef logic signed [POWER_W-1:0] power_t;
   typedef logic signed [TERM_W-1:0] term_t;
@@ -57,14 +63,17 @@ module cpd_fe_farrow
   logic                           branch_load;
   branch_idx_t                    branch_next;
   coef_t                          table_coef     [   HALF_TAPS];
-  coef_t                          coef           [   HALF_TAPS];
   pair_t                          operand_i      [   HALF_TAPS];
   pair_t                          operand_q      [   HALF_TAPS];
 
   logic                           product_valid;
   branch_idx_t                    product_branch;
-  product_t                       product_i      [   HALF_TAPS];
-  product_t                       product_q      [   HALF_TAPS];
+  high_t                          high_i         [   HALF_TAPS];
+  high_t                          high_q         [   HALF_TAPS];
+  low_t                           low_i          [   HALF_TAPS];
+  low_t                           low_q          [   HALF_TAPS];
+  wide_t                          tap_sum_i;
+  wide_t                          tap_sum_q;
 
   logic                           branch_valid;
   branch_idx_t                    branch_index;
@@ -173,17 +182,51 @@ module cpd_fe_farrow
   for (genvar k = 0; k < HALF_TAPS; k++) begin : g_tap
     always_ff @(posedge clk) begin
       if (branch_load) begin
-        coef[k]      <= table_coef[k];
         operand_i[k] <= branch_next[0] ? pair_diff_i[k] : pair_sum_i[k];
         operand_q[k] <= branch_next[0] ? pair_diff_q[k] : pair_sum_q[k];
       end
     end
 
-    always_ff @(posedge clk) begin
-      if (branch_run) begin
-        product_i[k] <= operand_i[k] * coef[k];
-        product_q[k] <= operand_q[k] * coef[k];
+    // Each product is split at the middle of the coefficient, and each of
+    // the four multipliers takes its own copy of its coefficient half. The
+    // halves are summed with the taps in the next stage.
+    for (genvar part = 0; part < 2; part++) begin : g_part
+      coef_high_t coef_high;
+      coef_low_t  coef_low;
+
+      (* keep *)
+      always_ff @(posedge clk) begin
+        if (branch_load) begin
+          coef_high <= table_coef[k][COEF_W-1:COEF_LOW_W];
+          coef_low  <= table_coef[k][COEF_LOW_W-1:0];
+        end
       end
+
+      if (part == 0) begin : g_i
+        always_ff @(posedge clk) begin
+          if (branch_run) begin
+            high_i[k] <= operand_i[k] * coef_high;
+            low_i[k]  <= operand_i[k] * $signed({1'b0, coef_low});
+          end
+        end
+      end else begin : g_q
+        always_ff @(posedge clk) begin
+          if (branch_run) begin
+            high_q[k] <= operand_q[k] * coef_high;
+            low_q[k]  <= operand_q[k] * $signed({1'b0, coef_low});
+          end
+        end
+      end
+    end
+  end
+
+  // Tap sums
+  always_comb begin
+    tap_sum_i = '0;
+    tap_sum_q = '0;
+    for (int k = 0; k < HALF_TAPS; k++) begin
+      tap_sum_i = tap_sum_i + (wide_t'(high_i[k]) <<< COEF_LOW_W) + wide_t'(low_i[k]);
+      tap_sum_q = tap_sum_q + (wide_t'(high_q[k]) <<< COEF_LOW_W) + wide_t'(low_q[k]);
     end
   end
 
@@ -201,16 +244,8 @@ module cpd_fe_farrow
     if (product_valid) begin
       branch_index <= product_branch;
       weight <= weight_next;
-      branch_i <= branch_t'(round_shift(
-          wide_t'(product_i[0]) + wide_t'(product_i[1]) + wide_t'(product_i[2])
-          + wide_t'(product_i[3]),
-          BRANCH_SHIFT
-      ));
-      branch_q <= branch_t'(round_shift(
-          wide_t'(product_q[0]) + wide_t'(product_q[1]) + wide_t'(product_q[2])
-          + wide_t'(product_q[3]),
-          BRANCH_SHIFT
-      ));
+      branch_i <= branch_t'(round_shift(tap_sum_i, BRANCH_SHIFT));
+      branch_q <= branch_t'(round_shift(tap_sum_q, BRANCH_SHIFT));
     end
   end
 
