@@ -111,6 +111,7 @@ module cpd_loop_atan
   work_t                shifted_x;
   work_t                shifted_y;
   angle_t               turn;
+  logic                 clockwise;
 
   // Step number one-hot, one copy per shifter
   logic   [ATAN_STEPS-1:0] select[SHIFTERS];
@@ -135,6 +136,19 @@ module cpd_loop_atan
     end
   endfunction
 
+  // Both directions of every micro-rotation are formed, and the sign of y
+  // picks one through an AND-OR, so that the sign of the first rotation does
+  // not steer the adders of the second.
+  function automatic work_t pick_work(input logic use_one, input work_t one,
+                                      input work_t other);
+    return (one & {WORK_W{use_one}}) | (other & {WORK_W{!use_one}});
+  endfunction
+
+  function automatic angle_t pick_angle(input logic use_one, input angle_t one,
+                                        input angle_t other);
+    return (one & {ANGLE_W{use_one}}) | (other & {ANGLE_W{!use_one}});
+  endfunction
+
   always_comb begin
     next_x[0] = work_x;
     next_y[0] = work_y;
@@ -143,15 +157,13 @@ module cpd_loop_atan
       shifted_y = step_shift(next_y[rotation], rotation, select[2*rotation]);
       shifted_x = step_shift(next_x[rotation], rotation, select[2*rotation+1]);
       turn      = step_angle(rotation, select[2*rotation]);
-      if (next_y[rotation] >= 0) begin
-        next_x[rotation+1] = next_x[rotation] + shifted_y;
-        next_y[rotation+1] = next_y[rotation] - shifted_x;
-        next_z[rotation+1] = next_z[rotation] + turn;
-      end else begin
-        next_x[rotation+1] = next_x[rotation] - shifted_y;
-        next_y[rotation+1] = next_y[rotation] + shifted_x;
-        next_z[rotation+1] = next_z[rotation] - turn;
-      end
+      clockwise = next_y[rotation] >= 0;
+      next_x[rotation+1] = pick_work(clockwise, next_x[rotation] + shifted_y,
+                                     next_x[rotation] - shifted_y);
+      next_y[rotation+1] = pick_work(clockwise, next_y[rotation] - shifted_x,
+                                     next_y[rotation] + shifted_x);
+      next_z[rotation+1] = pick_angle(clockwise, next_z[rotation] + turn,
+                                      next_z[rotation] - turn);
     end
   end
 
@@ -159,7 +171,7 @@ module cpd_loop_atan
     if (fold_valid) begin
       work_x <= work_t'(fold_x) <<< shift;
       work_y <= work_t'(fold_y) <<< shift;
-      work_z <= fold_half ? HALF_TURN : '0;
+      work_z <= fold_half ? HALF_TURN + ROUND_HALF : ROUND_HALF;
       zero   <= (magnitude == '0);
     end else if (running) begin
       work_x <= next_x[ROTATIONS_PER_CLOCK];
@@ -207,7 +219,9 @@ module cpd_loop_atan
   // ---------------------------------------------------------------------------
   logic [PHASE_W-1:0] rounded;
 
-  assign rounded = PHASE_W'((work_z + ROUND_HALF) >> ROUND_SHIFT);
+  // The half LSB of the output is added when z is loaded, so the rounding
+  // adder stays out of the paths that take the angle.
+  assign rounded = PHASE_W'(work_z >> ROUND_SHIFT);
 
   // A zero sum has no direction and reads as no phase error
   assign angle   = zero ? '0 : phase_t'(rounded);
