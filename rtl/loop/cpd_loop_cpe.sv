@@ -25,7 +25,8 @@ module cpd_loop_cpe
     // framed slope of the pass for the CPE's ramp removal
     input  logic        ramp_start,
     input  logic        ramp_apply,
-    input  phase_t      ramp_slope,
+    input  phase_t      ramp_high_angle,
+    input  phase_t      ramp_low_angle,
     input  woff_t       ramp_step_woff,
     // phasor sums of the kept pilots per half, raw and framed
     output logic        sum_valid,
@@ -721,7 +722,8 @@ module cpd_loop_cpe
       .rst_n       (rst_n),
       .start       (ramp_start),
       .apply       (ramp_apply),
-      .slope       (ramp_slope),
+      .high_angle  (ramp_high_angle),
+      .low_angle   (ramp_low_angle),
       .coarse_a    (coarse_a),
       .coarse_b    (coarse_b),
       .step_woff   (ramp_step_woff),

@@ -8,10 +8,12 @@ module cpd_loop_cpe_ramp
 (
     input  logic                       clk,
     input  logic                       rst_n,
-    // framed slope of the pass, taken when start is high
+    // framed slope of the pass, high angle minus low angle, taken when
+    // start is high
     input  logic                       start,
     input  logic                       apply,
-    input  phase_t                     slope,
+    input  phase_t                     high_angle,
+    input  phase_t                     low_angle,
     input  coarse_a_t                  coarse_a,
     input  coarse_b_t                  coarse_b,
     input  woff_t                      step_woff,
@@ -33,36 +35,56 @@ module cpd_loop_cpe_ramp
   typedef logic signed [RAMP_GAIN_W-1:0] gain_t;
   typedef logic signed [RAMP_PRODUCT_W-1:0] product_t;
   typedef logic signed [TURN_GAP_W-1:0] gap_t;
+  typedef logic signed [TURN_GAP_W+1:0] margin_t;
 
   // ---------------------------------------------------------------------------
   // Slope turn from the coarse timing
   // ---------------------------------------------------------------------------
   localparam gain_t TURN_GAIN = gain_t'(2 ** PHASE_W) * gain_t'(RAMP_GAIN);
 
-  gap_t   step_scaled;
-  gap_t   coarse_scaled;
-  gap_t   frame_position;
-  gap_t   gap_bound;
-  gap_t   turn_upper;
-  gap_t   turn_lower;
-  logic   turn_valid;
-  logic   turn_apply;
-  phase_t turn_slope;
-  gap_t   turn_product;
-  gain_t  slope_gain;
+  gap_t    step_scaled;
+  gap_t    coarse_scaled;
+  gap_t    frame_position;
+  gap_t    gap_bound;
+  gap_t    wrap_scaled;
+  gap_t    turn_upper;
+  gap_t    turn_lower;
+  gap_t    upper_wrap_up;
+  gap_t    upper_wrap_down;
+  gap_t    lower_wrap_up;
+  gap_t    lower_wrap_down;
+  logic    turn_valid;
+  logic    turn_apply;
+  phase_t  turn_slope;
+  logic    turn_wrap_up;
+  logic    turn_wrap_down;
+  gap_t    turn_high;
+  gap_t    turn_low;
+  gap_t    turn_upper_used;
+  gap_t    turn_lower_used;
+  margin_t above_margin;
+  margin_t below_margin;
+  gain_t   slope_gain;
+
+  logic signed [PHASE_W:0] slope_difference;
 
   // The coarse sums and the window offsets are final five clocks before start,
-  // so the turn bounds run freely through three registers to keep the products
+  // so the turn bounds run freely through four registers to keep the products
   // apart. The slope is then compared as its product with B against the frame
   // position plus or minus the bound, which cannot overflow the gap width.
-  assign gap_bound = gap_t'({1'b0, coarse_b}) <<< (PHASE_W - 1);
+  assign gap_bound   = gap_t'({1'b0, coarse_b}) <<< (PHASE_W - 1);
+  assign wrap_scaled = gap_t'({1'b0, coarse_b}) <<< PHASE_W;
 
   always_ff @(posedge clk) begin
-    step_scaled    <= gap_t'(step_woff) * gap_t'(SLIP_UNIT);
-    coarse_scaled  <= gap_t'(coarse_a) * gap_t'(4 * SLIP_UNIT);
-    frame_position <= coarse_scaled - step_scaled * gap_t'({1'b0, coarse_b});
-    turn_upper     <= frame_position + gap_bound;
-    turn_lower     <= frame_position - gap_bound;
+    step_scaled     <= gap_t'(step_woff) * gap_t'(SLIP_UNIT);
+    coarse_scaled   <= gap_t'(coarse_a) * gap_t'(4 * SLIP_UNIT);
+    frame_position  <= coarse_scaled - step_scaled * gap_t'({1'b0, coarse_b});
+    turn_upper      <= frame_position + gap_bound;
+    turn_lower      <= frame_position - gap_bound;
+    upper_wrap_up   <= turn_upper + wrap_scaled;
+    upper_wrap_down <= turn_upper - wrap_scaled;
+    lower_wrap_up   <= turn_lower + wrap_scaled;
+    lower_wrap_down <= turn_lower - wrap_scaled;
   end
 
   always_ff @(posedge clk) begin
@@ -73,13 +95,37 @@ module cpd_loop_cpe_ramp
     end
   end
 
+  // Each angle is multiplied by B on its own, so the slope difference stays
+  // out of the products. Where the difference wraps to the slope, the bounds
+  // move by one turn times B instead.
+  assign slope_difference = (PHASE_W + 1)'(high_angle) - (PHASE_W + 1)'(low_angle);
+
   always_ff @(posedge clk) begin
     if (start) begin
-      turn_apply   <= apply;
-      turn_slope   <= slope;
-      turn_product <= gap_t'(slope) * gap_t'({1'b0, coarse_b});
+      turn_apply     <= apply;
+      turn_slope     <= high_angle - low_angle;
+      turn_wrap_up   <= slope_difference > (PHASE_W + 1)'(2 ** (PHASE_W - 1) - 1);
+      turn_wrap_down <= slope_difference < -(PHASE_W + 1)'(2 ** (PHASE_W - 1));
+      turn_high      <= gap_t'(high_angle) * gap_t'({1'b0, coarse_b});
+      turn_low       <= gap_t'(low_angle) * gap_t'({1'b0, coarse_b});
     end
   end
+
+  always_comb begin
+    turn_upper_used = turn_upper;
+    turn_lower_used = turn_lower;
+    if (turn_wrap_up) begin
+      turn_upper_used = upper_wrap_up;
+      turn_lower_used = lower_wrap_up;
+    end else if (turn_wrap_down) begin
+      turn_upper_used = upper_wrap_down;
+      turn_lower_used = lower_wrap_down;
+    end
+  end
+
+  // Each compare is the sign of one three-operand sum
+  assign above_margin = margin_t'(turn_upper_used) - margin_t'(turn_high) + margin_t'(turn_low);
+  assign below_margin = margin_t'(turn_high) - margin_t'(turn_low) - margin_t'(turn_lower_used);
 
   // A turned slope moves the gain by one turn times the ramp gain. The gain
   // is kept negated, so the pilot phase needs no negation after its rounding.
@@ -101,9 +147,9 @@ module cpd_loop_cpe_ramp
     if (turn_valid) begin
       if (!turn_apply) begin
         gain_negated <= '0;
-      end else if (turn_product > turn_upper) begin
+      end else if (above_margin < 0) begin
         gain_negated <= slope_gain + TURN_GAIN;
-      end else if (turn_product < turn_lower) begin
+      end else if (below_margin < 0) begin
         gain_negated <= slope_gain - TURN_GAIN;
       end else begin
         gain_negated <= slope_gain;
