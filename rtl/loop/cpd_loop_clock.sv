@@ -12,7 +12,7 @@ module cpd_loop_clock
     // Configuration and sequence
     input logic                    closed,
     input logic                    bw6,
-    input logic                    last_gi128,
+    input logic                    next_gi128,
     input logic                    clock_lock,
     input logic                    start,
 
@@ -182,12 +182,13 @@ module cpd_loop_clock
   logic                   single_slope_step;
   logic [FAST_GAIN_W-1:0] fast_clock_gain;
 
-  always_comb begin
-    unique case ({bw6, last_gi128})
-      2'b00:   fast_clock_gain = FAST_GAIN_W'(1212);
-      2'b01:   fast_clock_gain = FAST_GAIN_W'(1221);
-      2'b10:   fast_clock_gain = FAST_GAIN_W'(1616);
-      default: fast_clock_gain = FAST_GAIN_W'(1628);
+  // Loaded with the value that the track's last_gi128 takes at the same edge
+  always_ff @(posedge clk) begin
+    unique case ({bw6, next_gi128})
+      2'b00:   fast_clock_gain <= FAST_GAIN_W'(1212);
+      2'b01:   fast_clock_gain <= FAST_GAIN_W'(1221);
+      2'b10:   fast_clock_gain <= FAST_GAIN_W'(1616);
+      default: fast_clock_gain <= FAST_GAIN_W'(1628);
     endcase
   end
 

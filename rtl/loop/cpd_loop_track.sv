@@ -103,6 +103,7 @@ module cpd_loop_track
   seq_t        last_seq;
   elem_index_t last_next;
   logic        last_gi128;
+  logic        next_gi128;
   logic        frac_event;
 
   assign frac_event = boundary && bnd_framed && !framed_seen && !manual;
@@ -114,6 +115,8 @@ module cpd_loop_track
       framed_seen <= 1'b1;
     end
   end
+
+  assign next_gi128 = (boundary && bnd_framed) ? bnd_gi128 : last_gi128;
 
   always_ff @(posedge clk) begin
     if (boundary && bnd_framed) begin
@@ -314,7 +317,7 @@ module cpd_loop_track
       .rst_n             (rst_n),
       .closed            (closed),
       .bw6               (bw6),
-      .last_gi128        (last_gi128),
+      .next_gi128        (next_gi128),
       .clock_lock        (clock_lock),
       .start             (start),
       .run_update        (run_update),
@@ -451,12 +454,14 @@ module cpd_loop_track
   logic [START_GAIN_W-1:0] start_gain;
   start_product_t          start_product;
 
-  always_comb begin
-    unique case ({bw6, last_gi128})
-      2'b00:   start_gain = START_GAIN_W'(32264);
-      2'b01:   start_gain = START_GAIN_W'(32514);
-      2'b10:   start_gain = START_GAIN_W'(24198);
-      default: start_gain = START_GAIN_W'(24385);
+  // The gain register follows last_gi128 at the same clock edge, and bw6 is
+  // static, so the product takes the gain from a flop.
+  always_ff @(posedge clk) begin
+    unique case ({bw6, next_gi128})
+      2'b00:   start_gain <= START_GAIN_W'(32264);
+      2'b01:   start_gain <= START_GAIN_W'(32514);
+      2'b10:   start_gain <= START_GAIN_W'(24198);
+      default: start_gain <= START_GAIN_W'(24385);
     endcase
   end
 
