@@ -25,7 +25,10 @@ module cpd_fe_farrow
   localparam int unsigned COEF_HIGH_W = COEF_W - COEF_LOW_W;
   localparam int unsigned HIGH_W = PAIR_W + COEF_HIGH_W;
   localparam int unsigned LOW_W = PAIR_W + COEF_LOW_W;
-  localparam int unsigned TERM_W = BRANCH_W + POWER_W;
+  localparam int unsigned WEIGHT_LOW_W = POWER_W / 2;
+  localparam int unsigned WEIGHT_HIGH_W = POWER_W - WEIGHT_LOW_W;
+  localparam int unsigned TERM_HIGH_W = BRANCH_W + WEIGHT_HIGH_W;
+  localparam int unsigned TERM_LOW_W = BRANCH_W + WEIGHT_LOW_W;
 
   typedef logic signed [PAIR_W-1:0] pair_t;
   typedef logic signed [COEF_W-1:0] coef_t;
@@ -35,7 +38,10 @@ module cpd_fe_farrow
   typedef logic signed [LOW_W-1:0] low_t;
   typedef logic signed [BRANCH_W-1:0] branch_t;
   typedef logic signed [POWER_W-1:0] power_t;
-  typedef logic signed [TERM_W-1:0] term_t;
+  typedef logic signed [WEIGHT_HIGH_W-1:0] weight_high_t;
+  typedef logic [WEIGHT_LOW_W-1:0] weight_low_t;
+  typedef logic signed [TERM_HIGH_W-1:0] term_high_t;
+  typedef logic signed [TERM_LOW_W-1:0] term_low_t;
   typedef logic signed [SUM_W-1:0] sum_t;
   typedef logic [BRANCH_IDX_W-1:0] branch_idx_t;
 
@@ -82,12 +88,15 @@ module cpd_fe_farrow
 
   power_t                         power          [1:BRANCHES-1];
   power_t                         weight_next;
-  power_t                         weight;
 
   logic                           term_valid;
   branch_idx_t                    term_branch;
-  term_t                          term_i;
-  term_t                          term_q;
+  term_high_t                     term_high_i;
+  term_high_t                     term_high_q;
+  term_low_t                      term_low_i;
+  term_low_t                      term_low_q;
+  wide_t                          term_i;
+  wide_t                          term_q;
 
   sum_t                           total_i;
   sum_t                           total_q;
@@ -243,7 +252,6 @@ module cpd_fe_farrow
   always_ff @(posedge clk) begin
     if (product_valid) begin
       branch_index <= product_branch;
-      weight <= weight_next;
       branch_i <= branch_t'(round_shift(tap_sum_i, BRANCH_SHIFT));
       branch_q <= branch_t'(round_shift(tap_sum_q, BRANCH_SHIFT));
     end
@@ -255,10 +263,42 @@ module cpd_fe_farrow
   always_ff @(posedge clk) begin
     if (branch_valid) begin
       term_branch <= branch_index;
-      term_i      <= branch_i * weight;
-      term_q      <= branch_q * weight;
     end
   end
+
+  // The terms are split at the middle of the weight in the same way as the
+  // tap products, and each multiplier takes its own copy of its weight half.
+  for (genvar part = 0; part < 2; part++) begin : g_term
+    weight_high_t weight_high;
+    weight_low_t  weight_low;
+
+    (* keep *)
+    always_ff @(posedge clk) begin
+      if (product_valid) begin
+        weight_high <= weight_next[POWER_W-1:WEIGHT_LOW_W];
+        weight_low  <= weight_next[WEIGHT_LOW_W-1:0];
+      end
+    end
+
+    if (part == 0) begin : g_i
+      always_ff @(posedge clk) begin
+        if (branch_valid) begin
+          term_high_i <= branch_i * weight_high;
+          term_low_i  <= branch_i * $signed({1'b0, weight_low});
+        end
+      end
+    end else begin : g_q
+      always_ff @(posedge clk) begin
+        if (branch_valid) begin
+          term_high_q <= branch_q * weight_high;
+          term_low_q  <= branch_q * $signed({1'b0, weight_low});
+        end
+      end
+    end
+  end
+
+  assign term_i = (wide_t'(term_high_i) <<< WEIGHT_LOW_W) + wide_t'(term_low_i);
+  assign term_q = (wide_t'(term_high_q) <<< WEIGHT_LOW_W) + wide_t'(term_low_q);
 
   always_ff @(posedge clk) begin
     if (term_valid) begin
@@ -270,8 +310,8 @@ module cpd_fe_farrow
         total_q <= total_q + sum_t'(term_q);
       end
       if (term_branch == LAST_BRANCH) begin
-        out_i <= interp_t'(round_shift(wide_t'(total_i) + wide_t'(term_i), POWER_SHIFT));
-        out_q <= interp_t'(round_shift(wide_t'(total_q) + wide_t'(term_q), POWER_SHIFT));
+        out_i <= interp_t'(round_shift(wide_t'(total_i) + term_i, POWER_SHIFT));
+        out_q <= interp_t'(round_shift(wide_t'(total_q) + term_q, POWER_SHIFT));
       end
     end
   end
