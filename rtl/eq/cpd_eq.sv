@@ -139,6 +139,19 @@ module cpd_eq
   logic        [NVAR_EXP_W-1:0] s0_nvar_exp;
   side_t                        s0_side;
 
+  // The power takes its own copy of the estimate, apart from the cross
+  // products, to split the fanout of the estimate registers
+  est_sample_t power_h_i;
+  est_sample_t power_h_q;
+
+  (* keep *)
+  always_ff @(posedge clk) begin
+    if (take) begin
+      power_h_i <= in.h_i;
+      power_h_q <= in.h_q;
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (take) begin
       s0_h_i      <= in.h_i;
@@ -167,7 +180,7 @@ module cpd_eq
 
   always_ff @(posedge clk) begin
     if (stage_valid[0]) begin
-      s1_power    <= POWER_W'(s0_h_i * s0_h_i) + POWER_W'(s0_h_q * s0_h_q);
+      s1_power    <= POWER_W'(power_h_i * power_h_i) + POWER_W'(power_h_q * power_h_q);
       s1_cross_ii <= CROSS_W'(s0_i * s0_h_i);
       s1_cross_qq <= CROSS_W'(s0_q * s0_h_q);
       s1_cross_qi <= CROSS_W'(s0_q * s0_h_i);
@@ -307,7 +320,7 @@ module cpd_eq
                                      (2 * RECIP_W + 1)'(1 << (RECIP_FRAC - 1))) >> RECIP_FRAC);
   assign refined_wide = s3_seed * correction + (2 * RECIP_W)'(1 << (RECIP_FRAC - 1));
 
-  logic        [ RECIP_W-1:0] s4_recip;
+  logic        [ RECIP_W-1:0] s4_recip       [2];
   logic        [   MSB_W-1:0] s4_msb;
   logic                       s4_zero;
   logic        [WEIGHT_W-1:0] s4_weight;
@@ -317,9 +330,22 @@ module cpd_eq
   out_sample_t                s4_raw_q;
   side_t                      s4_side;
 
+  // One copy of the reciprocal per product, I first
+  for (genvar part = 0; part < 2; part++) begin : g_recip
+    logic [RECIP_W-1:0] recip;
+
+    (* keep *)
+    always_ff @(posedge clk) begin
+      if (stage_valid[3]) begin
+        recip <= RECIP_W'(refined_wide >> RECIP_FRAC);
+      end
+    end
+
+    assign s4_recip[part] = recip;
+  end
+
   always_ff @(posedge clk) begin
     if (stage_valid[3]) begin
-      s4_recip   <= RECIP_W'(refined_wide >> RECIP_FRAC);
       s4_msb     <= s3_msb;
       s4_zero    <= s3_zero;
       s4_weight  <= s3_weight;
@@ -345,8 +371,8 @@ module cpd_eq
 
   always_ff @(posedge clk) begin
     if (stage_valid[4]) begin
-      s5_product_i <= s4_cross_i * $signed({1'b0, s4_recip});
-      s5_product_q <= s4_cross_q * $signed({1'b0, s4_recip});
+      s5_product_i <= s4_cross_i * $signed({1'b0, s4_recip[0]});
+      s5_product_q <= s4_cross_q * $signed({1'b0, s4_recip[1]});
       s5_shift     <= SHIFT_W'(s4_msb) + SHIFT_W'(SHIFT_BASE);
       s5_zero      <= s4_zero;
       s5_weight    <= s4_weight;
