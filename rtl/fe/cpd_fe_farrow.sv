@@ -25,6 +25,9 @@ module cpd_fe_farrow
   localparam int unsigned COEF_HIGH_W = COEF_W - COEF_LOW_W;
   localparam int unsigned HIGH_W = PAIR_W + COEF_HIGH_W;
   localparam int unsigned LOW_W = PAIR_W + COEF_LOW_W;
+  localparam int unsigned MU_LOW_W = MU_W / 2;
+  localparam int unsigned MU_HIGH_W = MU_W - MU_LOW_W;
+  localparam int unsigned CUBE_PART_W = POWER_W + MU_HIGH_W;
   localparam int unsigned WEIGHT_LOW_W = POWER_W / 2;
   localparam int unsigned WEIGHT_HIGH_W = POWER_W - WEIGHT_LOW_W;
   localparam int unsigned TERM_HIGH_W = BRANCH_W + WEIGHT_HIGH_W;
@@ -38,6 +41,7 @@ module cpd_fe_farrow
   typedef logic signed [LOW_W-1:0] low_t;
   typedef logic signed [BRANCH_W-1:0] branch_t;
   typedef logic signed [POWER_W-1:0] power_t;
+  typedef logic signed [CUBE_PART_W-1:0] cube_part_t;
   typedef logic signed [WEIGHT_HIGH_W-1:0] weight_high_t;
   typedef logic [WEIGHT_LOW_W-1:0] weight_low_t;
   typedef logic signed [TERM_HIGH_W-1:0] term_high_t;
@@ -54,9 +58,12 @@ module cpd_fe_farrow
 
   logic                           fire_q;
   logic signed [        MU_W-1:0] mu_q;
-  power_t                         power_operand;
-  logic signed [POWER_W+MU_W-1:0] power_full;
+  logic signed [      2*MU_W-1:0] mu_square;
+  logic signed [   MU_HIGH_W-1:0] mu_high;
+  logic        [    MU_LOW_W-1:0] mu_low;
   power_t                         square;
+  cube_part_t                     cube_high;
+  cube_part_t                     cube_low;
   power_t                         cube;
 
   pair_t                          pair_sum_i     [   HALF_TAPS];
@@ -126,20 +133,28 @@ module cpd_fe_farrow
     end
   end
 
-  // Powers of mu', one per clock after the fire, on one multiplier
-  assign power_operand = fire_q ? power_t'(mu_q) : square;
-  assign power_full    = power_operand * mu_q;
+  // Powers of mu'. The square has a multiplier of its own. The cube is
+  // formed as two half products in the clock after the square and summed a
+  // clock later, because its weight is first used three clocks after that.
+  assign mu_square = mu_q * mu_q;
+  assign mu_high   = mu_q[MU_W-1:MU_LOW_W];
+  assign mu_low    = mu_q[MU_LOW_W-1:0];
 
   always_ff @(posedge clk) begin
     if (fire_q) begin
-      square <= power_t'(round_shift(wide_t'(power_full), POWER_SHIFT));
+      square <= power_t'(round_shift(wide_t'(mu_square), POWER_SHIFT));
     end
     if (branch_run && branch == '0) begin
-      cube <= power_t'(round_shift(wide_t'(power_full), POWER_SHIFT));
+      cube_high <= square * mu_high;
+      cube_low  <= square * $signed({1'b0, mu_low});
     end
     if (product_valid && product_branch == '0) begin
+      cube     <= power_t'(round_shift((wide_t'(cube_high) <<< MU_LOW_W) + wide_t'(cube_low),
+                                       POWER_SHIFT));
       power[1] <= power_t'(mu_q);
       power[2] <= square;
+    end
+    if (product_valid && product_branch == 2'd1) begin
       power[3] <= cube;
     end
   end
