@@ -105,24 +105,47 @@ module cpd_loop_clock
   logic        [WALK_MAX-1:0] walk_beyond_early;
   walk_count_t                walk_next;
 
+  // The window moves by its position rounded to whole samples, so the count
+  // is the number of odd multiples of B that twice the position passes. The
+  // multiples are registered with the position, each as one sum or
+  // difference of shifted copies of B and 3B, which are registered first.
+  localparam int unsigned MULTIPLE_W = COARSE_B_W + $clog2(2 * WALK_MAX);
+
+  typedef logic [MULTIPLE_W-1:0] multiple_t;
+  typedef logic signed [WALK_W:0] walk_gap_t;
+
+  multiple_t span_single;
+  multiple_t span_triple;
+  multiple_t span_multiple[WALK_MAX];
+
+  if (WALK_MAX != 8) begin : g_walk_max
+    $error("the odd multiples of B are listed for WALK_MAX = 8");
+  end
+
+  function automatic multiple_t odd_multiple(input int unsigned k, input multiple_t single,
+                                             input multiple_t triple);
+    unique case (2 * k + 1)
+      1:       return single;
+      3:       return triple;
+      5:       return (single << 2) + single;
+      7:       return (single << 3) - single;
+      9:       return (single << 3) + single;
+      11:      return (single << 3) + triple;
+      13:      return (single << 4) - triple;
+      default: return (single << 4) - single;
+    endcase
+  endfunction
+
   // A walk slip asked for by the update of s - 1 is not yet in the window of s
   always_ff @(posedge clk) begin
     if (stage[0]) begin
       pending_count <= (walk_seen && (walk_seq == run_seq - 1'b1)) ? walk_count : '0;
       coarse_lead   <= walk_t'(run_coarse_a) <<< 2;
       coarse_span   <= walk_t'({1'b0, run_coarse_b});
+      span_single   <= multiple_t'(run_coarse_b);
+      span_triple   <= (multiple_t'(run_coarse_b) << 1) + multiple_t'(run_coarse_b);
     end
   end
-
-  // The window moves by its position rounded to whole samples, so the count
-  // is the number of odd multiples of B that twice the position passes. The
-  // multiples are registered with the position.
-  localparam int unsigned MULTIPLE_W = COARSE_B_W + $clog2(2 * WALK_MAX);
-
-  typedef logic [MULTIPLE_W-1:0] multiple_t;
-  typedef logic signed [WALK_W:0] walk_gap_t;
-
-  multiple_t span_multiple[WALK_MAX];
 
   always_ff @(posedge clk) begin
     if (stage[1]) begin
@@ -130,7 +153,7 @@ module cpd_loop_clock
                  && ((pending_count == '0) || run_slope);
       walk_value <= coarse_lead + walk_t'(pending_count) * coarse_span;
       for (int k = 0; k < WALK_MAX; k++) begin
-        span_multiple[k] <= multiple_t'(2 * k + 1) * multiple_t'(run_coarse_b);
+        span_multiple[k] <= odd_multiple(k, span_single, span_triple);
       end
     end
   end
@@ -647,14 +670,21 @@ module cpd_loop_clock
   typedef logic signed [ERROR_W+GAIN_LOW_W:0] jump_low_t;
   typedef logic signed [ERROR_W+GAIN_HIGH_W:0] jump_high_t;
 
-  logic          [POSITION_GAIN_W-1:0] position_gain;
-  jump_low_t                           jump_low;
-  jump_high_t                          jump_high;
-  jump_product_t                       jump_product;
+  logic          [ GAIN_LOW_W-1:0] gain_low;
+  logic          [GAIN_HIGH_W-1:0] gain_high;
+  jump_low_t                       jump_low;
+  jump_high_t                      jump_high;
+  jump_product_t                   jump_product;
 
-  // The channel mode is static, so its gain is taken from a register
+  // The channel mode is static, so its gain is taken from registers. Every
+  // gain bit is bw6 or its inverse, and the registers carry keep because
+  // synthesis would otherwise merge them into two flops that drive both
+  // products whole.
+  (* keep *)
   always_ff @(posedge clk) begin
-    position_gain <= bw6 ? POSITION_GAIN_6M : POSITION_GAIN_8M;
+    gain_low  <= bw6 ? POSITION_GAIN_6M[GAIN_LOW_W-1:0] : POSITION_GAIN_8M[GAIN_LOW_W-1:0];
+    gain_high <= bw6 ? POSITION_GAIN_6M[POSITION_GAIN_W-1:GAIN_LOW_W]
+                     : POSITION_GAIN_8M[POSITION_GAIN_W-1:GAIN_LOW_W];
   end
 
   // Slope units to input samples with STEP_FRAC fraction bits, rounded. The
@@ -662,10 +692,8 @@ module cpd_loop_clock
   // because the post only takes the value in the last stage.
   always_ff @(posedge clk) begin
     if (stage[4]) begin
-      jump_low  <= jump_low_t'(step_value)
-                 * jump_low_t'($signed({1'b0, position_gain[GAIN_LOW_W-1:0]}));
-      jump_high <= jump_high_t'(step_value)
-                 * jump_high_t'($signed({1'b0, position_gain[POSITION_GAIN_W-1:GAIN_LOW_W]}));
+      jump_low  <= jump_low_t'(step_value) * jump_low_t'($signed({1'b0, gain_low}));
+      jump_high <= jump_high_t'(step_value) * jump_high_t'($signed({1'b0, gain_high}));
     end
     if (stage[5]) begin
       jump_product <= (jump_product_t'(jump_high) <<< GAIN_LOW_W) + jump_product_t'(jump_low);
