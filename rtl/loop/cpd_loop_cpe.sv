@@ -495,20 +495,22 @@ module cpd_loop_cpe
   drift_group_t                   group_drift_high_i;
   drift_group_t                   group_drift_high_q;
 
+  // Every lane adds its value or zero, so each group is one sum of masked
+  // terms rather than a chain of selected partial sums.
   always_comb begin
     group_drift_low_i  = '0;
     group_drift_low_q  = '0;
     group_drift_high_i = '0;
     group_drift_high_q = '0;
     for (int lane = 0; lane < LANES; lane++) begin
-      if (keep_drift_low[lane]) begin
-        group_drift_low_i = group_drift_low_i + drift_group_t'(keep_drift_i[lane]);
-        group_drift_low_q = group_drift_low_q + drift_group_t'(keep_drift_q[lane]);
-      end
-      if (keep_drift_high[lane]) begin
-        group_drift_high_i = group_drift_high_i + drift_group_t'(keep_drift_i[lane]);
-        group_drift_high_q = group_drift_high_q + drift_group_t'(keep_drift_q[lane]);
-      end
+      group_drift_low_i  = group_drift_low_i
+                         + (keep_drift_low[lane] ? drift_group_t'(keep_drift_i[lane]) : '0);
+      group_drift_low_q  = group_drift_low_q
+                         + (keep_drift_low[lane] ? drift_group_t'(keep_drift_q[lane]) : '0);
+      group_drift_high_i = group_drift_high_i
+                         + (keep_drift_high[lane] ? drift_group_t'(keep_drift_i[lane]) : '0);
+      group_drift_high_q = group_drift_high_q
+                         + (keep_drift_high[lane] ? drift_group_t'(keep_drift_q[lane]) : '0);
     end
   end
 
@@ -522,17 +524,22 @@ module cpd_loop_cpe
     group_frame_high_i = '0;
     group_frame_high_q = '0;
     for (int lane = 0; lane < LANES; lane++) begin
-      if (keep_low[lane]) begin
-        group_low_i = group_low_i + GROUP_SUM_W'(keep_i[lane]);
-        group_low_q = group_low_q + GROUP_SUM_W'(keep_q[lane]);
-        group_frame_low_i = group_frame_low_i + GROUP_SUM_W'(keep_frame_i[lane]);
-        group_frame_low_q = group_frame_low_q + GROUP_SUM_W'(keep_frame_q[lane]);
-      end else begin
-        group_high_i = group_high_i + GROUP_SUM_W'(keep_i[lane]);
-        group_high_q = group_high_q + GROUP_SUM_W'(keep_q[lane]);
-        group_frame_high_i = group_frame_high_i + GROUP_SUM_W'(keep_frame_i[lane]);
-        group_frame_high_q = group_frame_high_q + GROUP_SUM_W'(keep_frame_q[lane]);
-      end
+      group_low_i        = group_low_i
+                         + (keep_low[lane] ? GROUP_SUM_W'(keep_i[lane]) : '0);
+      group_low_q        = group_low_q
+                         + (keep_low[lane] ? GROUP_SUM_W'(keep_q[lane]) : '0);
+      group_frame_low_i  = group_frame_low_i
+                         + (keep_low[lane] ? GROUP_SUM_W'(keep_frame_i[lane]) : '0);
+      group_frame_low_q  = group_frame_low_q
+                         + (keep_low[lane] ? GROUP_SUM_W'(keep_frame_q[lane]) : '0);
+      group_high_i       = group_high_i
+                         + (keep_low[lane] ? '0 : GROUP_SUM_W'(keep_i[lane]));
+      group_high_q       = group_high_q
+                         + (keep_low[lane] ? '0 : GROUP_SUM_W'(keep_q[lane]));
+      group_frame_high_i = group_frame_high_i
+                         + (keep_low[lane] ? '0 : GROUP_SUM_W'(keep_frame_i[lane]));
+      group_frame_high_q = group_frame_high_q
+                         + (keep_low[lane] ? '0 : GROUP_SUM_W'(keep_frame_q[lane]));
     end
   end
 
