@@ -56,8 +56,8 @@ module cpd_loop_cpe_ramp
   logic    turn_valid;
   logic    turn_apply;
   phase_t  turn_slope;
-  logic    turn_wrap_up;
-  logic    turn_wrap_down;
+  logic    wrap_up;
+  logic    wrap_down;
   gap_t    turn_high;
   gap_t    turn_low;
   gap_t    turn_upper_used;
@@ -97,29 +97,20 @@ module cpd_loop_cpe_ramp
 
   // Each angle is multiplied by B on its own, so the slope difference stays
   // out of the products. Where the difference wraps to the slope, the bounds
-  // move by one turn times B instead.
+  // taken at the start are moved by one turn times B instead.
   assign slope_difference = (PHASE_W + 1)'(high_angle) - (PHASE_W + 1)'(low_angle);
+
+  assign wrap_up   = slope_difference > (PHASE_W + 1)'(2 ** (PHASE_W - 1) - 1);
+  assign wrap_down = slope_difference < -(PHASE_W + 1)'(2 ** (PHASE_W - 1));
 
   always_ff @(posedge clk) begin
     if (start) begin
-      turn_apply     <= apply;
-      turn_slope     <= high_angle - low_angle;
-      turn_wrap_up   <= slope_difference > (PHASE_W + 1)'(2 ** (PHASE_W - 1) - 1);
-      turn_wrap_down <= slope_difference < -(PHASE_W + 1)'(2 ** (PHASE_W - 1));
-      turn_high      <= gap_t'(high_angle) * gap_t'({1'b0, coarse_b});
-      turn_low       <= gap_t'(low_angle) * gap_t'({1'b0, coarse_b});
-    end
-  end
-
-  always_comb begin
-    turn_upper_used = turn_upper;
-    turn_lower_used = turn_lower;
-    if (turn_wrap_up) begin
-      turn_upper_used = upper_wrap_up;
-      turn_lower_used = lower_wrap_up;
-    end else if (turn_wrap_down) begin
-      turn_upper_used = upper_wrap_down;
-      turn_lower_used = lower_wrap_down;
+      turn_apply      <= apply;
+      turn_slope      <= high_angle - low_angle;
+      turn_high       <= gap_t'(high_angle) * gap_t'({1'b0, coarse_b});
+      turn_low        <= gap_t'(low_angle) * gap_t'({1'b0, coarse_b});
+      turn_upper_used <= wrap_up ? upper_wrap_up : (wrap_down ? upper_wrap_down : turn_upper);
+      turn_lower_used <= wrap_up ? lower_wrap_up : (wrap_down ? lower_wrap_down : turn_lower);
     end
   end
 
@@ -134,26 +125,26 @@ module cpd_loop_cpe_ramp
   // ---------------------------------------------------------------------------
   // Ramp gain and scan
   // ---------------------------------------------------------------------------
-  gain_t               gain_negated;
+  gain_t               gain_next;
+  gain_t               gain_negated[LANES];
   logic                scan_active;
   logic  [GROUP_W-1:0] scan_group;
+  logic  [GROUP_W-1:0] lane_group  [LANES];
   logic  [GROUP_W-1:0] last_group;
   logic  [COUNT_W-1:0] count_less;
 
   assign count_less = count - 1'b1;
   assign last_group = GROUP_W'(count_less >> LANE_W);
 
-  always_ff @(posedge clk) begin
-    if (turn_valid) begin
-      if (!turn_apply) begin
-        gain_negated <= '0;
-      end else if (above_margin < 0) begin
-        gain_negated <= slope_gain + TURN_GAIN;
-      end else if (below_margin < 0) begin
-        gain_negated <= slope_gain - TURN_GAIN;
-      end else begin
-        gain_negated <= slope_gain;
-      end
+  always_comb begin
+    if (!turn_apply) begin
+      gain_next = '0;
+    end else if (above_margin < 0) begin
+      gain_next = slope_gain + TURN_GAIN;
+    end else if (below_margin < 0) begin
+      gain_next = slope_gain - TURN_GAIN;
+    end else begin
+      gain_next = slope_gain;
     end
   end
 
@@ -170,6 +161,32 @@ module cpd_loop_cpe_ramp
       end
       scan_group <= scan_group + 1'b1;
     end
+  end
+
+  // Each lane keeps its own copy of the gain and of the scan counter, because
+  // one register would drive all four ramp products or all four slot selects.
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_lane_copy
+    gain_t              gain;
+    logic [GROUP_W-1:0] group;
+
+    (* keep *)
+    always_ff @(posedge clk) begin
+      if (turn_valid) begin
+        gain <= gain_next;
+      end
+    end
+
+    (* keep *)
+    always_ff @(posedge clk) begin
+      if (!rst_n || turn_valid) begin
+        group <= '0;
+      end else if (scan_active) begin
+        group <= group + 1'b1;
+      end
+    end
+
+    assign gain_negated[lane] = gain;
+    assign lane_group[lane]   = group;
   end
 
   // ---------------------------------------------------------------------------
@@ -199,16 +216,16 @@ module cpd_loop_cpe_ramp
       read_first <= (scan_group == '0);
       read_last  <= (scan_group == last_group);
       for (int lane = 0; lane < LANES; lane++) begin
-        read_keep[lane] <= keep_mask[{scan_group, LANE_W'(lane)}]
-                        && (COUNT_W'({scan_group, LANE_W'(lane)}) < count);
-        read_sign[lane] <= slot_sign[{scan_group, LANE_W'(lane)}];
-        read_bin[lane] <= slot_bin[{scan_group, LANE_W'(lane)}];
-        read_i[lane]    <= slot_sign[{scan_group, LANE_W'(lane)}]
-                        ? FFT_W'(-slot_frame_i[{scan_group, LANE_W'(lane)}])
-                        : FFT_W'(slot_frame_i[{scan_group, LANE_W'(lane)}]);
-        read_q[lane]    <= slot_sign[{scan_group, LANE_W'(lane)}]
-                        ? FFT_W'(-slot_frame_q[{scan_group, LANE_W'(lane)}])
-                        : FFT_W'(slot_frame_q[{scan_group, LANE_W'(lane)}]);
+        read_keep[lane] <= keep_mask[{lane_group[lane], LANE_W'(lane)}]
+                        && (COUNT_W'({lane_group[lane], LANE_W'(lane)}) < count);
+        read_sign[lane] <= slot_sign[{lane_group[lane], LANE_W'(lane)}];
+        read_bin[lane]  <= slot_bin[{lane_group[lane], LANE_W'(lane)}];
+        read_i[lane]    <= slot_sign[{lane_group[lane], LANE_W'(lane)}]
+                        ? FFT_W'(-slot_frame_i[{lane_group[lane], LANE_W'(lane)}])
+                        : FFT_W'(slot_frame_i[{lane_group[lane], LANE_W'(lane)}]);
+        read_q[lane]    <= slot_sign[{lane_group[lane], LANE_W'(lane)}]
+                        ? FFT_W'(-slot_frame_q[{lane_group[lane], LANE_W'(lane)}])
+                        : FFT_W'(slot_frame_q[{lane_group[lane], LANE_W'(lane)}]);
       end
     end
   end
@@ -225,7 +242,7 @@ module cpd_loop_cpe_ramp
   // product rounded half down
   always_comb begin
     for (int lane = 0; lane < LANES; lane++) begin
-      ramp_product[lane] = (product_t'(gain_negated) * product_t'(read_bin[lane])
+      ramp_product[lane] = (product_t'(gain_negated[lane]) * product_t'(read_bin[lane])
                           + product_t'(2 ** (RAMP_SHIFT - 1) - 1)) >>> RAMP_SHIFT;
     end
   end
