@@ -139,17 +139,26 @@ module cpd_eq
   logic        [NVAR_EXP_W-1:0] s0_nvar_exp;
   side_t                        s0_side;
 
-  // The power takes its own copy of the estimate, apart from the cross
-  // products, to split the fanout of the estimate registers
-  est_sample_t power_h_i;
-  est_sample_t power_h_q;
+  // Each square takes its two operands from two copies of the estimate,
+  // apart from the cross products, so that no estimate register drives a
+  // whole square.
+  est_sample_t power_h_i[2];
+  est_sample_t power_h_q[2];
 
-  (* keep *)
-  always_ff @(posedge clk) begin
-    if (take) begin
-      power_h_i <= in.h_i;
-      power_h_q <= in.h_q;
+  for (genvar copy = 0; copy < 2; copy++) begin : g_power_estimate
+    est_sample_t h_i;
+    est_sample_t h_q;
+
+    (* keep *)
+    always_ff @(posedge clk) begin
+      if (take) begin
+        h_i <= in.h_i;
+        h_q <= in.h_q;
+      end
     end
+
+    assign power_h_i[copy] = h_i;
+    assign power_h_q[copy] = h_q;
   end
 
   always_ff @(posedge clk) begin
@@ -180,7 +189,7 @@ module cpd_eq
 
   always_ff @(posedge clk) begin
     if (stage_valid[0]) begin
-      s1_power    <= POWER_W'(power_h_i * power_h_i) + POWER_W'(power_h_q * power_h_q);
+      s1_power    <= POWER_W'(power_h_i[0] * power_h_i[1]) + POWER_W'(power_h_q[0] * power_h_q[1]);
       s1_cross_ii <= CROSS_W'(s0_i * s0_h_i);
       s1_cross_qq <= CROSS_W'(s0_q * s0_h_q);
       s1_cross_qi <= CROSS_W'(s0_q * s0_h_i);
