@@ -202,8 +202,9 @@ it).
 The following table gives the worst setup slack in ns at the slow corner after the fanout
 repair. "Before" is the revision preceding the timing edits that the table names and "after" is
 the revision with them. The run of section 5 contains the before revision of ``cpd_fe``,
-``cpd_loop``, ``cpd_eq``, ``cpd_fft_cir`` and ``cpd_est_outlier`` and the after revision of the
-other modules. The register columns give the worst path that starts at a register.
+``cpd_loop``, ``cpd_eq``, ``cpd_fft_cir`` and ``cpd_est_outlier`` in their first rows and the
+after revision of the other modules. The register columns give the worst path that starts at a
+register.
 
 ===================== ============= ============= ============= ============= ==========================
 Module                Before, all   Before, regs  After, all    After, regs   Worst path after
@@ -219,6 +220,9 @@ Module                Before, all   Before, regs  After, all    After, regs   Wo
 ``cpd_loop``          -3.54         -3.04         -2.40         -1.38         ``bw6`` port to ``jump_high``
 ``cpd_eq``            -0.25         -0.25         0.66          0.66          ``s4_recip`` to ``s5_product_i``
 ``cpd_fft_cir``       4.90          7.83          4.75          7.83          ``grid_q`` port to ``xform_peak``
+``cpd_fe``            -2.25         0.04          -1.60         -0.73         ``bw6`` port to ``post_advance``
+``cpd_loop``          -2.40         -1.38         -1.05         -1.05         rotator ``s1_turn`` to ``s2_sine``
+``cpd_eq``            0.66          0.66          1.26          1.26          ``s3_check`` to ``s4_recip``
 ===================== ============= ============= ============= ============= ==========================
 
 In ``cpd_est_back`` the failing endpoints fall from 1,313 to 338. The window registers have
@@ -311,6 +315,49 @@ carries the cross terms, sums them. The failing endpoints at the slow corner fal
 from its register, and the grid handshake only selects between them. The path of section 5
 into that counter starts in the estimator, so the standalone run of ``cpd_fft_cir`` is led
 by other port paths in both revisions.
+
+The last three rows are for the timing edits of the resampler, the loops and the equalizer.
+Their before figures are the after figures of the earlier rows, and every port of the three
+modules keeps its value at every clock.
+
+In the Farrow resampler of ``cpd_fe`` every tap product is formed as two half products, split
+at the middle of the coefficient, and each of the sixteen multipliers takes its own copy of its
+coefficient half. The branch stage sums the halves with the taps. The term products are split
+at the middle of the weight in the same way. The square of μ' has a multiplier of its own, and
+the cube is formed as two half products in the clock after the square and summed a clock
+later, so the weight of branch 3 is loaded a clock after the other weights, two clocks before
+its first use. The worst resampler path had 0.04 ns and -1.49 ns in two runs of the RTL before
+(a coefficient register with 244 loads into the branch product) and has 1.94 ns after, from μ'
+into the square. The mixer has 1.51 ns and the NCO 2.24 ns. The after run also contains the
+DC report modules (214,534 cells against 138,642). Its failing paths start at configuration
+ports (``bw6`` into ``u_timing.post_advance`` and the AGC settings into the AGC level), which
+assume 4.1 ns outside the module, or lie in the DC ratio (-0.73 ns from ``reference_q`` into
+``power``).
+
+In ``cpd_loop`` the arctangent adds the half LSB of its output to z when z is loaded, so its
+angle is a select of z, and every micro-rotation forms both directions, of which the sign of y
+picks one through an AND-OR. The CPE ramp takes the two frame angles in place of their
+difference and multiplies each by B at the start. At the same edge the wrap of their 16-bit
+difference selects bounds that are moved by one turn times B, which run freely through a
+fourth register, and each turn compare is then the sign of one three-operand sum. Each ramp
+lane keeps its own copy of the gain and of the scan counter, and the phasor and drift groups
+of the CPE are sums of masked terms. In the clock loop every odd multiple of B for the walk is
+one sum or difference of shifted copies of B and 3B, which are registered in stage 0, and the
+position gain registers carry ``keep``, because every gain bit is ``bw6`` or its inverse and
+synthesis had merged them into two flops. The carrier start gain and the fast clock gain are
+registers, loaded from ``bw6`` and the value that ``last_gi128`` takes at the same edge. The
+after run also contains the two later edits of the earlier row. The failing endpoints at the
+slow corner fall from 165 to 78, and the fast corner has 6.41 ns (7.47 ns from the registers).
+The rotators of the derotation and of the ramp lead (-1.05 and -1.04 ns, from ``s1_turn``
+into the trig registers of ``cpd_est_rotator``). The angle products of the turn have -0.45 ns
+through the zero flag of the arctangent, the phasor sums -0.34 ns, the ramp phases -0.28 ns
+and the arctangents -0.04 ns. A run between the two sets of edits had the walk multiples at
+-1.94 ns and the drift sums at -1.78 ns, and both now have more than 1.5 ns.
+
+In ``cpd_eq`` each equalized product takes its own copy of the reciprocal, and each square
+takes its two operands from two copies of the estimate. With one copy for both squares their
+paths had 0.62 ns, and now they have more than 1.5 ns. The products have 1.35 ns, and the Newton
+step into the reciprocal leads with 1.26 ns.
 
 Gate-level simulation
 ---------------------
