@@ -21,15 +21,31 @@ module cpd_fe_farrow
 );
 
   localparam int unsigned BRANCH_IDX_W = $clog2(BRANCHES);
-  localparam int unsigned PRODUCT_W = PAIR_W + COEF_W;
-  localparam int unsigned TERM_W = BRANCH_W + POWER_W;
+  localparam int unsigned COEF_LOW_W = COEF_W / 2;
+  localparam int unsigned COEF_HIGH_W = COEF_W - COEF_LOW_W;
+  localparam int unsigned HIGH_W = PAIR_W + COEF_HIGH_W;
+  localparam int unsigned LOW_W = PAIR_W + COEF_LOW_W;
+  localparam int unsigned MU_LOW_W = MU_W / 2;
+  localparam int unsigned MU_HIGH_W = MU_W - MU_LOW_W;
+  localparam int unsigned CUBE_PART_W = POWER_W + MU_HIGH_W;
+  localparam int unsigned WEIGHT_LOW_W = POWER_W / 2;
+  localparam int unsigned WEIGHT_HIGH_W = POWER_W - WEIGHT_LOW_W;
+  localparam int unsigned TERM_HIGH_W = BRANCH_W + WEIGHT_HIGH_W;
+  localparam int unsigned TERM_LOW_W = BRANCH_W + WEIGHT_LOW_W;
 
   typedef logic signed [PAIR_W-1:0] pair_t;
   typedef logic signed [COEF_W-1:0] coef_t;
-  typedef logic signed [PRODUCT_W-1:0] product_t;
+  typedef logic signed [COEF_HIGH_W-1:0] coef_high_t;
+  typedef logic [COEF_LOW_W-1:0] coef_low_t;
+  typedef logic signed [HIGH_W-1:0] high_t;
+  typedef logic signed [LOW_W-1:0] low_t;
   typedef logic signed [BRANCH_W-1:0] branch_t;
   typedef logic signed [POWER_W-1:0] power_t;
-  typedef logic signed [TERM_W-1:0] term_t;
+  typedef logic signed [CUBE_PART_W-1:0] cube_part_t;
+  typedef logic signed [WEIGHT_HIGH_W-1:0] weight_high_t;
+  typedef logic [WEIGHT_LOW_W-1:0] weight_low_t;
+  typedef logic signed [TERM_HIGH_W-1:0] term_high_t;
+  typedef logic signed [TERM_LOW_W-1:0] term_low_t;
   typedef logic signed [SUM_W-1:0] sum_t;
   typedef logic [BRANCH_IDX_W-1:0] branch_idx_t;
 
@@ -42,9 +58,12 @@ module cpd_fe_farrow
 
   logic                           fire_q;
   logic signed [        MU_W-1:0] mu_q;
-  power_t                         power_operand;
-  logic signed [POWER_W+MU_W-1:0] power_full;
+  logic signed [      2*MU_W-1:0] mu_square;
+  logic signed [   MU_HIGH_W-1:0] mu_high;
+  logic        [    MU_LOW_W-1:0] mu_low;
   power_t                         square;
+  cube_part_t                     cube_high;
+  cube_part_t                     cube_low;
   power_t                         cube;
 
   pair_t                          pair_sum_i     [   HALF_TAPS];
@@ -57,14 +76,17 @@ module cpd_fe_farrow
   logic                           branch_load;
   branch_idx_t                    branch_next;
   coef_t                          table_coef     [   HALF_TAPS];
-  coef_t                          coef           [   HALF_TAPS];
   pair_t                          operand_i      [   HALF_TAPS];
   pair_t                          operand_q      [   HALF_TAPS];
 
   logic                           product_valid;
   branch_idx_t                    product_branch;
-  product_t                       product_i      [   HALF_TAPS];
-  product_t                       product_q      [   HALF_TAPS];
+  high_t                          high_i         [   HALF_TAPS];
+  high_t                          high_q         [   HALF_TAPS];
+  low_t                           low_i          [   HALF_TAPS];
+  low_t                           low_q          [   HALF_TAPS];
+  wide_t                          tap_sum_i;
+  wide_t                          tap_sum_q;
 
   logic                           branch_valid;
   branch_idx_t                    branch_index;
@@ -73,12 +95,15 @@ module cpd_fe_farrow
 
   power_t                         power          [1:BRANCHES-1];
   power_t                         weight_next;
-  power_t                         weight;
 
   logic                           term_valid;
   branch_idx_t                    term_branch;
-  term_t                          term_i;
-  term_t                          term_q;
+  term_high_t                     term_high_i;
+  term_high_t                     term_high_q;
+  term_low_t                      term_low_i;
+  term_low_t                      term_low_q;
+  wide_t                          term_i;
+  wide_t                          term_q;
 
   sum_t                           total_i;
   sum_t                           total_q;
@@ -108,20 +133,28 @@ module cpd_fe_farrow
     end
   end
 
-  // Powers of mu', one per clock after the fire, on one multiplier
-  assign power_operand = fire_q ? power_t'(mu_q) : square;
-  assign power_full    = power_operand * mu_q;
+  // Powers of mu'. The square has a multiplier of its own. The cube is
+  // formed as two half products in the clock after the square and summed a
+  // clock later, because its weight is first used three clocks after that.
+  assign mu_square = mu_q * mu_q;
+  assign mu_high   = mu_q[MU_W-1:MU_LOW_W];
+  assign mu_low    = mu_q[MU_LOW_W-1:0];
 
   always_ff @(posedge clk) begin
     if (fire_q) begin
-      square <= power_t'(round_shift(wide_t'(power_full), POWER_SHIFT));
+      square <= power_t'(round_shift(wide_t'(mu_square), POWER_SHIFT));
     end
     if (branch_run && branch == '0) begin
-      cube <= power_t'(round_shift(wide_t'(power_full), POWER_SHIFT));
+      cube_high <= square * mu_high;
+      cube_low  <= square * $signed({1'b0, mu_low});
     end
     if (product_valid && product_branch == '0) begin
+      cube     <= power_t'(round_shift((wide_t'(cube_high) <<< MU_LOW_W) + wide_t'(cube_low),
+                                       POWER_SHIFT));
       power[1] <= power_t'(mu_q);
       power[2] <= square;
+    end
+    if (product_valid && product_branch == 2'd1) begin
       power[3] <= cube;
     end
   end
@@ -173,17 +206,51 @@ module cpd_fe_farrow
   for (genvar k = 0; k < HALF_TAPS; k++) begin : g_tap
     always_ff @(posedge clk) begin
       if (branch_load) begin
-        coef[k]      <= table_coef[k];
         operand_i[k] <= branch_next[0] ? pair_diff_i[k] : pair_sum_i[k];
         operand_q[k] <= branch_next[0] ? pair_diff_q[k] : pair_sum_q[k];
       end
     end
 
-    always_ff @(posedge clk) begin
-      if (branch_run) begin
-        product_i[k] <= operand_i[k] * coef[k];
-        product_q[k] <= operand_q[k] * coef[k];
+    // Each product is split at the middle of the coefficient, and each of
+    // the four multipliers takes its own copy of its coefficient half. The
+    // halves are summed with the taps in the next stage.
+    for (genvar part = 0; part < 2; part++) begin : g_part
+      coef_high_t coef_high;
+      coef_low_t  coef_low;
+
+      (* keep *)
+      always_ff @(posedge clk) begin
+        if (branch_load) begin
+          coef_high <= table_coef[k][COEF_W-1:COEF_LOW_W];
+          coef_low  <= table_coef[k][COEF_LOW_W-1:0];
+        end
       end
+
+      if (part == 0) begin : g_i
+        always_ff @(posedge clk) begin
+          if (branch_run) begin
+            high_i[k] <= operand_i[k] * coef_high;
+            low_i[k]  <= operand_i[k] * $signed({1'b0, coef_low});
+          end
+        end
+      end else begin : g_q
+        always_ff @(posedge clk) begin
+          if (branch_run) begin
+            high_q[k] <= operand_q[k] * coef_high;
+            low_q[k]  <= operand_q[k] * $signed({1'b0, coef_low});
+          end
+        end
+      end
+    end
+  end
+
+  // Tap sums
+  always_comb begin
+    tap_sum_i = '0;
+    tap_sum_q = '0;
+    for (int k = 0; k < HALF_TAPS; k++) begin
+      tap_sum_i = tap_sum_i + (wide_t'(high_i[k]) <<< COEF_LOW_W) + wide_t'(low_i[k]);
+      tap_sum_q = tap_sum_q + (wide_t'(high_q[k]) <<< COEF_LOW_W) + wide_t'(low_q[k]);
     end
   end
 
@@ -200,17 +267,8 @@ module cpd_fe_farrow
   always_ff @(posedge clk) begin
     if (product_valid) begin
       branch_index <= product_branch;
-      weight <= weight_next;
-      branch_i <= branch_t'(round_shift(
-          wide_t'(product_i[0]) + wide_t'(product_i[1]) + wide_t'(product_i[2])
-          + wide_t'(product_i[3]),
-          BRANCH_SHIFT
-      ));
-      branch_q <= branch_t'(round_shift(
-          wide_t'(product_q[0]) + wide_t'(product_q[1]) + wide_t'(product_q[2])
-          + wide_t'(product_q[3]),
-          BRANCH_SHIFT
-      ));
+      branch_i <= branch_t'(round_shift(tap_sum_i, BRANCH_SHIFT));
+      branch_q <= branch_t'(round_shift(tap_sum_q, BRANCH_SHIFT));
     end
   end
 
@@ -220,10 +278,42 @@ module cpd_fe_farrow
   always_ff @(posedge clk) begin
     if (branch_valid) begin
       term_branch <= branch_index;
-      term_i      <= branch_i * weight;
-      term_q      <= branch_q * weight;
     end
   end
+
+  // The terms are split at the middle of the weight in the same way as the
+  // tap products, and each multiplier takes its own copy of its weight half.
+  for (genvar part = 0; part < 2; part++) begin : g_term
+    weight_high_t weight_high;
+    weight_low_t  weight_low;
+
+    (* keep *)
+    always_ff @(posedge clk) begin
+      if (product_valid) begin
+        weight_high <= weight_next[POWER_W-1:WEIGHT_LOW_W];
+        weight_low  <= weight_next[WEIGHT_LOW_W-1:0];
+      end
+    end
+
+    if (part == 0) begin : g_i
+      always_ff @(posedge clk) begin
+        if (branch_valid) begin
+          term_high_i <= branch_i * weight_high;
+          term_low_i  <= branch_i * $signed({1'b0, weight_low});
+        end
+      end
+    end else begin : g_q
+      always_ff @(posedge clk) begin
+        if (branch_valid) begin
+          term_high_q <= branch_q * weight_high;
+          term_low_q  <= branch_q * $signed({1'b0, weight_low});
+        end
+      end
+    end
+  end
+
+  assign term_i = (wide_t'(term_high_i) <<< WEIGHT_LOW_W) + wide_t'(term_low_i);
+  assign term_q = (wide_t'(term_high_q) <<< WEIGHT_LOW_W) + wide_t'(term_low_q);
 
   always_ff @(posedge clk) begin
     if (term_valid) begin
@@ -235,8 +325,8 @@ module cpd_fe_farrow
         total_q <= total_q + sum_t'(term_q);
       end
       if (term_branch == LAST_BRANCH) begin
-        out_i <= interp_t'(round_shift(wide_t'(total_i) + wide_t'(term_i), POWER_SHIFT));
-        out_q <= interp_t'(round_shift(wide_t'(total_q) + wide_t'(term_q), POWER_SHIFT));
+        out_i <= interp_t'(round_shift(wide_t'(total_i) + term_i, POWER_SHIFT));
+        out_q <= interp_t'(round_shift(wide_t'(total_q) + term_q, POWER_SHIFT));
       end
     end
   end

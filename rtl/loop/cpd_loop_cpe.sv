@@ -25,7 +25,8 @@ module cpd_loop_cpe
     // framed slope of the pass for the CPE's ramp removal
     input  logic        ramp_start,
     input  logic        ramp_apply,
-    input  phase_t      ramp_slope,
+    input  phase_t      ramp_high_angle,
+    input  phase_t      ramp_low_angle,
     input  woff_t       ramp_step_woff,
     // phasor sums of the kept pilots per half, raw and framed
     output logic        sum_valid,
@@ -774,20 +775,22 @@ module cpd_loop_cpe
   drift_group_t                   group_drift_high_i;
   drift_group_t                   group_drift_high_q;
 
+  // Every lane adds its value or zero, so each group is one sum of masked
+  // terms rather than a chain of selected partial sums.
   always_comb begin
     group_drift_low_i  = '0;
     group_drift_low_q  = '0;
     group_drift_high_i = '0;
     group_drift_high_q = '0;
     for (int lane = 0; lane < LANES; lane++) begin
-      if (keep_drift_low[lane]) begin
-        group_drift_low_i = group_drift_low_i + drift_group_t'(keep_drift_i[lane]);
-        group_drift_low_q = group_drift_low_q + drift_group_t'(keep_drift_q[lane]);
-      end
-      if (keep_drift_high[lane]) begin
-        group_drift_high_i = group_drift_high_i + drift_group_t'(keep_drift_i[lane]);
-        group_drift_high_q = group_drift_high_q + drift_group_t'(keep_drift_q[lane]);
-      end
+      group_drift_low_i  = group_drift_low_i
+                         + (keep_drift_low[lane] ? drift_group_t'(keep_drift_i[lane]) : '0);
+      group_drift_low_q  = group_drift_low_q
+                         + (keep_drift_low[lane] ? drift_group_t'(keep_drift_q[lane]) : '0);
+      group_drift_high_i = group_drift_high_i
+                         + (keep_drift_high[lane] ? drift_group_t'(keep_drift_i[lane]) : '0);
+      group_drift_high_q = group_drift_high_q
+                         + (keep_drift_high[lane] ? drift_group_t'(keep_drift_q[lane]) : '0);
     end
   end
 
@@ -801,17 +804,22 @@ module cpd_loop_cpe
     group_frame_high_i = '0;
     group_frame_high_q = '0;
     for (int lane = 0; lane < LANES; lane++) begin
-      if (keep_low[lane]) begin
-        group_low_i = group_low_i + GROUP_SUM_W'(keep_i[lane]);
-        group_low_q = group_low_q + GROUP_SUM_W'(keep_q[lane]);
-        group_frame_low_i = group_frame_low_i + GROUP_SUM_W'(keep_frame_i[lane]);
-        group_frame_low_q = group_frame_low_q + GROUP_SUM_W'(keep_frame_q[lane]);
-      end else begin
-        group_high_i = group_high_i + GROUP_SUM_W'(keep_i[lane]);
-        group_high_q = group_high_q + GROUP_SUM_W'(keep_q[lane]);
-        group_frame_high_i = group_frame_high_i + GROUP_SUM_W'(keep_frame_i[lane]);
-        group_frame_high_q = group_frame_high_q + GROUP_SUM_W'(keep_frame_q[lane]);
-      end
+      group_low_i        = group_low_i
+                         + (keep_low[lane] ? GROUP_SUM_W'(keep_i[lane]) : '0);
+      group_low_q        = group_low_q
+                         + (keep_low[lane] ? GROUP_SUM_W'(keep_q[lane]) : '0);
+      group_frame_low_i  = group_frame_low_i
+                         + (keep_low[lane] ? GROUP_SUM_W'(keep_frame_i[lane]) : '0);
+      group_frame_low_q  = group_frame_low_q
+                         + (keep_low[lane] ? GROUP_SUM_W'(keep_frame_q[lane]) : '0);
+      group_high_i       = group_high_i
+                         + (keep_low[lane] ? '0 : GROUP_SUM_W'(keep_i[lane]));
+      group_high_q       = group_high_q
+                         + (keep_low[lane] ? '0 : GROUP_SUM_W'(keep_q[lane]));
+      group_frame_high_i = group_frame_high_i
+                         + (keep_low[lane] ? '0 : GROUP_SUM_W'(keep_frame_i[lane]));
+      group_frame_high_q = group_frame_high_q
+                         + (keep_low[lane] ? '0 : GROUP_SUM_W'(keep_frame_q[lane]));
     end
   end
 
@@ -1001,7 +1009,8 @@ module cpd_loop_cpe
       .rst_n       (rst_n),
       .start       (ramp_start),
       .apply       (ramp_apply),
-      .slope       (ramp_slope),
+      .high_angle  (ramp_high_angle),
+      .low_angle   (ramp_low_angle),
       .coarse_a    (coarse_a),
       .coarse_b    (coarse_b),
       .step_woff   (ramp_step_woff),
