@@ -17,7 +17,6 @@ from . import bt_ts
 from . import c2
 
 NCO_LEAD = 16
-FO_CLASS = 2                     # the one narrow class of frequency-only mode
 
 
 # -----------------------------------------------------------------------------
@@ -75,17 +74,12 @@ class BackEnd:
         self.order = []
 
     def _class(self, desc):
-        """Filter class of a frequency-only data symbol: forced, or 2 up to the class-2 limit
-        of the symbol's column and 0 above it or before the first evaluation. The CIR of
-        the P = 48 or 96 grid folds a long echo onto one ahead of the main path, which could
-        read as a class-1 spread but never as a class-2 one."""
+        """Filter class of a frequency-only data symbol: forced, or from the measured spread."""
         if self.cfg.get("fclass_force", 0):
             return bt_est.filter_class(self.cfg)
         spread = self.echo.spread(desc["seq"])
         period = c2.dx_of(desc["gi128"]) * c2.DY
-        if spread is None or spread > bt_est2d.CLASS_LIMITS[period][FO_CLASS]:
-            return 0
-        return FO_CLASS
+        return 0 if spread is None else bt_est2d.class_of(spread, period)
 
     @staticmethod
     def _report(sym):
