@@ -70,16 +70,8 @@ class BackEnd:
         self.two_d = bool(cfg.get("est_2d")) and equalize
         self.estimator = bt_est.Estimator(cfg)
         self.timeline = bt_est2d.Timeline(cfg) if self.two_d else None
-        self.echo = None if self.two_d else bt_est2d.EchoClock(cfg)
         self.order = []
 
-    def _class(self, desc):
-        """Filter class of a frequency-only data symbol: forced, or from the measured spread."""
-        if self.cfg.get("fclass_force", 0):
-            return bt_est.filter_class(self.cfg)
-        spread = self.echo.spread(desc["seq"])
-        period = c2.dx_of(desc["gi128"]) * c2.DY
-        return 0 if spread is None else bt_est2d.class_of(spread, period)
 
     @staticmethod
     def _report(sym):
@@ -108,13 +100,9 @@ class BackEnd:
         if not (self.equalize or pre):
             return []
         span_r, span_i = bt_fft.span(*entry["mant"])
-        fclass = None if pre else self._class(desc)
-        est = self.estimator.symbol(desc, span_r, span_i, cls, sign, fclass=fclass,
+        est = self.estimator.symbol(desc, span_r, span_i, cls, sign,
                                     held=entry.get("held_cell"),
                                     held_distance=held_distance(entry))
-        if not pre:
-            self.echo.grid(desc["seq"], est["grid_i"], est["grid_q"])
-            entry["fclass"] = fclass
         entry["est"] = est
         entry["cls"] = est["cls"]
         entry["i"], entry["q"], entry["weight"] = bt_eq.symbol(est, desc)
