@@ -72,7 +72,6 @@ class BackEnd:
         self.timeline = bt_est2d.Timeline(cfg) if self.two_d else None
         self.order = []
 
-
     @staticmethod
     def _report(sym):
         """(seq, (T_I, T_Q, V_I, V_Q, continual, distance, turn), run) of a symbol's held
