@@ -453,7 +453,8 @@ reports that the AGC gears run in the datapath run (``agc_geared``, front-end se
 and its useful part starts before elementary sample 5120, that is when
 ``MAN_TIMING`` + s·(4096 + Ng) < 5120. Every other symbol is drained. A dropped symbol
 advances l as a drained one does, and it raises no PREAMBLE event. At most symbols 0 and 1
-are dropped, and the drop never sets the flush flag.
+are dropped, and the drop never sets the flush flag. Software reads the flag in
+``FE_AGC_STAT.AGC_GEARED``.
 
 In automatic mode two points of the sequence decide the outcome:
 

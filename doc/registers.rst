@@ -99,7 +99,7 @@ Offset Name                Access Reset        Scope Description
 0x104  NOTCH_STAT          RO     0x0000_0000        Notches in use
 0x110  FE_DC_STAT          RO     0x0000_0000        DC estimate
 0x114  FE_IQ_STAT          RO     0x0000_0000        IQ-imbalance estimate
-0x118  FE_AGC_STAT         RO     0x0000_0000        AGC gain
+0x118  FE_AGC_STAT         RO     0x0000_0000        AGC gain and state
 0x120  TS_STAT             RO     0x0000_0000        Guard detection and timing
 0x124  TS_CFO              RO     0x0000_0000        Fractional carrier offset
 0x128  FFT_STAT            RO     0x0000_0000        FFT exponent and overrun
@@ -131,8 +131,8 @@ Offset Name                Access Reset        Scope Description
 The status words of units 2 to 11 show whatever the units drive. While the datapath is in
 reset they read their reset value, except the following. FE_DC_STAT and FE_IQ_STAT show the
 presets FE_DC and FE_IQ, FE_AGC_STAT shows the preset gain FE_AGC.AGC_GAIN with AGC_SETTLED
-0 (0x0000_1000 after a hard reset), and FMT_STAT reads 0x0001_0000 (empty buffer, FILL_LO
-set).
+and AGC_GEARED 0 (0x0000_1000 after a hard reset), and FMT_STAT reads 0x0001_0000 (empty
+buffer, FILL_LO set).
 
 Configuration fields
 ~~~~~~~~~~~~~~~~~~~~
@@ -278,6 +278,9 @@ FE_IQ_STAT     15:0    IQ_GAIN          RO     Gain error estimate, Q1.15
 FE_IQ_STAT     31:16   IQ_PHASE         RO     Phase error estimate, Q1.15 radians
 FE_AGC_STAT    15:0    AGC_GAIN         RO     AGC gain in use, Q4.12
 FE_AGC_STAT    16      AGC_SETTLED      RO     AGC settled
+FE_AGC_STAT    17      AGC_GEARED       RO     Manual mode, the AGC gears run in this datapath
+                                               run, so the symbols whose useful part starts
+                                               before elementary sample 5120 are dropped
 TS_STAT        0       GUARD_FOUND      RO     Guard detected
 TS_STAT        1       GI128            RO     Detected guard is 1/128
 TS_STAT        28:16   TIMING           RO     First useful sample, modulo the symbol

@@ -458,7 +458,8 @@ framed from the start, and the gears would modulate the symbols framed while the
 The acquisition unit therefore drops every symbol whose useful part starts before output
 5120 of a run with gears (interface section Release and drop). The status flag ``agc_geared`` is set
 at the last update of the first block when the gears start there, and it holds until the
-datapath reset. A manual run whose
+datapath reset. It reads 0 in automatic mode and while the datapath is in reset, and software
+sees it as ``FE_AGC_STAT.AGC_GEARED``. A manual run whose
 preset gain meets the target within about ±1 dB changes its gain only at ``agc_shift``.
 The accumulator is loaded with ``agc_gain_value`` · 2^16 during the datapath reset, at a
 restart and in every clock with ``agc_override`` set, and held while ``agc_freeze`` is set.
