@@ -230,7 +230,6 @@ module cpd_fe_agc
   // registered with the step product to keep the compare off the accumulator
   // path.
   assign gear_fast = gear_on && !gear_count[GEAR_W-1];
-  assign geared    = manual && gear_on;
   assign gear_shift = SHIFT4_W'(AGC_GEAR_SHIFT)
                     + SHIFT4_W'(AGC_GEAR_STEP) * SHIFT4_W'(gear_count[GEAR_W-2:AGC_GEAR_LOG2]);
 
@@ -242,14 +241,18 @@ module cpd_fe_agc
     end
   end
 
+  // The flag has its own flop rather than manual && gear_on, because the
+  // static manual bit can change in a reset clock before gear_on follows it.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       gear_on     <= !manual;
+      geared      <= 1'b0;
       first_block <= 1'b1;
     end else if (step_valid && (block_count == '1) && first_block) begin
       first_block <= 1'b0;
       if (manual && !block_in_band && !freeze && !override) begin
         gear_on <= 1'b1;
+        geared  <= 1'b1;
       end
     end
   end

@@ -227,8 +227,10 @@ module cpd_regs
         IDX_NOTCH_STAT: read_word = {{(WORD_W - NUM_NOTCH) {1'b0}}, notch_active_q};
         IDX_FE_DC_STAT: read_word = {cfg_bus.fe_status.dc_q, cfg_bus.fe_status.dc_i};
         IDX_FE_IQ_STAT: read_word = {cfg_bus.fe_status.iq_phase, cfg_bus.fe_status.iq_gain};
-        IDX_FE_AGC_STAT:
-        read_word = {15'd0, cfg_bus.fe_status.agc_settled, cfg_bus.fe_status.agc_gain};
+        IDX_FE_AGC_STAT: begin
+          read_word = {14'd0, cfg_bus.fe_status.agc_geared, cfg_bus.fe_status.agc_settled,
+                       cfg_bus.fe_status.agc_gain};
+        end
         IDX_TS_STAT: begin
           read_word = ts_stat_reg_t'{
               timing: cfg_bus.ts_status.timing,
