@@ -808,8 +808,8 @@ top_reset_agc_manual_rms256,    Manual, the same levels, frames and offsets, 20 
 _rms362                         The first valid cell within 24 symbols and every data symbol
                                 after the dropped two at 45 dB
 top_reset_agc_manual_rms724,    The same at 724 and 1024 LSBs. MER no more than 0.5 dB below
-_rms1024                        that of the float receiver with the design's estimator on the
-                                same symbols in place of the 45 dB
+_rms1024                        that of the delay-fit float receiver on the same symbols in
+                                place of the 45 dB
 top_reset_agc_manual\_          Manual at 256 LSBs in two-dimensional mode, a preamble and 15
 2d_preamble                     data symbols. The first valid cell within 24 symbols and every
                                 data symbol after the dropped two at 45 dB
