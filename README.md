@@ -115,7 +115,8 @@ first emitted data symbol.
 | Half a carrier off with a returning pilot on the carrier either side of 0 Hz, DC loop at its reset settings | 56.72 / 56.92 dB, worst symbol 55.28 / 56.20 dB | at least 45 dB on every symbol | `top_dc_half_carrier_up`, `_down` |
 | Tuner DC of a few LSB with continual pilot 96 at 0 Hz, eight hold windows, registers at reset | worst symbol 54.63 to 55.84 dB, `FE_DC_STAT` within 2 front-end LSB of 8 times the DC | at least 45 dB on every symbol | `top_dc_pilot_q*` |
 | Held window with tuner DC: -8 dB echo / automatic mode / two-dimensional | worst symbol 50.06 / 49.38 (first valid cell after 13.59 symbols) / 54.74 dB | at least 45 dB on every symbol | `top_dc_pilot_echo`, `_auto`, `_2d` |
-| Half a carrier off with tuner DC, frequency-only, from data symbol 16 | worst symbol 50.29 / 53.78 dB, `FE_DC_STAT` within 2 front-end LSB | at least 45 dB on every symbol | `top_dc_half_carrier_dc_up`, `_down` |
+| Half / a quarter of a carrier off with tuner DC, frequency-only, from data symbol 8; two-dimensional half a carrier off, from data symbol 12 | worst symbol 56.03 / 56.04 and 55.16 / 55.02 dB; 46.97 dB, `FE_DC_STAT` within 2 front-end LSB | at least 45 dB on every symbol from the symbol the front-end section states | `top_dc_half_carrier_dc_*`, `top_dc_quarter_carrier_dc_*` |
+| Held windows: scattered pilot at 0 Hz (valid cells, the held cell erased until the DC is removed), continual pilot returning every fourth symbol, held pilot first in its segment after a notch (frequency-only / two-dimensional), two-dimensional with a preamble of four symbols, hold toggled by the carrier loop, restart with tuner DC | worst symbol 50.35 / 55.55 / 54.44 / 55.40 / 54.91 / 50.40 / 48.72 dB | at least 45 dB on every symbol | `top_dc_sp_hold_erased`, `top_dc_pilot_fourth`, `top_dc_held_notch_first`, `_first_2d`, `top_dc_pilot_2d_preamble4`, `top_dc_hold_toggle_auto`, `top_dc_restart_auto` |
 | Registers at reset, automatic, complex input RMS 256 / 362 / 724 / 1024 LSB | first valid cell after 14.53 / 14.65 / 16.77 / 14.90 symbols, LOCK in each, worst symbol 48.50 / 49.15 dB; 46.02 / 30.09 dB against the float model's 46.86 / 30.71 dB on the clipped input (listed) | within 24 symbols; 45 dB on every symbol, or within 0.5 dB of the float model where the input clips | `top_reset_agc_rms*` |
 | Registers at reset, manual, complex input RMS 256 / 362 / 724 / 1024 LSB (symbols 0 and 1 dropped during the AGC gears) | first valid cell after 3.22 symbols, worst symbol 53.13 / 54.78 dB; 50.48 / 30.90 dB against the float model's 51.43 / 31.47 dB on the clipped input (listed) | within 24 symbols; 45 dB on every symbol, or within 0.5 dB of the float model where the input clips | `top_reset_agc_manual_rms*` |
 | Registers at reset, automatic, lock loss and relock at 256 LSB | first valid cell after 13.69 symbols, worst symbol 45.90 dB | at least 45 dB on every symbol | `top_reset_agc_restart_rms256` |
@@ -124,9 +125,10 @@ first emitted data symbol.
 | Weight against MER, median per symbol | within 0.4 to 9.2 dB in the passing tests | 10 dB (test tolerance) | `top_weights_*`, `top_clean_*`, `top_est2d_*`, automatic tests with noise |
 | Weight against MER on a static echo (-6 dB at 19, -10 dB at 40, -3 dB at 8 samples) | two-dimensional 2.70 / 5.26 / 5.63 dB per symbol; frequency-only 9.17 / 12.49 / 20.76 dB per symbol (two listed) and 5.68 / 8.35 / 3.09 dB per group | 10 dB (test tolerance) | `top_est2d_weights_echo*`, `top_fo_weights_echo*` |
 | Notches, several and close together | 52.3 to 55.7 dB, data cells per symbol as the model | | `top_notch_*` |
-| Ingress tone on CP 96, also with the pilot on the grid in a measured symbol | only its carrier flagged, other groups' MER within 0.10 / 0.12 dB, every symbol's MER outside the tone's group within 0.02 / 0.01 dB, and median weights within 1.00 / 1.00 dB of the same case without the tone | 0.5 dB and 1 dB | `top_ingress_cp96`, `top_meas_ingress_cp96`, `top_meas_ingress_cp96_grid` |
-| Ingress tone on CP 96 20 to 300 carriers from either window end, eight tone phases, both guards (carriers 20, 104, 200, 300, 3108 to 3388; signal 400 carriers past the window ends, or ending at the window), and on the edge pilot at Kmin or below a notch | frequency-only: one flag, every symbol's MER outside the tone's group within 0.02 to 0.08 dB and other groups' MER within 0.11 to 0.20 dB of the case without the tone, median weights of other groups within 0.50 to 1.00 dB in 13 cases and 1.25 to 2.25 dB in five (listed); edge pilots 0.02 / 0.04 dB, 2 / 1 flags (Kmin listed); two-dimensional at carrier 104: 18.75 dB (listed) | 0.5 dB and 1 dB | `top_meas_ingress_cp96_high`, `_high3140`, `_low`, `_low_phase`, `_edge20`, `_lo*`, `_hi*`, `top_meas_ingress_edge_kmin`, `_edge_notch` |
-| Tone 10 dB below a data cell on a scattered pilot, frequency-only, weight of the tone's group | median weight within 6.99 dB of the group's MER | 10 dB (test tolerance) | `top_fo_weights_ingress_sp` |
+| Ingress tone on CP 96, also with the pilot on the grid in a measured symbol | only its carrier flagged, other groups' MER within 0.10 / 0.13 dB, every symbol's MER outside the tone's group within 0.02 / 0.01 dB, and median weights within 1.00 / 0.75 dB of the same case without the tone | 0.5 dB and 1 dB | `top_ingress_cp96`, `top_meas_ingress_cp96`, `top_meas_ingress_cp96_grid` |
+| Ingress tone on CP 96 20 to 300 carriers from either window end, eight tone phases, both guards (carriers 20, 104, 200, 300, 3108 to 3388; signal 400 carriers past the window ends, or ending at the window), on the edge pilot at Kmin or below a notch, and on the first noise measurement after reset | frequency-only: one flag, every symbol's MER outside the tone's group within 0.02 to 0.08 dB and other groups' MER within 0.11 to 0.20 dB of the case without the tone, median weights of other groups within 0.25 to 0.75 dB (1.25 dB at Kmin, listed), start weight gap 0.92 to 2.20 dB; two-dimensional: 34.15 dB at carrier 104 (listed for its own-group check), 21.5 to 24.9 dB on the first symbols at other windows (listed) | 0.5 dB and 1 dB | `top_meas_ingress_cp96_*`, `top_meas_ingress_edge_kmin`, `_edge_notch` |
+| Tone 10 dB below a data cell on a scattered pilot, frequency-only, weight of the tone's group and of the groups beside it (mid-window, GI 1/128, group top) | median weight within 2.10 dB of the group's MER; neighbours within 4.11 / 4.96 / 8.52 dB | 10 dB (test tolerance) | `top_fo_weights_ingress_sp*` |
+| Noise 0.3 dB higher on the same stimulus, every group's median weight, GI 1/64 / 1/128 | within 1.39 / 1.78 dB weight gap, groups within 1 dB of the twin | 1 dB | `top_noise_twin_step_gi64`, `_gi128` |
 | Echo profile, strongest echo | 20.00 samples, -6.18 dB, as the model | | `top_meas_echo20` |
 | MER words against a floating-point average | 0.061 / 0.028 / 0.021 dB at 1 / 8 / 64 carriers a group | 0.1 dB (specification) | `top_meas_mer_group*` |
 | FFT SQNR against NumPy, worst case (tone between bins) | 68.9 dB | at least 60 dB | `fft_tone` |
@@ -157,21 +159,23 @@ tests are listed with their reasons in `dv/known_issues.list`.
 | Position steps in two-dimensional mode (`top_est2d_auto_slip`) | The jump path takes an input slip out with Farrow position steps, but the steps do not reach the window offset, so the time interpolation mixes pilots of two timings (sent symbol 17 at 5.44 dB). Carrying the step in the descriptor, or flushing at it, is not built |
 | Clock loop on noise (`loop_track_turn_guard`) | Passes its checks, but at 12 dB per pilot the loop makes five jump updates on noise and never sets the carrier flag |
 | Tuner DC at the reset DC loop setting (`top_reset_dc_input`) | In manual mode at every register reset value the (2, -1) LSB tuner DC is removed at DC_SHIFT 12 with a time constant of about 126 symbols, so the data symbols after the two dropped ones reach 43.08 to 44.01 dB against 45 dB |
-| Clipped input at reset (`top_reset_agc_rms724`, `_rms1024`, `top_reset_agc_manual_rms724`, `_rms1024`) | All give their first valid cell within 16.8 symbols, but the 12-bit input clips at a complex RMS of 724 and 1024 LSB, and the cells reach 0.84 / 0.62 dB (automatic) and 0.95 / 0.57 dB (manual) below the float model on the same samples (0.5 dB allowed). The cause of the loss beyond the clipping has not been analysed |
-| Tuner DC in held windows that are not a continual pilot returning every symbol (`top_dc_sp_hold`, `top_dc_pilot_fourth`, `top_dc_half_carrier_dc_2d`) | The DC of a held window is measured by the estimator against the held pilot's neighbours and applied four symbols later. Where the held carrier is a scattered pilot, it is a data cell in three symbols of four and carries the DC until the first reports apply (data symbols 1 to 7 at 34.44 to 41.79 dB). Where a continual pilot returns only every fourth symbol, the time-domain loop runs on at DC_SHIFT 12 and `FE_DC_STAT` is still (8, -3) against (48, -16) after 28 symbols. In two-dimensional mode half a carrier off, the halved step gives 45 dB only from data symbol 24 |
+| Clipped input at reset (`top_reset_agc_rms724`, `_rms1024`, `top_reset_agc_manual_rms724`, `_rms1024`) | All give their first valid cell within 16.8 symbols, but the cells reach 0.88 / 0.62 dB (automatic) and 0.97 / 0.57 dB (manual) below the float model on the same samples (0.5 dB allowed). The AGC output never clips and the same cases without clipping lose as much: the loss is the noise gain of filter class 0 (row "Filter class in frequency-only mode, clipped input at reset") |
+| Held windows still open (`top_dc_sp_hold`, `top_dc_held_notch_edge`, `top_dc_restart_auto_2d`, `loop_track_held_start`, `_toggle`) | The DC of a held window is measured by the estimator against the held pilot's neighbours. Where the held carrier is a scattered pilot, its data cell carries the DC until the first reports apply and leaves as an erasure until then, so counted with that cell data symbols 1 to 3 reach 34.44 dB. A held pilot that is the edge pilot anchoring its segment side is used in its own replacement, so the report is not the DC and `FE_DC_STAT` ends at (-65, -10) against (48, -16). The estimator takes the hold terms of the word in use when it starts a symbol, not a per-symbol value defined in samples, so around a restart in two-dimensional mode one cell is erased where the model keeps it. The loop's pilot drift pairs its slots by arrival order, so a hold that starts or ends between a frame and the next pass pairs shifted slots (2 and 28 jump updates, 1.92 ppm against 1 ppm) |
 | Filter class from late echoes | The CIR of the Dx·Dy grid wraps at 42.7 samples (GI 1/64), so an echo past the guard reads as an early path and class 3 is kept; the two-dimensional MER after a -6 dB echo at 80 or 100 samples stays at 23 or 13.5 dB (seen in the model) |
 | MER word at high MER (`top_meas_notch_reversed`) | One word is 0.094 dB from the floating-point average against 0.05 dB at 54.8 dB, because the 4096-QAM decision points are rounded to 1/256 |
 | Two-dimensional notches at GI 1/128 (`top_est2d_notch_gi128`) | 43.2 dB against 45 dB, bit-exact with the model. At this window position the 4-sample ramp of the manual window makes the continual pilots nearly cancel, so each symbol's CPE is off by up to 0.94 degree, and the time interpolation mixes pilots derotated by their neighbours' CPE. The CPE with its own ramp removed is used in automatic mode only, and manual mode keeps the raw CPE |
 | Weights on a static echo, per symbol (`top_fo_weights_echo40`, `top_fo_weights_echo8`) | Frequency-only, bit-exact. The median weight follows the groups (the per-group tests pass, 8.35 and 3.09 dB), but the symbol MER is set by the top 480 window carriers at the span end under the echo (14 to 33 dB there against 49 to 57 dB elsewhere), so the median weight sits 12.49 and 20.76 dB above the symbol MER (10 dB allowed) |
 | Weights after a channel change (`top_est2d_echo_midrun`, `top_fo_echo_step`, `est_noise_fall`) | On the symbol where an echo appears the two-dimensional residuals report the mixed channel 12 dB above its effect on the cells (13.3 dB gap), frequency-only cells read their group state as it stood at the symbol start and the CP reference holds the grid residuals back (21.91 dB gap on a sudden echo), and frequency-only weights trail an 18 dB fall of the noise by up to 11.6 dB (10 dB allowed) |
-| Weights next to ingress on a grid pilot | A tone 10 dB below a data cell on a scattered pilot raises the noise of its own group (`top_fo_weights_ingress_sp`), but on the symbols with that pilot on the grid the frequency filter spreads the tone into the neighbouring groups, whose weights read 11 to 30 dB above their MER (seen in the model and in that test's cells, not checked by a test) |
-| Ingress on CP 96 near a window end, weights (`top_meas_ingress_cp96_low`, `_lo20_p2`, `_hi20_p1`, `_hi200_p7`, `_lo20_p4_gi128`) and on the edge pilot at Kmin (`top_meas_ingress_edge_kmin`) | Bit-exact with the model, and the cells outside the tone's group stay within 0.08 dB of the case without the tone. The median weight of one far group moves 1.25 to 2.25 dB (1 dB allowed) in its noise variance: the fall of a group state compares bit lengths of the global state, so the 0.5 dB that the tone adds to the global state decides whether a far group is halved in a symbol (at carrier 104 the twin halves group 54 in data symbol 3 and the tone case does not). At GI 1/128 with the tone at carrier 20 the tone's continual pilot gives the first residual after reset, which the empty global state takes as it is, so data symbols 0 to 2 carry weights 10 dB and more below their MER. At Kmin the tone also lifts continual pilot 486 from 9.95 to 10.13 dB above its group (10 dB threshold) |
-| Ingress on CP 96 in two-dimensional mode (`top_meas_ingress_cp96_lo104_2d_p3`) | Bit-exact with the model. At P = Dx the outlier rule's prediction of a clean entry lies only about 13 dB below the entries, so the tone's entry does not stand out by the factor 64 and is not replaced, anywhere in the window. The symbols lose up to 18.75 dB and 70 carriers are flagged |
+| Weights next to ingress on a grid pilot, two-dimensional (`top_est2d_weights_ingress_sp_neighbours`) | The spread term that carries a marked pilot's error into the weights of the cells around it applies in frequency-only symbols only, and the two-dimensional rule never marks the pilot, so the groups beside the tone read weights 20.55 dB above their MER |
+| Ingress on the edge pilot at Kmin, weights (`top_meas_ingress_edge_kmin`) | Bit-exact with the model, one flag and every symbol outside the tone's group within 0.02 dB, but the flagged edge pilot hands the left anchor to the first grid pilot, whose copies in the virtual points bias its residuals low, and the median weight of group 8 moves 1.25 dB (1 dB allowed) |
+| Ingress on CP 96 in two-dimensional mode (`top_meas_ingress_cp96_lo104_2d_p3`, `_mid1704_2d_p5`, `_hi104_2d_p2`, `_lo20_2d_p6`, `_hi200_2d_p1_gi128`) | Bit-exact with the model. The CPE leaves out a continual pilot whose change since the previous pass disagrees with its neighbours', so at carrier 104 and mid-window the cells outside the tone's group stay within 0.22 dB of the case without the tone, but CP 96 lies on the Dx grid and is replaced in every symbol, so its own group's weight does not fall by the 3 dB the frequency-only check asks. The first pass after reset has no previous pass, so the symbols whose time interpolation reaches data symbol 0 lose up to 21.5 and 22.6 dB at carriers 3304 and 20, and at GI 1/128 carrier 3208 later symbols lose up to 24.85 dB (not isolated) |
 | Window after the clock loop settles (model self-test `bt_auto_loops_settle`) | The clean 20 ppm run settles its word and rate, but its last window lies 0.225 sample from the signal against the check's 0.05. The loops close at the first boundary in FRAME, and the clock loop keeps the static delay found at its reference, which the loop section allows up to half a sample |
 | Look-ahead bound next to a replaced pilot (design review T3) | The estimator section's bound of 11·P cells exceeds the 1,024-cell line at P = 96, where the line stops its input. The outlier unit test reaches 10·P. Whether 11·P occurs is not settled |
-| Noise estimate in two-dimensional mode (`est_core_noise`) | Passes at its limit of 1.5 dB against noise plus estimate error: the smaller of the two leave-one-out residuals is taken, which reads low |
-| Filter class in frequency-only mode | Chosen only by register (class 0 unless forced). The measured class is used in two-dimensional mode |
 | Disabling the datapath in two-dimensional mode | The held symbols are discarded with every other symbol in flight, not flushed, because the datapath reset ends them at once |
+| Filter class after a restart in two-dimensional mode (`top_dc_pilot_auto_2d_restart`) | The model looks the delay spread up by sequence number, which restarts at 0, while the design keeps the old run's spread, so 22,819 beats of the new run differ (every symbol 51.34 dB or more). The filter-class section does not yet say what a restart does to the spread |
+| AGC gears over a preamble, manual two-dimensional mode (`top_reset_agc_manual_2d_preamble`) | The gears end on the preamble's power, 0.39 dB below that of a data symbol, and AGC_SHIFT takes the rest out over several symbols, which the time interpolation mixes: symbols 2 and 3 reach 40.38 and 44.64 dB |
+| Noise estimate of the two-dimensional core (`est_core_noise`) | The reported variance lies 1.52 dB below the mean cell disturbance against the test's 1.5 dB bound. The noise rules before this revision give 1.50 dB on the same stimulus |
+| Filter class in frequency-only mode, clipped input at reset | The class is chosen only by register (class 0 unless forced). Class 0 passes most of the pilot noise (gain 0.94), about 0.69 dB of MER at any SNR, which is the loss of the clipped reset cases against the float receiver. A measured class for frequency-only mode was tried and is not in this revision |
 | Timing and area | Not closed. `make synth` on the revision with the DC reports, the segment-end screen and the manual AGC gears (before the later pipelining, the noise rules and the CPE consistency test of this revision) gave slow-corner slack after fanout repair of -12.15 ns (estimator, a register through the back end's coefficient table into `s1_coef`), -1.62 ns (loops, an arctangent's micro-rotations), -0.99 ns (front end, the AGC's `level_valid` into its level register), -0.19 ns (equalizer) and -0.17 ns (FFT CIR read, from the estimator), every unit meeting setup at the fast corner, and 31.7 mm2 with 47 macros (estimator 12.52 mm2, front end 1.97 mm2 against aims of about 2 and 0.8 mm2). The front end misses the -0.60 ns it reached before the AGC gears. Standalone runs (`scripts/unit_timing.sh`) of the later edits give `cpd_fe` -1.60 ns (-0.73 ns from registers, the resampler +1.94 ns), `cpd_loop` -1.05 ns (inside the estimator's rotator), `cpd_eq` +1.26 ns and `cpd_est_outlier` +0.78 ns. No unit's worst path starts at `rst_n`. See `doc/synthesis.rst` |
 | Front-end area | Shared multipliers cut the front end by about 24% in a generic Yosys count, short of the 0.8 mm2 aim. The Farrow resampler can be needed every 4 clocks and cannot be shared further |
 | Manual mode and l | A wrong `MAN_LMOD` is held, not corrected, until the next preamble (`top_lmod_wrong_manual`) |
