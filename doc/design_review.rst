@@ -277,14 +277,13 @@ it. A row whose test does not exist yet says so.
        held pilot in a segment with R <= 2, or one that only the screen replaces, is not
        reported either.
      - High
-     - None yet. The held-pilot rule must replace the pilot at every entry and in short
-       segments, keep a held edge pilot out of its side's anchor and phase step, and report
-       each of these, which changes the writer and the report of the estimator.
-     - ``top_dc_held_notch_first``, ``top_dc_held_notch_edge`` and
-       ``top_dc_held_notch_first_2d``, listed as known issues and bit-exact with the model.
-       FE_DC_STAT stays at (0, 0) against (48, -16), the data symbols with the held pilot on
-       the grid reach 23.07 to 23.80 dB (54.86 dB or more for the others), every symbol 24.21
-       to 39.03 dB with the held edge pilot and 28.70 to 35.84 dB in two-dimensional mode.
+     - The held pilot is replaced and reported at every entry of its segment and in segments
+       of any length, in both modes (channel estimator, Held pilot). A held edge pilot that
+       anchors its side still enters its own replacement, so its report is not the DC. That
+       part is not fixed and is listed.
+     - ``top_dc_held_notch_first`` and ``top_dc_held_notch_first_2d`` pass, bit-exact, with
+       every data symbol at 54.44 and 55.40 dB or more (23.07 and 28.70 dB before).
+       ``top_dc_held_notch_edge`` is listed: FE_DC_STAT ends at (-65, -10) against (48, -16).
    * - U2
      - The hold follows the word in use, but the loop takes ``dc.held`` and
        ``dc.held_carrier`` when a beat arrives and the estimator section when the core starts
@@ -302,13 +301,15 @@ it. A row whose test does not exist yet says so.
        keeps only the newer one, and the section says neither which ratio is kept nor that an
        old-run ratio is dropped.
      - Medium
-     - None yet. The held flag and carrier of each symbol's last useful sample should travel
-       with the symbol, and the front end should drop the reports of the old run, which
-       changes the interface and the estimator, loop and front-end sections.
-     - ``top_dc_hold_toggle_auto``, listed as a known issue: bit-exact up to symbol 12, then
-       55,746 beats differ from symbol 13 on, the first drained symbol whose own word and
-       the word of the next boundary disagree on the hold. Every symbol reaches 50.40 dB.
-       ``top_dc_pilot_auto_2d_restart`` holds the flushed symbols to the model.
+     - A report is taken only for a symbol framed in the current run, so the old run's
+       reports are dropped at a restart. The estimator takes the hold terms of the word in use
+       when it starts a symbol, which is the word after the symbol's next boundary as long as
+       the output is not stalled for more than a symbol, and the model follows that rule. A
+       per-symbol value defined in samples is not built, and is listed.
+     - ``top_dc_hold_toggle_auto`` passes, bit-exact, every symbol 50.40 dB or more (55,746
+       beats differed before), and ``top_dc_restart_auto`` passes (48.72 dB).
+       ``top_dc_restart_auto_2d`` is listed: the design erases one cell of a symbol emitted
+       after the restart where the model keeps it.
    * - U3
      - The pilot drift pairs the slots of a pass with those of its frame in arrival order. When
        the hold starts or ends between the frame update and the next pass (WINDOW_START 312,
@@ -335,12 +336,11 @@ it. A row whose test does not exist yet says so.
        preamble pilot on 6912, so the ratio applied at b_12 steps with M - D of -10 in I, where
        the same case without the preamble has -82.
      - Medium
-     - None yet. The lead of the two-dimensional mode would have to count data symbols or
-       allow for the preambles, and the mean M needs a rule for preamble symbols.
-     - ``top_dc_pilot_2d_preamble4``, listed as a known issue. ``cpd_fe_dc_chk`` stops the
-       run at 7.74 ms with a ratio formed after its boundary. In the model every data symbol
-       reaches 54.9 dB, but FE_DC_STAT ends at (55, -18) against (48, -16), 2 allowed, where
-       the same case without the preamble ends at (47, -15).
+     - In two-dimensional mode a ratio measured before the last step taken is dropped, and a
+       report that comes after the boundary at which it applies is dropped by rule, in the
+       design and the model alike (front-end datapath, DC reports).
+     - ``top_dc_pilot_2d_preamble4`` passes, bit-exact, every data symbol 54.91 dB or more
+       and FE_DC_STAT within 2 LSB (``cpd_fe_dc_chk`` stopped the run at 7.74 ms before).
    * - U5
      - In two-dimensional automatic mode the lock is lost over a gap after the first drained
        symbols (``top_dc_pilot_auto_2d_restart``, gap from 30% into sent symbol 30). The
