@@ -674,6 +674,8 @@ Test                       Stimulus and figure
 ``fe_dc_report_2d``        Same in two-dimensional mode, where every second ratio is stale
 ``fe_dc_report_half``      Centre carrier 101568 and a word of 1024, half a carrier, bit-exact
                            only
+``fe_dc_tables``           Every index of the two DC gain tables, read from the RTL, must equal
+                           the value that ``scripts/gen_fe_dc_gain.py`` computes
 ``fe_agc``                 Output power against the target after settling
 ``fe_agc_gear_m18``        Register reset values in automatic mode, noise at a complex input
                            RMS of 64 LSBs (18 dB below the level of the target). The block of
