@@ -133,47 +133,46 @@ slack does not fail the run. It is fixed in the RTL.
 Results
 -------
 
-``make synth`` was last run on the revision before the DC reports of the held pilot, the
-segment-end screen of the estimator, the manual-mode AGC gears and the pipelining edits of
-the loops and the equalizer described in section 6. It contains the AGC gears of automatic
-mode, the release gate, the CPE ramp per pilot and the registered frame-load enable of the
-clock loop. It took 9,118 s on a loaded machine. The following table gives its summary, with
-the slack after fanout repair. The top level itself has 2 cells and 9.28 ns.
+``make synth`` was last run on this revision. It took 9,461 s on a loaded machine. The
+following table gives its summary, with the slack after fanout repair. The top level itself
+has 2 cells and 9.28 ns.
 
 ====== ========= ========= ========== ====== ============ ========= ============
 Unit   Cells     Buffers   Area, mm2  Macros Slow setup,  Failing   Fast setup,
                                              ns           endpoints ns
 ====== ========= ========= ========== ====== ============ ========= ============
-regs   12,547    2,153     0.33       1      5.29         0         8.15
-fe     136,601   70,009    1.31       0      -2.03        86        7.01
-ts     77,145    40,908    1.37       1      4.24         0         10.07
-fft    120,724   62,117    3.65       24     -1.10        52        7.45
-pilot  15,916    2,236     0.25       0      2.12         0         8.58
-acq    44,083    12,465    0.56       0      5.19         0         10.10
-loop   519,167   266,402   5.20       0      -2.60        390       6.88
-est    862,615   435,836   11.69      9      -9.84        4,462     3.63
-eq     82,433    42,834    0.99       0      -0.32        1         7.71
-meas   100,359   54,062    3.70       10     1.92         0         8.51
+regs   12,155    2,095     0.33       1      5.31         0         8.04
+fe     207,844   106,165   1.97       0      -0.99        49        7.46
+ts     75,669    39,929    1.34       1      4.17         0         9.66
+fft    119,411   61,467    3.59       24     -0.17        3         7.84
+pilot  15,916    2,236     0.25       0      2.11         0         8.52
+acq    44,465    12,603    0.55       0      5.26         0         10.14
+loop   530,367   272,434   5.33       0      -1.62        222       7.26
+est    951,385   487,616   12.52      9      -12.15       4,867     2.52
+eq     82,983    43,114    1.03       0      -0.19        2         7.75
+meas   97,961    51,371    3.70       10     3.16         0         8.51
 fmt    3,232     362       1.04       2      1.58         0         8.37
-lock   1,433     101       0.02       0      9.87         0         12.08
-total  1,976,257 989,485   30.10      47
+lock   1,433     101       0.02       0      9.74         0         12.02
+total  2,142,823 1,079,493 31.67      47
 ====== ========= ========= ========== ====== ============ ========= ============
 
-The worst setup slack as synthesized, before fanout repair, is -522.4 ns at the slow corner
-and -209.3 ns at the fast one. Every unit meets setup at the fast corner, and no worst path
-of a unit starts at ``rst_n``. The estimator's worst path starts at a register with 340
-loads that the repair left unbuffered (7.1 ns of its own delay) and runs through two
-selects with 164 and 192 loads into the state of the grid writer. The front end's worst path
-runs from a Farrow coefficient register into the branch product (``u_farrow.product_i``),
-the loops' from the coarse span of the clock loop into the walk compares
-(``walk_beyond_late``), the FFT's from a register of the estimator into the CIR skip counter,
-and the equalizer's from ``s0_h_q`` into the cross products. Timing and area are not closed.
-Every unit below the 1.37 ns margin misses it, and the estimator (11.69 mm2) and the front
-end (1.31 mm2) miss their area aims of about 2 and 0.8 mm2.
+The worst setup slack as synthesized, before fanout repair, is -81.6 ns at the slow corner and
+-25.2 ns at the fast one. Every unit meets setup at the fast corner, and no worst path of a
+unit starts at ``rst_n`` at the slow corner. The estimator's worst path runs from a register
+through the coefficient table of the back end, which is mapped to logic, into ``s1_coef``. The
+front end's runs in the AGC from ``level_valid`` into the level register, the loops' through
+the micro-rotations of an arctangent (``u_atan_high.work_x`` to ``work_z``), the FFT's from a
+register of the estimator into the CIR read, and the equalizer's from ``s0_h_i`` into the
+cross products. Timing and area are not closed. Every unit below the 1.37 ns margin misses it,
+and the estimator (12.52 mm2) and the front end (1.97 mm2, 0.66 mm2 more than in the run
+before it, which had no DC report path) miss their area aims of about 2 and 0.8 mm2. The front
+end misses the -0.60 ns that it reached before the AGC gears.
 
-The run before it, on the revision with the registered resets but before the frame-load
-enable of the clock loop was registered, gave loop -28.41 ns, est -12.50, fft -0.98,
-fe -0.91 and eq -0.32 ns, with 1,805,265 cells and 28.49 mm2.
+The run before it, on the revision before the DC reports, the segment-end screen, the
+manual-mode AGC gears and the pipelining of section 6, gave est -9.84 ns (a register with 340
+loads into the grid writer), loop -2.60, fe -2.03 (a Farrow coefficient into the branch
+product), fft -1.10 and eq -0.32 ns, with 1,976,257 cells and 30.10 mm2. The run before that
+one gave loop -28.41 ns, before the frame-load enable of the clock loop was registered.
 
 Standalone timing
 -----------------
@@ -201,9 +200,8 @@ it).
 
 The following table gives the worst setup slack in ns at the slow corner after the fanout
 repair. "Before" is the revision preceding the timing edits that the table names and "after" is
-the revision with them. The run of section 5 contains the before revision of ``cpd_fe``,
-``cpd_loop``, ``cpd_eq``, ``cpd_fft_cir`` and ``cpd_est_outlier`` and the after revision of the
-other modules. The register columns give the worst path that starts at a register.
+the revision with them. The run of section 5 contains the after revision of every module.
+The register columns give the worst path that starts at a register.
 
 ===================== ============= ============= ============= ============= ==========================
 Module                Before, all   Before, regs  After, all    After, regs   Worst path after

@@ -172,7 +172,7 @@ tests are listed with their reasons in `dv/known_issues.list`.
 | Noise estimate in two-dimensional mode (`est_core_noise`) | Passes at its limit of 1.5 dB against noise plus estimate error: the smaller of the two leave-one-out residuals is taken, which reads low |
 | Filter class in frequency-only mode | Chosen only by register (class 0 unless forced). The measured class is used in two-dimensional mode |
 | Disabling the datapath in two-dimensional mode | The held symbols are discarded with every other symbol in flight, not flushed, because the datapath reset ends them at once |
-| Timing and area | Not closed. `make synth` on the revision before this one (before the DC reports, the segment-end screen, the manual AGC gears and the loop and equalizer pipelining) gave slow-corner slack after fanout repair of -9.84 ns (estimator, a register with 340 loads left unbuffered into the grid writer's state), -2.60 ns (loops, the clock loop's coarse span into the walk compares), -2.03 ns (front end, a Farrow coefficient into the branch product), -1.10 ns (FFT CIR skip counter, from the estimator) and -0.32 ns (equalizer), every unit meeting setup at the fast corner, and 30.1 mm2 with 47 macros (estimator 11.69 mm2, front end 1.31 mm2 against aims of about 2 and 0.8 mm2). The front end is worse than the -0.91 ns of the run before it. Standalone runs of this revision (`scripts/unit_timing.sh`) give `cpd_fe` -2.25 ns (0.04 ns from registers), `cpd_loop` -2.40 ns (-1.38 ns), `cpd_est_outlier` -2.83 ns (-1.24 ns) and `cpd_eq` 0.66 ns. No unit's worst path starts at `rst_n`. See `doc/synthesis.rst` |
+| Timing and area | Not closed. `make synth` on this revision gave slow-corner slack after fanout repair of -12.15 ns (estimator, a register through the back end's coefficient table into `s1_coef`), -1.62 ns (loops, an arctangent's micro-rotations), -0.99 ns (front end, the AGC's `level_valid` into its level register), -0.19 ns (equalizer) and -0.17 ns (FFT CIR read, from the estimator), every unit meeting setup at the fast corner, and 31.7 mm2 with 47 macros (estimator 12.52 mm2, front end 1.97 mm2 against aims of about 2 and 0.8 mm2). The front end misses the -0.60 ns it reached before the AGC gears (second attempt, best figure). No unit's worst path starts at `rst_n`, and the NCO and mixer paths of the front end are positive standalone. See `doc/synthesis.rst` |
 | Front-end area | Shared multipliers cut the front end by about 24% in a generic Yosys count, short of the 0.8 mm2 aim. The Farrow resampler can be needed every 4 clocks and cannot be shared further |
 | Manual mode and l | A wrong `MAN_LMOD` is held, not corrected, until the next preamble (`top_lmod_wrong_manual`) |
 | Not run | `make pnr` (no target exists yet). `make gate` simulates the word-level `read_slang` netlist, not the netlist mapped to IHP cells |
