@@ -169,7 +169,8 @@ the micro-rotations of an arctangent (``u_atan_high.work_x`` to ``work_z``), the
 register of the estimator into the CIR read, and the equalizer's from ``s0_h_i`` into the
 cross products. Timing and area are not closed. Every unit below the 1.37 ns margin misses it,
 and the estimator (12.52 mm2) and the front end (1.97 mm2, 0.66 mm2 more than in the run
-before it, which had no DC report path) miss their area aims of about 2 and 0.8 mm2.
+before it, which had no DC report path) miss their area aims of about 2 and 0.8 mm2. The front
+end misses the -0.60 ns that it reached before the AGC gears.
 
 The run before it, on the revision before these edits, gave est -9.84 ns (a register with 340
 loads into the grid writer), loop -2.60, fe -2.03 (a Farrow coefficient into the branch
