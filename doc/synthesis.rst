@@ -133,49 +133,49 @@ slack does not fail the run. It is fixed in the RTL.
 Results
 -------
 
-``make synth`` was last run on the revision with the DC reports of the held pilot, the
-segment-end screen of the estimator, the manual-mode AGC gears and the first pipelining edits
-of the loops and the equalizer (section 6, the rows whose after figure the later rows take as
-before). It does not contain the later edits of the front end, the loops, the equalizer and
-the estimator's timeline head that section 6 lists, nor the noise rules and the CPE
-consistency test. It took 9,461 s on a loaded machine. The following table gives its summary,
-with the slack after fanout repair. The top level itself has 2 cells and 9.28 ns.
+``make synth`` was last run on the revision with the DC gain tables of the held pilot, the
+noise rules in sixteenths of an octave, the CPE consistency test and the pipelining edits of
+section 6. It does not contain the edits that section 6 lists after them. It took 8,150 s on a
+loaded machine. The following table gives its summary, with the slack after fanout repair.
+The top level itself has 2 cells and 9.28 ns.
 
 ====== ========= ========= ========== ====== ============ ========= ============
 Unit   Cells     Buffers   Area, mm2  Macros Slow setup,  Failing   Fast setup,
                                              ns           endpoints ns
 ====== ========= ========= ========== ====== ============ ========= ============
-regs   12,155    2,095     0.33       1      5.31         0         8.04
-fe     207,844   106,165   1.97       0      -0.99        49        7.46
-ts     75,669    39,929    1.34       1      4.17         0         9.66
-fft    119,411   61,467    3.59       24     -0.17        3         7.84
-pilot  15,916    2,236     0.25       0      2.11         0         8.52
+regs   12,040    2,053     0.32       1      5.32         0         8.19
+fe     202,539   104,237   1.96       0      -3.45        239       6.16
+ts     76,678    40,545    1.33       1      4.24         0         9.98
+fft    120,035   61,771    3.66       24     3.40         0         9.31
+pilot  16,314    2,313     0.26       0      5.58         0         8.54
 acq    44,465    12,603    0.55       0      5.26         0         10.14
-loop   530,367   272,434   5.33       0      -1.62        222       7.26
-est    951,385   487,616   12.52      9      -12.15       4,867     2.52
-eq     82,983    43,114    1.03       0      -0.19        2         7.75
-meas   97,961    51,371    3.70       10     3.16         0         8.51
+loop   595,788   305,678   5.93       0      -0.98        132       7.48
+est    974,835   501,497   12.83      9      -8.09        3,279     3.94
+eq     84,108    43,711    1.04       0      0.40         0         8.06
+meas   100,625   54,194    3.71       10     2.48         0         8.52
 fmt    3,232     362       1.04       2      1.58         0         8.37
 lock   1,433     101       0.02       0      9.74         0         12.02
-total  2,142,823 1,079,493 31.67      47
+total  2,232,094 1,129,065 32.66      47
 ====== ========= ========= ========== ====== ============ ========= ============
 
-The worst setup slack as synthesized, before fanout repair, is -81.6 ns at the slow corner and
--25.2 ns at the fast one. Every unit meets setup at the fast corner, and no worst path of a
-unit starts at ``rst_n`` at the slow corner. The estimator's worst path runs from a register
-through the coefficient table of the back end, which is mapped to logic, into ``s1_coef``. The
-front end's runs in the AGC from ``level_valid`` into the level register, the loops' through
-the micro-rotations of an arctangent (``u_atan_high.work_x`` to ``work_z``), the FFT's from a
-register of the estimator into the CIR read, and the equalizer's from ``s0_h_i`` into the
-cross products. Timing and area are not closed. Every unit below the 1.37 ns margin misses it,
-and the estimator (12.52 mm2) and the front end (1.97 mm2, 0.66 mm2 more than in the run
-before it, which had no DC report path) miss their area aims of about 2 and 0.8 mm2. The front
-end misses the -0.60 ns that it reached before the AGC gears.
+The worst setup slack as synthesized, before fanout repair, is -78.6 ns at the slow corner and
+-23.2 ns at the fast one. Every unit meets setup at the fast corner, and no worst path of a
+unit starts at ``rst_n`` at the slow corner. The estimator's worst path runs from the held
+pilot's count in the grid writer (``u_grid.held_count``) into the tap values of the
+segment-end screen, and the front end's from the framer's boundary sequence number into the
+armed index of the DC ratio (``u_dc_ratio.armed_index``), both paths of the held pilot's DC
+report. The loops' worst path runs from a frame pilot into a cross product of the CPE
+consistency test. The equalizer and the FFT now meet the 13.672 ns period, and the
+estimator's earlier path through the back end's coefficient table is no longer among the ten
+worst. Timing and area are not closed. Every unit below the 1.37 ns margin misses it, and
+the estimator (12.83 mm2) and the front end (1.96 mm2) miss their area aims of about 2 and
+0.8 mm2.
 
-The run before it, on the revision before these edits, gave est -9.84 ns (a register with 340
-loads into the grid writer), loop -2.60, fe -2.03 (a Farrow coefficient into the branch
-product), fft -1.10 and eq -0.32 ns, with 1,976,257 cells and 30.10 mm2. The run before that
-one gave loop -28.41 ns, before the frame-load enable of the clock loop was registered.
+The run before it, on the revision before the DC gain tables, the noise rules, the CPE
+consistency test and the later pipelining, gave est -12.15 ns (the back end's coefficient
+table into ``s1_coef``), loop -1.62, fe -0.99 (the AGC's ``level_valid`` into its level
+register), fft -0.17 and eq -0.19 ns, with 2,142,823 cells and 31.67 mm2. The run before
+that one gave est -9.84, loop -2.60, fe -2.03, fft -1.10 and eq -0.32 ns with 30.10 mm2.
 
 Standalone timing
 -----------------
