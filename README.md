@@ -176,7 +176,7 @@ tests are listed with their reasons in `dv/known_issues.list`.
 | AGC gears over a preamble, manual two-dimensional mode (`top_reset_agc_manual_2d_preamble`) | The gears end on the preamble's power, 0.39 dB below that of a data symbol, and AGC_SHIFT takes the rest out over several symbols, which the time interpolation mixes: symbols 2 and 3 reach 40.38 and 44.64 dB |
 | Noise estimate of the two-dimensional core (`est_core_noise`) | The reported variance lies 1.52 dB below the mean cell disturbance against the test's 1.5 dB bound. The noise rules before this revision give 1.50 dB on the same stimulus |
 | Filter class in frequency-only mode, clipped input at reset | The class is chosen only by register (class 0 unless forced). Class 0 passes most of the pilot noise (gain 0.94), about 0.69 dB of MER at any SNR, which is the loss of the clipped reset cases against the float receiver. A measured class for frequency-only mode was tried and is not in this revision |
-| Timing and area | Not closed. `make synth` on the revision with the DC reports, the segment-end screen and the manual AGC gears (before the later pipelining, the noise rules and the CPE consistency test of this revision) gave slow-corner slack after fanout repair of -12.15 ns (estimator, a register through the back end's coefficient table into `s1_coef`), -1.62 ns (loops, an arctangent's micro-rotations), -0.99 ns (front end, the AGC's `level_valid` into its level register), -0.19 ns (equalizer) and -0.17 ns (FFT CIR read, from the estimator), every unit meeting setup at the fast corner, and 31.7 mm2 with 47 macros (estimator 12.52 mm2, front end 1.97 mm2 against aims of about 2 and 0.8 mm2). The front end misses the -0.60 ns it reached before the AGC gears (second attempt, best figure). Standalone runs (`scripts/unit_timing.sh`) of the later edits give `cpd_fe` -1.60 ns (-0.73 ns from registers, the resampler +1.94 ns), `cpd_loop` -1.05 ns (inside the estimator's rotator), `cpd_eq` +1.26 ns and `cpd_est_outlier` +0.78 ns. No unit's worst path starts at `rst_n`, and the NCO and mixer paths of the front end are positive standalone. See `doc/synthesis.rst` |
+| Timing and area | Not closed. `make synth` on the revision with the DC gain tables, the noise rules and the CPE consistency test gave slow-corner slack after fanout repair of -8.09 ns (estimator, the held pilot's count into the tap values of the segment-end screen), -3.45 ns (front end, the framer's boundary sequence number into the DC ratio's armed index), -0.98 ns (loops, a cross product of the CPE consistency test), +0.40 ns (equalizer) and +3.40 ns (FFT), every unit meeting setup at the fast corner, and 32.7 mm2 with 47 macros (estimator 12.83 mm2, front end 1.96 mm2 against aims of about 2 and 0.8 mm2). The front end misses the -0.60 ns it reached before the AGC gears (second attempt, best figure -0.99 ns). No unit's worst path starts at `rst_n`. See `doc/synthesis.rst` |
 | Front-end area | Shared multipliers cut the front end by about 24% in a generic Yosys count, short of the 0.8 mm2 aim. The Farrow resampler can be needed every 4 clocks and cannot be shared further |
 | Manual mode and l | A wrong `MAN_LMOD` is held, not corrected, until the next preamble (`top_lmod_wrong_manual`) |
 | Not run | `make pnr` (no target exists yet). `make gate` simulates the word-level `read_slang` netlist, not the netlist mapped to IHP cells |
