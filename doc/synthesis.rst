@@ -134,10 +134,9 @@ Results
 -------
 
 ``make synth`` was last run on the revision with the DC gain tables of the held pilot, the
-noise rules in sixteenths of an octave, the CPE consistency test and the pipelining edits of
-section 6. It does not contain the edits that section 6 lists after them. It took 8,150 s on a
-loaded machine. The following table gives its summary, with the slack after fanout repair.
-The top level itself has 2 cells and 9.28 ns.
+noise rules in sixteenths of an octave, the CPE consistency test and every pipelining edit of
+section 6. It took 8,150 s on a loaded machine. The following table gives its summary, with
+the slack after fanout repair. The top level itself has 2 cells and 9.28 ns.
 
 ====== ========= ========= ========== ====== ============ ========= ============
 Unit   Cells     Buffers   Area, mm2  Macros Slow setup,  Failing   Fast setup,
@@ -203,9 +202,8 @@ it).
 
 The following table gives the worst setup slack in ns at the slow corner after the fanout
 repair. "Before" is the revision preceding the timing edits that the table names and "after" is
-the revision with them. The run of section 5 contains the after revision of every row except
-the last three and those of ``cpd_est_outlier`` and ``cpd_fe_dc_ratio``, of which it contains
-the before revision. The register columns give the worst path that starts at a register.
+the revision with them. The run of section 5 contains the after revision of every row. The
+register columns give the worst path that starts at a register.
 
 ===================== ============= ============= ============= ============= ==========================
 Module                Before, all   Before, regs  After, all    After, regs   Worst path after
