@@ -108,7 +108,8 @@ def case_list():
          "meas": {"group": 48, "qam_log2": 10},
          "cfg": _cfg(ws_c, gi128=True, qam=1024, lmod=1)},
     ] + (cp96_grid_case_list() + cp96_edge_case_list() + cp96_end_case_list()
-         + edge_pilot_case_list() + cp96_first_case_list() + noise_twin_case_list())
+         + edge_pilot_case_list() + cp96_first_case_list() + noise_twin_case_list()
+         + cp96_late_case_list())
 
 
 # -----------------------------------------------------------------------------
@@ -214,6 +215,49 @@ def cp96_end_case_list():
             cases.append(dict(common, name=twin, chan={"snr_db": 35.0}, meas=meas))
         name = "meas_ingress_cp96_%s_p%d_%s" % (label, int(round(phase * 8)), guard)
         cases.append(dict(common, name=name, chan={"snr_db": 35.0, "tones": [[tone, 10.0, phase]]},
+                          meas=dict(meas, twin=twin, tone_carrier=tone)))
+    return cases
+
+
+# -----------------------------------------------------------------------------
+# Ingress on continual pilot 96 in two-dimensional mode, and a tone that starts late
+# -----------------------------------------------------------------------------
+# The signal runs 400 carriers past both window ends. A tone with a start symbol
+# begins at the guard of that framed symbol, so the pilot's earlier passes are clean.
+CP96_LATE_CASES = (
+    # label            carrier phase  gi128  est_2d start
+    ("lo200_2d",       200,    0.125, False, True,  None),
+    ("hi300_2d",       3108,   0.375, False, True,  None),
+    ("hi20_2d",        3388,   0.875, False, True,  None),
+    ("lo20_2d",        20,     0.250, True,  True,  None),
+    ("lo300_2d",       300,    0.750, True,  True,  None),
+    ("hi104_2d",       3304,   0.500, True,  True,  None),
+    ("lo104_late",     104,    0.625, False, False, 4),
+    ("lo200_2d_late",  200,    0.250, True,  True,  5),
+)
+
+
+def cp96_late_case_list():
+    tone = c2.KL1 * 3 + 96
+    meas = {"group": 48, "qam_log2": 12, "mer_avg": 2, "echo_avg": 2}
+    cases = []
+    twins = {}
+    for label, carrier, phase, gi128, two_d, start in CP96_LATE_CASES:
+        guard = "gi128" if gi128 else "gi64"
+        key = (carrier, gi128, two_d)
+        if key not in twins:
+            twins[key] = ("meas_ingress_cp96_span_%d_%s%s_twin" % (
+                carrier, guard, "_2d" if two_d else ""), 580 + len(twins))
+        twin, seed = twins[key]
+        cfg = dict(_cfg(tone - carrier, gi128=gi128, qam=4096, lmod=0, below=400, above=400),
+                   est_2d=two_d)
+        common = {"seed": seed, "kinds": "D" * 12, "release": 4 if two_d else 2, "lead_in": 2,
+                  "cfg": cfg}
+        if not any(case["name"] == twin for case in cases):
+            cases.append(dict(common, name=twin, chan={"snr_db": 35.0}, meas=meas))
+        wave = [tone, 10.0, phase] + ([start] if start is not None else [])
+        name = "meas_ingress_cp96_%s_p%d_%s" % (label, int(round(phase * 8)), guard)
+        cases.append(dict(common, name=name, chan={"snr_db": 35.0, "tones": [wave]},
                           meas=dict(meas, twin=twin, tone_carrier=tone)))
     return cases
 

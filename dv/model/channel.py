@@ -76,14 +76,17 @@ def add_noise(x, snr_db, over, rng):
 
 
 def add_tones(x, tones, kc, over):
-    """tones: list of (absolute carrier, level in dB against a data cell[, phase in turns])."""
+    """tones: list of (absolute carrier, level in dB against a data cell[, phase in turns[,
+    first sample]]). The phase is that of sample 0 also for a tone that starts later."""
     n = np.arange(len(x))
     y = x.copy()
     for tone in tones:
         carrier, level_db = tone[:2]
         phase = tone[2] if len(tone) > 2 else 0.0
+        first = int(tone[3]) if len(tone) > 3 else 0
         amp = 10.0 ** (level_db / 20.0) * np.exp(2j * np.pi * phase)
-        y += amp * np.exp(2j * np.pi * (carrier - kc) * n / (c2.FFT_N * over))
+        wave = amp * np.exp(2j * np.pi * (carrier - kc) * n / (c2.FFT_N * over))
+        y[first:] += wave[first:]
     return y
 
 

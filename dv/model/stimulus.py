@@ -17,8 +17,9 @@ def make(cfg, kinds, chan=None, seed=1, wideband=True, lead_in=LEAD_IN, tail=TAI
 
     cfg keys: bw6, gi128, window_start, kmin, kmax, notches, rc_enable, s0,
     qam, man_lmod. chan keys (all optional): echoes, echo_from, cfo, cfo_steps
-    ((framed symbol, carriers) pairs), snr_db,
-    tones, ppm, slips, jumps, gaps, gap_noise_db, level (RMS of I against full scale),
+    ((framed symbol, carriers) pairs), snr_db, tones (carrier, dB, and optionally the phase
+    in turns and the framed symbol at whose guard start the tone starts), ppm, slips,
+    jumps, gaps, gap_noise_db, level (RMS of I against full scale),
     level_db (input level against the usual RMS of 1/8 full scale), dc (input LSBs, I and
     Q). edits lists (framed symbol, {carrier: cell}) pairs that replace sent cells before
     the modulation. A data symbol before and after the framed ones keeps the signal
@@ -74,7 +75,10 @@ def make(cfg, kinds, chan=None, seed=1, wideband=True, lead_in=LEAD_IN, tail=TAI
     if chan.get("gap_noise_db") is not None:
         x = channel.gap_noise(x, pos, chan.get("gaps", ()), chan["gap_noise_db"], over, rng)
     if chan.get("tones"):
-        x = channel.add_tones(x, chan["tones"], kc, over)
+        # a fourth field starts the tone at the guard start of that framed symbol
+        tones = [list(tone[:3]) + [int(round(ts * (1 + tone[3]) * over))] if len(tone) > 3
+                 else tone for tone in chan["tones"]]
+        x = channel.add_tones(x, tones, kc, over)
 
     # tuner
     x = channel.filter_centred(x, channel.tuner_filter(bw6))
