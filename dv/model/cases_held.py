@@ -81,20 +81,19 @@ def half_carrier_2d_cases():
 
 
 def hold_start_case():
-    """Automatic mode at the reset values, the signal 3.10 carriers high and drifting down
-    by 0.004 carrier a symbol from framed symbol 12 to 36.
+    """Automatic mode at the reset values, the signal 3.066 carriers high and drifting down
+    by 0.0002 carrier a symbol from framed symbol 12 on.
 
     The carrier loop's word follows, and the hold of continual pilot 96 at window centre
-    6912 starts once the word lies within about 0.06 carrier of 3, near framed symbol 22.
-    The tuner DC is small, because before the hold the time-domain loop learns it at the
-    reset shift only.
+    6912 starts once the word lies within about 0.06 carrier of 3. Before that the tuner
+    DC lies on the pilot, which the time-domain loop learns at the reset shift only.
     """
     window_start = CP96_WINDOW + 3
-    drift = [[float(symbol), -0.004] for symbol in range(12, 37)]
+    drift = [[float(symbol), -0.0002] for symbol in range(12, 47)]
     return {"name": "reset_dc_hold_start_auto", "seed": 3808, "kinds": "DD" + "P" + "D" * 44,
             "lead_in": 1500.0, "cfg": cases_reset._cfg(window_start, margin=400),
             "auto": True, "release": 2, "at_reset": True,
-            "chan": {"cfo": 3.10, "cfo_steps": drift, "dc": list(SMALL_DC)},
+            "chan": {"cfo": 3.066, "cfo_steps": drift, "dc": list(SMALL_DC)},
             "dc_bound": DC_BOUND}
 
 
