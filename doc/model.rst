@@ -714,7 +714,10 @@ Each of them plays a ``final_regs.txt`` that reads FE_DC_STAT after the stream a
 model's estimate and ``FE_AGC_STAT.AGC_GEARED`` against the model's flag. Every case with
 tuner DC and at least 28 data symbols also holds FE_DC_STAT within 2 front-end LSBs per part
 of 8 times the tuner DC, in both modes and at every offset, and so do the automatic cases,
-whose estimate comes from that bound alone. The
+whose estimate comes from that bound alone. The cases of ``cases_held.py`` leave FE_CTRL
+and FE_DC at their reset values, and the manual ones without notches are written as the
+register reset cases above. The check of every data symbol counts all cells, and a second
+check counts the cells of nonzero weight only. The
 AGC cases leave every register at its reset value except CTRL, WINDOW_START, KMIN and KMAX,
 and in manual mode MAN_TIMING (62) and MAN_NCO. Their complex input RMS is given in input
 LSBs (512 meets the target at the preset gain). A manual case at these levels drops symbols
@@ -797,6 +800,32 @@ top_dc_hold_toggle_auto         Automatic at the register reset values, two data
                                 continual pilot 29280 at -883 and not at -882. GUARD and LOCK
                                 without TIMEOUT or LOCK_LOST, the first valid cell within 24
                                 symbols and every symbol at 45 dB
+top_reset_dc_offgrid_gi128      Manual, GI 1/128, 32 data symbols, centre carrier 15492
+                                (384·40 + 132), which is held for its step at Ng = 32 and lies
+                                off the Dx grid. Tuner DC of (6, -2) LSBs. Every data symbol at
+                                45 dB
+top_reset_dc_sp32_gi64          The same window at GI 1/64, where the held carrier is a
+                                scattered pilot in symbols with l mod 4 = 3 whose step does not
+                                return. Tuner DC of (3, -6) LSBs. Every data symbol at 45 dB
+top_reset_dc_notch_above_gi64   The window of top_dc_pilot_q2 with a notch from 6913 to 7100,
+                                so that the held pilot is the edge pilot below it. Every data
+                                symbol at 45 dB
+top_reset_dc_notch_framed\_     Two-dimensional, GI 1/128, notches from 6712 to 6899 and from
+_2d_gi128                       6925 to 7112, so that the held pilot 6912 is the only grid pilot
+                                of its segment. Every data symbol at 45 dB
+top_reset_dc_half_up_2d_gi64,   Two-dimensional, GI 1/64, 40 data symbols, WINDOW_START 24888
+_half_down_2d_gi64              with the signal +0.5 and -0.5 carrier and MAN_NCO 1024 and -1024,
+                                which hold continual pilot 26592 half a carrier from 0 Hz. Every
+                                data symbol at 45 dB
+top_reset_dc_half_down_2d\_     The window and offset of top_dc_half_carrier_down in
+gi128                           two-dimensional mode, 40 data symbols. Every data symbol at 45 dB
+top_reset_dc_hold_start_auto    Automatic, two data symbols, a preamble and 44 data symbols, the
+                                window of top_dc_pilot_auto with the signal 3.066 carriers high
+                                and drifting down by 0.0002 carrier a symbol from framed symbol
+                                12, so that the hold of continual pilot 96 starts in the run.
+                                Tuner DC of (1, -1) LSBs. GUARD and LOCK without TIMEOUT or
+                                LOCK_LOST, the first valid cell within 24 symbols and every
+                                symbol at 45 dB
 top_reset_agc_rms256, _rms362   Automatic, 4096-QAM, frames of 12 data symbols, a few carriers
                                 off, input RMS 256 and 362 LSBs. GUARD and LOCK without
                                 TIMEOUT or LOCK_LOST, the first valid cell within 24 symbols
