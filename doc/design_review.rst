@@ -14,7 +14,10 @@ over two updates and the CPE with its own ramp removed, the estimator's timeline
 reference and two-sided outlier replacement, and the DC hold. The U rows come from the review
 of the DC reports of the held pilot, the manual AGC gears with their dropped symbols, the
 estimator's segment-end screen with its forced replacements and the clock loop's zero in the
-hold updates of the settling update.
+hold updates of the settling update. The V rows come from the review of the hold terms kept
+per symbol, the held pilot's place in the anchors and phase steps with the correction of its
+data cell, the start symbol of the two-dimensional manual mode, the pilot drift paired by span
+index and the forced replacement of continual pilots on the Dx grid.
 Each finding below was worked through as a concrete case. The table gives the failing case,
 its severity, the fix now in the design or the specification, and the test or run that covers
 it. A row whose test does not exist yet says so.
@@ -372,3 +375,111 @@ it. A row whose test does not exist yet says so.
      - ``top_reset_agc_manual_2d_preamble``, listed as a known issue and bit-exact with the
        model: symbols 2 and 3 reach 40.38 and 44.64 dB against 45 dB, and every later
        symbol 49.51 dB or more.
+   * - V1
+     - Two-dimensional mode with a held carrier. The last data symbol σ of a frame is followed
+       by 13 preamble symbols, which the frame detector accepts up to a run of 16, and the data
+       symbols σ + 14 to σ + 16. σ is emitted on the arrival of σ + 16, and the preambles keep
+       the estimator's input from idling, so no idle flush comes first. σ + 16 arrives after
+       the boundary of σ + 17 has been reported, where the front end has written entry
+       σ mod 16 with the terms of σ + 16. The core then treats σ as if no carrier were held,
+       so its held pilot enters the estimate and no report is sent, whereas the model gives
+       every data symbol the terms of its own window.
+     - Medium
+     - None yet. A table of 32 entries covers the longest accepted preamble run (the core starts
+       σ before the boundary of σ + 21), or the channel estimator section states the limit of
+       12 and the model treats such a symbol as not held.
+     - None yet. A two-dimensional top-level case with a preamble of 13 symbols after a data
+       symbol that carries the held pilot must be bit-exact with the model.
+   * - V2
+     - Manual, frequency-only, GI 1/64, WINDOW_START 5256 (centre 6960 held, its scattered pilot
+       in the symbols with l mod 4 = 0), tuner DC of (6, -2) LSBs, frames of six data symbols
+       and a preamble of one, the run starting on the fifth data symbol of a frame. Reports come
+       from symbols 0, 3, 7, 10, 14 and so on, because l restarts after each preamble. The
+       front end applies entry 0 at boundary 4 and drops entry 3 as measured before that step,
+       and later steps fall at boundaries 11 and 18, also on symbols without a report. The core
+       corrects the held data cells of symbols 4 to 6 by the report of symbol 3, that is by
+       nearly the whole DC after the first entry has removed about 87% of it, and only doubles
+       their noise value. The same holds in two-dimensional mode.
+     - Medium
+     - None yet. The core can keep with the report the apply point of the report sent before
+       it, and erase rather than correct a held data cell of a symbol at or after that point
+       when the point lies after the kept report.
+     - None yet. The case above at the top level, with the cells at s_h of symbols 4 to 6
+       checked against the model and against their weights.
+   * - V3
+     - Automatic, frequency-only, 50-carrier offset and 100 ppm, a window whose carrier at
+       bin -50 is held, tuner DC of (8, 8) LSBs at an input RMS of 512. The held data cell
+       correction steps the DC by U per symbol, taken from the NCO word alone, but with a Farrow
+       step of 2·(1 + 10^-4) the DC advances 333 units more per symbol against the bins. The
+       cell three symbols after a report is corrected 1,000 units off and keeps 9.6% of the DC,
+       about 18 dB below the cell, with a weight near that of its symbol. A position step of
+       one elementary sample between the report and the cell adds 800 units.
+     - Low
+     - None yet. U can be formed with the step in use, or the cell erased when the held bin is
+       far from the centre and the report is more than one symbol old.
+     - None yet. A top-level case at 100 ppm with the held carrier 50 bins from the window
+       centre must check the held cells against the model, not only the symbol MER.
+   * - V4
+     - Manual, two-dimensional mode, input RMS 512 so that no gear runs, and a frame that starts
+       with the run, so symbol 0 is a preamble. An ingress tone on continual pilot 96 is kept by
+       the power rule. Symbol 0 is dropped as the start symbol, but its release carries the
+       preamble flag of the vote, so its pass is not a previous pass, and symbol 1, the first
+       drained symbol, is compared with nothing. Its CPE carries up to 11 milliturns of the
+       tone, which the time interpolation mixes into the first four data symbols. Taken as a
+       data pass, the preamble would leave the test off in the same way. A longer preamble at
+       the start puts the first data symbol in the same place.
+     - Medium
+     - None yet. The drop can fall on the first symbol that the vote calls a data symbol, which
+       changes the statement that at most symbols 0 and 1 are dropped (interface, Release and
+       drop).
+     - None yet. A loop unit test whose first pass is a preamble and a two-dimensional manual
+       top-level case that starts on a preamble with the tone, both against the model.
+   * - V5
+     - The pilot drift pairs beats by span index, but the consistency test of the CPE still
+       gives beat j a change only when s_j = s'_j at the same slot. Automatic, two-dimensional,
+       WINDOW_START 312 with the hold of continual pilot 2016 starting and ending seven times in
+       36 symbols (words -883 and -882) and a tone of 1.5 times the pilot amplitude on continual
+       pilot 2424. In every pass after a change of the hold, no beat above the held carrier has
+       a change, so the tone is not left out and the CPE moves by up to 8 milliturns against
+       the passes around it, which reaches every carrier through the time interpolation.
+     - Medium
+     - None yet. The change can pair beats as the drift does, with the lowest of the slots
+       j - 1, j and j + 1 of the previous pass that has the same span index.
+     - None yet. A loop unit test with the hold toggling and a tone above the held carrier,
+       CPE against the model.
+   * - V6
+     - Two-dimensional mode, GI 1/64. A replacement reads a later entry that is itself
+       replaced without the tests as formed. Continual pilots 780 and 804 lie two entries apart
+       on the Dx grid of every window, and the replacement of 780 weighs entry 804 by 0.11, so
+       a tone 10 dB above a data cell on 804 puts about 0.15 of the channel (-16.5 dB) into the
+       entry of 780 and the filter. At WINDOW_START 2472 the held carrier 4176 lies one entry
+       below continual pilot 4188, weighed by 0.53, so the held pilot's V, its DC report and
+       the cells around it carry about 0.7 of the channel's amplitude. The magnitudes are those of the
+       replacement rows as the estimator section defines them.
+     - Medium
+     - None yet. Rows without the tap at t = 1, at t = 2 or at both, from the same generator,
+       can serve a replacement whose later entry is replaced without the tests.
+     - None yet. Two-dimensional top-level cases with a tone on continual pilot 804 and with the
+       held pilot below continual pilot 780, group MER and FE_DC_STAT against the model.
+   * - V7
+     - A continual pilot in a span margin is never replaced without the tests, because every
+       margin cell has the class ``CLS_MARGIN`` and the rule takes cells of class ``CLS_CP``.
+       With a signal wider than the window and WINDOW_START 3558, continual pilot 3504 (pilot 96
+       of the second block) lies at span cell 42 on the Dx grid, and a tone on it reaches the
+       outer window carriers through the filter, as in the case that the rule was made for.
+     - Medium
+     - None yet. The class stream can flag continual pilots in the margins.
+     - None yet. A two-dimensional top-level case with a wide signal and the tone on that
+       margin pilot, MER of the outer groups against the model.
+   * - V8
+     - A continual pilot replaced without the tests stays in the phase-step pairs of its
+       segment, whereas the held pilot is left out of them. With a notch ending 30 carriers
+       below continual pilot 96 in two-dimensional mode at GI 1/64, the pilot is the third grid
+       pilot of the segment above. A half-cancelled tone of 0.4 of the pilot stays below the
+       second bound of the screen and turns the left phase step by up to about 11 degrees
+       through two pairs, and the eighth left virtual point by eight times that. The pilot's
+       own replacement and the cells next to the notch read those points.
+     - Medium
+     - None yet. Entries replaced without the tests can be left out of the anchors and pairs
+       in the same way as the held pilot.
+     - None yet. A two-dimensional top-level case with that notch and the tone.
