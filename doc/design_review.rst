@@ -383,9 +383,7 @@ it. A row whose test does not exist yet says so.
        the boundary of σ + 17 has been reported, where the front end has written entry
        σ mod 16 with the terms of σ + 16. The core then treats σ as if no carrier were held,
        so its held pilot enters the estimate and no report is sent, whereas the model gives
-       every data symbol the terms of its own window. With the output held low for one symbol
-       period just before σ is emitted, which the interface allows, the core starts σ after
-       the boundary of σ + 17 with 12 preambles already.
+       every data symbol the terms of its own window.
      - Medium
      - None yet. A table of 32 entries covers the longest accepted preamble run (the core starts
        σ before the boundary of σ + 21), or the channel estimator section states the limit of
