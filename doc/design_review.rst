@@ -449,18 +449,18 @@ it. A row whose test does not exist yet says so.
        CPE against the model.
    * - V6
      - Two-dimensional mode, GI 1/64. A replacement reads a later entry that is itself
-       replaced without the tests as formed. Continual pilots 780 and 804 lie two entries apart
-       on the Dx grid of every window, and the replacement of 780 weighs entry 804 by 0.11, so
-       a tone 10 dB above a data cell on 804 puts about 0.15 of the channel (-16.5 dB) into the
-       entry of 780 and the filter. At WINDOW_START 2472 the held carrier 4176 lies one entry
-       below continual pilot 4188, weighed by 0.53, so the held pilot's V, its DC report and
-       the cells around it carry about 0.7 of the channel's amplitude. The magnitudes are those of the
-       replacement rows as the estimator section defines them.
+       replaced without the tests as formed. Continual pilots 780 and 804 of every block lie
+       two entries apart on the Dx grid, and the replacement of 780 weighs entry 804 by 0.11,
+       so a tone 10 dB above a data cell on 804 puts about 0.15 of the channel (-16.5 dB) into
+       the entry of 780 and the filter. At WINDOW_START 2472 the held carrier 4176 lies one
+       entry below continual pilot 4188, weighed by 0.53, so the held pilot's V, its DC report
+       and the cells around it carry about 0.7 of the channel's amplitude. The weights are
+       those of the replacement rows as the estimator section defines them.
      - Medium
      - None yet. Rows without the tap at t = 1, at t = 2 or at both, from the same generator,
        can serve a replacement whose later entry is replaced without the tests.
      - None yet. Two-dimensional top-level cases with a tone on continual pilot 804 and with the
-       held pilot below continual pilot 780, group MER and FE_DC_STAT against the model.
+       held pilot below continual pilot 4188, group MER and FE_DC_STAT against the model.
    * - V7
      - A continual pilot in a span margin is never replaced without the tests, because every
        margin cell has the class ``CLS_MARGIN`` and the rule takes cells of class ``CLS_CP``.
