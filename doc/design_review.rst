@@ -473,12 +473,14 @@ it. A row whose test does not exist yet says so.
        margin pilot, MER of the outer groups against the model.
    * - V8
      - A continual pilot replaced without the tests stays in the phase-step pairs of its
-       segment, whereas the held pilot is left out of them. With a notch ending 30 carriers
-       below continual pilot 96 in two-dimensional mode at GI 1/64, the pilot is the third grid
-       pilot of the segment above. A half-cancelled tone of 0.4 of the pilot stays below the
-       second bound of the screen and turns the left phase step by up to about 11 degrees
-       through two pairs, and the eighth left virtual point by eight times that. The pilot's
-       own replacement and the cells next to the notch read those points.
+       segment, whereas the held pilot is left out of them. In two-dimensional mode at GI 1/64
+       a notch ending 6 carriers below continual pilot 96 makes it the first grid pilot of the
+       segment above, next to the edge pilot that anchors the side. A half-cancelled tone of
+       0.4 of the pilot stays below the second bound of the screen. It enters only the pair of
+       pilots 1 and 2 (a pilot inside the five enters two pairs whose errors cancel in the
+       angle), which turns the left phase step by up to about 6 degrees and the eighth left
+       virtual point by about 46 degrees. The pilot's own replacement and the cells next to
+       the notch read those points.
      - Medium
      - None yet. Entries replaced without the tests can be left out of the anchors and pairs
        in the same way as the held pilot.
