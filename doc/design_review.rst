@@ -451,10 +451,10 @@ it. A row whose test does not exist yet says so.
      - Two-dimensional mode, GI 1/64. A replacement reads a later entry that is itself
        replaced without the tests as formed. Continual pilots 780 and 804 of every block lie
        two entries apart on the Dx grid, and the replacement of 780 weighs entry 804 by 0.11,
-       so a tone 10 dB above a data cell on 804 puts about 0.15 of the channel (-16.5 dB) into
+       so a tone 10 dB above a data cell on 804 puts up to 0.15 of the channel (-16.5 dB) into
        the entry of 780 and the filter. At WINDOW_START 2472 the held carrier 4176 lies one
        entry below continual pilot 4188, weighed by 0.53, so the held pilot's V, its DC report
-       and the cells around it carry about 0.7 of the channel's amplitude. The weights are
+       and the cells around it carry up to 0.7 of the channel's amplitude. The weights are
        those of the replacement rows as the estimator section defines them.
      - Medium
      - None yet. Rows without the tap at t = 1, at t = 2 or at both, from the same generator,
