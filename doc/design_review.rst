@@ -454,13 +454,16 @@ it. A row whose test does not exist yet says so.
        so a tone 10 dB above a data cell on 804 puts up to 0.15 of the channel (-16.5 dB) into
        the entry of 780 and the filter. At WINDOW_START 2472 the held carrier 4176 lies one
        entry below continual pilot 4188, weighed by 0.53, so the held pilot's V, its DC report
-       and the cells around it carry up to 0.7 of the channel's amplitude. The weights are
-       those of the replacement rows as the estimator section defines them.
+       and the cells around it carry up to 0.7 of the channel's amplitude. At GI 1/128 and
+       WINDOW_START 1752 the held carrier 3456 lies two entries below continual pilot 96 of the
+       second block (3504), so a tone on that pilot reaches the held pilot's V with 0.11. The
+       weights are those of the replacement rows as the estimator section defines them.
      - Medium
      - None yet. Rows without the tap at t = 1, at t = 2 or at both, from the same generator,
        can serve a replacement whose later entry is replaced without the tests.
-     - None yet. Two-dimensional top-level cases with a tone on continual pilot 804 and with the
-       held pilot below continual pilot 4188, group MER and FE_DC_STAT against the model.
+     - None yet. Two-dimensional top-level cases with a tone on continual pilot 804, with the
+       held pilot below continual pilot 4188 and with the held pilot below continual pilot 96
+       at GI 1/128, group MER and FE_DC_STAT against the model.
    * - V7
      - A continual pilot in a span margin is never replaced without the tests, because every
        margin cell has the class ``CLS_MARGIN`` and the rule takes cells of class ``CLS_CP``.
