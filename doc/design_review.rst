@@ -401,9 +401,9 @@ it. A row whose test does not exist yet says so.
        nearly the whole DC after the first entry has removed about 87% of it, and only doubles
        their noise value. The same holds in two-dimensional mode.
      - Medium
-     - None yet. The core can keep with the report the apply point of the report sent before
-       it, and erase rather than correct a held data cell of a symbol at or after that point
-       when the point lies after the kept report.
+     - None yet. The core can keep with the report the apply points σ_r + L of the reports
+       σ_r sent in the L symbols before it, and erase rather than correct a held data cell of a
+       symbol at or after such a point when the point lies after the kept report.
      - None yet. The case above at the top level, with the cells at s_h of symbols 4 to 6
        checked against the model and against their weights.
    * - V3
