@@ -488,3 +488,14 @@ it. A row whose test does not exist yet says so.
      - None yet. Entries replaced without the tests can be left out of the anchors and pairs
        in the same way as the held pilot.
      - None yet. A two-dimensional top-level case with that notch and the tone.
+   * - V9
+     - The two-dimensional table of the estimator section gives a look-ahead of at most 10·P
+       cells (120 at P = 12). A cell whose last tap is a replaced entry leaves only once entry
+       j + 2 has been formed, so next to a replaced pilot the wait is 8·P + P + 2·P, 132 cells
+       at P = 12 and 264 at P = 24. With every continual pilot on the Dx grid now replaced,
+       this bound is reached in every symbol, and a check or gap figure taken from the table
+       is short by P.
+     - Low
+     - None yet. The table can give 11·P next to a replaced entry, which the line of 1,024
+       cells holds.
+     - None yet. The look-ahead measured in a two-dimensional top-level case against 11·P.
