@@ -397,15 +397,19 @@ it. A row whose test does not exist yet says so.
        from symbols 0, 3, 7, 10, 14 and so on, because l restarts after each preamble. The
        front end applies entry 0 at boundary 4 and drops entry 3 as measured before that step,
        and later steps fall at boundaries 11 and 18, also on symbols without a report. The core
-       corrects the held data cells of symbols 4 to 6 by the report of symbol 3, that is by
-       nearly the whole DC after the first entry has removed about 87% of it, and only doubles
-       their noise value. The same holds in two-dimensional mode.
+       corrected the held data cells of symbols 4 to 6 by the report of symbol 3, that is by
+       nearly the whole DC after the first entry has removed about 87% of it, and only doubled
+       their noise value. In two-dimensional mode, with symbol 0 dropped as the start symbol,
+       the entries of reports 3, 14 and 24 step at boundaries 11, 22 and 32, two reports after
+       their own, so a test of the report before the kept one alone passes the report of
+       symbol 10 for symbols 11 to 13, which keep about 98% of the DC.
      - Medium
-     - None yet. The core can keep with the report the apply points σ_r + L of the reports
-       σ_r sent in the L symbols before it, and erase rather than correct a held data cell of a
-       symbol at or after such a point when the point lies after the kept report.
-     - None yet. The case above at the top level, with the cells at s_h of symbols 4 to 6
-       checked against the model and against their weights.
+     - A report is used only while it is current, and a held data cell is erased otherwise
+       (channel estimator, Held data cell). The test covers the report kept before it, which
+       is enough in frequency-only mode. In two-dimensional mode it must cover every report
+       sent in the L symbols before the kept one, which is not yet specified.
+     - None yet. Both cases above at the top level, with the cells at s_h checked against the
+       model and against their weights.
    * - V3
      - Automatic, frequency-only, 50-carrier offset and 100 ppm, a window whose carrier at
        bin -50 is held, tuner DC of (8, 8) LSBs at an input RMS of 512. The held data cell
