@@ -385,9 +385,10 @@ it. A row whose test does not exist yet says so.
        so its held pilot enters the estimate and no report is sent, whereas the model gives
        every data symbol the terms of its own window.
      - Medium
-     - None yet. A table of 32 entries covers the longest accepted preamble run (the core starts
-       σ before the boundary of σ + 21), or the channel estimator section states the limit of
-       12 and the model treats such a symbol as not held.
+     - The estimator copies the entry of a data symbol into a queue of four when the symbol's
+       first cell arrives, within about a symbol period of the write, and the core takes the
+       head of the queue when it starts a data symbol (channel estimator, Held pilot). The
+       terms then do not depend on the number of preambles.
      - None yet. A two-dimensional top-level case with a preamble of 13 symbols after a data
        symbol that carries the held pilot must be bit-exact with the model.
    * - V2
