@@ -405,10 +405,9 @@ it. A row whose test does not exist yet says so.
        their own, so a test of the report before the kept one alone passes the report of
        symbol 10 for symbols 11 to 13, which keep about 98% of the DC.
      - Medium
-     - A report is used only while it is current, and a held data cell is erased otherwise
-       (channel estimator, Held data cell). The test covers the report kept before it, which
-       is enough in frequency-only mode. In two-dimensional mode it must cover every report
-       sent in the L symbols before the kept one, which is not yet specified.
+     - A report is used only while it is current, that is while no report sent less than L
+       symbols before it has its apply point after it and at or before the cell's symbol, and
+       a held data cell is erased otherwise (channel estimator, Held data cell).
      - None yet. Both cases above at the top level, with the cells at s_h checked against the
        model and against their weights.
    * - V3
@@ -434,9 +433,9 @@ it. A row whose test does not exist yet says so.
        data pass, the preamble would leave the test off in the same way. A longer preamble at
        the start puts the first data symbol in the same place.
      - Medium
-     - None yet. The drop can fall on the first symbol that the vote calls a data symbol, which
-       changes the statement that at most symbols 0 and 1 are dropped (interface, Release and
-       drop).
+     - The first data symbol after the reset, as the preamble vote decides it, is dropped as
+       the start symbol instead of symbol 0, and a preamble before it is drained (acquisition
+       datapath, Drop rule, and interface, Release and drop).
      - None yet. A loop unit test whose first pass is a preamble and a two-dimensional manual
        top-level case that starts on a preamble with the tone, both against the model.
    * - V5
@@ -448,8 +447,9 @@ it. A row whose test does not exist yet says so.
        a change, so the tone is not left out and the CPE moves by up to 8 milliturns against
        the passes around it, which reaches every carrier through the time interpolation.
      - Medium
-     - None yet. The change can pair beats as the drift does, with the lowest of the slots
-       j - 1, j and j + 1 of the previous pass that has the same span index.
+     - The consistency test pairs beats by span index as the drift does, with the lowest of
+       the slots j - 1, j and j + 1 of the previous pass (tracking loop datapath, Common phase
+       error).
      - None yet. A loop unit test with the hold toggling and a tone above the held carrier,
        CPE against the model.
    * - V6
