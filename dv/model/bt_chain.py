@@ -74,12 +74,11 @@ class BackEnd:
         report = (continual, bt_est.held_distance(sym), bt_est.held_turn(sym))
         return sym["seq"], sym["est"]["dc_report"] + report, sym.get("run")
 
-    def symbol(self, entry, emitter=None):
+    def symbol(self, entry):
         """Takes one released symbol entry; returns the DC reports (seq, report, run) sent
-        now. emitter is the (held cell, hold terms) that the core takes for a symbol that
-        this arrival emits in two-dimensional mode, the entry's own when None."""
+        now."""
         if self.two_d:
-            out = self.timeline.arrive(entry, emitter)
+            out = self.timeline.arrive(entry)
             self.order.extend(out)
             return [self._report(sym) for sym in out if sym["est"].get("dc_report") is not None]
         desc = entry["desc"]

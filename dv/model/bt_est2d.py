@@ -55,7 +55,6 @@ def interpolate(j, earlier, later):
 CLASS_LIMITS = {12: (None, 180, 116, 52), 24: (None, 90, 58, 26),
                 48: (None, 33, 17, 1), 96: (None, 16, 8, 0)}
 ECHO_DEFAULTS = {"echo_avg": 2, "echo_thresh": 80, "bin_width": 21}
-SPREAD_LAG = 1                   # a period ending at symbol m applies from m + 1
 
 
 def class_of(spread, period):
@@ -67,7 +66,11 @@ def class_of(spread, period):
 
 
 class EchoClock:
-    """Delay spread of the echo periods that the exported grids complete."""
+    """Delay spread of the echo periods that the exported grids complete.
+
+    A period applies from the next unflushed data symbol that the core starts after the
+    symbol of its last grid, whatever its sequence number, so it survives a restart.
+    """
 
     def __init__(self, cfg):
         self.opts = {key: cfg.get(key, value) for key, value in ECHO_DEFAULTS.items()}
@@ -84,13 +87,10 @@ class EchoClock:
                                            self.opts["bin_width"], len(profiles))
             self.periods.append((seq, result["DELAY_SPREAD"]))
 
-    def spread(self, seq):
-        """Spread that applies to a data symbol, None before the first evaluation."""
-        value = None
-        for last, spread in self.periods:
-            if (seq - last) & 0xFFFF < 0x8000 and (seq - last) & 0xFFFF >= SPREAD_LAG:
-                value = spread
-        return value
+    def spread(self):
+        """Spread that applies to the data symbol starting now, None before the first
+        evaluation."""
+        return self.periods[-1][1] if self.periods else None
 
 
 # -----------------------------------------------------------------------------
@@ -203,7 +203,7 @@ class Timeline:
         if flushed:
             spread = self.kept_spread
         else:
-            spread = self.echo.spread(entry["seq"])
+            spread = self.echo.spread()
             self.kept_spread = spread
         return 0 if spread is None else class_of(spread, period)
 
@@ -269,9 +269,8 @@ class Timeline:
             return False
         return start - self.last_input > IDLE_INPUT_SAMPLES
 
-    def arrive(self, entry, emitter=None):
-        """emitter, when given, is the (held cell, hold terms) that the core takes for the
-        symbol that this arrival emits. Symbols that leave by a flush keep their own."""
+    def arrive(self, entry):
+        """Every symbol keeps the held cell and hold terms of its own window."""
         self._prepare(entry)
         desc = entry["desc"]
         out = []
@@ -297,11 +296,7 @@ class Timeline:
         entry["line"] = self.timeline
         self.timeline.append(entry)
         if len(self.held) == HOLD:
-            # the core takes the hold terms of the word in use when the emitter arrives
-            emitted = self.held.pop(0)
-            if emitter is not None:
-                emitted["held_cell"], emitted["held_terms"] = emitter
-            out.append(self._release(emitted))
+            out.append(self._release(self.held.pop(0)))
         self.held.append(entry)
         self.previous = entry
         return out

@@ -370,7 +370,7 @@ class Run:
             chain.released.append(record)
             record["held_cell"] = held_at
             record["held_terms"] = held_terms
-            for owner, report, run in chain.back.symbol(record, (held_at, held_terms)):
+            for owner, report, run in chain.back.symbol(record):
                 # the reports of an earlier run arrive before this run frames a symbol
                 if run == self.index:
                     self.fe.dc_report(owner, *report)
