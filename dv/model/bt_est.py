@@ -265,9 +265,9 @@ def replace_outliers(seq_i, seq_q, pilots, fclass, forced=(), levels=None):
     """Pilot entries VIRTUAL .. VIRTUAL + pilots - 1 that are outliers, replaced in place.
 
     The entries listed in forced are replaced without the tests, also in a segment with two
-    pilots or fewer, where no other pilot is replaced. Returns the indices of the pilots that
-    meet the first bound only, which stand out. When levels is a dict, it receives lg(E_j) of
-    each of them.
+    pilots or fewer, where no other pilot is replaced, and a later replacement reads them as
+    replaced. Returns the indices of the pilots that meet the first bound only, which stand
+    out. When levels is a dict, it receives lg(E_j) of each of them.
     """
     standing = []
     short = pilots <= 2
@@ -277,6 +277,8 @@ def replace_outliers(seq_i, seq_q, pilots, fclass, forced=(), levels=None):
     f, g = outlier_fill_row(fclass)
     raw_i = [int(v) for v in seq_i]
     raw_q = [int(v) for v in seq_q]
+    fill_i = list(raw_i)
+    fill_q = list(raw_q)
     energy = {}
     for j in range(VIRTUAL, VIRTUAL + pilots):
         past_i = raw_i[j - OUTLIER_TAPS:j][::-1]
@@ -298,12 +300,16 @@ def replace_outliers(seq_i, seq_q, pilots, fclass, forced=(), levels=None):
                 if levels is not None:
                     levels[j] = level(energy[j])
                 continue
-        near_i = [raw_i[j + t] for t in OUTLIER_FILL]
-        near_q = [raw_q[j + t] for t in OUTLIER_FILL]
+        # the entries before j that were replaced without the tests are read as their V
+        near_i = [(fill_i if t < 0 else raw_i)[j + t] for t in OUTLIER_FILL]
+        near_q = [(fill_q if t < 0 else raw_q)[j + t] for t in OUTLIER_FILL]
         seq_i[j] = int(sat(rnd(sum(int(f[n]) * near_i[n] - int(g[n]) * near_q[n]
                                    for n in range(len(OUTLIER_FILL))), 14), 18))
         seq_q[j] = int(sat(rnd(sum(int(f[n]) * near_q[n] + int(g[n]) * near_i[n]
                                    for n in range(len(OUTLIER_FILL))), 14), 18))
+        if j in forced:
+            fill_i[j] = int(seq_i[j])
+            fill_q[j] = int(seq_q[j])
     return standing
 
 
@@ -682,6 +688,7 @@ class Estimator:
         yd_i, yd_q = derotate(desc, y_i, y_q, derotation_offset(self.cfg, desc))
         l_i, l_q = least_squares(yd_i, yd_q, sign)
         own = None
+        own_ls = (l_i.copy(), l_q.copy())
         if pilot_grid is not None:
             at = pilot_grid["at"]
             period = pilot_grid["period"]
@@ -694,7 +701,8 @@ class Estimator:
         if desc["flush"]:
             self.first_report = None
             self.kept = None
-        out = self.interpolate(desc, yd_i, yd_q, l_i, l_q, cls, period, g0, fclass, own, held)
+        out = self.interpolate(desc, yd_i, yd_q, l_i, l_q, cls, period, g0, fclass, own, held,
+                               own_ls)
         return self._held(desc, held, held_distance, held_turn, sign, out)
 
     def _erase(self, out, cell):
@@ -768,14 +776,15 @@ class Estimator:
         return out
 
     def interpolate(self, desc, yd_i, yd_q, l_i, l_q, cls, period, g0, fclass, own=None,
-                    held=None):
+                    held=None, own_ls=None):
         """Estimate, noise and grid of one derotated data symbol.
 
         yd_i, yd_q: the derotated cells, l_i, l_q: the pilot values over the span, read at
         the grid points (s + g0) mod period = 0, at the edge pilots and at the continual
         pilots off the grid. period is Dx·Dy in frequency-only mode. In two-dimensional
-        mode period is Dx, the grid points carry the time-interpolated values and own is
-        the grid phase of the symbol's own pilots on Dx·Dy.
+        mode period is Dx, the grid points carry the time-interpolated values, own is
+        the grid phase of the symbol's own pilots on Dx·Dy and own_ls the symbol's own
+        least-squares values, which its continual pilots on the grid read.
         """
         cfg = self.cfg
         s = np.arange(c2.SPAN_CELLS)
@@ -787,6 +796,12 @@ class Estimator:
         k0 = cfg["window_start"] - c2.SPAN_MARGIN
         k = k0 + s
         live, edge_carriers = live_cells(cfg, k)
+        grid_phase = (s + g0) % period
+        continual = (np.asarray(cls) == c2.CLS_CP) & live
+        # at P = Dx a continual pilot on the grid is replaced and taken as one off the grid
+        grid_cp = continual & (grid_phase == 0) if own is not None else np.zeros_like(live)
+        if own_ls is None:
+            own_ls = (l_i, l_q)
         edges = np.diff(np.concatenate([[0], live.astype(int), [0]]))
         seg_a = np.where(edges == 1)[0]
         seg_b = np.where(edges == -1)[0] - 1
@@ -906,6 +921,8 @@ class Estimator:
 
             # outlier rule on the continued sequence, before any prediction reads it
             forced = {VIRTUAL + n for n in screen_flags}
+            if has_grid:
+                forced.update(VIRTUAL + n for n in np.where(grid_cp[pos(inner)])[0].tolist())
             held_index = None if held_pilot is None else held_pilot + VIRTUAL
             if held_index is not None:
                 forced.add(held_index)
@@ -976,7 +993,7 @@ class Estimator:
             others = np.delete(window_marked[on_grid], CENTRE, axis=1).any(axis=1).tolist()
             kept = [(sp, e) for sp, e, spread_in in zip(cells[on_grid].tolist(), grid_energy,
                                                         others)
-                    if low <= sp <= high and not spread_in]
+                    if low <= sp <= high and not spread_in and not grid_cp[sp]]
             residuals.extend(kept)
 
             # grid values for the CIR slot, the symbol's own pilots on Dx·Dy only
@@ -991,21 +1008,22 @@ class Estimator:
                 grid_q[index] = seq_q[mine - (q_f - 8)]
 
         # CP residuals off the grid, pilot value against the cell's own estimate
-        grid_phase = (s + g0) % period
         cp_residuals = []
-        cp_cells = (np.asarray(cls) == c2.CLS_CP) & live & (grid_phase != 0) & ~near_standing
+        cp_l_i = np.where(grid_cp, own_ls[0], l_i)
+        cp_l_q = np.where(grid_cp, own_ls[1], l_q)
+        cp_cells = continual & ((grid_phase != 0) | grid_cp) & ~near_standing
         for sp in np.where(cp_cells)[0].tolist():
-            di = int(l_i[sp]) - int(h_i[sp])
-            dq = int(l_q[sp]) - int(h_q[sp])
+            di = int(cp_l_i[sp]) - int(h_i[sp])
+            dq = int(cp_l_q[sp]) - int(h_q[sp])
             cp_residuals.append((sp, min(NVAR_MAX, ((di * di + dq * dq) * CP_NOISE_SCALE
                                                     + (1 << 15)) >> 16)))
         residuals = self._limit(residuals, cp_residuals, exponent, period == dx * c2.DY,
                                 standing)
 
         # an off-grid continual pilot leaves the mean of its estimate and its own value
-        off_grid_cp = np.where((np.asarray(cls) == c2.CLS_CP) & live & (grid_phase != 0))[0]
-        h_i[off_grid_cp] = rnd(h_i[off_grid_cp] + l_i[off_grid_cp], 1)
-        h_q[off_grid_cp] = rnd(h_q[off_grid_cp] + l_q[off_grid_cp], 1)
+        off_grid_cp = np.where(continual & ((grid_phase != 0) | grid_cp))[0]
+        h_i[off_grid_cp] = rnd(h_i[off_grid_cp] + cp_l_i[off_grid_cp], 1)
+        h_q[off_grid_cp] = rnd(h_q[off_grid_cp] + cp_l_q[off_grid_cp], 1)
 
         # each cell reads its group as the symbol started and the global state so far
         global_read, group_read = self._update(residuals, exponent)
