@@ -18,6 +18,7 @@ sys.path.insert(0, os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspa
 from model import c2            # noqa: E402
 from model import cases_meas    # noqa: E402
 from model import gen_cases     # noqa: E402
+from model import rx_float      # noqa: E402
 from model import stimulus      # noqa: E402
 
 TONE = c2.KL1 * 3 + 96
@@ -38,12 +39,28 @@ def case_of(carrier, margin, gi128, two_d, phase, seed):
             "chan": chan}
 
 
-def cells_of(case):
-    """{seq: (carriers, received, sent, weights)} of the bit-true data cells."""
+def cells_of(case, floating=False):
+    """{seq: (carriers, received, sent, weights)} of the bit-true data cells, or of the
+    float receiver's."""
     cfg = case["cfg"]
     st = stimulus.make(cfg, case["kinds"], chan=case["chan"], seed=case["seed"],
                        lead_in=case["lead_in"])
     ng = c2.guard_len(cfg["gi128"])
+    if floating:
+        man_timing = int(round(st["lead_in"])) + ng - gen_cases.BACKOFF
+        step = int(round(gen_cases.tx.input_per_elementary(cfg["bw6"])
+                         * (1 << gen_cases.STEP_FRAC)))
+        rx = rx_float.receive(st["i"], st["q"], cfg, man_timing, len(case["kinds"]),
+                              step=step, backoff=gen_cases.BACKOFF)
+        out = {}
+        for rsym, tsym in zip(rx, st["symbols"]):
+            if rsym["preamble"]:
+                continue
+            sent = dict(zip(tsym["k"].tolist(), tsym["cells"].tolist()))
+            out[tsym["seq"]] = (rsym["k"], rsym["cells"],
+                                np.array([sent[int(x)] for x in rsym["k"]]),
+                                rsym["weight"] / 4.0)
+        return out
     fields = gen_cases.register_fields(case, int(round(st["lead_in"])) + ng - gen_cases.BACKOFF,
                                        0, int(round(gen_cases.tx.input_per_elementary(
                                            cfg["bw6"]) * (1 << gen_cases.STEP_FRAC))))
@@ -89,8 +106,8 @@ def figures(cells, twin, span_start):
 
 
 def one(job):
-    carrier, margin, gi128, two_d, phase, seed = job
-    return job, cells_of(case_of(carrier, margin, gi128, two_d, phase, seed))
+    carrier, margin, gi128, two_d, phase, seed, floating = job
+    return job, cells_of(case_of(carrier, margin, gi128, two_d, phase, seed), floating)
 
 
 # -----------------------------------------------------------------------------
@@ -109,22 +126,27 @@ def main():
     parser.add_argument("--jobs", type=int, default=2)
     parser.add_argument("--symbol-limit", type=float, default=0.5)
     parser.add_argument("--weight-limit", type=float, default=1.0)
+    parser.add_argument("--float", action="store_true", dest="floating",
+                        help="the float receiver in place of the bit-true chain")
     opts = parser.parse_args()
 
     jobs = []
     for carrier in opts.carriers:
-        jobs.append((carrier, opts.margin, opts.gi128, opts.two_d, None, opts.seed))
-        jobs += [(carrier, opts.margin, opts.gi128, opts.two_d, p / 8.0, opts.seed)
-                 for p in opts.phases]
+        jobs.append((carrier, opts.margin, opts.gi128, opts.two_d, None, opts.seed,
+                     opts.floating))
+        jobs += [(carrier, opts.margin, opts.gi128, opts.two_d, p / 8.0, opts.seed,
+                  opts.floating) for p in opts.phases]
     with cf.ProcessPoolExecutor(max_workers=opts.jobs) as pool:
         runs = dict(pool.map(one, jobs))
 
     failures = 0
     for carrier in opts.carriers:
-        twin = runs[(carrier, opts.margin, opts.gi128, opts.two_d, None, opts.seed)]
+        twin = runs[(carrier, opts.margin, opts.gi128, opts.two_d, None, opts.seed,
+                     opts.floating)]
         span_start = TONE - carrier - c2.SPAN_MARGIN
         for p in opts.phases:
-            job = (carrier, opts.margin, opts.gi128, opts.two_d, p / 8.0, opts.seed)
+            job = (carrier, opts.margin, opts.gi128, opts.two_d, p / 8.0, opts.seed,
+                   opts.floating)
             (symbol, seq), (weight, group) = figures(runs[job], twin, span_start)
             bad = symbol > opts.symbol_limit or weight > opts.weight_limit
             failures += bad
