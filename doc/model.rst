@@ -279,10 +279,10 @@ carries the CPE of its own symbol, preambles included. In frequency-only mode bo
 estimate each symbol as soon as it is released, and the front end forms the ratio of the DC
 report of its held pilot after the boundary of the next symbol and applies it at the
 boundary four symbols later (eight in two-dimensional mode). The hold terms that the loop's
-pass takes for a symbol (held carrier, distance and phase steps) are those of the word in use
-from the boundary after it. The estimator takes for every data symbol the terms of its own
-window, whether the symbol leaves on an arrival, by a flush or in frequency-only mode, and
-its DC report returns them. The shares of the DC report come from ``scripts/gen_fe_dc_gain.py``,
+pass and the estimator take for a symbol (held carrier, distance and phase steps) are those
+of the word in use from the boundary after it, or in two-dimensional mode after the data
+symbol whose arrival emits it. A symbol that leaves by a restart or idle flush keeps the
+terms of its own word. The shares of the DC report come from ``scripts/gen_fe_dc_gain.py``,
 whose entries are kept in ``build/model`` under the generator's digest, because it takes
 about a minute. The automatic chain drops every report of a symbol framed in an earlier
 run, since such a report reaches the front end before the new run frames its first symbol.
