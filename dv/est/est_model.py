@@ -309,11 +309,15 @@ class Estimator:
         grid_phase = [(ph0 + s) % step for s in range(SPAN)]
         grid_index = [(ph0 + s) // step for s in range(SPAN)]
         ls = [(scale_pilot(y[s][0], signs[s]), scale_pilot(y[s][1], signs[s])) for s in range(SPAN)]
+        own_ls = list(ls)
         if two_d:
             for s in range(SPAN):
                 if pilots[s] is not None:
                     ls[s] = pilots[s]
         comb_phase = [(comb0 + s) % comb for s in range(SPAN)]
+        # on the Dx grid a continual pilot is replaced and read as one off the grid
+        grid_cp = [bool(two_d) and live[s] and grid_phase[s] == 0 and classes[s] == CLS_CP
+                   for s in range(SPAN)]
 
         def centre(value, pos, extra=0):
             phase = ((tau * (pos - CENTRE)) % 4096) * 16 + extra
@@ -386,16 +390,23 @@ class Estimator:
             else:
                 seq += right_points
 
-            # pilots that stand out, judged on the continued sequence, on the Dx·Dy grid
+            # pilots that stand out, judged on the continued sequence, on the Dx·Dy grid, and
+            # the outlier rule on the Dx grid with its continual pilots replaced
             levels = {}
             if not two_d:
                 continued = left_points + reals + right_points
                 bt_est.replace_outliers([v[0] for v in continued], [v[1] for v in continued],
                                         len(grids), fclass, (), levels)
+            else:
+                seq_i = [v[0] for v in seq]
+                seq_q = [v[1] for v in seq]
+                forced = {SIDE + n for n, t in enumerate(grids) if grid_cp[t]}
+                bt_est.replace_outliers(seq_i, seq_q, len(grids), fclass, forced)
+                seq = list(zip(seq_i, seq_q))
             segments.append((q_first, seq, levels))
-            for t, value in zip(grids, reals):
+            for n, t in enumerate(grids):
                 if comb_phase[t] == 0:
-                    export[(comb0 + t) // comb] = value
+                    export[(comb0 + t) // comb] = seq[SIDE + n]
             for t in range(a, b + 1):
                 seg_of[t] = len(segments) - 1
 
@@ -433,7 +444,7 @@ class Estimator:
                             or (s > SPAN - 1 - 8 * step and s > last_dead))
                 own_marked = CENTRE_TAP in marked
                 spread_in = [t for t in marked if t != CENTRE_TAP]
-                if grid_phase[s] == 0 and not past_end and not spread_in:
+                if grid_phase[s] == 0 and not past_end and not spread_in and not grid_cp[s]:
                     best = None
                     j = comb_phase[s] // dx
                     if two_d:
@@ -457,9 +468,10 @@ class Estimator:
                     if replaced:
                         best = max(reference, 8 * reference - best)
                     residuals.append((s, best, replaced, False))
-                elif grid_phase[s] != 0 and classes[s] == CLS_CP:
+                elif (grid_phase[s] != 0 and classes[s] == CLS_CP) or grid_cp[s]:
+                    pilot = own_ls[s] if grid_cp[s] else ls[s]
                     if not marked:
-                        e = noise_energy(ls[s][0] - h[0], ls[s][1] - h[1], CP_NOISE_SCALE)
+                        e = noise_energy(pilot[0] - h[0], pilot[1] - h[1], CP_NOISE_SCALE)
                         reference = None
                         if reference_held is None:
                             reference = aligned(self.reference, exponent)
@@ -467,7 +479,7 @@ class Estimator:
                         residuals.append((s, e, False, far))
                         if not pre:
                             reference_held = self.refer(e, exponent, reference_held)
-                    h = (rnd_shift(h[0] + ls[s][0], 1), rnd_shift(h[1] + ls[s][1], 1))
+                    h = (rnd_shift(h[0] + pilot[0], 1), rnd_shift(h[1] + pilot[1], 1))
             estimates.append(h)
 
         # noise variance: the group at the symbol start, the global state after
