@@ -171,6 +171,7 @@ tests are listed with their reasons in `dv/known_issues.list`.
 | Ingress on CP 96 in two-dimensional mode (`top_meas_ingress_cp96_lo104_2d_p3`, `_mid1704_2d_p5`, `_hi104_2d_p2`, `_lo20_2d_p6`, `_hi200_2d_p1_gi128`) | Bit-exact with the model. The CPE leaves out a continual pilot whose change since the previous pass disagrees with its neighbours', so at carrier 104 and mid-window the cells outside the tone's group stay within 0.22 dB of the case without the tone, but CP 96 lies on the Dx grid and is replaced in every symbol, so its own group's weight does not fall by the 3 dB the frequency-only check asks. The first pass after reset has no previous pass, so the symbols whose time interpolation reaches data symbol 0 lose up to 21.5 and 22.6 dB at carriers 3304 and 20, and at GI 1/128 carrier 3208 later symbols lose up to 24.85 dB (not isolated) |
 | Window after the clock loop settles (model self-test `bt_auto_loops_settle`) | The clean 20 ppm run settles its word and rate, but its last window lies 0.225 sample from the signal against the check's 0.05. The loops close at the first boundary in FRAME, and the clock loop keeps the static delay found at its reference, which the loop section allows up to half a sample |
 | Look-ahead bound next to a replaced pilot (design review T3) | The estimator section's bound of 11·P cells exceeds the 1,024-cell line at P = 96, where the line stops its input. The outlier unit test reaches 10·P. Whether 11·P occurs is not settled |
+| Held pilot next to ingress, unit tests (`est_held_apart`, `est_outlier_tone_held`) | The held-cell correction is not in the design yet. With a tone on the pilot one grid interval above the held pilot, the held pilot's replacement reads the tone's entry as formed, so its DC reports carry the tone and the held data cells are corrected by about 27,000 LSB in the model |
 | Disabling the datapath in two-dimensional mode | The held symbols are discarded with every other symbol in flight, not flushed, because the datapath reset ends them at once |
 | Filter class after a restart in two-dimensional mode (`top_dc_pilot_auto_2d_restart`) | The model looks the delay spread up by sequence number, which restarts at 0, while the design keeps the old run's spread, so 22,819 beats of the new run differ (every symbol 51.34 dB or more). The filter-class section does not yet say what a restart does to the spread |
 | AGC gears over a preamble, manual two-dimensional mode (`top_reset_agc_manual_2d_preamble`) | The gears end on the preamble's power, 0.39 dB below that of a data symbol, and AGC_SHIFT takes the rest out over several symbols, which the time interpolation mixes: symbols 2 and 3 reach 40.38 and 44.64 dB |
