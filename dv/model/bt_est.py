@@ -32,7 +32,12 @@ RESIDUAL_FIRST = 7               # grid periods at a span end without a grid res
 RESIDUAL_LAST = 8
 GRID_VALUES = 1024
 ERASE_SYMBOLS = {False: 12, True: 24}  # held data cells erased until sigma_1 + this
+REPORT_LEAD = {False: 4, True: 8}       # symbols from a report to its apply point
 ERASE_DISTANCE = 16                     # 1/128 carrier
+UNSCALE = 38229                   # 7/3 at 2^14, the inverse of the least-squares scale
+HALF_TURN = 1 << 15
+CENTRE_STEP = {False: 4096, True: 2048}  # G, the centre carrier's step per symbol
+TURN_BITS = 18
 OUTLIER_TAPS = 8
 OUTLIER_FIRST = VIRTUAL + 2       # sequence index of the third pilot
 OUTLIER_RATIO = 6                 # 64 = 2^6 times the two pilots before
@@ -263,9 +268,9 @@ def replace_outliers(seq_i, seq_q, pilots, fclass, forced=(), levels=None):
     """Pilot entries VIRTUAL .. VIRTUAL + pilots - 1 that are outliers, replaced in place.
 
     The entries listed in forced are replaced without the tests, also in a segment with two
-    pilots or fewer, where no other pilot is replaced. Returns the indices of the pilots that
-    meet the first bound only, which stand out. When levels is a dict, it receives lg(E_j) of
-    each of them.
+    pilots or fewer, where no other pilot is replaced, and a later replacement reads them as
+    replaced. Returns the indices of the pilots that meet the first bound only, which stand
+    out. When levels is a dict, it receives lg(E_j) of each of them.
     """
     standing = []
     short = pilots <= 2
@@ -275,6 +280,8 @@ def replace_outliers(seq_i, seq_q, pilots, fclass, forced=(), levels=None):
     f, g = outlier_fill_row(fclass)
     raw_i = [int(v) for v in seq_i]
     raw_q = [int(v) for v in seq_q]
+    fill_i = list(raw_i)
+    fill_q = list(raw_q)
     energy = {}
     for j in range(VIRTUAL, VIRTUAL + pilots):
         past_i = raw_i[j - OUTLIER_TAPS:j][::-1]
@@ -296,12 +303,16 @@ def replace_outliers(seq_i, seq_q, pilots, fclass, forced=(), levels=None):
                 if levels is not None:
                     levels[j] = level(energy[j])
                 continue
-        near_i = [raw_i[j + t] for t in OUTLIER_FILL]
-        near_q = [raw_q[j + t] for t in OUTLIER_FILL]
+        # the entries before j that were replaced without the tests are read as their V
+        near_i = [(fill_i if t < 0 else raw_i)[j + t] for t in OUTLIER_FILL]
+        near_q = [(fill_q if t < 0 else raw_q)[j + t] for t in OUTLIER_FILL]
         seq_i[j] = int(sat(rnd(sum(int(f[n]) * near_i[n] - int(g[n]) * near_q[n]
                                    for n in range(len(OUTLIER_FILL))), 14), 18))
         seq_q[j] = int(sat(rnd(sum(int(f[n]) * near_q[n] + int(g[n]) * near_i[n]
                                    for n in range(len(OUTLIER_FILL))), 14), 18))
+        if j in forced:
+            fill_i[j] = int(seq_i[j])
+            fill_q[j] = int(seq_q[j])
     return standing
 
 
@@ -397,25 +408,30 @@ def angle(x, y):
     return z - (1 << 16) if z >= (1 << 15) else z
 
 
-def phase_step(pil_i, pil_q, left):
-    """Phase advance per grid interval going outwards, from up to five end pilots."""
+def phase_step(pil_i, pil_q, left, skip=None):
+    """Phase advance per grid interval going outwards, from up to five end pilots, and the
+    number of pairs summed. A pair holding pilot 'skip' (0-based) is left out."""
     n = min(len(pil_i), SLOPE_PILOTS)
     if n < 2:
-        return 0
-    sel = slice(0, n) if left else slice(len(pil_i) - n, len(pil_i))
-    a_i = [int(v) for v in pil_i[sel]]
-    a_q = [int(v) for v in pil_q[sel]]
+        return 0, 0
+    first = 0 if left else len(pil_i) - n
+    a_i = [int(v) for v in pil_i[first:first + n]]
+    a_q = [int(v) for v in pil_q[first:first + n]]
     u_i = 0
     u_q = 0
+    pairs = 0
     for j in range(n - 1):
+        if skip is not None and skip in (first + j, first + j + 1):
+            continue
         # L_j * conj(L_(j+1))
         u_i += a_i[j] * a_i[j + 1] + a_q[j] * a_q[j + 1]
         u_q += a_q[j] * a_i[j + 1] - a_i[j] * a_q[j + 1]
+        pairs += 1
     if not left:
         u_q = -u_q
     if u_i == 0 and u_q == 0:
-        return 0
-    return angle(u_i, u_q)
+        return 0, pairs
+    return angle(u_i, u_q), pairs
 
 
 def end_slopes(left, right, distance):
@@ -482,6 +498,20 @@ def live_cells(cfg, k):
     return live, edge_carriers
 
 
+def held_distance(entry):
+    """delta of the hold terms of a released symbol entry, 0 when it has none."""
+    terms = entry.get("held_terms")
+    return 0 if terms is None else terms[1]
+
+
+def held_turn(entry):
+    """Phase step of the held carrier for the symbol's guard, 0 when it has none."""
+    terms = entry.get("held_terms")
+    if terms is None:
+        return 0
+    return terms[3] if entry["desc"]["gi128"] else terms[2]
+
+
 # -----------------------------------------------------------------------------
 # Estimator state across symbols
 # -----------------------------------------------------------------------------
@@ -493,6 +523,8 @@ class Estimator:
         self.settling = 0
         self.cp_reference = None
         self.first_report = None        # sigma_1 since the reset or the last flush
+        self.kept = None                # terms of the last report since then
+        self.reported = []              # sequence numbers of the reports since then
 
     @staticmethod
     def _aligned(state, exponent):
@@ -637,16 +669,17 @@ class Estimator:
             seq_q[slot] = sat(rnd(int(np.dot(table[t - 1], c_q)), PRED_FRAC), 18)
 
     def symbol(self, desc, y_i, y_q, cls, sign, pilot_grid=None, fclass=None, held=None,
-               held_distance=0):
+               held_distance=0, held_turn=0):
         """One symbol's output fields over the span (dict of arrays).
 
         pilot_grid, for the two-dimensional mode: period (Dx), g0, the pilot values l_i, l_q
         (span arrays) that replace the symbol's own least-squares values at the positions
         listed in pilot_grid["at"], and g0_own, the grid phase of the symbol's own pilots.
         fclass, when given, replaces the class of the configuration. held is the held span
-        cell s_h or None and held_distance the held carrier's distance above 0 Hz. The report
-        that the core sends for the held pilot is the field dc_report (or None), and erased
-        lists the held data cells whose noise value is forced to 0.
+        cell s_h or None, held_distance the held carrier's distance above 0 Hz and held_turn
+        its phase step for the symbol's guard. The report that the core sends for the held
+        pilot is the field dc_report (or None), erased lists the held data cells whose noise
+        value is forced to 0 and corrected the held data cell taken from the last report.
         """
         y_i = np.asarray(y_i, dtype=np.int64)
         y_q = np.asarray(y_q, dtype=np.int64)
@@ -659,6 +692,7 @@ class Estimator:
         yd_i, yd_q = derotate(desc, y_i, y_q, derotation_offset(self.cfg, desc))
         l_i, l_q = least_squares(yd_i, yd_q, sign)
         own = None
+        own_ls = (l_i.copy(), l_q.copy())
         if pilot_grid is not None:
             at = pilot_grid["at"]
             period = pilot_grid["period"]
@@ -670,47 +704,110 @@ class Estimator:
             fclass = filter_class(self.cfg)
         if desc["flush"]:
             self.first_report = None
-        out = self.interpolate(desc, yd_i, yd_q, l_i, l_q, cls, period, g0, fclass, own, held)
-        return self._held(desc, held, held_distance, out)
+            self.kept = None
+            self.reported = []
+        out = self.interpolate(desc, yd_i, yd_q, l_i, l_q, cls, period, g0, fclass, own, held,
+                               own_ls)
+        return self._held(desc, held, held_distance, held_turn, sign, out)
 
-    def _held(self, desc, held, distance, out):
-        """Report sent for the held pilot and erasure of the data cells beside 0 Hz.
+    def _erase(self, out, cell):
+        out["nvar"][cell] = 0
+        out["nvar_exp"][cell] = 0
+        out["erased"].append(cell)
+
+    def _correction(self, desc):
+        """C, the DC of the kept report carried to this symbol's held data cell."""
+        kept = self.kept
+        steps = (desc["seq"] - kept["seq"]) & 0xFFFF
+        phi = (kept["cpe"] - desc.get("cpe", 0) - kept["centre"] + kept["half"]
+               - ((steps * kept["turn"] + 2) >> 2)) % (1 << 16)
+        r_i, r_q = rotate(kept["r"][0], kept["r"][1], phi)
+        shift = 14 - (kept["exponent"] - desc["exponent"])
+        return (int(sat(rnd(UNSCALE * int(r_i), shift), 18)),
+                int(sat(rnd(UNSCALE * int(r_q), shift), 18)))
+
+    def _held(self, desc, held, distance, turn, sign, out):
+        """Report sent for the held pilot and the data cells beside 0 Hz.
 
         Only a symbol whose own scattered pilot lies on the held carrier reports. The data
-        cells on the held carrier and, at a fractional offset, on the carrier on the other
-        side of 0 Hz are erased until the first three entries have applied.
+        cell on the held carrier is corrected by the DC of the last report, aligned to the
+        symbol's exponent, or erased while there is none or an entry may have applied since.
+        At a fractional offset the data cell on the other side of 0 Hz is erased until the
+        first three entries have applied.
         """
         out["erased"] = []
+        out["corrected"] = None
         if held is None:
             return out
         dx = c2.dx_of(desc["gi128"])
         carrier = held + self.cfg["window_start"] - c2.SPAN_MARGIN
         if (carrier - dx * (desc["lidx"] % c2.DY)) % (c2.DY * dx):
             out["dc_report"] = None
+
+        # the held data cell, corrected by the kept report while no entry can have applied
+        kept = self.kept
+        if int(out["cls"][held]) == c2.CLS_DATA:
+            lead = REPORT_LEAD[bool(self.cfg.get("est_2d"))]
+            current = False
+            if kept is not None:
+                age = (desc["seq"] - kept["seq"]) & 0xFFFF
+                current = age < lead
+                if current and kept["earliest"] is not None:
+                    current = ((kept["earliest"] + lead - kept["seq"]) & 0xFFFF) > age
+            if current and kept["cell"] == held and \
+                    abs(kept["exponent"] - desc["exponent"]) <= MAX_EXP_STEP:
+                c_i, c_q = self._correction(desc)
+                out["i"][held] = int(sat(int(out["i"][held]) - c_i, 18))
+                out["q"][held] = int(sat(int(out["q"][held]) - c_q, 18))
+                value = min(NVAR_MAX, 2 * int(out["value"][held]))
+                mant, expo = self._nvar_fields([value])
+                out["nvar"][held] = mant[0]
+                out["nvar_exp"][held] = expo[0]
+                out["corrected"] = (c_i, c_q)
+            else:
+                self._erase(out, held)
+
+        # the other side of 0 Hz from 1/128 carrier off, where the loop cannot flip it
         span = ERASE_SYMBOLS[bool(self.cfg.get("est_2d"))]
-        if self.first_report is None or ((desc["seq"] - self.first_report) & 0xFFFF) < span:
-            # the other side of 0 Hz from 1/128 carrier off, where the loop cannot flip it
-            cells = [held]
-            if abs(distance) >= ERASE_DISTANCE:
-                cells.append(held - 1 if distance > 0 else held + 1)
-            for cell in cells:
-                if 0 <= cell < c2.SPAN_CELLS and int(out["cls"][cell]) == c2.CLS_DATA:
-                    out["nvar"][cell] = 0
-                    out["nvar_exp"][cell] = 0
-                    out["erased"].append(cell)
-        if out["dc_report"] is not None and self.first_report is None:
-            self.first_report = desc["seq"] & 0xFFFF
+        if abs(distance) >= ERASE_DISTANCE and (
+                self.first_report is None
+                or ((desc["seq"] - self.first_report) & 0xFFFF) < span):
+            cell = held - 1 if distance > 0 else held + 1
+            if 0 <= cell < c2.SPAN_CELLS and int(out["cls"][cell]) == c2.CLS_DATA:
+                self._erase(out, cell)
+
+        report = out["dc_report"]
+        if report is not None:
+            seq = desc["seq"] & 0xFFFF
+            if self.first_report is None:
+                self.first_report = seq
+            # the earliest report less than a lead before, whose entry may apply after it
+            lead = REPORT_LEAD[bool(self.cfg.get("est_2d"))]
+            within = [rho for rho in self.reported if 0 < ((seq - rho) & 0xFFFF) < lead]
+            earliest = max(within, key=lambda rho: (seq - rho) & 0xFFFF) if within else None
+            self.reported = (self.reported + [seq])[-lead:]
+            self.kept = {"r": (int(sat(report[0] - report[2], 18)),
+                               int(sat(report[1] - report[3], 18))),
+                         "seq": seq, "earliest": earliest,
+                         # the NCO offset's step, without the centre carrier's
+                         "turn": (turn + CENTRE_STEP[bool(desc["gi128"])]
+                                  * (self.cfg["window_start"] + c2.KL1 // 2))
+                         % (1 << TURN_BITS),
+                         "cpe": desc.get("cpe", 0), "exponent": desc["exponent"],
+                         "cell": held, "centre": out["held_centre"],
+                         "half": HALF_TURN if int(sign[held]) == 1 else 0}
         return out
 
     def interpolate(self, desc, yd_i, yd_q, l_i, l_q, cls, period, g0, fclass, own=None,
-                    held=None):
+                    held=None, own_ls=None):
         """Estimate, noise and grid of one derotated data symbol.
 
         yd_i, yd_q: the derotated cells, l_i, l_q: the pilot values over the span, read at
         the grid points (s + g0) mod period = 0, at the edge pilots and at the continual
         pilots off the grid. period is Dx·Dy in frequency-only mode. In two-dimensional
-        mode period is Dx, the grid points carry the time-interpolated values and own is
-        the grid phase of the symbol's own pilots on Dx·Dy.
+        mode period is Dx, the grid points carry the time-interpolated values, own is
+        the grid phase of the symbol's own pilots on Dx·Dy and own_ls the symbol's own
+        least-squares values, which its continual pilots on the grid read.
         """
         cfg = self.cfg
         s = np.arange(c2.SPAN_CELLS)
@@ -722,6 +819,12 @@ class Estimator:
         k0 = cfg["window_start"] - c2.SPAN_MARGIN
         k = k0 + s
         live, edge_carriers = live_cells(cfg, k)
+        grid_phase = (s + g0) % period
+        continual = (np.asarray(cls) == c2.CLS_CP) & live
+        # at P = Dx a continual pilot on the grid is replaced and taken as one off the grid
+        grid_cp = continual & (grid_phase == 0) if own is not None else np.zeros_like(live)
+        if own_ls is None:
+            own_ls = (l_i, l_q)
         edges = np.diff(np.concatenate([[0], live.astype(int), [0]]))
         seg_a = np.where(edges == 1)[0]
         seg_b = np.where(edges == -1)[0] - 1
@@ -758,53 +861,66 @@ class Estimator:
             pil_i = l_i[pos(inner)] if has_grid else np.zeros(0, dtype=np.int64)
             pil_q = l_q[pos(inner)] if has_grid else np.zeros(0, dtype=np.int64)
 
+            # the held pilot carries the tuner DC and anchors no side
+            count = len(inner)
+            held_pilot = None
+            if held is not None and has_grid and (held + g0) % period == 0 and \
+                    q_f <= (held + g0) // period <= q_l:
+                held_pilot = (held + g0) // period - q_f
+            free_a = edge_a and a != held
+            free_b = edge_b and b != held
+
             # the end pilots as screened feed the anchors and phase steps of their side
-            edges = (((l_i[a], l_q[a]), int(pos(q_f)) - a) if edge_a and has_grid else None,
-                     ((l_i[b], l_q[b]), b - int(pos(q_l))) if edge_b and has_grid else None)
+            edges = (((l_i[a], l_q[a]), int(pos(q_f)) - a) if free_a and has_grid else None,
+                     ((l_i[b], l_q[b]), b - int(pos(q_l))) if free_b and has_grid else None)
             screen_left, screen_right, screen_flags, edge_flags = screen_ends(
                 pil_i, pil_q, period, edges)
 
-            # a flagged edge pilot gives up its anchor to the nearest grid pilot
-            anchor_a = edge_a and not edge_flags[0]
-            anchor_b = edge_b and not edge_flags[1]
+            # a flagged edge pilot gives up its anchor to the nearest grid pilot, and a held
+            # end grid pilot to the next one
+            anchor_a = free_a and not edge_flags[0]
+            anchor_b = free_b and not edge_flags[1]
+            first_pilot = 1 if held_pilot == 0 else 0
+            last_pilot = count - 2 if held_pilot == count - 1 else count - 1
+            grid_left = has_grid and first_pilot < count
+            grid_right = has_grid and last_pilot >= 0
             if anchor_a and has_grid and pos(q_f) == a:
                 left = (screen_left[0][0], screen_left[1][0])
+                left_pos = a
             elif anchor_a:
                 left = (l_i[a], l_q[a])
-            elif has_grid:
-                left = (screen_left[0][0], screen_left[1][0])
-            elif edge_b:
+                left_pos = a
+            elif grid_left:
+                left = (screen_left[0][first_pilot], screen_left[1][first_pilot])
+                left_pos = pos(q_f + first_pilot)
+            elif free_b:
                 left = (l_i[b], l_q[b])
+                left_pos = b
             else:
                 left = (0, 0)
+                left_pos = b
             if anchor_b and has_grid and pos(q_l) == b:
                 right = (screen_right[0][-1], screen_right[1][-1])
+                right_pos = b
             elif anchor_b:
                 right = (l_i[b], l_q[b])
-            elif has_grid:
-                right = (screen_right[0][-1], screen_right[1][-1])
-            elif edge_a:
+                right_pos = b
+            elif grid_right:
+                right = (screen_right[0][last_pilot], screen_right[1][last_pilot])
+                right_pos = pos(q_f + last_pilot)
+            elif free_a:
                 right = (l_i[a], l_q[a])
+                right_pos = a
             else:
                 right = (0, 0)
-
-            # anchor positions
-            if anchor_a:
-                left_pos = a
-            elif has_grid:
-                left_pos = pos(q_f)
-            else:
-                left_pos = b
-            if anchor_b:
-                right_pos = b
-            elif has_grid:
-                right_pos = pos(q_l)
-            else:
                 right_pos = a
 
-            if len(inner) >= 2:
-                slope_left = phase_step(*screen_left, True) * slope_scale(period)
-                slope_right = phase_step(*screen_right, False) * slope_scale(period)
+            left_pairs = 0
+            if count >= 2:
+                theta, left_pairs = phase_step(*screen_left, True, held_pilot)
+                slope_left = theta * slope_scale(period)
+                slope_right = phase_step(*screen_right, False, held_pilot)[0] * \
+                    slope_scale(period)
             else:
                 slope_left, slope_right = end_slopes(left, right, right_pos - left_pos)
 
@@ -828,17 +944,18 @@ class Estimator:
 
             # outlier rule on the continued sequence, before any prediction reads it
             forced = {VIRTUAL + n for n in screen_flags}
-            held_index = None
-            if held is not None and (held + g0) % period == 0 and \
-                    q_f <= (held + g0) // period <= q_l:
-                held_index = (held + g0) // period - (q_f - 8)
-            reported = held_index is not None
-            if reported:
+            if has_grid:
+                forced.update(VIRTUAL + n for n in np.where(grid_cp[pos(inner)])[0].tolist())
+            held_index = None if held_pilot is None else held_pilot + VIRTUAL
+            if held_index is not None:
                 forced.add(held_index)
                 entry = (int(seq_i[held_index]), int(seq_q[held_index]))
             levels = {}
             marked = replace_outliers(seq_i, seq_q, len(inner), fclass, forced, levels)
-            if reported:
+            # no report without a measured slope: a phase-step pair free of the held pilot,
+            # or two distinct anchors of a short segment
+            measured = left_pairs > 0 if count >= 2 else right_pos > left_pos
+            if held_index is not None and measured:
                 dc_report.append(entry + (int(seq_i[held_index]), int(seq_q[held_index])))
             standing.update(int(x[j]) for j in marked)
 
@@ -901,7 +1018,7 @@ class Estimator:
             others = np.delete(window_marked[on_grid], CENTRE, axis=1).any(axis=1).tolist()
             kept = [(sp, e) for sp, e, spread_in in zip(cells[on_grid].tolist(), grid_energy,
                                                         others)
-                    if low <= sp <= high and not spread_in]
+                    if low <= sp <= high and not spread_in and not grid_cp[sp]]
             residuals.extend(kept)
 
             # grid values for the CIR slot, the symbol's own pilots on Dx·Dy only
@@ -916,21 +1033,22 @@ class Estimator:
                 grid_q[index] = seq_q[mine - (q_f - 8)]
 
         # CP residuals off the grid, pilot value against the cell's own estimate
-        grid_phase = (s + g0) % period
         cp_residuals = []
-        cp_cells = (np.asarray(cls) == c2.CLS_CP) & live & (grid_phase != 0) & ~near_standing
+        cp_l_i = np.where(grid_cp, own_ls[0], l_i)
+        cp_l_q = np.where(grid_cp, own_ls[1], l_q)
+        cp_cells = continual & ((grid_phase != 0) | grid_cp) & ~near_standing
         for sp in np.where(cp_cells)[0].tolist():
-            di = int(l_i[sp]) - int(h_i[sp])
-            dq = int(l_q[sp]) - int(h_q[sp])
+            di = int(cp_l_i[sp]) - int(h_i[sp])
+            dq = int(cp_l_q[sp]) - int(h_q[sp])
             cp_residuals.append((sp, min(NVAR_MAX, ((di * di + dq * dq) * CP_NOISE_SCALE
                                                     + (1 << 15)) >> 16)))
         residuals = self._limit(residuals, cp_residuals, exponent, period == dx * c2.DY,
                                 standing)
 
         # an off-grid continual pilot leaves the mean of its estimate and its own value
-        off_grid_cp = np.where((np.asarray(cls) == c2.CLS_CP) & live & (grid_phase != 0))[0]
-        h_i[off_grid_cp] = rnd(h_i[off_grid_cp] + l_i[off_grid_cp], 1)
-        h_q[off_grid_cp] = rnd(h_q[off_grid_cp] + l_q[off_grid_cp], 1)
+        off_grid_cp = np.where(continual & ((grid_phase != 0) | grid_cp))[0]
+        h_i[off_grid_cp] = rnd(h_i[off_grid_cp] + cp_l_i[off_grid_cp], 1)
+        h_q[off_grid_cp] = rnd(h_q[off_grid_cp] + cp_l_q[off_grid_cp], 1)
 
         # each cell reads its group as the symbol started and the global state so far
         global_read, group_read = self._update(residuals, exponent)
@@ -941,6 +1059,7 @@ class Estimator:
             value.append(min(NVAR_MAX, max(1, max(found)) + spread[sp]) if found else 0)
         nvar, nvar_exp = self._nvar_fields(value)
 
-        return {"i": yd_i, "q": yd_q, "h_i": h_i, "h_q": h_q, "nvar": nvar,
-                "nvar_exp": nvar_exp, "cls": np.asarray(cls), "grid_i": grid_i,
-                "grid_q": grid_q, "dc_report": dc_report[0] if dc_report else None}
+        return {"i": yd_i.copy(), "q": yd_q.copy(), "h_i": h_i, "h_q": h_q, "nvar": nvar,
+                "nvar_exp": nvar_exp, "value": value, "cls": np.asarray(cls), "grid_i": grid_i,
+                "grid_q": grid_q, "dc_report": dc_report[0] if dc_report else None,
+                "held_centre": None if held is None else int(centre_phase(held))}
