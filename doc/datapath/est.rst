@@ -399,17 +399,28 @@ Held pilot
 ~~~~~~~~~~
 
 The front end names the carrier it holds near tuner 0 Hz (section `Pilot at 0 Hz` of the
-front-end datapath) with ``dc.held`` and ``dc.held_carrier``, and gives the carrier's
-distance from 0 Hz on ``dc.held_distance`` and the phase step per symbol for each guard on
-``dc.held_turn_64`` and ``dc.held_turn_32``. Any tuner DC that the front end has not yet
-removed lies on that carrier. The core takes all five when it starts a data symbol. In
-frequency-only mode that is after sample J of the boundary of the next symbol and before
-that of the symbol after it, so the terms are those of the word in use from the next
-symbol's boundary on. In two-dimensional mode the core starts a symbol when the data symbol
-that emits it arrives, and the terms are those of the word in use from the boundary after
-that data symbol. Both hold while the output is not stalled for more than a symbol period.
-When ``dc.held`` is set, the held span cell is s_h = ``dc.held_carrier`` - k0 if that lies
-from 0 to 3599, and there is none otherwise.
+front-end datapath) for every framed symbol, with the symbol's sequence number, the hold
+flag, the carrier k_h, its distance δ from 0 Hz and the phase step per symbol for each guard
+(section `Hold terms of a symbol` of the front-end datapath). These are the terms of the
+word that advanced the symbol's own samples, and any tuner DC that the front end has not
+yet removed lies on that carrier. The core writes each arrival of ``dc.term_valid`` into
+entry ``dc.term_seq`` mod 16 of a table of 16 entries, together with the full sequence
+number, and when it starts a data symbol it takes the entry at ``desc.seq`` mod 16. When
+that entry holds another sequence number or was never written, the symbol is treated as
+if no carrier were held. When the entry's flag is set, the held span cell is s_h = k_h - k0
+if that lies from 0 to 3599, and there is none otherwise.
+
+The datapath reset clears the table. A restart, a flush and ``desc.flush`` leave it as it
+is, so the symbols that a restart flushes find their own entries. The entry of σ is written
+when the front end reports the boundary of σ + 1, before any cell of σ can reach the core,
+and it is replaced when the boundary of σ + 17 is reported. A data symbol always reaches the
+core before that. In frequency-only mode the core starts σ before the boundary of σ + 2. In
+two-dimensional mode it starts σ before the second boundary after the data symbol whose
+arrival emits it, which is at most σ + 15 while no more than 12 preambles or lost symbols lie
+between them. A restart flush starts the held symbols before the new run reports its
+first framed boundary, which is more than two symbol periods after the restart, and an
+idle flush starts them within four symbol periods of the last arrival. A model therefore
+gives every data symbol the terms of its own window.
 
 A grid pilot at s_h is replaced by V in every symbol, whatever its prediction error, at
 any j and in a segment of any length, as a pilot that the screen flagged (section `Pilot
@@ -417,32 +428,28 @@ outliers`_). It is not marked as standing out. Everything behind the rule sees V
 estimate, the leave-one-out residuals, the span-end prediction or the grid export.
 
 A replacement is reported to the front end when the held carrier carries the symbol's own
-scattered pilot, that is when (k_h - Dx·(l mod 4)) mod (Dx·4) = 0 with k_h =
-``dc.held_carrier`` and l = ``desc.lidx``. In frequency-only mode every replacement of the held
-pilot meets this. In two-dimensional mode the held carrier lies on the Dx grid of every
-symbol and is replaced in each, but only every fourth symbol is reported. The core reduces
-k_h modulo 96 with a bit-serial remainder of 20 clocks, which restarts whenever
-``dc.held_carrier`` changes, and a symbol that starts before the remainder is ready is not
-reported. The report is a one-clock pulse on ``dc.report_valid``, with the entry as formed on
+scattered pilot, that is when (k_h - Dx·(l mod 4)) mod (Dx·4) = 0 with the symbol's k_h and
+l = ``desc.lidx``. In frequency-only mode every replacement of the held pilot meets this. In two-dimensional mode the held carrier lies on the Dx grid of every
+symbol and is replaced in each, but only every fourth symbol is reported. The report is a
+one-clock pulse on ``dc.report_valid``, with the entry as formed on
 ``dc.report_raw_i`` and ``dc.report_raw_q`` (T), the replacement on ``dc.report_fill_i`` and
 ``dc.report_fill_q`` (V), ``desc.seq`` of the symbol on ``dc.report_seq``, on
 ``dc.report_continual`` whether the held cell's class in that symbol is ``CLS_CP``, on
-``dc.report_distance`` the distance taken at the symbol's start and on ``dc.report_turn`` the
-step of the symbol's guard (``dc.held_turn_32`` when ``desc.gi128`` is set, else
-``dc.held_turn_64``). The pulse comes when V is written, before the symbol's last cell
-leaves.
+``dc.report_distance`` the symbol's δ and on ``dc.report_turn`` the symbol's step for its
+guard (P_32 when ``desc.gi128`` is set, else P_64). The pulse comes when V is written,
+before the symbol's last cell leaves.
 
 Until the front end has applied its first ratios, the held carrier carries the tuner DC,
 which damages the data cell there when the held carrier is a scattered pilot in other
-symbols. When the held carrier lies 16 or more units of ``dc.held_distance`` (1/128
-carrier) from 0 Hz, the carrier on the other side of 0 Hz, s_h - 1 when the distance is
-positive and s_h + 1 when it is negative, carries part of it too, as much at half a carrier.
+symbols. When the held carrier lies 16 or more units of δ (1/128 carrier) from 0 Hz, the
+carrier on the other side of 0 Hz, s_h - 1 when the distance is positive and s_h + 1 when
+it is negative, carries part of it too, as much at half a carrier.
 Closer to 0 Hz that carrier is not erased, because the loop's corrections can move the
 distance across 0 between symbols. Both cells are therefore erased: a cell at either
 of them whose class in the symbol is ``CLS_DATA`` leaves with ``nvar`` = 0 and ``nvar_exp`` = 0,
 so the equalizer
 gives it weight 0, and its estimate is formed as for any other cell. The distance is the
-one taken at the symbol's start. The cell is erased in a data symbol with sequence number s
+symbol's own δ. The cell is erased in a data symbol with sequence number s
 when no report has been sent since the datapath reset or since the core last started a data
 symbol with ``desc.flush`` set, or when (s - σ_1) mod 2^16 < E, where σ_1 is the sequence
 number of the first report sent in that time. E is 12 in frequency-only mode and 24 in
@@ -896,9 +903,19 @@ evaluation and a wait for the FFT engine the evaluation ends within 19,000 clock
 unflushed data symbol reaches the core at least 27,000 clocks after the last cell of the
 data symbol emitted before it, because a symbol period is 33,024 clocks or more, a symbol
 takes at most 6,000 clocks in the core, and the earlier symbol left on an earlier arrival or
-by a flush before it. So the spread of that period applies from the first unflushed data
-symbol with sequence number m + 1 or later, and the flushed symbols that follow take it
-from there. A model reproduces this in symbol terms.
+by a flush before it. So the spread of that period applies from the next unflushed data
+symbol that the core starts after m, and the flushed symbols that follow take it from
+there. A model reproduces this in symbol terms, in the order in which the core starts the
+symbols.
+
+A restart changes none of this. The measurement unit keeps S and its count of evaluations,
+the core keeps its kept spread and the echo period in progress continues with the grids of
+the new run. The first data symbols of the new run therefore take the spread of the last
+evaluation of the old run until an evaluation ends in the new run. The order that counts
+is the order in which the core starts the symbols, not their sequence numbers, which
+start from 0 again in the new run. This is intended, because the delay spread belongs to
+the channel, and the timing and offset that a new acquisition finds move every path alike.
+Only the datapath reset returns the class to 0.
 
 The symbols of a restart or idle flush leave back to back, and a restart flush can follow
 an unflushed symbol within a few hundred clocks. An evaluation can therefore end during a

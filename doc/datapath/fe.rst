@@ -96,9 +96,9 @@ continues from the DC learned before the hold. D then moves only by the reports 
 estimator, which measure the DC at the held carrier against the channel at the neighbouring
 pilots (section `DC reports`_). The held carrier is given to the estimator, which always
 replaces that pilot by its interpolation from both sides, so the channel estimate never
-carries the tuner DC or a pilot damaged by it. The front end also gives the estimator δ_j,
-P_64 and P_32 of the last sample whose hold decision is formed (``dc.held_distance``,
-``dc.held_turn_64`` and ``dc.held_turn_32``), which return with each report.
+carries the tuner DC or a pilot damaged by it. The terms of each symbol reach the estimator
+as described in section `Hold terms of a symbol`_, and δ and the phase step return with each
+report.
 
 The terms of sample j follow from the word W_j with which it advances the NCO phase, read
 as a signed 24-bit value, and from the window's centre carrier k_0 = ``window_start`` + 1704.
@@ -136,6 +136,39 @@ shift of 12. A continual pilot off the grid may be learned, but it carries no ch
 estimate, and the loop shortens it without turning its phase. The hold follows the word in
 use, so it can start or end when a correction changes the word. The rule assumes that the
 word removes the offset of the received signal.
+
+Hold terms of a symbol
+^^^^^^^^^^^^^^^^^^^^^^
+
+The hold terms of a framed symbol σ are those of the word that advances every sample of its
+window, the word in use from sample J of its own boundary to sample J - 1 of the boundary of
+σ + 1 (section `Corrections in automatic mode`_). The front end sends them once per symbol on
+the ``dc`` port. When the framer reports the boundary of σ + 1 as a framed symbol
+(``loop.boundary`` with ``loop.bnd_framed``), the front end registers the decision of the last
+sample whose hold decision is formed and gives it a clock later with a one-clock pulse on
+``dc.term_valid``, as listed in the following table.
+
+=================== ===============================================================
+Field               Value
+=================== ===============================================================
+``term_seq``        σ = ``loop.bnd_seq`` - 1, modulo 2^16
+``term_held``       h_j
+``term_carrier``    k_h
+``term_distance``   δ_j
+``term_turn_64``    P_64
+``term_turn_32``    P_32
+=================== ===============================================================
+
+The decided sample lies between b_e + 4 and J - 2 of that boundary, because output e is
+reported 11 clocks after it is formed and input J - 1 is accepted no earlier than 38 clocks
+after it. The word changes only at sample J of a boundary, a restart or a write of
+``man_nco``, so in automatic mode the terms are exactly those of σ's window. The first
+symbol of a run gets its terms at the first framed boundary, with the word in use before
+the fractional offset applies. Whenever symbols are released, the action point of a
+restart is a framed boundary, which is reported before the request, so the last symbol of
+the old run gets its terms there. A symbol whose next boundary is never reported, because
+the input ends, gets no terms. The live decision of the last formed sample stays on ``dc.held`` and
+``dc.held_carrier`` for the tracking loop (section `Tracking loop datapath`_).
 
 DC reports
 ^^^^^^^^^^
