@@ -39,7 +39,8 @@ Port         Modport                  Use
                                       mode), held idle in frequency-only mode
 ``out``      ``cpd_est_if.src``       Cells with their estimate and noise variance
 ``cir``      ``cpd_cir_if.est``       Pilot grid of each data symbol to the CIR slot
-``dc``       ``cpd_dc_if.est``        Held carrier in, DC reports of the held pilot out
+``dc``       ``cpd_dc_if.est``        Hold terms of each symbol in, DC reports of the held
+                                      pilot out
 ============ ======================== ==========================================================
 
 Symbol control

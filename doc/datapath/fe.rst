@@ -30,7 +30,8 @@ Port         Modport                Use
 ``out``      ``cpd_sample_if.src``  Elementary samples, ``WIDTH`` = ``ELEM_W`` (16)
 ``loop``     ``cpd_loop_if.fe``     Corrections, boundaries and restart requests in,
                                     ``restart`` out
-``dc``       ``cpd_dc_if.fe``       Held carrier out, DC reports of the estimator in
+``dc``       ``cpd_dc_if.fe``       Held carrier and hold terms of each symbol out, DC
+                                    reports of the estimator in
 ============ ====================== =======================================================
 
 Input-rate check

@@ -53,6 +53,19 @@ module tb_cpd_est;
   assign dc.held_turn_64  = held_step;
   assign dc.held_turn_32  = held_step;
 
+  // The terms of each symbol are written well ahead of its first cell, as the
+  // front end writes them at the next boundary, long before the FFT drains it.
+  initial begin
+    dc.term_valid = 1'b0;
+    dc.term_seq   = '0;
+  end
+
+  assign dc.term_held     = held_on;
+  assign dc.term_carrier  = held_k;
+  assign dc.term_distance = held_delta;
+  assign dc.term_turn_64  = held_step;
+  assign dc.term_turn_32  = held_step;
+
   initial begin
     int value;
     if ($value$plusargs("held=%d", value)) begin
@@ -430,6 +443,14 @@ module tb_cpd_est;
     emit.valid       = 1'b0;
   end
 
+  task automatic send_terms();
+    dc.term_valid <= 1'b1;
+    dc.term_seq   <= sym_desc.seq;
+    @(posedge clk);
+    dc.term_valid <= 1'b0;
+    repeat (4) @(posedge clk);
+  endtask
+
 `ifdef EST_CORE
   task automatic drive_held();
     int s;
@@ -556,6 +577,7 @@ module tb_cpd_est;
     lidx = int'(first_lmod);
     for (int n = 0; n < int'(symbols); n++) begin
       build_symbol(n, lidx, n == preamble_at);
+      send_terms();
 `ifdef EST_CORE
       drive_held();
       if (n != preamble_at) begin

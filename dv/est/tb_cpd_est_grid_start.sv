@@ -37,6 +37,13 @@ module tb_cpd_est_grid_start;
   assign dc.held_distance = '0;
   assign dc.held_turn_64 = '0;
   assign dc.held_turn_32 = '0;
+  assign dc.term_valid   = 1'b0;
+  assign dc.term_seq     = '0;
+  assign dc.term_held    = 1'b0;
+  assign dc.term_carrier = '0;
+  assign dc.term_distance = '0;
+  assign dc.term_turn_64 = '0;
+  assign dc.term_turn_32 = '0;
 
   assign cir.grid_ready = 1'b1;
   assign cir.cir_valid  = 1'b0;

@@ -12,6 +12,15 @@ interface cpd_dc_if;
   logic        [    DC_TURN_W-1:0] held_turn_64;
   logic        [    DC_TURN_W-1:0] held_turn_32;
 
+  // Front end to estimator, hold terms of symbol term_seq, one pulse per framed boundary
+  logic                            term_valid;
+  seq_t                            term_seq;
+  logic                            term_held;
+  carrier_t                        term_carrier;
+  logic signed [DC_DISTANCE_W-1:0] term_distance;
+  logic        [    DC_TURN_W-1:0] term_turn_64;
+  logic        [    DC_TURN_W-1:0] term_turn_32;
+
   // Estimator to front end, one pulse per replaced held pilot
   logic                            report_valid;
   seq_t                            report_seq;
@@ -29,6 +38,13 @@ interface cpd_dc_if;
       output held_distance,
       output held_turn_64,
       output held_turn_32,
+      output term_valid,
+      output term_seq,
+      output term_held,
+      output term_carrier,
+      output term_distance,
+      output term_turn_64,
+      output term_turn_32,
       input report_valid,
       input report_seq,
       input report_raw_i,
@@ -41,11 +57,13 @@ interface cpd_dc_if;
   );
   modport loop(input held, input held_carrier);
   modport est(
-      input held,
-      input held_carrier,
-      input held_distance,
-      input held_turn_64,
-      input held_turn_32,
+      input term_valid,
+      input term_seq,
+      input term_held,
+      input term_carrier,
+      input term_distance,
+      input term_turn_64,
+      input term_turn_32,
       output report_valid,
       output report_seq,
       output report_raw_i,

@@ -239,61 +239,64 @@ module cpd_est_core
   end
 
   // ---------------------------------------------------------------------------
-  // Held pilot near tuner 0 Hz, as named when the symbol starts
+  // Held pilot near tuner 0 Hz, from the terms of the symbol's own window
   // ---------------------------------------------------------------------------
-  // The held carrier modulo 96 tells whether it carries the symbol's own
-  // scattered pilot. It changes only with the NCO word, so a bit-serial
-  // remainder restarts whenever the carrier differs from the one reduced.
-  carrier_t                   held_offset;
-  carrier_t                   reduced_carrier;
-  logic     [BIT_COUNT_W-1:0] held_bit;
-  logic     [   REDUCE_W-1:0] held_rem;
-  logic     [   REDUCE_W-1:0] held_next;
-  logic                       held_reduced;
-  logic     [   REDUCE_W-1:0] held_rem_48;
-  logic     [   REDUCE_W-1:0] held_phase;
-  logic     [   REDUCE_W-1:0] own_phase;
-  logic                       own_pilot;
-  logic                       held_active;
-  span_t                      held_span;
-  logic                       report_enable;
+  // The first cell waits a clock in the start state, so the registered lookup
+  // by its sequence number is in place at the start.
+  logic                            term_held;
+  carrier_t                        term_carrier;
+  logic        [   TERM_REM_W-1:0] term_remainder;
+  logic signed [DC_DISTANCE_W-1:0] term_distance;
+  logic        [    DC_TURN_W-1:0] term_turn_64;
+  logic        [    DC_TURN_W-1:0] term_turn_32;
+
+  cpd_est_terms u_terms (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .term_valid   (dc.term_valid),
+      .term_seq     (dc.term_seq),
+      .term_held    (dc.term_held),
+      .term_carrier (dc.term_carrier),
+      .term_distance(dc.term_distance),
+      .term_turn_64 (dc.term_turn_64),
+      .term_turn_32 (dc.term_turn_32),
+      .lookup_seq   (held.desc.seq),
+      .held         (term_held),
+      .carrier      (term_carrier),
+      .remainder    (term_remainder),
+      .distance     (term_distance),
+      .turn_64      (term_turn_64),
+      .turn_32      (term_turn_32)
+  );
+
+  carrier_t                        held_offset;
+  logic        [   TERM_REM_W-1:0] held_rem_48;
+  logic        [   TERM_REM_W-1:0] held_phase;
+  logic        [   TERM_REM_W-1:0] own_phase;
+  logic                            own_pilot;
+  logic                            held_active;
+  span_t                           held_span;
+  logic                            report_enable;
   span_t                           held_other;
   logic                            held_far;
   logic signed [DC_DISTANCE_W-1:0] held_distance;
   logic        [    DC_TURN_W-1:0] held_turn;
 
-  assign held_offset = dc.held_carrier - first_carrier;
-  assign held_next   = {held_rem[REDUCE_W-2:0], reduced_carrier[held_bit]};
-
-  always_ff @(posedge clk) begin
-    if (!rst_n || dc.held_carrier != reduced_carrier) begin
-      reduced_carrier <= dc.held_carrier;
-      held_bit        <= BIT_COUNT_W'(CARRIER_W - 1);
-      held_rem        <= '0;
-      held_reduced    <= 1'b0;
-    end else if (!held_reduced) begin
-      held_rem <= (held_next >= REDUCE_W'(REDUCE_MOD)) ? held_next - REDUCE_W'(REDUCE_MOD) :
-                  held_next;
-      if (held_bit == '0) begin
-        held_reduced <= 1'b1;
-      end else begin
-        held_bit <= held_bit - 1'b1;
-      end
-    end
-  end
+  assign held_offset = term_carrier - first_carrier;
 
   // (k_h - Dx (l mod 4)) mod (Dx Dy) = 0
-  assign held_rem_48 = (held_rem >= REDUCE_W'(48)) ? held_rem - REDUCE_W'(48) : held_rem;
-  assign held_phase  = held.desc.gi128 ? held_rem : held_rem_48;
-  assign own_phase   = REDUCE_W'(pilot_offset);
-  assign own_pilot   = held_reduced && held_phase == own_phase;
+  assign held_rem_48 = (term_remainder >= TERM_REM_W'(48)) ? term_remainder - TERM_REM_W'(48) :
+                       term_remainder;
+  assign held_phase  = held.desc.gi128 ? term_remainder : held_rem_48;
+  assign own_phase   = TERM_REM_W'(pilot_offset);
+  assign own_pilot   = held_phase == own_phase;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       held_active   <= 1'b0;
       report_enable <= 1'b0;
     end else if (symbol_start) begin
-      held_active   <= dc.held && held_offset < CARRIER_W'(SPAN_CELLS) && !held.desc.preamble;
+      held_active   <= term_held && held_offset < CARRIER_W'(SPAN_CELLS) && !held.desc.preamble;
       report_enable <= !cfg_bus.cfg.est_2d || own_pilot;
     end
   end
@@ -301,11 +304,11 @@ module cpd_est_core
   always_ff @(posedge clk) begin
     if (symbol_start) begin
       held_span     <= span_t'(held_offset);
-      held_other    <= dc.held_distance[DC_DISTANCE_W-1] ? span_t'(held_offset + 1'b1) :
+      held_other    <= term_distance[DC_DISTANCE_W-1] ? span_t'(held_offset + 1'b1) :
                        span_t'(held_offset - 1'b1);
-      held_distance <= dc.held_distance;
-      held_far      <= dc.held_distance >= HELD_FAR || dc.held_distance <= -HELD_FAR;
-      held_turn     <= held.desc.gi128 ? dc.held_turn_32 : dc.held_turn_64;
+      held_distance <= term_distance;
+      held_far      <= term_distance >= HELD_FAR || term_distance <= -HELD_FAR;
+      held_turn     <= held.desc.gi128 ? term_turn_32 : term_turn_64;
     end
   end
 

@@ -198,4 +198,6 @@ package cpd_est_pkg;
     level_of = {msb, fraction};
   endfunction
 
+  localparam int unsigned TERM_REM_W = 7;  // held carrier modulo 96
+
 endpackage

@@ -154,6 +154,34 @@ module cpd_fe
       .offset_q    (dc_offset_q)
   );
 
+  // ---------------------------------------------------------------------------
+  // Hold terms of the symbol that ends at each framed boundary
+  // ---------------------------------------------------------------------------
+  // The word changes only at sample J of a boundary, which comes after the
+  // report, so the last decision formed is that of the ending symbol's word.
+  logic term_take;
+
+  assign term_take = loop.boundary && loop.bnd_framed;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      dc.term_valid <= 1'b0;
+    end else begin
+      dc.term_valid <= term_take;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (term_take) begin
+      dc.term_seq      <= loop.bnd_seq - 1'b1;
+      dc.term_held     <= dc.held;
+      dc.term_carrier  <= dc.held_carrier;
+      dc.term_distance <= dc.held_distance;
+      dc.term_turn_64  <= dc.held_turn_64;
+      dc.term_turn_32  <= dc.held_turn_32;
+    end
+  end
+
   cpd_fe_iq u_iq (
       .clk        (clk),
       .rst_n      (chain_rst_n),
