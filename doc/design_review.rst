@@ -302,14 +302,15 @@ it. A row whose test does not exist yet says so.
        old-run ratio is dropped.
      - Medium
      - A report is taken only for a symbol framed in the current run, so the old run's
-       reports are dropped at a restart. The estimator takes the hold terms of the word in use
-       when it starts a symbol, which is the word after the symbol's next boundary as long as
-       the output is not stalled for more than a symbol, and the model follows that rule. A
-       per-symbol value defined in samples is not built, and is listed.
-     - ``top_dc_hold_toggle_auto`` passes, bit-exact, every symbol 50.40 dB or more (55,746
-       beats differed before), and ``top_dc_restart_auto`` passes (48.72 dB).
-       ``top_dc_restart_auto_2d`` is listed: the design erases one cell of a symbol emitted
-       after the restart where the model keeps it.
+       reports are dropped at a restart. The front end sends the hold terms of each symbol's
+       own window when the next boundary is reported, and the estimator takes them from a
+       table of 16 entries by sequence number, which only the datapath reset clears
+       (front-end datapath, Hold terms of a symbol, and channel estimator, Held pilot). The
+       loop's pass still takes the live hold when a beat arrives.
+     - ``top_dc_hold_toggle_auto`` (50.40 dB) and ``top_dc_restart_auto`` (48.72 dB) pass,
+       bit-exact. ``top_dc_restart_auto_2d`` is bit-exact with every counted symbol at
+       49.67 dB or more, but stays listed because FE_DC_STAT ends at (30, 11) against
+       (32, 8) after the 21 data symbols of the new run, as in the model.
    * - U3
      - The pilot drift pairs the slots of a pass with those of its frame in arrival order. When
        the hold starts or ends between the frame update and the next pass (WINDOW_START 312,
@@ -350,11 +351,11 @@ it. A row whose test does not exist yet says so.
        takes the spread reported when the first cell is accepted and keeps class 3 from the
        old run.
      - Medium
-     - None yet. The filter-class section must state the spread of the symbols after a
-       restart, and the model must follow it.
-     - ``top_dc_pilot_auto_2d_restart``, listed as a known issue: 22,819 beats of the second
-       run differ from the model, every symbol reaches 51.34 dB or more, and with the old
-       run's last spread for the new run the model matches every beat.
+     - A restart keeps the measured spread, and an echo period applies from the next
+       unflushed data symbol that the core starts, in start order, not by sequence number
+       (channel estimator, Filter class). The design already did this, and the model follows.
+     - ``top_dc_pilot_auto_2d_restart`` passes, bit-exact, every data symbol 51.34 dB or
+       more (22,819 beats of the second run differed before).
    * - U6
      - Manual, two-dimensional mode, register reset values, input RMS of 256 LSBs, MAN_TIMING
        62, and a frame that starts with the run, so symbol 0 is a preamble. The first block is
