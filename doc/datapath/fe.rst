@@ -119,8 +119,8 @@ k_hi        (k_0 - (o >> 11)) mod 2^20, the carrier at or above 0 Hz
 k_lo        (k_0 - ((o + 2047) >> 11)) mod 2^20, the carrier at or below 0 Hz
 h_j         k_hi mod 12 = 0 or k_lo mod 12 = 0, and near or near4 holds for P_64 or for P_32
 k_h         k_hi when k_hi mod 12 = 0, else k_lo (the held carrier)
-δ_j         (o mod 2048) when k_h = k_hi, else (o mod 2048) - 2048 (the distance of k_h above
-            0 Hz in carriers · 2^11)
+δ_j         (o mod 2048) when k_hi mod 12 = 0, else (o mod 2048) - 2048 (the distance of k_h
+            above 0 Hz in carriers · 2^11)
 g_j         h_j
 =========== =================================================================================
 
@@ -160,16 +160,18 @@ Field               Value
 ``term_turn_32``    P_32
 =================== ===============================================================
 
-The decided sample lies between b_e + 4 and J - 2 of that boundary, because output e is
-reported 11 clocks after it is formed and input J - 1 is accepted no earlier than 38 clocks
-after it. The word changes only at sample J of a boundary, a restart or a write of
-``man_nco``, so in automatic mode the terms are exactly those of σ's window. The first
-symbol of a run gets its terms at the first framed boundary, with the word in use before
-the fractional offset applies. Whenever symbols are released, the action point of a
-restart is a framed boundary, which is reported before the request, so the last symbol of
-the old run gets its terms there. A symbol whose next boundary is never reported, because
-the input ends, gets no terms. The live decision of the last formed sample stays on ``dc.held`` and
-``dc.held_carrier`` for the tracking loop (section `Tracking loop datapath`_).
+The fields carry these values whether or not h_j is set, and the estimator reads k_h, δ
+and the steps only when it is. The decided sample lies between b_e + 4 and J - 2 of that
+boundary, because output e is reported 11 clocks after it is formed and input J - 1 is
+accepted no earlier than 38 clocks after it. The word changes only at sample J of a
+boundary, a restart or a write of ``man_nco``, so in automatic mode the terms are exactly
+those of σ's window. The first symbol of a run gets its terms at the first framed
+boundary, with the word in use before the fractional offset applies. A restart drops the
+symbol framed before its action point, so every symbol of the old run that reaches the
+estimator has had its next boundary reported. A symbol whose next boundary is never
+reported, because the input ends, gets no terms. The live decision of the last formed
+sample stays on ``dc.held`` and ``dc.held_carrier`` for the tracking loop (section
+`Tracking loop datapath`_).
 
 DC reports
 ^^^^^^^^^^
