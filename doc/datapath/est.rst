@@ -404,24 +404,27 @@ front-end datapath) for every framed symbol, with the symbol's sequence number, 
 flag, the carrier k_h, its distance δ from 0 Hz and the phase step per symbol for each guard
 (section `Hold terms of a symbol` of the front-end datapath). These are the terms of the
 word that advanced the symbol's own samples, and any tuner DC that the front end has not
-yet removed lies on that carrier. The core writes each arrival of ``dc.term_valid`` into
-entry ``dc.term_seq`` mod 16 of a table of 16 entries, together with the full sequence
-number, and when it starts a data symbol it takes the entry at ``desc.seq`` mod 16. When
-that entry holds another sequence number or was never written, the symbol is treated as
-if no carrier were held. When the entry's flag is set, the held span cell is s_h = k_h - k0
-if that lies from 0 to 3599, and there is none otherwise.
+yet removed lies on that carrier. The estimator writes each arrival of ``dc.term_valid``
+into entry ``dc.term_seq`` mod 16 of a table of 16 entries, together with the full sequence
+number. When the first cell of a data symbol arrives at the estimator, the entry at
+``desc.seq`` mod 16 is copied into a queue of four entries, and the core takes the head of
+the queue when it starts a data symbol. When the entry held another sequence number at the
+arrival or was never written, the symbol is treated as if no carrier were held. When the
+entry's flag is set, the held span cell is s_h = k_h - k0 if that lies from 0 to 3599, and
+there is none otherwise.
 
-The datapath reset clears the table. A restart, a flush and ``desc.flush`` leave it as it
-is, so the symbols that a restart flushes find their own entries. The entry of σ is written
-when the front end reports the boundary of σ + 1, before any cell of σ can reach the core,
-and it is replaced when the boundary of σ + 17 is reported. A data symbol always reaches the
-core before that. In frequency-only mode the core starts σ before the boundary of σ + 2. In
-two-dimensional mode it starts σ before the second boundary after the data symbol whose
-arrival emits it, which is at most σ + 15 while no more than 12 preambles or lost symbols lie
-between them. A restart flush starts the held symbols before the new run reports its
-first framed boundary, which is more than two symbol periods after the restart, and an
-idle flush starts them within four symbol periods of the last arrival. A model therefore
-gives every data symbol the terms of its own window.
+The entry of σ is written when the front end reports the boundary of σ + 1, before any cell
+of σ leaves the FFT, and it is replaced when the boundary of σ + 17 is reported. The
+symbol arrives well before that, because its result leaves the FFT within about a symbol
+period unless the output is stalled for many symbol periods. The core starts
+data symbols in their order of arrival, and at most three are held while a fourth arrives
+(section `Order of symbols`_), so the queue never overflows and its head is always the
+starting symbol's entry. The datapath reset clears the table and the queue. A restart, a
+flush and ``desc.flush`` leave both as they are, so the symbols that a restart flushes keep
+their own terms. The terms therefore do not depend on how many preambles or lost symbols
+lie between a symbol and the arrival that emits it, and a model gives every data symbol the
+terms of its own window. Bound assertions check that every arriving data symbol finds its
+entry and that every starting data symbol is the head of the queue.
 
 A grid pilot at s_h is replaced by V in every symbol, whatever its prediction error, at
 any j and in a segment of any length, as a pilot that the screen flagged (section `Pilot
@@ -430,10 +433,10 @@ estimate, the leave-one-out residuals, the span-end prediction or the grid expor
 
 A replacement is reported to the front end when the held carrier carries the symbol's own
 scattered pilot, that is when (k_h - Dx·(l mod 4)) mod (Dx·4) = 0 with the symbol's k_h and
-l = ``desc.lidx``. In frequency-only mode every replacement of the held pilot meets this. In two-dimensional mode the held carrier lies on the Dx grid of every
-symbol and is replaced in each, but only every fourth symbol is reported. The report is a
-one-clock pulse on ``dc.report_valid``, with the entry as formed on
-``dc.report_raw_i`` and ``dc.report_raw_q`` (T), the replacement on ``dc.report_fill_i`` and
+l = ``desc.lidx``. In frequency-only mode every replacement of the held pilot meets this.
+In two-dimensional mode the held carrier lies on the Dx grid of every symbol and is
+replaced in each, but only every fourth symbol is reported. The report is a one-clock
+pulse on ``dc.report_valid``, with the entry as formed on ``dc.report_raw_i`` and ``dc.report_raw_q`` (T), the replacement on ``dc.report_fill_i`` and
 ``dc.report_fill_q`` (V), ``desc.seq`` of the symbol on ``dc.report_seq``, on
 ``dc.report_continual`` whether the held cell's class in that symbol is ``CLS_CP``, on
 ``dc.report_distance`` the symbol's δ and on ``dc.report_turn`` the symbol's step for its

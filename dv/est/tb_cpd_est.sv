@@ -53,6 +53,9 @@ module tb_cpd_est;
   assign dc.held_turn_64  = held_step;
   assign dc.held_turn_32  = held_step;
 
+  // The core alone sees each data symbol arrive once its terms are written
+  logic arrival_pulse = 1'b0;
+
   // The terms of each symbol are written well ahead of its first cell, as the
   // front end writes them at the next boundary, long before the FFT drains it.
   initial begin
@@ -101,6 +104,8 @@ module tb_cpd_est;
       .flush_event(flush_event),
       .flushed    (8'd0),
       .two_d_last (1'b0),
+      .arrival    (arrival_pulse),
+      .arrival_seq(sym_desc.seq),
       .out        (out),
       .cir        (cir.est),
       .dc     (dc.est)
@@ -448,7 +453,11 @@ module tb_cpd_est;
     dc.term_seq   <= sym_desc.seq;
     @(posedge clk);
     dc.term_valid <= 1'b0;
-    repeat (4) @(posedge clk);
+    repeat (3) @(posedge clk);
+    arrival_pulse <= !sym_desc.preamble;
+    @(posedge clk);
+    arrival_pulse <= 1'b0;
+    repeat (2) @(posedge clk);
   endtask
 
 `ifdef EST_CORE

@@ -49,6 +49,24 @@ module cpd_est
   // ---------------------------------------------------------------------------
   // Estimator core
   // ---------------------------------------------------------------------------
+  // Data symbols arriving, for their hold terms. A first cell is counted when
+  // it is presented, because in frequency-only mode the core takes it only
+  // after the symbol has started.
+  logic arrival;
+  logic arrival_open;
+
+  assign arrival = cells.valid && cells.first && !cells.desc.preamble && !arrival_open;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      arrival_open <= 1'b0;
+    end else if (cells.valid && cells.ready && cells.first) begin
+      arrival_open <= 1'b0;
+    end else if (arrival) begin
+      arrival_open <= 1'b1;
+    end
+  end
+
   cpd_est_core u_core (
       .clk        (clk),
       .rst_n      (rst_n),
@@ -57,6 +75,8 @@ module cpd_est
       .flush_event(hold_flush),
       .flushed    (hold_flushed),
       .two_d_last (hold_two_d),
+      .arrival    (arrival),
+      .arrival_seq(cells.desc.seq),
       .out        (out),
       .cir        (cir),
       .dc         (dc)

@@ -13,6 +13,8 @@ module cpd_est_core
     input logic                   flush_event,
     input logic             [7:0] flushed,
     input logic                   two_d_last,
+    input logic                   arrival,
+    input seq_t                   arrival_seq,
           cpd_est_if.src          out,
           cpd_cir_if.est          cir,
           cpd_dc_if.est           dc
@@ -241,8 +243,6 @@ module cpd_est_core
   // ---------------------------------------------------------------------------
   // Held pilot near tuner 0 Hz, from the terms of the symbol's own window
   // ---------------------------------------------------------------------------
-  // The first cell waits a clock in the start state, so the registered lookup
-  // by its sequence number is in place at the start.
   logic                            term_held;
   carrier_t                        term_carrier;
   logic        [   TERM_REM_W-1:0] term_remainder;
@@ -260,7 +260,10 @@ module cpd_est_core
       .term_distance(dc.term_distance),
       .term_turn_64 (dc.term_turn_64),
       .term_turn_32 (dc.term_turn_32),
-      .lookup_seq   (held.desc.seq),
+      .arrive       (arrival),
+      .arrive_seq   (arrival_seq),
+      .start        (symbol_start && !held.desc.preamble),
+      .start_seq    (held.desc.seq),
       .held         (term_held),
       .carrier      (term_carrier),
       .remainder    (term_remainder),

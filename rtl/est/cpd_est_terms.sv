@@ -1,5 +1,5 @@
 // =============================================================================
-// cpd_est_terms.sv : hold terms of the last 16 framed symbols
+// cpd_est_terms.sv : hold terms of framed and arrived symbols
 // =============================================================================
 
 module cpd_est_terms
@@ -17,7 +17,10 @@ module cpd_est_terms
     input logic        [    DC_TURN_W-1:0] term_turn_64,
     input logic        [    DC_TURN_W-1:0] term_turn_32,
 
-    input seq_t lookup_seq,
+    input logic arrive,
+    input seq_t arrive_seq,
+    input logic start,
+    input seq_t start_seq,
 
     output logic                            held,
     output carrier_t                        carrier,
@@ -114,8 +117,6 @@ module cpd_est_terms
   // ---------------------------------------------------------------------------
   logic   [ENTRIES-1:0] written;
   entry_t               table_entry[ENTRIES];
-  entry_t               read_entry;
-  logic                 read_match;
 
   for (genvar n = 0; n < ENTRIES; n++) begin : g_entry
     logic write;
@@ -138,25 +139,61 @@ module cpd_est_terms
   end
 
   // ---------------------------------------------------------------------------
-  // Lookup, registered
+  // Queue of arrived data symbols, in arrival order
   // ---------------------------------------------------------------------------
-  assign read_entry = table_entry[lookup_seq[INDEX_W-1:0]];
-  assign read_match = written[lookup_seq[INDEX_W-1:0]] && read_entry.seq == lookup_seq;
+  // The core starts data symbols in arrival order, and at most three are held
+  // while a fourth arrives, so the terms wait here from the arrival, when the
+  // table entry is at most a symbol old, until the start.
+  localparam int unsigned QUEUE = 4;
+  localparam int unsigned QUEUE_PTR_W = $clog2(QUEUE);
+  localparam int unsigned QUEUE_COUNT_W = QUEUE_PTR_W + 1;
+
+  entry_t                     arrive_entry;
+  logic                       arrive_match;
+  entry_t                     queued       [QUEUE];
+  logic   [  QUEUE_PTR_W-1:0] write_ptr;
+  logic   [  QUEUE_PTR_W-1:0] read_ptr;
+  logic   [QUEUE_COUNT_W-1:0] count;
+  logic                       pop;
+  entry_t                     head;
+
+  assign arrive_entry = table_entry[arrive_seq[INDEX_W-1:0]];
+  assign arrive_match = written[arrive_seq[INDEX_W-1:0]] && arrive_entry.seq == arrive_seq;
+  assign pop          = start && count != '0;
 
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      held <= 1'b0;
-    end else begin
-      held <= read_match && read_entry.held;
+    if (arrive) begin
+      queued[write_ptr]      <= arrive_entry;
+      queued[write_ptr].seq  <= arrive_seq;
+      queued[write_ptr].held <= arrive_match && arrive_entry.held;
     end
   end
 
   always_ff @(posedge clk) begin
-    carrier   <= read_entry.carrier;
-    remainder <= read_entry.remainder;
-    distance  <= read_entry.distance;
-    turn_64   <= read_entry.turn_64;
-    turn_32   <= read_entry.turn_32;
+    if (!rst_n) begin
+      write_ptr <= '0;
+      read_ptr  <= '0;
+      count     <= '0;
+    end else begin
+      if (arrive) begin
+        write_ptr <= write_ptr + 1'b1;
+      end
+      if (pop) begin
+        read_ptr <= read_ptr + 1'b1;
+      end
+      count <= count + QUEUE_COUNT_W'(arrive) - QUEUE_COUNT_W'(pop);
+    end
   end
+
+  // ---------------------------------------------------------------------------
+  // Terms of the symbol that starts
+  // ---------------------------------------------------------------------------
+  assign head      = queued[read_ptr];
+  assign held      = count != '0 && head.seq == start_seq && head.held;
+  assign carrier   = head.carrier;
+  assign remainder = head.remainder;
+  assign distance  = head.distance;
+  assign turn_64   = head.turn_64;
+  assign turn_32   = head.turn_32;
 
 endmodule

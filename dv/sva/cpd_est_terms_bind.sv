@@ -1,0 +1,15 @@
+// =============================================================================
+// cpd_est_terms_bind.sv : binds the hold-term checker
+// =============================================================================
+
+bind cpd_est_terms cpd_est_terms_chk u_est_terms_chk (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .arrive      (arrive),
+    .arrive_match(arrive_match),
+    .arrive_seq  (arrive_seq),
+    .start       (start),
+    .start_seq   (start_seq),
+    .count       (count),
+    .head_seq    (head.seq)
+);

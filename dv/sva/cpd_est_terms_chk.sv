@@ -1,0 +1,46 @@
+// =============================================================================
+// cpd_est_terms_chk.sv : hold-term table and queue of arrived symbols
+// =============================================================================
+
+module cpd_est_terms_chk
+  import cpd_pkg::*;
+(
+    input logic       clk,
+    input logic       rst_n,
+    input logic       arrive,
+    input logic       arrive_match,
+    input seq_t       arrive_seq,
+    input logic       start,
+    input seq_t       start_seq,
+    input logic [2:0] count,
+    input seq_t       head_seq
+);
+
+  localparam logic [2:0] QUEUE = 3'd4;
+
+  logic reset_seen = 1'b0;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      reset_seen <= 1'b1;
+    end
+  end
+
+  a_queue_overflow :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+    arrive && !start |-> count < QUEUE)
+  else $error("hold-term queue overflow at data symbol %0d", arrive_seq);
+
+  // Every data symbol that starts arrived before, in the same order
+  a_queue_order :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+    start |-> count != '0 && head_seq == start_seq)
+  else $error("data symbol %0d starts without its queued terms", start_seq);
+
+  // The front end writes the entry at the symbol's next boundary, before the
+  // FFT drains it, and keeps it for 16 boundaries.
+  a_terms_found :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) arrive |-> arrive_match)
+  else $error("data symbol %0d arrived without its hold terms", arrive_seq);
+
+endmodule
