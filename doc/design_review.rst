@@ -303,10 +303,13 @@ it. A row whose test does not exist yet says so.
      - Medium
      - A report is taken only for a symbol framed in the current run, so the old run's
        reports are dropped at a restart. The front end sends the hold terms of each symbol's
-       own window when the next boundary is reported, and the estimator takes them from a
-       table of 16 entries by sequence number, which only the datapath reset clears
-       (front-end datapath, Hold terms of a symbol, and channel estimator, Held pilot). The
-       loop's pass still takes the live hold when a beat arrives.
+       own window when the next boundary is reported. The estimator keeps them in a table of
+       16 entries by sequence number, copies a data symbol's entry into a queue of four when
+       its first cell arrives and takes the head when the symbol starts, so no preamble
+       count between a symbol and its emission can lose them. Only the datapath reset
+       clears table and queue (front-end datapath, Hold terms of a symbol, and channel
+       estimator, Held pilot). The loop's pass still takes the live hold when a beat
+       arrives.
      - ``top_dc_hold_toggle_auto`` (50.40 dB) and ``top_dc_restart_auto`` (48.72 dB) pass,
        bit-exact. ``top_dc_restart_auto_2d`` is bit-exact with every counted symbol at
        49.67 dB or more, but stays listed because FE_DC_STAT ends at (30, 11) against
