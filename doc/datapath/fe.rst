@@ -30,7 +30,8 @@ Port         Modport                Use
 ``out``      ``cpd_sample_if.src``  Elementary samples, ``WIDTH`` = ``ELEM_W`` (16)
 ``loop``     ``cpd_loop_if.fe``     Corrections, boundaries and restart requests in,
                                     ``restart`` out
-``dc``       ``cpd_dc_if.fe``       Held carrier out, DC reports of the estimator in
+``dc``       ``cpd_dc_if.fe``       Held carrier and hold terms of each symbol out, DC
+                                    reports of the estimator in
 ============ ====================== =======================================================
 
 Input-rate check
@@ -96,9 +97,9 @@ continues from the DC learned before the hold. D then moves only by the reports 
 estimator, which measure the DC at the held carrier against the channel at the neighbouring
 pilots (section `DC reports`_). The held carrier is given to the estimator, which always
 replaces that pilot by its interpolation from both sides, so the channel estimate never
-carries the tuner DC or a pilot damaged by it. The front end also gives the estimator δ_j,
-P_64 and P_32 of the last sample whose hold decision is formed (``dc.held_distance``,
-``dc.held_turn_64`` and ``dc.held_turn_32``), which return with each report.
+carries the tuner DC or a pilot damaged by it. The terms of each symbol reach the estimator
+as described in section `Hold terms of a symbol`_, and δ and the phase step return with each
+report.
 
 The terms of sample j follow from the word W_j with which it advances the NCO phase, read
 as a signed 24-bit value, and from the window's centre carrier k_0 = ``window_start`` + 1704.
@@ -118,8 +119,8 @@ k_hi        (k_0 - (o >> 11)) mod 2^20, the carrier at or above 0 Hz
 k_lo        (k_0 - ((o + 2047) >> 11)) mod 2^20, the carrier at or below 0 Hz
 h_j         k_hi mod 12 = 0 or k_lo mod 12 = 0, and near or near4 holds for P_64 or for P_32
 k_h         k_hi when k_hi mod 12 = 0, else k_lo (the held carrier)
-δ_j         (o mod 2048) when k_h = k_hi, else (o mod 2048) - 2048 (the distance of k_h above
-            0 Hz in carriers · 2^11)
+δ_j         (o mod 2048) when k_hi mod 12 = 0, else (o mod 2048) - 2048 (the distance of k_h
+            above 0 Hz in carriers · 2^11)
 g_j         h_j
 =========== =================================================================================
 
@@ -136,6 +137,41 @@ shift of 12. A continual pilot off the grid may be learned, but it carries no ch
 estimate, and the loop shortens it without turning its phase. The hold follows the word in
 use, so it can start or end when a correction changes the word. The rule assumes that the
 word removes the offset of the received signal.
+
+Hold terms of a symbol
+^^^^^^^^^^^^^^^^^^^^^^
+
+The hold terms of a framed symbol σ are those of the word that advances every sample of its
+window, the word in use from sample J of its own boundary to sample J - 1 of the boundary of
+σ + 1 (section `Corrections in automatic mode`_). The front end sends them once per symbol on
+the ``dc`` port. When the framer reports the boundary of σ + 1 as a framed symbol
+(``loop.boundary`` with ``loop.bnd_framed``), the front end registers the decision of the last
+sample whose hold decision is formed and gives it a clock later with a one-clock pulse on
+``dc.term_valid``, as listed in the following table.
+
+=================== ===============================================================
+Field               Value
+=================== ===============================================================
+``term_seq``        σ = ``loop.bnd_seq`` - 1, modulo 2^16
+``term_held``       h_j
+``term_carrier``    k_h
+``term_distance``   δ_j
+``term_turn_64``    P_64
+``term_turn_32``    P_32
+=================== ===============================================================
+
+The fields carry these values whether or not h_j is set, and the estimator reads k_h, δ
+and the steps only when it is. The decided sample lies between b_e + 4 and J - 2 of that
+boundary, because output e is reported 11 clocks after it is formed and input J - 1 is
+accepted no earlier than 38 clocks after it. The word changes only at sample J of a
+boundary, a restart or a write of ``man_nco``, so in automatic mode the terms are exactly
+those of σ's window. The first symbol of a run gets its terms at the first framed
+boundary, with the word in use before the fractional offset applies. A restart drops the
+symbol framed before its action point, so every symbol of the old run that reaches the
+estimator has had its next boundary reported. A symbol whose next boundary is never
+reported, because the input ends, gets no terms. The live decision of the last formed
+sample stays on ``dc.held`` and ``dc.held_carrier`` for the tracking loop (section
+`Tracking loop datapath`_).
 
 DC reports
 ^^^^^^^^^^

@@ -53,6 +53,22 @@ module tb_cpd_est;
   assign dc.held_turn_64  = held_step;
   assign dc.held_turn_32  = held_step;
 
+  // The core alone sees each data symbol arrive once its terms are written
+  logic arrival_pulse = 1'b0;
+
+  // The terms of each symbol are written well ahead of its first cell, as the
+  // front end writes them at the next boundary, long before the FFT drains it.
+  initial begin
+    dc.term_valid = 1'b0;
+    dc.term_seq   = '0;
+  end
+
+  assign dc.term_held     = held_on;
+  assign dc.term_carrier  = held_k;
+  assign dc.term_distance = held_delta;
+  assign dc.term_turn_64  = held_step;
+  assign dc.term_turn_32  = held_step;
+
   initial begin
     int value;
     if ($value$plusargs("held=%d", value)) begin
@@ -88,6 +104,8 @@ module tb_cpd_est;
       .flush_event(flush_event),
       .flushed    (8'd0),
       .two_d_last (1'b0),
+      .arrival    (arrival_pulse),
+      .arrival_seq(sym_desc.seq),
       .out        (out),
       .cir        (cir.est),
       .dc     (dc.est)
@@ -432,6 +450,18 @@ module tb_cpd_est;
     emit.valid       = 1'b0;
   end
 
+  task automatic send_terms();
+    dc.term_valid <= 1'b1;
+    dc.term_seq   <= sym_desc.seq;
+    @(posedge clk);
+    dc.term_valid <= 1'b0;
+    repeat (3) @(posedge clk);
+    arrival_pulse <= !sym_desc.preamble;
+    @(posedge clk);
+    arrival_pulse <= 1'b0;
+    repeat (2) @(posedge clk);
+  endtask
+
 `ifdef EST_CORE
   task automatic drive_held();
     int s;
@@ -563,6 +593,7 @@ module tb_cpd_est;
         lidx += lidx_jump;
       end
       build_symbol(n, lidx, n == preamble_at);
+      send_terms();
 `ifdef EST_CORE
       drive_held();
       if (n != preamble_at) begin

@@ -1,0 +1,199 @@
+// =============================================================================
+// cpd_est_terms.sv : hold terms of framed and arrived symbols
+// =============================================================================
+
+module cpd_est_terms
+  import cpd_pkg::*;
+  import cpd_est_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    input logic                            term_valid,
+    input seq_t                            term_seq,
+    input logic                            term_held,
+    input carrier_t                        term_carrier,
+    input logic signed [DC_DISTANCE_W-1:0] term_distance,
+    input logic        [    DC_TURN_W-1:0] term_turn_64,
+    input logic        [    DC_TURN_W-1:0] term_turn_32,
+
+    input logic arrive,
+    input seq_t arrive_seq,
+    input logic start,
+    input seq_t start_seq,
+
+    output logic                            held,
+    output carrier_t                        carrier,
+    output logic        [   TERM_REM_W-1:0] remainder,
+    output logic signed [DC_DISTANCE_W-1:0] distance,
+    output logic        [    DC_TURN_W-1:0] turn_64,
+    output logic        [    DC_TURN_W-1:0] turn_32
+);
+
+  localparam int unsigned ENTRIES = 16;
+  localparam int unsigned INDEX_W = $clog2(ENTRIES);
+  localparam int unsigned LOW_W = 5;
+
+  typedef struct packed {
+    seq_t                            seq;
+    logic                            held;
+    carrier_t                        carrier;
+    logic [TERM_REM_W-1:0]           remainder;
+    logic signed [DC_DISTANCE_W-1:0] distance;
+    logic [DC_TURN_W-1:0]            turn_64;
+    logic [DC_TURN_W-1:0]            turn_32;
+  } entry_t;
+
+  function automatic logic [1:0] modulo3(input carrier_t number);
+    logic [1:0] residue;
+    logic [2:0] step;
+    residue = 2'd0;
+    for (int bit_index = CARRIER_W - 1; bit_index >= 0; bit_index--) begin
+      step = {residue, number[bit_index]};
+      unique case (step)
+        3'b000:  residue = 2'd0;
+        3'b001:  residue = 2'd1;
+        3'b010:  residue = 2'd2;
+        3'b011:  residue = 2'd0;
+        3'b100:  residue = 2'd1;
+        3'b101:  residue = 2'd2;
+        default: residue = 2'd0;
+      endcase
+    end
+    return residue;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Arriving terms
+  // ---------------------------------------------------------------------------
+  logic   staged_valid;
+  entry_t staged;
+  entry_t write_entry;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      staged_valid <= 1'b0;
+    end else begin
+      staged_valid <= term_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (term_valid) begin
+      staged.seq       <= term_seq;
+      staged.held      <= term_held;
+      staged.carrier   <= term_carrier;
+      staged.remainder <= '0;
+      staged.distance  <= term_distance;
+      staged.turn_64   <= term_turn_64;
+      staged.turn_32   <= term_turn_32;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Carrier modulo 96 from its residues modulo 32 and 3
+  // ---------------------------------------------------------------------------
+  // With r = k mod 32, k mod 96 = r + 32 t, where t = (2 (k mod 3) + r) mod 3.
+  logic [LOW_W-1:0] low;
+  logic [      1:0] thirds;
+  logic [      1:0] low_thirds;
+  logic [      2:0] lift_sum;
+  logic [      1:0] lift;
+
+  assign low = staged.carrier[LOW_W-1:0];
+  assign thirds = modulo3(staged.carrier);
+  assign low_thirds = modulo3(CARRIER_W'(low));
+  assign lift_sum = {thirds, 1'b0} + {1'b0, low_thirds};
+  assign lift       = (lift_sum >= 3'd6) ? 2'(lift_sum - 3'd6) :
+                      (lift_sum >= 3'd3) ? 2'(lift_sum - 3'd3) : lift_sum[1:0];
+
+  always_comb begin
+    write_entry           = staged;
+    write_entry.remainder = {lift, low};
+  end
+
+  // ---------------------------------------------------------------------------
+  // Table by sequence number modulo 16
+  // ---------------------------------------------------------------------------
+  logic   [ENTRIES-1:0] written;
+  entry_t               table_entry[ENTRIES];
+
+  for (genvar n = 0; n < ENTRIES; n++) begin : g_entry
+    logic write;
+
+    assign write = staged_valid && staged.seq[INDEX_W-1:0] == INDEX_W'(n);
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        written[n] <= 1'b0;
+      end else if (write) begin
+        written[n] <= 1'b1;
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (write) begin
+        table_entry[n] <= write_entry;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Queue of arrived data symbols, in arrival order
+  // ---------------------------------------------------------------------------
+  // The core starts data symbols in arrival order, and at most three are held
+  // while a fourth arrives, so the terms wait here from the arrival, when the
+  // table entry is at most a symbol old, until the start.
+  localparam int unsigned QUEUE = 4;
+  localparam int unsigned QUEUE_PTR_W = $clog2(QUEUE);
+  localparam int unsigned QUEUE_COUNT_W = QUEUE_PTR_W + 1;
+
+  entry_t                     arrive_entry;
+  logic                       arrive_match;
+  entry_t                     queued       [QUEUE];
+  logic   [  QUEUE_PTR_W-1:0] write_ptr;
+  logic   [  QUEUE_PTR_W-1:0] read_ptr;
+  logic   [QUEUE_COUNT_W-1:0] count;
+  logic                       pop;
+  entry_t                     head;
+
+  assign arrive_entry = table_entry[arrive_seq[INDEX_W-1:0]];
+  assign arrive_match = written[arrive_seq[INDEX_W-1:0]] && arrive_entry.seq == arrive_seq;
+  assign pop          = start && count != '0;
+
+  always_ff @(posedge clk) begin
+    if (arrive) begin
+      queued[write_ptr]      <= arrive_entry;
+      queued[write_ptr].seq  <= arrive_seq;
+      queued[write_ptr].held <= arrive_match && arrive_entry.held;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      write_ptr <= '0;
+      read_ptr  <= '0;
+      count     <= '0;
+    end else begin
+      if (arrive) begin
+        write_ptr <= write_ptr + 1'b1;
+      end
+      if (pop) begin
+        read_ptr <= read_ptr + 1'b1;
+      end
+      count <= count + QUEUE_COUNT_W'(arrive) - QUEUE_COUNT_W'(pop);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Terms of the symbol that starts
+  // ---------------------------------------------------------------------------
+  assign head      = queued[read_ptr];
+  assign held      = count != '0 && head.seq == start_seq && head.held;
+  assign carrier   = head.carrier;
+  assign remainder = head.remainder;
+  assign distance  = head.distance;
+  assign turn_64   = head.turn_64;
+  assign turn_32   = head.turn_32;
+
+endmodule
