@@ -354,13 +354,18 @@ hold. Its entry is then replaced by
    V_Q = sat_18(rnd_14(sum over t of (f_t·T_Q(j + t) + g_t·T_I(j + t))))
 
 for t = -8 to -1 and t = 1, 2, with the complex coefficients f_t + i·g_t of the symbol's
-class c. V is taken from the entries as formed as well, so the tone's own entry never enters
-the value of a later pilot. Every segment ends in eight virtual points, so entries j + 1 and
-j + 2 always exist. Everything that reads the sequence afterwards (the span-end prediction, the filter, the
+class c. V is taken from the entries as formed as well, with one exception: an entry T(j + t)
+with t < 0 that is replaced without the tests (below) is read as its own V. Such an entry is
+known to carry a disturbance, for example a tone on a continual pilot of the Dx grid, and
+another replacement within eight entries of it would otherwise carry that disturbance on.
+Every segment ends in eight virtual points, so entries j + 1 and j + 2 always exist.
+Everything that reads the sequence afterwards (the span-end prediction, the filter, the
 leave-one-out residuals and the grid export) sees V.
 
 A pilot that the screen flagged at the left side is replaced by V whatever its E_j, at any j.
-Its E_j is still formed and serves the next two pilots as above. Apart from these pilots,
+So are the held pilot (section `Held pilot`_) and, at P = Dx, every continual pilot on the
+grid (section `Two-dimensional grid`_). These are the entries replaced without the tests.
+Their E_j is still formed and serves the next two pilots as above. Apart from these pilots,
 the first two pilots of a segment and every virtual entry are never replaced, and a segment
 with R <= 2 is left as it is. The first two pilots and the pilots of the phase steps are
 covered by the screen wherever the segment is long enough for it (R >= 6 for the first
@@ -394,6 +399,10 @@ written in their place. An entry that is not replaced is written to the grid ban
 unless an earlier entry is still waiting. A
 replaced entry waits until entry j + 2 has been formed, and the entries behind it wait with
 it, so the cells near that pilot leave the look-ahead line up to two grid intervals later.
+After an entry that is replaced without the tests, the writer issues each of the next three
+entries at least five clocks after the one before it, so that its V is in the history before
+a later replacement reads it. This costs at most 15 clocks per such entry, and none where
+the entries are a grid interval apart.
 
 Held pilot
 ~~~~~~~~~~
@@ -794,6 +803,8 @@ Look-ahead            At most 10·P cells, 120 at P = 12 and 240 at P = 24
 Span-end prediction   Not used. It is defined for P = 48 only, so every side takes the
                       phase-slope continuation
 Leave-one-out scale   K of the table below, by class, row and j
+Continual pilot on    Entry replaced by V in every symbol, and the cell handled as a
+the grid              continual pilot off the grid, as given below
 Grid export           The emitted symbol's own scattered pilots, as given below
 ===================== ===================================================================
 
@@ -801,6 +812,25 @@ Off-grid continual pilots take the CP residual with the scale 356807, as in freq
 mode. Their value is a single least-squares value of the emitted symbol, and they are
 compared with an estimate from time-interpolated pilots, so they also see the error of the
 time interpolation, for example when the channel changes between symbols.
+
+A continual pilot on the Dx grid (a live cell of class ``CLS_CP`` with d = 0) is a grid
+pilot whose time-interpolated value mixes the pilots of two symbols, so an ingress tone on
+it cancels in some symbols and stands out in others. Where it stands out, the outlier rule
+at P = Dx often misses it, because the prediction error of the clean entries before it is
+large at P = Dx and a tone that half cancels exceeds it by less than the first bound. In the
+model, a tone 10 dB above a data cell on continual pilot 96 at GI 1/128 was replaced in two
+of the eight symbols from data symbol 4 on, and the filter carried it into eight groups. The
+entry of every continual pilot on the grid is therefore replaced by V in every symbol,
+without the tests of section `Pilot outliers`_, and the cell is handled as a continual pilot
+off the grid:
+
+* It gives the CP residual of section `Noise variance`_, with D = L - H, where L is the
+  cell's own least-squares value sgn·rnd_17(56174·Y') and H its estimate (the entry V,
+  since row 0 of the filter is its own entry). It gives no grid residual.
+* Its estimate leaves as rnd_1(H + L), as in section `Interpolation`_.
+
+A tone on such a pilot therefore enters neither the filter nor a grid residual, and, as in
+frequency-only mode, its CP residual raises the noise state of its own group only.
 
 A grid point at P = Dx lies on a pilot of the timeline's symbol n + j with
 j = ((s + g0') mod (Dx·4)) div Dx, where g0' = (k0 - Dx·(l mod 4)) mod (Dx·4) is the grid
@@ -832,8 +862,8 @@ In two-dimensional mode the grid export carries the emitted symbol's own scatter
 so the CIR slot and the measurement unit see the same grid and bin width as in
 frequency-only mode. Value n is the sequence entry at span position n·Dx·4 - g0' when that
 cell is live, and 0 otherwise. At these positions j = 0, so the value is the symbol's own
-least-squares value rotated by p_c. Grid indices run from 0 to 75 at GI 1/64 and 0 to 38 at
-GI 1/128, as before.
+least-squares value rotated by p_c, or its V where the entry is replaced. Grid indices run
+from 0 to 75 at GI 1/64 and 0 to 38 at GI 1/128, as before.
 
 The core's unit tests feed ``cpd_est_core`` directly with cells, classes and pilot values
 as the timeline gives them, each pilot value being the applied channel plus noise scaled by
