@@ -17,7 +17,8 @@ bind cpd_est_outlier cpd_est_outlier_chk u_outlier_chk (
     .out_valid   (out_valid),
     .eligible    (s4_entry.eligible),
     .stands_out  (stands_out),
-    .screened    (s4_entry.screened),
+    .fixed       (s4_entry.fixed),
     .forced      (forced),
-    .outlier     (outlier)
+    .outlier     (outlier),
+    .write_back  (write_back)
 );

@@ -22,9 +22,10 @@ module cpd_est_outlier_chk
     input logic                    out_valid,
     input logic                    eligible,
     input logic                    stands_out,
-    input logic                    screened,
+    input logic                    fixed,
     input logic                    forced,
-    input logic                    outlier
+    input logic                    outlier,
+    input logic                    write_back
 );
 
   // The unit reset is driven from a register, which holds a random value until
@@ -87,11 +88,24 @@ module cpd_est_outlier_chk
       push && stands_out |-> eligible)
   else $error("cpd_est_outlier_chk: mark on an entry the rule does not judge");
 
-  // The held pilot near tuner 0 Hz is replaced whatever its error
+  // Screened, held and continual pilots of the Dx grid are replaced whatever
+  // their error
   a_outlier_stands_out :
   assert property (@(posedge clk) disable iff (!rst_n || symbol_start)
-      push && outlier |-> stands_out || screened || forced)
+      push && outlier |-> stands_out || fixed)
   else $error("cpd_est_outlier_chk: pilot replaced without meeting the first bound");
+
+  a_fixed_replaced :
+  assert property (@(posedge clk) disable iff (!rst_n || symbol_start) push && fixed |-> outlier)
+  else $error("cpd_est_outlier_chk: entry fixed for replacement but not replaced");
+
+  // The writer spaces the entries after a fixed one, so the write-back finds
+  // the replaced entry in its slot and no entry arrives with it
+  a_write_back_quiet :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen || symbol_start)
+      write_back |-> !in_valid && !$past(in_valid, 1) && !$past(in_valid, 2) &&
+                     !$past(in_valid, 3))
+  else $error("cpd_est_outlier_chk: entry arrived while a replacement was written back");
 
   a_forced_replaced :
   assert property (@(posedge clk) disable iff (!rst_n || symbol_start) push && forced |-> outlier)

@@ -263,7 +263,10 @@ module cpd_est_back
   // A grid pilot is issued twice: the first pass only feeds the near
   // leave-one-out row to the noise path, the second is the cell itself. The
   // first cell of a group waits until every residual before it is applied, so
-  // the global average it reads is defined by span alone.
+  // the global average it reads is defined by span alone. At P = Dx a
+  // continual pilot on the grid is a continual-pilot cell, because its entry
+  // is replaced.
+  logic                 continual_live;
   logic                 grid_cell;
   logic                 cp_cell;
   logic                 group_start;
@@ -273,8 +276,10 @@ module cpd_est_back
   logic                 near_pass;
   logic [PENDING_W-1:0] pending;
 
-  assign grid_cell = head_valid && !preamble && head.live && head_phase == '0;
-  assign cp_cell = head_valid && !preamble && head.live && head_phase != '0 && head.cls == CLS_CP;
+  assign continual_live = head_valid && !preamble && head.live && head.cls == CLS_CP;
+  assign grid_cell = head_valid && !preamble && head.live && head_phase == '0 &&
+                     !(two_d && head.cls == CLS_CP);
+  assign cp_cell = continual_live && (head_phase != '0 || two_d);
   assign group_start = head_valid && !preamble && head_group_pos == '0;
   assign noise_hold = group_start && (pending != '0 || noise_busy);
   assign residual_pending = (pending != '0);
@@ -347,7 +352,7 @@ module cpd_est_back
   // ---------------------------------------------------------------------------
   logic export_cell;
 
-  assign export_cell = grid_cell && head_comb_phase == '0;
+  assign export_cell = (grid_cell || (cp_cell && head_phase == '0)) && head_comb_phase == '0;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin

@@ -435,6 +435,7 @@ module cpd_est_core
   logic                       seg_start;
   logic                       edge_start;
   logic                       on_grid;
+  logic                       continual;
   logic                       seg_end;
   logic                       edge_end;
   complex_t                   ls;
@@ -473,6 +474,7 @@ module cpd_est_core
       .seg_start    (seg_start),
       .edge_start   (edge_start),
       .on_grid      (on_grid),
+      .continual    (continual),
       .seg_end      (seg_end),
       .edge_end     (edge_end),
       .ls           (ls),
@@ -512,6 +514,7 @@ module cpd_est_core
       .held_raw     (held_raw),
       .held_fill    (held_fill),
       .step         (step),
+      .two_d        (two_d),
       .tau          (tau),
       .fclass       (fclass),
       .event_valid  (event_valid),
@@ -519,6 +522,7 @@ module cpd_est_core
       .seg_start    (seg_start),
       .edge_start   (edge_start),
       .on_grid      (on_grid),
+      .continual    (continual),
       .seg_end      (seg_end),
       .edge_end     (edge_end),
       .ls           (ls),

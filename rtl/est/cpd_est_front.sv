@@ -40,6 +40,7 @@ module cpd_est_front
     output logic                          seg_start,
     output logic                          edge_start,
     output logic                          on_grid,
+    output logic                          continual,
     output logic                          seg_end,
     output logic                          edge_end,
     output complex_t                      ls,
@@ -293,6 +294,7 @@ module cpd_est_front
   assign seg_start = s6_side.seg_start;
   assign edge_start = s6_side.seg_start && s6_side.edge_pilot;
   assign on_grid = s6_side.grid_phase == '0;
+  assign continual = s6_side.cls == CLS_CP;
   assign seg_end = s6_side.seg_end;
   assign edge_end = s6_side.seg_end && s6_side.edge_pilot;
   assign ls = s6_ls;

@@ -16,6 +16,7 @@ module cpd_est_grid
     output complex_t                    held_raw,
     output complex_t                    held_fill,
     input  logic     [ GRID_STEP_W-1:0] step,
+    input  logic                        two_d,
     input  logic     [       TAU_W-1:0] tau,
     input  logic     [FCLASS_SEL_W-1:0] fclass,
     // pilot events from the input pipeline
@@ -24,6 +25,7 @@ module cpd_est_grid
     input  logic                        seg_start,
     input  logic                        edge_start,
     input  logic                        on_grid,
+    input  logic                        continual,
     input  logic                        seg_end,
     input  logic                        edge_end,
     input  complex_t                    ls,
@@ -58,6 +60,10 @@ module cpd_est_grid
   localparam int unsigned RECIP_W = 19;
   localparam int unsigned PAIR_STEPS = SLOPE_PILOTS - 1;
   localparam int unsigned PAIR_STEP_W = $clog2(PAIR_STEPS + 1);
+  localparam int unsigned SPACED_ISSUES = 3;
+  localparam int unsigned ISSUE_SPACING = 5;
+  localparam int unsigned SPACED_W = $clog2(SPACED_ISSUES + 1);
+  localparam int unsigned SINCE_W = $clog2(ISSUE_SPACING + 1);
 
   typedef logic signed [PAIR_W-1:0] pair_t;
   typedef logic signed [EXT_W-1:0] extension_t;
@@ -95,6 +101,7 @@ module cpd_est_grid
   logic     [COUNT_W-1:0] pilots;
   logic                   left_done;
   complex_t               history           [HOLD];
+  logic     [   HOLD-1:0] history_continual;
   pos_t                   newest_pos;
 
   anchor_t                plan_anchor_left;
@@ -107,6 +114,7 @@ module cpd_est_grid
   logic     [COUNT_W-1:0] pilots_now;
   logic                   left_pending;
   complex_t               history_now       [HOLD];
+  logic     [   HOLD-1:0] history_continual_now;
   pos_t                   newest_now;
   pair_t                  product_re;
   pair_t                  product_im;
@@ -145,6 +153,9 @@ module cpd_est_grid
       end
     end
   end
+
+  assign history_continual_now = on_grid ? {history_continual[HOLD-2:0], continual} :
+                                           history_continual;
 
   // ---------------------------------------------------------------------------
   // Plan of this event
@@ -235,6 +246,7 @@ module cpd_est_grid
   logic       [  BANK_COUNT_W-1:0] issued;
   logic       [     SEG_CNT_W-1:0] segment_count;
   logic                            room;
+  logic                            spacing_met;
   logic                            issue;
   logic                            cordic_start;
   logic                            cordic_done;
@@ -254,7 +266,8 @@ module cpd_est_grid
   assign event_ready = (state == ST_IDLE) && (segment_count < SEG_CNT_W'(SEG_DEPTH));
   assign accept = event_valid && event_ready;
   assign room = (issued - released) < BANK_COUNT_W'(BANK_DEPTH);
-  assign issue = room && (state == ST_LEFT || state == ST_REAL || state == ST_RIGHT);
+  assign issue = room && spacing_met &&
+                 (state == ST_LEFT || state == ST_REAL || state == ST_RIGHT);
   assign angle_ready = plan_short ? divide_done : cordic_done;
   assign side_last = issue && side_count == SIDE_W'(VIRTUAL_SIDE - 1);
   assign real_last = issue && real_count == real_total - 1'b1;
@@ -272,6 +285,7 @@ module cpd_est_grid
       plan_first_pos <= first_pos;
       plan_last_pos <= last_pos;
       history <= history_now;
+      history_continual <= history_continual_now;
       newest_pos <= newest_now;
       left_edge <= edge_now;
       plan_edge_right <= edge_end;
@@ -678,6 +692,7 @@ module cpd_est_grid
   logic       [   WRITE_LAT-1:0] rot_first;
   logic       [   WRITE_LAT-1:0] rot_screened;
   logic       [   WRITE_LAT-1:0] rot_held;
+  logic       [   WRITE_LAT-1:0] rot_continual;
   logic                          entry_valid;
   complex_t                      entry_value;
   logic                          entry_standout;
@@ -737,6 +752,12 @@ module cpd_est_grid
 
   assign issue_held = state == ST_REAL && held_active && op_pos == pos_t'(held_span);
 
+  // At P = Dx a continual pilot on the grid is replaced in every symbol
+  logic       issue_continual;
+
+  assign issue_continual = state == ST_REAL && two_d &&
+                           history_continual[HOLD_PTR_W'(real_total-1'b1-real_count)];
+
   assign issue_tag = '{
           pilot: state == ST_REAL,
           left_first: state == ST_LEFT && side_count == '0 && plan_predict_left,
@@ -745,12 +766,45 @@ module cpd_est_grid
       };
 
   always_ff @(posedge clk) begin
-    rot_first    <= {rot_first[WRITE_LAT-2:0], state == ST_LEFT && side_count == '0};
-    rot_screened <= {rot_screened[WRITE_LAT-2:0], issue_screened};
-    rot_held     <= {rot_held[WRITE_LAT-2:0], issue_held};
-    rot_tag[0] <= issue_tag;
+    rot_first     <= {rot_first[WRITE_LAT-2:0], state == ST_LEFT && side_count == '0};
+    rot_screened  <= {rot_screened[WRITE_LAT-2:0], issue_screened};
+    rot_held      <= {rot_held[WRITE_LAT-2:0], issue_held};
+    rot_continual <= {rot_continual[WRITE_LAT-2:0], issue_continual};
+    rot_tag[0]    <= issue_tag;
     for (int p = 1; p < WRITE_LAT; p++) begin
       rot_tag[p] <= rot_tag[p-1];
+    end
+  end
+
+  // Spacing after an entry replaced without the tests. Its replacement is
+  // written back into the rule's history four clocks after the second entry
+  // behind it, so each of the next three entries waits five clocks after the
+  // one before it. The flags are taken from the pipeline registers to keep
+  // the position compare of the held pilot off this path.
+  logic                fixed_issued;
+  logic [SPACED_W-1:0] spaced_left;
+  logic [ SINCE_W-1:0] since_issue;
+
+  assign fixed_issued = rot_valid[0] && rot_tag[0].pilot &&
+                        (rot_held[0] || rot_screened[0] || rot_continual[0]);
+  assign spacing_met = (!fixed_issued && spaced_left == '0) ||
+                       since_issue >= SINCE_W'(ISSUE_SPACING);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || symbol_start) begin
+      spaced_left <= '0;
+      since_issue <= SINCE_W'(ISSUE_SPACING);
+    end else begin
+      if (fixed_issued) begin
+        spaced_left <= issue ? SPACED_W'(SPACED_ISSUES - 1) : SPACED_W'(SPACED_ISSUES);
+      end else if (issue && spaced_left != '0) begin
+        spaced_left <= spaced_left - 1'b1;
+      end
+      if (issue) begin
+        since_issue <= SINCE_W'(1);
+      end else if (since_issue != SINCE_W'(ISSUE_SPACING)) begin
+        since_issue <= since_issue + 1'b1;
+      end
     end
   end
 
@@ -767,6 +821,7 @@ module cpd_est_grid
       .in_segment_first(rot_first[WRITE_LAT-1]),
       .in_screened     (rot_screened[WRITE_LAT-1]),
       .in_force        (rot_held[WRITE_LAT-1]),
+      .in_continual    (rot_continual[WRITE_LAT-1]),
       .in_tag          (rot_tag[WRITE_LAT-1]),
       .out_valid       (entry_valid),
       .out_value       (entry_value),

@@ -19,6 +19,7 @@ module cpd_est_outlier
     input  logic                        in_segment_first,
     input  logic                        in_screened,
     input  logic                        in_force,
+    input  logic                        in_continual,
     input  logic     [       TAG_W-1:0] in_tag,
     // entries towards the bank
     output logic                        out_valid,
@@ -60,8 +61,8 @@ module cpd_est_outlier
     complex_t         value;
     logic             pilot;
     logic             eligible;
-    logic             screened;
     logic             held;
+    logic             fixed;
     logic [TAG_W-1:0] tag;
   } entry_t;
 
@@ -82,20 +83,33 @@ module cpd_est_outlier
   endfunction
 
   // ---------------------------------------------------------------------------
-  // Entries before the current one, raw
+  // Entries before the current one, raw and as the fills read them
   // ---------------------------------------------------------------------------
+  // An entry replaced without the tests is written back into the fill history
+  // when its replacement arrives. The grid writer spaces the entries after it,
+  // so no entry arrives between the one that completes the replacement and the
+  // write-back, and the replaced entry then sits in slot 2.
+  localparam int unsigned WRITE_BACK_SLOT = 2;
+
   complex_t                     recent      [HISTORY];
+  complex_t                     filled      [HISTORY];
   logic     [PILOT_COUNT_W-1:0] pilots_seen;
   logic                         eligible;
+  logic                         write_back;
+  complex_t                     s4_fill;
 
   assign eligible = in_pilot && !in_segment_first && pilots_seen == PILOT_COUNT_W'(2);
 
   always_ff @(posedge clk) begin
     if (in_valid) begin
       recent[0] <= in_value;
+      filled[0] <= in_value;
       for (int t = 1; t < HISTORY; t++) begin
         recent[t] <= recent[t-1];
+        filled[t] <= filled[t-1];
       end
+    end else if (write_back) begin
+      filled[WRITE_BACK_SLOT] <= s4_fill;
     end
   end
 
@@ -171,7 +185,7 @@ module cpd_est_outlier
   logic     s1_valid;
 
   for (genvar t = 0; t < TAPS; t++) begin : g_fill_before
-    assign fill_input[t] = recent[t+2];
+    assign fill_input[t] = filled[t+2];
   end
   assign fill_input[TAPS] = recent[0];
 
@@ -181,8 +195,8 @@ module cpd_est_outlier
           value: in_value,
           pilot: in_pilot,
           eligible: eligible,
-          screened: in_pilot && in_screened,
           held: in_force,
+          fixed: in_pilot && (in_screened || in_force || in_continual),
           tag: in_tag
       };
       for (int t = 0; t < TAPS; t++) begin
@@ -293,7 +307,6 @@ module cpd_est_outlier
   out_diff_t               diff_q;
   logic      [ERROR_W-1:0] error;
   logic      [POWER_W-1:0] power;
-  complex_t                s4_fill;
   entry_t                  s4_entry;
   logic                    s4_valid;
 
@@ -321,8 +334,7 @@ module cpd_est_outlier
   assign reference = (previous_error[0] > previous_error[1]) ? previous_error[0] : previous_error[1];
   assign stands_out = s4_entry.eligible && LIMIT_W'(error) > (LIMIT_W'(reference) << 6);
   assign forced = s4_entry.pilot && s4_entry.held;
-  assign outlier = s4_entry.screened || forced ||
-                   (stands_out && LIMIT_W'(error) > LIMIT_W'(power >> 2));
+  assign outlier = s4_entry.fixed || (stands_out && LIMIT_W'(error) > LIMIT_W'(power >> 2));
 
   always_ff @(posedge clk) begin
     if (s4_valid && s4_entry.pilot) begin
@@ -355,6 +367,7 @@ module cpd_est_outlier
   logic                       queue_standout[QUEUE_DEPTH];
   level_t                     queue_level   [QUEUE_DEPTH];
   logic                       queue_forced  [QUEUE_DEPTH];
+  logic                       queue_fixed   [QUEUE_DEPTH];
   logic     [      TAG_W-1:0] queue_tag     [QUEUE_DEPTH];
   logic     [QUEUE_DEPTH-1:0] queue_pending;
   logic     [  QUEUE_PTR_W:0] queue_wr;
@@ -397,12 +410,15 @@ module cpd_est_outlier
       queue_standout[write_slot] <= stands_out && !outlier;
       queue_level[write_slot]    <= level_of(LEVEL_IN_W'(error));
       queue_forced[write_slot]   <= forced;
+      queue_fixed[write_slot]    <= s4_entry.fixed;
       queue_tag[write_slot]      <= s4_entry.tag;
       if (queue_pending[fill_slot]) begin
         queue_value[fill_slot] <= s4_fill;
       end
     end
   end
+
+  assign write_back = s4_valid && queue_pending[fill_slot] && queue_fixed[fill_slot];
 
   // A forced entry is reported when its replacement arrives
   assign forced_valid = s4_valid && queue_pending[fill_slot] && queue_forced[fill_slot];
