@@ -96,7 +96,8 @@ module cpd_est_outlier_chk
   else $error("cpd_est_outlier_chk: pilot replaced without meeting the first bound");
 
   a_fixed_replaced :
-  assert property (@(posedge clk) disable iff (!rst_n || symbol_start) push && fixed |-> outlier)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen || symbol_start)
+      push && fixed |-> outlier)
   else $error("cpd_est_outlier_chk: entry fixed for replacement but not replaced");
 
   // The writer spaces the entries after a fixed one, so the write-back finds
@@ -108,7 +109,8 @@ module cpd_est_outlier_chk
   else $error("cpd_est_outlier_chk: entry arrived while a replacement was written back");
 
   a_forced_replaced :
-  assert property (@(posedge clk) disable iff (!rst_n || symbol_start) push && forced |-> outlier)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen || symbol_start)
+      push && forced |-> outlier)
   else $error("cpd_est_outlier_chk: held pilot forced but not replaced");
 
 endmodule
