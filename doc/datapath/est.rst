@@ -830,10 +830,12 @@ off the grid:
 * Its estimate leaves as rnd_1(H + L), as in section `Interpolation`_.
 
 A tone on such a pilot therefore enters neither the filter nor a grid residual, and, as in
-frequency-only mode, its CP residual raises the noise state of its own group only. The held
-pilot of section `Held pilot`_ is excepted, because its own least-squares value carries the
-tuner DC. On the grid it keeps the rules of a grid pilot: its entry is replaced, it gives the
-grid residual of its replaced entry, no CP residual, and its estimate is the entry itself.
+frequency-only mode, its CP residual raises the noise state of its own group only. This holds
+for the held pilot of section `Held pilot`_ as well, whose entry is replaced either way. Its
+own least-squares value also carries the tuner DC until the front end has removed it, so its
+CP residual raises the noise state of its group and its estimate carries half the DC
+meanwhile. It is not excepted, because a tone on continual pilot 96 at the window centre
+lies on the held pilot, and its group must still take the tone from the CP residual.
 
 A grid point at P = Dx lies on a pilot of the timeline's symbol n + j with
 j = ((s + g0') mod (Dx·4)) div Dx, where g0' = (k0 - Dx·(l mod 4)) mod (Dx·4) is the grid

@@ -14,8 +14,6 @@ module cpd_est_back
     input  logic          [  GRID_STEP_W-1:0] step,
     input  logic          [  GRID_STEP_W-1:0] first_phase,
     input  logic                              two_d,
-    input  logic                              held_active,
-    input  span_t                             held_span,
     input  logic          [  GRID_STEP_W-1:0] comb_step,
     input  logic          [  GRID_STEP_W-1:0] comb_phase,
     input  logic          [  GRID_STEP_W-1:0] dx,
@@ -267,9 +265,8 @@ module cpd_est_back
   // first cell of a group waits until every residual before it is applied, so
   // the global average it reads is defined by span alone. At P = Dx a
   // continual pilot on the grid is a continual-pilot cell, because its entry
-  // is replaced, unless it is the held pilot, whose own value carries the DC.
+  // is replaced.
   logic                 continual_live;
-  logic                 continual_grid;
   logic                 grid_cell;
   logic                 cp_cell;
   logic                 group_start;
@@ -280,10 +277,9 @@ module cpd_est_back
   logic [PENDING_W-1:0] pending;
 
   assign continual_live = head_valid && !preamble && head.live && head.cls == CLS_CP;
-  assign continual_grid = two_d && !(held_active && head.span == held_span);
   assign grid_cell = head_valid && !preamble && head.live && head_phase == '0 &&
-                     !(continual_grid && head.cls == CLS_CP);
-  assign cp_cell = continual_live && (head_phase != '0 || continual_grid);
+                     !(two_d && head.cls == CLS_CP);
+  assign cp_cell = continual_live && (head_phase != '0 || two_d);
   assign group_start = head_valid && !preamble && head_group_pos == '0;
   assign noise_hold = group_start && (pending != '0 || noise_busy);
   assign residual_pending = (pending != '0);

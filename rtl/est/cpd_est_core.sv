@@ -651,8 +651,6 @@ module cpd_est_core
       .step             (step),
       .first_phase      (first_phase),
       .two_d            (two_d),
-      .held_active      (held_active),
-      .held_span        (held_span),
       .comb_step        (comb_step),
       .comb_phase       (comb_phase),
       .dx               (dx),
