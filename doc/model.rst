@@ -279,11 +279,12 @@ release waits 32 clocks for the CPE as the top level is built, so every descript
 carries the CPE of its own symbol, preambles included. In frequency-only mode both chains
 estimate each symbol as soon as it is released, and the front end forms the ratio of the DC
 report of its held pilot after the boundary of the next symbol and applies it at the
-boundary four symbols later (eight in two-dimensional mode). The hold terms that the loop's
-pass and the estimator take for a symbol (held carrier, distance and phase steps) are those
-of the word in use from the boundary after it, or in two-dimensional mode after the data
-symbol whose arrival emits it. A symbol that leaves by a restart or idle flush keeps the
-terms of its own word. The shares of the DC report come from ``scripts/gen_fe_dc_gain.py``,
+boundary four symbols later (eight in two-dimensional mode). The loop's pass leaves
+out the carrier held by the word in use from the boundary after the symbol. The estimator
+takes the hold terms of the symbol's own window (held carrier, distance and phase steps),
+those of the word in use from the symbol's boundary to the next one, also for a symbol that
+a restart or idle flush emits. A symbol whose next boundary never comes is treated as not
+held. The shares of the DC report come from ``scripts/gen_fe_dc_gain.py``,
 whose entries are kept in ``build/model`` under the generator's digest, because it takes
 about a minute. The automatic chain drops every report of a symbol framed in an earlier
 run, since such a report reaches the front end before the new run frames its first symbol.

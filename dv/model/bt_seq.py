@@ -263,6 +263,7 @@ class Run:
     def on_boundary(self, n):
         seq = self.framer.next_seq
         self.fe.dc_boundary(seq, (self.fe.next_pos >> bt_fe.STEP_FRAC) + NCO_LEAD)
+        window_word = self.in_use[0]
         if self.post is not None and self.post[0] == seq:
             _, word, corr, jump = self.post
             self.post = None
@@ -285,15 +286,19 @@ class Run:
             self.fe.set_word((self.fe.next_pos >> bt_fe.STEP_FRAC) + NCO_LEAD, word)
             self.in_use = (word, self.in_use[1])
         else:
-            self.decide(self.locate(previous))
+            self.decide(self.locate(previous), window_word)
 
-    def decide(self, place):
-        """Decision of one framed symbol, unless an FFT overrun lost it."""
+    def decide(self, place, window_word=None):
+        """Decision of one framed symbol, unless an FFT overrun lost it.
+
+        window_word is the word that advanced the symbol's window, None when the boundary
+        after it is never reported.
+        """
         if place["seq"] in self.chain.drop_seqs:
             place["decided"] = True
             self.chain.lost.append(place["seq"])
             return
-        self.probe_pass(place)
+        self.probe_pass(place, window_word)
 
     def locate(self, place):
         pos = int(self.fe.pos[place["useful"]])
@@ -304,7 +309,7 @@ class Run:
     def samples(self, place):
         return bt_ts.window(self.fe.o_i, self.fe.o_q, place)
 
-    def probe_pass(self, place):
+    def probe_pass(self, place, window_word=None):
         """Probe pass, release decision, loop update and lock report of one symbol."""
         cfg = self.cfg
         chain = self.chain
@@ -315,11 +320,15 @@ class Run:
         mant_r, mant_i, exponent, _ = bt_fft.transform(sym_i, sym_q)
         pre, _, _ = bt_acq.preamble_vote(mant_r, mant_i, chain.cps, cfg["preamble_threshold"])
         comb = None if pre else bt_acq.comb_check(mant_r, mant_i, cfg, gi128)[0]
-        # the loop's pass and the core take the hold terms of the word in use from J of the
-        # boundary after the symbol, which has been set at this point
-        held_terms = bt_fe.hold_terms(self.in_use[0], self.fe.bw6, self.fe.window_start)
-        held_at = bt_chain.held_cell(cfg, held_terms[0])
-        loop_cps, loop_signs = bt_chain.loop_pilots(chain.cps, chain.cp_signs, held_at)
+        # the loop's pass takes the live hold of the word in use from J of the boundary after
+        # the symbol, which has been set at this point, and the core the terms of the word
+        # that advanced the symbol's own window
+        live_terms = bt_fe.hold_terms(self.in_use[0], self.fe.bw6, self.fe.window_start)
+        loop_cps, loop_signs = bt_chain.loop_pilots(chain.cps, chain.cp_signs,
+                                                    bt_chain.held_cell(cfg, live_terms[0]))
+        held_terms = None if window_word is None else \
+            bt_fe.hold_terms(window_word, self.fe.bw6, self.fe.window_start)
+        held_at = None if held_terms is None else bt_chain.held_cell(cfg, held_terms[0])
         pilots = bt_loop.measure(mant_r, mant_i, loop_cps, loop_signs, place["woff"],
                                  self.loops.frame_woff, self.loops.frame_pilots,
                                  chain.cpe_previous)
@@ -370,7 +379,7 @@ class Run:
             chain.released.append(record)
             record["held_cell"] = held_at
             record["held_terms"] = held_terms
-            for owner, report, run in chain.back.symbol(record, (held_at, held_terms)):
+            for owner, report, run in chain.back.symbol(record):
                 # the reports of an earlier run arrive before this run frames a symbol
                 if run == self.index:
                     self.fe.dc_report(owner, *report)
