@@ -279,11 +279,12 @@ release waits 32 clocks for the CPE as the top level is built, so every descript
 carries the CPE of its own symbol, preambles included. In frequency-only mode both chains
 estimate each symbol as soon as it is released, and the front end forms the ratio of the DC
 report of its held pilot after the boundary of the next symbol and applies it at the
-boundary four symbols later (eight in two-dimensional mode). The loop's pass leaves
-out the carrier held by the word in use from the boundary after the symbol. The estimator
-takes the hold terms of the symbol's own window (held carrier, distance and phase steps),
-those of the word in use from the symbol's boundary to the next one, also for a symbol that
-a restart or idle flush emits. A symbol whose next boundary never comes is treated as not
+boundary four symbols later (eight in two-dimensional mode). The front end judges the carrier near 0 Hz by the word and by the guard in use, which is
+the guard of the run from the first framed boundary on. The loop's pass leaves out the
+carrier given to the estimator under the word in use from the boundary after the symbol.
+The estimator takes the hold terms of the symbol's own window (held carrier, distance and
+phase steps), those of the word in use from the symbol's boundary to the next one, also for
+a symbol that a restart or idle flush emits. A symbol whose next boundary never comes is treated as not
 held. The shares of the DC report come from ``scripts/gen_fe_dc_gain.py``,
 whose entries are kept in ``build/model`` under the generator's digest, because it takes
 about a minute. The automatic chain drops every report of a symbol framed in an earlier

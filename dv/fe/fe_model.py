@@ -154,22 +154,24 @@ class Config:
         self.agc_target = 2048
         self.window_start = 0
         self.manual = 1
+        self.gi128 = 0
         for key, value in fields.items():
             setattr(self, key, value)
 
     def centre_hold(self, word):
-        """Hold of the DC loop for a sample that advances the NCO by word."""
+        """(carrier given to the estimator, DC loop stopped) for a sample that advances the
+        NCO by word. The unit tests configure the guard, so the guard in use is gi128."""
         offset = (word * 87381) >> 16 if self.bw6 else word
         centre = self.window_start + 1704
         distance = (offset - 2048 * centre) % (1 << 18)
         above = (centre - (offset >> 11)) % (1 << 20)
         below = (centre - ((offset + 2047) >> 11)) % (1 << 20)
-        returning = False
-        for step in (130, 129):
-            turn = (step * distance) % (1 << 18)
-            fine = turn % (1 << 16)
-            returning |= turn < 16384 or turn > 245760 or fine < 4096 or fine > 61440
-        return returning and (above % 12 == 0 or below % 12 == 0)
+        grid = 24 if self.gi128 else 12
+        turn = ((129 if self.gi128 else 130) * distance) % (1 << 18)
+        fine = turn % (1 << 16)
+        returning = turn < 16384 or turn > 245760 or fine < 4096 or fine > 61440
+        given = above % grid == 0 or below % grid == 0
+        return given, given and returning
 
     def word(self):
         return signed(self.man_nco if self.loops_open else self.nco_word, NCO_W)
@@ -227,7 +229,7 @@ class FrontEnd:
     # DC removal, with the report step of a ratio due at this sample (J - 1)
     def dc(self, sample, word):
         cfg = self.cfg
-        hold = cfg.centre_hold(word)
+        given, hold = cfg.centre_hold(word)
         values = (cfg.dc_i_value, cfg.dc_q_value)
         offsets = [values[n] if cfg.dc_override else self.dc_acc[n] >> 24 for n in range(2)]
         step = None
@@ -237,9 +239,11 @@ class FrontEnd:
             k0, k1, h, b, weight = entry
             step = (k0[0] + ((d_i * k1[0] - d_q * k1[1]) >> 8),
                     k0[1] + ((d_i * k1[1] + d_q * k1[0]) >> 8))
-            if hold and not (cfg.dc_freeze or cfg.dc_override):
+            if given and not (cfg.dc_freeze or cfg.dc_override):
                 self.dc_amplitude = (sat(h[0] + ((d_i * b[0] - d_q * b[1]) >> 8), 24),
                                      sat(h[1] + ((d_i * b[1] + d_q * b[0]) >> 8), 24), weight)
+            else:
+                step = None
         out = []
         for n in range(2):
             diff = sat(sample[n] * 8 - offsets[n], 16)
@@ -251,11 +255,11 @@ class FrontEnd:
             self.dc_mean[n] += sat(sample[n] * 8 - (self.dc_mean[n] >> 24), 16) << DC_MEAN_SHIFT
             if cfg.dc_freeze:
                 pass
-            elif not hold:
-                self.dc_acc[n] += diff << (16 - cfg.dc_shift)
             elif step is not None:
                 self.dc_acc[n] = max(-ACC_LIMIT, min(ACC_LIMIT - 1,
                                                      self.dc_acc[n] + (step[n] << 16)))
+            elif not hold:
+                self.dc_acc[n] += diff << (16 - cfg.dc_shift)
             out.append(diff)
         self.dc_count += 1
         return out

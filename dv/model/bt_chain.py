@@ -149,7 +149,7 @@ def run_manual(in_i, in_q, cfg, n_symbols, equalize=True, status=None):
         if place["boundary"] is not None:
             first_input = boundary_input(fe, place["boundary"])
             if first_input is not None:
-                fe.dc_boundary(place["seq"], first_input)
+                fe.dc_boundary(place["seq"], first_input, cfg["gi128"])
         for seq, report in reports:
             fe.dc_report(seq, *report)
         reports = []
@@ -184,7 +184,7 @@ def run_manual(in_i, in_q, cfg, n_symbols, equalize=True, status=None):
         first_input = boundary_input(fe, place["boundary"])
         if first_input is None:
             break
-        fe.dc_boundary(place["seq"], first_input)
+        fe.dc_boundary(place["seq"], first_input, cfg["gi128"])
         for seq, report in reports:
             fe.dc_report(seq, *report)
         reports = []

@@ -116,9 +116,17 @@ def _sat_int(x, width):
 # -----------------------------------------------------------------------------
 # Stages
 # -----------------------------------------------------------------------------
-def hold_terms(word, bw6, window_start):
-    """(k_h or None, delta, P_64, P_32) of samples advanced with NCO word 'word': the held
-    carrier, its distance above 0 Hz in carriers * 2^11 and the phase steps per symbol."""
+GUARD_GRID = {False: 12, True: 24, None: 12}     # Dx of the guard in use, None for both
+
+
+def _returns(step):
+    """r(P): the step per symbol or per four symbols lies within 1/16 turn of a whole turn."""
+    return step < 16384 or step > 245760 or step % 65536 < 4096 or step % 65536 > 61440
+
+
+def _decisions(word, bw6, window_start, gi128):
+    """(h, g, k_h, delta, P_64, P_32) of samples advanced with NCO word 'word' under the guard
+    in use (gi128, None while both guards are judged)."""
     word = _signed_word(word)
     offset = (word * 87381) >> 16 if bw6 else word
     centre = window_start + c2.KL1 // 2
@@ -126,26 +134,46 @@ def hold_terms(word, bw6, window_start):
     above = (centre - (offset >> 11)) % (1 << 20)
     below = (centre - ((offset + 2047) >> 11)) % (1 << 20)
     steps = ((130 * e) % (1 << 18), (129 * e) % (1 << 18))
-    every = any(step < 16384 or step > 245760 for step in steps)
-    fourth = any(step % 65536 < 4096 or step % 65536 > 61440 for step in steps)
+    grid = GUARD_GRID[gi128]
     fraction = offset % 2048
-    if above % 12 == 0:
+    if above % grid == 0:
         carrier, distance = above, fraction
     else:
         carrier, distance = below, fraction - 2048
-    if (above % 12 and below % 12) or not (every or fourth):
-        carrier = None
-    return carrier, distance, steps[0], steps[1]
+    given = above % grid == 0 or below % grid == 0
+    if gi128 is None:
+        stop = given and (_returns(steps[0]) or (carrier % 24 == 0 and _returns(steps[1])))
+    else:
+        stop = given and _returns(steps[1] if gi128 else steps[0])
+    return given, stop, carrier, distance, steps[0], steps[1]
 
 
-def held_carrier(word, bw6, window_start):
-    """k_h when samples advanced with NCO word 'word' are held, else None."""
-    return hold_terms(word, bw6, window_start)[0]
+def initial_guard(cfg):
+    """Guard in use before the first framed boundary of a run: CTRL.GI128 while the guard
+    is configured, None (both judged) while it is detected."""
+    if cfg.get("manual", 1) or not cfg.get("guard_auto", 0):
+        return bool(cfg.get("gi128", 0))
+    return None
 
 
-def dc_hold(word, bw6, window_start):
-    """h of the samples advanced with NCO word 'word': a pilot of returning phase near 0 Hz."""
-    return held_carrier(word, bw6, window_start) is not None
+def hold_terms(word, bw6, window_start, gi128=None):
+    """(k_h or None, delta, P_64, P_32) of samples advanced with NCO word 'word': the carrier
+    given to the estimator (None when h is clear), its distance above 0 Hz in carriers * 2^11
+    and the phase steps per symbol. gi128 is the guard in use, None while both are judged."""
+    given, _, carrier, distance, p_64, p_32 = _decisions(word, bw6, window_start, gi128)
+    return (carrier if given else None), distance, p_64, p_32
+
+
+def held_carrier(word, bw6, window_start, gi128=None):
+    """k_h when the carrier near 0 Hz of samples advanced with NCO word 'word' is given to
+    the estimator, else None."""
+    return hold_terms(word, bw6, window_start, gi128)[0]
+
+
+def dc_hold(word, bw6, window_start, gi128=None):
+    """g of the samples advanced with NCO word 'word': the DC loop stops, because a grid
+    pilot near 0 Hz returns its phase."""
+    return _decisions(word, bw6, window_start, gi128)[1]
 
 
 def _rnd14(x):
@@ -238,9 +266,10 @@ class DcLoop:
         self.mean = value << 24
 
     def run(self, u, held=False, delta=None):
-        """Outputs a of the 16-bit front-end words u; held is h of every sample of u.
+        """Outputs a of the 16-bit front-end words u; held is g of every sample of u.
 
-        delta, when given, is the report update of the first sample of u.
+        delta, when given, is the report update of the first sample of u, which then takes
+        no term of the loop.
         """
         out = np.empty(len(u), dtype=np.int64)
         shift = self.shift
@@ -257,10 +286,10 @@ class DcLoop:
             mean += _sat_int(x - (mean >> 24), 16) << DC_MEAN_SHIFT
             if self.freeze:
                 continue
-            if not held:
-                acc = acc + (a << (16 - shift)) if shift <= 16 else acc + (a >> (shift - 16))
-            elif j == 0 and delta is not None:
+            if j == 0 and delta is not None:
                 acc = min(ACC_MAX, max(ACC_MIN, acc + (delta << 16)))
+            elif not held:
+                acc = acc + (a << (16 - shift)) if shift <= 16 else acc + (a >> (shift - 16))
         self.acc = acc
         self.mean = mean
         return out
@@ -479,7 +508,8 @@ def front_end(in_i, in_q, cfg):
     """
     u_i = 8 * np.asarray(in_i, dtype=np.int64)
     u_q = 8 * np.asarray(in_q, dtype=np.int64)
-    held = dc_hold(cfg.get("man_nco", 0), cfg.get("bw6", 0), cfg.get("window_start", 0))
+    held = dc_hold(cfg.get("man_nco", 0), cfg.get("bw6", 0), cfg.get("window_start", 0),
+                   bool(cfg.get("gi128", 0)))
     a_i = dc_removal(u_i, cfg, cfg.get("dc_i_value", 0), held)
     a_q = dc_removal(u_q, cfg, cfg.get("dc_q_value", 0), held)
     c_i, c_q = iq_correction(a_i, a_q, cfg)
@@ -528,6 +558,11 @@ class Stream:
         self.dc_freeze = cfg.get("dc_freeze", 0)
         self.dc_dropped = []
         self.dc_stale = []
+
+        # guard in use for the hold decisions, guards[j0] from input sample j0 on
+        self.guard = initial_guard(cfg)
+        self.guards = {}
+        self.guard_history = []
 
         # NCO: words[j0] applies from input sample j0 on
         self.words = {0: int(word) % (1 << 24)}
@@ -584,13 +619,23 @@ class Stream:
             word = value
         return word
 
+    def guard_at(self, j):
+        """Guard in use for input sample j (j < mixed), None while both are judged."""
+        guard = None
+        for first, value in self.guard_history:
+            if first > j:
+                break
+            guard = value
+        return guard
+
     def held_carrier_at(self, n):
         """k_h of the word in use for the base of output n, None when not held."""
         return self.hold_terms_at(n)[0]
 
     def hold_terms_at(self, n):
-        """hold_terms of the word in use for the base of output n."""
-        return hold_terms(self.word_at(self.base(n)), self.bw6, self.window_start)
+        """hold_terms of the word and guard in use for the base of output n."""
+        j = self.base(n)
+        return hold_terms(self.word_at(j), self.bw6, self.window_start, self.guard_at(j))
 
     def dc_report(self, seq, t_i, t_q, v_i, v_q, continual, distance, turn):
         """Report of the held pilot of symbol seq: its ratio waits for its boundary.
@@ -618,8 +663,16 @@ class Stream:
             return
         self.ratios[seq & 0xFFFF] = ratio
 
-    def dc_boundary(self, seq, first_input):
-        """Boundary of symbol seq reported, J = first_input: a waiting ratio becomes due."""
+    def dc_boundary(self, seq, first_input, gi128=None):
+        """Boundary of symbol seq reported, J = first_input: its guard gi128 applies from J on,
+        and a waiting ratio becomes due."""
+        if gi128 is not None:
+            last = self.guards[max(self.guards)] if self.guards else self.guard
+            if bool(gi128) != last:
+                if first_input < self.mixed:
+                    raise RuntimeError("guard for input %d, mixer already at %d" % (
+                        first_input, self.mixed))
+                self.guards[int(first_input)] = bool(gi128)
         if self.first_framed is None:
             self.first_framed = seq & 0xFFFF
         self.last_boundary = seq & 0xFFFF
@@ -654,17 +707,26 @@ class Stream:
                 self.word = self.words.pop(j)
             if not self.history or self.history[-1][1] != self.word:
                 self.history.append((j, self.word))
-            later = [k for k in list(self.words) + list(self.dc_due) if j < k < end]
+            if j in self.guards:
+                self.guard = self.guards.pop(j)
+            if not self.guard_history or self.guard_history[-1][1] != self.guard:
+                self.guard_history.append((j, self.guard))
+            later = [k for k in list(self.words) + list(self.dc_due) + list(self.guards)
+                     if j < k < end]
             stop = min(later) if later else end
             delta = (None, None)
-            held = held_carrier(self.word, self.bw6, self.window_start) is not None
+            given = held_carrier(self.word, self.bw6, self.window_start, self.guard) is not None
+            stopped = dc_hold(self.word, self.bw6, self.window_start, self.guard)
             if j in self.dc_due:
+                # a step is taken whenever the carrier is given to the estimator, in place of
+                # the loop's own term of that sample
                 entry = self.dc_due.pop(j)
-                delta, d = report_update(self.dc, entry)
-                if held and not (self.dc_override or self.dc_freeze):
+                step, d = report_update(self.dc, entry)
+                if given and not (self.dc_override or self.dc_freeze):
+                    delta = step
                     self.amplitude.taken(entry, d)
-            a_i = self.dc[0].run(self.u_i[j:stop], held, delta[0])
-            a_q = self.dc[1].run(self.u_q[j:stop], held, delta[1])
+            a_i = self.dc[0].run(self.u_i[j:stop], stopped, delta[0])
+            a_q = self.dc[1].run(self.u_q[j:stop], stopped, delta[1])
             c_i, c_q = self.iq.run(a_i, a_q)
             span = np.arange(stop - j, dtype=np.int64)
             theta = (self.theta + span * self.word) % (1 << 24)

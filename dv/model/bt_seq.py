@@ -262,7 +262,8 @@ class Run:
     # -------------------------------------------------------------------------
     def on_boundary(self, n):
         seq = self.framer.next_seq
-        self.fe.dc_boundary(seq, (self.fe.next_pos >> bt_fe.STEP_FRAC) + NCO_LEAD)
+        self.fe.dc_boundary(seq, (self.fe.next_pos >> bt_fe.STEP_FRAC) + NCO_LEAD,
+                            self.ng == 32)
         window_word = self.in_use[0]
         if self.post is not None and self.post[0] == seq:
             _, word, corr, jump = self.post
@@ -323,11 +324,11 @@ class Run:
         # the loop's pass takes the live hold of the word in use from J of the boundary after
         # the symbol, which has been set at this point, and the core the terms of the word
         # that advanced the symbol's own window
-        live_terms = bt_fe.hold_terms(self.in_use[0], self.fe.bw6, self.fe.window_start)
+        live_terms = bt_fe.hold_terms(self.in_use[0], self.fe.bw6, self.fe.window_start, gi128)
         loop_cps, loop_signs = bt_chain.loop_pilots(chain.cps, chain.cp_signs,
                                                     bt_chain.held_cell(cfg, live_terms[0]))
         held_terms = None if window_word is None else \
-            bt_fe.hold_terms(window_word, self.fe.bw6, self.fe.window_start)
+            bt_fe.hold_terms(window_word, self.fe.bw6, self.fe.window_start, gi128)
         held_at = None if held_terms is None else bt_chain.held_cell(cfg, held_terms[0])
         pilots = bt_loop.measure(mant_r, mant_i, loop_cps, loop_signs, place["woff"],
                                  self.loops.frame_woff, self.loops.frame_pilots,

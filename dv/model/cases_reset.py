@@ -124,7 +124,8 @@ def script(rmap, fields):
 
 def final_dc(st, fields):
     """DC estimate of the front end once the whole stimulus has passed, I and Q."""
-    held = bt_fe.dc_hold(fields["man_nco"], fields["bw6"], fields["window_start"])
+    held = bt_fe.dc_hold(fields["man_nco"], fields["bw6"], fields["window_start"],
+                         bool(fields["gi128"]))
     estimate = []
     for part, value in ((st["i"], fields["dc_i_value"]), (st["q"], fields["dc_q_value"])):
         loop = bt_fe.DcLoop(fields, value)

@@ -625,18 +625,25 @@ def check_bt_guard_shadow():
 
 
 def check_bt_dc_hold():
-    """Centre carriers held at zero offset, against the list of the front-end section."""
-    listed = {0, 48, 96, 132, 144, 192, 240, 252, 288, 336}
+    """Centre carriers at zero offset where the DC loop stops and where the carrier is given
+    to the estimator, by the guard in use, against the front-end section."""
     for bw6 in (False, True):
-        held = {(ws + c2.KL1 // 2) % 384 for ws in range(0, 384 * 8)
-                if bt_fe.dc_hold(0, bw6, ws)}
-        check("bt_fe_dc_hold_%s" % ("6mhz" if bw6 else "8mhz"), held == listed,
-              "held centres modulo 384: %s" % sorted(held))
+        for gi128, step in ((False, 48), (True, 96), (None, 48)):
+            starts = range(0, 384 * 8)
+            stopped = {(ws + c2.KL1 // 2) % 384 for ws in starts if bt_fe.dc_hold(0, bw6, ws, gi128)}
+            given = {(ws + c2.KL1 // 2) % 384 for ws in starts
+                     if bt_fe.held_carrier(0, bw6, ws, gi128) is not None}
+            grid = bt_fe.GUARD_GRID[gi128]
+            tag = "bt_fe_dc_hold_%s_%s" % ("6mhz" if bw6 else "8mhz",
+                                           {False: "gi64", True: "gi128", None: "both"}[gi128])
+            check(tag, stopped == set(range(0, 384, step)) and
+                  given == set(range(0, 384, grid)),
+                  "loop stops at centres %s modulo 384, %d given" % (sorted(stopped), len(given)))
 
     # half a carrier either way, continual pilot 96 of a block on the carrier off k_0
-    half = [bt_fe.dc_hold(1024, False, 101568 - c2.KL1 // 2),
-            bt_fe.dc_hold(-1024, False, 102335 - c2.KL1 // 2),
-            bt_fe.dc_hold(1024, False, 101574 - c2.KL1 // 2)]
+    half = [bt_fe.dc_hold(1024, False, 101568 - c2.KL1 // 2, False),
+            bt_fe.dc_hold(-1024, False, 102335 - c2.KL1 // 2, False),
+            bt_fe.dc_hold(1024, False, 101574 - c2.KL1 // 2, False)]
     check("bt_fe_dc_hold_half", half == [True, True, False], "held %s" % half)
 
 
@@ -718,12 +725,13 @@ def check_bt_dc_report():
           all(abs(a - b) <= 1 for a, b in zip(moved, tuner)),
           "M %s, D %s for DC %s" % (settled, moved, list(tuner)))
 
-    # a small replacement is dropped, and an unheld sample ignores the update
+    # a small replacement is dropped, and a step replaces the loop's own term of its sample
+    # also while the loop runs
     small = bt_fe.DcAmplitude().entry(1000, 1000, 900, 900, True, 0, 0)
     loop = bt_fe.DcLoop({"dc_shift": 12}, 0)
-    loop.run(np.array([0], dtype=np.int64), held=False, delta=1 << 20)
-    check("bt_fe_dc_report_dropped", small is None and loop.estimate() == 0,
-          "ratio %s, D %d" % (small, loop.estimate()))
+    loop.run(np.array([1000, 1000], dtype=np.int64), held=False, delta=1 << 20)
+    check("bt_fe_dc_report_dropped", small is None and loop.acc == (1 << 36) - (3096 << 4),
+          "ratio %s, A %d" % (small, loop.acc))
 
 
 def check_bt_stream():
@@ -766,7 +774,7 @@ def check_bt_stream():
     for j in range(stream.count):
         word = word_at.get(j, word)
         theta.append(phase)
-        held.append(bt_fe.dc_hold(word, 0, 0))
+        held.append(bt_fe.dc_hold(word, 0, 0, False))
         phase = (phase + word) % (1 << 24)
     loops = (bt_fe.DcLoop(fe, 0), bt_fe.DcLoop(fe, 0))
     a_i = np.concatenate([loops[0].run(stream.u_i[j:j + 1], h) for j, h in enumerate(held)])
