@@ -1,0 +1,7 @@
+-f rtl/common/common.f
+-f rtl/fe/fe.f
+dv/sva/cpd_fe_chk.sv
+dv/sva/cpd_fe_bind.sv
+dv/sva/cpd_fe_dc_chk.sv
+dv/sva/cpd_fe_dc_bind.sv
+dv/fe/tb_cpd_fe_terms.sv
