@@ -179,7 +179,8 @@ def main():
     for line in open("log.txt"):
         words = line.split()
         if words and words[0] == "dcboundary":
-            dc_events.append(("boundary", int(words[1]), int(words[2]), int(words[3])))
+            guard = int(words[4]) if len(words) > 4 else None
+            dc_events.append(("boundary", int(words[1]), int(words[2]), (int(words[3]), guard)))
         elif words and words[0] == "dcreport":
             dc_events.append(("report", int(words[1]), int(words[2]),
                               tuple(int(w) for w in words[3:10])))

@@ -155,23 +155,34 @@ class Config:
         self.window_start = 0
         self.manual = 1
         self.gi128 = 0
+        self.guard_auto = 0
         for key, value in fields.items():
             setattr(self, key, value)
 
-    def centre_hold(self, word):
+    def first_guard(self):
+        """Guard in use until the first framed boundary, None while both are judged."""
+        return self.gi128 if self.manual or not self.guard_auto else None
+
+    def centre_hold(self, word, guard):
         """(carrier given to the estimator, DC loop stopped) for a sample that advances the
-        NCO by word. The unit tests configure the guard, so the guard in use is gi128."""
+        NCO by word under the guard in use (1 for GI 1/128, None for both)."""
         offset = (word * 87381) >> 16 if self.bw6 else word
         centre = self.window_start + 1704
         distance = (offset - 2048 * centre) % (1 << 18)
         above = (centre - (offset >> 11)) % (1 << 20)
         below = (centre - ((offset + 2047) >> 11)) % (1 << 20)
-        grid = 24 if self.gi128 else 12
-        turn = ((129 if self.gi128 else 130) * distance) % (1 << 18)
-        fine = turn % (1 << 16)
-        returning = turn < 16384 or turn > 245760 or fine < 4096 or fine > 61440
+
+        def returning(step):
+            turn = (step * distance) % (1 << 18)
+            fine = turn % (1 << 16)
+            return turn < 16384 or turn > 245760 or fine < 4096 or fine > 61440
+
+        grid = 24 if guard else 12
         given = above % grid == 0 or below % grid == 0
-        return given, given and returning
+        carrier = above if above % grid == 0 else below
+        if guard is None:
+            return given, given and (returning(130) or (carrier % 24 == 0 and returning(129)))
+        return given, given and returning(129 if guard else 130)
 
     def word(self):
         return signed(self.man_nco if self.loops_open else self.nco_word, NCO_W)
@@ -207,6 +218,8 @@ class FrontEnd:
         self.dc_count = 0
         self.dc_due = {}
         self.dc_amplitude = (0, 0, 0)
+        self.guard = cfg.first_guard()
+        self.guard_due = {}
         self.gain_acc = cfg.iq_gain_value << 23
         self.phase_acc = cfg.iq_phase_value << 23
         self.theta = 0
@@ -229,7 +242,9 @@ class FrontEnd:
     # DC removal, with the report step of a ratio due at this sample (J - 1)
     def dc(self, sample, word):
         cfg = self.cfg
-        given, hold = cfg.centre_hold(word)
+        if self.dc_count in self.guard_due:
+            self.guard = self.guard_due.pop(self.dc_count)
+        given, hold = cfg.centre_hold(word, self.guard)
         values = (cfg.dc_i_value, cfg.dc_q_value)
         offsets = [values[n] if cfg.dc_override else self.dc_acc[n] >> 24 for n in range(2)]
         step = None
@@ -446,8 +461,11 @@ class DcReports:
             return
         self.waiting[seq % (1 << 16)] = ratio
 
-    def boundary(self, model, seq, index):
-        """Framed boundary naming output index: a waiting ratio becomes due at J - 1."""
+    def boundary(self, model, seq, index, gi128=None):
+        """Framed boundary naming output index: its guard applies from J on, and a waiting
+        ratio becomes due at J - 1."""
+        if gi128 is not None:
+            model.guard_due[(model.positions[index] >> STEP_FRAC) + NCO_LEAD] = gi128
         if self.first_framed is None:
             self.first_framed = seq % (1 << 16)
         self.last_boundary = seq % (1 << 16)
@@ -468,7 +486,7 @@ def run(cfg, strobes, boundaries=(), dc_events=(), two_d=False):
     boundary pulse. A new word applies to the phase step after every sample
     accepted at or after the pulse clock, a new step to every output fired
     by a sample accepted STEP_LATENCY clocks before the pulse or later.
-    dc_events: ("boundary", clock, seq, index) and ("report", clock, seq, fields)
+    dc_events: ("boundary", clock, seq, (index, gi128)) and ("report", clock, seq, fields)
     in clock order, the framed boundaries and the DC reports."""
     accepted, drops = rate_check(strobes)
     model = FrontEnd(cfg)
@@ -481,7 +499,7 @@ def run(cfg, strobes, boundaries=(), dc_events=(), two_d=False):
         while events and events[0][1] < clock:
             kind, _, seq, value = events.pop(0)
             if kind == "boundary":
-                reports.boundary(model, seq, value)
+                reports.boundary(model, seq, *value)
             else:
                 reports.report(model, seq, value)
         word, step = cfg.word(), cfg.step()

@@ -159,6 +159,7 @@ module tb_cpd_fe;
     $fdisplay(log_file, "cfg agc_gain_value %0d", longint'(cfg_bus.cfg.agc_gain_value));
     $fdisplay(log_file, "cfg agc_target %0d", longint'(cfg_bus.cfg.agc_target));
     $fdisplay(log_file, "cfg window_start %0d", longint'(cfg_bus.cfg.window_start));
+    $fdisplay(log_file, "cfg gi128 %0d", longint'(cfg_bus.cfg.gi128));
   endtask
 
   task automatic write_status();
@@ -612,6 +613,7 @@ module tb_cpd_fe;
     int unsigned centre;
     int          word;
     int          six;
+    int          guard;
     logic        expect_run;
     if (!$value$plusargs("centre=%d", centre)) begin
       centre = 6912;
@@ -623,6 +625,9 @@ module tb_cpd_fe;
       six = 0;
     end
     expect_run               = $test$plusargs("expect_run");
+    if ($value$plusargs("gi128=%d", guard)) begin
+      cfg_bus.cfg.gi128 = 1'(guard);
+    end
     cfg_bus.cfg.window_start = CARRIER_W'(centre - 1704);
     cfg_bus.cfg.man_nco      = NCO_W'(word);
     cfg_bus.cfg.bw6          = 1'(six);
@@ -660,6 +665,7 @@ module tb_cpd_fe;
   localparam int signed DC_Q = -35;
 
   bit report_running;
+  bit framed_gi128;  // guard of the framed boundaries
 
   task automatic send_report(int seq, int raw_i, int raw_q, int fill_i, int fill_q);
     dc_bus.report_valid     = 1'b1;
@@ -699,8 +705,8 @@ module tb_cpd_fe;
     loop_bus.bnd_framed = 1'b1;
     loop_bus.bnd_seq    = seq_t'(seq);
     loop_bus.bnd_index  = elem_index_t'(index);
-    loop_bus.bnd_gi128  = cfg_bus.cfg.gi128;
-    $fdisplay(log_file, "dcboundary %0d %0d %0d", cycle, seq, index);
+    loop_bus.bnd_gi128  = framed_gi128;
+    $fdisplay(log_file, "dcboundary %0d %0d %0d %0d", cycle, seq, index, framed_gi128);
     pulse_boundary();
     loop_bus.bnd_framed = 1'b0;
   endtask
@@ -729,6 +735,7 @@ module tb_cpd_fe;
     int unsigned centre;
     int          word;
     int          two_d;
+    int          guard;
     int          symbols;
     int          miss_i;
     int          miss_q;
@@ -741,6 +748,13 @@ module tb_cpd_fe;
     if (!$value$plusargs("two_d=%d", two_d)) begin
       two_d = 0;
     end
+    if ($value$plusargs("gi128=%d", guard)) begin
+      cfg_bus.cfg.gi128 = 1'(guard);
+    end
+    framed_gi128 = cfg_bus.cfg.gi128;
+    if ($value$plusargs("bnd_gi128=%d", guard)) begin
+      framed_gi128 = 1'(guard);
+    end
     symbols                  = 24;
     cfg_bus.cfg.window_start = CARRIER_W'(centre - 1704);
     cfg_bus.cfg.man_nco      = NCO_W'(word);
@@ -750,7 +764,6 @@ module tb_cpd_fe;
     cfg_bus.cfg.agc_shift    = 4'd2;
     write_cfg();
     $fdisplay(log_file, "cfg est_2d %0d", two_d);
-    $fdisplay(log_file, "cfg gi128 %0d", longint'(cfg_bus.cfg.gi128));
     apply_reset(5);
     report_running = 1'b1;
     fork
@@ -766,7 +779,10 @@ module tb_cpd_fe;
     miss_q = int'(cfg_bus.fe_status.dc_q) - 8 * DC_Q;
     $display("FIGURE fe_dc_report_error_i %0d", miss_i);
     $display("FIGURE fe_dc_report_error_q %0d", miss_q);
-    if (word == 0 && (miss_i > 2 || miss_i < -2 || miss_q > 2 || miss_q < -2)) begin
+    // The stimulus pilot is constant, so it returns as a pilot of the configured guard does.
+    // Under another framed guard the loop runs on it and learns part of it.
+    if (word == 0 && framed_gi128 == cfg_bus.cfg.gi128
+        && (miss_i > 2 || miss_i < -2 || miss_q > 2 || miss_q < -2)) begin
       $display("FAIL DC estimate %0d %0d against %0d %0d", cfg_bus.fe_status.dc_i,
                cfg_bus.fe_status.dc_q, 8 * DC_I, 8 * DC_Q);
       errors++;
