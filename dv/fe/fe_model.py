@@ -97,6 +97,18 @@ def rnd16(value):
     return (value + (1 << 15)) >> 16
 
 
+def dc_turn(state, sigma, seq, turn):
+    """Amplitude estimate (A_I, A_Q, N) of report sigma turned by the pilot's step into the
+    symbol of report seq."""
+    theta = (turn * ((seq - sigma) % (1 << 16))) % (1 << 18)
+    quarter, index = theta >> 16, (theta >> 8) % 256
+    table = sine_table()
+    cos, sin = table[255 - index], table[index]
+    c, s = [(cos, sin), (-sin, cos), (-cos, -sin), (sin, -cos)][quarter]
+    amp_i, amp_q, weight = state
+    return (sat(rnd16(c * amp_i - s * amp_q), 24), sat(rnd16(s * amp_i + c * amp_q), 24), weight)
+
+
 def dc_entry(report, state, bw6, two_d, tables):
     """Entry (K0, K1, H, b, N_n) of a report (T_I, T_Q, V_I, V_Q, continual, distance,
     turn) against the amplitude estimate state = (A_I, A_Q, N), None when it is dropped."""
@@ -218,6 +230,7 @@ class FrontEnd:
         self.dc_count = 0
         self.dc_due = {}
         self.dc_amplitude = (0, 0, 0)
+        self.dc_sigma = 0
         self.guard = cfg.first_guard()
         self.guard_due = {}
         self.gain_acc = cfg.iq_gain_value << 23
@@ -250,6 +263,7 @@ class FrontEnd:
         step = None
         entry = self.dc_due.pop(self.dc_count, None)
         if entry is not None:
+            entry, owner = entry
             d_i, d_q = [(self.dc_mean[n] >> 24) - offsets[n] for n in range(2)]
             k0, k1, h, b, weight = entry
             step = (k0[0] + ((d_i * k1[0] - d_q * k1[1]) >> 8),
@@ -257,6 +271,7 @@ class FrontEnd:
             if given and not (cfg.dc_freeze or cfg.dc_override):
                 self.dc_amplitude = (sat(h[0] + ((d_i * b[0] - d_q * b[1]) >> 8), 24),
                                      sat(h[1] + ((d_i * b[1] + d_q * b[0]) >> 8), 24), weight)
+                self.dc_sigma = owner
             else:
                 step = None
         out = []
@@ -451,6 +466,10 @@ class DcReports:
                 1 << 16):
             self.dropped += 1
             return
+        # a report that finds two entries waiting is not formed and leaves the estimate
+        if len(self.waiting) < 2:
+            model.dc_amplitude = dc_turn(model.dc_amplitude, model.dc_sigma, seq, fields[6])
+            model.dc_sigma = seq % (1 << 16)
         ratio = dc_entry(fields, model.dc_amplitude, self.bw6, self.two_d, self.tables)
         if ratio is None:
             self.dropped += 1
@@ -477,7 +496,7 @@ class DcReports:
             self.stale += 1
             return
         self.last_due = seq % (1 << 16)
-        model.dc_due[(model.positions[index] >> STEP_FRAC) + NCO_LEAD - 1] = ratio
+        model.dc_due[(model.positions[index] >> STEP_FRAC) + NCO_LEAD - 1] = (ratio, owner)
         self.applied += 1
 
 

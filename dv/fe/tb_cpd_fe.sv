@@ -666,6 +666,7 @@ module tb_cpd_fe;
 
   bit report_running;
   bit framed_gi128;  // guard of the framed boundaries
+  real pilot_turn;  // turn of the pilot from one symbol to the next, turns
 
   task automatic send_report(int seq, int raw_i, int raw_q, int fill_i, int fill_q);
     dc_bus.report_valid     = 1'b1;
@@ -691,8 +692,8 @@ module tb_cpd_fe;
     int fill_q;
     error_i = 8 * DC_I - int'(cfg_bus.fe_status.dc_i);
     error_q = 8 * DC_Q - int'(cfg_bus.fe_status.dc_q);
-    fill_i  = 60 * (8 * PILOT_I) - 30 * (8 * PILOT_Q);
-    fill_q  = 60 * (8 * PILOT_Q) + 30 * (8 * PILOT_I);
+    fill_i  = 60 * (8 * pilot_i(seq)) - 30 * (8 * pilot_q(seq));
+    fill_q  = 60 * (8 * pilot_q(seq)) + 30 * (8 * pilot_i(seq));
     send_report(seq, fill_i + 60 * error_i - 30 * error_q, fill_q + 60 * error_q + 30 * error_i,
                 fill_i, fill_q);
   endtask
@@ -724,10 +725,25 @@ module tb_cpd_fe;
     end
   endtask
 
+  // Pilot of a symbol, two input samples per output in the 8 MHz mode
+  function automatic int pilot_i(int seq);
+    real angle;
+    angle = 2.0 * PI * pilot_turn * real'(seq);
+    return $rtoi($floor(real'(PILOT_I) * $cos(angle) - real'(PILOT_Q) * $sin(angle) + 0.5));
+  endfunction
+
+  function automatic int pilot_q(int seq);
+    real angle;
+    angle = 2.0 * PI * pilot_turn * real'(seq);
+    return $rtoi($floor(real'(PILOT_I) * $sin(angle) + real'(PILOT_Q) * $cos(angle) + 0.5));
+  endfunction
+
   task automatic run_pilot(int count, real sigma);
+    int seq;
     for (int n = 0; n < count; n++) begin
-      strobe(clamp12(gauss() * sigma + DC_I + PILOT_I),
-             clamp12(gauss() * sigma + DC_Q + PILOT_Q), 4);
+      seq = n / (2 * int'(REPORT_SYMBOL));
+      strobe(clamp12(gauss() * sigma + DC_I + pilot_i(seq)),
+             clamp12(gauss() * sigma + DC_Q + pilot_q(seq)), 4);
     end
   endtask
 
@@ -754,6 +770,13 @@ module tb_cpd_fe;
     framed_gi128 = cfg_bus.cfg.gi128;
     if ($value$plusargs("bnd_gi128=%d", guard)) begin
       framed_gi128 = 1'(guard);
+    end
+
+    // a pilot that turns by the step P_64 of the window in every symbol
+    pilot_turn = 0.0;
+    if ($test$plusargs("pilot_turn")) begin
+      pilot_turn = real'((130 * ((longint'(word) - 2048 * longint'(centre)) % 262144 + 262144))
+                         % 262144) / 262144.0;
     end
     symbols                  = 24;
     cfg_bus.cfg.window_start = CARRIER_W'(centre - 1704);

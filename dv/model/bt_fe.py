@@ -205,7 +205,8 @@ class DcAmplitude:
     """Least-squares estimate of the held pilot's amplitude over the reports.
 
     amp is the estimate (2^-8 front-end LSB per part) and weight its weight N (Q.16), both 0
-    after the datapath reset and a restart.
+    after the datapath reset and a restart, and seq the report sigma_e whose symbol amp
+    refers to.
     """
 
     def __init__(self, bw6=False, two_d=False):
@@ -213,6 +214,19 @@ class DcAmplitude:
         self.two_d = two_d
         self.amp = (0, 0)
         self.weight = 0
+        self.seq = 0
+
+    def turn_to(self, seq, turn):
+        """Turn the estimate by the pilot's step into the symbol of report seq."""
+        theta = (turn * ((seq - self.seq) & 0xFFFF)) % (1 << 18)
+        quarter, index = theta >> 16, (theta >> 8) & 255
+        table = sine_table()
+        cos, sin = int(table[255 - index]), int(table[index])
+        c, s = ((cos, sin), (-sin, cos), (-cos, -sin), (sin, -cos))[quarter]
+        a_i, a_q = self.amp
+        self.amp = (_sat_int(_rnd16(c * a_i - s * a_q), 24),
+                    _sat_int(_rnd16(s * a_i + c * a_q), 24))
+        self.seq = seq & 0xFFFF
 
     def entry(self, t_i, t_q, v_i, v_q, continual, distance, turn):
         """(K0, K1, H, b, N_n) of one report, None when the report is dropped."""
@@ -240,13 +254,14 @@ class DcAmplitude:
               _sat_int(_rnd16(h[0] * s_q + h[1] * s_i), 24))
         return k0, k1, h, (b_i, b_q), weight
 
-    def taken(self, entry, d):
-        """The step of entry was added with the difference d = (d_I, d_Q)."""
+    def taken(self, entry, d, seq):
+        """The step of the entry of report seq was added with the difference d = (d_I, d_Q)."""
         _, _, h, b, weight = entry
         d_i, d_q = d
         self.amp = (_sat_int(h[0] + ((d_i * b[0] - d_q * b[1]) >> 8), 24),
                     _sat_int(h[1] + ((d_i * b[1] + d_q * b[0]) >> 8), 24))
         self.weight = weight
+        self.seq = seq & 0xFFFF
 
 
 def _signed_word(word):
@@ -649,16 +664,20 @@ class Stream:
             self.dc_dropped.append(seq)
             return
 
-        # a step due at a boundary already reported is taken before the report arrives
+        # a step due at a boundary already reported is taken before the report arrives; a
+        # report that finds two entries waiting is not formed, so it does not turn the estimate
         if self.dc_due:
             self._mix_to(max(self.dc_due) + 1)
+        full = len(self.ratios) >= 2
+        if not full:
+            self.amplitude.turn_to(seq, turn)
         ratio = self.amplitude.entry(t_i, t_q, v_i, v_q, continual, distance, turn)
         if ratio is None:
             return
         late = (self.last_boundary is not None and
                 ((self.last_boundary - seq) & 0xFFFF) < 0x8000 and
                 ((self.last_boundary - seq) & 0xFFFF) >= self.report_lag)
-        if late or len(self.ratios) >= 2:
+        if late or full:
             self.dc_dropped.append(seq)
             return
         self.ratios[seq & 0xFFFF] = ratio
@@ -690,7 +709,7 @@ class Stream:
             raise RuntimeError("DC ratio for input %d, mixer already at %d" % (
                 first_input - 1, self.mixed))
         if first_input - 1 < self.count:
-            self.dc_due[first_input - 1] = ratio
+            self.dc_due[first_input - 1] = (ratio, owner)
 
     def dc_status(self):
         return self.dc[0].estimate(), self.dc[1].estimate()
@@ -720,11 +739,11 @@ class Stream:
             if j in self.dc_due:
                 # a step is taken whenever the carrier is given to the estimator, in place of
                 # the loop's own term of that sample
-                entry = self.dc_due.pop(j)
+                entry, owner = self.dc_due.pop(j)
                 step, d = report_update(self.dc, entry)
                 if given and not (self.dc_override or self.dc_freeze):
                     delta = step
-                    self.amplitude.taken(entry, d)
+                    self.amplitude.taken(entry, d, owner)
             a_i = self.dc[0].run(self.u_i[j:stop], stopped, delta[0])
             a_q = self.dc[1].run(self.u_q[j:stop], stopped, delta[1])
             c_i, c_q = self.iq.run(a_i, a_q)
