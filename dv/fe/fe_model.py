@@ -466,10 +466,9 @@ class DcReports:
                 1 << 16):
             self.dropped += 1
             return
-        # a report that finds two entries waiting is not formed and leaves the estimate
-        if len(self.waiting) < 2:
-            model.dc_amplitude = dc_turn(model.dc_amplitude, model.dc_sigma, seq, fields[6])
-            model.dc_sigma = seq % (1 << 16)
+        # every report taken turns the estimate, also one whose entry is dropped
+        model.dc_amplitude = dc_turn(model.dc_amplitude, model.dc_sigma, seq, fields[6])
+        model.dc_sigma = seq % (1 << 16)
         ratio = dc_entry(fields, model.dc_amplitude, self.bw6, self.two_d, self.tables)
         if ratio is None:
             self.dropped += 1

@@ -664,13 +664,12 @@ class Stream:
             self.dc_dropped.append(seq)
             return
 
-        # a step due at a boundary already reported is taken before the report arrives; a
-        # report that finds two entries waiting is not formed, so it does not turn the estimate
+        # a step due at a boundary already reported is taken before the report arrives, and
+        # every report taken turns the estimate, also one whose entry is dropped
         if self.dc_due:
             self._mix_to(max(self.dc_due) + 1)
         full = len(self.ratios) >= 2
-        if not full:
-            self.amplitude.turn_to(seq, turn)
+        self.amplitude.turn_to(seq, turn)
         ratio = self.amplitude.entry(t_i, t_q, v_i, v_q, continual, distance, turn)
         if ratio is None:
             return
