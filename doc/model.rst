@@ -270,19 +270,26 @@ Formatter        Complete
 
 The manual chain (``bt_chain``) runs with the loops open and the window offset 0. It judges
 and counts every framed symbol, and when the AGC gears run it keeps symbols 0 and 1 from the
-back end where their useful part starts before elementary sample 5120. Such a symbol is
+back end where their useful part starts before elementary sample 5120. In two-dimensional
+mode it also keeps the first data symbol from the back end after its probe pass, unless the
+AGC rule already keeps it. Such a symbol is
 marked ``dropped``, gets no cells, and is listed in ``agc_dropped`` of ``meta.json``. The
 automatic chain (``bt_seq``) runs the acquisition, the loops and the sequencer from the
-first input sample and starts a fresh run at every restart, as the front end does. The
+first input sample and starts a fresh run at every restart, as the front end does. The CPE
+consistency test of both chains compares a pass with the last pass of a symbol that is not
+a preamble. A restart clears that pass, and the pass of a stale symbol of the old run,
+which opens after the restart, serves the first pass of the new run. The
 release waits 32 clocks for the CPE as the top level is built, so every descriptor
 carries the CPE of its own symbol, preambles included. In frequency-only mode both chains
 estimate each symbol as soon as it is released, and the front end forms the ratio of the DC
 report of its held pilot after the boundary of the next symbol and applies it at the
-boundary four symbols later (eight in two-dimensional mode). The hold terms that the loop's
-pass and the estimator take for a symbol (held carrier, distance and phase steps) are those
-of the word in use from the boundary after it, or in two-dimensional mode after the data
-symbol whose arrival emits it. A symbol that leaves by a restart or idle flush keeps the
-terms of its own word. The shares of the DC report come from ``scripts/gen_fe_dc_gain.py``,
+boundary four symbols later (eight in two-dimensional mode). The front end judges the carrier near 0 Hz by the word and by the guard in use, which is
+the guard of the run from the first framed boundary on. The loop's pass leaves out the
+carrier given to the estimator under the word in use from the boundary after the symbol.
+The estimator takes the hold terms of the symbol's own window (held carrier, distance and
+phase steps), those of the word in use from the symbol's boundary to the next one, also for
+a symbol that a restart or idle flush emits. A symbol whose next boundary never comes is treated as not
+held. The shares of the DC report come from ``scripts/gen_fe_dc_gain.py``,
 whose entries are kept in ``build/model`` under the generator's digest, because it takes
 about a minute. The automatic chain drops every report of a symbol framed in an earlier
 run, since such a report reaches the front end before the new run frames its first symbol.

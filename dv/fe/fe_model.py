@@ -97,6 +97,18 @@ def rnd16(value):
     return (value + (1 << 15)) >> 16
 
 
+def dc_turn(state, sigma, seq, turn):
+    """Amplitude estimate (A_I, A_Q, N) of report sigma turned by the pilot's step into the
+    symbol of report seq."""
+    theta = (turn * ((seq - sigma) % (1 << 16))) % (1 << 18)
+    quarter, index = theta >> 16, (theta >> 8) % 256
+    table = sine_table()
+    cos, sin = table[255 - index], table[index]
+    c, s = [(cos, sin), (-sin, cos), (-cos, -sin), (sin, -cos)][quarter]
+    amp_i, amp_q, weight = state
+    return (sat(rnd16(c * amp_i - s * amp_q), 24), sat(rnd16(s * amp_i + c * amp_q), 24), weight)
+
+
 def dc_entry(report, state, bw6, two_d, tables):
     """Entry (K0, K1, H, b, N_n) of a report (T_I, T_Q, V_I, V_Q, continual, distance,
     turn) against the amplitude estimate state = (A_I, A_Q, N), None when it is dropped."""
@@ -154,22 +166,35 @@ class Config:
         self.agc_target = 2048
         self.window_start = 0
         self.manual = 1
+        self.gi128 = 0
+        self.guard_auto = 0
         for key, value in fields.items():
             setattr(self, key, value)
 
-    def centre_hold(self, word):
-        """Hold of the DC loop for a sample that advances the NCO by word."""
+    def first_guard(self):
+        """Guard in use until the first framed boundary, None while both are judged."""
+        return self.gi128 if self.manual or not self.guard_auto else None
+
+    def centre_hold(self, word, guard):
+        """(carrier given to the estimator, DC loop stopped) for a sample that advances the
+        NCO by word under the guard in use (1 for GI 1/128, None for both)."""
         offset = (word * 87381) >> 16 if self.bw6 else word
         centre = self.window_start + 1704
         distance = (offset - 2048 * centre) % (1 << 18)
         above = (centre - (offset >> 11)) % (1 << 20)
         below = (centre - ((offset + 2047) >> 11)) % (1 << 20)
-        returning = False
-        for step in (130, 129):
+
+        def returning(step):
             turn = (step * distance) % (1 << 18)
             fine = turn % (1 << 16)
-            returning |= turn < 16384 or turn > 245760 or fine < 4096 or fine > 61440
-        return returning and (above % 12 == 0 or below % 12 == 0)
+            return turn < 16384 or turn > 245760 or fine < 4096 or fine > 61440
+
+        grid = 24 if guard else 12
+        given = above % grid == 0 or below % grid == 0
+        carrier = above if above % grid == 0 else below
+        if guard is None:
+            return given, given and (returning(130) or (carrier % 24 == 0 and returning(129)))
+        return given, given and returning(129 if guard else 130)
 
     def word(self):
         return signed(self.man_nco if self.loops_open else self.nco_word, NCO_W)
@@ -205,6 +230,9 @@ class FrontEnd:
         self.dc_count = 0
         self.dc_due = {}
         self.dc_amplitude = (0, 0, 0)
+        self.dc_sigma = 0
+        self.guard = cfg.first_guard()
+        self.guard_due = {}
         self.gain_acc = cfg.iq_gain_value << 23
         self.phase_acc = cfg.iq_phase_value << 23
         self.theta = 0
@@ -227,19 +255,25 @@ class FrontEnd:
     # DC removal, with the report step of a ratio due at this sample (J - 1)
     def dc(self, sample, word):
         cfg = self.cfg
-        hold = cfg.centre_hold(word)
+        if self.dc_count in self.guard_due:
+            self.guard = self.guard_due.pop(self.dc_count)
+        given, hold = cfg.centre_hold(word, self.guard)
         values = (cfg.dc_i_value, cfg.dc_q_value)
         offsets = [values[n] if cfg.dc_override else self.dc_acc[n] >> 24 for n in range(2)]
         step = None
         entry = self.dc_due.pop(self.dc_count, None)
         if entry is not None:
+            entry, owner = entry
             d_i, d_q = [(self.dc_mean[n] >> 24) - offsets[n] for n in range(2)]
             k0, k1, h, b, weight = entry
             step = (k0[0] + ((d_i * k1[0] - d_q * k1[1]) >> 8),
                     k0[1] + ((d_i * k1[1] + d_q * k1[0]) >> 8))
-            if hold and not (cfg.dc_freeze or cfg.dc_override):
+            if given and not (cfg.dc_freeze or cfg.dc_override):
                 self.dc_amplitude = (sat(h[0] + ((d_i * b[0] - d_q * b[1]) >> 8), 24),
                                      sat(h[1] + ((d_i * b[1] + d_q * b[0]) >> 8), 24), weight)
+                self.dc_sigma = owner
+            else:
+                step = None
         out = []
         for n in range(2):
             diff = sat(sample[n] * 8 - offsets[n], 16)
@@ -251,11 +285,11 @@ class FrontEnd:
             self.dc_mean[n] += sat(sample[n] * 8 - (self.dc_mean[n] >> 24), 16) << DC_MEAN_SHIFT
             if cfg.dc_freeze:
                 pass
-            elif not hold:
-                self.dc_acc[n] += diff << (16 - cfg.dc_shift)
             elif step is not None:
                 self.dc_acc[n] = max(-ACC_LIMIT, min(ACC_LIMIT - 1,
                                                      self.dc_acc[n] + (step[n] << 16)))
+            elif not hold:
+                self.dc_acc[n] += diff << (16 - cfg.dc_shift)
             out.append(diff)
         self.dc_count += 1
         return out
@@ -432,6 +466,9 @@ class DcReports:
                 1 << 16):
             self.dropped += 1
             return
+        # every report taken turns the estimate, also one whose entry is dropped
+        model.dc_amplitude = dc_turn(model.dc_amplitude, model.dc_sigma, seq, fields[6])
+        model.dc_sigma = seq % (1 << 16)
         ratio = dc_entry(fields, model.dc_amplitude, self.bw6, self.two_d, self.tables)
         if ratio is None:
             self.dropped += 1
@@ -442,8 +479,11 @@ class DcReports:
             return
         self.waiting[seq % (1 << 16)] = ratio
 
-    def boundary(self, model, seq, index):
-        """Framed boundary naming output index: a waiting ratio becomes due at J - 1."""
+    def boundary(self, model, seq, index, gi128=None):
+        """Framed boundary naming output index: its guard applies from J on, and a waiting
+        ratio becomes due at J - 1."""
+        if gi128 is not None:
+            model.guard_due[(model.positions[index] >> STEP_FRAC) + NCO_LEAD] = gi128
         if self.first_framed is None:
             self.first_framed = seq % (1 << 16)
         self.last_boundary = seq % (1 << 16)
@@ -455,7 +495,7 @@ class DcReports:
             self.stale += 1
             return
         self.last_due = seq % (1 << 16)
-        model.dc_due[(model.positions[index] >> STEP_FRAC) + NCO_LEAD - 1] = ratio
+        model.dc_due[(model.positions[index] >> STEP_FRAC) + NCO_LEAD - 1] = (ratio, owner)
         self.applied += 1
 
 
@@ -464,7 +504,7 @@ def run(cfg, strobes, boundaries=(), dc_events=(), two_d=False):
     boundary pulse. A new word applies to the phase step after every sample
     accepted at or after the pulse clock, a new step to every output fired
     by a sample accepted STEP_LATENCY clocks before the pulse or later.
-    dc_events: ("boundary", clock, seq, index) and ("report", clock, seq, fields)
+    dc_events: ("boundary", clock, seq, (index, gi128)) and ("report", clock, seq, fields)
     in clock order, the framed boundaries and the DC reports."""
     accepted, drops = rate_check(strobes)
     model = FrontEnd(cfg)
@@ -477,7 +517,7 @@ def run(cfg, strobes, boundaries=(), dc_events=(), two_d=False):
         while events and events[0][1] < clock:
             kind, _, seq, value = events.pop(0)
             if kind == "boundary":
-                reports.boundary(model, seq, value)
+                reports.boundary(model, seq, *value)
             else:
                 reports.report(model, seq, value)
         word, step = cfg.word(), cfg.step()

@@ -117,6 +117,7 @@ module tb_cpd_fe;
     loop_bus.bnd_framed        = 1'b0;
     loop_bus.bnd_seq           = '0;
     loop_bus.bnd_index         = '0;
+    loop_bus.bnd_gi128         = 1'b0;
     dc_bus.report_valid        = 1'b0;
     dc_bus.report_seq          = '0;
     dc_bus.report_raw_i        = '0;
@@ -158,6 +159,7 @@ module tb_cpd_fe;
     $fdisplay(log_file, "cfg agc_gain_value %0d", longint'(cfg_bus.cfg.agc_gain_value));
     $fdisplay(log_file, "cfg agc_target %0d", longint'(cfg_bus.cfg.agc_target));
     $fdisplay(log_file, "cfg window_start %0d", longint'(cfg_bus.cfg.window_start));
+    $fdisplay(log_file, "cfg gi128 %0d", longint'(cfg_bus.cfg.gi128));
   endtask
 
   task automatic write_status();
@@ -611,6 +613,7 @@ module tb_cpd_fe;
     int unsigned centre;
     int          word;
     int          six;
+    int          guard;
     logic        expect_run;
     if (!$value$plusargs("centre=%d", centre)) begin
       centre = 6912;
@@ -622,6 +625,9 @@ module tb_cpd_fe;
       six = 0;
     end
     expect_run               = $test$plusargs("expect_run");
+    if ($value$plusargs("gi128=%d", guard)) begin
+      cfg_bus.cfg.gi128 = 1'(guard);
+    end
     cfg_bus.cfg.window_start = CARRIER_W'(centre - 1704);
     cfg_bus.cfg.man_nco      = NCO_W'(word);
     cfg_bus.cfg.bw6          = 1'(six);
@@ -659,6 +665,8 @@ module tb_cpd_fe;
   localparam int signed DC_Q = -35;
 
   bit report_running;
+  bit framed_gi128;  // guard of the framed boundaries
+  real pilot_turn;  // turn of the pilot from one symbol to the next, turns
 
   task automatic send_report(int seq, int raw_i, int raw_q, int fill_i, int fill_q);
     dc_bus.report_valid     = 1'b1;
@@ -684,8 +692,8 @@ module tb_cpd_fe;
     int fill_q;
     error_i = 8 * DC_I - int'(cfg_bus.fe_status.dc_i);
     error_q = 8 * DC_Q - int'(cfg_bus.fe_status.dc_q);
-    fill_i  = 60 * (8 * PILOT_I) - 30 * (8 * PILOT_Q);
-    fill_q  = 60 * (8 * PILOT_Q) + 30 * (8 * PILOT_I);
+    fill_i  = 60 * (8 * pilot_i(seq)) - 30 * (8 * pilot_q(seq));
+    fill_q  = 60 * (8 * pilot_q(seq)) + 30 * (8 * pilot_i(seq));
     send_report(seq, fill_i + 60 * error_i - 30 * error_q, fill_q + 60 * error_q + 30 * error_i,
                 fill_i, fill_q);
   endtask
@@ -698,7 +706,8 @@ module tb_cpd_fe;
     loop_bus.bnd_framed = 1'b1;
     loop_bus.bnd_seq    = seq_t'(seq);
     loop_bus.bnd_index  = elem_index_t'(index);
-    $fdisplay(log_file, "dcboundary %0d %0d %0d", cycle, seq, index);
+    loop_bus.bnd_gi128  = framed_gi128;
+    $fdisplay(log_file, "dcboundary %0d %0d %0d %0d", cycle, seq, index, framed_gi128);
     pulse_boundary();
     loop_bus.bnd_framed = 1'b0;
   endtask
@@ -716,10 +725,25 @@ module tb_cpd_fe;
     end
   endtask
 
+  // Pilot of a symbol, two input samples per output in the 8 MHz mode
+  function automatic int pilot_i(int seq);
+    real angle;
+    angle = 2.0 * PI * pilot_turn * real'(seq);
+    return $rtoi($floor(real'(PILOT_I) * $cos(angle) - real'(PILOT_Q) * $sin(angle) + 0.5));
+  endfunction
+
+  function automatic int pilot_q(int seq);
+    real angle;
+    angle = 2.0 * PI * pilot_turn * real'(seq);
+    return $rtoi($floor(real'(PILOT_I) * $sin(angle) + real'(PILOT_Q) * $cos(angle) + 0.5));
+  endfunction
+
   task automatic run_pilot(int count, real sigma);
+    int seq;
     for (int n = 0; n < count; n++) begin
-      strobe(clamp12(gauss() * sigma + DC_I + PILOT_I),
-             clamp12(gauss() * sigma + DC_Q + PILOT_Q), 4);
+      seq = n / (2 * int'(REPORT_SYMBOL));
+      strobe(clamp12(gauss() * sigma + DC_I + pilot_i(seq)),
+             clamp12(gauss() * sigma + DC_Q + pilot_q(seq)), 4);
     end
   endtask
 
@@ -727,6 +751,7 @@ module tb_cpd_fe;
     int unsigned centre;
     int          word;
     int          two_d;
+    int          guard;
     int          symbols;
     int          miss_i;
     int          miss_q;
@@ -739,6 +764,20 @@ module tb_cpd_fe;
     if (!$value$plusargs("two_d=%d", two_d)) begin
       two_d = 0;
     end
+    if ($value$plusargs("gi128=%d", guard)) begin
+      cfg_bus.cfg.gi128 = 1'(guard);
+    end
+    framed_gi128 = cfg_bus.cfg.gi128;
+    if ($value$plusargs("bnd_gi128=%d", guard)) begin
+      framed_gi128 = 1'(guard);
+    end
+
+    // a pilot that turns by the step P_64 of the window in every symbol
+    pilot_turn = 0.0;
+    if ($test$plusargs("pilot_turn")) begin
+      pilot_turn = real'((130 * ((longint'(word) - 2048 * longint'(centre)) % 262144 + 262144))
+                         % 262144) / 262144.0;
+    end
     symbols                  = 24;
     cfg_bus.cfg.window_start = CARRIER_W'(centre - 1704);
     cfg_bus.cfg.man_nco      = NCO_W'(word);
@@ -748,7 +787,6 @@ module tb_cpd_fe;
     cfg_bus.cfg.agc_shift    = 4'd2;
     write_cfg();
     $fdisplay(log_file, "cfg est_2d %0d", two_d);
-    $fdisplay(log_file, "cfg gi128 %0d", longint'(cfg_bus.cfg.gi128));
     apply_reset(5);
     report_running = 1'b1;
     fork
@@ -764,7 +802,10 @@ module tb_cpd_fe;
     miss_q = int'(cfg_bus.fe_status.dc_q) - 8 * DC_Q;
     $display("FIGURE fe_dc_report_error_i %0d", miss_i);
     $display("FIGURE fe_dc_report_error_q %0d", miss_q);
-    if (word == 0 && (miss_i > 2 || miss_i < -2 || miss_q > 2 || miss_q < -2)) begin
+    // The stimulus pilot is constant, so it returns as a pilot of the configured guard does.
+    // Under another framed guard the loop runs on it and learns part of it.
+    if (word == 0 && framed_gi128 == cfg_bus.cfg.gi128
+        && (miss_i > 2 || miss_i < -2 || miss_q > 2 || miss_q < -2)) begin
       $display("FAIL DC estimate %0d %0d against %0d %0d", cfg_bus.fe_status.dc_i,
                cfg_bus.fe_status.dc_q, 8 * DC_I, 8 * DC_Q);
       errors++;

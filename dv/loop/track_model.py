@@ -65,13 +65,17 @@ def ramp_phase(woff, span):
 # Measurements of one pass
 # -----------------------------------------------------------------------------
 def pilot_drift(stored, keep, frame_pilots):
-    """Pilot drift against the frame pilots, or None when a half has no used slot."""
+    """Pilot drift against the frame pilots, or None when a half has no used slot. A beat
+    pairs with the lowest neighbouring frame slot kept with its span index."""
     sums = {True: [0, 0], False: [0, 0]}
     used = {True: False, False: False}
-    for slot, (low, values, _, _) in enumerate(stored):
-        if not keep[slot] or slot >= len(frame_pilots) or not frame_pilots[slot][1]:
+    for slot, (low, values, _, span) in enumerate(stored):
+        partners = [near for near in (slot - 1, slot, slot + 1)
+                    if 0 <= near < len(frame_pilots) and frame_pilots[near][1]
+                    and frame_pilots[near][2] == span]
+        if not keep[slot] or not partners:
             continue
-        (x_f, y_f), (x_q, y_q) = values[1], frame_pilots[slot][0]
+        (x_f, y_f), (x_q, y_q) = values[1], frame_pilots[partners[0]][0]
         sums[low][0] += (x_f * x_q + y_f * y_q) >> 17
         sums[low][1] += (y_f * x_q - x_f * y_q) >> 17
         used[low] = True
@@ -119,7 +123,7 @@ def measure(beats, woff=0, frame_woff=0, frame_pilots=(), previous=None, state=N
     whole = ramp_free_cpe(kept_framed, frame_slope, kept[True] and kept[False], coarse_a,
                           coarse_b, woff - frame_woff)
     drift = pilot_drift(stored, keep, frame_pilots)
-    pilots = [(entry[1][0], kept_slot) for entry, kept_slot in zip(stored, keep)]
+    pilots = [(entry[1][0], kept_slot, entry[3]) for entry, kept_slot in zip(stored, keep)]
     return (whole, slope, kept[True] and kept[False], coarse_a, coarse_b, frame_slope, drift,
             pilots)
 
@@ -442,6 +446,7 @@ def main():
     held_span = None
     pass_seq = pass_woff = pass_frame = 0
     cpe_previous = None
+    last_pass = None                     # (seq, beats) of the last pass, until a preamble release
     for line in open(opts.dump):
         fields = line.split()
         if not fields:
@@ -454,13 +459,15 @@ def main():
             track.restart()
             woff_entries = [0, 0, 0, 0]
             plant_delay = {}
-            cpe_previous = None
+            cpe_previous = last_pass = None
         elif tag == "report":
             framed, seq, index, nxt, woff, gi128, frac = [int(v) for v in values]
             if framed:
                 woff_entries[seq % 4] = woff
             track.report(framed, seq, index, nxt, gi128, frac)
         elif tag == "first":
+            if last_pass is not None:
+                cpe_previous = last_pass[1]
             pass_seq = int(values[0])
             pass_woff, pass_frame = woff_entries[pass_seq % 4], track.previous_woff
             beats = []
@@ -476,7 +483,7 @@ def main():
             track.meas = (pass_seq,) + measure(beats, pass_woff, pass_frame,
                                                track.frame_pilots, cpe_previous,
                                                state) + (pass_woff,)
-            cpe_previous = state
+            last_pass = (pass_seq, state)
             coarse.append(track.meas[4:6])
             if track.meas[5] and pass_seq in plant_delay:
                 late = woff_entries[pass_seq % 4] - plant_delay[pass_seq]
@@ -484,6 +491,8 @@ def main():
         elif tag == "int":
             track.integer(int(values[0]))
         elif tag == "decision":
+            if int(values[1]) and last_pass is not None and last_pass[0] == int(values[0]):
+                last_pass = None
             track.decision(*[int(v) for v in values])
             if int(values[1]):
                 coarse_error = [e for e in coarse_error if e[0] != int(values[0])]

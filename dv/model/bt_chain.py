@@ -137,12 +137,13 @@ def run_manual(in_i, in_q, cfg, n_symbols, equalize=True, status=None):
     # the reports of a symbol reach the front end after the boundary of the next one
     reports = []
     previous = None
+    start_pending = bool(cfg.get("est_2d"))
     while len(symbols) < n_symbols:
         place = framer.take()
         if place["boundary"] is not None:
             first_input = boundary_input(fe, place["boundary"])
             if first_input is not None:
-                fe.dc_boundary(place["seq"], first_input)
+                fe.dc_boundary(place["seq"], first_input, cfg["gi128"])
         for seq, report in reports:
             fe.dc_report(seq, *report)
         reports = []
@@ -154,12 +155,18 @@ def run_manual(in_i, in_q, cfg, n_symbols, equalize=True, status=None):
         terms = fe.hold_terms_at(end - 1)
         held = held_cell(cfg, terms[0])
         result = probe(sym_i, sym_q, cfg, cps, cp_signs, cfg["gi128"], held, previous)
-        previous = result["cp_state"]
         pre = result["preamble"]
+        if not pre:
+            previous = result["cp_state"]
         desc = descs.release(place["seq"], pre, cfg["rc_enable"], cfg["gi128"],
                              result["exponent"], cpe=result["cpe"] or 0, woff=place["woff"],
                              comb=result["comb"])
+        # the first data symbol is the loop's start symbol in two-dimensional mode, dropped
+        # by the AGC rule or by its own
         dropped = agc_drop(fe, cfg, place["seq"], ng, len(symbols))
+        if start_pending and not pre:
+            dropped = True
+            start_pending = False
         entry = {"seq": place["seq"], "preamble": pre, "desc": desc,
                  "exponent": result["exponent"], "mant": result["mant"],
                  "comb": result["comb"],
@@ -176,7 +183,7 @@ def run_manual(in_i, in_q, cfg, n_symbols, equalize=True, status=None):
         first_input = boundary_input(fe, place["boundary"])
         if first_input is None:
             break
-        fe.dc_boundary(place["seq"], first_input)
+        fe.dc_boundary(place["seq"], first_input, cfg["gi128"])
         for seq, report in reports:
             fe.dc_report(seq, *report)
         reports = []
@@ -192,8 +199,8 @@ def run_manual(in_i, in_q, cfg, n_symbols, equalize=True, status=None):
 def agc_drop(fe, cfg, seq, ng, decided):
     """A symbol framed while the manual AGC gears run is judged and counted, not drained.
 
-    The test stops once a symbol with a count of 2 or more is decided, so a wrapped
-    count never drops a symbol.
+    The test stops once a symbol with a count of 2 or more is decided, so a wrapped count
+    never drops a symbol.
     """
     if not fe.agc.geared or decided > 2:
         return False

@@ -262,7 +262,9 @@ class Run:
     # -------------------------------------------------------------------------
     def on_boundary(self, n):
         seq = self.framer.next_seq
-        self.fe.dc_boundary(seq, (self.fe.next_pos >> bt_fe.STEP_FRAC) + NCO_LEAD)
+        self.fe.dc_boundary(seq, (self.fe.next_pos >> bt_fe.STEP_FRAC) + NCO_LEAD,
+                            self.ng == 32)
+        window_word = self.in_use[0]
         if self.post is not None and self.post[0] == seq:
             _, word, corr, jump = self.post
             self.post = None
@@ -285,15 +287,19 @@ class Run:
             self.fe.set_word((self.fe.next_pos >> bt_fe.STEP_FRAC) + NCO_LEAD, word)
             self.in_use = (word, self.in_use[1])
         else:
-            self.decide(self.locate(previous))
+            self.decide(self.locate(previous), window_word)
 
-    def decide(self, place):
-        """Decision of one framed symbol, unless an FFT overrun lost it."""
+    def decide(self, place, window_word=None):
+        """Decision of one framed symbol, unless an FFT overrun lost it.
+
+        window_word is the word that advanced the symbol's window, None when the boundary
+        after it is never reported.
+        """
         if place["seq"] in self.chain.drop_seqs:
             place["decided"] = True
             self.chain.lost.append(place["seq"])
             return
-        self.probe_pass(place)
+        self.probe_pass(place, window_word)
 
     def locate(self, place):
         pos = int(self.fe.pos[place["useful"]])
@@ -304,7 +310,7 @@ class Run:
     def samples(self, place):
         return bt_ts.window(self.fe.o_i, self.fe.o_q, place)
 
-    def probe_pass(self, place):
+    def probe_pass(self, place, window_word=None):
         """Probe pass, release decision, loop update and lock report of one symbol."""
         cfg = self.cfg
         chain = self.chain
@@ -315,15 +321,22 @@ class Run:
         mant_r, mant_i, exponent, _ = bt_fft.transform(sym_i, sym_q)
         pre, _, _ = bt_acq.preamble_vote(mant_r, mant_i, chain.cps, cfg["preamble_threshold"])
         comb = None if pre else bt_acq.comb_check(mant_r, mant_i, cfg, gi128)[0]
-        # the loop's pass and the core take the hold terms of the word in use from J of the
-        # boundary after the symbol, which has been set at this point
-        held_terms = bt_fe.hold_terms(self.in_use[0], self.fe.bw6, self.fe.window_start)
-        held_at = bt_chain.held_cell(cfg, held_terms[0])
-        loop_cps, loop_signs = bt_chain.loop_pilots(chain.cps, chain.cp_signs, held_at)
+        # the loop's pass takes the live hold of the word in use from J of the boundary after
+        # the symbol, which has been set at this point, and the core the terms of the word
+        # that advanced the symbol's own window
+        live_terms = bt_fe.hold_terms(self.in_use[0], self.fe.bw6, self.fe.window_start, gi128)
+        loop_cps, loop_signs = bt_chain.loop_pilots(chain.cps, chain.cp_signs,
+                                                    bt_chain.held_cell(cfg, live_terms[0]))
+        held_terms = None if window_word is None else \
+            bt_fe.hold_terms(window_word, self.fe.bw6, self.fe.window_start, gi128)
+        held_at = None if held_terms is None else bt_chain.held_cell(cfg, held_terms[0])
         pilots = bt_loop.measure(mant_r, mant_i, loop_cps, loop_signs, place["woff"],
                                  self.loops.frame_woff, self.loops.frame_pilots,
                                  chain.cpe_previous)
-        chain.cpe_previous = pilots["state"]
+
+        # a pass released as a preamble never serves the consistency test of the next one
+        if not pre:
+            chain.cpe_previous = pilots["state"]
 
         # integer offset search
         m_star, confirmed = self.search.symbol(seq, mant_r, mant_i, chain.cps,
@@ -450,7 +463,7 @@ class Chain:
         self.in_i = np.asarray(in_i, dtype=np.int64)
         self.in_q = np.asarray(in_q, dtype=np.int64)
         self.cps, self.cp_signs = bt_pilot.cp_list(self.cfg)
-        self.cpe_previous = None         # the CPE unit keeps its last pass across restarts
+        self.cpe_previous = None         # previous pass of the CPE consistency test
         self.events = []
         self.probed = []
         self.judged = []
@@ -475,17 +488,33 @@ class Chain:
             run.fe.produce(n + 1)
             self.clips += run.fe.clips
 
-            # a symbol framed whole before the action point is dropped and changes nothing
+            # a symbol framed whole before the action point is dropped and changes nothing,
+            # but its pass opens after the loop's restart and serves the first pass of the
+            # new run in the CPE consistency test
+            self.cpe_previous = None
             last = run.last_placed
             if last is not None and not last.get("decided") and \
                     bt_ts.window_end(last) <= n:
                 last["decided"] = True
                 self.probed.append({"seq": last["seq"], "run": run.index, "released": False,
                                     "judged": False, "outcome": "stale", "old_run": True})
+                self.cpe_previous = self.stale_pass(run, last)
             previous = run.state
             run = self.new_run(start, previous)
             run.log("RESTART", 0, reason=reason)
         return self
+
+    def stale_pass(self, run, place):
+        """(spans, values) of the pass of a stale symbol, whose beats meet the hold decision
+        of the restarted front end: word 0 and the guard in use before the first framed
+        boundary."""
+        cfg = self.cfg
+        sym_i, sym_q = run.samples(place)
+        mant_r, mant_i, _, _ = bt_fft.transform(sym_i, sym_q)
+        terms = bt_fe.hold_terms(0, cfg["bw6"], cfg["window_start"], bt_fe.initial_guard(cfg))
+        spans, signs = bt_chain.loop_pilots(self.cps, self.cp_signs,
+                                            bt_chain.held_cell(cfg, terms[0]))
+        return bt_loop.pass_state(bt_loop.pass_beats(mant_r, mant_i, spans, signs), spans)
 
     def new_run(self, start, previous):
         run = Run(self, len(self.runs), start)

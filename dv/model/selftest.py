@@ -478,6 +478,11 @@ def check_bt_loop():
     out_one = bt_loop.inconsistent(bt_loop.pass_state(odd, spans)[1], spans, previous)
     out_many = bt_loop.inconsistent(bt_loop.pass_state(many, spans)[1], spans, previous)
     steady = bt_loop.cpe(second, spans, previous)
+
+    # a beat held out of the previous pass leaves the changes above it paired by span
+    short = bt_loop.pass_state(first[:3] + first[4:], spans[:3] + spans[4:])
+    out_short = bt_loop.inconsistent(bt_loop.pass_state(odd, spans)[1], spans, short)
+    check("bt_loop_cpe_consistency_pairing", out_short == {7}, "left out %s" % sorted(out_short))
     check("bt_loop_cpe_consistency", out_one == {7} and out_many == set() and
           bt_loop.cpe(odd, spans, previous) == steady and
           bt_loop.cpe(odd, spans, None) != steady and steady == round(0.15 * 65536),
@@ -544,6 +549,44 @@ def check_bt_frame():
           "(bound 54), %d at worst at %d (bound 92)" % (error, worst[0], worst[1]))
 
 
+def check_bt_drift_pairing():
+    """A beat held out of the pass or of its frame leaves the other drift pairs intact."""
+    ws = 312
+    cfg = {"bw6": False, "gi128": False, "window_start": ws, "kmin": ws,
+           "kmax": ws + c2.KL1 - 1, "notches": [], "rc_enable": False}
+    spans, signs = bt_pilot.cp_list(cfg)
+    spans = [int(s) for s in spans]
+    rng = np.random.default_rng(23)
+    channel_phase = rng.uniform(0, 1, len(spans))
+
+    def mant(late):
+        out = np.zeros(c2.FFT_N, dtype=complex)
+        for span, sign, turn in zip(spans, signs, channel_phase):
+            ramp = late * (span - bt_loop.HALF_SPAN) / c2.FFT_N
+            out[(span + 2296) % c2.FFT_N] = (-1 if sign else 1) * 30000 * np.exp(
+                2j * np.pi * (turn + ramp))
+        return np.round(out.real).astype(int), np.round(out.imag).astype(int)
+
+    def drift(frame_out, pass_out):
+        def keep(out):
+            return [n for n in range(len(spans)) if n != out]
+        frame_list = keep(frame_out)
+        frame = bt_loop.measure(*mant(0.3), [spans[n] for n in frame_list],
+                                [signs[n] for n in frame_list])
+        pass_list = keep(pass_out)
+        later = bt_loop.measure(*mant(0.32), [spans[n] for n in pass_list],
+                                [signs[n] for n in pass_list], frame_pilots=frame["pilots"])
+        return later["drift"]
+
+    full = drift(None, None)
+    low, high = spans.index(810), spans.index(2520)
+    moved = [drift(*case) for case in ((low, None), (None, low), (high, None), (None, high),
+                                       (low, low))]
+    check("bt_loop_drift_pairing", all(abs(d - full) <= 40 for d in moved) and
+          abs(full + round(0.02 * bt_loop.SAMPLE_SLOPE)) <= 40,
+          "drift %d for 0.02 sample, %s with a held pilot" % (full, moved))
+
+
 def check_bt_ts():
     ws = 3 * c2.KL1 + 1000
     for gi128 in (True, False):
@@ -587,18 +630,25 @@ def check_bt_guard_shadow():
 
 
 def check_bt_dc_hold():
-    """Centre carriers held at zero offset, against the list of the front-end section."""
-    listed = {0, 48, 96, 132, 144, 192, 240, 252, 288, 336}
+    """Centre carriers at zero offset where the DC loop stops and where the carrier is given
+    to the estimator, by the guard in use, against the front-end section."""
     for bw6 in (False, True):
-        held = {(ws + c2.KL1 // 2) % 384 for ws in range(0, 384 * 8)
-                if bt_fe.dc_hold(0, bw6, ws)}
-        check("bt_fe_dc_hold_%s" % ("6mhz" if bw6 else "8mhz"), held == listed,
-              "held centres modulo 384: %s" % sorted(held))
+        for gi128, step in ((False, 48), (True, 96), (None, 48)):
+            starts = range(0, 384 * 8)
+            stopped = {(ws + c2.KL1 // 2) % 384 for ws in starts if bt_fe.dc_hold(0, bw6, ws, gi128)}
+            given = {(ws + c2.KL1 // 2) % 384 for ws in starts
+                     if bt_fe.held_carrier(0, bw6, ws, gi128) is not None}
+            grid = bt_fe.GUARD_GRID[gi128]
+            tag = "bt_fe_dc_hold_%s_%s" % ("6mhz" if bw6 else "8mhz",
+                                           {False: "gi64", True: "gi128", None: "both"}[gi128])
+            check(tag, stopped == set(range(0, 384, step)) and
+                  given == set(range(0, 384, grid)),
+                  "loop stops at centres %s modulo 384, %d given" % (sorted(stopped), len(given)))
 
     # half a carrier either way, continual pilot 96 of a block on the carrier off k_0
-    half = [bt_fe.dc_hold(1024, False, 101568 - c2.KL1 // 2),
-            bt_fe.dc_hold(-1024, False, 102335 - c2.KL1 // 2),
-            bt_fe.dc_hold(1024, False, 101574 - c2.KL1 // 2)]
+    half = [bt_fe.dc_hold(1024, False, 101568 - c2.KL1 // 2, False),
+            bt_fe.dc_hold(-1024, False, 102335 - c2.KL1 // 2, False),
+            bt_fe.dc_hold(1024, False, 101574 - c2.KL1 // 2, False)]
     check("bt_fe_dc_hold_half", half == [True, True, False], "held %s" % half)
 
 
@@ -680,12 +730,13 @@ def check_bt_dc_report():
           all(abs(a - b) <= 1 for a, b in zip(moved, tuner)),
           "M %s, D %s for DC %s" % (settled, moved, list(tuner)))
 
-    # a small replacement is dropped, and an unheld sample ignores the update
+    # a small replacement is dropped, and a step replaces the loop's own term of its sample
+    # also while the loop runs
     small = bt_fe.DcAmplitude().entry(1000, 1000, 900, 900, True, 0, 0)
     loop = bt_fe.DcLoop({"dc_shift": 12}, 0)
-    loop.run(np.array([0], dtype=np.int64), held=False, delta=1 << 20)
-    check("bt_fe_dc_report_dropped", small is None and loop.estimate() == 0,
-          "ratio %s, D %d" % (small, loop.estimate()))
+    loop.run(np.array([1000, 1000], dtype=np.int64), held=False, delta=1 << 20)
+    check("bt_fe_dc_report_dropped", small is None and loop.acc == (1 << 36) - (3096 << 4),
+          "ratio %s, A %d" % (small, loop.acc))
 
 
 def check_bt_stream():
@@ -728,7 +779,7 @@ def check_bt_stream():
     for j in range(stream.count):
         word = word_at.get(j, word)
         theta.append(phase)
-        held.append(bt_fe.dc_hold(word, 0, 0))
+        held.append(bt_fe.dc_hold(word, 0, 0, False))
         phase = (phase + word) % (1 << 24)
     loops = (bt_fe.DcLoop(fe, 0), bt_fe.DcLoop(fe, 0))
     a_i = np.concatenate([loops[0].run(stream.u_i[j:j + 1], h) for j, h in enumerate(held)])
@@ -1192,6 +1243,7 @@ def main():
     check_bt_loop()
     check_bt_slope_turn()
     check_bt_frame()
+    check_bt_drift_pairing()
     check_bt_ts()
     check_bt_guard_shadow()
     check_bt_dc_hold()
