@@ -179,6 +179,13 @@ Left         L of the edge pilot at a, L at pos(q_f), L of the edge pilot at b, 
 Right        L of the edge pilot at b, L at pos(q_l), L of the edge pilot at a, zero
 ============ ========================================================================
 
+The held pilot of section `Held pilot`_ carries the tuner DC and never anchors a side. A
+candidate at the held cell s_h is skipped, and where L at pos(q_f) is skipped for that
+reason in a segment with R >= 2, L at pos(q_f + 1) takes its place (L at pos(q_l - 1) for
+the right side). An edge pilot on the grid is the grid pilot at the same position, so a held
+edge pilot at a with pos(q_f) = a also gives the left anchor to pos(q_f + 1). x_A is the
+position of the pilot taken.
+
 When the segment holds R >= 2 grid pilots, the slope is S = theta·K. Here theta is the
 side's phase step per grid interval (signed, turns·2^16) and K = round(2^22/P), which is
 87381 at P = 48 and 43691 at P = 96. theta is the angle of a sum of pilot pair products,
@@ -187,12 +194,14 @@ min(R, 5) pilots for the right side, each as screened (section `Segment-end scre
 and the anchor at pos(q_f) or pos(q_l) is also read as screened. For the left side the sum is u = sum of
 L_i·conj(L_(i+1)) over consecutive pairs, so theta is the phase advance going left. For the
 right side the sum is the conjugate of the same expression over the last pilots, so theta is
-the phase advance going right. Each product and sum is exact (40-bit I and Q), and theta = 0
-whenever u = 0.
+the phase advance going right. A pair that contains the held pilot is left out of the sum,
+and the pilots taken stay the same. Each product and sum is exact (40-bit I and Q), and
+theta = 0 whenever u = 0, which is the case when every pair of a side contains the held
+pilot (R = 2, or R = 3 with the held pilot in the middle).
 
 A segment with R < 2 is too short for pairs on the grid, but its edge pilots and grid
-pilots are all pilots at known positions. Its two anchors from the table below are then its
-first and last pilot, at a distance D = x_right - x_left carriers. With
+pilots are all pilots at known positions. Its two anchors from the table above are then its
+first and last pilot other than the held pilot, at a distance D = x_right - x_left carriers. With
 u = L_left·conj(L_right), the left side takes phi = angle(u) and the right side
 phi = angle(conj(u)), each from the CORDIC below (phi = 0 when u = 0), and
 
@@ -257,7 +266,8 @@ of the left side, the right anchor and right phase step those of the right side,
 segment with R < 10 a pilot can read differently at its two sides. A flagged edge pilot
 gives up its side's anchor, and the side takes the anchor that it would take without an edge
 pilot, the screened value of the nearest grid pilot at that pilot's position. An edge pilot
-on the grid (d = 0) is that grid pilot, and the anchor reads its screened value. The sequence entry of a
+on the grid (d = 0) is that grid pilot, and the anchor reads its screened value. A held edge
+pilot anchors no side (section `Grid sequence`_), so rule 3 does not predict it. The sequence entry of a
 pilot is formed from its value as received in every case. A pilot flagged at the left side is
 replaced by the outlier rule without its tests (section `Pilot outliers`_). A pilot flagged
 at the right side is left to the rule's tests, because the writer has passed the last pilots
@@ -414,42 +424,92 @@ from 0 to 3599, and there is none otherwise.
 A grid pilot at s_h is replaced by V in every symbol, whatever its prediction error, at
 any j and in a segment of any length, as a pilot that the screen flagged (section `Pilot
 outliers`_). It is not marked as standing out. Everything behind the rule sees V, so the held pilot never enters the
-estimate, the leave-one-out residuals, the span-end prediction or the grid export.
+estimate, the leave-one-out residuals, the span-end prediction or the grid export. The held
+pilot is also left out of the anchors and phase steps of its segment (section `Grid
+sequence`_), so the virtual points that V reads next to a segment border carry no tuner DC
+either. This holds for a held edge pilot as well.
 
 A replacement is reported to the front end when the held carrier carries the symbol's own
 scattered pilot, that is when (k_h - Dx·(l mod 4)) mod (Dx·4) = 0 with k_h =
-``dc.held_carrier`` and l = ``desc.lidx``. In frequency-only mode every replacement of the held
-pilot meets this. In two-dimensional mode the held carrier lies on the Dx grid of every
-symbol and is replaced in each, but only every fourth symbol is reported. The core reduces
+``dc.held_carrier`` and l = ``desc.lidx``, and when the left side of the held pilot's
+segment has summed at least one pair for its phase step. A segment with R < 2, or one whose
+pairs all contain the held pilot, therefore sends no report. In frequency-only mode every
+replacement of the held pilot meets the first condition. In two-dimensional mode the held
+carrier lies on the Dx grid of every symbol and is replaced in each, but only every fourth
+symbol is reported. The core reduces
 k_h modulo 96 with a bit-serial remainder of 20 clocks, which restarts whenever
 ``dc.held_carrier`` changes, and a symbol that starts before the remainder is ready is not
 reported. The report is a one-clock pulse on ``dc.report_valid``, with the entry as formed on
 ``dc.report_raw_i`` and ``dc.report_raw_q`` (T), the replacement on ``dc.report_fill_i`` and
 ``dc.report_fill_q`` (V), ``desc.seq`` of the symbol on ``dc.report_seq``, on
-``dc.report_continual`` whether the held cell's class in that symbol is ``CLS_CP``, on
-``dc.report_distance`` the distance taken at the symbol's start and on ``dc.report_turn`` the
-step of the symbol's guard (``dc.held_turn_32`` when ``desc.gi128`` is set, else
-``dc.held_turn_64``). The pulse comes when V is written, before the symbol's last cell
-leaves.
+``dc.report_continual`` whether the held cell's class in that symbol is ``CLS_CP`` or
+``CLS_EDGE``, on ``dc.report_distance`` the distance taken at the symbol's start and on
+``dc.report_turn`` the step of the symbol's guard (``dc.held_turn_32`` when ``desc.gi128``
+is set, else ``dc.held_turn_64``). An edge pilot is present in every symbol, so the front
+end takes it as a continual pilot. The pulse comes when V is written, before the symbol's
+last cell leaves.
 
-Until the front end has applied its first ratios, the held carrier carries the tuner DC,
-which damages the data cell there when the held carrier is a scattered pilot in other
-symbols. When the held carrier lies 16 or more units of ``dc.held_distance`` (1/128
-carrier) from 0 Hz, the carrier on the other side of 0 Hz, s_h - 1 when the distance is
-positive and s_h + 1 when it is negative, carries part of it too, as much at half a carrier.
-Closer to 0 Hz that carrier is not erased, because the loop's corrections can move the
-distance across 0 between symbols. Both cells are therefore erased: a cell at either
-of them whose class in the symbol is ``CLS_DATA`` leaves with ``nvar`` = 0 and ``nvar_exp`` = 0,
-so the equalizer
-gives it weight 0, and its estimate is formed as for any other cell. The distance is the
-one taken at the symbol's start. The cell is erased in a data symbol with sequence number s
-when no report has been sent since the datapath reset or since the core last started a data
-symbol with ``desc.flush`` set, or when (s - σ_1) mod 2^16 < E, where σ_1 is the sequence
-number of the first report sent in that time. E is 12 in frequency-only mode and 24 in
-two-dimensional mode, which covers the first three entries that the front end applies
-(section `DC reports` of the front-end datapath). A symbol with ``desc.flush`` set clears σ_1
-before its own report, so the erasure starts again after a restart, a gap or a correction
-of l. In both modes the core starts data symbols in their order of arrival.
+Held data cell
+^^^^^^^^^^^^^^
+
+When the held carrier is a scattered pilot, it carries a data cell in the other symbols,
+and that cell holds the tuner DC that the front end has not yet removed. The core corrects
+it by the DC of the last report. It keeps the terms of the last report it has sent since the
+datapath reset, or since it last started a data symbol with ``desc.flush`` set, as listed in
+the following table. The terms are those of the reported symbol, with its span cell s_h.
+
+=========== ================================================================================
+Term        Content
+=========== ================================================================================
+r           (T_I - V_I, T_Q - V_Q), each part limited to the 18-bit range by sat_18
+σ           ``dc.report_seq``
+P           ``dc.report_turn`` (turns·2^18)
+c_σ         ``desc.cpe`` of the reported symbol
+e_σ         ``desc.exponent`` of the reported symbol
+s_σ         s_h of the reported symbol
+p_σ         p_c(s_h) of the reported symbol, with its own tau
+n_σ         2^15 when the class stream's ``sign`` of the held cell is 1, else 0
+=========== ================================================================================
+
+A tuner DC steps by -P against the carriers from one symbol to the next, and the input
+derotation turns it by -``desc.cpe``. For a data symbol with sequence number m, c_m =
+``desc.cpe``, exponent e_m and held cell s_h, the correction is
+
+   phi = (c_σ - c_m - p_σ + n_σ - ((((m - σ) mod 2^16)·P + 2) >> 2)) mod 2^16
+   C   = sat_18(rnd_14(38229·R))
+
+for I and Q separately, where R is r rotated by phi (section `Rotator`_) and 38229 is 7/3
+scaled by 2^14, the inverse of the least-squares scale. When a report is kept,
+e_m = e_σ and s_h = s_σ, the cell at s_h whose class in the symbol is ``CLS_DATA`` leaves
+with ``out.i`` = sat_18(Y'_I - C_I) and ``out.q`` = sat_18(Y'_Q - C_Q) in place of Y', and
+its noise value v of section `Noise variance`_ is doubled to min(2^32 - 1, 2·v) before it is
+split into ``nvar`` and ``nvar_exp``. The doubling covers the error of the report, which
+carries the noise of a pilot and of its replacement. Its estimate is formed as for any other
+cell. Otherwise, while no report is kept or when the exponent or the held cell differs, the
+cell is erased: it leaves unchanged with ``nvar`` = 0 and ``nvar_exp`` = 0, so the
+equalizer gives it weight 0.
+
+In frequency-only mode the report of σ measures the DC that holds until its entry applies at
+σ + 4, and the report of σ + 4 already measures the DC after that step, so every data cell
+on the held carrier is corrected by the DC in effect in its own symbol. In two-dimensional
+mode an entry applies eight symbols after its report, and the reports between measure the
+same DC. Note that the correction follows the last report sent, in the order in which the
+core starts symbols, which is their order of arrival in both modes.
+
+When the held carrier lies 16 or more units of ``dc.held_distance`` (1/128 carrier) from
+0 Hz, the carrier on the other side of 0 Hz, s_h - 1 when the distance is positive and
+s_h + 1 when it is negative, carries part of the DC too, as much at half a carrier. A report
+does not measure that part, so a cell there whose class in the symbol is ``CLS_DATA`` is
+erased as above, in a data symbol with sequence number s, when no report has been sent since
+the datapath reset or since the core last started a data symbol with ``desc.flush`` set, or
+when (s - σ_1) mod 2^16 < E, where σ_1 is the sequence number of the first report sent in
+that time. E is 12 in frequency-only mode and 24 in two-dimensional mode, which covers the
+first three entries that the front end applies (section `DC reports` of the front-end
+datapath). Closer to 0 Hz that carrier is not erased, because the loop's corrections can
+move the distance across 0 between symbols. The distance is the one taken at the symbol's
+start. A symbol with ``desc.flush`` set clears the kept report and σ_1 before its own
+report, so the correction and the erasure start again after a restart, a gap or a
+correction of l. In both modes the core starts data symbols in their order of arrival.
 
 Interpolation
 ~~~~~~~~~~~~~

@@ -95,8 +95,10 @@ While samples are held, the time-domain loop stops (g_j below) and A keeps its v
 continues from the DC learned before the hold. D then moves only by the reports of the channel
 estimator, which measure the DC at the held carrier against the channel at the neighbouring
 pilots (section `DC reports`_). The held carrier is given to the estimator, which always
-replaces that pilot by its interpolation from both sides, so the channel estimate never
-carries the tuner DC or a pilot damaged by it. The front end also gives the estimator δ_j,
+replaces that pilot by its interpolation from both sides and never takes it as an anchor or
+in a phase step of its segment, so the channel estimate never carries the tuner DC or a
+pilot damaged by it. The estimator also corrects the data cell on a held scattered-pilot
+carrier by the DC of its last report. The front end also gives the estimator δ_j,
 P_64 and P_32 of the last sample whose hold decision is formed (``dc.held_distance``,
 ``dc.held_turn_64`` and ``dc.held_turn_32``), which return with each report.
 
