@@ -81,7 +81,10 @@ module cpd_est_chk
     input est_sample_t                    out_h_i,
     input est_sample_t                    out_h_q,
     input fft_sample_t                    out_i,
-    input fft_sample_t                    out_q
+    input fft_sample_t                    out_q,
+    // held data cell
+    input logic                           held_correct,
+    input logic                           correct_ready
 );
 
   // The unit reset is driven from a register, which holds a random value until
@@ -303,6 +306,14 @@ module cpd_est_chk
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
     out_valid |-> out_first == (out_span == '0) && out_last == (out_span == span_t'(SPAN_CELLS - 1)))
   else $error("first or last flag on the wrong span");
+
+  a_held_correct_ready :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+    held_correct |-> correct_ready)
+  else $error("held data cell corrected before its correction was formed");
+
+  c_held_correct :
+  cover property (@(posedge clk) disable iff (!rst_n || !reset_seen) held_correct);
 
   c_backpressure :
   cover property (@(posedge clk) disable iff (!rst_n || !reset_seen) out_valid && !out_ready);

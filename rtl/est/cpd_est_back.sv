@@ -59,8 +59,11 @@ module cpd_est_back
     output logic                              export_done,
     // estimates
            cpd_est_if.src                     out,
-    // data cell on the held carrier, erased
+    // data cell on the held carrier, erased or corrected by the last DC report
     input  logic                              erase,
+    input  logic                              correct,
+    input  fft_sample_t                       correct_i,
+    input  fft_sample_t                       correct_q,
     input  span_t                             erase_span,
     input  logic                              erase_other,
     input  span_t                             erase_other_span
@@ -819,10 +822,48 @@ module cpd_est_back
   assign noise_shift = (noise_msb > NVAR_MSB_W'(NVAR_W - 1)) ? noise_msb - NVAR_MSB_W'(NVAR_W - 1) :
                        '0;
 
+  // The corrected held cell takes min(2^32 - 1, 2 v), from the split of v
+  logic                  held_cell;
+  logic [    NVAR_W-1:0] double_nvar;
+  logic [NVAR_EXP_W-1:0] double_exp;
+
+  assign held_cell = s5_side.cls == CLS_DATA && s5_side.span == erase_span;
+
+  always_comb begin
+    if (cell_noise[NOISE_W-1]) begin
+      double_nvar = '1;
+      double_exp  = NVAR_EXP_W'(NOISE_W - NVAR_W);
+    end else if (noise_shift == '0 && !cell_noise[NVAR_W-1]) begin
+      double_nvar = {cell_noise[NVAR_W-2:0], 1'b0};
+      double_exp  = '0;
+    end else begin
+      double_nvar = NVAR_W'(cell_noise >> noise_shift);
+      double_exp  = NVAR_EXP_W'(noise_shift) + 1'b1;
+    end
+  end
+
+  function automatic fft_sample_t sat_cell(input fft_sample_t value, input fft_sample_t dc);
+    logic signed [FFT_W:0] total;
+    total = {value[FFT_W-1], value} - {dc[FFT_W-1], dc};
+    if (total > (FFT_W + 1)'(131071)) begin
+      sat_cell = 18'sd131071;
+    end else if (total < -(FFT_W + 1)'(131072)) begin
+      sat_cell = -18'sd131072;
+    end else begin
+      sat_cell = fft_sample_t'(total);
+    end
+  endfunction
+
   always_ff @(posedge clk) begin
     rot_side[0]          <= s5_side;
     rot_side[0].nvar     <= NVAR_W'(cell_noise >> noise_shift);
     rot_side[0].nvar_exp <= NVAR_EXP_W'(noise_shift);
+    if (held_cell && correct) begin
+      rot_side[0].i        <= sat_cell(s5_side.i, correct_i);
+      rot_side[0].q        <= sat_cell(s5_side.q, correct_q);
+      rot_side[0].nvar     <= double_nvar;
+      rot_side[0].nvar_exp <= double_exp;
+    end
     if (s5_side.cls == CLS_DATA && ((erase && s5_side.span == erase_span) ||
         (erase_other && s5_side.span == erase_other_span))) begin
       rot_side[0].nvar     <= '0;

@@ -309,8 +309,8 @@ module cpd_est_core
     end
   end
 
-  // The data cell on the held carrier carries the DC that the front end has
-  // not yet removed, so it is erased until the first ratios have applied.
+  // The carrier on the other side of 0 Hz carries DC that no report measures,
+  // so its data cell is erased until the first ratios have applied.
   seq_t first_report;
   logic first_known;
   seq_t first_since;
@@ -396,14 +396,18 @@ module cpd_est_core
   assign fire = rst_n && (state == ST_RUN) && held.valid && front_enable;
   assign held.ready = fire || (rst_n && state == ST_IDLE && held.valid && !held.first);
 
-  // The class of the held cell, taken as it passes
+  // The class and sign of the held cell, taken as it passes. An edge pilot is
+  // present in every symbol, so the front end takes it as a continual pilot.
   logic held_continual;
+  logic held_sign;
 
   always_ff @(posedge clk) begin
     if (!rst_n || symbol_start) begin
       held_continual <= 1'b0;
+      held_sign      <= 1'b0;
     end else if (fire && held_active && held.span == held_span) begin
-      held_continual <= held.cls == CLS_CP;
+      held_continual <= held.cls == CLS_CP || held.cls == CLS_EDGE;
+      held_sign      <= held.sign;
     end
   end
 
@@ -499,6 +503,7 @@ module cpd_est_core
   span_t                       tail_start;
 
   logic     held_replaced;
+  logic     held_paired;
   complex_t held_raw;
   complex_t held_fill;
 
@@ -509,6 +514,7 @@ module cpd_est_core
       .held_active  (held_active),
       .held_span    (held_span),
       .held_replaced(held_replaced),
+      .held_paired  (held_paired),
       .held_raw     (held_raw),
       .held_fill    (held_fill),
       .step         (step),
@@ -544,7 +550,7 @@ module cpd_est_core
     if (!rst_n) begin
       dc.report_valid <= 1'b0;
     end else begin
-      dc.report_valid <= held_replaced && report_enable;
+      dc.report_valid <= held_replaced && held_paired && report_enable;
     end
   end
 
@@ -560,6 +566,35 @@ module cpd_est_core
       dc.report_turn      <= held_turn;
     end
   end
+
+  // ---------------------------------------------------------------------------
+  // Held data cell, corrected by the last report
+  // ---------------------------------------------------------------------------
+  logic        held_correct;
+  fft_sample_t correct_i;
+  fft_sample_t correct_q;
+
+  cpd_est_held_cell u_held_cell (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .symbol_start (symbol_start),
+      .start_flush  (!held.desc.preamble && held.desc.flush),
+      .desc         (desc),
+      .held_span    (held_span),
+      .tau          (tau),
+      .held_sign    (held_sign),
+      .report_valid (dc.report_valid),
+      .report_raw_i (dc.report_raw_i),
+      .report_raw_q (dc.report_raw_q),
+      .report_fill_i(dc.report_fill_i),
+      .report_fill_q(dc.report_fill_q),
+      .report_seq   (dc.report_seq),
+      .report_turn  (dc.report_turn),
+      .correct      (held_correct),
+      .correct_ready(),
+      .correct_i    (correct_i),
+      .correct_q    (correct_q)
+  );
 
   // ---------------------------------------------------------------------------
   // Look-ahead line
@@ -687,7 +722,10 @@ module cpd_est_core
       .export_q         (export_q),
       .export_done      (export_done),
       .out              (out),
-      .erase            (held_active && held_erase),
+      .erase            (held_active && !held_correct),
+      .correct          (held_active && held_correct),
+      .correct_i        (correct_i),
+      .correct_q        (correct_q),
       .erase_span       (held_span),
       .erase_other      (held_active && held_erase && held_far),
       .erase_other_span (held_other)

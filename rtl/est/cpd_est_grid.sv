@@ -13,6 +13,7 @@ module cpd_est_grid
     input  logic                        held_active,
     input  span_t                       held_span,
     output logic                        held_replaced,
+    output logic                        held_paired,
     output complex_t                    held_raw,
     output complex_t                    held_fill,
     input  logic     [ GRID_STEP_W-1:0] step,
@@ -91,6 +92,7 @@ module cpd_est_grid
   // Segment state
   // ---------------------------------------------------------------------------
   logic                   left_edge_valid;
+  logic                   left_edge_anchor;
   anchor_t                left_edge;
   logic     [COUNT_W-1:0] pilots;
   logic                   left_done;
@@ -102,6 +104,9 @@ module cpd_est_grid
 
   // State as seen after this event's start and pilot
   logic                   edge_now_valid;
+  logic                   edge_now_anchor;
+  logic                   edge_end_anchor;
+  logic                   single_held;
   anchor_t                edge_now;
   logic     [COUNT_W-1:0] pilots_before;
   logic     [COUNT_W-1:0] pilots_now;
@@ -114,11 +119,17 @@ module cpd_est_grid
   pair_t                  cross_qi;
 
   assign edge_now_valid = seg_start ? edge_start : left_edge_valid;
+
+  // The held pilot carries the tuner DC and anchors no side
+  assign edge_now_anchor = seg_start ? edge_start && !(held_active && span == held_span) :
+                           left_edge_anchor;
+  assign edge_end_anchor = edge_end && !(held_active && span == held_span);
   assign edge_now = seg_start ? '{value: ls, pos: pos_t'(span)} : left_edge;
   assign pilots_before = seg_start ? '0 : pilots;
   assign left_pending = seg_start || !left_done;
   assign pilots_now = (on_grid && pilots_before != '1) ? pilots_before + 1'b1 : pilots_before;
   assign newest_now = on_grid ? pos_t'(span) : newest_pos;
+  assign single_held = held_active && pilots_now == COUNT_W'(1) && newest_now == pos_t'(held_span);
 
   // Earlier pilot times the conjugate of the later one, for the pair sums of
   // the phase steps and, in a short segment, for its two anchors
@@ -178,21 +189,23 @@ module cpd_est_grid
   assign first_grid = (pilots_now != '0) ? grid - grid_t'(pilots_now) + 1'b1 : grid + 1'b1;
   assign last_pos = pos_t'(span) - pos_t'(grid_phase);
 
+  // With two or more grid pilots a held end pilot gives its anchor to the next
+  // one once the screen has run
   always_comb begin
-    if (edge_now_valid) begin
+    if (edge_now_anchor) begin
       anchor_left = edge_now;
-    end else if (pilots_now != '0) begin
+    end else if (pilots_now != '0 && !single_held) begin
       anchor_left = '{value: history_now[HOLD_PTR_W'(pilots_now-1'b1)], pos: first_pos};
-    end else if (edge_end) begin
+    end else if (edge_end_anchor) begin
       anchor_left = '{value: ls, pos: pos_t'(span)};
     end else begin
       anchor_left = '{value: '0, pos: first_pos};
     end
-    if (edge_end) begin
+    if (edge_end_anchor) begin
       anchor_right = '{value: ls, pos: pos_t'(span)};
-    end else if (pilots_now != '0) begin
+    end else if (pilots_now != '0 && !single_held) begin
       anchor_right = '{value: history_now[0], pos: newest_now};
-    end else if (edge_now_valid) begin
+    end else if (edge_now_anchor) begin
       anchor_right = edge_now;
     end else begin
       anchor_right = '{value: '0, pos: last_pos};
@@ -249,6 +262,10 @@ module cpd_est_grid
   logic                            step_valid;
   logic                            screen_edge_flag;
   pos_t                            edge_distance;
+  logic                            anchor_on_grid;
+  logic       [  SLOPE_PILOTS-1:0] pair_held;
+  logic                            left_paired;
+  logic       [   PAIR_STEP_W-1:0] pair_count;
   complex_t                        slot_value         [SLOPE_PILOTS+1];
 
   assign event_ready = (state == ST_IDLE) && (segment_count < SEG_CNT_W'(SEG_DEPTH));
@@ -274,11 +291,11 @@ module cpd_est_grid
       history <= history_now;
       newest_pos <= newest_now;
       left_edge <= edge_now;
-      plan_edge_right <= edge_end;
+      plan_edge_right <= edge_end_anchor;
       held_count <= held_now;
     end
     if (accept && plan_left_now) begin
-      plan_edge_left <= edge_now_valid;
+      plan_edge_left <= edge_now_anchor;
     end
 
     // A flagged end pilot reads as its prediction in the anchor of its side. A
@@ -300,6 +317,21 @@ module cpd_est_grid
         plan_anchor_right.value <= slot_value[0];
         plan_anchor_right.pos   <= plan_last_pos;
       end
+    end
+    if (screen_done) begin
+      anchor_on_grid <= !(state == ST_SCREEN_R ? plan_edge_right : plan_edge_left) ||
+                        screen_edge_flag;
+    end
+
+    // A held end pilot hands the anchor to the next pilot in, as screened. The
+    // pair registers hold slot 1 in the second pair clock.
+    if (state == ST_PAIR_L && pair_count == PAIR_STEP_W'(1) && anchor_on_grid && pair_held[0]) begin
+      plan_anchor_left.value <= step_late;
+      plan_anchor_left.pos   <= plan_first_pos + pos_t'(step);
+    end
+    if (state == ST_PAIR_R && pair_count == PAIR_STEP_W'(1) && anchor_on_grid && pair_held[0]) begin
+      plan_anchor_right.value <= step_early;
+      plan_anchor_right.pos   <= plan_last_pos - pos_t'(step);
     end
 
     if (screen_done) begin
@@ -355,6 +387,7 @@ module cpd_est_grid
       pilots             <= '0;
       left_done          <= 1'b0;
       left_edge_valid    <= 1'b0;
+      left_edge_anchor   <= 1'b0;
     end else begin
       short_setup <= accept && plan_short_now;
       short_start <= short_setup;
@@ -365,6 +398,7 @@ module cpd_est_grid
         pilots             <= pilots_now;
         left_done          <= !left_pending || plan_left_now;
         left_edge_valid    <= edge_now_valid;
+        left_edge_anchor   <= edge_now_anchor;
         plan_right         <= seg_end;
         plan_predict_left  <= predict_left_now;
         plan_predict_right <= predict_right_now;
@@ -520,9 +554,32 @@ module cpd_est_grid
   // ---------------------------------------------------------------------------
   // Slot k is the pilot k places in from the segment end. The left pairs are
   // (k, k + 1), the right pairs (k + 1, k) in ascending span order.
-  logic [PAIR_STEP_W-1:0] pair_count;
+  logic                   pair_free;
 
   assign pair_last = (pair_count == PAIR_STEP_W'(PAIR_STEPS));
+
+  // Slots at the held cell, settled during the screen. A pair that holds the
+  // held pilot is left out of the sum.
+  always_ff @(posedge clk) begin
+    for (int k = 0; k < SLOPE_PILOTS; k++) begin
+      if (state == ST_SCREEN_L) begin
+        pair_held[k] <= held_active &&
+                        plan_first_pos + pos_t'(k) * pos_t'(step) == pos_t'(held_span);
+      end else if (state == ST_SCREEN_R) begin
+        pair_held[k] <= held_active &&
+                        plan_last_pos - pos_t'(k) * pos_t'(step) == pos_t'(held_span);
+      end
+    end
+  end
+
+  always_comb begin
+    pair_free = 1'b1;
+    for (int k = 0; k < PAIR_STEPS; k++) begin
+      if (pair_count == PAIR_STEP_W'(k) && (pair_held[k] || pair_held[k+1])) begin
+        pair_free = 1'b0;
+      end
+    end
+  end
 
   always_comb begin
     for (int k = 0; k < SLOPE_PILOTS; k++) begin
@@ -547,18 +604,8 @@ module cpd_est_grid
       end else if ((state == ST_PAIR_L || state == ST_PAIR_R) && !pair_last) begin
         pair_count <= pair_count + 1'b1;
       end
-      step_valid <= (state == ST_PAIR_L || state == ST_PAIR_R) && !pair_last &&
+      step_valid <= (state == ST_PAIR_L || state == ST_PAIR_R) && !pair_last && pair_free &&
                     (SCREEN_COUNT_W'(pair_count) + SCREEN_COUNT_W'(2)) <= held_count;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (state == ST_PAIR_L) begin
-      step_early <= slot_value[pair_count];
-      step_late  <= slot_value[pair_count+1'b1];
-    end else begin
-      step_early <= slot_value[pair_count+1'b1];
-      step_late  <= slot_value[pair_count];
     end
   end
 
@@ -736,6 +783,33 @@ module cpd_est_grid
   logic       issue_held;
 
   assign issue_held = state == ST_REAL && held_active && op_pos == pos_t'(held_span);
+
+  // Whether the left side of the current segment summed a pair, for the report
+  always_ff @(posedge clk) begin
+    if (!rst_n || symbol_start) begin
+      left_paired <= 1'b0;
+      held_paired <= 1'b0;
+    end else begin
+      if (accept && plan_left_now) begin
+        left_paired <= 1'b0;
+      end else if (step_valid && state == ST_PAIR_L) begin
+        left_paired <= 1'b1;
+      end
+      if (issue_held && issue) begin
+        held_paired <= left_paired;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (state == ST_PAIR_L) begin
+      step_early <= slot_value[pair_count];
+      step_late  <= slot_value[pair_count+1'b1];
+    end else begin
+      step_early <= slot_value[pair_count+1'b1];
+      step_late  <= slot_value[pair_count];
+    end
+  end
 
   assign issue_tag = '{
           pilot: state == ST_REAL,

@@ -20,6 +20,7 @@ rtl/est/cpd_est_predict.sv
 rtl/est/cpd_est_grid.sv
 rtl/est/cpd_est_front.sv
 rtl/est/cpd_est_back.sv
+rtl/est/cpd_est_held_cell.sv
 rtl/est/cpd_est_hold_comb.sv
 rtl/est/cpd_est_hold_count.sv
 rtl/est/cpd_est_hold_pipe.sv

@@ -1,0 +1,169 @@
+// =============================================================================
+// cpd_est_held_cell.sv : DC correction of the held data cell
+// =============================================================================
+
+module cpd_est_held_cell
+  import cpd_pkg::*;
+  import cpd_est_pkg::*;
+(
+    input  logic                     clk,
+    input  logic                     rst_n,
+    // symbol start, with the descriptor registered a clock later
+    input  logic                     symbol_start,
+    input  logic                     start_flush,
+    input  sym_desc_t                desc,
+    input  span_t                    held_span,
+    input  logic     [    TAU_W-1:0] tau,
+    input  logic                     held_sign,
+    // report as sent
+    input  logic                     report_valid,
+    input  est_sample_t              report_raw_i,
+    input  est_sample_t              report_raw_q,
+    input  est_sample_t              report_fill_i,
+    input  est_sample_t              report_fill_q,
+    input  seq_t                     report_seq,
+    input  logic     [DC_TURN_W-1:0] report_turn,
+    // correction of the symbol started
+    output logic                     correct,
+    output logic                     correct_ready,
+    output fft_sample_t              correct_i,
+    output fft_sample_t              correct_q
+);
+
+  localparam int unsigned RESIDUE_W = EST_W + 1;
+  localparam int unsigned CENTRE_W = 12;
+  localparam int unsigned SCALE = 38229;  // 7/3 scaled by 2^14
+  localparam int unsigned SCALE_FRAC = 14;
+  localparam int unsigned SCALE_W = 17;
+  localparam int unsigned PRODUCT_W = EST_W + SCALE_W + 1;
+  localparam int unsigned PIPE = ROT_LATENCY + 3;
+
+  typedef logic signed [RESIDUE_W-1:0] residue_t;
+  typedef logic signed [PRODUCT_W-1:0] product_t;
+
+  function automatic est_sample_t sat_residue(input residue_t value);
+    if (value > residue_t'(131071)) begin
+      sat_residue = 18'sd131071;
+    end else if (value < -residue_t'(131072)) begin
+      sat_residue = -18'sd131072;
+    end else begin
+      sat_residue = est_sample_t'(value);
+    end
+  endfunction
+
+  function automatic fft_sample_t scale_back(input est_sample_t value);
+    product_t product;
+    product_t magnitude;
+    product_t scaled;
+    product   = product_t'(value) * product_t'(SCALE);
+    magnitude = (product < 0) ? -product : product;
+    scaled    = (magnitude + product_t'(1 << (SCALE_FRAC - 1))) >>> SCALE_FRAC;
+    if (product < 0) begin
+      scaled = -scaled;
+    end
+    if (scaled > product_t'(131071)) begin
+      scale_back = 18'sd131071;
+    end else if (scaled < -product_t'(131072)) begin
+      scale_back = -18'sd131072;
+    end else begin
+      scale_back = fft_sample_t'(scaled);
+    end
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Kept report
+  // ---------------------------------------------------------------------------
+  logic                      kept;
+  est_sample_t               kept_i;
+  est_sample_t               kept_q;
+  seq_t                      kept_seq;
+  logic        [DC_TURN_W-1:0] kept_turn;
+  phase_t                    kept_phase;
+  logic        [    EXP_W-1:0] kept_exponent;
+  span_t                     kept_span;
+  logic        [ CENTRE_W-1:0] centre_turn;
+  phase_t                    report_phase;
+
+  // cpe - p_c(s_h) + half a turn for a negative pilot
+  assign centre_turn = CENTRE_W'((signed'({1'b0, held_span}) - 14'sd1800) * signed'({1'b0, tau}));
+  assign report_phase = desc.cpe - phase_t'({centre_turn, 4'd0}) +
+                        (held_sign ? phase_t'(16'h8000) : '0);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      kept <= 1'b0;
+    end else if (symbol_start && start_flush) begin
+      kept <= 1'b0;
+    end else if (report_valid) begin
+      kept <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (report_valid) begin
+      kept_i        <= sat_residue(residue_t'(report_raw_i) - residue_t'(report_fill_i));
+      kept_q        <= sat_residue(residue_t'(report_raw_q) - residue_t'(report_fill_q));
+      kept_seq      <= report_seq;
+      kept_turn     <= report_turn;
+      kept_phase    <= report_phase;
+      kept_exponent <= desc.exponent;
+      kept_span     <= held_span;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Phase of the started symbol
+  // ---------------------------------------------------------------------------
+  logic       [     PIPE-1:0] stage;
+  seq_t                       elapsed;
+  logic       [DC_TURN_W-1:0] advance;
+  phase_t                     phase;
+  est_sample_t                rotated_i;
+  est_sample_t                rotated_q;
+
+  assign elapsed = desc.seq - kept_seq;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      stage <= '0;
+    end else begin
+      stage <= {stage[PIPE-2:0], symbol_start};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (stage[0]) begin
+      advance <= DC_TURN_W'(elapsed * kept_turn);
+      correct <= kept && kept_exponent == desc.exponent && kept_span == held_span;
+    end
+    if (stage[1]) begin
+      phase <= kept_phase - desc.cpe - phase_t'((advance + DC_TURN_W'(2)) >> 2);
+    end
+  end
+
+  cpd_est_rotator u_rotate (
+      .clk  (clk),
+      .en   (1'b1),
+      .in_i (kept_i),
+      .in_q (kept_q),
+      .phase(phase),
+      .out_i(rotated_i),
+      .out_q(rotated_q)
+  );
+
+  always_ff @(posedge clk) begin
+    if (stage[PIPE-1]) begin
+      correct_i <= scale_back(rotated_i);
+      correct_q <= scale_back(rotated_q);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || symbol_start) begin
+      correct_ready <= 1'b0;
+    end else if (stage[PIPE-1]) begin
+      correct_ready <= 1'b1;
+    end
+  end
+
+endmodule
