@@ -430,24 +430,20 @@ sequence`_), so the virtual points that V reads next to a segment border carry n
 either. This holds for a held edge pilot as well.
 
 A replacement is reported to the front end when the held carrier carries the symbol's own
-scattered pilot, that is when (k_h - Dx·(l mod 4)) mod (Dx·4) = 0 with k_h =
-``dc.held_carrier`` and l = ``desc.lidx``, and when the left side of the held pilot's
-segment has summed at least one pair for its phase step. A segment with R < 2, or one whose
-pairs all contain the held pilot, therefore sends no report. In frequency-only mode every
-replacement of the held pilot meets the first condition. In two-dimensional mode the held
-carrier lies on the Dx grid of every symbol and is replaced in each, but only every fourth
-symbol is reported. The core reduces
-k_h modulo 96 with a bit-serial remainder of 20 clocks, which restarts whenever
-``dc.held_carrier`` changes, and a symbol that starts before the remainder is ready is not
-reported. The report is a one-clock pulse on ``dc.report_valid``, with the entry as formed on
-``dc.report_raw_i`` and ``dc.report_raw_q`` (T), the replacement on ``dc.report_fill_i`` and
+scattered pilot, that is when (k_h - Dx·(l mod 4)) mod (Dx·4) = 0 with the symbol's k_h and
+l = ``desc.lidx``, and when the left side of the held pilot's segment has summed at least
+one pair for its phase step. A segment with R < 2, or one whose pairs all contain the held
+pilot, therefore sends no report. In frequency-only mode every replacement of the held pilot
+meets the first condition. In two-dimensional mode the held carrier lies on the Dx grid of
+every symbol and is replaced in each, but only every fourth symbol is reported. The report
+is a one-clock pulse on ``dc.report_valid``, with the entry as formed on ``dc.report_raw_i``
+and ``dc.report_raw_q`` (T), the replacement on ``dc.report_fill_i`` and
 ``dc.report_fill_q`` (V), ``desc.seq`` of the symbol on ``dc.report_seq``, on
 ``dc.report_continual`` whether the held cell's class in that symbol is ``CLS_CP`` or
-``CLS_EDGE``, on ``dc.report_distance`` the distance taken at the symbol's start and on
-``dc.report_turn`` the step of the symbol's guard (``dc.held_turn_32`` when ``desc.gi128``
-is set, else ``dc.held_turn_64``). An edge pilot is present in every symbol, so the front
-end takes it as a continual pilot. The pulse comes when V is written, before the symbol's
-last cell leaves.
+``CLS_EDGE``, on ``dc.report_distance`` the symbol's δ and on ``dc.report_turn`` the
+symbol's step for its guard (P_32 when ``desc.gi128`` is set, else P_64). An edge pilot is
+present in every symbol, so the front end takes it as a continual pilot. The pulse comes
+when V is written, before the symbol's last cell leaves.
 
 Held data cell
 ^^^^^^^^^^^^^^
@@ -479,15 +475,15 @@ derotation turns it by -``desc.cpe``. For a data symbol with sequence number m, 
    C   = sat_18(rnd_14(38229·R))
 
 for I and Q separately, where R is r rotated by phi (section `Rotator`_) and 38229 is 7/3
-scaled by 2^14, the inverse of the least-squares scale. When a report is kept,
-e_m = e_σ and s_h = s_σ, the cell at s_h whose class in the symbol is ``CLS_DATA`` leaves
-with ``out.i`` = sat_18(Y'_I - C_I) and ``out.q`` = sat_18(Y'_Q - C_Q) in place of Y', and
-its noise value v of section `Noise variance`_ is doubled to min(2^32 - 1, 2·v) before it is
-split into ``nvar`` and ``nvar_exp``. The doubling covers the error of the report, which
-carries the noise of a pilot and of its replacement. Its estimate is formed as for any other
-cell. Otherwise, while no report is kept or when the exponent or the held cell differs, the
-cell is erased: it leaves unchanged with ``nvar`` = 0 and ``nvar_exp`` = 0, so the
-equalizer gives it weight 0.
+scaled by 2^14, the inverse of the least-squares scale. When a report is kept, e_m = e_σ and
+s_h = s_σ, the cell at s_h whose class in the symbol is ``CLS_DATA`` leaves with ``out.i`` =
+sat_18(Y'_I - C_I) and ``out.q`` = sat_18(Y'_Q - C_Q) in place of Y', and its noise value v
+of section `Noise variance`_, with its spread term X, is doubled to min(2^32 - 1, 2·v)
+before it is split into ``nvar`` and ``nvar_exp``. The doubling covers the error of the
+report, which carries the noise of a pilot and of its replacement. Its estimate is formed as
+for any other cell. Otherwise, while no report is kept or when the exponent or the held cell
+differs, the cell is erased: it leaves unchanged with ``nvar`` = 0 and ``nvar_exp`` = 0, so
+the equalizer gives it weight 0.
 
 In frequency-only mode the report of σ measures the DC that holds until its entry applies at
 σ + 4, and the report of σ + 4 already measures the DC after that step, so every data cell
@@ -496,20 +492,20 @@ mode an entry applies eight symbols after its report, and the reports between me
 same DC. Note that the correction follows the last report sent, in the order in which the
 core starts symbols, which is their order of arrival in both modes.
 
-When the held carrier lies 16 or more units of ``dc.held_distance`` (1/128 carrier) from
-0 Hz, the carrier on the other side of 0 Hz, s_h - 1 when the distance is positive and
-s_h + 1 when it is negative, carries part of the DC too, as much at half a carrier. A report
-does not measure that part, so a cell there whose class in the symbol is ``CLS_DATA`` is
-erased as above, in a data symbol with sequence number s, when no report has been sent since
-the datapath reset or since the core last started a data symbol with ``desc.flush`` set, or
-when (s - σ_1) mod 2^16 < E, where σ_1 is the sequence number of the first report sent in
-that time. E is 12 in frequency-only mode and 24 in two-dimensional mode, which covers the
-first three entries that the front end applies (section `DC reports` of the front-end
-datapath). Closer to 0 Hz that carrier is not erased, because the loop's corrections can
-move the distance across 0 between symbols. The distance is the one taken at the symbol's
-start. A symbol with ``desc.flush`` set clears the kept report and σ_1 before its own
-report, so the correction and the erasure start again after a restart, a gap or a
-correction of l. In both modes the core starts data symbols in their order of arrival.
+When the held carrier lies 16 or more units of δ (1/128 carrier) from 0 Hz, the carrier on
+the other side of 0 Hz, s_h - 1 when the distance is positive and s_h + 1 when it is
+negative, carries part of the DC too, as much at half a carrier. A report does not measure
+that part, so a cell there whose class in the symbol is ``CLS_DATA`` is erased as above, in
+a data symbol with sequence number s, when no report has been sent since the datapath reset
+or since the core last started a data symbol with ``desc.flush`` set, or when (s - σ_1) mod
+2^16 < E, where σ_1 is the sequence number of the first report sent in that time. E is 12 in
+frequency-only mode and 24 in two-dimensional mode, which covers the first three entries
+that the front end applies (section `DC reports` of the front-end datapath). Closer to 0 Hz
+that carrier is not erased, because the loop's corrections can move the distance across 0
+between symbols. The distance is the symbol's own δ. A symbol with ``desc.flush`` set clears
+the kept report and σ_1 before its own report, so the correction and the erasure start again
+after a restart, a gap or a correction of l. In both modes the core starts data symbols in
+their order of arrival.
 
 Interpolation
 ~~~~~~~~~~~~~
