@@ -467,23 +467,26 @@ p_σ         p_c(s_h) of the reported symbol, with its own tau
 n_σ         2^15 when the class stream's ``sign`` of the held cell is 1, else 0
 =========== ================================================================================
 
-A tuner DC steps by -P against the carriers from one symbol to the next, and the input
-derotation turns it by -``desc.cpe``. For a data symbol with sequence number m, c_m =
-``desc.cpe``, exponent e_m and held cell s_h, the correction is
+A tuner DC steps by -P against the carriers from one symbol to the next, the input
+derotation turns it by -``desc.cpe``, and a cell of a symbol with block exponent e carries
+it scaled by 2^-e. For a data symbol with sequence number m, c_m = ``desc.cpe``, exponent
+e_m and held cell s_h, with d = e_σ - e_m, the correction is
 
    phi = (c_σ - c_m - p_σ + n_σ - ((((m - σ) mod 2^16)·P + 2) >> 2)) mod 2^16
-   C   = sat_18(rnd_14(38229·R))
+   C   = sat_18(rnd_(14 - d)(38229·R))
 
 for I and Q separately, where R is r rotated by phi (section `Rotator`_) and 38229 is 7/3
-scaled by 2^14, the inverse of the least-squares scale. When a report is kept, e_m = e_σ and
-s_h = s_σ, the cell at s_h whose class in the symbol is ``CLS_DATA`` leaves with ``out.i`` =
-sat_18(Y'_I - C_I) and ``out.q`` = sat_18(Y'_Q - C_Q) in place of Y', and its noise value v
-of section `Noise variance`_, with its spread term X, is doubled to min(2^32 - 1, 2·v)
-before it is split into ``nvar`` and ``nvar_exp``. The doubling covers the error of the
-report, which carries the noise of a pilot and of its replacement. Its estimate is formed as
-for any other cell. Otherwise, while no report is kept or when the exponent or the held cell
-differs, the cell is erased: it leaves unchanged with ``nvar`` = 0 and ``nvar_exp`` = 0, so
-the equalizer gives it weight 0.
+scaled by 2^14, the inverse of the least-squares scale. When a report is kept, abs(d) <= 2
+and s_h = s_σ, the cell at s_h whose class in the symbol is ``CLS_DATA`` leaves with
+``out.i`` = sat_18(Y'_I - C_I) and ``out.q`` = sat_18(Y'_Q - C_Q) in place of Y', and its
+noise value v of section `Noise variance`_, with its spread term X, is doubled to
+min(2^32 - 1, 2·v) before it is split into ``nvar`` and ``nvar_exp``. A v of 0 stays 0.
+The doubling covers the error of the report, which carries the noise of a pilot and of its
+replacement. The estimate of the cell is formed as for any other cell. Otherwise, while no
+report is kept, when abs(d) > 2 or when the held cell differs, the cell is erased: it
+leaves unchanged with ``nvar`` = 0 and ``nvar_exp`` = 0, so the equalizer gives it
+weight 0. The block exponent of a steady signal can change by one from symbol to symbol,
+which the limit of 2 covers, as for the noise states.
 
 In frequency-only mode the report of σ measures the DC that holds until its entry applies at
 σ + 4, and the report of σ + 4 already measures the DC after that step, so every data cell
