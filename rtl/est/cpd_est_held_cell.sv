@@ -36,10 +36,12 @@ module cpd_est_held_cell
   localparam int unsigned SCALE_FRAC = 14;
   localparam int unsigned SCALE_W = 17;
   localparam int unsigned PRODUCT_W = EST_W + SCALE_W + 1;
-  localparam int unsigned PIPE = ROT_LATENCY + 3;
+  localparam int unsigned PIPE = ROT_LATENCY + 4;
+  localparam int unsigned EXPONENT_STEPS = NOISE_ALIGN_LIMIT;
 
   typedef logic signed [RESIDUE_W-1:0] residue_t;
   typedef logic signed [PRODUCT_W-1:0] product_t;
+  typedef logic signed [EXP_W:0] step_t;
 
   function automatic est_sample_t sat_residue(input residue_t value);
     if (value > residue_t'(131071)) begin
@@ -51,13 +53,14 @@ module cpd_est_held_cell
     end
   endfunction
 
-  function automatic fft_sample_t scale_back(input est_sample_t value);
-    product_t product;
-    product_t magnitude;
-    product_t scaled;
-    product   = product_t'(value) * product_t'(SCALE);
+  // Product rounded at 14 - d fraction bits
+  function automatic fft_sample_t scale_back(input product_t product, input step_t step);
+    product_t    magnitude;
+    product_t    scaled;
+    int unsigned frac;
+    frac      = SCALE_FRAC - 32'(signed'(step));
     magnitude = (product < 0) ? -product : product;
-    scaled    = (magnitude + product_t'(1 << (SCALE_FRAC - 1))) >>> SCALE_FRAC;
+    scaled    = (magnitude + (product_t'(1) <<< (frac - 1))) >>> frac;
     if (product < 0) begin
       scaled = -scaled;
     end
@@ -115,6 +118,8 @@ module cpd_est_held_cell
   // Phase of the started symbol
   // ---------------------------------------------------------------------------
   logic       [     PIPE-1:0] stage;
+  step_t                      exponent_step;
+  step_t                      step;
   seq_t                       elapsed;
   logic       [DC_TURN_W-1:0] advance;
   phase_t                     phase;
@@ -122,6 +127,7 @@ module cpd_est_held_cell
   est_sample_t                rotated_q;
 
   assign elapsed = desc.seq - kept_seq;
+  assign exponent_step = step_t'({1'b0, kept_exponent}) - step_t'({1'b0, desc.exponent});
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -134,7 +140,9 @@ module cpd_est_held_cell
   always_ff @(posedge clk) begin
     if (stage[0]) begin
       advance <= DC_TURN_W'(elapsed * kept_turn);
-      correct <= kept && kept_exponent == desc.exponent && kept_span == held_span;
+      correct <= kept && exponent_step >= -step_t'(EXPONENT_STEPS) &&
+                 exponent_step <= step_t'(EXPONENT_STEPS) && kept_span == held_span;
+      step    <= exponent_step;
     end
     if (stage[1]) begin
       phase <= kept_phase - desc.cpe - phase_t'((advance + DC_TURN_W'(2)) >> 2);
@@ -151,10 +159,18 @@ module cpd_est_held_cell
       .out_q(rotated_q)
   );
 
+  // 7/3 of the rotated residue
+  product_t scaled_i;
+  product_t scaled_q;
+
   always_ff @(posedge clk) begin
+    if (stage[PIPE-2]) begin
+      scaled_i <= product_t'(rotated_i) * product_t'(SCALE);
+      scaled_q <= product_t'(rotated_q) * product_t'(SCALE);
+    end
     if (stage[PIPE-1]) begin
-      correct_i <= scale_back(rotated_i);
-      correct_q <= scale_back(rotated_q);
+      correct_i <= scale_back(scaled_i, step);
+      correct_q <= scale_back(scaled_q, step);
     end
   end
 
