@@ -114,12 +114,12 @@ def main():
         cells = np.array(sym["cells"])
         fields = model.symbol(sym["desc"], cells[:, 0], cells[:, 1], np.array(sym["cls"]),
                               np.array(sym["sign"]), held=held,
-                              held_distance=opts.held_distance)
+                              held_distance=opts.held_distance, held_turn=opts.held_turn)
         expected += [[s] + [int(fields[name][s]) for name in FIELDS]
                      for s in range(len(sym["cells"]))]
         erased += len(fields["erased"])
         if fields["dc_report"] is not None:
-            continual = int(fields["cls"][held]) == est_model.CLS_CP
+            continual = int(fields["cls"][held]) in (est_model.CLS_CP, est_model.CLS_EDGE)
             reports.append([sym["desc"]["seq"]] + list(fields["dc_report"]) +
                            [int(continual), opts.held_distance, opts.held_turn])
 

@@ -51,12 +51,6 @@ def held_cell(cfg, carrier):
     return cell if 0 <= cell < c2.SPAN_CELLS else None
 
 
-def held_distance(entry):
-    """delta of the word a released symbol entry was framed with, 0 when it has none."""
-    terms = entry.get("held_terms")
-    return 0 if terms is None else terms[1]
-
-
 class BackEnd:
     """Estimator, equalizer and formatter, fed one released symbol at a time.
 
@@ -75,11 +69,10 @@ class BackEnd:
     @staticmethod
     def _report(sym):
         """(seq, (T_I, T_Q, V_I, V_Q, continual, distance, turn), run) of a symbol's held
-        pilot; run is None in manual mode."""
-        continual = int(sym["cls"][sym["held_cell"]]) == c2.CLS_CP
-        _, distance, turn_64, turn_32 = sym["held_terms"]
-        turn = turn_32 if sym["desc"]["gi128"] else turn_64
-        return sym["seq"], sym["est"]["dc_report"] + (continual, distance, turn), sym.get("run")
+        pilot; run is None in manual mode. An edge pilot is reported as continual."""
+        continual = int(sym["cls"][sym["held_cell"]]) in (c2.CLS_CP, c2.CLS_EDGE)
+        report = (continual, bt_est.held_distance(sym), bt_est.held_turn(sym))
+        return sym["seq"], sym["est"]["dc_report"] + report, sym.get("run")
 
     def symbol(self, entry, emitter=None):
         """Takes one released symbol entry; returns the DC reports (seq, report, run) sent
@@ -101,7 +94,8 @@ class BackEnd:
         span_r, span_i = bt_fft.span(*entry["mant"])
         est = self.estimator.symbol(desc, span_r, span_i, cls, sign,
                                     held=entry.get("held_cell"),
-                                    held_distance=held_distance(entry))
+                                    held_distance=bt_est.held_distance(entry),
+                                    held_turn=bt_est.held_turn(entry))
         entry["est"] = est
         entry["cls"] = est["cls"]
         entry["i"], entry["q"], entry["weight"] = bt_eq.symbol(est, desc)

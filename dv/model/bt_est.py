@@ -33,6 +33,8 @@ RESIDUAL_LAST = 8
 GRID_VALUES = 1024
 ERASE_SYMBOLS = {False: 12, True: 24}  # held data cells erased until sigma_1 + this
 ERASE_DISTANCE = 16                     # 1/128 carrier
+UNSCALE = 38229                   # 7/3 at 2^14, the inverse of the least-squares scale
+HALF_TURN = 1 << 15
 OUTLIER_TAPS = 8
 OUTLIER_FIRST = VIRTUAL + 2       # sequence index of the third pilot
 OUTLIER_RATIO = 6                 # 64 = 2^6 times the two pilots before
@@ -397,25 +399,30 @@ def angle(x, y):
     return z - (1 << 16) if z >= (1 << 15) else z
 
 
-def phase_step(pil_i, pil_q, left):
-    """Phase advance per grid interval going outwards, from up to five end pilots."""
+def phase_step(pil_i, pil_q, left, skip=None):
+    """Phase advance per grid interval going outwards, from up to five end pilots, and the
+    number of pairs summed. A pair holding pilot 'skip' (0-based) is left out."""
     n = min(len(pil_i), SLOPE_PILOTS)
     if n < 2:
-        return 0
-    sel = slice(0, n) if left else slice(len(pil_i) - n, len(pil_i))
-    a_i = [int(v) for v in pil_i[sel]]
-    a_q = [int(v) for v in pil_q[sel]]
+        return 0, 0
+    first = 0 if left else len(pil_i) - n
+    a_i = [int(v) for v in pil_i[first:first + n]]
+    a_q = [int(v) for v in pil_q[first:first + n]]
     u_i = 0
     u_q = 0
+    pairs = 0
     for j in range(n - 1):
+        if skip is not None and skip in (first + j, first + j + 1):
+            continue
         # L_j * conj(L_(j+1))
         u_i += a_i[j] * a_i[j + 1] + a_q[j] * a_q[j + 1]
         u_q += a_q[j] * a_i[j + 1] - a_i[j] * a_q[j + 1]
+        pairs += 1
     if not left:
         u_q = -u_q
     if u_i == 0 and u_q == 0:
-        return 0
-    return angle(u_i, u_q)
+        return 0, pairs
+    return angle(u_i, u_q), pairs
 
 
 def end_slopes(left, right, distance):
@@ -482,6 +489,20 @@ def live_cells(cfg, k):
     return live, edge_carriers
 
 
+def held_distance(entry):
+    """delta of the hold terms of a released symbol entry, 0 when it has none."""
+    terms = entry.get("held_terms")
+    return 0 if terms is None else terms[1]
+
+
+def held_turn(entry):
+    """Phase step of the held carrier for the symbol's guard, 0 when it has none."""
+    terms = entry.get("held_terms")
+    if terms is None:
+        return 0
+    return terms[3] if entry["desc"]["gi128"] else terms[2]
+
+
 # -----------------------------------------------------------------------------
 # Estimator state across symbols
 # -----------------------------------------------------------------------------
@@ -493,6 +514,7 @@ class Estimator:
         self.settling = 0
         self.cp_reference = None
         self.first_report = None        # sigma_1 since the reset or the last flush
+        self.kept = None                # terms of the last report since then
 
     @staticmethod
     def _aligned(state, exponent):
@@ -637,16 +659,17 @@ class Estimator:
             seq_q[slot] = sat(rnd(int(np.dot(table[t - 1], c_q)), PRED_FRAC), 18)
 
     def symbol(self, desc, y_i, y_q, cls, sign, pilot_grid=None, fclass=None, held=None,
-               held_distance=0):
+               held_distance=0, held_turn=0):
         """One symbol's output fields over the span (dict of arrays).
 
         pilot_grid, for the two-dimensional mode: period (Dx), g0, the pilot values l_i, l_q
         (span arrays) that replace the symbol's own least-squares values at the positions
         listed in pilot_grid["at"], and g0_own, the grid phase of the symbol's own pilots.
         fclass, when given, replaces the class of the configuration. held is the held span
-        cell s_h or None and held_distance the held carrier's distance above 0 Hz. The report
-        that the core sends for the held pilot is the field dc_report (or None), and erased
-        lists the held data cells whose noise value is forced to 0.
+        cell s_h or None, held_distance the held carrier's distance above 0 Hz and held_turn
+        its phase step for the symbol's guard. The report that the core sends for the held
+        pilot is the field dc_report (or None), erased lists the held data cells whose noise
+        value is forced to 0 and corrected the held data cell taken from the last report.
         """
         y_i = np.asarray(y_i, dtype=np.int64)
         y_q = np.asarray(y_q, dtype=np.int64)
@@ -670,36 +693,77 @@ class Estimator:
             fclass = filter_class(self.cfg)
         if desc["flush"]:
             self.first_report = None
+            self.kept = None
         out = self.interpolate(desc, yd_i, yd_q, l_i, l_q, cls, period, g0, fclass, own, held)
-        return self._held(desc, held, held_distance, out)
+        return self._held(desc, held, held_distance, held_turn, sign, out)
 
-    def _held(self, desc, held, distance, out):
-        """Report sent for the held pilot and erasure of the data cells beside 0 Hz.
+    def _erase(self, out, cell):
+        out["nvar"][cell] = 0
+        out["nvar_exp"][cell] = 0
+        out["erased"].append(cell)
+
+    def _correction(self, desc):
+        """C, the DC of the kept report carried to this symbol's held data cell."""
+        kept = self.kept
+        steps = (desc["seq"] - kept["seq"]) & 0xFFFF
+        phi = (kept["cpe"] - desc.get("cpe", 0) - kept["centre"] + kept["half"]
+               - ((steps * kept["turn"] + 2) >> 2)) % (1 << 16)
+        r_i, r_q = rotate(kept["r"][0], kept["r"][1], phi)
+        return (int(sat(rnd(UNSCALE * int(r_i), 14), 18)),
+                int(sat(rnd(UNSCALE * int(r_q), 14), 18)))
+
+    def _held(self, desc, held, distance, turn, sign, out):
+        """Report sent for the held pilot and the data cells beside 0 Hz.
 
         Only a symbol whose own scattered pilot lies on the held carrier reports. The data
-        cells on the held carrier and, at a fractional offset, on the carrier on the other
-        side of 0 Hz are erased until the first three entries have applied.
+        cell on the held carrier is corrected by the DC of the last report, or erased while
+        there is none. At a fractional offset the data cell on the other side of 0 Hz is
+        erased until the first three entries have applied.
         """
         out["erased"] = []
+        out["corrected"] = None
         if held is None:
             return out
         dx = c2.dx_of(desc["gi128"])
         carrier = held + self.cfg["window_start"] - c2.SPAN_MARGIN
         if (carrier - dx * (desc["lidx"] % c2.DY)) % (c2.DY * dx):
             out["dc_report"] = None
+
+        # the held data cell, corrected by the kept report
+        kept = self.kept
+        if int(out["cls"][held]) == c2.CLS_DATA:
+            if kept is not None and kept["exponent"] == desc["exponent"] and \
+                    kept["cell"] == held:
+                c_i, c_q = self._correction(desc)
+                out["i"][held] = int(sat(int(out["i"][held]) - c_i, 18))
+                out["q"][held] = int(sat(int(out["q"][held]) - c_q, 18))
+                value = min(NVAR_MAX, 2 * int(out["value"][held]))
+                mant, expo = self._nvar_fields([value])
+                out["nvar"][held] = mant[0]
+                out["nvar_exp"][held] = expo[0]
+                out["corrected"] = (c_i, c_q)
+            else:
+                self._erase(out, held)
+
+        # the other side of 0 Hz from 1/128 carrier off, where the loop cannot flip it
         span = ERASE_SYMBOLS[bool(self.cfg.get("est_2d"))]
-        if self.first_report is None or ((desc["seq"] - self.first_report) & 0xFFFF) < span:
-            # the other side of 0 Hz from 1/128 carrier off, where the loop cannot flip it
-            cells = [held]
-            if abs(distance) >= ERASE_DISTANCE:
-                cells.append(held - 1 if distance > 0 else held + 1)
-            for cell in cells:
-                if 0 <= cell < c2.SPAN_CELLS and int(out["cls"][cell]) == c2.CLS_DATA:
-                    out["nvar"][cell] = 0
-                    out["nvar_exp"][cell] = 0
-                    out["erased"].append(cell)
-        if out["dc_report"] is not None and self.first_report is None:
-            self.first_report = desc["seq"] & 0xFFFF
+        if abs(distance) >= ERASE_DISTANCE and (
+                self.first_report is None
+                or ((desc["seq"] - self.first_report) & 0xFFFF) < span):
+            cell = held - 1 if distance > 0 else held + 1
+            if 0 <= cell < c2.SPAN_CELLS and int(out["cls"][cell]) == c2.CLS_DATA:
+                self._erase(out, cell)
+
+        report = out["dc_report"]
+        if report is not None:
+            if self.first_report is None:
+                self.first_report = desc["seq"] & 0xFFFF
+            self.kept = {"r": (int(sat(report[0] - report[2], 18)),
+                               int(sat(report[1] - report[3], 18))),
+                         "seq": desc["seq"] & 0xFFFF, "turn": turn,
+                         "cpe": desc.get("cpe", 0), "exponent": desc["exponent"],
+                         "cell": held, "centre": out["held_centre"],
+                         "half": HALF_TURN if int(sign[held]) == 1 else 0}
         return out
 
     def interpolate(self, desc, yd_i, yd_q, l_i, l_q, cls, period, g0, fclass, own=None,
@@ -758,53 +822,66 @@ class Estimator:
             pil_i = l_i[pos(inner)] if has_grid else np.zeros(0, dtype=np.int64)
             pil_q = l_q[pos(inner)] if has_grid else np.zeros(0, dtype=np.int64)
 
+            # the held pilot carries the tuner DC and anchors no side
+            count = len(inner)
+            held_pilot = None
+            if held is not None and has_grid and (held + g0) % period == 0 and \
+                    q_f <= (held + g0) // period <= q_l:
+                held_pilot = (held + g0) // period - q_f
+            free_a = edge_a and a != held
+            free_b = edge_b and b != held
+
             # the end pilots as screened feed the anchors and phase steps of their side
-            edges = (((l_i[a], l_q[a]), int(pos(q_f)) - a) if edge_a and has_grid else None,
-                     ((l_i[b], l_q[b]), b - int(pos(q_l))) if edge_b and has_grid else None)
+            edges = (((l_i[a], l_q[a]), int(pos(q_f)) - a) if free_a and has_grid else None,
+                     ((l_i[b], l_q[b]), b - int(pos(q_l))) if free_b and has_grid else None)
             screen_left, screen_right, screen_flags, edge_flags = screen_ends(
                 pil_i, pil_q, period, edges)
 
-            # a flagged edge pilot gives up its anchor to the nearest grid pilot
-            anchor_a = edge_a and not edge_flags[0]
-            anchor_b = edge_b and not edge_flags[1]
+            # a flagged edge pilot gives up its anchor to the nearest grid pilot, and a held
+            # end grid pilot to the next one
+            anchor_a = free_a and not edge_flags[0]
+            anchor_b = free_b and not edge_flags[1]
+            first_pilot = 1 if held_pilot == 0 else 0
+            last_pilot = count - 2 if held_pilot == count - 1 else count - 1
+            grid_left = has_grid and first_pilot < count
+            grid_right = has_grid and last_pilot >= 0
             if anchor_a and has_grid and pos(q_f) == a:
                 left = (screen_left[0][0], screen_left[1][0])
+                left_pos = a
             elif anchor_a:
                 left = (l_i[a], l_q[a])
-            elif has_grid:
-                left = (screen_left[0][0], screen_left[1][0])
-            elif edge_b:
+                left_pos = a
+            elif grid_left:
+                left = (screen_left[0][first_pilot], screen_left[1][first_pilot])
+                left_pos = pos(q_f + first_pilot)
+            elif free_b:
                 left = (l_i[b], l_q[b])
+                left_pos = b
             else:
                 left = (0, 0)
+                left_pos = b
             if anchor_b and has_grid and pos(q_l) == b:
                 right = (screen_right[0][-1], screen_right[1][-1])
+                right_pos = b
             elif anchor_b:
                 right = (l_i[b], l_q[b])
-            elif has_grid:
-                right = (screen_right[0][-1], screen_right[1][-1])
-            elif edge_a:
+                right_pos = b
+            elif grid_right:
+                right = (screen_right[0][last_pilot], screen_right[1][last_pilot])
+                right_pos = pos(q_f + last_pilot)
+            elif free_a:
                 right = (l_i[a], l_q[a])
+                right_pos = a
             else:
                 right = (0, 0)
-
-            # anchor positions
-            if anchor_a:
-                left_pos = a
-            elif has_grid:
-                left_pos = pos(q_f)
-            else:
-                left_pos = b
-            if anchor_b:
-                right_pos = b
-            elif has_grid:
-                right_pos = pos(q_l)
-            else:
                 right_pos = a
 
-            if len(inner) >= 2:
-                slope_left = phase_step(*screen_left, True) * slope_scale(period)
-                slope_right = phase_step(*screen_right, False) * slope_scale(period)
+            left_pairs = 0
+            if count >= 2:
+                theta, left_pairs = phase_step(*screen_left, True, held_pilot)
+                slope_left = theta * slope_scale(period)
+                slope_right = phase_step(*screen_right, False, held_pilot)[0] * \
+                    slope_scale(period)
             else:
                 slope_left, slope_right = end_slopes(left, right, right_pos - left_pos)
 
@@ -828,17 +905,14 @@ class Estimator:
 
             # outlier rule on the continued sequence, before any prediction reads it
             forced = {VIRTUAL + n for n in screen_flags}
-            held_index = None
-            if held is not None and (held + g0) % period == 0 and \
-                    q_f <= (held + g0) // period <= q_l:
-                held_index = (held + g0) // period - (q_f - 8)
-            reported = held_index is not None
-            if reported:
+            held_index = None if held_pilot is None else held_pilot + VIRTUAL
+            if held_index is not None:
                 forced.add(held_index)
                 entry = (int(seq_i[held_index]), int(seq_q[held_index]))
             levels = {}
             marked = replace_outliers(seq_i, seq_q, len(inner), fclass, forced, levels)
-            if reported:
+            # no report without a phase-step pair free of the held pilot
+            if held_index is not None and left_pairs > 0:
                 dc_report.append(entry + (int(seq_i[held_index]), int(seq_q[held_index])))
             standing.update(int(x[j]) for j in marked)
 
@@ -941,6 +1015,7 @@ class Estimator:
             value.append(min(NVAR_MAX, max(1, max(found)) + spread[sp]) if found else 0)
         nvar, nvar_exp = self._nvar_fields(value)
 
-        return {"i": yd_i, "q": yd_q, "h_i": h_i, "h_q": h_q, "nvar": nvar,
-                "nvar_exp": nvar_exp, "cls": np.asarray(cls), "grid_i": grid_i,
-                "grid_q": grid_q, "dc_report": dc_report[0] if dc_report else None}
+        return {"i": yd_i.copy(), "q": yd_q.copy(), "h_i": h_i, "h_q": h_q, "nvar": nvar,
+                "nvar_exp": nvar_exp, "value": value, "cls": np.asarray(cls), "grid_i": grid_i,
+                "grid_q": grid_q, "dc_report": dc_report[0] if dc_report else None,
+                "held_centre": None if held is None else int(centre_phase(held))}

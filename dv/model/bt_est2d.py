@@ -218,10 +218,10 @@ class Timeline:
             dx = c2.dx_of(desc["gi128"])
             grid = self._grid(entry) if two_d else None
             fclass = self._class(entry, dx if two_d else dx * c2.DY, flushed)
-            terms = entry.get("held_terms")
             est = self.estimator.symbol(desc, y_i, y_q, cls, sign, pilot_grid=grid, fclass=fclass,
                                         held=entry.get("held_cell"),
-                                        held_distance=0 if terms is None else terms[1])
+                                        held_distance=bt_est.held_distance(entry),
+                                        held_turn=bt_est.held_turn(entry))
             if not flushed:
                 self.echo.grid(entry["seq"], est["grid_i"], est["grid_q"])
             mode = "two-dimensional" if two_d else "frequency-only"
