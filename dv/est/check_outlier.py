@@ -9,7 +9,9 @@ test fails unless the model replaces at least the given number of pilots. With
 --tone-at and --group-gap the reported variance of the tone's group is also held
 to the disturbance of that group's data cells, from the third data symbol on.
 With --held the testbench holds that carrier, and every DC report of the dump
-(DCREPORT lines) must be the model's, in order.
+(DCREPORT lines) must be the model's, in order. With --corrected the held data
+cells erased in the dump must be those of the model, and the model must correct
+at least that many held data cells, each leaving as the model gives it.
 """
 import argparse
 import math
@@ -76,6 +78,8 @@ def main():
                         help="dc.held_turn_64 and dc.held_turn_32")
     parser.add_argument("--erased", type=int, default=0,
                         help="fewest cells the model must erase")
+    parser.add_argument("--corrected", type=int,
+                        help="fewest held data cells the model must correct")
     opts = parser.parse_args()
     config, segments, _, _ = est_model.parse(opts.dump)
     if config is None or len(segments) != 1 or not segments[0][0]:
@@ -107,6 +111,9 @@ def main():
     expected = []
     reports = []
     erased = 0
+    erased_held = []
+    corrected = []
+    position = 0
     for sym in symbols:
         if sym["desc"]["preamble"]:
             print("FAIL check_outlier: preamble symbols are not handled")
@@ -118,6 +125,11 @@ def main():
         expected += [[s] + [int(fields[name][s]) for name in FIELDS]
                      for s in range(len(sym["cells"]))]
         erased += len(fields["erased"])
+        if held in fields["erased"]:
+            erased_held.append(position + held)
+        if fields["corrected"] is not None:
+            corrected.append(position + held)
+        position += len(sym["cells"])
         if fields["dc_report"] is not None:
             continual = int(fields["cls"][held]) in (est_model.CLS_CP, est_model.CLS_EDGE)
             reports.append([sym["desc"]["seq"]] + list(fields["dc_report"]) +
@@ -149,6 +161,23 @@ def main():
         if erased < opts.erased:
             print("FAIL check_outlier: %d cells erased, at least %d expected" % (
                 erased, opts.erased))
+            errors += 1
+    if opts.held is not None and opts.corrected is not None:
+        # held data cells by their row: erased in the dump as in the model, corrected as
+        # the model corrects them
+        seen_erased = [n for n, row in enumerate(outputs)
+                       if row[0] == held and row[7] == est_model.CLS_DATA and row[5] == 0]
+        matched = [n for n in corrected if n < len(outputs) and outputs[n] == expected[n]]
+        print("FIGURE est_held_erased_held_cells %d" % len(seen_erased))
+        print("FIGURE est_held_corrected_cells %d" % len(matched))
+        if seen_erased != erased_held:
+            print("FAIL check_outlier: held data cells erased at rows %s, the model erases %s" % (
+                seen_erased, erased_held))
+            errors += 1
+        if len(corrected) < opts.corrected or len(matched) != len(corrected):
+            print("FAIL check_outlier: %d held data cells corrected as the model, %d by the "
+                  "model, at least %d expected" % (len(matched), len(corrected),
+                                                   opts.corrected))
             errors += 1
     print("FIGURE est_outlier_replaced %d" % len(replaced))
     print("FIGURE est_outlier_mismatches %d" % errors)

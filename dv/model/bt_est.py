@@ -709,15 +709,16 @@ class Estimator:
         phi = (kept["cpe"] - desc.get("cpe", 0) - kept["centre"] + kept["half"]
                - ((steps * kept["turn"] + 2) >> 2)) % (1 << 16)
         r_i, r_q = rotate(kept["r"][0], kept["r"][1], phi)
-        return (int(sat(rnd(UNSCALE * int(r_i), 14), 18)),
-                int(sat(rnd(UNSCALE * int(r_q), 14), 18)))
+        shift = 14 - (kept["exponent"] - desc["exponent"])
+        return (int(sat(rnd(UNSCALE * int(r_i), shift), 18)),
+                int(sat(rnd(UNSCALE * int(r_q), shift), 18)))
 
     def _held(self, desc, held, distance, turn, sign, out):
         """Report sent for the held pilot and the data cells beside 0 Hz.
 
         Only a symbol whose own scattered pilot lies on the held carrier reports. The data
-        cell on the held carrier is corrected by the DC of the last report, or erased while
-        there is none. At a fractional offset the data cell on the other side of 0 Hz is
+        cell on the held carrier is corrected by the DC of the last report, aligned to the
+        symbol's exponent, or erased while there is none. At a fractional offset the data cell on the other side of 0 Hz is
         erased until the first three entries have applied.
         """
         out["erased"] = []
@@ -732,8 +733,8 @@ class Estimator:
         # the held data cell, corrected by the kept report
         kept = self.kept
         if int(out["cls"][held]) == c2.CLS_DATA:
-            if kept is not None and kept["exponent"] == desc["exponent"] and \
-                    kept["cell"] == held:
+            if kept is not None and kept["cell"] == held and \
+                    abs(kept["exponent"] - desc["exponent"]) <= MAX_EXP_STEP:
                 c_i, c_q = self._correction(desc)
                 out["i"][held] = int(sat(int(out["i"][held]) - c_i, 18))
                 out["q"][held] = int(sat(int(out["q"][held]) - c_q, 18))
