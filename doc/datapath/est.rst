@@ -493,7 +493,10 @@ In frequency-only mode the report of σ measures the DC that holds until its ent
 on the held carrier is corrected by the DC in effect in its own symbol. In two-dimensional
 mode an entry applies eight symbols after its report, and the reports between measure the
 same DC. Note that the correction follows the last report sent, in the order in which the
-core starts symbols, which is their order of arrival in both modes.
+core starts symbols, which is their order of arrival in both modes. Where the time-domain
+loop of the front end runs while the carrier is held, the DC also falls between reports, by
+about 0.8% a symbol at the reset ``DC_SHIFT`` of 12 in the 8 MHz mode, so the correction then
+leaves up to about 2.4% (frequency-only) or 5.4% (two-dimensional) of the DC in the cell.
 
 When the held carrier lies 16 or more units of δ (1/128 carrier) from 0 Hz, the carrier on
 the other side of 0 Hz, s_h - 1 when the distance is positive and s_h + 1 when it is
