@@ -554,7 +554,7 @@ module cpd_est_grid
   // ---------------------------------------------------------------------------
   // Slot k is the pilot k places in from the segment end. The left pairs are
   // (k, k + 1), the right pairs (k + 1, k) in ascending span order.
-  logic                   pair_free;
+  logic pair_free;
 
   assign pair_last = (pair_count == PAIR_STEP_W'(PAIR_STEPS));
 

@@ -6,28 +6,28 @@ module cpd_est_held_cell
   import cpd_pkg::*;
   import cpd_est_pkg::*;
 (
-    input  logic                     clk,
-    input  logic                     rst_n,
+    input  logic                        clk,
+    input  logic                        rst_n,
     // symbol start, with the descriptor registered a clock later
-    input  logic                     symbol_start,
-    input  logic                     start_flush,
-    input  sym_desc_t                desc,
-    input  span_t                    held_span,
-    input  logic     [    TAU_W-1:0] tau,
-    input  logic                     held_sign,
+    input  logic                        symbol_start,
+    input  logic                        start_flush,
+    input  sym_desc_t                   desc,
+    input  span_t                       held_span,
+    input  logic        [    TAU_W-1:0] tau,
+    input  logic                        held_sign,
     // report as sent
-    input  logic                     report_valid,
-    input  est_sample_t              report_raw_i,
-    input  est_sample_t              report_raw_q,
-    input  est_sample_t              report_fill_i,
-    input  est_sample_t              report_fill_q,
-    input  seq_t                     report_seq,
-    input  logic     [DC_TURN_W-1:0] report_turn,
+    input  logic                        report_valid,
+    input  est_sample_t                 report_raw_i,
+    input  est_sample_t                 report_raw_q,
+    input  est_sample_t                 report_fill_i,
+    input  est_sample_t                 report_fill_q,
+    input  seq_t                        report_seq,
+    input  logic        [DC_TURN_W-1:0] report_turn,
     // correction of the symbol started
-    output logic                     correct,
-    output logic                     correct_ready,
-    output fft_sample_t              correct_i,
-    output fft_sample_t              correct_q
+    output logic                        correct,
+    output logic                        correct_ready,
+    output fft_sample_t                 correct_i,
+    output fft_sample_t                 correct_q
 );
 
   localparam int unsigned RESIDUE_W = EST_W + 1;
@@ -76,19 +76,19 @@ module cpd_est_held_cell
   // ---------------------------------------------------------------------------
   // Kept report
   // ---------------------------------------------------------------------------
-  logic                      kept;
-  est_sample_t               kept_i;
-  est_sample_t               kept_q;
-  seq_t                      kept_seq;
+  logic                        kept;
+  est_sample_t                 kept_i;
+  est_sample_t                 kept_q;
+  seq_t                        kept_seq;
   logic        [DC_TURN_W-1:0] kept_turn;
-  phase_t                    kept_phase;
+  phase_t                      kept_phase;
   logic        [    EXP_W-1:0] kept_exponent;
-  span_t                     kept_span;
+  span_t                       kept_span;
   logic        [ CENTRE_W-1:0] centre_turn;
-  phase_t                    report_phase;
+  phase_t                      report_phase;
 
   // cpe - p_c(s_h) + half a turn for a negative pilot
-  assign centre_turn = CENTRE_W'((signed'({1'b0, held_span}) - 14'sd1800) * signed'({1'b0, tau}));
+  assign centre_turn = CENTRE_W'((signed'({1'b0, held_span}) - signed'({1'b0, span_t'(SPAN_CENTRE)})) * signed'({1'b0, tau}));
   assign report_phase = desc.cpe - phase_t'({centre_turn, 4'd0}) +
                         (held_sign ? phase_t'(16'h8000) : '0);
 
@@ -117,14 +117,14 @@ module cpd_est_held_cell
   // ---------------------------------------------------------------------------
   // Phase of the started symbol
   // ---------------------------------------------------------------------------
-  logic       [     PIPE-1:0] stage;
-  step_t                      exponent_step;
-  step_t                      step;
-  seq_t                       elapsed;
-  logic       [DC_TURN_W-1:0] advance;
-  phase_t                     phase;
-  est_sample_t                rotated_i;
-  est_sample_t                rotated_q;
+  logic        [     PIPE-1:0] stage;
+  step_t                       exponent_step;
+  step_t                       step;
+  seq_t                        elapsed;
+  logic        [DC_TURN_W-1:0] advance;
+  phase_t                      phase;
+  est_sample_t                 rotated_i;
+  est_sample_t                 rotated_q;
 
   assign elapsed = desc.seq - kept_seq;
   assign exponent_step = step_t'({1'b0, kept_exponent}) - step_t'({1'b0, desc.exponent});
@@ -142,7 +142,7 @@ module cpd_est_held_cell
       advance <= DC_TURN_W'(elapsed * kept_turn);
       correct <= kept && exponent_step >= -step_t'(EXPONENT_STEPS) &&
                  exponent_step <= step_t'(EXPONENT_STEPS) && kept_span == held_span;
-      step    <= exponent_step;
+      step <= exponent_step;
     end
     if (stage[1]) begin
       phase <= kept_phase - desc.cpe - phase_t'((advance + DC_TURN_W'(2)) >> 2);
