@@ -459,7 +459,8 @@ Term        Content
 =========== ================================================================================
 r           (T_I - V_I, T_Q - V_Q), each part limited to the 18-bit range by sat_18
 σ           ``dc.report_seq``
-P           ``dc.report_turn`` (turns·2^18)
+U           (``dc.report_turn`` + G·k_c) mod 2^18, with G = 4096, or 2048 when the reported
+            symbol's ``desc.gi128`` is set, and k_c = ``cfg.window_start`` + 1704
 c_σ         ``desc.cpe`` of the reported symbol
 e_σ         ``desc.exponent`` of the reported symbol
 s_σ         s_h of the reported symbol
@@ -467,12 +468,15 @@ p_σ         p_c(s_h) of the reported symbol, with its own tau
 n_σ         2^15 when the class stream's ``sign`` of the held cell is 1, else 0
 =========== ================================================================================
 
-A tuner DC steps by -P against the carriers from one symbol to the next, the input
-derotation turns it by -``desc.cpe``, and a cell of a symbol with block exponent e carries
-it scaled by 2^-e. For a data symbol with sequence number m, c_m = ``desc.cpe``, exponent
-e_m and held cell s_h, with d = e_σ - e_m, the correction is
+The step on ``dc.report_turn`` is the held pilot's step against tuner 0 Hz, and it holds
+the step of the window's centre carrier k_c, which is -G·k_c modulo a whole turn. U takes
+that part out and is the step of the NCO offset alone, so a tuner DC steps by -U from one
+symbol to the next against the bins of the transform, which are counted from k_c. The input
+derotation turns the DC by -``desc.cpe``, and a cell of a symbol with block exponent e
+carries it scaled by 2^-e. For a data symbol with sequence number m, c_m = ``desc.cpe``,
+exponent e_m and held cell s_h, with d = e_σ - e_m, the correction is
 
-   phi = (c_σ - c_m - p_σ + n_σ - ((((m - σ) mod 2^16)·P + 2) >> 2)) mod 2^16
+   phi = (c_σ - c_m - p_σ + n_σ - ((((m - σ) mod 2^16)·U + 2) >> 2)) mod 2^16
    C   = sat_18(rnd_(14 - d)(38229·R))
 
 for I and Q separately, where R is r rotated by phi (section `Rotator`_) and 38229 is 7/3
