@@ -575,25 +575,26 @@ module cpd_est_core
   fft_sample_t correct_q;
 
   cpd_est_held_cell u_held_cell (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .symbol_start (symbol_start),
-      .start_flush  (!held.desc.preamble && held.desc.flush),
-      .desc         (desc),
-      .held_span    (held_span),
-      .tau          (tau),
-      .held_sign    (held_sign),
-      .report_valid (dc.report_valid),
-      .report_raw_i (dc.report_raw_i),
-      .report_raw_q (dc.report_raw_q),
-      .report_fill_i(dc.report_fill_i),
-      .report_fill_q(dc.report_fill_q),
-      .report_seq   (dc.report_seq),
-      .report_turn  (dc.report_turn),
-      .correct      (held_correct),
-      .correct_ready(),
-      .correct_i    (correct_i),
-      .correct_q    (correct_q)
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .symbol_start  (symbol_start),
+      .start_flush   (!held.desc.preamble && held.desc.flush),
+      .desc          (desc),
+      .held_span     (held_span),
+      .tau           (tau),
+      .held_sign     (held_sign),
+      .centre_carrier(cfg_bus.cfg.window_start + carrier_t'(KL1 / 2)),
+      .report_valid  (dc.report_valid),
+      .report_raw_i  (dc.report_raw_i),
+      .report_raw_q  (dc.report_raw_q),
+      .report_fill_i (dc.report_fill_i),
+      .report_fill_q (dc.report_fill_q),
+      .report_seq    (dc.report_seq),
+      .report_turn   (dc.report_turn),
+      .correct       (held_correct),
+      .correct_ready (),
+      .correct_i     (correct_i),
+      .correct_q     (correct_q)
   );
 
   // ---------------------------------------------------------------------------

@@ -15,6 +15,7 @@ module cpd_est_held_cell
     input  span_t                       held_span,
     input  logic        [    TAU_W-1:0] tau,
     input  logic                        held_sign,
+    input  carrier_t                    centre_carrier,
     // report as sent
     input  logic                        report_valid,
     input  est_sample_t                 report_raw_i,
@@ -87,6 +88,12 @@ module cpd_est_held_cell
   logic        [ CENTRE_W-1:0] centre_turn;
   phase_t                      report_phase;
 
+  // The report's step less that of the centre carrier, -G k_c, leaves the
+  // NCO offset's step, which a tuner DC follows against the bins
+  logic        [DC_TURN_W-1:0] centre_turn_step;
+
+  assign centre_turn_step = desc.gi128 ? {centre_carrier[6:0], 11'd0} : {centre_carrier[5:0], 12'd0};
+
   // cpe - p_c(s_h) + half a turn for a negative pilot
   assign centre_turn = CENTRE_W'((signed'({1'b0, held_span}) - signed'({1'b0, span_t'(SPAN_CENTRE)})) * signed'({1'b0, tau}));
   assign report_phase = desc.cpe - phase_t'({centre_turn, 4'd0}) +
@@ -107,7 +114,7 @@ module cpd_est_held_cell
       kept_i        <= sat_residue(residue_t'(report_raw_i) - residue_t'(report_fill_i));
       kept_q        <= sat_residue(residue_t'(report_raw_q) - residue_t'(report_fill_q));
       kept_seq      <= report_seq;
-      kept_turn     <= report_turn;
+      kept_turn     <= report_turn + centre_turn_step;
       kept_phase    <= report_phase;
       kept_exponent <= desc.exponent;
       kept_span     <= held_span;
