@@ -72,5 +72,5 @@ bind cpd_est_core cpd_est_chk u_est_chk (
     .out_i           (out.i),
     .out_q           (out.q),
     .held_correct    (u_back.stage_valid[4] && u_back.held_cell && u_back.correct),
-    .correct_ready   (u_held_cell.correct_ready)
+    .correct_stage   (u_held_cell.stage)
 );

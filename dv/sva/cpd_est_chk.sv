@@ -84,7 +84,7 @@ module cpd_est_chk
     input fft_sample_t                    out_q,
     // held data cell
     input logic                           held_correct,
-    input logic                           correct_ready
+    input logic        [ROT_LATENCY+3:0]  correct_stage
 );
 
   // The unit reset is driven from a register, which holds a random value until
@@ -307,9 +307,20 @@ module cpd_est_chk
     out_valid |-> out_first == (out_span == '0) && out_last == (out_span == span_t'(SPAN_CELLS - 1)))
   else $error("first or last flag on the wrong span");
 
+  // The correction of a symbol is formed within its first clocks
+  logic correct_formed;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || symbol_start) begin
+      correct_formed <= 1'b0;
+    end else if (correct_stage[ROT_LATENCY+3]) begin
+      correct_formed <= 1'b1;
+    end
+  end
+
   a_held_correct_ready :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
-    held_correct |-> correct_ready)
+    held_correct |-> correct_formed)
   else $error("held data cell corrected before its correction was formed");
 
   c_held_correct :

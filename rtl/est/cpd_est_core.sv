@@ -571,19 +571,25 @@ module cpd_est_core
   // Held data cell, corrected by the last report
   // ---------------------------------------------------------------------------
   logic        held_correct;
+  logic [6:0]  centre_low;
   fft_sample_t correct_i;
   fft_sample_t correct_q;
+
+  assign centre_low = cfg_bus.cfg.window_start[6:0] + 7'(KL1 / 2);
 
   cpd_est_held_cell u_held_cell (
       .clk           (clk),
       .rst_n         (rst_n),
       .symbol_start  (symbol_start),
       .start_flush   (!held.desc.preamble && held.desc.flush),
-      .desc          (desc),
+      .seq           (desc.seq),
+      .cpe           (desc.cpe),
+      .exponent      (desc.exponent),
+      .gi128         (desc.gi128),
       .held_span     (held_span),
       .tau           (tau),
       .held_sign     (held_sign),
-      .centre_carrier(cfg_bus.cfg.window_start + carrier_t'(KL1 / 2)),
+      .centre_low    (centre_low),
       .report_valid  (dc.report_valid),
       .report_raw_i  (dc.report_raw_i),
       .report_raw_q  (dc.report_raw_q),
@@ -592,7 +598,6 @@ module cpd_est_core
       .report_seq    (dc.report_seq),
       .report_turn   (dc.report_turn),
       .correct       (held_correct),
-      .correct_ready (),
       .correct_i     (correct_i),
       .correct_q     (correct_q)
   );

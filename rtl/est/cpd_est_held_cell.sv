@@ -11,11 +11,14 @@ module cpd_est_held_cell
     // symbol start, with the descriptor registered a clock later
     input  logic                        symbol_start,
     input  logic                        start_flush,
-    input  sym_desc_t                   desc,
+    input  seq_t                        seq,
+    input  phase_t                      cpe,
+    input  logic        [    EXP_W-1:0] exponent,
+    input  logic                        gi128,
     input  span_t                       held_span,
     input  logic        [    TAU_W-1:0] tau,
     input  logic                        held_sign,
-    input  carrier_t                    centre_carrier,
+    input  logic        [          6:0] centre_low,
     // report as sent
     input  logic                        report_valid,
     input  est_sample_t                 report_raw_i,
@@ -26,7 +29,6 @@ module cpd_est_held_cell
     input  logic        [DC_TURN_W-1:0] report_turn,
     // correction of the symbol started
     output logic                        correct,
-    output logic                        correct_ready,
     output fft_sample_t                 correct_i,
     output fft_sample_t                 correct_q
 );
@@ -92,12 +94,11 @@ module cpd_est_held_cell
   // NCO offset's step, which a tuner DC follows against the bins
   logic        [DC_TURN_W-1:0] centre_turn_step;
 
-  assign centre_turn_step = desc.gi128 ? {centre_carrier[6:0], 11'd0} : {centre_carrier[5:0], 12'd0};
+  assign centre_turn_step = gi128 ? {centre_low, 11'd0} : {centre_low[5:0], 12'd0};
 
   // cpe - p_c(s_h) + half a turn for a negative pilot
   assign centre_turn = CENTRE_W'((signed'({1'b0, held_span}) - signed'({1'b0, span_t'(SPAN_CENTRE)})) * signed'({1'b0, tau}));
-  assign report_phase = desc.cpe - phase_t'({centre_turn, 4'd0}) +
-                        (held_sign ? phase_t'(16'h8000) : '0);
+  assign report_phase = cpe - phase_t'({centre_turn, 4'd0}) + (held_sign ? phase_t'(16'h8000) : '0);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -116,7 +117,7 @@ module cpd_est_held_cell
       kept_seq      <= report_seq;
       kept_turn     <= report_turn + centre_turn_step;
       kept_phase    <= report_phase;
-      kept_exponent <= desc.exponent;
+      kept_exponent <= exponent;
       kept_span     <= held_span;
     end
   end
@@ -133,8 +134,8 @@ module cpd_est_held_cell
   est_sample_t                 rotated_i;
   est_sample_t                 rotated_q;
 
-  assign elapsed = desc.seq - kept_seq;
-  assign exponent_step = step_t'({1'b0, kept_exponent}) - step_t'({1'b0, desc.exponent});
+  assign elapsed = seq - kept_seq;
+  assign exponent_step = step_t'({1'b0, kept_exponent}) - step_t'({1'b0, exponent});
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -152,7 +153,7 @@ module cpd_est_held_cell
       step <= exponent_step;
     end
     if (stage[1]) begin
-      phase <= kept_phase - desc.cpe - phase_t'((advance + DC_TURN_W'(2)) >> 2);
+      phase <= kept_phase - cpe - phase_t'((advance + DC_TURN_W'(2)) >> 2);
     end
   end
 
@@ -178,14 +179,6 @@ module cpd_est_held_cell
     if (stage[PIPE-1]) begin
       correct_i <= scale_back(scaled_i, step);
       correct_q <= scale_back(scaled_q, step);
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n || symbol_start) begin
-      correct_ready <= 1'b0;
-    end else if (stage[PIPE-1]) begin
-      correct_ready <= 1'b1;
     end
   end
 
