@@ -586,6 +586,7 @@ module cpd_est_core
       .cpe           (desc.cpe),
       .exponent      (desc.exponent),
       .gi128         (desc.gi128),
+      .two_d_mode    (cfg_bus.cfg.est_2d),
       .held_span     (held_span),
       .tau           (tau),
       .held_sign     (held_sign),

@@ -15,6 +15,7 @@ module cpd_est_held_cell
     input  phase_t                      cpe,
     input  logic        [    EXP_W-1:0] exponent,
     input  logic                        gi128,
+    input  logic                        two_d_mode,
     input  span_t                       held_span,
     input  logic        [    TAU_W-1:0] tau,
     input  logic                        held_sign,
@@ -41,6 +42,8 @@ module cpd_est_held_cell
   localparam int unsigned PRODUCT_W = EST_W + SCALE_W + 1;
   localparam int unsigned PIPE = ROT_LATENCY + 4;
   localparam int unsigned EXPONENT_STEPS = NOISE_ALIGN_LIMIT;
+  localparam int unsigned DC_LEAD = 4;  // symbols from a report to its apply point
+  localparam int unsigned DC_LEAD_2D = 8;
 
   typedef logic signed [RESIDUE_W-1:0] residue_t;
   typedef logic signed [PRODUCT_W-1:0] product_t;
@@ -80,6 +83,9 @@ module cpd_est_held_cell
   // Kept report
   // ---------------------------------------------------------------------------
   logic                        kept;
+  logic                        earlier;
+  seq_t                        earlier_gap;
+  seq_t                        lead;
   est_sample_t                 kept_i;
   est_sample_t                 kept_q;
   seq_t                        kept_seq;
@@ -102,11 +108,23 @@ module cpd_est_held_cell
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      kept <= 1'b0;
+      kept    <= 1'b0;
+      earlier <= 1'b0;
     end else if (symbol_start && start_flush) begin
-      kept <= 1'b0;
+      kept    <= 1'b0;
+      earlier <= 1'b0;
     end else if (report_valid) begin
-      kept <= 1'b1;
+      kept    <= 1'b1;
+      earlier <= kept;
+    end
+  end
+
+  // Apply point of the report kept before, counted from the new report
+  assign lead = two_d_mode ? seq_t'(DC_LEAD_2D) : seq_t'(DC_LEAD);
+
+  always_ff @(posedge clk) begin
+    if (report_valid) begin
+      earlier_gap <= kept_seq + lead - report_seq;
     end
   end
 
@@ -148,7 +166,8 @@ module cpd_est_held_cell
   always_ff @(posedge clk) begin
     if (stage[0]) begin
       advance <= DC_TURN_W'(elapsed * kept_turn);
-      correct <= kept && exponent_step >= -step_t'(EXPONENT_STEPS) &&
+      correct <= kept && elapsed < lead && !(earlier && earlier_gap != '0 && earlier_gap <= elapsed) &&
+                 exponent_step >= -step_t'(EXPONENT_STEPS) &&
                  exponent_step <= step_t'(EXPONENT_STEPS) && kept_span == held_span;
       step <= exponent_step;
     end
