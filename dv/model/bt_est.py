@@ -35,6 +35,8 @@ ERASE_SYMBOLS = {False: 12, True: 24}  # held data cells erased until sigma_1 + 
 ERASE_DISTANCE = 16                     # 1/128 carrier
 UNSCALE = 38229                   # 7/3 at 2^14, the inverse of the least-squares scale
 HALF_TURN = 1 << 15
+CENTRE_STEP = {False: 4096, True: 2048}  # G, the centre carrier's step per symbol
+TURN_BITS = 18
 OUTLIER_TAPS = 8
 OUTLIER_FIRST = VIRTUAL + 2       # sequence index of the third pilot
 OUTLIER_RATIO = 6                 # 64 = 2^6 times the two pilots before
@@ -761,7 +763,11 @@ class Estimator:
                 self.first_report = desc["seq"] & 0xFFFF
             self.kept = {"r": (int(sat(report[0] - report[2], 18)),
                                int(sat(report[1] - report[3], 18))),
-                         "seq": desc["seq"] & 0xFFFF, "turn": turn,
+                         "seq": desc["seq"] & 0xFFFF,
+                         # the NCO offset's step, without the centre carrier's
+                         "turn": (turn + CENTRE_STEP[bool(desc["gi128"])]
+                                  * (self.cfg["window_start"] + c2.KL1 // 2))
+                         % (1 << TURN_BITS),
                          "cpe": desc.get("cpe", 0), "exponent": desc["exponent"],
                          "cell": held, "centre": out["held_centre"],
                          "half": HALF_TURN if int(sign[held]) == 1 else 0}
