@@ -787,6 +787,10 @@ top_dc_held_notch_edge          The same with the notch ending at 6911, so that 
                                 is the segment's edge pilot. Every data symbol at 45 dB
 top_dc_held_notch_first_2d      The case of top_dc_held_notch_first in two-dimensional mode.
                                 Every data symbol at 45 dB
+top_dc_held_notch_edge_2d       The case of top_dc_held_notch_edge in two-dimensional mode.
+                                Every data symbol at 45 dB
+top_dc_held_notch_edge_gi128    The case of top_dc_held_notch_edge at GI 1/128. Every data
+                                symbol at 45 dB
 top_dc_pilot_2d_preamble4       The case of top_dc_pilot_2d with nine data symbols, a preamble
                                 of four symbols and 15 data symbols. Every data symbol at 45 dB
 top_dc_pilot_auto_2d_restart    The case of top_dc_pilot_auto in two-dimensional mode with 52

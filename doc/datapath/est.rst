@@ -431,14 +431,16 @@ either. This holds for a held edge pilot as well.
 
 A replacement is reported to the front end when the held carrier carries the symbol's own
 scattered pilot, that is when (k_h - Dx·(l mod 4)) mod (Dx·4) = 0 with the symbol's k_h and
-l = ``desc.lidx``, and when the left side of the held pilot's segment has summed at least
-one pair for its phase step. A segment with R < 2, or one whose pairs all contain the held
-pilot, therefore sends no report. In frequency-only mode every replacement of the held pilot
-meets the first condition. In two-dimensional mode the held carrier lies on the Dx grid of
-every symbol and is replaced in each, but only every fourth symbol is reported. The report
-is a one-clock pulse on ``dc.report_valid``, with the entry as formed on ``dc.report_raw_i``
-and ``dc.report_raw_q`` (T), the replacement on ``dc.report_fill_i`` and
-``dc.report_fill_q`` (V), ``desc.seq`` of the symbol on ``dc.report_seq``, on
+l = ``desc.lidx``, and when the slopes of the held pilot's segment are measured: its left
+side has summed at least one pair for its phase step, or the segment has R < 2 and its two
+anchors lie at different positions (D > 0). A segment with R >= 2 whose pairs all contain
+the held pilot, or one with R < 2 and a single anchor, continues its virtual points without
+a measured slope and therefore sends no report. In frequency-only mode every replacement of
+the held pilot meets the first condition. In two-dimensional mode the held carrier lies on
+the Dx grid of every symbol and is replaced in each, but only every fourth symbol is
+reported. The report is a one-clock pulse on ``dc.report_valid``, with the entry as formed
+on ``dc.report_raw_i`` and ``dc.report_raw_q`` (T), the replacement on ``dc.report_fill_i``
+and ``dc.report_fill_q`` (V), ``desc.seq`` of the symbol on ``dc.report_seq``, on
 ``dc.report_continual`` whether the held cell's class in that symbol is ``CLS_CP`` or
 ``CLS_EDGE``, on ``dc.report_distance`` the symbol's δ and on ``dc.report_turn`` the
 symbol's step for its guard (P_32 when ``desc.gi128`` is set, else P_64). An edge pilot is

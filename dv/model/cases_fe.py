@@ -180,6 +180,16 @@ def held_notch_cases():
         "name": "dc_held_notch_first_2d_gi64", "seed": 3664, "kinds": "D" * 28,
         "lead_in": 2.0, "release": 2, "cfg": cfg, "chan": {"dc": list(TUNER_DC[0])},
         "registers": dict(PRESET_LOOPS), "read_dc": True, "dc_bound": DC_BOUND})
+
+    # The held edge pilot in two-dimensional mode and at GI 1/128
+    for name, seed, gi128, two_d in (("dc_held_notch_edge_2d_gi64", 3667, False, True),
+                                     ("dc_held_notch_edge_gi128", 3668, True, False)):
+        cfg = _manual_cfg(window_start, gi128=gi128, est_2d=two_d)
+        cfg["notches"] = [HELD_NOTCHES[1][1]]
+        cases.append({
+            "name": name, "seed": seed, "kinds": "D" * 28, "lead_in": 2.0, "release": 2,
+            "cfg": cfg, "chan": {"dc": list(TUNER_DC[0])}, "registers": dict(PRESET_LOOPS),
+            "read_dc": True, "dc_bound": DC_BOUND})
     return cases
 
 
