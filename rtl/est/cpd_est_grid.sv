@@ -784,7 +784,7 @@ module cpd_est_grid
 
   assign issue_held = state == ST_REAL && held_active && op_pos == pos_t'(held_span);
 
-  // Whether the left side of the current segment summed a pair, for the report
+  // Whether the slopes of the current segment are measured, for the report
   always_ff @(posedge clk) begin
     if (!rst_n || symbol_start) begin
       left_paired <= 1'b0;
@@ -793,6 +793,8 @@ module cpd_est_grid
       if (accept && plan_left_now) begin
         left_paired <= 1'b0;
       end else if (step_valid && state == ST_PAIR_L) begin
+        left_paired <= 1'b1;
+      end else if (short_setup && plan_anchor_right.pos != plan_anchor_left.pos) begin
         left_paired <= 1'b1;
       end
       if (issue_held && issue) begin
