@@ -461,7 +461,8 @@ Term        Content
 =========== ================================================================================
 r           (T_I - V_I, T_Q - V_Q), each part limited to the 18-bit range by sat_18
 σ           ``dc.report_seq``
-σ_p         σ of the report kept before it, if one was kept since the same reset or flush
+σ_e         σ of the earliest report sent less than L symbols before σ since the same reset or
+            flush, if there is one
 U           (``dc.report_turn`` + G·k_c) mod 2^18, with G = 4096, or 2048 when the reported
             symbol's ``desc.gi128`` is set, and k_c = ``cfg.window_start`` + 1704
 c_σ         ``desc.cpe`` of the reported symbol
@@ -485,19 +486,21 @@ exponent e_m and held cell s_h, with d = e_σ - e_m, the correction is
 for I and Q separately, where R is r rotated by phi (section `Rotator`_) and 38229 is 7/3
 scaled by 2^14, the inverse of the least-squares scale. The report is current for symbol m
 when n = (m - σ) mod 2^16 is below the lead L of the front end (4 in frequency-only mode, 8
-in two-dimensional mode) and, where σ_p exists, (σ_p + L - σ) mod 2^16 is 0 or above n.
-Otherwise an entry of σ or σ_p may have been applied at a boundary after σ and at or before
-m, so the DC of the cell is no longer that of the report. When a current report is kept,
-abs(d) <= 2 and s_h = s_σ, the cell at s_h whose class in the symbol is ``CLS_DATA`` leaves
-with ``out.i`` = sat_18(Y'_I - C_I) and ``out.q`` = sat_18(Y'_Q - C_Q) in place of Y', and
-its noise value v of section `Noise variance`_, with its spread term X, is doubled to
-min(2^32 - 1, 2·v) before it is split into ``nvar`` and ``nvar_exp``. A v of 0 stays 0. The
-doubling covers the error of the report, which carries the noise of a pilot and of its
-replacement. The estimate of the cell is formed as for any other cell. Otherwise, while no
-report is kept, when it is not current, when abs(d) > 2 or when the held cell differs, the
-cell is erased: it leaves unchanged with ``nvar`` = 0 and ``nvar_exp`` = 0, so the equalizer
-gives it weight 0. The block exponent of a steady signal can change by one from symbol to
-symbol, which the limit of 2 covers, as for the noise states.
+in two-dimensional mode) and, where σ_e exists, (σ_e + L - σ) mod 2^16 is above n. Otherwise
+an entry of σ or of a report before it may have been applied at a boundary after σ and at or
+before m, so the DC of the cell is no longer that of the report. Reports of the held pilot
+lie at least two symbols apart, because l mod 4 repeats only across a preamble, so at most
+three reports precede σ within L symbols. When a current report is kept, abs(d) <= 2 and s_h
+= s_σ, the cell at s_h whose class in the symbol is ``CLS_DATA`` leaves with ``out.i`` =
+sat_18(Y'_I - C_I) and ``out.q`` = sat_18(Y'_Q - C_Q) in place of Y', and its noise value v
+of section `Noise variance`_, with its spread term X, is doubled to min(2^32 - 1, 2·v)
+before it is split into ``nvar`` and ``nvar_exp``. A v of 0 stays 0. The doubling covers the
+error of the report, which carries the noise of a pilot and of its replacement. The estimate
+of the cell is formed as for any other cell. Otherwise, while no report is kept, when it is
+not current, when abs(d) > 2 or when the held cell differs, the cell is erased: it leaves
+unchanged with ``nvar`` = 0 and ``nvar_exp`` = 0, so the equalizer gives it weight 0. The
+block exponent of a steady signal can change by one from symbol to symbol, which the limit
+of 2 covers, as for the noise states.
 
 In frequency-only mode the report of σ measures the DC that holds until its entry applies at
 σ + 4, and the report of σ + 4 already measures the DC after that step, so every data cell
