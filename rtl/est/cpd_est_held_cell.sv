@@ -106,25 +106,69 @@ module cpd_est_held_cell
   assign centre_turn = CENTRE_W'((signed'({1'b0, held_span}) - signed'({1'b0, span_t'(SPAN_CENTRE)})) * signed'({1'b0, tau}));
   assign report_phase = cpe - phase_t'({centre_turn, 4'd0}) + (held_sign ? phase_t'(16'h8000) : '0);
 
+  // Reports sent before the kept one, newest first. Reports lie at least two
+  // symbols apart, so three cover the lead of the two-dimensional mode.
+  localparam int unsigned OLDER = 3;
+
+  logic [OLDER-1:0] older_valid;
+  seq_t             older_seq     [OLDER];
+  logic [OLDER-1:0] older_near;
+  seq_t             older_gap     [OLDER];
+  seq_t             earliest_gap;
+  logic             earliest_near;
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      kept    <= 1'b0;
-      earlier <= 1'b0;
+      kept        <= 1'b0;
+      older_valid <= '0;
     end else if (symbol_start && start_flush) begin
-      kept    <= 1'b0;
-      earlier <= 1'b0;
+      kept        <= 1'b0;
+      older_valid <= '0;
     end else if (report_valid) begin
-      kept    <= 1'b1;
-      earlier <= kept;
+      kept        <= 1'b1;
+      older_valid <= {older_valid[OLDER-2:0], kept};
     end
   end
 
-  // Apply point of the report kept before, counted from the new report
+  always_ff @(posedge clk) begin
+    if (report_valid) begin
+      older_seq[0] <= kept_seq;
+      for (int k = 1; k < OLDER; k++) begin
+        older_seq[k] <= older_seq[k-1];
+      end
+    end
+  end
+
+  // Apply point of the earliest of them within the lead, counted from the new
+  // report
   assign lead = two_d_mode ? seq_t'(DC_LEAD_2D) : seq_t'(DC_LEAD);
+
+  always_comb begin
+    for (int k = 0; k < OLDER; k++) begin
+      older_gap[k] = (k == 0 ? kept_seq : older_seq[k-1]) + lead - report_seq;
+      older_near[k] = (k == 0 ? kept : older_valid[k-1]) && older_gap[k] != '0 && older_gap[k] < lead;
+    end
+    earliest_near = 1'b0;
+    earliest_gap  = '0;
+    for (int k = 0; k < OLDER; k++) begin
+      if (older_near[k]) begin
+        earliest_near = 1'b1;
+        earliest_gap  = older_gap[k];
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || (symbol_start && start_flush)) begin
+      earlier <= 1'b0;
+    end else if (report_valid) begin
+      earlier <= earliest_near;
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (report_valid) begin
-      earlier_gap <= kept_seq + lead - report_seq;
+      earlier_gap <= earliest_gap;
     end
   end
 
@@ -166,7 +210,7 @@ module cpd_est_held_cell
   always_ff @(posedge clk) begin
     if (stage[0]) begin
       advance <= DC_TURN_W'(elapsed * kept_turn);
-      correct <= kept && elapsed < lead && !(earlier && earlier_gap != '0 && earlier_gap <= elapsed) &&
+      correct <= kept && elapsed < lead && !(earlier && earlier_gap <= elapsed) &&
                  exponent_step >= -step_t'(EXPONENT_STEPS) &&
                  exponent_step <= step_t'(EXPONENT_STEPS) && kept_span == held_span;
       step <= exponent_step;
