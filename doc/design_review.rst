@@ -278,12 +278,16 @@ it. A row whose test does not exist yet says so.
        reported either.
      - High
      - The held pilot is replaced and reported at every entry of its segment and in segments
-       of any length, in both modes (channel estimator, Held pilot). A held edge pilot that
-       anchors its side still enters its own replacement, so its report is not the DC. That
-       part is not fixed and is listed.
+       of any length, in both modes (channel estimator, Held pilot). It never anchors a side
+       and is left out of the phase-step pairs (Grid sequence), and a held edge pilot is
+       reported as a continual pilot. A segment whose slopes the held pilot would have to
+       give sends no report.
      - ``top_dc_held_notch_first`` and ``top_dc_held_notch_first_2d`` pass, bit-exact, with
-       every data symbol at 54.44 and 55.40 dB or more (23.07 and 28.70 dB before).
-       ``top_dc_held_notch_edge`` is listed: FE_DC_STAT ends at (-65, -10) against (48, -16).
+       every data symbol at 54.83 and 55.40 dB or more. ``top_dc_held_notch_edge`` (edge pilot
+       above the notch), ``top_reset_dc_notch_above_gi64`` (below it),
+       ``top_dc_held_notch_edge_2d`` and ``top_dc_held_notch_edge_gi128`` pass, bit-exact,
+       at 55.50, 54.76, 54.90 and 56.02 dB or more, with FE_DC_STAT within 2 of 8 times the
+       tuner DC (it ended at (-65, -10) against (48, -16) before).
    * - U2
      - The hold follows the word in use, but the loop takes ``dc.held`` and
        ``dc.held_carrier`` when a beat arrives and the estimator section when the core starts
