@@ -514,10 +514,11 @@ core starts symbols, which is their order of arrival in both modes. Where the ti
 loop of the front end runs while the carrier is held, the DC also falls between reports, by
 about 0.8% a symbol at the reset ``DC_SHIFT`` of 12 in the 8 MHz mode, so the correction then
 leaves up to about 2.4% (frequency-only) or 5.4% (two-dimensional) of the DC in the cell.
-U takes the nominal symbol length. With a sampling-clock offset ε the DC advances by about
-U·(1 + ε) plus the NCO offset's step over any window step between the report and the cell,
-so a held carrier 50 bins from the centre at 100 ppm is corrected about 5.5 degrees off three
-symbols after its report, which leaves about 10% of the DC.
+U takes the nominal symbol length. With a sampling-clock offset ε the DC of bin m turns
+further by about m·ε·(4160/4096) turn a symbol, and a window step of the clock loop between
+the report and the cell adds m/4096 turn a sample. A held carrier 50 bins from the centre
+at 100 ppm is therefore corrected about 5.5 degrees off three symbols after its report,
+which leaves about 10% of the DC in the cell.
 
 When the held carrier lies 16 or more units of δ (1/128 carrier) from 0 Hz, the carrier on
 the other side of 0 Hz, s_h - 1 when the distance is positive and s_h + 1 when it is
