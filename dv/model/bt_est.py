@@ -32,6 +32,7 @@ RESIDUAL_FIRST = 7               # grid periods at a span end without a grid res
 RESIDUAL_LAST = 8
 GRID_VALUES = 1024
 ERASE_SYMBOLS = {False: 12, True: 24}  # held data cells erased until sigma_1 + this
+REPORT_LEAD = {False: 4, True: 8}       # symbols from a report to its apply point
 ERASE_DISTANCE = 16                     # 1/128 carrier
 UNSCALE = 38229                   # 7/3 at 2^14, the inverse of the least-squares scale
 HALF_TURN = 1 << 15
@@ -720,8 +721,9 @@ class Estimator:
 
         Only a symbol whose own scattered pilot lies on the held carrier reports. The data
         cell on the held carrier is corrected by the DC of the last report, aligned to the
-        symbol's exponent, or erased while there is none. At a fractional offset the data cell on the other side of 0 Hz is
-        erased until the first three entries have applied.
+        symbol's exponent, or erased while there is none or an entry may have applied since.
+        At a fractional offset the data cell on the other side of 0 Hz is erased until the
+        first three entries have applied.
         """
         out["erased"] = []
         out["corrected"] = None
@@ -732,10 +734,18 @@ class Estimator:
         if (carrier - dx * (desc["lidx"] % c2.DY)) % (c2.DY * dx):
             out["dc_report"] = None
 
-        # the held data cell, corrected by the kept report
+        # the held data cell, corrected by the kept report while no entry can have applied
         kept = self.kept
         if int(out["cls"][held]) == c2.CLS_DATA:
-            if kept is not None and kept["cell"] == held and \
+            lead = REPORT_LEAD[bool(self.cfg.get("est_2d"))]
+            current = False
+            if kept is not None:
+                age = (desc["seq"] - kept["seq"]) & 0xFFFF
+                current = age < lead
+                if current and kept["previous"] is not None:
+                    gap = (kept["previous"] + lead - kept["seq"]) & 0xFFFF
+                    current = gap == 0 or gap > age
+            if current and kept["cell"] == held and \
                     abs(kept["exponent"] - desc["exponent"]) <= MAX_EXP_STEP:
                 c_i, c_q = self._correction(desc)
                 out["i"][held] = int(sat(int(out["i"][held]) - c_i, 18))
@@ -764,6 +774,7 @@ class Estimator:
             self.kept = {"r": (int(sat(report[0] - report[2], 18)),
                                int(sat(report[1] - report[3], 18))),
                          "seq": desc["seq"] & 0xFFFF,
+                         "previous": None if self.kept is None else self.kept["seq"],
                          # the NCO offset's step, without the centre carrier's
                          "turn": (turn + CENTRE_STEP[bool(desc["gi128"])]
                                   * (self.cfg["window_start"] + c2.KL1 // 2))

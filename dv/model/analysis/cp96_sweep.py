@@ -50,7 +50,7 @@ def cells_of(case):
     symbols = gen_cases.bit_true(st, case, fields)[-1]
     out = {}
     for sym, tsym in zip(symbols, st["symbols"]):
-        if sym["preamble"]:
+        if sym["preamble"] or sym.get("dropped"):
             continue
         sent = dict(zip(tsym["k"].tolist(), tsym["cells"].tolist()))
         data = np.where(sym["cls"] == c2.CLS_DATA)[0]
