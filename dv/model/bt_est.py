@@ -518,6 +518,7 @@ class Estimator:
         self.cp_reference = None
         self.first_report = None        # sigma_1 since the reset or the last flush
         self.kept = None                # terms of the last report since then
+        self.reported = []              # sequence numbers of the reports since then
 
     @staticmethod
     def _aligned(state, exponent):
@@ -697,6 +698,7 @@ class Estimator:
         if desc["flush"]:
             self.first_report = None
             self.kept = None
+            self.reported = []
         out = self.interpolate(desc, yd_i, yd_q, l_i, l_q, cls, period, g0, fclass, own, held)
         return self._held(desc, held, held_distance, held_turn, sign, out)
 
@@ -742,9 +744,8 @@ class Estimator:
             if kept is not None:
                 age = (desc["seq"] - kept["seq"]) & 0xFFFF
                 current = age < lead
-                if current and kept["previous"] is not None:
-                    gap = (kept["previous"] + lead - kept["seq"]) & 0xFFFF
-                    current = gap == 0 or gap > age
+                if current and kept["earliest"] is not None:
+                    current = ((kept["earliest"] + lead - kept["seq"]) & 0xFFFF) > age
             if current and kept["cell"] == held and \
                     abs(kept["exponent"] - desc["exponent"]) <= MAX_EXP_STEP:
                 c_i, c_q = self._correction(desc)
@@ -769,12 +770,17 @@ class Estimator:
 
         report = out["dc_report"]
         if report is not None:
+            seq = desc["seq"] & 0xFFFF
             if self.first_report is None:
-                self.first_report = desc["seq"] & 0xFFFF
+                self.first_report = seq
+            # the earliest report less than a lead before, whose entry may apply after it
+            lead = REPORT_LEAD[bool(self.cfg.get("est_2d"))]
+            within = [rho for rho in self.reported if 0 < ((seq - rho) & 0xFFFF) < lead]
+            earliest = max(within, key=lambda rho: (seq - rho) & 0xFFFF) if within else None
+            self.reported = (self.reported + [seq])[-lead:]
             self.kept = {"r": (int(sat(report[0] - report[2], 18)),
                                int(sat(report[1] - report[3], 18))),
-                         "seq": desc["seq"] & 0xFFFF,
-                         "previous": None if self.kept is None else self.kept["seq"],
+                         "seq": seq, "earliest": earliest,
                          # the NCO offset's step, without the centre carrier's
                          "turn": (turn + CENTRE_STEP[bool(desc["gi128"])]
                                   * (self.cfg["window_start"] + c2.KL1 // 2))
@@ -929,8 +935,10 @@ class Estimator:
                 entry = (int(seq_i[held_index]), int(seq_q[held_index]))
             levels = {}
             marked = replace_outliers(seq_i, seq_q, len(inner), fclass, forced, levels)
-            # no report without a phase-step pair free of the held pilot
-            if held_index is not None and left_pairs > 0:
+            # no report without a measured slope: a phase-step pair free of the held pilot,
+            # or two distinct anchors of a short segment
+            measured = left_pairs > 0 if count >= 2 else right_pos > left_pos
+            if held_index is not None and measured:
                 dc_report.append(entry + (int(seq_i[held_index]), int(seq_q[held_index])))
             standing.update(int(x[j]) for j in marked)
 
