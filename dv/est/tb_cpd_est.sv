@@ -130,6 +130,8 @@ module tb_cpd_est;
   int unsigned noise_after = 0;
   int          noise_step_at = -1;
   int unsigned first_lmod = 0;
+  int          lidx_jump_at = -1;
+  int          lidx_jump = 0;
   int          cpe = 0;
   int          cpe_step = 0;
   int unsigned exp_toggle = 0;
@@ -531,6 +533,8 @@ module tb_cpd_est;
     void'($value$plusargs("noise_after=%d", noise_after));
     void'($value$plusargs("noise_step_at=%d", noise_step_at));
     void'($value$plusargs("lmod=%d", first_lmod));
+    void'($value$plusargs("lidx_jump_at=%d", lidx_jump_at));
+    void'($value$plusargs("lidx_jump=%d", lidx_jump));
     void'($value$plusargs("cpe=%d", cpe));
     void'($value$plusargs("cpe_step=%d", cpe_step));
     void'($value$plusargs("exp_toggle=%d", exp_toggle));
@@ -555,6 +559,9 @@ module tb_cpd_est;
     @(posedge clk);
     lidx = int'(first_lmod);
     for (int n = 0; n < int'(symbols); n++) begin
+      if (n == lidx_jump_at) begin
+        lidx += lidx_jump;
+      end
       build_symbol(n, lidx, n == preamble_at);
 `ifdef EST_CORE
       drive_held();
