@@ -609,6 +609,16 @@ module cpd_est_grid
     end
   end
 
+  always_ff @(posedge clk) begin
+    if (state == ST_PAIR_L) begin
+      step_early <= slot_value[pair_count];
+      step_late  <= slot_value[pair_count+1'b1];
+    end else begin
+      step_early <= slot_value[pair_count+1'b1];
+      step_late  <= slot_value[pair_count];
+    end
+  end
+
   // ---------------------------------------------------------------------------
   // Phase slope at the segment ends
   // ---------------------------------------------------------------------------
@@ -784,34 +794,6 @@ module cpd_est_grid
 
   assign issue_held = state == ST_REAL && held_active && op_pos == pos_t'(held_span);
 
-  // Whether the slopes of the current segment are measured, for the report
-  always_ff @(posedge clk) begin
-    if (!rst_n || symbol_start) begin
-      left_paired <= 1'b0;
-      held_paired <= 1'b0;
-    end else begin
-      if (accept && plan_left_now) begin
-        left_paired <= 1'b0;
-      end else if (step_valid && state == ST_PAIR_L) begin
-        left_paired <= 1'b1;
-      end else if (short_setup && plan_anchor_right.pos != plan_anchor_left.pos) begin
-        left_paired <= 1'b1;
-      end
-      if (issue_held && issue) begin
-        held_paired <= left_paired;
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (state == ST_PAIR_L) begin
-      step_early <= slot_value[pair_count];
-      step_late  <= slot_value[pair_count+1'b1];
-    end else begin
-      step_early <= slot_value[pair_count+1'b1];
-      step_late  <= slot_value[pair_count];
-    end
-  end
 
   assign issue_tag = '{
           pilot: state == ST_REAL,
@@ -853,6 +835,25 @@ module cpd_est_grid
       .forced_raw      (held_raw),
       .forced_fill     (held_fill)
   );
+
+  // Whether the slopes of the current segment are measured, for the report
+  always_ff @(posedge clk) begin
+    if (!rst_n || symbol_start) begin
+      left_paired <= 1'b0;
+      held_paired <= 1'b0;
+    end else begin
+      if (accept && plan_left_now) begin
+        left_paired <= 1'b0;
+      end else if (step_valid && state == ST_PAIR_L) begin
+        left_paired <= 1'b1;
+      end else if (short_setup && plan_anchor_right.pos != plan_anchor_left.pos) begin
+        left_paired <= 1'b1;
+      end
+      if (issue_held && issue) begin
+        held_paired <= left_paired;
+      end
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // Span-end predictor
