@@ -180,6 +180,13 @@ Left         L of the edge pilot at a, L at pos(q_f), L of the edge pilot at b, 
 Right        L of the edge pilot at b, L at pos(q_l), L of the edge pilot at a, zero
 ============ ========================================================================
 
+The held pilot of section `Held pilot`_ carries the tuner DC and never anchors a side. A
+candidate at the held cell s_h is skipped, and where L at pos(q_f) is skipped for that
+reason in a segment with R >= 2, L at pos(q_f + 1) takes its place (L at pos(q_l - 1) for
+the right side). An edge pilot on the grid is the grid pilot at the same position, so a held
+edge pilot at a with pos(q_f) = a also gives the left anchor to pos(q_f + 1). x_A is the
+position of the pilot taken.
+
 When the segment holds R >= 2 grid pilots, the slope is S = theta·K. Here theta is the
 side's phase step per grid interval (signed, turns·2^16) and K = round(2^22/P), which is
 87381 at P = 48 and 43691 at P = 96. theta is the angle of a sum of pilot pair products,
@@ -188,12 +195,14 @@ min(R, 5) pilots for the right side, each as screened (section `Segment-end scre
 and the anchor at pos(q_f) or pos(q_l) is also read as screened. For the left side the sum is u = sum of
 L_i·conj(L_(i+1)) over consecutive pairs, so theta is the phase advance going left. For the
 right side the sum is the conjugate of the same expression over the last pilots, so theta is
-the phase advance going right. Each product and sum is exact (40-bit I and Q), and theta = 0
-whenever u = 0.
+the phase advance going right. A pair that contains the held pilot is left out of the sum,
+and the pilots taken stay the same. Each product and sum is exact (40-bit I and Q), and
+theta = 0 whenever u = 0, which is the case when every pair of a side contains the held
+pilot (R = 2, or R = 3 with the held pilot in the middle).
 
 A segment with R < 2 is too short for pairs on the grid, but its edge pilots and grid
-pilots are all pilots at known positions. Its two anchors from the table below are then its
-first and last pilot, at a distance D = x_right - x_left carriers. With
+pilots are all pilots at known positions. Its two anchors from the table above are then its
+first and last pilot other than the held pilot, at a distance D = x_right - x_left carriers. With
 u = L_left·conj(L_right), the left side takes phi = angle(u) and the right side
 phi = angle(conj(u)), each from the CORDIC below (phi = 0 when u = 0), and
 
@@ -258,7 +267,8 @@ of the left side, the right anchor and right phase step those of the right side,
 segment with R < 10 a pilot can read differently at its two sides. A flagged edge pilot
 gives up its side's anchor, and the side takes the anchor that it would take without an edge
 pilot, the screened value of the nearest grid pilot at that pilot's position. An edge pilot
-on the grid (d = 0) is that grid pilot, and the anchor reads its screened value. The sequence entry of a
+on the grid (d = 0) is that grid pilot, and the anchor reads its screened value. A held edge
+pilot anchors no side (section `Grid sequence`_), so rule 3 does not predict it. The sequence entry of a
 pilot is formed from its value as received in every case. A pilot flagged at the left side is
 replaced by the outlier rule without its tests (section `Pilot outliers`_). A pilot flagged
 at the right side is left to the rule's tests, because the writer has passed the last pilots
@@ -438,38 +448,116 @@ entry and that every starting data symbol is the head of the queue.
 A grid pilot at s_h is replaced by V in every symbol, whatever its prediction error, at
 any j and in a segment of any length, as a pilot that the screen flagged (section `Pilot
 outliers`_). It is not marked as standing out. Everything behind the rule sees V, so the held pilot never enters the
-estimate, the leave-one-out residuals, the span-end prediction or the grid export.
+estimate, the leave-one-out residuals, the span-end prediction or the grid export. The held
+pilot is also left out of the anchors and phase steps of its segment (section `Grid
+sequence`_), so the virtual points that V reads next to a segment border carry no tuner DC
+either. This holds for a held edge pilot as well.
 
 A replacement is reported to the front end when the held carrier carries the symbol's own
 scattered pilot, that is when (k_h - Dx·(l mod 4)) mod (Dx·4) = 0 with the symbol's k_h and
-l = ``desc.lidx``. In frequency-only mode every replacement of the held pilot meets this.
-In two-dimensional mode the held carrier lies on the Dx grid of every symbol and is
-replaced in each, but only every fourth symbol is reported. The report is a one-clock
-pulse on ``dc.report_valid``, with the entry as formed on ``dc.report_raw_i`` and ``dc.report_raw_q`` (T), the replacement on ``dc.report_fill_i`` and
-``dc.report_fill_q`` (V), ``desc.seq`` of the symbol on ``dc.report_seq``, on
-``dc.report_continual`` whether the held cell's class in that symbol is ``CLS_CP``, on
-``dc.report_distance`` the symbol's δ and on ``dc.report_turn`` the symbol's step for its
-guard (P_32 when ``desc.gi128`` is set, else P_64). The pulse comes when V is written,
-before the symbol's last cell leaves.
+l = ``desc.lidx``, and when the slopes of the held pilot's segment are measured: its left
+side has summed at least one pair for its phase step, or the segment has R < 2 and its two
+anchors lie at different positions (D > 0). A segment with R >= 2 whose pairs all contain
+the held pilot, or one with R < 2 and a single anchor, continues its virtual points without
+a measured slope and therefore sends no report. In frequency-only mode every replacement of
+the held pilot meets the first condition. In two-dimensional mode the held carrier lies on
+the Dx grid of every symbol and is replaced in each, but only every fourth symbol is
+reported. The report is a one-clock pulse on ``dc.report_valid``, with the entry as formed
+on ``dc.report_raw_i`` and ``dc.report_raw_q`` (T), the replacement on ``dc.report_fill_i``
+and ``dc.report_fill_q`` (V), ``desc.seq`` of the symbol on ``dc.report_seq``, on
+``dc.report_continual`` whether the held cell's class in that symbol is ``CLS_CP`` or
+``CLS_EDGE``, on ``dc.report_distance`` the symbol's δ and on ``dc.report_turn`` the
+symbol's step for its guard (P_32 when ``desc.gi128`` is set, else P_64). An edge pilot is
+present in every symbol, so the front end takes it as a continual pilot. The pulse comes
+when V is written, before the symbol's last cell leaves.
 
-Until the front end has applied its first ratios, the held carrier carries the tuner DC,
-which damages the data cell there when the held carrier is a scattered pilot in other
-symbols. When the held carrier lies 16 or more units of δ (1/128 carrier) from 0 Hz, the
-carrier on the other side of 0 Hz, s_h - 1 when the distance is positive and s_h + 1 when
-it is negative, carries part of it too, as much at half a carrier.
-Closer to 0 Hz that carrier is not erased, because the loop's corrections can move the
-distance across 0 between symbols. Both cells are therefore erased: a cell at either
-of them whose class in the symbol is ``CLS_DATA`` leaves with ``nvar`` = 0 and ``nvar_exp`` = 0,
-so the equalizer
-gives it weight 0, and its estimate is formed as for any other cell. The distance is the
-symbol's own δ. The cell is erased in a data symbol with sequence number s
-when no report has been sent since the datapath reset or since the core last started a data
-symbol with ``desc.flush`` set, or when (s - σ_1) mod 2^16 < E, where σ_1 is the sequence
-number of the first report sent in that time. E is 12 in frequency-only mode and 24 in
-two-dimensional mode, which covers the first three entries that the front end applies
-(section `DC reports` of the front-end datapath). A symbol with ``desc.flush`` set clears σ_1
-before its own report, so the erasure starts again after a restart, a gap or a correction
-of l. In both modes the core starts data symbols in their order of arrival.
+Held data cell
+^^^^^^^^^^^^^^
+
+When the held carrier is a scattered pilot, it carries a data cell in the other symbols,
+and that cell holds the tuner DC that the front end has not yet removed. The core corrects
+it by the DC of the last report. It keeps the terms of the last report it has sent since the
+datapath reset, or since it last started a data symbol with ``desc.flush`` set, as listed in
+the following table. The terms are those of the reported symbol, with its span cell s_h.
+
+=========== ================================================================================
+Term        Content
+=========== ================================================================================
+r           (T_I - V_I, T_Q - V_Q), each part limited to the 18-bit range by sat_18
+σ           ``dc.report_seq``
+σ_e         σ of the earliest report sent less than L symbols before σ since the same reset or
+            flush, if there is one
+U           (``dc.report_turn`` + G·k_c) mod 2^18, with G = 4096, or 2048 when the reported
+            symbol's ``desc.gi128`` is set, and k_c = ``cfg.window_start`` + 1704
+c_σ         ``desc.cpe`` of the reported symbol
+e_σ         ``desc.exponent`` of the reported symbol
+s_σ         s_h of the reported symbol
+p_σ         p_c(s_h) of the reported symbol, with its own tau
+n_σ         2^15 when the class stream's ``sign`` of the held cell is 1, else 0
+=========== ================================================================================
+
+The step on ``dc.report_turn`` is the held pilot's step against tuner 0 Hz, and it holds
+the step of the window's centre carrier k_c, which is -G·k_c modulo a whole turn. U takes
+that part out and is the step of the NCO offset alone, so a tuner DC steps by -U from one
+symbol to the next against the bins of the transform, which are counted from k_c. The input
+derotation turns the DC by -``desc.cpe``, and a cell of a symbol with block exponent e
+carries it scaled by 2^-e. For a data symbol with sequence number m, c_m = ``desc.cpe``,
+exponent e_m and held cell s_h, with d = e_σ - e_m, the correction is
+
+   phi = (c_σ - c_m - p_σ + n_σ - ((((m - σ) mod 2^16)·U + 2) >> 2)) mod 2^16
+   C   = sat_18(rnd_(14 - d)(38229·R))
+
+for I and Q separately, where R is r rotated by phi (section `Rotator`_) and 38229 is 7/3
+scaled by 2^14, the inverse of the least-squares scale. The report is current for symbol m
+when n = (m - σ) mod 2^16 is below the lead L of the front end (4 in frequency-only mode, 8
+in two-dimensional mode) and, where σ_e exists, (σ_e + L - σ) mod 2^16 is above n. Otherwise
+an entry of σ or of a report before it may have been applied at a boundary after σ and at or
+before m, so the DC of the cell is no longer that of the report. Reports of the held pilot
+lie at least two symbols apart, because l mod 4 repeats only across a preamble, so at most
+three reports precede σ within L symbols. When a current report is kept, abs(d) <= 2 and s_h
+= s_σ, the cell at s_h whose class in the symbol is ``CLS_DATA`` leaves with ``out.i`` =
+sat_18(Y'_I - C_I) and ``out.q`` = sat_18(Y'_Q - C_Q) in place of Y', and its noise value v
+of section `Noise variance`_, with its spread term X, is doubled to min(2^32 - 1, 2·v)
+before it is split into ``nvar`` and ``nvar_exp``. A v of 0 stays 0. The doubling covers the
+error of the report, which carries the noise of a pilot and of its replacement. The estimate
+of the cell is formed as for any other cell. Otherwise, while no report is kept, when it is
+not current, when abs(d) > 2 or when the held cell differs, the cell is erased: it leaves
+unchanged with ``nvar`` = 0 and ``nvar_exp`` = 0, so the equalizer gives it weight 0. The
+block exponent of a steady signal can change by one from symbol to symbol, which the limit
+of 2 covers, as for the noise states.
+
+In frequency-only mode the report of σ measures the DC that holds until its entry applies at
+σ + 4, and the report of σ + 4 already measures the DC after that step, so every data cell
+on the held carrier is corrected by the DC in effect in its own symbol. In two-dimensional
+mode an entry applies eight symbols after its report, and the reports between measure the
+same DC. A frame whose length is not a multiple of 4 restarts l after its preamble, so two
+reports can lie 1 to 3 symbols apart, and an entry then applies between a report and the
+next one. The cells after that apply point are erased until the next report, because the
+core cannot tell whether the front end dropped that entry. Note that the correction follows the last report sent, in the order in which the
+core starts symbols, which is their order of arrival in both modes. Where the time-domain
+loop of the front end runs while the carrier is held, the DC also falls between reports, by
+about 0.8% a symbol at the reset ``DC_SHIFT`` of 12 in the 8 MHz mode, so the correction then
+leaves up to about 2.4% (frequency-only) or 5.4% (two-dimensional) of the DC in the cell.
+U takes the nominal symbol length. With a sampling-clock offset ε the DC of bin m turns
+further by about m·ε·(4160/4096) turn a symbol, and a window step of the clock loop between
+the report and the cell adds m/4096 turn a sample. A held carrier 50 bins from the centre
+at 100 ppm is therefore corrected about 5.5 degrees off three symbols after its report,
+which leaves about 10% of the DC in the cell.
+
+When the held carrier lies 16 or more units of δ (1/128 carrier) from 0 Hz, the carrier on
+the other side of 0 Hz, s_h - 1 when the distance is positive and s_h + 1 when it is
+negative, carries part of the DC too, as much at half a carrier. A report does not measure
+that part, so a cell there whose class in the symbol is ``CLS_DATA`` is erased as above, in
+a data symbol with sequence number s, when no report has been sent since the datapath reset
+or since the core last started a data symbol with ``desc.flush`` set, or when (s - σ_1) mod
+2^16 < E, where σ_1 is the sequence number of the first report sent in that time. E is 12 in
+frequency-only mode and 24 in two-dimensional mode, which covers the first three entries
+that the front end applies (section `DC reports` of the front-end datapath). Closer to 0 Hz
+that carrier is not erased, because the loop's corrections can move the distance across 0
+between symbols. The distance is the symbol's own δ. A symbol with ``desc.flush`` set clears
+the kept report and σ_1 before its own report, so the correction and the erasure start again
+after a restart, a gap or a correction of l. In both modes the core starts data symbols in
+their order of arrival.
 
 Interpolation
 ~~~~~~~~~~~~~

@@ -96,9 +96,11 @@ While samples are held, the time-domain loop stops (g_j below) and A keeps its v
 continues from the DC learned before the hold. D then moves only by the reports of the channel
 estimator, which measure the DC at the held carrier against the channel at the neighbouring
 pilots (section `DC reports`_). The held carrier is given to the estimator, which always
-replaces that pilot by its interpolation from both sides, so the channel estimate never
-carries the tuner DC or a pilot damaged by it. The terms of each symbol reach the estimator
-as described in section `Hold terms of a symbol`_, and δ and the phase step return with each
+replaces that pilot by its interpolation from both sides and never takes it as an anchor or
+in a phase step of its segment, so the channel estimate never carries the tuner DC or a
+pilot damaged by it. The estimator also corrects the data cell on a held scattered-pilot
+carrier by the DC of its last report. The terms of each symbol reach the estimator as
+described in section `Hold terms of a symbol`_, and δ and the phase step return with each
 report.
 
 The terms of sample j follow from the word W_j with which it advances the NCO phase, read

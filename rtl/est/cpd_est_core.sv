@@ -315,8 +315,8 @@ module cpd_est_core
     end
   end
 
-  // The data cell on the held carrier carries the DC that the front end has
-  // not yet removed, so it is erased until the first ratios have applied.
+  // The carrier on the other side of 0 Hz carries DC that no report measures,
+  // so its data cell is erased until the first ratios have applied.
   seq_t first_report;
   logic first_known;
   seq_t first_since;
@@ -402,14 +402,18 @@ module cpd_est_core
   assign fire = rst_n && (state == ST_RUN) && held.valid && front_enable;
   assign held.ready = fire || (rst_n && state == ST_IDLE && held.valid && !held.first);
 
-  // The class of the held cell, taken as it passes
+  // The class and sign of the held cell, taken as it passes. An edge pilot is
+  // present in every symbol, so the front end takes it as a continual pilot.
   logic held_continual;
+  logic held_sign;
 
   always_ff @(posedge clk) begin
     if (!rst_n || symbol_start) begin
       held_continual <= 1'b0;
+      held_sign      <= 1'b0;
     end else if (fire && held_active && held.span == held_span) begin
-      held_continual <= held.cls == CLS_CP;
+      held_continual <= held.cls == CLS_CP || held.cls == CLS_EDGE;
+      held_sign      <= held.sign;
     end
   end
 
@@ -507,6 +511,7 @@ module cpd_est_core
   span_t                       tail_start;
 
   logic     held_replaced;
+  logic     held_paired;
   complex_t held_raw;
   complex_t held_fill;
 
@@ -517,6 +522,7 @@ module cpd_est_core
       .held_active  (held_active),
       .held_span    (held_span),
       .held_replaced(held_replaced),
+      .held_paired  (held_paired),
       .held_raw     (held_raw),
       .held_fill    (held_fill),
       .step         (step),
@@ -554,7 +560,7 @@ module cpd_est_core
     if (!rst_n) begin
       dc.report_valid <= 1'b0;
     end else begin
-      dc.report_valid <= held_replaced && report_enable;
+      dc.report_valid <= held_replaced && held_paired && report_enable;
     end
   end
 
@@ -570,6 +576,42 @@ module cpd_est_core
       dc.report_turn      <= held_turn;
     end
   end
+
+  // ---------------------------------------------------------------------------
+  // Held data cell, corrected by the last report
+  // ---------------------------------------------------------------------------
+  logic        held_correct;
+  logic [6:0]  centre_low;
+  fft_sample_t correct_i;
+  fft_sample_t correct_q;
+
+  assign centre_low = cfg_bus.cfg.window_start[6:0] + 7'(KL1 / 2);
+
+  cpd_est_held_cell u_held_cell (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .symbol_start  (symbol_start),
+      .start_flush   (!held.desc.preamble && held.desc.flush),
+      .seq           (desc.seq),
+      .cpe           (desc.cpe),
+      .exponent      (desc.exponent),
+      .gi128         (desc.gi128),
+      .two_d_mode    (cfg_bus.cfg.est_2d),
+      .held_span     (held_span),
+      .tau           (tau),
+      .held_sign     (held_sign),
+      .centre_low    (centre_low),
+      .report_valid  (dc.report_valid),
+      .report_raw_i  (dc.report_raw_i),
+      .report_raw_q  (dc.report_raw_q),
+      .report_fill_i (dc.report_fill_i),
+      .report_fill_q (dc.report_fill_q),
+      .report_seq    (dc.report_seq),
+      .report_turn   (dc.report_turn),
+      .correct       (held_correct),
+      .correct_i     (correct_i),
+      .correct_q     (correct_q)
+  );
 
   // ---------------------------------------------------------------------------
   // Look-ahead line
@@ -697,7 +739,10 @@ module cpd_est_core
       .export_q         (export_q),
       .export_done      (export_done),
       .out              (out),
-      .erase            (held_active && held_erase),
+      .erase            (held_active && !held_correct),
+      .correct          (held_active && held_correct),
+      .correct_i        (correct_i),
+      .correct_q        (correct_q),
       .erase_span       (held_span),
       .erase_other      (held_active && held_erase && held_far),
       .erase_other_span (held_other)
