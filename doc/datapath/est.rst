@@ -398,8 +398,9 @@ it, so the cells near that pilot leave the look-ahead line up to two grid interv
 Held pilot
 ~~~~~~~~~~
 
-The front end names the carrier it holds near tuner 0 Hz (section `Pilot at 0 Hz` of the
-front-end datapath) with ``dc.held`` and ``dc.held_carrier``, and gives the carrier's
+The front end names the carrier near tuner 0 Hz that lies on the scattered-pilot grid of the
+guard in use (h_j in section `Pilot at 0 Hz` of the front-end datapath) with ``dc.held`` and
+``dc.held_carrier``, whether or not its loop stops there, and gives the carrier's
 distance from 0 Hz on ``dc.held_distance`` and the phase step per symbol for each guard on
 ``dc.held_turn_64`` and ``dc.held_turn_32``. Any tuner DC that the front end has not yet
 removed lies on that carrier. The core takes all five when it starts a data symbol. In

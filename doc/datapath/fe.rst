@@ -61,8 +61,8 @@ its own 40-bit accumulator A and 40-bit mean M (16 integer and 24 fraction bits)
 
    A_{j+1} = \begin{cases} \texttt{dc\_value} \cdot 2^{24} & \texttt{dc\_override} \\
                            A_j & \texttt{dc\_freeze} \\
+                           \mathrm{clamp}(A_j + \Delta_j \cdot 2^{16}) & h_j \text{ and } j = J - 1 \text{ of a report} \\
                            A_j + a_j \cdot 2^{16 - \texttt{dc\_shift}} & \text{not } g_j \\
-                           \mathrm{clamp}(A_j + \Delta_j \cdot 2^{16}) & g_j \text{ and } j = J - 1 \text{ of a report} \\
                            A_j & \text{otherwise} \end{cases}
 
 .. math::
@@ -84,26 +84,45 @@ A pilot near tuner 0 Hz must not be learned by the loop. The guard advances ever
 the same phase from one symbol to the next, seen from the tuner's 0 Hz. When that step is
 close to a whole turn, a continual pilot near 0 Hz has a constant mean, and so has a
 scattered pilot, present in every fourth symbol, when four steps are close to a whole turn.
-No loop in the time domain can tell such a mean from tuner DC. Sample j is therefore held
-(h_j) when a carrier less than one carrier from 0 Hz lies on the scattered-pilot grid and
-either step is within 1/16 turn of a whole number, for Ng = 64 or Ng = 32. These are the
-carrier at 0 Hz when the offset is a whole number of carriers, and otherwise the two
-carriers on either side of it. At an offset of exactly half a carrier both lie equally near
-0 Hz with the same step, and either can carry the pilot.
+No loop in the time domain can tell such a mean from tuner DC. A pilot near 0 Hz also
+carries most of the tuner DC, whether its step returns or not, and a channel estimate
+formed from it carries that DC into the cells around it. The front end therefore forms two
+decisions for sample j. It gives the estimator the carrier (h_j) when a carrier less than
+one carrier from 0 Hz lies on the scattered-pilot grid of the guard in use, and it stops the
+time-domain loop (g_j) when, in addition, the step of that guard is within 1/16 turn of a
+whole number. The carriers judged are the carrier at 0 Hz when the offset is a whole number
+of carriers, and otherwise the two carriers on either side of it. At an offset of exactly
+half a carrier both lie equally near 0 Hz with the same step, and either can carry the pilot.
 
-While samples are held, the time-domain loop stops (g_j below) and A keeps its value, so D
-continues from the DC learned before the hold. D then moves only by the reports of the channel
-estimator, which measure the DC at the held carrier against the channel at the neighbouring
-pilots (section `DC reports`_). The held carrier is given to the estimator, which always
-replaces that pilot by its interpolation from both sides, so the channel estimate never
-carries the tuner DC or a pilot damaged by it. The front end also gives the estimator δ_j,
-P_64 and P_32 of the last sample whose hold decision is formed (``dc.held_distance``,
-``dc.held_turn_64`` and ``dc.held_turn_32``), which return with each report.
+The guard in use is the guard of the last framed boundary (``loop.bnd_gi128`` with
+``loop.bnd_framed``). It applies from sample J of that boundary on, with J = b_e +
+``NCO_LEAD`` as for a DC entry (section `DC reports`_), so the hold decision of sample J is
+the first to use it. Before the first framed boundary since the datapath reset or a restart,
+the guard in use is ``CTRL.GI128`` when the guard is configured (``CTRL.MANUAL`` set or
+``CTRL.GUARD_AUTO`` clear). When the guard is detected automatically, both guards are judged
+until then. The following table gives the grid and the step that each guard selects.
+
+=================== ============ ================ =========================================
+Guard in use        Grid (Dx)    Step             Guard samples
+=================== ============ ================ =========================================
+GI 1/64             12           P_64             Ng = 64
+GI 1/128            24           P_32             Ng = 32
+=================== ============ ================ =========================================
+
+The carrier given to the estimator (``dc.held``, ``dc.held_carrier``) is replaced by the
+estimator in every symbol by its interpolation from both sides, so the channel estimate never
+carries the tuner DC or a pilot damaged by it, and it is reported whenever it carries the
+symbol's own scattered pilot (section `Held pilot` of the channel estimator datapath). While
+g_j holds, A keeps its value, so D continues from the DC learned before the hold, and D moves
+only by the reports. While h_j holds without g_j, the loop runs and the reports are applied as
+well. The front end also gives the estimator δ_j, P_64 and P_32 of the last sample whose hold
+decision is formed (``dc.held_distance``, ``dc.held_turn_64`` and ``dc.held_turn_32``), which
+return with each report.
 
 The terms of sample j follow from the word W_j with which it advances the NCO phase, read
-as a signed 24-bit value, and from the window's centre carrier k_0 = ``window_start`` + 1704.
-The following table gives them in the order they are formed. Shifts are arithmetic, and mod
-gives the non-negative remainder.
+as a signed 24-bit value, from the window's centre carrier k_0 = ``window_start`` + 1704 and
+from the guard in use. The following table gives them in the order they are formed. Shifts
+are arithmetic, and mod gives the non-negative remainder.
 
 =========== =================================================================================
 Term        Definition
@@ -113,29 +132,32 @@ o           W_j in the 8 MHz mode, (W_j · 87381) >> 16 in the 6 MHz mode (NCO o
 e           (o - 2048 · k_0) mod 2^18
 P_64, P_32  (130 · e) mod 2^18 and (129 · e) mod 2^18 (phase step per symbol in turns · 2^18)
 near(P)     P < 16384 or P > 245760
-near4(P)    (P mod 65536) < 4096 or (P mod 65536) > 61440
+r(P)        near(P), or (P mod 65536) < 4096, or (P mod 65536) > 61440
 k_hi        (k_0 - (o >> 11)) mod 2^20, the carrier at or above 0 Hz
 k_lo        (k_0 - ((o + 2047) >> 11)) mod 2^20, the carrier at or below 0 Hz
-h_j         k_hi mod 12 = 0 or k_lo mod 12 = 0, and near or near4 holds for P_64 or for P_32
-k_h         k_hi when k_hi mod 12 = 0, else k_lo (the held carrier)
+D_x         Dx of the guard in use, 12 while both guards are judged
+h_j         k_hi mod D_x = 0 or k_lo mod D_x = 0
+k_h         k_hi when k_hi mod D_x = 0, else k_lo (the held carrier)
 δ_j         (o mod 2048) when k_h = k_hi, else (o mod 2048) - 2048 (the distance of k_h above
             0 Hz in carriers · 2^11)
-g_j         h_j
+g_j         h_j and r(P) for the step P of the guard in use. While both guards are judged,
+            h_j and r(P_64), or h_j, k_h mod 24 = 0 and r(P_32)
 =========== =================================================================================
 
-At zero offset (W_j = 0) both carriers are k_0, and the rule holds a window whose centre
-carrier is a multiple of 48, or lies 132 or 252 above a multiple of 384, which is 2.6% of
-all windows. A continual pilot whose phase returns in every symbol lies on a multiple of 64
-(Ng = 64) or 128 (Ng = 32), so on the grid it lies on a multiple of 192 or 384, which the
-multiples of 48 include. At an offset that is not a whole number of carriers, two carriers
-are judged, and about twice as many windows are held. A pilot on the grid that is not held
-turns by at least 1/16 turn over its period of one or four symbols. The loop follows it by
-about 2^-(dc_shift + 8)·S / (2 sin(π/16)) of its amplitude, where S is the number of input
-samples per symbol, which is 2.0% in the 8 MHz mode and 2.7% in the 6 MHz mode at the reset
-shift of 12. A continual pilot off the grid may be learned, but it carries no channel
-estimate, and the loop shortens it without turning its phase. The hold follows the word in
-use, so it can start or end when a correction changes the word. The rule assumes that the
-word removes the offset of the received signal.
+At zero offset (W_j = 0) both carriers are k_0, and the loop stops in a window whose centre
+carrier is a multiple of 48 at GI 1/64 (2.1% of all windows) or of 96 at GI 1/128 (1.0%). A
+continual pilot whose phase returns in every symbol lies on a
+multiple of 64 (Ng = 64) or 128 (Ng = 32), so on the grid it lies on a multiple of 192 or
+384, which the multiples of 48 include. The estimator is given a carrier in one window of
+Dx at zero offset, and in two of Dx at an offset that is not a whole number of carriers. A
+pilot on the grid whose step does not return turns by at least 1/16 turn over its period of
+one or four symbols. The loop follows it by about 2^-(dc_shift + 8)·S / (2 sin(π/16)) of its
+amplitude, where S is the number of input samples per symbol, which is 2.0% in the 8 MHz
+mode and 2.7% in the 6 MHz mode at the reset shift of 12, and the estimator does not use it.
+A continual pilot off the grid may be learned, but it carries no channel estimate, and the
+loop shortens it without turning its phase. The decisions follow the word in use, so they can
+start or end when a correction changes the word. The rule assumes that the word removes the
+offset of the received signal.
 
 DC reports
 ^^^^^^^^^^
@@ -223,8 +245,9 @@ automatic mode`_), and at sample j = J - 1, for each part,
    \Delta_Q = K0_Q + ((d_I K1_Q + d_Q K1_I) >> 8)
 
 where d is 17 bits and >> rounds towards minus infinity. Δ is in units of 2^-8 front-end
-LSB and is added to A as above when g_j holds and neither ``dc_override`` nor ``dc_freeze``
-is set. Otherwise the entry is dropped. Sample J is the first to use the new D, so the FFT
+LSB and is added to A as above when h_j holds and neither ``dc_override`` nor ``dc_freeze``
+is set. The loop's own term of that sample is then not added, also while the loop runs.
+Otherwise the entry is dropped. Sample J is the first to use the new D, so the FFT
 window of symbol σ + L sees it in full. When Δ is added, the estimate takes the report's
 own M - D, Ã ← sat_24(H + (d·b >> 8)) part by part as a complex product and N ← N_n,
 before the next report is formed. With Ã = N = 0 the first entry is K0 = 0 and
@@ -260,7 +283,10 @@ later, when M has settled to within about 13% (frequency-only) or 2% of its fina
 Every valid data cell from data symbol 8 in frequency-only mode and from data symbol 12 in
 two-dimensional mode is therefore held to 45 dB at any offset. At the end of a case of at
 least 28 data symbols ``FE_DC_STAT`` lies within 2 front-end LSB per part of 8 times the
-tuner DC, in both modes and at any offset.
+tuner DC, in both modes and at any offset. These bounds hold in a window where a carrier is
+given to the estimator. Where none is, only the loop removes the DC, with a time constant of
+2^(dc_shift + 8) input samples (126 symbols in the 8 MHz mode at the reset shift of 12), and
+until then the DC stays on the carriers near 0 Hz, none of which carries a scattered pilot.
 
 ``FE_DC_STAT`` shows D, which follows the tuner DC also in a held window. FE_DC is only the
 preset of A and M and the override value.
