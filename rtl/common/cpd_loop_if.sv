@@ -82,6 +82,7 @@ interface cpd_loop_if;
       input bnd_framed,
       input bnd_seq,
       input bnd_index,
+      input bnd_gi128,
       input apply_valid,
       input apply_index,
       input restart_req,

@@ -23,6 +23,12 @@ module cpd_fe_dc
     input  logic                            bw6,
     input  carrier_t                        window_start,
     input  logic signed [        NCO_W-1:0] word,
+    input  input_index_t                    sample_index,
+    input  logic                            guard_set,
+    input  logic                            guard_gi128,
+    input  logic                            boundary_framed,
+    input  logic                            boundary_gi128,
+    input  input_index_t                    boundary_base,
     output logic                            held,
     output carrier_t                        held_carrier,
     output logic signed [DC_DISTANCE_W-1:0] held_distance,
@@ -84,6 +90,7 @@ module cpd_fe_dc
   logic                    report_last;
   logic                    hold_valid;
   logic                    hold;
+  logic                    stop;
 
   assign sample[0] = in_i;
   assign sample[1] = in_q;
@@ -94,18 +101,25 @@ module cpd_fe_dc
   // Pilot at tuner 0 Hz
   // ---------------------------------------------------------------------------
   cpd_fe_dc_hold u_hold (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .sample_valid(in_valid),
-      .word        (word),
-      .bw6         (bw6),
-      .window_start(window_start),
-      .hold_valid  (hold_valid),
-      .hold        (hold),
-      .carrier     (held_carrier),
-      .distance    (held_distance),
-      .turn_64     (held_turn_64),
-      .turn_32     (held_turn_32)
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .sample_valid   (in_valid),
+      .sample_index   (sample_index),
+      .word           (word),
+      .bw6            (bw6),
+      .window_start   (window_start),
+      .guard_set      (guard_set),
+      .guard_gi128    (guard_gi128),
+      .boundary_framed(boundary_framed),
+      .boundary_gi128 (boundary_gi128),
+      .boundary_base  (boundary_base),
+      .hold_valid     (hold_valid),
+      .hold           (hold),
+      .stop           (stop),
+      .carrier        (held_carrier),
+      .distance       (held_distance),
+      .turn_64        (held_turn_64),
+      .turn_32        (held_turn_32)
   );
 
   assign held = hold;
@@ -151,17 +165,16 @@ module cpd_fe_dc
     always_ff @(posedge clk) begin
       if (!rst_n || override) begin
         acc[n] <= dc_acc_t'(value[n]) <<< DC_FRAC;
-      end else if (hold_valid && hold) begin
-        if (report_last) begin
-          if (stepped > ACC_MAX) begin
-            acc[n] <= dc_acc_t'(ACC_MAX);
-          end else if (stepped < ACC_MIN) begin
-            acc[n] <= dc_acc_t'(ACC_MIN);
-          end else begin
-            acc[n] <= dc_acc_t'(stepped);
-          end
+      end else if (hold_valid && hold && report_last) begin
+        // The step takes the place of the loop's term, also while the loop runs
+        if (stepped > ACC_MAX) begin
+          acc[n] <= dc_acc_t'(ACC_MAX);
+        end else if (stepped < ACC_MIN) begin
+          acc[n] <= dc_acc_t'(ACC_MIN);
+        end else begin
+          acc[n] <= dc_acc_t'(stepped);
         end
-      end else if (update_last) begin
+      end else if (update_last && !(hold_valid && stop)) begin
         acc[n] <= acc[n] + (dc_acc_t'(result[n]) <<< update_lift);
       end
     end

@@ -9,13 +9,22 @@ module cpd_fe_dc_hold
     input logic clk,
     input logic rst_n,
 
-    input logic                    sample_valid,
-    input logic signed [NCO_W-1:0] word,
-    input logic                    bw6,
-    input carrier_t                window_start,
+    input logic                     sample_valid,
+    input input_index_t             sample_index,
+    input logic signed  [NCO_W-1:0] word,
+    input logic                     bw6,
+    input carrier_t                 window_start,
+
+    // Guard of the framed boundaries, from their sample J on
+    input logic         guard_set,
+    input logic         guard_gi128,
+    input logic         boundary_framed,
+    input logic         boundary_gi128,
+    input input_index_t boundary_base,
 
     output logic                            hold_valid,
     output logic                            hold,
+    output logic                            stop,
     output carrier_t                        carrier,
     output logic signed [DC_DISTANCE_W-1:0] distance,
     output logic        [    DC_TURN_W-1:0] turn_64,
@@ -33,7 +42,7 @@ module cpd_fe_dc_hold
   localparam int unsigned TURN_W = 18;
   localparam int unsigned TURN_FINE_W = 16;
   localparam int unsigned TURN_STEP_W = 8;
-  localparam int unsigned THIRDS_W = CARRIER_W - 2;
+  localparam int unsigned THIRDS_W = CARRIER_W - 3;
 
   // 4/3 carriers per word step in the 6 MHz mode, 1 in the 8 MHz mode
   localparam logic signed [SCALE_W:0] SCALE_6M = 18'sd87381;
@@ -89,6 +98,48 @@ module cpd_fe_dc_hold
   end
 
   // ---------------------------------------------------------------------------
+  // Guard in use
+  // ---------------------------------------------------------------------------
+
+  // Without a configured guard both guards are judged until the first framed
+  // boundary of the run, whose guard applies from its sample J.
+  logic         guard_known;
+  logic         guard_short;
+  logic         guard_pending;
+  logic         pending_short;
+  input_index_t pending_index;
+  logic         guard_take;
+
+  assign guard_take = guard_pending && sample_valid && sample_index == pending_index;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      guard_pending <= 1'b0;
+    end else if (boundary_framed) begin
+      guard_pending <= 1'b1;
+    end else if (guard_take) begin
+      guard_pending <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (boundary_framed) begin
+      pending_short <= boundary_gi128;
+      pending_index <= boundary_base;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      guard_known <= guard_set;
+      guard_short <= guard_gi128;
+    end else if (guard_take) begin
+      guard_known <= 1'b1;
+      guard_short <= pending_short;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // Offset in carriers * 2^11
   // ---------------------------------------------------------------------------
 
@@ -108,9 +159,14 @@ module cpd_fe_dc_hold
     end
   end
 
+  logic offset_known;
+  logic offset_short;
+
   always_ff @(posedge clk) begin
     if (sample_valid) begin
-      offset <= bw6 ? offset_t'(scaled >>> SCALE_SHIFT) : offset_t'(word);
+      offset       <= bw6 ? offset_t'(scaled >>> SCALE_SHIFT) : offset_t'(word);
+      offset_known <= guard_known;
+      offset_short <= guard_short;
     end
   end
 
@@ -130,7 +186,10 @@ module cpd_fe_dc_hold
   assign offset_ceiling = CARRIER_W'((offset + offset_t'((1 << CARRIER_FRAC) - 1)) >>> CARRIER_FRAC);
 
   logic                        step_valid;
-  logic                        returning;
+  logic                        returning_64;
+  logic                        returning_32;
+  logic                        step_known;
+  logic                        step_short;
   carrier_t                    above;
   carrier_t                    below;
   logic     [CARRIER_FRAC-1:0] fraction;
@@ -147,15 +206,10 @@ module cpd_fe_dc_hold
 
   always_ff @(posedge clk) begin
     if (offset_valid) begin
-      returning <= near(
-          step_64
-      ) || near4(
-          step_64[TURN_FINE_W-1:0]
-      ) || near(
-          step_32
-      ) || near4(
-          step_32[TURN_FINE_W-1:0]
-      );
+      returning_64 <= near(step_64) || near4(step_64[TURN_FINE_W-1:0]);
+      returning_32 <= near(step_32) || near4(step_32[TURN_FINE_W-1:0]);
+      step_known <= offset_known;
+      step_short <= offset_short;
       above <= centre - offset_floor;
       below <= centre - offset_ceiling;
       fraction <= offset[CARRIER_FRAC-1:0];
@@ -165,13 +219,40 @@ module cpd_fe_dc_hold
   end
 
   // ---------------------------------------------------------------------------
-  // Hold on the scattered-pilot grid
+  // Hold on the scattered-pilot grid of the guard in use
   // ---------------------------------------------------------------------------
-  logic above_on_grid;
-  logic below_on_grid;
+  logic [1:0] above_thirds;
+  logic [1:0] below_thirds;
+  logic       above_on_12;
+  logic       below_on_12;
+  logic       above_on_24;
+  logic       below_on_24;
+  logic       above_on_grid;
+  logic       below_on_grid;
+  logic       held_on_24;
+  logic       returning;
 
-  assign above_on_grid = (above[1:0] == '0) && (modulo3(above[CARRIER_W-1:2]) == 2'd0);
-  assign below_on_grid = (below[1:0] == '0) && (modulo3(below[CARRIER_W-1:2]) == 2'd0);
+  // A carrier is a multiple of 12 when (2 (k >> 3) + k[2]) mod 3 = 0
+  assign above_thirds = modulo3(above[CARRIER_W-1:3]);
+  assign below_thirds = modulo3(below[CARRIER_W-1:3]);
+  assign above_on_24 = (above[2:0] == '0) && (above_thirds == 2'd0);
+  assign below_on_24 = (below[2:0] == '0) && (below_thirds == 2'd0);
+  assign above_on_12 = (above[1:0] == '0) && (above_thirds == {1'b0, above[2]});
+  assign below_on_12 = (below[1:0] == '0) && (below_thirds == {1'b0, below[2]});
+
+  assign above_on_grid = (step_known && step_short) ? above_on_24 : above_on_12;
+  assign below_on_grid = (step_known && step_short) ? below_on_24 : below_on_12;
+  assign held_on_24 = above_on_grid ? above_on_24 : below_on_24;
+
+  always_comb begin
+    if (!step_known) begin
+      returning = returning_64 || (held_on_24 && returning_32);
+    end else if (step_short) begin
+      returning = returning_32;
+    end else begin
+      returning = returning_64;
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -184,8 +265,10 @@ module cpd_fe_dc_hold
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       hold <= 1'b0;
+      stop <= 1'b0;
     end else if (step_valid) begin
-      hold <= returning && (above_on_grid || below_on_grid);
+      hold <= above_on_grid || below_on_grid;
+      stop <= returning && (above_on_grid || below_on_grid);
     end
   end
 
