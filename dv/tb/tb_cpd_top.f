@@ -7,6 +7,8 @@ dv/sva/cpd_fe_chk.sv
 dv/sva/cpd_fe_bind.sv
 dv/sva/cpd_fe_dc_chk.sv
 dv/sva/cpd_fe_dc_bind.sv
+dv/sva/cpd_fe_dc_hold_chk.sv
+dv/sva/cpd_fe_dc_hold_bind.sv
 dv/sva/cpd_ts_chk.sv
 dv/sva/cpd_ts_bind.sv
 dv/sva/cpd_fft_chk.sv

@@ -1,0 +1,39 @@
+// =============================================================================
+// cpd_fe_dc_hold_chk.sv : guard in use of the DC hold
+// =============================================================================
+
+module cpd_fe_dc_hold_chk
+  import cpd_fe_pkg::*;
+(
+    input logic         clk,
+    input logic         rst_n,
+    input logic         boundary_framed,
+    input input_index_t boundary_base,
+    input input_index_t sample_index,
+    input logic         guard_pending
+);
+
+  // The unit reset comes from a register, so the checks wait for a clock of it
+  logic reset_seen = 1'b0;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      reset_seen <= 1'b1;
+    end
+  end
+
+  input_index_t lead;
+
+  assign lead = boundary_base - sample_index;
+
+  a_guard_ahead :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      boundary_framed |-> lead != '0 && !lead[INPUT_INDEX_W-1])
+  else $error("cpd_fe_dc_hold_chk: guard for sample %0d already accepted", boundary_base);
+
+  a_guard_taken :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      boundary_framed |-> !guard_pending)
+  else $error("cpd_fe_dc_hold_chk: framed boundary before the last guard applied");
+
+endmodule
