@@ -138,8 +138,8 @@ k_lo        (k_0 - ((o + 2047) >> 11)) mod 2^20, the carrier at or below 0 Hz
 D_x         Dx of the guard in use, 12 while both guards are judged
 h_j         k_hi mod D_x = 0 or k_lo mod D_x = 0
 k_h         k_hi when k_hi mod D_x = 0, else k_lo (the held carrier)
-δ_j         (o mod 2048) when k_h = k_hi, else (o mod 2048) - 2048 (the distance of k_h above
-            0 Hz in carriers · 2^11)
+δ_j         (o mod 2048) when k_hi mod D_x = 0, else (o mod 2048) - 2048 (the distance of k_h
+            above 0 Hz in carriers · 2^11)
 g_j         h_j and r(P) for the step P of the guard in use. While both guards are judged,
             h_j and r(P_64), or h_j, k_h mod 24 = 0 and r(P_32)
 =========== =================================================================================
