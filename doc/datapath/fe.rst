@@ -96,8 +96,8 @@ half a carrier both lie equally near 0 Hz with the same step, and either can car
 
 The guard in use is the guard of the last framed boundary (``loop.bnd_gi128`` with
 ``loop.bnd_framed``). It applies from sample J of that boundary on, with J = b_e +
-``NCO_LEAD`` as for a DC entry (section `DC reports`_), so the hold decision of sample J is
-the first to use it. Before the first framed boundary since the datapath reset or a restart,
+``NCO_LEAD`` as for a DC entry (section `DC reports`_), so the decisions of sample J are the
+first to use it. Before the first framed boundary since the datapath reset or a restart,
 the guard in use is ``CTRL.GI128`` when the guard is configured (``CTRL.MANUAL`` set or
 ``CTRL.GUARD_AUTO`` clear). When the guard is detected automatically, both guards are judged
 until then. The following table gives the grid and the step that each guard selects.
@@ -146,9 +146,9 @@ g_j         h_j and r(P) for the step P of the guard in use. While both guards a
 
 At zero offset (W_j = 0) both carriers are k_0, and the loop stops in a window whose centre
 carrier is a multiple of 48 at GI 1/64 (2.1% of all windows) or of 96 at GI 1/128 (1.0%). A
-continual pilot whose phase returns in every symbol lies on a
-multiple of 64 (Ng = 64) or 128 (Ng = 32), so on the grid it lies on a multiple of 192 or
-384, which the multiples of 48 include. The estimator is given a carrier in one window of
+continual pilot whose phase returns in every symbol lies on a multiple of 64 (Ng = 64) or 128
+(Ng = 32), so on the grid it lies on a multiple of 192 or 384, which these include. The
+estimator is given a carrier in one window of
 Dx at zero offset, and in two of Dx at an offset that is not a whole number of carriers. A
 pilot on the grid whose step does not return turns by at least 1/16 turn over its period of
 one or four symbols. The loop follows it by about 2^-(dc_shift + 8)·S / (2 sin(π/16)) of its
