@@ -175,9 +175,12 @@ with A its value at the input, and it is contained in M with a share μ that dep
 distance from 0 Hz, on its phase step per symbol, on its class and on the number of symbols
 between the report and the point where the step is applied. With the DC error x = d - D and
 w = k·μ, each report gives the ratio s = r / V = x / Ã with Ã = A / k, and M - D = Ã·(s + w)
-plus the noise of M. The error is therefore x = Ã·s. Ã does not change while the channel
-holds still, so the front end keeps a least-squares estimate of it over the reports, in
-which each report weighs with abs(s + w)². A single report gives Ã = (M - D) / (s + w) and
+plus the noise of M. The error is therefore x = Ã·s. A is the pilot's value in the symbol
+of the report, and it advances by the pilot's step P per symbol against the DC, so Ã of
+report σ' is that of report σ turned by P·(σ' - σ). While the channel holds still, that is
+the only change, so the front end keeps a least-squares estimate of Ã over the reports,
+turned into the symbol of each new report, in which each report weighs with abs(s + w)².
+Where the step returns, the turn is small. A single report gives Ã = (M - D) / (s + w) and
 removes the whole error once M has settled. Later reports refine Ã, so the noise of M does
 not limit the result even where μ is small, as for a scattered pilot, whose share of M is
 about 0.10 in the 8 MHz mode.
@@ -196,15 +199,25 @@ class, so a continual pilot whose phase returns only every fourth symbol, whose 
 is at most 0.44, needs no special case. W and G do not depend on the guard within 1%, and
 the tables take Ng = 64 for both.
 
-The front end keeps Ã (24 bits per part, 2^-8 front-end LSB) and its weight N (Q.16), both
-0 after the datapath reset and a restart. A report is turned into a ratio entry as soon as
-it arrives, from the terms in the following table. rnd_14(x) is (x + 2^13) >> 14,
+The front end keeps Ã (24 bits per part, 2^-8 front-end LSB), its weight N (Q.16) and the
+sequence number σ_e of the report whose symbol Ã refers to, Ã and N 0 after the datapath
+reset and a restart. A report is turned into a ratio entry as soon as it arrives, from the
+terms in the following table, after Ã has been turned into the report's symbol and σ_e set
+to its σ. rnd_14(x) is (x + 2^13) >> 14,
 rnd_16(x) is (x + 2^15) >> 16, div(n, m) is sgn(n)·min(2^19 - 1, floor(abs(n)·2^16 / m)),
 and the complex products are formed part by part.
 
 =========== =================================================================================
 Term        Definition
 =========== =================================================================================
+θ           (P·((σ - σ_e) mod 2^16)) mod 2^18 with P = ``dc.report_turn``, the turn of Ã
+            since σ_e in turns · 2^18
+q, t        θ >> 16 and (θ >> 8) mod 256
+(c, s_θ)    (T[255 - t], T[t]), (-T[t], T[255 - t]), (-T[255 - t], -T[t]) or
+            (T[t], -T[255 - t]) for q = 0 to 3, with T the sine table of the NCO (section
+            `NCO and mixer`_), units of 2^-16
+Ã'          (sat_24(rnd_16(c·Ã_I - s_θ·Ã_Q)), sat_24(rnd_16(s_θ·Ã_I + c·Ã_Q))), which
+            replaces Ã
 u           (abs(δ) + 16) >> 5, 0 to 64, with δ = ``dc.report_distance``
 W           Entry {``bw6``, u} of the offset table, with W_Q negated when δ < 0
 P'          P = ``dc.report_turn`` for a continual pilot (``dc.report_continual``), else
@@ -221,13 +234,14 @@ N_n         N - (N >> 2) + e, the new weight (forgetting factor 3/4)
 a           floor((N - (N >> 2))·2^16 / N_n), Q.16
 b           (div(c_I, N_n), -div(c_Q, N_n)), that is conj(c) / N_n, Q.16
 K1          (sat_20(rnd_16(s_I b_I - s_Q b_Q)), sat_20(rnd_16(s_I b_Q + s_Q b_I))), Q.16
-H           (rnd_16(a·Ã_I), rnd_16(a·Ã_Q)), 2^-8 front-end LSB
+H           (rnd_16(a·Ã'_I), rnd_16(a·Ã'_Q)), 2^-8 front-end LSB
 K0          (sat_24(rnd_16(H_I s_I - H_Q s_Q)), sat_24(rnd_16(H_I s_Q + H_Q s_I))), 2^-8 LSB
 =========== =================================================================================
 
 A report is dropped when p_V < 2^22 (abs(V) below 2048, about 18 dB under a pilot at the
 usual cell level), because a notch of the channel at the pilot leaves no reliable ratio,
-and when N_n = 0. The entry holds K0, K1, H, b and N_n. It is formed by one serial
+and when N_n = 0. Ã' replaces Ã and σ_e takes the report's σ also for a report dropped in
+this way. The entry holds K0, K1, H, b and N_n. It is formed by one serial
 multiplier and a serial divider within 800 clocks, and the front end holds up to two
 entries with their σ. A report that arrives while the ratio unit is busy is dropped.
 
@@ -249,8 +263,8 @@ LSB and is added to A as above when h_j holds and neither ``dc_override`` nor ``
 is set. The loop's own term of that sample is then not added, also while the loop runs.
 Otherwise the entry is dropped. Sample J is the first to use the new D, so the FFT
 window of symbol σ + L sees it in full. When Δ is added, the estimate takes the report's
-own M - D, Ã ← sat_24(H + (d·b >> 8)) part by part as a complex product and N ← N_n,
-before the next report is formed. With Ã = N = 0 the first entry is K0 = 0 and
+own M - D, Ã ← sat_24(H + (d·b >> 8)) part by part as a complex product, N ← N_n and
+σ_e ← σ of the entry, before the next report is formed. With Ã = N = 0 the first entry is K0 = 0 and
 K1 = s / (s + w) = r / (r + w·V).
 
 In frequency-only mode the estimator sends the report of σ within about two symbols of its
