@@ -5,6 +5,7 @@
 module cpd_fe_dc_ratio
   import cpd_pkg::*;
   import cpd_fe_pkg::*;
+  import cpd_fe_sine_pkg::*;
 (
     input logic clk,
     input logic rst_n,
@@ -71,6 +72,8 @@ module cpd_fe_dc_ratio
   localparam int unsigned OFFSET_INDEX_W = 7;
   localparam int unsigned TURN_INDEX_W = 7;
   localparam int unsigned TURN_ROUND = DC_TURN_W - TURN_INDEX_W;
+  localparam int unsigned TRIG_INDEX_W = 8;
+  localparam int unsigned ANGLE_W = TRIG_INDEX_W + 2;
   localparam int unsigned QUEUE_DEPTH = 2;
   localparam int unsigned QUEUE_CNT_W = $clog2(QUEUE_DEPTH + 1);
 
@@ -97,21 +100,24 @@ module cpd_fe_dc_ratio
   typedef enum logic [4:0] {
     STEP_UPDATE_I = 5'd0,
     STEP_UPDATE_Q = 5'd1,
-    STEP_PILOT    = 5'd2,
-    STEP_SHARE_I  = 5'd3,
-    STEP_SHARE_Q  = 5'd4,
-    STEP_RATIO_I  = 5'd5,
-    STEP_RATIO_Q  = 5'd6,
-    STEP_ENERGY   = 5'd7,
-    STEP_KEPT     = 5'd8,
-    STEP_BACK_I   = 5'd9,
-    STEP_BACK_Q   = 5'd10,
-    STEP_GAIN_I   = 5'd11,
-    STEP_GAIN_Q   = 5'd12,
-    STEP_HELD_I   = 5'd13,
-    STEP_HELD_Q   = 5'd14,
-    STEP_OFFSET_I = 5'd15,
-    STEP_OFFSET_Q = 5'd16
+    STEP_TURN     = 5'd2,
+    STEP_ROTATE_I = 5'd3,
+    STEP_ROTATE_Q = 5'd4,
+    STEP_PILOT    = 5'd5,
+    STEP_SHARE_I  = 5'd6,
+    STEP_SHARE_Q  = 5'd7,
+    STEP_RATIO_I  = 5'd8,
+    STEP_RATIO_Q  = 5'd9,
+    STEP_ENERGY   = 5'd10,
+    STEP_KEPT     = 5'd11,
+    STEP_BACK_I   = 5'd12,
+    STEP_BACK_Q   = 5'd13,
+    STEP_GAIN_I   = 5'd14,
+    STEP_GAIN_Q   = 5'd15,
+    STEP_HELD_I   = 5'd16,
+    STEP_HELD_Q   = 5'd17,
+    STEP_OFFSET_I = 5'd18,
+    STEP_OFFSET_Q = 5'd19
   } step_e;
 
   typedef struct packed {
@@ -152,6 +158,8 @@ module cpd_fe_dc_ratio
 
   logic   [ DC_DISTANCE_W-1:0] distance_abs;
   logic   [     DC_TURN_W-1:0] turn_scaled;
+  logic   [     DC_TURN_W-1:0] turn_step;
+  seq_t                        taken_report;
 
   // Reports of the old run can arrive after a restart, so a report is taken
   // only for a symbol framed in this run. The symbol before the first
@@ -179,6 +187,8 @@ module cpd_fe_dc_ratio
       offset_below <= report_distance[DC_DISTANCE_W-1];
       turn_index <= TURN_INDEX_W'((turn_scaled + DC_TURN_W'(1 << (TURN_ROUND - 1))) >> TURN_ROUND);
       turn_continual <= report_continual;
+      turn_step <= report_turn;
+      taken_report <= report_seq;
     end
   end
 
@@ -225,8 +235,30 @@ module cpd_fe_dc_ratio
   logic                        pending;
   logic signed [DC_DIFF_W-1:0] pending_i;
   logic signed [DC_DIFF_W-1:0] pending_q;
+  seq_t                        frame;
+  seq_t                        armed_source;
+  seq_t                        frame_since;
 
   assign kept = weight - (weight >> 2);
+  assign frame_since = taken_report - frame;
+
+  // ---------------------------------------------------------------------------
+  // Turn of the estimate since its report, cosine and sine from the NCO table
+  // ---------------------------------------------------------------------------
+  logic [     ANGLE_W-1:0] angle;
+  logic [             1:0] quadrant;
+  logic [TRIG_INDEX_W-1:0] angle_index;
+  logic                    want_sine;
+  logic                    trig_negative;
+  logic [            15:0] trig_entry;
+  op_t                     trig;
+
+  // Only the upper ten bits of the turn are used
+  assign quadrant = angle[ANGLE_W-1-:2];
+  assign angle_index = angle[TRIG_INDEX_W-1:0];
+  assign trig_entry = sine_entry((want_sine ^ quadrant[0]) ? angle_index : ~angle_index);
+  assign trig_negative = want_sine ? quadrant[1] : (quadrant[1] ^ quadrant[0]);
+  assign trig = trig_negative ? -op_t'({1'b0, trig_entry}) : op_t'({1'b0, trig_entry});
 
   // ---------------------------------------------------------------------------
   // Serial multiplier, one bit of the second factor a clock, LSB first
@@ -243,6 +275,7 @@ module cpd_fe_dc_ratio
   op_t                   back_q;
   op_t                   held_i;
   op_t                   held_q;
+  offset_t               turned_i;
   ratio_t                factor_i;
   ratio_t                factor_q;
   offset_t               level_i;
@@ -274,6 +307,7 @@ module cpd_fe_dc_ratio
     loaded      = 1'b0;
     start       = '0;
     factor_bits = COUNT_W'(DC_Q_W);
+    want_sine   = 1'b0;
     unique case (step)
       STEP_UPDATE_I: begin
         factor_a = half ? op_t'(pending_q) : op_t'(pending_i);
@@ -283,6 +317,27 @@ module cpd_fe_dc_ratio
       STEP_UPDATE_Q: begin
         factor_a = half ? op_t'(pending_q) : op_t'(pending_i);
         factor_b = half ? op_t'(armed_entry.back_i) : op_t'(armed_entry.back_q);
+      end
+      STEP_TURN: begin
+        factor_a    = op_t'(turn_step);
+        factor_b    = op_t'(frame_since);
+        single      = 1'b1;
+        factor_bits = COUNT_W'(SEQ_W + 1);
+      end
+      STEP_ROTATE_I: begin
+        factor_a    = half ? amplitude_q : amplitude_i;
+        factor_b    = trig;
+        want_sine   = half;
+        negate      = half;
+        factor_bits = COUNT_W'(TRIG_W);
+        start       = acc_t'(1) <<< (UNIT_FRAC - 1);
+      end
+      STEP_ROTATE_Q: begin
+        factor_a    = half ? amplitude_q : amplitude_i;
+        factor_b    = trig;
+        want_sine   = !half;
+        factor_bits = COUNT_W'(TRIG_W);
+        start       = acc_t'(1) <<< (UNIT_FRAC - 1);
       end
       STEP_PILOT: begin
         factor_a    = half ? fill_q : fill_i;
@@ -435,17 +490,25 @@ module cpd_fe_dc_ratio
       amplitude_i <= '0;
       amplitude_q <= '0;
       weight      <= '0;
+      frame       <= '0;
     end else if (state == ST_STORE && step == STEP_UPDATE_I) begin
       amplitude_i <= op_t'(saturate_offset(updated_i));
     end else if (state == ST_STORE && step == STEP_UPDATE_Q) begin
       amplitude_q <= op_t'(saturate_offset(updated_q));
       weight      <= armed_entry.total;
+      frame       <= armed_source;
+    end else if (state == ST_STORE && step == STEP_ROTATE_Q) begin
+      amplitude_i <= op_t'(turned_i);
+      amplitude_q <= op_t'(saturate_offset(rounded));
+      frame       <= taken_report;
     end
   end
 
   always_ff @(posedge clk) begin
     if (state == ST_STORE) begin
       unique case (step)
+        STEP_TURN:     angle <= acc[DC_TURN_W-1-:ANGLE_W];
+        STEP_ROTATE_I: turned_i <= saturate_offset(rounded);
         STEP_PILOT:    power <= acc;
         STEP_SHARE_I:  share_i <= op_t'(acc >>> SHARE_FRAC);
         STEP_SHARE_Q:  share_q <= op_t'(acc >>> SHARE_FRAC);
@@ -550,7 +613,7 @@ module cpd_fe_dc_ratio
         ST_IDLE: begin
           half <= 1'b0;
           if (taken) begin
-            step  <= pending ? STEP_UPDATE_I : STEP_PILOT;
+            step  <= pending ? STEP_UPDATE_I : STEP_TURN;
             state <= ST_LOOKUP;
           end
         end
@@ -715,8 +778,9 @@ module cpd_fe_dc_ratio
 
   always_ff @(posedge clk) begin
     if (head_due) begin
-      armed_index <= lookup_base;
-      armed_entry <= queue[0].data;
+      armed_index  <= lookup_base;
+      armed_entry  <= queue[0].data;
+      armed_source <= head_source;
     end
   end
 
