@@ -240,8 +240,8 @@ K0          (sat_24(rnd_16(H_I s_I - H_Q s_Q)), sat_24(rnd_16(H_I s_Q + H_Q s_I)
 
 A report is dropped when p_V < 2^22 (abs(V) below 2048, about 18 dB under a pilot at the
 usual cell level), because a notch of the channel at the pilot leaves no reliable ratio,
-and when N_n = 0. Ã' replaces Ã and σ_e takes the report's σ also for a report dropped in
-this way. The entry holds K0, K1, H, b and N_n. It is formed by one serial
+and when N_n = 0. Every report that the ratio unit takes turns Ã and sets σ_e, also one
+whose entry is dropped in this way or later. The entry holds K0, K1, H, b and N_n. It is formed by one serial
 multiplier and a serial divider within 800 clocks, and the front end holds up to two
 entries with their σ. A report that arrives while the ratio unit is busy is dropped.
 
@@ -275,8 +275,8 @@ becomes due at its boundary is therefore dropped when (σ - σ_a) mod 2^16 >= 2^
 is the sequence number of the boundary of the last entry of the run that became due and was
 not dropped in this way, whether or not its step was then used at sample J - 1. In
 two-dimensional mode every second report is then applied. An entry whose boundary has
-already been reported when it is formed is dropped, and so is a report that finds two
-entries waiting. In two-dimensional mode the report of σ comes after the boundary that
+already been reported when it is formed is dropped, and so is an entry formed while two
+entries wait. In two-dimensional mode the report of σ comes after the boundary that
 follows the data symbol whose arrival emits σ, and before the boundary after that. When
 that data symbol has a sequence number of σ + 7 or more, which happens when four or more
 preamble symbols follow σ, the entry is formed after its boundary and is dropped. The bound
