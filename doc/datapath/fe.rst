@@ -241,9 +241,9 @@ K0          (sat_24(rnd_16(H_I s_I - H_Q s_Q)), sat_24(rnd_16(H_I s_Q + H_Q s_I)
 A report is dropped when p_V < 2^22 (abs(V) below 2048, about 18 dB under a pilot at the
 usual cell level), because a notch of the channel at the pilot leaves no reliable ratio,
 and when N_n = 0. Every report that the ratio unit takes turns Ã and sets σ_e, also one
-whose entry is dropped in this way or later. The entry holds K0, K1, H, b and N_n. It is formed by one serial
-multiplier and a serial divider within 800 clocks, and the front end holds up to two
-entries with their σ. A report that arrives while the ratio unit is busy is dropped.
+whose entry is dropped in this way or later. The entry holds K0, K1, H, b and N_n. It is
+formed by one serial multiplier and a serial divider within 800 clocks, and the front end
+holds up to two entries with their σ. A report that arrives while the ratio unit is busy is dropped.
 
 The entry of σ is applied at the boundary of the symbol with sequence number σ + L (mod
 2^16), with the lead L = 4 in frequency-only mode and L = 8 in two-dimensional mode
