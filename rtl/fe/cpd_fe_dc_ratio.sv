@@ -236,8 +236,9 @@ module cpd_fe_dc_ratio
   logic signed [DC_DIFF_W-1:0] pending_i;
   logic signed [DC_DIFF_W-1:0] pending_q;
   seq_t                        frame;
-  seq_t                        armed_source;
   seq_t                        frame_since;
+  logic                        taken_valid;
+  seq_t                        taken_seq;
 
   assign kept = weight - (weight >> 2);
   assign frame_since = taken_report - frame;
@@ -496,7 +497,7 @@ module cpd_fe_dc_ratio
     end else if (state == ST_STORE && step == STEP_UPDATE_Q) begin
       amplitude_q <= op_t'(saturate_offset(updated_q));
       weight      <= armed_entry.total;
-      frame       <= armed_source;
+      frame       <= taken_seq - seq_t'(two_d ? DC_REPORT_LEAD_2D : DC_REPORT_LEAD);
     end else if (state == ST_STORE && step == STEP_ROTATE_Q) begin
       amplitude_i <= op_t'(turned_i);
       amplitude_q <= op_t'(saturate_offset(rounded));
@@ -683,8 +684,6 @@ module cpd_fe_dc_ratio
   logic                     head_stale;
   logic                     head_passed;
   logic                     framed;
-  logic                     taken_valid;
-  seq_t                     taken_seq;
 
   assign formed_entry = '{
           target: formed_target,
@@ -778,9 +777,8 @@ module cpd_fe_dc_ratio
 
   always_ff @(posedge clk) begin
     if (head_due) begin
-      armed_index  <= lookup_base;
-      armed_entry  <= queue[0].data;
-      armed_source <= head_source;
+      armed_index <= lookup_base;
+      armed_entry <= queue[0].data;
     end
   end
 
