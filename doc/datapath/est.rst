@@ -418,9 +418,10 @@ the entries are a grid interval apart.
 Held pilot
 ~~~~~~~~~~
 
-The front end names the carrier it holds near tuner 0 Hz (section `Pilot at 0 Hz` of the
-front-end datapath) for every framed symbol, with the symbol's sequence number, the hold
-flag, the carrier k_h, its distance δ from 0 Hz and the phase step per symbol for each guard
+The front end names the carrier near tuner 0 Hz that lies on the scattered-pilot grid of the
+guard in use (h_j in section `Pilot at 0 Hz` of the front-end datapath), whether or not its
+loop stops there, for every framed symbol, with the symbol's sequence number, the flag, the
+carrier k_h, its distance δ from 0 Hz and the phase step per symbol for each guard
 (section `Hold terms of a symbol` of the front-end datapath). These are the terms of the
 word that advanced the symbol's own samples, and any tuner DC that the front end has not
 yet removed lies on that carrier. The estimator writes each arrival of ``dc.term_valid``

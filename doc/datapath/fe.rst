@@ -62,8 +62,8 @@ its own 40-bit accumulator A and 40-bit mean M (16 integer and 24 fraction bits)
 
    A_{j+1} = \begin{cases} \texttt{dc\_value} \cdot 2^{24} & \texttt{dc\_override} \\
                            A_j & \texttt{dc\_freeze} \\
+                           \mathrm{clamp}(A_j + \Delta_j \cdot 2^{16}) & h_j \text{ and } j = J - 1 \text{ of a report} \\
                            A_j + a_j \cdot 2^{16 - \texttt{dc\_shift}} & \text{not } g_j \\
-                           \mathrm{clamp}(A_j + \Delta_j \cdot 2^{16}) & g_j \text{ and } j = J - 1 \text{ of a report} \\
                            A_j & \text{otherwise} \end{cases}
 
 .. math::
@@ -85,28 +85,46 @@ A pilot near tuner 0 Hz must not be learned by the loop. The guard advances ever
 the same phase from one symbol to the next, seen from the tuner's 0 Hz. When that step is
 close to a whole turn, a continual pilot near 0 Hz has a constant mean, and so has a
 scattered pilot, present in every fourth symbol, when four steps are close to a whole turn.
-No loop in the time domain can tell such a mean from tuner DC. Sample j is therefore held
-(h_j) when a carrier less than one carrier from 0 Hz lies on the scattered-pilot grid and
-either step is within 1/16 turn of a whole number, for Ng = 64 or Ng = 32. These are the
-carrier at 0 Hz when the offset is a whole number of carriers, and otherwise the two
-carriers on either side of it. At an offset of exactly half a carrier both lie equally near
-0 Hz with the same step, and either can carry the pilot.
+No loop in the time domain can tell such a mean from tuner DC. A pilot near 0 Hz also
+carries most of the tuner DC, whether its step returns or not, and a channel estimate
+formed from it carries that DC into the cells around it. The front end therefore forms two
+decisions for sample j. It gives the estimator the carrier (h_j) when a carrier less than
+one carrier from 0 Hz lies on the scattered-pilot grid of the guard in use, and it stops the
+time-domain loop (g_j) when, in addition, the step of that guard is within 1/16 turn of a
+whole number. The carriers judged are the carrier at 0 Hz when the offset is a whole number
+of carriers, and otherwise the two carriers on either side of it. At an offset of exactly
+half a carrier both lie equally near 0 Hz with the same step, and either can carry the pilot.
 
-While samples are held, the time-domain loop stops (g_j below) and A keeps its value, so D
-continues from the DC learned before the hold. D then moves only by the reports of the channel
-estimator, which measure the DC at the held carrier against the channel at the neighbouring
-pilots (section `DC reports`_). The held carrier is given to the estimator, which always
-replaces that pilot by its interpolation from both sides and never takes it as an anchor or
-in a phase step of its segment, so the channel estimate never carries the tuner DC or a
-pilot damaged by it. The estimator also corrects the data cell on a held scattered-pilot
-carrier by the DC of its last report. The terms of each symbol reach the estimator as
-described in section `Hold terms of a symbol`_, and δ and the phase step return with each
-report.
+The guard in use is the guard of the last framed boundary (``loop.bnd_gi128`` with
+``loop.bnd_framed``). It applies from sample J of that boundary on, with J = b_e +
+``NCO_LEAD`` as for a DC entry (section `DC reports`_), so the decisions of sample J are the
+first to use it. Before the first framed boundary since the datapath reset or a restart,
+the guard in use is ``CTRL.GI128`` when the guard is configured (``CTRL.MANUAL`` set or
+``CTRL.GUARD_AUTO`` clear). When the guard is detected automatically, both guards are judged
+until then. The following table gives the grid and the step that each guard selects.
+
+=================== ============ ================ =========================================
+Guard in use        Grid (Dx)    Step             Guard samples
+=================== ============ ================ =========================================
+GI 1/64             12           P_64             Ng = 64
+GI 1/128            24           P_32             Ng = 32
+=================== ============ ================ =========================================
+
+The carrier given to the estimator is replaced by the estimator in every symbol by its
+interpolation from both sides and never taken as an anchor or in a phase step of its
+segment, so the channel estimate never carries the tuner DC or a pilot damaged by it. It is
+reported whenever it carries the symbol's own scattered pilot (section `Held pilot` of the
+channel estimator datapath), and the estimator corrects the data cell on a held
+scattered-pilot carrier by the DC of its last report. While g_j holds, A keeps its value,
+so D continues from the DC learned before the hold, and D moves only by the reports. While
+h_j holds without g_j, the loop runs and the reports are applied as well. The terms of each
+symbol reach the estimator as described in section `Hold terms of a symbol`_, and δ and the
+phase step return with each report.
 
 The terms of sample j follow from the word W_j with which it advances the NCO phase, read
-as a signed 24-bit value, and from the window's centre carrier k_0 = ``window_start`` + 1704.
-The following table gives them in the order they are formed. Shifts are arithmetic, and mod
-gives the non-negative remainder.
+as a signed 24-bit value, from the window's centre carrier k_0 = ``window_start`` + 1704 and
+from the guard in use. The following table gives them in the order they are formed. Shifts
+are arithmetic, and mod gives the non-negative remainder.
 
 =========== =================================================================================
 Term        Definition
@@ -116,29 +134,32 @@ o           W_j in the 8 MHz mode, (W_j · 87381) >> 16 in the 6 MHz mode (NCO o
 e           (o - 2048 · k_0) mod 2^18
 P_64, P_32  (130 · e) mod 2^18 and (129 · e) mod 2^18 (phase step per symbol in turns · 2^18)
 near(P)     P < 16384 or P > 245760
-near4(P)    (P mod 65536) < 4096 or (P mod 65536) > 61440
+r(P)        near(P), or (P mod 65536) < 4096, or (P mod 65536) > 61440
 k_hi        (k_0 - (o >> 11)) mod 2^20, the carrier at or above 0 Hz
 k_lo        (k_0 - ((o + 2047) >> 11)) mod 2^20, the carrier at or below 0 Hz
-h_j         k_hi mod 12 = 0 or k_lo mod 12 = 0, and near or near4 holds for P_64 or for P_32
-k_h         k_hi when k_hi mod 12 = 0, else k_lo (the held carrier)
-δ_j         (o mod 2048) when k_hi mod 12 = 0, else (o mod 2048) - 2048 (the distance of k_h
+D_x         Dx of the guard in use, 12 while both guards are judged
+h_j         k_hi mod D_x = 0 or k_lo mod D_x = 0
+k_h         k_hi when k_hi mod D_x = 0, else k_lo (the held carrier)
+δ_j         (o mod 2048) when k_hi mod D_x = 0, else (o mod 2048) - 2048 (the distance of k_h
             above 0 Hz in carriers · 2^11)
-g_j         h_j
+g_j         h_j and r(P) for the step P of the guard in use. While both guards are judged,
+            h_j and r(P_64), or h_j, k_h mod 24 = 0 and r(P_32)
 =========== =================================================================================
 
-At zero offset (W_j = 0) both carriers are k_0, and the rule holds a window whose centre
-carrier is a multiple of 48, or lies 132 or 252 above a multiple of 384, which is 2.6% of
-all windows. A continual pilot whose phase returns in every symbol lies on a multiple of 64
-(Ng = 64) or 128 (Ng = 32), so on the grid it lies on a multiple of 192 or 384, which the
-multiples of 48 include. At an offset that is not a whole number of carriers, two carriers
-are judged, and about twice as many windows are held. A pilot on the grid that is not held
-turns by at least 1/16 turn over its period of one or four symbols. The loop follows it by
-about 2^-(dc_shift + 8)·S / (2 sin(π/16)) of its amplitude, where S is the number of input
-samples per symbol, which is 2.0% in the 8 MHz mode and 2.7% in the 6 MHz mode at the reset
-shift of 12. A continual pilot off the grid may be learned, but it carries no channel
-estimate, and the loop shortens it without turning its phase. The hold follows the word in
-use, so it can start or end when a correction changes the word. The rule assumes that the
-word removes the offset of the received signal.
+At zero offset (W_j = 0) both carriers are k_0, and the loop stops in a window whose centre
+carrier is a multiple of 48 at GI 1/64 (2.1% of all windows) or of 96 at GI 1/128 (1.0%). A
+continual pilot whose phase returns in every symbol lies on a multiple of 64 (Ng = 64) or 128
+(Ng = 32), so on the grid it lies on a multiple of 192 or 384, which these include. The
+estimator is given a carrier in one window of
+Dx at zero offset, and in two of Dx at an offset that is not a whole number of carriers. A
+pilot on the grid whose step does not return turns by at least 1/16 turn over its period of
+one or four symbols. The loop follows it by about 2^-(dc_shift + 8)·S / (2 sin(π/16)) of its
+amplitude, where S is the number of input samples per symbol, which is 2.0% in the 8 MHz
+mode and 2.7% in the 6 MHz mode at the reset shift of 12, and the estimator does not use it.
+A continual pilot off the grid may be learned, but it carries no channel estimate, and the
+loop shortens it without turning its phase. The decisions follow the word in use, so they can
+start or end when a correction changes the word. The rule assumes that the word removes the
+offset of the received signal.
 
 Hold terms of a symbol
 ^^^^^^^^^^^^^^^^^^^^^^
@@ -191,9 +212,12 @@ with A its value at the input, and it is contained in M with a share μ that dep
 distance from 0 Hz, on its phase step per symbol, on its class and on the number of symbols
 between the report and the point where the step is applied. With the DC error x = d - D and
 w = k·μ, each report gives the ratio s = r / V = x / Ã with Ã = A / k, and M - D = Ã·(s + w)
-plus the noise of M. The error is therefore x = Ã·s. Ã does not change while the channel
-holds still, so the front end keeps a least-squares estimate of it over the reports, in
-which each report weighs with abs(s + w)². A single report gives Ã = (M - D) / (s + w) and
+plus the noise of M. The error is therefore x = Ã·s. A is the pilot's value in the symbol
+of the report, and it advances by the pilot's step P per symbol against the DC, so Ã of
+report σ' is that of report σ turned by P·(σ' - σ). While the channel holds still, that is
+the only change, so the front end keeps a least-squares estimate of Ã over the reports,
+turned into the symbol of each new report, in which each report weighs with abs(s + w)².
+Where the step returns, the turn is small. A single report gives Ã = (M - D) / (s + w) and
 removes the whole error once M has settled. Later reports refine Ã, so the noise of M does
 not limit the result even where μ is small, as for a scattered pilot, whose share of M is
 about 0.10 in the 8 MHz mode.
@@ -212,15 +236,25 @@ class, so a continual pilot whose phase returns only every fourth symbol, whose 
 is at most 0.44, needs no special case. W and G do not depend on the guard within 1%, and
 the tables take Ng = 64 for both.
 
-The front end keeps Ã (24 bits per part, 2^-8 front-end LSB) and its weight N (Q.16), both
-0 after the datapath reset and a restart. A report is turned into a ratio entry as soon as
-it arrives, from the terms in the following table. rnd_14(x) is (x + 2^13) >> 14,
+The front end keeps Ã (24 bits per part, 2^-8 front-end LSB), its weight N (Q.16) and the
+sequence number σ_e of the report whose symbol Ã refers to, Ã and N 0 after the datapath
+reset and a restart. A report is turned into a ratio entry as soon as it arrives, from the
+terms in the following table, after Ã has been turned into the report's symbol and σ_e set
+to its σ. rnd_14(x) is (x + 2^13) >> 14,
 rnd_16(x) is (x + 2^15) >> 16, div(n, m) is sgn(n)·min(2^19 - 1, floor(abs(n)·2^16 / m)),
 and the complex products are formed part by part.
 
 =========== =================================================================================
 Term        Definition
 =========== =================================================================================
+θ           (P·((σ - σ_e) mod 2^16)) mod 2^18 with P = ``dc.report_turn``, the turn of Ã
+            since σ_e in turns · 2^18
+q, t        θ >> 16 and (θ >> 8) mod 256
+(c, s_θ)    (T[255 - t], T[t]), (-T[t], T[255 - t]), (-T[255 - t], -T[t]) or
+            (T[t], -T[255 - t]) for q = 0 to 3, with T the sine table of the NCO (section
+            `NCO and mixer`_), units of 2^-16
+Ã'          (sat_24(rnd_16(c·Ã_I - s_θ·Ã_Q)), sat_24(rnd_16(s_θ·Ã_I + c·Ã_Q))), which
+            replaces Ã
 u           (abs(δ) + 16) >> 5, 0 to 64, with δ = ``dc.report_distance``
 W           Entry {``bw6``, u} of the offset table, with W_Q negated when δ < 0
 P'          P = ``dc.report_turn`` for a continual pilot (``dc.report_continual``), else
@@ -237,15 +271,16 @@ N_n         N - (N >> 2) + e, the new weight (forgetting factor 3/4)
 a           floor((N - (N >> 2))·2^16 / N_n), Q.16
 b           (div(c_I, N_n), -div(c_Q, N_n)), that is conj(c) / N_n, Q.16
 K1          (sat_20(rnd_16(s_I b_I - s_Q b_Q)), sat_20(rnd_16(s_I b_Q + s_Q b_I))), Q.16
-H           (rnd_16(a·Ã_I), rnd_16(a·Ã_Q)), 2^-8 front-end LSB
+H           (rnd_16(a·Ã'_I), rnd_16(a·Ã'_Q)), 2^-8 front-end LSB
 K0          (sat_24(rnd_16(H_I s_I - H_Q s_Q)), sat_24(rnd_16(H_I s_Q + H_Q s_I))), 2^-8 LSB
 =========== =================================================================================
 
 A report is dropped when p_V < 2^22 (abs(V) below 2048, about 18 dB under a pilot at the
 usual cell level), because a notch of the channel at the pilot leaves no reliable ratio,
-and when N_n = 0. The entry holds K0, K1, H, b and N_n. It is formed by one serial
-multiplier and a serial divider within 800 clocks, and the front end holds up to two
-entries with their σ. A report that arrives while the ratio unit is busy is dropped.
+and when N_n = 0. Every report that the ratio unit takes turns Ã and sets σ_e, also one
+whose entry is dropped in this way or later. The entry holds K0, K1, H, b and N_n. It is
+formed by one serial multiplier and a serial divider within 800 clocks, and the front end
+holds up to two entries with their σ. A report that arrives while the ratio unit is busy is dropped.
 
 The entry of σ is applied at the boundary of the symbol with sequence number σ + L (mod
 2^16), with the lead L = 4 in frequency-only mode and L = 8 in two-dimensional mode
@@ -261,11 +296,12 @@ automatic mode`_), and at sample j = J - 1, for each part,
    \Delta_Q = K0_Q + ((d_I K1_Q + d_Q K1_I) >> 8)
 
 where d is 17 bits and >> rounds towards minus infinity. Δ is in units of 2^-8 front-end
-LSB and is added to A as above when g_j holds and neither ``dc_override`` nor ``dc_freeze``
-is set. Otherwise the entry is dropped. Sample J is the first to use the new D, so the FFT
+LSB and is added to A as above when h_j holds and neither ``dc_override`` nor ``dc_freeze``
+is set. The loop's own term of that sample is then not added, also while the loop runs.
+Otherwise the entry is dropped. Sample J is the first to use the new D, so the FFT
 window of symbol σ + L sees it in full. When Δ is added, the estimate takes the report's
-own M - D, Ã ← sat_24(H + (d·b >> 8)) part by part as a complex product and N ← N_n,
-before the next report is formed. With Ã = N = 0 the first entry is K0 = 0 and
+own M - D, Ã ← sat_24(H + (d·b >> 8)) part by part as a complex product, N ← N_n and
+σ_e ← σ of the entry, before the next report is formed. With Ã = N = 0 the first entry is K0 = 0 and
 K1 = s / (s + w) = r / (r + w·V).
 
 In frequency-only mode the estimator sends the report of σ within about two symbols of its
@@ -276,8 +312,8 @@ becomes due at its boundary is therefore dropped when (σ - σ_a) mod 2^16 >= 2^
 is the sequence number of the boundary of the last entry of the run that became due and was
 not dropped in this way, whether or not its step was then used at sample J - 1. In
 two-dimensional mode every second report is then applied. An entry whose boundary has
-already been reported when it is formed is dropped, and so is a report that finds two
-entries waiting. In two-dimensional mode the report of σ comes after the boundary that
+already been reported when it is formed is dropped, and so is an entry formed while two
+entries wait. In two-dimensional mode the report of σ comes after the boundary that
 follows the data symbol whose arrival emits σ, and before the boundary after that. When
 that data symbol has a sequence number of σ + 7 or more, which happens when four or more
 preamble symbols follow σ, the entry is formed after its boundary and is dropped. The bound
@@ -298,7 +334,10 @@ later, when M has settled to within about 13% (frequency-only) or 2% of its fina
 Every valid data cell from data symbol 8 in frequency-only mode and from data symbol 12 in
 two-dimensional mode is therefore held to 45 dB at any offset. At the end of a case of at
 least 28 data symbols ``FE_DC_STAT`` lies within 2 front-end LSB per part of 8 times the
-tuner DC, in both modes and at any offset.
+tuner DC, in both modes and at any offset. These bounds hold in a window where a carrier is
+given to the estimator. Where none is, only the loop removes the DC, with a time constant of
+2^(dc_shift + 8) input samples (126 symbols in the 8 MHz mode at the reset shift of 12), and
+until then the DC stays on the carriers near 0 Hz, none of which carries a scattered pilot.
 
 ``FE_DC_STAT`` shows D, which follows the tuner DC also in a held window. FE_DC is only the
 preset of A and M and the override value.
