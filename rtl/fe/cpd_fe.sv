@@ -101,6 +101,7 @@ module cpd_fe
   logic         [GAIN_W-1:0] agc_gain;
   logic                      agc_settled;
   logic                      agc_geared;
+  input_index_t              accept_count;
 
   // ---------------------------------------------------------------------------
   // Input rate check
@@ -283,7 +284,6 @@ module cpd_fe
   // ---------------------------------------------------------------------------
   // Word and restart at their input samples
   // ---------------------------------------------------------------------------
-  input_index_t accept_count;
   logic         word_pending;
   logic         restart_pending;
   input_index_t word_index;
