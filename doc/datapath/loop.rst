@@ -217,7 +217,11 @@ section Two-dimensional grid). The bound on the pairs that are not close keeps t
 after a preamble, across a change of the channel and where the pilots are noisy, because
 many pairs then differ by more than 14 degrees, so there both passes take the power rule
 alone. A tone on one pilot makes at most two pairs differ. The first pass after a reset has
-no previous pass and no beat with a change. An inconsistent beat differs from at least one
+no previous pass and no beat with a change, so its CPE can carry such a tone. In
+two-dimensional manual mode the acquisition unit therefore drops symbol 0 after its probe
+pass (acquisition datapath, section Drop rule), and the first drained symbol is compared
+with it. In automatic mode the loop has taken passes of many symbols before the first one
+drained. An inconsistent beat differs from at least one
 neighbour, so at most n/4 + 1 beats are left out by the test, and with the fewer than
 (n + 3)/4 of the power rule the sum of step 7 always holds a pilot.
 
@@ -258,17 +262,20 @@ the signal gives neither a coherent sum nor a valid slope.
 Pilot drift
 ~~~~~~~~~~~
 
-Every update with a valid slope, a walk update included, keeps the values v_j and the keep
-decisions of its pass as the frame pilots, slot by slot. Let (x^q_j, y^q_j) be the frame
-value of slot j and k^q_j its keep flag, which is set when pilot j was kept in that pass.
-Every k^q_j is 0 after the reset or restart. A later pass compares its framed values
-v^f_j = (x^f_j, y^f_j) with them pilot by pilot. Slot j is used when pilot j is kept by
-step 3 of the CPE and k^q_j is set, and its drift product is
+Every update with a valid slope, a walk update included, keeps the values v_j, the span
+indices s_j and the keep decisions of its pass as the frame pilots, slot by slot. Let
+(x^q_i, y^q_i) be the frame value of slot i, s^q_i its span index and k^q_i its keep flag,
+which is set when pilot i was kept in that pass. Every k^q_i is 0 after the reset or
+restart. A later pass compares its framed values v^f_j = (x^f_j, y^f_j) with them pilot by
+pilot, and pilots are paired by span index. The partner of beat j is the lowest slot i
+among j - 1, j and j + 1 (within 0 to 31) with k^q_i set and s^q_i = s_j, and beat j has no
+partner when none of them qualifies. Slot j is used when pilot j is kept by step 3 of the
+CPE and has a partner i, and its drift product is
 
 .. math::
 
-   d^I_j = (x^f_j x^q_j + y^f_j y^q_j) \gg 17, \qquad
-   d^Q_j = (y^f_j x^q_j - x^f_j y^q_j) \gg 17
+   d^I_j = (x^f_j x^q_i + y^f_j y^q_i) \gg 17, \qquad
+   d^Q_j = (y^f_j x^q_i - x^f_j y^q_i) \gg 17
 
 with the sums of products exact in 37 signed bits and the shifts arithmetic. (X^d_L, Y^d_L)
 is the sum of (d^I_j, d^Q_j) over the used slots with ``cp.span`` < 1800 and (X^d_H, Y^d_H)
@@ -280,6 +287,13 @@ phases ψ_L and ψ_H, and the pilot drift of the pass is
    \rho_p = (\psi_L - \psi_H) \;\mathrm{mod}\; 2^{16}
 
 read as signed. It is valid when each half has at least one used slot.
+
+The pass and the frame differ by at most the beat of the held carrier (section `Pilot
+store`_), so the partner lies at most one slot away. A beat that is dropped or returns
+between the frame and the pass shifts the slots above it by one, and the pairing by span
+index leaves every other pair intact. Pairing by slot position would give every pilot above
+the held one the frame value of its neighbour, whose channel and bin differ, and the drift
+would then jump.
 
 The product of a pilot with its own value in the frame removes the channel and the position
 of the frame window from it, and leaves the common phase change and the ramp of the move of
