@@ -663,9 +663,11 @@ module tb_cpd_acq;
     held = !cfg_bus.cfg.manual && !(expected_drained_once
          || (cfg_bus.drain_open && !drain_distance[SEQ_W-1]));
     low = !cfg_bus.cfg.manual && ratio_known && ratio_seq == seq && ratio_low;
-    agc_drop = cfg_bus.cfg.manual && cfg_bus.fe_status.agc_geared && !agc_window_closed
-             && (int'(cfg_bus.cfg.man_timing) + int'(seq) * (FFT_N + (cfg_bus.cfg.gi128 ? 32 : 64))
-                 < MANUAL_GEARS_END);
+    agc_drop = cfg_bus.cfg.manual && !agc_window_closed
+             && ((cfg_bus.fe_status.agc_geared
+                  && (int'(cfg_bus.cfg.man_timing) + int'(seq) * (FFT_N + (cfg_bus.cfg.gi128 ? 32 : 64))
+                      < MANUAL_GEARS_END))
+                 || (cfg_bus.cfg.est_2d && (seq == '0)));
     drop = !judged || held || low || agc_drop;
     expected.seq = seq;
     expected.preamble = vote;

@@ -452,10 +452,11 @@ module cpd_loop_cpe
   // ---------------------------------------------------------------------------
   // Frame pilots
   // ---------------------------------------------------------------------------
-  value_t                pilot_i    [CP_SLOTS];
-  value_t                pilot_q    [CP_SLOTS];
-  logic   [CP_SLOTS-1:0] pilot_keep;
-  logic   [CP_SLOTS-1:0] keep_mask;
+  value_t                      pilot_i    [CP_SLOTS];
+  value_t                      pilot_q    [CP_SLOTS];
+  logic signed [    BIN_W-1:0] pilot_bin  [CP_SLOTS];
+  logic        [ CP_SLOTS-1:0] pilot_keep;
+  logic        [ CP_SLOTS-1:0] keep_mask;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -489,9 +490,79 @@ module cpd_loop_cpe
   always_ff @(posedge clk) begin
     for (int slot = 0; slot < CP_SLOTS; slot++) begin
       if (frame_group_load[slot>>LANE_W]) begin
-        pilot_i[slot] <= slot_i[slot];
-        pilot_q[slot] <= slot_q[slot];
+        pilot_i[slot]   <= slot_i[slot];
+        pilot_q[slot]   <= slot_q[slot];
+        pilot_bin[slot] <= slot_bin[slot];
       end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Frame partner of each beat
+  // ---------------------------------------------------------------------------
+  // Only the held carrier can be missing from the pass or from the frame, so
+  // the frame pilot of the same span lies at most one slot away. The code is
+  // formed as the beat is stored and selects the frame value in the scan.
+  typedef enum logic [1:0] {
+    PARTNER_NONE,
+    PARTNER_BELOW,
+    PARTNER_SAME,
+    PARTNER_ABOVE
+  } partner_t;
+
+  logic signed [BIN_W-1:0] pilot_bin_below [CP_SLOTS];
+  logic signed [BIN_W-1:0] pilot_bin_above [CP_SLOTS];
+  logic        [CP_SLOTS-1:0] pilot_keep_below;
+  logic        [CP_SLOTS-1:0] pilot_keep_above;
+  value_t                  pilot_i_below   [CP_SLOTS];
+  value_t                  pilot_q_below   [CP_SLOTS];
+  value_t                  pilot_i_above   [CP_SLOTS];
+  value_t                  pilot_q_above   [CP_SLOTS];
+  partner_t                slot_partner    [CP_SLOTS];
+  partner_t                beat_partner;
+
+  always_comb begin
+    for (int slot = 0; slot < CP_SLOTS; slot++) begin
+      if (slot == 0) begin
+        pilot_bin_below[slot]  = '0;
+        pilot_keep_below[slot] = 1'b0;
+        pilot_i_below[slot]    = '0;
+        pilot_q_below[slot]    = '0;
+      end else begin
+        pilot_bin_below[slot]  = pilot_bin[slot-1];
+        pilot_keep_below[slot] = pilot_keep[slot-1];
+        pilot_i_below[slot]    = pilot_i[slot-1];
+        pilot_q_below[slot]    = pilot_q[slot-1];
+      end
+      if (slot == CP_SLOTS - 1) begin
+        pilot_bin_above[slot]  = '0;
+        pilot_keep_above[slot] = 1'b0;
+        pilot_i_above[slot]    = '0;
+        pilot_q_above[slot]    = '0;
+      end else begin
+        pilot_bin_above[slot]  = pilot_bin[slot+1];
+        pilot_keep_above[slot] = pilot_keep[slot+1];
+        pilot_i_above[slot]    = pilot_i[slot+1];
+        pilot_q_above[slot]    = pilot_q[slot+1];
+      end
+    end
+  end
+
+  always_comb begin
+    if (pilot_keep_below[store_slot] && (pilot_bin_below[store_slot] == beat_bin)) begin
+      beat_partner = PARTNER_BELOW;
+    end else if (pilot_keep[store_slot] && (pilot_bin[store_slot] == beat_bin)) begin
+      beat_partner = PARTNER_SAME;
+    end else if (pilot_keep_above[store_slot] && (pilot_bin_above[store_slot] == beat_bin)) begin
+      beat_partner = PARTNER_ABOVE;
+    end else begin
+      beat_partner = PARTNER_NONE;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (store) begin
+      slot_partner[store_slot] <= beat_partner;
     end
   end
 
@@ -615,13 +686,26 @@ module cpd_loop_cpe
         read_low[lane]        <= slot_low[{select_group[lane][0], LANE_W'(lane)}];
         read_i[lane]          <= slot_i[{select_group[lane][0], LANE_W'(lane)}];
         read_q[lane]          <= slot_q[{select_group[lane][0], LANE_W'(lane)}];
-        read_pilot_keep[lane] <= pilot_keep[{select_group[lane][0], LANE_W'(lane)}];
+        read_pilot_keep[lane] <= slot_partner[{select_group[lane][0], LANE_W'(lane)}]
+                              != PARTNER_NONE;
       end
       if (select_active[lane][1]) begin
         read_frame_i[lane] <= slot_frame_i[{select_group[lane][1], LANE_W'(lane)}];
         read_frame_q[lane] <= slot_frame_q[{select_group[lane][1], LANE_W'(lane)}];
-        read_pilot_i[lane] <= pilot_i[{select_group[lane][1], LANE_W'(lane)}];
-        read_pilot_q[lane] <= pilot_q[{select_group[lane][1], LANE_W'(lane)}];
+        case (slot_partner[{select_group[lane][1], LANE_W'(lane)}])
+          PARTNER_BELOW: begin
+            read_pilot_i[lane] <= pilot_i_below[{select_group[lane][1], LANE_W'(lane)}];
+            read_pilot_q[lane] <= pilot_q_below[{select_group[lane][1], LANE_W'(lane)}];
+          end
+          PARTNER_ABOVE: begin
+            read_pilot_i[lane] <= pilot_i_above[{select_group[lane][1], LANE_W'(lane)}];
+            read_pilot_q[lane] <= pilot_q_above[{select_group[lane][1], LANE_W'(lane)}];
+          end
+          default: begin
+            read_pilot_i[lane] <= pilot_i[{select_group[lane][1], LANE_W'(lane)}];
+            read_pilot_q[lane] <= pilot_q[{select_group[lane][1], LANE_W'(lane)}];
+          end
+        endcase
       end
     end
   end
