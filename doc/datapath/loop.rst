@@ -188,9 +188,11 @@ amplitude, so it moves the CPE by at most asin(2/(n - 1)) radians (11 milliturns
 pilots). A stronger tone is left out and moves it only by the loss of one pilot.
 
 The consistency test compares every pilot with the same pilot of the previous pass. The
-previous pass is the last pass since the reset of this unit, with n' beats, pilot values
-v'_j of step 1 and span indices s'_j. Beat j of this pass has a change when j < n' and
-s_j = s'_j, and its change is
+previous pass is the last pass since the reset of this unit that was not released as a
+preamble, with n' beats, pilot values v'_j of step 1 and span indices s'_j. A pass is
+released as a preamble when, after it opens and before the next pass opens, a clock has
+``loop.rel_valid`` and ``loop.rel_preamble`` set and ``loop.rel_seq`` equal to the pass's
+``cp.seq``. Beat j of this pass has a change when j < n' and s_j = s'_j, and its change is
 
    z_j = v_j·conj(v'_j)    and    r_j = z_j >> 18
 
@@ -213,10 +215,13 @@ to symbol moves that pilot's change away from both neighbours, while its power c
 that of the others in some symbols, where the power rule keeps it. The CPE of every symbol
 then carries a different share of the tone. In two-dimensional mode the estimator mixes
 pilots of several symbols, so these differences reach every carrier (channel estimator,
-section Two-dimensional grid). The bound on the pairs that are not close keeps the test off
-after a preamble, across a change of the channel and where the pilots are noisy, because
-many pairs then differ by more than 14 degrees, so there both passes take the power rule
-alone. A tone on one pilot makes at most two pairs differ. The first pass after a reset has
+section Two-dimensional grid). The continual-pilot carriers of a preamble hold other cells,
+so the data symbol after it is compared with the data symbol before it, which is also its
+neighbour in the time interpolation of the estimator. Compared with the preamble, almost
+every pair would differ, the test would stay off and that CPE would carry the tone. The bound on the pairs that are not
+close keeps the test off across a change of the channel and where the pilots are noisy,
+because many pairs then differ by more than 14 degrees, so there both passes take the power
+rule alone. A tone on one pilot makes at most two pairs differ. The first pass after a reset has
 no previous pass and no beat with a change, so its CPE can carry such a tone. In
 two-dimensional manual mode the acquisition unit therefore drops symbol 0 after its probe
 pass (acquisition datapath, section Drop rule), and the first drained symbol is compared
