@@ -156,9 +156,35 @@ module cpd_loop
     held_span <= span_t'(held_offset);
   end
 
+  // The pass of a preamble never serves as the previous pass of the
+  // consistency test. Its release comes after its CPE and before the next
+  // pass, and the flag is sampled as that pass opens.
+  seq_t open_seq;
+  logic open_preamble;
+  logic previous_serves;
+
+  always_ff @(posedge clk) begin
+    if (!run_rst_n) begin
+      open_preamble   <= 1'b0;
+      previous_serves <= 1'b1;
+    end else if (cp.valid && cp.first) begin
+      open_preamble   <= 1'b0;
+      previous_serves <= !open_preamble;
+    end else if (loop.rel_valid && loop.rel_preamble && (loop.rel_seq == open_seq)) begin
+      open_preamble <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (cp.valid && cp.first) begin
+      open_seq <= cp.seq;
+    end
+  end
+
   cpd_loop_cpe u_cpe (
       .clk      (clk),
       .rst_n    (run_rst_n),
+      .previous_serves(previous_serves),
       .cp_valid    (rot_valid && !rot_held),
       .cp_first    (rot_first),
       .cp_last     (rot_last),

@@ -8,6 +8,8 @@ module cpd_loop_cpe
 (
     input  logic        clk,
     input  logic        rst_n,
+    // the pass in the store becomes the previous pass when the next one opens
+    input  logic        previous_serves,
     // continual-pilot beats
     input  logic        cp_valid,
     input  logic        cp_first,
@@ -172,7 +174,6 @@ module cpd_loop_cpe
   // ---------------------------------------------------------------------------
   // Change of each pilot since the previous pass
   // ---------------------------------------------------------------------------
-  // The old slot contents are the previous pass until the beat overwrites them.
   // A pilot whose change lies 45 degrees or more from that of every neighbour
   // is left out of the CPE sum, when at most a quarter of the neighbour pairs
   // differ by 14 degrees or more.
@@ -191,16 +192,39 @@ module cpd_loop_cpe
   typedef logic signed [AGREE_W-1:0] agree_t;
   typedef logic signed [AGREE_W+CLOSE_SHIFT-1:0] close_t;
 
-  logic [COUNT_W-1:0] previous_count;
-  logic [COUNT_W-1:0] previous_n;
+  // The previous pass is copied out of the store as the next pass opens, so
+  // the first beat compares with the store itself.
+  logic                      previous_take;
+  logic        [COUNT_W-1:0] previous_count;
+  logic        [COUNT_W-1:0] previous_n;
+  value_t                    previous_i     [CP_SLOTS];
+  value_t                    previous_q     [CP_SLOTS];
+  logic signed [  BIN_W-1:0] previous_bin   [CP_SLOTS];
+  value_t                    compare_i;
+  value_t                    compare_q;
+  logic signed [  BIN_W-1:0] compare_bin;
 
-  assign previous_n = beat_first ? count : previous_count;
+  assign previous_take = store && beat_first && previous_serves;
+  assign previous_n    = (beat_first && previous_serves) ? count : previous_count;
+  assign compare_i     = (beat_first && previous_serves) ? slot_i[0] : previous_i[store_slot];
+  assign compare_q     = (beat_first && previous_serves) ? slot_q[0] : previous_q[store_slot];
+  assign compare_bin   = (beat_first && previous_serves) ? slot_bin[0] : previous_bin[store_slot];
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       previous_count <= '0;
-    end else if (store && beat_first) begin
+    end else if (previous_take) begin
       previous_count <= count;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (previous_take) begin
+      for (int slot = 0; slot < CP_SLOTS; slot++) begin
+        previous_i[slot]   <= slot_i[slot];
+        previous_q[slot]   <= slot_q[slot];
+        previous_bin[slot] <= slot_bin[slot];
+      end
     end
   end
 
@@ -229,11 +253,11 @@ module cpd_loop_cpe
     if (store) begin
       old_first <= beat_first;
       old_slot  <= store_slot;
-      old_has   <= (COUNT_W'(store_slot) < previous_n) && (slot_bin[store_slot] == beat_bin);
+      old_has   <= (COUNT_W'(store_slot) < previous_n) && (compare_bin == beat_bin);
       old_new_i <= beat_i;
       old_new_q <= beat_q;
-      old_i     <= slot_i[store_slot];
-      old_q     <= slot_q[store_slot];
+      old_i     <= compare_i;
+      old_q     <= compare_q;
     end
   end
 
@@ -452,11 +476,11 @@ module cpd_loop_cpe
   // ---------------------------------------------------------------------------
   // Frame pilots
   // ---------------------------------------------------------------------------
-  value_t                      pilot_i    [CP_SLOTS];
-  value_t                      pilot_q    [CP_SLOTS];
-  logic signed [    BIN_W-1:0] pilot_bin  [CP_SLOTS];
-  logic        [ CP_SLOTS-1:0] pilot_keep;
-  logic        [ CP_SLOTS-1:0] keep_mask;
+  value_t                     pilot_i   [CP_SLOTS];
+  value_t                     pilot_q   [CP_SLOTS];
+  logic signed [   BIN_W-1:0] pilot_bin [CP_SLOTS];
+  logic        [CP_SLOTS-1:0] pilot_keep;
+  logic        [CP_SLOTS-1:0] keep_mask;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -510,16 +534,16 @@ module cpd_loop_cpe
     PARTNER_ABOVE
   } partner_t;
 
-  logic signed [BIN_W-1:0] pilot_bin_below [CP_SLOTS];
-  logic signed [BIN_W-1:0] pilot_bin_above [CP_SLOTS];
+  logic signed [   BIN_W-1:0] pilot_bin_below [CP_SLOTS];
+  logic signed [   BIN_W-1:0] pilot_bin_above [CP_SLOTS];
   logic        [CP_SLOTS-1:0] pilot_keep_below;
   logic        [CP_SLOTS-1:0] pilot_keep_above;
-  value_t                  pilot_i_below   [CP_SLOTS];
-  value_t                  pilot_q_below   [CP_SLOTS];
-  value_t                  pilot_i_above   [CP_SLOTS];
-  value_t                  pilot_q_above   [CP_SLOTS];
-  partner_t                slot_partner    [CP_SLOTS];
-  partner_t                beat_partner;
+  value_t                     pilot_i_below   [CP_SLOTS];
+  value_t                     pilot_q_below   [CP_SLOTS];
+  value_t                     pilot_i_above   [CP_SLOTS];
+  value_t                     pilot_q_above   [CP_SLOTS];
+  partner_t                   slot_partner    [CP_SLOTS];
+  partner_t                   beat_partner;
 
   always_comb begin
     for (int slot = 0; slot < CP_SLOTS; slot++) begin
