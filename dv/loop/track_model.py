@@ -65,13 +65,17 @@ def ramp_phase(woff, span):
 # Measurements of one pass
 # -----------------------------------------------------------------------------
 def pilot_drift(stored, keep, frame_pilots):
-    """Pilot drift against the frame pilots, or None when a half has no used slot."""
+    """Pilot drift against the frame pilots, or None when a half has no used slot. A beat
+    pairs with the lowest neighbouring frame slot kept with its span index."""
     sums = {True: [0, 0], False: [0, 0]}
     used = {True: False, False: False}
-    for slot, (low, values, _, _) in enumerate(stored):
-        if not keep[slot] or slot >= len(frame_pilots) or not frame_pilots[slot][1]:
+    for slot, (low, values, _, span) in enumerate(stored):
+        partners = [near for near in (slot - 1, slot, slot + 1)
+                    if 0 <= near < len(frame_pilots) and frame_pilots[near][1]
+                    and frame_pilots[near][2] == span]
+        if not keep[slot] or not partners:
             continue
-        (x_f, y_f), (x_q, y_q) = values[1], frame_pilots[slot][0]
+        (x_f, y_f), (x_q, y_q) = values[1], frame_pilots[partners[0]][0]
         sums[low][0] += (x_f * x_q + y_f * y_q) >> 17
         sums[low][1] += (y_f * x_q - x_f * y_q) >> 17
         used[low] = True
@@ -119,7 +123,7 @@ def measure(beats, woff=0, frame_woff=0, frame_pilots=(), previous=None, state=N
     whole = ramp_free_cpe(kept_framed, frame_slope, kept[True] and kept[False], coarse_a,
                           coarse_b, woff - frame_woff)
     drift = pilot_drift(stored, keep, frame_pilots)
-    pilots = [(entry[1][0], kept_slot) for entry, kept_slot in zip(stored, keep)]
+    pilots = [(entry[1][0], kept_slot, entry[3]) for entry, kept_slot in zip(stored, keep)]
     return (whole, slope, kept[True] and kept[False], coarse_a, coarse_b, frame_slope, drift,
             pilots)
 

@@ -181,10 +181,10 @@ def measure(mant_r, mant_i, cp_spans, cp_signs, woff=0, frame_woff=0, frame_pilo
     moves since the frame update. The CPE is taken on the framed pilots rotated
     back by the ramp of the framed slope on their own bins. The raw slope, powers
     and coarse sums are taken on the pilots as the FFT holds them. frame_pilots
-    holds the (x, y, kept) of every slot of the frame update's pass, or None when
+    holds the (x, y, kept, span) of every slot of the frame update's pass, or None when
     there is none. A slope or the drift is None when a half of the span has no
     used pilot, and the CPE when the pass has no pilot. pilots holds this pass's
-    (x, y, kept) for its frame. previous is the (spans, framed values) of the unit's
+    (x, y, kept, span) for its frame. previous is the (spans, framed values) of the unit's
     previous pass for the consistency test of the CPE sum, and state that of this pass.
     The test compares received values, because the framed ones of two passes can refer to
     different frames.
@@ -221,7 +221,8 @@ def measure(mant_r, mant_i, cp_spans, cp_signs, woff=0, frame_woff=0, frame_pilo
     cpe = atan_turns(sum(v[0] for v, keep in zip(turned, summed) if keep),
                      sum(v[1] for v, keep in zip(turned, summed) if keep))
     return {"cpe": cpe, "slope": slope, "slope_framed": slope_framed, "drift": drift,
-            "pilots": [(v_i, v_q, keep) for (v_i, v_q), keep in zip(raw, kept)],
+            "pilots": [(v_i, v_q, keep, span)
+                       for (v_i, v_q), keep, span in zip(raw, kept, spans)],
             "coarse": coarse, "state": (spans, raw)}
 
 
@@ -256,6 +257,14 @@ def unramp(beats, spans, gain):
     return out
 
 
+def drift_partner(j, span, frame_pilots):
+    """Frame slot paired with beat j: the lowest of j - 1, j and j + 1 kept with its span."""
+    for i in (j - 1, j, j + 1):
+        if 0 <= i < len(frame_pilots) and frame_pilots[i][2] and frame_pilots[i][3] == span:
+            return i
+    return None
+
+
 def pilot_drift(framed, kept, spans, frame_pilots):
     """rho_p from the products of the framed values with the frame pilots, None when invalid."""
     if not frame_pilots:
@@ -263,9 +272,10 @@ def pilot_drift(framed, kept, spans, frame_pilots):
     x_low = y_low = x_high = y_high = 0
     low = high = 0
     for j, ((x_f, y_f), keep, span) in enumerate(zip(framed, kept, spans)):
-        if not keep or j >= len(frame_pilots) or not frame_pilots[j][2]:
+        i = drift_partner(j, span, frame_pilots) if keep else None
+        if i is None:
             continue
-        x_q, y_q = frame_pilots[j][0], frame_pilots[j][1]
+        x_q, y_q = frame_pilots[i][0], frame_pilots[i][1]
         d_i = (x_f * x_q + y_f * y_q) >> DRIFT_SHIFT
         d_q = (y_f * x_q - x_f * y_q) >> DRIFT_SHIFT
         if span < HALF_SPAN:

@@ -544,6 +544,44 @@ def check_bt_frame():
           "(bound 54), %d at worst at %d (bound 92)" % (error, worst[0], worst[1]))
 
 
+def check_bt_drift_pairing():
+    """A beat held out of the pass or of its frame leaves the other drift pairs intact."""
+    ws = 312
+    cfg = {"bw6": False, "gi128": False, "window_start": ws, "kmin": ws,
+           "kmax": ws + c2.KL1 - 1, "notches": [], "rc_enable": False}
+    spans, signs = bt_pilot.cp_list(cfg)
+    spans = [int(s) for s in spans]
+    rng = np.random.default_rng(23)
+    channel_phase = rng.uniform(0, 1, len(spans))
+
+    def mant(late):
+        out = np.zeros(c2.FFT_N, dtype=complex)
+        for span, sign, turn in zip(spans, signs, channel_phase):
+            ramp = late * (span - bt_loop.HALF_SPAN) / c2.FFT_N
+            out[(span + 2296) % c2.FFT_N] = (-1 if sign else 1) * 30000 * np.exp(
+                2j * np.pi * (turn + ramp))
+        return np.round(out.real).astype(int), np.round(out.imag).astype(int)
+
+    def drift(frame_out, pass_out):
+        def keep(out):
+            return [n for n in range(len(spans)) if n != out]
+        frame_list = keep(frame_out)
+        frame = bt_loop.measure(*mant(0.3), [spans[n] for n in frame_list],
+                                [signs[n] for n in frame_list])
+        pass_list = keep(pass_out)
+        later = bt_loop.measure(*mant(0.32), [spans[n] for n in pass_list],
+                                [signs[n] for n in pass_list], frame_pilots=frame["pilots"])
+        return later["drift"]
+
+    full = drift(None, None)
+    low, high = spans.index(810), spans.index(2520)
+    moved = [drift(*case) for case in ((low, None), (None, low), (high, None), (None, high),
+                                       (low, low))]
+    check("bt_loop_drift_pairing", all(abs(d - full) <= 40 for d in moved) and
+          abs(full + round(0.02 * bt_loop.SAMPLE_SLOPE)) <= 40,
+          "drift %d for 0.02 sample, %s with a held pilot" % (full, moved))
+
+
 def check_bt_ts():
     ws = 3 * c2.KL1 + 1000
     for gi128 in (True, False):
@@ -1192,6 +1230,7 @@ def main():
     check_bt_loop()
     check_bt_slope_turn()
     check_bt_frame()
+    check_bt_drift_pairing()
     check_bt_ts()
     check_bt_guard_shadow()
     check_bt_dc_hold()
