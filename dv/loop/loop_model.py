@@ -263,15 +263,16 @@ def main():
                       % (passes - 1, kind, count, result, expected))
         if true_phase >= 0.0:
             worst[kind] = max(worst.get(kind, 0.0), error_mturns(expected, true_phase))
-            if kind == "ingress":
+            if kind in ("ingress", "start", "tone"):
                 unrejected = max(unrejected, error_mturns(cpe(beats, False), true_phase))
 
     measured = max(worst.values()) if worst else None
     for kind in sorted(worst):
         print("error %-8s %.4f mturns" % (kind, worst[kind]))
+        print("FIGURE loop_cpe_error_%s_mturns %.4f" % (kind, worst[kind]))
     if measured is not None:
         print("FIGURE loop_cpe_error_mturns %.4f" % measured)
-    if "ingress" in worst:
+    if {"ingress", "start", "tone"} & set(worst):
         print("FIGURE loop_cpe_error_without_rejection_mturns %.1f" % unrejected)
     print("passes %d, mismatches %d" % (passes, mismatches))
     failed = passes == 0 or mismatches > 0

@@ -66,6 +66,9 @@ module tb_cpd_loop;
   int unsigned list_count;
   int          list_cp96;
 
+  // tone phase against the common phase in turns, negative for a fresh draw in every pass
+  real         ingress_turn;
+
   always @(posedge clk) begin
     cycle <= cycle + 1;
   end
@@ -158,7 +161,7 @@ module tb_cpd_loop;
       value_i += noise_rms * gauss();
       value_q += noise_rms * gauss();
       if (entry == ingress_entry) begin
-        tone_phase = uniform();
+        tone_phase = (ingress_turn < 0.0) ? uniform() : phase + ingress_turn;
         value_i += ingress_gain * amplitude * $cos(TWO_PI * tone_phase);
         value_q += ingress_gain * amplitude * $sin(TWO_PI * tone_phase);
       end
@@ -369,6 +372,37 @@ module tb_cpd_loop;
     end
   endtask
 
+  // A tone 10 dB above a data cell on CP 96 from the first pass after every reset, turning
+  // 3/8 turn against the pilots per pass over a static channel at 40 dB SNR per pilot
+  task automatic test_ingress_start();
+    real phase;
+    real amplitude;
+    real turn;
+    carrier_t window_start;
+    for (int round = 0; round < 20; round++) begin
+      if (round > 0) begin
+        pulse_reset(2);
+      end
+      window_start = carrier_t'($urandom_range(0, 200000));
+      make_list(window_start);
+      if (list_cp96 < 0) begin
+        window_start = WINDOW_DEFAULT;
+        make_list(window_start);
+      end
+      amplitude = 500.0 + 2500.0 * uniform();
+      turn = uniform();
+      for (int pass = 0; pass < 8; pass++) begin
+        phase = random_phase();
+        ingress_turn = turn + 0.375 * real'(pass);
+        ingress_turn -= $floor(ingress_turn);
+        make_pass(list_count, phase, amplitude, 0.0, amplitude / $sqrt(20000.0), list_cp96,
+                  0.75 * $sqrt(10.0));
+        run_pass((pass == 0) ? "start" : "tone", phase, 2, 40);
+      end
+    end
+    ingress_turn = -1.0;
+  endtask
+
   task automatic test_empty();
     real phase;
     check_idle(IDLE_CHECK_CLOCKS, "idle after reset");
@@ -452,11 +486,12 @@ module tb_cpd_loop;
   // Main
   // ---------------------------------------------------------------------------
   initial begin
-    errors      = 0;
-    passes      = 0;
-    latency_max = 0;
-    cycle       = 0;
-    list_count  = 0;
+    errors       = 0;
+    passes       = 0;
+    latency_max  = 0;
+    cycle        = 0;
+    list_count   = 0;
+    ingress_turn = -1.0;
     if (!$value$plusargs("test=%s", test_name)) begin
       test_name = "loop_random";
     end
@@ -493,12 +528,13 @@ module tb_cpd_loop;
     check_cleared("after the first reset");
 
     case (test_name)
-      "loop_random":       test_random();
-      "loop_ingress":      test_ingress();
-      "loop_empty":        test_empty();
-      "loop_back_to_back": test_back_to_back();
-      "loop_reset":        test_reset();
-      default:             fail("unknown test");
+      "loop_random":        test_random();
+      "loop_ingress":       test_ingress();
+      "loop_ingress_start": test_ingress_start();
+      "loop_empty":         test_empty();
+      "loop_back_to_back":  test_back_to_back();
+      "loop_reset":         test_reset();
+      default:              fail("unknown test");
     endcase
 
     repeat (4) @(negedge clk);

@@ -81,6 +81,7 @@ module tb_cpd_loop_track;
   int held_span;  // span of the held carrier, -1 for none
   int unsigned held_from;  // first pass with the held carrier
   int unsigned held_every;  // passes per change of the hold from held_from on, 0 for none
+  int unsigned held_until;  // first pass without the held carrier again, 0 for none
 
   // corrections in force, by boundary index
   logic [31:0] post_index[$];
@@ -212,7 +213,8 @@ module tb_cpd_loop_track;
     if (held_span < 0) begin
       return;
     end
-    held = (seq >= held_from) && ((held_every == 0) || (((seq - held_from) / held_every) % 2 == 0));
+    held = (seq >= held_from) && ((held_until == 0) || (seq < held_until))
+        && ((held_every == 0) || (((seq - held_from) / held_every) % 2 == 0));
     held_carrier = carrier_t'(int'(cfg_bus.cfg.window_start) - SPAN_MARGIN + held_span);
     $fdisplay(dump, "held %0d %0d", held, held_span);
     @(negedge clk);
@@ -411,11 +413,13 @@ module tb_cpd_loop_track;
     held_span      = -1;
     held_from      = 0;
     held_every     = 0;
+    held_until     = 0;
     held           = 1'b0;
     held_carrier   = '0;
     if ($value$plusargs("held_span=%d", value)) held_span = value;
     if ($value$plusargs("held_from=%d", value)) held_from = value;
     if ($value$plusargs("held_every=%d", value)) held_every = value;
+    if ($value$plusargs("held_until=%d", value)) held_until = value;
     if ($value$plusargs("cfo_late_mcarriers=%d", value)) carrier_late = real'(value) / 1000.0;
     if ($value$plusargs("jump_at=%d", value)) jump_at = value;
     if ($value$plusargs("jump_msamples=%d", value)) jump_samples = real'(value) / 1000.0;
