@@ -446,6 +446,7 @@ def main():
     held_span = None
     pass_seq = pass_woff = pass_frame = 0
     cpe_previous = None
+    last_pass = None                     # (seq, beats) of the last pass, until a preamble release
     for line in open(opts.dump):
         fields = line.split()
         if not fields:
@@ -458,13 +459,15 @@ def main():
             track.restart()
             woff_entries = [0, 0, 0, 0]
             plant_delay = {}
-            cpe_previous = None
+            cpe_previous = last_pass = None
         elif tag == "report":
             framed, seq, index, nxt, woff, gi128, frac = [int(v) for v in values]
             if framed:
                 woff_entries[seq % 4] = woff
             track.report(framed, seq, index, nxt, gi128, frac)
         elif tag == "first":
+            if last_pass is not None:
+                cpe_previous = last_pass[1]
             pass_seq = int(values[0])
             pass_woff, pass_frame = woff_entries[pass_seq % 4], track.previous_woff
             beats = []
@@ -480,7 +483,7 @@ def main():
             track.meas = (pass_seq,) + measure(beats, pass_woff, pass_frame,
                                                track.frame_pilots, cpe_previous,
                                                state) + (pass_woff,)
-            cpe_previous = state
+            last_pass = (pass_seq, state)
             coarse.append(track.meas[4:6])
             if track.meas[5] and pass_seq in plant_delay:
                 late = woff_entries[pass_seq % 4] - plant_delay[pass_seq]
@@ -488,6 +491,8 @@ def main():
         elif tag == "int":
             track.integer(int(values[0]))
         elif tag == "decision":
+            if int(values[1]) and last_pass is not None and last_pass[0] == int(values[0]):
+                last_pass = None
             track.decision(*[int(v) for v in values])
             if int(values[1]):
                 coarse_error = [e for e in coarse_error if e[0] != int(values[0])]

@@ -161,8 +161,9 @@ def run_manual(in_i, in_q, cfg, n_symbols, equalize=True, status=None):
         terms = fe.hold_terms_at(end - 1)
         held = held_cell(cfg, terms[0])
         result = probe(sym_i, sym_q, cfg, cps, cp_signs, cfg["gi128"], held, previous)
-        previous = result["cp_state"]
         pre = result["preamble"]
+        if not pre:
+            previous = result["cp_state"]
         desc = descs.release(place["seq"], pre, cfg["rc_enable"], cfg["gi128"],
                              result["exponent"], cpe=result["cpe"] or 0, woff=place["woff"],
                              comb=result["comb"])

@@ -323,7 +323,10 @@ class Run:
         pilots = bt_loop.measure(mant_r, mant_i, loop_cps, loop_signs, place["woff"],
                                  self.loops.frame_woff, self.loops.frame_pilots,
                                  chain.cpe_previous)
-        chain.cpe_previous = pilots["state"]
+
+        # a pass released as a preamble never serves the consistency test of the next one
+        if not pre:
+            chain.cpe_previous = pilots["state"]
 
         # integer offset search
         m_star, confirmed = self.search.symbol(seq, mant_r, mant_i, chain.cps,
