@@ -188,11 +188,12 @@ amplitude, so it moves the CPE by at most asin(2/(n - 1)) radians (11 milliturns
 pilots). A stronger tone is left out and moves it only by the loss of one pilot.
 
 The consistency test compares every pilot with the same pilot of the previous pass. The
-previous pass is the last pass since the reset of this unit that was not released as a
-preamble, with n' beats, pilot values v'_j of step 1 and span indices s'_j. A pass is
-released as a preamble when, after it opens and before the next pass opens, a clock has
-``loop.rel_valid`` and ``loop.rel_preamble`` set and ``loop.rel_seq`` equal to the pass's
-``cp.seq``. Beat j of this pass has a change when j < n' and s_j = s'_j, and its change is
+previous pass is the last pass since the reset or restart of this unit that was not
+released as a preamble, with n' beats, pilot values v'_j of step 1 and span indices s'_j. A
+pass is released as a preamble when, after it opens and before the next pass opens, a clock
+has ``loop.rel_valid`` and ``loop.rel_preamble`` set and ``loop.rel_seq`` equal to the
+pass's ``cp.seq``. The first pass that opens after a restart therefore has no previous pass,
+whichever run its symbol belongs to, and it serves the next pass like any other. Beat j of this pass has a change when j < n' and s_j = s'_j, and its change is
 
    z_j = v_j·conj(v'_j)    and    r_j = z_j >> 18
 
