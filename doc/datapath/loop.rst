@@ -877,6 +877,9 @@ Test                   Checks
                        and -2^17 values, small sums. Error bound 0.2 mturns.
 ``loop_ingress``       120 passes over random windows, 30 dB SNR per pilot and a tone 30 dB above
                        the pilots on CP 96. Error bound 4 mturns.
+``loop_ingress_start`` 20 runs of 8 passes, each after a reset, over random windows at 40 dB SNR
+                       per pilot, a tone of 0.75·sqrt(10) times the pilot amplitude on CP 96
+                       from the first pass on, turning 3/8 turn a pass. Error bound 12 mturns.
 ``loop_empty``         No pass after reset, zero-valued pilots, single pilots, pairs with one
                        pilot 30 dB up, and no pass after a second reset.
 ``loop_back_to_back``  200 passes with beats on every clock, each opening in the clock in which
@@ -896,6 +899,8 @@ Largest latency (``loop_cpe_latency_clocks``)     58 clocks
 Error, clean pilots (``loop_random``)             0.026 mturns
 Error with ingress on CP 96 (``loop_ingress``)    2.0 mturns
 Error with ingress, rejection off (model only)    495 mturns
+Error with ingress from the first pass            11.9 mturns
+(``loop_ingress_start``)
 ================================================= ==================
 
 The carrier and clock loops are tested with the testbench ``tb_cpd_loop_track``, which
@@ -911,7 +916,7 @@ restart makes no decision, as in the chain, and stop the input after the window 
 symbol, whose decision then finds no next report. It can hold one continual pilot on
 ``dc`` from a given pass on, either for good or changing with every pass. The dump of every event is replayed by
 ``dv/loop/track_model.py``, written from this section, which must reproduce every post,
-slip, loop update with its pull-in flag and pair of coarse sums exactly. All thirty-three
+slip, loop update with its pull-in flag and pair of coarse sums exactly. All thirty-eight
 tests matched the model.
 The coarse timing 4A/B of the data passes was within 0.07 samples of the plant's window
 position in every test except two: ``loop_track_saturate_clock``, whose window runs
@@ -1017,15 +1022,23 @@ Test                            Stimulus                                 Result
                                 sample earlier at symbol 40
 ``loop_track_held_jump_6m``     6 MHz mode, window 187,077, 0.49 sample  Largest CPE step 55
                                 late, 0.375 sample later at symbol 40
-``loop_track_held_start``       Window 312, signal 0.48 sample late, 3   2 jump updates with
-                                millicarriers, 46 dB per pilot, the      position steps (none
-                                front end holds continual pilot 2016     without the hold)
+``loop_track_held_start``       Window 312, signal 0.48 sample late, 3   No jump update, rate error
+                                millicarriers, 46 dB per pilot, the      0.61 ppm
+                                front end holds continual pilot 2016
                                 (span 1800) from the pass of symbol 30
-``loop_track_held_toggle``      The same with the hold on and off in     28 jump updates with
-                                turn from the pass of symbol 30          position steps, rate error
-                                                                         1.92 ppm (0.16 ppm and no
-                                                                         jump update without the
-                                                                         hold)
+``loop_track_held_toggle``      The same with the hold on and off in     No jump update, rate error
+                                turn from the pass of symbol 30          0.46 ppm
+``loop_track_held_end``         The same hold up to the pass of symbol   No jump update, rate error
+                                30                                       0.66 ppm
+``loop_track_held_low_start``   As ``loop_track_held_start`` with span   No jump update, rate error
+                                810 held, in the lower half              0.15 ppm
+``loop_track_held_low_end``     As ``loop_track_held_end`` with span 810 No jump update, rate error
+                                                                         0.31 ppm
+``loop_track_held_low_toggle``  As ``loop_track_held_toggle`` with span  No jump update, rate error
+                                810                                      0.17 ppm
+``loop_track_held_half_toggle`` Span 1740, signal 0.48 sample early, -3  No jump update, rate error
+                                millicarriers, the hold changing every   0.71 ppm
+                                third pass from the pass of symbol 20
 =============================== ======================================== ===========================
 
 The multi-sample walk brings the clock lock up to 8 updates earlier after a long walk than
