@@ -364,13 +364,14 @@ def find_case(name):
 # Expected measurement results
 # -----------------------------------------------------------------------------
 def bit_true_symbols(case, meta):
-    """Bit-true symbols of a generated case, from the values its meta.json records."""
+    """Bit-true symbols of a generated case that reach the estimator, from the values its
+    meta.json records. A dropped symbol is probed only and has no estimate."""
     from model import gen_cases
     st = stimulus.make(case["cfg"], case["kinds"], chan=case.get("chan", {}),
                        seed=case["seed"], lead_in=case.get("lead_in", stimulus.LEAD_IN))
     fields = gen_cases.register_fields(case, meta["man_timing"], meta["man_nco"],
                                        meta["man_step"])
-    return gen_cases.bit_true(st, case, fields)[-1]
+    return [sym for sym in gen_cases.bit_true(st, case, fields)[-1] if not sym.get("dropped")]
 
 
 def settings_of(case):
