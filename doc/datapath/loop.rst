@@ -193,9 +193,12 @@ released as a preamble, with n' beats, pilot values v'_j of step 1 and span indi
 pass is released as a preamble when, after it opens and before the next pass opens, a clock
 has ``loop.rel_valid`` and ``loop.rel_preamble`` set and ``loop.rel_seq`` equal to the
 pass's ``cp.seq``. The first pass that opens after a restart therefore has no previous pass,
-whichever run its symbol belongs to, and it serves the next pass like any other. Beat j of this pass has a change when j < n' and s_j = s'_j, and its change is
+whichever run its symbol belongs to, and it serves the next pass like any other. Beats are
+paired by span index, as in the pilot drift. The partner of beat j is the lowest slot i among
+j - 1, j and j + 1 with i < n' and s'_i = s_j. Beat j has a change when it has a partner, and
+its change is
 
-   z_j = v_j·conj(v'_j)    and    r_j = z_j >> 18
+   z_j = v_j·conj(v'_i)    and    r_j = z_j >> 18
 
 for I and Q separately, with z_j exact (39 bits) and >> rounding towards minus infinity
 (21 bits). Two beats j - 1 and j that both have a change disagree unless, with
@@ -224,10 +227,12 @@ close keeps the test off across a change of the channel and where the pilots are
 because many pairs then differ by more than 14 degrees, so there both passes take the power
 rule alone. A tone on one pilot makes at most two pairs differ. The first pass after a reset has
 no previous pass and no beat with a change, so its CPE can carry such a tone. In
-two-dimensional manual mode the acquisition unit therefore drops symbol 0 after its probe
-pass (acquisition datapath, section Drop rule), and the first drained symbol is compared
-with it. In automatic mode the loop has taken passes of many symbols before the first one
-drained. An inconsistent beat differs from at least one
+two-dimensional manual mode the acquisition unit therefore drops the first data symbol after
+the reset, as the preamble vote decides it, after its probe pass (acquisition datapath,
+section Drop rule), and the next data symbol is compared with it. In automatic mode the loop
+has taken passes of many symbols before the first one drained. The pairing by span index
+keeps a change on every other pilot when the beat of the held carrier is dropped or returns
+between the two passes. An inconsistent beat differs from at least one
 neighbour, so at most n/4 + 1 beats are left out by the test, and with the fewer than
 (n + 3)/4 of the power rule the sum of step 7 always holds a pilot.
 
