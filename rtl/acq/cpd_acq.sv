@@ -416,7 +416,8 @@ module cpd_acq
 
   // Symbols from F are judged, symbols from R are drained unless their own
   // ratio is low. Manual mode judges every symbol and drains all but those
-  // framed while the AGC gears run and, in two-dimensional mode, symbol 0.
+  // framed while the AGC gears run and, in two-dimensional mode, the first data
+  // symbol.
   assign judged = cfg_bus.cfg.manual
                 || (!pass_stale && (judged_once
                                     || (cfg_bus.release_open && !release_distance[SEQ_W-1])));
@@ -449,6 +450,7 @@ module cpd_acq
   logic   first_early;
   logic   second_early;
   logic   first_start;
+  logic   start_open;
   logic   early_open;
 
   // Only symbols 0 and 1 can start before the gears end. The compares use
@@ -461,10 +463,19 @@ module cpd_acq
     second_early <= second_start < start_t'(AGC_GEAR_END);
   end
 
-  // In two-dimensional mode the loop must have a pass before the first CPE
-  // that the time interpolation mixes, so symbol 0 is probed and dropped.
+  // In two-dimensional mode the loop must have a data pass before the first CPE
+  // that the time interpolation mixes, so the first data symbol is probed and
+  // dropped.
   always_ff @(posedge clk) begin
     first_start <= cfg_bus.cfg.est_2d;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      start_open <= 1'b1;
+    end else if (decide && !pass_stale && !preamble) begin
+      start_open <= 1'b0;
+    end
   end
 
   always_ff @(posedge clk) begin
@@ -475,10 +486,11 @@ module cpd_acq
     end
   end
 
-  assign early = cfg_bus.cfg.manual && early_open
-               && (((timing.seq == SEQ_W'(0))
-                    && (first_start || (cfg_bus.fe_status.agc_geared && first_early)))
-                   || ((timing.seq == SEQ_W'(1)) && cfg_bus.fe_status.agc_geared && second_early));
+  assign early = cfg_bus.cfg.manual
+               && ((first_start && start_open && !preamble)
+                   || (early_open && cfg_bus.fe_status.agc_geared
+                       && (((timing.seq == SEQ_W'(0)) && first_early)
+                           || ((timing.seq == SEQ_W'(1)) && second_early))));
 
   // ---------------------------------------------------------------------------
   // Comb check

@@ -193,22 +193,103 @@ module cpd_loop_cpe
   typedef logic signed [AGREE_W+CLOSE_SHIFT-1:0] close_t;
 
   // The previous pass is copied out of the store as the next pass opens, so
-  // the first beat compares with the store itself.
+  // the first beat compares with the store itself. Beats are paired by span
+  // index, so the partner of a beat lies at most one slot away.
   logic                      previous_take;
+  logic                      previous_from_store;
   logic        [COUNT_W-1:0] previous_count;
   logic        [COUNT_W-1:0] previous_n;
-  value_t                    previous_i     [CP_SLOTS];
-  value_t                    previous_q     [CP_SLOTS];
-  logic signed [  BIN_W-1:0] previous_bin   [CP_SLOTS];
+  value_t                    previous_i         [CP_SLOTS];
+  value_t                    previous_q         [CP_SLOTS];
+  logic signed [  BIN_W-1:0] previous_bin       [CP_SLOTS];
+  value_t                    previous_i_below   [CP_SLOTS];
+  value_t                    previous_q_below   [CP_SLOTS];
+  logic signed [  BIN_W-1:0] previous_bin_below [CP_SLOTS];
+  value_t                    previous_i_above   [CP_SLOTS];
+  value_t                    previous_q_above   [CP_SLOTS];
+  logic signed [  BIN_W-1:0] previous_bin_above [CP_SLOTS];
+  value_t                    below_i;
+  value_t                    below_q;
+  logic signed [  BIN_W-1:0] below_bin;
+  value_t                    same_i;
+  value_t                    same_q;
+  logic signed [  BIN_W-1:0] same_bin;
+  value_t                    above_i;
+  value_t                    above_q;
+  logic signed [  BIN_W-1:0] above_bin;
+  logic                      below_match;
+  logic                      same_match;
+  logic                      above_match;
   value_t                    compare_i;
   value_t                    compare_q;
-  logic signed [  BIN_W-1:0] compare_bin;
 
-  assign previous_take = store && beat_first && previous_serves;
-  assign previous_n    = (beat_first && previous_serves) ? count : previous_count;
-  assign compare_i     = (beat_first && previous_serves) ? slot_i[0] : previous_i[store_slot];
-  assign compare_q     = (beat_first && previous_serves) ? slot_q[0] : previous_q[store_slot];
-  assign compare_bin   = (beat_first && previous_serves) ? slot_bin[0] : previous_bin[store_slot];
+  assign previous_from_store = beat_first && previous_serves;
+  assign previous_take       = store && previous_from_store;
+  assign previous_n          = previous_from_store ? count : previous_count;
+
+  always_comb begin
+    for (int slot = 0; slot < CP_SLOTS; slot++) begin
+      if (slot == 0) begin
+        previous_i_below[slot]   = '0;
+        previous_q_below[slot]   = '0;
+        previous_bin_below[slot] = '0;
+      end else begin
+        previous_i_below[slot]   = previous_i[slot-1];
+        previous_q_below[slot]   = previous_q[slot-1];
+        previous_bin_below[slot] = previous_bin[slot-1];
+      end
+      if (slot == CP_SLOTS - 1) begin
+        previous_i_above[slot]   = '0;
+        previous_q_above[slot]   = '0;
+        previous_bin_above[slot] = '0;
+      end else begin
+        previous_i_above[slot]   = previous_i[slot+1];
+        previous_q_above[slot]   = previous_q[slot+1];
+        previous_bin_above[slot] = previous_bin[slot+1];
+      end
+    end
+  end
+
+  // The first beat sits in slot 0 and has no slot below
+  always_comb begin
+    below_i   = previous_i_below[store_slot];
+    below_q   = previous_q_below[store_slot];
+    below_bin = previous_bin_below[store_slot];
+    if (previous_from_store) begin
+      same_i    = slot_i[0];
+      same_q    = slot_q[0];
+      same_bin  = slot_bin[0];
+      above_i   = slot_i[1];
+      above_q   = slot_q[1];
+      above_bin = slot_bin[1];
+    end else begin
+      same_i    = previous_i[store_slot];
+      same_q    = previous_q[store_slot];
+      same_bin  = previous_bin[store_slot];
+      above_i   = previous_i_above[store_slot];
+      above_q   = previous_q_above[store_slot];
+      above_bin = previous_bin_above[store_slot];
+    end
+  end
+
+  assign below_match = !beat_first && (COUNT_W'(store_slot) <= previous_n)
+                     && (below_bin == beat_bin);
+  assign same_match  = (COUNT_W'(store_slot) < previous_n) && (same_bin == beat_bin);
+  assign above_match = (store_slot != SLOT_W'(CP_SLOTS - 1))
+                     && ((COUNT_W'(store_slot) + 1'b1) < previous_n) && (above_bin == beat_bin);
+
+  always_comb begin
+    if (below_match) begin
+      compare_i = below_i;
+      compare_q = below_q;
+    end else if (same_match) begin
+      compare_i = same_i;
+      compare_q = same_q;
+    end else begin
+      compare_i = above_i;
+      compare_q = above_q;
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -253,7 +334,7 @@ module cpd_loop_cpe
     if (store) begin
       old_first <= beat_first;
       old_slot  <= store_slot;
-      old_has   <= (COUNT_W'(store_slot) < previous_n) && (compare_bin == beat_bin);
+      old_has   <= below_match || same_match || above_match;
       old_new_i <= beat_i;
       old_new_q <= beat_q;
       old_i     <= compare_i;
