@@ -82,6 +82,8 @@ module tb_cpd_loop_track;
   int unsigned held_from;  // first pass with the held carrier
   int unsigned held_every;  // passes per change of the hold from held_from on, 0 for none
   int unsigned held_until;  // first pass without the held carrier again, 0 for none
+  int tone_span;  // span of a continual pilot with an ingress tone, -1 for none
+  real tone_gain;  // tone amplitude against a pilot's
 
   // corrections in force, by boundary index
   logic [31:0] post_index[$];
@@ -224,6 +226,9 @@ module tb_cpd_loop_track;
   task automatic send_pass(input int unsigned seq, input bit preamble);
     real amplitude;
     real angle;
+    real tone_angle;
+    real tone_i;
+    real tone_q;
     int  bin;
     amplitude = 40000.0;
     set_held(seq);
@@ -236,6 +241,14 @@ module tb_cpd_loop_track;
       angle = preamble ? uniform()
             : phase_of[seq] + real'(bin) * (real'(woff_of[seq]) - drift_of[seq]) / real'(FFT_N);
       angle *= TWO_PI;
+      tone_i = 0.0;
+      tone_q = 0.0;
+      if (int'(list_span[entry]) == tone_span) begin
+        // the tone turns 3/8 turn against the signal from one symbol to the next
+        tone_angle = TWO_PI * (phase_of[seq] + 0.375 * real'(seq));
+        tone_i = tone_gain * amplitude * $cos(tone_angle);
+        tone_q = tone_gain * amplitude * $sin(tone_angle);
+      end
       cp.valid = 1'b1;
       cp.first = (entry == 0);
       cp.last = (entry == int'(list_count) - 1);
@@ -243,9 +256,9 @@ module tb_cpd_loop_track;
       cp.sign = list_sign[entry];
       cp.seq = seq_t'(seq);
       cp.i = fft_sample_t'(quantize((list_sign[entry] ? -1.0 : 1.0) * amplitude * $cos(angle) +
-                                    noise_rms * gauss()));
+                                    tone_i + noise_rms * gauss()));
       cp.q = fft_sample_t'(quantize((list_sign[entry] ? -1.0 : 1.0) * amplitude * $sin(angle) +
-                                    noise_rms * gauss()));
+                                    tone_q + noise_rms * gauss()));
       $fdisplay(dump, "beat %0d %0d %0d %0d", cp.span, cp.i, cp.q, cp.sign);
       @(negedge clk);
     end
@@ -414,12 +427,16 @@ module tb_cpd_loop_track;
     held_from      = 0;
     held_every     = 0;
     held_until     = 0;
+    tone_span      = -1;
+    tone_gain      = 0.0;
     held           = 1'b0;
     held_carrier   = '0;
     if ($value$plusargs("held_span=%d", value)) held_span = value;
     if ($value$plusargs("held_from=%d", value)) held_from = value;
     if ($value$plusargs("held_every=%d", value)) held_every = value;
     if ($value$plusargs("held_until=%d", value)) held_until = value;
+    if ($value$plusargs("tone_span=%d", value)) tone_span = value;
+    if ($value$plusargs("tone_mgain=%d", value)) tone_gain = real'(value) / 1000.0;
     if ($value$plusargs("cfo_late_mcarriers=%d", value)) carrier_late = real'(value) / 1000.0;
     if ($value$plusargs("jump_at=%d", value)) jump_at = value;
     if ($value$plusargs("jump_msamples=%d", value)) jump_samples = real'(value) / 1000.0;

@@ -161,6 +161,7 @@ tests are listed with their reasons in `dv/known_issues.list`.
 | Tuner DC at the reset DC loop setting (`top_reset_dc_input`) | In manual mode at every register reset value the (2, -1) LSB tuner DC is removed at DC_SHIFT 12 with a time constant of about 126 symbols, so the data symbols after the two dropped ones reach 43.08 to 44.01 dB against 45 dB |
 | Clipped input at reset (`top_reset_agc_rms724`, `_rms1024`, `top_reset_agc_manual_rms724`, `_rms1024`) | All give their first valid cell within 16.8 symbols, but the cells reach 0.88 / 0.62 dB (automatic) and 0.97 / 0.57 dB (manual) below the float model on the same samples (0.5 dB allowed). The AGC output never clips and the same cases without clipping lose as much: the loss is the noise gain of filter class 0 (row "Filter class in frequency-only mode, clipped input at reset") |
 | Held windows still open (`top_dc_sp_hold`, `top_dc_held_notch_edge`, `top_dc_restart_auto_2d`) | The DC of a held window is measured by the estimator against the held pilot's neighbours. Where the held carrier is a scattered pilot, its data cell carries the DC until the first reports apply and leaves as an erasure until then, so counted with that cell data symbols 1 to 3 reach 34.44 dB. A held pilot that is the edge pilot anchoring its segment side is used in its own replacement, so the report is not the DC and `FE_DC_STAT` ends at (-65, -10) against (48, -16). The estimator takes the hold terms of the word in use when it starts a symbol, not a per-symbol value defined in samples, so around a restart in two-dimensional mode one cell is erased where the model keeps it. |
+| Ingress tone in the coarse timing (`loop_track_preamble_tone`, `loop_track_restart_tone`) | A tone 10 dB above a data cell on one continual pilot, which the power rule keeps in some symbols, enters the coarse sums that decide the turn of the framed slope. The consistency test leaves it out of the CPE sum only, so in every eighth symbol the slope is turned by a whole turn and the CPE is off by up to 3,090 units (47 milliturns), and θ leaves twice the lock threshold. In the model over 300 random windows and 10 passes each without a channel, 9 of 3,000 passes were off by 60 to 380 milliturns, and none in manual mode |
 | Filter class from late echoes | The CIR of the Dx·Dy grid wraps at 42.7 samples (GI 1/64), so an echo past the guard reads as an early path and class 3 is kept; the two-dimensional MER after a -6 dB echo at 80 or 100 samples stays at 23 or 13.5 dB (seen in the model) |
 | MER word at high MER (`top_meas_notch_reversed`) | One word is 0.094 dB from the floating-point average against 0.05 dB at 54.8 dB, because the 4096-QAM decision points are rounded to 1/256 |
 | Two-dimensional notches at GI 1/128 (`top_est2d_notch_gi128`) | 43.2 dB against 45 dB, bit-exact with the model. At this window position the 4-sample ramp of the manual window makes the continual pilots nearly cancel, so each symbol's CPE is off by up to 0.94 degree, and the time interpolation mixes pilots derotated by their neighbours' CPE. The CPE with its own ramp removed is used in automatic mode only, and manual mode keeps the raw CPE |
