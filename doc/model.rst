@@ -274,7 +274,10 @@ back end where their useful part starts before elementary sample 5120. In two-di
 mode it also keeps symbol 0 from the back end after its probe pass. Such a symbol is
 marked ``dropped``, gets no cells, and is listed in ``agc_dropped`` of ``meta.json``. The
 automatic chain (``bt_seq``) runs the acquisition, the loops and the sequencer from the
-first input sample and starts a fresh run at every restart, as the front end does. The
+first input sample and starts a fresh run at every restart, as the front end does. The CPE
+consistency test of both chains compares a pass with the last pass of a symbol that is not
+a preamble. A restart clears that pass, and the pass of a stale symbol of the old run,
+which opens after the restart, serves the first pass of the new run. The
 release waits 32 clocks for the CPE as the top level is built, so every descriptor
 carries the CPE of its own symbol, preambles included. In frequency-only mode both chains
 estimate each symbol as soon as it is released, and the front end forms the ratio of the DC
