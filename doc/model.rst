@@ -271,7 +271,8 @@ Formatter        Complete
 The manual chain (``bt_chain``) runs with the loops open and the window offset 0. It judges
 and counts every framed symbol, and when the AGC gears run it keeps symbols 0 and 1 from the
 back end where their useful part starts before elementary sample 5120. In two-dimensional
-mode it also keeps symbol 0 from the back end after its probe pass. Such a symbol is
+mode it also keeps the first data symbol from the back end after its probe pass, unless the
+AGC rule already keeps it. Such a symbol is
 marked ``dropped``, gets no cells, and is listed in ``agc_dropped`` of ``meta.json``. The
 automatic chain (``bt_seq``) runs the acquisition, the loops and the sequencer from the
 first input sample and starts a fresh run at every restart, as the front end does. The CPE

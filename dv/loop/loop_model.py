@@ -184,8 +184,10 @@ def changes_apart(beats, previous):
 
     change = []
     for j, beat in enumerate(stored):
-        if j < len(previous) and beat[3] == previous[j][3]:
-            (a, b), (c, d) = value(beat), value(previous[j])
+        partners = [i for i in (j - 1, j, j + 1)
+                    if 0 <= i < min(len(previous), CP_SLOTS) and previous[i][3] == beat[3]]
+        if partners:
+            (a, b), (c, d) = value(beat), value(previous[partners[0]])
             change.append(((a * c + b * d) >> CHANGE_SHIFT, (b * c - a * d) >> CHANGE_SHIFT))
         else:
             change.append(None)

@@ -374,10 +374,11 @@ module tb_cpd_loop;
 
   // A tone 10 dB above a data cell on CP 96 from the first pass after every reset, turning
   // 3/8 turn against the pilots per pass over a static channel at 40 dB SNR per pilot
-  task automatic test_ingress_start();
+  task automatic test_ingress_start(input bit with_hold);
     real phase;
     real amplitude;
     real turn;
+    int  held_entry;
     carrier_t window_start;
     for (int round = 0; round < 20; round++) begin
       if (round > 0) begin
@@ -391,16 +392,35 @@ module tb_cpd_loop;
       end
       amplitude = 500.0 + 2500.0 * uniform();
       turn = uniform();
+      held_entry = $urandom_range(1, list_count - 2);
+      if (held_entry == list_cp96) begin
+        held_entry = (held_entry > 1) ? held_entry - 1 : held_entry + 1;
+      end
       for (int pass = 0; pass < 8; pass++) begin
         phase = random_phase();
         ingress_turn = turn + 0.375 * real'(pass);
         ingress_turn -= $floor(ingress_turn);
         make_pass(list_count, phase, amplitude, 0.0, amplitude / $sqrt(20000.0), list_cp96,
                   0.75 * $sqrt(10.0));
+        // the beat of a held carrier is missing from every other pass
+        if (with_hold && pass % 2 == 1) begin
+          drop_beat(held_entry);
+        end
         run_pass((pass == 0) ? "start" : "tone", phase, 2, 40);
       end
     end
     ingress_turn = -1.0;
+  endtask
+
+  // Removes one beat of the pass, as the store does for the held carrier
+  task automatic drop_beat(input int entry);
+    for (int next = entry; next < int'(beat_count) - 1; next++) begin
+      beat_i[next]    = beat_i[next+1];
+      beat_q[next]    = beat_q[next+1];
+      beat_sign[next] = beat_sign[next+1];
+      beat_span[next] = beat_span[next+1];
+    end
+    beat_count--;
   endtask
 
   task automatic test_empty();
@@ -530,7 +550,8 @@ module tb_cpd_loop;
     case (test_name)
       "loop_random":        test_random();
       "loop_ingress":       test_ingress();
-      "loop_ingress_start": test_ingress_start();
+      "loop_ingress_start": test_ingress_start(1'b0);
+      "loop_ingress_held":  test_ingress_start(1'b1);
       "loop_empty":         test_empty();
       "loop_back_to_back":  test_back_to_back();
       "loop_reset":         test_reset();

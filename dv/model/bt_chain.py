@@ -144,6 +144,7 @@ def run_manual(in_i, in_q, cfg, n_symbols, equalize=True, status=None):
     # the reports of a symbol reach the front end after the boundary of the next one
     reports = []
     previous = None
+    start_pending = bool(cfg.get("est_2d"))
     while len(symbols) < n_symbols:
         place = framer.take()
         if place["boundary"] is not None:
@@ -167,7 +168,12 @@ def run_manual(in_i, in_q, cfg, n_symbols, equalize=True, status=None):
         desc = descs.release(place["seq"], pre, cfg["rc_enable"], cfg["gi128"],
                              result["exponent"], cpe=result["cpe"] or 0, woff=place["woff"],
                              comb=result["comb"])
-        dropped = manual_drop(fe, cfg, place["seq"], ng, len(symbols))
+        # the first data symbol is the loop's start symbol in two-dimensional mode, dropped
+        # by the AGC rule or by its own
+        dropped = agc_drop(fe, cfg, place["seq"], ng, len(symbols))
+        if start_pending and not pre:
+            dropped = True
+            start_pending = False
         entry = {"seq": place["seq"], "preamble": pre, "desc": desc,
                  "exponent": result["exponent"], "mant": result["mant"],
                  "comb": result["comb"],
@@ -197,19 +203,13 @@ def run_manual(in_i, in_q, cfg, n_symbols, equalize=True, status=None):
     return symbols, beats, fe.clips
 
 
-def manual_drop(fe, cfg, seq, ng, decided):
-    """A symbol framed while the manual AGC gears run, and in two-dimensional mode the start
-    symbol 0, is judged and counted, not drained.
+def agc_drop(fe, cfg, seq, ng, decided):
+    """A symbol framed while the manual AGC gears run is judged and counted, not drained.
 
-    The start symbol's pass gives the CPE consistency test of symbol 1 a previous pass. The
-    test stops once a symbol with a count of 2 or more is decided, so a wrapped count never
-    drops a symbol.
+    The test stops once a symbol with a count of 2 or more is decided, so a wrapped count
+    never drops a symbol.
     """
-    if decided > 2:
-        return False
-    if seq == 0 and cfg.get("est_2d"):
-        return True
-    if not fe.agc.geared:
+    if not fe.agc.geared or decided > 2:
         return False
     return cfg["man_timing"] + seq * (c2.FFT_N + ng) < bt_fe.AGC_GEARS_END
 

@@ -58,8 +58,12 @@ def inconsistent(values, spans, previous):
     n = len(values)
     change = [None] * n
     for j in range(n):
-        if j < len(old_spans) and spans[j] == old_spans[j]:
-            (a, b), (c, d) = values[j], old_values[j]
+        # the partner is the lowest of the three nearest slots of the previous pass with the
+        # same span index
+        partner = [i for i in (j - 1, j, j + 1) if 0 <= i < len(old_spans) and
+                   old_spans[i] == spans[j]]
+        if partner:
+            (a, b), (c, d) = values[j], old_values[partner[0]]
             change[j] = ((a * c + b * d) >> CHANGE_SHIFT, (b * c - a * d) >> CHANGE_SHIFT)
 
     def relation(j, k):

@@ -478,6 +478,11 @@ def check_bt_loop():
     out_one = bt_loop.inconsistent(bt_loop.pass_state(odd, spans)[1], spans, previous)
     out_many = bt_loop.inconsistent(bt_loop.pass_state(many, spans)[1], spans, previous)
     steady = bt_loop.cpe(second, spans, previous)
+
+    # a beat held out of the previous pass leaves the changes above it paired by span
+    short = bt_loop.pass_state(first[:3] + first[4:], spans[:3] + spans[4:])
+    out_short = bt_loop.inconsistent(bt_loop.pass_state(odd, spans)[1], spans, short)
+    check("bt_loop_cpe_consistency_pairing", out_short == {7}, "left out %s" % sorted(out_short))
     check("bt_loop_cpe_consistency", out_one == {7} and out_many == set() and
           bt_loop.cpe(odd, spans, previous) == steady and
           bt_loop.cpe(odd, spans, None) != steady and steady == round(0.15 * 65536),
