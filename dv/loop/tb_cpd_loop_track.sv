@@ -83,6 +83,7 @@ module tb_cpd_loop_track;
   int unsigned held_every;  // passes per change of the hold from held_from on, 0 for none
   int unsigned held_until;  // first pass without the held carrier again, 0 for none
   int tone_span;  // span of a continual pilot with an ingress tone, -1 for none
+  bit stale_pass;  // the symbol framed before a restart sends its pass after it
   real tone_gain;  // tone amplitude against a pilot's
 
   // corrections in force, by boundary index
@@ -316,6 +317,13 @@ module tb_cpd_loop_track;
       if (restart_at != 0 && s == restart_at) begin
         restart_unit();
         index = 32'd7000;
+
+        // its release is hidden from the loop, so it makes no decision
+        if (stale_pass && s >= 1) begin
+          repeat (200) @(negedge clk);
+          send_pass(s - 1, (preamble_every != 0) && ((s - 1) % preamble_every == 0));
+          repeat (RELEASE_WAIT) @(negedge clk);
+        end
       end
       cfg_bus.loops_open = (s < open_until);
       if (jump_at != 0 && s == jump_at) begin
@@ -428,6 +436,7 @@ module tb_cpd_loop_track;
     held_every     = 0;
     held_until     = 0;
     tone_span      = -1;
+    stale_pass     = $test$plusargs("stale_pass");
     tone_gain      = 0.0;
     held           = 1'b0;
     held_carrier   = '0;
