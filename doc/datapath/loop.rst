@@ -885,6 +885,8 @@ Test                   Checks
 ``loop_ingress_start`` 20 runs of 8 passes, each after a reset, over random windows at 40 dB SNR
                        per pilot, a tone of 0.75·sqrt(10) times the pilot amplitude on CP 96
                        from the first pass on, turning 3/8 turn a pass. Error bound 12 mturns.
+``loop_ingress_held``  As ``loop_ingress_start``, with one beat other than the tone's missing
+                       from every odd pass. Error bound 12 mturns.
 ``loop_empty``         No pass after reset, zero-valued pilots, single pilots, pairs with one
                        pilot 30 dB up, and no pass after a second reset.
 ``loop_back_to_back``  200 passes with beats on every clock, each opening in the clock in which
@@ -921,7 +923,7 @@ restart makes no decision, as in the chain, and stop the input after the window 
 symbol, whose decision then finds no next report. It can hold one continual pilot on
 ``dc`` from a given pass on, either for good or changing with every pass. The dump of every event is replayed by
 ``dv/loop/track_model.py``, written from this section, which must reproduce every post,
-slip, loop update with its pull-in flag and pair of coarse sums exactly. All thirty-eight
+slip, loop update with its pull-in flag and pair of coarse sums exactly. All forty-one
 tests matched the model.
 The coarse timing 4A/B of the data passes was within 0.07 samples of the plant's window
 position in every test except two: ``loop_track_saturate_clock``, whose window runs
@@ -1044,6 +1046,15 @@ Test                            Stimulus                                 Result
 ``loop_track_held_half_toggle`` Span 1740, signal 0.48 sample early, -3  No jump update, rate error
                                 millicarriers, the hold changing every   0.71 ppm
                                 third pass from the pass of symbol 20
+``loop_track_restart_stale``    As ``loop_track_restart``, the pass of   Both runs match the model
+                                the symbol framed before the restart
+                                sent after it
+``loop_track_preamble_tone``    Window 312, 20 ppm, 3 millicarriers,     θ reaches 2,941 in 7
+                                every sixth symbol a preamble, a tone    updates, rate error
+                                2.37 times a pilot on CP 96 turning 3/8  1.03 ppm
+                                turn a symbol, phase bound off
+``loop_track_restart_tone``     The tone with a restart at 30, -20 ppm,  θ reaches -2,938, rate
+                                every seventh symbol a preamble          error 1.06 ppm
 =============================== ======================================== ===========================
 
 The multi-sample walk brings the clock lock up to 8 updates earlier after a long walk than
@@ -1053,7 +1064,10 @@ of 200 ppm is taken by two pairs of jump updates before the clock flag clears, a
 then pulls in as usual. The rate error of the split jumps comes from the position steps,
 which scale the slope to samples with U while this pilot set has about 27,690 slope units
 per sample, so the jump is taken out 2% too far and the loop pulls the rest back. The
-phase-error bound held in every test that keeps it on. In the tests of a held jump the held
+phase-error bound held in every test that keeps it on. In the two tests with a tone the
+power rule keeps the tone's pilot in some symbols, and although the consistency test leaves
+it out of the CPE sum, its two pairs enter the coarse sums, which then turn the framed slope
+by a whole turn in about every eighth symbol. These two tests are listed as known issues. In the tests of a held jump the held
 delay and the jump have the same sign, so the windows of symbols 40 and 41 sit about a whole
 sample from the signal (0.86 sample in the 6 MHz mode). The loop is tested here against a
 plant model of the pilot stream only. Its timing against the probe pass and the front end
