@@ -453,7 +453,7 @@ class Chain:
         self.in_i = np.asarray(in_i, dtype=np.int64)
         self.in_q = np.asarray(in_q, dtype=np.int64)
         self.cps, self.cp_signs = bt_pilot.cp_list(self.cfg)
-        self.cpe_previous = None         # previous pass of the CPE consistency test
+        self.cpe_previous = None         # the CPE unit keeps its last pass across restarts
         self.events = []
         self.probed = []
         self.judged = []
@@ -478,33 +478,17 @@ class Chain:
             run.fe.produce(n + 1)
             self.clips += run.fe.clips
 
-            # a symbol framed whole before the action point is dropped and changes nothing,
-            # but its pass opens after the loop's restart and serves the first pass of the
-            # new run in the CPE consistency test
-            self.cpe_previous = None
+            # a symbol framed whole before the action point is dropped and changes nothing
             last = run.last_placed
             if last is not None and not last.get("decided") and \
                     bt_ts.window_end(last) <= n:
                 last["decided"] = True
                 self.probed.append({"seq": last["seq"], "run": run.index, "released": False,
                                     "judged": False, "outcome": "stale", "old_run": True})
-                self.cpe_previous = self.stale_pass(run, last)
             previous = run.state
             run = self.new_run(start, previous)
             run.log("RESTART", 0, reason=reason)
         return self
-
-    def stale_pass(self, run, place):
-        """(spans, values) of the pass of a stale symbol, whose beats meet the hold decision
-        of the restarted front end: word 0 and the guard in use before the first framed
-        boundary."""
-        cfg = self.cfg
-        sym_i, sym_q = run.samples(place)
-        mant_r, mant_i, _, _ = bt_fft.transform(sym_i, sym_q)
-        terms = bt_fe.hold_terms(0, cfg["bw6"], cfg["window_start"], bt_fe.initial_guard(cfg))
-        spans, signs = bt_chain.loop_pilots(self.cps, self.cp_signs,
-                                            bt_chain.held_cell(cfg, terms[0]))
-        return bt_loop.pass_state(bt_loop.pass_beats(mant_r, mant_i, spans, signs), spans)
 
     def new_run(self, start, previous):
         run = Run(self, len(self.runs), start)
