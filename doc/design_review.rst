@@ -319,13 +319,14 @@ it. A row whose test does not exist yet says so.
        sample), beyond the jump bound of 852. A locked clock loop then takes two jump updates,
        and an unlocked one adds about 1,500 LSBs (2.8 ppm) to the step correction.
      - Medium
-     - None yet. The held slot could stay in the store with weight 0, or the drift could pair
-       slots by span index, which changes the pilot store and the drift of the loop section.
-     - ``loop_track_held_start`` and ``loop_track_held_toggle`` (window 312, signal 0.48
-       sample late), listed as known issues and matched by the model, take 2 and 28 jump
-       updates with position steps, none without the hold, and the rate error reaches
-       1.92 ppm against 1 ppm. ``dv/model/analysis/held_drift.py`` prints ρ_p for both
-       changes on three channels.
+     - The drift pairs each beat with the frame slot of the same span index among the three
+       nearest, and the consistency test of the CPE pairs its beats with the previous pass
+       in the same way (tracking loop, Pilot drift and Common phase error).
+     - ``loop_track_held_start`` and ``loop_track_held_toggle`` pass, bit-exact, with no
+       jump update and rate errors of 0.61 and 0.46 ppm (2 and 28 jump updates and 1.92 ppm
+       before). Five further hold tests on either half of the span pass with no jump update
+       (0.15 to 0.71 ppm), and ``loop_ingress_held`` matches the model on every pass.
+       ``dv/model/analysis/held_drift.py`` prints ρ_p for both changes on three channels.
    * - U4
      - Two-dimensional mode, manual, WINDOW_START 5208, tuner DC of (6, -2) LSBs, nine data
        symbols, a preamble of four symbols and 15 data symbols. Data symbol 8 carries the held
