@@ -234,6 +234,8 @@ class Checker:
                      for lmod in self.lmods]
         # data symbols that two-dimensional estimation still holds at the end
         self.held = set(meta.get("est2d_held", []))
+        # manual symbols that the acquisition unit drops after their probe pass
+        self.skipped = set(meta.get("agc_dropped", []))
         self.dropped = False
         self.errors = 0
 
@@ -263,7 +265,7 @@ class Checker:
         expected = self.meta["cells_per_symbol"]
         for seq, carriers in enumerate(self.data):
             count = KL1 if carriers is None else len(carriers)
-            if seq in self.held or self.kinds[seq] == "-":
+            if seq in self.held or seq in self.skipped or self.kinds[seq] == "-":
                 count = 0
             if seq >= len(expected) or expected[seq] != count:
                 self.fail("symbol %d: class rule gives %d cells, model %s" % (
@@ -307,7 +309,8 @@ class Checker:
         if complete:
             seen = {cells[0].seq for cells, closed in split_symbols(run) if closed}
             missing = [(seq, kind) for seq, kind in enumerate(self.kinds)
-                       if seq not in seen and seq not in self.held and kind != "-" and (
+                       if seq not in seen and seq not in self.held and seq not in self.skipped
+                       and kind != "-" and (
                            self.data[seq] is None or self.data[seq])]
             # an overrun test loses one data symbol, which check_cells identifies
             if self.dropped and len(missing) == 1 and missing[0][1] == "D":
