@@ -373,3 +373,38 @@ it. A row whose test does not exist yet says so.
      - ``top_reset_agc_manual_2d_preamble``, listed as a known issue and bit-exact with the
        model: symbols 2 and 3 reach 40.38 and 44.64 dB against 45 dB, and every later
        symbol 49.51 dB or more.
+   * - U7
+     - Manual, two-dimensional mode, 35 dB, a tone 10 dB above a data cell on CP 96 at
+       window carrier 3304 or 20, turning against the pilot from symbol to symbol. The
+       consistency test has no previous pass for the first pass after the reset, so the CPE
+       of data symbol 0 keeps the tone's pilot and lies about 2,700 units off the CPEs of the
+       later symbols, and the time interpolation of data symbols 0 to 3 mixes it in. After a
+       preamble the data symbol is compared with the preamble's pass, where almost every
+       pair differs, so the test stays off there as well. A hold that starts or ends between
+       two passes leaves every beat above the held carrier without a change.
+     - High
+     - In two-dimensional manual mode the first data symbol is probed and dropped, a pass
+       released as a preamble never serves as the previous pass, and the test pairs beats by
+       span index (acquisition, Drop rule, and tracking loop, Common phase error). The drop
+       costs the DC report of that symbol where it carries the held pilot.
+     - ``top_meas_ingress_cp96_hi104_2d_p2`` and ``_lo20_2d_p6`` keep every symbol outside
+       the tone's group within 0.21 and 0.22 dB of the case without the tone (21.52 and
+       22.56 dB before), bit-exact, and stay listed for the weight of the tone's own group.
+       A model run of a frame with a preamble after eight data symbols keeps the symbols
+       around it within 0.2 dB (up to 20.9 dB before). No top-level test with a preamble and
+       a tone exists yet. ``top_dc_half_carrier_dc_2d`` and ``top_dc_pilot_2d_preamble4``
+       are listed for the lost DC report.
+   * - U8
+     - Manual mode, a window placed a few samples into the guard, so the ramp of the window
+       leaves the sum of the continual pilots only about 20% coherent. Whenever the
+       consistency test or the power rule changes the set of pilots in the sum, the CPE moves
+       by up to 15 degrees (``top_meas_ingress_cp96_lo200_2d_late_p2_gi128``, a tone that
+       starts at symbol 5), and the offsets against the case without the tone vary by about
+       50 units from symbol to symbol, which the time interpolation turns into cell errors.
+     - High
+     - None yet. In a model trial, a CPE taken after removing the ramp of the coarse timing
+       4A/B, with the coarse pairs and the sum taken over the pilots that the test keeps,
+       kept every CPE of the late-tone case within 9 units of the case without the tone and
+       the twins at 34.5 dB; it needs a divider and changes the CPE of every manual case.
+     - ``top_meas_ingress_cp96_lo200_2d_late_p2_gi128``, ``_hi300_2d_p3`` and
+       ``top_est2d_notch_gi128``, listed as known issues.
