@@ -330,13 +330,14 @@ it. A row whose test does not exist yet says so.
        sample), beyond the jump bound of 852. A locked clock loop then takes two jump updates,
        and an unlocked one adds about 1,500 LSBs (2.8 ppm) to the step correction.
      - Medium
-     - None yet. The held slot could stay in the store with weight 0, or the drift could pair
-       slots by span index, which changes the pilot store and the drift of the loop section.
-     - ``loop_track_held_start`` and ``loop_track_held_toggle`` (window 312, signal 0.48
-       sample late), listed as known issues and matched by the model, take 2 and 28 jump
-       updates with position steps, none without the hold, and the rate error reaches
-       1.92 ppm against 1 ppm. ``dv/model/analysis/held_drift.py`` prints ρ_p for both
-       changes on three channels.
+     - The drift pairs each beat with the frame slot of the same span index among the three
+       nearest, and the consistency test of the CPE pairs its beats with the previous pass
+       in the same way (tracking loop, Pilot drift and Common phase error).
+     - ``loop_track_held_start`` and ``loop_track_held_toggle`` pass, bit-exact, with no
+       jump update and rate errors of 0.61 and 0.46 ppm (2 and 28 jump updates and 1.92 ppm
+       before). Five further hold tests on either half of the span pass with no jump update
+       (0.15 to 0.71 ppm), and ``loop_ingress_held`` matches the model on every pass.
+       ``dv/model/analysis/held_drift.py`` prints ρ_p for both changes on three channels.
    * - U4
      - Two-dimensional mode, manual, WINDOW_START 5208, tuner DC of (6, -2) LSBs, nine data
        symbols, a preamble of four symbols and 15 data symbols. Data symbol 8 carries the held
@@ -512,3 +513,38 @@ it. A row whose test does not exist yet says so.
      - None yet. The table can give 11·P next to a replaced entry, which the line of 1,024
        cells holds.
      - None yet. The look-ahead measured in a two-dimensional top-level case against 11·P.
+   * - U7
+     - Manual, two-dimensional mode, 35 dB, a tone 10 dB above a data cell on CP 96 at
+       window carrier 3304 or 20, turning against the pilot from symbol to symbol. The
+       consistency test has no previous pass for the first pass after the reset, so the CPE
+       of data symbol 0 keeps the tone's pilot and lies about 2,700 units off the CPEs of the
+       later symbols, and the time interpolation of data symbols 0 to 3 mixes it in. After a
+       preamble the data symbol is compared with the preamble's pass, where almost every
+       pair differs, so the test stays off there as well. A hold that starts or ends between
+       two passes leaves every beat above the held carrier without a change.
+     - High
+     - In two-dimensional manual mode the first data symbol is probed and dropped, a pass
+       released as a preamble never serves as the previous pass, and the test pairs beats by
+       span index (acquisition, Drop rule, and tracking loop, Common phase error). The drop
+       costs the DC report of that symbol where it carries the held pilot.
+     - ``top_meas_ingress_cp96_hi104_2d_p2`` and ``_lo20_2d_p6`` keep every symbol outside
+       the tone's group within 0.21 and 0.22 dB of the case without the tone (21.52 and
+       22.56 dB before), bit-exact, and stay listed for the weight of the tone's own group.
+       A model run of a frame with a preamble after eight data symbols keeps the symbols
+       around it within 0.2 dB (up to 20.9 dB before). No top-level test with a preamble and
+       a tone exists yet. ``top_dc_half_carrier_dc_2d`` and ``top_dc_pilot_2d_preamble4``
+       are listed for the lost DC report.
+   * - U8
+     - Manual mode, a window placed a few samples into the guard, so the ramp of the window
+       leaves the sum of the continual pilots only about 20% coherent. Whenever the
+       consistency test or the power rule changes the set of pilots in the sum, the CPE moves
+       by up to 15 degrees (``top_meas_ingress_cp96_lo200_2d_late_p2_gi128``, a tone that
+       starts at symbol 5), and the offsets against the case without the tone vary by about
+       50 units from symbol to symbol, which the time interpolation turns into cell errors.
+     - High
+     - None yet. In a model trial, a CPE taken after removing the ramp of the coarse timing
+       4A/B, with the coarse pairs and the sum taken over the pilots that the test keeps,
+       kept every CPE of the late-tone case within 9 units of the case without the tone and
+       the twins at 34.5 dB; it needs a divider and changes the CPE of every manual case.
+     - ``top_meas_ingress_cp96_lo200_2d_late_p2_gi128``, ``_hi300_2d_p3`` and
+       ``top_est2d_notch_gi128``, listed as known issues.

@@ -188,11 +188,17 @@ amplitude, so it moves the CPE by at most asin(2/(n - 1)) radians (11 milliturns
 pilots). A stronger tone is left out and moves it only by the loss of one pilot.
 
 The consistency test compares every pilot with the same pilot of the previous pass. The
-previous pass is the last pass since the reset of this unit, with n' beats, pilot values
-v'_j of step 1 and span indices s'_j. Beat j of this pass has a change when j < n' and
-s_j = s'_j, and its change is
+previous pass is the last pass since the reset or restart of this unit that was not
+released as a preamble, with n' beats, pilot values v'_j of step 1 and span indices s'_j. A
+pass is released as a preamble when, after it opens and before the next pass opens, a clock
+has ``loop.rel_valid`` and ``loop.rel_preamble`` set and ``loop.rel_seq`` equal to the
+pass's ``cp.seq``. The first pass that opens after a restart therefore has no previous pass,
+whichever run its symbol belongs to, and it serves the next pass like any other. Beats are
+paired by span index, as in the pilot drift. The partner of beat j is the lowest slot i among
+j - 1, j and j + 1 with i < n' and s'_i = s_j. Beat j has a change when it has a partner, and
+its change is
 
-   z_j = v_j·conj(v'_j)    and    r_j = z_j >> 18
+   z_j = v_j·conj(v'_i)    and    r_j = z_j >> 18
 
 for I and Q separately, with z_j exact (39 bits) and >> rounding towards minus infinity
 (21 bits). Two beats j - 1 and j that both have a change disagree unless, with
@@ -213,11 +219,20 @@ to symbol moves that pilot's change away from both neighbours, while its power c
 that of the others in some symbols, where the power rule keeps it. The CPE of every symbol
 then carries a different share of the tone. In two-dimensional mode the estimator mixes
 pilots of several symbols, so these differences reach every carrier (channel estimator,
-section Two-dimensional grid). The bound on the pairs that are not close keeps the test off
-after a preamble, across a change of the channel and where the pilots are noisy, because
-many pairs then differ by more than 14 degrees, so there both passes take the power rule
-alone. A tone on one pilot makes at most two pairs differ. The first pass after a reset has
-no previous pass and no beat with a change. An inconsistent beat differs from at least one
+section Two-dimensional grid). The continual-pilot carriers of a preamble hold other cells,
+so the data symbol after it is compared with the data symbol before it, which is also its
+neighbour in the time interpolation of the estimator. Compared with the preamble, almost
+every pair would differ, the test would stay off and that CPE would carry the tone. The bound on the pairs that are not
+close keeps the test off across a change of the channel and where the pilots are noisy,
+because many pairs then differ by more than 14 degrees, so there both passes take the power
+rule alone. A tone on one pilot makes at most two pairs differ. The first pass after a reset has
+no previous pass and no beat with a change, so its CPE can carry such a tone. In
+two-dimensional manual mode the acquisition unit therefore drops the first data symbol after
+the reset, as the preamble vote decides it, after its probe pass (acquisition datapath,
+section Drop rule), and the next data symbol is compared with it. In automatic mode the loop
+has taken passes of many symbols before the first one drained. The pairing by span index
+keeps a change on every other pilot when the beat of the held carrier is dropped or returns
+between the two passes. An inconsistent beat differs from at least one
 neighbour, so at most n/4 + 1 beats are left out by the test, and with the fewer than
 (n + 3)/4 of the power rule the sum of step 7 always holds a pilot.
 
@@ -258,17 +273,20 @@ the signal gives neither a coherent sum nor a valid slope.
 Pilot drift
 ~~~~~~~~~~~
 
-Every update with a valid slope, a walk update included, keeps the values v_j and the keep
-decisions of its pass as the frame pilots, slot by slot. Let (x^q_j, y^q_j) be the frame
-value of slot j and k^q_j its keep flag, which is set when pilot j was kept in that pass.
-Every k^q_j is 0 after the reset or restart. A later pass compares its framed values
-v^f_j = (x^f_j, y^f_j) with them pilot by pilot. Slot j is used when pilot j is kept by
-step 3 of the CPE and k^q_j is set, and its drift product is
+Every update with a valid slope, a walk update included, keeps the values v_j, the span
+indices s_j and the keep decisions of its pass as the frame pilots, slot by slot. Let
+(x^q_i, y^q_i) be the frame value of slot i, s^q_i its span index and k^q_i its keep flag,
+which is set when pilot i was kept in that pass. Every k^q_i is 0 after the reset or
+restart. A later pass compares its framed values v^f_j = (x^f_j, y^f_j) with them pilot by
+pilot, and pilots are paired by span index. The partner of beat j is the lowest slot i
+among j - 1, j and j + 1 (within 0 to 31) with k^q_i set and s^q_i = s_j, and beat j has no
+partner when none of them qualifies. Slot j is used when pilot j is kept by step 3 of the
+CPE and has a partner i, and its drift product is
 
 .. math::
 
-   d^I_j = (x^f_j x^q_j + y^f_j y^q_j) \gg 17, \qquad
-   d^Q_j = (y^f_j x^q_j - x^f_j y^q_j) \gg 17
+   d^I_j = (x^f_j x^q_i + y^f_j y^q_i) \gg 17, \qquad
+   d^Q_j = (y^f_j x^q_i - x^f_j y^q_i) \gg 17
 
 with the sums of products exact in 37 signed bits and the shifts arithmetic. (X^d_L, Y^d_L)
 is the sum of (d^I_j, d^Q_j) over the used slots with ``cp.span`` < 1800 and (X^d_H, Y^d_H)
@@ -280,6 +298,13 @@ phases ψ_L and ψ_H, and the pilot drift of the pass is
    \rho_p = (\psi_L - \psi_H) \;\mathrm{mod}\; 2^{16}
 
 read as signed. It is valid when each half has at least one used slot.
+
+The pass and the frame differ by at most the beat of the held carrier (section `Pilot
+store`_), so the partner lies at most one slot away. A beat that is dropped or returns
+between the frame and the pass shifts the slots above it by one, and the pairing by span
+index leaves every other pair intact. Pairing by slot position would give every pilot above
+the held one the frame value of its neighbour, whose channel and bin differ, and the drift
+would then jump.
 
 The product of a pilot with its own value in the frame removes the channel and the position
 of the frame window from it, and leaves the common phase change and the ramp of the move of
@@ -857,6 +882,11 @@ Test                   Checks
                        and -2^17 values, small sums. Error bound 0.2 mturns.
 ``loop_ingress``       120 passes over random windows, 30 dB SNR per pilot and a tone 30 dB above
                        the pilots on CP 96. Error bound 4 mturns.
+``loop_ingress_start`` 20 runs of 8 passes, each after a reset, over random windows at 40 dB SNR
+                       per pilot, a tone of 0.75·sqrt(10) times the pilot amplitude on CP 96
+                       from the first pass on, turning 3/8 turn a pass. Error bound 12 mturns.
+``loop_ingress_held``  As ``loop_ingress_start``, with one beat other than the tone's missing
+                       from every odd pass. Error bound 12 mturns.
 ``loop_empty``         No pass after reset, zero-valued pilots, single pilots, pairs with one
                        pilot 30 dB up, and no pass after a second reset.
 ``loop_back_to_back``  200 passes with beats on every clock, each opening in the clock in which
@@ -876,6 +906,8 @@ Largest latency (``loop_cpe_latency_clocks``)     58 clocks
 Error, clean pilots (``loop_random``)             0.026 mturns
 Error with ingress on CP 96 (``loop_ingress``)    2.0 mturns
 Error with ingress, rejection off (model only)    495 mturns
+Error with ingress from the first pass            11.9 mturns
+(``loop_ingress_start``)
 ================================================= ==================
 
 The carrier and clock loops are tested with the testbench ``tb_cpd_loop_track``, which
@@ -891,7 +923,7 @@ restart makes no decision, as in the chain, and stop the input after the window 
 symbol, whose decision then finds no next report. It can hold one continual pilot on
 ``dc`` from a given pass on, either for good or changing with every pass. The dump of every event is replayed by
 ``dv/loop/track_model.py``, written from this section, which must reproduce every post,
-slip, loop update with its pull-in flag and pair of coarse sums exactly. All thirty-three
+slip, loop update with its pull-in flag and pair of coarse sums exactly. All forty-one
 tests matched the model.
 The coarse timing 4A/B of the data passes was within 0.07 samples of the plant's window
 position in every test except two: ``loop_track_saturate_clock``, whose window runs
@@ -997,15 +1029,32 @@ Test                            Stimulus                                 Result
                                 sample earlier at symbol 40
 ``loop_track_held_jump_6m``     6 MHz mode, window 187,077, 0.49 sample  Largest CPE step 55
                                 late, 0.375 sample later at symbol 40
-``loop_track_held_start``       Window 312, signal 0.48 sample late, 3   2 jump updates with
-                                millicarriers, 46 dB per pilot, the      position steps (none
-                                front end holds continual pilot 2016     without the hold)
+``loop_track_held_start``       Window 312, signal 0.48 sample late, 3   No jump update, rate error
+                                millicarriers, 46 dB per pilot, the      0.61 ppm
+                                front end holds continual pilot 2016
                                 (span 1800) from the pass of symbol 30
-``loop_track_held_toggle``      The same with the hold on and off in     28 jump updates with
-                                turn from the pass of symbol 30          position steps, rate error
-                                                                         1.92 ppm (0.16 ppm and no
-                                                                         jump update without the
-                                                                         hold)
+``loop_track_held_toggle``      The same with the hold on and off in     No jump update, rate error
+                                turn from the pass of symbol 30          0.46 ppm
+``loop_track_held_end``         The same hold up to the pass of symbol   No jump update, rate error
+                                30                                       0.66 ppm
+``loop_track_held_low_start``   As ``loop_track_held_start`` with span   No jump update, rate error
+                                810 held, in the lower half              0.15 ppm
+``loop_track_held_low_end``     As ``loop_track_held_end`` with span 810 No jump update, rate error
+                                                                         0.31 ppm
+``loop_track_held_low_toggle``  As ``loop_track_held_toggle`` with span  No jump update, rate error
+                                810                                      0.17 ppm
+``loop_track_held_half_toggle`` Span 1740, signal 0.48 sample early, -3  No jump update, rate error
+                                millicarriers, the hold changing every   0.71 ppm
+                                third pass from the pass of symbol 20
+``loop_track_restart_stale``    As ``loop_track_restart``, the pass of   Both runs match the model
+                                the symbol framed before the restart
+                                sent after it
+``loop_track_preamble_tone``    Window 312, 20 ppm, 3 millicarriers,     θ reaches 2,941 in 7
+                                every sixth symbol a preamble, a tone    updates, rate error
+                                2.37 times a pilot on CP 96 turning 3/8  1.03 ppm
+                                turn a symbol, phase bound off
+``loop_track_restart_tone``     The tone with a restart at 30, -20 ppm,  θ reaches -2,938, rate
+                                every seventh symbol a preamble          error 1.06 ppm
 =============================== ======================================== ===========================
 
 The multi-sample walk brings the clock lock up to 8 updates earlier after a long walk than
@@ -1015,7 +1064,10 @@ of 200 ppm is taken by two pairs of jump updates before the clock flag clears, a
 then pulls in as usual. The rate error of the split jumps comes from the position steps,
 which scale the slope to samples with U while this pilot set has about 27,690 slope units
 per sample, so the jump is taken out 2% too far and the loop pulls the rest back. The
-phase-error bound held in every test that keeps it on. In the tests of a held jump the held
+phase-error bound held in every test that keeps it on. In the two tests with a tone the
+power rule keeps the tone's pilot in some symbols, and although the consistency test leaves
+it out of the CPE sum, its two pairs enter the coarse sums, which then turn the framed slope
+by a whole turn in about every eighth symbol. These two tests are listed as known issues. In the tests of a held jump the held
 delay and the jump have the same sign, so the windows of symbols 40 and 41 sit about a whole
 sample from the signal (0.86 sample in the 6 MHz mode). The loop is tested here against a
 plant model of the pilot stream only. Its timing against the probe pass and the front end

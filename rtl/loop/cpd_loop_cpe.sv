@@ -8,6 +8,8 @@ module cpd_loop_cpe
 (
     input  logic        clk,
     input  logic        rst_n,
+    // the pass in the store becomes the previous pass when the next one opens
+    input  logic        previous_serves,
     // continual-pilot beats
     input  logic        cp_valid,
     input  logic        cp_first,
@@ -172,7 +174,6 @@ module cpd_loop_cpe
   // ---------------------------------------------------------------------------
   // Change of each pilot since the previous pass
   // ---------------------------------------------------------------------------
-  // The old slot contents are the previous pass until the beat overwrites them.
   // A pilot whose change lies 45 degrees or more from that of every neighbour
   // is left out of the CPE sum, when at most a quarter of the neighbour pairs
   // differ by 14 degrees or more.
@@ -191,16 +192,120 @@ module cpd_loop_cpe
   typedef logic signed [AGREE_W-1:0] agree_t;
   typedef logic signed [AGREE_W+CLOSE_SHIFT-1:0] close_t;
 
-  logic [COUNT_W-1:0] previous_count;
-  logic [COUNT_W-1:0] previous_n;
+  // The previous pass is copied out of the store as the next pass opens, so
+  // the first beat compares with the store itself. Beats are paired by span
+  // index, so the partner of a beat lies at most one slot away.
+  logic                      previous_take;
+  logic                      previous_from_store;
+  logic        [COUNT_W-1:0] previous_count;
+  logic        [COUNT_W-1:0] previous_n;
+  value_t                    previous_i         [CP_SLOTS];
+  value_t                    previous_q         [CP_SLOTS];
+  logic signed [  BIN_W-1:0] previous_bin       [CP_SLOTS];
+  value_t                    previous_i_below   [CP_SLOTS];
+  value_t                    previous_q_below   [CP_SLOTS];
+  logic signed [  BIN_W-1:0] previous_bin_below [CP_SLOTS];
+  value_t                    previous_i_above   [CP_SLOTS];
+  value_t                    previous_q_above   [CP_SLOTS];
+  logic signed [  BIN_W-1:0] previous_bin_above [CP_SLOTS];
+  value_t                    below_i;
+  value_t                    below_q;
+  logic signed [  BIN_W-1:0] below_bin;
+  value_t                    same_i;
+  value_t                    same_q;
+  logic signed [  BIN_W-1:0] same_bin;
+  value_t                    above_i;
+  value_t                    above_q;
+  logic signed [  BIN_W-1:0] above_bin;
+  logic                      below_match;
+  logic                      same_match;
+  logic                      above_match;
+  value_t                    compare_i;
+  value_t                    compare_q;
 
-  assign previous_n = beat_first ? count : previous_count;
+  assign previous_from_store = beat_first && previous_serves;
+  assign previous_take       = store && previous_from_store;
+  assign previous_n          = previous_from_store ? count : previous_count;
+
+  always_comb begin
+    for (int slot = 0; slot < CP_SLOTS; slot++) begin
+      if (slot == 0) begin
+        previous_i_below[slot]   = '0;
+        previous_q_below[slot]   = '0;
+        previous_bin_below[slot] = '0;
+      end else begin
+        previous_i_below[slot]   = previous_i[slot-1];
+        previous_q_below[slot]   = previous_q[slot-1];
+        previous_bin_below[slot] = previous_bin[slot-1];
+      end
+      if (slot == CP_SLOTS - 1) begin
+        previous_i_above[slot]   = '0;
+        previous_q_above[slot]   = '0;
+        previous_bin_above[slot] = '0;
+      end else begin
+        previous_i_above[slot]   = previous_i[slot+1];
+        previous_q_above[slot]   = previous_q[slot+1];
+        previous_bin_above[slot] = previous_bin[slot+1];
+      end
+    end
+  end
+
+  // The first beat sits in slot 0 and has no slot below
+  always_comb begin
+    below_i   = previous_i_below[store_slot];
+    below_q   = previous_q_below[store_slot];
+    below_bin = previous_bin_below[store_slot];
+    if (previous_from_store) begin
+      same_i    = slot_i[0];
+      same_q    = slot_q[0];
+      same_bin  = slot_bin[0];
+      above_i   = slot_i[1];
+      above_q   = slot_q[1];
+      above_bin = slot_bin[1];
+    end else begin
+      same_i    = previous_i[store_slot];
+      same_q    = previous_q[store_slot];
+      same_bin  = previous_bin[store_slot];
+      above_i   = previous_i_above[store_slot];
+      above_q   = previous_q_above[store_slot];
+      above_bin = previous_bin_above[store_slot];
+    end
+  end
+
+  assign below_match = !beat_first && (COUNT_W'(store_slot) <= previous_n)
+                     && (below_bin == beat_bin);
+  assign same_match  = (COUNT_W'(store_slot) < previous_n) && (same_bin == beat_bin);
+  assign above_match = (store_slot != SLOT_W'(CP_SLOTS - 1))
+                     && ((COUNT_W'(store_slot) + 1'b1) < previous_n) && (above_bin == beat_bin);
+
+  always_comb begin
+    if (below_match) begin
+      compare_i = below_i;
+      compare_q = below_q;
+    end else if (same_match) begin
+      compare_i = same_i;
+      compare_q = same_q;
+    end else begin
+      compare_i = above_i;
+      compare_q = above_q;
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       previous_count <= '0;
-    end else if (store && beat_first) begin
+    end else if (previous_take) begin
       previous_count <= count;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (previous_take) begin
+      for (int slot = 0; slot < CP_SLOTS; slot++) begin
+        previous_i[slot]   <= slot_i[slot];
+        previous_q[slot]   <= slot_q[slot];
+        previous_bin[slot] <= slot_bin[slot];
+      end
     end
   end
 
@@ -229,11 +334,11 @@ module cpd_loop_cpe
     if (store) begin
       old_first <= beat_first;
       old_slot  <= store_slot;
-      old_has   <= (COUNT_W'(store_slot) < previous_n) && (slot_bin[store_slot] == beat_bin);
+      old_has   <= below_match || same_match || above_match;
       old_new_i <= beat_i;
       old_new_q <= beat_q;
-      old_i     <= slot_i[store_slot];
-      old_q     <= slot_q[store_slot];
+      old_i     <= compare_i;
+      old_q     <= compare_q;
     end
   end
 
@@ -452,10 +557,11 @@ module cpd_loop_cpe
   // ---------------------------------------------------------------------------
   // Frame pilots
   // ---------------------------------------------------------------------------
-  value_t                pilot_i    [CP_SLOTS];
-  value_t                pilot_q    [CP_SLOTS];
-  logic   [CP_SLOTS-1:0] pilot_keep;
-  logic   [CP_SLOTS-1:0] keep_mask;
+  value_t                     pilot_i   [CP_SLOTS];
+  value_t                     pilot_q   [CP_SLOTS];
+  logic signed [   BIN_W-1:0] pilot_bin [CP_SLOTS];
+  logic        [CP_SLOTS-1:0] pilot_keep;
+  logic        [CP_SLOTS-1:0] keep_mask;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -489,9 +595,79 @@ module cpd_loop_cpe
   always_ff @(posedge clk) begin
     for (int slot = 0; slot < CP_SLOTS; slot++) begin
       if (frame_group_load[slot>>LANE_W]) begin
-        pilot_i[slot] <= slot_i[slot];
-        pilot_q[slot] <= slot_q[slot];
+        pilot_i[slot]   <= slot_i[slot];
+        pilot_q[slot]   <= slot_q[slot];
+        pilot_bin[slot] <= slot_bin[slot];
       end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Frame partner of each beat
+  // ---------------------------------------------------------------------------
+  // Only the held carrier can be missing from the pass or from the frame, so
+  // the frame pilot of the same span lies at most one slot away. The code is
+  // formed as the beat is stored and selects the frame value in the scan.
+  typedef enum logic [1:0] {
+    PARTNER_NONE,
+    PARTNER_BELOW,
+    PARTNER_SAME,
+    PARTNER_ABOVE
+  } partner_t;
+
+  logic signed [   BIN_W-1:0] pilot_bin_below [CP_SLOTS];
+  logic signed [   BIN_W-1:0] pilot_bin_above [CP_SLOTS];
+  logic        [CP_SLOTS-1:0] pilot_keep_below;
+  logic        [CP_SLOTS-1:0] pilot_keep_above;
+  value_t                     pilot_i_below   [CP_SLOTS];
+  value_t                     pilot_q_below   [CP_SLOTS];
+  value_t                     pilot_i_above   [CP_SLOTS];
+  value_t                     pilot_q_above   [CP_SLOTS];
+  partner_t                   slot_partner    [CP_SLOTS];
+  partner_t                   beat_partner;
+
+  always_comb begin
+    for (int slot = 0; slot < CP_SLOTS; slot++) begin
+      if (slot == 0) begin
+        pilot_bin_below[slot]  = '0;
+        pilot_keep_below[slot] = 1'b0;
+        pilot_i_below[slot]    = '0;
+        pilot_q_below[slot]    = '0;
+      end else begin
+        pilot_bin_below[slot]  = pilot_bin[slot-1];
+        pilot_keep_below[slot] = pilot_keep[slot-1];
+        pilot_i_below[slot]    = pilot_i[slot-1];
+        pilot_q_below[slot]    = pilot_q[slot-1];
+      end
+      if (slot == CP_SLOTS - 1) begin
+        pilot_bin_above[slot]  = '0;
+        pilot_keep_above[slot] = 1'b0;
+        pilot_i_above[slot]    = '0;
+        pilot_q_above[slot]    = '0;
+      end else begin
+        pilot_bin_above[slot]  = pilot_bin[slot+1];
+        pilot_keep_above[slot] = pilot_keep[slot+1];
+        pilot_i_above[slot]    = pilot_i[slot+1];
+        pilot_q_above[slot]    = pilot_q[slot+1];
+      end
+    end
+  end
+
+  always_comb begin
+    if (pilot_keep_below[store_slot] && (pilot_bin_below[store_slot] == beat_bin)) begin
+      beat_partner = PARTNER_BELOW;
+    end else if (pilot_keep[store_slot] && (pilot_bin[store_slot] == beat_bin)) begin
+      beat_partner = PARTNER_SAME;
+    end else if (pilot_keep_above[store_slot] && (pilot_bin_above[store_slot] == beat_bin)) begin
+      beat_partner = PARTNER_ABOVE;
+    end else begin
+      beat_partner = PARTNER_NONE;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (store) begin
+      slot_partner[store_slot] <= beat_partner;
     end
   end
 
@@ -615,13 +791,26 @@ module cpd_loop_cpe
         read_low[lane]        <= slot_low[{select_group[lane][0], LANE_W'(lane)}];
         read_i[lane]          <= slot_i[{select_group[lane][0], LANE_W'(lane)}];
         read_q[lane]          <= slot_q[{select_group[lane][0], LANE_W'(lane)}];
-        read_pilot_keep[lane] <= pilot_keep[{select_group[lane][0], LANE_W'(lane)}];
+        read_pilot_keep[lane] <= slot_partner[{select_group[lane][0], LANE_W'(lane)}]
+                              != PARTNER_NONE;
       end
       if (select_active[lane][1]) begin
         read_frame_i[lane] <= slot_frame_i[{select_group[lane][1], LANE_W'(lane)}];
         read_frame_q[lane] <= slot_frame_q[{select_group[lane][1], LANE_W'(lane)}];
-        read_pilot_i[lane] <= pilot_i[{select_group[lane][1], LANE_W'(lane)}];
-        read_pilot_q[lane] <= pilot_q[{select_group[lane][1], LANE_W'(lane)}];
+        case (slot_partner[{select_group[lane][1], LANE_W'(lane)}])
+          PARTNER_BELOW: begin
+            read_pilot_i[lane] <= pilot_i_below[{select_group[lane][1], LANE_W'(lane)}];
+            read_pilot_q[lane] <= pilot_q_below[{select_group[lane][1], LANE_W'(lane)}];
+          end
+          PARTNER_ABOVE: begin
+            read_pilot_i[lane] <= pilot_i_above[{select_group[lane][1], LANE_W'(lane)}];
+            read_pilot_q[lane] <= pilot_q_above[{select_group[lane][1], LANE_W'(lane)}];
+          end
+          default: begin
+            read_pilot_i[lane] <= pilot_i[{select_group[lane][1], LANE_W'(lane)}];
+            read_pilot_q[lane] <= pilot_q[{select_group[lane][1], LANE_W'(lane)}];
+          end
+        endcase
       end
     end
   end

@@ -160,7 +160,7 @@ tests are listed with their reasons in `dv/known_issues.list`.
 | Clock loop on noise (`loop_track_turn_guard`) | Passes its checks, but at 12 dB per pilot the loop makes five jump updates on noise and never sets the carrier flag |
 | Tuner DC at the reset DC loop setting (`top_reset_dc_input`) | In manual mode at every register reset value the (2, -1) LSB tuner DC is removed at DC_SHIFT 12 with a time constant of about 126 symbols, so the data symbols after the two dropped ones reach 43.08 to 44.01 dB against 45 dB |
 | Clipped input at reset (`top_reset_agc_rms724`, `_rms1024`, `top_reset_agc_manual_rms724`, `_rms1024`) | All give their first valid cell within 16.8 symbols, but the cells reach 0.88 / 0.62 dB (automatic) and 0.97 / 0.57 dB (manual) below the float model on the same samples (0.5 dB allowed). The AGC output never clips and the same cases without clipping lose as much: the loss is the noise gain of filter class 0 (row "Filter class in frequency-only mode, clipped input at reset") |
-| Held windows still open (`top_dc_sp_hold`, `top_dc_held_notch_edge`, `top_dc_restart_auto_2d`, `loop_track_held_start`, `_toggle`) | The DC of a held window is measured by the estimator against the held pilot's neighbours. Where the held carrier is a scattered pilot, its data cell carries the DC until the first reports apply and leaves as an erasure until then, so counted with that cell data symbols 1 to 3 reach 34.44 dB. A held pilot that is the edge pilot anchoring its segment side is used in its own replacement, so the report is not the DC and `FE_DC_STAT` ends at (-65, -10) against (48, -16). The estimator takes the hold terms of the word in use when it starts a symbol, not a per-symbol value defined in samples, so around a restart in two-dimensional mode one cell is erased where the model keeps it. The loop's pilot drift pairs its slots by arrival order, so a hold that starts or ends between a frame and the next pass pairs shifted slots (2 and 28 jump updates, 1.92 ppm against 1 ppm) |
+| Held windows still open (`top_dc_sp_hold`, `top_dc_held_notch_edge`, `top_dc_restart_auto_2d`) | The DC of a held window is measured by the estimator against the held pilot's neighbours. Where the held carrier is a scattered pilot, its data cell carries the DC until the first reports apply and leaves as an erasure until then, so counted with that cell data symbols 1 to 3 reach 34.44 dB. A held pilot that is the edge pilot anchoring its segment side is used in its own replacement, so the report is not the DC and `FE_DC_STAT` ends at (-65, -10) against (48, -16). The estimator takes the hold terms of the word in use when it starts a symbol, not a per-symbol value defined in samples, so around a restart in two-dimensional mode one cell is erased where the model keeps it. |
 | Ingress tone in the coarse timing (`loop_track_preamble_tone`, `loop_track_restart_tone`) | A tone 10 dB above a data cell on one continual pilot, which the power rule keeps in some symbols, enters the coarse sums that decide the turn of the framed slope. The consistency test leaves it out of the CPE sum only, so in every eighth symbol the slope is turned by a whole turn and the CPE is off by up to 3,090 units (47 milliturns), and θ leaves twice the lock threshold. In the model over 300 random windows and 10 passes each without a channel, 9 of 3,000 passes were off by 60 to 380 milliturns, and none in manual mode |
 | Filter class from late echoes | The CIR of the Dx·Dy grid wraps at 42.7 samples (GI 1/64), so an echo past the guard reads as an early path and class 3 is kept; the two-dimensional MER after a -6 dB echo at 80 or 100 samples stays at 23 or 13.5 dB (seen in the model) |
 | MER word at high MER (`top_meas_notch_reversed`) | One word is 0.094 dB from the floating-point average against 0.05 dB at 54.8 dB, because the 4096-QAM decision points are rounded to 1/256 |
@@ -169,7 +169,8 @@ tests are listed with their reasons in `dv/known_issues.list`.
 | Weights after a channel change (`top_est2d_echo_midrun`, `top_fo_echo_step`, `est_noise_fall`) | On the symbol where an echo appears the two-dimensional residuals report the mixed channel 12 dB above its effect on the cells (13.3 dB gap), frequency-only cells read their group state as it stood at the symbol start and the CP reference holds the grid residuals back (21.91 dB gap on a sudden echo), and frequency-only weights trail an 18 dB fall of the noise by up to 11.6 dB (10 dB allowed) |
 | Weights next to ingress on a grid pilot, two-dimensional (`top_est2d_weights_ingress_sp_neighbours`) | The spread term that carries a marked pilot's error into the weights of the cells around it applies in frequency-only symbols only, and the two-dimensional rule never marks the pilot, so the groups beside the tone read weights 20.55 dB above their MER |
 | Ingress on the edge pilot at Kmin, weights (`top_meas_ingress_edge_kmin`) | Bit-exact with the model, one flag and every symbol outside the tone's group within 0.02 dB, but the flagged edge pilot hands the left anchor to the first grid pilot, whose copies in the virtual points bias its residuals low, and the median weight of group 8 moves 1.25 dB (1 dB allowed) |
-| Ingress on CP 96 in two-dimensional mode (`top_meas_ingress_cp96_*_2d_*`) | Bit-exact with the model. CP 96 lies on the Dx grid, so its entry is replaced in every symbol and its CP residual lowers only its own group (24.75 to 35.50 dB), with one flag in every case, and the mid-window case passes. Three causes in the CPE remain: the first probe pass has no previous pass for the consistency test, so data symbols 0 to 3 lose up to 21.43 dB outside the tone's group wherever the later passes leave the tone's pilot out; where the tone case leaves a pilot out and the case without the tone does not, the offset between their CPEs wanders and later symbols move up to 1.56 dB and group weights up to 2.25 dB; a tone that starts mid-run steps the CPE and costs 2.82 to 15.52 dB on the symbols around the step. At WINDOW_START 7212 (carrier 3108) the case without the tone already reads 27.8 to 34.3 dB |
+| Held-pilot DC with the start symbol (`top_dc_half_carrier_dc_2d`, `top_dc_pilot_2d_preamble4`) | Bit-exact with the model. In two-dimensional manual mode the first data symbol is dropped after its probe pass so that the CPE consistency test has a previous pass, and the DC report of the held pilot that it carried is lost: the DC loop converges four symbols later (symbols 12 to 19 at 44.82 to 45.01 dB against 45 dB) or, with the report of symbol 8 also late, ends at (32, 4) against (48, -16) |
+| Ingress on CP 96 in two-dimensional mode (`top_meas_ingress_cp96_lo104_2d_p3`, `_mid1704_2d_p5`, `_hi104_2d_p2`, `_lo20_2d_p6`, `_hi20_2d_p7`, `_lo20_2d_p2_gi128`, `_lo200_2d_p1`, `_hi300_2d_p3`, `_hi200_2d_p1_gi128`, `_lo300_2d_p6_gi128`, `_hi104_2d_p4_gi128`, `_lo200_2d_late_p2_gi128`) | Bit-exact with the model. The CPE leaves out a continual pilot whose change since the previous pass disagrees with its neighbours', and in two-dimensional manual mode symbol 0 is dropped after its probe pass, so every drained CPE has a previous pass and differs from the case without the tone by a constant. At carriers 20, 104, 1704, 3304 and 3388 the cells outside the tone's group then stay within 0.36 dB of the case without the tone, but CP 96 lies on the Dx grid and is replaced in every symbol, so its own group's weight does not fall by the 3 dB the frequency-only check asks. At carrier 200 symbols 1 to 4 still lose up to 0.87 dB, at GI 1/128 carriers 300, 3208 and 3304 lose up to 11.28 dB on single later symbols in the estimator, and carrier 3108 sits where the manual window's ramp makes the pilots nearly cancel. A tone that starts late turns the CPE by 15 degrees from its start, because the consistency test then leaves two pilots out of a sum that is only about 20% coherent |
 | Window after the clock loop settles (model self-test `bt_auto_loops_settle`) | The clean 20 ppm run settles its word and rate, but its last window lies 0.225 sample from the signal against the check's 0.05. The loops close at the first boundary in FRAME, and the clock loop keeps the static delay found at its reference, which the loop section allows up to half a sample |
 | Look-ahead bound next to a replaced pilot (design review T3) | The estimator section's bound of 11·P cells exceeds the 1,024-cell line at P = 96, where the line stops its input. The outlier unit test reaches 10·P. Whether 11·P occurs is not settled |
 | Held pilot next to ingress, unit tests (`est_held_apart`, `est_outlier_tone_held`) | The held-cell correction is not in the design yet. With a tone on the pilot one grid interval above the held pilot, the held pilot's replacement reads the tone's entry as formed, so its DC reports carry the tone and the held data cells are corrected by about 27,000 LSB in the model |
