@@ -16,7 +16,7 @@ of the DC reports of the held pilot, the manual AGC gears with their dropped sym
 estimator's segment-end screen with its forced replacements and the clock loop's zero in the
 hold updates of the settling update. The V rows come from the review of the hold terms kept
 per symbol, the held pilot's place in the anchors and phase steps with the correction of its
-data cell, the start symbol of the two-dimensional manual mode, the pilot drift paired by span
+data cell, the CPE's first passes in two-dimensional manual mode, the pilot drift paired by span
 index and the forced replacement of continual pilots on the Dx grid.
 Each finding below was worked through as a concrete case. The table gives the failing case,
 its severity, the fix now in the design or the specification, and the test or run that covers
@@ -409,10 +409,9 @@ it. A row whose test does not exist yet says so.
        and later steps fall at boundaries 11 and 18, also on symbols without a report. The core
        corrected the held data cells of symbols 4 to 6 by the report of symbol 3, that is by
        nearly the whole DC after the first entry has removed about 87% of it, and only doubled
-       their noise value. In two-dimensional mode, with symbol 0 dropped as the start symbol,
-       the entries of reports 3, 14 and 24 step at boundaries 11, 22 and 32, two reports after
-       their own, so a test of the report before the kept one alone passes the report of
-       symbol 10 for symbols 11 to 13, which keep about 98% of the DC.
+       their noise value. In two-dimensional mode, with its lead of eight symbols, an entry
+       can step two reports after its own, so a test of the report before the kept one alone
+       passes a report that keeps about 98% of the DC.
      - Medium
      - A report is used only while it is current, that is while no report sent less than L
        symbols before it has its apply point after it and at or before the cell's symbol, and
@@ -435,16 +434,15 @@ it. A row whose test does not exist yet says so.
    * - V4
      - Manual, two-dimensional mode, input RMS 512 so that no gear runs, and a frame that starts
        with the run, so symbol 0 is a preamble. An ingress tone on continual pilot 96 is kept by
-       the power rule. Symbol 0 is dropped as the start symbol, but its release carries the
-       preamble flag of the vote, so its pass is not a previous pass, and symbol 1, the first
-       drained symbol, is compared with nothing. Its CPE carries up to 11 milliturns of the
+       the power rule. A pass released as a preamble is not a previous pass, so symbol 1, the
+       first data symbol, is compared with nothing. Its CPE carries up to 11 milliturns of the
        tone, which the time interpolation mixes into the first four data symbols. Taken as a
        data pass, the preamble would leave the test off in the same way. A longer preamble at
        the start puts the first data symbol in the same place.
      - Medium
-     - The first data symbol after the reset, as the preamble vote decides it, is dropped as
-       the start symbol instead of symbol 0, and a preamble before it is drained (acquisition
-       datapath, Drop rule, and interface, Release and drop).
+     - None. Dropping the first data symbol as a start symbol of the loop mends the case but
+       loses that symbol's DC report of the held pilot (row U7), so the design does not drop
+       it.
      - None yet. A loop unit test whose first pass is a preamble and a two-dimensional manual
        top-level case that starts on a preamble with the tone, both against the model.
    * - V5
@@ -523,17 +521,18 @@ it. A row whose test does not exist yet says so.
        pair differs, so the test stays off there as well. A hold that starts or ends between
        two passes leaves every beat above the held carrier without a change.
      - High
-     - In two-dimensional manual mode the first data symbol is probed and dropped, a pass
-       released as a preamble never serves as the previous pass, and the test pairs beats by
-       span index (acquisition, Drop rule, and tracking loop, Common phase error). The drop
-       costs the DC report of that symbol where it carries the held pilot.
-     - ``top_meas_ingress_cp96_hi104_2d_p2`` and ``_lo20_2d_p6`` keep every symbol outside
-       the tone's group within 0.21 and 0.22 dB of the case without the tone (21.52 and
-       22.56 dB before), bit-exact, and stay listed for the weight of the tone's own group.
-       A model run of a frame with a preamble after eight data symbols keeps the symbols
-       around it within 0.2 dB (up to 20.9 dB before). No top-level test with a preamble and
-       a tone exists yet. ``top_dc_half_carrier_dc_2d`` and ``top_dc_pilot_2d_preamble4``
-       are listed for the lost DC report.
+     - A pass released as a preamble never serves as the previous pass, and the test pairs
+       beats by span index (tracking loop, Common phase error). The first pass after the reset
+       still has no previous pass. Dropping the first data symbol in two-dimensional manual
+       mode kept every symbol of ``top_meas_ingress_cp96_hi104_2d_p2`` and ``_lo20_2d_p6``
+       outside the tone's group within 0.22 dB of the case without the tone, but lost that
+       symbol's DC report, so ``top_dc_half_carrier_dc_2d`` fell to 44.82 dB and
+       ``top_dc_pilot_2d_preamble4`` ended with FE_DC_STAT at (32, 4) against (48, -16). The
+       drop is therefore not in the design.
+     - ``top_meas_ingress_cp96_hi104_2d_p2``, ``_lo20_2d_p6`` and the two-dimensional CP 96
+       cases near the span ends, listed as known issues for data symbols 0 to 3. A model run
+       of a frame with a preamble after eight data symbols keeps the symbols around it within
+       0.2 dB (up to 20.9 dB before).
    * - U8
      - Manual mode, a window placed a few samples into the guard, so the ramp of the window
        leaves the sum of the continual pilots only about 20% coherent. Whenever the

@@ -451,12 +451,9 @@ emitted.
 In manual mode every symbol is judged and counted. Symbol s is dropped when the front end
 reports that the AGC gears run in the datapath run (``agc_geared``, front-end section, AGC)
 and its useful part starts before elementary sample 5120, that is when
-``MAN_TIMING`` + s·(4096 + Ng) < 5120. With ``CTRL.EST_2D`` set, the first data symbol
-after the reset is dropped as well, so the tracking loop has compared the pilots of the first
-drained data symbol with those of an earlier pass (acquisition datapath, section Drop rule).
-Every other symbol is drained. A dropped symbol advances l as a drained one does, and it
-raises no PREAMBLE event. The AGC drops at most symbols 0 and 1, and no drop sets the flush
-flag. Software reads the flag in
+``MAN_TIMING`` + s·(4096 + Ng) < 5120. Every other symbol is drained. A dropped symbol
+advances l as a drained one does, and it raises no PREAMBLE event. At most symbols 0 and 1
+are dropped, and the drop never sets the flush flag. Software reads the flag in
 ``FE_AGC_STAT.AGC_GEARED``.
 
 In automatic mode two points of the sequence decide the outcome:

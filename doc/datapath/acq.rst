@@ -237,21 +237,11 @@ Drop rule
 
 In manual mode every symbol is judged. Symbol s is dropped when
 ``cfg_bus.fe_status.agc_geared`` is set and ``cfg.man_timing`` + s·(4096 + Ng) < 5120, with
-Ng = 32 when ``cfg.gi128`` is set and 64 otherwise. When ``cfg.est_2d`` is set, the first
-symbol after the reset that the vote does not call a preamble is also dropped, as the start
-symbol of the tracking loop (below). Every other symbol is drained. Only symbols 0 and 1 can
-meet the AGC condition. The unit compares only until a symbol with s >= 2
+Ng = 32 when ``cfg.gi128`` is set and 64 otherwise, and every other symbol is drained. Only
+symbols 0 and 1 can meet the condition. The unit compares only until a symbol with s >= 2
 has been decided after the reset, so a sequence number that has wrapped never drops a
 symbol. The front end sets ``agc_geared`` at its output 1023, long before the decision of
 symbol 0 (front-end section, AGC).
-
-The start symbol is probed like every other symbol, so its pass becomes the previous pass of
-the loop's consistency test for the next data symbol (tracking loop datapath, section Common
-phase error). A preamble before it is drained as usual, and its pass never serves the test. The first pass after the reset has no previous pass, and its CPE can carry an
-ingress tone on a continual pilot that every later CPE leaves out. The time interpolation
-of the two-dimensional estimator would mix that CPE into the pilots of the first four data
-symbols, so the first drained symbol must already have a previous pass. In frequency-only
-mode a CPE turns only the cells and pilots of its own symbol, and symbol 0 is drained.
 
 In automatic mode the decision of symbol s is taken in the clock of the descriptor from the
 following values, where a comparison "s >= X" means (s - X) mod 2^16 < 2^15:

@@ -226,11 +226,9 @@ every pair would differ, the test would stay off and that CPE would carry the to
 close keeps the test off across a change of the channel and where the pilots are noisy,
 because many pairs then differ by more than 14 degrees, so there both passes take the power
 rule alone. A tone on one pilot makes at most two pairs differ. The first pass after a reset has
-no previous pass and no beat with a change, so its CPE can carry such a tone. In
-two-dimensional manual mode the acquisition unit therefore drops the first data symbol after
-the reset, as the preamble vote decides it, after its probe pass (acquisition datapath,
-section Drop rule), and the next data symbol is compared with it. In automatic mode the loop
-has taken passes of many symbols before the first one drained. The pairing by span index
+no previous pass and no beat with a change, so its CPE can carry such a tone. In automatic
+mode the loop has taken passes of many symbols before the first one drained, but in manual
+mode the first drained symbol is that pass. The pairing by span index
 keeps a change on every other pilot when the beat of the held carrier is dropped or returns
 between the two passes. An inconsistent beat differs from at least one
 neighbour, so at most n/4 + 1 beats are left out by the test, and with the fewer than

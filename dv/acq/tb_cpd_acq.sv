@@ -663,11 +663,9 @@ module tb_cpd_acq;
     held = !cfg_bus.cfg.manual && !(expected_drained_once
          || (cfg_bus.drain_open && !drain_distance[SEQ_W-1]));
     low = !cfg_bus.cfg.manual && ratio_known && ratio_seq == seq && ratio_low;
-    agc_drop = cfg_bus.cfg.manual
-             && ((!agc_window_closed && cfg_bus.fe_status.agc_geared
-                  && (int'(cfg_bus.cfg.man_timing) + int'(seq) * (FFT_N + (cfg_bus.cfg.gi128 ? 32 : 64))
-                      < MANUAL_GEARS_END))
-                 || (cfg_bus.cfg.est_2d && !vote && !expected_start_done));
+    agc_drop = cfg_bus.cfg.manual && cfg_bus.fe_status.agc_geared && !agc_window_closed
+             && (int'(cfg_bus.cfg.man_timing) + int'(seq) * (FFT_N + (cfg_bus.cfg.gi128 ? 32 : 64))
+                 < MANUAL_GEARS_END);
     drop = !judged || held || low || agc_drop;
     expected.seq = seq;
     expected.preamble = vote;
@@ -697,9 +695,6 @@ module tb_cpd_acq;
     end
     if (!stale && seq >= 2) begin
       agc_window_closed = 1'b1;
-    end
-    if (!stale && !vote) begin
-      expected_start_done = 1'b1;
     end
     if (agc_drop) begin
       agc_drops++;
@@ -898,7 +893,6 @@ module tb_cpd_acq;
   seq_t expected_released_seq = '0;
   logic expected_released_any = 1'b0;
   logic agc_window_closed = 1'b0;
-  logic expected_start_done = 1'b0;
 
   task automatic apply_reset();
     rst_n = 1'b0;
@@ -906,7 +900,6 @@ module tb_cpd_acq;
     expected_released_seq = '0;
     expected_released_any = 1'b0;
     agc_window_closed     = 1'b0;
-    expected_start_done   = 1'b0;
     repeat (4) @(negedge clk);
     rst_n = 1'b1;
     @(negedge clk);

@@ -137,7 +137,6 @@ def run_manual(in_i, in_q, cfg, n_symbols, equalize=True, status=None):
     # the reports of a symbol reach the front end after the boundary of the next one
     reports = []
     previous = None
-    start_pending = bool(cfg.get("est_2d"))
     while len(symbols) < n_symbols:
         place = framer.take()
         if place["boundary"] is not None:
@@ -161,12 +160,7 @@ def run_manual(in_i, in_q, cfg, n_symbols, equalize=True, status=None):
         desc = descs.release(place["seq"], pre, cfg["rc_enable"], cfg["gi128"],
                              result["exponent"], cpe=result["cpe"] or 0, woff=place["woff"],
                              comb=result["comb"])
-        # the first data symbol is the loop's start symbol in two-dimensional mode, dropped
-        # by the AGC rule or by its own
         dropped = agc_drop(fe, cfg, place["seq"], ng, len(symbols))
-        if start_pending and not pre:
-            dropped = True
-            start_pending = False
         entry = {"seq": place["seq"], "preamble": pre, "desc": desc,
                  "exponent": result["exponent"], "mant": result["mant"],
                  "comb": result["comb"],

@@ -24,7 +24,6 @@ bind cpd_acq cpd_acq_chk #(
     .correct          (correct),
     .manual           (cfg_bus.cfg.manual),
     .agc_geared       (cfg_bus.fe_status.agc_geared),
-    .est_2d           (cfg_bus.cfg.est_2d),
     .comb_tag_valid   (u_comb.tag_pipe_valid[probe.PROBE_LATENCY-1]),
     .comb_tag_probed  (u_comb.tag_pipe[probe.PROBE_LATENCY-1].probed),
     .done             (release_bus.done),

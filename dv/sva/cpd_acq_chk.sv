@@ -26,7 +26,6 @@ module cpd_acq_chk
     input logic              correct,
     input logic              manual,
     input logic              agc_geared,
-    input logic              est_2d,
     input logic              comb_tag_valid,
     input logic              comb_tag_probed,
     input logic              done,
@@ -166,14 +165,11 @@ module cpd_acq_chk
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) int_valid && !restart |=> int_valid)
   else $error("cpd_acq_chk: integer offset withdrawn without a restart");
 
-  // Manual mode drops only symbols 0 and 1 after the AGC gears started, and a
-  // data symbol as the start symbol of two-dimensional mode
+  // Manual mode drops only symbols 0 and 1, and only after the AGC gears started
   a_manual_drop_early :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
-    release_valid && manual && release_drop |->
-      (agc_geared && (release_desc.seq[SEQ_W-1:1] == '0))
-      || (est_2d && !release_desc.preamble))
-  else $error("cpd_acq_chk: manual symbol dropped outside the AGC gears and the start symbol");
+    release_valid && manual && release_drop |-> agc_geared && (release_desc.seq[SEQ_W-1:1] == '0))
+  else $error("cpd_acq_chk: manual symbol dropped outside the AGC gears");
 
   // The restart flush of the estimator relies on every release before the
   // restart having completed its handshake

@@ -416,8 +416,7 @@ module cpd_acq
 
   // Symbols from F are judged, symbols from R are drained unless their own
   // ratio is low. Manual mode judges every symbol and drains all but those
-  // framed while the AGC gears run and, in two-dimensional mode, the first data
-  // symbol.
+  // framed while the AGC gears run.
   assign judged = cfg_bus.cfg.manual
                 || (!pass_stale && (judged_once
                                     || (cfg_bus.release_open && !release_distance[SEQ_W-1])));
@@ -440,7 +439,7 @@ module cpd_acq
   end
 
   // ---------------------------------------------------------------------------
-  // Manual symbols framed while the AGC gears run, and the start symbol
+  // Manual symbols framed while the AGC gears run
   // ---------------------------------------------------------------------------
   localparam int unsigned START_W = TIMING_W + 1;
 
@@ -449,8 +448,6 @@ module cpd_acq
   start_t second_start;
   logic   first_early;
   logic   second_early;
-  logic   first_start;
-  logic   start_open;
   logic   early_open;
 
   // Only symbols 0 and 1 can start before the gears end. The compares use
@@ -463,21 +460,6 @@ module cpd_acq
     second_early <= second_start < start_t'(AGC_GEAR_END);
   end
 
-  // In two-dimensional mode the loop must have a data pass before the first CPE
-  // that the time interpolation mixes, so the first data symbol is probed and
-  // dropped.
-  always_ff @(posedge clk) begin
-    first_start <= cfg_bus.cfg.est_2d;
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      start_open <= 1'b1;
-    end else if (decide && !pass_stale && !preamble) begin
-      start_open <= 1'b0;
-    end
-  end
-
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       early_open <= 1'b1;
@@ -486,11 +468,9 @@ module cpd_acq
     end
   end
 
-  assign early = cfg_bus.cfg.manual
-               && ((first_start && start_open && !preamble)
-                   || (early_open && cfg_bus.fe_status.agc_geared
-                       && (((timing.seq == SEQ_W'(0)) && first_early)
-                           || ((timing.seq == SEQ_W'(1)) && second_early))));
+  assign early = cfg_bus.cfg.manual && cfg_bus.fe_status.agc_geared && early_open
+               && (((timing.seq == SEQ_W'(0)) && first_early)
+                   || ((timing.seq == SEQ_W'(1)) && second_early));
 
   // ---------------------------------------------------------------------------
   // Comb check

@@ -169,7 +169,6 @@ tests are listed with their reasons in `dv/known_issues.list`.
 | Weights after a channel change (`top_est2d_echo_midrun`, `top_fo_echo_step`, `est_noise_fall`) | On the symbol where an echo appears the two-dimensional residuals report the mixed channel 12 dB above its effect on the cells (13.3 dB gap), frequency-only cells read their group state as it stood at the symbol start and the CP reference holds the grid residuals back (21.91 dB gap on a sudden echo), and frequency-only weights trail an 18 dB fall of the noise by up to 11.6 dB (10 dB allowed) |
 | Weights next to ingress on a grid pilot, two-dimensional (`top_est2d_weights_ingress_sp_neighbours`) | The spread term that carries a marked pilot's error into the weights of the cells around it applies in frequency-only symbols only, and the two-dimensional rule never marks the pilot, so the groups beside the tone read weights 20.55 dB above their MER |
 | Ingress on the edge pilot at Kmin, weights (`top_meas_ingress_edge_kmin`) | Bit-exact with the model, one flag and every symbol outside the tone's group within 0.02 dB, but the flagged edge pilot hands the left anchor to the first grid pilot, whose copies in the virtual points bias its residuals low, and the median weight of group 8 moves 1.25 dB (1 dB allowed) |
-| Held-pilot DC with the start symbol (`top_dc_half_carrier_dc_2d`, `top_dc_pilot_2d_preamble4`) | Bit-exact with the model. In two-dimensional manual mode the first data symbol is dropped after its probe pass so that the CPE consistency test has a previous pass, and the DC report of the held pilot that it carried is lost: the DC loop converges four symbols later (symbols 12 to 19 at 44.82 to 45.01 dB against 45 dB) or, with the report of symbol 8 also late, ends at (32, 4) against (48, -16) |
 | Ingress on CP 96 in two-dimensional mode (`top_meas_ingress_cp96_lo104_2d_p3`, `_mid1704_2d_p5`, `_hi104_2d_p2`, `_lo20_2d_p6`, `_hi20_2d_p7`, `_lo20_2d_p2_gi128`, `_lo200_2d_p1`, `_hi300_2d_p3`, `_hi200_2d_p1_gi128`, `_lo300_2d_p6_gi128`, `_hi104_2d_p4_gi128`, `_lo200_2d_late_p2_gi128`) | Bit-exact with the model. The CPE leaves out a continual pilot whose change since the previous pass disagrees with its neighbours', and in two-dimensional manual mode symbol 0 is dropped after its probe pass, so every drained CPE has a previous pass and differs from the case without the tone by a constant. At carriers 20, 104, 1704, 3304 and 3388 the cells outside the tone's group then stay within 0.36 dB of the case without the tone, but CP 96 lies on the Dx grid and is replaced in every symbol, so its own group's weight does not fall by the 3 dB the frequency-only check asks. At carrier 200 symbols 1 to 4 still lose up to 0.87 dB, at GI 1/128 carriers 300, 3208 and 3304 lose up to 11.28 dB on single later symbols in the estimator, and carrier 3108 sits where the manual window's ramp makes the pilots nearly cancel. A tone that starts late turns the CPE by 15 degrees from its start, because the consistency test then leaves two pilots out of a sum that is only about 20% coherent |
 | Window after the clock loop settles (model self-test `bt_auto_loops_settle`) | The clean 20 ppm run settles its word and rate, but its last window lies 0.225 sample from the signal against the check's 0.05. The loops close at the first boundary in FRAME, and the clock loop keeps the static delay found at its reference, which the loop section allows up to half a sample |
 | Look-ahead bound next to a replaced pilot (design review T3) | The estimator section's bound of 11·P cells exceeds the 1,024-cell line at P = 96, where the line stops its input. The outlier unit test reaches 10·P. Whether 11·P occurs is not settled |
