@@ -960,6 +960,8 @@ def main():
             checker.fail("MER %.2f dB below %.1f dB" % (value, opts.mer_min))
         if opts.mer_vs_float is not None:
             compare_float(opts, meta, checker, manual_per_symbol(last, tx), value, label)
+        if opts.mer_vs_case is not None:
+            checker.fail("--mer-vs-case takes an automatic case")
 
     if opts.weight_tol_db is not None:
         # The first data symbols after a datapath reset have no noise

@@ -72,6 +72,36 @@ def cell_weights(checker, run, expected, carrier, label):
     print("FIGURE top_%s_carrier_%d_erased_symbols %d" % (label, carrier, len(erased)))
 
 
+def carrier_mer(checker, symbols, sent, carrier, mer_min, label):
+    """MER of one carrier's cell of nonzero weight in every data symbol.
+
+    symbols lists (sent symbol, beats). The signal is the mean power of the symbol's sent
+    cells, so the figure reads as the MER of a symbol whose every cell had this error.
+    """
+    worst = None
+    for index, cells in symbols:
+        if index not in sent:
+            continue
+        beats = [beat for beat in cells if beat.k == carrier]
+        if not beats:
+            continue
+        if not beats[0].weight:
+            print("sent symbol %d: carrier %d erased" % (index, carrier))
+            continue
+        signal, _ = check_cells.symbol_mer(cells, sent[index])
+        _, error = check_cells.symbol_mer(beats, sent[index])
+        value = check_cells.db(signal / len(cells), error)
+        print("sent symbol %d: carrier %d MER %.2f dB" % (index, carrier, value))
+        worst = value if worst is None else min(worst, value)
+        if value < mer_min:
+            checker.fail("sent symbol %d: carrier %d MER %.2f dB below %.1f dB" % (
+                index, carrier, value, mer_min))
+    if worst is None:
+        checker.fail("carrier %d has no valid data cell" % carrier)
+        return
+    print("FIGURE top_%s_carrier_%d_mer_min_db %.2f" % (label, carrier, worst))
+
+
 def auto_symbols(checker, run, name, tx, meta, spoiled, only_valid=False):
     """MER of each output data symbol of an automatic case, by sent symbol."""
     checker.symbols(run, True, name)
@@ -194,6 +224,9 @@ def main():
     parser.add_argument("--cell-weights", type=int, metavar="CARRIER",
                         help="weight of this carrier in every data symbol against the model "
                         "(manual cases)")
+    parser.add_argument("--carrier-mer", type=int, metavar="CARRIER",
+                        help="the valid cell of this carrier in every data symbol must reach "
+                        "--mer-min")
     parser.add_argument("--log", default="out_cells.txt")
     opts = parser.parse_args()
 
@@ -217,6 +250,15 @@ def main():
             wanted = [seq for seq, kind in enumerate(kinds)
                       if kind == "D" and seq not in dropped and seq >= opts.from_symbol]
         judge(checker, found, wanted, opts.mer_min, label)
+        if opts.carrier_mer is not None:
+            if meta.get("auto"):
+                outputs = check_cells.output_symbols(checker, run, "run")
+                mapping = check_cells.match_sent(outputs, tx)
+                symbols = [(mapping.get(seq), cells) for seq, cells, _ in outputs]
+            else:
+                symbols = sorted(check_cells.by_symbol(run).items())
+            carrier_mer(checker, symbols, sent_data_symbols(tx), opts.carrier_mer,
+                        opts.mer_min, label)
         if opts.cell_weights is not None:
             if meta.get("auto"):
                 checker.fail("--cell-weights takes a manual case")
