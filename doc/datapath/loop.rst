@@ -889,9 +889,12 @@ signal's timing at a boundary or split the step over two windows, change the clo
 carrier offset halfway through, restart the unit, after which the symbol framed before the
 restart makes no decision, as in the chain, and stop the input after the window of a
 symbol, whose decision then finds no next report. It can hold one continual pilot on
-``dc`` from a given pass on, either for good or changing with every pass. The dump of every event is replayed by
+``dc`` from a given pass on, either for good or changing every given number of passes, and
+add a tone of given amplitude to one continual pilot. The tone's phase advances by its bin
+times Ng/4096 turns a symbol and follows the window offset but not the signal's delay, as a
+tone fixed at the input does. The dump of every event is replayed by
 ``dv/loop/track_model.py``, written from this section, which must reproduce every post,
-slip, loop update with its pull-in flag and pair of coarse sums exactly. All thirty-three
+slip, loop update with its pull-in flag and pair of coarse sums exactly. All thirty-five
 tests matched the model.
 The coarse timing 4A/B of the data passes was within 0.07 samples of the plant's window
 position in every test except two: ``loop_track_saturate_clock``, whose window runs
@@ -1006,6 +1009,18 @@ Test                            Stimulus                                 Result
                                                                          1.92 ppm (0.16 ppm and no
                                                                          jump update without the
                                                                          hold)
+``loop_track_held_toggle_tone`` Window 312, 40 symbols, the hold of      4 jump updates with
+                                2016 on and off every five passes from   position steps, one slip
+                                pass 4, a tone of 1.5 times the pilot    each way, largest CPE step
+                                amplitude on continual pilot 2424 (span  664, rate error 2.18 ppm
+                                2208), 3/8 turn a symbol                 (tone alone 649 and
+                                                                         2.04 ppm, hold alone 12
+                                                                         jump updates)
+``loop_track_preamble_first_``  Window 312, 40 symbols, pass 0 a         One carrier restart, 2
+``tone``                        preamble, a tone 10 dB above a data cell jump updates, largest CPE
+                                on continual pilot 3504 (span 3288),     step 487, rate error
+                                1/4 turn a symbol                        3.45 ppm (tone alone 68
+                                                                         and 1.04 ppm)
 =============================== ======================================== ===========================
 
 The multi-sample walk brings the clock lock up to 8 updates earlier after a long walk than

@@ -81,6 +81,10 @@ module tb_cpd_loop_track;
   int held_span;  // span of the held carrier, -1 for none
   int unsigned held_from;  // first pass with the held carrier
   int unsigned held_every;  // passes per change of the hold from held_from on, 0 for none
+  int tone_span;  // span of a pilot with an ingress tone, -1 for none
+  real tone_gain;  // tone amplitude against the pilot's
+  real tone_phase;  // turns at pass 0
+  real tone_step;  // turns per symbol, the tone's bin from 0 Hz times Ng / N
 
   // corrections in force, by boundary index
   logic [31:0] post_index[$];
@@ -222,6 +226,9 @@ module tb_cpd_loop_track;
   task automatic send_pass(input int unsigned seq, input bit preamble);
     real amplitude;
     real angle;
+    real tone_angle;
+    real tone_i;
+    real tone_q;
     int  bin;
     amplitude = 40000.0;
     set_held(seq);
@@ -240,10 +247,19 @@ module tb_cpd_loop_track;
       cp.span = list_span[entry];
       cp.sign = list_sign[entry];
       cp.seq = seq_t'(seq);
+      tone_i = 0.0;
+      tone_q = 0.0;
+      if (int'(list_span[entry]) == tone_span) begin
+        // A tone stays put at the input, so it moves with the window and not with the signal
+        tone_angle = tone_phase + real'(seq) * tone_step
+                   + real'(bin) * real'(woff_of[seq]) / real'(FFT_N);
+        tone_i = tone_gain * amplitude * $cos(TWO_PI * tone_angle);
+        tone_q = tone_gain * amplitude * $sin(TWO_PI * tone_angle);
+      end
       cp.i = fft_sample_t'(quantize((list_sign[entry] ? -1.0 : 1.0) * amplitude * $cos(angle) +
-                                    noise_rms * gauss()));
+                                    tone_i + noise_rms * gauss()));
       cp.q = fft_sample_t'(quantize((list_sign[entry] ? -1.0 : 1.0) * amplitude * $sin(angle) +
-                                    noise_rms * gauss()));
+                                    tone_q + noise_rms * gauss()));
       $fdisplay(dump, "beat %0d %0d %0d %0d", cp.span, cp.i, cp.q, cp.sign);
       @(negedge clk);
     end
@@ -411,11 +427,19 @@ module tb_cpd_loop_track;
     held_span      = -1;
     held_from      = 0;
     held_every     = 0;
+    tone_span      = -1;
+    tone_gain      = 0.0;
+    tone_phase     = 0.0;
+    tone_step      = 0.0;
     held           = 1'b0;
     held_carrier   = '0;
     if ($value$plusargs("held_span=%d", value)) held_span = value;
     if ($value$plusargs("held_from=%d", value)) held_from = value;
     if ($value$plusargs("held_every=%d", value)) held_every = value;
+    if ($value$plusargs("tone_span=%d", value)) tone_span = value;
+    if ($value$plusargs("tone_milli=%d", value)) tone_gain = real'(value) / 1000.0;
+    if ($value$plusargs("tone_mturns=%d", value)) tone_phase = real'(value) / 1000.0;
+    if ($value$plusargs("tone_step_mturns=%d", value)) tone_step = real'(value) / 1000.0;
     if ($value$plusargs("cfo_late_mcarriers=%d", value)) carrier_late = real'(value) / 1000.0;
     if ($value$plusargs("jump_at=%d", value)) jump_at = value;
     if ($value$plusargs("jump_msamples=%d", value)) jump_samples = real'(value) / 1000.0;
