@@ -717,7 +717,10 @@ of 8 times the tuner DC, in both modes and at every offset, and so do the automa
 whose estimate comes from that bound alone. The cases of ``cases_held.py`` leave FE_CTRL
 and FE_DC at their reset values, and the manual ones without notches are written as the
 register reset cases above. The check of every data symbol counts all cells, and a second
-check counts the cells of nonzero weight only. The
+check counts the cells of nonzero weight only. Where the held carrier carries data cells, that
+second check also holds the cell on it in every data symbol where its weight is nonzero to
+the same MER, taken against the mean power of the symbol's sent cells, and its weight to the
+model's. The
 AGC cases leave every register at its reset value except CTRL, WINDOW_START, KMIN and KMAX,
 and in manual mode MAN_TIMING (62) and MAN_NCO. Their complex input RMS is given in input
 LSBs (512 meets the target at the preset gain). A manual case at these levels drops symbols
@@ -789,6 +792,10 @@ top_dc_held_notch_first_2d      The case of top_dc_held_notch_first in two-dimen
                                 Every data symbol at 45 dB
 top_dc_pilot_2d_preamble4       The case of top_dc_pilot_2d with nine data symbols, a preamble
                                 of four symbols and 15 data symbols. Every data symbol at 45 dB
+top_dc_pilot_2d_preamble13      The same with a preamble of 13 symbols and eight data symbols
+                                after it, so that symbol 8, which carries the held pilot, is
+                                emitted on the arrival of symbol 24 with no idle input before.
+                                Every data symbol at 45 dB
 top_dc_pilot_auto_2d_restart    The case of top_dc_pilot_auto in two-dimensional mode with 52
                                 data symbols after the preamble and a gap of three symbols with
                                 noise 40 dB below a cell from 30% into sent symbol 30. GUARD,
@@ -826,6 +833,19 @@ top_reset_dc_hold_start_auto    Automatic, two data symbols, a preamble and 44 d
                                 Tuner DC of (1, -1) LSBs. GUARD and LOCK without TIMEOUT or
                                 LOCK_LOST, the first valid cell within 24 symbols and every
                                 symbol at 45 dB
+top_reset_dc_frames6_gi64,      Manual, GI 1/64, WINDOW_START 5256 at MAN_NCO 0, which holds
+_frames6_2d_gi64                carrier 6960, a scattered pilot in symbols with l mod 4 = 0.
+                                Tuner DC of (6, -2) LSBs, two data symbols with l = 4 and 5, then
+                                four frames of a one-symbol preamble and six data symbols, in
+                                frequency-only and two-dimensional mode. FE_DC_STAT against the
+                                model only (26 data symbols), every data symbol at 45 dB, and
+                                the cell of 6960 as above
+top_reset_dc_far_ppm_auto       Automatic, 100 ppm, the signal 50 carriers high and WINDOW_START
+                                5306, so that the carrier loop's word holds 6960 at bin -50.
+                                Tuner DC of (8, 8) LSBs at an input RMS of 512 LSBs, two data
+                                symbols, a preamble and 44 data symbols. GUARD and LOCK without
+                                TIMEOUT or LOCK_LOST, the first valid cell within 24 symbols,
+                                every symbol at 45 dB and the cell of 6960 as above
 top_reset_agc_rms256, _rms362   Automatic, 4096-QAM, frames of 12 data symbols, a few carriers
                                 off, input RMS 256 and 362 LSBs. GUARD and LOCK without
                                 TIMEOUT or LOCK_LOST, the first valid cell within 24 symbols

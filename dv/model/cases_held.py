@@ -97,5 +97,49 @@ def hold_start_case():
             "dc_bound": DC_BOUND}
 
 
+# Carrier 6960 is a scattered pilot in symbols with l mod 4 = 0 and a data cell in the
+# others. At WINDOW_START 5256 it is the held centre. The run starts on the fifth data
+# symbol of a frame of six, so reports come from symbols 0, 3, 7, 10 and on. With 26 data
+# symbols FE_DC_STAT is held to the model only.
+SP48_CARRIER = 6960
+FRAMES6_WINDOW = SP48_CARRIER - c2.KL1 // 2
+FRAMES6_KINDS = "DD" + ("P" + "D" * 6) * 4
+
+
+def frames6_cases():
+    cases = []
+    for two_d, suffix, seed in ((False, "", 3811), (True, "_2d", 3812)):
+        cases.append(_at_reset(
+            "reset_dc_frames6%s_gi64" % suffix, seed,
+            cases_reset._cfg(FRAMES6_WINDOW, est_2d=two_d), {"dc": list(TUNER_DC[0])},
+            kinds=FRAMES6_KINDS))
+        cases[-1]["dc_bound"] = None
+    return cases
+
+
+def preamble13_case():
+    """Data symbol 8 carries the held pilot and is followed by 13 preamble symbols, so
+    the estimator's input never idles before it is emitted."""
+    case = cases_fe.held_2d_preamble_case()
+    return dict(case, name="dc_pilot_2d_preamble13_gi64", seed=3813,
+                kinds="D" * 9 + "P" * 13 + "D" * 8)
+
+
+# Carrier 6960 held at bin -50: the window centre lies 50 carriers above it
+FAR_OFFSET = 50.0
+FAR_WINDOW = SP48_CARRIER + int(FAR_OFFSET) - c2.KL1 // 2
+
+
+def far_held_ppm_case():
+    """Automatic, 100 ppm and 50 carriers off, tuner DC of (8, 8) LSBs at input RMS 512."""
+    return {"name": "reset_dc_far_ppm_auto", "seed": 3814, "kinds": "DD" + "P" + "D" * 44,
+            "lead_in": 1500.0, "cfg": cases_reset._cfg(FAR_WINDOW, margin=400),
+            "auto": True, "release": 2, "at_reset": True,
+            "chan": {"cfo": FAR_OFFSET, "ppm": 100.0, "dc": [8, 8],
+                     "level": 512 / 2 ** 0.5 / 2048},
+            "dc_bound": DC_BOUND}
+
+
 def case_list():
-    return off_grid_cases() + notch_cases() + half_carrier_2d_cases() + [hold_start_case()]
+    return (off_grid_cases() + notch_cases() + half_carrier_2d_cases() + [hold_start_case()]
+            + frames6_cases() + [preamble13_case(), far_held_ppm_case()])

@@ -5,6 +5,7 @@
 
 import argparse
 import json
+import math
 import os
 import sys
 
@@ -109,7 +110,7 @@ def case_list():
          "cfg": _cfg(ws_c, gi128=True, qam=1024, lmod=1)},
     ] + (cp96_grid_case_list() + cp96_edge_case_list() + cp96_end_case_list()
          + edge_pilot_case_list() + cp96_first_case_list() + noise_twin_case_list()
-         + cp96_late_case_list())
+         + cp96_late_case_list() + replaced_cp_case_list())
 
 
 # -----------------------------------------------------------------------------
@@ -259,6 +260,60 @@ def cp96_late_case_list():
         name = "meas_ingress_cp96_%s_p%d_%s" % (label, int(round(phase * 8)), guard)
         cases.append(dict(common, name=name, chan={"snr_db": 35.0, "tones": [wave]},
                           meas=dict(meas, twin=twin, tone_carrier=tone)))
+    return cases
+
+
+# -----------------------------------------------------------------------------
+# Tones on continual pilots that the estimator replaces without the tests
+# -----------------------------------------------------------------------------
+# Every case is two-dimensional at 35 dB SNR with a twin without the tone. The start
+# case begins on a preamble at input RMS 512 with the registers at their reset values.
+# The held cases keep MAN_NCO 0 with tuner DC, so the window centre is held next to a
+# replaced continual pilot. The notch of the last case ends 6 carriers below the tone.
+CP96_B3 = c2.KL1 * 3 + 96
+CP804_B3 = c2.KL1 * 3 + 804
+HALF_PILOT_DB = 20 * math.log10(0.4 * c2.PILOT_AMP)
+PRESET_LOOPS = {"iq_override": 1, "agc_override": 1}
+REPLACED_CP_CASES = (
+    # label          window          gi128  margin tone      dB             phase  kinds
+    ("start_2d",      CP96_B3 - 200,  False, 0,     CP96_B3,  10.0,          0.125, "P" + "D" * 12,
+     {"at_reset": True, "level": 512}),
+    ("cp804_2d",      c2.KL1 * 3,     False, 0,     CP804_B3, 10.0,          0.625, "D" * 12, {}),
+    ("held4176_2d",   2472,           False, 0,     4188,     10.0,          0.375, "D" * 20,
+     {"dc": [6, -2]}),
+    ("held3456_2d",   1752,           True,  0,     3504,     10.0,          0.875, "D" * 20,
+     {"dc": [3, -6]}),
+    ("margin3504_2d", 3558,           False, 400,   3504,     10.0,          0.250, "D" * 12, {}),
+    ("notch96_2d",    CP96_B3 - 1000, False, 0,     CP96_B3,  HALF_PILOT_DB, 0.500, "D" * 12,
+     {"notch": (CP96_B3 - 133, CP96_B3 - 6)}),
+)
+
+def replaced_cp_case_list():
+    meas = {"group": 48, "qam_log2": 12, "mer_avg": 2, "echo_avg": 2}
+    cases = []
+    for number, (label, window_start, gi128, margin, tone, level_db, phase, kinds,
+                 extra) in enumerate(REPLACED_CP_CASES):
+        guard = "gi128" if gi128 else "gi64"
+        cfg = dict(_cfg(window_start, gi128=gi128, qam=4096, lmod=0, below=margin,
+                        above=margin), est_2d=True)
+        if "notch" in extra:
+            cfg["notches"] = [list(extra["notch"])]
+        chan = {"snr_db": 35.0}
+        common = {"seed": 620 + number, "kinds": kinds, "release": 4, "lead_in": 2,
+                  "cfg": cfg}
+        if extra.get("at_reset"):
+            common.update(at_reset=True, release=2)
+            chan["level"] = extra["level"] / math.sqrt(2.0) / 2048
+        if "dc" in extra:
+            common.update(registers=dict(PRESET_LOOPS), read_dc=True)
+            chan["dc"] = list(extra["dc"])
+        name = "meas_ingress_replaced_%s_%s" % (label, guard)
+        twin = name + "_twin"
+        cases += [
+            dict(common, name=name, chan=dict(chan, tones=[[tone, level_db, phase]]),
+                 meas=dict(meas, twin=twin, tone_carrier=tone)),
+            dict(common, name=twin, chan=chan, meas=meas),
+        ]
     return cases
 
 
