@@ -389,8 +389,8 @@ it. A row whose test does not exist yet says so.
        first cell arrives, within about a symbol period of the write, and the core takes the
        head of the queue when it starts a data symbol (channel estimator, Held pilot). The
        terms then do not depend on the number of preambles.
-     - None yet. A two-dimensional top-level case with a preamble of 13 symbols after a data
-       symbol that carries the held pilot must be bit-exact with the model.
+     - ``top_dc_pilot_2d_preamble13`` passes on the design without this fix, bit-exact with
+       the model, every data symbol 55.20 dB or more.
    * - V2
      - Manual, frequency-only, GI 1/64, WINDOW_START 5256 (centre 6960 held, its scattered pilot
        in the symbols with l mod 4 = 0), tuner DC of (6, -2) LSBs, frames of six data symbols
@@ -408,8 +408,11 @@ it. A row whose test does not exist yet says so.
      - A report is used only while it is current, that is while no report sent less than L
        symbols before it has its apply point after it and at or before the cell's symbol, and
        a held data cell is erased otherwise (channel estimator, Held data cell).
-     - None yet. Both cases above at the top level, with the cells at s_h checked against the
-       model and against their weights.
+     - ``top_reset_dc_frames6_gi64`` and ``top_reset_dc_frames6_2d_gi64``, listed as known
+       issues on the design without this fix, are bit-exact with the model, with the weights on
+       6960 equal to the model's. The held data cells read 7.92 to 8.06 dB and 1.61 to
+       1.65 dB in frequency-only mode and -1.30 dB in two-dimensional mode against 45 dB,
+       with weights of 209 to 228.
    * - V3
      - Automatic, frequency-only, 50-carrier offset and 100 ppm, a window whose carrier at
        bin -50 is held, tuner DC of (8, 8) LSBs at an input RMS of 512. The held data cell
@@ -421,8 +424,10 @@ it. A row whose test does not exist yet says so.
      - Low
      - None yet. U can be formed with the step in use, or the cell erased when the held bin is
        far from the centre and the report is more than one symbol old.
-     - None yet. A top-level case at 100 ppm with the held carrier 50 bins from the window
-       centre must check the held cells against the model, not only the symbol MER.
+     - ``top_reset_dc_far_ppm_auto`` (carrier 6960 held at bin -50), listed as a known issue,
+       is bit-exact with the model. The held data cells read 35.04 to 37.52 dB against 45 dB
+       in two of every three groups of symbols, and every symbol reaches 48.93 dB or more over
+       its valid cells.
    * - V4
      - Manual, two-dimensional mode, input RMS 512 so that no gear runs, and a frame that starts
        with the run, so symbol 0 is a preamble. An ingress tone on continual pilot 96 is kept by
@@ -436,8 +441,10 @@ it. A row whose test does not exist yet says so.
      - The first data symbol after the reset, as the preamble vote decides it, is dropped as
        the start symbol instead of symbol 0, and a preamble before it is drained (acquisition
        datapath, Drop rule, and interface, Release and drop).
-     - None yet. A loop unit test whose first pass is a preamble and a two-dimensional manual
-       top-level case that starts on a preamble with the tone, both against the model.
+     - ``loop_track_preamble_first_tone`` and ``top_meas_ingress_replaced_start_2d``, listed
+       as known issues on the design without this fix, are bit-exact with the model. The loop
+       takes a carrier restart and 2 jump updates and reaches 3.45 ppm (1.04 ppm with the tone
+       alone), and data symbol 1 outside the tone's group moves 19.03 dB at the top level.
    * - V5
      - The pilot drift pairs beats by span index, but the consistency test of the CPE still
        gives beat j a change only when s_j = s'_j at the same slot. Automatic, two-dimensional,
@@ -450,8 +457,9 @@ it. A row whose test does not exist yet says so.
      - The consistency test pairs beats by span index as the drift does, with the lowest of
        the slots j - 1, j and j + 1 of the previous pass (tracking loop datapath, Common phase
        error).
-     - None yet. A loop unit test with the hold toggling and a tone above the held carrier,
-       CPE against the model.
+     - ``loop_track_held_toggle_tone``, listed as a known issue on the design without this
+       fix, is bit-exact with the model. The largest CPE step is 664 (649 with the tone alone
+       and 78 with the hold alone), with 4 jump updates and 2.18 ppm.
    * - V6
      - Two-dimensional mode, GI 1/64. A replacement reads a later entry that is itself
        replaced without the tests as formed. Continual pilots 780 and 804 of every block lie
@@ -466,9 +474,11 @@ it. A row whose test does not exist yet says so.
      - Medium
      - None yet. Rows without the tap at t = 1, at t = 2 or at both, from the same generator,
        can serve a replacement whose later entry is replaced without the tests.
-     - None yet. Two-dimensional top-level cases with a tone on continual pilot 804, with the
-       held pilot below continual pilot 4188 and with the held pilot below continual pilot 96
-       at GI 1/128, group MER and FE_DC_STAT against the model.
+     - ``top_meas_ingress_replaced_cp804_2d``, ``_held4176_2d`` and ``_held3456_2d_gi128``,
+       listed as known issues, are bit-exact with the model, with FE_DC_STAT equal to the
+       model's. The cells outside the tone's group move by up to 19.82, 28.29 and 15.47 dB
+       against the same cases without the tone, and the case at WINDOW_START 2472 reads
+       22.82 dB without the tone.
    * - V7
      - A continual pilot in a span margin is never replaced without the tests, because every
        margin cell has the class ``CLS_MARGIN`` and the rule takes cells of class ``CLS_CP``.
@@ -477,8 +487,10 @@ it. A row whose test does not exist yet says so.
        outer window carriers through the filter, as in the case that the rule was made for.
      - Medium
      - None yet. The class stream can flag continual pilots in the margins.
-     - None yet. A two-dimensional top-level case with a wide signal and the tone on that
-       margin pilot, MER of the outer groups against the model.
+     - ``top_meas_ingress_replaced_margin3504_2d`` is bit-exact with the model, and every
+       symbol stays within 0.05 dB and the window groups' MER within 0.16 dB of the case
+       without the tone. It is listed as a known issue because continual pilot 2220 of block 1
+       is flagged as ingress, also without the tone.
    * - V8
      - A continual pilot replaced without the tests stays in the phase-step pairs of its
        segment, whereas the held pilot is left out of them. In two-dimensional mode at GI 1/64
@@ -492,7 +504,9 @@ it. A row whose test does not exist yet says so.
      - Medium
      - None yet. Entries replaced without the tests can be left out of the anchors and pairs
        in the same way as the held pilot.
-     - None yet. A two-dimensional top-level case with that notch and the tone.
+     - ``top_meas_ingress_replaced_notch96_2d``, listed as a known issue, is bit-exact with the
+       model. Symbols outside the tone's group move by up to 35.68 dB, and the same case
+       without the tone already reads 23.35 dB against 34.87 dB in the float receiver.
    * - V9
      - The two-dimensional table of the estimator section gives a look-ahead of at most 10·P
        cells (120 at P = 12). A cell whose last tap is a replaced entry leaves only once entry
