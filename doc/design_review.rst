@@ -389,8 +389,8 @@ it. A row whose test does not exist yet says so.
        first cell arrives, within about a symbol period of the write, and the core takes the
        head of the queue when it starts a data symbol (channel estimator, Held pilot). The
        terms then do not depend on the number of preambles.
-     - ``top_dc_pilot_2d_preamble13`` passes on the design without this fix, bit-exact with
-       the model, every data symbol 55.20 dB or more.
+     - ``top_dc_pilot_2d_preamble13`` passes, bit-exact with the model, every data symbol
+       55.20 dB or more.
    * - V2
      - Manual, frequency-only, GI 1/64, WINDOW_START 5256 (centre 6960 held, its scattered pilot
        in the symbols with l mod 4 = 0), tuner DC of (6, -2) LSBs, frames of six data symbols
@@ -409,10 +409,9 @@ it. A row whose test does not exist yet says so.
        symbols before it has its apply point after it and at or before the cell's symbol, and
        a held data cell is erased otherwise (channel estimator, Held data cell).
      - ``top_reset_dc_frames6_gi64`` and ``top_reset_dc_frames6_2d_gi64``, listed as known
-       issues on the design without this fix, are bit-exact with the model, with the weights on
-       6960 equal to the model's. The held data cells read 7.92 to 8.06 dB and 1.61 to
-       1.65 dB in frequency-only mode and -1.30 dB in two-dimensional mode against 45 dB,
-       with weights of 209 to 228.
+       issues, are bit-exact with the model, with the weights on 6960 equal to the model's.
+       The held data cells read 7.92 to 8.06 dB and 1.61 to 1.65 dB in frequency-only mode
+       and -1.30 dB in two-dimensional mode against 45 dB, with weights of 209 to 228.
    * - V3
      - Automatic, frequency-only, 50-carrier offset and 100 ppm, a window whose carrier at
        bin -50 is held, tuner DC of (8, 8) LSBs at an input RMS of 512. The held data cell
@@ -426,7 +425,7 @@ it. A row whose test does not exist yet says so.
        far from the centre and the report is more than one symbol old.
      - ``top_reset_dc_far_ppm_auto`` (carrier 6960 held at bin -50), listed as a known issue,
        is bit-exact with the model. The held data cells read 35.04 to 37.52 dB against 45 dB
-       in two of every three groups of symbols, and every symbol reaches 48.93 dB or more over
+       in sent symbols 32 to 34 and 40 to 46, and every symbol reaches 48.93 dB or more over
        its valid cells.
    * - V4
      - Manual, two-dimensional mode, input RMS 512 so that no gear runs, and a frame that starts
@@ -442,9 +441,9 @@ it. A row whose test does not exist yet says so.
        the start symbol instead of symbol 0, and a preamble before it is drained (acquisition
        datapath, Drop rule, and interface, Release and drop).
      - ``loop_track_preamble_first_tone`` and ``top_meas_ingress_replaced_start_2d``, listed
-       as known issues on the design without this fix, are bit-exact with the model. The loop
-       takes a carrier restart and 2 jump updates and reaches 3.45 ppm (1.04 ppm with the tone
-       alone), and data symbol 1 outside the tone's group moves 19.03 dB at the top level.
+       as known issues, are bit-exact with the model. The loop takes a carrier restart and 2
+       jump updates and reaches 3.45 ppm (1.04 ppm with the tone alone), and data symbol 1
+       outside the tone's group moves 19.03 dB at the top level.
    * - V5
      - The pilot drift pairs beats by span index, but the consistency test of the CPE still
        gives beat j a change only when s_j = s'_j at the same slot. Automatic, two-dimensional,
@@ -457,9 +456,9 @@ it. A row whose test does not exist yet says so.
      - The consistency test pairs beats by span index as the drift does, with the lowest of
        the slots j - 1, j and j + 1 of the previous pass (tracking loop datapath, Common phase
        error).
-     - ``loop_track_held_toggle_tone``, listed as a known issue on the design without this
-       fix, is bit-exact with the model. The largest CPE step is 664 (649 with the tone alone
-       and 78 with the hold alone), with 4 jump updates and 2.18 ppm.
+     - ``loop_track_held_toggle_tone``, listed as a known issue, is bit-exact with the
+       model. The largest CPE step is 664 (649 with the tone alone and 78 with the hold
+       alone), with 4 jump updates and 2.18 ppm.
    * - V6
      - Two-dimensional mode, GI 1/64. A replacement reads a later entry that is itself
        replaced without the tests as formed. Continual pilots 780 and 804 of every block lie
