@@ -82,9 +82,12 @@ module tb_cpd_loop_track;
   int unsigned held_from;  // first pass with the held carrier
   int unsigned held_every;  // passes per change of the hold from held_from on, 0 for none
   int unsigned held_until;  // first pass without the held carrier again, 0 for none
-  int tone_span;  // span of a continual pilot with an ingress tone, -1 for none
   bit stale_pass;  // the symbol framed before a restart sends its pass after it
+  int tone_span;  // span of a continual pilot with an ingress tone, -1 for none
   real tone_gain;  // tone amplitude against a pilot's
+  bit tone_signal;  // the tone turns 3/8 turn a symbol against the signal
+  real tone_phase;  // turns at pass 0, for a tone fixed at the input
+  real tone_step;  // turns per symbol, the tone's bin from 0 Hz times Ng / N
 
   // corrections in force, by boundary index
   logic [31:0] post_index[$];
@@ -242,20 +245,25 @@ module tb_cpd_loop_track;
       angle = preamble ? uniform()
             : phase_of[seq] + real'(bin) * (real'(woff_of[seq]) - drift_of[seq]) / real'(FFT_N);
       angle *= TWO_PI;
-      tone_i = 0.0;
-      tone_q = 0.0;
-      if (int'(list_span[entry]) == tone_span) begin
-        // the tone turns 3/8 turn against the signal from one symbol to the next
-        tone_angle = TWO_PI * (phase_of[seq] + 0.375 * real'(seq));
-        tone_i = tone_gain * amplitude * $cos(tone_angle);
-        tone_q = tone_gain * amplitude * $sin(tone_angle);
-      end
       cp.valid = 1'b1;
       cp.first = (entry == 0);
       cp.last = (entry == int'(list_count) - 1);
       cp.span = list_span[entry];
       cp.sign = list_sign[entry];
       cp.seq = seq_t'(seq);
+      tone_i = 0.0;
+      tone_q = 0.0;
+      if (int'(list_span[entry]) == tone_span) begin
+        // A tone fixed at the input moves with the window and not with the signal
+        if (tone_signal) begin
+          tone_angle = phase_of[seq] + 0.375 * real'(seq);
+        end else begin
+          tone_angle = tone_phase + real'(seq) * tone_step
+                     + real'(bin) * real'(woff_of[seq]) / real'(FFT_N);
+        end
+        tone_i = tone_gain * amplitude * $cos(TWO_PI * tone_angle);
+        tone_q = tone_gain * amplitude * $sin(TWO_PI * tone_angle);
+      end
       cp.i = fft_sample_t'(quantize((list_sign[entry] ? -1.0 : 1.0) * amplitude * $cos(angle) +
                                     tone_i + noise_rms * gauss()));
       cp.q = fft_sample_t'(quantize((list_sign[entry] ? -1.0 : 1.0) * amplitude * $sin(angle) +
@@ -435,9 +443,12 @@ module tb_cpd_loop_track;
     held_from      = 0;
     held_every     = 0;
     held_until     = 0;
-    tone_span      = -1;
     stale_pass     = $test$plusargs("stale_pass");
+    tone_span      = -1;
     tone_gain      = 0.0;
+    tone_signal    = 1'b0;
+    tone_phase     = 0.0;
+    tone_step      = 0.0;
     held           = 1'b0;
     held_carrier   = '0;
     if ($value$plusargs("held_span=%d", value)) held_span = value;
@@ -445,7 +456,13 @@ module tb_cpd_loop_track;
     if ($value$plusargs("held_every=%d", value)) held_every = value;
     if ($value$plusargs("held_until=%d", value)) held_until = value;
     if ($value$plusargs("tone_span=%d", value)) tone_span = value;
-    if ($value$plusargs("tone_mgain=%d", value)) tone_gain = real'(value) / 1000.0;
+    if ($value$plusargs("tone_mgain=%d", value)) begin
+      tone_gain   = real'(value) / 1000.0;
+      tone_signal = 1'b1;
+    end
+    if ($value$plusargs("tone_milli=%d", value)) tone_gain = real'(value) / 1000.0;
+    if ($value$plusargs("tone_mturns=%d", value)) tone_phase = real'(value) / 1000.0;
+    if ($value$plusargs("tone_step_mturns=%d", value)) tone_step = real'(value) / 1000.0;
     if ($value$plusargs("cfo_late_mcarriers=%d", value)) carrier_late = real'(value) / 1000.0;
     if ($value$plusargs("jump_at=%d", value)) jump_at = value;
     if ($value$plusargs("jump_msamples=%d", value)) jump_samples = real'(value) / 1000.0;
