@@ -194,7 +194,7 @@ symbol framed before its action point, so every symbol of the old run that reach
 estimator has had its next boundary reported. A symbol whose next boundary is never
 reported, because the input ends, gets no terms. The live decision of the last formed
 sample stays on ``dc.held`` and ``dc.held_carrier`` for the tracking loop (section
-`Tracking loop datapath`_).
+Pilot store of the tracking loop datapath).
 
 DC reports
 ^^^^^^^^^^
