@@ -62,7 +62,7 @@ its own 40-bit accumulator A and 40-bit mean M (16 integer and 24 fraction bits)
 
    A_{j+1} = \begin{cases} \texttt{dc\_value} \cdot 2^{24} & \texttt{dc\_override} \\
                            A_j & \texttt{dc\_freeze} \\
-                           \mathrm{clamp}(A_j + \Delta_j \cdot 2^{16}) & h_j \text{ and } j = J - 1 \text{ of a report} \\
+                           \mathrm{clamp}(A_j + \Delta_j \cdot 2^{16}) & g_j \text{ and } j = J - 1 \text{ of a report} \\
                            A_j + a_j \cdot 2^{16 - \texttt{dc\_shift}} & \text{not } g_j \\
                            A_j & \text{otherwise} \end{cases}
 
@@ -117,7 +117,9 @@ reported whenever it carries the symbol's own scattered pilot (section `Held pil
 channel estimator datapath), and the estimator corrects the data cell on a held
 scattered-pilot carrier by the DC of its last report. While g_j holds, A keeps its value,
 so D continues from the DC learned before the hold, and D moves only by the reports. While
-h_j holds without g_j, the loop runs and the reports are applied as well. The terms of each
+h_j holds without g_j, the loop runs and the reports are not applied, because the pilot
+turns against the DC there and the report update assumes a pilot that holds still. The
+estimator still replaces the pilot and corrects its data cell by its own reports. The terms of each
 symbol reach the estimator as described in section `Hold terms of a symbol`_, and δ and the
 phase step return with each report.
 
@@ -296,9 +298,8 @@ automatic mode`_), and at sample j = J - 1, for each part,
    \Delta_Q = K0_Q + ((d_I K1_Q + d_Q K1_I) >> 8)
 
 where d is 17 bits and >> rounds towards minus infinity. Δ is in units of 2^-8 front-end
-LSB and is added to A as above when h_j holds and neither ``dc_override`` nor ``dc_freeze``
-is set. The loop's own term of that sample is then not added, also while the loop runs.
-Otherwise the entry is dropped. Sample J is the first to use the new D, so the FFT
+LSB and is added to A as above when g_j holds and neither ``dc_override`` nor ``dc_freeze``
+is set. Otherwise the entry is dropped. Sample J is the first to use the new D, so the FFT
 window of symbol σ + L sees it in full. When Δ is added, the estimate takes the report's
 own M - D, Ã ← sat_24(H + (d·b >> 8)) part by part as a complex product, N ← N_n and
 σ_e ← σ of the entry, before the next report is formed. With Ã = N = 0 the first entry is K0 = 0 and

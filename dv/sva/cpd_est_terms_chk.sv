@@ -10,6 +10,10 @@ module cpd_est_terms_chk
     input logic       arrive,
     input logic       arrive_match,
     input seq_t       arrive_seq,
+    input logic       arrive_found,
+    input seq_t       found_seq,
+    input logic       term_valid,
+    input seq_t       term_seq,
     input logic       start,
     input seq_t       start_seq,
     input logic [2:0] count,
@@ -38,9 +42,33 @@ module cpd_est_terms_chk
   else $error("data symbol %0d starts without its queued terms", start_seq);
 
   // The front end writes the entry at the symbol's next boundary, before the
-  // FFT drains it, and keeps it for 16 boundaries.
-  a_terms_found :
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) arrive |-> arrive_match)
-  else $error("data symbol %0d arrived without its hold terms", arrive_seq);
+  // FFT drains it, and keeps it for 16 boundaries. Only a symbol whose next
+  // boundary never comes, because the input ends, arrives before its entry, so
+  // an entry found must not be newer than the symbol and none may come later.
+  seq_t found_age;
+  logic missing;
+  seq_t missing_seq;
+
+  assign found_age = arrive_seq - found_seq;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      missing <= 1'b0;
+    end else if (arrive && !arrive_match) begin
+      missing     <= 1'b1;
+      missing_seq <= arrive_seq;
+    end
+  end
+
+  a_terms_not_overwritten :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+    arrive && arrive_found && !arrive_match |-> found_age[$bits(seq_t)-1] == 1'b0)
+  else $error("data symbol %0d found the hold terms of the later symbol %0d", arrive_seq,
+              found_seq);
+
+  a_terms_not_late :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+    term_valid && missing |-> term_seq != missing_seq)
+  else $error("the hold terms of data symbol %0d came after its arrival", term_seq);
 
 endmodule

@@ -165,8 +165,7 @@ module cpd_fe_dc
     always_ff @(posedge clk) begin
       if (!rst_n || override) begin
         acc[n] <= dc_acc_t'(value[n]) <<< DC_FRAC;
-      end else if (hold_valid && hold && report_last) begin
-        // The step takes the place of the loop's term, also while the loop runs
+      end else if (hold_valid && stop && report_last) begin
         if (stepped > ACC_MAX) begin
           acc[n] <= dc_acc_t'(ACC_MAX);
         end else if (stepped < ACC_MIN) begin
@@ -231,7 +230,7 @@ module cpd_fe_dc
   end
 
   // The step is taken with the hold decision of its sample
-  assign step_taken      = hold_valid && hold && report_last && !override;
+  assign step_taken      = hold_valid && stop && report_last && !override;
   assign step_distance_i = distance[0];
   assign step_distance_q = distance[1];
 
