@@ -231,6 +231,7 @@ class FrontEnd:
         self.dc_due = {}
         self.dc_amplitude = (0, 0, 0)
         self.dc_sigma = 0
+        self.dc_reports = None
         self.guard = cfg.first_guard()
         self.guard_due = {}
         self.gain_acc = cfg.iq_gain_value << 23
@@ -257,7 +258,7 @@ class FrontEnd:
         cfg = self.cfg
         if self.dc_count in self.guard_due:
             self.guard = self.guard_due.pop(self.dc_count)
-        given, hold = cfg.centre_hold(word, self.guard)
+        _, hold = cfg.centre_hold(word, self.guard)
         values = (cfg.dc_i_value, cfg.dc_q_value)
         offsets = [values[n] if cfg.dc_override else self.dc_acc[n] >> 24 for n in range(2)]
         step = None
@@ -268,12 +269,15 @@ class FrontEnd:
             k0, k1, h, b, weight = entry
             step = (k0[0] + ((d_i * k1[0] - d_q * k1[1]) >> 8),
                     k0[1] + ((d_i * k1[1] + d_q * k1[0]) >> 8))
-            if given and not (cfg.dc_freeze or cfg.dc_override):
+            if hold and not (cfg.dc_freeze or cfg.dc_override):
                 self.dc_amplitude = (sat(h[0] + ((d_i * b[0] - d_q * b[1]) >> 8), 24),
                                      sat(h[1] + ((d_i * b[1] + d_q * b[0]) >> 8), 24), weight)
                 self.dc_sigma = owner
+                self.dc_reports.applied += 1
             else:
+                # dropped where the loop runs, also when the carrier is given there
                 step = None
+                self.dc_reports.dropped += 1
         out = []
         for n in range(2):
             diff = sat(sample[n] * 8 - offsets[n], 16)
@@ -496,7 +500,6 @@ class DcReports:
             return
         self.last_due = seq % (1 << 16)
         model.dc_due[(model.positions[index] >> STEP_FRAC) + NCO_LEAD - 1] = (ratio, owner)
-        self.applied += 1
 
 
 def run(cfg, strobes, boundaries=(), dc_events=(), two_d=False):
@@ -512,6 +515,7 @@ def run(cfg, strobes, boundaries=(), dc_events=(), two_d=False):
     if dc_events:
         tables = (share_table("cpd_fe_dc_offset_rom.sv"), share_table("cpd_fe_dc_turn_rom.sv"))
         reports = DcReports(cfg, two_d, tables)
+    model.dc_reports = reports
     events = list(dc_events)
     for clock, i, q in accepted:
         while events and events[0][1] < clock:
@@ -527,7 +531,6 @@ def run(cfg, strobes, boundaries=(), dc_events=(), two_d=False):
             if pulse <= clock + STEP_LATENCY:
                 step = seen.step()
         model.push((i, q), word, step)
-    model.dc_reports = reports
     return model, drops
 
 

@@ -733,16 +733,17 @@ class Stream:
                      if j < k < end]
             stop = min(later) if later else end
             delta = (None, None)
-            given = held_carrier(self.word, self.bw6, self.window_start, self.guard) is not None
             stopped = dc_hold(self.word, self.bw6, self.window_start, self.guard)
             if j in self.dc_due:
-                # a step is taken whenever the carrier is given to the estimator, in place of
-                # the loop's own term of that sample
+                # a step is taken only where the loop stops, and the entry is dropped where
+                # the loop runs, also when the carrier is given to the estimator there
                 entry, owner = self.dc_due.pop(j)
                 step, d = report_update(self.dc, entry)
-                if given and not (self.dc_override or self.dc_freeze):
+                if stopped and not (self.dc_override or self.dc_freeze):
                     delta = step
                     self.amplitude.taken(entry, d, owner)
+                else:
+                    self.dc_dropped.append(owner)
             a_i = self.dc[0].run(self.u_i[j:stop], stopped, delta[0])
             a_q = self.dc[1].run(self.u_q[j:stop], stopped, delta[1])
             c_i, c_q = self.iq.run(a_i, a_q)

@@ -731,12 +731,28 @@ def check_bt_dc_report():
           "M %s, D %s for DC %s" % (settled, moved, list(tuner)))
 
     # a small replacement is dropped, and a step replaces the loop's own term of its sample
-    # also while the loop runs
     small = bt_fe.DcAmplitude().entry(1000, 1000, 900, 900, True, 0, 0)
     loop = bt_fe.DcLoop({"dc_shift": 12}, 0)
     loop.run(np.array([1000, 1000], dtype=np.int64), held=False, delta=1 << 20)
     check("bt_fe_dc_report_dropped", small is None and loop.acc == (1 << 36) - (3096 << 4),
           "ratio %s, A %d" % (small, loop.acc))
+
+    # an entry due where the loop runs is dropped, also where the carrier is given, and
+    # leaves the estimate as it was
+    results = []
+    for centre in (0, 12):
+        ws = (centre - c2.KL1 // 2) % 384 + 384 * 8
+        stream = bt_fe.Stream(np.full(64, 5), np.full(64, -3), {"dc_shift": 12, "window_start": ws},
+                              0, 1 << bt_fe.STEP_FRAC)
+        stream.dc_due[9] = (((4096, -2048), (0, 0), (300, 200), (0, 0), 1 << 16), 7)
+        stream.finish()
+        results.append((bt_fe.held_carrier(0, False, ws, False) is not None,
+                        bt_fe.dc_hold(0, False, ws, False), stream.dc[0].acc, stream.dc[1].acc,
+                        stream.dc_dropped, stream.amplitude.amp, stream.amplitude.seq))
+    check("bt_fe_dc_report_loop_runs",
+          results == [(True, True, 4096 << 16, -2048 << 16, [], (300, 200), 7),
+                      (True, False, 64 * (40 << 4), -(24 << 4) - 63 * (23 << 4), [7], (0, 0), 0)],
+          "given, stopped, A, dropped, estimate %s" % results)
 
 
 def check_bt_stream():
