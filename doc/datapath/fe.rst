@@ -335,10 +335,12 @@ later, when M has settled to within about 13% (frequency-only) or 2% of its fina
 Every valid data cell from data symbol 8 in frequency-only mode and from data symbol 12 in
 two-dimensional mode is therefore held to 45 dB at any offset. At the end of a case of at
 least 28 data symbols ``FE_DC_STAT`` lies within 2 front-end LSB per part of 8 times the
-tuner DC, in both modes and at any offset. These bounds hold in a window where a carrier is
-given to the estimator. Where none is, only the loop removes the DC, with a time constant of
-2^(dc_shift + 8) input samples (126 symbols in the 8 MHz mode at the reset shift of 12), and
-until then the DC stays on the carriers near 0 Hz, none of which carries a scattered pilot.
+tuner DC, in both modes and at any offset. These bounds hold in a window where the loop
+stops (g_j). Elsewhere only the loop removes the DC, with a time constant of 2^(dc_shift + 8)
+input samples (126 symbols in the 8 MHz mode at the reset shift of 12). Until then the DC
+stays on the carriers near 0 Hz. Where a carrier is given to the estimator without g_j, its
+pilot is replaced and its data cell corrected by the estimator's reports, and elsewhere none
+of those carriers carries a scattered pilot.
 
 ``FE_DC_STAT`` shows D, which follows the tuner DC also in a held window. FE_DC is only the
 preset of A and M and the override value.

@@ -803,8 +803,9 @@ module tb_cpd_fe;
     $display("FIGURE fe_dc_report_error_i %0d", miss_i);
     $display("FIGURE fe_dc_report_error_q %0d", miss_q);
     // The stimulus pilot is constant, so it returns as a pilot of the configured guard does.
-    // Under another framed guard the loop runs on it and learns part of it.
-    if (word == 0 && framed_gi128 == cfg_bus.cfg.gi128
+    // Under another framed guard the loop runs on it and learns part of it. A turning pilot
+    // whose step still lies within 1/16 turn of a whole number is checked with +dc_bound.
+    if ((word == 0 && framed_gi128 == cfg_bus.cfg.gi128 || $test$plusargs("dc_bound"))
         && (miss_i > 2 || miss_i < -2 || miss_q > 2 || miss_q < -2)) begin
       $display("FAIL DC estimate %0d %0d against %0d %0d", cfg_bus.fe_status.dc_i,
                cfg_bus.fe_status.dc_q, 8 * DC_I, 8 * DC_Q);

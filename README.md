@@ -160,7 +160,6 @@ tests are listed with their reasons in `dv/known_issues.list`.
 | Clock loop on noise (`loop_track_turn_guard`) | Passes its checks, but at 12 dB per pilot the loop makes five jump updates on noise and never sets the carrier flag |
 | Tuner DC at the reset DC loop setting (`top_reset_dc_input`) | In manual mode at every register reset value the (2, -1) LSB tuner DC is removed at DC_SHIFT 12 with a time constant of about 126 symbols, so the data symbols after the two dropped ones reach 43.08 to 44.01 dB against 45 dB |
 | Clipped input at reset (`top_reset_agc_rms724`, `_rms1024`, `top_reset_agc_manual_rms724`, `_rms1024`) | All give their first valid cell within 16.8 symbols, but the cells reach 0.88 / 0.62 dB (automatic) and 0.97 / 0.57 dB (manual) below the float model on the same samples (0.5 dB allowed). The AGC output never clips and the same cases without clipping lose as much: the loss is the noise gain of filter class 0 (row "Filter class in frequency-only mode, clipped input at reset") |
-| Held windows still open (`top_dc_sp_hold`, `top_dc_held_notch_edge`, `top_dc_restart_auto_2d`) | The DC of a held window is measured by the estimator against the held pilot's neighbours. Where the held carrier is a scattered pilot, its data cell carries the DC until the first reports apply and leaves as an erasure until then, so counted with that cell data symbols 1 to 3 reach 34.44 dB. A held pilot that is the edge pilot anchoring its segment side is used in its own replacement, so the report is not the DC and `FE_DC_STAT` ends at (-65, -10) against (48, -16). The estimator takes the hold terms of the word in use when it starts a symbol, not a per-symbol value defined in samples, so around a restart in two-dimensional mode one cell is erased where the model keeps it. |
 | Ingress tone in the coarse timing (`loop_track_preamble_tone`, `loop_track_restart_tone`) | A tone 10 dB above a data cell on one continual pilot, which the power rule keeps in some symbols, enters the coarse sums that decide the turn of the framed slope. The consistency test leaves it out of the CPE sum only, so in every eighth symbol the slope is turned by a whole turn and the CPE is off by up to 3,090 units (47 milliturns), and θ leaves twice the lock threshold. In the model over 300 random windows and 10 passes each without a channel, 9 of 3,000 passes were off by 60 to 380 milliturns, and none in manual mode |
 | Filter class from late echoes | The CIR of the Dx·Dy grid wraps at 42.7 samples (GI 1/64), so an echo past the guard reads as an early path and class 3 is kept; the two-dimensional MER after a -6 dB echo at 80 or 100 samples stays at 23 or 13.5 dB (seen in the model) |
 | MER word at high MER (`top_meas_notch_reversed`) | One word is 0.094 dB from the floating-point average against 0.05 dB at 54.8 dB, because the 4096-QAM decision points are rounded to 1/256 |
@@ -169,13 +168,12 @@ tests are listed with their reasons in `dv/known_issues.list`.
 | Weights after a channel change (`top_est2d_echo_midrun`, `top_fo_echo_step`, `est_noise_fall`) | On the symbol where an echo appears the two-dimensional residuals report the mixed channel 12 dB above its effect on the cells (13.3 dB gap), frequency-only cells read their group state as it stood at the symbol start and the CP reference holds the grid residuals back (21.91 dB gap on a sudden echo), and frequency-only weights trail an 18 dB fall of the noise by up to 11.6 dB (10 dB allowed) |
 | Weights next to ingress on a grid pilot, two-dimensional (`top_est2d_weights_ingress_sp_neighbours`) | The spread term that carries a marked pilot's error into the weights of the cells around it applies in frequency-only symbols only, and the two-dimensional rule never marks the pilot, so the groups beside the tone read weights 20.55 dB above their MER |
 | Ingress on the edge pilot at Kmin, weights (`top_meas_ingress_edge_kmin`) | Bit-exact with the model, one flag and every symbol outside the tone's group within 0.02 dB, but the flagged edge pilot hands the left anchor to the first grid pilot, whose copies in the virtual points bias its residuals low, and the median weight of group 8 moves 1.25 dB (1 dB allowed) |
-| Ingress on CP 96 in two-dimensional mode (`top_meas_ingress_cp96_lo104_2d_p3`, `_mid1704_2d_p5`, `_hi104_2d_p2`, `_lo20_2d_p6`, `_hi20_2d_p7`, `_lo20_2d_p2_gi128`, `_lo200_2d_p1`, `_hi300_2d_p3`, `_hi200_2d_p1_gi128`, `_lo300_2d_p6_gi128`, `_hi104_2d_p4_gi128`, `_lo200_2d_late_p2_gi128`) | Bit-exact with the model. The CPE leaves out a continual pilot whose change since the previous pass disagrees with its neighbours', and in two-dimensional manual mode symbol 0 is dropped after its probe pass, so every drained CPE has a previous pass and differs from the case without the tone by a constant. At carriers 20, 104, 1704, 3304 and 3388 the cells outside the tone's group then stay within 0.36 dB of the case without the tone, but CP 96 lies on the Dx grid and is replaced in every symbol, so its own group's weight does not fall by the 3 dB the frequency-only check asks. At carrier 200 symbols 1 to 4 still lose up to 0.87 dB, at GI 1/128 carriers 300, 3208 and 3304 lose up to 11.28 dB on single later symbols in the estimator, and carrier 3108 sits where the manual window's ramp makes the pilots nearly cancel. A tone that starts late turns the CPE by 15 degrees from its start, because the consistency test then leaves two pilots out of a sum that is only about 20% coherent |
+| Ingress on CP 96 in two-dimensional mode (`top_meas_ingress_cp96_lo104_2d_p3`, `_hi104_2d_p2`, `_lo20_2d_p6`, `_hi20_2d_p7`, `_lo20_2d_p2_gi128`, `_lo200_2d_p1`, `_hi300_2d_p3`, `_hi200_2d_p1_gi128`, `_lo300_2d_p6_gi128`, `_hi104_2d_p4_gi128`, `_lo200_2d_late_p2_gi128`) | Bit-exact with the model. At P = Dx every continual pilot on the grid is replaced in every symbol, and the CPE leaves out a continual pilot whose change since the previous data pass disagrees with its neighbours'. From data symbol 1 or 4 on the cells outside the tone's group stay within 0.5 dB of the case without the tone, and only the tone's carrier is flagged. The first pass of a manual run has no previous pass, so the CPE of data symbol 0 keeps the tone's pilot and the time interpolation mixes it into data symbols 0 to 3 (up to 22.53 dB moved on symbol 0). Dropping that symbol mended the cells but lost its DC report of the held pilot, so it is not in the design. In manual mode the window's ramp leaves the pilot sum only partly coherent, so a tone that starts late, or a window such as 7212, moves the CPE whenever the pilot set changes (up to 15.52 dB on a symbol). A CPE taken after removing the ramp is not built |
 | Window after the clock loop settles (model self-test `bt_auto_loops_settle`) | The clean 20 ppm run settles its word and rate, but its last window lies 0.225 sample from the signal against the check's 0.05. The loops close at the first boundary in FRAME, and the clock loop keeps the static delay found at its reference, which the loop section allows up to half a sample |
 | Look-ahead bound next to a replaced pilot (design review T3) | The estimator section's bound of 11·P cells exceeds the 1,024-cell line at P = 96, where the line stops its input. The outlier unit test reaches 10·P. Whether 11·P occurs is not settled |
-| Held pilot next to ingress, unit tests (`est_held_apart`, `est_outlier_tone_held`) | The held-cell correction is not in the design yet. With a tone on the pilot one grid interval above the held pilot, the held pilot's replacement reads the tone's entry as formed, so its DC reports carry the tone and the held data cells are corrected by about 27,000 LSB in the model |
+| Held pilot next to ingress (design review V6) | With a tone on the continual pilot one grid interval above the held pilot (`est_outlier_tone_held`, which passes bit-exact), the held pilot's replacement reads the tone's entry as formed, so its DC reports carry the tone and the held data cells are corrected by about 27,000 LSB in the model and the design |
 | Disabling the datapath in two-dimensional mode | The held symbols are discarded with every other symbol in flight, not flushed, because the datapath reset ends them at once |
 | AGC gears over a preamble, manual two-dimensional mode (`top_reset_agc_manual_2d_preamble`) | The gears end on the preamble's power, 0.39 dB below that of a data symbol, and AGC_SHIFT takes the rest out over several symbols, which the time interpolation mixes: symbols 2 and 3 reach 40.38 and 44.64 dB |
-| Noise estimate of the two-dimensional core (`est_core_noise`) | The reported variance lies 1.52 dB below the mean cell disturbance against the test's 1.5 dB bound. The noise rules before this revision give 1.50 dB on the same stimulus |
 | Filter class in frequency-only mode, clipped input at reset | The class is chosen only by register (class 0 unless forced). Class 0 passes most of the pilot noise (gain 0.94), about 0.69 dB of MER at any SNR, which is the loss of the clipped reset cases against the float receiver. A measured class for frequency-only mode was tried and is not in this revision |
 | Timing and area | Not closed. `make synth` on the revision with the DC gain tables, the noise rules and the CPE consistency test gave slow-corner slack after fanout repair of -8.09 ns (estimator, the held pilot's count into the tap values of the segment-end screen), -3.45 ns (front end, the framer's boundary sequence number into the DC ratio's armed index), -0.98 ns (loops, a cross product of the CPE consistency test), +0.40 ns (equalizer) and +3.40 ns (FFT), every unit meeting setup at the fast corner, and 32.7 mm2 with 47 macros (estimator 12.83 mm2, front end 1.96 mm2 against aims of about 2 and 0.8 mm2). The front end misses the -0.60 ns it reached before the AGC gears (second attempt, best figure -0.99 ns). No unit's worst path starts at `rst_n`. See `doc/synthesis.rst` |
 | Front-end area | Shared multipliers cut the front end by about 24% in a generic Yosys count, short of the 0.8 mm2 aim. The Farrow resampler can be needed every 4 clocks and cannot be shared further |
