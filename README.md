@@ -89,44 +89,44 @@ first emitted data symbol.
 | Clean MER, automatic, four adjacent windows | 51.4 / 51.9 / 52.0 / 52.1 dB, worst symbol 48.77 / 50.65 / 50.70 / 49.69 dB | at least 45 dB on every symbol | `top_auto_window_0` to `_3` |
 | Clean MER, automatic, 20 ppm and 3.3 carriers, also after a soft or hard reset in acquisition and in tracking | 54.03 dB, worst symbol 52.37 dB | at least 45 dB on every symbol | `top_auto_clean_gi64`, `top_auto_*_reset_*` |
 | Clean MER, automatic, signal 0.25 / 0.5 elementary sample off the grid | 55.53 / 53.58 dB, worst symbol 54.60 / 52.12 dB | at least 45 dB on every symbol | `top_auto_frac_quarter`, `top_auto_frac_half` |
-| Clean MER, automatic, two-dimensional, signal 0.5 elementary sample off the grid | 53.23 dB, worst symbol 50.94 dB | at least 45 dB on every symbol | `top_est2d_auto_frac_half` |
+| Clean MER, automatic, two-dimensional, signal 0.5 elementary sample off the grid | 53.22 dB, worst symbol 50.95 dB | at least 45 dB on every symbol | `top_est2d_auto_frac_half` |
 | Clean MER, automatic, tuner clock +20 / -20 ppm | 55.23 / 54.38 dB, worst symbol 54.25 / 52.94 dB | at least 45 dB on every symbol | `top_auto_ppm_p20`, `top_auto_ppm_m20` |
-| Relock after five symbols of noise, after a gap, after a gap in two-dimensional mode | worst symbol after the relock 54.11 / 53.35 / 50.05 dB, phase bound on outside the span from the gap to its restart | at least 45 dB on every symbol | `top_auto_relock_noise`, `top_auto_signal_gap`, `top_est2d_auto_lock_loss` |
+| Relock after five symbols of noise, after a gap, after a gap in two-dimensional mode | worst symbol after the relock 54.11 / 53.35 / 50.06 dB, phase bound on outside the span from the gap to its restart | at least 45 dB on every symbol | `top_auto_relock_noise`, `top_auto_signal_gap`, `top_est2d_auto_lock_loss` |
 | GI 1/128 found from reset, 10 and 6 acquisitions at other offsets and delays | guard found and first valid cell within 13.2 to 16.1 symbols in every run, worst symbol 46.16 / 45.57 dB | within 24 symbols, at least 45 dB on every symbol | `top_reset_guard_sweep`, `top_reset_guard_phase` |
-| 35 dB AWGN, 50 carriers, 100 ppm, -10 dB echo, automatic, GI 1/64 / 1/128 / 6 MHz | 33.71 / 29.72 (listed) / 33.74 dB against the float model's 33.68 / 33.57 / 33.95 dB, first valid cell after 16.77 / 19.30 / 15.91 symbols, LOCK in each | within 0.5 dB of the float model | `top_auto_awgn35_*` |
-| 35 dB case at three other windows with other noise draws and preamble positions | 33.79 / 33.79 / 33.73 dB against the float model's 33.98 / 33.93 / 33.71 dB, first valid cell after 18.10 / 22.52 / 18.29 symbols | within 0.5 dB of the float model, within 24 symbols | `top_auto_awgn35_w205195`, `_w457822`, `_w93456` |
+| 35 dB AWGN, 50 carriers, 100 ppm, -10 dB echo, automatic, GI 1/64 / 1/128 / 6 MHz | 33.71 / 29.72 (listed) / 33.74 dB against the float model's 33.68 / 33.57 / 33.95 dB, first valid cell after 16.78 / 19.34 / 15.92 symbols, LOCK in each | within 0.5 dB of the float model | `top_auto_awgn35_*` |
+| 35 dB case at three other windows with other noise draws and preamble positions | 33.79 / 33.79 / 33.73 dB against the float model's 33.98 / 33.93 / 33.71 dB, first valid cell after 18.11 / 22.53 / 18.30 symbols | within 0.5 dB of the float model, within 24 symbols | `top_auto_awgn35_w205195`, `_w457822`, `_w93456` |
 | 35 dB case without the noise, automatic, 100 ppm / 0 ppm | 49.65 dB against the float model's 44.58 dB and the 0 ppm case's 50.87 dB (listed) on the same symbols / 50.81 dB against the float model's 50.84 dB | within 0.5 dB of the float model and of the 0 ppm case | `top_auto_echo_clean_gi64`, `top_auto_echo_clean_vs_0ppm`, `top_auto_echo_clean_0ppm` |
 | 35 dB case with offsets set in the manual registers | 32.65 dB (model 32.66 dB) | | `top_awgn35_offsets_echo` |
-| 35 dB case with a -10 dB echo, two-dimensional, manual | 33.90 dB (float model 34.03 dB) | | `top_est2d_awgn35_echo` |
+| 35 dB case with a -10 dB echo, two-dimensional, manual | 33.89 dB (float model 34.03 dB) | | `top_est2d_awgn35_echo` |
 | First data cell after reset release, automatic, clean | 13.2 to 19.9 symbols frequency-only, 16.2 to 16.9 two-dimensional | within 24 symbols | `top_auto_*`, `top_est2d_auto_*` |
-| First valid data cell, automatic, 100 ppm, 50 carriers, preamble in the fill | 15.95 symbols (first cell 14.92), LOCK, 51.15 dB, worst symbol 49.22 dB | within 24 symbols | `top_auto_first_cell` |
+| First valid data cell, automatic, 100 ppm, 50 carriers, preamble in the fill | 15.96 symbols (first cell 14.92), LOCK, 51.15 dB, worst symbol 49.22 dB | within 24 symbols | `top_auto_first_cell` |
 | Offsets of plus or minus 51 carriers, noise alone | TIMEOUT, no LOCK | no false lock | `top_auto_int_m51`, `_p51`, `top_auto_noise_only` |
 | Input sample skipped or repeated in a scattered-pilot symbol, automatic | 52.84 / 52.64 dB, the symbols either side 54.24 and 54.53 / 53.22 and 54.40 dB | within the clean bound | `top_auto_slip_drop`, `top_auto_slip_repeat` |
 | Input sample dropped after LOCKED, in the guard / in the useful part | phase bound kept, worst symbol 53.87 / 54.05 dB | at least 45 dB after the slipped symbol | `top_auto_slip_guard_cp`, `top_auto_slip_useful` |
 | Input sample repeated / skipped after LOCKED on a signal held 0.49 sample late / early, pilot centroid 277 bins off; late at a second window | phase bound kept, 54.13 / 55.40 / 53.32 dB, worst symbol 52.72 / 54.17 / 49.88 dB | phase bound, at least 45 dB | `top_auto_slip_held_late`, `_early`, `_late_w185929` |
-| Walk before the clock reference at -20 ppm, frames of 12 and of 40; -3.04 carriers with a -8 dB echo, two-dimensional | 55.22 / 56.31 / 52.78 dB, worst symbol 53.37 / 54.52 / 49.32 dB | at least 45 dB on every symbol | `top_auto_walk_m20`, `_frame40`, `top_auto_offset_echo_2d` |
+| Walk before the clock reference at -20 ppm, frames of 12 and of 40; -3.04 carriers with a -8 dB echo, two-dimensional | 55.22 / 56.31 / 52.69 dB, worst symbol 53.37 / 54.52 / 49.17 dB | at least 45 dB on every symbol | `top_auto_walk_m20`, `_frame40`, `top_auto_offset_echo_2d` |
 | Input stopped after a symbol's window | no assertion, 55.43 dB | | `top_auto_input_stop` |
-| Signal one sample later while locked, timing jump of 1500 samples | 49.86 dB without LOCK_LOST / LOCK_LOST, relock and 54.56 dB, worst symbol 53.22 dB | | `top_auto_jump_small`, `top_auto_timing_jump` |
+| Signal one sample later while locked, timing jump of 1500 samples | 49.88 dB without LOCK_LOST / LOCK_LOST, relock and 54.56 dB, worst symbol 53.22 dB | | `top_auto_jump_small`, `top_auto_timing_jump` |
 | Release point with `TIMEOUT_B.HOLD` 2, two symbols lost to the ratio | first released symbol and drops as the model | | `top_auto_release_hold`, `top_auto_short_gap` |
 | Overrun dropping a preamble, a data symbol | later cells bit-exact | | `top_auto_overrun_*`, `top_est2d_auto_overrun` |
 | Ready low on 80% of cycles | no loss, bit-exact | no lost sample | `top_ready20`, `top_auto_clean_6mhz_ready20` |
-| Two-dimensional timeline breaks (frames of 5 to 7 data symbols) with ready low for one symbol period or on 80% of cycles | no overrun, no lost symbol, bit-exact, 48.50 / 49.54 / 51.55 dB | no lost sample | `top_est2d_break_*` |
-| Centre carrier on a returning pilot, registers at reset, manual mode at the usual input level (symbols 0 and 1 dropped during the AGC gears); DC on the input | 56.06 / 56.11 / 56.18 dB, worst symbol 55.30 / 55.05 / 55.30 dB; 45.87 dB, worst symbol 43.08 dB (listed) | at least 45 dB on every symbol | `top_reset_dc_*` |
-| Half a carrier off with a returning pilot on the carrier either side of 0 Hz, DC loop at its reset settings | 56.72 / 56.92 dB, worst symbol 55.28 / 56.20 dB | at least 45 dB on every symbol | `top_dc_half_carrier_up`, `_down` |
+| Two-dimensional timeline breaks (frames of 5 to 7 data symbols) with ready low for one symbol period or on 80% of cycles | no overrun, no lost symbol, bit-exact, 48.43 / 49.50 / 51.49 dB | no lost sample | `top_est2d_break_*` |
+| Centre carrier on a returning pilot, registers at reset, manual mode at the usual input level (symbols 0 and 1 dropped during the AGC gears); DC on the input | 56.05 / 56.16 / 56.18 dB, worst symbol 55.29 / 55.05 / 55.30 dB; 45.87 dB, worst symbol 43.08 dB (listed) | at least 45 dB on every symbol | `top_reset_dc_*` |
+| Half a carrier off with a returning pilot on the carrier either side of 0 Hz, DC loop at its reset settings | 56.69 / 56.85 dB, worst symbol 55.32 / 55.95 dB | at least 45 dB on every symbol | `top_dc_half_carrier_up`, `_down` |
 | Tuner DC of a few LSB with continual pilot 96 at 0 Hz, eight hold windows, registers at reset | worst symbol 54.63 to 55.84 dB, `FE_DC_STAT` within 2 front-end LSB of 8 times the DC | at least 45 dB on every symbol | `top_dc_pilot_q*` |
-| Held window with tuner DC: -8 dB echo / automatic mode / two-dimensional | worst symbol 50.06 / 49.38 (first valid cell after 13.59 symbols) / 54.74 dB | at least 45 dB on every symbol | `top_dc_pilot_echo`, `_auto`, `_2d` |
-| Half / a quarter of a carrier off with tuner DC, frequency-only, from data symbol 8; two-dimensional half a carrier off, from data symbol 12 | worst symbol 56.03 / 56.04 and 55.16 / 55.02 dB; 46.97 dB, `FE_DC_STAT` within 2 front-end LSB | at least 45 dB on every symbol from the symbol the front-end section states | `top_dc_half_carrier_dc_*`, `top_dc_quarter_carrier_dc_*` |
-| Held windows: scattered pilot at 0 Hz (valid cells, the held cell erased until the DC is removed), continual pilot returning every fourth symbol, held pilot first in its segment after a notch (frequency-only / two-dimensional), two-dimensional with a preamble of four symbols, hold toggled by the carrier loop, restart with tuner DC | worst symbol 50.35 / 55.55 / 54.44 / 55.40 / 54.91 / 50.40 / 48.72 dB | at least 45 dB on every symbol | `top_dc_sp_hold_erased`, `top_dc_pilot_fourth`, `top_dc_held_notch_first`, `_first_2d`, `top_dc_pilot_2d_preamble4`, `top_dc_hold_toggle_auto`, `top_dc_restart_auto` |
-| Registers at reset, automatic, complex input RMS 256 / 362 / 724 / 1024 LSB | first valid cell after 14.53 / 14.65 / 16.77 / 14.90 symbols, LOCK in each, worst symbol 48.50 / 49.15 dB; 45.99 / 30.09 dB against the float model's 46.86 / 30.71 dB on the clipped input (listed) | within 24 symbols; 45 dB on every symbol, or within 0.5 dB of the float model where the input clips | `top_reset_agc_rms*` |
-| Registers at reset, manual, complex input RMS 256 / 362 / 724 / 1024 LSB (symbols 0 and 1 dropped during the AGC gears) | first valid cell after 3.22 symbols, worst symbol 53.13 / 54.78 dB; 50.46 / 30.90 dB against the float model's 51.43 / 31.47 dB on the clipped input (listed) | within 24 symbols; 45 dB on every symbol, or within 0.5 dB of the float model where the input clips | `top_reset_agc_manual_rms*` |
+| Held window with tuner DC: -8 dB echo / automatic mode / two-dimensional | worst symbol 50.06 / 49.38 (first valid cell after 13.60 symbols) / 54.77 dB | at least 45 dB on every symbol | `top_dc_pilot_echo`, `_auto`, `_2d` |
+| Half / a quarter of a carrier off with tuner DC, frequency-only, from data symbol 8; two-dimensional half a carrier off, from data symbol 12 | worst symbol 55.93 / 56.04 and 55.16 / 55.02 dB; 46.97 dB, `FE_DC_STAT` within 2 front-end LSB | at least 45 dB on every symbol from the symbol the front-end section states | `top_dc_half_carrier_dc_*`, `top_dc_quarter_carrier_dc_*` |
+| Held windows: scattered pilot at 0 Hz (valid cells, the held cell erased until the DC is removed), continual pilot returning every fourth symbol, held pilot first in its segment after a notch (frequency-only / two-dimensional), two-dimensional with a preamble of four symbols, hold toggled by the carrier loop, restart with tuner DC | worst symbol 55.31 / 55.55 / 54.83 / 55.44 / 54.93 / 50.63 / 48.71 dB | at least 45 dB on every symbol | `top_dc_sp_hold_erased`, `top_dc_pilot_fourth`, `top_dc_held_notch_first`, `_first_2d`, `top_dc_pilot_2d_preamble4`, `top_dc_hold_toggle_auto`, `top_dc_restart_auto` |
+| Registers at reset, automatic, complex input RMS 256 / 362 / 724 / 1024 LSB | first valid cell after 14.53 / 14.66 / 16.78 / 14.91 symbols, LOCK in each, worst symbol 48.50 / 49.15 dB; 46.03 / 30.09 dB against the float model's 46.86 / 30.71 dB on the clipped input (listed) | within 24 symbols; 45 dB on every symbol, or within 0.5 dB of the float model where the input clips | `top_reset_agc_rms*` |
+| Registers at reset, manual, complex input RMS 256 / 362 / 724 / 1024 LSB (symbols 0 and 1 dropped during the AGC gears) | first valid cell after 3.22 symbols, worst symbol 53.13 / 54.78 dB; 50.42 / 30.90 dB against the float model's 51.43 / 31.47 dB on the clipped input (listed) | within 24 symbols; 45 dB on every symbol, or within 0.5 dB of the float model where the input clips | `top_reset_agc_manual_rms*` |
 | Registers at reset, automatic, lock loss and relock at 256 LSB | first valid cell after 13.69 symbols, worst symbol 45.90 dB | at least 45 dB on every symbol | `top_reset_agc_restart_rms256` |
-| Clean data symbol beside 4096-QAM corner points, preamble threshold at reset; CPs of one symbol spoiled | 52.20 dB, worst symbol 49.91 dB, at the usual input level in manual mode; 53.22 / 53.45 dB | at least 45 dB | `top_reset_vote_neighbours`, `top_reset_spoiled_cps*` |
+| Clean data symbol beside 4096-QAM corner points, preamble threshold at reset; CPs of one symbol spoiled | 52.20 dB, worst symbol 49.91 dB, at the usual input level in manual mode; 53.22 / 53.43 dB | at least 45 dB | `top_reset_vote_neighbours`, `top_reset_spoiled_cps*` |
 | Reserved cells at the wrap of (21.49) | data cells per symbol as (21.49), 55.70 dB | | `top_s0_wrap` |
-| Weight against MER, median per symbol | within 0.4 to 9.2 dB in the passing tests | 10 dB (test tolerance) | `top_weights_*`, `top_clean_*`, `top_est2d_*`, automatic tests with noise |
-| Weight against MER on a static echo (-6 dB at 19, -10 dB at 40, -3 dB at 8 samples) | two-dimensional 2.70 / 5.26 / 5.63 dB per symbol; frequency-only 9.17 / 12.49 / 20.76 dB per symbol (two listed) and 5.68 / 8.35 / 3.09 dB per group | 10 dB (test tolerance) | `top_est2d_weights_echo*`, `top_fo_weights_echo*` |
+| Weight against MER, median per symbol | within 0.8 to 8.5 dB in the passing tests | 10 dB (test tolerance) | `top_weights_*`, `top_clean_*`, `top_est2d_*`, automatic tests with noise |
+| Weight against MER on a static echo (-6 dB at 19, -10 dB at 40, -3 dB at 8 samples) | two-dimensional 2.78 / 4.62 / 5.47 dB per symbol; frequency-only 9.42 / 12.74 / 19.76 dB per symbol (two listed) and 5.18 / 7.39 / 6.02 dB per group | 10 dB (test tolerance) | `top_est2d_weights_echo*`, `top_fo_weights_echo*` |
 | Notches, several and close together | 52.3 to 55.7 dB, data cells per symbol as the model | | `top_notch_*` |
 | Ingress tone on CP 96, also with the pilot on the grid in a measured symbol | only its carrier flagged, other groups' MER within 0.10 / 0.13 dB, every symbol's MER outside the tone's group within 0.02 / 0.01 dB, and median weights within 1.00 / 0.75 dB of the same case without the tone | 0.5 dB and 1 dB | `top_ingress_cp96`, `top_meas_ingress_cp96`, `top_meas_ingress_cp96_grid` |
-| Ingress tone on CP 96 20 to 300 carriers from either window end, eight tone phases, both guards (carriers 20, 104, 200, 300, 3108 to 3388; signal 400 carriers past the window ends, or ending at the window), on the edge pilot at Kmin or below a notch, and on the first noise measurement after reset | frequency-only: one flag, every symbol's MER outside the tone's group within 0.02 to 0.08 dB and other groups' MER within 0.11 to 0.20 dB of the case without the tone, median weights of other groups within 0.25 to 0.75 dB (1.25 dB at Kmin, listed), start weight gap 0.92 to 2.20 dB; two-dimensional: 34.15 dB at carrier 104 (listed for its own-group check), 21.5 to 24.9 dB on the first symbols at other windows (listed) | 0.5 dB and 1 dB | `top_meas_ingress_cp96_*`, `top_meas_ingress_edge_kmin`, `_edge_notch` |
+| Ingress tone on CP 96 20 to 300 carriers from either window end, eight tone phases, both guards (carriers 20, 104, 200, 300, 3108 to 3388; signal 400 carriers past the window ends, or ending at the window), on the edge pilot at Kmin or below a notch, and on the first noise measurement after reset | frequency-only: one flag, every symbol's MER outside the tone's group within 0.02 to 0.08 dB and other groups' MER within 0.11 to 0.20 dB of the case without the tone, median weights of other groups within 0.25 to 0.75 dB (1.25 dB at Kmin, listed), start weight gap 0.92 to 2.20 dB; two-dimensional: every symbol outside the tone's group within 0.07 dB in mid-window, 34.12 dB at carrier 104 (listed), 1.56 to 22.53 dB moved on the first symbols at eight other windows and 6.78 / 15.52 dB on symbol 5 at window 7212 / with a tone that starts late (listed) | 0.5 dB and 1 dB | `top_meas_ingress_cp96_*`, `top_meas_ingress_edge_kmin`, `_edge_notch` |
 | Tone 10 dB below a data cell on a scattered pilot, frequency-only, weight of the tone's group and of the groups beside it (mid-window, GI 1/128, group top) | median weight within 2.10 dB of the group's MER; neighbours within 4.11 / 4.96 / 8.52 dB | 10 dB (test tolerance) | `top_fo_weights_ingress_sp*` |
 | Noise 0.3 dB higher on the same stimulus, every group's median weight, GI 1/64 / 1/128 | within 1.39 / 1.78 dB weight gap, groups within 1 dB of the twin | 1 dB | `top_noise_twin_step_gi64`, `_gi128` |
 | Echo profile, strongest echo | 20.00 samples, -6.18 dB, as the model | | `top_meas_echo20` |
@@ -139,7 +139,7 @@ first emitted data symbol.
 | Reciprocal error | -76.9 dB | at most -65 dB | `eq_random` |
 | Frequency interpolation error, flat channel | -62.7 dB | at most -52 dB | `est_flat_gi64` |
 | Netlist against RTL | estimator rotator 0 of 199,995 clocks differ; `cpd_top` 0 of 16,545 beats, and the replay from X 0 differences | equal | `gate_est_rotator`, `make gate` |
-| Line and branch coverage of `rtl/` | 98.7% / 98.7% | at least 90% | `make coverage` |
+| Line and branch coverage of `rtl/` | 99.1% / 98.9% | at least 90% | `make coverage` |
 | Test-plan cover points | 27 of 28 hit, 1 excluded with its reason | every point | `make coverage` |
 | Mutants | 31 rows (29 drawn across units 1 to 9 and 11, 2 of unit 10; one row left the table with its line), 28 run and killed, 2 proved equivalent by eqy, 1 waived | 30 rows, at most 2 waived | `make mutants` |
 | Formal proofs | 7 of 7 | | `make formal` |
