@@ -818,6 +818,11 @@ top_dc_hold_toggle_auto         Automatic at the register reset values, two data
                                 continual pilot 29280 at -883 and not at -882. GUARD and LOCK
                                 without TIMEOUT or LOCK_LOST, the first valid cell within 24
                                 symbols and every symbol at 45 dB
+top_dc_hold_toggle_auto_2d      The same in two-dimensional mode at WINDOW_START 312, which
+                                puts continual pilot 2016 on the window centre, with the
+                                signal ending at the window borders. GUARD and LOCK without
+                                TIMEOUT or LOCK_LOST, the first valid cell within 24 symbols
+                                and every symbol at 45 dB
 top_reset_dc_offgrid_gi128      Manual, GI 1/128, 32 data symbols, centre carrier 15492
                                 (384·40 + 132), which is held for its step at Ng = 32 and lies
                                 off the Dx grid. Tuner DC of (6, -2) LSBs. Every data symbol at

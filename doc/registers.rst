@@ -239,6 +239,13 @@ wrap-around. The register file checks the value that a write would leave after t
 merge and refuses a write outside the range. The reset value 0 is outside the range, so
 WINDOW_START must be written before the datapath is enabled.
 
+KMIN and KMAX hold carrier numbers from 0 to 2^20 - 1. A signal cannot extend below carrier
+0, so below a window near carrier 0 it covers at most carriers 0 to WINDOW_START - 1. The
+register file stores bits 19:0 of a write without a check, so a negative carrier written in
+two's complement reads back as a carrier near 2^20. A KMIN above KMAX puts every carrier
+outside the signal (class NULL), which leaves no pilot to acquire or track. Software must
+therefore keep KMIN at or below KMAX.
+
 A notch whose START_n is above its STOP_n is disabled, whatever its NOTCH_ENABLE bit. The
 register file applies this rule in one place: the enable of notch n that reaches the units is
 NOTCH_ENABLE bit n and START_n <= STOP_n, so that no unit sees a reversed notch. The write is

@@ -231,6 +231,14 @@ def hold_toggle_auto_case():
             "release": 2, "at_reset": True, "chan": {"cfo": -0.431}}
 
 
+def hold_toggle_auto_2d_case():
+    """The toggle in two-dimensional mode at window 312, where continual pilot 2016 is the
+    centre carrier, with the signal ending at both window borders."""
+    return {"name": "dc_hold_toggle_auto_2d", "seed": 3815, "kinds": "DD" + "P" + "D" * 36,
+            "lead_in": 1500.0, "cfg": cases_reset._cfg(312, est_2d=True), "auto": True,
+            "release": 2, "at_reset": True, "chan": {"cfo": -0.431}}
+
+
 # Complex input RMS in LSBs and carrier offset. The reset gain meets the AGC target at 512.
 AGC_LEVELS = ((256, 2.7), (362, -3.3), (724, 4.1), (1024, -2.2))
 
@@ -290,6 +298,7 @@ def case_list():
             + [held_echo_case(), held_fourth_case(), held_sp_case(), held_auto_case()]
             + held_restart_cases()
             + held_notch_cases()
-            + [held_2d_preamble_case(), held_auto_restart_case(), hold_toggle_auto_case()]
+            + [held_2d_preamble_case(), held_auto_restart_case(), hold_toggle_auto_case(),
+               hold_toggle_auto_2d_case()]
             + agc_level_cases() + agc_manual_cases() + [agc_manual_2d_preamble_case()]
             + [agc_restart_case()])

@@ -21,11 +21,19 @@ def macro(rmap, name, *args):
     return int(eval(body, {"__builtins__": {}}, {}))
 
 
+# Carrier fields are unsigned, so a negative value would reach the design wrapped near
+# 2^20 while the model kept it.
+CARRIER_FIELDS = {("WINDOW_START", "WINDOW_START"), ("KMIN", "KMIN"), ("KMAX", "KMAX"),
+                  ("NOTCH_START", "START"), ("NOTCH_STOP", "STOP")}
+
+
 def field(rmap, reg, name, value):
     """value placed in field reg.name, checked against the field's width."""
     mask = rmap.get("CPD_%s_%s_MASK" % (reg, name))
     shift = rmap.get("CPD_%s_%s_SHIFT" % (reg, name))
     width_mask = mask >> shift
+    if (reg, name) in CARRIER_FIELDS and int(value) < 0:
+        raise ValueError("%s.%s = %d is not a carrier number" % (reg, name, value))
     if int(value) & ~width_mask and int(value) >= 0:
         raise ValueError("%s.%s = %d does not fit" % (reg, name, value))
     return (int(value) & width_mask) << shift
