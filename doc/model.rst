@@ -823,6 +823,11 @@ top_dc_hold_toggle_auto_2d      The same in two-dimensional mode at WINDOW_START
                                 signal ending at the window borders. GUARD and LOCK without
                                 TIMEOUT or LOCK_LOST, the first valid cell within 24 symbols
                                 and every symbol at 45 dB
+top_dc_hold_toggle_auto_2d_wide The same with the signal from carrier 0 to 400 carriers past
+                                the upper window border, and the same checks
+top_dc_hold_toggle_auto_2d_stop The case of top_dc_hold_toggle_auto_2d with the input cut after
+                                the window of the last sent symbol, so that the idle flush
+                                emits it without hold terms. The same checks
 top_reset_dc_offgrid_gi128      Manual, GI 1/128, 32 data symbols, centre carrier 15492
                                 (384·40 + 132), which is held for its step at Ng = 32 and lies
                                 off the Dx grid. Tuner DC of (6, -2) LSBs. Every data symbol at

@@ -239,6 +239,21 @@ def hold_toggle_auto_2d_case():
             "release": 2, "at_reset": True, "chan": {"cfo": -0.431}}
 
 
+def hold_toggle_auto_2d_wide_case():
+    """The same with the signal from carrier 0, the lowest there is, to 400 carriers past
+    the upper window border."""
+    case = hold_toggle_auto_2d_case()
+    cfg = dict(case["cfg"], kmin=0, kmax=case["cfg"]["kmax"] + 400)
+    return dict(case, name="dc_hold_toggle_auto_2d_wide", seed=3816, cfg=cfg)
+
+
+def hold_toggle_auto_2d_stop_case():
+    """The same with the input cut after the window of the last sent symbol, so that its
+    next boundary never comes and the idle flush emits it without hold terms."""
+    return dict(hold_toggle_auto_2d_case(), name="dc_hold_toggle_auto_2d_stop", seed=3817,
+                cut_after_tx=38)
+
+
 # Complex input RMS in LSBs and carrier offset. The reset gain meets the AGC target at 512.
 AGC_LEVELS = ((256, 2.7), (362, -3.3), (724, 4.1), (1024, -2.2))
 
@@ -299,6 +314,7 @@ def case_list():
             + held_restart_cases()
             + held_notch_cases()
             + [held_2d_preamble_case(), held_auto_restart_case(), hold_toggle_auto_case(),
-               hold_toggle_auto_2d_case()]
+               hold_toggle_auto_2d_case(), hold_toggle_auto_2d_wide_case(),
+               hold_toggle_auto_2d_stop_case()]
             + agc_level_cases() + agc_manual_cases() + [agc_manual_2d_preamble_case()]
             + [agc_restart_case()])

@@ -117,6 +117,7 @@ first emitted data symbol.
 | Held window with tuner DC: -8 dB echo / automatic mode / two-dimensional | worst symbol 50.06 / 49.38 (first valid cell after 13.59 symbols) / 54.74 dB | at least 45 dB on every symbol | `top_dc_pilot_echo`, `_auto`, `_2d` |
 | Half / a quarter of a carrier off with tuner DC, frequency-only, from data symbol 8; two-dimensional half a carrier off, from data symbol 12 | worst symbol 56.03 / 56.04 and 55.16 / 55.02 dB; 46.97 dB, `FE_DC_STAT` within 2 front-end LSB | at least 45 dB on every symbol from the symbol the front-end section states | `top_dc_half_carrier_dc_*`, `top_dc_quarter_carrier_dc_*` |
 | Held windows: scattered pilot at 0 Hz (valid cells, the held cell erased until the DC is removed), continual pilot returning every fourth symbol, held pilot first in its segment after a notch (frequency-only / two-dimensional), two-dimensional with a preamble of four symbols, hold toggled by the carrier loop, restart with tuner DC | worst symbol 50.35 / 55.55 / 54.44 / 55.40 / 54.91 / 50.40 / 48.72 dB | at least 45 dB on every symbol | `top_dc_sp_hold_erased`, `top_dc_pilot_fourth`, `top_dc_held_notch_first`, `_first_2d`, `top_dc_pilot_2d_preamble4`, `top_dc_hold_toggle_auto`, `top_dc_restart_auto` |
+| Hold toggled by the carrier loop, two-dimensional, window centre on continual pilot 2016, signal ending at the window borders / from carrier 0 to 400 carriers past the window | 54.98 / 54.15 dB, worst symbol 53.69 / 51.79 dB, bit-exact with the model | at least 45 dB on every symbol | `top_dc_hold_toggle_auto_2d`, `_wide` |
 | Registers at reset, automatic, complex input RMS 256 / 362 / 724 / 1024 LSB | first valid cell after 14.53 / 14.65 / 16.77 / 14.90 symbols, LOCK in each, worst symbol 48.50 / 49.15 dB; 45.99 / 30.09 dB against the float model's 46.86 / 30.71 dB on the clipped input (listed) | within 24 symbols; 45 dB on every symbol, or within 0.5 dB of the float model where the input clips | `top_reset_agc_rms*` |
 | Registers at reset, manual, complex input RMS 256 / 362 / 724 / 1024 LSB (symbols 0 and 1 dropped during the AGC gears) | first valid cell after 3.22 symbols, worst symbol 53.13 / 54.78 dB; 50.46 / 30.90 dB against the float model's 51.43 / 31.47 dB on the clipped input (listed) | within 24 symbols; 45 dB on every symbol, or within 0.5 dB of the float model where the input clips | `top_reset_agc_manual_rms*` |
 | Registers at reset, automatic, lock loss and relock at 256 LSB | first valid cell after 13.69 symbols, worst symbol 45.90 dB | at least 45 dB on every symbol | `top_reset_agc_restart_rms256` |
@@ -179,5 +180,6 @@ tests are listed with their reasons in `dv/known_issues.list`.
 | Front-end area | Shared multipliers cut the front end by about 24% in a generic Yosys count, short of the 0.8 mm2 aim. The Farrow resampler can be needed every 4 clocks and cannot be shared further |
 | Held data cells, review rows V2 and V3 (`top_reset_dc_frames6_gi64`, `_frames6_2d_gi64`, `top_reset_dc_far_ppm_auto`) | Bit-exact with the model. After the erasure ends, the held data cell is corrected by a report that is no longer current and keeps a weight near its symbol's: it reads 1.61 to 8.06 dB in frames of six data symbols (frequency-only), -1.30 dB in two-dimensional mode and 35.04 to 37.52 dB at 100 ppm with the held bin 50 carriers from the centre, against 45 dB |
 | Tones on continual pilots replaced without the tests, review rows V4 to V8 (`top_meas_ingress_replaced_*`, `loop_track_held_toggle_tone`, `loop_track_preamble_first_tone`) | Bit-exact with the model. In two-dimensional mode a tone on CP 804, on the continual pilot above the held carrier, on CP 96 with the frame starting on a preamble or next to a notch moves the cells outside its group by 15.47 to 35.68 dB. Without a tone the held window at 2472 reads 22.82 dB and the notch ending 6 carriers below CP 96 23.35 dB. A tone in the span margin leaves the window within 0.05 dB, but CP 2220 is flagged in that window also without it. The loop bench takes jump updates and 2.18 and 3.45 ppm against 1 ppm with the tone next to a toggling hold and after a first-pass preamble |
+| Input that stops after a window, two-dimensional (`top_dc_hold_toggle_auto_2d_stop`) | The model takes the boundary after the last window before its first sample is formed, so it gives the last symbol the hold terms that the design cannot have, and erases one data cell beside 0 Hz that the design keeps. One beat differs |
 | Manual mode and l | A wrong `MAN_LMOD` is held, not corrected, until the next preamble (`top_lmod_wrong_manual`) |
 | Not run | `make pnr` (no target exists yet). `make gate` simulates the word-level `read_slang` netlist, not the netlist mapped to IHP cells |
