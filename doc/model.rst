@@ -824,7 +824,10 @@ top_dc_hold_toggle_auto_2d      The same in two-dimensional mode at WINDOW_START
                                 TIMEOUT or LOCK_LOST, the first valid cell within 24 symbols
                                 and every symbol at 45 dB
 top_dc_hold_toggle_auto_2d_wide The same with the signal from carrier 0 to 400 carriers past
-                                the upper window border, and the same checks
+                                the upper window border, and the same checks. In
+                                top_dc_hold_toggle_auto_2d_frames the case has frames of nine
+                                data symbols instead, so that the last symbols of every frame
+                                leave as flushed symbols on the arrivals of the next one
 top_dc_hold_toggle_auto_2d_stop The case of top_dc_hold_toggle_auto_2d with the input cut after
                                 the window of the last sent symbol, so that the idle flush
                                 emits it without hold terms. The same checks

@@ -247,6 +247,13 @@ def hold_toggle_auto_2d_wide_case():
     return dict(case, name="dc_hold_toggle_auto_2d_wide", seed=3816, cfg=cfg)
 
 
+def hold_toggle_auto_2d_frames_case():
+    """The same with frames of nine data symbols, so that every preamble breaks the timeline
+    and its last symbols leave as flushed symbols on the arrivals of the next frame."""
+    return dict(hold_toggle_auto_2d_case(), name="dc_hold_toggle_auto_2d_frames", seed=3818,
+                kinds="DD" + "P" + ("D" * 9 + "P") * 3 + "D" * 6)
+
+
 def hold_toggle_auto_2d_stop_case():
     """The same with the input cut after the window of the last sent symbol, so that its
     next boundary never comes and the idle flush emits it without hold terms."""
@@ -315,6 +322,6 @@ def case_list():
             + held_notch_cases()
             + [held_2d_preamble_case(), held_auto_restart_case(), hold_toggle_auto_case(),
                hold_toggle_auto_2d_case(), hold_toggle_auto_2d_wide_case(),
-               hold_toggle_auto_2d_stop_case()]
+               hold_toggle_auto_2d_frames_case(), hold_toggle_auto_2d_stop_case()]
             + agc_level_cases() + agc_manual_cases() + [agc_manual_2d_preamble_case()]
             + [agc_restart_case()])
