@@ -831,6 +831,12 @@ top_dc_hold_toggle_auto_2d_wide The same with the signal from carrier 0 to 400 c
 top_dc_hold_toggle_auto_2d_stop The case of top_dc_hold_toggle_auto_2d with the input cut after
                                 the window of the last sent symbol, so that the idle flush
                                 emits it without hold terms. The same checks
+top_dc_hold_toggle_edge_auto_2d The case of top_dc_hold_toggle_auto_2d with the signal 0.99976
+                                carrier low, so that the word moves between -2048, which gives
+                                no carrier to the estimator, and -2047, which gives continual
+                                pilot 2016 at -2047/2048 carrier. Symbols with and without a
+                                held carrier alternate in runs of four or five, each with the
+                                terms of its own window. The same checks
 top_reset_dc_offgrid_gi128      Manual, GI 1/128, 32 data symbols, centre carrier 15492
                                 (384·40 + 132), which is held for its step at Ng = 32 and lies
                                 off the Dx grid. Tuner DC of (6, -2) LSBs. Every data symbol at

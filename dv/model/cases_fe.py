@@ -254,6 +254,14 @@ def hold_toggle_auto_2d_frames_case():
                 kinds="DD" + "P" + ("D" * 9 + "P") * 3 + "D" * 6)
 
 
+def hold_toggle_edge_auto_2d_case():
+    """Window 312 with the signal 0.99976 carrier low, so that the word moves between -2048,
+    which puts 0 Hz on carrier 2017 off the grid and gives no carrier, and -2047, which gives
+    continual pilot 2016 just under a carrier away."""
+    return dict(hold_toggle_auto_2d_case(), name="dc_hold_toggle_edge_auto_2d", seed=3819,
+                chan={"cfo": -0.99976})
+
+
 def hold_toggle_auto_2d_stop_case():
     """The same with the input cut after the window of the last sent symbol, so that its
     next boundary never comes and the idle flush emits it without hold terms."""
@@ -322,6 +330,7 @@ def case_list():
             + held_notch_cases()
             + [held_2d_preamble_case(), held_auto_restart_case(), hold_toggle_auto_case(),
                hold_toggle_auto_2d_case(), hold_toggle_auto_2d_wide_case(),
-               hold_toggle_auto_2d_frames_case(), hold_toggle_auto_2d_stop_case()]
+               hold_toggle_auto_2d_frames_case(), hold_toggle_auto_2d_stop_case(),
+               hold_toggle_edge_auto_2d_case()]
             + agc_level_cases() + agc_manual_cases() + [agc_manual_2d_preamble_case()]
             + [agc_restart_case()])

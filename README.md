@@ -117,7 +117,7 @@ first emitted data symbol.
 | Held window with tuner DC: -8 dB echo / automatic mode / two-dimensional | worst symbol 50.06 / 49.38 (first valid cell after 13.59 symbols) / 54.74 dB | at least 45 dB on every symbol | `top_dc_pilot_echo`, `_auto`, `_2d` |
 | Half / a quarter of a carrier off with tuner DC, frequency-only, from data symbol 8; two-dimensional half a carrier off, from data symbol 12 | worst symbol 56.03 / 56.04 and 55.16 / 55.02 dB; 46.97 dB, `FE_DC_STAT` within 2 front-end LSB | at least 45 dB on every symbol from the symbol the front-end section states | `top_dc_half_carrier_dc_*`, `top_dc_quarter_carrier_dc_*` |
 | Held windows: scattered pilot at 0 Hz (valid cells, the held cell erased until the DC is removed), continual pilot returning every fourth symbol, held pilot first in its segment after a notch (frequency-only / two-dimensional), two-dimensional with a preamble of four symbols, hold toggled by the carrier loop, restart with tuner DC | worst symbol 50.35 / 55.55 / 54.44 / 55.40 / 54.91 / 50.40 / 48.72 dB | at least 45 dB on every symbol | `top_dc_sp_hold_erased`, `top_dc_pilot_fourth`, `top_dc_held_notch_first`, `_first_2d`, `top_dc_pilot_2d_preamble4`, `top_dc_hold_toggle_auto`, `top_dc_restart_auto` |
-| Hold toggled by the carrier loop, two-dimensional, window centre on continual pilot 2016, signal ending at the window borders / from carrier 0 to 400 carriers past the window / frames of nine data symbols | 54.98 / 54.15 / 54.21 dB, worst symbol 53.69 / 51.79 / 50.48 dB, bit-exact with the model | at least 45 dB on every symbol | `top_dc_hold_toggle_auto_2d`, `_wide`, `_frames` |
+| Hold toggled by the carrier loop, two-dimensional, window centre on continual pilot 2016, signal ending at the window borders / from carrier 0 to 400 carriers past the window / frames of nine data symbols; the hold itself toggled, signal 0.99976 carrier low | 54.98 / 54.15 / 54.21 dB, worst symbol 53.69 / 51.79 / 50.48 dB; 56.18 dB, worst symbol 54.42 dB, bit-exact with the model | at least 45 dB on every symbol | `top_dc_hold_toggle_auto_2d`, `_wide`, `_frames`, `top_dc_hold_toggle_edge_auto_2d` |
 | Registers at reset, automatic, complex input RMS 256 / 362 / 724 / 1024 LSB | first valid cell after 14.53 / 14.65 / 16.77 / 14.90 symbols, LOCK in each, worst symbol 48.50 / 49.15 dB; 45.99 / 30.09 dB against the float model's 46.86 / 30.71 dB on the clipped input (listed) | within 24 symbols; 45 dB on every symbol, or within 0.5 dB of the float model where the input clips | `top_reset_agc_rms*` |
 | Registers at reset, manual, complex input RMS 256 / 362 / 724 / 1024 LSB (symbols 0 and 1 dropped during the AGC gears) | first valid cell after 3.22 symbols, worst symbol 53.13 / 54.78 dB; 50.46 / 30.90 dB against the float model's 51.43 / 31.47 dB on the clipped input (listed) | within 24 symbols; 45 dB on every symbol, or within 0.5 dB of the float model where the input clips | `top_reset_agc_manual_rms*` |
 | Registers at reset, automatic, lock loss and relock at 256 LSB | first valid cell after 13.69 symbols, worst symbol 45.90 dB | at least 45 dB on every symbol | `top_reset_agc_restart_rms256` |
