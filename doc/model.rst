@@ -818,6 +818,25 @@ top_dc_hold_toggle_auto         Automatic at the register reset values, two data
                                 continual pilot 29280 at -883 and not at -882. GUARD and LOCK
                                 without TIMEOUT or LOCK_LOST, the first valid cell within 24
                                 symbols and every symbol at 45 dB
+top_dc_hold_toggle_auto_2d      The same in two-dimensional mode at WINDOW_START 312, which
+                                puts continual pilot 2016 on the window centre, with the
+                                signal ending at the window borders. GUARD and LOCK without
+                                TIMEOUT or LOCK_LOST, the first valid cell within 24 symbols
+                                and every symbol at 45 dB
+top_dc_hold_toggle_auto_2d_wide The same with the signal from carrier 0 to 400 carriers past
+                                the upper window border, and the same checks. In
+                                top_dc_hold_toggle_auto_2d_frames the case has frames of nine
+                                data symbols instead, so that the last symbols of every frame
+                                leave as flushed symbols on the arrivals of the next one
+top_dc_hold_toggle_auto_2d_stop The case of top_dc_hold_toggle_auto_2d with the input cut after
+                                the window of the last sent symbol, so that the idle flush
+                                emits it without hold terms. The same checks
+top_dc_hold_toggle_edge_auto_2d The case of top_dc_hold_toggle_auto_2d with the signal 0.99976
+                                carrier low, so that the word moves between -2048, which gives
+                                no carrier to the estimator, and -2047, which gives continual
+                                pilot 2016 at -2047/2048 carrier. Symbols with and without a
+                                held carrier alternate in runs of four or five, each with the
+                                terms of its own window. The same checks
 top_reset_dc_offgrid_gi128      Manual, GI 1/128, 32 data symbols, centre carrier 15492
                                 (384·40 + 132), which is held for its step at Ng = 32 and lies
                                 off the Dx grid. Tuner DC of (6, -2) LSBs. Every data symbol at

@@ -231,6 +231,44 @@ def hold_toggle_auto_case():
             "release": 2, "at_reset": True, "chan": {"cfo": -0.431}}
 
 
+def hold_toggle_auto_2d_case():
+    """The toggle in two-dimensional mode at window 312, where continual pilot 2016 is the
+    centre carrier, with the signal ending at both window borders."""
+    return {"name": "dc_hold_toggle_auto_2d", "seed": 3815, "kinds": "DD" + "P" + "D" * 36,
+            "lead_in": 1500.0, "cfg": cases_reset._cfg(312, est_2d=True), "auto": True,
+            "release": 2, "at_reset": True, "chan": {"cfo": -0.431}}
+
+
+def hold_toggle_auto_2d_wide_case():
+    """The same with the signal from carrier 0, the lowest there is, to 400 carriers past
+    the upper window border."""
+    case = hold_toggle_auto_2d_case()
+    cfg = dict(case["cfg"], kmin=0, kmax=case["cfg"]["kmax"] + 400)
+    return dict(case, name="dc_hold_toggle_auto_2d_wide", seed=3816, cfg=cfg)
+
+
+def hold_toggle_auto_2d_frames_case():
+    """The same with frames of nine data symbols, so that every preamble breaks the timeline
+    and its last symbols leave as flushed symbols on the arrivals of the next frame."""
+    return dict(hold_toggle_auto_2d_case(), name="dc_hold_toggle_auto_2d_frames", seed=3818,
+                kinds="DD" + "P" + ("D" * 9 + "P") * 3 + "D" * 6)
+
+
+def hold_toggle_edge_auto_2d_case():
+    """Window 312 with the signal 0.99976 carrier low, so that the word moves between -2048,
+    which puts 0 Hz on carrier 2017 off the grid and gives no carrier, and -2047, which gives
+    continual pilot 2016 just under a carrier away."""
+    return dict(hold_toggle_auto_2d_case(), name="dc_hold_toggle_edge_auto_2d", seed=3819,
+                chan={"cfo": -0.99976})
+
+
+def hold_toggle_auto_2d_stop_case():
+    """The same with the input cut after the window of the last sent symbol, so that its
+    next boundary never comes and the idle flush emits it without hold terms."""
+    return dict(hold_toggle_auto_2d_case(), name="dc_hold_toggle_auto_2d_stop", seed=3817,
+                cut_after_tx=38)
+
+
 # Complex input RMS in LSBs and carrier offset. The reset gain meets the AGC target at 512.
 AGC_LEVELS = ((256, 2.7), (362, -3.3), (724, 4.1), (1024, -2.2))
 
@@ -290,6 +328,9 @@ def case_list():
             + [held_echo_case(), held_fourth_case(), held_sp_case(), held_auto_case()]
             + held_restart_cases()
             + held_notch_cases()
-            + [held_2d_preamble_case(), held_auto_restart_case(), hold_toggle_auto_case()]
+            + [held_2d_preamble_case(), held_auto_restart_case(), hold_toggle_auto_case(),
+               hold_toggle_auto_2d_case(), hold_toggle_auto_2d_wide_case(),
+               hold_toggle_auto_2d_frames_case(), hold_toggle_auto_2d_stop_case(),
+               hold_toggle_edge_auto_2d_case()]
             + agc_level_cases() + agc_manual_cases() + [agc_manual_2d_preamble_case()]
             + [agc_restart_case()])
