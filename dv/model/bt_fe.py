@@ -754,6 +754,13 @@ class Stream:
             j = stop
         self.mixed = max(self.mixed, j)
 
+    def holds(self, position):
+        """True when the input holds every sample that the output at position needs."""
+        return (position >> STEP_FRAC) + 4 <= self.count - 1
+
+    def next_formed(self):
+        return self.holds(self.next_pos)
+
     def produce(self, end):
         """Produce outputs up to end (exclusive) while input lasts; return the count."""
         n = self.produced
@@ -762,7 +769,7 @@ class Stream:
         while n < end:
             if n in self.steps:
                 self.step = self.steps.pop(n)
-            if (p >> STEP_FRAC) + 4 > self.count - 1:
+            if not self.holds(p):
                 self.ended = True
                 break
             positions.append(p)

@@ -172,6 +172,11 @@ class Run:
         if not tick and not boundary:
             return None
 
+        # a boundary or mark is reported after the strobe of its own sample, so it waits for
+        # sample n itself, whose advance the correction at this boundary sets
+        if not self.fe.next_formed():
+            return ("end",)
+
         seq = self.framer.next_seq if boundary else None
         reason = self.sequencer(n, tick, boundary, seq)
         if reason is not None:
