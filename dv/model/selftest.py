@@ -1187,6 +1187,27 @@ def check_bt_framing_start():
     check("bt_auto_framing_start", ok, ", ".join(detail))
 
 
+def check_bt_boundary_sample():
+    """A boundary is taken once its own sample is formed, not when the sample before it is."""
+    st, regs, chain = auto_case({"cfo": 1.0}, "D" * 10, seed=49)
+    run = chain.runs[0]
+    seq = max(run.placed) - 2
+    boundary = run.placed[seq]["boundary"]
+
+    # output n needs input samples up to base(n) + 4
+    formed = int(run.fe.pos[boundary] >> bt_fe.STEP_FRAC) + 5
+    seen = []
+    for count in (formed - 1, formed):
+        cut = bt_seq.Chain(st["i"][:count], st["q"][:count], regs).go()
+        first = cut.runs[0]
+        seen.append((first.fe.produced, sorted(first.placed), [p["seq"] for p in cut.probed]))
+    before = list(range(seq))
+    check("bt_auto_boundary_sample", len(chain.runs) == 1 and
+          seen[0] == (boundary, before, before) and
+          seen[1][1] == before + [seq] and seen[1][2] == before,
+          "boundary of symbol %d at %d, %s" % (seq, boundary, seen))
+
+
 def check_bt_preamble_run():
     """A long preamble run after lock clears the frame detector and ends in LOCK_LOST."""
     st, regs, chain = auto_case({"cfo": 0.7}, "D" * 14 + "P" * 22, seed=47)
@@ -1272,6 +1293,7 @@ def main():
     check_bt_auto()
     check_bt_walk()
     check_bt_framing_start()
+    check_bt_boundary_sample()
     check_bt_preamble_run()
     check_receiver()
     print("selftest %.1f s" % (time.time() - start))
