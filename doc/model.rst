@@ -288,8 +288,9 @@ the guard of the run from the first framed boundary on. The loop's pass leaves o
 carrier given to the estimator under the word in use from the boundary after the symbol.
 The estimator takes the hold terms of the symbol's own window (held carrier, distance and
 phase steps), those of the word in use from the symbol's boundary to the next one, also for
-a symbol that a restart or idle flush emits. A symbol whose next boundary never comes is treated as not
-held. The shares of the DC report come from ``scripts/gen_fe_dc_gain.py``,
+a symbol that a restart or idle flush emits. The automatic chain takes a boundary or a
+period mark only once its own first sample is formed, so a symbol whose next boundary never
+comes, because the input ends, is treated as not held. The shares of the DC report come from ``scripts/gen_fe_dc_gain.py``,
 whose entries are kept in ``build/model`` under the generator's digest, because it takes
 about a minute. The automatic chain drops every report of a symbol framed in an earlier
 run, since such a report reaches the front end before the new run frames its first symbol.
