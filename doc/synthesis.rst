@@ -133,48 +133,55 @@ slack does not fail the run. It is fixed in the RTL.
 Results
 -------
 
-``make synth`` was last run on the revision with the DC gain tables of the held pilot, the
-noise rules in sixteenths of an octave, the CPE consistency test and every pipelining edit of
-section 6. It took 8,150 s on a loaded machine. The following table gives its summary, with
-the slack after fanout repair. The top level itself has 2 cells and 9.28 ns.
+``make synth`` was last run on the revision with the held pilot left out of its segment's
+anchors, the correction of the held data cell, the hold terms kept per symbol, the continual
+pilots on the Dx grid replaced in every symbol and the CPE consistency test paired by span
+index. It took 6,166 s. The following table gives its summary, with the slack after fanout
+repair. The top level itself has 2 cells and 9.28 ns.
 
 ====== ========= ========= ========== ====== ============ ========= ============
 Unit   Cells     Buffers   Area, mm2  Macros Slow setup,  Failing   Fast setup,
                                              ns           endpoints ns
 ====== ========= ========= ========== ====== ============ ========= ============
 regs   12,040    2,053     0.32       1      5.32         0         8.19
-fe     202,539   104,237   1.96       0      -3.45        239       6.16
-ts     76,678    40,545    1.33       1      4.24         0         9.98
-fft    120,035   61,771    3.66       24     3.40         0         9.31
-pilot  16,314    2,313     0.26       0      5.58         0         8.54
+fe     205,290   105,722   1.99       0      0.11         0         7.97
+ts     75,526    39,884    1.33       1      4.21         0         9.68
+fft    118,267   60,901    3.63       24     -5.29        478       5.34
+pilot  16,169    2,255     0.25       0      -4.58        14        5.58
 acq    44,465    12,603    0.55       0      5.26         0         10.14
-loop   595,788   305,678   5.93       0      -0.98        132       7.48
-est    974,835   501,497   12.83      9      -8.09        3,279     3.94
+loop   618,753   318,171   6.26       0      -1.97        141       7.11
+est    1,045,452 538,012   13.57      9      -7.53        4,624     4.73
 eq     84,108    43,711    1.04       0      0.40         0         8.06
-meas   100,625   54,194    3.71       10     2.48         0         8.52
+meas   100,652   54,206    3.73       10     2.98         0         8.52
 fmt    3,232     362       1.04       2      1.58         0         8.37
-lock   1,433     101       0.02       0      9.74         0         12.02
-total  2,232,094 1,129,065 32.66      47
+lock   1,433     101       0.02       0      9.66         0         11.98
+total  2,325,389 1,177,981 33.75      47
 ====== ========= ========= ========== ====== ============ ========= ============
 
-The worst setup slack as synthesized, before fanout repair, is -78.6 ns at the slow corner and
--23.2 ns at the fast one. Every unit meets setup at the fast corner, and no worst path of a
-unit starts at ``rst_n`` at the slow corner. The estimator's worst path runs from the held
-pilot's count in the grid writer (``u_grid.held_count``) into the tap values of the
-segment-end screen, and the front end's from the framer's boundary sequence number into the
-armed index of the DC ratio (``u_dc_ratio.armed_index``), both paths of the held pilot's DC
-report. The loops' worst path runs from a frame pilot into a cross product of the CPE
-consistency test. The equalizer and the FFT now meet the 13.672 ns period, and the
-estimator's earlier path through the back end's coefficient table is no longer among the ten
-worst. Timing and area are not closed. Every unit below the 1.37 ns margin misses it, and
-the estimator (12.83 mm2) and the front end (1.96 mm2) miss their area aims of about 2 and
-0.8 mm2.
+The worst setup slack as synthesized, before fanout repair, is -88.7 ns at the slow corner and
+-27.3 ns at the fast one. Every unit meets setup at the fast corner. The estimator's worst
+paths now end in the stored level, stand-out and window registers of the back end's noise
+rules, and its earlier path from the held pilot's count into the screen taps is no longer
+among the ten worst. The front end meets the period, because the DC ratio takes its armed
+index from the last step taken. The FFT and the pilot generator miss through one path that
+starts in the estimator: the front end's segment start (``u_front.seg_start``) runs through
+the estimator's input ready into the FFT's CIR read and the pilot generator's walk. That
+path met the period in the run before, and which edit of this revision lengthened it has
+not been traced. The loops' worst path lies in a
+rotator of the CPE ramp (``s1_turn`` to ``s2_sine``). Timing and area are not closed. Every
+unit below the 1.37 ns margin misses it, and the estimator (13.57 mm2) and the front end
+(1.99 mm2) miss their area aims of about 2 and 0.8 mm2.
 
-The run before it, on the revision before the DC gain tables, the noise rules, the CPE
+The run before it, on the revision with the DC gain tables, the noise rules in sixteenths of
+an octave and the CPE consistency test, gave est -8.09 ns (the held pilot's count into the
+tap values of the segment-end screen), fe -3.45 (the framer's boundary sequence number into
+the DC ratio's armed index), loop -0.98, eq 0.40 and fft 3.40 ns, with 2,232,094 cells and
+32.66 mm2.
+The run before that one, on the revision before the DC gain tables, the noise rules, the CPE
 consistency test and the later pipelining, gave est -12.15 ns (the back end's coefficient
 table into ``s1_coef``), loop -1.62, fe -0.99 (the AGC's ``level_valid`` into its level
-register), fft -0.17 and eq -0.19 ns, with 2,142,823 cells and 31.67 mm2. The run before
-that one gave est -9.84, loop -2.60, fe -2.03, fft -1.10 and eq -0.32 ns with 30.10 mm2.
+register), fft -0.17 and eq -0.19 ns, with 2,142,823 cells and 31.67 mm2. An earlier run
+gave est -9.84, loop -2.60, fe -2.03, fft -1.10 and eq -0.32 ns with 30.10 mm2.
 
 Standalone timing
 -----------------
