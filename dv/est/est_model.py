@@ -184,10 +184,13 @@ def short_slope(early, late, distance):
     return -magnitude if angle < 0 else magnitude
 
 
-def pair_sum(pilots):
-    """Sum of L[i] * conj(L[i+1]) over consecutive pilots."""
+def pair_sum(pilots, excluded=()):
+    """Sum of L[i] * conj(L[i+1]) over consecutive pilots, without the pairs that hold
+    an excluded one."""
     re = im = 0
-    for (a_i, a_q), (b_i, b_q) in zip(pilots[:-1], pilots[1:]):
+    for n, ((a_i, a_q), (b_i, b_q)) in enumerate(zip(pilots[:-1], pilots[1:])):
+        if excluded and (excluded[n] or excluded[n + 1]):
+            continue
         re += a_i * b_i + a_q * b_q
         im += a_q * b_i - a_i * b_q
     return re, im
@@ -347,13 +350,25 @@ class Estimator:
                 q_first = grid_index[b] + 1
                 pos_first = b - grid_phase[b] + step
             pos_last = b - grid_phase[b]
-            first = (ls[grids[0]], grids[0]) if grids else None
-            last = (ls[grids[-1]], grids[-1]) if grids else None
+            # continual pilots on the Dx grid anchor no side, the next grid pilot takes
+            # the place of an end one, and their pairs stay out of the phase steps
+            excluded = [grid_cp[t] for t in grids]
+            first = last = None
+            if grids and not excluded[0]:
+                first = (ls[grids[0]], grids[0])
+            elif len(grids) >= 2:
+                first = (ls[grids[1]], grids[1])
+            if grids and not excluded[-1]:
+                last = (ls[grids[-1]], grids[-1])
+            elif len(grids) >= 2:
+                last = (ls[grids[-2]], grids[-2])
             anchor_left = edge_left or first or edge_right or ((0, 0), pos_first)
             anchor_right = edge_right or last or edge_left or ((0, 0), pos_last)
             pilots = [ls[t] for t in grids]
-            angle_left = cordic_angle(*pair_sum(pilots[:SLOPE_PAIRS + 1]))
-            pair_re, pair_im = pair_sum(pilots[-(SLOPE_PAIRS + 1):])
+            angle_left = cordic_angle(*pair_sum(pilots[:SLOPE_PAIRS + 1],
+                                                excluded[:SLOPE_PAIRS + 1]))
+            pair_re, pair_im = pair_sum(pilots[-(SLOPE_PAIRS + 1):],
+                                        excluded[-(SLOPE_PAIRS + 1):])
             angle_right = cordic_angle(pair_re, -pair_im)
             reals = [centre(ls[t], t) for t in grids]
             short = len(grids) < 2

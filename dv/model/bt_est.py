@@ -44,6 +44,10 @@ OUTLIER_RATIO = 6                 # 64 = 2^6 times the two pilots before
 OUTLIER_FLOOR = 2                 # a quarter of the predicted power
 OUTLIER_WIDTH = 0.421875          # of pi, below the band's upper edge
 OUTLIER_FILL = (-8, -7, -6, -5, -4, -3, -2, -1, 1, 2)
+OUTLIER_CUT = {(2,): (-8, -7, -6, -5, -4, -3, -2, -1, 1),    # row A, without j + 2
+               (1,): (-8, -7, -6, -5, -4, -3, -2, -1, 2),    # row B, without j + 1
+               (1, 2): (-8, -7, -6, -5, -4, -3, -2, -1)}     # U, without both
+CLASS_SHIFT = 6144                # band step of a class per tap, turns * 2^16
 SCREEN_TAPS = 3
 SCREEN_PILOTS = 5                 # pilots screened at each segment end
 SCREEN_EDGE_PILOTS = 5            # grid pilots a segment needs to screen its edge pilots
@@ -157,6 +161,17 @@ def outlier_fill_design(fclass):
             np.floor(coef.imag * (1 << 14) + 0.5).astype(np.int64))
 
 
+def outlier_cut_design(taps):
+    """(f_t, g_t) of a shortened class-0 replacement over taps, 14 fraction bits."""
+    band = 0.75 * (1 + 1 / 32.0) * np.pi
+    omega = np.linspace(band - OUTLIER_WIDTH * np.pi, band, 801)
+    basis = np.exp(1j * np.outer(omega, np.array(taps)))
+    gram = basis.conj().T @ basis + 1e-7 * 801 * np.eye(len(taps))
+    coef = np.linalg.solve(gram, basis.conj().T @ np.ones(len(omega)))
+    return (np.floor(coef.real * (1 << 14) + 0.5).astype(np.int64),
+            np.floor(coef.imag * (1 << 14) + 0.5).astype(np.int64))
+
+
 def screen_design():
     """h_t(f), f = 0..96, t = 1..3, of the segment-end screen, 14 fraction bits."""
     omega = np.linspace(-0.3984375 * np.pi, 0.0234375 * np.pi, 801)
@@ -264,20 +279,31 @@ def screen_ends(pil_i, pil_q, period, edges=(None, None)):
     return left, right, left_flags, edge_flags
 
 
+def replacement_row(fclass, later):
+    """Taps and coefficients of V when the entries j + t, t in later, are left out."""
+    if not later:
+        return OUTLIER_FILL, outlier_fill_row(fclass)
+    taps = OUTLIER_CUT[later]
+    if later == (1, 2):
+        a, b = outlier_row(fclass)
+        return taps, (a[[-t - 1 for t in taps]], b[[-t - 1 for t in taps]])
+    return taps, outlier_cut_row(fclass, later)
+
+
 def replace_outliers(seq_i, seq_q, pilots, fclass, forced=(), levels=None):
     """Pilot entries VIRTUAL .. VIRTUAL + pilots - 1 that are outliers, replaced in place.
 
     The entries listed in forced are replaced without the tests, also in a segment with two
-    pilots or fewer, where no other pilot is replaced, and a later replacement reads them as
-    replaced. Returns the indices of the pilots that meet the first bound only, which stand
-    out. When levels is a dict, it receives lg(E_j) of each of them.
+    pilots or fewer, where no other pilot is replaced. A later replacement reads them as
+    replaced, and an earlier one within two entries leaves them out with a shorter row.
+    Returns the indices of the pilots that meet the first bound only, which stand out. When
+    levels is a dict, it receives lg(E_j) of each of them.
     """
     standing = []
     short = pilots <= 2
     if short and not forced:
         return standing
     a, b = outlier_row(fclass)
-    f, g = outlier_fill_row(fclass)
     raw_i = [int(v) for v in seq_i]
     raw_q = [int(v) for v in seq_q]
     fill_i = list(raw_i)
@@ -303,13 +329,16 @@ def replace_outliers(seq_i, seq_q, pilots, fclass, forced=(), levels=None):
                 if levels is not None:
                     levels[j] = level(energy[j])
                 continue
-        # the entries before j that were replaced without the tests are read as their V
-        near_i = [(fill_i if t < 0 else raw_i)[j + t] for t in OUTLIER_FILL]
-        near_q = [(fill_q if t < 0 else raw_q)[j + t] for t in OUTLIER_FILL]
+        # the entries before j that were replaced without the tests are read as their V,
+        # and those at j + 1 and j + 2 are left out
+        later = tuple(t for t in (1, 2) if j + t in forced and j + t < VIRTUAL + pilots)
+        taps, (f, g) = replacement_row(fclass, later)
+        near_i = [(fill_i if t < 0 else raw_i)[j + t] for t in taps]
+        near_q = [(fill_q if t < 0 else raw_q)[j + t] for t in taps]
         seq_i[j] = int(sat(rnd(sum(int(f[n]) * near_i[n] - int(g[n]) * near_q[n]
-                                   for n in range(len(OUTLIER_FILL))), 14), 18))
+                                   for n in range(len(taps))), 14), 18))
         seq_q[j] = int(sat(rnd(sum(int(f[n]) * near_q[n] + int(g[n]) * near_i[n]
-                                   for n in range(len(OUTLIER_FILL))), 14), 18))
+                                   for n in range(len(taps))), 14), 18))
         if j in forced:
             fill_i[j] = int(seq_i[j])
             fill_q[j] = int(seq_q[j])
@@ -344,6 +373,7 @@ _ROWS = None
 _PRED = None
 _OUTLIER = {}
 _OUTLIER_FILL = {}
+_OUTLIER_CUT = {}
 
 
 def rows():
@@ -370,6 +400,20 @@ def outlier_fill_row(fclass):
     if fclass not in _OUTLIER_FILL:
         _OUTLIER_FILL[fclass] = outlier_fill_design(fclass)
     return _OUTLIER_FILL[fclass]
+
+
+# The band of class c lies c·0.1875·pi below that of class 0, so the shortened rows of class c
+# are the class-0 rows with each coefficient rotated by 6144·c·t.
+def outlier_cut_row(fclass, later):
+    key = (fclass, later)
+    if key not in _OUTLIER_CUT:
+        taps = OUTLIER_CUT[later]
+        f, g = outlier_cut_design(taps)
+        if fclass:
+            turn = [(CLASS_SHIFT * fclass * t) % (1 << 16) for t in taps]
+            f, g = rotate(f, g, turn)
+        _OUTLIER_CUT[key] = (np.asarray(f, dtype=np.int64), np.asarray(g, dtype=np.int64))
+    return _OUTLIER_CUT[key]
 
 
 def rotate(x_i, x_q, p):
@@ -408,9 +452,9 @@ def angle(x, y):
     return z - (1 << 16) if z >= (1 << 15) else z
 
 
-def phase_step(pil_i, pil_q, left, skip=None):
+def phase_step(pil_i, pil_q, left, skip=()):
     """Phase advance per grid interval going outwards, from up to five end pilots, and the
-    number of pairs summed. A pair holding pilot 'skip' (0-based) is left out."""
+    number of pairs summed. A pair holding a pilot of 'skip' (0-based) is left out."""
     n = min(len(pil_i), SLOPE_PILOTS)
     if n < 2:
         return 0, 0
@@ -421,7 +465,7 @@ def phase_step(pil_i, pil_q, left, skip=None):
     u_q = 0
     pairs = 0
     for j in range(n - 1):
-        if skip is not None and skip in (first + j, first + j + 1):
+        if first + j in skip or first + j + 1 in skip:
             continue
         # L_j * conj(L_(j+1))
         u_i += a_i[j] * a_i[j + 1] + a_q[j] * a_q[j + 1]
@@ -876,12 +920,18 @@ class Estimator:
             screen_left, screen_right, screen_flags, edge_flags = screen_ends(
                 pil_i, pil_q, period, edges)
 
-            # a flagged edge pilot gives up its anchor to the nearest grid pilot, and a held
-            # end grid pilot to the next one
+            # the held pilot and, at P = Dx, the continual pilots on the grid anchor no side
+            # and take no part in the phase steps
+            excluded = set() if held_pilot is None else {held_pilot}
+            if has_grid:
+                excluded.update(np.where(grid_cp[pos(inner)])[0].tolist())
+
+            # a flagged edge pilot gives up its anchor to the nearest grid pilot, and an
+            # excluded end grid pilot to the next one
             anchor_a = free_a and not edge_flags[0]
             anchor_b = free_b and not edge_flags[1]
-            first_pilot = 1 if held_pilot == 0 else 0
-            last_pilot = count - 2 if held_pilot == count - 1 else count - 1
+            first_pilot = 1 if 0 in excluded else 0
+            last_pilot = count - 2 if count - 1 in excluded else count - 1
             grid_left = has_grid and first_pilot < count
             grid_right = has_grid and last_pilot >= 0
             if anchor_a and has_grid and pos(q_f) == a:
@@ -917,9 +967,9 @@ class Estimator:
 
             left_pairs = 0
             if count >= 2:
-                theta, left_pairs = phase_step(*screen_left, True, held_pilot)
+                theta, left_pairs = phase_step(*screen_left, True, excluded)
                 slope_left = theta * slope_scale(period)
-                slope_right = phase_step(*screen_right, False, held_pilot)[0] * \
+                slope_right = phase_step(*screen_right, False, excluded)[0] * \
                     slope_scale(period)
             else:
                 slope_left, slope_right = end_slopes(left, right, right_pos - left_pos)
