@@ -11,7 +11,14 @@ to the disturbance of that group's data cells, from the third data symbol on.
 With --held the testbench holds that carrier, and every DC report of the dump
 (DCREPORT lines) must be the model's, in order. With --corrected the held data
 cells erased in the dump must be those of the model, and the model must correct
-at least that many held data cells, each leaving as the model gives it.
+at least that many held data cells, each leaving as the model gives it. The
+model also runs the dump with the tone taken out (TWIN lines) for two checks.
+With --tone-change-db the mean disturbance of the window's data cells outside
+the tone's group may exceed, in every data symbol, that of the run without the
+tone by no more than that margin. With --report-tone-db the part of each DC
+report that the tone adds, against the same report without the tone, may lie no
+more than that margin above the noise of a pilot. Symbols estimated in two
+dimensions take the pilot values of the dump.
 """
 import argparse
 import math
@@ -60,6 +67,43 @@ def group_gaps(symbols, outputs, tone_span, tone_db):
     return gaps
 
 
+def pilot_grid(sym, config):
+    """Pilot values of a symbol estimated on the Dx grid, as the core takes them."""
+    if not sym["two_d"]:
+        return None
+    dx = 24 if sym["desc"]["gi128"] else 12
+    k0 = config.window_start - est_model.MARGIN
+    at = np.array([p is not None for p in sym["pilots"]])
+    l_i = np.array([0 if p is None else p[0] for p in sym["pilots"]], dtype=np.int64)
+    l_q = np.array([0 if p is None else p[1] for p in sym["pilots"]], dtype=np.int64)
+    return {"period": dx, "g0": k0 % dx, "g0_own": (k0 - dx * (sym["desc"]["lidx"] % 4)) % (4 * dx),
+            "at": at, "l_i": l_i, "l_q": l_q}
+
+
+def twins(path):
+    """Tone cell of each data symbol without the tone: (span, cell, pilot value)."""
+    found = []
+    for line in open(path):
+        if line.startswith("TWIN"):
+            v = [int(w) for w in line.split()[1:]]
+            found.append((v[0], (v[1], v[2]), (v[3], v[4])))
+    return found
+
+
+def disturbance(rows, sym, tone_group):
+    """Mean estimate error plus noise over the window's data cells outside the group."""
+    total = 0.0
+    count = 0
+    for row in rows:
+        span = row[0]
+        if (row[7] != est_model.CLS_DATA or span // GROUP_CELLS == tone_group
+                or not est_model.MARGIN <= span < est_model.MARGIN + est_model.KL1):
+            continue
+        total += abs(complex(row[3], row[4]) - sym["true"][span]) ** 2 + sym["noise"][span]
+        count += 1
+    return total / count if count else None
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("dump")
@@ -80,6 +124,12 @@ def main():
                         help="fewest cells the model must erase")
     parser.add_argument("--corrected", type=int,
                         help="fewest held data cells the model must correct")
+    parser.add_argument("--report-tone-db", type=float,
+                        help="largest power that the tone adds to a DC report, dB against "
+                             "the noise of a pilot")
+    parser.add_argument("--tone-change-db", type=float,
+                        help="largest rise in dB of the data cells' disturbance outside the "
+                             "tone's group against the run without the tone")
     opts = parser.parse_args()
     config, segments, _, _ = est_model.parse(opts.dump)
     if config is None or len(segments) != 1 or not segments[0][0]:
@@ -87,7 +137,7 @@ def main():
         return 1
     cfg = {"window_start": config.window_start, "kmin": config.kmin, "kmax": config.kmax,
            "notches": config.notches, "fclass_force": config.fclass_force,
-           "man_fclass": config.man_fclass, "manual": 1}
+           "man_fclass": config.man_fclass, "manual": 1, "est_2d": config.est_2d}
 
     # Count the replacements the model makes
     replaced = []
@@ -110,6 +160,7 @@ def main():
         held = held if 0 <= held < est_model.SPAN else None
     expected = []
     reports = []
+    report_noise = []
     erased = 0
     erased_held = []
     corrected = []
@@ -120,8 +171,9 @@ def main():
             return 1
         cells = np.array(sym["cells"])
         fields = model.symbol(sym["desc"], cells[:, 0], cells[:, 1], np.array(sym["cls"]),
-                              np.array(sym["sign"]), held=held,
-                              held_distance=opts.held_distance, held_turn=opts.held_turn)
+                              np.array(sym["sign"]), pilot_grid=pilot_grid(sym, config),
+                              held=held, held_distance=opts.held_distance,
+                              held_turn=opts.held_turn)
         expected += [[s] + [int(fields[name][s]) for name in FIELDS]
                      for s in range(len(sym["cells"]))]
         erased += len(fields["erased"])
@@ -134,6 +186,8 @@ def main():
             continual = int(fields["cls"][held]) in (est_model.CLS_CP, est_model.CLS_EDGE)
             reports.append([sym["desc"]["seq"]] + list(fields["dc_report"]) +
                            [int(continual), opts.held_distance, opts.held_turn])
+            # noise of a pilot's least-squares value, 3/7 of its cell
+            report_noise.append((9.0 / 49.0) * sum(sym["noise"]) / len(sym["noise"]))
 
     errors = 0
     if len(outputs) != len(expected):
@@ -181,6 +235,15 @@ def main():
             errors += 1
     print("FIGURE est_outlier_replaced %d" % len(replaced))
     print("FIGURE est_outlier_mismatches %d" % errors)
+    if opts.tone_change_db is not None or opts.report_tone_db is not None:
+        quiet, quiet_reports = without_tone(opts, config, cfg, symbols, held)
+        if quiet is None:
+            errors += 1
+        else:
+            if opts.tone_change_db is not None:
+                errors += tone_change(opts, symbols, outputs, quiet)
+            if opts.report_tone_db is not None:
+                errors += report_tone(opts, reports, report_noise, quiet_reports)
     if len(replaced) < opts.replaced:
         print("FAIL check_outlier: %d pilots replaced, at least %d expected" % (
             len(replaced), opts.replaced))
@@ -208,6 +271,87 @@ def main():
                       "%.2f dB" % worst)
                 errors += 1
     return 1 if errors else 0
+
+
+def without_tone(opts, config, cfg, symbols, held):
+    """Model outputs of every data symbol and its DC reports with the tone taken out."""
+    found = twins(opts.dump)
+    data = [sym for sym in symbols if not sym["desc"]["preamble"]]
+    if not found or len(found) != len(data):
+        print("FAIL check_outlier: %d TWIN lines for %d data symbols" % (len(found), len(data)))
+        return None, None
+    model = bt_est.Estimator(cfg)
+    outputs = []
+    reports = {}
+    for sym, (span, cell, pilot) in zip(data, found):
+        cells = np.array(sym["cells"])
+        cells[span] = cell
+        twin = dict(sym)
+        twin["pilots"] = list(sym["pilots"])
+        if twin["pilots"][span] is not None:
+            twin["pilots"][span] = pilot
+        fields = model.symbol(sym["desc"], cells[:, 0], cells[:, 1], np.array(sym["cls"]),
+                              np.array(sym["sign"]), pilot_grid=pilot_grid(twin, config),
+                              held=held, held_distance=opts.held_distance,
+                              held_turn=opts.held_turn)
+        outputs.append(([[s] + [int(fields[name][s]) for name in FIELDS]
+                         for s in range(len(cells))], span))
+        if fields["dc_report"] is not None:
+            reports[sym["desc"]["seq"]] = list(fields["dc_report"])
+    return outputs, reports
+
+
+def tone_change(opts, symbols, outputs, quiet):
+    """Disturbance outside the tone's group against the run without the tone."""
+    data = [sym for sym in symbols if not sym["desc"]["preamble"]]
+    worst = None
+    position = 0
+    for sym, (rows, span) in zip(data, quiet):
+        loud = outputs[position:position + len(rows)]
+        position += len(rows)
+        group = span // GROUP_CELLS
+        with_tone = disturbance(loud, sym, group)
+        without = disturbance(rows, sym, group)
+        if not with_tone or not without:
+            print("FAIL check_outlier: symbol %d has no data cell outside the tone's group" %
+                  sym["desc"]["seq"])
+            return 1
+        change = 10 * math.log10(with_tone / without)
+        print("symbol %d: data cells outside group %d at %+.2f dB against the run without "
+              "the tone" % (sym["desc"]["seq"], group, change))
+        worst = change if worst is None else max(worst, change)
+    print("FIGURE est_tone_change_db %.2f" % worst)
+    if worst > opts.tone_change_db:
+        print("FAIL check_outlier: the tone moves the data cells outside its group by %.2f dB" %
+              worst)
+        return 1
+    return 0
+
+
+def report_tone(opts, reports, noise, quiet):
+    """The tone's part of each DC report (T - V), against the noise of a pilot."""
+    if not reports:
+        print("FAIL check_outlier: no DC report to check the tone's part of")
+        return 1
+    worst = None
+    for report, level in zip(reports, noise):
+        twin = quiet.get(report[0])
+        if twin is None:
+            print("FAIL check_outlier: the report of symbol %d is not sent without the tone" %
+                  report[0])
+            return 1
+        part_i = (report[1] - report[3]) - (twin[0] - twin[2])
+        part_q = (report[2] - report[4]) - (twin[1] - twin[3])
+        excess = 10 * math.log10(max(part_i * part_i + part_q * part_q, 1) / level)
+        print("DC report of symbol %d: the tone adds %+.2f dB against the noise of a pilot" % (
+            report[0], excess))
+        worst = excess if worst is None else max(worst, excess)
+    print("FIGURE est_held_report_tone_db %.2f" % worst)
+    if worst > opts.report_tone_db:
+        print("FAIL check_outlier: the tone adds %.2f dB above the noise of a pilot to a DC "
+              "report" % worst)
+        return 1
+    return 0
 
 
 if __name__ == "__main__":

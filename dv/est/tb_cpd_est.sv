@@ -165,8 +165,9 @@ module tb_cpd_est;
   int          spread_from = 0;
   int          spread_late = -1;
   int          spread_late_from = 0;
-  int          tone_at = -1;
+  int          tone_at = 0;
   int          tone_db = 10;
+  bit          tone_on = 1'b0;
   bit          sym_two_d;
   bit          spread_valid = 1'b0;
   bit          aborted = 1'b0;
@@ -249,6 +250,37 @@ module tb_cpd_est;
     end
   endtask
 
+  // Tone of symbol n in the derotated frame of its cells
+  task automatic tone_derotated(input int n, input int m, output real t_re, output real t_im);
+    real level;
+    real phase;
+    level = AMPLITUDE * (10.0 ** (real'(tone_db) / 20.0));
+    phase = TWO_PI * (0.37 * real'(n) - real'(cpe + n * cpe_step) / 65536.0 -
+                      real'(woff) * real'(m) / 4096.0);
+    t_re = level * $cos(phase);
+    t_im = level * $sin(phase);
+  endtask
+
+  // The tone on the cell of symbol n, and on the time-interpolated pilot value, which
+  // mixes the least-squares values of symbols n + j - 4 and n + j with weights j/4 and
+  // (4 - j)/4 as the timeline forms them
+  task automatic tone_at_symbol(input int n, input int m, input int j, input logic sign,
+                                output real t_re, output real t_im, output real p_re,
+                                output real p_im);
+    real e_re;
+    real e_im;
+    real a_re;
+    real a_im;
+    real ls;
+    t_re = AMPLITUDE * (10.0 ** (real'(tone_db) / 20.0)) * $cos(TWO_PI * 0.37 * real'(n));
+    t_im = AMPLITUDE * (10.0 ** (real'(tone_db) / 20.0)) * $sin(TWO_PI * 0.37 * real'(n));
+    tone_derotated(n + j - 4, m, e_re, e_im);
+    tone_derotated(n + j, m, a_re, a_im);
+    ls = (sign ? -3.0 : 3.0) / 7.0;
+    p_re = ls * (real'(j) * e_re + real'(4 - j) * a_re) / 4.0;
+    p_im = ls * (real'(j) * e_im + real'(4 - j) * a_im) / 4.0;
+  endtask
+
   task automatic build_symbol(input int number, input int lidx, input bit preamble);
     int          k;
     int          m;
@@ -263,6 +295,14 @@ module tb_cpd_est;
     real         n_im;
     real         gain;
     real         spread_weight;
+    real         tone_re;
+    real         tone_im;
+    real         tone_pilot_re;
+    real         tone_pilot_im;
+    fft_sample_t twin_i;
+    fft_sample_t twin_q;
+    est_sample_t twin_pilot_i;
+    est_sample_t twin_pilot_q;
     int          symbol_cpe;
     int unsigned symbol_noise;
     int          dx;
@@ -339,24 +379,29 @@ module tb_cpd_est;
         n_im = real'($dist_normal(seed, 0, symbol_noise));
       end
 
-      // Ingress tone on one window carrier, its phase turning from symbol to symbol
-      if (!preamble && s == tone_at + int'(SPAN_MARGIN)) begin
-        turn = TWO_PI * 0.37 * real'(number);
-        y_re += AMPLITUDE * (10.0 ** (real'(tone_db) / 20.0)) * $cos(turn);
-        y_im += AMPLITUDE * (10.0 ** (real'(tone_db) / 20.0)) * $sin(turn);
-      end
-
-      y_re = gain * (y_re + n_re);
-      y_im = gain * (y_im + n_im);
-      cell_i[s] = FFT_W'(to_cell(y_re));
-      cell_q[s] = FFT_W'(to_cell(y_im));
-      // A time-interpolated pilot carries the noise of its two pilots by their weights
+      // Ingress tone on one span cell, its phase turning from symbol to symbol
       comb = ((k / dx) - lidx) % 4;
       if (comb < 0) comb += 4;
+      tone_re = 0.0;
+      tone_im = 0.0;
+      tone_pilot_re = 0.0;
+      tone_pilot_im = 0.0;
+      if (tone_on && !preamble && s == tone_at + int'(SPAN_MARGIN)) begin
+        tone_at_symbol(number, m, comb, cell_sign[s], tone_re, tone_im, tone_pilot_re,
+                       tone_pilot_im);
+      end
+
+      cell_i[s] = FFT_W'(to_cell(gain * (y_re + tone_re + n_re)));
+      cell_q[s] = FFT_W'(to_cell(gain * (y_im + tone_im + n_im)));
+      twin_i = FFT_W'(to_cell(gain * (y_re + n_re)));
+      twin_q = FFT_W'(to_cell(gain * (y_im + n_im)));
+      // A time-interpolated pilot carries the noise of its two pilots by their weights
       spread_weight = $sqrt(real'((4 - comb) * (4 - comb) + comb * comb) / 16.0) * 3.0 / 7.0;
       cell_pilot[s] = sym_two_d && carrier_live(k) && (k % dx == 0);
       pilot_i[s] = '0;
       pilot_q[s] = '0;
+      twin_pilot_i = '0;
+      twin_pilot_q = '0;
       if (cell_pilot[s]) begin
         n_re = 0.0;
         n_im = 0.0;
@@ -364,8 +409,14 @@ module tb_cpd_est;
           n_re = real'($dist_normal(seed, 0, symbol_noise)) * spread_weight;
           n_im = real'($dist_normal(seed, 0, symbol_noise)) * spread_weight;
         end
-        pilot_i[s] = EST_W'(to_cell(gain * (AMPLITUDE * h_re + n_re)));
-        pilot_q[s] = EST_W'(to_cell(gain * (AMPLITUDE * h_im + n_im)));
+        pilot_i[s] = EST_W'(to_cell(gain * (AMPLITUDE * h_re + n_re + tone_pilot_re)));
+        pilot_q[s] = EST_W'(to_cell(gain * (AMPLITUDE * h_im + n_im + tone_pilot_im)));
+        twin_pilot_i = EST_W'(to_cell(gain * (AMPLITUDE * h_re + n_re)));
+        twin_pilot_q = EST_W'(to_cell(gain * (AMPLITUDE * h_im + n_im)));
+      end
+      if (tone_on && !preamble && s == tone_at + int'(SPAN_MARGIN)) begin
+        $fdisplay(dump, "TWIN %0d %0d %0d %0d %0d", s, twin_i, twin_q, int'(twin_pilot_i),
+                  int'(twin_pilot_q));
       end
       $fdisplay(dump, "IN %0d %0d %0d %0d %f %f %f %f %0d %0d %0d", cell_i[s], cell_q[s],
                 int'(cell_cls[s]), cell_sign[s], gain * AMPLITUDE * h_re, gain * AMPLITUDE * h_im,
@@ -575,7 +626,8 @@ module tb_cpd_est;
     void'($value$plusargs("flush_at=%d", flush_at));
     void'($value$plusargs("two_d=%d", two_d));
     void'($value$plusargs("two_d_skip=%d", two_d_skip));
-    void'($value$plusargs("tone_at=%d", tone_at));
+    tone_on = $value$plusargs("tone_at=%d", tone_at);
+    void'($value$plusargs("window_start=%d", window_start));
     void'($value$plusargs("tone_db=%d", tone_db));
     void'($value$plusargs("spread=%d", spread));
     void'($value$plusargs("spread_from=%d", spread_from));
