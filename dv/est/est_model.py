@@ -27,6 +27,7 @@ CENTRE_TAP = 7
 SIDE = 8
 LS_SCALE = 56174
 CLS_MARGIN, CLS_NULL, CLS_EDGE, CLS_CP, CLS_SP, CLS_RESERVED, CLS_DATA = range(7)
+CP_INDEX = frozenset(bt_est.c2.CP_INDEX)
 
 COEF, SINE = gen_est_filters.tables()
 PREDICT = gen_est_filters.predictor_rows()
@@ -321,6 +322,12 @@ class Estimator:
         # on the Dx grid a continual pilot is replaced and read as one off the grid
         grid_cp = [bool(two_d) and live[s] and grid_phase[s] == 0 and classes[s] == CLS_CP
                    for s in range(SPAN)]
+        # a continual pilot of a margin, known by its block position, is replaced and
+        # excluded as well, and is otherwise a margin pilot
+        forced_cp = [grid_cp[s] or (bool(two_d) and live[s] and grid_phase[s] == 0 and
+                                    classes[s] == CLS_MARGIN and (k0 + s) % KL1 in CP_INDEX and
+                                    not cfg.edge(k0 + s))
+                     for s in range(SPAN)]
 
         def centre(value, pos, extra=0):
             phase = ((tau * (pos - CENTRE)) % 4096) * 16 + extra
@@ -352,7 +359,7 @@ class Estimator:
             pos_last = b - grid_phase[b]
             # continual pilots on the Dx grid anchor no side, the next grid pilot takes
             # the place of an end one, and their pairs stay out of the phase steps
-            excluded = [grid_cp[t] for t in grids]
+            excluded = [forced_cp[t] for t in grids]
             first = last = None
             if grids and not excluded[0]:
                 first = (ls[grids[0]], grids[0])
@@ -415,7 +422,7 @@ class Estimator:
             else:
                 seq_i = [v[0] for v in seq]
                 seq_q = [v[1] for v in seq]
-                forced = {SIDE + n for n, t in enumerate(grids) if grid_cp[t]}
+                forced = {SIDE + n for n, t in enumerate(grids) if forced_cp[t]}
                 bt_est.replace_outliers(seq_i, seq_q, len(grids), fclass, forced)
                 seq = list(zip(seq_i, seq_q))
             segments.append((q_first, seq, levels))

@@ -290,14 +290,15 @@ def replacement_row(fclass, later):
     return taps, outlier_cut_row(fclass, later)
 
 
-def replace_outliers(seq_i, seq_q, pilots, fclass, forced=(), levels=None):
+def replace_outliers(seq_i, seq_q, pilots, fclass, forced=(), levels=None, tested=None):
     """Pilot entries VIRTUAL .. VIRTUAL + pilots - 1 that are outliers, replaced in place.
 
     The entries listed in forced are replaced without the tests, also in a segment with two
     pilots or fewer, where no other pilot is replaced. A later replacement reads them as
     replaced, and an earlier one within two entries leaves them out with a shorter row.
     Returns the indices of the pilots that meet the first bound only, which stand out. When
-    levels is a dict, it receives lg(E_j) of each of them.
+    levels is a dict, it receives lg(E_j) of each of them, and when tested is a list, it
+    receives the indices of the pilots replaced by the tests.
     """
     standing = []
     short = pilots <= 2
@@ -329,6 +330,8 @@ def replace_outliers(seq_i, seq_q, pilots, fclass, forced=(), levels=None):
                 if levels is not None:
                     levels[j] = level(energy[j])
                 continue
+            if tested is not None:
+                tested.append(j)
         # the entries before j that were replaced without the tests are read as their V,
         # and those at j + 1 and j + 2 are left out
         later = tuple(t for t in (1, 2) if j + t in forced and j + t < VIRTUAL + pilots)
@@ -867,6 +870,12 @@ class Estimator:
         continual = (np.asarray(cls) == c2.CLS_CP) & live
         # at P = Dx a continual pilot on the grid is replaced and taken as one off the grid
         grid_cp = continual & (grid_phase == 0) if own is not None else np.zeros_like(live)
+        # and one in a margin is replaced and excluded the same way, by its block position
+        margin_cp = np.zeros_like(live)
+        if own is not None:
+            margin_cp = ((np.asarray(cls) == c2.CLS_MARGIN) & live & (grid_phase == 0)
+                         & np.isin(k % c2.KL1, c2.CP_INDEX) & ~np.isin(k, list(edge_carriers)))
+        forced_cp = grid_cp | margin_cp
         if own_ls is None:
             own_ls = (l_i, l_q)
         edges = np.diff(np.concatenate([[0], live.astype(int), [0]]))
@@ -924,7 +933,7 @@ class Estimator:
             # and take no part in the phase steps
             excluded = set() if held_pilot is None else {held_pilot}
             if has_grid:
-                excluded.update(np.where(grid_cp[pos(inner)])[0].tolist())
+                excluded.update(np.where(forced_cp[pos(inner)])[0].tolist())
 
             # a flagged edge pilot gives up its anchor to the nearest grid pilot, and an
             # excluded end grid pilot to the next one
@@ -995,17 +1004,20 @@ class Estimator:
             # outlier rule on the continued sequence, before any prediction reads it
             forced = {VIRTUAL + n for n in screen_flags}
             if has_grid:
-                forced.update(VIRTUAL + n for n in np.where(grid_cp[pos(inner)])[0].tolist())
+                forced.update(VIRTUAL + n for n in np.where(forced_cp[pos(inner)])[0].tolist())
             held_index = None if held_pilot is None else held_pilot + VIRTUAL
             if held_index is not None:
                 forced.add(held_index)
                 entry = (int(seq_i[held_index]), int(seq_q[held_index]))
             levels = {}
-            marked = replace_outliers(seq_i, seq_q, len(inner), fclass, forced, levels)
-            # no report without a measured slope: a phase-step pair free of the held pilot,
-            # or two distinct anchors of a short segment
+            tested = []
+            marked = replace_outliers(seq_i, seq_q, len(inner), fclass, forced, levels, tested)
+            # no report without a measured slope: a phase-step pair free of the excluded
+            # pilots, or two distinct anchors of a short segment
             measured = left_pairs > 0 if count >= 2 else right_pos > left_pos
-            if held_index is not None and measured:
+            # nor when V read an entry after it that the tests replace
+            clean = held_index is not None and not {held_index + 1, held_index + 2} & set(tested)
+            if clean and measured:
                 dc_report.append(entry + (int(seq_i[held_index]), int(seq_q[held_index])))
             standing.update(int(x[j]) for j in marked)
 
