@@ -16,8 +16,8 @@ model also runs the dump with the tone taken out (TWIN lines) for two checks.
 With --tone-change-db the mean disturbance of the window's data cells outside
 the tone's group may exceed, in every data symbol, that of the run without the
 tone by no more than that margin. With --report-tone-db the part of each DC
-report that the tone adds, against the same report without the tone, may lie no
-more than that margin above the noise of a pilot. Symbols estimated in two
+report sent that the tone adds, against the same report without the tone, may
+lie no more than that margin above the noise of a pilot. Symbols estimated in two
 dimensions take the pilot values of the dump.
 """
 import argparse
@@ -143,9 +143,9 @@ def main():
     replaced = []
     replace = bt_est.replace_outliers
 
-    def counted(seq_i, seq_q, pilots, fclass, forced=(), levels=None):
+    def counted(seq_i, seq_q, pilots, fclass, forced=(), levels=None, tested=None):
         before = (list(seq_i), list(seq_q))
-        result = replace(seq_i, seq_q, pilots, fclass, forced, levels)
+        result = replace(seq_i, seq_q, pilots, fclass, forced, levels, tested)
         replaced.extend(j for j in range(len(seq_i))
                         if (seq_i[j], seq_q[j]) != (before[0][j], before[1][j]))
         return result
@@ -329,28 +329,31 @@ def tone_change(opts, symbols, outputs, quiet):
 
 
 def report_tone(opts, reports, noise, quiet):
-    """The tone's part of each DC report (T - V), against the noise of a pilot."""
-    if not reports:
-        print("FAIL check_outlier: no DC report to check the tone's part of")
+    """The tone's part of each DC report (T - V) sent, against the noise of a pilot."""
+    sent = {report[0]: (report, level) for report, level in zip(reports, noise)}
+    if not sent and not quiet:
+        print("FAIL check_outlier: no DC report with or without the tone")
         return 1
+    held_back = [seq for seq in quiet if seq not in sent]
+    print("FIGURE est_held_reports_held_back %d" % len(held_back))
     worst = None
-    for report, level in zip(reports, noise):
-        twin = quiet.get(report[0])
+    for seq, (report, level) in sorted(sent.items()):
+        twin = quiet.get(seq)
         if twin is None:
-            print("FAIL check_outlier: the report of symbol %d is not sent without the tone" %
-                  report[0])
+            print("FAIL check_outlier: the report of symbol %d is not sent without the tone" % seq)
             return 1
         part_i = (report[1] - report[3]) - (twin[0] - twin[2])
         part_q = (report[2] - report[4]) - (twin[1] - twin[3])
         excess = 10 * math.log10(max(part_i * part_i + part_q * part_q, 1) / level)
         print("DC report of symbol %d: the tone adds %+.2f dB against the noise of a pilot" % (
-            report[0], excess))
+            seq, excess))
         worst = excess if worst is None else max(worst, excess)
-    print("FIGURE est_held_report_tone_db %.2f" % worst)
-    if worst > opts.report_tone_db:
-        print("FAIL check_outlier: the tone adds %.2f dB above the noise of a pilot to a DC "
-              "report" % worst)
-        return 1
+    if worst is not None:
+        print("FIGURE est_held_report_tone_db %.2f" % worst)
+        if worst > opts.report_tone_db:
+            print("FAIL check_outlier: the tone adds %.2f dB above the noise of a pilot to a DC "
+                  "report" % worst)
+            return 1
     return 0
 
 
