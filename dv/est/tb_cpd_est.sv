@@ -750,6 +750,21 @@ module tb_cpd_est;
     end
   end
 
+  // Largest fill of the look-ahead line
+  int unsigned line_peak = 0;
+
+  always @(posedge clk) begin
+`ifdef EST_CORE
+    if (rst_n && int'(dut.u_line.count) > int'(line_peak)) begin
+      line_peak <= int'(dut.u_line.count);
+    end
+`else
+    if (rst_n && int'(dut.u_core.u_line.count) > int'(line_peak)) begin
+      line_peak <= int'(dut.u_core.u_line.count);
+    end
+`endif
+  end
+
   // ---------------------------------------------------------------------------
   // End of test
   // ---------------------------------------------------------------------------
@@ -770,6 +785,7 @@ module tb_cpd_est;
       $display("FAIL extra output cell");
     end
     $display("FIGURE est_cycles_per_symbol %0d", cycle / symbols);
+    $display("FIGURE est_line_peak %0d", line_peak);
     if (errors == 0) begin
       $display("TEST PASS %s: %0d symbols", test_name, symbols);
     end else begin
