@@ -295,6 +295,8 @@ module tb_cpd_est;
     real         turn;
     real         n_re;
     real         n_im;
+    real         p_re;
+    real         p_im;
     real         gain;
     real         spread_weight;
     real         tone_re;
@@ -405,16 +407,16 @@ module tb_cpd_est;
       twin_pilot_i = '0;
       twin_pilot_q = '0;
       if (cell_pilot[s]) begin
-        n_re = 0.0;
-        n_im = 0.0;
+        p_re = 0.0;
+        p_im = 0.0;
         if (symbol_noise != 0) begin
-          n_re = real'($dist_normal(seed, 0, symbol_noise)) * spread_weight;
-          n_im = real'($dist_normal(seed, 0, symbol_noise)) * spread_weight;
+          p_re = real'($dist_normal(seed, 0, symbol_noise)) * spread_weight;
+          p_im = real'($dist_normal(seed, 0, symbol_noise)) * spread_weight;
         end
-        pilot_i[s] = EST_W'(to_cell(gain * (AMPLITUDE * h_re + n_re + tone_pilot_re)));
-        pilot_q[s] = EST_W'(to_cell(gain * (AMPLITUDE * h_im + n_im + tone_pilot_im)));
-        twin_pilot_i = EST_W'(to_cell(gain * (AMPLITUDE * h_re + n_re)));
-        twin_pilot_q = EST_W'(to_cell(gain * (AMPLITUDE * h_im + n_im)));
+        pilot_i[s] = EST_W'(to_cell(gain * (AMPLITUDE * h_re + p_re + tone_pilot_re)));
+        pilot_q[s] = EST_W'(to_cell(gain * (AMPLITUDE * h_im + p_im + tone_pilot_im)));
+        twin_pilot_i = EST_W'(to_cell(gain * (AMPLITUDE * h_re + p_re)));
+        twin_pilot_q = EST_W'(to_cell(gain * (AMPLITUDE * h_im + p_im)));
       end
       if (tone_on && !preamble && s == tone_at + int'(SPAN_MARGIN)) begin
         $fdisplay(dump, "TWIN %0d %0d %0d %0d %0d", s, twin_i, twin_q, int'(twin_pilot_i),
