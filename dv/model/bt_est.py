@@ -37,7 +37,6 @@ ERASE_DISTANCE = 16                     # 1/128 carrier
 UNSCALE = 38229                   # 7/3 at 2^14, the inverse of the least-squares scale
 HALF_TURN = 1 << 15
 CENTRE_STEP = {False: 4096, True: 2048}  # G, the centre carrier's step per symbol
-DRIFT_BOUND = 57                  # 45 dB at 100 ppm, against 4·(b·n)^2 of the DC's turn
 TURN_BITS = 18
 OUTLIER_TAPS = 8
 OUTLIER_FIRST = VIRTUAL + 2       # sequence index of the third pilot
@@ -774,15 +773,6 @@ class Estimator:
         return (int(sat(rnd(UNSCALE * int(r_i), shift), 18)),
                 int(sat(rnd(UNSCALE * int(r_q), shift), 18)))
 
-    # U takes the nominal symbol length, so at up to 100 ppm the DC of a bin far from the
-    # centre turns away from the report; the cell is erased where that could cost 45 dB.
-    @staticmethod
-    def _turned_off(kept, age):
-        r_i, r_q = kept["r"]
-        v_i, v_q = kept["fill"]
-        bins = (kept["cell"] - c2.SPAN_HALF) * age
-        return 4 * (r_i * r_i + r_q * r_q) * bins * bins > DRIFT_BOUND * (v_i * v_i + v_q * v_q)
-
     def _held(self, desc, held, distance, turn, sign, out):
         """Report sent for the held pilot and the data cells beside 0 Hz.
 
@@ -812,8 +802,7 @@ class Estimator:
                 if current and kept["earliest"] is not None:
                     current = ((kept["earliest"] + lead - kept["seq"]) & 0xFFFF) > age
             if current and kept["cell"] == held and \
-                    abs(kept["exponent"] - desc["exponent"]) <= MAX_EXP_STEP and \
-                    not self._turned_off(kept, age):
+                    abs(kept["exponent"] - desc["exponent"]) <= MAX_EXP_STEP:
                 c_i, c_q = self._correction(desc)
                 out["i"][held] = int(sat(int(out["i"][held]) - c_i, 18))
                 out["q"][held] = int(sat(int(out["q"][held]) - c_q, 18))
@@ -846,7 +835,6 @@ class Estimator:
             self.reported = (self.reported + [seq])[-lead:]
             self.kept = {"r": (int(sat(report[0] - report[2], 18)),
                                int(sat(report[1] - report[3], 18))),
-                         "fill": (int(report[2]), int(report[3])),
                          "seq": seq, "earliest": earliest,
                          # the NCO offset's step, without the centre carrier's
                          "turn": (turn + CENTRE_STEP[bool(desc["gi128"])]
