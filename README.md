@@ -171,7 +171,7 @@ tests are listed with their reasons in `dv/known_issues.list`.
 | Ingress on CP 96 in two-dimensional mode (`top_meas_ingress_cp96_lo104_2d_p3`, `_hi104_2d_p2`, `_lo20_2d_p6`, `_hi20_2d_p7`, `_lo20_2d_p2_gi128`, `_lo200_2d_p1`, `_hi300_2d_p3`, `_hi200_2d_p1_gi128`, `_lo300_2d_p6_gi128`, `_hi104_2d_p4_gi128`, `_lo200_2d_late_p2_gi128`) | Bit-exact with the model. At P = Dx every continual pilot on the grid is replaced in every symbol, and the CPE leaves out a continual pilot whose change since the previous data pass disagrees with its neighbours'. From data symbol 1 or 4 on the cells outside the tone's group stay within 0.5 dB of the case without the tone, and only the tone's carrier is flagged. The first pass of a manual run has no previous pass, so the CPE of data symbol 0 keeps the tone's pilot and the time interpolation mixes it into data symbols 0 to 3 (up to 22.53 dB moved on symbol 0). Dropping that symbol mended the cells but lost its DC report of the held pilot, so it is not in the design. In manual mode the window's ramp leaves the pilot sum only partly coherent, so a tone that starts late, or a window such as 7212, moves the CPE whenever the pilot set changes (up to 15.52 dB on a symbol). A CPE taken after removing the ramp is not built |
 | Window after the clock loop settles (model self-test `bt_auto_loops_settle`) | The clean 20 ppm run settles its word and rate, but its last window lies 0.225 sample from the signal against the check's 0.05. The loops close at the first boundary in FRAME, and the clock loop keeps the static delay found at its reference, which the loop section allows up to half a sample |
 | Look-ahead bound next to a replaced pilot (design review T3) | The estimator section's bound of 11·P cells exceeds the 1,024-cell line at P = 96, where the line stops its input. The outlier unit test reaches 10·P. Whether 11·P occurs is not settled |
-| Held pilot next to ingress (design review V6, `est_outlier_tone_held_late`) | Frequency-only, bit-exact with the model. With a tone on the continual pilot one grid interval above the held pilot, the reports whose replacement read the tone's pilot are held back, but that replacement still reads the pilot, which the tests replace, as formed, so the window's data cells outside the tone's group read 19.13 dB worse in the symbol where both lie on the grid (0.5 dB allowed) |
+| Held pilot next to ingress (design review V6, `est_outlier_tone_held_late`, `est_outlier_tone_below_held`) | Frequency-only, bit-exact with the model. The held pilot's replacement reads a neighbouring pilot that the tests replace as formed. With a tone on the continual pilot one grid interval above the held pilot, the reports that read it are held back, but the window's data cells outside the tone's group read 19.13 dB worse in the symbol where both lie on the grid (0.5 dB allowed). With the tone one grid interval below, the reports are sent and carry the tone 49.65 dB above a pilot's noise, and the cells read 22.83 dB worse |
 | Disabling the datapath in two-dimensional mode | The held symbols are discarded with every other symbol in flight, not flushed, because the datapath reset ends them at once |
 | AGC gears over a preamble, manual two-dimensional mode (`top_reset_agc_manual_2d_preamble`) | The gears end on the preamble's power, 0.39 dB below that of a data symbol, and AGC_SHIFT takes the rest out over several symbols, which the time interpolation mixes: symbols 2 and 3 reach 40.38 and 44.64 dB |
 | Filter class in frequency-only mode, clipped input at reset | The class is chosen only by register (class 0 unless forced). Class 0 passes most of the pilot noise (gain 0.94), about 0.69 dB of MER at any SNR, which is the loss of the clipped reset cases against the float receiver. A measured class for frequency-only mode was tried and is not in this revision |
