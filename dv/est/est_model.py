@@ -27,6 +27,7 @@ CENTRE_TAP = 7
 SIDE = 8
 LS_SCALE = 56174
 CLS_MARGIN, CLS_NULL, CLS_EDGE, CLS_CP, CLS_SP, CLS_RESERVED, CLS_DATA = range(7)
+CP_INDEX = frozenset(bt_est.c2.CP_INDEX)
 
 COEF, SINE = gen_est_filters.tables()
 PREDICT = gen_est_filters.predictor_rows()
@@ -184,10 +185,13 @@ def short_slope(early, late, distance):
     return -magnitude if angle < 0 else magnitude
 
 
-def pair_sum(pilots):
-    """Sum of L[i] * conj(L[i+1]) over consecutive pilots."""
+def pair_sum(pilots, excluded=()):
+    """Sum of L[i] * conj(L[i+1]) over consecutive pilots, without the pairs that hold
+    an excluded one."""
     re = im = 0
-    for (a_i, a_q), (b_i, b_q) in zip(pilots[:-1], pilots[1:]):
+    for n, ((a_i, a_q), (b_i, b_q)) in enumerate(zip(pilots[:-1], pilots[1:])):
+        if excluded and (excluded[n] or excluded[n + 1]):
+            continue
         re += a_i * b_i + a_q * b_q
         im += a_q * b_i - a_i * b_q
     return re, im
@@ -318,6 +322,12 @@ class Estimator:
         # on the Dx grid a continual pilot is replaced and read as one off the grid
         grid_cp = [bool(two_d) and live[s] and grid_phase[s] == 0 and classes[s] == CLS_CP
                    for s in range(SPAN)]
+        # a continual pilot of a margin, known by its block position, is replaced and
+        # excluded as well, and is otherwise a margin pilot
+        forced_cp = [grid_cp[s] or (bool(two_d) and live[s] and grid_phase[s] == 0 and
+                                    classes[s] == CLS_MARGIN and (k0 + s) % KL1 in CP_INDEX and
+                                    not cfg.edge(k0 + s))
+                     for s in range(SPAN)]
 
         def centre(value, pos, extra=0):
             phase = ((tau * (pos - CENTRE)) % 4096) * 16 + extra
@@ -347,13 +357,25 @@ class Estimator:
                 q_first = grid_index[b] + 1
                 pos_first = b - grid_phase[b] + step
             pos_last = b - grid_phase[b]
-            first = (ls[grids[0]], grids[0]) if grids else None
-            last = (ls[grids[-1]], grids[-1]) if grids else None
+            # continual pilots on the Dx grid anchor no side, the next grid pilot takes
+            # the place of an end one, and their pairs stay out of the phase steps
+            excluded = [forced_cp[t] for t in grids]
+            first = last = None
+            if grids and not excluded[0]:
+                first = (ls[grids[0]], grids[0])
+            elif len(grids) >= 2:
+                first = (ls[grids[1]], grids[1])
+            if grids and not excluded[-1]:
+                last = (ls[grids[-1]], grids[-1])
+            elif len(grids) >= 2:
+                last = (ls[grids[-2]], grids[-2])
             anchor_left = edge_left or first or edge_right or ((0, 0), pos_first)
             anchor_right = edge_right or last or edge_left or ((0, 0), pos_last)
             pilots = [ls[t] for t in grids]
-            angle_left = cordic_angle(*pair_sum(pilots[:SLOPE_PAIRS + 1]))
-            pair_re, pair_im = pair_sum(pilots[-(SLOPE_PAIRS + 1):])
+            angle_left = cordic_angle(*pair_sum(pilots[:SLOPE_PAIRS + 1],
+                                                excluded[:SLOPE_PAIRS + 1]))
+            pair_re, pair_im = pair_sum(pilots[-(SLOPE_PAIRS + 1):],
+                                        excluded[-(SLOPE_PAIRS + 1):])
             angle_right = cordic_angle(pair_re, -pair_im)
             reals = [centre(ls[t], t) for t in grids]
             short = len(grids) < 2
@@ -400,7 +422,7 @@ class Estimator:
             else:
                 seq_i = [v[0] for v in seq]
                 seq_q = [v[1] for v in seq]
-                forced = {SIDE + n for n, t in enumerate(grids) if grid_cp[t]}
+                forced = {SIDE + n for n, t in enumerate(grids) if forced_cp[t]}
                 bt_est.replace_outliers(seq_i, seq_q, len(grids), fclass, forced)
                 seq = list(zip(seq_i, seq_q))
             segments.append((q_first, seq, levels))
