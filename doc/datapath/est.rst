@@ -180,12 +180,15 @@ Left         L of the edge pilot at a, L at pos(q_f), L of the edge pilot at b, 
 Right        L of the edge pilot at b, L at pos(q_l), L of the edge pilot at a, zero
 ============ ========================================================================
 
-The held pilot of section `Held pilot`_ carries the tuner DC and never anchors a side. A
-candidate at the held cell s_h is skipped, and where L at pos(q_f) is skipped for that
-reason in a segment with R >= 2, L at pos(q_f + 1) takes its place (L at pos(q_l - 1) for
-the right side). An edge pilot on the grid is the grid pilot at the same position, so a held
-edge pilot at a with pos(q_f) = a also gives the left anchor to pos(q_f + 1). x_A is the
-position of the pilot taken.
+Two kinds of pilot are known to carry a disturbance and are excluded from the anchors and
+phase steps: the held pilot of section `Held pilot`_, which carries the tuner DC, and at
+P = Dx every continual pilot on the grid (section `Two-dimensional grid`_), which can carry
+an ingress tone. Both are replaced without the tests of section `Pilot outliers`_. An
+excluded candidate is skipped, and where L at pos(q_f) is skipped for that reason in a
+segment with R >= 2, L at pos(q_f + 1) takes its place (L at pos(q_l - 1) for the right
+side), whether or not that pilot is excluded as well. An edge pilot on the grid is the grid
+pilot at the same position, so a held edge pilot at a with pos(q_f) = a also gives the left
+anchor to pos(q_f + 1). x_A is the position of the pilot taken.
 
 When the segment holds R >= 2 grid pilots, the slope is S = theta·K. Here theta is the
 side's phase step per grid interval (signed, turns·2^16) and K = round(2^22/P), which is
@@ -195,16 +198,17 @@ min(R, 5) pilots for the right side, each as screened (section `Segment-end scre
 and the anchor at pos(q_f) or pos(q_l) is also read as screened. For the left side the sum is u = sum of
 L_i·conj(L_(i+1)) over consecutive pairs, so theta is the phase advance going left. For the
 right side the sum is the conjugate of the same expression over the last pilots, so theta is
-the phase advance going right. A pair that contains the held pilot is left out of the sum,
-and the pilots taken stay the same. Each product and sum is exact (40-bit I and Q), and
-theta = 0 whenever u = 0, which is the case when every pair of a side contains the held
-pilot (R = 2, or R = 3 with the held pilot in the middle).
+the phase advance going right. A pair that contains an excluded pilot is left out of the
+sum, and the pilots taken stay the same. Each product and sum is exact (40-bit I and Q), and
+theta = 0 whenever u = 0, which is the case when every pair of a side contains an excluded
+pilot (for example R = 2 with one excluded pilot, or R = 3 with the excluded pilot in the
+middle).
 
 A segment with R < 2 is too short for pairs on the grid, but its edge pilots and grid
 pilots are all pilots at known positions. Its two anchors from the table above are then its
-first and last pilot other than the held pilot, at a distance D = x_right - x_left carriers. With
-u = L_left·conj(L_right), the left side takes phi = angle(u) and the right side
-phi = angle(conj(u)), each from the CORDIC below (phi = 0 when u = 0), and
+first and last pilot other than an excluded pilot, at a distance D = x_right - x_left
+carriers. With u = L_left·conj(L_right), the left side takes phi = angle(u) and the right
+side phi = angle(conj(u)), each from the CORDIC below (phi = 0 when u = 0), and
 
    S = sgn(phi)·floor(abs(phi)·2^22 / D)
 
@@ -365,11 +369,27 @@ hold. Its entry is then replaced by
    V_Q = sat_18(rnd_14(sum over t of (f_t·T_Q(j + t) + g_t·T_I(j + t))))
 
 for t = -8 to -1 and t = 1, 2, with the complex coefficients f_t + i·g_t of the symbol's
-class c. V is taken from the entries as formed as well, with one exception: an entry T(j + t)
-with t < 0 that is replaced without the tests (below) is read as its own V. Such an entry is
-known to carry a disturbance, for example a tone on a continual pilot of the Dx grid, and
-another replacement within eight entries of it would otherwise carry that disturbance on.
-Every segment ends in eight virtual points, so entries j + 1 and j + 2 always exist.
+class c. V is taken from the entries as formed as well, except where an entry T(j + t) is
+replaced without the tests (below). Such an entry is known to carry a disturbance, for
+example a tone on a continual pilot of the Dx grid, and another replacement within eight
+entries of it would otherwise carry that disturbance on. An entry with t < 0 that is replaced
+without the tests is read as its own V. Where entry j + 1 or j + 2 is replaced without the
+tests, V leaves that entry out and is formed by the same two sums over the taps of a shorter
+row, chosen as given in the following table. Every segment ends in eight virtual points, so
+entries j + 1 and j + 2 always exist, and only a pilot among them can be replaced.
+
+============================= ===================== ==========================================
+Replaced without the tests    Taps t                Coefficients
+============================= ===================== ==========================================
+Neither j + 1 nor j + 2       -8 to -1, 1 and 2     f_t + i·g_t of class c
+j + 2 only                    -8 to -1 and 1        Row A of class c
+j + 1 only                    -8 to -1 and 2        Row B of class c
+Both                          -8 to -1              a_(-t) + i·b_(-t), the coefficients of U
+============================= ===================== ==========================================
+
+Continual pilots 780 and 804 of every block lie two entries apart at P = 12, so the
+replacement of 780 takes row A, and the replacement of 804 reads that of 780 as its V. A
+held pilot one or two entries below a continual pilot on the grid takes row B or row A.
 Everything that reads the sequence afterwards (the span-end prediction, the filter, the
 leave-one-out residuals and the grid export) sees V.
 
@@ -399,10 +419,23 @@ and generated by ``scripts/gen_est_outlier.py`` into ``cpd_est_outlier_rom.sv``.
 the replacement coefficients f_t + i·g_t is the complex least-squares interpolator of
 exp(i·omega·0) from exp(i·omega·t), t = -8 to -1, 1 and 2, over the same 801 points and with
 the same ridge, rounded to 14 fraction bits (18-bit signed, the largest about 0.8). The same
-script writes them into ``cpd_est_outlier_fill_rom.sv``. For white noise on the entries the
-replacement carries 3.2 dB more noise than a pilot, against 20.3 dB for the prediction U. A
-pure echo channel gives nearly the same E at consecutive pilots, and noise alone stays far
-below the second bound, so neither is replaced in the test cases.
+script writes them into ``cpd_est_outlier_fill_rom.sv``.
+
+Rows A and B of class 0 are the complex least-squares interpolators of exp(i·omega·0) from
+exp(i·omega·t) over their own taps, with the 801 points of class 0 and the same ridge,
+rounded to 14 fraction bits (18-bit signed, the largest about 2.5). The script writes them
+into ``cpd_est_outlier_cut_rom.sv``, taps t = -1 to -8 at addresses 0 to 7 and the later tap
+at address 8, row A from address 0 and row B from address 16. The band of class c is that of
+class 0 moved down by c·0.1875·pi, so the coefficient of class c at tap t is the class-0
+coefficient, as a pair, rotated by p = (6144·c·t) mod 2^16 (section `Rotator`_). The
+estimator forms the rows of the symbol's class at the symbol start.
+
+For white noise on the entries, the difference between a pilot and its replacement carries
+3.2 dB more noise than the pilot alone with the full row, 8.5 dB with row A, 11.9 dB with
+row B and 20.3 dB with the prediction U. The worst in-band errors of these rows are -63.8,
+-57.9, -53.0 and -39.7 dB. A pure echo channel gives nearly the same E at consecutive
+pilots, and noise alone stays far below the second bound, so neither is replaced in the test
+cases.
 
 The writer applies the rule five clocks after the centring rotation. At a predicted side the
 continued virtual points pass the rule and are then dropped, and the predicted points are
@@ -899,12 +932,14 @@ Centre delay tau      4·(Ng/8)·(4 - c), so a flat channel lies at the same pla
                       starts just below zero
 K of virtual points   2^22/P rounded, 349525 at P = 12 and 174763 at P = 24
 Fine phase            f = d·96/P, that is 8·d at P = 12 and 4·d at P = 24
-Look-ahead            At most 10·P cells, 120 at P = 12 and 240 at P = 24
+Look-ahead            At most 11·P cells next to a replaced entry, 132 at P = 12 and 264 at
+                      P = 24, and 10·P elsewhere
 Span-end prediction   Not used. It is defined for P = 48 only, so every side takes the
                       phase-slope continuation
 Leave-one-out scale   K of the table below, by class, row and j
-Continual pilot on    Entry replaced by V in every symbol, and the cell handled as a
-the grid              continual pilot off the grid, as given below
+Continual pilot on    Entry replaced by V in every symbol and excluded from the anchors
+the grid              and phase steps, and the cell handled as a continual pilot off the
+                      grid, as given below
 Grid export           The emitted symbol's own scattered pilots, as given below
 ===================== ===================================================================
 
@@ -936,6 +971,15 @@ own least-squares value also carries the tuner DC until the front end has remove
 CP residual raises the noise state of its group and its estimate carries half the DC
 meanwhile. It is not excepted, because a tone on continual pilot 96 at the window centre
 lies on the held pilot, and its group must still take the tone from the CP residual.
+
+A continual pilot in a span margin has the class ``CLS_MARGIN``, so it is handled as a
+scattered pilot of the margin. It takes the tests of the outlier rule and stays in the
+anchors and phase steps, although its entry reaches the filter of the window carriers within
+eight grid intervals of it. The class stream carries no continual-pilot mark for margin
+cells, and the output cells that the requirements measure are those of the window. In the
+model, a tone 10 dB above a data cell on continual pilot 3504 at span cell 42 (WINDOW_START
+3558, signal 400 carriers past both window ends, 1/4 turn) moved no symbol by more than
+0.05 dB and the MER of no window group by more than 0.16 dB.
 
 A grid point at P = Dx lies on a pilot of the timeline's symbol n + j with
 j = ((s + g0') mod (Dx·4)) div Dx, where g0' = (k0 - Dx·(l mod 4)) mod (Dx·4) is the grid
