@@ -492,11 +492,15 @@ scattered pilot, that is when (k_h - Dx·(l mod 4)) mod (Dx·4) = 0 with the sym
 l = ``desc.lidx``, and when the slopes of the held pilot's segment are measured: its left
 side has summed at least one pair for its phase step, or the segment has R < 2 and its two
 anchors lie at different positions (D > 0). A segment with R >= 2 whose pairs all contain
-the held pilot, or one with R < 2 and a single anchor, continues its virtual points without
-a measured slope and therefore sends no report. In frequency-only mode every replacement of
-the held pilot meets the first condition. In two-dimensional mode the held carrier lies on
-the Dx grid of every symbol and is replaced in each, but only every fourth symbol is
-reported. The report is a one-clock pulse on ``dc.report_valid``, with the entry as formed
+an excluded pilot, or one with R < 2 and a single anchor, continues its virtual points
+without a measured slope and therefore sends no report. Nor is a replacement reported when
+entry j + 1 or j + 2 after the held pilot is replaced by the tests of section `Pilot
+outliers`_, because V reads such an entry as formed and would carry its disturbance into the
+report. The held data cells then keep the last report. An entry after it that is replaced
+without the tests does not stop the report, because V leaves that entry out. In
+frequency-only mode every replacement of the held pilot meets the first condition. In
+two-dimensional mode the held carrier lies on the Dx grid of every symbol and is replaced in
+each, but only every fourth symbol is reported. The report is a one-clock pulse on ``dc.report_valid``, with the entry as formed
 on ``dc.report_raw_i`` and ``dc.report_raw_q`` (T), the replacement on ``dc.report_fill_i``
 and ``dc.report_fill_q`` (V), ``desc.seq`` of the symbol on ``dc.report_seq``, on
 ``dc.report_continual`` whether the held cell's class in that symbol is ``CLS_CP`` or
@@ -972,14 +976,15 @@ CP residual raises the noise state of its group and its estimate carries half th
 meanwhile. It is not excepted, because a tone on continual pilot 96 at the window centre
 lies on the held pilot, and its group must still take the tone from the CP residual.
 
-A continual pilot in a span margin has the class ``CLS_MARGIN``, so it is handled as a
-scattered pilot of the margin. It takes the tests of the outlier rule and stays in the
-anchors and phase steps, although its entry reaches the filter of the window carriers within
-eight grid intervals of it. The class stream carries no continual-pilot mark for margin
-cells, and the output cells that the requirements measure are those of the window. In the
-model, a tone 10 dB above a data cell on continual pilot 3504 at span cell 42 (WINDOW_START
-3558, signal 400 carriers past both window ends, 1/4 turn) moved no symbol by more than
-0.05 dB and the MER of no window group by more than 0.16 dB.
+A continual pilot in a span margin has the class ``CLS_MARGIN``, but its value mixes two
+symbols in the same way, and its entry reaches the filter of the window carriers within
+eight grid intervals of it. A live margin cell on the grid whose carrier k has k mod 3408 in
+table 21.63, and which is not an edge pilot, is therefore a continual pilot on the grid for
+the outlier rule and for the anchors and phase steps (sections `Pilot outliers`_ and `Grid
+sequence`_). It is handled as any other margin pilot otherwise, so it gives a grid residual
+from its entry V and no CP residual. The class stream marks no continual pilot in a margin,
+so the estimator takes k mod 3408 of span cell 0 from a remainder of k0 formed after the
+datapath reset, in the same clocks as k0 mod 96, and counts it along the span.
 
 A grid point at P = Dx lies on a pilot of the timeline's symbol n + j with
 j = ((s + g0') mod (Dx·4)) div Dx, where g0' = (k0 - Dx·(l mod 4)) mod (Dx·4) is the grid

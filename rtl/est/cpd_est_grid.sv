@@ -137,7 +137,10 @@ module cpd_est_grid
   assign left_pending = seg_start || !left_done;
   assign pilots_now = (on_grid && pilots_before != '1) ? pilots_before + 1'b1 : pilots_before;
   assign newest_now = on_grid ? pos_t'(span) : newest_pos;
-  assign single_held = held_active && pilots_now == COUNT_W'(1) && newest_now == pos_t'(held_span);
+  // A lone grid pilot that is held, or at P = Dx continual, anchors no side
+  assign single_held = pilots_now == COUNT_W'(1) &&
+                       ((held_active && newest_now == pos_t'(held_span)) ||
+                        (two_d && history_continual_now[0]));
 
   // Earlier pilot times the conjugate of the later one, for the pair sums of
   // the phase steps and, in a short segment, for its two anchors
@@ -572,16 +575,18 @@ module cpd_est_grid
 
   assign pair_last = (pair_count == PAIR_STEP_W'(PAIR_STEPS));
 
-  // Slots at the held cell, settled during the screen. A pair that holds the
-  // held pilot is left out of the sum.
+  // Slots at the held cell and, at P = Dx, at continual pilots, settled during
+  // the screen. A pair that holds such a pilot is left out of the sum.
   always_ff @(posedge clk) begin
     for (int k = 0; k < SLOPE_PILOTS; k++) begin
       if (state == ST_SCREEN_L) begin
-        pair_held[k] <= held_active &&
-                        plan_first_pos + pos_t'(k) * pos_t'(step) == pos_t'(held_span);
+        pair_held[k] <= (held_active &&
+                         plan_first_pos + pos_t'(k) * pos_t'(step) == pos_t'(held_span)) ||
+                        (two_d && history_continual[HOLD_PTR_W'(held_count-SCREEN_COUNT_W'(k)-1'b1)]);
       end else if (state == ST_SCREEN_R) begin
-        pair_held[k] <= held_active &&
-                        plan_last_pos - pos_t'(k) * pos_t'(step) == pos_t'(held_span);
+        pair_held[k] <= (held_active &&
+                         plan_last_pos - pos_t'(k) * pos_t'(step) == pos_t'(held_span)) ||
+                        (two_d && history_continual[k]);
       end
     end
   end
@@ -844,6 +849,12 @@ module cpd_est_grid
 
   assign fixed_issued = rot_valid[0] && rot_tag[0].pilot &&
                         (rot_held[0] || rot_screened[0] || rot_continual[0]);
+
+  logic next_fixed;
+
+  assign next_fixed = rot_valid[WRITE_LAT-2] && rot_tag[WRITE_LAT-2].pilot &&
+                      (rot_held[WRITE_LAT-2] || rot_screened[WRITE_LAT-2] ||
+                       rot_continual[WRITE_LAT-2]);
   assign spacing_met = (!fixed_issued && spaced_left == '0) ||
                        since_issue >= SINCE_W'(ISSUE_SPACING);
 
@@ -880,6 +891,7 @@ module cpd_est_grid
       .in_force        (rot_held[WRITE_LAT-1]),
       .in_continual    (rot_continual[WRITE_LAT-1]),
       .in_tag          (rot_tag[WRITE_LAT-1]),
+      .next_fixed      (next_fixed),
       .out_valid       (entry_valid),
       .out_value       (entry_value),
       .out_standout    (entry_standout),

@@ -21,6 +21,8 @@ module cpd_est_outlier
     input  logic                        in_force,
     input  logic                        in_continual,
     input  logic     [       TAG_W-1:0] in_tag,
+    // whether the entry of the next clock is replaced without the tests
+    input  logic                        next_fixed,
     // entries towards the bank
     output logic                        out_valid,
     output complex_t                    out_value,
@@ -50,12 +52,19 @@ module cpd_est_outlier
   localparam int unsigned PILOT_COUNT_W = 2;
   localparam int unsigned QUEUE_DEPTH = 4;
   localparam int unsigned QUEUE_PTR_W = $clog2(QUEUE_DEPTH);
+  localparam int unsigned CUT_ROWS = 2;
+  localparam int unsigned CUT_TAPS = TAPS + 1;
+  localparam int unsigned CUT_STEPS = CUT_ROWS * CUT_TAPS;
+  localparam int unsigned CUT_STEP_W = $clog2(CUT_STEPS + 1);
+  localparam int unsigned CLASS_TURN = 6144;
+  localparam int unsigned LAG_W = 5;
 
   typedef logic signed [OUT_COEF_W-1:0] out_coef_t;
   typedef logic signed [PRODUCT_W-1:0] product_t;
   typedef logic signed [HALF_W-1:0] half_t;
   typedef logic signed [SUM_W-1:0] sum_t;
   typedef logic signed [OUT_DIFF_W-1:0] out_diff_t;
+  typedef logic signed [LAG_W-1:0] lag_t;
 
   typedef struct packed {
     complex_t         value;
@@ -161,10 +170,144 @@ module cpd_est_outlier
   end
 
   always_ff @(posedge clk) begin
-    coef_re      <= table_re;
-    coef_im      <= table_im;
-    fill_coef_re <= fill_table_re;
-    fill_coef_im <= fill_table_im;
+    coef_re <= table_re;
+    coef_im <= table_im;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Shortened fill rows of the symbol's class
+  // ---------------------------------------------------------------------------
+  // The class-0 rows are rotated to the class once per symbol, through one
+  // rotator. The first entry of a symbol follows the start by far more than
+  // the CUT_STEPS + ROT_LATENCY clocks this takes.
+  out_coef_t                       cut_re         [CUT_ROWS][CUT_TAPS];
+  out_coef_t                       cut_im         [CUT_ROWS][CUT_TAPS];
+  logic      [     CUT_STEP_W-1:0] cut_step;
+  logic                            cut_row;
+  logic      [     FILL_TAP_W-1:0] cut_tap;
+  out_coef_t                       cut_rom_re;
+  out_coef_t                       cut_rom_im;
+  lag_t                            cut_lag;
+  phase_t                          cut_phase;
+  out_coef_t                       cut_rotated_re;
+  out_coef_t                       cut_rotated_im;
+  logic      [    ROT_LATENCY-1:0] cut_pending;
+  logic                            cut_pending_row[ROT_LATENCY];
+  logic      [     FILL_TAP_W-1:0] cut_pending_tap[ROT_LATENCY];
+
+  assign cut_row = (cut_step >= CUT_STEP_W'(CUT_TAPS));
+  assign cut_tap = cut_row ? FILL_TAP_W'(cut_step - CUT_STEP_W'(CUT_TAPS)) : FILL_TAP_W'(cut_step);
+
+  // Tap t of the row is the entry t places away, taps 0 to 7 before the entry
+  always_comb begin
+    if (cut_tap < FILL_TAP_W'(TAPS)) begin
+      cut_lag = -lag_t'(cut_tap) - lag_t'(1);
+    end else begin
+      cut_lag = cut_row ? lag_t'(2) : lag_t'(1);
+    end
+  end
+
+  assign cut_phase = phase_t'(int'(CLASS_TURN) * int'(fclass) * int'(cut_lag));
+
+  cpd_est_outlier_cut_rom u_cut_rom (
+      .row    (cut_row),
+      .tap    (cut_tap),
+      .coef_re(cut_rom_re),
+      .coef_im(cut_rom_im)
+  );
+
+  cpd_est_rotator u_cut_rotator (
+      .clk  (clk),
+      .en   (1'b1),
+      .in_i (cut_rom_re),
+      .in_q (cut_rom_im),
+      .phase(cut_phase),
+      .out_i(cut_rotated_re),
+      .out_q(cut_rotated_im)
+  );
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || symbol_start) begin
+      cut_step    <= '0;
+      cut_pending <= '0;
+    end else begin
+      if (cut_step != CUT_STEP_W'(CUT_STEPS)) begin
+        cut_step <= cut_step + 1'b1;
+      end
+      cut_pending <= {cut_pending[ROT_LATENCY-2:0], cut_step != CUT_STEP_W'(CUT_STEPS)};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    cut_pending_row[0] <= cut_row;
+    cut_pending_tap[0] <= cut_tap;
+    for (int n = 1; n < ROT_LATENCY; n++) begin
+      cut_pending_row[n] <= cut_pending_row[n-1];
+      cut_pending_tap[n] <= cut_pending_tap[n-1];
+    end
+    if (cut_pending[ROT_LATENCY-1]) begin
+      cut_re[cut_pending_row[ROT_LATENCY-1]][cut_pending_tap[ROT_LATENCY-1]] <= cut_rotated_re;
+      cut_im[cut_pending_row[ROT_LATENCY-1]][cut_pending_tap[ROT_LATENCY-1]] <= cut_rotated_im;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Fill row of the next entry
+  // ---------------------------------------------------------------------------
+  // The fill of entry j is formed as entry j + 2 arrives, and it leaves out
+  // entries j + 1 and j + 2 where they are replaced without the tests. The row
+  // is chosen a clock ahead from the writer's pipeline, so no select reaches
+  // the multipliers.
+  logic in_fixed;
+  logic last_fixed;
+  logic before_next_fixed;
+
+  assign in_fixed = in_pilot && (in_screened || in_force || in_continual);
+  assign before_next_fixed = in_valid ? in_fixed : last_fixed;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || symbol_start) begin
+      last_fixed <= 1'b0;
+    end else if (in_valid) begin
+      last_fixed <= in_fixed;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    unique case ({before_next_fixed, next_fixed})
+      2'b00: begin
+        fill_coef_re <= fill_table_re;
+        fill_coef_im <= fill_table_im;
+      end
+      2'b01: begin
+        for (int t = 0; t < CUT_TAPS; t++) begin
+          fill_coef_re[t] <= cut_re[0][t];
+          fill_coef_im[t] <= cut_im[0][t];
+        end
+        fill_coef_re[TAPS+1] <= '0;
+        fill_coef_im[TAPS+1] <= '0;
+      end
+      2'b10: begin
+        for (int t = 0; t < TAPS; t++) begin
+          fill_coef_re[t] <= cut_re[1][t];
+          fill_coef_im[t] <= cut_im[1][t];
+        end
+        fill_coef_re[TAPS]   <= '0;
+        fill_coef_im[TAPS]   <= '0;
+        fill_coef_re[TAPS+1] <= cut_re[1][TAPS];
+        fill_coef_im[TAPS+1] <= cut_im[1][TAPS];
+      end
+      default: begin
+        for (int t = 0; t < TAPS; t++) begin
+          fill_coef_re[t] <= table_re[t];
+          fill_coef_im[t] <= table_im[t];
+        end
+        fill_coef_re[TAPS]   <= '0;
+        fill_coef_im[TAPS]   <= '0;
+        fill_coef_re[TAPS+1] <= '0;
+        fill_coef_im[TAPS+1] <= '0;
+      end
+    endcase
   end
 
   // ---------------------------------------------------------------------------
@@ -196,7 +339,7 @@ module cpd_est_outlier
           pilot: in_pilot,
           eligible: eligible,
           held: in_force,
-          fixed: in_pilot && (in_screened || in_force || in_continual),
+          fixed: in_fixed,
           tag: in_tag
       };
       for (int t = 0; t < TAPS; t++) begin
@@ -252,17 +395,26 @@ module cpd_est_outlier
   // others, and its products join the sum in stage 3
   localparam int unsigned NEWEST = FILL_TAPS - 1;
 
-  product_t newest_re_i;
-  product_t newest_im_q;
-  product_t newest_re_q;
-  product_t newest_im_i;
+  product_t  newest_re_i;
+  product_t  newest_im_q;
+  product_t  newest_re_q;
+  product_t  newest_im_i;
+  out_coef_t newest_coef_re;
+  out_coef_t newest_coef_im;
+
+  always_ff @(posedge clk) begin
+    if (in_valid) begin
+      newest_coef_re <= fill_coef_re[NEWEST];
+      newest_coef_im <= fill_coef_im[NEWEST];
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (s1_valid) begin
-      newest_re_i <= product_t'(fill_coef_re[NEWEST]) * product_t'(recent[0].i);
-      newest_im_q <= product_t'(fill_coef_im[NEWEST]) * product_t'(recent[0].q);
-      newest_re_q <= product_t'(fill_coef_re[NEWEST]) * product_t'(recent[0].q);
-      newest_im_i <= product_t'(fill_coef_im[NEWEST]) * product_t'(recent[0].i);
+      newest_re_i <= product_t'(newest_coef_re) * product_t'(recent[0].i);
+      newest_im_q <= product_t'(newest_coef_im) * product_t'(recent[0].q);
+      newest_re_q <= product_t'(newest_coef_re) * product_t'(recent[0].q);
+      newest_im_i <= product_t'(newest_coef_im) * product_t'(recent[0].i);
     end
   end
 
@@ -420,8 +572,16 @@ module cpd_est_outlier
 
   assign write_back = s4_valid && queue_pending[fill_slot] && queue_fixed[fill_slot];
 
-  // A forced entry is reported when its replacement arrives
-  assign forced_valid = s4_valid && queue_pending[fill_slot] && queue_forced[fill_slot];
+  // A forced entry is reported when its replacement arrives, unless the fill
+  // read an entry after it that the tests replace
+  logic [QUEUE_PTR_W-1:0] after_slot;
+  logic                   tested_after;
+
+  assign after_slot = fill_slot + 1'b1;
+  assign tested_after = (queue_pending[after_slot] && !queue_fixed[after_slot]) ||
+                        (outlier && !s4_entry.fixed);
+  assign forced_valid = s4_valid && queue_pending[fill_slot] && queue_forced[fill_slot] &&
+                        !tested_after;
   assign forced_raw   = queue_value[fill_slot];
   assign forced_fill  = s4_fill;
 

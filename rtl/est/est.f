@@ -9,6 +9,7 @@ rtl/est/cpd_est_cordic.sv
 rtl/est/cpd_est_slope_div.sv
 rtl/est/cpd_est_outlier_rom.sv
 rtl/est/cpd_est_outlier_fill_rom.sv
+rtl/est/cpd_est_outlier_cut_rom.sv
 rtl/est/cpd_est_outlier.sv
 rtl/est/cpd_est_screen_rom.sv
 rtl/est/cpd_est_screen.sv
