@@ -23,6 +23,7 @@ module cpd_est_core
   localparam int unsigned REDUCE_MOD = DX_1_128 * DY;
   localparam int unsigned REDUCE_W = 8;
   localparam int unsigned BIT_COUNT_W = 5;
+  localparam int unsigned BLOCK_W = BLOCK_POS_W + 1;
   localparam int unsigned HELD_ERASE = 12;  // symbols from the first report, frequency-only
   localparam int unsigned HELD_ERASE_2D = 24;
   localparam logic signed [DC_DISTANCE_W-1:0] HELD_FAR = 16;  // other side erased from here
@@ -43,16 +44,22 @@ module cpd_est_core
   logic     [   REDUCE_W-1:0] reduce_rem;
   logic     [   REDUCE_W-1:0] reduce_next;
   logic                       setup_done;
+  logic     [BLOCK_POS_W-1:0] block_rem;
+  logic     [    BLOCK_W-1:0] block_next;
 
   assign first_carrier = cfg_bus.cfg.window_start - CARRIER_W'(SPAN_MARGIN);
   assign reduce_next   = {reduce_rem[REDUCE_W-2:0], first_carrier[reduce_bit]};
+  assign block_next    = {block_rem, first_carrier[reduce_bit]};
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       reduce_bit <= BIT_COUNT_W'(CARRIER_W - 1);
       reduce_rem <= '0;
+      block_rem  <= '0;
       setup_done <= 1'b0;
     end else if (!setup_done) begin
+      block_rem  <= BLOCK_POS_W'((block_next >= BLOCK_W'(KL1)) ? block_next - BLOCK_W'(KL1) :
+                                 block_next);
       reduce_rem <= (reduce_next >= REDUCE_W'(REDUCE_MOD)) ? reduce_next - REDUCE_W'(REDUCE_MOD) :
                     reduce_next;
       if (reduce_bit == '0) begin
@@ -461,6 +468,7 @@ module cpd_est_core
       .cpe          (desc.cpe),
       .woff         (front_woff),
       .first_carrier(first_carrier),
+      .first_block  (block_rem),
       .step         (step),
       .first_phase  (first_phase),
       .kmin         (cfg_bus.cfg.kmin),

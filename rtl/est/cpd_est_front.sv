@@ -14,6 +14,7 @@ module cpd_est_front
     input  phase_t                        cpe,
     input  woff_t                         woff,
     input  carrier_t                      first_carrier,
+    input  logic        [BLOCK_POS_W-1:0] first_block,
     input  logic        [GRID_STEP_W-1:0] step,
     input  logic        [GRID_STEP_W-1:0] first_phase,
     input  carrier_t                      kmin,
@@ -65,6 +66,7 @@ module cpd_est_front
     logic                   edge_pilot;
     logic                   seg_start;
     logic                   seg_end;
+    logic                   margin_continual;
     logic [GRID_STEP_W-1:0] grid_phase;
     grid_t                  grid;
   } side_t;
@@ -133,14 +135,18 @@ module cpd_est_front
   grid_t                   last_grid;
   logic  [GRID_STEP_W-1:0] count_phase;
   grid_t                   count_grid;
+  logic  [BLOCK_POS_W-1:0] last_block;
+  logic  [BLOCK_POS_W-1:0] count_block;
 
   always_comb begin
     if (in_span == '0) begin
       count_phase = first_phase;
       count_grid  = '0;
+      count_block = first_block;
     end else begin
       count_phase = (last_phase == step - 1'b1) ? '0 : last_phase + 1'b1;
       count_grid  = (last_phase == step - 1'b1) ? last_grid + 1'b1 : last_grid;
+      count_block = (last_block == BLOCK_POS_W'(KL1 - 1)) ? '0 : last_block + 1'b1;
     end
   end
 
@@ -148,20 +154,23 @@ module cpd_est_front
     if (!rst_n) begin
       last_phase <= '0;
       last_grid  <= '0;
+      last_block <= '0;
     end else if (enable && in_valid) begin
       last_phase <= count_phase;
       last_grid  <= count_grid;
+      last_block <= count_block;
     end
   end
 
-  fft_sample_t             s1_i;
-  fft_sample_t             s1_q;
-  side_t                   s1_side;
-  logic                    s1_sign;
-  logic                    s1_pilot;
-  complex_t                s1_pilot_value;
-  logic        [BIN_W-1:0] s1_ramp;
-  carrier_t                s1_carrier;
+  fft_sample_t                   s1_i;
+  fft_sample_t                   s1_q;
+  side_t                         s1_side;
+  logic                          s1_sign;
+  logic                          s1_pilot;
+  complex_t                      s1_pilot_value;
+  logic        [      BIN_W-1:0] s1_ramp;
+  carrier_t                      s1_carrier;
+  logic        [BLOCK_POS_W-1:0] s1_block;
 
   always_ff @(posedge clk) begin
     if (enable) begin
@@ -177,6 +186,7 @@ module cpd_est_front
       s1_side.grid       <= count_grid;
       s1_ramp            <= BIN_W'(RAMP_W'(woff) * (RAMP_W'(in_span) - RAMP_W'(SPAN_CENTRE)));
       s1_carrier         <= first_carrier + CARRIER_W'(in_span);
+      s1_block           <= count_block;
     end
   end
 
@@ -204,6 +214,20 @@ module cpd_est_front
   );
   assign edge_position = carrier_edge(kmin, kmax, notch, s1_carrier);
 
+  // Continual pilots of the margins, which the class stream marks as margin
+  // cells only
+  logic in_margin;
+  logic block_continual;
+
+  assign in_margin = s1_side.span < span_t'(WINDOW_FIRST) || s1_side.span >= span_t'(WINDOW_END);
+
+  always_comb begin
+    block_continual = 1'b0;
+    for (int c = 0; c < NUM_CP; c++) begin
+      block_continual = block_continual | (s1_block == BLOCK_POS_W'(CP_INDEX[c]));
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_n || symbol_start) begin
       live_before <= 1'b0;
@@ -214,14 +238,15 @@ module cpd_est_front
 
   always_ff @(posedge clk) begin
     if (enable) begin
-      sign_pipe               <= {sign_pipe[SIDE_PIPE-2:0], s1_sign};
-      pilot_pipe              <= {pilot_pipe[SIDE_PIPE-2:0], s1_pilot};
-      pilot_value_pipe[0]     <= s1_pilot_value;
-      side_pipe[0]            <= s1_side;
-      side_pipe[0].live       <= live;
-      side_pipe[0].edge_pilot <= live && edge_position;
-      side_pipe[0].seg_start  <= live && !live_before;
-      side_pipe[0].seg_end    <= live && !live_next;
+      sign_pipe                     <= {sign_pipe[SIDE_PIPE-2:0], s1_sign};
+      pilot_pipe                    <= {pilot_pipe[SIDE_PIPE-2:0], s1_pilot};
+      pilot_value_pipe[0]           <= s1_pilot_value;
+      side_pipe[0]                  <= s1_side;
+      side_pipe[0].live             <= live;
+      side_pipe[0].edge_pilot       <= live && edge_position;
+      side_pipe[0].seg_start        <= live && !live_before;
+      side_pipe[0].seg_end          <= live && !live_next;
+      side_pipe[0].margin_continual <= live && in_margin && block_continual && !edge_position;
       if (preamble) begin
         side_pipe[0].cls <= (s1_side.span < span_t'(WINDOW_FIRST) ||
                              s1_side.span >= span_t'(WINDOW_END)) ? CLS_MARGIN : CLS_DATA;
@@ -294,7 +319,7 @@ module cpd_est_front
   assign seg_start = s6_side.seg_start;
   assign edge_start = s6_side.seg_start && s6_side.edge_pilot;
   assign on_grid = s6_side.grid_phase == '0;
-  assign continual = s6_side.cls == CLS_CP;
+  assign continual = s6_side.cls == CLS_CP || s6_side.margin_continual;
   assign seg_end = s6_side.seg_end;
   assign edge_end = s6_side.seg_end && s6_side.edge_pilot;
   assign ls = s6_ls;

@@ -582,7 +582,8 @@ module cpd_est_grid
       if (state == ST_SCREEN_L) begin
         pair_held[k] <= (held_active &&
                          plan_first_pos + pos_t'(k) * pos_t'(step) == pos_t'(held_span)) ||
-                        (two_d && history_continual[HOLD_PTR_W'(held_count-SCREEN_COUNT_W'(k)-1'b1)]);
+                        (two_d &&
+                         history_continual[HOLD_PTR_W'(held_count-SCREEN_COUNT_W'(k)-1'b1)]);
       end else if (state == ST_SCREEN_R) begin
         pair_held[k] <= (held_active &&
                          plan_last_pos - pos_t'(k) * pos_t'(step) == pos_t'(held_span)) ||

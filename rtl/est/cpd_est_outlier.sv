@@ -180,20 +180,20 @@ module cpd_est_outlier
   // The class-0 rows are rotated to the class once per symbol, through one
   // rotator. The first entry of a symbol follows the start by far more than
   // the CUT_STEPS + ROT_LATENCY clocks this takes.
-  out_coef_t                       cut_re         [CUT_ROWS][CUT_TAPS];
-  out_coef_t                       cut_im         [CUT_ROWS][CUT_TAPS];
-  logic      [     CUT_STEP_W-1:0] cut_step;
-  logic                            cut_row;
-  logic      [     FILL_TAP_W-1:0] cut_tap;
-  out_coef_t                       cut_rom_re;
-  out_coef_t                       cut_rom_im;
-  lag_t                            cut_lag;
-  phase_t                          cut_phase;
-  out_coef_t                       cut_rotated_re;
-  out_coef_t                       cut_rotated_im;
-  logic      [    ROT_LATENCY-1:0] cut_pending;
-  logic                            cut_pending_row[ROT_LATENCY];
-  logic      [     FILL_TAP_W-1:0] cut_pending_tap[ROT_LATENCY];
+  out_coef_t                   cut_re         [   CUT_ROWS] [CUT_TAPS];
+  out_coef_t                   cut_im         [   CUT_ROWS] [CUT_TAPS];
+  logic      [ CUT_STEP_W-1:0] cut_step;
+  logic                        cut_row;
+  logic      [ FILL_TAP_W-1:0] cut_tap;
+  out_coef_t                   cut_rom_re;
+  out_coef_t                   cut_rom_im;
+  lag_t                        cut_lag;
+  phase_t                      cut_phase;
+  out_coef_t                   cut_rotated_re;
+  out_coef_t                   cut_rotated_im;
+  logic      [ROT_LATENCY-1:0] cut_pending;
+  logic                        cut_pending_row[ROT_LATENCY];
+  logic      [ FILL_TAP_W-1:0] cut_pending_tap[ROT_LATENCY];
 
   assign cut_row = (cut_step >= CUT_STEP_W'(CUT_TAPS));
   assign cut_tap = cut_row ? FILL_TAP_W'(cut_step - CUT_STEP_W'(CUT_TAPS)) : FILL_TAP_W'(cut_step);
@@ -258,12 +258,14 @@ module cpd_est_outlier
   // entries j + 1 and j + 2 where they are replaced without the tests. The row
   // is chosen a clock ahead from the writer's pipeline, so no select reaches
   // the multipliers.
-  logic in_fixed;
-  logic last_fixed;
-  logic before_next_fixed;
+  logic       in_fixed;
+  logic       last_fixed;
+  logic       before_next_fixed;
+  logic [1:0] fill_select;
 
   assign in_fixed = in_pilot && (in_screened || in_force || in_continual);
   assign before_next_fixed = in_valid ? in_fixed : last_fixed;
+  assign fill_select = {before_next_fixed, next_fixed};
 
   always_ff @(posedge clk) begin
     if (!rst_n || symbol_start) begin
@@ -274,7 +276,7 @@ module cpd_est_outlier
   end
 
   always_ff @(posedge clk) begin
-    unique case ({before_next_fixed, next_fixed})
+    unique case (fill_select)
       2'b00: begin
         fill_coef_re <= fill_table_re;
         fill_coef_im <= fill_table_im;

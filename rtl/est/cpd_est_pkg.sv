@@ -85,6 +85,7 @@ package cpd_est_pkg;
   localparam int unsigned SCREEN_COEF_W = 18;
   localparam int unsigned SCREEN_FRAC = 14;
   localparam int unsigned SCREEN_PHASE_W = 7;
+  localparam int unsigned BLOCK_POS_W = 12;  // carrier position within a KL1 block
   localparam int unsigned SCREEN_GRID_PHASE = 96;  // screen row of a whole grid interval
   localparam int unsigned PAIR_W = 40;  // sum of four pilot pair products
   localparam int unsigned DIST_W = 11;  // anchor to virtual point, carriers
