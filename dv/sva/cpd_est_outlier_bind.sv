@@ -20,5 +20,6 @@ bind cpd_est_outlier cpd_est_outlier_chk u_outlier_chk (
     .fixed       (s4_entry.fixed),
     .forced      (forced),
     .outlier     (outlier),
-    .write_back  (write_back)
+    .write_back  (write_back),
+    .rows_busy   (cut_step != CUT_STEP_W'(CUT_STEPS) || cut_pending != '0)
 );

@@ -25,7 +25,8 @@ module cpd_est_outlier_chk
     input logic                    fixed,
     input logic                    forced,
     input logic                    outlier,
-    input logic                    write_back
+    input logic                    write_back,
+    input logic                    rows_busy
 );
 
   // The unit reset is driven from a register, which holds a random value until
@@ -76,6 +77,11 @@ module cpd_est_outlier_chk
   // Coefficients
   // ---------------------------------------------------------------------------
   // The coefficient registers follow the class one clock late
+  // The shortened rows are rotated to the class before the first entry
+  a_rows_formed :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) in_valid |-> !rows_busy)
+  else $error("cpd_est_outlier_chk: entry taken while the shortened rows are formed");
+
   a_class_settled :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) in_valid |-> $stable(fclass))
   else $error("cpd_est_outlier_chk: entry taken in the clock after a class change");
