@@ -476,8 +476,12 @@ it. A row whose test does not exist yet says so.
        second block (3504), so a tone on that pilot reaches the held pilot's V with 0.11. The
        weights are those of the replacement rows as the estimator section defines them.
      - Medium
-     - None yet. Rows without the tap at t = 1, at t = 2 or at both, from the same generator,
-       can serve a replacement whose later entry is replaced without the tests.
+     - A replacement whose entry j + 1 or j + 2 is replaced without the tests takes a row that
+       leaves that entry out: two rows of class 0 (18 generated entries), rotated to the
+       symbol's class at its start, or the coefficients of the prediction U when both are
+       replaced. The held pilot's replacement is not reported when entry j + 1 or j + 2 is
+       replaced by the tests, which V still reads as formed (channel estimator, Pilot outliers
+       and Held pilot).
      - ``top_meas_ingress_replaced_cp804_2d``, ``_held4176_2d`` and ``_held3456_2d_gi128``,
        listed as known issues, are bit-exact with the model, with FE_DC_STAT equal to the
        model's. The cells outside the tone's group move by up to 19.82, 28.29 and 15.47 dB
@@ -490,7 +494,10 @@ it. A row whose test does not exist yet says so.
        of the second block) lies at span cell 42 on the Dx grid, and a tone on it reaches the
        outer window carriers through the filter, as in the case that the rule was made for.
      - Medium
-     - None yet. The class stream can flag continual pilots in the margins.
+     - A live margin cell on the grid whose carrier is a continual pilot is a continual pilot
+       on the grid for the outlier rule and for the anchors and phase steps. The estimator
+       takes the carrier's position in its block from its own remainder of k0 (channel
+       estimator, Two-dimensional grid).
      - ``top_meas_ingress_replaced_margin3504_2d`` is bit-exact with the model, and every
        symbol stays within 0.05 dB and the window groups' MER within 0.16 dB of the case
        without the tone. It is listed as a known issue because continual pilot 2220 of block 1
@@ -506,8 +513,8 @@ it. A row whose test does not exist yet says so.
        virtual point by about 46 degrees. The pilot's own replacement and the cells next to
        the notch read those points.
      - Medium
-     - None yet. Entries replaced without the tests can be left out of the anchors and pairs
-       in the same way as the held pilot.
+     - The held pilot and, at P = Dx, every continual pilot on the grid are excluded from the
+       anchors and phase-step pairs in the same way (channel estimator, Grid sequence).
      - ``top_meas_ingress_replaced_notch96_2d``, listed as a known issue, is bit-exact with the
        model. Symbols outside the tone's group move by up to 35.68 dB, and the same case
        without the tone already reads 23.35 dB against 34.87 dB in the float receiver.
@@ -519,8 +526,8 @@ it. A row whose test does not exist yet says so.
        this bound is reached in every symbol, and a check or gap figure taken from the table
        is short by P.
      - Low
-     - None yet. The table can give 11·P next to a replaced entry, which the line of 1,024
-       cells holds.
+     - The two-dimensional table gives 11·P next to a replaced entry, which the line of 1,024
+       cells holds (channel estimator, Two-dimensional grid).
      - None yet. The look-ahead measured in a two-dimensional top-level case against 11·P.
    * - U7
      - Manual, two-dimensional mode, 35 dB, a tone 10 dB above a data cell on CP 96 at
