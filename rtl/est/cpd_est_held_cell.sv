@@ -44,14 +44,6 @@ module cpd_est_held_cell
   localparam int unsigned EXPONENT_STEPS = NOISE_ALIGN_LIMIT;
   localparam int unsigned DC_LEAD = 4;  // symbols from a report to its apply point
   localparam int unsigned DC_LEAD_2D = 8;
-  localparam int unsigned POWER_W = 2 * EST_W;
-  localparam int unsigned HELD_BIN_W = SPAN_W;
-  localparam int unsigned AGE_W = 3;
-  localparam int unsigned REACH_W = HELD_BIN_W + AGE_W;
-  localparam int unsigned REACH_SQ_W = 2 * REACH_W;
-  localparam int unsigned HALF_SQ_W = REACH_SQ_W / 2;
-  localparam int unsigned DRIFT_W = POWER_W + REACH_SQ_W + 2;
-  localparam int unsigned DRIFT_LIMIT = 57;  // 4 |r|^2 (b n)^2 against 57 |V|^2, 45 dB at 100 ppm
 
   typedef logic signed [RESIDUE_W-1:0] residue_t;
   typedef logic signed [PRODUCT_W-1:0] product_t;
@@ -101,8 +93,6 @@ module cpd_est_held_cell
   phase_t                      kept_phase;
   logic        [    EXP_W-1:0] kept_exponent;
   span_t                       kept_span;
-  est_sample_t                 kept_fill_i;
-  est_sample_t                 kept_fill_q;
   logic        [ CENTRE_W-1:0] centre_turn;
   phase_t                      report_phase;
 
@@ -191,28 +181,6 @@ module cpd_est_held_cell
       kept_phase    <= report_phase;
       kept_exponent <= exponent;
       kept_span     <= held_span;
-      kept_fill_i   <= report_fill_i;
-      kept_fill_q   <= report_fill_q;
-    end
-  end
-
-  // Powers of the kept residue and replacement, a clock after the report
-  logic               report_seen;
-  logic [POWER_W-1:0] residue_power;
-  logic [POWER_W-1:0] fill_power;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      report_seen <= 1'b0;
-    end else begin
-      report_seen <= report_valid;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (report_seen) begin
-      residue_power <= POWER_W'(kept_i * kept_i) + POWER_W'(kept_q * kept_q);
-      fill_power    <= POWER_W'(kept_fill_i * kept_fill_i) + POWER_W'(kept_fill_q * kept_fill_q);
     end
   end
 
@@ -239,40 +207,13 @@ module cpd_est_held_cell
     end
   end
 
-  // Drift of the DC under a clock offset, from the held bin and the report's
-  // age. The age needs only three bits where the report is current.
-  logic [HELD_BIN_W-1:0] kept_bin;
-  logic [   REACH_W-1:0] reach;
-  logic [REACH_SQ_W-1:0] reach_square;
-  logic [   DRIFT_W-1:0] drift_high;
-  logic [   DRIFT_W-1:0] drift_low;
-  logic                  current;
-  logic                  drift_far;
-
-  assign kept_bin = (kept_span >= span_t'(SPAN_CENTRE)) ?
-                    HELD_BIN_W'(kept_span - span_t'(SPAN_CENTRE)) :
-                    HELD_BIN_W'(span_t'(SPAN_CENTRE) - kept_span);
-  assign drift_far = ((drift_high << HALF_SQ_W) + drift_low) << 2 >
-                     DRIFT_W'(fill_power) * DRIFT_W'(DRIFT_LIMIT);
-
   always_ff @(posedge clk) begin
     if (stage[0]) begin
       advance <= DC_TURN_W'(elapsed * kept_turn);
-      current <= kept && elapsed < lead && !(earlier && earlier_gap <= elapsed) &&
+      correct <= kept && elapsed < lead && !(earlier && earlier_gap <= elapsed) &&
                  exponent_step >= -step_t'(EXPONENT_STEPS) &&
                  exponent_step <= step_t'(EXPONENT_STEPS) && kept_span == held_span;
-      reach <= REACH_W'(kept_bin) * REACH_W'(elapsed[AGE_W-1:0]);
       step <= exponent_step;
-    end
-    if (stage[1]) begin
-      reach_square <= reach * reach;
-    end
-    if (stage[2]) begin
-      drift_high <= DRIFT_W'(residue_power) * DRIFT_W'(reach_square[REACH_SQ_W-1:HALF_SQ_W]);
-      drift_low  <= DRIFT_W'(residue_power) * DRIFT_W'(reach_square[HALF_SQ_W-1:0]);
-    end
-    if (stage[3]) begin
-      correct <= current && !drift_far;
     end
     if (stage[1]) begin
       phase <= kept_phase - cpe - phase_t'((advance + DC_TURN_W'(2)) >> 2);
