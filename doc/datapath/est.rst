@@ -559,8 +559,7 @@ of section `Noise variance`_, with its spread term X, is doubled to min(2^32 - 1
 before it is split into ``nvar`` and ``nvar_exp``. A v of 0 stays 0. The doubling covers the
 error of the report, which carries the noise of a pilot and of its replacement. The estimate
 of the cell is formed as for any other cell. Otherwise, while no report is kept, when it is
-not current, when abs(d) > 2, when the held cell differs or when a clock offset can turn its
-DC too far (below), the cell is erased: it leaves
+not current, when abs(d) > 2 or when the held cell differs, the cell is erased: it leaves
 unchanged with ``nvar`` = 0 and ``nvar_exp`` = 0, so the equalizer gives it weight 0. The
 block exponent of a steady signal can change by one from symbol to symbol, which the limit
 of 2 covers, as for the noise states.
@@ -577,21 +576,11 @@ core starts symbols, which is their order of arrival in both modes. Where the ti
 loop of the front end runs while the carrier is held, the DC also falls between reports, by
 about 0.8% a symbol at the reset ``DC_SHIFT`` of 12 in the 8 MHz mode, so the correction then
 leaves up to about 2.4% (frequency-only) or 5.4% (two-dimensional) of the DC in the cell.
-U takes the nominal symbol length, because the estimator does not know the resampler's
-step. With a sampling-clock offset ε the DC of bin b turns further by about
-b·ε·(4160/4096) turn a symbol, so a held carrier 50 bins from the centre at 100 ppm would be
-corrected about 5.5 degrees off three symbols after its report, which leaves about 10% of
-the DC in the cell. The cell of data symbol m is therefore also erased when
-
-   4·(r_I^2 + r_Q^2)·(b·n)^2 > 57·(V_I^2 + V_Q^2)
-
-with the kept report's r and its replacement V (``dc.report_fill_i`` and
-``dc.report_fill_q``), its held bin b = s_σ - 1800 and n = (m - σ) mod 2^16. The products
-are exact. V stands for the channel at the held carrier in the scale of the cell, so the
-bound keeps the DC left in the cell, 2·pi·b·n·ε·(4160/4096)·(7/3)·abs(r), at least 45 dB
-below a data cell of that level up to ε = 100 ppm. A held carrier near the centre or a
-small DC keeps its correction. The bound does not cover a window step of the clock loop
-between the report and the cell, which adds b/4096 turn a sample.
+U takes the nominal symbol length. With a sampling-clock offset ε the DC of bin m turns
+further by about m·ε·(4160/4096) turn a symbol, and a window step of the clock loop between
+the report and the cell adds m/4096 turn a sample. A held carrier 50 bins from the centre
+at 100 ppm is therefore corrected about 5.5 degrees off three symbols after its report,
+which leaves about 10% of the DC in the cell.
 
 When the held carrier lies 16 or more units of δ (1/128 carrier) from 0 Hz, the carrier on
 the other side of 0 Hz, s_h - 1 when the distance is positive and s_h + 1 when it is
