@@ -178,7 +178,7 @@ tests are listed with their reasons in `dv/known_issues.list`.
 | Filter class in frequency-only mode, clipped input at reset | The class is chosen only by register (class 0 unless forced). Class 0 passes most of the pilot noise (gain 0.94), about 0.69 dB of MER at any SNR, which is the loss of the clipped reset cases against the float receiver. A measured class for frequency-only mode was tried and is not in this revision |
 | Timing and area | Not closed. `make synth` on the revision with the DC gain tables, the noise rules and the CPE consistency test gave slow-corner slack after fanout repair of -8.09 ns (estimator, the held pilot's count into the tap values of the segment-end screen), -3.45 ns (front end, the framer's boundary sequence number into the DC ratio's armed index), -0.98 ns (loops, a cross product of the CPE consistency test), +0.40 ns (equalizer) and +3.40 ns (FFT), every unit meeting setup at the fast corner, and 32.7 mm2 with 47 macros (estimator 12.83 mm2, front end 1.96 mm2 against aims of about 2 and 0.8 mm2). The front end misses the -0.60 ns it reached before the AGC gears (second attempt, best figure -0.99 ns). No unit's worst path starts at `rst_n`. See `doc/synthesis.rst` |
 | Front-end area | Shared multipliers cut the front end by about 24% in a generic Yosys count, short of the 0.8 mm2 aim. The Farrow resampler can be needed every 4 clocks and cannot be shared further |
-| Held data cells, review rows V2 and V3 (`top_reset_dc_frames6_gi64`, `_frames6_2d_gi64`, `top_reset_dc_far_ppm_auto`) | Bit-exact with the model. After the erasure ends, the held data cell is corrected by a report that is no longer current and keeps a weight near its symbol's: it reads 1.61 to 8.06 dB in frames of six data symbols (frequency-only) and -1.30 dB in two-dimensional mode against 45 dB. At 100 ppm with the held bin 50 carriers from the centre the clock-offset bound erases the cells it would correct too far and the rest read 45.22 dB or more, but the erased cells keep their DC and bring four symbols to 32.9 dB when every cell is counted |
+| Held data cells, review rows V2 and V3 (`top_reset_dc_frames6_gi64`, `_frames6_2d_gi64`, `top_reset_dc_far_ppm_auto`) | Bit-exact with the model. After the erasure ends, the held data cell is corrected by a report that is no longer current and keeps a weight near its symbol's: it reads 1.61 to 8.06 dB in frames of six data symbols (frequency-only), -1.30 dB in two-dimensional mode and 35.04 to 37.52 dB at 100 ppm with the held bin 50 carriers from the centre, against 45 dB |
 | Tones on continual pilots replaced without the tests, review rows V4 to V8 (`top_meas_ingress_replaced_*`, `loop_track_held_toggle_tone`, `loop_track_preamble_first_tone`) | Bit-exact with the model. In two-dimensional mode a tone on CP 804, or on the continual pilot two entries above the held carrier at GI 1/128, leaves data symbols 4 and later within 0.19 dB of the case without the tone, but the first pass's CPE moves data symbols 0 to 3 by up to 19.78 dB. The held window at 2472 and the notch ending 6 carriers below CP 96 read 22.34 and 23.34 dB without a tone, and the tone in the notch case still moves every symbol by up to 35.58 dB, with a cause not isolated. A tone in the span margin leaves the window within 0.05 dB, but its test expects a flag on the margin carrier. The loop bench takes jump updates and 2.18 and 3.45 ppm against 1 ppm with the tone next to a toggling hold and after a first-pass preamble |
 | Manual mode and l | A wrong `MAN_LMOD` is held, not corrected, until the next preamble (`top_lmod_wrong_manual`) |
 | Not run | `make pnr` (no target exists yet). `make gate` simulates the word-level `read_slang` netlist, not the netlist mapped to IHP cells |
