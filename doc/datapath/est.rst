@@ -500,8 +500,9 @@ report. The held data cells then keep the last report. An entry after it that is
 without the tests does not stop the report, because V leaves that entry out. In
 frequency-only mode every replacement of the held pilot meets the first condition. In
 two-dimensional mode the held carrier lies on the Dx grid of every symbol and is replaced in
-each, but only every fourth symbol is reported. The report is a one-clock pulse on ``dc.report_valid``, with the entry as formed
-on ``dc.report_raw_i`` and ``dc.report_raw_q`` (T), the replacement on ``dc.report_fill_i``
+each, but only every fourth symbol is reported. The report is a one-clock pulse on
+``dc.report_valid``, with the entry as formed on ``dc.report_raw_i`` and ``dc.report_raw_q``
+(T), the replacement on ``dc.report_fill_i``
 and ``dc.report_fill_q`` (V), ``desc.seq`` of the symbol on ``dc.report_seq``, on
 ``dc.report_continual`` whether the held cell's class in that symbol is ``CLS_CP`` or
 ``CLS_EDGE``, on ``dc.report_distance`` the symbol's δ and on ``dc.report_turn`` the
