@@ -482,11 +482,16 @@ it. A row whose test does not exist yet says so.
        replaced. The held pilot's replacement is not reported when entry j + 1 or j + 2 is
        replaced by the tests, which V still reads as formed (channel estimator, Pilot outliers
        and Held pilot).
-     - ``top_meas_ingress_replaced_cp804_2d``, ``_held4176_2d`` and ``_held3456_2d_gi128``,
-       listed as known issues, are bit-exact with the model, with FE_DC_STAT equal to the
-       model's. The cells outside the tone's group move by up to 19.82, 28.29 and 15.47 dB
-       against the same cases without the tone, and the case at WINDOW_START 2472 reads
-       22.82 dB without the tone.
+     - ``est_core_tone_cp804`` (classes 0, 1 and 3), ``est_core_tone_held``,
+       ``est_core_tone_held_between`` and ``est_outlier_tone_held`` pass, bit-exact with the
+       model, with the cells outside the tone's group within 0.00 dB of the run without the
+       tone and the tone's part of each report sent at -25.1 dB against a pilot's noise or
+       less. ``top_meas_ingress_replaced_cp804_2d`` and ``_held3456_2d_gi128`` keep data
+       symbols 4 and later within 0.07 and 0.19 dB of the cases without the tone and are
+       listed for symbols 0 to 3 (row U7), and ``_held4176_2d`` for a window that reads 17.44
+       to 33.05 dB without the tone. ``est_outlier_tone_held_late``, listed as a known issue,
+       reads 19.13 dB, because a replacement still reads a later entry that the tests
+       replace.
    * - V7
      - A continual pilot in a span margin is never replaced without the tests, because every
        margin cell has the class ``CLS_MARGIN`` and the rule takes cells of class ``CLS_CP``.
@@ -498,10 +503,11 @@ it. A row whose test does not exist yet says so.
        on the grid for the outlier rule and for the anchors and phase steps. The estimator
        takes the carrier's position in its block from its own remainder of k0 (channel
        estimator, Two-dimensional grid).
-     - ``top_meas_ingress_replaced_margin3504_2d`` is bit-exact with the model, and every
-       symbol stays within 0.05 dB and the window groups' MER within 0.16 dB of the case
-       without the tone. It is listed as a known issue because continual pilot 2220 of block 1
-       is flagged as ingress, also without the tone.
+     - ``est_core_tone_margin`` passes, bit-exact, with the window cells within 0.00 dB of
+       the run without the tone at a tone of 0.43 of the pilot.
+       ``top_meas_ingress_replaced_margin3504_2d`` is bit-exact, flags nothing and keeps every
+       symbol within 0.05 dB of the case without the tone. It is listed as a known issue
+       because its check expects a flag on the margin carrier.
    * - V8
      - A continual pilot replaced without the tests stays in the phase-step pairs of its
        segment, whereas the held pilot is left out of them. In two-dimensional mode at GI 1/64
@@ -515,9 +521,12 @@ it. A row whose test does not exist yet says so.
      - Medium
      - The held pilot and, at P = Dx, every continual pilot on the grid are excluded from the
        anchors and phase-step pairs in the same way (channel estimator, Grid sequence).
-     - ``top_meas_ingress_replaced_notch96_2d``, listed as a known issue, is bit-exact with the
-       model. Symbols outside the tone's group move by up to 35.68 dB, and the same case
-       without the tone already reads 23.35 dB against 34.87 dB in the float receiver.
+     - ``est_core_tone_notch`` and ``est_core_twopath_gi64`` pass, bit-exact, the first
+       with the cells within 0.00 dB of the run without the tone.
+       ``top_meas_ingress_replaced_notch96_2d``, listed as a known issue, is bit-exact.
+       Symbols outside the tone's group move by up to 35.58 dB, where the CPE of each data
+       symbol lies up to about 56 degrees from that of the case without the tone, and that
+       case reads 23.34 dB against 34.87 dB in the float receiver.
    * - V9
      - The two-dimensional table of the estimator section gives a look-ahead of at most 10·P
        cells (120 at P = 12). A cell whose last tap is a replaced entry leaves only once entry
@@ -528,7 +537,9 @@ it. A row whose test does not exist yet says so.
      - Low
      - The two-dimensional table gives 11·P next to a replaced entry, which the line of 1,024
        cells holds (channel estimator, Two-dimensional grid).
-     - None yet. The look-ahead measured in a two-dimensional top-level case against 11·P.
+     - None against the bound. The unit tests print the peak fill of the line, 674 to 691
+       cells at P = 12 and 919 to 939 at P = 24 in the two-dimensional core tests, which the
+       output rate sets rather than the look-ahead.
    * - U7
      - Manual, two-dimensional mode, 35 dB, a tone 10 dB above a data cell on CP 96 at
        window carrier 3304 or 20, turning against the pilot from symbol to symbol. The
