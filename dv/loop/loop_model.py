@@ -5,7 +5,7 @@
 """Bit-true model of the common phase error, written from the tracking loop's
 datapath section, and the checker of the unit testbench's dump.
 
-Usage: python3 loop_model.py loop_dump.txt [--bound MTURNS] [--kinds K,K]
+Usage: python3 loop_model.py loop_dump.txt [--bound MTURNS] [--twin-bound UNITS]
 """
 import argparse
 import math
@@ -238,6 +238,9 @@ def main():
     ap.add_argument("dump")
     ap.add_argument("--bound", type=float, default=0.2,
                     help="largest allowed CPE error in milliturns")
+    ap.add_argument("--twin-bound", type=int,
+                    help="largest CPE difference in LSBs between a pass with the late tone "
+                    "and the same pass of its twin run without it")
     opts = ap.parse_args()
 
     mismatches = 0
@@ -245,19 +248,46 @@ def main():
     worst = {}
     unrejected = 0.0
     previous = None
+    manual = False
+
+    # a run of the late tone is compared pass by pass with the twin run before its reset
+    twin_run = []
+    twin = []
+    index = 0
+    twin_step = None
+    unpaired = 0
     for line in open(opts.dump):
         fields = line.split()
+        if fields and fields[0] == "mode":
+            manual = fields[1] == "manual"
         if fields and fields[0] == "reset":
             previous = None
+            if twin_run:
+                twin, twin_run = twin_run, []
+            index = 0
         if not fields or fields[0] != "pass":
             continue
         kind, true_phase = fields[1], float(fields[2])
         result, count = int(fields[4]), int(fields[5])
         numbers = [int(v) for v in fields[6:]]
         beats = [tuple(numbers[4 * n:4 * n + 4]) for n in range(count)]
-        expected = cpe(beats, previous=previous)
+        expected = cpe(beats, manual=manual, previous=previous)
         previous = beats
         passes += 1
+        if kind == "twin":
+            twin_run.append(expected)
+        elif kind in ("before", "late"):
+            if index >= len(twin):
+                unpaired += 1
+            else:
+                step = abs(wrap16(expected - twin[index]))
+                if kind == "before" and step != 0:
+                    print("FAIL pass %d: CPE %d before the tone, twin %d"
+                          % (passes - 1, expected, twin[index]))
+                    unpaired += 1
+                if kind == "late":
+                    twin_step = max(step, twin_step or 0)
+        index += 1
         if result != expected:
             mismatches += 1
             if mismatches <= 10:
@@ -276,8 +306,18 @@ def main():
         print("FIGURE loop_cpe_error_mturns %.4f" % measured)
     if {"ingress", "start", "tone"} & set(worst):
         print("FIGURE loop_cpe_error_without_rejection_mturns %.1f" % unrejected)
+    if twin_step is not None:
+        print("FIGURE loop_cpe_twin_step_lsb %d" % twin_step)
     print("passes %d, mismatches %d" % (passes, mismatches))
-    failed = passes == 0 or mismatches > 0
+    failed = passes == 0 or mismatches > 0 or unpaired > 0
+    if opts.twin_bound is not None:
+        if twin_step is None:
+            print("FAIL no pass with the late tone to compare with its twin")
+            failed = True
+        elif twin_step > opts.twin_bound:
+            print("FAIL CPE %d LSBs from the twin, above the bound %d"
+                  % (twin_step, opts.twin_bound))
+            failed = True
     if measured is not None and measured > opts.bound:
         print("FAIL CPE error %.4f mturns above the bound %.4f" % (measured, opts.bound))
         failed = True

@@ -16,6 +16,14 @@ module tb_cpd_loop;
   localparam real NO_PHASE = -1.0;
   localparam int unsigned IDLE_CHECK_CLOCKS = 2000;
   localparam carrier_t WINDOW_DEFAULT = 20'd10000;
+  localparam carrier_t WINDOW_CANCEL = 20'd7212;
+  localparam int unsigned GUARD_ROUNDS = 16;
+  localparam int unsigned GUARD_PASSES = 12;
+  localparam real TONE_GAIN = 2.3717;
+  localparam real TONE_STEP_TURNS = 0.375;
+  localparam real GUARD_EARLY_MIN = 2.0;
+  localparam real GUARD_EARLY_MAX = 6.0;
+  localparam int SPAN_HALF = 1800;
 
   logic clk;
   logic rst_n;
@@ -68,6 +76,14 @@ module tb_cpd_loop;
 
   // tone phase against the common phase in turns, negative for a fresh draw in every pass
   real         ingress_turn;
+
+  // stored run of the manual window in the guard, sent with and without the tone
+  real         run_phase   [GUARD_PASSES];
+  real         run_i       [GUARD_PASSES][CP_SLOTS];
+  real         run_q       [GUARD_PASSES][CP_SLOTS];
+  logic        run_sign    [GUARD_PASSES][CP_SLOTS];
+  real         run_tone_i  [GUARD_PASSES];
+  real         run_tone_q  [GUARD_PASSES];
 
   always @(posedge clk) begin
     cycle <= cycle + 1;
@@ -423,6 +439,93 @@ module tb_cpd_loop;
     beat_count--;
   endtask
 
+  // ---------------------------------------------------------------------------
+  // Manual window in the guard
+  // ---------------------------------------------------------------------------
+
+  // A static channel seen through a window placed offset samples against the signal, so
+  // every pilot carries the window's ramp on its bin, at 35 dB SNR per pilot. The tone on
+  // CP 96 is stored apart and turns TONE_STEP_TURNS against the pilots a pass.
+  task automatic make_guard_run(input real offset, input real amplitude, input real tone_turn);
+    real gain [CP_SLOTS];
+    real noise_rms;
+    real turn;
+    real value_i;
+    real value_q;
+    noise_rms = amplitude / $sqrt(2.0 * 3162.3);
+    for (int entry = 0; entry < int'(list_count); entry++) begin
+      gain[entry] = amplitude * (1.0 + 0.2 * (2.0 * uniform() - 1.0));
+    end
+    for (int pass = 0; pass < int'(GUARD_PASSES); pass++) begin
+      run_phase[pass] = random_phase();
+      for (int entry = 0; entry < int'(list_count); entry++) begin
+        turn = run_phase[pass] + offset * real'(int'(list_span[entry]) - SPAN_HALF) / 4096.0;
+        run_sign[pass][entry] = 1'($urandom_range(1));
+        value_i = gain[entry] * $cos(TWO_PI * turn);
+        value_q = gain[entry] * $sin(TWO_PI * turn);
+        if (run_sign[pass][entry]) begin
+          value_i = -value_i;
+          value_q = -value_q;
+        end
+        run_i[pass][entry] = value_i + noise_rms * gauss();
+        run_q[pass][entry] = value_q + noise_rms * gauss();
+      end
+      turn = run_phase[pass] + tone_turn + TONE_STEP_TURNS * real'(pass);
+      run_tone_i[pass] = TONE_GAIN * amplitude * $cos(TWO_PI * turn);
+      run_tone_q[pass] = TONE_GAIN * amplitude * $sin(TWO_PI * turn);
+    end
+  endtask
+
+  // The stored run, the tone added from pass tone_from on when with_tone is set
+  task automatic send_guard_run(input string kind, input bit with_tone,
+                                input int unsigned tone_from);
+    bit   toned;
+    for (int pass = 0; pass < int'(GUARD_PASSES); pass++) begin
+      beat_count = list_count;
+      for (int entry = 0; entry < int'(list_count); entry++) begin
+        toned            = with_tone && pass >= int'(tone_from) && entry == list_cp96;
+        beat_i[entry]    = quantize(run_i[pass][entry] + (toned ? run_tone_i[pass] : 0.0));
+        beat_q[entry]    = quantize(run_q[pass][entry] + (toned ? run_tone_q[pass] : 0.0));
+        beat_sign[entry] = run_sign[pass][entry];
+        beat_span[entry] = list_span[entry];
+      end
+      if (with_tone) begin
+        run_pass((pass >= int'(tone_from)) ? "late" : "before", run_phase[pass], 2, 40);
+      end else begin
+        run_pass(kind, run_phase[pass], 2, 40);
+      end
+    end
+  endtask
+
+  // Runs over random windows with CP 96, the first at the window where the ramp makes the
+  // pilots nearly cancel. With the tone, each run is sent first without it as its twin
+  // and again after a reset with the tone from pass tone_from on.
+  task automatic test_manual_guard(input bit with_tone, input int unsigned tone_from);
+    carrier_t window_start;
+    real      offset;
+    for (int round = 0; round < int'(GUARD_ROUNDS); round++) begin
+      if (round > 0) begin
+        pulse_reset(2);
+      end
+      window_start = (round == 0) ? WINDOW_CANCEL : carrier_t'($urandom_range(0, 200000));
+      make_list(window_start);
+      if (list_cp96 < 0) begin
+        window_start = WINDOW_DEFAULT;
+        make_list(window_start);
+      end
+      offset = -(GUARD_EARLY_MIN + (GUARD_EARLY_MAX - GUARD_EARLY_MIN) * uniform());
+      $fwrite(dump, "round %0d %0.6f\n", window_start, offset);
+      make_guard_run(offset, 500.0 + 2500.0 * uniform(), uniform());
+      if (with_tone) begin
+        send_guard_run("twin", 1'b0, 0);
+        pulse_reset(2);
+        send_guard_run("late", 1'b1, tone_from);
+      end else begin
+        send_guard_run("guard", 1'b0, 0);
+      end
+    end
+  endtask
+
   task automatic test_empty();
     real phase;
     check_idle(IDLE_CHECK_CLOCKS, "idle after reset");
@@ -542,6 +645,10 @@ module tb_cpd_loop;
     cp.q               = '0;
     cp.sign            = 1'b0;
     cp.seq             = '0;
+    if (test_name == "loop_manual_guard" || test_name == "loop_manual_guard_tone") begin
+      cfg_bus.cfg.manual = 1'b1;
+      $fwrite(dump, "mode manual\n");
+    end
     rst_n              = 1'b0;
     repeat (4) @(negedge clk);
     rst_n = 1'b1;
@@ -555,6 +662,8 @@ module tb_cpd_loop;
       "loop_empty":         test_empty();
       "loop_back_to_back":  test_back_to_back();
       "loop_reset":         test_reset();
+      "loop_manual_guard":  test_manual_guard(1'b0, 0);
+      "loop_manual_guard_tone": test_manual_guard(1'b1, 5);
       default:              fail("unknown test");
     endcase
 
