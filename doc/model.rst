@@ -249,8 +249,10 @@ Probe pass       Preamble vote, scattered-pilot comb check, l and flush, integer
                  point and the ratio drop, remeasure flag, which every preamble
                  also sets
 Tracking loop    Raw and framed CPE and slopes in the frame of the last slope
-                 update, with the ramp of their own slope removed, the
-                 consistency test of the CPE sum, the pilot drift against the
+                 update, with the ramp of their own slope removed, the manual
+                 CPE with the ramp of its coarse timing removed, the
+                 consistency test of the CPE sum and the screen of a first
+                 manual pass, the pilot drift against the
                  frame pilots, coarse timing, walk slips of up to eight
                  samples, the carrier loop start, the clock loop with its held
                  zero, the pull-in, the two fast updates and the position steps
@@ -270,9 +272,7 @@ Formatter        Complete
 
 The manual chain (``bt_chain``) runs with the loops open and the window offset 0. It judges
 and counts every framed symbol, and when the AGC gears run it keeps symbols 0 and 1 from the
-back end where their useful part starts before elementary sample 5120. In two-dimensional
-mode it also keeps the first data symbol from the back end after its probe pass, unless the
-AGC rule already keeps it. Such a symbol is
+back end where their useful part starts before elementary sample 5120. Such a symbol is
 marked ``dropped``, gets no cells, and is listed in ``agc_dropped`` of ``meta.json``. The
 automatic chain (``bt_seq``) runs the acquisition, the loops and the sequencer from the
 first input sample and starts a fresh run at every restart, as the front end does. The CPE
@@ -893,7 +893,8 @@ time synchronizer and chain. It also checks the FFT on full-scale DC (exact) and
 input that drives its stage outputs to the limit, the span-end predictor table against its
 description, the comb check on a clean signal, its correction of a wrong l in automatic
 mode and its absence in manual mode, its indifference to a tone, the CPE arctangent,
-angle table and outlier rule, and the framed CPE and slope of a window one sample late.
+angle table and outlier rule, the framed CPE and slope of a window one sample late, the
+screen of a first manual pass and the manual CPE of a window 4.3 samples early.
 The AGC is compared bit for bit with a scalar loop written from the front-end section on a
 constant-envelope input from 18 dB below to 6 dB above the target, and the manual gear
 decision, the freeze and the automatic gears are checked with it.

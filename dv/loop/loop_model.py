@@ -25,6 +25,10 @@ PILOT_NORM_MSB = 17
 PILOT_ATAN = [2048, 1209, 639, 324, 163, 81, 41, 20, 10, 5]
 PAIR_SPACING = 224
 RAMP_SHIFT = 26
+SCREEN_OFFSETS = (-3, -2, 2, 3)
+BAD_LIMIT = 4
+LOOSE_LIMIT = 8
+TIMING_MAX = 511
 ANGLE_W = 22
 PHASE_W = 16
 ROTATIONS = 18
@@ -213,14 +217,84 @@ def changes_apart(beats, previous):
     return apart
 
 
+def first_screen(beats, keep):
+    """Slots of (i, q, sign, span) beats of a first manual pass left out of the sum, and
+    the bad pairs left out of the ramp sums, pair j joining slots j - 1 and j."""
+    count = len(beats)
+    phases = [pilot_phase(*((-i, -q) if sign else (i, q))) for i, q, sign, _ in beats]
+    pairs = {}
+    for j in range(1, count):
+        spacing = beats[j][3] - beats[j - 1][3]
+        if 1 <= spacing <= PAIR_SPACING and keep[j] and keep[j - 1]:
+            pairs[j] = (wrap(phases[j] - phases[j - 1], PILOT_PHASE_W), spacing)
+    loose = 0
+    bad = set()
+    for j, (psi, spacing) in pairs.items():
+        others = [pairs[j + offset] for offset in SCREEN_OFFSETS if j + offset in pairs]
+        apart = [4 * abs(psi * other_spacing - other_psi * spacing)
+                 > spacing * other_spacing + 32 * (spacing + other_spacing)
+                 for other_psi, other_spacing in others]
+        loose += any(apart)
+        if len(others) >= 2 and all(apart):
+            bad.add(j)
+    if len(bad) > BAD_LIMIT or loose > LOOSE_LIMIT:
+        return set(), set()
+    left_out = set()
+    for k in range(count):
+        own = [j for j in (k, k + 1) if j in pairs]
+        if own and all(j in bad for j in own):
+            left_out.add(k)
+    return left_out, bad
+
+
+def manual_cpe(beats, summed, bad_pairs=()):
+    """CPE of the summed (i, q, sign, span) beats after the ramp of their coarse timing,
+    the pairs of bad_pairs left out of it."""
+    phases = [pilot_phase(*((-i, -q) if sign else (i, q))) for i, q, sign, _ in beats]
+    coarse_a = coarse_b = 0
+    for j in range(1, len(beats)):
+        spacing = beats[j][3] - beats[j - 1][3]
+        if (1 <= spacing <= PAIR_SPACING and summed[j] and summed[j - 1]
+                and j not in bad_pairs):
+            coarse_a += wrap(phases[j] - phases[j - 1], PILOT_PHASE_W) * spacing
+            coarse_b += spacing * spacing
+    timing = 0
+    if coarse_b:
+        timing = min((512 * abs(coarse_a) + coarse_b) // (2 * coarse_b), TIMING_MAX)
+        timing = -timing if coarse_a < 0 else timing
+    gain = timing * (1 << 24)
+    total = [0, 0]
+    for (i, q, sign, span), used in zip(beats, summed):
+        if not used:
+            continue
+        turn = (gain * (span - SPAN_HALF) + (1 << (RAMP_SHIFT - 1))) >> RAMP_SHIFT
+        r_i, r_q = rotate(i, q, -turn)
+        total[0] += -r_i if sign else r_i
+        total[1] += -r_q if sign else r_q
+    assert all(-SUM_LIMIT <= v < SUM_LIMIT for v in total)
+    return arctangent(*total)
+
+
 def cpe(beats, reject=True, manual=False, previous=None):
     """CPE of a pass in manual mode or in automatic mode with no slip since the reset.
-    previous holds the beats of the unit's previous pass for the consistency test."""
+    previous holds the beats of the unit's previous pass for the consistency test. A
+    manual pass without one is screened against its own neighbours instead."""
     sums, slope_ok, kept_beats, keep = kept_sums(beats, reject)
+    stored = beats[:CP_SLOTS]
+    if manual:
+        bad_pairs = set()
+        if not reject:
+            apart = set()
+        elif previous:
+            apart = changes_apart(beats, previous)
+        else:
+            apart, bad_pairs = first_screen(stored, keep)
+        return manual_cpe(stored, [keep[j] and j not in apart for j in range(len(stored))],
+                          bad_pairs)
     slope = wrap16(arctangent(*sums[False]) - arctangent(*sums[True]))
-    coarse_a, coarse_b = coarse_sums(beats[:CP_SLOTS], keep)
+    coarse_a, coarse_b = coarse_sums(stored, keep)
     apart = changes_apart(beats, previous) if reject else set()
-    summed = [beat for j, beat in enumerate(beats[:CP_SLOTS]) if keep[j] and j not in apart]
+    summed = [beat for j, beat in enumerate(stored) if keep[j] and j not in apart]
     return ramp_free_cpe(summed, slope, slope_ok and not manual, coarse_a, coarse_b)
 
 

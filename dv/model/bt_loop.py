@@ -86,31 +86,95 @@ def inconsistent(values, spans, previous):
     return out
 
 
-def cpe(beats, spans=None, previous=None):
-    """CPE of one probe pass from its (I, Q, sign) beats in arrival order, the received
-    values being the framed ones (manual mode).
+SCREEN_PARTNERS = (-3, -2, 2, 3)  # pairs that share no pilot with pair j
+BAD_MOST = 4
+LOOSE_MOST = 8
+TIMING_LIMIT = 511              # just under eight samples in 1/64 sample
 
-    spans and previous feed the consistency test, which is left out without spans.
-    Returns None for a pass without beats, which leaves cpe_valid low.
+
+def screen(phases, spans, kept):
+    """(slots left out of the sum, pairs left out of the ramp sums) of a first manual pass.
+
+    Pair j joins slots j - 1 and j. Both sets are empty when the screen does not act.
     """
-    beats = list(beats)[:STORE_SLOTS]
+    n = len(phases)
+    used = {}
+    for j in range(1, n):
+        delta = spans[j] - spans[j - 1]
+        if 1 <= delta <= PAIR_LIMIT and kept[j] and kept[j - 1]:
+            used[j] = (_signed(phases[j] - phases[j - 1], 10), delta)
+
+    def differ(j, k):
+        (psi_j, delta_j), (psi_k, delta_k) = used[j], used[k]
+        return (4 * abs(psi_j * delta_k - psi_k * delta_j) >
+                delta_j * delta_k + 32 * (delta_j + delta_k))
+
+    loose = set()
+    bad = set()
+    for j in used:
+        verdicts = [differ(j, j + offset) for offset in SCREEN_PARTNERS if j + offset in used]
+        if any(verdicts):
+            loose.add(j)
+        if len(verdicts) >= 2 and all(verdicts):
+            bad.add(j)
+    if len(bad) > BAD_MOST or len(loose) > LOOSE_MOST:
+        return set(), set()
+    out = set()
+    for k in range(n):
+        pairs = [j for j in (k, k + 1) if j in used]
+        if pairs and all(j in bad for j in pairs):
+            out.add(k)
+    return out, bad
+
+
+def manual_timing(phases, spans, summed, dropped=()):
+    """q, the timing of the summed pilots in 1/64 sample, rounded and held within 8 samples.
+
+    dropped holds the pairs that the screen leaves out.
+    """
+    a = 0
+    b = 0
+    for j in range(1, len(phases)):
+        delta = spans[j] - spans[j - 1]
+        if 1 <= delta <= PAIR_LIMIT and summed[j] and summed[j - 1] and j not in dropped:
+            a += _signed(phases[j] - phases[j - 1], 10) * delta
+            b += delta * delta
+    if b == 0:
+        return 0
+    magnitude = min(((abs(a) << 9) + b) // (2 * b), TIMING_LIMIT)
+    return -magnitude if a < 0 else magnitude
+
+
+def cpe(beats, spans, previous=None):
+    """CPE of one manual probe pass from its (I, Q, sign) beats in arrival order.
+
+    The received values are the framed ones. previous is the (spans, values) of the unit's
+    previous pass for the consistency test, or None for a first pass, which is screened
+    against its own neighbours instead. The pilots are rotated back by the ramp of the
+    coarse timing of the summed pilots. Returns None for a pass without beats, which
+    leaves cpe_valid low.
+    """
+    beats = [(int(i), int(q), int(sign)) for i, q, sign in list(beats)[:STORE_SLOTS]]
+    spans = [int(s) for s in spans][:STORE_SLOTS]
     n = len(beats)
     if n == 0:
         return None
-    values = [((-i, -q) if sign else (i, q)) for i, q, sign in
-              ((int(i), int(q), int(sign)) for i, q, sign in beats)]
-    power = [int(i) * int(i) + int(q) * int(q) for i, q, _ in beats]
+    values = _values(beats)
+    power = [i * i + q * q for i, q, _ in beats]
     total = sum(power)
-    out = set() if spans is None else inconsistent(values, list(spans)[:STORE_SLOTS], previous)
+    kept = [(n + 3) * p <= KEEP_FACTOR * total for p in power]
+    phases = [short_atan(v_i, v_q) for v_i, v_q in values]
+    if previous is None:
+        out, dropped = screen(phases, spans, kept)
+    else:
+        out, dropped = inconsistent(values, spans, previous), set()
+    summed = [keep and j not in out for j, keep in enumerate(kept)]
 
-    # leave out pilots above four times the mean of the others
-    x = 0
-    y = 0
-    for j, ((v_i, v_q), p) in enumerate(zip(values, power)):
-        if (n + 3) * p <= KEEP_FACTOR * total and j not in out:
-            x += v_i
-            y += v_q
-    return atan_turns(x, y)
+    # the ramp of the summed pilots' timing taken off every pilot
+    gain = manual_timing(phases, spans, summed, dropped) << 24
+    turned = _values(unramp(beats, spans, gain))
+    return atan_turns(sum(v[0] for v, keep in zip(turned, summed) if keep),
+                      sum(v[1] for v, keep in zip(turned, summed) if keep))
 
 
 def pass_state(beats, spans):

@@ -3,19 +3,37 @@
 # check_loop.py : dumped loop passes against the bit-true CPE
 # =============================================================================
 """Compares the CPE of every pass in loop_dump.txt of a loop unit test with the
-bit-true model. A pass line is "pass <kind> <phase> <latency> <cpe> <n>"
-followed by n triples "i q sign" of the beats in arrival order. Exits nonzero
-on any difference."""
+bit-true model of the chain. A pass line is "pass <kind> <phase> <latency> <cpe> <n>"
+followed by n groups "i q sign span" of the beats in arrival order. A line
+"mode manual" selects the manual rule, and "reset" clears the previous pass.
+Exits nonzero on any difference."""
 
 import argparse
 import os
 import sys
+
+import numpy as np
 
 sys.path.insert(0, os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
 
 from model import bt_loop       # noqa: E402
 
 FIELDS = 6
+BEAT_FIELDS = 4
+FFT_BINS = 4096
+SPAN_TO_BIN = 2296
+
+
+def automatic_cpe(beats, spans, previous):
+    """CPE and pass state of bt_loop.measure with no window offset and no frame."""
+    mant_r = np.zeros(FFT_BINS, dtype=np.int64)
+    mant_i = np.zeros(FFT_BINS, dtype=np.int64)
+    for (i, q, _), span in zip(beats, spans):
+        mant_r[(span + SPAN_TO_BIN) % FFT_BINS] = i
+        mant_i[(span + SPAN_TO_BIN) % FFT_BINS] = q
+    result = bt_loop.measure(mant_r, mant_i, spans, [sign for _, _, sign in beats],
+                             previous=previous)
+    return result["cpe"], result["state"]
 
 
 def main():
@@ -25,18 +43,29 @@ def main():
     args = parser.parse_args()
     passes = 0
     differing = 0
+    manual = False
+    previous = None
     for number, line in enumerate(open(args.dump), 1):
         parts = line.split()
+        if parts[:2] == ["mode", "manual"]:
+            manual = True
+        if parts[:1] == ["reset"]:
+            previous = None
         if not parts or parts[0] != "pass":
             continue
         cpe = int(parts[4])
         count = int(parts[5])
         values = [int(v) for v in parts[FIELDS:]]
-        if len(values) != 3 * count:
+        if len(values) != BEAT_FIELDS * count:
             print("FAIL line %d holds %d values for %d beats" % (number, len(values), count))
             sys.exit(1)
-        beats = [tuple(values[3 * j:3 * j + 3]) for j in range(count)]
-        model = bt_loop.cpe(beats)
+        beats = [tuple(values[BEAT_FIELDS * j:BEAT_FIELDS * j + 3]) for j in range(count)]
+        spans = [values[BEAT_FIELDS * j + 3] for j in range(count)]
+        if manual:
+            model = bt_loop.cpe(beats, spans, previous)
+            previous = bt_loop.pass_state(beats, spans)
+        else:
+            model, previous = automatic_cpe(beats, spans, previous)
         model = 0 if model is None else model
         passes += 1
         if model != cpe:

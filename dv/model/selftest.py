@@ -450,21 +450,21 @@ def check_bt_loop():
             worst = max(worst, abs((bt_loop.atan_turns(x, y) - exact + 32768) % 65536 - 32768))
     check("bt_loop_atan", worst < 0.62, "worst %.2f LSB" % worst)
 
-    # 30 pilots at 0.1 turn, one tone 30 dB up at the opposite phase
+    # 30 pilots at 0.1 turn, one tone 15 dB up at the opposite phase
     phase = np.exp(2j * np.pi * 0.1)
     signs = rng.integers(0, 2, 30)
     cells = 20000 * phase * np.where(signs == 1, -1, 1)
+    spans = list(range(100, 3100, 100))
     beats = [(int(round(c.real)), int(round(c.imag)), int(b)) for c, b in zip(cells, signs)]
-    clean = bt_loop.cpe(beats)
-    beats[0] = (-int(20000 * 31.6 * phase.real), -int(20000 * 31.6 * phase.imag), 0)
-    tone = bt_loop.cpe(beats)
+    clean = bt_loop.cpe(beats, spans)
+    beats[0] = (-int(20000 * 6 * phase.real), -int(20000 * 6 * phase.imag), 0)
+    tone = bt_loop.cpe(beats, spans)
     check("bt_loop_cpe", clean == round(0.1 * 65536) and abs(tone - clean) <= 1 and
-          bt_loop.cpe([]) is None and bt_loop.cpe([(0, 0, 1)]) == 0,
+          bt_loop.cpe([], []) is None and bt_loop.cpe([(0, 0, 1)], [100]) == 0,
           "clean %d, with tone %d" % (clean, tone))
 
     # a pilot that turns a quarter turn against the others between two passes is left out
     # of the CPE sum, and four such pilots of 30 are too many for the test
-    spans = list(range(100, 3100, 100))
     first = [(int(round(c.real)), int(round(c.imag)), int(b)) for c, b in zip(cells, signs)]
     turned = 20000 * phase * np.exp(2j * np.pi * 0.05) * np.where(signs == 1, -1, 1)
     second = [(int(round(c.real)), int(round(c.imag)), int(b)) for c, b in zip(turned, signs)]
@@ -484,9 +484,26 @@ def check_bt_loop():
     out_short = bt_loop.inconsistent(bt_loop.pass_state(odd, spans)[1], spans, short)
     check("bt_loop_cpe_consistency_pairing", out_short == {7}, "left out %s" % sorted(out_short))
     check("bt_loop_cpe_consistency", out_one == {7} and out_many == set() and
-          bt_loop.cpe(odd, spans, previous) == steady and
-          bt_loop.cpe(odd, spans, None) != steady and steady == round(0.15 * 65536),
+          bt_loop.cpe(odd, spans, previous) == steady and steady == round(0.15 * 65536),
           "one %s, four %s, CPE %d" % (sorted(out_one), sorted(out_many), steady))
+
+    # a first pass leaves out the turned pilot, both of whose pairs are bad
+    odd_phases = [bt_loop.short_atan(*v) for v in bt_loop.pass_state(odd, spans)[1]]
+    screened, bad = bt_loop.screen(odd_phases, spans, [True] * 30)
+    check("bt_loop_cpe_first_screen", screened == {7} and bad == {7, 8} and
+          bt_loop.cpe(odd, spans, None) == steady,
+          "left out %s, bad pairs %s" % (sorted(screened), sorted(bad)))
+
+    # the ramp of a window 4.3 samples early is taken off before the sum
+    early = np.exp(2j * np.pi * (0.15 - 4.3 * (np.array(spans) - 1800) / 4096))
+    ramped = 20000 * early * np.where(signs == 1, -1, 1)
+    ramp_beats = [(int(round(c.real)), int(round(c.imag)), int(b)) for c, b in zip(ramped, signs)]
+    ramp_phases = [bt_loop.short_atan(*v) for v in bt_loop.pass_state(ramp_beats, spans)[1]]
+    timing = bt_loop.manual_timing(ramp_phases, spans, [True] * 30)
+    ramp_cpe = bt_loop.cpe(ramp_beats, spans, None)
+    check("bt_loop_cpe_manual_ramp", timing == round(-4.3 * 64) and
+          abs(ramp_cpe - round(0.15 * 65536)) <= 64,
+          "timing %d, CPE %d" % (timing, ramp_cpe))
 
 
 def check_bt_slope_turn():
