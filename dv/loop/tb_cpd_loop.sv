@@ -17,7 +17,7 @@ module tb_cpd_loop;
   localparam int unsigned IDLE_CHECK_CLOCKS = 2000;
   localparam carrier_t WINDOW_DEFAULT = 20'd10000;
   localparam carrier_t WINDOW_CANCEL = 20'd7212;
-  localparam int unsigned GUARD_ROUNDS = 16;
+  localparam int unsigned GUARD_ROUNDS = 40;
   localparam int unsigned GUARD_PASSES = 12;
   localparam real TONE_GAIN = 2.3717;
   localparam real TONE_STEP_TURNS = 0.375;
@@ -645,7 +645,8 @@ module tb_cpd_loop;
     cp.q               = '0;
     cp.sign            = 1'b0;
     cp.seq             = '0;
-    if (test_name == "loop_manual_guard" || test_name == "loop_manual_guard_tone") begin
+    if (test_name == "loop_manual_guard" || test_name == "loop_manual_guard_tone"
+        || test_name == "loop_manual_guard_first") begin
       cfg_bus.cfg.manual = 1'b1;
       $fwrite(dump, "mode manual\n");
     end
@@ -664,6 +665,7 @@ module tb_cpd_loop;
       "loop_reset":         test_reset();
       "loop_manual_guard":  test_manual_guard(1'b0, 0);
       "loop_manual_guard_tone": test_manual_guard(1'b1, 5);
+      "loop_manual_guard_first": test_manual_guard(1'b1, 0);
       default:              fail("unknown test");
     endcase
 

@@ -40,10 +40,13 @@ def _slip_at(symbol, lead_in, fraction):
 # -----------------------------------------------------------------------------
 # Cases
 # -----------------------------------------------------------------------------
+# At window 7212 the ramp of a window 4 samples into the guard makes the continual pilots
+# nearly cancel.
 def case_list():
     ws_a = _window(4, 1000)
     ws_b = _window(2, 2500)
     ws_d = _window(1, 77)
+    ws_cancel = _window(2, 396)
     gi64 = _cfg(ws_a)
     gi128 = _cfg(ws_a, gi128=True, man_lmod=2)
     echo64 = [[57.6, -10.0, 30.0]]
@@ -53,6 +56,8 @@ def case_list():
         {"name": "est2d_clean_gi128", "seed": 602, "kinds": "D" * 10, "cfg": gi128},
         {"name": "est2d_clean_6mhz", "seed": 603, "kinds": "D" * 10,
          "cfg": _cfg(ws_a, bw6=True, man_lmod=1)},
+        {"name": "est2d_clean_cancel_gi64", "seed": 615, "kinds": "D" * 10,
+         "cfg": _cfg(ws_cancel, margin=400)},
         {"name": "est2d_frame_one_preamble", "seed": 604, "kinds": "D" * 8 + "P" + "D" * 8,
          "cfg": _cfg(ws_d, qam=1024)},
         {"name": "est2d_frame_three_preambles", "seed": 605,
