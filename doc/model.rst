@@ -251,8 +251,8 @@ Probe pass       Preamble vote, scattered-pilot comb check, l and flush, integer
 Tracking loop    Raw and framed CPE and slopes in the frame of the last slope
                  update, with the ramp of their own slope removed, the manual
                  CPE with the ramp of its coarse timing removed, the
-                 consistency test of the CPE sum and the screen of a first
-                 manual pass, the pilot drift against the
+                 consistency test of the CPE sum and the screen of a manual
+                 pass, the pilot drift against the
                  frame pilots, coarse timing, walk slips of up to eight
                  samples, the carrier loop start, the clock loop with its held
                  zero, the pull-in, the two fast updates and the position steps
@@ -894,7 +894,7 @@ input that drives its stage outputs to the limit, the span-end predictor table a
 description, the comb check on a clean signal, its correction of a wrong l in automatic
 mode and its absence in manual mode, its indifference to a tone, the CPE arctangent,
 angle table and outlier rule, the framed CPE and slope of a window one sample late, the
-screen of a first manual pass and the manual CPE of a window 4.3 samples early.
+screen of a manual pass and the manual CPE of a window 4.3 samples early.
 The AGC is compared bit for bit with a scalar loop written from the front-end section on a
 constant-envelope input from 18 dB below to 6 dB above the target, and the manual gear
 decision, the freeze and the automatic gears are checked with it.

@@ -217,8 +217,8 @@ def changes_apart(beats, previous):
     return apart
 
 
-def first_screen(beats, keep):
-    """Slots of (i, q, sign, span) beats of a first manual pass left out of the sum, and
+def manual_screen(beats, keep):
+    """Slots of (i, q, sign, span) beats of a manual pass left out of the sum, and
     the bad pairs left out of the ramp sums, pair j joining slots j - 1 and j."""
     count = len(beats)
     phases = [pilot_phase(*((-i, -q) if sign else (i, q))) for i, q, sign, _ in beats]
@@ -278,17 +278,14 @@ def manual_cpe(beats, summed, bad_pairs=()):
 def cpe(beats, reject=True, manual=False, previous=None):
     """CPE of a pass in manual mode or in automatic mode with no slip since the reset.
     previous holds the beats of the unit's previous pass for the consistency test. A
-    manual pass without one is screened against its own neighbours instead."""
+    manual pass is also screened by the slopes of its own pilot pairs."""
     sums, slope_ok, kept_beats, keep = kept_sums(beats, reject)
     stored = beats[:CP_SLOTS]
     if manual:
-        bad_pairs = set()
-        if not reject:
-            apart = set()
-        elif previous:
-            apart = changes_apart(beats, previous)
-        else:
-            apart, bad_pairs = first_screen(stored, keep)
+        apart, bad_pairs = set(), set()
+        if reject:
+            apart, bad_pairs = manual_screen(stored, keep)
+            apart |= changes_apart(beats, previous)
         return manual_cpe(stored, [keep[j] and j not in apart for j in range(len(stored))],
                           bad_pairs)
     slope = wrap16(arctangent(*sums[False]) - arctangent(*sums[True]))

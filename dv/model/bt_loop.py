@@ -93,7 +93,7 @@ TIMING_LIMIT = 511              # just under eight samples in 1/64 sample
 
 
 def screen(phases, spans, kept):
-    """(slots left out of the sum, pairs left out of the ramp sums) of a first manual pass.
+    """(slots left out of the sum, pairs left out of the ramp sums) of a manual pass.
 
     Pair j joins slots j - 1 and j. Both sets are empty when the screen does not act.
     """
@@ -149,8 +149,8 @@ def cpe(beats, spans, previous=None):
     """CPE of one manual probe pass from its (I, Q, sign) beats in arrival order.
 
     The received values are the framed ones. previous is the (spans, values) of the unit's
-    previous pass for the consistency test, or None for a first pass, which is screened
-    against its own neighbours instead. The pilots are rotated back by the ramp of the
+    previous pass for the consistency test, or None for a first pass. Every pass is also
+    screened by its own pair slopes. The pilots are rotated back by the ramp of the
     coarse timing of the summed pilots. Returns None for a pass without beats, which
     leaves cpe_valid low.
     """
@@ -164,10 +164,8 @@ def cpe(beats, spans, previous=None):
     total = sum(power)
     kept = [(n + 3) * p <= KEEP_FACTOR * total for p in power]
     phases = [short_atan(v_i, v_q) for v_i, v_q in values]
-    if previous is None:
-        out, dropped = screen(phases, spans, kept)
-    else:
-        out, dropped = inconsistent(values, spans, previous), set()
+    out, dropped = screen(phases, spans, kept)
+    out |= inconsistent(values, spans, previous)
     summed = [keep and j not in out for j, keep in enumerate(kept)]
 
     # the ramp of the summed pilots' timing taken off every pilot

@@ -487,10 +487,10 @@ def check_bt_loop():
           bt_loop.cpe(odd, spans, previous) == steady and steady == round(0.15 * 65536),
           "one %s, four %s, CPE %d" % (sorted(out_one), sorted(out_many), steady))
 
-    # a first pass leaves out the turned pilot, both of whose pairs are bad
+    # the screen leaves out the turned pilot, both of whose pairs are bad, with no previous pass
     odd_phases = [bt_loop.short_atan(*v) for v in bt_loop.pass_state(odd, spans)[1]]
     screened, bad = bt_loop.screen(odd_phases, spans, [True] * 30)
-    check("bt_loop_cpe_first_screen", screened == {7} and bad == {7, 8} and
+    check("bt_loop_cpe_screen", screened == {7} and bad == {7, 8} and
           bt_loop.cpe(odd, spans, None) == steady,
           "left out %s, bad pairs %s" % (sorted(screened), sorted(bad)))
 
