@@ -891,6 +891,16 @@ Test                   Checks
                        the previous CPE appears.
 ``loop_reset``         Reset cutting a pass in its beats or its arithmetic, an ignored tail of
                        beats after reset, and a full pass after each reset.
+``loop_manual_guard``  Manual mode, 40 runs of 12 passes, each after a reset, of a static channel
+                       seen through a window 2 to 6 samples early (the first run at window
+                       7,212), 35 dB SNR per pilot. Error bound 2 mturns against the phase of
+                       bin 0.
+``loop_manual_guard_`` Each run of ``loop_manual_guard`` sent twice, the second time after a
+``tone``               reset and with a tone of 0.75·sqrt(10) times the pilot amplitude on CP 96
+                       from pass 5 on, turning 3/8 turn a pass. Every pass with the tone within
+                       64 LSB of the same pass without it, error bound 3 mturns.
+``loop_manual_guard_`` As ``loop_manual_guard_tone`` with the tone from the first pass on.
+``first``
 ====================== ==========================================================================
 
 Every test checks the latency of each pass against 42 + 2·ceil(n/4) and ``CPE_LATENCY``, the
