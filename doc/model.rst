@@ -416,6 +416,11 @@ Case                            Content                                         
 est2d_clean_gi64, _gi128, _6mhz Clean                                               53.5,
                                                                                     52.8,
                                                                                     53.8
+est2d_clean_w7212_gi64          Clean at WINDOW_START 7212, signal 400 carriers     53.0
+                                past both window ends, mean continual-pilot phasor
+                                0.052 under the ramp of the back-off
+est2d_clean_w9316_gi64, _gi128  The same at WINDOW_START 9316, phasor 0.016         52.2,
+                                                                                    53.4
 est2d_frame_one_preamble        ``DDDDDDDDPDDDDDDDD``, 1024-QAM                     50.8
 est2d_frame_three_preambles     ``DDDDDDPPPDDDDDDDD``, 1024-QAM                     44.4
 est2d_short_frame_gi64          ``DDDDDPDDPDDDDDD``, three flushes, 1024-QAM        51.7
