@@ -916,6 +916,12 @@ Error with ingress on CP 96 (``loop_ingress``)    2.0 mturns
 Error with ingress, rejection off (model only)    495 mturns
 Error with ingress from the first pass            11.9 mturns
 (``loop_ingress_start``)
+Error, manual window in the guard                 1.74 mturns
+(``loop_manual_guard``)
+Step against the twin, late tone                  63 LSB
+(``loop_manual_guard_tone``)
+Step against the twin, tone from the first pass   69 LSB
+(``loop_manual_guard_first``)
 ================================================= ==================
 
 The carrier and clock loops are tested with the testbench ``tb_cpd_loop_track``, which
