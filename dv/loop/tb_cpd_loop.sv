@@ -526,6 +526,69 @@ module tb_cpd_loop;
     end
   endtask
 
+  // Pilots of one pass on the spans of the list, or on random rising spans, turned by the
+  // ramp of a window offset samples against the signal
+  task automatic make_ramp_pass(input int unsigned count, input real phase, input real offset,
+                                input bit random_spans);
+    real amplitude;
+    real turn;
+    real value_i;
+    real value_q;
+    int  span;
+    amplitude  = random_amplitude();
+    beat_count = count;
+    span       = $urandom_range(0, 200);
+    for (int entry = 0; entry < int'(count); entry++) begin
+      if (random_spans) begin
+        beat_span[entry] = span_t'(span);
+        span += ($urandom_range(3) == 0) ? $urandom_range(225, 400) : $urandom_range(1, 224);
+        if (span > 3599) begin
+          span = 3599;
+        end
+      end else begin
+        beat_span[entry] = list_span[entry];
+      end
+      turn             = phase + offset * real'(int'(beat_span[entry]) - SPAN_HALF) / 4096.0;
+      beat_sign[entry] = 1'($urandom_range(1));
+      value_i          = amplitude * (1.0 + 0.2 * (2.0 * uniform() - 1.0)) * $cos(TWO_PI * turn);
+      value_q          = amplitude * (1.0 + 0.2 * (2.0 * uniform() - 1.0)) * $sin(TWO_PI * turn);
+      if (beat_sign[entry]) begin
+        value_i = -value_i;
+        value_q = -value_q;
+      end
+      beat_i[entry] = quantize(value_i);
+      beat_q[entry] = quantize(value_q);
+    end
+  endtask
+
+  // Manual passes over the whole range of the timing and beyond it, with random spans and
+  // pass sizes, edge values and small sums, so that the divider sees every operand range
+  task automatic test_manual_random();
+    real phase;
+    real offset;
+    for (int pass = 0; pass < 400; pass++) begin
+      if (pass % 50 == 49) begin
+        pulse_reset(2);
+      end
+      make_list(carrier_t'($urandom_range(0, 200000)));
+      phase  = random_phase();
+      offset = 20.0 * uniform() - 10.0;
+      if (pass % 10 == 9) begin
+        make_edge_pass($urandom_range(1, CP_SLOTS));
+        run_pass("edge", NO_PHASE, 3, 40);
+      end else if (pass % 10 == 4) begin
+        make_ramp_pass($urandom_range(1, CP_SLOTS), phase, offset, 1'b1);
+        run_pass("sparse", NO_PHASE, 3, 40);
+      end else if (offset > -7.5 && offset < 7.5) begin
+        make_ramp_pass(list_count, phase, offset, 1'b0);
+        run_pass("ramp", phase, 3, 40);
+      end else begin
+        make_ramp_pass(list_count, phase, offset, 1'b0);
+        run_pass("far", NO_PHASE, 3, 40);
+      end
+    end
+  endtask
+
   task automatic test_empty();
     real phase;
     check_idle(IDLE_CHECK_CLOCKS, "idle after reset");
@@ -646,7 +709,7 @@ module tb_cpd_loop;
     cp.sign            = 1'b0;
     cp.seq             = '0;
     if (test_name == "loop_manual_guard" || test_name == "loop_manual_guard_tone"
-        || test_name == "loop_manual_guard_first") begin
+        || test_name == "loop_manual_guard_first" || test_name == "loop_manual_random") begin
       cfg_bus.cfg.manual = 1'b1;
       $fwrite(dump, "mode manual\n");
     end
@@ -666,6 +729,7 @@ module tb_cpd_loop;
       "loop_manual_guard":  test_manual_guard(1'b0, 0);
       "loop_manual_guard_tone": test_manual_guard(1'b1, 5);
       "loop_manual_guard_first": test_manual_guard(1'b1, 0);
+      "loop_manual_random": test_manual_random();
       default:              fail("unknown test");
     endcase
 

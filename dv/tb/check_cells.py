@@ -727,6 +727,25 @@ def release_point(meta, checker, symbols, name, label):
             gaps, dropped))
 
 
+# In manual mode every output data symbol is held to the bound, the first one included.
+def manual_every_symbol(opts, checker, run, tx, label):
+    bound = opts.every_symbol_mer_min
+    per_symbol = manual_per_symbol(run, tx)
+    if not per_symbol:
+        checker.fail("no output data symbol to hold to %.1f dB" % bound)
+        return
+    worst = None
+    for seq in sorted(per_symbol):
+        value = db(*per_symbol[seq])
+        if worst is None or value < worst[0]:
+            worst = (value, seq)
+        if value < bound:
+            checker.fail("output symbol %s: MER %.2f dB below %.1f dB" % (seq, value, bound))
+    print("%d output data symbols held to %.1f dB, the worst symbol %s at %.2f dB" % (
+        len(per_symbol), bound, worst[1], worst[0]))
+    print("FIGURE top_%s_worst_symbol_mer_db %.2f" % (label, worst[0]))
+
+
 def manual_per_symbol(run, tx):
     """(signal, error) of each output data symbol of a manual case, by symbol count."""
     sent_symbols = {}
@@ -962,6 +981,8 @@ def main():
             compare_float(opts, meta, checker, manual_per_symbol(last, tx), value, label)
         if opts.mer_vs_case is not None:
             checker.fail("--mer-vs-case takes an automatic case")
+    if opts.every_symbol_mer_min is not None:
+        manual_every_symbol(opts, checker, last, tx, label)
 
     if opts.weight_tol_db is not None:
         # The first data symbols after a datapath reset have no noise
