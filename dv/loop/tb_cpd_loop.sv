@@ -531,6 +531,7 @@ module tb_cpd_loop;
   task automatic make_ramp_pass(input int unsigned count, input real phase, input real offset,
                                 input bit random_spans);
     real amplitude;
+    real gain;
     real turn;
     real value_i;
     real value_q;
@@ -549,9 +550,10 @@ module tb_cpd_loop;
         beat_span[entry] = list_span[entry];
       end
       turn             = phase + offset * real'(int'(beat_span[entry]) - SPAN_HALF) / 4096.0;
+      gain             = amplitude * (1.0 + 0.2 * (2.0 * uniform() - 1.0));
       beat_sign[entry] = 1'($urandom_range(1));
-      value_i          = amplitude * (1.0 + 0.2 * (2.0 * uniform() - 1.0)) * $cos(TWO_PI * turn);
-      value_q          = amplitude * (1.0 + 0.2 * (2.0 * uniform() - 1.0)) * $sin(TWO_PI * turn);
+      value_i          = gain * $cos(TWO_PI * turn);
+      value_q          = gain * $sin(TWO_PI * turn);
       if (beat_sign[entry]) begin
         value_i = -value_i;
         value_q = -value_q;
