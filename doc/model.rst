@@ -413,26 +413,26 @@ also gives the output order, the flushed symbols and the filter class of each da
 =============================== =================================================== ========
 Case                            Content                                             Bit-true
 =============================== =================================================== ========
-est2d_clean_gi64, _gi128, _6mhz Clean                                               53.5,
-                                                                                    52.8,
-                                                                                    53.8
+est2d_clean_gi64, _gi128, _6mhz Clean                                               53.6,
+                                                                                    53.1,
+                                                                                    54.1
 est2d_clean_w7212_gi64          Clean at WINDOW_START 7212, signal 400 carriers     53.0
                                 past both window ends, mean continual-pilot phasor
                                 0.052 under the ramp of the back-off
 est2d_clean_w9316_gi64, _gi128  The same at WINDOW_START 9316, phasor 0.016         52.2,
                                                                                     53.4
-est2d_frame_one_preamble        ``DDDDDDDDPDDDDDDDD``, 1024-QAM                     50.8
-est2d_frame_three_preambles     ``DDDDDDPPPDDDDDDDD``, 1024-QAM                     44.4
+est2d_frame_one_preamble        ``DDDDDDDDPDDDDDDDD``, 1024-QAM                     50.7
+est2d_frame_three_preambles     ``DDDDDDPPPDDDDDDDD``, 1024-QAM                     44.3
 est2d_short_frame_gi64          ``DDDDDPDDPDDDDDD``, three flushes, 1024-QAM        51.7
-est2d_short_frame_awgn30_gi64   The same at 30 dB                                   29.3
-est2d_long_echo_gi128           -10 dB echo at 40 samples                           26.6
-est2d_notch_s0_gi64             S0 loaded, a notch with borders between pilots      47.2
-est2d_notch_gi128               A notch with borders between pilots                 43.2
-est2d_outer_echo_gi128          -10 dB echo at 28.8 samples (90% of the guard)      42.3
+est2d_short_frame_awgn30_gi64   The same at 30 dB                                   29.4
+est2d_long_echo_gi128           -10 dB echo at 40 samples                           29.0
+est2d_notch_s0_gi64             S0 loaded, a notch with borders between pilots      52.3
+est2d_notch_gi128               A notch with borders between pilots                 52.8
+est2d_outer_echo_gi128          -10 dB echo at 28.8 samples (90% of the guard)      42.4
 fo_outer_echo_gi128             The same case in frequency-only mode                30.0
-est2d_awgn35_echo_gi64          35 dB, -10 dB echo at 57.6 samples                  33.9
-est2d_echo_midrun_gi64          -10 dB echo at 57.6 samples from symbol 6 of 14     21.5
-est2d_echo_step_gi64            35 dB, -6 dB echo at 80 samples from symbol 8 of 16 19.0
+est2d_awgn35_echo_gi64          35 dB, -10 dB echo at 57.6 samples                  34.0
+est2d_echo_midrun_gi64          -10 dB echo at 57.6 samples from symbol 6 of 14     23.3
+est2d_echo_step_gi64            35 dB, -6 dB echo at 80 samples from symbol 8 of 16 19.3
 fo_echo_step_gi64               The same case in frequency-only mode                4.7
 =============================== =================================================== ========
 
@@ -441,7 +441,7 @@ lies past the guard, and the CIR delays wrap at 512 bins (42.7 samples at GI 1/6
 echo reads as an early path 5.3 samples ahead of the main one and class 3 is kept. The MER
 of the symbols after the change therefore stays near 23 dB against 33 dB before it, and the
 weights must fall with it. The time interpolation mixes pilots from both sides of the change
-on symbols 5 to 10, which reach 11.7 dB to 25.2 dB. In frequency-only mode the same echo
+on symbols 5 to 10, which reach 12.3 dB to 25.6 dB. In frequency-only mode the same echo
 lies outside the class-0 band, so the MER falls from 34 dB to about 1.5 dB from symbol 8 on.
 
 Automatic cases

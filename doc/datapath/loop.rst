@@ -901,6 +901,8 @@ Test                   Checks
                        64 LSB of the same pass without it, error bound 3 mturns.
 ``loop_manual_guard_`` As ``loop_manual_guard_tone`` with the tone from the first pass on.
 ``first``
+``loop_manual_guard_`` As ``loop_manual_guard_tone`` without the tone, the beat of one carrier
+``held``               other than CP 96 missing from every odd pass instead.
 ``loop_manual_random`` Manual mode, 400 passes over random windows placed -10 to +10 samples from
                        the signal, sparse passes with random spans and gaps beyond 224
                        carriers, full-scale and -2^17 values and a reset every 50 passes. Error
@@ -926,6 +928,8 @@ Step against the twin, late tone                  63 LSB
 (``loop_manual_guard_tone``)
 Step against the twin, tone from the first pass   69 LSB
 (``loop_manual_guard_first``)
+Step against the twin, held beat                  50 LSB
+(``loop_manual_guard_held``)
 Error, manual window within 7.5 samples           0.39 mturns
 (``loop_manual_random``)
 ================================================= ==================

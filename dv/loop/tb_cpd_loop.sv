@@ -476,9 +476,10 @@ module tb_cpd_loop;
     end
   endtask
 
-  // The stored run, the tone added from pass tone_from on when with_tone is set
+  // The stored run, the tone added from pass tone_from on when with_tone is set, and the
+  // beat of slot held_entry missing from every odd pass when it is not negative
   task automatic send_guard_run(input string kind, input bit with_tone,
-                                input int unsigned tone_from);
+                                input int unsigned tone_from, input int held_entry);
     bit   toned;
     for (int pass = 0; pass < int'(GUARD_PASSES); pass++) begin
       beat_count = list_count;
@@ -489,8 +490,13 @@ module tb_cpd_loop;
         beat_sign[entry] = run_sign[pass][entry];
         beat_span[entry] = list_span[entry];
       end
+      if (held_entry >= 0 && pass % 2 == 1) begin
+        drop_beat(held_entry);
+      end
       if (with_tone) begin
         run_pass((pass >= int'(tone_from)) ? "late" : "before", run_phase[pass], 2, 40);
+      end else if (held_entry >= 0) begin
+        run_pass((pass >= 1) ? "late" : "before", run_phase[pass], 2, 40);
       end else begin
         run_pass(kind, run_phase[pass], 2, 40);
       end
@@ -498,11 +504,14 @@ module tb_cpd_loop;
   endtask
 
   // Runs over random windows with CP 96, the first at the window where the ramp makes the
-  // pilots nearly cancel. With the tone, each run is sent first without it as its twin
-  // and again after a reset with the tone from pass tone_from on.
-  task automatic test_manual_guard(input bit with_tone, input int unsigned tone_from);
+  // pilots nearly cancel. With the tone or the hold, each run is sent first without it as
+  // its twin and again after a reset with the tone from pass tone_from on, or with the beat
+  // of one carrier other than CP 96 held out of every odd pass.
+  task automatic test_manual_guard(input bit with_tone, input int unsigned tone_from,
+                                   input bit with_hold);
     carrier_t window_start;
     real      offset;
+    int       held_entry;
     for (int round = 0; round < int'(GUARD_ROUNDS); round++) begin
       if (round > 0) begin
         pulse_reset(2);
@@ -516,12 +525,19 @@ module tb_cpd_loop;
       offset = -(GUARD_EARLY_MIN + (GUARD_EARLY_MAX - GUARD_EARLY_MIN) * uniform());
       $fwrite(dump, "round %0d %0.6f\n", window_start, offset);
       make_guard_run(offset, 500.0 + 2500.0 * uniform(), uniform());
-      if (with_tone) begin
-        send_guard_run("twin", 1'b0, 0);
+      if (with_tone || with_hold) begin
+        held_entry = -1;
+        if (with_hold) begin
+          held_entry = $urandom_range(1, list_count - 2);
+          if (held_entry == list_cp96) begin
+            held_entry = (held_entry > 1) ? held_entry - 1 : held_entry + 1;
+          end
+        end
+        send_guard_run("twin", 1'b0, 0, -1);
         pulse_reset(2);
-        send_guard_run("late", 1'b1, tone_from);
+        send_guard_run("late", with_tone, tone_from, held_entry);
       end else begin
-        send_guard_run("guard", 1'b0, 0);
+        send_guard_run("guard", 1'b0, 0, -1);
       end
     end
   endtask
@@ -711,7 +727,8 @@ module tb_cpd_loop;
     cp.sign            = 1'b0;
     cp.seq             = '0;
     if (test_name == "loop_manual_guard" || test_name == "loop_manual_guard_tone"
-        || test_name == "loop_manual_guard_first" || test_name == "loop_manual_random") begin
+        || test_name == "loop_manual_guard_first" || test_name == "loop_manual_guard_held"
+        || test_name == "loop_manual_random") begin
       cfg_bus.cfg.manual = 1'b1;
       $fwrite(dump, "mode manual\n");
     end
@@ -728,9 +745,10 @@ module tb_cpd_loop;
       "loop_empty":         test_empty();
       "loop_back_to_back":  test_back_to_back();
       "loop_reset":         test_reset();
-      "loop_manual_guard":  test_manual_guard(1'b0, 0);
-      "loop_manual_guard_tone": test_manual_guard(1'b1, 5);
-      "loop_manual_guard_first": test_manual_guard(1'b1, 0);
+      "loop_manual_guard":  test_manual_guard(1'b0, 0, 1'b0);
+      "loop_manual_guard_tone": test_manual_guard(1'b1, 5, 1'b0);
+      "loop_manual_guard_first": test_manual_guard(1'b1, 0, 1'b0);
+      "loop_manual_guard_held": test_manual_guard(1'b0, 0, 1'b1);
       "loop_manual_random": test_manual_random();
       default:              fail("unknown test");
     endcase
