@@ -367,8 +367,8 @@ Case                        Release Content                                     
 =========================== ======= ============================================ ===== ====== ========
 clean_gi64_qam4096          1       GI 1/64, 4096-QAM, window-wide signal        58.4  56.6   55.1
 clean_gi128_qam4096         1       GI 1/128, 4096-QAM                           58.3  57.1   55.8
-clean_gi64_backoff0         1       GI 1/64, back-off 0, no mixer phase step     53.5  52.5   50.9
-clean_gi128_backoff0        1       GI 1/128, back-off 0, no mixer phase step    54.8  53.7   52.2
+clean_gi64_backoff0         1       GI 1/64, back-off 0, no mixer phase step     53.5  52.5   51.6
+clean_gi128_backoff0        1       GI 1/128, back-off 0, no mixer phase step    54.8  53.7   53.0
 wide_signal_gi64            1       KMIN 700 below the window, KMAX 650 above    56.4  53.9   53.2
 notch_s0_gi64               1       S0 loaded, RC enable, two notches with       55.1  54.3   53.3
                                     borders off the pilot combs, one on CP 2424
@@ -378,7 +378,7 @@ s0_unloaded_gi128           1       S0 never written, RC enable 0, signal       
 awgn35_offsets_echo_gi64    2       35 dB, +50 carriers, +100 ppm, -10 dB echo   32.9  32.7   32.6
                                     at 57.6 samples, manual values set to match
 half_carrier_gi64           2       +0.5 carrier, removed by the NCO word        58.5  56.6   55.1
-ingress_cp96_gi64           2       Tone 10 dB above a data cell on CP 96        57.7  28.5   28.5
+ingress_cp96_gi64           2       Tone 10 dB above a data cell on CP 96        57.7  28.5   55.3
 long_echo_gi128             3       -20 dB echo at 40 samples, beyond the guard  18.1  17.0   17.0
 lmod_wrong_gi64             2       MAN_LMOD 2 above the sent l mod 4 until a    58.5  56.7   -9.0
                                     preamble, ``DDPDD``, 256-QAM
