@@ -868,7 +868,9 @@ Verification
 
 The unit tests in ``dv/loop`` drive the pilot stream from a testbench with the bound
 checker ``cpd_loop_chk`` on. Each pass is written to a dump, and ``dv/loop/loop_model.py``
-computes the CPE from the rules above and compares it bit for bit. The error is measured
+computes the CPE from the rules above and compares it bit for bit. ``dv/model/check_loop.py``
+replays the same passes through the chain's own model (``bt_loop``), so both models are held
+to the design. The error is measured
 against the phase applied to the pilots and reported in milliturns. The tests are listed in
 the following table.
 
