@@ -161,7 +161,6 @@ tests are listed with their reasons in `dv/known_issues.list`.
 | Tuner DC at the reset DC loop setting (`top_reset_dc_input`, `top_reset_dc_offgrid_gi128`, `_sp32_gi64`, `_half_up_2d_gi64`, `_half_down_2d_gi64`, `_half_down_2d_gi128`) | Where the DC loop runs, it removes a tuner DC of a few LSB at DC_SHIFT 12 with a time constant of about 126 symbols: in manual mode at every register reset value the data symbols after the two dropped ones reach 43.08 to 44.01 dB, a window with no grid carrier near 0 Hz keeps the DC on its 0 Hz data cell (34.5 to 36.9 dB) and FE_DC_STAT at (11, -5) against (48, -16), and where a grid carrier is given to the estimator but its step does not return, the estimator corrects its data cell while FE_DC_STAT ends at (3, -12) against (24, -48). At exactly half a carrier in two-dimensional mode the DC leaks into every carrier until the first entry applies, eight symbols after its report, so data symbols 2 to 11 read 39.58 to 41.85 dB over the valid cells |
 | Clipped input at reset (`top_reset_agc_rms724`, `_rms1024`, `top_reset_agc_manual_rms724`, `_rms1024`) | All give their first valid cell within 16.8 symbols, but the cells reach 0.88 / 0.62 dB (automatic) and 0.97 / 0.57 dB (manual) below the float model on the same samples (0.5 dB allowed). The AGC output never clips and the same cases without clipping lose as much: the loss is the noise gain of filter class 0 (row "Filter class in frequency-only mode, clipped input at reset") |
 | Ingress tone in the coarse timing (`loop_track_preamble_tone`, `loop_track_restart_tone`) | A tone 10 dB above a data cell on one continual pilot, which the power rule keeps in some symbols, enters the coarse sums that decide the turn of the framed slope. The consistency test leaves it out of the CPE sum only, so in every eighth symbol the slope is turned by a whole turn and the CPE is off by up to 3,090 units (47 milliturns), and θ leaves twice the lock threshold. In the model over 300 random windows and 10 passes each without a channel, 9 of 3,000 passes were off by 60 to 380 milliturns, and none in manual mode |
-| Manual CPE with a tone at a pilot centroid far off the centre (`loop_manual_guard_first`) | The manual CPE removes the ramp of the coarse timing q of the summed pilots, in steps of 1/64 sample. When a tone's pilot leaves the sum, q can move by one step, which moves the CPE by a quarter of the pilot centroid's bin. At a centroid 231 bins off the centre and 35 dB per pilot, a pass then lies 69 LSB from the same pass without the tone, against 64 LSB allowed (about 0.5 dB) |
 | Filter class from late echoes | The CIR of the Dx·Dy grid wraps at 42.7 samples (GI 1/64), so an echo past the guard reads as an early path and class 3 is kept; the two-dimensional MER after a -6 dB echo at 80 or 100 samples stays at 23 or 13.5 dB (seen in the model) |
 | MER word at high MER (`top_meas_notch_reversed`) | One word is 0.094 dB from the floating-point average against 0.05 dB at 54.8 dB, because the 4096-QAM decision points are rounded to 1/256 |
 | Two-dimensional notches at GI 1/128 (`top_est2d_notch_gi128`) | 43.2 dB against 45 dB, bit-exact with the model. At this window position the 4-sample ramp of the manual window makes the continual pilots nearly cancel, so each symbol's CPE is off by up to 0.94 degree, and the time interpolation mixes pilots derotated by their neighbours' CPE. The CPE with its own ramp removed is used in automatic mode only, and manual mode keeps the raw CPE |
