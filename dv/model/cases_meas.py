@@ -225,6 +225,8 @@ def cp96_end_case_list():
 # -----------------------------------------------------------------------------
 # The signal runs 400 carriers past both window ends. A tone with a start symbol
 # begins at the guard of that framed symbol, so the pilot's earlier passes are clean.
+# Window carrier 1004 puts the window at 9316, where the ramp of the back-off leaves
+# the continual pilots the least coherent sum.
 CP96_LATE_CASES = (
     # label            carrier phase  gi128  est_2d start
     ("lo200_2d",       200,    0.125, False, True,  None),
@@ -235,6 +237,8 @@ CP96_LATE_CASES = (
     ("hi104_2d",       3304,   0.500, True,  True,  None),
     ("lo104_late",     104,    0.625, False, False, 4),
     ("lo200_2d_late",  200,    0.250, True,  True,  5),
+    ("mid1004_2d",     1004,   0.375, False, True,  None),
+    ("mid1004_2d_late", 1004,  0.625, False, True,  5),
 )
 
 
