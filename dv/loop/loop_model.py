@@ -247,9 +247,10 @@ def manual_screen(beats, keep):
     return left_out, bad
 
 
-def manual_cpe(beats, summed, bad_pairs=()):
-    """CPE of the summed (i, q, sign, span) beats after the ramp of their coarse timing,
-    the pairs of bad_pairs left out of it."""
+def manual_cpe(beats, summed, bad_pairs=(), filtered=None):
+    """CPE and q_p of the summed (i, q, sign, span) beats after the ramp of their coarse
+    timing, the pairs of bad_pairs left out of it and the timing filtered with q_f of the
+    previous pass when there is one."""
     phases = [pilot_phase(*((-i, -q) if sign else (i, q))) for i, q, sign, _ in beats]
     coarse_a = coarse_b = 0
     for j in range(1, len(beats)):
@@ -262,7 +263,10 @@ def manual_cpe(beats, summed, bad_pairs=()):
     if coarse_b:
         timing = min((512 * abs(coarse_a) + coarse_b) // (2 * coarse_b), TIMING_MAX)
         timing = -timing if coarse_a < 0 else timing
-    gain = timing * (1 << 24)
+    fine = 16 * timing
+    if filtered is not None:
+        fine = filtered + ((fine - filtered) >> 2)
+    gain = fine * (1 << 20)
     total = [0, 0]
     for (i, q, sign, span), used in zip(beats, summed):
         if not used:
@@ -272,13 +276,15 @@ def manual_cpe(beats, summed, bad_pairs=()):
         total[0] += -r_i if sign else r_i
         total[1] += -r_q if sign else r_q
     assert all(-SUM_LIMIT <= v < SUM_LIMIT for v in total)
-    return arctangent(*total)
+    assert -(1 << 13) <= fine < 1 << 13
+    return arctangent(*total), fine
 
 
-def cpe(beats, reject=True, manual=False, previous=None):
+def cpe(beats, reject=True, manual=False, previous=None, filtered=None):
     """CPE of a pass in manual mode or in automatic mode with no slip since the reset.
     previous holds the beats of the unit's previous pass for the consistency test. A
-    manual pass is also screened by the slopes of its own pilot pairs."""
+    manual pass is also screened by the slopes of its own pilot pairs, and returns its
+    CPE with q_p, filtered with the q_f of the previous pass."""
     sums, slope_ok, kept_beats, keep = kept_sums(beats, reject)
     stored = beats[:CP_SLOTS]
     if manual:
@@ -287,7 +293,7 @@ def cpe(beats, reject=True, manual=False, previous=None):
             apart, bad_pairs = manual_screen(stored, keep)
             apart |= changes_apart(beats, previous)
         return manual_cpe(stored, [keep[j] and j not in apart for j in range(len(stored))],
-                          bad_pairs)
+                          bad_pairs, filtered)
     slope = wrap16(arctangent(*sums[False]) - arctangent(*sums[True]))
     coarse_a, coarse_b = coarse_sums(stored, keep)
     apart = changes_apart(beats, previous) if reject else set()
@@ -327,12 +333,14 @@ def main():
     index = 0
     twin_step = None
     unpaired = 0
+    filtered = None
     for line in open(opts.dump):
         fields = line.split()
         if fields and fields[0] == "mode":
             manual = fields[1] == "manual"
         if fields and fields[0] == "reset":
             previous = None
+            filtered = None
             if twin_run:
                 twin, twin_run = twin_run, []
             index = 0
@@ -342,7 +350,10 @@ def main():
         result, count = int(fields[4]), int(fields[5])
         numbers = [int(v) for v in fields[6:]]
         beats = [tuple(numbers[4 * n:4 * n + 4]) for n in range(count)]
-        expected = cpe(beats, manual=manual, previous=previous)
+        if manual:
+            expected, filtered = cpe(beats, manual=True, previous=previous, filtered=filtered)
+        else:
+            expected = cpe(beats, previous=previous)
         previous = beats
         passes += 1
         if kind == "twin":

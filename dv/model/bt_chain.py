@@ -35,9 +35,9 @@ def probe(sym_i, sym_q, cfg, cps, cp_signs, gi128, held=None, previous=None):
     comb = None if pre else bt_acq.comb_check(mant_r, mant_i, cfg, gi128)[0]
     spans, signs = loop_pilots(cps, cp_signs, held)
     beats = bt_loop.pass_beats(mant_r, mant_i, spans, signs)
+    cpe = bt_loop.manual_pass(beats, spans, previous)
     return {"mant": (mant_r, mant_i), "exponent": exponent, "preamble": pre, "comb": comb,
-            "cp_beats": beats, "cpe": bt_loop.cpe(beats, spans, previous),
-            "cp_state": bt_loop.pass_state(beats, spans)}
+            "cp_beats": beats, "cpe": cpe["cpe"], "cp_state": cpe["state"]}
 
 
 # -----------------------------------------------------------------------------

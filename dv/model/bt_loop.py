@@ -54,7 +54,7 @@ def inconsistent(values, spans, previous):
     """
     if previous is None:
         return set()
-    old_spans, old_values = previous
+    old_spans, old_values = previous[0], previous[1]
     n = len(values)
     change = [None] * n
     for j in range(n):
@@ -145,20 +145,35 @@ def manual_timing(phases, spans, summed, dropped=()):
     return -magnitude if a < 0 else magnitude
 
 
-def cpe(beats, spans, previous=None):
-    """CPE of one manual probe pass from its (I, Q, sign) beats in arrival order.
+TIMING_FINE = 4                 # q_f and q_p in 1/1024 sample
+TIMING_FILTER = 2
 
-    The received values are the framed ones. previous is the (spans, values) of the unit's
-    previous pass for the consistency test, or None for a first pass. Every pass is also
-    screened by its own pair slopes. The pilots are rotated back by the ramp of the
-    coarse timing of the summed pilots. Returns None for a pass without beats, which
-    leaves cpe_valid low.
+
+def filtered_timing(timing, filtered):
+    """q_p from the pass's q and q_f of the previous pass, None when there is none."""
+    fine = timing << TIMING_FINE
+    return fine if filtered is None else filtered + ((fine - filtered) >> TIMING_FILTER)
+
+
+def cpe(beats, spans, previous=None):
+    """CPE of one manual probe pass from its (I, Q, sign) beats in arrival order."""
+    return manual_pass(beats, spans, previous)["cpe"]
+
+
+def manual_pass(beats, spans, previous=None):
+    """CPE and pass state of one manual probe pass from its (I, Q, sign) beats.
+
+    The received values are the framed ones. previous is the state of the unit's previous
+    pass, or None for a first pass: its spans and values for the consistency test and its
+    filtered timing q_f. Every pass is also screened by its own pair slopes. The pilots
+    are rotated back by the ramp of the filtered coarse timing of the summed pilots. The
+    CPE is None for a pass without beats, which leaves cpe_valid low and no state.
     """
     beats = [(int(i), int(q), int(sign)) for i, q, sign in list(beats)[:STORE_SLOTS]]
     spans = [int(s) for s in spans][:STORE_SLOTS]
     n = len(beats)
     if n == 0:
-        return None
+        return {"cpe": None, "state": previous}
     values = _values(beats)
     power = [i * i + q * q for i, q, _ in beats]
     total = sum(power)
@@ -168,18 +183,21 @@ def cpe(beats, spans, previous=None):
     out |= inconsistent(values, spans, previous)
     summed = [keep and j not in out for j, keep in enumerate(kept)]
 
-    # the ramp of the summed pilots' timing taken off every pilot
-    gain = manual_timing(phases, spans, summed, dropped) << 24
-    turned = _values(unramp(beats, spans, gain))
-    return atan_turns(sum(v[0] for v, keep in zip(turned, summed) if keep),
-                      sum(v[1] for v, keep in zip(turned, summed) if keep))
+    # the ramp of the summed pilots' filtered timing taken off every pilot
+    timing = filtered_timing(manual_timing(phases, spans, summed, dropped),
+                             None if previous is None else previous[2])
+    turned = _values(unramp(beats, spans, timing << 20))
+    return {"cpe": atan_turns(sum(v[0] for v, keep in zip(turned, summed) if keep),
+                              sum(v[1] for v, keep in zip(turned, summed) if keep)),
+            "timing": timing, "state": (spans, values, timing)}
 
 
-def pass_state(beats, spans):
-    """(spans, values) of a pass for the consistency test of the next one."""
+def pass_state(beats, spans, timing=None):
+    """(spans, values, q_f) of a pass for the consistency test and timing filter of the next."""
     beats = list(beats)[:STORE_SLOTS]
     return ([int(s) for s in spans][:STORE_SLOTS],
-            [((-int(i), -int(q)) if sign else (int(i), int(q))) for i, q, sign in beats])
+            [((-int(i), -int(q)) if sign else (int(i), int(q))) for i, q, sign in beats],
+            timing)
 
 
 def pass_beats(mant_r, mant_i, cp_spans, cp_signs):

@@ -505,7 +505,7 @@ class Chain:
         return self
 
     def stale_pass(self, run, place):
-        """(spans, values) of the pass of a stale symbol, whose beats meet the hold decision
+        """Consistency state of the pass of a stale symbol, whose beats meet the hold decision
         of the restarted front end: word 0 and the guard in use before the first framed
         boundary."""
         cfg = self.cfg

@@ -62,8 +62,8 @@ def main():
         beats = [tuple(values[BEAT_FIELDS * j:BEAT_FIELDS * j + 3]) for j in range(count)]
         spans = [values[BEAT_FIELDS * j + 3] for j in range(count)]
         if manual:
-            model = bt_loop.cpe(beats, spans, previous)
-            previous = bt_loop.pass_state(beats, spans)
+            result = bt_loop.manual_pass(beats, spans, previous)
+            model, previous = result["cpe"], result["state"]
         else:
             model, previous = automatic_cpe(beats, spans, previous)
         model = 0 if model is None else model

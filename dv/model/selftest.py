@@ -468,7 +468,7 @@ def check_bt_loop():
     first = [(int(round(c.real)), int(round(c.imag)), int(b)) for c, b in zip(cells, signs)]
     turned = 20000 * phase * np.exp(2j * np.pi * 0.05) * np.where(signs == 1, -1, 1)
     second = [(int(round(c.real)), int(round(c.imag)), int(b)) for c, b in zip(turned, signs)]
-    previous = bt_loop.pass_state(first, spans)
+    previous = bt_loop.manual_pass(first, spans)["state"]
     odd = list(second)
     odd[7] = (int(round((1j * turned[7]).real)), int(round((1j * turned[7]).imag)), odd[7][2])
     many = list(odd)
