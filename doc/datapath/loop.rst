@@ -905,10 +905,10 @@ Test                   Checks
 ``first``
 ``loop_manual_guard_`` As ``loop_manual_guard_tone`` without the tone, the beat of one carrier
 ``held``               other than CP 96 missing from every odd pass instead.
-``loop_manual_random`` Manual mode, 400 passes over random windows placed -10 to +10 samples from
-                       the signal, sparse passes with random spans and gaps beyond 224
-                       carriers, full-scale and -2^17 values and a reset every 50 passes. Error
-                       bound 2 mturns on the clean passes within 7.5 samples.
+``loop_manual_random`` Manual mode, 80 runs of 5 passes, each after a reset, over random windows
+                       placed -10 to +10 samples from the signal, the last pass of a run with
+                       random spans and gaps beyond 224 carriers or with full-scale and -2^17
+                       values. Error bound 2 mturns on the clean passes within 7.5 samples.
 ====================== ==========================================================================
 
 Every test checks the latency of each pass against 42 + 2·ceil(n/4) and ``CPE_LATENCY``, the
@@ -924,15 +924,15 @@ Error with ingress on CP 96 (``loop_ingress``)    2.0 mturns
 Error with ingress, rejection off (model only)    495 mturns
 Error with ingress from the first pass            11.9 mturns
 (``loop_ingress_start``)
-Error, manual window in the guard                 1.74 mturns
+Error, manual window in the guard                 1.52 mturns
 (``loop_manual_guard``)
-Step against the twin, late tone                  63 LSB
+Step against the twin, late tone                  28 LSB
 (``loop_manual_guard_tone``)
-Step against the twin, tone from the first pass   69 LSB
+Step against the twin, tone from the first pass   30 LSB
 (``loop_manual_guard_first``)
-Step against the twin, held beat                  50 LSB
+Step against the twin, held beat                  18 LSB
 (``loop_manual_guard_held``)
-Error, manual window within 7.5 samples           0.39 mturns
+Error, manual window within 7.5 samples           0.41 mturns
 (``loop_manual_random``)
 ================================================= ==================
 

@@ -579,30 +579,31 @@ module tb_cpd_loop;
     end
   endtask
 
-  // Manual passes over the whole range of the timing and beyond it, with random spans and
-  // pass sizes, edge values and small sums, so that the divider sees every operand range
+  // Manual runs over the whole range of the timing and beyond it, each after a reset with
+  // one window and offset, as the timing filter expects. The last pass of a run may carry
+  // random spans or edge values, so the divider and the filter see every operand range.
   task automatic test_manual_random();
     real phase;
     real offset;
-    for (int pass = 0; pass < 400; pass++) begin
-      if (pass % 50 == 49) begin
-        pulse_reset(2);
-      end
+    for (int round = 0; round < 80; round++) begin
+      pulse_reset(2);
       make_list(carrier_t'($urandom_range(0, 200000)));
-      phase  = random_phase();
       offset = 20.0 * uniform() - 10.0;
-      if (pass % 10 == 9) begin
-        make_edge_pass($urandom_range(1, CP_SLOTS));
-        run_pass("edge", NO_PHASE, 3, 40);
-      end else if (pass % 10 == 4) begin
-        make_ramp_pass($urandom_range(1, CP_SLOTS), phase, offset, 1'b1);
-        run_pass("sparse", NO_PHASE, 3, 40);
-      end else if (offset > -7.5 && offset < 7.5) begin
-        make_ramp_pass(list_count, phase, offset, 1'b0);
-        run_pass("ramp", phase, 3, 40);
-      end else begin
-        make_ramp_pass(list_count, phase, offset, 1'b0);
-        run_pass("far", NO_PHASE, 3, 40);
+      for (int pass = 0; pass < 5; pass++) begin
+        phase = random_phase();
+        if (pass == 4 && round % 3 == 1) begin
+          make_edge_pass($urandom_range(1, CP_SLOTS));
+          run_pass("edge", NO_PHASE, 3, 40);
+        end else if (pass == 4 && round % 3 == 2) begin
+          make_ramp_pass($urandom_range(1, CP_SLOTS), phase, offset, 1'b1);
+          run_pass("sparse", NO_PHASE, 3, 40);
+        end else if (offset > -7.5 && offset < 7.5) begin
+          make_ramp_pass(list_count, phase, offset, 1'b0);
+          run_pass("ramp", phase, 3, 40);
+        end else begin
+          make_ramp_pass(list_count, phase, offset, 1'b0);
+          run_pass("far", NO_PHASE, 3, 40);
+        end
       end
     end
   endtask
