@@ -430,8 +430,8 @@ est2d_notch_s0_gi64             S0 loaded, a notch with borders between pilots  
 est2d_notch_gi128               A notch with borders between pilots                 52.8
 est2d_outer_echo_gi128          -10 dB echo at 28.8 samples (90% of the guard)      42.4
 fo_outer_echo_gi128             The same case in frequency-only mode                30.0
-est2d_awgn35_echo_gi64          35 dB, -10 dB echo at 57.6 samples                  34.0
-est2d_echo_midrun_gi64          -10 dB echo at 57.6 samples from symbol 6 of 14     23.3
+est2d_awgn35_echo_gi64          35 dB, -10 dB echo at 57.6 samples                  34.1
+est2d_echo_midrun_gi64          -10 dB echo at 57.6 samples from symbol 6 of 14     24.1
 est2d_echo_step_gi64            35 dB, -6 dB echo at 80 samples from symbol 8 of 16 19.3
 fo_echo_step_gi64               The same case in frequency-only mode                4.7
 =============================== =================================================== ========
