@@ -249,8 +249,10 @@ Probe pass       Preamble vote, scattered-pilot comb check, l and flush, integer
                  point and the ratio drop, remeasure flag, which every preamble
                  also sets
 Tracking loop    Raw and framed CPE and slopes in the frame of the last slope
-                 update, with the ramp of their own slope removed, the
-                 consistency test of the CPE sum, the pilot drift against the
+                 update, with the ramp of their own slope removed, the manual
+                 CPE with the ramp of its coarse timing removed, the
+                 consistency test of the CPE sum and the screen of a manual
+                 pass, the pilot drift against the
                  frame pilots, coarse timing, walk slips of up to eight
                  samples, the carrier loop start, the clock loop with its held
                  zero, the pull-in, the two fast updates and the position steps
@@ -270,9 +272,7 @@ Formatter        Complete
 
 The manual chain (``bt_chain``) runs with the loops open and the window offset 0. It judges
 and counts every framed symbol, and when the AGC gears run it keeps symbols 0 and 1 from the
-back end where their useful part starts before elementary sample 5120. In two-dimensional
-mode it also keeps the first data symbol from the back end after its probe pass, unless the
-AGC rule already keeps it. Such a symbol is
+back end where their useful part starts before elementary sample 5120. Such a symbol is
 marked ``dropped``, gets no cells, and is listed in ``agc_dropped`` of ``meta.json``. The
 automatic chain (``bt_seq``) runs the acquisition, the loops and the sequencer from the
 first input sample and starts a fresh run at every restart, as the front end does. The CPE
@@ -368,8 +368,8 @@ Case                        Release Content                                     
 =========================== ======= ============================================ ===== ====== ========
 clean_gi64_qam4096          1       GI 1/64, 4096-QAM, window-wide signal        58.4  56.6   55.1
 clean_gi128_qam4096         1       GI 1/128, 4096-QAM                           58.3  57.1   55.8
-clean_gi64_backoff0         1       GI 1/64, back-off 0, no mixer phase step     53.5  52.5   50.9
-clean_gi128_backoff0        1       GI 1/128, back-off 0, no mixer phase step    54.8  53.7   52.2
+clean_gi64_backoff0         1       GI 1/64, back-off 0, no mixer phase step     53.5  52.5   51.6
+clean_gi128_backoff0        1       GI 1/128, back-off 0, no mixer phase step    54.8  53.7   53.0
 wide_signal_gi64            1       KMIN 700 below the window, KMAX 650 above    56.4  53.9   53.2
 notch_s0_gi64               1       S0 loaded, RC enable, two notches with       55.1  54.3   53.3
                                     borders off the pilot combs, one on CP 2424
@@ -379,7 +379,7 @@ s0_unloaded_gi128           1       S0 never written, RC enable 0, signal       
 awgn35_offsets_echo_gi64    2       35 dB, +50 carriers, +100 ppm, -10 dB echo   32.9  32.7   32.6
                                     at 57.6 samples, manual values set to match
 half_carrier_gi64           2       +0.5 carrier, removed by the NCO word        58.5  56.6   55.1
-ingress_cp96_gi64           2       Tone 10 dB above a data cell on CP 96        57.7  28.5   28.5
+ingress_cp96_gi64           2       Tone 10 dB above a data cell on CP 96        57.7  28.5   55.3
 long_echo_gi128             3       -20 dB echo at 40 samples, beyond the guard  18.1  17.0   17.0
 lmod_wrong_gi64             2       MAN_LMOD 2 above the sent l mod 4 until a    58.5  56.7   -9.0
                                     preamble, ``DDPDD``, 256-QAM
@@ -414,21 +414,26 @@ also gives the output order, the flushed symbols and the filter class of each da
 =============================== =================================================== ========
 Case                            Content                                             Bit-true
 =============================== =================================================== ========
-est2d_clean_gi64, _gi128, _6mhz Clean                                               53.5,
-                                                                                    52.8,
-                                                                                    53.8
-est2d_frame_one_preamble        ``DDDDDDDDPDDDDDDDD``, 1024-QAM                     50.8
-est2d_frame_three_preambles     ``DDDDDDPPPDDDDDDDD``, 1024-QAM                     44.4
+est2d_clean_gi64, _gi128, _6mhz Clean                                               53.6,
+                                                                                    53.1,
+                                                                                    54.1
+est2d_clean_w7212_gi64          Clean at WINDOW_START 7212, signal 400 carriers     53.0
+                                past both window ends, mean continual-pilot phasor
+                                0.052 under the ramp of the back-off
+est2d_clean_w9316_gi64, _gi128  The same at WINDOW_START 9316, phasor 0.016         52.2,
+                                                                                    53.4
+est2d_frame_one_preamble        ``DDDDDDDDPDDDDDDDD``, 1024-QAM                     50.7
+est2d_frame_three_preambles     ``DDDDDDPPPDDDDDDDD``, 1024-QAM                     44.3
 est2d_short_frame_gi64          ``DDDDDPDDPDDDDDD``, three flushes, 1024-QAM        51.7
-est2d_short_frame_awgn30_gi64   The same at 30 dB                                   29.3
-est2d_long_echo_gi128           -10 dB echo at 40 samples                           26.6
-est2d_notch_s0_gi64             S0 loaded, a notch with borders between pilots      47.2
-est2d_notch_gi128               A notch with borders between pilots                 43.2
-est2d_outer_echo_gi128          -10 dB echo at 28.8 samples (90% of the guard)      42.3
+est2d_short_frame_awgn30_gi64   The same at 30 dB                                   29.4
+est2d_long_echo_gi128           -10 dB echo at 40 samples                           29.0
+est2d_notch_s0_gi64             S0 loaded, a notch with borders between pilots      52.3
+est2d_notch_gi128               A notch with borders between pilots                 52.8
+est2d_outer_echo_gi128          -10 dB echo at 28.8 samples (90% of the guard)      42.4
 fo_outer_echo_gi128             The same case in frequency-only mode                30.0
-est2d_awgn35_echo_gi64          35 dB, -10 dB echo at 57.6 samples                  33.9
-est2d_echo_midrun_gi64          -10 dB echo at 57.6 samples from symbol 6 of 14     21.5
-est2d_echo_step_gi64            35 dB, -6 dB echo at 80 samples from symbol 8 of 16 19.0
+est2d_awgn35_echo_gi64          35 dB, -10 dB echo at 57.6 samples                  34.1
+est2d_echo_midrun_gi64          -10 dB echo at 57.6 samples from symbol 6 of 14     24.1
+est2d_echo_step_gi64            35 dB, -6 dB echo at 80 samples from symbol 8 of 16 19.3
 fo_echo_step_gi64               The same case in frequency-only mode                4.7
 =============================== =================================================== ========
 
@@ -437,7 +442,7 @@ lies past the guard, and the CIR delays wrap at 512 bins (42.7 samples at GI 1/6
 echo reads as an early path 5.3 samples ahead of the main one and class 3 is kept. The MER
 of the symbols after the change therefore stays near 23 dB against 33 dB before it, and the
 weights must fall with it. The time interpolation mixes pilots from both sides of the change
-on symbols 5 to 10, which reach 11.7 dB to 25.2 dB. In frequency-only mode the same echo
+on symbols 5 to 10, which reach 12.3 dB to 25.6 dB. In frequency-only mode the same echo
 lies outside the class-0 band, so the MER falls from 34 dB to about 1.5 dB from symbol 8 on.
 
 Automatic cases
@@ -913,7 +918,8 @@ time synchronizer and chain. It also checks the FFT on full-scale DC (exact) and
 input that drives its stage outputs to the limit, the span-end predictor table against its
 description, the comb check on a clean signal, its correction of a wrong l in automatic
 mode and its absence in manual mode, its indifference to a tone, the CPE arctangent,
-angle table and outlier rule, and the framed CPE and slope of a window one sample late.
+angle table and outlier rule, the framed CPE and slope of a window one sample late, the
+screen of a manual pass and the manual CPE of a window 4.3 samples early.
 The AGC is compared bit for bit with a scalar loop written from the front-end section on a
 constant-envelope input from 18 dB below to 6 dB above the target, and the manual gear
 decision, the freeze and the automatic gears are checked with it.

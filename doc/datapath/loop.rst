@@ -868,7 +868,9 @@ Verification
 
 The unit tests in ``dv/loop`` drive the pilot stream from a testbench with the bound
 checker ``cpd_loop_chk`` on. Each pass is written to a dump, and ``dv/loop/loop_model.py``
-computes the CPE from the rules above and compares it bit for bit. The error is measured
+computes the CPE from the rules above and compares it bit for bit. ``dv/model/check_loop.py``
+replays the same passes through the chain's own model (``bt_loop``), so both models are held
+to the design. The error is measured
 against the phase applied to the pilots and reported in milliturns. The tests are listed in
 the following table.
 
@@ -891,6 +893,22 @@ Test                   Checks
                        the previous CPE appears.
 ``loop_reset``         Reset cutting a pass in its beats or its arithmetic, an ignored tail of
                        beats after reset, and a full pass after each reset.
+``loop_manual_guard``  Manual mode, 40 runs of 12 passes, each after a reset, of a static channel
+                       seen through a window 2 to 6 samples early (the first run at window
+                       7,212), 35 dB SNR per pilot. Error bound 2 mturns against the phase of
+                       bin 0.
+``loop_manual_guard_`` Each run of ``loop_manual_guard`` sent twice, the second time after a
+``tone``               reset and with a tone of 0.75·sqrt(10) times the pilot amplitude on CP 96
+                       from pass 5 on, turning 3/8 turn a pass. Every pass with the tone within
+                       64 LSB of the same pass without it, error bound 3 mturns.
+``loop_manual_guard_`` As ``loop_manual_guard_tone`` with the tone from the first pass on.
+``first``
+``loop_manual_guard_`` As ``loop_manual_guard_tone`` without the tone, the beat of one carrier
+``held``               other than CP 96 missing from every odd pass instead.
+``loop_manual_random`` Manual mode, 80 runs of 5 passes, each after a reset, over random windows
+                       placed -10 to +10 samples from the signal, the last pass of a run with
+                       random spans and gaps beyond 224 carriers or with full-scale and -2^17
+                       values. Error bound 2 mturns on the clean passes within 7.5 samples.
 ====================== ==========================================================================
 
 Every test checks the latency of each pass against 42 + 2·ceil(n/4) and ``CPE_LATENCY``, the
@@ -906,6 +924,16 @@ Error with ingress on CP 96 (``loop_ingress``)    2.0 mturns
 Error with ingress, rejection off (model only)    495 mturns
 Error with ingress from the first pass            11.9 mturns
 (``loop_ingress_start``)
+Error, manual window in the guard                 1.52 mturns
+(``loop_manual_guard``)
+Step against the twin, late tone                  28 LSB
+(``loop_manual_guard_tone``)
+Step against the twin, tone from the first pass   30 LSB
+(``loop_manual_guard_first``)
+Step against the twin, held beat                  18 LSB
+(``loop_manual_guard_held``)
+Error, manual window within 7.5 samples           0.41 mturns
+(``loop_manual_random``)
 ================================================= ==================
 
 The carrier and clock loops are tested with the testbench ``tb_cpd_loop_track``, which

@@ -16,6 +16,14 @@ module tb_cpd_loop;
   localparam real NO_PHASE = -1.0;
   localparam int unsigned IDLE_CHECK_CLOCKS = 2000;
   localparam carrier_t WINDOW_DEFAULT = 20'd10000;
+  localparam carrier_t WINDOW_CANCEL = 20'd7212;
+  localparam int unsigned GUARD_ROUNDS = 40;
+  localparam int unsigned GUARD_PASSES = 12;
+  localparam real TONE_GAIN = 2.3717;
+  localparam real TONE_STEP_TURNS = 0.375;
+  localparam real GUARD_EARLY_MIN = 2.0;
+  localparam real GUARD_EARLY_MAX = 6.0;
+  localparam int SPAN_HALF = 1800;
 
   logic clk;
   logic rst_n;
@@ -68,6 +76,14 @@ module tb_cpd_loop;
 
   // tone phase against the common phase in turns, negative for a fresh draw in every pass
   real         ingress_turn;
+
+  // stored run of the manual window in the guard, sent with and without the tone
+  real         run_phase   [GUARD_PASSES];
+  real         run_i       [GUARD_PASSES][CP_SLOTS];
+  real         run_q       [GUARD_PASSES][CP_SLOTS];
+  logic        run_sign    [GUARD_PASSES][CP_SLOTS];
+  real         run_tone_i  [GUARD_PASSES];
+  real         run_tone_q  [GUARD_PASSES];
 
   always @(posedge clk) begin
     cycle <= cycle + 1;
@@ -423,6 +439,175 @@ module tb_cpd_loop;
     beat_count--;
   endtask
 
+  // ---------------------------------------------------------------------------
+  // Manual window in the guard
+  // ---------------------------------------------------------------------------
+
+  // A static channel seen through a window placed offset samples against the signal, so
+  // every pilot carries the window's ramp on its bin, at 35 dB SNR per pilot. The tone on
+  // CP 96 is stored apart and turns TONE_STEP_TURNS against the pilots a pass.
+  task automatic make_guard_run(input real offset, input real amplitude, input real tone_turn);
+    real gain [CP_SLOTS];
+    real noise_rms;
+    real turn;
+    real value_i;
+    real value_q;
+    noise_rms = amplitude / $sqrt(2.0 * 3162.3);
+    for (int entry = 0; entry < int'(list_count); entry++) begin
+      gain[entry] = amplitude * (1.0 + 0.2 * (2.0 * uniform() - 1.0));
+    end
+    for (int pass = 0; pass < int'(GUARD_PASSES); pass++) begin
+      run_phase[pass] = random_phase();
+      for (int entry = 0; entry < int'(list_count); entry++) begin
+        turn = run_phase[pass] + offset * real'(int'(list_span[entry]) - SPAN_HALF) / 4096.0;
+        run_sign[pass][entry] = 1'($urandom_range(1));
+        value_i = gain[entry] * $cos(TWO_PI * turn);
+        value_q = gain[entry] * $sin(TWO_PI * turn);
+        if (run_sign[pass][entry]) begin
+          value_i = -value_i;
+          value_q = -value_q;
+        end
+        run_i[pass][entry] = value_i + noise_rms * gauss();
+        run_q[pass][entry] = value_q + noise_rms * gauss();
+      end
+      turn = run_phase[pass] + tone_turn + TONE_STEP_TURNS * real'(pass);
+      run_tone_i[pass] = TONE_GAIN * amplitude * $cos(TWO_PI * turn);
+      run_tone_q[pass] = TONE_GAIN * amplitude * $sin(TWO_PI * turn);
+    end
+  endtask
+
+  // The stored run, the tone added from pass tone_from on when with_tone is set, and the
+  // beat of slot held_entry missing from every odd pass when it is not negative
+  task automatic send_guard_run(input string kind, input bit with_tone,
+                                input int unsigned tone_from, input int held_entry);
+    bit   toned;
+    for (int pass = 0; pass < int'(GUARD_PASSES); pass++) begin
+      beat_count = list_count;
+      for (int entry = 0; entry < int'(list_count); entry++) begin
+        toned            = with_tone && pass >= int'(tone_from) && entry == list_cp96;
+        beat_i[entry]    = quantize(run_i[pass][entry] + (toned ? run_tone_i[pass] : 0.0));
+        beat_q[entry]    = quantize(run_q[pass][entry] + (toned ? run_tone_q[pass] : 0.0));
+        beat_sign[entry] = run_sign[pass][entry];
+        beat_span[entry] = list_span[entry];
+      end
+      if (held_entry >= 0 && pass % 2 == 1) begin
+        drop_beat(held_entry);
+      end
+      if (with_tone) begin
+        run_pass((pass >= int'(tone_from)) ? "late" : "before", run_phase[pass], 2, 40);
+      end else if (held_entry >= 0) begin
+        run_pass((pass >= 1) ? "late" : "before", run_phase[pass], 2, 40);
+      end else begin
+        run_pass(kind, run_phase[pass], 2, 40);
+      end
+    end
+  endtask
+
+  // Runs over random windows with CP 96, the first at the window where the ramp makes the
+  // pilots nearly cancel. With the tone or the hold, each run is sent first without it as
+  // its twin and again after a reset with the tone from pass tone_from on, or with the beat
+  // of one carrier other than CP 96 held out of every odd pass.
+  task automatic test_manual_guard(input bit with_tone, input int unsigned tone_from,
+                                   input bit with_hold);
+    carrier_t window_start;
+    real      offset;
+    int       held_entry;
+    for (int round = 0; round < int'(GUARD_ROUNDS); round++) begin
+      if (round > 0) begin
+        pulse_reset(2);
+      end
+      window_start = (round == 0) ? WINDOW_CANCEL : carrier_t'($urandom_range(0, 200000));
+      make_list(window_start);
+      if (list_cp96 < 0) begin
+        window_start = WINDOW_DEFAULT;
+        make_list(window_start);
+      end
+      offset = -(GUARD_EARLY_MIN + (GUARD_EARLY_MAX - GUARD_EARLY_MIN) * uniform());
+      $fwrite(dump, "round %0d %0.6f\n", window_start, offset);
+      make_guard_run(offset, 500.0 + 2500.0 * uniform(), uniform());
+      if (with_tone || with_hold) begin
+        held_entry = -1;
+        if (with_hold) begin
+          held_entry = $urandom_range(1, list_count - 2);
+          if (held_entry == list_cp96) begin
+            held_entry = (held_entry > 1) ? held_entry - 1 : held_entry + 1;
+          end
+        end
+        send_guard_run("twin", 1'b0, 0, -1);
+        pulse_reset(2);
+        send_guard_run("late", with_tone, tone_from, held_entry);
+      end else begin
+        send_guard_run("guard", 1'b0, 0, -1);
+      end
+    end
+  endtask
+
+  // Pilots of one pass on the spans of the list, or on random rising spans, turned by the
+  // ramp of a window offset samples against the signal
+  task automatic make_ramp_pass(input int unsigned count, input real phase, input real offset,
+                                input bit random_spans);
+    real amplitude;
+    real gain;
+    real turn;
+    real value_i;
+    real value_q;
+    int  span;
+    amplitude  = random_amplitude();
+    beat_count = count;
+    span       = $urandom_range(0, 200);
+    for (int entry = 0; entry < int'(count); entry++) begin
+      if (random_spans) begin
+        beat_span[entry] = span_t'(span);
+        span += ($urandom_range(3) == 0) ? $urandom_range(225, 400) : $urandom_range(1, 224);
+        if (span > 3599) begin
+          span = 3599;
+        end
+      end else begin
+        beat_span[entry] = list_span[entry];
+      end
+      turn             = phase + offset * real'(int'(beat_span[entry]) - SPAN_HALF) / 4096.0;
+      gain             = amplitude * (1.0 + 0.2 * (2.0 * uniform() - 1.0));
+      beat_sign[entry] = 1'($urandom_range(1));
+      value_i          = gain * $cos(TWO_PI * turn);
+      value_q          = gain * $sin(TWO_PI * turn);
+      if (beat_sign[entry]) begin
+        value_i = -value_i;
+        value_q = -value_q;
+      end
+      beat_i[entry] = quantize(value_i);
+      beat_q[entry] = quantize(value_q);
+    end
+  endtask
+
+  // Manual runs over the whole range of the timing and beyond it, each after a reset with
+  // one window and offset, as the timing filter expects. The last pass of a run may carry
+  // random spans or edge values, so the divider and the filter see every operand range.
+  task automatic test_manual_random();
+    real phase;
+    real offset;
+    for (int round = 0; round < 80; round++) begin
+      pulse_reset(2);
+      make_list(carrier_t'($urandom_range(0, 200000)));
+      offset = 20.0 * uniform() - 10.0;
+      for (int pass = 0; pass < 5; pass++) begin
+        phase = random_phase();
+        if (pass == 4 && round % 3 == 1) begin
+          make_edge_pass($urandom_range(1, CP_SLOTS));
+          run_pass("edge", NO_PHASE, 3, 40);
+        end else if (pass == 4 && round % 3 == 2) begin
+          make_ramp_pass($urandom_range(1, CP_SLOTS), phase, offset, 1'b1);
+          run_pass("sparse", NO_PHASE, 3, 40);
+        end else if (offset > -7.5 && offset < 7.5) begin
+          make_ramp_pass(list_count, phase, offset, 1'b0);
+          run_pass("ramp", phase, 3, 40);
+        end else begin
+          make_ramp_pass(list_count, phase, offset, 1'b0);
+          run_pass("far", NO_PHASE, 3, 40);
+        end
+      end
+    end
+  endtask
+
   task automatic test_empty();
     real phase;
     check_idle(IDLE_CHECK_CLOCKS, "idle after reset");
@@ -542,6 +727,12 @@ module tb_cpd_loop;
     cp.q               = '0;
     cp.sign            = 1'b0;
     cp.seq             = '0;
+    if (test_name == "loop_manual_guard" || test_name == "loop_manual_guard_tone"
+        || test_name == "loop_manual_guard_first" || test_name == "loop_manual_guard_held"
+        || test_name == "loop_manual_random") begin
+      cfg_bus.cfg.manual = 1'b1;
+      $fwrite(dump, "mode manual\n");
+    end
     rst_n              = 1'b0;
     repeat (4) @(negedge clk);
     rst_n = 1'b1;
@@ -555,6 +746,11 @@ module tb_cpd_loop;
       "loop_empty":         test_empty();
       "loop_back_to_back":  test_back_to_back();
       "loop_reset":         test_reset();
+      "loop_manual_guard":  test_manual_guard(1'b0, 0, 1'b0);
+      "loop_manual_guard_tone": test_manual_guard(1'b1, 5, 1'b0);
+      "loop_manual_guard_first": test_manual_guard(1'b1, 0, 1'b0);
+      "loop_manual_guard_held": test_manual_guard(1'b0, 0, 1'b1);
+      "loop_manual_random": test_manual_random();
       default:              fail("unknown test");
     endcase
 
