@@ -148,15 +148,18 @@ following steps.
    signed, let g = u^f_s·B - 4·A·U + Δw·U·B, exact in 50 signed bits. Then u* = u^f_s - 2^16
    when g > 2^15·B, u* = u^f_s + 2^16 when g < -2^15·B, and u* = u^f_s otherwise and
    always when B = 0.
-5. The ramp gain of the pass is a = u*·39383, exact in 33 signed bits, where 39383 is
-   round(2^26/1704). a is 0 when the slope of the pass is not valid and in manual mode. The
-   ramp phase of pilot j is t_j = ((a·m_j + 2^25) >> 26) mod 2^16, with the product exact
-   in 45 signed bits and the shift arithmetic.
+5. In automatic mode the ramp gain of the pass is a = u*·39383, exact in 33 signed bits,
+   where 39383 is round(2^26/1704), and a is 0 when the slope of the pass is not valid. In
+   manual mode a = q·2^24, exact in 34 signed bits, where q is the timing of the summed
+   pilots (section `Ramp of a manual pass`_). The ramp phase of pilot j is
+   t_j = ((a·m_j + 2^25) >> 26) mod 2^16, with the product exact in 45 signed bits and the
+   shift arithmetic.
 6. (I^d_j, Q^d_j) is (I^f_j, Q^f_j) rotated by (-t_j) mod 2^16 with the rotator of the
    channel estimator, and v^d_j is formed from it as in step 1.
-7. X and Y are the sums of the I and Q parts of v^d_j over the kept pilots that the
-   consistency test below does not leave out, exact in 24 bits. Each of them has weight 1
-   and every other pilot weight 0.
+7. X and Y are the sums of the I and Q parts of v^d_j over the kept pilots that neither
+   the consistency test nor the screen of a first pass (both below) leaves out, exact in 24
+   bits. These are the summed pilots of the pass. Each of them has weight 1 and every other
+   pilot weight 0.
 8. The CPE c_s is the phase of (X, Y) given by the arctangent below, read as a signed phase.
    It is the value on ``loop.cpe``, in the release descriptor and in ``loop_status.cpe``.
 
@@ -178,10 +181,9 @@ gives a CPE within 92 units of the phase of bin 0, and within 54 units at window
 A whole-sample move of the window leaves the phase of bin 0 unchanged, and the framed
 values carry the ramp of every slip since the frame exactly. Two successive CPEs therefore
 differ by the change of the signal's phase, whether a slip, a position step or a held delay
-lies between them, and no phase is carried from one frame to the next. In manual mode, and
-for a pass without a valid slope, t_j is 0, the rotation returns its input unchanged and
-the CPE is the phase of the sum of the framed pilots, which in manual mode are the received
-ones.
+lies between them, and no phase is carried from one frame to the next. For a pass without
+a valid slope in automatic mode, t_j is 0, the rotation returns its input unchanged and the
+CPE is the phase of the sum of the framed pilots.
 
 With pilots of equal amplitude, an ingress tone that the rule keeps has at most twice their
 amplitude, so it moves the CPE by at most asin(2/(n - 1)) radians (11 milliturns for 30
@@ -225,14 +227,82 @@ neighbour in the time interpolation of the estimator. Compared with the preamble
 every pair would differ, the test would stay off and that CPE would carry the tone. The bound on the pairs that are not
 close keeps the test off across a change of the channel and where the pilots are noisy,
 because many pairs then differ by more than 14 degrees, so there both passes take the power
-rule alone. A tone on one pilot makes at most two pairs differ. The first pass after a reset has
-no previous pass and no beat with a change, so its CPE can carry such a tone. In automatic
-mode the loop has taken passes of many symbols before the first one drained, but in manual
-mode the first drained symbol is that pass. The pairing by span index
+rule alone. A tone on one pilot makes at most two pairs differ. A pass without a previous pass has
+no beat with a change. In automatic mode the loop has taken passes of many symbols before
+the first one drains, but in manual mode the first drained symbol is that pass, so it is
+screened against its own neighbours (below). The pairing by span index
 keeps a change on every other pilot when the beat of the held carrier is dropped or returns
 between the two passes. An inconsistent beat differs from at least one
 neighbour, so at most n/4 + 1 beats are left out by the test, and with the fewer than
 (n + 3)/4 of the power rule the sum of step 7 always holds a pilot.
+
+Screen of a first pass
+~~~~~~~~~~~~~~~~~~~~~~
+
+In manual mode a pass without a previous pass is screened instead. The screen compares the
+slopes of the pilot pairs of section `Coarse timing`_ within the pass. A linear ramp of any
+size gives every pair the same slope ψ_j/Δ_j, so the window's timing drops out, while a tone
+on pilot k turns the phase differences of pairs k and k + 1 and no other. Pair j is used by
+the screen when 1 <= Δ_j <= 224 and pilots j - 1 and j are both kept by step 3, and ψ_j is
+its phase difference read as signed. Two used pairs j and k differ when
+
+.. math::
+
+   4 \, \lvert \psi_j \Delta_k - \psi_k \Delta_j \rvert > \Delta_j \Delta_k + 32 \, (\Delta_j + \Delta_k)
+
+with the products exact, that is when their slopes differ by more than a quarter of a phase
+unit (turns·2^10) per carrier plus 8 units on each pair. Every used pair j is compared with
+the used pairs among j - 3, j - 2, j + 2 and j + 3 that lie from 1 to n - 1, which share no
+pilot with it. Pair j is loose when it differs from at least one of them, and bad when at
+least two of them are used and it differs from every one.
+
+The screen acts when at most 4 pairs are bad and at most 8 pairs are loose. It then leaves
+out of the sum of step 7 every pilot k for which at least one of pairs k and k + 1 is used
+and every used one of them is bad, and it leaves every bad pair out of the ramp sums A_r
+and B_r (section `Ramp of a manual pass`_). Otherwise it leaves out nothing. A pass with a
+previous pass, and every pass in automatic mode, is not screened.
+
+A tone that the power rule keeps has at most twice the amplitude of the pilot, so with the
+10 dB ingress of a data cell (1.36 times the pilot amplitude) the kept pilot lies at least
+37 degrees (105 units) off its own phase, and both its pairs differ from every pair that
+shares no pilot with them. The tone thus makes its two pairs bad and up to six other pairs
+loose. Noise at 30 dB per pilot rarely makes a pair loose, whereas a channel whose phase
+curves between the pilots makes many pairs loose and turns the screen off, so the first CPE
+of such a channel is formed as before. The screen leaves
+such a tone out of the first pass, as the consistency test or the power rule does in the
+later ones, so the CPE of the first data symbol differs from the later ones only by the
+loss of that pilot from a coherent sum.
+
+Ramp of a manual pass
+~~~~~~~~~~~~~~~~~~~~~
+
+In manual mode the window does not follow the signal. A window placed a few samples into
+the guard turns the pilot on bin m by 16·x·m units, several turns across the span and
+beyond the range of the slope, and the plain sum of the pilots keeps only a small part of
+its coherence. Its phase then moves by up to 15 degrees whenever a pilot joins or leaves the
+sum. The ramp is therefore taken from the coarse timing of the summed pilots of step 7.
+
+A_r and B_r are the coarse sums of section `Coarse timing`_ over the pairs j with 1 <= Δ_j
+<= 224 whose pilots j - 1 and j are both summed pilots and that the screen does not leave
+out, exact in 24 signed and 21 unsigned bits. The timing of the pass in 1/64 sample is
+q = 0 when B_r = 0, and otherwise
+
+.. math::
+
+   q_m = \min\left(\left\lfloor \frac{2^9 \, \lvert A_r \rvert + B_r}{2 B_r} \right\rfloor,\; 511\right),
+   \qquad q = \mathrm{sign}(A_r) \cdot q_m
+
+that is 64·4A_r/B_r rounded half away from zero and held within eight samples. The
+gain a = q·2^24 of step 5 then gives t_j = round(q·m_j/4), the ramp of a window q/64
+samples late. The pilots that the consistency test or the screen leaves out are left out of
+A_r and B_r too, because a tone turns the phase differences of both its pairs even when it
+is left out of the sum. The coarse sums A and B of the loop keep the pairs of step 3 in both
+modes.
+
+With the ramp removed the summed pilots add coherently, so a pilot that leaves the sum moves
+the CPE only by its share of the channel phase. The timing q varies from pass to pass only
+with the noise of the pilot phases, and a step of one in q moves the CPE by a quarter of
+the centroid bin of the summed pilots.
 
 Phase slope
 ~~~~~~~~~~~
@@ -432,8 +502,14 @@ pass's sequence number and the window offset of its symbol are held with the CPE
 with a valid slope copies the values and keep decisions of the store into the frame pilots,
 which the store still holds because the next pass opens only after the release. The pilot phases run in a pipeline of 7 clocks beside the store, and a second scan
 of four slots per clock forms the coarse sums behind the keep decisions. The sums are final
-before ``loop.cpe_valid`` rises, which a bound assertion checks. The unit
-keeps the ``bnd_woff`` of the last four framed reports in entries addressed by ``bnd_seq``
+before ``loop.cpe_valid`` rises, which a bound assertion checks. A third scan runs beside the
+coarse scan for the ramp of a manual pass. For group g it reads the phase differences and
+spacings of slots 4g - 3 to 4g + 6, compares pairs 4g to 4g + 3 with their partners in two
+clocks, and in the third adds to A_r and B_r twice, once with the bad pairs left out and
+once with them. The choice between the two pairs of sums and the divider's operands take
+one clock, and a restoring divider then gives three bits of q_m per clock. q is final before the ramp
+gain is taken, so the latency is the same in both modes, which a bound assertion checks.
+The unit keeps the ``bnd_woff`` of the last four framed reports in entries addressed by ``bnd_seq``
 mod 4, and a pass takes the entry of ``cp.seq`` mod 4. The entries are 0 after the reset.
 
 A window without continual pilots gives a pass with no beat. ``loop.cpe_valid`` then stays
