@@ -157,7 +157,7 @@ following steps.
 6. (I^d_j, Q^d_j) is (I^f_j, Q^f_j) rotated by (-t_j) mod 2^16 with the rotator of the
    channel estimator, and v^d_j is formed from it as in step 1.
 7. X and Y are the sums of the I and Q parts of v^d_j over the kept pilots that neither
-   the consistency test nor the screen of a first pass (both below) leaves out, exact in 24
+   the consistency test nor the screen of a manual pass (both below) leaves out, exact in 24
    bits. These are the summed pilots of the pass. Each of them has weight 1 and every other
    pilot weight 0.
 8. The CPE c_s is the phase of (X, Y) given by the arctangent below, read as a signed phase.
@@ -229,17 +229,17 @@ close keeps the test off across a change of the channel and where the pilots are
 because many pairs then differ by more than 14 degrees, so there both passes take the power
 rule alone. A tone on one pilot makes at most two pairs differ. A pass without a previous pass has
 no beat with a change. In automatic mode the loop has taken passes of many symbols before
-the first one drains, but in manual mode the first drained symbol is that pass, so it is
-screened against its own neighbours (below). The pairing by span index
+the first one drains, but in manual mode the first drained symbol is that pass, which the
+screen below covers. The pairing by span index
 keeps a change on every other pilot when the beat of the held carrier is dropped or returns
 between the two passes. An inconsistent beat differs from at least one
 neighbour, so at most n/4 + 1 beats are left out by the test, and with the fewer than
 (n + 3)/4 of the power rule the sum of step 7 always holds a pilot.
 
-Screen of a first pass
-~~~~~~~~~~~~~~~~~~~~~~
+Screen of a manual pass
+~~~~~~~~~~~~~~~~~~~~~~~
 
-In manual mode a pass without a previous pass is screened instead. The screen compares the
+In manual mode every pass is also screened against its own pilots. The screen compares the
 slopes of the pilot pairs of section `Coarse timing`_ within the pass. A linear ramp of any
 size gives every pair the same slope ψ_j/Δ_j, so the window's timing drops out, while a tone
 on pilot k turns the phase differences of pairs k and k + 1 and no other. Pair j is used by
@@ -259,8 +259,9 @@ least two of them are used and it differs from every one.
 The screen acts when at most 4 pairs are bad and at most 8 pairs are loose. It then leaves
 out of the sum of step 7 every pilot k for which at least one of pairs k and k + 1 is used
 and every used one of them is bad, and it leaves every bad pair out of the ramp sums A_r
-and B_r (section `Ramp of a manual pass`_). Otherwise it leaves out nothing. A pass with a
-previous pass, and every pass in automatic mode, is not screened.
+and B_r (section `Ramp of a manual pass`_). Otherwise it leaves out nothing. A pilot that
+the consistency test or the screen leaves out is not summed. No pass is screened in
+automatic mode.
 
 A tone that the power rule keeps has at most twice the amplitude of the pilot, so with the
 10 dB ingress of a data cell (1.36 times the pilot amplitude) the kept pilot lies at least
@@ -268,10 +269,12 @@ A tone that the power rule keeps has at most twice the amplitude of the pilot, s
 shares no pilot with them. The tone thus makes its two pairs bad and up to six other pairs
 loose. Noise at 30 dB per pilot rarely makes a pair loose, whereas a channel whose phase
 curves between the pilots makes many pairs loose and turns the screen off, so the first CPE
-of such a channel is formed as before. The screen leaves
-such a tone out of the first pass, as the consistency test or the power rule does in the
-later ones, so the CPE of the first data symbol differs from the later ones only by the
-loss of that pilot from a coherent sum.
+of such a channel is formed as before. The screen needs no previous pass, so it leaves such
+a tone out of the first pass as well as the later ones, and the CPE of the first data
+symbol differs from the later ones only by the loss of that pilot from a coherent sum. It
+also catches the passes in which the tone's change happens to lie within 45 degrees of its
+neighbours' changes, where the consistency test keeps the pilot and its two pairs would
+otherwise turn the ramp by more than a sample.
 
 Ramp of a manual pass
 ~~~~~~~~~~~~~~~~~~~~~
