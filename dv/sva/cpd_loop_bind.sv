@@ -11,7 +11,8 @@ bind cpd_loop cpd_loop_chk u_loop_chk (
     .sum_valid(sum_valid),
     .atan_busy(u_atan.running || u_atan.fold_valid),
     .coarse_busy   ((u_cpe.tag_end != '0) || u_cpe.coarse_active || u_cpe.pair_valid
-                    || u_cpe.term_valid),
+                    || u_cpe.term_valid || u_cpe.screen_busy),
+    .ramp_gain_late(u_cpe.u_ramp.turn_valid && cfg_bus.cfg.manual && !u_cpe.screen_gain_ready),
     .frame_load(frame_load),
     .store_busy(u_cpe.collecting || u_cpe.scan_active || u_cpe.read_valid || u_cpe.lane_valid
                 || u_cpe.keep_valid || u_cpe.ramp_busy),

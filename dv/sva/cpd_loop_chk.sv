@@ -14,6 +14,7 @@ module cpd_loop_chk
     input logic                     sum_valid,
     input logic                     atan_busy,
     input logic                     coarse_busy,
+    input logic                     ramp_gain_late,
     input logic                     frame_load,
     input logic                     store_busy,
     input logic                     cpe_done,
@@ -93,6 +94,11 @@ module cpd_loop_chk
   a_coarse_ready :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) cpe_done |-> !coarse_busy)
   else $error("cpd_loop_chk: coarse sums not final when the CPE is done");
+
+  // The manual gain comes from a divider that must end before the ramp scan
+  a_ramp_gain_ready :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) !ramp_gain_late)
+  else $error("cpd_loop_chk: coarse timing of a manual pass not ready for the ramp scan");
 
   // The frame pilots are copied from a store that holds one whole pass
   a_frame_load_idle :

@@ -184,6 +184,7 @@ module cpd_loop
   cpd_loop_cpe u_cpe (
       .clk      (clk),
       .rst_n    (run_rst_n),
+      .manual   (cfg_bus.cfg.manual),
       .previous_serves(previous_serves),
       .cp_valid    (rot_valid && !rot_held),
       .cp_first    (rot_first),

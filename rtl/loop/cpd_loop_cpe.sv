@@ -8,6 +8,7 @@ module cpd_loop_cpe
 (
     input  logic        clk,
     input  logic        rst_n,
+    input  logic        manual,
     // the pass in the store becomes the previous pass when the next one opens
     input  logic        previous_serves,
     // continual-pilot beats
@@ -1186,16 +1187,46 @@ module cpd_loop_cpe
   end
 
   // ---------------------------------------------------------------------------
-  // Ramp removal for the CPE
+  // Screen and coarse ramp of a manual pass
   // ---------------------------------------------------------------------------
-  // Only the bound checker reads it
+  logic [CP_SLOTS-1:0] apart_out;
+  logic [CP_SLOTS-1:0] screen_out;
+  logic signed [RAMP_GAIN_W-1:0] screen_gain;
+  // Only the bound checker reads these
   /* verilator lint_off UNUSEDSIGNAL */
+  logic screen_gain_ready;
+  logic screen_busy;
   logic ramp_busy;
   /* verilator lint_on UNUSEDSIGNAL */
+
+  assign apart_out = apart_mask & {CP_SLOTS{apart_apply}};
+
+  cpd_loop_cpe_screen u_screen (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .start       (tag_end[PILOT_LATENCY-1]),
+      .screen      (manual),
+      .count       (count),
+      .slot_turn   (slot_turn),
+      .slot_spacing(slot_spacing),
+      .slot_near   (slot_near),
+      .keep_mask   (keep_mask),
+      .sum_mask    (keep_mask & ~apart_out),
+      .screen_out  (screen_out),
+      .gain_ready  (screen_gain_ready),
+      .gain        (screen_gain),
+      .busy        (screen_busy)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Ramp removal for the CPE
+  // ---------------------------------------------------------------------------
 
   cpd_loop_cpe_ramp u_ramp (
       .clk         (clk),
       .rst_n       (rst_n),
+      .manual      (manual),
+      .manual_gain (screen_gain),
       .start       (ramp_start),
       .apply       (ramp_apply),
       .high_angle  (ramp_high_angle),
@@ -1208,7 +1239,7 @@ module cpd_loop_cpe
       .slot_frame_q(slot_frame_q),
       .slot_sign   (slot_sign),
       .slot_bin    (slot_bin),
-      .keep_mask   (keep_mask & ~(apart_mask & {CP_SLOTS{apart_apply}})),
+      .keep_mask   (keep_mask & ~apart_out & ~screen_out),
       .sum_valid   (cpe_sum_valid),
       .sum_i       (cpe_sum_i),
       .sum_q       (cpe_sum_q),

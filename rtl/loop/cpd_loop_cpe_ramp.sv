@@ -1,5 +1,5 @@
 // =============================================================================
-// cpd_loop_cpe_ramp.sv : slope ramp removal and CPE phasor sum
+// cpd_loop_cpe_ramp.sv : ramp removal and CPE phasor sum
 // =============================================================================
 
 module cpd_loop_cpe_ramp
@@ -8,6 +8,9 @@ module cpd_loop_cpe_ramp
 (
     input  logic                       clk,
     input  logic                       rst_n,
+    // manual mode takes the gain of the coarse timing
+    input  logic                       manual,
+    input  logic signed [RAMP_GAIN_W-1:0] manual_gain,
     // framed slope of the pass, high angle minus low angle, taken when
     // start is high
     input  logic                       start,
@@ -137,7 +140,9 @@ module cpd_loop_cpe_ramp
   assign last_group = GROUP_W'(count_less >> LANE_W);
 
   always_comb begin
-    if (!turn_apply) begin
+    if (manual) begin
+      gain_next = manual_gain;
+    end else if (!turn_apply) begin
       gain_next = '0;
     end else if (above_margin < 0) begin
       gain_next = slope_gain + TURN_GAIN;

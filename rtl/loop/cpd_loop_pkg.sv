@@ -66,10 +66,10 @@ package cpd_loop_pkg;
   /* verilator lint_on UNUSEDPARAM */
 
   // ---------------------------------------------------------------------------
-  // Ramp of the framed slope on every pilot's bin
+  // Ramp of the framed slope or the coarse timing on every pilot's bin
   // ---------------------------------------------------------------------------
   localparam int unsigned RAMP_GAIN = 39383;  // round(2^26 / 1704)
-  localparam int unsigned RAMP_GAIN_W = 33;
+  localparam int unsigned RAMP_GAIN_W = 34;
   localparam int unsigned TURN_GAP_W = 50;
   localparam int unsigned RAMP_PRODUCT_W = RAMP_GAIN_W + BIN_W;
   localparam int unsigned RAMP_SHIFT = 26;

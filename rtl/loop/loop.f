@@ -1,6 +1,7 @@
 rtl/loop/cpd_loop_pkg.sv
 rtl/loop/cpd_loop_derotate.sv
 rtl/loop/cpd_loop_cpe_ramp.sv
+rtl/loop/cpd_loop_cpe_screen.sv
 rtl/loop/cpd_loop_cpe.sv
 rtl/loop/cpd_loop_atan.sv
 rtl/loop/cpd_loop_pilot_phase.sv

@@ -1,0 +1,447 @@
+// =============================================================================
+// cpd_loop_cpe_screen.sv : pair screen and coarse ramp of a manual pass
+// =============================================================================
+
+module cpd_loop_cpe_screen
+  import cpd_pkg::*;
+  import cpd_loop_pkg::*;
+(
+    input  logic                           clk,
+    input  logic                           rst_n,
+    // every pilot phase of the pass is stored
+    input  logic                           start,
+    // manual mode
+    input  logic                           screen,
+    input  logic         [    COUNT_W-1:0] count,
+    input  pilot_phase_t                   slot_turn   [CP_SLOTS],
+    input  logic         [  SPACING_W-1:0] slot_spacing[CP_SLOTS],
+    input  logic                           slot_near   [CP_SLOTS],
+    input  logic         [   CP_SLOTS-1:0] keep_mask,
+    input  logic         [   CP_SLOTS-1:0] sum_mask,
+    // pilots the screen leaves out of the CPE sum
+    output logic         [   CP_SLOTS-1:0] screen_out,
+    // negated ramp gain of the coarse timing
+    output logic                           gain_ready,
+    output logic signed  [RAMP_GAIN_W-1:0] gain,
+    output logic                           busy
+);
+
+  localparam int unsigned READS = LANES + 6;  // slots 4g - 3 to 4g + 6
+  localparam int unsigned REACH = 3;
+  localparam int unsigned PARTNERS = 4;
+  localparam int unsigned CROSS_W = PILOT_PHASE_W + SPACING_W;
+  localparam int unsigned SCALE_W = 2 * SPACING_W + 1;
+  localparam int unsigned GAP_W = CROSS_W + 3;
+  localparam int unsigned SQUARE_W = 2 * SPACING_W;
+  localparam int unsigned INDEX_W = SLOT_W + 2;
+  localparam int unsigned TALLY_W = COUNT_W;
+
+  typedef logic signed [PILOT_PHASE_W-1:0] turn_t;
+  typedef logic signed [CROSS_W-1:0] cross_t;
+  typedef logic signed [GAP_W-1:0] gap_t;
+  typedef logic [SCALE_W-1:0] scale_t;
+  typedef logic signed [INDEX_W-1:0] index_t;
+
+  // Partner offsets of a pair, in read positions
+  localparam int PARTNER_OFFSET[PARTNERS] = '{-3, -2, 2, 3};
+
+  // ---------------------------------------------------------------------------
+  // Scan, one group per clock
+  // ---------------------------------------------------------------------------
+  logic               scan_active;
+  logic [GROUP_W-1:0] scan_group;
+  logic [GROUP_W-1:0] last_group;
+  logic [COUNT_W-1:0] count_less;
+
+  assign count_less = count - 1'b1;
+  assign last_group = GROUP_W'(count_less >> LANE_W);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      scan_active <= 1'b0;
+      scan_group  <= '0;
+    end else if (start) begin
+      scan_active <= 1'b1;
+      scan_group  <= '0;
+    end else if (scan_active) begin
+      if (scan_group == last_group) begin
+        scan_active <= 1'b0;
+      end
+      scan_group <= scan_group + 1'b1;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Reads
+  // ---------------------------------------------------------------------------
+  // Pair j joins slots j - 1 and j. A read outside 1 to n - 1 is an unused pair.
+  logic                  read_valid;
+  logic                  read_first;
+  logic                  read_last;
+  logic  [  GROUP_W-1:0] read_group;
+  turn_t                 read_turn   [READS];
+  logic  [SPACING_W-1:0] read_spacing[READS];
+  logic  [    READS-1:0] read_used;
+  logic  [    LANES-1:0] read_summed;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      read_valid <= 1'b0;
+    end else begin
+      read_valid <= scan_active;
+    end
+  end
+
+  logic [ SLOT_W-1:0] position_slot   [READS];
+  logic [ SLOT_W-1:0] position_below  [READS];
+  logic [  READS-1:0] position_in_pass;
+
+  always_comb begin
+    for (int position = 0; position < READS; position++) begin
+      index_t pair;
+
+      pair = index_t'({scan_group, LANE_W'(0)}) + index_t'(position - REACH);
+      position_in_pass[position] = (pair >= index_t'(1)) && (pair < index_t'({1'b0, count}));
+      position_slot[position] = SLOT_W'(pair);
+      position_below[position] = SLOT_W'(pair - index_t'(1));
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (scan_active) begin
+      read_first <= (scan_group == '0);
+      read_last  <= (scan_group == last_group);
+      read_group <= scan_group;
+      for (int position = 0; position < READS; position++) begin
+        read_turn[position] <= turn_t'(slot_turn[position_slot[position]]);
+        read_spacing[position] <= slot_spacing[position_slot[position]];
+        read_used[position]    <= position_in_pass[position] && slot_near[position_slot[position]]
+                               && keep_mask[position_slot[position]]
+                               && keep_mask[position_below[position]];
+      end
+      for (int lane = 0; lane < LANES; lane++) begin
+        read_summed[lane] <= position_in_pass[lane+REACH] && slot_near[position_slot[lane+REACH]]
+                          && sum_mask[position_slot[lane+REACH]]
+                          && sum_mask[position_below[lane+REACH]];
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Cross products of each pair with its partners
+  // ---------------------------------------------------------------------------
+  logic                  cross_valid;
+  logic                  cross_first;
+  logic                  cross_last;
+  logic   [ GROUP_W-1:0] cross_group;
+  cross_t                cross_own     [LANES] [PARTNERS];
+  cross_t                cross_partner [LANES] [PARTNERS];
+  scale_t                cross_scale   [LANES] [PARTNERS];
+  logic   [PARTNERS-1:0] cross_compared[LANES];
+  logic   [   LANES-1:0] cross_used;
+  logic   [   LANES-1:0] cross_summed;
+  cross_t                cross_term_a  [LANES];
+  logic   [SQUARE_W-1:0] cross_term_b  [LANES];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      cross_valid <= 1'b0;
+    end else begin
+      cross_valid <= read_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (read_valid) begin
+      cross_first  <= read_first;
+      cross_last   <= read_last;
+      cross_group  <= read_group;
+      cross_summed <= read_summed;
+      for (int lane = 0; lane < LANES; lane++) begin
+        cross_used[lane]   <= read_used[lane+REACH];
+        cross_term_a[lane] <= read_turn[lane+REACH] * $signed({1'b0, read_spacing[lane+REACH]});
+        cross_term_b[lane] <= read_spacing[lane+REACH] * read_spacing[lane+REACH];
+        for (int partner = 0; partner < PARTNERS; partner++) begin
+          cross_own[lane][partner] <= read_turn[lane+REACH] * $signed(
+              {1'b0, read_spacing[lane+REACH+PARTNER_OFFSET[partner]]}
+          );
+          cross_partner[lane][partner] <= read_turn[lane+REACH+PARTNER_OFFSET[partner]] * $signed(
+              {1'b0, read_spacing[lane+REACH]}
+          );
+          cross_scale[lane][partner] <= scale_t'(read_spacing[lane+REACH]
+              * read_spacing[lane+REACH+PARTNER_OFFSET[partner]])
+              + (scale_t'(read_spacing[lane+REACH]) << 5)
+              + (scale_t'(read_spacing[lane+REACH+PARTNER_OFFSET[partner]]) << 5);
+          cross_compared[lane][partner] <= read_used[lane+REACH]
+              && read_used[lane+REACH+PARTNER_OFFSET[partner]];
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Loose and bad pairs
+  // ---------------------------------------------------------------------------
+  logic                  judge_valid;
+  logic                  judge_first;
+  logic                  judge_last;
+  logic   [ GROUP_W-1:0] judge_group;
+  logic   [   LANES-1:0] judge_used;
+  logic   [   LANES-1:0] judge_bad;
+  logic   [   LANES-1:0] judge_loose;
+  logic   [   LANES-1:0] judge_summed;
+  cross_t                judge_term_a [LANES];
+  logic   [SQUARE_W-1:0] judge_term_b [LANES];
+  logic   [   LANES-1:0] lane_bad;
+  logic   [   LANES-1:0] lane_loose;
+
+  always_comb begin
+    for (int lane = 0; lane < LANES; lane++) begin
+      logic [PARTNERS-1:0] differ;
+      logic [         2:0] compared;
+
+      compared = '0;
+      for (int partner = 0; partner < PARTNERS; partner++) begin
+        gap_t gap;
+
+        gap = gap_t'(cross_own[lane][partner]) - gap_t'(cross_partner[lane][partner]);
+        if (gap < 0) begin
+          gap = -gap;
+        end
+        differ[partner] = (gap <<< 2) > gap_t'({1'b0, cross_scale[lane][partner]});
+        compared = compared + 3'(cross_compared[lane][partner]);
+      end
+      lane_loose[lane] = (cross_compared[lane] & differ) != '0;
+      lane_bad[lane]   = cross_used[lane] && (compared >= 3'd2)
+                       && ((cross_compared[lane] & ~differ) == '0);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      judge_valid <= 1'b0;
+    end else begin
+      judge_valid <= cross_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (cross_valid) begin
+      judge_first  <= cross_first;
+      judge_last   <= cross_last;
+      judge_group  <= cross_group;
+      judge_used   <= cross_used;
+      judge_bad    <= lane_bad;
+      judge_loose  <= lane_loose;
+      judge_summed <= cross_summed;
+      judge_term_a <= cross_term_a;
+      judge_term_b <= cross_term_b;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Ramp sums with and without the bad pairs, and the tallies
+  // ---------------------------------------------------------------------------
+  logic                     sums_done;
+  coarse_a_t                all_a;
+  coarse_b_t                all_b;
+  coarse_a_t                clean_a;
+  coarse_b_t                clean_b;
+  logic      [ TALLY_W-1:0] bad_count;
+  logic      [ TALLY_W-1:0] loose_count;
+  logic      [CP_SLOTS-1:0] pair_used;
+  logic      [CP_SLOTS-1:0] pair_bad;
+  coarse_a_t                group_all_a;
+  coarse_b_t                group_all_b;
+  coarse_a_t                group_clean_a;
+  coarse_b_t                group_clean_b;
+  logic      [ TALLY_W-1:0] group_bad;
+  logic      [ TALLY_W-1:0] group_loose;
+
+  always_comb begin
+    group_all_a   = '0;
+    group_all_b   = '0;
+    group_clean_a = '0;
+    group_clean_b = '0;
+    group_bad     = '0;
+    group_loose   = '0;
+    for (int lane = 0; lane < LANES; lane++) begin
+      if (judge_summed[lane]) begin
+        group_all_a = group_all_a + COARSE_A_W'(judge_term_a[lane]);
+        group_all_b = group_all_b + COARSE_B_W'(judge_term_b[lane]);
+      end
+      if (judge_summed[lane] && !judge_bad[lane]) begin
+        group_clean_a = group_clean_a + COARSE_A_W'(judge_term_a[lane]);
+        group_clean_b = group_clean_b + COARSE_B_W'(judge_term_b[lane]);
+      end
+      group_bad   = group_bad + TALLY_W'(judge_bad[lane]);
+      group_loose = group_loose + TALLY_W'(judge_loose[lane]);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      sums_done <= 1'b0;
+    end else begin
+      sums_done <= judge_valid && judge_last;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (start) begin
+      pair_used <= '0;
+      pair_bad  <= '0;
+    end else if (judge_valid) begin
+      for (int lane = 0; lane < LANES; lane++) begin
+        pair_used[{judge_group, LANE_W'(lane)}] <= judge_used[lane];
+        pair_bad[{judge_group, LANE_W'(lane)}]  <= judge_bad[lane];
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (judge_valid) begin
+      all_a       <= (judge_first ? coarse_a_t'(0) : all_a) + group_all_a;
+      all_b       <= (judge_first ? coarse_b_t'(0) : all_b) + group_all_b;
+      clean_a     <= (judge_first ? coarse_a_t'(0) : clean_a) + group_clean_a;
+      clean_b     <= (judge_first ? coarse_b_t'(0) : clean_b) + group_clean_b;
+      bad_count   <= (judge_first ? TALLY_W'(0) : bad_count) + group_bad;
+      loose_count <= (judge_first ? TALLY_W'(0) : loose_count) + group_loose;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Choice of the sums and pilots left out
+  // ---------------------------------------------------------------------------
+  localparam int unsigned BAD_LIMIT = 4;
+  localparam int unsigned LOOSE_LIMIT = 8;
+
+  logic                     acts;
+  logic                     acts_next;
+  coarse_a_t                ramp_a;
+  coarse_b_t                ramp_b;
+  logic      [CP_SLOTS-1:0] pilot_out;
+
+  assign acts_next = screen && (bad_count <= TALLY_W'(BAD_LIMIT))
+                   && (loose_count <= TALLY_W'(LOOSE_LIMIT));
+  assign ramp_a = acts_next ? clean_a : all_a;
+  assign ramp_b = acts_next ? clean_b : all_b;
+
+  // Pilot k is left out when every used pair of k and k + 1 is bad
+  always_comb begin
+    for (int slot = 0; slot < CP_SLOTS; slot++) begin
+      logic upper_used;
+      logic upper_bad;
+
+      if (slot == CP_SLOTS - 1) begin
+        upper_used = 1'b0;
+        upper_bad  = 1'b0;
+      end else begin
+        upper_used = pair_used[slot+1];
+        upper_bad  = pair_bad[slot+1];
+      end
+      pilot_out[slot] = (pair_used[slot] || upper_used) && (!pair_used[slot] || pair_bad[slot])
+                      && (!upper_used || upper_bad);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      acts <= 1'b0;
+    end else if (sums_done) begin
+      acts <= acts_next;
+    end
+  end
+
+  assign screen_out = acts ? pilot_out : '0;
+
+  // ---------------------------------------------------------------------------
+  // Timing in 1/64 sample, restoring division three bits per clock
+  // ---------------------------------------------------------------------------
+  localparam int unsigned QUOTIENT_W = 9;
+  localparam int unsigned STEP_BITS = 3;
+  localparam int unsigned STEPS = QUOTIENT_W / STEP_BITS;
+  localparam int unsigned ROUND_SHIFT = 9;
+  localparam int unsigned MAGNITUDE_W = COARSE_A_W - 1;
+  localparam int unsigned NUMER_W = MAGNITUDE_W + ROUND_SHIFT + 1;
+  localparam int unsigned COUNTER_W = $clog2(STEPS + 1);
+  localparam int unsigned TIMING_SHIFT = 24;
+  localparam logic [QUOTIENT_W-1:0] TIMING_LIMIT = '1;
+
+  logic [MAGNITUDE_W-1:0] magnitude;
+  logic [    NUMER_W-1:0] remainder;
+  logic [    NUMER_W-1:0] weight;
+  logic [ QUOTIENT_W-1:0] quotient;
+  logic [  COUNTER_W-1:0] step;
+  logic                   running;
+  logic                   negative;
+  logic                   limited;
+  logic                   empty;
+  logic [    NUMER_W-1:0] step_remainder;
+  logic [  STEP_BITS-1:0] step_bits;
+
+  assign magnitude = (ramp_a < 0) ? MAGNITUDE_W'(-ramp_a) : MAGNITUDE_W'(ramp_a);
+
+  // The weight is the divisor 2 B at the step's highest quotient bit
+  always_comb begin
+    step_remainder = remainder;
+    for (int bit_index = 0; bit_index < STEP_BITS; bit_index++) begin
+      if (step_remainder >= (weight >> bit_index)) begin
+        step_remainder                   = step_remainder - (weight >> bit_index);
+        step_bits[STEP_BITS-1-bit_index] = 1'b1;
+      end else begin
+        step_bits[STEP_BITS-1-bit_index] = 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      running    <= 1'b0;
+      step       <= '0;
+      gain_ready <= 1'b0;
+    end else if (sums_done) begin
+      running    <= 1'b1;
+      step       <= '0;
+      gain_ready <= 1'b0;
+    end else if (running) begin
+      step <= step + 1'b1;
+      if (step == COUNTER_W'(STEPS - 1)) begin
+        running    <= 1'b0;
+        gain_ready <= 1'b1;
+      end
+    end else if (start) begin
+      gain_ready <= 1'b0;
+    end
+  end
+
+  // q_m reaches the limit exactly when 2^9 |A| >= 1023 B
+  always_ff @(posedge clk) begin
+    if (sums_done) begin
+      remainder <= (NUMER_W'(magnitude) << ROUND_SHIFT) + NUMER_W'(ramp_b);
+      weight <= NUMER_W'(ramp_b) << QUOTIENT_W;
+      quotient <= '0;
+      negative <= ramp_a < 0;
+      empty <= ramp_b == '0;
+      limited   <= (NUMER_W'(magnitude) << ROUND_SHIFT)
+                >= ((NUMER_W'(ramp_b) << (ROUND_SHIFT + 1)) - NUMER_W'(ramp_b));
+    end else if (running) begin
+      remainder <= step_remainder;
+      weight    <= weight >> STEP_BITS;
+      quotient  <= {quotient[QUOTIENT_W-STEP_BITS-1:0], step_bits};
+    end
+  end
+
+  // The gain is kept negated, as the slope gain of the ramp removal
+  typedef logic signed [RAMP_GAIN_W-1:0] gain_t;
+
+  logic  [QUOTIENT_W-1:0] timing;
+  gain_t                  timing_gain;
+
+  assign timing = empty ? '0 : (limited ? TIMING_LIMIT : quotient);
+  assign timing_gain = gain_t'({1'b0, timing}) <<< TIMING_SHIFT;
+  assign gain = negative ? timing_gain : -timing_gain;
+
+  assign busy = scan_active || read_valid || cross_valid || judge_valid || sums_done || running;
+
+endmodule
