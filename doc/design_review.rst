@@ -444,11 +444,11 @@ it. A row whose test does not exist yet says so.
        data pass, the preamble would leave the test off in the same way. A longer preamble at
        the start puts the first data symbol in the same place.
      - Medium
-     - None. Dropping the first data symbol as a start symbol of the loop mends the case but
-       loses that symbol's DC report of the held pilot (row U7), so the design does not drop
-       it.
-     - ``loop_track_preamble_first_tone`` and ``top_meas_ingress_replaced_start_2d``, listed
-       as known issues.
+     - In manual mode the screen of a manual pass (row U7) leaves the tone out of the first
+       data symbol's pass without a previous pass. Automatic mode has no mend yet.
+     - ``top_meas_ingress_replaced_start_2d`` passes bit-exact with the model, every symbol
+       outside the tone's group within 0.02 dB of the case without the tone.
+       ``loop_track_preamble_first_tone`` (automatic) stays listed as a known issue.
    * - V5
      - The pilot drift pairs beats by span index, but the consistency test of the CPE still
        gives beat j a change only when s_j = s'_j at the same slot. Automatic, two-dimensional,
@@ -533,17 +533,20 @@ it. A row whose test does not exist yet says so.
        two passes leaves every beat above the held carrier without a change.
      - High
      - A pass released as a preamble never serves as the previous pass, and the test pairs
-       beats by span index (tracking loop, Common phase error). The first pass after the reset
-       still has no previous pass. Dropping the first data symbol in two-dimensional manual
-       mode kept every symbol of ``top_meas_ingress_cp96_hi104_2d_p2`` and ``_lo20_2d_p6``
-       outside the tone's group within 0.22 dB of the case without the tone, but lost that
-       symbol's DC report, so ``top_dc_half_carrier_dc_2d`` fell to 44.82 dB and
-       ``top_dc_pilot_2d_preamble4`` ended with FE_DC_STAT at (32, 4) against (48, -16). The
-       drop is therefore not in the design.
-     - ``top_meas_ingress_cp96_hi104_2d_p2``, ``_lo20_2d_p6`` and the two-dimensional CP 96
-       cases near the span ends, listed as known issues for data symbols 0 to 3. A model run
-       of a frame with a preamble after eight data symbols keeps the symbols around it within
-       0.2 dB (up to 20.9 dB before).
+       beats by span index (tracking loop, Common phase error). In manual mode every pass is
+       also screened by the slopes of its own pilot pairs, which needs no previous pass, so the
+       first pass leaves a kept tone's pilot out of the sum and its two pairs out of the coarse
+       timing (tracking loop, Screen of a manual pass). No symbol is dropped, so the first data
+       symbol keeps its DC report. Dropping it had mended the cells but cost
+       ``top_dc_half_carrier_dc_2d`` (44.82 dB) and ``top_dc_pilot_2d_preamble4``.
+     - Over the twelve two-dimensional CP 96 cases every symbol outside the tone's group
+       stays within 0.27 dB of the case without the tone (0.03 dB or less in nine). The ten
+       of them that were listed now pass bit-exact with the model, as do
+       ``top_meas_ingress_replaced_start_2d`` (row V4), ``top_dc_half_carrier_dc_2d`` and
+       ``top_dc_pilot_2d_preamble4``. ``top_meas_ingress_cp96_hi200_2d_p1_gi128`` stays listed
+       as a known issue for the median weight of group 69 (1.75 dB). A model
+       run of a frame with a preamble after eight data symbols keeps the symbols around it
+       within 0.2 dB (up to 20.9 dB before).
    * - U8
      - Manual mode, a window placed a few samples into the guard, so the ramp of the window
        leaves the sum of the continual pilots only about 20% coherent. Whenever the
@@ -552,9 +555,14 @@ it. A row whose test does not exist yet says so.
        starts at symbol 5), and the offsets against the case without the tone vary by about
        50 units from symbol to symbol, which the time interpolation turns into cell errors.
      - High
-     - None yet. In a model trial, a CPE taken after removing the ramp of the coarse timing
-       4A/B, with the coarse pairs and the sum taken over the pilots that the test keeps,
-       kept every CPE of the late-tone case within 9 units of the case without the tone and
-       the twins at 34.5 dB; it needs a divider and changes the CPE of every manual case.
-     - ``top_meas_ingress_cp96_lo200_2d_late_p2_gi128``, ``_hi300_2d_p3`` and
-       ``top_est2d_notch_gi128``, listed as known issues.
+     - In manual mode the CPE is taken after the ramp of the coarse timing of the summed
+       pilots, in 1/64 sample, with the pairs of pilots that the test or the screen leaves
+       out left out of the timing (tracking loop, Ramp of a manual pass). A divider of three
+       quotient bits per clock runs beside the coarse scan, so the CPE latency stays 58 clocks
+       against a ``CPE_WAIT`` of 64.
+     - ``top_meas_ingress_cp96_lo200_2d_late_p2_gi128`` (34.55 dB, every symbol within 0.02 dB
+       of the case without the tone), ``_hi300_2d_p3`` (34.57 dB against 34.87 dB in the float
+       receiver), ``top_est2d_notch_gi128`` (52.83 dB) and ``top_est2d_clean_cancel_gi64``
+       (window 7212, 53.04 dB) pass bit-exact with the model. ``loop_manual_guard_first`` is
+       listed as a known issue: a step of the coarse timing at a pilot centroid 231 bins off
+       the centre moves the CPE by 69 LSB against a bound of 64.

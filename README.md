@@ -163,12 +163,12 @@ tests are listed with their reasons in `dv/known_issues.list`.
 | Ingress tone in the coarse timing (`loop_track_preamble_tone`, `loop_track_restart_tone`) | A tone 10 dB above a data cell on one continual pilot, which the power rule keeps in some symbols, enters the coarse sums that decide the turn of the framed slope. The consistency test leaves it out of the CPE sum only, so in every eighth symbol the slope is turned by a whole turn and the CPE is off by up to 3,090 units (47 milliturns), and θ leaves twice the lock threshold. In the model over 300 random windows and 10 passes each without a channel, 9 of 3,000 passes were off by 60 to 380 milliturns, and none in manual mode |
 | Filter class from late echoes | The CIR of the Dx·Dy grid wraps at 42.7 samples (GI 1/64), so an echo past the guard reads as an early path and class 3 is kept; the two-dimensional MER after a -6 dB echo at 80 or 100 samples stays at 23 or 13.5 dB (seen in the model) |
 | MER word at high MER (`top_meas_notch_reversed`) | One word is 0.094 dB from the floating-point average against 0.05 dB at 54.8 dB, because the 4096-QAM decision points are rounded to 1/256 |
-| Two-dimensional notches at GI 1/128 (`top_est2d_notch_gi128`) | 43.2 dB against 45 dB, bit-exact with the model. At this window position the 4-sample ramp of the manual window makes the continual pilots nearly cancel, so each symbol's CPE is off by up to 0.94 degree, and the time interpolation mixes pilots derotated by their neighbours' CPE. The CPE with its own ramp removed is used in automatic mode only, and manual mode keeps the raw CPE |
 | Weights on a static echo, per symbol (`top_fo_weights_echo40`, `top_fo_weights_echo8`) | Frequency-only, bit-exact. The median weight follows the groups (the per-group tests pass, 8.35 and 3.09 dB), but the symbol MER is set by the top 480 window carriers at the span end under the echo (14 to 33 dB there against 49 to 57 dB elsewhere), so the median weight sits 12.49 and 20.76 dB above the symbol MER (10 dB allowed) |
 | Weights after a channel change (`top_est2d_echo_midrun`, `top_fo_echo_step`, `est_noise_fall`) | On the symbol where an echo appears the two-dimensional residuals report the mixed channel 12 dB above its effect on the cells (13.3 dB gap), frequency-only cells read their group state as it stood at the symbol start and the CP reference holds the grid residuals back (21.91 dB gap on a sudden echo), and frequency-only weights trail an 18 dB fall of the noise by up to 11.6 dB (10 dB allowed) |
 | Weights next to ingress on a grid pilot, two-dimensional (`top_est2d_weights_ingress_sp_neighbours`) | The spread term that carries a marked pilot's error into the weights of the cells around it applies in frequency-only symbols only, and the two-dimensional rule never marks the pilot, so the groups beside the tone read weights 20.55 dB above their MER |
 | Ingress on the edge pilot at Kmin, weights (`top_meas_ingress_edge_kmin`) | Bit-exact with the model, one flag and every symbol outside the tone's group within 0.02 dB, but the flagged edge pilot hands the left anchor to the first grid pilot, whose copies in the virtual points bias its residuals low, and the median weight of group 8 moves 1.25 dB (1 dB allowed) |
-| Ingress on CP 96 in two-dimensional mode (`top_meas_ingress_cp96_lo104_2d_p3`, `_hi104_2d_p2`, `_lo20_2d_p6`, `_hi20_2d_p7`, `_lo20_2d_p2_gi128`, `_lo200_2d_p1`, `_hi300_2d_p3`, `_hi200_2d_p1_gi128`, `_lo300_2d_p6_gi128`, `_hi104_2d_p4_gi128`, `_lo200_2d_late_p2_gi128`) | Bit-exact with the model. At P = Dx every continual pilot on the grid is replaced in every symbol, and the CPE leaves out a continual pilot whose change since the previous data pass disagrees with its neighbours'. From data symbol 1 or 4 on the cells outside the tone's group stay within 0.5 dB of the case without the tone, and only the tone's carrier is flagged. The first pass of a manual run has no previous pass, so the CPE of data symbol 0 keeps the tone's pilot and the time interpolation mixes it into data symbols 0 to 3 (up to 22.53 dB moved on symbol 0). Dropping that symbol mended the cells but lost its DC report of the held pilot, so it is not in the design. In manual mode the window's ramp leaves the pilot sum only partly coherent, so a tone that starts late, or a window such as 7212, moves the CPE whenever the pilot set changes (up to 15.52 dB on a symbol). A CPE taken after removing the ramp is not built |
+| Ingress on CP 96 in two-dimensional mode (`top_meas_ingress_cp96_hi200_2d_p1_gi128`) | Bit-exact with the model. The manual CPE is taken after the ramp of the coarse timing of the summed pilots, and every manual pass is screened by the slopes of its own pilot pairs, so the first pass leaves the tone out too: every symbol outside the tone's group stays within 0.27 dB of the case without the tone, but the median weight of group 69 moves 1.75 dB (1.00 dB allowed), with CPE differences of up to 43 units where the coarse timing steps |
+| Coarse timing step in the manual CPE (`loop_manual_guard_first`) | Bit-exact with the model. With a tone from the first pass the largest step against the run without it is 69 LSB (64 allowed): when a pilot leaves the sum, the coarse timing q moves by one step of 1/64 sample, which at a pilot centroid 231 bins off the centre moves the CPE by about 58 LSB. The step is the noise of the timing estimate at 35 dB per pilot, so the run without the tone jitters by as much |
 | Window after the clock loop settles (model self-test `bt_auto_loops_settle`) | The clean 20 ppm run settles its word and rate, but its last window lies 0.225 sample from the signal against the check's 0.05. The loops close at the first boundary in FRAME, and the clock loop keeps the static delay found at its reference, which the loop section allows up to half a sample |
 | Look-ahead bound next to a replaced pilot (design review T3) | The estimator section's bound of 11·P cells exceeds the 1,024-cell line at P = 96, where the line stops its input. The outlier unit test reaches 10·P. Whether 11·P occurs is not settled |
 | Held pilot next to ingress (design review V6) | With a tone on the continual pilot one grid interval above the held pilot (`est_outlier_tone_held`, which passes bit-exact), the held pilot's replacement reads the tone's entry as formed, so its DC reports carry the tone and the held data cells are corrected by about 27,000 LSB in the model and the design |
@@ -178,6 +178,6 @@ tests are listed with their reasons in `dv/known_issues.list`.
 | Timing and area | Not closed. `make synth` on the revision with the DC gain tables, the noise rules and the CPE consistency test gave slow-corner slack after fanout repair of -8.09 ns (estimator, the held pilot's count into the tap values of the segment-end screen), -3.45 ns (front end, the framer's boundary sequence number into the DC ratio's armed index), -0.98 ns (loops, a cross product of the CPE consistency test), +0.40 ns (equalizer) and +3.40 ns (FFT), every unit meeting setup at the fast corner, and 32.7 mm2 with 47 macros (estimator 12.83 mm2, front end 1.96 mm2 against aims of about 2 and 0.8 mm2). The front end misses the -0.60 ns it reached before the AGC gears (second attempt, best figure -0.99 ns). No unit's worst path starts at `rst_n`. See `doc/synthesis.rst` |
 | Front-end area | Shared multipliers cut the front end by about 24% in a generic Yosys count, short of the 0.8 mm2 aim. The Farrow resampler can be needed every 4 clocks and cannot be shared further |
 | Held data cells, review rows V2 and V3 (`top_reset_dc_frames6_gi64`, `_frames6_2d_gi64`, `top_reset_dc_far_ppm_auto`) | Bit-exact with the model. After the erasure ends, the held data cell is corrected by a report that is no longer current and keeps a weight near its symbol's: it reads 1.61 to 8.06 dB in frames of six data symbols (frequency-only), -1.30 dB in two-dimensional mode and 35.04 to 37.52 dB at 100 ppm with the held bin 50 carriers from the centre, against 45 dB |
-| Tones on continual pilots replaced without the tests, review rows V4 to V8 (`top_meas_ingress_replaced_*`, `loop_track_held_toggle_tone`, `loop_track_preamble_first_tone`) | Bit-exact with the model. In two-dimensional mode a tone on CP 804, on the continual pilot above the held carrier, on CP 96 with the frame starting on a preamble or next to a notch moves the cells outside its group by 15.47 to 35.68 dB. Without a tone the held window at 2472 reads 22.82 dB and the notch ending 6 carriers below CP 96 23.35 dB. A tone in the span margin leaves the window within 0.05 dB, but CP 2220 is flagged in that window also without it. The loop bench takes jump updates and 2.18 and 3.45 ppm against 1 ppm with the tone next to a toggling hold and after a first-pass preamble |
+| Tones on continual pilots replaced without the tests, review rows V4 to V8 (`top_meas_ingress_replaced_*`, `loop_track_held_toggle_tone`, `loop_track_preamble_first_tone`) | Bit-exact with the model. In two-dimensional mode a tone on CP 804, on the continual pilot above the held carrier, or on CP 96 next to a notch moves the cells outside its group by 15.47 to 35.68 dB. Without a tone the held window at 2472 reads 22.82 dB and the notch ending 6 carriers below CP 96 23.35 dB. A tone in the span margin leaves the window within 0.05 dB, but CP 2220 is flagged in that window also without it. The loop bench takes jump updates and 2.18 and 3.45 ppm against 1 ppm with the tone next to a toggling hold and after a first-pass preamble |
 | Manual mode and l | A wrong `MAN_LMOD` is held, not corrected, until the next preamble (`top_lmod_wrong_manual`) |
 | Not run | `make pnr` (no target exists yet). `make gate` simulates the word-level `read_slang` netlist, not the netlist mapped to IHP cells |
