@@ -506,10 +506,11 @@ with a valid slope copies the values and keep decisions of the store into the fr
 which the store still holds because the next pass opens only after the release. The pilot phases run in a pipeline of 7 clocks beside the store, and a second scan
 of four slots per clock forms the coarse sums behind the keep decisions. The sums are final
 before ``loop.cpe_valid`` rises, which a bound assertion checks. A third scan runs beside the
-coarse scan for the ramp of a manual pass. For group g it reads the phase differences and
-spacings of slots 4g - 3 to 4g + 6, compares pairs 4g to 4g + 3 with their partners in two
-clocks, and in the third adds to A_r and B_r twice, once with the bad pairs left out and
-once with them. The choice between the two pairs of sums and the divider's operands take
+coarse scan for the ramp of a manual pass. For group g it holds pairs 4g - 3 to 4g + 6 in a window, of
+which it reads the four highest from the store and shifts the others on from the last
+group. Each pair is compared with the pairs two and three above it in two clocks, and
+meets the pairs below it in their comparisons. In the third clock the scan adds to A_r and
+B_r twice, once with the bad pairs left out and once with them. The choice between the two pairs of sums and the divider's operands take
 one clock, and a restoring divider then gives three bits of q_m per clock. q is final before the ramp
 gain is taken, so the latency is the same in both modes, which a bound assertion checks.
 The unit keeps the ``bnd_woff`` of the last four framed reports in entries addressed by ``bnd_seq``

@@ -26,24 +26,20 @@ module cpd_loop_cpe_screen
     output logic                           busy
 );
 
-  localparam int unsigned READS = LANES + 6;  // slots 4g - 3 to 4g + 6
-  localparam int unsigned REACH = 3;
-  localparam int unsigned PARTNERS = 4;
+  localparam int unsigned WINDOW = LANES + 6;  // slots 4g - 3 to 4g + 6
+  localparam int unsigned REACH = 3;  // window position of pair 4g
+  localparam int unsigned KEPT = WINDOW - LANES;  // positions shifted on from the last group
+  localparam int unsigned AHEAD = 2;  // forward partners j + 2 and j + 3
   localparam int unsigned CROSS_W = PILOT_PHASE_W + SPACING_W;
   localparam int unsigned SCALE_W = 2 * SPACING_W + 1;
   localparam int unsigned GAP_W = CROSS_W + 3;
   localparam int unsigned SQUARE_W = 2 * SPACING_W;
-  localparam int unsigned INDEX_W = SLOT_W + 2;
   localparam int unsigned TALLY_W = COUNT_W;
 
   typedef logic signed [PILOT_PHASE_W-1:0] turn_t;
   typedef logic signed [CROSS_W-1:0] cross_t;
   typedef logic signed [GAP_W-1:0] gap_t;
   typedef logic [SCALE_W-1:0] scale_t;
-  typedef logic signed [INDEX_W-1:0] index_t;
-
-  // Partner offsets of a pair, in read positions
-  localparam int PARTNER_OFFSET[PARTNERS] = '{-3, -2, 2, 3};
 
   // ---------------------------------------------------------------------------
   // Scan, one group per clock
@@ -72,17 +68,31 @@ module cpd_loop_cpe_screen
   end
 
   // ---------------------------------------------------------------------------
-  // Reads
+  // Window of pairs
   // ---------------------------------------------------------------------------
-  // Pair j joins slots j - 1 and j. A read outside 1 to n - 1 is an unused pair.
+  // Pair j joins slots j - 1 and j, and window position p holds pair 4g - 3 + p. Each
+  // group reads pairs 4g + 3 to 4g + 6 and shifts the others on from the last group, so
+  // only four slot reads are needed. Pairs 1 and 2 start the window at fixed slots.
   logic                  read_valid;
   logic                  read_first;
   logic                  read_last;
   logic  [  GROUP_W-1:0] read_group;
-  turn_t                 read_turn   [READS];
-  logic  [SPACING_W-1:0] read_spacing[READS];
-  logic  [    READS-1:0] read_used;
-  logic  [    LANES-1:0] read_summed;
+  turn_t                 read_turn     [WINDOW];
+  logic  [SPACING_W-1:0] read_spacing  [WINDOW];
+  logic  [   WINDOW-1:0] read_used;
+  logic  [   WINDOW-1:0] read_summed;
+  logic  [   SLOT_W-1:0] fetch_slot    [ LANES];
+  logic  [    LANES-1:0] fetch_in_pass;
+
+  always_comb begin
+    for (int lane = 0; lane < LANES; lane++) begin
+      logic [COUNT_W:0] pair;
+
+      pair                = (COUNT_W + 1)'({scan_group, LANE_W'(0)}) + (COUNT_W + 1)'(lane + REACH);
+      fetch_in_pass[lane] = pair < (COUNT_W + 1)'(count);
+      fetch_slot[lane]    = SLOT_W'(pair);
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -92,52 +102,58 @@ module cpd_loop_cpe_screen
     end
   end
 
-  logic [ SLOT_W-1:0] position_slot   [READS];
-  logic [ SLOT_W-1:0] position_below  [READS];
-  logic [  READS-1:0] position_in_pass;
-
-  always_comb begin
-    for (int position = 0; position < READS; position++) begin
-      index_t pair;
-
-      pair = index_t'({scan_group, LANE_W'(0)}) + index_t'(position - REACH);
-      position_in_pass[position] = (pair >= index_t'(1)) && (pair < index_t'({1'b0, count}));
-      position_slot[position] = SLOT_W'(pair);
-      position_below[position] = SLOT_W'(pair - index_t'(1));
-    end
-  end
-
   always_ff @(posedge clk) begin
     if (scan_active) begin
       read_first <= (scan_group == '0);
       read_last  <= (scan_group == last_group);
       read_group <= scan_group;
-      for (int position = 0; position < READS; position++) begin
-        read_turn[position] <= turn_t'(slot_turn[position_slot[position]]);
-        read_spacing[position] <= slot_spacing[position_slot[position]];
-        read_used[position]    <= position_in_pass[position] && slot_near[position_slot[position]]
-                               && keep_mask[position_slot[position]]
-                               && keep_mask[position_below[position]];
-      end
       for (int lane = 0; lane < LANES; lane++) begin
-        read_summed[lane] <= position_in_pass[lane+REACH] && slot_near[position_slot[lane+REACH]]
-                          && sum_mask[position_slot[lane+REACH]]
-                          && sum_mask[position_below[lane+REACH]];
+        read_turn[KEPT+lane] <= turn_t'(slot_turn[fetch_slot[lane]]);
+        read_spacing[KEPT+lane] <= slot_spacing[fetch_slot[lane]];
+        read_used[KEPT+lane]    <= fetch_in_pass[lane] && slot_near[fetch_slot[lane]]
+                                && keep_mask[fetch_slot[lane]]
+                                && keep_mask[fetch_slot[lane]-1'b1];
+        read_summed[KEPT+lane]  <= fetch_in_pass[lane] && slot_near[fetch_slot[lane]]
+                                && sum_mask[fetch_slot[lane]]
+                                && sum_mask[fetch_slot[lane]-1'b1];
+      end
+      if (scan_group == '0) begin
+        for (int position = 0; position < KEPT; position++) begin
+          read_turn[position]    <= '0;
+          read_spacing[position] <= '0;
+          read_used[position]    <= 1'b0;
+          read_summed[position]  <= 1'b0;
+        end
+        for (int pair = 1; pair < KEPT - REACH; pair++) begin
+          read_turn[pair+REACH] <= turn_t'(slot_turn[pair]);
+          read_spacing[pair+REACH] <= slot_spacing[pair];
+          read_used[pair+REACH]    <= (COUNT_W'(pair) < count) && slot_near[pair]
+                                     && keep_mask[pair] && keep_mask[pair-1];
+          read_summed[pair+REACH]  <= (COUNT_W'(pair) < count) && slot_near[pair]
+                                     && sum_mask[pair] && sum_mask[pair-1];
+        end
+      end else begin
+        for (int position = 0; position < KEPT; position++) begin
+          read_turn[position]    <= read_turn[position+LANES];
+          read_spacing[position] <= read_spacing[position+LANES];
+          read_used[position]    <= read_used[position+LANES];
+          read_summed[position]  <= read_summed[position+LANES];
+        end
       end
     end
   end
 
   // ---------------------------------------------------------------------------
-  // Cross products of each pair with its partners
+  // Cross products of each pair with the pairs two and three above it
   // ---------------------------------------------------------------------------
   logic                  cross_valid;
   logic                  cross_first;
   logic                  cross_last;
   logic   [ GROUP_W-1:0] cross_group;
-  cross_t                cross_own     [LANES] [PARTNERS];
-  cross_t                cross_partner [LANES] [PARTNERS];
-  scale_t                cross_scale   [LANES] [PARTNERS];
-  logic   [PARTNERS-1:0] cross_compared[LANES];
+  cross_t                cross_own     [LANES] [AHEAD];
+  cross_t                cross_partner [LANES] [AHEAD];
+  scale_t                cross_scale   [LANES] [AHEAD];
+  logic   [   AHEAD-1:0] cross_compared[LANES];
   logic   [   LANES-1:0] cross_used;
   logic   [   LANES-1:0] cross_summed;
   cross_t                cross_term_a  [LANES];
@@ -153,27 +169,26 @@ module cpd_loop_cpe_screen
 
   always_ff @(posedge clk) begin
     if (read_valid) begin
-      cross_first  <= read_first;
-      cross_last   <= read_last;
-      cross_group  <= read_group;
-      cross_summed <= read_summed;
+      cross_first <= read_first;
+      cross_last  <= read_last;
+      cross_group <= read_group;
       for (int lane = 0; lane < LANES; lane++) begin
         cross_used[lane]   <= read_used[lane+REACH];
+        cross_summed[lane] <= read_summed[lane+REACH];
         cross_term_a[lane] <= read_turn[lane+REACH] * $signed({1'b0, read_spacing[lane+REACH]});
         cross_term_b[lane] <= read_spacing[lane+REACH] * read_spacing[lane+REACH];
-        for (int partner = 0; partner < PARTNERS; partner++) begin
-          cross_own[lane][partner] <= read_turn[lane+REACH] * $signed(
-              {1'b0, read_spacing[lane+REACH+PARTNER_OFFSET[partner]]}
+        for (int ahead = 0; ahead < AHEAD; ahead++) begin
+          cross_own[lane][ahead] <= read_turn[lane+REACH] * $signed(
+              {1'b0, read_spacing[lane+REACH+2+ahead]}
           );
-          cross_partner[lane][partner] <= read_turn[lane+REACH+PARTNER_OFFSET[partner]] * $signed(
+          cross_partner[lane][ahead] <= read_turn[lane+REACH+2+ahead] * $signed(
               {1'b0, read_spacing[lane+REACH]}
           );
-          cross_scale[lane][partner] <= scale_t'(read_spacing[lane+REACH]
-              * read_spacing[lane+REACH+PARTNER_OFFSET[partner]])
+          cross_scale[lane][ahead] <= scale_t'(read_spacing[lane+REACH]
+              * read_spacing[lane+REACH+2+ahead])
               + (scale_t'(read_spacing[lane+REACH]) << 5)
-              + (scale_t'(read_spacing[lane+REACH+PARTNER_OFFSET[partner]]) << 5);
-          cross_compared[lane][partner] <= read_used[lane+REACH]
-              && read_used[lane+REACH+PARTNER_OFFSET[partner]];
+              + (scale_t'(read_spacing[lane+REACH+2+ahead]) << 5);
+          cross_compared[lane][ahead] <= read_used[lane+REACH] && read_used[lane+REACH+2+ahead];
         end
       end
     end
@@ -182,6 +197,10 @@ module cpd_loop_cpe_screen
   // ---------------------------------------------------------------------------
   // Loose and bad pairs
   // ---------------------------------------------------------------------------
+  // Pair j meets j - 2 and j - 3 in their own comparisons ahead, which for the low lanes
+  // were made in the last group.
+  localparam int unsigned HELD = LANES - 1;
+
   logic                  judge_valid;
   logic                  judge_first;
   logic                  judge_last;
@@ -190,30 +209,69 @@ module cpd_loop_cpe_screen
   logic   [   LANES-1:0] judge_bad;
   logic   [   LANES-1:0] judge_loose;
   logic   [   LANES-1:0] judge_summed;
-  cross_t                judge_term_a [LANES];
-  logic   [SQUARE_W-1:0] judge_term_b [LANES];
+  cross_t                judge_term_a  [LANES];
+  logic   [SQUARE_W-1:0] judge_term_b  [LANES];
+  logic   [   AHEAD-1:0] ahead_differ  [LANES];
+  logic   [   AHEAD-1:0] ahead_compared[LANES];
+  logic   [   AHEAD-1:0] held_differ   [ HELD];
+  logic   [   AHEAD-1:0] held_compared [ HELD];
   logic   [   LANES-1:0] lane_bad;
   logic   [   LANES-1:0] lane_loose;
 
   always_comb begin
     for (int lane = 0; lane < LANES; lane++) begin
-      logic [PARTNERS-1:0] differ;
-      logic [         2:0] compared;
-
-      compared = '0;
-      for (int partner = 0; partner < PARTNERS; partner++) begin
+      for (int ahead = 0; ahead < AHEAD; ahead++) begin
         gap_t gap;
 
-        gap = gap_t'(cross_own[lane][partner]) - gap_t'(cross_partner[lane][partner]);
+        gap = gap_t'(cross_own[lane][ahead]) - gap_t'(cross_partner[lane][ahead]);
         if (gap < 0) begin
           gap = -gap;
         end
-        differ[partner] = (gap <<< 2) > gap_t'({1'b0, cross_scale[lane][partner]});
-        compared = compared + 3'(cross_compared[lane][partner]);
+        ahead_differ[lane][ahead]   = (gap <<< 2) > gap_t'({1'b0, cross_scale[lane][ahead]});
+        ahead_compared[lane][ahead] = cross_compared[lane][ahead];
       end
-      lane_loose[lane] = (cross_compared[lane] & differ) != '0;
-      lane_bad[lane]   = cross_used[lane] && (compared >= 3'd2)
-                       && ((cross_compared[lane] & ~differ) == '0);
+    end
+  end
+
+  // Comparisons in the order j - 3, j - 2, j + 2, j + 3
+  always_comb begin
+    for (int lane = 0; lane < LANES; lane++) begin
+      logic [3:0] differ;
+      logic [3:0] compared;
+      logic [2:0] partners;
+
+      for (int back = 2; back <= 3; back++) begin
+        logic [AHEAD-1:0] source_differ;
+        logic [AHEAD-1:0] source_compared;
+
+        if (lane >= back) begin
+          source_differ   = ahead_differ[lane-back];
+          source_compared = ahead_compared[lane-back];
+        end else if (cross_first) begin
+          source_differ   = '0;
+          source_compared = '0;
+        end else begin
+          source_differ   = held_differ[lane-back+HELD];
+          source_compared = held_compared[lane-back+HELD];
+        end
+        differ[3-back]   = source_differ[back-2];
+        compared[3-back] = source_compared[back-2];
+      end
+      differ[3:2] = ahead_differ[lane];
+      compared[3:2] = ahead_compared[lane];
+
+      partners = 3'(compared[0]) + 3'(compared[1]) + 3'(compared[2]) + 3'(compared[3]);
+      lane_loose[lane] = (compared & differ) != '0;
+      lane_bad[lane] = cross_used[lane] && (partners >= 3'd2) && ((compared & ~differ) == '0);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (cross_valid) begin
+      for (int held = 0; held < HELD; held++) begin
+        held_differ[held]   <= ahead_differ[held+1];
+        held_compared[held] <= ahead_compared[held+1];
+      end
     end
   end
 
