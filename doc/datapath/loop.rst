@@ -150,8 +150,8 @@ following steps.
    always when B = 0.
 5. In automatic mode the ramp gain of the pass is a = u*·39383, exact in 33 signed bits,
    where 39383 is round(2^26/1704), and a is 0 when the slope of the pass is not valid. In
-   manual mode a = q·2^24, exact in 34 signed bits, where q is the timing of the summed
-   pilots (section `Ramp of a manual pass`_). The ramp phase of pilot j is
+   manual mode a = q_p·2^20, exact in 34 signed bits, where q_p is the filtered timing of
+   the summed pilots (section `Ramp of a manual pass`_). The ramp phase of pilot j is
    t_j = ((a·m_j + 2^25) >> 26) mod 2^16, with the product exact in 45 signed bits and the
    shift arithmetic.
 6. (I^d_j, Q^d_j) is (I^f_j, Q^f_j) rotated by (-t_j) mod 2^16 with the rotator of the
@@ -295,17 +295,32 @@ q = 0 when B_r = 0, and otherwise
    q_m = \min\left(\left\lfloor \frac{2^9 \, \lvert A_r \rvert + B_r}{2 B_r} \right\rfloor,\; 511\right),
    \qquad q = \mathrm{sign}(A_r) \cdot q_m
 
-that is 64·4A_r/B_r rounded half away from zero and held within eight samples. The
-gain a = q·2^24 of step 5 then gives t_j = round(q·m_j/4), the ramp of a window q/64
-samples late. The pilots that the consistency test or the screen leaves out are left out of
+that is 64·4A_r/B_r rounded half away from zero and held within eight samples.
+
+The timing is filtered over the passes of the run. q_f is the filtered timing, in 1/1024
+sample, of the last pass since the reset or restart that was not released as a preamble,
+and there is none after the reset or restart until such a pass has ended. The pass takes
+
+.. math::
+
+   q_p = 16 q \;\text{ when there is no } q_f, \qquad
+   q_p = q_f + ((16 q - q_f) \gg 2) \;\text{ otherwise}
+
+with the shift arithmetic, exact in 14 signed bits. Its q_p becomes q_f when the next pass
+opens, unless the pass was released as a preamble, as for the previous pass of the
+consistency test. The gain a = q_p·2^20 of step 5 then gives t_j = round(q_p·m_j/64), the
+ramp of a window q_p/1024 samples late. A step of one in q moves the CPE by a quarter of
+the centroid bin of the summed pilots, which is 45 units at a centroid 184 bins off the
+centre, and q steps with the noise of the pilot phases and when a pilot leaves the sum.
+The filter takes a quarter of each step. The manual window is fixed, so the true timing
+moves only with a residual clock offset, which the filter follows about four passes late.
+A preamble is kept out of q_f because its continual-pilot carriers hold other cells. The pilots that the consistency test or the screen leaves out are left out of
 A_r and B_r too, because a tone turns the phase differences of both its pairs even when it
 is left out of the sum. The coarse sums A and B of the loop keep the pairs of step 3 in both
 modes.
 
 With the ramp removed the summed pilots add coherently, so a pilot that leaves the sum moves
-the CPE only by its share of the channel phase. The timing q varies from pass to pass only
-with the noise of the pilot phases, and a step of one in q moves the CPE by a quarter of
-the centroid bin of the summed pilots.
+the CPE only by its share of the channel phase.
 
 Phase slope
 ~~~~~~~~~~~
@@ -511,8 +526,8 @@ which it reads the four highest from the store and shifts the others on from the
 group. Each pair is compared with the pairs two and three above it in two clocks, and
 meets the pairs below it in their comparisons. In the third clock the scan adds to A_r and
 B_r twice, once with the bad pairs left out and once with them. The choice between the two pairs of sums and the divider's operands take
-one clock, and a restoring divider then gives three bits of q_m per clock. q is final before the ramp
-gain is taken, so the latency is the same in both modes, which a bound assertion checks.
+one clock, and a restoring divider then gives three bits of q_m per clock. q_p is formed from q and
+q_f without a register, and it is final before the ramp gain is taken, so the latency is the same in both modes, which a bound assertion checks.
 The unit keeps the ``bnd_woff`` of the last four framed reports in entries addressed by ``bnd_seq``
 mod 4, and a pass takes the entry of ``cp.seq`` mod 4. The entries are 0 after the reset.
 
