@@ -1205,6 +1205,7 @@ module cpd_loop_cpe
       .clk         (clk),
       .rst_n       (rst_n),
       .start       (tag_end[PILOT_LATENCY-1]),
+      .filter_commit(previous_take && (count != '0)),
       .screen      (manual),
       .count       (count),
       .slot_turn   (slot_turn),

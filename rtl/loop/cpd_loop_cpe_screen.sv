@@ -10,12 +10,14 @@ module cpd_loop_cpe_screen
     input  logic                           rst_n,
     // every pilot phase of the pass is stored
     input  logic                           start,
+    // the pass in the store ended and was not a preamble
+    input  logic                           filter_commit,
     // manual mode
     input  logic                           screen,
     input  logic         [    COUNT_W-1:0] count,
-    input  pilot_phase_t                   slot_turn   [CP_SLOTS],
-    input  logic         [  SPACING_W-1:0] slot_spacing[CP_SLOTS],
-    input  logic                           slot_near   [CP_SLOTS],
+    input  pilot_phase_t                   slot_turn    [CP_SLOTS],
+    input  logic         [  SPACING_W-1:0] slot_spacing [CP_SLOTS],
+    input  logic                           slot_near    [CP_SLOTS],
     input  logic         [   CP_SLOTS-1:0] keep_mask,
     input  logic         [   CP_SLOTS-1:0] sum_mask,
     // pilots the screen leaves out of the CPE sum
@@ -423,7 +425,6 @@ module cpd_loop_cpe_screen
   localparam int unsigned MAGNITUDE_W = COARSE_A_W - 1;
   localparam int unsigned NUMER_W = MAGNITUDE_W + ROUND_SHIFT + 1;
   localparam int unsigned COUNTER_W = $clog2(STEPS + 1);
-  localparam int unsigned TIMING_SHIFT = 24;
   localparam logic [QUOTIENT_W-1:0] TIMING_LIMIT = '1;
 
   logic [MAGNITUDE_W-1:0] magnitude;
@@ -490,15 +491,48 @@ module cpd_loop_cpe_screen
     end
   end
 
-  // The gain is kept negated, as the slope gain of the ramp removal
+  // ---------------------------------------------------------------------------
+  // Timing filtered over the passes, in 1/1024 sample
+  // ---------------------------------------------------------------------------
+  localparam int unsigned FINE_SHIFT = 4;
+  localparam int unsigned FILTER_SHIFT = 2;
+  localparam int unsigned FILTER_W = QUOTIENT_W + FINE_SHIFT + 1;
+  localparam int unsigned FILTER_GAIN_SHIFT = 20;
+
+  typedef logic signed [FILTER_W-1:0] filter_t;
+  typedef logic signed [FILTER_W:0] filter_step_t;
   typedef logic signed [RAMP_GAIN_W-1:0] gain_t;
 
-  logic  [QUOTIENT_W-1:0] timing;
-  gain_t                  timing_gain;
+  logic    [QUOTIENT_W-1:0] timing;
+  filter_t                  fine_timing;
+  filter_t                  filter_step;
+  filter_t                  pass_timing;
+  filter_t                  filtered;
+  logic                     filtered_valid;
+  gain_t                    timing_gain;
 
   assign timing = empty ? '0 : (limited ? TIMING_LIMIT : quotient);
-  assign timing_gain = gain_t'({1'b0, timing}) <<< TIMING_SHIFT;
-  assign gain = negative ? timing_gain : -timing_gain;
+  assign fine_timing = negative ? -(filter_t'(timing) <<< FINE_SHIFT)
+                                : (filter_t'(timing) <<< FINE_SHIFT);
+  assign filter_step = filter_t'((filter_step_t'(fine_timing) - filter_step_t'(filtered))
+                                 >>> FILTER_SHIFT);
+  assign pass_timing = filtered_valid ? filtered + filter_step : fine_timing;
+
+  // The pass's timing is taken into the filter as the next pass opens, unless the pass was
+  // a preamble. The operands still hold that pass, as its divide is the last one.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      filtered_valid <= 1'b0;
+      filtered       <= '0;
+    end else if (filter_commit) begin
+      filtered_valid <= 1'b1;
+      filtered       <= pass_timing;
+    end
+  end
+
+  // The gain is kept negated, as the slope gain of the ramp removal
+  assign timing_gain = gain_t'(pass_timing) <<< FILTER_GAIN_SHIFT;
+  assign gain = -timing_gain;
 
   assign busy = scan_active || read_valid || cross_valid || judge_valid || sums_done || running;
 
