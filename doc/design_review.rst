@@ -539,14 +539,12 @@ it. A row whose test does not exist yet says so.
        timing (tracking loop, Screen of a manual pass). No symbol is dropped, so the first data
        symbol keeps its DC report. Dropping it had mended the cells but cost
        ``top_dc_half_carrier_dc_2d`` (44.82 dB) and ``top_dc_pilot_2d_preamble4``.
-     - Over the twelve two-dimensional CP 96 cases every symbol outside the tone's group
-       stays within 0.27 dB of the case without the tone (0.03 dB or less in nine). The ten
-       of them that were listed now pass bit-exact with the model, as do
-       ``top_meas_ingress_replaced_start_2d`` (row V4), ``top_dc_half_carrier_dc_2d`` and
-       ``top_dc_pilot_2d_preamble4``. ``top_meas_ingress_cp96_hi200_2d_p1_gi128`` stays listed
-       as a known issue for the median weight of group 69 (1.75 dB). A model
-       run of a frame with a preamble after eight data symbols keeps the symbols around it
-       within 0.2 dB (up to 20.9 dB before).
+     - Every CP 96 case passes bit-exact with the model, the fourteen two-dimensional ones
+       with every symbol outside the tone's group within 0.04 dB of the case without the
+       tone. The eleven that were listed pass, as do ``top_meas_ingress_replaced_start_2d``
+       (row V4), ``top_dc_half_carrier_dc_2d`` and ``top_dc_pilot_2d_preamble4``. A model run
+       of a frame with a preamble after eight data symbols keeps the symbols around it within
+       0.2 dB (up to 20.9 dB before).
    * - U8
      - Manual mode, a window placed a few samples into the guard, so the ramp of the window
        leaves the sum of the continual pilots only about 20% coherent. Whenever the
@@ -556,13 +554,15 @@ it. A row whose test does not exist yet says so.
        50 units from symbol to symbol, which the time interpolation turns into cell errors.
      - High
      - In manual mode the CPE is taken after the ramp of the coarse timing of the summed
-       pilots, in 1/64 sample, with the pairs of pilots that the test or the screen leaves
-       out left out of the timing (tracking loop, Ramp of a manual pass). A divider of three
-       quotient bits per clock runs beside the coarse scan, so the CPE latency stays 58 clocks
-       against a ``CPE_WAIT`` of 64.
+       pilots, with the pairs of pilots that the test or the screen leaves out left out of
+       the timing, and the timing is filtered over the passes that are not preambles
+       (tracking loop, Ramp of a manual pass). A divider of three quotient bits per clock
+       runs beside the coarse scan, so the CPE latency stays 58 clocks against a
+       ``CPE_WAIT`` of 64.
      - ``top_meas_ingress_cp96_lo200_2d_late_p2_gi128`` (34.55 dB, every symbol within 0.02 dB
        of the case without the tone), ``_hi300_2d_p3`` (34.57 dB against 34.87 dB in the float
-       receiver), ``top_est2d_notch_gi128`` (52.83 dB) and ``top_est2d_clean_cancel_gi64``
-       (window 7212, 53.04 dB) pass bit-exact with the model. ``loop_manual_guard_first`` is
-       listed as a known issue: a step of the coarse timing at a pilot centroid 231 bins off
-       the centre moves the CPE by 69 LSB against a bound of 64.
+       receiver), ``_mid1004_2d_late_p5_gi64`` at window 9316, ``top_est2d_notch_gi128``
+       (52.83 dB) and the clean windows 7212 and 9316 (``top_est2d_clean_w*``, 52.24 dB or more,
+       every symbol 49.72 dB or more) pass bit-exact with the model. Without the filter a step of the timing at
+       a pilot centroid 231 bins off the centre moved the CPE of ``loop_manual_guard_first``
+       by 69 LSB against a bound of 64, and with it the largest step is 30 LSB.

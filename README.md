@@ -126,7 +126,7 @@ first emitted data symbol.
 | Weight against MER on a static echo (-6 dB at 19, -10 dB at 40, -3 dB at 8 samples) | two-dimensional 2.70 / 5.26 / 5.63 dB per symbol; frequency-only 9.17 / 12.49 / 20.76 dB per symbol (two listed) and 5.68 / 8.35 / 3.09 dB per group | 10 dB (test tolerance) | `top_est2d_weights_echo*`, `top_fo_weights_echo*` |
 | Notches, several and close together | 52.3 to 55.7 dB, data cells per symbol as the model | | `top_notch_*` |
 | Ingress tone on CP 96, also with the pilot on the grid in a measured symbol | only its carrier flagged, other groups' MER within 0.10 / 0.13 dB, every symbol's MER outside the tone's group within 0.02 / 0.01 dB, and median weights within 1.00 / 0.75 dB of the same case without the tone | 0.5 dB and 1 dB | `top_ingress_cp96`, `top_meas_ingress_cp96`, `top_meas_ingress_cp96_grid` |
-| Ingress tone on CP 96 20 to 300 carriers from either window end, eight tone phases, both guards (carriers 20, 104, 200, 300, 3108 to 3388; signal 400 carriers past the window ends, or ending at the window), on the edge pilot at Kmin or below a notch, and on the first noise measurement after reset | frequency-only: one flag, every symbol's MER outside the tone's group within 0.02 to 0.08 dB and other groups' MER within 0.11 to 0.20 dB of the case without the tone, median weights of other groups within 0.25 to 0.75 dB (1.25 dB at Kmin, listed), start weight gap 0.92 to 2.20 dB; two-dimensional: 34.15 dB at carrier 104 (listed for its own-group check), 21.5 to 24.9 dB on the first symbols at other windows (listed) | 0.5 dB and 1 dB | `top_meas_ingress_cp96_*`, `top_meas_ingress_edge_kmin`, `_edge_notch` |
+| Ingress tone on CP 96 20 to 300 carriers from either window end, eight tone phases, both guards (carriers 20, 104, 200, 300, 3108 to 3388; signal 400 carriers past the window ends, or ending at the window), on the edge pilot at Kmin or below a notch, and on the first noise measurement after reset | frequency-only: one flag, every symbol's MER outside the tone's group within 0.02 to 0.08 dB and other groups' MER within 0.11 to 0.20 dB of the case without the tone, median weights of other groups within 0.25 to 0.75 dB (1.25 dB at Kmin, listed), start weight gap 0.92 to 2.20 dB; two-dimensional, at these windows and at window 9316 with the tone from the start or from symbol 5: every symbol's MER outside the tone's group within 0.04 dB and median weights within 1.00 dB | 0.5 dB and 1 dB | `top_meas_ingress_cp96_*`, `top_meas_ingress_edge_kmin`, `_edge_notch` |
 | Tone 10 dB below a data cell on a scattered pilot, frequency-only, weight of the tone's group and of the groups beside it (mid-window, GI 1/128, group top) | median weight within 2.10 dB of the group's MER; neighbours within 4.11 / 4.96 / 8.52 dB | 10 dB (test tolerance) | `top_fo_weights_ingress_sp*` |
 | Noise 0.3 dB higher on the same stimulus, every group's median weight, GI 1/64 / 1/128 | within 1.39 / 1.78 dB weight gap, groups within 1 dB of the twin | 1 dB | `top_noise_twin_step_gi64`, `_gi128` |
 | Echo profile, strongest echo | 20.00 samples, -6.18 dB, as the model | | `top_meas_echo20` |
@@ -167,8 +167,6 @@ tests are listed with their reasons in `dv/known_issues.list`.
 | Weights after a channel change (`top_est2d_echo_midrun`, `top_fo_echo_step`, `est_noise_fall`) | On the symbol where an echo appears the two-dimensional residuals report the mixed channel 12 dB above its effect on the cells (13.3 dB gap), frequency-only cells read their group state as it stood at the symbol start and the CP reference holds the grid residuals back (21.91 dB gap on a sudden echo), and frequency-only weights trail an 18 dB fall of the noise by up to 11.6 dB (10 dB allowed) |
 | Weights next to ingress on a grid pilot, two-dimensional (`top_est2d_weights_ingress_sp_neighbours`) | The spread term that carries a marked pilot's error into the weights of the cells around it applies in frequency-only symbols only, and the two-dimensional rule never marks the pilot, so the groups beside the tone read weights 20.55 dB above their MER |
 | Ingress on the edge pilot at Kmin, weights (`top_meas_ingress_edge_kmin`) | Bit-exact with the model, one flag and every symbol outside the tone's group within 0.02 dB, but the flagged edge pilot hands the left anchor to the first grid pilot, whose copies in the virtual points bias its residuals low, and the median weight of group 8 moves 1.25 dB (1 dB allowed) |
-| Ingress on CP 96 in two-dimensional mode (`top_meas_ingress_cp96_hi200_2d_p1_gi128`) | Bit-exact with the model. The manual CPE is taken after the ramp of the coarse timing of the summed pilots, and every manual pass is screened by the slopes of its own pilot pairs, so the first pass leaves the tone out too: every symbol outside the tone's group stays within 0.27 dB of the case without the tone, but the median weight of group 69 moves 1.75 dB (1.00 dB allowed), with CPE differences of up to 43 units where the coarse timing steps |
-| Coarse timing step in the manual CPE (`loop_manual_guard_first`) | Bit-exact with the model. With a tone from the first pass the largest step against the run without it is 69 LSB (64 allowed): when a pilot leaves the sum, the coarse timing q moves by one step of 1/64 sample, which at a pilot centroid 231 bins off the centre moves the CPE by about 58 LSB. The step is the noise of the timing estimate at 35 dB per pilot, so the run without the tone jitters by as much |
 | Window after the clock loop settles (model self-test `bt_auto_loops_settle`) | The clean 20 ppm run settles its word and rate, but its last window lies 0.225 sample from the signal against the check's 0.05. The loops close at the first boundary in FRAME, and the clock loop keeps the static delay found at its reference, which the loop section allows up to half a sample |
 | Look-ahead bound next to a replaced pilot (design review T3) | The estimator section's bound of 11·P cells exceeds the 1,024-cell line at P = 96, where the line stops its input. The outlier unit test reaches 10·P. Whether 11·P occurs is not settled |
 | Held pilot next to ingress (design review V6) | With a tone on the continual pilot one grid interval above the held pilot (`est_outlier_tone_held`, which passes bit-exact), the held pilot's replacement reads the tone's entry as formed, so its DC reports carry the tone and the held data cells are corrected by about 27,000 LSB in the model and the design |
