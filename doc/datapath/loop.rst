@@ -295,7 +295,10 @@ q = 0 when B_r = 0, and otherwise
    q_m = \min\left(\left\lfloor \frac{2^9 \, \lvert A_r \rvert + B_r}{2 B_r} \right\rfloor,\; 511\right),
    \qquad q = \mathrm{sign}(A_r) \cdot q_m
 
-that is 64·4A_r/B_r rounded half away from zero and held within eight samples.
+that is 64·4A_r/B_r rounded half away from zero and held within eight samples. The pilots
+that the consistency test or the screen leaves out are left out of A_r and B_r too, because
+a tone turns the phase differences of both its pairs even when it is left out of the sum.
+The coarse sums A and B of the loop keep the pairs of step 3 in both modes.
 
 The timing is filtered over the passes of the run. q_f is the filtered timing, in 1/1024
 sample, of the last pass since the reset or restart that was not released as a preamble,
@@ -314,10 +317,7 @@ the centroid bin of the summed pilots, which is 45 units at a centroid 184 bins 
 centre, and q steps with the noise of the pilot phases and when a pilot leaves the sum.
 The filter takes a quarter of each step. The manual window is fixed, so the true timing
 moves only with a residual clock offset, which the filter follows about four passes late.
-A preamble is kept out of q_f because its continual-pilot carriers hold other cells. The pilots that the consistency test or the screen leaves out are left out of
-A_r and B_r too, because a tone turns the phase differences of both its pairs even when it
-is left out of the sum. The coarse sums A and B of the loop keep the pairs of step 3 in both
-modes.
+A preamble is kept out of q_f because its continual-pilot carriers hold other cells.
 
 With the ramp removed the summed pilots add coherently, so a pilot that leaves the sum moves
 the CPE only by its share of the channel phase.
