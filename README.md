@@ -177,6 +177,7 @@ tests are listed with their reasons in `dv/known_issues.list`.
 | Timing and area | Not closed. `make synth` on the revision with the held pilot left out of its segment's anchors, the held-cell correction, the hold terms per symbol and the continual pilots replaced at P = Dx gave slow-corner slack after fanout repair of -7.53 ns (estimator, the back end's stored noise-rule registers), -5.29 / -4.58 ns (FFT / pilot generator, both through a path from the estimator's segment start through its input ready), -1.97 ns (loops, a rotator of the CPE ramp), +0.11 ns (front end) and +0.40 ns (equalizer), every unit meeting setup at the fast corner, and 33.7 mm2 with 47 macros (estimator 13.57 mm2, front end 1.99 mm2 against aims of about 2 and 0.8 mm2). See `doc/synthesis.rst` |
 | Front-end area | Shared multipliers cut the front end by about 24% in a generic Yosys count, short of the 0.8 mm2 aim. The Farrow resampler can be needed every 4 clocks and cannot be shared further |
 | Held data cells, review rows V2 and V3 (`top_reset_dc_frames6_gi64`, `_frames6_2d_gi64`, `top_reset_dc_far_ppm_auto`) | Bit-exact with the model. After the erasure ends, the held data cell is corrected by a report that is no longer current and keeps a weight near its symbol's: it reads 1.61 to 8.06 dB in frames of six data symbols (frequency-only), -1.30 dB in two-dimensional mode and 35.04 to 37.52 dB at 100 ppm with the held bin 50 carriers from the centre, against 45 dB |
-| Tones on continual pilots replaced without the tests, review rows V4 to V8 (`top_meas_ingress_replaced_*`, `loop_track_held_toggle_tone`, `loop_track_preamble_first_tone`) | Bit-exact with the model. In two-dimensional mode a tone on CP 804, or on the continual pilot two entries above the held carrier at GI 1/128, leaves data symbols 4 and later within 0.19 dB of the case without the tone, but the first pass's CPE moves data symbols 0 to 3 by up to 19.78 dB. The held window at 2472 and the notch ending 6 carriers below CP 96 read 22.34 and 23.34 dB without a tone, and the tone in the notch case still moves every symbol by up to 35.58 dB, with a cause not isolated. A tone in the span margin leaves the window within 0.05 dB, but its test expects a flag on the margin carrier. The loop bench takes jump updates and 2.18 and 3.45 ppm against 1 ppm with the tone next to a toggling hold and after a first-pass preamble |
+| Tones on continual pilots replaced without the tests, review rows V4 to V8 (`top_meas_ingress_replaced_held4176_2d`, `_held3456_2d_gi128`, `_notch96_2d`, `_margin3504_2d`, `loop_track_held_toggle_tone`, `loop_track_preamble_first_tone`) | Bit-exact with the model. In the two held windows every symbol outside the tone's group stays within 0.5 dB of the case without the tone, but the held carrier is flagged as ingress beside the tone, because its pilot leaves against its replacement and carries the tuner DC until the reports remove it. With a notch ending 6 carriers below CP 96, data symbol 1 moves 0.82 dB and a group's median weight 1.50 dB, cause not isolated. A tone in the span margin leaves the window within 0.05 dB and raises no flag, but its test expects a flag on the margin carrier, which the ingress flags cannot name. The loop bench takes jump updates and 2.18 and 3.45 ppm against 1 ppm with the tone next to a toggling hold and after a first-pass preamble in automatic-mode passes |
+| Noise of the shortened replacement rows (design review V6) | Where the held carrier lies between two continual pilots on the Dx grid (between CPs 780 and 804, about 12 window positions in 3408), the held pilot's replacement takes row B on top of U, and in the model at 35 dB the window cells read 0.87 to 2.62 dB worse per symbol than under the full rows, 3.4 to 7.6 dB over spans 1900 to 2500. The doubled noise value of a held data cell next to a shortened row does not cover its report's extra noise, so its weight can be up to about 9 dB high. No test covers either |
 | Manual mode and l | A wrong `MAN_LMOD` is held, not corrected, until the next preamble (`top_lmod_wrong_manual`) |
 | Not run | `make pnr` (no target exists yet). `make gate` simulates the word-level `read_slang` netlist, not the netlist mapped to IHP cells |
