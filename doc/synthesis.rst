@@ -136,7 +136,8 @@ Results
 ``make synth`` was last run on the revision with the held pilot left out of its segment's
 anchors, the correction of the held data cell, the hold terms kept per symbol, the continual
 pilots on the Dx grid replaced in every symbol and the CPE consistency test paired by span
-index. It took 6,166 s. The following table gives its summary, with the slack after fanout
+index, before the screen of the manual CPE and the shortened replacement rows, which have
+not been synthesized. It took 6,166 s. The following table gives its summary, with the slack after fanout
 repair. The top level itself has 2 cells and 9.28 ns.
 
 ====== ========= ========= ========== ====== ============ ========= ============
