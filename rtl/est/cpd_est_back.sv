@@ -47,6 +47,7 @@ module cpd_est_back
     output logic                              residual_skip,
     output logic                              residual_cp,
     output logic                              residual_replaced,
+    output logic                              residual_measured,
     output logic          [      NOISE_W-1:0] residual,
     input  logic                              reference_valid,
     input  logic          [      NOISE_W-1:0] reference,
@@ -983,6 +984,7 @@ module cpd_est_back
       .out_skip       (residual_skip),
       .out_cp         (residual_cp),
       .out_replaced   (residual_replaced),
+      .out_measured   (residual_measured),
       .out_value      (residual)
   );
 

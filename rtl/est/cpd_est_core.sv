@@ -649,6 +649,7 @@ module cpd_est_core
   logic               residual_skip;
   logic               residual_cp;
   logic               residual_replaced;
+  logic               residual_measured;
   logic [NOISE_W-1:0] residual;
   logic               reference_valid;
   logic [NOISE_W-1:0] reference;
@@ -666,6 +667,7 @@ module cpd_est_core
       .residual_skip    (residual_skip),
       .residual_cp      (residual_cp),
       .residual_replaced(residual_replaced),
+      .residual_measured(residual_measured),
       .residual         (residual),
       .busy             (noise_busy),
       .reference_valid  (reference_valid),
@@ -737,6 +739,7 @@ module cpd_est_core
       .residual_skip    (residual_skip),
       .residual_cp      (residual_cp),
       .residual_replaced(residual_replaced),
+      .residual_measured(residual_measured),
       .residual         (residual),
       .reference_valid  (reference_valid),
       .reference        (reference),

@@ -21,6 +21,7 @@ module cpd_est_noise
     input  logic               residual_skip,
     input  logic               residual_cp,
     input  logic               residual_replaced,
+    input  logic               residual_measured,
     input  logic [NOISE_W-1:0] residual,
     output logic               busy,
     // CP reference within the symbol
@@ -29,7 +30,7 @@ module cpd_est_noise
 );
 
   localparam int unsigned DELTA_W = EXP_W + 1;
-  localparam int unsigned ENTRY_W = EXP_W + NOISE_W;
+  localparam int unsigned ENTRY_W = 1 + EXP_W + NOISE_W;
   localparam int unsigned WIDE_W = NOISE_W + 2 * NOISE_ALIGN_LIMIT;
   localparam int unsigned DIFFERENCE_W = WIDE_W + 1;
   localparam int unsigned PRODUCT_W = NOISE_W + FALL_FACTOR_W;
@@ -98,6 +99,7 @@ module cpd_est_noise
   logic                      dirty;
   logic     [   GROUP_W-1:0] update_group;
   aligned_t                  update_state;
+  logic                      update_mark;
   logic                      write_back;
   logic                      step;
   logic                      apply;
@@ -107,7 +109,7 @@ module cpd_est_noise
   assign ram_enable = read_request || write_back;
   assign ram_write = !read_request;
   assign ram_address = read_request ? request_group : update_group;
-  assign ram_write_data = {exponent, update_state.value};
+  assign ram_write_data = {update_mark, exponent, update_state.value};
   // A residual that only reaches the global state leaves no write-back, so the
   // second step of its update holds the next group read as well.
   assign busy = dirty || step;
@@ -189,12 +191,14 @@ module cpd_est_noise
   logic        [NOISE_W-1:0] group_previous;
   difference_t               group_delta;
   difference_t               global_delta;
-  logic                      group_fresh;
   logic                      global_fresh;
   logic                      step_cp;
   logic                      global_skip;
   logic                      global_step;
   logic                      group_clamp;
+  logic                      group_mark;
+  logic        [NOISE_W-1:0] base_value;
+  logic                      base_marked;
   difference_t               cp_delta;
   logic                      cp_fresh;
 
@@ -206,22 +210,25 @@ module cpd_est_noise
     end
   end
 
-  // An empty group starts from the global value as it stands before the residual
-  assign group_base = update_state.valid ? update_state : global_current;
+  // An empty group starts from the global value as it stands before the
+  // residual, or from 0 while the global state is still being started.
+  assign group_base  = update_state.valid ? update_state : global_current;
+  assign base_value  = group_base.valid ? group_base.value : '0;
+  assign base_marked = update_state.valid && update_mark;
 
   always_ff @(posedge clk) begin
     if (apply) begin
       step_residual <= residual;
-      group_previous <= group_base.value;
-      group_fresh <= !group_base.valid;
+      group_previous <= base_value;
       global_fresh <= !global_current.valid;
       step_cp <= residual_cp;
       global_skip <= residual_cp && cp_current.valid &&
                      WIDE_W'(residual) > (WIDE_W'(cp_current.value) << CP_OUTLIER_SHIFT);
-      group_clamp <= residual_replaced && group_base.valid && group_base.value > residual;
+      group_clamp <= residual_replaced && !base_marked && base_value > residual;
+      group_mark <= (!residual_replaced && residual > base_value) ? residual_measured : base_marked;
       cp_fresh <= !cp_current.valid;
       cp_delta <= difference_t'({1'b0, cp_sample}) - difference_t'({1'b0, cp_current.value});
-      group_delta <= difference_t'({1'b0, residual}) - difference_t'({1'b0, group_base.value});
+      group_delta <= difference_t'({1'b0, residual}) - difference_t'({1'b0, base_value});
       global_delta  <= difference_t'({1'b0, global_sample}) -
                        difference_t'({1'b0, global_current.value});
     end
@@ -374,7 +381,7 @@ module cpd_est_noise
   logic                     group_lowered;
 
   assign group_aligned = align(
-      read_written, ram_read_data[ENTRY_W-1-:EXP_W], ram_read_data[NOISE_W-1:0], exponent
+      read_written, ram_read_data[ENTRY_W-2-:EXP_W], ram_read_data[NOISE_W-1:0], exponent
   );
 
   always_ff @(posedge clk) begin
@@ -445,25 +452,27 @@ module cpd_est_noise
       dirty        <= 1'b0;
       update_group <= '0;
       update_state <= '0;
+      update_mark  <= 1'b0;
     end else begin
       if (read) begin
         update_group <= read_group;
       end
       if (read_stage2) begin
         update_state <= group_aligned;
+        update_mark  <= group_aligned.valid && ram_read_data[ENTRY_W-1];
       end else if (read_stage3) begin
         update_state.value <= group_scaled;
-      end else if (step && !global_fresh) begin
+      end else if (step) begin
         update_state.valid <= 1'b1;
-        if (group_fresh || group_clamp) begin
+        update_mark        <= group_mark;
+        if (group_clamp) begin
           update_state.value <= step_residual;
         end else begin
           update_state.value <= average(group_previous, group_delta, GROUP_SHIFT);
         end
       end
-      // A lowered group is written back even without residuals of its own, and
-      // the residuals that start the global state leave their group as it is
-      if ((apply && global_current.valid) || (read_stage3 && group_lowered)) begin
+      // A lowered group is written back even without residuals of its own
+      if (apply || (read_stage3 && group_lowered)) begin
         dirty <= 1'b1;
       end else if (write_back) begin
         dirty                 <= 1'b0;

@@ -31,6 +31,7 @@ module cpd_est_residual
     output logic                           out_skip,
     output logic                           out_cp,
     output logic                           out_replaced,
+    output logic                           out_measured,
     output logic        [     NOISE_W-1:0] out_value
 );
 
@@ -241,10 +242,11 @@ module cpd_est_residual
 
   always_ff @(posedge clk) begin
     if (r4_valid) begin
-      out_skip  <= r4_skip;
-      out_cp    <= !r4_grid;
+      out_skip     <= r4_skip;
+      out_cp       <= !r4_grid;
       out_replaced <= limit;
-      out_value <= limit ? replacement : r4_value;
+      out_measured <= !r4_grid || r4_standout;
+      out_value    <= limit ? replacement : r4_value;
     end
   end
 
