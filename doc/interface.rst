@@ -137,7 +137,10 @@ exact approximation is given in the equalizer's datapath section. A cell whose c
 estimate is zero leaves as zero with weight 0, and every cell of a data symbol that has no
 noise measurement yet has weight 0 (an erasure). The estimator's datapath section states
 when this happens, which is for the first cells of the first data symbol after a datapath
-reset. A valid data cell is a data cell that leaves with a nonzero weight. Every valid data
+reset. The data cells at the carrier held near tuner 0 Hz, and at the carrier on the other
+side of 0 Hz when the held carrier lies 1/128 carrier or more from it, are also erased until
+the DC reports of the held pilot apply (channel estimator datapath, Held data cell), which
+can happen in any window with a held carrier. A valid data cell is a data cell that leaves with a nonzero weight. Every valid data
 cell is held to the clean-signal MER target of at least 45 dB from the first emitted data
 symbol on.
 

@@ -876,8 +876,9 @@ The first data symbol after the datapath reset reads only the global state, whic
 from its own residuals as the symbol proceeds. Its cells carry measured weights from the
 group after the one that holds the symbol's third residual. Without signal in the left
 margin that group is span group 3 or 4. With signal in the left margin the grid residuals of
-the first symbol start at span 7·P, so the cells up to about that span can carry ``nvar`` =
-0. A state
+the first symbol start at span 7·P, so the cells up to the end of the group that holds the
+third grid residual (span 9·P when no CP residual comes earlier) can carry ``nvar`` = 0. A
+state
 that has aged past an exponent step of more than 2 is treated the same way. Preamble symbols
 neither read nor change the states or R, and ``desc.flush`` has no effect on them.
 
