@@ -31,6 +31,9 @@ COVERAGE_RUN = os.path.join(ROOT, "build", "coverage", "run.tsv")
 VERILATOR_FLAGS = [
     "--binary", "--timing", "--assert", "-O2", "-Wno-fatal", "-Wno-lint", "-Wno-style",
     "--x-assign", "unique", "--x-initial", "unique", "-Irtl/common",
+    # The loop testbenches' stimulus coroutines are one function each, which the C++
+    # compiler takes tens of minutes to build with coverage unless it is split
+    "--output-split-cfuncs", "2000",
 ]
 COVERAGE_FLAGS = ["--coverage-line", "--coverage-user"]
 
