@@ -2,6 +2,8 @@
 # cases_est2d.py : top-level cases of two-dimensional estimation
 # =============================================================================
 
+import math
+
 import numpy as np
 
 from . import c2
@@ -172,6 +174,41 @@ def ingress_weight_case_list():
         cases.append({"name": name, "seed": seed, "kinds": "D" * 12, "lead_in": 2,
                       "chan": {"tones": [[tone, -10.0]]},
                       "cfg": dict(_cfg(ws, gi128=gi128), est_2d=two_d), "release": 4})
+    return cases + ingress_window_case_list()
+
+
+# The same tone over windows spread across the carrier range. The phase is the l mod 4
+# of the symbols in which the tone's carrier is a grid pilot, and the offset is its place
+# in its noise group of 48 span carriers.
+SP_INGRESS_WINDOWS = (
+    # name                          seed  window  tone    gi128  phase offset
+    ("fo_ingress_sp_w530897_gi64",  660,  530897, 532608, False),  # 0  31
+    ("fo_ingress_sp_w329551_gi64",  661,  329551, 331152, False),  # 0  17
+    ("fo_ingress_sp_w552513_gi64",  662,  552513, 554496, False),  # 0  15
+    ("fo_ingress_sp_w94504_gi64",   663,  94504,  96192,  False),  # 0  8
+    ("fo_ingress_sp_w731210_gi64",  664,  731210, 732396, False),  # 1  34
+    ("fo_ingress_sp_w640007_gi64",  665,  640007, 642888, False),  # 2  1
+    ("fo_ingress_sp_w187333_gi64",  666,  187333, 189828, False),  # 3  47
+    ("fo_ingress_sp_w412345_gi128", 667,  412345, 413232, True),   # 2  23
+    ("fo_ingress_sp_w873024_gi128", 668,  873024, 874656, True),   # 0  0
+)
+
+INGRESS_LEVEL = 512 / math.sqrt(2.0) / 2048   # complex RMS of 512 LSB
+PRESET_FRONT_END = {"dc_override": 1, "iq_override": 1, "agc_override": 1}
+
+
+def ingress_window_case_list():
+    cases = []
+    for name, seed, ws, tone, gi128 in SP_INGRESS_WINDOWS:
+        dx = c2.dx_of(gi128)
+        if tone % dx or tone % c2.KL1 in c2.CP_INDEX:
+            raise ValueError("scattered-pilot ingress case: carrier %d is no scattered pilot "
+                             "or a continual pilot" % tone)
+        cases.append({"name": name, "seed": seed, "kinds": "D" * 12, "lead_in": 2,
+                      "chan": {"tones": [[tone, -10.0]], "level": INGRESS_LEVEL},
+                      "cfg": dict(_cfg(ws, gi128=gi128), est_2d=False),
+                      "reset_registers": True, "registers": dict(PRESET_FRONT_END),
+                      "release": 4})
     return cases
 
 
