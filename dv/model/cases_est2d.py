@@ -179,7 +179,9 @@ def ingress_weight_case_list():
 
 # The same tone over windows spread across the carrier range. The phase is the l mod 4
 # of the symbols in which the tone's carrier is a grid pilot, and the offset is its place
-# in its noise group of 48 span carriers.
+# in its noise group of 48 span carriers. In the last six the tone lies in the group of
+# the first residuals after the datapath reset, or on the first or second grid pilot
+# above Kmin.
 SP_INGRESS_WINDOWS = (
     # name                          seed  window  tone    gi128  phase offset
     ("fo_ingress_sp_w530897_gi64",  660,  530897, 532608, False),  # 0  31
@@ -191,6 +193,12 @@ SP_INGRESS_WINDOWS = (
     ("fo_ingress_sp_w187333_gi64",  666,  187333, 189828, False),  # 3  47
     ("fo_ingress_sp_w412345_gi128", 667,  412345, 413232, True),   # 2  23
     ("fo_ingress_sp_w873024_gi128", 668,  873024, 874656, True),   # 0  0
+    ("fo_ingress_sp_w950468_gi64",  669,  950468, 950832, False),  # 0  28
+    ("fo_ingress_sp_w85827_gi64",   670,  85827,  86160,  False),  # 0  45
+    ("fo_ingress_sp_w479424_gi128", 671,  479424, 479712, True),   # 0  0
+    ("fo_ingress_sp_w300024_gi64",  672,  300024, 300096, False),  # 0  24
+    ("fo_ingress_sp_w300048_gi64",  673,  300048, 300096, False),  # 0  0
+    ("fo_ingress_sp_w700032_gi128", 674,  700032, 700128, True),   # 0  0
 )
 
 INGRESS_LEVEL = 512 / math.sqrt(2.0) / 2048   # complex RMS of 512 LSB

@@ -129,6 +129,7 @@ first emitted data symbol.
 | Ingress tone on CP 96, also with the pilot on the grid in a measured symbol | only its carrier flagged, other groups' MER within 0.10 / 0.13 dB, every symbol's MER outside the tone's group within 0.02 / 0.01 dB, and median weights within 1.00 / 0.75 dB of the same case without the tone | 0.5 dB and 1 dB | `top_ingress_cp96`, `top_meas_ingress_cp96`, `top_meas_ingress_cp96_grid` |
 | Ingress tone on CP 96 20 to 300 carriers from either window end, eight tone phases, both guards (carriers 20, 104, 200, 300, 3108 to 3388; signal 400 carriers past the window ends, or ending at the window), on the edge pilot at Kmin or below a notch, and on the first noise measurement after reset | frequency-only: one flag, every symbol's MER outside the tone's group within 0.02 to 0.08 dB and other groups' MER within 0.11 to 0.20 dB of the case without the tone, median weights of other groups within 0.25 to 0.75 dB (1.25 dB at Kmin, listed), start weight gap 0.92 to 2.20 dB; two-dimensional, at these windows and at window 9316 with the tone from the start or from symbol 5: every symbol's MER outside the tone's group within 0.04 dB and median weights within 1.00 dB | 0.5 dB and 1 dB | `top_meas_ingress_cp96_*`, `top_meas_ingress_edge_kmin`, `_edge_notch` |
 | Tone 10 dB below a data cell on a scattered pilot, frequency-only, weight of the tone's group and of the groups beside it (mid-window, GI 1/128, group top) | median weight within 2.10 dB of the group's MER; neighbours within 4.11 / 4.96 / 8.52 dB | 10 dB (test tolerance) | `top_fo_weights_ingress_sp*` |
+| Tone 10 dB below a data cell on a scattered pilot, frequency-only, weight of the tone's group from data symbol 2 on, nine windows across the carrier range with the pilot on the grid at l mod 4 = 0 to 3 and at both guards, presets and a complex RMS of 512 LSB | median weight within 2.29 to 5.31 dB of the group's MER; six further windows with the tone among the first residuals after reset or on the second grid pilot above Kmin up to 39.12 dB (listed) | 10 dB (test tolerance) | `top_fo_ingress_sp_w*` |
 | Noise 0.3 dB higher on the same stimulus, every group's median weight, GI 1/64 / 1/128 | within 1.39 / 1.78 dB weight gap, groups within 1 dB of the twin | 1 dB | `top_noise_twin_step_gi64`, `_gi128` |
 | Echo profile, strongest echo | 20.00 samples, -6.18 dB, as the model | | `top_meas_echo20` |
 | MER words against a floating-point average | 0.061 / 0.028 / 0.021 dB at 1 / 8 / 64 carriers a group | 0.1 dB (specification) | `top_meas_mer_group*` |
@@ -167,6 +168,7 @@ tests are listed with their reasons in `dv/known_issues.list`.
 | Weights on a static echo, per symbol (`top_fo_weights_echo40`, `top_fo_weights_echo8`) | Frequency-only, bit-exact. The median weight follows the groups (the per-group tests pass, 7.39 and 6.02 dB), but the symbol MER is set by the top 480 window carriers at the span end under the echo (14 to 33 dB there against 49 to 57 dB elsewhere), so the weight gap against the symbol MER is 12.74 and 19.76 dB (10 dB allowed) |
 | Weights after a channel change (`top_est2d_echo_midrun`, `top_fo_echo_step`, `est_noise_fall`) | On the symbol where an echo appears the two-dimensional residuals report the mixed channel 12 dB above its effect on the cells (13.3 dB gap), frequency-only cells read their group state as it stood at the symbol start and the CP reference holds the grid residuals back (21.91 dB gap on a sudden echo), and frequency-only weights trail an 18 dB fall of the noise by up to 11.6 dB (10 dB allowed) |
 | Weights next to ingress on a grid pilot, two-dimensional (`top_est2d_weights_ingress_sp_neighbours`) | The spread term that carries a marked pilot's error into the weights of the cells around it applies in frequency-only symbols only, and the two-dimensional rule never marks the pilot, so the groups beside the tone read weights 20.55 dB above their MER |
+| Weights of a scattered-pilot tone's group at the start and next to Kmin (`top_fo_ingress_sp_w950468_gi64`, `_w85827_gi64`, `_w479424_gi128`, `_w300024_gi64`, `_w300048_gi64`, `_w700032_gi128`) | Frequency-only, bit-exact with the model. A tone whose grid residual is among the three that start the global state after reset is not taken into its group, which reads the clean level up to the next grid symbol (30.26 to 30.62 dB gap). A tone on the second grid pilot above Kmin does not stand out, so its residual is replaced by R like those of its neighbours and the group reads the clean level up to data symbol 4 or in every symbol (32.84 to 39.12 dB gap) |
 | Ingress on the edge pilot at Kmin, weights (`top_meas_ingress_edge_kmin`) | Bit-exact with the model, one flag and every symbol outside the tone's group within 0.02 dB, but the flagged edge pilot hands the left anchor to the first grid pilot, whose copies in the virtual points bias its residuals low, and the median weight of group 8 moves 1.25 dB (1 dB allowed) |
 | Window after the clock loop settles (model self-test `bt_auto_loops_settle`) | The clean 20 ppm run settles its word and rate, but its last window lies 0.225 sample from the signal against the check's 0.05. The loops close at the first boundary in FRAME, and the clock loop keeps the static delay found at its reference, which the loop section allows up to half a sample |
 | Look-ahead bound next to a replaced pilot (design review T3) | The estimator section's bound of 11·P cells exceeds the 1,024-cell line at P = 96, where the line stops its input. The outlier unit test reaches 10·P. Whether 11·P occurs is not settled |
