@@ -142,7 +142,7 @@ def aligned(state, exponent):
     """A (value, exponent) state read at another exponent, None when empty."""
     if state is None:
         return None
-    value, own = state
+    value, own = state[:2]
     shift = own - exponent
     if abs(shift) > NOISE_ALIGN_LIMIT:
         return None
@@ -245,16 +245,26 @@ class Estimator:
         self.reference = (old + ((min(residual, old << 1) - old) >> 2), exponent)
         return None
 
-    def apply(self, residual, group, exponent, replaced=False, held=None, far=False):
+    def apply(self, residual, group, exponent, replaced=False, held=None, far=False,
+              measures=False):
         """Updates the group and global states. While the global state starts, the
-        residuals go to held and leave the groups alone, and the return value is the list
-        still held. A CP residual far above R updates its group only."""
+        residuals go to held, and the return value is the list still held. Every residual
+        moves its group, and a CP residual far above R moves its group only. A measuring
+        residual (a CP residual or that of a pilot that stands out) above the old value
+        marks the group, any other one used as it is clears the mark, and a marked group is
+        not limited by a replaced residual."""
+        glob = aligned(self.glob, exponent)
+        old = aligned(self.group[group], exponent)
+        mark = old is not None and self.group[group][2]
+        if old is None:
+            old = 0 if glob is None else glob
+        new = old + ((residual - old) >> 2)
+        if replaced and not mark:
+            new = min(new, residual)
+        if not replaced and residual > old:
+            mark = measures
+        self.group[group] = (new, exponent, mark)
         if far:
-            old = aligned(self.group[group], exponent)
-            if old is None:
-                old = aligned(self.glob, exponent)
-            self.group[group] = (residual if old is None else old + ((residual - old) >> 2),
-                                 exponent)
             return held
         if held is not None:
             held.append(residual)
@@ -263,14 +273,6 @@ class Estimator:
             self.glob = (sorted(held)[1], exponent)
             self.settling = 16
             return None
-        glob = aligned(self.glob, exponent)
-        old = aligned(self.group[group], exponent)
-        if old is None:
-            old = glob
-        new = old + ((residual - old) >> 2)
-        if replaced:
-            new = min(new, residual)
-        self.group[group] = (new, exponent)
         gain = 2 if self.settling else 4
         self.settling = max(0, self.settling - 1)
         self.glob = (glob + ((min(residual, glob << 2) - glob) >> gain), exponent)
@@ -489,7 +491,7 @@ class Estimator:
                                 best > 4 * reference and not own_marked)
                     if replaced:
                         best = max(reference, 8 * reference - best)
-                    residuals.append((s, best, replaced, False))
+                    residuals.append((s, best, replaced, False, own_marked))
                 elif (grid_phase[s] != 0 and classes[s] == CLS_CP) or grid_cp[s]:
                     pilot = own_ls[s] if grid_cp[s] else ls[s]
                     if not marked:
@@ -498,7 +500,7 @@ class Estimator:
                         if reference_held is None:
                             reference = aligned(self.reference, exponent)
                         far = reference is not None and e > 16 * reference
-                        residuals.append((s, e, False, far))
+                        residuals.append((s, e, False, far, True))
                         if not pre:
                             reference_held = self.refer(e, exponent, reference_held)
                     h = (rnd_shift(h[0] + pilot[0], 1), rnd_shift(h[1] + pilot[1], 1))
@@ -514,8 +516,9 @@ class Estimator:
             position = 0
             for group in range(75):
                 while position < len(residuals) and residuals[position][0] < 48 * group:
-                    span, residual, replaced, far = residuals[position]
-                    held = self.apply(residual, span // 48, exponent, replaced, held, far)
+                    span, residual, replaced, far, measures = residuals[position]
+                    held = self.apply(residual, span // 48, exponent, replaced, held, far,
+                                      measures)
                     position += 1
                 own = start[group]
                 current = aligned(self.glob, exponent) if held is None else None
@@ -523,13 +526,14 @@ class Estimator:
                     fall = max(0, level(global_start) - level(max(current, 1)) - 16)
                     if fall:
                         own = (own * FALL_TABLE[fall % 16]) >> (15 + fall // 16)
-                        self.group[group] = (own, exponent)
+                        self.group[group] = (own, exponent, self.group[group][2])
                 candidates = [v for v in (own, current) if v is not None]
                 for s in range(48 * group, 48 * group + 48):
                     if candidates:
                         value[s] = min(NOISE_MAX, max(1, max(candidates)) + spread[s])
-            for span, residual, replaced, far in residuals[position:]:
-                held = self.apply(residual, span // 48, exponent, replaced, held, far)
+            for span, residual, replaced, far, measures in residuals[position:]:
+                held = self.apply(residual, span // 48, exponent, replaced, held, far,
+                                  measures)
 
         out = []
         for s in range(SPAN):

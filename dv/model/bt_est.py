@@ -565,7 +565,7 @@ def held_turn(entry):
 class Estimator:
     def __init__(self, cfg):
         self.cfg = cfg
-        self.group = [None] * GROUPS    # (v, E_v) or None
+        self.group = [None] * GROUPS    # (v, E_v, mark) or None
         self.glob = None
         self.settling = 0
         self.cp_reference = None
@@ -578,7 +578,7 @@ class Estimator:
         """Value of a state read for a symbol with this exponent, None when empty."""
         if state is None:
             return None
-        value, stamp = state
+        value, stamp = state[:2]
         shift = stamp - exponent
         if abs(shift) > MAX_EXP_STEP:
             return None
@@ -608,24 +608,40 @@ class Estimator:
                 fall = max(0, level(start) - level(max(before[g], 1)) - FALL_MARGIN)
                 if fall > 0:
                     group_read[g] = fall_scale(group_read[g], fall)
-                    self.group[g] = (group_read[g], exponent)
+                    self.group[g] = (group_read[g], exponent, self.group[g][2])
         while index < len(pending):
             held = self._apply(pending[index], exponent, held)
             index += 1
         return before, group_read
 
-    # An empty global state holds the symbol's first residuals and starts from the median
-    # of three, so that one ingress residual cannot set it. Those three leave the groups
-    # alone, and the global state then settles with a fast gain.
-    def _apply(self, residual, exponent, held=None):
+    # A residual is (s, e[, cap[, far[, measures]]]). cap is the replacement that limits the
+    # group of a replaced grid residual, far marks a CP residual above 16 R, and measures
+    # marks a CP residual or the residual of a grid pilot that stands out.
+    def _group_step(self, residual, exponent, glob):
         s, e = residual[:2]
+        cap = residual[2] if len(residual) > 2 else None
+        measures = len(residual) > 4 and residual[4]
+        g = s // GROUP_CELLS
+        old = self._aligned(self.group[g], exponent)
+        mark = old is not None and self.group[g][2]
+        if old is None:
+            old = 0 if glob is None else glob
+        value = old + ((e - old) >> 2)
+        if cap is not None and not mark:
+            value = min(value, cap)
+        if cap is None and e > old:
+            mark = measures
+        self.group[g] = (value, exponent, mark)
+
+    # An empty global state holds the symbol's first residuals and starts from the median
+    # of three, and the global state then settles with a fast gain. Every residual,
+    # also one of the start, moves its group.
+    def _apply(self, residual, exponent, held=None):
+        e = residual[1]
+        glob = self._aligned(self.glob, exponent)
+        self._group_step(residual, exponent, glob)
         if len(residual) > 3 and residual[3]:
             # a CP residual far above R updates its group only
-            g = s // GROUP_CELLS
-            old = self._aligned(self.group[g], exponent)
-            if old is None:
-                old = self._aligned(self.glob, exponent)
-            self.group[g] = (e if old is None else old + ((e - old) >> 2), exponent)
             return held
         if held is not None:
             held.append(e)
@@ -634,14 +650,6 @@ class Estimator:
             self.glob = (sorted(held)[GLOBAL_START // 2], exponent)
             self.settling = GLOBAL_SETTLE
             return None
-        cap = residual[2] if len(residual) > 2 else None
-        g = s // GROUP_CELLS
-        glob = self._aligned(self.glob, exponent)
-        old = self._aligned(self.group[g], exponent)
-        if old is None:
-            old = glob
-        value = old + ((e - old) >> 2)
-        self.group[g] = (value if cap is None else min(value, cap), exponent)
         shift = 2 if self.settling > 0 else 4
         self.settling = max(0, self.settling - 1)
         self.glob = (glob + ((min(e, 4 * glob) - glob) >> shift), exponent)
@@ -668,6 +676,8 @@ class Estimator:
                     and sp not in standing):
                 replaced = max(reference, 8 * reference - e)
                 out.append((sp, replaced, replaced))
+            elif sp in standing:
+                out.append((sp, e, None, False, True))
             else:
                 out.append((sp, e))
         for residual in cp[index:]:
@@ -679,7 +689,7 @@ class Estimator:
     def _far_above(self, residual, exponent, held):
         sp, e = residual
         reference = self._aligned(self.cp_reference, exponent) if held is None else None
-        return (sp, e, None, reference is not None and e > CP_FAR * reference)
+        return (sp, e, None, reference is not None and e > CP_FAR * reference, True)
 
     # An empty reference starts from the median of three CP residuals
     def _reference(self, e, exponent, held=None):

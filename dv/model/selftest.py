@@ -303,7 +303,7 @@ def check_bt_noise_rules():
     for count in (17, 18):
         estimator = bt_est.Estimator({})
         estimator.glob = (403377, 12)
-        estimator.group = [None, (2000000, 12)] + [None] * (bt_est.GROUPS - 2)
+        estimator.group = [None, (2000000, 12, False)] + [None] * (bt_est.GROUPS - 2)
         before, group_read = estimator._update([(s, 0) for s in range(count)], 12)
         reads.append((before[1], group_read[1]))
     step = 10 * math.log10(reads[1][1] / reads[0][1])
@@ -316,15 +316,19 @@ def check_bt_noise_rules():
     check("bt_est_noise_fall_table", ratio < 1e-4, "largest error %.1e" % ratio)
 
     # an empty global state and R start from the median of three residuals, the groups of
-    # those three stay empty, and an empty group starts from the global state
+    # those three move a quarter of the way from 0, and an empty group starts from the
+    # global state
     estimator = bt_est.Estimator({})
     before, _ = estimator._update([(116, 1300000000), (236, 120050), (326, 30761),
                                    (400, 50000)], 12)
     want = 120050 + ((50000 - 120050) >> 2)
     check("bt_est_noise_global_start", before[5] is None and before[7] == 120050 and
-          estimator.glob == (want, 12) and estimator.group[8] == (want, 12) and
-          estimator.group[2] is None and estimator.settling == bt_est.GLOBAL_SETTLE - 1,
-          "global %s, group 8 %s, read %s" % (estimator.glob, estimator.group[8], before[5:9]))
+          estimator.glob == (want, 12) and estimator.group[8] == (want, 12, False) and
+          estimator.group[2] == (1300000000 >> 2, 12, False) and
+          estimator.group[6] == (30761 >> 2, 12, False) and
+          estimator.settling == bt_est.GLOBAL_SETTLE - 1,
+          "global %s, groups 2, 6, 8 %s, read %s" % (
+              estimator.glob, [estimator.group[g] for g in (2, 6, 8)], before[5:9]))
     estimator = bt_est.Estimator({})
     out = estimator._limit([(500, 900000)], [(116, 1300000000), (236, 120050), (326, 30761)],
                            12, True)
@@ -346,8 +350,24 @@ def check_bt_noise_rules():
     estimator._update(residuals, 12)
     check("bt_est_cp_far_above", residuals[0][3] and not residuals[1][3] and
           estimator.glob == (1500 + ((1200 - 1500) >> 4), 12) and
-          estimator.group[2] == (1500 + ((20000 - 1500) >> 2), 12),
+          estimator.group[2] == (1500 + ((20000 - 1500) >> 2), 12, True),
           "global %s, group 2 %s" % (estimator.glob, estimator.group[2]))
+
+    # a measuring residual above a group marks it, a marked group falls by a quarter on a
+    # replaced residual, another grid residual above it clears the mark, and an unmarked
+    # group is cut to the replacement
+    estimator = bt_est.Estimator({})
+    estimator.cp_reference = (1000, 12)
+    standing = estimator._limit([(100, 9000)], [], 12, True, {100})
+    estimator.glob = (1000, 12)
+    estimator.group[2] = (1000, 12, False)
+    states = []
+    for residual in (standing[0], (110, 1000, 1000), (120, 4000), (130, 1000, 1000)):
+        estimator._update([residual], 12)
+        states.append(estimator.group[2])
+    want = [(3000, 12, True), (2500, 12, True), (2875, 12, False), (1000, 12, False)]
+    check("bt_est_noise_group_mark", standing == [(100, 9000, None, False, True)] and
+          states == want, "standing %s, group 2 %s" % (standing, states))
 
     # the spread term of a unit tap reads the pilot's error energy
     worst = max(abs(bt_est.spread_term(16384, bt_est.level(e)) / float(e) - 1)
