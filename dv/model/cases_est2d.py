@@ -201,6 +201,16 @@ SP_INGRESS_WINDOWS = (
     ("fo_ingress_sp_w700032_gi128", 674,  700032, 700128, True),   # 0  0
 )
 
+# The same with the echo of fo_weights_echo19, on whose channel the CP limit replaces grid
+# residuals of the tone's group in the symbols between the tone's grid symbols.
+SP_INGRESS_ECHO_WINDOWS = (
+    # name                                 seed  window  tone
+    ("fo_ingress_sp_echo19_w552513_gi64",  675,  552513, 554496),
+    ("fo_ingress_sp_echo19_w94504_gi64",   676,  94504,  96192),
+    ("fo_ingress_sp_echo19_w530897_gi64",  677,  530897, 532608),
+    ("fo_ingress_sp_echo19_w329551_gi64",  678,  329551, 331152),
+)
+
 INGRESS_LEVEL = 512 / math.sqrt(2.0) / 2048   # complex RMS of 512 LSB
 PRESET_FRONT_END = {"dc_override": 1, "iq_override": 1, "agc_override": 1}
 
@@ -215,6 +225,13 @@ def ingress_window_case_list():
         cases.append({"name": name, "seed": seed, "kinds": "D" * 12, "lead_in": 2,
                       "chan": {"tones": [[tone, -10.0]], "level": INGRESS_LEVEL},
                       "cfg": dict(_cfg(ws, gi128=gi128), est_2d=False),
+                      "reset_registers": True, "registers": dict(PRESET_FRONT_END),
+                      "release": 4})
+    for name, seed, ws, tone in SP_INGRESS_ECHO_WINDOWS:
+        cases.append({"name": name, "seed": seed, "kinds": "D" * 12, "lead_in": 2,
+                      "chan": {"tones": [[tone, -10.0]], "level": INGRESS_LEVEL,
+                               "echoes": [ECHOES_IN_GUARD["echo19"]]},
+                      "cfg": dict(_cfg(ws), est_2d=False),
                       "reset_registers": True, "registers": dict(PRESET_FRONT_END),
                       "release": 4})
     return cases
