@@ -124,12 +124,12 @@ first emitted data symbol.
 | Clean data symbol beside 4096-QAM corner points, preamble threshold at reset; CPs of one symbol spoiled | 52.20 dB, worst symbol 49.91 dB, at the usual input level in manual mode; 53.22 / 53.43 dB | at least 45 dB | `top_reset_vote_neighbours`, `top_reset_spoiled_cps*` |
 | Reserved cells at the wrap of (21.49) | data cells per symbol as (21.49), 55.70 dB | | `top_s0_wrap` |
 | Weight against MER, median per symbol | within 0.8 to 8.5 dB in the passing tests | 10 dB (test tolerance) | `top_weights_*`, `top_clean_*`, `top_est2d_*`, automatic tests with noise |
-| Weight against MER on a static echo (-6 dB at 19, -10 dB at 40, -3 dB at 8 samples) | two-dimensional 2.78 / 4.62 / 5.47 dB per symbol; frequency-only 9.42 / 12.74 / 19.76 dB per symbol (two listed) and 5.18 / 7.39 / 6.02 dB per group | 10 dB (test tolerance) | `top_est2d_weights_echo*`, `top_fo_weights_echo*` |
+| Weight against MER on a static echo (-6 dB at 19, -10 dB at 40, -3 dB at 8 samples) | two-dimensional 3.17 / 5.08 / 5.22 dB per symbol; frequency-only 9.17 / 12.50 / 21.64 dB per symbol (two listed) and 5.38 / 7.75 / 2.38 dB per group | 10 dB (test tolerance) | `top_est2d_weights_echo*`, `top_fo_weights_echo*` |
 | Notches, several and close together | 52.3 to 55.7 dB, data cells per symbol as the model | | `top_notch_*` |
 | Ingress tone on CP 96, also with the pilot on the grid in a measured symbol | only its carrier flagged, other groups' MER within 0.10 / 0.13 dB, every symbol's MER outside the tone's group within 0.02 / 0.01 dB, and median weights within 1.00 / 0.75 dB of the same case without the tone | 0.5 dB and 1 dB | `top_ingress_cp96`, `top_meas_ingress_cp96`, `top_meas_ingress_cp96_grid` |
 | Ingress tone on CP 96 20 to 300 carriers from either window end, eight tone phases, both guards (carriers 20, 104, 200, 300, 3108 to 3388; signal 400 carriers past the window ends, or ending at the window), on the edge pilot at Kmin or below a notch, and on the first noise measurement after reset | frequency-only: one flag, every symbol's MER outside the tone's group within 0.02 to 0.08 dB and other groups' MER within 0.11 to 0.20 dB of the case without the tone, median weights of other groups within 0.25 to 0.75 dB (1.25 dB at Kmin, listed), start weight gap 0.92 to 2.20 dB; two-dimensional, at these windows and at window 9316 with the tone from the start or from symbol 5: every symbol's MER outside the tone's group within 0.04 dB and median weights within 1.00 dB | 0.5 dB and 1 dB | `top_meas_ingress_cp96_*`, `top_meas_ingress_edge_kmin`, `_edge_notch` |
 | Tone 10 dB below a data cell on a scattered pilot, frequency-only, weight of the tone's group and of the groups beside it (mid-window, GI 1/128, group top) | median weight within 2.10 dB of the group's MER; neighbours within 4.11 / 4.96 / 8.52 dB | 10 dB (test tolerance) | `top_fo_weights_ingress_sp*` |
-| Tone 10 dB below a data cell on a scattered pilot, frequency-only, weight of the tone's group from data symbol 2 on, nine windows across the carrier range with the pilot on the grid at l mod 4 = 0 to 3 and at both guards, presets and a complex RMS of 512 LSB | median weight within 2.29 to 5.31 dB of the group's MER; six further windows with the tone among the first residuals after reset or on the second grid pilot above Kmin up to 39.12 dB (listed) | 10 dB (test tolerance) | `top_fo_ingress_sp_w*` |
+| Tone 10 dB below a data cell on a scattered pilot, frequency-only, weight of the tone's group from data symbol 2 on, presets and a complex RMS of 512 LSB: nine windows across the carrier range with the pilot on the grid at l mod 4 = 0 to 3 and at both guards, three with the tone among the residuals that start the noise states, one on the second grid pilot above Kmin with Kmin on the grid, and two with the -6 dB echo at 19 samples | median weight within 2.29 to 5.31 dB of the group's MER on the nine, 2.34 to 4.41 dB at the start, 7.93 dB above Kmin and 9.13 dB with the echo; 10.20 to 39.12 dB on five further windows (listed) | 10 dB (test tolerance) | `top_fo_ingress_sp_*` |
 | Noise 0.3 dB higher on the same stimulus, every group's median weight, GI 1/64 / 1/128 | within 1.39 / 1.78 dB weight gap, groups within 1 dB of the twin | 1 dB | `top_noise_twin_step_gi64`, `_gi128` |
 | Echo profile, strongest echo | 20.00 samples, -6.18 dB, as the model | | `top_meas_echo20` |
 | MER words against a floating-point average | 0.061 / 0.028 / 0.021 dB at 1 / 8 / 64 carriers a group | 0.1 dB (specification) | `top_meas_mer_group*` |
@@ -165,10 +165,11 @@ tests are listed with their reasons in `dv/known_issues.list`.
 | Ingress tone in the coarse timing (`loop_track_preamble_tone`, `loop_track_restart_tone`) | A tone 10 dB above a data cell on one continual pilot, which the power rule keeps in some symbols, enters the coarse sums that decide the turn of the framed slope. The consistency test leaves it out of the CPE sum only, so in every eighth symbol the slope is turned by a whole turn and the CPE is off by up to 3,090 units (47 milliturns), and θ leaves twice the lock threshold. In the model over 300 random windows and 10 passes each without a channel, 9 of 3,000 passes were off by 60 to 380 milliturns, and none in manual mode |
 | Filter class from late echoes | The CIR of the Dx·Dy grid wraps at 42.7 samples (GI 1/64), so an echo past the guard reads as an early path and class 3 is kept; the two-dimensional MER after a -6 dB echo at 80 or 100 samples stays at 23 or 13.5 dB (seen in the model) |
 | MER word at high MER (`top_meas_notch_reversed`) | One word is 0.094 dB from the floating-point average against 0.05 dB at 54.8 dB, because the 4096-QAM decision points are rounded to 1/256 |
-| Weights on a static echo, per symbol (`top_fo_weights_echo40`, `top_fo_weights_echo8`) | Frequency-only, bit-exact. The median weight follows the groups (the per-group tests pass, 7.39 and 6.02 dB), but the symbol MER is set by the top 480 window carriers at the span end under the echo (14 to 33 dB there against 49 to 57 dB elsewhere), so the weight gap against the symbol MER is 12.74 and 19.76 dB (10 dB allowed) |
+| Weights on a static echo, per symbol (`top_fo_weights_echo40`, `top_fo_weights_echo8`) | Frequency-only, bit-exact. The median weight follows the groups (the per-group tests pass, 7.75 and 2.38 dB), but the symbol MER is set by the top 480 window carriers at the span end under the echo (14 to 33 dB there against 49 to 57 dB elsewhere), so the weight gap against the symbol MER is 12.50 and 21.64 dB (10 dB allowed) |
 | Weights after a channel change (`top_est2d_echo_midrun`, `top_fo_echo_step`, `est_noise_fall`) | On the symbol where an echo appears the two-dimensional residuals report the mixed channel 12 dB above its effect on the cells (13.3 dB gap), frequency-only cells read their group state as it stood at the symbol start and the CP reference holds the grid residuals back (21.91 dB gap on a sudden echo), and frequency-only weights trail an 18 dB fall of the noise by up to 11.6 dB (10 dB allowed) |
 | Weights next to ingress on a grid pilot, two-dimensional (`top_est2d_weights_ingress_sp_neighbours`) | The spread term that carries a marked pilot's error into the weights of the cells around it applies in frequency-only symbols only, and the two-dimensional rule never marks the pilot, so the groups beside the tone read weights 20.55 dB above their MER |
-| Weights of a scattered-pilot tone's group at the start and next to Kmin (`top_fo_ingress_sp_w950468_gi64`, `_w85827_gi64`, `_w479424_gi128`, `_w300024_gi64`, `_w300048_gi64`, `_w700032_gi128`) | Frequency-only, bit-exact with the model. A tone whose grid residual is among the three that start the global state after reset is not taken into its group, which reads the clean level up to the next grid symbol (30.26 to 30.62 dB gap). A tone on the second grid pilot above Kmin does not stand out, so its residual is replaced by R like those of its neighbours and the group reads the clean level up to data symbol 4 or in every symbol (32.84 to 39.12 dB gap) |
+| Weights of a scattered-pilot tone's group that no residual measures (`top_fo_ingress_sp_w300024_gi64`, `_w700032_gi128`, `top_fo_ingress_sp_echo19_w530897_gi64`, `_w329551_gi64`) | Frequency-only, bit-exact with the model. The tone's pilot does not stand out, so the CP limit replaces its residual, and no CP residual of its group sees the tone. This happens on the second grid pilot above Kmin and with the -6 dB echo at 19 samples at two windows, and the group reads the clean level, from data symbol 5 on next to Kmin, 32.68 to 39.12 dB above its MER |
+| Weights of a scattered-pilot tone's group in the grid symbol under an echo (`top_fo_ingress_sp_echo19_w552513_gi64`) | Frequency-only, bit-exact with the model. The CP residual beside the tone raises the group in each grid symbol, and two residuals of the group lower it by a quarter each in some symbols between, so the cells of the next grid symbol, which read the group state as the symbol started, are 10.20 dB above their MER (10 dB allowed) |
 | Ingress on the edge pilot at Kmin, weights (`top_meas_ingress_edge_kmin`) | Bit-exact with the model, one flag and every symbol outside the tone's group within 0.02 dB, but the flagged edge pilot hands the left anchor to the first grid pilot, whose copies in the virtual points bias its residuals low, and the median weight of group 8 moves 1.25 dB (1 dB allowed) |
 | Window after the clock loop settles (model self-test `bt_auto_loops_settle`) | The clean 20 ppm run settles its word and rate, but its last window lies 0.225 sample from the signal against the check's 0.05. The loops close at the first boundary in FRAME, and the clock loop keeps the static delay found at its reference, which the loop section allows up to half a sample |
 | Look-ahead bound next to a replaced pilot (design review T3) | The estimator section's bound of 11·P cells exceeds the 1,024-cell line at P = 96, where the line stops its input. The outlier unit test reaches 10·P. Whether 11·P occurs is not settled |
