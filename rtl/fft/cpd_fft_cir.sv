@@ -179,7 +179,10 @@ module cpd_fft_cir
   // ---------------------------------------------------------------------------
   // Stream reads
   // ---------------------------------------------------------------------------
-  // Credits cover the reads in flight and the FIFO, as in the drain.
+  // Credits cover the reads in flight and the FIFO, as in the drain. A read in
+  // the abort clock is discarded by the reset of the pending flags. The abort
+  // is left out of the request because it is formed from the drain's last
+  // handshake, which would carry the estimator's ready to the RAM address.
   logic                    read_left;
   position_t               read_bin;
   position_t               read_position;
@@ -189,7 +192,7 @@ module cpd_fft_cir
   logic                    pending_qq;
   logic      [  EXP_W-1:0] exponent_q;
 
-  assign read_req = state == CIR_STREAM && read_left && credit_used < COUNT_W'(DEPTH) && !abort;
+  assign read_req = state == CIR_STREAM && read_left && credit_used < COUNT_W'(DEPTH);
   assign read_position = cir_digit_reverse(read_bin);
   assign read_bank = bank_of(FFT_LOG2'(read_position));
   assign read_addr = bank_addr_t'(read_position >> 2);
