@@ -47,11 +47,12 @@ Symbol control
 ~~~~~~~~~~~~~~
 
 The estimator core handles one symbol at a time. It takes its cells from the symbol timeline
-(section `Two-dimensional mode`_), which passes the drained cells through in frequency-only
-mode. For each arriving data symbol the timeline requests the class stream with
-``req_lmod`` = ``desc.lidx`` mod 4, ``req_gi128`` = ``desc.gi128`` and
-``req_rc_enable`` = ``desc.rc_enable``, and joins the two streams: a cell and its class
-entry are taken together, and their span indices must match. A preamble symbol requests no
+(section `Two-dimensional mode`_) through a register stage (section `Timeline interface`_),
+and the timeline passes the drained cells through in frequency-only mode. For each arriving
+data symbol the timeline requests the class stream with ``req_lmod`` = ``desc.lidx`` mod 4,
+``req_gi128`` = ``desc.gi128`` and ``req_rc_enable`` = ``desc.rc_enable``, and joins the
+two streams: a cell and its class entry are taken together, and their span indices must
+match. A preamble symbol requests no
 class stream. The core accepts a first cell only when every cell of the previous symbol has
 left on ``out`` and its noise residuals have been applied (a few clocks later), and, after
 the datapath reset, once the 20-clock remainder k0 mod 96 has been computed. The symbol's
@@ -1177,6 +1178,12 @@ Field            Content
 ``pilot_q``      each, valid with ``pilot_valid``
 ================ ========================================================================
 
+A two-entry register stage (``cpd_est_skid``) is placed between the timeline and the core.
+Its ready to the timeline is the inverted flag of its second entry, so the stall of the
+front end's pipeline reaches neither the timeline nor the FFT drain and the class streams
+behind it. A cell reaches the core one clock after the timeline presents it, and the stage
+passes one cell per clock while the core is ready.
+
 A cell is live by the rule of section `Segments and pilots`_. A grid carrier is an absolute
 carrier k with k mod Dx = 0. The core derotates every cell by its own symbol's ``desc.cpe``
 and its offset w (section `Input derotation`_) as before. On a cell with ``pilot_valid``
@@ -1362,7 +1369,7 @@ arriving symbol's write. A restart or idle flush emits one cell per clock. A pre
 every symbol in frequency-only mode pass the timeline without a clock of delay, once the
 previous symbol has left it.
 
-An emitted cell reaches the core 12 clocks after the arriving cell at the same span index
+An emitted cell reaches the core 13 clocks after the arriving cell at the same span index
 when the core is ready, and a 16-entry FIFO absorbs the core's stalls. An arriving symbol is
 taken only as fast as the symbol it releases can leave, so its FFT result buffer is held
 until about 3,600 cells have gone out. Because a break releases no more than an arrival in

@@ -27,6 +27,8 @@ dv/sva/cpd_est_screen_chk.sv
 dv/sva/cpd_est_screen_bind.sv
 dv/sva/cpd_est_hold_chk.sv
 dv/sva/cpd_est_hold_bind.sv
+dv/sva/cpd_est_skid_chk.sv
+dv/sva/cpd_est_skid_bind.sv
 dv/sva/cpd_est_terms_chk.sv
 dv/sva/cpd_est_terms_bind.sv
 dv/sva/cpd_eq_chk.sv

@@ -20,10 +20,11 @@ module cpd_est
   // ---------------------------------------------------------------------------
   // Symbol timeline
   // ---------------------------------------------------------------------------
+  cpd_est2d_if timeline ();
   cpd_est2d_if held ();
-  logic        hold_flush;
-  logic [ 7:0] hold_flushed;
-  logic        hold_two_d;
+  logic       hold_flush;
+  logic [7:0] hold_flushed;
+  logic       hold_two_d;
 
   cpd_est_hold u_hold (
       .clk         (clk),
@@ -40,11 +41,79 @@ module cpd_est
       .cells       (cells),
       .arrive      (arrive),
       .emit        (emit),
-      .out         (held),
+      .out         (timeline),
       .flush_event (hold_flush),
       .flushed     (hold_flushed),
       .two_d_last  (hold_two_d)
   );
+
+  // ---------------------------------------------------------------------------
+  // Register stage between timeline and core
+  // ---------------------------------------------------------------------------
+  // The core's ready is formed late from the stall of the front end's pipeline.
+  // The stage gives the timeline, and through it the FFT drain and the class
+  // streams, a ready from a register.
+  typedef struct packed {
+    fft_sample_t i;
+    fft_sample_t q;
+    span_t       span;
+    logic        first;
+    logic        last;
+    sym_desc_t   desc;
+    cell_class_e cls;
+    logic        sign;
+    logic        two_d;
+    logic        flushed;
+    logic        pilot_valid;
+    est_sample_t pilot_i;
+    est_sample_t pilot_q;
+  } core_cell_t;
+
+  core_cell_t timeline_cell;
+  core_cell_t core_cell;
+
+  assign timeline_cell = '{
+          i: timeline.i,
+          q: timeline.q,
+          span: timeline.span,
+          first: timeline.first,
+          last: timeline.last,
+          desc: timeline.desc,
+          cls: timeline.cls,
+          sign: timeline.sign,
+          two_d: timeline.two_d,
+          flushed: timeline.flushed,
+          pilot_valid: timeline.pilot_valid,
+          pilot_i: timeline.pilot_i,
+          pilot_q: timeline.pilot_q
+      };
+
+  cpd_est_skid #(
+      .WIDTH($bits(core_cell_t))
+  ) u_skid (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (timeline.valid),
+      .in_ready (timeline.ready),
+      .in_data  (timeline_cell),
+      .out_valid(held.valid),
+      .out_ready(held.ready),
+      .out_data (core_cell)
+  );
+
+  assign held.i           = core_cell.i;
+  assign held.q           = core_cell.q;
+  assign held.span        = core_cell.span;
+  assign held.first       = core_cell.first;
+  assign held.last        = core_cell.last;
+  assign held.desc        = core_cell.desc;
+  assign held.cls         = core_cell.cls;
+  assign held.sign        = core_cell.sign;
+  assign held.two_d       = core_cell.two_d;
+  assign held.flushed     = core_cell.flushed;
+  assign held.pilot_valid = core_cell.pilot_valid;
+  assign held.pilot_i     = core_cell.pilot_i;
+  assign held.pilot_q     = core_cell.pilot_q;
 
   // ---------------------------------------------------------------------------
   // Estimator core

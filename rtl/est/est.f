@@ -27,5 +27,6 @@ rtl/est/cpd_est_hold_count.sv
 rtl/est/cpd_est_hold_pipe.sv
 rtl/est/cpd_est_hold.sv
 rtl/est/cpd_est_terms.sv
+rtl/est/cpd_est_skid.sv
 rtl/est/cpd_est_core.sv
 rtl/est/cpd_est.sv
