@@ -2,6 +2,8 @@
 -f rtl/est/est.f
 dv/sva/cpd_est_chk.sv
 dv/sva/cpd_est_bind.sv
+dv/sva/cpd_est_front_chk.sv
+dv/sva/cpd_est_front_bind.sv
 dv/sva/cpd_est_skid_chk.sv
 dv/sva/cpd_est_skid_bind.sv
 dv/sva/cpd_est_terms_chk.sv

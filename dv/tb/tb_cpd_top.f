@@ -21,6 +21,8 @@ dv/sva/cpd_loop_chk.sv
 dv/sva/cpd_loop_bind.sv
 dv/sva/cpd_est_chk.sv
 dv/sva/cpd_est_bind.sv
+dv/sva/cpd_est_front_chk.sv
+dv/sva/cpd_est_front_bind.sv
 dv/sva/cpd_est_outlier_chk.sv
 dv/sva/cpd_est_outlier_bind.sv
 dv/sva/cpd_est_screen_chk.sv

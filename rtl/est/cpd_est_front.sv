@@ -58,6 +58,9 @@ module cpd_est_front
   localparam int unsigned WINDOW_FIRST = SPAN_MARGIN;
   localparam int unsigned WINDOW_END = SPAN_MARGIN + KL1;
   localparam int unsigned SPAN_LAST = SPAN_CELLS - 1;
+  localparam int unsigned CREDITS = PIPE_STAGES + 2;
+  localparam int unsigned CREDIT_W = $clog2(CREDITS + 1);
+  localparam int unsigned QUEUE_COUNT_W = $clog2(CREDITS + 1);
 
   typedef struct packed {
     span_t                  span;
@@ -110,21 +113,47 @@ module cpd_est_front
     scale_pilot = EST_W'(scaled);
   endfunction
 
+  typedef struct packed {
+    fft_sample_t i;
+    fft_sample_t q;
+    complex_t    ls;
+    side_t       side;
+    logic        sign;
+  } result_t;
+
   // ---------------------------------------------------------------------------
   // Pipeline control
   // ---------------------------------------------------------------------------
+  // The pipeline never stalls. A cell is taken only against a credit, and the
+  // credits cover every cell in the pipeline and the result queue, so the
+  // enable offered to the core is a register and the stage registers need no
+  // enable of their own.
   logic [PIPE_STAGES-1:0] stage_valid;
-  logic                   hold;
-  logic                   wants_event;
+  logic                   accept;
+  logic                   pop;
+  logic [   CREDIT_W-1:0] credit_used;
+  logic [   CREDIT_W-1:0] credit_next;
+  logic                   credit_free;
 
-  assign hold   = stage_valid[LAST_STAGE] && (!line_space || (wants_event && !event_ready));
-  assign enable = !hold;
+  assign accept      = in_valid && credit_free;
+  assign credit_next = credit_used + CREDIT_W'(accept) - CREDIT_W'(pop);
+  assign enable      = credit_free;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || symbol_start) begin
+      credit_used <= '0;
+      credit_free <= 1'b1;
+    end else begin
+      credit_used <= credit_next;
+      credit_free <= credit_next < CREDIT_W'(CREDITS);
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n || symbol_start) begin
       stage_valid <= '0;
-    end else if (enable) begin
-      stage_valid <= {stage_valid[LAST_STAGE-1:0], in_valid};
+    end else begin
+      stage_valid <= {stage_valid[LAST_STAGE-1:0], accept};
     end
   end
 
@@ -155,7 +184,7 @@ module cpd_est_front
       last_phase <= '0;
       last_grid  <= '0;
       last_block <= '0;
-    end else if (enable && in_valid) begin
+    end else if (accept) begin
       last_phase <= count_phase;
       last_grid  <= count_grid;
       last_block <= count_block;
@@ -173,21 +202,19 @@ module cpd_est_front
   logic        [BLOCK_POS_W-1:0] s1_block;
 
   always_ff @(posedge clk) begin
-    if (enable) begin
-      s1_i               <= in_i;
-      s1_q               <= in_q;
-      s1_sign            <= in_sign;
-      s1_pilot           <= in_pilot;
-      s1_pilot_value     <= '{i: in_pilot_i, q: in_pilot_q};
-      s1_side            <= '0;
-      s1_side.span       <= in_span;
-      s1_side.cls        <= in_cls;
-      s1_side.grid_phase <= count_phase;
-      s1_side.grid       <= count_grid;
-      s1_ramp            <= BIN_W'(RAMP_W'(woff) * (RAMP_W'(in_span) - RAMP_W'(SPAN_CENTRE)));
-      s1_carrier         <= first_carrier + CARRIER_W'(in_span);
-      s1_block           <= count_block;
-    end
+    s1_i               <= in_i;
+    s1_q               <= in_q;
+    s1_sign            <= in_sign;
+    s1_pilot           <= in_pilot;
+    s1_pilot_value     <= '{i: in_pilot_i, q: in_pilot_q};
+    s1_side            <= '0;
+    s1_side.span       <= in_span;
+    s1_side.cls        <= in_cls;
+    s1_side.grid_phase <= count_phase;
+    s1_side.grid       <= count_grid;
+    s1_ramp            <= BIN_W'(RAMP_W'(woff) * (RAMP_W'(in_span) - RAMP_W'(SPAN_CENTRE)));
+    s1_carrier         <= first_carrier + CARRIER_W'(in_span);
+    s1_block           <= count_block;
   end
 
   // ---------------------------------------------------------------------------
@@ -231,30 +258,28 @@ module cpd_est_front
   always_ff @(posedge clk) begin
     if (!rst_n || symbol_start) begin
       live_before <= 1'b0;
-    end else if (enable && stage_valid[0]) begin
+    end else if (stage_valid[0]) begin
       live_before <= live;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (enable) begin
-      sign_pipe                     <= {sign_pipe[SIDE_PIPE-2:0], s1_sign};
-      pilot_pipe                    <= {pilot_pipe[SIDE_PIPE-2:0], s1_pilot};
-      pilot_value_pipe[0]           <= s1_pilot_value;
-      side_pipe[0]                  <= s1_side;
-      side_pipe[0].live             <= live;
-      side_pipe[0].edge_pilot       <= live && edge_position;
-      side_pipe[0].seg_start        <= live && !live_before;
-      side_pipe[0].seg_end          <= live && !live_next;
-      side_pipe[0].margin_continual <= live && in_margin && block_continual && !edge_position;
-      if (preamble) begin
-        side_pipe[0].cls <= (s1_side.span < span_t'(WINDOW_FIRST) ||
-                             s1_side.span >= span_t'(WINDOW_END)) ? CLS_MARGIN : CLS_DATA;
-      end
-      for (int p = 1; p < SIDE_PIPE; p++) begin
-        side_pipe[p]        <= side_pipe[p-1];
-        pilot_value_pipe[p] <= pilot_value_pipe[p-1];
-      end
+    sign_pipe                     <= {sign_pipe[SIDE_PIPE-2:0], s1_sign};
+    pilot_pipe                    <= {pilot_pipe[SIDE_PIPE-2:0], s1_pilot};
+    pilot_value_pipe[0]           <= s1_pilot_value;
+    side_pipe[0]                  <= s1_side;
+    side_pipe[0].live             <= live;
+    side_pipe[0].edge_pilot       <= live && edge_position;
+    side_pipe[0].seg_start        <= live && !live_before;
+    side_pipe[0].seg_end          <= live && !live_next;
+    side_pipe[0].margin_continual <= live && in_margin && block_continual && !edge_position;
+    if (preamble) begin
+      side_pipe[0].cls <= (s1_side.span < span_t'(WINDOW_FIRST) ||
+                           s1_side.span >= span_t'(WINDOW_END)) ? CLS_MARGIN : CLS_DATA;
+    end
+    for (int p = 1; p < SIDE_PIPE; p++) begin
+      side_pipe[p]        <= side_pipe[p-1];
+      pilot_value_pipe[p] <= pilot_value_pipe[p-1];
     end
   end
 
@@ -263,7 +288,7 @@ module cpd_est_front
 
   cpd_est_rotator u_derotate (
       .clk  (clk),
-      .en   (enable),
+      .en   (1'b1),
       .in_i (s1_i),
       .in_q (s1_q),
       .phase(input_phase),
@@ -282,49 +307,71 @@ module cpd_est_front
   logic        s6_sign;
 
   always_ff @(posedge clk) begin
-    if (enable) begin
-      s6_i    <= derotated_i;
-      s6_q    <= derotated_q;
-      if (pilot_pipe[SIDE_PIPE-1]) begin
-        s6_ls <= pilot_value_pipe[SIDE_PIPE-1];
-      end else begin
-        s6_ls.i <= scale_pilot(derotated_i, sign_pipe[SIDE_PIPE-1]);
-        s6_ls.q <= scale_pilot(derotated_q, sign_pipe[SIDE_PIPE-1]);
-      end
-      s6_side <= side_pipe[SIDE_PIPE-1];
-      s6_sign <= sign_pipe[SIDE_PIPE-1];
+    s6_i <= derotated_i;
+    s6_q <= derotated_q;
+    if (pilot_pipe[SIDE_PIPE-1]) begin
+      s6_ls <= pilot_value_pipe[SIDE_PIPE-1];
+    end else begin
+      s6_ls.i <= scale_pilot(derotated_i, sign_pipe[SIDE_PIPE-1]);
+      s6_ls.q <= scale_pilot(derotated_q, sign_pipe[SIDE_PIPE-1]);
     end
+    s6_side <= side_pipe[SIDE_PIPE-1];
+    s6_sign <= sign_pipe[SIDE_PIPE-1];
   end
 
   // ---------------------------------------------------------------------------
-  // Outputs of the last stage
+  // Result queue
   // ---------------------------------------------------------------------------
-  logic advance;
+  result_t                     result;
+  result_t                     head;
+  logic    [QUEUE_COUNT_W-1:0] queue_count;
+  logic                        head_valid;
+  logic                        wants_event;
 
-  assign advance = stage_valid[LAST_STAGE] && enable;
-  assign wants_event = s6_side.live &&
-                       (s6_side.seg_start || s6_side.seg_end || s6_side.grid_phase == '0);
+  assign result = '{i: s6_i, q: s6_q, ls: s6_ls, side: s6_side, sign: s6_sign};
 
-  assign line_push = advance;
+  cpd_est_fifo #(
+      .DEPTH  (CREDITS),
+      .WIDTH  ($bits(result_t)),
+      .OUT_REG(1'b1)
+  ) u_queue (
+      .clk      (clk),
+      .rst_n    (rst_n && !symbol_start),
+      .push     (stage_valid[LAST_STAGE]),
+      .push_data(result),
+      .pop      (pop),
+      .pop_data (head),
+      .count    (queue_count)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Outputs of the queue head
+  // ---------------------------------------------------------------------------
+  assign head_valid = queue_count != '0;
+  assign wants_event = head.side.live &&
+                       (head.side.seg_start || head.side.seg_end || head.side.grid_phase == '0);
+  assign pop = head_valid && line_space && (!wants_event || event_ready);
+
+  assign line_push = pop;
   assign line_data = '{
-          i: s6_i,
-          q: s6_q,
-          cls: s6_side.cls,
-          span: s6_side.span,
-          live: s6_side.live,
-          sign: s6_sign
+          i: head.i,
+          q: head.q,
+          cls: head.side.cls,
+          span: head.side.span,
+          live: head.side.live,
+          sign: head.sign
       };
 
-  assign event_valid = stage_valid[LAST_STAGE] && line_space && wants_event;
-  assign seg_start = s6_side.seg_start;
-  assign edge_start = s6_side.seg_start && s6_side.edge_pilot;
-  assign on_grid = s6_side.grid_phase == '0;
-  assign continual = s6_side.cls == CLS_CP || s6_side.margin_continual;
-  assign seg_end = s6_side.seg_end;
-  assign edge_end = s6_side.seg_end && s6_side.edge_pilot;
-  assign ls = s6_ls;
-  assign event_span = s6_side.span;
-  assign grid_phase = s6_side.grid_phase;
-  assign grid = s6_side.grid;
+  assign event_valid = head_valid && line_space && wants_event;
+  assign seg_start = head.side.seg_start;
+  assign edge_start = head.side.seg_start && head.side.edge_pilot;
+  assign on_grid = head.side.grid_phase == '0;
+  assign continual = head.side.cls == CLS_CP || head.side.margin_continual;
+  assign seg_end = head.side.seg_end;
+  assign edge_end = head.side.seg_end && head.side.edge_pilot;
+  assign ls = head.ls;
+  assign event_span = head.side.span;
+  assign grid_phase = head.side.grid_phase;
+  assign grid = head.side.grid;
 
 endmodule
