@@ -60,6 +60,14 @@ settings are taken from that first cell's descriptor, and the cell itself is tak
 later, because the units clear their symbol state from registered copies of the start. A cell without ``first`` that arrives
 while no symbol is open is taken and dropped.
 
+The core's input pipeline (derotation and least-squares estimate, six stages) takes a cell
+only against a credit and never stalls. Its eight credits cover the six stages and an
+eight-entry result queue, from whose head a cell enters the look-ahead line and its grid
+event goes to the writer. A cell that waits for the line or the writer waits at the queue
+head, and the input pauses once the credits are used. The checker ``cpd_est_front_chk``
+asserts that the credits in use equal the cells in the stages and the queue, that no cell is
+taken without a credit and that the queue never overflows or pops empty.
+
 A cell leaves once the grid entries its filter needs are written, which is at most 8·P + P
 cells after it arrives, or 17·P cells at a predicted span end. Next to a replaced pilot
 (section `Pilot outliers`_) both bounds grow by 2·P. The cells ahead of the tenth grid pilot
@@ -1183,7 +1191,8 @@ A two-entry register stage (``cpd_est_skid``) is placed between the timeline and
 Its ready to the timeline is the inverted flag of its second entry, so the stall of the
 front end's pipeline reaches neither the timeline nor the FFT drain and the class streams
 behind it. A cell reaches the core one clock after the timeline presents it, and the stage
-passes one cell per clock while the core is ready.
+passes one cell per clock while the core is ready. The checker ``cpd_est_skid_chk`` asserts
+that the stage loses no cell, keeps their order and holds its output while stalled.
 
 A cell is live by the rule of section `Segments and pilots`_. A grid carrier is an absolute
 carrier k with k mod Dx = 0. The core derotates every cell by its own symbol's ``desc.cpe``
