@@ -421,35 +421,67 @@ module cpd_loop_cpe_screen
   localparam int unsigned QUOTIENT_W = 9;
   localparam int unsigned STEP_BITS = 3;
   localparam int unsigned STEPS = QUOTIENT_W / STEP_BITS;
+  localparam int unsigned DIGITS = 2 ** STEP_BITS;
   localparam int unsigned ROUND_SHIFT = 9;
   localparam int unsigned MAGNITUDE_W = COARSE_A_W - 1;
   localparam int unsigned NUMER_W = MAGNITUDE_W + ROUND_SHIFT + 1;
+  localparam int unsigned UNIT_SHIFT = QUOTIENT_W - STEP_BITS + 1;
   localparam int unsigned COUNTER_W = $clog2(STEPS + 1);
   localparam logic [QUOTIENT_W-1:0] TIMING_LIMIT = '1;
 
-  logic [MAGNITUDE_W-1:0] magnitude;
-  logic [    NUMER_W-1:0] remainder;
-  logic [    NUMER_W-1:0] weight;
-  logic [ QUOTIENT_W-1:0] quotient;
-  logic [  COUNTER_W-1:0] step;
-  logic                   running;
-  logic                   negative;
-  logic                   limited;
-  logic                   empty;
-  logic [    NUMER_W-1:0] step_remainder;
-  logic [  STEP_BITS-1:0] step_bits;
+  typedef logic [NUMER_W-1:0] numer_t;
+  typedef logic signed [NUMER_W:0] difference_t;
 
-  assign magnitude = (ramp_a < 0) ? MAGNITUDE_W'(-ramp_a) : MAGNITUDE_W'(ramp_a);
+  logic        [MAGNITUDE_W-1:0] magnitude;
+  numer_t                        remainder;
+  numer_t                        unit;
+  numer_t                        unit_three;
+  numer_t                        unit_five;
+  numer_t                        unit_seven;
+  logic        [ QUOTIENT_W-1:0] quotient;
+  logic        [  COUNTER_W-1:0] step;
+  logic                          running;
+  logic                          negative;
+  logic                          limited;
+  logic                          empty;
+  numer_t                        multiple       [DIGITS];
+  difference_t                   difference     [DIGITS];
+  logic        [     DIGITS-1:0] fits;
+  logic        [     DIGITS-1:0] fits_above;
+  numer_t                        step_remainder;
+  logic        [  STEP_BITS-1:0] step_bits;
 
-  // The weight is the divisor 2 B at the step's highest quotient bit
+  assign magnitude   = (ramp_a < 0) ? MAGNITUDE_W'(-ramp_a) : MAGNITUDE_W'(ramp_a);
+
+  // The unit is 2 B at the step's lowest quotient bit. Every multiple of it is
+  // subtracted at once, and the largest that fits gives the same three bits
+  // as three restoring steps, without their chained subtracters.
+  assign multiple[0] = '0;
+  assign multiple[1] = unit;
+  assign multiple[2] = unit << 1;
+  assign multiple[3] = unit_three;
+  assign multiple[4] = unit << 2;
+  assign multiple[5] = unit_five;
+  assign multiple[6] = unit_three << 1;
+  assign multiple[7] = unit_seven;
+
   always_comb begin
-    step_remainder = remainder;
-    for (int bit_index = 0; bit_index < STEP_BITS; bit_index++) begin
-      if (step_remainder >= (weight >> bit_index)) begin
-        step_remainder                   = step_remainder - (weight >> bit_index);
-        step_bits[STEP_BITS-1-bit_index] = 1'b1;
-      end else begin
-        step_bits[STEP_BITS-1-bit_index] = 1'b0;
+    for (int digit = 0; digit < DIGITS; digit++) begin
+      difference[digit] = difference_t'(remainder) - difference_t'(multiple[digit]);
+      fits[digit]       = difference[digit] >= 0;
+    end
+  end
+
+  // The multiples rise with the digit, so fits is a thermometer code
+  assign fits_above = fits >> 1;
+
+  always_comb begin
+    step_remainder = '0;
+    step_bits      = '0;
+    for (int digit = 0; digit < DIGITS; digit++) begin
+      if (fits[digit] && !fits_above[digit]) begin
+        step_remainder = step_remainder | numer_t'(difference[digit]);
+        step_bits      = step_bits | STEP_BITS'(digit);
       end
     end
   end
@@ -477,17 +509,23 @@ module cpd_loop_cpe_screen
   // q_m reaches the limit exactly when 2^9 |A| >= 1023 B
   always_ff @(posedge clk) begin
     if (sums_done) begin
-      remainder <= (NUMER_W'(magnitude) << ROUND_SHIFT) + NUMER_W'(ramp_b);
-      weight <= NUMER_W'(ramp_b) << QUOTIENT_W;
+      remainder <= (numer_t'(magnitude) << ROUND_SHIFT) + numer_t'(ramp_b);
+      unit <= numer_t'(ramp_b) << UNIT_SHIFT;
+      unit_three <= (numer_t'(ramp_b) << (UNIT_SHIFT + 1)) + (numer_t'(ramp_b) << UNIT_SHIFT);
+      unit_five <= (numer_t'(ramp_b) << (UNIT_SHIFT + 2)) + (numer_t'(ramp_b) << UNIT_SHIFT);
+      unit_seven <= (numer_t'(ramp_b) << (UNIT_SHIFT + 3)) - (numer_t'(ramp_b) << UNIT_SHIFT);
       quotient <= '0;
       negative <= ramp_a < 0;
       empty <= ramp_b == '0;
-      limited   <= (NUMER_W'(magnitude) << ROUND_SHIFT)
-                >= ((NUMER_W'(ramp_b) << (ROUND_SHIFT + 1)) - NUMER_W'(ramp_b));
+      limited    <= (numer_t'(magnitude) << ROUND_SHIFT)
+                 >= ((numer_t'(ramp_b) << (ROUND_SHIFT + 1)) - numer_t'(ramp_b));
     end else if (running) begin
-      remainder <= step_remainder;
-      weight    <= weight >> STEP_BITS;
-      quotient  <= {quotient[QUOTIENT_W-STEP_BITS-1:0], step_bits};
+      remainder  <= step_remainder;
+      unit       <= unit >> STEP_BITS;
+      unit_three <= unit_three >> STEP_BITS;
+      unit_five  <= unit_five >> STEP_BITS;
+      unit_seven <= unit_seven >> STEP_BITS;
+      quotient   <= {quotient[QUOTIENT_W-STEP_BITS-1:0], step_bits};
     end
   end
 
