@@ -47,6 +47,7 @@ module cpd_loop_cpe_ramp
 
   gap_t    step_scaled;
   gap_t    coarse_scaled;
+  gap_t    step_position;
   gap_t    frame_position;
   gap_t    gap_bound;
   gap_t    wrap_scaled;
@@ -81,7 +82,8 @@ module cpd_loop_cpe_ramp
   always_ff @(posedge clk) begin
     step_scaled     <= gap_t'(step_woff) * gap_t'(SLIP_UNIT);
     coarse_scaled   <= gap_t'(coarse_a) * gap_t'(4 * SLIP_UNIT);
-    frame_position  <= coarse_scaled - step_scaled * gap_t'({1'b0, coarse_b});
+    step_position   <= step_scaled * gap_t'({1'b0, coarse_b});
+    frame_position  <= coarse_scaled - step_position;
     turn_upper      <= frame_position + gap_bound;
     turn_lower      <= frame_position - gap_bound;
     upper_wrap_up   <= turn_upper + wrap_scaled;
