@@ -271,9 +271,8 @@ module cpd_loop_cpe_ramp
   fft_sample_t turned_q[LANES];
 
   for (genvar lane = 0; lane < LANES; lane++) begin : g_rotator
-    cpd_est_rotator u_rotator (
+    cpd_loop_rotator u_rotator (
         .clk  (clk),
-        .en   (1'b1),
         .in_i (ramp_i[lane]),
         .in_q (ramp_q[lane]),
         .phase(ramp_phase[lane]),

@@ -61,9 +61,8 @@ module cpd_loop_derotate
   // ---------------------------------------------------------------------------
   // Rotation
   // ---------------------------------------------------------------------------
-  cpd_est_rotator u_frame_rotator (
+  cpd_loop_rotator u_frame_rotator (
       .clk  (clk),
-      .en   (1'b1),
       .in_i (ramp_i),
       .in_q (ramp_q),
       .phase(frame_phase),

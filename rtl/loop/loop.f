@@ -1,4 +1,5 @@
 rtl/loop/cpd_loop_pkg.sv
+rtl/loop/cpd_loop_rotator.sv
 rtl/loop/cpd_loop_derotate.sv
 rtl/loop/cpd_loop_cpe_ramp.sv
 rtl/loop/cpd_loop_cpe_screen.sv
