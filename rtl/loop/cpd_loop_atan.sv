@@ -220,10 +220,17 @@ module cpd_loop_atan
   logic [PHASE_W-1:0] rounded;
 
   // The half LSB of the output is added when z is loaded, so the rounding
-  // adder stays out of the paths that take the angle.
-  assign rounded = PHASE_W'(work_z >> ROUND_SHIFT);
+  // adder stays out of the paths that take the angle. The angle is registered
+  // with the last micro-rotation, so the products that take it start at a flop.
+  assign rounded = PHASE_W'(next_z[ROTATIONS_PER_CLOCK] >> ROUND_SHIFT);
 
   // A zero sum has no direction and reads as no phase error
-  assign angle   = zero ? '0 : phase_t'(rounded);
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      angle <= '0;
+    end else if (running && (step == ITER_W'(ATAN_STEPS - 1))) begin
+      angle <= zero ? '0 : phase_t'(rounded);
+    end
+  end
 
 endmodule
