@@ -311,6 +311,15 @@ module cpd_loop_cpe_screen
   logic      [ TALLY_W-1:0] loose_count;
   logic      [CP_SLOTS-1:0] pair_used;
   logic      [CP_SLOTS-1:0] pair_bad;
+  coarse_a_t                part_all_a;
+  coarse_b_t                part_all_b;
+  coarse_a_t                part_clean_a;
+  coarse_b_t                part_clean_b;
+  logic      [ TALLY_W-1:0] part_bad;
+  logic      [ TALLY_W-1:0] part_loose;
+  logic                     group_valid;
+  logic                     group_first;
+  logic                     group_last;
   coarse_a_t                group_all_a;
   coarse_b_t                group_all_b;
   coarse_a_t                group_clean_a;
@@ -319,31 +328,47 @@ module cpd_loop_cpe_screen
   logic      [ TALLY_W-1:0] group_loose;
 
   always_comb begin
-    group_all_a   = '0;
-    group_all_b   = '0;
-    group_clean_a = '0;
-    group_clean_b = '0;
-    group_bad     = '0;
-    group_loose   = '0;
+    part_all_a   = '0;
+    part_all_b   = '0;
+    part_clean_a = '0;
+    part_clean_b = '0;
+    part_bad     = '0;
+    part_loose   = '0;
     for (int lane = 0; lane < LANES; lane++) begin
       if (judge_summed[lane]) begin
-        group_all_a = group_all_a + COARSE_A_W'(judge_term_a[lane]);
-        group_all_b = group_all_b + COARSE_B_W'(judge_term_b[lane]);
+        part_all_a = part_all_a + COARSE_A_W'(judge_term_a[lane]);
+        part_all_b = part_all_b + COARSE_B_W'(judge_term_b[lane]);
       end
       if (judge_summed[lane] && !judge_bad[lane]) begin
-        group_clean_a = group_clean_a + COARSE_A_W'(judge_term_a[lane]);
-        group_clean_b = group_clean_b + COARSE_B_W'(judge_term_b[lane]);
+        part_clean_a = part_clean_a + COARSE_A_W'(judge_term_a[lane]);
+        part_clean_b = part_clean_b + COARSE_B_W'(judge_term_b[lane]);
       end
-      group_bad   = group_bad + TALLY_W'(judge_bad[lane]);
-      group_loose = group_loose + TALLY_W'(judge_loose[lane]);
+      part_bad   = part_bad + TALLY_W'(judge_bad[lane]);
+      part_loose = part_loose + TALLY_W'(judge_loose[lane]);
+    end
+  end
+
+  // The group sums are registered before they are accumulated
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      group_valid <= 1'b0;
+      sums_done   <= 1'b0;
+    end else begin
+      group_valid <= judge_valid;
+      sums_done   <= group_valid && group_last;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      sums_done <= 1'b0;
-    end else begin
-      sums_done <= judge_valid && judge_last;
+    if (judge_valid) begin
+      group_first   <= judge_first;
+      group_last    <= judge_last;
+      group_all_a   <= part_all_a;
+      group_all_b   <= part_all_b;
+      group_clean_a <= part_clean_a;
+      group_clean_b <= part_clean_b;
+      group_bad     <= part_bad;
+      group_loose   <= part_loose;
     end
   end
 
@@ -360,13 +385,13 @@ module cpd_loop_cpe_screen
   end
 
   always_ff @(posedge clk) begin
-    if (judge_valid) begin
-      all_a       <= (judge_first ? coarse_a_t'(0) : all_a) + group_all_a;
-      all_b       <= (judge_first ? coarse_b_t'(0) : all_b) + group_all_b;
-      clean_a     <= (judge_first ? coarse_a_t'(0) : clean_a) + group_clean_a;
-      clean_b     <= (judge_first ? coarse_b_t'(0) : clean_b) + group_clean_b;
-      bad_count   <= (judge_first ? TALLY_W'(0) : bad_count) + group_bad;
-      loose_count <= (judge_first ? TALLY_W'(0) : loose_count) + group_loose;
+    if (group_valid) begin
+      all_a       <= (group_first ? coarse_a_t'(0) : all_a) + group_all_a;
+      all_b       <= (group_first ? coarse_b_t'(0) : all_b) + group_all_b;
+      clean_a     <= (group_first ? coarse_a_t'(0) : clean_a) + group_clean_a;
+      clean_b     <= (group_first ? coarse_b_t'(0) : clean_b) + group_clean_b;
+      bad_count   <= (group_first ? TALLY_W'(0) : bad_count) + group_bad;
+      loose_count <= (group_first ? TALLY_W'(0) : loose_count) + group_loose;
     end
   end
 
@@ -376,16 +401,12 @@ module cpd_loop_cpe_screen
   localparam int unsigned BAD_LIMIT = 4;
   localparam int unsigned LOOSE_LIMIT = 8;
 
-  logic                     acts;
-  logic                     acts_next;
-  coarse_a_t                ramp_a;
-  coarse_b_t                ramp_b;
-  logic      [CP_SLOTS-1:0] pilot_out;
+  logic                acts;
+  logic                acts_next;
+  logic [CP_SLOTS-1:0] pilot_out;
 
   assign acts_next = screen && (bad_count <= TALLY_W'(BAD_LIMIT))
                    && (loose_count <= TALLY_W'(LOOSE_LIMIT));
-  assign ramp_a = acts_next ? clean_a : all_a;
-  assign ramp_b = acts_next ? clean_b : all_b;
 
   // Pilot k is left out when every used pair of k and k + 1 is bad
   always_comb begin
@@ -432,26 +453,62 @@ module cpd_loop_cpe_screen
   typedef logic [NUMER_W-1:0] numer_t;
   typedef logic signed [NUMER_W:0] difference_t;
 
-  logic        [MAGNITUDE_W-1:0] magnitude;
-  numer_t                        remainder;
-  numer_t                        unit;
-  numer_t                        unit_three;
-  numer_t                        unit_five;
-  numer_t                        unit_seven;
-  logic        [ QUOTIENT_W-1:0] quotient;
-  logic        [  COUNTER_W-1:0] step;
-  logic                          running;
-  logic                          negative;
-  logic                          limited;
-  logic                          empty;
-  numer_t                        multiple       [DIGITS];
-  difference_t                   difference     [DIGITS];
-  logic        [     DIGITS-1:0] fits;
-  logic        [     DIGITS-1:0] fits_above;
-  numer_t                        step_remainder;
-  logic        [  STEP_BITS-1:0] step_bits;
+  numer_t                       remainder;
+  numer_t                       unit;
+  numer_t                       unit_three;
+  numer_t                       unit_five;
+  numer_t                       unit_seven;
+  logic        [QUOTIENT_W-1:0] quotient;
+  logic        [ COUNTER_W-1:0] step;
+  logic                         running;
+  logic                         negative;
+  logic                         limited;
+  logic                         empty;
+  numer_t                       multiple       [DIGITS];
+  difference_t                  difference     [DIGITS];
+  logic        [    DIGITS-1:0] fits;
+  logic        [    DIGITS-1:0] fits_above;
+  numer_t                       step_remainder;
+  logic        [ STEP_BITS-1:0] step_bits;
 
-  assign magnitude   = (ramp_a < 0) ? MAGNITUDE_W'(-ramp_a) : MAGNITUDE_W'(ramp_a);
+  // The operands are formed from both pairs of sums, and the choice between
+  // them is the last step before the divider's registers.
+  typedef struct packed {
+    numer_t remainder;
+    numer_t unit;
+    numer_t unit_three;
+    numer_t unit_five;
+    numer_t unit_seven;
+    logic   negative;
+    logic   empty;
+    logic   limited;
+  } operands_t;
+
+  // q_m reaches the limit exactly when 2^9 |A| >= 1023 B
+  function automatic operands_t divide_operands(input coarse_a_t ramp_a, input coarse_b_t ramp_b);
+    logic [MAGNITUDE_W-1:0] magnitude;
+    magnitude = (ramp_a < 0) ? MAGNITUDE_W'(-ramp_a) : MAGNITUDE_W'(ramp_a);
+    divide_operands.remainder = (numer_t'(magnitude) << ROUND_SHIFT) + numer_t'(ramp_b);
+    divide_operands.unit = numer_t'(ramp_b) << UNIT_SHIFT;
+    divide_operands.unit_three  = (numer_t'(ramp_b) << (UNIT_SHIFT + 1))
+                                + (numer_t'(ramp_b) << UNIT_SHIFT);
+    divide_operands.unit_five   = (numer_t'(ramp_b) << (UNIT_SHIFT + 2))
+                                + (numer_t'(ramp_b) << UNIT_SHIFT);
+    divide_operands.unit_seven  = (numer_t'(ramp_b) << (UNIT_SHIFT + 3))
+                                - (numer_t'(ramp_b) << UNIT_SHIFT);
+    divide_operands.negative = ramp_a < 0;
+    divide_operands.empty = ramp_b == '0;
+    divide_operands.limited     = (numer_t'(magnitude) << ROUND_SHIFT)
+                                >= ((numer_t'(ramp_b) << (ROUND_SHIFT + 1)) - numer_t'(ramp_b));
+  endfunction
+
+  operands_t all_operands;
+  operands_t clean_operands;
+  operands_t first_operands;
+
+  assign all_operands = divide_operands(all_a, all_b);
+  assign clean_operands = divide_operands(clean_a, clean_b);
+  assign first_operands = acts_next ? clean_operands : all_operands;
 
   // The unit is 2 B at the step's lowest quotient bit. Every multiple of it is
   // subtracted at once, and the largest that fits gives the same three bits
@@ -506,19 +563,17 @@ module cpd_loop_cpe_screen
     end
   end
 
-  // q_m reaches the limit exactly when 2^9 |A| >= 1023 B
   always_ff @(posedge clk) begin
     if (sums_done) begin
-      remainder <= (numer_t'(magnitude) << ROUND_SHIFT) + numer_t'(ramp_b);
-      unit <= numer_t'(ramp_b) << UNIT_SHIFT;
-      unit_three <= (numer_t'(ramp_b) << (UNIT_SHIFT + 1)) + (numer_t'(ramp_b) << UNIT_SHIFT);
-      unit_five <= (numer_t'(ramp_b) << (UNIT_SHIFT + 2)) + (numer_t'(ramp_b) << UNIT_SHIFT);
-      unit_seven <= (numer_t'(ramp_b) << (UNIT_SHIFT + 3)) - (numer_t'(ramp_b) << UNIT_SHIFT);
-      quotient <= '0;
-      negative <= ramp_a < 0;
-      empty <= ramp_b == '0;
-      limited    <= (numer_t'(magnitude) << ROUND_SHIFT)
-                 >= ((numer_t'(ramp_b) << (ROUND_SHIFT + 1)) - numer_t'(ramp_b));
+      remainder  <= first_operands.remainder;
+      unit       <= first_operands.unit;
+      unit_three <= first_operands.unit_three;
+      unit_five  <= first_operands.unit_five;
+      unit_seven <= first_operands.unit_seven;
+      quotient   <= '0;
+      negative   <= first_operands.negative;
+      empty      <= first_operands.empty;
+      limited    <= first_operands.limited;
     end else if (running) begin
       remainder  <= step_remainder;
       unit       <= unit >> STEP_BITS;
@@ -572,6 +627,7 @@ module cpd_loop_cpe_screen
   assign timing_gain = gain_t'(pass_timing) <<< FILTER_GAIN_SHIFT;
   assign gain = -timing_gain;
 
-  assign busy = scan_active || read_valid || cross_valid || judge_valid || sums_done || running;
+  assign busy = scan_active || read_valid || cross_valid || judge_valid || group_valid || sums_done
+      || running;
 
 endmodule
