@@ -472,12 +472,47 @@ module cpd_loop_cpe
     end
   end
 
-  // Decisions, one beat behind its right neighbour
+  // Dot and cross products of the two changes, a clock before the decisions
   agree_t                      adjacent_re;
   agree_t                      adjacent_im;
-  agree_t                      adjacent_im_size;
-  logic                        adjacent_disagree;
-  logic                        adjacent_loose;
+  logic                        agree_valid;
+  logic                        agree_first;
+  logic                        agree_end;
+  logic           [SLOT_W-1:0] agree_slot;
+  logic                        agree_has;
+  logic                        agree_both;
+  agree_t                      agree_re;
+  agree_t                      agree_im_size;
+
+  assign adjacent_re = ((agree_t'(adjacent_ii_high) + agree_t'(adjacent_qq_high)) <<< SPLIT) +
+                       agree_t'(adjacent_ii_low) + agree_t'(adjacent_qq_low);
+  assign adjacent_im = ((agree_t'(adjacent_qi_high) - agree_t'(adjacent_iq_high)) <<< SPLIT) +
+                       agree_t'(adjacent_qi_low) - agree_t'(adjacent_iq_low);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      agree_valid <= 1'b0;
+      agree_end   <= 1'b0;
+    end else begin
+      agree_valid <= adjacent_valid;
+      agree_end   <= adjacent_end;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (adjacent_valid) begin
+      agree_first   <= adjacent_first;
+      agree_slot    <= adjacent_slot;
+      agree_has     <= adjacent_has;
+      agree_both    <= adjacent_both;
+      agree_re      <= adjacent_re;
+      agree_im_size <= (adjacent_im < 0) ? -adjacent_im : adjacent_im;
+    end
+  end
+
+  // Decisions, one beat behind its right neighbour
+  logic                        agree_disagree;
+  logic                        agree_loose;
   logic                        waiting_valid;
   logic           [SLOT_W-1:0] waiting_slot;
   logic                        waiting_has;
@@ -494,26 +529,21 @@ module cpd_loop_cpe
   logic           [ COUNT_W-1:0] loose_count;
   logic                        apart_apply;
 
-  assign adjacent_re       = ((agree_t'(adjacent_ii_high) + agree_t'(adjacent_qq_high)) <<< SPLIT) +
-                             agree_t'(adjacent_ii_low) + agree_t'(adjacent_qq_low);
-  assign adjacent_im       = ((agree_t'(adjacent_qi_high) - agree_t'(adjacent_iq_high)) <<< SPLIT) +
-                             agree_t'(adjacent_qi_low) - agree_t'(adjacent_iq_low);
-  assign adjacent_im_size  = (adjacent_im < 0) ? -adjacent_im : adjacent_im;
-  assign adjacent_disagree = adjacent_both && !((adjacent_re > 0) && (adjacent_im_size <= adjacent_re));
-  assign adjacent_loose    = adjacent_both && !((adjacent_re > 0) &&
-                             ((close_t'(adjacent_im_size) << CLOSE_SHIFT) <= close_t'(adjacent_re)));
+  assign agree_disagree = agree_both && !((agree_re > 0) && (agree_im_size <= agree_re));
+  assign agree_loose    = agree_both && !((agree_re > 0) &&
+                          ((close_t'(agree_im_size) << CLOSE_SHIFT) <= close_t'(agree_re)));
 
   // The beat before the newest one is decided by both its neighbours
-  assign decide_waiting = adjacent_valid && !adjacent_first && waiting_valid;
-  assign apart_waiting  = waiting_has && (waiting_left || adjacent_both) &&
+  assign decide_waiting = agree_valid && !agree_first && waiting_valid;
+  assign apart_waiting  = waiting_has && (waiting_left || agree_both) &&
                           (!waiting_left || waiting_left_disagree) &&
-                          (!adjacent_both || adjacent_disagree);
+                          (!agree_both || agree_disagree);
 
   // At the pass end the last beat is decided by its left neighbour alone
-  assign newest_has           = adjacent_valid ? adjacent_has : waiting_has;
-  assign newest_left          = adjacent_valid ? adjacent_both : waiting_left;
-  assign newest_left_disagree = adjacent_valid ? adjacent_disagree : waiting_left_disagree;
-  assign newest_slot          = adjacent_valid ? adjacent_slot : waiting_slot;
+  assign newest_has           = agree_valid ? agree_has : waiting_has;
+  assign newest_left          = agree_valid ? agree_both : waiting_left;
+  assign newest_left_disagree = agree_valid ? agree_disagree : waiting_left_disagree;
+  assign newest_slot          = agree_valid ? agree_slot : waiting_slot;
   assign apart_newest         = newest_has && newest_left && newest_left_disagree;
 
   always_ff @(posedge clk) begin
@@ -522,29 +552,29 @@ module cpd_loop_cpe
       apart_mask    <= '0;
       loose_count   <= '0;
     end else begin
-      if (adjacent_end) begin
+      if (agree_end) begin
         waiting_valid <= 1'b0;
-      end else if (adjacent_valid) begin
+      end else if (agree_valid) begin
         waiting_valid <= 1'b1;
       end
-      if (adjacent_valid) begin
-        loose_count <= (adjacent_first ? '0 : loose_count) + COUNT_W'(adjacent_loose);
+      if (agree_valid) begin
+        loose_count <= (agree_first ? '0 : loose_count) + COUNT_W'(agree_loose);
       end
       if (decide_waiting) begin
         apart_mask[waiting_slot] <= apart_waiting;
       end
-      if (adjacent_end && (adjacent_valid || waiting_valid)) begin
+      if (agree_end && (agree_valid || waiting_valid)) begin
         apart_mask[newest_slot] <= apart_newest;
       end
     end
   end
 
   always_ff @(posedge clk) begin
-    if (adjacent_valid) begin
-      waiting_slot          <= adjacent_slot;
-      waiting_has           <= adjacent_has;
-      waiting_left          <= adjacent_both;
-      waiting_left_disagree <= adjacent_disagree;
+    if (agree_valid) begin
+      waiting_slot          <= agree_slot;
+      waiting_has           <= agree_has;
+      waiting_left          <= agree_both;
+      waiting_left_disagree <= agree_disagree;
     end
   end
 
@@ -844,53 +874,50 @@ module cpd_loop_cpe
     end
   end
 
+  // The lane registers load on every clock and are read only under lane_valid,
+  // because an enable from read_valid would steer some 1,500 flops.
   always_ff @(posedge clk) begin
-    if (read_valid) begin
-      lane_first <= read_first;
-      lane_last  <= read_last;
-      lane_group <= read_group;
-      lane_live  <= read_live;
-      lane_low   <= read_low;
-      for (int lane = 0; lane < LANES; lane++) begin
-        lane_scaled_low[lane]  <= lane_factor[lane][FACTOR_SPLIT-1:0] * read_power[lane];
-        lane_scaled_high[lane] <= lane_factor[lane][FACTOR_W-1:FACTOR_SPLIT] * read_power[lane];
-        lane_i[lane]       <= read_i[lane];
-        lane_q[lane]       <= read_q[lane];
-        lane_frame_i[lane] <= read_frame_i[lane];
-        lane_frame_q[lane] <= read_frame_q[lane];
-        lane_cross_ii[lane] <= drift_product_t'(read_frame_i[lane]) * read_pilot_i[lane];
-        lane_cross_qq[lane] <= drift_product_t'(read_frame_q[lane]) * read_pilot_q[lane];
-        lane_cross_qi[lane] <= drift_product_t'(read_frame_q[lane]) * read_pilot_i[lane];
-        lane_cross_iq[lane] <= drift_product_t'(read_frame_i[lane]) * read_pilot_q[lane];
-      end
-      lane_pilot_keep <= read_pilot_keep;
+    lane_first <= read_first;
+    lane_last  <= read_last;
+    lane_group <= read_group;
+    lane_live  <= read_live;
+    lane_low   <= read_low;
+    for (int lane = 0; lane < LANES; lane++) begin
+      lane_scaled_low[lane]  <= lane_factor[lane][FACTOR_SPLIT-1:0] * read_power[lane];
+      lane_scaled_high[lane] <= lane_factor[lane][FACTOR_W-1:FACTOR_SPLIT] * read_power[lane];
+      lane_i[lane]       <= read_i[lane];
+      lane_q[lane]       <= read_q[lane];
+      lane_frame_i[lane] <= read_frame_i[lane];
+      lane_frame_q[lane] <= read_frame_q[lane];
+      lane_cross_ii[lane] <= drift_product_t'(read_frame_i[lane]) * read_pilot_i[lane];
+      lane_cross_qq[lane] <= drift_product_t'(read_frame_q[lane]) * read_pilot_q[lane];
+      lane_cross_qi[lane] <= drift_product_t'(read_frame_q[lane]) * read_pilot_i[lane];
+      lane_cross_iq[lane] <= drift_product_t'(read_frame_i[lane]) * read_pilot_q[lane];
     end
+    lane_pilot_keep <= read_pilot_keep;
   end
 
-  // Kept pilots
-  logic               keep_valid;
-  logic               keep_first;
-  logic               keep_last;
-  value_t             keep_i          [LANES];
-  value_t             keep_q          [LANES];
-  value_t             keep_frame_i    [LANES];
-  value_t             keep_frame_q    [LANES];
-  logic   [LANES-1:0] keep_low;
-  logic   [LANES-1:0] keep_high;
-  logic   [LANES-1:0] lane_keep;
-  drift_t             keep_drift_i    [LANES];
-  drift_t             keep_drift_q    [LANES];
-  logic   [LANES-1:0] keep_drift_low;
-  logic   [LANES-1:0] keep_drift_high;
+  // Keep decisions
+  logic                          decide_valid;
+  logic                          decide_first;
+  logic                          decide_last;
+  logic           [ LANES-1:0]   decide_keep;
+  logic           [ LANES-1:0]   decide_low;
+  logic           [ LANES-1:0]   decide_drift;
+  value_t                        decide_i       [LANES];
+  value_t                        decide_q       [LANES];
+  value_t                        decide_frame_i [LANES];
+  value_t                        decide_frame_q [LANES];
+  drift_t                        decide_drift_i [LANES];
+  drift_t                        decide_drift_q [LANES];
 
   // The scaled power and the framed value times the conjugate of the frame
   // value are summed from their products here, so the lane clock holds the
   // multipliers alone.
   logic           [SCALED_W-1:0] lane_scaled    [LANES];
+  logic           [   LANES-1:0] lane_keep;
   drift_product_t                drift_product_i[LANES];
   drift_product_t                drift_product_q[LANES];
-  drift_t                        lane_drift_i   [LANES];
-  drift_t                        lane_drift_q   [LANES];
 
   always_comb begin
     for (int lane = 0; lane < LANES; lane++) begin
@@ -899,53 +926,99 @@ module cpd_loop_cpe
       lane_keep[lane]       = lane_live[lane] && (BOUND_W'(lane_scaled[lane]) <= bound);
       drift_product_i[lane] = lane_cross_ii[lane] + lane_cross_qq[lane];
       drift_product_q[lane] = lane_cross_qi[lane] - lane_cross_iq[lane];
-      lane_drift_i[lane]    = drift_t'(drift_product_i[lane] >>> DRIFT_SHIFT);
-      lane_drift_q[lane]    = drift_t'(drift_product_q[lane] >>> DRIFT_SHIFT);
     end
   end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      keep_valid <= 1'b0;
+      decide_valid <= 1'b0;
     end else begin
-      keep_valid <= lane_valid;
+      decide_valid <= lane_valid;
     end
   end
 
   always_ff @(posedge clk) begin
     if (lane_valid) begin
-      keep_first <= lane_first;
-      keep_last  <= lane_last;
       for (int lane = 0; lane < LANES; lane++) begin
         keep_mask[{lane_group, LANE_W'(lane)}] <= lane_keep[lane];
-        if (lane_keep[lane]) begin
-          keep_i[lane]    <= lane_i[lane];
-          keep_q[lane]    <= lane_q[lane];
-          keep_frame_i[lane] <= lane_frame_i[lane];
-          keep_frame_q[lane] <= lane_frame_q[lane];
-          keep_low[lane]  <= lane_low[lane];
-          keep_high[lane] <= !lane_low[lane];
-        end else begin
-          keep_i[lane]    <= '0;
-          keep_q[lane]    <= '0;
-          keep_frame_i[lane] <= '0;
-          keep_frame_q[lane] <= '0;
-          keep_low[lane]  <= 1'b0;
-          keep_high[lane] <= 1'b0;
-        end
-        // A slot joins the drift when it is kept in this pass and in the frame
-        if (lane_keep[lane] && lane_pilot_keep[lane]) begin
-          keep_drift_i[lane]    <= lane_drift_i[lane];
-          keep_drift_q[lane]    <= lane_drift_q[lane];
-          keep_drift_low[lane]  <= lane_low[lane];
-          keep_drift_high[lane] <= !lane_low[lane];
-        end else begin
-          keep_drift_i[lane]    <= '0;
-          keep_drift_q[lane]    <= '0;
-          keep_drift_low[lane]  <= 1'b0;
-          keep_drift_high[lane] <= 1'b0;
-        end
       end
+    end
+  end
+
+  // A slot joins the drift when it is kept in this pass and in the frame
+  always_ff @(posedge clk) begin
+    decide_first <= lane_first;
+    decide_last  <= lane_last;
+    decide_keep  <= lane_keep;
+    decide_low   <= lane_low;
+    decide_drift <= lane_keep & lane_pilot_keep;
+    for (int lane = 0; lane < LANES; lane++) begin
+      decide_i[lane]       <= lane_i[lane];
+      decide_q[lane]       <= lane_q[lane];
+      decide_frame_i[lane] <= lane_frame_i[lane];
+      decide_frame_q[lane] <= lane_frame_q[lane];
+      decide_drift_i[lane] <= drift_t'(drift_product_i[lane] >>> DRIFT_SHIFT);
+      decide_drift_q[lane] <= drift_t'(drift_product_q[lane] >>> DRIFT_SHIFT);
+    end
+  end
+
+  // Kept pilots, each value placed in the sum of its half or cleared
+  logic               keep_valid;
+  logic               keep_first;
+  logic               keep_last;
+  logic   [LANES-1:0] keep_low;
+  logic   [LANES-1:0] keep_high;
+  logic   [LANES-1:0] keep_drift_low;
+  logic   [LANES-1:0] keep_drift_high;
+  value_t             keep_low_i         [LANES];
+  value_t             keep_low_q         [LANES];
+  value_t             keep_high_i        [LANES];
+  value_t             keep_high_q        [LANES];
+  value_t             keep_frame_low_i   [LANES];
+  value_t             keep_frame_low_q   [LANES];
+  value_t             keep_frame_high_i  [LANES];
+  value_t             keep_frame_high_q  [LANES];
+  drift_t             keep_drift_low_i   [LANES];
+  drift_t             keep_drift_low_q   [LANES];
+  drift_t             keep_drift_high_i  [LANES];
+  drift_t             keep_drift_high_q  [LANES];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      keep_valid <= 1'b0;
+    end else begin
+      keep_valid <= decide_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    keep_first      <= decide_first;
+    keep_last       <= decide_last;
+    keep_low        <= decide_keep & decide_low;
+    keep_high       <= decide_keep & ~decide_low;
+    keep_drift_low  <= decide_drift & decide_low;
+    keep_drift_high <= decide_drift & ~decide_low;
+    for (int lane = 0; lane < LANES; lane++) begin
+      keep_low_i[lane]        <= (decide_keep[lane] && decide_low[lane]) ? decide_i[lane] : '0;
+      keep_low_q[lane]        <= (decide_keep[lane] && decide_low[lane]) ? decide_q[lane] : '0;
+      keep_high_i[lane]       <= (decide_keep[lane] && !decide_low[lane]) ? decide_i[lane] : '0;
+      keep_high_q[lane]       <= (decide_keep[lane] && !decide_low[lane]) ? decide_q[lane] : '0;
+      keep_frame_low_i[lane]  <= (decide_keep[lane] && decide_low[lane])
+                               ? decide_frame_i[lane] : '0;
+      keep_frame_low_q[lane]  <= (decide_keep[lane] && decide_low[lane])
+                               ? decide_frame_q[lane] : '0;
+      keep_frame_high_i[lane] <= (decide_keep[lane] && !decide_low[lane])
+                               ? decide_frame_i[lane] : '0;
+      keep_frame_high_q[lane] <= (decide_keep[lane] && !decide_low[lane])
+                               ? decide_frame_q[lane] : '0;
+      keep_drift_low_i[lane]  <= (decide_drift[lane] && decide_low[lane])
+                               ? decide_drift_i[lane] : '0;
+      keep_drift_low_q[lane]  <= (decide_drift[lane] && decide_low[lane])
+                               ? decide_drift_q[lane] : '0;
+      keep_drift_high_i[lane] <= (decide_drift[lane] && !decide_low[lane])
+                               ? decide_drift_i[lane] : '0;
+      keep_drift_high_q[lane] <= (decide_drift[lane] && !decide_low[lane])
+                               ? decide_drift_q[lane] : '0;
     end
   end
 
@@ -965,25 +1038,6 @@ module cpd_loop_cpe
   drift_group_t                   group_drift_high_i;
   drift_group_t                   group_drift_high_q;
 
-  // Every lane adds its value or zero, so each group is one sum of masked
-  // terms rather than a chain of selected partial sums.
-  always_comb begin
-    group_drift_low_i  = '0;
-    group_drift_low_q  = '0;
-    group_drift_high_i = '0;
-    group_drift_high_q = '0;
-    for (int lane = 0; lane < LANES; lane++) begin
-      group_drift_low_i  = group_drift_low_i
-                         + (keep_drift_low[lane] ? drift_group_t'(keep_drift_i[lane]) : '0);
-      group_drift_low_q  = group_drift_low_q
-                         + (keep_drift_low[lane] ? drift_group_t'(keep_drift_q[lane]) : '0);
-      group_drift_high_i = group_drift_high_i
-                         + (keep_drift_high[lane] ? drift_group_t'(keep_drift_i[lane]) : '0);
-      group_drift_high_q = group_drift_high_q
-                         + (keep_drift_high[lane] ? drift_group_t'(keep_drift_q[lane]) : '0);
-    end
-  end
-
   always_comb begin
     group_low_i        = '0;
     group_low_q        = '0;
@@ -993,23 +1047,23 @@ module cpd_loop_cpe
     group_frame_low_q  = '0;
     group_frame_high_i = '0;
     group_frame_high_q = '0;
+    group_drift_low_i  = '0;
+    group_drift_low_q  = '0;
+    group_drift_high_i = '0;
+    group_drift_high_q = '0;
     for (int lane = 0; lane < LANES; lane++) begin
-      group_low_i        = group_low_i
-                         + (keep_low[lane] ? GROUP_SUM_W'(keep_i[lane]) : '0);
-      group_low_q        = group_low_q
-                         + (keep_low[lane] ? GROUP_SUM_W'(keep_q[lane]) : '0);
-      group_frame_low_i  = group_frame_low_i
-                         + (keep_low[lane] ? GROUP_SUM_W'(keep_frame_i[lane]) : '0);
-      group_frame_low_q  = group_frame_low_q
-                         + (keep_low[lane] ? GROUP_SUM_W'(keep_frame_q[lane]) : '0);
-      group_high_i       = group_high_i
-                         + (keep_low[lane] ? '0 : GROUP_SUM_W'(keep_i[lane]));
-      group_high_q       = group_high_q
-                         + (keep_low[lane] ? '0 : GROUP_SUM_W'(keep_q[lane]));
-      group_frame_high_i = group_frame_high_i
-                         + (keep_low[lane] ? '0 : GROUP_SUM_W'(keep_frame_i[lane]));
-      group_frame_high_q = group_frame_high_q
-                         + (keep_low[lane] ? '0 : GROUP_SUM_W'(keep_frame_q[lane]));
+      group_low_i        = group_low_i + GROUP_SUM_W'(keep_low_i[lane]);
+      group_low_q        = group_low_q + GROUP_SUM_W'(keep_low_q[lane]);
+      group_high_i       = group_high_i + GROUP_SUM_W'(keep_high_i[lane]);
+      group_high_q       = group_high_q + GROUP_SUM_W'(keep_high_q[lane]);
+      group_frame_low_i  = group_frame_low_i + GROUP_SUM_W'(keep_frame_low_i[lane]);
+      group_frame_low_q  = group_frame_low_q + GROUP_SUM_W'(keep_frame_low_q[lane]);
+      group_frame_high_i = group_frame_high_i + GROUP_SUM_W'(keep_frame_high_i[lane]);
+      group_frame_high_q = group_frame_high_q + GROUP_SUM_W'(keep_frame_high_q[lane]);
+      group_drift_low_i  = group_drift_low_i + drift_group_t'(keep_drift_low_i[lane]);
+      group_drift_low_q  = group_drift_low_q + drift_group_t'(keep_drift_low_q[lane]);
+      group_drift_high_i = group_drift_high_i + drift_group_t'(keep_drift_high_i[lane]);
+      group_drift_high_q = group_drift_high_q + drift_group_t'(keep_drift_high_q[lane]);
     end
   end
 

@@ -61,7 +61,7 @@ package cpd_loop_pkg;
   // Clocks from a last pilot beat to cpe_valid with every slot in use. The
   // release wait at the top and the bound checker read it.
   /* verilator lint_off UNUSEDPARAM */
-  localparam int unsigned CPE_LATENCY = DEROTATE_LATENCY + 2 + GROUPS + 3 + 2 * (2 + ATAN_STEPS)
+  localparam int unsigned CPE_LATENCY = DEROTATE_LATENCY + 2 + GROUPS + 4 + 2 * (2 + ATAN_STEPS)
       + 2 + GROUPS + 1 + ROTATOR_LATENCY + 2 + 1;
   /* verilator lint_on UNUSEDPARAM */
 
