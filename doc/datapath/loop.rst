@@ -481,9 +481,12 @@ the products (n + 3)·P_j and the drift products are formed from those registers
 clock. The drift sums are formed with the phasor sums. The six arctangents of the halves
 (raw, framed and drift) run side by side, each with two micro-rotations per clock. The ramp
 scan then reads the framed values of four slots per clock again, rotates them with four
-rotators and sums the kept ones, and a seventh arctangent gives the CPE. The first clock in
-which ``loop.cpe_valid`` is high comes 42 + 2·ceil(n/4) clocks after the clock of the last
-beat. ``CPE_LATENCY`` (``cpd_loop_pkg``) is 58, the value for a full store. The steps are
+rotators and sums the kept ones, and a seventh arctangent gives the CPE. The loop's
+rotators give the values of the estimator's rotator at the same latency, but turn the input
+by the quadrant in the table clock and apply the first-order trims as products of their own
+in the complex multiply. The first clock in
+which ``loop.cpe_valid`` is high comes 43 + 2·ceil(n/4) clocks after the clock of the last
+beat. ``CPE_LATENCY`` (``cpd_loop_pkg``) is 59, the value for a full store. The steps are
 listed in the following table.
 
 =============================== ===============
@@ -494,7 +497,7 @@ Derotation                      4
 Beat capture, power and store   2
 Rejection scan                  ceil(n/4)
 Power scaling                   1
-Keep decision and phasor sums   2
+Keep decision and phasor sums   3
 Fold and normalization          2
 Micro-rotations                 9
 Slope turn                      1
@@ -524,9 +527,11 @@ before ``loop.cpe_valid`` rises, which a bound assertion checks. A third scan ru
 coarse scan for the ramp of a manual pass. For group g it holds pairs 4g - 3 to 4g + 6 in a window, of
 which it reads the four highest from the store and shifts the others on from the last
 group. Each pair is compared with the pairs two and three above it in two clocks, and
-meets the pairs below it in their comparisons. In the third clock the scan adds to A_r and
-B_r twice, once with the bad pairs left out and once with them. The choice between the two pairs of sums and the divider's operands take
-one clock, and a restoring divider then gives three bits of q_m per clock. q_p is formed from q and
+meets the pairs below it in their comparisons. In the third clock the scan forms the group
+sums of A_r and B_r twice, once with the bad pairs left out and once with them, and adds
+them to the totals in the fourth. The divider's operands are formed from both pairs of
+totals and chosen in one clock, and a restoring divider then gives three bits of q_m per
+clock, comparing the remainder with the seven multiples of the step's divisor at once. q_p is formed from q and
 q_f without a register, and it is final before the ramp gain is taken, so the latency is the same in both modes, which a bound assertion checks.
 The unit keeps the ``bnd_woff`` of the last four framed reports in entries addressed by ``bnd_seq``
 mod 4, and a pass takes the entry of ``cp.seq`` mod 4. The entries are 0 after the reset.
@@ -1006,14 +1011,14 @@ Test                   Checks
                        values. Error bound 2 mturns on the clean passes within 7.5 samples.
 ====================== ==========================================================================
 
-Every test checks the latency of each pass against 42 + 2·ceil(n/4) and ``CPE_LATENCY``, the
+Every test checks the latency of each pass against 43 + 2·ceil(n/4) and ``CPE_LATENCY``, the
 status against the output and the open-loop outputs on every clock. The measured figures are
 given in the following table.
 
 ================================================= ==================
 Figure                                            Value
 ================================================= ==================
-Largest latency (``loop_cpe_latency_clocks``)     58 clocks
+Largest latency (``loop_cpe_latency_clocks``)     59 clocks
 Error, clean pilots (``loop_random``)             0.026 mturns
 Error with ingress on CP 96 (``loop_ingress``)    2.0 mturns
 Error with ingress, rejection off (model only)    495 mturns
