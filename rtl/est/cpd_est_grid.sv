@@ -851,11 +851,13 @@ module cpd_est_grid
   assign fixed_issued = rot_valid[0] && rot_tag[0].pilot &&
                         (rot_held[0] || rot_screened[0] || rot_continual[0]);
 
-  logic next_fixed;
+  // The outlier rule registers its fill row select from the entry two clocks ahead
+  localparam int unsigned AHEAD = WRITE_LAT - 3;
 
-  assign next_fixed = rot_valid[WRITE_LAT-2] && rot_tag[WRITE_LAT-2].pilot &&
-                      (rot_held[WRITE_LAT-2] || rot_screened[WRITE_LAT-2] ||
-                       rot_continual[WRITE_LAT-2]);
+  logic ahead_fixed;
+
+  assign ahead_fixed = rot_valid[AHEAD] && rot_tag[AHEAD].pilot &&
+                       (rot_held[AHEAD] || rot_screened[AHEAD] || rot_continual[AHEAD]);
   assign spacing_met = (!fixed_issued && spaced_left == '0) ||
                        since_issue >= SINCE_W'(ISSUE_SPACING);
 
@@ -892,7 +894,8 @@ module cpd_est_grid
       .in_force        (rot_held[WRITE_LAT-1]),
       .in_continual    (rot_continual[WRITE_LAT-1]),
       .in_tag          (rot_tag[WRITE_LAT-1]),
-      .next_fixed      (next_fixed),
+      .ahead_valid     (rot_valid[AHEAD]),
+      .ahead_fixed     (ahead_fixed),
       .out_valid       (entry_valid),
       .out_value       (entry_value),
       .out_standout    (entry_standout),

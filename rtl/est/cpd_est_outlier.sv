@@ -21,8 +21,9 @@ module cpd_est_outlier
     input  logic                        in_force,
     input  logic                        in_continual,
     input  logic     [       TAG_W-1:0] in_tag,
-    // whether the entry of the next clock is replaced without the tests
-    input  logic                        next_fixed,
+    // entry two clocks ahead, and whether it is replaced without the tests
+    input  logic                        ahead_valid,
+    input  logic                        ahead_fixed,
     // entries towards the bank
     output logic                        out_valid,
     output complex_t                    out_value,
@@ -92,6 +93,22 @@ module cpd_est_outlier
   endfunction
 
   // ---------------------------------------------------------------------------
+  // Entry of the next clock
+  // ---------------------------------------------------------------------------
+  // next_valid repeats the writer's pipeline stage in front of in_valid. The
+  // history shift and the fill row select are registered in one copy per tap,
+  // so no valid or select drives more than one tap.
+  logic next_valid;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || symbol_start) begin
+      next_valid <= 1'b0;
+    end else begin
+      next_valid <= ahead_valid;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // Entries before the current one, raw and as the fills read them
   // ---------------------------------------------------------------------------
   // An entry replaced without the tests is written back into the fill history
@@ -109,16 +126,42 @@ module cpd_est_outlier
 
   assign eligible = in_pilot && !in_segment_first && pilots_seen == PILOT_COUNT_W'(2);
 
-  always_ff @(posedge clk) begin
-    if (in_valid) begin
-      recent[0] <= in_value;
-      filled[0] <= in_value;
-      for (int t = 1; t < HISTORY; t++) begin
-        recent[t] <= recent[t-1];
-        filled[t] <= filled[t-1];
+  for (genvar t = 0; t < HISTORY; t++) begin : g_history
+    logic shift;
+
+    // Copy of in_valid
+    (* keep *)
+    always_ff @(posedge clk) begin
+      if (!rst_n || symbol_start) begin
+        shift <= 1'b0;
+      end else begin
+        shift <= next_valid;
       end
-    end else if (write_back) begin
-      filled[WRITE_BACK_SLOT] <= s4_fill;
+    end
+
+    if (t == 0) begin : g_newest
+      always_ff @(posedge clk) begin
+        if (shift) begin
+          recent[t] <= in_value;
+          filled[t] <= in_value;
+        end
+      end
+    end else if (t == WRITE_BACK_SLOT) begin : g_write_back
+      always_ff @(posedge clk) begin
+        if (shift) begin
+          recent[t] <= recent[t-1];
+          filled[t] <= filled[t-1];
+        end else if (write_back) begin
+          filled[t] <= s4_fill;
+        end
+      end
+    end else begin : g_older
+      always_ff @(posedge clk) begin
+        if (shift) begin
+          recent[t] <= recent[t-1];
+          filled[t] <= filled[t-1];
+        end
+      end
     end
   end
 
@@ -139,7 +182,10 @@ module cpd_est_outlier
   // ---------------------------------------------------------------------------
   // The tables are read into registers every clock. The class is set at the
   // symbol start and the first entry follows many clocks later, so the products
-  // never see a coefficient of the previous class.
+  // never see a coefficient of the previous class. Each tap's registers carry
+  // keep, because every bit is a function of the class alone and synthesis
+  // otherwise merges equal bits across the taps into a few flops with a
+  // thousand loads each.
   out_coef_t table_re     [     TAPS];
   out_coef_t table_im     [     TAPS];
   out_coef_t fill_table_re[FILL_TAPS];
@@ -156,6 +202,12 @@ module cpd_est_outlier
         .coef_re(table_re[t]),
         .coef_im(table_im[t])
     );
+
+    (* keep *)
+    always_ff @(posedge clk) begin
+      coef_re[t] <= table_re[t];
+      coef_im[t] <= table_im[t];
+    end
   end
 
   // Replacement of the entry two places back, from eight entries before it and
@@ -167,11 +219,6 @@ module cpd_est_outlier
         .coef_re(fill_table_re[t]),
         .coef_im(fill_table_im[t])
     );
-  end
-
-  always_ff @(posedge clk) begin
-    coef_re <= table_re;
-    coef_im <= table_im;
   end
 
   // ---------------------------------------------------------------------------
@@ -257,66 +304,91 @@ module cpd_est_outlier
   // The fill of entry j is formed as entry j + 2 arrives, and it leaves out
   // entries j + 1 and j + 2 where they are replaced without the tests. The row
   // is chosen a clock ahead from the writer's pipeline, so no select reaches
-  // the multipliers.
-  logic       in_fixed;
-  logic       last_fixed;
-  logic       before_next_fixed;
-  logic [1:0] fill_select;
+  // the multipliers. Each tap registers its own select: whether the next
+  // entry is fixed, and whether the newest entry as of the next clock is.
+  logic in_fixed;
 
   assign in_fixed = in_pilot && (in_screened || in_force || in_continual);
-  assign before_next_fixed = in_valid ? in_fixed : last_fixed;
-  assign fill_select = {before_next_fixed, next_fixed};
 
-  always_ff @(posedge clk) begin
-    if (!rst_n || symbol_start) begin
-      last_fixed <= 1'b0;
-    end else if (in_valid) begin
-      last_fixed <= in_fixed;
+  for (genvar t = 0; t < FILL_TAPS; t++) begin : g_fill_row
+    logic       next_fixed;
+    logic       newest_fixed;
+    logic [1:0] row_select;
+
+    (* keep *)
+    always_ff @(posedge clk) begin
+      if (!rst_n || symbol_start) begin
+        next_fixed   <= 1'b0;
+        newest_fixed <= 1'b0;
+      end else begin
+        next_fixed <= ahead_fixed;
+        if (next_valid) begin
+          newest_fixed <= next_fixed;
+        end
+      end
     end
-  end
 
-  always_ff @(posedge clk) begin
-    unique case (fill_select)
-      2'b00: begin
-        fill_coef_re <= fill_table_re;
-        fill_coef_im <= fill_table_im;
-      end
-      2'b01: begin
-        for (int t = 0; t < CUT_TAPS; t++) begin
-          fill_coef_re[t] <= cut_re[0][t];
-          fill_coef_im[t] <= cut_im[0][t];
+    out_coef_t cut_first_re;
+    out_coef_t cut_first_im;
+    out_coef_t cut_second_re;
+    out_coef_t cut_second_im;
+    out_coef_t full_re;
+    out_coef_t full_im;
+
+    if (t < TAPS) begin : g_before
+      assign cut_first_re  = cut_re[0][t];
+      assign cut_first_im  = cut_im[0][t];
+      assign cut_second_re = cut_re[1][t];
+      assign cut_second_im = cut_im[1][t];
+      assign full_re       = table_re[t];
+      assign full_im       = table_im[t];
+    end else if (t == TAPS) begin : g_after
+      assign cut_first_re  = cut_re[0][TAPS];
+      assign cut_first_im  = cut_im[0][TAPS];
+      assign cut_second_re = '0;
+      assign cut_second_im = '0;
+      assign full_re       = '0;
+      assign full_im       = '0;
+    end else begin : g_second_after
+      assign cut_first_re  = '0;
+      assign cut_first_im  = '0;
+      assign cut_second_re = cut_re[1][TAPS];
+      assign cut_second_im = cut_im[1][TAPS];
+      assign full_re       = '0;
+      assign full_im       = '0;
+    end
+
+    assign row_select = {newest_fixed, next_fixed};
+
+    always_ff @(posedge clk) begin
+      unique case (row_select)
+        2'b00: begin
+          fill_coef_re[t] <= fill_table_re[t];
+          fill_coef_im[t] <= fill_table_im[t];
         end
-        fill_coef_re[TAPS+1] <= '0;
-        fill_coef_im[TAPS+1] <= '0;
-      end
-      2'b10: begin
-        for (int t = 0; t < TAPS; t++) begin
-          fill_coef_re[t] <= cut_re[1][t];
-          fill_coef_im[t] <= cut_im[1][t];
+        2'b01: begin
+          fill_coef_re[t] <= cut_first_re;
+          fill_coef_im[t] <= cut_first_im;
         end
-        fill_coef_re[TAPS]   <= '0;
-        fill_coef_im[TAPS]   <= '0;
-        fill_coef_re[TAPS+1] <= cut_re[1][TAPS];
-        fill_coef_im[TAPS+1] <= cut_im[1][TAPS];
-      end
-      default: begin
-        for (int t = 0; t < TAPS; t++) begin
-          fill_coef_re[t] <= table_re[t];
-          fill_coef_im[t] <= table_im[t];
+        2'b10: begin
+          fill_coef_re[t] <= cut_second_re;
+          fill_coef_im[t] <= cut_second_im;
         end
-        fill_coef_re[TAPS]   <= '0;
-        fill_coef_im[TAPS]   <= '0;
-        fill_coef_re[TAPS+1] <= '0;
-        fill_coef_im[TAPS+1] <= '0;
-      end
-    endcase
+        default: begin
+          fill_coef_re[t] <= full_re;
+          fill_coef_im[t] <= full_im;
+        end
+      endcase
+    end
   end
 
   // ---------------------------------------------------------------------------
   // Stage 1, the four real products of each tap
   // ---------------------------------------------------------------------------
   // The products are registered apart and combined in the sums of stage 2, so
-  // no adder follows a multiplier within the clock.
+  // no adder follows a multiplier within the clock. Stages 1 and 2 load at
+  // every clock, because each is read only in the clock after an entry
+  // reaches it, which keeps the entry valids off their registers.
   product_t re_i        [     TAPS];
   product_t im_q        [     TAPS];
   product_t re_q        [     TAPS];
@@ -335,27 +407,25 @@ module cpd_est_outlier
   assign fill_input[TAPS] = recent[0];
 
   always_ff @(posedge clk) begin
-    if (in_valid) begin
-      s1_entry <= '{
-          value: in_value,
-          pilot: in_pilot,
-          eligible: eligible,
-          held: in_force,
-          fixed: in_fixed,
-          tag: in_tag
-      };
-      for (int t = 0; t < TAPS; t++) begin
-        re_i[t] <= product_t'(coef_re[t]) * product_t'(recent[t].i);
-        im_q[t] <= product_t'(coef_im[t]) * product_t'(recent[t].q);
-        re_q[t] <= product_t'(coef_re[t]) * product_t'(recent[t].q);
-        im_i[t] <= product_t'(coef_im[t]) * product_t'(recent[t].i);
-      end
-      for (int t = 0; t < FILL_TAPS - 1; t++) begin
-        fill_re_i[t] <= product_t'(fill_coef_re[t]) * product_t'(fill_input[t].i);
-        fill_im_q[t] <= product_t'(fill_coef_im[t]) * product_t'(fill_input[t].q);
-        fill_re_q[t] <= product_t'(fill_coef_re[t]) * product_t'(fill_input[t].q);
-        fill_im_i[t] <= product_t'(fill_coef_im[t]) * product_t'(fill_input[t].i);
-      end
+    s1_entry <= '{
+        value: in_value,
+        pilot: in_pilot,
+        eligible: eligible,
+        held: in_force,
+        fixed: in_fixed,
+        tag: in_tag
+    };
+    for (int t = 0; t < TAPS; t++) begin
+      re_i[t] <= product_t'(coef_re[t]) * product_t'(recent[t].i);
+      im_q[t] <= product_t'(coef_im[t]) * product_t'(recent[t].q);
+      re_q[t] <= product_t'(coef_re[t]) * product_t'(recent[t].q);
+      im_i[t] <= product_t'(coef_im[t]) * product_t'(recent[t].i);
+    end
+    for (int t = 0; t < FILL_TAPS - 1; t++) begin
+      fill_re_i[t] <= product_t'(fill_coef_re[t]) * product_t'(fill_input[t].i);
+      fill_im_q[t] <= product_t'(fill_coef_im[t]) * product_t'(fill_input[t].q);
+      fill_re_q[t] <= product_t'(fill_coef_re[t]) * product_t'(fill_input[t].q);
+      fill_im_i[t] <= product_t'(fill_coef_im[t]) * product_t'(fill_input[t].i);
     end
   end
 
@@ -405,29 +475,17 @@ module cpd_est_outlier
   out_coef_t newest_coef_im;
 
   always_ff @(posedge clk) begin
-    if (in_valid) begin
-      newest_coef_re <= fill_coef_re[NEWEST];
-      newest_coef_im <= fill_coef_im[NEWEST];
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (s1_valid) begin
-      newest_re_i <= product_t'(newest_coef_re) * product_t'(recent[0].i);
-      newest_im_q <= product_t'(newest_coef_im) * product_t'(recent[0].q);
-      newest_re_q <= product_t'(newest_coef_re) * product_t'(recent[0].q);
-      newest_im_i <= product_t'(newest_coef_im) * product_t'(recent[0].i);
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (s1_valid) begin
-      s2_entry     <= s1_entry;
-      half_re      <= next_half_re;
-      half_im      <= next_half_im;
-      fill_part_re <= next_fill_re;
-      fill_part_im <= next_fill_im;
-    end
+    newest_coef_re <= fill_coef_re[NEWEST];
+    newest_coef_im <= fill_coef_im[NEWEST];
+    newest_re_i    <= product_t'(newest_coef_re) * product_t'(recent[0].i);
+    newest_im_q    <= product_t'(newest_coef_im) * product_t'(recent[0].q);
+    newest_re_q    <= product_t'(newest_coef_re) * product_t'(recent[0].q);
+    newest_im_i    <= product_t'(newest_coef_im) * product_t'(recent[0].i);
+    s2_entry       <= s1_entry;
+    half_re        <= next_half_re;
+    half_im        <= next_half_im;
+    fill_part_re   <= next_fill_re;
+    fill_part_im   <= next_fill_im;
   end
 
   // ---------------------------------------------------------------------------
