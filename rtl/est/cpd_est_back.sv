@@ -522,9 +522,10 @@ module cpd_est_back
   // ---------------------------------------------------------------------------
   // Stage 1: window, coefficients and tap selects
   // ---------------------------------------------------------------------------
-  // Stage 1 loads on every clock and is read only behind stage_valid[0]. The
-  // shift, bypass and mirror selects are registered here, one copy per tap,
-  // and applied in stage 2.
+  // Stages 1 to 5 load on every clock, because each is read only in the clock
+  // after a cell enters it, which stage_valid marks. The shift, bypass and
+  // mirror selects are registered here, one copy per tap, and applied in
+  // stage 2.
   logic     [PIPE_STAGES-1:0] stage_valid;
   complex_t                   s1_window     [FILTER_TAPS];
   complex_t                   s1_tail;
@@ -669,29 +670,25 @@ module cpd_est_back
   end
 
   always_ff @(posedge clk) begin
-    if (stage_valid[0]) begin
-      for (int g = 0; g < 4; g++) begin
-        s2_magnitude[g] <= larger_magnitude(pair_magnitude[2*g], pair_magnitude[2*g+1]);
-        s2_level[g]     <= larger_level(pair_level[2*g], pair_level[2*g+1]);
-      end
+    for (int g = 0; g < 4; g++) begin
+      s2_magnitude[g] <= larger_magnitude(pair_magnitude[2*g], pair_magnitude[2*g+1]);
+      s2_level[g]     <= larger_level(pair_level[2*g], pair_level[2*g+1]);
     end
   end
 
   always_ff @(posedge clk) begin
-    if (stage_valid[0]) begin
-      for (int t = 0; t < FILTER_TAPS; t++) begin
-        s2_product_i[t] <= s1_taps[t].i * s1_row[t];
-        s2_product_q[t] <= s1_taps[t].q * s1_row[t];
-      end
-      s2_side         <= s1_side;
-      s2_side.touched <= touched;
-      if (s1_side.kind == RES_CP) begin
-        s2_side.ref_i <= least_squares(s1_side.i, s1_sign);
-        s2_side.ref_q <= least_squares(s1_side.q, s1_sign);
-      end else begin
-        s2_side.ref_i <= diff_t'(s1_taps[7].i);
-        s2_side.ref_q <= diff_t'(s1_taps[7].q);
-      end
+    for (int t = 0; t < FILTER_TAPS; t++) begin
+      s2_product_i[t] <= s1_taps[t].i * s1_row[t];
+      s2_product_q[t] <= s1_taps[t].q * s1_row[t];
+    end
+    s2_side         <= s1_side;
+    s2_side.touched <= touched;
+    if (s1_side.kind == RES_CP) begin
+      s2_side.ref_i <= least_squares(s1_side.i, s1_sign);
+      s2_side.ref_q <= least_squares(s1_side.q, s1_sign);
+    end else begin
+      s2_side.ref_i <= diff_t'(s1_taps[7].i);
+      s2_side.ref_q <= diff_t'(s1_taps[7].q);
     end
   end
 
@@ -715,17 +712,15 @@ module cpd_est_back
   end
 
   always_ff @(posedge clk) begin
-    if (stage_valid[1]) begin
-      s3_magnitude <= larger_magnitude(half_magnitude[0], half_magnitude[1]);
-      s3_level     <= larger_level(half_level[0], half_level[1]);
-      for (int g = 0; g < 4; g++) begin
-        s3_quad_i[g] <= quad_t'(s2_product_i[4*g]) + quad_t'(s2_product_i[4*g+1]) +
-                        quad_t'(s2_product_i[4*g+2]) + quad_t'(s2_product_i[4*g+3]);
-        s3_quad_q[g] <= quad_t'(s2_product_q[4*g]) + quad_t'(s2_product_q[4*g+1]) +
-                        quad_t'(s2_product_q[4*g+2]) + quad_t'(s2_product_q[4*g+3]);
-      end
-      s3_side <= s2_side;
+    s3_magnitude <= larger_magnitude(half_magnitude[0], half_magnitude[1]);
+    s3_level     <= larger_level(half_level[0], half_level[1]);
+    for (int g = 0; g < 4; g++) begin
+      s3_quad_i[g] <= quad_t'(s2_product_i[4*g]) + quad_t'(s2_product_i[4*g+1]) +
+                      quad_t'(s2_product_i[4*g+2]) + quad_t'(s2_product_i[4*g+3]);
+      s3_quad_q[g] <= quad_t'(s2_product_q[4*g]) + quad_t'(s2_product_q[4*g+1]) +
+                      quad_t'(s2_product_q[4*g+2]) + quad_t'(s2_product_q[4*g+3]);
     end
+    s3_side <= s2_side;
   end
 
   // ---------------------------------------------------------------------------
@@ -739,16 +734,14 @@ module cpd_est_back
   level_t                s4_level;
 
   always_ff @(posedge clk) begin
-    if (stage_valid[2]) begin
-      s4_square <= SQUARE_W'(s3_magnitude) * SQUARE_W'(s3_magnitude);
-      s4_level <= s3_level;
-      s4_total_i <= sum_t'(s3_quad_i[0]) + sum_t'(s3_quad_i[1]) + sum_t'(s3_quad_i[2]) +
-                    sum_t'(s3_quad_i[3]);
-      s4_total_q <= sum_t'(s3_quad_q[0]) + sum_t'(s3_quad_q[1]) + sum_t'(s3_quad_q[2]) +
-                    sum_t'(s3_quad_q[3]);
-      s4_turn <= BIN_W'((TURN_W'(s3_side.span) - TURN_W'(SPAN_CENTRE)) * TURN_W'(tau));
-      s4_side <= s3_side;
-    end
+    s4_square <= SQUARE_W'(s3_magnitude) * SQUARE_W'(s3_magnitude);
+    s4_level <= s3_level;
+    s4_total_i <= sum_t'(s3_quad_i[0]) + sum_t'(s3_quad_i[1]) + sum_t'(s3_quad_i[2]) +
+                  sum_t'(s3_quad_i[3]);
+    s4_total_q <= sum_t'(s3_quad_q[0]) + sum_t'(s3_quad_q[1]) + sum_t'(s3_quad_q[2]) +
+                  sum_t'(s3_quad_q[3]);
+    s4_turn <= BIN_W'((TURN_W'(s3_side.span) - TURN_W'(SPAN_CENTRE)) * TURN_W'(tau));
+    s4_side <= s3_side;
   end
 
   // X = (a^2 (16 + m) 2^b) >> 32 for the level 16 b + m, saturated
@@ -782,14 +775,12 @@ module cpd_est_back
   // four clocks after the group's first issue, which is when that cell passes
   // here.
   always_ff @(posedge clk) begin
-    if (stage_valid[3]) begin
-      s5_u_i    <= round_filter(s4_total_i);
-      s5_u_q    <= round_filter(s4_total_q);
-      s5_phase  <= phase_t'(-{s4_turn, 4'd0});
-      s5_side   <= s4_side;
-      s5_noise  <= preamble ? '0 : noise_value;
-      s5_spread <= spread;
-    end
+    s5_u_i    <= round_filter(s4_total_i);
+    s5_u_q    <= round_filter(s4_total_q);
+    s5_phase  <= phase_t'(-{s4_turn, 4'd0});
+    s5_side   <= s4_side;
+    s5_noise  <= preamble ? '0 : noise_value;
+    s5_spread <= spread;
   end
 
   assign s5_grid = (s5_side.kind == RES_NEAR) || (s5_side.kind == RES_FULL);
