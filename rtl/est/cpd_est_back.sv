@@ -24,7 +24,7 @@ module cpd_est_back
     input  logic                              head_valid,
     input  line_t                             head,
     output logic                              pop,
-    // grid bank
+    // grid bank, read at the pointer given a clock earlier
     output logic          [   BANK_PTR_W-1:0] read_ptr,
     input  complex_t                          read_data,
     input  logic                              read_standout,
@@ -298,6 +298,7 @@ module cpd_est_back
   logic     [BANK_COUNT_W-1:0] window_start;
   logic     [BANK_COUNT_W-1:0] head_start;
   logic     [BANK_COUNT_W-1:0] fetch;
+  logic     [BANK_COUNT_W-1:0] fetch_next;
   logic                        fetch_ready;
   logic                        window_full;
   logic                        shift;
@@ -316,7 +317,7 @@ module cpd_est_back
   assign head_start = BANK_COUNT_W'(head_offset);
   assign window_full = (fill == FILL_W'(FILTER_TAPS));
   assign fetch_ready = (written - fetch) <= BANK_COUNT_W'(BANK_DEPTH) && written != fetch;
-  assign read_ptr = fetch[BANK_PTR_W-1:0];
+  assign read_ptr = fetch_next[BANK_PTR_W-1:0];
 
   assign bypass = head_valid && (preamble || !head.live);
   assign enter = head_valid && !bypass && !in_segment && segment_valid;
@@ -473,15 +474,23 @@ module cpd_est_back
     end
   end
 
-  // Fetch pointer, base + window_start + fill, kept as a register so the bank
-  // read mux is steered from a flop
+  // Fetch pointer, base + window_start + fill. The grid registers its next
+  // value in copies of its own, which steer the bank read mux.
+  always_comb begin
+    if (enter) begin
+      fetch_next = segment.base + BANK_COUNT_W'(enter_offset);
+    end else if (load || (shift && issue)) begin
+      fetch_next = fetch + 1'b1;
+    end else begin
+      fetch_next = fetch;
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_n || symbol_start) begin
       fetch <= '0;
-    end else if (enter) begin
-      fetch <= segment.base + BANK_COUNT_W'(enter_offset);
-    end else if (load || (shift && issue)) begin
-      fetch <= fetch + 1'b1;
+    end else begin
+      fetch <= fetch_next;
     end
   end
 

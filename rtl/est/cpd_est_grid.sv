@@ -33,7 +33,7 @@ module cpd_est_grid
     input  span_t                       span,
     input  logic     [ GRID_STEP_W-1:0] grid_phase,
     input  grid_t                       grid,
-    // bank towards the filter
+    // bank towards the filter, read at the pointer given a clock earlier
     input  logic     [  BANK_PTR_W-1:0] read_ptr,
     output complex_t                    read_data,
     output logic                        read_standout,
@@ -65,6 +65,10 @@ module cpd_est_grid
   localparam int unsigned ISSUE_SPACING = 5;
   localparam int unsigned SPACED_W = $clog2(SPACED_ISSUES + 1);
   localparam int unsigned SINCE_W = $clog2(ISSUE_SPACING + 1);
+  localparam int unsigned SHORT_COPIES = 8;
+  localparam int unsigned BANK_WORD_W = $bits(complex_t) + 1 + LEVEL_W;
+  localparam int unsigned READ_COPIES = 8;
+  localparam int unsigned READ_SLICE_W = (BANK_WORD_W + READ_COPIES - 1) / READ_COPIES;
 
   typedef logic signed [PAIR_W-1:0] pair_t;
   typedef logic signed [EXT_W-1:0] extension_t;
@@ -143,15 +147,19 @@ module cpd_est_grid
                         (two_d && history_continual_now[0]));
 
   // Earlier pilot times the conjugate of the later one, for the pair sums of
-  // the phase steps and, in a short segment, for its two anchors
-  logic     short_setup;
-  complex_t pair_early;
-  complex_t pair_late;
-  complex_t step_early;
-  complex_t step_late;
+  // the phase steps and, in a short segment, for its two anchors. The short
+  // setup is registered in one copy per operand and per pair sum.
+  logic                        short_setup;
+  logic     [SHORT_COPIES-1:0] short_copy;
+  complex_t                    pair_early;
+  complex_t                    pair_late;
+  complex_t                    step_early;
+  complex_t                    step_late;
 
-  assign pair_early = short_setup ? plan_anchor_left.value : step_early;
-  assign pair_late = short_setup ? plan_anchor_right.value : step_late;
+  assign pair_early.i = short_copy[0] ? plan_anchor_left.value.i : step_early.i;
+  assign pair_early.q = short_copy[1] ? plan_anchor_left.value.q : step_early.q;
+  assign pair_late.i  = short_copy[2] ? plan_anchor_right.value.i : step_late.i;
+  assign pair_late.q  = short_copy[3] ? plan_anchor_right.value.q : step_late.q;
   assign cross_qi = pair_t'(pair_early.q) * pair_t'(pair_late.i);
   assign cross_iq = pair_t'(pair_early.i) * pair_t'(pair_late.q);
   assign product_re = pair_t'(pair_early.i) * pair_t'(pair_late.i) +
@@ -366,11 +374,19 @@ module cpd_est_grid
       plan_right_re <= plan_right_re + product_re;
       plan_right_im <= plan_right_im + (cross_iq - cross_qi);
     end
+    if (short_copy[4]) begin
+      plan_left_re <= product_re;
+    end
+    if (short_copy[5]) begin
+      plan_left_im <= product_im;
+    end
+    if (short_copy[6]) begin
+      plan_right_re <= product_re;
+    end
+    if (short_copy[7]) begin
+      plan_right_im <= cross_iq - cross_qi;
+    end
     if (short_setup) begin
-      plan_left_re   <= product_re;
-      plan_left_im   <= product_im;
-      plan_right_re  <= product_re;
-      plan_right_im  <= cross_iq - cross_qi;
       short_distance <= plan_anchor_right.pos - plan_anchor_left.pos;
     end
     if (cordic_done && state == ST_ANGLE_L) begin
@@ -494,6 +510,21 @@ module cpd_est_grid
         issued <= issued + 1'b1;
       end
     end
+  end
+
+  for (genvar c = 0; c < SHORT_COPIES; c++) begin : g_short
+    logic copy;
+
+    (* keep *)
+    always_ff @(posedge clk) begin
+      if (!rst_n || symbol_start) begin
+        copy <= 1'b0;
+      end else begin
+        copy <= accept && plan_short_now;
+      end
+    end
+
+    assign short_copy[c] = copy;
   end
 
   // ---------------------------------------------------------------------------
@@ -727,8 +758,16 @@ module cpd_est_grid
   extension_t               s1_slope;
   logic       [ DIST_W-1:0] s1_distance;
 
-  assign grid_recip = (step == GRID_STEP_W'(DX_1_64)) ? RECIP_W'(RECIP_12) : (step == GRID_STEP_W'(DX_1_128)) ?
-                      RECIP_W'(RECIP_24) : (step == GRID_STEP_W'(DX_1_64 * DY)) ? RECIP_W'(RECIP_48) : RECIP_W'(RECIP_96);
+  // The step is set with the symbol start, long before the first entry issues,
+  // so its reciprocal is taken from a register
+  always_ff @(posedge clk) begin
+    unique case (step)
+      GRID_STEP_W'(DX_1_64):      grid_recip <= RECIP_W'(RECIP_12);
+      GRID_STEP_W'(DX_1_128):     grid_recip <= RECIP_W'(RECIP_24);
+      GRID_STEP_W'(DX_1_64 * DY): grid_recip <= RECIP_W'(RECIP_48);
+      default:                    grid_recip <= RECIP_W'(RECIP_96);
+    endcase
+  end
 
   // Scale the angle by the grid reciprocal a clock early to keep one multiplier
   // ahead of the phase register. Both products wrap at EXT_W bits, so the
@@ -1033,8 +1072,34 @@ module cpd_est_grid
     end
   end
 
-  assign read_data     = bank[read_ptr];
-  assign read_standout = bank_standout[read_ptr];
-  assign read_level    = bank_level[read_ptr];
+  // The read pointer is registered in one copy per slice of the entry, so no
+  // pointer bit steers more than a slice of the 64-entry read mux
+  logic [BANK_WORD_W-1:0] bank_word[BANK_DEPTH];
+  logic [BANK_WORD_W-1:0] read_word;
+
+  for (genvar e = 0; e < BANK_DEPTH; e++) begin : g_bank_word
+    assign bank_word[e] = {bank[e], bank_standout[e], bank_level[e]};
+  end
+
+  for (genvar c = 0; c < READ_COPIES; c++) begin : g_read
+    localparam int unsigned LOW = c * READ_SLICE_W;
+    localparam int unsigned WIDTH = (LOW + READ_SLICE_W > BANK_WORD_W) ? BANK_WORD_W - LOW :
+        READ_SLICE_W;
+
+    logic [BANK_PTR_W-1:0] pointer;
+
+    (* keep *)
+    always_ff @(posedge clk) begin
+      if (!rst_n || symbol_start) begin
+        pointer <= '0;
+      end else begin
+        pointer <= read_ptr;
+      end
+    end
+
+    assign read_word[LOW+:WIDTH] = bank_word[pointer][LOW+:WIDTH];
+  end
+
+  assign {read_data, read_standout, read_level} = read_word;
 
 endmodule
