@@ -100,6 +100,7 @@ module cpd_est_predict
   sum_t                        sum_q;
   sum_t                        total_i;
   sum_t                        total_q;
+  logic                        point_final;
 
   function automatic est_sample_t round_predict(input sum_t value);
     sum_t magnitude;
@@ -140,9 +141,16 @@ module cpd_est_predict
       product_valid <= 1'b0;
       hold          <= 1'b0;
       hold_count    <= '0;
+      point_valid   <= 1'b0;
     end else begin
       fetch_valid   <= predict_issue;
       product_valid <= fetch_valid;
+      point_valid   <= product_valid && product_last;
+
+      // The side is released once its last point is in the bank
+      if (point_valid && point_final) begin
+        hold <= 1'b0;
+      end
 
       // Left side armed by its first continued point
       if (entry_valid && entry_left_first) begin
@@ -183,7 +191,6 @@ module cpd_est_predict
 
       if (product_valid && product_last && product_point == PRED_POINT_W'(VIRTUAL_SIDE - 1)) begin
         busy <= 1'b0;
-        hold <= 1'b0;
       end
     end
   end
@@ -218,10 +225,16 @@ module cpd_est_predict
   // Bank writes
   // ---------------------------------------------------------------------------
   // Point t lies t entries outwards from the pilot nearest the span end, so
-  // the left side counts down from the last of its eight slots.
-  assign point_slot = right_side ? base + BANK_PTR_W'(product_point) :
-                      base + BANK_PTR_W'(VIRTUAL_SIDE - 1) - BANK_PTR_W'(product_point);
-  assign point_valid = product_valid && product_last;
-  assign point_value = '{i: round_predict(total_i), q: round_predict(total_q)};
+  // the left side counts down from the last of its eight slots. Each point is
+  // registered and written a clock after its last product, which keeps the
+  // rounding off the bank's write path.
+  always_ff @(posedge clk) begin
+    if (product_valid && product_last) begin
+      point_slot  <= right_side ? base + BANK_PTR_W'(product_point) :
+                     base + BANK_PTR_W'(VIRTUAL_SIDE - 1) - BANK_PTR_W'(product_point);
+      point_value <= '{i: round_predict(total_i), q: round_predict(total_q)};
+      point_final <= (product_point == PRED_POINT_W'(VIRTUAL_SIDE - 1));
+    end
+  end
 
 endmodule
