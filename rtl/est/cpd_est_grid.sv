@@ -65,7 +65,7 @@ module cpd_est_grid
   localparam int unsigned ISSUE_SPACING = 5;
   localparam int unsigned SPACED_W = $clog2(SPACED_ISSUES + 1);
   localparam int unsigned SINCE_W = $clog2(ISSUE_SPACING + 1);
-  localparam int unsigned SHORT_COPIES = 8;
+  localparam int unsigned SHORT_COPIES = 4;
   localparam int unsigned BANK_WORD_W = $bits(complex_t) + 1 + LEVEL_W;
   localparam int unsigned READ_COPIES = 8;
   localparam int unsigned READ_SLICE_W = (BANK_WORD_W + READ_COPIES - 1) / READ_COPIES;
@@ -125,10 +125,12 @@ module cpd_est_grid
   complex_t               history_now       [HOLD];
   logic     [   HOLD-1:0] history_continual_now;
   pos_t                   newest_now;
+  pair_t                  product_ii;
+  pair_t                  product_qq;
+  pair_t                  product_iq;
+  pair_t                  product_qi;
   pair_t                  product_re;
   pair_t                  product_im;
-  pair_t                  cross_iq;
-  pair_t                  cross_qi;
 
   assign edge_now_valid = seg_start ? edge_start : left_edge_valid;
 
@@ -147,24 +149,23 @@ module cpd_est_grid
                         (two_d && history_continual_now[0]));
 
   // Earlier pilot times the conjugate of the later one, for the pair sums of
-  // the phase steps and, in a short segment, for its two anchors. The short
-  // setup is registered in one copy per operand and per pair sum.
+  // the phase steps and, in a short segment, for its two anchors. The four
+  // real products are registered and summed into the plan a clock later, from
+  // one copy per pair sum of the short setup.
   logic                        short_setup;
   logic     [SHORT_COPIES-1:0] short_copy;
-  complex_t                    pair_early;
-  complex_t                    pair_late;
   complex_t                    step_early;
   complex_t                    step_late;
 
-  assign pair_early.i = short_copy[0] ? plan_anchor_left.value.i : step_early.i;
-  assign pair_early.q = short_copy[1] ? plan_anchor_left.value.q : step_early.q;
-  assign pair_late.i  = short_copy[2] ? plan_anchor_right.value.i : step_late.i;
-  assign pair_late.q  = short_copy[3] ? plan_anchor_right.value.q : step_late.q;
-  assign cross_qi = pair_t'(pair_early.q) * pair_t'(pair_late.i);
-  assign cross_iq = pair_t'(pair_early.i) * pair_t'(pair_late.q);
-  assign product_re = pair_t'(pair_early.i) * pair_t'(pair_late.i) +
-                      pair_t'(pair_early.q) * pair_t'(pair_late.q);
-  assign product_im = cross_qi - cross_iq;
+  always_ff @(posedge clk) begin
+    product_ii <= pair_t'(step_early.i) * pair_t'(step_late.i);
+    product_qq <= pair_t'(step_early.q) * pair_t'(step_late.q);
+    product_iq <= pair_t'(step_early.i) * pair_t'(step_late.q);
+    product_qi <= pair_t'(step_early.q) * pair_t'(step_late.i);
+  end
+
+  assign product_re = product_ii + product_qq;
+  assign product_im = product_qi - product_iq;
 
   always_comb begin
     for (int p = 0; p < HOLD; p++) begin
@@ -259,6 +260,7 @@ module cpd_est_grid
   phase_t                          angle_left;
   phase_t                          angle_right;
   logic                            plan_short;
+  logic                            short_wait;
   logic                            short_start;
   pos_t                            short_distance;
   extension_t                      slope_left;
@@ -283,6 +285,8 @@ module cpd_est_grid
   complex_t   [  SLOPE_PILOTS-1:0] screen_value;
   logic                            pair_last;
   logic                            step_valid;
+  logic                            product_left;
+  logic                            product_right;
   logic                            screen_edge_flag;
   pos_t                            edge_distance;
   logic                            anchor_on_grid;
@@ -367,24 +371,24 @@ module cpd_est_grid
         plan_right_re <= '0;
         plan_right_im <= '0;
       end
-    end else if (step_valid && state == ST_PAIR_L) begin
+    end else if (product_left) begin
       plan_left_re <= plan_left_re + product_re;
       plan_left_im <= plan_left_im + product_im;
-    end else if (step_valid && state == ST_PAIR_R) begin
+    end else if (product_right) begin
       plan_right_re <= plan_right_re + product_re;
-      plan_right_im <= plan_right_im + (cross_iq - cross_qi);
+      plan_right_im <= plan_right_im - product_im;
     end
-    if (short_copy[4]) begin
+    if (short_copy[0]) begin
       plan_left_re <= product_re;
     end
-    if (short_copy[5]) begin
+    if (short_copy[1]) begin
       plan_left_im <= product_im;
     end
-    if (short_copy[6]) begin
+    if (short_copy[2]) begin
       plan_right_re <= product_re;
     end
-    if (short_copy[7]) begin
-      plan_right_im <= cross_iq - cross_qi;
+    if (short_copy[3]) begin
+      plan_right_im <= -product_im;
     end
     if (short_setup) begin
       short_distance <= plan_anchor_right.pos - plan_anchor_left.pos;
@@ -411,6 +415,7 @@ module cpd_est_grid
       plan_predict_right <= 1'b0;
       plan_short         <= 1'b0;
       short_setup        <= 1'b0;
+      short_wait         <= 1'b0;
       short_start        <= 1'b0;
       real_total         <= '0;
       real_count         <= '0;
@@ -423,7 +428,8 @@ module cpd_est_grid
       left_edge_anchor   <= 1'b0;
     end else begin
       short_setup <= accept && plan_short_now;
-      short_start <= short_setup;
+      short_wait  <= short_setup;
+      short_start <= short_wait;
       if (accept && plan_left_now) begin
         plan_short <= plan_short_now;
       end
@@ -520,7 +526,7 @@ module cpd_est_grid
       if (!rst_n || symbol_start) begin
         copy <= 1'b0;
       end else begin
-        copy <= accept && plan_short_now;
+        copy <= short_setup;
       end
     end
 
@@ -649,19 +655,27 @@ module cpd_est_grid
     if (!rst_n || symbol_start) begin
       pair_count <= '0;
       step_valid <= 1'b0;
+      product_left <= 1'b0;
+      product_right <= 1'b0;
     end else begin
       if (screen_done) begin
         pair_count <= '0;
       end else if ((state == ST_PAIR_L || state == ST_PAIR_R) && !pair_last) begin
         pair_count <= pair_count + 1'b1;
       end
+      product_left <= step_valid && state == ST_PAIR_L;
+      product_right <= step_valid && state == ST_PAIR_R;
       step_valid <= (state == ST_PAIR_L || state == ST_PAIR_R) && !pair_last && pair_free &&
                     (SCREEN_COUNT_W'(pair_count) + SCREEN_COUNT_W'(2)) <= held_count;
     end
   end
 
+  // A short segment takes its two anchors as they are planned
   always_ff @(posedge clk) begin
-    if (state == ST_PAIR_L) begin
+    if (accept && plan_short_now) begin
+      step_early <= anchor_left.value;
+      step_late  <= anchor_right.value;
+    end else if (state == ST_PAIR_L) begin
       step_early <= slot_value[pair_count];
       step_late  <= slot_value[pair_count+1'b1];
     end else begin
@@ -673,16 +687,20 @@ module cpd_est_grid
   // ---------------------------------------------------------------------------
   // Phase slope at the segment ends
   // ---------------------------------------------------------------------------
+  // The last pair reaches the plan two clocks after the pair count ends
+  logic angle_pending;
   logic angle_wait;
 
   always_ff @(posedge clk) begin
     if (!rst_n || symbol_start) begin
-      angle_wait <= 1'b0;
+      angle_pending <= 1'b0;
+      angle_wait    <= 1'b0;
     end else begin
-      angle_wait <= ((state == ST_PAIR_L || state == ST_PAIR_R) && pair_last) ||
-                    (plan_short && after_real == ST_ANGLE_R &&
-                     ((state == ST_REAL && real_last) ||
-                      (state == ST_LEFT && side_last && real_total == '0)));
+      angle_pending <= ((state == ST_PAIR_L || state == ST_PAIR_R) && pair_last) ||
+                       (plan_short && after_real == ST_ANGLE_R &&
+                        ((state == ST_REAL && real_last) ||
+                         (state == ST_LEFT && side_last && real_total == '0)));
+      angle_wait    <= angle_pending;
     end
   end
 
