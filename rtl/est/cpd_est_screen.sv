@@ -178,6 +178,26 @@ module cpd_est_screen
   end
 
   // ---------------------------------------------------------------------------
+  // Complex tap product
+  // ---------------------------------------------------------------------------
+  sum_t                  tap_re;
+  sum_t                  tap_im;
+  logic                  tap_valid;
+  logic                  tap_first;
+  logic                  tap_last;
+  logic     [SLOT_W-1:0] tap_slot;
+  complex_t              tap_centre;
+
+  always_ff @(posedge clk) begin
+    tap_re     <= sum_t'(product_ii) - sum_t'(product_qq);
+    tap_im     <= sum_t'(product_iq) + sum_t'(product_qi);
+    tap_first  <= p1_first;
+    tap_last   <= p1_last;
+    tap_slot   <= p1_slot;
+    tap_centre <= p1_centre;
+  end
+
+  // ---------------------------------------------------------------------------
   // Sum over the taps
   // ---------------------------------------------------------------------------
   sum_t                  sum_re;
@@ -187,12 +207,12 @@ module cpd_est_screen
   complex_t              p2_centre;
 
   always_ff @(posedge clk) begin
-    if (p1_valid) begin
-      sum_re <= (p1_first ? '0 : sum_re) + sum_t'(product_ii) - sum_t'(product_qq);
-      sum_im <= (p1_first ? '0 : sum_im) + sum_t'(product_iq) + sum_t'(product_qi);
+    if (tap_valid) begin
+      sum_re <= (tap_first ? '0 : sum_re) + tap_re;
+      sum_im <= (tap_first ? '0 : sum_im) + tap_im;
     end
-    p2_slot   <= p1_slot;
-    p2_centre <= p1_centre;
+    p2_slot   <= tap_slot;
+    p2_centre <= tap_centre;
   end
 
   // ---------------------------------------------------------------------------
@@ -234,19 +254,21 @@ module cpd_est_screen
 
   always_ff @(posedge clk) begin
     if (!rst_n || symbol_start) begin
-      p0_valid <= 1'b0;
-      p1_valid <= 1'b0;
-      p2_valid <= 1'b0;
-      p3_valid <= 1'b0;
-      p4_valid <= 1'b0;
-      p5_valid <= 1'b0;
+      p0_valid  <= 1'b0;
+      p1_valid  <= 1'b0;
+      tap_valid <= 1'b0;
+      p2_valid  <= 1'b0;
+      p3_valid  <= 1'b0;
+      p4_valid  <= 1'b0;
+      p5_valid  <= 1'b0;
     end else begin
-      p0_valid <= busy;
-      p1_valid <= p0_valid;
-      p2_valid <= p1_valid && p1_last;
-      p3_valid <= p2_valid;
-      p4_valid <= p3_valid;
-      p5_valid <= p4_valid;
+      p0_valid  <= busy;
+      p1_valid  <= p0_valid;
+      tap_valid <= p1_valid;
+      p2_valid  <= tap_valid && tap_last;
+      p3_valid  <= p2_valid;
+      p4_valid  <= p3_valid;
+      p5_valid  <= p4_valid;
     end
   end
 
