@@ -463,8 +463,8 @@ module cpd_est_outlier
     next_fill_im[2] = half_t'(fill_re_q[TAPS]) + half_t'(fill_im_i[TAPS]);
   end
 
-  // The newest fill tap takes the entry from its register, a clock after the
-  // others, and its products join the sum in stage 3
+  // The newest fill tap takes the entry from the stage 1 register, a clock
+  // after the others, and its products join the sum in stage 3
   localparam int unsigned NEWEST = FILL_TAPS - 1;
 
   product_t  newest_re_i;
@@ -477,10 +477,10 @@ module cpd_est_outlier
   always_ff @(posedge clk) begin
     newest_coef_re <= fill_coef_re[NEWEST];
     newest_coef_im <= fill_coef_im[NEWEST];
-    newest_re_i    <= product_t'(newest_coef_re) * product_t'(recent[0].i);
-    newest_im_q    <= product_t'(newest_coef_im) * product_t'(recent[0].q);
-    newest_re_q    <= product_t'(newest_coef_re) * product_t'(recent[0].q);
-    newest_im_i    <= product_t'(newest_coef_im) * product_t'(recent[0].i);
+    newest_re_i    <= product_t'(newest_coef_re) * product_t'(s1_entry.value.i);
+    newest_im_q    <= product_t'(newest_coef_im) * product_t'(s1_entry.value.q);
+    newest_re_q    <= product_t'(newest_coef_re) * product_t'(s1_entry.value.q);
+    newest_im_i    <= product_t'(newest_coef_im) * product_t'(s1_entry.value.i);
     s2_entry       <= s1_entry;
     half_re        <= next_half_re;
     half_im        <= next_half_im;
