@@ -502,23 +502,67 @@ module cpd_est_back
   logic  [      ROW_W-1:0] row;
   coef_t                   row_coef   [FILTER_TAPS];
 
-  always_comb begin
+  function automatic logic [GRID_STEP_W-1:0] fine_of(input logic [GRID_STEP_W-1:0] phase);
     unique case (step)
-      GRID_STEP_W'(DX_1_64):      fine_phase = head_phase << 3;
-      GRID_STEP_W'(DX_1_128):     fine_phase = head_phase << 2;
-      GRID_STEP_W'(DX_1_64 * DY): fine_phase = head_phase << 1;
-      default:                    fine_phase = head_phase;
+      GRID_STEP_W'(DX_1_64):      fine_of = phase << 3;
+      GRID_STEP_W'(DX_1_128):     fine_of = phase << 2;
+      GRID_STEP_W'(DX_1_64 * DY): fine_of = phase << 1;
+      default:                    fine_of = phase;
     endcase
-  end
+  endfunction
+
+  // Row of an interpolated cell at a phase, folded at the half phase
+  function automatic logic [ROW_W-1:0] row_of(input logic [GRID_STEP_W-1:0] phase);
+    logic [GRID_STEP_W-1:0] fine;
+    fine = fine_of(phase);
+    if (fine > GRID_STEP_W'(HALF_PHASES)) begin
+      row_of = ROW_W'(GRID_STEP_W'(FILTER_PHASES) - fine);
+    end else begin
+      row_of = ROW_W'(fine);
+    end
+  endfunction
+
+  assign fine_phase = fine_of(head_phase);
   assign mirror = fine_phase > GRID_STEP_W'(HALF_PHASES);
 
+  // The row is read from registers that hold it for both phases the next
+  // head can have: the first phase at span 0, and the phase after the last
+  // popped cell, so the phase arithmetic stays off the coefficient table's
+  // path. Every filtered cell finds them settled, because a symbol's first
+  // filtered cell waits for grid entries written well after the symbol start.
+  // A bypassed cell may read a row of the previous settings after a reset or
+  // flush, which its zero taps leave without effect.
+  logic [GRID_STEP_W-1:0] popped_phase;
+  logic [GRID_STEP_W-1:0] after_phase;
+  logic [      ROW_W-1:0] first_row;
+  logic                   first_zero;
+  logic [      ROW_W-1:0] after_row;
+  logic                   after_zero;
+  logic                   row_grid;
+
+  assign popped_phase = (!rst_n || !pop) ? '0 : head_phase;
+  assign after_phase  = (popped_phase == step - 1'b1) ? '0 : popped_phase + 1'b1;
+
+  always_ff @(posedge clk) begin
+    first_row  <= row_of(first_phase);
+    first_zero <= (first_phase == '0);
+    if (!rst_n || pop) begin
+      after_row  <= row_of(after_phase);
+      after_zero <= (after_phase == '0);
+    end
+  end
+
+  assign row_grid = head_valid && !preamble && head.live &&
+                    ((head.span == '0) ? first_zero : after_zero) &&
+                    !(two_d && head.cls == CLS_CP);
+
   always_comb begin
-    if (grid_cell) begin
+    if (row_grid) begin
       row = near_done ? ROW_W'(LOO_FULL_ROW) : ROW_W'(LOO_NEAR_ROW);
-    end else if (mirror) begin
-      row = ROW_W'(GRID_STEP_W'(FILTER_PHASES) - fine_phase);
+    end else if (head.span == '0) begin
+      row = first_row;
     end else begin
-      row = ROW_W'(fine_phase);
+      row = after_row;
     end
   end
 
@@ -635,6 +679,7 @@ module cpd_est_back
   logic                     spread_cell;
   logic                     touched;
   logic                     tap_mark     [FILTER_TAPS];
+  logic                     coef_mark    [FILTER_TAPS];
   level_t                   tap_level    [FILTER_TAPS];
   logic   [MAGNITUDE_W-1:0] tap_magnitude[FILTER_TAPS];
   logic   [MAGNITUDE_W-1:0] s2_magnitude [          4];
@@ -658,12 +703,20 @@ module cpd_est_back
       end
       tap_mark[t] = tap_mark[t] && spread_cell;
       if (!tap_mark[t]) begin
+        tap_level[t] = '0;
+      end
+    end
+
+    // Only the largest magnitude is used, so the marks are mirrored in place
+    // of the coefficients, which keeps the mirror select off the magnitudes
+    for (int t = 0; t < FILTER_TAPS; t++) begin
+      coef_mark[t] = s1_mirror[t] ? tap_mark[FILTER_TAPS-1-t] : tap_mark[t];
+      if (!coef_mark[t]) begin
         tap_magnitude[t] = '0;
-        tap_level[t]     = '0;
-      end else if (s1_row[t] < 0) begin
-        tap_magnitude[t] = MAGNITUDE_W'(-s1_row[t]);
+      end else if (s1_coef[t] < 0) begin
+        tap_magnitude[t] = MAGNITUDE_W'(-s1_coef[t]);
       end else begin
-        tap_magnitude[t] = MAGNITUDE_W'(s1_row[t]);
+        tap_magnitude[t] = MAGNITUDE_W'(s1_coef[t]);
       end
     end
   end
