@@ -227,7 +227,7 @@ and A_i = round(2^16·atan(2^-i)/(2·pi)) = 8192, 4836, 2555, 1297, 651, 326, 16
 The writer of the sequence holds the first pilots of a segment until the tenth arrives or
 the segment ends, then screens the first five, computes the left step (16 clocks) and
 writes the left virtual points and the held pilots. At the segment end it screens the last
-five and does the same for the right side. A screen and its pair sum take about 40 clocks
+five and does the same for the right side. A screen and its pair sum take about 42 clocks
 per side. A segment with R < 2 is not screened and adds a serial division of 38 clocks to
 each side instead. The input pipeline waits while the writer is busy, which costs about
 130 clocks per segment and about 120 clocks per segment with R < 2. The span-end prediction (next section) runs beside the
@@ -334,8 +334,9 @@ channel is continued almost exactly. The largest coefficient is about 6.6.
 The predictor takes the pilots as they leave the outlier rule, so a replaced pilot is read
 with its final value. It starts when the fourteenth pilot of a predicted left side has left
 the rule, or when the first continued point of a predicted right side has, and computes
-the eight points in 14 clocks each. The bank entries of that side are withheld from the
-filter until the predicted points have been written over the continued ones.
+the eight points in 14 clocks each, each written to the bank a clock after its last
+product. The bank entries of that side are withheld from the filter until the predicted
+points have been written over the continued ones.
 
 Pilot outliers
 ~~~~~~~~~~~~~~
