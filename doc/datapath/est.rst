@@ -47,17 +47,26 @@ Symbol control
 ~~~~~~~~~~~~~~
 
 The estimator core handles one symbol at a time. It takes its cells from the symbol timeline
-(section `Two-dimensional mode`_), which passes the drained cells through in frequency-only
-mode. For each arriving data symbol the timeline requests the class stream with
-``req_lmod`` = ``desc.lidx`` mod 4, ``req_gi128`` = ``desc.gi128`` and
-``req_rc_enable`` = ``desc.rc_enable``, and joins the two streams: a cell and its class
-entry are taken together, and their span indices must match. A preamble symbol requests no
+(section `Two-dimensional mode`_) through a register stage (section `Timeline interface`_),
+and the timeline passes the drained cells through in frequency-only mode. For each arriving
+data symbol the timeline requests the class stream with ``req_lmod`` = ``desc.lidx`` mod 4,
+``req_gi128`` = ``desc.gi128`` and ``req_rc_enable`` = ``desc.rc_enable``, and joins the
+two streams: a cell and its class entry are taken together, and their span indices must
+match. A preamble symbol requests no
 class stream. The core accepts a first cell only when every cell of the previous symbol has
 left on ``out`` and its noise residuals have been applied (a few clocks later), and, after
 the datapath reset, once the 20-clock remainder k0 mod 96 has been computed. The symbol's
 settings are taken from that first cell's descriptor, and the cell itself is taken a clock
 later, because the units clear their symbol state from registered copies of the start. A cell without ``first`` that arrives
 while no symbol is open is taken and dropped.
+
+The core's input pipeline (derotation and least-squares estimate, six stages) takes a cell
+only against a credit and never stalls. Its eight credits cover the six stages and an
+eight-entry result queue, from whose head a cell enters the look-ahead line and its grid
+event goes to the writer. A cell that waits for the line or the writer waits at the queue
+head, and the input pauses once the credits are used. The checker ``cpd_est_front_chk``
+asserts that the credits in use equal the cells in the stages and the queue, that no cell is
+taken without a credit and that the queue never overflows or pops empty.
 
 A cell leaves once the grid entries its filter needs are written, which is at most 8·P + P
 cells after it arrives, or 17·P cells at a predicted span end. Next to a replaced pilot
@@ -227,7 +236,7 @@ and A_i = round(2^16·atan(2^-i)/(2·pi)) = 8192, 4836, 2555, 1297, 651, 326, 16
 The writer of the sequence holds the first pilots of a segment until the tenth arrives or
 the segment ends, then screens the first five, computes the left step (16 clocks) and
 writes the left virtual points and the held pilots. At the segment end it screens the last
-five and does the same for the right side. A screen and its pair sum take about 40 clocks
+five and does the same for the right side. A screen and its pair sum take about 42 clocks
 per side. A segment with R < 2 is not screened and adds a serial division of 38 clocks to
 each side instead. The input pipeline waits while the writer is busy, which costs about
 130 clocks per segment and about 120 clocks per segment with R < 2. The span-end prediction (next section) runs beside the
@@ -334,8 +343,9 @@ channel is continued almost exactly. The largest coefficient is about 6.6.
 The predictor takes the pilots as they leave the outlier rule, so a replaced pilot is read
 with its final value. It starts when the fourteenth pilot of a predicted left side has left
 the rule, or when the first continued point of a predicted right side has, and computes
-the eight points in 14 clocks each. The bank entries of that side are withheld from the
-filter until the predicted points have been written over the continued ones.
+the eight points in 14 clocks each, each written to the bank a clock after its last
+product. The bank entries of that side are withheld from the filter until the predicted
+points have been written over the continued ones.
 
 Pilot outliers
 ~~~~~~~~~~~~~~
@@ -1198,6 +1208,13 @@ Field            Content
 ``pilot_q``      each, valid with ``pilot_valid``
 ================ ========================================================================
 
+A two-entry register stage (``cpd_est_skid``) is placed between the timeline and the core.
+Its ready to the timeline is the inverted flag of its second entry, so the stall of the
+front end's pipeline reaches neither the timeline nor the FFT drain and the class streams
+behind it. A cell reaches the core one clock after the timeline presents it, and the stage
+passes one cell per clock while the core is ready. The checker ``cpd_est_skid_chk`` asserts
+that the stage loses no cell, keeps their order and holds its output while stalled.
+
 A cell is live by the rule of section `Segments and pilots`_. A grid carrier is an absolute
 carrier k with k mod Dx = 0. The core derotates every cell by its own symbol's ``desc.cpe``
 and its offset w (section `Input derotation`_) as before. On a cell with ``pilot_valid``
@@ -1383,7 +1400,7 @@ arriving symbol's write. A restart or idle flush emits one cell per clock. A pre
 every symbol in frequency-only mode pass the timeline without a clock of delay, once the
 previous symbol has left it.
 
-An emitted cell reaches the core 12 clocks after the arriving cell at the same span index
+An emitted cell reaches the core 13 clocks after the arriving cell at the same span index
 when the core is ready, and a 16-entry FIFO absorbs the core's stalls. An arriving symbol is
 taken only as fast as the symbol it releases can leave, so its FFT result buffer is held
 until about 3,600 cells have gone out. Because a break releases no more than an arrival in

@@ -24,7 +24,7 @@ module cpd_est_back
     input  logic                              head_valid,
     input  line_t                             head,
     output logic                              pop,
-    // grid bank
+    // grid bank, read at the pointer given a clock earlier
     output logic          [   BANK_PTR_W-1:0] read_ptr,
     input  complex_t                          read_data,
     input  logic                              read_standout,
@@ -299,6 +299,7 @@ module cpd_est_back
   logic     [BANK_COUNT_W-1:0] window_start;
   logic     [BANK_COUNT_W-1:0] head_start;
   logic     [BANK_COUNT_W-1:0] fetch;
+  logic     [BANK_COUNT_W-1:0] fetch_next;
   logic                        fetch_ready;
   logic                        window_full;
   logic                        shift;
@@ -317,7 +318,7 @@ module cpd_est_back
   assign head_start = BANK_COUNT_W'(head_offset);
   assign window_full = (fill == FILL_W'(FILTER_TAPS));
   assign fetch_ready = (written - fetch) <= BANK_COUNT_W'(BANK_DEPTH) && written != fetch;
-  assign read_ptr = fetch[BANK_PTR_W-1:0];
+  assign read_ptr = fetch_next[BANK_PTR_W-1:0];
 
   assign bypass = head_valid && (preamble || !head.live);
   assign enter = head_valid && !bypass && !in_segment && segment_valid;
@@ -474,15 +475,23 @@ module cpd_est_back
     end
   end
 
-  // Fetch pointer, base + window_start + fill, kept as a register so the bank
-  // read mux is steered from a flop
+  // Fetch pointer, base + window_start + fill. The grid registers its next
+  // value in copies of its own, which steer the bank read mux.
+  always_comb begin
+    if (enter) begin
+      fetch_next = segment.base + BANK_COUNT_W'(enter_offset);
+    end else if (load || (shift && issue)) begin
+      fetch_next = fetch + 1'b1;
+    end else begin
+      fetch_next = fetch;
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_n || symbol_start) begin
       fetch <= '0;
-    end else if (enter) begin
-      fetch <= segment.base + BANK_COUNT_W'(enter_offset);
-    end else if (load || (shift && issue)) begin
-      fetch <= fetch + 1'b1;
+    end else begin
+      fetch <= fetch_next;
     end
   end
 
@@ -494,23 +503,67 @@ module cpd_est_back
   logic  [      ROW_W-1:0] row;
   coef_t                   row_coef   [FILTER_TAPS];
 
-  always_comb begin
+  function automatic logic [GRID_STEP_W-1:0] fine_of(input logic [GRID_STEP_W-1:0] phase);
     unique case (step)
-      GRID_STEP_W'(DX_1_64):      fine_phase = head_phase << 3;
-      GRID_STEP_W'(DX_1_128):     fine_phase = head_phase << 2;
-      GRID_STEP_W'(DX_1_64 * DY): fine_phase = head_phase << 1;
-      default:                    fine_phase = head_phase;
+      GRID_STEP_W'(DX_1_64):      fine_of = phase << 3;
+      GRID_STEP_W'(DX_1_128):     fine_of = phase << 2;
+      GRID_STEP_W'(DX_1_64 * DY): fine_of = phase << 1;
+      default:                    fine_of = phase;
     endcase
-  end
+  endfunction
+
+  // Row of an interpolated cell at a phase, folded at the half phase
+  function automatic logic [ROW_W-1:0] row_of(input logic [GRID_STEP_W-1:0] phase);
+    logic [GRID_STEP_W-1:0] fine;
+    fine = fine_of(phase);
+    if (fine > GRID_STEP_W'(HALF_PHASES)) begin
+      row_of = ROW_W'(GRID_STEP_W'(FILTER_PHASES) - fine);
+    end else begin
+      row_of = ROW_W'(fine);
+    end
+  endfunction
+
+  assign fine_phase = fine_of(head_phase);
   assign mirror = fine_phase > GRID_STEP_W'(HALF_PHASES);
 
+  // The row is read from registers that hold it for both phases the next
+  // head can have: the first phase at span 0, and the phase after the last
+  // popped cell, so the phase arithmetic stays off the coefficient table's
+  // path. Every filtered cell finds them settled, because a symbol's first
+  // filtered cell waits for grid entries written well after the symbol start.
+  // A bypassed cell may read a row of the previous settings after a reset or
+  // flush, which its zero taps leave without effect.
+  logic [GRID_STEP_W-1:0] popped_phase;
+  logic [GRID_STEP_W-1:0] after_phase;
+  logic [      ROW_W-1:0] first_row;
+  logic                   first_zero;
+  logic [      ROW_W-1:0] after_row;
+  logic                   after_zero;
+  logic                   row_grid;
+
+  assign popped_phase = (!rst_n || !pop) ? '0 : head_phase;
+  assign after_phase  = (popped_phase == step - 1'b1) ? '0 : popped_phase + 1'b1;
+
+  always_ff @(posedge clk) begin
+    first_row  <= row_of(first_phase);
+    first_zero <= (first_phase == '0);
+    if (!rst_n || pop) begin
+      after_row  <= row_of(after_phase);
+      after_zero <= (after_phase == '0);
+    end
+  end
+
+  assign row_grid = head_valid && !preamble && head.live &&
+                    ((head.span == '0) ? first_zero : after_zero) &&
+                    !(two_d && head.cls == CLS_CP);
+
   always_comb begin
-    if (grid_cell) begin
+    if (row_grid) begin
       row = near_done ? ROW_W'(LOO_FULL_ROW) : ROW_W'(LOO_NEAR_ROW);
-    end else if (mirror) begin
-      row = ROW_W'(GRID_STEP_W'(FILTER_PHASES) - fine_phase);
+    end else if (head.span == '0) begin
+      row = first_row;
     end else begin
-      row = ROW_W'(fine_phase);
+      row = after_row;
     end
   end
 
@@ -523,9 +576,10 @@ module cpd_est_back
   // ---------------------------------------------------------------------------
   // Stage 1: window, coefficients and tap selects
   // ---------------------------------------------------------------------------
-  // Stage 1 loads on every clock and is read only behind stage_valid[0]. The
-  // shift, bypass and mirror selects are registered here, one copy per tap,
-  // and applied in stage 2.
+  // Stages 1 to 5 load on every clock, because each is read only in the clock
+  // after a cell enters it, which stage_valid marks. The shift, bypass and
+  // mirror selects are registered here, one copy per tap, and applied in
+  // stage 2.
   logic     [PIPE_STAGES-1:0] stage_valid;
   complex_t                   s1_window     [FILTER_TAPS];
   complex_t                   s1_tail;
@@ -626,6 +680,7 @@ module cpd_est_back
   logic                     spread_cell;
   logic                     touched;
   logic                     tap_mark     [FILTER_TAPS];
+  logic                     coef_mark    [FILTER_TAPS];
   level_t                   tap_level    [FILTER_TAPS];
   logic   [MAGNITUDE_W-1:0] tap_magnitude[FILTER_TAPS];
   logic   [MAGNITUDE_W-1:0] s2_magnitude [          4];
@@ -649,12 +704,20 @@ module cpd_est_back
       end
       tap_mark[t] = tap_mark[t] && spread_cell;
       if (!tap_mark[t]) begin
+        tap_level[t] = '0;
+      end
+    end
+
+    // Only the largest magnitude is used, so the marks are mirrored in place
+    // of the coefficients, which keeps the mirror select off the magnitudes
+    for (int t = 0; t < FILTER_TAPS; t++) begin
+      coef_mark[t] = s1_mirror[t] ? tap_mark[FILTER_TAPS-1-t] : tap_mark[t];
+      if (!coef_mark[t]) begin
         tap_magnitude[t] = '0;
-        tap_level[t]     = '0;
-      end else if (s1_row[t] < 0) begin
-        tap_magnitude[t] = MAGNITUDE_W'(-s1_row[t]);
+      end else if (s1_coef[t] < 0) begin
+        tap_magnitude[t] = MAGNITUDE_W'(-s1_coef[t]);
       end else begin
-        tap_magnitude[t] = MAGNITUDE_W'(s1_row[t]);
+        tap_magnitude[t] = MAGNITUDE_W'(s1_coef[t]);
       end
     end
   end
@@ -670,29 +733,25 @@ module cpd_est_back
   end
 
   always_ff @(posedge clk) begin
-    if (stage_valid[0]) begin
-      for (int g = 0; g < 4; g++) begin
-        s2_magnitude[g] <= larger_magnitude(pair_magnitude[2*g], pair_magnitude[2*g+1]);
-        s2_level[g]     <= larger_level(pair_level[2*g], pair_level[2*g+1]);
-      end
+    for (int g = 0; g < 4; g++) begin
+      s2_magnitude[g] <= larger_magnitude(pair_magnitude[2*g], pair_magnitude[2*g+1]);
+      s2_level[g]     <= larger_level(pair_level[2*g], pair_level[2*g+1]);
     end
   end
 
   always_ff @(posedge clk) begin
-    if (stage_valid[0]) begin
-      for (int t = 0; t < FILTER_TAPS; t++) begin
-        s2_product_i[t] <= s1_taps[t].i * s1_row[t];
-        s2_product_q[t] <= s1_taps[t].q * s1_row[t];
-      end
-      s2_side         <= s1_side;
-      s2_side.touched <= touched;
-      if (s1_side.kind == RES_CP) begin
-        s2_side.ref_i <= least_squares(s1_side.i, s1_sign);
-        s2_side.ref_q <= least_squares(s1_side.q, s1_sign);
-      end else begin
-        s2_side.ref_i <= diff_t'(s1_taps[7].i);
-        s2_side.ref_q <= diff_t'(s1_taps[7].q);
-      end
+    for (int t = 0; t < FILTER_TAPS; t++) begin
+      s2_product_i[t] <= s1_taps[t].i * s1_row[t];
+      s2_product_q[t] <= s1_taps[t].q * s1_row[t];
+    end
+    s2_side         <= s1_side;
+    s2_side.touched <= touched;
+    if (s1_side.kind == RES_CP) begin
+      s2_side.ref_i <= least_squares(s1_side.i, s1_sign);
+      s2_side.ref_q <= least_squares(s1_side.q, s1_sign);
+    end else begin
+      s2_side.ref_i <= diff_t'(s1_taps[7].i);
+      s2_side.ref_q <= diff_t'(s1_taps[7].q);
     end
   end
 
@@ -716,17 +775,15 @@ module cpd_est_back
   end
 
   always_ff @(posedge clk) begin
-    if (stage_valid[1]) begin
-      s3_magnitude <= larger_magnitude(half_magnitude[0], half_magnitude[1]);
-      s3_level     <= larger_level(half_level[0], half_level[1]);
-      for (int g = 0; g < 4; g++) begin
-        s3_quad_i[g] <= quad_t'(s2_product_i[4*g]) + quad_t'(s2_product_i[4*g+1]) +
-                        quad_t'(s2_product_i[4*g+2]) + quad_t'(s2_product_i[4*g+3]);
-        s3_quad_q[g] <= quad_t'(s2_product_q[4*g]) + quad_t'(s2_product_q[4*g+1]) +
-                        quad_t'(s2_product_q[4*g+2]) + quad_t'(s2_product_q[4*g+3]);
-      end
-      s3_side <= s2_side;
+    s3_magnitude <= larger_magnitude(half_magnitude[0], half_magnitude[1]);
+    s3_level     <= larger_level(half_level[0], half_level[1]);
+    for (int g = 0; g < 4; g++) begin
+      s3_quad_i[g] <= quad_t'(s2_product_i[4*g]) + quad_t'(s2_product_i[4*g+1]) +
+                      quad_t'(s2_product_i[4*g+2]) + quad_t'(s2_product_i[4*g+3]);
+      s3_quad_q[g] <= quad_t'(s2_product_q[4*g]) + quad_t'(s2_product_q[4*g+1]) +
+                      quad_t'(s2_product_q[4*g+2]) + quad_t'(s2_product_q[4*g+3]);
     end
+    s3_side <= s2_side;
   end
 
   // ---------------------------------------------------------------------------
@@ -740,16 +797,14 @@ module cpd_est_back
   level_t                s4_level;
 
   always_ff @(posedge clk) begin
-    if (stage_valid[2]) begin
-      s4_square <= SQUARE_W'(s3_magnitude) * SQUARE_W'(s3_magnitude);
-      s4_level <= s3_level;
-      s4_total_i <= sum_t'(s3_quad_i[0]) + sum_t'(s3_quad_i[1]) + sum_t'(s3_quad_i[2]) +
-                    sum_t'(s3_quad_i[3]);
-      s4_total_q <= sum_t'(s3_quad_q[0]) + sum_t'(s3_quad_q[1]) + sum_t'(s3_quad_q[2]) +
-                    sum_t'(s3_quad_q[3]);
-      s4_turn <= BIN_W'((TURN_W'(s3_side.span) - TURN_W'(SPAN_CENTRE)) * TURN_W'(tau));
-      s4_side <= s3_side;
-    end
+    s4_square <= SQUARE_W'(s3_magnitude) * SQUARE_W'(s3_magnitude);
+    s4_level <= s3_level;
+    s4_total_i <= sum_t'(s3_quad_i[0]) + sum_t'(s3_quad_i[1]) + sum_t'(s3_quad_i[2]) +
+                  sum_t'(s3_quad_i[3]);
+    s4_total_q <= sum_t'(s3_quad_q[0]) + sum_t'(s3_quad_q[1]) + sum_t'(s3_quad_q[2]) +
+                  sum_t'(s3_quad_q[3]);
+    s4_turn <= BIN_W'((TURN_W'(s3_side.span) - TURN_W'(SPAN_CENTRE)) * TURN_W'(tau));
+    s4_side <= s3_side;
   end
 
   // X = (a^2 (16 + m) 2^b) >> 32 for the level 16 b + m, saturated
@@ -783,14 +838,12 @@ module cpd_est_back
   // four clocks after the group's first issue, which is when that cell passes
   // here.
   always_ff @(posedge clk) begin
-    if (stage_valid[3]) begin
-      s5_u_i    <= round_filter(s4_total_i);
-      s5_u_q    <= round_filter(s4_total_q);
-      s5_phase  <= phase_t'(-{s4_turn, 4'd0});
-      s5_side   <= s4_side;
-      s5_noise  <= preamble ? '0 : noise_value;
-      s5_spread <= spread;
-    end
+    s5_u_i    <= round_filter(s4_total_i);
+    s5_u_q    <= round_filter(s4_total_q);
+    s5_phase  <= phase_t'(-{s4_turn, 4'd0});
+    s5_side   <= s4_side;
+    s5_noise  <= preamble ? '0 : noise_value;
+    s5_spread <= spread;
   end
 
   assign s5_grid = (s5_side.kind == RES_NEAR) || (s5_side.kind == RES_FULL);

@@ -33,7 +33,7 @@ module cpd_est_grid
     input  span_t                       span,
     input  logic     [ GRID_STEP_W-1:0] grid_phase,
     input  grid_t                       grid,
-    // bank towards the filter
+    // bank towards the filter, read at the pointer given a clock earlier
     input  logic     [  BANK_PTR_W-1:0] read_ptr,
     output complex_t                    read_data,
     output logic                        read_standout,
@@ -65,6 +65,10 @@ module cpd_est_grid
   localparam int unsigned ISSUE_SPACING = 5;
   localparam int unsigned SPACED_W = $clog2(SPACED_ISSUES + 1);
   localparam int unsigned SINCE_W = $clog2(ISSUE_SPACING + 1);
+  localparam int unsigned SHORT_COPIES = 4;
+  localparam int unsigned BANK_WORD_W = $bits(complex_t) + 1 + LEVEL_W;
+  localparam int unsigned READ_COPIES = 8;
+  localparam int unsigned READ_SLICE_W = (BANK_WORD_W + READ_COPIES - 1) / READ_COPIES;
 
   typedef logic signed [PAIR_W-1:0] pair_t;
   typedef logic signed [EXT_W-1:0] extension_t;
@@ -121,10 +125,12 @@ module cpd_est_grid
   complex_t               history_now       [HOLD];
   logic     [   HOLD-1:0] history_continual_now;
   pos_t                   newest_now;
+  pair_t                  product_ii;
+  pair_t                  product_qq;
+  pair_t                  product_iq;
+  pair_t                  product_qi;
   pair_t                  product_re;
   pair_t                  product_im;
-  pair_t                  cross_iq;
-  pair_t                  cross_qi;
 
   assign edge_now_valid = seg_start ? edge_start : left_edge_valid;
 
@@ -143,20 +149,23 @@ module cpd_est_grid
                         (two_d && history_continual_now[0]));
 
   // Earlier pilot times the conjugate of the later one, for the pair sums of
-  // the phase steps and, in a short segment, for its two anchors
-  logic     short_setup;
-  complex_t pair_early;
-  complex_t pair_late;
-  complex_t step_early;
-  complex_t step_late;
+  // the phase steps and, in a short segment, for its two anchors. The four
+  // real products are registered and summed into the plan a clock later, from
+  // one copy per pair sum of the short setup.
+  logic                        short_setup;
+  logic     [SHORT_COPIES-1:0] short_copy;
+  complex_t                    step_early;
+  complex_t                    step_late;
 
-  assign pair_early = short_setup ? plan_anchor_left.value : step_early;
-  assign pair_late = short_setup ? plan_anchor_right.value : step_late;
-  assign cross_qi = pair_t'(pair_early.q) * pair_t'(pair_late.i);
-  assign cross_iq = pair_t'(pair_early.i) * pair_t'(pair_late.q);
-  assign product_re = pair_t'(pair_early.i) * pair_t'(pair_late.i) +
-                      pair_t'(pair_early.q) * pair_t'(pair_late.q);
-  assign product_im = cross_qi - cross_iq;
+  always_ff @(posedge clk) begin
+    product_ii <= pair_t'(step_early.i) * pair_t'(step_late.i);
+    product_qq <= pair_t'(step_early.q) * pair_t'(step_late.q);
+    product_iq <= pair_t'(step_early.i) * pair_t'(step_late.q);
+    product_qi <= pair_t'(step_early.q) * pair_t'(step_late.i);
+  end
+
+  assign product_re = product_ii + product_qq;
+  assign product_im = product_qi - product_iq;
 
   always_comb begin
     for (int p = 0; p < HOLD; p++) begin
@@ -251,6 +260,7 @@ module cpd_est_grid
   phase_t                          angle_left;
   phase_t                          angle_right;
   logic                            plan_short;
+  logic                            short_wait;
   logic                            short_start;
   pos_t                            short_distance;
   extension_t                      slope_left;
@@ -275,6 +285,8 @@ module cpd_est_grid
   complex_t   [  SLOPE_PILOTS-1:0] screen_value;
   logic                            pair_last;
   logic                            step_valid;
+  logic                            product_left;
+  logic                            product_right;
   logic                            screen_edge_flag;
   pos_t                            edge_distance;
   logic                            anchor_on_grid;
@@ -359,18 +371,26 @@ module cpd_est_grid
         plan_right_re <= '0;
         plan_right_im <= '0;
       end
-    end else if (step_valid && state == ST_PAIR_L) begin
+    end else if (product_left) begin
       plan_left_re <= plan_left_re + product_re;
       plan_left_im <= plan_left_im + product_im;
-    end else if (step_valid && state == ST_PAIR_R) begin
+    end else if (product_right) begin
       plan_right_re <= plan_right_re + product_re;
-      plan_right_im <= plan_right_im + (cross_iq - cross_qi);
+      plan_right_im <= plan_right_im - product_im;
+    end
+    if (short_copy[0]) begin
+      plan_left_re <= product_re;
+    end
+    if (short_copy[1]) begin
+      plan_left_im <= product_im;
+    end
+    if (short_copy[2]) begin
+      plan_right_re <= product_re;
+    end
+    if (short_copy[3]) begin
+      plan_right_im <= -product_im;
     end
     if (short_setup) begin
-      plan_left_re   <= product_re;
-      plan_left_im   <= product_im;
-      plan_right_re  <= product_re;
-      plan_right_im  <= cross_iq - cross_qi;
       short_distance <= plan_anchor_right.pos - plan_anchor_left.pos;
     end
     if (cordic_done && state == ST_ANGLE_L) begin
@@ -395,6 +415,7 @@ module cpd_est_grid
       plan_predict_right <= 1'b0;
       plan_short         <= 1'b0;
       short_setup        <= 1'b0;
+      short_wait         <= 1'b0;
       short_start        <= 1'b0;
       real_total         <= '0;
       real_count         <= '0;
@@ -407,7 +428,8 @@ module cpd_est_grid
       left_edge_anchor   <= 1'b0;
     end else begin
       short_setup <= accept && plan_short_now;
-      short_start <= short_setup;
+      short_wait  <= short_setup;
+      short_start <= short_wait;
       if (accept && plan_left_now) begin
         plan_short <= plan_short_now;
       end
@@ -494,6 +516,21 @@ module cpd_est_grid
         issued <= issued + 1'b1;
       end
     end
+  end
+
+  for (genvar c = 0; c < SHORT_COPIES; c++) begin : g_short
+    logic copy;
+
+    (* keep *)
+    always_ff @(posedge clk) begin
+      if (!rst_n || symbol_start) begin
+        copy <= 1'b0;
+      end else begin
+        copy <= short_setup;
+      end
+    end
+
+    assign short_copy[c] = copy;
   end
 
   // ---------------------------------------------------------------------------
@@ -618,19 +655,27 @@ module cpd_est_grid
     if (!rst_n || symbol_start) begin
       pair_count <= '0;
       step_valid <= 1'b0;
+      product_left <= 1'b0;
+      product_right <= 1'b0;
     end else begin
       if (screen_done) begin
         pair_count <= '0;
       end else if ((state == ST_PAIR_L || state == ST_PAIR_R) && !pair_last) begin
         pair_count <= pair_count + 1'b1;
       end
+      product_left <= step_valid && state == ST_PAIR_L;
+      product_right <= step_valid && state == ST_PAIR_R;
       step_valid <= (state == ST_PAIR_L || state == ST_PAIR_R) && !pair_last && pair_free &&
                     (SCREEN_COUNT_W'(pair_count) + SCREEN_COUNT_W'(2)) <= held_count;
     end
   end
 
+  // A short segment takes its two anchors as they are planned
   always_ff @(posedge clk) begin
-    if (state == ST_PAIR_L) begin
+    if (accept && plan_short_now) begin
+      step_early <= anchor_left.value;
+      step_late  <= anchor_right.value;
+    end else if (state == ST_PAIR_L) begin
       step_early <= slot_value[pair_count];
       step_late  <= slot_value[pair_count+1'b1];
     end else begin
@@ -642,16 +687,20 @@ module cpd_est_grid
   // ---------------------------------------------------------------------------
   // Phase slope at the segment ends
   // ---------------------------------------------------------------------------
+  // The last pair reaches the plan two clocks after the pair count ends
+  logic angle_pending;
   logic angle_wait;
 
   always_ff @(posedge clk) begin
     if (!rst_n || symbol_start) begin
-      angle_wait <= 1'b0;
+      angle_pending <= 1'b0;
+      angle_wait    <= 1'b0;
     end else begin
-      angle_wait <= ((state == ST_PAIR_L || state == ST_PAIR_R) && pair_last) ||
-                    (plan_short && after_real == ST_ANGLE_R &&
-                     ((state == ST_REAL && real_last) ||
-                      (state == ST_LEFT && side_last && real_total == '0)));
+      angle_pending <= ((state == ST_PAIR_L || state == ST_PAIR_R) && pair_last) ||
+                       (plan_short && after_real == ST_ANGLE_R &&
+                        ((state == ST_REAL && real_last) ||
+                         (state == ST_LEFT && side_last && real_total == '0)));
+      angle_wait    <= angle_pending;
     end
   end
 
@@ -727,8 +776,16 @@ module cpd_est_grid
   extension_t               s1_slope;
   logic       [ DIST_W-1:0] s1_distance;
 
-  assign grid_recip = (step == GRID_STEP_W'(DX_1_64)) ? RECIP_W'(RECIP_12) : (step == GRID_STEP_W'(DX_1_128)) ?
-                      RECIP_W'(RECIP_24) : (step == GRID_STEP_W'(DX_1_64 * DY)) ? RECIP_W'(RECIP_48) : RECIP_W'(RECIP_96);
+  // The step is set with the symbol start, long before the first entry issues,
+  // so its reciprocal is taken from a register
+  always_ff @(posedge clk) begin
+    unique case (step)
+      GRID_STEP_W'(DX_1_64):      grid_recip <= RECIP_W'(RECIP_12);
+      GRID_STEP_W'(DX_1_128):     grid_recip <= RECIP_W'(RECIP_24);
+      GRID_STEP_W'(DX_1_64 * DY): grid_recip <= RECIP_W'(RECIP_48);
+      default:                    grid_recip <= RECIP_W'(RECIP_96);
+    endcase
+  end
 
   // Scale the angle by the grid reciprocal a clock early to keep one multiplier
   // ahead of the phase register. Both products wrap at EXT_W bits, so the
@@ -851,11 +908,13 @@ module cpd_est_grid
   assign fixed_issued = rot_valid[0] && rot_tag[0].pilot &&
                         (rot_held[0] || rot_screened[0] || rot_continual[0]);
 
-  logic next_fixed;
+  // The outlier rule registers its fill row select from the entry two clocks ahead
+  localparam int unsigned AHEAD = WRITE_LAT - 3;
 
-  assign next_fixed = rot_valid[WRITE_LAT-2] && rot_tag[WRITE_LAT-2].pilot &&
-                      (rot_held[WRITE_LAT-2] || rot_screened[WRITE_LAT-2] ||
-                       rot_continual[WRITE_LAT-2]);
+  logic ahead_fixed;
+
+  assign ahead_fixed = rot_valid[AHEAD] && rot_tag[AHEAD].pilot &&
+                       (rot_held[AHEAD] || rot_screened[AHEAD] || rot_continual[AHEAD]);
   assign spacing_met = (!fixed_issued && spaced_left == '0) ||
                        since_issue >= SINCE_W'(ISSUE_SPACING);
 
@@ -892,7 +951,8 @@ module cpd_est_grid
       .in_force        (rot_held[WRITE_LAT-1]),
       .in_continual    (rot_continual[WRITE_LAT-1]),
       .in_tag          (rot_tag[WRITE_LAT-1]),
-      .next_fixed      (next_fixed),
+      .ahead_valid     (rot_valid[AHEAD]),
+      .ahead_fixed     (ahead_fixed),
       .out_valid       (entry_valid),
       .out_value       (entry_value),
       .out_standout    (entry_standout),
@@ -1030,8 +1090,34 @@ module cpd_est_grid
     end
   end
 
-  assign read_data     = bank[read_ptr];
-  assign read_standout = bank_standout[read_ptr];
-  assign read_level    = bank_level[read_ptr];
+  // The read pointer is registered in one copy per slice of the entry, so no
+  // pointer bit steers more than a slice of the 64-entry read mux
+  logic [BANK_WORD_W-1:0] bank_word[BANK_DEPTH];
+  logic [BANK_WORD_W-1:0] read_word;
+
+  for (genvar e = 0; e < BANK_DEPTH; e++) begin : g_bank_word
+    assign bank_word[e] = {bank[e], bank_standout[e], bank_level[e]};
+  end
+
+  for (genvar c = 0; c < READ_COPIES; c++) begin : g_read
+    localparam int unsigned LOW = c * READ_SLICE_W;
+    localparam int unsigned WIDTH = (LOW + READ_SLICE_W > BANK_WORD_W) ? BANK_WORD_W - LOW :
+        READ_SLICE_W;
+
+    logic [BANK_PTR_W-1:0] pointer;
+
+    (* keep *)
+    always_ff @(posedge clk) begin
+      if (!rst_n || symbol_start) begin
+        pointer <= '0;
+      end else begin
+        pointer <= read_ptr;
+      end
+    end
+
+    assign read_word[LOW+:WIDTH] = bank_word[pointer][LOW+:WIDTH];
+  end
+
+  assign {read_data, read_standout, read_level} = read_word;
 
 endmodule
