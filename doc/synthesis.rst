@@ -133,46 +133,55 @@ slack does not fail the run. It is fixed in the RTL.
 Results
 -------
 
-``make synth`` was last run on the revision with the held pilot left out of its segment's
-anchors, the correction of the held data cell, the hold terms kept per symbol, the continual
-pilots on the Dx grid replaced in every symbol and the CPE consistency test paired by span
-index, before the screen of the manual CPE and the shortened replacement rows, which have
-not been synthesized. It took 6,166 s. The following table gives its summary, with the slack after fanout
-repair. The top level itself has 2 cells and 9.28 ns.
+``make synth`` was last run on a development revision that holds the marked group noise
+states, the register stage and credits at the estimator's input, the per-tap copies of the
+outlier rule's selects and the pipelined CPE store of this revision, together with DC gears in
+the front end and an erasure near 0 Hz in the estimator that this revision does not contain.
+Its figures for the front end therefore do not describe this revision. The front end of this
+revision is the one of the run before, which gave -0.15 ns. The estimator of the run differs
+from this one by the erasure's carrier compare, and it misses a later edit of the back end's
+filter row. The run took 4,558 s. The following table gives its summary, with the slack after
+fanout repair. The top level itself has 2 cells and 9.28 ns.
 
 ====== ========= ========= ========== ====== ============ ========= ============
 Unit   Cells     Buffers   Area, mm2  Macros Slow setup,  Failing   Fast setup,
                                              ns           endpoints ns
 ====== ========= ========= ========== ====== ============ ========= ============
-regs   12,040    2,053     0.32       1      5.32         0         8.19
-fe     205,290   105,722   1.99       0      0.11         0         7.97
-ts     75,526    39,884    1.33       1      4.21         0         9.68
-fft    118,267   60,901    3.63       24     -5.29        478       5.34
-pilot  16,169    2,255     0.25       0      -4.58        14        5.58
-acq    44,465    12,603    0.55       0      5.26         0         10.14
-loop   618,753   318,171   6.26       0      -1.97        141       7.11
-est    1,045,452 538,012   13.57      9      -7.53        4,624     4.73
+regs   12,210    2,092     0.33       1      5.35         0         8.12
+fe     208,072   107,220   2.02       0      -0.38        29        7.78
+ts     75,836    39,972    1.34       1      4.24         0         9.78
+fft    119,408   61,454    3.66       24     2.01         0         8.65
+pilot  16,048    2,226     0.25       0      6.89         0         8.46
+acq    44,188    12,424    0.55       0      5.46         0         10.23
+loop   721,396   370,309   7.27       0      -3.06        270       6.60
+est    1,133,887 583,971   14.47      9      -3.37        677       6.49
 eq     84,108    43,711    1.04       0      0.40         0         8.06
-meas   100,652   54,206    3.73       10     2.98         0         8.52
-fmt    3,232     362       1.04       2      1.58         0         8.37
-lock   1,433     101       0.02       0      9.66         0         11.98
-total  2,325,389 1,177,981 33.75      47
+meas   100,472   53,937    3.74       10     2.80         0         8.56
+fmt    3,293     366       1.04       2      2.16         0         8.49
+lock   1,433     101       0.02       0      9.71         0         12.01
+total  2,520,353 1,277,783 35.73      47
 ====== ========= ========= ========== ====== ============ ========= ============
 
-The worst setup slack as synthesized, before fanout repair, is -88.7 ns at the slow corner and
--27.3 ns at the fast one. Every unit meets setup at the fast corner. The estimator's worst
-paths now end in the stored level, stand-out and window registers of the back end's noise
-rules, and its earlier path from the held pilot's count into the screen taps is no longer
-among the ten worst. The front end meets the period, because the DC ratio takes its armed
-index from the last step taken. The FFT and the pilot generator miss through one path that
-starts in the estimator: the front end's segment start (``u_front.seg_start``) runs through
-the estimator's input ready into the FFT's CIR read and the pilot generator's walk. That
-path met the period in the run before, and which edit of this revision lengthened it has
-not been traced. The loops' worst path lies in a
-rotator of the CPE ramp (``s1_turn`` to ``s2_sine``). Timing and area are not closed. Every
-unit below the 1.37 ns margin misses it, and the estimator (13.57 mm2) and the front end
-(1.99 mm2) miss their area aims of about 2 and 0.8 mm2.
+The worst setup slack as synthesized, before fanout repair, is -27.2 ns at the slow corner and
+-2.6 ns at the fast one. Every unit meets setup at the fast corner. The estimator's worst
+path runs from the symbol descriptor (``u_core.desc``) into the product of the noise unit's
+fall scaling (``u_noise.product_high``). The loops' worst path lies in stage 3 of a rotator
+of the CPE ramp (``s2_i`` to ``s3_i``), which sums four products in one clock. The front
+end's worst path, in the run before as in this one, runs from the AGC's ``level_valid``
+through a chain of buffers into its level register, and its DC logic meets the period. The FFT and the pilot generator meet the period,
+because the estimator's input ready now depends only on its registers and their valids. Timing and area are not
+closed. Every unit below the 1.37 ns margin misses it, and the estimator (14.47 mm2) and the
+front end (2.02 mm2) miss their area aims of about 2 and 0.8 mm2.
 
+The run before it, on the revision with the manual CPE screen and the shortened replacement
+rows, gave est -31.75 ns (a valid bit of the grid writer that enabled 3,946 flops of the
+outlier rule's fill coefficients, unbuffered by the repair), loop -5.82 (the CPE store's
+``read_valid``, 1,545 loads), fft -3.72 and pilot -3.03 (the estimator's segment start
+through its input ready into the FFT's CIR read and the pilot walk), fe -0.15 and eq 0.40 ns,
+with 2,464,515 cells and 35.09 mm2.
+The run before that one, on the revision with the held pilot left out of its segment's
+anchors, gave est -7.53, fft -5.29, pilot -4.58, loop -1.97, fe 0.11 and eq 0.40 ns with
+2,325,389 cells and 33.75 mm2.
 The run before it, on the revision with the DC gain tables, the noise rules in sixteenths of
 an octave and the CPE consistency test, gave est -8.09 ns (the held pilot's count into the
 tap values of the segment-end screen), fe -3.45 (the framer's boundary sequence number into
@@ -230,6 +239,9 @@ Module                Before, all   Before, regs  After, all    After, regs   Wo
 ``cpd_fe``            -2.25         0.04          -1.60         -0.73         ``bw6`` port to ``post_advance``
 ``cpd_loop``          -2.40         -1.38         -1.05         -1.05         rotator ``s1_turn`` to ``s2_sine``
 ``cpd_eq``            0.66          0.66          1.26          1.26          ``s3_check`` to ``s4_recip``
+``cpd_est_outlier``   -15.33        -0.53         -2.89         -2.89         ``predicted`` to ``error``
+``cpd_est_grid``      -7.39         -7.39         -2.65         -2.65         outlier ``predicted`` to ``error``
+``cpd_est_back``      -7.12         -3.30         -3.05         -3.05         FIFO head to ``out.first`` port
 ===================== ============= ============= ============= ============= ==========================
 
 In ``cpd_est_back`` the failing endpoints fall from 1,313 to 338. The window registers have
@@ -294,6 +306,26 @@ corner, the cells fall from 336,899 to 320,956, and the worst path is a single 1
 product. ``cpd_fe_dc_ratio`` and ``cpd_fe_dc`` hold the DC reports of the front end and meet
 timing alone. ``cpd_fe_dc_ratio`` forms its products with one serial multiplier shared with
 the divider, in at most 640 clocks a report, with 17,820 cells in place of 30,685.
+
+The last three rows are for the selects of the outlier rule, the grid bank and the back end.
+A valid bit of the grid writer enabled 3,946 coefficient flops of the outlier rule, and the
+back end's stage valid 1,587 flops, nets that the repair leaves unbuffered. The outlier rule
+now takes its history shift and fill-row select from one register copy per tap, its first two
+stages and back-end stages 2 to 5 load at every clock, the grid keeps eight copies of the
+fetch pointer, and the screen, each side's angle and each predicted span-end point take one
+clock more. The worst path of the outlier rule, from the predicted value into its error, needs
+two more stages, which would stretch the writer's spacing after a replaced entry from five to
+seven clocks.
+
+The estimator's input now passes a two-entry register stage, and its front end takes cells
+against eight credits instead of stalling, so the ready given to the FFT and the pilot
+generator depends only on the estimator's registers and the valids of those two units.
+``cpd_fft`` alone goes from 0.87 to 1.08 ns and
+``cpd_est_front`` from 3.19 to 2.71 ns, whose ``enable`` output now leaves a flop. The CPE
+store of the loops loads its lane registers at every clock, its keep and consistency
+decisions take a clock each, and the CPE latency becomes 59 clocks. ``cpd_loop`` alone goes
+from -6.37 ns with 1,419 failing endpoints to -3.08 ns with 328, with its worst path in
+stage 3 of the loop's own rotator.
 
 The worst path of the estimator in the run before that of section 5 (-9.84 ns) starts at the read pointer of the
 timeline's output FIFO, which selects the head entry for 340 loads, and runs through the
