@@ -183,5 +183,8 @@ tests are listed with their reasons in `dv/known_issues.list`.
 | Tones on continual pilots replaced without the tests, review rows V4 to V8 (`top_meas_ingress_replaced_held4176_2d`, `_held3456_2d_gi128`, `_notch96_2d`, `_margin3504_2d`, `loop_track_held_toggle_tone`, `loop_track_preamble_first_tone`) | Bit-exact with the model. In the two held windows every symbol outside the tone's group stays within 0.5 dB of the case without the tone, but the held carrier is flagged as ingress beside the tone, because its pilot leaves against its replacement and carries the tuner DC until the reports remove it. With a notch ending 6 carriers below CP 96, data symbol 1 moves 0.82 dB and a group's median weight 1.50 dB, cause not isolated. A tone in the span margin leaves the window within 0.05 dB and raises no flag, but its test expects a flag on the margin carrier, which the ingress flags cannot name. The loop bench takes jump updates and 2.18 and 3.45 ppm against 1 ppm with the tone next to a toggling hold and after a first-pass preamble in automatic-mode passes |
 | Noise of the shortened replacement rows (design review V6) | Where the held carrier lies between two continual pilots on the Dx grid (between CPs 780 and 804, about 12 window positions in 3408), the held pilot's replacement takes row B on top of U, and in the model at 35 dB the window cells read 0.87 to 2.62 dB worse per symbol than under the full rows, 3.4 to 7.6 dB over spans 1900 to 2500. The doubled noise value of a held data cell next to a shortened row does not cover its report's extra noise, so its weight can be up to about 9 dB high. No test covers either |
 | Manual mode and l | A wrong `MAN_LMOD` is held, not corrected, until the next preamble (`top_lmod_wrong_manual`) |
+| Strong tone on a scattered pilot | A tone 10 dB above a data cell on a scattered pilot is replaced by the outlier rule in its grid symbols and never measured, so the tone's group reads 56 to 58 dB against a MER of about 6.5 dB in the symbols where the tone lies on a data cell (seen in the model, no test). A grid symbol's cells read the group state from the symbol start, so a tone that is not marked reaches them one symbol late |
+| DC correction where the loop runs | The DC tests need the tuner DC removed or its cells erased before the first emitted data symbol where the loop runs, which is not built. Replacing the grid pilot near 0 Hz by its interpolation over 96 carriers costs about 22 dB in its symbols in an echo channel, and a loop that starts faster learns a returning pilot near 0 Hz before a hold starts (both seen in the model), so the correction must avoid both |
+| Checks of the timing stages | The estimator's input register stage and its front end's credits are checked by simulation checkers only, with no formal proof. The back end's registered filter row assumes that a symbol's first filtered cell arrives at least a clock after its settings, which no checker holds (a trial check over the est tests and eight top-level tests found differences only on bypassed cells with zero taps). The timeline still forms the FFT's ready from the FFT's and the pilot generator's valids in the same clock |
 | CI duration | `.ci/run` on a clean clone took 35 minutes, with other simulations sharing the machine, against the half hour aimed at. Verilator splits the testbenches' large functions (`--output-split-cfuncs 2000` in `dv/run_tests.py`), which brought the coverage build of a loop testbench from about 20 minutes to under a minute |
 | Not run | `make pnr` (no target exists yet). `make gate` simulates the word-level `read_slang` netlist, not the netlist mapped to IHP cells |
