@@ -141,7 +141,7 @@ first emitted data symbol.
 | Reciprocal error | -76.9 dB | at most -65 dB | `eq_random` |
 | Frequency interpolation error, flat channel | -62.7 dB | at most -52 dB | `est_flat_gi64` |
 | Netlist against RTL | estimator rotator 0 of 199,995 clocks differ; `cpd_top` 0 of 16,545 beats, and the replay from X 0 differences | equal | `gate_est_rotator`, `make gate` |
-| Line and branch coverage of `rtl/` | 99.1% / 98.9% | at least 90% | `make coverage` |
+| Line and branch coverage of `rtl/` | 99.2% / 98.9% | at least 90% | `make coverage` |
 | Test-plan cover points | 27 of 28 hit, 1 excluded with its reason | every point | `make coverage` |
 | Mutants | 31 rows (29 drawn across units 1 to 9 and 11, 2 of unit 10; one row left the table with its line), 28 run and killed, 2 proved equivalent by eqy, 1 waived | 30 rows, at most 2 waived | `make mutants` |
 | Formal proofs | 7 of 7 | | `make formal` |
@@ -186,5 +186,5 @@ tests are listed with their reasons in `dv/known_issues.list`.
 | Strong tone on a scattered pilot | A tone 10 dB above a data cell on a scattered pilot is replaced by the outlier rule in its grid symbols and never measured, so the tone's group reads 56 to 58 dB against a MER of about 6.5 dB in the symbols where the tone lies on a data cell (seen in the model, no test). A grid symbol's cells read the group state from the symbol start, so a tone that is not marked reaches them one symbol late |
 | DC correction where the loop runs | The DC tests need the tuner DC removed or its cells erased before the first emitted data symbol where the loop runs, which is not built. Replacing the grid pilot near 0 Hz by its interpolation over 96 carriers costs about 22 dB in its symbols in an echo channel, and a loop that starts faster learns a returning pilot near 0 Hz before a hold starts (both seen in the model), so the correction must avoid both |
 | Checks of the timing stages | The estimator's input register stage and its front end's credits are checked by simulation checkers only, with no formal proof. The back end's registered filter row assumes that a symbol's first filtered cell arrives at least a clock after its settings, which no checker holds (a trial check over the est tests and eight top-level tests found differences only on bypassed cells with zero taps). The timeline still forms the FFT's ready from the FFT's and the pilot generator's valids in the same clock |
-| CI duration | `.ci/run` on a clean clone took 35 minutes, with other simulations sharing the machine, against the half hour aimed at. Verilator splits the testbenches' large functions (`--output-split-cfuncs 2000` in `dv/run_tests.py`), which brought the coverage build of a loop testbench from about 20 minutes to under a minute |
+| CI duration | `.ci/run` on a clean clone took 33 minutes, with other simulations sharing the machine, against the half hour aimed at. Verilator splits the testbenches' large functions (`--output-split-cfuncs 2000` in `dv/run_tests.py`), which brought the coverage build of a loop testbench from about 20 minutes to under a minute |
 | Not run | `make pnr` (no target exists yet). `make gate` simulates the word-level `read_slang` netlist, not the netlist mapped to IHP cells |
