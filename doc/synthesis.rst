@@ -133,46 +133,47 @@ slack does not fail the run. It is fixed in the RTL.
 Results
 -------
 
-``make synth`` was last run on a development revision that holds the marked group noise
-states, the register stage and credits at the estimator's input, the per-tap copies of the
-outlier rule's selects and the pipelined CPE store of this revision, together with DC gears in
-the front end and an erasure near 0 Hz in the estimator that this revision does not contain.
-Its figures for the front end therefore do not describe this revision. The front end of this
-revision is the one of the run before, which gave -0.15 ns. The estimator of the run differs
-from this one by the erasure's carrier compare, and it misses a later edit of the back end's
-filter row. The run took 4,558 s. The following table gives its summary, with the slack after
-fanout repair. The top level itself has 2 cells and 9.28 ns.
+``make synth`` was last run on revision 9d81516, which holds the marked group noise states,
+the register stage and credits at the estimator's input, the per-tap copies of the outlier
+rule's selects and the pipelined CPE store, and none of the DC gears, the erasure near 0 Hz
+or the timing edits of the standalone table's last rows. The run took 4,927 s. The following
+table gives its summary, with the slack after fanout repair. The top level itself has 2
+cells and 9.28 ns.
 
 ====== ========= ========= ========== ====== ============ ========= ============
 Unit   Cells     Buffers   Area, mm2  Macros Slow setup,  Failing   Fast setup,
                                              ns           endpoints ns
 ====== ========= ========= ========== ====== ============ ========= ============
 regs   12,210    2,092     0.33       1      5.35         0         8.12
-fe     208,072   107,220   2.02       0      -0.38        29        7.78
-ts     75,836    39,972    1.34       1      4.24         0         9.78
-fft    119,408   61,454    3.66       24     2.01         0         8.65
-pilot  16,048    2,226     0.25       0      6.89         0         8.46
-acq    44,188    12,424    0.55       0      5.46         0         10.23
-loop   721,396   370,309   7.27       0      -3.06        270       6.60
-est    1,133,887 583,971   14.47      9      -3.37        677       6.49
+fe     206,673   106,406   2.01       0      -0.11        14        7.91
+ts     77,477    41,060    1.33       1      4.24         0         9.75
+fft    119,789   61,651    3.67       24     2.31         0         8.85
+pilot  16,085    2,260     0.25       0      6.90         0         8.46
+acq    44,224    12,511    0.55       0      4.77         0         9.94
+loop   717,938   368,465   7.24       0      -4.63        362       5.99
+est    1,128,528 580,978   14.39      9      -4.38        471       6.04
 eq     84,108    43,711    1.04       0      0.40         0         8.06
-meas   100,472   53,937    3.74       10     2.80         0         8.56
+meas   100,546   54,157    3.74       10     2.95         0         8.56
 fmt    3,293     366       1.04       2      2.16         0         8.49
-lock   1,433     101       0.02       0      9.71         0         12.01
-total  2,520,353 1,277,783 35.73      47
+lock   1,433     101       0.02       0      9.66         0         11.98
+total  2,512,306 1,273,758 35.61      47
 ====== ========= ========= ========== ====== ============ ========= ============
 
-The worst setup slack as synthesized, before fanout repair, is -27.2 ns at the slow corner and
--2.6 ns at the fast one. Every unit meets setup at the fast corner. The estimator's worst
-path runs from the symbol descriptor (``u_core.desc``) into the product of the noise unit's
-fall scaling (``u_noise.product_high``). The loops' worst path lies in stage 3 of a rotator
-of the CPE ramp (``s2_i`` to ``s3_i``), which sums four products in one clock. The front
-end's worst path, in the run before as in this one, runs from the AGC's ``level_valid``
-through a chain of buffers into its level register, and its DC logic meets the period. The FFT and the pilot generator meet the period,
-because the estimator's input ready now depends only on its registers and their valids. Timing and area are not
-closed. Every unit below the 1.37 ns margin misses it, and the estimator (14.47 mm2) and the
-front end (2.02 mm2) miss their area aims of about 2 and 0.8 mm2.
+The worst setup slack as synthesized, before fanout repair, is -27.1 ns at the slow corner and
+-2.3 ns at the fast one. Every unit meets setup at the fast corner. The loops' worst path runs
+from the CPE's ``keep_first`` flag into its drift and frame sums (``u_cpe.drift_high_q``),
+a flag that reaches every sum register. The estimator's worst path runs from the symbol
+descriptor (``u_core.desc``) into the product of the noise unit's fall scaling
+(``u_noise.product_low``). The front end's worst path runs from a bit of ``FE_CTRL`` in the
+register file into the AGC's level register. Timing and area are not closed. Every unit
+below the 1.37 ns margin misses it, and the estimator (14.39 mm2) and the front end (2.01
+mm2) miss their area aims of about 2 and 0.8 mm2.
 
+The run before it, on a development revision with this revision's estimator and loop edits
+plus DC gears in the front end, gave est -3.37 ns (the same descriptor path), loop -3.06
+(stage 3 of a rotator of the CPE ramp), fe -0.38, fft 2.01, pilot 6.89 and eq 0.40 ns with
+2,520,353 cells and 35.73 mm2. The same loop RTL thus moved from -3.06 to -4.63 ns between
+the two runs, with a different worst path.
 The run before it, on the revision with the manual CPE screen and the shortened replacement
 rows, gave est -31.75 ns (a valid bit of the grid writer that enabled 3,946 flops of the
 outlier rule's fill coefficients, unbuffered by the repair), loop -5.82 (the CPE store's

@@ -177,7 +177,7 @@ tests are listed with their reasons in `dv/known_issues.list`.
 | Disabling the datapath in two-dimensional mode | The held symbols are discarded with every other symbol in flight, not flushed, because the datapath reset ends them at once |
 | AGC gears over a preamble, manual two-dimensional mode (`top_reset_agc_manual_2d_preamble`) | The gears end on the preamble's power, 0.39 dB below that of a data symbol, and AGC_SHIFT takes the rest out over several symbols, which the time interpolation mixes: symbols 2 and 3 reach 40.38 and 44.64 dB |
 | Filter class in frequency-only mode, clipped input at reset | The class is chosen only by register (class 0 unless forced). Class 0 passes most of the pilot noise (gain 0.94), about 0.69 dB of MER at any SNR, which is the loss of the clipped reset cases against the float receiver. A measured class for frequency-only mode was tried and is not in this revision |
-| Timing and area | Not closed. `make synth` on a development revision with the marked noise states and the timing edits of the estimator's input, outlier rule, back end and CPE store of this revision, and a front-end DC change that is not in it, gave slow-corner slack after fanout repair of -3.37 ns (estimator, the symbol descriptor into the noise unit's fall product), -3.06 ns (loops, stage 3 of a CPE ramp rotator), +0.40 ns (equalizer) and +2.01 / +6.89 ns (FFT / pilot generator), every unit meeting setup at the fast corner, and 35.7 mm2 with 47 macros (estimator 14.47 mm2 against an aim of about 2 mm2). The run of the previous revision, whose front end this revision keeps, gave the front end -0.15 ns (the AGC's level register through a buffer chain; the DC logic meets the period) and 2.00 mm2 against an aim of about 0.8 mm2. See `doc/synthesis.rst` |
+| Timing and area | Not closed. `make synth` of revision 9d81516 gave slow-corner slack after fanout repair of -4.63 ns (loops, the CPE's keep flag into its sum registers), -4.38 ns (estimator, the symbol descriptor into the noise unit's fall product), -0.11 ns (front end, a bit of FE_CTRL into the AGC level register), +0.40 ns (equalizer) and +2.31 / +6.90 ns (FFT / pilot generator), every unit meeting setup at the fast corner, and 35.6 mm2 with 47 macros (estimator 14.39 mm2 against an aim of about 2 mm2, front end 2.01 mm2 against about 0.8 mm2). See `doc/synthesis.rst` |
 | Front-end area | Shared multipliers cut the front end by about 24% in a generic Yosys count, short of the 0.8 mm2 aim. The Farrow resampler can be needed every 4 clocks and cannot be shared further |
 | Held data cells, review rows V2 and V3 (`top_reset_dc_frames6_gi64`, `_frames6_2d_gi64`, `top_reset_dc_far_ppm_auto`) | Bit-exact with the model. After the erasure ends, the held data cell is corrected by a report that is no longer current and keeps a weight near its symbol's: it reads 1.61 to 8.06 dB in frames of six data symbols (frequency-only), -1.30 dB in two-dimensional mode and 35.04 to 37.52 dB at 100 ppm with the held bin 50 carriers from the centre, against 45 dB |
 | Tones on continual pilots replaced without the tests, review rows V4 to V8 (`top_meas_ingress_replaced_held4176_2d`, `_held3456_2d_gi128`, `_notch96_2d`, `_margin3504_2d`, `loop_track_held_toggle_tone`, `loop_track_preamble_first_tone`) | Bit-exact with the model. In the two held windows every symbol outside the tone's group stays within 0.5 dB of the case without the tone, but the held carrier is flagged as ingress beside the tone, because its pilot leaves against its replacement and carries the tuner DC until the reports remove it. With a notch ending 6 carriers below CP 96, data symbol 1 moves 0.82 dB and a group's median weight 1.50 dB, cause not isolated. A tone in the span margin leaves the window within 0.05 dB and raises no flag, but its test expects a flag on the margin carrier, which the ingress flags cannot name. The loop bench takes jump updates and 2.18 and 3.45 ppm against 1 ppm with the tone next to a toggling hold and after a first-pass preamble in automatic-mode passes |
