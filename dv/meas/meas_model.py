@@ -106,6 +106,7 @@ class MerModel:
         self.symbols_per_period = 1 << cfg["avg"]
         self.threshold = 25 * cfg["ing_thr"]
         self.periods = []
+        self.erased = 0
         self.reset()
 
     def reset(self):
@@ -115,7 +116,7 @@ class MerModel:
         self.current = None
 
     def symbol(self, preamble, cells, pilots):
-        """cells and pilots: lists of (span, i, q) data and pilot cells of the symbol."""
+        """cells: (span, i, q, weight) data cells, pilots: (span, i, q) pilot cells."""
         if self.state == "skip":
             self.skip -= 1
             if self.skip == 0:
@@ -130,7 +131,11 @@ class MerModel:
                             "pilot_count": [0] * SPAN, "pilot_float": [0.0] * SPAN,
                             "pilot_big": [False] * SPAN}
             self.done = 0
-        for s, i, q in cells:
+        for s, i, q, weight in cells:
+            # a data cell of weight 0 is an erasure and is not measured
+            if weight == 0:
+                self.erased += 1
+                continue
             self.current["sum"][s] += energy(i, q, self.order)
             self.current["count"][s] += 1
             ei, eq = exact_error(i, self.order), exact_error(q, self.order)
@@ -323,7 +328,7 @@ def build_models(lines):
             finish_symbol()
             symbol = (int(f[1]), [], [])
         elif tag == "C":
-            symbol[1].append((int(f[1]), int(f[2]), int(f[3])))
+            symbol[1].append((int(f[1]), int(f[2]), int(f[3]), int(f[4])))
         elif tag == "P":
             symbol[2].append((int(f[1]), int(f[2]), int(f[3])))
         elif tag == "END":
@@ -546,12 +551,16 @@ def main(path, ingress=None, echo=False, resets=None):
         if checked == 0:
             fail("no echo period with one main path")
 
+    if mer_model.periods and mer_model.erased == 0:
+        fail("no erased data cell in a measured symbol")
+
     if resets is not None:
         if reset_count != resets or any(n != 3 for n in first_reads):
             fail("%d resets with first reads %s, expected %d" % (reset_count, first_reads, resets))
 
     print("FIGURE meas_echo_streams_abandoned %d" % sum(1 for f in lines if f[0] == "BABORT"))
     print("FIGURE meas_mer_periods %d" % len(mer_model.periods))
+    print("FIGURE meas_mer_erased_cells_measured_symbols %d" % mer_model.erased)
     print("FIGURE meas_mer_words_against_float %d" % float_checked)
     print("FIGURE meas_mer_worst_error_db_48_cells %.4f" % float_worst[48])
     print("FIGURE meas_mer_worst_error_db_8_to_47_cells %.4f" % float_worst[8])

@@ -62,6 +62,8 @@ module tb_cpd_meas;
   int unsigned resets = 0;
   int unsigned ingress_db = 0;
   int unsigned outlier_permille = 0;
+  int unsigned erasure_permille = 10;
+  int unsigned pilot_error_permille = 0;
   int unsigned sweeps = 1;
   int unsigned gap = 20000;
   int unsigned spike = 1;
@@ -96,6 +98,8 @@ module tb_cpd_meas;
     void'($value$plusargs("resets=%d", resets));
     void'($value$plusargs("ingress_db=%d", ingress_db));
     void'($value$plusargs("outliers=%d", outlier_permille));
+    void'($value$plusargs("erasures=%d", erasure_permille));
+    void'($value$plusargs("pilot_errors=%d", pilot_error_permille));
     void'($value$plusargs("sweeps=%d", sweeps));
     void'($value$plusargs("gap=%d", gap));
     void'($value$plusargs("spike=%d", spike));
@@ -153,6 +157,16 @@ module tb_cpd_meas;
     return cls inside {CLS_CP, CLS_SP, CLS_EDGE};
   endfunction
 
+  // Data cells of weight 0: the first window carriers of every symbol, a carrier near the
+  // window centre in every symbol, a neighbour of it that moves, and random cells
+  function automatic bit is_erased(int unsigned span, int unsigned symbol);
+    int unsigned carrier;
+    carrier = span - SPAN_MARGIN;
+    if (carrier < 1 + symbol % 4) return 1'b1;
+    if (carrier == 1704 || carrier == 1700 + symbol % 7) return 1'b1;
+    return ($urandom_range(999) < erasure_permille);
+  endfunction
+
   function automatic bit is_ingress(int unsigned span);
     foreach (ingress_carriers[n]) begin
       if (span == ingress_carriers[n] + SPAN_MARGIN) return 1'b1;
@@ -175,6 +189,8 @@ module tb_cpd_meas;
     real         value_i;
     real         value_q;
     bit          preamble;
+    bit          erased;
+    int unsigned weight;
     cell_class_e cls;
     order    = (qam_log2 < 4) ? 2 : (qam_log2 > 12) ? 6 : qam_log2 / 2;
     half     = 1 << (order - 1);
@@ -209,22 +225,46 @@ module tb_cpd_meas;
       if ($urandom_range(999) < outlier_permille) begin
         value_i = ($urandom_range(1) == 0) ? 40000.0 : -40000.0;
       end
-      cells.i     <= OUT_W'(clamp16(value_i));
-      cells.q     <= OUT_W'(clamp16(value_q));
-      cells.cls   <= cls;
-      cells.span  <= span_t'(span);
-      cells.first <= (span == 0);
-      cells.last  <= (span == SPAN_CELLS - 1);
-      cells.desc  <= '{seq: SEQ_W'(symbol), preamble: preamble, default: '0};
-      cells.valid <= 1'b0;
-      cells.ready <= 1'b0;
+
+      // weights, 0 for an erasure and any value on other cells
+      // An erased cell leaves as zero or with a large error, which would stand out in its
+      // carrier's level if it were measured.
+      erased = (cls == CLS_DATA) && is_erased(span, symbol);
+      weight = $urandom_range(1, 255);
+      if (erased) begin
+        weight = 0;
+        if ($urandom_range(1) == 0) begin
+          value_i = 0.0;
+          value_q = 0.0;
+        end else begin
+          value_i = ($urandom_range(1) == 0) ? 30000.0 : -30000.0;
+        end
+      end else if (cls != CLS_DATA) begin
+        weight = ($urandom_range(3) == 0) ? 0 : $urandom_range(255);
+      end
+
+      // A pilot of weight 0 is still measured. A large error on some of them flags their
+      // carriers, which shows whether they reached the carrier sums.
+      if (is_pilot(cls) && weight == 0 && $urandom_range(999) < pilot_error_permille) begin
+        value_q = ($urandom_range(1) == 0) ? 3000.0 : -3000.0;
+      end
+      cells.i      <= OUT_W'(clamp16(value_i));
+      cells.q      <= OUT_W'(clamp16(value_q));
+      cells.weight <= WEIGHT_W'(weight);
+      cells.cls    <= cls;
+      cells.span   <= span_t'(span);
+      cells.first  <= (span == 0);
+      cells.last   <= (span == SPAN_CELLS - 1);
+      cells.desc   <= '{seq: SEQ_W'(symbol), preamble: preamble, default: '0};
+      cells.valid  <= 1'b0;
+      cells.ready  <= 1'b0;
       do begin
         cells.valid <= ($urandom_range(99) < valid_percent);
         cells.ready <= ($urandom_range(99) < ready_percent);
         @(posedge clk);
       end while (!(cells.valid && cells.ready));
       if (!preamble && cls == CLS_DATA) begin
-        $fdisplay(dump, "C %0d %0d %0d", span, clamp16(value_i), clamp16(value_q));
+        $fdisplay(dump, "C %0d %0d %0d %0d", span, clamp16(value_i), clamp16(value_q), weight);
       end
       if (!preamble && is_pilot(cls)) begin
         $fdisplay(dump, "P %0d %0d %0d", span, clamp16(value_i), clamp16(value_q));
@@ -235,8 +275,9 @@ module tb_cpd_meas;
   endtask
 
   initial begin
-    cells.valid = 1'b0;
-    cells.ready = 1'b0;
+    cells.valid  = 1'b0;
+    cells.ready  = 1'b0;
+    cells.weight = '0;
     wait (rst_n === 1'b1);
     @(posedge clk);
     for (int unsigned symbol = 0; symbol < symbols; symbol++) begin
