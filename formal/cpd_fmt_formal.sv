@@ -12,6 +12,7 @@ module cpd_fmt_formal
     input  out_sample_t                cells_i,
     input  out_sample_t                cells_q,
     input  logic        [WEIGHT_W-1:0] cells_weight,
+    input  logic                       cells_erased,
     input  cell_class_e                cells_cls,
     input  span_t                      cells_span,
     input  logic                       cells_first,
@@ -49,6 +50,7 @@ module cpd_fmt_formal
   assign cells.i      = cells_i;
   assign cells.q      = cells_q;
   assign cells.weight = cells_weight;
+  assign cells.erased = cells_erased;
   assign cells.cls    = cells_cls;
   assign cells.span   = cells_span;
   assign cells.first  = cells_first;

@@ -114,18 +114,23 @@ def main():
     worst = 0.0
     weights_seen = set()
     unmeasured = 0
+    erased = 0
     for n, (cin, cout) in enumerate(zip(inputs, outputs)):
         y_i, y_q, h_i, h_q, nvar, nvar_exp, preamble, exponent, span = cin
-        o_i, o_q, o_w, o_span = cout
+        o_i, o_q, o_w, o_span, o_erased = cout
         e_i, e_q, e_w = equalize(y_i, y_q, h_i, h_q, nvar, nvar_exp, preamble, exponent)
-        if (o_i, o_q, o_w, o_span) != (e_i, e_q, e_w, span):
+        # a cell without a noise value is an erasure, a preamble cell never
+        e_erased = int(not preamble and nvar == 0)
+        if (o_i, o_q, o_w, o_span, o_erased) != (e_i, e_q, e_w, span, e_erased):
             errors += 1
             if errors <= 10:
-                print("FAIL eq cell %d: got %d %d w%d span %d, model %d %d w%d span %d"
-                      % (n, o_i, o_q, o_w, o_span, e_i, e_q, e_w, span))
+                print("FAIL eq cell %d: got %d %d w%d span %d erased %d, model %d %d w%d span %d "
+                      "erased %d" % (n, o_i, o_q, o_w, o_span, o_erased, e_i, e_q, e_w, span,
+                                     e_erased))
         power = h_i * h_i + h_q * h_q
         if not preamble and power and nvar == 0:
             unmeasured += 1
+        erased += o_erased
         if not preamble and power:
             weights_seen.add(o_w)
             z = complex(y_i, y_q) * complex(h_i, -h_q) / power * 2048.0
@@ -140,6 +145,7 @@ def main():
         print("FIGURE eq_recip_worst_cell_db %.1f" % (10 * math.log10(max(worst, 1e-30))))
     print("FIGURE eq_weight_codes_seen %d" % len(weights_seen))
     print("FIGURE eq_unmeasured_noise_cells %d" % unmeasured)
+    print("FIGURE eq_erased_cells %d" % erased)
     return 1 if errors else 0
 
 

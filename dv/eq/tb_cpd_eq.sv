@@ -177,8 +177,8 @@ module tb_cpd_eq;
     if (rst_n && out.valid && out.ready) begin
       sym_desc_t expect_desc;
       logic [1:0] expect_edge;
-      $fdisplay(dump, "OUT %0d %0d %0d %0d", int'(out.i), int'(out.q), int'(out.weight),
-                int'(out.span));
+      $fdisplay(dump, "OUT %0d %0d %0d %0d %0d", int'(out.i), int'(out.q), int'(out.weight),
+                int'(out.span), int'(out.erased));
       expect_desc = sent_desc.pop_front();
       expect_edge = sent_edge.pop_front();
       if (out.desc != expect_desc || {out.first, out.last} != expect_edge) begin

@@ -174,6 +174,7 @@ module tb_cpd_fmt;
     cells.i      <= out_sample_t'($urandom());
     cells.q      <= out_sample_t'($urandom());
     cells.weight <= WEIGHT_W'($urandom());
+    cells.erased <= 1'($urandom());
     // Only the first cell's descriptor counts, so the others carry noise
     if (cell_index == 0) begin
       cells.desc          <= sym_desc_t'({$urandom(), $urandom(), $urandom()});

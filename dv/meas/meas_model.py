@@ -107,6 +107,7 @@ class MerModel:
         self.threshold = 25 * cfg["ing_thr"]
         self.periods = []
         self.erased = 0
+        self.weak = 0
         self.reset()
 
     def reset(self):
@@ -116,7 +117,7 @@ class MerModel:
         self.current = None
 
     def symbol(self, preamble, cells, pilots):
-        """cells: (span, i, q, weight) data cells, pilots: (span, i, q) pilot cells."""
+        """cells: (span, i, q, weight, erased) data cells, pilots: (span, i, q) pilot cells."""
         if self.state == "skip":
             self.skip -= 1
             if self.skip == 0:
@@ -131,11 +132,13 @@ class MerModel:
                             "pilot_count": [0] * SPAN, "pilot_float": [0.0] * SPAN,
                             "pilot_big": [False] * SPAN}
             self.done = 0
-        for s, i, q, weight in cells:
-            # a data cell of weight 0 is an erasure and is not measured
-            if weight == 0:
+        for s, i, q, weight, erased in cells:
+            # an erased data cell is not measured, whatever its weight
+            if erased:
                 self.erased += 1
                 continue
+            if weight == 0:
+                self.weak += 1
             self.current["sum"][s] += energy(i, q, self.order)
             self.current["count"][s] += 1
             ei, eq = exact_error(i, self.order), exact_error(q, self.order)
@@ -328,7 +331,7 @@ def build_models(lines):
             finish_symbol()
             symbol = (int(f[1]), [], [])
         elif tag == "C":
-            symbol[1].append((int(f[1]), int(f[2]), int(f[3]), int(f[4])))
+            symbol[1].append(tuple(int(x) for x in f[1:6]))
         elif tag == "P":
             symbol[2].append((int(f[1]), int(f[2]), int(f[3])))
         elif tag == "END":
@@ -551,8 +554,9 @@ def main(path, ingress=None, echo=False, resets=None):
         if checked == 0:
             fail("no echo period with one main path")
 
-    if mer_model.periods and mer_model.erased == 0:
-        fail("no erased data cell in a measured symbol")
+    if mer_model.periods and (mer_model.erased == 0 or mer_model.weak == 0):
+        fail("measured symbols held %d erased data cells and %d other cells of weight 0, "
+             "expected some of each" % (mer_model.erased, mer_model.weak))
 
     if resets is not None:
         if reset_count != resets or any(n != 3 for n in first_reads):
@@ -561,6 +565,7 @@ def main(path, ingress=None, echo=False, resets=None):
     print("FIGURE meas_echo_streams_abandoned %d" % sum(1 for f in lines if f[0] == "BABORT"))
     print("FIGURE meas_mer_periods %d" % len(mer_model.periods))
     print("FIGURE meas_mer_erased_cells_measured_symbols %d" % mer_model.erased)
+    print("FIGURE meas_mer_weight0_cells_measured %d" % mer_model.weak)
     print("FIGURE meas_mer_words_against_float %d" % float_checked)
     print("FIGURE meas_mer_worst_error_db_48_cells %.4f" % float_worst[48])
     print("FIGURE meas_mer_worst_error_db_8_to_47_cells %.4f" % float_worst[8])

@@ -63,6 +63,7 @@ module tb_cpd_meas;
   int unsigned ingress_db = 0;
   int unsigned outlier_permille = 0;
   int unsigned erasure_permille = 10;
+  int unsigned weak_permille = 10;
   int unsigned pilot_error_permille = 0;
   int unsigned sweeps = 1;
   int unsigned gap = 20000;
@@ -99,6 +100,7 @@ module tb_cpd_meas;
     void'($value$plusargs("ingress_db=%d", ingress_db));
     void'($value$plusargs("outliers=%d", outlier_permille));
     void'($value$plusargs("erasures=%d", erasure_permille));
+    void'($value$plusargs("weak=%d", weak_permille));
     void'($value$plusargs("pilot_errors=%d", pilot_error_permille));
     void'($value$plusargs("sweeps=%d", sweeps));
     void'($value$plusargs("gap=%d", gap));
@@ -157,7 +159,7 @@ module tb_cpd_meas;
     return cls inside {CLS_CP, CLS_SP, CLS_EDGE};
   endfunction
 
-  // Data cells of weight 0: the first window carriers of every symbol, a carrier near the
+  // Erased data cells: the first window carriers of every symbol, a carrier near the
   // window centre in every symbol, a neighbour of it that moves, and random cells
   function automatic bit is_erased(int unsigned span, int unsigned symbol);
     int unsigned carrier;
@@ -165,6 +167,14 @@ module tb_cpd_meas;
     if (carrier < 1 + symbol % 4) return 1'b1;
     if (carrier == 1704 || carrier == 1700 + symbol % 7) return 1'b1;
     return ($urandom_range(999) < erasure_permille);
+  endfunction
+
+  // Data cells of weight 0 that are not erased, as from a large noise value
+  function automatic bit is_weak(int unsigned span, int unsigned symbol);
+    int unsigned carrier;
+    carrier = span - SPAN_MARGIN;
+    if (carrier == 4 + symbol % 3 || carrier == 1712 + symbol % 5) return 1'b1;
+    return ($urandom_range(999) < weak_permille);
   endfunction
 
   function automatic bit is_ingress(int unsigned span);
@@ -226,31 +236,43 @@ module tb_cpd_meas;
         value_i = ($urandom_range(1) == 0) ? 40000.0 : -40000.0;
       end
 
-      // weights, 0 for an erasure and any value on other cells
+      // weights and erasures, never an erasure in a preamble
       // An erased cell leaves as zero or with a large error, which would stand out in its
-      // carrier's level if it were measured.
-      erased = (cls == CLS_DATA) && is_erased(span, symbol);
+      // carrier's level if it were measured. A cell of weight 0 that is not erased carries
+      // the usual noise and is measured.
       weight = $urandom_range(1, 255);
-      if (erased) begin
-        weight = 0;
+      erased = 1'b0;
+      if (preamble) begin
+        weight = $urandom_range(255);
+      end else if (cls == CLS_DATA) begin
+        erased = is_erased(span, symbol);
+        if (erased || is_weak(span, symbol)) begin
+          weight = 0;
+        end
+      end else begin
+        erased = ($urandom_range(3) == 0);
+        if (erased) begin
+          weight = 0;
+        end
+      end
+      if (erased && cls == CLS_DATA) begin
         if ($urandom_range(1) == 0) begin
           value_i = 0.0;
           value_q = 0.0;
         end else begin
           value_i = ($urandom_range(1) == 0) ? 30000.0 : -30000.0;
         end
-      end else if (cls != CLS_DATA) begin
-        weight = ($urandom_range(3) == 0) ? 0 : $urandom_range(255);
       end
 
-      // A pilot of weight 0 is still measured. A large error on some of them flags their
+      // An erased pilot is still measured. A large error on some of them flags their
       // carriers, which shows whether they reached the carrier sums.
-      if (is_pilot(cls) && weight == 0 && $urandom_range(999) < pilot_error_permille) begin
+      if (is_pilot(cls) && erased && $urandom_range(999) < pilot_error_permille) begin
         value_q = ($urandom_range(1) == 0) ? 3000.0 : -3000.0;
       end
       cells.i      <= OUT_W'(clamp16(value_i));
       cells.q      <= OUT_W'(clamp16(value_q));
       cells.weight <= WEIGHT_W'(weight);
+      cells.erased <= erased;
       cells.cls    <= cls;
       cells.span   <= span_t'(span);
       cells.first  <= (span == 0);
@@ -264,7 +286,8 @@ module tb_cpd_meas;
         @(posedge clk);
       end while (!(cells.valid && cells.ready));
       if (!preamble && cls == CLS_DATA) begin
-        $fdisplay(dump, "C %0d %0d %0d %0d", span, clamp16(value_i), clamp16(value_q), weight);
+        $fdisplay(dump, "C %0d %0d %0d %0d %0d", span, clamp16(value_i), clamp16(value_q), weight,
+                  erased);
       end
       if (!preamble && is_pilot(cls)) begin
         $fdisplay(dump, "P %0d %0d %0d", span, clamp16(value_i), clamp16(value_q));
@@ -278,6 +301,7 @@ module tb_cpd_meas;
     cells.valid  = 1'b0;
     cells.ready  = 1'b0;
     cells.weight = '0;
+    cells.erased = 1'b0;
     wait (rst_n === 1'b1);
     @(posedge clk);
     for (int unsigned symbol = 0; symbol < symbols; symbol++) begin

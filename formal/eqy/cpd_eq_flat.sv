@@ -29,6 +29,7 @@ module cpd_eq_flat
     output out_sample_t                out_i,
     output out_sample_t                out_q,
     output logic        [WEIGHT_W-1:0] out_weight,
+    output logic                       out_erased,
     output cell_class_e                out_cls,
     output span_t                      out_span,
     output logic                       out_first,
@@ -58,6 +59,7 @@ module cpd_eq_flat
   assign out_i            = eqc_bus.i;
   assign out_q            = eqc_bus.q;
   assign out_weight       = eqc_bus.weight;
+  assign out_erased       = eqc_bus.erased;
   assign out_cls          = eqc_bus.cls;
   assign out_span         = eqc_bus.span;
   assign out_first        = eqc_bus.first;

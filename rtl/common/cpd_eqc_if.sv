@@ -10,6 +10,7 @@ interface cpd_eqc_if;
   out_sample_t                i;
   out_sample_t                q;
   logic        [WEIGHT_W-1:0] weight;
+  logic                       erased;
   cell_class_e                cls;
   span_t                      span;
   logic                       first;
@@ -21,6 +22,7 @@ interface cpd_eqc_if;
       output i,
       output q,
       output weight,
+      output erased,
       output cls,
       output span,
       output first,
@@ -33,6 +35,7 @@ interface cpd_eqc_if;
       input i,
       input q,
       input weight,
+      input erased,
       input cls,
       input span,
       input first,
@@ -45,6 +48,7 @@ interface cpd_eqc_if;
       input i,
       input q,
       input weight,
+      input erased,
       input cls,
       input span,
       input first,

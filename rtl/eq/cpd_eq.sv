@@ -50,6 +50,7 @@ module cpd_eq
     out_sample_t         i;
     out_sample_t         q;
     logic [WEIGHT_W-1:0] weight;
+    logic                erased;
     side_t               side;
   } result_t;
 
@@ -296,6 +297,7 @@ module cpd_eq
   logic        [    MSB_W-1:0] s3_msb;
   logic                        s3_zero;
   logic        [ WEIGHT_W-1:0] s3_weight;
+  logic                        s3_erased;
   cross_t                      s3_cross_i;
   cross_t                      s3_cross_q;
   out_sample_t                 s3_raw_i;
@@ -309,6 +311,7 @@ module cpd_eq
       s3_msb     <= s2_msb;
       s3_zero    <= s2_zero;
       s3_weight  <= weight;
+      s3_erased  <= s2_noise_zero;
       s3_cross_i <= s2_cross_i;
       s3_cross_q <= s2_cross_q;
       s3_raw_i   <= s2_raw_i;
@@ -333,6 +336,7 @@ module cpd_eq
   logic        [   MSB_W-1:0] s4_msb;
   logic                       s4_zero;
   logic        [WEIGHT_W-1:0] s4_weight;
+  logic                       s4_erased;
   cross_t                     s4_cross_i;
   cross_t                     s4_cross_q;
   out_sample_t                s4_raw_i;
@@ -358,6 +362,7 @@ module cpd_eq
       s4_msb     <= s3_msb;
       s4_zero    <= s3_zero;
       s4_weight  <= s3_weight;
+      s4_erased  <= s3_erased;
       s4_cross_i <= s3_cross_i;
       s4_cross_q <= s3_cross_q;
       s4_raw_i   <= s3_raw_i;
@@ -374,6 +379,7 @@ module cpd_eq
   logic        [ SHIFT_W-1:0] s5_shift;
   logic                       s5_zero;
   logic        [WEIGHT_W-1:0] s5_weight;
+  logic                       s5_erased;
   out_sample_t                s5_raw_i;
   out_sample_t                s5_raw_q;
   side_t                      s5_side;
@@ -385,6 +391,7 @@ module cpd_eq
       s5_shift     <= SHIFT_W'(s4_msb) + SHIFT_W'(SHIFT_BASE);
       s5_zero      <= s4_zero;
       s5_weight    <= s4_weight;
+      s5_erased    <= s4_erased;
       s5_raw_i     <= s4_raw_i;
       s5_raw_q     <= s4_raw_q;
       s5_side      <= s4_side;
@@ -401,6 +408,7 @@ module cpd_eq
   logic        [ SHIFT_W-1:0] s6_shift;
   logic                       s6_zero;
   logic        [WEIGHT_W-1:0] s6_weight;
+  logic                       s6_erased;
   out_sample_t                s6_raw_i;
   out_sample_t                s6_raw_q;
   side_t                      s6_side;
@@ -414,6 +422,7 @@ module cpd_eq
       s6_shift      <= s5_shift;
       s6_zero       <= s5_zero;
       s6_weight     <= s5_weight;
+      s6_erased     <= s5_erased;
       s6_raw_i      <= s5_raw_i;
       s6_raw_q      <= s5_raw_q;
       s6_side       <= s5_side;
@@ -427,7 +436,8 @@ module cpd_eq
 
   always_ff @(posedge clk) begin
     if (stage_valid[6]) begin
-      s7_result.side <= s6_side;
+      s7_result.side   <= s6_side;
+      s7_result.erased <= s6_erased && !s6_side.desc.preamble;
       if (s6_side.desc.preamble) begin
         s7_result.i      <= s6_raw_i;
         s7_result.q      <= s6_raw_q;
@@ -480,6 +490,7 @@ module cpd_eq
   assign out.i      = head.i;
   assign out.q      = head.q;
   assign out.weight = head.weight;
+  assign out.erased = head.erased;
   assign out.cls    = head.side.cls;
   assign out.span   = head.side.span;
   assign out.first  = head.side.first;

@@ -101,7 +101,7 @@ module cpd_meas
       .cell_first       (cells.first),
       .cell_preamble    (cells.desc.preamble),
       .cell_class       (cells.cls),
-      .cell_weight      (cells.weight),
+      .cell_erased      (cells.erased),
       .cell_span        (cells.span),
       .cell_i           (cells.i),
       .cell_q           (cells.q),

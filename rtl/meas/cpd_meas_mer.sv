@@ -5,36 +5,36 @@
 module cpd_meas_mer
   import cpd_pkg::*;
 (
-    input  logic                       clk,
-    input  logic                       rst_n,
-    input  logic        [         6:0] group_size,
-    input  logic        [         3:0] qam_log2,
-    input  logic        [         2:0] average_log2,
-    input  logic        [         7:0] ingress_threshold,
+    input  logic               clk,
+    input  logic               rst_n,
+    input  logic        [ 6:0] group_size,
+    input  logic        [ 3:0] qam_log2,
+    input  logic        [ 2:0] average_log2,
+    input  logic        [ 7:0] ingress_threshold,
     // monitored cells
-    input  logic                       cell_take,
-    input  logic                       cell_first,
-    input  logic                       cell_preamble,
-    input  cell_class_e                cell_class,
-    input  logic        [WEIGHT_W-1:0] cell_weight,
-    input  span_t                      cell_span,
-    input  out_sample_t                cell_i,
-    input  out_sample_t                cell_q,
+    input  logic               cell_take,
+    input  logic               cell_first,
+    input  logic               cell_preamble,
+    input  cell_class_e        cell_class,
+    input  logic               cell_erased,
+    input  span_t              cell_span,
+    input  out_sample_t        cell_i,
+    input  out_sample_t        cell_q,
     // window reads, which hold the evaluation for the clock
-    input  logic                       mer_read,
-    input  logic                       ingress_read,
-    input  logic        [        11:0] read_addr,
-    output logic        [        31:0] mer_rdata,
-    output logic        [        31:0] ingress_rdata,
-    output logic        [        11:0] group_count,
-    output logic                       ingress_ready,
+    input  logic               mer_read,
+    input  logic               ingress_read,
+    input  logic        [11:0] read_addr,
+    output logic        [31:0] mer_rdata,
+    output logic        [31:0] ingress_rdata,
+    output logic        [11:0] group_count,
+    output logic               ingress_ready,
     // results
-    output logic        [        15:0] periods,
-    output logic        [        11:0] ingress_count,
-    output logic                       mer_event,
-    output logic                       ingress_event,
-    output logic                       evaluating,
-    output logic                       accumulating
+    output logic        [15:0] periods,
+    output logic        [11:0] ingress_count,
+    output logic               mer_event,
+    output logic               ingress_event,
+    output logic               evaluating,
+    output logic               accumulating
 );
 
   localparam int unsigned ACC_WORDS = SPAN_CELLS / 2;
@@ -181,14 +181,9 @@ module cpd_meas_mer
   logic      [ENERGY_W-1:0] error_energy;
   logic      [ENERGY_W-1:0] energy;
 
-  // erased data cells are not measured
-  logic                     data_cell;
-
-  assign data_cell = (cell_class == CLS_DATA) && (cell_weight != '0);
-
   assign in_tag = '{
           span: cell_span,
-          data: measured && data_cell,
+          data: measured && (cell_class == CLS_DATA) && !cell_erased,
           pilot: measured && (cell_class inside {CLS_CP, CLS_SP, CLS_EDGE}),
           measured: measured,
           first: first_symbol,
