@@ -14,6 +14,7 @@ bind cpd_eq cpd_eq_chk #(
     .out_i     (out.i),
     .out_q     (out.q),
     .out_weight(out.weight),
+    .out_erased(out.erased),
     .out_span  (out.span),
     .out_last  (out.last),
     .committed (committed),

@@ -17,6 +17,7 @@ module cpd_eq_chk
     input out_sample_t                out_i,
     input out_sample_t                out_q,
     input logic        [WEIGHT_W-1:0] out_weight,
+    input logic                       out_erased,
     input span_t                      out_span,
     input logic                       out_last,
     input logic        [         4:0] committed,
@@ -42,9 +43,14 @@ module cpd_eq_chk
 
   a_out_stable :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) out_valid && !out_ready |=> $stable(
-      {out_i, out_q, out_weight, out_span, out_last}
+      {out_i, out_q, out_weight, out_erased, out_span, out_last}
   ))
   else $error("equalizer changed a presented cell");
+
+  // An erasure leaves with weight 0
+  a_erased_weight :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) out_valid && out_erased |-> out_weight == '0)
+  else $error("equalizer erased a cell of nonzero weight");
 
   // Credit never exceeds the output FIFO
   a_credit :
