@@ -16,6 +16,7 @@ module cpd_meas_mer
     input  logic               cell_first,
     input  logic               cell_preamble,
     input  cell_class_e        cell_class,
+    input  logic               cell_erased,
     input  span_t              cell_span,
     input  out_sample_t        cell_i,
     input  out_sample_t        cell_q,
@@ -182,7 +183,7 @@ module cpd_meas_mer
 
   assign in_tag = '{
           span: cell_span,
-          data: measured && (cell_class == CLS_DATA),
+          data: measured && (cell_class == CLS_DATA) && !cell_erased,
           pilot: measured && (cell_class inside {CLS_CP, CLS_SP, CLS_EDGE}),
           measured: measured,
           first: first_symbol,
