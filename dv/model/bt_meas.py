@@ -188,7 +188,10 @@ def mer(count, total):
 # MER periods and ingress flags
 # -----------------------------------------------------------------------------
 def mer_periods(symbols, mer_avg, qam_log2):
-    """(A, C, B, D, seqs) over the span for every completed period, in stream order."""
+    """(A, C, B, D, seqs) over the span for every completed period, in stream order.
+
+    A data cell of weight 0 is an erasure and enters none of the four sums. The E and
+    the number of the erased cells follow A to D for the checks (not a unit register)."""
     h = qam_order_log4(qam_log2)
     need = 1 << mer_avg
     periods = []
@@ -203,13 +206,16 @@ def mer_periods(symbols, mer_avg, qam_log2):
         if sym["preamble"]:
             continue
         cls = np.asarray(sym["cls"])
-        data = cls == c2.CLS_DATA
+        energy = cell_energy(sym["i"], sym["q"], h)
+        erased = (cls == c2.CLS_DATA) & (np.asarray(sym["weight"]) == 0)
+        data = (cls == c2.CLS_DATA) & ~erased
         pilot = np.isin(cls, PILOT_CLASSES)
-        data_energy = np.where(data, cell_energy(sym["i"], sym["q"], h), 0)
+        data_energy = np.where(data, energy, 0)
         pilot_part = np.where(pilot, pilot_energy(sym["i"], sym["q"]), 0)
         update = (data_energy.astype(np.int64), data.astype(np.int64),
                   (data_energy + pilot_part).astype(np.int64),
-                  (data | pilot).astype(np.int64))
+                  (data | pilot).astype(np.int64),
+                  np.where(erased, energy, 0).astype(np.int64), erased.astype(np.int64))
         if count == 0:
             sums = update
             seqs = []
@@ -351,8 +357,8 @@ def measure(symbols, settings):
     blocks = cir_blocks(symbols)
     mer_updates = []
     window = slice(c2.SPAN_MARGIN, c2.SPAN_MARGIN + c2.KL1)
-    for number, (sums, counts, carrier_sums, carrier_counts, seqs) in enumerate(
-            mer_periods(symbols, opts["mer_avg"], opts["qam_log2"]), 1):
+    for number, (sums, counts, carrier_sums, carrier_counts, erased_sums, erased_counts,
+                 seqs) in enumerate(mer_periods(symbols, opts["mer_avg"], opts["qam_log2"]), 1):
         words, flags, flagged = evaluate_mer(sums, counts, carrier_sums, carrier_counts,
                                              opts["group"], opts["ing_thresh"])
         mer_updates.append({
@@ -362,6 +368,10 @@ def measure(symbols, settings):
             "carrier_mer": [mer(int(count), int(total)) if count else None
                             for total, count in zip(carrier_sums[window],
                                                     carrier_counts[window])],
+            "erased": [(c, int(count), mer(int(count), int(total)))
+                       for c, (total, count) in enumerate(zip(erased_sums[window],
+                                                              erased_counts[window]))
+                       if count],
         })
 
     echo_updates = []

@@ -193,13 +193,14 @@ def float_error(value, order_log4):
 
 
 def float_group_mer(run, seqs, window_start, group, order_log4):
-    """{group: (cells, MER dB, clamped)} over the emitted data cells of the given symbols.
+    """{group: (cells, MER dB, clamped)} over the emitted valid data cells of the given
+    symbols, an erased cell (weight 0) left out.
 
     clamped is set when an axis error of the group reaches the clamp of the cell error,
     where the word no longer follows the exact average."""
     sums = {}
     for beat in run:
-        if beat.preamble or beat.seq not in seqs:
+        if beat.preamble or beat.seq not in seqs or beat.weight == 0:
             continue
         g = (beat.k - window_start) // group
         e_i = float_error(beat.i, order_log4) * OUT_SCALE
