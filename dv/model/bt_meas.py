@@ -355,10 +355,17 @@ def measure(symbols, settings):
     """
     opts = dict(SETTINGS, **settings)
     blocks = cir_blocks(symbols)
+
+    # A two-dimensional preamble leaves ahead of the data symbols still held, and the
+    # periods count symbols in the order of the cell stream
+    stream = symbols
+    if any("emit_index" in sym for sym in symbols):
+        stream = sorted((sym for sym in symbols if "emit_index" in sym),
+                        key=lambda sym: sym["emit_index"])
     mer_updates = []
     window = slice(c2.SPAN_MARGIN, c2.SPAN_MARGIN + c2.KL1)
     for number, (sums, counts, carrier_sums, carrier_counts, erased_sums, erased_counts,
-                 seqs) in enumerate(mer_periods(symbols, opts["mer_avg"], opts["qam_log2"]), 1):
+                 seqs) in enumerate(mer_periods(stream, opts["mer_avg"], opts["qam_log2"]), 1):
         words, flags, flagged = evaluate_mer(sums, counts, carrier_sums, carrier_counts,
                                              opts["group"], opts["ing_thresh"])
         mer_updates.append({
