@@ -98,6 +98,7 @@ class BackEnd:
         entry["est"] = est
         entry["cls"] = est["cls"]
         entry["i"], entry["q"], entry["weight"] = bt_eq.symbol(est, desc)
+        entry["erased"] = bt_eq.erased(est, desc)
         return [] if est.get("dc_report") is None else [self._report(entry)]
 
     def finish(self, released):

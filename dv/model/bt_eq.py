@@ -65,3 +65,11 @@ def symbol(est, desc):
                                              int(est["h_q"][s]), int(est["nvar"][s]),
                                              int(est["nvar_exp"][s]))
     return out_i, out_q, weight
+
+
+def erased(est, desc):
+    """The erased flag over the span, set where the estimator sent no noise value."""
+    n = len(est["i"])
+    if desc["preamble"]:
+        return np.zeros(n, dtype=np.int64)
+    return (np.asarray(est["nvar"], dtype=np.int64) == 0).astype(np.int64)

@@ -229,6 +229,7 @@ class Timeline:
         entry["est"] = est
         entry["cls"] = est["cls"]
         entry["i"], entry["q"], entry["weight"] = bt_eq.symbol(est, desc)
+        entry["erased"] = bt_eq.erased(est, desc)
         entry["est_mode"] = mode
         entry["emit_index"] = self.emitted
         self.emitted += 1
@@ -333,5 +334,5 @@ def close(released, order, timeline, cfg):
             zero = np.zeros(c2.SPAN_CELLS, dtype=np.int64)
             entry["held"] = True
             entry["cls"] = np.full(c2.SPAN_CELLS, c2.CLS_MARGIN, dtype=np.int64)
-            entry["i"] = entry["q"] = entry["weight"] = zero
+            entry["i"] = entry["q"] = entry["weight"] = entry["erased"] = zero
     return bt_fmt.beats(order, cfg["window_start"])

@@ -188,10 +188,12 @@ def mer(count, total):
 # MER periods and ingress flags
 # -----------------------------------------------------------------------------
 def mer_periods(symbols, mer_avg, qam_log2):
-    """(A, C, B, D, seqs) over the span for every completed period, in stream order.
+    """(A, C, B, D, erased E, erased cells, seqs, erasures) of every completed period, in
+    stream order, the sums over the span and erasures as [seq, window carrier] pairs.
 
-    A data cell of weight 0 is an erasure and enters none of the four sums. The E and
-    the number of the erased cells follow A to D for the checks (not a unit register)."""
+    A data cell with the erased flag enters none of the four sums, while a cell of weight 0
+    with the flag clear is measured. The E and the number of the erased cells, and the
+    erased cells themselves, follow A to D for the checks (not a unit register)."""
     h = qam_order_log4(qam_log2)
     need = 1 << mer_avg
     periods = []
@@ -199,6 +201,7 @@ def mer_periods(symbols, mer_avg, qam_log2):
     skip = 0
     sums = None
     seqs = []
+    erasures = []
     for sym in symbols:
         if skip:
             skip -= 1
@@ -207,7 +210,7 @@ def mer_periods(symbols, mer_avg, qam_log2):
             continue
         cls = np.asarray(sym["cls"])
         energy = cell_energy(sym["i"], sym["q"], h)
-        erased = (cls == c2.CLS_DATA) & (np.asarray(sym["weight"]) == 0)
+        erased = (cls == c2.CLS_DATA) & (np.asarray(sym["erased"]) != 0)
         data = (cls == c2.CLS_DATA) & ~erased
         pilot = np.isin(cls, PILOT_CLASSES)
         data_energy = np.where(data, energy, 0)
@@ -219,12 +222,14 @@ def mer_periods(symbols, mer_avg, qam_log2):
         if count == 0:
             sums = update
             seqs = []
+            erasures = []
         else:
             sums = tuple(a + b for a, b in zip(sums, update))
         seqs.append(int(sym["seq"]))
+        erasures += [[int(sym["seq"]), int(s) - c2.SPAN_MARGIN] for s in np.flatnonzero(erased)]
         count += 1
         if count == need:
-            periods.append(tuple(a.copy() for a in sums) + (list(seqs),))
+            periods.append(tuple(a.copy() for a in sums) + (list(seqs), list(erasures)))
             count = 0
             skip = 3
     return periods
@@ -365,7 +370,8 @@ def measure(symbols, settings):
     mer_updates = []
     window = slice(c2.SPAN_MARGIN, c2.SPAN_MARGIN + c2.KL1)
     for number, (sums, counts, carrier_sums, carrier_counts, erased_sums, erased_counts,
-                 seqs) in enumerate(mer_periods(stream, opts["mer_avg"], opts["qam_log2"]), 1):
+                 seqs, erasures) in enumerate(mer_periods(stream, opts["mer_avg"],
+                                                          opts["qam_log2"]), 1):
         words, flags, flagged = evaluate_mer(sums, counts, carrier_sums, carrier_counts,
                                              opts["group"], opts["ing_thresh"])
         mer_updates.append({
@@ -379,6 +385,7 @@ def measure(symbols, settings):
                        for c, (total, count) in enumerate(zip(erased_sums[window],
                                                               erased_counts[window]))
                        if count],
+            "erased_cells": erasures,
         })
 
     echo_updates = []
