@@ -110,7 +110,7 @@ def case_list():
          "cfg": _cfg(ws_c, gi128=True, qam=1024, lmod=1)},
     ] + (cp96_grid_case_list() + cp96_edge_case_list() + cp96_end_case_list()
          + edge_pilot_case_list() + cp96_first_case_list() + noise_twin_case_list()
-         + cp96_late_case_list() + replaced_cp_case_list())
+         + cp96_late_case_list() + replaced_cp_case_list() + held_erasure_case_list())
 
 
 # -----------------------------------------------------------------------------
@@ -319,6 +319,23 @@ def replaced_cp_case_list():
             dict(common, name=twin, chan=chan, meas=meas),
         ]
     return cases
+
+
+# -----------------------------------------------------------------------------
+# Erased held data cells without a tone
+# -----------------------------------------------------------------------------
+# The window of the held4176 case with frames of six data symbols, so reports of the
+# held scattered pilot lie 1 to 3 symbols apart across a preamble and the held data cells
+# after an apply point are erased while they carry the tuner DC.
+HELD_FRAMES_KINDS = "DD" + ("P" + "D" * 6) * 4
+
+
+def held_erasure_case_list():
+    meas = {"group": 48, "qam_log2": 12, "mer_avg": 2, "echo_avg": 2}
+    cfg = dict(_cfg(2472, qam=4096, lmod=0), est_2d=True)
+    return [{"name": "meas_held4176_frames6_2d_gi64", "seed": 640, "kinds": HELD_FRAMES_KINDS,
+             "release": 4, "lead_in": 2, "cfg": cfg, "registers": dict(PRESET_LOOPS),
+             "read_dc": True, "chan": {"snr_db": 35.0, "dc": [6, -2]}, "meas": meas}]
 
 
 # -----------------------------------------------------------------------------

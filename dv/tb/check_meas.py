@@ -192,15 +192,15 @@ def float_error(value, order_log4):
     return x - (2 * n + 1) * a
 
 
-def float_group_mer(run, seqs, window_start, group, order_log4):
-    """{group: (cells, MER dB, clamped)} over the emitted valid data cells of the given
-    symbols, an erased cell (weight 0) left out.
+def float_group_mer(run, seqs, erased, window_start, group, order_log4):
+    """{group: (cells, MER dB, clamped)} over the emitted data cells of the given symbols
+    but the model's erased cells, a set of (seq, carrier).
 
     clamped is set when an axis error of the group reaches the clamp of the cell error,
     where the word no longer follows the exact average."""
     sums = {}
     for beat in run:
-        if beat.preamble or beat.seq not in seqs or beat.weight == 0:
+        if beat.preamble or beat.seq not in seqs or (beat.seq, beat.k) in erased:
             continue
         g = (beat.k - window_start) // group
         e_i = float_error(beat.i, order_log4) * OUT_SCALE
@@ -231,7 +231,8 @@ def check_mer(chk, dump, model, run, meta):
 
     # words read against the float average of the cells the design emitted
     order_log4 = bt_meas.qam_order_log4(settings["qam_log2"])
-    reference = float_group_mer(run, set(last["seqs"]), meta["window_start"],
+    erased = {(seq, meta["window_start"] + carrier) for seq, carrier in last["erased_cells"]}
+    reference = float_group_mer(run, set(last["seqs"]), erased, meta["window_start"],
                                 settings["group"], order_log4)
     worst = {}
     clamped_groups = []
@@ -394,6 +395,45 @@ def check_ingress(chk, dump, model, twin_model, run, twin_dir, case_dir, meta, c
                  % (largest[0], largest[1], opts.symbol_mer_change_db))
 
 
+def check_no_flags(chk, dump, model):
+    """No carrier flagged, while erased data cells of the last period stand above the
+    threshold, so that they would be flagged if they were measured."""
+    last = model["mer_updates"][-1] if model["mer_updates"] else None
+    if last is None:
+        chk.fail("the model completes no MER period on this case")
+        return
+    flagged = [32 * w + j for w, word in dump.words[2].items() for j in range(32)
+               if (word >> j) & 1]
+    chk.figure("ingress_flags", len(flagged), "%d")
+    if flagged:
+        chk.fail("flagged window carriers %s, expected none" % flagged[:8])
+    count = (dump.status.get("MER_STAT", 0) >> 16) & 0xFFF
+    if count:
+        chk.fail("MER_STAT.INGRESS_COUNT %d, expected 0" % count)
+    if (dump.status.get("MEAS_STAT", 0) >> 16) & 1:
+        chk.fail("MEAS_STAT.INGRESS_ANY set, expected 0")
+
+    # stimulus: erased cells whose own level lies beyond the threshold
+    settings = model["settings"]
+    group = settings["group"] if 1 <= settings["group"] <= 64 else 64
+    margins = []
+    for carrier, cells, level in last["erased"]:
+        word = last["mer"][carrier // group]
+        if word >> 16:
+            margins.append((signed(word, 16) - level, carrier, cells))
+    chk.figure("erased_cells_last_period", sum(cells for _, _, cells in last["erased"]), "%d")
+    if not margins:
+        chk.fail("the last period holds no erased data cell in a measured group")
+        return
+    margin, carrier, cells = max(margins)
+    print("erased cells of window carrier %d: %d cells %.2f dB below the group's MER" % (
+        carrier, cells, margin / 100.0))
+    chk.figure("erased_cells_largest_margin_db", margin / 100.0)
+    if margin <= 25 * settings["ing_thresh"]:
+        chk.fail("no erased data cell stands above the ingress threshold of %.2f dB" % (
+            settings["ing_thresh"] / 4.0))
+
+
 def symbol_mer_outside(beats, tx, span_start, group):
     """MER in dB of each data symbol over its cells outside one noise group."""
     sums = {}
@@ -528,8 +568,8 @@ def main():
     parser.add_argument("--case", required=True, help="case folder, absolute or from CPD_ROOT")
     parser.add_argument("--label", required=True)
     parser.add_argument("--check", action="append", default=[],
-                        choices=["mer", "echo", "ingress", "live", "reset", "fclass",
-                                 "notch"])
+                        choices=["mer", "echo", "ingress", "noflag", "live", "reset",
+                                 "fclass", "notch"])
     parser.add_argument("--echo-level-tol-db", type=float, default=1.0)
     parser.add_argument("--echo-delay-tol-samples", type=float, default=0.5,
                         help="half the resolution of a grid that spans the window")
@@ -606,6 +646,8 @@ def main():
         twin_dir = os.path.join(os.path.dirname(case_dir), case["meas"]["twin"])
         twin_model = cases_meas.expected(twin_dir, log.settings)
         check_ingress(chk, final, model, twin_model, run, twin_dir, case_dir, meta, case, opts)
+    if "noflag" in checks:
+        check_no_flags(chk, final, model)
     if "fclass" in checks:
         check_fclass(chk, final, meta)
     if "notch" in checks:
