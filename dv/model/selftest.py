@@ -237,6 +237,11 @@ def check_bt_arith():
           bt_eq.cell(5, 5, 100, 0, 100 * 100, 0)[2] == 0 and
           bt_eq.cell(5, 5, 1 << 17, 0, 1, 0)[2] == 255)
 
+    # erased only where no noise value was sent, never on a preamble
+    est = {"i": np.zeros(3, dtype=np.int64), "nvar": np.array([0, 5, 0])}
+    check("bt_eq_erased", bt_eq.erased(est, {"preamble": 0}).tolist() == [1, 0, 1] and
+          not bt_eq.erased(est, {"preamble": 1}).any())
+
 
 def check_bt_span_end_outlier():
     ws = c2.KL1 * 3
