@@ -35,6 +35,7 @@ Module            Content
 ``bt_est2d``      Bit-true symbol timeline, time interpolation and filter class
 ``bt_eq``         Bit-true equalizer
 ``bt_fmt``        Bit-true cell formatter
+``bt_meas``       Bit-true CIR slot and measurement unit, over the cells not erased
 ``bt_chain``      Bit-true chain from input samples to output beats
 ``bt_seq``        Bit-true automatic acquisition and tracking
 ``regs``          Register header parser and register script lines
