@@ -421,7 +421,7 @@ def check_no_flags(chk, dump, model):
         word = last["mer"][carrier // group]
         if word >> 16:
             margins.append((signed(word, 16) - level, carrier, cells))
-    chk.figure("erased_cells_last_period", sum(cells for _, _, cells in last["erased"]), "%d")
+    chk.figure("erased_cells_last_period", sum(cells for _, cells, _ in last["erased"]), "%d")
     if not margins:
         chk.fail("the last period holds no erased data cell in a measured group")
         return
