@@ -67,6 +67,33 @@ module cpd_est_noise
     end
   endfunction
 
+  // Exponents that a stored state may carry and still be read, from two steps
+  // below the symbol's own to two above it
+  localparam int unsigned STEP_CASES = 2 * NOISE_ALIGN_LIMIT + 1;
+
+  typedef logic [DELTA_W-1:0] step_exponent_t[STEP_CASES];
+
+  // align() for a table entry, with the exponent compare reduced to equality
+  // against per-symbol registers
+  function automatic aligned_t align_entry(input logic valid, input logic [EXP_W-1:0] own,
+                                           input logic [NOISE_W-1:0] value,
+                                           input step_exponent_t targets);
+    logic [STEP_CASES-1:0] hit;
+    logic                  clip_two;
+    logic                  clip_four;
+    for (int c = 0; c < STEP_CASES; c++) begin
+      hit[c] = valid && DELTA_W'(own) == targets[c];
+    end
+    clip_two = value[NOISE_W-1-:2] != '0;
+    clip_four = value[NOISE_W-1-:4] != '0;
+    align_entry.valid = |hit;
+    align_entry.value = ({NOISE_W{hit[0]}} & (value >> 4)) |
+                        ({NOISE_W{hit[1]}} & (value >> 2)) |
+                        ({NOISE_W{hit[2]}} & value) |
+                        ({NOISE_W{hit[3]}} & (clip_two ? '1 : value << 2)) |
+                        ({NOISE_W{hit[4]}} & (clip_four ? '1 : value << 4));
+  endfunction
+
   function automatic logic [NOISE_W-1:0] median(
       input logic [NOISE_W-1:0] a, input logic [NOISE_W-1:0] b, input logic [NOISE_W-1:0] c);
     logic [NOISE_W-1:0] low;
@@ -365,6 +392,17 @@ module cpd_est_noise
   // ---------------------------------------------------------------------------
   // Read pipeline
   // ---------------------------------------------------------------------------
+  // The descriptor register drives every unit of the core, so the table read
+  // compares against targets registered here from it. They follow the new
+  // exponent a clock after setup, long before the first group read.
+  step_exponent_t step_exponent;
+
+  always_ff @(posedge clk) begin
+    for (int c = 0; c < STEP_CASES; c++) begin
+      step_exponent[c] <= DELTA_W'(exponent) + DELTA_W'(c) - DELTA_W'(NOISE_ALIGN_LIMIT);
+    end
+  end
+
   logic                     read_stage2;
   logic                     read_stage3;
   logic                     read_written;
@@ -380,8 +418,8 @@ module cpd_est_noise
   logic     [  NOISE_W-1:0] group_scaled;
   logic                     group_lowered;
 
-  assign group_aligned = align(
-      read_written, ram_read_data[ENTRY_W-2-:EXP_W], ram_read_data[NOISE_W-1:0], exponent
+  assign group_aligned = align_entry(
+      read_written, ram_read_data[ENTRY_W-2-:EXP_W], ram_read_data[NOISE_W-1:0], step_exponent
   );
 
   always_ff @(posedge clk) begin
