@@ -121,6 +121,8 @@ module cpd_est_back
     logic [NVAR_EXP_W-1:0] nvar_exp;
     cell_class_e           cls;
     span_t                 span;
+    logic                  first;
+    logic                  last;
   } result_t;
 
   // Mean of an estimate and a pilot value, rounded half away from zero
@@ -970,7 +972,9 @@ module cpd_est_back
           nvar: last_side.nvar,
           nvar_exp: last_side.nvar_exp,
           cls: last_side.cls,
-          span: last_side.span
+          span: last_side.span,
+          first: last_side.span == '0,
+          last: last_side.span == span_t'(SPAN_CELLS - 1)
       };
 
   always_comb begin
@@ -982,9 +986,11 @@ module cpd_est_back
 
   assign credit = rst_n && (committed < (FIFO_COUNT_W + 1)'(FIFO_DEPTH));
 
+  // The head leaves from a register, so the port sees no pointer decode
   cpd_est_fifo #(
-      .DEPTH(FIFO_DEPTH),
-      .WIDTH($bits(result_t))
+      .DEPTH  (FIFO_DEPTH),
+      .WIDTH  ($bits(result_t)),
+      .OUT_REG(1'b1)
   ) u_fifo (
       .clk      (clk),
       .rst_n    (rst_n),
@@ -1004,8 +1010,8 @@ module cpd_est_back
   assign out.nvar_exp = fifo_head.nvar_exp;
   assign out.cls      = fifo_head.cls;
   assign out.span     = fifo_head.span;
-  assign out.first    = (fifo_head.span == '0);
-  assign out.last     = (fifo_head.span == span_t'(SPAN_CELLS - 1));
+  assign out.first    = fifo_head.first;
+  assign out.last     = fifo_head.last;
   assign out.desc     = desc;
 
   // ---------------------------------------------------------------------------
