@@ -18,6 +18,7 @@ module cpd_est_cordic
   localparam int unsigned STEPS = 15;
   localparam int unsigned STEP_COUNT_W = 4;
   localparam int unsigned WORK_W = PAIR_W + 2;
+  localparam int unsigned SHIFTERS = 3;
 
   // round(atan(2^-i) * 2^16 / (2 pi))
   localparam logic [PHASE_W-1:0] ATAN[STEPS] = '{
@@ -40,12 +41,59 @@ module cpd_est_cordic
 
   typedef logic signed [WORK_W-1:0] work_t;
 
+  // value >>> step as an AND-OR of the fixed shifts, with the step one-hot.
+  // Each shift is taken into a signed variable first, because the unsigned
+  // mask would make it a logical shift.
+  function automatic work_t step_shift(input work_t value, input logic [STEPS-1:0] onehot);
+    work_t part;
+    step_shift = '0;
+    for (int s = 0; s < STEPS; s++) begin
+      part       = value >>> s;
+      step_shift = step_shift | (part & {WORK_W{onehot[s]}});
+    end
+  endfunction
+
+  function automatic phase_t step_angle(input logic [STEPS-1:0] onehot);
+    step_angle = '0;
+    for (int s = 0; s < STEPS; s++) begin
+      step_angle = step_angle | (ATAN[s] & {PHASE_W{onehot[s]}});
+    end
+  endfunction
+
   work_t                     work_x;
   work_t                     work_y;
   phase_t                    work_z;
   logic   [STEP_COUNT_W-1:0] step;
   logic                      running;
   logic                      zero;
+  logic   [       STEPS-1:0] select    [SHIFTERS];
+  work_t                     shifted_x;
+  work_t                     shifted_y;
+  phase_t                    turn;
+  logic                      clockwise;
+
+  // Step number one-hot, one copy for each shifter and one for the angle
+  for (genvar copy = 0; copy < SHIFTERS; copy++) begin : g_select
+    logic [STEPS-1:0] onehot;
+
+    (* keep *)
+    always_ff @(posedge clk) begin
+      if (!rst_n || start) begin
+        onehot <= STEPS'(1);
+      end else if (running) begin
+        onehot <= onehot << 1;
+      end
+    end
+
+    assign select[copy] = onehot;
+  end
+
+  // Both directions are formed and the sign of y picks one, so the sign does
+  // not steer the adders
+  assign shifted_x = step_shift(work_x, select[0]);
+  assign shifted_y = step_shift(work_y, select[1]);
+  assign turn = step_angle(select[2]);
+  assign clockwise = !work_y[WORK_W-1];
 
   always_ff @(posedge clk) begin
     if (start) begin
@@ -54,15 +102,9 @@ module cpd_est_cordic
       work_z <= (x < 0) ? 16'h8000 : '0;
       zero   <= (x == '0) && (y == '0);
     end else if (running) begin
-      if (work_y >= 0) begin
-        work_x <= work_x + (work_y >>> step);
-        work_y <= work_y - (work_x >>> step);
-        work_z <= work_z + ATAN[step];
-      end else begin
-        work_x <= work_x - (work_y >>> step);
-        work_y <= work_y + (work_x >>> step);
-        work_z <= work_z - ATAN[step];
-      end
+      work_x <= clockwise ? work_x + shifted_y : work_x - shifted_y;
+      work_y <= clockwise ? work_y - shifted_x : work_y + shifted_x;
+      work_z <= clockwise ? work_z + turn : work_z - turn;
     end
   end
 
