@@ -447,15 +447,15 @@ row B and 20.3 dB with the prediction U. The worst in-band errors of these rows 
 pilots, and noise alone stays far below the second bound, so neither is replaced in the test
 cases.
 
-The writer applies the rule five clocks after the centring rotation. At a predicted side the
+The writer applies the rule seven clocks after the centring rotation. At a predicted side the
 continued virtual points pass the rule and are then dropped, and the predicted points are
 written in their place. An entry that is not replaced is written to the grid bank then,
 unless an earlier entry is still waiting. A
 replaced entry waits until entry j + 2 has been formed, and the entries behind it wait with
 it, so the cells near that pilot leave the look-ahead line up to two grid intervals later.
 After an entry that is replaced without the tests, the writer issues each of the next three
-entries at least five clocks after the one before it, so that its V is in the history before
-a later replacement reads it. This costs at most 15 clocks per such entry, and none where
+entries at least seven clocks after the one before it, so that its V is in the history before
+a later replacement reads it. This costs at most 21 clocks per such entry, and none where
 the entries are a grid interval apart.
 
 Held pilot

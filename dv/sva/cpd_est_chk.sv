@@ -101,7 +101,7 @@ module cpd_est_chk
   localparam int unsigned WINDOW_END = SPAN_MARGIN + KL1;
   localparam int unsigned LINE_QUEUE_DEPTH = 2;
   localparam int unsigned OUT_FIFO_DEPTH = 16;
-  localparam int unsigned OUTLIER_STAGES = 5;  // pilot outlier stages ahead of the bank
+  localparam int unsigned OUTLIER_STAGES = 7;  // pilot outlier stages ahead of the bank
 
   logic in_window;
 

@@ -111,7 +111,7 @@ module cpd_est_outlier_chk
   a_write_back_quiet :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen || symbol_start)
       write_back |-> !in_valid && !$past(in_valid, 1) && !$past(in_valid, 2) &&
-                     !$past(in_valid, 3))
+                     !$past(in_valid, 3) && !$past(in_valid, 4) && !$past(in_valid, 5))
   else $error("cpd_est_outlier_chk: entry arrived while a replacement was written back");
 
   a_forced_replaced :

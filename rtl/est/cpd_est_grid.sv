@@ -62,7 +62,7 @@ module cpd_est_grid
   localparam int unsigned PAIR_STEPS = SLOPE_PILOTS - 1;
   localparam int unsigned PAIR_STEP_W = $clog2(PAIR_STEPS + 1);
   localparam int unsigned SPACED_ISSUES = 3;
-  localparam int unsigned ISSUE_SPACING = 5;
+  localparam int unsigned ISSUE_SPACING = 7;
   localparam int unsigned SPACED_W = $clog2(SPACED_ISSUES + 1);
   localparam int unsigned SINCE_W = $clog2(ISSUE_SPACING + 1);
   localparam int unsigned SHORT_COPIES = 4;
@@ -897,8 +897,8 @@ module cpd_est_grid
   end
 
   // Spacing after an entry replaced without the tests. Its replacement is
-  // written back into the rule's history four clocks after the second entry
-  // behind it, so each of the next three entries waits five clocks after the
+  // written back into the rule's history six clocks after the second entry
+  // behind it, so each of the next three entries waits seven clocks after the
   // one before it. The flags are taken from the pipeline registers to keep
   // the position compare of the held pilot off this path.
   logic                fixed_issued;

@@ -122,7 +122,7 @@ module cpd_est_outlier
   logic     [PILOT_COUNT_W-1:0] pilots_seen;
   logic                         eligible;
   logic                         write_back;
-  complex_t                     s4_fill;
+  complex_t                     s6_fill;
 
   assign eligible = in_pilot && !in_segment_first && pilots_seen == PILOT_COUNT_W'(2);
 
@@ -152,7 +152,7 @@ module cpd_est_outlier
           recent[t] <= recent[t-1];
           filled[t] <= filled[t-1];
         end else if (write_back) begin
-          filled[t] <= s4_fill;
+          filled[t] <= s6_fill;
         end
       end
     end else begin : g_older
@@ -513,24 +513,66 @@ module cpd_est_outlier
   end
 
   // ---------------------------------------------------------------------------
-  // Stage 4, error energy and predicted power
+  // Stage 4, prediction error
   // ---------------------------------------------------------------------------
-  out_diff_t               diff_i;
-  out_diff_t               diff_q;
-  logic      [ERROR_W-1:0] error;
-  logic      [POWER_W-1:0] power;
-  entry_t                  s4_entry;
-  logic                    s4_valid;
+  out_diff_t diff_i;
+  out_diff_t diff_q;
+  out_diff_t s4_diff_i;
+  out_diff_t s4_diff_q;
+  complex_t  s4_predicted;
+  complex_t  s4_fill;
+  entry_t    s4_entry;
+  logic      s4_valid;
 
   assign diff_i = out_diff_t'(s3_entry.value.i) - out_diff_t'(predicted.i);
   assign diff_q = out_diff_t'(s3_entry.value.q) - out_diff_t'(predicted.q);
 
   always_ff @(posedge clk) begin
     if (s3_valid) begin
-      s4_entry <= s3_entry;
-      s4_fill  <= fill;
-      error    <= ERROR_W'(diff_i * diff_i) + ERROR_W'(diff_q * diff_q);
-      power    <= POWER_W'(predicted.i * predicted.i) + POWER_W'(predicted.q * predicted.q);
+      s4_entry     <= s3_entry;
+      s4_fill      <= fill;
+      s4_predicted <= predicted;
+      s4_diff_i    <= diff_i;
+      s4_diff_q    <= diff_q;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Stage 5, squares
+  // ---------------------------------------------------------------------------
+  logic     [ERROR_W-1:0] error_i;
+  logic     [ERROR_W-1:0] error_q;
+  logic     [POWER_W-1:0] power_i;
+  logic     [POWER_W-1:0] power_q;
+  complex_t               s5_fill;
+  entry_t                 s5_entry;
+  logic                   s5_valid;
+
+  always_ff @(posedge clk) begin
+    if (s4_valid) begin
+      s5_entry <= s4_entry;
+      s5_fill  <= s4_fill;
+      error_i  <= ERROR_W'(s4_diff_i * s4_diff_i);
+      error_q  <= ERROR_W'(s4_diff_q * s4_diff_q);
+      power_i  <= POWER_W'(s4_predicted.i * s4_predicted.i);
+      power_q  <= POWER_W'(s4_predicted.q * s4_predicted.q);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Stage 6, error energy and predicted power
+  // ---------------------------------------------------------------------------
+  logic   [ERROR_W-1:0] error;
+  logic   [POWER_W-1:0] power;
+  entry_t               s6_entry;
+  logic                 s6_valid;
+
+  always_ff @(posedge clk) begin
+    if (s5_valid) begin
+      s6_entry <= s5_entry;
+      s6_fill  <= s5_fill;
+      error    <= error_i + error_q;
+      power    <= power_i + power_q;
     end
   end
 
@@ -544,12 +586,12 @@ module cpd_est_outlier
   logic               outlier;
 
   assign reference = (previous_error[0] > previous_error[1]) ? previous_error[0] : previous_error[1];
-  assign stands_out = s4_entry.eligible && LIMIT_W'(error) > (LIMIT_W'(reference) << 6);
-  assign forced = s4_entry.pilot && s4_entry.held;
-  assign outlier = s4_entry.fixed || (stands_out && LIMIT_W'(error) > LIMIT_W'(power >> 2));
+  assign stands_out = s6_entry.eligible && LIMIT_W'(error) > (LIMIT_W'(reference) << 6);
+  assign forced = s6_entry.pilot && s6_entry.held;
+  assign outlier = s6_entry.fixed || (stands_out && LIMIT_W'(error) > LIMIT_W'(power >> 2));
 
   always_ff @(posedge clk) begin
-    if (s4_valid && s4_entry.pilot) begin
+    if (s6_valid && s6_entry.pilot) begin
       previous_error[0] <= error;
       previous_error[1] <= previous_error[0];
     end
@@ -561,11 +603,15 @@ module cpd_est_outlier
       s2_valid <= 1'b0;
       s3_valid <= 1'b0;
       s4_valid <= 1'b0;
+      s5_valid <= 1'b0;
+      s6_valid <= 1'b0;
     end else begin
       s1_valid <= in_valid;
       s2_valid <= s1_valid;
       s3_valid <= s2_valid;
       s4_valid <= s3_valid;
+      s5_valid <= s4_valid;
+      s6_valid <= s5_valid;
     end
   end
 
@@ -573,7 +619,7 @@ module cpd_est_outlier
   // Output queue
   // ---------------------------------------------------------------------------
   // Slot n mod 4 holds entry n. An outlier holds the head until the entry two
-  // places after it reaches stage 4 with its replacement. Later entries queue
+  // places after it reaches stage 6 with its replacement. Later entries queue
   // behind it and drain in the writer's gaps, so at most three slots are used.
   complex_t                   queue_value   [QUEUE_DEPTH];
   logic                       queue_standout[QUEUE_DEPTH];
@@ -603,7 +649,7 @@ module cpd_est_outlier
       queue_wr      <= '0;
       queue_rd      <= '0;
     end else begin
-      if (s4_valid) begin
+      if (s6_valid) begin
         queue_pending[write_slot] <= outlier;
         queue_wr                  <= queue_wr + 1'b1;
         if (queue_pending[fill_slot]) begin
@@ -617,20 +663,20 @@ module cpd_est_outlier
   end
 
   always_ff @(posedge clk) begin
-    if (s4_valid) begin
-      queue_value[write_slot]    <= s4_entry.value;
+    if (s6_valid) begin
+      queue_value[write_slot]    <= s6_entry.value;
       queue_standout[write_slot] <= stands_out && !outlier;
       queue_level[write_slot]    <= level_of(LEVEL_IN_W'(error));
       queue_forced[write_slot]   <= forced;
-      queue_fixed[write_slot]    <= s4_entry.fixed;
-      queue_tag[write_slot]      <= s4_entry.tag;
+      queue_fixed[write_slot]    <= s6_entry.fixed;
+      queue_tag[write_slot]      <= s6_entry.tag;
       if (queue_pending[fill_slot]) begin
-        queue_value[fill_slot] <= s4_fill;
+        queue_value[fill_slot] <= s6_fill;
       end
     end
   end
 
-  assign write_back = s4_valid && queue_pending[fill_slot] && queue_fixed[fill_slot];
+  assign write_back = s6_valid && queue_pending[fill_slot] && queue_fixed[fill_slot];
 
   // A forced entry is reported when its replacement arrives, unless the fill
   // read an entry after it that the tests replace
@@ -639,10 +685,10 @@ module cpd_est_outlier
 
   assign after_slot = fill_slot + 1'b1;
   assign tested_after = (queue_pending[after_slot] && !queue_fixed[after_slot]) ||
-                        (outlier && !s4_entry.fixed);
-  assign forced_valid = s4_valid && queue_pending[fill_slot] && queue_forced[fill_slot] &&
+                        (outlier && !s6_entry.fixed);
+  assign forced_valid = s6_valid && queue_pending[fill_slot] && queue_forced[fill_slot] &&
                         !tested_after;
   assign forced_raw   = queue_value[fill_slot];
-  assign forced_fill  = s4_fill;
+  assign forced_fill  = s6_fill;
 
 endmodule
