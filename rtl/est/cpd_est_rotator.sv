@@ -21,20 +21,20 @@ module cpd_est_rotator
   localparam int unsigned DELTA = 25736;  // 2 pi 2^12
   localparam int unsigned DELTA_FRAC = 28;
   localparam int unsigned TURN_W = 21;
-  localparam int unsigned TRIM_W = TURN_W + SINE_W;
+  localparam int unsigned FINE_W = SINE_W + DELTA_FRAC + 2;
+  localparam int unsigned TURNED_W = EST_W + 1;
   localparam int unsigned MULT_W = EST_W + SINE_W + 1;
 
   typedef logic signed [SINE_W-1:0] unit_t;
+  typedef logic signed [FINE_W-1:0] fine_t;
+  typedef logic signed [TURNED_W-1:0] turned_t;
   typedef logic signed [MULT_W-1:0] mult_t;
 
+  // Rounds half away from zero with one adder: a negative value takes the
+  // half less one, which gives the same result as rounding its magnitude
   function automatic est_sample_t round_unit(input mult_t value);
-    mult_t magnitude;
     mult_t scaled;
-    magnitude = (value < 0) ? -value : value;
-    scaled    = (magnitude + mult_t'(1 << (SINE_FRAC - 1))) >>> SINE_FRAC;
-    if (value < 0) begin
-      scaled = -scaled;
-    end
+    scaled = (value + mult_t'(1 << (SINE_FRAC - 1)) - mult_t'(value < 0)) >>> SINE_FRAC;
     if (scaled > mult_t'(131071)) begin
       round_unit = 18'sd131071;
     end else if (scaled < -mult_t'(131072)) begin
@@ -87,45 +87,47 @@ module cpd_est_rotator
   end
 
   // ---------------------------------------------------------------------------
-  // Stage 2: first-order correction and quadrant
+  // Stage 2: first-order correction, quadrant on the input
   // ---------------------------------------------------------------------------
-  logic  [SINE_W-1:0] sine_trim;
-  logic  [SINE_W-1:0] cosine_trim;
-  unit_t              fine_cosine;
-  unit_t              fine_sine;
+  // Each corrected value is one product with the table value and the rounding
+  // constant as addends. C - ((t S + 2^27) >> 28) is written as
+  // (C 2^28 - t S + 2^27 - 1) >> 28, which is the same integer.
+  fine_t fine_cosine;
+  fine_t fine_sine;
 
-  assign sine_trim   = SINE_W'((TRIM_W'(s1_turn) * TRIM_W'(s1_sine) +
-                                TRIM_W'(1 << (DELTA_FRAC - 1))) >> DELTA_FRAC);
-  assign cosine_trim = SINE_W'((TRIM_W'(s1_turn) * TRIM_W'(s1_cosine) +
-                                TRIM_W'(1 << (DELTA_FRAC - 1))) >> DELTA_FRAC);
-  assign fine_cosine = unit_t'(s1_cosine) - unit_t'(sine_trim);
-  assign fine_sine = unit_t'(s1_sine) + unit_t'(cosine_trim);
+  assign fine_cosine = (fine_t'(s1_cosine) <<< DELTA_FRAC) - fine_t'(s1_turn) * fine_t'(s1_sine) +
+                       fine_t'((1 << (DELTA_FRAC - 1)) - 1);
+  assign fine_sine = (fine_t'(s1_sine) <<< DELTA_FRAC) + fine_t'(s1_turn) * fine_t'(s1_cosine) +
+                     fine_t'(1 << (DELTA_FRAC - 1));
 
-  est_sample_t s2_i;
-  est_sample_t s2_q;
-  unit_t       s2_cosine;
-  unit_t       s2_sine;
+  // The quadrant turns the input by a multiple of j in place of the table
+  // pair, so no negation follows the correction. The input is one bit wider
+  // because the most negative value is negated.
+  turned_t s2_i;
+  turned_t s2_q;
+  unit_t   s2_cosine;
+  unit_t   s2_sine;
 
   always_ff @(posedge clk) begin
     if (en) begin
-      s2_i <= s1_i;
-      s2_q <= s1_q;
+      s2_cosine <= unit_t'(fine_cosine >>> DELTA_FRAC);
+      s2_sine   <= unit_t'(fine_sine >>> DELTA_FRAC);
       unique case (s1_quadrant)
         2'd0: begin
-          s2_cosine <= fine_cosine;
-          s2_sine   <= fine_sine;
+          s2_i <= turned_t'(s1_i);
+          s2_q <= turned_t'(s1_q);
         end
         2'd1: begin
-          s2_cosine <= -fine_sine;
-          s2_sine   <= fine_cosine;
+          s2_i <= -turned_t'(s1_q);
+          s2_q <= turned_t'(s1_i);
         end
         2'd2: begin
-          s2_cosine <= -fine_cosine;
-          s2_sine   <= -fine_sine;
+          s2_i <= -turned_t'(s1_i);
+          s2_q <= -turned_t'(s1_q);
         end
         default: begin
-          s2_cosine <= fine_sine;
-          s2_sine   <= -fine_cosine;
+          s2_i <= turned_t'(s1_q);
+          s2_q <= -turned_t'(s1_i);
         end
       endcase
     end
