@@ -76,13 +76,11 @@ module cpd_est_outlier
     logic [TAG_W-1:0] tag;
   } entry_t;
 
-  // Saturate a rounded sum to the estimate width
+  // Saturate a rounded sum to the estimate width. Rounding half away from zero
+  // takes one adder, because a negative value adds the half less one.
   function automatic est_sample_t round_sat(input sum_t value);
-    sum_t magnitude;
     sum_t rounded;
-    magnitude = (value < 0) ? -value : value;
-    magnitude = (magnitude + SUM_W'(1 << (OUT_FRAC - 1))) >>> OUT_FRAC;
-    rounded   = (value < 0) ? -magnitude : magnitude;
+    rounded = (value + sum_t'(1 << (OUT_FRAC - 1)) - sum_t'(value < 0)) >>> OUT_FRAC;
     if (rounded > sum_t'(2 ** (EST_W - 1) - 1)) begin
       round_sat = est_sample_t'(2 ** (EST_W - 1) - 1);
     end else if (rounded < -sum_t'(2 ** (EST_W - 1))) begin
