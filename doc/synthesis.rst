@@ -242,6 +242,10 @@ Module                Before, all   Before, regs  After, all    After, regs   Wo
 ``cpd_est_outlier``   -15.33        -0.53         -2.89         -2.89         ``predicted`` to ``error``
 ``cpd_est_grid``      -7.39         -7.39         -2.65         -2.65         outlier ``predicted`` to ``error``
 ``cpd_est_back``      -7.12         -3.30         -3.05         -3.05         FIFO head to ``out.first`` port
+``cpd_est_noise``     1.66          5.81          2.73          5.81          ``residual`` port to ``cp_delta``
+``cpd_est_cordic``    4.31          7.13          4.09          7.20          ``y`` port to ``work_y``
+``cpd_est_rotator``   4.54          4.54          5.28          5.28          ``s2_q`` to ``s3_i``
+``cpd_est_outlier``   -2.89         -2.89         -0.31         -0.31         ``previous_error`` to ``forced_valid`` port
 ===================== ============= ============= ============= ============= ==========================
 
 In ``cpd_est_back`` the failing endpoints fall from 1,313 to 338. The window registers have
@@ -423,6 +427,30 @@ In ``cpd_eq`` each equalized product takes its own copy of the reciprocal, and e
 takes its two operands from two copies of the estimate. With one copy for both squares their
 paths had 0.62 ns, and now they have more than 1.5 ns. The products have 1.35 ns, and the Newton
 step into the reciprocal leads with 1.26 ns.
+
+The last four rows are for the estimator. In section 5 its worst path ran from the symbol
+descriptor in ``cpd_est_core`` into the fall-scaling products of the noise unit. The noise
+unit now compares the exponent of a table entry for equality with five targets, the symbol's
+exponent minus two to plus two, which it registers from the descriptor a clock after the
+setup of the symbol, so no descriptor field reaches the products. The slope CORDIC takes its
+shifts and its angle step from one-hot copies of the step number, one per use. The rotator
+turns its input by the quadrant in stage 2 instead of negating the corrected table pair,
+forms each corrected value as one product with the table value and the rounding constant as
+addends, and rounds its output with one adder, because a negative sum adds the half less one.
+Its worst path moves from the correction of stage 2 to the complex product of stage 3. The
+outlier rule registers the prediction error in stage 4, the squares in stage 5 and the error
+energy and predicted power in stage 6, and rounds its sums in the same way as the rotator.
+Its failing endpoints fall from 17 to 1, and the remaining one is the ``forced_valid``
+output, which assumes 4.1 ns outside the module while the core registers it at once. Every
+register of the noise unit, the CORDIC and the rotator takes the same value at the same clock
+as before, and every output beat of the estimator is unchanged.
+
+The outlier rule now decides two clocks later, so the grid writer issues each of the three
+entries after an entry replaced without the tests seven clocks after the one before it,
+where it took five. Grid pilots reach the writer at least P = 12 clocks apart, so the wider
+spacing costs clocks only where the writer issues entries back to back, which is at most
+6 clocks more per such entry. In the estimator's unit tests most symbols take 2 clocks more,
+and the largest increase is 48 clocks, against a symbol period of at least 33,024 clocks.
 
 Gate-level simulation
 ---------------------
