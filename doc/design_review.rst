@@ -575,7 +575,7 @@ it. A row whose test does not exist yet says so.
        pilots, with the pairs of pilots that the test or the screen leaves out left out of
        the timing, and the timing is filtered over the passes that are not preambles
        (tracking loop, Ramp of a manual pass). A divider of three quotient bits per clock
-       runs beside the coarse scan, so the CPE latency is 59 clocks against a
+       runs beside the coarse scan, so the CPE latency is 61 clocks against a
        ``CPE_WAIT`` of 64.
      - ``top_meas_ingress_cp96_lo200_2d_late_p2_gi128`` (34.55 dB, every symbol within 0.02 dB
        of the case without the tone), ``_hi300_2d_p3`` (34.57 dB against 34.87 dB in the float

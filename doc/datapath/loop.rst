@@ -92,7 +92,8 @@ end has not yet removed (section `Pilot at 0 Hz` of the front-end datapath). Whi
 ``dc.held`` is set, its span index is s_h = ``dc.held_carrier`` - (``cfg.window_start`` - 96)
 when that lies from 0 to 3599, and a beat with ``cp.span`` = s_h that carries neither
 ``first`` nor ``last`` is not stored. It therefore takes part in no sum, spacing or count of
-the pass. The flag and span are registered, so they are those of the clock before the beat.
+the pass. The flag and span are registered, and a beat is tested against those of the fourth
+clock after the one in which it arrives.
 
 The window offset w_s of the pass is the ``bnd_woff`` of the framed report of its symbol
 (see `Timing and output`_). The frame of the pass is the last update q with a valid slope,
@@ -482,18 +483,18 @@ clock. The drift sums are formed with the phasor sums. The six arctangents of th
 (raw, framed and drift) run side by side, each with two micro-rotations per clock. The ramp
 scan then reads the framed values of four slots per clock again, rotates them with four
 rotators and sums the kept ones, and a seventh arctangent gives the CPE. The loop's
-rotators give the values of the estimator's rotator at the same latency, but turn the input
-by the quadrant in the table clock and apply the first-order trims as products of their own
-in the complex multiply. The first clock in
-which ``loop.cpe_valid`` is high comes 43 + 2·ceil(n/4) clocks after the clock of the last
-beat. ``CPE_LATENCY`` (``cpd_loop_pkg``) is 59, the value for a full store. The steps are
+rotators give the values of the estimator's rotator one clock later. They turn the input by
+the quadrant in the table clock, apply the first-order trims as products of their own, and
+register the products a clock before their sum. The first clock in
+which ``loop.cpe_valid`` is high comes 45 + 2·ceil(n/4) clocks after the clock of the last
+beat. ``CPE_LATENCY`` (``cpd_loop_pkg``) is 61, the value for a full store. The steps are
 listed in the following table.
 
 =============================== ===============
 Step                            Clocks
 =============================== ===============
 Ramp phases                     1
-Derotation                      4
+Derotation                      5
 Beat capture, power and store   2
 Rejection scan                  ceil(n/4)
 Power scaling                   1
@@ -504,7 +505,7 @@ Slope turn                      1
 Ramp gain                       1
 Ramp scan                       ceil(n/4)
 Pilot ramp phases               1
-Rotation                        4
+Rotation                        5
 Sign and keep                   1
 Phasor sum                      1
 Fold and normalization          2
@@ -1011,14 +1012,14 @@ Test                   Checks
                        values. Error bound 2 mturns on the clean passes within 7.5 samples.
 ====================== ==========================================================================
 
-Every test checks the latency of each pass against 43 + 2·ceil(n/4) and ``CPE_LATENCY``, the
+Every test checks the latency of each pass against 45 + 2·ceil(n/4) and ``CPE_LATENCY``, the
 status against the output and the open-loop outputs on every clock. The measured figures are
 given in the following table.
 
 ================================================= ==================
 Figure                                            Value
 ================================================= ==================
-Largest latency (``loop_cpe_latency_clocks``)     59 clocks
+Largest latency (``loop_cpe_latency_clocks``)     61 clocks
 Error, clean pilots (``loop_random``)             0.026 mturns
 Error with ingress on CP 96 (``loop_ingress``)    2.0 mturns
 Error with ingress, rejection off (model only)    495 mturns

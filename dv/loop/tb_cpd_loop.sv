@@ -260,7 +260,7 @@ module tb_cpd_loop;
       @(negedge clk);
     end
     latency = cycle - last_cycle;
-    expected_latency = 43 + 2 * ((beat_count + LANES - 1) / LANES);
+    expected_latency = 45 + 2 * ((beat_count + LANES - 1) / LANES);
     if (latency > CPE_LATENCY || latency != expected_latency) begin
       fail($sformatf(
            "pass %0d: latency %0d, expected %0d, bound %0d",

@@ -137,6 +137,8 @@ module cpd_loop
   // has not yet removed, so its beat is left out of every pass sum. The first
   // and last beats mark the pass and are always kept.
   carrier_t held_offset;
+  logic     held_ahead;
+  span_t    held_ahead_span;
   logic     held_active;
   span_t    held_span;
   logic     rot_held;
@@ -144,16 +146,21 @@ module cpd_loop
   assign held_offset = dc.held_carrier - (cfg_bus.cfg.window_start - CARRIER_W'(SPAN_MARGIN));
   assign rot_held    = held_active && rot_span == held_span && !rot_first && !rot_last;
 
+  // Two registers, so that every beat is tested against the flag and span of
+  // the fourth clock after it arrives on cp
   always_ff @(posedge clk) begin
     if (!run_rst_n) begin
+      held_ahead  <= 1'b0;
       held_active <= 1'b0;
     end else begin
-      held_active <= dc.held && held_offset < CARRIER_W'(SPAN_CELLS);
+      held_ahead  <= dc.held && held_offset < CARRIER_W'(SPAN_CELLS);
+      held_active <= held_ahead;
     end
   end
 
   always_ff @(posedge clk) begin
-    held_span <= span_t'(held_offset);
+    held_ahead_span <= span_t'(held_offset);
+    held_span       <= held_ahead_span;
   end
 
   // The pass of a preamble never serves as the previous pass of the

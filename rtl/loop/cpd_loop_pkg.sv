@@ -41,8 +41,8 @@ package cpd_loop_pkg;
   localparam int unsigned ATAN_STEPS = ROTATIONS / ROTATIONS_PER_CLOCK;
   localparam int unsigned WORK_W = SUM_W + 2;
 
-  localparam int unsigned DEROTATE_LATENCY = 5;  // ramp phase and rotator
-  localparam int unsigned ROTATOR_LATENCY = 4;
+  localparam int unsigned DEROTATE_LATENCY = 6;  // ramp phase and rotator
+  localparam int unsigned ROTATOR_LATENCY = 5;
 
   typedef logic signed [VALUE_W-1:0] value_t;
   typedef logic [POWER_W-1:0] power_t;

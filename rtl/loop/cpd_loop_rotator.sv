@@ -130,16 +130,20 @@ module cpd_loop_rotator
   end
 
   // ---------------------------------------------------------------------------
-  // Stage 3: complex multiply
+  // Stage 3: products
   // ---------------------------------------------------------------------------
-  // The trims are applied as products of their own, so one adder tree forms
-  // each output from the table values and the trims.
+  // Each table product has a register of its own and the two trim products of
+  // an output share one, so the sum of the four products waits for stage 4.
   mult_t cosine_term;
   mult_t sine_term;
   mult_t sine_trim_term;
   mult_t cosine_trim_term;
-  mult_t s3_i;
-  mult_t s3_q;
+  mult_t s3_i_cosine;
+  mult_t s3_q_sine;
+  mult_t s3_i_trim;
+  mult_t s3_i_sine;
+  mult_t s3_q_cosine;
+  mult_t s3_q_trim;
 
   assign cosine_term      = mult_t'({1'b0, s2_cosine});
   assign sine_term        = mult_t'({1'b0, s2_sine});
@@ -147,18 +151,31 @@ module cpd_loop_rotator
   assign cosine_trim_term = mult_t'({1'b0, s2_cosine_trim});
 
   always_ff @(posedge clk) begin
-    s3_i <= mult_t'(s2_i) * cosine_term - mult_t'(s2_i) * sine_trim_term
-          - mult_t'(s2_q) * sine_term - mult_t'(s2_q) * cosine_trim_term;
-    s3_q <= mult_t'(s2_i) * sine_term + mult_t'(s2_i) * cosine_trim_term
-          + mult_t'(s2_q) * cosine_term - mult_t'(s2_q) * sine_trim_term;
+    s3_i_cosine <= mult_t'(s2_i) * cosine_term;
+    s3_q_sine   <= mult_t'(s2_q) * sine_term;
+    s3_i_trim   <= mult_t'(s2_i) * sine_trim_term + mult_t'(s2_q) * cosine_trim_term;
+    s3_i_sine   <= mult_t'(s2_i) * sine_term;
+    s3_q_cosine <= mult_t'(s2_q) * cosine_term;
+    s3_q_trim   <= mult_t'(s2_i) * cosine_trim_term - mult_t'(s2_q) * sine_trim_term;
   end
 
   // ---------------------------------------------------------------------------
-  // Stage 4: rounding
+  // Stage 4: complex sum
+  // ---------------------------------------------------------------------------
+  mult_t s4_i;
+  mult_t s4_q;
+
+  always_ff @(posedge clk) begin
+    s4_i <= s3_i_cosine - s3_q_sine - s3_i_trim;
+    s4_q <= s3_i_sine + s3_q_cosine + s3_q_trim;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Stage 5: rounding
   // ---------------------------------------------------------------------------
   always_ff @(posedge clk) begin
-    out_i <= round_unit(s3_i);
-    out_q <= round_unit(s3_q);
+    out_i <= round_unit(s4_i);
+    out_q <= round_unit(s4_q);
   end
 
 endmodule
