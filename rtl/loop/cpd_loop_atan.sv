@@ -21,7 +21,6 @@ module cpd_loop_atan
   localparam int unsigned MAGNITUDE_W = SUM_W - 1;
   localparam int unsigned SHIFT_W = $clog2(SUM_W);
   localparam int unsigned ITER_W = $clog2(ATAN_STEPS);
-  localparam int unsigned SHIFTERS = 2 * ROTATIONS_PER_CLOCK;
   localparam int unsigned ROUND_SHIFT = ANGLE_W - PHASE_W;
 
   typedef logic signed [WORK_W-1:0] work_t;
@@ -99,73 +98,172 @@ module cpd_loop_atan
   // ---------------------------------------------------------------------------
   // Micro-rotations
   // ---------------------------------------------------------------------------
-  work_t                work_x;
-  work_t                work_y;
-  angle_t               work_z;
-  logic                 zero;
-  logic                 running;
-  logic   [ ITER_W-1:0] step;
-  work_t                next_x  [ROTATIONS_PER_CLOCK+1];
-  work_t                next_y  [ROTATIONS_PER_CLOCK+1];
-  angle_t               next_z  [ROTATIONS_PER_CLOCK+1];
-  work_t                shifted_x;
-  work_t                shifted_y;
-  angle_t               turn;
-  logic                 clockwise;
+  // Step k takes the rotations s = 2k and t = 2k + 1 in one clock. Because
+  // (u + v) >>> t is (u >>> t) + (v >>> t) plus the carry into bit t of u + v,
+  // each result is a carry-save sum of shifted registers, added once for each
+  // value of that carry, and the sums of the first rotation only pick one.
+  localparam int unsigned COPIES = 8;
+  localparam int unsigned COPY_X_S = 0;
+  localparam int unsigned COPY_Y_S = 1;
+  localparam int unsigned COPY_X_T = 2;
+  localparam int unsigned COPY_Y_T = 3;
+  localparam int unsigned COPY_X_ST = 4;
+  localparam int unsigned COPY_Y_ST = 5;
+  localparam int unsigned COPY_BITS = 6;
+  localparam int unsigned COPY_TURNS = 7;
 
-  // Step number one-hot, one copy per shifter
-  logic   [ATAN_STEPS-1:0] select[SHIFTERS];
+  work_t                   work_x;
+  work_t                   work_y;
+  angle_t                  work_z;
+  logic                    zero;
+  logic                    running;
+  logic   [    ITER_W-1:0] step;
+  logic   [ATAN_STEPS-1:0] select  [COPIES];
 
-  // value >>> (step * ROTATIONS_PER_CLOCK + rotation), as an AND-OR of the
-  // fixed shifts rather than a barrel shifter
-  function automatic work_t step_shift(input work_t value, input int unsigned rotation,
+  // value >>> (step * scale + offset), as an AND-OR of the fixed shifts rather
+  // than a barrel shifter
+  function automatic work_t step_shift(input work_t value, input int unsigned scale,
+                                       input int unsigned offset,
                                        input logic [ATAN_STEPS-1:0] onehot);
     work_t part;
     step_shift = '0;
     for (int s = 0; s < ATAN_STEPS; s++) begin
-      part       = value >>> (s * ROTATIONS_PER_CLOCK + rotation);
+      part       = value >>> (s * scale + offset);
       step_shift = step_shift | (part & {WORK_W{onehot[s]}});
     end
   endfunction
 
-  function automatic angle_t step_angle(input int unsigned rotation,
+  // Bit t of the step
+  function automatic logic step_bit(input work_t value, input logic [ATAN_STEPS-1:0] onehot);
+    step_bit = 1'b0;
+    for (int s = 0; s < ATAN_STEPS; s++) begin
+      step_bit = step_bit | (value[s*ROTATIONS_PER_CLOCK+1] & onehot[s]);
+    end
+  endfunction
+
+  // Angle of both rotations of the step for the given directions
+  function automatic angle_t step_angle(input logic first_up, input logic second_up,
                                         input logic [ATAN_STEPS-1:0] onehot);
+    angle_t first;
+    angle_t second;
     step_angle = '0;
     for (int s = 0; s < ATAN_STEPS; s++) begin
-      step_angle = step_angle | (ATAN[s*ROTATIONS_PER_CLOCK+rotation] & {ANGLE_W{onehot[s]}});
+      first = ATAN[s*ROTATIONS_PER_CLOCK];
+      second = ATAN[s*ROTATIONS_PER_CLOCK+1];
+      step_angle = step_angle | (((first_up ? first : -first) + (second_up ? second : -second))
+                                 & {ANGLE_W{onehot[s]}});
     end
   endfunction
 
-  // Both directions of every micro-rotation are formed, and the sign of y
-  // picks one through an AND-OR, so that the sign of the first rotation does
-  // not steer the adders of the second.
-  function automatic work_t pick_work(input logic use_one, input work_t one,
-                                      input work_t other);
-    return (one & {WORK_W{use_one}}) | (other & {WORK_W{!use_one}});
+  // Three-to-two compressor, with a spare bit in the carry LSB
+  function automatic logic [2*WORK_W-1:0] compress(input work_t a, input work_t b, input work_t c,
+                                                   input logic spare);
+    work_t sum;
+    work_t majority;
+    sum      = a ^ b ^ c;
+    majority = (a & b) | (a & c) | (b & c);
+    return {sum, majority[WORK_W-2:0], spare};
   endfunction
 
-  function automatic angle_t pick_angle(input logic use_one, input angle_t one,
-                                        input angle_t other);
-    return (one & {ANGLE_W{use_one}}) | (other & {ANGLE_W{!use_one}});
-  endfunction
+  // First rotation, one sum each
+  logic  first_up;
+  work_t x_by_s;
+  work_t y_by_s;
+  work_t x_step;
+  work_t y_step;
+  logic  x_carry_in;
+  logic  y_carry_in;
+  work_t first_x;
+  work_t first_y;
+  logic  second_up;
+  logic  x_carry;
+  logic  y_carry;
+
+  assign first_up   = (work_y >= 0);
+  assign x_by_s     = step_shift(work_x, ROTATIONS_PER_CLOCK, 0, select[COPY_X_S]);
+  assign y_by_s     = step_shift(work_y, ROTATIONS_PER_CLOCK, 0, select[COPY_Y_S]);
+  assign x_step     = first_up ? y_by_s : ~y_by_s;
+  assign y_step     = first_up ? ~x_by_s : x_by_s;
+  assign x_carry_in = !first_up;
+  assign y_carry_in = first_up;
+  assign first_x    = work_x + x_step + work_t'(x_carry_in);
+  assign first_y    = work_y + y_step + work_t'(y_carry_in);
+  assign second_up  = (first_y >= 0);
+  assign x_carry    = step_bit(first_x ^ work_x ^ x_step, select[COPY_BITS]);
+  assign y_carry    = step_bit(first_y ^ work_y ^ y_step, select[COPY_BITS]);
+
+  // Shifted parts of the first sums
+  work_t x_by_t;
+  work_t y_by_t;
+  work_t x_by_st;
+  work_t y_by_st;
+  work_t x_step_high;
+  work_t y_step_high;
+
+  assign x_by_t      = step_shift(work_x, ROTATIONS_PER_CLOCK, 1, select[COPY_X_T]);
+  assign y_by_t      = step_shift(work_y, ROTATIONS_PER_CLOCK, 1, select[COPY_Y_T]);
+  assign x_by_st     = step_shift(work_x, 2 * ROTATIONS_PER_CLOCK, 1, select[COPY_X_ST]);
+  assign y_by_st     = step_shift(work_y, 2 * ROTATIONS_PER_CLOCK, 1, select[COPY_Y_ST]);
+  assign x_step_high = first_up ? y_by_st : ~y_by_st;
+  assign y_step_high = first_up ? ~x_by_st : x_by_st;
+
+  // Second rotation, both directions and both carries
+  logic  [2*WORK_W-1:0] x_up_first;
+  logic  [2*WORK_W-1:0] x_up_second;
+  logic  [2*WORK_W-1:0] x_down_first;
+  logic  [2*WORK_W-1:0] x_down_second;
+  logic  [2*WORK_W-1:0] y_up_first;
+  logic  [2*WORK_W-1:0] y_up_second;
+  logic  [2*WORK_W-1:0] y_down_first;
+  logic  [2*WORK_W-1:0] y_down_second;
+  work_t                x_up          [2];
+  work_t                x_down        [2];
+  work_t                y_up          [2];
+  work_t                y_down        [2];
+
+  // x1 + (y1 >>> t) and x1 - (y1 >>> t), y1 - (x1 >>> t) and y1 + (x1 >>> t)
+  assign x_up_first = compress(work_x, x_step, y_by_t, x_carry_in);
+  assign x_up_second = compress(
+      x_up_first[2*WORK_W-1-:WORK_W], x_up_first[WORK_W-1:0], y_step_high, 1'b0
+  );
+  assign x_down_first = compress(work_x, x_step, ~y_by_t, x_carry_in);
+  assign x_down_second = compress(
+      x_down_first[2*WORK_W-1-:WORK_W], x_down_first[WORK_W-1:0], ~y_step_high, 1'b1
+  );
+  assign y_up_first = compress(work_y, y_step, ~x_by_t, y_carry_in);
+  assign y_up_second = compress(
+      y_up_first[2*WORK_W-1-:WORK_W], y_up_first[WORK_W-1:0], ~x_step_high, 1'b1
+  );
+  assign y_down_first = compress(work_y, y_step, x_by_t, y_carry_in);
+  assign y_down_second = compress(
+      y_down_first[2*WORK_W-1-:WORK_W], y_down_first[WORK_W-1:0], x_step_high, 1'b0
+  );
 
   always_comb begin
-    next_x[0] = work_x;
-    next_y[0] = work_y;
-    next_z[0] = work_z;
-    for (int rotation = 0; rotation < ROTATIONS_PER_CLOCK; rotation++) begin
-      shifted_y = step_shift(next_y[rotation], rotation, select[2*rotation]);
-      shifted_x = step_shift(next_x[rotation], rotation, select[2*rotation+1]);
-      turn      = step_angle(rotation, select[2*rotation]);
-      clockwise = next_y[rotation] >= 0;
-      next_x[rotation+1] = pick_work(clockwise, next_x[rotation] + shifted_y,
-                                     next_x[rotation] - shifted_y);
-      next_y[rotation+1] = pick_work(clockwise, next_y[rotation] - shifted_x,
-                                     next_y[rotation] + shifted_x);
-      next_z[rotation+1] = pick_angle(clockwise, next_z[rotation] + turn,
-                                      next_z[rotation] - turn);
+    for (int carry = 0; carry < 2; carry++) begin
+      x_up[carry] = x_up_second[2*WORK_W-1-:WORK_W] + x_up_second[WORK_W-1:0] + work_t'(carry);
+      x_down[carry] = x_down_second[2*WORK_W-1-:WORK_W] + x_down_second[WORK_W-1:0]
+                    + work_t'(carry);
+      y_up[carry] = y_up_second[2*WORK_W-1-:WORK_W] + y_up_second[WORK_W-1:0] + work_t'(carry);
+      y_down[carry] = y_down_second[2*WORK_W-1-:WORK_W] + y_down_second[WORK_W-1:0]
+                    + work_t'(carry);
     end
   end
+
+  // Pick by the sign of y1 and the carries into bit t. A carry adds one to the
+  // shifted first sum, so a subtracted one takes the sum without the extra one.
+  work_t  next_x;
+  work_t  next_y;
+  angle_t turn_up;
+  angle_t turn_down;
+  angle_t next_z;
+
+  assign next_x = second_up ? x_up[y_carry] : x_down[!y_carry];
+  assign next_y = second_up ? y_up[!x_carry] : y_down[x_carry];
+
+  assign turn_up   = step_angle(first_up, 1'b1, select[COPY_TURNS]);
+  assign turn_down = step_angle(first_up, 1'b0, select[COPY_TURNS]);
+  assign next_z    = second_up ? work_z + turn_up : work_z + turn_down;
 
   always_ff @(posedge clk) begin
     if (fold_valid) begin
@@ -174,9 +272,9 @@ module cpd_loop_atan
       work_z <= fold_half ? HALF_TURN + ROUND_HALF : ROUND_HALF;
       zero   <= (magnitude == '0);
     end else if (running) begin
-      work_x <= next_x[ROTATIONS_PER_CLOCK];
-      work_y <= next_y[ROTATIONS_PER_CLOCK];
-      work_z <= next_z[ROTATIONS_PER_CLOCK];
+      work_x <= next_x;
+      work_y <= next_y;
+      work_z <= next_z;
     end
   end
 
@@ -199,7 +297,7 @@ module cpd_loop_atan
     end
   end
 
-  for (genvar copy = 0; copy < SHIFTERS; copy++) begin : g_select
+  for (genvar copy = 0; copy < COPIES; copy++) begin : g_select
     logic [ATAN_STEPS-1:0] onehot;
 
     (* keep *)
@@ -222,7 +320,7 @@ module cpd_loop_atan
   // The half LSB of the output is added when z is loaded, so the rounding
   // adder stays out of the paths that take the angle. The angle is registered
   // with the last micro-rotation, so the products that take it start at a flop.
-  assign rounded = PHASE_W'(next_z[ROTATIONS_PER_CLOCK] >> ROUND_SHIFT);
+  assign rounded = PHASE_W'(next_z >> ROUND_SHIFT);
 
   // A zero sum has no direction and reads as no phase error
   always_ff @(posedge clk) begin
