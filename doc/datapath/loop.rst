@@ -480,12 +480,17 @@ Timing and output
 The rejection scan reads four slots per clock, with their frame pilots, into registers, and
 the products (n + 3)·P_j and the drift products are formed from those registers in the next
 clock. The drift sums are formed with the phasor sums. The six arctangents of the halves
-(raw, framed and drift) run side by side, each with two micro-rotations per clock. The ramp
+(raw, framed and drift) run side by side, each with two micro-rotations per clock. The
+second rotation of a clock is summed in carry-save form from shifted copies of the
+registers, once for each value of the carry into its shift position, and the sums of the
+first rotation pick one result by their sign and that carry. The ramp
 scan then reads the framed values of four slots per clock again, rotates them with four
 rotators and sums the kept ones, and a seventh arctangent gives the CPE. The loop's
 rotators give the values of the estimator's rotator one clock later. They turn the input by
-the quadrant in the table clock, apply the first-order trims as products of their own, and
-register the products a clock before their sum. The first clock in
+the quadrant in the table clock and split every table value at bit 9. The second clock
+registers the product of each half with the input and with t, the third sums the halves and
+rounds the first-order corrections, the fourth forms the products of the corrections with
+the input, and the fifth adds and rounds. The first clock in
 which ``loop.cpe_valid`` is high comes 45 + 2·ceil(n/4) clocks after the clock of the last
 beat. ``CPE_LATENCY`` (``cpd_loop_pkg``) is 61, the value for a full store. The steps are
 listed in the following table.

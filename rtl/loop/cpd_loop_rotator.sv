@@ -24,24 +24,37 @@ module cpd_loop_rotator
   localparam int unsigned TRIMMED_W = 10;
   localparam int unsigned TURNED_W = FFT_W + 1;
   localparam int unsigned MULT_W = FFT_W + SINE_W + 1;
+  localparam int unsigned LOW_W = 9;  // table values split for the products
+  localparam int unsigned HIGH_W = SINE_W - LOW_W;
+  localparam int unsigned PART_W = TURNED_W + LOW_W + 1;
+  localparam int unsigned TRIM_PART_W = TURN_W + LOW_W;
+  localparam int unsigned SCALED_W = MULT_W - SINE_FRAC;
 
   typedef logic signed [TURNED_W-1:0] turned_t;
   typedef logic signed [MULT_W-1:0] mult_t;
+  typedef logic signed [PART_W-1:0] part_t;
+  typedef logic [TRIM_PART_W-1:0] trim_part_t;
+  typedef logic signed [SCALED_W-1:0] scaled_t;
 
-  function automatic fft_sample_t round_unit(input mult_t value);
-    mult_t magnitude;
-    mult_t scaled;
-    magnitude = (value < 0) ? -value : value;
-    scaled    = (magnitude + mult_t'(1 << (SINE_FRAC - 1))) >>> SINE_FRAC;
-    if (value < 0) begin
-      scaled = -scaled;
-    end
-    if (scaled > mult_t'(131071)) begin
-      round_unit = 18'sd131071;
-    end else if (scaled < -mult_t'(131072)) begin
-      round_unit = -18'sd131072;
+  localparam mult_t UNIT_HALF = mult_t'(1) <<< (SINE_FRAC - 1);
+  localparam scaled_t OUT_MAX = scaled_t'(131071);
+  localparam scaled_t OUT_MIN = -scaled_t'(131072);
+
+  // Rounding of a + b half away from zero. (a + b + half - 1) >>> SINE_FRAC
+  // rounds a negative sum, so both shifts are summed beside the sign.
+  function automatic fft_sample_t round_sum(input mult_t a, input mult_t b);
+    mult_t   up;
+    mult_t   down;
+    scaled_t scaled;
+    up     = a + b + UNIT_HALF;
+    down   = a + b + (UNIT_HALF - mult_t'(1));
+    scaled = (a + b < 0) ? scaled_t'(down >>> SINE_FRAC) : scaled_t'(up >>> SINE_FRAC);
+    if (scaled > OUT_MAX) begin
+      round_sum = 18'sd131071;
+    end else if (scaled < OUT_MIN) begin
+      round_sum = -18'sd131072;
     end else begin
-      round_unit = FFT_W'(scaled);
+      round_sum = FFT_W'(scaled);
     end
   endfunction
 
@@ -104,78 +117,105 @@ module cpd_loop_rotator
   end
 
   // ---------------------------------------------------------------------------
-  // Stage 2: first-order trims
+  // Stage 2: half products
   // ---------------------------------------------------------------------------
-  logic    [TRIMMED_W-1:0] sine_trim;
-  logic    [TRIMMED_W-1:0] cosine_trim;
+  // Every table value is split at bit LOW_W, and each part has a product and a
+  // register of its own.
+  logic       [ LOW_W-1:0] sine_low;
+  logic       [HIGH_W-1:0] sine_high;
+  logic       [ LOW_W-1:0] cosine_low;
+  logic       [HIGH_W-1:0] cosine_high;
   turned_t                 s2_i;
   turned_t                 s2_q;
-  logic    [   SINE_W-1:0] s2_sine;
-  logic    [   SINE_W-1:0] s2_cosine;
-  logic    [TRIMMED_W-1:0] s2_sine_trim;
-  logic    [TRIMMED_W-1:0] s2_cosine_trim;
+  part_t                   s2_i_cosine_low;
+  part_t                   s2_i_cosine_high;
+  part_t                   s2_q_sine_low;
+  part_t                   s2_q_sine_high;
+  part_t                   s2_i_sine_low;
+  part_t                   s2_i_sine_high;
+  part_t                   s2_q_cosine_low;
+  part_t                   s2_q_cosine_high;
+  trim_part_t              s2_sine_trim_low;
+  trim_part_t              s2_sine_trim_high;
+  trim_part_t              s2_cosine_trim_low;
+  trim_part_t              s2_cosine_trim_high;
 
-  assign sine_trim   = TRIMMED_W'((TRIM_W'(s1_turn) * TRIM_W'(s1_sine) +
-                                   TRIM_W'(1 << (DELTA_FRAC - 1))) >> DELTA_FRAC);
-  assign cosine_trim = TRIMMED_W'((TRIM_W'(s1_turn) * TRIM_W'(s1_cosine) +
-                                   TRIM_W'(1 << (DELTA_FRAC - 1))) >> DELTA_FRAC);
+  assign sine_low    = s1_sine[LOW_W-1:0];
+  assign sine_high   = s1_sine[SINE_W-1-:HIGH_W];
+  assign cosine_low  = s1_cosine[LOW_W-1:0];
+  assign cosine_high = s1_cosine[SINE_W-1-:HIGH_W];
 
   always_ff @(posedge clk) begin
-    s2_i           <= s1_i;
-    s2_q           <= s1_q;
-    s2_sine        <= s1_sine;
-    s2_cosine      <= s1_cosine;
-    s2_sine_trim   <= sine_trim;
-    s2_cosine_trim <= cosine_trim;
+    s2_i                <= s1_i;
+    s2_q                <= s1_q;
+    s2_i_cosine_low     <= part_t'(s1_i) * part_t'({1'b0, cosine_low});
+    s2_i_cosine_high    <= part_t'(s1_i) * part_t'({1'b0, cosine_high});
+    s2_q_sine_low       <= part_t'(s1_q) * part_t'({1'b0, sine_low});
+    s2_q_sine_high      <= part_t'(s1_q) * part_t'({1'b0, sine_high});
+    s2_i_sine_low       <= part_t'(s1_i) * part_t'({1'b0, sine_low});
+    s2_i_sine_high      <= part_t'(s1_i) * part_t'({1'b0, sine_high});
+    s2_q_cosine_low     <= part_t'(s1_q) * part_t'({1'b0, cosine_low});
+    s2_q_cosine_high    <= part_t'(s1_q) * part_t'({1'b0, cosine_high});
+    s2_sine_trim_low    <= TRIM_PART_W'(s1_turn) * TRIM_PART_W'(sine_low);
+    s2_sine_trim_high   <= TRIM_PART_W'(s1_turn) * TRIM_PART_W'(sine_high);
+    s2_cosine_trim_low  <= TRIM_PART_W'(s1_turn) * TRIM_PART_W'(cosine_low);
+    s2_cosine_trim_high <= TRIM_PART_W'(s1_turn) * TRIM_PART_W'(cosine_high);
   end
 
   // ---------------------------------------------------------------------------
-  // Stage 3: products
+  // Stage 3: first-order trims and table sums
   // ---------------------------------------------------------------------------
-  // Each table product has a register of its own and the two trim products of
-  // an output share one, so the sum of the four products waits for stage 4.
-  mult_t cosine_term;
-  mult_t sine_term;
+  logic    [   TRIM_W-1:0] sine_turn;
+  logic    [   TRIM_W-1:0] cosine_turn;
+  turned_t                 s3_i;
+  turned_t                 s3_q;
+  logic    [TRIMMED_W-1:0] s3_sine_trim;
+  logic    [TRIMMED_W-1:0] s3_cosine_trim;
+  mult_t                   s3_table_i;
+  mult_t                   s3_table_q;
+
+  assign sine_turn   = (TRIM_W'(s2_sine_trim_high) << LOW_W) + TRIM_W'(s2_sine_trim_low)
+                     + TRIM_W'(1 << (DELTA_FRAC - 1));
+  assign cosine_turn = (TRIM_W'(s2_cosine_trim_high) << LOW_W) + TRIM_W'(s2_cosine_trim_low)
+                     + TRIM_W'(1 << (DELTA_FRAC - 1));
+
+  always_ff @(posedge clk) begin
+    s3_i <= s2_i;
+    s3_q <= s2_q;
+    s3_sine_trim <= TRIMMED_W'(sine_turn >> DELTA_FRAC);
+    s3_cosine_trim <= TRIMMED_W'(cosine_turn >> DELTA_FRAC);
+    s3_table_i     <= (mult_t'(s2_i_cosine_high) <<< LOW_W) + mult_t'(s2_i_cosine_low)
+                    - (mult_t'(s2_q_sine_high) <<< LOW_W) - mult_t'(s2_q_sine_low);
+    s3_table_q     <= (mult_t'(s2_i_sine_high) <<< LOW_W) + mult_t'(s2_i_sine_low)
+                    + (mult_t'(s2_q_cosine_high) <<< LOW_W) + mult_t'(s2_q_cosine_low);
+  end
+
+  // ---------------------------------------------------------------------------
+  // Stage 4: trim products
+  // ---------------------------------------------------------------------------
   mult_t sine_trim_term;
   mult_t cosine_trim_term;
-  mult_t s3_i_cosine;
-  mult_t s3_q_sine;
-  mult_t s3_i_trim;
-  mult_t s3_i_sine;
-  mult_t s3_q_cosine;
-  mult_t s3_q_trim;
+  mult_t s4_table_i;
+  mult_t s4_table_q;
+  mult_t s4_trim_i;
+  mult_t s4_trim_q;
 
-  assign cosine_term      = mult_t'({1'b0, s2_cosine});
-  assign sine_term        = mult_t'({1'b0, s2_sine});
-  assign sine_trim_term   = mult_t'({1'b0, s2_sine_trim});
-  assign cosine_trim_term = mult_t'({1'b0, s2_cosine_trim});
+  assign sine_trim_term   = mult_t'({1'b0, s3_sine_trim});
+  assign cosine_trim_term = mult_t'({1'b0, s3_cosine_trim});
 
   always_ff @(posedge clk) begin
-    s3_i_cosine <= mult_t'(s2_i) * cosine_term;
-    s3_q_sine   <= mult_t'(s2_q) * sine_term;
-    s3_i_trim   <= mult_t'(s2_i) * sine_trim_term + mult_t'(s2_q) * cosine_trim_term;
-    s3_i_sine   <= mult_t'(s2_i) * sine_term;
-    s3_q_cosine <= mult_t'(s2_q) * cosine_term;
-    s3_q_trim   <= mult_t'(s2_i) * cosine_trim_term - mult_t'(s2_q) * sine_trim_term;
+    s4_table_i <= s3_table_i;
+    s4_table_q <= s3_table_q;
+    s4_trim_i  <= -(mult_t'(s3_i) * sine_trim_term) - mult_t'(s3_q) * cosine_trim_term;
+    s4_trim_q  <= mult_t'(s3_i) * cosine_trim_term - mult_t'(s3_q) * sine_trim_term;
   end
 
   // ---------------------------------------------------------------------------
-  // Stage 4: complex sum
-  // ---------------------------------------------------------------------------
-  mult_t s4_i;
-  mult_t s4_q;
-
-  always_ff @(posedge clk) begin
-    s4_i <= s3_i_cosine - s3_q_sine - s3_i_trim;
-    s4_q <= s3_i_sine + s3_q_cosine + s3_q_trim;
-  end
-
-  // ---------------------------------------------------------------------------
-  // Stage 5: rounding
+  // Stage 5: sum and rounding
   // ---------------------------------------------------------------------------
   always_ff @(posedge clk) begin
-    out_i <= round_unit(s4_i);
-    out_q <= round_unit(s4_q);
+    out_i <= round_sum(s4_table_i, s4_trim_i);
+    out_q <= round_sum(s4_table_q, s4_trim_q);
   end
 
 endmodule
