@@ -964,7 +964,6 @@ module cpd_loop_cpe
 
   // Kept pilots, each value placed in the sum of its half or cleared
   logic               keep_valid;
-  logic               keep_first;
   logic               keep_last;
   logic   [LANES-1:0] keep_low;
   logic   [LANES-1:0] keep_high;
@@ -992,7 +991,6 @@ module cpd_loop_cpe
   end
 
   always_ff @(posedge clk) begin
-    keep_first      <= decide_first;
     keep_last       <= decide_last;
     keep_low        <= decide_keep & decide_low;
     keep_high       <= decide_keep & ~decide_low;
@@ -1075,24 +1073,80 @@ module cpd_loop_cpe
     end
   end
 
+  // The load and first flags of the twelve sums come from copies of their own,
+  // one for each half of each kind of sum, because each flag has about 300
+  // loads that the fanout repair leaves unbuffered.
+  localparam int unsigned SUM_COPIES = 6;
+  localparam int unsigned COPY_LOW = 0;
+  localparam int unsigned COPY_HIGH = 1;
+  localparam int unsigned COPY_FRAME_LOW = 2;
+  localparam int unsigned COPY_FRAME_HIGH = 3;
+  localparam int unsigned COPY_DRIFT_LOW = 4;
+  localparam int unsigned COPY_DRIFT_HIGH = 5;
+
+  logic [SUM_COPIES-1:0] sum_load;
+  logic [SUM_COPIES-1:0] sum_first;
+
+  for (genvar copy = 0; copy < SUM_COPIES; copy++) begin : g_sum_control
+    logic load;
+    logic first;
+
+    (* keep *)
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        load <= 1'b0;
+      end else begin
+        load <= decide_valid;
+      end
+    end
+
+    (* keep *)
+    always_ff @(posedge clk) begin
+      first <= decide_first;
+    end
+
+    assign sum_load[copy]  = load;
+    assign sum_first[copy] = first;
+  end
+
   always_ff @(posedge clk) begin
-    if (keep_valid) begin
-      low_i <= (keep_first ? sum_t'(0) : low_i) + SUM_W'(group_low_i);
-      low_q <= (keep_first ? sum_t'(0) : low_q) + SUM_W'(group_low_q);
-      high_i <= (keep_first ? sum_t'(0) : high_i) + SUM_W'(group_high_i);
-      high_q <= (keep_first ? sum_t'(0) : high_q) + SUM_W'(group_high_q);
-      frame_low_i <= (keep_first ? sum_t'(0) : frame_low_i) + SUM_W'(group_frame_low_i);
-      frame_low_q <= (keep_first ? sum_t'(0) : frame_low_q) + SUM_W'(group_frame_low_q);
-      frame_high_i <= (keep_first ? sum_t'(0) : frame_high_i) + SUM_W'(group_frame_high_i);
-      frame_high_q <= (keep_first ? sum_t'(0) : frame_high_q) + SUM_W'(group_frame_high_q);
-      low_kept <= (!keep_first && low_kept) || (keep_low != '0);
-      high_kept <= (!keep_first && high_kept) || (keep_high != '0);
-      drift_low_i <= (keep_first ? sum_t'(0) : drift_low_i) + SUM_W'(group_drift_low_i);
-      drift_low_q <= (keep_first ? sum_t'(0) : drift_low_q) + SUM_W'(group_drift_low_q);
-      drift_high_i <= (keep_first ? sum_t'(0) : drift_high_i) + SUM_W'(group_drift_high_i);
-      drift_high_q <= (keep_first ? sum_t'(0) : drift_high_q) + SUM_W'(group_drift_high_q);
-      drift_low_used <= (!keep_first && drift_low_used) || (keep_drift_low != '0);
-      drift_high_used <= (!keep_first && drift_high_used) || (keep_drift_high != '0);
+    if (sum_load[COPY_LOW]) begin
+      low_i    <= (sum_first[COPY_LOW] ? sum_t'(0) : low_i) + SUM_W'(group_low_i);
+      low_q    <= (sum_first[COPY_LOW] ? sum_t'(0) : low_q) + SUM_W'(group_low_q);
+      low_kept <= (!sum_first[COPY_LOW] && low_kept) || (keep_low != '0);
+    end
+    if (sum_load[COPY_HIGH]) begin
+      high_i    <= (sum_first[COPY_HIGH] ? sum_t'(0) : high_i) + SUM_W'(group_high_i);
+      high_q    <= (sum_first[COPY_HIGH] ? sum_t'(0) : high_q) + SUM_W'(group_high_q);
+      high_kept <= (!sum_first[COPY_HIGH] && high_kept) || (keep_high != '0);
+    end
+    if (sum_load[COPY_FRAME_LOW]) begin
+      frame_low_i <= (sum_first[COPY_FRAME_LOW] ? sum_t'(0) : frame_low_i)
+                   + SUM_W'(group_frame_low_i);
+      frame_low_q <= (sum_first[COPY_FRAME_LOW] ? sum_t'(0) : frame_low_q)
+                   + SUM_W'(group_frame_low_q);
+    end
+    if (sum_load[COPY_FRAME_HIGH]) begin
+      frame_high_i <= (sum_first[COPY_FRAME_HIGH] ? sum_t'(0) : frame_high_i)
+                    + SUM_W'(group_frame_high_i);
+      frame_high_q <= (sum_first[COPY_FRAME_HIGH] ? sum_t'(0) : frame_high_q)
+                    + SUM_W'(group_frame_high_q);
+    end
+    if (sum_load[COPY_DRIFT_LOW]) begin
+      drift_low_i    <= (sum_first[COPY_DRIFT_LOW] ? sum_t'(0) : drift_low_i)
+                      + SUM_W'(group_drift_low_i);
+      drift_low_q    <= (sum_first[COPY_DRIFT_LOW] ? sum_t'(0) : drift_low_q)
+                      + SUM_W'(group_drift_low_q);
+      drift_low_used <= (!sum_first[COPY_DRIFT_LOW] && drift_low_used)
+                      || (keep_drift_low != '0);
+    end
+    if (sum_load[COPY_DRIFT_HIGH]) begin
+      drift_high_i    <= (sum_first[COPY_DRIFT_HIGH] ? sum_t'(0) : drift_high_i)
+                       + SUM_W'(group_drift_high_i);
+      drift_high_q    <= (sum_first[COPY_DRIFT_HIGH] ? sum_t'(0) : drift_high_q)
+                       + SUM_W'(group_drift_high_q);
+      drift_high_used <= (!sum_first[COPY_DRIFT_HIGH] && drift_high_used)
+                       || (keep_drift_high != '0);
     end
   end
 
