@@ -475,6 +475,7 @@ module cpd_loop_cpe
   // Dot and cross products of the two changes, a clock before the decisions
   agree_t                      adjacent_re;
   agree_t                      adjacent_im;
+  agree_t                      adjacent_im_negated;
   logic                        agree_valid;
   logic                        agree_first;
   logic                        agree_end;
@@ -488,6 +489,11 @@ module cpd_loop_cpe
                        agree_t'(adjacent_ii_low) + agree_t'(adjacent_qq_low);
   assign adjacent_im = ((agree_t'(adjacent_qi_high) - agree_t'(adjacent_iq_high)) <<< SPLIT) +
                        agree_t'(adjacent_qi_low) - agree_t'(adjacent_iq_low);
+
+  // The negated cross product is summed beside it, so its magnitude needs no
+  // negation after the sum
+  assign adjacent_im_negated = ((agree_t'(adjacent_iq_high) - agree_t'(adjacent_qi_high)) <<< SPLIT)
+                             + agree_t'(adjacent_iq_low) - agree_t'(adjacent_qi_low);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -506,7 +512,7 @@ module cpd_loop_cpe
       agree_has     <= adjacent_has;
       agree_both    <= adjacent_both;
       agree_re      <= adjacent_re;
-      agree_im_size <= (adjacent_im < 0) ? -adjacent_im : adjacent_im;
+      agree_im_size <= (adjacent_im < 0) ? adjacent_im_negated : adjacent_im;
     end
   end
 
