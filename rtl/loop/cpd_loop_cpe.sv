@@ -152,7 +152,8 @@ module cpd_loop_cpe
       end
       if (store) begin
         count <= beat_first ? COUNT_W'(1) : count + 1'b1;
-        total <= (beat_first ? '0 : total) + TOTAL_W'(square_i) + TOTAL_W'(square_q);
+        total <= beat_first ? TOTAL_W'(beat_power)
+                            : total + TOTAL_W'(square_i) + TOTAL_W'(square_q);
       end
     end
   end
