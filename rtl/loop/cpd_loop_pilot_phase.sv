@@ -109,34 +109,122 @@ module cpd_loop_pilot_phase
     end
   end
 
+  // Three-to-two compressor, with a spare bit in the carry LSB
+  function automatic logic [2*PILOT_WORK_W-1:0] compress(input work_t a, input work_t b,
+                                                         input work_t c, input logic spare);
+    work_t sum;
+    work_t majority;
+    sum      = a ^ b ^ c;
+    majority = (a & b) | (a & c) | (b & c);
+    return {sum, majority[PILOT_WORK_W-2:0], spare};
+  endfunction
+
+  // Stage k takes the rotations 2k and 2k + 1 as the arctangent of the pilot
+  // sums does, the second one summed in carry-save form from shifted registers
+  // once for each value of the carry into bit 2k + 1 of the first sums.
   for (genvar s = 0; s < STAGES; s++) begin : g_stage
-    work_t  mid_x;
-    work_t  mid_y;
-    angle_t mid_z;
-    work_t  end_x;
-    work_t  end_y;
-    angle_t end_z;
+    localparam int unsigned FIRST = 2 * s;
+    localparam int unsigned SECOND = 2 * s + 1;
+
+    logic                        first_up;
+    work_t                       x_by_first;
+    work_t                       y_by_first;
+    work_t                       x_step;
+    work_t                       y_step;
+    logic                        x_carry_in;
+    logic                        y_carry_in;
+    work_t                       first_x;
+    work_t                       first_y;
+    logic                        second_up;
+    logic                        x_carry;
+    logic                        y_carry;
+    work_t                       x_by_second;
+    work_t                       y_by_second;
+    work_t                       x_by_both;
+    work_t                       y_by_both;
+    work_t                       x_step_high;
+    work_t                       y_step_high;
+    logic   [2*PILOT_WORK_W-1:0] x_up_first;
+    logic   [2*PILOT_WORK_W-1:0] x_up_second;
+    logic   [2*PILOT_WORK_W-1:0] x_down_first;
+    logic   [2*PILOT_WORK_W-1:0] x_down_second;
+    logic   [2*PILOT_WORK_W-1:0] y_up_first;
+    logic   [2*PILOT_WORK_W-1:0] y_up_second;
+    logic   [2*PILOT_WORK_W-1:0] y_down_first;
+    logic   [2*PILOT_WORK_W-1:0] y_down_second;
+    work_t                       x_up          [2];
+    work_t                       x_down        [2];
+    work_t                       y_up          [2];
+    work_t                       y_down        [2];
+    work_t                       end_x;
+    work_t                       end_y;
+    angle_t                      end_z;
+
+    // First rotation
+    assign first_up = (stage_y[s] >= 0);
+    assign x_by_first = stage_x[s] >>> FIRST;
+    assign y_by_first = stage_y[s] >>> FIRST;
+    assign x_step = first_up ? y_by_first : ~y_by_first;
+    assign y_step = first_up ? ~x_by_first : x_by_first;
+    assign x_carry_in = !first_up;
+    assign y_carry_in = first_up;
+    assign first_x = stage_x[s] + x_step + work_t'(x_carry_in);
+    assign first_y = stage_y[s] + y_step + work_t'(y_carry_in);
+    assign second_up = (first_y >= 0);
+    assign x_carry = first_x[SECOND] ^ stage_x[s][SECOND] ^ x_step[SECOND];
+    assign y_carry = first_y[SECOND] ^ stage_y[s][SECOND] ^ y_step[SECOND];
+
+    // Shifted parts of the first sums
+    assign x_by_second = stage_x[s] >>> SECOND;
+    assign y_by_second = stage_y[s] >>> SECOND;
+    assign x_by_both = stage_x[s] >>> (FIRST + SECOND);
+    assign y_by_both = stage_y[s] >>> (FIRST + SECOND);
+    assign x_step_high = first_up ? y_by_both : ~y_by_both;
+    assign y_step_high = first_up ? ~x_by_both : x_by_both;
+
+    // Second rotation, both directions and both carries
+    assign x_up_first = compress(stage_x[s], x_step, y_by_second, x_carry_in);
+    assign x_up_second = compress(
+        x_up_first[2*PILOT_WORK_W-1-:PILOT_WORK_W], x_up_first[PILOT_WORK_W-1:0], y_step_high, 1'b0
+    );
+    assign x_down_first = compress(stage_x[s], x_step, ~y_by_second, x_carry_in);
+    assign x_down_second = compress(
+        x_down_first[2*PILOT_WORK_W-1-:PILOT_WORK_W],
+        x_down_first[PILOT_WORK_W-1:0],
+        ~y_step_high,
+        1'b1
+    );
+    assign y_up_first = compress(stage_y[s], y_step, ~x_by_second, y_carry_in);
+    assign y_up_second = compress(
+        y_up_first[2*PILOT_WORK_W-1-:PILOT_WORK_W], y_up_first[PILOT_WORK_W-1:0], ~x_step_high, 1'b1
+    );
+    assign y_down_first = compress(stage_y[s], y_step, x_by_second, y_carry_in);
+    assign y_down_second = compress(
+        y_down_first[2*PILOT_WORK_W-1-:PILOT_WORK_W],
+        y_down_first[PILOT_WORK_W-1:0],
+        x_step_high,
+        1'b0
+    );
 
     always_comb begin
-      if (stage_y[s] >= 0) begin
-        mid_x = stage_x[s] + (stage_y[s] >>> (2 * s));
-        mid_y = stage_y[s] - (stage_x[s] >>> (2 * s));
-        mid_z = stage_z[s] + ATAN[2*s];
-      end else begin
-        mid_x = stage_x[s] - (stage_y[s] >>> (2 * s));
-        mid_y = stage_y[s] + (stage_x[s] >>> (2 * s));
-        mid_z = stage_z[s] - ATAN[2*s];
-      end
-      if (mid_y >= 0) begin
-        end_x = mid_x + (mid_y >>> (2 * s + 1));
-        end_y = mid_y - (mid_x >>> (2 * s + 1));
-        end_z = mid_z + ATAN[2*s+1];
-      end else begin
-        end_x = mid_x - (mid_y >>> (2 * s + 1));
-        end_y = mid_y + (mid_x >>> (2 * s + 1));
-        end_z = mid_z - ATAN[2*s+1];
+      for (int carry = 0; carry < 2; carry++) begin
+        x_up[carry] = x_up_second[2*PILOT_WORK_W-1-:PILOT_WORK_W]
+                    + x_up_second[PILOT_WORK_W-1:0] + work_t'(carry);
+        x_down[carry] = x_down_second[2*PILOT_WORK_W-1-:PILOT_WORK_W]
+                      + x_down_second[PILOT_WORK_W-1:0] + work_t'(carry);
+        y_up[carry] = y_up_second[2*PILOT_WORK_W-1-:PILOT_WORK_W]
+                    + y_up_second[PILOT_WORK_W-1:0] + work_t'(carry);
+        y_down[carry] = y_down_second[2*PILOT_WORK_W-1-:PILOT_WORK_W]
+                      + y_down_second[PILOT_WORK_W-1:0] + work_t'(carry);
       end
     end
+
+    // A carry adds one to the shifted first sum, so a subtracted one takes the
+    // sum without the extra one
+    assign end_x = second_up ? x_up[y_carry] : x_down[!y_carry];
+    assign end_y = second_up ? y_up[!x_carry] : y_down[x_carry];
+    assign end_z = stage_z[s] + (first_up ? ATAN[FIRST] : -ATAN[FIRST])
+                 + (second_up ? ATAN[SECOND] : -ATAN[SECOND]);
 
     always_ff @(posedge clk) begin
       if (!rst_n) begin
