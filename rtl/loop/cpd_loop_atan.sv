@@ -158,11 +158,11 @@ module cpd_loop_atan
   // Three-to-two compressor, with a spare bit in the carry LSB
   function automatic logic [2*WORK_W-1:0] compress(input work_t a, input work_t b, input work_t c,
                                                    input logic spare);
-    work_t sum;
-    work_t majority;
+    work_t              sum;
+    logic  [WORK_W-2:0] majority;
     sum      = a ^ b ^ c;
-    majority = (a & b) | (a & c) | (b & c);
-    return {sum, majority[WORK_W-2:0], spare};
+    majority = (WORK_W - 1)'((a & b) | (a & c) | (b & c));
+    return {sum, majority, spare};
   endfunction
 
   // First rotation, one sum each

@@ -112,11 +112,11 @@ module cpd_loop_pilot_phase
   // Three-to-two compressor, with a spare bit in the carry LSB
   function automatic logic [2*PILOT_WORK_W-1:0] compress(input work_t a, input work_t b,
                                                          input work_t c, input logic spare);
-    work_t sum;
-    work_t majority;
+    work_t                    sum;
+    logic  [PILOT_WORK_W-2:0] majority;
     sum      = a ^ b ^ c;
-    majority = (a & b) | (a & c) | (b & c);
-    return {sum, majority[PILOT_WORK_W-2:0], spare};
+    majority = (PILOT_WORK_W - 1)'((a & b) | (a & c) | (b & c));
+    return {sum, majority, spare};
   endfunction
 
   // Stage k takes the rotations 2k and 2k + 1 as the arctangent of the pilot
