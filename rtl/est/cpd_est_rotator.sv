@@ -134,25 +134,29 @@ module cpd_est_rotator
   end
 
   // ---------------------------------------------------------------------------
-  // Stage 3: complex multiply
+  // Stage 3: real products
   // ---------------------------------------------------------------------------
-  mult_t s3_i;
-  mult_t s3_q;
+  mult_t s3_i_cosine;
+  mult_t s3_q_sine;
+  mult_t s3_i_sine;
+  mult_t s3_q_cosine;
 
   always_ff @(posedge clk) begin
     if (en) begin
-      s3_i <= mult_t'(s2_i * s2_cosine) - mult_t'(s2_q * s2_sine);
-      s3_q <= mult_t'(s2_i * s2_sine) + mult_t'(s2_q * s2_cosine);
+      s3_i_cosine <= mult_t'(s2_i * s2_cosine);
+      s3_q_sine   <= mult_t'(s2_q * s2_sine);
+      s3_i_sine   <= mult_t'(s2_i * s2_sine);
+      s3_q_cosine <= mult_t'(s2_q * s2_cosine);
     end
   end
 
   // ---------------------------------------------------------------------------
-  // Stage 4: rounding
+  // Stage 4: sums and rounding
   // ---------------------------------------------------------------------------
   always_ff @(posedge clk) begin
     if (en) begin
-      out_i <= round_unit(s3_i);
-      out_q <= round_unit(s3_q);
+      out_i <= round_unit(s3_i_cosine - s3_q_sine);
+      out_q <= round_unit(s3_i_sine + s3_q_cosine);
     end
   end
 
