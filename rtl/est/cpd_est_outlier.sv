@@ -578,13 +578,15 @@ module cpd_est_outlier
   // Decision against the two pilots before
   // ---------------------------------------------------------------------------
   logic [ERROR_W-1:0] previous_error[2];
-  logic [ERROR_W-1:0] reference;
+  logic               above_previous;
   logic               stands_out;
   logic               forced;
   logic               outlier;
 
-  assign reference = (previous_error[0] > previous_error[1]) ? previous_error[0] : previous_error[1];
-  assign stands_out = s6_entry.eligible && LIMIT_W'(error) > (LIMIT_W'(reference) << 6);
+  // Above 64 times the larger error as two compares side by side
+  assign above_previous = LIMIT_W'(error) > (LIMIT_W'(previous_error[0]) << 6) &&
+                          LIMIT_W'(error) > (LIMIT_W'(previous_error[1]) << 6);
+  assign stands_out = s6_entry.eligible && above_previous;
   assign forced = s6_entry.pilot && s6_entry.held;
   assign outlier = s6_entry.fixed || (stands_out && LIMIT_W'(error) > LIMIT_W'(power >> 2));
 
