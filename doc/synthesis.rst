@@ -246,6 +246,7 @@ Module                Before, all   Before, regs  After, all    After, regs   Wo
 ``cpd_est_cordic``    4.31          7.13          4.09          7.20          ``y`` port to ``work_y``
 ``cpd_est_rotator``   4.54          4.54          5.28          5.28          ``s2_q`` to ``s3_i``
 ``cpd_est_outlier``   -2.89         -2.89         -0.31         -0.31         ``previous_error`` to ``forced_valid`` port
+``cpd_est_back``      -3.05         -3.05         -3.04         -0.95         ``step`` port to ``read_ptr`` port
 ===================== ============= ============= ============= ============= ==========================
 
 In ``cpd_est_back`` the failing endpoints fall from 1,313 to 338. The window registers have
@@ -428,7 +429,7 @@ takes its two operands from two copies of the estimate. With one copy for both s
 paths had 0.62 ns, and now they have more than 1.5 ns. The products have 1.35 ns, and the Newton
 step into the reciprocal leads with 1.26 ns.
 
-The last four rows are for the estimator. In section 5 its worst path ran from the symbol
+The last five rows are for the estimator. In section 5 its worst path ran from the symbol
 descriptor in ``cpd_est_core`` into the fall-scaling products of the noise unit. The noise
 unit now compares the exponent of a table entry for equality with five targets, the symbol's
 exponent minus two to plus two, which it registers from the descriptor a clock after the
@@ -443,7 +444,12 @@ energy and predicted power in stage 6, and rounds its sums in the same way as th
 Its failing endpoints fall from 17 to 1, and the remaining one is the ``forced_valid``
 output, which assumes 4.1 ns outside the module while the core registers it at once. Every
 register of the noise unit, the CORDIC and the rotator takes the same value at the same clock
-as before, and every output beat of the estimator is unchanged.
+as before, and every output beat of the estimator is unchanged. The output FIFO of
+``cpd_est_back`` keeps its head in a register, as the FIFO of the timeline does, and stores
+the first and last flags with each entry, so every port of ``out`` leaves a flop. Its
+failing endpoints fall from 199 to 88. The worst path now runs from the ``step`` setting,
+which assumes 4.1 ns outside the module while the core drives it from a register, and the
+worst register path from the tap shift copies into the products of stage 2.
 
 The outlier rule now decides two clocks later, so the grid writer issues each of the three
 entries after an entry replaced without the tests seven clocks after the one before it,
