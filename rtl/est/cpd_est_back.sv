@@ -580,7 +580,7 @@ module cpd_est_back
   // ---------------------------------------------------------------------------
   // Stages 1 to 5 load on every clock, because each is read only in the clock
   // after a cell enters it, which stage_valid marks. The shift, bypass and
-  // mirror selects are registered here, one copy per tap, and applied in
+  // mirror selects are registered here, in copies per tap, and applied in
   // stage 2.
   logic     [PIPE_STAGES-1:0] stage_valid;
   complex_t                   s1_window     [FILTER_TAPS];
@@ -589,6 +589,11 @@ module cpd_est_back
   logic                       s1_shift      [FILTER_TAPS];
   logic                       s1_zero       [FILTER_TAPS];
   logic                       s1_mirror     [FILTER_TAPS];
+  logic                       s1_shift_i    [FILTER_TAPS];
+  logic                       s1_zero_i     [FILTER_TAPS];
+  logic                       s1_shift_q    [FILTER_TAPS];
+  logic                       s1_zero_q     [FILTER_TAPS];
+  logic                       s1_mirror_row [FILTER_TAPS];
   side_t                      s1_side;
   logic                       s1_sign;
   logic                       s1_mark       [FILTER_TAPS];
@@ -596,21 +601,38 @@ module cpd_est_back
   logic                       s1_mark_tail;
   level_t                     s1_level_tail;
 
+  // Each tap has one copy for its I product, one for its Q product and one for
+  // its coefficient or its mark, so no copy drives more than a product input
   for (genvar t = 0; t < FILTER_TAPS; t++) begin : g_select
     logic shift_copy;
     logic zero_copy;
     logic mirror_copy;
+    logic shift_i_copy;
+    logic zero_i_copy;
+    logic shift_q_copy;
+    logic zero_q_copy;
+    logic mirror_row_copy;
 
     (* keep *)
     always_ff @(posedge clk) begin
-      shift_copy  <= shift;
-      zero_copy   <= bypass;
-      mirror_copy <= mirror && !grid_cell;
+      shift_copy      <= shift;
+      zero_copy       <= bypass;
+      mirror_copy     <= mirror && !grid_cell;
+      shift_i_copy    <= shift;
+      zero_i_copy     <= bypass;
+      shift_q_copy    <= shift;
+      zero_q_copy     <= bypass;
+      mirror_row_copy <= mirror && !grid_cell;
     end
 
-    assign s1_shift[t]  = shift_copy;
-    assign s1_zero[t]   = zero_copy;
-    assign s1_mirror[t] = mirror_copy;
+    assign s1_shift[t]      = shift_copy;
+    assign s1_zero[t]       = zero_copy;
+    assign s1_mirror[t]     = mirror_copy;
+    assign s1_shift_i[t]    = shift_i_copy;
+    assign s1_zero_i[t]     = zero_i_copy;
+    assign s1_shift_q[t]    = shift_q_copy;
+    assign s1_zero_q[t]     = zero_q_copy;
+    assign s1_mirror_row[t] = mirror_row_copy;
   end
 
   always_ff @(posedge clk) begin
@@ -661,14 +683,21 @@ module cpd_est_back
 
   always_comb begin
     for (int t = 0; t < FILTER_TAPS; t++) begin
-      if (s1_zero[t]) begin
-        s1_taps[t] = '0;
-      end else if (s1_shift[t]) begin
-        s1_taps[t] = (t == FILTER_TAPS - 1) ? s1_tail : s1_window[t+1];
+      if (s1_zero_i[t]) begin
+        s1_taps[t].i = '0;
+      end else if (s1_shift_i[t]) begin
+        s1_taps[t].i = (t == FILTER_TAPS - 1) ? s1_tail.i : s1_window[t+1].i;
       end else begin
-        s1_taps[t] = s1_window[t];
+        s1_taps[t].i = s1_window[t].i;
       end
-      s1_row[t] = s1_mirror[t] ? s1_coef[FILTER_TAPS-1-t] : s1_coef[t];
+      if (s1_zero_q[t]) begin
+        s1_taps[t].q = '0;
+      end else if (s1_shift_q[t]) begin
+        s1_taps[t].q = (t == FILTER_TAPS - 1) ? s1_tail.q : s1_window[t+1].q;
+      end else begin
+        s1_taps[t].q = s1_window[t].q;
+      end
+      s1_row[t] = s1_mirror_row[t] ? s1_coef[FILTER_TAPS-1-t] : s1_coef[t];
     end
   end
 
