@@ -39,6 +39,7 @@ module cpd_fe_agc
   localparam int unsigned OVER_TOP = PRODUCT_W - OUT_SHIFT;  // above any rounded value
   localparam int unsigned OVER_W = OVER_TOP - ELEM_W + 2;  // output sign and the bits above
   localparam int unsigned GEAR_W = AGC_GEAR_LOG2 + AGC_GEARS_LOG2 + 1;
+  localparam int unsigned OPERANDS = 4;  // multiplier inputs, one select copy each
 
   typedef logic signed [PRODUCT_W-1:0] product_t;
   typedef logic signed [SQUARE_W-1:0] square_t;
@@ -61,6 +62,11 @@ module cpd_fe_agc
   function automatic logic uniform(input logic [OVER_W-1:0] bits);
     return (bits == '0) || (bits == '1);
   endfunction
+
+  logic                           cfg_freeze;
+  logic                           cfg_override;
+  logic         [   SHIFT4_W-1:0] cfg_shift;
+  logic         [     GAIN_W-1:0] cfg_gain_value;
 
   agc_acc_t                       acc;
   logic         [POWER_SUM_W-1:0] target_square;
@@ -105,8 +111,10 @@ module cpd_fe_agc
   logic         [   SHIFT4_W-1:0] step_shift;
 
   // Gain and square products take turns on two multipliers. Samples are at
-  // least four clocks apart, so in_valid and level_valid never meet, and the
-  // select is the registered level_valid rather than the in_valid port.
+  // least four clocks apart, so in_valid and level_valid never meet. Each
+  // operand selects on a register copy of level_valid of its own, because the
+  // single flop with all these loads was left as a long buffer chain.
+  logic                           operand_select[OPERANDS];
   left_t                          left_i;
   right_t                         right_i;
   left_t                          left_q;
@@ -120,6 +128,19 @@ module cpd_fe_agc
   logic         [BLOCK_SUM_W-1:0] block_mean;
   logic         [BLOCK_SUM_W-1:0] target_block;
   logic                           block_in_band;
+
+  // ---------------------------------------------------------------------------
+  // Settings
+  // ---------------------------------------------------------------------------
+  // The loop settings are registered, so that no port drives the gain into the
+  // multipliers. They load in every clock, the reset clocks included, because
+  // the accumulator takes the preset gain in reset.
+  always_ff @(posedge clk) begin
+    cfg_freeze     <= freeze;
+    cfg_override   <= override;
+    cfg_shift      <= shift;
+    cfg_gain_value <= gain_value;
+  end
 
   // ---------------------------------------------------------------------------
   // Target power and normalization shift
@@ -141,20 +162,27 @@ module cpd_fe_agc
   // ---------------------------------------------------------------------------
   // Gain
   // ---------------------------------------------------------------------------
-  assign gain = override ? gain_value : acc[AGC_ACC_W-1-:GAIN_W];
-  always_comb begin
-    if (level_valid) begin
-      left_i  = left_t'(level_i);
-      right_i = right_t'(level_i);
-      left_q  = left_t'(level_q);
-      right_q = right_t'(level_q);
-    end else begin
-      left_i  = in_i;
-      right_i = $signed({1'b0, gain});
-      left_q  = in_q;
-      right_q = $signed({1'b0, gain});
+  assign gain = cfg_override ? cfg_gain_value : acc[AGC_ACC_W-1-:GAIN_W];
+
+  for (genvar operand = 0; operand < OPERANDS; operand++) begin : g_select
+    logic level_copy;
+
+    (* keep *)
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        level_copy <= 1'b0;
+      end else begin
+        level_copy <= in_valid;
+      end
     end
+
+    assign operand_select[operand] = level_copy;
   end
+
+  assign left_i  = operand_select[0] ? left_t'(level_i) : in_i;
+  assign right_i = operand_select[1] ? right_t'(level_i) : $signed({1'b0, gain});
+  assign left_q  = operand_select[2] ? left_t'(level_q) : in_q;
+  assign right_q = operand_select[3] ? right_t'(level_q) : $signed({1'b0, gain});
 
   assign shared_i  = left_i * right_i;
   assign shared_q  = left_q * right_q;
@@ -250,7 +278,7 @@ module cpd_fe_agc
       first_block <= 1'b1;
     end else if (step_valid && (block_count == '1) && first_block) begin
       first_block <= 1'b0;
-      if (manual && !block_in_band && !freeze && !override) begin
+      if (manual && !block_in_band && !cfg_freeze && !cfg_override) begin
         gear_on <= 1'b1;
         geared  <= 1'b1;
       end
@@ -259,10 +287,10 @@ module cpd_fe_agc
 
   always_ff @(posedge clk) begin
     if (out_valid) begin
-      if (gear_fast && (shift > gear_shift)) begin
+      if (gear_fast && (cfg_shift > gear_shift)) begin
         step_shift <= gear_shift;
       end else begin
-        step_shift <= shift;
+        step_shift <= cfg_shift;
       end
     end
   end
@@ -274,9 +302,9 @@ module cpd_fe_agc
   assign acc_high = !acc_sum[AGC_ACC_W+1] && acc_sum[AGC_ACC_W];
 
   always_ff @(posedge clk) begin
-    if (!rst_n || override) begin
-      acc <= agc_acc_t'(gain_value) << AGC_FRAC;
-    end else if (step_valid && !freeze) begin
+    if (!rst_n || cfg_override) begin
+      acc <= agc_acc_t'(cfg_gain_value) << AGC_FRAC;
+    end else if (step_valid && !cfg_freeze) begin
       if (acc_low) begin
         acc <= agc_acc_t'(ACC_FLOOR);
       end else if (acc_high) begin
