@@ -633,8 +633,8 @@ Field           Format       Value
 
 Only ``EV_INPUT_RATE`` and ``EV_CLIP`` are driven, each as a single-clock pulse per
 event. Configuration changes of the freeze, override, shift and value fields take effect
-from the next sample that reaches the block. ``agc_target`` is registered, so a change
-reaches the loop after one clock.
+from the next sample that reaches the block. The IQ stage and the AGC register these fields,
+and the AGC registers ``agc_target``, so a change reaches them a clock later.
 
 Pipeline and timing
 ~~~~~~~~~~~~~~~~~~~
