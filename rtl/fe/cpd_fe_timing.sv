@@ -52,6 +52,7 @@ module cpd_fe_timing
   localparam int unsigned HISTORY_W = $clog2(HISTORY);
   localparam logic [WAIT_W-1:0] FIRST_WAIT = WAIT_W'(HALF_TAPS);
 
+  logic        [   STEP_W-1:0] nominal;
   logic signed [   STEP_W+1:0] closed_step;
   logic        [   STEP_W-1:0] step_limited;
   logic signed [   STEP_W+1:0] jump_step;
@@ -66,8 +67,13 @@ module cpd_fe_timing
   // ---------------------------------------------------------------------------
   // Step values
   // ---------------------------------------------------------------------------
-  assign closed_step = (STEP_W + 2)'({2'b00, bw6 ? STEP_NOM_6 : STEP_NOM_8})
-                     + (STEP_W + 2)'(step_corr);
+  // The channel mode is static and stable for at least a clock before the
+  // reset ends, so the nominal step is a register that loads in every clock.
+  always_ff @(posedge clk) begin
+    nominal <= bw6 ? STEP_NOM_6 : STEP_NOM_8;
+  end
+
+  assign closed_step = (STEP_W + 2)'({2'b00, nominal}) + (STEP_W + 2)'(step_corr);
 
   always_comb begin
     if (closed_step < $signed((STEP_W + 2)'({2'b00, STEP_MIN}))) begin
@@ -94,7 +100,7 @@ module cpd_fe_timing
 
   always_comb begin
     if (!manual) begin
-      step_next = bw6 ? STEP_NOM_6 : STEP_NOM_8;
+      step_next = nominal;
     end else if (loops_open) begin
       step_next = (man_step < STEP_MIN) ? STEP_MIN : man_step;
     end else begin
