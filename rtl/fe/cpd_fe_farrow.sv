@@ -73,7 +73,6 @@ module cpd_fe_farrow
 
   logic                           branch_run;
   branch_idx_t                    branch;
-  logic                           branch_load;
   branch_idx_t                    branch_next;
   coef_t                          table_coef     [   HALF_TAPS];
   pair_t                          operand_i      [   HALF_TAPS];
@@ -190,8 +189,10 @@ module cpd_fe_farrow
     end
   end
 
-  // Taps and operand of the coming branch
-  assign branch_load = fire_q || (branch_run && branch != LAST_BRANCH);
+  // Taps and operand of the coming branch. The operands, coefficient copies
+  // and products below load in every clock without an enable. Each is read
+  // only in the clock after a branch clock formed it, so the branch strobes
+  // need not fan out to every bit of them.
   assign branch_next = fire_q ? '0 : branch + 1'b1;
 
   cpd_fe_farrow_rom u_rom (
@@ -205,10 +206,8 @@ module cpd_fe_farrow
   // Even branches take sums, odd branches differences
   for (genvar k = 0; k < HALF_TAPS; k++) begin : g_tap
     always_ff @(posedge clk) begin
-      if (branch_load) begin
-        operand_i[k] <= branch_next[0] ? pair_diff_i[k] : pair_sum_i[k];
-        operand_q[k] <= branch_next[0] ? pair_diff_q[k] : pair_sum_q[k];
-      end
+      operand_i[k] <= branch_next[0] ? pair_diff_i[k] : pair_sum_i[k];
+      operand_q[k] <= branch_next[0] ? pair_diff_q[k] : pair_sum_q[k];
     end
 
     // Each product is split at the middle of the coefficient, and each of
@@ -220,25 +219,19 @@ module cpd_fe_farrow
 
       (* keep *)
       always_ff @(posedge clk) begin
-        if (branch_load) begin
-          coef_high <= table_coef[k][COEF_W-1:COEF_LOW_W];
-          coef_low  <= table_coef[k][COEF_LOW_W-1:0];
-        end
+        coef_high <= table_coef[k][COEF_W-1:COEF_LOW_W];
+        coef_low  <= table_coef[k][COEF_LOW_W-1:0];
       end
 
       if (part == 0) begin : g_i
         always_ff @(posedge clk) begin
-          if (branch_run) begin
-            high_i[k] <= operand_i[k] * coef_high;
-            low_i[k]  <= operand_i[k] * $signed({1'b0, coef_low});
-          end
+          high_i[k] <= operand_i[k] * coef_high;
+          low_i[k]  <= operand_i[k] * $signed({1'b0, coef_low});
         end
       end else begin : g_q
         always_ff @(posedge clk) begin
-          if (branch_run) begin
-            high_q[k] <= operand_q[k] * coef_high;
-            low_q[k]  <= operand_q[k] * $signed({1'b0, coef_low});
-          end
+          high_q[k] <= operand_q[k] * coef_high;
+          low_q[k]  <= operand_q[k] * $signed({1'b0, coef_low});
         end
       end
     end
@@ -297,17 +290,13 @@ module cpd_fe_farrow
 
     if (part == 0) begin : g_i
       always_ff @(posedge clk) begin
-        if (branch_valid) begin
-          term_high_i <= branch_i * weight_high;
-          term_low_i  <= branch_i * $signed({1'b0, weight_low});
-        end
+        term_high_i <= branch_i * weight_high;
+        term_low_i  <= branch_i * $signed({1'b0, weight_low});
       end
     end else begin : g_q
       always_ff @(posedge clk) begin
-        if (branch_valid) begin
-          term_high_q <= branch_q * weight_high;
-          term_low_q  <= branch_q * $signed({1'b0, weight_low});
-        end
+        term_high_q <= branch_q * weight_high;
+        term_low_q  <= branch_q * $signed({1'b0, weight_low});
       end
     end
   end
