@@ -356,9 +356,9 @@ values:
    c_I = a_I \qquad
    c_Q = \mathrm{sat}_{16}\left(\mathrm{round}_{15}\left(a_Q (2^{15} + G) - a_I P\right)\right)
 
-G and P come from 39-bit accumulators (16 integer and 23 fraction bits), or from
-``iq_gain_value`` and ``iq_phase_value`` when ``iq_override`` is set. The loops drive the
-power difference and the correlation of the corrected output to zero:
+G and P come from 39-bit accumulators (16 integer and 23 fraction bits), which hold
+``iq_gain_value`` and ``iq_phase_value`` in every clock after one with ``iq_override`` set.
+The loops drive the power difference and the correlation of the corrected output to zero:
 
 .. math::
 
@@ -491,8 +491,8 @@ Peak over frequency and μ'                  -58.6 dB     -62.1 dB
 AGC
 ~~~
 
-The gain g is an unsigned Q4.12 value taken from a 32-bit accumulator (g = A_agc >> 16), or
-``agc_gain_value`` when ``agc_override`` is set. The output is
+The gain g is an unsigned Q4.12 value taken from a 32-bit accumulator (g = A_agc >> 16), which
+holds ``agc_gain_value`` in every clock after one with ``agc_override`` set. The output is
 
 .. math::
 
@@ -633,8 +633,9 @@ Field           Format       Value
 
 Only ``EV_INPUT_RATE`` and ``EV_CLIP`` are driven, each as a single-clock pulse per
 event. Configuration changes of the freeze, override, shift and value fields take effect
-from the next sample that reaches the block. The IQ stage and the AGC register these fields,
-and the AGC registers ``agc_target``, so a change reaches them a clock later.
+from the next sample that reaches the block. The IQ stage and the AGC take an override or
+a preset value through their accumulators, and the AGC registers ``agc_target``, so these
+changes reach them a clock later.
 
 Pipeline and timing
 ~~~~~~~~~~~~~~~~~~~

@@ -46,7 +46,7 @@ bind cpd_fe cpd_fe_chk u_fe_chk (
     .agc_geared        (agc_geared),
     .dc_update_last    (u_dc.update_last),
     .dc_hold_valid     (u_dc.hold_valid),
-    .agc_override      (u_agc.cfg_override),
+    .agc_override      (cfg_bus.cfg.agc_override),
     .agc_gain          (agc_gain),
     .iq_gain           (iq_gain),
     .events            (cfg_bus.fe_events)

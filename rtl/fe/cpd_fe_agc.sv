@@ -63,11 +63,6 @@ module cpd_fe_agc
     return (bits == '0) || (bits == '1);
   endfunction
 
-  logic                           cfg_freeze;
-  logic                           cfg_override;
-  logic         [   SHIFT4_W-1:0] cfg_shift;
-  logic         [     GAIN_W-1:0] cfg_gain_value;
-
   agc_acc_t                       acc;
   logic         [POWER_SUM_W-1:0] target_square;
   logic         [      NSH_W-1:0] norm_shift;
@@ -130,19 +125,6 @@ module cpd_fe_agc
   logic                           block_in_band;
 
   // ---------------------------------------------------------------------------
-  // Settings
-  // ---------------------------------------------------------------------------
-  // The loop settings are registered, so that no port drives the gain into the
-  // multipliers. They load in every clock, the reset clocks included, because
-  // the accumulator takes the preset gain in reset.
-  always_ff @(posedge clk) begin
-    cfg_freeze     <= freeze;
-    cfg_override   <= override;
-    cfg_shift      <= shift;
-    cfg_gain_value <= gain_value;
-  end
-
-  // ---------------------------------------------------------------------------
   // Target power and normalization shift
   // ---------------------------------------------------------------------------
   // The error falls below the normalized range when the power exceeds
@@ -162,7 +144,11 @@ module cpd_fe_agc
   // ---------------------------------------------------------------------------
   // Gain
   // ---------------------------------------------------------------------------
-  assign gain = cfg_override ? cfg_gain_value : acc[AGC_ACC_W-1-:GAIN_W];
+  // The accumulator holds the preset gain in every clock after one with the
+  // override set, so the gain is taken from it alone. This keeps the override
+  // and preset ports off the multipliers, and a change reaches the gain a
+  // clock later.
+  assign gain = acc[AGC_ACC_W-1-:GAIN_W];
 
   for (genvar operand = 0; operand < OPERANDS; operand++) begin : g_select
     logic level_copy;
@@ -278,7 +264,7 @@ module cpd_fe_agc
       first_block <= 1'b1;
     end else if (step_valid && (block_count == '1) && first_block) begin
       first_block <= 1'b0;
-      if (manual && !block_in_band && !cfg_freeze && !cfg_override) begin
+      if (manual && !block_in_band && !freeze && !override) begin
         gear_on <= 1'b1;
         geared  <= 1'b1;
       end
@@ -287,10 +273,10 @@ module cpd_fe_agc
 
   always_ff @(posedge clk) begin
     if (out_valid) begin
-      if (gear_fast && (cfg_shift > gear_shift)) begin
+      if (gear_fast && (shift > gear_shift)) begin
         step_shift <= gear_shift;
       end else begin
-        step_shift <= cfg_shift;
+        step_shift <= shift;
       end
     end
   end
@@ -302,9 +288,9 @@ module cpd_fe_agc
   assign acc_high = !acc_sum[AGC_ACC_W+1] && acc_sum[AGC_ACC_W];
 
   always_ff @(posedge clk) begin
-    if (!rst_n || cfg_override) begin
-      acc <= agc_acc_t'(cfg_gain_value) << AGC_FRAC;
-    end else if (step_valid && !cfg_freeze) begin
+    if (!rst_n || override) begin
+      acc <= agc_acc_t'(gain_value) << AGC_FRAC;
+    end else if (step_valid && !freeze) begin
       if (acc_low) begin
         acc <= agc_acc_t'(ACC_FLOOR);
       end else if (acc_high) begin

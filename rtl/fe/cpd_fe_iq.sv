@@ -41,59 +41,43 @@ module cpd_fe_iq
   localparam iq_acc_t ACC_MAX = {1'b0, {(IQ_ACC_W - 1) {1'b1}}};
   localparam iq_acc_t ACC_MIN = {1'b1, {(IQ_ACC_W - 1) {1'b0}}};
 
-  logic                       cfg_freeze;
-  logic                       cfg_override;
-  logic        [SHIFT4_W-1:0] cfg_shift;
-  logic signed [    IQ_W-1:0] cfg_gain_value;
-  logic signed [    IQ_W-1:0] cfg_phase_value;
-
-  logic signed [  IQ_ACC_W:0] gain_sum;
-  logic signed [  IQ_ACC_W:0] phase_sum;
-  logic signed [ SCALE_W-1:0] scale;
-  iq_acc_t                    gain_acc;
-  iq_acc_t                    phase_acc;
-  logic                       product_valid;
-  product_t                   product_q;
-  product_t                   product_i;
-  fe_sample_t                 delayed_i;
-  fe_sample_t                 corrected_q;
-  logic                       error_valid;
-  pair_t                      pair_sum;
-  pair_t                      pair_diff;
-  error_t                     power_diff;
-  error_t                     power_iq;
+  logic signed [ IQ_ACC_W:0] gain_sum;
+  logic signed [ IQ_ACC_W:0] phase_sum;
+  logic signed [SCALE_W-1:0] scale;
+  iq_acc_t                   gain_acc;
+  iq_acc_t                   phase_acc;
+  logic                      product_valid;
+  product_t                  product_q;
+  product_t                  product_i;
+  fe_sample_t                delayed_i;
+  fe_sample_t                corrected_q;
+  logic                      error_valid;
+  pair_t                     pair_sum;
+  pair_t                     pair_diff;
+  error_t                    power_diff;
+  error_t                    power_iq;
 
   // Correction and estimation take turns on two multipliers. Samples are at
   // least four clocks apart, so in_valid and out_valid never meet. Each
   // operand selects on a register copy of out_valid of its own rather than on
   // the in_valid port, which also enables every input register.
-  logic                       operand_select  [OPERANDS];
-  pair_t                      left_a;
-  pair_t                      right_a;
-  fe_sample_t                 left_b;
-  fe_sample_t                 right_b;
-  product_t                   shared_a;
-  error_t                     shared_b;
-
-  // ---------------------------------------------------------------------------
-  // Settings
-  // ---------------------------------------------------------------------------
-  // The loop settings are registered, so that no port drives the corrections
-  // into the multipliers. They load in every clock, the reset clocks included,
-  // because the accumulators take the preset values in reset.
-  always_ff @(posedge clk) begin
-    cfg_freeze      <= freeze;
-    cfg_override    <= override;
-    cfg_shift       <= shift;
-    cfg_gain_value  <= gain_value;
-    cfg_phase_value <= phase_value;
-  end
+  logic                      operand_select[OPERANDS];
+  pair_t                     left_a;
+  pair_t                     right_a;
+  fe_sample_t                left_b;
+  fe_sample_t                right_b;
+  product_t                  shared_a;
+  error_t                    shared_b;
 
   // ---------------------------------------------------------------------------
   // Correction
   // ---------------------------------------------------------------------------
-  assign gain = cfg_override ? cfg_gain_value : gain_acc[IQ_ACC_W-1-:IQ_W];
-  assign phase = cfg_override ? cfg_phase_value : phase_acc[IQ_ACC_W-1-:IQ_W];
+  // The accumulators hold the preset values in every clock after one with the
+  // override set, so the corrections are taken from them alone. This keeps the
+  // override and preset ports off the multipliers, and a change reaches the
+  // corrections a clock later.
+  assign gain = gain_acc[IQ_ACC_W-1-:IQ_W];
+  assign phase = phase_acc[IQ_ACC_W-1-:IQ_W];
   assign early_valid = product_valid;
   // 2^15 + G, written as a bit pattern to keep the adder off the multiplier input
   assign scale = {1'b0, ~gain[IQ_W-1], gain[IQ_W-2:0]};
@@ -162,14 +146,14 @@ module cpd_fe_iq
     end
   end
 
-  assign gain_sum  = (IQ_ACC_W + 1)'(gain_acc) + ((IQ_ACC_W + 1)'(power_diff) >>> cfg_shift);
-  assign phase_sum = (IQ_ACC_W + 1)'(phase_acc) + ((IQ_ACC_W + 1)'(power_iq) >>> cfg_shift);
+  assign gain_sum  = (IQ_ACC_W + 1)'(gain_acc) + ((IQ_ACC_W + 1)'(power_diff) >>> shift);
+  assign phase_sum = (IQ_ACC_W + 1)'(phase_acc) + ((IQ_ACC_W + 1)'(power_iq) >>> shift);
 
   always_ff @(posedge clk) begin
-    if (!rst_n || cfg_override) begin
-      gain_acc  <= iq_acc_t'(cfg_gain_value) <<< IQ_FRAC;
-      phase_acc <= iq_acc_t'(cfg_phase_value) <<< IQ_FRAC;
-    end else if (error_valid && !cfg_freeze) begin
+    if (!rst_n || override) begin
+      gain_acc  <= iq_acc_t'(gain_value) <<< IQ_FRAC;
+      phase_acc <= iq_acc_t'(phase_value) <<< IQ_FRAC;
+    end else if (error_valid && !freeze) begin
       gain_acc  <= limit(gain_sum);
       phase_acc <= limit(phase_sum);
     end
