@@ -39,6 +39,7 @@ module cpd_fe_agc
   localparam int unsigned OVER_TOP = PRODUCT_W - OUT_SHIFT;  // above any rounded value
   localparam int unsigned OVER_W = OVER_TOP - ELEM_W + 2;  // output sign and the bits above
   localparam int unsigned GEAR_W = AGC_GEAR_LOG2 + AGC_GEARS_LOG2 + 1;
+  localparam int unsigned OPERANDS = 4;  // multiplier inputs, one select copy each
 
   typedef logic signed [PRODUCT_W-1:0] product_t;
   typedef logic signed [SQUARE_W-1:0] square_t;
@@ -105,8 +106,10 @@ module cpd_fe_agc
   logic         [   SHIFT4_W-1:0] step_shift;
 
   // Gain and square products take turns on two multipliers. Samples are at
-  // least four clocks apart, so in_valid and level_valid never meet, and the
-  // select is the registered level_valid rather than the in_valid port.
+  // least four clocks apart, so in_valid and level_valid never meet. Each
+  // operand selects on a register copy of level_valid of its own, because the
+  // single flop with all these loads was left as a long buffer chain.
+  logic                           operand_select[OPERANDS];
   left_t                          left_i;
   right_t                         right_i;
   left_t                          left_q;
@@ -141,20 +144,31 @@ module cpd_fe_agc
   // ---------------------------------------------------------------------------
   // Gain
   // ---------------------------------------------------------------------------
-  assign gain = override ? gain_value : acc[AGC_ACC_W-1-:GAIN_W];
-  always_comb begin
-    if (level_valid) begin
-      left_i  = left_t'(level_i);
-      right_i = right_t'(level_i);
-      left_q  = left_t'(level_q);
-      right_q = right_t'(level_q);
-    end else begin
-      left_i  = in_i;
-      right_i = $signed({1'b0, gain});
-      left_q  = in_q;
-      right_q = $signed({1'b0, gain});
+  // The accumulator holds the preset gain in every clock after one with the
+  // override set, so the gain is taken from it alone. This keeps the override
+  // and preset ports off the multipliers, and a change reaches the gain a
+  // clock later.
+  assign gain = acc[AGC_ACC_W-1-:GAIN_W];
+
+  for (genvar operand = 0; operand < OPERANDS; operand++) begin : g_select
+    logic level_copy;
+
+    (* keep *)
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        level_copy <= 1'b0;
+      end else begin
+        level_copy <= in_valid;
+      end
     end
+
+    assign operand_select[operand] = level_copy;
   end
+
+  assign left_i  = operand_select[0] ? left_t'(level_i) : in_i;
+  assign right_i = operand_select[1] ? right_t'(level_i) : $signed({1'b0, gain});
+  assign left_q  = operand_select[2] ? left_t'(level_q) : in_q;
+  assign right_q = operand_select[3] ? right_t'(level_q) : $signed({1'b0, gain});
 
   assign shared_i  = left_i * right_i;
   assign shared_q  = left_q * right_q;

@@ -31,6 +31,7 @@ module cpd_fe_iq
   localparam int unsigned CORR_SHIFT = IQ_W - 1;
   localparam int unsigned SCALE_W = IQ_W + 1;
   localparam int unsigned PROD_W = FE_W + SCALE_W;
+  localparam int unsigned OPERANDS = 4;  // multiplier inputs, one select copy each
 
   typedef logic signed [IQ_ACC_W-1:0] iq_acc_t;
   typedef logic signed [PROD_W-1:0] product_t;
@@ -57,7 +58,10 @@ module cpd_fe_iq
   error_t                    power_iq;
 
   // Correction and estimation take turns on two multipliers. Samples are at
-  // least four clocks apart, so in_valid and out_valid never meet.
+  // least four clocks apart, so in_valid and out_valid never meet. Each
+  // operand selects on a register copy of out_valid of its own rather than on
+  // the in_valid port, which also enables every input register.
+  logic                      operand_select[OPERANDS];
   pair_t                     left_a;
   pair_t                     right_a;
   fe_sample_t                left_b;
@@ -68,16 +72,35 @@ module cpd_fe_iq
   // ---------------------------------------------------------------------------
   // Correction
   // ---------------------------------------------------------------------------
-  assign gain = override ? gain_value : gain_acc[IQ_ACC_W-1-:IQ_W];
-  assign phase = override ? phase_value : phase_acc[IQ_ACC_W-1-:IQ_W];
+  // The accumulators hold the preset values in every clock after one with the
+  // override set, so the corrections are taken from them alone. This keeps the
+  // override and preset ports off the multipliers, and a change reaches the
+  // corrections a clock later.
+  assign gain = gain_acc[IQ_ACC_W-1-:IQ_W];
+  assign phase = phase_acc[IQ_ACC_W-1-:IQ_W];
   assign early_valid = product_valid;
   // 2^15 + G, written as a bit pattern to keep the adder off the multiplier input
   assign scale = {1'b0, ~gain[IQ_W-1], gain[IQ_W-2:0]};
 
-  assign left_a = in_valid ? pair_t'(in_q) : pair_sum;
-  assign right_a = in_valid ? pair_t'(scale) : pair_diff;
-  assign left_b = in_valid ? in_i : out_i;
-  assign right_b = in_valid ? phase : out_q;
+  for (genvar operand = 0; operand < OPERANDS; operand++) begin : g_select
+    logic estimate_copy;
+
+    (* keep *)
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        estimate_copy <= 1'b0;
+      end else begin
+        estimate_copy <= product_valid;
+      end
+    end
+
+    assign operand_select[operand] = estimate_copy;
+  end
+
+  assign left_a   = operand_select[0] ? pair_sum : pair_t'(in_q);
+  assign right_a  = operand_select[1] ? pair_diff : pair_t'(scale);
+  assign left_b   = operand_select[2] ? out_i : in_i;
+  assign right_b  = operand_select[3] ? out_q : phase;
   assign shared_a = left_a * right_a;
   assign shared_b = left_b * right_b;
 
