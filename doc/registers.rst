@@ -179,7 +179,9 @@ FE_CTRL        2       IQ_FREEZE      RW     D     Hold the IQ-imbalance estimat
 FE_CTRL        3       IQ_OVERRIDE    RW     D     Use FE_IQ instead of the estimate
 FE_CTRL        4       AGC_FREEZE     RW     D     Hold the AGC gain
 FE_CTRL        5       AGC_OVERRIDE   RW     D     Use AGC_GAIN instead of the loop gain
-FE_CTRL        11:8    DC_SHIFT       RW     D     DC loop gain 2^-(DC_SHIFT+8), reset 12
+FE_CTRL        11:8    DC_SHIFT       RW     D     DC loop gain 2^-(DC_SHIFT+8), reset 12.
+                                                   Faster gears run over the first
+                                                   2^(DC_SHIFT+8) loop samples of a run
 FE_CTRL        15:12   IQ_SHIFT       RW     D     IQ loop gain 2^-(IQ_SHIFT+8), reset 12
 FE_CTRL        19:16   AGC_SHIFT      RW     D     AGC loop gain 2^-(AGC_SHIFT+4), reset 12.
                                                    Faster gears run over outputs 0 to 4095

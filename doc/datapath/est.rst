@@ -515,7 +515,8 @@ Held data cell
 
 When the held carrier is a scattered pilot, it carries a data cell in the other symbols,
 and that cell holds the tuner DC that the front end has not yet removed. The core corrects
-it by the DC of the last report. It keeps the terms of the last report it has sent since the
+it by the DC of the last report, except in a symbol whose cells near 0 Hz are erased
+(section `Cells near 0 Hz`_). It keeps the terms of the last report it has sent since the
 datapath reset, or since it last started a data symbol with ``desc.flush`` set, as listed in
 the following table. The terms are those of the reported symbol, with its span cell s_h.
 
@@ -574,7 +575,8 @@ reports can lie 1 to 3 symbols apart, and an entry then applies between a report
 next one. The cells after that apply point are erased until the next report, because the
 core cannot tell whether the front end dropped that entry. Note that the correction follows the last report sent, in the order in which the
 core starts symbols, which is their order of arrival in both modes. Where the time-domain
-loop of the front end runs while the carrier is held, the DC also falls between reports, by
+loop of the front end runs while the carrier is held, the DC also falls between reports once
+its gears have ended, by
 about 0.8% a symbol at the reset ``DC_SHIFT`` of 12 in the 8 MHz mode, so the correction then
 leaves up to about 2.4% (frequency-only) or 5.4% (two-dimensional) of the DC in the cell.
 U takes the nominal symbol length. With a sampling-clock offset ε the DC of bin m turns
@@ -597,6 +599,24 @@ between symbols. The distance is the symbol's own δ. A symbol with ``desc.flush
 the kept report and σ_1 before its own report, so the correction and the erasure start again
 after a restart, a gap or a correction of l. In both modes the core starts data symbols in
 their order of arrival.
+
+Cells near 0 Hz
+^^^^^^^^^^^^^^^
+
+While the DC gears of the front end run, its estimate of the tuner DC is still off by about
+one carrier's amplitude divided by the square root of the number of symbols it has seen
+(section `DC removal` of the front-end datapath), and that error lies on the carriers next
+to tuner 0 Hz. The front end marks such a symbol with ``term_young`` in its hold terms
+(section `Hold terms of a symbol` of the front-end datapath), which the estimator keeps with
+the other terms of the symbol. In a data symbol whose terms have ``term_young`` set, the
+held data cell is not corrected, and every cell whose class in the symbol is ``CLS_DATA``
+and whose carrier k satisfies (k - k_lo + 2) mod 2^20 < 6 is erased as above: it leaves
+unchanged with ``nvar`` = 0 and ``nvar_exp`` = 0. k_lo is the carrier at or below 0 Hz,
+k_h - 1 when δ > 0 and k_h otherwise, with the symbol's own k_h and δ, and the carrier of
+span cell s is s + k0. The six carriers from k_lo - 2 to k_lo + 3 take about 93% of the power
+of the error at half a carrier and all of it at a whole number of carriers, apart from the
+small part that the gears move within a symbol. A symbol whose terms are missing is treated
+as one without ``term_young``.
 
 Interpolation
 ~~~~~~~~~~~~~

@@ -63,7 +63,7 @@ its own 40-bit accumulator A and 40-bit mean M (16 integer and 24 fraction bits)
    A_{j+1} = \begin{cases} \texttt{dc\_value} \cdot 2^{24} & \texttt{dc\_override} \\
                            A_j & \texttt{dc\_freeze} \\
                            \mathrm{clamp}(A_j + \Delta_j \cdot 2^{16}) & g_j \text{ and } j = J - 1 \text{ of a report} \\
-                           A_j + a_j \cdot 2^{16 - \texttt{dc\_shift}} & \text{not } g_j \\
+                           A_j + a_j \cdot 2^{24 - s_j} & \text{not } g_j \\
                            A_j & \text{otherwise} \end{cases}
 
 .. math::
@@ -71,12 +71,31 @@ its own 40-bit accumulator A and 40-bit mean M (16 integer and 24 fraction bits)
    M_{j+1} = \begin{cases} \texttt{dc\_value} \cdot 2^{24} & \texttt{dc\_override} \\
                            M_j + \mathrm{sat}_{16}(u_j - (M_j >> 24)) \cdot 2^{10} & \text{otherwise} \end{cases}
 
-The loop gain is 2^-(dc_shift + 8) per sample. ``dc_value`` is ``dc_i_value`` or
-``dc_q_value`` in front-end LSBs (input LSB / 8). A and M are loaded with ``dc_value`` ·
-2^24 during the datapath reset and in every clock with ``dc_override`` set. clamp limits A
-to the 40-bit signed range. Outside a report D never leaves the range of the samples it
-follows. M is the mean of the uncorrected input with a gain of 2^-14 per sample, about two
-symbols, and is used only by the report update below. ``dc_freeze`` does not stop it.
+The loop gain is 2^-s_j per sample, with the gear s_j = min(``dc_shift`` + 8, floor(log2
+c_j)). The count c is 1 after the datapath reset and a restart, and every sample that takes
+the loop term (the fourth case above) adds 1 to it up to 2^23. ``dc_override`` sets it to
+2^23, so a value that software has written is never overwritten by a fast gear. The gain
+starts at 1 and halves at every power of two of c, which keeps D close to the mean of every
+sample that the loop has taken, and from c = 2^(``dc_shift`` + 8) on it stays at
+2^-(``dc_shift`` + 8). The gears run (y_j) while c_j < 2^(``dc_shift`` + 8), which is
+2^20 input samples at the reset shift of 12 (126 symbols in the 8 MHz mode). ``dc_freeze``
+and a hold (g_j) stop the count with the loop.
+
+``dc_value`` is ``dc_i_value`` or ``dc_q_value`` in front-end LSBs (input LSB / 8). A and M
+are loaded with ``dc_value`` · 2^24 during the datapath reset and in every clock with
+``dc_override`` set. clamp limits A to the 40-bit signed range. Outside a report D never
+leaves the range of the samples it follows. M is the mean of the uncorrected input with a
+gain of 2^-14 per sample, about two symbols, and is used only by the report update below.
+``dc_freeze`` does not stop it.
+
+A tuner DC cannot be told from the data carrier that lies at 0 Hz, because over a useful
+period the mean of the input is that carrier's value. The estimate that the gears reach
+after K symbols is therefore off by about one carrier's RMS amplitude divided by sqrt(K),
+8.8/sqrt(K) input LSB at a complex input RMS of 512 LSB, whatever the tuner DC. This error
+lies on the carriers next to 0 Hz, whose data cells the estimator erases while the gears run
+(section `Cells near 0 Hz` of the channel estimator datapath). At an offset that is not a
+whole number of carriers it also leaks to every other carrier, with about 7% of its power
+beyond the erased cells at half a carrier.
 
 Pilot at 0 Hz
 ^^^^^^^^^^^^^
@@ -155,9 +174,11 @@ continual pilot whose phase returns in every symbol lies on a multiple of 64 (Ng
 estimator is given a carrier in one window of
 Dx at zero offset, and in two of Dx at an offset that is not a whole number of carriers. A
 pilot on the grid whose step does not return turns by at least 1/16 turn over its period of
-one or four symbols. The loop follows it by about 2^-(dc_shift + 8)·S / (2 sin(π/16)) of its
-amplitude, where S is the number of input samples per symbol, which is 2.0% in the 8 MHz
-mode and 2.7% in the 6 MHz mode at the reset shift of 12, and the estimator does not use it.
+one or four symbols. Once the gears have ended, the loop follows it by about 2^-(dc_shift +
+8)·S / (2 sin(π/16)) of its amplitude, where S is the number of input samples per symbol,
+which is 2.0% in the 8 MHz mode and 2.7% in the 6 MHz mode at the reset shift of 12, and the
+estimator does not use it. While the gears run, the part of it that the loop learns lies on
+the erased cells near 0 Hz like the error of the estimate.
 A continual pilot off the grid may be learned, but it carries no channel estimate, and the
 loop shortens it without turning its phase. The decisions follow the word in use, so they can
 start or end when a correction changes the word. The rule assumes that the word removes the
@@ -183,10 +204,14 @@ Field               Value
 ``term_distance``   δ_j
 ``term_turn_64``    P_64
 ``term_turn_32``    P_32
+``term_young``      y_j and not g_j
 =================== ===============================================================
 
-The fields carry these values whether or not h_j is set, and the estimator reads k_h, δ
-and the steps only when it is. The decided sample lies between b_e + 4 and J - 2 of that
+The fields carry these values whether or not h_j is set. The estimator reads the steps only
+when h_j is set, and k_h and δ when h_j or ``term_young`` is set. From both, k_lo is k_h - 1
+when δ > 0 and k_h otherwise, whether or not h_j is set. Within a run and at a fixed
+``dc_shift`` the gears only end, so a symbol whose decided sample still has y_j set had the
+gears running over its whole window. The decided sample lies between b_e + 4 and J - 2 of that
 boundary, because output e is reported 11 clocks after it is formed and input J - 1 is
 accepted no earlier than 38 clocks after it. The word changes only at sample J of a
 boundary, a restart or a write of ``man_nco``, so in automatic mode the terms are exactly
@@ -331,16 +356,22 @@ other report is dropped, and so is every report before the first framed boundary
 
 With a tuner DC of up to 8 input LSB per part, the first report comes from one of data
 symbols 0 to 3 and is applied four (frequency-only) or eight (two-dimensional) symbols
-later, when M has settled to within about 13% (frequency-only) or 2% of its final value.
-Every valid data cell from data symbol 8 in frequency-only mode and from data symbol 12 in
-two-dimensional mode is therefore held to 45 dB at any offset. At the end of a case of at
-least 28 data symbols ``FE_DC_STAT`` lies within 2 front-end LSB per part of 8 times the
-tuner DC, in both modes and at any offset. These bounds hold in a window where the loop
-stops (g_j). Elsewhere only the loop removes the DC, with a time constant of 2^(dc_shift + 8)
-input samples (126 symbols in the 8 MHz mode at the reset shift of 12). Until then the DC
-stays on the carriers near 0 Hz. Where a carrier is given to the estimator without g_j, its
-pilot is replaced and its data cell corrected by the estimator's reports, and elsewhere none
-of those carriers carries a scattered pilot.
+later, when M has settled to within about 13% (frequency-only) or 2% of its final value. At
+the end of a case of at least 28 data symbols ``FE_DC_STAT`` then lies within 2 front-end
+LSB per part of 8 times the tuner DC, in both modes and at any offset. Until the first entry
+applies, the DC lies on the held carrier, whose pilot is replaced and whose data cell is
+corrected or erased. At an offset that is not a whole number of carriers it also leaks to
+the other carriers, which can hold a data symbol below 45 dB up to data symbol 7 in
+frequency-only mode and data symbol 11 in two-dimensional mode. These bounds hold in a window
+where the loop stops (g_j).
+
+Where the loop runs, the gears remove the tuner DC before the first emitted data symbol, to
+within the error of the estimate given in section `DC removal`_, and the estimator erases the
+cells near 0 Hz while they run. ``FE_DC_STAT`` then shows the tuner DC with that error, about
+9 front-end LSB per part RMS after 28 data symbols at a complex input RMS of 512 LSB. Where
+a carrier is given to the estimator without g_j, its pilot is replaced and its data cell is
+corrected by the estimator's reports once the gears have ended, and elsewhere none of those
+carriers carries a scattered pilot.
 
 ``FE_DC_STAT`` shows D, which follows the tuner DC also in a held window. FE_DC is only the
 preset of A and M and the override value.
