@@ -68,6 +68,7 @@ module tb_cpd_est;
   assign dc.term_distance = held_delta;
   assign dc.term_turn_64  = held_step;
   assign dc.term_turn_32  = held_step;
+  assign dc.term_young    = 1'b0;
 
   initial begin
     int value;

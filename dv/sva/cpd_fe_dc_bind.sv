@@ -15,6 +15,6 @@ bind cpd_fe_dc_ratio cpd_fe_dc_chk u_dc_chk (
     .head_due    (head_due),
     .armed       (armed),
     .apply       (apply),
-    .lookup_base (lookup_base),
+    .lookup_base (judge_base),
     .sample_index(sample_index)
 );

@@ -66,7 +66,10 @@ module cpd_est_back
     input  fft_sample_t                       correct_q,
     input  span_t                             erase_span,
     input  logic                              erase_other,
-    input  span_t                             erase_other_span
+    input  span_t                             erase_other_span,
+    // data cells near tuner 0 Hz while the DC gears run
+    input  logic                              erase_zone,
+    input  span_t                             erase_zone_span
 );
 
   localparam int unsigned PIPE_STAGES = 5 + ROT_LATENCY;
@@ -834,6 +837,14 @@ module cpd_est_back
 
   assign held_cell = s5_side.cls == CLS_DATA && s5_side.span == erase_span;
 
+  // The zone may start up to five cells before span cell 0, which the
+  // difference modulo the span width still places correctly
+  span_t zone_offset;
+  logic  zone_cell;
+
+  assign zone_offset = s5_side.span - erase_zone_span;
+  assign zone_cell   = erase_zone && zone_offset < span_t'(DC_ZONE_CELLS);
+
   always_comb begin
     if (cell_noise[NOISE_W-1]) begin
       double_nvar = '1;
@@ -870,7 +881,7 @@ module cpd_est_back
       rot_side[0].nvar_exp <= double_exp;
     end
     if (s5_side.cls == CLS_DATA && ((erase && s5_side.span == erase_span) ||
-        (erase_other && s5_side.span == erase_other_span))) begin
+        (erase_other && s5_side.span == erase_other_span) || zone_cell)) begin
       rot_side[0].nvar     <= '0;
       rot_side[0].nvar_exp <= '0;
     end

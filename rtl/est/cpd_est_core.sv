@@ -256,6 +256,7 @@ module cpd_est_core
   logic signed [DC_DISTANCE_W-1:0] term_distance;
   logic        [    DC_TURN_W-1:0] term_turn_64;
   logic        [    DC_TURN_W-1:0] term_turn_32;
+  logic                            term_young;
 
   cpd_est_terms u_terms (
       .clk          (clk),
@@ -267,6 +268,7 @@ module cpd_est_core
       .term_distance(dc.term_distance),
       .term_turn_64 (dc.term_turn_64),
       .term_turn_32 (dc.term_turn_32),
+      .term_young   (dc.term_young),
       .arrive       (arrival),
       .arrive_seq   (arrival_seq),
       .start        (symbol_start && !held.desc.preamble),
@@ -276,7 +278,8 @@ module cpd_est_core
       .remainder    (term_remainder),
       .distance     (term_distance),
       .turn_64      (term_turn_64),
-      .turn_32      (term_turn_32)
+      .turn_32      (term_turn_32),
+      .young        (term_young)
   );
 
   carrier_t                        held_offset;
@@ -319,6 +322,31 @@ module cpd_est_core
       held_distance <= term_distance;
       held_far      <= term_distance >= HELD_FAR || term_distance <= -HELD_FAR;
       held_turn     <= held.desc.gi128 ? term_turn_32 : term_turn_64;
+    end
+  end
+
+  // Data cells from k_lo - 2 to k_lo + 3 while the DC gears run, k_lo the
+  // carrier at or below 0 Hz
+  carrier_t zone_low;
+  logic     zone_active;
+  span_t    zone_span;
+
+  assign zone_low = term_carrier - CARRIER_W'(term_distance > 0) - CARRIER_W'(DC_ZONE_BELOW) -
+                    first_carrier;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      zone_active <= 1'b0;
+    end else if (symbol_start) begin
+      zone_active <= term_young && !held.desc.preamble &&
+                     (zone_low < CARRIER_W'(SPAN_CELLS) ||
+                      zone_low > CARRIER_W'(-CARRIER_W'(DC_ZONE_CELLS)));
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (symbol_start) begin
+      zone_span <= span_t'(zone_low);
     end
   end
 
@@ -748,12 +776,14 @@ module cpd_est_core
       .export_done      (export_done),
       .out              (out),
       .erase            (held_active && !held_correct),
-      .correct          (held_active && held_correct),
+      .correct          (held_active && held_correct && !zone_active),
       .correct_i        (correct_i),
       .correct_q        (correct_q),
       .erase_span       (held_span),
       .erase_other      (held_active && held_erase && held_far),
-      .erase_other_span (held_other)
+      .erase_other_span (held_other),
+      .erase_zone       (zone_active),
+      .erase_zone_span  (zone_span)
   );
 
 endmodule

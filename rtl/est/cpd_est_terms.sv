@@ -16,6 +16,7 @@ module cpd_est_terms
     input logic signed [DC_DISTANCE_W-1:0] term_distance,
     input logic        [    DC_TURN_W-1:0] term_turn_64,
     input logic        [    DC_TURN_W-1:0] term_turn_32,
+    input logic                            term_young,
 
     input logic arrive,
     input seq_t arrive_seq,
@@ -27,7 +28,8 @@ module cpd_est_terms
     output logic        [   TERM_REM_W-1:0] remainder,
     output logic signed [DC_DISTANCE_W-1:0] distance,
     output logic        [    DC_TURN_W-1:0] turn_64,
-    output logic        [    DC_TURN_W-1:0] turn_32
+    output logic        [    DC_TURN_W-1:0] turn_32,
+    output logic                            young
 );
 
   localparam int unsigned ENTRIES = 16;
@@ -42,6 +44,7 @@ module cpd_est_terms
     logic signed [DC_DISTANCE_W-1:0] distance;
     logic [DC_TURN_W-1:0]            turn_64;
     logic [DC_TURN_W-1:0]            turn_32;
+    logic                            young;
   } entry_t;
 
   function automatic logic [1:0] modulo3(input carrier_t number);
@@ -87,6 +90,7 @@ module cpd_est_terms
       staged.distance  <= term_distance;
       staged.turn_64   <= term_turn_64;
       staged.turn_32   <= term_turn_32;
+      staged.young     <= term_young;
     end
   end
 
@@ -163,9 +167,10 @@ module cpd_est_terms
 
   always_ff @(posedge clk) begin
     if (arrive) begin
-      queued[write_ptr]      <= arrive_entry;
-      queued[write_ptr].seq  <= arrive_seq;
-      queued[write_ptr].held <= arrive_match && arrive_entry.held;
+      queued[write_ptr]       <= arrive_entry;
+      queued[write_ptr].seq   <= arrive_seq;
+      queued[write_ptr].held  <= arrive_match && arrive_entry.held;
+      queued[write_ptr].young <= arrive_match && arrive_entry.young;
     end
   end
 
@@ -195,5 +200,6 @@ module cpd_est_terms
   assign distance  = head.distance;
   assign turn_64   = head.turn_64;
   assign turn_32   = head.turn_32;
+  assign young     = count != '0 && head.seq == start_seq && head.young;
 
 endmodule

@@ -20,20 +20,21 @@ module cpd_fe_dc
     input fe_sample_t                value_q,
 
     // pilot hold
-    input  logic                            bw6,
-    input  carrier_t                        window_start,
-    input  logic signed [        NCO_W-1:0] word,
-    input  input_index_t                    sample_index,
-    input  logic                            guard_set,
-    input  logic                            guard_gi128,
-    input  logic                            boundary_framed,
-    input  logic                            boundary_gi128,
-    input  input_index_t                    boundary_base,
-    output logic                            held,
-    output carrier_t                        held_carrier,
-    output logic signed [DC_DISTANCE_W-1:0] held_distance,
-    output logic        [    DC_TURN_W-1:0] held_turn_64,
-    output logic        [    DC_TURN_W-1:0] held_turn_32,
+    input  logic                             bw6,
+    input  carrier_t                         window_start,
+    input  logic signed  [        NCO_W-1:0] word,
+    input  input_index_t                     sample_index,
+    input  logic                             guard_set,
+    input  logic                             guard_gi128,
+    input  logic                             boundary_framed,
+    input  logic                             boundary_gi128,
+    input  input_index_t                     boundary_base,
+    output logic                             held,
+    output carrier_t                         held_carrier,
+    output logic signed  [DC_DISTANCE_W-1:0] held_distance,
+    output logic         [    DC_TURN_W-1:0] held_turn_64,
+    output logic         [    DC_TURN_W-1:0] held_turn_32,
+    output logic                             held_young,
 
     // ratio of a DC report, applied with this sample
     input  logic                          report_apply,
@@ -52,7 +53,8 @@ module cpd_fe_dc
     output fe_sample_t offset_q
 );
 
-  localparam int unsigned LIFT_W = $clog2(DC_LIFT + 1);
+  localparam int unsigned LIFT_W = $clog2(DC_FRAC + 1);
+  localparam int unsigned GEAR_W = $clog2(DC_GEAR_LAST + 1);
   localparam int unsigned DIFF_W = FE_W + 1;
   localparam int unsigned PRODUCT_W = DIFF_W + DC_Q_W;
   localparam int unsigned CHANGE_W = PRODUCT_W + 2 - DC_STEP_SHIFT;
@@ -67,30 +69,47 @@ module cpd_fe_dc
   localparam total_t ACC_MAX = total_t'({1'b0, {(DC_ACC_W - 1) {1'b1}}});
   localparam total_t ACC_MIN = -ACC_MAX - 1;
 
-  in_sample_t              sample       [2];
-  fe_sample_t              value        [2];
-  fe_sample_t              offset       [2];
-  fe_sample_t              diff         [2];
-  fe_sample_t              result       [2];
-  dc_acc_t                 acc          [2];
-  dc_acc_t                 mean         [2];
-  fe_sample_t              level        [2];
-  fe_sample_t              mean_error   [2];
-  diff_t                   distance     [2];
-  product_t                term         [4];
-  change_t                 change       [2];
+  function automatic logic [GEAR_W-1:0] leading_one(input logic [DC_COUNT_W-1:0] value);
+    leading_one = '0;
+    for (int unsigned n = 0; n < DC_COUNT_W; n++) begin
+      if (value[n]) begin
+        leading_one = GEAR_W'(n);
+      end
+    end
+  endfunction
 
-  logic                    update_valid;
-  logic                    update_wait;
-  logic                    update_last;
-  logic       [LIFT_W-1:0] update_lift;
-  logic                    mean_valid;
-  logic                    report_valid;
-  logic                    report_wait;
-  logic                    report_last;
-  logic                    hold_valid;
-  logic                    hold;
-  logic                    stop;
+  in_sample_t                  sample       [2];
+  fe_sample_t                  value        [2];
+  fe_sample_t                  offset       [2];
+  fe_sample_t                  diff         [2];
+  fe_sample_t                  result       [2];
+  dc_acc_t                     acc          [2];
+  dc_acc_t                     mean         [2];
+  fe_sample_t                  level        [2];
+  fe_sample_t                  mean_error   [2];
+  diff_t                       distance     [2];
+  product_t                    term         [4];
+  change_t                     change       [2];
+
+  logic                        update_valid;
+  logic                        update_wait;
+  logic                        update_last;
+  logic       [    LIFT_W-1:0] update_lift;
+  logic       [    GEAR_W-1:0] gear;
+  logic       [    GEAR_W-1:0] gear_last;
+  logic       [    GEAR_W-1:0] gear_used;
+  logic       [  SHIFT4_W-1:0] shift_taken;
+  logic                        gear_valid;
+  logic                        running;
+  logic                        loop_taken;
+  logic       [DC_COUNT_W-1:0] count;
+  logic                        mean_valid;
+  logic                        report_valid;
+  logic                        report_wait;
+  logic                        report_last;
+  logic                        hold_valid;
+  logic                        hold;
+  logic                        stop;
 
   assign sample[0] = in_i;
   assign sample[1] = in_q;
@@ -108,6 +127,7 @@ module cpd_fe_dc
       .word           (word),
       .bw6            (bw6),
       .window_start   (window_start),
+      .running        (running),
       .guard_set      (guard_set),
       .guard_gi128    (guard_gi128),
       .boundary_framed(boundary_framed),
@@ -116,6 +136,7 @@ module cpd_fe_dc
       .hold_valid     (hold_valid),
       .hold           (hold),
       .stop           (stop),
+      .young          (held_young),
       .carrier        (held_carrier),
       .distance       (held_distance),
       .turn_64        (held_turn_64),
@@ -173,7 +194,7 @@ module cpd_fe_dc
         end else begin
           acc[n] <= dc_acc_t'(stepped);
         end
-      end else if (update_last && !(hold_valid && stop)) begin
+      end else if (loop_taken) begin
         acc[n] <= acc[n] + (dc_acc_t'(result[n]) <<< update_lift);
       end
     end
@@ -201,15 +222,58 @@ module cpd_fe_dc
     end
   end
 
+  // ---------------------------------------------------------------------------
+  // Gears, gain 2^-floor(log2 count) down to 2^-(shift + 8)
+  // ---------------------------------------------------------------------------
+  assign loop_taken = update_last && !(hold_valid && stop);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      count <= DC_COUNT_W'(1);
+    end else if (override) begin
+      count <= DC_COUNT_MAX;
+    end else if (loop_taken && count != DC_COUNT_MAX) begin
+      count <= count + 1'b1;
+    end
+  end
+
+  // A loop update lands in the last clock of its sample, so the gear of the
+  // next sample is ready from its second clock on.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      gear <= '0;
+    end else begin
+      gear <= leading_one(count);
+    end
+  end
+
+  assign gear_last = GEAR_W'(shift_taken) + GEAR_W'(DC_SHIFT_BASE);
+  assign gear_used = (gear < gear_last) ? gear : gear_last;
+
   always_ff @(posedge clk) begin
     if (in_valid) begin
-      update_lift <= LIFT_W'(DC_LIFT) - LIFT_W'(shift);
+      shift_taken <= shift;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (gear_valid) begin
+      update_lift <= LIFT_W'(DC_FRAC) - LIFT_W'(gear_used);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      running <= 1'b1;
+    end else if (gear_valid) begin
+      running <= gear < gear_last;
     end
   end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       out_valid    <= 1'b0;
+      gear_valid   <= 1'b0;
       update_valid <= 1'b0;
       update_wait  <= 1'b0;
       update_last  <= 1'b0;
@@ -219,6 +283,7 @@ module cpd_fe_dc
       report_last  <= 1'b0;
     end else begin
       out_valid    <= in_valid;
+      gear_valid   <= in_valid;
       update_valid <= in_valid && !freeze && !override;
       update_wait  <= update_valid;
       update_last  <= update_wait;

@@ -14,6 +14,7 @@ module cpd_fe_dc_hold
     input logic signed  [NCO_W-1:0] word,
     input logic                     bw6,
     input carrier_t                 window_start,
+    input logic                     running,
 
     // Guard of the framed boundaries, from their sample J on
     input logic         guard_set,
@@ -25,6 +26,7 @@ module cpd_fe_dc_hold
     output logic                            hold_valid,
     output logic                            hold,
     output logic                            stop,
+    output logic                            young,
     output carrier_t                        carrier,
     output logic signed [DC_DISTANCE_W-1:0] distance,
     output logic        [    DC_TURN_W-1:0] turn_64,
@@ -264,11 +266,13 @@ module cpd_fe_dc_hold
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      hold <= 1'b0;
-      stop <= 1'b0;
+      hold  <= 1'b0;
+      stop  <= 1'b0;
+      young <= 1'b0;
     end else if (step_valid) begin
-      hold <= above_on_grid || below_on_grid;
-      stop <= returning && (above_on_grid || below_on_grid);
+      hold  <= above_on_grid || below_on_grid;
+      stop  <= returning && (above_on_grid || below_on_grid);
+      young <= running && !(returning && (above_on_grid || below_on_grid));
     end
   end
 

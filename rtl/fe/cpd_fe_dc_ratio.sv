@@ -681,9 +681,22 @@ module cpd_fe_dc_ratio
   seq_t                     head_source;
   seq_t                     head_since;
   logic                     head_due;
-  logic                     head_stale;
   logic                     head_passed;
   logic                     framed;
+
+  // Boundary decisions take two clocks: the comparisons with the head are
+  // registered a clock after the boundary and acted on in the clock after
+  // that, so no subtraction drives the enables of the armed entry. Boundaries
+  // lie a symbol apart, and only a push into an empty queue can change the head
+  // in between, which the judged count then excludes.
+  logic                     judge;
+  seq_t                     judge_seq;
+  input_index_t             judge_base;
+  logic                     judge_head;
+  logic                     judge_stale;
+  logic                     act_due;
+  logic                     act_pop;
+  logic                     act_passed;
 
   assign formed_entry = '{
           target: formed_target,
@@ -703,13 +716,36 @@ module cpd_fe_dc_ratio
   // A report measures the D in use at its own symbol, so an entry whose
   // symbol lies before the last step taken would repeat that step.
   assign framed = boundary && boundary_framed;
-  assign head_ahead = boundary_seq - queue[0].target;
+  assign head_ahead = judge_seq - queue[0].target;
   assign head_source = queue[0].target - seq_t'(two_d ? DC_REPORT_LEAD_2D : DC_REPORT_LEAD);
   assign head_since = head_source - taken_seq;
-  assign head_stale = taken_valid && head_since[SEQ_W-1];
-  assign head_due = framed && queue_count != '0 && head_ahead == '0 && !head_stale;
-  assign head_passed = framed && queue_count != '0 && !head_ahead[SEQ_W-1] && head_ahead != '0;
-  assign pop = (framed && queue_count != '0 && head_ahead == '0) || head_passed;
+  assign judge_head = judge && queue_count != '0;
+  assign judge_stale = taken_valid && head_since[SEQ_W-1];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      judge      <= 1'b0;
+      act_due    <= 1'b0;
+      act_pop    <= 1'b0;
+      act_passed <= 1'b0;
+    end else begin
+      judge      <= framed;
+      act_due    <= judge_head && head_ahead == '0 && !judge_stale;
+      act_pop    <= judge_head && head_ahead == '0;
+      act_passed <= judge_head && !head_ahead[SEQ_W-1] && head_ahead != '0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (framed) begin
+      judge_seq  <= boundary_seq;
+      judge_base <= lookup_base;
+    end
+  end
+
+  assign head_due = act_due;
+  assign head_passed = act_passed;
+  assign pop = act_pop || act_passed;
   assign push = formed && (queue_count != QUEUE_CNT_W'(QUEUE_DEPTH) || pop);
   assign push_slot = queue_count[0] ^ pop;
   assign lookup_index = boundary_index;
@@ -741,7 +777,7 @@ module cpd_fe_dc_ratio
 
   always_ff @(posedge clk) begin
     if (head_due) begin
-      taken_seq <= boundary_seq;
+      taken_seq <= judge_seq;
     end
   end
 
@@ -777,7 +813,7 @@ module cpd_fe_dc_ratio
 
   always_ff @(posedge clk) begin
     if (head_due) begin
-      armed_index <= lookup_base;
+      armed_index <= judge_base;
       armed_entry <= queue[0].data;
     end
   end
