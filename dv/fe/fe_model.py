@@ -228,6 +228,7 @@ class FrontEnd:
         self.dc_acc = [cfg.dc_i_value << 24, cfg.dc_q_value << 24]
         self.dc_mean = [cfg.dc_i_value << 24, cfg.dc_q_value << 24]
         self.dc_count = 0
+        self.dc_gear_count = 1
         self.dc_due = {}
         self.dc_amplitude = (0, 0, 0)
         self.dc_sigma = 0
@@ -278,6 +279,8 @@ class FrontEnd:
                 # dropped where the loop runs, also when the carrier is given there
                 step = None
                 self.dc_reports.dropped += 1
+        gear = min(cfg.dc_shift + 8, self.dc_gear_count.bit_length() - 1)
+        looped = not (cfg.dc_override or cfg.dc_freeze or step is not None or hold)
         out = []
         for n in range(2):
             diff = sat(sample[n] * 8 - offsets[n], 16)
@@ -293,8 +296,12 @@ class FrontEnd:
                 self.dc_acc[n] = max(-ACC_LIMIT, min(ACC_LIMIT - 1,
                                                      self.dc_acc[n] + (step[n] << 16)))
             elif not hold:
-                self.dc_acc[n] += diff << (16 - cfg.dc_shift)
+                self.dc_acc[n] += diff << (24 - gear)
             out.append(diff)
+        if cfg.dc_override:
+            self.dc_gear_count = 1 << 23
+        elif looped:
+            self.dc_gear_count = min(1 << 23, self.dc_gear_count + 1)
         self.dc_count += 1
         return out
 

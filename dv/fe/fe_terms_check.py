@@ -15,10 +15,16 @@ from model import bt_fe  # noqa: E402
 
 TERM_DELAY_MAX = 3
 
+# Every symbol of the test has its full 8320 input samples, and the log holds fewer than 2^18
+# in all, so the gears end within the first symbol that takes the loop at a last gear of 12
+# or less, and never at 18 or more.
+GEAR_ENDS_AT_ONCE = 12
+GEAR_NEVER_ENDS = 18
 
-def table_terms(word, bw6, window_start, gi128):
-    """(h, k_h, delta, P_64, P_32) of a word under the configured guard, by the table of the
-    front-end section."""
+
+def table_terms(word, bw6, window_start, gi128, young):
+    """(h, k_h, delta, P_64, P_32, young) of a word under the configured guard, by the table
+    of the front-end section, with young the flag y of the gears."""
     word %= 1 << 24
     if word >= 1 << 23:
         word -= 1 << 24
@@ -32,7 +38,10 @@ def table_terms(word, bw6, window_start, gi128):
     held = k_hi % grid == 0 or k_lo % grid == 0
     k_h = k_hi if k_hi % grid == 0 else k_lo
     delta = offset % 2048 if k_hi % grid == 0 else offset % 2048 - 2048
-    return int(held), k_h, delta, p64, p32
+    step = p32 if gi128 else p64
+    returns = step < 16384 or step > 245760 or step % 65536 < 4096 or step % 65536 > 61440
+    stop = held and returns
+    return int(held), k_h, delta, p64, p32, int(young and not stop)
 
 
 def main():
@@ -58,6 +67,15 @@ def main():
 
     errors = 0
     bw6, window_start, gi128 = cfg.get("bw6", 0), cfg.get("window_start", 0), cfg.get("gi128", 0)
+    last_gear = cfg.get("dc_shift", 12) + 8
+    if last_gear <= GEAR_ENDS_AT_ONCE:
+        young = False
+    elif last_gear >= GEAR_NEVER_ENDS:
+        young = True
+    else:
+        print("FAIL the check cannot tell where the gears end at DC_SHIFT %d" % (last_gear - 8))
+        print("FIGURE fe_term_mismatches 1")
+        return 1
     expected = []
     for run in runs:
         for cycle, seq, index in run["framed"]:
@@ -66,9 +84,9 @@ def main():
             for posted, target, value in run["posts"]:
                 if posted < cycle and target < index:
                     word = value
-            want = table_terms(word, bw6, window_start, gi128)
+            want = table_terms(word, bw6, window_start, gi128, young)
             model = bt_fe.hold_terms(word, bw6, window_start, bool(gi128))
-            if (want[0], want[1] if want[0] else None) + want[2:] != \
+            if (want[0], want[1] if want[0] else None) + want[2:5] != \
                     (int(model[0] is not None), model[0]) + tuple(model[1:]):
                 print("FAIL table %s and model %s differ for word %d" % (want, model, word))
                 errors += 1

@@ -62,10 +62,11 @@ module tb_cpd_fe_terms;
   // Term pulses
   always @(posedge clk) begin
     if (rst_n && dc_bus.term_valid) begin
-      $fdisplay(log_file, "term %0d %0d %0d %0d %0d %0d %0d", cycle, longint'(dc_bus.term_seq),
-                longint'(dc_bus.term_held), longint'(dc_bus.term_carrier),
-                longint'($signed(dc_bus.term_distance)), longint'(dc_bus.term_turn_64),
-                longint'(dc_bus.term_turn_32));
+      $fdisplay(log_file, "term %0d %0d %0d %0d %0d %0d %0d %0d", cycle,
+                longint'(dc_bus.term_seq), longint'(dc_bus.term_held),
+                longint'(dc_bus.term_carrier), longint'($signed(dc_bus.term_distance)),
+                longint'(dc_bus.term_turn_64), longint'(dc_bus.term_turn_32),
+                longint'(dc_bus.term_young));
     end
   end
 
@@ -197,6 +198,7 @@ module tb_cpd_fe_terms;
     int unsigned centre;
     int          six;
     int          guard;
+    int          shift;
     if (!$value$plusargs("centre=%d", centre)) begin
       centre = 6912;
     end
@@ -206,12 +208,17 @@ module tb_cpd_fe_terms;
     if (!$value$plusargs("gi128=%d", guard)) begin
       guard = 0;
     end
+    if (!$value$plusargs("dc_shift=%d", shift)) begin
+      shift = 12;
+    end
     cfg_bus.cfg.window_start = CARRIER_W'(centre - 1704);
     cfg_bus.cfg.bw6          = 1'(six);
     cfg_bus.cfg.gi128        = 1'(guard);
+    cfg_bus.cfg.dc_shift     = 4'(shift);
     $fdisplay(log_file, "cfg window_start %0d", centre - 1704);
     $fdisplay(log_file, "cfg bw6 %0d", six);
     $fdisplay(log_file, "cfg gi128 %0d", guard);
+    $fdisplay(log_file, "cfg dc_shift %0d", shift);
 
     // held and free words in both modes, with offsets on either side of 0 Hz
     words = '{0, 100, 1024, -1024, 768, 4096, -7000, 700000};
