@@ -684,10 +684,11 @@ DC mean error                 1         none
 DC mean update                2         none
 DC hold offset o              1         constant 87381 only
 DC hold e, P, k_hi and k_lo   2         constants 130 and 129 only
+DC gear s and y               2         none
 DC hold decision              3         none
 DC report products            2         4 (17 x 20)
 DC report step Δ              3         none
-DC loop update and hold       4         none
+DC loop update, hold and c    4         none
 NCO S, δ and q                -3        constant K only
 NCO C and δ·S                 -2        1 (24 x 17)
 NCO δ·C                       -1        the 1 of δ·S
