@@ -46,6 +46,7 @@ module tb_cpd_est;
   carrier_t                        held_k = '0;
   logic signed [DC_DISTANCE_W-1:0] held_delta = '0;
   logic        [    DC_TURN_W-1:0] held_step = '0;
+  int unsigned                     young_until = 0;
 
   assign dc.held          = held_on;
   assign dc.held_carrier  = held_k;
@@ -68,7 +69,7 @@ module tb_cpd_est;
   assign dc.term_distance = held_delta;
   assign dc.term_turn_64  = held_step;
   assign dc.term_turn_32  = held_step;
-  assign dc.term_young    = 1'b0;
+  assign dc.term_young    = int'(dc.term_seq) < young_until;
 
   initial begin
     int value;
@@ -81,6 +82,9 @@ module tb_cpd_est;
     end
     if ($value$plusargs("held_turn=%d", value)) begin
       held_step = DC_TURN_W'(value);
+    end
+    if ($value$plusargs("young_until=%d", value)) begin
+      young_until = value;
     end
   end
 
