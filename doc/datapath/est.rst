@@ -618,6 +618,15 @@ of the error at half a carrier and all of it at a whole number of carriers, apar
 small part that the gears move within a symbol. A symbol whose terms are missing is treated
 as one without ``term_young``.
 
+A pilot in these six carriers carries the error as well, and a channel estimate formed from
+it would spread the error over the cells around it. The scattered-pilot grid of the guard
+(Dx) places at most one carrier among six. When the symbol's ``term_held`` is set, that
+carrier is k_h, which is held as above. When it is clear and the carrier k_z = k_lo - 2 + m,
+with m = (2 - k_lo) mod Dx, lies in the zone (m < 6), the symbol takes k_z as its held
+carrier: its span cell s_z = k_z - k0, if that lies from 0 to 3599, is handled as s_h in
+section `Held pilot`_, except that its replacement is never reported. k_lo mod Dx follows
+from the remainder k_h mod 96 that the core keeps for the symbol.
+
 Interpolation
 ~~~~~~~~~~~~~
 
