@@ -257,6 +257,11 @@ module cpd_est_core
   logic        [    DC_TURN_W-1:0] term_turn_64;
   logic        [    DC_TURN_W-1:0] term_turn_32;
   logic                            term_young;
+  logic                            term_zone_near;
+  span_t                           term_zone_span;
+  logic                            term_zone_pilot;
+  logic                            term_zone_pilot_24;
+  span_t                           term_zone_pilot_span;
 
   cpd_est_terms u_terms (
       .clk          (clk),
@@ -269,6 +274,7 @@ module cpd_est_core
       .term_turn_64 (dc.term_turn_64),
       .term_turn_32 (dc.term_turn_32),
       .term_young   (dc.term_young),
+      .first_carrier(first_carrier),
       .arrive       (arrival),
       .arrive_seq   (arrival_seq),
       .start        (symbol_start && !held.desc.preamble),
@@ -279,7 +285,12 @@ module cpd_est_core
       .distance     (term_distance),
       .turn_64      (term_turn_64),
       .turn_32      (term_turn_32),
-      .young        (term_young)
+      .young        (term_young),
+      .zone_near    (term_zone_near),
+      .zone_span    (term_zone_span),
+      .zone_pilot   (term_zone_pilot),
+      .zone_pilot_24(term_zone_pilot_24),
+      .zone_pilot_span(term_zone_pilot_span)
   );
 
   carrier_t                        held_offset;
@@ -304,19 +315,27 @@ module cpd_est_core
   assign own_phase   = TERM_REM_W'(pilot_offset);
   assign own_pilot   = held_phase == own_phase;
 
+  // While the DC gears run and no carrier is held, the grid carrier of the
+  // zone near 0 Hz is held in its place and never reported
+  logic zone_held;
+
+  assign zone_held = term_young && !term_held && term_zone_pilot &&
+                     (term_zone_pilot_24 || !held.desc.gi128);
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       held_active   <= 1'b0;
       report_enable <= 1'b0;
     end else if (symbol_start) begin
-      held_active   <= term_held && held_offset < CARRIER_W'(SPAN_CELLS) && !held.desc.preamble;
-      report_enable <= !cfg_bus.cfg.est_2d || own_pilot;
+      held_active   <= ((term_held && held_offset < CARRIER_W'(SPAN_CELLS)) || zone_held) &&
+                       !held.desc.preamble;
+      report_enable <= (!cfg_bus.cfg.est_2d || own_pilot) && !zone_held;
     end
   end
 
   always_ff @(posedge clk) begin
     if (symbol_start) begin
-      held_span     <= span_t'(held_offset);
+      held_span     <= zone_held ? term_zone_pilot_span : span_t'(held_offset);
       held_other    <= term_distance[DC_DISTANCE_W-1] ? span_t'(held_offset + 1'b1) :
                        span_t'(held_offset - 1'b1);
       held_distance <= term_distance;
@@ -327,26 +346,20 @@ module cpd_est_core
 
   // Data cells from k_lo - 2 to k_lo + 3 while the DC gears run, k_lo the
   // carrier at or below 0 Hz
-  carrier_t zone_low;
-  logic     zone_active;
-  span_t    zone_span;
-
-  assign zone_low = term_carrier - CARRIER_W'(term_distance > 0) - CARRIER_W'(DC_ZONE_BELOW) -
-                    first_carrier;
+  logic  zone_active;
+  span_t zone_span;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       zone_active <= 1'b0;
     end else if (symbol_start) begin
-      zone_active <= term_young && !held.desc.preamble &&
-                     (zone_low < CARRIER_W'(SPAN_CELLS) ||
-                      zone_low > CARRIER_W'(-CARRIER_W'(DC_ZONE_CELLS)));
+      zone_active <= term_young && term_zone_near && !held.desc.preamble;
     end
   end
 
   always_ff @(posedge clk) begin
     if (symbol_start) begin
-      zone_span <= span_t'(zone_low);
+      zone_span <= term_zone_span;
     end
   end
 

@@ -17,6 +17,7 @@ module cpd_est_terms
     input logic        [    DC_TURN_W-1:0] term_turn_64,
     input logic        [    DC_TURN_W-1:0] term_turn_32,
     input logic                            term_young,
+    input carrier_t                        first_carrier,
 
     input logic arrive,
     input seq_t arrive_seq,
@@ -29,12 +30,19 @@ module cpd_est_terms
     output logic signed [DC_DISTANCE_W-1:0] distance,
     output logic        [    DC_TURN_W-1:0] turn_64,
     output logic        [    DC_TURN_W-1:0] turn_32,
-    output logic                            young
+    output logic                            young,
+    output logic                            zone_near,
+    output span_t                           zone_span,
+    output logic                            zone_pilot,
+    output logic                            zone_pilot_24,
+    output span_t                           zone_pilot_span
 );
 
   localparam int unsigned ENTRIES = 16;
   localparam int unsigned INDEX_W = $clog2(ENTRIES);
   localparam int unsigned LOW_W = 5;
+  localparam int unsigned GRID_FINE = 12;
+  localparam int unsigned GRID_COARSE = 24;
 
   typedef struct packed {
     seq_t                            seq;
@@ -45,6 +53,11 @@ module cpd_est_terms
     logic [DC_TURN_W-1:0]            turn_64;
     logic [DC_TURN_W-1:0]            turn_32;
     logic                            young;
+    logic                            zone_near;
+    span_t                           zone_span;
+    logic                            zone_pilot;
+    logic                            zone_pilot_24;
+    span_t                           zone_pilot_span;
   } entry_t;
 
   function automatic logic [1:0] modulo3(input carrier_t number);
@@ -83,14 +96,19 @@ module cpd_est_terms
 
   always_ff @(posedge clk) begin
     if (term_valid) begin
-      staged.seq       <= term_seq;
-      staged.held      <= term_held;
-      staged.carrier   <= term_carrier;
-      staged.remainder <= '0;
-      staged.distance  <= term_distance;
-      staged.turn_64   <= term_turn_64;
-      staged.turn_32   <= term_turn_32;
-      staged.young     <= term_young;
+      staged.seq             <= term_seq;
+      staged.held            <= term_held;
+      staged.carrier         <= term_carrier;
+      staged.remainder       <= '0;
+      staged.zone_near       <= 1'b0;
+      staged.zone_span       <= '0;
+      staged.zone_pilot      <= 1'b0;
+      staged.zone_pilot_24   <= 1'b0;
+      staged.zone_pilot_span <= '0;
+      staged.distance        <= term_distance;
+      staged.turn_64         <= term_turn_64;
+      staged.turn_32         <= term_turn_32;
+      staged.young           <= term_young;
     end
   end
 
@@ -111,9 +129,79 @@ module cpd_est_terms
   assign lift       = (lift_sum >= 3'd6) ? 2'(lift_sum - 3'd6) :
                       (lift_sum >= 3'd3) ? 2'(lift_sum - 3'd3) : lift_sum[1:0];
 
+  logic   formed_valid;
+  entry_t formed;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      formed_valid <= 1'b0;
+    end else begin
+      formed_valid <= staged_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (staged_valid) begin
+      formed           <= staged;
+      formed.remainder <= {lift, low};
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Zone of the DC gears, carriers k_lo - 2 to k_lo + 3
+  // ---------------------------------------------------------------------------
+  // The zone holds at most one carrier of the fine grid, k_lo - 2 + m with
+  // m = (2 - k_lo) mod 12, which lies on the coarse grid when its remainder
+  // modulo 96 is a multiple of 24.
+  carrier_t                  zone_low;
+  logic     [TERM_REM_W-1:0] zone_rem;
+  logic     [TERM_REM_W-1:0] zone_fine;
+  logic     [TERM_REM_W-1:0] zone_step;
+  logic     [TERM_REM_W-1:0] pilot_rem;
+  logic     [TERM_REM_W-1:0] pilot_coarse;
+  carrier_t                  pilot_offset;
+  logic                      above_zero;
+
+  assign above_zero = formed.distance > 0;
+  assign zone_low = formed.carrier - CARRIER_W'(above_zero) - CARRIER_W'(DC_ZONE_BELOW) -
+                    first_carrier;
+
+  // (k_lo - 2) mod 96 from k_h mod 96
   always_comb begin
-    write_entry           = staged;
-    write_entry.remainder = {lift, low};
+    zone_rem = formed.remainder + TERM_REM_W'(96 - DC_ZONE_BELOW) - TERM_REM_W'(above_zero);
+    if (zone_rem >= TERM_REM_W'(96)) begin
+      zone_rem = zone_rem - TERM_REM_W'(96);
+    end
+    zone_fine = zone_rem;
+    for (int k = 0; k < 7; k++) begin
+      if (zone_fine >= TERM_REM_W'(GRID_FINE)) begin
+        zone_fine = zone_fine - TERM_REM_W'(GRID_FINE);
+      end
+    end
+    zone_step = (zone_fine == '0) ? '0 : TERM_REM_W'(GRID_FINE) - zone_fine;
+    pilot_rem = zone_rem + zone_step;
+    if (pilot_rem >= TERM_REM_W'(96)) begin
+      pilot_rem = pilot_rem - TERM_REM_W'(96);
+    end
+    pilot_coarse = pilot_rem;
+    for (int k = 0; k < 3; k++) begin
+      if (pilot_coarse >= TERM_REM_W'(GRID_COARSE)) begin
+        pilot_coarse = pilot_coarse - TERM_REM_W'(GRID_COARSE);
+      end
+    end
+  end
+
+  assign pilot_offset = zone_low + CARRIER_W'(zone_step);
+
+  always_comb begin
+    write_entry = formed;
+    write_entry.zone_near       = zone_low < CARRIER_W'(SPAN_CELLS) ||
+                                  zone_low > CARRIER_W'(-CARRIER_W'(DC_ZONE_CELLS));
+    write_entry.zone_span = span_t'(zone_low);
+    write_entry.zone_pilot      = zone_step < TERM_REM_W'(DC_ZONE_CELLS) &&
+                                  pilot_offset < CARRIER_W'(SPAN_CELLS);
+    write_entry.zone_pilot_24 = pilot_coarse == '0;
+    write_entry.zone_pilot_span = span_t'(pilot_offset);
   end
 
   // ---------------------------------------------------------------------------
@@ -125,7 +213,7 @@ module cpd_est_terms
   for (genvar n = 0; n < ENTRIES; n++) begin : g_entry
     logic write;
 
-    assign write = staged_valid && staged.seq[INDEX_W-1:0] == INDEX_W'(n);
+    assign write = formed_valid && formed.seq[INDEX_W-1:0] == INDEX_W'(n);
 
     always_ff @(posedge clk) begin
       if (!rst_n) begin
@@ -193,13 +281,18 @@ module cpd_est_terms
   // ---------------------------------------------------------------------------
   // Terms of the symbol that starts
   // ---------------------------------------------------------------------------
-  assign head      = queued[read_ptr];
-  assign held      = count != '0 && head.seq == start_seq && head.held;
-  assign carrier   = head.carrier;
-  assign remainder = head.remainder;
-  assign distance  = head.distance;
-  assign turn_64   = head.turn_64;
-  assign turn_32   = head.turn_32;
-  assign young     = count != '0 && head.seq == start_seq && head.young;
+  assign head            = queued[read_ptr];
+  assign held            = count != '0 && head.seq == start_seq && head.held;
+  assign carrier         = head.carrier;
+  assign remainder       = head.remainder;
+  assign distance        = head.distance;
+  assign turn_64         = head.turn_64;
+  assign turn_32         = head.turn_32;
+  assign young           = count != '0 && head.seq == start_seq && head.young;
+  assign zone_near       = head.zone_near;
+  assign zone_span       = head.zone_span;
+  assign zone_pilot      = head.zone_pilot;
+  assign zone_pilot_24   = head.zone_pilot_24;
+  assign zone_pilot_span = head.zone_pilot_span;
 
 endmodule
