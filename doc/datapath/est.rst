@@ -605,8 +605,9 @@ Cells near 0 Hz
 
 While the DC gears of the front end run, its estimate of the tuner DC is still off by about
 one carrier's amplitude divided by the square root of the number of symbols it has seen
-(section `DC removal` of the front-end datapath), and that error lies on the carriers next
-to tuner 0 Hz. The front end marks such a symbol with ``term_young`` in its hold terms
+(section `DC removal` of the front-end datapath), and the first symbol of a run carries the
+whole tuner DC. That error lies on the carriers next to tuner 0 Hz. The front end marks a
+symbol whose correction was taken while the gears ran with ``term_young`` in its hold terms
 (section `Hold terms of a symbol` of the front-end datapath), which the estimator keeps with
 the other terms of the symbol. In a data symbol whose terms have ``term_young`` set, the
 held data cell is not corrected, and every cell whose class in the symbol is ``CLS_DATA``
@@ -614,8 +615,8 @@ and whose carrier k satisfies (k - k_lo + 2) mod 2^20 < 6 is erased as above: it
 unchanged with ``nvar`` = 0 and ``nvar_exp`` = 0. k_lo is the carrier at or below 0 Hz,
 k_h - 1 when δ > 0 and k_h otherwise, with the symbol's own k_h and δ, and the carrier of
 span cell s is s + k0. The six carriers from k_lo - 2 to k_lo + 3 take about 93% of the power
-of the error at half a carrier and all of it at a whole number of carriers, apart from the
-small part that the gears move within a symbol. A symbol whose terms are missing is treated
+of the error at half a carrier and all of it at a whole number of carriers, because the
+correction is constant over the symbol. A symbol whose terms are missing is treated
 as one without ``term_young``.
 
 A pilot in these six carriers carries the error as well, and a channel estimate formed from

@@ -50,20 +50,22 @@ DC removal
 
 An accepted sample (x_I, x_Q) is placed in the 16-bit front-end word u = 8x, which leaves
 one bit of headroom for the rotation and the IQ gain. I and Q are treated alike, each with
-its own 40-bit accumulator A and 40-bit mean M (16 integer and 24 fraction bits):
+its own 40-bit accumulator A, 16-bit correction L and 40-bit mean M (16 integer and 24
+fraction bits):
 
 .. math::
 
    D_j = \begin{cases} \texttt{dc\_value} & \texttt{dc\_override} \\
-                       A_j >> 24 & \text{otherwise} \end{cases}
+                       L_j & \text{otherwise} \end{cases}
    \qquad a_j = \mathrm{sat}_{16}(u_j - D_j)
+   \qquad e_j = \mathrm{sat}_{16}(u_j - (A_j >> 24))
 
 .. math::
 
    A_{j+1} = \begin{cases} \texttt{dc\_value} \cdot 2^{24} & \texttt{dc\_override} \\
                            A_j & \texttt{dc\_freeze} \\
                            \mathrm{clamp}(A_j + \Delta_j \cdot 2^{16}) & g_j \text{ and } j = J - 1 \text{ of a report} \\
-                           A_j + a_j \cdot 2^{24 - s_j} & \text{not } g_j \\
+                           A_j + e_j \cdot 2^{24 - s_j} & \text{not } g_j \\
                            A_j & \text{otherwise} \end{cases}
 
 .. math::
@@ -71,29 +73,40 @@ its own 40-bit accumulator A and 40-bit mean M (16 integer and 24 fraction bits)
    M_{j+1} = \begin{cases} \texttt{dc\_value} \cdot 2^{24} & \texttt{dc\_override} \\
                            M_j + \mathrm{sat}_{16}(u_j - (M_j >> 24)) \cdot 2^{10} & \text{otherwise} \end{cases}
 
+L is loaded with ``dc_value`` during the datapath reset and in every clock with
+``dc_override`` set, and at sample J of every framed boundary, with J = b_e + ``NCO_LEAD``
+as for a DC entry (section `DC reports`_), it takes A_J >> 24. L_j is therefore A >> 24 as
+it stood at the last such sample, and the preset before the first framed boundary of a run.
+Every FFT window lies between two such samples, so it sees one constant D, and the whole
+error of D stays on the carrier at 0 Hz when the offset is a whole number of carriers. The
+samples themselves are corrected by D, while the loop follows its own error e.
+
 The loop gain is 2^-s_j per sample, with the gear s_j = min(``dc_shift`` + 8, floor(log2
 c_j)). The count c is 1 after the datapath reset and a restart, and every sample that takes
 the loop term (the fourth case above) adds 1 to it up to 2^23. ``dc_override`` sets it to
 2^23, so a value that software has written is never overwritten by a fast gear. The gain
-starts at 1 and halves at every power of two of c, which keeps D close to the mean of every
-sample that the loop has taken, and from c = 2^(``dc_shift`` + 8) on it stays at
+starts at 1 and halves at every power of two of c, which keeps A >> 24 close to the mean of
+every sample that the loop has taken, and from c = 2^(``dc_shift`` + 8) on it stays at
 2^-(``dc_shift`` + 8). The gears run (y_j) while c_j < 2^(``dc_shift`` + 8), which is
 2^20 input samples at the reset shift of 12 (126 symbols in the 8 MHz mode). ``dc_freeze``
-and a hold (g_j) stop the count with the loop.
+and a hold (g_j) stop the count with the loop. The young flag Y goes with L. It is set by
+the datapath reset and a restart, and at sample J of every framed boundary it takes y_J and
+not g_J, so it tells whether the D of the window from J on was taken while the gears ran.
 
 ``dc_value`` is ``dc_i_value`` or ``dc_q_value`` in front-end LSBs (input LSB / 8). A and M
 are loaded with ``dc_value`` · 2^24 during the datapath reset and in every clock with
-``dc_override`` set. clamp limits A to the 40-bit signed range. Outside a report D never
-leaves the range of the samples it follows. M is the mean of the uncorrected input with a
+``dc_override`` set. clamp limits A to the 40-bit signed range. Outside a report A >> 24
+never leaves the range of the samples it follows. M is the mean of the uncorrected input with a
 gain of 2^-14 per sample, about two symbols, and is used only by the report update below.
 ``dc_freeze`` does not stop it.
 
 A tuner DC cannot be told from the data carrier that lies at 0 Hz, because over a useful
 period the mean of the input is that carrier's value. The estimate that the gears reach
-after K symbols is therefore off by about one carrier's RMS amplitude divided by sqrt(K),
+after K symbols, and that L takes at the next boundary, is therefore off by about one carrier's RMS amplitude divided by sqrt(K),
 8.8/sqrt(K) input LSB at a complex input RMS of 512 LSB, whatever the tuner DC. This error
-lies on the carriers next to 0 Hz, whose data cells the estimator erases while the gears run
-(section `Cells near 0 Hz` of the channel estimator datapath). At an offset that is not a
+lies on the carriers next to 0 Hz, whose data cells the estimator erases in every symbol with
+Y set (section `Cells near 0 Hz` of the channel estimator datapath). The first symbol of a
+run uses the preset and carries the whole tuner DC there. At an offset that is not a
 whole number of carriers it also leaks to every other carrier, with about 7% of its power
 beyond the erased cells at half a carrier.
 
@@ -204,14 +217,14 @@ Field               Value
 ``term_distance``   δ_j
 ``term_turn_64``    P_64
 ``term_turn_32``    P_32
-``term_young``      y_j and not g_j
+``term_young``      Y at the decided sample, set at sample J of σ's own boundary
 =================== ===============================================================
 
 The fields carry these values whether or not h_j is set. The estimator reads the steps only
 when h_j is set, and k_h and δ when h_j or ``term_young`` is set. From both, k_lo is k_h - 1
-when δ > 0 and k_h otherwise, whether or not h_j is set. Within a run and at a fixed
-``dc_shift`` the gears only end, so a symbol whose decided sample still has y_j set had the
-gears running over its whole window. The decided sample lies between b_e + 4 and J - 2 of that
+when δ > 0 and k_h otherwise, whether or not h_j is set. The first symbol of a run has no
+own boundary reported, so its ``term_young`` is the Y set by the reset or the restart. The
+decided sample lies between b_e + 4 and J - 2 of that
 boundary, because output e is reported 11 clocks after it is formed and input J - 1 is
 accepted no earlier than 38 clocks after it. The word changes only at sample J of a
 boundary, a restart or a write of ``man_nco``, so in automatic mode the terms are exactly
@@ -365,15 +378,18 @@ the other carriers, which can hold a data symbol below 45 dB up to data symbol 7
 frequency-only mode and data symbol 11 in two-dimensional mode. These bounds hold in a window
 where the loop stops (g_j).
 
-Where the loop runs, the gears remove the tuner DC before the first emitted data symbol, to
+Where the loop runs, the gears remove the tuner DC from the second symbol of a run on, to
 within the error of the estimate given in section `DC removal`_, and the estimator erases the
-cells near 0 Hz while they run. ``FE_DC_STAT`` then shows the tuner DC with that error, about
+cells near 0 Hz while they run. The first symbol of a run keeps the whole tuner DC on those
+cells, and at an offset that is not a whole number of carriers about 7% of its power leaks
+beyond them. ``FE_DC_STAT`` then shows the tuner DC with that error, about
 9 front-end LSB per part RMS after 28 data symbols at a complex input RMS of 512 LSB. Where
 a carrier is given to the estimator without g_j, its pilot is replaced and its data cell is
 corrected by the estimator's reports once the gears have ended, and elsewhere none of those
 carriers carries a scattered pilot.
 
-``FE_DC_STAT`` shows D, which follows the tuner DC also in a held window. FE_DC is only the
+``FE_DC_STAT`` shows the D in use, which is L outside an override and changes only at
+sample J of a framed boundary. It follows the tuner DC also in a held window. FE_DC is only the
 preset of A and M and the override value.
 
 IQ imbalance correction
