@@ -75,7 +75,7 @@ fraction bits):
 
 L is loaded with ``dc_value`` during the datapath reset and in every clock with
 ``dc_override`` set, and at sample J of every framed boundary, with J = b_e + ``NCO_LEAD``
-as for a DC entry (section `DC reports`_), it takes A_J >> 24. L_j is therefore A >> 24 as
+as for a DC entry (section `DC reports`_), it takes A_J >> 24 unless ``dc_freeze`` is set. L_j is therefore A >> 24 as
 it stood at the last such sample, and the preset before the first framed boundary of a run.
 Every FFT window lies between two such samples, so it sees one constant D, and the whole
 error of D stays on the carrier at 0 Hz when the offset is a whole number of carriers. The
@@ -90,8 +90,7 @@ every sample that the loop has taken, and from c = 2^(``dc_shift`` + 8) on it st
 2^-(``dc_shift`` + 8). The gears run (y_j) while c_j < 2^(``dc_shift`` + 8), which is
 2^20 input samples at the reset shift of 12 (126 symbols in the 8 MHz mode). ``dc_freeze``
 and a hold (g_j) stop the count with the loop. The young flag Y goes with L. It is set by
-the datapath reset and a restart, and at sample J of every framed boundary it takes y_J and
-not g_J, so it tells whether the D of the window from J on was taken while the gears ran.
+the datapath reset and a restart, and when L takes A_J >> 24 it takes y_J and not g_J, so it tells whether the D of the window from J on was taken while the gears ran.
 
 ``dc_value`` is ``dc_i_value`` or ``dc_q_value`` in front-end LSBs (input LSB / 8). A and M
 are loaded with ``dc_value`` · 2^24 during the datapath reset and in every clock with
@@ -694,14 +693,14 @@ each step of an accepted sample is registered, counted from the accepting clock 
 Step                          Clock     Multipliers
 ============================= ========= ================================================
 Rate check                    0         none
-DC removal                    1         none
+DC removal, error e and L     1         none
 DC report difference d        1         none
 DC mean error                 1         none
 DC mean update                2         none
 DC hold offset o              1         constant 87381 only
 DC hold e, P, k_hi and k_lo   2         constants 130 and 129 only
 DC gear s and y               2         none
-DC hold decision              3         none
+DC hold decision and Y        3         none
 DC report products            2         4 (17 x 20)
 DC report step Δ              3         none
 DC loop update, hold and c    4         none

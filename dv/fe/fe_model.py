@@ -229,6 +229,8 @@ class FrontEnd:
         self.dc_mean = [cfg.dc_i_value << 24, cfg.dc_q_value << 24]
         self.dc_count = 0
         self.dc_gear_count = 1
+        self.dc_latched = [cfg.dc_i_value, cfg.dc_q_value]
+        self.dc_latch = set()
         self.dc_due = {}
         self.dc_amplitude = (0, 0, 0)
         self.dc_sigma = 0
@@ -261,7 +263,13 @@ class FrontEnd:
             self.guard = self.guard_due.pop(self.dc_count)
         _, hold = cfg.centre_hold(word, self.guard)
         values = (cfg.dc_i_value, cfg.dc_q_value)
-        offsets = [values[n] if cfg.dc_override else self.dc_acc[n] >> 24 for n in range(2)]
+        if self.dc_count in self.dc_latch:
+            self.dc_latch.discard(self.dc_count)
+            if not cfg.dc_freeze:
+                self.dc_latched = [self.dc_acc[n] >> 24 for n in range(2)]
+        if cfg.dc_override:
+            self.dc_latched = list(values)
+        offsets = [values[n] if cfg.dc_override else self.dc_latched[n] for n in range(2)]
         step = None
         entry = self.dc_due.pop(self.dc_count, None)
         if entry is not None:
@@ -296,7 +304,8 @@ class FrontEnd:
                 self.dc_acc[n] = max(-ACC_LIMIT, min(ACC_LIMIT - 1,
                                                      self.dc_acc[n] + (step[n] << 16)))
             elif not hold:
-                self.dc_acc[n] += diff << (24 - gear)
+                error = sat(sample[n] * 8 - (self.dc_acc[n] >> 24), 16)
+                self.dc_acc[n] += error << (24 - gear)
             out.append(diff)
         if cfg.dc_override:
             self.dc_gear_count = 1 << 23
@@ -309,7 +318,9 @@ class FrontEnd:
         cfg = self.cfg
         if cfg.dc_override:
             return cfg.dc_i_value, cfg.dc_q_value
-        return self.dc_acc[0] >> 24, self.dc_acc[1] >> 24
+        if self.dc_count in self.dc_latch and not cfg.dc_freeze:
+            return self.dc_acc[0] >> 24, self.dc_acc[1] >> 24
+        return self.dc_latched[0], self.dc_latched[1]
 
     # IQ imbalance
     def iq(self, sample):
@@ -495,6 +506,7 @@ class DcReports:
         ratio becomes due at J - 1."""
         if gi128 is not None:
             model.guard_due[(model.positions[index] >> STEP_FRAC) + NCO_LEAD] = gi128
+        model.dc_latch.add((model.positions[index] >> STEP_FRAC) + NCO_LEAD)
         if self.first_framed is None:
             self.first_framed = seq % (1 << 16)
         self.last_boundary = seq % (1 << 16)

@@ -16,15 +16,17 @@ from model import bt_fe  # noqa: E402
 TERM_DELAY_MAX = 3
 
 # Every symbol of the test has its full 8320 input samples, and the log holds fewer than 2^18
-# in all, so the gears end within the first symbol that takes the loop at a last gear of 12
-# or less, and never at 18 or more.
+# in all, so the gears end within the first window that takes the loop at a last gear of 12
+# or less, and never at 18 or more. The young flag of a symbol is taken at J of its own
+# boundary, and the first symbol of a run keeps the flag of the reset or restart.
 GEAR_ENDS_AT_ONCE = 12
 GEAR_NEVER_ENDS = 18
 
 
-def table_terms(word, bw6, window_start, gi128, young):
+def table_terms(word, bw6, window_start, gi128, young=None):
     """(h, k_h, delta, P_64, P_32, young) of a word under the configured guard, by the table
-    of the front-end section, with young the flag y of the gears."""
+    of the front-end section, with young the flag y of the gears at J, or None for the first
+    symbol of a run."""
     word %= 1 << 24
     if word >= 1 << 23:
         word -= 1 << 24
@@ -41,7 +43,8 @@ def table_terms(word, bw6, window_start, gi128, young):
     step = p32 if gi128 else p64
     returns = step < 16384 or step > 245760 or step % 65536 < 4096 or step % 65536 > 61440
     stop = held and returns
-    return int(held), k_h, delta, p64, p32, int(young and not stop)
+    flag = 1 if young is None else int(young and not stop)
+    return int(held), k_h, delta, p64, p32, flag
 
 
 def main():
@@ -68,23 +71,25 @@ def main():
     errors = 0
     bw6, window_start, gi128 = cfg.get("bw6", 0), cfg.get("window_start", 0), cfg.get("gi128", 0)
     last_gear = cfg.get("dc_shift", 12) + 8
-    if last_gear <= GEAR_ENDS_AT_ONCE:
-        young = False
-    elif last_gear >= GEAR_NEVER_ENDS:
-        young = True
-    else:
+    if last_gear > GEAR_ENDS_AT_ONCE and last_gear < GEAR_NEVER_ENDS:
         print("FAIL the check cannot tell where the gears end at DC_SHIFT %d" % (last_gear - 8))
         print("FIGURE fe_term_mismatches 1")
         return 1
     expected = []
     for run in runs:
-        for cycle, seq, index in run["framed"]:
+        looped = False
+        for number, (cycle, seq, index) in enumerate(run["framed"]):
             # the word in use before J of this boundary: the last post for an earlier output
             word = 0
             for posted, target, value in run["posts"]:
                 if posted < cycle and target < index:
                     word = value
+            if number == 0:
+                young = None
+            else:
+                young = not (looped and last_gear <= GEAR_ENDS_AT_ONCE)
             want = table_terms(word, bw6, window_start, gi128, young)
+            looped = looped or not bt_fe.dc_hold(word, bw6, window_start, bool(gi128))
             model = bt_fe.hold_terms(word, bw6, window_start, bool(gi128))
             if (want[0], want[1] if want[0] else None) + want[2:5] != \
                     (int(model[0] is not None), model[0]) + tuple(model[1:]):

@@ -504,6 +504,13 @@ module tb_cpd_fe;
   endtask
 
   // Loops converge, then the estimates are logged while they track
+  // Framed boundaries every FRAMER_OUTPUTS outputs, at which the DC correction
+  // takes the loop's estimate
+  localparam int unsigned FRAMER_OUTPUTS = 512;
+
+  bit framer_running;
+  bit framed_gi128;  // guard of the framed boundaries
+
   task automatic test_dc_iq();
     cfg_bus.cfg.dc_shift     = 4'd0;
     cfg_bus.cfg.iq_shift     = 4'd0;
@@ -514,13 +521,21 @@ module tb_cpd_fe;
     $fdisplay(log_file, "truth gain 1.05");
     $fdisplay(log_file, "truth phase_deg 3.0");
     apply_reset(5);
-    run_circular(15000, 550.0, 100.0, -60.0, 1.05, 3.0);
-    for (int n = 0; n < 1000; n++) begin
-      run_circular(10, 550.0, 100.0, -60.0, 1.05, 3.0);
-      $fdisplay(log_file, "track %0d %0d %0d %0d", longint'(cfg_bus.fe_status.dc_i),
-                longint'(cfg_bus.fe_status.dc_q), longint'(cfg_bus.fe_status.iq_gain),
-                longint'(cfg_bus.fe_status.iq_phase));
-    end
+    framed_gi128   = 1'b0;
+    framer_running = 1'b1;
+    fork
+      begin
+        run_circular(15000, 550.0, 100.0, -60.0, 1.05, 3.0);
+        for (int n = 0; n < 1000; n++) begin
+          run_circular(10, 550.0, 100.0, -60.0, 1.05, 3.0);
+          $fdisplay(log_file, "track %0d %0d %0d %0d", longint'(cfg_bus.fe_status.dc_i),
+                    longint'(cfg_bus.fe_status.dc_q), longint'(cfg_bus.fe_status.iq_gain),
+                    longint'(cfg_bus.fe_status.iq_phase));
+        end
+        framer_running = 1'b0;
+      end
+      framer();
+    join
     idle(64);
     write_status();
   endtask
@@ -638,7 +653,15 @@ module tb_cpd_fe;
     cfg_bus.cfg.dc_q_value   = -16'sd24;
     write_cfg();
     apply_reset(5);
-    run_random(12000, 400.0, 60.0, -35.0, 1.0, 0.0, 1);
+    framed_gi128   = cfg_bus.cfg.gi128;
+    framer_running = 1'b1;
+    fork
+      begin
+        run_random(12000, 400.0, 60.0, -35.0, 1.0, 0.0, 1);
+        framer_running = 1'b0;
+      end
+      framer();
+    join
     idle(64);
     write_status();
     if (expect_run && cfg_bus.fe_status.dc_i === 16'sd40) begin
@@ -665,7 +688,6 @@ module tb_cpd_fe;
   localparam int signed DC_Q = -35;
 
   bit report_running;
-  bit framed_gi128;  // guard of the framed boundaries
   real pilot_turn;  // turn of the pilot from one symbol to the next, turns
 
   task automatic send_report(int seq, int raw_i, int raw_q, int fill_i, int fill_q);
@@ -722,6 +744,14 @@ module tb_cpd_fe;
         idle(2000);
         report_error(seq - 2);
       end
+    end
+  endtask
+
+  task automatic framer();
+    for (int seq = 1; framer_running; seq++) begin
+      while (framer_running && int'(dut.u_timing.out_count) < seq * FRAMER_OUTPUTS) idle(1);
+      if (!framer_running) break;
+      pulse_framed(seq);
     end
   endtask
 
@@ -819,6 +849,11 @@ module tb_cpd_fe;
     cfg_bus.cfg.agc_shift = 4'd1;
     write_cfg();
     apply_reset(5);
+    framed_gi128   = 1'b0;
+    framer_running = 1'b1;
+    fork
+      framer();
+    join_none
     run_random(20000, 400.0, 80.0, -50.0, 1.04, 2.0, 0);
     cfg_bus.cfg.dc_freeze  = 1'b1;
     cfg_bus.cfg.iq_freeze  = 1'b1;
@@ -838,6 +873,7 @@ module tb_cpd_fe;
     end
     cfg_bus.cfg.dc_freeze = 1'b0;
     run_random(4000, 900.0, -150.0, 120.0, 0.9, -4.0, 0);
+    framer_running = 1'b0;
     if (cfg_bus.fe_status.dc_i === held.dc_i) begin
       $display("FAIL DC estimate does not move after the freeze is released");
       errors++;

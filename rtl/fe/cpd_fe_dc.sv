@@ -82,6 +82,10 @@ module cpd_fe_dc
   fe_sample_t                  value        [2];
   fe_sample_t                  offset       [2];
   fe_sample_t                  diff         [2];
+  fe_sample_t                  estimate     [2];
+  fe_sample_t                  latched      [2];
+  fe_sample_t                  in_use       [2];
+  fe_sample_t                  loop_error   [2];
   fe_sample_t                  result       [2];
   dc_acc_t                     acc          [2];
   dc_acc_t                     mean         [2];
@@ -110,6 +114,8 @@ module cpd_fe_dc
   logic                        hold_valid;
   logic                        hold;
   logic                        stop;
+  logic                        take;
+  logic                        latch_next;
 
   assign sample[0] = in_i;
   assign sample[1] = in_q;
@@ -128,6 +134,7 @@ module cpd_fe_dc
       .bw6            (bw6),
       .window_start   (window_start),
       .running        (running),
+      .freeze         (freeze),
       .guard_set      (guard_set),
       .guard_gi128    (guard_gi128),
       .boundary_framed(boundary_framed),
@@ -137,6 +144,7 @@ module cpd_fe_dc
       .hold           (hold),
       .stop           (stop),
       .young          (held_young),
+      .take           (take),
       .carrier        (held_carrier),
       .distance       (held_distance),
       .turn_64        (held_turn_64),
@@ -150,15 +158,27 @@ module cpd_fe_dc
   // ---------------------------------------------------------------------------
   for (genvar n = 0; n < 2; n++) begin : g_part
 
-    // Correction in use
-    assign offset[n] = override ? value[n] : acc[n][DC_ACC_W-1-:FE_W];
+    // Correction in use, taken from the loop at sample J of a framed boundary
+    assign estimate[n] = acc[n][DC_ACC_W-1-:FE_W];
+    assign in_use[n]   = (latch_next && !freeze) ? estimate[n] : latched[n];
+
+    assign offset[n] = override ? value[n] : in_use[n];
     assign diff[n]   = saturate((wide_t'(sample[n]) <<< IN_SHIFT) - wide_t'(offset[n]));
     assign level[n]  = mean[n][DC_ACC_W-1-:FE_W];
 
     always_ff @(posedge clk) begin
       if (in_valid) begin
         result[n]     <= diff[n];
+        loop_error[n] <= saturate((wide_t'(sample[n]) <<< IN_SHIFT) - wide_t'(estimate[n]));
         mean_error[n] <= saturate((wide_t'(sample[n]) <<< IN_SHIFT) - wide_t'(level[n]));
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (!rst_n || override) begin
+        latched[n] <= value[n];
+      end else if (in_valid && latch_next && !freeze) begin
+        latched[n] <= estimate[n];
       end
     end
 
@@ -195,7 +215,7 @@ module cpd_fe_dc
           acc[n] <= dc_acc_t'(stepped);
         end
       end else if (loop_taken) begin
-        acc[n] <= acc[n] + (dc_acc_t'(result[n]) <<< update_lift);
+        acc[n] <= acc[n] + (dc_acc_t'(loop_error[n]) <<< update_lift);
       end
     end
 
@@ -219,6 +239,16 @@ module cpd_fe_dc
                    change_t'(report_offset_i);
       change[1] <= change_t'((PRODUCT_W + 1)'(term[2]) + (PRODUCT_W + 1)'(term[3]) >>> DC_STEP_SHIFT) +
                    change_t'(report_offset_q);
+    end
+  end
+
+  // The hold unit takes the guard of a boundary at sample J - 1, so the
+  // correction changes with the sample after it
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      latch_next <= 1'b0;
+    end else if (in_valid) begin
+      latch_next <= take;
     end
   end
 

@@ -15,6 +15,7 @@ module cpd_fe_dc_hold
     input logic                     bw6,
     input carrier_t                 window_start,
     input logic                     running,
+    input logic                     freeze,
 
     // Guard of the framed boundaries, from their sample J on
     input logic         guard_set,
@@ -27,6 +28,7 @@ module cpd_fe_dc_hold
     output logic                            hold,
     output logic                            stop,
     output logic                            young,
+    output logic                            take,
     output carrier_t                        carrier,
     output logic signed [DC_DISTANCE_W-1:0] distance,
     output logic        [    DC_TURN_W-1:0] turn_64,
@@ -113,6 +115,7 @@ module cpd_fe_dc_hold
   logic         guard_take;
 
   assign guard_take = guard_pending && sample_valid && sample_index == pending_index;
+  assign take       = guard_take;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -266,12 +269,43 @@ module cpd_fe_dc_hold
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      hold  <= 1'b0;
-      stop  <= 1'b0;
-      young <= 1'b0;
+      hold <= 1'b0;
+      stop <= 1'b0;
     end else if (step_valid) begin
-      hold  <= above_on_grid || below_on_grid;
-      stop  <= returning && (above_on_grid || below_on_grid);
+      hold <= above_on_grid || below_on_grid;
+      stop <= returning && (above_on_grid || below_on_grid);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Young flag of the correction taken at sample J
+  // ---------------------------------------------------------------------------
+  // The guard is taken at sample J - 1, so the flag follows the next sample
+  // through the stages to its own decision.
+  logic latch_wait;
+  logic latch_offset;
+  logic latch_step;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      latch_wait   <= 1'b0;
+      latch_offset <= 1'b0;
+      latch_step   <= 1'b0;
+    end else begin
+      if (sample_valid) begin
+        latch_wait   <= guard_take;
+        latch_offset <= latch_wait && !freeze;
+      end
+      if (offset_valid) begin
+        latch_step <= latch_offset;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      young <= 1'b1;
+    end else if (step_valid && latch_step) begin
       young <= running && !(returning && (above_on_grid || below_on_grid));
     end
   end
