@@ -625,7 +625,8 @@ it would spread the error over the cells around it. The scattered-pilot grid of 
 carrier is k_h, which is held as above. When it is clear and the carrier k_z = k_lo - 2 + m,
 with m = (2 - k_lo) mod Dx, lies in the zone (m < 6), the symbol takes k_z as its held
 carrier: its span cell s_z = k_z - k0, if that lies from 0 to 3599, is handled as s_h in
-section `Held pilot`_, except that its replacement is never reported. k_lo mod Dx follows
+section `Held pilot`_, except that its replacement is never reported. Its data cell lies in
+the zone, so the rules of section `Held data cell`_ change nothing there. k_lo mod Dx follows
 from the remainder k_h mod 96 that the core keeps for the symbol.
 
 Interpolation
