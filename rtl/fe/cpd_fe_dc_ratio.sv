@@ -161,6 +161,39 @@ module cpd_fe_dc_ratio
   logic   [     DC_TURN_W-1:0] turn_step;
   seq_t                        taken_report;
 
+  // Reports are registered once on arrival, which keeps the run range and
+  // busy tests off the estimator's output paths
+  logic                            arrived_valid;
+  seq_t                            arrived_seq;
+  est_sample_t                     arrived_raw_i;
+  est_sample_t                     arrived_raw_q;
+  est_sample_t                     arrived_fill_i;
+  est_sample_t                     arrived_fill_q;
+  logic                            arrived_continual;
+  logic signed [DC_DISTANCE_W-1:0] arrived_distance;
+  logic        [    DC_TURN_W-1:0] arrived_turn;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      arrived_valid <= 1'b0;
+    end else begin
+      arrived_valid <= report_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (report_valid) begin
+      arrived_seq       <= report_seq;
+      arrived_raw_i     <= report_raw_i;
+      arrived_raw_q     <= report_raw_q;
+      arrived_fill_i    <= report_fill_i;
+      arrived_fill_q    <= report_fill_q;
+      arrived_continual <= report_continual;
+      arrived_distance  <= report_distance;
+      arrived_turn      <= report_turn;
+    end
+  end
+
   // Reports of the old run can arrive after a restart, so a report is taken
   // only for a symbol framed in this run. The symbol before the first
   // framed boundary counts, because its own boundary precedes the framing.
@@ -169,26 +202,26 @@ module cpd_fe_dc_ratio
   seq_t run_since;
   logic in_run;
 
-  assign run_since = report_seq - run_first + 1'b1;
+  assign run_since = arrived_seq - run_first + 1'b1;
   assign in_run = run_framed && run_since <= run_last - run_first + 1'b1;
-  assign taken = report_valid && state == ST_IDLE && in_run;
+  assign taken = arrived_valid && state == ST_IDLE && in_run;
 
-  assign distance_abs = report_distance[DC_DISTANCE_W-1] ? DC_DISTANCE_W'(-report_distance) :
-                        DC_DISTANCE_W'(report_distance);
-  assign turn_scaled = report_continual ? report_turn : {report_turn[DC_TURN_W-3:0], 2'b00};
+  assign distance_abs = arrived_distance[DC_DISTANCE_W-1] ? DC_DISTANCE_W'(-arrived_distance) :
+                        DC_DISTANCE_W'(arrived_distance);
+  assign turn_scaled = arrived_continual ? arrived_turn : {arrived_turn[DC_TURN_W-3:0], 2'b00};
 
   always_ff @(posedge clk) begin
     if (taken) begin
-      residual_i <= op_t'(report_raw_i) - op_t'(report_fill_i);
-      residual_q <= op_t'(report_raw_q) - op_t'(report_fill_q);
-      fill_i <= op_t'(report_fill_i);
-      fill_q <= op_t'(report_fill_q);
+      residual_i <= op_t'(arrived_raw_i) - op_t'(arrived_fill_i);
+      residual_q <= op_t'(arrived_raw_q) - op_t'(arrived_fill_q);
+      fill_i <= op_t'(arrived_fill_i);
+      fill_q <= op_t'(arrived_fill_q);
       offset_index <= OFFSET_INDEX_W'((distance_abs + DC_DISTANCE_W'(16)) >> 5);
-      offset_below <= report_distance[DC_DISTANCE_W-1];
+      offset_below <= arrived_distance[DC_DISTANCE_W-1];
       turn_index <= TURN_INDEX_W'((turn_scaled + DC_TURN_W'(1 << (TURN_ROUND - 1))) >> TURN_ROUND);
-      turn_continual <= report_continual;
-      turn_step <= report_turn;
-      taken_report <= report_seq;
+      turn_continual <= arrived_continual;
+      turn_step <= arrived_turn;
+      taken_report <= arrived_seq;
     end
   end
 
@@ -661,12 +694,12 @@ module cpd_fe_dc_ratio
 
   always_ff @(posedge clk) begin
     if (taken) begin
-      formed_target <= report_seq + seq_t'(two_d ? DC_REPORT_LEAD_2D : DC_REPORT_LEAD);
+      formed_target <= arrived_seq + seq_t'(two_d ? DC_REPORT_LEAD_2D : DC_REPORT_LEAD);
     end
   end
 
   assign busy      = state != ST_IDLE;
-  assign drop_busy = report_valid && in_run && busy;
+  assign drop_busy = arrived_valid && in_run && busy;
 
   // ---------------------------------------------------------------------------
   // Waiting entries, matched to their framed boundary
