@@ -15,5 +15,10 @@ bind cpd_est_terms cpd_est_terms_chk u_est_terms_chk (
     .start       (start),
     .start_seq   (start_seq),
     .count       (count),
-    .head_seq    (head.seq)
+    .head_seq    (head.seq),
+    .carrier_low(formed.carrier - carrier_t'(formed.distance > 0)),
+    .zone_pilot  (write_entry.zone_pilot),
+    .zone_pilot_24(write_entry.zone_pilot_24),
+    .zone_pilot_span(write_entry.zone_pilot_span),
+    .first_carrier(first_carrier)
 );

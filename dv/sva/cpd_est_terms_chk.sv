@@ -17,7 +17,13 @@ module cpd_est_terms_chk
     input logic       start,
     input seq_t       start_seq,
     input logic [2:0] count,
-    input seq_t       head_seq
+    input seq_t       head_seq,
+    // zone near 0 Hz of a written entry, against the carrier arithmetic
+    input carrier_t   carrier_low,
+    input logic       zone_pilot,
+    input logic       zone_pilot_24,
+    input span_t      zone_pilot_span,
+    input carrier_t   first_carrier
 );
 
   localparam logic [2:0] QUEUE = 3'd4;
@@ -70,5 +76,33 @@ module cpd_est_terms_chk
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
     term_valid && missing |-> term_seq != missing_seq)
   else $error("the hold terms of data symbol %0d came after its arrival", term_seq);
+
+  // ---------------------------------------------------------------------------
+  // Zone carrier: the one grid carrier of k_lo - 2 to k_lo + 3, if any
+  // ---------------------------------------------------------------------------
+  function automatic int grid_step(input carrier_t low);
+    return (12 - int'(low % 12)) % 12;
+  endfunction
+
+  carrier_t zone_low;
+  carrier_t pilot_carrier;
+
+  assign zone_low      = carrier_low - carrier_t'(2);
+  assign pilot_carrier = first_carrier + carrier_t'(zone_pilot_span);
+
+  a_zone_pilot_found :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+    term_valid && zone_pilot |-> pilot_carrier % 12 == 0 &&
+        carrier_t'(pilot_carrier - zone_low) < carrier_t'(6) &&
+        zone_pilot_24 == (pilot_carrier % 24 == 0))
+  else $error("zone carrier %0d of k_lo %0d is not the grid carrier of the zone", pilot_carrier,
+              carrier_low);
+
+  a_zone_pilot_missed :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+    term_valid && !zone_pilot && carrier_t'(zone_low + carrier_t'(grid_step(zone_low))
+        - first_carrier) < carrier_t'(SPAN_CELLS) |-> grid_step(zone_low) >= 6)
+  else $error("zone of k_lo %0d holds grid carrier %0d that was not taken", carrier_low,
+              zone_low + carrier_t'(grid_step(zone_low)));
 
 endmodule

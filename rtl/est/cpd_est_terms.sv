@@ -168,10 +168,9 @@ module cpd_est_terms
 
   // (k_lo - 2) mod 96 from k_h mod 96
   always_comb begin
-    zone_rem = formed.remainder + TERM_REM_W'(96 - DC_ZONE_BELOW) - TERM_REM_W'(above_zero);
-    if (zone_rem >= TERM_REM_W'(96)) begin
-      zone_rem = zone_rem - TERM_REM_W'(96);
-    end
+    zone_rem = (formed.remainder >= TERM_REM_W'(DC_ZONE_BELOW) + TERM_REM_W'(above_zero)) ?
+               formed.remainder - TERM_REM_W'(DC_ZONE_BELOW) - TERM_REM_W'(above_zero) :
+               formed.remainder + TERM_REM_W'(96 - DC_ZONE_BELOW) - TERM_REM_W'(above_zero);
     zone_fine = zone_rem;
     for (int k = 0; k < 7; k++) begin
       if (zone_fine >= TERM_REM_W'(GRID_FINE)) begin
