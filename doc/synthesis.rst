@@ -210,7 +210,8 @@ it).
 
 The following table gives the worst setup slack in ns at the slow corner after the fanout
 repair. "Before" is the revision preceding the timing edits that the table names and "after" is
-the revision with them. The run of section 5 contains the after revision of every row. The
+the revision with them. The run of section 5 contains the after revision of every row except
+the last two, which are for the DC gears and the latched correction of this revision. The
 register columns give the worst path that starts at a register.
 
 ===================== ============= ============= ============= ============= ==========================
@@ -230,6 +231,8 @@ Module                Before, all   Before, regs  After, all    After, regs   Wo
 ``cpd_fe``            -2.25         0.04          -1.60         -0.73         ``bw6`` port to ``post_advance``
 ``cpd_loop``          -2.40         -1.38         -1.05         -1.05         rotator ``s1_turn`` to ``s2_sine``
 ``cpd_eq``            0.66          0.66          1.26          1.26          ``s3_check`` to ``s4_recip``
+``cpd_fe``            -7.00         -3.22         -3.00         0.38          AGC settings port to AGC
+``cpd_fe_dc``         1.95          5.68          2.19          6.18          report port to report step
 ===================== ============= ============= ============= ============= ==========================
 
 In ``cpd_est_back`` the failing endpoints fall from 1,313 to 338. The window registers have
@@ -294,6 +297,18 @@ corner, the cells fall from 336,899 to 320,956, and the worst path is a single 1
 product. ``cpd_fe_dc_ratio`` and ``cpd_fe_dc`` hold the DC reports of the front end and meet
 timing alone. ``cpd_fe_dc_ratio`` forms its products with one serial multiplier shared with
 the divider, in at most 640 clocks a report, with 17,820 cells in place of 30,685.
+
+The last ``cpd_fe`` row compares the revision before the DC gears with the revision that adds
+them. Before it, the worst register path ran from the waiting entry of the DC ratio unit
+(``u_dc_ratio.queue``) into ``u_dc_ratio.armed_index``, and the worst path of the module from
+``loop.bnd_seq`` to the same register, because a framed boundary compared its sequence number
+with the head entry and the last step taken and armed the entry in the same clock. The ratio
+unit now registers those comparisons a clock after the boundary and arms the entry a clock
+later, and it registers each report on arrival before its run-range test. In the after run the
+worst DC path from a register has 0.52 ns (the serial product of the ratio unit) and the worst
+from a port -0.55 ns (a configuration port into the report difference d). The worst paths of
+the module lie in the AGC, and the failing endpoints at the slow corner fall from 558 to 113.
+The gear count, the latched correction and the young flag add 452 cells to ``cpd_fe_dc``.
 
 The worst path of the estimator in the run before that of section 5 (-9.84 ns) starts at the read pointer of the
 timeline's output FIFO, which selects the head entry for 340 loads, and runs through the
