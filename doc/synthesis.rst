@@ -308,7 +308,8 @@ later, and it registers each report on arrival before its run-range test. In the
 worst DC path from a register has 0.52 ns (the serial product of the ratio unit) and the worst
 from a port -0.55 ns (a configuration port into the report difference d). The worst paths of
 the module lie in the AGC, and the failing endpoints at the slow corner fall from 558 to 113.
-The gear count, the latched correction and the young flag add 452 cells to ``cpd_fe_dc``.
+The gear count, the latched correction and the young flag take ``cpd_fe_dc`` from 19,976 to
+20,295 cells.
 
 The worst path of the estimator in the run before that of section 5 (-9.84 ns) starts at the read pointer of the
 timeline's output FIFO, which selects the head entry for 340 loads, and runs through the
