@@ -144,11 +144,12 @@ can happen in any window with a held carrier. A valid data cell is a data cell t
 cell is held to the clean-signal MER target of at least 45 dB from the first emitted data
 symbol on.
 
-While the DC loop of the front end is in its first gears after a datapath reset or a restart,
-the data cells of the six carriers nearest tuner 0 Hz also leave with weight 0, because the
-DC estimate is still off by a fraction of a carrier's amplitude there. The front-end and
-estimator datapath sections give the rule, and the gears end 2^(DC_SHIFT + 8) input samples
-after the loop starts (126 symbols in the 8 MHz mode at the reset value of ``DC_SHIFT``).
+In the first symbol of a run and while the DC loop of the front end is in its first gears
+after a datapath reset or a restart, the data cells of the six carriers nearest tuner 0 Hz
+also leave with weight 0, because the DC correction is still off by a fraction of a
+carrier's amplitude there. The front-end and estimator datapath sections give the rule, and
+the gears end 2^(DC_SHIFT + 8) input samples after the loop starts (126 symbols in the 8 MHz
+mode at the reset value of ``DC_SHIFT``).
 
 Preamble symbols
 ~~~~~~~~~~~~~~~~
