@@ -75,9 +75,12 @@ fraction bits):
 
 L is loaded with ``dc_value`` during the datapath reset and in every clock with
 ``dc_override`` set, and at sample J of every framed boundary, with J = b_e + ``NCO_LEAD``
-as for a DC entry (section `DC reports`_), it takes A_J >> 24 unless ``dc_freeze`` is set. L_j is therefore A >> 24 as
-it stood at the last such sample, and the preset before the first framed boundary of a run.
-Every FFT window lies between two such samples, so it sees one constant D, and the whole
+as for a DC entry (section `DC reports`_), it takes A_J >> 24 unless ``dc_freeze`` is set or
+J < 2^13. L_j is therefore A >> 24 as it stood at the last such sample, and the preset
+until the first framed boundary of a run from input sample 2^13 on. A mean of fewer samples
+than a useful period is off by more than a carrier's amplitude, about 512/sqrt(j/2) input
+LSB at a complex input RMS of 512 LSB after j samples, so the preset serves better until
+then. Every FFT window lies between two such samples, so it sees one constant D, and the whole
 error of D stays on the carrier at 0 Hz when the offset is a whole number of carriers. The
 samples themselves are corrected by D, while the loop follows its own error e.
 

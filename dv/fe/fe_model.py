@@ -265,7 +265,7 @@ class FrontEnd:
         values = (cfg.dc_i_value, cfg.dc_q_value)
         if self.dc_count in self.dc_latch:
             self.dc_latch.discard(self.dc_count)
-            if not cfg.dc_freeze:
+            if not cfg.dc_freeze and self.dc_count >= 1 << 13:
                 self.dc_latched = [self.dc_acc[n] >> 24 for n in range(2)]
         if cfg.dc_override:
             self.dc_latched = list(values)
@@ -318,7 +318,7 @@ class FrontEnd:
         cfg = self.cfg
         if cfg.dc_override:
             return cfg.dc_i_value, cfg.dc_q_value
-        if self.dc_count in self.dc_latch and not cfg.dc_freeze:
+        if self.dc_count in self.dc_latch and not cfg.dc_freeze and self.dc_count >= 1 << 13:
             return self.dc_acc[0] >> 24, self.dc_acc[1] >> 24
         return self.dc_latched[0], self.dc_latched[1]
 

@@ -105,6 +105,7 @@ module cpd_fe_dc
   logic       [  SHIFT4_W-1:0] shift_taken;
   logic                        gear_valid;
   logic                        running;
+  logic                        latch_enable;
   logic                        loop_taken;
   logic       [DC_COUNT_W-1:0] count;
   logic                        mean_valid;
@@ -134,7 +135,7 @@ module cpd_fe_dc
       .bw6            (bw6),
       .window_start   (window_start),
       .running        (running),
-      .freeze         (freeze),
+      .latch_enable   (latch_enable),
       .guard_set      (guard_set),
       .guard_gi128    (guard_gi128),
       .boundary_framed(boundary_framed),
@@ -160,7 +161,7 @@ module cpd_fe_dc
 
     // Correction in use, taken from the loop at sample J of a framed boundary
     assign estimate[n] = acc[n][DC_ACC_W-1-:FE_W];
-    assign in_use[n]   = (latch_next && !freeze) ? estimate[n] : latched[n];
+    assign in_use[n]   = (latch_next && latch_enable) ? estimate[n] : latched[n];
 
     assign offset[n] = override ? value[n] : in_use[n];
     assign diff[n]   = saturate((wide_t'(sample[n]) <<< IN_SHIFT) - wide_t'(offset[n]));
@@ -177,7 +178,7 @@ module cpd_fe_dc
     always_ff @(posedge clk) begin
       if (!rst_n || override) begin
         latched[n] <= value[n];
-      end else if (in_valid && latch_next && !freeze) begin
+      end else if (in_valid && latch_next && latch_enable) begin
         latched[n] <= estimate[n];
       end
     end
@@ -241,6 +242,21 @@ module cpd_fe_dc
                    change_t'(report_offset_q);
     end
   end
+
+  // The correction takes the estimate from input sample 2^13 on, because a
+  // mean of less than a useful period is worse than the preset
+  logic primed;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      primed <= 1'b0;
+    end else if (in_valid && sample_index[$bits(input_index_t)-1:DC_GEAR_TAKEN] != '0) begin
+      primed <= 1'b1;
+    end
+  end
+
+  assign latch_enable = !freeze &&
+                        (primed || sample_index[$bits(input_index_t)-1:DC_GEAR_TAKEN] != '0);
 
   // The hold unit takes the guard of a boundary at sample J - 1, so the
   // correction changes with the sample after it

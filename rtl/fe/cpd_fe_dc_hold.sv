@@ -15,7 +15,7 @@ module cpd_fe_dc_hold
     input logic                     bw6,
     input carrier_t                 window_start,
     input logic                     running,
-    input logic                     freeze,
+    input logic                     latch_enable,
 
     // Guard of the framed boundaries, from their sample J on
     input logic         guard_set,
@@ -294,7 +294,7 @@ module cpd_fe_dc_hold
     end else begin
       if (sample_valid) begin
         latch_wait   <= guard_take;
-        latch_offset <= latch_wait && !freeze;
+        latch_offset <= latch_wait && latch_enable;
       end
       if (offset_valid) begin
         latch_step <= latch_offset;
