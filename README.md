@@ -32,7 +32,7 @@ The following table lists the units and what this release contains.
 | Unit | In this release | Not yet |
 |---|---|---|
 | 1 Registers and sequencer | Full register map, S0 table, datapath reset, manual mode, automatic walk from AGC to LOCKED with state timeouts, sample-defined restarts, loops closed at the first boundary in FRAME, FILL entered on the timing lock and the loops' settled flag, release point at the FILL entry plus `TIMEOUT_B.HOLD`, interrupt | |
-| 2 Front end | Input-rate check, DC, IQ and AGC loops, AGC gears at the start of every automatic run, DC hold where a carrier less than one carrier from tuner 0 Hz can carry a returning pilot, 24-bit NCO, cubic Farrow, corrections and restart at sample-defined points, shared multipliers | |
+| 2 Front end | Input-rate check, DC, IQ and AGC loops, DC gears at the start of every run with the correction taken at framed boundaries, AGC gears at the start of every automatic run, DC hold where a carrier less than one carrier from tuner 0 Hz can carry a returning pilot, 24-bit NCO, cubic Farrow, corrections and restart at sample-defined points, shared multipliers | |
 | 3 Time synchronizer | Guard correlator (Ng 32 and 64), guard detection, timing, fractional CFO, sample-defined framing start with a back-off into the guard, slips, per-symbol ratio and peak offset | |
 | 4 FFT engine | Radix-4 DIF, one butterfly per clock, block floating point, three buffers, probe, drain, drop, overrun rule, 1024-point CIR slot | |
 | 5 Pilot generator | r_k table, cell classes, two class streams, S0 reads, CP list | |
