@@ -21,12 +21,16 @@ dv/sva/cpd_loop_chk.sv
 dv/sva/cpd_loop_bind.sv
 dv/sva/cpd_est_chk.sv
 dv/sva/cpd_est_bind.sv
+dv/sva/cpd_est_front_chk.sv
+dv/sva/cpd_est_front_bind.sv
 dv/sva/cpd_est_outlier_chk.sv
 dv/sva/cpd_est_outlier_bind.sv
 dv/sva/cpd_est_screen_chk.sv
 dv/sva/cpd_est_screen_bind.sv
 dv/sva/cpd_est_hold_chk.sv
 dv/sva/cpd_est_hold_bind.sv
+dv/sva/cpd_est_skid_chk.sv
+dv/sva/cpd_est_skid_bind.sv
 dv/sva/cpd_est_terms_chk.sv
 dv/sva/cpd_est_terms_bind.sv
 dv/sva/cpd_eq_chk.sv
