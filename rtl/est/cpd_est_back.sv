@@ -24,7 +24,7 @@ module cpd_est_back
     input  logic                              head_valid,
     input  line_t                             head,
     output logic                              pop,
-    // grid bank
+    // grid bank, read at the pointer given a clock earlier
     output logic          [   BANK_PTR_W-1:0] read_ptr,
     input  complex_t                          read_data,
     input  logic                              read_standout,
@@ -302,6 +302,7 @@ module cpd_est_back
   logic     [BANK_COUNT_W-1:0] window_start;
   logic     [BANK_COUNT_W-1:0] head_start;
   logic     [BANK_COUNT_W-1:0] fetch;
+  logic     [BANK_COUNT_W-1:0] fetch_next;
   logic                        fetch_ready;
   logic                        window_full;
   logic                        shift;
@@ -320,7 +321,7 @@ module cpd_est_back
   assign head_start = BANK_COUNT_W'(head_offset);
   assign window_full = (fill == FILL_W'(FILTER_TAPS));
   assign fetch_ready = (written - fetch) <= BANK_COUNT_W'(BANK_DEPTH) && written != fetch;
-  assign read_ptr = fetch[BANK_PTR_W-1:0];
+  assign read_ptr = fetch_next[BANK_PTR_W-1:0];
 
   assign bypass = head_valid && (preamble || !head.live);
   assign enter = head_valid && !bypass && !in_segment && segment_valid;
@@ -477,15 +478,23 @@ module cpd_est_back
     end
   end
 
-  // Fetch pointer, base + window_start + fill, kept as a register so the bank
-  // read mux is steered from a flop
+  // Fetch pointer, base + window_start + fill. The grid registers its next
+  // value in copies of its own, which steer the bank read mux.
+  always_comb begin
+    if (enter) begin
+      fetch_next = segment.base + BANK_COUNT_W'(enter_offset);
+    end else if (load || (shift && issue)) begin
+      fetch_next = fetch + 1'b1;
+    end else begin
+      fetch_next = fetch;
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_n || symbol_start) begin
       fetch <= '0;
-    end else if (enter) begin
-      fetch <= segment.base + BANK_COUNT_W'(enter_offset);
-    end else if (load || (shift && issue)) begin
-      fetch <= fetch + 1'b1;
+    end else begin
+      fetch <= fetch_next;
     end
   end
 
@@ -526,9 +535,10 @@ module cpd_est_back
   // ---------------------------------------------------------------------------
   // Stage 1: window, coefficients and tap selects
   // ---------------------------------------------------------------------------
-  // Stage 1 loads on every clock and is read only behind stage_valid[0]. The
-  // shift, bypass and mirror selects are registered here, one copy per tap,
-  // and applied in stage 2.
+  // Stages 1 to 5 load on every clock, because each is read only in the clock
+  // after a cell enters it, which stage_valid marks. The shift, bypass and
+  // mirror selects are registered here, one copy per tap, and applied in
+  // stage 2.
   logic     [PIPE_STAGES-1:0] stage_valid;
   complex_t                   s1_window     [FILTER_TAPS];
   complex_t                   s1_tail;
@@ -673,29 +683,25 @@ module cpd_est_back
   end
 
   always_ff @(posedge clk) begin
-    if (stage_valid[0]) begin
-      for (int g = 0; g < 4; g++) begin
-        s2_magnitude[g] <= larger_magnitude(pair_magnitude[2*g], pair_magnitude[2*g+1]);
-        s2_level[g]     <= larger_level(pair_level[2*g], pair_level[2*g+1]);
-      end
+    for (int g = 0; g < 4; g++) begin
+      s2_magnitude[g] <= larger_magnitude(pair_magnitude[2*g], pair_magnitude[2*g+1]);
+      s2_level[g]     <= larger_level(pair_level[2*g], pair_level[2*g+1]);
     end
   end
 
   always_ff @(posedge clk) begin
-    if (stage_valid[0]) begin
-      for (int t = 0; t < FILTER_TAPS; t++) begin
-        s2_product_i[t] <= s1_taps[t].i * s1_row[t];
-        s2_product_q[t] <= s1_taps[t].q * s1_row[t];
-      end
-      s2_side         <= s1_side;
-      s2_side.touched <= touched;
-      if (s1_side.kind == RES_CP) begin
-        s2_side.ref_i <= least_squares(s1_side.i, s1_sign);
-        s2_side.ref_q <= least_squares(s1_side.q, s1_sign);
-      end else begin
-        s2_side.ref_i <= diff_t'(s1_taps[7].i);
-        s2_side.ref_q <= diff_t'(s1_taps[7].q);
-      end
+    for (int t = 0; t < FILTER_TAPS; t++) begin
+      s2_product_i[t] <= s1_taps[t].i * s1_row[t];
+      s2_product_q[t] <= s1_taps[t].q * s1_row[t];
+    end
+    s2_side         <= s1_side;
+    s2_side.touched <= touched;
+    if (s1_side.kind == RES_CP) begin
+      s2_side.ref_i <= least_squares(s1_side.i, s1_sign);
+      s2_side.ref_q <= least_squares(s1_side.q, s1_sign);
+    end else begin
+      s2_side.ref_i <= diff_t'(s1_taps[7].i);
+      s2_side.ref_q <= diff_t'(s1_taps[7].q);
     end
   end
 
@@ -719,17 +725,15 @@ module cpd_est_back
   end
 
   always_ff @(posedge clk) begin
-    if (stage_valid[1]) begin
-      s3_magnitude <= larger_magnitude(half_magnitude[0], half_magnitude[1]);
-      s3_level     <= larger_level(half_level[0], half_level[1]);
-      for (int g = 0; g < 4; g++) begin
-        s3_quad_i[g] <= quad_t'(s2_product_i[4*g]) + quad_t'(s2_product_i[4*g+1]) +
-                        quad_t'(s2_product_i[4*g+2]) + quad_t'(s2_product_i[4*g+3]);
-        s3_quad_q[g] <= quad_t'(s2_product_q[4*g]) + quad_t'(s2_product_q[4*g+1]) +
-                        quad_t'(s2_product_q[4*g+2]) + quad_t'(s2_product_q[4*g+3]);
-      end
-      s3_side <= s2_side;
+    s3_magnitude <= larger_magnitude(half_magnitude[0], half_magnitude[1]);
+    s3_level     <= larger_level(half_level[0], half_level[1]);
+    for (int g = 0; g < 4; g++) begin
+      s3_quad_i[g] <= quad_t'(s2_product_i[4*g]) + quad_t'(s2_product_i[4*g+1]) +
+                      quad_t'(s2_product_i[4*g+2]) + quad_t'(s2_product_i[4*g+3]);
+      s3_quad_q[g] <= quad_t'(s2_product_q[4*g]) + quad_t'(s2_product_q[4*g+1]) +
+                      quad_t'(s2_product_q[4*g+2]) + quad_t'(s2_product_q[4*g+3]);
     end
+    s3_side <= s2_side;
   end
 
   // ---------------------------------------------------------------------------
@@ -743,16 +747,14 @@ module cpd_est_back
   level_t                s4_level;
 
   always_ff @(posedge clk) begin
-    if (stage_valid[2]) begin
-      s4_square <= SQUARE_W'(s3_magnitude) * SQUARE_W'(s3_magnitude);
-      s4_level <= s3_level;
-      s4_total_i <= sum_t'(s3_quad_i[0]) + sum_t'(s3_quad_i[1]) + sum_t'(s3_quad_i[2]) +
-                    sum_t'(s3_quad_i[3]);
-      s4_total_q <= sum_t'(s3_quad_q[0]) + sum_t'(s3_quad_q[1]) + sum_t'(s3_quad_q[2]) +
-                    sum_t'(s3_quad_q[3]);
-      s4_turn <= BIN_W'((TURN_W'(s3_side.span) - TURN_W'(SPAN_CENTRE)) * TURN_W'(tau));
-      s4_side <= s3_side;
-    end
+    s4_square <= SQUARE_W'(s3_magnitude) * SQUARE_W'(s3_magnitude);
+    s4_level <= s3_level;
+    s4_total_i <= sum_t'(s3_quad_i[0]) + sum_t'(s3_quad_i[1]) + sum_t'(s3_quad_i[2]) +
+                  sum_t'(s3_quad_i[3]);
+    s4_total_q <= sum_t'(s3_quad_q[0]) + sum_t'(s3_quad_q[1]) + sum_t'(s3_quad_q[2]) +
+                  sum_t'(s3_quad_q[3]);
+    s4_turn <= BIN_W'((TURN_W'(s3_side.span) - TURN_W'(SPAN_CENTRE)) * TURN_W'(tau));
+    s4_side <= s3_side;
   end
 
   // X = (a^2 (16 + m) 2^b) >> 32 for the level 16 b + m, saturated
@@ -786,14 +788,12 @@ module cpd_est_back
   // four clocks after the group's first issue, which is when that cell passes
   // here.
   always_ff @(posedge clk) begin
-    if (stage_valid[3]) begin
-      s5_u_i    <= round_filter(s4_total_i);
-      s5_u_q    <= round_filter(s4_total_q);
-      s5_phase  <= phase_t'(-{s4_turn, 4'd0});
-      s5_side   <= s4_side;
-      s5_noise  <= preamble ? '0 : noise_value;
-      s5_spread <= spread;
-    end
+    s5_u_i    <= round_filter(s4_total_i);
+    s5_u_q    <= round_filter(s4_total_q);
+    s5_phase  <= phase_t'(-{s4_turn, 4'd0});
+    s5_side   <= s4_side;
+    s5_noise  <= preamble ? '0 : noise_value;
+    s5_spread <= spread;
   end
 
   assign s5_grid = (s5_side.kind == RES_NEAR) || (s5_side.kind == RES_FULL);
