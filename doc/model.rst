@@ -904,6 +904,45 @@ top_reset_agc_restart_rms256    Automatic at 256 LSBs, 46 data symbols, -3.6 car
                                 the first valid cell within 24 symbols and every symbol at 45 dB
 =============================== =================================================================
 
+Tuner DC on carriers that are not held
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The cases of ``cases_dc.py`` put a tuner DC on a window where no carrier near 0 Hz is given
+to the estimator. They are written as the register reset cases, with FE_CTRL 0x000CCC28 as
+well, so the DC loop runs as after reset while the IQ and AGC loops hold their presets and
+no symbol is dropped. The complex input RMS is 512 LSBs, and every manual case has 28 data
+symbols, with MAN_TIMING 62 at GI 1/64 and 31 at GI 1/128. The automatic cases have two data
+symbols, a preamble and 44 data symbols at every register reset value. Every test compares
+the cells and FE_DC_STAT with the model and holds every data symbol from the first one out
+to 45 dB over its cells of nonzero weight. The tests are listed in the following table with
+what they require besides that.
+
+=============================== =================================================================
+Test                            Case and requirement
+=============================== =================================================================
+top_reset_dc_data_322513_gi64,  Manual, GI 1/64, MAN_NCO 0, centre carriers 322513, 14949,
+_14949_gi64, _319463_gi64,      319463 and 643543, each a data cell in every symbol, tuner DC of
+_643543_gi64                    (4, -4), (8, -2), (6, -6) and (5, -4) LSBs. FE_DC_STAT within 2
+                                front-end LSBs per part of 8 times the tuner DC, and the valid
+                                cell of the centre carrier at 45 dB in every data symbol,
+                                taken against the mean power of the symbol's sent cells
+top_reset_dc_mod24_40572_gi128, Manual, GI 1/128, MAN_NCO 0, centre carriers 384·105 + 252 and
+_558852_gi128                   384·1455 + 132, 12 modulo 24, tuner DC of (5, -4) and (5, -6)
+                                LSBs. The same requirements
+top_reset_dc_quarter_up_gi64,   Manual, frequency-only, the signal +0.25 carrier at GI 1/64,
+_half_down_gi64,                -0.5 at GI 1/64, -0.25 at GI 1/128 and +0.5 at GI 1/128, with
+_quarter_down_gi128,            MAN_NCO removing it and neither carrier beside 0 Hz on the grid.
+_half_up_gi128                  Tuner DC of (8, -8), (-8, 5), (7, -2) and (5, -6) LSBs
+top_reset_dc_centre_2d_gi64,    Manual two-dimensional mode, a data cell at 0 Hz at GI 1/64
+_quarter_up_2d_gi128            with tuner DC of (8, -2) LSBs, and the signal +0.25 carrier at
+                                GI 1/128 with (6, -6) LSBs
+top_reset_dc_centre_auto,       Automatic, frequency-only with the signal on the window and a
+_half_auto_2d                   data cell at 0 Hz, tuner DC of (8, -8) LSBs, and
+                                two-dimensional with the signal 2.5 carriers high, (-6, 8)
+                                LSBs. GUARD and LOCK without TIMEOUT or LOCK_LOST and the
+                                first valid cell within 24 symbols
+=============================== =================================================================
+
 Self-test
 ---------
 

@@ -8,7 +8,8 @@ A list line is: name top filelist [plusargs...] [-- post-command]
 A filelist with a Yosys script of the same name (X.f and X.ys) is a gate-level
 test: the script is run first and the netlist it synthesized is compiled too.
 A test passes when the simulation exits 0, prints "TEST PASS", prints no
-"%Error" or "FAIL", and its post-command (run in the test folder) exits 0.
+"%Error" or "FAIL", and its post-command (run in the test folder, also after a failed
+simulation) exits 0.
 Tests named in dv/known_issues.list are run and reported but do not fail.
 With --coverage the simulations are built with line and user coverage, each test
 leaves its coverage.dat in its folder and the run is listed in build/coverage/run.tsv
@@ -115,12 +116,17 @@ def run(test, exe, timeout, coverage):
     text = open(log, errors="replace").read()
     ok = rc == 0 and "TEST PASS" in text and "%Error" not in text and "FAIL" not in text
     why = "" if ok else "exit %d" % rc
-    if ok and test["post"]:
+    # The post-check also runs after a failed simulation, so that a failing test still prints
+    # its figures. It cannot turn a failure into a pass.
+    if test["post"]:
         with open(log, "a") as fh:
             prc = subprocess.call(test["post"], shell=True, cwd=work, stdout=fh,
                                   stderr=subprocess.STDOUT, timeout=timeout, env=env)
-        ok = prc == 0
-        why = "" if ok else "post-check exit %d" % prc
+        if ok and prc != 0:
+            ok = False
+            why = "post-check exit %d" % prc
+        elif not ok and prc != 0:
+            why += ", post-check exit %d" % prc
     return ok, why, log, time.time() - start
 
 

@@ -54,6 +54,7 @@ RESET_FIELDS = (
     ("MAN_TIMING",  "MAN_TIMING",   "man_timing"),
 )
 SIGNED_FIELDS = ("dc_i_value", "dc_q_value", "iq_gain_value", "iq_phase_value")
+MANUAL_REGISTERS = {"MAN_TIMING", "MAN_CTRL", "MAN_NCO", "MAN_STEP"}
 
 
 # -----------------------------------------------------------------------------
@@ -92,6 +93,7 @@ def fields(case, man_timing, man_nco=0, man_step=None):
         out["man_timing"] = man_timing
         out["man_nco"] = man_nco
         out["man_lmod"] = cfg["man_lmod"]
+    out.update(case.get("registers", {}))
     return out
 
 
@@ -116,6 +118,16 @@ def script(rmap, fields):
     if fields["manual"] and fields["man_nco"] != reset["man_nco"]:
         out.write(rmap.get("CPD_MAN_NCO_OFFSET"),
                   regmap.pack(rmap, "MAN_NCO", {"MAN_NCO": fields["man_nco"] & 0xFFFFFF}))
+
+    # whole register wherever a field of the case differs from its reset value
+    for reg in sorted({row[0] for row in RESET_FIELDS} - MANUAL_REGISTERS):
+        rows = [(name, key) for name_reg, name, key in RESET_FIELDS if name_reg == reg]
+        if all(fields[key] == reset[key] for _, key in rows):
+            continue
+        out.comment("%s away from its reset value" % reg)
+        out.write(rmap.get("CPD_%s_OFFSET" % reg), regmap.pack(rmap, reg, {
+            name: fields[key] & 0xFFFF if key in SIGNED_FIELDS else fields[key]
+            for name, key in rows}))
 
     out.comment("enable last")
     out.write(rmap.get("CPD_CTRL_OFFSET"), regmap.ctrl_word(rmap, fields, 1, fields["rc_enable"]))

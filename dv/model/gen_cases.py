@@ -23,6 +23,7 @@ sys.path.insert(0, os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
 from model import bt_chain      # noqa: E402
 from model import bt_fmt        # noqa: E402
 from model import c2            # noqa: E402
+from model import cases_dc      # noqa: E402
 from model import cases_est2d   # noqa: E402
 from model import cases_fe      # noqa: E402
 from model import cases_held    # noqa: E402
@@ -901,7 +902,7 @@ def main():
     args = parser.parse_args()
     every = (case_list() + cases_notch.case_list() + cases_meas.case_list()
              + cases_est2d.case_list() + cases_reset.case_list() + cases_fe.case_list()
-             + cases_release.case_list() + cases_held.case_list())
+             + cases_release.case_list() + cases_held.case_list() + cases_dc.case_list())
     cases = [case for case in every if not args.names or case["name"] in args.names]
     unknown = set(args.names) - {case["name"] for case in cases}
     if unknown:

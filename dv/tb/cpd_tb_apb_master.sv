@@ -210,7 +210,9 @@ module cpd_tb_apb_master
 
     read(addr, data);
     target = 32'(expected);
-    $display("read %h = %h, near %h within %0d per half", addr, data, target, tolerance);
+    $display("read %h = %h (%0d, %0d), near %h (%0d, %0d) within %0d per half", addr, data,
+             int'($signed(data[15:0])), int'($signed(data[31:16])), target,
+             int'($signed(target[15:0])), int'($signed(target[31:16])), tolerance);
     for (int half = 0; half < 2; half++) begin
       seen     = int'($signed(data[16*half+:16]));
       wanted   = int'($signed(target[16*half+:16]));

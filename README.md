@@ -159,7 +159,7 @@ tests are listed with their reasons in `dv/known_issues.list`.
 | Span ends under a strong echo, frequency-only | A clean signal with one static echo measures 41.41 / 38.95 / 32.66 dB (-6 dB at 19, -10 dB at 40, -3 dB at 8 samples), set by the top 480 window carriers, where the span-end estimate continues a single path, against 51.06 / 48.88 / 48.61 dB in two-dimensional mode (`top_fo_weights_echo*`, which check the weights only). In these cases the signal ends at an edge pilot, so the span-end prediction is not used. Virtual points predicted from the 14 nearest grid pilots and the edge pilot, with a row set for each of the 48 offsets of the edge pilot from the last grid pilot (a table of about 92 kbit), gave 45.4 to 51.4 dB per symbol at the 8-sample echo in the model, and clean symbols 1 to 4 dB lower but above 45 dB. This is not built |
 | Position steps in two-dimensional mode (`top_est2d_auto_slip`) | The jump path takes an input slip out with Farrow position steps, but the steps do not reach the window offset, so the time interpolation mixes pilots of two timings (sent symbol 17 at 5.44 dB). Carrying the step in the descriptor, or flushing at it, is not built |
 | Clock loop on noise (`loop_track_turn_guard`) | Passes its checks, but at 12 dB per pilot the loop makes five jump updates on noise and never sets the carrier flag |
-| Tuner DC at the reset DC loop setting (`top_reset_dc_input`, `top_reset_dc_offgrid_gi128`, `_sp32_gi64`, `_half_up_2d_gi64`, `_half_down_2d_gi64`, `_half_down_2d_gi128`) | Where the DC loop runs, it removes a tuner DC of a few LSB at DC_SHIFT 12 with a time constant of about 126 symbols: in manual mode at every register reset value the data symbols after the two dropped ones reach 43.08 to 44.01 dB, a window with no grid carrier near 0 Hz keeps the DC on its 0 Hz data cell (34.5 to 36.9 dB) and FE_DC_STAT at (11, -5) against (48, -16), and where a grid carrier is given to the estimator but its step does not return, the estimator corrects its data cell while FE_DC_STAT ends at (3, -12) against (24, -48). At exactly half a carrier in two-dimensional mode the DC leaks into every carrier until the first entry applies, eight symbols after its report, so data symbols 2 to 11 read 39.58 to 41.85 dB over the valid cells |
+| Tuner DC at the reset DC loop setting (`top_reset_dc_input`, `top_reset_dc_offgrid_gi128`, `_sp32_gi64`, `_half_up_2d_gi64`, `_half_down_2d_gi64`, `_half_down_2d_gi128`, `_data_*`, `_mod24_*`, `_quarter_*`, `_half_down_gi64`, `_half_up_gi128`, `_centre_*`, `_half_auto_2d`) | Where the DC loop runs, it removes a tuner DC of a few LSB at DC_SHIFT 12 with a time constant of about 126 symbols: in manual mode at every register reset value the data symbols after the two dropped ones reach 43.08 to 44.01 dB, a window with no grid carrier near 0 Hz keeps the DC on its 0 Hz data cell (34.5 to 36.9 dB) and FE_DC_STAT at (11, -5) against (48, -16), and where a grid carrier is given to the estimator but its step does not return, the estimator corrects its data cell while FE_DC_STAT ends at (3, -12) against (24, -48). At exactly half a carrier in two-dimensional mode the DC leaks into every carrier until the first entry applies, eight symbols after its report, so data symbols 2 to 11 read 39.58 to 41.85 dB over the valid cells With FE_CTRL 0x000CCC28 at an input RMS of 512 LSBs, a data cell at 0 Hz or a DC between two carriers that are not held gives 32.29 to 40.54 dB over the valid cells in every data symbol, in manual and automatic mode and in both estimator modes, and FE_DC_STAT ends 16 to 50 front-end LSBs per part short of 8 times the DC. Where data carriers lie near 0 Hz, even the mean of every input sample so far is off by 8.5 to 9.4 front-end LSBs per part (RMS) after 28 symbols at 512 LSBs, at zero, a quarter and half a carrier of offset (seen in the model), so the 2 LSB bound on FE_DC_STAT is not met by any time-domain estimate there |
 | Clipped input at reset (`top_reset_agc_rms724`, `_rms1024`, `top_reset_agc_manual_rms724`, `_rms1024`) | All give their first valid cell within 16.8 symbols, but the cells reach 0.83 / 0.62 dB (automatic) and 1.00 / 0.57 dB (manual) below the float model on the same samples (0.5 dB allowed). The AGC output never clips and the same cases without clipping lose as much: the loss is the noise gain of filter class 0 (row "Filter class in frequency-only mode, clipped input at reset") |
 | Ingress tone in the coarse timing (`loop_track_preamble_tone`, `loop_track_restart_tone`) | A tone 10 dB above a data cell on one continual pilot, which the power rule keeps in some symbols, enters the coarse sums that decide the turn of the framed slope. The consistency test leaves it out of the CPE sum only, so in every eighth symbol the slope is turned by a whole turn and the CPE is off by up to 3,090 units (47 milliturns), and θ leaves twice the lock threshold. In the model over 300 random windows and 10 passes each without a channel, 9 of 3,000 passes were off by 60 to 380 milliturns, and none in manual mode |
 | Filter class from late echoes | The CIR of the Dx·Dy grid wraps at 42.7 samples (GI 1/64), so an echo past the guard reads as an early path and class 3 is kept; the two-dimensional MER after a -6 dB echo at 80 or 100 samples stays at 23 or 13.5 dB (seen in the model) |
