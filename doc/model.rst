@@ -288,7 +288,9 @@ the guard of the run from the first framed boundary on. The loop's pass leaves o
 carrier given to the estimator under the word in use from the boundary after the symbol.
 The estimator takes the hold terms of the symbol's own window (held carrier, distance and
 phase steps), those of the word in use from the symbol's boundary to the next one, also for
-a symbol that a restart or idle flush emits. The automatic chain takes a boundary or a
+a symbol that a restart or idle flush emits. It takes ``term_young`` from the count of the
+DC loop at the input sample under the last output of the symbol's window, with the same word
+and guard. The automatic chain takes a boundary or a
 period mark only once its own first sample is formed, so a symbol whose next boundary never
 comes, because the input ends, is treated as not held. The shares of the DC report come from ``scripts/gen_fe_dc_gain.py``,
 whose entries are kept in ``build/model`` under the generator's digest, because it takes
@@ -923,12 +925,10 @@ Test                            Case and requirement
 top_reset_dc_data_322513_gi64,  Manual, GI 1/64, MAN_NCO 0, centre carriers 322513, 14949,
 _14949_gi64, _319463_gi64,      319463 and 643543, each a data cell in every symbol, tuner DC of
 _643543_gi64                    (4, -4), (8, -2), (6, -6) and (5, -4) LSBs. FE_DC_STAT within 2
-                                front-end LSBs per part of 8 times the tuner DC, and the valid
-                                cell of the centre carrier at 45 dB in every data symbol,
-                                taken against the mean power of the symbol's sent cells
+                                front-end LSBs per part of 8 times the tuner DC
 top_reset_dc_mod24_40572_gi128, Manual, GI 1/128, MAN_NCO 0, centre carriers 384·105 + 252 and
 _558852_gi128                   384·1455 + 132, 12 modulo 24, tuner DC of (5, -4) and (5, -6)
-                                LSBs. The same requirements
+                                LSBs. The same requirement
 top_reset_dc_quarter_up_gi64,   Manual, frequency-only, the signal +0.25 carrier at GI 1/64,
 _half_down_gi64,                -0.5 at GI 1/64, -0.25 at GI 1/128 and +0.5 at GI 1/128, with
 _quarter_down_gi128,            MAN_NCO removing it and neither carrier beside 0 Hz on the grid.

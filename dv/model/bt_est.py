@@ -716,7 +716,7 @@ class Estimator:
             seq_q[slot] = sat(rnd(int(np.dot(table[t - 1], c_q)), PRED_FRAC), 18)
 
     def symbol(self, desc, y_i, y_q, cls, sign, pilot_grid=None, fclass=None, held=None,
-               held_distance=0, held_turn=0):
+               held_distance=0, held_turn=0, young_low=None):
         """One symbol's output fields over the span (dict of arrays).
 
         pilot_grid, for the two-dimensional mode: period (Dx), g0, the pilot values l_i, l_q
@@ -727,6 +727,7 @@ class Estimator:
         its phase step for the symbol's guard. The report that the core sends for the held
         pilot is the field dc_report (or None), erased lists the held data cells whose noise
         value is forced to 0 and corrected the held data cell taken from the last report.
+        young_low is k_lo of a symbol whose terms have term_young set, else None.
         """
         y_i = np.asarray(y_i, dtype=np.int64)
         y_q = np.asarray(y_q, dtype=np.int64)
@@ -755,12 +756,26 @@ class Estimator:
             self.reported = []
         out = self.interpolate(desc, yd_i, yd_q, l_i, l_q, cls, period, g0, fclass, own, held,
                                own_ls)
-        return self._held(desc, held, held_distance, held_turn, sign, out)
+        out = self._held(desc, held, held_distance, held_turn, sign, out, young_low is not None)
+        return self._near_zero(out, young_low)
 
     def _erase(self, out, cell):
         out["nvar"][cell] = 0
         out["nvar_exp"][cell] = 0
-        out["erased"].append(cell)
+        if cell not in out["erased"]:
+            out["erased"].append(cell)
+
+    def _near_zero(self, out, young_low):
+        """The data cells of the six carriers from k_lo - 2 to k_lo + 3, erased while the DC
+        gears of the front end run."""
+        if young_low is None:
+            return out
+        k0 = self.cfg["window_start"] - c2.SPAN_MARGIN
+        for offset in range(-2, 4):
+            cell = (young_low + offset) % (1 << 20) - k0
+            if 0 <= cell < c2.SPAN_CELLS and int(out["cls"][cell]) == c2.CLS_DATA:
+                self._erase(out, cell)
+        return out
 
     def _correction(self, desc):
         """C, the DC of the kept report carried to this symbol's held data cell."""
@@ -773,14 +788,15 @@ class Estimator:
         return (int(sat(rnd(UNSCALE * int(r_i), shift), 18)),
                 int(sat(rnd(UNSCALE * int(r_q), shift), 18)))
 
-    def _held(self, desc, held, distance, turn, sign, out):
+    def _held(self, desc, held, distance, turn, sign, out, young=False):
         """Report sent for the held pilot and the data cells beside 0 Hz.
 
         Only a symbol whose own scattered pilot lies on the held carrier reports. The data
         cell on the held carrier is corrected by the DC of the last report, aligned to the
         symbol's exponent, or erased while there is none or an entry may have applied since.
         At a fractional offset the data cell on the other side of 0 Hz is erased until the
-        first three entries have applied.
+        first three entries have applied. While the DC gears run (young), the held data cell
+        is left to the erasure near 0 Hz.
         """
         out["erased"] = []
         out["corrected"] = None
@@ -793,7 +809,7 @@ class Estimator:
 
         # the held data cell, corrected by the kept report while no entry can have applied
         kept = self.kept
-        if int(out["cls"][held]) == c2.CLS_DATA:
+        if int(out["cls"][held]) == c2.CLS_DATA and not young:
             lead = REPORT_LEAD[bool(self.cfg.get("est_2d"))]
             current = False
             if kept is not None:

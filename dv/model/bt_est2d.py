@@ -221,7 +221,8 @@ class Timeline:
             est = self.estimator.symbol(desc, y_i, y_q, cls, sign, pilot_grid=grid, fclass=fclass,
                                         held=entry.get("held_cell"),
                                         held_distance=bt_est.held_distance(entry),
-                                        held_turn=bt_est.held_turn(entry))
+                                        held_turn=bt_est.held_turn(entry),
+                                        young_low=entry.get("young_low"))
             if not flushed:
                 self.echo.grid(entry["seq"], est["grid_i"], est["grid_q"])
             mode = "two-dimensional" if two_d else "frequency-only"

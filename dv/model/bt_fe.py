@@ -34,6 +34,7 @@ DC_REPORT_SHIFT = 8
 DC_SHARE_FRAC = 14
 ACC_MIN = -(1 << 39)
 ACC_MAX = (1 << 39) - 1
+DC_COUNT_MAX = 1 << 23               # DC gears: count of loop samples
 
 
 # -----------------------------------------------------------------------------
@@ -170,6 +171,15 @@ def held_carrier(word, bw6, window_start, gi128=None):
     return hold_terms(word, bw6, window_start, gi128)[0]
 
 
+def young_low(young, word, bw6, window_start, gi128=None):
+    """k_lo of samples advanced with NCO word 'word' when their term_young (y and not g) is
+    set, else None: the carrier at or below 0 Hz, k_h - 1 when delta > 0 and k_h otherwise."""
+    _, stop, carrier, distance, _, _ = _decisions(word, bw6, window_start, gi128)
+    if not young or stop:
+        return None
+    return (carrier - 1) % (1 << 20) if distance > 0 else carrier
+
+
 def dc_hold(word, bw6, window_start, gi128=None):
     """g of the samples advanced with NCO word 'word': the DC loop stops, because a grid
     pilot near 0 Hz returns its phase."""
@@ -270,7 +280,12 @@ def _signed_word(word):
 
 
 class DcLoop:
-    """One part (I or Q) of the DC loop, run over consecutive samples."""
+    """One part (I or Q) of the DC loop, run over consecutive samples.
+
+    count is c, the number of samples that have taken the loop term, from 1 after the
+    datapath reset or a restart to DC_COUNT_MAX. The gear of sample j is
+    min(dc_shift + 8, floor(log2 c_j)).
+    """
 
     def __init__(self, cfg, value):
         self.override = cfg.get("dc_override", 0)
@@ -279,17 +294,24 @@ class DcLoop:
         self.value = value
         self.acc = value << 24
         self.mean = value << 24
+        self.count = DC_COUNT_MAX if self.override else 1
+        self.gears_end = 1 << (self.shift + 8)
 
-    def run(self, u, held=False, delta=None):
-        """Outputs a of the 16-bit front-end words u; held is g of every sample of u.
+        # first sample whose count has reached the end of the gears, None while they run
+        self.young_end = 0 if self.count >= self.gears_end else None
+
+    def run(self, u, held=False, delta=None, first=0):
+        """Outputs a of the 16-bit front-end words u; held is g of every sample of u, and
+        first the index of u[0] in the run.
 
         delta, when given, is the report update of the first sample of u, which then takes
         no term of the loop.
         """
         out = np.empty(len(u), dtype=np.int64)
-        shift = self.shift
+        limit = self.shift + 8
         acc = self.acc
         mean = self.mean
+        count = self.count
         for j, x in enumerate(u.tolist()):
             d = self.value if self.override else acc >> 24
             a = _sat_int(x - d, 16)
@@ -297,6 +319,7 @@ class DcLoop:
             if self.override:
                 acc = self.value << 24
                 mean = self.value << 24
+                count = DC_COUNT_MAX
                 continue
             mean += _sat_int(x - (mean >> 24), 16) << DC_MEAN_SHIFT
             if self.freeze:
@@ -304,10 +327,19 @@ class DcLoop:
             if j == 0 and delta is not None:
                 acc = min(ACC_MAX, max(ACC_MIN, acc + (delta << 16)))
             elif not held:
-                acc = acc + (a << (16 - shift)) if shift <= 16 else acc + (a >> (shift - 16))
+                gear = min(limit, count.bit_length() - 1)
+                acc = acc + (a << (24 - gear))
+                count = min(DC_COUNT_MAX, count + 1)
+                if self.young_end is None and count >= self.gears_end:
+                    self.young_end = first + j + 1
         self.acc = acc
         self.mean = mean
+        self.count = count
         return out
+
+    def young(self, j):
+        """y_j: the gears still run at sample j of the run."""
+        return self.young_end is None or j < self.young_end
 
     def estimate(self):
         return self.value if self.override else self.acc >> 24
@@ -652,6 +684,14 @@ class Stream:
         j = self.base(n)
         return hold_terms(self.word_at(j), self.bw6, self.window_start, self.guard_at(j))
 
+    def young_low_at(self, n, word=None, gi128=None):
+        """young_low of the base of output n, with the word and guard in use there unless
+        they are given."""
+        j = self.base(n)
+        word = self.word_at(j) if word is None else word
+        gi128 = self.guard_at(j) if gi128 is None else gi128
+        return young_low(self.dc[0].young(j), word, self.bw6, self.window_start, gi128)
+
     def dc_report(self, seq, t_i, t_q, v_i, v_q, continual, distance, turn):
         """Report of the held pilot of symbol seq: its ratio waits for its boundary.
 
@@ -744,8 +784,8 @@ class Stream:
                     self.amplitude.taken(entry, d, owner)
                 else:
                     self.dc_dropped.append(owner)
-            a_i = self.dc[0].run(self.u_i[j:stop], stopped, delta[0])
-            a_q = self.dc[1].run(self.u_q[j:stop], stopped, delta[1])
+            a_i = self.dc[0].run(self.u_i[j:stop], stopped, delta[0], j)
+            a_q = self.dc[1].run(self.u_q[j:stop], stopped, delta[1], j)
             c_i, c_q = self.iq.run(a_i, a_q)
             span = np.arange(stop - j, dtype=np.int64)
             theta = (self.theta + span * self.word) % (1 << 24)

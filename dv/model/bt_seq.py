@@ -335,6 +335,8 @@ class Run:
         held_terms = None if window_word is None else \
             bt_fe.hold_terms(window_word, self.fe.bw6, self.fe.window_start, gi128)
         held_at = None if held_terms is None else bt_chain.held_cell(cfg, held_terms[0])
+        young = None if window_word is None else \
+            self.fe.young_low_at(place["useful"] + c2.FFT_N - 1, window_word, gi128)
         pilots = bt_loop.measure(mant_r, mant_i, loop_cps, loop_signs, place["woff"],
                                  self.loops.frame_woff, self.loops.frame_pilots,
                                  chain.cpe_previous)
@@ -388,6 +390,7 @@ class Run:
             chain.released.append(record)
             record["held_cell"] = held_at
             record["held_terms"] = held_terms
+            record["young_low"] = young
             for owner, report, run in chain.back.symbol(record):
                 # the reports of an earlier run arrive before this run frames a symbol
                 if run == self.index:

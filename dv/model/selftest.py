@@ -370,7 +370,7 @@ def check_bt_chain():
         if sym["preamble"]:
             continue
         sent = dict(zip(tsym["k"].tolist(), tsym["cells"].tolist()))
-        data = np.where(sym["cls"] == c2.CLS_DATA)[0]
+        data = np.where((sym["cls"] == c2.CLS_DATA) & (sym["weight"] > 0))[0]
         cells = np.array([sent[int(k)] for k in ws - c2.SPAN_MARGIN + data])
         err += np.sum(np.abs((sym["i"][data] + 1j * sym["q"][data]) / 2048.0 - cells) ** 2)
         ref += np.sum(np.abs(cells) ** 2)
@@ -722,6 +722,40 @@ def check_bt_agc_gears():
                   same, loop.geared, start, tail))
 
 
+def check_bt_dc_gears():
+    """The DC gears: gain 1 on the first loop sample, halved at every power of two of the
+    count, 2^-(dc_shift + 8) from the count 2^(dc_shift + 8) on, and y cleared there."""
+    shift = 1
+    end = 1 << (shift + 8)
+    u = np.full(end + 4, 800, dtype=np.int64)
+    u[1::2] = -800
+    loop = bt_fe.DcLoop({"dc_shift": shift}, 0)
+    first = loop.acc
+    loop.run(u[:1])
+    jump = loop.acc - first
+    loop.run(u[1:end - 1], first=1)
+    young = [loop.young(end - 2), loop.young(end - 1)]
+    before = loop.acc
+    d = loop.estimate()
+    loop.run(u[end - 1:end], first=end - 1)
+    late = loop.acc - before
+    check("bt_fe_dc_gears", jump == 800 << 24 and young == [True, False] and
+          loop.young_end == end - 1 and late == bt_fe._sat_int(int(u[end - 1]) - d, 16) << 15,
+          "first step %d, y of samples %d and %d %s, gears end at %s, late step %d" % (
+              jump >> 24, end - 2, end - 1, young, loop.young_end, late))
+
+    # a hold and a freeze stop the count, an override ends the gears
+    held = bt_fe.DcLoop({"dc_shift": shift}, 0)
+    held.run(u, held=True)
+    frozen = bt_fe.DcLoop({"dc_shift": shift, "dc_freeze": 1}, 0)
+    frozen.run(u)
+    forced = bt_fe.DcLoop({"dc_shift": shift, "dc_override": 1}, 5)
+    forced.run(u)
+    check("bt_fe_dc_gears_stopped", held.count == 1 and frozen.count == 1 and
+          held.young(len(u)) and frozen.young(len(u)) and not forced.young(0),
+          "counts %d and %d, override young %s" % (held.count, frozen.count, forced.young(0)))
+
+
 def check_bt_dc_report():
     """One report at a whole-carrier offset moves D to the tuner DC once M has settled."""
     tuner = (48, -16)
@@ -747,15 +781,17 @@ def check_bt_dc_report():
           all(abs(a - b) <= 1 for a, b in zip(moved, tuner)),
           "M %s, D %s for DC %s" % (settled, moved, list(tuner)))
 
-    # a small replacement is dropped, and a step replaces the loop's own term of its sample
+    # a small replacement is dropped, and a step replaces the loop's own term of its sample,
+    # so the next sample takes the first gear, a gain of 1
     small = bt_fe.DcAmplitude().entry(1000, 1000, 900, 900, True, 0, 0)
     loop = bt_fe.DcLoop({"dc_shift": 12}, 0)
     loop.run(np.array([1000, 1000], dtype=np.int64), held=False, delta=1 << 20)
-    check("bt_fe_dc_report_dropped", small is None and loop.acc == (1 << 36) - (3096 << 4),
+    check("bt_fe_dc_report_dropped", small is None and loop.acc == (1 << 36) - (3096 << 24),
           "ratio %s, A %d" % (small, loop.acc))
 
     # an entry due where the loop runs is dropped, also where the carrier is given, and
-    # leaves the estimate as it was
+    # leaves the estimate as it was. Where the loop runs, its first gear takes D to the
+    # first sample at once.
     results = []
     for centre in (0, 12):
         ws = (centre - c2.KL1 // 2) % 384 + 384 * 8
@@ -768,7 +804,7 @@ def check_bt_dc_report():
                         stream.dc_dropped, stream.amplitude.amp, stream.amplitude.seq))
     check("bt_fe_dc_report_loop_runs",
           results == [(True, True, 4096 << 16, -2048 << 16, [], (300, 200), 7),
-                      (True, False, 64 * (40 << 4), -(24 << 4) - 63 * (23 << 4), [7], (0, 0), 0)],
+                      (True, False, 40 << 24, -24 << 24, [7], (0, 0), 0)],
           "given, stopped, A, dropped, estimate %s" % results)
 
 
@@ -1004,7 +1040,7 @@ def check_bt_auto():
         j, _ = truth_offset(st, sym, ppm)
         tsym = st["symbols"][j]
         sent = dict(zip(tsym["k"].tolist(), tsym["cells"].tolist()))
-        data = np.where(sym["cls"] == c2.CLS_DATA)[0]
+        data = np.where((sym["cls"] == c2.CLS_DATA) & (sym["weight"] > 0))[0]
         cells = np.array([sent[int(k)] for k in regs["window_start"] - c2.SPAN_MARGIN + data])
         err += np.sum(np.abs((sym["i"][data] + 1j * sym["q"][data]) / 2048.0 - cells) ** 2)
         ref += np.sum(np.abs(cells) ** 2)
@@ -1012,7 +1048,8 @@ def check_bt_auto():
     print("FIGURE model_bt_auto_settled_mer_db %.2f" % mer)
     check("bt_auto_symbols", all(kinds) and len(kinds) >= 25 and worst < 1.0 and mer > 45.0,
           "%d judged, l mod 4 and preamble flags %s, window within %.2f samples, MER of the"
-          " last eight %.2f dB" % (len(kinds), "right" if all(kinds) else "wrong", worst, mer))
+          " valid cells of the last eight %.2f dB" % (
+              len(kinds), "right" if all(kinds) else "wrong", worst, mer))
 
     # dropped before F, held up to R = L + HOLD, drained from R, and the hold changes
     # nothing but the drain and the flush of the first drained symbol
@@ -1302,6 +1339,7 @@ def main():
     check_bt_guard_shadow()
     check_bt_dc_hold()
     check_bt_agc_gears()
+    check_bt_dc_gears()
     check_bt_dc_report()
     check_bt_stream()
     check_bt_framer()
