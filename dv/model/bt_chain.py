@@ -95,7 +95,8 @@ class BackEnd:
                                     held=entry.get("held_cell"),
                                     held_distance=bt_est.held_distance(entry),
                                     held_turn=bt_est.held_turn(entry),
-                                    young_low=entry.get("young_low"))
+                                    young_low=entry.get("young_low"),
+                                    held_given=bt_est.held_given(entry))
         entry["est"] = est
         entry["cls"] = est["cls"]
         entry["i"], entry["q"], entry["weight"] = bt_eq.symbol(est, desc)

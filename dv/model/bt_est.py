@@ -551,6 +551,12 @@ def held_distance(entry):
     return 0 if terms is None else terms[1]
 
 
+def held_given(entry):
+    """term_held of a released symbol entry, False when it has no terms."""
+    terms = entry.get("held_terms")
+    return terms is not None and terms[0] is not None
+
+
 def held_turn(entry):
     """Phase step of the held carrier for the symbol's guard, 0 when it has none."""
     terms = entry.get("held_terms")
@@ -716,7 +722,7 @@ class Estimator:
             seq_q[slot] = sat(rnd(int(np.dot(table[t - 1], c_q)), PRED_FRAC), 18)
 
     def symbol(self, desc, y_i, y_q, cls, sign, pilot_grid=None, fclass=None, held=None,
-               held_distance=0, held_turn=0, young_low=None):
+               held_distance=0, held_turn=0, young_low=None, held_given=None):
         """One symbol's output fields over the span (dict of arrays).
 
         pilot_grid, for the two-dimensional mode: period (Dx), g0, the pilot values l_i, l_q
@@ -727,7 +733,8 @@ class Estimator:
         its phase step for the symbol's guard. The report that the core sends for the held
         pilot is the field dc_report (or None), erased lists the held data cells whose noise
         value is forced to 0 and corrected the held data cell taken from the last report.
-        young_low is k_lo of a symbol whose terms have term_young set, else None.
+        young_low is k_lo of a symbol whose terms have term_young set, else None, and
+        held_given whether its terms have term_held set (held is not None when unset).
         """
         y_i = np.asarray(y_i, dtype=np.int64)
         y_q = np.asarray(y_q, dtype=np.int64)
@@ -754,10 +761,26 @@ class Estimator:
             self.first_report = None
             self.kept = None
             self.reported = []
-        out = self.interpolate(desc, yd_i, yd_q, l_i, l_q, cls, period, g0, fclass, own, held,
-                               own_ls)
+        given = held is not None if held_given is None else held_given
+        zone = None if given else self._zone_carrier(desc, young_low)
+        out = self.interpolate(desc, yd_i, yd_q, l_i, l_q, cls, period, g0, fclass, own,
+                               held if zone is None else zone, own_ls)
+        if zone is not None:
+            out["dc_report"] = None
         out = self._held(desc, held, held_distance, held_turn, sign, out, young_low is not None)
         return self._near_zero(out, young_low)
+
+    def _zone_carrier(self, desc, young_low):
+        """s_z, the span cell of the grid carrier among the six near 0 Hz of a young symbol
+        without a held carrier, or None. Its pilot is held without a report."""
+        if young_low is None:
+            return None
+        dx = c2.dx_of(desc["gi128"])
+        m = (2 - young_low) % dx
+        if m >= 6:
+            return None
+        cell = (young_low - 2 + m) % (1 << 20) - (self.cfg["window_start"] - c2.SPAN_MARGIN)
+        return cell if 0 <= cell < c2.SPAN_CELLS else None
 
     def _erase(self, out, cell):
         out["nvar"][cell] = 0
