@@ -172,11 +172,11 @@ def held_carrier(word, bw6, window_start, gi128=None):
 
 
 def young_low(young, word, bw6, window_start, gi128=None):
-    """k_lo of samples advanced with NCO word 'word' when their term_young (y and not g) is
-    set, else None: the carrier at or below 0 Hz, k_h - 1 when delta > 0 and k_h otherwise."""
-    _, stop, carrier, distance, _, _ = _decisions(word, bw6, window_start, gi128)
-    if not young or stop:
+    """k_lo of samples advanced with NCO word 'word' when term_young is set, else None: the
+    carrier at or below 0 Hz, k_h - 1 when delta > 0 and k_h otherwise."""
+    if not young:
         return None
+    _, _, carrier, distance, _, _ = _decisions(word, bw6, window_start, gi128)
     return (carrier - 1) % (1 << 20) if distance > 0 else carrier
 
 
@@ -294,6 +294,7 @@ class DcLoop:
         self.value = value
         self.acc = value << 24
         self.mean = value << 24
+        self.latched = value
         self.count = DC_COUNT_MAX if self.override else 1
         self.gears_end = 1 << (self.shift + 8)
 
@@ -312,10 +313,9 @@ class DcLoop:
         acc = self.acc
         mean = self.mean
         count = self.count
+        d = self.value if self.override else self.latched
         for j, x in enumerate(u.tolist()):
-            d = self.value if self.override else acc >> 24
-            a = _sat_int(x - d, 16)
-            out[j] = a
+            out[j] = _sat_int(x - d, 16)
             if self.override:
                 acc = self.value << 24
                 mean = self.value << 24
@@ -328,7 +328,7 @@ class DcLoop:
                 acc = min(ACC_MAX, max(ACC_MIN, acc + (delta << 16)))
             elif not held:
                 gear = min(limit, count.bit_length() - 1)
-                acc = acc + (a << (24 - gear))
+                acc = acc + (_sat_int(x - (acc >> 24), 16) << (24 - gear))
                 count = min(DC_COUNT_MAX, count + 1)
                 if self.young_end is None and count >= self.gears_end:
                     self.young_end = first + j + 1
@@ -341,8 +341,16 @@ class DcLoop:
         """y_j: the gears still run at sample j of the run."""
         return self.young_end is None or j < self.young_end
 
+    def latch(self):
+        """L takes A >> 24 before the next sample, at sample J of a framed boundary."""
+        if self.override:
+            self.latched = self.value
+        else:
+            self.latched = self.acc >> 24
+
     def estimate(self):
-        return self.value if self.override else self.acc >> 24
+        """D in use, which FE_DC_STAT shows."""
+        return self.value if self.override else self.latched
 
     def difference(self):
         """d = (M >> 24) - D of the next sample."""
@@ -606,6 +614,11 @@ class Stream:
         self.dc_dropped = []
         self.dc_stale = []
 
+        # L and the young flag Y are taken at sample J of every framed boundary, Y set
+        # from the datapath reset or restart until the first
+        self.latches = set()
+        self.young_history = [(0, True)]
+
         # guard in use for the hold decisions, guards[j0] from input sample j0 on
         self.guard = initial_guard(cfg)
         self.guards = {}
@@ -684,13 +697,22 @@ class Stream:
         j = self.base(n)
         return hold_terms(self.word_at(j), self.bw6, self.window_start, self.guard_at(j))
 
+    def young_at(self, j):
+        """Y in use at input sample j (j < mixed)."""
+        flag = True
+        for first, value in self.young_history:
+            if first > j:
+                break
+            flag = value
+        return flag
+
     def young_low_at(self, n, word=None, gi128=None):
         """young_low of the base of output n, with the word and guard in use there unless
-        they are given."""
+        they are given: k_lo when the young flag Y in use there is set."""
         j = self.base(n)
         word = self.word_at(j) if word is None else word
         gi128 = self.guard_at(j) if gi128 is None else gi128
-        return young_low(self.dc[0].young(j), word, self.bw6, self.window_start, gi128)
+        return young_low(self.young_at(j), word, self.bw6, self.window_start, gi128)
 
     def dc_report(self, seq, t_i, t_q, v_i, v_q, continual, distance, turn):
         """Report of the held pilot of symbol seq: its ratio waits for its boundary.
@@ -731,6 +753,10 @@ class Stream:
                     raise RuntimeError("guard for input %d, mixer already at %d" % (
                         first_input, self.mixed))
                 self.guards[int(first_input)] = bool(gi128)
+        if first_input < self.mixed:
+            raise RuntimeError("DC latch for input %d, mixer already at %d" % (
+                first_input, self.mixed))
+        self.latches.add(int(first_input))
         if self.first_framed is None:
             self.first_framed = seq & 0xFFFF
         self.last_boundary = seq & 0xFFFF
@@ -770,10 +796,15 @@ class Stream:
             if not self.guard_history or self.guard_history[-1][1] != self.guard:
                 self.guard_history.append((j, self.guard))
             later = [k for k in list(self.words) + list(self.dc_due) + list(self.guards)
-                     if j < k < end]
+                     + list(self.latches) if j < k < end]
             stop = min(later) if later else end
             delta = (None, None)
             stopped = dc_hold(self.word, self.bw6, self.window_start, self.guard)
+            if j in self.latches:
+                self.latches.discard(j)
+                for loop in self.dc:
+                    loop.latch()
+                self.young_history.append((j, self.dc[0].young(j) and not stopped))
             if j in self.dc_due:
                 # a step is taken only where the loop stops, and the entry is dropped where
                 # the loop runs, also when the carrier is given to the estimator there

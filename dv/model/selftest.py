@@ -736,13 +736,23 @@ def check_bt_dc_gears():
     loop.run(u[1:end - 1], first=1)
     young = [loop.young(end - 2), loop.young(end - 1)]
     before = loop.acc
-    d = loop.estimate()
+    d = loop.acc >> 24
     loop.run(u[end - 1:end], first=end - 1)
     late = loop.acc - before
     check("bt_fe_dc_gears", jump == 800 << 24 and young == [True, False] and
           loop.young_end == end - 1 and late == bt_fe._sat_int(int(u[end - 1]) - d, 16) << 15,
           "first step %d, y of samples %d and %d %s, gears end at %s, late step %d" % (
               jump >> 24, end - 2, end - 1, young, loop.young_end, late))
+
+    # the samples take D from L, which moves only when latched
+    latch = bt_fe.DcLoop({"dc_shift": shift}, 3)
+    early = latch.run(np.full(40, 200, dtype=np.int64))
+    latch.latch()
+    late_out = latch.run(np.full(4, 200, dtype=np.int64), first=40)
+    check("bt_fe_dc_latch", set(early.tolist()) == {197} and latch.latched == 200 and
+          set(late_out.tolist()) == {0},
+          "outputs before the latch %s, L %d, after %s" % (
+              sorted(set(early.tolist())), latch.latched, sorted(set(late_out.tolist()))))
 
     # a hold and a freeze stop the count, an override ends the gears
     held = bt_fe.DcLoop({"dc_shift": shift}, 0)
@@ -776,6 +786,8 @@ def check_bt_dc_report():
     delta, _ = bt_fe.report_update(loops, ratio)
     for loop, d, m, change in zip(loops, tuner, pilot, delta):
         loop.run(np.array([d + m], dtype=np.int64), held=True, delta=change)
+    for loop in loops:
+        loop.latch()
     moved = [loop.estimate() for loop in loops]
     check("bt_fe_dc_report", settled == [88, 9] and
           all(abs(a - b) <= 1 for a, b in zip(moved, tuner)),
