@@ -342,11 +342,13 @@ class DcLoop:
         return self.young_end is None or j < self.young_end
 
     def latch(self):
-        """L takes A >> 24 before the next sample, at sample J of a framed boundary."""
+        """L takes A >> 24 before the next sample, at sample J of a framed boundary, unless
+        dc_freeze is set. Returns whether it took it."""
         if self.override:
             self.latched = self.value
-        else:
+        elif not self.freeze:
             self.latched = self.acc >> 24
+        return not self.freeze
 
     def estimate(self):
         """D in use, which FE_DC_STAT shows."""
@@ -802,9 +804,9 @@ class Stream:
             stopped = dc_hold(self.word, self.bw6, self.window_start, self.guard)
             if j in self.latches:
                 self.latches.discard(j)
-                for loop in self.dc:
-                    loop.latch()
-                self.young_history.append((j, self.dc[0].young(j) and not stopped))
+                taken = [loop.latch() for loop in self.dc]
+                if taken[0]:
+                    self.young_history.append((j, self.dc[0].young(j) and not stopped))
             if j in self.dc_due:
                 # a step is taken only where the loop stops, and the entry is dropped where
                 # the loop runs, also when the carrier is given to the estimator there
