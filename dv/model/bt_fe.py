@@ -34,6 +34,7 @@ DC_REPORT_SHIFT = 8
 DC_SHARE_FRAC = 14
 ACC_MIN = -(1 << 39)
 ACC_MAX = (1 << 39) - 1
+DC_COUNT_MAX = 1 << 23               # DC gears: count of loop samples
 
 
 # -----------------------------------------------------------------------------
@@ -170,6 +171,15 @@ def held_carrier(word, bw6, window_start, gi128=None):
     return hold_terms(word, bw6, window_start, gi128)[0]
 
 
+def young_low(young, word, bw6, window_start, gi128=None):
+    """k_lo of samples advanced with NCO word 'word' when term_young is set, else None: the
+    carrier at or below 0 Hz, k_h - 1 when delta > 0 and k_h otherwise."""
+    if not young:
+        return None
+    _, _, carrier, distance, _, _ = _decisions(word, bw6, window_start, gi128)
+    return (carrier - 1) % (1 << 20) if distance > 0 else carrier
+
+
 def dc_hold(word, bw6, window_start, gi128=None):
     """g of the samples advanced with NCO word 'word': the DC loop stops, because a grid
     pilot near 0 Hz returns its phase."""
@@ -270,7 +280,12 @@ def _signed_word(word):
 
 
 class DcLoop:
-    """One part (I or Q) of the DC loop, run over consecutive samples."""
+    """One part (I or Q) of the DC loop, run over consecutive samples.
+
+    count is c, the number of samples that have taken the loop term, from 1 after the
+    datapath reset or a restart to DC_COUNT_MAX. The gear of sample j is
+    min(dc_shift + 8, floor(log2 c_j)).
+    """
 
     def __init__(self, cfg, value):
         self.override = cfg.get("dc_override", 0)
@@ -279,24 +294,32 @@ class DcLoop:
         self.value = value
         self.acc = value << 24
         self.mean = value << 24
+        self.latched = value
+        self.count = DC_COUNT_MAX if self.override else 1
+        self.gears_end = 1 << (self.shift + 8)
 
-    def run(self, u, held=False, delta=None):
-        """Outputs a of the 16-bit front-end words u; held is g of every sample of u.
+        # first sample whose count has reached the end of the gears, None while they run
+        self.young_end = 0 if self.count >= self.gears_end else None
+
+    def run(self, u, held=False, delta=None, first=0):
+        """Outputs a of the 16-bit front-end words u; held is g of every sample of u, and
+        first the index of u[0] in the run.
 
         delta, when given, is the report update of the first sample of u, which then takes
         no term of the loop.
         """
         out = np.empty(len(u), dtype=np.int64)
-        shift = self.shift
+        limit = self.shift + 8
         acc = self.acc
         mean = self.mean
+        count = self.count
+        d = self.value if self.override else self.latched
         for j, x in enumerate(u.tolist()):
-            d = self.value if self.override else acc >> 24
-            a = _sat_int(x - d, 16)
-            out[j] = a
+            out[j] = _sat_int(x - d, 16)
             if self.override:
                 acc = self.value << 24
                 mean = self.value << 24
+                count = DC_COUNT_MAX
                 continue
             mean += _sat_int(x - (mean >> 24), 16) << DC_MEAN_SHIFT
             if self.freeze:
@@ -304,13 +327,32 @@ class DcLoop:
             if j == 0 and delta is not None:
                 acc = min(ACC_MAX, max(ACC_MIN, acc + (delta << 16)))
             elif not held:
-                acc = acc + (a << (16 - shift)) if shift <= 16 else acc + (a >> (shift - 16))
+                gear = min(limit, count.bit_length() - 1)
+                acc = acc + (_sat_int(x - (acc >> 24), 16) << (24 - gear))
+                count = min(DC_COUNT_MAX, count + 1)
+                if self.young_end is None and count >= self.gears_end:
+                    self.young_end = first + j + 1
         self.acc = acc
         self.mean = mean
+        self.count = count
         return out
 
+    def young(self, j):
+        """y_j: the gears still run at sample j of the run."""
+        return self.young_end is None or j < self.young_end
+
+    def latch(self):
+        """L takes A >> 24 before the next sample, at sample J of a framed boundary, unless
+        dc_freeze is set. Returns whether it took it."""
+        if self.override:
+            self.latched = self.value
+        elif not self.freeze:
+            self.latched = self.acc >> 24
+        return not self.freeze
+
     def estimate(self):
-        return self.value if self.override else self.acc >> 24
+        """D in use, which FE_DC_STAT shows."""
+        return self.value if self.override else self.latched
 
     def difference(self):
         """d = (M >> 24) - D of the next sample."""
@@ -574,6 +616,11 @@ class Stream:
         self.dc_dropped = []
         self.dc_stale = []
 
+        # L and the young flag Y are taken at sample J of every framed boundary, Y set
+        # from the datapath reset or restart until the first
+        self.latches = set()
+        self.young_history = [(0, True)]
+
         # guard in use for the hold decisions, guards[j0] from input sample j0 on
         self.guard = initial_guard(cfg)
         self.guards = {}
@@ -652,6 +699,23 @@ class Stream:
         j = self.base(n)
         return hold_terms(self.word_at(j), self.bw6, self.window_start, self.guard_at(j))
 
+    def young_at(self, j):
+        """Y in use at input sample j (j < mixed)."""
+        flag = True
+        for first, value in self.young_history:
+            if first > j:
+                break
+            flag = value
+        return flag
+
+    def young_low_at(self, n, word=None, gi128=None):
+        """young_low of the base of output n, with the word and guard in use there unless
+        they are given: k_lo when the young flag Y in use there is set."""
+        j = self.base(n)
+        word = self.word_at(j) if word is None else word
+        gi128 = self.guard_at(j) if gi128 is None else gi128
+        return young_low(self.young_at(j), word, self.bw6, self.window_start, gi128)
+
     def dc_report(self, seq, t_i, t_q, v_i, v_q, continual, distance, turn):
         """Report of the held pilot of symbol seq: its ratio waits for its boundary.
 
@@ -691,6 +755,10 @@ class Stream:
                     raise RuntimeError("guard for input %d, mixer already at %d" % (
                         first_input, self.mixed))
                 self.guards[int(first_input)] = bool(gi128)
+        if first_input < self.mixed:
+            raise RuntimeError("DC latch for input %d, mixer already at %d" % (
+                first_input, self.mixed))
+        self.latches.add(int(first_input))
         if self.first_framed is None:
             self.first_framed = seq & 0xFFFF
         self.last_boundary = seq & 0xFFFF
@@ -730,10 +798,15 @@ class Stream:
             if not self.guard_history or self.guard_history[-1][1] != self.guard:
                 self.guard_history.append((j, self.guard))
             later = [k for k in list(self.words) + list(self.dc_due) + list(self.guards)
-                     if j < k < end]
+                     + list(self.latches) if j < k < end]
             stop = min(later) if later else end
             delta = (None, None)
             stopped = dc_hold(self.word, self.bw6, self.window_start, self.guard)
+            if j in self.latches:
+                self.latches.discard(j)
+                taken = [loop.latch() for loop in self.dc]
+                if taken[0]:
+                    self.young_history.append((j, self.dc[0].young(j) and not stopped))
             if j in self.dc_due:
                 # a step is taken only where the loop stops, and the entry is dropped where
                 # the loop runs, also when the carrier is given to the estimator there
@@ -744,8 +817,8 @@ class Stream:
                     self.amplitude.taken(entry, d, owner)
                 else:
                     self.dc_dropped.append(owner)
-            a_i = self.dc[0].run(self.u_i[j:stop], stopped, delta[0])
-            a_q = self.dc[1].run(self.u_q[j:stop], stopped, delta[1])
+            a_i = self.dc[0].run(self.u_i[j:stop], stopped, delta[0], j)
+            a_q = self.dc[1].run(self.u_q[j:stop], stopped, delta[1], j)
             c_i, c_q = self.iq.run(a_i, a_q)
             span = np.arange(stop - j, dtype=np.int64)
             theta = (self.theta + span * self.word) % (1 << 24)
