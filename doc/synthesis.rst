@@ -231,8 +231,8 @@ Module                Before, all   Before, regs  After, all    After, regs   Wo
 ``cpd_fe``            -2.25         0.04          -1.60         -0.73         ``bw6`` port to ``post_advance``
 ``cpd_loop``          -2.40         -1.38         -1.05         -1.05         rotator ``s1_turn`` to ``s2_sine``
 ``cpd_eq``            0.66          0.66          1.26          1.26          ``s3_check`` to ``s4_recip``
-``cpd_fe``            -7.00         -3.22         -3.00         0.38          AGC settings port to AGC
-``cpd_fe_dc``         1.95          5.68          2.19          6.18          report port to report step
+``cpd_fe``            -7.00         -3.22         -3.80         -1.57         AGC settings port to AGC
+``cpd_fe_dc``         1.95          5.68          2.25          6.12          report port to report step
 ===================== ============= ============= ============= ============= ==========================
 
 In ``cpd_est_back`` the failing endpoints fall from 1,313 to 338. The window registers have
@@ -305,11 +305,13 @@ them. Before it, the worst register path ran from the waiting entry of the DC ra
 with the head entry and the last step taken and armed the entry in the same clock. The ratio
 unit now registers those comparisons a clock after the boundary and arms the entry a clock
 later, and it registers each report on arrival before its run-range test. In the after run the
-worst DC path from a register has 0.52 ns (the serial product of the ratio unit) and the worst
-from a port -0.55 ns (a configuration port into the report difference d). The worst paths of
-the module lie in the AGC, and the failing endpoints at the slow corner fall from 558 to 113.
-The gear count, the latched correction and the young flag take ``cpd_fe_dc`` from 19,976 to
-20,295 cells.
+worst DC path from a register has 0.95 ns (the loop gear into the accumulator) and the worst
+from a port -0.57 ns (a configuration port into the corrected sample). The worst paths of the
+module lie in the AGC (``u_agc.level_valid`` into the level registers), whose RTL is unchanged,
+and the failing endpoints at the slow corner fall from 558 to 168. That AGC path moves with the
+mapping: it read 0.38 ns from a register in a run of an intermediate revision with the same AGC
+and ratio unit. The gear count, the latched correction and the young flag take
+``cpd_fe_dc`` from 19,976 to 21,007 cells.
 
 The worst path of the estimator in the run before that of section 5 (-9.84 ns) starts at the read pointer of the
 timeline's output FIFO, which selects the head entry for 340 loads, and runs through the
