@@ -35,6 +35,7 @@ DC_SHARE_FRAC = 14
 ACC_MIN = -(1 << 39)
 ACC_MAX = (1 << 39) - 1
 DC_COUNT_MAX = 1 << 23               # DC gears: count of loop samples
+DC_LATCH_FIRST = 1 << 13             # L and Y take nothing at a boundary before this sample
 
 
 # -----------------------------------------------------------------------------
@@ -616,8 +617,8 @@ class Stream:
         self.dc_dropped = []
         self.dc_stale = []
 
-        # L and the young flag Y are taken at sample J of every framed boundary, Y set
-        # from the datapath reset or restart until the first
+        # L and the young flag Y are taken at sample J of every framed boundary from input
+        # sample 2^13 on, Y set from the datapath reset or restart until the first
         self.latches = set()
         self.young_history = [(0, True)]
 
@@ -804,7 +805,7 @@ class Stream:
             stopped = dc_hold(self.word, self.bw6, self.window_start, self.guard)
             if j in self.latches:
                 self.latches.discard(j)
-                taken = [loop.latch() for loop in self.dc]
+                taken = [loop.latch() for loop in self.dc] if j >= DC_LATCH_FIRST else [False]
                 if taken[0]:
                     self.young_history.append((j, self.dc[0].young(j) and not stopped))
             if j in self.dc_due:

@@ -21,6 +21,15 @@ WEIGHT_TOL_DB = 10.0
 SPAN_MARGIN = 96
 GROUP_CELLS = 48
 
+# With --valid-cells every MER and weight gap is taken over the cells of nonzero weight,
+# while the bit-exact comparison still checks every erased cell against the model
+VALID_CELLS = False
+
+
+def judged(beats):
+    """The beats that enter an MER: every beat, or those of nonzero weight."""
+    return [beat for beat in beats if beat.weight or not VALID_CELLS]
+
 
 class Beat:
     def __init__(self, line_number, tdata, tuser, tlast):
@@ -149,6 +158,7 @@ def match_sent(outputs, tx):
 
 
 def symbol_mer(cells, sent):
+    cells = judged(cells)
     signal = sum(abs(sent[beat.k]) ** 2 for beat in cells)
     error = sum(abs(complex(beat.i, beat.q) / OUT_SCALE - sent[beat.k]) ** 2 for beat in cells)
     return signal, error
@@ -383,6 +393,7 @@ class Checker:
         signal = 0.0
         error = 0.0
         used = 0
+        left = 0
         for beat in run:
             if beat.preamble:
                 continue
@@ -391,13 +402,18 @@ class Checker:
                 self.fail("%s: data cell symbol %d carrier %d is not sent by the model" % (
                     name, beat.seq, beat.k))
                 continue
+            left += 1
+            if not judged([beat]):
+                continue
             received = complex(beat.i, beat.q) / OUT_SCALE
             signal += abs(sent) ** 2
             error += abs(received - sent) ** 2
             used += 1
-        missing = len(tx) - used
+        missing = len(tx) - left
         if missing > 0:
             self.fail("%s: %d model data cells never left" % (name, missing))
+        if left > used:
+            print("%s: %d erased data cells left out of the MER" % (name, left - used))
         if used == 0 or signal == 0.0:
             return None, used
         if error == 0.0:
@@ -433,7 +449,8 @@ class Checker:
             if beat.preamble or sent is None:
                 continue
             group = (beat.k - span_start) // GROUP_CELLS
-            by_symbol.setdefault(beat.seq, {}).setdefault(group, []).append((beat, sent))
+            if judged([beat]):
+                by_symbol.setdefault(beat.seq, {}).setdefault(group, []).append((beat, sent))
         worst = None
         for index, (seq, groups) in enumerate(sorted(by_symbol.items())):
             if index < skip:
@@ -485,6 +502,10 @@ class Checker:
 
     def weight_gap(self, cells, tolerance, name):
         """Gap between the median weight of (beat, sent) pairs and their MER."""
+        cells = [(beat, sent) for beat, sent in cells if judged([beat])]
+        if not cells:
+            self.fail("%s: no cell to compare weight and MER on" % name)
+            return 0.0
         signal = sum(abs(sent) ** 2 for _, sent in cells)
         error = sum(abs(complex(beat.i, beat.q) / OUT_SCALE - sent) ** 2 for beat, sent in cells)
         mer = 10.0 * math.log10(signal / error) if error > 0 else math.inf
@@ -906,6 +927,8 @@ def main():
     parser.add_argument("--weight-skip", type=int, default=2,
                         help="leading data symbols without a noise measurement")
     parser.add_argument("--log", default="out_cells.txt")
+    parser.add_argument("--valid-cells", action="store_true",
+                        help="take every MER and weight gap over cells of nonzero weight")
     parser.add_argument("--mer-vs-float", type=float,
                         help="largest MER shortfall against the float receiver, dB")
     parser.add_argument("--mer-vs-case", nargs=2, metavar=("CASE", "DB"),
@@ -930,6 +953,8 @@ def main():
     parser.add_argument("--dropped", choices=("preamble", "data"),
                         help="kind of the one symbol an overrun must drop")
     opts = parser.parse_args()
+    global VALID_CELLS
+    VALID_CELLS = opts.valid_cells
 
     root = os.environ.get("CPD_ROOT", ".")
     case_dir = opts.case if os.path.isabs(opts.case) else os.path.join(root, opts.case)
