@@ -176,6 +176,7 @@ class Beat:
         self.k = (tuser >> 8) & 0xFFFFF
         self.seq = (tuser >> 28) & 0xFFFF
         self.preamble = (tuser >> 44) & 1
+        self.weight = tuser & 0xFF
         self.tlast = tlast
 
     @staticmethod
@@ -225,6 +226,7 @@ class Checker:
     def __init__(self, config, meta):
         self.config = config
         self.meta = meta
+        self.valid_cells = False
         self.kinds = meta["symbols"]
         if meta.get("auto"):
             self.lmods = sent_lmods(meta)
@@ -329,6 +331,8 @@ class Checker:
             sent = tx.get((beat.seq, beat.k))
             if beat.preamble or sent is None or low <= beat.k < high:
                 continue
+            if self.valid_cells and not beat.weight:
+                continue
             signal += abs(sent) ** 2
             error += abs(complex(beat.i, beat.q) / OUT_SCALE - sent) ** 2
             used += 1
@@ -341,6 +345,8 @@ class Checker:
         for beat in run:
             sent = tx.get((beat.seq, beat.k))
             if beat.preamble or sent is None:
+                continue
+            if self.valid_cells and not beat.weight:
                 continue
             group = sums["near" if self.config.near_notch(beat.k, reach) else "outside"]
             group[0] += abs(sent) ** 2
@@ -370,6 +376,8 @@ def main():
     parser.add_argument("--outer", type=int,
                         help="also give the MER over this many carriers at each window edge")
     parser.add_argument("--log", default="out_cells.txt")
+    parser.add_argument("--valid-cells", action="store_true",
+                        help="take the MER over the cells of nonzero weight")
     opts = parser.parse_args()
 
     root = os.environ.get("CPD_ROOT", ".")
@@ -380,6 +388,7 @@ def main():
                     automatic=bool(meta.get("auto")))
     checker = Checker(config, meta)
     checker.dropped = opts.dropped
+    checker.valid_cells = opts.valid_cells
     reach = opts.near if opts.near is not None else NEAR_INTERVALS * config.dx * DY
 
     checker.geometry()

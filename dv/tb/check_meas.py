@@ -380,8 +380,8 @@ def check_ingress(chk, dump, model, twin_model, run, twin_dir, case_dir, meta, c
     if opts.symbol_mer_change_db is None:
         return
     tx = check_cells.read_tx(os.path.join(case_dir, "tx_cells.txt"))
-    mine = symbol_mer_outside(run, tx, span_start, own)
-    theirs = symbol_mer_outside(twin_beats, tx, span_start, own)
+    mine = symbol_mer_outside(run, tx, span_start, own, opts.valid_cells)
+    theirs = symbol_mer_outside(twin_beats, tx, span_start, own, opts.valid_cells)
     changes = [(abs(mine.get(seq, -math.inf) - mer), seq) for seq, mer in theirs.items()]
     for change, seq in sorted(changes, key=lambda item: item[1]):
         print("symbol %d outside group %d: MER %.2f dB, %.2f dB without the tone" % (
@@ -393,12 +393,15 @@ def check_ingress(chk, dump, model, twin_model, run, twin_dir, case_dir, meta, c
                  % (largest[0], largest[1], opts.symbol_mer_change_db))
 
 
-def symbol_mer_outside(beats, tx, span_start, group):
-    """MER in dB of each data symbol over its cells outside one noise group."""
+def symbol_mer_outside(beats, tx, span_start, group, valid_cells=False):
+    """MER in dB of each data symbol over its cells outside one noise group, with
+    valid_cells over those of nonzero weight."""
     sums = {}
     for beat in beats:
         sent = tx.get((beat.seq, beat.k))
         if beat.preamble or sent is None or (beat.k - span_start) // SPAN_GROUP == group:
+            continue
+        if valid_cells and not beat.weight:
             continue
         signal, error = sums.get(beat.seq, (0.0, 0.0))
         received = complex(beat.i, beat.q) / OUT_SCALE
@@ -545,6 +548,8 @@ def main():
     parser.add_argument("--tone-flag-optional", action="store_true",
                         help="the tone's own carrier may stay unflagged")
     parser.add_argument("--log", default="out_meas.txt")
+    parser.add_argument("--valid-cells", action="store_true",
+                        help="take each symbol's MER over the cells of nonzero weight")
     parser.add_argument("--cells", default="out_cells.txt")
     opts = parser.parse_args()
 
