@@ -78,8 +78,8 @@ first emitted data symbol.
 
 | Figure | Value | Target | Test |
 |---|---|---|---|
-| Clean MER, manual, GI 1/64 / 1/128 | 55.1 / 55.8 dB | at least 45 dB | `top_clean_gi64`, `top_clean_gi128` |
-| Clean MER, manual, 6 MHz | 55.7 dB | at least 45 dB | `top_clean_6mhz` |
+| Clean MER, manual, GI 1/64 / 1/128 | 55.4 / 56.1 dB | at least 45 dB | `top_clean_gi64`, `top_clean_gi128` |
+| Clean MER, manual, 6 MHz | 55.9 dB | at least 45 dB | `top_clean_6mhz` |
 | Clean MER, two-dimensional, GI 1/64 / 1/128 / 6 MHz | 53.5 / 52.8 / 53.8 dB | at least 45 dB | `top_est2d_clean_*` |
 | Frame boundaries, two-dimensional, one and three preambles | order, counts and flush count as the model, no overrun | | `top_est2d_frame_*` |
 | Outer 300 carriers, GI 1/128, -10 dB echo at 90% of the guard | 38.1 dB two-dimensional, 22.7 dB frequency-only | | `top_est2d_outer_echo_gi128`, `top_fo_outer_echo_gi128` |
@@ -92,10 +92,10 @@ first emitted data symbol.
 | Clean MER, automatic, two-dimensional, signal 0.5 elementary sample off the grid | 53.22 dB, worst symbol 50.95 dB | at least 45 dB on every symbol | `top_est2d_auto_frac_half` |
 | Clean MER, automatic, tuner clock +20 / -20 ppm | 55.23 / 54.38 dB, worst symbol 54.25 / 52.94 dB | at least 45 dB on every symbol | `top_auto_ppm_p20`, `top_auto_ppm_m20` |
 | Relock after five symbols of noise, after a gap, after a gap in two-dimensional mode | worst symbol after the relock 54.11 / 53.35 / 50.06 dB, phase bound on outside the span from the gap to its restart | at least 45 dB on every symbol | `top_auto_relock_noise`, `top_auto_signal_gap`, `top_est2d_auto_lock_loss` |
-| GI 1/128 found from reset, 10 and 6 acquisitions at other offsets and delays | guard found and first valid cell within 13.2 to 16.1 symbols in every run, worst symbol 46.16 / 45.57 dB | within 24 symbols, at least 45 dB on every symbol | `top_reset_guard_sweep`, `top_reset_guard_phase` |
-| 35 dB AWGN, 50 carriers, 100 ppm, -10 dB echo, automatic, GI 1/64 / 1/128 / 6 MHz | 33.71 / 29.72 (listed) / 33.74 dB against the float model's 33.68 / 33.57 / 33.95 dB, first valid cell after 16.78 / 19.34 / 15.92 symbols, LOCK in each | within 0.5 dB of the float model | `top_auto_awgn35_*` |
-| 35 dB case at three other windows with other noise draws and preamble positions | 33.79 / 33.79 / 33.73 dB against the float model's 33.98 / 33.93 / 33.71 dB, first valid cell after 18.11 / 22.53 / 18.30 symbols | within 0.5 dB of the float model, within 24 symbols | `top_auto_awgn35_w205195`, `_w457822`, `_w93456` |
-| 35 dB case without the noise, automatic, 100 ppm / 0 ppm | 49.65 dB against the float model's 44.58 dB and the 0 ppm case's 50.87 dB (listed) on the same symbols / 50.81 dB against the float model's 50.84 dB | within 0.5 dB of the float model and of the 0 ppm case | `top_auto_echo_clean_gi64`, `top_auto_echo_clean_vs_0ppm`, `top_auto_echo_clean_0ppm` |
+| GI 1/128 found from reset, 10 and 6 acquisitions at other offsets and delays | guard found and first valid cell within 13.2 to 16.1 symbols in every run, worst symbol 39.25 / 39.22 dB over the valid cells (listed) | within 24 symbols, at least 45 dB on every symbol | `top_reset_guard_sweep`, `top_reset_guard_phase` |
+| 35 dB AWGN, 50 carriers, 100 ppm, -10 dB echo, automatic, GI 1/64 / 1/128 / 6 MHz | 27.56 / 29.75 / 26.79 dB (all listed) against the float model's 33.68 / 33.57 / 33.95 dB, first valid cell after 16.78 / 19.34 / 15.92 symbols, LOCK in each | within 0.5 dB of the float model | `top_auto_awgn35_*` |
+| 35 dB case at three other windows with other noise draws and preamble positions | 33.79 / 33.80 / 27.79 dB (the last listed) against the float model's 33.98 / 33.93 / 33.71 dB, first valid cell after 18.11 / 22.53 / 18.30 symbols | within 0.5 dB of the float model, within 24 symbols | `top_auto_awgn35_w205195`, `_w457822`, `_w93456` |
+| 35 dB case without the noise, automatic, 100 ppm / 0 ppm | 28.75 dB against the float model's 44.58 dB and the 0 ppm case's 28.79 dB on the same symbols / 29.08 dB against the float model's 50.84 dB (both listed) | within 0.5 dB of the float model and of the 0 ppm case | `top_auto_echo_clean_gi64`, `top_auto_echo_clean_vs_0ppm`, `top_auto_echo_clean_0ppm` |
 | 35 dB case with offsets set in the manual registers | 32.65 dB (model 32.66 dB) | | `top_awgn35_offsets_echo` |
 | 35 dB case with a -10 dB echo, two-dimensional, manual | 33.89 dB (float model 34.03 dB) | | `top_est2d_awgn35_echo` |
 | First data cell after reset release, automatic, clean | 13.2 to 19.9 symbols frequency-only, 16.2 to 16.9 two-dimensional | within 24 symbols | `top_auto_*`, `top_est2d_auto_*` |
@@ -111,13 +111,13 @@ first emitted data symbol.
 | Overrun dropping a preamble, a data symbol | later cells bit-exact | | `top_auto_overrun_*`, `top_est2d_auto_overrun` |
 | Ready low on 80% of cycles | no loss, bit-exact | no lost sample | `top_ready20`, `top_auto_clean_6mhz_ready20` |
 | Two-dimensional timeline breaks (frames of 5 to 7 data symbols) with ready low for one symbol period or on 80% of cycles | no overrun, no lost symbol, bit-exact, 48.43 / 49.50 / 51.49 dB | no lost sample | `top_est2d_break_*` |
-| Centre carrier on a returning pilot, registers at reset, manual mode at the usual input level (symbols 0 and 1 dropped during the AGC gears); DC on the input | 56.05 / 56.16 / 56.18 dB, worst symbol 55.29 / 55.05 / 55.30 dB; 45.87 dB, worst symbol 43.08 dB (listed) | at least 45 dB on every symbol | `top_reset_dc_*` |
+| Centre carrier on a returning pilot, registers at reset, manual mode at the usual input level (symbols 0 and 1 dropped during the AGC gears); DC on the input | 56.06 / 56.16 / 56.19 dB, worst symbol 55.26 / 55.08 / 55.30 dB; 56.15 dB, worst symbol 54.88 dB | at least 45 dB on every symbol | `top_reset_dc_*` |
 | Half a carrier off with a returning pilot on the carrier either side of 0 Hz, DC loop at its reset settings | 56.69 / 56.85 dB, worst symbol 55.32 / 55.95 dB | at least 45 dB on every symbol | `top_dc_half_carrier_up`, `_down` |
 | Tuner DC of a few LSB with continual pilot 96 at 0 Hz, eight hold windows, registers at reset | worst symbol 54.63 to 55.84 dB, `FE_DC_STAT` within 2 front-end LSB of 8 times the DC | at least 45 dB on every symbol | `top_dc_pilot_q*` |
 | Held window with tuner DC: -8 dB echo / automatic mode / two-dimensional | worst symbol 50.06 / 49.38 (first valid cell after 13.60 symbols) / 54.77 dB | at least 45 dB on every symbol | `top_dc_pilot_echo`, `_auto`, `_2d` |
 | Half / a quarter of a carrier off with tuner DC, frequency-only, from data symbol 8; two-dimensional half a carrier off, from data symbol 12 | worst symbol 55.93 / 56.04 and 55.16 / 55.02 dB; 46.97 dB, `FE_DC_STAT` within 2 front-end LSB | at least 45 dB on every symbol from the symbol the front-end section states | `top_dc_half_carrier_dc_*`, `top_dc_quarter_carrier_dc_*` |
-| Held windows: scattered pilot at 0 Hz (every cell, and the valid cells alone), continual pilot returning every fourth symbol, held pilot first in its segment after a notch (frequency-only / two-dimensional), two-dimensional with a preamble of four symbols, hold toggled by the carrier loop, restart with tuner DC | worst symbol 55.31 / 55.55 / 54.83 / 55.44 / 54.93 / 50.63 / 48.71 dB | at least 45 dB on every symbol | `top_dc_sp_hold_erased`, `top_dc_pilot_fourth`, `top_dc_held_notch_first`, `_first_2d`, `top_dc_pilot_2d_preamble4`, `top_dc_hold_toggle_auto`, `top_dc_restart_auto` |
-| Hold toggled by the carrier loop, two-dimensional, window centre on continual pilot 2016, signal ending at the window borders / from carrier 0 to 400 carriers past the window / frames of nine data symbols; the hold itself toggled, signal 0.99976 carrier low | 54.98 / 54.15 / 54.21 dB, worst symbol 53.69 / 51.79 / 50.48 dB; 56.18 dB, worst symbol 54.42 dB, bit-exact with the model | at least 45 dB on every symbol | `top_dc_hold_toggle_auto_2d`, `_wide`, `_frames`, `top_dc_hold_toggle_edge_auto_2d` |
+| Held windows: scattered pilot at 0 Hz (every cell, and the valid cells alone), continual pilot returning every fourth symbol, held pilot first in its segment after a notch (frequency-only / two-dimensional), two-dimensional with a preamble of four symbols, hold toggled by the carrier loop, restart with tuner DC | worst symbol 55.31 / 55.55 / 54.83 / 55.44 / 54.93 / 40.31 (listed) / 48.66 dB | at least 45 dB on every symbol | `top_dc_sp_hold_erased`, `top_dc_pilot_fourth`, `top_dc_held_notch_first`, `_first_2d`, `top_dc_pilot_2d_preamble4`, `top_dc_hold_toggle_auto`, `top_dc_restart_auto` |
+| Hold toggled by the carrier loop, two-dimensional, window centre on continual pilot 2016, signal ending at the window borders / from carrier 0 to 400 carriers past the window / frames of nine data symbols; the hold itself toggled, signal 0.99976 carrier low | 42.25 / 40.47 (both listed) / 52.59 dB, worst symbol 40.31 / 33.90 / 49.63 dB; 56.41 dB, worst symbol 54.63 dB, bit-exact with the model | at least 45 dB on every symbol | `top_dc_hold_toggle_auto_2d`, `_wide`, `_frames`, `top_dc_hold_toggle_edge_auto_2d` |
 | Registers at reset, automatic, complex input RMS 256 / 362 / 724 / 1024 LSB | first valid cell after 14.53 / 14.66 / 16.78 / 14.91 symbols, LOCK in each, worst symbol 48.50 / 49.15 dB; 46.03 / 30.09 dB against the float model's 46.86 / 30.71 dB on the clipped input (listed) | within 24 symbols; 45 dB on every symbol, or within 0.5 dB of the float model where the input clips | `top_reset_agc_rms*` |
 | Registers at reset, manual, complex input RMS 256 / 362 / 724 / 1024 LSB (symbols 0 and 1 dropped during the AGC gears) | first valid cell after 3.22 symbols, worst symbol 53.13 / 54.78 dB; 50.42 / 30.90 dB against the float model's 51.43 / 31.47 dB on the clipped input (listed) | within 24 symbols; 45 dB on every symbol, or within 0.5 dB of the float model where the input clips | `top_reset_agc_manual_rms*` |
 | Registers at reset, automatic, lock loss and relock at 256 LSB | first valid cell after 13.69 symbols, worst symbol 45.90 dB | at least 45 dB on every symbol | `top_reset_agc_restart_rms256` |
@@ -156,11 +156,11 @@ tests are listed with their reasons in `dv/known_issues.list`.
 
 | Item | Reason |
 |---|---|
-| 35 dB target at GI 1/128 (`top_auto_awgn35_gi128`) and the noise-free 100 ppm echo case against 0 ppm (`top_auto_echo_clean_vs_0ppm`) | Bit-exact with the model. GI 1/128 locks and gives its first valid cell after 19.34 symbols but reaches 29.72 dB against the float model's 33.57 dB: the echo at 28.8 samples lies near the top of the class-0 band, and the frequency-only estimate of the first and last 300 span cells reads 19 to 26 dB, because GI 1/128 has no span-end prediction. Without the noise at GI 1/64 the 100 ppm case measures 49.65 dB, 1.22 dB below the same case at 0 ppm (0.5 dB allowed) and 5.07 dB above the float model |
+| 35 dB target at GI 1/128 (`top_auto_awgn35_gi128`) | Bit-exact with the model. GI 1/128 locks and gives its first valid cell after 19.34 symbols but reaches 29.72 dB against the float model's 33.57 dB: the echo at 28.8 samples lies near the top of the class-0 band, and the frequency-only estimate of the first and last 300 span cells reads 19 to 26 dB, because GI 1/128 has no span-end prediction. |
 | Span ends under a strong echo, frequency-only | A clean signal with one static echo measures 41.41 / 38.95 / 32.66 dB (-6 dB at 19, -10 dB at 40, -3 dB at 8 samples), set by the top 480 window carriers, where the span-end estimate continues a single path, against 51.06 / 48.88 / 48.61 dB in two-dimensional mode (`top_fo_weights_echo*`, which check the weights only). In these cases the signal ends at an edge pilot, so the span-end prediction is not used. Virtual points predicted from the 14 nearest grid pilots and the edge pilot, with a row set for each of the 48 offsets of the edge pilot from the last grid pilot (a table of about 92 kbit), gave 45.4 to 51.4 dB per symbol at the 8-sample echo in the model, and clean symbols 1 to 4 dB lower but above 45 dB. This is not built |
 | Position steps in two-dimensional mode (`top_est2d_auto_slip`) | The jump path takes an input slip out with Farrow position steps, but the steps do not reach the window offset, so the time interpolation mixes pilots of two timings (sent symbol 17 at 5.44 dB). Carrying the step in the descriptor, or flushing at it, is not built |
 | Clock loop on noise (`loop_track_turn_guard`) | Passes its checks, but at 12 dB per pilot the loop makes five jump updates on noise and never sets the carrier flag |
-| Tuner DC at the reset DC loop setting (`top_reset_dc_input`, `top_reset_dc_offgrid_gi128`, `_sp32_gi64`, `_half_up_2d_gi64`, `_half_down_2d_gi64`, `_half_down_2d_gi128`, `_data_*`, `_mod24_*`, `_quarter_*`, `_half_down_gi64`, `_half_up_gi128`, `_centre_*`, `_half_auto_2d`) | Where the DC loop runs, it removes a tuner DC of a few LSB at DC_SHIFT 12 with a time constant of about 126 symbols: in manual mode at every register reset value the data symbols after the two dropped ones reach 43.08 to 44.01 dB, a window with no grid carrier near 0 Hz keeps the DC on its 0 Hz data cell (34.5 to 36.9 dB) and FE_DC_STAT at (11, -5) against (48, -16), and where a grid carrier is given to the estimator but its step does not return, the estimator corrects its data cell while FE_DC_STAT ends at (3, -12) against (24, -48). At exactly half a carrier in two-dimensional mode the DC leaks into every carrier until the first entry applies, eight symbols after its report, so data symbols 2 to 11 read 39.58 to 41.85 dB over the valid cells With FE_CTRL 0x000CCC28 at an input RMS of 512 LSBs, a data cell at 0 Hz or a DC between two carriers that are not held gives 32.29 to 40.54 dB over the valid cells in every data symbol, in manual and automatic mode and in both estimator modes, and FE_DC_STAT ends 16 to 50 front-end LSBs per part short of 8 times the DC. Where data carriers lie near 0 Hz, even the mean of every input sample so far is off by 8.5 to 9.4 front-end LSBs per part (RMS) after 28 symbols at 512 LSBs, at zero, a quarter and half a carrier of offset (seen in the model), so the 2 LSB bound on FE_DC_STAT is not met by any time-domain estimate there |
+| Tuner DC at the reset DC loop setting (`top_reset_dc_offgrid_gi128`, `_sp32_gi64`, `_data_*`, `_mod24_*`, `_half_up_2d_gi64`, `_half_down_2d_gi64`, `_half_down_2d_gi128`) | Bit-exact with the model. Where the loop runs, the DC gears bring every data symbol to 55.1 dB or more over the valid cells, but FE_DC_STAT ends 3 to 22 front-end LSBs per part from 8 times the tuner DC against the bound of 2. A time-domain estimate cannot tell the tuner DC from the data carrier at 0 Hz, whose mean over K symbols is off by about 8.8/sqrt(K) input LSB at 512 LSBs RMS, 8.71 front-end LSBs per part RMS after 28 symbols in the model over 40 stimulus draws (both parts within 2 in 2 of them). At exactly half a carrier in a held two-dimensional window the DC leaks into every carrier until the first entry applies, eight symbols after its report, so data symbols 2 to 11 read 39.48 to 41.38 dB or more over the valid cells |
 | Clipped input at reset (`top_reset_agc_rms724`, `_rms1024`, `top_reset_agc_manual_rms724`, `_rms1024`) | All give their first valid cell within 16.8 symbols, but the cells reach 0.83 / 0.62 dB (automatic) and 1.00 / 0.57 dB (manual) below the float model on the same samples (0.5 dB allowed). The AGC output never clips and the same cases without clipping lose as much: the loss is the noise gain of filter class 0 (row "Filter class in frequency-only mode, clipped input at reset") |
 | Ingress tone in the coarse timing (`loop_track_preamble_tone`, `loop_track_restart_tone`) | A tone 10 dB above a data cell on one continual pilot, which the power rule keeps in some symbols, enters the coarse sums that decide the turn of the framed slope. The consistency test leaves it out of the CPE sum only, so in every eighth symbol the slope is turned by a whole turn and the CPE is off by up to 3,090 units (47 milliturns), and θ leaves twice the lock threshold. In the model over 300 random windows and 10 passes each without a channel, 9 of 3,000 passes were off by 60 to 380 milliturns, and none in manual mode |
 | Filter class from late echoes | The CIR of the Dx·Dy grid wraps at 42.7 samples (GI 1/64), so an echo past the guard reads as an early path and class 3 is kept; the two-dimensional MER after a -6 dB echo at 80 or 100 samples stays at 23 or 13.5 dB (seen in the model) |
@@ -179,7 +179,8 @@ tests are listed with their reasons in `dv/known_issues.list`.
 | Filter class in frequency-only mode, clipped input at reset | The class is chosen only by register (class 0 unless forced). Class 0 passes most of the pilot noise (gain 0.94), about 0.69 dB of MER at any SNR, which is the loss of the clipped reset cases against the float receiver. A measured class for frequency-only mode was tried and is not in this revision |
 | Timing and area | Not closed. `make synth` on the revision with the held pilot left out of its segment's anchors, the held-cell correction, the hold terms per symbol and the continual pilots replaced at P = Dx (before the manual CPE screen and the shortened replacement rows, which have not been synthesized) gave slow-corner slack after fanout repair of -7.53 ns (estimator, the back end's stored noise-rule registers), -5.29 / -4.58 ns (FFT / pilot generator, both through a path from the estimator's segment start through its input ready), -1.97 ns (loops, a rotator of the CPE ramp), +0.11 ns (front end) and +0.40 ns (equalizer), every unit meeting setup at the fast corner, and 33.7 mm2 with 47 macros (estimator 13.57 mm2, front end 1.99 mm2 against aims of about 2 and 0.8 mm2). See `doc/synthesis.rst` |
 | Front-end area | Shared multipliers cut the front end by about 24% in a generic Yosys count, short of the 0.8 mm2 aim. The Farrow resampler can be needed every 4 clocks and cannot be shared further |
-| Held data cells, review rows V2 and V3 (`top_reset_dc_frames6_gi64`, `_frames6_2d_gi64`, `top_reset_dc_far_ppm_auto`) | Bit-exact with the model. After the erasure ends, the held data cell is corrected by a report that is no longer current and keeps a weight near its symbol's: it reads 1.61 to 8.06 dB in frames of six data symbols (frequency-only), -1.30 dB in two-dimensional mode and 35.04 to 37.52 dB at 100 ppm with the held bin 50 carriers from the centre, against 45 dB |
+| Held data cells, review row V3 (`top_reset_dc_far_ppm_auto`) | Bit-exact with the model. The held-cell correction steps the DC by the nominal symbol length, so at 100 ppm with the held bin 50 carriers from the centre the cell on 6960 reads 27.40 to 36.76 dB in sent symbols 20 to 22 against 45 dB |
+| Cells near 0 Hz while the DC gears run (`top_auto_awgn35_gi64`, `_6mhz_gi64`, `_w93456`, `top_auto_echo_clean_gi64`, `_0ppm`, `top_awgn35_offsets_echo`, `top_dc_hold_toggle_auto*`, `top_reset_guard_sweep`, `top_reset_guard_phase`, `top_meas_ingress_cp96*`, `top_meas_ingress_edge_notch`, `top_meas_ingress_replaced_cp804_2d`) | Bit-exact with the model. Under an echo, the zone pilot near 0 Hz is replaced in every symbol and its replacement spreads an error over about 30 carriers in every fourth symbol (22 dB), so the 35 dB cases read 26.79 to 27.86 dB and the noise-free echo cases 28.75 / 29.08 dB. Before a hold starts, the gears learn a returning continual pilot near 0 Hz (L latched at (-10, -52) front-end LSBs without tuner DC), which at 0.43 carrier leaks to every carrier (worst symbol 33.90 to 40.62 dB). At an offset that is not a whole number of carriers the error of the DC estimate leaks beyond the erased cells (guard acquisitions, worst symbol 39.22 dB). The erased cells leave with the error of the DC estimate and the measurement unit takes every data cell, so the window centre is flagged as ingress beside the tone. The 100 ppm echo case against 0 ppm passes only because both read about 28.8 dB |
 | Tones on continual pilots replaced without the tests, review rows V4 to V8 (`top_meas_ingress_replaced_held4176_2d`, `_held3456_2d_gi128`, `_notch96_2d`, `_margin3504_2d`, `loop_track_held_toggle_tone`, `loop_track_preamble_first_tone`) | Bit-exact with the model. In the two held windows every symbol outside the tone's group stays within 0.5 dB of the case without the tone, but the held carrier is flagged as ingress beside the tone, because its pilot leaves against its replacement and carries the tuner DC until the reports remove it. With a notch ending 6 carriers below CP 96, data symbol 1 moves 0.82 dB and a group's median weight 1.50 dB, cause not isolated. A tone in the span margin leaves the window within 0.05 dB and raises no flag, but its test expects a flag on the margin carrier, which the ingress flags cannot name. The loop bench takes jump updates and 2.18 and 3.45 ppm against 1 ppm with the tone next to a toggling hold and after a first-pass preamble in automatic-mode passes |
 | Noise of the shortened replacement rows (design review V6) | Where the held carrier lies between two continual pilots on the Dx grid (between CPs 780 and 804, about 12 window positions in 3408), the held pilot's replacement takes row B on top of U, and in the model at 35 dB the window cells read 0.87 to 2.62 dB worse per symbol than under the full rows, 3.4 to 7.6 dB over spans 1900 to 2500. The doubled noise value of a held data cell next to a shortened row does not cover its report's extra noise, so its weight can be up to about 9 dB high. No test covers either |
 | Manual mode and l | A wrong `MAN_LMOD` is held, not corrected, until the next preamble (`top_lmod_wrong_manual`) |
