@@ -525,7 +525,8 @@ Held data cell
 
 When the held carrier is a scattered pilot, it carries a data cell in the other symbols,
 and that cell holds the tuner DC that the front end has not yet removed. The core corrects
-it by the DC of the last report. It keeps the terms of the last report it has sent since the
+it by the DC of the last report, except in a symbol whose cells near 0 Hz are erased
+(section `Cells near 0 Hz`_). It keeps the terms of the last report it has sent since the
 datapath reset, or since it last started a data symbol with ``desc.flush`` set, as listed in
 the following table. The terms are those of the reported symbol, with its span cell s_h.
 
@@ -584,7 +585,8 @@ reports can lie 1 to 3 symbols apart, and an entry then applies between a report
 next one. The cells after that apply point are erased until the next report, because the
 core cannot tell whether the front end dropped that entry. Note that the correction follows the last report sent, in the order in which the
 core starts symbols, which is their order of arrival in both modes. Where the time-domain
-loop of the front end runs while the carrier is held, the DC also falls between reports, by
+loop of the front end runs while the carrier is held, the DC also falls between reports once
+its gears have ended, by
 about 0.8% a symbol at the reset ``DC_SHIFT`` of 12 in the 8 MHz mode, so the correction then
 leaves up to about 2.4% (frequency-only) or 5.4% (two-dimensional) of the DC in the cell.
 U takes the nominal symbol length. With a sampling-clock offset ε the DC of bin m turns
@@ -607,6 +609,35 @@ between symbols. The distance is the symbol's own δ. A symbol with ``desc.flush
 the kept report and σ_1 before its own report, so the correction and the erasure start again
 after a restart, a gap or a correction of l. In both modes the core starts data symbols in
 their order of arrival.
+
+Cells near 0 Hz
+^^^^^^^^^^^^^^^
+
+While the DC gears of the front end run, its estimate of the tuner DC is still off by about
+one carrier's amplitude divided by the square root of the number of symbols it has seen
+(section `DC removal` of the front-end datapath), and the first symbol of a run carries the
+whole tuner DC. That error lies on the carriers next to tuner 0 Hz. The front end marks a
+symbol whose correction was taken while the gears ran with ``term_young`` in its hold terms
+(section `Hold terms of a symbol` of the front-end datapath), which the estimator keeps with
+the other terms of the symbol. In a data symbol whose terms have ``term_young`` set, the
+held data cell is not corrected, and every cell whose class in the symbol is ``CLS_DATA``
+and whose carrier k satisfies (k - k_lo + 2) mod 2^20 < 6 is erased as above: it leaves
+unchanged with ``nvar`` = 0 and ``nvar_exp`` = 0. k_lo is the carrier at or below 0 Hz,
+k_h - 1 when δ > 0 and k_h otherwise, with the symbol's own k_h and δ, and the carrier of
+span cell s is s + k0. The six carriers from k_lo - 2 to k_lo + 3 take about 93% of the power
+of the error at half a carrier and all of it at a whole number of carriers, because the
+correction is constant over the symbol. A symbol whose terms are missing is treated
+as one without ``term_young``.
+
+A pilot in these six carriers carries the error as well, and a channel estimate formed from
+it would spread the error over the cells around it. The scattered-pilot grid of the guard
+(Dx) places at most one carrier among six. When the symbol's ``term_held`` is set, that
+carrier is k_h, which is held as above. When it is clear and the carrier k_z = k_lo - 2 + m,
+with m = (2 - k_lo) mod Dx, lies in the zone (m < 6), the symbol takes k_z as its held
+carrier: its span cell s_z = k_z - k0, if that lies from 0 to 3599, is handled as s_h in
+section `Held pilot`_, except that its replacement is never reported. Its data cell lies in
+the zone, so the rules of section `Held data cell`_ change nothing there. k_lo mod Dx follows
+from the remainder k_h mod 96 that the core keeps for the symbol.
 
 Interpolation
 ~~~~~~~~~~~~~

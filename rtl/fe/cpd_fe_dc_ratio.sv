@@ -161,6 +161,39 @@ module cpd_fe_dc_ratio
   logic   [     DC_TURN_W-1:0] turn_step;
   seq_t                        taken_report;
 
+  // Reports are registered once on arrival, which keeps the run range and
+  // busy tests off the estimator's output paths
+  logic                            arrived_valid;
+  seq_t                            arrived_seq;
+  est_sample_t                     arrived_raw_i;
+  est_sample_t                     arrived_raw_q;
+  est_sample_t                     arrived_fill_i;
+  est_sample_t                     arrived_fill_q;
+  logic                            arrived_continual;
+  logic signed [DC_DISTANCE_W-1:0] arrived_distance;
+  logic        [    DC_TURN_W-1:0] arrived_turn;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      arrived_valid <= 1'b0;
+    end else begin
+      arrived_valid <= report_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (report_valid) begin
+      arrived_seq       <= report_seq;
+      arrived_raw_i     <= report_raw_i;
+      arrived_raw_q     <= report_raw_q;
+      arrived_fill_i    <= report_fill_i;
+      arrived_fill_q    <= report_fill_q;
+      arrived_continual <= report_continual;
+      arrived_distance  <= report_distance;
+      arrived_turn      <= report_turn;
+    end
+  end
+
   // Reports of the old run can arrive after a restart, so a report is taken
   // only for a symbol framed in this run. The symbol before the first
   // framed boundary counts, because its own boundary precedes the framing.
@@ -169,26 +202,26 @@ module cpd_fe_dc_ratio
   seq_t run_since;
   logic in_run;
 
-  assign run_since = report_seq - run_first + 1'b1;
+  assign run_since = arrived_seq - run_first + 1'b1;
   assign in_run = run_framed && run_since <= run_last - run_first + 1'b1;
-  assign taken = report_valid && state == ST_IDLE && in_run;
+  assign taken = arrived_valid && state == ST_IDLE && in_run;
 
-  assign distance_abs = report_distance[DC_DISTANCE_W-1] ? DC_DISTANCE_W'(-report_distance) :
-                        DC_DISTANCE_W'(report_distance);
-  assign turn_scaled = report_continual ? report_turn : {report_turn[DC_TURN_W-3:0], 2'b00};
+  assign distance_abs = arrived_distance[DC_DISTANCE_W-1] ? DC_DISTANCE_W'(-arrived_distance) :
+                        DC_DISTANCE_W'(arrived_distance);
+  assign turn_scaled = arrived_continual ? arrived_turn : {arrived_turn[DC_TURN_W-3:0], 2'b00};
 
   always_ff @(posedge clk) begin
     if (taken) begin
-      residual_i <= op_t'(report_raw_i) - op_t'(report_fill_i);
-      residual_q <= op_t'(report_raw_q) - op_t'(report_fill_q);
-      fill_i <= op_t'(report_fill_i);
-      fill_q <= op_t'(report_fill_q);
+      residual_i <= op_t'(arrived_raw_i) - op_t'(arrived_fill_i);
+      residual_q <= op_t'(arrived_raw_q) - op_t'(arrived_fill_q);
+      fill_i <= op_t'(arrived_fill_i);
+      fill_q <= op_t'(arrived_fill_q);
       offset_index <= OFFSET_INDEX_W'((distance_abs + DC_DISTANCE_W'(16)) >> 5);
-      offset_below <= report_distance[DC_DISTANCE_W-1];
+      offset_below <= arrived_distance[DC_DISTANCE_W-1];
       turn_index <= TURN_INDEX_W'((turn_scaled + DC_TURN_W'(1 << (TURN_ROUND - 1))) >> TURN_ROUND);
-      turn_continual <= report_continual;
-      turn_step <= report_turn;
-      taken_report <= report_seq;
+      turn_continual <= arrived_continual;
+      turn_step <= arrived_turn;
+      taken_report <= arrived_seq;
     end
   end
 
@@ -661,12 +694,12 @@ module cpd_fe_dc_ratio
 
   always_ff @(posedge clk) begin
     if (taken) begin
-      formed_target <= report_seq + seq_t'(two_d ? DC_REPORT_LEAD_2D : DC_REPORT_LEAD);
+      formed_target <= arrived_seq + seq_t'(two_d ? DC_REPORT_LEAD_2D : DC_REPORT_LEAD);
     end
   end
 
   assign busy      = state != ST_IDLE;
-  assign drop_busy = report_valid && in_run && busy;
+  assign drop_busy = arrived_valid && in_run && busy;
 
   // ---------------------------------------------------------------------------
   // Waiting entries, matched to their framed boundary
@@ -681,9 +714,22 @@ module cpd_fe_dc_ratio
   seq_t                     head_source;
   seq_t                     head_since;
   logic                     head_due;
-  logic                     head_stale;
   logic                     head_passed;
   logic                     framed;
+
+  // Boundary decisions take two clocks: the comparisons with the head are
+  // registered a clock after the boundary and acted on in the clock after
+  // that, so no subtraction drives the enables of the armed entry. Boundaries
+  // lie a symbol apart, and only a push into an empty queue can change the head
+  // in between, which the judged count then excludes.
+  logic                     judge;
+  seq_t                     judge_seq;
+  input_index_t             judge_base;
+  logic                     judge_head;
+  logic                     judge_stale;
+  logic                     act_due;
+  logic                     act_pop;
+  logic                     act_passed;
 
   assign formed_entry = '{
           target: formed_target,
@@ -703,13 +749,36 @@ module cpd_fe_dc_ratio
   // A report measures the D in use at its own symbol, so an entry whose
   // symbol lies before the last step taken would repeat that step.
   assign framed = boundary && boundary_framed;
-  assign head_ahead = boundary_seq - queue[0].target;
+  assign head_ahead = judge_seq - queue[0].target;
   assign head_source = queue[0].target - seq_t'(two_d ? DC_REPORT_LEAD_2D : DC_REPORT_LEAD);
   assign head_since = head_source - taken_seq;
-  assign head_stale = taken_valid && head_since[SEQ_W-1];
-  assign head_due = framed && queue_count != '0 && head_ahead == '0 && !head_stale;
-  assign head_passed = framed && queue_count != '0 && !head_ahead[SEQ_W-1] && head_ahead != '0;
-  assign pop = (framed && queue_count != '0 && head_ahead == '0) || head_passed;
+  assign judge_head = judge && queue_count != '0;
+  assign judge_stale = taken_valid && head_since[SEQ_W-1];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      judge      <= 1'b0;
+      act_due    <= 1'b0;
+      act_pop    <= 1'b0;
+      act_passed <= 1'b0;
+    end else begin
+      judge      <= framed;
+      act_due    <= judge_head && head_ahead == '0 && !judge_stale;
+      act_pop    <= judge_head && head_ahead == '0;
+      act_passed <= judge_head && !head_ahead[SEQ_W-1] && head_ahead != '0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (framed) begin
+      judge_seq  <= boundary_seq;
+      judge_base <= lookup_base;
+    end
+  end
+
+  assign head_due = act_due;
+  assign head_passed = act_passed;
+  assign pop = act_pop || act_passed;
   assign push = formed && (queue_count != QUEUE_CNT_W'(QUEUE_DEPTH) || pop);
   assign push_slot = queue_count[0] ^ pop;
   assign lookup_index = boundary_index;
@@ -741,7 +810,7 @@ module cpd_fe_dc_ratio
 
   always_ff @(posedge clk) begin
     if (head_due) begin
-      taken_seq <= boundary_seq;
+      taken_seq <= judge_seq;
     end
   end
 
@@ -777,7 +846,7 @@ module cpd_fe_dc_ratio
 
   always_ff @(posedge clk) begin
     if (head_due) begin
-      armed_index <= lookup_base;
+      armed_index <= judge_base;
       armed_entry <= queue[0].data;
     end
   end
