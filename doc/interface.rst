@@ -144,12 +144,13 @@ can happen in any window with a held carrier. A valid data cell is a data cell t
 cell is held to the clean-signal MER target of at least 45 dB from the first emitted data
 symbol on.
 
-In the first symbol of a run and while the DC loop of the front end is in its first gears
-after a datapath reset or a restart, the data cells of the six carriers nearest tuner 0 Hz
-also leave with weight 0, because the DC correction is still off by a fraction of a
-carrier's amplitude there. The front-end and estimator datapath sections give the rule, and
-the gears end 2^(DC_SHIFT + 8) input samples after the loop starts (126 symbols in the 8 MHz
-mode at the reset value of ``DC_SHIFT``).
+Where the DC loop of the front end runs and no carrier near tuner 0 Hz is held, the data
+cells of a zone of carriers around 0 Hz also leave with weight 0, because the estimate of the
+tuner DC cannot be told from the data carriers there. At a whole number of carriers of offset
+the zone is the carrier at 0 Hz alone. At other offsets its half-width starts at up to 63
+carriers in the first symbols of a run and shrinks as the loop has seen more symbols, to 4
+carriers at half a carrier of offset once its gears have ended at the reset value of
+``DC_SHIFT``. The front-end and estimator datapath sections give the rule.
 
 Preamble symbols
 ~~~~~~~~~~~~~~~~

@@ -613,31 +613,16 @@ their order of arrival.
 Cells near 0 Hz
 ^^^^^^^^^^^^^^^
 
-While the DC gears of the front end run, its estimate of the tuner DC is still off by about
-one carrier's amplitude divided by the square root of the number of symbols it has seen
-(section `DC removal` of the front-end datapath), and the first symbol of a run carries the
-whole tuner DC. That error lies on the carriers next to tuner 0 Hz. The front end marks a
-symbol whose correction was taken while the gears ran with ``term_young`` in its hold terms
-(section `Hold terms of a symbol` of the front-end datapath), which the estimator keeps with
-the other terms of the symbol. In a data symbol whose terms have ``term_young`` set, the
-held data cell is not corrected, and every cell whose class in the symbol is ``CLS_DATA``
-and whose carrier k satisfies (k - k_lo + 2) mod 2^20 < 6 is erased as above: it leaves
-unchanged with ``nvar`` = 0 and ``nvar_exp`` = 0. k_lo is the carrier at or below 0 Hz,
-k_h - 1 when δ > 0 and k_h otherwise, with the symbol's own k_h and δ, and the carrier of
-span cell s is s + k0. The six carriers from k_lo - 2 to k_lo + 3 take about 93% of the power
-of the error at half a carrier and all of it at a whole number of carriers, because the
-correction is constant over the symbol. A symbol whose terms are missing is treated
-as one without ``term_young``.
-
-A pilot in these six carriers carries the error as well, and a channel estimate formed from
-it would spread the error over the cells around it. The scattered-pilot grid of the guard
-(Dx) places at most one carrier among six. When the symbol's ``term_held`` is set, that
-carrier is k_h, which is held as above. When it is clear and the carrier k_z = k_lo - 2 + m,
-with m = (2 - k_lo) mod Dx, lies in the zone (m < 6), the symbol takes k_z as its held
-carrier: its span cell s_z = k_z - k0, if that lies from 0 to 3599, is handled as s_h in
-section `Held pilot`_, except that its replacement is never reported. Its data cell lies in
-the zone, so the rules of section `Held data cell`_ change nothing there. k_lo mod Dx follows
-from the remainder k_h mod 96 that the core keeps for the symbol.
+Where the time-domain DC loop of the front end runs, its estimate of the tuner DC is off by
+an error that lies on the carriers next to tuner 0 Hz (section `Zone near 0 Hz` of the
+front-end datapath). The front end names a zone of half-width z with ``term_zone`` in the
+hold terms of each symbol, which the estimator keeps with the other terms of the symbol. In
+a data symbol whose z is not 0, every cell whose class in the symbol is ``CLS_DATA`` and
+whose carrier k satisfies abs(2048·(k - k_h) + δ) < 2048·z is erased as above: it leaves
+unchanged with ``nvar`` = 0 and ``nvar_exp`` = 0. k_h and δ are the symbol's own terms, and
+the carrier of span cell s is s + k0. z is 0 whenever ``term_held`` is set, so the zone and
+the held carrier never meet in one symbol. A symbol whose terms are missing is treated as
+one with z = 0. The pilots in the zone are used as everywhere else.
 
 Interpolation
 ~~~~~~~~~~~~~

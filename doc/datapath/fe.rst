@@ -84,16 +84,22 @@ then. Every FFT window lies between two such samples, so it sees one constant D,
 error of D stays on the carrier at 0 Hz when the offset is a whole number of carriers. The
 samples themselves are corrected by D, while the loop follows its own error e.
 
-The loop gain is 2^-s_j per sample, with the gear s_j = min(``dc_shift`` + 8, floor(log2
-c_j)). The count c is 1 after the datapath reset and a restart, and every sample that takes
-the loop term (the fourth case above) adds 1 to it up to 2^23. ``dc_override`` sets it to
-2^23, so a value that software has written is never overwritten by a fast gear. The gain
-starts at 1 and halves at every power of two of c, which keeps A >> 24 close to the mean of
-every sample that the loop has taken, and from c = 2^(``dc_shift`` + 8) on it stays at
-2^-(``dc_shift`` + 8). The gears run (y_j) while c_j < 2^(``dc_shift`` + 8), which is
-2^20 input samples at the reset shift of 12 (126 symbols in the 8 MHz mode). ``dc_freeze``
-and a hold (g_j) stop the count with the loop. The young flag Y goes with L. It is set by
-the datapath reset and a restart, and when L takes A_J >> 24 it takes y_J and not g_J, so it tells whether the D of the window from J on was taken while the gears ran.
+The loop gain is 2^-s_j per sample. The gears start at sample J of the first framed
+boundary of a run (``loop.boundary`` with ``loop.bnd_framed``, J as for a DC entry), where the
+word includes the offset that the loop has found. Before that sample the count c stays at 1
+and s_j = ``dc_shift`` + 8. From that sample on, s_j = min(``dc_shift`` + 8, floor(log2 c_j))
+in every sample without h_j, and every such sample that takes the loop term (the fourth case
+above) adds 1 to c up to 2^23. A sample with h_j takes the loop term at the gain
+2^-(``dc_shift`` + 8) and leaves c unchanged, because a fast gear would learn the pilot near
+0 Hz that the hold decision names (section `Pilot at 0 Hz`_) whenever its step does not
+return or the hold turns off. The count c is 1 after the datapath reset and a restart, and
+``dc_override`` sets it to 2^23, so a value that software has written is never overwritten by a
+fast gear. The gain starts at 1 and halves at every power of two of c, which keeps A >> 24
+close to the mean of every sample that the gears have taken, and from c = 2^(``dc_shift`` + 8)
+on it stays at 2^-(``dc_shift`` + 8), which is reached after 2^20 input samples at the reset
+shift of 12 (126 symbols in the 8 MHz mode). ``dc_freeze`` and a hold (g_j) stop the count
+with the loop. When L takes A_J >> 24, the front end also keeps the age q = min(floor(log2
+c_J), ``dc_shift`` + 9) of that value. q is 0 after the datapath reset and a restart.
 
 ``dc_value`` is ``dc_i_value`` or ``dc_q_value`` in front-end LSBs (input LSB / 8). A and M
 are loaded with ``dc_value`` · 2^24 during the datapath reset and in every clock with
@@ -102,15 +108,52 @@ never leaves the range of the samples it follows. M is the mean of the uncorrect
 gain of 2^-14 per sample, about two symbols, and is used only by the report update below.
 ``dc_freeze`` does not stop it.
 
-A tuner DC cannot be told from the data carrier that lies at 0 Hz, because over a useful
-period the mean of the input is that carrier's value. The estimate that the gears reach
-after K symbols, and that L takes at the next boundary, is therefore off by about one carrier's RMS amplitude divided by sqrt(K),
-8.8/sqrt(K) input LSB at a complex input RMS of 512 LSB, whatever the tuner DC. This error
-lies on the carriers next to 0 Hz, whose data cells the estimator erases in every symbol with
-Y set (section `Cells near 0 Hz` of the channel estimator datapath). The first symbol of a
-run uses the preset and carries the whole tuner DC there. At an offset that is not a
-whole number of carriers it also leaks to every other carrier, with about 7% of its power
-beyond the erased cells at half a carrier.
+Zone near 0 Hz
+^^^^^^^^^^^^^^
+
+A tuner DC cannot be told from the data carriers next to 0 Hz, because over a useful period
+the mean of the input is their value. The estimate that the gears reach after K symbols is
+therefore off by about one carrier's RMS amplitude divided by sqrt(K), 8.8/sqrt(K) input LSB
+at a complex input RMS of 512 LSB, whatever the tuner DC, and once the gears have ended it
+stays off by about 8.8/sqrt(2T) input LSB, with T the loop's time constant in symbols. L is
+constant over every FFT window, so at a whole number of carriers of offset that error lies on
+the carrier at 0 Hz alone. At a fractional offset x (carriers) it also reaches the carrier at
+distance d from 0 Hz with about sin(πx)/(πd) of its amplitude. Where the loop runs, the front
+end therefore names a zone of carriers around 0 Hz whose data cells the estimator erases
+(section `Cells near 0 Hz` of the channel estimator datapath). Outside the zone the error
+of a data cell lies 45 dB below the cell in the mean, at the age q of the symbol's L.
+
+The half-width z of the zone of a symbol is formed from the age q kept with its L and from
+the word of its window, as listed in the following table. z is 0 when the symbol's
+``term_held`` is set, because a held carrier is served by the DC reports.
+
+=========== =================================================================================
+Term        Definition
+=========== =================================================================================
+t           min(o mod 2048, 2048 - (o mod 2048)), the distance of 0 Hz from the nearest
+            carrier in carriers · 2^11, 0 to 1024
+f           min(1024, 3·t), a bound of 1024·sin(π·t/2048) from above within 3%
+W           Entry {``bw6``, q} of the zone table below
+z           0 when h_j, else max(1, (W·f + 1023) >> 10)
+=========== =================================================================================
+
+W is min(63, ceil(57·sqrt(S / 2^q))) with S the input samples per symbol (8,320 in the 8 MHz
+mode and 11,093 in the 6 MHz mode), so W is 63 for a value taken before the gears have seen
+a symbol or the preset. The entries are listed in the following table.
+
+=========== ===== ==== ==== ==== ==== ==== ==== ==== ==== ==== ==== ====
+q           0-12  13   14   15   16   17   18   19   20   21   22   23
+=========== ===== ==== ==== ==== ==== ==== ==== ==== ==== ==== ==== ====
+8 MHz       63    58   41   29   21   15   11   8    6    4    3    2
+6 MHz       63    63   47   34   24   17   12   9    6    5    3    3
+=========== ===== ==== ==== ==== ==== ==== ==== ==== ==== ==== ==== ====
+
+A data cell whose carrier k satisfies abs(2048·(k - k_h) + δ) < 2048·z is in the zone, with
+the k_h and δ of the symbol's terms (section `Hold terms of a symbol`_), so at a whole
+number of carriers z = 1 names the carrier at 0 Hz alone. The zone is sized for the mean
+error of the estimate, so a draw of the data can put a cell just outside it a few dB above
+that level. A pilot inside it carries the error as well, and the estimator uses it as any
+other pilot, so the cells whose estimate it enters can carry part of that error.
 
 Pilot at 0 Hz
 ^^^^^^^^^^^^^
@@ -189,11 +232,9 @@ continual pilot whose phase returns in every symbol lies on a multiple of 64 (Ng
 estimator is given a carrier in one window of
 Dx at zero offset, and in two of Dx at an offset that is not a whole number of carriers. A
 pilot on the grid whose step does not return turns by at least 1/16 turn over its period of
-one or four symbols. Once the gears have ended, the loop follows it by about 2^-(dc_shift +
-8)·S / (2 sin(π/16)) of its amplitude, where S is the number of input samples per symbol,
-which is 2.0% in the 8 MHz mode and 2.7% in the 6 MHz mode at the reset shift of 12, and the
-estimator does not use it. While the gears run, the part of it that the loop learns lies on
-the erased cells near 0 Hz like the error of the estimate.
+one or four symbols. The loop follows it by about 2^-(dc_shift + 8)·S / (2 sin(π/16)) of its
+amplitude, where S is the number of input samples per symbol, which is 2.0% in the 8 MHz
+mode and 2.7% in the 6 MHz mode at the reset shift of 12, and the estimator does not use it.
 A continual pilot off the grid may be learned, but it carries no channel estimate, and the
 loop shortens it without turning its phase. The decisions follow the word in use, so they can
 start or end when a correction changes the word. The rule assumes that the word removes the
@@ -219,14 +260,13 @@ Field               Value
 ``term_distance``   δ_j
 ``term_turn_64``    P_64
 ``term_turn_32``    P_32
-``term_young``      Y at the decided sample, set at sample J of σ's own boundary
+``term_zone``       z (6 bits), from the q kept at sample J of σ's own boundary and the
+                    word of the decided sample
 =================== ===============================================================
 
 The fields carry these values whether or not h_j is set. The estimator reads the steps only
-when h_j is set, and k_h and δ when h_j or ``term_young`` is set. From both, k_lo is k_h - 1
-when δ > 0 and k_h otherwise, whether or not h_j is set. The first symbol of a run has no
-own boundary reported, so its ``term_young`` is the Y set by the reset or the restart. The
-decided sample lies between b_e + 4 and J - 2 of that
+when h_j is set, and k_h and δ when h_j is set or z is not 0. The first symbol of a run has
+no own boundary reported, so its z is formed with q = 0. The decided sample lies between b_e + 4 and J - 2 of that
 boundary, because output e is reported 11 clocks after it is formed and input J - 1 is
 accepted no earlier than 38 clocks after it. The word changes only at sample J of a
 boundary, a restart or a write of ``man_nco``, so in automatic mode the terms are exactly
@@ -380,15 +420,15 @@ the other carriers, which can hold a data symbol below 45 dB up to data symbol 7
 frequency-only mode and data symbol 11 in two-dimensional mode. These bounds hold in a window
 where the loop stops (g_j).
 
-Where the loop runs, the gears remove the tuner DC from the second symbol of a run on, to
-within the error of the estimate given in section `DC removal`_, and the estimator erases the
-cells near 0 Hz while they run. The first symbol of a run keeps the whole tuner DC on those
-cells, and at an offset that is not a whole number of carriers about 7% of its power leaks
-beyond them. ``FE_DC_STAT`` then shows the tuner DC with that error, about
-9 front-end LSB per part RMS after 28 data symbols at a complex input RMS of 512 LSB. Where
-a carrier is given to the estimator without g_j, its pilot is replaced and its data cell is
-corrected by the estimator's reports once the gears have ended, and elsewhere none of those
-carriers carries a scattered pilot.
+Where the loop runs without h_j, the gears remove the tuner DC from the second symbol after
+the first framed boundary on, to within the error of the estimate given in section `Zone near
+0 Hz`_, and the estimator erases the data cells of the zone. ``FE_DC_STAT`` then shows the
+tuner DC with that error, about 9 front-end LSB per part RMS after 28 data symbols at a
+complex input RMS of 512 LSB, so the 2 LSB bound above is not met there. Where a carrier is
+given to the estimator without g_j, the loop runs at the gain 2^-(``dc_shift`` + 8), its
+pilot is replaced and its data cell corrected by the estimator's reports, and at an offset
+that is not a whole number of carriers the DC leaks to the other carriers at that loop's
+time constant.
 
 ``FE_DC_STAT`` shows the D in use, which is L outside an override and changes only at
 sample J of a framed boundary. It follows the tuner DC also in a held window. FE_DC is only the
@@ -703,7 +743,7 @@ DC mean update                2         none
 DC hold offset o              1         constant 87381 only
 DC hold e, P, k_hi and k_lo   2         constants 130 and 129 only
 DC gear s and y               2         none
-DC hold decision and Y        3         none
+DC hold decision and zone     3         none
 DC report products            2         4 (17 x 20)
 DC report step Δ              3         none
 DC loop update, hold and c    4         none
