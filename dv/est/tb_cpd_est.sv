@@ -69,7 +69,7 @@ module tb_cpd_est;
   assign dc.term_distance = held_delta;
   assign dc.term_turn_64  = held_step;
   assign dc.term_turn_32  = held_step;
-  assign dc.term_young    = int'(dc.term_seq) < young_until;
+  assign dc.term_zone     = (int'(dc.term_seq) < young_until) ? '1 : '0;
 
   initial begin
     int value;

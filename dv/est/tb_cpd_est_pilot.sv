@@ -62,7 +62,7 @@ module tb_cpd_est_pilot;
   assign dc.term_distance = '0;
   assign dc.term_turn_64 = '0;
   assign dc.term_turn_32 = '0;
-  assign dc.term_young   = 1'b0;
+  assign dc.term_zone    = '0;
 
   assign cir.grid_ready = 1'b1;
   assign cir.cir_valid  = 1'b0;

@@ -66,7 +66,7 @@ module tb_cpd_fe_terms;
                 longint'(dc_bus.term_seq), longint'(dc_bus.term_held),
                 longint'(dc_bus.term_carrier), longint'($signed(dc_bus.term_distance)),
                 longint'(dc_bus.term_turn_64), longint'(dc_bus.term_turn_32),
-                longint'(dc_bus.term_young));
+                longint'(dc_bus.term_zone));
     end
   end
 

@@ -20,7 +20,7 @@ interface cpd_dc_if;
   logic signed [DC_DISTANCE_W-1:0] term_distance;
   logic        [    DC_TURN_W-1:0] term_turn_64;
   logic        [    DC_TURN_W-1:0] term_turn_32;
-  logic                            term_young;  // DC gears still run, cells near 0 Hz erased
+  logic        [    DC_ZONE_W-1:0] term_zone;  // data cells near 0 Hz erased
 
   // Estimator to front end, one pulse per replaced held pilot
   logic                            report_valid;
@@ -46,7 +46,7 @@ interface cpd_dc_if;
       output term_distance,
       output term_turn_64,
       output term_turn_32,
-      output term_young,
+      output term_zone,
       input report_valid,
       input report_seq,
       input report_raw_i,
@@ -66,7 +66,7 @@ interface cpd_dc_if;
       input term_distance,
       input term_turn_64,
       input term_turn_32,
-      input term_young,
+      input term_zone,
       output report_valid,
       output report_seq,
       output report_raw_i,

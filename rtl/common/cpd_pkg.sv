@@ -87,6 +87,7 @@ package cpd_pkg;
   localparam int unsigned INT_CFO_W = 8;  // integer carrier offset
   localparam int unsigned DC_DISTANCE_W = 12;  // held carrier above 0 Hz, carriers * 2^11
   localparam int unsigned DC_TURN_W = 18;  // phase step per symbol, turns * 2^18
+  localparam int unsigned DC_ZONE_W = 6;  // half-width of the erased zone near 0 Hz, carriers
   localparam int unsigned TRACK_PHASE_W = 20;  // carrier-loop phase error, turns * 2^16
   localparam int unsigned TRACK_TIMING_W = 26;  // clock-loop window error, slope units
   localparam int unsigned SLIP_CNT_W = 4;  // samples of one window slip, 1 to 8

@@ -273,7 +273,7 @@ module cpd_est_core
       .term_distance(dc.term_distance),
       .term_turn_64 (dc.term_turn_64),
       .term_turn_32 (dc.term_turn_32),
-      .term_young   (dc.term_young),
+      .term_young   (dc.term_zone != '0),
       .first_carrier(first_carrier),
       .arrive       (arrival),
       .arrive_seq   (arrival_seq),

@@ -188,7 +188,7 @@ module cpd_fe
       dc.term_distance <= dc.held_distance;
       dc.term_turn_64  <= dc.held_turn_64;
       dc.term_turn_32  <= dc.held_turn_32;
-      dc.term_young    <= dc_held_young;
+      dc.term_zone     <= dc_held_young ? '1 : '0;
     end
   end
 
