@@ -89,8 +89,8 @@ boundary of a run (``loop.boundary`` with ``loop.bnd_framed``, J as for a DC ent
 word includes the offset that the loop has found. Before that sample the count c stays at 1
 and s_j = ``dc_shift`` + 8. From that sample on, s_j = min(``dc_shift`` + 8, floor(log2 c_j))
 in every sample without h_j, and every such sample that takes the loop term (the fourth case
-above) adds 1 to c up to 2^23. A sample with h_j takes the loop term at the gain
-2^-(``dc_shift`` + 8) and leaves c unchanged, because a fast gear would learn the pilot near
+above) adds 1 to c up to 2^23. A sample with h_j that takes the loop term (h_j without g_j)
+takes it at the gain 2^-(``dc_shift`` + 8) and leaves c unchanged, because a fast gear would learn the pilot near
 0 Hz that the hold decision names (section `Pilot at 0 Hz`_) whenever its step does not
 return or the hold turns off. The count c is 1 after the datapath reset and a restart, and
 ``dc_override`` sets it to 2^23, so a value that software has written is never overwritten by a
@@ -219,8 +219,8 @@ k_lo        (k_0 - ((o + 2047) >> 11)) mod 2^20, the carrier at or below 0 Hz
 D_x         Dx of the guard in use, 12 while both guards are judged
 h_j         k_hi mod D_x = 0 or k_lo mod D_x = 0
 k_h         k_hi when k_hi mod D_x = 0, else k_lo (the held carrier)
-δ_j         (o mod 2048) when k_hi mod D_x = 0, else (o mod 2048) - 2048 (the distance of k_h
-            above 0 Hz in carriers · 2^11)
+δ_j         (o mod 2048) when k_hi mod D_x = 0, else -((-o) mod 2048) (the distance of k_h
+            above 0 Hz in carriers · 2^11, 0 at a whole number of carriers)
 g_j         h_j and r(P) for the step P of the guard in use. While both guards are judged,
             h_j and r(P_64), or h_j, k_h mod 24 = 0 and r(P_32)
 =========== =================================================================================
