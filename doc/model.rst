@@ -288,9 +288,12 @@ the guard of the run from the first framed boundary on. The loop's pass leaves o
 carrier given to the estimator under the word in use from the boundary after the symbol.
 The estimator takes the hold terms of the symbol's own window (held carrier, distance and
 phase steps), those of the word in use from the symbol's boundary to the next one, also for
-a symbol that a restart or idle flush emits. It takes ``term_young`` from the young flag in use
-at the input sample under the last output of the symbol's window, which is the flag set at
-sample J of the symbol's own boundary, or by the reset or restart for the first symbol. The automatic chain takes a boundary or a
+a symbol that a restart or idle flush emits. It forms ``term_zone`` from the same word and
+the age q in use at the input sample under the last output of the symbol's window, which is
+the q kept at sample J of the symbol's own boundary, or 0 after the reset or restart for the
+first symbol. The DC gears of the front end start at J of the first boundary that the chain
+reports to it, so ``bt_fe.front_end``, which sees no boundary, keeps the slowest gear
+throughout. The automatic chain takes a boundary or a
 period mark only once its own first sample is formed, so a symbol whose next boundary never
 comes, because the input ends, is treated as not held. The shares of the DC report come from ``scripts/gen_fe_dc_gain.py``,
 whose entries are kept in ``build/model`` under the generator's digest, because it takes

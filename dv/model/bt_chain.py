@@ -95,8 +95,7 @@ class BackEnd:
                                     held=entry.get("held_cell"),
                                     held_distance=bt_est.held_distance(entry),
                                     held_turn=bt_est.held_turn(entry),
-                                    young_low=entry.get("young_low"),
-                                    held_given=bt_est.held_given(entry))
+                                    zone=entry.get("zone"))
         entry["est"] = est
         entry["cls"] = est["cls"]
         entry["i"], entry["q"], entry["weight"] = bt_eq.symbol(est, desc)
@@ -154,7 +153,7 @@ def run_manual(in_i, in_q, cfg, n_symbols, equalize=True, status=None):
         sym_i = fe.o_i[place["useful"]:end]
         sym_q = fe.o_q[place["useful"]:end]
         terms = fe.hold_terms_at(end - 1)
-        young = fe.young_low_at(end - 1)
+        zone = fe.zone_at(end - 1)
         held = held_cell(cfg, terms[0])
         result = probe(sym_i, sym_q, cfg, cps, cp_signs, cfg["gi128"], held, previous)
         pre = result["preamble"]
@@ -167,7 +166,7 @@ def run_manual(in_i, in_q, cfg, n_symbols, equalize=True, status=None):
         entry = {"seq": place["seq"], "preamble": pre, "desc": desc,
                  "exponent": result["exponent"], "mant": result["mant"],
                  "comb": result["comb"],
-                 "held_cell": held, "held_terms": terms, "young_low": young,
+                 "held_cell": held, "held_terms": terms, "zone": zone,
                  "dropped": dropped}
         symbols.append(entry)
         if not dropped:

@@ -551,12 +551,6 @@ def held_distance(entry):
     return 0 if terms is None else terms[1]
 
 
-def held_given(entry):
-    """term_held of a released symbol entry, False when it has no terms."""
-    terms = entry.get("held_terms")
-    return terms is not None and terms[0] is not None
-
-
 def held_turn(entry):
     """Phase step of the held carrier for the symbol's guard, 0 when it has none."""
     terms = entry.get("held_terms")
@@ -732,7 +726,7 @@ class Estimator:
             seq_q[slot] = sat(rnd(int(np.dot(table[t - 1], c_q)), PRED_FRAC), 18)
 
     def symbol(self, desc, y_i, y_q, cls, sign, pilot_grid=None, fclass=None, held=None,
-               held_distance=0, held_turn=0, young_low=None, held_given=None):
+               held_distance=0, held_turn=0, zone=None):
         """One symbol's output fields over the span (dict of arrays).
 
         pilot_grid, for the two-dimensional mode: period (Dx), g0, the pilot values l_i, l_q
@@ -743,8 +737,7 @@ class Estimator:
         its phase step for the symbol's guard. The report that the core sends for the held
         pilot is the field dc_report (or None), erased lists the held data cells whose noise
         value is forced to 0 and corrected the held data cell taken from the last report.
-        young_low is k_lo of a symbol whose terms have term_young set, else None, and
-        held_given whether its terms have term_held set (held is not None when unset).
+        zone is (z, k_h, delta) of a symbol whose term_zone is not 0, else None.
         """
         y_i = np.asarray(y_i, dtype=np.int64)
         y_q = np.asarray(y_q, dtype=np.int64)
@@ -771,26 +764,10 @@ class Estimator:
             self.first_report = None
             self.kept = None
             self.reported = []
-        given = held is not None if held_given is None else held_given
-        zone = None if given else self._zone_carrier(desc, young_low)
         out = self.interpolate(desc, yd_i, yd_q, l_i, l_q, cls, period, g0, fclass, own,
-                               held if zone is None else zone, own_ls)
-        if zone is not None:
-            out["dc_report"] = None
-        out = self._held(desc, held, held_distance, held_turn, sign, out, young_low is not None)
-        return self._near_zero(out, young_low)
-
-    def _zone_carrier(self, desc, young_low):
-        """s_z, the span cell of the grid carrier among the six near 0 Hz of a young symbol
-        without a held carrier, or None. Its pilot is held without a report."""
-        if young_low is None:
-            return None
-        dx = c2.dx_of(desc["gi128"])
-        m = (2 - young_low) % dx
-        if m >= 6:
-            return None
-        cell = (young_low - 2 + m) % (1 << 20) - (self.cfg["window_start"] - c2.SPAN_MARGIN)
-        return cell if 0 <= cell < c2.SPAN_CELLS else None
+                               held, own_ls)
+        out = self._held(desc, held, held_distance, held_turn, sign, out)
+        return self._near_zero(out, zone)
 
     def _erase(self, out, cell):
         out["nvar"][cell] = 0
@@ -798,14 +775,17 @@ class Estimator:
         if cell not in out["erased"]:
             out["erased"].append(cell)
 
-    def _near_zero(self, out, young_low):
-        """The data cells of the six carriers from k_lo - 2 to k_lo + 3, erased while the DC
-        gears of the front end run."""
-        if young_low is None:
+    def _near_zero(self, out, zone):
+        """The data cells of the zone near 0 Hz, abs(2048 (k - k_h) + delta) < 2048 z, erased
+        where the DC loop of the front end runs."""
+        if zone is None:
             return out
+        width, carrier, distance = zone
         k0 = self.cfg["window_start"] - c2.SPAN_MARGIN
-        for offset in range(-2, 4):
-            cell = (young_low + offset) % (1 << 20) - k0
+        for offset in range(-width, width + 1):
+            if abs(2048 * offset + distance) >= 2048 * width:
+                continue
+            cell = (carrier + offset - k0 + (1 << 19)) % (1 << 20) - (1 << 19)
             if 0 <= cell < c2.SPAN_CELLS and int(out["cls"][cell]) == c2.CLS_DATA:
                 self._erase(out, cell)
         return out
@@ -821,15 +801,14 @@ class Estimator:
         return (int(sat(rnd(UNSCALE * int(r_i), shift), 18)),
                 int(sat(rnd(UNSCALE * int(r_q), shift), 18)))
 
-    def _held(self, desc, held, distance, turn, sign, out, young=False):
+    def _held(self, desc, held, distance, turn, sign, out):
         """Report sent for the held pilot and the data cells beside 0 Hz.
 
         Only a symbol whose own scattered pilot lies on the held carrier reports. The data
         cell on the held carrier is corrected by the DC of the last report, aligned to the
         symbol's exponent, or erased while there is none or an entry may have applied since.
         At a fractional offset the data cell on the other side of 0 Hz is erased until the
-        first three entries have applied. While the DC gears run (young), the held data cell
-        is left to the erasure near 0 Hz.
+        first three entries have applied.
         """
         out["erased"] = []
         out["corrected"] = None
@@ -842,7 +821,7 @@ class Estimator:
 
         # the held data cell, corrected by the kept report while no entry can have applied
         kept = self.kept
-        if int(out["cls"][held]) == c2.CLS_DATA and not young:
+        if int(out["cls"][held]) == c2.CLS_DATA:
             lead = REPORT_LEAD[bool(self.cfg.get("est_2d"))]
             current = False
             if kept is not None:

@@ -222,8 +222,7 @@ class Timeline:
                                         held=entry.get("held_cell"),
                                         held_distance=bt_est.held_distance(entry),
                                         held_turn=bt_est.held_turn(entry),
-                                        young_low=entry.get("young_low"),
-                                        held_given=bt_est.held_given(entry))
+                                        zone=entry.get("zone"))
             if not flushed:
                 self.echo.grid(entry["seq"], est["grid_i"], est["grid_q"])
             mode = "two-dimensional" if two_d else "frequency-only"

@@ -35,7 +35,15 @@ DC_SHARE_FRAC = 14
 ACC_MIN = -(1 << 39)
 ACC_MAX = (1 << 39) - 1
 DC_COUNT_MAX = 1 << 23               # DC gears: count of loop samples
-DC_LATCH_FIRST = 1 << 13             # L and Y take nothing at a boundary before this sample
+DC_LATCH_FIRST = 1 << 13             # L and q take nothing at a boundary before this sample
+DC_AGE_EXTRA = 9                     # q is at most dc_shift + 9
+DC_ZONE_MAX = 63
+
+# Zone half-width W by bw6 and the age q, min(63, ceil(57 sqrt(S / 2^q)))
+DC_ZONE_WIDTH = {
+    False: (63,) * 13 + (58, 41, 29, 21, 15, 11, 8, 6, 4, 3, 2),
+    True: (63,) * 13 + (63, 47, 34, 24, 17, 12, 9, 6, 5, 3, 3),
+}
 
 
 # -----------------------------------------------------------------------------
@@ -141,7 +149,7 @@ def _decisions(word, bw6, window_start, gi128):
     if above % grid == 0:
         carrier, distance = above, fraction
     else:
-        carrier, distance = below, fraction - 2048
+        carrier, distance = below, -((-offset) % 2048)
     given = above % grid == 0 or below % grid == 0
     if gi128 is None:
         stop = given and (_returns(steps[0]) or (carrier % 24 == 0 and _returns(steps[1])))
@@ -172,13 +180,25 @@ def held_carrier(word, bw6, window_start, gi128=None):
     return hold_terms(word, bw6, window_start, gi128)[0]
 
 
-def young_low(young, word, bw6, window_start, gi128=None):
-    """k_lo of samples advanced with NCO word 'word' when term_young is set, else None: the
-    carrier at or below 0 Hz, k_h - 1 when delta > 0 and k_h otherwise."""
-    if not young:
-        return None
-    _, _, carrier, distance, _, _ = _decisions(word, bw6, window_start, gi128)
-    return (carrier - 1) % (1 << 20) if distance > 0 else carrier
+def zone_width(age, word, bw6, given):
+    """z of samples advanced with NCO word 'word' for the age q of L, 0 when h is set."""
+    if given:
+        return 0
+    word = _signed_word(word)
+    offset = (word * 87381) >> 16 if bw6 else word
+    fraction = offset % 2048
+    near = min(fraction, 2048 - fraction)
+    bound = min(1024, 3 * near)
+    width = DC_ZONE_WIDTH[bool(bw6)][age]
+    return max(1, (width * bound + 1023) >> 10)
+
+
+def zone_terms(age, word, bw6, window_start, gi128=None):
+    """(z, k_h, delta) of samples advanced with NCO word 'word' for the age q of L, None
+    when z is 0."""
+    given, _, carrier, distance, _, _ = _decisions(word, bw6, window_start, gi128)
+    width = zone_width(age, word, bw6, given)
+    return (width, carrier, distance) if width else None
 
 
 def dc_hold(word, bw6, window_start, gi128=None):
@@ -283,9 +303,10 @@ def _signed_word(word):
 class DcLoop:
     """One part (I or Q) of the DC loop, run over consecutive samples.
 
-    count is c, the number of samples that have taken the loop term, from 1 after the
-    datapath reset or a restart to DC_COUNT_MAX. The gear of sample j is
-    min(dc_shift + 8, floor(log2 c_j)).
+    count is c, the number of samples that have taken the loop term at their gear, from 1
+    after the datapath reset or a restart to DC_COUNT_MAX. The gear of a sample is
+    min(dc_shift + 8, floor(log2 c)) once the gears have started and h is clear, and
+    dc_shift + 8 otherwise. age is q, kept when L takes A >> 24.
     """
 
     def __init__(self, cfg, value):
@@ -297,20 +318,18 @@ class DcLoop:
         self.mean = value << 24
         self.latched = value
         self.count = DC_COUNT_MAX if self.override else 1
-        self.gears_end = 1 << (self.shift + 8)
+        self.age = 0
 
-        # first sample whose count has reached the end of the gears, None while they run
-        self.young_end = 0 if self.count >= self.gears_end else None
-
-    def run(self, u, held=False, delta=None, first=0):
-        """Outputs a of the 16-bit front-end words u; held is g of every sample of u, and
-        first the index of u[0] in the run.
+    def run(self, u, held=False, delta=None, geared=False, given=False):
+        """Outputs a of the 16-bit front-end words u. held is g and given is h of every
+        sample of u, and geared tells whether the gears have started at u[0].
 
         delta, when given, is the report update of the first sample of u, which then takes
         no term of the loop.
         """
         out = np.empty(len(u), dtype=np.int64)
         limit = self.shift + 8
+        counting = geared and not given
         acc = self.acc
         mean = self.mean
         count = self.count
@@ -328,28 +347,23 @@ class DcLoop:
             if j == 0 and delta is not None:
                 acc = min(ACC_MAX, max(ACC_MIN, acc + (delta << 16)))
             elif not held:
-                gear = min(limit, count.bit_length() - 1)
+                gear = min(limit, count.bit_length() - 1) if counting else limit
                 acc = acc + (_sat_int(x - (acc >> 24), 16) << (24 - gear))
-                count = min(DC_COUNT_MAX, count + 1)
-                if self.young_end is None and count >= self.gears_end:
-                    self.young_end = first + j + 1
+                if counting:
+                    count = min(DC_COUNT_MAX, count + 1)
         self.acc = acc
         self.mean = mean
         self.count = count
         return out
 
-    def young(self, j):
-        """y_j: the gears still run at sample j of the run."""
-        return self.young_end is None or j < self.young_end
-
     def latch(self):
         """L takes A >> 24 before the next sample, at sample J of a framed boundary, unless
-        dc_freeze is set. Returns whether it took it."""
-        if self.override:
-            self.latched = self.value
-        elif not self.freeze:
-            self.latched = self.acc >> 24
-        return not self.freeze
+        dc_freeze is set, and q the age of that value. Returns whether it took it."""
+        if self.freeze:
+            return False
+        self.latched = self.value if self.override else self.acc >> 24
+        self.age = min(self.count.bit_length() - 1, self.shift + DC_AGE_EXTRA)
+        return True
 
     def estimate(self):
         """D in use, which FE_DC_STAT shows."""
@@ -368,9 +382,10 @@ def report_update(loops, entry, shift=DC_REPORT_SHIFT):
              k0[1] + ((d_i * k1[1] + d_q * k1[0]) >> shift)), (d_i, d_q))
 
 
-def dc_removal(u, cfg, value, held=False):
-    """One part (I or Q) of the DC loop over a whole stream with one hold state."""
-    return DcLoop(cfg, value).run(u, held)
+def dc_removal(u, cfg, value, held=False, given=False):
+    """One part (I or Q) of the DC loop over a whole stream with one hold state and no framed
+    boundary, so the gears never start."""
+    return DcLoop(cfg, value).run(u, held, given=given)
 
 
 class IqLoop:
@@ -566,10 +581,10 @@ def front_end(in_i, in_q, cfg):
     """
     u_i = 8 * np.asarray(in_i, dtype=np.int64)
     u_q = 8 * np.asarray(in_q, dtype=np.int64)
-    held = dc_hold(cfg.get("man_nco", 0), cfg.get("bw6", 0), cfg.get("window_start", 0),
-                   bool(cfg.get("gi128", 0)))
-    a_i = dc_removal(u_i, cfg, cfg.get("dc_i_value", 0), held)
-    a_q = dc_removal(u_q, cfg, cfg.get("dc_q_value", 0), held)
+    given, held = _decisions(cfg.get("man_nco", 0), cfg.get("bw6", 0),
+                             cfg.get("window_start", 0), bool(cfg.get("gi128", 0)))[:2]
+    a_i = dc_removal(u_i, cfg, cfg.get("dc_i_value", 0), held, given)
+    a_q = dc_removal(u_q, cfg, cfg.get("dc_q_value", 0), held, given)
     c_i, c_q = iq_correction(a_i, a_q, cfg)
     m_i, m_q = mixer(c_i, c_q, cfg.get("man_nco", 0))
     y_i, y_q, _ = farrow(m_i, m_q, cfg["man_step"])
@@ -617,10 +632,11 @@ class Stream:
         self.dc_dropped = []
         self.dc_stale = []
 
-        # L and the young flag Y are taken at sample J of every framed boundary from input
-        # sample 2^13 on, Y set from the datapath reset or restart until the first
+        # L and its age q are taken at sample J of every framed boundary from input sample
+        # 2^13 on, and the gears start at J of the first framed boundary
         self.latches = set()
-        self.young_history = [(0, True)]
+        self.age_history = [(0, 0)]
+        self.gear_start = None
 
         # guard in use for the hold decisions, guards[j0] from input sample j0 on
         self.guard = initial_guard(cfg)
@@ -700,22 +716,22 @@ class Stream:
         j = self.base(n)
         return hold_terms(self.word_at(j), self.bw6, self.window_start, self.guard_at(j))
 
-    def young_at(self, j):
-        """Y in use at input sample j (j < mixed)."""
-        flag = True
-        for first, value in self.young_history:
+    def age_at(self, j):
+        """q kept with the L in use at input sample j (j < mixed)."""
+        age = 0
+        for first, value in self.age_history:
             if first > j:
                 break
-            flag = value
-        return flag
+            age = value
+        return age
 
-    def young_low_at(self, n, word=None, gi128=None):
-        """young_low of the base of output n, with the word and guard in use there unless
-        they are given: k_lo when the young flag Y in use there is set."""
+    def zone_at(self, n, word=None, gi128=None):
+        """zone_terms of the base of output n, with the q, word and guard in use there unless
+        the word and guard are given."""
         j = self.base(n)
         word = self.word_at(j) if word is None else word
         gi128 = self.guard_at(j) if gi128 is None else gi128
-        return young_low(self.young_at(j), word, self.bw6, self.window_start, gi128)
+        return zone_terms(self.age_at(j), word, self.bw6, self.window_start, gi128)
 
     def dc_report(self, seq, t_i, t_q, v_i, v_q, continual, distance, turn):
         """Report of the held pilot of symbol seq: its ratio waits for its boundary.
@@ -762,6 +778,7 @@ class Stream:
         self.latches.add(int(first_input))
         if self.first_framed is None:
             self.first_framed = seq & 0xFFFF
+            self.gear_start = int(first_input)
         self.last_boundary = seq & 0xFFFF
         owner = (seq - self.report_lag) & 0xFFFF
         if owner not in self.ratios:
@@ -802,12 +819,12 @@ class Stream:
                      + list(self.latches) if j < k < end]
             stop = min(later) if later else end
             delta = (None, None)
-            stopped = dc_hold(self.word, self.bw6, self.window_start, self.guard)
+            given, stopped = _decisions(self.word, self.bw6, self.window_start, self.guard)[:2]
+            geared = self.gear_start is not None and j >= self.gear_start
             if j in self.latches:
                 self.latches.discard(j)
-                taken = [loop.latch() for loop in self.dc] if j >= DC_LATCH_FIRST else [False]
-                if taken[0]:
-                    self.young_history.append((j, self.dc[0].young(j) and not stopped))
+                if j >= DC_LATCH_FIRST and all([loop.latch() for loop in self.dc]):
+                    self.age_history.append((j, self.dc[0].age))
             if j in self.dc_due:
                 # a step is taken only where the loop stops, and the entry is dropped where
                 # the loop runs, also when the carrier is given to the estimator there
@@ -818,8 +835,8 @@ class Stream:
                     self.amplitude.taken(entry, d, owner)
                 else:
                     self.dc_dropped.append(owner)
-            a_i = self.dc[0].run(self.u_i[j:stop], stopped, delta[0], j)
-            a_q = self.dc[1].run(self.u_q[j:stop], stopped, delta[1], j)
+            a_i = self.dc[0].run(self.u_i[j:stop], stopped, delta[0], geared, given)
+            a_q = self.dc[1].run(self.u_q[j:stop], stopped, delta[1], geared, given)
             c_i, c_q = self.iq.run(a_i, a_q)
             span = np.arange(stop - j, dtype=np.int64)
             theta = (self.theta + span * self.word) % (1 << 24)

@@ -335,11 +335,11 @@ class Run:
         held_terms = None if window_word is None else \
             bt_fe.hold_terms(window_word, self.fe.bw6, self.fe.window_start, gi128)
         held_at = None if held_terms is None else bt_chain.held_cell(cfg, held_terms[0])
-        # Y changes only at J, and the mixer stands between J of the symbol's own boundary
+        # q changes only at J, and the mixer stands between J of the symbol's own boundary
         # and J of the next one here, while the window's last output can lie past the latter
-        young = None if window_word is None else \
-            bt_fe.young_low(self.fe.young_at(self.fe.mixed - 1), window_word, self.fe.bw6,
-                            self.fe.window_start, gi128)
+        zone = None if window_word is None else \
+            bt_fe.zone_terms(self.fe.age_at(self.fe.mixed - 1), window_word, self.fe.bw6,
+                             self.fe.window_start, gi128)
         pilots = bt_loop.measure(mant_r, mant_i, loop_cps, loop_signs, place["woff"],
                                  self.loops.frame_woff, self.loops.frame_pilots,
                                  chain.cpe_previous)
@@ -393,7 +393,7 @@ class Run:
             chain.released.append(record)
             record["held_cell"] = held_at
             record["held_terms"] = held_terms
-            record["young_low"] = young
+            record["zone"] = zone
             for owner, report, run in chain.back.symbol(record):
                 # the reports of an earlier run arrive before this run frames a symbol
                 if run == self.index:

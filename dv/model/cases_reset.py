@@ -136,12 +136,14 @@ def script(rmap, fields):
 
 def final_dc(st, fields):
     """DC estimate of the front end once the whole stimulus has passed, I and Q."""
+    given = bt_fe.held_carrier(fields["man_nco"], fields["bw6"], fields["window_start"],
+                               bool(fields["gi128"])) is not None
     held = bt_fe.dc_hold(fields["man_nco"], fields["bw6"], fields["window_start"],
                          bool(fields["gi128"]))
     estimate = []
     for part, value in ((st["i"], fields["dc_i_value"]), (st["q"], fields["dc_q_value"])):
         loop = bt_fe.DcLoop(fields, value)
-        loop.run(8 * np.asarray(part, dtype=np.int64), held)
+        loop.run(8 * np.asarray(part, dtype=np.int64), held, given=given)
         estimate.append(loop.estimate())
     return estimate
 

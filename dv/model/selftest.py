@@ -743,47 +743,95 @@ def check_bt_agc_gears():
 
 
 def check_bt_dc_gears():
-    """The DC gears: gain 1 on the first loop sample, halved at every power of two of the
-    count, 2^-(dc_shift + 8) from the count 2^(dc_shift + 8) on, and y cleared there."""
+    """The DC gears: the gain 2^-(dc_shift + 8) and the count held at 1 before they start,
+    then a gain of 1 on the first loop sample, halved at every power of two of the count,
+    and 2^-(dc_shift + 8) from the count 2^(dc_shift + 8) on."""
     shift = 1
-    end = 1 << (shift + 8)
+    limit = shift + 8
+    end = 1 << limit
     u = np.full(end + 4, 800, dtype=np.int64)
     u[1::2] = -800
+
+    # not started: the slowest gear and no count
+    idle = bt_fe.DcLoop({"dc_shift": shift}, 0)
+    idle.run(u[:2])
+    slow = (800 << (24 - limit)) + (bt_fe._sat_int(-800 - (800 >> limit), 16) << (24 - limit))
+    check("bt_fe_dc_gears_idle", idle.count == 1 and idle.acc == slow,
+          "count %d, A %d, expected %d" % (idle.count, idle.acc, slow))
+
     loop = bt_fe.DcLoop({"dc_shift": shift}, 0)
     first = loop.acc
-    loop.run(u[:1])
+    loop.run(u[:1], geared=True)
     jump = loop.acc - first
-    loop.run(u[1:end - 1], first=1)
-    young = [loop.young(end - 2), loop.young(end - 1)]
+    loop.run(u[1:end - 1], geared=True)
     before = loop.acc
     d = loop.acc >> 24
-    loop.run(u[end - 1:end], first=end - 1)
+    loop.run(u[end - 1:end], geared=True)
     late = loop.acc - before
-    check("bt_fe_dc_gears", jump == 800 << 24 and young == [True, False] and
-          loop.young_end == end - 1 and late == bt_fe._sat_int(int(u[end - 1]) - d, 16) << 15,
-          "first step %d, y of samples %d and %d %s, gears end at %s, late step %d" % (
-              jump >> 24, end - 2, end - 1, young, loop.young_end, late))
+    check("bt_fe_dc_gears", jump == 800 << 24 and loop.count == end + 1 and
+          late == bt_fe._sat_int(int(u[end - 1]) - d, 16) << (24 - limit),
+          "first step %d, count %d, late step %d" % (jump >> 24, loop.count, late))
 
-    # the samples take D from L, which moves only when latched
+    # a sample with h and without g takes the slowest gear and leaves the count
+    given = bt_fe.DcLoop({"dc_shift": shift}, 0)
+    given.run(u[:5], geared=True)
+    before = given.acc
+    given.run(u[5:6], geared=True, given=True)
+    step = bt_fe._sat_int(int(u[5]) - (before >> 24), 16) << (24 - limit)
+    check("bt_fe_dc_gears_given", given.count == 6 and given.acc - before == step,
+          "count %d, step %d, expected %d" % (given.count, given.acc - before, step))
+
+    # the samples take D from L, which moves only when latched, and q goes with L
     latch = bt_fe.DcLoop({"dc_shift": shift}, 3)
-    early = latch.run(np.full(40, 200, dtype=np.int64))
+    early = latch.run(np.full(40, 200, dtype=np.int64), geared=True)
     latch.latch()
-    late_out = latch.run(np.full(4, 200, dtype=np.int64), first=40)
+    late_out = latch.run(np.full(4, 200, dtype=np.int64), geared=True)
     check("bt_fe_dc_latch", set(early.tolist()) == {197} and latch.latched == 200 and
-          set(late_out.tolist()) == {0},
-          "outputs before the latch %s, L %d, after %s" % (
-              sorted(set(early.tolist())), latch.latched, sorted(set(late_out.tolist()))))
+          latch.age == 5 and set(late_out.tolist()) == {0},
+          "outputs before the latch %s, L %d, q %d, after %s" % (
+              sorted(set(early.tolist())), latch.latched, latch.age,
+              sorted(set(late_out.tolist()))))
+    latch.run(np.full(1 << 12, 200, dtype=np.int64), geared=True)
+    latch.latch()
+    check("bt_fe_dc_age_limit", latch.age == shift + 9, "q %d" % latch.age)
 
-    # a hold and a freeze stop the count, an override ends the gears
+    # a hold and a freeze stop the count, an override sets it to the end, a freeze keeps q
     held = bt_fe.DcLoop({"dc_shift": shift}, 0)
-    held.run(u, held=True)
+    held.run(u, held=True, geared=True)
     frozen = bt_fe.DcLoop({"dc_shift": shift, "dc_freeze": 1}, 0)
-    frozen.run(u)
-    forced = bt_fe.DcLoop({"dc_shift": shift, "dc_override": 1}, 5)
-    forced.run(u)
+    frozen.run(u, geared=True)
+    frozen_took = frozen.latch()
+    forced = bt_fe.DcLoop({"dc_shift": 12, "dc_override": 1}, 5)
+    forced.run(u, geared=True)
+    forced.latch()
     check("bt_fe_dc_gears_stopped", held.count == 1 and frozen.count == 1 and
-          held.young(len(u)) and frozen.young(len(u)) and not forced.young(0),
-          "counts %d and %d, override young %s" % (held.count, frozen.count, forced.young(0)))
+          not frozen_took and frozen.age == 0 and forced.age == 21 and forced.latched == 5,
+          "counts %d and %d, frozen q %d, override q %d" % (
+              held.count, frozen.count, frozen.age, forced.age))
+
+
+def check_bt_dc_zone():
+    """The zone table against its formula, and z at whole, quarter and half carriers."""
+    table = {bw6: tuple(min(63, math.ceil(57 * math.sqrt(size / 2.0 ** q))) for q in range(24))
+             for bw6, size in ((False, 8320), (True, 11093))}
+    check("bt_fe_dc_zone_table", table == bt_fe.DC_ZONE_WIDTH,
+          "formula %s" % (table,))
+
+    # window with neither carrier beside 0 Hz on the grid at any of these offsets
+    ws = 100003 - c2.KL1 // 2
+    for word, bw6, age, want in ((0, False, 0, 1), (2048 * 3, False, 21, 1),
+                                 (1024, False, 21, 4), (-1024, False, 0, 63),
+                                 (512, False, 13, 58), (-512, False, 21, 4),
+                                 (100, False, 21, 2), (100, False, 0, 19), (1, False, 21, 1), (1024 * 65536 // 87381 + 1, True, 21, 5)):
+        zone = bt_fe.zone_terms(age, word, bw6, ws, False)
+        if zone is None or zone[0] != want:
+            check("bt_fe_dc_zone", False, "word %d, bw6 %s, q %d: %s, expected z %d" % (
+                word, bw6, age, zone, want))
+            return
+    held = bt_fe.zone_terms(21, 0, False, 100008 - c2.KL1 // 2, False)
+    below = bt_fe.zone_terms(21, -1024, False, ws, False)
+    check("bt_fe_dc_zone", held is None and below[1:] == (100003, -1024),
+          "held window %s, half a carrier down %s" % (held, below))
 
 
 def check_bt_dc_report():
@@ -817,27 +865,33 @@ def check_bt_dc_report():
     # so the next sample takes the first gear, a gain of 1
     small = bt_fe.DcAmplitude().entry(1000, 1000, 900, 900, True, 0, 0)
     loop = bt_fe.DcLoop({"dc_shift": 12}, 0)
-    loop.run(np.array([1000, 1000], dtype=np.int64), held=False, delta=1 << 20)
+    loop.run(np.array([1000, 1000], dtype=np.int64), held=False, delta=1 << 20, geared=True)
     check("bt_fe_dc_report_dropped", small is None and loop.acc == (1 << 36) - (3096 << 24),
           "ratio %s, A %d" % (small, loop.acc))
 
     # an entry due where the loop runs is dropped, also where the carrier is given, and
-    # leaves the estimate as it was. Where the loop runs, its first gear takes D to the
-    # first sample at once.
+    # leaves the estimate as it was. Where the carrier is given, the loop runs at its
+    # slowest gear, and elsewhere its first gear takes D to the first sample at once.
     results = []
-    for centre in (0, 12):
+    slow = [0, 0]
+    for j in range(64):
+        slow = [a + (bt_fe._sat_int(8 * x - (a >> 24), 16) << 4) for a, x in zip(slow, (5, -3))]
+    for centre in (0, 12, 5):
         ws = (centre - c2.KL1 // 2) % 384 + 384 * 8
         stream = bt_fe.Stream(np.full(64, 5), np.full(64, -3), {"dc_shift": 12, "window_start": ws},
                               0, 1 << bt_fe.STEP_FRAC)
+        stream.dc_boundary(0, 0)
         stream.dc_due[9] = (((4096, -2048), (0, 0), (300, 200), (0, 0), 1 << 16), 7)
         stream.finish()
         results.append((bt_fe.held_carrier(0, False, ws, False) is not None,
                         bt_fe.dc_hold(0, False, ws, False), stream.dc[0].acc, stream.dc[1].acc,
-                        stream.dc_dropped, stream.amplitude.amp, stream.amplitude.seq))
+                        stream.dc[0].count, stream.dc_dropped, stream.amplitude.amp,
+                        stream.amplitude.seq))
     check("bt_fe_dc_report_loop_runs",
-          results == [(True, True, 4096 << 16, -2048 << 16, [], (300, 200), 7),
-                      (True, False, 40 << 24, -24 << 24, [7], (0, 0), 0)],
-          "given, stopped, A, dropped, estimate %s" % results)
+          results == [(True, True, 4096 << 16, -2048 << 16, 1, [], (300, 200), 7),
+                      (True, False, slow[0], slow[1], 1, [7], (0, 0), 0),
+                      (False, False, 40 << 24, -24 << 24, 65, [7], (0, 0), 0)],
+          "given, stopped, A, count, dropped, estimate %s" % results)
 
 
 def check_bt_stream():
@@ -1372,6 +1426,7 @@ def main():
     check_bt_dc_hold()
     check_bt_agc_gears()
     check_bt_dc_gears()
+    check_bt_dc_zone()
     check_bt_dc_report()
     check_bt_stream()
     check_bt_framer()
