@@ -946,6 +946,19 @@ _half_auto_2d                   data cell at 0 Hz, tuner DC of (8, -8) LSBs, and
                                 two-dimensional with the signal 2.5 carriers high, (-6, 8)
                                 LSBs. GUARD and LOCK without TIMEOUT or LOCK_LOST and the
                                 first valid cell within 24 symbols
+top_reset_dc_near_half_clean    Manual, frequency-only, GI 1/64, 40 data symbols, centre carrier
+_gi64, _near_half_gi64          210005, the signal +0.5 carrier with MAN_NCO 1024, no noise,
+                                without tuner DC and with (8, -8) LSBs. The valid data cells
+                                within 64 carriers of tuner 0 Hz at 45 dB in every data symbol,
+                                taken against the mean power of the symbol's sent cells
+top_reset_dc_near_quarter       The same in two-dimensional mode at centre carrier 260003 and
+_clean_2d_gi64,                 +0.25 carrier (MAN_NCO 512)
+_near_quarter_2d_gi64
+top_reset_dc_toggle_auto        The case of top_dc_hold_toggle_auto at 512 LSBs with tuner DC
+                                of (8, -8) LSBs, so that the hold of continual pilot 29280 turns
+                                on and off. No FE_DC_STAT read. GUARD and LOCK without TIMEOUT
+                                or LOCK_LOST, the first valid cell within 24 symbols and every
+                                output data symbol at 45 dB
 =============================== =================================================================
 
 Self-test

@@ -42,6 +42,16 @@ AUTO_RUNS = (
 )
 AUTO_KINDS = "DD" + "P" + "D" * 44
 
+# Clean windows judged within 64 carriers of 0 Hz: (name, centre carrier, offset,
+# two-dimensional, tuner DC or None). GI 1/64, neither carrier beside 0 Hz on the grid.
+NEAR_RUNS = (
+    ("near_half_clean_gi64", 210005, 0.5, False, None),
+    ("near_half_gi64", 210005, 0.5, False, (8, -8)),
+    ("near_quarter_clean_2d_gi64", 260003, 0.25, True, None),
+    ("near_quarter_2d_gi64", 260003, 0.25, True, (8, -8)),
+)
+NEAR_SYMBOLS = 40
+
 
 # -----------------------------------------------------------------------------
 # Cases
@@ -105,6 +115,27 @@ def auto_cases():
     return cases
 
 
+def near_cases():
+    cases = []
+    for index, (name, centre, offset, two_d, dc) in enumerate(NEAR_RUNS):
+        chan = {"cfo": offset}
+        if dc:
+            chan["dc"] = list(dc)
+        case = _manual("reset_dc_%s" % name, 3941 + index, centre, chan, est_2d=two_d,
+                       bound=False)
+        cases.append(dict(case, kinds="D" * NEAR_SYMBOLS))
+    return cases
+
+
+def toggle_case():
+    """The hold toggle of dc_hold_toggle_auto with a tuner DC, so that the loop runs in every
+    window without the hold."""
+    case = cases_fe.hold_toggle_auto_case()
+    chan = dict(case["chan"], dc=[8, -8], level=LEVEL)
+    return dict(case, name="reset_dc_toggle_auto", seed=3951, chan=chan)
+
+
 def case_list():
-    return data_centre_cases() + mod24_cases() + offset_cases() + auto_cases()
+    return (data_centre_cases() + mod24_cases() + offset_cases() + auto_cases() + near_cases()
+            + [toggle_case()])
 

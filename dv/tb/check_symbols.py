@@ -18,6 +18,8 @@ sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 
 import check_cells  # noqa: E402
 
+KL1 = 3408
+
 
 # -----------------------------------------------------------------------------
 # Symbols of one run
@@ -100,6 +102,38 @@ def carrier_mer(checker, symbols, sent, carrier, mer_min, label):
         checker.fail("carrier %d has no valid data cell" % carrier)
         return
     print("FIGURE top_%s_carrier_%d_mer_min_db %.2f" % (label, carrier, worst))
+
+
+def near_dc_mer(checker, symbols, sent, meta, carriers, mer_min, label):
+    """MER of the valid data cells within carriers of tuner 0 Hz in every data symbol.
+
+    Tuner 0 Hz lies at carrier window_start + 1704 - cfo. The signal is the mean power of the
+    symbol's sent cells, as in carrier_mer.
+    """
+    zero = meta["window_start"] + KL1 // 2 - meta.get("channel", {}).get("cfo", 0.0)
+    worst = None
+    for index, cells in symbols:
+        if index not in sent:
+            continue
+        near = [beat for beat in cells if abs(beat.k - zero) <= carriers and beat.k in sent[index]]
+        kept = [beat for beat in near if beat.weight]
+        if not kept:
+            print("sent symbol %d: no valid data cell within %d carriers of 0 Hz" % (
+                index, carriers))
+            continue
+        signal, _ = check_cells.symbol_mer(cells, sent[index])
+        _, error = check_cells.symbol_mer(kept, sent[index])
+        value = check_cells.db(signal * len(kept) / len(cells), error)
+        print("sent symbol %d: %d of %d data cells within %d carriers of 0 Hz valid, MER "
+              "%.2f dB" % (index, len(kept), len(near), carriers, value))
+        worst = value if worst is None else min(worst, value)
+        if value < mer_min:
+            checker.fail("sent symbol %d: MER %.2f dB within %d carriers of 0 Hz, below "
+                         "%.1f dB" % (index, value, carriers, mer_min))
+    if worst is None:
+        checker.fail("no valid data cell within %d carriers of 0 Hz" % carriers)
+        return
+    print("FIGURE top_%s_near_dc_mer_min_db %.2f" % (label, worst))
 
 
 def auto_symbols(checker, run, name, tx, meta, spoiled, only_valid=False):
@@ -227,6 +261,9 @@ def main():
     parser.add_argument("--carrier-mer", type=int, metavar="CARRIER",
                         help="the valid cell of this carrier in every data symbol must reach "
                         "--mer-min")
+    parser.add_argument("--near-dc", type=int, metavar="CARRIERS",
+                        help="the valid data cells within CARRIERS of tuner 0 Hz in every data "
+                        "symbol must reach --mer-min")
     parser.add_argument("--log", default="out_cells.txt")
     opts = parser.parse_args()
 
@@ -250,14 +287,18 @@ def main():
             wanted = [seq for seq, kind in enumerate(kinds)
                       if kind == "D" and seq not in dropped and seq >= opts.from_symbol]
         judge(checker, found, wanted, opts.mer_min, label)
-        if opts.carrier_mer is not None:
+        if opts.carrier_mer is not None or opts.near_dc is not None:
             if meta.get("auto"):
                 outputs = check_cells.output_symbols(checker, run, "run")
                 mapping = check_cells.match_sent(outputs, tx)
                 symbols = [(mapping.get(seq), cells) for seq, cells, _ in outputs]
             else:
                 symbols = sorted(check_cells.by_symbol(run).items())
+        if opts.carrier_mer is not None:
             carrier_mer(checker, symbols, sent_data_symbols(tx), opts.carrier_mer,
+                        opts.mer_min, label)
+        if opts.near_dc is not None:
+            near_dc_mer(checker, symbols, sent_data_symbols(tx), meta, opts.near_dc,
                         opts.mer_min, label)
         if opts.cell_weights is not None:
             if meta.get("auto"):
