@@ -34,7 +34,7 @@ module cpd_fe
   logic signed  [DC_Q_W-1:0] dc_ratio_q;
   elem_index_t               dc_lookup_index;
   input_index_t              dc_lookup_base;
-  logic                      dc_held_young;
+  logic         [DC_ZONE_W-1:0] dc_held_zone;
   // Drops go to the bound checker only
   /* verilator lint_off UNUSEDSIGNAL */
   logic                      dc_ratio_busy;
@@ -147,7 +147,7 @@ module cpd_fe
       .held_distance(dc.held_distance),
       .held_turn_64(dc.held_turn_64),
       .held_turn_32(dc.held_turn_32),
-      .held_young  (dc_held_young),
+      .held_zone   (dc_held_zone),
       .report_apply(dc_apply),
       .report_offset_i(dc_offset_step_i),
       .report_offset_q(dc_offset_step_q),
@@ -188,7 +188,7 @@ module cpd_fe
       dc.term_distance <= dc.held_distance;
       dc.term_turn_64  <= dc.held_turn_64;
       dc.term_turn_32  <= dc.held_turn_32;
-      dc.term_zone     <= dc_held_young ? '1 : '0;
+      dc.term_zone     <= dc_held_zone;
     end
   end
 

@@ -34,7 +34,7 @@ module cpd_fe_dc
     output logic signed  [DC_DISTANCE_W-1:0] held_distance,
     output logic         [    DC_TURN_W-1:0] held_turn_64,
     output logic         [    DC_TURN_W-1:0] held_turn_32,
-    output logic                             held_young,
+    output logic         [    DC_ZONE_W-1:0] held_zone,
 
     // ratio of a DC report, applied with this sample
     input  logic                          report_apply,
@@ -95,19 +95,26 @@ module cpd_fe_dc
   product_t                    term         [4];
   change_t                     change       [2];
 
+  dc_acc_t                     term_geared  [2];
+  dc_acc_t                     term_slow    [2];
+
   logic                        update_valid;
   logic                        update_wait;
   logic                        update_last;
   logic       [    LIFT_W-1:0] update_lift;
+  logic       [    LIFT_W-1:0] slow_lift;
   logic       [    GEAR_W-1:0] gear;
   logic       [    GEAR_W-1:0] gear_last;
   logic       [    GEAR_W-1:0] gear_used;
   logic       [  SHIFT4_W-1:0] shift_taken;
   logic                        gear_valid;
-  logic                        running;
+  logic                        geared;
   logic                        latch_enable;
   logic                        loop_taken;
+  logic                        count_step;
   logic       [DC_COUNT_W-1:0] count;
+  logic                        age_take;
+  logic       [  DC_AGE_W-1:0] age;
   logic                        mean_valid;
   logic                        report_valid;
   logic                        report_wait;
@@ -134,8 +141,7 @@ module cpd_fe_dc
       .word           (word),
       .bw6            (bw6),
       .window_start   (window_start),
-      .running        (running),
-      .latch_enable   (latch_enable),
+      .age            (age),
       .guard_set      (guard_set),
       .guard_gi128    (guard_gi128),
       .boundary_framed(boundary_framed),
@@ -144,7 +150,7 @@ module cpd_fe_dc
       .hold_valid     (hold_valid),
       .hold           (hold),
       .stop           (stop),
-      .young          (held_young),
+      .zone           (held_zone),
       .take           (take),
       .carrier        (held_carrier),
       .distance       (held_distance),
@@ -197,6 +203,15 @@ module cpd_fe_dc
       end
     end
 
+    // Both loop terms are shifted a clock ahead, because the hold decision
+    // that picks one arrives only in the last clock of the sample
+    always_ff @(posedge clk) begin
+      if (update_wait) begin
+        term_geared[n] <= dc_acc_t'(loop_error[n]) <<< update_lift;
+        term_slow[n]   <= dc_acc_t'(loop_error[n]) <<< slow_lift;
+      end
+    end
+
     // The update lands three clocks after the sample, together with its hold
     // decision. Samples are at least four clocks apart, so the next sample
     // still sees it.
@@ -216,7 +231,7 @@ module cpd_fe_dc
           acc[n] <= dc_acc_t'(stepped);
         end
       end else if (loop_taken) begin
-        acc[n] <= acc[n] + (dc_acc_t'(loop_error[n]) <<< update_lift);
+        acc[n] <= acc[n] + (hold ? term_slow[n] : term_geared[n]);
       end
     end
 
@@ -271,14 +286,25 @@ module cpd_fe_dc
   // ---------------------------------------------------------------------------
   // Gears, gain 2^-floor(log2 count) down to 2^-(shift + 8)
   // ---------------------------------------------------------------------------
+  // Set at the end of the first clock of sample J, so that the later clocks
+  // of that sample see it and those of every earlier sample do not
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      geared <= 1'b0;
+    end else if (in_valid && latch_next) begin
+      geared <= 1'b1;
+    end
+  end
+
   assign loop_taken = update_last && !(hold_valid && stop);
+  assign count_step = loop_taken && geared && !hold;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       count <= DC_COUNT_W'(1);
     end else if (override) begin
       count <= DC_COUNT_MAX;
-    end else if (loop_taken && count != DC_COUNT_MAX) begin
+    end else if (count_step && count != DC_COUNT_MAX) begin
       count <= count + 1'b1;
     end
   end
@@ -294,7 +320,7 @@ module cpd_fe_dc
   end
 
   assign gear_last = GEAR_W'(shift_taken) + GEAR_W'(DC_SHIFT_BASE);
-  assign gear_used = (gear < gear_last) ? gear : gear_last;
+  assign gear_used = (geared && gear < gear_last) ? gear : gear_last;
 
   always_ff @(posedge clk) begin
     if (in_valid) begin
@@ -305,14 +331,26 @@ module cpd_fe_dc
   always_ff @(posedge clk) begin
     if (gear_valid) begin
       update_lift <= LIFT_W'(DC_FRAC) - LIFT_W'(gear_used);
+      slow_lift   <= LIFT_W'(DC_FRAC) - LIFT_W'(gear_last);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Age of the latched correction
+  // ---------------------------------------------------------------------------
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      age_take <= 1'b0;
+    end else begin
+      age_take <= in_valid && latch_next && latch_enable;
     end
   end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      running <= 1'b1;
-    end else if (gear_valid) begin
-      running <= gear < gear_last;
+      age <= '0;
+    end else if (age_take) begin
+      age <= (gear <= gear_last) ? DC_AGE_W'(gear) : DC_AGE_W'(gear_last) + 1'b1;
     end
   end
 

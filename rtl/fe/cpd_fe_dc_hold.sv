@@ -9,13 +9,12 @@ module cpd_fe_dc_hold
     input logic clk,
     input logic rst_n,
 
-    input logic                     sample_valid,
-    input input_index_t             sample_index,
-    input logic signed  [NCO_W-1:0] word,
-    input logic                     bw6,
-    input carrier_t                 window_start,
-    input logic                     running,
-    input logic                     latch_enable,
+    input logic                        sample_valid,
+    input input_index_t                sample_index,
+    input logic signed  [   NCO_W-1:0] word,
+    input logic                        bw6,
+    input carrier_t                    window_start,
+    input logic         [DC_AGE_W-1:0] age,
 
     // Guard of the framed boundaries, from their sample J on
     input logic         guard_set,
@@ -27,7 +26,7 @@ module cpd_fe_dc_hold
     output logic                            hold_valid,
     output logic                            hold,
     output logic                            stop,
-    output logic                            young,
+    output logic        [    DC_ZONE_W-1:0] zone,
     output logic                            take,
     output carrier_t                        carrier,
     output logic signed [DC_DISTANCE_W-1:0] distance,
@@ -277,48 +276,86 @@ module cpd_fe_dc_hold
     end
   end
 
-  // ---------------------------------------------------------------------------
-  // Young flag of the correction taken at sample J
-  // ---------------------------------------------------------------------------
-  // The guard is taken at sample J - 1, so the flag follows the next sample
-  // through the stages to its own decision.
-  logic latch_wait;
-  logic latch_offset;
-  logic latch_step;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      latch_wait   <= 1'b0;
-      latch_offset <= 1'b0;
-      latch_step   <= 1'b0;
-    end else begin
-      if (sample_valid) begin
-        latch_wait   <= guard_take;
-        latch_offset <= latch_wait && latch_enable;
-      end
-      if (offset_valid) begin
-        latch_step <= latch_offset;
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      young <= 1'b1;
-    end else if (step_valid && latch_step) begin
-      young <= running && !(returning && (above_on_grid || below_on_grid));
-    end
-  end
-
   // The held carrier lies fraction above 0 Hz when it is the carrier above,
-  // and one carrier less when it is the carrier below.
+  // and one carrier less when it is the carrier below. At a whole number of
+  // carriers both are the carrier at 0 Hz.
   always_ff @(posedge clk) begin
     if (step_valid) begin
       carrier <= above_on_grid ? above : below;
-      distance <= above_on_grid ? DC_DISTANCE_W'(fraction) :
+      distance <= (above_on_grid || fraction == '0) ? DC_DISTANCE_W'(fraction) :
                   DC_DISTANCE_W'(fraction) - DC_DISTANCE_W'(1 << CARRIER_FRAC);
       turn_64 <= formed_64;
       turn_32 <= formed_32;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Zone near 0 Hz
+  // ---------------------------------------------------------------------------
+  localparam int unsigned REACH_FRAC = 10;
+  localparam int unsigned REACH_W = REACH_FRAC + 1;
+  localparam int unsigned NEAR_TRIPLE_W = CARRIER_FRAC + 1;
+  localparam int unsigned ZONE_PRODUCT_W = REACH_W + DC_ZONE_W;
+  localparam logic [REACH_W-1:0] REACH_MAX = REACH_W'(1 << REACH_FRAC);
+  localparam logic [ZONE_PRODUCT_W-1:0] ZONE_ROUND = ZONE_PRODUCT_W'((1 << REACH_FRAC) - 1);
+
+  // Half-width W by the age q, for the 8 MHz and the 6 MHz symbol
+  function automatic logic [DC_ZONE_W-1:0] zone_width(input logic six,
+                                                      input logic [DC_AGE_W-1:0] q);
+    logic [DC_ZONE_W-1:0] width;
+    unique case (q)
+      5'd13:   width = six ? 6'd63 : 6'd58;
+      5'd14:   width = six ? 6'd47 : 6'd41;
+      5'd15:   width = six ? 6'd34 : 6'd29;
+      5'd16:   width = six ? 6'd24 : 6'd21;
+      5'd17:   width = six ? 6'd17 : 6'd15;
+      5'd18:   width = six ? 6'd12 : 6'd11;
+      5'd19:   width = six ? 6'd9 : 6'd8;
+      5'd20:   width = 6'd6;
+      5'd21:   width = six ? 6'd5 : 6'd4;
+      5'd22:   width = 6'd3;
+      5'd23:   width = six ? 6'd3 : 6'd2;
+      default: width = 6'd63;
+    endcase
+    return width;
+  endfunction
+
+  logic [  CARRIER_FRAC-1:0] nearest;
+  logic [ NEAR_TRIPLE_W-1:0] nearest_triple;
+  logic [       REACH_W-1:0] reach;
+  logic [     DC_ZONE_W-1:0] width;
+  logic [ZONE_PRODUCT_W-1:0] zone_product;
+  logic [     DC_ZONE_W-1:0] zone_ceiling;
+
+  // Distance of 0 Hz from the nearest carrier, 0 to half a carrier
+  assign nearest = offset[CARRIER_FRAC-1] ? -offset[CARRIER_FRAC-1:0] : offset[CARRIER_FRAC-1:0];
+  assign nearest_triple = NEAR_TRIPLE_W'(nearest) + (NEAR_TRIPLE_W'(nearest) << 1);
+
+  always_ff @(posedge clk) begin
+    if (offset_valid) begin
+      reach <= (nearest_triple > NEAR_TRIPLE_W'(REACH_MAX)) ? REACH_MAX : REACH_W'(nearest_triple);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    width <= zone_width(bw6, age);
+  end
+
+  always_ff @(posedge clk) begin
+    if (step_valid) begin
+      zone_product <= ZONE_PRODUCT_W'(width) * ZONE_PRODUCT_W'(reach);
+    end
+  end
+
+  assign zone_ceiling = DC_ZONE_W'((zone_product + ZONE_ROUND) >> REACH_FRAC);
+
+  always_comb begin
+    if (hold) begin
+      zone = '0;
+    end else if (zone_ceiling == '0) begin
+      zone = DC_ZONE_W'(1);
+    end else begin
+      zone = zone_ceiling;
     end
   end
 

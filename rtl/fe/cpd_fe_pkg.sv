@@ -24,6 +24,7 @@ package cpd_fe_pkg;
   localparam int unsigned DC_SHIFT_BASE = 8;  // last gear dc_shift + 8
   localparam int unsigned DC_GEAR_LAST = 23;
   localparam int unsigned DC_GEAR_TAKEN = 13;  // correction takes the estimate from sample 2^13
+  localparam int unsigned DC_AGE_W = 5;  // age q of the latched correction, 0 to 23
   localparam int unsigned DC_COUNT_W = DC_GEAR_LAST + 1;
   localparam logic [DC_COUNT_W-1:0] DC_COUNT_MAX = DC_COUNT_W'(1) << DC_GEAR_LAST;
   localparam int unsigned DC_MEAN_LIFT = 10;  // input mean, gain 2^-14
