@@ -229,6 +229,8 @@ class FrontEnd:
         self.dc_mean = [cfg.dc_i_value << 24, cfg.dc_q_value << 24]
         self.dc_count = 0
         self.dc_gear_count = 1
+        # sample J of the first framed boundary, where the gears start
+        self.dc_gear_start = None
         self.dc_latched = [cfg.dc_i_value, cfg.dc_q_value]
         self.dc_latch = set()
         self.dc_due = {}
@@ -261,7 +263,7 @@ class FrontEnd:
         cfg = self.cfg
         if self.dc_count in self.guard_due:
             self.guard = self.guard_due.pop(self.dc_count)
-        _, hold = cfg.centre_hold(word, self.guard)
+        given, hold = cfg.centre_hold(word, self.guard)
         values = (cfg.dc_i_value, cfg.dc_q_value)
         if self.dc_count in self.dc_latch:
             self.dc_latch.discard(self.dc_count)
@@ -287,7 +289,12 @@ class FrontEnd:
                 # dropped where the loop runs, also when the carrier is given there
                 step = None
                 self.dc_reports.dropped += 1
-        gear = min(cfg.dc_shift + 8, self.dc_gear_count.bit_length() - 1)
+        # before the first framed boundary and in a sample with h_j the gain is the last gear's
+        geared = self.dc_gear_start is not None and self.dc_count >= self.dc_gear_start
+        if geared and not given:
+            gear = min(cfg.dc_shift + 8, self.dc_gear_count.bit_length() - 1)
+        else:
+            gear = cfg.dc_shift + 8
         looped = not (cfg.dc_override or cfg.dc_freeze or step is not None or hold)
         out = []
         for n in range(2):
@@ -309,7 +316,7 @@ class FrontEnd:
             out.append(diff)
         if cfg.dc_override:
             self.dc_gear_count = 1 << 23
-        elif looped:
+        elif looped and geared and not given:
             self.dc_gear_count = min(1 << 23, self.dc_gear_count + 1)
         self.dc_count += 1
         return out
@@ -507,6 +514,8 @@ class DcReports:
         if gi128 is not None:
             model.guard_due[(model.positions[index] >> STEP_FRAC) + NCO_LEAD] = gi128
         model.dc_latch.add((model.positions[index] >> STEP_FRAC) + NCO_LEAD)
+        if model.dc_gear_start is None:
+            model.dc_gear_start = (model.positions[index] >> STEP_FRAC) + NCO_LEAD
         if self.first_framed is None:
             self.first_framed = seq % (1 << 16)
         self.last_boundary = seq % (1 << 16)

@@ -6,6 +6,7 @@
 
 Usage: python3 fe_terms_check.py [terms_log.txt]
 """
+import math
 import os
 import sys
 
@@ -14,19 +15,23 @@ sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), ".."
 from model import bt_fe  # noqa: E402
 
 TERM_DELAY_MAX = 3
+STEP_FRAC = 28
+STEP_NOMINAL = (1 << 29, 715827883)
+NCO_LEAD = 16
+LATCH_FIRST = 1 << 13
+COUNT_MAX = 1 << 23
+SYMBOL_SAMPLES = (8320, 11093)
 
-# Every symbol of the test has its full 8320 input samples, and the log holds fewer than 2^18
-# in all, so the gears end within the first window that takes the loop at a last gear of 12
-# or less, and never at 18 or more. The young flag of a symbol is taken at J of its own
-# boundary, and the first symbol of a run keeps the flag of the reset or restart.
-GEAR_ENDS_AT_ONCE = 12
-GEAR_NEVER_ENDS = 18
+
+def zone_width(bw6, age):
+    """W = min(63, ceil(57 sqrt(S / 2^q))): the smallest n with n^2 >= ceil(57^2 S / 2^q)."""
+    bound = -(-57 * 57 * SYMBOL_SAMPLES[bw6] >> age)
+    return min(63, math.isqrt(bound - 1) + 1)
 
 
-def table_terms(word, bw6, window_start, gi128, young=None):
-    """(h, k_h, delta, P_64, P_32, young) of a word under the configured guard, by the table
-    of the front-end section, with young the flag y of the gears at J, or None for the first
-    symbol of a run."""
+def table_terms(word, bw6, window_start, gi128, age):
+    """(h, k_h, delta, P_64, P_32, z) of a word under the configured guard, by the tables
+    of the front-end section, with age the q kept with the symbol's correction."""
     word %= 1 << 24
     if word >= 1 << 23:
         word -= 1 << 24
@@ -39,12 +44,11 @@ def table_terms(word, bw6, window_start, gi128, young=None):
     k_lo = (centre - ((offset + 2047) >> 11)) % (1 << 20)
     held = k_hi % grid == 0 or k_lo % grid == 0
     k_h = k_hi if k_hi % grid == 0 else k_lo
-    delta = offset % 2048 if k_hi % grid == 0 else offset % 2048 - 2048
-    step = p32 if gi128 else p64
-    returns = step < 16384 or step > 245760 or step % 65536 < 4096 or step % 65536 > 61440
-    stop = held and returns
-    flag = 1 if young is None else int(young and not stop)
-    return int(held), k_h, delta, p64, p32, flag
+    delta = offset % 2048 if k_hi % grid == 0 else -(-offset % 2048)
+    near = min(offset % 2048, 2048 - offset % 2048)
+    reach = min(1024, 3 * near)
+    zone = 0 if held else max(1, (zone_width(bw6, age) * reach + 1023) >> 10)
+    return int(held), k_h, delta, p64, p32, zone
 
 
 def main():
@@ -70,36 +74,40 @@ def main():
 
     errors = 0
     bw6, window_start, gi128 = cfg.get("bw6", 0), cfg.get("window_start", 0), cfg.get("gi128", 0)
-    last_gear = cfg.get("dc_shift", 12) + 8
-    if last_gear > GEAR_ENDS_AT_ONCE and last_gear < GEAR_NEVER_ENDS:
-        print("FAIL the check cannot tell where the gears end at DC_SHIFT %d" % (last_gear - 8))
-        print("FIGURE fe_term_mismatches 1")
-        return 1
+    age_limit = cfg.get("dc_shift", 12) + 9
     expected = []
+    ages = []
     for run in runs:
-        looped = False
-        for number, (cycle, seq, index) in enumerate(run["framed"]):
+        # The gears start at J of the first framed boundary. The word changes only at J, so
+        # every sample of a window counts, or none when its carrier is given (h).
+        age, count, last_latch = 0, 1, None
+        for cycle, seq, index in run["framed"]:
+            latch = ((index * STEP_NOMINAL[bw6]) >> STEP_FRAC) + NCO_LEAD
             # the word in use before J of this boundary: the last post for an earlier output
             word = 0
             for posted, target, value in run["posts"]:
                 if posted < cycle and target < index:
                     word = value
-            if number == 0:
-                young = None
-            else:
-                young = not (looped and last_gear <= GEAR_ENDS_AT_ONCE)
-            want = table_terms(word, bw6, window_start, gi128, young)
-            looped = looped or not bt_fe.dc_hold(word, bw6, window_start, bool(gi128))
+            age_in_use = age
+            want = table_terms(word, bw6, window_start, gi128, age_in_use)
+            if last_latch is not None and not want[0]:
+                count = min(COUNT_MAX, count + latch - last_latch)
+            if latch >= LATCH_FIRST:
+                age = min(count.bit_length() - 1, age_limit)
+            last_latch = latch
+            ages.append(age)
             model = bt_fe.hold_terms(word, bw6, window_start, bool(gi128))
-            if (want[0], want[1] if want[0] else None) + want[2:5] != \
+            model += (bt_fe.zone_width(age_in_use, word, bw6, model[0] is not None),)
+            if (want[0], want[1] if want[0] else None) + want[2:] != \
                     (int(model[0] is not None), model[0]) + tuple(model[1:]):
                 print("FAIL table %s and model %s differ for word %d" % (want, model, word))
                 errors += 1
             expected.append((cycle, (seq - 1) % (1 << 16), word, want))
 
     held = sum(1 for _, _, _, want in expected if want[0])
-    print("framed boundaries %d (%d held), term pulses %d, runs %d" % (
-        len(expected), held, len(terms), len(runs)))
+    print("framed boundaries %d (%d held), term pulses %d, runs %d, ages %s" % (
+        len(expected), held, len(terms), len(runs), " ".join(str(age) for age in ages)))
+    print("FIGURE fe_term_zones %s" % " ".join(str(want[5]) for _, _, _, want in expected))
     if not expected or held in (0, len(expected)):
         print("FAIL the log holds no mix of held and free symbols")
         errors += 1

@@ -510,6 +510,7 @@ module tb_cpd_fe;
 
   bit framer_running;
   bit framed_gi128;  // guard of the framed boundaries
+  int framer_delay;  // outputs before the first period of the framer
 
   task automatic test_dc_iq();
     cfg_bus.cfg.dc_shift     = 4'd0;
@@ -676,6 +677,94 @@ module tb_cpd_fe;
     end
   endtask
 
+  // ---------------------------------------------------------------------------
+  // DC gears
+  // ---------------------------------------------------------------------------
+  localparam int signed GEAR_DC_I = 60;
+  localparam int signed GEAR_DC_Q = -35;
+  localparam int signed GEAR_PRESET_I = 40;
+  localparam int signed GEAR_PRESET_Q = -24;
+  localparam int unsigned GEAR_SETTLED = 40;  // outputs after a boundary, past its sample J
+
+  task automatic gear_setup(int unsigned centre, bit guard);
+    cfg_bus.cfg.window_start = CARRIER_W'(centre - 1704);
+    cfg_bus.cfg.gi128        = guard;
+    cfg_bus.cfg.dc_shift     = 4'd12;
+    cfg_bus.cfg.iq_shift     = 4'd0;
+    cfg_bus.cfg.agc_shift    = 4'd2;
+    cfg_bus.cfg.dc_i_value   = 16'(GEAR_PRESET_I);
+    cfg_bus.cfg.dc_q_value   = 16'(GEAR_PRESET_Q);
+    write_cfg();
+    apply_reset(5);
+    framed_gi128 = guard;
+  endtask
+
+  // D in use against a value in front-end LSBs
+  task automatic gear_expect(string what, int want_i, int want_q, int tolerance);
+    int miss_i;
+    int miss_q;
+    miss_i = int'(cfg_bus.fe_status.dc_i) - want_i;
+    miss_q = int'(cfg_bus.fe_status.dc_q) - want_q;
+    $display("FIGURE fe_dc_gear_%s_i %0d", what, miss_i);
+    $display("FIGURE fe_dc_gear_%s_q %0d", what, miss_q);
+    if (miss_i > tolerance || miss_i < -tolerance || miss_q > tolerance || miss_q < -tolerance)
+    begin
+      $display("FAIL %s: D %0d %0d against %0d %0d", what, cfg_bus.fe_status.dc_i,
+               cfg_bus.fe_status.dc_q, want_i, want_q);
+      errors++;
+    end
+  endtask
+
+  task automatic wait_outputs(int count);
+    while (int'(dut.u_timing.out_count) < count) idle(1);
+  endtask
+
+  // The first framed boundary comes after 5000 outputs. Before its sample J the loop runs at
+  // the last gear, so the correction taken there has hardly left the preset, and the gears
+  // bring it to the DC within the next few framer periods.
+  task automatic test_dc_gear_late();
+    gear_setup(6918, 1'b0);
+    framer_delay   = 5000;
+    framer_running = 1'b1;
+    fork
+      begin
+        run_random(24000, 200.0, GEAR_DC_I, GEAR_DC_Q, 1.0, 0.0, 1);
+        framer_running = 1'b0;
+      end
+      framer();
+      begin
+        wait_outputs(framer_delay + FRAMER_OUTPUTS + GEAR_SETTLED);
+        gear_expect("first", GEAR_PRESET_I, GEAR_PRESET_Q, 16);
+        wait_outputs(framer_delay + 6 * FRAMER_OUTPUTS + GEAR_SETTLED);
+        gear_expect("geared", 8 * GEAR_DC_I, 8 * GEAR_DC_Q, 100);
+      end
+    join
+    idle(64);
+    write_status();
+  endtask
+
+  // Centre carrier 6960 under GI 1/128 gives the carrier at 0 Hz to the estimator without
+  // stopping the loop, so the gears must neither speed the loop up nor count. A word of two
+  // carriers then moves 0 Hz off the grid, and the gears start from the first gain.
+  task automatic test_dc_gear_held();
+    gear_setup(6960, 1'b1);
+    framer_delay   = 0;
+    framer_running = 1'b1;
+    fork
+      begin
+        run_random(16000, 200.0, GEAR_DC_I, GEAR_DC_Q, 1.0, 0.0, 1);
+        gear_expect("held", GEAR_PRESET_I, GEAR_PRESET_Q, 24);
+        cfg_bus.cfg.man_nco = 24'sd4096;
+        run_random(8000, 200.0, GEAR_DC_I, GEAR_DC_Q, 1.0, 0.0, 1);
+        gear_expect("free", 8 * GEAR_DC_I, 8 * GEAR_DC_Q, 100);
+        framer_running = 1'b0;
+      end
+      framer();
+    join
+    idle(64);
+    write_status();
+  endtask
+
   // A held window with a returning pilot and DC on the input. A framer pulse
   // names every 4160th output, and the reports of the held pilot are formed
   // from the DC error in use, as the estimator would measure them, two
@@ -749,7 +838,8 @@ module tb_cpd_fe;
 
   task automatic framer();
     for (int seq = 1; framer_running; seq++) begin
-      while (framer_running && int'(dut.u_timing.out_count) < seq * FRAMER_OUTPUTS) idle(1);
+      while (framer_running && int'(dut.u_timing.out_count) < framer_delay + seq * FRAMER_OUTPUTS)
+        idle(1);
       if (!framer_running) break;
       pulse_framed(seq);
     end
@@ -987,6 +1077,8 @@ module tb_cpd_fe;
       "dc_iq":              test_dc_iq();
       "dc_hold":            test_dc_hold();
       "dc_report":          test_dc_report();
+      "dc_gear_late":       test_dc_gear_late();
+      "dc_gear_held":       test_dc_gear_held();
       "agc":                test_agc();
       "agc_gear":           test_agc_gear();
       "clip":               test_clip();

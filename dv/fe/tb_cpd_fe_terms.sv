@@ -11,7 +11,7 @@ module tb_cpd_fe_terms;
   localparam realtime CLK_PERIOD = 13.672ns;
   localparam int unsigned WATCHDOG_CYCLES = 3_000_000;
   localparam int unsigned SYMBOL_OUTPUTS = 4160;
-  localparam int unsigned WORDS = 8;
+  localparam int unsigned WORDS = 10;
 
   // ---------------------------------------------------------------------------
   // Clock, reset and DUT
@@ -46,6 +46,8 @@ module tb_cpd_fe_terms;
   int    errors;
   bit    running;
   int    words[WORDS];
+  bit    rotate;
+  int    word_count;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -156,6 +158,12 @@ module tb_cpd_fe_terms;
     loop_bus.bnd_framed = 1'b0;
   endtask
 
+  // With +rotate the words are taken in turn, else at random
+  function automatic int next_word();
+    word_count++;
+    return rotate ? words[word_count % WORDS] : words[$urandom % WORDS];
+  endfunction
+
   task automatic post(int index, int word);
     loop_bus.apply_valid = 1'b1;
     loop_bus.apply_index = elem_index_t'(index);
@@ -175,7 +183,7 @@ module tb_cpd_fe_terms;
       index = (seq + 1) * int'(SYMBOL_OUTPUTS) - 1;
       pulse_framed(seq, index);
       if (seq == 0) begin
-        post(index, words[$urandom % WORDS]);
+        post(index, next_word());
       end
       if (restart_last && seq == symbols - 1) begin
         loop_bus.restart_req   = 1'b1;
@@ -190,7 +198,7 @@ module tb_cpd_fe_terms;
         return;
       end
       idle(100 + $urandom % 400);
-      post(index + int'(SYMBOL_OUTPUTS), words[$urandom % WORDS]);
+      post(index + int'(SYMBOL_OUTPUTS), next_word());
     end
   endtask
 
@@ -220,8 +228,11 @@ module tb_cpd_fe_terms;
     $fdisplay(log_file, "cfg gi128 %0d", guard);
     $fdisplay(log_file, "cfg dc_shift %0d", shift);
 
-    // held and free words in both modes, with offsets on either side of 0 Hz
-    words = '{0, 100, 1024, -1024, 768, 4096, -7000, 700000};
+    // Held and free words in both modes, with offsets on either side of 0 Hz. At centre
+    // carrier 6918 only 12288 and 13312 reach a carrier on the grid.
+    words = '{0, 100, 512, 1024, -1024, -1536, 4096, 12288, 13312, 700000};
+    rotate = $test$plusargs("rotate");
+    word_count = 0;
     @(negedge clk);
     rst_n = 1'b0;
     idle(5);
