@@ -742,8 +742,10 @@ DC mean error                 1         none
 DC mean update                2         none
 DC hold offset o              1         constant 87381 only
 DC hold e, P, k_hi and k_lo   2         constants 130 and 129 only
-DC gear s and y               2         none
-DC hold decision and zone     3         none
+DC zone reach f               2         none
+DC gear s and age q           2         none
+DC loop terms at both gains   3         none
+DC hold decision and W·f      3         1 (6 x 11)
 DC report products            2         4 (17 x 20)
 DC report step Δ              3         none
 DC loop update, hold and c    4         none
@@ -784,6 +786,11 @@ Bound assertions check that no two of these steps fall in one clock. The delay l
 resampler holds still while the four branch operands are loaded, so the pair sums and
 differences are formed from the line as each operand is loaded.
 
+The DC loop term of a sample is formed at s_j and at the last gear a clock before the update,
+which takes the one that h_j selects. W is read from the zone table into a register in every
+clock, so it follows q from the clock after the latch, and z is formed from the registered
+product W·f and h_j when the terms of a symbol are registered.
+
 An output sample leaves 16 clocks after the edge that accepts the sample b_n + 4, with
 ``out.valid`` high for one clock, so output strobes are at least four clocks apart. The eight
 branch multipliers serve one branch per clock, and the next output can start its branches
@@ -795,7 +802,9 @@ Tests
 The unit tests in ``dv/fe`` drive the testbench ``tb_cpd_fe`` and check its output with
 ``dv/fe/fe_check.py``. Every test except ``fe_freeze`` runs the bit-true model
 ``dv/fe/fe_model.py``, written from this section, on the logged strobes and requires every
-output sample, the status record and the event counts to match. The tests and their figures
+output sample, the status record and the event counts to match. The ``fe_hold_terms`` tests
+drive ``tb_cpd_fe_terms`` instead, and ``dv/fe/fe_terms_check.py`` requires every term pulse
+to match the tables of this section and the reference model. The tests and their figures
 are listed in the following table.
 
 ========================== ====================================================================
@@ -846,6 +855,23 @@ Test                       Stimulus and figure
                            only
 ``fe_dc_tables``           Every index of the two DC gain tables, read from the RTL, must equal
                            the value that ``scripts/gen_fe_dc_gain.py`` computes
+``fe_dc_gear_late``        Centre carrier 6918, DC (60, -35), preset (40, -24), ``dc_shift`` 12
+                           and the first framed boundary after 5,000 outputs. The D taken there
+                           must lie within 16 front-end LSB of the preset, and the D of five
+                           framer periods later within 100 of (480, -280)
+``fe_dc_gear_held``        Centre carrier 6960 at GI 1/128, where the carrier at 0 Hz is given
+                           to the estimator and the loop runs. D must stay within 24 front-end
+                           LSB of the preset for 16,000 samples, and 8,000 samples after a word
+                           of 4096 moves 0 Hz off the grid it must lie within 100 of (480, -280)
+``fe_hold_terms``          Automatic mode, a framed boundary every 4160 outputs, a word drawn
+                           from a list of ten for every symbol and a restart after 12 symbols.
+                           The age q follows from the samples of the windows without h. Also
+                           ``_half`` (centre carrier 101568), ``_6m``, ``_gi128`` and
+                           ``_geared`` (``dc_shift`` 0)
+``fe_hold_terms_zone``     Centre carrier 6918 and the words of the list in turn, which give z
+                           at whole, quarter and half carriers and 0 in held symbols. Also
+                           ``_6m`` at centre carrier 6920
+``fe_hold_terms_age``      Same at ``dc_shift`` 4, where q stops at 13
 ``fe_agc``                 Output power against the target after settling
 ``fe_agc_gear_m18``        Register reset values in automatic mode, noise at a complex input
                            RMS of 64 LSBs (18 dB below the level of the target). The block of
