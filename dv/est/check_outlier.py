@@ -18,7 +18,9 @@ the tone's group may exceed, in every data symbol, that of the run without the
 tone by no more than that margin. With --report-tone-db the part of each DC
 report sent that the tone adds, against the same report without the tone, may
 lie no more than that margin above the noise of a pilot. Symbols estimated in two
-dimensions take the pilot values of the dump.
+dimensions take the pilot values of the dump. Each symbol takes its hold terms (held
+carrier, distance and zone half-width) from the TERMS lines of the dump, and with
+--zone-erased the model must erase at least that many data cells in zones near 0 Hz.
 """
 import argparse
 import math
@@ -80,6 +82,32 @@ def pilot_grid(sym, config):
             "at": at, "l_i": l_i, "l_q": l_q}
 
 
+def hold_terms(path):
+    """Hold terms of each symbol by sequence number: (held, carrier, distance, zone)."""
+    found = {}
+    for line in open(path):
+        if line.startswith("TERMS"):
+            v = [int(w) for w in line.split()[1:]]
+            found[v[0]] = tuple(v[1:5])
+    return found
+
+
+def symbol_terms(terms, sym, config, opts):
+    """Keyword arguments of the model's symbol() for the hold terms of one symbol."""
+    k0 = config.window_start - est_model.MARGIN
+    found = terms.get(sym["desc"]["seq"])
+    if found is None:
+        held = None
+        if opts.held is not None and 0 <= opts.held - k0 < est_model.SPAN:
+            held = opts.held - k0
+        return {"held": held, "held_distance": opts.held_distance, "held_turn": opts.held_turn,
+                "zone": None}
+    given, carrier, distance, zone = found
+    held = carrier - k0 if given and 0 <= carrier - k0 < est_model.SPAN else None
+    return {"held": held, "held_distance": distance, "held_turn": opts.held_turn,
+            "zone": (zone, carrier, distance) if zone else None}
+
+
 def twins(path):
     """Tone cell of each data symbol without the tone: (span, cell, pilot value)."""
     found = []
@@ -124,6 +152,8 @@ def main():
                         help="fewest cells the model must erase")
     parser.add_argument("--corrected", type=int,
                         help="fewest held data cells the model must correct")
+    parser.add_argument("--zone-erased", type=int,
+                        help="fewest data cells the model must erase in zones near 0 Hz")
     parser.add_argument("--report-tone-db", type=float,
                         help="largest power that the tone adds to a DC report, dB against "
                              "the noise of a pilot")
@@ -153,12 +183,14 @@ def main():
     bt_est.replace_outliers = counted
 
     symbols, outputs, _ = segments[0]
+    terms = hold_terms(opts.dump)
     model = bt_est.Estimator(cfg)
     held = None
     if opts.held is not None:
         held = opts.held - (config.window_start - est_model.MARGIN)
         held = held if 0 <= held < est_model.SPAN else None
     expected = []
+    zone_erased = 0
     reports = []
     report_noise = []
     erased = 0
@@ -170,22 +202,25 @@ def main():
             print("FAIL check_outlier: preamble symbols are not handled")
             return 1
         cells = np.array(sym["cells"])
+        given = symbol_terms(terms, sym, config, opts)
         fields = model.symbol(sym["desc"], cells[:, 0], cells[:, 1], np.array(sym["cls"]),
                               np.array(sym["sign"]), pilot_grid=pilot_grid(sym, config),
-                              held=held, held_distance=opts.held_distance,
-                              held_turn=opts.held_turn)
+                              **given)
         expected += [[s] + [int(fields[name][s]) for name in FIELDS]
                      for s in range(len(sym["cells"]))]
         erased += len(fields["erased"])
-        if held in fields["erased"]:
+        if given["zone"] is not None:
+            zone_erased += len(fields["erased"])
+        if held is not None and held in fields["erased"]:
             erased_held.append(position + held)
         if fields["corrected"] is not None:
-            corrected.append(position + held)
+            corrected.append(position + given["held"])
         position += len(sym["cells"])
         if fields["dc_report"] is not None:
-            continual = int(fields["cls"][held]) in (est_model.CLS_CP, est_model.CLS_EDGE)
+            continual = int(fields["cls"][given["held"]]) in (est_model.CLS_CP,
+                                                              est_model.CLS_EDGE)
             reports.append([sym["desc"]["seq"]] + list(fields["dc_report"]) +
-                           [int(continual), opts.held_distance, opts.held_turn])
+                           [int(continual), given["held_distance"], opts.held_turn])
             # noise of a pilot's least-squares value, 3/7 of its cell
             report_noise.append((9.0 / 49.0) * sum(sym["noise"]) / len(sym["noise"]))
 
@@ -233,10 +268,16 @@ def main():
                   "model, at least %d expected" % (len(matched), len(corrected),
                                                    opts.corrected))
             errors += 1
+    if opts.zone_erased is not None:
+        print("FIGURE est_zone_erased_cells %d" % zone_erased)
+        if zone_erased < opts.zone_erased:
+            print("FAIL check_outlier: %d data cells erased in zones near 0 Hz, at least %d "
+                  "expected" % (zone_erased, opts.zone_erased))
+            errors += 1
     print("FIGURE est_outlier_replaced %d" % len(replaced))
     print("FIGURE est_outlier_mismatches %d" % errors)
     if opts.tone_change_db is not None or opts.report_tone_db is not None:
-        quiet, quiet_reports = without_tone(opts, config, cfg, symbols, held)
+        quiet, quiet_reports = without_tone(opts, config, cfg, symbols, terms)
         if quiet is None:
             errors += 1
         else:
@@ -273,7 +314,7 @@ def main():
     return 1 if errors else 0
 
 
-def without_tone(opts, config, cfg, symbols, held):
+def without_tone(opts, config, cfg, symbols, terms):
     """Model outputs of every data symbol and its DC reports with the tone taken out."""
     found = twins(opts.dump)
     data = [sym for sym in symbols if not sym["desc"]["preamble"]]
@@ -292,8 +333,7 @@ def without_tone(opts, config, cfg, symbols, held):
             twin["pilots"][span] = pilot
         fields = model.symbol(sym["desc"], cells[:, 0], cells[:, 1], np.array(sym["cls"]),
                               np.array(sym["sign"]), pilot_grid=pilot_grid(twin, config),
-                              held=held, held_distance=opts.held_distance,
-                              held_turn=opts.held_turn)
+                              **symbol_terms(terms, sym, config, opts))
         outputs.append(([[s] + [int(fields[name][s]) for name in FIELDS]
                          for s in range(len(cells))], span))
         if fields["dc_report"] is not None:

@@ -41,12 +41,16 @@ module tb_cpd_est;
   cpd_cir_if cir ();
   cpd_dc_if dc ();
 
-  // Held carrier near 0 Hz from +held=K (absolute carrier), with its terms
+  // Held carrier near 0 Hz from +held=K (absolute carrier), with its terms. A
+  // symbol below +young_until that holds no carrier names a zone of half-width
+  // +zone_width around +zone_carrier (or the held carrier) instead.
   logic                            held_on = 1'b0;
   carrier_t                        held_k = '0;
   logic signed [DC_DISTANCE_W-1:0] held_delta = '0;
   logic        [    DC_TURN_W-1:0] held_step = '0;
+  int unsigned                     held_from = 0;
   int unsigned                     young_until = 0;
+  int unsigned                     zone_width = 63;
 
   assign dc.held          = held_on;
   assign dc.held_carrier  = held_k;
@@ -64,12 +68,13 @@ module tb_cpd_est;
     dc.term_seq   = '0;
   end
 
-  assign dc.term_held     = held_on;
+  assign dc.term_held     = held_on && int'(dc.term_seq) >= int'(held_from);
   assign dc.term_carrier  = held_k;
   assign dc.term_distance = held_delta;
   assign dc.term_turn_64  = held_step;
   assign dc.term_turn_32  = held_step;
-  assign dc.term_zone     = (int'(dc.term_seq) < young_until) ? '1 : '0;
+  assign dc.term_zone     = (!dc.term_held && int'(dc.term_seq) < young_until) ?
+                            DC_ZONE_W'(zone_width) : '0;
 
   initial begin
     int value;
@@ -83,8 +88,17 @@ module tb_cpd_est;
     if ($value$plusargs("held_turn=%d", value)) begin
       held_step = DC_TURN_W'(value);
     end
+    if ($value$plusargs("zone_carrier=%d", value)) begin
+      held_k = CARRIER_W'(value);
+    end
+    if ($value$plusargs("held_from=%d", value)) begin
+      held_from = value;
+    end
     if ($value$plusargs("young_until=%d", value)) begin
       young_until = value;
+    end
+    if ($value$plusargs("zone_width=%d", value)) begin
+      zone_width = value;
     end
   end
 
@@ -515,6 +529,8 @@ module tb_cpd_est;
     dc.term_seq   <= sym_desc.seq;
     @(posedge clk);
     dc.term_valid <= 1'b0;
+    $fdisplay(dump, "TERMS %0d %0d %0d %0d %0d", int'(dc.term_seq), dc.term_held,
+              int'(dc.term_carrier), int'(dc.term_distance), int'(dc.term_zone));
     repeat (3) @(posedge clk);
     arrival_pulse <= !sym_desc.preamble;
     @(posedge clk);

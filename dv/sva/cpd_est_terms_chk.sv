@@ -5,25 +5,28 @@
 module cpd_est_terms_chk
   import cpd_pkg::*;
 (
-    input logic       clk,
-    input logic       rst_n,
-    input logic       arrive,
-    input logic       arrive_match,
-    input seq_t       arrive_seq,
-    input logic       arrive_found,
-    input seq_t       found_seq,
-    input logic       term_valid,
-    input seq_t       term_seq,
-    input logic       start,
-    input seq_t       start_seq,
-    input logic [2:0] count,
-    input seq_t       head_seq,
-    // zone near 0 Hz of a written entry, against the carrier arithmetic
-    input carrier_t   carrier_low,
-    input logic       zone_pilot,
-    input logic       zone_pilot_24,
-    input span_t      zone_pilot_span,
-    input carrier_t   first_carrier
+    input logic                            clk,
+    input logic                            rst_n,
+    input logic                            arrive,
+    input logic                            arrive_match,
+    input seq_t                            arrive_seq,
+    input logic                            arrive_found,
+    input seq_t                            found_seq,
+    input logic                            term_valid,
+    input seq_t                            term_seq,
+    input logic                            start,
+    input seq_t                            start_seq,
+    input logic        [              2:0] count,
+    input seq_t                            head_seq,
+    // zone near 0 Hz of a written entry, against its inequality
+    input logic                            entry_held,
+    input carrier_t                        entry_carrier,
+    input logic signed [DC_DISTANCE_W-1:0] entry_distance,
+    input logic        [    DC_ZONE_W-1:0] entry_zone,
+    input logic                            zone_near,
+    input span_t                           zone_first,
+    input span_t                           zone_last,
+    input carrier_t                        first_carrier
 );
 
   localparam logic [2:0] QUEUE = 3'd4;
@@ -78,31 +81,45 @@ module cpd_est_terms_chk
   else $error("the hold terms of data symbol %0d came after its arrival", term_seq);
 
   // ---------------------------------------------------------------------------
-  // Zone carrier: the one grid carrier of k_lo - 2 to k_lo + 3, if any
+  // Zone near 0 Hz
   // ---------------------------------------------------------------------------
-  function automatic int grid_step(input carrier_t low);
-    return (12 - int'(low % 12)) % 12;
+  // The zone is one run of carriers, so its clamped bounds are right when both
+  // are inside it and their outer neighbours in the span are not.
+  localparam int LAST_SPAN = SPAN_CELLS - 1;
+
+  function automatic bit in_zone(input int span_cell);
+    longint offset;
+    longint reach;
+    offset = longint'(signed'(carrier_t'(entry_carrier - first_carrier)));
+    reach  = 2048 * (longint'(span_cell) - offset) + longint'(entry_distance);
+    return (reach < 0 ? -reach : reach) < 2048 * longint'(entry_zone);
   endfunction
 
-  carrier_t zone_low;
-  carrier_t pilot_carrier;
+  function automatic int nearest_cell();
+    longint offset;
+    offset = longint'(signed'(carrier_t'(entry_carrier - first_carrier)));
+    return (offset < 0) ? 0 : (offset > LAST_SPAN) ? LAST_SPAN : int'(offset);
+  endfunction
 
-  assign zone_low      = carrier_low - carrier_t'(2);
-  assign pilot_carrier = first_carrier + carrier_t'(zone_pilot_span);
-
-  a_zone_pilot_found :
+  a_zone_not_held :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
-    term_valid && zone_pilot |-> pilot_carrier % 12 == 0 &&
-        carrier_t'(pilot_carrier - zone_low) < carrier_t'(6) &&
-        zone_pilot_24 == (pilot_carrier % 24 == 0))
-  else $error("zone carrier %0d of k_lo %0d is not the grid carrier of the zone", pilot_carrier,
-              carrier_low);
+    term_valid && entry_held |-> entry_zone == '0)
+  else $error("hold terms of symbol %0d hold carrier %0d with zone %0d", term_seq, entry_carrier,
+              entry_zone);
 
-  a_zone_pilot_missed :
+  a_zone_bounds :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
-    term_valid && !zone_pilot && carrier_t'(zone_low + carrier_t'(grid_step(zone_low))
-        - first_carrier) < carrier_t'(SPAN_CELLS) |-> grid_step(zone_low) >= 6)
-  else $error("zone of k_lo %0d holds grid carrier %0d that was not taken", carrier_low,
-              zone_low + carrier_t'(grid_step(zone_low)));
+    term_valid && entry_zone != '0 && zone_near |->
+        in_zone(int'(zone_first)) && in_zone(int'(zone_last)) &&
+        (zone_first == '0 || !in_zone(int'(zone_first) - 1)) &&
+        (int'(zone_last) == LAST_SPAN || !in_zone(int'(zone_last) + 1)))
+  else $error("zone of carrier %0d, distance %0d, half-width %0d spans cells %0d to %0d",
+              entry_carrier, entry_distance, entry_zone, zone_first, zone_last);
+
+  a_zone_outside :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+    term_valid && entry_zone != '0 && !zone_near |-> !in_zone(nearest_cell()))
+  else $error("zone of carrier %0d, half-width %0d reaches span cell %0d", entry_carrier,
+              entry_zone, nearest_cell());
 
 endmodule

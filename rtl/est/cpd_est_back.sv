@@ -68,9 +68,10 @@ module cpd_est_back
     input  span_t                             erase_span,
     input  logic                              erase_other,
     input  span_t                             erase_other_span,
-    // data cells near tuner 0 Hz while the DC gears run
+    // data cells near tuner 0 Hz
     input  logic                              erase_zone,
-    input  span_t                             erase_zone_span
+    input  span_t                             erase_zone_first,
+    input  span_t                             erase_zone_last
 );
 
   localparam int unsigned PIPE_STAGES = 5 + ROT_LATENCY;
@@ -891,13 +892,10 @@ module cpd_est_back
 
   assign held_cell = s5_side.cls == CLS_DATA && s5_side.span == erase_span;
 
-  // The zone may start up to five cells before span cell 0, which the
-  // difference modulo the span width still places correctly
-  span_t zone_offset;
-  logic  zone_cell;
+  logic zone_cell;
 
-  assign zone_offset = s5_side.span - erase_zone_span;
-  assign zone_cell   = erase_zone && zone_offset < span_t'(DC_ZONE_CELLS);
+  assign zone_cell = erase_zone && s5_side.span >= erase_zone_first &&
+                     s5_side.span <= erase_zone_last;
 
   always_comb begin
     if (cell_noise[NOISE_W-1]) begin

@@ -256,12 +256,10 @@ module cpd_est_core
   logic signed [DC_DISTANCE_W-1:0] term_distance;
   logic        [    DC_TURN_W-1:0] term_turn_64;
   logic        [    DC_TURN_W-1:0] term_turn_32;
-  logic                            term_young;
+  logic        [    DC_ZONE_W-1:0] term_zone;
   logic                            term_zone_near;
-  span_t                           term_zone_span;
-  logic                            term_zone_pilot;
-  logic                            term_zone_pilot_24;
-  span_t                           term_zone_pilot_span;
+  span_t                           term_zone_first;
+  span_t                           term_zone_last;
 
   cpd_est_terms u_terms (
       .clk          (clk),
@@ -273,7 +271,7 @@ module cpd_est_core
       .term_distance(dc.term_distance),
       .term_turn_64 (dc.term_turn_64),
       .term_turn_32 (dc.term_turn_32),
-      .term_young   (dc.term_zone != '0),
+      .term_zone    (dc.term_zone),
       .first_carrier(first_carrier),
       .arrive       (arrival),
       .arrive_seq   (arrival_seq),
@@ -285,12 +283,10 @@ module cpd_est_core
       .distance     (term_distance),
       .turn_64      (term_turn_64),
       .turn_32      (term_turn_32),
-      .young        (term_young),
+      .zone         (term_zone),
       .zone_near    (term_zone_near),
-      .zone_span    (term_zone_span),
-      .zone_pilot   (term_zone_pilot),
-      .zone_pilot_24(term_zone_pilot_24),
-      .zone_pilot_span(term_zone_pilot_span)
+      .zone_first   (term_zone_first),
+      .zone_last    (term_zone_last)
   );
 
   carrier_t                        held_offset;
@@ -315,27 +311,19 @@ module cpd_est_core
   assign own_phase   = TERM_REM_W'(pilot_offset);
   assign own_pilot   = held_phase == own_phase;
 
-  // While the DC gears run and no carrier is held, the grid carrier of the
-  // zone near 0 Hz is held in its place and never reported
-  logic zone_held;
-
-  assign zone_held = term_young && !term_held && term_zone_pilot &&
-                     (term_zone_pilot_24 || !held.desc.gi128);
-
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       held_active   <= 1'b0;
       report_enable <= 1'b0;
     end else if (symbol_start) begin
-      held_active   <= ((term_held && held_offset < CARRIER_W'(SPAN_CELLS)) || zone_held) &&
-                       !held.desc.preamble;
-      report_enable <= (!cfg_bus.cfg.est_2d || own_pilot) && !zone_held;
+      held_active   <= term_held && held_offset < CARRIER_W'(SPAN_CELLS) && !held.desc.preamble;
+      report_enable <= !cfg_bus.cfg.est_2d || own_pilot;
     end
   end
 
   always_ff @(posedge clk) begin
     if (symbol_start) begin
-      held_span     <= zone_held ? term_zone_pilot_span : span_t'(held_offset);
+      held_span     <= span_t'(held_offset);
       held_other    <= term_distance[DC_DISTANCE_W-1] ? span_t'(held_offset + 1'b1) :
                        span_t'(held_offset - 1'b1);
       held_distance <= term_distance;
@@ -344,22 +332,23 @@ module cpd_est_core
     end
   end
 
-  // Data cells from k_lo - 2 to k_lo + 3 while the DC gears run, k_lo the
-  // carrier at or below 0 Hz
+  // Data cells in the zone near 0 Hz, bounds clamped to the span
   logic  zone_active;
-  span_t zone_span;
+  span_t zone_first;
+  span_t zone_last;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       zone_active <= 1'b0;
     end else if (symbol_start) begin
-      zone_active <= term_young && term_zone_near && !held.desc.preamble;
+      zone_active <= term_zone != '0 && term_zone_near && !held.desc.preamble;
     end
   end
 
   always_ff @(posedge clk) begin
     if (symbol_start) begin
-      zone_span <= term_zone_span;
+      zone_first <= term_zone_first;
+      zone_last  <= term_zone_last;
     end
   end
 
@@ -792,14 +781,15 @@ module cpd_est_core
       .export_done      (export_done),
       .out              (out),
       .erase            (held_active && !held_correct),
-      .correct          (held_active && held_correct && !zone_active),
+      .correct          (held_active && held_correct),
       .correct_i        (correct_i),
       .correct_q        (correct_q),
       .erase_span       (held_span),
       .erase_other      (held_active && held_erase && held_far),
       .erase_other_span (held_other),
       .erase_zone       (zone_active),
-      .erase_zone_span  (zone_span)
+      .erase_zone_first (zone_first),
+      .erase_zone_last  (zone_last)
   );
 
 endmodule

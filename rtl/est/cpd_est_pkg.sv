@@ -48,8 +48,7 @@ package cpd_est_pkg;
   localparam int unsigned GROUP_POS_W = 6;
   localparam int unsigned NOISE_W = 32;  // noise variance state, cell units squared
   localparam int unsigned NOISE_ALIGN_LIMIT = 2;  // largest exponent step a state survives
-  localparam int unsigned DC_ZONE_CELLS = 6;  // carriers k_lo - 2 to k_lo + 3 erased while the DC gears run
-  localparam int unsigned DC_ZONE_BELOW = 2;
+  localparam int unsigned ZONE_REACH_W = DC_ZONE_W + 2;  // zone bound against the held carrier
   localparam int unsigned LOO_FULL_ROW = 49;  // leave-one-out rows of the coefficient table
   localparam int unsigned LOO_NEAR_ROW = 50;
   localparam int unsigned DIFF_W = EST_W + 1;  // pilot residual

@@ -16,7 +16,7 @@ module cpd_est_terms
     input logic signed [DC_DISTANCE_W-1:0] term_distance,
     input logic        [    DC_TURN_W-1:0] term_turn_64,
     input logic        [    DC_TURN_W-1:0] term_turn_32,
-    input logic                            term_young,
+    input logic        [    DC_ZONE_W-1:0] term_zone,
     input carrier_t                        first_carrier,
 
     input logic arrive,
@@ -30,19 +30,19 @@ module cpd_est_terms
     output logic signed [DC_DISTANCE_W-1:0] distance,
     output logic        [    DC_TURN_W-1:0] turn_64,
     output logic        [    DC_TURN_W-1:0] turn_32,
-    output logic                            young,
+    output logic        [    DC_ZONE_W-1:0] zone,
     output logic                            zone_near,
-    output span_t                           zone_span,
-    output logic                            zone_pilot,
-    output logic                            zone_pilot_24,
-    output span_t                           zone_pilot_span
+    output span_t                           zone_first,
+    output span_t                           zone_last
 );
 
   localparam int unsigned ENTRIES = 16;
   localparam int unsigned INDEX_W = $clog2(ENTRIES);
   localparam int unsigned LOW_W = 5;
-  localparam int unsigned GRID_FINE = 12;
-  localparam int unsigned GRID_COARSE = 24;
+  localparam int unsigned OFFSET_W = CARRIER_W + 1;
+
+  typedef logic signed [OFFSET_W-1:0] offset_t;
+  typedef logic signed [ZONE_REACH_W-1:0] reach_t;
 
   typedef struct packed {
     seq_t                            seq;
@@ -52,12 +52,10 @@ module cpd_est_terms
     logic signed [DC_DISTANCE_W-1:0] distance;
     logic [DC_TURN_W-1:0]            turn_64;
     logic [DC_TURN_W-1:0]            turn_32;
-    logic                            young;
+    logic [DC_ZONE_W-1:0]            zone;
     logic                            zone_near;
-    span_t                           zone_span;
-    logic                            zone_pilot;
-    logic                            zone_pilot_24;
-    span_t                           zone_pilot_span;
+    span_t                           zone_first;
+    span_t                           zone_last;
   } entry_t;
 
   function automatic logic [1:0] modulo3(input carrier_t number);
@@ -96,19 +94,17 @@ module cpd_est_terms
 
   always_ff @(posedge clk) begin
     if (term_valid) begin
-      staged.seq             <= term_seq;
-      staged.held            <= term_held;
-      staged.carrier         <= term_carrier;
-      staged.remainder       <= '0;
-      staged.zone_near       <= 1'b0;
-      staged.zone_span       <= '0;
-      staged.zone_pilot      <= 1'b0;
-      staged.zone_pilot_24   <= 1'b0;
-      staged.zone_pilot_span <= '0;
-      staged.distance        <= term_distance;
-      staged.turn_64         <= term_turn_64;
-      staged.turn_32         <= term_turn_32;
-      staged.young           <= term_young;
+      staged.seq        <= term_seq;
+      staged.held       <= term_held;
+      staged.carrier    <= term_carrier;
+      staged.remainder  <= '0;
+      staged.distance   <= term_distance;
+      staged.turn_64    <= term_turn_64;
+      staged.turn_32    <= term_turn_32;
+      staged.zone       <= term_zone;
+      staged.zone_near  <= 1'b0;
+      staged.zone_first <= '0;
+      staged.zone_last  <= '0;
     end
   end
 
@@ -129,8 +125,29 @@ module cpd_est_terms
   assign lift       = (lift_sum >= 3'd6) ? 2'(lift_sum - 3'd6) :
                       (lift_sum >= 3'd3) ? 2'(lift_sum - 3'd3) : lift_sum[1:0];
 
-  logic   formed_valid;
-  entry_t formed;
+  // ---------------------------------------------------------------------------
+  // Zone near 0 Hz against the held carrier
+  // ---------------------------------------------------------------------------
+  // abs(2048 (k - k_h) + d) < 2048 z holds from k_h - below to k_h + above.
+  // d = -2048 is not sent but is kept exact, since it narrows the zone by one.
+  localparam logic [DC_DISTANCE_W-1:0] DISTANCE_MIN = {1'b1, {(DC_DISTANCE_W - 1) {1'b0}}};
+
+  logic   distance_below;
+  logic   distance_above;
+  reach_t zone_below;
+  reach_t zone_above;
+
+  assign distance_below = staged.distance[DC_DISTANCE_W-1];
+  assign distance_above = !distance_below && staged.distance != '0;
+  assign zone_below = reach_t'(staged.zone) - reach_t'(1) + reach_t'(distance_above) -
+                      reach_t'(staged.distance == DISTANCE_MIN);
+  assign zone_above = reach_t'(staged.zone) - reach_t'(1) + reach_t'(distance_below);
+
+  logic     formed_valid;
+  entry_t   formed;
+  carrier_t formed_offset;
+  reach_t   formed_below;
+  reach_t   formed_above;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -144,63 +161,25 @@ module cpd_est_terms
     if (staged_valid) begin
       formed           <= staged;
       formed.remainder <= {lift, low};
+      formed_offset    <= staged.carrier - first_carrier;
+      formed_below     <= zone_below;
+      formed_above     <= zone_above;
     end
   end
 
-  // ---------------------------------------------------------------------------
-  // Zone of the DC gears, carriers k_lo - 2 to k_lo + 3
-  // ---------------------------------------------------------------------------
-  // The zone holds at most one carrier of the fine grid, k_lo - 2 + m with
-  // m = (2 - k_lo) mod 12, which lies on the coarse grid when its remainder
-  // modulo 96 is a multiple of 24.
-  carrier_t                  zone_low;
-  logic     [TERM_REM_W-1:0] zone_rem;
-  logic     [TERM_REM_W-1:0] zone_fine;
-  logic     [TERM_REM_W-1:0] zone_step;
-  logic     [TERM_REM_W-1:0] pilot_rem;
-  logic     [TERM_REM_W-1:0] pilot_coarse;
-  carrier_t                  pilot_offset;
-  logic                      above_zero;
+  // The held carrier's span offset is taken modulo 2^20 as a signed value
+  offset_t zone_start;
+  offset_t zone_end;
 
-  assign above_zero = formed.distance > 0;
-  assign zone_low = formed.carrier - CARRIER_W'(above_zero) - CARRIER_W'(DC_ZONE_BELOW) -
-                    first_carrier;
-
-  // (k_lo - 2) mod 96 from k_h mod 96
-  always_comb begin
-    zone_rem = (formed.remainder >= TERM_REM_W'(DC_ZONE_BELOW) + TERM_REM_W'(above_zero)) ?
-               formed.remainder - TERM_REM_W'(DC_ZONE_BELOW) - TERM_REM_W'(above_zero) :
-               formed.remainder + TERM_REM_W'(96 - DC_ZONE_BELOW) - TERM_REM_W'(above_zero);
-    zone_fine = zone_rem;
-    for (int k = 0; k < 7; k++) begin
-      if (zone_fine >= TERM_REM_W'(GRID_FINE)) begin
-        zone_fine = zone_fine - TERM_REM_W'(GRID_FINE);
-      end
-    end
-    zone_step = (zone_fine == '0) ? '0 : TERM_REM_W'(GRID_FINE) - zone_fine;
-    pilot_rem = zone_rem + zone_step;
-    if (pilot_rem >= TERM_REM_W'(96)) begin
-      pilot_rem = pilot_rem - TERM_REM_W'(96);
-    end
-    pilot_coarse = pilot_rem;
-    for (int k = 0; k < 3; k++) begin
-      if (pilot_coarse >= TERM_REM_W'(GRID_COARSE)) begin
-        pilot_coarse = pilot_coarse - TERM_REM_W'(GRID_COARSE);
-      end
-    end
-  end
-
-  assign pilot_offset = zone_low + CARRIER_W'(zone_step);
+  assign zone_start = offset_t'(signed'(formed_offset)) - offset_t'(formed_below);
+  assign zone_end   = offset_t'(signed'(formed_offset)) + offset_t'(formed_above);
 
   always_comb begin
     write_entry = formed;
-    write_entry.zone_near       = zone_low < CARRIER_W'(SPAN_CELLS) ||
-                                  zone_low > CARRIER_W'(-CARRIER_W'(DC_ZONE_CELLS));
-    write_entry.zone_span = span_t'(zone_low);
-    write_entry.zone_pilot      = zone_step < TERM_REM_W'(DC_ZONE_CELLS) &&
-                                  pilot_offset < CARRIER_W'(SPAN_CELLS);
-    write_entry.zone_pilot_24 = pilot_coarse == '0;
-    write_entry.zone_pilot_span = span_t'(pilot_offset);
+    write_entry.zone_near = !zone_end[OFFSET_W-1] && zone_start < offset_t'(SPAN_CELLS);
+    write_entry.zone_first = zone_start[OFFSET_W-1] ? '0 : span_t'(zone_start);
+    write_entry.zone_last  = (zone_end >= offset_t'(SPAN_CELLS)) ? span_t'(SPAN_CELLS - 1) :
+                             span_t'(zone_end);
   end
 
   // ---------------------------------------------------------------------------
@@ -254,10 +233,10 @@ module cpd_est_terms
 
   always_ff @(posedge clk) begin
     if (arrive) begin
-      queued[write_ptr]       <= arrive_entry;
-      queued[write_ptr].seq   <= arrive_seq;
-      queued[write_ptr].held  <= arrive_match && arrive_entry.held;
-      queued[write_ptr].young <= arrive_match && arrive_entry.young;
+      queued[write_ptr]      <= arrive_entry;
+      queued[write_ptr].seq  <= arrive_seq;
+      queued[write_ptr].held <= arrive_match && arrive_entry.held;
+      queued[write_ptr].zone <= arrive_match ? arrive_entry.zone : '0;
     end
   end
 
@@ -280,18 +259,19 @@ module cpd_est_terms
   // ---------------------------------------------------------------------------
   // Terms of the symbol that starts
   // ---------------------------------------------------------------------------
-  assign head            = queued[read_ptr];
-  assign held            = count != '0 && head.seq == start_seq && head.held;
-  assign carrier         = head.carrier;
-  assign remainder       = head.remainder;
-  assign distance        = head.distance;
-  assign turn_64         = head.turn_64;
-  assign turn_32         = head.turn_32;
-  assign young           = count != '0 && head.seq == start_seq && head.young;
-  assign zone_near       = head.zone_near;
-  assign zone_span       = head.zone_span;
-  assign zone_pilot      = head.zone_pilot;
-  assign zone_pilot_24   = head.zone_pilot_24;
-  assign zone_pilot_span = head.zone_pilot_span;
+  logic head_match;
+
+  assign head_match = count != '0 && head.seq == start_seq;
+  assign head       = queued[read_ptr];
+  assign held       = head_match && head.held;
+  assign carrier    = head.carrier;
+  assign remainder  = head.remainder;
+  assign distance   = head.distance;
+  assign turn_64    = head.turn_64;
+  assign turn_32    = head.turn_32;
+  assign zone       = head_match ? head.zone : '0;
+  assign zone_near  = head.zone_near;
+  assign zone_first = head.zone_first;
+  assign zone_last  = head.zone_last;
 
 endmodule
