@@ -525,8 +525,7 @@ Held data cell
 
 When the held carrier is a scattered pilot, it carries a data cell in the other symbols,
 and that cell holds the tuner DC that the front end has not yet removed. The core corrects
-it by the DC of the last report, except in a symbol whose cells near 0 Hz are erased
-(section `Cells near 0 Hz`_). It keeps the terms of the last report it has sent since the
+it by the DC of the last report. It keeps the terms of the last report it has sent since the
 datapath reset, or since it last started a data symbol with ``desc.flush`` set, as listed in
 the following table. The terms are those of the reported symbol, with its span cell s_h.
 
