@@ -228,7 +228,7 @@ def check_sweep(opts, folder, label):
         else:
             checker.fail("%s: case has no expected cells" % name)
         checker.complete_set(symbols, name)
-        found, wanted = auto_symbols(checker, run, name, tx, meta, set())
+        found, wanted = auto_symbols(checker, run, name, tx, meta, set(), opts.valid_cells)
         value = judge(checker, found, wanted, opts.mer_min, "%s_%s" % (label, name),
                       each=opts.each)
         if value is not None:
