@@ -620,9 +620,11 @@ hold terms of each symbol, which the estimator keeps with the other terms of the
 a data symbol whose z is not 0, every cell whose class in the symbol is ``CLS_DATA`` and
 whose carrier k satisfies abs(2048·(k - k_h) + δ) < 2048·z is erased as above: it leaves
 unchanged with ``nvar`` = 0 and ``nvar_exp`` = 0. k_h and δ are the symbol's own terms, and
-the carrier of span cell s is s + k0. z is 0 whenever ``term_held`` is set, so the zone and
-the held carrier never meet in one symbol. A symbol whose terms are missing is treated as
-one with z = 0. The pilots in the zone are used as everywhere else.
+the carrier of span cell s is s + k0. When ``term_held`` is set the zone can hold the held
+carrier, whose data cell is then erased like the others, so the rules of section `Held data
+cell`_ change nothing there. A symbol whose terms are missing is treated as one with z = 0.
+The pilots in the zone are used as everywhere else, and the held pilot is replaced as
+always.
 
 Interpolation
 ~~~~~~~~~~~~~

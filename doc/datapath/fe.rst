@@ -124,8 +124,11 @@ end therefore names a zone of carriers around 0 Hz whose data cells the estimato
 of a data cell lies 45 dB below the cell in the mean, at the age q of the symbol's L.
 
 The half-width z of the zone of a symbol is formed from the age q kept with its L and from
-the word of its window, as listed in the following table. z is 0 when the symbol's
-``term_held`` is set, because a held carrier is served by the DC reports.
+the word of its window, as listed in the following table. In a symbol with h_j the DC is
+removed by the reports (section `DC reports`_) and the gears do not run, so until the first
+entry of the run has been added to A the tuner DC itself leaks from 0 Hz, and z is formed
+with q = 0. After that entry z is 0 there, and at a whole number of carriers it is 0 from
+the start, because the held rules of the estimator serve the held carrier.
 
 =========== =================================================================================
 Term        Definition
@@ -134,7 +137,10 @@ t           min(o mod 2048, 2048 - (o mod 2048)), the distance of 0 Hz from the 
             carrier in carriers · 2^11, 0 to 1024
 f           min(1024, 3·t), a bound of 1024·sin(π·t/2048) from above within 3%
 W           Entry {``bw6``, q} of the zone table below
-z           0 when h_j, else max(1, (W·f + 1023) >> 10)
+z           max(1, (W·f + 1023) >> 10) without h_j. With h_j, (W·f + 1023) >> 10 with W at
+            q = 0 while no entry of the run has been added to A, and 0 once one has. The
+            flag of that entry is cleared by the datapath reset and a restart and set at the
+            sample J - 1 where Δ is added
 =========== =================================================================================
 
 W is min(63, ceil(57·sqrt(S / 2^q))) with S the input samples per symbol (8,320 in the 8 MHz
