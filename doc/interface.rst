@@ -146,7 +146,9 @@ symbol on.
 
 Where the DC loop of the front end runs and no carrier near tuner 0 Hz is held, the data
 cells of a zone of carriers around 0 Hz also leave with weight 0, because the estimate of the
-tuner DC cannot be told from the data carriers there. At a whole number of carriers of offset
+tuner DC cannot be told from the data carriers there. In a window with a held carrier the
+same holds at an offset that is not a whole number of carriers until the first DC report of
+the run applies. At a whole number of carriers of offset
 the zone is the carrier at 0 Hz alone. At other offsets its half-width starts at up to 63
 carriers in the first symbols of a run and shrinks as the loop has seen more symbols, to 4
 carriers at half a carrier of offset once its gears have ended at the reset value of
