@@ -335,11 +335,11 @@ class Run:
         held_terms = None if window_word is None else \
             bt_fe.hold_terms(window_word, self.fe.bw6, self.fe.window_start, gi128)
         held_at = None if held_terms is None else bt_chain.held_cell(cfg, held_terms[0])
-        # q changes only at J, and the mixer stands between J of the symbol's own boundary
+        # q and the entry flag change only at J and J - 1, and the mixer stands between J of the symbol's own boundary
         # and J of the next one here, while the window's last output can lie past the latter
         zone = None if window_word is None else \
             bt_fe.zone_terms(self.fe.age_at(self.fe.mixed - 1), window_word, self.fe.bw6,
-                             self.fe.window_start, gi128)
+                             self.fe.window_start, gi128, self.fe.entered_at(self.fe.mixed - 1))
         pilots = bt_loop.measure(mant_r, mant_i, loop_cps, loop_signs, place["woff"],
                                  self.loops.frame_woff, self.loops.frame_pilots,
                                  chain.cpe_previous)

@@ -833,6 +833,11 @@ def check_bt_dc_zone():
     check("bt_fe_dc_zone", held is None and below[1:] == (100003, -1024),
           "held window %s, half a carrier down %s" % (held, below))
 
+    # a held window: q = 0 until the first entry, 0 after it, 0 at a whole number of carriers
+    held = [bt_fe.zone_width(21, 1024, False, True), bt_fe.zone_width(21, 1024, False, True, True),
+            bt_fe.zone_width(21, 100, False, True), bt_fe.zone_width(21, 0, False, True)]
+    check("bt_fe_dc_zone_held", held == [63, 0, 19, 0], "z %s" % held)
+
 
 def check_bt_dc_report():
     """One report at a whole-carrier offset moves D to the tuner DC once M has settled."""
