@@ -8,5 +8,8 @@ bind cpd_fe_dc_hold cpd_fe_dc_hold_chk u_hold_chk (
     .boundary_framed(boundary_framed),
     .boundary_base  (boundary_base),
     .sample_index   (sample_index),
-    .guard_pending  (guard_pending)
+    .guard_pending  (guard_pending),
+    .hold           (hold),
+    .zone           (zone),
+    .age            (age)
 );

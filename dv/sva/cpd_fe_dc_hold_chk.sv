@@ -3,15 +3,21 @@
 // =============================================================================
 
 module cpd_fe_dc_hold_chk
+  import cpd_pkg::*;
   import cpd_fe_pkg::*;
 (
-    input logic         clk,
-    input logic         rst_n,
-    input logic         boundary_framed,
-    input input_index_t boundary_base,
-    input input_index_t sample_index,
-    input logic         guard_pending
+    input logic                         clk,
+    input logic                         rst_n,
+    input logic                         boundary_framed,
+    input input_index_t                 boundary_base,
+    input input_index_t                 sample_index,
+    input logic                         guard_pending,
+    input logic                         hold,
+    input logic         [DC_ZONE_W-1:0] zone,
+    input logic         [ DC_AGE_W-1:0] age
 );
+
+  localparam int unsigned AGE_LAST = DC_COUNT_W - 1;
 
   // The unit reset comes from a register, so the checks wait for a clock of it
   logic reset_seen = 1'b0;
@@ -35,5 +41,13 @@ module cpd_fe_dc_hold_chk
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       boundary_framed |-> !guard_pending)
   else $error("cpd_fe_dc_hold_chk: framed boundary before the last guard applied");
+
+  a_zone_held :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) (zone == '0) == hold)
+  else $error("cpd_fe_dc_hold_chk: zone %0d with hold %0d", zone, hold);
+
+  a_age_range :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) age <= DC_AGE_W'(AGE_LAST))
+  else $error("cpd_fe_dc_hold_chk: age %0d beyond the count", age);
 
 endmodule
