@@ -751,7 +751,7 @@ DC hold e, P, k_hi and k_lo   2         constants 130 and 129 only
 DC zone reach f               2         none
 DC gear s and age q           2         none
 DC loop terms at both gains   3         none
-DC hold decision and W·f      3         1 (6 x 11)
+DC hold decision, W·f, 63·f   3         1 (6 x 11), constant 63
 DC report products            2         4 (17 x 20)
 DC report step Δ              3         none
 DC loop update, hold and c    4         none
@@ -795,7 +795,8 @@ differences are formed from the line as each operand is loaded.
 The DC loop term of a sample is formed at s_j and at the last gear a clock before the update,
 which takes the one that h_j selects. W is read from the zone table into a register in every
 clock, so it follows q from the clock after the latch, and z is formed from the registered
-product W·f and h_j when the terms of a symbol are registered.
+products W·f and 63·f (the W of q = 0), h_j and the entry flag when the terms of a symbol
+are registered.
 
 An output sample leaves 16 clocks after the edge that accepts the sample b_n + 4, with
 ``out.valid`` high for one clock, so output strobes are at least four clocks apart. The eight
@@ -808,10 +809,11 @@ Tests
 The unit tests in ``dv/fe`` drive the testbench ``tb_cpd_fe`` and check its output with
 ``dv/fe/fe_check.py``. Every test except ``fe_freeze`` runs the bit-true model
 ``dv/fe/fe_model.py``, written from this section, on the logged strobes and requires every
-output sample, the status record and the event counts to match. The ``fe_hold_terms`` tests
-drive ``tb_cpd_fe_terms`` instead, and ``dv/fe/fe_terms_check.py`` requires every term pulse
-to match the tables of this section and the reference model. The tests and their figures
-are listed in the following table.
+output sample, the status record and the event counts to match. Where the test frames
+symbols, the sequence number, held flag and zone of every hold term must match as well. The
+``fe_hold_terms`` tests drive ``tb_cpd_fe_terms`` instead, and ``dv/fe/fe_terms_check.py``
+requires every term pulse to match the tables of this section and the reference model. The
+tests and their figures are listed in the following table.
 
 ========================== ====================================================================
 Test                       Stimulus and figure

@@ -51,6 +51,20 @@ def read_log():
     return cfg, status, counts, boundaries, tones, truth
 
 
+def compare_terms(expected):
+    """Hold terms (seq, held, zone) logged by the testbench against those of the model."""
+    got = [tuple(int(w) for w in line.split()[2:]) for line in open("log.txt")
+           if line.startswith("term ")]
+    figure("fe_terms", len(got))
+    figure("fe_term_zones", " ".join(str(term[2]) for term in got))
+    if len(got) != len(expected):
+        fail("%d term pulses, model %d" % (len(got), len(expected)))
+    for number, (term, want) in enumerate(zip(got, expected)):
+        if term != want:
+            fail("term %d: seq, held, zone %s, model %s" % (number, term, want))
+            break
+
+
 def read_rows(path):
     rows = [tuple(int(w) for w in line.split()) for line in open(path) if line.strip()]
     return rows
@@ -188,6 +202,7 @@ def main():
                                 bool(cfg_fields.get("est_2d", 0)))
     compare(model, drops, status, counts, rtl)
     if model.dc_reports is not None:
+        compare_terms(model.dc_reports.terms)
         figure("fe_dc_reports_applied", model.dc_reports.applied)
         figure("fe_dc_reports_stale", model.dc_reports.stale)
         figure("fe_dc_reports_dropped", model.dc_reports.dropped)

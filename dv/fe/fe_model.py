@@ -141,6 +141,12 @@ def dc_entry(report, state, bw6, two_d, tables):
     return k0, k1, h, b, new_weight
 
 
+def zone_width(bw6, age):
+    """W = min(63, ceil(57 sqrt(S / 2^q))) with S = 8320 or 11093 input samples per symbol."""
+    bound = -(-57 * 57 * (11093 if bw6 else 8320) >> age)
+    return min(63, math.isqrt(bound - 1) + 1)
+
+
 class Config:
     def __init__(self, **fields):
         self.bw6 = 0
@@ -196,6 +202,14 @@ class Config:
             return given, given and (returning(130) or (carrier % 24 == 0 and returning(129)))
         return given, given and returning(129 if guard else 130)
 
+    def zone(self, word, given, age, entered):
+        """Half-width z of the zone near 0 Hz of a symbol advanced with word."""
+        offset = (word * 87381) >> 16 if self.bw6 else word
+        reach = min(1024, 3 * min(offset % 2048, 2048 - offset % 2048))
+        if given:
+            return 0 if entered else (zone_width(self.bw6, 0) * reach + 1023) >> 10
+        return max(1, (zone_width(self.bw6, age) * reach + 1023) >> 10)
+
     def word(self):
         return signed(self.man_nco if self.loops_open else self.nco_word, NCO_W)
 
@@ -231,6 +245,10 @@ class FrontEnd:
         self.dc_gear_count = 1
         # sample J of the first framed boundary, where the gears start
         self.dc_gear_start = None
+        # age q of L, a report step added to A in the run, and the word of the last sample
+        self.dc_age = 0
+        self.dc_entered = False
+        self.dc_word = 0
         self.dc_latched = [cfg.dc_i_value, cfg.dc_q_value]
         self.dc_latch = set()
         self.dc_due = {}
@@ -264,11 +282,13 @@ class FrontEnd:
         if self.dc_count in self.guard_due:
             self.guard = self.guard_due.pop(self.dc_count)
         given, hold = cfg.centre_hold(word, self.guard)
+        self.dc_word = word
         values = (cfg.dc_i_value, cfg.dc_q_value)
         if self.dc_count in self.dc_latch:
             self.dc_latch.discard(self.dc_count)
             if not cfg.dc_freeze and self.dc_count >= 1 << 13:
                 self.dc_latched = [self.dc_acc[n] >> 24 for n in range(2)]
+                self.dc_age = min(self.dc_gear_count.bit_length() - 1, cfg.dc_shift + 9)
         if cfg.dc_override:
             self.dc_latched = list(values)
         offsets = [values[n] if cfg.dc_override else self.dc_latched[n] for n in range(2)]
@@ -284,6 +304,7 @@ class FrontEnd:
                 self.dc_amplitude = (sat(h[0] + ((d_i * b[0] - d_q * b[1]) >> 8), 24),
                                      sat(h[1] + ((d_i * b[1] + d_q * b[0]) >> 8), 24), weight)
                 self.dc_sigma = owner
+                self.dc_entered = True
                 self.dc_reports.applied += 1
             else:
                 # dropped where the loop runs, also when the carrier is given there
@@ -487,6 +508,8 @@ class DcReports:
         self.dropped = 0
         self.stale = 0
         self.applied = 0
+        # (term_seq, term_held, term_zone) of every framed boundary
+        self.terms = []
 
     def report(self, model, seq, fields):
         # only a symbol framed in the run, from one before the first framed boundary
@@ -510,7 +533,11 @@ class DcReports:
 
     def boundary(self, model, seq, index, gi128=None):
         """Framed boundary naming output index: its guard applies from J on, and a waiting
-        ratio becomes due at J - 1."""
+        ratio becomes due at J - 1. The terms of the symbol before it are those of the last
+        sample taken."""
+        given, _ = model.cfg.centre_hold(model.dc_word, model.guard)
+        self.terms.append(((seq - 1) % (1 << 16), int(given),
+                           model.cfg.zone(model.dc_word, given, model.dc_age, model.dc_entered)))
         if gi128 is not None:
             model.guard_due[(model.positions[index] >> STEP_FRAC) + NCO_LEAD] = gi128
         model.dc_latch.add((model.positions[index] >> STEP_FRAC) + NCO_LEAD)

@@ -94,6 +94,14 @@ module tb_cpd_fe;
     end
   end
 
+  // Hold terms of each framed symbol
+  always @(posedge clk) begin
+    if (rst_n && logging && dc_bus.term_valid) begin
+      $fdisplay(log_file, "term %0d %0d %0d %0d", cycle, longint'(dc_bus.term_seq),
+                longint'(dc_bus.term_held), longint'(dc_bus.term_zone));
+    end
+  end
+
   // ---------------------------------------------------------------------------
   // Configuration
   // ---------------------------------------------------------------------------

@@ -10,6 +10,7 @@ bind cpd_fe_dc_hold cpd_fe_dc_hold_chk u_hold_chk (
     .sample_index   (sample_index),
     .guard_pending  (guard_pending),
     .hold           (hold),
+    .entry_added    (entry_added),
     .zone           (zone),
     .age            (age)
 );

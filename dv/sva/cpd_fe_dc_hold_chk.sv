@@ -13,6 +13,7 @@ module cpd_fe_dc_hold_chk
     input input_index_t                 sample_index,
     input logic                         guard_pending,
     input logic                         hold,
+    input logic                         entry_added,
     input logic         [DC_ZONE_W-1:0] zone,
     input logic         [ DC_AGE_W-1:0] age
 );
@@ -42,9 +43,14 @@ module cpd_fe_dc_hold_chk
       boundary_framed |-> !guard_pending)
   else $error("cpd_fe_dc_hold_chk: framed boundary before the last guard applied");
 
-  a_zone_held :
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) (zone == '0) == hold)
-  else $error("cpd_fe_dc_hold_chk: zone %0d with hold %0d", zone, hold);
+  a_zone_free :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) !hold |-> zone != '0)
+  else $error("cpd_fe_dc_hold_chk: empty zone without a hold");
+
+  a_zone_entered :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      hold && entry_added |-> zone == '0)
+  else $error("cpd_fe_dc_hold_chk: zone %0d in a held window after a report step", zone);
 
   a_age_range :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) age <= DC_AGE_W'(AGE_LAST))

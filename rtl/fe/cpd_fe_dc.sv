@@ -115,6 +115,7 @@ module cpd_fe_dc
   logic       [DC_COUNT_W-1:0] count;
   logic                        age_take;
   logic       [  DC_AGE_W-1:0] age;
+  logic                        entry_added;
   logic                        mean_valid;
   logic                        report_valid;
   logic                        report_wait;
@@ -142,6 +143,7 @@ module cpd_fe_dc
       .bw6            (bw6),
       .window_start   (window_start),
       .age            (age),
+      .entry_added    (entry_added),
       .guard_set      (guard_set),
       .guard_gi128    (guard_gi128),
       .boundary_framed(boundary_framed),
@@ -387,5 +389,14 @@ module cpd_fe_dc
   assign out_q           = result[1];
   assign offset_i        = offset[0];
   assign offset_q        = offset[1];
+
+  // First report step of the run
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      entry_added <= 1'b0;
+    end else if (step_taken) begin
+      entry_added <= 1'b1;
+    end
+  end
 
 endmodule

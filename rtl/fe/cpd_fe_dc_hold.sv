@@ -15,6 +15,7 @@ module cpd_fe_dc_hold
     input logic                        bw6,
     input carrier_t                    window_start,
     input logic         [DC_AGE_W-1:0] age,
+    input logic                        entry_added,
 
     // Guard of the framed boundaries, from their sample J on
     input logic         guard_set,
@@ -325,7 +326,9 @@ module cpd_fe_dc_hold
   logic [       REACH_W-1:0] reach;
   logic [     DC_ZONE_W-1:0] width;
   logic [ZONE_PRODUCT_W-1:0] zone_product;
+  logic [ZONE_PRODUCT_W-1:0] first_product;
   logic [     DC_ZONE_W-1:0] zone_ceiling;
+  logic [     DC_ZONE_W-1:0] first_ceiling;
 
   // Distance of 0 Hz from the nearest carrier, 0 to half a carrier
   assign nearest = offset[CARRIER_FRAC-1] ? -offset[CARRIER_FRAC-1:0] : offset[CARRIER_FRAC-1:0];
@@ -341,17 +344,21 @@ module cpd_fe_dc_hold
     width <= zone_width(bw6, age);
   end
 
+  // A held window takes the width of q = 0 until the first report step of
+  // the run, because only that step removes the tuner DC there
   always_ff @(posedge clk) begin
     if (step_valid) begin
-      zone_product <= ZONE_PRODUCT_W'(width) * ZONE_PRODUCT_W'(reach);
+      zone_product  <= ZONE_PRODUCT_W'(width) * ZONE_PRODUCT_W'(reach);
+      first_product <= ZONE_PRODUCT_W'(zone_width(bw6, '0)) * ZONE_PRODUCT_W'(reach);
     end
   end
 
-  assign zone_ceiling = DC_ZONE_W'((zone_product + ZONE_ROUND) >> REACH_FRAC);
+  assign zone_ceiling  = DC_ZONE_W'((zone_product + ZONE_ROUND) >> REACH_FRAC);
+  assign first_ceiling = DC_ZONE_W'((first_product + ZONE_ROUND) >> REACH_FRAC);
 
   always_comb begin
     if (hold) begin
-      zone = '0;
+      zone = entry_added ? '0 : first_ceiling;
     end else if (zone_ceiling == '0) begin
       zone = DC_ZONE_W'(1);
     end else begin
