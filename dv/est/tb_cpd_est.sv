@@ -41,9 +41,9 @@ module tb_cpd_est;
   cpd_cir_if cir ();
   cpd_dc_if dc ();
 
-  // Held carrier near 0 Hz from +held=K (absolute carrier), with its terms. A
-  // symbol below +young_until that holds no carrier names a zone of half-width
-  // +zone_width around +zone_carrier (or the held carrier) instead.
+  // Held carrier near 0 Hz from +held=K (absolute carrier), from symbol
+  // +held_from on, with its terms. A symbol below +young_until names a zone of
+  // half-width +zone_width around the held carrier or +zone_carrier.
   logic                            held_on = 1'b0;
   carrier_t                        held_k = '0;
   logic signed [DC_DISTANCE_W-1:0] held_delta = '0;
@@ -73,8 +73,7 @@ module tb_cpd_est;
   assign dc.term_distance = held_delta;
   assign dc.term_turn_64  = held_step;
   assign dc.term_turn_32  = held_step;
-  assign dc.term_zone     = (!dc.term_held && int'(dc.term_seq) < young_until) ?
-                            DC_ZONE_W'(zone_width) : '0;
+  assign dc.term_zone     = (int'(dc.term_seq) < young_until) ? DC_ZONE_W'(zone_width) : '0;
 
   initial begin
     int value;

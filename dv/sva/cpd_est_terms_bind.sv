@@ -16,7 +16,6 @@ bind cpd_est_terms cpd_est_terms_chk u_est_terms_chk (
     .start_seq     (start_seq),
     .count         (count),
     .head_seq      (head.seq),
-    .entry_held    (formed.held),
     .entry_carrier (formed.carrier),
     .entry_distance(formed.distance),
     .entry_zone    (formed.zone),

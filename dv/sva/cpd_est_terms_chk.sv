@@ -19,7 +19,6 @@ module cpd_est_terms_chk
     input logic        [              2:0] count,
     input seq_t                            head_seq,
     // zone near 0 Hz of a written entry, against its inequality
-    input logic                            entry_held,
     input carrier_t                        entry_carrier,
     input logic signed [DC_DISTANCE_W-1:0] entry_distance,
     input logic        [    DC_ZONE_W-1:0] entry_zone,
@@ -100,12 +99,6 @@ module cpd_est_terms_chk
     offset = longint'(signed'(carrier_t'(entry_carrier - first_carrier)));
     return (offset < 0) ? 0 : (offset > LAST_SPAN) ? LAST_SPAN : int'(offset);
   endfunction
-
-  a_zone_not_held :
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
-    term_valid && entry_held |-> entry_zone == '0)
-  else $error("hold terms of symbol %0d hold carrier %0d with zone %0d", term_seq, entry_carrier,
-              entry_zone);
 
   a_zone_bounds :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)

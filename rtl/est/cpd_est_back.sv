@@ -926,7 +926,7 @@ module cpd_est_back
     rot_side[0]          <= s5_side;
     rot_side[0].nvar     <= NVAR_W'(cell_noise >> noise_shift);
     rot_side[0].nvar_exp <= NVAR_EXP_W'(noise_shift);
-    if (held_cell && correct) begin
+    if (held_cell && correct && !zone_cell) begin
       rot_side[0].i        <= sat_cell(s5_side.i, correct_i);
       rot_side[0].q        <= sat_cell(s5_side.q, correct_q);
       rot_side[0].nvar     <= double_nvar;
