@@ -180,24 +180,26 @@ def held_carrier(word, bw6, window_start, gi128=None):
     return hold_terms(word, bw6, window_start, gi128)[0]
 
 
-def zone_width(age, word, bw6, given):
-    """z of samples advanced with NCO word 'word' for the age q of L, 0 when h is set."""
-    if given:
+def zone_width(age, word, bw6, given, entered=False):
+    """z of samples advanced with NCO word 'word' for the age q of L. given is h, and entered
+    tells whether a DC entry of the run has been added to A."""
+    if given and entered:
         return 0
     word = _signed_word(word)
     offset = (word * 87381) >> 16 if bw6 else word
     fraction = offset % 2048
     near = min(fraction, 2048 - fraction)
     bound = min(1024, 3 * near)
-    width = DC_ZONE_WIDTH[bool(bw6)][age]
-    return max(1, (width * bound + 1023) >> 10)
+    if given:
+        return (DC_ZONE_WIDTH[bool(bw6)][0] * bound + 1023) >> 10
+    return max(1, (DC_ZONE_WIDTH[bool(bw6)][age] * bound + 1023) >> 10)
 
 
-def zone_terms(age, word, bw6, window_start, gi128=None):
+def zone_terms(age, word, bw6, window_start, gi128=None, entered=False):
     """(z, k_h, delta) of samples advanced with NCO word 'word' for the age q of L, None
     when z is 0."""
     given, _, carrier, distance, _, _ = _decisions(word, bw6, window_start, gi128)
-    width = zone_width(age, word, bw6, given)
+    width = zone_width(age, word, bw6, given, entered)
     return (width, carrier, distance) if width else None
 
 
@@ -638,6 +640,9 @@ class Stream:
         self.age_history = [(0, 0)]
         self.gear_start = None
 
+        # input sample J - 1 of the first DC entry added to A in the run
+        self.first_entry = None
+
         # guard in use for the hold decisions, guards[j0] from input sample j0 on
         self.guard = initial_guard(cfg)
         self.guards = {}
@@ -725,13 +730,18 @@ class Stream:
             age = value
         return age
 
+    def entered_at(self, j):
+        """A DC entry of the run has been added to A at or before input sample j."""
+        return self.first_entry is not None and self.first_entry <= j
+
     def zone_at(self, n, word=None, gi128=None):
-        """zone_terms of the base of output n, with the q, word and guard in use there unless
-        the word and guard are given."""
+        """zone_terms of the base of output n, with the q, entry flag, word and guard in use
+        there unless the word and guard are given."""
         j = self.base(n)
         word = self.word_at(j) if word is None else word
         gi128 = self.guard_at(j) if gi128 is None else gi128
-        return zone_terms(self.age_at(j), word, self.bw6, self.window_start, gi128)
+        return zone_terms(self.age_at(j), word, self.bw6, self.window_start, gi128,
+                          self.entered_at(j))
 
     def dc_report(self, seq, t_i, t_q, v_i, v_q, continual, distance, turn):
         """Report of the held pilot of symbol seq: its ratio waits for its boundary.
@@ -833,6 +843,8 @@ class Stream:
                 if stopped and not (self.dc_override or self.dc_freeze):
                     delta = step
                     self.amplitude.taken(entry, d, owner)
+                    if self.first_entry is None:
+                        self.first_entry = j
                 else:
                     self.dc_dropped.append(owner)
             a_i = self.dc[0].run(self.u_i[j:stop], stopped, delta[0], geared, given)

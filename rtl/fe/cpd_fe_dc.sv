@@ -95,6 +95,7 @@ module cpd_fe_dc
   product_t                    term         [4];
   change_t                     change       [2];
 
+  dc_acc_t                     shifted      [2];
   dc_acc_t                     term_geared  [2];
   dc_acc_t                     term_slow    [2];
 
@@ -102,7 +103,7 @@ module cpd_fe_dc
   logic                        update_wait;
   logic                        update_last;
   logic       [    LIFT_W-1:0] update_lift;
-  logic       [    LIFT_W-1:0] slow_lift;
+  logic       [    LIFT_W-1:0] shift_lift;
   logic       [    GEAR_W-1:0] gear;
   logic       [    GEAR_W-1:0] gear_last;
   logic       [    GEAR_W-1:0] gear_used;
@@ -205,12 +206,18 @@ module cpd_fe_dc
       end
     end
 
-    // Both loop terms are shifted a clock ahead, because the hold decision
-    // that picks one arrives only in the last clock of the sample
+    // Both loop terms are shifted ahead, because the hold decision that picks
+    // one arrives only in the last clock of the sample. One shifter forms the
+    // term of the last gear in the second clock and that of the count in the
+    // third.
+    assign shifted[n] = dc_acc_t'(loop_error[n]) <<< shift_lift;
+
     always_ff @(posedge clk) begin
+      if (gear_valid) begin
+        term_slow[n] <= shifted[n];
+      end
       if (update_wait) begin
-        term_geared[n] <= dc_acc_t'(loop_error[n]) <<< update_lift;
-        term_slow[n]   <= dc_acc_t'(loop_error[n]) <<< slow_lift;
+        term_geared[n] <= shifted[n];
       end
     end
 
@@ -321,8 +328,9 @@ module cpd_fe_dc
     end
   end
 
-  assign gear_last = GEAR_W'(shift_taken) + GEAR_W'(DC_SHIFT_BASE);
-  assign gear_used = (geared && gear < gear_last) ? gear : gear_last;
+  assign gear_last  = GEAR_W'(shift_taken) + GEAR_W'(DC_SHIFT_BASE);
+  assign shift_lift = gear_valid ? LIFT_W'(DC_FRAC) - LIFT_W'(gear_last) : update_lift;
+  assign gear_used  = (geared && gear < gear_last) ? gear : gear_last;
 
   always_ff @(posedge clk) begin
     if (in_valid) begin
@@ -333,7 +341,6 @@ module cpd_fe_dc
   always_ff @(posedge clk) begin
     if (gear_valid) begin
       update_lift <= LIFT_W'(DC_FRAC) - LIFT_W'(gear_used);
-      slow_lift   <= LIFT_W'(DC_FRAC) - LIFT_W'(gear_last);
     end
   end
 
