@@ -101,9 +101,8 @@ def main():
             last_latch = latch
             ages.append(age)
             model = bt_fe.hold_terms(word, bw6, window_start, bool(gi128))
-            if not want[0]:
-                model += (bt_fe.zone_width(age_in_use, word, bw6, False),)
-            if (want[0], want[1] if want[0] else None) + want[2:len(model) + 1] != \
+            model += (bt_fe.zone_width(age_in_use, word, bw6, model[0] is not None, False),)
+            if (want[0], want[1] if want[0] else None) + want[2:] != \
                     (int(model[0] is not None), model[0]) + tuple(model[1:]):
                 print("FAIL table %s and model %s differ for word %d" % (want, model, word))
                 errors += 1
