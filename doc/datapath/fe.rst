@@ -750,7 +750,8 @@ DC hold offset o              1         constant 87381 only
 DC hold e, P, k_hi and k_lo   2         constants 130 and 129 only
 DC zone reach f               2         none
 DC gear s and age q           2         none
-DC loop terms at both gains   3         none
+DC loop term at the last gear 2         none
+DC loop term at s             3         none
 DC hold decision, W·f, 63·f   3         1 (6 x 11), constant 63
 DC report products            2         4 (17 x 20)
 DC report step Δ              3         none
@@ -792,8 +793,8 @@ Bound assertions check that no two of these steps fall in one clock. The delay l
 resampler holds still while the four branch operands are loaded, so the pair sums and
 differences are formed from the line as each operand is loaded.
 
-The DC loop term of a sample is formed at s_j and at the last gear a clock before the update,
-which takes the one that h_j selects. W is read from the zone table into a register in every
+One shifter per part forms the DC loop term of a sample at the last gear and then at s_j,
+and the update takes the one that h_j selects. W is read from the zone table into a register in every
 clock, so it follows q from the clock after the latch, and z is formed from the registered
 products W·f and 63·f (the W of q = 0), h_j and the entry flag when the terms of a symbol
 are registered.
