@@ -881,6 +881,8 @@ Test                       Stimulus and figure
                            at whole, quarter and half carriers and 0 in held symbols. Also
                            ``_6m`` at centre carrier 6920
 ``fe_hold_terms_age``      Same at ``dc_shift`` 4, where q stops at 13
+``fe_hold_terms_freeze``   Same at ``dc_shift`` 12 with ``dc_freeze``, where q stays 0
+``fe_hold_terms_override`` Same with ``dc_override``, where q is 21 from the first latch
 ``fe_agc``                 Output power against the target after settling
 ``fe_agc_gear_m18``        Register reset values in automatic mode, noise at a complex input
                            RMS of 64 LSBs (18 dB below the level of the target). The block of

@@ -79,12 +79,13 @@ def main():
     errors = 0
     bw6, window_start, gi128 = cfg.get("bw6", 0), cfg.get("window_start", 0), cfg.get("gi128", 0)
     age_limit = cfg.get("dc_shift", 12) + 9
+    freeze, override = cfg.get("dc_freeze", 0), cfg.get("dc_override", 0)
     expected = []
     ages = []
     for run in runs:
         # The gears start at J of the first framed boundary. The word changes only at J, so
         # every sample of a window counts, or none when its carrier is given (h).
-        age, count, last_latch = 0, 1, None
+        age, count, last_latch = 0, COUNT_MAX if override else 1, None
         for cycle, seq, index in run["framed"]:
             latch = ((index * STEP_NOMINAL[bw6]) >> STEP_FRAC) + NCO_LEAD
             # the word in use before J of this boundary: the last post for an earlier output
@@ -94,9 +95,9 @@ def main():
                     word = value
             age_in_use = age
             want = table_terms(word, bw6, window_start, gi128, age_in_use)
-            if last_latch is not None and not want[0]:
+            if last_latch is not None and not want[0] and not freeze:
                 count = min(COUNT_MAX, count + latch - last_latch)
-            if latch >= LATCH_FIRST:
+            if latch >= LATCH_FIRST and not freeze:
                 age = min(count.bit_length() - 1, age_limit)
             last_latch = latch
             ages.append(age)

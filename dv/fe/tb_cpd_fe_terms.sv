@@ -207,6 +207,8 @@ module tb_cpd_fe_terms;
     int          six;
     int          guard;
     int          shift;
+    int          freeze;
+    int          override;
     if (!$value$plusargs("centre=%d", centre)) begin
       centre = 6912;
     end
@@ -219,14 +221,24 @@ module tb_cpd_fe_terms;
     if (!$value$plusargs("dc_shift=%d", shift)) begin
       shift = 12;
     end
+    if (!$value$plusargs("dc_freeze=%d", freeze)) begin
+      freeze = 0;
+    end
+    if (!$value$plusargs("dc_override=%d", override)) begin
+      override = 0;
+    end
     cfg_bus.cfg.window_start = CARRIER_W'(centre - 1704);
     cfg_bus.cfg.bw6          = 1'(six);
     cfg_bus.cfg.gi128        = 1'(guard);
     cfg_bus.cfg.dc_shift     = 4'(shift);
+    cfg_bus.cfg.dc_freeze    = 1'(freeze);
+    cfg_bus.cfg.dc_override  = 1'(override);
     $fdisplay(log_file, "cfg window_start %0d", centre - 1704);
     $fdisplay(log_file, "cfg bw6 %0d", six);
     $fdisplay(log_file, "cfg gi128 %0d", guard);
     $fdisplay(log_file, "cfg dc_shift %0d", shift);
+    $fdisplay(log_file, "cfg dc_freeze %0d", freeze);
+    $fdisplay(log_file, "cfg dc_override %0d", override);
 
     // Held and free words in both modes, with offsets on either side of 0 Hz. At centre
     // carrier 6918 only 12288 and 13312 reach a carrier on the grid.
