@@ -766,7 +766,7 @@ class Estimator:
             self.reported = []
         out = self.interpolate(desc, yd_i, yd_q, l_i, l_q, cls, period, g0, fclass, own,
                                held, own_ls)
-        out = self._held(desc, held, held_distance, held_turn, sign, out)
+        out = self._held(desc, held, held_distance, held_turn, sign, out, zone is not None)
         return self._near_zero(out, zone)
 
     def _erase(self, out, cell):
@@ -801,14 +801,15 @@ class Estimator:
         return (int(sat(rnd(UNSCALE * int(r_i), shift), 18)),
                 int(sat(rnd(UNSCALE * int(r_q), shift), 18)))
 
-    def _held(self, desc, held, distance, turn, sign, out):
+    def _held(self, desc, held, distance, turn, sign, out, zoned=False):
         """Report sent for the held pilot and the data cells beside 0 Hz.
 
         Only a symbol whose own scattered pilot lies on the held carrier reports. The data
         cell on the held carrier is corrected by the DC of the last report, aligned to the
         symbol's exponent, or erased while there is none or an entry may have applied since.
         At a fractional offset the data cell on the other side of 0 Hz is erased until the
-        first three entries have applied.
+        first three entries have applied. In a symbol with a zone (zoned), the held carrier
+        lies inside it, so its data cell is left to the zone's erasure.
         """
         out["erased"] = []
         out["corrected"] = None
@@ -821,7 +822,7 @@ class Estimator:
 
         # the held data cell, corrected by the kept report while no entry can have applied
         kept = self.kept
-        if int(out["cls"][held]) == c2.CLS_DATA:
+        if int(out["cls"][held]) == c2.CLS_DATA and not zoned:
             lead = REPORT_LEAD[bool(self.cfg.get("est_2d"))]
             current = False
             if kept is not None:
