@@ -129,7 +129,8 @@ module cpd_est_terms
   // Zone near 0 Hz against the held carrier
   // ---------------------------------------------------------------------------
   // abs(2048 (k - k_h) + d) < 2048 z holds from k_h - below to k_h + above.
-  // d = -2048 is not sent but is kept exact, since it narrows the zone by one.
+  // A distance of -2048 is never sent, but it is kept exact and raises the
+  // lower bound by one.
   localparam logic [DC_DISTANCE_W-1:0] DISTANCE_MIN = {1'b1, {(DC_DISTANCE_W - 1) {1'b0}}};
 
   logic   distance_below;
