@@ -135,7 +135,7 @@ Term        Definition
 =========== =================================================================================
 t           min(o mod 2048, 2048 - (o mod 2048)), the distance of 0 Hz from the nearest
             carrier in carriers · 2^11, 0 to 1024
-f           min(1024, 3·t), a bound of 1024·sin(π·t/2048) from above within 3%
+f           min(1024, (13·t + 7) >> 3), a bound of 1024·sin(π·t/2048) from above within 22%
 W           Entry {``bw6``, q} of the zone table below
 z           max(1, (W·f + 1023) >> 10) without h_j. With h_j, (W·f + 1023) >> 10 with W at
             q = 0 while no entry of the run has been added to A, and 0 once one has. The
@@ -143,16 +143,18 @@ z           max(1, (W·f + 1023) >> 10) without h_j. With h_j, (W·f + 1023) >> 
             sample J - 1 where Δ is added
 =========== =================================================================================
 
-W is min(63, ceil(57·sqrt(S / 2^q))) with S the input samples per symbol (8,320 in the 8 MHz
+W is min(63, ceil(63·sqrt(S / 2^q))) with S the input samples per symbol (8,320 in the 8 MHz
 mode and 11,093 in the 6 MHz mode), so W is 63 for a value taken before the gears have seen
-a symbol or the preset. The entries are listed in the following table.
+two symbols or the preset. The factor 63 leaves about 1 dB for the gears' step gain, whose
+estimate is noisier than a plain mean of the same samples. The entries are listed in the
+following table.
 
-=========== ===== ==== ==== ==== ==== ==== ==== ==== ==== ==== ==== ====
-q           0-12  13   14   15   16   17   18   19   20   21   22   23
-=========== ===== ==== ==== ==== ==== ==== ==== ==== ==== ==== ==== ====
-8 MHz       63    58   41   29   21   15   11   8    6    4    3    2
-6 MHz       63    63   47   34   24   17   12   9    6    5    3    3
-=========== ===== ==== ==== ==== ==== ==== ==== ==== ==== ==== ==== ====
+=========== ===== ==== ==== ==== ==== ==== ==== ==== ==== ==== ====
+q           0-13  14   15   16   17   18   19   20   21   22   23
+=========== ===== ==== ==== ==== ==== ==== ==== ==== ==== ==== ====
+8 MHz       63    45   32   23   16   12   8    6    4    3    2
+6 MHz       63    52   37   26   19   13   10   7    5    4    3
+=========== ===== ==== ==== ==== ==== ==== ==== ==== ==== ==== ====
 
 A data cell whose carrier k satisfies abs(2048·(k - k_h) + δ) < 2048·z is in the zone, with
 the k_h and δ of the symbol's terms (section `Hold terms of a symbol`_), so at a whole
