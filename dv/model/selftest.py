@@ -812,7 +812,7 @@ def check_bt_dc_gears():
 
 def check_bt_dc_zone():
     """The zone table against its formula, and z at whole, quarter and half carriers."""
-    table = {bw6: tuple(min(63, math.ceil(57 * math.sqrt(size / 2.0 ** q))) for q in range(24))
+    table = {bw6: tuple(min(63, math.ceil(63 * math.sqrt(size / 2.0 ** q))) for q in range(24))
              for bw6, size in ((False, 8320), (True, 11093))}
     check("bt_fe_dc_zone_table", table == bt_fe.DC_ZONE_WIDTH,
           "formula %s" % (table,))
@@ -821,8 +821,8 @@ def check_bt_dc_zone():
     ws = 100003 - c2.KL1 // 2
     for word, bw6, age, want in ((0, False, 0, 1), (2048 * 3, False, 21, 1),
                                  (1024, False, 21, 4), (-1024, False, 0, 63),
-                                 (512, False, 13, 58), (-512, False, 21, 4),
-                                 (100, False, 21, 2), (100, False, 0, 19), (1, False, 21, 1), (1024 * 65536 // 87381 + 1, True, 21, 5)):
+                                 (512, False, 13, 52), (-512, False, 21, 4),
+                                 (100, False, 21, 1), (100, False, 0, 11), (1, False, 21, 1), (1024 * 65536 // 87381 + 1, True, 21, 5)):
         zone = bt_fe.zone_terms(age, word, bw6, ws, False)
         if zone is None or zone[0] != want:
             check("bt_fe_dc_zone", False, "word %d, bw6 %s, q %d: %s, expected z %d" % (
@@ -836,7 +836,7 @@ def check_bt_dc_zone():
     # a held window: q = 0 until the first entry, 0 after it, 0 at a whole number of carriers
     held = [bt_fe.zone_width(21, 1024, False, True), bt_fe.zone_width(21, 1024, False, True, True),
             bt_fe.zone_width(21, 100, False, True), bt_fe.zone_width(21, 0, False, True)]
-    check("bt_fe_dc_zone_held", held == [63, 0, 19, 0], "z %s" % held)
+    check("bt_fe_dc_zone_held", held == [63, 0, 11, 0], "z %s" % held)
 
 
 def check_bt_dc_report():
