@@ -289,7 +289,12 @@ the guard of the run from the first framed boundary on. The loop's pass leaves o
 carrier given to the estimator under the word in use from the boundary after the symbol.
 The estimator takes the hold terms of the symbol's own window (held carrier, distance and
 phase steps), those of the word in use from the symbol's boundary to the next one, also for
-a symbol that a restart or idle flush emits. The automatic chain takes a boundary or a
+a symbol that a restart or idle flush emits. It forms ``term_zone`` from the same word and
+the age q in use at the input sample under the last output of the symbol's window, which is
+the q kept at sample J of the symbol's own boundary, or 0 after the reset or restart for the
+first symbol. The DC gears of the front end start at J of the first boundary that the chain
+reports to it, so ``bt_fe.front_end``, which sees no boundary, keeps the slowest gear
+throughout. The automatic chain takes a boundary or a
 period mark only once its own first sample is formed, so a symbol whose next boundary never
 comes, because the input ends, is treated as not held. The shares of the DC report come from ``scripts/gen_fe_dc_gain.py``,
 whose entries are kept in ``build/model`` under the generator's digest, because it takes
@@ -942,6 +947,19 @@ _half_auto_2d                   data cell at 0 Hz, tuner DC of (8, -8) LSBs, and
                                 two-dimensional with the signal 2.5 carriers high, (-6, 8)
                                 LSBs. GUARD and LOCK without TIMEOUT or LOCK_LOST and the
                                 first valid cell within 24 symbols
+top_reset_dc_near_half_clean    Manual, frequency-only, GI 1/64, 40 data symbols, centre carrier
+_gi64, _near_half_gi64          210005, the signal +0.5 carrier with MAN_NCO 1024, no noise,
+                                without tuner DC and with (8, -8) LSBs. The valid data cells
+                                within 64 carriers of tuner 0 Hz at 45 dB in every data symbol,
+                                taken against the mean power of the symbol's sent cells
+top_reset_dc_near_quarter       The same in two-dimensional mode at centre carrier 260003 and
+_clean_2d_gi64,                 +0.25 carrier (MAN_NCO 512)
+_near_quarter_2d_gi64
+top_reset_dc_toggle_auto        The case of top_dc_hold_toggle_auto at 512 LSBs with tuner DC
+                                of (8, -8) LSBs, so that the hold of continual pilot 29280 turns
+                                on and off. No FE_DC_STAT read. GUARD and LOCK without TIMEOUT
+                                or LOCK_LOST, the first valid cell within 24 symbols and every
+                                output data symbol at 45 dB
 =============================== =================================================================
 
 Self-test

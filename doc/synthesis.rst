@@ -220,7 +220,8 @@ it).
 
 The following table gives the worst setup slack in ns at the slow corner after the fanout
 repair. "Before" is the revision preceding the timing edits that the table names and "after" is
-the revision with them. The run of section 5 contains the after revision of every row. The
+the revision with them. The run of section 5 contains the after revision of every row except
+the last two, which are for the DC gears and the latched correction of this revision. The
 register columns give the worst path that starts at a register.
 
 ===================== ============= ============= ============= ============= ==========================
@@ -248,6 +249,8 @@ Module                Before, all   Before, regs  After, all    After, regs   Wo
 ``cpd_est_rotator``   4.54          4.54          5.28          5.28          ``s2_q`` to ``s3_i``
 ``cpd_est_outlier``   -2.89         -2.89         -0.31         -0.31         ``previous_error`` to ``forced_valid`` port
 ``cpd_est_back``      -3.05         -3.05         -3.04         -0.95         ``step`` port to ``read_ptr`` port
+``cpd_fe``            -7.00         -3.22         -3.80         -1.57         AGC settings port to AGC
+``cpd_fe_dc``         1.95          5.68          2.25          6.12          report port to report step
 ===================== ============= ============= ============= ============= ==========================
 
 In ``cpd_est_back`` the failing endpoints fall from 1,313 to 338. The window registers have
@@ -332,6 +335,20 @@ store of the loops loads its lane registers at every clock, its keep and consist
 decisions take a clock each, and the CPE latency becomes 59 clocks. ``cpd_loop`` alone goes
 from -6.37 ns with 1,419 failing endpoints to -3.08 ns with 328, with its worst path in
 stage 3 of the loop's own rotator.
+The last ``cpd_fe`` row compares the revision before the DC gears with the revision that adds
+them. Before it, the worst register path ran from the waiting entry of the DC ratio unit
+(``u_dc_ratio.queue``) into ``u_dc_ratio.armed_index``, and the worst path of the module from
+``loop.bnd_seq`` to the same register, because a framed boundary compared its sequence number
+with the head entry and the last step taken and armed the entry in the same clock. The ratio
+unit now registers those comparisons a clock after the boundary and arms the entry a clock
+later, and it registers each report on arrival before its run-range test. In the after run the
+worst DC path from a register has 0.95 ns (the loop gear into the accumulator) and the worst
+from a port -0.57 ns (a configuration port into the corrected sample). The worst paths of the
+module lie in the AGC (``u_agc.level_valid`` into the level registers), whose RTL is unchanged,
+and the failing endpoints at the slow corner fall from 558 to 168. That AGC path moves with the
+mapping: it read 0.38 ns from a register in a run of an intermediate revision with the same AGC
+and ratio unit. The gear count, the latched correction and the young flag take
+``cpd_fe_dc`` from 19,976 to 21,007 cells.
 
 The worst path of the estimator in the run before that of section 5 (-9.84 ns) starts at the read pointer of the
 timeline's output FIFO, which selects the head entry for 340 loads, and runs through the

@@ -584,7 +584,8 @@ reports can lie 1 to 3 symbols apart, and an entry then applies between a report
 next one. The cells after that apply point are erased until the next report, because the
 core cannot tell whether the front end dropped that entry. Note that the correction follows the last report sent, in the order in which the
 core starts symbols, which is their order of arrival in both modes. Where the time-domain
-loop of the front end runs while the carrier is held, the DC also falls between reports, by
+loop of the front end runs while the carrier is held, the DC also falls between reports once
+its gears have ended, by
 about 0.8% a symbol at the reset ``DC_SHIFT`` of 12 in the 8 MHz mode, so the correction then
 leaves up to about 2.4% (frequency-only) or 5.4% (two-dimensional) of the DC in the cell.
 U takes the nominal symbol length. With a sampling-clock offset ε the DC of bin m turns
@@ -607,6 +608,22 @@ between symbols. The distance is the symbol's own δ. A symbol with ``desc.flush
 the kept report and σ_1 before its own report, so the correction and the erasure start again
 after a restart, a gap or a correction of l. In both modes the core starts data symbols in
 their order of arrival.
+
+Cells near 0 Hz
+^^^^^^^^^^^^^^^
+
+Where the time-domain DC loop of the front end runs, its estimate of the tuner DC is off by
+an error that lies on the carriers next to tuner 0 Hz (section `Zone near 0 Hz` of the
+front-end datapath). The front end names a zone of half-width z with ``term_zone`` in the
+hold terms of each symbol, which the estimator keeps with the other terms of the symbol. In
+a data symbol whose z is not 0, every cell whose class in the symbol is ``CLS_DATA`` and
+whose carrier k satisfies abs(2048·(k - k_h) + δ) < 2048·z is erased as above: it leaves
+unchanged with ``nvar`` = 0 and ``nvar_exp`` = 0. k_h and δ are the symbol's own terms, and
+the carrier of span cell s is s + k0. When ``term_held`` is set the zone can hold the held
+carrier, whose data cell is then erased like the others, so the rules of section `Held data
+cell`_ change nothing there. A symbol whose terms are missing is treated as one with z = 0.
+The pilots in the zone are used as everywhere else, and the held pilot is replaced as
+always.
 
 Interpolation
 ~~~~~~~~~~~~~

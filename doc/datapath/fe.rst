@@ -50,20 +50,22 @@ DC removal
 
 An accepted sample (x_I, x_Q) is placed in the 16-bit front-end word u = 8x, which leaves
 one bit of headroom for the rotation and the IQ gain. I and Q are treated alike, each with
-its own 40-bit accumulator A and 40-bit mean M (16 integer and 24 fraction bits):
+its own 40-bit accumulator A, 16-bit correction L and 40-bit mean M (16 integer and 24
+fraction bits):
 
 .. math::
 
    D_j = \begin{cases} \texttt{dc\_value} & \texttt{dc\_override} \\
-                       A_j >> 24 & \text{otherwise} \end{cases}
+                       L_j & \text{otherwise} \end{cases}
    \qquad a_j = \mathrm{sat}_{16}(u_j - D_j)
+   \qquad e_j = \mathrm{sat}_{16}(u_j - (A_j >> 24))
 
 .. math::
 
    A_{j+1} = \begin{cases} \texttt{dc\_value} \cdot 2^{24} & \texttt{dc\_override} \\
                            A_j & \texttt{dc\_freeze} \\
                            \mathrm{clamp}(A_j + \Delta_j \cdot 2^{16}) & g_j \text{ and } j = J - 1 \text{ of a report} \\
-                           A_j + a_j \cdot 2^{16 - \texttt{dc\_shift}} & \text{not } g_j \\
+                           A_j + e_j \cdot 2^{24 - s_j} & \text{not } g_j \\
                            A_j & \text{otherwise} \end{cases}
 
 .. math::
@@ -71,12 +73,95 @@ its own 40-bit accumulator A and 40-bit mean M (16 integer and 24 fraction bits)
    M_{j+1} = \begin{cases} \texttt{dc\_value} \cdot 2^{24} & \texttt{dc\_override} \\
                            M_j + \mathrm{sat}_{16}(u_j - (M_j >> 24)) \cdot 2^{10} & \text{otherwise} \end{cases}
 
-The loop gain is 2^-(dc_shift + 8) per sample. ``dc_value`` is ``dc_i_value`` or
-``dc_q_value`` in front-end LSBs (input LSB / 8). A and M are loaded with ``dc_value`` ·
-2^24 during the datapath reset and in every clock with ``dc_override`` set. clamp limits A
-to the 40-bit signed range. Outside a report D never leaves the range of the samples it
-follows. M is the mean of the uncorrected input with a gain of 2^-14 per sample, about two
-symbols, and is used only by the report update below. ``dc_freeze`` does not stop it.
+L is loaded with ``dc_value`` during the datapath reset and in every clock with
+``dc_override`` set, and at sample J of every framed boundary, with J = b_e + ``NCO_LEAD``
+as for a DC entry (section `DC reports`_), it takes A_J >> 24 unless ``dc_freeze`` is set or
+J < 2^13. L_j is therefore A >> 24 as it stood at the last such sample, and the preset
+until the first framed boundary of a run from input sample 2^13 on. A mean of fewer samples
+than a useful period is off by more than a carrier's amplitude, about 512/sqrt(j/2) input
+LSB at a complex input RMS of 512 LSB after j samples, so the preset serves better until
+then. Every FFT window lies between two such samples, so it sees one constant D, and the whole
+error of D stays on the carrier at 0 Hz when the offset is a whole number of carriers. The
+samples themselves are corrected by D, while the loop follows its own error e.
+
+The loop gain is 2^-s_j per sample. The gears start at sample J of the first framed
+boundary of a run (``loop.boundary`` with ``loop.bnd_framed``, J as for a DC entry), where the
+word includes the offset that the loop has found. Before that sample the count c stays at 1
+and s_j = ``dc_shift`` + 8. From that sample on, s_j = min(``dc_shift`` + 8, floor(log2 c_j))
+in every sample without h_j, and every such sample that takes the loop term (the fourth case
+above) adds 1 to c up to 2^23. A sample with h_j that takes the loop term (h_j without g_j)
+takes it at the gain 2^-(``dc_shift`` + 8) and leaves c unchanged, because a fast gear would learn the pilot near
+0 Hz that the hold decision names (section `Pilot at 0 Hz`_) whenever its step does not
+return or the hold turns off. The count c is 1 after the datapath reset and a restart, and
+``dc_override`` sets it to 2^23, so a value that software has written is never overwritten by a
+fast gear. The gain starts at 1 and halves at every power of two of c, which keeps A >> 24
+close to the mean of every sample that the gears have taken, and from c = 2^(``dc_shift`` + 8)
+on it stays at 2^-(``dc_shift`` + 8), which is reached after 2^20 input samples at the reset
+shift of 12 (126 symbols in the 8 MHz mode). ``dc_freeze`` and a hold (g_j) stop the count
+with the loop. When L takes A_J >> 24, the front end also keeps the age q = min(floor(log2
+c_J), ``dc_shift`` + 9) of that value. q is 0 after the datapath reset and a restart.
+
+``dc_value`` is ``dc_i_value`` or ``dc_q_value`` in front-end LSBs (input LSB / 8). A and M
+are loaded with ``dc_value`` · 2^24 during the datapath reset and in every clock with
+``dc_override`` set. clamp limits A to the 40-bit signed range. Outside a report A >> 24
+never leaves the range of the samples it follows. M is the mean of the uncorrected input with a
+gain of 2^-14 per sample, about two symbols, and is used only by the report update below.
+``dc_freeze`` does not stop it.
+
+Zone near 0 Hz
+^^^^^^^^^^^^^^
+
+A tuner DC cannot be told from the data carriers next to 0 Hz, because over a useful period
+the mean of the input is their value. The estimate that the gears reach after K symbols is
+therefore off by about one carrier's RMS amplitude divided by sqrt(K), 8.8/sqrt(K) input LSB
+at a complex input RMS of 512 LSB, whatever the tuner DC, and once the gears have ended it
+stays off by about 8.8/sqrt(2T) input LSB, with T the loop's time constant in symbols. L is
+constant over every FFT window, so at a whole number of carriers of offset that error lies on
+the carrier at 0 Hz alone. At a fractional offset x (carriers) it also reaches the carrier at
+distance d from 0 Hz with about sin(πx)/(πd) of its amplitude. Where the loop runs, the front
+end therefore names a zone of carriers around 0 Hz whose data cells the estimator erases
+(section `Cells near 0 Hz` of the channel estimator datapath). Outside the zone the error
+of a data cell lies 45 dB below the cell in the mean, at the age q of the symbol's L.
+
+The half-width z of the zone of a symbol is formed from the age q kept with its L and from
+the word of its window, as listed in the following table. In a symbol with h_j the DC is
+removed by the reports (section `DC reports`_) and the gears do not run, so until the first
+entry of the run has been added to A the tuner DC itself leaks from 0 Hz, and z is formed
+with q = 0. After that entry z is 0 there, and at a whole number of carriers it is 0 from
+the start, because the held rules of the estimator serve the held carrier.
+
+=========== =================================================================================
+Term        Definition
+=========== =================================================================================
+t           min(o mod 2048, 2048 - (o mod 2048)), the distance of 0 Hz from the nearest
+            carrier in carriers · 2^11, 0 to 1024
+f           min(1024, (13·t + 7) >> 3), a bound of 1024·sin(π·t/2048) from above within 22%
+W           Entry {``bw6``, q} of the zone table below
+z           max(1, (W·f + 1023) >> 10) without h_j. With h_j, (W·f + 1023) >> 10 with W at
+            q = 0 while no entry of the run has been added to A, and 0 once one has. The
+            flag of that entry is cleared by the datapath reset and a restart and set at the
+            sample J - 1 where Δ is added
+=========== =================================================================================
+
+W is min(63, ceil(63·sqrt(S / 2^q))) with S the input samples per symbol (8,320 in the 8 MHz
+mode and 11,093 in the 6 MHz mode), so W is 63 for a value taken before the gears have seen
+two symbols or the preset. The factor 63 leaves about 1 dB for the gears' step gain, whose
+estimate is noisier than a plain mean of the same samples. The entries are listed in the
+following table.
+
+=========== ===== ==== ==== ==== ==== ==== ==== ==== ==== ==== ====
+q           0-13  14   15   16   17   18   19   20   21   22   23
+=========== ===== ==== ==== ==== ==== ==== ==== ==== ==== ==== ====
+8 MHz       63    45   32   23   16   12   8    6    4    3    2
+6 MHz       63    52   37   26   19   13   10   7    5    4    3
+=========== ===== ==== ==== ==== ==== ==== ==== ==== ==== ==== ====
+
+A data cell whose carrier k satisfies abs(2048·(k - k_h) + δ) < 2048·z is in the zone, with
+the k_h and δ of the symbol's terms (section `Hold terms of a symbol`_), so at a whole
+number of carriers z = 1 names the carrier at 0 Hz alone. The zone is sized for the mean
+error of the estimate, so a draw of the data can put a cell just outside it a few dB above
+that level. A pilot inside it carries the error as well, and the estimator uses it as any
+other pilot, so the cells whose estimate it enters can carry part of that error.
 
 Pilot at 0 Hz
 ^^^^^^^^^^^^^
@@ -142,8 +227,8 @@ k_lo        (k_0 - ((o + 2047) >> 11)) mod 2^20, the carrier at or below 0 Hz
 D_x         Dx of the guard in use, 12 while both guards are judged
 h_j         k_hi mod D_x = 0 or k_lo mod D_x = 0
 k_h         k_hi when k_hi mod D_x = 0, else k_lo (the held carrier)
-δ_j         (o mod 2048) when k_hi mod D_x = 0, else (o mod 2048) - 2048 (the distance of k_h
-            above 0 Hz in carriers · 2^11)
+δ_j         (o mod 2048) when k_hi mod D_x = 0, else -((-o) mod 2048) (the distance of k_h
+            above 0 Hz in carriers · 2^11, 0 at a whole number of carriers)
 g_j         h_j and r(P) for the step P of the guard in use. While both guards are judged,
             h_j and r(P_64), or h_j, k_h mod 24 = 0 and r(P_32)
 =========== =================================================================================
@@ -183,10 +268,13 @@ Field               Value
 ``term_distance``   δ_j
 ``term_turn_64``    P_64
 ``term_turn_32``    P_32
+``term_zone``       z (6 bits), from the q kept at sample J of σ's own boundary and the
+                    word of the decided sample
 =================== ===============================================================
 
-The fields carry these values whether or not h_j is set, and the estimator reads k_h, δ
-and the steps only when it is. The decided sample lies between b_e + 4 and J - 2 of that
+The fields carry these values whether or not h_j is set. The estimator reads the steps only
+when h_j is set, and k_h and δ when h_j is set or z is not 0. The first symbol of a run has
+no own boundary reported, so its z is formed with q = 0. The decided sample lies between b_e + 4 and J - 2 of that
 boundary, because output e is reported 11 clocks after it is formed and input J - 1 is
 accepted no earlier than 38 clocks after it. The word changes only at sample J of a
 boundary, a restart or a write of ``man_nco``, so in automatic mode the terms are exactly
@@ -331,18 +419,27 @@ other report is dropped, and so is every report before the first framed boundary
 
 With a tuner DC of up to 8 input LSB per part, the first report comes from one of data
 symbols 0 to 3 and is applied four (frequency-only) or eight (two-dimensional) symbols
-later, when M has settled to within about 13% (frequency-only) or 2% of its final value.
-Every valid data cell from data symbol 8 in frequency-only mode and from data symbol 12 in
-two-dimensional mode is therefore held to 45 dB at any offset. At the end of a case of at
-least 28 data symbols ``FE_DC_STAT`` lies within 2 front-end LSB per part of 8 times the
-tuner DC, in both modes and at any offset. These bounds hold in a window where the loop
-stops (g_j). Elsewhere only the loop removes the DC, with a time constant of 2^(dc_shift + 8)
-input samples (126 symbols in the 8 MHz mode at the reset shift of 12). Until then the DC
-stays on the carriers near 0 Hz. Where a carrier is given to the estimator without g_j, its
-pilot is replaced and its data cell corrected by the estimator's reports, and elsewhere none
-of those carriers carries a scattered pilot.
+later, when M has settled to within about 13% (frequency-only) or 2% of its final value. At
+the end of a case of at least 28 data symbols ``FE_DC_STAT`` then lies within 2 front-end
+LSB per part of 8 times the tuner DC, in both modes and at any offset. Until the first entry
+applies, the DC lies on the held carrier, whose pilot is replaced and whose data cell is
+corrected or erased. At an offset that is not a whole number of carriers it also leaks to
+the other carriers, which can hold a data symbol below 45 dB up to data symbol 7 in
+frequency-only mode and data symbol 11 in two-dimensional mode. These bounds hold in a window
+where the loop stops (g_j).
 
-``FE_DC_STAT`` shows D, which follows the tuner DC also in a held window. FE_DC is only the
+Where the loop runs without h_j, the gears remove the tuner DC from the second symbol after
+the first framed boundary on, to within the error of the estimate given in section `Zone near
+0 Hz`_, and the estimator erases the data cells of the zone. ``FE_DC_STAT`` then shows the
+tuner DC with that error, about 9 front-end LSB per part RMS after 28 data symbols at a
+complex input RMS of 512 LSB, so the 2 LSB bound above is not met there. Where a carrier is
+given to the estimator without g_j, the loop runs at the gain 2^-(``dc_shift`` + 8), its
+pilot is replaced and its data cell corrected by the estimator's reports, and at an offset
+that is not a whole number of carriers the DC leaks to the other carriers at that loop's
+time constant.
+
+``FE_DC_STAT`` shows the D in use, which is L outside an override and changes only at
+sample J of a framed boundary. It follows the tuner DC also in a held window. FE_DC is only the
 preset of A and M and the override value.
 
 IQ imbalance correction
@@ -648,16 +745,20 @@ each step of an accepted sample is registered, counted from the accepting clock 
 Step                          Clock     Multipliers
 ============================= ========= ================================================
 Rate check                    0         none
-DC removal                    1         none
+DC removal, error e and L     1         none
 DC report difference d        1         none
 DC mean error                 1         none
 DC mean update                2         none
 DC hold offset o              1         constant 87381 only
 DC hold e, P, k_hi and k_lo   2         constants 130 and 129 only
-DC hold decision              3         none
+DC zone reach f               2         none
+DC gear s and age q           2         none
+DC loop term at the last gear 2         none
+DC loop term at s             3         none
+DC hold decision, W·f, 63·f   3         1 (6 x 11), constant 63
 DC report products            2         4 (17 x 20)
 DC report step Δ              3         none
-DC loop update and hold       4         none
+DC loop update, hold and c    4         none
 NCO S, δ and q                -3        constant K only
 NCO C and δ·S                 -2        1 (24 x 17)
 NCO δ·C                       -1        the 1 of δ·S
@@ -695,6 +796,12 @@ Bound assertions check that no two of these steps fall in one clock. The delay l
 resampler holds still while the four branch operands are loaded, so the pair sums and
 differences are formed from the line as each operand is loaded.
 
+One shifter per part forms the DC loop term of a sample at the last gear and then at s_j,
+and the update takes the one that h_j selects. W is read from the zone table into a register in every
+clock, so it follows q from the clock after the latch, and z is formed from the registered
+products W·f and 63·f (the W of q = 0), h_j and the entry flag when the terms of a symbol
+are registered.
+
 An output sample leaves 16 clocks after the edge that accepts the sample b_n + 4, with
 ``out.valid`` high for one clock, so output strobes are at least four clocks apart. The eight
 branch multipliers serve one branch per clock, and the next output can start its branches
@@ -706,8 +813,11 @@ Tests
 The unit tests in ``dv/fe`` drive the testbench ``tb_cpd_fe`` and check its output with
 ``dv/fe/fe_check.py``. Every test except ``fe_freeze`` runs the bit-true model
 ``dv/fe/fe_model.py``, written from this section, on the logged strobes and requires every
-output sample, the status record and the event counts to match. The tests and their figures
-are listed in the following table.
+output sample, the status record and the event counts to match. Where the test frames
+symbols, the sequence number, held flag and zone of every hold term must match as well. The
+``fe_hold_terms`` tests drive ``tb_cpd_fe_terms`` instead, and ``dv/fe/fe_terms_check.py``
+requires every term pulse to match the tables of this section and the reference model. The
+tests and their figures are listed in the following table.
 
 ========================== ====================================================================
 Test                       Stimulus and figure
@@ -757,6 +867,25 @@ Test                       Stimulus and figure
                            only
 ``fe_dc_tables``           Every index of the two DC gain tables, read from the RTL, must equal
                            the value that ``scripts/gen_fe_dc_gain.py`` computes
+``fe_dc_gear_late``        Centre carrier 6918, DC (60, -35), preset (40, -24), ``dc_shift`` 12
+                           and the first framed boundary after 5,000 outputs. The D taken there
+                           must lie within 16 front-end LSB of the preset, and the D of five
+                           framer periods later within 100 of (480, -280)
+``fe_dc_gear_held``        Centre carrier 6960 at GI 1/128, where the carrier at 0 Hz is given
+                           to the estimator and the loop runs. D must stay within 24 front-end
+                           LSB of the preset for 16,000 samples, and 8,000 samples after a word
+                           of 4096 moves 0 Hz off the grid it must lie within 100 of (480, -280)
+``fe_hold_terms``          Automatic mode, a framed boundary every 4160 outputs, a word drawn
+                           from a list of ten for every symbol and a restart after 12 symbols.
+                           The age q follows from the samples of the windows without h. Also
+                           ``_half`` (centre carrier 101568), ``_6m``, ``_gi128`` and
+                           ``_geared`` (``dc_shift`` 0)
+``fe_hold_terms_zone``     Centre carrier 6918 and the words of the list in turn, which give z
+                           at whole, quarter and half carriers and 0 in held symbols. Also
+                           ``_6m`` at centre carrier 6920
+``fe_hold_terms_age``      Same at ``dc_shift`` 4, where q stops at 13
+``fe_hold_terms_freeze``   Same at ``dc_shift`` 12 with ``dc_freeze``, where q stays 0
+``fe_hold_terms_override`` Same with ``dc_override``, where q is 21 from the first latch
 ``fe_agc``                 Output power against the target after settling
 ``fe_agc_gear_m18``        Register reset values in automatic mode, noise at a complex input
                            RMS of 64 LSBs (18 dB below the level of the target). The block of

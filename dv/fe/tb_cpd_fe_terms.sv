@@ -11,7 +11,7 @@ module tb_cpd_fe_terms;
   localparam realtime CLK_PERIOD = 13.672ns;
   localparam int unsigned WATCHDOG_CYCLES = 3_000_000;
   localparam int unsigned SYMBOL_OUTPUTS = 4160;
-  localparam int unsigned WORDS = 8;
+  localparam int unsigned WORDS = 10;
 
   // ---------------------------------------------------------------------------
   // Clock, reset and DUT
@@ -46,6 +46,8 @@ module tb_cpd_fe_terms;
   int    errors;
   bit    running;
   int    words[WORDS];
+  bit    rotate;
+  int    word_count;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -62,10 +64,11 @@ module tb_cpd_fe_terms;
   // Term pulses
   always @(posedge clk) begin
     if (rst_n && dc_bus.term_valid) begin
-      $fdisplay(log_file, "term %0d %0d %0d %0d %0d %0d %0d", cycle, longint'(dc_bus.term_seq),
-                longint'(dc_bus.term_held), longint'(dc_bus.term_carrier),
-                longint'($signed(dc_bus.term_distance)), longint'(dc_bus.term_turn_64),
-                longint'(dc_bus.term_turn_32));
+      $fdisplay(log_file, "term %0d %0d %0d %0d %0d %0d %0d %0d", cycle,
+                longint'(dc_bus.term_seq), longint'(dc_bus.term_held),
+                longint'(dc_bus.term_carrier), longint'($signed(dc_bus.term_distance)),
+                longint'(dc_bus.term_turn_64), longint'(dc_bus.term_turn_32),
+                longint'(dc_bus.term_zone));
     end
   end
 
@@ -155,6 +158,12 @@ module tb_cpd_fe_terms;
     loop_bus.bnd_framed = 1'b0;
   endtask
 
+  // With +rotate the words are taken in turn, else at random
+  function automatic int next_word();
+    word_count++;
+    return rotate ? words[word_count % WORDS] : words[$urandom % WORDS];
+  endfunction
+
   task automatic post(int index, int word);
     loop_bus.apply_valid = 1'b1;
     loop_bus.apply_index = elem_index_t'(index);
@@ -174,7 +183,7 @@ module tb_cpd_fe_terms;
       index = (seq + 1) * int'(SYMBOL_OUTPUTS) - 1;
       pulse_framed(seq, index);
       if (seq == 0) begin
-        post(index, words[$urandom % WORDS]);
+        post(index, next_word());
       end
       if (restart_last && seq == symbols - 1) begin
         loop_bus.restart_req   = 1'b1;
@@ -189,7 +198,7 @@ module tb_cpd_fe_terms;
         return;
       end
       idle(100 + $urandom % 400);
-      post(index + int'(SYMBOL_OUTPUTS), words[$urandom % WORDS]);
+      post(index + int'(SYMBOL_OUTPUTS), next_word());
     end
   endtask
 
@@ -197,6 +206,9 @@ module tb_cpd_fe_terms;
     int unsigned centre;
     int          six;
     int          guard;
+    int          shift;
+    int          freeze;
+    int          override;
     if (!$value$plusargs("centre=%d", centre)) begin
       centre = 6912;
     end
@@ -206,15 +218,33 @@ module tb_cpd_fe_terms;
     if (!$value$plusargs("gi128=%d", guard)) begin
       guard = 0;
     end
+    if (!$value$plusargs("dc_shift=%d", shift)) begin
+      shift = 12;
+    end
+    if (!$value$plusargs("dc_freeze=%d", freeze)) begin
+      freeze = 0;
+    end
+    if (!$value$plusargs("dc_override=%d", override)) begin
+      override = 0;
+    end
     cfg_bus.cfg.window_start = CARRIER_W'(centre - 1704);
     cfg_bus.cfg.bw6          = 1'(six);
     cfg_bus.cfg.gi128        = 1'(guard);
+    cfg_bus.cfg.dc_shift     = 4'(shift);
+    cfg_bus.cfg.dc_freeze    = 1'(freeze);
+    cfg_bus.cfg.dc_override  = 1'(override);
     $fdisplay(log_file, "cfg window_start %0d", centre - 1704);
     $fdisplay(log_file, "cfg bw6 %0d", six);
     $fdisplay(log_file, "cfg gi128 %0d", guard);
+    $fdisplay(log_file, "cfg dc_shift %0d", shift);
+    $fdisplay(log_file, "cfg dc_freeze %0d", freeze);
+    $fdisplay(log_file, "cfg dc_override %0d", override);
 
-    // held and free words in both modes, with offsets on either side of 0 Hz
-    words = '{0, 100, 1024, -1024, 768, 4096, -7000, 700000};
+    // Held and free words in both modes, with offsets on either side of 0 Hz. At centre
+    // carrier 6918 only 12288 and 13312 reach a carrier on the grid.
+    words = '{0, 100, 512, 1024, -1024, -1536, 4096, 12288, 13312, 700000};
+    rotate = $test$plusargs("rotate");
+    word_count = 0;
     @(negedge clk);
     rst_n = 1'b0;
     idle(5);

@@ -726,7 +726,7 @@ class Estimator:
             seq_q[slot] = sat(rnd(int(np.dot(table[t - 1], c_q)), PRED_FRAC), 18)
 
     def symbol(self, desc, y_i, y_q, cls, sign, pilot_grid=None, fclass=None, held=None,
-               held_distance=0, held_turn=0):
+               held_distance=0, held_turn=0, zone=None):
         """One symbol's output fields over the span (dict of arrays).
 
         pilot_grid, for the two-dimensional mode: period (Dx), g0, the pilot values l_i, l_q
@@ -737,6 +737,7 @@ class Estimator:
         its phase step for the symbol's guard. The report that the core sends for the held
         pilot is the field dc_report (or None), erased lists the held data cells whose noise
         value is forced to 0 and corrected the held data cell taken from the last report.
+        zone is (z, k_h, delta) of a symbol whose term_zone is not 0, else None.
         """
         y_i = np.asarray(y_i, dtype=np.int64)
         y_q = np.asarray(y_q, dtype=np.int64)
@@ -763,14 +764,31 @@ class Estimator:
             self.first_report = None
             self.kept = None
             self.reported = []
-        out = self.interpolate(desc, yd_i, yd_q, l_i, l_q, cls, period, g0, fclass, own, held,
-                               own_ls)
-        return self._held(desc, held, held_distance, held_turn, sign, out)
+        out = self.interpolate(desc, yd_i, yd_q, l_i, l_q, cls, period, g0, fclass, own,
+                               held, own_ls)
+        out = self._held(desc, held, held_distance, held_turn, sign, out, zone is not None)
+        return self._near_zero(out, zone)
 
     def _erase(self, out, cell):
         out["nvar"][cell] = 0
         out["nvar_exp"][cell] = 0
-        out["erased"].append(cell)
+        if cell not in out["erased"]:
+            out["erased"].append(cell)
+
+    def _near_zero(self, out, zone):
+        """The data cells of the zone near 0 Hz, abs(2048 (k - k_h) + delta) < 2048 z, erased
+        where the DC loop of the front end runs."""
+        if zone is None:
+            return out
+        width, carrier, distance = zone
+        k0 = self.cfg["window_start"] - c2.SPAN_MARGIN
+        for offset in range(-width, width + 1):
+            if abs(2048 * offset + distance) >= 2048 * width:
+                continue
+            cell = (carrier + offset - k0 + (1 << 19)) % (1 << 20) - (1 << 19)
+            if 0 <= cell < c2.SPAN_CELLS and int(out["cls"][cell]) == c2.CLS_DATA:
+                self._erase(out, cell)
+        return out
 
     def _correction(self, desc):
         """C, the DC of the kept report carried to this symbol's held data cell."""
@@ -783,14 +801,15 @@ class Estimator:
         return (int(sat(rnd(UNSCALE * int(r_i), shift), 18)),
                 int(sat(rnd(UNSCALE * int(r_q), shift), 18)))
 
-    def _held(self, desc, held, distance, turn, sign, out):
+    def _held(self, desc, held, distance, turn, sign, out, zoned=False):
         """Report sent for the held pilot and the data cells beside 0 Hz.
 
         Only a symbol whose own scattered pilot lies on the held carrier reports. The data
         cell on the held carrier is corrected by the DC of the last report, aligned to the
         symbol's exponent, or erased while there is none or an entry may have applied since.
         At a fractional offset the data cell on the other side of 0 Hz is erased until the
-        first three entries have applied.
+        first three entries have applied. In a symbol with a zone (zoned), the held carrier
+        lies inside it, so its data cell is left to the zone's erasure.
         """
         out["erased"] = []
         out["corrected"] = None
@@ -803,7 +822,7 @@ class Estimator:
 
         # the held data cell, corrected by the kept report while no entry can have applied
         kept = self.kept
-        if int(out["cls"][held]) == c2.CLS_DATA:
+        if int(out["cls"][held]) == c2.CLS_DATA and not zoned:
             lead = REPORT_LEAD[bool(self.cfg.get("est_2d"))]
             current = False
             if kept is not None:

@@ -34,6 +34,16 @@ DC_REPORT_SHIFT = 8
 DC_SHARE_FRAC = 14
 ACC_MIN = -(1 << 39)
 ACC_MAX = (1 << 39) - 1
+DC_COUNT_MAX = 1 << 23               # DC gears: count of loop samples
+DC_LATCH_FIRST = 1 << 13             # L and q take nothing at a boundary before this sample
+DC_AGE_EXTRA = 9                     # q is at most dc_shift + 9
+DC_ZONE_MAX = 63
+
+# Zone half-width W by bw6 and the age q, min(63, ceil(63 sqrt(S / 2^q)))
+DC_ZONE_WIDTH = {
+    False: (63,) * 14 + (45, 32, 23, 16, 12, 8, 6, 4, 3, 2),
+    True: (63,) * 14 + (52, 37, 26, 19, 13, 10, 7, 5, 4, 3),
+}
 
 
 # -----------------------------------------------------------------------------
@@ -139,7 +149,7 @@ def _decisions(word, bw6, window_start, gi128):
     if above % grid == 0:
         carrier, distance = above, fraction
     else:
-        carrier, distance = below, fraction - 2048
+        carrier, distance = below, -((-offset) % 2048)
     given = above % grid == 0 or below % grid == 0
     if gi128 is None:
         stop = given and (_returns(steps[0]) or (carrier % 24 == 0 and _returns(steps[1])))
@@ -168,6 +178,29 @@ def held_carrier(word, bw6, window_start, gi128=None):
     """k_h when the carrier near 0 Hz of samples advanced with NCO word 'word' is given to
     the estimator, else None."""
     return hold_terms(word, bw6, window_start, gi128)[0]
+
+
+def zone_width(age, word, bw6, given, entered=False):
+    """z of samples advanced with NCO word 'word' for the age q of L. given is h, and entered
+    tells whether a DC entry of the run has been added to A."""
+    if given and entered:
+        return 0
+    word = _signed_word(word)
+    offset = (word * 87381) >> 16 if bw6 else word
+    fraction = offset % 2048
+    near = min(fraction, 2048 - fraction)
+    bound = min(1024, (13 * near + 7) >> 3)
+    if given:
+        return (DC_ZONE_WIDTH[bool(bw6)][0] * bound + 1023) >> 10
+    return max(1, (DC_ZONE_WIDTH[bool(bw6)][age] * bound + 1023) >> 10)
+
+
+def zone_terms(age, word, bw6, window_start, gi128=None, entered=False):
+    """(z, k_h, delta) of samples advanced with NCO word 'word' for the age q of L, None
+    when z is 0."""
+    given, _, carrier, distance, _, _ = _decisions(word, bw6, window_start, gi128)
+    width = zone_width(age, word, bw6, given, entered)
+    return (width, carrier, distance) if width else None
 
 
 def dc_hold(word, bw6, window_start, gi128=None):
@@ -270,7 +303,13 @@ def _signed_word(word):
 
 
 class DcLoop:
-    """One part (I or Q) of the DC loop, run over consecutive samples."""
+    """One part (I or Q) of the DC loop, run over consecutive samples.
+
+    count is c, the number of samples that have taken the loop term at their gear, from 1
+    after the datapath reset or a restart to DC_COUNT_MAX. The gear of a sample is
+    min(dc_shift + 8, floor(log2 c)) once the gears have started and h is clear, and
+    dc_shift + 8 otherwise. age is q, kept when L takes A >> 24.
+    """
 
     def __init__(self, cfg, value):
         self.override = cfg.get("dc_override", 0)
@@ -279,24 +318,30 @@ class DcLoop:
         self.value = value
         self.acc = value << 24
         self.mean = value << 24
+        self.latched = value
+        self.count = DC_COUNT_MAX if self.override else 1
+        self.age = 0
 
-    def run(self, u, held=False, delta=None):
-        """Outputs a of the 16-bit front-end words u; held is g of every sample of u.
+    def run(self, u, held=False, delta=None, geared=False, given=False):
+        """Outputs a of the 16-bit front-end words u. held is g and given is h of every
+        sample of u, and geared tells whether the gears have started at u[0].
 
         delta, when given, is the report update of the first sample of u, which then takes
         no term of the loop.
         """
         out = np.empty(len(u), dtype=np.int64)
-        shift = self.shift
+        limit = self.shift + 8
+        counting = geared and not given
         acc = self.acc
         mean = self.mean
+        count = self.count
+        d = self.value if self.override else self.latched
         for j, x in enumerate(u.tolist()):
-            d = self.value if self.override else acc >> 24
-            a = _sat_int(x - d, 16)
-            out[j] = a
+            out[j] = _sat_int(x - d, 16)
             if self.override:
                 acc = self.value << 24
                 mean = self.value << 24
+                count = DC_COUNT_MAX
                 continue
             mean += _sat_int(x - (mean >> 24), 16) << DC_MEAN_SHIFT
             if self.freeze:
@@ -304,13 +349,27 @@ class DcLoop:
             if j == 0 and delta is not None:
                 acc = min(ACC_MAX, max(ACC_MIN, acc + (delta << 16)))
             elif not held:
-                acc = acc + (a << (16 - shift)) if shift <= 16 else acc + (a >> (shift - 16))
+                gear = min(limit, count.bit_length() - 1) if counting else limit
+                acc = acc + (_sat_int(x - (acc >> 24), 16) << (24 - gear))
+                if counting:
+                    count = min(DC_COUNT_MAX, count + 1)
         self.acc = acc
         self.mean = mean
+        self.count = count
         return out
 
+    def latch(self):
+        """L takes A >> 24 before the next sample, at sample J of a framed boundary, unless
+        dc_freeze is set, and q the age of that value. Returns whether it took it."""
+        if self.freeze:
+            return False
+        self.latched = self.value if self.override else self.acc >> 24
+        self.age = min(self.count.bit_length() - 1, self.shift + DC_AGE_EXTRA)
+        return True
+
     def estimate(self):
-        return self.value if self.override else self.acc >> 24
+        """D in use, which FE_DC_STAT shows."""
+        return self.value if self.override else self.latched
 
     def difference(self):
         """d = (M >> 24) - D of the next sample."""
@@ -325,9 +384,10 @@ def report_update(loops, entry, shift=DC_REPORT_SHIFT):
              k0[1] + ((d_i * k1[1] + d_q * k1[0]) >> shift)), (d_i, d_q))
 
 
-def dc_removal(u, cfg, value, held=False):
-    """One part (I or Q) of the DC loop over a whole stream with one hold state."""
-    return DcLoop(cfg, value).run(u, held)
+def dc_removal(u, cfg, value, held=False, given=False):
+    """One part (I or Q) of the DC loop over a whole stream with one hold state and no framed
+    boundary, so the gears never start."""
+    return DcLoop(cfg, value).run(u, held, given=given)
 
 
 class IqLoop:
@@ -523,10 +583,10 @@ def front_end(in_i, in_q, cfg):
     """
     u_i = 8 * np.asarray(in_i, dtype=np.int64)
     u_q = 8 * np.asarray(in_q, dtype=np.int64)
-    held = dc_hold(cfg.get("man_nco", 0), cfg.get("bw6", 0), cfg.get("window_start", 0),
-                   bool(cfg.get("gi128", 0)))
-    a_i = dc_removal(u_i, cfg, cfg.get("dc_i_value", 0), held)
-    a_q = dc_removal(u_q, cfg, cfg.get("dc_q_value", 0), held)
+    given, held = _decisions(cfg.get("man_nco", 0), cfg.get("bw6", 0),
+                             cfg.get("window_start", 0), bool(cfg.get("gi128", 0)))[:2]
+    a_i = dc_removal(u_i, cfg, cfg.get("dc_i_value", 0), held, given)
+    a_q = dc_removal(u_q, cfg, cfg.get("dc_q_value", 0), held, given)
     c_i, c_q = iq_correction(a_i, a_q, cfg)
     m_i, m_q = mixer(c_i, c_q, cfg.get("man_nco", 0))
     y_i, y_q, _ = farrow(m_i, m_q, cfg["man_step"])
@@ -573,6 +633,15 @@ class Stream:
         self.dc_freeze = cfg.get("dc_freeze", 0)
         self.dc_dropped = []
         self.dc_stale = []
+
+        # L and its age q are taken at sample J of every framed boundary from input sample
+        # 2^13 on, and the gears start at J of the first framed boundary
+        self.latches = set()
+        self.age_history = [(0, 0)]
+        self.gear_start = None
+
+        # input sample J - 1 of the first DC entry added to A in the run
+        self.first_entry = None
 
         # guard in use for the hold decisions, guards[j0] from input sample j0 on
         self.guard = initial_guard(cfg)
@@ -652,6 +721,28 @@ class Stream:
         j = self.base(n)
         return hold_terms(self.word_at(j), self.bw6, self.window_start, self.guard_at(j))
 
+    def age_at(self, j):
+        """q kept with the L in use at input sample j (j < mixed)."""
+        age = 0
+        for first, value in self.age_history:
+            if first > j:
+                break
+            age = value
+        return age
+
+    def entered_at(self, j):
+        """A DC entry of the run has been added to A at or before input sample j."""
+        return self.first_entry is not None and self.first_entry <= j
+
+    def zone_at(self, n, word=None, gi128=None):
+        """zone_terms of the base of output n, with the q, entry flag, word and guard in use
+        there unless the word and guard are given."""
+        j = self.base(n)
+        word = self.word_at(j) if word is None else word
+        gi128 = self.guard_at(j) if gi128 is None else gi128
+        return zone_terms(self.age_at(j), word, self.bw6, self.window_start, gi128,
+                          self.entered_at(j))
+
     def dc_report(self, seq, t_i, t_q, v_i, v_q, continual, distance, turn):
         """Report of the held pilot of symbol seq: its ratio waits for its boundary.
 
@@ -691,8 +782,13 @@ class Stream:
                     raise RuntimeError("guard for input %d, mixer already at %d" % (
                         first_input, self.mixed))
                 self.guards[int(first_input)] = bool(gi128)
+        if first_input < self.mixed:
+            raise RuntimeError("DC latch for input %d, mixer already at %d" % (
+                first_input, self.mixed))
+        self.latches.add(int(first_input))
         if self.first_framed is None:
             self.first_framed = seq & 0xFFFF
+            self.gear_start = int(first_input)
         self.last_boundary = seq & 0xFFFF
         owner = (seq - self.report_lag) & 0xFFFF
         if owner not in self.ratios:
@@ -730,10 +826,15 @@ class Stream:
             if not self.guard_history or self.guard_history[-1][1] != self.guard:
                 self.guard_history.append((j, self.guard))
             later = [k for k in list(self.words) + list(self.dc_due) + list(self.guards)
-                     if j < k < end]
+                     + list(self.latches) if j < k < end]
             stop = min(later) if later else end
             delta = (None, None)
-            stopped = dc_hold(self.word, self.bw6, self.window_start, self.guard)
+            given, stopped = _decisions(self.word, self.bw6, self.window_start, self.guard)[:2]
+            geared = self.gear_start is not None and j >= self.gear_start
+            if j in self.latches:
+                self.latches.discard(j)
+                if j >= DC_LATCH_FIRST and all([loop.latch() for loop in self.dc]):
+                    self.age_history.append((j, self.dc[0].age))
             if j in self.dc_due:
                 # a step is taken only where the loop stops, and the entry is dropped where
                 # the loop runs, also when the carrier is given to the estimator there
@@ -742,10 +843,12 @@ class Stream:
                 if stopped and not (self.dc_override or self.dc_freeze):
                     delta = step
                     self.amplitude.taken(entry, d, owner)
+                    if self.first_entry is None:
+                        self.first_entry = j
                 else:
                     self.dc_dropped.append(owner)
-            a_i = self.dc[0].run(self.u_i[j:stop], stopped, delta[0])
-            a_q = self.dc[1].run(self.u_q[j:stop], stopped, delta[1])
+            a_i = self.dc[0].run(self.u_i[j:stop], stopped, delta[0], geared, given)
+            a_q = self.dc[1].run(self.u_q[j:stop], stopped, delta[1], geared, given)
             c_i, c_q = self.iq.run(a_i, a_q)
             span = np.arange(stop - j, dtype=np.int64)
             theta = (self.theta + span * self.word) % (1 << 24)

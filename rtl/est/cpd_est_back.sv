@@ -67,7 +67,11 @@ module cpd_est_back
     input  fft_sample_t                       correct_q,
     input  span_t                             erase_span,
     input  logic                              erase_other,
-    input  span_t                             erase_other_span
+    input  span_t                             erase_other_span,
+    // data cells near tuner 0 Hz
+    input  logic                              erase_zone,
+    input  span_t                             erase_zone_first,
+    input  span_t                             erase_zone_last
 );
 
   localparam int unsigned PIPE_STAGES = 5 + ROT_LATENCY;
@@ -919,6 +923,11 @@ module cpd_est_back
 
   assign held_cell = s5_side.cls == CLS_DATA && s5_side.span == erase_span;
 
+  logic zone_cell;
+
+  assign zone_cell = erase_zone && s5_side.span >= erase_zone_first &&
+                     s5_side.span <= erase_zone_last;
+
   always_comb begin
     if (cell_noise[NOISE_W-1]) begin
       double_nvar = '1;
@@ -948,14 +957,14 @@ module cpd_est_back
     rot_side[0]          <= s5_side;
     rot_side[0].nvar     <= NVAR_W'(cell_noise >> noise_shift);
     rot_side[0].nvar_exp <= NVAR_EXP_W'(noise_shift);
-    if (held_cell && correct) begin
+    if (held_cell && correct && !zone_cell) begin
       rot_side[0].i        <= sat_cell(s5_side.i, correct_i);
       rot_side[0].q        <= sat_cell(s5_side.q, correct_q);
       rot_side[0].nvar     <= double_nvar;
       rot_side[0].nvar_exp <= double_exp;
     end
     if (s5_side.cls == CLS_DATA && ((erase && s5_side.span == erase_span) ||
-        (erase_other && s5_side.span == erase_other_span))) begin
+        (erase_other && s5_side.span == erase_other_span) || zone_cell)) begin
       rot_side[0].nvar     <= '0;
       rot_side[0].nvar_exp <= '0;
     end

@@ -256,6 +256,10 @@ module cpd_est_core
   logic signed [DC_DISTANCE_W-1:0] term_distance;
   logic        [    DC_TURN_W-1:0] term_turn_64;
   logic        [    DC_TURN_W-1:0] term_turn_32;
+  logic        [    DC_ZONE_W-1:0] term_zone;
+  logic                            term_zone_near;
+  span_t                           term_zone_first;
+  span_t                           term_zone_last;
 
   cpd_est_terms u_terms (
       .clk          (clk),
@@ -267,6 +271,8 @@ module cpd_est_core
       .term_distance(dc.term_distance),
       .term_turn_64 (dc.term_turn_64),
       .term_turn_32 (dc.term_turn_32),
+      .term_zone    (dc.term_zone),
+      .first_carrier(first_carrier),
       .arrive       (arrival),
       .arrive_seq   (arrival_seq),
       .start        (symbol_start && !held.desc.preamble),
@@ -276,7 +282,11 @@ module cpd_est_core
       .remainder    (term_remainder),
       .distance     (term_distance),
       .turn_64      (term_turn_64),
-      .turn_32      (term_turn_32)
+      .turn_32      (term_turn_32),
+      .zone         (term_zone),
+      .zone_near    (term_zone_near),
+      .zone_first   (term_zone_first),
+      .zone_last    (term_zone_last)
   );
 
   carrier_t                        held_offset;
@@ -319,6 +329,26 @@ module cpd_est_core
       held_distance <= term_distance;
       held_far      <= term_distance >= HELD_FAR || term_distance <= -HELD_FAR;
       held_turn     <= held.desc.gi128 ? term_turn_32 : term_turn_64;
+    end
+  end
+
+  // Data cells in the zone near 0 Hz, bounds clamped to the span
+  logic  zone_active;
+  span_t zone_first;
+  span_t zone_last;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      zone_active <= 1'b0;
+    end else if (symbol_start) begin
+      zone_active <= term_zone != '0 && term_zone_near && !held.desc.preamble;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (symbol_start) begin
+      zone_first <= term_zone_first;
+      zone_last  <= term_zone_last;
     end
   end
 
@@ -756,7 +786,10 @@ module cpd_est_core
       .correct_q        (correct_q),
       .erase_span       (held_span),
       .erase_other      (held_active && held_erase && held_far),
-      .erase_other_span (held_other)
+      .erase_other_span (held_other),
+      .erase_zone       (zone_active),
+      .erase_zone_first (zone_first),
+      .erase_zone_last  (zone_last)
   );
 
 endmodule

@@ -16,6 +16,8 @@ module cpd_est_terms
     input logic signed [DC_DISTANCE_W-1:0] term_distance,
     input logic        [    DC_TURN_W-1:0] term_turn_64,
     input logic        [    DC_TURN_W-1:0] term_turn_32,
+    input logic        [    DC_ZONE_W-1:0] term_zone,
+    input carrier_t                        first_carrier,
 
     input logic arrive,
     input seq_t arrive_seq,
@@ -27,12 +29,20 @@ module cpd_est_terms
     output logic        [   TERM_REM_W-1:0] remainder,
     output logic signed [DC_DISTANCE_W-1:0] distance,
     output logic        [    DC_TURN_W-1:0] turn_64,
-    output logic        [    DC_TURN_W-1:0] turn_32
+    output logic        [    DC_TURN_W-1:0] turn_32,
+    output logic        [    DC_ZONE_W-1:0] zone,
+    output logic                            zone_near,
+    output span_t                           zone_first,
+    output span_t                           zone_last
 );
 
   localparam int unsigned ENTRIES = 16;
   localparam int unsigned INDEX_W = $clog2(ENTRIES);
   localparam int unsigned LOW_W = 5;
+  localparam int unsigned OFFSET_W = CARRIER_W + 1;
+
+  typedef logic signed [OFFSET_W-1:0] offset_t;
+  typedef logic signed [ZONE_REACH_W-1:0] reach_t;
 
   typedef struct packed {
     seq_t                            seq;
@@ -42,6 +52,10 @@ module cpd_est_terms
     logic signed [DC_DISTANCE_W-1:0] distance;
     logic [DC_TURN_W-1:0]            turn_64;
     logic [DC_TURN_W-1:0]            turn_32;
+    logic [DC_ZONE_W-1:0]            zone;
+    logic                            zone_near;
+    span_t                           zone_first;
+    span_t                           zone_last;
   } entry_t;
 
   function automatic logic [1:0] modulo3(input carrier_t number);
@@ -80,13 +94,17 @@ module cpd_est_terms
 
   always_ff @(posedge clk) begin
     if (term_valid) begin
-      staged.seq       <= term_seq;
-      staged.held      <= term_held;
-      staged.carrier   <= term_carrier;
-      staged.remainder <= '0;
-      staged.distance  <= term_distance;
-      staged.turn_64   <= term_turn_64;
-      staged.turn_32   <= term_turn_32;
+      staged.seq        <= term_seq;
+      staged.held       <= term_held;
+      staged.carrier    <= term_carrier;
+      staged.remainder  <= '0;
+      staged.distance   <= term_distance;
+      staged.turn_64    <= term_turn_64;
+      staged.turn_32    <= term_turn_32;
+      staged.zone       <= term_zone;
+      staged.zone_near  <= 1'b0;
+      staged.zone_first <= '0;
+      staged.zone_last  <= '0;
     end
   end
 
@@ -107,9 +125,62 @@ module cpd_est_terms
   assign lift       = (lift_sum >= 3'd6) ? 2'(lift_sum - 3'd6) :
                       (lift_sum >= 3'd3) ? 2'(lift_sum - 3'd3) : lift_sum[1:0];
 
+  // ---------------------------------------------------------------------------
+  // Zone near 0 Hz against the held carrier
+  // ---------------------------------------------------------------------------
+  // abs(2048 (k - k_h) + d) < 2048 z holds from k_h - below to k_h + above.
+  // A distance of -2048 is never sent, but it is kept exact and raises the
+  // lower bound by one.
+  localparam logic [DC_DISTANCE_W-1:0] DISTANCE_MIN = {1'b1, {(DC_DISTANCE_W - 1) {1'b0}}};
+
+  logic   distance_below;
+  logic   distance_above;
+  reach_t zone_below;
+  reach_t zone_above;
+
+  assign distance_below = staged.distance[DC_DISTANCE_W-1];
+  assign distance_above = !distance_below && staged.distance != '0;
+  assign zone_below = reach_t'(staged.zone) - reach_t'(1) + reach_t'(distance_above) -
+                      reach_t'(staged.distance == DISTANCE_MIN);
+  assign zone_above = reach_t'(staged.zone) - reach_t'(1) + reach_t'(distance_below);
+
+  logic     formed_valid;
+  entry_t   formed;
+  carrier_t formed_offset;
+  reach_t   formed_below;
+  reach_t   formed_above;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      formed_valid <= 1'b0;
+    end else begin
+      formed_valid <= staged_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (staged_valid) begin
+      formed           <= staged;
+      formed.remainder <= {lift, low};
+      formed_offset    <= staged.carrier - first_carrier;
+      formed_below     <= zone_below;
+      formed_above     <= zone_above;
+    end
+  end
+
+  // The held carrier's span offset is taken modulo 2^20 as a signed value
+  offset_t zone_start;
+  offset_t zone_end;
+
+  assign zone_start = offset_t'(signed'(formed_offset)) - offset_t'(formed_below);
+  assign zone_end   = offset_t'(signed'(formed_offset)) + offset_t'(formed_above);
+
   always_comb begin
-    write_entry           = staged;
-    write_entry.remainder = {lift, low};
+    write_entry = formed;
+    write_entry.zone_near = !zone_end[OFFSET_W-1] && zone_start < offset_t'(SPAN_CELLS);
+    write_entry.zone_first = zone_start[OFFSET_W-1] ? '0 : span_t'(zone_start);
+    write_entry.zone_last  = (zone_end >= offset_t'(SPAN_CELLS)) ? span_t'(SPAN_CELLS - 1) :
+                             span_t'(zone_end);
   end
 
   // ---------------------------------------------------------------------------
@@ -121,7 +192,7 @@ module cpd_est_terms
   for (genvar n = 0; n < ENTRIES; n++) begin : g_entry
     logic write;
 
-    assign write = staged_valid && staged.seq[INDEX_W-1:0] == INDEX_W'(n);
+    assign write = formed_valid && formed.seq[INDEX_W-1:0] == INDEX_W'(n);
 
     always_ff @(posedge clk) begin
       if (!rst_n) begin
@@ -166,6 +237,7 @@ module cpd_est_terms
       queued[write_ptr]      <= arrive_entry;
       queued[write_ptr].seq  <= arrive_seq;
       queued[write_ptr].held <= arrive_match && arrive_entry.held;
+      queued[write_ptr].zone <= arrive_match ? arrive_entry.zone : '0;
     end
   end
 
@@ -188,12 +260,19 @@ module cpd_est_terms
   // ---------------------------------------------------------------------------
   // Terms of the symbol that starts
   // ---------------------------------------------------------------------------
-  assign head      = queued[read_ptr];
-  assign held      = count != '0 && head.seq == start_seq && head.held;
-  assign carrier   = head.carrier;
-  assign remainder = head.remainder;
-  assign distance  = head.distance;
-  assign turn_64   = head.turn_64;
-  assign turn_32   = head.turn_32;
+  logic head_match;
+
+  assign head_match = count != '0 && head.seq == start_seq;
+  assign head       = queued[read_ptr];
+  assign held       = head_match && head.held;
+  assign carrier    = head.carrier;
+  assign remainder  = head.remainder;
+  assign distance   = head.distance;
+  assign turn_64    = head.turn_64;
+  assign turn_32    = head.turn_32;
+  assign zone       = head_match ? head.zone : '0;
+  assign zone_near  = head.zone_near;
+  assign zone_first = head.zone_first;
+  assign zone_last  = head.zone_last;
 
 endmodule
