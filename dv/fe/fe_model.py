@@ -142,8 +142,8 @@ def dc_entry(report, state, bw6, two_d, tables):
 
 
 def zone_width(bw6, age):
-    """W = min(63, ceil(57 sqrt(S / 2^q))) with S = 8320 or 11093 input samples per symbol."""
-    bound = -(-57 * 57 * (11093 if bw6 else 8320) >> age)
+    """W = min(63, ceil(63 sqrt(S / 2^q))) with S = 8320 or 11093 input samples per symbol."""
+    bound = -(-63 * 63 * (11093 if bw6 else 8320) >> age)
     return min(63, math.isqrt(bound - 1) + 1)
 
 
@@ -205,7 +205,7 @@ class Config:
     def zone(self, word, given, age, entered):
         """Half-width z of the zone near 0 Hz of a symbol advanced with word."""
         offset = (word * 87381) >> 16 if self.bw6 else word
-        reach = min(1024, 3 * min(offset % 2048, 2048 - offset % 2048))
+        reach = min(1024, (13 * min(offset % 2048, 2048 - offset % 2048) + 7) >> 3)
         if given:
             return 0 if entered else (zone_width(self.bw6, 0) * reach + 1023) >> 10
         return max(1, (zone_width(self.bw6, age) * reach + 1023) >> 10)

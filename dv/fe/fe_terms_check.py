@@ -24,8 +24,8 @@ SYMBOL_SAMPLES = (8320, 11093)
 
 
 def zone_width(bw6, age):
-    """W = min(63, ceil(57 sqrt(S / 2^q))): the smallest n with n^2 >= ceil(57^2 S / 2^q)."""
-    bound = -(-57 * 57 * SYMBOL_SAMPLES[bw6] >> age)
+    """W = min(63, ceil(63 sqrt(S / 2^q))): the smallest n with n^2 >= ceil(63^2 S / 2^q)."""
+    bound = -(-63 * 63 * SYMBOL_SAMPLES[bw6] >> age)
     return min(63, math.isqrt(bound - 1) + 1)
 
 
@@ -47,7 +47,7 @@ def table_terms(word, bw6, window_start, gi128, age):
     k_h = k_hi if k_hi % grid == 0 else k_lo
     delta = offset % 2048 if k_hi % grid == 0 else -(-offset % 2048)
     near = min(offset % 2048, 2048 - offset % 2048)
-    reach = min(1024, 3 * near)
+    reach = min(1024, (13 * near + 7) >> 3)
     if held:
         zone = (zone_width(bw6, 0) * reach + 1023) >> 10
     else:

@@ -39,10 +39,10 @@ DC_LATCH_FIRST = 1 << 13             # L and q take nothing at a boundary before
 DC_AGE_EXTRA = 9                     # q is at most dc_shift + 9
 DC_ZONE_MAX = 63
 
-# Zone half-width W by bw6 and the age q, min(63, ceil(57 sqrt(S / 2^q)))
+# Zone half-width W by bw6 and the age q, min(63, ceil(63 sqrt(S / 2^q)))
 DC_ZONE_WIDTH = {
-    False: (63,) * 13 + (58, 41, 29, 21, 15, 11, 8, 6, 4, 3, 2),
-    True: (63,) * 13 + (63, 47, 34, 24, 17, 12, 9, 6, 5, 3, 3),
+    False: (63,) * 14 + (45, 32, 23, 16, 12, 8, 6, 4, 3, 2),
+    True: (63,) * 14 + (52, 37, 26, 19, 13, 10, 7, 5, 4, 3),
 }
 
 
@@ -189,7 +189,7 @@ def zone_width(age, word, bw6, given, entered=False):
     offset = (word * 87381) >> 16 if bw6 else word
     fraction = offset % 2048
     near = min(fraction, 2048 - fraction)
-    bound = min(1024, 3 * near)
+    bound = min(1024, (13 * near + 7) >> 3)
     if given:
         return (DC_ZONE_WIDTH[bool(bw6)][0] * bound + 1023) >> 10
     return max(1, (DC_ZONE_WIDTH[bool(bw6)][age] * bound + 1023) >> 10)

@@ -295,7 +295,9 @@ module cpd_fe_dc_hold
   // ---------------------------------------------------------------------------
   localparam int unsigned REACH_FRAC = 10;
   localparam int unsigned REACH_W = REACH_FRAC + 1;
-  localparam int unsigned NEAR_TRIPLE_W = CARRIER_FRAC + 1;
+  localparam int unsigned NEAR_SCALED_W = CARRIER_FRAC + 3;
+  localparam int unsigned REACH_SLOPE = 13;  // f = 13 t / 8, above 1024 sin(pi t / 2048)
+  localparam int unsigned REACH_SHIFT = 3;
   localparam int unsigned ZONE_PRODUCT_W = REACH_W + DC_ZONE_W;
   localparam logic [REACH_W-1:0] REACH_MAX = REACH_W'(1 << REACH_FRAC);
   localparam logic [ZONE_PRODUCT_W-1:0] ZONE_ROUND = ZONE_PRODUCT_W'((1 << REACH_FRAC) - 1);
@@ -305,16 +307,15 @@ module cpd_fe_dc_hold
                                                       input logic [DC_AGE_W-1:0] q);
     logic [DC_ZONE_W-1:0] width;
     unique case (q)
-      5'd13:   width = six ? 6'd63 : 6'd58;
-      5'd14:   width = six ? 6'd47 : 6'd41;
-      5'd15:   width = six ? 6'd34 : 6'd29;
-      5'd16:   width = six ? 6'd24 : 6'd21;
-      5'd17:   width = six ? 6'd17 : 6'd15;
-      5'd18:   width = six ? 6'd12 : 6'd11;
-      5'd19:   width = six ? 6'd9 : 6'd8;
-      5'd20:   width = 6'd6;
+      5'd14:   width = six ? 6'd52 : 6'd45;
+      5'd15:   width = six ? 6'd37 : 6'd32;
+      5'd16:   width = six ? 6'd26 : 6'd23;
+      5'd17:   width = six ? 6'd19 : 6'd16;
+      5'd18:   width = six ? 6'd13 : 6'd12;
+      5'd19:   width = six ? 6'd10 : 6'd8;
+      5'd20:   width = six ? 6'd7 : 6'd6;
       5'd21:   width = six ? 6'd5 : 6'd4;
-      5'd22:   width = 6'd3;
+      5'd22:   width = six ? 6'd4 : 6'd3;
       5'd23:   width = six ? 6'd3 : 6'd2;
       default: width = 6'd63;
     endcase
@@ -322,7 +323,8 @@ module cpd_fe_dc_hold
   endfunction
 
   logic [  CARRIER_FRAC-1:0] nearest;
-  logic [ NEAR_TRIPLE_W-1:0] nearest_triple;
+  logic [ NEAR_SCALED_W-1:0] nearest_scaled;
+  logic [       REACH_W-1:0] reach_full;
   logic [       REACH_W-1:0] reach;
   logic [     DC_ZONE_W-1:0] width;
   logic [ZONE_PRODUCT_W-1:0] zone_product;
@@ -332,11 +334,13 @@ module cpd_fe_dc_hold
 
   // Distance of 0 Hz from the nearest carrier, 0 to half a carrier
   assign nearest = offset[CARRIER_FRAC-1] ? -offset[CARRIER_FRAC-1:0] : offset[CARRIER_FRAC-1:0];
-  assign nearest_triple = NEAR_TRIPLE_W'(nearest) + (NEAR_TRIPLE_W'(nearest) << 1);
+  assign nearest_scaled = NEAR_SCALED_W'(nearest) * NEAR_SCALED_W'(REACH_SLOPE) +
+      NEAR_SCALED_W'((1 << REACH_SHIFT) - 1);
+  assign reach_full = REACH_W'(nearest_scaled >> REACH_SHIFT);
 
   always_ff @(posedge clk) begin
     if (offset_valid) begin
-      reach <= (nearest_triple > NEAR_TRIPLE_W'(REACH_MAX)) ? REACH_MAX : REACH_W'(nearest_triple);
+      reach <= (reach_full > REACH_MAX) ? REACH_MAX : reach_full;
     end
   end
 
