@@ -750,7 +750,7 @@ DC mean error                 1         none
 DC mean update                2         none
 DC hold offset o              1         constant 87381 only
 DC hold e, P, k_hi and k_lo   2         constants 130 and 129 only
-DC zone reach f               2         none
+DC zone reach f               2         constant 13 only
 DC gear s and age q           2         none
 DC loop term at the last gear 2         none
 DC loop term at s             3         none
