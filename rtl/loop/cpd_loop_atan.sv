@@ -165,29 +165,56 @@ module cpd_loop_atan
     return {sum, majority, spare};
   endfunction
 
+  // Sum of a and b plus a carry in, its upper part formed for both carries
+  // out of the lower part and picked by it
+  localparam int unsigned LOW_SUM_W = WORK_W / 2;
+  localparam int unsigned HIGH_SUM_W = WORK_W - LOW_SUM_W;
+
+  function automatic work_t split_sum(input work_t a, input work_t b, input logic carry_in);
+    logic [    WORK_W-1:0] a_bits;
+    logic [    WORK_W-1:0] b_bits;
+    logic [   LOW_SUM_W:0] low;
+    logic [HIGH_SUM_W-1:0] high_plain;
+    logic [HIGH_SUM_W-1:0] high_carried;
+    a_bits = a;
+    b_bits = b;
+    low          = {1'b0, a_bits[LOW_SUM_W-1:0]} + {1'b0, b_bits[LOW_SUM_W-1:0]}
+                 + (LOW_SUM_W + 1)'(carry_in);
+    high_plain = a_bits[WORK_W-1:LOW_SUM_W] + b_bits[WORK_W-1:LOW_SUM_W];
+    high_carried = a_bits[WORK_W-1:LOW_SUM_W] + b_bits[WORK_W-1:LOW_SUM_W] + HIGH_SUM_W'(1);
+    return {low[LOW_SUM_W] ? high_carried : high_plain, low[LOW_SUM_W-1:0]};
+  endfunction
+
+  // The sign of y steers about 150 operand bits, so it is kept in register
+  // copies of its own beside work_y
+  localparam int unsigned SIGNS = 3;
+  localparam int unsigned SIGN_X = 0;
+  localparam int unsigned SIGN_Y = 1;
+  localparam int unsigned SIGN_TURNS = 2;
+
+  logic [SIGNS-1:0] first_up;
+
   // First rotation, one sum each
-  logic  first_up;
   work_t x_by_s;
   work_t y_by_s;
   work_t x_step;
   work_t y_step;
-  logic  x_carry_in;
-  logic  y_carry_in;
+  logic x_carry_in;
+  logic y_carry_in;
   work_t first_x;
   work_t first_y;
-  logic  second_up;
-  logic  x_carry;
-  logic  y_carry;
+  logic second_up;
+  logic x_carry;
+  logic y_carry;
 
-  assign first_up   = (work_y >= 0);
   assign x_by_s     = step_shift(work_x, ROTATIONS_PER_CLOCK, 0, select[COPY_X_S]);
   assign y_by_s     = step_shift(work_y, ROTATIONS_PER_CLOCK, 0, select[COPY_Y_S]);
-  assign x_step     = first_up ? y_by_s : ~y_by_s;
-  assign y_step     = first_up ? ~x_by_s : x_by_s;
-  assign x_carry_in = !first_up;
-  assign y_carry_in = first_up;
-  assign first_x    = work_x + x_step + work_t'(x_carry_in);
-  assign first_y    = work_y + y_step + work_t'(y_carry_in);
+  assign x_step     = first_up[SIGN_X] ? y_by_s : ~y_by_s;
+  assign y_step     = first_up[SIGN_Y] ? ~x_by_s : x_by_s;
+  assign x_carry_in = !first_up[SIGN_X];
+  assign y_carry_in = first_up[SIGN_Y];
+  assign first_x    = split_sum(work_x, x_step, x_carry_in);
+  assign first_y    = split_sum(work_y, y_step, y_carry_in);
   assign second_up  = (first_y >= 0);
   assign x_carry    = step_bit(first_x ^ work_x ^ x_step, select[COPY_BITS]);
   assign y_carry    = step_bit(first_y ^ work_y ^ y_step, select[COPY_BITS]);
@@ -204,8 +231,8 @@ module cpd_loop_atan
   assign y_by_t      = step_shift(work_y, ROTATIONS_PER_CLOCK, 1, select[COPY_Y_T]);
   assign x_by_st     = step_shift(work_x, 2 * ROTATIONS_PER_CLOCK, 1, select[COPY_X_ST]);
   assign y_by_st     = step_shift(work_y, 2 * ROTATIONS_PER_CLOCK, 1, select[COPY_Y_ST]);
-  assign x_step_high = first_up ? y_by_st : ~y_by_st;
-  assign y_step_high = first_up ? ~x_by_st : x_by_st;
+  assign x_step_high = first_up[SIGN_X] ? y_by_st : ~y_by_st;
+  assign y_step_high = first_up[SIGN_Y] ? ~x_by_st : x_by_st;
 
   // Second rotation, both directions and both carries
   logic  [2*WORK_W-1:0] x_up_first;
@@ -261,14 +288,18 @@ module cpd_loop_atan
   assign next_x = second_up ? x_up[y_carry] : x_down[!y_carry];
   assign next_y = second_up ? y_up[!x_carry] : y_down[x_carry];
 
-  assign turn_up   = step_angle(first_up, 1'b1, select[COPY_TURNS]);
-  assign turn_down = step_angle(first_up, 1'b0, select[COPY_TURNS]);
+  assign turn_up   = step_angle(first_up[SIGN_TURNS], 1'b1, select[COPY_TURNS]);
+  assign turn_down = step_angle(first_up[SIGN_TURNS], 1'b0, select[COPY_TURNS]);
   assign next_z    = second_up ? work_z + turn_up : work_z + turn_down;
+
+  work_t load_y;
+
+  assign load_y = work_t'(fold_y) <<< shift;
 
   always_ff @(posedge clk) begin
     if (fold_valid) begin
       work_x <= work_t'(fold_x) <<< shift;
-      work_y <= work_t'(fold_y) <<< shift;
+      work_y <= load_y;
       work_z <= fold_half ? HALF_TURN + ROUND_HALF : ROUND_HALF;
       zero   <= (magnitude == '0);
     end else if (running) begin
@@ -295,6 +326,21 @@ module cpd_loop_atan
         step <= step + 1'b1;
       end
     end
+  end
+
+  for (genvar copy = 0; copy < SIGNS; copy++) begin : g_sign
+    logic up;
+
+    (* keep *)
+    always_ff @(posedge clk) begin
+      if (fold_valid) begin
+        up <= (load_y >= 0);
+      end else if (running) begin
+        up <= (next_y >= 0);
+      end
+    end
+
+    assign first_up[copy] = up;
   end
 
   for (genvar copy = 0; copy < COPIES; copy++) begin : g_select
