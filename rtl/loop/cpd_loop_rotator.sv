@@ -40,15 +40,15 @@ module cpd_loop_rotator
   localparam scaled_t OUT_MAX = scaled_t'(131071);
   localparam scaled_t OUT_MIN = -scaled_t'(131072);
 
-  // Rounding of a + b half away from zero. (a + b + half - 1) >>> SINE_FRAC
+  // Rounding of a + b + c half away from zero. (sum + half - 1) >>> SINE_FRAC
   // rounds a negative sum, so both shifts are summed beside the sign.
-  function automatic fft_sample_t round_sum(input mult_t a, input mult_t b);
+  function automatic fft_sample_t round_sum(input mult_t a, input mult_t b, input mult_t c);
     mult_t   up;
     mult_t   down;
     scaled_t scaled;
-    up     = a + b + UNIT_HALF;
-    down   = a + b + (UNIT_HALF - mult_t'(1));
-    scaled = (a + b < 0) ? scaled_t'(down >>> SINE_FRAC) : scaled_t'(up >>> SINE_FRAC);
+    up     = a + b + c + UNIT_HALF;
+    down   = a + b + c + (UNIT_HALF - mult_t'(1));
+    scaled = (a + b + c < 0) ? scaled_t'(down >>> SINE_FRAC) : scaled_t'(up >>> SINE_FRAC);
     if (scaled > OUT_MAX) begin
       round_sum = 18'sd131071;
     end else if (scaled < OUT_MIN) begin
@@ -197,8 +197,10 @@ module cpd_loop_rotator
   mult_t cosine_trim_term;
   mult_t s4_table_i;
   mult_t s4_table_q;
-  mult_t s4_trim_i;
-  mult_t s4_trim_q;
+  mult_t s4_i_sine_trim;
+  mult_t s4_q_cosine_trim;
+  mult_t s4_i_cosine_trim;
+  mult_t s4_q_sine_trim;
 
   assign sine_trim_term   = mult_t'({1'b0, s3_sine_trim});
   assign cosine_trim_term = mult_t'({1'b0, s3_cosine_trim});
@@ -206,16 +208,18 @@ module cpd_loop_rotator
   always_ff @(posedge clk) begin
     s4_table_i <= s3_table_i;
     s4_table_q <= s3_table_q;
-    s4_trim_i  <= -(mult_t'(s3_i) * sine_trim_term) - mult_t'(s3_q) * cosine_trim_term;
-    s4_trim_q  <= mult_t'(s3_i) * cosine_trim_term - mult_t'(s3_q) * sine_trim_term;
+    s4_i_sine_trim <= -(mult_t'(s3_i) * sine_trim_term);
+    s4_q_cosine_trim <= -(mult_t'(s3_q) * cosine_trim_term);
+    s4_i_cosine_trim <= mult_t'(s3_i) * cosine_trim_term;
+    s4_q_sine_trim <= -(mult_t'(s3_q) * sine_trim_term);
   end
 
   // ---------------------------------------------------------------------------
   // Stage 5: sum and rounding
   // ---------------------------------------------------------------------------
   always_ff @(posedge clk) begin
-    out_i <= round_sum(s4_table_i, s4_trim_i);
-    out_q <= round_sum(s4_table_q, s4_trim_q);
+    out_i <= round_sum(s4_table_i, s4_i_sine_trim, s4_q_cosine_trim);
+    out_q <= round_sum(s4_table_q, s4_i_cosine_trim, s4_q_sine_trim);
   end
 
 endmodule
