@@ -242,6 +242,8 @@ Module                Before, all   Before, regs  After, all    After, regs   Wo
 ``cpd_est_outlier``   -15.33        -0.53         -2.89         -2.89         ``predicted`` to ``error``
 ``cpd_est_grid``      -7.39         -7.39         -2.65         -2.65         outlier ``predicted`` to ``error``
 ``cpd_est_back``      -7.12         -3.30         -3.05         -3.05         FIFO head to ``out.first`` port
+``cpd_loop_rotator``  3.03          3.03          4.92          4.92          ``s3_q`` to ``s4_trim_q``
+``cpd_loop``          -3.08         -3.08         -2.00         -2.00         frame arctangent ``work_y`` sign
 ===================== ============= ============= ============= ============= ==========================
 
 In ``cpd_est_back`` the failing endpoints fall from 1,313 to 338. The window registers have
@@ -423,6 +425,18 @@ In ``cpd_eq`` each equalized product takes its own copy of the reciprocal, and e
 takes its two operands from two copies of the estimate. With one copy for both squares their
 paths had 0.62 ns, and now they have more than 1.5 ns. The products have 1.35 ns, and the Newton
 step into the reciprocal leads with 1.26 ns.
+
+The last two rows are for the rotator, arctangent and CPE edits of the loops. The rotator splits
+each table value at bit 9 and spreads the products, the first-order corrections and their products
+over stages 2 to 4. It takes five clocks, one more than before, so the CPE latency is 61 clocks.
+Each arctangent clock sums its second micro-rotation in carry-save form from shifted registers, once
+for each carry into the shift position, and the pilot phases do the same in every stage. The twelve
+phasor sums of the CPE take their load and first flags from six register copies, and the magnitude
+of the cross product of adjacent changes and the pilot total no longer wait for a negation or a
+clear in front of their sums. ``cpd_loop`` goes from 328 failing endpoints to 35, all of them in
+the arctangents (the frame arctangent of the upper half leads) apart from four rotator paths of the
+CPE ramp at -0.18 ns. The fast corner has 6.40 ns (6.95 ns from the registers). The after figures
+of ``cpd_loop_rotator`` are for the rotator before its correction products were registered apart.
 
 Gate-level simulation
 ---------------------
