@@ -251,6 +251,8 @@ Module                Before, all   Before, regs  After, all    After, regs   Wo
 ``cpd_est_back``      -3.05         -3.05         -3.04         -0.95         ``step`` port to ``read_ptr`` port
 ``cpd_fe``            -7.00         -3.22         -3.80         -1.57         AGC settings port to AGC
 ``cpd_fe_dc``         1.95          5.68          2.25          6.12          report port to report step
+``cpd_loop_rotator``  3.03          3.03          4.92          4.92          ``s3_q`` to ``s4_trim_q``
+``cpd_loop``          -3.08         -3.08         -2.00         -2.00         frame arctangent ``work_y`` sign
 ===================== ============= ============= ============= ============= ==========================
 
 In ``cpd_est_back`` the failing endpoints fall from 1,313 to 338. The window registers have
@@ -475,6 +477,17 @@ where it took five. Grid pilots reach the writer at least P = 12 clocks apart, s
 spacing costs clocks only where the writer issues entries back to back, which is at most
 6 clocks more per such entry. In the estimator's unit tests most symbols take 2 clocks more,
 and the largest increase is 48 clocks, against a symbol period of at least 33,024 clocks.
+The last two rows are for the rotator, arctangent and CPE edits of the loops. The rotator splits
+each table value at bit 9 and spreads the products, the first-order corrections and their products
+over stages 2 to 4. It takes five clocks, one more than before, so the CPE latency is 61 clocks.
+Each arctangent clock sums its second micro-rotation in carry-save form from shifted registers, once
+for each carry into the shift position, and the pilot phases do the same in every stage. The twelve
+phasor sums of the CPE take their load and first flags from six register copies, and the magnitude
+of the cross product of adjacent changes and the pilot total no longer wait for a negation or a
+clear in front of their sums. ``cpd_loop`` goes from 328 failing endpoints to 35, all of them in
+the arctangents (the frame arctangent of the upper half leads) apart from four rotator paths of the
+CPE ramp at -0.18 ns. The fast corner has 6.40 ns (6.95 ns from the registers). The after figures
+of ``cpd_loop_rotator`` are for the rotator before its correction products were registered apart.
 
 Gate-level simulation
 ---------------------
