@@ -242,6 +242,9 @@ Module                Before, all   Before, regs  After, all    After, regs   Wo
 ``cpd_est_outlier``   -15.33        -0.53         -2.89         -2.89         ``predicted`` to ``error``
 ``cpd_est_grid``      -7.39         -7.39         -2.65         -2.65         outlier ``predicted`` to ``error``
 ``cpd_est_back``      -7.12         -3.30         -3.05         -3.05         FIFO head to ``out.first`` port
+``cpd_fe_agc``        0.52          4.24          1.46          4.27          ``in_q`` port to ``level_q``
+``cpd_fe_farrow``     3.00          3.00          3.63          3.63          ``mu_q`` to ``cube_low``
+``cpd_fe``            -7.00         -3.22         -7.01         -3.64         DC ratio ``armed_index``
 ===================== ============= ============= ============= ============= ==========================
 
 In ``cpd_est_back`` the failing endpoints fall from 1,313 to 338. The window registers have
@@ -423,6 +426,17 @@ In ``cpd_eq`` each equalized product takes its own copy of the reciprocal, and e
 takes its two operands from two copies of the estimate. With one copy for both squares their
 paths had 0.62 ns, and now they have more than 1.5 ns. The products have 1.35 ns, and the Newton
 step into the reciprocal leads with 1.26 ns.
+
+The last three rows are for the selects and settings of the AGC, the IQ stage and the
+resampler. Each operand of the shared multipliers of the AGC and the IQ stage selects on a
+register copy of its own of the stage valid, and the gain and the IQ corrections are taken
+from their accumulators alone, without the override select. The nominal step of the
+resampler is a register loaded from ``bw6``, and the Farrow operands, coefficient copies and
+products load in every clock without an enable. A full run of the revision before these
+edits gave the front end -0.11 ns, from the override bit of the register file through that
+select into the AGC level register. The Farrow resampler alone goes from 0.84 to 0.80 mm2
+and ``cpd_fe`` from 2.00 to 1.98 mm2. The worst paths of ``cpd_fe`` lie in the DC ratio in
+both runs, whose RTL these edits do not change.
 
 Gate-level simulation
 ---------------------
