@@ -253,6 +253,9 @@ Module                Before, all   Before, regs  After, all    After, regs   Wo
 ``cpd_fe_dc``         1.95          5.68          2.25          6.12          report port to report step
 ``cpd_loop_rotator``  3.03          3.03          4.92          4.92          ``s3_q`` to ``s4_trim_q``
 ``cpd_loop``          -3.08         -3.08         -2.00         -2.00         frame arctangent ``work_y`` sign
+``cpd_fe_agc``        0.52          4.24          1.46          4.27          ``in_q`` port to ``level_q``
+``cpd_fe_farrow``     3.00          3.00          3.63          3.63          ``mu_q`` to ``cube_low``
+``cpd_fe``            -7.00         -3.22         -7.01         -3.64         DC ratio ``armed_index``
 ===================== ============= ============= ============= ============= ==========================
 
 In ``cpd_est_back`` the failing endpoints fall from 1,313 to 338. The window registers have
@@ -488,6 +491,16 @@ clear in front of their sums. ``cpd_loop`` goes from 328 failing endpoints to 35
 the arctangents (the frame arctangent of the upper half leads) apart from four rotator paths of the
 CPE ramp at -0.18 ns. The fast corner has 6.40 ns (6.95 ns from the registers). The after figures
 of ``cpd_loop_rotator`` are for the rotator before its correction products were registered apart.
+The last three rows are for the selects and settings of the AGC, the IQ stage and the
+resampler. Each operand of the shared multipliers of the AGC and the IQ stage selects on a
+register copy of its own of the stage valid, and the gain and the IQ corrections are taken
+from their accumulators alone, without the override select. The nominal step of the
+resampler is a register loaded from ``bw6``, and the Farrow operands, coefficient copies and
+products load in every clock without an enable. A full run of the revision before these
+edits gave the front end -0.11 ns, from the override bit of the register file through that
+select into the AGC level register. The Farrow resampler alone goes from 0.84 to 0.80 mm2
+and ``cpd_fe`` from 2.00 to 1.98 mm2. The worst paths of ``cpd_fe`` lie in the DC ratio in
+both runs, whose RTL these edits do not change.
 
 Gate-level simulation
 ---------------------
