@@ -247,6 +247,9 @@ Module                Before, all   Before, regs  After, all    After, regs   Wo
 ``cpd_est_rotator``   4.54          4.54          5.28          5.28          ``s2_q`` to ``s3_i``
 ``cpd_est_outlier``   -2.89         -2.89         -0.31         -0.31         ``previous_error`` to ``forced_valid`` port
 ``cpd_est_back``      -3.05         -3.05         -3.04         -0.95         ``step`` port to ``read_ptr`` port
+``cpd_est_rotator``   5.28          5.28          5.67          5.67          ``s2_sine`` to ``s3_i_sine``
+``cpd_est_outlier``   -0.31         -0.31         0.43          0.43          ``filled`` to ``re_i``
+``cpd_est_back``      -3.04         -0.95         -3.77         -1.01         ``reference`` port to residual
 ===================== ============= ============= ============= ============= ==========================
 
 In ``cpd_est_back`` the failing endpoints fall from 1,313 to 338. The window registers have
@@ -429,7 +432,8 @@ takes its two operands from two copies of the estimate. With one copy for both s
 paths had 0.62 ns, and now they have more than 1.5 ns. The products have 1.35 ns, and the Newton
 step into the reciprocal leads with 1.26 ns.
 
-The last five rows are for the estimator. In section 5 its worst path ran from the symbol
+The eight rows from ``cpd_est_noise`` on are for the estimator, and the first five of them
+for the edits described here. In section 5 its worst path ran from the symbol
 descriptor in ``cpd_est_core`` into the fall-scaling products of the noise unit. The noise
 unit now compares the exponent of a table entry for equality with five targets, the symbol's
 exponent minus two to plus two, which it registers from the descriptor a clock after the
@@ -457,6 +461,19 @@ where it took five. Grid pilots reach the writer at least P = 12 clocks apart, s
 spacing costs clocks only where the writer issues entries back to back, which is at most
 6 clocks more per such entry. In the estimator's unit tests most symbols take 2 clocks more,
 and the largest increase is 48 clocks, against a symbol period of at least 33,024 clocks.
+
+The last three rows are for later edits of the same modules, and their before figures are the
+after figures of the rows above them. The rotator registers its four real products in stage 3
+and sums them in the rounding stage. The outlier rule compares the error energy with 64 times
+each of the two earlier errors apart, which gives the same decision as the compare with their
+maximum and takes the maximum off the path into ``forced_valid``. No endpoint of the rule
+fails at either corner now, and its worst path is a single tap product. Each filter tap of
+``cpd_est_back`` takes its own copies of the shift and bypass selects for its I and Q
+products and of the mirror select for its coefficient, which removes the stage 2 selects
+from the 10 worst register paths. The module as a whole is mapped differently in the after
+run, where the unchanged residual limit from the ``reference`` port (-3.77 ns against
+-2.81 ns) and the spread product of stage 5 (-1.01 ns from ``s4_level``) lead, and its
+failing endpoints go from 88 to 105.
 
 Gate-level simulation
 ---------------------
