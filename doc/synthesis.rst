@@ -256,6 +256,9 @@ Module                Before, all   Before, regs  After, all    After, regs   Wo
 ``cpd_fe_agc``        0.52          4.24          1.46          4.27          ``in_q`` port to ``level_q``
 ``cpd_fe_farrow``     3.00          3.00          3.63          3.63          ``mu_q`` to ``cube_low``
 ``cpd_fe``            -7.00         -3.22         -7.01         -3.64         DC ratio ``armed_index``
+``cpd_est_rotator``   5.28          5.28          5.67          5.67          ``s2_sine`` to ``s3_i_sine``
+``cpd_est_outlier``   -0.31         -0.31         0.43          0.43          ``filled`` to ``re_i``
+``cpd_est_back``      -3.04         -0.95         -3.77         -1.01         ``reference`` port to residual
 ===================== ============= ============= ============= ============= ==========================
 
 In ``cpd_est_back`` the failing endpoints fall from 1,313 to 338. The window registers have
@@ -327,9 +330,8 @@ back end's stage valid 1,587 flops, nets that the repair leaves unbuffered. The 
 now takes its history shift and fill-row select from one register copy per tap, its first two
 stages and back-end stages 2 to 5 load at every clock, the grid keeps eight copies of the
 fetch pointer, and the screen, each side's angle and each predicted span-end point take one
-clock more. The worst path of the outlier rule, from the predicted value into its error, needs
-two more stages, which would stretch the writer's spacing after a replaced entry from five to
-seven clocks.
+clock more. The outlier rule's path from the predicted value into its error was left to the
+later edit of its stages described below.
 
 The estimator's input now passes a two-entry register stage, and its front end takes cells
 against eight credits instead of stalling, so the ready given to the FFT and the pilot
@@ -452,7 +454,8 @@ takes its two operands from two copies of the estimate. With one copy for both s
 paths had 0.62 ns, and now they have more than 1.5 ns. The products have 1.35 ns, and the Newton
 step into the reciprocal leads with 1.26 ns.
 
-The last five rows are for the estimator. In section 5 its worst path ran from the symbol
+The eight rows from ``cpd_est_noise`` on are for the estimator, and the first five of them
+for the edits described here. In section 5 its worst path ran from the symbol
 descriptor in ``cpd_est_core`` into the fall-scaling products of the noise unit. The noise
 unit now compares the exponent of a table entry for equality with five targets, the symbol's
 exponent minus two to plus two, which it registers from the descriptor a clock after the
@@ -501,6 +504,19 @@ edits gave the front end -0.11 ns, from the override bit of the register file th
 select into the AGC level register. The Farrow resampler alone goes from 0.84 to 0.80 mm2
 and ``cpd_fe`` from 2.00 to 1.98 mm2. The worst paths of ``cpd_fe`` lie in the DC ratio in
 both runs, whose RTL these edits do not change.
+
+The last three rows are for later edits of the same modules, and their before figures are the
+after figures of the rows above them. The rotator registers its four real products in stage 3
+and sums them in the rounding stage. The outlier rule compares the error energy with 64 times
+each of the two earlier errors apart, which gives the same decision as the compare with their
+maximum and takes the maximum off the path into ``forced_valid``. No endpoint of the rule
+fails at either corner now, and its worst path is a single tap product. Each filter tap of
+``cpd_est_back`` takes its own copies of the shift and bypass selects for its I and Q
+products and of the mirror select for its coefficient, which removes the stage 2 selects
+from the 10 worst register paths. The module as a whole is mapped differently in the after
+run, where the unchanged residual limit from the ``reference`` port (-3.77 ns against
+-2.81 ns) and the spread product of stage 5 (-1.01 ns from ``s4_level``) lead, and its
+failing endpoints go from 88 to 105.
 
 Gate-level simulation
 ---------------------
