@@ -438,6 +438,14 @@ select into the AGC level register. The Farrow resampler alone goes from 0.84 to
 and ``cpd_fe`` from 2.00 to 1.98 mm2. The worst paths of ``cpd_fe`` lie in the DC ratio in
 both runs, whose RTL these edits do not change.
 
+Inside ``cpd_fe`` the worst AGC path goes from -3.05 ns (the AGC settings port into
+``level_q``) to 0.36 ns (a select copy into ``level_i``), and from the registers from 0.29 to
+0.36 ns. That path has about 110 stages of gates and buffers through the 22 x 17 gain product,
+its rounding and its limit, so it is set by the depth of the product and not by the select.
+The Farrow resampler goes from 2.09 to 2.24 ns. The IQ stage goes from 4.23 to 1.50 ns from
+the registers, and its worst port path, from ``iq_shift`` into the phase accumulator, from
+0.86 to -1.52 ns, although its logic is unchanged.
+
 Gate-level simulation
 ---------------------
 
