@@ -517,6 +517,13 @@ from the 10 worst register paths. The module as a whole is mapped differently in
 run, where the unchanged residual limit from the ``reference`` port (-3.77 ns against
 -2.81 ns) and the spread product of stage 5 (-1.01 ns from ``s4_level``) lead, and its
 failing endpoints go from 88 to 105.
+Inside ``cpd_fe`` the worst AGC path goes from -3.05 ns (the AGC settings port into
+``level_q``) to 0.36 ns (a select copy into ``level_i``), and from the registers from 0.29 to
+0.36 ns. That path has about 110 stages of gates and buffers through the 22 x 17 gain product,
+its rounding and its limit, so it is set by the depth of the product and not by the select.
+The Farrow resampler goes from 2.09 to 2.24 ns. The IQ stage goes from 4.23 to 1.50 ns from
+the registers, and its worst port path, from ``iq_shift`` into the phase accumulator, from
+0.86 to -1.52 ns, although its logic is unchanged.
 
 Gate-level simulation
 ---------------------
