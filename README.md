@@ -160,7 +160,7 @@ tests are listed with their reasons in `dv/known_issues.list`.
 | Span ends under a strong echo, frequency-only | A clean signal with one static echo measures 41.41 / 38.95 / 32.66 dB (-6 dB at 19, -10 dB at 40, -3 dB at 8 samples), set by the top 480 window carriers, where the span-end estimate continues a single path, against 51.06 / 48.88 / 48.61 dB in two-dimensional mode (`top_fo_weights_echo*`, which check the weights only). In these cases the signal ends at an edge pilot, so the span-end prediction is not used. Virtual points predicted from the 14 nearest grid pilots and the edge pilot, with a row set for each of the 48 offsets of the edge pilot from the last grid pilot (a table of about 92 kbit), gave 45.4 to 51.4 dB per symbol at the 8-sample echo in the model, and clean symbols 1 to 4 dB lower but above 45 dB. This is not built |
 | Position steps in two-dimensional mode (`top_est2d_auto_slip`) | The jump path takes an input slip out with Farrow position steps, but the steps do not reach the window offset, so the time interpolation mixes pilots of two timings (sent symbol 17 at 5.44 dB). Carrying the step in the descriptor, or flushing at it, is not built |
 | Clock loop on noise (`loop_track_turn_guard`) | Passes its checks, but at 12 dB per pilot the loop makes five jump updates on noise and never sets the carrier flag |
-| Tuner DC at the reset DC loop setting (`top_reset_dc_data_*`, `_mod24_558852_gi128`, `_offgrid_gi128`, `_sp32_gi64`, `_half_down_2d_gi64`) | Bit-exact with the model in `make test`. In the 14 tests of a tuner DC on carriers that are not held, every data symbol reads 50.01 dB or more over the valid cells from the first one out. Where data carriers lie near 0 Hz, FE_DC_STAT after 28 data symbols ends at (34, -35), (76, 1), (62, -53), (52, -37), (52, -26) and (52, -20) against (32, -32), (64, -16), (48, -48), (40, -32), (40, -48) and (48, -16), outside the 2 LSB bound, because no time-domain estimate can tell the tuner DC from those carriers (about 9 front-end LSBs per part RMS). Where a grid carrier is given to the estimator but its step does not return, the gears do not run and FE_DC_STAT ends at (3, -12) against (24, -48). At half a carrier in a held two-dimensional window the whole tuner DC stays until the first entry applies, eight symbols after its report, so sent symbol 2 of `_half_down_2d_gi64` reads 44.35 dB |
+| Tuner DC at the reset DC loop setting (`top_reset_dc_data_*`, `_mod24_558852_gi128`, `_offgrid_gi128`, `_sp32_gi64`, `_half_down_2d_gi64`) | Bit-exact with the model in `make test`. In the 14 tests of a tuner DC on carriers that are not held, every data symbol reads 50.29 dB or more over the valid cells from the first one out. Where data carriers lie near 0 Hz, FE_DC_STAT after 28 data symbols ends at (34, -35), (76, 1), (62, -53), (52, -37), (52, -26) and (52, -20) against (32, -32), (64, -16), (48, -48), (40, -32), (40, -48) and (48, -16), outside the 2 LSB bound, because no time-domain estimate can tell the tuner DC from those carriers (about 9 front-end LSBs per part RMS). Where a grid carrier is given to the estimator but its step does not return, the gears do not run and FE_DC_STAT ends at (3, -12) against (24, -48). At half a carrier in a held two-dimensional window the whole tuner DC stays until the first entry applies, eight symbols after its report, so sent symbol 2 of `_half_down_2d_gi64` reads 44.35 dB |
 | Clipped input at reset (`top_reset_agc_rms724`, `_rms1024`, `top_reset_agc_manual_rms724`, `_rms1024`) | All give their first valid cell within 16.8 symbols, but the cells reach 0.83 / 0.62 dB (automatic) and 1.00 / 0.57 dB (manual) below the float model on the same samples (0.5 dB allowed). The AGC output never clips and the same cases without clipping lose as much: the loss is the noise gain of filter class 0 (row "Filter class in frequency-only mode, clipped input at reset") |
 | Ingress tone in the coarse timing (`loop_track_preamble_tone`, `loop_track_restart_tone`) | A tone 10 dB above a data cell on one continual pilot, which the power rule keeps in some symbols, enters the coarse sums that decide the turn of the framed slope. The consistency test leaves it out of the CPE sum only, so in every eighth symbol the slope is turned by a whole turn and the CPE is off by up to 3,090 units (47 milliturns), and θ leaves twice the lock threshold. In the model over 300 random windows and 10 passes each without a channel, 9 of 3,000 passes were off by 60 to 380 milliturns, and none in manual mode |
 | Filter class from late echoes | The CIR of the Dx·Dy grid wraps at 42.7 samples (GI 1/64), so an echo past the guard reads as an early path and class 3 is kept; the two-dimensional MER after a -6 dB echo at 80 or 100 samples stays at 23 or 13.5 dB (seen in the model) |
@@ -180,12 +180,12 @@ tests are listed with their reasons in `dv/known_issues.list`.
 | Timing and area | Not closed. `make synth` on a development revision with the marked noise states and the timing edits of the estimator's input, outlier rule, back end and CPE store of this revision, and a front-end DC change that is not in it, gave slow-corner slack after fanout repair of -3.37 ns (estimator, the symbol descriptor into the noise unit's fall product), -3.06 ns (loops, stage 3 of a CPE ramp rotator), +0.40 ns (equalizer) and +2.01 / +6.89 ns (FFT / pilot generator), every unit meeting setup at the fast corner, and 35.7 mm2 with 47 macros (estimator 14.47 mm2 against an aim of about 2 mm2). The run of the previous revision, whose front end this revision keeps, gave the front end -0.15 ns (the AGC's level register through a buffer chain; the DC logic meets the period) and 2.00 mm2 against an aim of about 0.8 mm2. See `doc/synthesis.rst` |
 | Front-end area | Shared multipliers cut the front end by about 24% in a generic Yosys count, short of the 0.8 mm2 aim. The Farrow resampler can be needed every 4 clocks and cannot be shared further |
 | Held data cells, review row V3 (`top_reset_dc_far_ppm_auto`) | Bit-exact with the model. The held-cell correction steps the DC by the nominal symbol length, so at 100 ppm with the held bin 50 carriers from the centre the cell on 6960 reads 35.85 to 44.58 dB in sent symbols 24 to 26 against 45 dB |
-| Cells near 0 Hz at a fractional offset (`top_reset_dc_near_half_clean_gi64`, `_near_half_gi64`, `_near_quarter_2d_gi64`) | Bit-exact with the model. Every data symbol reads 53.31 dB or more over the valid cells, but the valid data cells within 64 carriers of 0 Hz read 41.39 / 38.98 / 43.65 dB at worst against 45 dB (the two-dimensional case without tuner DC 45.93 dB). The scattered pilots inside the zone carry the error of the DC estimate, and the interpolation spreads it up to about 40 carriers past the zone edge, mostly in the symbols whose pilot lies next to 0 Hz. Replacing those pilots leaves a gap of 96 carriers in frequency-only mode, which costs about 22 dB under an echo |
+| Cells near 0 Hz at a fractional offset (`top_reset_dc_near_half_clean_gi64`, `_near_half_gi64`, `_near_quarter_2d_gi64`) | Bit-exact with the model. Every data symbol reads 53.31 dB or more over the valid cells, but the valid data cells within 64 carriers of 0 Hz read 42.39 / 38.98 / 43.72 dB at worst against 45 dB (the two-dimensional case without tuner DC 45.06 dB). The scattered pilots inside the zone carry the error of the DC estimate, and the interpolation spreads it up to about 40 carriers past the zone edge, mostly in the symbols whose pilot lies next to 0 Hz. Replacing those pilots leaves a gap of 96 carriers in frequency-only mode, which costs about 22 dB under an echo |
 | Tones on continual pilots replaced without the tests, review rows V4 to V8 (`top_meas_ingress_replaced_held4176_2d`, `_held3456_2d_gi128`, `_notch96_2d`, `_margin3504_2d`, `loop_track_held_toggle_tone`, `loop_track_preamble_first_tone`) | Bit-exact with the model. In the two held windows every symbol outside the tone's group stays within 0.5 dB of the case without the tone, but the held carrier is flagged as ingress beside the tone, because its pilot leaves against its replacement and carries the tuner DC until the reports remove it. With a notch ending 6 carriers below CP 96, data symbol 1 moves 0.82 dB and a group's median weight 1.50 dB, cause not isolated. A tone in the span margin leaves the window within 0.05 dB and raises no flag, but its test expects a flag on the margin carrier, which the ingress flags cannot name. The loop bench takes jump updates and 2.18 and 3.45 ppm against 1 ppm with the tone next to a toggling hold and after a first-pass preamble in automatic-mode passes |
 | Noise of the shortened replacement rows (design review V6) | Where the held carrier lies between two continual pilots on the Dx grid (between CPs 780 and 804, about 12 window positions in 3408), the held pilot's replacement takes row B on top of U, and in the model at 35 dB the window cells read 0.87 to 2.62 dB worse per symbol than under the full rows, 3.4 to 7.6 dB over spans 1900 to 2500. The doubled noise value of a held data cell next to a shortened row does not cover its report's extra noise, so its weight can be up to about 9 dB high. No test covers either |
 | Manual mode and l | A wrong `MAN_LMOD` is held, not corrected, until the next preamble (`top_lmod_wrong_manual`) |
 | Strong tone on a scattered pilot | A tone 10 dB above a data cell on a scattered pilot is replaced by the outlier rule in its grid symbols and never measured, so the tone's group reads 56 to 58 dB against a MER of about 6.5 dB in the symbols where the tone lies on a data cell (seen in the model, no test). A grid symbol's cells read the group state from the symbol start, so a tone that is not marked reaches them one symbol late |
-| Ingress tone with the DC gears (`top_meas_ingress_cp96`) | Bit-exact with the model. With a tone 10 dB above a data cell on CP 96, 700 carriers below 0 Hz, data symbol 10 reads 22.70 dB outside the tone's group against 29.33 dB without the tone, and the cells up to 30 carriers beside the tone keep a nonzero weight at about -2 dB. With DC_FREEZE set the model gives 29.35 dB, while L follows the case without the tone within 1 front-end LSB, so the path from the gears to those cells is not found |
+| Ingress tone with the latched DC correction (`top_meas_ingress_cp96`) | Bit-exact with the model. With a tone 10 dB above a data cell on CP 96, 700 carriers below 0 Hz, the tone's pilot escapes the outlier rule in data symbol 10, so the cells up to 30 carriers beside it keep a nonzero weight at about -2 dB and the cells outside the tone's group read 22.70 dB against 29.33 dB without the tone. In the model the symbol reads 29.35 dB with DC_FREEZE set or with D following A in every sample, so the latched correction moves a marginal decision of the outlier rule |
 | Checks of the timing stages | The estimator's input register stage and its front end's credits are checked by simulation checkers only, with no formal proof. The back end's registered filter row assumes that a symbol's first filtered cell arrives at least a clock after its settings, which no checker holds (a trial check over the est tests and eight top-level tests found differences only on bypassed cells with zero taps). The timeline still forms the FFT's ready from the FFT's and the pilot generator's valids in the same clock |
 | CI duration | `.ci/run` on a clean clone took 33 minutes, with other simulations sharing the machine, against the half hour aimed at. Verilator splits the testbenches' large functions (`--output-split-cfuncs 2000` in `dv/run_tests.py`), which brought the coverage build of a loop testbench from about 20 minutes to under a minute |
 | Not run | `make pnr` (no target exists yet). `make gate` simulates the word-level `read_slang` netlist, not the netlist mapped to IHP cells |
