@@ -92,10 +92,10 @@ first emitted data symbol.
 | Clean MER, automatic, two-dimensional, signal 0.5 elementary sample off the grid | 53.22 dB, worst symbol 50.95 dB | at least 45 dB on every symbol | `top_est2d_auto_frac_half` |
 | Clean MER, automatic, tuner clock +20 / -20 ppm | 55.23 / 54.38 dB, worst symbol 54.25 / 52.94 dB | at least 45 dB on every symbol | `top_auto_ppm_p20`, `top_auto_ppm_m20` |
 | Relock after five symbols of noise, after a gap, after a gap in two-dimensional mode | worst symbol after the relock 54.11 / 53.35 / 50.06 dB, phase bound on outside the span from the gap to its restart | at least 45 dB on every symbol | `top_auto_relock_noise`, `top_auto_signal_gap`, `top_est2d_auto_lock_loss` |
-| GI 1/128 found from reset, 10 and 6 acquisitions at other offsets and delays | guard found and first valid cell within 13.2 to 16.1 symbols in every run, worst symbol 39.25 / 39.22 dB over the valid cells (listed) | within 24 symbols, at least 45 dB on every symbol | `top_reset_guard_sweep`, `top_reset_guard_phase` |
-| 35 dB AWGN, 50 carriers, 100 ppm, -10 dB echo, automatic, GI 1/64 / 1/128 / 6 MHz | 27.56 / 29.75 / 26.79 dB (all listed) against the float model's 33.68 / 33.57 / 33.95 dB, first valid cell after 16.78 / 19.34 / 15.92 symbols, LOCK in each | within 0.5 dB of the float model | `top_auto_awgn35_*` |
-| 35 dB case at three other windows with other noise draws and preamble positions | 33.79 / 33.80 / 27.79 dB (the last listed) against the float model's 33.98 / 33.93 / 33.71 dB, first valid cell after 18.11 / 22.53 / 18.30 symbols | within 0.5 dB of the float model, within 24 symbols | `top_auto_awgn35_w205195`, `_w457822`, `_w93456` |
-| 35 dB case without the noise, automatic, 100 ppm / 0 ppm | 28.75 dB against the float model's 44.58 dB and the 0 ppm case's 28.79 dB on the same symbols / 29.08 dB against the float model's 50.84 dB (both listed) | within 0.5 dB of the float model and of the 0 ppm case | `top_auto_echo_clean_gi64`, `top_auto_echo_clean_vs_0ppm`, `top_auto_echo_clean_0ppm` |
+| GI 1/128 found from reset, 10 and 6 acquisitions at other offsets and delays | guard found and first valid cell within 13.2 to 16.1 symbols in every run, worst symbol 46.19 / 45.58 dB over the valid cells | within 24 symbols, at least 45 dB on every symbol | `top_reset_guard_sweep`, `top_reset_guard_phase` |
+| 35 dB AWGN, 50 carriers, 100 ppm, -10 dB echo, automatic, GI 1/64 / 1/128 / 6 MHz | 33.72 / 29.75 (listed) / 33.75 dB against the float model's 33.68 / 33.57 / 33.95 dB, first valid cell after 16.78 / 19.34 / 15.92 symbols, LOCK in each | within 0.5 dB of the float model | `top_auto_awgn35_*` |
+| 35 dB case at three other windows with other noise draws and preamble positions | 33.79 / 33.80 / 33.73 dB against the float model's 33.98 / 33.93 / 33.71 dB, first valid cell after 18.11 / 22.53 / 18.30 symbols | within 0.5 dB of the float model, within 24 symbols | `top_auto_awgn35_w205195`, `_w457822`, `_w93456` |
+| 35 dB case without the noise, automatic, 100 ppm / 0 ppm | 49.82 dB against the float model's 44.58 dB and the 0 ppm case's 51.05 dB (listed) on the same symbols / 51.03 dB against the float model's 50.84 dB | within 0.5 dB of the float model and of the 0 ppm case | `top_auto_echo_clean_gi64`, `top_auto_echo_clean_vs_0ppm`, `top_auto_echo_clean_0ppm` |
 | 35 dB case with offsets set in the manual registers | 32.65 dB (model 32.66 dB) | | `top_awgn35_offsets_echo` |
 | 35 dB case with a -10 dB echo, two-dimensional, manual | 33.89 dB (float model 34.03 dB) | | `top_est2d_awgn35_echo` |
 | First data cell after reset release, automatic, clean | 13.2 to 19.9 symbols frequency-only, 16.2 to 16.9 two-dimensional | within 24 symbols | `top_auto_*`, `top_est2d_auto_*` |
@@ -116,10 +116,10 @@ first emitted data symbol.
 | Tuner DC of a few LSB with continual pilot 96 at 0 Hz, eight hold windows, registers at reset | worst symbol 54.63 to 55.84 dB, `FE_DC_STAT` within 2 front-end LSB of 8 times the DC | at least 45 dB on every symbol | `top_dc_pilot_q*` |
 | Held window with tuner DC: -8 dB echo / automatic mode / two-dimensional | worst symbol 50.06 / 49.38 (first valid cell after 13.60 symbols) / 54.77 dB | at least 45 dB on every symbol | `top_dc_pilot_echo`, `_auto`, `_2d` |
 | Half / a quarter of a carrier off with tuner DC, frequency-only, from data symbol 8; two-dimensional half a carrier off, from data symbol 12 | worst symbol 55.93 / 56.04 and 55.16 / 55.02 dB; 46.97 dB, `FE_DC_STAT` within 2 front-end LSB | at least 45 dB on every symbol from the symbol the front-end section states | `top_dc_half_carrier_dc_*`, `top_dc_quarter_carrier_dc_*` |
-| Held windows: scattered pilot at 0 Hz (every cell, and the valid cells alone), continual pilot returning every fourth symbol, held pilot first in its segment after a notch (frequency-only / two-dimensional), two-dimensional with a preamble of four symbols, hold toggled by the carrier loop, restart with tuner DC | worst symbol 55.31 / 55.55 / 54.83 / 55.44 / 54.93 / 40.31 (listed) / 48.66 dB | at least 45 dB on every symbol | `top_dc_sp_hold_erased`, `top_dc_pilot_fourth`, `top_dc_held_notch_first`, `_first_2d`, `top_dc_pilot_2d_preamble4`, `top_dc_hold_toggle_auto`, `top_dc_restart_auto` |
-| Hold toggled by the carrier loop, two-dimensional, window centre on continual pilot 2016, signal ending at the window borders / from carrier 0 to 400 carriers past the window / frames of nine data symbols; the hold itself toggled, signal 0.99976 carrier low | 42.25 / 40.47 (both listed) / 52.59 dB, worst symbol 40.31 / 33.90 / 49.63 dB; 56.41 dB, worst symbol 54.63 dB, bit-exact with the model | at least 45 dB on every symbol | `top_dc_hold_toggle_auto_2d`, `_wide`, `_frames`, `top_dc_hold_toggle_edge_auto_2d` |
-| Registers at reset, automatic, complex input RMS 256 / 362 / 724 / 1024 LSB | first valid cell after 14.53 / 14.66 / 16.78 / 14.91 symbols, LOCK in each, worst symbol 48.50 / 49.15 dB; 46.03 / 30.09 dB against the float model's 46.86 / 30.71 dB on the clipped input (listed) | within 24 symbols; 45 dB on every symbol, or within 0.5 dB of the float model where the input clips | `top_reset_agc_rms*` |
-| Registers at reset, manual, complex input RMS 256 / 362 / 724 / 1024 LSB (symbols 0 and 1 dropped during the AGC gears) | first valid cell after 3.22 symbols, worst symbol 53.13 / 54.78 dB; 50.42 / 30.90 dB against the float model's 51.43 / 31.47 dB on the clipped input (listed) | within 24 symbols; 45 dB on every symbol, or within 0.5 dB of the float model where the input clips | `top_reset_agc_manual_rms*` |
+| Held windows: scattered pilot at 0 Hz (every cell, and the valid cells alone), continual pilot returning every fourth symbol, held pilot first in its segment after a notch (frequency-only / two-dimensional), two-dimensional with a preamble of four symbols, hold toggled by the carrier loop, restart with tuner DC | worst symbol 55.34 / 55.56 / 54.84 / 55.45 / 55.25 / 50.89 / 48.72 dB | at least 45 dB on every symbol | `top_dc_sp_hold_erased`, `top_dc_pilot_fourth`, `top_dc_held_notch_first`, `_first_2d`, `top_dc_pilot_2d_preamble4`, `top_dc_hold_toggle_auto`, `top_dc_restart_auto` |
+| Hold toggled by the carrier loop, two-dimensional, window centre on continual pilot 2016, signal ending at the window borders / from carrier 0 to 400 carriers past the window / frames of nine data symbols; the hold itself toggled, signal 0.99976 carrier low | 56.31 / 54.55 / 55.00 dB, worst symbol 54.58 / 51.91 / 50.53 dB; 56.41 dB, worst symbol 54.63 dB, bit-exact with the model | at least 45 dB on every symbol | `top_dc_hold_toggle_auto_2d`, `_wide`, `_frames`, `top_dc_hold_toggle_edge_auto_2d` |
+| Registers at reset, automatic, complex input RMS 256 / 362 / 724 / 1024 LSB | first valid cell after 14.53 / 14.66 / 16.78 / 14.91 symbols, LOCK in each, worst symbol 48.39 / 49.21 dB; 46.02 / 30.10 dB against the float model's 46.86 / 30.71 dB on the clipped input (listed) | within 24 symbols; 45 dB on every symbol, or within 0.5 dB of the float model where the input clips | `top_reset_agc_rms*` |
+| Registers at reset, manual, complex input RMS 256 / 362 / 724 / 1024 LSB (symbols 0 and 1 dropped during the AGC gears) | first valid cell after 3.22 symbols, worst symbol 49.60 / 53.66 dB; 50.48 / 30.91 dB against the float model's 51.43 / 31.47 dB on the clipped input (listed) | within 24 symbols; 45 dB on every symbol, or within 0.5 dB of the float model where the input clips | `top_reset_agc_manual_rms*` |
 | Registers at reset, automatic, lock loss and relock at 256 LSB | first valid cell after 13.69 symbols, worst symbol 45.90 dB | at least 45 dB on every symbol | `top_reset_agc_restart_rms256` |
 | Clean data symbol beside 4096-QAM corner points, preamble threshold at reset; CPs of one symbol spoiled | 52.20 dB, worst symbol 49.91 dB, at the usual input level in manual mode; 53.22 / 53.43 dB | at least 45 dB | `top_reset_vote_neighbours`, `top_reset_spoiled_cps*` |
 | Reserved cells at the wrap of (21.49) | data cells per symbol as (21.49), 55.70 dB | | `top_s0_wrap` |
