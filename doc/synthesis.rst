@@ -243,7 +243,8 @@ Module                Before, all   Before, regs  After, all    After, regs   Wo
 ``cpd_est_grid``      -7.39         -7.39         -2.65         -2.65         outlier ``predicted`` to ``error``
 ``cpd_est_back``      -7.12         -3.30         -3.05         -3.05         FIFO head to ``out.first`` port
 ``cpd_loop_rotator``  3.03          3.03          4.92          4.92          ``s3_q`` to ``s4_trim_q``
-``cpd_loop``          -3.08         -3.08         -2.00         -2.00         frame arctangent ``work_y`` sign
+``cpd_loop_atan``     6.09          6.85          6.32          6.58          ``y`` port to ``fold_y``
+``cpd_loop``          -3.08         -3.08         -0.21         -0.21         arctangent sign copy to ``angle``
 ===================== ============= ============= ============= ============= ==========================
 
 In ``cpd_est_back`` the failing endpoints fall from 1,313 to 338. The window registers have
@@ -426,17 +427,22 @@ takes its two operands from two copies of the estimate. With one copy for both s
 paths had 0.62 ns, and now they have more than 1.5 ns. The products have 1.35 ns, and the Newton
 step into the reciprocal leads with 1.26 ns.
 
-The last two rows are for the rotator, arctangent and CPE edits of the loops. The rotator splits
-each table value at bit 9 and spreads the products, the first-order corrections and their products
-over stages 2 to 4. It takes five clocks, one more than before, so the CPE latency is 61 clocks.
-Each arctangent clock sums its second micro-rotation in carry-save form from shifted registers, once
-for each carry into the shift position, and the pilot phases do the same in every stage. The twelve
-phasor sums of the CPE take their load and first flags from six register copies, and the magnitude
-of the cross product of adjacent changes and the pilot total no longer wait for a negation or a
-clear in front of their sums. ``cpd_loop`` goes from 328 failing endpoints to 35, all of them in
-the arctangents (the frame arctangent of the upper half leads) apart from four rotator paths of the
-CPE ramp at -0.18 ns. The fast corner has 6.40 ns (6.95 ns from the registers). The after figures
-of ``cpd_loop_rotator`` are for the rotator before its correction products were registered apart.
+The last three rows are for the rotator, arctangent and CPE edits of the loops. The rotator splits
+each table value at bit 9 and spreads the products and the first-order corrections over stages 2
+to 4, so it takes five clocks and the CPE latency is 61 clocks. Each arctangent clock and each pilot
+phase stage sums its second micro-rotation in carry-save form from shifted registers, once for each
+carry into the shift position. The sign of y is kept in register copies, and the first sums form
+their upper halves for both carries of the lower halves. The phasor sums of the CPE take their load
+and first flags from six copies, and the cross-product magnitude and the pilot total no longer wait
+for a negation or a clear in front of their sums. Alone, the arctangent and the rotator met the
+period before these edits, while inside ``cpd_loop`` the same paths had -1.56 and -3.08 ns, with
+gates of the smallest size. The after figures of ``cpd_loop`` are for the revision with three sign
+copies. There 11 endpoints fail: an arctangent's arithmetic behind a sign copy with 45 loads and its
+inverter with 47, the first pilot phase stage (-0.18 ns) and a lane product of the consistency test
+(-0.03 ns). The fast corner has 6.32 ns (7.75 ns from the registers). A run before the sign copies
+and the split first sums had -2.00 ns and 35 failing endpoints. The split of the sign copies per
+operand group that followed has not been timed inside the unit. The rotator row was taken before its
+correction products were registered apart.
 
 Gate-level simulation
 ---------------------
