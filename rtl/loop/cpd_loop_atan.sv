@@ -187,12 +187,10 @@ module cpd_loop_atan
 
   // The sign of y steers about 150 operand bits, so it is kept in register
   // copies of its own beside work_y
-  localparam int unsigned SIGNS = 5;
+  localparam int unsigned SIGNS = 3;
   localparam int unsigned SIGN_X = 0;
   localparam int unsigned SIGN_Y = 1;
-  localparam int unsigned SIGN_X_HIGH = 2;
-  localparam int unsigned SIGN_Y_HIGH = 3;
-  localparam int unsigned SIGN_TURNS = 4;
+  localparam int unsigned SIGN_TURNS = 2;
 
   logic [SIGNS-1:0] first_up;
 
@@ -233,8 +231,8 @@ module cpd_loop_atan
   assign y_by_t      = step_shift(work_y, ROTATIONS_PER_CLOCK, 1, select[COPY_Y_T]);
   assign x_by_st     = step_shift(work_x, 2 * ROTATIONS_PER_CLOCK, 1, select[COPY_X_ST]);
   assign y_by_st     = step_shift(work_y, 2 * ROTATIONS_PER_CLOCK, 1, select[COPY_Y_ST]);
-  assign x_step_high = first_up[SIGN_X_HIGH] ? y_by_st : ~y_by_st;
-  assign y_step_high = first_up[SIGN_Y_HIGH] ? ~x_by_st : x_by_st;
+  assign x_step_high = first_up[SIGN_X] ? y_by_st : ~y_by_st;
+  assign y_step_high = first_up[SIGN_Y] ? ~x_by_st : x_by_st;
 
   // Second rotation, both directions and both carries
   logic  [2*WORK_W-1:0] x_up_first;
