@@ -440,8 +440,7 @@ gates of the smallest size. The after figures of ``cpd_loop`` are for the revisi
 copies. There 11 endpoints fail: an arctangent's arithmetic behind a sign copy with 45 loads and its
 inverter with 47, the first pilot phase stage (-0.18 ns) and a lane product of the consistency test
 (-0.03 ns). The fast corner has 6.32 ns (7.75 ns from the registers). A run before the sign copies
-and the split first sums had -2.00 ns and 35 failing endpoints. The split of the sign copies per
-operand group that followed has not been timed inside the unit. The rotator row was taken before its
+and the split first sums had -2.00 ns and 35 failing endpoints. The rotator row was taken before its
 correction products were registered apart.
 
 Gate-level simulation
