@@ -244,21 +244,21 @@ Module                Before, all   Before, regs  After, all    After, regs   Wo
 ``cpd_est_outlier``   -15.33        -0.53         -2.89         -2.89         ``predicted`` to ``error``
 ``cpd_est_grid``      -7.39         -7.39         -2.65         -2.65         outlier ``predicted`` to ``error``
 ``cpd_est_back``      -7.12         -3.30         -3.05         -3.05         FIFO head to ``out.first`` port
-``cpd_est_noise``     1.66          5.81          2.73          5.81          ``residual`` port to ``cp_delta``
-``cpd_est_cordic``    4.31          7.13          4.09          7.20          ``y`` port to ``work_y``
-``cpd_est_rotator``   4.54          4.54          5.28          5.28          ``s2_q`` to ``s3_i``
-``cpd_est_outlier``   -2.89         -2.89         -0.31         -0.31         ``previous_error`` to ``forced_valid`` port
-``cpd_est_back``      -3.05         -3.05         -3.04         -0.95         ``step`` port to ``read_ptr`` port
 ``cpd_fe``            -7.00         -3.22         -3.80         -1.57         AGC settings port to AGC
 ``cpd_fe_dc``         1.95          5.68          2.25          6.12          report port to report step
+``cpd_fe_dc``         2.25          6.12          1.57          5.30          hold decision into the accumulator
+``cpd_fe_dc_hold``    3.84          8.21          3.76          8.00          not recorded
+``cpd_est_noise``     1.66          5.81          2.73          5.81          ``residual`` port to ``cp_delta``
+``cpd_est_cordic``    4.31          7.13          4.09          7.20          ``y`` port to ``work_y``
+``cpd_est_rotator``   4.54          4.54          5.67          5.67          ``s2_sine`` to ``s3_i_sine``
+``cpd_est_outlier``   -2.89         -2.89         0.43          0.43          ``filled`` to ``re_i``
+``cpd_est_back``      -3.05         -3.05         -3.77         -1.01         ``reference`` port to residual
 ``cpd_loop_rotator``  3.03          3.03          4.92          4.92          ``s3_q`` to ``s4_trim_q``
-``cpd_loop``          -3.08         -3.08         -2.00         -2.00         frame arctangent ``work_y`` sign
+``cpd_loop_atan``     6.09          6.85          6.32          6.58          ``y`` port to ``fold_y``
+``cpd_loop``          -3.08         -3.08         -0.21         -0.21         arctangent sign copy to ``angle``
 ``cpd_fe_agc``        0.52          4.24          1.46          4.27          ``in_q`` port to ``level_q``
 ``cpd_fe_farrow``     3.00          3.00          3.63          3.63          ``mu_q`` to ``cube_low``
 ``cpd_fe``            -7.00         -3.22         -7.01         -3.64         DC ratio ``armed_index``
-``cpd_est_rotator``   5.28          5.28          5.67          5.67          ``s2_sine`` to ``s3_i_sine``
-``cpd_est_outlier``   -0.31         -0.31         0.43          0.43          ``filled`` to ``re_i``
-``cpd_est_back``      -3.04         -0.95         -3.77         -1.01         ``reference`` port to residual
 ===================== ============= ============= ============= ============= ==========================
 
 In ``cpd_est_back`` the failing endpoints fall from 1,313 to 338. The window registers have
@@ -454,76 +454,59 @@ takes its two operands from two copies of the estimate. With one copy for both s
 paths had 0.62 ns, and now they have more than 1.5 ns. The products have 1.35 ns, and the Newton
 step into the reciprocal leads with 1.26 ns.
 
-The eight rows from ``cpd_est_noise`` on are for the estimator, and the first five of them
-for the edits described here. In section 5 its worst path ran from the symbol
-descriptor in ``cpd_est_core`` into the fall-scaling products of the noise unit. The noise
-unit now compares the exponent of a table entry for equality with five targets, the symbol's
-exponent minus two to plus two, which it registers from the descriptor a clock after the
-setup of the symbol, so no descriptor field reaches the products. The slope CORDIC takes its
-shifts and its angle step from one-hot copies of the step number, one per use. The rotator
-turns its input by the quadrant in stage 2 instead of negating the corrected table pair,
-forms each corrected value as one product with the table value and the rounding constant as
-addends, and rounds its output with one adder, because a negative sum adds the half less one.
-Its worst path moves from the correction of stage 2 to the complex product of stage 3. The
-outlier rule registers the prediction error in stage 4, the squares in stage 5 and the error
-energy and predicted power in stage 6, and rounds its sums in the same way as the rotator.
-Its failing endpoints fall from 17 to 1, and the remaining one is the ``forced_valid``
-output, which assumes 4.1 ns outside the module while the core registers it at once. Every
-register of the noise unit, the CORDIC and the rotator takes the same value at the same clock
-as before, and every output beat of the estimator is unchanged. The output FIFO of
-``cpd_est_back`` keeps its head in a register, as the FIFO of the timeline does, and stores
-the first and last flags with each entry, so every port of ``out`` leaves a flop. Its
-failing endpoints fall from 199 to 88. The worst path now runs from the ``step`` setting,
-which assumes 4.1 ns outside the module while the core drives it from a register, and the
-worst register path from the tap shift copies into the products of stage 2.
+The rows from the second ``cpd_fe_dc`` row on are for the edits of the revision that adds
+the zone near 0 Hz and the timing edits that go with it. The front end's DC stage gains the
+age of the correction, the zone table and its two registered products and the loop terms at
+both gains, which take ``cpd_fe_dc`` from 21,007 to 27,569 cells. Its worst register path
+runs from the hold decision into the accumulator, and no DC path is among the 10 worst of
+``cpd_fe``.
 
-The outlier rule now decides two clocks later, so the grid writer issues each of the three
-entries after an entry replaced without the tests seven clocks after the one before it,
-where it took five. Grid pilots reach the writer at least P = 12 clocks apart, so the wider
-spacing costs clocks only where the writer issues entries back to back, which is at most
-6 clocks more per such entry. In the estimator's unit tests most symbols take 2 clocks more,
-and the largest increase is 48 clocks, against a symbol period of at least 33,024 clocks.
-The last two rows are for the rotator, arctangent and CPE edits of the loops. The rotator splits
-each table value at bit 9 and spreads the products, the first-order corrections and their products
-over stages 2 to 4. It takes five clocks, one more than before, so the CPE latency is 61 clocks.
-Each arctangent clock sums its second micro-rotation in carry-save form from shifted registers, once
-for each carry into the shift position, and the pilot phases do the same in every stage. The twelve
-phasor sums of the CPE take their load and first flags from six register copies, and the magnitude
-of the cross product of adjacent changes and the pilot total no longer wait for a negation or a
-clear in front of their sums. ``cpd_loop`` goes from 328 failing endpoints to 35, all of them in
-the arctangents (the frame arctangent of the upper half leads) apart from four rotator paths of the
-CPE ramp at -0.18 ns. The fast corner has 6.40 ns (6.95 ns from the registers). The after figures
-of ``cpd_loop_rotator`` are for the rotator before its correction products were registered apart.
-The last three rows are for the selects and settings of the AGC, the IQ stage and the
-resampler. Each operand of the shared multipliers of the AGC and the IQ stage selects on a
-register copy of its own of the stage valid, and the gain and the IQ corrections are taken
-from their accumulators alone, without the override select. The nominal step of the
-resampler is a register loaded from ``bw6``, and the Farrow operands, coefficient copies and
-products load in every clock without an enable. A full run of the revision before these
-edits gave the front end -0.11 ns, from the override bit of the register file through that
-select into the AGC level register. The Farrow resampler alone goes from 0.84 to 0.80 mm2
-and ``cpd_fe`` from 2.00 to 1.98 mm2. The worst paths of ``cpd_fe`` lie in the DC ratio in
-both runs, whose RTL these edits do not change.
+In section 5 the estimator's worst path ran from the symbol descriptor in ``cpd_est_core``
+into the fall-scaling products of the noise unit. The noise unit now compares the exponent of
+a table entry for equality with five targets, the symbol's exponent minus two to plus two,
+registered from the descriptor a clock after the setup of the symbol, so no descriptor field
+reaches the products. The slope CORDIC takes its shifts and its angle step from one-hot copies
+of the step number. The rotator turns its input by the quadrant in stage 2, forms each
+corrected table value as one product sum, registers its four real products in stage 3 and
+rounds with one adder. The outlier rule registers the prediction error in stage 4, the squares
+in stage 5 and the error energy and predicted power in stage 6, and compares the energy with
+64 times each of the two earlier errors apart, which gives the decision of the compare with
+their maximum. No endpoint of the rule fails now. It decides two clocks later, so the grid
+writer issues each of the three entries after an entry replaced without the tests seven
+clocks after the one before it, where it took five. Grid pilots reach the writer at least
+P = 12 clocks apart, so this costs at most 6 clocks per such entry. In the estimator's unit
+tests most symbols take 2 clocks more and the largest increase is 48 clocks, against a symbol
+period of at least 33,024 clocks. The output FIFO of ``cpd_est_back`` keeps its head in a
+register and stores the first and last flags with each entry, and each filter tap takes its
+own copies of its selects. Its worst paths start at the ``reference`` and ``step`` ports,
+which assume 4.1 ns outside the module while the core drives them from registers, and its
+worst register path (-1.01 ns) runs from ``s4_level`` into the spread product of stage 5.
+Every register of the noise unit, the CORDIC and the rotator takes the same value at the same
+clock as before, and every output beat of the estimator is unchanged.
 
-The last three rows are for later edits of the same modules, and their before figures are the
-after figures of the rows above them. The rotator registers its four real products in stage 3
-and sums them in the rounding stage. The outlier rule compares the error energy with 64 times
-each of the two earlier errors apart, which gives the same decision as the compare with their
-maximum and takes the maximum off the path into ``forced_valid``. No endpoint of the rule
-fails at either corner now, and its worst path is a single tap product. Each filter tap of
-``cpd_est_back`` takes its own copies of the shift and bypass selects for its I and Q
-products and of the mirror select for its coefficient, which removes the stage 2 selects
-from the 10 worst register paths. The module as a whole is mapped differently in the after
-run, where the unchanged residual limit from the ``reference`` port (-3.77 ns against
--2.81 ns) and the spread product of stage 5 (-1.01 ns from ``s4_level``) lead, and its
-failing endpoints go from 88 to 105.
+The loops' rotator splits each table value at bit 9 and spreads the products and the
+first-order corrections over stages 2 to 4, so it takes five clocks and the CPE latency is 61
+clocks against ``CPE_WAIT`` 64. Each arctangent clock and each pilot phase stage sums its
+second micro-rotation in carry-save form from shifted registers, once for each carry into the
+shift position. The sign of y is kept in three register copies. The phasor sums of the CPE
+take their load and first flags from six copies, which replaces the ``keep_first`` net of the
+-4.63 ns path of section 5, and the cross-product magnitude and the pilot total no longer wait
+for a negation or a clear in front of their sums. Alone, the arctangent and the rotator met
+the period before these edits, while inside ``cpd_loop`` the same paths had -1.56 and -3.08
+ns. After them 11 endpoints of ``cpd_loop`` fail: an arctangent's arithmetic behind a sign
+copy with 45 loads, the first pilot phase stage (-0.18 ns) and a lane product of the
+consistency test (-0.03 ns). The fast corner has 6.32 ns. The rotator row was taken before its
+correction products were registered apart.
+
+In the front end each operand of the shared multipliers of the AGC and the IQ stage selects on
+its own register copy of the stage valid, and the gain and the IQ corrections are taken from
+their accumulators alone, without the override select, so an override or a preset acts a
+clock later. The nominal step of the resampler is a register loaded from ``bw6``, and the
+Farrow operands, coefficient copies and products load in every clock. The last ``cpd_fe`` row
+was timed on a revision without the DC gears, whose worst paths lie in the DC ratio unit.
 Inside ``cpd_fe`` the worst AGC path goes from -3.05 ns (the AGC settings port into
-``level_q``) to 0.36 ns (a select copy into ``level_i``), and from the registers from 0.29 to
-0.36 ns. That path has about 110 stages of gates and buffers through the 22 x 17 gain product,
-its rounding and its limit, so it is set by the depth of the product and not by the select.
-The Farrow resampler goes from 2.09 to 2.24 ns. The IQ stage goes from 4.23 to 1.50 ns from
-the registers, and its worst port path, from ``iq_shift`` into the phase accumulator, from
-0.86 to -1.52 ns, although its logic is unchanged.
+``level_q``) to 0.36 ns, a path of about 110 gates through the 22 x 17 gain product, its
+rounding and its limit. The Farrow resampler alone goes from 0.84 to 0.80 mm2.
 
 Gate-level simulation
 ---------------------
