@@ -354,7 +354,7 @@ from a port -0.57 ns (a configuration port into the corrected sample). The worst
 module lie in the AGC (``u_agc.level_valid`` into the level registers), whose RTL is unchanged,
 and the failing endpoints at the slow corner fall from 558 to 168. That AGC path moves with the
 mapping: it read 0.38 ns from a register in a run of an intermediate revision with the same AGC
-and ratio unit. The gear count, the latched correction and the young flag take
+and ratio unit. The gear count and the latched correction take
 ``cpd_fe_dc`` from 19,976 to 21,007 cells.
 
 The worst path of the estimator in the run before that of section 5 (-9.84 ns) starts at the read pointer of the
