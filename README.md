@@ -32,7 +32,7 @@ The following table lists the units and what this release contains.
 | Unit | In this release | Not yet |
 |---|---|---|
 | 1 Registers and sequencer | Full register map, S0 table, datapath reset, manual mode, automatic walk from AGC to LOCKED with state timeouts, sample-defined restarts, loops closed at the first boundary in FRAME, FILL entered on the timing lock and the loops' settled flag, release point at the FILL entry plus `TIMEOUT_B.HOLD`, interrupt | |
-| 2 Front end | Input-rate check, DC, IQ and AGC loops, DC gears at the start of every run with the correction taken at framed boundaries, AGC gears at the start of every automatic run, DC hold where a carrier less than one carrier from tuner 0 Hz can carry a returning pilot, 24-bit NCO, cubic Farrow, corrections and restart at sample-defined points, shared multipliers | |
+| 2 Front end | Input-rate check, DC, IQ and AGC loops, DC gears from the first framed boundary of every run outside held windows, with the correction taken at framed boundaries and a zone of erased data cells near 0 Hz sized by the age of the estimate, AGC gears at the start of every automatic run, DC hold where a carrier less than one carrier from tuner 0 Hz can carry a returning pilot, 24-bit NCO, cubic Farrow, corrections and restart at sample-defined points, shared multipliers | |
 | 3 Time synchronizer | Guard correlator (Ng 32 and 64), guard detection, timing, fractional CFO, sample-defined framing start with a back-off into the guard, slips, per-symbol ratio and peak offset | |
 | 4 FFT engine | Radix-4 DIF, one butterfly per clock, block floating point, three buffers, probe, drain, drop, overrun rule, 1024-point CIR slot | |
 | 5 Pilot generator | r_k table, cell classes, two class streams, S0 reads, CP list | |
@@ -187,5 +187,5 @@ tests are listed with their reasons in `dv/known_issues.list`.
 | Strong tone on a scattered pilot | A tone 10 dB above a data cell on a scattered pilot is replaced by the outlier rule in its grid symbols and never measured, so the tone's group reads 56 to 58 dB against a MER of about 6.5 dB in the symbols where the tone lies on a data cell (seen in the model, no test). A grid symbol's cells read the group state from the symbol start, so a tone that is not marked reaches them one symbol late |
 | Ingress tone with the latched DC correction (`top_meas_ingress_cp96`) | Bit-exact with the model. With a tone 10 dB above a data cell on CP 96, 700 carriers below 0 Hz, the tone's pilot escapes the outlier rule in data symbol 10, so the cells up to 30 carriers beside it keep a nonzero weight at about -2 dB and the cells outside the tone's group read 22.70 dB against 29.33 dB without the tone. In the model the symbol reads 29.35 dB with DC_FREEZE set or with D following A in every sample, so the latched correction moves a marginal decision of the outlier rule |
 | Checks of the timing stages | The estimator's input register stage and its front end's credits are checked by simulation checkers only, with no formal proof. The back end's registered filter row assumes that a symbol's first filtered cell arrives at least a clock after its settings, which no checker holds (a trial check over the est tests and eight top-level tests found differences only on bypassed cells with zero taps). The timeline still forms the FFT's ready from the FFT's and the pilot generator's valids in the same clock |
-| CI duration | `.ci/run` on a clean clone took 33 minutes, with other simulations sharing the machine, against the half hour aimed at. Verilator splits the testbenches' large functions (`--output-split-cfuncs 2000` in `dv/run_tests.py`), which brought the coverage build of a loop testbench from about 20 minutes to under a minute |
+| CI duration | `.ci/run` on a clean clone took 36 minutes, with a synthesis run and other simulations sharing the machine, against the half hour aimed at. Verilator splits the testbenches' large functions (`--output-split-cfuncs 2000` in `dv/run_tests.py`), which brought the coverage build of a loop testbench from about 20 minutes to under a minute |
 | Not run | `make pnr` (no target exists yet). `make gate` simulates the word-level `read_slang` netlist, not the netlist mapped to IHP cells |
