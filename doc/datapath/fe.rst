@@ -99,7 +99,8 @@ close to the mean of every sample that the gears have taken, and from c = 2^(``d
 on it stays at 2^-(``dc_shift`` + 8), which is reached after 2^20 input samples at the reset
 shift of 12 (126 symbols in the 8 MHz mode). ``dc_freeze`` and a hold (g_j) stop the count
 with the loop. When L takes A_J >> 24, the front end also keeps the age q = min(floor(log2
-c_J), ``dc_shift`` + 9) of that value. q is 0 after the datapath reset and a restart.
+c_J), ``dc_shift`` + 9) of that value, also when ``dc_override`` makes it ``dc_value`` (c is
+then 2^23). q is 0 after the datapath reset and a restart.
 
 ``dc_value`` is ``dc_i_value`` or ``dc_q_value`` in front-end LSBs (input LSB / 8). A and M
 are loaded with ``dc_value`` · 2^24 during the datapath reset and in every clock with
