@@ -133,48 +133,51 @@ slack does not fail the run. It is fixed in the RTL.
 Results
 -------
 
-``make synth`` was last run on revision 9d81516, which holds the marked group noise states,
-the register stage and credits at the estimator's input, the per-tap copies of the outlier
-rule's selects and the pipelined CPE store, and none of the DC gears, the erasure near 0 Hz
-or the timing edits of the standalone table's last rows. The run took 4,927 s. The following
-table gives its summary, with the slack after fanout repair. The top level itself has 2
-cells and 9.28 ns.
+``make synth`` was last run on revision 92cb281, whose RTL this revision keeps: the DC gears
+and the zone near 0 Hz, the erased cells of the measurement and every timing edit of the
+standalone table. The run took 5,094 s. The following table gives its summary, with the slack
+after fanout repair. The top level itself has 2 cells and 9.28 ns.
 
 ====== ========= ========= ========== ====== ============ ========= ============
 Unit   Cells     Buffers   Area, mm2  Macros Slow setup,  Failing   Fast setup,
                                              ns           endpoints ns
 ====== ========= ========= ========== ====== ============ ========= ============
 regs   12,210    2,092     0.33       1      5.35         0         8.12
-fe     206,673   106,406   2.01       0      -0.11        14        7.91
-ts     77,477    41,060    1.33       1      4.24         0         9.75
-fft    119,789   61,651    3.67       24     2.31         0         8.85
-pilot  16,085    2,260     0.25       0      6.90         0         8.46
-acq    44,224    12,511    0.55       0      4.77         0         9.94
-loop   717,938   368,465   7.24       0      -4.63        362       5.99
-est    1,128,528 580,978   14.39      9      -4.38        471       6.04
-eq     84,108    43,711    1.04       0      0.40         0         8.06
-meas   100,546   54,157    3.74       10     2.95         0         8.56
+fe     207,997   107,311   2.03       0      -0.06        17        7.88
+ts     77,075    40,787    1.36       1      4.24         0         9.95
+fft    119,102   61,298    3.66       24     1.89         0         8.60
+pilot  16,529    2,336     0.26       0      6.86         0         8.44
+acq    44,188    12,424    0.55       0      5.46         0         10.23
+loop   764,569   392,973   7.76       0      -0.12        4         7.80
+est    1,134,499 584,917   14.51      9      -1.55        311       7.30
+eq     83,466    43,403    1.04       0      -0.11        2         7.86
+meas   97,302    50,938    3.70       10     2.23         0         8.53
 fmt    3,293     366       1.04       2      2.16         0         8.49
-lock   1,433     101       0.02       0      9.66         0         11.98
-total  2,512,306 1,273,758 35.61      47
+lock   1,433     101       0.02       0      9.64         0         11.97
+total  2,561,665 1,298,946 36.26      47
 ====== ========= ========= ========== ====== ============ ========= ============
 
-The worst setup slack as synthesized, before fanout repair, is -27.1 ns at the slow corner and
--2.3 ns at the fast one. Every unit meets setup at the fast corner. The loops' worst path runs
-from the CPE's ``keep_first`` flag into its drift and frame sums (``u_cpe.drift_high_q``),
-a flag that reaches every sum register. The estimator's worst path runs from the symbol
-descriptor (``u_core.desc``) into the product of the noise unit's fall scaling
-(``u_noise.product_low``). The front end's worst path runs from a bit of ``FE_CTRL`` in the
-register file into the AGC's level register. Timing and area are not closed. Every unit
-below the 1.37 ns margin misses it, and the estimator (14.39 mm2) and the front end (2.01
-mm2) miss their area aims of about 2 and 0.8 mm2.
+The worst setup slack as synthesized, before fanout repair, is -27.9 ns at the slow corner and
+-2.8 ns at the fast one. Every unit meets setup at the fast corner. The estimator's worst path
+now runs from the noise table's read data into the fall product (``u_noise.product_high``,
+-1.55 ns), and the next from the FFT's descriptor register into the zone bounds of the
+estimator's hold-term store (``u_terms.queued``, -1.22 ns), which are formed in the clock that
+writes the terms. The loops miss by 0.12 ns in an arctangent's sign copies, the front end by
+0.06 ns from a select copy of the IQ stage into its power product, and the equalizer by
+0.11 ns from ``s3_check`` into the reciprocal, whose RTL differs from the run before only by
+the erased bit. Timing and area are not closed. Every unit below the 1.37 ns margin misses
+it, and the estimator (14.51 mm2) and the front end (2.03 mm2) miss their area aims of about 2
+and 0.8 mm2.
 
-The run before it, on a development revision with this revision's estimator and loop edits
-plus DC gears in the front end, gave est -3.37 ns (the same descriptor path), loop -3.06
-(stage 3 of a rotator of the CPE ramp), fe -0.38, fft 2.01, pilot 6.89 and eq 0.40 ns with
-2,520,353 cells and 35.73 mm2. The same loop RTL thus moved from -3.06 to -4.63 ns between
-the two runs, with a different worst path.
-The run before it, on the revision with the manual CPE screen and the shortened replacement
+The run before it, of revision 9d81516, without those edits, gave loop -4.63 ns (the CPE's
+``keep_first`` flag into its sum registers), est -4.38 (the symbol descriptor into the noise
+unit's fall product), fe -0.11, eq 0.40 and fft 2.31 ns with 2,512,306 cells and 35.61 mm2.
+The run before that one, on a development revision with the estimator and loop edits of
+9d81516 plus an earlier form of the DC gears, gave est -3.37 ns (the same descriptor path),
+loop -3.06 (stage 3 of a rotator of the CPE ramp), fe -0.38, fft 2.01, pilot 6.89 and eq
+0.40 ns with 2,520,353 cells and 35.73 mm2. The same loop RTL moved from -3.06 to -4.63 ns
+between those two runs, with a different worst path.
+The run before those, on the revision with the manual CPE screen and the shortened replacement
 rows, gave est -31.75 ns (a valid bit of the grid writer that enabled 3,946 flops of the
 outlier rule's fill coefficients, unbuffered by the repair), loop -5.82 (the CPE store's
 ``read_valid``, 1,545 loads), fft -3.72 and pilot -3.03 (the estimator's segment start

@@ -177,7 +177,7 @@ tests are listed with their reasons in `dv/known_issues.list`.
 | Disabling the datapath in two-dimensional mode | The held symbols are discarded with every other symbol in flight, not flushed, because the datapath reset ends them at once |
 | AGC gears over a preamble, manual two-dimensional mode (`top_reset_agc_manual_2d_preamble`) | The gears end on the preamble's power, 0.39 dB below that of a data symbol, and AGC_SHIFT takes the rest out over several symbols, which the time interpolation mixes: symbols 2 and 3 reach 40.38 and 44.64 dB |
 | Filter class in frequency-only mode, clipped input at reset | The class is chosen only by register (class 0 unless forced). Class 0 passes most of the pilot noise (gain 0.94), about 0.69 dB of MER at any SNR, which is the loss of the clipped reset cases against the float receiver. A measured class for frequency-only mode was tried and is not in this revision |
-| Timing and area | Not closed. `make synth` of revision 9d81516 gave slow-corner slack after fanout repair of -4.63 ns (loops, the CPE's keep flag into its sum registers), -4.38 ns (estimator, the symbol descriptor into the noise unit's fall product), -0.11 ns (front end, a bit of FE_CTRL into the AGC level register), +0.40 ns (equalizer) and +2.31 / +6.90 ns (FFT / pilot generator), every unit meeting setup at the fast corner, and 35.6 mm2 with 47 macros (estimator 14.39 mm2 against an aim of about 2 mm2, front end 2.01 mm2 against about 0.8 mm2). See `doc/synthesis.rst` |
+| Timing and area | Not closed. `make synth` of the RTL of this revision gave slow-corner slack after fanout repair of -1.55 ns (estimator, the noise table into the fall product; 311 failing endpoints), -0.12 ns (loops, an arctangent sign copy), -0.11 ns (equalizer), -0.06 ns (front end, an IQ select copy into its power product), +1.89 / +6.86 ns (FFT / pilot generator), every unit meeting setup at the fast corner, and 36.3 mm2 with 47 macros (estimator 14.51 mm2 against an aim of about 2 mm2, front end 2.03 mm2 against about 0.8 mm2). See `doc/synthesis.rst` |
 | Front-end area | Shared multipliers cut the front end by about 24% in a generic Yosys count, short of the 0.8 mm2 aim. The Farrow resampler can be needed every 4 clocks and cannot be shared further |
 | Held data cells, review row V3 (`top_reset_dc_far_ppm_auto`) | Bit-exact with the model. The held-cell correction steps the DC by the nominal symbol length, so at 100 ppm with the held bin 50 carriers from the centre the cell on 6960 reads 35.85 to 44.58 dB in sent symbols 24 to 26 against 45 dB |
 | Cells near 0 Hz at a fractional offset (`top_reset_dc_near_half_clean_gi64`, `_near_half_gi64`, `_near_quarter_2d_gi64`) | Bit-exact with the model. Every data symbol reads 53.31 dB or more over the valid cells, but the valid data cells within 64 carriers of 0 Hz read 42.39 / 38.98 / 43.72 dB at worst against 45 dB (the two-dimensional case without tuner DC 45.06 dB). The scattered pilots inside the zone carry the error of the DC estimate, and the interpolation spreads it up to about 40 carriers past the zone edge, mostly in the symbols whose pilot lies next to 0 Hz. Replacing those pilots leaves a gap of 96 carriers in frequency-only mode, which costs about 22 dB under an echo |
