@@ -19,12 +19,7 @@ source_root=$(cd "${2:-$repo}" && pwd)
 work=$repo/build/timing/$(basename "$source_root")/$module
 
 mkdir -p "$work"
-sed "s/^current_design cpd_top$/current_design $module/" \
-  "$repo/syn/constraint.sdc" > "$work/constraint.sdc"
-if ! grep -q "^current_design $module\$" "$work/constraint.sdc"; then
-  echo "constraint.sdc has no current_design line to replace" >&2
-  exit 1
-fi
+cp "$repo/syn/constraint.sdc" "$work/constraint.sdc"
 
 # -----------------------------------------------------------------------------
 # Synthesis and timing in the flow

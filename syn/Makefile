@@ -1,5 +1,5 @@
 # =============================================================================
-# Makefile : synthesis and post-synthesis timing of cpd_top
+# Makefile : synthesis, timing and unit layouts of cpd_top
 # =============================================================================
 
 CPD_ROOT  := $(abspath ..)
@@ -22,7 +22,16 @@ ORFS = $(MAKE) --no-print-directory -C $(WORK_HOME) -f $(FLOW_HOME)/Makefile \
 
 REPORTS_DIR = $(WORK_HOME)/reports/ihp-sg13g2/cpd_top/base
 
-.PHONY: synth clean
+.PHONY: synth pnr clean
+
+PNR_UNITS ?= regs fe ts fft pilot acq loop est eq meas fmt lock
+PNR_HOME  := $(CPD_ROOT)/build/pnr
+
+# One flow run per unit, each in its own work directory
+PNR_FLOW = $(MAKE) --no-print-directory -C $(PNR_HOME)/$(1) -f $(FLOW_HOME)/Makefile \
+           DESIGN_CONFIG=$(CURDIR)/pnr.mk WORK_HOME=$(PNR_HOME)/$(1) PDK_ROOT=$(PDK_ROOT) \
+           UNIT=$(1)
+PNR_REPORT = $(PNR_HOME)/$(1)/reports/ihp-sg13g2/$(2)/base/pnr_check.txt
 
 # -----------------------------------------------------------------------------
 # Synthesis, then timing at the slow and fast corners
@@ -36,5 +45,33 @@ synth:
 	@cat $(REPORTS_DIR)/synth_summary.txt
 	@echo "Run time: $$(( $$(date +%s) - $$(cat $(WORK_HOME)/start_time) )) s"
 
+# -----------------------------------------------------------------------------
+# Layout of every unit, then the check of each
+# -----------------------------------------------------------------------------
+# Every unit is laid out even when another fails, and the target fails when any
+# layout is missing or misses routing, DRC or slack.
+pnr:
+	-$(MAKE) --no-print-directory -k $(addprefix pnr-,$(PNR_UNITS))
+	@status=0; for unit in $(PNR_UNITS); do \
+	  report=$$(ls $(PNR_HOME)/$$unit/reports/ihp-sg13g2/*/base/pnr_check.txt 2>/dev/null); \
+	  if [[ -z $$report ]]; then \
+	    echo "$$unit: no layout (see $(PNR_HOME)/$$unit/pnr.log)"; status=1; \
+	  else \
+	    echo "$$unit: $$(grep '^result' $$report)"; \
+	    grep -q '^result *PASS$$' $$report || status=1; \
+	  fi; \
+	done; exit $$status
+
+pnr-%:
+	@mkdir -p $(PNR_HOME)/$*
+	@rm -f $(PNR_HOME)/$*/reports/ihp-sg13g2/*/base/pnr_check.txt
+	@echo "layout of $* in $(PNR_HOME)/$*"
+	@date +%s > $(PNR_HOME)/$*/start_time
+	@( $(call PNR_FLOW,$*) synth && \
+	   $(call PNR_FLOW,$*) finish && \
+	   $(call PNR_FLOW,$*) run RUN_SCRIPT=$(CURDIR)/pnr_check.tcl RUN_LOG_NAME_STEM=6_3_pnr_check \
+	) > $(PNR_HOME)/$*/pnr.log 2>&1 || { tail -n 20 $(PNR_HOME)/$*/pnr.log; exit 1; }
+	@echo "layout of $* done in $$(( $$(date +%s) - $$(cat $(PNR_HOME)/$*/start_time) )) s"
+
 clean:
-	rm -rf $(WORK_HOME)
+	rm -rf $(WORK_HOME) $(PNR_HOME)
