@@ -8,7 +8,7 @@ PYTHON     ?= python3
 BUILD      := build
 JOBS       ?= $(shell nproc)
 
-.PHONY: ci all lint elab test docs model-test cases unit-test coverage mutants mutants-draw synth gate formal help
+.PHONY: ci all lint elab test docs model-test cases unit-test coverage mutants mutants-draw synth pnr gate formal help
 
 all: lint elab test
 
@@ -16,7 +16,7 @@ all: lint elab test
 ci: lint elab test coverage mutants formal
 
 help:
-	@echo "targets: lint elab test coverage mutants mutants-draw formal synth gate"
+	@echo "targets: lint elab test coverage mutants mutants-draw formal synth pnr gate"
 
 # -----------------------------------------------------------------------------
 # Lint: Verilator -Wall and slang on the shipped build
@@ -85,6 +85,12 @@ formal:
 # -----------------------------------------------------------------------------
 synth:
 	$(MAKE) -C syn synth
+
+# -----------------------------------------------------------------------------
+# Layout of every unit in the OpenROAD flow, with routing, DRC and slack checks
+# -----------------------------------------------------------------------------
+pnr:
+	$(MAKE) -C syn pnr
 
 # -----------------------------------------------------------------------------
 # Gate-level sign-off: read_slang netlist of cpd_top against the RTL

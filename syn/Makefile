@@ -24,8 +24,9 @@ REPORTS_DIR = $(WORK_HOME)/reports/ihp-sg13g2/cpd_top/base
 
 .PHONY: synth pnr clean
 
-PNR_UNITS ?= regs fe ts fft pilot acq loop est eq meas fmt lock
+PNR_UNITS ?= est loop fe fft meas eq ts acq pilot regs fmt lock
 PNR_HOME  := $(CPD_ROOT)/build/pnr
+PNR_JOBS  ?= 3
 
 # One flow run per unit, each in its own work directory
 PNR_FLOW = $(MAKE) --no-print-directory -C $(PNR_HOME)/$(1) -f $(FLOW_HOME)/Makefile \
@@ -51,7 +52,7 @@ synth:
 # Every unit is laid out even when another fails, and the target fails when any
 # layout is missing or misses routing, DRC or slack.
 pnr:
-	-$(MAKE) --no-print-directory -k $(addprefix pnr-,$(PNR_UNITS))
+	-$(MAKE) --no-print-directory -k -j $(PNR_JOBS) $(addprefix pnr-,$(PNR_UNITS))
 	@status=0; for unit in $(PNR_UNITS); do \
 	  report=$$(ls $(PNR_HOME)/$$unit/reports/ihp-sg13g2/*/base/pnr_check.txt 2>/dev/null); \
 	  if [[ -z $$report ]]; then \
@@ -62,9 +63,11 @@ pnr:
 	  fi; \
 	done; exit $$status
 
+# A unit is laid out from a clean work directory, so no result of an earlier
+# configuration is reused
 pnr-%:
+	@rm -rf $(PNR_HOME)/$*
 	@mkdir -p $(PNR_HOME)/$*
-	@rm -f $(PNR_HOME)/$*/reports/ihp-sg13g2/*/base/pnr_check.txt
 	@echo "layout of $* in $(PNR_HOME)/$*"
 	@date +%s > $(PNR_HOME)/$*/start_time
 	@( $(call PNR_FLOW,$*) synth && \

@@ -36,6 +36,15 @@ if {$markers > 0} {
   lappend failures "$markers router DRC markers"
 }
 
+# Every shape and instance pin of each supply joins its grid
+foreach net {VDD VSS} {
+  set joined [check_power_grid -net $net -error_file $::env(REPORTS_DIR)/pnr_grid_$net.rpt]
+  lappend lines [format "%-24s %s" "$net grid connected" [expr {$joined ? "yes" : "no"}]]
+  if {!$joined} {
+    lappend failures "$net grid not connected"
+  }
+}
+
 # -----------------------------------------------------------------------------
 # Slack per corner with extracted parasitics
 # -----------------------------------------------------------------------------
