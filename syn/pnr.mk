@@ -52,6 +52,12 @@ export CORE_MARGIN      = 20
 export PLACE_DENSITY    = 0.60
 export MACRO_PLACE_HALO = 40 60
 export PDN_TCL          = $(CPD_ROOT)/syn/pdn.tcl
+export TAPCELL_TCL      = $(CPD_ROOT)/syn/tapcell.tcl
+
+# -----------------------------------------------------------------------------
+# Routing
+# -----------------------------------------------------------------------------
+export FASTROUTE_TCL = $(CPD_ROOT)/syn/fastroute.tcl
 
 # -----------------------------------------------------------------------------
 # Timing repair
