@@ -87,22 +87,35 @@ synth:
 	$(MAKE) -C syn synth
 
 # -----------------------------------------------------------------------------
-# Gate-level sign-off: read_slang netlist of cpd_top against the RTL
+# Gate-level sign-off: mapped and read_slang netlists of cpd_top against the RTL
 # -----------------------------------------------------------------------------
-GATE_CASE    := clean_gi64_qam4096
-GATE_RTL     := $(BUILD)/tests/gate_rtl_clean_gi64
-GATE_TOP     := $(BUILD)/tests/gate_top_clean_gi64
-GATE_NETLIST := $(BUILD)/sim/tb_cpd_top__dv_gate_tb_gate_top_f/netlist.v
+GATE_CASE      := clean_gi64_qam4096
+GATE_RTL       := $(BUILD)/tests/gate_rtl_clean_gi64
+GATE_TOP       := $(BUILD)/tests/gate_top_clean_gi64
+GATE_NETLIST   ?= $(BUILD)/syn/results/ihp-sg13g2/cpd_top/base/1_2_yosys.v
+GATE_CLOCKS    ?= 2000
+STDCELL_MODELS := $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_stdcell/verilog
 
-# Both runs are two-state in Verilator. The Icarus replay starts the netlist
-# from X and drives it with the port trace of the RTL run.
+# The RTL and the read_slang netlist run two-state in Verilator. The mapped
+# netlist of make synth is replayed in Icarus from X with the port trace of the
+# RTL run, for GATE_CLOCKS clocks (0 replays the whole trace). Icarus notes every
+# ifnone path of the cell models, which it skips anyway under -gno-specify.
 gate:
+	@test -s $(GATE_NETLIST) || { echo "no mapped netlist $(GATE_NETLIST), run make synth"; exit 1; }
 	@mkdir -p $(BUILD)/gate
 	$(PYTHON) dv/model/gen_cases.py --jobs $(JOBS) $(GATE_CASE)
 	$(PYTHON) dv/run_tests.py --jobs $(JOBS) --lists dv/gate/signoff.list
 	cmp $(GATE_RTL)/out_cells.txt $(GATE_TOP)/out_cells.txt
 	@echo "beats equal: $$(wc -l < $(GATE_RTL)/out_cells.txt)"
-	iverilog -g2012 -o $(BUILD)/gate/replay.vvp -s tb_gate_replay dv/gate/tb_gate_replay.sv \
-	  $(GATE_NETLIST)
-	vvp -n $(BUILD)/gate/replay.vvp +trace=$(GATE_RTL)/trace.txt | tee $(BUILD)/gate/replay.log
+	@rm -f $(BUILD)/gate/replay.vvp
+	iverilog -g2012 -gno-specify -o $(BUILD)/gate/replay.vvp -s tb_gate_replay \
+	  dv/gate/tb_gate_replay.sv $(GATE_NETLIST) \
+	  $(STDCELL_MODELS)/sg13g2_stdcell.v $(STDCELL_MODELS)/sg13g2_udp.v \
+	  -y $(SRAM_MODELS) -l $(SRAM_MODELS)/RM_IHPSG13_1P_core_behavioral_bm_bist.v \
+	  > $(BUILD)/gate/iverilog.log 2>&1; status=$$?; \
+	  grep -v 'sorry: ifnone with an edge-sensitive path' $(BUILD)/gate/iverilog.log; exit $$status
+	@start=$$(date +%s); \
+	  vvp -n $(BUILD)/gate/replay.vvp +trace=$(GATE_RTL)/trace.txt +clocks=$(GATE_CLOCKS) \
+	    | tee $(BUILD)/gate/replay.log; \
+	  echo "replay run time: $$(( $$(date +%s) - start )) s" | tee -a $(BUILD)/gate/replay.log
 	grep -q "TEST PASS" $(BUILD)/gate/replay.log

@@ -99,6 +99,7 @@ module tb_gate_replay;
   integer                 checked = 0;
   reg                     in_reset = 1'b0;
   reg                     released = 1'b0;
+  reg                     stopped = 1'b0;
 
   task read_record;
     begin
@@ -203,23 +204,28 @@ module tb_gate_replay;
     read_record;
     apply_inputs;
 
-    while (fields == 21 && (limit == 0 || line < limit)) begin
+    while (fields == 21 && !stopped) begin
       @(posedge clk);
       compare;
       line = line + 1;
       read_record;
       if (fields == 21) apply_inputs;
+      stopped = (limit != 0 && line >= limit);
     end
 
     $display("FIGURE gate_replay_clocks %0d", line);
+    $display("FIGURE gate_replay_checked %0d", checked);
     $display("FIGURE gate_replay_beats %0d", beats);
     $display("FIGURE gate_replay_reads %0d", reads);
     $display("FIGURE gate_replay_errors %0d", errors);
-    if (errors == 0 && beats > 0) begin
+
+    // A replay cut short by +clocks may end before the first beat
+    if (errors == 0 && checked > 0 && (beats > 0 || stopped)) begin
       $display("TEST PASS gate_replay: %0d clocks after reset, %0d beats, %0d reads equal",
                checked, beats, reads);
     end else begin
-      $display("FAIL gate_replay: %0d errors in %0d clocks", errors, checked);
+      $display("FAIL gate_replay: %0d errors in %0d clocks after reset, %0d beats", errors,
+               checked, beats);
     end
     $finish;
   end
