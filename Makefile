@@ -92,14 +92,16 @@ synth:
 GATE_CASE      := clean_gi64_qam4096
 GATE_RTL       := $(BUILD)/tests/gate_rtl_clean_gi64
 GATE_TOP       := $(BUILD)/tests/gate_top_clean_gi64
+GATE_WORD      := $(BUILD)/sim/tb_cpd_top__dv_gate_tb_gate_top_f/netlist.v
 GATE_NETLIST   ?= $(BUILD)/syn/results/ihp-sg13g2/cpd_top/base/1_2_yosys.v
 GATE_CLOCKS    ?= 2000
 STDCELL_MODELS := $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_stdcell/verilog
 
-# The RTL and the read_slang netlist run two-state in Verilator. The mapped
-# netlist of make synth is replayed in Icarus from X with the port trace of the
-# RTL run, for GATE_CLOCKS clocks (0 replays the whole trace). Icarus notes every
-# ifnone path of the cell models, which it skips anyway under -gno-specify.
+# The RTL and the read_slang netlist run two-state in Verilator. Icarus replays
+# the port trace of the RTL run from X on the read_slang netlist, and on the
+# mapped netlist of make synth for GATE_CLOCKS clocks (0 replays the whole
+# trace). Icarus notes every ifnone path of the cell models, which it skips
+# anyway under -gno-specify.
 gate:
 	@test -s $(GATE_NETLIST) || { echo "no mapped netlist $(GATE_NETLIST), run make synth"; exit 1; }
 	@mkdir -p $(BUILD)/gate
@@ -107,6 +109,10 @@ gate:
 	$(PYTHON) dv/run_tests.py --jobs $(JOBS) --lists dv/gate/signoff.list
 	cmp $(GATE_RTL)/out_cells.txt $(GATE_TOP)/out_cells.txt
 	@echo "beats equal: $$(wc -l < $(GATE_RTL)/out_cells.txt)"
+	iverilog -g2012 -o $(BUILD)/gate/replay_word.vvp -s tb_gate_replay dv/gate/tb_gate_replay.sv \
+	  $(GATE_WORD)
+	vvp -n $(BUILD)/gate/replay_word.vvp +trace=$(GATE_RTL)/trace.txt | tee $(BUILD)/gate/replay_word.log
+	grep -q "TEST PASS" $(BUILD)/gate/replay_word.log
 	@rm -f $(BUILD)/gate/replay.vvp
 	iverilog -g2012 -gno-specify -o $(BUILD)/gate/replay.vvp -s tb_gate_replay \
 	  dv/gate/tb_gate_replay.sv $(GATE_NETLIST) \

@@ -514,29 +514,73 @@ rounding and its limit. The Farrow resampler alone goes from 0.84 to 0.80 mm2.
 Gate-level simulation
 ---------------------
 
-``make gate`` shows that the netlist Yosys builds from the RTL behaves as the RTL does. The
-slang frontend reads ``rtl/cpd.f`` without ``CPD_IHP_SRAM``, and the coarse part of
-``synth`` flattens and optimizes ``cpd_top`` into a word-level netlist
-(``dv/gate/tb_gate_top.ys``). Arithmetic stays in operator form and every RAM stays an array
-behind the behavioural ``cpd_ram_sp`` model, so the netlist compiles in both simulators in
-a few minutes. The mapping to gates is not simulated.
+``make gate`` compares two netlists of ``cpd_top`` with the RTL on the manual GI 1/64 clean
+case of ``top_clean_gi64``. The mapped netlist is the one that ``make synth`` writes
+(``build/syn/results/ihp-sg13g2/cpd_top/base/1_2_yosys.v``, or the file named by
+``GATE_NETLIST``), and the target fails when it is missing. The word-level netlist is built
+by the slang frontend and the coarse part of ``synth`` from ``rtl/cpd.f`` without
+``CPD_IHP_SRAM`` (``dv/gate/tb_gate_top.ys``). Its arithmetic stays in operator form and
+every RAM stays an array behind the behavioural ``cpd_ram_sp`` model, so it compiles in
+Verilator in a few minutes.
 
-The manual GI 1/64 clean case of ``top_clean_gi64`` is run three times, as the following
-table gives. Both Verilator runs start from random state and must pass the cell checks of
-``top_clean_gi64``.
+The four runs are given in the following table. Both Verilator runs start from random
+state and must pass the cell checks of ``top_clean_gi64``.
 
-========= ====================== ============================================================
-Run       Simulator              Checks
-========= ====================== ============================================================
-RTL       Verilator, two-state   Cell checks, and a trace of every port at every clock
-Netlist   Verilator, two-state   Cell checks, and every output beat against the RTL run
-Replay    Icarus, from X         Outputs against the trace, which also drives the inputs
-========= ====================== ============================================================
+========== =========== ====================== ==============================================
+Run        Netlist     Simulator              Checks
+========== =========== ====================== ==============================================
+RTL        none        Verilator, two-state   Cell checks, and a trace of every port at
+                                              every clock
+Word-level word-level  Verilator, two-state   Cell checks, and every output beat against
+                                              the RTL run
+Replay     word-level  Icarus, from X         Outputs against the trace, which also drives
+                                              the inputs, over the whole trace
+Replay     mapped      Icarus, from X         Outputs against the trace, which also drives
+                                              the inputs, for ``GATE_CLOCKS`` clocks
+========== =========== ====================== ==============================================
 
-In the replay ``pready``, ``pslverr``, ``irq`` and ``m_axis_tvalid`` must be known and equal
-to the RTL at every clock from the reset release on. ``m_axis_tdata``, ``m_axis_tuser`` and
-``m_axis_tlast`` are compared at every clock with ``m_axis_tvalid`` high, and ``prdata`` at
-every APB read. Any difference fails the run.
+The replay of the mapped netlist compiles it with ``-gno-specify``, the cell models of
+``libs.ref/sg13g2_stdcell/verilog`` and the SRAM models of ``libs.ref/sg13g2_sram/verilog``,
+all read where the PDK keeps them. Icarus still drives the delayed nets of ``$setuphold``
+and ``$recrem`` from their ports, which the flops and macros clock through. Every flop and
+macro output starts at X. ``pready``, ``pslverr``, ``irq`` and ``m_axis_tvalid`` must be
+known and equal to the RTL at every clock from the reset release on, in both replays. ``m_axis_tdata``,
+``m_axis_tuser`` and ``m_axis_tlast`` are compared at every clock with ``m_axis_tvalid``
+high, and ``prdata`` at every APB read. Any difference fails the run. ``GATE_CLOCKS`` is
+2,000 by default and 0 replays the whole trace. A replay that stops before the end of the
+trace passes without an output beat.
+
+The trace holds 219,573 clocks. The reset is released at clock 21, the register accesses
+start there and the samples at clock 62, and the first output beat leaves at clock 41,437.
+The default replay therefore covers the reset, the first 5 register reads and the start of
+the front end, but no output beat.
+
+The mapped netlist is not run through the whole test, for the following reasons:
+
+* Verilator 5.052 builds the netlist with the cell models but does not simulate them
+  correctly. It ignores ``$recrem``, which alone drives ``delayed_RESET_B`` of the flops with
+  reset, so every such flop stays in reset. With that net driven by a bound assignment, the
+  sequential primitive ``ihp_dff_r`` still takes the new value of a flop that feeds it in the
+  same clock, and a mapped ``cpd_meas_lock`` differed from Icarus and from its RTL in 63 of
+  20,000 clocks.
+* Icarus simulates the mapped units correctly but slowly. The following table gives its
+  cost on mapped units of the unit layouts, with random inputs at every clock, beside a
+  scaling to the 2,561,665 cells of section 5.
+
+============================ ============ ============ ============ ===================
+Netlist                      Cells        Compile      Simulation   Time per clock
+                                          memory       memory
+============================ ============ ============ ============ ===================
+``cpd_eq``                   85,403       0.66 GB      0.23 GB      43 ms
+``cpd_fe``                   209,269      1.62 GB      0.57 GB      about 100 ms
+``cpd_top``, scaled          2,561,665    about 20 GB  about 7 GB   about 1.3 s
+============================ ============ ============ ============ ===================
+
+At that rate the whole trace would take about 80 hours, and the compile alone needs most of
+the memory of a 24 GiB machine. The mapped ``cpd_meas_lock``, ``cpd_fmt``, ``cpd_regs``,
+``cpd_pilot`` and ``cpd_eq`` gave the same known outputs in Icarus as their word-level
+netlists on 2,000 to 20,000 clocks of random inputs. Outputs that one side left at X were
+not compared.
 
 The slang frontend types a bit-select or part-select of a value whose type is a signed
 typedef (``phase_t``, for example) as signed, where IEEE 1800-2017 11.8.1 makes it
@@ -545,15 +589,16 @@ in the netlist. In the RTL such a select is assigned to an unsigned net of its o
 before it is widened. The unit test ``gate_est_rotator`` compares a netlist of
 ``cpd_est_rotator`` with its RTL at every clock on random stimulus.
 
-The following table gives the figures of ``make gate JOBS=2`` on this revision, beside those
-of a netlist of the revision before the rotator's residue was taken through an unsigned net.
-The run took 808 s.
+The following table gives the figures of the runs of ``make gate`` on this revision. The
+mapped netlist of this revision's ``make synth`` was not ready in time, so its replay has
+not been run.
 
-==================================================== ================= ================
-Figure                                               Before            This revision
-==================================================== ================= ================
-Output beats that differ from the RTL run            8,844 of 16,545   0 of 16,545
-Cell checks of ``top_clean_gi64`` on the netlist     11 errors         pass, 55.08 dB
-Clocks replayed after the reset release              219,364           219,364
-Differences in the replay from X                     10,159            0
-==================================================== ================= ================
+==================================================== ==================
+Figure                                               Value
+==================================================== ==================
+Output beats of the word-level netlist that differ   0 of 16,545
+Cell checks of ``top_clean_gi64`` on that netlist    pass, 55.43 dB
+Word-level replay from X, clocks after the release   219,552
+Differences in the word-level replay                 0
+Mapped replay from X                                 not run
+==================================================== ==================

@@ -62,7 +62,7 @@ SciPy and docutils, and the OpenROAD flow for synthesis.
 | `make mutants` | One-line RTL faults from `dv/mutants.tsv`, each run on a copy |
 | `make formal` | SymbiYosys proofs of ordering, ownership and loss (`doc/formal.rst`) |
 | `make synth` | Synthesis and timing in the OpenROAD flow (outside CI) |
-| `make gate` | The `read_slang` netlist of `cpd_top` against the RTL on `top_clean_gi64`, and replayed from X in Icarus (outside CI) |
+| `make gate` | The `read_slang` netlist of `cpd_top` against the RTL on `top_clean_gi64` and replayed from X in Icarus, and the mapped netlist of `make synth` replayed from X in Icarus for `GATE_CLOCKS` clocks (outside CI) |
 
 A single test runs with `python3 dv/run_tests.py <name regex>` after `make cases`. Tests
 listed in `dv/known_issues.list` run and are reported but do not fail the run.
@@ -140,7 +140,7 @@ first emitted data symbol.
 | NCO spurs | -99.2 dBc | at most -80 dBc | `fe_nco_spur` |
 | Reciprocal error | -76.9 dB | at most -65 dB | `eq_random` |
 | Frequency interpolation error, flat channel | -62.7 dB | at most -52 dB | `est_flat_gi64` |
-| Netlist against RTL | estimator rotator 0 of 199,995 clocks differ; `cpd_top` 0 of 16,545 beats, and the replay from X 0 differences | equal | `gate_est_rotator`, `make gate` |
+| Netlist against RTL | estimator rotator 0 of 199,995 clocks differ; `read_slang` netlist of `cpd_top` 0 of 16,545 beats, and its replay from X 0 differences in 219,552 clocks; mapped netlist not replayed | equal | `gate_est_rotator`, `make gate` |
 | Line and branch coverage of `rtl/` | 99.2% / 98.9% | at least 90% | `make coverage` |
 | Test-plan cover points | 27 of 28 hit, 1 excluded with its reason | every point | `make coverage` |
 | Mutants | 31 rows (29 drawn across units 1 to 9 and 11, 2 of unit 10; one row left the table with its line), 28 run and killed, 2 proved equivalent by eqy, 1 waived | 30 rows, at most 2 waived | `make mutants` |
@@ -188,4 +188,4 @@ tests are listed with their reasons in `dv/known_issues.list`.
 | Ingress tone with the latched DC correction (`top_meas_ingress_cp96`) | Bit-exact with the model. With a tone 10 dB above a data cell on CP 96, 700 carriers below 0 Hz, the tone's pilot escapes the outlier rule in data symbol 10, so the cells up to 30 carriers beside it keep a nonzero weight at about -2 dB and the cells outside the tone's group read 22.70 dB against 29.33 dB without the tone. In the model the symbol reads 29.35 dB with DC_FREEZE set or with D following A in every sample, so the latched correction moves a marginal decision of the outlier rule |
 | Checks of the timing stages | The estimator's input register stage and its front end's credits are checked by simulation checkers only, with no formal proof. The back end's registered filter row assumes that a symbol's first filtered cell arrives at least a clock after its settings, which no checker holds (a trial check over the est tests and eight top-level tests found differences only on bypassed cells with zero taps). The timeline still forms the FFT's ready from the FFT's and the pilot generator's valids in the same clock |
 | CI duration | `.ci/run` on a clean clone took 36 minutes, with a synthesis run and other simulations sharing the machine, against the half hour aimed at. Verilator splits the testbenches' large functions (`--output-split-cfuncs 2000` in `dv/run_tests.py`), which brought the coverage build of a loop testbench from about 20 minutes to under a minute |
-| Not run | `make pnr` (no target exists yet). `make gate` simulates the word-level `read_slang` netlist, not the netlist mapped to IHP cells |
+| Not run | `make pnr` (no target exists yet). The mapped netlist runs only as a replay from X of the first `GATE_CLOCKS` clocks (2,000 by default, before the first output beat at clock 41,437), because Verilator 5.052 does not simulate the IHP cell models correctly and Icarus needs about 1.3 s a clock and 20 GB to compile it. That replay has not been run on this revision's netlist |
