@@ -847,7 +847,7 @@ module cpd_est_back
   logic [   SPREAD_WIDE_W-1:0] spread_wide;
   logic [   SPREAD_HIGH_W-1:0] spread_high;
   logic [         NOISE_W-1:0] spread;
-  logic [         NOISE_W-1:0] s5_noise;
+  logic                        s5_preamble;
   logic [         NOISE_W-1:0] s5_spread;
 
   assign spread_product = SPREAD_PRODUCT_W'(s4_square) *
@@ -869,16 +869,14 @@ module cpd_est_back
   logic        s5_grid;
 
   // At a grid pilot the filter ran a leave-one-out row, and the estimate is
-  // the pilot itself, as row 0 would give. The group's noise value is ready
-  // four clocks after the group's first issue, which is when that cell passes
-  // here.
+  // the pilot itself, as row 0 would give.
   always_ff @(posedge clk) begin
-    s5_u_i    <= round_filter(s4_total_i);
-    s5_u_q    <= round_filter(s4_total_q);
-    s5_phase  <= phase_t'(-{s4_turn, 4'd0});
-    s5_side   <= s4_side;
-    s5_noise  <= preamble ? '0 : noise_value;
-    s5_spread <= spread;
+    s5_u_i      <= round_filter(s4_total_i);
+    s5_u_q      <= round_filter(s4_total_q);
+    s5_phase    <= phase_t'(-{s4_turn, 4'd0});
+    s5_side     <= s4_side;
+    s5_preamble <= preamble;
+    s5_spread   <= spread;
   end
 
   assign s5_grid = (s5_side.kind == RES_NEAR) || (s5_side.kind == RES_FULL);
@@ -903,30 +901,63 @@ module cpd_est_back
   );
 
   // ---------------------------------------------------------------------------
+  // Held cell, erased cells and the zone near 0 Hz
+  // ---------------------------------------------------------------------------
+  logic held_cell;
+  logic zone_cell;
+  logic double_cell;
+  logic erase_cell;
+
+  assign held_cell = s5_side.cls == CLS_DATA && s5_side.span == erase_span;
+  assign zone_cell = erase_zone && s5_side.span >= erase_zone_first &&
+                     s5_side.span <= erase_zone_last;
+  assign double_cell = held_cell && correct && !zone_cell;
+  assign erase_cell = s5_side.cls == CLS_DATA && ((erase && s5_side.span == erase_span) ||
+                      (erase_other && s5_side.span == erase_other_span) || zone_cell);
+
+  function automatic fft_sample_t sat_cell(input fft_sample_t value, input fft_sample_t dc);
+    logic signed [FFT_W:0] total;
+    total = {value[FFT_W-1], value} - {dc[FFT_W-1], dc};
+    if (total > (FFT_W + 1)'(131071)) begin
+      sat_cell = 18'sd131071;
+    end else if (total < -(FFT_W + 1)'(131072)) begin
+      sat_cell = -18'sd131072;
+    end else begin
+      sat_cell = fft_sample_t'(total);
+    end
+  endfunction
+
+  // ---------------------------------------------------------------------------
   // Cell noise value with its spread term, as mantissa and exponent
   // ---------------------------------------------------------------------------
-  logic [     NOISE_W:0] noise_sum;
-  logic [   NOISE_W-1:0] cell_noise;
-  logic [NVAR_MSB_W-1:0] noise_msb;
-  logic [NVAR_MSB_W-1:0] noise_shift;
+  // The group's noise value is ready five clocks after the group's first
+  // issue, when that cell enters the rotator, so the variance is written in
+  // the rotator's second stage.
+  logic [     NOISE_W-1:0] s6_noise;
+  logic [     NOISE_W-1:0] s6_spread;
+  logic                    s6_double;
+  logic                    s6_erase;
+  logic [       NOISE_W:0] noise_sum;
+  logic [     NOISE_W-1:0] cell_noise;
+  logic [  NVAR_MSB_W-1:0] noise_msb;
+  logic [  NVAR_MSB_W-1:0] noise_shift;
 
-  assign noise_sum = {1'b0, s5_noise} + {1'b0, s5_spread};
-  assign cell_noise = (s5_noise == '0) ? '0 : (noise_sum[NOISE_W] ? '1 : noise_sum[NOISE_W-1:0]);
+  always_ff @(posedge clk) begin
+    s6_noise  <= s5_preamble ? '0 : noise_value;
+    s6_spread <= s5_spread;
+    s6_double <= double_cell;
+    s6_erase  <= erase_cell;
+  end
+
+  assign noise_sum = {1'b0, s6_noise} + {1'b0, s6_spread};
+  assign cell_noise = (s6_noise == '0) ? '0 : (noise_sum[NOISE_W] ? '1 : noise_sum[NOISE_W-1:0]);
   assign noise_msb = leading_one(cell_noise);
   assign noise_shift = (noise_msb > NVAR_MSB_W'(NVAR_W - 1)) ? noise_msb - NVAR_MSB_W'(NVAR_W - 1) :
                        '0;
 
   // The corrected held cell takes min(2^32 - 1, 2 v), from the split of v
-  logic                  held_cell;
   logic [    NVAR_W-1:0] double_nvar;
   logic [NVAR_EXP_W-1:0] double_exp;
-
-  assign held_cell = s5_side.cls == CLS_DATA && s5_side.span == erase_span;
-
-  logic zone_cell;
-
-  assign zone_cell = erase_zone && s5_side.span >= erase_zone_first &&
-                     s5_side.span <= erase_zone_last;
 
   always_comb begin
     if (cell_noise[NOISE_W-1]) begin
@@ -941,38 +972,33 @@ module cpd_est_back
     end
   end
 
-  function automatic fft_sample_t sat_cell(input fft_sample_t value, input fft_sample_t dc);
-    logic signed [FFT_W:0] total;
-    total = {value[FFT_W-1], value} - {dc[FFT_W-1], dc};
-    if (total > (FFT_W + 1)'(131071)) begin
-      sat_cell = 18'sd131071;
-    end else if (total < -(FFT_W + 1)'(131072)) begin
-      sat_cell = -18'sd131072;
-    end else begin
-      sat_cell = fft_sample_t'(total);
-    end
-  endfunction
-
+  // ---------------------------------------------------------------------------
+  // Rotator side stages
+  // ---------------------------------------------------------------------------
   always_ff @(posedge clk) begin
-    rot_side[0]          <= s5_side;
-    rot_side[0].nvar     <= NVAR_W'(cell_noise >> noise_shift);
-    rot_side[0].nvar_exp <= NVAR_EXP_W'(noise_shift);
-    if (held_cell && correct && !zone_cell) begin
-      rot_side[0].i        <= sat_cell(s5_side.i, correct_i);
-      rot_side[0].q        <= sat_cell(s5_side.q, correct_q);
-      rot_side[0].nvar     <= double_nvar;
-      rot_side[0].nvar_exp <= double_exp;
-    end
-    if (s5_side.cls == CLS_DATA && ((erase && s5_side.span == erase_span) ||
-        (erase_other && s5_side.span == erase_other_span) || zone_cell)) begin
-      rot_side[0].nvar     <= '0;
-      rot_side[0].nvar_exp <= '0;
+    rot_side[0] <= s5_side;
+    if (double_cell) begin
+      rot_side[0].i <= sat_cell(s5_side.i, correct_i);
+      rot_side[0].q <= sat_cell(s5_side.q, correct_q);
     end
     if (s5_grid) begin
       rot_side[0].ref_i <= s5_side.ref_i - diff_t'(s5_u_i);
       rot_side[0].ref_q <= s5_side.ref_q - diff_t'(s5_u_q);
     end
-    for (int p = 1; p < ROT_LATENCY; p++) begin
+
+    rot_side[1]          <= rot_side[0];
+    rot_side[1].nvar     <= NVAR_W'(cell_noise >> noise_shift);
+    rot_side[1].nvar_exp <= NVAR_EXP_W'(noise_shift);
+    if (s6_double) begin
+      rot_side[1].nvar     <= double_nvar;
+      rot_side[1].nvar_exp <= double_exp;
+    end
+    if (s6_erase) begin
+      rot_side[1].nvar     <= '0;
+      rot_side[1].nvar_exp <= '0;
+    end
+
+    for (int p = 2; p < ROT_LATENCY; p++) begin
       rot_side[p] <= rot_side[p-1];
     end
   end

@@ -12,7 +12,7 @@ module cpd_est_noise
     input  logic               symbol_start,
     input  logic               preamble,
     input  logic [  EXP_W-1:0] exponent,
-    // group read at the first cell of a group, value three clocks later
+    // group read at the first cell of a group, value four clocks later
     input  logic               read,
     input  logic [GROUP_W-1:0] read_group,
     output logic [NOISE_W-1:0] read_value,
@@ -405,6 +405,7 @@ module cpd_est_noise
 
   logic                     read_stage2;
   logic                     read_stage3;
+  logic                     read_stage4;
   logic                     read_written;
   aligned_t                 global_read;
   logic                     group_read_valid;
@@ -412,8 +413,6 @@ module cpd_est_noise
   level_t                   read_level;
   level_t                   fall_margin;
   level_t                   fall;
-  logic     [PRODUCT_W-1:0] product_high;
-  logic     [PRODUCT_W-1:0] product_low;
   logic     [PRODUCT_W-1:0] group_product;
   logic     [  NOISE_W-1:0] group_scaled;
   logic                     group_lowered;
@@ -427,10 +426,12 @@ module cpd_est_noise
       read_request <= 1'b0;
       read_stage2  <= 1'b0;
       read_stage3  <= 1'b0;
+      read_stage4  <= 1'b0;
     end else begin
       read_request <= read;
       read_stage2  <= read_request;
       read_stage3  <= read_stage2;
+      read_stage4  <= read_stage3;
     end
   end
 
@@ -444,21 +445,19 @@ module cpd_est_noise
     end
   end
 
-  // The fall factor is applied in two byte halves here, behind the table read
-  // and the alignment, and the halves are added in the last read stage.
+  // The macro's read data arrives late in its clock, so only the alignment
+  // follows it into update_state, and the fall factor is applied a clock later
+  // from that register.
   logic [FALL_FACTOR_W-1:0] factor;
 
   assign factor = FALL_FACTOR[fall[LEVEL_FRAC-1:0]];
 
   always_ff @(posedge clk) begin
-    if (read_stage2) begin
-      group_read_valid <= group_aligned.valid;
-      product_high     <= PRODUCT_W'(group_aligned.value) * PRODUCT_W'(factor[15:8]);
-      product_low      <= PRODUCT_W'(group_aligned.value) * PRODUCT_W'(factor[7:0]);
+    if (read_stage3) begin
+      group_read_valid <= update_state.valid;
+      group_product    <= PRODUCT_W'(update_state.value) * PRODUCT_W'(factor);
     end
   end
-
-  assign group_product = (product_high << 8) + product_low;
 
   // ---------------------------------------------------------------------------
   // Fall of the global average since the symbol start, sixteenths of an octave
@@ -498,7 +497,7 @@ module cpd_est_noise
       if (read_stage2) begin
         update_state <= group_aligned;
         update_mark  <= group_aligned.valid && ram_read_data[ENTRY_W-1];
-      end else if (read_stage3) begin
+      end else if (read_stage4) begin
         update_state.value <= group_scaled;
       end else if (step) begin
         update_state.valid <= 1'b1;
@@ -510,7 +509,7 @@ module cpd_est_noise
         end
       end
       // A lowered group is written back even without residuals of its own
-      if (apply || (read_stage3 && group_lowered)) begin
+      if (apply || (read_stage4 && group_lowered)) begin
         dirty <= 1'b1;
       end else if (write_back) begin
         dirty                 <= 1'b0;
@@ -525,7 +524,7 @@ module cpd_est_noise
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       read_value <= '0;
-    end else if (read_stage3) begin
+    end else if (read_stage4) begin
       if (group_read_valid && (!global_read.valid || group_scaled >= global_read.value)) begin
         read_value <= (group_scaled == '0) ? NOISE_W'(1) : group_scaled;
       end else if (global_read.valid) begin
