@@ -19,8 +19,8 @@ module cpd_est_terms
     input logic        [    DC_ZONE_W-1:0] term_zone,
     input carrier_t                        first_carrier,
 
-    input logic arrive,
-    input seq_t arrive_seq,
+    input logic arrival,
+    input seq_t arrival_seq,
     input logic start,
     input seq_t start_seq,
 
@@ -218,6 +218,27 @@ module cpd_est_terms
   localparam int unsigned QUEUE = 4;
   localparam int unsigned QUEUE_PTR_W = $clog2(QUEUE);
   localparam int unsigned QUEUE_COUNT_W = QUEUE_PTR_W + 1;
+
+  // The arrival is registered before the table read, because the sequence
+  // number comes straight from the FFT's descriptor. A symbol starts at least
+  // two clocks after its first cell is presented, so the entry is queued in
+  // time.
+  logic arrive;
+  seq_t arrive_seq;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      arrive <= 1'b0;
+    end else begin
+      arrive <= arrival;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (arrival) begin
+      arrive_seq <= arrival_seq;
+    end
+  end
 
   entry_t                     arrive_entry;
   logic                       arrive_match;
