@@ -22,6 +22,8 @@ module cpd_eq
   localparam int unsigned RECIP_FRAC = 17;
   localparam int unsigned SEED_INDEX_W = 6;
   localparam int unsigned PRODUCT_W = CROSS_W + RECIP_W;
+  localparam int unsigned RECIP_SPLIT = 9;
+  localparam int unsigned PARTIAL_W = CROSS_W + RECIP_W - RECIP_SPLIT + 1;
   localparam int unsigned SHIFT_W = 6;
   localparam int unsigned SHIFT_BASE = RECIP_FRAC - 11;  // output at 2^11
   localparam int unsigned LOG_W = 13;  // 1/64 octave steps
@@ -34,7 +36,7 @@ module cpd_eq
   localparam int unsigned FIFO_COUNT_W = $clog2(FIFO_DEPTH + 1);
 
   typedef logic signed [CROSS_W-1:0] cross_t;
-  typedef logic signed [PRODUCT_W-1:0] product_t;
+  typedef logic signed [PARTIAL_W-1:0] partial_t;
   typedef logic signed [LOG_W-1:0] log_t;
   typedef logic [PRODUCT_W-1:0] magnitude_t;
 
@@ -91,13 +93,21 @@ module cpd_eq
     end
   endfunction
 
-  function automatic magnitude_t biased_magnitude(input product_t value,
+  // |upper 2^RECIP_SPLIT + lower| + 2^(shift - 1), both signs summed at once
+  function automatic magnitude_t biased_magnitude(input partial_t upper, input partial_t lower,
+                                                  input logic negative,
                                                   input logic [SHIFT_W-1:0] shift);
-    magnitude_t magnitude;
     magnitude_t half;
-    half             = (PRODUCT_W'(1) << shift) >> 1;
-    magnitude        = (value < 0) ? PRODUCT_W'(-value) : PRODUCT_W'(value);
-    biased_magnitude = magnitude + half;
+    magnitude_t high;
+    magnitude_t low;
+    half = (PRODUCT_W'(1) << shift) >> 1;
+    high = PRODUCT_W'(upper) << RECIP_SPLIT;
+    low  = PRODUCT_W'(lower);
+    if (negative) begin
+      biased_magnitude = half - high - low;
+    end else begin
+      biased_magnitude = half + high + low;
+    end
   endfunction
 
   function automatic out_sample_t scale_product(input magnitude_t biased, input logic negative,
@@ -188,13 +198,18 @@ module cpd_eq
   out_sample_t                  s1_raw_q;
   side_t                        s1_side;
 
+  // The products, the check and the reciprocal load in every clock, because
+  // the next stage reads them only in the clock after a valid load.
+  always_ff @(posedge clk) begin
+    s1_power    <= POWER_W'(power_h_i[0] * power_h_i[1]) + POWER_W'(power_h_q[0] * power_h_q[1]);
+    s1_cross_ii <= CROSS_W'(s0_i * s0_h_i);
+    s1_cross_qq <= CROSS_W'(s0_q * s0_h_q);
+    s1_cross_qi <= CROSS_W'(s0_q * s0_h_i);
+    s1_cross_iq <= CROSS_W'(s0_i * s0_h_q);
+  end
+
   always_ff @(posedge clk) begin
     if (stage_valid[0]) begin
-      s1_power    <= POWER_W'(power_h_i[0] * power_h_i[1]) + POWER_W'(power_h_q[0] * power_h_q[1]);
-      s1_cross_ii <= CROSS_W'(s0_i * s0_h_i);
-      s1_cross_qq <= CROSS_W'(s0_q * s0_h_q);
-      s1_cross_qi <= CROSS_W'(s0_q * s0_h_i);
-      s1_cross_iq <= CROSS_W'(s0_i * s0_h_q);
       s1_nvar     <= s0_nvar;
       s1_nvar_exp <= s0_nvar_exp;
       s1_raw_i    <= round_quarter(s0_i);
@@ -292,21 +307,24 @@ module cpd_eq
     end
   end
 
-  logic        [2*RECIP_W-1:0] s3_check;
-  logic        [  RECIP_W-1:0] s3_seed;
-  logic        [    MSB_W-1:0] s3_msb;
-  logic                        s3_zero;
-  logic        [ WEIGHT_W-1:0] s3_weight;
-  logic                        s3_erased;
-  cross_t                      s3_cross_i;
-  cross_t                      s3_cross_q;
-  out_sample_t                 s3_raw_i;
-  out_sample_t                 s3_raw_q;
-  side_t                       s3_side;
+  logic        [2*RECIP_FRAC:0] s3_check;
+  logic        [   RECIP_W-1:0] s3_seed;
+  logic        [     MSB_W-1:0] s3_msb;
+  logic                         s3_zero;
+  logic        [  WEIGHT_W-1:0] s3_weight;
+  logic                         s3_erased;
+  cross_t                       s3_cross_i;
+  cross_t                       s3_cross_q;
+  out_sample_t                  s3_raw_i;
+  out_sample_t                  s3_raw_q;
+  side_t                        s3_side;
+
+  always_ff @(posedge clk) begin
+    s3_check <= s2_mant * seed;
+  end
 
   always_ff @(posedge clk) begin
     if (stage_valid[2]) begin
-      s3_check   <= s2_mant * seed;
       s3_seed    <= seed;
       s3_msb     <= s2_msb;
       s3_zero    <= s2_zero;
@@ -323,14 +341,18 @@ module cpd_eq
   // ---------------------------------------------------------------------------
   // Stage 4: Newton step
   // ---------------------------------------------------------------------------
-  logic [  2*RECIP_W:0] correction_wide;
-  logic [  RECIP_W-1:0] correction;
+  // The correction 2 - m s, rounded to 17 fraction bits, is the inverted middle
+  // bits of the check plus one unless its low bits pass the rounding point, so
+  // the step is one product sum and no subtraction waits in front of the
+  // multiplier. Only a zero mantissa wraps differently, and its cell is zeroed.
+  logic [  RECIP_W-1:0] check_inverted;
+  logic                 check_round;
   logic [2*RECIP_W-1:0] refined_wide;
 
-  assign correction_wide = (2 * RECIP_W + 1)'(1) << (2 * RECIP_FRAC + 1);
-  assign correction      = RECIP_W'((correction_wide - (2 * RECIP_W + 1)'(s3_check) +
-                                     (2 * RECIP_W + 1)'(1 << (RECIP_FRAC - 1))) >> RECIP_FRAC);
-  assign refined_wide = s3_seed * correction + (2 * RECIP_W)'(1 << (RECIP_FRAC - 1));
+  assign check_inverted = ~s3_check[2*RECIP_FRAC:RECIP_FRAC];
+  assign check_round = s3_check[RECIP_FRAC-1:0] <= RECIP_FRAC'(1 << (RECIP_FRAC - 1));
+  assign refined_wide = s3_seed * check_inverted + (check_round ? (2 * RECIP_W)'(s3_seed) : '0) +
+                        (2 * RECIP_W)'(1 << (RECIP_FRAC - 1));
 
   logic        [ RECIP_W-1:0] s4_recip       [2];
   logic        [   MSB_W-1:0] s4_msb;
@@ -349,9 +371,7 @@ module cpd_eq
 
     (* keep *)
     always_ff @(posedge clk) begin
-      if (stage_valid[3]) begin
-        recip <= RECIP_W'(refined_wide >> RECIP_FRAC);
-      end
+      recip <= RECIP_W'(refined_wide >> RECIP_FRAC);
     end
 
     assign s4_recip[part] = recip;
@@ -374,8 +394,14 @@ module cpd_eq
   // ---------------------------------------------------------------------------
   // Stage 5: equalized products
   // ---------------------------------------------------------------------------
-  product_t                   s5_product_i;
-  product_t                   s5_product_q;
+  // Each product is registered as two partial products, split at RECIP_SPLIT
+  // of the reciprocal, and summed in stage 6. The reciprocal is never
+  // negative, so a product has the sign of its cross term unless the
+  // reciprocal is zero.
+  partial_t                   s5_upper      [2];
+  partial_t                   s5_lower      [2];
+  logic                       s5_negative_i;
+  logic                       s5_negative_q;
   logic        [ SHIFT_W-1:0] s5_shift;
   logic                       s5_zero;
   logic        [WEIGHT_W-1:0] s5_weight;
@@ -385,16 +411,23 @@ module cpd_eq
   side_t                      s5_side;
 
   always_ff @(posedge clk) begin
+    s5_upper[0] <= s4_cross_i * $signed({1'b0, s4_recip[0][RECIP_W-1:RECIP_SPLIT]});
+    s5_lower[0] <= s4_cross_i * $signed({1'b0, s4_recip[0][RECIP_SPLIT-1:0]});
+    s5_upper[1] <= s4_cross_q * $signed({1'b0, s4_recip[1][RECIP_W-1:RECIP_SPLIT]});
+    s5_lower[1] <= s4_cross_q * $signed({1'b0, s4_recip[1][RECIP_SPLIT-1:0]});
+  end
+
+  always_ff @(posedge clk) begin
     if (stage_valid[4]) begin
-      s5_product_i <= s4_cross_i * $signed({1'b0, s4_recip[0]});
-      s5_product_q <= s4_cross_q * $signed({1'b0, s4_recip[1]});
-      s5_shift     <= SHIFT_W'(s4_msb) + SHIFT_W'(SHIFT_BASE);
-      s5_zero      <= s4_zero;
-      s5_weight    <= s4_weight;
-      s5_erased    <= s4_erased;
-      s5_raw_i     <= s4_raw_i;
-      s5_raw_q     <= s4_raw_q;
-      s5_side      <= s4_side;
+      s5_negative_i <= (s4_cross_i < 0) && (s4_recip[0] != '0);
+      s5_negative_q <= (s4_cross_q < 0) && (s4_recip[1] != '0);
+      s5_shift      <= SHIFT_W'(s4_msb) + SHIFT_W'(SHIFT_BASE);
+      s5_zero       <= s4_zero;
+      s5_weight     <= s4_weight;
+      s5_erased     <= s4_erased;
+      s5_raw_i      <= s4_raw_i;
+      s5_raw_q      <= s4_raw_q;
+      s5_side       <= s4_side;
     end
   end
 
@@ -415,10 +448,10 @@ module cpd_eq
 
   always_ff @(posedge clk) begin
     if (stage_valid[5]) begin
-      s6_biased_i   <= biased_magnitude(s5_product_i, s5_shift);
-      s6_biased_q   <= biased_magnitude(s5_product_q, s5_shift);
-      s6_negative_i <= (s5_product_i < 0);
-      s6_negative_q <= (s5_product_q < 0);
+      s6_biased_i   <= biased_magnitude(s5_upper[0], s5_lower[0], s5_negative_i, s5_shift);
+      s6_biased_q   <= biased_magnitude(s5_upper[1], s5_lower[1], s5_negative_q, s5_shift);
+      s6_negative_i <= s5_negative_i;
+      s6_negative_q <= s5_negative_q;
       s6_shift      <= s5_shift;
       s6_zero       <= s5_zero;
       s6_weight     <= s5_weight;
