@@ -194,30 +194,42 @@ module cpd_loop_atan
 
   logic [SIGNS-1:0] first_up;
 
-  // First rotation, one sum each
+  // First rotation, summed in both directions, so the sign of y only picks a
+  // sum. The angle takes its pick from a sign copy of its own, which keeps
+  // the x and y selects off the angle path.
   work_t x_by_s;
   work_t y_by_s;
   work_t x_step;
   work_t y_step;
   logic x_carry_in;
   logic y_carry_in;
+  work_t x_if_up;
+  work_t x_if_down;
+  work_t y_if_up;
+  work_t y_if_down;
   work_t first_x;
   work_t first_y;
   logic second_up;
+  logic turn_second_up;
   logic x_carry;
   logic y_carry;
 
-  assign x_by_s     = step_shift(work_x, ROTATIONS_PER_CLOCK, 0, select[COPY_X_S]);
-  assign y_by_s     = step_shift(work_y, ROTATIONS_PER_CLOCK, 0, select[COPY_Y_S]);
-  assign x_step     = first_up[SIGN_X] ? y_by_s : ~y_by_s;
-  assign y_step     = first_up[SIGN_Y] ? ~x_by_s : x_by_s;
-  assign x_carry_in = !first_up[SIGN_X];
-  assign y_carry_in = first_up[SIGN_Y];
-  assign first_x    = split_sum(work_x, x_step, x_carry_in);
-  assign first_y    = split_sum(work_y, y_step, y_carry_in);
-  assign second_up  = (first_y >= 0);
-  assign x_carry    = step_bit(first_x ^ work_x ^ x_step, select[COPY_BITS]);
-  assign y_carry    = step_bit(first_y ^ work_y ^ y_step, select[COPY_BITS]);
+  assign x_by_s         = step_shift(work_x, ROTATIONS_PER_CLOCK, 0, select[COPY_X_S]);
+  assign y_by_s         = step_shift(work_y, ROTATIONS_PER_CLOCK, 0, select[COPY_Y_S]);
+  assign x_step         = first_up[SIGN_X] ? y_by_s : ~y_by_s;
+  assign y_step         = first_up[SIGN_Y] ? ~x_by_s : x_by_s;
+  assign x_carry_in     = !first_up[SIGN_X];
+  assign y_carry_in     = first_up[SIGN_Y];
+  assign x_if_up        = split_sum(work_x, y_by_s, 1'b0);
+  assign x_if_down      = split_sum(work_x, ~y_by_s, 1'b1);
+  assign y_if_up        = split_sum(work_y, ~x_by_s, 1'b1);
+  assign y_if_down      = split_sum(work_y, x_by_s, 1'b0);
+  assign first_x        = first_up[SIGN_X] ? x_if_up : x_if_down;
+  assign first_y        = first_up[SIGN_Y] ? y_if_up : y_if_down;
+  assign second_up      = (first_y >= 0);
+  assign turn_second_up = first_up[SIGN_TURNS] ? (y_if_up >= 0) : (y_if_down >= 0);
+  assign x_carry        = step_bit(first_x ^ work_x ^ x_step, select[COPY_BITS]);
+  assign y_carry        = step_bit(first_y ^ work_y ^ y_step, select[COPY_BITS]);
 
   // Shifted parts of the first sums
   work_t x_by_t;
@@ -290,7 +302,7 @@ module cpd_loop_atan
 
   assign turn_up   = step_angle(first_up[SIGN_TURNS], 1'b1, select[COPY_TURNS]);
   assign turn_down = step_angle(first_up[SIGN_TURNS], 1'b0, select[COPY_TURNS]);
-  assign next_z    = second_up ? work_z + turn_up : work_z + turn_down;
+  assign next_z    = turn_second_up ? work_z + turn_up : work_z + turn_down;
 
   work_t load_y;
 
