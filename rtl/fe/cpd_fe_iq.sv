@@ -31,43 +31,28 @@ module cpd_fe_iq
   localparam int unsigned CORR_SHIFT = IQ_W - 1;
   localparam int unsigned SCALE_W = IQ_W + 1;
   localparam int unsigned PROD_W = FE_W + SCALE_W;
-  localparam int unsigned OPERANDS = 4;  // multiplier inputs, one select copy each
 
   typedef logic signed [IQ_ACC_W-1:0] iq_acc_t;
   typedef logic signed [PROD_W-1:0] product_t;
   typedef logic signed [IQ_ERR_W-1:0] error_t;
-  typedef logic signed [FE_W:0] pair_t;
 
   localparam iq_acc_t ACC_MAX = {1'b0, {(IQ_ACC_W - 1) {1'b1}}};
   localparam iq_acc_t ACC_MIN = {1'b1, {(IQ_ACC_W - 1) {1'b0}}};
 
-  logic signed [ IQ_ACC_W:0] gain_sum;
-  logic signed [ IQ_ACC_W:0] phase_sum;
-  logic signed [SCALE_W-1:0] scale;
-  iq_acc_t                   gain_acc;
-  iq_acc_t                   phase_acc;
-  logic                      product_valid;
-  product_t                  product_q;
-  product_t                  product_i;
-  fe_sample_t                delayed_i;
-  fe_sample_t                corrected_q;
-  logic                      error_valid;
-  pair_t                     pair_sum;
-  pair_t                     pair_diff;
-  error_t                    power_diff;
-  error_t                    power_iq;
-
-  // Correction and estimation take turns on two multipliers. Samples are at
-  // least four clocks apart, so in_valid and out_valid never meet. Each
-  // operand selects on a register copy of out_valid of its own rather than on
-  // the in_valid port, which also enables every input register.
-  logic                      operand_select[OPERANDS];
-  pair_t                     left_a;
-  pair_t                     right_a;
-  fe_sample_t                left_b;
-  fe_sample_t                right_b;
-  product_t                  shared_a;
-  error_t                    shared_b;
+  logic signed [  IQ_ACC_W:0] gain_sum;
+  logic signed [  IQ_ACC_W:0] phase_sum;
+  logic signed [ SCALE_W-1:0] scale;
+  iq_acc_t                    gain_acc;
+  iq_acc_t                    phase_acc;
+  logic                       product_valid;
+  product_t                   product_q;
+  product_t                   product_i;
+  fe_sample_t                 delayed_i;
+  fe_sample_t                 corrected_q;
+  logic                       error_valid;
+  error_t                     power_diff;
+  error_t                     power_iq;
+  logic        [SHIFT4_W-1:0] loop_shift;
 
   // ---------------------------------------------------------------------------
   // Correction
@@ -82,32 +67,16 @@ module cpd_fe_iq
   // 2^15 + G, written as a bit pattern to keep the adder off the multiplier input
   assign scale = {1'b0, ~gain[IQ_W-1], gain[IQ_W-2:0]};
 
-  for (genvar operand = 0; operand < OPERANDS; operand++) begin : g_select
-    logic estimate_copy;
-
-    (* keep *)
-    always_ff @(posedge clk) begin
-      if (!rst_n) begin
-        estimate_copy <= 1'b0;
-      end else begin
-        estimate_copy <= product_valid;
-      end
-    end
-
-    assign operand_select[operand] = estimate_copy;
+  // Every multiplier takes its operands straight from registers. The products
+  // load in every clock, because they are read only in the clock after
+  // in_valid.
+  always_ff @(posedge clk) begin
+    product_q <= in_q * scale;
+    product_i <= in_i * phase;
   end
-
-  assign left_a   = operand_select[0] ? pair_sum : pair_t'(in_q);
-  assign right_a  = operand_select[1] ? pair_diff : pair_t'(scale);
-  assign left_b   = operand_select[2] ? out_i : in_i;
-  assign right_b  = operand_select[3] ? out_q : phase;
-  assign shared_a = left_a * right_a;
-  assign shared_b = left_b * right_b;
 
   always_ff @(posedge clk) begin
     if (in_valid) begin
-      product_q <= shared_a;
-      product_i <= product_t'(shared_b);
       delayed_i <= in_i;
     end
   end
@@ -135,19 +104,21 @@ module cpd_fe_iq
   // Estimation
   // ---------------------------------------------------------------------------
 
-  // I^2 - Q^2 as (I + Q)(I - Q), which keeps the subtraction off the loop update
-  assign pair_sum  = pair_t'(out_i) + pair_t'(out_q);
-  assign pair_diff = pair_t'(out_i) - pair_t'(out_q);
-
   always_ff @(posedge clk) begin
     if (out_valid) begin
-      power_diff <= error_t'(shared_a);
-      power_iq   <= shared_b;
+      power_diff <= out_i * out_i - out_q * out_q;
+      power_iq   <= out_i * out_q;
     end
   end
 
-  assign gain_sum  = (IQ_ACC_W + 1)'(gain_acc) + ((IQ_ACC_W + 1)'(power_diff) >>> shift);
-  assign phase_sum = (IQ_ACC_W + 1)'(phase_acc) + ((IQ_ACC_W + 1)'(power_iq) >>> shift);
+  // The loop gain is registered here, so a new setting applies a clock later
+  // and the configuration port stays off the accumulator sums.
+  always_ff @(posedge clk) begin
+    loop_shift <= shift;
+  end
+
+  assign gain_sum  = (IQ_ACC_W + 1)'(gain_acc) + ((IQ_ACC_W + 1)'(power_diff) >>> loop_shift);
+  assign phase_sum = (IQ_ACC_W + 1)'(phase_acc) + ((IQ_ACC_W + 1)'(power_iq) >>> loop_shift);
 
   always_ff @(posedge clk) begin
     if (!rst_n || override) begin
