@@ -764,10 +764,10 @@ NCO S, δ and q                -3        constant K only
 NCO C and δ·S                 -2        1 (24 x 17)
 NCO δ·C                       -1        the 1 of δ·S
 NCO fold                      2         none
-IQ correction products        2         2 (17 x 17, 16 x 16), shared below
+IQ correction products        2         2 (17 x 17, 16 x 16)
 IQ correction                 3         none
 Mixer products of c_I         3         2 (16 x 18), shared below
-IQ loop products              4         the 2 of the correction products
+IQ loop products              4         3 (16 x 16)
 Mixer products of c_Q         4         the 2 of c_I
 IQ loop update                5         none
 Mixer output                  5         none
@@ -790,8 +790,7 @@ AGC loop update               18        none
 The NCO terms of a sample are prepared in the three clocks after the previous sample's
 phase step, from one table and one multiplier. Their rows give the latest clocks, reached
 when samples are exactly four clocks apart. After a reset they hold the terms of phase 0. Because samples are at least four
-clocks apart, the IQ stage serves its correction and loop products from the same two
-multipliers, the mixer forms the products of c_I a clock before those of c_Q on two
+clocks apart, the mixer forms the products of c_I a clock before those of c_Q on two
 multipliers, which take both parts from one register of the IQ stage, and the AGC serves its gain and power products from two multipliers.
 Bound assertions check that no two of these steps fall in one clock. The delay line of the
 resampler holds still while the four branch operands are loaded, so the pair sums and
