@@ -34,8 +34,11 @@ The files in ``syn/`` are listed in the following table.
 ====================== ==============================================================
 File                   Contents
 ====================== ==============================================================
-``Makefile``           The ``synth`` and ``clean`` targets
+``Makefile``           The ``synth``, ``pnr`` and ``clean`` targets
 ``config.mk``          Flow configuration: sources, define, frontend, macros, corners
+``pnr.mk``             Layout configuration of one unit, on top of ``config.mk``
+``pdn.tcl``            Power grid of the core and the SRAM macros
+``pnr_check.tcl``      Routing, DRC, supply and slack checks of a finished layout
 ``constraint.sdc``     Clock and port constraints
 ``canonicalize.tcl``   Unit hierarchy and the mapping of tables to logic
 ``timing.tcl``         Fanout repair, timing, area and macro counts per unit
@@ -133,9 +136,11 @@ slack does not fail the run. It is fixed in the RTL.
 Results
 -------
 
-``make synth`` was last run on revision 92cb281, whose RTL this revision keeps: the DC gears
-and the zone near 0 Hz, the erased cells of the measurement and every timing edit of the
-standalone table. The run took 5,094 s. The following table gives its summary, with the slack
+``make synth`` was last run on revision 92cb281, with the DC gears and the zone near 0 Hz, the
+erased cells of the measurement and every timing edit of the standalone table above its last
+six rows. It was not run on the RTL of this revision, which adds those six rows' edits of the
+estimator's noise product, back end and hold-term queue, the equalizer's reciprocal products,
+the front end's IQ stage and the loops' arctangent. The run took 5,094 s. The following table gives its summary, with the slack
 after fanout repair. The top level itself has 2 cells and 9.28 ns.
 
 ====== ========= ========= ========== ====== ============ ========= ============
@@ -224,8 +229,8 @@ it).
 The following table gives the worst setup slack in ns at the slow corner after the fanout
 repair. "Before" is the revision preceding the timing edits that the table names and "after" is
 the revision with them. The run of section 5 contains the after revision of every row except
-the last two, which are for the DC gears and the latched correction of this revision. The
-register columns give the worst path that starts at a register.
+the last six, which are the timing edits of this revision and were not run in the full-size
+synthesis. The register columns give the worst path that starts at a register.
 
 ===================== ============= ============= ============= ============= ==========================
 Module                Before, all   Before, regs  After, all    After, regs   Worst path after
@@ -262,6 +267,12 @@ Module                Before, all   Before, regs  After, all    After, regs   Wo
 ``cpd_fe_agc``        0.52          4.24          1.46          4.27          ``in_q`` port to ``level_q``
 ``cpd_fe_farrow``     3.00          3.00          3.63          3.63          ``mu_q`` to ``cube_low``
 ``cpd_fe``            -7.00         -3.22         -7.01         -3.64         DC ratio ``armed_index``
+``cpd_est_noise``     2.73          5.81          2.41          5.43          ``fall`` to the fall product
+``cpd_est_back``      -3.77         -1.01         -3.34         -0.63         ``r2_scale`` to ``r3_scaled``
+``cpd_est``           not run       not run       -1.92         -1.92         grid screen ``tap_first``
+``cpd_eq``            1.27          1.27          1.38          1.38          ``s4_cross_q`` to ``s5_lower``
+``cpd_fe``            -2.33         -1.74         -1.25         0.47          ``loop.step_corr`` port
+``cpd_loop_atan``     6.32          6.58          5.89          6.76          ``work_x`` to ``angle``
 ===================== ============= ============= ============= ============= ==========================
 
 In ``cpd_est_back`` the failing endpoints fall from 1,313 to 338. The window registers have
@@ -510,6 +521,115 @@ was timed on a revision without the DC gears, whose worst paths lie in the DC ra
 Inside ``cpd_fe`` the worst AGC path goes from -3.05 ns (the AGC settings port into
 ``level_q``) to 0.36 ns, a path of about 110 gates through the 22 x 17 gain product, its
 rounding and its limit. The Farrow resampler alone goes from 0.84 to 0.80 mm2.
+
+Layout
+------
+
+``make pnr`` lays out the units of ``cpd_top`` one by one in the stock OpenROAD flow. The
+block has about 2.6 million cells as synthesized, far past the 40,000 at which the
+requirements allow a layout unit by unit, and no unit has a size parameter to reduce. Every
+unit uses the same configuration (``syn/pnr.mk`` with ``UNIT`` set to the instance name
+without ``u_``) and the same constraints (``syn/constraint.sdc``), so each unit's ports get
+the delays of section 2, as though every neighbour were a register beside the port. The
+glue of ``cpd_top`` (2 cells) and the wires between units are not laid out.
+
+Each unit is laid out from a clean directory ``build/pnr/UNIT/``. The flow synthesizes the
+unit alone with the settings of ``make synth`` (interface ports become flat ports, and
+``cpd_acq`` gets the ``CPE_WAIT`` of its instance), and then runs floorplan, placement,
+clock tree synthesis, global and detailed routing, fill and extraction with the platform's
+OpenRCX rules. ``PNR_JOBS`` units run at a time (3 by default), and every unit is laid out
+even when another fails. The floorplan settings are given in the following table.
+
+=========================== ============== ==================================================
+Setting                     Value          Reason
+=========================== ============== ==================================================
+``CORE_UTILIZATION``        45%            Of the synthesized area, which still holds the
+                                           mapper's buffers
+``CORE_MARGIN``             20 um          Room for the core ring on TopMetal1 and TopMetal2
+``PLACE_DENSITY``           0.60
+``MACRO_PLACE_HALO``        20 um x 20 um
+``HOLD_SLACK_MARGIN``       0.2 ns         Of ``config.mk``
+=========================== ============== ==================================================
+
+The rows are cut at the macros, and the global router takes the platform's capacity
+adjustment of 5% on Metal2 to Metal5.
+
+The core grid has a ring and stripes on TopMetal1 and TopMetal2 and Metal1 rails, as on the
+platform. The SRAM supplies ``VDD!``, ``VDDARRAY!`` and ``VSS!`` are Metal4 straps, and
+``VDD!`` covers only the bottom 39 um of a macro. Metal5 stripes at a 20 um pitch cross
+every strap over each macro and meet the TopMetal1 stripes.
+
+After the flow ends, ``pnr_check.tcl`` reads the final layout and its extracted parasitics
+with a propagated clock and writes ``build/pnr/UNIT/reports/ihp-sg13g2/MODULE/base/pnr_check.txt``.
+A unit passes when every check of the following table holds, and ``make pnr`` fails when any
+unit fails or has no report.
+
+============================ ==========================================================
+Check                        Pass
+============================ ==========================================================
+Routing                      Every net routed
+Router DRC                   No marker in the detailed router's last report
+Supplies                     Every shape and pin of ``VDD`` and of ``VSS`` connected
+Setup, slow and fast corner  Worst slack 0 ns or more, with the port delays of section 2
+Hold, slow and fast corner   Worst slack 0 ns or more, with minimum port delays of 0 ns
+============================ ==========================================================
+
+Layout results
+--------------
+
+Five units were laid out to the end with this configuration and the RTL of this revision,
+each alone on a machine shared with the other layouts (wall time 514 s for ``lock`` and 4.7
+to 5.0 hours for the others). The following table gives what ``pnr_check.tcl`` reported,
+with slack in ns.
+
+====== ====== ================ ====== ====== ====== ====== ==============================
+Unit   Cells  Die, um          Slow   Slow   Fast   Fast   Result
+                               setup  hold   setup  hold
+====== ====== ================ ====== ====== ====== ====== ==============================
+lock   2,020  250.4 x 250.4    5.579  0.462  7.930  0.192  pass
+regs   15,161 886.9 x 886.9    1.167  0.269  4.410  0.127  pass
+pilot  18,461 791.3 x 791.3    1.363  0.470  6.328  0.194  pass
+acq    38,214 1147.0 x 1147.0  0.580  0.321  3.524  0.149  pass
+ts     45,688 1559.5 x 1559.5  0.118  -0.011 5.793  0.017  fail, 2 hold endpoints
+====== ====== ================ ====== ====== ====== ====== ==============================
+
+Every net of these five units is routed, the detailed router left no DRC marker, and both
+supplies are connected. In ``ts`` the two failing endpoints are data inputs of the
+correlator's 4096 x 16 macro, driven straight from a flop. The macro's hold time is 0.486
+ns at the slow corner, and the repair left 0.2 ns of hold margin with the global router's
+parasitics, which the extracted parasitics took away.
+
+The other seven units have no finished layout. The runs of ``fmt``, ``meas`` and ``fft``
+were stopped or failed at global routing, the runs of ``eq`` and ``fe`` were stopped in
+detailed routing and in clock tree synthesis, ``est`` was stopped in synthesis, and ``loop``
+was not started. The following table gives how far each got. The RTL of ``eq``, ``fe``,
+``est`` and ``loop`` has changed since (timing edits), and none of the seven was run again
+after that change.
+
+====== ============ ===================================================================
+Unit   Cells        Furthest step
+====== ============ ===================================================================
+fmt    3,293        Global routing still had overflow after 29 of its 30 extra
+                    iterations when it was stopped. Every signal of the two 2048 x 64
+                    macros leaves by the channel between their pin edges, and the router
+                    found no horizontal capacity at the channel's mouth, in the column of
+                    a TopMetal1 stripe whose via stacks reach the rails there. A trial with
+                    a 40 x 60 um halo and rows cut at the halo routed without overflow,
+                    but detailed placement then failed on 43 buffers of the timing repair
+                    in the channel, so it was not kept.
+meas   97,302       Stopped in global placement
+fft    119,102      Stopped in global placement
+eq     83,466       Setup 0.066 ns and hold 0.202 ns after global routing; stopped in
+                    detailed routing with 30,500 markers in its last reported pass
+fe     207,997      Setup 0.29 ns after detailed placement; stopped in clock tree synthesis
+                    (the floorplan's timing repair alone took 2,363 s)
+est    1,134,499    Stopped in synthesis after 80 minutes
+loop   764,569      Not started
+====== ============ ===================================================================
+
+The cell counts of the second table are those of the full-size synthesis. At about 30,000
+cells an hour of routing, ``est`` and ``loop`` would need days each, so ``make pnr`` cannot
+pass before their area comes down toward the aims of the architecture.
 
 Gate-level simulation
 ---------------------

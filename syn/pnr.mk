@@ -44,20 +44,11 @@ endif
 # -----------------------------------------------------------------------------
 # The core is sized from the synthesized area, which still holds the mapper's
 # buffers, so the utilization after their removal is lower than set here.
-# The SRAM pins lie along one long edge, and the macro placer sets two macros
-# pin edge to pin edge. The halo leaves a channel of 120 um between them, which
-# holds the signals of two 2048 x 64 macros on Metal3 and Metal5.
 export CORE_UTILIZATION = 45
 export CORE_MARGIN      = 20
 export PLACE_DENSITY    = 0.60
-export MACRO_PLACE_HALO = 40 60
+export MACRO_PLACE_HALO = 20 20
 export PDN_TCL          = $(CPD_ROOT)/syn/pdn.tcl
-export TAPCELL_TCL      = $(CPD_ROOT)/syn/tapcell.tcl
-
-# -----------------------------------------------------------------------------
-# Routing
-# -----------------------------------------------------------------------------
-export FASTROUTE_TCL = $(CPD_ROOT)/syn/fastroute.tcl
 
 # -----------------------------------------------------------------------------
 # Timing repair

@@ -62,6 +62,7 @@ SciPy and docutils, and the OpenROAD flow for synthesis.
 | `make mutants` | One-line RTL faults from `dv/mutants.tsv`, each run on a copy |
 | `make formal` | SymbiYosys proofs of ordering, ownership and loss (`doc/formal.rst`) |
 | `make synth` | Synthesis and timing in the OpenROAD flow (outside CI) |
+| `make pnr` | Layout of each of the twelve units alone in the OpenROAD flow from one configuration and constraint file, with checks of routing, DRC, supplies and setup and hold slack at both corners (outside CI; `doc/synthesis.rst` section 7) |
 | `make gate` | The `read_slang` netlist of `cpd_top` against the RTL on `top_clean_gi64` and replayed from X in Icarus, and the mapped netlist of `make synth` replayed from X in Icarus for `GATE_CLOCKS` clocks (outside CI) |
 
 A single test runs with `python3 dv/run_tests.py <name regex>` after `make cases`. Tests
@@ -146,8 +147,10 @@ first emitted data symbol.
 | Mutants | 31 rows (29 drawn across units 1 to 9 and 11, 2 of unit 10; one row left the table with its line), 28 run and killed, 2 proved equivalent by eqy, 1 waived | 30 rows, at most 2 waived | `make mutants` |
 | Formal proofs | 7 of 7 | | `make formal` |
 
-Not measured in this revision: `make pnr`. `make synth` and `make gate` run outside CI, and
-`doc/synthesis.rst` gives what they showed.
+`make synth`, `make pnr` and `make gate` run outside CI, and `doc/synthesis.rst` gives what
+they showed. The block has about 2.6 million cells as synthesized, so `make pnr` lays it out
+unit by unit, each unit alone with the same configuration and port constraints. `make pnr`
+fails on this revision (see the known issues).
 
 ## Known issues
 
@@ -177,7 +180,8 @@ tests are listed with their reasons in `dv/known_issues.list`.
 | Disabling the datapath in two-dimensional mode | The held symbols are discarded with every other symbol in flight, not flushed, because the datapath reset ends them at once |
 | AGC gears over a preamble, manual two-dimensional mode (`top_reset_agc_manual_2d_preamble`) | The gears end on the preamble's power, 0.39 dB below that of a data symbol, and AGC_SHIFT takes the rest out over several symbols, which the time interpolation mixes: symbols 2 and 3 reach 40.38 and 44.64 dB |
 | Filter class in frequency-only mode, clipped input at reset | The class is chosen only by register (class 0 unless forced). Class 0 passes most of the pilot noise (gain 0.94), about 0.69 dB of MER at any SNR, which is the loss of the clipped reset cases against the float receiver. A measured class for frequency-only mode was tried and is not in this revision |
-| Timing and area | Not closed. `make synth` of the RTL of this revision gave slow-corner slack after fanout repair of -1.55 ns (estimator, the noise table into the fall product; 311 failing endpoints), -0.12 ns (loops, an arctangent sign copy), -0.11 ns (equalizer), -0.06 ns (front end, an IQ select copy into its power product), +1.89 / +6.86 ns (FFT / pilot generator), every unit meeting setup at the fast corner, and 36.3 mm2 with 47 macros (estimator 14.51 mm2 against an aim of about 2 mm2, front end 2.03 mm2 against about 0.8 mm2). See `doc/synthesis.rst` |
+| Timing and area | Not closed. `make synth` was last run on RTL without this revision's timing edits (estimator noise product and hold-term queue, equalizer reciprocal, front-end IQ stage, loop arctangent) and gave slow-corner slack after fanout repair of -1.55 ns (estimator; 311 failing endpoints), -0.12 ns (loops), -0.11 ns (equalizer), -0.06 ns (front end), +1.89 / +6.86 ns (FFT / pilot generator), every unit meeting setup at the fast corner, and 36.3 mm2 with 47 macros (estimator 14.51 mm2 against an aim of about 2 mm2, front end 2.03 mm2 against about 0.8 mm2). With the edits, standalone runs give the estimator -1.92 ns (grid screen), the front end -1.25 ns from a port and +0.47 ns from registers, and the equalizer +1.38 ns; the loop unit was not timed again. See `doc/synthesis.rst` |
+| Layouts (`make pnr` fails) | Five units are laid out to the end: `lock`, `regs`, `pilot` and `acq` pass every check, and `ts` misses hold at the slow corner by 0.011 ns on two data inputs of its 4096 x 16 macro (hold time 0.486 ns), because the 0.2 ns margin set with global-routing parasitics was lost in extraction. `fmt` does not route globally (the two 2048 x 64 macros face each other and the channel's mouth has no horizontal capacity under a TopMetal1 stripe's via stacks; a wider halo with rows cut at it moved the failure to detailed placement of repair buffers in the channel). The runs of `meas`, `fft`, `eq`, `fe` and `est` were stopped before the end to free the machine and `loop` was not started: `est` (1.13 million cells) and `loop` (0.76 million) are far beyond a layout in a working day, and `eq`, `fe`, `est` and `loop` have changed RTL that no layout has seen. No layout was run again after the last change of RTL or configuration except these five units, whose RTL and configuration are those of this revision |
 | Front-end area | Shared multipliers cut the front end by about 24% in a generic Yosys count, short of the 0.8 mm2 aim. The Farrow resampler can be needed every 4 clocks and cannot be shared further |
 | Held data cells, review row V3 (`top_reset_dc_far_ppm_auto`) | Bit-exact with the model. The held-cell correction steps the DC by the nominal symbol length, so at 100 ppm with the held bin 50 carriers from the centre the cell on 6960 reads 35.85 to 44.58 dB in sent symbols 24 to 26 against 45 dB |
 | Cells near 0 Hz at a fractional offset (`top_reset_dc_near_half_clean_gi64`, `_near_half_gi64`, `_near_quarter_2d_gi64`) | Bit-exact with the model. Every data symbol reads 53.31 dB or more over the valid cells, but the valid data cells within 64 carriers of 0 Hz read 42.39 / 38.98 / 43.72 dB at worst against 45 dB (the two-dimensional case without tuner DC 45.06 dB). The scattered pilots inside the zone carry the error of the DC estimate, and the interpolation spreads it up to about 40 carriers past the zone edge, mostly in the symbols whose pilot lies next to 0 Hz. Replacing those pilots leaves a gap of 96 carriers in frequency-only mode, which costs about 22 dB under an echo |
@@ -188,4 +192,4 @@ tests are listed with their reasons in `dv/known_issues.list`.
 | Ingress tone with the latched DC correction (`top_meas_ingress_cp96`) | Bit-exact with the model. With a tone 10 dB above a data cell on CP 96, 700 carriers below 0 Hz, the tone's pilot escapes the outlier rule in data symbol 10, so the cells up to 30 carriers beside it keep a nonzero weight at about -2 dB and the cells outside the tone's group read 22.70 dB against 29.33 dB without the tone. In the model the symbol reads 29.35 dB with DC_FREEZE set or with D following A in every sample, so the latched correction moves a marginal decision of the outlier rule |
 | Checks of the timing stages | The estimator's input register stage and its front end's credits are checked by simulation checkers only, with no formal proof. The back end's registered filter row assumes that a symbol's first filtered cell arrives at least a clock after its settings, which no checker holds (a trial check over the est tests and eight top-level tests found differences only on bypassed cells with zero taps). The timeline still forms the FFT's ready from the FFT's and the pilot generator's valids in the same clock |
 | CI duration | `.ci/run` on a clean clone took 36 minutes, with a synthesis run and other simulations sharing the machine, against the half hour aimed at. Verilator splits the testbenches' large functions (`--output-split-cfuncs 2000` in `dv/run_tests.py`), which brought the coverage build of a loop testbench from about 20 minutes to under a minute |
-| Not run | `make pnr` (no target exists yet). The mapped netlist runs only as a replay from X of the first `GATE_CLOCKS` clocks (2,000 by default, before the first output beat at clock 41,437), because Verilator 5.052 does not simulate the IHP cell models correctly and Icarus needs about 1.3 s a clock and 20 GB to compile it. That replay has not been run on this revision's netlist |
+| Not run | `make synth` on this revision's RTL, and layouts of seven units (see Layouts). The mapped netlist runs only as a replay from X of the first `GATE_CLOCKS` clocks (2,000 by default, before the first output beat at clock 41,437), because Verilator 5.052 does not simulate the IHP cell models correctly and Icarus needs about 1.3 s a clock and 20 GB to compile it. That replay has not been run, because no mapped netlist of this revision exists |
