@@ -191,5 +191,5 @@ tests are listed with their reasons in `dv/known_issues.list`.
 | Strong tone on a scattered pilot | A tone 10 dB above a data cell on a scattered pilot is replaced by the outlier rule in its grid symbols and never measured, so the tone's group reads 56 to 58 dB against a MER of about 6.5 dB in the symbols where the tone lies on a data cell (seen in the model, no test). A grid symbol's cells read the group state from the symbol start, so a tone that is not marked reaches them one symbol late |
 | Ingress tone with the latched DC correction (`top_meas_ingress_cp96`) | Bit-exact with the model. With a tone 10 dB above a data cell on CP 96, 700 carriers below 0 Hz, the tone's pilot escapes the outlier rule in data symbol 10, so the cells up to 30 carriers beside it keep a nonzero weight at about -2 dB and the cells outside the tone's group read 22.70 dB against 29.33 dB without the tone. In the model the symbol reads 29.35 dB with DC_FREEZE set or with D following A in every sample, so the latched correction moves a marginal decision of the outlier rule |
 | Checks of the timing stages | The estimator's input register stage and its front end's credits are checked by simulation checkers only, with no formal proof. The back end's registered filter row assumes that a symbol's first filtered cell arrives at least a clock after its settings, which no checker holds (a trial check over the est tests and eight top-level tests found differences only on bypassed cells with zero taps). The timeline still forms the FFT's ready from the FFT's and the pilot generator's valids in the same clock |
-| CI duration | `.ci/run` on a clean clone took 36 minutes, with a synthesis run and other simulations sharing the machine, against the half hour aimed at. Verilator splits the testbenches' large functions (`--output-split-cfuncs 2000` in `dv/run_tests.py`), which brought the coverage build of a loop testbench from about 20 minutes to under a minute |
+| CI duration | `.ci/run` on a clean clone with an empty HOME took 54 minutes, against the half hour aimed at. Verilator splits the testbenches' large functions (`--output-split-cfuncs 2000` in `dv/run_tests.py`), which brought the coverage build of a loop testbench from about 20 minutes to under a minute |
 | Not run | `make synth` on this revision's RTL, and layouts of seven units (see Layouts). The mapped netlist runs only as a replay from X of the first `GATE_CLOCKS` clocks (2,000 by default, before the first output beat at clock 41,437), because Verilator 5.052 does not simulate the IHP cell models correctly and Icarus needs about 1.3 s a clock and 20 GB to compile it. That replay has not been run, because no mapped netlist of this revision exists |
