@@ -142,7 +142,7 @@ first emitted data symbol.
 | Reciprocal error | -76.9 dB | at most -65 dB | `eq_random` |
 | Frequency interpolation error, flat channel | -62.7 dB | at most -52 dB | `est_flat_gi64` |
 | Netlist against RTL | estimator rotator 0 of 199,995 clocks differ; `read_slang` netlist of `cpd_top` 0 of 16,545 beats, and its replay from X 0 differences in 219,552 clocks; mapped netlist not replayed | equal | `gate_est_rotator`, `make gate` |
-| Line and branch coverage of `rtl/` | 99.2% / 98.9% | at least 90% | `make coverage` |
+| Line and branch coverage of `rtl/` | 99.2% / 99.0% | at least 90% | `make coverage` |
 | Test-plan cover points | 27 of 28 hit, 1 excluded with its reason | every point | `make coverage` |
 | Mutants | 31 rows (29 drawn across units 1 to 9 and 11, 2 of unit 10; one row left the table with its line), 28 run and killed, 2 proved equivalent by eqy, 1 waived | 30 rows, at most 2 waived | `make mutants` |
 | Formal proofs | 7 of 7 | | `make formal` |
